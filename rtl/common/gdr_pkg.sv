@@ -529,6 +529,30 @@ package gdr_pkg;
     logic              last;
   } gdr_dma_wdata_t;
 
+  // Receive drop reasons, one counter each. CRC and MAC errors of packets
+  // whose HEAD already left are counted here and discarded at their TAIL.
+  typedef enum logic [4:0] {
+    DROP_MAC_ERR   = 5'd0,
+    DROP_RUNT      = 5'd1,   // frame ends inside the headers or before its IP length
+    DROP_ETHERTYPE = 5'd2,
+    DROP_DST_MAC   = 5'd3,
+    DROP_DST_IP    = 5'd4,
+    DROP_IPV4_HDR  = 5'd5,   // version, IHL other than 5, protocol other than UDP
+    DROP_IPV4_CSUM = 5'd6,
+    DROP_IPV4_FRAG = 5'd7,   // MF set or fragment offset not zero
+    DROP_IPV6_NEXT = 5'd8,   // version or next header other than UDP
+    DROP_UDP_PORT  = 5'd9,
+    DROP_LENGTH    = 5'd10,  // IP, UDP and frame lengths disagree
+    DROP_VERSION   = 5'd11,  // transport version
+    DROP_OPCODE    = 5'd12,
+    DROP_HDR_CSUM  = 5'd13,
+    DROP_CRC       = 5'd14,
+    DROP_QPN_RANGE = 5'd15,
+    DROP_BUF_FULL  = 5'd16
+  } gdr_drop_reason_e;
+
+  localparam int unsigned N_DROP_REASONS = 17;
+
   // Receive events from the parser
   typedef enum logic [1:0] {
     RXE_HEAD = 2'd0,
