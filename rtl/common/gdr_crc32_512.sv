@@ -45,7 +45,7 @@ module gdr_crc32_512 #(
 
   function automatic logic [CRC_WIDTH-1:0] step_back(logic [CRC_WIDTH-1:0] state, int bits);
     for (int i = 0; i < bits; i++) begin
-      state = state[CRC_WIDTH-1] ? {state[CRC_WIDTH-2:0] ^ POLY[CRC_WIDTH-1:1], 1'b1} :
+      state = state[CRC_WIDTH-1] ? {state[CRC_WIDTH-2:0] ^ POLY[CRC_WIDTH-2:0], 1'b1} :
           {state[CRC_WIDTH-2:0], 1'b0};
     end
     return state;
