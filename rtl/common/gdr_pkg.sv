@@ -338,27 +338,28 @@ package gdr_pkg;
   } gdr_cfg_t;  // line bytes 0..63
 
   typedef struct packed {
-    logic [223:0] rsvd_36;       // bytes 36..63
-    logic [31:0]  msn;           // bytes 32..35, completed receive messages
-    logic [31:0]  rsvd_28;       // bytes 28..31
-    logic [7:0]   rsvd_27;       // byte 27
-    logic [7:0]   msg_end_used;  // byte 26, message-end records held
-    logic [15:0]  rq_prefetch;   // bytes 24..25, next receive WQE to fetch
-    logic [15:0]  rq_producer;   // bytes 22..23
-    logic [15:0]  rq_consumer;   // bytes 20..21
-    logic [31:0]  expected_ssn;  // bytes 16..19
-    logic [31:0]  cnp_time;      // bytes 12..15
-    logic [31:0]  ack_time;      // bytes 8..11, tick of the oldest unacknowledged arrival
-    logic [7:0]   rsvd_7;        // byte 7
-    logic [7:0]   ack_count;     // byte 6, packets since the last ACK
-    logic [7:0]   bitmap;        // byte 5, bitmap handle
-    logic [3:0]   flags_rsvd;    // byte 4 bits 7..4
-    logic         ack_pending;   // byte 4 bit 3
-    logic         nak_sent;      // byte 4 bit 2
-    logic         bitmap_valid;  // byte 4 bit 1
-    logic         error;         // byte 4 bit 0
-    logic [7:0]   epsn_rsvd;     // byte 3
-    logic [23:0]  epsn;          // bytes 0..2
+    logic [223:0] rsvd_36;        // bytes 36..63
+    logic [31:0]  msn;            // bytes 32..35, completed receive messages
+    logic [31:0]  rsvd_28;        // bytes 28..31
+    logic [7:0]   rsvd_27;        // byte 27
+    logic [7:0]   msg_end_used;   // byte 26, message-end records held
+    logic [15:0]  rq_prefetch;    // bytes 24..25, next receive WQE to fetch
+    logic [15:0]  rq_producer;    // bytes 22..23
+    logic [15:0]  rq_consumer;    // bytes 20..21
+    logic [31:0]  expected_ssn;   // bytes 16..19
+    logic [31:0]  cnp_time;       // bytes 12..15
+    logic [31:0]  ack_time;       // bytes 8..11, tick of the oldest unacknowledged arrival
+    logic [7:0]   rsvd_7;         // byte 7
+    logic [7:0]   ack_count;      // byte 6, packets since the last ACK
+    logic [7:0]   bitmap;         // byte 5, bitmap handle
+    logic [2:0]   flags_rsvd;     // byte 4 bits 7..5
+    logic         head_accepted;  // byte 4 bit 4, the last HEAD was accepted and waits for its TAIL
+    logic         ack_pending;    // byte 4 bit 3
+    logic         nak_sent;       // byte 4 bit 2
+    logic         bitmap_valid;   // byte 4 bit 1
+    logic         error;          // byte 4 bit 0
+    logic [7:0]   epsn_rsvd;      // byte 3
+    logic [23:0]  epsn;           // bytes 0..2
   } gdr_rsp_t;  // line bytes 64..127
 
   typedef struct packed {
