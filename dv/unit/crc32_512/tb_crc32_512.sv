@@ -52,16 +52,13 @@ module tb_crc32_512;
       .out_crc      (out_crc)
   );
 
-  // Clock and watchdog
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_crc32_512: watchdog at cycle %0d", cycle);
-  end
+  tb_clock #(
+      .NAME           ("tb_crc32_512"),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   // Compare each result with zlib and its cycle with the stated latency
   always @(posedge clk) begin
@@ -131,7 +128,8 @@ module tb_crc32_512;
       in_data       <= data;
       in_keep       <= (beat == beats - 1) ? BEAT_BYTES'((65'(1) << (last + 1)) - 1) : '1;
       in_first_byte <= (beat == 0) ? 6'(first) : 6'($urandom);
-      if (beat == beats - 1) expected.push_back('{crc: crc, due: cycle + LATENCY, id: id});
+      if (beat == beats - 1)
+        expected.push_back('{crc: crc, due: cycle + longint'(LATENCY), id: id});
       @(negedge clk);
     end
   endtask
