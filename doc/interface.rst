@@ -1,0 +1,2935 @@
+=====================================
+Geldrop-RDMA Interface Specification
+=====================================
+
+The engine
+==========
+
+Geldrop-RDMA is a reliable-connection RDMA transport engine for one 200 Gb/s
+Ethernet port. It sits between the MAC's streaming interfaces and host memory
+and runs on one clock (``clk``, 533 MHz) with a 512-bit datapath. It serves
+65,536 queue pairs (QPs) whose state lives in host memory and is cached in a
+1,024-entry on-chip context cache. It carries SEND, RDMA WRITE with and
+without immediate, RDMA READ, and 64-bit compare-and-swap and fetch-and-add.
+Each QP acknowledges and retransmits selectively over a window of 256 packet
+sequence numbers (PSNs), and received payload is placed into host memory
+cut-through, before the packet's CRC is known.
+
+You see the engine through five interfaces. Frames arrive and leave on two
+AXI4-Stream ports. Host memory (context lines, work queues, payload,
+completion queues, page tables and MSI targets) is reached through one AXI4
+master. Software posts work through a 512-bit AXI4 doorbell slave, in which
+one 64-byte write can carry a whole work request, and configures the engine
+through a 32-bit AXI4-Lite register slave. Completion events are MSI writes on
+the AXI4 master.
+
+This document gives everything that can be observed at those interfaces and
+in host memory. It is written so that you can build a reference model and
+tests from it without reading the RTL. The internal structure is described in
+*Geldrop-RDMA Architecture*. Every field layout here matches the shared
+package ``gdr_pkg``, which is the source of the RTL's structs.
+
+Conventions
+-----------
+
+Numbers written ``0x...`` are hexadecimal. Sizes "KB" are 1,024 bytes.
+Fields on the wire are in network byte order: the first byte on the wire is
+the most significant byte. Fields in host memory are little endian: byte 0 of
+a structure is bits 7:0. Byte offsets in tables count from the start of the
+structure named in the table. PSN arithmetic is modulo 2^24. A PSN ``a`` is
+*before* ``b`` when ``(b - a) mod 2^24`` is in 1 to 2^23 - 1.
+A *tick* is the unit of every time register and time field (see TIMER_TICK
+in `Register map`_).
+
+Ports
+=====
+
+Every port is synchronous to ``clk``. Inputs are sampled and outputs change
+on its rising edge.
+
+.. list-table:: ``gdr_engine`` ports
+   :header-rows: 1
+   :widths: 30 8 8 54
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 533 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Reset, active low, asserted asynchronously, released through a
+       synchronizer
+   * - ``rx_axis_tvalid``
+     - in
+     - 1
+     - Receive stream valid
+   * - ``rx_axis_tready``
+     - out
+     - 1
+     - Receive stream ready
+   * - ``rx_axis_tdata``
+     - in
+     - 512
+     - Receive data, frame byte 0 in bits 7:0 of the first beat
+   * - ``rx_axis_tkeep``
+     - in
+     - 64
+     - Byte enables
+   * - ``rx_axis_tlast``
+     - in
+     - 1
+     - Last beat of the frame
+   * - ``rx_axis_tuser``
+     - in
+     - 1
+     - MAC error, meaningful on the last beat only
+   * - ``tx_axis_tvalid``
+     - out
+     - 1
+     - Transmit stream valid
+   * - ``tx_axis_tready``
+     - in
+     - 1
+     - Transmit stream ready
+   * - ``tx_axis_tdata``
+     - out
+     - 512
+     - Transmit data
+   * - ``tx_axis_tkeep``
+     - out
+     - 64
+     - Byte enables
+   * - ``tx_axis_tlast``
+     - out
+     - 1
+     - Last beat of the frame
+   * - ``tx_axis_tuser``
+     - out
+     - 1
+     - Always 0
+   * - ``dma_axi_awvalid``, ``dma_axi_awready``
+     - out, in
+     - 1, 1
+     - DMA write address handshake
+   * - ``dma_axi_awid``, ``dma_axi_awaddr``, ``dma_axi_awlen``,
+       ``dma_axi_awsize``, ``dma_axi_awburst``
+     - out
+     - 4, 64, 8, 3, 2
+     - DMA write address channel
+   * - ``dma_axi_wvalid``, ``dma_axi_wready``
+     - out, in
+     - 1, 1
+     - DMA write data handshake
+   * - ``dma_axi_wdata``, ``dma_axi_wstrb``, ``dma_axi_wlast``
+     - out
+     - 512, 64, 1
+     - DMA write data channel
+   * - ``dma_axi_bvalid``, ``dma_axi_bready``
+     - in, out
+     - 1, 1
+     - DMA write response handshake
+   * - ``dma_axi_bid``, ``dma_axi_bresp``
+     - in
+     - 4, 2
+     - DMA write response
+   * - ``dma_axi_arvalid``, ``dma_axi_arready``
+     - out, in
+     - 1, 1
+     - DMA read address handshake
+   * - ``dma_axi_arid``, ``dma_axi_araddr``, ``dma_axi_arlen``,
+       ``dma_axi_arsize``, ``dma_axi_arburst``
+     - out
+     - 4, 64, 8, 3, 2
+     - DMA read address channel
+   * - ``dma_axi_rvalid``, ``dma_axi_rready``
+     - in, out
+     - 1, 1
+     - DMA read data handshake
+   * - ``dma_axi_rid``, ``dma_axi_rdata``, ``dma_axi_rresp``,
+       ``dma_axi_rlast``
+     - in
+     - 4, 512, 2, 1
+     - DMA read data channel
+   * - ``db_axi_awvalid``, ``db_axi_awready``
+     - in, out
+     - 1, 1
+     - Doorbell write address handshake
+   * - ``db_axi_awid``, ``db_axi_awaddr``, ``db_axi_awlen``,
+       ``db_axi_awsize``, ``db_axi_awburst``
+     - in
+     - 4, 24, 8, 3, 2
+     - Doorbell write address channel
+   * - ``db_axi_wvalid``, ``db_axi_wready``
+     - in, out
+     - 1, 1
+     - Doorbell write data handshake
+   * - ``db_axi_wdata``, ``db_axi_wstrb``, ``db_axi_wlast``
+     - in
+     - 512, 64, 1
+     - Doorbell write data (one record a beat)
+   * - ``db_axi_bvalid``, ``db_axi_bready``
+     - out, in
+     - 1, 1
+     - Doorbell write response handshake
+   * - ``db_axi_bid``, ``db_axi_bresp``
+     - out
+     - 4, 2
+     - Doorbell write response
+   * - ``db_axi_arvalid``, ``db_axi_arready``
+     - in, out
+     - 1, 1
+     - Doorbell read address handshake
+   * - ``db_axi_arid``, ``db_axi_araddr``, ``db_axi_arlen``,
+       ``db_axi_arsize``, ``db_axi_arburst``
+     - in
+     - 4, 24, 8, 3, 2
+     - Doorbell read address channel
+   * - ``db_axi_rvalid``, ``db_axi_rready``
+     - out, in
+     - 1, 1
+     - Doorbell read data handshake
+   * - ``db_axi_rid``, ``db_axi_rdata``, ``db_axi_rresp``,
+       ``db_axi_rlast``
+     - out
+     - 4, 512, 2, 1
+     - Doorbell read data (always zero)
+   * - ``reg_axil_awvalid``, ``reg_axil_awready``, ``reg_axil_awaddr``
+     - in, out, in
+     - 1, 1, 16
+     - Register write address
+   * - ``reg_axil_wvalid``, ``reg_axil_wready``, ``reg_axil_wdata``,
+       ``reg_axil_wstrb``
+     - in, out, in, in
+     - 1, 1, 32, 4
+     - Register write data
+   * - ``reg_axil_bvalid``, ``reg_axil_bready``, ``reg_axil_bresp``
+     - out, in, out
+     - 1, 1, 2
+     - Register write response
+   * - ``reg_axil_arvalid``, ``reg_axil_arready``, ``reg_axil_araddr``
+     - in, out, in
+     - 1, 1, 16
+     - Register read address
+   * - ``reg_axil_rvalid``, ``reg_axil_rready``, ``reg_axil_rdata``,
+       ``reg_axil_rresp``
+     - out, in, out, out
+     - 1, 1, 32, 2
+     - Register read data
+
+Interface protocols
+===================
+
+Every channel follows the AXI rules for its kind: a transfer happens in a
+cycle where valid and ready are both high, a valid output never waits for
+ready, and once valid is high the payload holds until the transfer. The
+engine's checkers assert these rules on its outputs, and your bench should
+assert them on the inputs it drives.
+
+Receive and transmit streams
+----------------------------
+
+One frame is one packet, from the first byte of the Ethernet destination
+address to the last byte of the CRC-32 trailer. The MAC delivers no Ethernet
+FCS on the stream and adds it on transmit. Byte ``k`` of a beat is
+``tdata[8k+7:8k]`` and is present when ``tkeep[k]`` is 1. Every beat except
+the last carries 64 bytes (``tkeep`` all ones). The last beat carries 1 to
+64 bytes, contiguous from byte 0. The engine drives exactly this shape on
+transmit, and the MAC must deliver exactly this shape on receive.
+
+``rx_axis_tuser`` is sampled on the beat with ``tlast`` and marks a frame the
+MAC received with an error. Its value on other beats is ignored. The engine
+holds ``tx_axis_tuser`` at 0.
+
+The receive port runs at full line rate for frames of any length, including
+back-to-back two-beat frames. ``rx_axis_tready`` falls only when the
+engine's internal queues are full, and the engine never drops a frame
+part-way for lack of buffer space. Transmit honours ``tx_axis_tready`` on
+any beat. The engine never inserts an idle cycle inside a frame on transmit
+once its first beat is valid.
+
+DMA master
+----------
+
+The DMA master serves nine internal clients. Each client has its own AXI ID,
+so the data of one client returns in its request order.
+
+.. list-table:: DMA IDs
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - ID
+     - Client
+     - Traffic
+   * - 0
+     - ``DMA_CTX``
+     - Context fills (one 4-beat read) and write-backs (one 3-beat write)
+   * - 1
+     - ``DMA_WQE``
+     - Send WQE reads
+   * - 2
+     - ``DMA_TXPAY``
+     - Transmit payload reads
+   * - 3
+     - ``DMA_PLACE``
+     - Received payload writes
+   * - 4
+     - ``DMA_PTE``
+     - Page-table entry reads, one beat each
+   * - 5
+     - ``DMA_CPL``
+     - Completion entries and MSI writes
+   * - 6
+     - ``DMA_RWQE``
+     - Receive WQE reads
+   * - 7
+     - ``DMA_RDRSP``
+     - Reads for outgoing READ responses
+   * - 8
+     - ``DMA_ATOMIC``
+     - Atomic reads and writes
+
+IDs 9 to 15 are never used. The engine obeys these rules, and your memory
+model can assert them:
+
+* ``AxSIZE`` is always 6 (64 bytes a beat) and ``AxBURST`` always INCR.
+* ``AxADDR`` is always a multiple of 64. A burst has 1 to 64 beats and never
+  crosses a 4 KB boundary.
+* At most 64 read bursts (AR accepted, last R not yet received) and 32 write
+  bursts (AW accepted, B not yet received) are outstanding at any time.
+* ``dma_axi_rready`` and ``dma_axi_bready`` are held high whenever the engine
+  is out of reset and initialized, because every client reserves room for
+  its data before it issues a read.
+* Write data follows AW order. The beats of one burst are consecutive on W,
+  with ``wlast`` on the last, and never precede their AW handshake.
+  Unaligned heads and tails are written with byte strobes, and a beat may
+  have any strobe pattern, including all zeros.
+
+The engine expects your memory system to return read data in order per ID,
+and to make a write visible to every later read, of any ID, once its B
+response has been given. Responses with ``RRESP`` or ``BRESP`` of SLVERR or
+DECERR are errors, handled as described in `Error state`_.
+
+Doorbell slave
+--------------
+
+Software writes doorbells to a 16 MB window. Each 64-byte beat is one
+record. The beat's address selects the kind of doorbell and the QP (or the
+completion queue):
+
+.. list-table:: Doorbell address
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Meaning
+   * - 23:22
+     - Kind: 0 ``DB_SQ``, 1 ``DB_SQ_INLINE``, 2 ``DB_RQ``, 3 ``DB_CQ``
+   * - 21:6
+     - QPN. For ``DB_CQ``, bits 13:6 are the CQN and bits 21:14 are ignored.
+   * - 5:0
+     - Ignored (write 0)
+
+A burst of ``len + 1`` beats carries consecutive records. Beat ``k`` is
+decoded with the address ``AWADDR + 64k``, so one burst can ring
+consecutive QPs of one kind. ``AWSIZE`` must be 6, ``AWBURST`` INCR, and a
+burst must not cross 4 KB. ``wstrb`` is ignored and every beat is taken as a
+full record.
+
+.. list-table:: Doorbell records
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Kind
+     - Record
+   * - ``DB_SQ``
+     - Bytes 0 and 1: the new send-queue producer index, little endian. The
+       rest is ignored.
+   * - ``DB_SQ_INLINE``
+     - The whole record is a send WQE (`Send WQE`_). The producer index
+       becomes the WQE's ``index`` plus 1. You must also write the same WQE
+       into the send queue in host memory, because a retransmission reads
+       it from there.
+   * - ``DB_RQ``
+     - Bytes 0 and 1: the new receive-queue producer index.
+   * - ``DB_CQ``
+     - Bytes 0 and 1: the new consumer index. Byte 2 bit 0: arm.
+
+A producer or consumer index is taken only when it is after the value the
+engine holds, modulo 2^16 (the new value minus the held value is in 1 to
+2^15 - 1). An index equal to the held value changes nothing, and an older
+index is ignored. This is why a ring may hold at most 2^15 entries.
+
+The slave applies backpressure and never loses a record. ``db_axi_wready``
+is low while the destination of the current record cannot take it. One B
+response with OKAY is returned per burst, after its last record has been
+handed on. Reads of the window are accepted and return ``len + 1`` beats of
+zeros with OKAY and ``rlast`` on the last.
+
+Register slave
+--------------
+
+The register slave is AXI4-Lite with 32-bit data in a 64 KB window. Address
+bits 1:0 are ignored. Every access gets OKAY. A read of an unused address
+returns 0 and a write to one is ignored. A write with ``wstrb`` other than
+``0xF`` is ignored. AW and W may arrive in either order or together. A read
+issued after the B response of a write sees that write. The register map is
+in `Register map`_.
+
+Reset and initialization
+========================
+
+``rst_n`` is asserted asynchronously and released through a two-flop
+synchronizer inside the engine. After release, the engine fills its free
+lists and clears its tag arrays in an initialization sweep of about 1,024
+cycles. The sweep ends when STATUS.INIT_DONE becomes 1.
+
+You can check this rule: every ready output (``rx_axis_tready``,
+``dma_axi_rready``, ``dma_axi_bready``, ``db_axi_awready``,
+``db_axi_wready``, ``db_axi_arready``, ``reg_axil_awready``,
+``reg_axil_wready`` and ``reg_axil_arready``) is low while ``rst_n`` is low
+and stays low until INIT_DONE is 1, and every valid output is low over the
+same time. No transfer is accepted on any port before then. INIT_DONE is 1
+no later than 1,280 cycles after ``rst_n`` rises. Because the register slave
+is held too, the first register read that completes after a reset returns
+STATUS.INIT_DONE as 1. An access presented in the first cycle after reset
+ends waits and is then accepted normally. ``rx_axis_tready`` also stays low
+until CONTROL.ENABLE is set.
+
+The engine has one clock and one reset, so a reset always resets the whole
+engine. A reset discards:
+
+* every frame being received or sent, every doorbell and register access in
+  progress, and every DMA transfer in flight,
+* the whole context cache, without write-back, so the lines in host memory
+  keep whatever was last written back,
+* every pool, timer, coalescing state, outstanding request and replay entry,
+* the region, completion-queue and MSI tables, which return to all zeros.
+
+Registers and counters return to their reset values. After a reset you must
+reinitialize every QP you use by writing its whole context line in host
+memory (`Context line`_), and rewrite the tables.
+
+When you reset the engine alone, in the middle of traffic, reset the models
+that talk to it as well, or make them discard what the engine had in
+progress. AXI has no rule for a master that disappears, so the engine does
+not absorb responses to requests it issued before the reset. The receive
+MAC may keep the rest of a frame it had started; the engine then parses
+that remainder as a new frame and drops it with the reason its bytes give.
+A frame cut on transmit by a reset must be discarded by the MAC model.
+
+Wire format
+===========
+
+A frame is an Ethernet II header, an optional 802.1Q tag, an IPv4 or IPv6
+header, a UDP header, the Geldrop transport header, the payload and a CRC-32
+trailer. Every header ends within the first 128 bytes of the frame.
+
+.. list-table:: Header offsets in the frame
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Header
+     - IPv4
+     - IPv4, VLAN
+     - IPv6
+     - IPv6, VLAN
+   * - Ethernet (and tag)
+     - 0
+     - 0
+     - 0
+     - 0
+   * - IP
+     - 14
+     - 18
+     - 14
+     - 18
+   * - UDP
+     - 34
+     - 38
+     - 54
+     - 58
+   * - Transport header
+     - 42
+     - 46
+     - 62
+     - 66
+
+Ethernet, IP and UDP
+--------------------
+
+The Ethernet header is the destination MAC (bytes 0 to 5), the source MAC
+(6 to 11) and the EtherType (12 and 13). With a tag, bytes 12 and 13 are
+0x8100, bytes 14 and 15 the tag control (PCP in bits 15:13, DEI in bit 12,
+VID in bits 11:0) and bytes 16 and 17 the EtherType. The EtherType is 0x0800
+for IPv4 and 0x86DD for IPv6. The IPv4, IPv6 and UDP headers have their
+standard layouts.
+
+.. list-table:: Header fields on transmit
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Field
+     - Value sent
+   * - Destination MAC
+     - The QP's ``remote_mac``
+   * - Source MAC
+     - MAC_HI and MAC_LO registers
+   * - Tag
+     - Present when the QP's ``vlan_en`` is 1, tag control from ``vlan_tci``
+   * - IPv4 version, IHL
+     - 4, 5
+   * - IPv4 DSCP, ECN
+     - The QP's ``dscp`` bits 5:0, ECT(0) (binary 10)
+   * - IPv4 total length
+     - 20 plus the UDP length
+   * - IPv4 identification
+     - 0
+   * - IPv4 flags, fragment offset
+     - DF set, MF clear, reserved clear, offset 0
+   * - IPv4 TTL
+     - The QP's ``hop_limit``
+   * - IPv4 protocol
+     - 17
+   * - IPv4 header checksum
+     - Computed
+   * - IPv4 source, destination
+     - IPV4 register, the QP's ``remote_ip`` bits 31:0
+   * - IPv6 traffic class
+     - The QP's ``dscp`` bits 5:0, then ECT(0)
+   * - IPv6 flow label
+     - 0
+   * - IPv6 payload length
+     - The UDP length
+   * - IPv6 next header, hop limit
+     - 17, the QP's ``hop_limit``
+   * - IPv6 source, destination
+     - IPV6_3 to IPV6_0 registers, the QP's ``remote_ip``
+   * - UDP source port
+     - The QP's ``udp_src_port``
+   * - UDP destination port
+     - UDP_PORT register
+   * - UDP length
+     - 8 plus the transport header, payload and trailer
+   * - UDP checksum
+     - 0
+
+The IP version follows the QP's ``ipv6`` bit. ACKs, NAKs, CNPs, READ
+responses and atomic responses are sent to the QP's peer with the same
+fields as its requests.
+
+On receive the engine checks the destination MAC, the IP version, the
+destination IP address, the IPv4 header checksum, IHL, protocol and fragment
+fields, the IPv6 next header, the UDP destination port and the lengths, as
+listed in `Receive drops`_. It ignores the source MAC, the tag's content, the
+source IP address, DSCP, TTL or hop limit, the IPv4 identification and DF
+flag, the IPv6 flow label, the UDP source port and the UDP checksum. A packet
+is matched to its QP by the destination QPN alone. The sender's address is
+not compared with the QP's peer.
+
+The ECN field is honoured: a request packet received with ECN 11 (CE) makes
+its QP send a CNP (`Congestion notification`_). CE on responses, ACKs and
+CNPs is ignored.
+
+Transport header
+----------------
+
+The transport header is a 16-byte base header followed by the extension of
+its opcode. Offsets in the tables below count from the first byte of the
+transport header.
+
+.. list-table:: Base header
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0
+     - ``opcode``
+     - Opcode (table below)
+   * - 1 bit 7
+     - ``ack_req``
+     - Acknowledge request
+   * - 1 bit 6
+     - ``solicited``
+     - Solicited event
+   * - 1 bits 5:4
+     - reserved
+     - Sent as 0, ignored
+   * - 1 bits 3:0
+     - ``version``
+     - Transport version, 1
+   * - 2, 3
+     - ``hdr_csum``
+     - Header checksum
+   * - 4
+     - reserved
+     - Sent as 0, ignored
+   * - 5 to 7
+     - ``dst_qpn``
+     - Destination QPN, 24 bits. Values above 65,535 are dropped.
+   * - 8
+     - reserved
+     - Sent as 0, ignored
+   * - 9 to 11
+     - ``psn``
+     - PSN
+   * - 12
+     - reserved
+     - Sent as 0, ignored
+   * - 13 to 15
+     - ``oldest_psn``
+     - The sender's oldest unacknowledged PSN, in requests
+
+.. list-table:: Opcodes
+   :header-rows: 1
+   :widths: 10 26 12 12 14 26
+
+   * - Code
+     - Name
+     - Extension bytes
+     - Payload
+     - Immediate
+     - Carried in
+   * - 0x00
+     - ``OP_SEND_FIRST``
+     - 8
+     - yes
+     - no
+     - request
+   * - 0x01
+     - ``OP_SEND_MIDDLE``
+     - 8
+     - yes
+     - no
+     - request
+   * - 0x02
+     - ``OP_SEND_LAST``
+     - 8
+     - yes
+     - no
+     - request
+   * - 0x03
+     - ``OP_SEND_LAST_IMM``
+     - 12
+     - yes
+     - yes
+     - request
+   * - 0x04
+     - ``OP_SEND_ONLY``
+     - 8
+     - yes
+     - no
+     - request
+   * - 0x05
+     - ``OP_SEND_ONLY_IMM``
+     - 12
+     - yes
+     - yes
+     - request
+   * - 0x06
+     - ``OP_WRITE_FIRST``
+     - 16
+     - yes
+     - no
+     - request
+   * - 0x07
+     - ``OP_WRITE_MIDDLE``
+     - 16
+     - yes
+     - no
+     - request
+   * - 0x08
+     - ``OP_WRITE_LAST``
+     - 16
+     - yes
+     - no
+     - request
+   * - 0x09
+     - ``OP_WRITE_LAST_IMM``
+     - 20
+     - yes
+     - yes
+     - request
+   * - 0x0A
+     - ``OP_WRITE_ONLY``
+     - 16
+     - yes
+     - no
+     - request
+   * - 0x0B
+     - ``OP_WRITE_ONLY_IMM``
+     - 20
+     - yes
+     - yes
+     - request
+   * - 0x0C
+     - ``OP_READ_REQ``
+     - 24
+     - no
+     - no
+     - request
+   * - 0x0D
+     - ``OP_READ_RESP``
+     - 8
+     - yes
+     - no
+     - response
+   * - 0x0E
+     - ``OP_CMP_SWAP``
+     - 32
+     - no
+     - no
+     - request
+   * - 0x0F
+     - ``OP_FETCH_ADD``
+     - 32
+     - no
+     - no
+     - request
+   * - 0x10
+     - ``OP_ATOMIC_RESP``
+     - 12
+     - no
+     - no
+     - response
+   * - 0x11
+     - ``OP_ACK``
+     - 24
+     - no
+     - no
+     - response
+   * - 0x12
+     - ``OP_CNP``
+     - 0
+     - no
+     - no
+     - response
+
+Opcodes 0x13 to 0xFF are invalid. A packet of an opcode without payload
+carries none. Requests travel from the requester to the responder; responses,
+ACKs and CNPs travel back.
+
+Extensions
+----------
+
+.. list-table:: WRITE extension (16 bytes, 20 with immediate)
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 16 to 23
+     - ``raddr``
+     - Remote virtual address of this packet's first payload byte
+   * - 24 to 27
+     - ``rkey``
+     - Remote key of the target region
+   * - 28 to 31
+     - ``msg_len``
+     - Length of the whole message in bytes, the same in every packet
+   * - 32 to 35
+     - ``imm``
+     - Immediate data, in ``OP_WRITE_LAST_IMM`` and ``OP_WRITE_ONLY_IMM``
+       only
+
+.. list-table:: SEND extension (8 bytes, 12 with immediate)
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 16 to 19
+     - ``ssn``
+     - Send sequence number of the message, the same in every packet
+   * - 20 to 23
+     - ``offset``
+     - Byte offset of this packet's payload in the message
+   * - 24 to 27
+     - ``imm``
+     - Immediate data, in ``OP_SEND_LAST_IMM`` and ``OP_SEND_ONLY_IMM``
+       only
+
+.. list-table:: READ request extension (24 bytes)
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 16 to 23
+     - ``raddr``
+     - Remote virtual address of the first byte to read
+   * - 24 to 27
+     - ``rkey``
+     - Remote key
+   * - 28 to 31
+     - ``len``
+     - Bytes to read, 1 to 256 times the MTU
+   * - 32 to 35
+     - ``tag``
+     - Requester tag, returned in every response. Its value is chosen by
+       the requester and is opaque to the responder.
+   * - 36 to 39
+     - ``offset``
+     - Byte offset of ``raddr`` within the original request. It is 0 in a
+       first request and names the start of the missing range in a
+       re-request (`READ`_).
+
+.. list-table:: READ response extension (8 bytes)
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 16 to 19
+     - ``tag``
+     - The request's tag
+   * - 20 to 23
+     - ``offset``
+     - Byte offset of this response's payload within the original request
+
+.. list-table:: Atomic request extension (32 bytes)
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 16 to 23
+     - ``raddr``
+     - Remote virtual address, a multiple of 8
+   * - 24 to 27
+     - ``rkey``
+     - Remote key
+   * - 28 to 31
+     - ``tag``
+     - Requester tag, returned in the response
+   * - 32 to 39
+     - ``swap_add``
+     - Swap value (compare-and-swap) or addend (fetch-and-add)
+   * - 40 to 47
+     - ``compare``
+     - Compare value (compare-and-swap), ignored by fetch-and-add
+
+.. list-table:: Atomic response extension (12 bytes)
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 16 to 19
+     - ``tag``
+     - The request's tag
+   * - 20 to 27
+     - ``orig``
+     - The 8-byte value at ``raddr`` before the operation
+
+.. list-table:: ACK extension (24 bytes)
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 16
+     - ``syndrome``
+     - 0x00 ACK, 0x01 sequence NAK, 0x02 receiver-not-ready NAK, 0x03 access
+       NAK, 0x04 invalid-request NAK, 0x05 selective NAK
+   * - 17 to 19
+     - ``cum_psn``
+     - Cumulative PSN: every PSN up to and including it has been received
+   * - 20
+     - ``sack_count``
+     - Number of valid SACK ranges, 0 to 4
+   * - 21 to 23
+     - ``nak_psn``
+     - The PSN a NAK names. 0 in an ACK.
+   * - 24 to 27
+     - SACK range 1
+     - Byte 24: length minus 1. Bytes 25 to 27: first PSN.
+   * - 28 to 31
+     - SACK range 2
+     - As range 1
+   * - 32 to 35
+     - SACK range 3
+     - As range 1
+   * - 36 to 39
+     - SACK range 4
+     - As range 1
+
+A SACK range covers the PSNs from its first PSN to first PSN plus length
+minus 1. Ranges are sent in increasing PSN order starting at range 1, and
+ranges past ``sack_count`` are sent as zeros. In ``gdr_ext_ack_t``, range 1
+is ``sack[3]``.
+
+Fields the base header carries for responses are fixed: ``ack_req`` and
+``solicited`` are 0 in every response, ACK and CNP. ``psn`` is the request's
+PSN in a READ or atomic response and 0 in an ACK or CNP. ``oldest_psn`` is 0
+in all of them. The receiver ignores ``psn`` in ACKs and CNPs and
+``oldest_psn`` in everything but requests.
+
+Header checksum and CRC trailer
+-------------------------------
+
+``hdr_csum`` protects the transport header, so the receiver can trust its
+addresses and keys before the CRC is known. It is the ones' complement of the
+16-bit ones'-complement sum of the whole transport header (base header and
+extension, taken as big-endian 16-bit words) computed with ``hdr_csum`` set
+to zero, exactly as the IPv4 header checksum. A received header is good when
+the ones'-complement sum of all its words, ``hdr_csum`` included, is 0xFFFF.
+Every extension length is even, so the header is a whole number of words.
+
+The CRC-32 trailer is the 4 bytes after the payload. It is zlib's
+``crc32`` (reflected polynomial 0xEDB88320, initial value and final XOR
+0xFFFFFFFF) over the transport header and the payload, and it is sent least
+significant byte first. The trailer is not part of its own CRC.
+
+Lengths
+-------
+
+With ``L2`` the Ethernet header length (14, or 18 with a tag), ``E`` the
+extension length of the opcode and ``P`` the payload length:
+
+* UDP length = 8 + 16 + ``E`` + ``P`` + 4.
+* IPv4 total length = 20 + UDP length, and IPv6 payload length = UDP length.
+* Frame length = ``L2`` + IPv4 total length, or ``L2`` + 40 + IPv6 payload
+  length, exactly. Frames are never padded. The shortest valid frame (a CNP
+  over IPv4) has 62 bytes and the longest (a 4 KB payload over IPv6 with a
+  tag and a 20-byte extension) 4,202 bytes.
+* ``P`` is 0 to 4,096, and 0 for an opcode without payload.
+
+The receiver computes ``P`` from the UDP length.
+
+Messages and packets
+--------------------
+
+A message is the work of one WQE. A WRITE or SEND message of ``L`` bytes on
+a QP whose MTU is ``M`` (1,024, 2,048 or 4,096 bytes) is sent as
+``n = max(1, ceil(L / M))`` packets with consecutive PSNs. Every packet but
+the last carries exactly ``M`` bytes, and the last carries the rest
+(``L - (n - 1) M`` bytes, or 0 for an empty message).
+
+.. list-table:: Opcode sequence of a message
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Packets
+     - Opcodes
+   * - 1
+     - ``ONLY`` or ``ONLY_IMM``
+   * - 2 or more
+     - ``FIRST``, then ``MIDDLE`` for each packet but the first and the last,
+       then ``LAST`` or ``LAST_IMM``
+
+The ``_IMM`` opcodes are used for WRITE with immediate and SEND with
+immediate. ``ack_req`` is set on the last packet of every message and clear
+on the others. A READ request and an atomic are one-packet messages, so they
+carry ``ack_req`` too. ``solicited`` is copied from the WQE on the last
+packet of a SEND or WRITE with immediate and is 0 elsewhere.
+
+In packet ``i`` of a message (counting from 0), a WRITE carries ``raddr`` =
+WQE ``raddr`` + ``i M`` and a SEND carries ``offset`` = ``i M``. A READ of up
+to 256 ``M`` bytes is one request. A longer READ is sent as several
+requests, one PSN each, request ``j`` reading from WQE ``raddr`` + ``j 256
+M``. The responder answers a READ request of ``len`` bytes with ``max(1,
+ceil(len / M))`` READ responses of ``M`` bytes each except the last, in
+increasing offset order. An atomic takes one PSN and is answered by one
+atomic response.
+
+Both QPs of a connection must use the same MTU. The responder checks the
+payload length of each request packet against its own MTU (`Sequence
+tracking at the responder`_).
+
+Each request carries in ``oldest_psn`` the requester's oldest unacknowledged
+PSN at the time the packet is sent, retransmissions included. The oldest
+unacknowledged PSN is the earlier of the cumulative acknowledged PSN plus 1
+and the PSN of the QP's oldest READ or atomic whose response is incomplete.
+The requester sends a packet only when its PSN minus the oldest
+unacknowledged PSN is below 256.
+
+Receive drops
+=============
+
+The engine checks every received frame in the order of the table below and
+drops a frame at the first condition that holds. The frame is counted once,
+in the counter of that reason, and the reason is decided over the whole
+frame. A frame with a MAC error, for example, is counted as ``DROP_MAC_ERR``
+whatever else is wrong with it. ``F`` is the frame length in bytes and
+``L2`` the Ethernet header length (18 when bytes 12 and 13 are 0x8100,
+otherwise 14).
+
+.. list-table:: Drop reasons, in order of precedence
+   :header-rows: 1
+   :widths: 5 20 55 20
+
+   * - Code
+     - Reason
+     - Condition
+     - Counter
+   * - 0
+     - ``DROP_MAC_ERR``
+     - ``rx_axis_tuser`` is 1 on the last beat
+     - RX_DROP_MAC_ERR
+   * - 1
+     - ``DROP_RUNT``
+     - The frame ends inside its headers: ``F`` is less than ``L2``, or the
+       EtherType is IPv4 and ``F`` is less than ``L2`` + 20, or the EtherType
+       is IPv6 and ``F`` is less than ``L2`` + 40, or ``F`` is less than
+       ``L2`` plus the IP length (IPv4 total length, or 40 + IPv6 payload
+       length)
+     - RX_DROP_RUNT
+   * - 2
+     - ``DROP_ETHERTYPE``
+     - The EtherType (after at most one tag) is neither 0x0800 nor 0x86DD
+     - RX_DROP_ETHERTYPE
+   * - 3
+     - ``DROP_DST_MAC``
+     - The destination MAC differs from MAC_HI and MAC_LO. Broadcast and
+       multicast addresses are not accepted.
+     - RX_DROP_DST_MAC
+   * - 4
+     - ``DROP_DST_IP``
+     - The destination address differs from IPV4 (IPv4) or IPV6_0 to IPV6_3
+       (IPv6)
+     - RX_DROP_DST_IP
+   * - 5
+     - ``DROP_IPV4_HDR``
+     - IPv4 with version other than 4, IHL other than 5 or protocol other
+       than 17
+     - RX_DROP_IPV4_HDR
+   * - 6
+     - ``DROP_IPV4_CSUM``
+     - IPv4 header checksum wrong
+     - RX_DROP_IPV4_CSUM
+   * - 7
+     - ``DROP_IPV4_FRAG``
+     - IPv4 with MF set or fragment offset other than 0
+     - RX_DROP_IPV4_FRAG
+   * - 8
+     - ``DROP_IPV6_NEXT``
+     - IPv6 with version other than 6 or next header other than 17
+     - RX_DROP_IPV6_NEXT
+   * - 9
+     - ``DROP_UDP_PORT``
+     - UDP destination port differs from UDP_PORT
+     - RX_DROP_UDP_PORT
+   * - 10
+     - ``DROP_LENGTH``
+     - ``F`` is greater than ``L2`` plus the IP length, or the UDP length
+       differs from the IP payload length (IPv4 total length minus 20, or
+       the IPv6 payload length), or the UDP length is less than 8 + 16 +
+       ``E`` + 4, or the payload length is above 4,096, or the payload length
+       is not 0 for an opcode without payload. ``E`` is the extension length
+       of the opcode, taken as 0 for an invalid opcode.
+     - RX_DROP_LENGTH
+   * - 11
+     - ``DROP_VERSION``
+     - Transport version other than 1
+     - RX_DROP_VERSION
+   * - 12
+     - ``DROP_OPCODE``
+     - Opcode above 0x12
+     - RX_DROP_OPCODE
+   * - 13
+     - ``DROP_HDR_CSUM``
+     - Transport header checksum bad
+     - RX_DROP_HDR_CSUM
+   * - 14
+     - ``DROP_CRC``
+     - CRC-32 trailer wrong
+     - RX_DROP_CRC
+   * - 15
+     - ``DROP_QPN_RANGE``
+     - ``dst_qpn`` above 65,535
+     - RX_DROP_QPN_RANGE
+   * - 16
+     - ``DROP_BUF_FULL``
+     - When the headers have been checked, the receive buffer has fewer free
+       64-byte cells than the packet needs
+     - RX_DROP_BUF_FULL
+
+Every frame on the receive stream is counted exactly once, either in
+RX_PACKETS (no reason applies) or in one drop counter, so the number of
+frames you sent equals RX_PACKETS plus the sum of the seventeen drop
+counters. A packet needs ``ceil((s + P) / 64)`` cells, at least 1, where
+``s`` is the frame offset of its first payload byte modulo 64.
+``DROP_BUF_FULL`` depends on the buffer's state and cannot be predicted by
+a model, but it never happens when the engine drains its buffer (transmit
+ready and memory responding).
+
+A packet with a bad CRC or a MAC error may already have had part of its
+payload written to host memory (`Placement`_). Nothing else of it takes
+effect. Later stages drop packets for reasons of their own (QP state, window,
+resources), which are counted separately and listed in `Sequence tracking at
+the responder`_ and `Register map`_.
+
+Host memory formats
+===================
+
+Every structure in host memory is little endian. Where a field holds a
+network address, the value's most significant byte is the first byte on the
+wire, so it is stored last. The MAC address ``02:00:00:00:00:01``, for
+example, is stored in ``remote_mac`` as the bytes ``01 00 00 00 00 02``.
+Reserved bytes must be written as 0 and are ignored.
+
+Context line
+------------
+
+The context of QP ``n`` is a 256-byte line at ``QPC_BASE + n * 256``. It has
+three parts. CFG (bytes 0 to 63) is the configuration, which only you write.
+RSP (bytes 64 to 127) is the responder state and REQ (bytes 128 to 255) the
+requester state, both written by the engine when it writes the line back.
+
+.. list-table:: CFG, line bytes 0 to 63
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0
+     - ``state``
+     - 0 RESET, 1 READY, 2 ERROR (`Queue pair states and commands`_)
+   * - 1 bit 0
+     - ``ipv6``
+     - Send over IPv6 (1) or IPv4 (0)
+   * - 1 bit 1
+     - ``vlan_en``
+     - Send with an 802.1Q tag
+   * - 1 bit 2
+     - ``remote_write``
+     - The peer may WRITE to this QP
+   * - 1 bit 3
+     - ``remote_read``
+     - The peer may READ through this QP
+   * - 1 bit 4
+     - ``remote_atomic``
+     - The peer may send atomics to this QP
+   * - 2
+     - ``mtu``
+     - 0 for 1,024 bytes, 1 for 2,048, 2 for 4,096. Other values act as 2.
+   * - 3
+     - ``retry_limit``
+     - Timeouts tolerated before the QP moves to error
+   * - 4, 5
+     - ``timeout_ticks``
+     - Retransmission timeout in ticks, 1 or more
+   * - 6, 7
+     - ``vlan_tci``
+     - Tag control sent with ``vlan_en``
+   * - 8 to 11
+     - ``remote_qpn``
+     - The peer's QPN, sent as ``dst_qpn``. Bits 31:24 are ignored.
+   * - 12, 13
+     - ``udp_src_port``
+     - UDP source port
+   * - 14, 15
+     - ``pd``
+     - Protection domain
+   * - 16
+     - ``sq_cqn``
+     - Completion queue of the send queue
+   * - 17
+     - ``rq_cqn``
+     - Completion queue of the receive queue
+   * - 18
+     - ``sq_log_size``
+     - The send queue holds ``2^sq_log_size`` WQEs, 0 to 15
+   * - 19
+     - ``rq_log_size``
+     - The receive queue holds ``2^rq_log_size`` WQEs, 0 to 15
+   * - 20
+     - ``dscp``
+     - DSCP sent, bits 5:0
+   * - 21
+     - ``hop_limit``
+     - IPv4 TTL or IPv6 hop limit sent
+   * - 24 to 29
+     - ``remote_mac``
+     - The peer's MAC address
+   * - 32 to 47
+     - ``remote_ip``
+     - The peer's IPv6 address, or its IPv4 address in bytes 32 to 35 with
+       bytes 36 to 47 zero
+   * - 48 to 55
+     - ``sq_base``
+     - Send queue address, a multiple of 64
+   * - 56 to 63
+     - ``rq_base``
+     - Receive queue address, a multiple of 64
+
+.. list-table:: RSP, line bytes 64 to 127
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 64 to 66
+     - ``epsn``
+     - Expected PSN: every request PSN before it has been received
+   * - 68 bit 0
+     - ``error``
+     - The QP is in error (responder side)
+   * - 68 bit 1
+     - ``bitmap_valid``
+     - The QP holds an out-of-order bitmap
+   * - 68 bit 2
+     - ``nak_sent``
+     - A sequence NAK was sent at the current ``epsn``
+   * - 68 bit 3
+     - ``ack_pending``
+     - A coalesced ACK is owed
+   * - 68 bit 4
+     - ``head_accepted``
+     - The last HEAD was accepted and waits for its TAIL
+   * - 69
+     - ``bitmap``
+     - Handle of the out-of-order bitmap
+   * - 70
+     - ``ack_count``
+     - Packets committed since the last ACK
+   * - 72 to 75
+     - ``ack_time``
+     - Tick of the oldest unacknowledged commit
+   * - 76 to 79
+     - ``cnp_time``
+     - Tick of the last CNP sent
+   * - 80 to 83
+     - ``expected_ssn``
+     - Send sequence number of the next SEND message to complete
+   * - 84, 85
+     - ``rq_consumer``
+     - Next receive WQE to complete
+   * - 86, 87
+     - ``rq_producer``
+     - Receive-queue producer index from the last doorbell
+   * - 88, 89
+     - ``rq_prefetch``
+     - Next receive WQE to fetch
+   * - 90
+     - ``msg_end_used``
+     - Message-end records held
+   * - 96 to 99
+     - ``msn``
+     - Receive messages completed
+
+.. list-table:: REQ, line bytes 128 to 255
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 128 to 130
+     - ``next_psn``
+     - PSN of the next new packet
+   * - 132 to 134
+     - ``acked_psn``
+     - Cumulative acknowledged PSN plus 1
+   * - 136 to 138
+     - ``oldest_psn``
+     - Oldest unacknowledged PSN
+   * - 140 to 142
+     - ``oldest_start``
+     - First PSN of the WQE that holds ``oldest_psn``
+   * - 144, 145
+     - ``oldest_wqe``
+     - Index of that WQE
+   * - 146, 147
+     - ``sq_producer``
+     - Send-queue producer index
+   * - 148, 149
+     - ``sq_send``
+     - Index of the WQE being sent
+   * - 152 to 155
+     - ``wqe_offset``
+     - Bytes of that WQE already sent
+   * - 156 to 158
+     - ``cursor``
+     - Retransmission cursor
+   * - 160 bit 0
+     - ``error``
+     - The QP is in error (requester side)
+   * - 160 bit 1
+     - ``retx_active``
+     - Retransmissions are owed
+   * - 160 bit 2
+     - ``bitmap_valid``
+     - The QP holds a retransmission bitmap
+   * - 160 bit 3
+     - ``timer_valid``
+     - The QP holds a timer entry
+   * - 160 bit 4
+     - ``outstanding``
+     - Packets are unacknowledged
+   * - 160 bit 5
+     - ``go_back``
+     - Go-back recovery is running
+   * - 161
+     - ``bitmap``
+     - Handle of the retransmission bitmap
+   * - 162
+     - ``retry_count``
+     - Timeouts since the oldest unacknowledged PSN last moved
+   * - 164, 165
+     - ``timer``
+     - Timer entry handle
+   * - 168 to 171
+     - ``deadline``
+     - Retransmission deadline, in ticks
+   * - 172 to 175
+     - ``tokens``
+     - Token bucket level, bytes, signed
+   * - 176 to 179
+     - ``rate``
+     - Sending rate in bytes a tick. 0 means not limited.
+   * - 180 to 183
+     - ``refill_time``
+     - Tick of the last token refill
+   * - 184 to 186
+     - ``round_end``
+     - ``next_psn`` when the current recovery round began
+   * - 192 to 223
+     - ``start_ring``
+     - Bit ``i`` is set when a message starts at a PSN whose bits 7:0 are
+       ``i``
+
+Bytes not listed are reserved. Before the first use of a QP, and after every
+reset of the engine, you write the whole line:
+
+* CFG as you need it, with ``state`` 1 (READY).
+* RSP all zero except ``epsn``, which is the first PSN the peer will send.
+* REQ all zero except ``next_psn``, ``acked_psn``, ``oldest_psn`` and
+  ``oldest_start``, which all hold the first PSN this QP will send.
+
+The first PSN in each direction may be any 24-bit value. With REQ zeroed
+this way, the first send WQE is index 0 at ring slot 0, the first receive
+WQE is index 0, the first SEND message has ``ssn`` 0, and the QP is not
+rate limited. The engine reads the line when the QP is first used or loaded
+(`Queue pair states and commands`_). You must not write a line while it may
+be cached, except its CFG part before a MODIFY command.
+
+Send WQE
+--------
+
+The send queue is a ring of ``2^sq_log_size`` entries of 64 bytes at
+``sq_base``. WQE index ``i`` (16 bits) is at slot ``i mod 2^sq_log_size``.
+
+.. list-table:: Send WQE, 64 bytes
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0
+     - ``opcode``
+     - 0 WRITE, 1 WRITE with immediate, 2 SEND, 3 SEND with immediate,
+       4 READ, 5 compare-and-swap, 6 fetch-and-add
+   * - 1 bit 0
+     - ``inline_data``
+     - The payload is in bytes 32 to 63 (WRITE and SEND only)
+   * - 1 bit 1
+     - ``signaled``
+     - Ignored. Every WQE completes with an entry.
+   * - 1 bit 2
+     - ``fence``
+     - Start this WQE only when nothing earlier is outstanding
+   * - 1 bit 3
+     - ``solicited``
+     - Set ``solicited`` on the message's last packet (SEND and WRITE with
+       immediate)
+   * - 2, 3
+     - ``index``
+     - This WQE's index
+   * - 4 to 7
+     - ``len``
+     - Message length in bytes. Ignored for atomics, which are always 8
+       bytes. At most 32 with ``inline_data``.
+   * - 8 to 15
+     - ``laddr``
+     - Local address: source of a WRITE or SEND, target of a READ or of an
+       atomic's original value (a multiple of 8)
+   * - 16 to 23
+     - ``raddr``
+     - Remote address of a WRITE, READ or atomic
+   * - 24 to 27
+     - ``rkey``
+     - Remote key of a WRITE, READ or atomic
+   * - 28 to 31
+     - ``lkey``
+     - Local key of ``laddr``
+   * - 32 to 35
+     - ``imm``
+     - Immediate data
+   * - 36 to 39
+     - ``ssn``
+     - Send sequence number of a SEND: the number of SEND WQEs posted on
+       this QP before it, modulo 2^32. You write it.
+   * - 48 to 55
+     - ``compare``
+     - Compare value of a compare-and-swap
+   * - 56 to 63
+     - ``swap_add``
+     - Swap value or addend
+
+With ``inline_data`` set on a WRITE or SEND, bytes 32 to 63 hold up to 32
+bytes of payload, and ``laddr`` and ``lkey`` are ignored. The flag is
+ignored on other opcodes, whose fields overlap those bytes.
+
+Receive WQE
+-----------
+
+The receive queue is a ring of ``2^rq_log_size`` entries of 64 bytes at
+``rq_base``, indexed like the send queue.
+
+.. list-table:: Receive WQE, 64 bytes
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0 to 7
+     - ``addr``
+     - Buffer address
+   * - 8 to 11
+     - ``len``
+     - Buffer length in bytes
+   * - 12 to 15
+     - ``lkey``
+     - Local key of the buffer
+   * - 16, 17
+     - ``index``
+     - This WQE's index
+
+Completion entry
+----------------
+
+A completion queue (CQ) is a ring of ``2^log_size`` entries of 64 bytes at
+the base given in its CQ table entry (`Indirect tables`_).
+
+.. list-table:: Completion entry, 64 bytes
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0
+     - ``opcode``
+     - The WQE opcode, or 0xFF where the engine does not record it
+       (`Completions`_)
+   * - 1
+     - ``status``
+     - 0 OK, 1 flushed, 2 local access error, 3 remote access error,
+       4 retry limit exceeded, 5 remote invalid request, 6 DMA error
+   * - 2 bit 0
+     - ``imm_valid``
+     - ``imm`` holds immediate data
+   * - 2 bit 1
+     - ``recv``
+     - Responder completion (receive queue)
+   * - 3 bit 0
+     - ``phase``
+     - Phase bit
+   * - 4 to 7
+     - ``qpn``
+     - Local QPN
+   * - 8, 9
+     - ``wqe_index``
+     - Index of the WQE completed
+   * - 12 to 15
+     - ``byte_len``
+     - Bytes received, in responder entries
+   * - 16 to 19
+     - ``imm``
+     - Immediate data
+
+The engine writes entry number ``p`` (counting every entry the CQ has taken
+since its table entry was written, modulo 2^16) to slot ``p mod 2^log_size``
+with ``phase`` = 1 when ``floor(p / 2^log_size)`` is even and 0 when it is
+odd. You clear the ring to zeros before use, so an entry is new when its
+``phase`` matches the pass you expect, starting with 1. Every entry is one
+64-byte write of a full beat.
+
+Region table entry
+------------------
+
+The region table has 1,024 entries on chip, written through registers
+(`Indirect tables`_). A key (``rkey`` or ``lkey``) selects entry
+``key[9:0]``, and its bits 31:10 must equal the entry's key tag.
+
+.. list-table:: Region table entry
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``valid``
+     - The entry is in use
+   * - ``local_write``
+     - The engine may write the region for this host (SEND placement, READ
+       and atomic results)
+   * - ``remote_write``, ``remote_read``, ``remote_atomic``
+     - Rights the peer may use through ``rkey``
+   * - ``page_2m``
+     - Pages are 2 MB (1) or 4 KB (0)
+   * - ``pd``
+     - Protection domain. It must equal the QP's ``pd``.
+   * - ``key_tag``
+     - Key bits 31:10
+   * - ``base``
+     - First virtual address of the region
+   * - ``length``
+     - Length in bytes
+   * - ``pt_base``
+     - Address of the region's page table, a multiple of 8
+
+An access of ``len`` bytes at virtual address ``va`` is allowed when the entry
+is valid, the key tag matches, ``pd`` matches, ``[va, va + len)`` lies inside
+``[base, base + length)`` and the right it needs is set. Reading local data
+for transmit needs no right.
+
+Page table
+----------
+
+A region's page table is a flat array of 8-byte entries at ``pt_base``. The
+entry for virtual address ``va`` is number ``(va - (base rounded down to the
+page size)) >> s``, where ``s`` is 12 for 4 KB pages and 21 for 2 MB pages.
+
+.. list-table:: Page-table entry, 8 bytes
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Meaning
+   * - 0
+     - Valid
+   * - 11:1
+     - Reserved
+   * - 63:12
+     - Physical address bits 63:12 of the page. For a 2 MB page bits 20:12
+       are ignored.
+
+The physical address of ``va`` is the page's address plus ``va`` modulo the
+page size. An entry that is not valid fails the access. The engine caches
+translations in a 512-entry translation cache and writes no page-table entry.
+If you change a page table, rewrite its region entry afterwards, which
+flushes the cached translations.
+
+MSI vector entry
+----------------
+
+The MSI vector table has 256 entries, written through registers
+(`Indirect tables`_). An entry holds a 64-bit address, a 32-bit data value
+and a mask bit. Raising a vector writes the data value, 4 bytes little
+endian, to the address (bits 1:0 taken as 0), as one AXI write beat with
+four strobes set. A masked vector records the event in its pending bit
+instead, and unmasking a vector with the pending bit set writes the MSI once
+and clears the bit.
+
+Operations
+==========
+
+Posting work
+------------
+
+To send, you write WQEs into the send queue and ring a ``DB_SQ`` doorbell
+with the producer index one past the last WQE, or a ``DB_SQ_INLINE``
+doorbell that carries the last WQE itself. The engine fetches the WQEs it
+does not hold, several in one burst, and sends them in index order, one
+message after another. A WQE may start only when the QP is READY, not in
+error, its window is open, its rate limit allows it and, for a WQE with
+``fence``, when the oldest unacknowledged PSN equals the next PSN. You must
+not post more WQEs than the ring holds. A WQE slot may be reused once its
+completion entry has been written.
+
+To receive SEND messages, you write receive WQEs and ring a ``DB_RQ``
+doorbell with the producer index one past the last. The engine prefetches
+up to four receive WQEs per QP. SEND message ``ssn`` uses receive WQE index
+``ssn mod 2^16``, so receive WQEs are consumed one per SEND message in
+message order.
+
+WRITE
+-----
+
+The requester sends the message of ``len`` bytes read from ``laddr``
+(translated with ``lkey`` in the QP's domain) to ``raddr`` at the peer. The
+responder checks ``rkey`` for each packet and places its payload at the
+packet's ``raddr``. A WRITE with immediate consumes no receive WQE and
+gives the responder a completion entry with the immediate data when the
+whole message has been received.
+
+SEND
+----
+
+The requester sends the message like a WRITE, with the SEND extension. The
+responder places each packet at receive WQE ``addr`` plus the packet's
+``offset``, translated with the receive WQE's ``lkey`` and the QP's domain,
+and the region must grant ``local_write``. When the whole message has been
+received, the responder writes a completion entry for the receive WQE. The
+message must fit in the receive buffer.
+
+READ
+----
+
+The requester sends a READ request for ``len`` bytes at ``raddr``. The
+responder checks ``rkey`` for the whole range and the ``remote_read`` right,
+reads the memory, and sends the READ responses. The requester places each
+response's payload at ``laddr`` + (request start within the WQE) +
+``offset``, translated with ``lkey`` with ``local_write``. Responses are
+matched to the request by ``tag`` and may be placed in any order. A
+duplicate, late or stale response (a tag that names no outstanding request,
+or an offset already received) is dropped and counted in RX_STALE.
+
+When responses of a request are missing after its last response has arrived,
+or when the QP times out with the READ incomplete, the requester re-requests
+each missing range. A re-request carries the original request's PSN, ``raddr``
+plus the range's offset, the range's length, the same ``rkey`` and ``tag``,
+and the range's offset in ``offset``. No new PSN is used. The responder
+executes it as a duplicate READ and answers with responses whose ``offset``
+counts from the original request.
+
+Atomics
+-------
+
+An atomic works on the 8-byte value at ``raddr``, which must be a multiple
+of 8, read and written little endian. Compare-and-swap writes ``swap_add``
+when the value equals ``compare``. Fetch-and-add writes the value plus
+``swap_add`` modulo 2^64. Both return the original value, which the
+requester writes to ``laddr``. The responder executes atomics to one address
+one at a time, so they are atomic against the other atomics of this engine.
+AXI4 has no atomic operation, so a write by any other agent between the
+engine's read and write can be lost.
+
+The responder keeps each atomic's result in a replay cache keyed by QPN and
+PSN. A duplicate of an atomic older than ``epsn`` is answered from this
+cache and never executed twice. An entry is freed when a later request of
+the same QP carries an ``oldest_psn`` after the entry's PSN.
+
+Placement
+---------
+
+The responder writes a packet's payload to host memory as it arrives,
+before its CRC is known, with byte strobes for unaligned heads and tails.
+The payload of a packet that fails its CRC or has a MAC error may therefore
+already be in memory. It is never committed: its PSN is not marked, so the
+sender retransmits it and the good copy overwrites the same bytes. A
+duplicate is never placed, so the bytes of a committed packet are never
+written again. Memory under a message is final once the message's last
+packet has been committed and its writes have their responses. An ACK may
+leave before the writes it covers have their responses, so check memory at
+a completion, or after the traffic has stopped.
+
+Completions
+-----------
+
+The requester writes one entry per WQE to the send queue's CQ
+(``sq_cqn``), in WQE order. A WQE completes when the oldest unacknowledged
+PSN moves past its last packet. For a WRITE or SEND this happens when every
+packet has been acknowledged. For a READ or atomic it happens when its
+response is complete and every earlier WQE has completed, because an
+incomplete READ or atomic holds the oldest unacknowledged PSN. The entry of
+a READ or atomic is written after the response data has its write
+responses.
+
+.. list-table:: Requester entry
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - ``opcode``
+     - The WQE opcode for a READ, compare-and-swap or fetch-and-add that
+       completed OK. 0xFF for WRITE and SEND entries and for every entry with
+       an error status, because the engine does not keep their opcode.
+   * - ``status``
+     - OK, or the error status of `Error state`_
+   * - ``recv``, ``imm_valid``
+     - 0
+   * - ``qpn``
+     - Local QPN
+   * - ``wqe_index``
+     - The WQE's index
+   * - ``byte_len``, ``imm``
+     - 0
+
+The responder writes an entry to the receive queue's CQ (``rq_cqn``) for
+every SEND and WRITE with immediate message, in message order, when
+``epsn`` moves past the message's last packet.
+
+.. list-table:: Responder entry
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - ``opcode``
+     - 2 (SEND), 3 (SEND with immediate) or 1 (WRITE with immediate). 0xFF
+       in a flushed entry.
+   * - ``status``
+     - OK, or the error status of `Error state`_
+   * - ``recv``
+     - 1
+   * - ``imm_valid``
+     - 1 for the immediate opcodes
+   * - ``qpn``
+     - Local QPN
+   * - ``wqe_index``
+     - The receive WQE's index for a SEND, 0 for a WRITE with immediate
+   * - ``byte_len``
+     - Message length: the last packet's ``offset`` plus its payload for a
+       SEND, ``msg_len`` for a WRITE with immediate
+   * - ``imm``
+     - Immediate data from the last packet, else 0
+
+Every completion entry is written only after every payload write that was
+handed a placement ticket before it has its write response (`Ordering and
+contention`_).
+
+Completion queue doorbells and events
+-------------------------------------
+
+A ``DB_CQ`` doorbell carries the new consumer index and the arm bit. The
+CQ is full when the number of entries written minus the consumer index is
+``2^log_size``. A completion for a full CQ is dropped, counted in
+CQ_OVERFLOWS, and the CQ's overflow flag is set. When the flag goes from 0
+to 1 the CQ's vector is raised, armed or not. The flag stays set until the
+CQ table entry is written again.
+
+An armed CQ raises its vector once, for the first completion entry written
+after the arm, and then disarms. The MSI write is issued after the
+completion entry's write response. A doorbell that arms a CQ whose written
+entries are not all consumed (the consumer index after the doorbell differs
+from the entries written) raises the vector at once and disarms. So each arm
+gives exactly one MSI write, however the arm and a completion meet. Several
+CQs may share a vector, and each of their events writes its own MSI.
+
+Queue pair states and commands
+==============================
+
+A QP's state is the ``state`` field you write in CFG, combined with the two
+error bits the engine keeps in RSP and REQ.
+
+.. list-table:: QP states
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - Behaviour
+   * - RESET
+     - Every packet for the QP is dropped and counted in RX_DROP_QP_STATE,
+       with no ACK or NAK. Send doorbells are ignored and nothing is sent. A
+       timer expiry frees the QP's timer entry.
+   * - READY
+     - Normal operation
+   * - ERROR
+     - As described in `Error state`_. A QP is in error on one side when
+       CFG ``state`` is ERROR or that side's ``error`` bit is set. The engine
+       sets both bits when either side fails.
+
+You issue a command by writing QP_CMD with the QPN and the command.
+QP_CMD_STATUS.BUSY is set by the write and clears when the command is done,
+and QP_CMD_STATUS.ERROR then tells whether it failed. A QP_CMD write while
+BUSY is ignored, and so is command code 3.
+
+.. list-table:: QP commands
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Command
+     - Effect
+   * - LOAD (0)
+     - Reads the line into the cache if it is not cached, and does nothing
+       if it is. Done when the line is cached. A QP that is not loaded is
+       read on its first use anyway, so LOAD is a prefetch.
+   * - MODIFY (1)
+     - Reads CFG again from host memory into the cache, at a point where
+       no operation of the QP is in either context pipeline. Operations
+       before that point use the old CFG and later ones the new. RSP and REQ
+       are kept. If the new ``state`` is ERROR, the QP then enters the error
+       state on both sides with status FLUSHED. Done when the new CFG is in
+       use. On a QP that is not cached it is done at once.
+   * - DESTROY (2)
+     - Waits until nothing holds the QP's slot, writes RSP and REQ back to
+       host memory and removes the line from the cache. Done after the
+       write-back's response. On a QP that is not cached it is done at once.
+
+ERROR is set when the command's read or write-back got an error response.
+STATUS.DMA_ERROR is then set too, and the events waiting for the line are
+dropped and counted in CACHE_DROP_MISS.
+
+A command does not stop traffic. Packets, doorbells and timer expiries that
+arrive for the QP during or after a DESTROY find it missing and read the
+line again, so DESTROY alone loses nothing. To retire a QP, write ``state``
+RESET (or ERROR) into CFG and issue MODIFY, wait until the peer has stopped,
+then issue DESTROY. To reuse it, write the whole line again. After a MODIFY
+from RESET to READY, ring the send doorbell again (the same producer index is
+enough) so that waiting WQEs are started.
+
+Sequence tracking at the responder
+==================================
+
+Received requests are handled per QP in arrival order. A packet of four
+beats or more is handled in two steps: at its HEAD, once its headers have
+been checked, and at its TAIL, once its CRC and MAC status are known. A
+packet of up to three beats is handled in one step when its CRC is known,
+and nothing at all happens for it when the CRC or MAC status is bad. The
+HEAD decisions rely on the header checksum, so a bad CRC found at the TAIL
+only prevents the commit.
+
+Classification
+--------------
+
+At its HEAD, the PSN ``p`` of a request is compared with ``epsn``. Let
+``d = (p - epsn) mod 2^24``.
+
+.. list-table:: Classes of a request PSN
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Condition
+     - Class
+     - Action
+   * - ``d`` = 0
+     - New, in order
+     - Accepted if the checks below pass
+   * - ``d`` in 1 to 255, not marked
+     - New, out of order
+     - Accepted if the checks below pass and a bitmap is held or can be
+       borrowed
+   * - ``d`` in 1 to 255, marked
+     - Duplicate, ahead of ``epsn``
+     - Not placed or executed, ACK at once
+   * - ``d`` in 2^23 + 1 to 2^24 - 1 (``p`` before ``epsn``)
+     - Duplicate, older than ``epsn``
+     - Not placed, ACK at once. A READ is executed again and an atomic is
+       answered from the replay cache.
+   * - ``d`` in 256 to 2^23
+     - Outside the window
+     - Dropped, counted in RX_DROP_WINDOW, no ACK
+
+A duplicate is counted in RX_DUPLICATES. A duplicate READ or atomic that is
+marked but still ahead of ``epsn`` is only acknowledged. It has been
+accepted and is waiting to be executed in PSN order, so executing it again
+would answer it twice. Only a duplicate older than ``epsn`` is executed
+again (READ) or answered from the replay cache (atomic). A duplicate atomic
+whose replay entry has already been freed is only acknowledged, because the
+requester has its response.
+
+Checks at HEAD
+--------------
+
+A request is checked in this order, and the first failure decides the
+outcome.
+
+.. list-table:: Request checks
+   :header-rows: 1
+   :widths: 5 45 50
+
+   * - Step
+     - Condition
+     - Outcome when it fails
+   * - 1
+     - The QP is READY and neither error bit is set
+     - Dropped, RX_DROP_QP_STATE, no ACK
+   * - 2
+     - The PSN is not outside the window
+     - Dropped, RX_DROP_WINDOW
+   * - 3
+     - The opcode is allowed by the QP's ``remote_write``, ``remote_read``
+       or ``remote_atomic`` bit (SEND needs none)
+     - Invalid-request NAK, QP to error, RX_ACCESS_ERRORS
+   * - 4
+     - The length rules hold: a FIRST or MIDDLE packet carries exactly the
+       QP's MTU, a LAST or ONLY packet at most the MTU, a READ asks for 1 to
+       256 MTUs, and a SEND ends within its receive WQE's ``len``
+     - Invalid-request NAK, QP to error, RX_ACCESS_ERRORS
+   * - 5
+     - The region check of ``rkey`` passes for the packet's range (WRITE:
+       its payload, READ: ``len`` bytes, atomic: 8 bytes at a multiple of 8)
+       with the right the opcode needs
+     - Access NAK, QP to error, RX_ACCESS_ERRORS
+   * - 6
+     - An out-of-order packet finds a bitmap (its QP's, or one borrowed from
+       the pool of 256)
+     - Dropped, RX_DROP_NO_BITMAP, one sequence NAK carrying ``epsn`` until
+       ``epsn`` moves
+   * - 7
+     - A SEND finds its receive WQE posted (``ssn mod 2^16`` is before the
+       receive producer index)
+     - Receiver-not-ready NAK naming the PSN, dropped, RX_DROP_RNR
+   * - 8
+     - The pooled resource the packet needs is free: the fetched receive
+       WQE of a SEND, a message-end record for the last packet of a SEND or
+       WRITE with immediate, a READ response entry, or an atomic replay
+       entry
+     - Selective NAK naming the PSN, dropped, RX_DROP_RESOURCE. An atomic
+       that finds the replay cache full gets a receiver-not-ready NAK
+       instead and is counted in RX_DROP_RNR. An in-order SEND whose receive
+       WQE is still being fetched waits for it instead.
+
+Steps 3 to 8 apply to new packets. A duplicate READ older than ``epsn`` also
+needs step 5 and a READ response entry, and is answered with a selective NAK
+when no entry is free. The duplicate class is decided before the checks of
+steps 3 to 8.
+
+A packet at ``epsn`` is never refused for a pooled resource that packets
+behind it hold. One message-end record, one READ response entry and one
+atomic replay entry are kept for packets at ``epsn``: an out-of-order packet
+(or a duplicate READ) takes an entry only while at least two are free, and
+an out-of-order message end takes a record only while its QP holds fewer
+than eight. The packet at ``epsn`` may take the last entry and is not bound
+by the limit of eight.
+
+Commit
+------
+
+An accepted packet gets a placement ticket and its payload is placed. At its
+TAIL, with a good CRC and no MAC error, it is committed: an in-order packet
+advances ``epsn`` past itself and past every marked PSN that follows, and an
+out-of-order packet is marked in the bitmap. The bitmap goes back to the pool
+when ``epsn`` has caught up. With a bad CRC or a MAC error nothing is
+committed.
+
+An out-of-order READ or atomic is accepted, marked and held. Requests are
+executed in PSN order: a held request runs when ``epsn`` moves past it. A
+message end that needs a completion is held the same way, and its entry is
+written when ``epsn`` moves past it.
+
+A packet with CE (`Ethernet, IP and UDP`_) that passes step 1 makes the QP
+send a CNP, whatever its class.
+
+Acknowledgment
+==============
+
+The responder sends an ACK at once when a packet with ``ack_req`` is
+committed, when a duplicate arrives, and when a committed out-of-order
+packet finds the PSN before it unmarked (a hole newly found). Otherwise it
+coalesces: an ACK is sent when ACK_COUNT packets have been committed since
+the last ACK, or ACK_TIME ticks after the first of them was committed,
+whichever comes first. An ACK sent for any reason resets both.
+
+Every ACK-opcode packet, ACK or NAK, carries:
+
+* ``cum_psn`` = ``epsn`` - 1,
+* in ``sack_count`` and the ranges, the first four runs of marked PSNs above
+  ``epsn``, lowest first (none when the QP holds no bitmap),
+* the syndrome, and in ``nak_psn`` the PSN the NAK names (0 in an ACK).
+
+.. list-table:: NAKs sent by the responder
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Syndrome
+     - Sent when
+     - ``nak_psn``
+   * - Sequence NAK
+     - An out-of-order packet finds no bitmap, once per ``epsn``
+     - ``epsn``
+   * - Selective NAK
+     - A valid packet is dropped for lack of a pooled resource
+     - The packet's PSN
+   * - Receiver-not-ready NAK
+     - A SEND has no receive WQE posted, or an atomic finds the replay cache
+       full
+     - The packet's PSN
+   * - Access NAK
+     - A region check fails at HEAD, or the responder's placement or a READ
+       or atomic fails its translation or gets a DMA error
+     - The packet's PSN, or ``epsn`` when the failure is found after the
+       HEAD
+   * - Invalid-request NAK
+     - Step 3 or 4 of the request checks fails
+     - The packet's PSN
+
+Every NAK is sent at once. ACKs, NAKs and CNPs leave ahead of every other
+frame waiting to be sent, but never interrupt a frame.
+
+Congestion notification
+-----------------------
+
+A request with CE makes its QP send a CNP when CNP_INTERVAL ticks or more
+have passed since its last CNP (``cnp_time``), so a QP sends at most one CNP
+per interval. ``cnp_time`` starts at 0, so CNPs can be suppressed during the
+first interval after the engine leaves reset.
+
+Retransmission and congestion
+=============================
+
+The requester keeps, per QP, the next PSN, the cumulative acknowledged PSN,
+a bitmap of PSNs selectively acknowledged (borrowed from its own pool of 256
+on the first hole) and the oldest unacknowledged PSN.
+
+.. list-table:: Requester reactions
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Received
+     - Reaction
+   * - ACK
+     - ``cum_psn`` + 1 becomes the acknowledged PSN if it is after the
+       current one and not after the next PSN. SACK ranges inside the window
+       are marked. A hole is an unmarked PSN at or after the acknowledged
+       PSN and before the highest marked one. Holes are retransmitted at
+       once, each once per recovery round. A round starts when an ACK first
+       shows a hole and ends when the cursor reaches ``round_end``, the next
+       PSN when the round began. An ACK after the end that still shows holes
+       starts a new round.
+   * - Sequence NAK
+     - As an ACK, then go-back: every unmarked PSN from ``nak_psn`` up to
+       the next PSN is sent again in order.
+   * - Selective NAK
+     - As an ACK, then ``nak_psn`` alone is sent again at once.
+   * - Receiver-not-ready NAK
+     - As an ACK. ``nak_psn`` stays unacknowledged and is sent again by the
+       next timeout.
+   * - Access NAK
+     - As an ACK, then the QP moves to error with status remote access
+       error.
+   * - Invalid-request NAK
+     - As an ACK, then the QP moves to error with status remote invalid
+       request.
+   * - CNP
+     - The rate is cut (`Rate limiting`_).
+
+An ACK whose ``cum_psn`` + 1 is after the next PSN acknowledges packets
+never sent and is dropped and counted in RX_STALE, as is an ACK with an
+unknown syndrome. An older ``cum_psn`` moves nothing back. With its bitmap
+pool empty, the requester ignores SACK ranges and recovers by go-back from
+the acknowledged PSN.
+
+A retransmission reads its WQE and payload from host memory again. Just
+before it leaves, it is checked once more and discarded if its PSN has been
+acknowledged or marked since it was chosen, so no acknowledged packet is
+ever sent again. A retransmitted packet carries the same PSN, opcode,
+extension and payload as the first copy and the current ``oldest_psn``.
+
+Timeouts
+--------
+
+A QP with packets outstanding holds a timer entry, also while its context is
+not cached. The deadline is set to the current tick plus ``timeout_ticks``
+when a packet is sent while nothing was outstanding, when the oldest
+unacknowledged PSN moves forward with packets still outstanding, and when a
+timeout starts a round. When the tick count reaches the deadline:
+
+* if ``retry_count`` equals ``retry_limit``, the QP moves to error with
+  status retry limit exceeded,
+* otherwise ``retry_count`` is incremented, and a new round sends every
+  unmarked PSN from the oldest unacknowledged PSN up to the next PSN, READ
+  requests as re-requests of their missing ranges.
+
+Every timeout is counted in TIMEOUTS. Any forward move of the oldest
+unacknowledged PSN clears ``retry_count``. A timeout and the ACK that fills
+the hole can meet in one cycle. The two are handled one after the other in
+the QP's pipeline, in either order, and in both orders no acknowledged
+packet is sent again.
+
+Rate limiting
+-------------
+
+Each QP has a token bucket. With ``rate`` 0 the QP is not limited. A CNP
+sets ``rate`` to RL_CUT / 256 times the current rate, where an unlimited QP
+counts as RL_MAX_RATE, and never below 1. Tokens are refilled by ``rate``
+bytes per tick up to RL_BURST. A limited QP may start a packet while its
+token level is above 0, and each packet takes its payload length from the
+level, which may go negative. After 2^RL_PERIOD ticks without a CNP the
+rate grows by RL_STEP, and once it reaches RL_MAX_RATE the QP is unlimited
+again. A limited QP that must wait is released at a pacing deadline that may
+be early but never late, so over any span of ``T`` ticks at a constant rate
+``R`` the QP sends at most RL_BURST + ``R T`` + one MTU of payload bytes.
+Retransmissions are charged like new packets. ACKs, NAKs, CNPs and
+responses are not limited.
+
+Error state
+===========
+
+A QP moves to error on these causes, with the status given to the WQE the
+error belongs to:
+
+.. list-table:: Causes of the error state
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cause
+     - Status
+   * - Access NAK received
+     - 3 remote access error
+   * - Invalid-request NAK received
+     - 5 remote invalid request
+   * - Retry limit reached
+     - 4 retry limit exceeded
+   * - Local translation failure (``lkey``, bounds, domain, page table) on
+       transmit, on a READ or atomic result, or on SEND placement
+     - 2 local access error
+   * - DMA error response on the QP's traffic
+     - 6 DMA error
+   * - Access or invalid request found by the responder (it sends the NAK)
+     - 3 or 5 for the receive WQE in use, if any
+   * - MODIFY with CFG ``state`` ERROR
+     - 1 flushed
+
+The side that finds the error sets its bit and tells the other side, so
+both sides of the QP are in error and both bits are written back with the
+line. Each transition is counted in QP_ERRORS. A QP in error:
+
+* sends nothing new and no retransmission, and no ACK or NAK beyond the
+  one that reports the error,
+* drops every packet that arrives for it, counted in RX_DROP_QP_STATE,
+* discards read data for it that is still arriving on AXI,
+* writes completion entries for every WQE not yet completed, send and
+  receive, in WQE order, up to the last producer index it has been given.
+  The WQE the error belongs to gets the cause's status and every other entry
+  gets FLUSHED. WQEs posted later are flushed the same way.
+
+A context fill or write-back, a completion entry write or an MSI write that
+gets an error response sets STATUS.DMA_ERROR and belongs to no QP.
+
+The connection's peer learns of the error only through the NAK the failing
+side sends, if any. Otherwise it times out and reaches its own retry limit.
+
+Ordering and contention
+=======================
+
+This section gives the outcome wherever two requests meet on one address or
+resource, or says that their order is free.
+
+Placement tickets
+-----------------
+
+Every packet the responder places gets a placement ticket, handed out in the
+order in which packets leave the receive context pipeline. A completion
+entry, the reads of a READ response and the read of an atomic wait until
+every ticket handed out before them has all its write responses. For a held
+READ, atomic or message end, "before" means before the operation that
+releases it, which is the commit that moves ``epsn`` past it. So a READ,
+atomic or completion sees every WRITE and SEND placed earlier in PSN order
+on its QP, and every payload placed earlier in that pipeline on any QP.
+ACKs do not wait for tickets.
+
+.. list-table:: Meeting points
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - Two send doorbells to one QP
+     - The later producer index wins, compared modulo 2^16. Arrival order
+       does not matter.
+   * - An inline doorbell and a fetch of the same WQE
+     - Either copy may be sent. They must be identical.
+   * - Send and receive doorbells of one QP
+     - Independent. Their order is free.
+   * - Doorbells of one kind
+     - Handed on in arrival order
+   * - A QP command during traffic
+     - As in `Queue pair states and commands`_. Operations are split into
+       those before and after the command's point, each seeing one version.
+   * - A CQ doorbell and a completion on one CQ
+     - Exactly one MSI per arm (`Completion queue doorbells and events`_)
+   * - A write of a region table entry in use
+     - Each region check and each translation sees the old or the new entry.
+       The order is free, and one packet's HEAD check and its placement may
+       see different versions. Make an entry invalid and let its traffic
+       end before you change it.
+   * - A write of a CQ table entry in use
+     - Each completion goes to the old or the new ring. The write resets
+       the CQ's count, consumer index, arm and overflow flag.
+   * - A write of an MSI entry in use
+     - Each MSI uses the old or the new address and data. A change of the
+       mask bit alone never loses a pending event.
+   * - Events on one QP in one context pipeline, in one cycle or in a row
+     - Executed in arrival order, each seeing the result of the one before
+   * - Events on one QP in the two context pipelines
+     - Free. The receive side and the send side share no dynamic state.
+       Error events pass between them in order.
+   * - A READ, atomic or completion after a WRITE to the same address
+     - The earlier WRITE is seen, by the ticket rule above
+   * - Two atomics to one address, any QPs
+     - Executed one after the other, the second seeing the first's result.
+       Which goes first follows PSN order on one QP and is free across QPs.
+   * - Placements of two QPs to one address
+     - Free
+   * - A timer expiry and an ACK on one QP
+     - Handled in pipeline order, either way without resending an
+       acknowledged packet (`Timeouts`_)
+   * - Register writes that change MAC, IP or UDP settings during traffic
+     - Each frame is checked or built with either the old or the new value
+   * - A counter event and CONTROL.CLEAR_COUNTERS in one cycle
+     - Free: the event may be lost
+   * - Frames waiting to be sent
+     - ACK, NAK and CNP first, then READ and atomic responses, then
+       retransmissions, then new packets. A frame is never interrupted. QPs
+       with new packets are served round robin, one packet per turn.
+
+Register map
+============
+
+All registers are 32 bits wide. Access types: RO read only, RW read and
+write, WO write only (reads return 0), W1C write 1 to clear, W1 write 1 to
+trigger (reads 0). Bits not listed read 0 and ignore writes. Time values
+are in ticks (TIMER_TICK).
+
+.. list-table:: Register summary
+   :header-rows: 1
+   :widths: 16 22 62
+
+   * - Address
+     - Name
+     - Purpose
+   * - 0x0000
+     - ID
+     - Identification
+   * - 0x0004
+     - VERSION
+     - Version
+   * - 0x0008
+     - CONTROL
+     - Enable, counter clear
+   * - 0x000C
+     - STATUS
+     - Initialization done, DMA error
+   * - 0x0010
+     - MAC_LO
+     - Local MAC address bits 31:0
+   * - 0x0014
+     - MAC_HI
+     - Local MAC address bits 47:32
+   * - 0x0018
+     - IPV4
+     - Local IPv4 address
+   * - 0x0020 to 0x002C
+     - IPV6_0 to IPV6_3
+     - Local IPv6 address, bits 31:0 at 0x0020 to bits 127:96 at 0x002C
+   * - 0x0030
+     - UDP_PORT
+     - UDP destination port of the transport
+   * - 0x0040
+     - QPC_BASE_LO
+     - Context base address bits 31:0
+   * - 0x0044
+     - QPC_BASE_HI
+     - Context base address bits 63:32
+   * - 0x0048
+     - QP_CMD
+     - QP command
+   * - 0x004C
+     - QP_CMD_STATUS
+     - QP command status
+   * - 0x0050
+     - ACK_COUNT
+     - ACK coalescing count
+   * - 0x0054
+     - ACK_TIME
+     - ACK coalescing time
+   * - 0x0058
+     - CNP_INTERVAL
+     - Minimum time between CNPs of one QP
+   * - 0x005C
+     - TIMER_TICK
+     - Cycles per tick
+   * - 0x0060
+     - RL_CUT
+     - Rate cut factor
+   * - 0x0064
+     - RL_STEP
+     - Rate recovery step
+   * - 0x0068
+     - RL_PERIOD
+     - Rate recovery period, log2 of ticks
+   * - 0x006C
+     - RL_MAX_RATE
+     - Rate ceiling
+   * - 0x0070
+     - RL_BURST
+     - Token bucket depth
+   * - 0x0080
+     - TBL_SELECT
+     - Indirect table select
+   * - 0x0084
+     - TBL_INDEX
+     - Indirect table index
+   * - 0x0088
+     - TBL_CMD
+     - Indirect table command
+   * - 0x008C
+     - TBL_STATUS
+     - Indirect table status
+   * - 0x0090 to 0x00AC
+     - TBL_DATA0 to TBL_DATA7
+     - Indirect table data
+   * - 0x0100 to 0x0140
+     - RX_DROP_MAC_ERR to RX_DROP_BUF_FULL
+     - Receive drop counters, at 0x0100 + 4 times the drop code
+   * - 0x0180 to 0x01F4
+     - Counters
+     - Traffic, cache and error counters
+
+Control and status
+------------------
+
+.. list-table:: Control and status registers
+   :header-rows: 1
+   :widths: 16 18 10 8 14 34
+
+   * - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - ID
+     - ID
+     - 31:0
+     - RO
+     - 0x47445241
+     - "GDRA"
+   * - VERSION
+     - MAJOR
+     - 31:16
+     - RO
+     - 0x0001
+     - Register map version
+   * - VERSION
+     - MINOR
+     - 15:8
+     - RO
+     - 0x00
+     - Register map revision
+   * - VERSION
+     - TRANSPORT
+     - 7:0
+     - RO
+     - 0x01
+     - Transport version sent and accepted
+   * - CONTROL
+     - ENABLE
+     - 0
+     - RW
+     - 0
+     - Receive and send. While 0, ``rx_axis_tready`` is low (a frame in
+       progress is finished first) and no new packet or retransmission is
+       started. Doorbells, commands, tables and completions still work.
+       Clear it only while no QP has packets outstanding, because timers
+       keep running.
+   * - CONTROL
+     - CLEAR_COUNTERS
+     - 1
+     - W1
+     - 0
+     - Clears every counter
+   * - STATUS
+     - INIT_DONE
+     - 0
+     - RO
+     - 0
+     - The initialization sweep has ended
+   * - STATUS
+     - DMA_ERROR
+     - 1
+     - W1C
+     - 0
+     - A context fill or write-back, completion entry or MSI write got an
+       error response
+
+Addresses and ports
+-------------------
+
+.. list-table:: Address registers
+   :header-rows: 1
+   :widths: 16 18 10 8 14 34
+
+   * - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - MAC_LO
+     - MAC
+     - 31:0
+     - RW
+     - 0
+     - MAC bits 31:0. Bits 7:0 are the last byte on the wire.
+   * - MAC_HI
+     - MAC
+     - 15:0
+     - RW
+     - 0
+     - MAC bits 47:32. Bits 15:8 are the first byte on the wire.
+   * - IPV4
+     - ADDR
+     - 31:0
+     - RW
+     - 0
+     - Bits 31:24 are the first byte on the wire
+   * - IPV6_0 to IPV6_3
+     - ADDR
+     - 31:0
+     - RW
+     - 0
+     - IPV6_n holds address bits 32n + 31 to 32n. IPV6_3 bits 31:24 are
+       the first byte on the wire.
+   * - UDP_PORT
+     - PORT
+     - 15:0
+     - RW
+     - 0x4744
+     - UDP destination port sent and accepted
+   * - QPC_BASE_LO
+     - BASE
+     - 31:8
+     - RW
+     - 0
+     - Context base bits 31:8. Bits 7:0 read 0.
+   * - QPC_BASE_HI
+     - BASE
+     - 31:0
+     - RW
+     - 0
+     - Context base bits 63:32
+
+Write QPC_BASE before any QP is used. Lines written back after a change go
+to the new base.
+
+QP commands
+-----------
+
+.. list-table:: QP command registers
+   :header-rows: 1
+   :widths: 16 18 10 8 14 34
+
+   * - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - QP_CMD
+     - QPN
+     - 15:0
+     - WO
+     - 0
+     - QP the command applies to
+   * - QP_CMD
+     - CMD
+     - 17:16
+     - WO
+     - 0
+     - 0 LOAD, 1 MODIFY, 2 DESTROY. The write starts the command.
+   * - QP_CMD_STATUS
+     - BUSY
+     - 0
+     - RO
+     - 0
+     - A command is running
+   * - QP_CMD_STATUS
+     - ERROR
+     - 1
+     - RO
+     - 0
+     - The last command got a DMA error response
+
+Protocol timing and rate limiting
+---------------------------------
+
+.. list-table:: Protocol registers
+   :header-rows: 1
+   :widths: 16 18 10 8 14 34
+
+   * - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - ACK_COUNT
+     - COUNT
+     - 7:0
+     - RW
+     - 8
+     - Committed packets per coalesced ACK. 0 acts as 1.
+   * - ACK_TIME
+     - TIME
+     - 15:0
+     - RW
+     - 2
+     - Longest delay of a coalesced ACK. 0 acts as 1.
+   * - CNP_INTERVAL
+     - TIME
+     - 15:0
+     - RW
+     - 50
+     - Minimum time between two CNPs of one QP
+   * - TIMER_TICK
+     - CYCLES
+     - 15:0
+     - RW
+     - 533
+     - Cycles per tick. 0 acts as 1. The tick count starts at 0 after
+       reset and wraps at 2^32.
+   * - RL_CUT
+     - FACTOR
+     - 7:0
+     - RW
+     - 128
+     - A CNP multiplies the rate by FACTOR / 256
+   * - RL_STEP
+     - STEP
+     - 31:0
+     - RW
+     - 512
+     - Rate increase per recovery period, bytes a tick
+   * - RL_PERIOD
+     - LOG2
+     - 4:0
+     - RW
+     - 6
+     - Recovery period is 2^LOG2 ticks
+   * - RL_MAX_RATE
+     - RATE
+     - 31:0
+     - RW
+     - 25000
+     - Rate of an unlimited QP and ceiling of recovery, bytes a tick
+   * - RL_BURST
+     - BYTES
+     - 31:0
+     - RW
+     - 16384
+     - Token bucket depth
+
+The reset values of the rate limiter assume the reset tick of 533 cycles
+(about 1 us), at which 25,000 bytes a tick is 200 Gb/s.
+
+Indirect tables
+---------------
+
+The region table, the CQ table and the MSI vector table are reached through
+TBL_SELECT, TBL_INDEX, TBL_CMD and the data words. To write an entry, write
+the data words, TBL_SELECT and TBL_INDEX, then TBL_CMD with 2. To read one,
+write TBL_SELECT and TBL_INDEX, then TBL_CMD with 1, wait until
+TBL_STATUS.BUSY is 0 and read the data words. A command that names a
+missing table or an index beyond the table does nothing and sets
+TBL_STATUS.ERROR. A command written while BUSY is ignored. A read command
+overwrites every data word, and words a table does not use read 0.
+
+.. list-table:: Indirect access registers
+   :header-rows: 1
+   :widths: 16 18 10 8 14 34
+
+   * - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - TBL_SELECT
+     - TABLE
+     - 1:0
+     - RW
+     - 0
+     - 0 region table, 1 CQ table, 2 MSI vector table
+   * - TBL_INDEX
+     - INDEX
+     - 9:0
+     - RW
+     - 0
+     - Entry, 0 to 1,023 for regions and 0 to 255 for the others
+   * - TBL_CMD
+     - CMD
+     - 1:0
+     - WO
+     - 0
+     - 1 read, 2 write. 0 and 3 are ignored.
+   * - TBL_STATUS
+     - BUSY
+     - 0
+     - RO
+     - 0
+     - A command is running
+   * - TBL_STATUS
+     - ERROR
+     - 1
+     - RO
+     - 0
+     - The last command named a missing table or index
+   * - TBL_DATA0 to TBL_DATA7
+     - DATA
+     - 31:0
+     - RW
+     - 0
+     - Entry words, laid out per table below
+
+.. list-table:: Region table entry words
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - Word
+     - Bits
+     - Field
+   * - TBL_DATA0
+     - 0
+     - ``valid``
+   * - TBL_DATA0
+     - 1
+     - ``local_write``
+   * - TBL_DATA0
+     - 2
+     - ``remote_write``
+   * - TBL_DATA0
+     - 3
+     - ``remote_read``
+   * - TBL_DATA0
+     - 4
+     - ``remote_atomic``
+   * - TBL_DATA0
+     - 5
+     - ``page_2m``
+   * - TBL_DATA0
+     - 31:16
+     - ``pd``
+   * - TBL_DATA1
+     - 31:10
+     - ``key_tag`` (key bits 31:10 in place)
+   * - TBL_DATA2, TBL_DATA3
+     - 31:0
+     - ``base`` bits 31:0, 63:32
+   * - TBL_DATA4, TBL_DATA5
+     - 31:0
+     - ``length`` bits 31:0, 63:32
+   * - TBL_DATA6, TBL_DATA7
+     - 31:0
+     - ``pt_base`` bits 31:0, 63:32
+
+.. list-table:: CQ table entry words
+   :header-rows: 1
+   :widths: 18 16 14 52
+
+   * - Word
+     - Bits
+     - Access
+     - Field
+   * - TBL_DATA0
+     - 0
+     - RW
+     - ``valid``: the CQ is in use. Completions for a CQ that is not valid
+       are dropped and counted in CQ_OVERFLOWS.
+   * - TBL_DATA0
+     - 11:8
+     - RW
+     - ``log_size``: the ring holds 2^log_size entries, 1 to 15
+   * - TBL_DATA0
+     - 23:16
+     - RW
+     - ``vector``: the MSI vector raised
+   * - TBL_DATA1
+     - 31:6
+     - RW
+     - Ring base bits 31:6. Bits 5:0 are 0.
+   * - TBL_DATA2
+     - 31:0
+     - RW
+     - Ring base bits 63:32
+   * - TBL_DATA3
+     - 15:0
+     - RO
+     - Entries written, modulo 2^16
+   * - TBL_DATA3
+     - 16
+     - RO
+     - Armed
+   * - TBL_DATA3
+     - 17
+     - RO
+     - Overflow flag
+   * - TBL_DATA4
+     - 15:0
+     - RO
+     - Consumer index
+
+Writing a CQ entry sets its configuration and clears the entries written,
+the consumer index, the arm and the overflow flag.
+
+.. list-table:: MSI vector table entry words
+   :header-rows: 1
+   :widths: 18 16 14 52
+
+   * - Word
+     - Bits
+     - Access
+     - Field
+   * - TBL_DATA0
+     - 31:2
+     - RW
+     - Address bits 31:2. Bits 1:0 are 0.
+   * - TBL_DATA1
+     - 31:0
+     - RW
+     - Address bits 63:32
+   * - TBL_DATA2
+     - 31:0
+     - RW
+     - Data
+   * - TBL_DATA3
+     - 0
+     - RW
+     - Mask
+   * - TBL_DATA3
+     - 1
+     - RO
+     - Pending
+
+Counters
+--------
+
+Every counter is read only, counts modulo 2^32 and is cleared by reset and
+by CONTROL.CLEAR_COUNTERS. The byte counters have 64 bits: a read of the
+``_LO`` word captures the ``_HI`` word, which the next read of ``_HI``
+returns.
+
+.. list-table:: Receive drop counters
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Address
+     - Name
+     - Counts
+   * - 0x0100
+     - RX_DROP_MAC_ERR
+     - Frames dropped for reason 0
+   * - 0x0104
+     - RX_DROP_RUNT
+     - Reason 1
+   * - 0x0108
+     - RX_DROP_ETHERTYPE
+     - Reason 2
+   * - 0x010C
+     - RX_DROP_DST_MAC
+     - Reason 3
+   * - 0x0110
+     - RX_DROP_DST_IP
+     - Reason 4
+   * - 0x0114
+     - RX_DROP_IPV4_HDR
+     - Reason 5
+   * - 0x0118
+     - RX_DROP_IPV4_CSUM
+     - Reason 6
+   * - 0x011C
+     - RX_DROP_IPV4_FRAG
+     - Reason 7
+   * - 0x0120
+     - RX_DROP_IPV6_NEXT
+     - Reason 8
+   * - 0x0124
+     - RX_DROP_UDP_PORT
+     - Reason 9
+   * - 0x0128
+     - RX_DROP_LENGTH
+     - Reason 10
+   * - 0x012C
+     - RX_DROP_VERSION
+     - Reason 11
+   * - 0x0130
+     - RX_DROP_OPCODE
+     - Reason 12
+   * - 0x0134
+     - RX_DROP_HDR_CSUM
+     - Reason 13
+   * - 0x0138
+     - RX_DROP_CRC
+     - Reason 14
+   * - 0x013C
+     - RX_DROP_QPN_RANGE
+     - Reason 15
+   * - 0x0140
+     - RX_DROP_BUF_FULL
+     - Reason 16
+
+.. list-table:: Traffic, cache and error counters
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Address
+     - Name
+     - Counts
+   * - 0x0180
+     - RX_PACKETS
+     - Frames received with no drop reason
+   * - 0x0184, 0x0188
+     - RX_BYTES_LO, RX_BYTES_HI
+     - Bytes of those frames, header to trailer
+   * - 0x018C
+     - TX_PACKETS
+     - Frames sent
+   * - 0x0190, 0x0194
+     - TX_BYTES_LO, TX_BYTES_HI
+     - Bytes of those frames
+   * - 0x0198
+     - ACK_TX
+     - ACK-opcode frames sent with syndrome ACK
+   * - 0x019C
+     - NAK_TX
+     - ACK-opcode frames sent with a NAK syndrome
+   * - 0x01A0
+     - CNP_TX
+     - CNPs sent
+   * - 0x01A4
+     - ACK_RX
+     - ACK-opcode frames received (in RX_PACKETS) with syndrome ACK
+   * - 0x01A8
+     - NAK_RX
+     - ACK-opcode frames received with a NAK syndrome
+   * - 0x01AC
+     - CNP_RX
+     - CNPs received
+   * - 0x01B0
+     - RETX_PACKETS
+     - Retransmitted request frames sent, READ re-requests included
+   * - 0x01B4
+     - TIMEOUTS
+     - Retransmission timeouts, including those that reach the retry limit
+   * - 0x01B8
+     - CACHE_HITS
+     - Operations entering a context pipeline from the receive path or a
+       client that find their line cached
+   * - 0x01BC
+     - CACHE_MISSES
+     - Such operations that do not, whether they start a fill or join a
+       pending list
+   * - 0x01C0
+     - CACHE_EVICTIONS
+     - Lines removed to make room for another
+   * - 0x01C4
+     - CACHE_WRITEBACKS
+     - Line write-backs, for evictions and DESTROY
+   * - 0x01C8
+     - CACHE_DROP_POOL
+     - Packets dropped at HEAD because the pending pool was full
+   * - 0x01CC
+     - CACHE_DROP_MISS
+     - Packets dropped at HEAD because every miss entry was busy, and events
+       dropped after a failed fill
+   * - 0x01D0
+     - RX_DROP_WINDOW
+     - Requests outside the window
+   * - 0x01D4
+     - RX_DUPLICATES
+     - Duplicate requests
+   * - 0x01D8
+     - RX_DROP_QP_STATE
+     - Packets for a QP not READY or in error, at either side
+   * - 0x01DC
+     - RX_DROP_NO_BITMAP
+     - Out-of-order requests dropped with no bitmap to hold them
+   * - 0x01E0
+     - RX_DROP_RESOURCE
+     - Requests dropped with a selective NAK
+   * - 0x01E4
+     - RX_DROP_RNR
+     - Requests dropped with a receiver-not-ready NAK
+   * - 0x01E8
+     - RX_ACCESS_ERRORS
+     - Requests answered with an access or invalid-request NAK
+   * - 0x01EC
+     - RX_STALE
+     - ACKs and responses dropped by the requester as stale, duplicate or
+       invalid
+   * - 0x01F0
+     - CQ_OVERFLOWS
+     - Completion entries dropped for a full or invalid CQ
+   * - 0x01F4
+     - QP_ERRORS
+     - QPs moved to error
+
+Every packet dropped after the parser is counted once, at its HEAD. The
+cache counters depend on timing, and a model can check only their sums.
+
+Limits
+======
+
+These limits are the specification's own.
+
+.. list-table:: Limits
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Quantity
+     - Limit
+   * - QPs
+     - 65,536
+   * - Context cache
+     - 1,024 lines, 4 ways, 256 sets
+   * - Miss entries, pending-list entries
+     - 16, 256
+   * - Window, in PSNs
+     - 256
+   * - Out-of-order bitmaps (responder), retransmission bitmaps (requester)
+     - 256 each
+   * - MTU
+     - 1,024, 2,048 or 4,096 bytes
+   * - Message length
+     - 2^32 - 1 bytes
+   * - Inline payload
+     - 32 bytes
+   * - READ request
+     - 256 MTUs
+   * - Send and receive queue, CQ
+     - 2^15 entries
+   * - Receive WQEs prefetched
+     - 4 per QP, 64 in all
+   * - Message-end records
+     - 256, 8 per QP for out-of-order messages
+   * - READ responses in flight at the responder
+     - 32
+   * - Atomic replay cache
+     - 64 entries
+   * - Outstanding READ and atomic requests at the requester
+     - 64
+   * - Timer entries
+     - 4,096
+   * - Regions, translation cache entries
+     - 1,024, 512
+   * - Page-table reads in flight
+     - 8
+   * - CQs, MSI vectors
+     - 256, 256
+   * - Receive and transmit buffers
+     - 1,024 cells of 64 bytes each
+   * - DMA reads, writes outstanding
+     - 64, 32
+   * - Frame length
+     - 62 to 4,202 bytes
+
+Known issues
+============
+
+.. list-table:: Known issues
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Issue
+     - Reason
+   * - Replay entries of idle QPs
+     - An atomic replay entry is freed only by a later request of the same
+       QP. A QP that goes idle after an atomic keeps its entry, and when the
+       cache fills, atomics of other QPs get receiver-not-ready NAKs until
+       their retry limit. No rule for releasing such entries has been
+       settled.
+   * - Nothing has been run
+     - The rules in this document have not yet been checked against the RTL,
+       because no unit has landed.
