@@ -1,0 +1,743 @@
+==========================
+Geldrop-RDMA Architecture
+==========================
+
+The engine is built around two context pipelines that own the per-QP state.
+Pipeline A runs the responder side of every QP, pipeline B the requester
+side. Everything else either feeds events into them or acts on what they
+decide. Received packets are parsed and checked at line rate, their payload
+is held in a receive cell buffer and placed into host memory while the
+pipeline tracks sequence numbers. On the send side a scheduler picks ready
+QPs round robin, reads payload into a transmit cell buffer, and a framer
+builds the frames. One AXI4 master carries all host-memory traffic for nine
+clients.
+
+What can be observed at the ports is specified in *Geldrop-RDMA Interface
+Specification*. This document describes how the engine is built. Latency
+figures below are the per-unit budgets the units were designed to. Each
+will be replaced by the unit's exact figure when the unit lands. No unit
+has yet been run at the top level.
+
+Block diagram
+=============
+
+::
+
+        rx_axis                                                 tx_axis
+           |                                                       ^
+           v                                                       |
+    +---------------+   +----------+   +---------------+   +---------------+
+    | gdr_rx_parser |-->| rx cells |-->| gdr_placement |   | gdr_tx_framer |
+    +---------------+   +----------+   +---------------+   +---------------+
+           |                                   ^              ^    ^    ^
+           v                                   | requests     |    |    |
+    +-----------------+ requests +-------------------+        |    |    |
+    | gdr_mem_protect |--------->| pipeline A        |        |    |    |
+    | receive check   |          | gdr_rsp_seq       |        |    |    |
+    +-----------------+          +-------------------+        |    |    |
+           |                       |    |    |  ^             |    |    |
+           |                       |    |    |  |  +-------------+ |    |
+           |                       |    |    +--|->| gdr_ack_gen | |    |
+           |                       |    |       |  +-------------+ |    |
+           |                       |    |       |  +-----------------+  |
+           |                       |    +-------|->| gdr_read_atomic |  |
+           |                 error |            |  +-----------------+  |
+           |                events v            | error events          |
+           | ACKs, responses +-------------------+                      |
+           +---------------->| pipeline B        |                      |
+                             | gdr_retx          |                      |
+                             | gdr_send_sched    |                      |
+                             +-------------------+                      |
+                                |  jobs     ^ doorbells                 |
+                                v           |                           |
+                             +-------------------+   +----------+       |
+                             | gdr_send_sched    |-->| tx cells |-------+
+                             | transmit side     |   +----------+
+                             +-------------------+
+
+    Around them: gdr_ctx_cache (tags, misses, pending lists, banks of both
+    pipelines), gdr_doorbell, gdr_timer_wheel, gdr_rate_limiter,
+    gdr_completion, gdr_regs and gdr_dma, which carries every host-memory
+    access.
+
+Units
+=====
+
+.. list-table:: Units
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Job
+   * - ``gdr_rx_parser``
+     - Checks Ethernet, VLAN, IPv4 or IPv6, UDP and the transport header at
+       one header every two cycles, runs CRC-32 over 512 bits a cycle, writes
+       payload cells, emits HEAD, TAIL and FULL events in stream order and
+       counts each drop reason
+   * - ``gdr_pkt_buffer``
+     - 1,024 cells of 64 bytes with a free list and per-packet cell chains.
+       One instance receives, one transmits.
+   * - ``gdr_mem_protect``
+     - Region table, receive check of ``rkey`` ahead of pipeline A, the
+       512-entry translation cache and its page-table reads
+   * - ``gdr_ctx_cache``
+     - Tags, miss entries, pending lists, fills and write-backs, the context
+       banks, and pipelines A and B with forwarding
+   * - ``gdr_rsp_seq``
+     - Execute stage of pipeline A: window classification, duplicates,
+       the out-of-order bitmap pool, commits, ACK and completion requests,
+       placement tickets
+   * - ``gdr_placement``
+     - Realigns payload to its host address, splits it at page and 4 KB
+       boundaries, translates and writes it with byte strobes, and publishes
+       the oldest ticket still waiting for write responses
+   * - ``gdr_ack_gen``
+     - Builds ACK, NAK and CNP descriptors, and times coalesced ACKs
+   * - ``gdr_doorbell``
+     - AXI4 doorbell slave, decodes send, receive and CQ doorbells
+   * - ``gdr_send_sched``
+     - Send doorbells, WQE fetch and the shared WQE buffer, the ready set
+       and round robin, the execute stage of pipeline B for sends, and the
+       transmit side that reads payload into transmit cells
+   * - ``gdr_retx``
+     - Execute stage of pipeline B for ACKs, responses, timers, errors and
+       retransmission: the retransmission bitmap pool, hole search, retry
+       limit, the outstanding READ and atomic table, requester completions
+   * - ``gdr_timer_wheel``
+     - Retransmission timeouts and pacing deadlines for every QP with data
+       outstanding
+   * - ``gdr_rate_limiter``
+     - Per-QP token bucket in pipeline B, cut by CNPs and recovered over
+       time
+   * - ``gdr_read_atomic``
+     - READ responses (32 in flight) and atomics with the replay cache
+   * - ``gdr_completion``
+     - CQ table, completion writes in order behind the placement tickets,
+       MSI vector table
+   * - ``gdr_tx_framer``
+     - Serves four descriptor classes by priority, builds headers, the IPv4
+       checksum and the transport header checksum, appends CRC-32
+   * - ``gdr_dma``
+     - AXI4 master: client arbitration, one ID per client, outstanding
+       limits, W order, read-data routing
+   * - ``gdr_regs``
+     - AXI4-Lite register file, indirect tables, counters, the tick count
+
+Shared pieces live in ``rtl/common``: the package ``gdr_pkg`` with every
+format as a packed struct, ``gdr_crc32_512``, the RAM wrappers
+``gdr_ram_1p`` and ``gdr_ram_1r1w``, the context RAM model ``gdr_ctx_ram``,
+FIFOs, a skid buffer, a round-robin arbiter and the reset synchronizer.
+
+Clock and reset
+===============
+
+The engine has one clock, ``clk`` at 533 MHz (1.875 ns). ``rst_n`` is
+synchronized on release by ``gdr_reset_sync`` in the top level, and every
+unit uses the synchronized reset. Each unit that owns a free list or a tag
+array clears it in an initialization sweep and raises its own
+``init_done``. The top level ANDs them into STATUS.INIT_DONE and holds every
+ready output low until it is set. The longest sweep walks 1,024 entries.
+Pools larger than that (the 4,096 timer entries) are handed out from a
+counter first and from their free list after, so they need no sweep.
+
+Context cache and the two pipelines
+===================================
+
+Lines and banks
+---------------
+
+A context line is 256 bytes in host memory. In the cache it is split by
+owner into banks indexed by slot (1,024 slots, four ways, 256 sets indexed
+by QPN bits 7:0).
+
+.. list-table:: Context banks
+   :header-rows: 1
+   :widths: 12 26 20 20 22
+
+   * - Bank
+     - Contents (``gdr_pkg``)
+     - Size
+     - Written by
+     - Read by
+   * - CFG
+     - ``gdr_cfg_t``, line bytes 0 to 63
+     - 1,024 x 512 bits, kept twice
+     - Fills and MODIFY only
+     - A and B, each its own copy
+   * - RSP
+     - ``gdr_rsp_t``, bytes 64 to 127
+     - 1,024 x 512 bits
+     - Pipeline A
+     - Pipeline A, write-backs
+   * - REQ
+     - ``gdr_req_t``, bytes 128 to 255
+     - 1,024 x 1,024 bits
+     - Pipeline B
+     - Pipeline B, write-backs
+
+Logically the banks form one context RAM with byte lanes and two ports,
+port A for the receive side and port B for the send side. It follows the
+lane rules of the reference *H2.6 Byte-Lane Collision Resolver* (its "RAM
+rule" table, mode 0): each lane is decided on its own, a lane written by
+one port takes that port's byte, a lane written by both ports on one edge
+takes port A's byte, and a lane nobody writes keeps its byte. The ownership
+table gives every lane to one writer, so a lane written by both ports is a
+design error. The cache's checker asserts it never happens. Each bank is a
+one-read, one-write array behind ``gdr_ram_1r1w``, and CFG is kept once per
+pipeline, so no bank needs a third port. A fill writes CFG and RSP through
+an issue slot of pipeline A and CFG and REQ through an issue slot of
+pipeline B. A write-back reads RSP and REQ the same way.
+
+Pipeline stages
+---------------
+
+Each pipeline starts at most one operation a cycle and performs a
+read-modify-write of its own bank.
+
+.. list-table:: Pipeline stages (plan)
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - Issue
+     - Arbitrate between the receive path, the fill engine and the other
+       clients. Read the set's tags.
+   * - Lookup
+     - Compare tags, choose the way, or send the operation to the miss
+       logic
+   * - Read
+     - Read the slot in the pipeline's banks (one cycle)
+   * - Forward
+     - Replace the bank data with the newest value of any operation on the
+       same slot further down the pipeline
+   * - Execute
+     - Present the operation and its context to the execute unit, which
+       answers the next state in the same cycle. The cache registers it,
+       writes it and forwards it.
+
+An operation accepted from a client reaches the execute stage
+``CTX_ISSUE_TO_EXEC`` cycles later on a hit, with a budget of 4. The
+execute unit's loop from its inputs to its next-state output is kept one
+24-bit compare-and-add deep, so that two operations on one QP can run in
+consecutive cycles. Everything that does not feed the next state is
+registered and finished after the execute stage. The execute unit holds
+its ready high only while its output FIFOs have room for every operation
+the cache may already have issued, so an operation never stalls once
+issued.
+
+Pipeline A carries request packets (HEAD, TAIL, FULL), receive doorbells,
+receive WQE returns, ACK flushes, error events from pipeline B and QP
+commands. Pipeline B carries ACKs, NAKs, CNPs and responses from the parser,
+timer expiries, the scheduler's send, retransmission, confirm and doorbell
+operations, error events from pipeline A and QP commands. Parser events have
+priority, but one issue slot in four is kept for the other clients, so a
+flood of small packets never starves fills, timers or the scheduler. No
+operation reads the other pipeline's dynamic bank. An error found by one
+pipeline is carried to the other by an error event.
+
+.. list-table:: Clients of the pipelines
+   :header-rows: 1
+   :widths: 12 10 30 48
+
+   * - Pipeline
+     - Index
+     - Client
+     - Operations
+   * - A
+     - parser
+     - ``gdr_mem_protect`` receive check
+     - ``PA_RX`` for request opcodes
+   * - A
+     - 0
+     - ``gdr_ack_gen``
+     - ``PA_ACK_FLUSH``
+   * - A
+     - 1
+     - ``gdr_retx``
+     - ``PA_ERROR``
+   * - A
+     - 2
+     - ``gdr_placement``
+     - ``PA_ERROR``
+   * - A
+     - 3
+     - ``gdr_doorbell``
+     - ``PA_RQ_DB``
+   * - B
+     - parser
+     - ``gdr_mem_protect`` receive check
+     - ``PB_RX`` for responses, ACKs and CNPs
+   * - B
+     - 0
+     - ``gdr_send_sched``
+     - ``PB_SEND``, ``PB_RETX``, ``PB_CONFIRM``, ``PB_SQ_DB``
+   * - B
+     - 1
+     - ``gdr_timer_wheel``
+     - ``PB_TIMER``
+   * - B
+     - 2
+     - ``gdr_rsp_seq``
+     - ``PB_ERROR``
+
+Pipeline B's execute stage is shared. ``gdr_send_sched`` answers
+``PB_SEND`` and ``PB_SQ_DB``, and ``gdr_retx`` answers ``PB_RX``,
+``PB_RETX``, ``PB_CONFIRM``, ``PB_TIMER`` and ``PB_ERROR``. After every
+pipeline B write the cache shows the slot, the QPN and the REQ value
+written, from which the scheduler keeps its ready set.
+
+Misses and pending lists
+------------------------
+
+A lookup that misses takes one of 16 miss entries and reads the line in one
+4-beat burst. The operation is parked in its QP's pending list. Later
+operations for the same QP, from either pipeline, are appended to that list
+in arrival order, also while the list replays after the fill, so the order
+per QP and per pipeline holds. The lists share a pool of 256 entries.
+
+A packet is accepted or dropped once, at its HEAD. A HEAD that needs a
+pending entry reserves a second one for its TAIL. A HEAD (or FULL) that
+finds the pool or the miss entries full is dropped and counted, and it is
+sent to placement as a drop so that its cells are freed. Its TAIL is
+recognized by the packet's first cell and discarded. A TAIL whose HEAD was
+accepted is never dropped, and it commits only with its HEAD's verdict,
+which RSP keeps in ``head_accepted``. Client operations wait instead of
+being dropped.
+
+Pinning and victims
+-------------------
+
+A slot is pinned from a packet's HEAD until its TAIL has left pipeline A,
+while any other operation for it is in either pipeline or in a pending
+list, while its QP is in the scheduler's ready set, and while its fill or
+write-back runs. The victim is the least recently used way that is not
+pinned. A dirty victim writes back RSP and REQ (three beats) before the
+slot is refilled.
+
+When every way of a set is pinned, the miss waits in its pending list. Pins
+held by packets, operations, fills and write-backs end without needing a
+new slot. A ready-set pin can last as long as the QP has work, so the cache
+then asks the scheduler to give up one ready QP of that set. The scheduler
+removes it from the ready set after its current packet and releases the
+pin. The QP returns to the ready set when a later write of its REQ or a
+doorbell makes it ready again, and its line is read again if it was
+evicted in between. A miss is therefore served in bounded time.
+
+QP commands
+-----------
+
+LOAD takes a miss entry like a lookup. MODIFY is issued into both pipelines
+as ``PA_CMD`` and ``PB_CMD``, so it takes effect between the operations
+before and after it, and it rewrites both CFG copies from a fresh read of
+bytes 0 to 63. DESTROY waits for the slot's pins to drain, writes back and
+clears the tag. The execute units never see these operations.
+
+Receive path
+============
+
+The parser writes each frame's beats, from the one holding the first
+payload byte, into receive cells as they arrive, and publishes its progress
+every cycle so placement never reads a cell before it is written. It checks
+at the header verdict that the buffer has enough free cells for the whole
+packet, so it never runs out in mid-frame. A packet of four beats or more
+gives a HEAD event once its first two beats are checked and a TAIL event
+when its CRC and MAC status are known. A shorter packet gives one FULL
+event. At one header every two cycles this keeps the parser's share of a
+pipeline at one event every two cycles. HEAD of one packet never passes the
+TAIL of the packet before it.
+
+The memory-protection receive check adds the region check of ``rkey`` to
+each event in a fixed pipeline. The cache sends request opcodes to pipeline
+A and everything else to pipeline B, keeping stream order per pipeline.
+
+In pipeline A, ``gdr_rsp_seq`` classifies the PSN, checks the QP state, the
+length rules and the region result, and hands an accepted packet to
+placement with the next placement ticket. Placement writes the payload as
+the cells arrive, before the CRC is known. The TAIL commits the packet:
+with a good CRC and no MAC error the PSN is marked or ``epsn`` advances, and
+the ACK generator and the completion writer are told. With a bad CRC the
+bytes already written are overwritten when the packet is retransmitted.
+
+Out-of-order acceptance borrows a 256-bit bitmap from a pool of 256 on the
+first hole and returns it when ``epsn`` catches up. Receive WQEs are
+prefetched, up to four per QP, into a shared buffer of 64 entries. Message
+ends that need a completion take a record from a pool of 256, at most eight
+per QP for out-of-order messages. Out-of-order READ requests and atomics are
+held until ``epsn`` passes them. One message-end record, one READ response
+entry and one atomic replay entry are kept for packets at ``epsn``, so a
+packet at ``epsn`` never waits for a resource that packets behind it hold.
+
+Placement hands out tickets in pipeline A order and publishes
+``place_done_ticket``, below which every ticket has all its write
+responses. Completions, the reads of READ responses and atomic reads wait
+for the tickets handed out before the operation that releases them.
+
+Transmit path
+=============
+
+A send doorbell carries the new producer index, and an inline doorbell the
+whole WQE. The scheduler issues ``PB_SQ_DB``, fetches the WQEs it lacks in
+bursts into a shared WQE buffer, and keeps a ready set over cache slots,
+served round robin one packet per turn with a two-level find-first. A QP is
+ready when it has a WQE or retransmission to send, its window is open, it
+holds a timer entry, its token bucket allows the packet, and it is not in
+error. Each ``PB_SEND`` assigns the PSN, advances the WQE progress, writes
+the message-start ring, charges the token bucket and arms the timeout. Its
+job goes to the transmit side, which translates the local address, reads
+the payload into transmit cells (or copies an inline payload) and hands the
+descriptor to the framer only when the whole payload is in the buffer.
+
+Retransmission jobs come from ``gdr_retx``. The hole cursor finds the WQE of
+a PSN from the message-start ring, or from ``oldest_start`` and
+``oldest_wqe`` kept in REQ when the start is more than a window back, and
+takes the packet's offset as its index in the message times the MTU, so no
+list is searched. When a retransmission's payload is in the buffer the
+scheduler issues ``PB_CONFIRM``, and ``gdr_retx`` discards the packet if its
+PSN has been acknowledged or marked since.
+
+The framer serves ACK, NAK and CNP descriptors first, then READ and atomic
+responses, then retransmissions, then new packets, without preempting a
+frame. It builds every header from the peer fields that travel with the
+descriptor and runs the CRC ahead of the output so back-to-back frames
+leave without a gap.
+
+Acknowledgment, timers and rate
+===============================
+
+``gdr_ack_gen`` turns immediate requests into descriptors and keeps a queue
+of coalescing deadlines ordered by arming tick. When a deadline is reached
+it issues ``PA_ACK_FLUSH`` for the QP, and when the queue is full it tells
+``gdr_rsp_seq`` to send at once.
+
+The timer wheel has 256 slots of one tick and 4,096 entries. A QP takes an
+entry before its first packet is outstanding. ACKs and sends only write the
+deadline, or that nothing is outstanding, into REQ, and REQ keeps the
+entry's handle. The expiry, checked against REQ in pipeline B, is the only
+operation that frees or re-inserts an entry: it frees the entry when nothing
+is outstanding, re-inserts it when the deadline has moved and otherwise
+times the QP out. Deadlines beyond the wheel's span are re-inserted in
+steps.
+
+The token bucket refills from elapsed ticks times the rate, one multiply a
+stage. The pacing deadline of a blocked QP is found with a shift instead of
+a divide, which can make it early but never late.
+
+READ and atomic responder
+=========================
+
+A READ request takes one of 32 response entries. The responder translates
+the source, reads it through the DMA and sends responses of one MTU each.
+An atomic is an 8-byte read and an 8-byte write through the DMA, serialized
+per address. Its result is kept in a 64-entry replay cache keyed by QPN and
+PSN and freed by the requester's oldest unacknowledged PSN carried in later
+requests.
+
+At the requester, READ and atomic requests hold one of 64 entries in the
+outstanding-request table with a generation number carried in the tag. Each
+entry keeps a bitmap of the response indices received, so responses are
+placed in any order and only missing ranges are re-requested, under the
+original PSN.
+
+Memory protection, DMA and completions
+======================================
+
+The region table has 1,024 entries. The translation cache is 4-way with
+512 entries for 4 KB and 2 MB pages, with up to eight page-table reads in
+flight and results returned to each client in its request order. The
+transmit side translates ahead of its payload reads, so a stream that
+touches a new page with every packet still keeps enough reads in flight.
+
+The DMA unit gives each client its own AXI ID, arbitrates AR and AW round
+robin, counts the 64 reads and 32 writes outstanding, keeps W in AW order
+with a small order FIFO, and routes read data and write responses by ID.
+Every read client reserves room before it asks, so RREADY stays high.
+
+The completion writer keeps the CQ table, writes each entry once
+``place_done_ticket`` has passed its ticket, and writes MSIs after the
+entry's write response.
+
+RAMs
+====
+
+Every array over 4,096 bits sits behind ``gdr_ram_1p`` or
+``gdr_ram_1r1w``. On ASAP7 the wrappers map to the platform's fakeram
+(one port) and fakeregfile (one read, one write) macros. A one-read,
+one-write array built from one-port macros is banked and has a write buffer
+that every read checks, so a read and a write in one cycle never collide.
+
+.. list-table:: Main arrays
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Array
+     - Entries
+     - Wrapper
+   * - Context CFG (two copies), RSP, REQ
+     - 1,024 each
+     - ``gdr_ram_1r1w``
+   * - Cache tags and LRU
+     - 256 sets of 4 ways
+     - ``gdr_ram_1r1w``
+   * - Pending pool
+     - 256
+     - ``gdr_ram_1r1w``
+   * - Receive and transmit cells, links
+     - 1,024 of 64 bytes each
+     - ``gdr_ram_1r1w``
+   * - Out-of-order and retransmission bitmaps
+     - 256 of 256 bits each
+     - ``gdr_ram_1r1w``
+   * - Send WQE buffer, receive WQE buffer
+     - Set by the scheduler, 64
+     - ``gdr_ram_1r1w``
+   * - Region table, translation cache
+     - 1,024, 512
+     - ``gdr_ram_1r1w``
+   * - Timer entries
+     - 4,096
+     - ``gdr_ram_1r1w``
+
+Flow control
+============
+
+Every transfer between units is a valid/ready handshake carrying a packed
+struct from ``gdr_pkg``, and the checkers assert the handshake rules on each
+one. Beyond that, no unit loses work for lack of space:
+
+* The parser checks buffer space for the whole packet at the header verdict
+  and otherwise holds ``rx_axis_tready`` low only while its event output is
+  full.
+* The cache drops a packet only at its HEAD and only for a full pending pool
+  or full miss entries, and reserves the TAIL's entry with the HEAD.
+* Execute units keep output space for everything the cache may have issued.
+* Read clients of the DMA reserve their buffer space before the read.
+* The transmit side allocates cells before reading payload and starts a
+  frame only when its whole payload is in the buffer.
+* Doorbells are backpressured, never dropped.
+
+Unit interfaces
+===============
+
+Port names follow ``<source>_<destination>_<meaning>``. A handshake is
+valid and ready unless the table says "no ready", in which case the
+receiver always accepts or the timing is fixed.
+
+.. list-table:: Receive side
+   :header-rows: 1
+   :widths: 36 24 40
+
+   * - Interface
+     - Payload
+     - Notes
+   * - ``parser_mpt_event``
+     - ``gdr_rx_event_t``
+     - HEAD, TAIL, FULL in stream order
+   * - ``parser_place_progress``
+     - ``gdr_rx_progress_t``
+     - No ready, updated every cycle
+   * - ``parser_regs_drop[N_DROP_REASONS]``
+     - pulse
+     - One pulse per dropped frame
+   * - ``rx_ctx_event``
+     - ``gdr_rx_checked_t``
+     - Fixed pipeline, full throughput, in order
+   * - ``ctx_rspseq_exec`` / ``rspseq_ctx_rsp_next``
+     - ``gdr_pa_exec_t`` / ``gdr_rsp_t``
+     - Next state answered in the same cycle
+   * - ``rspseq_place_req``
+     - ``gdr_place_req_t``
+     - Carries the placement ticket
+   * - ``ctx_place_drop``
+     - ``gdr_place_req_t``
+     - Packets dropped at HEAD, cells freed only
+   * - ``rspseq_ackgen_req``
+     - ``gdr_ack_req_t``
+     - ``now`` sends at once, else coalesces
+   * - ``rspseq_cpl_req``, ``retx_cpl_req``
+     - ``gdr_cpl_req_t``
+     - Fenced on a ticket
+   * - ``rspseq_ctx_err``
+     - ``gdr_pb_op_t``
+     - ``PB_ERROR`` into pipeline B
+   * - ``place_done_ticket``
+     - ticket
+     - No ready, every ticket below it is done
+
+.. list-table:: Transmit side
+   :header-rows: 1
+   :widths: 36 24 40
+
+   * - Interface
+     - Payload
+     - Notes
+   * - ``db_sched_sq``
+     - ``gdr_sq_db_t``
+     - Send doorbells, with the WQE when inline
+   * - ``db_cpl_cq``
+     - ``gdr_cq_db_t``
+     - CQ doorbells
+   * - ``ctx_exec_b`` / ``sched_ctx_req_next``, ``retx_ctx_req_next``
+     - ``gdr_pb_exec_t`` / ``gdr_req_t``
+     - Next state answered in the same cycle, selected by kind
+   * - ``ctx_sched_wb``
+     - slot, QPN, ``gdr_req_t``
+     - No ready, after every pipeline B write
+   * - ``sched_ctx_pin``
+     - slot, set or release
+     - No ready
+   * - ``ctx_sched_evict_req``
+     - slot
+     - Asks the scheduler to give up a ready QP of a pinned set
+   * - ``retx_sched_job``
+     - ``gdr_tx_job_t``
+     - Retransmissions
+   * - ``sched_framer_new``, ``sched_framer_retx``
+     - ``gdr_tx_desc_t``
+     - Only with the whole payload in the buffer
+   * - ``ackgen_framer_desc``, ``resp_framer_desc``
+     - ``gdr_tx_desc_t``
+     - Highest and second priority
+   * - ``retx_ctx_err``
+     - ``gdr_pa_op_t``
+     - ``PA_ERROR`` into pipeline A
+
+.. list-table:: Shared blocks
+   :header-rows: 1
+   :widths: 36 24 40
+
+   * - Interface
+     - Payload
+     - Notes
+   * - ``gdr_pkt_buffer`` alloc, write, link, read, free
+     - cell numbers, 512-bit data
+     - Read data one cycle after the request, one writer and one reader
+   * - ``<client>_dma_rd_req`` / ``dma_<client>_rd_data``
+     - ``gdr_dma_req_t`` / ``gdr_dma_rdata_t``
+     - 1 to 4,096 bytes within 4 KB. Data in request order, no ready.
+   * - ``<client>_dma_wr_req``, ``<client>_dma_wr_data``
+     - ``gdr_dma_req_t``, ``gdr_dma_wdata_t``
+     - Bus-aligned beats with strobes
+   * - ``dma_<client>_wr_done``
+     - error flag
+     - In request order, no ready
+   * - ``client_mpt_xlate_req`` / ``mpt_client_xlate_rsp``
+     - ``gdr_xlate_req_t`` / ``gdr_xlate_rsp_t``
+     - In request order per client, no ready on the response
+   * - ``regs_ctx_cmd`` / ``ctx_regs_cmd_done``
+     - ``gdr_qp_cmd_e`` and QPN
+     - Done is a pulse with an error flag
+   * - ``regs_tick_count``
+     - 32-bit tick count
+     - Free running
+
+Latency derivation
+==================
+
+Both latency targets are derived from the stages below. The testbench
+measures each one and checks it against the total exactly. A mismatch is a
+finding against either the RTL or this table. A latency of ``N`` cycles
+from event X to event Y means Y is first seen ``N`` rising edges after X.
+Each step starts at the handshake that ends the step before it, and every
+handshake completes in the cycle its valid rises, because the measurement
+runs with the engine otherwise idle and the context cached.
+
+.. list-table:: Inline send latency, last doorbell beat to first transmit beat
+   :header-rows: 1
+   :widths: 8 52 14 26
+
+   * - Step
+     - From, to
+     - Budget
+     - Unit figure
+   * - 1
+     - Doorbell W beat accepted, to ``db_sched_sq_valid``
+     - 2
+     - budget
+   * - 2
+     - Doorbell accepted by the scheduler, to its ``PB_SQ_DB`` valid at the
+       cache
+     - 1
+     - budget
+   * - 3
+     - Operation accepted, to execute valid (hit)
+     - 4
+     - budget
+   * - 4
+     - Execute, to ``ctx_sched_wb_valid``
+     - 1
+     - budget
+   * - 5
+     - ``ctx_sched_wb``, to ``PB_SEND`` valid at the cache
+     - 2
+     - budget
+   * - 6
+     - Operation accepted, to execute valid (hit)
+     - 4
+     - budget
+   * - 7
+     - Execute of ``PB_SEND``, to the descriptor valid at the framer, with
+       the inline payload written into transmit cells
+     - 4
+     - budget
+   * - 8
+     - Descriptor accepted, to the first ``tx_axis_tvalid``
+     - 3
+     - budget
+   * -
+     - Total (sum of the steps), target at most 48
+     - 21
+     -
+
+.. list-table:: Receive latency, last beat of an in-order WRITE to the first beat of its ACK
+   :header-rows: 1
+   :widths: 8 52 14 26
+
+   * - Step
+     - From, to
+     - Budget
+     - Unit figure
+   * - 1
+     - Last receive beat accepted, to the TAIL or FULL event valid
+       (``CRC_LATENCY`` of 4, plus 2)
+     - 6
+     - budget
+   * - 2
+     - Memory-protection receive check
+     - 3
+     - budget
+   * - 3
+     - Event accepted by the cache, to execute valid (hit)
+     - 4
+     - budget
+   * - 4
+     - Execute, to the ACK request registered by ``gdr_rsp_seq``
+     - 1
+     - budget
+   * - 5
+     - ACK request, to the descriptor valid at the framer
+     - 2
+     - budget
+   * - 6
+     - Descriptor accepted, to the first ``tx_axis_tvalid``
+     - 3
+     - budget
+   * -
+     - Total (sum of the steps), target at most 32
+     - 19
+     -
+
+The receive figure applies to a WRITE with ``ack_req`` set, with the
+transmit port idle and ready. The inline figure applies to a
+``DB_SQ_INLINE`` doorbell of one beat whose WQE is a WRITE or SEND with
+inline data, on a QP that is cached, ready and has nothing queued.
+
+Throughput
+----------
+
+A 4 KB payload over IPv4 without a tag gives a frame of 4,174 bytes, or 66
+beats, so the framer can send 62 payload bytes a cycle against the 46.9 of
+200 Gb/s at 533 MHz. With the 400-cycle memory model, 46.9 bytes a cycle
+needs about 19 KB of payload reads in flight, which is five 4 KB packets,
+well within the 64 reads the DMA master allows and the 64 KB transmit
+buffer.
