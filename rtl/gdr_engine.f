@@ -7,3 +7,8 @@ rtl/common/gdr_ram_1r1w.sv
 rtl/common/gdr_reset_sync.sv
 rtl/common/gdr_rr_arb.sv
 rtl/common/gdr_skid.sv
+rtl/ack_gen/gdr_ack_gen.sv
+rtl/placement/gdr_place_pkg.sv
+rtl/placement/gdr_place_mover.sv
+rtl/placement/gdr_placement.sv
+rtl/rsp_seq/gdr_rsp_seq.sv

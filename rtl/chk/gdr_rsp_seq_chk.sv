@@ -1,0 +1,180 @@
+// Sequence tracker checker
+
+module gdr_rsp_seq_chk
+  import gdr_pkg::*;
+#(
+    parameter int ARM_CREDITS = 64,
+    localparam int CREDIT_W = $clog2(ARM_CREDITS + 1)
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          ctx_rspseq_exec_valid,
+    input gdr_pa_exec_t                  ctx_rspseq_exec,
+    input gdr_rsp_t                      rspseq_ctx_rsp_next,
+    input logic                          rspseq_place_req_valid,
+    input logic                          rspseq_place_req_ready,
+    input gdr_place_req_t                rspseq_place_req,
+    input logic                          rspseq_ackgen_req_valid,
+    input logic                          rspseq_ackgen_req_ready,
+    input gdr_ack_req_t                  rspseq_ackgen_req,
+    input logic                          rspseq_cpl_req_valid,
+    input logic                          rspseq_cpl_req_ready,
+    input gdr_cpl_req_t                  rspseq_cpl_req,
+    input logic                          rspseq_ctx_err_valid,
+    input logic                          rspseq_ctx_err_ready,
+    input gdr_pb_op_t                    rspseq_ctx_err,
+    input logic                          place_push,
+    input logic                          place_in_ready,
+    input logic                          ack_push,
+    input logic                          ack_in_ready,
+    input logic                          cnp_push,
+    input logic                          cnp_in_ready,
+    input logic                          cpl_push,
+    input logic                          cpl_in_ready,
+    input logic                          err_push,
+    input logic                          err_in_ready,
+    input logic           [CREDIT_W-1:0] arm_credits_q,
+    input logic                          arm
+);
+
+  logic checks_off;
+  logic head_event;
+  logic unused_bits;
+  logic [TICKET_W-1:0] expected_ticket_q;
+
+  assign checks_off = !rst_n;
+  assign unused_bits = ^{ctx_rspseq_exec, rspseq_ctx_rsp_next};
+  assign head_event = ctx_rspseq_exec_valid && (ctx_rspseq_exec.op.kind == PA_RX) &&
+      (ctx_rspseq_exec.op.rx.kind != RXE_TAIL);
+
+  // Output handshakes hold until taken
+  place_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rspseq_place_req_valid && !rspseq_place_req_ready |=>
+      rspseq_place_req_valid && $stable(
+      rspseq_place_req
+  ));
+
+  ackgen_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rspseq_ackgen_req_valid && !rspseq_ackgen_req_ready |=>
+      rspseq_ackgen_req_valid && $stable(
+      rspseq_ackgen_req
+  ));
+
+  cpl_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rspseq_cpl_req_valid && !rspseq_cpl_req_ready |=>
+      rspseq_cpl_req_valid && $stable(
+      rspseq_cpl_req
+  ));
+
+  err_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rspseq_ctx_err_valid && !rspseq_ctx_err_ready |=>
+      rspseq_ctx_err_valid && $stable(
+      rspseq_ctx_err
+  ));
+
+  // Exec ready leaves room for every operation in flight
+  place_room :
+  assert property (@(posedge clk) disable iff (checks_off) place_push |-> place_in_ready);
+
+  ack_room :
+  assert property (@(posedge clk) disable iff (checks_off) ack_push |-> ack_in_ready);
+
+  cnp_room :
+  assert property (@(posedge clk) disable iff (checks_off) cnp_push |-> cnp_in_ready);
+
+  cpl_room :
+  assert property (@(posedge clk) disable iff (checks_off) cpl_push |-> cpl_in_ready);
+
+  err_room :
+  assert property (@(posedge clk) disable iff (checks_off) err_push |-> err_in_ready);
+
+  // Operations the cache keeps to itself never reach the exec stage
+  no_command :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ctx_rspseq_exec_valid |-> ctx_rspseq_exec.op.kind != PA_CMD);
+
+  // A HEAD never overtakes the TAIL of an accepted HEAD
+  head_after_tail :
+  assert property (@(posedge clk) disable iff (checks_off)
+      head_event |-> !ctx_rspseq_exec.rsp.head_accepted);
+
+  // ePSN moves by at most one packet
+  epsn_step :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ctx_rspseq_exec_valid |-> (rspseq_ctx_rsp_next.epsn == ctx_rspseq_exec.rsp.epsn) ||
+      (rspseq_ctx_rsp_next.epsn == ctx_rspseq_exec.rsp.epsn + 24'd1));
+
+  // The error bit is never cleared here
+  error_sticky :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ctx_rspseq_exec_valid && ctx_rspseq_exec.rsp.error |-> rspseq_ctx_rsp_next.error);
+
+  // Timer credits stay within the ACK generator's depth
+  credits_bounded :
+  assert property (@(posedge clk) disable iff (checks_off) 32'(arm_credits_q) <= ARM_CREDITS);
+
+  arm_has_credit :
+  assert property (@(posedge clk) disable iff (checks_off) arm |-> arm_credits_q != '0);
+
+  // Placement tickets are consecutive
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_ticket_q <= '0;
+    end else if (rspseq_place_req_valid && rspseq_place_req_ready &&
+                 (rspseq_place_req.kind == PL_PLACE)) begin
+      expected_ticket_q <= expected_ticket_q + 1'b1;
+    end
+  end
+
+  ticket_in_order :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rspseq_place_req_valid && (rspseq_place_req.kind == PL_PLACE) |->
+      rspseq_place_req.ticket == expected_ticket_q);
+
+  // Interesting cases reached
+  credits_exhausted :
+  cover property (@(posedge clk) disable iff (checks_off) arm_credits_q == '0);
+
+  ackgen_backpressure :
+  cover property (@(posedge clk) disable iff (checks_off)
+      rspseq_ackgen_req_valid && !rspseq_ackgen_req_ready);
+
+endmodule
+
+bind gdr_rsp_seq gdr_rsp_seq_chk #(
+    .ARM_CREDITS(ARM_CREDITS)
+) u_gdr_rsp_seq_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .ctx_rspseq_exec_valid  (ctx_rspseq_exec_valid),
+    .ctx_rspseq_exec        (ctx_rspseq_exec),
+    .rspseq_ctx_rsp_next    (rspseq_ctx_rsp_next),
+    .rspseq_place_req_valid (rspseq_place_req_valid),
+    .rspseq_place_req_ready (rspseq_place_req_ready),
+    .rspseq_place_req       (rspseq_place_req),
+    .rspseq_ackgen_req_valid(rspseq_ackgen_req_valid),
+    .rspseq_ackgen_req_ready(rspseq_ackgen_req_ready),
+    .rspseq_ackgen_req      (rspseq_ackgen_req),
+    .rspseq_cpl_req_valid   (rspseq_cpl_req_valid),
+    .rspseq_cpl_req_ready   (rspseq_cpl_req_ready),
+    .rspseq_cpl_req         (rspseq_cpl_req),
+    .rspseq_ctx_err_valid   (rspseq_ctx_err_valid),
+    .rspseq_ctx_err_ready   (rspseq_ctx_err_ready),
+    .rspseq_ctx_err         (rspseq_ctx_err),
+    .place_push             (place_push),
+    .place_in_ready         (place_in_ready),
+    .ack_push               (ack_push),
+    .ack_in_ready           (ack_in_ready),
+    .cnp_push               (cnp_push),
+    .cnp_in_ready           (cnp_in_ready),
+    .cpl_push               (cpl_push),
+    .cpl_in_ready           (cpl_in_ready),
+    .err_push               (err_push),
+    .err_in_ready           (err_in_ready),
+    .arm_credits_q          (arm_credits_q),
+    .arm                    (arm)
+);

@@ -1,0 +1,50 @@
+// Placement engine local types
+
+package gdr_place_pkg;
+
+  import gdr_pkg::*;
+
+  localparam int unsigned LANE_W = 6;
+
+  // Packet with its translations, from the join stage to the mover
+  typedef struct packed {
+    logic                   drop;        // free the cells only
+    logic                   ticketed;    // a placement ticket retires with it
+    logic [QPN_W-1:0]       qpn;
+    logic [CELL_W-1:0]      head_cell;
+    logic [BEAT_IDX_W-1:0]  cells;       // cells in the chain, at least one
+    logic [BEAT_IDX_W-1:0]  beats;       // host beats, zero when nothing is written
+    logic [BEAT_IDX_W-1:0]  split;       // host beats of the first piece
+    logic [LANE_W-1:0]      shift;       // host lane minus cell lane of every byte
+    logic                   late_start;  // the first host beat needs the second cell
+    logic [LANE_W-1:0]      first_lane;
+    logic [LANE_W-1:0]      end_lane;    // lane after the last byte, zero for a full beat
+    logic [1:0]             pieces;
+    logic [1:0]             write;       // piece translated and written
+    logic [1:0][7:0]        status;      // gdr_cq_status_e of a failed piece
+    logic [1:0][ADDR_W-1:0] paddr;
+    logic [1:0][PLEN_W-1:0] len;
+  } gdr_place_job_t;
+
+  // Realignment of one packet
+  typedef struct packed {
+    logic [BEAT_IDX_W-1:0] cells;
+    logic [BEAT_IDX_W-1:0] beats;
+    logic [BEAT_IDX_W-1:0] split;
+    logic [LANE_W-1:0]     shift;
+    logic                  late_start;
+    logic [LANE_W-1:0]     first_lane;
+    logic [LANE_W-1:0]     end_lane;
+    logic [1:0]            write;
+  } gdr_place_align_t;
+
+  // One piece in write-response order
+  typedef struct packed {
+    logic             wait_done;  // a DMA write answers this entry
+    logic             retire;     // last entry of its ticket
+    logic             failed;     // translation failed with the status below
+    logic [7:0]       status;
+    logic [QPN_W-1:0] qpn;
+  } gdr_place_track_t;
+
+endpackage

@@ -1,0 +1,434 @@
+// Receive placement engine
+
+module gdr_placement
+  import gdr_pkg::*;
+  import gdr_place_pkg::*;
+#(
+    parameter int XLATE_DEPTH = 16,
+    parameter int WAIT_DEPTH  = 16,
+    parameter int JOB_DEPTH   = 4,
+    parameter int TRACK_DEPTH = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Requests in pipeline A order, and drops from the cache
+    input  logic           rspseq_place_req_valid,
+    output logic           rspseq_place_req_ready,
+    input  gdr_place_req_t rspseq_place_req,
+    input  logic           ctx_place_drop_valid,
+    output logic           ctx_place_drop_ready,
+    input  gdr_place_req_t ctx_place_drop,
+
+    // Receive cells
+    input  gdr_rx_progress_t              parser_place_progress,
+    output logic                          place_rxbuf_rd_valid,
+    output logic             [CELL_W-1:0] place_rxbuf_rd_cell,
+    input  logic                          rxbuf_place_rd_data_valid,
+    input  logic             [DATA_W-1:0] rxbuf_place_rd_data,
+    input  logic             [CELL_W-1:0] rxbuf_place_rd_next,
+    output logic                          place_rxbuf_free_valid,
+    output logic             [CELL_W-1:0] place_rxbuf_free_cell,
+
+    // Translation, client 0 of memory protection
+    output logic           place_mpt_xlate_req_valid,
+    input  logic           place_mpt_xlate_req_ready,
+    output gdr_xlate_req_t place_mpt_xlate_req,
+    input  logic           mpt_place_xlate_rsp_valid,
+    input  gdr_xlate_rsp_t mpt_place_xlate_rsp,
+
+    // DMA writes
+    output logic           place_dma_wr_req_valid,
+    input  logic           place_dma_wr_req_ready,
+    output gdr_dma_req_t   place_dma_wr_req,
+    output logic           place_dma_wr_data_valid,
+    input  logic           place_dma_wr_data_ready,
+    output gdr_dma_wdata_t place_dma_wr_data,
+    input  logic           dma_place_wr_done_valid,
+    input  logic           dma_place_wr_done_err,
+
+    // Retired tickets and QP errors
+    output logic       [TICKET_W-1:0] place_done_ticket,
+    output logic                      place_ctx_err_valid,
+    input  logic                      place_ctx_err_ready,
+    output gdr_pa_op_t                place_ctx_err
+);
+
+  localparam int CREDIT_W = $clog2(XLATE_DEPTH + 1);
+  localparam int PAGE_W = 12;
+  localparam int PAGE_BYTES = 1 << PAGE_W;
+  localparam int ERR_DEPTH = 4;
+
+  typedef struct packed {
+    gdr_place_req_t    req;
+    logic [1:0]        pieces;
+    logic [PLEN_W-1:0] first_len;
+  } wait_entry_t;
+
+  // Take requests from both sources, alternating when both wait
+  logic           seg_valid_q;
+  gdr_place_req_t seg_q;
+  logic           seg_piece_q;
+  logic           seg_done;
+  logic           seg_load;
+  logic           take_drop;
+  logic           last_drop_q;
+
+  assign seg_load = !seg_valid_q || seg_done;
+  assign take_drop = ctx_place_drop_valid && (!rspseq_place_req_valid || !last_drop_q);
+  assign rspseq_place_req_ready = seg_load && !take_drop;
+  assign ctx_place_drop_ready = seg_load && take_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_valid_q <= 1'b0;
+      last_drop_q <= 1'b0;
+    end else if (seg_load) begin
+      seg_valid_q <= rspseq_place_req_valid || ctx_place_drop_valid;
+      if (rspseq_place_req_valid || ctx_place_drop_valid) last_drop_q <= take_drop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seg_load) seg_q <= take_drop ? ctx_place_drop : rspseq_place_req;
+  end
+
+  // Split the payload at the 4 KB page boundary
+  logic [  PAGE_W:0] page_room;
+  logic              seg_translate;
+  logic              seg_two;
+  logic [PLEN_W-1:0] seg_first_len;
+  logic              seg_last_piece;
+
+  assign page_room = (PAGE_W + 1)'(PAGE_BYTES) - (PAGE_W + 1)'(seg_q.vaddr[PAGE_W-1:0]);
+  assign seg_translate = (seg_q.kind == PL_PLACE) && (seg_q.pay_len != '0);
+  assign seg_two = seg_translate && (seg_q.pay_len > PLEN_W'(page_room));
+  assign seg_first_len = seg_two ? PLEN_W'(page_room) : seg_q.pay_len;
+  assign seg_last_piece = !seg_two || seg_piece_q;
+
+  // Issue one translation a cycle while result space is left
+  logic [CREDIT_W-1:0] xlate_credit_q;
+  logic                xlate_load;
+  logic                xlate_issue;
+  logic                result_pop;
+  logic                wait_in_ready;
+
+  assign xlate_load = !place_mpt_xlate_req_valid || place_mpt_xlate_req_ready;
+  assign xlate_issue = seg_valid_q && seg_translate && xlate_load && (xlate_credit_q != '0) &&
+      (!seg_last_piece || wait_in_ready);
+  assign seg_done = seg_valid_q && wait_in_ready && (seg_translate ? xlate_issue && seg_last_piece :
+      1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_piece_q <= 1'b0;
+    end else if (seg_done) begin
+      seg_piece_q <= 1'b0;
+    end else if (xlate_issue) begin
+      seg_piece_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_mpt_xlate_req_valid <= 1'b0;
+    end else if (xlate_load) begin
+      place_mpt_xlate_req_valid <= xlate_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (xlate_issue) begin
+      place_mpt_xlate_req.vaddr <= seg_piece_q ?
+          {seg_q.vaddr[ADDR_W-1:PAGE_W] + 1'b1, PAGE_W'(0)} : seg_q.vaddr;
+      place_mpt_xlate_req.len <= seg_piece_q ? seg_q.pay_len - seg_first_len : seg_first_len;
+      place_mpt_xlate_req.key <= seg_q.key;
+      place_mpt_xlate_req.pd <= seg_q.pd;
+      place_mpt_xlate_req.access <= ACC_LOCAL_WRITE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xlate_credit_q <= CREDIT_W'(XLATE_DEPTH);
+    end else if (xlate_issue != result_pop) begin
+      xlate_credit_q <= xlate_issue ? xlate_credit_q - 1'b1 : xlate_credit_q + 1'b1;
+    end
+  end
+
+  // Packets waiting for their translations
+  wait_entry_t                            wait_in;
+  wait_entry_t                            wait_head;
+  logic                                   wait_valid;
+  logic                                   wait_pop;
+  logic                                   unused_wait_almost_full;
+  logic        [$clog2(WAIT_DEPTH+1)-1:0] unused_wait_count;
+
+  assign wait_in.req = seg_q;
+  assign wait_in.pieces = !seg_translate ? 2'd0 : (seg_two ? 2'd2 : 2'd1);
+  assign wait_in.first_len = seg_first_len;
+
+  gdr_fifo #(
+      .T    (wait_entry_t),
+      .DEPTH(WAIT_DEPTH)
+  ) u_wait_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (seg_done),
+      .in_ready   (wait_in_ready),
+      .in_data    (wait_in),
+      .out_valid  (wait_valid),
+      .out_ready  (wait_pop),
+      .out_data   (wait_head),
+      .count      (unused_wait_count),
+      .almost_full(unused_wait_almost_full)
+  );
+
+  // Translation results in request order; the credit keeps room for each
+  gdr_xlate_rsp_t                result;
+  logic                          result_valid;
+  logic                          unused_result_in_ready;
+  logic                          unused_result_almost_full;
+  logic           [CREDIT_W-1:0] unused_result_count;
+
+  gdr_fifo #(
+      .T    (gdr_xlate_rsp_t),
+      .DEPTH(XLATE_DEPTH)
+  ) u_result_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (mpt_place_xlate_rsp_valid),
+      .in_ready   (unused_result_in_ready),
+      .in_data    (mpt_place_xlate_rsp),
+      .out_valid  (result_valid),
+      .out_ready  (result_pop),
+      .out_data   (result),
+      .count      (unused_result_count),
+      .almost_full(unused_result_almost_full)
+  );
+
+  // Join each packet with its translations, holding the first of two
+  logic           join_held_q;
+  gdr_xlate_rsp_t join_first_q;
+  gdr_xlate_rsp_t first_result;
+  gdr_xlate_rsp_t second_result;
+  logic           join_ready;
+  logic           job_in_ready;
+  gdr_place_job_t job_in;
+  logic           job_valid;
+  logic           job_ready;
+  gdr_place_job_t job;
+  logic           join_hold;
+
+  assign join_ready = (wait_head.pieces == 2'd0) ||
+      ((wait_head.pieces == 2'd1 || join_held_q) && result_valid);
+  assign join_hold = wait_valid && (wait_head.pieces == 2'd2) && !join_held_q && result_valid;
+  assign wait_pop = wait_valid && join_ready && job_in_ready;
+  assign result_pop = join_hold || (wait_pop && (wait_head.pieces != 2'd0));
+
+  assign first_result = join_held_q ? join_first_q : result;
+  assign second_result = result;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      join_held_q <= 1'b0;
+    end else if (join_hold) begin
+      join_held_q <= 1'b1;
+    end else if (wait_pop) begin
+      join_held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (join_hold) join_first_q <= result;
+  end
+
+  // Translation status as a completion status
+  function automatic logic [7:0] failure_status(gdr_xlate_status_e status);
+    return (status == XS_DMA) ? 8'(CQS_DMA_ERROR) : 8'(CQS_LOCAL_ACCESS);
+  endfunction
+
+  // Beat and cell counts of the packet
+  logic           [  PLEN_W:0] host_end;
+  logic           [  PLEN_W:0] cell_end;
+  logic           [LANE_W-1:0] host_lane;
+  gdr_place_req_t              head_req;
+  logic                        unused_head_fields;
+
+  assign head_req = wait_head.req;
+  assign unused_head_fields = ^{head_req.key, head_req.pd, head_req.ticket};
+  assign host_lane = head_req.vaddr[LANE_W-1:0];
+  assign host_end = (PLEN_W + 1)'(host_lane) + (PLEN_W + 1)'(head_req.pay_len) +
+      (PLEN_W + 1)'(BEAT_BYTES - 1);
+  assign cell_end = (PLEN_W + 1)'(head_req.pay_offset) + (PLEN_W + 1)'(head_req.pay_len) +
+      (PLEN_W + 1)'(BEAT_BYTES - 1);
+
+  always_comb begin
+    job_in = '0;
+    job_in.drop = (head_req.kind == PL_DROP);
+    job_in.ticketed = (head_req.kind == PL_PLACE);
+    job_in.qpn = head_req.qpn;
+    job_in.head_cell = head_req.head_cell;
+    job_in.cells = (head_req.pay_len == '0) ? BEAT_IDX_W'(1) : BEAT_IDX_W'(cell_end >> LANE_W);
+    job_in.beats = (wait_head.pieces == 2'd0) ? '0 : BEAT_IDX_W'(host_end >> LANE_W);
+    job_in.split      = (wait_head.pieces == 2'd2) ?
+        BEAT_IDX_W'(7'd64 - 7'(head_req.vaddr[PAGE_W-1:LANE_W])) : job_in.beats;
+    job_in.shift = host_lane - head_req.pay_offset;
+    job_in.late_start = (host_lane < head_req.pay_offset);
+    job_in.first_lane = host_lane;
+    job_in.end_lane = host_lane + LANE_W'(head_req.pay_len);
+    job_in.pieces = wait_head.pieces;
+    job_in.write[0] = (wait_head.pieces != 2'd0) && (first_result.status == XS_OK);
+    job_in.write[1] = (wait_head.pieces == 2'd2) && (second_result.status == XS_OK);
+    job_in.status[0] = failure_status(first_result.status);
+    job_in.status[1] = failure_status(second_result.status);
+    job_in.paddr[0] = first_result.paddr;
+    job_in.paddr[1] = second_result.paddr;
+    job_in.len[0] = wait_head.first_len;
+    job_in.len[1] = head_req.pay_len - wait_head.first_len;
+  end
+
+  logic unused_job_almost_full;
+  logic [$clog2(JOB_DEPTH+1)-1:0] unused_job_count;
+
+  gdr_fifo #(
+      .T    (gdr_place_job_t),
+      .DEPTH(JOB_DEPTH)
+  ) u_job_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (wait_pop),
+      .in_ready   (job_in_ready),
+      .in_data    (job_in),
+      .out_valid  (job_valid),
+      .out_ready  (job_ready),
+      .out_data   (job),
+      .count      (unused_job_count),
+      .almost_full(unused_job_almost_full)
+  );
+
+  // Walk, realign and write
+  logic             track_push;
+  logic             track_room;
+  gdr_place_track_t track_in;
+
+  gdr_place_mover u_mover (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .job_valid                (job_valid),
+      .job_ready                (job_ready),
+      .job                      (job),
+      .track_push               (track_push),
+      .track_room               (track_room),
+      .track                    (track_in),
+      .parser_place_progress    (parser_place_progress),
+      .place_rxbuf_rd_valid     (place_rxbuf_rd_valid),
+      .place_rxbuf_rd_cell      (place_rxbuf_rd_cell),
+      .rxbuf_place_rd_data_valid(rxbuf_place_rd_data_valid),
+      .rxbuf_place_rd_data      (rxbuf_place_rd_data),
+      .rxbuf_place_rd_next      (rxbuf_place_rd_next),
+      .place_rxbuf_free_valid   (place_rxbuf_free_valid),
+      .place_rxbuf_free_cell    (place_rxbuf_free_cell),
+      .place_dma_wr_req_valid   (place_dma_wr_req_valid),
+      .place_dma_wr_req_ready   (place_dma_wr_req_ready),
+      .place_dma_wr_req         (place_dma_wr_req),
+      .place_dma_wr_data_valid  (place_dma_wr_data_valid),
+      .place_dma_wr_data_ready  (place_dma_wr_data_ready),
+      .place_dma_wr_data        (place_dma_wr_data)
+  );
+
+  // Pieces in write-response order
+  gdr_place_track_t                             track_head;
+  logic                                         track_valid;
+  logic                                         track_pop;
+  logic                                         unused_track_almost_full;
+  logic             [$clog2(TRACK_DEPTH+1)-1:0] unused_track_count;
+
+  gdr_fifo #(
+      .T    (gdr_place_track_t),
+      .DEPTH(TRACK_DEPTH)
+  ) u_track_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (track_push),
+      .in_ready   (track_room),
+      .in_data    (track_in),
+      .out_valid  (track_valid),
+      .out_ready  (track_pop),
+      .out_data   (track_head),
+      .count      (unused_track_count),
+      .almost_full(unused_track_almost_full)
+  );
+
+  // Write responses; every one belongs to a tracking entry, so the queue
+  // never overflows
+  logic done_valid;
+  logic done_err;
+  logic done_pop;
+  logic unused_done_in_ready;
+  logic unused_done_almost_full;
+  logic [$clog2(TRACK_DEPTH+1)-1:0] unused_done_count;
+
+  gdr_fifo #(
+      .WIDTH(1),
+      .DEPTH(TRACK_DEPTH)
+  ) u_done_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (dma_place_wr_done_valid),
+      .in_ready   (unused_done_in_ready),
+      .in_data    (dma_place_wr_done_err),
+      .out_valid  (done_valid),
+      .out_ready  (done_pop),
+      .out_data   (done_err),
+      .count      (unused_done_count),
+      .almost_full(unused_done_almost_full)
+  );
+
+  // Retire tickets in order and report failures
+  logic                                     retire_error;
+  logic                                     err_in_ready;
+  gdr_err_event_t                           err_in;
+  gdr_err_event_t                           err_out;
+  logic                                     unused_err_almost_full;
+  logic           [$clog2(ERR_DEPTH+1)-1:0] unused_err_count;
+
+  assign retire_error = track_head.failed || (track_head.wait_done && done_err);
+  assign track_pop = track_valid && (!track_head.wait_done || done_valid) &&
+      (!retire_error || err_in_ready);
+  assign done_pop = track_pop && track_head.wait_done;
+  assign err_in.qpn = track_head.qpn;
+  assign err_in.status = track_head.failed ? track_head.status : 8'(CQS_DMA_ERROR);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_done_ticket <= '0;
+    end else if (track_pop && track_head.retire) begin
+      place_done_ticket <= place_done_ticket + 1'b1;
+    end
+  end
+
+  gdr_fifo #(
+      .T    (gdr_err_event_t),
+      .DEPTH(ERR_DEPTH)
+  ) u_err_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (track_pop && retire_error),
+      .in_ready   (err_in_ready),
+      .in_data    (err_in),
+      .out_valid  (place_ctx_err_valid),
+      .out_ready  (place_ctx_err_ready),
+      .out_data   (err_out),
+      .count      (unused_err_count),
+      .almost_full(unused_err_almost_full)
+  );
+
+  always_comb begin
+    place_ctx_err      = '0;
+    place_ctx_err.kind = PA_ERROR;
+    place_ctx_err.qpn  = err_out.qpn;
+    place_ctx_err.aux  = AUX_W'(err_out.status);
+  end
+
+endmodule

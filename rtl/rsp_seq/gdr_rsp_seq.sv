@@ -1,0 +1,505 @@
+// Responder sequence tracker
+
+module gdr_rsp_seq
+  import gdr_pkg::*;
+#(
+    parameter int EXEC_SLACK = 8,
+    parameter int OUT_DEPTH = 16,
+    parameter int ARM_CREDITS = 64,
+    localparam int CREDIT_W = $clog2(ARM_CREDITS + 1),
+    localparam int COUNT_W = $clog2(OUT_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Execute stage of pipeline A
+    input  logic         ctx_rspseq_exec_valid,
+    input  gdr_pa_exec_t ctx_rspseq_exec,
+    output gdr_rsp_t     rspseq_ctx_rsp_next,
+    output logic         rspseq_ctx_exec_ready,
+
+    // Registers and time
+    input logic [       7:0] regs_ack_count,
+    input logic [TICK_W-1:0] regs_cnp_interval,
+    input logic [TICK_W-1:0] regs_tick_count,
+
+    // Placement requests
+    output logic           rspseq_place_req_valid,
+    input  logic           rspseq_place_req_ready,
+    output gdr_place_req_t rspseq_place_req,
+
+    // ACK generator requests and timer credits
+    output logic         rspseq_ackgen_req_valid,
+    input  logic         rspseq_ackgen_req_ready,
+    output gdr_ack_req_t rspseq_ackgen_req,
+    input  logic         ackgen_rspseq_arm_credit,
+
+    // Responder completions
+    output logic         rspseq_cpl_req_valid,
+    input  logic         rspseq_cpl_req_ready,
+    output gdr_cpl_req_t rspseq_cpl_req,
+
+    // Error events to pipeline B
+    output logic       rspseq_ctx_err_valid,
+    input  logic       rspseq_ctx_err_ready,
+    output gdr_pb_op_t rspseq_ctx_err,
+
+    // Counter pulses
+    output logic rspseq_regs_drop_window,
+    output logic rspseq_regs_duplicate,
+    output logic rspseq_regs_seq_nak,
+    output logic rspseq_regs_access_err,
+    output logic rspseq_regs_drop_error
+);
+
+  // An error event whose aux carries this bit came from pipeline B and is
+  // not sent back there
+  localparam int ERR_AUX_FROM_B = 8;
+  localparam int STATUS_W = 8;
+  localparam int FREE_MIN = EXEC_SLACK + 1;
+
+  if (OUT_DEPTH < FREE_MIN) begin : g_bad_depth
+    $error("gdr_rsp_seq: OUT_DEPTH must exceed EXEC_SLACK");
+  end
+
+  gdr_pa_exec_t  exec;
+  gdr_rx_event_t rx;
+  gdr_rsp_t      rsp;
+  gdr_cfg_t      cfg;
+
+  assign exec = ctx_rspseq_exec;
+  assign rx   = exec.op.rx;
+  assign rsp  = exec.rsp;
+  assign cfg  = exec.cfg;
+
+  logic unused_fields;
+  assign unused_fields = ^{exec.slot, rx.solicited, rx.qpn, rx.oldest_psn};
+
+  // Tick a lies before tick b, modulo 2^32
+  function automatic logic tick_before(logic [TICK_W-1:0] a, logic [TICK_W-1:0] b);
+    logic [TICK_W-1:0] difference;
+    difference = a - b;
+    return difference[TICK_W-1];
+  endfunction
+
+  // Registered time and register values
+  logic [TICK_W-1:0] cnp_limit_q;
+  logic [       7:0] ack_limit_q;
+  logic [TICK_W-1:0] tick_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnp_limit_q <= '0;
+      ack_limit_q <= '0;
+      tick_q      <= '0;
+    end else begin
+      cnp_limit_q <= regs_tick_count - regs_cnp_interval;
+      ack_limit_q <= (regs_ack_count == '0) ? '0 : regs_ack_count - 8'd1;
+      tick_q      <= regs_tick_count;
+    end
+  end
+
+  // Decode the operation
+  logic is_rx;
+  logic is_flush;
+  logic is_error;
+  logic is_rq_db;
+  logic has_head;
+  logic has_tail;
+  logic is_full;
+  logic frame_ok;
+  logic usable;
+
+  assign is_rx = ctx_rspseq_exec_valid && (exec.op.kind == PA_RX);
+  assign is_flush = ctx_rspseq_exec_valid && (exec.op.kind == PA_ACK_FLUSH);
+  assign is_error = ctx_rspseq_exec_valid && (exec.op.kind == PA_ERROR);
+  assign is_rq_db = ctx_rspseq_exec_valid && (exec.op.kind == PA_RQ_DB);
+  assign is_full = (rx.kind == RXE_FULL);
+  assign has_head = is_rx && ((rx.kind == RXE_HEAD) || is_full);
+  assign has_tail = is_rx && ((rx.kind == RXE_TAIL) || is_full);
+  assign frame_ok = rx.crc_ok && rx.mac_ok;
+  assign usable = (cfg.state == QPS_READY) && !rsp.error;
+
+  // Classify the PSN against ePSN
+  logic [PSN_W-1:0] psn_delta;
+  logic             psn_in_order;
+  logic             psn_ahead;
+  logic             psn_behind;
+
+  assign psn_delta = rx.psn - rsp.epsn;
+  assign psn_in_order = (psn_delta == '0);
+  assign psn_ahead = (psn_delta[PSN_W-1:WINDOW_W] == '0) && !psn_in_order;
+  assign psn_behind = psn_delta[PSN_W-1];
+
+  // Check the region of the rkey
+  logic prot_ok;
+  logic op_write;
+  logic op_send;
+
+  assign prot_ok = !exec.op.prot.checked || (exec.op.prot.key_ok && exec.op.prot.bounds_ok &&
+      exec.op.prot.rights_ok && (exec.op.prot.pd == cfg.pd));
+  assign op_write = gdr_op_is_write(rx.opcode);
+  assign op_send = gdr_op_is_send(rx.opcode);
+
+  // Verdict at HEAD. A short packet that already failed its CRC or MAC
+  // check is dropped without any answer.
+  logic head_eval;
+  logic head_closed;
+  logic head_duplicate;
+  logic head_ahead;
+  logic head_outside;
+  logic head_new;
+  logic head_access_fail;
+  logic head_accept;
+  logic head_no_wqe;
+  logic head_no_responder;
+  logic seq_nak;
+
+  assign head_eval = has_head && (!is_full || frame_ok);
+  assign head_closed = head_eval && !usable;
+  assign head_duplicate = head_eval && usable && psn_behind;
+  assign head_ahead = head_eval && usable && psn_ahead;
+  assign head_outside = head_eval && usable && !psn_in_order && !psn_ahead && !psn_behind;
+  assign head_new = head_eval && usable && psn_in_order;
+  assign head_access_fail = head_new && !prot_ok;
+  assign head_accept = head_new && prot_ok && op_write;
+  assign head_no_wqe = head_new && prot_ok && op_send;
+  assign head_no_responder = head_new && prot_ok && !op_write && !op_send;
+  assign seq_nak = head_ahead && !rsp.nak_sent;
+
+  // Commit at TAIL, or at once for a short packet
+  logic commit;
+  logic ack_due;
+  logic arm;
+  logic answer_now;
+  logic flush_ack;
+  logic cnp_send;
+  logic cnp_allowed;
+  logic err_forward;
+  logic [CREDIT_W-1:0] arm_credits_q;
+
+  assign commit = (has_tail && !is_full && rsp.head_accepted && frame_ok && usable) ||
+      (is_full && head_accept);
+  assign ack_due = rx.ack_req || (rsp.ack_count >= ack_limit_q) ||
+      (!rsp.ack_pending && (arm_credits_q == '0));
+  assign arm = commit && !ack_due && !rsp.ack_pending;
+  assign flush_ack = is_flush && rsp.ack_pending && usable;
+  assign answer_now = (commit && ack_due) || head_duplicate || seq_nak || head_access_fail ||
+      head_no_wqe || head_no_responder || flush_ack;
+
+  assign cnp_allowed = !tick_before(cnp_limit_q, rsp.cnp_time);
+  assign cnp_send = head_eval && usable && rx.ecn_ce && cnp_allowed;
+  assign err_forward = is_error && !rsp.error && !exec.op.aux[ERR_AUX_FROM_B];
+
+  // Next responder state
+  always_comb begin
+    rspseq_ctx_rsp_next = rsp;
+
+    if (is_rx) rspseq_ctx_rsp_next.head_accepted = (rx.kind == RXE_HEAD) && head_accept;
+
+    if (commit) begin
+      rspseq_ctx_rsp_next.epsn = rsp.epsn + PSN_W'(1);
+      rspseq_ctx_rsp_next.nak_sent = 1'b0;
+    end else if (seq_nak) begin
+      rspseq_ctx_rsp_next.nak_sent = 1'b1;
+    end
+
+    if (answer_now || (is_flush && !usable)) begin
+      rspseq_ctx_rsp_next.ack_pending = 1'b0;
+      rspseq_ctx_rsp_next.ack_count   = '0;
+    end else if (commit) begin
+      rspseq_ctx_rsp_next.ack_pending = 1'b1;
+      rspseq_ctx_rsp_next.ack_count   = rsp.ack_count + 8'd1;
+    end
+    if (arm) rspseq_ctx_rsp_next.ack_time = tick_q;
+
+    if (cnp_send) rspseq_ctx_rsp_next.cnp_time = tick_q;
+    if (head_access_fail || is_error) rspseq_ctx_rsp_next.error = 1'b1;
+    if (is_rq_db) rspseq_ctx_rsp_next.rq_producer = exec.op.aux[WQE_IDX_W-1:0];
+  end
+
+  // Timer credits of the ACK generator
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_credits_q <= CREDIT_W'(ARM_CREDITS);
+    end else if (arm != ackgen_rspseq_arm_credit) begin
+      arm_credits_q <= arm ? arm_credits_q - 1'b1 : arm_credits_q + 1'b1;
+    end
+  end
+
+  // Placement tickets, one per placed packet in pipeline A order
+  logic [TICKET_W-1:0] ticket_q;
+  logic [TICKET_W-1:0] ticket_after;
+
+  assign ticket_after = ticket_q + TICKET_W'(head_accept);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ticket_q <= '0;
+    end else if (head_accept) begin
+      ticket_q <= ticket_after;
+    end
+  end
+
+  // Build the placement request
+  gdr_place_req_t place_req;
+  logic           place_push;
+
+  assign place_push = has_head;
+
+  always_comb begin
+    place_req            = '0;
+    place_req.kind       = head_accept ? PL_PLACE : PL_DROP;
+    place_req.qpn        = exec.op.qpn;
+    place_req.head_cell  = rx.head_cell;
+    place_req.pay_offset = rx.pay_offset;
+    place_req.pay_len    = rx.pay_len;
+    place_req.vaddr      = rx.ext.write.raddr;
+    place_req.key        = rx.ext.write.rkey;
+    place_req.pd         = cfg.pd;
+    place_req.ticket     = ticket_q;
+  end
+
+  // Build the ACK or NAK
+  gdr_ack_req_t ack_req;
+  gdr_ack_req_t cnp_req;
+  logic         ack_push;
+  logic         cnp_push;
+
+  assign ack_push = answer_now || arm;
+  assign cnp_push = cnp_send;
+
+  always_comb begin
+    ack_req          = '0;
+    ack_req.now      = answer_now;
+    ack_req.opcode   = OP_ACK;
+    ack_req.qpn      = exec.op.qpn;
+    ack_req.syndrome = SYN_ACK;
+    ack_req.cum_psn  = rsp.epsn - PSN_W'(1);
+    ack_req.nak_psn  = rsp.epsn;
+    ack_req.peer     = gdr_peer_from_cfg(cfg);
+    if (commit) begin
+      ack_req.cum_psn = rsp.epsn;
+      ack_req.nak_psn = rsp.epsn + PSN_W'(1);
+    end
+    if (seq_nak) begin
+      ack_req.syndrome = SYN_NAK_SEQ;
+    end else if (head_access_fail) begin
+      ack_req.syndrome = SYN_NAK_ACCESS;
+      ack_req.nak_psn  = rx.psn;
+    end else if (head_no_wqe) begin
+      ack_req.syndrome = SYN_NAK_RNR;
+      ack_req.nak_psn  = rx.psn;
+    end else if (head_no_responder) begin
+      ack_req.syndrome = SYN_NAK_SEL;
+      ack_req.nak_psn  = rx.psn;
+    end
+
+    cnp_req         = '0;
+    cnp_req.now     = 1'b1;
+    cnp_req.opcode  = OP_CNP;
+    cnp_req.qpn     = exec.op.qpn;
+    cnp_req.cum_psn = rsp.epsn - PSN_W'(1);
+    cnp_req.peer    = gdr_peer_from_cfg(cfg);
+  end
+
+  // Build the completion of a WRITE with immediate
+  gdr_cpl_req_t cpl_req;
+  logic         cpl_push;
+
+  assign cpl_push = commit && op_write && gdr_op_has_imm(rx.opcode);
+
+  always_comb begin
+    cpl_req               = '0;
+    cpl_req.cqn           = cfg.rq_cqn;
+    cpl_req.cqe.opcode    = WQE_WRITE_IMM;
+    cpl_req.cqe.status    = CQS_OK;
+    cpl_req.cqe.recv      = 1'b1;
+    cpl_req.cqe.imm_valid = 1'b1;
+    cpl_req.cqe.qpn       = 32'(exec.op.qpn);
+    cpl_req.cqe.byte_len  = rx.ext.write.msg_len;
+    cpl_req.cqe.imm       = rx.ext.write.imm;
+    cpl_req.ticket        = ticket_after;
+    cpl_req.fenced        = 1'b1;
+  end
+
+  // Build the error event for pipeline B
+  gdr_err_event_t err_event;
+  logic           err_push;
+
+  assign err_push = head_access_fail || err_forward;
+
+  always_comb begin
+    err_event.qpn    = exec.op.qpn;
+    err_event.status = head_access_fail ? STATUS_W'(CQS_REMOTE_ACCESS) : exec.op.aux[STATUS_W-1:0];
+  end
+
+  // Output queues
+  logic           [COUNT_W-1:0] place_fill;
+  logic           [COUNT_W-1:0] ack_fill;
+  logic           [COUNT_W-1:0] cnp_fill;
+  logic           [COUNT_W-1:0] cpl_fill;
+  logic           [COUNT_W-1:0] err_fill;
+  logic                         place_in_ready;
+  logic                         unused_place_almost_full;
+  logic                         ack_in_ready;
+  logic                         unused_ack_almost_full;
+  logic                         cnp_in_ready;
+  logic                         unused_cnp_almost_full;
+  logic                         cpl_in_ready;
+  logic                         unused_cpl_almost_full;
+  logic                         err_in_ready;
+  logic                         unused_err_almost_full;
+  logic                         ack_out_valid;
+  logic                         ack_out_ready;
+  gdr_ack_req_t                 ack_out;
+  logic                         cnp_out_valid;
+  logic                         cnp_out_ready;
+  gdr_ack_req_t                 cnp_out;
+  gdr_err_event_t               err_out;
+
+  gdr_fifo #(
+      .T    (gdr_place_req_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_place_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (place_push),
+      .in_ready   (place_in_ready),
+      .in_data    (place_req),
+      .out_valid  (rspseq_place_req_valid),
+      .out_ready  (rspseq_place_req_ready),
+      .out_data   (rspseq_place_req),
+      .count      (place_fill),
+      .almost_full(unused_place_almost_full)
+  );
+
+  gdr_fifo #(
+      .T    (gdr_ack_req_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_ack_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (ack_push),
+      .in_ready   (ack_in_ready),
+      .in_data    (ack_req),
+      .out_valid  (ack_out_valid),
+      .out_ready  (ack_out_ready),
+      .out_data   (ack_out),
+      .count      (ack_fill),
+      .almost_full(unused_ack_almost_full)
+  );
+
+  gdr_fifo #(
+      .T    (gdr_ack_req_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_cnp_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (cnp_push),
+      .in_ready   (cnp_in_ready),
+      .in_data    (cnp_req),
+      .out_valid  (cnp_out_valid),
+      .out_ready  (cnp_out_ready),
+      .out_data   (cnp_out),
+      .count      (cnp_fill),
+      .almost_full(unused_cnp_almost_full)
+  );
+
+  gdr_fifo #(
+      .T    (gdr_cpl_req_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_cpl_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (cpl_push),
+      .in_ready   (cpl_in_ready),
+      .in_data    (cpl_req),
+      .out_valid  (rspseq_cpl_req_valid),
+      .out_ready  (rspseq_cpl_req_ready),
+      .out_data   (rspseq_cpl_req),
+      .count      (cpl_fill),
+      .almost_full(unused_cpl_almost_full)
+  );
+
+  gdr_fifo #(
+      .T    (gdr_err_event_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_err_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (err_push),
+      .in_ready   (err_in_ready),
+      .in_data    (err_event),
+      .out_valid  (rspseq_ctx_err_valid),
+      .out_ready  (rspseq_ctx_err_ready),
+      .out_data   (err_out),
+      .count      (err_fill),
+      .almost_full(unused_err_almost_full)
+  );
+
+  // Take new operations only while every queue can absorb the ones in flight
+  assign rspseq_ctx_exec_ready = (place_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
+      (ack_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
+      (cnp_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
+      (cpl_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
+      (err_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN));
+
+  // Exec ready keeps room in every queue, and the checker asserts it
+  logic unused_in_ready;
+  assign unused_in_ready = place_in_ready & ack_in_ready & cnp_in_ready & cpl_in_ready &
+      err_in_ready;
+
+  // Error op for pipeline B
+  always_comb begin
+    rspseq_ctx_err      = '0;
+    rspseq_ctx_err.kind = PB_ERROR;
+    rspseq_ctx_err.qpn  = err_out.qpn;
+    rspseq_ctx_err.aux  = AUX_W'(err_out.status);
+  end
+
+  // Merge ACKs and CNPs, alternating when both wait. A request shown and not
+  // taken keeps its source so the port holds its payload.
+  logic hold_q;
+  logic hold_cnp_q;
+  logic last_cnp_q;
+  logic select_cnp;
+  logic ackgen_transfer;
+
+  assign select_cnp = hold_q ? hold_cnp_q : (cnp_out_valid && (!ack_out_valid || !last_cnp_q));
+  assign rspseq_ackgen_req_valid = ack_out_valid || cnp_out_valid;
+  assign rspseq_ackgen_req = select_cnp ? cnp_out : ack_out;
+  assign ackgen_transfer = rspseq_ackgen_req_valid && rspseq_ackgen_req_ready;
+  assign ack_out_ready = rspseq_ackgen_req_ready && !select_cnp;
+  assign cnp_out_ready = rspseq_ackgen_req_ready && select_cnp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q     <= 1'b0;
+      hold_cnp_q <= 1'b0;
+      last_cnp_q <= 1'b0;
+    end else begin
+      hold_q     <= rspseq_ackgen_req_valid && !rspseq_ackgen_req_ready;
+      hold_cnp_q <= select_cnp;
+      if (ackgen_transfer) last_cnp_q <= select_cnp;
+    end
+  end
+
+  // Counter pulses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rspseq_regs_drop_window <= 1'b0;
+      rspseq_regs_duplicate   <= 1'b0;
+      rspseq_regs_seq_nak     <= 1'b0;
+      rspseq_regs_access_err  <= 1'b0;
+      rspseq_regs_drop_error  <= 1'b0;
+    end else begin
+      rspseq_regs_drop_window <= head_outside;
+      rspseq_regs_duplicate   <= head_duplicate;
+      rspseq_regs_seq_nak     <= seq_nak;
+      rspseq_regs_access_err  <= head_access_fail;
+      rspseq_regs_drop_error  <= head_closed;
+    end
+  end
+
+endmodule
