@@ -109,9 +109,8 @@ The fixes are part of *Geldrop-RDMA Interface Specification* and
      - high
      - Translation misses are non-blocking with eight page-table reads in
        flight, and the transmit side translates ahead of its payload reads.
-     - Not yet covered: the translation-cache bench has not been run at the
-       top level. Needs a throughput test with 4 KB pages and first-touch
-       misses.
+     - Not yet covered: the top-level bench is not built. Needs a
+       throughput test with 4 KB pages and first-touch misses.
    * - DR-09
      - HEAD and TAIL of every packet at the parser's rate fill a pipeline
        completely, and a stream of small ACKs starves the timers and the

@@ -248,7 +248,7 @@ holds ``tx_axis_tuser`` at 0.
 The receive port runs at full line rate for frames of any length, including
 back-to-back two-beat frames. ``rx_axis_tready`` falls only when the
 engine's internal queues are full, and the engine never drops a frame
-part-way for lack of buffer space. Transmit honours ``tx_axis_tready`` on
+part-way for lack of buffer space. Transmit follows ``tx_axis_tready`` on
 any beat. The engine never inserts an idle cycle inside a frame on transmit
 once its first beat is valid.
 
@@ -276,7 +276,8 @@ so the data of one client returns in its request order.
      - Transmit payload reads
    * - 3
      - ``DMA_PLACE``
-     - Received payload writes
+     - Received payload writes, READ response data and atomic results at
+       the requester
    * - 4
      - ``DMA_PTE``
      - Page-table entry reads, one beat each
@@ -293,8 +294,9 @@ so the data of one client returns in its request order.
      - ``DMA_ATOMIC``
      - Atomic reads and writes
 
-IDs 9 to 15 are never used. The engine obeys these rules, and your memory
-model can assert them:
+IDs 9 to 15 are never used. The assignment of traffic to IDs is given for
+reading traces, and a memory model should not depend on it. The engine
+obeys these rules, and your memory model can assert them:
 
 * ``AxSIZE`` is always 6 (64 bytes a beat) and ``AxBURST`` always INCR.
 * ``AxADDR`` is always a multiple of 64. A burst has 1 to 64 beats and never
@@ -418,7 +420,7 @@ When you reset the engine alone, in the middle of traffic, reset the models
 that talk to it as well, or make them discard what the engine had in
 progress. AXI has no rule for a master that disappears, so the engine does
 not absorb responses to requests it issued before the reset. The receive
-MAC may keep the rest of a frame it had started; the engine then parses
+MAC may keep the rest of a frame it had started. The engine then parses
 that remainder as a new frame and drops it with the reason its bytes give.
 A frame cut on transmit by a reset must be discarded by the MAC model.
 
@@ -531,7 +533,7 @@ flag, the IPv6 flow label, the UDP source port and the UDP checksum. A packet
 is matched to its QP by the destination QPN alone. The sender's address is
 not compared with the QP's peer.
 
-The ECN field is honoured: a request packet received with ECN 11 (CE) makes
+The ECN field is honored. A request packet received with ECN 11 (CE) makes
 its QP send a CNP (`Congestion notification`_). CE on responses, ACKs and
 CNPs is ignored.
 
@@ -712,8 +714,8 @@ transport header.
      - response
 
 Opcodes 0x13 to 0xFF are invalid. A packet of an opcode without payload
-carries none. Requests travel from the requester to the responder; responses,
-ACKs and CNPs travel back.
+carries none. Requests travel from the requester to the responder, and
+responses, ACKs and CNPs travel back.
 
 Extensions
 ----------
@@ -982,11 +984,11 @@ otherwise 14).
      - RX_DROP_MAC_ERR
    * - 1
      - ``DROP_RUNT``
-     - The frame ends inside its headers: ``F`` is less than ``L2``, or the
-       EtherType is IPv4 and ``F`` is less than ``L2`` + 20, or the EtherType
-       is IPv6 and ``F`` is less than ``L2`` + 40, or ``F`` is less than
-       ``L2`` plus the IP length (IPv4 total length, or 40 + IPv6 payload
-       length)
+     - The frame ends inside its headers or before its IP length. ``F``
+       is less than ``L2``, or the EtherType is IPv4 and ``F`` is less than
+       ``L2`` + 44 (through the base transport header), or the EtherType is
+       IPv6 and ``F`` is less than ``L2`` + 64, or ``F`` is less than ``L2``
+       plus the IP length (IPv4 total length, or 40 + IPv6 payload length)
      - RX_DROP_RUNT
    * - 2
      - ``DROP_ETHERTYPE``
@@ -1617,7 +1619,13 @@ engine's read and write can be lost.
 The responder keeps each atomic's result in a replay cache keyed by QPN and
 PSN. A duplicate of an atomic older than ``epsn`` is answered from this
 cache and never executed twice. An entry is freed when a later request of
-the same QP carries an ``oldest_psn`` after the entry's PSN.
+the same QP carries an ``oldest_psn`` after the entry's PSN. When the cache
+is full, the responder answers an atomic it cannot accept with a
+receiver-not-ready NAK. The requester then leaves the atomic's PSN
+unacknowledged and sends it again at its next timeout, which counts as a
+retry, so an atomic refused for longer than ``retry_limit`` timeouts moves
+its QP to error. Entries of a QP that has gone idle are released only by a
+later request of that QP (see `Known issues`_).
 
 Placement
 ---------
@@ -1715,7 +1723,8 @@ completion entry's write response. A doorbell that arms a CQ whose written
 entries are not all consumed (the consumer index after the doorbell differs
 from the entries written) raises the vector at once and disarms. So each arm
 gives exactly one MSI write, however the arm and a completion meet. Several
-CQs may share a vector, and each of their events writes its own MSI.
+CQs may share a vector, and each of their events writes its own MSI. The
+``solicited`` flag of a packet has no effect on events.
 
 Queue pair states and commands
 ==============================
@@ -1731,8 +1740,8 @@ error bits the engine keeps in RSP and REQ.
      - Behaviour
    * - RESET
      - Every packet for the QP is dropped and counted in RX_DROP_QP_STATE,
-       with no ACK or NAK. Send doorbells are ignored and nothing is sent. A
-       timer expiry frees the QP's timer entry.
+       with no ACK or NAK. Send and receive doorbells are ignored and nothing
+       is sent. A timer expiry frees the QP's timer entry.
    * - READY
      - Normal operation
    * - ERROR
@@ -1776,8 +1785,8 @@ arrive for the QP during or after a DESTROY find it missing and read the
 line again, so DESTROY alone loses nothing. To retire a QP, write ``state``
 RESET (or ERROR) into CFG and issue MODIFY, wait until the peer has stopped,
 then issue DESTROY. To reuse it, write the whole line again. After a MODIFY
-from RESET to READY, ring the send doorbell again (the same producer index is
-enough) so that waiting WQEs are started.
+from RESET to READY, ring the send and receive doorbells again (the same
+producer indices are enough), because those rung in RESET were ignored.
 
 Sequence tracking at the responder
 ==================================
@@ -1854,8 +1863,8 @@ outcome.
      - Invalid-request NAK, QP to error, RX_ACCESS_ERRORS
    * - 4
      - The length rules hold: a FIRST or MIDDLE packet carries exactly the
-       QP's MTU, a LAST or ONLY packet at most the MTU, a READ asks for 1 to
-       256 MTUs, and a SEND ends within its receive WQE's ``len``
+       QP's MTU, a LAST or ONLY packet at most the MTU, and a READ asks for 1
+       to 256 MTUs
      - Invalid-request NAK, QP to error, RX_ACCESS_ERRORS
    * - 5
      - The region check of ``rkey`` passes for the packet's range (WRITE:
@@ -1868,8 +1877,8 @@ outcome.
      - Dropped, RX_DROP_NO_BITMAP, one sequence NAK carrying ``epsn`` until
        ``epsn`` moves
    * - 7
-     - A SEND finds its receive WQE posted (``ssn mod 2^16`` is before the
-       receive producer index)
+     - A SEND finds its receive WQE posted: ``rq_producer`` minus ``ssn mod
+       2^16``, modulo 2^16, is in 1 to 2^15 - 1
      - Receiver-not-ready NAK naming the PSN, dropped, RX_DROP_RNR
    * - 8
      - The pooled resource the packet needs is free: the fetched receive
@@ -1880,11 +1889,16 @@ outcome.
        that finds the replay cache full gets a receiver-not-ready NAK
        instead and is counted in RX_DROP_RNR. An in-order SEND whose receive
        WQE is still being fetched waits for it instead.
+   * - 9
+     - A SEND packet's ``offset`` plus its payload length is at most its
+       receive WQE's ``len``
+     - Invalid-request NAK, QP to error, RX_ACCESS_ERRORS. The receive WQE
+       completes with status remote invalid request.
 
-Steps 3 to 8 apply to new packets. A duplicate READ older than ``epsn`` also
+Steps 3 to 9 apply to new packets. A duplicate READ older than ``epsn`` also
 needs step 5 and a READ response entry, and is answered with a selective NAK
 when no entry is free. The duplicate class is decided before the checks of
-steps 3 to 8.
+steps 3 to 9.
 
 A packet at ``epsn`` is never refused for a pooled resource that packets
 behind it hold. One message-end record, one READ response entry and one
@@ -1920,7 +1934,7 @@ committed, when a duplicate arrives, and when a committed out-of-order
 packet finds the PSN before it unmarked (a hole newly found). Otherwise it
 coalesces: an ACK is sent when ACK_COUNT packets have been committed since
 the last ACK, or ACK_TIME ticks after the first of them was committed,
-whichever comes first. An ACK sent for any reason resets both.
+whichever comes first. An ACK or NAK sent for any reason resets both.
 
 Every ACK-opcode packet, ACK or NAK, carries:
 
@@ -1952,7 +1966,7 @@ Every ACK-opcode packet, ACK or NAK, carries:
      - The packet's PSN, or ``epsn`` when the failure is found after the
        HEAD
    * - Invalid-request NAK
-     - Step 3 or 4 of the request checks fails
+     - Step 3, 4 or 9 of the request checks fails
      - The packet's PSN
 
 Every NAK is sent at once. ACKs, NAKs and CNPs leave ahead of every other
@@ -2170,6 +2184,12 @@ ACKs do not wait for tickets.
      - Each frame is checked or built with either the old or the new value
    * - A counter event and CONTROL.CLEAR_COUNTERS in one cycle
      - Free: the event may be lost
+   * - READ responses of different requests, and atomic responses
+     - Free. Responses of one request leave in offset order.
+   * - A miss in a set whose four ways are held by busy QPs
+     - Served in bounded time. One of the busy QPs is paused after its
+       current packet, its line may be evicted, and it resumes later with
+       its line read again.
    * - Frames waiting to be sent
      - ACK, NAK and CNP first, then READ and atomic responses, then
        retransmissions, then new packets. A frame is never interrupted. QPs
