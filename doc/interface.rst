@@ -855,7 +855,7 @@ Extensions
      - Number of valid SACK ranges, 0 to 4
    * - 21 to 23
      - ``nak_psn``
-     - The PSN a NAK names. 0 in an ACK.
+     - The PSN a NAK names. In an ACK it is ``cum_psn`` + 1.
    * - 24 to 27
      - SACK range 1
      - Byte 24: length minus 1. Bytes 25 to 27: first PSN.
@@ -874,11 +874,11 @@ minus 1. Ranges are sent in increasing PSN order starting at range 1, and
 ranges past ``sack_count`` are sent as zeros. In ``gdr_ext_ack_t``, range 1
 is ``sack[3]``.
 
-Fields the base header carries for responses are fixed: ``ack_req`` and
+The base header of a response is filled in this way. ``ack_req`` and
 ``solicited`` are 0 in every response, ACK and CNP. ``psn`` is the request's
-PSN in a READ or atomic response and 0 in an ACK or CNP. ``oldest_psn`` is 0
-in all of them. The receiver ignores ``psn`` in ACKs and CNPs and
-``oldest_psn`` in everything but requests.
+PSN in a READ or atomic response, and the responder's ``epsn`` - 1 in an ACK
+or CNP. ``oldest_psn`` is 0 in all of them. The receiver ignores ``psn`` in
+ACKs and CNPs and ``oldest_psn`` in everything but requests.
 
 Header checksum and CRC trailer
 -------------------------------
@@ -1941,7 +1941,8 @@ Every ACK-opcode packet, ACK or NAK, carries:
 * ``cum_psn`` = ``epsn`` - 1,
 * in ``sack_count`` and the ranges, the first four runs of marked PSNs above
   ``epsn``, lowest first (none when the QP holds no bitmap),
-* the syndrome, and in ``nak_psn`` the PSN the NAK names (0 in an ACK).
+* the syndrome, and in ``nak_psn`` the PSN the NAK names (``epsn`` in an
+  ACK).
 
 .. list-table:: NAKs sent by the responder
    :header-rows: 1
