@@ -635,7 +635,10 @@ Latency derivation
 ==================
 
 Both latency targets are derived from the stages below. The testbench
-measures each one and checks it against the total exactly. A mismatch is a
+measures each one and checks it against the total exactly. When a unit
+lands, its exact figure replaces "budget" in the last column, the total is
+recomputed from those figures, and the budget column keeps the planned
+value for comparison. A mismatch is a
 finding against either the RTL or this table. A latency of ``N`` cycles
 from event X to event Y means Y is first seen ``N`` rising edges after X.
 Each step starts at the handshake that ends the step before it, and every

@@ -398,8 +398,8 @@ and stays low until INIT_DONE is 1, and every valid output is low over the
 same time. No transfer is accepted on any port before then. INIT_DONE is 1
 no later than 1,280 cycles after ``rst_n`` rises. Because the register slave
 is held too, the first register read that completes after a reset returns
-STATUS.INIT_DONE as 1. An access presented in the first cycle after reset
-ends waits and is then accepted normally. ``rx_axis_tready`` also stays low
+STATUS.INIT_DONE as 1. An access presented in the first cycle after
+``rst_n`` rises waits until INIT_DONE is 1 and is then accepted normally. ``rx_axis_tready`` also stays low
 until CONTROL.ENABLE is set.
 
 The engine has one clock and one reset, so a reset always resets the whole
