@@ -420,7 +420,7 @@ package gdr_pkg;
     logic [63:0] swap_add;     // bytes 56..63
     logic [63:0] compare;      // bytes 48..55
     logic [63:0] rsvd_40;      // bytes 40..47
-    logic [31:0] rsvd_36;      // bytes 36..39
+    logic [31:0] ssn;          // bytes 36..39, SEND sequence number
     logic [31:0] imm;          // bytes 32..35
     logic [31:0] lkey;         // bytes 28..31
     logic [31:0] rkey;         // bytes 24..27
