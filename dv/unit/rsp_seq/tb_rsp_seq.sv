@@ -1,0 +1,823 @@
+// Sequence tracker testbench
+
+module tb_rsp_seq;
+  import gdr_pkg::*;
+
+  localparam int QPS = 8;
+  localparam int EXEC_DELAY = 4;
+  localparam int ARM_CREDITS = 4;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int ERR_FROM_B = 8;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  // DUT ports
+  logic                        exec_valid;
+  gdr_pa_exec_t                exec;
+  gdr_rsp_t                    rsp_next;
+  logic                        exec_ready;
+  logic           [       7:0] regs_ack_count;
+  logic           [TICK_W-1:0] regs_cnp_interval;
+  logic           [TICK_W-1:0] regs_tick_count;
+  logic                        place_valid;
+  logic                        place_ready;
+  gdr_place_req_t              place;
+  logic                        ack_valid;
+  logic                        ack_ready;
+  gdr_ack_req_t                ack;
+  logic                        arm_credit;
+  logic                        cpl_valid;
+  logic                        cpl_ready;
+  gdr_cpl_req_t                cpl;
+  logic                        err_valid;
+  logic                        err_ready;
+  gdr_pb_op_t                  err;
+  logic                        count_window;
+  logic                        count_duplicate;
+  logic                        count_seq_nak;
+  logic                        count_access;
+  logic                        count_error_drop;
+
+  gdr_rsp_seq #(
+      .EXEC_SLACK (EXEC_DELAY),
+      .OUT_DEPTH  (16),
+      .ARM_CREDITS(ARM_CREDITS)
+  ) u_dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ctx_rspseq_exec_valid   (exec_valid),
+      .ctx_rspseq_exec         (exec),
+      .rspseq_ctx_rsp_next     (rsp_next),
+      .rspseq_ctx_exec_ready   (exec_ready),
+      .regs_ack_count          (regs_ack_count),
+      .regs_cnp_interval       (regs_cnp_interval),
+      .regs_tick_count         (regs_tick_count),
+      .rspseq_place_req_valid  (place_valid),
+      .rspseq_place_req_ready  (place_ready),
+      .rspseq_place_req        (place),
+      .rspseq_ackgen_req_valid (ack_valid),
+      .rspseq_ackgen_req_ready (ack_ready),
+      .rspseq_ackgen_req       (ack),
+      .ackgen_rspseq_arm_credit(arm_credit),
+      .rspseq_cpl_req_valid    (cpl_valid),
+      .rspseq_cpl_req_ready    (cpl_ready),
+      .rspseq_cpl_req          (cpl),
+      .rspseq_ctx_err_valid    (err_valid),
+      .rspseq_ctx_err_ready    (err_ready),
+      .rspseq_ctx_err          (err),
+      .rspseq_regs_drop_window (count_window),
+      .rspseq_regs_duplicate   (count_duplicate),
+      .rspseq_regs_seq_nak     (count_seq_nak),
+      .rspseq_regs_access_err  (count_access),
+      .rspseq_regs_drop_error  (count_error_drop)
+  );
+
+  // Bench state: contexts as the cache holds them, and the sender's view
+  gdr_cfg_t                      cfg_mem       [       QPS];
+  gdr_rsp_t                      rsp_mem       [       QPS];
+  logic           [   PSN_W-1:0] sender_psn    [       QPS];
+  gdr_pa_op_t                    script        [         $];
+  gdr_pa_op_t                    line_op       [EXEC_DELAY];
+  logic                          line_valid    [EXEC_DELAY];
+
+  // Expected outputs
+  gdr_place_req_t                exp_place     [         $];
+  gdr_ack_req_t                  exp_ack       [         $];
+  gdr_ack_req_t                  exp_cnp       [         $];
+  gdr_cpl_req_t                  exp_cpl       [         $];
+  gdr_err_event_t                exp_err       [         $];
+
+  // Model registers
+  logic           [TICKET_W-1:0] model_ticket;
+  int                            model_credits;
+  logic           [  TICK_W-1:0] tick_prev;
+  int                            credit_delay  [         $];
+  bit                            hold_credits;
+  int                            ready_percent;
+
+  int                            passed;
+  int                            failed;
+  int                            cycle;
+  int model_window, model_duplicate, model_seq_nak, model_access, model_error_drop;
+  int seen_window, seen_duplicate, seen_seq_nak, seen_access, seen_error_drop;
+  int seen_cnp, seen_rnr, seen_sel, seen_commit, seen_arm, seen_cpl, seen_flush_ack;
+  int seen_back_to_back;
+  int last_exec_qpn;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL cycle %0d: %s", cycle, what);
+      if (failed > 20) $fatal(1, "tb_rsp_seq: too many failures");
+    end
+  endfunction
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_rsp_seq: watchdog expired at cycle %0d", cycle);
+  end
+
+  // Model of one operation: classification, commit, ACK and CNP rules
+  task automatic model_exec(input gdr_pa_op_t op, input gdr_cfg_t cfg, input gdr_rsp_t rsp,
+                            output gdr_rsp_t next);
+    gdr_rx_event_t    ev;
+    logic [PSN_W-1:0] delta;
+    bit usable, head, tail, full, good, accepted, commit, answered, prot_ok;
+    bit due, cnp_ok;
+    logic [TICK_W-1:0] since;
+    gdr_ack_req_t a;
+    gdr_place_req_t p;
+    gdr_cpl_req_t c;
+    gdr_err_event_t e;
+    int limit;
+
+    next = rsp;
+    ev = op.rx;
+    usable = (cfg.state == QPS_READY) && !rsp.error;
+    accepted = 0;
+    answered = 0;
+
+    a = '0;
+    a.now = 1;
+    a.opcode = OP_ACK;
+    a.qpn = op.qpn;
+    a.syndrome = SYN_ACK;
+    a.cum_psn = rsp.epsn - 1;
+    a.peer = gdr_peer_from_cfg(cfg);
+
+    case (op.kind)
+      PA_RX: begin
+        head = (ev.kind == RXE_HEAD) || (ev.kind == RXE_FULL);
+        tail = (ev.kind == RXE_TAIL) || (ev.kind == RXE_FULL);
+        full = (ev.kind == RXE_FULL);
+        good = ev.crc_ok && ev.mac_ok;
+
+        if (head) begin
+          if (full && !good) begin
+            // nothing but freeing the cells
+          end else if (!usable) begin
+            model_error_drop++;
+          end else begin
+            delta = ev.psn - rsp.epsn;
+            if (delta == 0) begin
+              prot_ok = !op.prot.checked || (op.prot.key_ok && op.prot.bounds_ok &&
+                  op.prot.rights_ok && op.prot.pd == cfg.pd);
+              if (!prot_ok) begin
+                a.syndrome = SYN_NAK_ACCESS;
+                a.nak_psn = ev.psn;
+                answered = 1;
+                next.error = 1;
+                e.qpn = op.qpn;
+                e.status = CQS_REMOTE_ACCESS;
+                exp_err.push_back(e);
+                model_access++;
+              end else if (gdr_op_is_write(ev.opcode)) begin
+                accepted = 1;
+              end else if (gdr_op_is_send(ev.opcode)) begin
+                a.syndrome = SYN_NAK_RNR;
+                a.nak_psn  = ev.psn;
+                answered   = 1;
+                seen_rnr++;
+              end else begin
+                a.syndrome = SYN_NAK_SEL;
+                a.nak_psn  = ev.psn;
+                answered   = 1;
+                seen_sel++;
+              end
+            end else if (delta < 256) begin
+              if (!rsp.nak_sent) begin
+                a.syndrome = SYN_NAK_SEQ;
+                a.nak_psn = rsp.epsn;
+                answered = 1;
+                next.nak_sent = 1;
+                model_seq_nak++;
+              end
+            end else if (delta >= 24'h800000) begin
+              answered = 1;
+              model_duplicate++;
+            end else begin
+              model_window++;
+            end
+
+            // Congestion notification, at most one per interval
+            since  = tick_prev - regs_cnp_interval - rsp.cnp_time;
+            cnp_ok = !since[TICK_W-1];
+            if (ev.ecn_ce && cnp_ok) begin
+              gdr_ack_req_t n;
+              n = '0;
+              n.now = 1;
+              n.opcode = OP_CNP;
+              n.qpn = op.qpn;
+              n.cum_psn = rsp.epsn - 1;
+              n.peer = gdr_peer_from_cfg(cfg);
+              exp_cnp.push_back(n);
+              next.cnp_time = tick_prev;
+              seen_cnp++;
+            end
+          end
+
+          p = '0;
+          p.kind = accepted ? PL_PLACE : PL_DROP;
+          p.qpn = op.qpn;
+          p.head_cell = ev.head_cell;
+          p.pay_offset = ev.pay_offset;
+          p.pay_len = ev.pay_len;
+          p.vaddr = ev.ext.write.raddr;
+          p.key = ev.ext.write.rkey;
+          p.pd = cfg.pd;
+          p.ticket = model_ticket;
+          exp_place.push_back(p);
+          if (accepted) model_ticket++;
+        end
+
+        next.head_accepted = (ev.kind == RXE_HEAD) && accepted;
+
+        if (tail) begin
+          commit = full ? accepted : (rsp.head_accepted && good && usable);
+          if (commit) begin
+            seen_commit++;
+            next.epsn = rsp.epsn + 1;
+            next.nak_sent = 0;
+            limit = (regs_ack_count == 0) ? 1 : int'(regs_ack_count);
+            due = ev.ack_req || (int'(rsp.ack_count) + 1 >= limit) ||
+                (!rsp.ack_pending && model_credits == 0);
+            a.cum_psn = rsp.epsn;
+            a.nak_psn = rsp.epsn + 1;
+            if (due) begin
+              answered = 1;
+            end else begin
+              next.ack_pending = 1;
+              next.ack_count   = rsp.ack_count + 1;
+              if (!rsp.ack_pending) begin
+                a.now = 0;
+                exp_ack.push_back(a);
+                next.ack_time = tick_prev;
+                model_credits--;
+                seen_arm++;
+              end
+            end
+            if (gdr_op_is_write(ev.opcode) && gdr_op_has_imm(ev.opcode)) begin
+              c = '0;
+              c.cqn = cfg.rq_cqn;
+              c.cqe.opcode = WQE_WRITE_IMM;
+              c.cqe.status = CQS_OK;
+              c.cqe.recv = 1;
+              c.cqe.imm_valid = 1;
+              c.cqe.qpn = 32'(op.qpn);
+              c.cqe.byte_len = ev.ext.write.msg_len;
+              c.cqe.imm = ev.ext.write.imm;
+              c.ticket = model_ticket;
+              c.fenced = 1;
+              exp_cpl.push_back(c);
+              seen_cpl++;
+            end
+          end
+        end
+      end
+
+      PA_ACK_FLUSH: begin
+        if (rsp.ack_pending) begin
+          if (usable) begin
+            answered = 1;
+            seen_flush_ack++;
+          end else begin
+            next.ack_pending = 0;
+            next.ack_count   = 0;
+          end
+        end
+      end
+
+      PA_ERROR: begin
+        next.error = 1;
+        if (!rsp.error && !op.aux[ERR_FROM_B]) begin
+          e.qpn = op.qpn;
+          e.status = op.aux[7:0];
+          exp_err.push_back(e);
+        end
+      end
+
+      PA_RQ_DB: next.rq_producer = op.aux[15:0];
+
+      default: ;
+    endcase
+
+    if (answered) begin
+      a.now = 1;
+      exp_ack.push_back(a);
+      next.ack_pending = 0;
+      next.ack_count   = 0;
+    end
+  endtask
+
+  // Execute stage: the cache's delay line and forwarding
+  task automatic drive_cycle();
+    gdr_pa_op_t op;
+    gdr_rsp_t   expect_next;
+    int         q;
+
+    // Move the delay line; the head reaches the execute stage
+    exec_valid = line_valid[EXEC_DELAY-1];
+    op = line_op[EXEC_DELAY-1];
+    for (int stage = EXEC_DELAY - 1; stage > 0; stage--) begin
+      line_valid[stage] = line_valid[stage-1];
+      line_op[stage] = line_op[stage-1];
+    end
+    line_valid[0] = 0;
+    if (exec_ready && script.size() != 0 && ($urandom_range(99) < 85)) begin
+      line_valid[0] = 1;
+      line_op[0] = script.pop_front();
+    end
+
+    q = op.qpn;
+    exec = '0;
+    if (exec_valid) begin
+      exec.slot = 10'(q);
+      exec.op   = op;
+      exec.cfg  = cfg_mem[q];
+      exec.rsp  = rsp_mem[q];
+      if (q == last_exec_qpn) seen_back_to_back++;
+      last_exec_qpn = q;
+    end else begin
+      last_exec_qpn = -1;
+    end
+
+    #1;
+    if (exec_valid) begin
+      model_exec(op, cfg_mem[q], rsp_mem[q], expect_next);
+      check(rsp_next == expect_next, $sformatf(
+            "next state of QP %0d after op %0d: got epsn %h flags %b count %0d, expected epsn %h flags %b count %0d",
+            q,
+            op.kind,
+            rsp_next.epsn,
+            {
+              rsp_next.head_accepted, rsp_next.ack_pending, rsp_next.nak_sent, rsp_next.error
+            },
+            rsp_next.ack_count,
+            expect_next.epsn,
+            {
+              expect_next.head_accepted,
+              expect_next.ack_pending,
+              expect_next.nak_sent,
+              expect_next.error
+            },
+            expect_next.ack_count
+            ));
+      rsp_mem[q] = rsp_next;
+    end
+  endtask
+
+  // Credits come back from the ACK generator after a while
+  task automatic credit_cycle();
+    arm_credit = 0;
+    if (!hold_credits && credit_delay.size() != 0) begin
+      if (credit_delay[0] <= cycle) begin
+        void'(credit_delay.pop_front());
+        arm_credit = 1;
+      end
+    end
+  endtask
+
+  // Output monitors
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (place_valid && place_ready) begin
+        if (exp_place.size() == 0) check(0, "unexpected placement request");
+        else begin
+          gdr_place_req_t p;
+          p = exp_place.pop_front();
+          check(place == p, $sformatf(
+                "placement request QP %0d kind %0d ticket %0d, expected QP %0d kind %0d ticket %0d",
+                place.qpn,
+                place.kind,
+                place.ticket,
+                p.qpn,
+                p.kind,
+                p.ticket
+                ));
+        end
+      end
+      if (ack_valid && ack_ready) begin
+        if (ack.opcode == OP_CNP) begin
+          if (exp_cnp.size() == 0) check(0, "unexpected CNP");
+          else check(ack == exp_cnp.pop_front(), "CNP request");
+        end else if (exp_ack.size() == 0) begin
+          check(0, $sformatf("unexpected ACK QP %0d syndrome %0d", ack.qpn, ack.syndrome));
+        end else begin
+          gdr_ack_req_t a;
+          a = exp_ack.pop_front();
+          check(
+              ack.now == a.now && ack.qpn == a.qpn, $sformatf(
+              "ACK request QP %0d now %0d, expected QP %0d now %0d", ack.qpn, ack.now, a.qpn, a.now
+              ));
+          if (a.now) begin
+            check(
+                ack.syndrome == a.syndrome && ack.cum_psn == a.cum_psn &&
+                      ack.peer == a.peer && ack.sack_count == 0,
+                $sformatf(
+                "ACK QP %0d syndrome %0d cum %h, expected syndrome %0d cum %h",
+                ack.qpn,
+                ack.syndrome,
+                ack.cum_psn,
+                a.syndrome,
+                a.cum_psn
+                ));
+            if (a.syndrome != SYN_ACK) check(ack.nak_psn == a.nak_psn, "NAK PSN");
+          end else begin
+            credit_delay.push_back(cycle + $urandom_range(40, 2));
+          end
+        end
+      end
+      if (cpl_valid && cpl_ready) begin
+        if (exp_cpl.size() == 0) check(0, "unexpected completion");
+        else check(cpl == exp_cpl.pop_front(), "completion request");
+      end
+      if (err_valid && err_ready) begin
+        if (exp_err.size() == 0) check(0, "unexpected error event");
+        else begin
+          gdr_err_event_t e;
+          e = exp_err.pop_front();
+          check(err.kind == PB_ERROR && err.qpn == e.qpn && err.aux == AUX_W'(e.status),
+                "error event");
+        end
+      end
+      seen_window += int'(count_window);
+      seen_duplicate += int'(count_duplicate);
+      seen_seq_nak += int'(count_seq_nak);
+      seen_access += int'(count_access);
+      seen_error_drop += int'(count_error_drop);
+    end
+  end
+
+  // Event builders
+  function automatic gdr_pa_op_t rx_op(int q, gdr_rx_kind_e kind, logic [PSN_W-1:0] psn,
+                                       logic [7:0] opcode, bit ack_req);
+    gdr_pa_op_t op;
+    op = '0;
+    op.kind = PA_RX;
+    op.qpn = QPN_W'(q);
+    op.rx.kind = kind;
+    op.rx.head_cell = CELL_W'($urandom);
+    op.rx.pay_offset = 6'($urandom);
+    op.rx.pay_len = PLEN_W'($urandom_range(4096));
+    op.rx.opcode = opcode;
+    op.rx.ack_req = ack_req;
+    op.rx.qpn = QPN_W'(q);
+    op.rx.psn = psn;
+    op.rx.ext.write.raddr = {$urandom, $urandom};
+    op.rx.ext.write.rkey = $urandom;
+    op.rx.ext.write.msg_len = $urandom;
+    op.rx.ext.write.imm = $urandom;
+    op.rx.crc_ok = (kind != RXE_HEAD);
+    op.rx.mac_ok = (kind != RXE_HEAD);
+    op.prot.checked = gdr_op_is_write(opcode) || (opcode == OP_READ_REQ) ||
+        (opcode == OP_CMP_SWAP) || (opcode == OP_FETCH_ADD);
+    op.prot.key_ok = 1;
+    op.prot.bounds_ok = 1;
+    op.prot.rights_ok = 1;
+    op.prot.pd = cfg_mem[q].pd;
+    return op;
+  endfunction
+
+  // One packet: HEAD and TAIL, or one FULL event
+  task automatic packet(int q, logic [PSN_W-1:0] psn, logic [7:0] opcode, bit ack_req, bit split,
+                        bit tail_good = 1, bit ecn = 0, int prot_fail = 0);
+    gdr_pa_op_t head_op;
+    gdr_pa_op_t tail_op;
+    head_op = rx_op(q, split ? RXE_HEAD : RXE_FULL, psn, opcode, ack_req);
+    head_op.rx.ecn_ce = ecn;
+    case (prot_fail)
+      1: head_op.prot.key_ok = 0;
+      2: head_op.prot.bounds_ok = 0;
+      3: head_op.prot.rights_ok = 0;
+      4: head_op.prot.pd = head_op.prot.pd ^ 16'h0001;
+      default: ;
+    endcase
+    if (!split) begin
+      head_op.rx.crc_ok = tail_good || $urandom_range(1);
+      head_op.rx.mac_ok = tail_good || !head_op.rx.crc_ok;
+      script.push_back(head_op);
+      return;
+    end
+    tail_op = head_op;
+    tail_op.rx.kind = RXE_TAIL;
+    tail_op.rx.crc_ok = tail_good || $urandom_range(1);
+    tail_op.rx.mac_ok = tail_good || !tail_op.rx.crc_ok;
+    script.push_back(head_op);
+    script.push_back(tail_op);
+  endtask
+
+  function automatic logic [7:0] write_opcode(int index, int count, bit imm);
+    if (count == 1) return imm ? OP_WRITE_ONLY_IMM : OP_WRITE_ONLY;
+    if (index == 0) return OP_WRITE_FIRST;
+    if (index == count - 1) return imm ? OP_WRITE_LAST_IMM : OP_WRITE_LAST;
+    return OP_WRITE_MIDDLE;
+  endfunction
+
+  // A WRITE message sent in order
+  task automatic message(int q, int count, bit imm, bit acked = 1);
+    for (int i = 0; i < count; i++) begin
+      packet(q, sender_psn[q], write_opcode(i, count, imm), acked && (i == count - 1),
+             $urandom_range(1));
+      sender_psn[q]++;
+    end
+  endtask
+
+  task automatic simple_op(int q, gdr_pa_kind_e kind, logic [AUX_W-1:0] aux);
+    gdr_pa_op_t op;
+    op = '0;
+    op.kind = kind;
+    op.qpn = QPN_W'(q);
+    op.aux = aux;
+    script.push_back(op);
+  endtask
+
+  // Run until the script and every output drain
+  task automatic run_until_idle(string name);
+    int idle;
+    idle = 0;
+    while (idle < 60) begin
+      @(posedge clk);
+      #1;
+      regs_tick_count = regs_tick_count + TICK_W'(cycle % 4 == 0);
+      place_ready = ($urandom_range(99) < ready_percent);
+      ack_ready = ($urandom_range(99) < ready_percent);
+      cpl_ready = ($urandom_range(99) < ready_percent);
+      err_ready = ($urandom_range(99) < ready_percent);
+      credit_cycle();
+      tick_prev_update();
+      drive_cycle();
+      if (arm_credit) model_credits++;
+      if (script.size() == 0 && !exec_valid && exp_place.size() == 0 && exp_ack.size() == 0 &&
+          exp_cnp.size() == 0 && exp_cpl.size() == 0 && exp_err.size() == 0)
+        idle++;
+      else idle = 0;
+      if (hold_credits && script.size() == 0) hold_credits = 0;
+    end
+    arm_credit = 0;
+    $display("tb_rsp_seq: %s done at cycle %0d, %0d checks passed", name, cycle, passed);
+  endtask
+
+  // The DUT registers the tick once, so the model uses last cycle's value
+  logic [TICK_W-1:0] tick_now;
+  task automatic tick_prev_update();
+    tick_prev = tick_now;
+    tick_now  = regs_tick_count;
+  endtask
+
+  // Fresh context for every QP
+  task automatic load_contexts(logic [PSN_W-1:0] base);
+    for (int q = 0; q < QPS; q++) begin
+      cfg_mem[q] = '0;
+      cfg_mem[q].state = QPS_READY;
+      cfg_mem[q].pd = 16'h0100 + 16'(q);
+      cfg_mem[q].rq_cqn = 8'(q);
+      cfg_mem[q].remote_qpn = 32'h000a00 + 32'(q);
+      cfg_mem[q].remote_mac = {$urandom, 16'(q)};
+      cfg_mem[q].remote_ip = {4{$urandom}};
+      cfg_mem[q].udp_src_port = 16'(q + 1000);
+      rsp_mem[q] = '0;
+      rsp_mem[q].epsn = base + PSN_W'(q * 1000);
+      sender_psn[q] = rsp_mem[q].epsn;
+    end
+  endtask
+
+  // Merge per-QP work in random order, keeping each QP's order
+  task automatic merge(ref gdr_pa_op_t lanes[QPS][$]);
+    int left;
+    int q;
+    left = 0;
+    for (int i = 0; i < QPS; i++) left += lanes[i].size();
+    while (left > 0) begin
+      q = $urandom_range(QPS - 1);
+      if (lanes[q].size() != 0) begin
+        script.push_back(lanes[q].pop_front());
+        left--;
+      end
+    end
+  endtask
+
+  // Build per-QP random traffic in lanes, then merge
+  task automatic random_traffic(int ops);
+    gdr_pa_op_t lanes[QPS][$];
+    gdr_pa_op_t keep[$];
+    int q;
+    int pick;
+    keep = script;
+    for (int i = 0; i < ops; i++) begin
+      q = $urandom_range(QPS - 1);
+      script = {};
+      pick = $urandom_range(99);
+      if (pick < 50) begin
+        message(q, $urandom_range(4, 1), $urandom_range(3) == 0, $urandom_range(3) != 0);
+      end else if (pick < 58) begin
+        packet(q, sender_psn[q] - PSN_W'($urandom_range(300, 1)), OP_WRITE_MIDDLE, 0,
+               $urandom_range(1));
+      end else if (pick < 66) begin
+        packet(q, sender_psn[q] + PSN_W'($urandom_range(255, 1)), OP_WRITE_ONLY, 1, $urandom_range(1
+               ));
+      end else if (pick < 70) begin
+        packet(q, sender_psn[q] + PSN_W'($urandom_range(24'h7fffff, 256)), OP_WRITE_ONLY, 1,
+               $urandom_range(1));
+      end else if (pick < 76) begin
+        packet(q, sender_psn[q], OP_WRITE_ONLY, 1, 1, 0);
+      end else if (pick < 82) begin
+        packet(q, sender_psn[q], OP_WRITE_ONLY, $urandom_range(1), $urandom_range(1), 1, 1);
+        sender_psn[q]++;
+      end else if (pick < 88) begin
+        simple_op(q, PA_ACK_FLUSH, '0);
+      end else if (pick < 91) begin
+        simple_op(q, PA_RQ_DB, AUX_W'($urandom_range(65535)));
+      end else if (pick < 94) begin
+        packet(q, sender_psn[q], $urandom_range(1) ? OP_SEND_ONLY : OP_READ_REQ, 1, $urandom_range(1
+               ));
+      end else if (pick < 96) begin
+        packet(q, sender_psn[q], OP_WRITE_ONLY, 1, $urandom_range(1), 1, 0, $urandom_range(4, 1));
+      end else if (pick < 98) begin
+        simple_op(q, PA_ERROR, AUX_W'($urandom_range(6, 1)) | (AUX_W'($urandom_range(1
+                  )) << ERR_FROM_B));
+      end else begin
+        packet(q, sender_psn[q], OP_WRITE_ONLY, 1, $urandom_range(1), 0);
+      end
+      lanes[q] = {lanes[q], script};
+    end
+    script = keep;
+    merge(lanes);
+  endtask
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    exec_valid = 0;
+    exec = '0;
+    place_ready = 1;
+    ack_ready = 1;
+    cpl_ready = 1;
+    err_ready = 1;
+    arm_credit = 0;
+    regs_ack_count = 8'd4;
+    regs_cnp_interval = 32'd50;
+    regs_tick_count = 32'd1000;
+    tick_now = regs_tick_count;
+    tick_prev = regs_tick_count;
+    model_ticket = '0;
+    model_credits = ARM_CREDITS;
+    hold_credits = 0;
+    ready_percent = 100;
+    last_exec_qpn = -1;
+    for (int stage = 0; stage < EXEC_DELAY; stage++) line_valid[stage] = 0;
+    load_contexts(24'h000100);
+
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1;
+
+    // In-order WRITE messages, acknowledged at message end
+    $display("tb_rsp_seq: in-order stream");
+    for (int round = 0; round < 20; round++) begin
+      for (int q = 0; q < QPS; q++) message(q, $urandom_range(5, 1), round % 3 == 0);
+    end
+    run_until_idle("in-order stream");
+
+    // Back to back on one QP with coalescing by count and flushes
+    $display("tb_rsp_seq: coalescing by count");
+    for (int i = 0; i < 40; i++) message(2, 1, 0, 0);
+    simple_op(2, PA_ACK_FLUSH, '0);
+    simple_op(2, PA_ACK_FLUSH, '0);
+    run_until_idle("coalescing");
+
+    // Timer credits used up: unsolicited ACKs go out at once
+    $display("tb_rsp_seq: timer credits exhausted");
+    hold_credits = 1;
+    for (int q = 0; q < QPS; q++) message(q, 3, 0, 0);
+    run_until_idle("credits exhausted");
+    for (int q = 0; q < QPS; q++) simple_op(q, PA_ACK_FLUSH, '0);
+    run_until_idle("flush after credits");
+
+    // Duplicates, out of window, out of order with one sequence NAK
+    $display("tb_rsp_seq: duplicates, window and sequence NAK");
+    packet(1, sender_psn[1] - 1, OP_WRITE_ONLY, 1, 1);
+    packet(1, sender_psn[1] - 200, OP_WRITE_ONLY, 1, 0);
+    packet(1, sender_psn[1] + 256, OP_WRITE_ONLY, 1, 1);
+    packet(1, sender_psn[1] + 24'h7fffff, OP_WRITE_ONLY, 1, 0);
+    packet(1, sender_psn[1] + 3, OP_WRITE_ONLY, 1, 1);
+    packet(1, sender_psn[1] + 4, OP_WRITE_ONLY, 1, 0);
+    packet(1, sender_psn[1] + 255, OP_WRITE_ONLY, 1, 1);
+    message(1, 1, 0);
+    packet(1, sender_psn[1] + 1, OP_WRITE_ONLY, 1, 1);
+    packet(1, sender_psn[1] + 2, OP_WRITE_ONLY, 1, 0);
+    run_until_idle("duplicates and sequence NAK");
+
+    // Bad CRC and MAC error at TAIL commit nothing, the resend does
+    $display("tb_rsp_seq: bad CRC and MAC error");
+    for (int i = 0; i < 6; i++) packet(3, sender_psn[3], OP_WRITE_ONLY, 1, 1, 0);
+    for (int i = 0; i < 4; i++) packet(3, sender_psn[3], OP_WRITE_ONLY, 1, 0, 0);
+    message(3, 2, 1);
+    run_until_idle("bad CRC");
+
+    // SEND and READ have no receive WQE or responder entry yet
+    $display("tb_rsp_seq: SEND and READ answers");
+    packet(4, sender_psn[4], OP_SEND_ONLY, 1, 1);
+    packet(4, sender_psn[4], OP_READ_REQ, 1, 0);
+    packet(4, sender_psn[4], OP_FETCH_ADD, 1, 0);
+    message(4, 2, 0);
+    run_until_idle("SEND and READ");
+
+    // ECN marks with the CNP interval
+    $display("tb_rsp_seq: ECN");
+    for (int i = 0; i < 60; i++) begin
+      packet(5, sender_psn[5], OP_WRITE_ONLY, 1, $urandom_range(1), 1, 1);
+      sender_psn[5]++;
+      simple_op(5, PA_RQ_DB, AUX_W'(i));
+    end
+    run_until_idle("ECN");
+
+    // Protection failures move the QP to error
+    $display("tb_rsp_seq: protection failures");
+    for (int kind = 1; kind <= 4; kind++) begin
+      packet(kind - 1 + 4, sender_psn[kind-1+4], OP_WRITE_ONLY, 1, kind % 2, 1, 0, kind);
+      message(kind - 1 + 4, 2, 0);
+    end
+    run_until_idle("protection");
+
+    // Error events from pipeline B and from placement, and software error state
+    $display("tb_rsp_seq: QP error");
+    simple_op(0, PA_ERROR, AUX_W'(CQS_RETRY_EXCEEDED) | (AUX_W'(1) << ERR_FROM_B));
+    message(0, 2, 0);
+    simple_op(1, PA_ERROR, AUX_W'(CQS_DMA_ERROR));
+    simple_op(1, PA_ERROR, AUX_W'(CQS_DMA_ERROR));
+    message(1, 2, 0);
+    run_until_idle("error events");
+    cfg_mem[2].state = QPS_ERROR;
+    message(2, 3, 0);
+    run_until_idle("software error state");
+
+    // Sequence-number wrap with packets on both sides
+    $display("tb_rsp_seq: PSN wrap");
+    load_contexts(24'hfffff0 - 24'(QPS * 1000));
+    for (int q = 0; q < QPS; q++) begin
+      rsp_mem[q].epsn = 24'hfffff8 + 24'(q % 3);
+      sender_psn[q]   = rsp_mem[q].epsn;
+    end
+    for (int q = 0; q < QPS; q++) begin
+      message(q, 6, q % 2 == 0);
+      packet(q, sender_psn[q] - 12, OP_WRITE_ONLY, 1, 1);
+      packet(q, sender_psn[q] + 200, OP_WRITE_ONLY, 1, 0);
+      message(q, 6, 0);
+    end
+    run_until_idle("PSN wrap");
+
+    // Random traffic with output backpressure
+    $display("tb_rsp_seq: random traffic");
+    load_contexts(24'($urandom));
+    for (int round = 0; round < 6; round++) begin
+      ready_percent = (round % 2 == 0) ? 40 : 90;
+      regs_ack_count = 8'($urandom_range(5));
+      regs_cnp_interval = 32'($urandom_range(100));
+      repeat (3) @(posedge clk);
+      random_traffic(400);
+      run_until_idle($sformatf("random round %0d", round));
+      for (int q = 0; q < QPS; q++) begin
+        if (rsp_mem[q].error || cfg_mem[q].state != QPS_READY) begin
+          cfg_mem[q].state = QPS_READY;
+          rsp_mem[q].error = 0;
+        end
+        sender_psn[q] = rsp_mem[q].epsn;
+      end
+    end
+
+    // Counters against the model
+    check(seen_window == model_window, $sformatf(
+          "window drops %0d, expected %0d", seen_window, model_window));
+    check(seen_duplicate == model_duplicate, $sformatf(
+          "duplicates %0d, expected %0d", seen_duplicate, model_duplicate));
+    check(seen_seq_nak == model_seq_nak, $sformatf(
+          "sequence NAKs %0d, expected %0d", seen_seq_nak, model_seq_nak));
+    check(seen_access == model_access, $sformatf(
+          "access errors %0d, expected %0d", seen_access, model_access));
+    check(seen_error_drop == model_error_drop, $sformatf(
+          "error drops %0d, expected %0d", seen_error_drop, model_error_drop));
+
+    // Every case was reached
+    check(
+        model_window > 0 && model_duplicate > 0 && model_seq_nak > 0 && model_access > 0 &&
+              model_error_drop > 0 && seen_cnp > 0 && seen_rnr > 0 && seen_sel > 0 &&
+              seen_arm > 0 && seen_cpl > 0 && seen_flush_ack > 0 && seen_back_to_back > 0,
+        "coverage of every case");
+    $display("tb_rsp_seq: commits %0d, arms %0d, completions %0d, CNPs %0d, back to back %0d",
+             seen_commit, seen_arm, seen_cpl, seen_cnp, seen_back_to_back);
+    $display(
+        "tb_rsp_seq: windows %0d, duplicates %0d, sequence NAKs %0d, access %0d, error drops %0d",
+        model_window, model_duplicate, model_seq_nak, model_access, model_error_drop);
+
+    $display("tb_rsp_seq: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_rsp_seq: failures");
+    $finish;
+  end
+
+endmodule
