@@ -2,7 +2,7 @@
 
 module tb_clock #(
     parameter string NAME = "tb",
-    parameter longint WATCHDOG_CYCLES = 1_000_000
+    parameter int WATCHDOG_CYCLES = 1_000_000
 ) (
     output logic   clk,
     output longint cycle
@@ -17,7 +17,7 @@ module tb_clock #(
   // Fail a bench that hangs
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) $fatal(1, "%s: watchdog at cycle %0d", NAME, cycle);
+    if (cycle > longint'(WATCHDOG_CYCLES)) $fatal(1, "%s: watchdog at cycle %0d", NAME, cycle);
   end
 
 endmodule
