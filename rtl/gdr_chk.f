@@ -1,6 +1,16 @@
 rtl/chk/gdr_ack_gen_chk.sv
 rtl/chk/gdr_ctx_ram_chk.sv
+rtl/chk/gdr_doorbell_chk.sv
 rtl/chk/gdr_fifo_chk.sv
 rtl/chk/gdr_place_mover_chk.sv
 rtl/chk/gdr_placement_chk.sv
 rtl/chk/gdr_rsp_seq_chk.sv
+rtl/chk/gdr_sched_exec_chk.sv
+rtl/chk/gdr_sched_fetch_chk.sv
+rtl/chk/gdr_sched_find_first_chk.sv
+rtl/chk/gdr_sched_ready_chk.sv
+rtl/chk/gdr_sched_sq_table_chk.sv
+rtl/chk/gdr_sched_tx_fill_chk.sv
+rtl/chk/gdr_sched_tx_front_chk.sv
+rtl/chk/gdr_sched_wqe_buf_chk.sv
+rtl/chk/gdr_send_sched_chk.sv

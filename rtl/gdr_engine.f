@@ -8,7 +8,18 @@ rtl/common/gdr_reset_sync.sv
 rtl/common/gdr_rr_arb.sv
 rtl/common/gdr_skid.sv
 rtl/ack_gen/gdr_ack_gen.sv
+rtl/doorbell/gdr_doorbell.sv
 rtl/placement/gdr_place_pkg.sv
 rtl/placement/gdr_place_mover.sv
 rtl/placement/gdr_placement.sv
 rtl/rsp_seq/gdr_rsp_seq.sv
+rtl/send_sched/gdr_sched_pkg.sv
+rtl/send_sched/gdr_sched_exec.sv
+rtl/send_sched/gdr_sched_fetch.sv
+rtl/send_sched/gdr_sched_find_first.sv
+rtl/send_sched/gdr_sched_ready.sv
+rtl/send_sched/gdr_sched_sq_table.sv
+rtl/send_sched/gdr_sched_tx_fill.sv
+rtl/send_sched/gdr_sched_tx_front.sv
+rtl/send_sched/gdr_sched_wqe_buf.sv
+rtl/send_sched/gdr_send_sched.sv

@@ -1,0 +1,60 @@
+// Scheduler execute stage checker
+
+module gdr_sched_exec_chk
+  import gdr_pkg::*;
+  import gdr_sched_pkg::*;
+(
+    /* verilator lint_off UNUSEDSIGNAL */  // the execute bundle and the next REQ are passed whole
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      ctx_exec_b_valid,
+    input gdr_pb_exec_t              ctx_exec_b,
+    input gdr_req_t                  sched_ctx_req_next,
+    input logic                      send,
+    input logic                      last,
+    input logic         [PLEN_W-1:0] pay_len,
+    input logic         [PLEN_W-1:0] mtu
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  logic checks_off;
+
+  assign checks_off = !rst_n;
+
+  // A packet carries at most one MTU, and exactly one MTU unless it ends its message
+  packet_size :
+  assert property (@(posedge clk) disable iff (checks_off)
+      send |-> (pay_len <= mtu) && (last || (pay_len == mtu)));
+
+  // A send takes one PSN and keeps the window rule
+  send_takes_psn :
+  assert property (@(posedge clk) disable iff (checks_off)
+      send |-> (sched_ctx_req_next.next_psn == ctx_exec_b.req.next_psn + 1'b1) &&
+      gdr_req_window_open(
+      ctx_exec_b.req
+  ) && sched_ctx_req_next.outstanding);
+
+  // A doorbell never moves the producer index backwards
+  producer_forward :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ctx_exec_b_valid && (ctx_exec_b.op.kind == PB_SQ_DB) |->
+      !producer_newer(
+      ctx_exec_b.req.sq_producer, sched_ctx_req_next.sq_producer
+  ));
+
+  message_end_seen :
+  cover property (@(posedge clk) disable iff (checks_off) send && last);
+
+endmodule
+
+bind gdr_sched_exec gdr_sched_exec_chk u_gdr_sched_exec_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ctx_exec_b_valid  (ctx_exec_b_valid),
+    .ctx_exec_b        (ctx_exec_b),
+    .sched_ctx_req_next(sched_ctx_req_next),
+    .send              (send),
+    .last              (last),
+    .pay_len           (pay_len),
+    .mtu               (mtu)
+);

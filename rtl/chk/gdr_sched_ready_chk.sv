@@ -1,0 +1,100 @@
+// Ready set checker
+
+module gdr_sched_ready_chk
+  import gdr_pkg::*;
+  import gdr_sched_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic  [ SLOTS-1:0] inflight,
+    input logic  [ SLOTS-1:0] block,
+    input logic  [ SLOTS-1:0] pinned,
+    input logic  [ SLOTS-1:0] desired,
+    input logic               turn_take,
+    input logic               bypass,
+    input logic               poke_take,
+    input logic  [SLOT_W-1:0] rd_slot,
+    input logic               direct_take,
+    input logic  [SLOT_W-1:0] exec_direct_slot,
+    input logic               turn_push,
+    input logic               turn_q_in_ready,
+    input logic               ready_flush_valid,
+    input logic  [SLOT_W-1:0] evict_slot,
+    input logic               sched_ctx_pin_valid,
+    input logic  [SLOT_W-1:0] sched_ctx_pin_slot,
+    input logic               sched_ctx_pin_set,
+    input logic               ready_turn_valid,
+    input logic               ready_turn_ready,
+    input turn_t              ready_turn
+);
+
+  logic checks_off;
+
+  assign checks_off = !rst_n;
+
+  // One turn read a cycle, never for a slot with a turn in flight
+  one_read :
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(
+      {turn_take, bypass, poke_take}
+  ));
+
+  turn_not_in_flight :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (turn_take || bypass) |-> !inflight[rd_slot] && !block[rd_slot]);
+
+  direct_not_in_flight :
+  assert property (@(posedge clk) disable iff (checks_off)
+      direct_take |-> !inflight[exec_direct_slot] && !(turn_take && (rd_slot == exec_direct_slot)));
+
+  turn_room :
+  assert property (@(posedge clk) disable iff (checks_off) turn_push |-> turn_q_in_ready);
+
+  turn_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ready_turn_valid && !ready_turn_ready |=> ready_turn_valid && $stable(
+      ready_turn
+  ));
+
+  // A slot is flushed only after its current packet
+  flush_after_packet :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ready_flush_valid |-> !inflight[evict_slot]);
+
+  // Each pin message changes the pin to what the slot wants
+  pin_changes :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sched_ctx_pin_valid |-> (pinned[sched_ctx_pin_slot] != sched_ctx_pin_set) &&
+      (desired[sched_ctx_pin_slot] == sched_ctx_pin_set));
+
+  bypass_seen :
+  cover property (@(posedge clk) disable iff (checks_off) bypass);
+
+  direct_seen :
+  cover property (@(posedge clk) disable iff (checks_off) direct_take);
+
+endmodule
+
+bind gdr_sched_ready gdr_sched_ready_chk u_gdr_sched_ready_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .inflight           (inflight),
+    .block              (block),
+    .pinned             (pinned),
+    .desired            (desired),
+    .turn_take          (turn_take),
+    .bypass             (bypass),
+    .poke_take          (poke_take),
+    .rd_slot            (rd_slot),
+    .direct_take        (direct_take),
+    .exec_direct_slot   (exec_direct_slot),
+    .turn_push          (turn_push),
+    .turn_q_in_ready    (turn_q_in_ready),
+    .ready_flush_valid  (ready_flush_valid),
+    .evict_slot         (evict_slot),
+    .sched_ctx_pin_valid(sched_ctx_pin_valid),
+    .sched_ctx_pin_slot (sched_ctx_pin_slot),
+    .sched_ctx_pin_set  (sched_ctx_pin_set),
+    .ready_turn_valid   (ready_turn_valid),
+    .ready_turn_ready   (ready_turn_ready),
+    .ready_turn         (ready_turn)
+);

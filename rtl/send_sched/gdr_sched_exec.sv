@@ -1,0 +1,240 @@
+// Send scheduler execute stage
+
+module gdr_sched_exec
+  import gdr_pkg::*;
+  import gdr_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic         ctx_exec_b_valid,
+    input  gdr_pb_exec_t ctx_exec_b,
+    output gdr_req_t     sched_ctx_req_next,
+
+    input logic [TICK_W-1:0] regs_tick_count,
+
+    // Packet job, registered
+    output logic      exec_job_valid,
+    output exec_job_t exec_job,
+
+    // Send-queue table event, registered
+    output logic   exec_ev_valid,
+    output sq_ev_t exec_ev,
+
+    // Inline WQE turned at once, registered
+    output logic               exec_direct_valid,
+    output logic  [SLOT_W-1:0] exec_direct_slot,
+    output turn_t              exec_direct_turn,
+
+    // Retransmission turn executed
+    output logic              exec_retx_done_valid,
+    output logic [SLOT_W-1:0] exec_retx_done_slot,
+
+    // Opcode the transmit path cannot build
+    output logic           exec_err_valid,
+    output gdr_err_event_t exec_err
+);
+
+  gdr_pb_op_t                 op;
+  gdr_req_t                   req;
+  gdr_cfg_t                   cfg;
+  logic                       is_send;
+  logic                       is_db;
+  logic                       is_retx;
+
+  // PB_SEND
+  send_aux_t                  send_aux;
+  logic                       window_open;
+  logic                       turn_ok;
+  logic                       supported;
+  logic                       send;
+  logic                       first;
+  logic                       last;
+  logic       [   MLEN_W-1:0] remaining_m1;
+  logic       [   PLEN_W-1:0] mtu;
+  logic       [          3:0] mtu_shift;
+  logic       [   PLEN_W-1:0] pay_len;
+  logic       [    PSN_W-1:0] packets_before;
+  gdr_req_t                   send_next;
+
+  // PB_SQ_DB
+  sq_db_aux_t                 db_aux;
+  logic                       newer;
+  logic       [WQE_IDX_W-1:0] inline_index;
+  logic                       fast;
+  gdr_req_t                   db_next;
+
+  logic                       unused_fields;
+
+  assign unused_fields = ^{op.rx, send_aux.rsvd, db_aux.rsvd};
+  assign op = ctx_exec_b.op;
+  assign req = ctx_exec_b.req;
+  assign cfg = ctx_exec_b.cfg;
+  assign is_send = ctx_exec_b_valid && (op.kind == PB_SEND);
+  assign is_db = ctx_exec_b_valid && (op.kind == PB_SQ_DB);
+  assign is_retx = ctx_exec_b_valid && (op.kind == PB_RETX);
+
+  // Check the turn against the context
+  assign send_aux = send_aux_t'(op.aux);
+  assign window_open = gdr_req_window_open(req);
+  assign turn_ok = (send_aux.slot == ctx_exec_b.slot) && (send_aux.index == req.sq_send[7:0]) &&
+      (req.sq_send != req.sq_producer) && window_open && !req.error;
+  assign supported = wqe_op_supported(send_aux.opcode);
+  assign send = is_send && turn_ok && supported;
+
+  // Size the packet: last when at most one MTU remains
+  assign mtu = gdr_mtu_bytes(cfg.mtu);
+  assign remaining_m1 = send_aux.len + ~req.wqe_offset;
+  assign first = (req.wqe_offset == '0);
+
+  always_comb begin
+    unique case (cfg.mtu)
+      MTU_1K: begin
+        mtu_shift = 4'd10;
+        last = (remaining_m1[MLEN_W-1:10] == '0);
+      end
+      MTU_2K: begin
+        mtu_shift = 4'd11;
+        last = (remaining_m1[MLEN_W-1:11] == '0);
+      end
+      default: begin
+        mtu_shift = 4'd12;
+        last = (remaining_m1[MLEN_W-1:12] == '0);
+      end
+    endcase
+    if (send_aux.len == '0) last = 1'b1;
+  end
+
+  assign pay_len = !last ? mtu : (send_aux.len == '0) ? '0 : remaining_m1[PLEN_W-1:0] + 1'b1;
+  assign packets_before = PSN_W'(req.wqe_offset >> mtu_shift);
+
+  // Next REQ of a send
+  always_comb begin
+    send_next = req;
+    send_next.next_psn = req.next_psn + 1'b1;
+    send_next.wqe_offset = last ? '0 : req.wqe_offset + MLEN_W'(mtu);
+    send_next.sq_send = last ? req.sq_send + 1'b1 : req.sq_send;
+    send_next.start_ring[req.next_psn[WINDOW_W-1:0]] = first;
+    send_next.outstanding = 1'b1;
+    send_next.deadline = regs_tick_count + TICK_W'(cfg.timeout_ticks);
+    if (!req.outstanding) begin
+      send_next.oldest_psn   = req.next_psn;
+      send_next.oldest_wqe   = req.sq_send;
+      send_next.oldest_start = req.next_psn - packets_before;
+    end
+  end
+
+  // Next REQ of a doorbell: the later producer index wins
+  assign db_aux = sq_db_aux_t'(op.aux);
+  assign newer = !db_aux.poke && producer_newer(db_aux.producer, req.sq_producer);
+  assign inline_index = db_aux.producer - 1'b1;
+  assign fast = db_aux.inline_valid && newer && (inline_index == req.sq_send) &&
+      (req.sq_producer == req.sq_send) && window_open && !req.error && !req.retx_active &&
+      wqe_op_supported(
+      db_aux.opcode
+  );
+
+  always_comb begin
+    db_next = req;
+    if (newer) db_next.sq_producer = db_aux.producer;
+  end
+
+  always_comb begin
+    sched_ctx_req_next = req;
+    if (send) begin
+      sched_ctx_req_next = send_next;
+    end else if (is_send && turn_ok) begin
+      sched_ctx_req_next.error = 1'b1;
+    end else if (is_db) begin
+      sched_ctx_req_next = db_next;
+    end
+  end
+
+  // Register the job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exec_job_valid <= 1'b0;
+      exec_ev_valid <= 1'b0;
+      exec_direct_valid <= 1'b0;
+      exec_retx_done_valid <= 1'b0;
+      exec_err_valid <= 1'b0;
+    end else begin
+      exec_job_valid <= send;
+      exec_ev_valid <= is_send || is_db;
+      exec_direct_valid <= is_db && fast;
+      exec_retx_done_valid <= is_retx;
+      exec_err_valid <= is_send && turn_ok && !supported;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send) begin
+      exec_job.job.retx <= 1'b0;
+      exec_job.job.qpn <= op.qpn;
+      exec_job.job.slot <= ctx_exec_b.slot;
+      exec_job.job.opcode <= wire_opcode(send_aux.opcode, first, last);
+      exec_job.job.ack_req <= last;
+      exec_job.job.solicited <= 1'b0;
+      exec_job.job.psn <= req.next_psn;
+      exec_job.job.oldest_psn <= req.outstanding ? req.oldest_psn : req.next_psn;
+      exec_job.job.wqe_index <= req.sq_send;
+      exec_job.job.msg_offset <= req.wqe_offset;
+      exec_job.job.pay_len <= pay_len;
+      exec_job.job.peer <= gdr_peer_from_cfg(cfg);
+      exec_job.job.pd <= cfg.pd;
+      exec_job.job.sq_base <= cfg.sq_base;
+      exec_job.job.sq_log_size <= cfg.sq_log_size;
+      exec_job.entry <= send_aux.entry;
+      exec_job.release_entry <= last;
+    end
+  end
+
+  // Register the table event
+  always_ff @(posedge clk) begin
+    if (is_send || is_db) begin
+      exec_ev <= '0;
+      exec_ev.kind <= is_send ? EV_SEND : EV_DB;
+      exec_ev.slot <= ctx_exec_b.slot;
+      exec_ev.origin <= is_send ? send_aux.slot : ctx_exec_b.slot;
+      exec_ev.qpn <= op.qpn;
+      exec_ev.producer <= is_send ? req.sq_producer : db_next.sq_producer;
+      exec_ev.sq_send <= req.sq_send;
+      exec_ev.index <= inline_index;
+      exec_ev.consumed <= send && last;
+      exec_ev.sq_base <= cfg.sq_base[ADDR_W-1:WQE_SHIFT];
+      exec_ev.sq_log_size <= cfg.sq_log_size[4:0];
+      exec_ev.inline_valid <= is_db && db_aux.inline_valid && !db_aux.poke;
+      exec_ev.fast <= is_db && fast;
+      exec_ev.entry <= db_aux.entry;
+    end
+  end
+
+  // Register the direct turn of an inline WQE
+  always_ff @(posedge clk) begin
+    if (is_db && fast) begin
+      exec_direct_slot <= ctx_exec_b.slot;
+      exec_direct_turn.kind <= PB_SEND;
+      exec_direct_turn.qpn <= op.qpn;
+      exec_direct_turn.aux <= AUX_W'({
+        2'b00,
+        ctx_exec_b.slot,
+        db_aux.entry,
+        inline_index[7:0],
+        db_aux.opcode,
+        MLEN_W'(db_aux.inline_len)
+      });
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (is_retx) exec_retx_done_slot <= op.aux[SLOT_W-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (is_send) begin
+      exec_err.qpn <= op.qpn;
+      exec_err.status <= CQS_LOCAL_ACCESS;
+    end
+  end
+
+endmodule

@@ -1,0 +1,208 @@
+// Send scheduler local definitions
+
+package gdr_sched_pkg;
+
+  import gdr_pkg::*;
+
+  // Each constant is read by some of the scheduler's modules, not by every top that lints
+  // this package
+  /* verilator lint_off UNUSEDPARAM */
+
+  // WQE buffer
+  localparam int unsigned WQE_ENTRIES = 256;
+  localparam int unsigned ENTRY_W = 8;
+  localparam int unsigned SHARE = 8;  // entries one QP may hold
+  localparam int unsigned SHARE_W = 3;
+  localparam int unsigned HELD_W = 4;
+  localparam int unsigned GEN_W = 4;
+  localparam int unsigned WQE_OP_W = 4;
+  localparam int unsigned WQE_BYTES = 64;
+  localparam int unsigned WQE_SHIFT = 6;
+
+  // Retransmission confirm tags
+  localparam int unsigned CONFIRM_TAGS = 8;
+  localparam int unsigned CONFIRM_TAG_W = 8;
+  localparam int unsigned CONFIRM_TAG_LSB = 32;
+
+  // Latencies of the scheduler, read by the checkers and the bench
+  localparam int unsigned SCHED_DB_TO_OP = 1;
+  localparam int unsigned SCHED_WB_TO_SEND = 2;
+  localparam int unsigned SCHED_EXEC_TO_DESC = 4;
+
+  // Transmit records in flight
+  localparam int unsigned TX_RECORDS = 16;
+  localparam int unsigned TX_REC_W = 4;
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Aux of PB_SEND: the head WQE as the scheduler saw it
+  typedef struct packed {
+    logic [1:0]          rsvd;
+    logic [SLOT_W-1:0]   slot;
+    logic [ENTRY_W-1:0]  entry;
+    logic [7:0]          index;
+    logic [WQE_OP_W-1:0] opcode;
+    logic [MLEN_W-1:0]   len;
+  } send_aux_t;
+
+  // Aux of PB_SQ_DB
+  typedef struct packed {
+    logic [27:0]          rsvd;
+    logic                 poke;          // no new producer, only refresh the fetch state
+    logic                 inline_valid;
+    logic [ENTRY_W-1:0]   entry;
+    logic [WQE_OP_W-1:0]  opcode;
+    logic [5:0]           inline_len;
+    logic [WQE_IDX_W-1:0] producer;
+  } sq_db_aux_t;
+
+  // WQE summary kept per buffer entry
+  typedef struct packed {
+    logic [WQE_OP_W-1:0] opcode;
+    logic [MLEN_W-1:0]   len;
+  } wqe_summary_t;
+
+  // Head WQE of a slot, as a turn needs it
+  typedef struct packed {
+    logic [ENTRY_W-1:0]  entry;
+    logic [7:0]          index;
+    logic [WQE_OP_W-1:0] opcode;
+    logic [MLEN_W-1:0]   len;
+  } head_t;
+
+  // Per-slot send-queue state
+  typedef struct packed {
+    logic                          valid;
+    logic [GEN_W-1:0]              gen;
+    logic [QPN_W-1:0]              qpn;
+    logic [WQE_IDX_W-1:0]          base;      // WQE index of the head entry
+    logic [WQE_IDX_W-1:0]          producer;
+    logic [HELD_W-1:0]             held;      // landed plus fetching
+    logic [HELD_W-1:0]             landed;
+    logic [SHARE-1:0][ENTRY_W-1:0] entries;   // by WQE index modulo SHARE
+  } sq_state_t;
+
+  typedef enum logic [1:0] {
+    EV_DB    = 2'd0,
+    EV_SEND  = 2'd1,
+    EV_LAND  = 2'd2,
+    EV_FLUSH = 2'd3
+  } sq_ev_kind_e;
+
+  // Event into the send-queue table
+  typedef struct packed {
+    sq_ev_kind_e                   kind;
+    logic [SLOT_W-1:0]             slot;
+    logic [SLOT_W-1:0]             origin;        // slot the turn was issued for
+    logic [QPN_W-1:0]              qpn;
+    logic [WQE_IDX_W-1:0]          producer;
+    logic [WQE_IDX_W-1:0]          sq_send;       // before this event
+    logic [WQE_IDX_W-1:0]          index;         // inline WQE, or first landed WQE
+    logic                          consumed;      // message end of the head WQE
+    logic [ADDR_W-1:WQE_SHIFT]     sq_base;
+    logic [4:0]                    sq_log_size;
+    logic                          inline_valid;
+    logic                          fast;          // inline WQE is the head, already turned
+    logic [ENTRY_W-1:0]            entry;
+    logic [GEN_W-1:0]              gen;
+    logic [HELD_W-1:0]             count;
+    logic                          err;
+    logic [SHARE-1:0][ENTRY_W-1:0] entries;       // landed entries in order
+  } sq_ev_t;
+
+  // WQE fetch request
+  typedef struct packed {
+    logic [SLOT_W-1:0]         slot;
+    logic [QPN_W-1:0]          qpn;
+    logic [GEN_W-1:0]          gen;
+    logic [WQE_IDX_W-1:0]      first;
+    logic [HELD_W-1:0]         count;
+    logic [ADDR_W-1:WQE_SHIFT] sq_base;
+    logic [4:0]                sq_log_size;
+  } fetch_t;
+
+  // Turn ready to issue
+  typedef struct packed {
+    gdr_pb_kind_e     kind;
+    logic [QPN_W-1:0] qpn;
+    logic [AUX_W-1:0] aux;
+  } turn_t;
+
+  // Packet job with its WQE
+  typedef struct packed {
+    gdr_tx_job_t   job;
+    gdr_send_wqe_t wqe;
+    logic          wqe_err;
+  } job_wqe_t;
+
+  // Packet job from the execute stage, before its WQE is read
+  typedef struct packed {
+    gdr_tx_job_t        job;
+    logic [ENTRY_W-1:0] entry;
+    logic               release_entry;  // last packet of the WQE
+  } exec_job_t;
+
+  // Transmit record, in job order
+  typedef struct packed {
+    gdr_tx_desc_t desc;
+    logic         retx;
+    logic         inline_data;
+    logic [1:0]   pieces;
+    logic [6:0]   cells;
+    logic         wqe_err;
+  } tx_rec_t;
+
+  // Payload of a non-fast inline record
+  typedef struct packed {
+    logic [3:0]                index;
+    logic [INLINE_BYTES*8-1:0] payload;
+  } tx_inline_t;
+
+  // Payload read of one piece, in read order
+  typedef struct packed {
+    logic [3:0] index;
+    logic [6:0] beats;
+    logic       first;
+    logic       last;
+    logic [5:0] shift;
+    logic [6:0] cells;
+  } tx_piece_t;
+
+
+  // Cell chain to free
+  typedef struct packed {
+    logic [CELL_W-1:0] head;
+    logic [6:0]        cells;
+  } free_chain_t;
+
+  // Free and reserve requests of the buffer entries
+  function automatic logic [WQE_ENTRIES-1:0] entry_mask(logic [ENTRY_W-1:0] entry, logic enable);
+    return enable ? (WQE_ENTRIES'(1) << entry) : '0;
+  endfunction
+
+  // Wire opcode of one packet of a WRITE or SEND message
+  function automatic logic [7:0] wire_opcode(logic [WQE_OP_W-1:0] wqe_op, logic first, logic last);
+    logic [7:0] base;
+    logic       imm;
+    base = (wqe_op == WQE_OP_W'(WQE_SEND)) || (wqe_op == WQE_OP_W'(WQE_SEND_IMM)) ?
+        OP_SEND_FIRST : OP_WRITE_FIRST;
+    imm = (wqe_op == WQE_OP_W'(WQE_WRITE_IMM)) || (wqe_op == WQE_OP_W'(WQE_SEND_IMM));
+    if (first && last) return base + (imm ? 8'd5 : 8'd4);
+    if (first) return base;
+    if (last) return base + (imm ? 8'd3 : 8'd2);
+    return base + 8'd1;
+  endfunction
+
+  // Opcodes the transmit path builds today
+  function automatic logic wqe_op_supported(logic [WQE_OP_W-1:0] wqe_op);
+    return (wqe_op == WQE_OP_W'(WQE_WRITE)) || (wqe_op == WQE_OP_W'(WQE_WRITE_IMM));
+  endfunction
+
+  // Later producer index modulo 2^16
+  function automatic logic producer_newer(logic [WQE_IDX_W-1:0] candidate,
+                                          logic [WQE_IDX_W-1:0] current);
+    logic [WQE_IDX_W-1:0] d;
+    d = candidate - current;
+    return (d != '0) && !d[WQE_IDX_W-1];
+  endfunction
+
+endpackage

@@ -1,0 +1,658 @@
+// Transmit cell fill, descriptors and retransmission confirm
+
+module gdr_sched_tx_fill
+  import gdr_pkg::*;
+  import gdr_sched_pkg::*;
+#(
+    parameter int PIECE_DEPTH = 16,
+    parameter int INLINE_DEPTH = 4,
+    parameter int NEW_DEPTH = 4,
+    parameter int FREE_DEPTH = 32,
+    parameter int ERR_DEPTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Fast inline path
+    input  logic                 front_fill_fast_valid,
+    output logic                 fill_front_fast_ready,
+    input  gdr_tx_desc_t         front_fill_fast_desc,
+    input  logic         [255:0] front_fill_fast_payload,
+
+    // Records in job order
+    output logic                      fill_front_rec_space,
+    output logic                      fill_front_empty,
+    output logic       [TX_REC_W-1:0] fill_front_rec_index,
+    input  logic                      front_fill_rec_valid,
+    input  tx_rec_t                   front_fill_rec,
+    output logic                      fill_front_inline_space,
+    input  logic                      front_fill_inline_valid,
+    input  tx_inline_t                front_fill_inline,
+
+    // Reads
+    output logic      [        12:0] fill_front_cells_avail,
+    input  logic      [         6:0] front_fill_reserve,
+    input  logic                     front_fill_piece_err_valid,
+    input  logic      [TX_REC_W-1:0] front_fill_piece_err_index,
+    output logic                     fill_front_piece_space,
+    input  logic                     front_fill_piece_valid,
+    input  tx_piece_t                front_fill_piece,
+
+    // Payload read data
+    input logic           dma_sched_txpay_rd_data_valid,
+    input gdr_dma_rdata_t dma_sched_txpay_rd_data,
+
+    // Transmit packet buffer
+    input  logic              txbuf_sched_alloc_valid,
+    input  logic [CELL_W-1:0] txbuf_sched_alloc_cell,
+    output logic              sched_txbuf_alloc_ready,
+    output logic              sched_txbuf_wr_valid,
+    output logic [CELL_W-1:0] sched_txbuf_wr_cell,
+    output logic [DATA_W-1:0] sched_txbuf_wr_data,
+    output logic              sched_txbuf_link_valid,
+    output logic [CELL_W-1:0] sched_txbuf_link_cell,
+    output logic [CELL_W-1:0] sched_txbuf_link_next,
+    input  logic [  CELL_W:0] txbuf_sched_free_count,
+    output logic              sched_txbuf_free_valid,
+    input  logic              sched_txbuf_free_ready,
+    output logic [CELL_W-1:0] sched_txbuf_free_cell,
+
+    // Descriptors to the framer
+    output logic         sched_framer_new_valid,
+    input  logic         sched_framer_new_ready,
+    output gdr_tx_desc_t sched_framer_new,
+    output logic         sched_framer_retx_valid,
+    input  logic         sched_framer_retx_ready,
+    output gdr_tx_desc_t sched_framer_retx,
+
+    // Retransmission confirm
+    output logic                      fill_confirm_valid,
+    input  logic                      fill_confirm_ready,
+    output turn_t                     fill_confirm,
+    input  logic                      retx_sched_confirm_valid,
+    input  logic  [CONFIRM_TAG_W-1:0] retx_sched_confirm_tag,
+    input  logic                      retx_sched_confirm_keep,
+
+    // Local errors
+    output logic           fill_err_valid,
+    input  logic           fill_err_ready,
+    output gdr_err_event_t fill_err
+);
+
+  // FIFO status not needed here, the pushes are bounded by credits
+  logic rec_q_in_ready;
+  logic rec_q_almost_full;
+  logic piece_q_in_ready;
+  logic piece_q_almost_full;
+  logic inline_q_in_ready;
+  logic inline_q_almost_full;
+  logic new_q_in_ready;
+  logic new_q_almost_full;
+  logic err_q_in_ready;
+  logic err_q_almost_full;
+  logic confirm_q_in_ready;
+  logic confirm_q_almost_full;
+  logic retx_q_in_ready;
+  logic retx_q_almost_full;
+  logic free_q_in_ready;
+  logic free_q_almost_full;
+  logic unused_fifo_status;
+
+  localparam int DESC_W = $bits(gdr_tx_desc_t);
+  localparam int PIECE_COUNT_W = $clog2(PIECE_DEPTH + 1);
+  localparam int INLINE_COUNT_W = $clog2(INLINE_DEPTH + 1);
+  localparam int NEW_COUNT_W = $clog2(NEW_DEPTH + 1);
+  localparam int FREE_COUNT_W = $clog2(FREE_DEPTH + 1);
+  localparam int ERR_COUNT_W = $clog2(ERR_DEPTH + 1);
+  localparam int REC_COUNT_W = $clog2(TX_RECORDS + 1);
+  localparam int TAGS_COUNT_W = $clog2(CONFIRM_TAGS + 1);
+  localparam int TAG_INDEX_W = $clog2(CONFIRM_TAGS);
+  localparam int BYTE = 8;
+
+  // Records
+  logic                                            rec_valid;
+  logic                                            rec_pop;
+  tx_rec_t                                         rec;
+  logic           [   REC_COUNT_W-1:0]             rec_count;
+  logic           [      TX_REC_W-1:0]             rec_wr_index;
+  logic           [      TX_REC_W-1:0]             rec_rd_index;
+  logic           [    TX_RECORDS-1:0][       1:0] data_done;
+  logic           [    TX_RECORDS-1:0][       1:0] err_done;
+  logic           [    TX_RECORDS-1:0]             inline_done;
+  logic           [    TX_RECORDS-1:0]             dma_err;
+  logic           [    TX_RECORDS-1:0]             xlate_err;
+  logic           [    TX_RECORDS-1:0][CELL_W-1:0] head_cell;
+  logic           [    TX_RECORDS-1:0][       6:0] written;
+  logic           [    TX_RECORDS-1:0][       6:0] reserved;
+
+  // Cells
+  logic           [              12:0]             reserved_total;
+  logic           [              12:0]             avail_now;
+  logic           [               6:0]             release_cells;
+
+  // Pieces and beats
+  logic                                            piece_valid;
+  logic                                            piece_pop;
+  tx_piece_t                                       piece;
+  logic           [ PIECE_COUNT_W-1:0]             piece_count;
+  logic           [               6:0]             beat_index;
+  logic           [        DATA_W-1:0]             prev;
+  logic           [        CELL_W-1:0]             prev_cell;
+  logic           [               6:0]             record_cells;
+  logic                                            beat;
+  logic                                            first_beat;
+  logic                                            beat_write;
+  logic                                            piece_end;
+  logic                                            record_end;
+  logic                                            needs_flush;
+  logic                                            flush_pending;
+  logic           [      TX_REC_W-1:0]             flush_index;
+  logic           [               5:0]             flush_shift;
+  logic           [        CELL_W-1:0]             flush_prev_cell;
+  logic           [               6:0]             flush_cells;
+  logic                                            fill_write;
+  logic           [      TX_REC_W-1:0]             fill_index;
+  logic           [        DATA_W-1:0]             fill_data;
+  logic                                            fill_link;
+  logic           [        CELL_W-1:0]             fill_link_cell;
+  logic                                            fill_first_cell;
+  logic                                            fill_record_done;
+
+  // Inline writers
+  logic                                            fast_take;
+  logic                                            inline_valid;
+  logic                                            inline_take;
+  tx_inline_t                                      inline_head;
+  logic           [INLINE_COUNT_W-1:0]             inline_count;
+
+  // Completion
+  logic                                            complete;
+  logic                                            rec_error;
+  gdr_tx_desc_t                                    rec_desc;
+  logic           [               6:0]             rec_cells_held;
+  logic                                            new_push;
+  gdr_tx_desc_t                                    new_in;
+  logic           [   NEW_COUNT_W-1:0]             new_count;
+  logic                                            err_push;
+  gdr_err_event_t                                  err_in;
+  logic           [   ERR_COUNT_W-1:0]             err_count;
+  logic                                            free_push;
+  free_chain_t                                     free_in;
+  logic           [  FREE_COUNT_W-1:0]             free_count;
+
+  // Confirm
+  logic           [  CONFIRM_TAGS-1:0]             tag_busy;
+  logic           [   TAG_INDEX_W-1:0]             tag_free;
+  logic                                            tag_any;
+  logic           [  TAGS_COUNT_W-1:0]             tags_held;
+  logic                                            park;
+  logic                                            confirm_push;
+  turn_t                                           confirm_in;
+  logic           [               3:0]             confirm_count;
+  logic                                            answer_s1;
+  logic                                            keep_s1;
+  logic           [   TAG_INDEX_W-1:0]             tag_s1;
+  gdr_tx_desc_t                                    parked_s1;
+  logic                                            retx_push;
+  logic           [               3:0]             retx_count;
+  logic                                            discard_s1;
+
+  // Walker
+  logic                                            walk_valid;
+  logic                                            walk_pop;
+  free_chain_t                                     walk_head;
+  logic                                            walk_active;
+  logic           [        CELL_W-1:0]             walk_cell;
+  logic           [               6:0]             walk_left;
+  logic                                            walk_follow;
+  logic           [        CELL_W-1:0]             walk_current;
+  logic           [        CELL_W-1:0]             shadow_next;
+  logic                                            walk_step;
+
+  logic                                            unused_bits;
+
+  // Byte realignment: the packet's first payload byte goes to byte 0 of its first cell
+  function automatic logic [DATA_W-1:0] realign(logic [DATA_W-1:0] low, logic [DATA_W-1:0] high,
+                                                logic [5:0] shift);
+    return DATA_W'({high, low} >> (shift * BYTE));
+  endfunction
+
+  // Record queue in job order
+  gdr_fifo #(
+      .T    (tx_rec_t),
+      .DEPTH(TX_RECORDS)
+  ) u_rec_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (front_fill_rec_valid),
+      .in_ready   (rec_q_in_ready),
+      .in_data    (front_fill_rec),
+      .out_valid  (rec_valid),
+      .out_ready  (rec_pop),
+      .out_data   (rec),
+      .count      (rec_count),
+      .almost_full(rec_q_almost_full)
+  );
+
+  assign fill_front_rec_space = (rec_count < REC_COUNT_W'(TX_RECORDS));
+  assign fill_front_empty = (rec_count == '0);
+  assign fill_front_rec_index = rec_wr_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_wr_index <= '0;
+      rec_rd_index <= '0;
+    end else begin
+      if (front_fill_rec_valid) rec_wr_index <= rec_wr_index + 1'b1;
+      if (rec_pop) rec_rd_index <= rec_rd_index + 1'b1;
+    end
+  end
+
+  // Pieces in read order
+  gdr_fifo #(
+      .T    (tx_piece_t),
+      .DEPTH(PIECE_DEPTH)
+  ) u_piece_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (front_fill_piece_valid),
+      .in_ready   (piece_q_in_ready),
+      .in_data    (front_fill_piece),
+      .out_valid  (piece_valid),
+      .out_ready  (piece_pop),
+      .out_data   (piece),
+      .count      (piece_count),
+      .almost_full(piece_q_almost_full)
+  );
+
+  assign fill_front_piece_space = (piece_count < PIECE_COUNT_W'(PIECE_DEPTH));
+
+  // Consume each beat: the first beat of a record is only held, every later one completes
+  // the cell before it, and a final partial cell is written in the next cycle
+  assign beat = dma_sched_txpay_rd_data_valid;
+  assign first_beat = piece.first && (beat_index == '0);
+  assign beat_write = beat && !first_beat;
+  assign piece_end = beat && (beat_index + 7'd1 == piece.beats);
+  assign record_end = piece_end && piece.last;
+  assign needs_flush = record_end && ((first_beat ? 7'd0 : record_cells + 7'd1) < piece.cells);
+  assign piece_pop = piece_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_index <= '0;
+      record_cells <= '0;
+      flush_pending <= 1'b0;
+    end else begin
+      if (beat) beat_index <= piece_end ? '0 : beat_index + 7'd1;
+      if (beat) record_cells <= first_beat ? 7'd0 : record_cells + 7'd1;
+      flush_pending <= needs_flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat) prev <= dma_sched_txpay_rd_data.data;
+    if (needs_flush) begin
+      flush_index <= piece.index;
+      flush_shift <= piece.shift;
+      flush_prev_cell <= beat_write ? txbuf_sched_alloc_cell : prev_cell;
+      flush_cells <= first_beat ? 7'd0 : record_cells + 7'd1;
+    end
+    if (fill_write) prev_cell <= txbuf_sched_alloc_cell;
+  end
+
+  // One cell write a cycle from the read stream
+  always_comb begin
+    fill_write = beat_write || flush_pending;
+    fill_index = flush_pending ? flush_index : piece.index;
+    if (flush_pending) begin
+      fill_data = realign(prev, '0, flush_shift);
+      fill_first_cell = (flush_cells == '0);
+      fill_link_cell = flush_prev_cell;
+      fill_record_done = 1'b1;
+    end else begin
+      fill_data = realign(prev, dma_sched_txpay_rd_data.data, piece.shift);
+      fill_first_cell = (record_cells == '0) && !first_beat;
+      fill_link_cell = prev_cell;
+      fill_record_done = record_end && !needs_flush;
+    end
+    fill_link = fill_write && !fill_first_cell;
+  end
+
+  // Inline payloads fill one cell when the read stream leaves the port free
+  assign avail_now = fill_front_cells_avail - 13'(front_fill_reserve);
+  assign fast_take = front_fill_fast_valid && !fill_write && (avail_now != '0) &&
+      (new_count < NEW_COUNT_W'(NEW_DEPTH));
+  assign fill_front_fast_ready = fast_take;
+
+  gdr_fifo #(
+      .T    (tx_inline_t),
+      .DEPTH(INLINE_DEPTH)
+  ) u_inline_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (front_fill_inline_valid),
+      .in_ready   (inline_q_in_ready),
+      .in_data    (front_fill_inline),
+      .out_valid  (inline_valid),
+      .out_ready  (inline_take),
+      .out_data   (inline_head),
+      .count      (inline_count),
+      .almost_full(inline_q_almost_full)
+  );
+
+  assign fill_front_inline_space = (inline_count < INLINE_COUNT_W'(INLINE_DEPTH));
+  assign inline_take = inline_valid && !fill_write && !fast_take && (avail_now != '0);
+
+  // Buffer ports
+  assign sched_txbuf_alloc_ready = fill_write || fast_take || inline_take;
+  assign sched_txbuf_wr_valid = sched_txbuf_alloc_ready;
+  assign sched_txbuf_wr_cell = txbuf_sched_alloc_cell;
+  always_comb begin
+    if (fill_write) begin
+      sched_txbuf_wr_data = fill_data;
+    end else if (fast_take) begin
+      sched_txbuf_wr_data = DATA_W'(front_fill_fast_payload);
+    end else begin
+      sched_txbuf_wr_data = DATA_W'(inline_head.payload);
+    end
+  end
+  assign sched_txbuf_link_valid = fill_link;
+  assign sched_txbuf_link_cell  = fill_link_cell;
+  assign sched_txbuf_link_next  = txbuf_sched_alloc_cell;
+
+  // Cells promised to reads and not yet taken
+  assign fill_front_cells_avail = 13'(txbuf_sched_free_count) - reserved_total;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_total <= '0;
+    end else begin
+      reserved_total <= reserved_total + 13'(front_fill_reserve) - 13'(fill_write) -
+          13'(release_cells);
+    end
+  end
+
+  // Record progress
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_done <= '0;
+      err_done <= '0;
+      inline_done <= '0;
+      dma_err <= '0;
+      xlate_err <= '0;
+      written <= '0;
+      reserved <= '0;
+    end else begin
+      if (fill_write) begin
+        written[fill_index] <= written[fill_index] + 7'd1;
+        if (fill_record_done) data_done[fill_index] <= data_done[fill_index] + 2'd1;
+      end
+      if (piece_end && !piece.last) data_done[piece.index] <= data_done[piece.index] + 2'd1;
+      if (beat && dma_sched_txpay_rd_data.err) dma_err[piece.index] <= 1'b1;
+      if (front_fill_piece_err_valid) begin
+        err_done[front_fill_piece_err_index]  <= err_done[front_fill_piece_err_index] + 2'd1;
+        xlate_err[front_fill_piece_err_index] <= 1'b1;
+      end
+      if (front_fill_piece_valid && front_fill_piece.first) begin
+        reserved[front_fill_piece.index] <= front_fill_piece.cells;
+      end
+      if (inline_take) inline_done[inline_head.index] <= 1'b1;
+      if (front_fill_rec_valid) begin
+        data_done[rec_wr_index] <= '0;
+        err_done[rec_wr_index] <= '0;
+        inline_done[rec_wr_index] <= 1'b0;
+        dma_err[rec_wr_index] <= 1'b0;
+        xlate_err[rec_wr_index] <= 1'b0;
+        written[rec_wr_index] <= '0;
+        reserved[rec_wr_index] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_write && fill_first_cell) head_cell[fill_index] <= txbuf_sched_alloc_cell;
+    if (inline_take) head_cell[inline_head.index] <= txbuf_sched_alloc_cell;
+  end
+
+  // Retire the oldest record once its payload is whole
+  assign complete = rec_valid && (rec.inline_data ? inline_done[rec_rd_index] :
+      ((data_done[rec_rd_index] + err_done[rec_rd_index]) == rec.pieces));
+  assign rec_error = rec.wqe_err || dma_err[rec_rd_index] || xlate_err[rec_rd_index];
+  assign rec_cells_held = written[rec_rd_index] + 7'(inline_done[rec_rd_index]);
+
+  always_comb begin
+    rec_desc = rec.desc;
+    rec_desc.head_cell = head_cell[rec_rd_index];
+  end
+
+  assign tags_held = TAGS_COUNT_W'($countones(tag_busy)) + TAGS_COUNT_W'(retx_count);
+
+  always_comb begin
+    rec_pop = 1'b0;
+    new_push = 1'b0;
+    err_push = 1'b0;
+    free_push = 1'b0;
+    park = 1'b0;
+    if (complete) begin
+      if (rec_error) begin
+        rec_pop = (err_count < ERR_COUNT_W'(ERR_DEPTH)) &&
+            (free_count < FREE_COUNT_W'(FREE_DEPTH - CONFIRM_TAGS - 1));
+        err_push = rec_pop;
+        free_push = rec_pop && (rec_cells_held != '0);
+      end else if (rec.retx) begin
+        rec_pop = tag_any && (tags_held < TAGS_COUNT_W'(CONFIRM_TAGS)) &&
+            (confirm_count < 4'(CONFIRM_TAGS));
+        park = rec_pop;
+      end else begin
+        rec_pop  = (new_count < NEW_COUNT_W'(NEW_DEPTH)) && !fast_take;
+        new_push = rec_pop;
+      end
+    end
+  end
+
+  assign release_cells = (rec_pop && rec_error) ? reserved[rec_rd_index] - written[rec_rd_index] :
+      '0;
+
+  assign err_in.qpn = rec.desc.qpn;
+  assign err_in.status = xlate_err[rec_rd_index] ? CQS_LOCAL_ACCESS : CQS_DMA_ERROR;
+
+  // New descriptors
+  assign new_in = fast_take ? front_fill_fast_desc : rec_desc;
+
+  gdr_fifo #(
+      .T    (gdr_tx_desc_t),
+      .DEPTH(NEW_DEPTH)
+  ) u_new_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (new_push || fast_take),
+      .in_ready   (new_q_in_ready),
+      .in_data    (new_in),
+      .out_valid  (sched_framer_new_valid),
+      .out_ready  (sched_framer_new_ready),
+      .out_data   (sched_framer_new),
+      .count      (new_count),
+      .almost_full(new_q_almost_full)
+  );
+
+  gdr_fifo #(
+      .T    (gdr_err_event_t),
+      .DEPTH(ERR_DEPTH)
+  ) u_err_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (err_push),
+      .in_ready   (err_q_in_ready),
+      .in_data    (err_in),
+      .out_valid  (fill_err_valid),
+      .out_ready  (fill_err_ready),
+      .out_data   (fill_err),
+      .count      (err_count),
+      .almost_full(err_q_almost_full)
+  );
+
+  // Park a retransmission until pipeline B confirms it
+  always_comb begin
+    tag_free = '0;
+    tag_any  = 1'b0;
+    for (int t = CONFIRM_TAGS - 1; t >= 0; t--) begin
+      if (!tag_busy[t]) begin
+        tag_free = TAG_INDEX_W'(t);
+        tag_any  = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    confirm_in.kind = PB_CONFIRM;
+    confirm_in.qpn = rec.desc.qpn;
+    confirm_in.aux = '0;
+    confirm_in.aux[PSN_W-1:0] = rec.desc.psn;
+    confirm_in.aux[CONFIRM_TAG_LSB+:CONFIRM_TAG_W] = CONFIRM_TAG_W'(tag_free);
+  end
+
+  assign confirm_push = park;
+
+  gdr_fifo #(
+      .T    (turn_t),
+      .DEPTH(CONFIRM_TAGS)
+  ) u_confirm_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (confirm_push),
+      .in_ready   (confirm_q_in_ready),
+      .in_data    (confirm_in),
+      .out_valid  (fill_confirm_valid),
+      .out_ready  (fill_confirm_ready),
+      .out_data   (fill_confirm),
+      .count      (confirm_count),
+      .almost_full(confirm_q_almost_full)
+  );
+
+  gdr_ram_1r1w #(
+      .DEPTH(CONFIRM_TAGS),
+      .WIDTH(DESC_W)
+  ) u_parked (
+      .clk    (clk),
+      .wr_en  (park),
+      .wr_addr(tag_free),
+      .wr_data(rec_desc),
+      .wr_strb(1'b1),
+      .rd_en  (retx_sched_confirm_valid),
+      .rd_addr(TAG_INDEX_W'(retx_sched_confirm_tag)),
+      .rd_data(parked_s1)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_s1 <= 1'b0;
+      keep_s1 <= 1'b0;
+      tag_s1 <= '0;
+      tag_busy <= '0;
+    end else begin
+      answer_s1 <= retx_sched_confirm_valid;
+      if (retx_sched_confirm_valid) begin
+        keep_s1 <= retx_sched_confirm_keep;
+        tag_s1  <= TAG_INDEX_W'(retx_sched_confirm_tag);
+      end
+      if (park) tag_busy[tag_free] <= 1'b1;
+      if (answer_s1) tag_busy[tag_s1] <= 1'b0;
+    end
+  end
+
+  assign retx_push  = answer_s1 && keep_s1;
+  assign discard_s1 = answer_s1 && !keep_s1;
+
+  gdr_fifo #(
+      .T    (gdr_tx_desc_t),
+      .DEPTH(CONFIRM_TAGS)
+  ) u_retx_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (retx_push),
+      .in_ready   (retx_q_in_ready),
+      .in_data    (parked_s1),
+      .out_valid  (sched_framer_retx_valid),
+      .out_ready  (sched_framer_retx_ready),
+      .out_data   (sched_framer_retx),
+      .count      (retx_count),
+      .almost_full(retx_q_almost_full)
+  );
+
+  // Free discarded and failed chains, following a copy of the links
+  always_comb begin
+    if (discard_s1) begin
+      free_in.head  = parked_s1.head_cell;
+      free_in.cells = 7'((parked_s1.pay_len + PLEN_W'(BEAT_BYTES - 1)) >> 6);
+    end else begin
+      free_in.head  = rec_desc.head_cell;
+      free_in.cells = rec_cells_held;
+    end
+  end
+
+  gdr_fifo #(
+      .T    (free_chain_t),
+      .DEPTH(FREE_DEPTH)
+  ) u_free_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (free_push || (discard_s1 && (parked_s1.pay_len != '0))),
+      .in_ready   (free_q_in_ready),
+      .in_data    (free_in),
+      .out_valid  (walk_valid),
+      .out_ready  (walk_pop),
+      .out_data   (walk_head),
+      .count      (free_count),
+      .almost_full(free_q_almost_full)
+  );
+
+  gdr_ram_1r1w #(
+      .DEPTH(CELLS),
+      .WIDTH(CELL_W)
+  ) u_shadow_link (
+      .clk    (clk),
+      .wr_en  (fill_link),
+      .wr_addr(fill_link_cell),
+      .wr_data(txbuf_sched_alloc_cell),
+      .wr_strb(1'b1),
+      .rd_en  (walk_step),
+      .rd_addr(walk_current),
+      .rd_data(shadow_next)
+  );
+
+  assign walk_pop = walk_valid && !walk_active;
+  assign walk_current = walk_follow ? shadow_next : walk_cell;
+  assign sched_txbuf_free_valid = walk_active;
+  assign sched_txbuf_free_cell = walk_current;
+  assign walk_step = walk_active && sched_txbuf_free_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_active <= 1'b0;
+      walk_follow <= 1'b0;
+      walk_left   <= '0;
+      walk_cell   <= '0;
+    end else begin
+      walk_follow <= walk_step;
+      if (walk_pop) begin
+        walk_active <= 1'b1;
+        walk_cell   <= walk_head.head;
+        walk_left   <= walk_head.cells;
+      end else if (walk_active) begin
+        walk_cell <= walk_current;
+        if (walk_step) begin
+          walk_left <= walk_left - 7'd1;
+          if (walk_left == 7'd1) walk_active <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign unused_bits = ^{txbuf_sched_alloc_valid, rec.cells, piece_valid, dma_sched_txpay_rd_data.last,
+                         retx_sched_confirm_tag};
+
+
+
+  assign unused_fifo_status = ^{rec_q_in_ready, rec_q_almost_full, piece_q_in_ready, piece_q_almost_full, inline_q_in_ready, inline_q_almost_full, new_q_in_ready, new_q_almost_full, err_q_in_ready, err_q_almost_full, confirm_q_in_ready, confirm_q_almost_full, retx_q_in_ready, retx_q_almost_full, free_q_in_ready, free_q_almost_full};
+
+endmodule

@@ -1,0 +1,659 @@
+// Send scheduler
+
+module gdr_send_sched
+  import gdr_pkg::*;
+  import gdr_sched_pkg::*;
+#(
+    parameter int ISSUE_TO_EXEC = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    input logic [TICK_W-1:0] regs_tick_count,
+
+    // Send doorbells
+    input  logic       db_sched_sq_valid,
+    output logic       db_sched_sq_ready,
+    input  gdr_sq_db_t db_sched_sq,
+
+    // Pipeline B client 0
+    output logic       sched_ctx_op_valid,
+    input  logic       sched_ctx_op_ready,
+    output gdr_pb_op_t sched_ctx_op,
+
+    // Pipeline B execute stage
+    input  logic         ctx_exec_b_valid,
+    input  gdr_pb_exec_t ctx_exec_b,
+    output gdr_req_t     sched_ctx_req_next,
+    output logic         sched_ctx_exec_ready,
+
+    // REQ write-backs
+    input logic                  ctx_sched_wb_valid,
+    input logic     [SLOT_W-1:0] ctx_sched_wb_slot,
+    input logic     [ QPN_W-1:0] ctx_sched_wb_qpn,
+    input gdr_req_t              ctx_sched_wb_req,
+
+    // Pins and eviction requests
+    output logic              sched_ctx_pin_valid,
+    output logic [SLOT_W-1:0] sched_ctx_pin_slot,
+    output logic              sched_ctx_pin_set,
+    input  logic              ctx_sched_evict_req_valid,
+    output logic              ctx_sched_evict_req_ready,
+    input  logic [SLOT_W-1:0] ctx_sched_evict_req_slot,
+
+    // Retransmission unit
+    input  logic                               retx_sched_job_valid,
+    output logic                               retx_sched_job_ready,
+    input  gdr_tx_job_t                        retx_sched_job,
+    input  logic                               retx_sched_confirm_valid,
+    input  logic           [CONFIRM_TAG_W-1:0] retx_sched_confirm_tag,
+    input  logic                               retx_sched_confirm_keep,
+    output logic                               sched_retx_err_valid,
+    input  logic                               sched_retx_err_ready,
+    output gdr_err_event_t                     sched_retx_err,
+
+    // DMA client DMA_WQE
+    output logic           sched_dma_wqe_rd_req_valid,
+    input  logic           sched_dma_wqe_rd_req_ready,
+    output gdr_dma_req_t   sched_dma_wqe_rd_req,
+    input  logic           dma_sched_wqe_rd_data_valid,
+    input  gdr_dma_rdata_t dma_sched_wqe_rd_data,
+
+    // DMA client DMA_TXPAY
+    output logic           sched_dma_txpay_rd_req_valid,
+    input  logic           sched_dma_txpay_rd_req_ready,
+    output gdr_dma_req_t   sched_dma_txpay_rd_req,
+    input  logic           dma_sched_txpay_rd_data_valid,
+    input  gdr_dma_rdata_t dma_sched_txpay_rd_data,
+
+    // Translation client 1
+    output logic           sched_mpt_xlate_req_valid,
+    input  logic           sched_mpt_xlate_req_ready,
+    output gdr_xlate_req_t sched_mpt_xlate_req,
+    input  logic           mpt_sched_xlate_rsp_valid,
+    input  gdr_xlate_rsp_t mpt_sched_xlate_rsp,
+
+    // Transmit packet buffer
+    input  logic              txbuf_sched_alloc_valid,
+    input  logic [CELL_W-1:0] txbuf_sched_alloc_cell,
+    output logic              sched_txbuf_alloc_ready,
+    output logic              sched_txbuf_wr_valid,
+    output logic [CELL_W-1:0] sched_txbuf_wr_cell,
+    output logic [DATA_W-1:0] sched_txbuf_wr_data,
+    output logic              sched_txbuf_link_valid,
+    output logic [CELL_W-1:0] sched_txbuf_link_cell,
+    output logic [CELL_W-1:0] sched_txbuf_link_next,
+    input  logic [  CELL_W:0] txbuf_sched_free_count,
+    output logic              sched_txbuf_free_valid,
+    input  logic              sched_txbuf_free_ready,
+    output logic [CELL_W-1:0] sched_txbuf_free_cell,
+
+    // Descriptors to the framer
+    output logic         sched_framer_new_valid,
+    input  logic         sched_framer_new_ready,
+    output gdr_tx_desc_t sched_framer_new,
+    output logic         sched_framer_retx_valid,
+    input  logic         sched_framer_retx_ready,
+    output gdr_tx_desc_t sched_framer_retx
+);
+
+  // FIFO status not needed here, the pushes are bounded by credits
+  logic exec_err_q_in_ready;
+  logic unused_fifo_status;
+
+  // Room each exec output keeps for operations already issued, plus its own registers
+  localparam int EXEC_SLACK = ISSUE_TO_EXEC + 3;
+  localparam int EXEC_EV_DEPTH = 16;
+  localparam int NEW_JOB_DEPTH = 32;
+  localparam int EXEC_ERR_DEPTH = 16;
+
+  typedef enum logic [1:0] {
+    SRC_CONFIRM = 2'd0,
+    SRC_DOORBELL = 2'd1,
+    SRC_TURN = 2'd2
+  } op_source_e;
+
+  typedef enum logic [1:0] {
+    ERR_EXEC  = 2'd0,
+    ERR_FETCH = 2'd1,
+    ERR_FILL  = 2'd2
+  } err_source_e;
+
+  // Execute stage
+  logic                             exec_job_valid;
+  exec_job_t                        exec_job;
+  logic                             exec_ev_valid;
+  sq_ev_t                           exec_ev;
+  logic                             exec_direct_valid;
+  logic           [     SLOT_W-1:0] exec_direct_slot;
+  turn_t                            exec_direct_turn;
+  logic                             exec_retx_done_valid;
+  logic           [     SLOT_W-1:0] exec_retx_done_slot;
+  logic                             exec_err_valid;
+  gdr_err_event_t                   exec_err;
+  logic                             table_exec_full;
+  logic                             front_new_full;
+  logic                             exec_err_full;
+
+  // Table and buffer
+  logic                             fetch_land_valid;
+  logic                             fetch_land_ready;
+  sq_ev_t                           fetch_land;
+  logic                             ready_flush_valid;
+  logic                             ready_flush_ready;
+  sq_ev_t                           ready_flush;
+  logic                             table_fetch_valid;
+  logic                             fetch_table_space;
+  fetch_t                           table_fetch;
+  logic           [     HELD_W-1:0] buf_table_avail;
+  logic           [     HELD_W-1:0] table_buf_reserve;
+  logic           [WQE_ENTRIES-1:0] table_buf_free_mask;
+  logic           [            4:0] table_buf_free_count;
+  logic                             table_buf_summary_en;
+  logic           [    ENTRY_W-1:0] table_buf_summary_entry;
+  wqe_summary_t                     buf_table_summary;
+  logic                             table_ready_valid;
+  logic           [     SLOT_W-1:0] table_ready_slot;
+  logic                             table_ready_holds;
+  logic                             table_ready_head_valid;
+  head_t                            table_ready_head;
+  logic                             table_ready_done_valid;
+  logic           [     SLOT_W-1:0] table_ready_done_slot;
+  logic                             table_ready_poke_valid;
+  logic           [     SLOT_W-1:0] table_ready_poke_slot;
+
+  // Doorbell intake
+  logic                             buf_intake_alloc_valid;
+  logic           [    ENTRY_W-1:0] buf_intake_alloc_entry;
+  logic                             intake_buf_alloc;
+  logic                             buf_intake_wr_ready;
+  logic                             intake_buf_wr_valid;
+  logic           [    ENTRY_W-1:0] intake_buf_wr_entry;
+  gdr_send_wqe_t                    intake_buf_wr_wqe;
+  logic                             intake_valid;
+  gdr_sq_db_t                       intake_db;
+  logic                             intake_has_entry;
+  logic           [    ENTRY_W-1:0] intake_entry;
+  logic                             intake_write_pending;
+  logic                             intake_take;
+  logic                             intake_op_done;
+  logic                             intake_alloc_now;
+  sq_db_aux_t                       intake_aux;
+
+  // Fetch and transmit
+  logic                             retx_sched_job_ready_raw;
+  logic                             evict_ready_raw;
+  logic           [    ENTRY_W-1:0] buf_fetch_alloc_entry;
+  logic                             fetch_buf_wr_valid;
+  gdr_send_wqe_t                    fetch_buf_wr_wqe;
+  logic                             fetch_tx_job_valid;
+  logic                             fetch_tx_job_ready;
+  job_wqe_t                         fetch_tx_job;
+  logic                             fetch_err_valid;
+  logic                             fetch_err_ready;
+  gdr_err_event_t                   fetch_err;
+  logic                             buf_tx_job_valid;
+  job_wqe_t                         buf_tx_job;
+
+  logic                             front_fill_fast_valid;
+  logic                             fill_front_fast_ready;
+  gdr_tx_desc_t                     front_fill_fast_desc;
+  logic           [          255:0] front_fill_fast_payload;
+  logic                             fill_front_rec_space;
+  logic                             fill_front_empty;
+  logic           [   TX_REC_W-1:0] fill_front_rec_index;
+  logic                             front_fill_rec_valid;
+  tx_rec_t                          front_fill_rec;
+  logic                             fill_front_inline_space;
+  logic                             front_fill_inline_valid;
+  tx_inline_t                       front_fill_inline;
+  logic           [           12:0] fill_front_cells_avail;
+  logic           [            6:0] front_fill_reserve;
+  logic                             front_fill_piece_err_valid;
+  logic           [   TX_REC_W-1:0] front_fill_piece_err_index;
+  logic                             fill_front_piece_space;
+  logic                             front_fill_piece_valid;
+  tx_piece_t                        front_fill_piece;
+  logic                             fill_confirm_valid;
+  logic                             fill_confirm_ready;
+  turn_t                            fill_confirm;
+  logic                             fill_err_valid;
+  logic                             fill_err_ready;
+  gdr_err_event_t                   fill_err;
+
+  // Turns and operations
+  logic                             ready_turn_valid;
+  logic                             ready_turn_ready;
+  turn_t                            ready_turn;
+  logic                             op_locked;
+  op_source_e                       op_locked_source;
+  op_source_e                       op_source;
+  logic                             op_doorbell_valid;
+  turn_t                            op_doorbell;
+  turn_t                            op_selected;
+
+  // Errors
+  logic                             exec_err_q_valid;
+  logic                             exec_err_q_ready;
+  gdr_err_event_t                   exec_err_q;
+  logic           [            4:0] exec_err_count;
+  logic                             err_locked;
+  err_source_e                      err_locked_source;
+  err_source_e                      err_source;
+
+  // Execute stage
+  gdr_sched_exec u_exec (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctx_exec_b_valid    (ctx_exec_b_valid),
+      .ctx_exec_b          (ctx_exec_b),
+      .sched_ctx_req_next  (sched_ctx_req_next),
+      .regs_tick_count     (regs_tick_count),
+      .exec_job_valid      (exec_job_valid),
+      .exec_job            (exec_job),
+      .exec_ev_valid       (exec_ev_valid),
+      .exec_ev             (exec_ev),
+      .exec_direct_valid   (exec_direct_valid),
+      .exec_direct_slot    (exec_direct_slot),
+      .exec_direct_turn    (exec_direct_turn),
+      .exec_retx_done_valid(exec_retx_done_valid),
+      .exec_retx_done_slot (exec_retx_done_slot),
+      .exec_err_valid      (exec_err_valid),
+      .exec_err            (exec_err)
+  );
+
+  assign sched_ctx_exec_ready = init_done && !table_exec_full && !front_new_full && !exec_err_full;
+
+  // Send-queue table
+  gdr_sched_sq_table #(
+      .EXEC_DEPTH(EXEC_EV_DEPTH),
+      .EXEC_SLACK(EXEC_SLACK)
+  ) u_table (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .exec_ev_valid          (exec_ev_valid),
+      .exec_ev                (exec_ev),
+      .table_exec_full        (table_exec_full),
+      .fetch_land_valid       (fetch_land_valid),
+      .fetch_land_ready       (fetch_land_ready),
+      .fetch_land             (fetch_land),
+      .ready_flush_valid      (ready_flush_valid),
+      .ready_flush_ready      (ready_flush_ready),
+      .ready_flush            (ready_flush),
+      .table_fetch_valid      (table_fetch_valid),
+      .fetch_table_space      (fetch_table_space),
+      .table_fetch            (table_fetch),
+      .buf_table_avail        (buf_table_avail),
+      .table_buf_reserve      (table_buf_reserve),
+      .table_buf_free_mask    (table_buf_free_mask),
+      .table_buf_free_count   (table_buf_free_count),
+      .table_buf_summary_en   (table_buf_summary_en),
+      .table_buf_summary_entry(table_buf_summary_entry),
+      .buf_table_summary      (buf_table_summary),
+      .table_ready_valid      (table_ready_valid),
+      .table_ready_slot       (table_ready_slot),
+      .table_ready_holds      (table_ready_holds),
+      .table_ready_head_valid (table_ready_head_valid),
+      .table_ready_head       (table_ready_head),
+      .table_ready_done_valid (table_ready_done_valid),
+      .table_ready_done_slot  (table_ready_done_slot),
+      .table_ready_poke_valid (table_ready_poke_valid),
+      .table_ready_poke_slot  (table_ready_poke_slot)
+  );
+
+  // WQE buffer
+  gdr_sched_wqe_buf u_buf (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .buf_intake_alloc_valid (buf_intake_alloc_valid),
+      .buf_intake_alloc_entry (buf_intake_alloc_entry),
+      .intake_buf_alloc       (intake_buf_alloc),
+      .buf_intake_wr_ready    (buf_intake_wr_ready),
+      .intake_buf_wr_valid    (intake_buf_wr_valid),
+      .intake_buf_wr_entry    (intake_buf_wr_entry),
+      .intake_buf_wr_wqe      (intake_buf_wr_wqe),
+      .buf_fetch_alloc_entry  (buf_fetch_alloc_entry),
+      .fetch_buf_wr_valid     (fetch_buf_wr_valid),
+      .fetch_buf_wr_wqe       (fetch_buf_wr_wqe),
+      .buf_table_avail        (buf_table_avail),
+      .table_buf_reserve      (table_buf_reserve),
+      .table_buf_free_mask    (table_buf_free_mask),
+      .table_buf_free_count   (table_buf_free_count),
+      .table_buf_summary_en   (table_buf_summary_en),
+      .table_buf_summary_entry(table_buf_summary_entry),
+      .buf_table_summary      (buf_table_summary),
+      .exec_job_valid         (exec_job_valid),
+      .exec_job               (exec_job),
+      .buf_tx_job_valid       (buf_tx_job_valid),
+      .buf_tx_job             (buf_tx_job)
+  );
+
+  // Doorbell intake: an inline WQE is written to the buffer before its doorbell is issued
+  assign intake_op_done = op_doorbell_valid && sched_ctx_op_ready && (op_source == SRC_DOORBELL);
+  assign db_sched_sq_ready = init_done && (!intake_valid || intake_op_done);
+  assign intake_take = db_sched_sq_valid && db_sched_sq_ready;
+  assign intake_alloc_now = intake_take && db_sched_sq.has_wqe && buf_intake_alloc_valid;
+  assign intake_buf_alloc = intake_alloc_now;
+  assign intake_buf_wr_valid = (intake_alloc_now || intake_write_pending) && buf_intake_wr_ready;
+  assign intake_buf_wr_entry = intake_write_pending ? intake_entry : buf_intake_alloc_entry;
+  assign intake_buf_wr_wqe = intake_write_pending ? intake_db.wqe : db_sched_sq.wqe;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_valid <= 1'b0;
+      intake_has_entry <= 1'b0;
+      intake_write_pending <= 1'b0;
+    end else begin
+      if (intake_take) begin
+        intake_valid <= 1'b1;
+        intake_has_entry <= intake_alloc_now;
+        intake_write_pending <= intake_alloc_now && !buf_intake_wr_ready;
+      end else begin
+        if (intake_op_done) intake_valid <= 1'b0;
+        if (buf_intake_wr_ready) intake_write_pending <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (intake_take) begin
+      intake_db <= db_sched_sq;
+      intake_entry <= buf_intake_alloc_entry;
+    end
+  end
+
+  always_comb begin
+    intake_aux = '0;
+    intake_aux.inline_valid = intake_has_entry;
+    intake_aux.entry = intake_entry;
+    intake_aux.opcode = intake_db.wqe.opcode[WQE_OP_W-1:0];
+    intake_aux.inline_len = (intake_db.wqe.len > MLEN_W'(INLINE_BYTES)) ? 6'(INLINE_BYTES) :
+        intake_db.wqe.len[5:0];
+    intake_aux.producer = intake_db.producer;
+    op_doorbell.kind = PB_SQ_DB;
+    op_doorbell.qpn = intake_db.qpn;
+    op_doorbell.aux = AUX_W'(intake_aux);
+  end
+
+  assign op_doorbell_valid = intake_valid && !intake_write_pending;
+
+  // WQE fetch and retransmission re-reads
+  gdr_sched_fetch u_fetch (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .table_fetch_valid          (table_fetch_valid),
+      .fetch_table_space          (fetch_table_space),
+      .table_fetch                (table_fetch),
+      .fetch_land_valid           (fetch_land_valid),
+      .fetch_land_ready           (fetch_land_ready),
+      .fetch_land                 (fetch_land),
+      .retx_sched_job_valid       (retx_sched_job_valid && init_done),
+      .retx_sched_job_ready       (retx_sched_job_ready_raw),
+      .retx_sched_job             (retx_sched_job),
+      .fetch_tx_job_valid         (fetch_tx_job_valid),
+      .fetch_tx_job_ready         (fetch_tx_job_ready),
+      .fetch_tx_job               (fetch_tx_job),
+      .sched_dma_wqe_rd_req_valid (sched_dma_wqe_rd_req_valid),
+      .sched_dma_wqe_rd_req_ready (sched_dma_wqe_rd_req_ready),
+      .sched_dma_wqe_rd_req       (sched_dma_wqe_rd_req),
+      .dma_sched_wqe_rd_data_valid(dma_sched_wqe_rd_data_valid),
+      .dma_sched_wqe_rd_data      (dma_sched_wqe_rd_data),
+      .buf_fetch_alloc_entry      (buf_fetch_alloc_entry),
+      .fetch_buf_wr_valid         (fetch_buf_wr_valid),
+      .fetch_buf_wr_wqe           (fetch_buf_wr_wqe),
+      .fetch_err_valid            (fetch_err_valid),
+      .fetch_err_ready            (fetch_err_ready),
+      .fetch_err                  (fetch_err)
+  );
+
+  assign retx_sched_job_ready = retx_sched_job_ready_raw && init_done;
+
+  // Ready set
+  gdr_sched_ready u_ready (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctx_sched_wb_valid       (ctx_sched_wb_valid),
+      .ctx_sched_wb_slot        (ctx_sched_wb_slot),
+      .ctx_sched_wb_qpn         (ctx_sched_wb_qpn),
+      .ctx_sched_wb_req         (ctx_sched_wb_req),
+      .table_ready_valid        (table_ready_valid),
+      .table_ready_slot         (table_ready_slot),
+      .table_ready_holds        (table_ready_holds),
+      .table_ready_head_valid   (table_ready_head_valid),
+      .table_ready_head         (table_ready_head),
+      .table_ready_done_valid   (table_ready_done_valid),
+      .table_ready_done_slot    (table_ready_done_slot),
+      .table_ready_poke_valid   (table_ready_poke_valid),
+      .table_ready_poke_slot    (table_ready_poke_slot),
+      .exec_direct_valid        (exec_direct_valid),
+      .exec_direct_slot         (exec_direct_slot),
+      .exec_direct_turn         (exec_direct_turn),
+      .exec_retx_done_valid     (exec_retx_done_valid),
+      .exec_retx_done_slot      (exec_retx_done_slot),
+      .exec_db_valid            (exec_ev_valid && (exec_ev.kind == EV_DB)),
+      .exec_db_slot             (exec_ev.slot),
+      .buf_table_avail          (buf_table_avail),
+      .ctx_sched_evict_req_valid(ctx_sched_evict_req_valid && init_done),
+      .ctx_sched_evict_req_ready(evict_ready_raw),
+      .ctx_sched_evict_req_slot (ctx_sched_evict_req_slot),
+      .ready_flush_valid        (ready_flush_valid),
+      .ready_flush_ready        (ready_flush_ready),
+      .ready_flush              (ready_flush),
+      .sched_ctx_pin_valid      (sched_ctx_pin_valid),
+      .sched_ctx_pin_slot       (sched_ctx_pin_slot),
+      .sched_ctx_pin_set        (sched_ctx_pin_set),
+      .ready_turn_valid         (ready_turn_valid),
+      .ready_turn_ready         (ready_turn_ready),
+      .ready_turn               (ready_turn)
+  );
+
+  assign ctx_sched_evict_req_ready = evict_ready_raw && init_done;
+
+  // Transmit side
+  gdr_sched_tx_front #(
+      .NEW_DEPTH(NEW_JOB_DEPTH),
+      .NEW_SLACK(EXEC_SLACK + 1)
+  ) u_front (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .buf_tx_job_valid            (buf_tx_job_valid),
+      .buf_tx_job                  (buf_tx_job),
+      .front_new_full              (front_new_full),
+      .fetch_tx_job_valid          (fetch_tx_job_valid),
+      .fetch_tx_job_ready          (fetch_tx_job_ready),
+      .fetch_tx_job                (fetch_tx_job),
+      .front_fill_fast_valid       (front_fill_fast_valid),
+      .fill_front_fast_ready       (fill_front_fast_ready),
+      .front_fill_fast_desc        (front_fill_fast_desc),
+      .front_fill_fast_payload     (front_fill_fast_payload),
+      .fill_front_rec_space        (fill_front_rec_space),
+      .fill_front_empty            (fill_front_empty),
+      .fill_front_rec_index        (fill_front_rec_index),
+      .front_fill_rec_valid        (front_fill_rec_valid),
+      .front_fill_rec              (front_fill_rec),
+      .fill_front_inline_space     (fill_front_inline_space),
+      .front_fill_inline_valid     (front_fill_inline_valid),
+      .front_fill_inline           (front_fill_inline),
+      .fill_front_cells_avail      (fill_front_cells_avail),
+      .front_fill_reserve          (front_fill_reserve),
+      .front_fill_piece_err_valid  (front_fill_piece_err_valid),
+      .front_fill_piece_err_index  (front_fill_piece_err_index),
+      .fill_front_piece_space      (fill_front_piece_space),
+      .front_fill_piece_valid      (front_fill_piece_valid),
+      .front_fill_piece            (front_fill_piece),
+      .sched_mpt_xlate_req_valid   (sched_mpt_xlate_req_valid),
+      .sched_mpt_xlate_req_ready   (sched_mpt_xlate_req_ready),
+      .sched_mpt_xlate_req         (sched_mpt_xlate_req),
+      .mpt_sched_xlate_rsp_valid   (mpt_sched_xlate_rsp_valid),
+      .mpt_sched_xlate_rsp         (mpt_sched_xlate_rsp),
+      .sched_dma_txpay_rd_req_valid(sched_dma_txpay_rd_req_valid),
+      .sched_dma_txpay_rd_req_ready(sched_dma_txpay_rd_req_ready),
+      .sched_dma_txpay_rd_req      (sched_dma_txpay_rd_req)
+  );
+
+  gdr_sched_tx_fill u_fill (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .front_fill_fast_valid        (front_fill_fast_valid),
+      .fill_front_fast_ready        (fill_front_fast_ready),
+      .front_fill_fast_desc         (front_fill_fast_desc),
+      .front_fill_fast_payload      (front_fill_fast_payload),
+      .fill_front_rec_space         (fill_front_rec_space),
+      .fill_front_empty             (fill_front_empty),
+      .fill_front_rec_index         (fill_front_rec_index),
+      .front_fill_rec_valid         (front_fill_rec_valid),
+      .front_fill_rec               (front_fill_rec),
+      .fill_front_inline_space      (fill_front_inline_space),
+      .front_fill_inline_valid      (front_fill_inline_valid),
+      .front_fill_inline            (front_fill_inline),
+      .fill_front_cells_avail       (fill_front_cells_avail),
+      .front_fill_reserve           (front_fill_reserve),
+      .front_fill_piece_err_valid   (front_fill_piece_err_valid),
+      .front_fill_piece_err_index   (front_fill_piece_err_index),
+      .fill_front_piece_space       (fill_front_piece_space),
+      .front_fill_piece_valid       (front_fill_piece_valid),
+      .front_fill_piece             (front_fill_piece),
+      .dma_sched_txpay_rd_data_valid(dma_sched_txpay_rd_data_valid),
+      .dma_sched_txpay_rd_data      (dma_sched_txpay_rd_data),
+      .txbuf_sched_alloc_valid      (txbuf_sched_alloc_valid),
+      .txbuf_sched_alloc_cell       (txbuf_sched_alloc_cell),
+      .sched_txbuf_alloc_ready      (sched_txbuf_alloc_ready),
+      .sched_txbuf_wr_valid         (sched_txbuf_wr_valid),
+      .sched_txbuf_wr_cell          (sched_txbuf_wr_cell),
+      .sched_txbuf_wr_data          (sched_txbuf_wr_data),
+      .sched_txbuf_link_valid       (sched_txbuf_link_valid),
+      .sched_txbuf_link_cell        (sched_txbuf_link_cell),
+      .sched_txbuf_link_next        (sched_txbuf_link_next),
+      .txbuf_sched_free_count       (txbuf_sched_free_count),
+      .sched_txbuf_free_valid       (sched_txbuf_free_valid),
+      .sched_txbuf_free_ready       (sched_txbuf_free_ready),
+      .sched_txbuf_free_cell        (sched_txbuf_free_cell),
+      .sched_framer_new_valid       (sched_framer_new_valid),
+      .sched_framer_new_ready       (sched_framer_new_ready),
+      .sched_framer_new             (sched_framer_new),
+      .sched_framer_retx_valid      (sched_framer_retx_valid),
+      .sched_framer_retx_ready      (sched_framer_retx_ready),
+      .sched_framer_retx            (sched_framer_retx),
+      .fill_confirm_valid           (fill_confirm_valid),
+      .fill_confirm_ready           (fill_confirm_ready),
+      .fill_confirm                 (fill_confirm),
+      .retx_sched_confirm_valid     (retx_sched_confirm_valid),
+      .retx_sched_confirm_tag       (retx_sched_confirm_tag),
+      .retx_sched_confirm_keep      (retx_sched_confirm_keep),
+      .fill_err_valid               (fill_err_valid),
+      .fill_err_ready               (fill_err_ready),
+      .fill_err                     (fill_err)
+  );
+
+  // Operations on pipeline B client 0: confirms, then doorbells, then turns. The choice holds
+  // until it is taken, so the payload never changes under a stalled valid.
+  always_comb begin
+    if (op_locked) begin
+      op_source = op_locked_source;
+    end else if (fill_confirm_valid) begin
+      op_source = SRC_CONFIRM;
+    end else if (op_doorbell_valid) begin
+      op_source = SRC_DOORBELL;
+    end else begin
+      op_source = SRC_TURN;
+    end
+
+    unique case (op_source)
+      SRC_CONFIRM: begin
+        sched_ctx_op_valid = fill_confirm_valid;
+        op_selected = fill_confirm;
+      end
+      SRC_DOORBELL: begin
+        sched_ctx_op_valid = op_doorbell_valid;
+        op_selected = op_doorbell;
+      end
+      default: begin
+        sched_ctx_op_valid = ready_turn_valid;
+        op_selected = ready_turn;
+      end
+    endcase
+
+    sched_ctx_op = '0;
+    sched_ctx_op.kind = op_selected.kind;
+    sched_ctx_op.qpn = op_selected.qpn;
+    sched_ctx_op.aux = op_selected.aux;
+  end
+
+  assign fill_confirm_ready = sched_ctx_op_ready && (op_source == SRC_CONFIRM);
+  assign ready_turn_ready   = sched_ctx_op_ready && (op_source == SRC_TURN);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_locked <= 1'b0;
+      op_locked_source <= SRC_CONFIRM;
+    end else begin
+      op_locked <= sched_ctx_op_valid && !sched_ctx_op_ready;
+      op_locked_source <= op_source;
+    end
+  end
+
+  // Errors to the retransmission unit
+  gdr_fifo #(
+      .T          (gdr_err_event_t),
+      .DEPTH      (EXEC_ERR_DEPTH),
+      .ALMOST_FULL(EXEC_ERR_DEPTH - EXEC_SLACK)
+  ) u_exec_err_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (exec_err_valid),
+      .in_ready   (exec_err_q_in_ready),
+      .in_data    (exec_err),
+      .out_valid  (exec_err_q_valid),
+      .out_ready  (exec_err_q_ready),
+      .out_data   (exec_err_q),
+      .count      (exec_err_count),
+      .almost_full(exec_err_full)
+  );
+
+  always_comb begin
+    if (err_locked) begin
+      err_source = err_locked_source;
+    end else if (exec_err_q_valid) begin
+      err_source = ERR_EXEC;
+    end else if (fetch_err_valid) begin
+      err_source = ERR_FETCH;
+    end else begin
+      err_source = ERR_FILL;
+    end
+
+    unique case (err_source)
+      ERR_EXEC: begin
+        sched_retx_err_valid = exec_err_q_valid;
+        sched_retx_err = exec_err_q;
+      end
+      ERR_FETCH: begin
+        sched_retx_err_valid = fetch_err_valid;
+        sched_retx_err = fetch_err;
+      end
+      default: begin
+        sched_retx_err_valid = fill_err_valid;
+        sched_retx_err = fill_err;
+      end
+    endcase
+  end
+
+  assign exec_err_q_ready = sched_retx_err_ready && (err_source == ERR_EXEC);
+  assign fetch_err_ready  = sched_retx_err_ready && (err_source == ERR_FETCH);
+  assign fill_err_ready   = sched_retx_err_ready && (err_source == ERR_FILL);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_locked <= 1'b0;
+      err_locked_source <= ERR_EXEC;
+    end else begin
+      err_locked <= sched_retx_err_valid && !sched_retx_err_ready;
+      err_locked_source <= err_source;
+    end
+  end
+
+
+
+  assign unused_fifo_status = ^{exec_err_q_in_ready, exec_err_count, intake_db.has_wqe};
+
+endmodule
