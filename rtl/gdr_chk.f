@@ -2,9 +2,11 @@ rtl/chk/gdr_ack_gen_chk.sv
 rtl/chk/gdr_ctx_ram_chk.sv
 rtl/chk/gdr_doorbell_chk.sv
 rtl/chk/gdr_fifo_chk.sv
+rtl/chk/gdr_pkt_buffer_chk.sv
 rtl/chk/gdr_place_mover_chk.sv
 rtl/chk/gdr_placement_chk.sv
 rtl/chk/gdr_rsp_seq_chk.sv
+rtl/chk/gdr_rx_parser_chk.sv
 rtl/chk/gdr_sched_exec_chk.sv
 rtl/chk/gdr_sched_fetch_chk.sv
 rtl/chk/gdr_sched_find_first_chk.sv

@@ -9,10 +9,13 @@ rtl/common/gdr_rr_arb.sv
 rtl/common/gdr_skid.sv
 rtl/ack_gen/gdr_ack_gen.sv
 rtl/doorbell/gdr_doorbell.sv
+rtl/pkt_buffer/gdr_pkt_buffer.sv
 rtl/placement/gdr_place_pkg.sv
 rtl/placement/gdr_place_mover.sv
 rtl/placement/gdr_placement.sv
 rtl/rsp_seq/gdr_rsp_seq.sv
+rtl/rx_parser/gdr_rx_hdr_check.sv
+rtl/rx_parser/gdr_rx_parser.sv
 rtl/send_sched/gdr_sched_pkg.sv
 rtl/send_sched/gdr_sched_exec.sv
 rtl/send_sched/gdr_sched_fetch.sv
