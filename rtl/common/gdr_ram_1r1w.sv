@@ -1,5 +1,7 @@
 // One-read one-write RAM
 
+// Read data is defined only in the cycle after rd_en. A read and a write of
+// one address in one cycle return the old word.
 module gdr_ram_1r1w #(
     parameter int DEPTH = 64,
     parameter int WIDTH = 32,
@@ -18,28 +20,172 @@ module gdr_ram_1r1w #(
 );
 
   localparam int BYTE = 8;
+`ifdef GDR_ASAP7_MACROS
+  localparam int ARRAY_LIMIT_BITS = 4096;
+  localparam bit USE_MACRO = (DEPTH * WIDTH > ARRAY_LIMIT_BITS);
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  if (!USE_MACRO) begin : g_array
+    logic [WIDTH-1:0] mem[DEPTH];
 
-  // Write port
-  if (BYTE_EN) begin : g_strobe
-    always_ff @(posedge clk) begin
-      for (int lane = 0; lane < STROBE_WIDTH; lane++) begin
-        if (wr_en && wr_strb[lane]) mem[wr_addr][lane*BYTE+:BYTE] <= wr_data[lane*BYTE+:BYTE];
+    if (BYTE_EN) begin : g_lanes
+      always_ff @(posedge clk) begin
+        for (int lane = 0; lane < STROBE_WIDTH; lane++) begin
+          if (wr_en && wr_strb[lane]) mem[wr_addr][lane*BYTE+:BYTE] <= wr_data[lane*BYTE+:BYTE];
+        end
+      end
+    end else begin : g_words
+      logic unused_strobe;
+      assign unused_strobe = ^wr_strb;
+
+      always_ff @(posedge clk) begin
+        if (wr_en) mem[wr_addr] <= wr_data;
       end
     end
-  end else begin : g_word
-    logic unused_strobe;
-    assign unused_strobe = ^wr_strb;
 
     always_ff @(posedge clk) begin
-      if (wr_en) mem[wr_addr] <= wr_data;
+      if (rd_en) rd_data <= mem[rd_addr];
     end
-  end
 
-  // Read port, old data on a same-address write
-  always_ff @(posedge clk) begin
-    if (rd_en) rd_data <= mem[rd_addr];
+  end else begin : g_macro
+    localparam int MACRO_DEPTH = (DEPTH <= 64) ? 64 : 128;
+    localparam int MACRO_WIDTH = 64;
+    localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
+    localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
+
+    function automatic logic [ROW_WIDTH-1:0] row_of(logic [ADDR_WIDTH-1:0] addr);
+      return ROW_WIDTH'(32'(addr) >> MACRO_ADDR_WIDTH);
+    endfunction
+
+    logic [WIDTH-1:0] wr_mask;
+    logic [PADDED_WIDTH-1:0] in_data;
+    logic [PADDED_WIDTH-1:0] in_mask;
+
+    // Expand the strobe to a bit mask
+    if (BYTE_EN) begin : g_strobe
+      for (genvar lane = 0; lane < STROBE_WIDTH; lane++) begin : g_lane
+        assign wr_mask[lane*BYTE+:BYTE] = {BYTE{wr_strb[lane]}};
+      end
+    end else begin : g_word
+      logic unused_strobe;
+      assign unused_strobe = ^wr_strb;
+      assign wr_mask = '1;
+    end
+
+    logic buffer_valid;
+    logic [ADDR_WIDTH-1:0] buffer_addr;
+    logic [PADDED_WIDTH-1:0] buffer_data;
+    logic [PADDED_WIDTH-1:0] buffer_mask;
+    logic blocked;
+    logic drain;
+    logic merge;
+    logic direct;
+    logic load;
+    logic macro_wen;
+    logic [ADDR_WIDTH-1:0] macro_waddr;
+    logic [PADDED_WIDTH-1:0] macro_wdata;
+    logic [PADDED_WIDTH-1:0] macro_wmask;
+
+    assign in_data = PADDED_WIDTH'(wr_data);
+    assign in_mask = PADDED_WIDTH'(wr_mask);
+
+    // A write waits in the buffer while a read of its address would meet it
+    // in the macro, and that read takes the buffered bytes instead
+    assign blocked = buffer_valid && rd_en && (buffer_addr == rd_addr);
+    assign drain = buffer_valid && !blocked;
+    assign merge = wr_en && blocked && (wr_addr == buffer_addr);
+    assign direct = wr_en && blocked && (wr_addr != buffer_addr);
+    assign load = wr_en && !blocked;
+
+    assign macro_wen = drain || direct;
+    assign macro_waddr = drain ? buffer_addr : wr_addr;
+    assign macro_wdata = drain ? buffer_data : in_data;
+    assign macro_wmask = drain ? buffer_mask : in_mask;
+
+    // The wrapper has no reset input. The valid bit clears on the first edge
+    // with both ports idle, which every user gives while it is in reset.
+    always_ff @(posedge clk) begin
+      buffer_valid <= load || blocked;
+    end
+
+    always_ff @(posedge clk) begin
+      if (load) begin
+        buffer_addr <= wr_addr;
+        buffer_data <= in_data;
+        buffer_mask <= in_mask;
+      end else if (merge) begin
+        buffer_data <= (buffer_data & ~in_mask) | (in_data & in_mask);
+        buffer_mask <= buffer_mask | in_mask;
+      end
+    end
+
+    // Bytes to overlay on the macro read
+    logic [PADDED_WIDTH-1:0] forward_data;
+    logic [PADDED_WIDTH-1:0] forward_mask;
+    logic [ROW_WIDTH-1:0] read_row;
+
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        forward_data <= buffer_data;
+        forward_mask <= blocked ? buffer_mask : '0;
+        read_row     <= row_of(rd_addr);
+      end
+    end
+
+    // Macro tiles
+    logic [ROWS-1:0][PADDED_WIDTH-1:0] row_data;
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic row_ren;
+      logic row_wen;
+
+      assign row_ren = rd_en && (row_of(rd_addr) == ROW_WIDTH'(row));
+      assign row_wen = macro_wen && (row_of(macro_waddr) == ROW_WIDTH'(row));
+
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        if (MACRO_DEPTH == 64) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk),
+              .ren_in   (row_ren),
+              .raddr_in (MACRO_ADDR_WIDTH'(rd_addr)),
+              .rdata_out(row_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wclk     (clk),
+              .wen_in   (row_wen),
+              .waddr_in (MACRO_ADDR_WIDTH'(macro_waddr)),
+              .wdata_in (macro_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (macro_wmask[column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk),
+              .ren_in   (row_ren),
+              .raddr_in (MACRO_ADDR_WIDTH'(rd_addr)),
+              .rdata_out(row_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wclk     (clk),
+              .wen_in   (row_wen),
+              .waddr_in (MACRO_ADDR_WIDTH'(macro_waddr)),
+              .wdata_in (macro_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in (macro_wmask[column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+    end
+
+    // Select the row and overlay buffered bytes
+    logic [PADDED_WIDTH-1:0] read_word;
+
+    assign read_word = (row_data[read_row] & ~forward_mask) | (forward_data & forward_mask);
+    assign rd_data   = read_word[WIDTH-1:0];
+
+    if (PADDED_WIDTH > WIDTH) begin : g_pad
+      logic unused_pad;
+      assign unused_pad = ^read_word[PADDED_WIDTH-1:WIDTH];
+    end
   end
 
 endmodule
