@@ -29,6 +29,7 @@ module tb_stream_check #(
   logic             last_out_ready;
   logic [WIDTH-1:0] last_out_data;
   int               wait_cycles;
+  bit               settled;
 
   task automatic check(bit ok, string what);
     if (ok) begin
@@ -52,12 +53,15 @@ module tb_stream_check #(
       out_ready      <= 1'b0;
       last_out_valid <= 1'b0;
       wait_cycles    <= 0;
+      settled        <= 1'b0;
       model.delete();
     end else begin
       if (CAPACITY != 0) begin
         check(count == model.size(), "count");
         check(almost_full == (model.size() >= ALMOST_FULL), "almost full");
-        check(in_ready == (model.size() < CAPACITY), "ready while not full");
+        // Ready comes up on the first edge after reset
+        if (settled) check(in_ready == (model.size() < CAPACITY), "ready while not full");
+        else check(!in_ready, "ready in the first cycle after reset");
       end
 
       // Output offered within MAX_WAIT cycles of holding data, whatever ready does
@@ -87,6 +91,7 @@ module tb_stream_check #(
       end
       out_ready      <= ($urandom_range(99) < ready_percent);
       last_out_valid <= out_valid;
+      settled        <= 1'b1;
       last_out_ready <= out_ready;
       last_out_data  <= out_data;
     end

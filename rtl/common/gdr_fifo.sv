@@ -29,18 +29,21 @@ module gdr_fifo #(
 
   logic push;
   logic pop;
+  logic [COUNT_WIDTH-1:0] count_next;
 
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
-  assign in_ready = (count != COUNT_WIDTH'(DEPTH));
+  assign count_next = count + COUNT_WIDTH'(push) - COUNT_WIDTH'(pop);
   assign almost_full = (count >= COUNT_WIDTH'(ALMOST_FULL));
 
-  // Occupancy
+  // Occupancy, and ready held low until the first edge after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count <= '0;
-    end else if (push != pop) begin
-      count <= push ? count + 1'b1 : count - 1'b1;
+      count    <= '0;
+      in_ready <= 1'b0;
+    end else begin
+      if (push != pop) count <= count_next;
+      in_ready <= (count_next != COUNT_WIDTH'(DEPTH));
     end
   end
 

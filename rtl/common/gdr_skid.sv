@@ -20,21 +20,22 @@ module gdr_skid #(
   logic main_load;
   logic skid_load;
 
-  assign in_ready  = !skid_valid;
   assign out_valid = main_valid;
 
   // Refill the output register whenever it drains or is empty
   assign main_load = out_ready || !main_valid;
   assign skid_load = in_valid && in_ready && !main_load;
 
-  // Valid bits
+  // Valid bits, and ready held low until the first edge after reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       main_valid <= 1'b0;
       skid_valid <= 1'b0;
+      in_ready   <= 1'b0;
     end else begin
       if (main_load) main_valid <= skid_valid || in_valid;
       if (main_load || skid_load) skid_valid <= skid_load;
+      in_ready <= main_load || !(skid_valid || skid_load);
     end
   end
 
