@@ -121,8 +121,18 @@ module gdr_ack_gen
   // The age compare of the head is registered, so a new head is judged one
   // cycle after it arrives
   logic [TICK_W-1:0] head_age;
+  logic [TICK_W-1:0] ack_time_q;
   logic              head_due_q;
   logic              flush_load;
+
+  // A coalescing time of 0 acts as 1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_time_q <= TICK_W'(1);
+    end else begin
+      ack_time_q <= (regs_ack_time == '0) ? TICK_W'(1) : regs_ack_time;
+    end
+  end
 
   assign head_age   = regs_tick_count - timer_head.tick;
   assign flush_load = head_due_q && (!ackgen_ctx_flush_valid || ackgen_ctx_flush_ready);
@@ -132,7 +142,7 @@ module gdr_ack_gen
     if (!rst_n) begin
       head_due_q <= 1'b0;
     end else begin
-      head_due_q <= timer_head_valid && !timer_pop && (head_age >= regs_ack_time);
+      head_due_q <= timer_head_valid && !timer_pop && (head_age >= ack_time_q);
     end
   end
 

@@ -47,9 +47,12 @@ module gdr_rsp_seq
     // Counter pulses
     output logic rspseq_regs_drop_window,
     output logic rspseq_regs_duplicate,
-    output logic rspseq_regs_seq_nak,
+    output logic rspseq_regs_drop_qp_state,
+    output logic rspseq_regs_drop_no_bitmap,
+    output logic rspseq_regs_drop_resource,
+    output logic rspseq_regs_drop_rnr,
     output logic rspseq_regs_access_err,
-    output logic rspseq_regs_drop_error
+    output logic rspseq_regs_qp_error
 );
 
   // An error event whose aux carries this bit came from pipeline B and is
@@ -129,42 +132,95 @@ module gdr_rsp_seq
   assign psn_delta = rx.psn - rsp.epsn;
   assign psn_in_order = (psn_delta == '0);
   assign psn_ahead = (psn_delta[PSN_W-1:WINDOW_W] == '0) && !psn_in_order;
-  assign psn_behind = psn_delta[PSN_W-1];
+  assign psn_behind = psn_delta[PSN_W-1] && (psn_delta[PSN_W-2:0] != '0);
 
-  // Check the region of the rkey
-  logic prot_ok;
+  // Opcode classes
   logic op_write;
   logic op_send;
+  logic op_read;
+  logic op_atomic;
+  logic op_full_mtu;
+  logic op_ends;
+
+  assign op_write = gdr_op_is_write(rx.opcode);
+  assign op_send = gdr_op_is_send(rx.opcode);
+  assign op_read = (rx.opcode == OP_READ_REQ);
+  assign op_atomic = (rx.opcode == OP_CMP_SWAP) || (rx.opcode == OP_FETCH_ADD);
+  assign op_ends = gdr_op_is_last(rx.opcode);
+  assign op_full_mtu = (op_write || op_send) && !op_ends;
+
+  // Rights of the QP and length rules
+  logic [PLEN_W-1:0] mtu_bytes;
+  logic [       4:0] read_limit_log;
+  logic              read_len_ok;
+  logic              length_ok;
+  logic              qp_rights_ok;
+  logic              request_valid;
+
+  assign mtu_bytes = gdr_mtu_bytes(cfg.mtu);
+  assign qp_rights_ok = (!op_write || cfg.remote_write) && (!op_read || cfg.remote_read) &&
+      (!op_atomic || cfg.remote_atomic);
+
+  // A READ may ask for 1 to 256 MTUs, 2^18 to 2^20 bytes at most
+  always_comb begin
+    unique case (cfg.mtu)
+      MTU_1K:  read_limit_log = 5'd18;
+      MTU_2K:  read_limit_log = 5'd19;
+      default: read_limit_log = 5'd20;
+    endcase
+  end
+
+  assign read_len_ok = (rx.ext.read_req.len != '0) &&
+      ((rx.ext.read_req.len >> read_limit_log) == '0 ||
+       (rx.ext.read_req.len == (MLEN_W'(1) << read_limit_log)));
+  assign length_ok = (op_full_mtu ? (rx.pay_len == mtu_bytes) : (rx.pay_len <= mtu_bytes)) &&
+      (!op_read || read_len_ok);
+  assign request_valid = qp_rights_ok && length_ok;
+
+  // Region check of the rkey, domain included
+  logic prot_ok;
 
   assign prot_ok = !exec.op.prot.checked || (exec.op.prot.key_ok && exec.op.prot.bounds_ok &&
       exec.op.prot.rights_ok && (exec.op.prot.pd == cfg.pd));
-  assign op_write = gdr_op_is_write(rx.opcode);
-  assign op_send = gdr_op_is_send(rx.opcode);
 
-  // Verdict at HEAD. A short packet that already failed its CRC or MAC
-  // check is dropped without any answer.
+  // Receive WQE posted for a SEND
+  logic [WQE_IDX_W-1:0] rq_posted;
+  logic                 wqe_posted;
+
+  assign rq_posted  = rsp.rq_producer - rx.ext.send.ssn[WQE_IDX_W-1:0];
+  assign wqe_posted = (rq_posted != '0) && !rq_posted[WQE_IDX_W-1];
+
+  // Verdict at HEAD, checks in their fixed order. A short packet that
+  // already failed its CRC or MAC check is dropped without any answer.
+  // Receive WQEs, READ response entries and atomic replay entries are not
+  // held by this unit, so a new SEND, READ or atomic at ePSN is refused
+  // with the NAK of an exhausted pool.
   logic head_eval;
   logic head_closed;
   logic head_duplicate;
-  logic head_ahead;
   logic head_outside;
   logic head_new;
+  logic head_invalid;
   logic head_access_fail;
+  logic head_checked;
+  logic head_ahead;
   logic head_accept;
-  logic head_no_wqe;
-  logic head_no_responder;
+  logic head_rnr;
+  logic head_resource;
   logic seq_nak;
 
   assign head_eval = has_head && (!is_full || frame_ok);
   assign head_closed = head_eval && !usable;
   assign head_duplicate = head_eval && usable && psn_behind;
-  assign head_ahead = head_eval && usable && psn_ahead;
   assign head_outside = head_eval && usable && !psn_in_order && !psn_ahead && !psn_behind;
-  assign head_new = head_eval && usable && psn_in_order;
-  assign head_access_fail = head_new && !prot_ok;
-  assign head_accept = head_new && prot_ok && op_write;
-  assign head_no_wqe = head_new && prot_ok && op_send;
-  assign head_no_responder = head_new && prot_ok && !op_write && !op_send;
+  assign head_new = head_eval && usable && (psn_in_order || psn_ahead);
+  assign head_invalid = head_new && !request_valid;
+  assign head_access_fail = head_new && request_valid && !prot_ok;
+  assign head_checked = head_new && request_valid && prot_ok;
+  assign head_ahead = head_checked && psn_ahead;
+  assign head_accept = head_checked && psn_in_order && op_write;
+  assign head_rnr = head_checked && psn_in_order && ((op_send && !wqe_posted) || op_atomic);
+  assign head_resource = head_checked && psn_in_order && ((op_send && wqe_posted) || op_read);
   assign seq_nak = head_ahead && !rsp.nak_sent;
 
   // Commit at TAIL, or at once for a short packet
@@ -176,6 +232,7 @@ module gdr_rsp_seq
   logic cnp_send;
   logic cnp_allowed;
   logic err_forward;
+  logic err_nak;
   logic [CREDIT_W-1:0] arm_credits_q;
 
   assign commit = (has_tail && !is_full && rsp.head_accepted && frame_ok && usable) ||
@@ -184,12 +241,13 @@ module gdr_rsp_seq
       (!rsp.ack_pending && (arm_credits_q == '0));
   assign arm = commit && !ack_due && !rsp.ack_pending;
   assign flush_ack = is_flush && rsp.ack_pending && usable;
-  assign answer_now = (commit && ack_due) || head_duplicate || seq_nak || head_access_fail ||
-      head_no_wqe || head_no_responder || flush_ack;
+  assign err_forward = is_error && !rsp.error && !exec.op.aux[ERR_AUX_FROM_B];
+  assign err_nak = err_forward && (cfg.state == QPS_READY);
+  assign answer_now = (commit && ack_due) || head_duplicate || seq_nak || head_invalid ||
+      head_access_fail || head_rnr || head_resource || flush_ack || err_nak;
 
   assign cnp_allowed = !tick_before(cnp_limit_q, rsp.cnp_time);
   assign cnp_send = head_eval && usable && rx.ecn_ce && cnp_allowed;
-  assign err_forward = is_error && !rsp.error && !exec.op.aux[ERR_AUX_FROM_B];
 
   // Next responder state
   always_comb begin
@@ -214,7 +272,7 @@ module gdr_rsp_seq
     if (arm) rspseq_ctx_rsp_next.ack_time = tick_q;
 
     if (cnp_send) rspseq_ctx_rsp_next.cnp_time = tick_q;
-    if (head_access_fail || is_error) rspseq_ctx_rsp_next.error = 1'b1;
+    if (head_invalid || head_access_fail || is_error) rspseq_ctx_rsp_next.error = 1'b1;
     if (is_rq_db) rspseq_ctx_rsp_next.rq_producer = exec.op.aux[WQE_IDX_W-1:0];
   end
 
@@ -284,15 +342,20 @@ module gdr_rsp_seq
     end
     if (seq_nak) begin
       ack_req.syndrome = SYN_NAK_SEQ;
+    end else if (head_invalid) begin
+      ack_req.syndrome = SYN_NAK_INVALID;
+      ack_req.nak_psn  = rx.psn;
     end else if (head_access_fail) begin
       ack_req.syndrome = SYN_NAK_ACCESS;
       ack_req.nak_psn  = rx.psn;
-    end else if (head_no_wqe) begin
+    end else if (head_rnr) begin
       ack_req.syndrome = SYN_NAK_RNR;
       ack_req.nak_psn  = rx.psn;
-    end else if (head_no_responder) begin
+    end else if (head_resource) begin
       ack_req.syndrome = SYN_NAK_SEL;
       ack_req.nak_psn  = rx.psn;
+    end else if (err_nak) begin
+      ack_req.syndrome = SYN_NAK_ACCESS;
     end
 
     cnp_req         = '0;
@@ -327,11 +390,17 @@ module gdr_rsp_seq
   gdr_err_event_t err_event;
   logic           err_push;
 
-  assign err_push = head_access_fail || err_forward;
+  assign err_push = head_invalid || head_access_fail || err_forward;
 
   always_comb begin
-    err_event.qpn    = exec.op.qpn;
-    err_event.status = head_access_fail ? STATUS_W'(CQS_REMOTE_ACCESS) : exec.op.aux[STATUS_W-1:0];
+    err_event.qpn = exec.op.qpn;
+    if (head_invalid) begin
+      err_event.status = STATUS_W'(CQS_REMOTE_INVALID);
+    end else if (head_access_fail) begin
+      err_event.status = STATUS_W'(CQS_REMOTE_ACCESS);
+    end else begin
+      err_event.status = exec.op.aux[STATUS_W-1:0];
+    end
   end
 
   // Output queues
@@ -488,17 +557,23 @@ module gdr_rsp_seq
   // Counter pulses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rspseq_regs_drop_window <= 1'b0;
-      rspseq_regs_duplicate   <= 1'b0;
-      rspseq_regs_seq_nak     <= 1'b0;
-      rspseq_regs_access_err  <= 1'b0;
-      rspseq_regs_drop_error  <= 1'b0;
+      rspseq_regs_drop_window    <= 1'b0;
+      rspseq_regs_duplicate      <= 1'b0;
+      rspseq_regs_drop_qp_state  <= 1'b0;
+      rspseq_regs_drop_no_bitmap <= 1'b0;
+      rspseq_regs_drop_resource  <= 1'b0;
+      rspseq_regs_drop_rnr       <= 1'b0;
+      rspseq_regs_access_err     <= 1'b0;
+      rspseq_regs_qp_error       <= 1'b0;
     end else begin
-      rspseq_regs_drop_window <= head_outside;
-      rspseq_regs_duplicate   <= head_duplicate;
-      rspseq_regs_seq_nak     <= seq_nak;
-      rspseq_regs_access_err  <= head_access_fail;
-      rspseq_regs_drop_error  <= head_closed;
+      rspseq_regs_drop_window    <= head_outside;
+      rspseq_regs_duplicate      <= head_duplicate;
+      rspseq_regs_drop_qp_state  <= head_closed;
+      rspseq_regs_drop_no_bitmap <= head_ahead;
+      rspseq_regs_drop_resource  <= head_resource;
+      rspseq_regs_drop_rnr       <= head_rnr;
+      rspseq_regs_access_err     <= head_invalid || head_access_fail;
+      rspseq_regs_qp_error       <= err_push;
     end
   end
 

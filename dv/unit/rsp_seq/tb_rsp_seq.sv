@@ -9,70 +9,90 @@ module tb_rsp_seq;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int ERR_FROM_B = 8;
 
+  // Counter pulses
+  localparam int C_WINDOW = 0;
+  localparam int C_DUPLICATE = 1;
+  localparam int C_QP_STATE = 2;
+  localparam int C_NO_BITMAP = 3;
+  localparam int C_RESOURCE = 4;
+  localparam int C_RNR = 5;
+  localparam int C_ACCESS = 6;
+  localparam int C_QP_ERROR = 7;
+  localparam int N_COUNT = 8;
+  localparam string COUNT_NAMES[N_COUNT] = '{
+      "window drops",
+      "duplicates",
+      "QP state drops",
+      "no-bitmap drops",
+      "resource drops",
+      "RNR drops",
+      "access errors",
+      "QP errors"
+  };
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
   always #5 clk = !clk;
 
   // DUT ports
-  logic                        exec_valid;
-  gdr_pa_exec_t                exec;
-  gdr_rsp_t                    rsp_next;
-  logic                        exec_ready;
-  logic           [       7:0] regs_ack_count;
-  logic           [TICK_W-1:0] regs_cnp_interval;
-  logic           [TICK_W-1:0] regs_tick_count;
-  logic                        place_valid;
-  logic                        place_ready;
-  gdr_place_req_t              place;
-  logic                        ack_valid;
-  logic                        ack_ready;
-  gdr_ack_req_t                ack;
-  logic                        arm_credit;
-  logic                        cpl_valid;
-  logic                        cpl_ready;
-  gdr_cpl_req_t                cpl;
-  logic                        err_valid;
-  logic                        err_ready;
-  gdr_pb_op_t                  err;
-  logic                        count_window;
-  logic                        count_duplicate;
-  logic                        count_seq_nak;
-  logic                        count_access;
-  logic                        count_error_drop;
+  logic                         exec_valid;
+  gdr_pa_exec_t                 exec;
+  gdr_rsp_t                     rsp_next;
+  logic                         exec_ready;
+  logic           [        7:0] regs_ack_count;
+  logic           [ TICK_W-1:0] regs_cnp_interval;
+  logic           [ TICK_W-1:0] regs_tick_count;
+  logic                         place_valid;
+  logic                         place_ready;
+  gdr_place_req_t               place;
+  logic                         ack_valid;
+  logic                         ack_ready;
+  gdr_ack_req_t                 ack;
+  logic                         arm_credit;
+  logic                         cpl_valid;
+  logic                         cpl_ready;
+  gdr_cpl_req_t                 cpl;
+  logic                         err_valid;
+  logic                         err_ready;
+  gdr_pb_op_t                   err;
+  logic           [N_COUNT-1:0] counts;
 
   gdr_rsp_seq #(
       .EXEC_SLACK (EXEC_DELAY),
       .OUT_DEPTH  (16),
       .ARM_CREDITS(ARM_CREDITS)
   ) u_dut (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .ctx_rspseq_exec_valid   (exec_valid),
-      .ctx_rspseq_exec         (exec),
-      .rspseq_ctx_rsp_next     (rsp_next),
-      .rspseq_ctx_exec_ready   (exec_ready),
-      .regs_ack_count          (regs_ack_count),
-      .regs_cnp_interval       (regs_cnp_interval),
-      .regs_tick_count         (regs_tick_count),
-      .rspseq_place_req_valid  (place_valid),
-      .rspseq_place_req_ready  (place_ready),
-      .rspseq_place_req        (place),
-      .rspseq_ackgen_req_valid (ack_valid),
-      .rspseq_ackgen_req_ready (ack_ready),
-      .rspseq_ackgen_req       (ack),
-      .ackgen_rspseq_arm_credit(arm_credit),
-      .rspseq_cpl_req_valid    (cpl_valid),
-      .rspseq_cpl_req_ready    (cpl_ready),
-      .rspseq_cpl_req          (cpl),
-      .rspseq_ctx_err_valid    (err_valid),
-      .rspseq_ctx_err_ready    (err_ready),
-      .rspseq_ctx_err          (err),
-      .rspseq_regs_drop_window (count_window),
-      .rspseq_regs_duplicate   (count_duplicate),
-      .rspseq_regs_seq_nak     (count_seq_nak),
-      .rspseq_regs_access_err  (count_access),
-      .rspseq_regs_drop_error  (count_error_drop)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ctx_rspseq_exec_valid     (exec_valid),
+      .ctx_rspseq_exec           (exec),
+      .rspseq_ctx_rsp_next       (rsp_next),
+      .rspseq_ctx_exec_ready     (exec_ready),
+      .regs_ack_count            (regs_ack_count),
+      .regs_cnp_interval         (regs_cnp_interval),
+      .regs_tick_count           (regs_tick_count),
+      .rspseq_place_req_valid    (place_valid),
+      .rspseq_place_req_ready    (place_ready),
+      .rspseq_place_req          (place),
+      .rspseq_ackgen_req_valid   (ack_valid),
+      .rspseq_ackgen_req_ready   (ack_ready),
+      .rspseq_ackgen_req         (ack),
+      .ackgen_rspseq_arm_credit  (arm_credit),
+      .rspseq_cpl_req_valid      (cpl_valid),
+      .rspseq_cpl_req_ready      (cpl_ready),
+      .rspseq_cpl_req            (cpl),
+      .rspseq_ctx_err_valid      (err_valid),
+      .rspseq_ctx_err_ready      (err_ready),
+      .rspseq_ctx_err            (err),
+      .rspseq_regs_drop_window   (counts[C_WINDOW]),
+      .rspseq_regs_duplicate     (counts[C_DUPLICATE]),
+      .rspseq_regs_drop_qp_state (counts[C_QP_STATE]),
+      .rspseq_regs_drop_no_bitmap(counts[C_NO_BITMAP]),
+      .rspseq_regs_drop_resource (counts[C_RESOURCE]),
+      .rspseq_regs_drop_rnr      (counts[C_RNR]),
+      .rspseq_regs_access_err    (counts[C_ACCESS]),
+      .rspseq_regs_qp_error      (counts[C_QP_ERROR])
   );
 
   // Bench state: contexts as the cache holds them, and the sender's view
@@ -101,10 +121,12 @@ module tb_rsp_seq;
   int                            passed;
   int                            failed;
   int                            cycle;
-  int model_window, model_duplicate, model_seq_nak, model_access, model_error_drop;
-  int seen_window, seen_duplicate, seen_seq_nak, seen_access, seen_error_drop;
-  int seen_cnp, seen_rnr, seen_sel, seen_commit, seen_arm, seen_cpl, seen_flush_ack;
+  int                            model_count   [   N_COUNT];
+  int                            seen_count    [   N_COUNT];
+  int seen_cnp, seen_commit, seen_arm, seen_cpl, seen_flush_ack;
   int seen_back_to_back;
+  int seen_latency;
+  bit expect_answer_q;
   int last_exec_qpn;
 
   function automatic void check(bit ok, string what);
@@ -129,6 +151,8 @@ module tb_rsp_seq;
     gdr_rx_event_t    ev;
     logic [PSN_W-1:0] delta;
     bit usable, head, tail, full, good, accepted, commit, answered, prot_ok;
+    bit is_write, is_send, is_read, is_atomic, rights, lengths;
+    int mtu;
     bit due, cnp_ok;
     logic [TICK_W-1:0] since;
     gdr_ack_req_t a;
@@ -162,47 +186,63 @@ module tb_rsp_seq;
           if (full && !good) begin
             // nothing but freeing the cells
           end else if (!usable) begin
-            model_error_drop++;
+            model_count[C_QP_STATE]++;
           end else begin
             delta = ev.psn - rsp.epsn;
-            if (delta == 0) begin
+            if (delta > 24'h800000) begin
+              answered = 1;
+              model_count[C_DUPLICATE]++;
+            end else if (delta >= 256) begin
+              model_count[C_WINDOW]++;
+            end else begin
+              // New packet: QP rights, lengths, region, then the window position
+              mtu = (cfg.mtu == MTU_1K) ? 1024 : (cfg.mtu == MTU_2K) ? 2048 : 4096;
+              is_write = ev.opcode inside {[OP_WRITE_FIRST : OP_WRITE_ONLY_IMM]};
+              is_send = ev.opcode inside {[OP_SEND_FIRST : OP_SEND_ONLY_IMM]};
+              is_read = ev.opcode == OP_READ_REQ;
+              is_atomic = ev.opcode inside {OP_CMP_SWAP, OP_FETCH_ADD};
+              rights = !(is_write && !cfg.remote_write) && !(is_read && !cfg.remote_read) &&
+                  !(is_atomic && !cfg.remote_atomic);
+              if (ev.opcode inside {OP_SEND_FIRST, OP_SEND_MIDDLE, OP_WRITE_FIRST, OP_WRITE_MIDDLE})
+                lengths = int'(ev.pay_len) == mtu;
+              else lengths = int'(ev.pay_len) <= mtu;
+              if (is_read)
+                lengths = lengths && ev.ext.read_req.len != 0 &&
+                    longint'(ev.ext.read_req.len) <= longint'(mtu) * 256;
               prot_ok = !op.prot.checked || (op.prot.key_ok && op.prot.bounds_ok &&
                   op.prot.rights_ok && op.prot.pd == cfg.pd);
-              if (!prot_ok) begin
-                a.syndrome = SYN_NAK_ACCESS;
+              if (!rights || !lengths || !prot_ok) begin
+                a.syndrome = (!rights || !lengths) ? SYN_NAK_INVALID : SYN_NAK_ACCESS;
                 a.nak_psn = ev.psn;
                 answered = 1;
                 next.error = 1;
                 e.qpn = op.qpn;
-                e.status = CQS_REMOTE_ACCESS;
+                e.status = (!rights || !lengths) ? CQS_REMOTE_INVALID : CQS_REMOTE_ACCESS;
                 exp_err.push_back(e);
-                model_access++;
-              end else if (gdr_op_is_write(ev.opcode)) begin
+                model_count[C_ACCESS]++;
+                model_count[C_QP_ERROR]++;
+              end else if (delta != 0) begin
+                model_count[C_NO_BITMAP]++;
+                if (!rsp.nak_sent) begin
+                  a.syndrome = SYN_NAK_SEQ;
+                  a.nak_psn = rsp.epsn;
+                  answered = 1;
+                  next.nak_sent = 1;
+                end
+              end else if (is_write) begin
                 accepted = 1;
-              end else if (gdr_op_is_send(ev.opcode)) begin
+              end else if (is_atomic || (is_send &&
+                         !(16'(rsp.rq_producer - ev.ext.send.ssn[15:0]) inside {[1 : 16'h7fff]}))) begin
                 a.syndrome = SYN_NAK_RNR;
                 a.nak_psn  = ev.psn;
                 answered   = 1;
-                seen_rnr++;
+                model_count[C_RNR]++;
               end else begin
                 a.syndrome = SYN_NAK_SEL;
                 a.nak_psn  = ev.psn;
                 answered   = 1;
-                seen_sel++;
+                model_count[C_RESOURCE]++;
               end
-            end else if (delta < 256) begin
-              if (!rsp.nak_sent) begin
-                a.syndrome = SYN_NAK_SEQ;
-                a.nak_psn = rsp.epsn;
-                answered = 1;
-                next.nak_sent = 1;
-                model_seq_nak++;
-              end
-            end else if (delta >= 24'h800000) begin
-              answered = 1;
-              model_duplicate++;
-            end else begin
-              model_window++;
             end
 
             // Congestion notification, at most one per interval
@@ -299,6 +339,12 @@ module tb_rsp_seq;
           e.qpn = op.qpn;
           e.status = op.aux[7:0];
           exp_err.push_back(e);
+          model_count[C_QP_ERROR]++;
+          if (cfg.state == QPS_READY) begin
+            a.syndrome = SYN_NAK_ACCESS;
+            a.nak_psn  = rsp.epsn;
+            answered   = 1;
+          end
         end
       end
 
@@ -320,6 +366,7 @@ module tb_rsp_seq;
     gdr_pa_op_t op;
     gdr_rsp_t   expect_next;
     int         q;
+    bit         quiet;
 
     // Move the delay line; the head reaches the execute stage
     exec_valid = line_valid[EXEC_DELAY-1];
@@ -347,9 +394,18 @@ module tb_rsp_seq;
       last_exec_qpn = -1;
     end
 
+    // An answer from an idle tracker reaches the ACK generator one cycle later
+    if (expect_answer_q) check(ack_valid, "ACK request one cycle after the execute stage");
+    expect_answer_q = 0;
+    quiet = !ack_valid && exp_ack.size() == 0 && exp_cnp.size() == 0;
+
     #1;
     if (exec_valid) begin
       model_exec(op, cfg_mem[q], rsp_mem[q], expect_next);
+      if (quiet && (exp_cnp.size() != 0 || (exp_ack.size() != 0 && exp_ack[0].now))) begin
+        expect_answer_q = 1;
+        seen_latency++;
+      end
       check(rsp_next == expect_next, $sformatf(
             "next state of QP %0d after op %0d: got epsn %h flags %b count %0d, expected epsn %h flags %b count %0d",
             q,
@@ -446,11 +502,7 @@ module tb_rsp_seq;
                 "error event");
         end
       end
-      seen_window += int'(count_window);
-      seen_duplicate += int'(count_duplicate);
-      seen_seq_nak += int'(count_seq_nak);
-      seen_access += int'(count_access);
-      seen_error_drop += int'(count_error_drop);
+      for (int k = 0; k < N_COUNT; k++) seen_count[k] += int'(counts[k]);
     end
   end
 
@@ -464,7 +516,10 @@ module tb_rsp_seq;
     op.rx.kind = kind;
     op.rx.head_cell = CELL_W'($urandom);
     op.rx.pay_offset = 6'($urandom);
-    op.rx.pay_len = PLEN_W'($urandom_range(4096));
+    op.rx.pay_len = PLEN_W'($urandom_range(mtu_of(q)));
+    if (opcode inside {OP_SEND_FIRST, OP_SEND_MIDDLE, OP_WRITE_FIRST, OP_WRITE_MIDDLE})
+      op.rx.pay_len = PLEN_W'(mtu_of(q));
+    if (!gdr_op_has_payload(opcode)) op.rx.pay_len = '0;
     op.rx.opcode = opcode;
     op.rx.ack_req = ack_req;
     op.rx.qpn = QPN_W'(q);
@@ -473,6 +528,7 @@ module tb_rsp_seq;
     op.rx.ext.write.rkey = $urandom;
     op.rx.ext.write.msg_len = $urandom;
     op.rx.ext.write.imm = $urandom;
+    if (opcode == OP_READ_REQ) op.rx.ext.read_req.len = $urandom_range(mtu_of(q) * 256, 1);
     op.rx.crc_ok = (kind != RXE_HEAD);
     op.rx.mac_ok = (kind != RXE_HEAD);
     op.prot.checked = gdr_op_is_write(opcode) || (opcode == OP_READ_REQ) ||
@@ -482,6 +538,10 @@ module tb_rsp_seq;
     op.prot.rights_ok = 1;
     op.prot.pd = cfg_mem[q].pd;
     return op;
+  endfunction
+
+  function automatic int mtu_of(int q);
+    return (cfg_mem[q].mtu == MTU_1K) ? 1024 : (cfg_mem[q].mtu == MTU_2K) ? 2048 : 4096;
   endfunction
 
   // One packet: HEAD and TAIL, or one FULL event
@@ -496,6 +556,7 @@ module tb_rsp_seq;
       2: head_op.prot.bounds_ok = 0;
       3: head_op.prot.rights_ok = 0;
       4: head_op.prot.pd = head_op.prot.pd ^ 16'h0001;
+      5: head_op.rx.pay_len = PLEN_W'(mtu_of(q) + 1);
       default: ;
     endcase
     if (!split) begin
@@ -581,6 +642,10 @@ module tb_rsp_seq;
       cfg_mem[q].remote_mac = {$urandom, 16'(q)};
       cfg_mem[q].remote_ip = {4{$urandom}};
       cfg_mem[q].udp_src_port = 16'(q + 1000);
+      cfg_mem[q].mtu = 8'($urandom_range(2));
+      cfg_mem[q].remote_write = 1;
+      cfg_mem[q].remote_read = 1;
+      cfg_mem[q].remote_atomic = 1;
       rsp_mem[q] = '0;
       rsp_mem[q].epsn = base + PSN_W'(q * 1000);
       sender_psn[q] = rsp_mem[q].epsn;
@@ -636,9 +701,10 @@ module tb_rsp_seq;
       end else if (pick < 94) begin
         packet(q, sender_psn[q], $urandom_range(1) ? OP_SEND_ONLY : OP_READ_REQ, 1, $urandom_range(1
                ));
-      end else if (pick < 96) begin
-        packet(q, sender_psn[q], OP_WRITE_ONLY, 1, $urandom_range(1), 1, 0, $urandom_range(4, 1));
-      end else if (pick < 98) begin
+      end else if (pick < 96 && $urandom_range(4) == 0) begin
+        packet(q, sender_psn[q] + PSN_W'($urandom_range(1)), OP_WRITE_ONLY, 1, $urandom_range(1), 1,
+               0, $urandom_range(5, 1));
+      end else if (pick < 98 && $urandom_range(4) == 0) begin
         simple_op(q, PA_ERROR, AUX_W'($urandom_range(6, 1)) | (AUX_W'($urandom_range(1
                   )) << ERR_FROM_B));
       end else begin
@@ -671,6 +737,8 @@ module tb_rsp_seq;
     hold_credits = 0;
     ready_percent = 100;
     last_exec_qpn = -1;
+    seen_latency = 0;
+    expect_answer_q = 0;
     for (int stage = 0; stage < EXEC_DELAY; stage++) line_valid[stage] = 0;
     load_contexts(24'h000100);
 
@@ -723,10 +791,21 @@ module tb_rsp_seq;
     // SEND and READ have no receive WQE or responder entry yet
     $display("tb_rsp_seq: SEND and READ answers");
     packet(4, sender_psn[4], OP_SEND_ONLY, 1, 1);
+    simple_op(4, PA_RQ_DB, AUX_W'(3));
+    packet(4, sender_psn[4], OP_SEND_ONLY, 1, 1);
     packet(4, sender_psn[4], OP_READ_REQ, 1, 0);
     packet(4, sender_psn[4], OP_FETCH_ADD, 1, 0);
+    packet(4, sender_psn[4] + 5, OP_CMP_SWAP, 1, 0);
     message(4, 2, 0);
     run_until_idle("SEND and READ");
+
+    // Rights of the QP: READ refused with an invalid-request NAK
+    $display("tb_rsp_seq: QP rights");
+    cfg_mem[6].remote_read = 0;
+    packet(6, sender_psn[6], OP_READ_REQ, 1, 0);
+    message(6, 1, 0);
+    run_until_idle("QP rights");
+    cfg_mem[6].remote_read = 1;
 
     // ECN marks with the CNP interval
     $display("tb_rsp_seq: ECN");
@@ -739,9 +818,10 @@ module tb_rsp_seq;
 
     // Protection failures move the QP to error
     $display("tb_rsp_seq: protection failures");
-    for (int kind = 1; kind <= 4; kind++) begin
-      packet(kind - 1 + 4, sender_psn[kind-1+4], OP_WRITE_ONLY, 1, kind % 2, 1, 0, kind);
-      message(kind - 1 + 4, 2, 0);
+    for (int kind = 1; kind <= 5; kind++) begin
+      packet(kind + 2, sender_psn[kind+2] + PSN_W'(kind % 2), OP_WRITE_ONLY, 1, kind % 2, 1, 0,
+             kind);
+      message(kind + 2, 2, 0);
     end
     run_until_idle("protection");
 
@@ -792,28 +872,21 @@ module tb_rsp_seq;
     end
 
     // Counters against the model
-    check(seen_window == model_window, $sformatf(
-          "window drops %0d, expected %0d", seen_window, model_window));
-    check(seen_duplicate == model_duplicate, $sformatf(
-          "duplicates %0d, expected %0d", seen_duplicate, model_duplicate));
-    check(seen_seq_nak == model_seq_nak, $sformatf(
-          "sequence NAKs %0d, expected %0d", seen_seq_nak, model_seq_nak));
-    check(seen_access == model_access, $sformatf(
-          "access errors %0d, expected %0d", seen_access, model_access));
-    check(seen_error_drop == model_error_drop, $sformatf(
-          "error drops %0d, expected %0d", seen_error_drop, model_error_drop));
+    for (int k = 0; k < N_COUNT; k++) begin
+      check(seen_count[k] == model_count[k], $sformatf(
+            "%s %0d, expected %0d", COUNT_NAMES[k], seen_count[k], model_count[k]));
+      check(model_count[k] > 0, $sformatf("no %s in the run", COUNT_NAMES[k]));
+      $display("tb_rsp_seq: %s %0d", COUNT_NAMES[k], model_count[k]);
+    end
 
     // Every case was reached
     check(
-        model_window > 0 && model_duplicate > 0 && model_seq_nak > 0 && model_access > 0 &&
-              model_error_drop > 0 && seen_cnp > 0 && seen_rnr > 0 && seen_sel > 0 &&
-              seen_arm > 0 && seen_cpl > 0 && seen_flush_ack > 0 && seen_back_to_back > 0,
+        seen_cnp > 0 && seen_arm > 0 && seen_cpl > 0 && seen_flush_ack > 0 &&
+              seen_back_to_back > 0 && seen_latency > 0,
         "coverage of every case");
     $display("tb_rsp_seq: commits %0d, arms %0d, completions %0d, CNPs %0d, back to back %0d",
              seen_commit, seen_arm, seen_cpl, seen_cnp, seen_back_to_back);
-    $display(
-        "tb_rsp_seq: windows %0d, duplicates %0d, sequence NAKs %0d, access %0d, error drops %0d",
-        model_window, model_duplicate, model_seq_nak, model_access, model_error_drop);
+    $display("tb_rsp_seq: %0d answers timed from the execute stage", seen_latency);
 
     $display("tb_rsp_seq: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rsp_seq: failures");
