@@ -8,6 +8,15 @@ rtl/common/gdr_reset_sync.sv
 rtl/common/gdr_rr_arb.sv
 rtl/common/gdr_skid.sv
 rtl/ack_gen/gdr_ack_gen.sv
+rtl/ctx_cache/gdr_ctx_pkg.sv
+rtl/ctx_cache/gdr_ctx_issue.sv
+rtl/ctx_cache/gdr_ctx_pipe.sv
+rtl/ctx_cache/gdr_ctx_pending.sv
+rtl/ctx_cache/gdr_ctx_miss.sv
+rtl/ctx_cache/gdr_ctx_victim.sv
+rtl/ctx_cache/gdr_ctx_dma.sv
+rtl/ctx_cache/gdr_ctx_cmd.sv
+rtl/ctx_cache/gdr_ctx_cache.sv
 rtl/doorbell/gdr_doorbell.sv
 rtl/pkt_buffer/gdr_pkt_buffer.sv
 rtl/placement/gdr_place_pkg.sv

@@ -1,0 +1,990 @@
+// Context cache testbench
+
+module tb_ctx_cache;
+
+  import gdr_pkg::*;
+  import gdr_ctx_pkg::*;
+
+  localparam int ISSUE_TO_EXEC = 4;
+  localparam int HOT_QPS = 24;
+  localparam int COLD_SETS = 12;
+  localparam int BURST_OPS = 16;
+  localparam longint WATCHDOG = 3_000_000;
+  localparam logic [ADDR_W-1:0] QPC_BASE = 64'h0000_0040_0000_0000;
+
+  // Kinds of bench operations
+  localparam int K_CLIENT = 0;
+  localparam int K_HEAD = 1;
+  localparam int K_TAIL = 2;
+  localparam int K_FULL = 3;
+
+  logic   clk;
+  longint cycle;
+  logic   rst_n;
+
+  tb_clock #(
+      .NAME("tb_ctx_cache"),
+      .WATCHDOG_CYCLES(WATCHDOG)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
+
+  // ------------------------------------------------------------ DUT ports
+
+  logic ctx_init_done;
+  logic rx_valid, rx_ready;
+  gdr_rx_checked_t rx_event;
+  logic pa_valid[PA_CLIENTS];
+  logic pa_ready[PA_CLIENTS];
+  gdr_pa_op_t pa_op[PA_CLIENTS];
+  logic pb_valid[PB_CLIENTS];
+  logic pb_ready[PB_CLIENTS];
+  gdr_pb_op_t pb_op[PB_CLIENTS];
+  logic a_exec_valid;
+  gdr_pa_exec_t a_exec;
+  gdr_rsp_t a_next;
+  logic a_exec_ready;
+  logic b_exec_valid;
+  gdr_pb_exec_t b_exec;
+  gdr_req_t sched_next, retx_next;
+  logic sched_ready, retx_ready;
+  logic wb_valid;
+  logic [SLOT_W-1:0] wb_slot;
+  logic [QPN_W-1:0] wb_qpn;
+  gdr_req_t wb_req;
+  logic pin_valid;
+  logic [SLOT_W-1:0] pin_slot;
+  logic pin_set;
+  logic evict_valid, evict_ready;
+  logic [SLOT_W-1:0] evict_slot;
+  logic cmd_valid, cmd_ready;
+  gdr_qp_cmd_e cmd;
+  logic [QPN_W-1:0] cmd_qpn;
+  logic cmd_done, cmd_err;
+  logic drop_valid, drop_ready;
+  gdr_place_req_t drop;
+  logic [1:0] cnt_hit, cnt_miss;
+  logic cnt_evict, cnt_wb, cnt_drop_pool, cnt_drop_miss, cnt_drop_fill, cnt_dma_err;
+  logic rd_req_valid, rd_req_ready;
+  gdr_dma_req_t rd_req;
+  logic rd_data_valid;
+  gdr_dma_rdata_t rd_data;
+  logic wr_req_valid, wr_req_ready;
+  gdr_dma_req_t wr_req;
+  logic wr_data_valid, wr_data_ready;
+  gdr_dma_wdata_t wr_data;
+  logic wr_done_valid, wr_done_err;
+
+  gdr_ctx_cache u_dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctx_init_done            (ctx_init_done),
+      .regs_ctx_qpc_base        (QPC_BASE),
+      .rx_ctx_event_valid       (rx_valid),
+      .rx_ctx_event_ready       (rx_ready),
+      .rx_ctx_event             (rx_event),
+      .pa_client_valid          (pa_valid),
+      .pa_client_ready          (pa_ready),
+      .pa_client_op             (pa_op),
+      .pb_client_valid          (pb_valid),
+      .pb_client_ready          (pb_ready),
+      .pb_client_op             (pb_op),
+      .ctx_rspseq_exec_valid    (a_exec_valid),
+      .ctx_rspseq_exec          (a_exec),
+      .rspseq_ctx_rsp_next      (a_next),
+      .rspseq_ctx_exec_ready    (a_exec_ready),
+      .ctx_exec_b_valid         (b_exec_valid),
+      .ctx_exec_b               (b_exec),
+      .sched_ctx_req_next       (sched_next),
+      .sched_ctx_exec_ready     (sched_ready),
+      .retx_ctx_req_next        (retx_next),
+      .retx_ctx_exec_ready      (retx_ready),
+      .ctx_sched_wb_valid       (wb_valid),
+      .ctx_sched_wb_slot        (wb_slot),
+      .ctx_sched_wb_qpn         (wb_qpn),
+      .ctx_sched_wb_req         (wb_req),
+      .sched_ctx_pin_valid      (pin_valid),
+      .sched_ctx_pin_slot       (pin_slot),
+      .sched_ctx_pin_set        (pin_set),
+      .ctx_sched_evict_req_valid(evict_valid),
+      .ctx_sched_evict_req_ready(evict_ready),
+      .ctx_sched_evict_req_slot (evict_slot),
+      .regs_ctx_cmd_valid       (cmd_valid),
+      .regs_ctx_cmd_ready       (cmd_ready),
+      .regs_ctx_cmd             (cmd),
+      .regs_ctx_cmd_qpn         (cmd_qpn),
+      .ctx_regs_cmd_done        (cmd_done),
+      .ctx_regs_cmd_err         (cmd_err),
+      .ctx_place_drop_valid     (drop_valid),
+      .ctx_place_drop_ready     (drop_ready),
+      .ctx_place_drop           (drop),
+      .ctx_regs_hit             (cnt_hit),
+      .ctx_regs_miss            (cnt_miss),
+      .ctx_regs_evict           (cnt_evict),
+      .ctx_regs_writeback       (cnt_wb),
+      .ctx_regs_drop_pool       (cnt_drop_pool),
+      .ctx_regs_drop_miss       (cnt_drop_miss),
+      .ctx_regs_drop_fill       (cnt_drop_fill),
+      .ctx_regs_dma_err         (cnt_dma_err),
+      .ctx_dma_rd_req_valid     (rd_req_valid),
+      .ctx_dma_rd_req_ready     (rd_req_ready),
+      .ctx_dma_rd_req           (rd_req),
+      .dma_ctx_rd_data_valid    (rd_data_valid),
+      .dma_ctx_rd_data          (rd_data),
+      .ctx_dma_wr_req_valid     (wr_req_valid),
+      .ctx_dma_wr_req_ready     (wr_req_ready),
+      .ctx_dma_wr_req           (wr_req),
+      .ctx_dma_wr_data_valid    (wr_data_valid),
+      .ctx_dma_wr_data_ready    (wr_data_ready),
+      .ctx_dma_wr_data          (wr_data),
+      .dma_ctx_wr_done_valid    (wr_done_valid),
+      .dma_ctx_wr_done_err      (wr_done_err)
+  );
+
+  // ------------------------------------------------------------ checks
+
+  int passed;
+  int failed;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("tb_ctx_cache: FAIL at cycle %0d: %s", cycle, what);
+      if (failed > 20) $fatal(1, "tb_ctx_cache: too many failures");
+    end
+  endfunction
+
+  // ------------------------------------------------------------ knobs
+
+  int mem_latency_min;
+  int mem_latency_max;
+  int traffic_on;
+  int rx_rate;
+  int client_rate;
+  int exec_ready_rate;
+  int dma_ready_rate;
+  int pin_rate;
+  int cmd_rate;
+  int cold_share;
+  int fill_error_rate;
+  int crowd;
+
+  // ------------------------------------------------------------ host memory
+
+  logic [2047:0] host_line[int];
+  int cfg_version[int];
+  int cfg_done_version[int];
+
+  function automatic logic [2047:0] line_of(int qpn);
+    if (!host_line.exists(qpn)) begin
+      gdr_cfg_t cfg;
+      cfg = '0;
+      cfg.state = QPS_READY;
+      cfg.remote_qpn = 32'(qpn);
+      cfg.udp_src_port = 16'(cfg_version.exists(qpn) ? cfg_version[qpn] : 0);
+      host_line[qpn] = {1024'(0), 512'(0), cfg};
+    end
+    return host_line[qpn];
+  endfunction
+
+  function automatic int addr_qpn(logic [ADDR_W-1:0] addr);
+    return int'((addr - QPC_BASE) >> 8);
+  endfunction
+
+  // Counters that the exec stubs step: RSP msn and REQ wqe_offset
+  function automatic int host_count(int qpn, int pipe);
+    logic [2047:0] line;
+    gdr_rsp_t rsp;
+    gdr_req_t req;
+    line = line_of(qpn);
+    rsp  = line[1023:512];
+    req  = line[2047:1024];
+    return pipe == 0 ? int'(rsp.msn) : int'(req.wqe_offset);
+  endfunction
+
+  // Reads: requests in order, data after the latency
+  typedef struct {
+    int            qpn;
+    int            beats;
+    longint        due;
+    logic [2047:0] line;
+    bit            err;
+  } read_t;
+
+  read_t reads[$];
+  int read_beat;
+  int reads_total;
+  int fill_errors;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads.delete();
+      read_beat <= 0;
+      rd_data_valid <= 1'b0;
+      rd_req_ready <= 1'b0;
+    end else begin
+      rd_req_ready <= ($urandom_range(99) < dma_ready_rate);
+      if (rd_req_valid && rd_req_ready) begin
+        read_t r;
+        r.qpn   = addr_qpn(rd_req.addr);
+        r.beats = int'(rd_req.len) / BEAT_BYTES;
+        r.due   = cycle + longint'($urandom_range(mem_latency_max, mem_latency_min));
+        if (reads.size() > 0 && r.due < reads[$].due) r.due = reads[$].due;
+        r.line = line_of(r.qpn);
+        r.err  = ($urandom_range(9999) < fill_error_rate);
+        reads_total++;
+        check(rd_req.addr[7:0] == 0, "fill read not line aligned");
+        reads.push_back(r);
+      end
+      rd_data_valid <= 1'b0;
+      if (reads.size() > 0 && reads[0].due <= cycle && $urandom_range(3) != 0) begin
+        rd_data_valid <= 1'b1;
+        rd_data.data  <= reads[0].line[read_beat*512+:512];
+        rd_data.last  <= (read_beat == reads[0].beats - 1);
+        rd_data.err   <= reads[0].err;
+        if (read_beat == reads[0].beats - 1) begin
+          if (reads[0].err) fill_errors++;
+          read_beat <= 0;
+          void'(reads.pop_front());
+        end else begin
+          read_beat <= read_beat + 1;
+        end
+      end
+    end
+  end
+
+  // Writes: three beats land at once, the response follows in order
+  typedef struct {
+    int     qpn;
+    longint due;
+  } write_t;
+
+  write_t writes[$];
+  write_t write_done[$];
+  logic [1535:0] write_data;
+  int write_beat;
+  int writebacks;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writes.delete();
+      write_done.delete();
+      write_beat <= 0;
+      wr_req_ready <= 1'b0;
+      wr_data_ready <= 1'b0;
+      wr_done_valid <= 1'b0;
+      wr_done_err <= 1'b0;
+    end else begin
+      wr_req_ready  <= ($urandom_range(99) < dma_ready_rate);
+      wr_data_ready <= ($urandom_range(99) < dma_ready_rate);
+      if (wr_req_valid && wr_req_ready) begin
+        write_t w;
+        w.qpn = addr_qpn(wr_req.addr);
+        w.due = 0;
+        check(wr_req.addr[7:0] == 8'd64 && wr_req.len == 13'd192, "write-back shape");
+        writes.push_back(w);
+      end
+      if (wr_data_valid && wr_data_ready) begin
+        check(writes.size() > 0, "write data before its request");
+        write_data[write_beat*512+:512] = wr_data.data;
+        check(wr_data.last == (write_beat == 2), "write-back last beat");
+        if (write_beat == 2) begin
+          logic [2047:0] line;
+          write_t w;
+          w = writes.pop_front();
+          line = line_of(w.qpn);
+          line[2047:512] = write_data;
+          host_line[w.qpn] = line;
+          writebacks++;
+          w.due = cycle + longint'($urandom_range(mem_latency_max, mem_latency_min));
+          if (write_done.size() > 0 && w.due < write_done[$].due) w.due = write_done[$].due;
+          write_done.push_back(w);
+          write_beat <= 0;
+        end else begin
+          write_beat <= write_beat + 1;
+        end
+      end
+      wr_done_valid <= 1'b0;
+      if (write_done.size() > 0 && write_done[0].due <= cycle) begin
+        wr_done_valid <= 1'b1;
+        wr_done_err   <= 1'b0;
+        void'(write_done.pop_front());
+      end
+    end
+  end
+
+  // ------------------------------------------------------------ reference of arrivals
+
+  int unsigned next_id;
+  int id_kind[int];
+  int id_key[int];
+  int id_cell[int];
+  int id_pair[int];
+  int id_version[int];
+  longint id_accept[int];
+  int arrivals[int][$];
+  int exec_count[int];
+  bit head_dropped[int];
+  bit head_executed[int];
+  bit drop_seen[int];
+  int executed_ops;
+  int dropped_packets;
+  int discarded_tails;
+  int skipped_heads[int];
+  int client_discards;
+
+  function automatic int key_of(int pipe, int qpn);
+    return pipe * 65536 + qpn;
+  endfunction
+
+  function automatic void accept(int id, int pipe, int qpn);
+    int key;
+    key = key_of(pipe, qpn);
+    id_key[id] = key;
+    id_accept[id] = cycle;
+    id_version[id] = cfg_done_version.exists(qpn) ? cfg_done_version[qpn] : 0;
+    if (!exec_count.exists(key)) exec_count[key] = host_count(qpn, pipe);
+    arrivals[key].push_back(id);
+  endfunction
+
+  // An executed operation must be the oldest one left of its QP and pipeline
+  function automatic void executed(int pipe, int qpn, int id, int count, gdr_cfg_t cfg);
+    int key;
+    key = key_of(pipe, qpn);
+    if (!arrivals.exists(key) || arrivals[key].size() == 0) begin
+      check(0, $sformatf("exec of QP %0d pipe %0d with nothing waiting", qpn, pipe));
+      return;
+    end
+    while (arrivals[key].size() > 0 && arrivals[key][0] != id) begin
+      int front;
+      front = arrivals[key][0];
+      if (id_kind[front] == K_CLIENT) begin
+        if (fill_error_rate != 0) client_discards++;
+        else check(0, $sformatf("client op %0d of QP %0d passed by %0d", front, qpn, id));
+      end else if (id_kind[front] == K_TAIL) begin
+        check(head_dropped.exists(id_pair[front]), "TAIL skipped though its HEAD was kept");
+        discarded_tails++;
+      end else begin
+        head_dropped[front]  = 1'b1;
+        skipped_heads[front] = 1;
+      end
+      void'(arrivals[key].pop_front());
+    end
+    if (arrivals[key].size() == 0) begin
+      check(0, $sformatf("op %0d of QP %0d executed out of order", id, qpn));
+      return;
+    end
+    void'(arrivals[key].pop_front());
+    if (id_kind[id] == K_TAIL) begin
+      check(head_executed.exists(id_pair[id]), "TAIL executed without its HEAD");
+    end
+    if (id_kind[id] == K_HEAD) head_executed[id] = 1'b1;
+    check(!head_dropped.exists(id), "executed a dropped packet");
+    check(count == exec_count[key], $sformatf(
+          "QP %0d pipe %0d count %0d, expected %0d", qpn, pipe, count, exec_count[key]));
+    check(cfg.remote_qpn == 32'(qpn), "CFG of another QP");
+    check(int'(cfg.udp_src_port) >= id_version[id], "CFG older than a finished MODIFY");
+    exec_count[key] = count + 1;
+    executed_ops++;
+  endfunction
+
+  // ------------------------------------------------------------ exec stubs
+
+  longint a_last_exec, b_last_exec;
+  int a_back_to_back;
+
+  always_comb begin
+    a_next = a_exec.rsp;
+    a_next.msn = a_exec.rsp.msn + 1;
+    sched_next = b_exec.req;
+    sched_next.wqe_offset = b_exec.req.wqe_offset + 1;
+    retx_next = b_exec.req;
+    retx_next.wqe_offset = b_exec.req.wqe_offset + 1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_exec_ready <= 1'b0;
+      sched_ready  <= 1'b0;
+      retx_ready   <= 1'b0;
+    end else begin
+      a_exec_ready <= ($urandom_range(99) < exec_ready_rate);
+      sched_ready  <= ($urandom_range(99) < exec_ready_rate);
+      retx_ready   <= ($urandom_range(99) < exec_ready_rate);
+      if (a_exec_valid) begin
+        executed(0, int'(a_exec.op.qpn),
+                 int'(a_exec.op.kind == PA_RX ? a_exec.op.rx.ext.raw[31:0] : a_exec.op.aux[31:0]),
+                 int'(a_exec.rsp.msn), a_exec.cfg);
+        check(a_exec.slot[SLOT_W-1:WAY_W] == a_exec.op.qpn[SET_W-1:0], "slot outside the set");
+        a_back_to_back <= (a_last_exec == cycle - 1) ? a_back_to_back + 1 : 1;
+        a_last_exec <= cycle;
+      end
+      if (b_exec_valid) begin
+        executed(1, int'(b_exec.op.qpn),
+                 int'(b_exec.op.kind == PB_RX ? b_exec.op.rx.ext.raw[31:0] : b_exec.op.aux[31:0]),
+                 int'(b_exec.req.wqe_offset), b_exec.cfg);
+        b_last_exec <= cycle;
+      end
+    end
+  end
+
+  // Pipeline B shows each write one cycle after the execute stage
+  logic b_exec_q;
+  logic [SLOT_W-1:0] b_slot_q;
+  logic [QPN_W-1:0] b_qpn_q;
+  logic [31:0] b_count_q;
+
+  always @(posedge clk) begin
+    b_exec_q  <= rst_n && b_exec_valid;
+    b_slot_q  <= b_exec.slot;
+    b_qpn_q   <= b_exec.op.qpn;
+    b_count_q <= b_exec.req.wqe_offset + 1;
+    if (rst_n && b_exec_q) begin
+      check(wb_valid && wb_slot == b_slot_q && wb_qpn == b_qpn_q && wb_req.wqe_offset == b_count_q,
+            "write not shown one cycle after the execute stage");
+    end
+  end
+
+  // ------------------------------------------------------------ drops
+
+  int cell_head[int];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_ready <= 1'b0;
+    end else begin
+      drop_ready <= ($urandom_range(99) < dma_ready_rate);
+      if (drop_valid && drop_ready) begin
+        int ckey;
+        ckey = int'(drop.qpn) * 1024 + int'(drop.head_cell);
+        if (!cell_head.exists(ckey)) begin
+          check(0, "drop of an unknown packet");
+        end else begin
+          int head;
+          head = cell_head[ckey];
+          check(!head_executed.exists(head), "dropped packet was executed");
+          head_dropped[head] = 1'b1;
+          drop_seen[head] = 1'b1;
+          dropped_packets++;
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------ QP choice
+
+  function automatic int pick_qpn();
+    if (crowd != 0 && $urandom_range(99) < cold_share) begin
+      return int'($urandom_range(7)) * 256;
+    end
+    if ($urandom_range(99) < cold_share) begin
+      return int'($urandom_range(255)) * 256 + int'($urandom_range(COLD_SETS - 1));
+    end
+    return 64 + int'($urandom_range(HOT_QPS - 1));
+  endfunction
+
+  // ------------------------------------------------------------ receive events
+
+  typedef enum {
+    RX_IDLE,
+    RX_SHOW,
+    RX_GAP
+  } rx_state_e;
+
+  rx_state_e rx_state;
+  int rx_open_id;
+  int rx_open_qpn;
+  int rx_open_pipe;
+  int rx_cell;
+  int rx_gap;
+  int rx_sent;
+
+  function automatic gdr_rx_checked_t make_event(int id, int qpn, int pipe, gdr_rx_kind_e kind,
+                                                 int cell_index);
+    gdr_rx_checked_t e;
+    e = '0;
+    e.ev.kind = kind;
+    e.ev.head_cell = CELL_W'(cell_index);
+    e.ev.opcode = pipe == 0 ? OP_WRITE_ONLY : OP_ACK;
+    e.ev.qpn = QPN_W'(qpn);
+    e.ev.pay_len = 13'd64;
+    e.ev.ext.raw[31:0] = 32'(id);
+    return e;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_valid <= 1'b0;
+      rx_state <= RX_IDLE;
+    end else begin
+      if (rx_valid && rx_ready) begin
+        int id;
+        id = int'(rx_event.ev.ext.raw[31:0]);
+        accept(id, rx_event.ev.opcode == OP_ACK ? 1 : 0, int'(rx_event.ev.qpn));
+        rx_sent++;
+        rx_valid <= 1'b0;
+        rx_state <= (rx_event.ev.kind == RXE_HEAD) ? RX_GAP : RX_IDLE;
+        rx_gap   <= $urandom_range(6);
+      end else if (!rx_valid) begin
+        if (rx_state == RX_GAP) begin
+          if (rx_gap == 0) begin
+            int id;
+            id = int'(next_id++);
+            id_kind[id] = K_TAIL;
+            id_pair[id] = rx_open_id;
+            rx_event <= make_event(id, rx_open_qpn, rx_open_pipe, RXE_TAIL, rx_cell);
+            rx_valid <= 1'b1;
+          end else begin
+            rx_gap <= rx_gap - 1;
+          end
+        end else if (traffic_on != 0 && $urandom_range(99) < rx_rate) begin
+          int id;
+          int qpn;
+          int pipe;
+          bit head;
+          id = int'(next_id++);
+          qpn = pick_qpn();
+          pipe = $urandom_range(1);
+          head = $urandom_range(1) == 1;
+          id_kind[id] = head ? K_HEAD : K_FULL;
+          rx_cell <= (rx_cell + 1) % 1024;
+          cell_head[qpn*1024+(rx_cell+1)%1024] = id;
+          rx_open_id <= id;
+          rx_open_qpn <= qpn;
+          rx_open_pipe <= pipe;
+          rx_event <= make_event(id, qpn, pipe, head ? RXE_HEAD : RXE_FULL, (rx_cell + 1) % 1024);
+          rx_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------ client ports
+
+  int directed_qpn;
+  int directed_left;
+  longint directed_accept;
+
+  function automatic gdr_pa_op_t make_pa(int port, int id, int qpn);
+    gdr_pa_op_t op;
+    op = '0;
+    unique case (port)
+      0: op.kind = PA_ACK_FLUSH;
+      1, 2: op.kind = PA_ERROR;
+      default: op.kind = PA_RQ_DB;
+    endcase
+    op.qpn = QPN_W'(qpn);
+    op.aux = AUX_W'(id);
+    return op;
+  endfunction
+
+  function automatic gdr_pb_op_t make_pb(int port, int id, int qpn);
+    gdr_pb_op_t op;
+    op = '0;
+    unique case (port)
+      0: op.kind = PB_SEND;
+      1: op.kind = PB_TIMER;
+      default: op.kind = PB_ERROR;
+    endcase
+    op.qpn = QPN_W'(qpn);
+    op.aux = AUX_W'(id);
+    return op;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < PA_CLIENTS; i++) pa_valid[i] <= 1'b0;
+      for (int i = 0; i < PB_CLIENTS; i++) pb_valid[i] <= 1'b0;
+    end else begin
+      for (int i = 0; i < PA_CLIENTS; i++) begin
+        if (pa_valid[i] && pa_ready[i]) begin
+          accept(int'(pa_op[i].aux[31:0]), 0, int'(pa_op[i].qpn));
+          if (i == 0 && directed_left > 0) begin
+            directed_left   <= directed_left - 1;
+            directed_accept <= cycle;
+          end
+          pa_valid[i] <= 1'b0;
+        end
+        if (!(pa_valid[i] && !pa_ready[i])) begin
+          int id;
+          if (i == 0 && directed_left > (pa_valid[i] && pa_ready[i] ? 1 : 0)) begin
+            id = int'(next_id++);
+            id_kind[id] = K_CLIENT;
+            pa_op[i] <= make_pa(i, id, directed_qpn);
+            pa_valid[i] <= 1'b1;
+          end else if (traffic_on != 0 && $urandom_range(99) < client_rate) begin
+            id = int'(next_id++);
+            id_kind[id] = K_CLIENT;
+            pa_op[i] <= make_pa(i, id, pick_qpn());
+            pa_valid[i] <= 1'b1;
+          end
+        end
+      end
+      for (int i = 0; i < PB_CLIENTS; i++) begin
+        if (pb_valid[i] && pb_ready[i]) begin
+          accept(int'(pb_op[i].aux[31:0]), 1, int'(pb_op[i].qpn));
+          pb_valid[i] <= 1'b0;
+        end
+        if (!(pb_valid[i] && !pb_ready[i]) && traffic_on != 0 && $urandom_range(
+                99
+            ) < client_rate) begin
+          int id;
+          id = int'(next_id++);
+          id_kind[id] = K_CLIENT;
+          pb_op[i] <= make_pb(i, id, pick_qpn());
+          pb_valid[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------ scheduler pins
+
+  bit pinned[int];
+  int evict_release[$];
+  int evict_requests;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pin_valid   <= 1'b0;
+      evict_ready <= 1'b0;
+      pinned.delete();
+      evict_release.delete();
+    end else begin
+      pin_valid   <= 1'b0;
+      evict_ready <= ($urandom_range(3) != 0);
+      if (evict_valid && evict_ready) begin
+        evict_requests++;
+        evict_release.push_back(int'(evict_slot));
+      end
+      if (evict_release.size() > 0 && $urandom_range(7) == 0) begin
+        int slot;
+        slot = evict_release.pop_front();
+        pin_valid <= 1'b1;
+        pin_slot  <= SLOT_W'(slot);
+        pin_set   <= 1'b0;
+        pinned.delete(slot);
+      end else if (traffic_on != 0 && $urandom_range(999) < pin_rate) begin
+        int slot;
+        slot = int'($urandom_range(COLD_SETS * 4 - 1));
+        pin_valid <= 1'b1;
+        pin_slot  <= SLOT_W'(slot);
+        pin_set   <= !pinned.exists(slot);
+        if (pinned.exists(slot)) pinned.delete(slot);
+        else pinned[slot] = 1'b1;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------ QP commands
+
+  int cmd_sent;
+  int cmd_finished;
+  int cmd_errors;
+  int cmd_version;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid <= 1'b0;
+    end else begin
+      if (cmd_valid && cmd_ready) begin
+        cmd_valid <= 1'b0;
+        cmd_sent++;
+      end else if (!cmd_valid && cmd_sent == cmd_finished && traffic_on != 0 && $urandom_range(
+              9999
+          ) < cmd_rate) begin
+        int qpn;
+        qpn = pick_qpn();
+        cmd_qpn <= QPN_W'(qpn);
+        unique case ($urandom_range(
+            2
+        ))
+          0: cmd <= QPC_LOAD;
+          1: begin
+            // Software changes CFG, then asks for the reload
+            logic [2047:0] line;
+            gdr_cfg_t cfg;
+            line = line_of(qpn);
+            cfg = line[511:0];
+            cfg_version[qpn] = (cfg_version.exists(qpn) ? cfg_version[qpn] : 0) + 1;
+            cfg.udp_src_port = 16'(cfg_version[qpn]);
+            line[511:0] = cfg;
+            host_line[qpn] = line;
+            cmd <= QPC_MODIFY;
+          end
+          default: cmd <= QPC_DESTROY;
+        endcase
+        cmd_valid <= 1'b1;
+      end
+      if (cmd_done) begin
+        cmd_finished++;
+        if (cmd_err) cmd_errors++;
+        if (cmd == QPC_MODIFY && !cmd_err) begin
+          cfg_done_version[int'(cmd_qpn)] = cfg_version[int'(cmd_qpn)];
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------ counters
+
+  longint hits, misses, evictions, wb_pulses, drops_pool, drops_miss, drops_fill;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      hits += longint'(cnt_hit);
+      misses += longint'(cnt_miss);
+      evictions += longint'(cnt_evict);
+      wb_pulses += longint'(cnt_wb);
+      drops_pool += longint'(cnt_drop_pool);
+      drops_miss += longint'(cnt_drop_miss);
+      drops_fill += longint'(cnt_drop_fill);
+    end
+  end
+
+  // Nothing is accepted while the sweep runs
+  always @(posedge clk) begin
+    if (rst_n && !ctx_init_done) begin
+      check(!rx_ready && !cmd_ready && !pa_ready[0] && !pb_ready[0], "ready during the sweep");
+    end
+  end
+
+  // ------------------------------------------------------------ sequences
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Wait until every accepted operation has executed or been dropped
+  task automatic drain(string label);
+    longint start;
+    int busy;
+    traffic_on = 0;
+    start = cycle;
+    do begin
+      wait_cycles(64);
+      busy = 0;
+      foreach (arrivals[key]) begin
+        for (int i = 0; i < arrivals[key].size(); i++) begin
+          int id;
+          id = arrivals[key][i];
+          if (id_kind[id] == K_CLIENT) busy += (fill_error_rate == 0) ? 1 : 0;
+          else if (id_kind[id] == K_TAIL && !head_dropped.exists(id_pair[id])) busy++;
+          else if (id_kind[id] != K_TAIL && !head_dropped.exists(id)) busy++;
+        end
+      end
+      busy += (cmd_sent != cmd_finished || cmd_valid) ? 1 : 0;
+      if (cycle - start > 400_000) begin
+        foreach (arrivals[key]) begin
+          for (int i = 0; i < arrivals[key].size(); i++) begin
+            int id;
+            id = arrivals[key][i];
+            if (id_kind[id] != K_CLIENT && !head_dropped.exists(
+                    id_kind[id] == K_TAIL ? id_pair[id] : id
+                )) begin
+              $display("tb_ctx_cache: left on pipe %0d QP 0x%0h: id %0d kind %0d accepted %0d",
+                       key / 65536, key % 65536, id, id_kind[id], id_accept[id]);
+            end
+          end
+        end
+        for (int e = 0; e < MISS_ENTRIES; e++) begin
+          $display(
+              "entry %0d valid %0d active %0d qpn 0x%0h vic %0d placed %0d read_need %0d ok %0d err %0d fill %0d%0d disc %0d wb %0d%0d busy %0d slotv %0d",
+              e, u_dut.u_miss.e_valid[e], u_dut.u_miss.e_active[e], u_dut.u_miss.e_qpn[e],
+              u_dut.u_miss.e_vic_want[e], u_dut.u_miss.e_placed[e], u_dut.u_miss.e_read_need[e],
+              u_dut.u_miss.e_read_ok[e], u_dut.u_miss.e_read_err[e], u_dut.u_miss.e_fill_a_done[e],
+              u_dut.u_miss.e_fill_b_done[e], u_dut.u_miss.e_discard[e], u_dut.u_miss.e_wb_a_want[e],
+              u_dut.u_miss.e_wb_b_want[e], u_dut.u_miss.e_wb_busy[e], u_dut.u_miss.e_slot_valid[e]);
+        end
+        $fatal(1, "tb_ctx_cache: %s did not drain, %0d operations left", label, busy);
+      end
+    end while (busy != 0);
+    wait_cycles(32);
+    // Whatever is left must be a dropped packet
+    foreach (arrivals[key]) begin
+      for (int i = 0; i < arrivals[key].size(); i++) begin
+        int id;
+        id = arrivals[key][i];
+        if (id_kind[id] == K_CLIENT) begin
+          check(fill_error_rate != 0, "client op left without executing");
+          client_discards++;
+        end else if (id_kind[id] == K_TAIL) begin
+          check(head_dropped.exists(id_pair[id]), "TAIL left without a verdict");
+          discarded_tails++;
+        end else begin
+          check(head_dropped.exists(id), "packet left without a verdict");
+        end
+      end
+      arrivals[key].delete();
+    end
+    foreach (skipped_heads[id]) check(drop_seen.exists(id), "skipped HEAD never dropped");
+    skipped_heads.delete();
+    $display("tb_ctx_cache: %s drained at cycle %0d, %0d executed, %0d dropped", label, cycle,
+             executed_ops, dropped_packets);
+  endtask
+
+  // Run traffic with one set of knobs
+  task automatic traffic(string label, int cycles);
+    $display("tb_ctx_cache: %s for %0d cycles", label, cycles);
+    traffic_on = 1;
+    wait_cycles(cycles);
+    drain(label);
+  endtask
+
+  // Forget the cache after a reset; host memory holds what was written back
+  task automatic resync();
+    foreach (exec_count[key]) exec_count[key] = host_count(key % 65536, key / 65536);
+    arrivals.delete();
+    foreach (cfg_version[qpn]) cfg_done_version[qpn] = cfg_version[qpn];
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    wait_cycles(3);
+    resync();
+    rst_n = 1'b1;
+  endtask
+
+  // Time from acceptance to the execute stage, and back-to-back operations on one QP
+  task automatic directed_latency();
+    longint accept_cycle;
+    int start_count;
+    $display("tb_ctx_cache: latency and forwarding on QP 0x0107");
+    exec_ready_rate = 100;
+    directed_qpn = 32'h0107;
+    directed_left = 1;
+    wait_cycles(2000);
+    check(directed_left == 0, "first directed op accepted");
+    start_count   = executed_ops;
+    directed_left = BURST_OPS;
+    wait (directed_left == BURST_OPS - 1);
+    accept_cycle = directed_accept;
+    wait_cycles(ISSUE_TO_EXEC + 2);
+    check(a_last_exec - accept_cycle >= ISSUE_TO_EXEC, "exec before its issue depth");
+    wait_cycles(BURST_OPS + 8);
+    check(executed_ops - start_count == BURST_OPS, "burst executed");
+    check(a_back_to_back >= BURST_OPS - 1, $sformatf(
+          "burst on one QP stalled: %0d back to back", a_back_to_back));
+    check(directed_latency_seen == ISSUE_TO_EXEC, $sformatf(
+          "issue to exec %0d cycles, expected %0d", directed_latency_seen, ISSUE_TO_EXEC));
+    $display("tb_ctx_cache: hit latency %0d cycles, %0d ops back to back", directed_latency_seen,
+             a_back_to_back);
+  endtask
+
+  // Measure the latency of the first burst op exactly
+  int directed_latency_seen;
+  longint first_burst_accept;
+
+  always @(posedge clk) begin
+    if (rst_n && pa_valid[0] && pa_ready[0] && directed_left == BURST_OPS) begin
+      first_burst_accept <= cycle;
+    end
+    if (rst_n && a_exec_valid && first_burst_accept != 0 && directed_latency_seen == 0 &&
+        int'(a_exec.op.qpn) == directed_qpn) begin
+      directed_latency_seen <= int'(cycle - first_burst_accept);
+    end
+  end
+
+  // An operation presented during the sweep goes in at the first cycle after it
+  task automatic access_after_reset();
+    longint done_cycle;
+    $display("tb_ctx_cache: access right after reset");
+    traffic_on = 0;
+    directed_qpn = 32'h0107;
+    directed_left = 1;
+    rst_n = 1'b0;
+    wait_cycles(3);
+    resync();
+    rst_n = 1'b1;
+    wait (ctx_init_done);
+    done_cycle = cycle;
+    wait (directed_left == 0);
+    check(directed_accept == done_cycle, $sformatf(
+          "first access accepted at %0d, sweep ended at %0d", directed_accept, done_cycle));
+    wait_cycles(1000);
+  endtask
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    next_id = 1;
+    traffic_on = 0;
+    rx_rate = 40;
+    client_rate = 10;
+    exec_ready_rate = 90;
+    dma_ready_rate = 80;
+    pin_rate = 5;
+    cmd_rate = 20;
+    cold_share = 50;
+    fill_error_rate = 0;
+    crowd = 0;
+    mem_latency_min = 2;
+    mem_latency_max = 30;
+    directed_left = 0;
+    directed_latency_seen = 0;
+    first_burst_accept = 0;
+    rx_cell = 0;
+    rst_n = 1'b0;
+    wait_cycles(4);
+    rst_n = 1'b1;
+    wait (ctx_init_done);
+    $display("tb_ctx_cache: sweep took %0d cycles", cycle - 4);
+
+    directed_latency();
+
+    exec_ready_rate = 85;
+    traffic("short memory, random traffic", 40_000);
+
+    // Reset in the middle of traffic
+    traffic_on = 1;
+    wait_cycles(5_000);
+    $display("tb_ctx_cache: reset in mid-traffic at cycle %0d", cycle);
+    reset_dut();
+    wait (ctx_init_done);
+    traffic("traffic after reset", 10_000);
+
+    access_after_reset();
+
+    // Long memory: misses pile up, miss entries and the pool fill
+    mem_latency_min = 400;
+    mem_latency_max = 400;
+    rx_rate = 90;
+    client_rate = 3;
+    cold_share = 90;
+    traffic("400-cycle memory, miss entries full", 40_000);
+    check(drops_miss > 0, "no packet dropped for lack of miss entries");
+
+    // Eight QPs in one set: long pending lists fill the pool
+    crowd = 1;
+    client_rate = 40;
+    traffic("400-cycle memory, pending pool full", 30_000);
+    check(drops_pool > 0, "no packet dropped for lack of pending entries");
+    crowd = 0;
+
+    // Failed fills drop what waits and flag the error
+    mem_latency_min = 2;
+    mem_latency_max = 60;
+    rx_rate = 40;
+    client_rate = 5;
+    cold_share = 60;
+    fill_error_rate = 300;
+    traffic("fill errors", 10_000);
+    fill_error_rate = 0;
+
+    $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
+             misses, evictions, wb_pulses, writebacks);
+    $display("tb_ctx_cache: drops pool %0d miss %0d fill %0d, commands %0d (%0d errors)",
+             drops_pool, drops_miss, drops_fill, cmd_finished, cmd_errors);
+    $display("tb_ctx_cache: evict requests %0d, fill errors %0d, client ops lost to them %0d",
+             evict_requests, fill_errors, client_discards);
+    check(client_discards <= drops_fill, "client ops lost beyond the failed fills");
+    check(evictions > 0 && writebacks > 0, "evictions and write-backs happened");
+    $display("tb_ctx_cache: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_ctx_cache: failed");
+    $finish;
+  end
+
+endmodule
