@@ -2,6 +2,10 @@
 
 package gdr_pkg;
 
+  // Each unit uses a subset of the shared constants, so unused ones are
+  // expected in any one top.
+  /* verilator lint_off UNUSEDPARAM */
+
   // Sizes
   localparam int unsigned DATA_W = 512;
   localparam int unsigned KEEP_W = DATA_W / 8;
@@ -31,7 +35,7 @@ package gdr_pkg;
   localparam int unsigned WQE_IDX_W = 16;
   localparam int unsigned TICK_W = 32;
   localparam int unsigned TMR_W = 12;  // timer entry handle, 4,096 entries
-  localparam int unsigned TAG_W = 32;
+  localparam int unsigned RTAG_W = 32;  // requester tag of READ and atomics
   localparam int unsigned ORT_W = 6;  // outstanding request table, 64 entries
   localparam int unsigned DMA_ID_W = 4;
   localparam int unsigned DMA_LEN_W = 13;  // bytes per client request, 1 to 4,096
@@ -673,6 +677,8 @@ package gdr_pkg;
     logic [15:0]          udp_src_port;
   } gdr_peer_t;
 
+  // Reads a few fields of a whole context part
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic gdr_peer_t gdr_peer_from_cfg(gdr_cfg_t cfg);
     gdr_peer_t peer;
     peer.dst_qpn = cfg.remote_qpn[HDR_QPN_W-1:0];
@@ -686,6 +692,7 @@ package gdr_pkg;
     peer.udp_src_port = cfg.udp_src_port;
     return peer;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Placement tickets are handed out in pipeline A order; a completion, READ
   // or atomic waits until every ticket before its own has its write responses
@@ -834,16 +841,22 @@ package gdr_pkg;
   } gdr_tx_job_t;
 
   // A requester QP wants a turn of the scheduler
+  // Reads a few fields of a whole context part
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic gdr_req_window_open(gdr_req_t req);
     logic [PSN_W-1:0] used;
     used = req.next_psn - req.oldest_psn;
     return used < PSN_W'(WINDOW);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  // Reads a few fields of a whole context part
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic gdr_req_wants_turn(gdr_req_t req);
     return !req.error && (req.retx_active ||
         ((req.sq_send != req.sq_producer) && gdr_req_window_open(req)));
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // PSN arithmetic modulo 2^24
   function automatic logic [PSN_W-1:0] gdr_psn_diff(logic [PSN_W-1:0] a, logic [PSN_W-1:0] b);
@@ -856,5 +869,7 @@ package gdr_pkg;
     d = b - a;
     return (d != '0) && !d[PSN_W-1];
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
