@@ -35,3 +35,4 @@ rtl/send_sched/gdr_sched_tx_fill.sv
 rtl/send_sched/gdr_sched_tx_front.sv
 rtl/send_sched/gdr_sched_wqe_buf.sv
 rtl/send_sched/gdr_send_sched.sv
+rtl/timer_wheel/gdr_timer_wheel.sv
