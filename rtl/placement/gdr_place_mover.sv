@@ -148,17 +148,13 @@ module gdr_place_mover
   logic                    walk_last;
   logic [      CELL_W-1:0] walk_cell;
 
-  // A cell of the packet being written is readable once the next beat is
-  // written too, because the parser links a cell when it takes the next one
+  // A cell of the packet being written is readable below the beat count,
+  // because the parser writes each cell together with its link. A dropped
+  // packet is walked only once the parser has finished it.
   always_comb begin
     walk_written = 1'b1;
     if (parser_place_progress.head_cell == walk_head_q && !parser_place_progress.done) begin
-      if (walk_drop_q) begin
-        walk_written = 1'b0;
-      end else begin
-        walk_written = (parser_place_progress.beats > walk_index_q + 1'b1) ||
-            (walk_last && (parser_place_progress.beats > walk_index_q));
-      end
+      walk_written = !walk_drop_q && (parser_place_progress.beats > walk_index_q);
     end
   end
 

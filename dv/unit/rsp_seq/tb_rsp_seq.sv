@@ -599,21 +599,26 @@ module tb_rsp_seq;
   endtask
 
   // Run until the script and every output drain
+  // One bench cycle
+  task automatic step();
+    @(posedge clk);
+    #1;
+    regs_tick_count = regs_tick_count + TICK_W'(cycle % 4 == 0);
+    place_ready = ($urandom_range(99) < ready_percent);
+    ack_ready = ($urandom_range(99) < ready_percent);
+    cpl_ready = ($urandom_range(99) < ready_percent);
+    err_ready = ($urandom_range(99) < ready_percent);
+    credit_cycle();
+    tick_prev_update();
+    drive_cycle();
+    if (arm_credit) model_credits++;
+  endtask
+
   task automatic run_until_idle(string name);
     int idle;
     idle = 0;
     while (idle < 60) begin
-      @(posedge clk);
-      #1;
-      regs_tick_count = regs_tick_count + TICK_W'(cycle % 4 == 0);
-      place_ready = ($urandom_range(99) < ready_percent);
-      ack_ready = ($urandom_range(99) < ready_percent);
-      cpl_ready = ($urandom_range(99) < ready_percent);
-      err_ready = ($urandom_range(99) < ready_percent);
-      credit_cycle();
-      tick_prev_update();
-      drive_cycle();
-      if (arm_credit) model_credits++;
+      step();
       if (script.size() == 0 && !exec_valid && exp_place.size() == 0 && exp_ack.size() == 0 &&
           exp_cnp.size() == 0 && exp_cpl.size() == 0 && exp_err.size() == 0)
         idle++;
@@ -622,6 +627,32 @@ module tb_rsp_seq;
     end
     arm_credit = 0;
     $display("tb_rsp_seq: %s done at cycle %0d, %0d checks passed", name, cycle, passed);
+  endtask
+
+  // Reset in the middle of traffic. Everything in flight is lost, the cache
+  // forgets its lines and software reloads the contexts.
+  task automatic reset_in_traffic(int cycles_before);
+    repeat (cycles_before) step();
+    rst_n = 0;
+    exec_valid = 0;
+    arm_credit = 0;
+    for (int stage = 0; stage < EXEC_DELAY; stage++) line_valid[stage] = 0;
+    repeat (3) @(posedge clk);
+    #1;
+    exp_place = {};
+    exp_ack = {};
+    exp_cnp = {};
+    exp_cpl = {};
+    exp_err = {};
+    credit_delay = {};
+    expect_answer_q = 0;
+    model_ticket = '0;
+    model_credits = ARM_CREDITS;
+    model_count = seen_count;
+    load_contexts(24'($urandom));
+    rst_n = 1;
+    $display("tb_rsp_seq: reset released at cycle %0d with %0d operations waiting", cycle,
+             script.size());
   endtask
 
   // The DUT registers the tick once, so the model uses last cycle's value
@@ -870,6 +901,15 @@ module tb_rsp_seq;
         sender_psn[q] = rsp_mem[q].epsn;
       end
     end
+
+    // Reset under traffic, then traffic from the first cycle after it
+    $display("tb_rsp_seq: reset in mid-traffic");
+    ready_percent = 50;
+    random_traffic(300);
+    reset_in_traffic(150);
+    script = {};
+    random_traffic(200);
+    run_until_idle("traffic after reset");
 
     // Counters against the model
     for (int k = 0; k < N_COUNT; k++) begin
