@@ -8,6 +8,7 @@ import pathlib
 import re
 import subprocess
 import sys
+import threading
 import time
 
 BENCH_GLOBS = ("dv/unit/*/files.f", "dv/top/*/files.f")
@@ -17,6 +18,12 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique",
 ]
 SUMMARY = re.compile(r"\b\d+ passed, 0 failed\s*$", re.MULTILINE)
+PRINT_LOCK = threading.Lock()
+
+
+def report(text):
+    with PRINT_LOCK:
+        print(text, flush=True)
 
 
 def find_benches(names):
@@ -63,7 +70,7 @@ def run_bench(name, folder, args):
     (work / "status").unlink(missing_ok=True)
     top = f"tb_{name}"
     start = time.monotonic()
-    print(f"start  {name}", flush=True)
+    report(f"start  {name}")
 
     # Build
     build = ["verilator", *VERILATOR_FLAGS, "--build-jobs", str(args.build_jobs),
@@ -127,16 +134,17 @@ def main():
             if status == "pass":
                 passed.append(name)
                 note = "  (known issue now passes, remove it from the list)" if name in known else ""
-                print(f"PASS   {name} ({detail}){note}", flush=True)
+                report(f"PASS   {name} ({detail}){note}")
             elif name in known:
                 known_failed.append(name)
-                print(f"KNOWN  {name}: {status}, {known[name]} ({detail})", flush=True)
+                report(f"KNOWN  {name}: {status}, {known[name]} ({detail})")
             else:
                 failed.append(name)
-                print(f"FAIL   {name}: {status} ({detail})", flush=True)
+                lines = [f"FAIL   {name}: {status} ({detail})"]
                 if isinstance(detail, pathlib.Path) and detail.exists():
-                    for line in detail.read_text(errors="replace").splitlines()[-15:]:
-                        print(f"       {line}")
+                    lines += [f"       {line}"
+                              for line in detail.read_text(errors="replace").splitlines()[-15:]]
+                report("\n".join(lines))
 
     if known_failed:
         print(f"known issues still failing: {len(known_failed)} ({', '.join(sorted(known_failed))})")
