@@ -4,7 +4,8 @@ module gdr_sched_ready
   import gdr_pkg::*;
   import gdr_sched_pkg::*;
 #(
-    parameter int TURN_DEPTH = 4
+    parameter int TURN_DEPTH   = 4,
+    parameter int REPOKE_DELAY = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -64,66 +65,86 @@ module gdr_sched_ready
 
   localparam int TURN_COUNT_W = $clog2(TURN_DEPTH + 1);
   localparam int HEAD_W = $bits(head_t);
+  localparam int REPOKE_W = $clog2(REPOKE_DELAY + 1);
+
+  // Eviction steps: read the QPN, wait for the current packet, flush, then after a delay
+  // poke the QP so that it is fetched again wherever the cache puts it
+  typedef enum logic [2:0] {
+    EVICT_IDLE  = 3'd0,
+    EVICT_READ  = 3'd1,
+    EVICT_FLUSH = 3'd2,
+    EVICT_DELAY = 3'd3,
+    EVICT_POKE  = 3'd4
+  } evict_state_e;
 
   typedef enum logic [1:0] {
-    RD_SEND = 2'd0,
-    RD_RETX = 2'd1,
-    RD_POKE = 2'd2
+    RD_SEND  = 2'd0,
+    RD_RETX  = 2'd1,
+    RD_POKE  = 2'd2,
+    RD_EVICT = 2'd3
   } read_kind_e;
 
   // Per-slot flags
-  logic       [       SLOTS-1:0] wants;
-  logic       [       SLOTS-1:0] retx;
-  logic       [       SLOTS-1:0] head_valid;
-  logic       [       SLOTS-1:0] holds;
-  logic       [       SLOTS-1:0] inflight;
-  logic       [       SLOTS-1:0] block;
-  logic       [       SLOTS-1:0] pinned;
-  logic       [       SLOTS-1:0] poke_want;
-  logic       [       SLOTS-1:0] evicting;
-  logic       [       SLOTS-1:0] ready;
-  logic       [       SLOTS-1:0] desired;
+  logic         [       SLOTS-1:0] wants;
+  logic         [       SLOTS-1:0] retx;
+  logic         [       SLOTS-1:0] head_valid;
+  logic         [       SLOTS-1:0] holds;
+  logic         [       SLOTS-1:0] inflight;
+  logic         [       SLOTS-1:0] block;
+  logic         [       SLOTS-1:0] pinned;
+  logic         [       SLOTS-1:0] poke_want;
+  logic         [       SLOTS-1:0] qpn_known;
+  logic         [       SLOTS-1:0] evicting;
+  logic         [       SLOTS-1:0] ready;
+  logic         [       SLOTS-1:0] desired;
 
   // Pickers
-  logic                          turn_pick_valid;
-  logic       [      SLOT_W-1:0] turn_pick;
-  logic                          turn_take;
-  logic                          pin_pick_valid;
-  logic       [      SLOT_W-1:0] pin_pick;
-  logic                          poke_pick_valid;
-  logic       [      SLOT_W-1:0] poke_pick;
-  logic                          poke_take;
+  logic                            turn_pick_valid;
+  logic         [      SLOT_W-1:0] turn_pick;
+  logic                            turn_take;
+  logic                            pin_pick_valid;
+  logic         [      SLOT_W-1:0] pin_pick;
+  logic                            poke_pick_valid;
+  logic         [      SLOT_W-1:0] poke_pick;
+  logic                            poke_take;
 
   // Issue
-  logic                          wb_wants;
-  logic                          bypass;
-  logic                          direct_take;
-  logic                          rd_en;
-  logic       [      SLOT_W-1:0] rd_slot;
-  read_kind_e                    rd_kind;
-  logic                          rd_valid_s1;
-  logic       [      SLOT_W-1:0] rd_slot_s1;
-  read_kind_e                    rd_kind_s1;
-  logic                          qpn_forward_s1;
-  logic       [       QPN_W-1:0] qpn_forward_value_s1;
-  logic                          head_forward_s1;
-  head_t                         head_forward_value_s1;
-  logic       [       QPN_W-1:0] qpn_rd_s1;
-  head_t                         head_rd_s1;
-  logic       [       QPN_W-1:0] turn_qpn_s1;
-  head_t                         turn_head_s1;
-  send_aux_t                     send_aux_s1;
-  sq_db_aux_t                    poke_aux_s1;
-  logic                          turn_push;
-  turn_t                         turn_in;
-  logic       [TURN_COUNT_W-1:0] turn_count;
-  logic                          turn_room_read;
-  logic                          turn_room_direct;
+  logic                            wb_wants;
+  logic                            bypass;
+  logic                            direct_take;
+  logic                            rd_en;
+  logic         [      SLOT_W-1:0] rd_slot;
+  read_kind_e                      rd_kind;
+  logic                            rd_valid_s1;
+  logic         [      SLOT_W-1:0] rd_slot_s1;
+  read_kind_e                      rd_kind_s1;
+  logic                            qpn_forward_s1;
+  logic         [       QPN_W-1:0] qpn_forward_value_s1;
+  logic                            head_forward_s1;
+  head_t                           head_forward_value_s1;
+  logic         [       QPN_W-1:0] qpn_rd_s1;
+  head_t                           head_rd_s1;
+  logic         [       QPN_W-1:0] turn_qpn_s1;
+  head_t                           turn_head_s1;
+  send_aux_t                       send_aux_s1;
+  sq_db_aux_t                      poke_aux_s1;
+  logic                            turn_push;
+  turn_t                           turn_in;
+  logic         [TURN_COUNT_W-1:0] turn_count;
+  logic                            turn_room_read;
+  logic                            turn_room_direct;
 
   // Eviction
-  logic                          evict_busy;
-  logic       [      SLOT_W-1:0] evict_slot;
-  logic                          flush_take;
+  evict_state_e                    evict_state;
+  logic                            evict_busy;
+  logic         [      SLOT_W-1:0] evict_slot;
+  logic         [       QPN_W-1:0] evict_qpn;
+  logic                            evict_known;
+  logic         [    REPOKE_W-1:0] evict_delay;
+  logic                            evict_read;
+  logic                            flush_take;
+  logic                            repoke_push;
+  turn_t                           repoke_turn;
 
   // Candidates for a turn
   always_comb begin
@@ -180,7 +201,9 @@ module gdr_sched_ready
   assign bypass = !turn_take && wb_wants && turn_room_read;
   assign poke_take = !turn_take && !bypass && poke_pick_valid && turn_room_read &&
       (buf_table_avail != '0);
-  assign rd_en = turn_take || bypass || poke_take;
+  assign evict_read = (evict_state == EVICT_IDLE) && ctx_sched_evict_req_valid && !turn_take &&
+      !bypass && !poke_take;
+  assign rd_en = turn_take || bypass || poke_take || evict_read;
 
   always_comb begin
     if (turn_take) begin
@@ -189,9 +212,12 @@ module gdr_sched_ready
     end else if (bypass) begin
       rd_slot = ctx_sched_wb_slot;
       rd_kind = ctx_sched_wb_req.retx_active ? RD_RETX : RD_SEND;
-    end else begin
+    end else if (poke_take) begin
       rd_slot = poke_pick;
       rd_kind = RD_POKE;
+    end else begin
+      rd_slot = ctx_sched_evict_req_slot;
+      rd_kind = RD_EVICT;
     end
   end
 
@@ -278,7 +304,15 @@ module gdr_sched_ready
   // An inline WQE that is the QP's head goes straight in when the read port leaves room
   assign direct_take = exec_direct_valid && !rd_valid_s1 && turn_room_direct &&
       !inflight[exec_direct_slot] && !block[exec_direct_slot] && !evicting[exec_direct_slot];
-  assign turn_push = rd_valid_s1 || direct_take;
+  assign repoke_push = (evict_state == EVICT_POKE) && !rd_valid_s1 && !direct_take &&
+      turn_room_direct;
+  assign turn_push = (rd_valid_s1 && (rd_kind_s1 != RD_EVICT)) || direct_take || repoke_push;
+
+  always_comb begin
+    repoke_turn.kind = PB_SQ_DB;
+    repoke_turn.qpn  = evict_qpn;
+    repoke_turn.aux  = AUX_W'(poke_aux_s1);
+  end
 
   gdr_fifo #(
       .T    (turn_t),
@@ -288,7 +322,7 @@ module gdr_sched_ready
       .rst_n      (rst_n),
       .in_valid   (turn_push),
       .in_ready   (turn_q_in_ready),
-      .in_data    (rd_valid_s1 ? turn_in : exec_direct_turn),
+      .in_data    (rd_valid_s1 ? turn_in : direct_take ? exec_direct_turn : repoke_turn),
       .out_valid  (ready_turn_valid),
       .out_ready  (ready_turn_ready),
       .out_data   (ready_turn),
@@ -302,8 +336,9 @@ module gdr_sched_ready
   assign sched_ctx_pin_set = desired[pin_pick];
 
   // Eviction: drop the slot after its current packet, flush its WQEs, then release it
-  assign ctx_sched_evict_req_ready = !evict_busy;
-  assign ready_flush_valid = evict_busy && !inflight[evict_slot];
+  assign ctx_sched_evict_req_ready = evict_read;
+  assign evict_busy = (evict_state != EVICT_IDLE);
+  assign ready_flush_valid = (evict_state == EVICT_FLUSH) && !inflight[evict_slot];
   assign flush_take = ready_flush_valid && ready_flush_ready;
 
   always_comb begin
@@ -315,13 +350,38 @@ module gdr_sched_ready
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evict_busy <= 1'b0;
-      evict_slot <= '0;
-    end else if (ctx_sched_evict_req_valid && ctx_sched_evict_req_ready) begin
-      evict_busy <= 1'b1;
-      evict_slot <= ctx_sched_evict_req_slot;
-    end else if (flush_take) begin
-      evict_busy <= 1'b0;
+      evict_state <= EVICT_IDLE;
+      evict_slot  <= '0;
+      evict_qpn   <= '0;
+      evict_known <= 1'b0;
+      evict_delay <= '0;
+    end else begin
+      unique case (evict_state)
+        EVICT_IDLE: begin
+          if (evict_read) begin
+            evict_state <= EVICT_READ;
+            evict_slot  <= ctx_sched_evict_req_slot;
+          end
+        end
+        EVICT_READ: begin
+          evict_state <= EVICT_FLUSH;
+          evict_qpn   <= turn_qpn_s1;
+          evict_known <= qpn_known[evict_slot];
+        end
+        EVICT_FLUSH: begin
+          if (flush_take) begin
+            evict_state <= evict_known ? EVICT_DELAY : EVICT_IDLE;
+            evict_delay <= REPOKE_W'(REPOKE_DELAY);
+          end
+        end
+        EVICT_DELAY: begin
+          evict_delay <= evict_delay - 1'b1;
+          if (evict_delay == REPOKE_W'(1)) evict_state <= EVICT_POKE;
+        end
+        default: begin
+          if (repoke_push) evict_state <= EVICT_IDLE;
+        end
+      endcase
     end
   end
 
@@ -336,11 +396,13 @@ module gdr_sched_ready
       block <= '0;
       pinned <= '0;
       poke_want <= '0;
+      qpn_known <= '0;
     end else begin
       if (ctx_sched_wb_valid) begin
         wants[ctx_sched_wb_slot] <= gdr_req_wants_turn(ctx_sched_wb_req);
-        retx[ctx_sched_wb_slot]  <= ctx_sched_wb_req.retx_active && !ctx_sched_wb_req.error;
+        retx[ctx_sched_wb_slot] <= ctx_sched_wb_req.retx_active && !ctx_sched_wb_req.error;
         block[ctx_sched_wb_slot] <= 1'b0;
+        qpn_known[ctx_sched_wb_slot] <= 1'b1;
         if ((ctx_sched_wb_req.sq_send != ctx_sched_wb_req.sq_producer) &&
             !ctx_sched_wb_req.error && !holds[ctx_sched_wb_slot] &&
             !head_valid[ctx_sched_wb_slot]) begin
@@ -349,6 +411,8 @@ module gdr_sched_ready
       end
       if (exec_db_valid) block[exec_db_slot] <= 1'b0;
       if (flush_take) block[evict_slot] <= 1'b1;
+      if (repoke_push) block[evict_slot] <= 1'b0;
+      if (flush_take && !evict_known) block[evict_slot] <= 1'b0;
 
       if (table_ready_valid) begin
         holds[table_ready_slot] <= table_ready_holds;

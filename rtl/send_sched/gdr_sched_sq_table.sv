@@ -101,6 +101,8 @@ module gdr_sched_sq_table
   logic                             take_exec;
 
   sq_state_t                        state_rd_s1;
+  logic        [         SLOTS-1:0] slot_valid;
+  logic                             slot_valid_s1;
   sq_state_t                        state_s1;
   logic        [   WQE_ENTRIES-1:0] free_mask_s1;
   logic        [               4:0] free_count_s1;
@@ -178,6 +180,17 @@ module gdr_sched_sq_table
     if (issue_s0) ev_s1 <= ev_s0;
   end
 
+  // The state RAM is not cleared at reset, so a reset valid bit per slot qualifies it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid <= '0;
+      slot_valid_s1 <= 1'b0;
+    end else begin
+      if (valid_s2) slot_valid[slot_s2] <= state_final_s2.valid;
+      if (issue_s0) slot_valid_s1 <= slot_valid[ev_s0.slot];
+    end
+  end
+
   // Apply the event to the slot state
   always_comb begin
     logic                      reinit;
@@ -188,6 +201,7 @@ module gdr_sched_sq_table
     sq_state_t                 st;
 
     st = state_rd_s1;
+    st.valid = state_rd_s1.valid && slot_valid_s1;
     state_s1 = st;
     tail = '0;
     position = '0;

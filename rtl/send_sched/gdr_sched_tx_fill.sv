@@ -457,7 +457,13 @@ module gdr_sched_tx_fill
   assign err_in.status = xlate_err[rec_rd_index] ? CQS_LOCAL_ACCESS : CQS_DMA_ERROR;
 
   // New descriptors
-  assign new_in = fast_take ? front_fill_fast_desc : rec_desc;
+  always_comb begin
+    new_in = rec_desc;
+    if (fast_take) begin
+      new_in = front_fill_fast_desc;
+      new_in.head_cell = txbuf_sched_alloc_cell;
+    end
+  end
 
   gdr_fifo #(
       .T    (gdr_tx_desc_t),

@@ -95,6 +95,7 @@ module gdr_sched_tx_front
     logic                last;
     logic [PLEN_W-1:0]   len;
     logic [5:0]          shift;
+    logic [5:0]          offset;  // first byte of the piece in its beat
     logic [6:0]          cells;
   } wait_t;
 
@@ -171,7 +172,7 @@ module gdr_sched_tx_front
   assign pick_retx = fetch_tx_job_valid;
   assign l0_valid = fetch_tx_job_valid || new_valid;
   assign l0 = pick_retx ? fetch_tx_job : new_job;
-  assign l0_inline = l0.wqe.inline_data && !l0.wqe_err;
+  assign l0_inline = l0.wqe.inline_data && !l0.wqe_err && (l0.job.pay_len != '0);
 
   // An inline packet with nothing ahead of it skips the read pipeline
   assign l0_fast = l0_valid && !pick_retx && l0_inline && !l1_valid && fill_front_empty &&
@@ -233,7 +234,7 @@ module gdr_sched_tx_front
   assign raddr_s1 = {
     l1.wqe.raddr[ADDR_W-1:LOW_W] + LOW_W'(raddr_low_s1[LOW_W]), raddr_low_s1[LOW_W-1:0]
   };
-  assign l1_inline = l1.wqe.inline_data && !l1.wqe_err;
+  assign l1_inline = l1.wqe.inline_data && !l1.wqe_err && (l1.job.pay_len != '0);
   assign page_room_s1 = PLEN_W'(PAGE) - PLEN_W'(vaddr_s1[11:0]);
   assign two_s1 = (l1.job.pay_len > page_room_s1);
   assign cells_s1 = 7'((l1.job.pay_len + PLEN_W'(BEAT_BYTES - 1)) >> 6);
@@ -316,9 +317,10 @@ module gdr_sched_tx_front
   always_comb begin
     wait_in.index = work.index;
     wait_in.first = !second_piece;
-    wait_in.last  = !work.two || second_piece;
-    wait_in.len   = second_piece ? work.len_second : work.len_first;
-    wait_in.shift = second_piece ? 6'd0 : work.vaddr[5:0];
+    wait_in.last = !work.two || second_piece;
+    wait_in.len = second_piece ? work.len_second : work.len_first;
+    wait_in.shift = work.vaddr[5:0];
+    wait_in.offset = second_piece ? 6'd0 : work.vaddr[5:0];
     wait_in.cells = work.cells;
   end
 
@@ -362,7 +364,7 @@ module gdr_sched_tx_front
       fill_front_piece_space &&
       (!sched_dma_txpay_rd_req_valid || sched_dma_txpay_rd_req_ready);
   assign wait_pop = (wait_valid && rsp_valid && !piece_ok) || read_load;
-  assign beats = 7'((PLEN_W'(wait_head.shift) + wait_head.len + PLEN_W'(BEAT_BYTES - 1)) >> 6);
+  assign beats = 7'((PLEN_W'(wait_head.offset) + wait_head.len + PLEN_W'(BEAT_BYTES - 1)) >> 6);
 
   assign front_fill_reserve = (read_load && wait_head.first) ? wait_head.cells : '0;
   assign front_fill_piece_err_valid = wait_valid && rsp_valid && !piece_ok;

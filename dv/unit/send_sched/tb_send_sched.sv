@@ -1,0 +1,1026 @@
+// Send scheduler testbench
+
+module tb_send_sched;
+
+  import gdr_pkg::*;
+  import gdr_sched_pkg::*;
+
+  localparam int QPS = 6;
+  localparam int ISSUE_TO_EXEC = 4;
+  localparam int WATCHDOG_CYCLES = 600_000;
+  localparam int XLATE_LATENCY = 3;
+  localparam int CONFIRM_LATENCY = 3;
+  localparam int RING_LOG = 4;
+  localparam int RING = 1 << RING_LOG;
+  localparam int RANDOM_WQES = 160;
+  localparam logic [1:0] AXI_INCR = 2'b01;
+
+  // Expected packet
+  typedef struct {
+    int           qp;
+    logic [7:0]   opcode;
+    logic         ack_req;
+    logic         solicited;
+    logic [23:0]  psn;
+    int           pay_len;
+    logic         is_inline;
+    logic [255:0] inline_payload;
+    logic [63:0]  vaddr;
+    logic [63:0]  raddr;
+    logic [31:0]  rkey;
+    logic [31:0]  msg_len;
+    logic [31:0]  imm;
+    logic [15:0]  wqe_index;
+    logic [31:0]  msg_offset;
+    logic [7:0]   wqe_op;
+    bit           confirmed;
+    bit           keep;
+  } packet_t;
+
+  typedef struct {
+    logic [63:0] addr;
+    int          len;
+    longint      due;
+  } read_t;
+
+  typedef struct {
+    gdr_pb_op_t op;
+    longint     due;
+  } pipe_op_t;
+
+  typedef struct {
+    logic [63:0] paddr;
+    longint      due;
+  } xlate_t;
+
+  typedef struct {
+    logic [7:0] tag;
+    logic       keep;
+    longint     due;
+  } confirm_t;
+
+  logic   clk;
+  longint cycle;
+  logic   rst_n;
+  logic   init_done;
+
+  // Doorbell AXI
+  logic db_axi_awvalid, db_axi_awready;
+  logic [ 3:0] db_axi_awid;
+  logic [23:0] db_axi_awaddr;
+  logic [ 7:0] db_axi_awlen;
+  logic [ 2:0] db_axi_awsize;
+  logic [ 1:0] db_axi_awburst;
+  logic db_axi_wvalid, db_axi_wready;
+  logic [DATA_W-1:0] db_axi_wdata;
+  logic [KEEP_W-1:0] db_axi_wstrb;
+  logic db_axi_wlast;
+  logic db_axi_bvalid, db_axi_bready;
+  logic [3:0] db_axi_bid;
+  logic [1:0] db_axi_bresp;
+  logic db_axi_arvalid, db_axi_arready;
+  logic [ 3:0] db_axi_arid;
+  logic [23:0] db_axi_araddr;
+  logic [ 7:0] db_axi_arlen;
+  logic [ 2:0] db_axi_arsize;
+  logic [ 1:0] db_axi_arburst;
+  logic db_axi_rvalid, db_axi_rready;
+  logic [3:0] db_axi_rid;
+  logic [DATA_W-1:0] db_axi_rdata;
+  logic [1:0] db_axi_rresp;
+  logic db_axi_rlast;
+  logic db_sched_sq_valid, db_sched_sq_ready;
+  gdr_sq_db_t db_sched_sq;
+  logic db_cpl_cq_valid, db_cpl_cq_ready;
+  gdr_cq_db_t db_cpl_cq;
+  logic db_ctx_rq_valid, db_ctx_rq_ready;
+  gdr_pa_op_t db_ctx_rq;
+
+  // Scheduler
+  logic [TICK_W-1:0] regs_tick_count;
+  logic sched_ctx_op_valid, sched_ctx_op_ready;
+  gdr_pb_op_t sched_ctx_op;
+  logic ctx_exec_b_valid;
+  gdr_pb_exec_t ctx_exec_b;
+  gdr_req_t sched_ctx_req_next;
+  logic sched_ctx_exec_ready;
+  logic ctx_sched_wb_valid;
+  logic [SLOT_W-1:0] ctx_sched_wb_slot;
+  logic [QPN_W-1:0] ctx_sched_wb_qpn;
+  gdr_req_t ctx_sched_wb_req;
+  logic sched_ctx_pin_valid;
+  logic [SLOT_W-1:0] sched_ctx_pin_slot;
+  logic sched_ctx_pin_set;
+  logic ctx_sched_evict_req_valid, ctx_sched_evict_req_ready;
+  logic [SLOT_W-1:0] ctx_sched_evict_req_slot;
+  logic retx_sched_job_valid, retx_sched_job_ready;
+  gdr_tx_job_t retx_sched_job;
+  logic retx_sched_confirm_valid;
+  logic [CONFIRM_TAG_W-1:0] retx_sched_confirm_tag;
+  logic retx_sched_confirm_keep;
+  logic sched_retx_err_valid, sched_retx_err_ready;
+  gdr_err_event_t sched_retx_err;
+  logic sched_dma_wqe_rd_req_valid, sched_dma_wqe_rd_req_ready;
+  gdr_dma_req_t sched_dma_wqe_rd_req;
+  logic dma_sched_wqe_rd_data_valid;
+  gdr_dma_rdata_t dma_sched_wqe_rd_data;
+  logic sched_dma_txpay_rd_req_valid, sched_dma_txpay_rd_req_ready;
+  gdr_dma_req_t sched_dma_txpay_rd_req;
+  logic dma_sched_txpay_rd_data_valid;
+  gdr_dma_rdata_t dma_sched_txpay_rd_data;
+  logic sched_mpt_xlate_req_valid, sched_mpt_xlate_req_ready;
+  gdr_xlate_req_t sched_mpt_xlate_req;
+  logic mpt_sched_xlate_rsp_valid;
+  gdr_xlate_rsp_t mpt_sched_xlate_rsp;
+  logic txbuf_sched_alloc_valid;
+  logic [CELL_W-1:0] txbuf_sched_alloc_cell;
+  logic sched_txbuf_alloc_ready;
+  logic sched_txbuf_wr_valid;
+  logic [CELL_W-1:0] sched_txbuf_wr_cell;
+  logic [DATA_W-1:0] sched_txbuf_wr_data;
+  logic sched_txbuf_link_valid;
+  logic [CELL_W-1:0] sched_txbuf_link_cell;
+  logic [CELL_W-1:0] sched_txbuf_link_next;
+  logic [CELL_W:0] txbuf_sched_free_count;
+  logic sched_txbuf_free_valid, sched_txbuf_free_ready;
+  logic [CELL_W-1:0] sched_txbuf_free_cell;
+  logic sched_framer_new_valid, sched_framer_new_ready;
+  gdr_tx_desc_t sched_framer_new;
+  logic sched_framer_retx_valid, sched_framer_retx_ready;
+  gdr_tx_desc_t sched_framer_retx;
+
+  // Bench state
+  int passed;
+  int failed;
+  int ready_percent;
+  int dma_latency;
+  bit random_phase;
+  gdr_cfg_t cfg[QPS];
+  gdr_req_t req[QPS];
+  logic [15:0] posted[QPS];
+  logic [23:0] psn_next[QPS];
+  logic [23:0] acked_to[QPS];
+  packet_t expect_new[QPS][$];
+  packet_t sent[QPS][$];
+  packet_t expect_retx[$];
+  logic [DATA_W-1:0] wqe_mem[longint];
+  logic [DATA_W-1:0] db_records[$];
+  logic [23:0] db_addrs[$];
+  gdr_cq_db_t expect_cq[$];
+  logic [15:0] expect_rq[$];
+  int b_expected;
+  read_t wqe_reads[$];
+  read_t pay_reads[$];
+  int wqe_beat;
+  int pay_beat;
+  xlate_t xlates[$];
+  pipe_op_t pipe[$];
+  gdr_pb_op_t client_ops[$];
+  confirm_t confirms[$];
+  logic wb_pending;
+  logic [SLOT_W-1:0] wb_slot_next;
+  logic [QPN_W-1:0] wb_qpn_next;
+  gdr_req_t wb_req_next;
+  int exec_qp;
+  gdr_pb_op_t exec_op;
+  logic [DATA_W-1:0] cells[CELLS];
+  logic [CELL_W-1:0] links[CELLS];
+  int free_list[$];
+  bit cell_free[CELLS];
+  int packets_new;
+  int packets_retx;
+  int retx_jobs;
+
+  // Latency probes
+  longint t_db_take;
+  longint t_db_op;
+  longint t_exec_db;
+  longint t_send_op;
+  longint t_exec_send;
+  longint t_desc;
+  longint t_wb;
+  bit probe;
+
+  tb_clock #(
+      .NAME           ("tb_send_sched"),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
+
+  gdr_doorbell u_doorbell (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (init_done),
+      .db_axi_awvalid   (db_axi_awvalid),
+      .db_axi_awready   (db_axi_awready),
+      .db_axi_awid      (db_axi_awid),
+      .db_axi_awaddr    (db_axi_awaddr),
+      .db_axi_awlen     (db_axi_awlen),
+      .db_axi_awsize    (db_axi_awsize),
+      .db_axi_awburst   (db_axi_awburst),
+      .db_axi_wvalid    (db_axi_wvalid),
+      .db_axi_wready    (db_axi_wready),
+      .db_axi_wdata     (db_axi_wdata),
+      .db_axi_wstrb     (db_axi_wstrb),
+      .db_axi_wlast     (db_axi_wlast),
+      .db_axi_bvalid    (db_axi_bvalid),
+      .db_axi_bready    (db_axi_bready),
+      .db_axi_bid       (db_axi_bid),
+      .db_axi_bresp     (db_axi_bresp),
+      .db_axi_arvalid   (db_axi_arvalid),
+      .db_axi_arready   (db_axi_arready),
+      .db_axi_arid      (db_axi_arid),
+      .db_axi_araddr    (db_axi_araddr),
+      .db_axi_arlen     (db_axi_arlen),
+      .db_axi_arsize    (db_axi_arsize),
+      .db_axi_arburst   (db_axi_arburst),
+      .db_axi_rvalid    (db_axi_rvalid),
+      .db_axi_rready    (db_axi_rready),
+      .db_axi_rid       (db_axi_rid),
+      .db_axi_rdata     (db_axi_rdata),
+      .db_axi_rresp     (db_axi_rresp),
+      .db_axi_rlast     (db_axi_rlast),
+      .db_sched_sq_valid(db_sched_sq_valid),
+      .db_sched_sq_ready(db_sched_sq_ready),
+      .db_sched_sq      (db_sched_sq),
+      .db_cpl_cq_valid  (db_cpl_cq_valid),
+      .db_cpl_cq_ready  (db_cpl_cq_ready),
+      .db_cpl_cq        (db_cpl_cq),
+      .db_ctx_rq_valid  (db_ctx_rq_valid),
+      .db_ctx_rq_ready  (db_ctx_rq_ready),
+      .db_ctx_rq        (db_ctx_rq)
+  );
+
+  gdr_send_sched #(
+      .ISSUE_TO_EXEC(ISSUE_TO_EXEC)
+  ) u_dut (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .init_done                    (init_done),
+      .regs_tick_count              (regs_tick_count),
+      .db_sched_sq_valid            (db_sched_sq_valid),
+      .db_sched_sq_ready            (db_sched_sq_ready),
+      .db_sched_sq                  (db_sched_sq),
+      .sched_ctx_op_valid           (sched_ctx_op_valid),
+      .sched_ctx_op_ready           (sched_ctx_op_ready),
+      .sched_ctx_op                 (sched_ctx_op),
+      .ctx_exec_b_valid             (ctx_exec_b_valid),
+      .ctx_exec_b                   (ctx_exec_b),
+      .sched_ctx_req_next           (sched_ctx_req_next),
+      .sched_ctx_exec_ready         (sched_ctx_exec_ready),
+      .ctx_sched_wb_valid           (ctx_sched_wb_valid),
+      .ctx_sched_wb_slot            (ctx_sched_wb_slot),
+      .ctx_sched_wb_qpn             (ctx_sched_wb_qpn),
+      .ctx_sched_wb_req             (ctx_sched_wb_req),
+      .sched_ctx_pin_valid          (sched_ctx_pin_valid),
+      .sched_ctx_pin_slot           (sched_ctx_pin_slot),
+      .sched_ctx_pin_set            (sched_ctx_pin_set),
+      .ctx_sched_evict_req_valid    (ctx_sched_evict_req_valid),
+      .ctx_sched_evict_req_ready    (ctx_sched_evict_req_ready),
+      .ctx_sched_evict_req_slot     (ctx_sched_evict_req_slot),
+      .retx_sched_job_valid         (retx_sched_job_valid),
+      .retx_sched_job_ready         (retx_sched_job_ready),
+      .retx_sched_job               (retx_sched_job),
+      .retx_sched_confirm_valid     (retx_sched_confirm_valid),
+      .retx_sched_confirm_tag       (retx_sched_confirm_tag),
+      .retx_sched_confirm_keep      (retx_sched_confirm_keep),
+      .sched_retx_err_valid         (sched_retx_err_valid),
+      .sched_retx_err_ready         (sched_retx_err_ready),
+      .sched_retx_err               (sched_retx_err),
+      .sched_dma_wqe_rd_req_valid   (sched_dma_wqe_rd_req_valid),
+      .sched_dma_wqe_rd_req_ready   (sched_dma_wqe_rd_req_ready),
+      .sched_dma_wqe_rd_req         (sched_dma_wqe_rd_req),
+      .dma_sched_wqe_rd_data_valid  (dma_sched_wqe_rd_data_valid),
+      .dma_sched_wqe_rd_data        (dma_sched_wqe_rd_data),
+      .sched_dma_txpay_rd_req_valid (sched_dma_txpay_rd_req_valid),
+      .sched_dma_txpay_rd_req_ready (sched_dma_txpay_rd_req_ready),
+      .sched_dma_txpay_rd_req       (sched_dma_txpay_rd_req),
+      .dma_sched_txpay_rd_data_valid(dma_sched_txpay_rd_data_valid),
+      .dma_sched_txpay_rd_data      (dma_sched_txpay_rd_data),
+      .sched_mpt_xlate_req_valid    (sched_mpt_xlate_req_valid),
+      .sched_mpt_xlate_req_ready    (sched_mpt_xlate_req_ready),
+      .sched_mpt_xlate_req          (sched_mpt_xlate_req),
+      .mpt_sched_xlate_rsp_valid    (mpt_sched_xlate_rsp_valid),
+      .mpt_sched_xlate_rsp          (mpt_sched_xlate_rsp),
+      .txbuf_sched_alloc_valid      (txbuf_sched_alloc_valid),
+      .txbuf_sched_alloc_cell       (txbuf_sched_alloc_cell),
+      .sched_txbuf_alloc_ready      (sched_txbuf_alloc_ready),
+      .sched_txbuf_wr_valid         (sched_txbuf_wr_valid),
+      .sched_txbuf_wr_cell          (sched_txbuf_wr_cell),
+      .sched_txbuf_wr_data          (sched_txbuf_wr_data),
+      .sched_txbuf_link_valid       (sched_txbuf_link_valid),
+      .sched_txbuf_link_cell        (sched_txbuf_link_cell),
+      .sched_txbuf_link_next        (sched_txbuf_link_next),
+      .txbuf_sched_free_count       (txbuf_sched_free_count),
+      .sched_txbuf_free_valid       (sched_txbuf_free_valid),
+      .sched_txbuf_free_ready       (sched_txbuf_free_ready),
+      .sched_txbuf_free_cell        (sched_txbuf_free_cell),
+      .sched_framer_new_valid       (sched_framer_new_valid),
+      .sched_framer_new_ready       (sched_framer_new_ready),
+      .sched_framer_new             (sched_framer_new),
+      .sched_framer_retx_valid      (sched_framer_retx_valid),
+      .sched_framer_retx_ready      (sched_framer_retx_ready),
+      .sched_framer_retx            (sched_framer_retx)
+  );
+
+  // Reference functions of the bench
+  function automatic logic [SLOT_W-1:0] slot_of(int qp);
+    return SLOT_W'((qp * 173 + 5) % SLOTS);
+  endfunction
+
+  function automatic logic [QPN_W-1:0] qpn_of(int qp);
+    return QPN_W'(16'h0100 + qp * 7);
+  endfunction
+
+  function automatic int qp_of_qpn(logic [QPN_W-1:0] qpn);
+    for (int q = 0; q < QPS; q++) if (qpn_of(q) == qpn) return q;
+    return -1;
+  endfunction
+
+  function automatic logic [63:0] xlate(logic [63:0] vaddr);
+    return {vaddr[63:12] ^ 52'h5a5a5, vaddr[11:0]};
+  endfunction
+
+  function automatic logic [7:0] mem_byte(logic [63:0] paddr);
+    logic [63:0] h;
+    h = paddr * 64'h9e37_79b9_7f4a_7c15;
+    return h[47:40] ^ paddr[7:0];
+  endfunction
+
+  function automatic int mtu_of(int qp);
+    return (cfg[qp].mtu == MTU_1K) ? 1024 : (cfg[qp].mtu == MTU_2K) ? 2048 : 4096;
+  endfunction
+
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 30) $display("tb_send_sched: FAIL %s at cycle %0d", what, cycle);
+    end
+  endtask
+
+  // Post WQEs of one QP and queue the doorbell record
+  task automatic post(int qp, int count, bit try_inline, int inline_len = -1);
+    gdr_send_wqe_t wqe;
+    logic [63:0] ring_addr;
+    bit inline_db;
+    int mtu;
+    int len;
+    int packets;
+    logic [23:0] addr;
+    mtu = mtu_of(qp);
+    inline_db = 1'b0;
+    for (int w = 0; w < count; w++) begin
+      wqe = '0;
+      wqe.opcode = ($urandom_range(0, 1) == 0) ? WQE_WRITE : WQE_WRITE_IMM;
+      wqe.index = posted[qp];
+      wqe.signaled = 1'b1;
+      wqe.solicited = 1'($urandom_range(0, 1));
+      inline_db = (w == count - 1) &&
+          ((inline_len >= 0) || (try_inline && ($urandom_range(0, 1) == 1)));
+      wqe.inline_data = inline_db;
+      case ($urandom_range(
+          0, 5
+      ))
+        0: len = 0;
+        1: len = $urandom_range(1, 32);
+        2: len = $urandom_range(33, 700);
+        3: len = $urandom_range(700, 3 * mtu);
+        4: len = mtu * $urandom_range(1, 3);
+        default: len = $urandom_range(1, 9000);
+      endcase
+      if (inline_db) len = (inline_len >= 0) ? inline_len : $urandom_range(0, 32);
+      wqe.len   = 32'(len);
+      wqe.laddr = {32'h0000_0001, 8'(qp), 24'($urandom)};
+      wqe.raddr = {$urandom, $urandom};
+      wqe.rkey  = $urandom;
+      wqe.lkey  = $urandom;
+      wqe.imm   = $urandom;
+      if (inline_db) begin
+        for (int b = 0; b < INLINE_BYTES; b++) wqe[256+b*8+:8] = 8'($urandom);
+      end
+      ring_addr = cfg[qp].sq_base + 64'((posted[qp] & 16'(RING - 1)) * 64);
+      wqe_mem[longint'(ring_addr>>6)] = DATA_W'(wqe);
+
+      // Expected packets, from the message and the MTU
+      packets = (len == 0) ? 1 : (len + mtu - 1) / mtu;
+      for (int k = 0; k < packets; k++) begin
+        packet_t p;
+        bit first;
+        bit last;
+        first = (k == 0);
+        last = (k == packets - 1);
+        p.qp = qp;
+        p.wqe_op = wqe.opcode;
+        if (first && last) p.opcode = (wqe.opcode == WQE_WRITE_IMM) ? 8'h0B : 8'h0A;
+        else if (first) p.opcode = 8'h06;
+        else if (last) p.opcode = (wqe.opcode == WQE_WRITE_IMM) ? 8'h09 : 8'h08;
+        else p.opcode = 8'h07;
+        p.ack_req = last;
+        p.solicited = last && wqe.solicited;
+        p.psn = psn_next[qp];
+        psn_next[qp] = psn_next[qp] + 1;
+        p.pay_len = last ? len - k * mtu : mtu;
+        p.is_inline = inline_db;
+        p.inline_payload = wqe[511:256];
+        p.vaddr = wqe.laddr + 64'(k * mtu);
+        p.raddr = wqe.raddr + 64'(k * mtu);
+        p.rkey = wqe.rkey;
+        p.msg_len = wqe.len;
+        p.imm = wqe.imm;
+        p.wqe_index = posted[qp];
+        p.msg_offset = 32'(k * mtu);
+        p.confirmed = 0;
+        p.keep = 0;
+        expect_new[qp].push_back(p);
+      end
+      posted[qp] = posted[qp] + 1;
+    end
+
+    // Doorbell record: the WQE itself, or the new producer index
+    addr = {inline_db ? DB_SQ_INLINE : DB_SQ, qpn_of(qp), 6'd0};
+    db_addrs.push_back(addr);
+    db_records.push_back(inline_db ? DATA_W'(wqe) : DATA_W'(posted[qp]));
+  endtask
+
+  // Expected payload byte of a packet
+  function automatic logic [7:0] payload_byte(packet_t p, int i);
+    if (p.is_inline) return p.inline_payload[i*8+:8];
+    return mem_byte(xlate(p.vaddr + 64'(i)));
+  endfunction
+
+  // Compare a descriptor and its cells with the expected packet, then free the cells
+  task automatic take_packet(gdr_tx_desc_t d, packet_t p, string what);
+    int cell_at;
+    int ok;
+    check(d.qpn == qpn_of(p.qp), {what, " qpn"});
+    check(d.opcode == p.opcode, $sformatf(
+          "%s opcode %02x expected %02x psn %06x", what, d.opcode, p.opcode, p.psn));
+    check(d.psn == p.psn, $sformatf("%s psn %06x expected %06x", what, d.psn, p.psn));
+    check(d.ack_req == p.ack_req, {what, " ack request"});
+    check(d.solicited == p.solicited, {what, " solicited"});
+    check(32'(d.pay_len) == 32'(p.pay_len), $sformatf(
+          "%s payload length %0d expected %0d", what, d.pay_len, p.pay_len));
+    check(d.ext.write.raddr == p.raddr, {what, " remote address"});
+    check(d.ext.write.rkey == p.rkey, {what, " rkey"});
+    check(d.ext.write.msg_len == p.msg_len, {what, " message length"});
+    check(!gdr_op_has_imm(d.opcode) || (d.ext.write.imm == p.imm), {what, " immediate"});
+    check(d.peer.dst_qpn == cfg[p.qp].remote_qpn[23:0], {what, " peer"});
+    ok = 1;
+    cell_at = int'(d.head_cell);
+    for (int i = 0; i < p.pay_len; i++) begin
+      if ((i > 0) && (i % 64 == 0)) cell_at = int'(links[cell_at]);
+      if ((ok == 1) && (cells[cell_at][(i%64)*8+:8] !== payload_byte(p, i))) begin
+        ok = 0;
+        if (failed < 10) begin
+          $display("tb_send_sched: byte %0d of psn %06x is %02x, expected %02x (vaddr %x)", i,
+                   p.psn, cells[cell_at][(i%64)*8+:8], payload_byte(p, i), p.vaddr);
+        end
+      end
+    end
+    check(ok == 1, $sformatf("%s payload of psn %06x length %0d", what, p.psn, p.pay_len));
+    cell_at = int'(d.head_cell);
+    for (int c = 0; c < (p.pay_len + 63) / 64; c++) begin
+      check(!cell_free[cell_at], {what, " cell_at in use"});
+      cell_free[cell_at] = 1;
+      free_list.push_back(cell_at);
+      cell_at = int'(links[cell_at]);
+    end
+  endtask
+
+  // One clock of every model, in a fixed order
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      db_axi_awvalid <= 1'b0;
+      db_axi_wvalid <= 1'b0;
+      db_axi_arvalid <= 1'b0;
+      ctx_exec_b_valid <= 1'b0;
+      ctx_sched_wb_valid <= 1'b0;
+      dma_sched_wqe_rd_data_valid <= 1'b0;
+      dma_sched_txpay_rd_data_valid <= 1'b0;
+      mpt_sched_xlate_rsp_valid <= 1'b0;
+      retx_sched_confirm_valid <= 1'b0;
+      retx_sched_job_valid <= 1'b0;
+    end else begin
+      step_doorbells();
+      step_pipeline();
+      step_memory();
+      step_buffer();
+      step_framer();
+      step_retx();
+    end
+    regs_tick_count <= 32'(cycle / 4);
+  end
+
+  // Doorbell AXI master: one record per burst, or two-record bursts to one QP
+  task automatic step_doorbells();
+    if (db_axi_awvalid && db_axi_awready) begin
+      db_axi_awvalid <= 1'b0;
+    end
+    if (db_axi_wvalid && db_axi_wready) begin
+      if (probe && (t_db_take == 0)) t_db_take = cycle;
+      db_axi_wvalid <= 1'b0;
+    end
+    if (!db_axi_awvalid && !db_axi_wvalid && (db_records.size() != 0) && ($urandom_range(
+            0, 99
+        ) < ready_percent)) begin
+      db_axi_awvalid <= 1'b1;
+      db_axi_awid <= 4'($urandom);
+      db_axi_awaddr <= db_addrs.pop_front();
+      db_axi_awlen <= 8'd0;
+      db_axi_awsize <= 3'd6;
+      db_axi_awburst <= AXI_INCR;
+      db_axi_wvalid <= 1'b1;
+      db_axi_wdata <= db_records.pop_front();
+      db_axi_wstrb <= '1;
+      db_axi_wlast <= 1'b1;
+      b_expected++;
+    end
+    db_axi_bready <= ($urandom_range(0, 99) < ready_percent);
+    if (db_axi_bvalid && db_axi_bready) begin
+      check(db_axi_bresp == 2'b00, "doorbell write response");
+      b_expected--;
+    end
+
+    // Completion and receive doorbells are checked in order
+    db_cpl_cq_ready <= ($urandom_range(0, 99) < ready_percent);
+    if (db_cpl_cq_valid && db_cpl_cq_ready) begin
+      gdr_cq_db_t e;
+      e = expect_cq.pop_front();
+      check(db_cpl_cq == e, "completion-queue doorbell");
+    end
+    db_ctx_rq_ready <= ($urandom_range(0, 99) < ready_percent);
+    if (db_ctx_rq_valid && db_ctx_rq_ready) begin
+      check((db_ctx_rq.kind == PA_RQ_DB) && (db_ctx_rq.aux[15:0] == expect_rq.pop_front()),
+            "receive doorbell");
+    end
+
+    // Reads return zeros
+    if (db_axi_arvalid && db_axi_arready) begin
+      db_axi_arvalid <= 1'b0;
+    end else if (!db_axi_arvalid && ($urandom_range(0, 499) == 0)) begin
+      db_axi_arvalid <= 1'b1;
+      db_axi_arid <= 4'($urandom);
+      db_axi_araddr <= 24'($urandom) & 24'hffffc0;
+      db_axi_arlen <= 8'($urandom_range(0, 3));
+      db_axi_arsize <= 3'd6;
+      db_axi_arburst <= AXI_INCR;
+    end
+    db_axi_rready <= 1'b1;
+    if (db_axi_rvalid) check((db_axi_rdata == '0) && (db_axi_rresp == 2'b00), "doorbell read");
+  endtask
+
+  // Context pipeline B: client ops, a fixed issue-to-execute delay, write-back a cycle later
+  task automatic step_pipeline();
+    gdr_req_t next;
+    int q;
+
+    // Finish the operation shown in the last cycle
+    ctx_sched_wb_valid <= 1'b0;
+    if (ctx_exec_b_valid) begin
+      q = exec_qp;
+      next = req[q];
+      unique case (exec_op.kind)
+        PB_SEND, PB_SQ_DB: next = sched_ctx_req_next;
+        PB_RX: begin
+          next.oldest_psn  = next.next_psn;
+          next.acked_psn   = next.next_psn;
+          next.outstanding = 1'b0;
+        end
+        PB_CONFIRM: begin
+          confirm_t c;
+          c.tag  = exec_op.aux[CONFIRM_TAG_LSB+:CONFIRM_TAG_W];
+          c.keep = ($urandom_range(0, 3) != 0);
+          c.due  = cycle + CONFIRM_LATENCY;
+          confirms.push_back(c);
+          confirm_retx(q, exec_op.aux[23:0], c.keep);
+        end
+        default: ;
+      endcase
+      if (exec_op.kind == PB_SEND) t_exec_send = (t_exec_send == 0) ? cycle : t_exec_send;
+      if (exec_op.kind == PB_SQ_DB) t_exec_db = (t_exec_db == 0) ? cycle : t_exec_db;
+      req[q] = next;
+      ctx_sched_wb_valid <= 1'b1;
+      ctx_sched_wb_slot  <= slot_of(q);
+      ctx_sched_wb_qpn   <= qpn_of(q);
+      ctx_sched_wb_req   <= next;
+      if ((exec_op.kind == PB_RX) && probe) t_wb = cycle + 1;
+    end
+
+    // Client op from the scheduler
+    if (sched_ctx_op_valid && sched_ctx_op_ready) begin
+      pipe_op_t p;
+      p.op  = sched_ctx_op;
+      p.due = cycle + ISSUE_TO_EXEC;
+      pipe.push_back(p);
+    end
+    if (sched_ctx_op_valid && probe) begin
+      if ((sched_ctx_op.kind == PB_SQ_DB) && (t_db_op == 0)) t_db_op = cycle;
+      if ((sched_ctx_op.kind == PB_SEND) && (t_send_op == 0)) t_send_op = cycle;
+    end
+    if (client_ops.size() != 0) begin
+      pipe_op_t p;
+      p.op  = client_ops.pop_front();
+      p.due = cycle + ISSUE_TO_EXEC;
+      pipe.push_back(p);
+    end
+    sched_ctx_op_ready <= sched_ctx_exec_ready && ($urandom_range(
+        0, 99
+    ) < ready_percent) && (client_ops.size() == 0);
+
+    // Show the next operation at the execute stage
+    ctx_exec_b_valid <= 1'b0;
+    if ((pipe.size() != 0) && (pipe[0].due <= cycle)) begin
+      pipe_op_t p;
+      p = pipe.pop_front();
+      q = qp_of_qpn(p.op.qpn);
+      check(q >= 0, "operation for a known QP");
+      exec_qp = q;
+      exec_op = p.op;
+      ctx_exec_b_valid <= 1'b1;
+      ctx_exec_b.slot <= slot_of(q);
+      ctx_exec_b.op <= p.op;
+      ctx_exec_b.cfg <= cfg[q];
+      ctx_exec_b.req <= req[q];
+    end
+  endtask
+
+  // Host memory, translation and the cell_at buffer
+  task automatic step_memory();
+    // WQE reads
+    sched_dma_wqe_rd_req_ready <= ($urandom_range(0, 99) < ready_percent);
+    if (sched_dma_wqe_rd_req_valid && sched_dma_wqe_rd_req_ready) begin
+      read_t r;
+      r.addr = sched_dma_wqe_rd_req.addr;
+      r.len  = int'(sched_dma_wqe_rd_req.len);
+      r.due  = cycle + dma_latency;
+      wqe_reads.push_back(r);
+    end
+    dma_sched_wqe_rd_data_valid <= 1'b0;
+    if ((wqe_reads.size() != 0) && (wqe_reads[0].due <= cycle)) begin
+      longint line;
+      int beats;
+      line  = longint'(wqe_reads[0].addr >> 6) + wqe_beat;
+      beats = (int'(wqe_reads[0].addr[5:0]) + wqe_reads[0].len + 63) / 64;
+      dma_sched_wqe_rd_data_valid <= 1'b1;
+      dma_sched_wqe_rd_data.data  <= wqe_mem.exists(line) ? wqe_mem[line] : '0;
+      dma_sched_wqe_rd_data.err   <= 1'b0;
+      dma_sched_wqe_rd_data.last  <= (wqe_beat == beats - 1);
+      if (wqe_beat == beats - 1) begin
+        void'(wqe_reads.pop_front());
+        wqe_beat = 0;
+      end else begin
+        wqe_beat++;
+      end
+    end
+
+    // Payload reads
+    sched_dma_txpay_rd_req_ready <= ($urandom_range(0, 99) < ready_percent);
+    if (sched_dma_txpay_rd_req_valid && sched_dma_txpay_rd_req_ready) begin
+      read_t r;
+      r.addr = sched_dma_txpay_rd_req.addr;
+      r.len  = int'(sched_dma_txpay_rd_req.len);
+      r.due  = cycle + dma_latency;
+      check((int'(r.addr[11:0]) + r.len) <= 4096, "payload read inside a page");
+      pay_reads.push_back(r);
+    end
+    dma_sched_txpay_rd_data_valid <= 1'b0;
+    if ((pay_reads.size() != 0) && (pay_reads[0].due <= cycle)) begin
+      logic [63:0] base;
+      logic [DATA_W-1:0] data;
+      int beats;
+      base  = {pay_reads[0].addr[63:6], 6'd0} + 64'(pay_beat * 64);
+      beats = (int'(pay_reads[0].addr[5:0]) + pay_reads[0].len + 63) / 64;
+      for (int b = 0; b < 64; b++) data[b*8+:8] = mem_byte(base + 64'(b));
+      dma_sched_txpay_rd_data_valid <= 1'b1;
+      dma_sched_txpay_rd_data.data  <= data;
+      dma_sched_txpay_rd_data.err   <= 1'b0;
+      dma_sched_txpay_rd_data.last  <= (pay_beat == beats - 1);
+      if (pay_beat == beats - 1) begin
+        void'(pay_reads.pop_front());
+        pay_beat = 0;
+      end else begin
+        pay_beat++;
+      end
+    end
+
+    // Translation: a permutation of pages, answered in order
+    sched_mpt_xlate_req_ready <= ($urandom_range(0, 99) < ready_percent);
+    if (sched_mpt_xlate_req_valid && sched_mpt_xlate_req_ready) begin
+      xlate_t x;
+      x.paddr = xlate(sched_mpt_xlate_req.vaddr);
+      x.due   = cycle + XLATE_LATENCY;
+      xlates.push_back(x);
+    end
+    mpt_sched_xlate_rsp_valid <= 1'b0;
+    if ((xlates.size() != 0) && (xlates[0].due <= cycle)) begin
+      xlate_t x;
+      x = xlates.pop_front();
+      mpt_sched_xlate_rsp_valid  <= 1'b1;
+      mpt_sched_xlate_rsp.status <= XS_OK;
+      mpt_sched_xlate_rsp.paddr  <= x.paddr;
+    end
+  endtask
+
+  // Transmit cell_at buffer
+  task automatic step_buffer();
+    if (sched_txbuf_alloc_ready) begin
+      int c;
+      check(free_list.size() != 0, "allocation from an empty buffer");
+      c = free_list.pop_front();
+      check(c == int'(txbuf_sched_alloc_cell), "allocated cell_at");
+      check(cell_free[c], "allocated cell_at was free");
+      cell_free[c] = 0;
+    end
+    if (sched_txbuf_wr_valid) cells[sched_txbuf_wr_cell] = sched_txbuf_wr_data;
+    if (sched_txbuf_link_valid) links[sched_txbuf_link_cell] = sched_txbuf_link_next;
+    sched_txbuf_free_ready <= ($urandom_range(0, 99) < ready_percent);
+    if (sched_txbuf_free_valid && sched_txbuf_free_ready) begin
+      check(!cell_free[sched_txbuf_free_cell], "freed cell_at was in use");
+      cell_free[sched_txbuf_free_cell] = 1;
+      free_list.push_back(int'(sched_txbuf_free_cell));
+    end
+    txbuf_sched_alloc_valid <= (free_list.size() != 0);
+    txbuf_sched_alloc_cell  <= CELL_W'((free_list.size() != 0) ? free_list[0] : 0);
+    txbuf_sched_free_count  <= (CELL_W + 1)'(free_list.size());
+  endtask
+
+  // Framer: check every descriptor against the expected packet of its QP
+  task automatic step_framer();
+    sched_framer_new_ready <= ($urandom_range(0, 99) < ready_percent);
+    if (sched_framer_new_valid && probe && (t_desc == 0)) t_desc = cycle;
+    if (sched_framer_new_valid && sched_framer_new_ready) begin
+      int q;
+      q = qp_of_qpn(sched_framer_new.qpn);
+      check(q >= 0, "new descriptor for a known QP");
+      if ((q >= 0) && (expect_new[q].size() != 0)) begin
+        packet_t p;
+        p = expect_new[q].pop_front();
+        take_packet(sched_framer_new, p, "new");
+        sent[q].push_back(p);
+        if (sent[q].size() > 32) void'(sent[q].pop_front());
+        packets_new++;
+      end else begin
+        check(0, "unexpected new descriptor");
+      end
+    end
+    sched_framer_retx_ready <= ($urandom_range(0, 99) < ready_percent);
+    if (sched_framer_retx_valid && sched_framer_retx_ready) begin
+      while ((expect_retx.size() != 0) && expect_retx[0].confirmed && !expect_retx[0].keep) begin
+        void'(expect_retx.pop_front());
+      end
+      if ((expect_retx.size() != 0) && expect_retx[0].confirmed) begin
+        take_packet(sched_framer_retx, expect_retx.pop_front(), "retransmission");
+        packets_retx++;
+      end else begin
+        check(0, "unexpected retransmission descriptor");
+      end
+    end
+  endtask
+
+  // Mark the oldest unconfirmed retransmission with the confirm's verdict
+  task automatic confirm_retx(int q, logic [23:0] psn, logic keep);
+    for (int i = 0; i < expect_retx.size(); i++) begin
+      if (!expect_retx[i].confirmed) begin
+        check((expect_retx[i].qp == q) && (expect_retx[i].psn == psn), "confirm order");
+        expect_retx[i].confirmed = 1;
+        expect_retx[i].keep = keep;
+        return;
+      end
+    end
+    check(0, "confirm without a retransmission");
+  endtask
+
+  // Retransmission unit: confirm answers and occasional retransmission jobs
+  task automatic step_retx();
+    retx_sched_confirm_valid <= 1'b0;
+    if ((confirms.size() != 0) && (confirms[0].due <= cycle)) begin
+      confirm_t c;
+      c = confirms.pop_front();
+      retx_sched_confirm_valid <= 1'b1;
+      retx_sched_confirm_tag   <= c.tag;
+      retx_sched_confirm_keep  <= c.keep;
+    end
+    if (retx_sched_job_valid && retx_sched_job_ready) retx_sched_job_valid <= 1'b0;
+    if (random_phase && !retx_sched_job_valid && ($urandom_range(0, 399) == 0)) begin
+      int q;
+      q = $urandom_range(0, QPS - 1);
+      if ((sent[q].size() != 0) && (16'(posted[q] - sent[q][$].wqe_index) < 16'(RING / 2))) begin
+        packet_t p;
+        gdr_tx_job_t j;
+        p = sent[q][$];
+        j = '0;
+        j.retx = 1'b1;
+        j.qpn = qpn_of(q);
+        j.slot = slot_of(q);
+        j.opcode = p.opcode;
+        j.ack_req = p.ack_req;
+        j.psn = p.psn;
+        j.oldest_psn = p.psn;
+        j.wqe_index = p.wqe_index;
+        j.msg_offset = p.msg_offset;
+        j.pay_len = PLEN_W'(p.pay_len);
+        j.peer = gdr_peer_from_cfg(cfg[q]);
+        j.pd = cfg[q].pd;
+        j.sq_base = cfg[q].sq_base;
+        j.sq_log_size = 8'(RING_LOG);
+        retx_sched_job_valid <= 1'b1;
+        retx_sched_job <= j;
+        p.confirmed = 0;
+        expect_retx.push_back(p);
+        retx_jobs++;
+      end
+    end
+  endtask
+
+  // Acknowledge everything sent on one QP through pipeline B
+  task automatic ack(int q);
+    gdr_pb_op_t op;
+    op = '0;
+    op.kind = PB_RX;
+    op.qpn = qpn_of(q);
+    client_ops.push_back(op);
+  endtask
+
+  task automatic wait_idle(int limit);
+    int quiet;
+    quiet = 0;
+    for (int i = 0; i < limit; i++) begin
+      bit busy;
+      @(posedge clk);
+      busy = (db_records.size() != 0) || (pipe.size() != 0) || (wqe_reads.size() != 0) ||
+          (pay_reads.size() != 0) || (expect_retx.size() != 0 && !expect_retx[$].confirmed);
+      for (int q = 0; q < QPS; q++) if (expect_new[q].size() != 0) busy = 1;
+      quiet = busy ? 0 : quiet + 1;
+      if (quiet > 200) return;
+    end
+  endtask
+
+  // Reset the bench models and set up the QPs
+  task automatic setup();
+    for (int q = 0; q < QPS; q++) begin
+      cfg[q] = '0;
+      cfg[q].state = QPS_READY;
+      cfg[q].mtu = (q % 3 == 0) ? MTU_1K : (q % 3 == 1) ? MTU_2K : MTU_4K;
+      cfg[q].timeout_ticks = 16'(100 + q);
+      cfg[q].remote_qpn = 32'(24'h00_9000 + q);
+      cfg[q].pd = 16'(q + 1);
+      cfg[q].sq_log_size = 8'(RING_LOG);
+      cfg[q].sq_base = {32'h0000_0002, 8'(q), 12'h000, 6'($urandom_range(0, 60)), 6'd0};
+      cfg[q].remote_mac = {16'h0200, 32'(q)};
+      req[q] = '0;
+      req[q].next_psn = (q == 1) ? 24'hff_fff0 : 24'($urandom);
+      req[q].oldest_psn = req[q].next_psn;
+      req[q].acked_psn = req[q].next_psn;
+      req[q].sq_producer = (q == 2) ? 16'hfffa : 16'($urandom);
+      req[q].sq_send = req[q].sq_producer;
+      posted[q] = req[q].sq_producer;
+      psn_next[q] = req[q].next_psn;
+    end
+    for (int c = 0; c < CELLS; c++) begin
+      cell_free[c] = 1;
+      free_list.push_back(c);
+    end
+  endtask
+
+  initial begin
+    longint start;
+    passed = 0;
+    failed = 0;
+    ready_percent = 100;
+    dma_latency = 400;
+    random_phase = 0;
+    probe = 0;
+    b_expected = 0;
+    wqe_beat = 0;
+    pay_beat = 0;
+    packets_new = 0;
+    packets_retx = 0;
+    retx_jobs = 0;
+    t_db_take = 0;
+    t_db_op = 0;
+    t_exec_db = 0;
+    t_send_op = 0;
+    t_exec_send = 0;
+    t_desc = 0;
+    t_wb = 0;
+    rst_n = 1'b0;
+    init_done = 1'b0;
+    ctx_sched_evict_req_valid = 1'b0;
+    ctx_sched_evict_req_slot = '0;
+    setup();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (20) @(posedge clk);
+    check(!db_sched_sq_ready && !sched_ctx_exec_ready && !db_axi_awready, "ready low before init");
+    init_done <= 1'b1;
+    @(posedge clk);
+
+    // Inline send with everything idle: check each stage's latency exactly
+    $display("tb_send_sched: inline latency");
+    probe = 1;
+    post(0, 1, 1'b0, 20);
+    wait_idle(5000);
+    $display(
+        "tb_send_sched: doorbell to op %0d, doorbell exec to send op %0d, send exec to descriptor %0d",
+        t_db_op - t_db_take, t_send_op - t_exec_db, t_desc - t_exec_send);
+    check(t_db_op - t_db_take == 1 + SCHED_DB_TO_OP, "doorbell W beat to PB_SQ_DB op");
+    check(t_send_op - t_exec_db == 2, "inline doorbell exec to PB_SEND op");
+    check(t_desc - t_exec_send == SCHED_EXEC_TO_DESC, "PB_SEND exec to inline descriptor");
+
+    // Fetched WQE behind a closed window: the ACK's write-back turns the QP
+    $display("tb_send_sched: write-back latency");
+    req[3].oldest_psn = req[3].next_psn - 24'd256;
+    req[3].outstanding = 1'b1;
+    t_send_op = 0;
+    t_wb = 0;
+    post(3, 1, 1'b0);
+    repeat (dma_latency + 100) @(posedge clk);
+    check(t_send_op == 0, "closed window holds the QP");
+    ack(3);
+    wait_idle(5000);
+    $display("tb_send_sched: write-back to send op %0d", t_send_op - t_wb);
+    check(t_send_op - t_wb == SCHED_WB_TO_SEND, "write-back to PB_SEND op");
+    probe = 0;
+
+    // Random traffic, first with 400-cycle memory, then with short memory and backpressure
+    for (int phase = 0; phase < 2; phase++) begin
+      $display("tb_send_sched: random phase %0d", phase);
+      random_phase = 1;
+      ready_percent = (phase == 0) ? 100 : 70;
+      dma_latency = (phase == 0) ? 400 : 20;
+      start = cycle;
+      for (int n = 0; n < RANDOM_WQES;) begin
+        int q;
+        q = $urandom_range(0, QPS - 1);
+        if (16'(posted[q] - req[q].sq_send) < 16'(RING / 2 - 3)) begin
+          int count;
+          count = $urandom_range(1, 3);
+          post(q, count, 1'b1);
+          n += count;
+        end
+        if ($urandom_range(0, 3) == 0) begin
+          gdr_cq_db_t c;
+          c.cqn = 8'($urandom);
+          c.consumer = 16'($urandom);
+          c.arm = 1'($urandom);
+          expect_cq.push_back(c);
+          db_addrs.push_back({DB_CQ, 8'd0, c.cqn, 6'd0});
+          db_records.push_back(DATA_W'({c.arm, c.consumer}));
+        end
+        if ($urandom_range(0, 5) == 0) begin
+          logic [15:0] producer;
+          producer = 16'($urandom);
+          expect_rq.push_back(producer);
+          db_addrs.push_back({DB_RQ, qpn_of(q), 6'd0});
+          db_records.push_back(DATA_W'(producer));
+        end
+        if ($urandom_range(0, 7) == 0) begin
+          ctx_sched_evict_req_valid <= 1'b1;
+          ctx_sched_evict_req_slot  <= slot_of($urandom_range(0, QPS - 1));
+          @(posedge clk);
+          while (!ctx_sched_evict_req_ready) @(posedge clk);
+          ctx_sched_evict_req_valid <= 1'b0;
+        end
+        repeat ($urandom_range(
+            5, 120
+        )) begin
+          @(posedge clk);
+          if ($urandom_range(0, 40) == 0) ack($urandom_range(0, QPS - 1));
+        end
+      end
+      for (int i = 0; i < 200; i++) begin
+        for (int q = 0; q < QPS; q++) if (req[q].outstanding) ack(q);
+        repeat (100) @(posedge clk);
+      end
+      wait_idle(200_000);
+      $display("tb_send_sched: phase %0d done in %0d cycles", phase, cycle - start);
+    end
+    random_phase = 0;
+    repeat (2000) @(posedge clk);
+
+    // Everything sent, every cell_at back, every write answered
+    for (int q = 0; q < QPS; q++) begin
+      check(expect_new[q].size() == 0, $sformatf(
+            "QP %0d sent everything, %0d left", q, expect_new[q].size()));
+    end
+    while ((expect_retx.size() != 0) && expect_retx[0].confirmed && !expect_retx[0].keep) begin
+      void'(expect_retx.pop_front());
+    end
+    check(expect_retx.size() == 0, "every retransmission sent");
+    check(free_list.size() == CELLS, $sformatf("every cell_at returned, %0d free", free_list.size()
+          ));
+    check(b_expected == 0, "every doorbell write answered");
+    check(expect_cq.size() == 0, "every completion-queue doorbell seen");
+    check(expect_rq.size() == 0, "every receive doorbell seen");
+    $display("tb_send_sched: %0d new packets, %0d retransmission jobs, %0d retransmitted",
+             packets_new, retx_jobs, packets_retx);
+    $display("tb_send_sched: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_send_sched: %0d checks failed", failed);
+    $finish;
+  end
+
+endmodule
