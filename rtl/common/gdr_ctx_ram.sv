@@ -1,8 +1,8 @@
 // Context RAM with two byte-lane ports
 
-// Modelled here as one true two-port array. On ASAP7 the context is split by
-// owner into one-read one-write banks, so the lane merge below only decides
-// what a shared lane would hold; the cache never writes one.
+// Modelled as one true two-port array. On ASAP7 the context is split by owner
+// into one-read one-write banks, and the cache never writes one lane from both
+// ports, so the merge below only defines the outcome of a fault.
 module gdr_ctx_ram #(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 64,
