@@ -136,6 +136,15 @@ module gdr_rsp_seq_chk
       rspseq_place_req.ticket == expected_ticket_q);
 
   // Interesting cases reached
+  epsn_wraps :
+  cover property (@(posedge clk) disable iff (checks_off)
+      ctx_rspseq_exec_valid && (ctx_rspseq_exec.rsp.epsn == '1) &&
+      (rspseq_ctx_rsp_next.epsn == '0));
+
+  sequence_nak_sent :
+  cover property (@(posedge clk) disable iff (checks_off)
+      ctx_rspseq_exec_valid && !ctx_rspseq_exec.rsp.nak_sent && rspseq_ctx_rsp_next.nak_sent);
+
   credits_exhausted :
   cover property (@(posedge clk) disable iff (checks_off) arm_credits_q == '0);
 
