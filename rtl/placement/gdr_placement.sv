@@ -137,6 +137,8 @@ module gdr_placement
     end
   end
 
+  // The remote-write right of the rkey was checked at HEAD, and the region
+  // need not grant local_write, so the translation asks for no right
   always_ff @(posedge clk) begin
     if (xlate_issue) begin
       place_mpt_xlate_req.vaddr <= seg_piece_q ?
@@ -144,7 +146,7 @@ module gdr_placement
       place_mpt_xlate_req.len <= seg_piece_q ? seg_q.pay_len - seg_first_len : seg_first_len;
       place_mpt_xlate_req.key <= seg_q.key;
       place_mpt_xlate_req.pd <= seg_q.pd;
-      place_mpt_xlate_req.access <= ACC_LOCAL_WRITE;
+      place_mpt_xlate_req.access <= ACC_LOCAL_READ;
     end
   end
 
