@@ -186,7 +186,7 @@ module gdr_placement
       .almost_full(unused_wait_almost_full)
   );
 
-  // Translation results in request order; the credit keeps room for each
+  // Translation results in request order, with room kept by the credit
   gdr_xlate_rsp_t                result;
   logic                          result_valid;
   logic                          unused_result_in_ready;
