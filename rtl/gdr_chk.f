@@ -7,6 +7,8 @@ rtl/chk/gdr_fifo_chk.sv
 rtl/chk/gdr_pkt_buffer_chk.sv
 rtl/chk/gdr_place_mover_chk.sv
 rtl/chk/gdr_placement_chk.sv
+rtl/chk/gdr_regs_chk.sv
+rtl/chk/gdr_regs_counters_chk.sv
 rtl/chk/gdr_rsp_seq_chk.sv
 rtl/chk/gdr_rx_parser_chk.sv
 rtl/chk/gdr_sched_exec_chk.sv

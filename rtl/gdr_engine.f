@@ -22,6 +22,9 @@ rtl/pkt_buffer/gdr_pkt_buffer.sv
 rtl/placement/gdr_place_pkg.sv
 rtl/placement/gdr_place_mover.sv
 rtl/placement/gdr_placement.sv
+rtl/regs/gdr_regs_pkg.sv
+rtl/regs/gdr_regs_counters.sv
+rtl/regs/gdr_regs.sv
 rtl/rsp_seq/gdr_rsp_seq.sv
 rtl/rx_parser/gdr_rx_hdr_check.sv
 rtl/rx_parser/gdr_rx_parser.sv
