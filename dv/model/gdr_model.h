@@ -1,0 +1,116 @@
+/* Geldrop-RDMA transport reference model */
+
+#ifndef GDR_MODEL_H
+#define GDR_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define GM_ENGINES 2
+#define GM_QPS 65536
+#define GM_REGIONS 1024
+#define GM_CQS 256
+#define GM_VECTORS 256
+#define GM_PAGE 4096u
+#define GM_BUCKETS 4096u
+
+/* Byte tags of the model image */
+#define GM_TAG_TRACK 0x01u  /* compared with host memory at the end */
+#define GM_TAG_TARGET 0x02u /* a message places this byte */
+#define GM_TAG_ANY 0x04u    /* the byte may or may not be written */
+
+/* Completion status codes */
+enum {
+  GM_ST_OK = 0,
+  GM_ST_FLUSHED = 1,
+  GM_ST_LOCAL_ACCESS = 2,
+  GM_ST_REMOTE_ACCESS = 3,
+  GM_ST_RETRY = 4,
+  GM_ST_REMOTE_INVALID = 5,
+  GM_ST_DMA = 6
+};
+
+/* Send WQE opcodes */
+enum {
+  GM_WQE_WRITE = 0,
+  GM_WQE_WRITE_IMM = 1,
+  GM_WQE_SEND = 2,
+  GM_WQE_SEND_IMM = 3,
+  GM_WQE_READ = 4
+};
+
+/* Sparse host memory, shared by the model image and the bench's memory */
+typedef struct gm_page {
+  uint64_t base;
+  struct gm_page *next;
+  uint8_t data[GM_PAGE];
+  uint8_t tag[GM_PAGE];
+  uint8_t count[GM_PAGE];
+  uint8_t allow[GM_PAGE];
+} gm_page;
+
+typedef struct {
+  gm_page *bucket[GM_BUCKETS];
+} gm_mem;
+
+gm_page *gm_mem_page(gm_mem *mem, uint64_t addr, int create);
+uint8_t gm_mem_get(gm_mem *mem, uint64_t addr);
+void gm_mem_put(gm_mem *mem, uint64_t addr, uint8_t value);
+void gm_mem_clear(gm_mem *mem);
+uint64_t gm_get_le(const uint8_t *bytes, int count);
+void gm_put_le(uint8_t *bytes, uint64_t value, int count);
+
+/* Expected completion entry */
+typedef struct gm_cqe {
+  uint8_t opcode;
+  uint8_t status_mask; /* bit s allows status s */
+  uint8_t imm_valid;
+  uint8_t recv;
+  uint32_t qpn;
+  uint16_t wqe_index;
+  uint32_t byte_len;
+  uint32_t imm;
+  uint8_t cqn;
+  struct gm_cqe *next;
+} gm_cqe;
+
+/* Model state of one engine */
+gm_mem *gm_image(int engine);
+void gm_reset_engine(int engine);
+void gm_set_qpc_base(int engine, uint64_t base);
+void gm_region_set(int engine, int index, const uint32_t words[8]);
+void gm_cq_set(int engine, int index, const uint32_t words[3]);
+void gm_msi_set(int engine, int index, const uint32_t words[4]);
+int gm_msi_lookup(int engine, uint64_t addr, uint32_t *data);
+int gm_cq_lookup(int engine, uint64_t addr);
+uint32_t gm_cq_written(int engine, int cqn);
+
+/* Connections and work */
+void gm_qp_load(int engine, uint32_t qpn);
+void gm_qp_forget(int engine, uint32_t qpn);
+int gm_post_send(int engine, uint32_t qpn, uint16_t producer);
+int gm_post_recv(int engine, uint32_t qpn, uint16_t producer);
+void gm_set_lenient(int engine, uint32_t qpn);
+int gm_translate(int engine, uint32_t key, uint64_t va, uint64_t *pa);
+uint32_t gm_qp_next_psn(int engine, uint32_t qpn);
+uint32_t gm_qp_epsn(int engine, uint32_t qpn);
+int gm_qp_error(int engine, uint32_t qpn);
+uint32_t gm_qp_remote(int engine, uint32_t qpn);
+int gm_qp_mtu(int engine, uint32_t qpn);
+
+/* Completion scoreboard */
+int gm_cqe_check(int engine, int cqn, uint64_t addr, const uint8_t *entry, char *why, int why_len);
+int gm_cqe_outstanding(int engine);
+void gm_cqe_report(int engine);
+
+/* Faults the model found in its own inputs */
+extern int gm_errors;
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

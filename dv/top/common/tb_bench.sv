@@ -1,0 +1,361 @@
+// Two-engine testbench
+
+`ifndef TB_TOP
+`define TB_TOP tb_top
+`endif
+`ifndef TB_TEST
+`define TB_TEST test_write_basic
+`endif
+`ifndef TB_WATCHDOG
+`define TB_WATCHDOG 3000000
+`endif
+
+module `TB_TOP;
+  import tb_top_pkg::*;
+
+  localparam int ENGINES = 2;
+  localparam int TICK_CYCLES = 64;
+  localparam int TIMEOUT_TICKS = 64;
+  localparam longint VA_BASE = 64'h0000_7F00_0000_0000;
+  localparam longint REGION_BYTES = 64'h0008_0000;
+  localparam int DATA_REGION = 5;
+  localparam int CANARY_REGION = 9;
+  localparam int PD = 1;
+  localparam int CQN = 1;
+  localparam int VECTOR = 3;
+
+  logic   clk;
+  longint cycle;
+
+  tb_clock #(
+      .NAME("top"),
+      .WATCHDOG_CYCLES(`TB_WATCHDOG)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
+
+  // Streams between the engines and the link
+  logic           rst_n    [ENGINES];
+  logic           rx_tvalid[ENGINES];
+  logic           rx_tready[ENGINES];
+  logic   [511:0] rx_tdata [ENGINES];
+  logic   [ 63:0] rx_tkeep [ENGINES];
+  logic           rx_tlast [ENGINES];
+  logic           rx_tuser [ENGINES];
+  logic           tx_tvalid[ENGINES];
+  logic           tx_tready[ENGINES];
+  logic   [511:0] tx_tdata [ENGINES];
+  logic   [ 63:0] tx_tkeep [ENGINES];
+  logic           tx_tlast [ENGINES];
+  logic           tx_tuser [ENGINES];
+  longint         tx_idle  [ENGINES];
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    logic         dma_awvalid;
+    logic         dma_awready;
+    logic [  3:0] dma_awid;
+    logic [ 63:0] dma_awaddr;
+    logic [  7:0] dma_awlen;
+    logic [  2:0] dma_awsize;
+    logic [  1:0] dma_awburst;
+    logic         dma_wvalid;
+    logic         dma_wready;
+    logic [511:0] dma_wdata;
+    logic [ 63:0] dma_wstrb;
+    logic         dma_wlast;
+    logic         dma_bvalid;
+    logic         dma_bready;
+    logic [  3:0] dma_bid;
+    logic [  1:0] dma_bresp;
+    logic         dma_arvalid;
+    logic         dma_arready;
+    logic [  3:0] dma_arid;
+    logic [ 63:0] dma_araddr;
+    logic [  7:0] dma_arlen;
+    logic [  2:0] dma_arsize;
+    logic [  1:0] dma_arburst;
+    logic         dma_rvalid;
+    logic         dma_rready;
+    logic [  3:0] dma_rid;
+    logic [511:0] dma_rdata;
+    logic [  1:0] dma_rresp;
+    logic         dma_rlast;
+    logic         db_awvalid;
+    logic         db_awready;
+    logic [  3:0] db_awid;
+    logic [ 23:0] db_awaddr;
+    logic [  7:0] db_awlen;
+    logic [  2:0] db_awsize;
+    logic [  1:0] db_awburst;
+    logic         db_wvalid;
+    logic         db_wready;
+    logic [511:0] db_wdata;
+    logic [ 63:0] db_wstrb;
+    logic         db_wlast;
+    logic         db_bvalid;
+    logic         db_bready;
+    logic [  3:0] db_bid;
+    logic [  1:0] db_bresp;
+    logic         db_arvalid;
+    logic         db_arready;
+    logic [  3:0] db_arid;
+    logic [ 23:0] db_araddr;
+    logic [  7:0] db_arlen;
+    logic [  2:0] db_arsize;
+    logic [  1:0] db_arburst;
+    logic         db_rvalid;
+    logic         db_rready;
+    logic [  3:0] db_rid;
+    logic [511:0] db_rdata;
+    logic [  1:0] db_rresp;
+    logic         db_rlast;
+    logic         reg_awvalid;
+    logic         reg_awready;
+    logic [ 15:0] reg_awaddr;
+    logic         reg_wvalid;
+    logic         reg_wready;
+    logic [ 31:0] reg_wdata;
+    logic [  3:0] reg_wstrb;
+    logic         reg_bvalid;
+    logic         reg_bready;
+    logic [  1:0] reg_bresp;
+    logic         reg_arvalid;
+    logic         reg_arready;
+    logic [ 15:0] reg_araddr;
+    logic         reg_rvalid;
+    logic         reg_rready;
+    logic [ 31:0] reg_rdata;
+    logic [  1:0] reg_rresp;
+
+    gdr_engine u_dut (
+        .clk             (clk),
+        .rst_n           (rst_n[e]),
+        .rx_axis_tvalid  (rx_tvalid[e]),
+        .rx_axis_tready  (rx_tready[e]),
+        .rx_axis_tdata   (rx_tdata[e]),
+        .rx_axis_tkeep   (rx_tkeep[e]),
+        .rx_axis_tlast   (rx_tlast[e]),
+        .rx_axis_tuser   (rx_tuser[e]),
+        .tx_axis_tvalid  (tx_tvalid[e]),
+        .tx_axis_tready  (tx_tready[e]),
+        .tx_axis_tdata   (tx_tdata[e]),
+        .tx_axis_tkeep   (tx_tkeep[e]),
+        .tx_axis_tlast   (tx_tlast[e]),
+        .tx_axis_tuser   (tx_tuser[e]),
+        .dma_axi_awvalid (dma_awvalid),
+        .dma_axi_awready (dma_awready),
+        .dma_axi_awid    (dma_awid),
+        .dma_axi_awaddr  (dma_awaddr),
+        .dma_axi_awlen   (dma_awlen),
+        .dma_axi_awsize  (dma_awsize),
+        .dma_axi_awburst (dma_awburst),
+        .dma_axi_wvalid  (dma_wvalid),
+        .dma_axi_wready  (dma_wready),
+        .dma_axi_wdata   (dma_wdata),
+        .dma_axi_wstrb   (dma_wstrb),
+        .dma_axi_wlast   (dma_wlast),
+        .dma_axi_bvalid  (dma_bvalid),
+        .dma_axi_bready  (dma_bready),
+        .dma_axi_bid     (dma_bid),
+        .dma_axi_bresp   (dma_bresp),
+        .dma_axi_arvalid (dma_arvalid),
+        .dma_axi_arready (dma_arready),
+        .dma_axi_arid    (dma_arid),
+        .dma_axi_araddr  (dma_araddr),
+        .dma_axi_arlen   (dma_arlen),
+        .dma_axi_arsize  (dma_arsize),
+        .dma_axi_arburst (dma_arburst),
+        .dma_axi_rvalid  (dma_rvalid),
+        .dma_axi_rready  (dma_rready),
+        .dma_axi_rid     (dma_rid),
+        .dma_axi_rdata   (dma_rdata),
+        .dma_axi_rresp   (dma_rresp),
+        .dma_axi_rlast   (dma_rlast),
+        .db_axi_awvalid  (db_awvalid),
+        .db_axi_awready  (db_awready),
+        .db_axi_awid     (db_awid),
+        .db_axi_awaddr   (db_awaddr),
+        .db_axi_awlen    (db_awlen),
+        .db_axi_awsize   (db_awsize),
+        .db_axi_awburst  (db_awburst),
+        .db_axi_wvalid   (db_wvalid),
+        .db_axi_wready   (db_wready),
+        .db_axi_wdata    (db_wdata),
+        .db_axi_wstrb    (db_wstrb),
+        .db_axi_wlast    (db_wlast),
+        .db_axi_bvalid   (db_bvalid),
+        .db_axi_bready   (db_bready),
+        .db_axi_bid      (db_bid),
+        .db_axi_bresp    (db_bresp),
+        .db_axi_arvalid  (db_arvalid),
+        .db_axi_arready  (db_arready),
+        .db_axi_arid     (db_arid),
+        .db_axi_araddr   (db_araddr),
+        .db_axi_arlen    (db_arlen),
+        .db_axi_arsize   (db_arsize),
+        .db_axi_arburst  (db_arburst),
+        .db_axi_rvalid   (db_rvalid),
+        .db_axi_rready   (db_rready),
+        .db_axi_rid      (db_rid),
+        .db_axi_rdata    (db_rdata),
+        .db_axi_rresp    (db_rresp),
+        .db_axi_rlast    (db_rlast),
+        .reg_axil_awvalid(reg_awvalid),
+        .reg_axil_awready(reg_awready),
+        .reg_axil_awaddr (reg_awaddr),
+        .reg_axil_wvalid (reg_wvalid),
+        .reg_axil_wready (reg_wready),
+        .reg_axil_wdata  (reg_wdata),
+        .reg_axil_wstrb  (reg_wstrb),
+        .reg_axil_bvalid (reg_bvalid),
+        .reg_axil_bready (reg_bready),
+        .reg_axil_bresp  (reg_bresp),
+        .reg_axil_arvalid(reg_arvalid),
+        .reg_axil_arready(reg_arready),
+        .reg_axil_araddr (reg_araddr),
+        .reg_axil_rvalid (reg_rvalid),
+        .reg_axil_rready (reg_rready),
+        .reg_axil_rdata  (reg_rdata),
+        .reg_axil_rresp  (reg_rresp)
+    );
+
+    tb_axi_mem #(
+        .ENGINE(e)
+    ) u_mem (
+        .clk    (clk),
+        .rst_n  (rst_n[e]),
+        .cycle  (cycle),
+        .awvalid(dma_awvalid),
+        .awready(dma_awready),
+        .awid   (dma_awid),
+        .awaddr (dma_awaddr),
+        .awlen  (dma_awlen),
+        .awsize (dma_awsize),
+        .awburst(dma_awburst),
+        .wvalid (dma_wvalid),
+        .wready (dma_wready),
+        .wdata  (dma_wdata),
+        .wstrb  (dma_wstrb),
+        .wlast  (dma_wlast),
+        .bvalid (dma_bvalid),
+        .bready (dma_bready),
+        .bid    (dma_bid),
+        .bresp  (dma_bresp),
+        .arvalid(dma_arvalid),
+        .arready(dma_arready),
+        .arid   (dma_arid),
+        .araddr (dma_araddr),
+        .arlen  (dma_arlen),
+        .arsize (dma_arsize),
+        .arburst(dma_arburst),
+        .rvalid (dma_rvalid),
+        .rready (dma_rready),
+        .rid    (dma_rid),
+        .rdata  (dma_rdata),
+        .rresp  (dma_rresp),
+        .rlast  (dma_rlast)
+    );
+
+    tb_host_drv #(
+        .ENGINE(e)
+    ) u_host (
+        .clk        (clk),
+        .cycle      (cycle),
+        .db_awvalid (db_awvalid),
+        .db_awready (db_awready),
+        .db_awid    (db_awid),
+        .db_awaddr  (db_awaddr),
+        .db_awlen   (db_awlen),
+        .db_awsize  (db_awsize),
+        .db_awburst (db_awburst),
+        .db_wvalid  (db_wvalid),
+        .db_wready  (db_wready),
+        .db_wdata   (db_wdata),
+        .db_wstrb   (db_wstrb),
+        .db_wlast   (db_wlast),
+        .db_bvalid  (db_bvalid),
+        .db_bready  (db_bready),
+        .db_bid     (db_bid),
+        .db_bresp   (db_bresp),
+        .db_arvalid (db_arvalid),
+        .db_arready (db_arready),
+        .db_arid    (db_arid),
+        .db_araddr  (db_araddr),
+        .db_arlen   (db_arlen),
+        .db_arsize  (db_arsize),
+        .db_arburst (db_arburst),
+        .db_rvalid  (db_rvalid),
+        .db_rready  (db_rready),
+        .db_rid     (db_rid),
+        .db_rdata   (db_rdata),
+        .db_rresp   (db_rresp),
+        .db_rlast   (db_rlast),
+        .reg_awvalid(reg_awvalid),
+        .reg_awready(reg_awready),
+        .reg_awaddr (reg_awaddr),
+        .reg_wvalid (reg_wvalid),
+        .reg_wready (reg_wready),
+        .reg_wdata  (reg_wdata),
+        .reg_wstrb  (reg_wstrb),
+        .reg_bvalid (reg_bvalid),
+        .reg_bready (reg_bready),
+        .reg_bresp  (reg_bresp),
+        .reg_arvalid(reg_arvalid),
+        .reg_arready(reg_arready),
+        .reg_araddr (reg_araddr),
+        .reg_rvalid (reg_rvalid),
+        .reg_rready (reg_rready),
+        .reg_rdata  (reg_rdata),
+        .reg_rresp  (reg_rresp)
+    );
+
+    // Every ready and valid output stays low in reset
+    always @(posedge clk) begin
+      if (!rst_n[e]) begin
+        if (dma_awvalid || dma_wvalid || dma_arvalid || db_bvalid || db_rvalid || reg_bvalid ||
+            reg_rvalid || db_awready || db_wready || db_arready || reg_awready || reg_wready ||
+            reg_arready) begin
+          fail($sformatf("engine %0d drives a valid or ready in reset", e));
+        end
+      end
+    end
+  end
+
+  for (genvar d = 0; d < ENGINES; d++) begin : g_link
+    tb_link_port #(
+        .DIR(d)
+    ) u_link (
+        .clk           (clk),
+        .tx_rst_n      (rst_n[d]),
+        .rx_rst_n      (rst_n[1-d]),
+        .cycle         (cycle),
+        .rx_engine_idle(tx_idle[1-d]),
+        .tx_idle       (tx_idle[d]),
+        .tx_tvalid     (tx_tvalid[d]),
+        .tx_tready     (tx_tready[d]),
+        .tx_tdata      (tx_tdata[d]),
+        .tx_tkeep      (tx_tkeep[d]),
+        .tx_tlast      (tx_tlast[d]),
+        .tx_tuser      (tx_tuser[d]),
+        .rx_tvalid     (rx_tvalid[1-d]),
+        .rx_tready     (rx_tready[1-d]),
+        .rx_tdata      (rx_tdata[1-d]),
+        .rx_tkeep      (rx_tkeep[1-d]),
+        .rx_tlast      (rx_tlast[1-d]),
+        .rx_tuser      (rx_tuser[1-d])
+    );
+  end
+
+  `include "tb_library.svh"
+  `include "tb_tests.svh"
+
+  initial begin
+    rst_n[0] = 1'b0;
+    rst_n[1] = 1'b0;
+    tb_init(1);
+    `TB_TEST();
+    finish_test();
+  end
+
+endmodule

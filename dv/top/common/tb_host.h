@@ -1,0 +1,42 @@
+/* Top-level testbench host side */
+
+#ifndef TB_HOST_H
+#define TB_HOST_H
+
+#include <stdint.h>
+
+#include "../../model/gdr_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Kinds of engine writes the bench allows, kept in the tag bytes of its memory */
+#define TB_ALLOW_CTX 0x01u
+#define TB_ALLOW_CQ 0x02u
+#define TB_ALLOW_MSI 0x04u
+
+#define TB_PSN_MASK 0xFFFFFFu
+
+typedef struct {
+  uint64_t mac;
+  uint32_t ipv4;
+  uint8_t ipv6[16];
+} tb_address;
+
+extern gm_mem tb_memory[GM_ENGINES];
+extern tb_address tb_addresses[GM_ENGINES];
+
+uint32_t tb_random(void);
+void tb_fail_text(const char *text);
+void tb_pass_count(void);
+const char *tb_work_dir(void);
+
+/* Link and invariant hooks the host side calls */
+void tb_inv_qp(int engine, uint32_t qpn, uint32_t send_psn, uint32_t recv_psn);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

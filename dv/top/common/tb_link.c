@@ -1,0 +1,616 @@
+/* Top-level testbench link model and wire invariants */
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <zlib.h>
+
+#include "svdpi.h"
+#include "tb_host.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Transmit-idle cycles after which a received ACK must stop a retransmission */
+#define TB_CONFIRM_IDLE 64
+#define TB_TRACK_PSNS 65536u
+#define TB_OP_ACK 0x11u
+#define TB_OP_CNP 0x12u
+#define TB_BYTE_EIGHTHS_PER_CYCLE 375 /* 200 Gb/s at 533 MHz, in eighths of a byte */
+
+typedef struct tb_frame {
+  uint8_t *bytes;
+  int len;
+  unsigned long long ready_at;
+  int mac_error;
+  int bad;
+  int forged;
+  int cut;
+  struct tb_frame *next;
+} tb_frame;
+
+typedef struct {
+  int ok;
+  int ipv6;
+  int ip;
+  int th;
+  uint8_t opcode;
+  uint32_t qpn;
+  uint32_t psn;
+  int ext;
+  int pay;
+  int pay_len;
+} tb_header;
+
+typedef struct tb_ack_event {
+  unsigned long long at;
+  uint32_t cum;
+  int sacks;
+  uint32_t first[4];
+  uint32_t count[4];
+  struct tb_ack_event *next;
+} tb_ack_event;
+
+typedef struct {
+  uint32_t send_base;
+  uint32_t recv_base;
+  uint8_t delivered[TB_TRACK_PSNS / 8];
+  uint8_t sacked[TB_TRACK_PSNS / 8];
+  uint32_t contig;
+  uint32_t cum;
+  uint32_t max_sent;
+  tb_ack_event *head;
+  tb_ack_event *tail;
+} tb_inv;
+
+typedef struct {
+  int drop;
+  int duplicate;
+  int reorder;
+  int corrupt;
+  int mac_error;
+  int ecn;
+  int forge;
+  int ready_pct;
+  int gap_pct;
+  int pace;
+  int delay;
+  uint64_t rng;
+  uint8_t build[8192];
+  int build_len;
+  tb_frame *queue;
+  tb_frame *current;
+  int beat;
+  int rx_tokens;
+  int tx_tokens;
+  int canary_set;
+  uint32_t canary_key;
+  uint64_t canary_va;
+  long long count[16];
+} tb_dir;
+
+/* Counters of one direction, read by the bench */
+enum {
+  TB_SENT,
+  TB_DELIVERED,
+  TB_DROPPED,
+  TB_DUPLICATED,
+  TB_CORRUPTED,
+  TB_MAC_ERRORS,
+  TB_MARKED,
+  TB_FORGED,
+  TB_REORDERED,
+  TB_CUT,
+  TB_DELIVERED_BAD_CRC,
+  TB_DELIVERED_MAC_ERROR,
+  TB_DELIVERED_FORGED,
+  TB_DATA_SENT
+};
+
+static const int tb_ext_len[19] = {8, 8, 8, 12, 8, 12, 16, 16, 16, 20, 16, 20, 24, 8, 32, 32, 12, 24, 0};
+static tb_dir tb_dirs[GM_ENGINES];
+static tb_inv *tb_invs[GM_ENGINES][GM_QPS];
+static FILE *tb_capture;
+
+static uint32_t tb_dir_random(tb_dir *dir) {
+  dir->rng ^= dir->rng << 13;
+  dir->rng ^= dir->rng >> 7;
+  dir->rng ^= dir->rng << 17;
+  return (uint32_t)(dir->rng >> 16);
+}
+
+static uint32_t tb_be(const uint8_t *bytes, int count) {
+  uint32_t value = 0;
+  int i;
+  for (i = 0; i < count; i++) value = (value << 8) | bytes[i];
+  return value;
+}
+
+static void tb_put_be(uint8_t *bytes, uint64_t value, int count) {
+  int i;
+  for (i = count - 1; i >= 0; i--) {
+    bytes[i] = (uint8_t)value;
+    value >>= 8;
+  }
+}
+
+static int tb_bit(const uint8_t *map, uint32_t index) { return (map[index >> 3] >> (index & 7)) & 1; }
+
+static void tb_set_bit(uint8_t *map, uint32_t index) { map[index >> 3] |= (uint8_t)(1u << (index & 7)); }
+
+/* Frame parsing by the specification's offsets */
+static tb_header tb_parse(const uint8_t *bytes, int len) {
+  tb_header header;
+  int l2;
+  uint32_t type;
+  int udp;
+  memset(&header, 0, sizeof(header));
+  if (len < 62) return header;
+  l2 = tb_be(bytes + 12, 2) == 0x8100u ? 18 : 14;
+  type = tb_be(bytes + l2 - 2, 2);
+  header.ip = l2;
+  if (type == 0x0800u) {
+    udp = l2 + 20;
+  } else if (type == 0x86DDu) {
+    header.ipv6 = 1;
+    udp = l2 + 40;
+  } else {
+    return header;
+  }
+  header.th = udp + 8;
+  if (header.th + 16 > len) return header;
+  header.opcode = bytes[header.th];
+  if (header.opcode > TB_OP_CNP) return header;
+  header.ext = tb_ext_len[header.opcode];
+  header.qpn = tb_be(bytes + header.th + 5, 3);
+  header.psn = tb_be(bytes + header.th + 9, 3);
+  header.pay = header.th + 16 + header.ext;
+  header.pay_len = (int)tb_be(bytes + udp + 4, 2) - 8 - 16 - header.ext - 4;
+  header.ok = header.pay_len >= 0 && header.pay + header.pay_len + 4 == len;
+  return header;
+}
+
+static int tb_is_request(uint8_t opcode) {
+  return opcode <= 0x0Cu || opcode == 0x0Eu || opcode == 0x0Fu;
+}
+
+/* Checksums of a frame the link changed */
+static uint16_t tb_ones_sum(const uint8_t *bytes, int len) {
+  uint32_t sum = 0;
+  int i;
+  for (i = 0; i < len; i += 2) sum += tb_be(bytes + i, 2);
+  while (sum >> 16) sum = (sum & 0xFFFFu) + (sum >> 16);
+  return (uint16_t)sum;
+}
+
+static void tb_fix_ipv4(uint8_t *bytes, int ip) {
+  bytes[ip + 10] = 0;
+  bytes[ip + 11] = 0;
+  tb_put_be(bytes + ip + 10, (uint16_t)~tb_ones_sum(bytes + ip, 20), 2);
+}
+
+static void tb_fix_transport(uint8_t *bytes, const tb_header *header) {
+  uint32_t crc;
+  int end = header->pay + header->pay_len;
+  bytes[header->th + 2] = 0;
+  bytes[header->th + 3] = 0;
+  tb_put_be(bytes + header->th + 2, (uint16_t)~tb_ones_sum(bytes + header->th, 16 + header->ext), 2);
+  crc = (uint32_t)crc32(0L, bytes + header->th, (uInt)(end - header->th));
+  gm_put_le(bytes + end, crc, 4);
+}
+
+/* Invariant state per QP */
+
+void tb_inv_qp(int engine, uint32_t qpn, uint32_t send_psn, uint32_t recv_psn) {
+  tb_inv *inv = tb_invs[engine][qpn];
+  if (!inv) {
+    inv = (tb_inv *)malloc(sizeof(tb_inv));
+    tb_invs[engine][qpn] = inv;
+  } else {
+    while (inv->head) {
+      tb_ack_event *next = inv->head->next;
+      free(inv->head);
+      inv->head = next;
+    }
+  }
+  memset(inv, 0, sizeof(tb_inv));
+  inv->send_base = send_psn & TB_PSN_MASK;
+  inv->recv_base = recv_psn & TB_PSN_MASK;
+}
+
+static tb_inv *tb_requester(int engine, uint32_t peer_qpn) {
+  uint32_t local = gm_qp_remote(1 - engine, peer_qpn);
+  return tb_invs[engine][local & 0xFFFFu];
+}
+
+static void tb_apply_acks(tb_inv *inv, unsigned long long until) {
+  while (inv->head && inv->head->at <= until) {
+    tb_ack_event *event = inv->head;
+    int range;
+    if (event->cum <= TB_TRACK_PSNS && event->cum > inv->cum) inv->cum = event->cum;
+    for (range = 0; range < event->sacks; range++) {
+      uint32_t i;
+      for (i = 0; i < event->count[range]; i++) {
+        uint32_t offset = (event->first[range] + i) & TB_PSN_MASK;
+        if (offset < TB_TRACK_PSNS) tb_set_bit(inv->sacked, offset);
+      }
+    }
+    inv->head = event->next;
+    if (!inv->head) inv->tail = NULL;
+    free(event);
+  }
+}
+
+/* A data frame leaving the requester: never one the ACKs had covered */
+static void tb_check_resend(int engine, const tb_header *header, unsigned long long idle) {
+  tb_inv *inv = tb_requester(engine, header->qpn);
+  uint32_t offset;
+  char text[256];
+  if (!inv) return;
+  if (idle >= TB_CONFIRM_IDLE) tb_apply_acks(inv, idle - TB_CONFIRM_IDLE);
+  offset = (header->psn - inv->send_base) & TB_PSN_MASK;
+  if (offset >= TB_TRACK_PSNS) return;
+  if (offset < inv->cum || tb_bit(inv->sacked, offset)) {
+    snprintf(text, sizeof(text),
+             "engine %d sent PSN 0x%06x to QP %u after it was acknowledged (%s)", engine,
+             header->psn, header->qpn, offset < inv->cum ? "cumulative" : "selective");
+    tb_fail_text(text);
+  } else {
+    tb_pass_count();
+  }
+  if (offset + 1 > inv->max_sent) inv->max_sent = offset + 1;
+}
+
+/* An ACK leaving the responder: it covers only PSNs delivered intact */
+static void tb_check_ack(int engine, const uint8_t *bytes, const tb_header *header) {
+  uint32_t local = gm_qp_remote(1 - engine, header->qpn) & 0xFFFFu;
+  tb_inv *inv = tb_invs[engine][local];
+  const uint8_t *ext = bytes + header->th + 16;
+  uint32_t cum = tb_be(ext + 1, 3);
+  uint32_t count = (cum + 1 - (inv ? inv->recv_base : 0)) & TB_PSN_MASK;
+  int ranges = ext[4];
+  int range;
+  char text[256];
+  if (!inv) return;
+  if (count > inv->contig && count <= TB_TRACK_PSNS) {
+    snprintf(text, sizeof(text),
+             "engine %d QP %u acknowledged up to PSN 0x%06x, intact only below offset %u", engine,
+             local, cum, inv->contig);
+    tb_fail_text(text);
+    return;
+  }
+  for (range = 0; range < ranges && range < 4; range++) {
+    uint32_t length = (uint32_t)ext[8 + 4 * range] + 1;
+    uint32_t first = tb_be(ext + 9 + 4 * range, 3);
+    uint32_t i;
+    for (i = 0; i < length; i++) {
+      uint32_t offset = (first + i - inv->recv_base) & TB_PSN_MASK;
+      if (offset >= TB_TRACK_PSNS || !tb_bit(inv->delivered, offset)) {
+        snprintf(text, sizeof(text),
+                 "engine %d QP %u selectively acknowledged PSN 0x%06x, never delivered intact",
+                 engine, local, (first + i) & TB_PSN_MASK);
+        tb_fail_text(text);
+        return;
+      }
+    }
+  }
+  tb_pass_count();
+}
+
+/* A frame delivered whole and intact to an engine */
+static void tb_delivered(int engine, const tb_frame *frame, unsigned long long idle) {
+  tb_header header = tb_parse(frame->bytes, frame->len);
+  tb_inv *inv;
+  if (!header.ok) return;
+  inv = tb_invs[engine][header.qpn & 0xFFFFu];
+  if (!inv || header.qpn > 0xFFFFu) return;
+  if (tb_is_request(header.opcode)) {
+    uint32_t offset = (header.psn - inv->recv_base) & TB_PSN_MASK;
+    if (offset < TB_TRACK_PSNS) tb_set_bit(inv->delivered, offset);
+    while (inv->contig < TB_TRACK_PSNS && tb_bit(inv->delivered, inv->contig)) inv->contig++;
+  } else if (header.opcode == TB_OP_ACK) {
+    const uint8_t *ext = frame->bytes + header.th + 16;
+    tb_ack_event *event = (tb_ack_event *)calloc(1, sizeof(tb_ack_event));
+    int range;
+    event->at = idle;
+    event->cum = (tb_be(ext + 1, 3) + 1 - inv->send_base) & TB_PSN_MASK;
+    event->sacks = ext[4] > 4 ? 4 : ext[4];
+    for (range = 0; range < event->sacks; range++) {
+      event->count[range] = (uint32_t)ext[8 + 4 * range] + 1;
+      event->first[range] = (tb_be(ext + 9 + 4 * range, 3) - inv->send_base) & TB_PSN_MASK;
+    }
+    if (inv->tail) {
+      inv->tail->next = event;
+    } else {
+      inv->head = event;
+    }
+    inv->tail = event;
+  }
+}
+
+/* Link configuration of the direction from engine d to the other, rates in per mille */
+void tb_link_config(int d, int drop, int duplicate, int reorder, int corrupt, int mac_error,
+                    int ecn, int forge, int ready_pct, int gap_pct, int pace, int delay) {
+  tb_dir *dir = &tb_dirs[d];
+  dir->drop = drop;
+  dir->duplicate = duplicate;
+  dir->reorder = reorder;
+  dir->corrupt = corrupt;
+  dir->mac_error = mac_error;
+  dir->ecn = ecn;
+  dir->forge = forge;
+  dir->ready_pct = ready_pct;
+  dir->gap_pct = gap_pct;
+  dir->pace = pace;
+  dir->delay = delay;
+  if (!dir->rng) dir->rng = 0x5851F42D4C957F2Dull * (uint64_t)(d + 3);
+}
+
+void tb_link_canary(int engine, int key, long long va) {
+  tb_dir *dir = &tb_dirs[1 - engine];
+  dir->canary_set = 1;
+  dir->canary_key = (uint32_t)key;
+  dir->canary_va = (uint64_t)va;
+}
+
+long long tb_link_count(int d, int which) { return tb_dirs[d].count[which]; }
+
+static void tb_enqueue(tb_dir *dir, tb_frame *frame) {
+  tb_frame **link = &dir->queue;
+  while (*link && (*link)->ready_at <= frame->ready_at) link = &(*link)->next;
+  frame->next = *link;
+  *link = frame;
+}
+
+static tb_frame *tb_copy(const uint8_t *bytes, int len, unsigned long long ready_at) {
+  tb_frame *frame = (tb_frame *)calloc(1, sizeof(tb_frame));
+  frame->bytes = (uint8_t *)malloc((size_t)len);
+  memcpy(frame->bytes, bytes, (size_t)len);
+  frame->len = len;
+  frame->ready_at = ready_at;
+  return frame;
+}
+
+static void tb_capture_frame(int engine, unsigned long long cycle, const uint8_t *bytes, int len) {
+  int i;
+  if (!tb_capture) {
+    char path[1100];
+    snprintf(path, sizeof(path), "%s/frames.txt", tb_work_dir());
+    tb_capture = fopen(path, "w");
+    if (!tb_capture) {
+      tb_fail_text("cannot open the frame capture file");
+      return;
+    }
+    printf("tb: capturing transmitted frames to %s\n", path);
+  }
+  fprintf(tb_capture, "%d %llu ", engine, cycle);
+  for (i = 0; i < len; i++) fprintf(tb_capture, "%02x", bytes[i]);
+  fputc('\n', tb_capture);
+}
+
+void tb_capture_flush(void) {
+  if (tb_capture) fflush(tb_capture);
+}
+
+/* Impairments of one frame, decided on the direction's own seed */
+static void tb_impair(int d, const uint8_t *bytes, int len, const tb_header *header,
+                      unsigned long long cycle) {
+  tb_dir *dir = &tb_dirs[d];
+  int copies = 1;
+  int copy;
+  if ((int)(tb_dir_random(dir) % 1000) < dir->drop) {
+    dir->count[TB_DROPPED]++;
+    return;
+  }
+  if ((int)(tb_dir_random(dir) % 1000) < dir->duplicate) {
+    copies = 2;
+    dir->count[TB_DUPLICATED]++;
+  }
+  for (copy = 0; copy < copies; copy++) {
+    unsigned long long at = cycle + (unsigned long long)dir->delay;
+    tb_frame *frame;
+    if ((int)(tb_dir_random(dir) % 1000) < dir->reorder) {
+      at += 100 + tb_dir_random(dir) % 1500;
+      dir->count[TB_REORDERED]++;
+    }
+    if (copy) at += 50 + tb_dir_random(dir) % 500;
+    frame = tb_copy(bytes, len, at);
+
+    /* Corrupt one byte after the transport header, so only the CRC fails */
+    if (header->ok && (int)(tb_dir_random(dir) % 1000) < dir->corrupt) {
+      int start = header->pay;
+      int offset = start + (int)(tb_dir_random(dir) % (uint32_t)(len - start));
+      frame->bytes[offset] ^= (uint8_t)(1u + tb_dir_random(dir) % 255u);
+      frame->bad = 1;
+      dir->count[TB_CORRUPTED]++;
+    }
+    if ((int)(tb_dir_random(dir) % 1000) < dir->mac_error) {
+      frame->mac_error = 1;
+      dir->count[TB_MAC_ERRORS]++;
+    }
+
+    /* Mark CE */
+    if (header->ok && (int)(tb_dir_random(dir) % 1000) < dir->ecn) {
+      if (header->ipv6) {
+        frame->bytes[header->ip + 1] |= 0x30u;
+      } else {
+        frame->bytes[header->ip + 1] |= 0x03u;
+        tb_fix_ipv4(frame->bytes, header->ip);
+      }
+      dir->count[TB_MARKED]++;
+    }
+    tb_enqueue(dir, frame);
+  }
+
+  /* Forge a copy beyond the window, aimed at the canary buffer */
+  if (header->ok && dir->canary_set && header->opcode >= 0x06u && header->opcode <= 0x0Bu &&
+      (int)(tb_dir_random(dir) % 1000) < dir->forge) {
+    tb_inv *inv = tb_requester(d, header->qpn);
+    tb_frame *frame;
+    if (inv) {
+      frame = tb_copy(bytes, len, cycle + (unsigned long long)dir->delay + 20);
+      tb_put_be(frame->bytes + header->th + 9, (inv->send_base + inv->max_sent + 300) & TB_PSN_MASK, 3);
+      tb_put_be(frame->bytes + header->th + 16, dir->canary_va, 8);
+      tb_put_be(frame->bytes + header->th + 24, dir->canary_key, 4);
+      tb_fix_transport(frame->bytes, header);
+      frame->forged = 1;
+      dir->count[TB_FORGED]++;
+      tb_enqueue(dir, frame);
+    }
+  }
+}
+
+/* Transmit beat accepted from engine d */
+void tb_link_tx_beat(int d, long long cycle, const svBitVecVal *data, const svBitVecVal *keep,
+                     int last, long long idle) {
+  tb_dir *dir = &tb_dirs[d];
+  int i;
+  for (i = 0; i < 64; i++) {
+    if (((keep[i / 32] >> (i % 32)) & 1u) && dir->build_len < (int)sizeof(dir->build)) {
+      dir->build[dir->build_len++] = (uint8_t)(data[i / 4] >> (8 * (i % 4)));
+    }
+  }
+  if (!last) return;
+
+  {
+    tb_header header = tb_parse(dir->build, dir->build_len);
+    dir->count[TB_SENT]++;
+    tb_capture_frame(d, (unsigned long long)cycle, dir->build, dir->build_len);
+    if (!header.ok) {
+      tb_fail_text("transmitted frame does not parse");
+    } else if (tb_is_request(header.opcode)) {
+      dir->count[TB_DATA_SENT]++;
+      tb_check_resend(d, &header, (unsigned long long)idle);
+    } else if (header.opcode == TB_OP_ACK) {
+      tb_check_ack(d, dir->build, &header);
+    }
+    tb_impair(d, dir->build, dir->build_len, &header, (unsigned long long)cycle);
+  }
+  dir->build_len = 0;
+}
+
+/* Pacing and transmit ready of engine d for this cycle */
+int tb_link_cycle(int d) {
+  tb_dir *dir = &tb_dirs[d];
+  if (dir->pace) {
+    dir->rx_tokens += TB_BYTE_EIGHTHS_PER_CYCLE;
+    if (dir->rx_tokens > 8 * 128) dir->rx_tokens = 8 * 128;
+    dir->tx_tokens += TB_BYTE_EIGHTHS_PER_CYCLE;
+    if (dir->tx_tokens > 8 * 128) dir->tx_tokens = 8 * 128;
+    if (dir->tx_tokens < 0) return 0;
+  }
+  return (int)(tb_dir_random(dir) % 100) < dir->ready_pct;
+}
+
+void tb_link_tx_taken(int d, int bytes) {
+  if (tb_dirs[d].pace) tb_dirs[d].tx_tokens -= 8 * bytes;
+}
+
+/* Next receive beat toward the engine that d sends to; 0 when none this cycle */
+int tb_link_rx_beat(int d, long long cycle, svBitVecVal *data, svBitVecVal *keep, int *last,
+                    int *user) {
+  tb_dir *dir = &tb_dirs[d];
+  tb_frame *frame;
+  int base;
+  int i;
+  if (!dir->current) {
+    if (!dir->queue || dir->queue->ready_at > (unsigned long long)cycle) return 0;
+    dir->current = dir->queue;
+    dir->queue = dir->queue->next;
+    dir->beat = 0;
+  }
+  if ((int)(tb_dir_random(dir) % 100) < dir->gap_pct) return 0;
+  if (dir->pace && dir->rx_tokens < 0) return 0;
+  frame = dir->current;
+  base = 64 * dir->beat;
+  for (i = 0; i < 16; i++) data[i] = 0;
+  keep[0] = 0;
+  keep[1] = 0;
+  for (i = 0; i < 64 && base + i < frame->len; i++) {
+    data[i / 4] |= (svBitVecVal)frame->bytes[base + i] << (8 * (i % 4));
+    keep[i / 32] |= 1u << (i % 32);
+  }
+  *last = base + 64 >= frame->len;
+  *user = *last && frame->mac_error;
+  return 1;
+}
+
+void tb_link_rx_taken(int d, long long idle) {
+  tb_dir *dir = &tb_dirs[d];
+  tb_frame *frame = dir->current;
+  if (!frame) return;
+  if (dir->pace) dir->rx_tokens -= 8 * 64;
+  dir->beat++;
+  if (64 * dir->beat < frame->len) return;
+  dir->count[TB_DELIVERED]++;
+  if (frame->cut) {
+    dir->count[TB_CUT]++;
+  } else if (frame->mac_error) {
+    dir->count[TB_DELIVERED_MAC_ERROR]++;
+  } else if (frame->bad) {
+    dir->count[TB_DELIVERED_BAD_CRC]++;
+  } else if (frame->forged) {
+    dir->count[TB_DELIVERED_FORGED]++;
+  } else {
+    tb_delivered(1 - d, frame, (unsigned long long)idle);
+  }
+
+  /* Bad copies of WRITE payload may be placed and overwritten */
+  if ((frame->bad || frame->mac_error) && !frame->cut) {
+    tb_header header = tb_parse(frame->bytes, frame->len);
+    int engine = 1 - d;
+    if (header.ok && header.opcode >= 0x06u && header.opcode <= 0x0Bu) {
+      uint64_t va = ((uint64_t)tb_be(frame->bytes + header.th + 16, 4) << 32) |
+                    tb_be(frame->bytes + header.th + 20, 4);
+      uint32_t key = tb_be(frame->bytes + header.th + 24, 4);
+      int i;
+      for (i = 0; i < header.pay_len; i++) {
+        uint64_t pa;
+        if (gm_translate(engine, key, va + (uint64_t)i, &pa)) {
+          gm_page *page = gm_mem_page(&tb_memory[engine], pa, 1);
+          if (page->allow[pa & (GM_PAGE - 1)] < 255) page->allow[pa & (GM_PAGE - 1)]++;
+        }
+      }
+    }
+  }
+  free(frame->bytes);
+  free(frame);
+  dir->current = NULL;
+}
+
+/* An engine reset: its partial transmit frame is lost and its counters restart */
+void tb_link_engine_reset(int engine) {
+  tb_dir *out = &tb_dirs[engine];
+  tb_dir *in = &tb_dirs[1 - engine];
+  out->build_len = 0;
+  out->count[TB_SENT] = 0;
+  out->count[TB_DATA_SENT] = 0;
+  in->count[TB_DELIVERED] = 0;
+  in->count[TB_CUT] = 0;
+  in->count[TB_DELIVERED_BAD_CRC] = 0;
+  in->count[TB_DELIVERED_MAC_ERROR] = 0;
+  in->count[TB_DELIVERED_FORGED] = 0;
+  if (in->current && in->beat > 0) in->current->cut = 1;
+}
+
+/* A frame no engine accepts: broadcast destination, counted as a destination MAC drop */
+void tb_link_inject_foreign(int d, long long cycle) {
+  uint8_t bytes[64];
+  memset(bytes, 0, sizeof(bytes));
+  memset(bytes, 0xFF, 6);
+  tb_put_be(bytes + 6, tb_addresses[d].mac, 6);
+  tb_put_be(bytes + 12, 0x0800u, 2);
+  bytes[14] = 0x45;
+  tb_put_be(bytes + 16, 50, 2);
+  bytes[22] = 64;
+  bytes[23] = 17;
+  tb_fix_ipv4(bytes, 14);
+  tb_enqueue(&tb_dirs[d], tb_copy(bytes, 64, (unsigned long long)cycle));
+}
+
+int tb_link_busy(int d) { return tb_dirs[d].queue != NULL || tb_dirs[d].current != NULL; }
+
+#ifdef __cplusplus
+}
+#endif
