@@ -21,3 +21,4 @@ rtl/chk/gdr_sched_tx_front_chk.sv
 rtl/chk/gdr_sched_wqe_buf_chk.sv
 rtl/chk/gdr_send_sched_chk.sv
 rtl/chk/gdr_timer_wheel_chk.sv
+rtl/chk/gdr_tx_framer_chk.sv

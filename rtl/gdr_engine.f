@@ -28,6 +28,7 @@ rtl/regs/gdr_regs.sv
 rtl/rsp_seq/gdr_rsp_seq.sv
 rtl/rx_parser/gdr_rx_hdr_check.sv
 rtl/rx_parser/gdr_rx_parser.sv
+rtl/rx_parser/gdr_word_sum.sv
 rtl/send_sched/gdr_sched_pkg.sv
 rtl/send_sched/gdr_sched_exec.sv
 rtl/send_sched/gdr_sched_fetch.sv
@@ -39,3 +40,5 @@ rtl/send_sched/gdr_sched_tx_front.sv
 rtl/send_sched/gdr_sched_wqe_buf.sv
 rtl/send_sched/gdr_send_sched.sv
 rtl/timer_wheel/gdr_timer_wheel.sv
+rtl/tx_framer/gdr_tx_hdr_build.sv
+rtl/tx_framer/gdr_tx_framer.sv

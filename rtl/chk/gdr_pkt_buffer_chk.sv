@@ -55,11 +55,13 @@ module gdr_pkt_buffer_chk
   assert property (@(posedge clk) disable iff (checks_off) rd_valid |-> in_use[rd_cell]);
 
   no_write_of_free_cell :
-  assert property (@(posedge clk) disable iff (checks_off) wr_valid |-> in_use[wr_cell]);
+  assert property (@(posedge clk) disable iff (checks_off)
+      wr_valid |-> in_use[wr_cell] || (alloc && alloc_cell == wr_cell));
 
   no_link_of_free_cell :
   assert property (@(posedge clk) disable iff (checks_off)
-      link_valid |-> in_use[link_cell] && (in_use[link_next] || (alloc && alloc_cell == link_next)));
+      link_valid |-> (in_use[link_cell] || (alloc && alloc_cell == link_cell)) &&
+      (in_use[link_next] || (alloc && alloc_cell == link_next)));
 
   no_free_of_cell_being_allocated :
   assert property (@(posedge clk) disable iff (checks_off)

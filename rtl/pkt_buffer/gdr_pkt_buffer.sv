@@ -45,7 +45,7 @@ module gdr_pkt_buffer
     if (!rst_n) begin
       sweep_cell <= '0;
       init_done  <= 1'b0;
-    end else if (!init_done) begin
+    end else if (!init_done && list_ready) begin
       sweep_cell <= sweep_cell + 1'b1;
       if (sweep_cell == CELL_W'(CELLS - 1)) init_done <= 1'b1;
     end
@@ -72,9 +72,10 @@ module gdr_pkt_buffer
       .almost_full(list_almost_full)
   );
 
-  // The list holds every cell at most once, so it never refuses a push
+  // The list holds every cell at most once, so after the sweep it never
+  // refuses a push
   logic unused_list;
-  assign unused_list = list_ready ^ list_almost_full;
+  assign unused_list = list_almost_full;
 
   // Cell data and links
   gdr_ram_1r1w #(

@@ -58,24 +58,6 @@ module gdr_rx_hdr_check
   // are (UDP length + transport offset - CELL_BIAS) / 64 for every extension
   localparam int CELL_BIAS = FIXED_BYTES + 1 - BTH_BYTES;
 
-  typedef logic [TP_WORDS-1:0][WORD-1:0] words_t;
-
-  // Balanced adder tree over 16-bit words
-  function automatic logic [TP_SUM_W-1:0] sum_words(words_t words);
-    logic [TP_WORDS-1:0][TP_SUM_W-1:0] level;
-    int width;
-    for (int j = 0; j < TP_WORDS; j++) level[j] = TP_SUM_W'(words[j]);
-    width = TP_WORDS;
-    while (width > 1) begin
-      for (int k = 0; k < TP_WORDS / 2; k++) begin
-        if (2 * k + 1 < width) level[k] = level[2*k] + level[2*k+1];
-        else if (2 * k < width) level[k] = level[2*k];
-      end
-      width = (width + 1) / 2;
-    end
-    return level[0];
-  endfunction
-
   // Stage 1: window and the decode of beat 0
   logic valid_s1;
   logic [WINDOW_BYTES-1:0][7:0] window_s1;
@@ -176,8 +158,8 @@ module gdr_rx_hdr_check
   logic [LEN_W:0] cells_raw_s2;
   logic [N_DROP_REASONS-1:0] flags_s2;
   logic [TP_WORDS-1:0] tp_word_used_s2;
-  words_t tp_words_s2;
-  words_t ipv4_words_s2;
+  logic [TP_WORDS-1:0][WORD-1:0] tp_words_s2;
+  logic [IPV4_WORDS-1:0][WORD-1:0] ipv4_words_s2;
   logic [TP_SUM_W-1:0] tp_sum_s2;
   logic [IPV4_SUM_W-1:0] ipv4_sum_s2;
   logic [EXT_W-1:0] ext_s2;
@@ -235,8 +217,19 @@ module gdr_rx_hdr_check
     end
   end
 
-  assign tp_sum_s2   = sum_words(tp_words_s2);
-  assign ipv4_sum_s2 = IPV4_SUM_W'(sum_words(ipv4_words_s2));
+  gdr_word_sum #(
+      .WORDS(TP_WORDS)
+  ) u_tp_sum (
+      .words(tp_words_s2),
+      .sum  (tp_sum_s2)
+  );
+
+  gdr_word_sum #(
+      .WORDS(IPV4_WORDS)
+  ) u_ipv4_sum (
+      .words(ipv4_words_s2),
+      .sum  (ipv4_sum_s2)
+  );
 
   // Clear the bytes past the extension
   always_comb begin
