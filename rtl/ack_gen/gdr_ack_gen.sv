@@ -146,8 +146,9 @@ module gdr_ack_gen
     end
   end
 
-  // Flush op register
-  logic [QPN_W-1:0] flush_qpn_q;
+  // Flush op register, carrying the arming tick
+  logic [ QPN_W-1:0] flush_qpn_q;
+  logic [TICK_W-1:0] flush_tick_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,13 +159,17 @@ module gdr_ack_gen
   end
 
   always_ff @(posedge clk) begin
-    if (flush_load) flush_qpn_q <= timer_head.qpn;
+    if (flush_load) begin
+      flush_qpn_q  <= timer_head.qpn;
+      flush_tick_q <= timer_head.tick;
+    end
   end
 
   always_comb begin
     ackgen_ctx_flush      = '0;
     ackgen_ctx_flush.kind = PA_ACK_FLUSH;
     ackgen_ctx_flush.qpn  = flush_qpn_q;
+    ackgen_ctx_flush.aux  = AUX_W'(flush_tick_q);
   end
 
   // Return a credit for every timer entry that leaves

@@ -229,6 +229,7 @@ module gdr_rsp_seq
   logic arm;
   logic answer_now;
   logic flush_ack;
+  logic flush_current;
   logic cnp_send;
   logic cnp_allowed;
   logic err_forward;
@@ -240,7 +241,10 @@ module gdr_rsp_seq
   assign ack_due = rx.ack_req || (rsp.ack_count >= ack_limit_q) ||
       (!rsp.ack_pending && (arm_credits_q == '0));
   assign arm = commit && !ack_due && !rsp.ack_pending;
-  assign flush_ack = is_flush && rsp.ack_pending && usable;
+  // A flush armed before the oldest unacknowledged commit is stale and
+  // ignored, because that commit armed a timer entry of its own
+  assign flush_current = !tick_before(exec.op.aux[TICK_W-1:0], rsp.ack_time);
+  assign flush_ack = is_flush && rsp.ack_pending && usable && flush_current;
   assign err_forward = is_error && !rsp.error && !exec.op.aux[ERR_AUX_FROM_B];
   assign err_nak = err_forward && (cfg.state == QPS_READY);
   assign answer_now = (commit && ack_due) || head_duplicate || seq_nak || head_invalid ||

@@ -126,6 +126,10 @@ module tb_rsp_seq;
   int seen_cnp, seen_commit, seen_arm, seen_cpl, seen_flush_ack;
   int seen_back_to_back;
   int seen_latency;
+  int seen_stale_flush;
+  int flush_due[$];
+  int flush_qpn[$];
+  logic [TICK_W-1:0] flush_tick[$];
   bit expect_answer_q;
   int last_exec_qpn;
 
@@ -322,10 +326,16 @@ module tb_rsp_seq;
       end
 
       PA_ACK_FLUSH: begin
+        since = op.aux[TICK_W-1:0] - rsp.ack_time;
         if (rsp.ack_pending) begin
           if (usable) begin
-            answered = 1;
-            seen_flush_ack++;
+            // A flush armed before the pending commit is stale
+            if (!since[TICK_W-1]) begin
+              answered = 1;
+              seen_flush_ack++;
+            end else begin
+              seen_stale_flush++;
+            end
           end else begin
             next.ack_pending = 0;
             next.ack_count   = 0;
@@ -376,6 +386,16 @@ module tb_rsp_seq;
       line_op[stage] = line_op[stage-1];
     end
     line_valid[0] = 0;
+    // Timer flushes of the ACK generator join the operations in front
+    if (flush_due.size() != 0 && flush_due[0] <= cycle) begin
+      gdr_pa_op_t flush;
+      flush = '0;
+      flush.kind = PA_ACK_FLUSH;
+      flush.qpn = QPN_W'(flush_qpn.pop_front());
+      flush.aux = AUX_W'(flush_tick.pop_front());
+      void'(flush_due.pop_front());
+      script.push_front(flush);
+    end
     if (exec_ready && script.size() != 0 && ($urandom_range(99) < 85)) begin
       line_valid[0] = 1;
       line_op[0] = script.pop_front();
@@ -486,6 +506,9 @@ module tb_rsp_seq;
             if (a.syndrome != SYN_ACK) check(ack.nak_psn == a.nak_psn, "NAK PSN");
           end else begin
             credit_delay.push_back(cycle + $urandom_range(40, 2));
+            flush_due.push_back(cycle + $urandom_range(60, 5));
+            flush_qpn.push_back(int'(ack.qpn));
+            flush_tick.push_back(regs_tick_count);
           end
         end
       end
@@ -619,7 +642,8 @@ module tb_rsp_seq;
     idle = 0;
     while (idle < 60) begin
       step();
-      if (script.size() == 0 && !exec_valid && exp_place.size() == 0 && exp_ack.size() == 0 &&
+      if (script.size() == 0 && !exec_valid && flush_due.size() == 0 && exp_place.size() == 0 &&
+          exp_ack.size() == 0 &&
           exp_cnp.size() == 0 && exp_cpl.size() == 0 && exp_err.size() == 0)
         idle++;
       else idle = 0;
@@ -645,6 +669,9 @@ module tb_rsp_seq;
     exp_cpl = {};
     exp_err = {};
     credit_delay = {};
+    flush_due = {};
+    flush_qpn = {};
+    flush_tick = {};
     expect_answer_q = 0;
     model_ticket = '0;
     model_credits = ARM_CREDITS;
@@ -726,7 +753,7 @@ module tb_rsp_seq;
         packet(q, sender_psn[q], OP_WRITE_ONLY, $urandom_range(1), $urandom_range(1), 1, 1);
         sender_psn[q]++;
       end else if (pick < 88) begin
-        simple_op(q, PA_ACK_FLUSH, '0);
+        simple_op(q, PA_ACK_FLUSH, AUX_W'(regs_tick_count + TICK_W'($urandom_range(20)) - 10));
       end else if (pick < 91) begin
         simple_op(q, PA_RQ_DB, AUX_W'($urandom_range(65535)));
       end else if (pick < 94) begin
@@ -769,6 +796,7 @@ module tb_rsp_seq;
     ready_percent = 100;
     last_exec_qpn = -1;
     seen_latency = 0;
+    seen_stale_flush = 0;
     expect_answer_q = 0;
     for (int stage = 0; stage < EXEC_DELAY; stage++) line_valid[stage] = 0;
     load_contexts(24'h000100);
@@ -786,8 +814,8 @@ module tb_rsp_seq;
     // Back to back on one QP with coalescing by count and flushes
     $display("tb_rsp_seq: coalescing by count");
     for (int i = 0; i < 40; i++) message(2, 1, 0, 0);
-    simple_op(2, PA_ACK_FLUSH, '0);
-    simple_op(2, PA_ACK_FLUSH, '0);
+    simple_op(2, PA_ACK_FLUSH, AUX_W'(regs_tick_count + 32'd100000));
+    simple_op(2, PA_ACK_FLUSH, AUX_W'(regs_tick_count + 32'd100000));
     run_until_idle("coalescing");
 
     // Timer credits used up: unsolicited ACKs go out at once
@@ -795,7 +823,7 @@ module tb_rsp_seq;
     hold_credits = 1;
     for (int q = 0; q < QPS; q++) message(q, 3, 0, 0);
     run_until_idle("credits exhausted");
-    for (int q = 0; q < QPS; q++) simple_op(q, PA_ACK_FLUSH, '0);
+    for (int q = 0; q < QPS; q++) simple_op(q, PA_ACK_FLUSH, AUX_W'(regs_tick_count + 32'd100000));
     run_until_idle("flush after credits");
 
     // Duplicates, out of window, out of order with one sequence NAK
@@ -922,8 +950,10 @@ module tb_rsp_seq;
     // Every case was reached
     check(
         seen_cnp > 0 && seen_arm > 0 && seen_cpl > 0 && seen_flush_ack > 0 &&
-              seen_back_to_back > 0 && seen_latency > 0,
+              seen_stale_flush > 0 && seen_back_to_back > 0 && seen_latency > 0,
         "coverage of every case");
+    $display("tb_rsp_seq: %0d flushes answered, %0d stale flushes ignored", seen_flush_ack,
+             seen_stale_flush);
     $display("tb_rsp_seq: commits %0d, arms %0d, completions %0d, CNPs %0d, back to back %0d",
              seen_commit, seen_arm, seen_cpl, seen_cnp, seen_back_to_back);
     $display("tb_rsp_seq: %0d answers timed from the execute stage", seen_latency);
