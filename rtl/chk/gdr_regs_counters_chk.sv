@@ -31,12 +31,9 @@ module gdr_regs_counters_chk #(
   pending_bounded :
   assert property (@(posedge clk) disable iff (checks_off) !pending_overflow);
 
-  // Every read is answered in the next cycle
+  // Every read is answered two cycles later, and only a read is answered
   read_answered :
-  assert property (@(posedge clk) disable iff (checks_off) read_valid |=> read_data_valid);
-
-  answer_was_read :
-  assert property (@(posedge clk) disable iff (checks_off) read_data_valid |-> $past(read_valid));
+  assert property (@(posedge clk) disable iff (checks_off) read_data_valid == $past(read_valid, 2));
 
 endmodule
 

@@ -585,6 +585,9 @@ module gdr_regs
   logic                  read_s2_q;
   logic [    WORD_W-1:0] read_word_s2;
   logic                  read_counter_s2;
+  logic                  read_s3_q;
+  logic [    WORD_W-1:0] read_word_s3;
+  logic                  read_counter_s3;
   logic                  r_valid_q;
   logic [REG_DATA_W-1:0] r_data_q;
   logic [REG_DATA_W-1:0] read_value;
@@ -636,13 +639,15 @@ module gdr_regs
       ar_busy_q <= 1'b0;
       read_s1_q <= 1'b0;
       read_s2_q <= 1'b0;
+      read_s3_q <= 1'b0;
       r_valid_q <= 1'b0;
     end else begin
       if (reg_axil_arvalid && reg_axil_arready) ar_busy_q <= 1'b1;
       else if (r_valid_q && reg_axil_rready) ar_busy_q <= 1'b0;
       read_s1_q <= reg_axil_arvalid && reg_axil_arready;
       read_s2_q <= read_s1_q;
-      if (read_s2_q) r_valid_q <= 1'b1;
+      read_s3_q <= read_s2_q;
+      if (read_s3_q) r_valid_q <= 1'b1;
       else if (reg_axil_rready) r_valid_q <= 1'b0;
     end
   end
@@ -653,6 +658,10 @@ module gdr_regs
       read_word_s2 <= read_word_s1;
       read_counter_s2 <= counter_hit;
     end
+    if (read_s2_q) begin
+      read_word_s3 <= read_word_s2;
+      read_counter_s3 <= read_counter_s2;
+    end
   end
 
   // A read of a byte counter's low word captures its high word
@@ -660,11 +669,11 @@ module gdr_regs
     if (!rst_n) begin
       rx_hi_snap_q <= '0;
       tx_hi_snap_q <= '0;
-    end else if (read_s2_q) begin
-      if (read_word_s2 == word_of(REG_RX_BYTES_LO)) begin
+    end else if (read_s3_q) begin
+      if (read_word_s3 == word_of(REG_RX_BYTES_LO)) begin
         rx_hi_snap_q <= rx_bytes_hi_q + 32'(rx_carry_q);
       end
-      if (read_word_s2 == word_of(REG_TX_BYTES_LO)) begin
+      if (read_word_s3 == word_of(REG_TX_BYTES_LO)) begin
         tx_hi_snap_q <= tx_bytes_hi_q + 32'(tx_carry_q);
       end
     end
@@ -673,14 +682,14 @@ module gdr_regs
   // Read data
   logic [WORD_W-1:0] tbl_offset;
 
-  assign tbl_offset = read_word_s2 - WORD_TBL_DATA0;
+  assign tbl_offset = read_word_s3 - WORD_TBL_DATA0;
 
   always_comb begin
     read_value = '0;
-    if (read_counter_s2) begin
+    if (read_counter_s3) begin
       read_value = count_read_data;
     end else begin
-      unique case (read_word_s2)
+      unique case (read_word_s3)
         word_of(REG_ID): read_value = ID_VALUE;
         word_of(REG_VERSION): read_value = {VERSION_MAJOR, VERSION_MINOR, 4'h0, TRANSPORT_VERSION};
         word_of(REG_CONTROL): read_value = {31'd0, enable_q};
@@ -720,7 +729,7 @@ module gdr_regs
   end
 
   always_ff @(posedge clk) begin
-    if (read_s2_q) r_data_q <= read_value;
+    if (read_s3_q) r_data_q <= read_value;
   end
 
 endmodule

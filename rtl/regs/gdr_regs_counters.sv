@@ -14,7 +14,7 @@ module gdr_regs_counters #(
     input logic [COUNTERS-1:0][INCR_W-1:0] count_incr,
     input logic                            count_clear,
 
-    // Register read, answered in the next cycle
+    // Register read, answered two cycles later
     input  logic               read_valid,
     input  logic [INDEX_W-1:0] read_index,
     output logic               read_data_valid,
@@ -125,7 +125,14 @@ module gdr_regs_counters #(
     end
   end
 
-  assign read_data_valid = read_s1;
-  assign read_data = sum_s1;
+  // Register the answer, so the adder does not meet the register read mux
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_data_valid <= 1'b0;
+    else read_data_valid <= read_s1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_s1) read_data <= sum_s1;
+  end
 
 endmodule
