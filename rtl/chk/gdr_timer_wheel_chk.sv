@@ -28,7 +28,9 @@ module gdr_timer_wheel_chk
     input logic                    expiry_push,
     input logic                    expiry_in_ready,
     input logic       [ TMR_W-1:0] expiry_handle,
-    input logic       [TICK_W-1:0] wheel_tick_q
+    input logic       [TICK_W-1:0] wheel_tick_q,
+    input logic                    cmd_sure,
+    input logic                    cmd_take
 );
 
   localparam int unsigned ENTRIES = 2 ** TMR_W;
@@ -95,6 +97,10 @@ module gdr_timer_wheel_chk
   // Expiries are never dropped
   expiry_room :
   assert property (@(posedge clk) disable iff (checks_off) expiry_push |-> expiry_in_ready);
+
+  // A command judged sure to run does run, so its register can refill
+  cmd_sure_runs :
+  assert property (@(posedge clk) disable iff (checks_off) cmd_sure |-> cmd_take);
 
   // The wheel never runs ahead of the tick count
   wheel_behind_tick :
@@ -177,5 +183,7 @@ bind gdr_timer_wheel gdr_timer_wheel_chk u_gdr_timer_wheel_chk (
     .expiry_push               (expiry_push),
     .expiry_in_ready           (unused_expiry_in_ready),
     .expiry_handle             (expiry_in.handle),
-    .wheel_tick_q              (wheel_tick_q)
+    .wheel_tick_q              (wheel_tick_q),
+    .cmd_sure                  (cmd_sure),
+    .cmd_take                  (cmd_take)
 );

@@ -170,7 +170,6 @@ module gdr_timer_wheel
 
   logic    [  TICK_W-1:0] wheel_tick_q;
   logic    [  TICK_W-1:0] wheel_next_q;
-  logic    [  TICK_W-1:0] wheel_tick_next;
   logic                   wheel_advance;
 
   logic                   cmd_valid_q;
@@ -189,11 +188,16 @@ module gdr_timer_wheel
   insert_t                source_insert;
   logic                   source_free;
 
-  assign source_req[SRC_ALLOC] = alloc_out_valid;
+  assign source_req[SRC_ALLOC]  = alloc_out_valid;
   assign source_req[SRC_INSERT] = retx_timer_insert_valid;
-  assign source_req[SRC_FREE] = retx_timer_free_valid;
+  assign source_req[SRC_FREE]   = retx_timer_free_valid;
 
-  assign cmd_load = init_done_q && (!cmd_valid_q || cmd_take) && source_any;
+  // The command register refills behind a command that is sure to run this
+  // cycle, judged from registers only, so the ready outputs never wait for
+  // the RAM read data that the walk decision needs
+  logic cmd_sure;
+
+  assign cmd_load = init_done_q && (!cmd_valid_q || cmd_sure) && source_any;
 
   gdr_rr_arb #(
       .N(SOURCES)
@@ -225,9 +229,14 @@ module gdr_timer_wheel
   end
 
   // The wheel tick moves only with OP_START, never in the same cycle as a
-  // command executes, so the command's distance needs one decrement at most
-  assign wheel_advance   = (op_s0 == OP_START);
-  assign wheel_tick_next = wheel_advance ? wheel_next_q : wheel_tick_q;
+  // command executes, so the command's distance needs one decrement at most.
+  // Both distances are computed ahead because the operation choice is late.
+  logic [TICK_W-1:0] diff_now;
+  logic [TICK_W-1:0] diff_next;
+
+  assign wheel_advance = (op_s0 == OP_START);
+  assign diff_now = source_insert.deadline - wheel_tick_q;
+  assign diff_next = source_insert.deadline - wheel_next_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,7 +253,7 @@ module gdr_timer_wheel
       cmd_free_q <= source_free;
       cmd_handle_q <= source_insert.handle;
       cmd_qpn_q <= source_insert.qpn;
-      cmd_diff_q <= source_insert.deadline - wheel_tick_next;
+      cmd_diff_q <= wheel_advance ? diff_next : diff_now;
       cmd_slot_q <= source_insert.deadline[WHEEL_W-1:0];
     end else if (wheel_advance) begin
       cmd_diff_q <= cmd_diff_q - 1'b1;
@@ -373,6 +382,12 @@ module gdr_timer_wheel
   end
 
   assign cmd_take = (op_s0 == OP_INSERT) || (op_s0 == OP_FREE);
+
+  logic walk_maybe;
+
+  assign walk_maybe = walk_cur_valid_q || (op_s1 == OP_START) || (op_s1 == OP_STEP) ||
+      (wheel_tick_q != regs_tick_count);
+  assign cmd_sure = cmd_valid_q && !want_pop && (!walk_turn_q || !walk_maybe);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) walk_turn_q <= 1'b0;
