@@ -190,6 +190,15 @@ module gdr_rsp_seq
   assign rq_posted  = rsp.rq_producer - rx.ext.send.ssn[WQE_IDX_W-1:0];
   assign wqe_posted = (rq_posted != '0) && !rq_posted[WQE_IDX_W-1];
 
+  // Take a receive doorbell only when it moves the producer index forward,
+  // and never in the RESET state
+  logic [WQE_IDX_W-1:0] rq_advance;
+  logic                 rq_db_take;
+
+  assign rq_advance = exec.op.aux[WQE_IDX_W-1:0] - rsp.rq_producer;
+  assign rq_db_take = is_rq_db && (cfg.state != QPS_RESET) && (rq_advance != '0) &&
+      !rq_advance[WQE_IDX_W-1];
+
   // Verdict at HEAD, checks in their fixed order. A short packet that
   // already failed its CRC or MAC check is dropped without any answer.
   // Receive WQEs, READ response entries and atomic replay entries are not
@@ -277,7 +286,7 @@ module gdr_rsp_seq
 
     if (cnp_send) rspseq_ctx_rsp_next.cnp_time = tick_q;
     if (head_invalid || head_access_fail || is_error) rspseq_ctx_rsp_next.error = 1'b1;
-    if (is_rq_db) rspseq_ctx_rsp_next.rq_producer = exec.op.aux[WQE_IDX_W-1:0];
+    if (rq_db_take) rspseq_ctx_rsp_next.rq_producer = exec.op.aux[WQE_IDX_W-1:0];
   end
 
   // Timer credits of the ACK generator

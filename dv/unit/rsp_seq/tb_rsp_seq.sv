@@ -358,7 +358,11 @@ module tb_rsp_seq;
         end
       end
 
-      PA_RQ_DB: next.rq_producer = op.aux[15:0];
+      PA_RQ_DB: begin
+        // Only a later index counts, modulo 2^16, and never in RESET
+        if (cfg.state != QPS_RESET && 16'(op.aux[15:0] - rsp.rq_producer) inside {[1 : 16'h7fff]})
+          next.rq_producer = op.aux[15:0];
+      end
 
       default: ;
     endcase
@@ -894,6 +898,10 @@ module tb_rsp_seq;
     run_until_idle("error events");
     cfg_mem[2].state = QPS_ERROR;
     message(2, 3, 0);
+    simple_op(2, PA_RQ_DB, AUX_W'(rsp_mem[2].rq_producer + 16'd5));
+    cfg_mem[0].state = QPS_RESET;
+    simple_op(0, PA_RQ_DB, AUX_W'(rsp_mem[0].rq_producer + 16'd5));
+    message(0, 2, 0);
     run_until_idle("software error state");
 
     // Sequence-number wrap with packets on both sides
