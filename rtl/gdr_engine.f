@@ -24,6 +24,7 @@ rtl/placement/gdr_place_mover.sv
 rtl/placement/gdr_placement.sv
 rtl/regs/gdr_regs_pkg.sv
 rtl/regs/gdr_regs_counters.sv
+rtl/regs/gdr_regs_tables.sv
 rtl/regs/gdr_regs.sv
 rtl/rsp_seq/gdr_rsp_seq.sv
 rtl/rx_parser/gdr_rx_hdr_check.sv

@@ -107,9 +107,6 @@ module gdr_regs
   localparam int unsigned STAT_COUNTER0 = N_DROP_REASONS + 2;
   localparam int unsigned INCR_W = 2;
   localparam int unsigned WORD_W = REG_ADDR_W - 2;
-  localparam int unsigned REGION_TABLE = 2 ** MR_W;
-  localparam int unsigned CQ_TABLE = 2 ** CQN_W;
-  localparam int unsigned MSI_TABLE = 2 ** VEC_W;
 
   // Word address. Bits 1:0 of an access address are ignored.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -342,163 +339,58 @@ module gdr_regs
   // Indirect tables
   // ---------------------------------------------------------------------
 
-  typedef enum logic [1:0] {
-    TBL_IDLE = 2'd0,
-    TBL_REQ  = 2'd1,  // request waits for the table
-    TBL_WAIT = 2'd2   // read data awaited
-  } tbl_state_e;
-
-  tbl_state_e                        tbl_state_q;
-  logic            [            1:0] tbl_select_q;
-  logic            [TBL_INDEX_W-1:0] tbl_index_q;
-  gdr_tbl_select_e                   tbl_run_select_q;
-  logic            [TBL_INDEX_W-1:0] tbl_run_index_q;
-  logic                              tbl_run_write_q;
-  logic                              tbl_error_q;
-  gdr_tbl_words_t                    tbl_data_q;
-  logic                              tbl_cmd_write;
-  logic                              tbl_cmd_known;
-  logic                              tbl_index_ok;
-  logic                              tbl_start;
-  logic                              tbl_req_taken;
-  logic                              tbl_rd_back;
-  gdr_tbl_words_t                    tbl_rd_words;
-  gdr_tbl_words_t                    region_words;
-  gdr_region_t                       region_from_words;
-
-  assign tbl_cmd_write = write_to(REG_TBL_CMD) && (tbl_state_q == TBL_IDLE);
-  assign tbl_cmd_known = (write_data[1:0] == TBL_CMD_READ) || (write_data[1:0] == TBL_CMD_WRITE);
+  logic           [  TBL_WORDS-1:0] tbl_data_wr;
+  logic           [            1:0] tbl_select;
+  logic           [TBL_INDEX_W-1:0] tbl_index;
+  logic                             tbl_busy;
+  logic                             tbl_error;
+  gdr_tbl_words_t                   tbl_data;
 
   always_comb begin
-    unique case (tbl_select_q)
-      TBL_REGION: tbl_index_ok = 32'(tbl_index_q) < REGION_TABLE;
-      TBL_CQ:     tbl_index_ok = 32'(tbl_index_q) < CQ_TABLE;
-      TBL_MSI:    tbl_index_ok = 32'(tbl_index_q) < MSI_TABLE;
-      default:    tbl_index_ok = 1'b0;
-    endcase
-  end
-
-  assign tbl_start = tbl_cmd_write && tbl_cmd_known && tbl_index_ok;
-
-  // Region entry in register words
-  always_comb begin
-    region_from_words.valid = tbl_data_q[0][0];
-    region_from_words.local_write = tbl_data_q[0][1];
-    region_from_words.remote_write = tbl_data_q[0][2];
-    region_from_words.remote_read = tbl_data_q[0][3];
-    region_from_words.remote_atomic = tbl_data_q[0][4];
-    region_from_words.page_2m = tbl_data_q[0][5];
-    region_from_words.pd = tbl_data_q[0][31:16];
-    region_from_words.key_tag = tbl_data_q[1][31:10];
-    region_from_words.base = {tbl_data_q[3], tbl_data_q[2]};
-    region_from_words.length = {tbl_data_q[5], tbl_data_q[4]};
-    region_from_words.pt_base = {tbl_data_q[7], tbl_data_q[6]};
-  end
-
-  always_comb begin
-    region_words = '0;
-    region_words[0][0] = mpt_regs_region_rd_data.valid;
-    region_words[0][1] = mpt_regs_region_rd_data.local_write;
-    region_words[0][2] = mpt_regs_region_rd_data.remote_write;
-    region_words[0][3] = mpt_regs_region_rd_data.remote_read;
-    region_words[0][4] = mpt_regs_region_rd_data.remote_atomic;
-    region_words[0][5] = mpt_regs_region_rd_data.page_2m;
-    region_words[0][31:16] = mpt_regs_region_rd_data.pd;
-    region_words[1][31:10] = mpt_regs_region_rd_data.key_tag;
-    {region_words[3], region_words[2]} = mpt_regs_region_rd_data.base;
-    {region_words[5], region_words[4]} = mpt_regs_region_rd_data.length;
-    {region_words[7], region_words[6]} = mpt_regs_region_rd_data.pt_base;
-  end
-
-  // The region table takes writes and reads at once, the others may wait
-  always_comb begin
-    tbl_req_taken = 1'b0;
-    unique case (tbl_run_select_q)
-      TBL_REGION: tbl_req_taken = 1'b1;
-      TBL_CQ: tbl_req_taken = tbl_run_write_q ? regs_cpl_cq_wr_ready : regs_cpl_cq_rd_ready;
-      default: tbl_req_taken = tbl_run_write_q ? regs_cpl_msi_wr_ready : regs_cpl_msi_rd_ready;
-    endcase
-  end
-
-  always_comb begin
-    tbl_rd_back  = 1'b0;
-    tbl_rd_words = region_words;
-    unique case (tbl_run_select_q)
-      TBL_REGION: tbl_rd_back = mpt_regs_region_rd_data_valid;
-      TBL_CQ: begin
-        tbl_rd_back  = cpl_regs_cq_rd_data_valid;
-        tbl_rd_words = cpl_regs_cq_rd_data;
-      end
-      default: begin
-        tbl_rd_back  = cpl_regs_msi_rd_data_valid;
-        tbl_rd_words = cpl_regs_msi_rd_data;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_state_q <= TBL_IDLE;
-      tbl_select_q <= '0;
-      tbl_index_q <= '0;
-      tbl_run_select_q <= TBL_REGION;
-      tbl_run_index_q <= '0;
-      tbl_run_write_q <= 1'b0;
-      tbl_error_q <= 1'b0;
-      tbl_data_q <= '0;
-    end else begin
-      if (write_to(REG_TBL_SELECT)) tbl_select_q <= write_data[1:0];
-      if (write_to(REG_TBL_INDEX)) tbl_index_q <= write_data[TBL_INDEX_W-1:0];
-      for (int w = 0; w < TBL_WORDS; w++) begin
-        if (write_to(REG_TBL_DATA0 + REG_ADDR_W'(4 * w))) tbl_data_q[w] <= write_data;
-      end
-      if (tbl_cmd_write && tbl_cmd_known) tbl_error_q <= !tbl_index_ok;
-      unique case (tbl_state_q)
-        TBL_IDLE: begin
-          if (tbl_start) begin
-            tbl_state_q <= TBL_REQ;
-            tbl_run_select_q <= gdr_tbl_select_e'(tbl_select_q);
-            tbl_run_index_q <= tbl_index_q;
-            tbl_run_write_q <= (write_data[1:0] == TBL_CMD_WRITE);
-          end
-        end
-        TBL_REQ: begin
-          if (tbl_req_taken) tbl_state_q <= tbl_run_write_q ? TBL_IDLE : TBL_WAIT;
-        end
-        default: begin
-          if (tbl_rd_back) begin
-            tbl_state_q <= TBL_IDLE;
-            tbl_data_q  <= tbl_rd_words;
-          end
-        end
-      endcase
+    for (int w = 0; w < TBL_WORDS; w++) begin
+      tbl_data_wr[w] = write_to(REG_TBL_DATA0 + REG_ADDR_W'(4 * w));
     end
   end
 
-  // Table requests
-  logic tbl_wr;
-  logic tbl_rd;
-
-  assign tbl_wr = (tbl_state_q == TBL_REQ) && tbl_run_write_q;
-  assign tbl_rd = (tbl_state_q == TBL_REQ) && !tbl_run_write_q;
-
-  assign regs_mpt_region_wr_valid = tbl_wr && (tbl_run_select_q == TBL_REGION);
-  assign regs_mpt_region_rd_valid = tbl_rd && (tbl_run_select_q == TBL_REGION);
-  assign regs_mpt_region_wr_index = tbl_run_index_q[MR_W-1:0];
-  assign regs_mpt_region_rd_index = tbl_run_index_q[MR_W-1:0];
-  assign regs_mpt_region_wr_data = region_from_words;
-
-  assign regs_cpl_cq_wr_valid = tbl_wr && (tbl_run_select_q == TBL_CQ);
-  assign regs_cpl_cq_rd_valid = tbl_rd && (tbl_run_select_q == TBL_CQ);
-  assign regs_cpl_cq_wr_index = tbl_run_index_q[CQN_W-1:0];
-  assign regs_cpl_cq_rd_index = tbl_run_index_q[CQN_W-1:0];
-  assign regs_cpl_cq_wr_data = tbl_data_q;
-
-  assign regs_cpl_msi_wr_valid = tbl_wr && (tbl_run_select_q == TBL_MSI);
-  assign regs_cpl_msi_rd_valid = tbl_rd && (tbl_run_select_q == TBL_MSI);
-  assign regs_cpl_msi_wr_index = tbl_run_index_q[VEC_W-1:0];
-  assign regs_cpl_msi_rd_index = tbl_run_index_q[VEC_W-1:0];
-  assign regs_cpl_msi_wr_data = tbl_data_q;
+  gdr_regs_tables u_tables (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .select_wr                    (write_to(REG_TBL_SELECT)),
+      .index_wr                     (write_to(REG_TBL_INDEX)),
+      .cmd_wr                       (write_to(REG_TBL_CMD)),
+      .data_wr                      (tbl_data_wr),
+      .write_data                   (write_data),
+      .tbl_select                   (tbl_select),
+      .tbl_index                    (tbl_index),
+      .tbl_busy                     (tbl_busy),
+      .tbl_error                    (tbl_error),
+      .tbl_data                     (tbl_data),
+      .regs_mpt_region_wr_valid     (regs_mpt_region_wr_valid),
+      .regs_mpt_region_wr_index     (regs_mpt_region_wr_index),
+      .regs_mpt_region_wr_data      (regs_mpt_region_wr_data),
+      .regs_mpt_region_rd_valid     (regs_mpt_region_rd_valid),
+      .regs_mpt_region_rd_index     (regs_mpt_region_rd_index),
+      .mpt_regs_region_rd_data_valid(mpt_regs_region_rd_data_valid),
+      .mpt_regs_region_rd_data      (mpt_regs_region_rd_data),
+      .regs_cpl_cq_wr_valid         (regs_cpl_cq_wr_valid),
+      .regs_cpl_cq_wr_ready         (regs_cpl_cq_wr_ready),
+      .regs_cpl_cq_wr_index         (regs_cpl_cq_wr_index),
+      .regs_cpl_cq_wr_data          (regs_cpl_cq_wr_data),
+      .regs_cpl_cq_rd_valid         (regs_cpl_cq_rd_valid),
+      .regs_cpl_cq_rd_ready         (regs_cpl_cq_rd_ready),
+      .regs_cpl_cq_rd_index         (regs_cpl_cq_rd_index),
+      .cpl_regs_cq_rd_data_valid    (cpl_regs_cq_rd_data_valid),
+      .cpl_regs_cq_rd_data          (cpl_regs_cq_rd_data),
+      .regs_cpl_msi_wr_valid        (regs_cpl_msi_wr_valid),
+      .regs_cpl_msi_wr_ready        (regs_cpl_msi_wr_ready),
+      .regs_cpl_msi_wr_index        (regs_cpl_msi_wr_index),
+      .regs_cpl_msi_wr_data         (regs_cpl_msi_wr_data),
+      .regs_cpl_msi_rd_valid        (regs_cpl_msi_rd_valid),
+      .regs_cpl_msi_rd_ready        (regs_cpl_msi_rd_ready),
+      .regs_cpl_msi_rd_index        (regs_cpl_msi_rd_index),
+      .cpl_regs_msi_rd_data_valid   (cpl_regs_msi_rd_data_valid),
+      .cpl_regs_msi_rd_data         (cpl_regs_msi_rd_data)
+  );
 
   // ---------------------------------------------------------------------
   // Counters
@@ -714,15 +606,15 @@ module gdr_regs
         word_of(REG_RL_PERIOD): read_value = {27'd0, rl_period_q};
         word_of(REG_RL_MAX_RATE): read_value = rl_max_rate_q;
         word_of(REG_RL_BURST): read_value = rl_burst_q;
-        word_of(REG_TBL_SELECT): read_value = {30'd0, tbl_select_q};
-        word_of(REG_TBL_INDEX): read_value = {22'd0, tbl_index_q};
-        word_of(REG_TBL_STATUS): read_value = {30'd0, tbl_error_q, tbl_state_q != TBL_IDLE};
+        word_of(REG_TBL_SELECT): read_value = {30'd0, tbl_select};
+        word_of(REG_TBL_INDEX): read_value = {22'd0, tbl_index};
+        word_of(REG_TBL_STATUS): read_value = {30'd0, tbl_error, tbl_busy};
         word_of(REG_RX_BYTES_LO): read_value = rx_bytes_lo_q;
         word_of(REG_RX_BYTES_HI): read_value = rx_hi_snap_q;
         word_of(REG_TX_BYTES_LO): read_value = tx_bytes_lo_q;
         word_of(REG_TX_BYTES_HI): read_value = tx_hi_snap_q;
         default: begin
-          if (32'(tbl_offset) < TBL_WORDS) read_value = tbl_data_q[tbl_offset[2:0]];
+          if (32'(tbl_offset) < TBL_WORDS) read_value = tbl_data[tbl_offset[2:0]];
         end
       endcase
     end
