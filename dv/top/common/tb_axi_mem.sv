@@ -118,7 +118,7 @@ module tb_axi_mem #(
         burst.addr = araddr;
         burst.beats = int'(arlen) + 1;
         burst.beat = 0;
-        burst.due = cycle + MEMORY_LATENCY;
+        burst.due = cycle + longint'(MEMORY_LATENCY);
         burst.error = tb_mem_error(ENGINE, longint'(araddr)) != 0;
         reads[arid].push_back(burst);
         check(reads_waiting() <= READS_OUTSTANDING, $sformatf(
@@ -134,7 +134,7 @@ module tb_axi_mem #(
         burst.addr = awaddr;
         burst.beats = int'(awlen) + 1;
         burst.beat = 0;
-        burst.due = cycle + MEMORY_LATENCY;
+        burst.due = cycle + longint'(MEMORY_LATENCY);
         burst.error = tb_mem_error(ENGINE, longint'(awaddr)) != 0;
         writes.push_back(burst);
         check(writes.size() + responses.size() <= WRITES_OUTSTANDING, $sformatf(
@@ -146,8 +146,8 @@ module tb_axi_mem #(
         if (writes.size() == 0) begin
           fail($sformatf("engine %0d write data ahead of its address", ENGINE));
         end else begin
-          burst_t burst = writes[0];
-          logic [63:0] beat_addr = burst.addr + 64 * 64'(burst.beat);
+          automatic burst_t burst = writes[0];
+          automatic logic [63:0] beat_addr = burst.addr + 64 * 64'(burst.beat);
           if (!burst.error) void'(tb_mem_write(ENGINE, longint'(beat_addr), wdata, wstrb));
           check(wlast == (burst.beat + 1 == burst.beats), $sformatf(
                 "engine %0d wlast wrong on beat %0d of %0d at 0x%0h",
@@ -182,11 +182,11 @@ module tb_axi_mem #(
       // Read data, IDs interleaved at random
       if (rvalid && rready) rvalid <= 1'b0;
       if ((!rvalid || rready) && !stall()) begin
-        int start = $urandom % IDS;
+        automatic int start = $urandom % IDS;
         for (int step = 0; step < IDS; step++) begin
-          int id = (start + step) % IDS;
+          automatic int id = (start + step) % IDS;
           if (reads[id].size() != 0 && reads[id][0].due <= cycle) begin
-            burst_t burst = reads[id][0];
+            automatic burst_t burst = reads[id][0];
             bit [511:0] data;
             tb_mem_read(ENGINE, longint'(burst.addr + 64 * 64'(burst.beat)), data);
             rvalid <= 1'b1;

@@ -226,6 +226,11 @@ int tb_mem_write(int engine, long long addr, const svBitVecVal *data, const svBi
     image = gm_mem_page(gm_image(engine), byte_addr, 0);
     page->data[offset] = bytes[i];
     if (page->tag[offset] & (TB_ALLOW_CTX | TB_ALLOW_CQ | TB_ALLOW_MSI)) continue;
+
+    /* Write-backs carry RSP and REQ of any line, never CFG */
+    if (byte_addr - TB_QPC_BASE < (uint64_t)GM_QPS * 256 && ((byte_addr - TB_QPC_BASE) & 255) >= 64) {
+      continue;
+    }
     if (image && (image->tag[offset] & (GM_TAG_TARGET | GM_TAG_ANY))) {
       if (page->count[offset] < 255) page->count[offset]++;
       continue;

@@ -280,6 +280,9 @@
       for (int i = 0; i < 10; i++) post_write(pair, 16'h0701 + pair, 1 + int'($urandom % 5000), i == 9 ? WQE_WRITE_IMM : WQE_WRITE);
     end
     wait_complete("traffic after reset", 1000000);
+
+    // Let engine 1's QPs that still wait for engine 0 reach their retry limit
+    wait_cycles(20000);
     final_checks(0);
     begin
       logic [31:0] value;

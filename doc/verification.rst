@@ -1,0 +1,275 @@
+===========================
+Geldrop-RDMA Verification
+===========================
+
+The top-level testbench runs two engines back to back. Each engine has its
+own host-memory model, doorbell driver, register driver and MSI monitor, and
+a link model joins the transmit stream of each engine to the receive stream
+of the other. A transaction-level reference model in C, written from
+*Geldrop-RDMA Interface Specification* alone, predicts the bytes that every
+message leaves in host memory and every completion entry. The bench reads
+no RTL and no RTL package. It knows the engine only by the ports of
+``gdr_engine``.
+
+You run the top-level tests with ``make test``, together with the unit
+benches. Each test lives in ``dv/top/<test>/`` and selects its sequence
+with a define in its ``files.f``. The shared bench is in ``dv/top/common``
+and the model in ``dv/model``. After the simulation, ``post.sh`` parses
+every transmitted frame with Scapy.
+
+Testbench
+=========
+
+.. list-table:: Bench components
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Component
+     - Behaviour
+   * - Host memory (``tb_axi_mem``)
+     - AXI4 slave on the DMA master, 512 bits, 64-bit addresses, all 16 IDs.
+       The first data beat or write response comes 400 cycles after the
+       request. Read data of different IDs is interleaved at random, in
+       order per ID. Every channel can stall at a set percentage. Address
+       ranges can be marked to answer SLVERR. The storage and the checks of
+       each write are in C (``tb_host.c``).
+   * - Doorbell and register drivers (``tb_host_drv``)
+     - AXI4 writes of 64-byte records, single or in bursts, and AXI4-Lite
+       accesses with AW and W in random order. Both can pause at random.
+   * - Link (``tb_link_port``, ``tb_link.c``)
+     - Stores each frame and forwards it after a fixed delay. On a fixed
+       seed per direction it drops, duplicates, reorders, corrupts one byte
+       after the transport header (so only the CRC fails), sets the MAC
+       error bit, marks CE (fixing the IPv4 checksum), and forges a copy of
+       a WRITE beyond the window aimed at a canary buffer. The MAC side
+       either paces to 200 Gb/s or stays ready, with a ready pattern on
+       transmit and valid gaps on receive. Every transmitted frame is
+       written to ``frames.txt`` in the bench's build folder.
+   * - Reference model (``gdr_model.c``)
+     - Keeps an image of each host memory, the region, CQ and MSI tables and
+       every QP. A doorbell makes it take the posted WQEs in index order and
+       decide each message as a whole: the region checks at the responder,
+       the bytes placed, the QP errors and every completion entry with its
+       fields.
+   * - Frame checker (``check_frames.py``)
+     - Parses Ethernet, 802.1Q, IPv4 or IPv6 and UDP with Scapy and the
+       transport header by the specification's offsets. Checks the IP and
+       UDP lengths, the IPv4 header checksum, ECT(0), the UDP port and zero
+       checksum, the opcode and payload length, the transport header
+       checksum and the CRC-32 trailer with zlib.
+
+Set-up follows the specification's software steps: registers after
+INIT_DONE, region entries with page tables, CQ and MSI entries through the
+indirect tables, whole context lines in host memory, WQEs in the send queue
+and a doorbell. Pages of a region are mapped in reverse physical order, so
+a translation error moves bytes to a wrong page.
+
+Checks on every run
+===================
+
+.. list-table:: Invariants
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Completion order and fields
+     - Every entry written to a CQ ring is compared with the head of the
+       model's list for its QP and side: ring slot, phase, opcode, status,
+       flags, WQE index, and for OK entries the length and immediate. At the
+       end no expected entry may remain.
+   * - Exactly-once placement
+     - Every engine write is checked when it happens: each byte must belong
+       to a message target, a context line's RSP and REQ, a CQ ring or an
+       MSI address. At the end each target byte must hold the model's value
+       and have been written at least once and at most once more than the
+       number of corrupted or MAC-error copies of its packet that the link
+       delivered. Every other tracked byte must be unchanged.
+   * - Window
+     - An ACK may cover with ``cum_psn`` and its SACK ranges only PSNs that
+       the link delivered intact. Forged copies beyond the window must be
+       dropped: RX_DROP_WINDOW equals the number delivered, and the canary
+       buffer they aim at is never written.
+   * - No acknowledged packet sent again
+     - A request leaving an engine must not carry a PSN covered by an ACK
+       that engine received intact at least 64 transmit-idle cycles before
+       the frame's first beat. Only cycles in which the engine's transmit
+       valid was low count, because a retransmission confirmed before the
+       ACK arrived may wait behind other frames.
+   * - Stream and AXI rules
+     - Transmit beats full except the last, contiguous last ``tkeep``, no
+       idle cycle inside a frame, payload held until taken, ``tuser`` 0.
+       DMA bursts of size 6, INCR, 64-byte aligned, within 4 KB, at most 64
+       reads and 32 writes outstanding, W in AW order, RREADY and BREADY
+       high. Every valid and ready low during reset.
+   * - Frame counts
+     - RX_PACKETS plus the seventeen drop counters equals the frames the
+       link delivered. TX_PACKETS equals the frames captured.
+       RX_DROP_MAC_ERR and RX_DROP_CRC equal the MAC-error and corrupted
+       frames delivered.
+   * - Idle at the end
+     - Streams and memories quiet, no QP or table command busy, STATUS
+       without DMA_ERROR. Every QP is destroyed and its written-back line
+       must show the model's ``epsn`` and ``next_psn``, ``acked_psn`` and
+       ``oldest_psn`` equal to it, no bitmap, no message-end record, nothing
+       outstanding, no go-back and no retransmission owed. A QP the model
+       put in error must have both error bits set.
+   * - Hang
+     - A cycle watchdog fails the test.
+
+The specification exposes no pool level in a register (free bitmaps,
+pending entries, miss entries, cells, timer entries), so the end-of-test
+pool check can only read the per-QP handles in the written-back lines.
+
+Latency
+=======
+
+The bench measures both targets and compares them with the totals of the
+latency derivation in *Geldrop-RDMA Architecture*, exactly. A latency of N
+cycles means the second event is first seen N rising edges after the first.
+
+.. list-table:: Latency checks
+   :header-rows: 1
+   :widths: 34 34 16 16
+
+   * - Measurement
+     - From, to
+     - Derived
+     - Target
+   * - Inline send
+     - Last ``DB_SQ_INLINE`` W beat accepted, to the first
+       ``tx_axis_tvalid`` of its frame, context cached, engine idle
+     - 21
+     - at most 48
+   * - Receive
+     - Last receive beat of an in-order WRITE with ``ack_req``, to the first
+       ``tx_axis_tvalid`` of its ACK, transmit idle
+     - 19
+     - at most 32
+
+The derived figures are still the per-unit budgets. When a unit states its
+exact figure, the table in the architecture document and the constants in
+``tb_top_pkg`` change together. A measurement that differs is a finding
+against the RTL or the derivation, and neither is adjusted to the other.
+
+Test plan
+=========
+
+.. list-table:: Tests
+   :header-rows: 1
+   :widths: 16 44 22 18
+
+   * - Test
+     - What it checks
+     - Covers
+     - Status
+   * - ``write_basic``
+     - One QP per framing (IPv4, IPv6, with and without VLAN) and MTU
+       (1, 2 and 4 KB) writes from engine 0 to engine 1: 1 byte, MTU - 1,
+       MTU, MTU + 1, 2 MTU + 7 and 3 MTU at unaligned addresses, a WRITE
+       with immediate, inline WRITEs of 1 to 32 bytes from the doorbell,
+       48 messages under one doorbell, traffic in the other direction, a
+       PSN wrap, a doorbell read, one MSI for one CQ arm
+     - Build order step one, inline doorbells, completions and events
+     - Built against a stand-in, not run on RTL
+   * - ``write_stress``
+     - Four QPs both ways with every AXI channel and stream stalled,
+       transmit not ready mid-frame, receive gaps, drops, duplicates,
+       reordering (sequence-NAK path), corrupted and MAC-error frames whose
+       bytes are overwritten and never completed, CE marks, frames forged
+       beyond the window
+     - Link model requirement, invariants, window and resend rules, DR-03
+     - Built against a stand-in, not run on RTL
+   * - ``write_protection``
+     - A bad rkey between two good WRITEs, a WRITE whose second packet
+       leaves its region, a WRITE to a QP without the remote-write right:
+       access and invalid-request NAKs, both QPs in error on both sides,
+       error and flushed entries on both engines, a WQE posted after the
+       error is flushed
+     - Error state, DR-05
+     - Built against a stand-in, not run on RTL
+   * - ``reset_traffic``
+     - Engine 0 reset alone in mid-traffic. In the first cycle after
+       release, a register read and write, a doorbell write and read, and a
+       receive frame are presented: none is taken before INIT_DONE, the read
+       returns INIT_DONE, the write takes effect, the frame waits for
+       CONTROL.ENABLE. Engine 1's QPs that still wait for engine 0 time out,
+       engine 0 is reloaded and new QPs run traffic to completion
+     - Reset requirement
+     - Built against a stand-in, not run on RTL
+   * - ``latency``
+     - Eight inline WRITEs on a cached, idle QP, each giving one inline
+       send and one receive measurement, checked exactly
+     - Latency targets
+     - Built against a stand-in, not run on RTL
+   * - ``parked_packets``
+     - 32 responder QPs in one cache set receive small WRITEs at once, so
+       misses, evictions and parked packets fill the miss entries and the
+       pending pool. Each packet is accepted with its TAIL or dropped whole
+       (no byte written twice), and every message completes through
+       retransmission
+     - DR-02, DR-17
+     - Built against a stand-in, not run on RTL
+
+The throughput and selective-recovery targets, SEND, READ, atomics, the
+sequence-number wrap with holes on both sides, a timeout meeting its ACK,
+both bitmap pools exhausted and a QP in error with reads in flight have no
+top-level test yet. The reference model covers WRITE and WRITE with
+immediate only.
+
+Mutations
+=========
+
+Each mutation below is a one-line fault the named test is expected to
+catch. The list guides the mutant draws. It has not been run.
+
+.. list-table:: Expected failures
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Mutation
+     - Expected to fail
+   * - ``ack_req`` cleared on the last packet of a message
+     - ``latency`` (no ACK), ``write_basic`` (completion late, watchdog)
+   * - The last packet of a message carries MTU bytes instead of the rest
+     - ``write_basic`` (memory outside the target written)
+   * - Placement ignores the unaligned head strobes
+     - ``write_basic`` (unaligned addresses)
+   * - A packet with a bad CRC is committed
+     - ``write_stress`` (corrupted bytes stay in memory)
+   * - The confirm check of a retransmission removed
+     - ``write_stress`` (acknowledged packet sent again)
+   * - The window compare one PSN wider (``d`` up to 256 accepted)
+     - ``write_stress`` (forged frame placed into the canary buffer)
+   * - A duplicate older than ``epsn`` placed again
+     - ``write_stress`` (byte written more often than allowed)
+   * - SACK ranges counted from ``cum_psn`` instead of ``epsn``
+     - ``write_stress`` (ACK covers PSNs never delivered)
+   * - The requester completion written before the last ACK
+     - ``write_stress`` (entry without its message)
+   * - Access NAK handled as a plain ACK
+     - ``write_protection`` (status OK instead of remote access error)
+   * - Error bit written to one side only
+     - ``write_protection`` (line shows one error bit)
+   * - A dropped HEAD whose TAIL still commits
+     - ``parked_packets`` (acknowledged packet never placed)
+   * - Register slave ready before INIT_DONE
+     - ``reset_traffic`` (first read returns INIT_DONE 0)
+   * - One extra register stage in the ACK generator
+     - ``latency`` (receive latency one cycle over the derivation)
+   * - Phase bit not toggled at the ring wrap
+     - ``write_basic`` when its CQ wraps (not yet sized to wrap)
+
+Open points
+===========
+
+* The bench has been built only against a port-compatible stand-in of
+  ``gdr_engine``. No test has run against the RTL, and the tests join
+  ``make test`` when the top level exists.
+* The specification gives no confirm latency, so the resend rule above uses
+  64 transmit-idle cycles.
+* In a send WQE the immediate (bytes 32 to 35) overlaps inline payload
+  (bytes 32 to 63), so an inline WRITE with immediate is not defined. The
+  tests do not use it.
+* ``byte_len`` and ``imm`` of flushed and error entries are not given, so
+  the bench does not compare them.
