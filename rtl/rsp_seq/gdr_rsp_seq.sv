@@ -203,7 +203,8 @@ module gdr_rsp_seq
   // already failed its CRC or MAC check is dropped without any answer.
   // Receive WQEs, READ response entries and atomic replay entries are not
   // held by this unit, so a new SEND, READ or atomic at ePSN is refused
-  // with the NAK of an exhausted pool.
+  // with the NAK of an exhausted pool, and so is a duplicate READ, which
+  // would run again. A duplicate READ still needs its region check.
   logic head_eval;
   logic head_closed;
   logic head_duplicate;
@@ -217,19 +218,22 @@ module gdr_rsp_seq
   logic head_rnr;
   logic head_resource;
   logic seq_nak;
+  logic duplicate_read;
 
   assign head_eval = has_head && (!is_full || frame_ok);
   assign head_closed = head_eval && !usable;
-  assign head_duplicate = head_eval && usable && psn_behind;
+  assign head_duplicate = head_eval && usable && psn_behind && !(op_read && !prot_ok);
   assign head_outside = head_eval && usable && !psn_in_order && !psn_ahead && !psn_behind;
   assign head_new = head_eval && usable && (psn_in_order || psn_ahead);
   assign head_invalid = head_new && !request_valid;
-  assign head_access_fail = head_new && request_valid && !prot_ok;
+  assign head_access_fail = (head_new && request_valid && !prot_ok) ||
+      (head_eval && usable && psn_behind && op_read && !prot_ok);
   assign head_checked = head_new && request_valid && prot_ok;
   assign head_ahead = head_checked && psn_ahead;
   assign head_accept = head_checked && psn_in_order && op_write;
   assign head_rnr = head_checked && psn_in_order && ((op_send && !wqe_posted) || op_atomic);
   assign head_resource = head_checked && psn_in_order && ((op_send && wqe_posted) || op_read);
+  assign duplicate_read = head_duplicate && op_read;
   assign seq_nak = head_ahead && !rsp.nak_sent;
 
   // Commit at TAIL, or at once for a short packet
@@ -364,7 +368,7 @@ module gdr_rsp_seq
     end else if (head_rnr) begin
       ack_req.syndrome = SYN_NAK_RNR;
       ack_req.nak_psn  = rx.psn;
-    end else if (head_resource) begin
+    end else if (head_resource || duplicate_read) begin
       ack_req.syndrome = SYN_NAK_SEL;
       ack_req.nak_psn  = rx.psn;
     end else if (err_nak) begin

@@ -127,6 +127,7 @@ module tb_rsp_seq;
   int seen_back_to_back;
   int seen_latency;
   int seen_stale_flush;
+  int seen_duplicate_read;
   int flush_due[$];
   int flush_qpn[$];
   logic [TICK_W-1:0] flush_tick[$];
@@ -193,9 +194,27 @@ module tb_rsp_seq;
             model_count[C_QP_STATE]++;
           end else begin
             delta = ev.psn - rsp.epsn;
-            if (delta > 24'h800000) begin
+            prot_ok = !op.prot.checked || (op.prot.key_ok && op.prot.bounds_ok &&
+                op.prot.rights_ok && op.prot.pd == cfg.pd);
+            if (delta > 24'h800000 && ev.opcode == OP_READ_REQ && !prot_ok) begin
+              // A duplicate READ would run again, so its region is checked
+              a.syndrome = SYN_NAK_ACCESS;
+              a.nak_psn = ev.psn;
+              answered = 1;
+              next.error = 1;
+              e.qpn = op.qpn;
+              e.status = CQS_REMOTE_ACCESS;
+              exp_err.push_back(e);
+              model_count[C_ACCESS]++;
+              model_count[C_QP_ERROR]++;
+            end else if (delta > 24'h800000) begin
               answered = 1;
               model_count[C_DUPLICATE]++;
+              if (ev.opcode == OP_READ_REQ) begin
+                a.syndrome = SYN_NAK_SEL;
+                a.nak_psn  = ev.psn;
+                seen_duplicate_read++;
+              end
             end else if (delta >= 256) begin
               model_count[C_WINDOW]++;
             end else begin
@@ -801,6 +820,7 @@ module tb_rsp_seq;
     last_exec_qpn = -1;
     seen_latency = 0;
     seen_stale_flush = 0;
+    seen_duplicate_read = 0;
     expect_answer_q = 0;
     for (int stage = 0; stage < EXEC_DELAY; stage++) line_valid[stage] = 0;
     load_contexts(24'h000100);
@@ -859,6 +879,8 @@ module tb_rsp_seq;
     packet(4, sender_psn[4], OP_READ_REQ, 1, 0);
     packet(4, sender_psn[4], OP_FETCH_ADD, 1, 0);
     packet(4, sender_psn[4] + 5, OP_CMP_SWAP, 1, 0);
+    packet(4, sender_psn[4] - 3, OP_READ_REQ, 1, 1);
+    packet(4, sender_psn[4] - 4, OP_READ_REQ, 1, 0, 1, 0, 1);
     message(4, 2, 0);
     run_until_idle("SEND and READ");
 
@@ -958,7 +980,8 @@ module tb_rsp_seq;
     // Every case was reached
     check(
         seen_cnp > 0 && seen_arm > 0 && seen_cpl > 0 && seen_flush_ack > 0 &&
-              seen_stale_flush > 0 && seen_back_to_back > 0 && seen_latency > 0,
+              seen_stale_flush > 0 && seen_back_to_back > 0 && seen_latency > 0 &&
+              seen_duplicate_read > 0,
         "coverage of every case");
     $display("tb_rsp_seq: %0d flushes answered, %0d stale flushes ignored", seen_flush_ack,
              seen_stale_flush);
