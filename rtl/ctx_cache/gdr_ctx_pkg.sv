@@ -2,6 +2,9 @@
 
 package gdr_ctx_pkg;
 
+  // Each submodule uses a subset of these constants
+  /* verilator lint_off UNUSEDPARAM */
+
   import gdr_pkg::*;
 
   localparam int unsigned MISS_ENTRIES = 16;
@@ -15,6 +18,15 @@ package gdr_ctx_pkg;
   localparam int unsigned SET_TAGS_W = WAYS * WAY_TAG_W;
   localparam int unsigned PA_CLIENTS = 4;
   localparam int unsigned PB_CLIENTS = 3;
+
+  // Client ports of the two pipelines
+  localparam int unsigned PA_CL_ACKGEN = 0;
+  localparam int unsigned PA_CL_RETX = 1;
+  localparam int unsigned PA_CL_PLACE = 2;
+  localparam int unsigned PA_CL_DB = 3;
+  localparam int unsigned PB_CL_SCHED = 0;
+  localparam int unsigned PB_CL_TIMER = 1;
+  localparam int unsigned PB_CL_RSPSEQ = 2;
 
   // What an operation does in its pipeline
   typedef enum logic [2:0] {
@@ -112,5 +124,7 @@ package gdr_ctx_pkg;
   function automatic logic [SLOT_W-1:0] ctx_slot(logic [SET_W-1:0] set, logic [WAY_W-1:0] way);
     return {set, way};
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -1,0 +1,1083 @@
+// Geldrop-RDMA transport engine
+
+module gdr_engine
+  import gdr_pkg::*;
+  import gdr_ctx_pkg::*;
+  import gdr_regs_pkg::*;
+  import gdr_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Receive stream
+    input  logic              rx_axis_tvalid,
+    output logic              rx_axis_tready,
+    input  logic [DATA_W-1:0] rx_axis_tdata,
+    input  logic [KEEP_W-1:0] rx_axis_tkeep,
+    input  logic              rx_axis_tlast,
+    input  logic              rx_axis_tuser,
+
+    // Transmit stream
+    output logic              tx_axis_tvalid,
+    input  logic              tx_axis_tready,
+    output logic [DATA_W-1:0] tx_axis_tdata,
+    output logic [KEEP_W-1:0] tx_axis_tkeep,
+    output logic              tx_axis_tlast,
+    output logic              tx_axis_tuser,
+
+    // DMA master
+    output logic                dma_axi_awvalid,
+    input  logic                dma_axi_awready,
+    output logic [DMA_ID_W-1:0] dma_axi_awid,
+    output logic [  ADDR_W-1:0] dma_axi_awaddr,
+    output logic [         7:0] dma_axi_awlen,
+    output logic [         2:0] dma_axi_awsize,
+    output logic [         1:0] dma_axi_awburst,
+    output logic                dma_axi_wvalid,
+    input  logic                dma_axi_wready,
+    output logic [  DATA_W-1:0] dma_axi_wdata,
+    output logic [  KEEP_W-1:0] dma_axi_wstrb,
+    output logic                dma_axi_wlast,
+    input  logic                dma_axi_bvalid,
+    output logic                dma_axi_bready,
+    input  logic [DMA_ID_W-1:0] dma_axi_bid,
+    input  logic [         1:0] dma_axi_bresp,
+    output logic                dma_axi_arvalid,
+    input  logic                dma_axi_arready,
+    output logic [DMA_ID_W-1:0] dma_axi_arid,
+    output logic [  ADDR_W-1:0] dma_axi_araddr,
+    output logic [         7:0] dma_axi_arlen,
+    output logic [         2:0] dma_axi_arsize,
+    output logic [         1:0] dma_axi_arburst,
+    input  logic                dma_axi_rvalid,
+    output logic                dma_axi_rready,
+    input  logic [DMA_ID_W-1:0] dma_axi_rid,
+    input  logic [  DATA_W-1:0] dma_axi_rdata,
+    input  logic [         1:0] dma_axi_rresp,
+    input  logic                dma_axi_rlast,
+
+    // Doorbell slave
+    input  logic              db_axi_awvalid,
+    output logic              db_axi_awready,
+    input  logic [       3:0] db_axi_awid,
+    input  logic [      23:0] db_axi_awaddr,
+    input  logic [       7:0] db_axi_awlen,
+    input  logic [       2:0] db_axi_awsize,
+    input  logic [       1:0] db_axi_awburst,
+    input  logic              db_axi_wvalid,
+    output logic              db_axi_wready,
+    input  logic [DATA_W-1:0] db_axi_wdata,
+    input  logic [KEEP_W-1:0] db_axi_wstrb,
+    input  logic              db_axi_wlast,
+    output logic              db_axi_bvalid,
+    input  logic              db_axi_bready,
+    output logic [       3:0] db_axi_bid,
+    output logic [       1:0] db_axi_bresp,
+    input  logic              db_axi_arvalid,
+    output logic              db_axi_arready,
+    input  logic [       3:0] db_axi_arid,
+    input  logic [      23:0] db_axi_araddr,
+    input  logic [       7:0] db_axi_arlen,
+    input  logic [       2:0] db_axi_arsize,
+    input  logic [       1:0] db_axi_arburst,
+    output logic              db_axi_rvalid,
+    input  logic              db_axi_rready,
+    output logic [       3:0] db_axi_rid,
+    output logic [DATA_W-1:0] db_axi_rdata,
+    output logic [       1:0] db_axi_rresp,
+    output logic              db_axi_rlast,
+
+    // Register slave
+    input  logic                  reg_axil_awvalid,
+    output logic                  reg_axil_awready,
+    input  logic [REG_ADDR_W-1:0] reg_axil_awaddr,
+    input  logic                  reg_axil_wvalid,
+    output logic                  reg_axil_wready,
+    input  logic [REG_DATA_W-1:0] reg_axil_wdata,
+    input  logic [           3:0] reg_axil_wstrb,
+    output logic                  reg_axil_bvalid,
+    input  logic                  reg_axil_bready,
+    output logic [           1:0] reg_axil_bresp,
+    input  logic                  reg_axil_arvalid,
+    output logic                  reg_axil_arready,
+    input  logic [REG_ADDR_W-1:0] reg_axil_araddr,
+    output logic                  reg_axil_rvalid,
+    input  logic                  reg_axil_rready,
+    output logic [REG_DATA_W-1:0] reg_axil_rdata,
+    output logic [           1:0] reg_axil_rresp
+);
+
+  localparam int unsigned XLATE_CLIENTS = 2;
+  localparam int unsigned XLATE_PLACE = 0;
+  localparam int unsigned XLATE_TXPAY = 1;
+  localparam int unsigned INIT_SOURCES = 5;
+  localparam int unsigned CELL_COUNT_W = $clog2(CELLS + 1);
+  // The cache issues at most this many operations ahead of its execute stage
+  localparam int unsigned SCHED_EXEC_SLACK = 8;
+
+  // Reset release
+  logic engine_rst_n;
+
+  gdr_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sync_rst_n(engine_rst_n)
+  );
+
+  // Configuration and time
+  logic regs_init_done;
+  logic regs_enable;
+  logic [47:0] regs_local_mac;
+  logic [31:0] regs_local_ipv4;
+  logic [127:0] regs_local_ipv6;
+  logic [15:0] regs_udp_port;
+  logic [ADDR_W-1:0] regs_ctx_qpc_base;
+  logic [7:0] regs_ack_count;
+  logic [TICK_W-1:0] regs_ack_time;
+  logic [TICK_W-1:0] regs_cnp_interval;
+  logic [TICK_W-1:0] regs_tick_count;
+  // Rate-limiter parameters have no user until the limiter is built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [7:0] regs_rl_cut;
+  logic [31:0] regs_rl_step;
+  logic [4:0] regs_rl_period;
+  logic [31:0] regs_rl_max_rate;
+  logic [31:0] regs_rl_burst;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [INIT_SOURCES-1:0] unit_regs_init_done;
+  logic [STAT_EVENTS-1:0][STAT_SOURCES-1:0] unit_regs_stat;
+
+  // Receive path
+  logic rx_gate;
+  logic parser_rx_tready;
+  logic rxbuf_init_done;
+  logic [CELL_COUNT_W-1:0] rxbuf_free_count;
+  logic rxbuf_parser_alloc_valid;
+  logic [CELL_W-1:0] rxbuf_parser_alloc_cell;
+  logic parser_rxbuf_alloc_ready;
+  logic parser_rxbuf_wr_valid;
+  logic [CELL_W-1:0] parser_rxbuf_wr_cell;
+  logic [DATA_W-1:0] parser_rxbuf_wr_data;
+  logic parser_rxbuf_link_valid;
+  logic [CELL_W-1:0] parser_rxbuf_link_cell;
+  logic [CELL_W-1:0] parser_rxbuf_link_next;
+  logic parser_mpt_event_valid;
+  logic parser_mpt_event_ready;
+  gdr_rx_event_t parser_mpt_event;
+  gdr_rx_progress_t parser_place_progress;
+  logic [N_DROP_REASONS-1:0] parser_regs_drop;
+  logic parser_regs_packet;
+  logic rx_ctx_event_valid;
+  logic rx_ctx_event_ready;
+  gdr_rx_checked_t rx_ctx_event;
+
+  // Pipeline A
+  logic ctx_rspseq_exec_valid;
+  gdr_pa_exec_t ctx_rspseq_exec;
+  gdr_rsp_t rspseq_ctx_rsp_next;
+  logic rspseq_ctx_exec_ready;
+  logic pa_client_valid[PA_CLIENTS];
+  logic pa_client_ready[PA_CLIENTS];
+  gdr_pa_op_t pa_client_op[PA_CLIENTS];
+
+  // Pipeline B
+  logic ctx_exec_b_valid;
+  gdr_pb_exec_t ctx_exec_b;
+  gdr_req_t sched_ctx_req_next;
+  logic sched_ctx_exec_ready;
+  gdr_req_t retx_ctx_req_next;
+  logic retx_ctx_exec_ready;
+  logic pb_client_valid[PB_CLIENTS];
+  logic pb_client_ready[PB_CLIENTS];
+  gdr_pb_op_t pb_client_op[PB_CLIENTS];
+  logic ctx_sched_wb_valid;
+  logic [SLOT_W-1:0] ctx_sched_wb_slot;
+  logic [QPN_W-1:0] ctx_sched_wb_qpn;
+  gdr_req_t ctx_sched_wb_req;
+  logic sched_ctx_pin_valid;
+  logic [SLOT_W-1:0] sched_ctx_pin_slot;
+  logic sched_ctx_pin_set;
+  logic ctx_sched_evict_req_valid;
+  logic ctx_sched_evict_req_ready;
+  logic [SLOT_W-1:0] ctx_sched_evict_req_slot;
+
+  // Context cache side ports
+  logic ctx_init_done;
+  logic regs_ctx_cmd_valid;
+  logic regs_ctx_cmd_ready;
+  gdr_qp_cmd_e regs_ctx_cmd;
+  logic [QPN_W-1:0] regs_ctx_cmd_qpn;
+  logic ctx_regs_cmd_done;
+  logic ctx_regs_cmd_err;
+  logic ctx_place_drop_valid;
+  logic ctx_place_drop_ready;
+  gdr_place_req_t ctx_place_drop;
+  logic [1:0] ctx_regs_hit;
+  logic [1:0] ctx_regs_miss;
+  logic ctx_regs_evict;
+  logic ctx_regs_writeback;
+  logic ctx_regs_drop_pool;
+  logic ctx_regs_drop_miss;
+  logic ctx_regs_drop_fill;
+  logic ctx_regs_dma_err;
+
+  // Responder side
+  logic rspseq_place_req_valid;
+  logic rspseq_place_req_ready;
+  gdr_place_req_t rspseq_place_req;
+  logic rspseq_ackgen_req_valid;
+  logic rspseq_ackgen_req_ready;
+  gdr_ack_req_t rspseq_ackgen_req;
+  logic ackgen_rspseq_arm_credit;
+  logic rspseq_cpl_req_valid;
+  logic rspseq_cpl_req_ready;
+  gdr_cpl_req_t rspseq_cpl_req;
+  logic rspseq_regs_drop_window;
+  logic rspseq_regs_duplicate;
+  logic rspseq_regs_drop_qp_state;
+  logic rspseq_regs_drop_no_bitmap;
+  logic rspseq_regs_drop_resource;
+  logic rspseq_regs_drop_rnr;
+  logic rspseq_regs_access_err;
+  logic rspseq_regs_qp_error;
+  logic place_rxbuf_rd_valid;
+  logic [CELL_W-1:0] place_rxbuf_rd_cell;
+  logic rxbuf_place_rd_data_valid;
+  logic [DATA_W-1:0] rxbuf_place_rd_data;
+  logic [CELL_W-1:0] rxbuf_place_rd_next;
+  logic place_rxbuf_free_valid;
+  logic [CELL_W-1:0] place_rxbuf_free_cell;
+  logic [TICKET_W-1:0] place_done_ticket;
+  logic ackgen_framer_desc_valid;
+  logic ackgen_framer_desc_ready;
+  gdr_tx_desc_t ackgen_framer_desc;
+  logic ackgen_regs_ack_sent;
+  logic ackgen_regs_nak_sent;
+  logic ackgen_regs_cnp_sent;
+
+  // Transmit side
+  logic db_sched_sq_valid;
+  logic db_sched_sq_ready;
+  gdr_sq_db_t db_sched_sq;
+  logic db_cpl_cq_valid;
+  logic db_cpl_cq_ready;
+  gdr_cq_db_t db_cpl_cq;
+  logic retx_sched_job_valid;
+  logic retx_sched_job_ready;
+  gdr_tx_job_t retx_sched_job;
+  logic retx_sched_confirm_valid;
+  logic [CONFIRM_TAG_W-1:0] retx_sched_confirm_tag;
+  logic retx_sched_confirm_keep;
+  logic sched_retx_err_valid;
+  logic sched_retx_err_ready;
+  gdr_err_event_t sched_retx_err;
+  logic txbuf_init_done;
+  logic [CELL_COUNT_W-1:0] txbuf_free_count;
+  logic txbuf_sched_alloc_valid;
+  logic [CELL_W-1:0] txbuf_sched_alloc_cell;
+  logic sched_txbuf_alloc_ready;
+  logic sched_txbuf_wr_valid;
+  logic [CELL_W-1:0] sched_txbuf_wr_cell;
+  logic [DATA_W-1:0] sched_txbuf_wr_data;
+  logic sched_txbuf_link_valid;
+  logic [CELL_W-1:0] sched_txbuf_link_cell;
+  logic [CELL_W-1:0] sched_txbuf_link_next;
+  logic sched_txbuf_free_valid;
+  logic sched_txbuf_free_ready;
+  logic [CELL_W-1:0] sched_txbuf_free_cell;
+  logic sched_framer_new_valid;
+  logic sched_framer_new_ready;
+  gdr_tx_desc_t sched_framer_new;
+  logic sched_framer_retx_valid;
+  logic sched_framer_retx_ready;
+  gdr_tx_desc_t sched_framer_retx;
+  logic framer_txbuf_rd_valid;
+  logic [CELL_W-1:0] framer_txbuf_rd_cell;
+  logic txbuf_framer_rd_data_valid;
+  logic [DATA_W-1:0] txbuf_framer_rd_data;
+  logic [CELL_W-1:0] txbuf_framer_rd_next;
+  logic framer_txbuf_free_valid;
+  logic [CELL_W-1:0] framer_txbuf_free_cell;
+  logic txbuf_free_valid;
+  logic [CELL_W-1:0] txbuf_free_cell;
+  logic resp_framer_desc_ready;
+
+  // Retransmission and completions
+  logic retx_cpl_req_valid;
+  logic retx_cpl_req_ready;
+  gdr_cpl_req_t retx_cpl_req;
+  logic retx_timer_insert_valid;
+  logic retx_timer_insert_ready;
+  logic [TMR_W-1:0] retx_timer_insert_handle;
+  logic [QPN_W-1:0] retx_timer_insert_qpn;
+  logic [TICK_W-1:0] retx_timer_insert_deadline;
+  logic retx_timer_free_valid;
+  logic retx_timer_free_ready;
+  logic [TMR_W-1:0] retx_timer_free_handle;
+  logic timer_init_done;
+  logic [TMR_W:0] timer_pool_count;
+  logic timer_sched_alloc_valid;
+  logic [TMR_W-1:0] timer_sched_alloc_handle;
+  logic cpl_regs_dma_err;
+
+  // Memory protection
+  logic mpt_regs_init_done;
+  logic regs_mpt_region_wr_valid;
+  logic [MR_W-1:0] regs_mpt_region_wr_index;
+  gdr_region_t regs_mpt_region_wr_data;
+  logic regs_mpt_region_rd_valid;
+  logic [MR_W-1:0] regs_mpt_region_rd_index;
+  logic mpt_regs_region_rd_data_valid;
+  gdr_region_t mpt_regs_region_rd_data;
+  logic [XLATE_CLIENTS-1:0] client_mpt_xlate_req_valid;
+  logic [XLATE_CLIENTS-1:0] client_mpt_xlate_req_ready;
+  gdr_xlate_req_t client_mpt_xlate_req[XLATE_CLIENTS];
+  logic [XLATE_CLIENTS-1:0] mpt_client_xlate_rsp_valid;
+  gdr_xlate_rsp_t mpt_client_xlate_rsp[XLATE_CLIENTS];
+
+  // Register tables of the completion writer
+  logic regs_cpl_cq_wr_valid;
+  logic regs_cpl_cq_wr_ready;
+  logic [CQN_W-1:0] regs_cpl_cq_wr_index;
+  gdr_tbl_words_t regs_cpl_cq_wr_data;
+  logic regs_cpl_cq_rd_valid;
+  logic regs_cpl_cq_rd_ready;
+  logic [CQN_W-1:0] regs_cpl_cq_rd_index;
+  logic cpl_regs_cq_rd_data_valid;
+  gdr_tbl_words_t cpl_regs_cq_rd_data;
+  logic regs_cpl_msi_wr_valid;
+  logic regs_cpl_msi_wr_ready;
+  logic [VEC_W-1:0] regs_cpl_msi_wr_index;
+  gdr_tbl_words_t regs_cpl_msi_wr_data;
+  logic regs_cpl_msi_rd_valid;
+  logic regs_cpl_msi_rd_ready;
+  logic [VEC_W-1:0] regs_cpl_msi_rd_index;
+  logic cpl_regs_msi_rd_data_valid;
+  gdr_tbl_words_t cpl_regs_msi_rd_data;
+
+  // DMA clients
+  logic [DMA_CLIENTS-1:0] client_dma_rd_req_valid;
+  logic [DMA_CLIENTS-1:0] client_dma_rd_req_ready;
+  gdr_dma_req_t client_dma_rd_req[DMA_CLIENTS];
+  logic [DMA_CLIENTS-1:0] dma_client_rd_data_valid;
+  gdr_dma_rdata_t dma_client_rd_data[DMA_CLIENTS];
+  logic [DMA_CLIENTS-1:0] client_dma_wr_req_valid;
+  logic [DMA_CLIENTS-1:0] client_dma_wr_req_ready;
+  gdr_dma_req_t client_dma_wr_req[DMA_CLIENTS];
+  logic [DMA_CLIENTS-1:0] client_dma_wr_data_valid;
+  logic [DMA_CLIENTS-1:0] client_dma_wr_data_ready;
+  gdr_dma_wdata_t client_dma_wr_data[DMA_CLIENTS];
+  logic [DMA_CLIENTS-1:0] dma_client_wr_done_valid;
+  logic [DMA_CLIENTS-1:0] dma_client_wr_done_err;
+
+  // Hold the receive stream while the engine starts or is disabled
+  assign rx_gate = regs_init_done && regs_enable;
+  assign rx_axis_tready = parser_rx_tready && rx_gate;
+
+  assign unit_regs_init_done = {
+    timer_init_done, mpt_regs_init_done, ctx_init_done, txbuf_init_done, rxbuf_init_done
+  };
+
+  // Receive parser and cells
+  gdr_rx_parser u_rx_parser (
+      .clk                     (clk),
+      .rst_n                   (engine_rst_n),
+      .rx_axis_tvalid          (rx_axis_tvalid && rx_gate),
+      .rx_axis_tready          (parser_rx_tready),
+      .rx_axis_tdata           (rx_axis_tdata),
+      .rx_axis_tkeep           (rx_axis_tkeep),
+      .rx_axis_tlast           (rx_axis_tlast),
+      .rx_axis_tuser           (rx_axis_tuser),
+      .regs_parser_local_mac   (regs_local_mac),
+      .regs_parser_local_ipv4  (regs_local_ipv4),
+      .regs_parser_local_ipv6  (regs_local_ipv6),
+      .regs_parser_udp_port    (regs_udp_port),
+      .rxbuf_parser_init_done  (rxbuf_init_done),
+      .rxbuf_parser_free_count (rxbuf_free_count),
+      .rxbuf_parser_alloc_valid(rxbuf_parser_alloc_valid),
+      .rxbuf_parser_alloc_cell (rxbuf_parser_alloc_cell),
+      .parser_rxbuf_alloc_ready(parser_rxbuf_alloc_ready),
+      .parser_rxbuf_wr_valid   (parser_rxbuf_wr_valid),
+      .parser_rxbuf_wr_cell    (parser_rxbuf_wr_cell),
+      .parser_rxbuf_wr_data    (parser_rxbuf_wr_data),
+      .parser_rxbuf_link_valid (parser_rxbuf_link_valid),
+      .parser_rxbuf_link_cell  (parser_rxbuf_link_cell),
+      .parser_rxbuf_link_next  (parser_rxbuf_link_next),
+      .parser_mpt_event_valid  (parser_mpt_event_valid),
+      .parser_mpt_event_ready  (parser_mpt_event_ready),
+      .parser_mpt_event        (parser_mpt_event),
+      .parser_place_progress   (parser_place_progress),
+      .parser_regs_drop        (parser_regs_drop),
+      .parser_regs_packet      (parser_regs_packet)
+  );
+
+  gdr_pkt_buffer u_rx_buffer (
+      .clk          (clk),
+      .rst_n        (engine_rst_n),
+      .init_done    (rxbuf_init_done),
+      .free_count   (rxbuf_free_count),
+      .alloc_valid  (rxbuf_parser_alloc_valid),
+      .alloc_cell   (rxbuf_parser_alloc_cell),
+      .alloc_ready  (parser_rxbuf_alloc_ready),
+      .wr_valid     (parser_rxbuf_wr_valid),
+      .wr_cell      (parser_rxbuf_wr_cell),
+      .wr_data      (parser_rxbuf_wr_data),
+      .link_valid   (parser_rxbuf_link_valid),
+      .link_cell    (parser_rxbuf_link_cell),
+      .link_next    (parser_rxbuf_link_next),
+      .rd_valid     (place_rxbuf_rd_valid),
+      .rd_cell      (place_rxbuf_rd_cell),
+      .rd_data_valid(rxbuf_place_rd_data_valid),
+      .rd_data      (rxbuf_place_rd_data),
+      .rd_next      (rxbuf_place_rd_next),
+      .free_valid   (place_rxbuf_free_valid),
+      .free_cell    (place_rxbuf_free_cell)
+  );
+
+  // Region checks and translation
+  gdr_mem_protect #(
+      .XLATE_CLIENTS(XLATE_CLIENTS)
+  ) u_mem_protect (
+      .clk                          (clk),
+      .rst_n                        (engine_rst_n),
+      .regs_mpt_region_wr_valid     (regs_mpt_region_wr_valid),
+      .regs_mpt_region_wr_index     (regs_mpt_region_wr_index),
+      .regs_mpt_region_wr_data      (regs_mpt_region_wr_data),
+      .regs_mpt_region_rd_valid     (regs_mpt_region_rd_valid),
+      .regs_mpt_region_rd_index     (regs_mpt_region_rd_index),
+      .mpt_regs_region_rd_data_valid(mpt_regs_region_rd_data_valid),
+      .mpt_regs_region_rd_data      (mpt_regs_region_rd_data),
+      .mpt_regs_init_done           (mpt_regs_init_done),
+      .parser_mpt_event_valid       (parser_mpt_event_valid),
+      .parser_mpt_event_ready       (parser_mpt_event_ready),
+      .parser_mpt_event             (parser_mpt_event),
+      .rx_ctx_event_valid           (rx_ctx_event_valid),
+      .rx_ctx_event_ready           (rx_ctx_event_ready),
+      .rx_ctx_event                 (rx_ctx_event),
+      .client_mpt_xlate_req_valid   (client_mpt_xlate_req_valid),
+      .client_mpt_xlate_req_ready   (client_mpt_xlate_req_ready),
+      .client_mpt_xlate_req         (client_mpt_xlate_req),
+      .mpt_client_xlate_rsp_valid   (mpt_client_xlate_rsp_valid),
+      .mpt_client_xlate_rsp         (mpt_client_xlate_rsp),
+      .mpt_dma_rd_req_valid         (client_dma_rd_req_valid[DMA_PTE]),
+      .mpt_dma_rd_req_ready         (client_dma_rd_req_ready[DMA_PTE]),
+      .mpt_dma_rd_req               (client_dma_rd_req[DMA_PTE]),
+      .dma_mpt_rd_data_valid        (dma_client_rd_data_valid[DMA_PTE]),
+      .dma_mpt_rd_data              (dma_client_rd_data[DMA_PTE])
+  );
+
+  // Context cache and its two pipelines
+  gdr_ctx_cache u_ctx_cache (
+      .clk                      (clk),
+      .rst_n                    (engine_rst_n),
+      .ctx_init_done            (ctx_init_done),
+      .regs_ctx_qpc_base        (regs_ctx_qpc_base),
+      .rx_ctx_event_valid       (rx_ctx_event_valid),
+      .rx_ctx_event_ready       (rx_ctx_event_ready),
+      .rx_ctx_event             (rx_ctx_event),
+      .pa_client_valid          (pa_client_valid),
+      .pa_client_ready          (pa_client_ready),
+      .pa_client_op             (pa_client_op),
+      .pb_client_valid          (pb_client_valid),
+      .pb_client_ready          (pb_client_ready),
+      .pb_client_op             (pb_client_op),
+      .ctx_rspseq_exec_valid    (ctx_rspseq_exec_valid),
+      .ctx_rspseq_exec          (ctx_rspseq_exec),
+      .rspseq_ctx_rsp_next      (rspseq_ctx_rsp_next),
+      .rspseq_ctx_exec_ready    (rspseq_ctx_exec_ready),
+      .ctx_exec_b_valid         (ctx_exec_b_valid),
+      .ctx_exec_b               (ctx_exec_b),
+      .sched_ctx_req_next       (sched_ctx_req_next),
+      .sched_ctx_exec_ready     (sched_ctx_exec_ready),
+      .retx_ctx_req_next        (retx_ctx_req_next),
+      .retx_ctx_exec_ready      (retx_ctx_exec_ready),
+      .ctx_sched_wb_valid       (ctx_sched_wb_valid),
+      .ctx_sched_wb_slot        (ctx_sched_wb_slot),
+      .ctx_sched_wb_qpn         (ctx_sched_wb_qpn),
+      .ctx_sched_wb_req         (ctx_sched_wb_req),
+      .sched_ctx_pin_valid      (sched_ctx_pin_valid),
+      .sched_ctx_pin_slot       (sched_ctx_pin_slot),
+      .sched_ctx_pin_set        (sched_ctx_pin_set),
+      .ctx_sched_evict_req_valid(ctx_sched_evict_req_valid),
+      .ctx_sched_evict_req_ready(ctx_sched_evict_req_ready),
+      .ctx_sched_evict_req_slot (ctx_sched_evict_req_slot),
+      .regs_ctx_cmd_valid       (regs_ctx_cmd_valid),
+      .regs_ctx_cmd_ready       (regs_ctx_cmd_ready),
+      .regs_ctx_cmd             (regs_ctx_cmd),
+      .regs_ctx_cmd_qpn         (regs_ctx_cmd_qpn),
+      .ctx_regs_cmd_done        (ctx_regs_cmd_done),
+      .ctx_regs_cmd_err         (ctx_regs_cmd_err),
+      .ctx_place_drop_valid     (ctx_place_drop_valid),
+      .ctx_place_drop_ready     (ctx_place_drop_ready),
+      .ctx_place_drop           (ctx_place_drop),
+      .ctx_regs_hit             (ctx_regs_hit),
+      .ctx_regs_miss            (ctx_regs_miss),
+      .ctx_regs_evict           (ctx_regs_evict),
+      .ctx_regs_writeback       (ctx_regs_writeback),
+      .ctx_regs_drop_pool       (ctx_regs_drop_pool),
+      .ctx_regs_drop_miss       (ctx_regs_drop_miss),
+      .ctx_regs_drop_fill       (ctx_regs_drop_fill),
+      .ctx_regs_dma_err         (ctx_regs_dma_err),
+      .ctx_dma_rd_req_valid     (client_dma_rd_req_valid[DMA_CTX]),
+      .ctx_dma_rd_req_ready     (client_dma_rd_req_ready[DMA_CTX]),
+      .ctx_dma_rd_req           (client_dma_rd_req[DMA_CTX]),
+      .dma_ctx_rd_data_valid    (dma_client_rd_data_valid[DMA_CTX]),
+      .dma_ctx_rd_data          (dma_client_rd_data[DMA_CTX]),
+      .ctx_dma_wr_req_valid     (client_dma_wr_req_valid[DMA_CTX]),
+      .ctx_dma_wr_req_ready     (client_dma_wr_req_ready[DMA_CTX]),
+      .ctx_dma_wr_req           (client_dma_wr_req[DMA_CTX]),
+      .ctx_dma_wr_data_valid    (client_dma_wr_data_valid[DMA_CTX]),
+      .ctx_dma_wr_data_ready    (client_dma_wr_data_ready[DMA_CTX]),
+      .ctx_dma_wr_data          (client_dma_wr_data[DMA_CTX]),
+      .dma_ctx_wr_done_valid    (dma_client_wr_done_valid[DMA_CTX]),
+      .dma_ctx_wr_done_err      (dma_client_wr_done_err[DMA_CTX])
+  );
+
+  // Responder sequence tracking, pipeline A execute stage
+  gdr_rsp_seq u_rsp_seq (
+      .clk                       (clk),
+      .rst_n                     (engine_rst_n),
+      .ctx_rspseq_exec_valid     (ctx_rspseq_exec_valid),
+      .ctx_rspseq_exec           (ctx_rspseq_exec),
+      .rspseq_ctx_rsp_next       (rspseq_ctx_rsp_next),
+      .rspseq_ctx_exec_ready     (rspseq_ctx_exec_ready),
+      .regs_ack_count            (regs_ack_count),
+      .regs_cnp_interval         (regs_cnp_interval),
+      .regs_tick_count           (regs_tick_count),
+      .rspseq_place_req_valid    (rspseq_place_req_valid),
+      .rspseq_place_req_ready    (rspseq_place_req_ready),
+      .rspseq_place_req          (rspseq_place_req),
+      .rspseq_ackgen_req_valid   (rspseq_ackgen_req_valid),
+      .rspseq_ackgen_req_ready   (rspseq_ackgen_req_ready),
+      .rspseq_ackgen_req         (rspseq_ackgen_req),
+      .ackgen_rspseq_arm_credit  (ackgen_rspseq_arm_credit),
+      .rspseq_cpl_req_valid      (rspseq_cpl_req_valid),
+      .rspseq_cpl_req_ready      (rspseq_cpl_req_ready),
+      .rspseq_cpl_req            (rspseq_cpl_req),
+      .rspseq_ctx_err_valid      (pb_client_valid[PB_CL_RSPSEQ]),
+      .rspseq_ctx_err_ready      (pb_client_ready[PB_CL_RSPSEQ]),
+      .rspseq_ctx_err            (pb_client_op[PB_CL_RSPSEQ]),
+      .rspseq_regs_drop_window   (rspseq_regs_drop_window),
+      .rspseq_regs_duplicate     (rspseq_regs_duplicate),
+      .rspseq_regs_drop_qp_state (rspseq_regs_drop_qp_state),
+      .rspseq_regs_drop_no_bitmap(rspseq_regs_drop_no_bitmap),
+      .rspseq_regs_drop_resource (rspseq_regs_drop_resource),
+      .rspseq_regs_drop_rnr      (rspseq_regs_drop_rnr),
+      .rspseq_regs_access_err    (rspseq_regs_access_err),
+      .rspseq_regs_qp_error      (rspseq_regs_qp_error)
+  );
+
+  // Placement into host memory
+  gdr_placement u_placement (
+      .clk                      (clk),
+      .rst_n                    (engine_rst_n),
+      .rspseq_place_req_valid   (rspseq_place_req_valid),
+      .rspseq_place_req_ready   (rspseq_place_req_ready),
+      .rspseq_place_req         (rspseq_place_req),
+      .ctx_place_drop_valid     (ctx_place_drop_valid),
+      .ctx_place_drop_ready     (ctx_place_drop_ready),
+      .ctx_place_drop           (ctx_place_drop),
+      .parser_place_progress    (parser_place_progress),
+      .place_rxbuf_rd_valid     (place_rxbuf_rd_valid),
+      .place_rxbuf_rd_cell      (place_rxbuf_rd_cell),
+      .rxbuf_place_rd_data_valid(rxbuf_place_rd_data_valid),
+      .rxbuf_place_rd_data      (rxbuf_place_rd_data),
+      .rxbuf_place_rd_next      (rxbuf_place_rd_next),
+      .place_rxbuf_free_valid   (place_rxbuf_free_valid),
+      .place_rxbuf_free_cell    (place_rxbuf_free_cell),
+      .place_mpt_xlate_req_valid(client_mpt_xlate_req_valid[XLATE_PLACE]),
+      .place_mpt_xlate_req_ready(client_mpt_xlate_req_ready[XLATE_PLACE]),
+      .place_mpt_xlate_req      (client_mpt_xlate_req[XLATE_PLACE]),
+      .mpt_place_xlate_rsp_valid(mpt_client_xlate_rsp_valid[XLATE_PLACE]),
+      .mpt_place_xlate_rsp      (mpt_client_xlate_rsp[XLATE_PLACE]),
+      .place_dma_wr_req_valid   (client_dma_wr_req_valid[DMA_PLACE]),
+      .place_dma_wr_req_ready   (client_dma_wr_req_ready[DMA_PLACE]),
+      .place_dma_wr_req         (client_dma_wr_req[DMA_PLACE]),
+      .place_dma_wr_data_valid  (client_dma_wr_data_valid[DMA_PLACE]),
+      .place_dma_wr_data_ready  (client_dma_wr_data_ready[DMA_PLACE]),
+      .place_dma_wr_data        (client_dma_wr_data[DMA_PLACE]),
+      .dma_place_wr_done_valid  (dma_client_wr_done_valid[DMA_PLACE]),
+      .dma_place_wr_done_err    (dma_client_wr_done_err[DMA_PLACE]),
+      .place_done_ticket        (place_done_ticket),
+      .place_ctx_err_valid      (pa_client_valid[PA_CL_PLACE]),
+      .place_ctx_err_ready      (pa_client_ready[PA_CL_PLACE]),
+      .place_ctx_err            (pa_client_op[PA_CL_PLACE])
+  );
+
+  // Acknowledgments
+  gdr_ack_gen u_ack_gen (
+      .clk                     (clk),
+      .rst_n                   (engine_rst_n),
+      .rspseq_ackgen_req_valid (rspseq_ackgen_req_valid),
+      .rspseq_ackgen_req_ready (rspseq_ackgen_req_ready),
+      .rspseq_ackgen_req       (rspseq_ackgen_req),
+      .ackgen_rspseq_arm_credit(ackgen_rspseq_arm_credit),
+      .ackgen_framer_desc_valid(ackgen_framer_desc_valid),
+      .ackgen_framer_desc_ready(ackgen_framer_desc_ready),
+      .ackgen_framer_desc      (ackgen_framer_desc),
+      .ackgen_ctx_flush_valid  (pa_client_valid[PA_CL_ACKGEN]),
+      .ackgen_ctx_flush_ready  (pa_client_ready[PA_CL_ACKGEN]),
+      .ackgen_ctx_flush        (pa_client_op[PA_CL_ACKGEN]),
+      .regs_ack_time           (regs_ack_time),
+      .regs_tick_count         (regs_tick_count),
+      .ackgen_regs_ack_sent    (ackgen_regs_ack_sent),
+      .ackgen_regs_nak_sent    (ackgen_regs_nak_sent),
+      .ackgen_regs_cnp_sent    (ackgen_regs_cnp_sent)
+  );
+
+  // Doorbells
+  gdr_doorbell u_doorbell (
+      .clk              (clk),
+      .rst_n            (engine_rst_n),
+      .init_done        (regs_init_done),
+      .db_axi_awvalid   (db_axi_awvalid),
+      .db_axi_awready   (db_axi_awready),
+      .db_axi_awid      (db_axi_awid),
+      .db_axi_awaddr    (db_axi_awaddr),
+      .db_axi_awlen     (db_axi_awlen),
+      .db_axi_awsize    (db_axi_awsize),
+      .db_axi_awburst   (db_axi_awburst),
+      .db_axi_wvalid    (db_axi_wvalid),
+      .db_axi_wready    (db_axi_wready),
+      .db_axi_wdata     (db_axi_wdata),
+      .db_axi_wstrb     (db_axi_wstrb),
+      .db_axi_wlast     (db_axi_wlast),
+      .db_axi_bvalid    (db_axi_bvalid),
+      .db_axi_bready    (db_axi_bready),
+      .db_axi_bid       (db_axi_bid),
+      .db_axi_bresp     (db_axi_bresp),
+      .db_axi_arvalid   (db_axi_arvalid),
+      .db_axi_arready   (db_axi_arready),
+      .db_axi_arid      (db_axi_arid),
+      .db_axi_araddr    (db_axi_araddr),
+      .db_axi_arlen     (db_axi_arlen),
+      .db_axi_arsize    (db_axi_arsize),
+      .db_axi_arburst   (db_axi_arburst),
+      .db_axi_rvalid    (db_axi_rvalid),
+      .db_axi_rready    (db_axi_rready),
+      .db_axi_rid       (db_axi_rid),
+      .db_axi_rdata     (db_axi_rdata),
+      .db_axi_rresp     (db_axi_rresp),
+      .db_axi_rlast     (db_axi_rlast),
+      .db_sched_sq_valid(db_sched_sq_valid),
+      .db_sched_sq_ready(db_sched_sq_ready),
+      .db_sched_sq      (db_sched_sq),
+      .db_cpl_cq_valid  (db_cpl_cq_valid),
+      .db_cpl_cq_ready  (db_cpl_cq_ready),
+      .db_cpl_cq        (db_cpl_cq),
+      .db_ctx_rq_valid  (pa_client_valid[PA_CL_DB]),
+      .db_ctx_rq_ready  (pa_client_ready[PA_CL_DB]),
+      .db_ctx_rq        (pa_client_op[PA_CL_DB])
+  );
+
+  // Send scheduler
+  gdr_send_sched #(
+      .ISSUE_TO_EXEC(SCHED_EXEC_SLACK)
+  ) u_send_sched (
+      .clk                          (clk),
+      .rst_n                        (engine_rst_n),
+      .init_done                    (regs_init_done),
+      .regs_tick_count              (regs_tick_count),
+      .db_sched_sq_valid            (db_sched_sq_valid),
+      .db_sched_sq_ready            (db_sched_sq_ready),
+      .db_sched_sq                  (db_sched_sq),
+      .sched_ctx_op_valid           (pb_client_valid[PB_CL_SCHED]),
+      .sched_ctx_op_ready           (pb_client_ready[PB_CL_SCHED]),
+      .sched_ctx_op                 (pb_client_op[PB_CL_SCHED]),
+      .ctx_exec_b_valid             (ctx_exec_b_valid),
+      .ctx_exec_b                   (ctx_exec_b),
+      .sched_ctx_req_next           (sched_ctx_req_next),
+      .sched_ctx_exec_ready         (sched_ctx_exec_ready),
+      .ctx_sched_wb_valid           (ctx_sched_wb_valid),
+      .ctx_sched_wb_slot            (ctx_sched_wb_slot),
+      .ctx_sched_wb_qpn             (ctx_sched_wb_qpn),
+      .ctx_sched_wb_req             (ctx_sched_wb_req),
+      .sched_ctx_pin_valid          (sched_ctx_pin_valid),
+      .sched_ctx_pin_slot           (sched_ctx_pin_slot),
+      .sched_ctx_pin_set            (sched_ctx_pin_set),
+      .ctx_sched_evict_req_valid    (ctx_sched_evict_req_valid),
+      .ctx_sched_evict_req_ready    (ctx_sched_evict_req_ready),
+      .ctx_sched_evict_req_slot     (ctx_sched_evict_req_slot),
+      .retx_sched_job_valid         (retx_sched_job_valid),
+      .retx_sched_job_ready         (retx_sched_job_ready),
+      .retx_sched_job               (retx_sched_job),
+      .retx_sched_confirm_valid     (retx_sched_confirm_valid),
+      .retx_sched_confirm_tag       (retx_sched_confirm_tag),
+      .retx_sched_confirm_keep      (retx_sched_confirm_keep),
+      .sched_retx_err_valid         (sched_retx_err_valid),
+      .sched_retx_err_ready         (sched_retx_err_ready),
+      .sched_retx_err               (sched_retx_err),
+      .sched_dma_wqe_rd_req_valid   (client_dma_rd_req_valid[DMA_WQE]),
+      .sched_dma_wqe_rd_req_ready   (client_dma_rd_req_ready[DMA_WQE]),
+      .sched_dma_wqe_rd_req         (client_dma_rd_req[DMA_WQE]),
+      .dma_sched_wqe_rd_data_valid  (dma_client_rd_data_valid[DMA_WQE]),
+      .dma_sched_wqe_rd_data        (dma_client_rd_data[DMA_WQE]),
+      .sched_dma_txpay_rd_req_valid (client_dma_rd_req_valid[DMA_TXPAY]),
+      .sched_dma_txpay_rd_req_ready (client_dma_rd_req_ready[DMA_TXPAY]),
+      .sched_dma_txpay_rd_req       (client_dma_rd_req[DMA_TXPAY]),
+      .dma_sched_txpay_rd_data_valid(dma_client_rd_data_valid[DMA_TXPAY]),
+      .dma_sched_txpay_rd_data      (dma_client_rd_data[DMA_TXPAY]),
+      .sched_mpt_xlate_req_valid    (client_mpt_xlate_req_valid[XLATE_TXPAY]),
+      .sched_mpt_xlate_req_ready    (client_mpt_xlate_req_ready[XLATE_TXPAY]),
+      .sched_mpt_xlate_req          (client_mpt_xlate_req[XLATE_TXPAY]),
+      .mpt_sched_xlate_rsp_valid    (mpt_client_xlate_rsp_valid[XLATE_TXPAY]),
+      .mpt_sched_xlate_rsp          (mpt_client_xlate_rsp[XLATE_TXPAY]),
+      .txbuf_sched_alloc_valid      (txbuf_sched_alloc_valid),
+      .txbuf_sched_alloc_cell       (txbuf_sched_alloc_cell),
+      .sched_txbuf_alloc_ready      (sched_txbuf_alloc_ready),
+      .sched_txbuf_wr_valid         (sched_txbuf_wr_valid),
+      .sched_txbuf_wr_cell          (sched_txbuf_wr_cell),
+      .sched_txbuf_wr_data          (sched_txbuf_wr_data),
+      .sched_txbuf_link_valid       (sched_txbuf_link_valid),
+      .sched_txbuf_link_cell        (sched_txbuf_link_cell),
+      .sched_txbuf_link_next        (sched_txbuf_link_next),
+      .txbuf_sched_free_count       (txbuf_free_count),
+      .sched_txbuf_free_valid       (sched_txbuf_free_valid),
+      .sched_txbuf_free_ready       (sched_txbuf_free_ready),
+      .sched_txbuf_free_cell        (sched_txbuf_free_cell),
+      .sched_framer_new_valid       (sched_framer_new_valid),
+      .sched_framer_new_ready       (sched_framer_new_ready),
+      .sched_framer_new             (sched_framer_new),
+      .sched_framer_retx_valid      (sched_framer_retx_valid),
+      .sched_framer_retx_ready      (sched_framer_retx_ready),
+      .sched_framer_retx            (sched_framer_retx)
+  );
+
+  // Transmit cells: the framer frees as it reads, the scheduler frees
+  // discarded retransmissions when the framer leaves the port idle
+  assign txbuf_free_valid = framer_txbuf_free_valid || sched_txbuf_free_valid;
+  assign txbuf_free_cell = framer_txbuf_free_valid ? framer_txbuf_free_cell : sched_txbuf_free_cell;
+  assign sched_txbuf_free_ready = !framer_txbuf_free_valid;
+
+  gdr_pkt_buffer u_tx_buffer (
+      .clk          (clk),
+      .rst_n        (engine_rst_n),
+      .init_done    (txbuf_init_done),
+      .free_count   (txbuf_free_count),
+      .alloc_valid  (txbuf_sched_alloc_valid),
+      .alloc_cell   (txbuf_sched_alloc_cell),
+      .alloc_ready  (sched_txbuf_alloc_ready),
+      .wr_valid     (sched_txbuf_wr_valid),
+      .wr_cell      (sched_txbuf_wr_cell),
+      .wr_data      (sched_txbuf_wr_data),
+      .link_valid   (sched_txbuf_link_valid),
+      .link_cell    (sched_txbuf_link_cell),
+      .link_next    (sched_txbuf_link_next),
+      .rd_valid     (framer_txbuf_rd_valid),
+      .rd_cell      (framer_txbuf_rd_cell),
+      .rd_data_valid(txbuf_framer_rd_data_valid),
+      .rd_data      (txbuf_framer_rd_data),
+      .rd_next      (txbuf_framer_rd_next),
+      .free_valid   (txbuf_free_valid),
+      .free_cell    (txbuf_free_cell)
+  );
+
+  // Transmit framer; the READ and atomic response class has no source yet
+  gdr_tx_framer u_tx_framer (
+      .clk                       (clk),
+      .rst_n                     (engine_rst_n),
+      .ackgen_framer_desc_valid  (ackgen_framer_desc_valid),
+      .ackgen_framer_desc_ready  (ackgen_framer_desc_ready),
+      .ackgen_framer_desc        (ackgen_framer_desc),
+      .resp_framer_desc_valid    (1'b0),
+      .resp_framer_desc_ready    (resp_framer_desc_ready),
+      .resp_framer_desc          ('0),
+      .sched_framer_retx_valid   (sched_framer_retx_valid),
+      .sched_framer_retx_ready   (sched_framer_retx_ready),
+      .sched_framer_retx         (sched_framer_retx),
+      .sched_framer_new_valid    (sched_framer_new_valid),
+      .sched_framer_new_ready    (sched_framer_new_ready),
+      .sched_framer_new          (sched_framer_new),
+      .regs_framer_local_mac     (regs_local_mac),
+      .regs_framer_local_ipv4    (regs_local_ipv4),
+      .regs_framer_local_ipv6    (regs_local_ipv6),
+      .regs_framer_udp_port      (regs_udp_port),
+      .framer_txbuf_rd_valid     (framer_txbuf_rd_valid),
+      .framer_txbuf_rd_cell      (framer_txbuf_rd_cell),
+      .txbuf_framer_rd_data_valid(txbuf_framer_rd_data_valid),
+      .txbuf_framer_rd_data      (txbuf_framer_rd_data),
+      .txbuf_framer_rd_next      (txbuf_framer_rd_next),
+      .framer_txbuf_free_valid   (framer_txbuf_free_valid),
+      .framer_txbuf_free_cell    (framer_txbuf_free_cell),
+      .tx_axis_tvalid            (tx_axis_tvalid),
+      .tx_axis_tready            (tx_axis_tready),
+      .tx_axis_tdata             (tx_axis_tdata),
+      .tx_axis_tkeep             (tx_axis_tkeep),
+      .tx_axis_tlast             (tx_axis_tlast),
+      .tx_axis_tuser             (tx_axis_tuser)
+  );
+
+  // DMA master
+  gdr_dma u_dma (
+      .clk                     (clk),
+      .rst_n                   (engine_rst_n),
+      .client_dma_rd_req_valid (client_dma_rd_req_valid),
+      .client_dma_rd_req_ready (client_dma_rd_req_ready),
+      .client_dma_rd_req       (client_dma_rd_req),
+      .dma_client_rd_data_valid(dma_client_rd_data_valid),
+      .dma_client_rd_data      (dma_client_rd_data),
+      .client_dma_wr_req_valid (client_dma_wr_req_valid),
+      .client_dma_wr_req_ready (client_dma_wr_req_ready),
+      .client_dma_wr_req       (client_dma_wr_req),
+      .client_dma_wr_data_valid(client_dma_wr_data_valid),
+      .client_dma_wr_data_ready(client_dma_wr_data_ready),
+      .client_dma_wr_data      (client_dma_wr_data),
+      .dma_client_wr_done_valid(dma_client_wr_done_valid),
+      .dma_client_wr_done_err  (dma_client_wr_done_err),
+      .dma_axi_awvalid         (dma_axi_awvalid),
+      .dma_axi_awready         (dma_axi_awready),
+      .dma_axi_awid            (dma_axi_awid),
+      .dma_axi_awaddr          (dma_axi_awaddr),
+      .dma_axi_awlen           (dma_axi_awlen),
+      .dma_axi_awsize          (dma_axi_awsize),
+      .dma_axi_awburst         (dma_axi_awburst),
+      .dma_axi_wvalid          (dma_axi_wvalid),
+      .dma_axi_wready          (dma_axi_wready),
+      .dma_axi_wdata           (dma_axi_wdata),
+      .dma_axi_wstrb           (dma_axi_wstrb),
+      .dma_axi_wlast           (dma_axi_wlast),
+      .dma_axi_bvalid          (dma_axi_bvalid),
+      .dma_axi_bready          (dma_axi_bready),
+      .dma_axi_bid             (dma_axi_bid),
+      .dma_axi_bresp           (dma_axi_bresp),
+      .dma_axi_arvalid         (dma_axi_arvalid),
+      .dma_axi_arready         (dma_axi_arready),
+      .dma_axi_arid            (dma_axi_arid),
+      .dma_axi_araddr          (dma_axi_araddr),
+      .dma_axi_arlen           (dma_axi_arlen),
+      .dma_axi_arsize          (dma_axi_arsize),
+      .dma_axi_arburst         (dma_axi_arburst),
+      .dma_axi_rvalid          (dma_axi_rvalid),
+      .dma_axi_rready          (dma_axi_rready),
+      .dma_axi_rid             (dma_axi_rid),
+      .dma_axi_rdata           (dma_axi_rdata),
+      .dma_axi_rresp           (dma_axi_rresp),
+      .dma_axi_rlast           (dma_axi_rlast)
+  );
+
+  // Clients without a unit: receive WQE fetch, READ responder, atomics
+  for (genvar client = 0; client < DMA_CLIENTS; client++) begin : g_dma_unused
+    if (client == DMA_RWQE || client == DMA_RDRSP || client == DMA_ATOMIC) begin : g_none
+      assign client_dma_rd_req_valid[client] = 1'b0;
+      assign client_dma_rd_req[client] = '0;
+    end
+    if (client == DMA_WQE || client == DMA_TXPAY || client == DMA_PTE ||
+        client == DMA_RWQE || client == DMA_RDRSP || client == DMA_ATOMIC) begin : g_no_write
+      assign client_dma_wr_req_valid[client] = 1'b0;
+      assign client_dma_wr_req[client] = '0;
+      assign client_dma_wr_data_valid[client] = 1'b0;
+      assign client_dma_wr_data[client] = '0;
+    end
+    if (client == DMA_PLACE || client == DMA_CPL) begin : g_no_read
+      assign client_dma_rd_req_valid[client] = 1'b0;
+      assign client_dma_rd_req[client] = '0;
+    end
+  end
+
+  // Register file
+  gdr_regs #(
+      .INIT_SOURCES(INIT_SOURCES)
+  ) u_regs (
+      .clk                          (clk),
+      .rst_n                        (engine_rst_n),
+      .reg_axil_awvalid             (reg_axil_awvalid),
+      .reg_axil_awready             (reg_axil_awready),
+      .reg_axil_awaddr              (reg_axil_awaddr),
+      .reg_axil_wvalid              (reg_axil_wvalid),
+      .reg_axil_wready              (reg_axil_wready),
+      .reg_axil_wdata               (reg_axil_wdata),
+      .reg_axil_wstrb               (reg_axil_wstrb),
+      .reg_axil_bvalid              (reg_axil_bvalid),
+      .reg_axil_bready              (reg_axil_bready),
+      .reg_axil_bresp               (reg_axil_bresp),
+      .reg_axil_arvalid             (reg_axil_arvalid),
+      .reg_axil_arready             (reg_axil_arready),
+      .reg_axil_araddr              (reg_axil_araddr),
+      .reg_axil_rvalid              (reg_axil_rvalid),
+      .reg_axil_rready              (reg_axil_rready),
+      .reg_axil_rdata               (reg_axil_rdata),
+      .reg_axil_rresp               (reg_axil_rresp),
+      .unit_regs_init_done          (unit_regs_init_done),
+      .regs_init_done               (regs_init_done),
+      .ctx_regs_dma_err             (ctx_regs_dma_err),
+      .cpl_regs_dma_err             (cpl_regs_dma_err),
+      .regs_enable                  (regs_enable),
+      .regs_local_mac               (regs_local_mac),
+      .regs_local_ipv4              (regs_local_ipv4),
+      .regs_local_ipv6              (regs_local_ipv6),
+      .regs_udp_port                (regs_udp_port),
+      .regs_ctx_qpc_base            (regs_ctx_qpc_base),
+      .regs_ack_count               (regs_ack_count),
+      .regs_ack_time                (regs_ack_time),
+      .regs_cnp_interval            (regs_cnp_interval),
+      .regs_rl_cut                  (regs_rl_cut),
+      .regs_rl_step                 (regs_rl_step),
+      .regs_rl_period               (regs_rl_period),
+      .regs_rl_max_rate             (regs_rl_max_rate),
+      .regs_rl_burst                (regs_rl_burst),
+      .regs_tick_count              (regs_tick_count),
+      .regs_ctx_cmd_valid           (regs_ctx_cmd_valid),
+      .regs_ctx_cmd_ready           (regs_ctx_cmd_ready),
+      .regs_ctx_cmd                 (regs_ctx_cmd),
+      .regs_ctx_cmd_qpn             (regs_ctx_cmd_qpn),
+      .ctx_regs_cmd_done            (ctx_regs_cmd_done),
+      .ctx_regs_cmd_err             (ctx_regs_cmd_err),
+      .regs_mpt_region_wr_valid     (regs_mpt_region_wr_valid),
+      .regs_mpt_region_wr_index     (regs_mpt_region_wr_index),
+      .regs_mpt_region_wr_data      (regs_mpt_region_wr_data),
+      .regs_mpt_region_rd_valid     (regs_mpt_region_rd_valid),
+      .regs_mpt_region_rd_index     (regs_mpt_region_rd_index),
+      .mpt_regs_region_rd_data_valid(mpt_regs_region_rd_data_valid),
+      .mpt_regs_region_rd_data      (mpt_regs_region_rd_data),
+      .regs_cpl_cq_wr_valid         (regs_cpl_cq_wr_valid),
+      .regs_cpl_cq_wr_ready         (regs_cpl_cq_wr_ready),
+      .regs_cpl_cq_wr_index         (regs_cpl_cq_wr_index),
+      .regs_cpl_cq_wr_data          (regs_cpl_cq_wr_data),
+      .regs_cpl_cq_rd_valid         (regs_cpl_cq_rd_valid),
+      .regs_cpl_cq_rd_ready         (regs_cpl_cq_rd_ready),
+      .regs_cpl_cq_rd_index         (regs_cpl_cq_rd_index),
+      .cpl_regs_cq_rd_data_valid    (cpl_regs_cq_rd_data_valid),
+      .cpl_regs_cq_rd_data          (cpl_regs_cq_rd_data),
+      .regs_cpl_msi_wr_valid        (regs_cpl_msi_wr_valid),
+      .regs_cpl_msi_wr_ready        (regs_cpl_msi_wr_ready),
+      .regs_cpl_msi_wr_index        (regs_cpl_msi_wr_index),
+      .regs_cpl_msi_wr_data         (regs_cpl_msi_wr_data),
+      .regs_cpl_msi_rd_valid        (regs_cpl_msi_rd_valid),
+      .regs_cpl_msi_rd_ready        (regs_cpl_msi_rd_ready),
+      .regs_cpl_msi_rd_index        (regs_cpl_msi_rd_index),
+      .cpl_regs_msi_rd_data_valid   (cpl_regs_msi_rd_data_valid),
+      .cpl_regs_msi_rd_data         (cpl_regs_msi_rd_data),
+      .parser_regs_drop             (parser_regs_drop),
+      .parser_regs_rx_frame_valid   (parser_regs_packet),
+      .parser_regs_rx_frame_bytes   ('0),
+      .framer_regs_tx_frame_valid   (1'b0),
+      .framer_regs_tx_frame_bytes   ('0),
+      .unit_regs_stat               (unit_regs_stat)
+  );
+
+  // Counter events, two sources each
+  always_comb begin
+    unit_regs_stat = '0;
+    unit_regs_stat[STAT_ACK_TX][0] = ackgen_regs_ack_sent;
+    unit_regs_stat[STAT_NAK_TX][0] = ackgen_regs_nak_sent;
+    unit_regs_stat[STAT_CNP_TX][0] = ackgen_regs_cnp_sent;
+    unit_regs_stat[STAT_CACHE_HITS] = ctx_regs_hit;
+    unit_regs_stat[STAT_CACHE_MISSES] = ctx_regs_miss;
+    unit_regs_stat[STAT_CACHE_EVICTIONS][0] = ctx_regs_evict;
+    unit_regs_stat[STAT_CACHE_WRITEBACKS][0] = ctx_regs_writeback;
+    unit_regs_stat[STAT_CACHE_DROP_POOL][0] = ctx_regs_drop_pool;
+    unit_regs_stat[STAT_CACHE_DROP_MISS][0] = ctx_regs_drop_miss;
+    unit_regs_stat[STAT_CACHE_DROP_MISS][1] = ctx_regs_drop_fill;
+    unit_regs_stat[STAT_RX_DROP_WINDOW][0] = rspseq_regs_drop_window;
+    unit_regs_stat[STAT_RX_DUPLICATES][0] = rspseq_regs_duplicate;
+    unit_regs_stat[STAT_RX_DROP_QP_STATE][0] = rspseq_regs_drop_qp_state;
+    unit_regs_stat[STAT_RX_DROP_NO_BITMAP][0] = rspseq_regs_drop_no_bitmap;
+    unit_regs_stat[STAT_RX_DROP_RESOURCE][0] = rspseq_regs_drop_resource;
+    unit_regs_stat[STAT_RX_DROP_RNR][0] = rspseq_regs_drop_rnr;
+    unit_regs_stat[STAT_RX_ACCESS_ERRORS][0] = rspseq_regs_access_err;
+    unit_regs_stat[STAT_QP_ERRORS][0] = rspseq_regs_qp_error;
+  end
+
+  // Retransmission, pipeline B execute stage
+  gdr_retx u_retx (
+      .clk                       (clk),
+      .rst_n                     (engine_rst_n),
+      .ctx_exec_b_valid          (ctx_exec_b_valid),
+      .ctx_exec_b                (ctx_exec_b),
+      .retx_ctx_req_next         (retx_ctx_req_next),
+      .retx_ctx_exec_ready       (retx_ctx_exec_ready),
+      .regs_tick_count           (regs_tick_count),
+      .retx_sched_job_valid      (retx_sched_job_valid),
+      .retx_sched_job_ready      (retx_sched_job_ready),
+      .retx_sched_job            (retx_sched_job),
+      .retx_sched_confirm_valid  (retx_sched_confirm_valid),
+      .retx_sched_confirm_tag    (retx_sched_confirm_tag),
+      .retx_sched_confirm_keep   (retx_sched_confirm_keep),
+      .sched_retx_err_valid      (sched_retx_err_valid),
+      .sched_retx_err_ready      (sched_retx_err_ready),
+      .sched_retx_err            (sched_retx_err),
+      .retx_ctx_err_valid        (pa_client_valid[PA_CL_RETX]),
+      .retx_ctx_err_ready        (pa_client_ready[PA_CL_RETX]),
+      .retx_ctx_err              (pa_client_op[PA_CL_RETX]),
+      .retx_cpl_req_valid        (retx_cpl_req_valid),
+      .retx_cpl_req_ready        (retx_cpl_req_ready),
+      .retx_cpl_req              (retx_cpl_req),
+      .retx_timer_insert_valid   (retx_timer_insert_valid),
+      .retx_timer_insert_ready   (retx_timer_insert_ready),
+      .retx_timer_insert_handle  (retx_timer_insert_handle),
+      .retx_timer_insert_qpn     (retx_timer_insert_qpn),
+      .retx_timer_insert_deadline(retx_timer_insert_deadline),
+      .retx_timer_free_valid     (retx_timer_free_valid),
+      .retx_timer_free_ready     (retx_timer_free_ready),
+      .retx_timer_free_handle    (retx_timer_free_handle)
+  );
+
+  // Timer wheel
+  gdr_timer_wheel u_timer_wheel (
+      .clk                       (clk),
+      .rst_n                     (engine_rst_n),
+      .regs_tick_count           (regs_tick_count),
+      .timer_sched_alloc_valid   (timer_sched_alloc_valid),
+      .timer_sched_alloc_handle  (timer_sched_alloc_handle),
+      .sched_timer_alloc_valid   (1'b0),
+      .sched_timer_alloc_qpn     ('0),
+      .sched_timer_alloc_deadline('0),
+      .retx_timer_insert_valid   (retx_timer_insert_valid),
+      .retx_timer_insert_ready   (retx_timer_insert_ready),
+      .retx_timer_insert_handle  (retx_timer_insert_handle),
+      .retx_timer_insert_qpn     (retx_timer_insert_qpn),
+      .retx_timer_insert_deadline(retx_timer_insert_deadline),
+      .retx_timer_free_valid     (retx_timer_free_valid),
+      .retx_timer_free_ready     (retx_timer_free_ready),
+      .retx_timer_free_handle    (retx_timer_free_handle),
+      .timer_ctx_op_valid        (pb_client_valid[PB_CL_TIMER]),
+      .timer_ctx_op_ready        (pb_client_ready[PB_CL_TIMER]),
+      .timer_ctx_op              (pb_client_op[PB_CL_TIMER]),
+      .timer_pool_count          (timer_pool_count),
+      .timer_init_done           (timer_init_done)
+  );
+
+  // Completion writer
+  gdr_completion u_completion (
+      .clk                       (clk),
+      .rst_n                     (engine_rst_n),
+      .rspseq_cpl_req_valid      (rspseq_cpl_req_valid),
+      .rspseq_cpl_req_ready      (rspseq_cpl_req_ready),
+      .rspseq_cpl_req            (rspseq_cpl_req),
+      .retx_cpl_req_valid        (retx_cpl_req_valid),
+      .retx_cpl_req_ready        (retx_cpl_req_ready),
+      .retx_cpl_req              (retx_cpl_req),
+      .db_cpl_cq_valid           (db_cpl_cq_valid),
+      .db_cpl_cq_ready           (db_cpl_cq_ready),
+      .db_cpl_cq                 (db_cpl_cq),
+      .place_done_ticket         (place_done_ticket),
+      .cpl_dma_wr_req_valid      (client_dma_wr_req_valid[DMA_CPL]),
+      .cpl_dma_wr_req_ready      (client_dma_wr_req_ready[DMA_CPL]),
+      .cpl_dma_wr_req            (client_dma_wr_req[DMA_CPL]),
+      .cpl_dma_wr_data_valid     (client_dma_wr_data_valid[DMA_CPL]),
+      .cpl_dma_wr_data_ready     (client_dma_wr_data_ready[DMA_CPL]),
+      .cpl_dma_wr_data           (client_dma_wr_data[DMA_CPL]),
+      .dma_cpl_wr_done_valid     (dma_client_wr_done_valid[DMA_CPL]),
+      .dma_cpl_wr_done_err       (dma_client_wr_done_err[DMA_CPL]),
+      .regs_cpl_cq_wr_valid      (regs_cpl_cq_wr_valid),
+      .regs_cpl_cq_wr_ready      (regs_cpl_cq_wr_ready),
+      .regs_cpl_cq_wr_index      (regs_cpl_cq_wr_index),
+      .regs_cpl_cq_wr_data       (regs_cpl_cq_wr_data),
+      .regs_cpl_cq_rd_valid      (regs_cpl_cq_rd_valid),
+      .regs_cpl_cq_rd_ready      (regs_cpl_cq_rd_ready),
+      .regs_cpl_cq_rd_index      (regs_cpl_cq_rd_index),
+      .cpl_regs_cq_rd_data_valid (cpl_regs_cq_rd_data_valid),
+      .cpl_regs_cq_rd_data       (cpl_regs_cq_rd_data),
+      .regs_cpl_msi_wr_valid     (regs_cpl_msi_wr_valid),
+      .regs_cpl_msi_wr_ready     (regs_cpl_msi_wr_ready),
+      .regs_cpl_msi_wr_index     (regs_cpl_msi_wr_index),
+      .regs_cpl_msi_wr_data      (regs_cpl_msi_wr_data),
+      .regs_cpl_msi_rd_valid     (regs_cpl_msi_rd_valid),
+      .regs_cpl_msi_rd_ready     (regs_cpl_msi_rd_ready),
+      .regs_cpl_msi_rd_index     (regs_cpl_msi_rd_index),
+      .cpl_regs_msi_rd_data_valid(cpl_regs_msi_rd_data_valid),
+      .cpl_regs_msi_rd_data      (cpl_regs_msi_rd_data),
+      .cpl_regs_dma_err          (cpl_regs_dma_err)
+  );
+
+endmodule
