@@ -1,367 +1,437 @@
 // Test library of the two-engine testbench
 
-  typedef struct {
-    int engine;
-    int qpn;
-    int peer_qpn;
-    bit strict;
-    bit expect_error;
-  } qp_entry_t;
+typedef struct {
+  int engine;
+  int qpn;
+  int peer_qpn;
+  bit strict;
+  bit expect_error;
+} qp_entry_t;
 
-  qp_entry_t qps[$];
-  int unsigned sq_producer[ENGINES][int];
-  int unsigned rq_producer[ENGINES][int];
-  int data_key[ENGINES];
-  longint data_next[ENGINES];
-  longint region_base[ENGINES];
-  longint region_end[ENGINES];
-  int expect_dma_error[ENGINES];
+qp_entry_t qps[$];
+int unsigned sq_producer[ENGINES][int];
+int unsigned rq_producer[ENGINES][int];
+int data_key[ENGINES];
+longint data_next[ENGINES];
+longint region_base[ENGINES];
+longint region_end[ENGINES];
+int expect_dma_error[ENGINES];
 
-  // Engine access by index
-  task automatic reg_write(input int e, input logic [15:0] addr, input logic [31:0] data);
-    if (e == 0) g_engine[0].u_host.reg_write(addr, data);
-    else g_engine[1].u_host.reg_write(addr, data);
-  endtask
+// Engine access by index
+task automatic reg_write(input int e, input logic [15:0] addr, input logic [31:0] data);
+  if (e == 0) g_engine[0].u_host.reg_write(addr, data);
+  else g_engine[1].u_host.reg_write(addr, data);
+endtask
 
-  task automatic reg_read(input int e, input logic [15:0] addr, output logic [31:0] data);
-    if (e == 0) g_engine[0].u_host.reg_read(addr, data);
-    else g_engine[1].u_host.reg_read(addr, data);
-  endtask
+task automatic reg_read(input int e, input logic [15:0] addr, output logic [31:0] data);
+  if (e == 0) g_engine[0].u_host.reg_read(addr, data);
+  else g_engine[1].u_host.reg_read(addr, data);
+endtask
 
-  task automatic db_ring(input int e, input logic [1:0] kind, input int qpn,
-                         input logic [511:0] record);
-    if (e == 0) g_engine[0].u_host.db_ring(kind, qpn, record);
-    else g_engine[1].u_host.db_ring(kind, qpn, record);
-  endtask
+task automatic db_ring(input int e, input logic [1:0] kind, input int qpn,
+                       input logic [511:0] record);
+  if (e == 0) g_engine[0].u_host.db_ring(kind, qpn, record);
+  else g_engine[1].u_host.db_ring(kind, qpn, record);
+endtask
 
-  task automatic db_read(input int e, input int beats);
-    if (e == 0) g_engine[0].u_host.db_read(beats);
-    else g_engine[1].u_host.db_read(beats);
-  endtask
+task automatic db_read(input int e, input int beats);
+  if (e == 0) g_engine[0].u_host.db_read(beats);
+  else g_engine[1].u_host.db_read(beats);
+endtask
 
-  function automatic longint db_last_cycle(input int e);
-    return e == 0 ? g_engine[0].u_host.db_last_cycle : g_engine[1].u_host.db_last_cycle;
-  endfunction
+function automatic longint db_last_cycle(input int e);
+  return e == 0 ? g_engine[0].u_host.db_last_cycle : g_engine[1].u_host.db_last_cycle;
+endfunction
 
-  function automatic int memory_busy(input int e);
-    return e == 0 ? g_engine[0].u_mem.busy() : g_engine[1].u_mem.busy();
-  endfunction
+function automatic int memory_busy(input int e);
+  return e == 0 ? g_engine[0].u_mem.busy() : g_engine[1].u_mem.busy();
+endfunction
 
-  task automatic set_stall(input int e, input int pct);
-    if (e == 0) begin
-      g_engine[0].u_mem.stall_pct = pct;
-      g_engine[0].u_host.stall_pct = pct;
-    end else begin
-      g_engine[1].u_mem.stall_pct = pct;
-      g_engine[1].u_host.stall_pct = pct;
-    end
-  endtask
+task automatic set_stall(input int e, input int pct);
+  if (e == 0) begin
+    g_engine[0].u_mem.stall_pct  = pct;
+    g_engine[0].u_host.stall_pct = pct;
+  end else begin
+    g_engine[1].u_mem.stall_pct  = pct;
+    g_engine[1].u_host.stall_pct = pct;
+  end
+endtask
 
-  task automatic wait_cycles(input int count);
-    repeat (count) @(posedge clk);
-  endtask
+task automatic wait_cycles(input int count);
+  repeat (count) @(posedge clk);
+endtask
 
-  // Bring-up after reset, as software does it
-  task automatic engine_start(input int e);
-    logic [31:0] value;
-    int polls = 0;
-    do begin
-      reg_read(e, REG_STATUS, value);
-      polls++;
-    end while (!value[0] && polls < 100);
-    check(value[0], $sformatf("engine %0d STATUS.INIT_DONE set", e));
-    reg_read(e, REG_ID, value);
-    check(value == 32'h47445241, $sformatf("engine %0d ID 0x%08h", e, value));
-    reg_write(e, REG_MAC_LO, tb_address_word(e, 0));
-    reg_write(e, REG_MAC_HI, tb_address_word(e, 1));
-    reg_write(e, REG_IPV4, tb_address_word(e, 2));
-    for (int word = 0; word < 4; word++) begin
-      reg_write(e, REG_IPV6_0 + 16'(4 * word), tb_address_word(e, 3 + word));
-    end
-    reg_write(e, REG_QPC_BASE_LO, 32'(tb_qpc_base()));
-    reg_write(e, REG_QPC_BASE_HI, 32'(tb_qpc_base() >> 32));
-    reg_write(e, REG_TIMER_TICK, TICK_CYCLES);
-    expect_dma_error[e] = 0;
-  endtask
-
-  task automatic engine_enable(input int e);
-    reg_write(e, REG_CONTROL, 32'd1);
-  endtask
-
-  task automatic table_write(input int e, input int table_id, input int index,
-                             input logic [255:0] words, input int count);
-    logic [31:0] value;
-    for (int word = 0; word < count; word++) begin
-      reg_write(e, REG_TBL_DATA0 + 16'(4 * word), words[32*word+:32]);
-    end
-    reg_write(e, REG_TBL_SELECT, table_id);
-    reg_write(e, REG_TBL_INDEX, index);
-    reg_write(e, REG_TBL_CMD, 32'd2);
-    do reg_read(e, REG_TBL_STATUS, value); while (value[0]);
-    check(!value[1], $sformatf("engine %0d table %0d entry %0d written", e, table_id, index));
-  endtask
-
-  task automatic region(input int e, input int index, input int rights, input longint va,
-                        input longint length, output int key);
-    bit [255:0] words;
-    key = tb_region(e, index, PD, rights, va, length, 0, words);
-    table_write(e, 0, index, words, 8);
-  endtask
-
-  task automatic completion_queue(input int e, input int cqn, input int log_size, input int vector);
-    bit [95:0] cq_words;
-    bit [127:0] msi_words;
-    tb_msi(e, vector, msi_words);
-    table_write(e, 2, vector, {128'd0, msi_words}, 4);
-    tb_cq(e, cqn, log_size, vector, cq_words);
-    table_write(e, 1, cqn, {160'd0, cq_words}, 3);
-  endtask
-
-  // Data region, CQ and MSI vector of both engines
-  task automatic setup_engines(input int tick_cycles = TICK_CYCLES);
-    for (int e = 0; e < ENGINES; e++) begin
-      region_base[e] = VA_BASE + 64'h0100_0000_0000 * e;
-      region_end[e] = region_base[e] + REGION_BYTES;
-      data_next[e] = region_base[e];
-      region(e, DATA_REGION, RIGHT_LOCAL_WRITE | RIGHT_REMOTE_WRITE, region_base[e], REGION_BYTES,
-             data_key[e]);
-      completion_queue(e, CQN, 12, VECTOR);
-      reg_write(e, REG_TIMER_TICK, tick_cycles);
-    end
-  endtask
-
-  // Buffer inside the data region, with a random misalignment
-  function automatic longint buffer(input int e, input int len);
-    longint va = data_next[e] + longint'($urandom % 64);
-    data_next[e] = (va + len + 127) & ~longint'(63);
-    if (data_next[e] > region_end[e]) begin
-      fail($sformatf("engine %0d data region exhausted", e));
-      data_next[e] = region_base[e];
-      va = region_base[e];
-    end
-    return va;
-  endfunction
-
-  // Connected pair: QP qpn on engine e and peer_qpn on the other engine
-  task automatic connect(input int e, input int qpn, input int peer_qpn, input int flags,
-                         input int mtu_code, input int psn_out = -1, input int psn_in = -1,
-                         input int retry_limit = 7, input int peer_flags = -1);
-    int out_psn = psn_out >= 0 ? psn_out : int'($urandom & 24'hFFFFFF);
-    int in_psn = psn_in >= 0 ? psn_in : int'($urandom & 24'hFFFFFF);
-    qp_entry_t entry;
-    tb_qp(e, qpn, peer_qpn, flags | QP_REMOTE_WRITE, mtu_code, retry_limit, TIMEOUT_TICKS, PD, CQN,
-          CQN, 10, 6, out_psn, in_psn, 1);
-    tb_qp(1 - e, peer_qpn, qpn, peer_flags >= 0 ? peer_flags : (flags | QP_REMOTE_WRITE), mtu_code,
-          retry_limit, TIMEOUT_TICKS, PD, CQN, CQN, 10, 6, in_psn, out_psn, 1);
-    sq_producer[e][qpn] = 0;
-    sq_producer[1-e][peer_qpn] = 0;
-    rq_producer[e][qpn] = 0;
-    rq_producer[1-e][peer_qpn] = 0;
-    entry.engine = e;
-    entry.qpn = qpn;
-    entry.peer_qpn = peer_qpn;
-    entry.strict = 1;
-    entry.expect_error = 0;
-    qps.push_back(entry);
-    entry.engine = 1 - e;
-    entry.qpn = peer_qpn;
-    entry.peer_qpn = qpn;
-    qps.push_back(entry);
-  endtask
-
-  // Post a WRITE; ring a plain doorbell, an inline one, or leave it for a later ring
-  typedef enum int {
-    RING_NONE,
-    RING_SQ,
-    RING_INLINE
-  } ring_e;
-
-  task automatic post_write(input int e, input int qpn, input int len, input int opcode = WQE_WRITE,
-                            input ring_e ring = RING_SQ, input int rkey = -1,
-                            input longint raddr = -1);
-    bit [511:0] record;
-    int index = int'(sq_producer[e][qpn] & 16'hFFFF);
-    longint laddr = ring == RING_INLINE ? 0 : buffer(e, len);
-    longint target = raddr >= 0 ? raddr : buffer(1 - e, len);
-    int flags = ring == RING_INLINE ? WQE_INLINE : 0;
-    void'(tb_wqe(e, qpn, index, opcode, flags, len, laddr, target, rkey >= 0 ? rkey : data_key[1-e],
-                 data_key[e], int'($urandom), record));
-    sq_producer[e][qpn]++;
-    if (ring == RING_INLINE) begin
-      void'(tb_ring_sq(e, qpn, int'(sq_producer[e][qpn])));
-      db_ring(e, DB_SQ_INLINE, qpn, record);
-    end else if (ring == RING_SQ) begin
-      ring_sq(e, qpn);
-    end
-  endtask
-
-  task automatic ring_sq(input int e, input int qpn);
-    logic [511:0] record = '0;
-    record[15:0] = 16'(sq_producer[e][qpn]);
-    void'(tb_ring_sq(e, qpn, int'(sq_producer[e][qpn])));
-    db_ring(e, DB_SQ, qpn, record);
-  endtask
-
-  task automatic ring_rq(input int e, input int qpn, input int count);
-    logic [511:0] record = '0;
-    rq_producer[e][qpn] += count;
-    record[15:0] = 16'(rq_producer[e][qpn]);
-    void'(tb_ring_rq(e, qpn, int'(rq_producer[e][qpn])));
-    db_ring(e, DB_RQ, qpn, record);
-  endtask
-
-  // Wait until the model expects no more completions
-  task automatic wait_complete(input string what, input int limit = 400000);
-    int waited = 0;
-    while (tb_outstanding(0) + tb_outstanding(1) != 0 && waited < limit) begin
-      wait_cycles(100);
-      waited += 100;
-    end
-    check(tb_outstanding(0) + tb_outstanding(1) == 0, $sformatf(
-          "%s: every expected completion written within %0d cycles", what, limit));
-    if (tb_outstanding(0) + tb_outstanding(1) != 0) begin
-      tb_outstanding_report(0);
-      tb_outstanding_report(1);
-    end
-    $display("tb: %s complete at cycle %0d", what, cycle);
-  endtask
-
-  // Wait until the links, streams and memories have been quiet for a while
-  task automatic quiesce(input int quiet = 3000);
-    int still = 0;
-    while (still < quiet) begin
-      @(posedge clk);
-      if (tb_link_busy(0) || tb_link_busy(1) || tx_tvalid[0] || tx_tvalid[1] ||
-          memory_busy(0) != 0 || memory_busy(1) != 0) begin
-        still = 0;
-      end else begin
-        still++;
-      end
-    end
-  endtask
-
-  // Frame counts against the engines' counters
-  task automatic check_counters(input int e, input bit exact_drops = 1);
-    logic [31:0] value;
-    longint received = 0;
-    logic [31:0] drops[DROP_REASONS];
-    longint delivered = tb_link_count(1 - e, LINK_DELIVERED);
-    reg_read(e, REG_RX_PACKETS, value);
-    received = value;
-    for (int reason = 0; reason < DROP_REASONS; reason++) begin
-      reg_read(e, REG_RX_DROP_BASE + 16'(4 * reason), drops[reason]);
-      received += drops[reason];
-    end
-    check(received == delivered, $sformatf(
-          "engine %0d RX_PACKETS plus drops %0d equals frames delivered %0d", e, received,
-          delivered));
-    reg_read(e, REG_TX_PACKETS, value);
-    check(value == 32'(tb_link_count(e, LINK_SENT)), $sformatf(
-          "engine %0d TX_PACKETS %0d equals frames sent %0d", e, value, tb_link_count(e, LINK_SENT)));
-    if (exact_drops) begin
-      check(drops[DROP_MAC_ERR] == 32'(tb_link_count(1 - e, LINK_DELIVERED_MAC_ERROR)), $sformatf(
-            "engine %0d RX_DROP_MAC_ERR %0d equals MAC errors delivered %0d", e,
-            drops[DROP_MAC_ERR], tb_link_count(1 - e, LINK_DELIVERED_MAC_ERROR)));
-      check(drops[DROP_CRC] == 32'(tb_link_count(1 - e, LINK_DELIVERED_BAD_CRC)), $sformatf(
-            "engine %0d RX_DROP_CRC %0d equals corrupted frames delivered %0d", e, drops[DROP_CRC],
-            tb_link_count(1 - e, LINK_DELIVERED_BAD_CRC)));
-      reg_read(e, REG_RX_DROP_WINDOW, value);
-      check(value == 32'(tb_link_count(1 - e, LINK_DELIVERED_FORGED)), $sformatf(
-            "engine %0d RX_DROP_WINDOW %0d equals frames forged beyond the window %0d", e, value,
-            tb_link_count(1 - e, LINK_DELIVERED_FORGED)));
-    end
+// Bring-up after reset, as software does it
+task automatic engine_start(input int e);
+  logic [31:0] value;
+  int polls = 0;
+  do begin
     reg_read(e, REG_STATUS, value);
-    check(value[0] && value[1] == 1'(expect_dma_error[e]), $sformatf(
-          "engine %0d STATUS 0x%0h at the end", e, value));
-    reg_read(e, REG_QP_CMD_STATUS, value);
-    check(!value[0], $sformatf("engine %0d no QP command running at the end", e));
-    reg_read(e, REG_TBL_STATUS, value);
-    check(!value[0], $sformatf("engine %0d no table command running at the end", e));
-    reg_read(e, REG_RETX_PACKETS, value);
-    $display("tb: engine %0d sent %0d frames, %0d retransmitted; received %0d", e,
-             tb_link_count(e, LINK_SENT), value, delivered);
-  endtask
+    polls++;
+  end while (!value[0] && polls < 100);
+  check(value[0], $sformatf("engine %0d STATUS.INIT_DONE set", e));
+  reg_read(e, REG_ID, value);
+  check(value == 32'h47445241, $sformatf("engine %0d ID 0x%08h", e, value));
+  reg_write(e, REG_MAC_LO, tb_address_word(e, 0));
+  reg_write(e, REG_MAC_HI, tb_address_word(e, 1));
+  reg_write(e, REG_IPV4, tb_address_word(e, 2));
+  for (int word = 0; word < 4; word++) begin
+    reg_write(e, REG_IPV6_0 + 16'(4 * word), tb_address_word(e, 3 + word));
+  end
+  reg_write(e, REG_QPC_BASE_LO, 32'(tb_qpc_base()));
+  reg_write(e, REG_QPC_BASE_HI, 32'(tb_qpc_base() >> 32));
+  reg_write(e, REG_TIMER_TICK, TICK_CYCLES);
+  expect_dma_error[e] = 0;
+endtask
 
-  task automatic qp_command(input int e, input int qpn, input int command);
-    logic [31:0] value;
-    reg_write(e, REG_QP_CMD, {14'd0, 2'(command), 16'(qpn)});
-    do reg_read(e, REG_QP_CMD_STATUS, value); while (value[0]);
-    check(!value[1], $sformatf("engine %0d QP %0d command %0d without error", e, qpn, command));
-  endtask
+task automatic engine_enable(input int e);
+  reg_write(e, REG_CONTROL, 32'd1);
+endtask
 
-  // Write every QP back and check the state it leaves in host memory
-  task automatic check_lines();
-    foreach (qps[i]) begin
-      int e = qps[i].engine;
-      int qpn = qps[i].qpn;
-      longint rsp_flags;
-      longint req_flags;
-      qp_command(e, qpn, QP_DESTROY);
-      rsp_flags = tb_qp_field(e, qpn, 68, 1);
-      req_flags = tb_qp_field(e, qpn, 160, 1);
-      if (!qps[i].strict) continue;
-      if (tb_model_error(e, qpn) != 0) begin
-        check(rsp_flags[0] && req_flags[0], $sformatf(
-              "engine %0d QP %0d in error at both sides (RSP 0x%0h, REQ 0x%0h)", e, qpn, rsp_flags,
-              req_flags));
-        continue;
-      end
-      check(tb_qp_field(e, qpn, 64, 3) == longint'(tb_model_epsn(e, qpn)), $sformatf(
-            "engine %0d QP %0d epsn 0x%06h, expected 0x%06h", e, qpn, tb_qp_field(e, qpn, 64, 3),
-            tb_model_epsn(e, qpn)));
-      check(tb_qp_field(e, qpn, 128, 3) == longint'(tb_model_next_psn(e, qpn)) &&
-            tb_qp_field(e, qpn, 132, 3) == longint'(tb_model_next_psn(e, qpn)) &&
-            tb_qp_field(e, qpn, 136, 3) == longint'(tb_model_next_psn(e, qpn)), $sformatf(
-            "engine %0d QP %0d next, acknowledged and oldest PSN 0x%06h 0x%06h 0x%06h, expected 0x%06h",
-            e, qpn, tb_qp_field(e, qpn, 128, 3), tb_qp_field(e, qpn, 132, 3),
-            tb_qp_field(e, qpn, 136, 3), tb_model_next_psn(e, qpn)));
-      // Pools given back: no bitmap, no message-end record, nothing outstanding or owed
-      check(rsp_flags[1:0] == 2'b00 && tb_qp_field(e, qpn, 90, 1) == 0 &&
-            req_flags[2:0] == 3'b000 && req_flags[5:4] == 2'b00, $sformatf(
-            "engine %0d QP %0d idle (RSP flags 0x%0h, message ends %0d, REQ flags 0x%0h)", e, qpn,
-            rsp_flags, tb_qp_field(e, qpn, 90, 1), req_flags));
-    end
-  endtask
+task automatic table_write(input int e, input int table_id, input int index,
+                           input logic [255:0] words, input int count);
+  logic [31:0] value;
+  for (int word = 0; word < count; word++) begin
+    reg_write(e, REG_TBL_DATA0 + 16'(4 * word), words[32*word+:32]);
+  end
+  reg_write(e, REG_TBL_SELECT, table_id);
+  reg_write(e, REG_TBL_INDEX, index);
+  reg_write(e, REG_TBL_CMD, 32'd2);
+  do reg_read(e, REG_TBL_STATUS, value); while (value[0]);
+  check(!value[1], $sformatf("engine %0d table %0d entry %0d written", e, table_id, index));
+endtask
 
-  task automatic finish_test();
-    int passed;
-    int failed;
-    string name;
-    tb_capture_flush();
-    passed = sv_passed + tb_checks_passed();
-    failed = sv_failed + tb_checks_failed();
-    name = $sformatf("%m");
-    for (int i = 0; i < name.len(); i++) begin
-      if (name[i] == ".") begin
-        name = name.substr(0, i - 1);
-        break;
-      end
-    end
-    $display("%s: %0d passed, %0d failed", name, passed, failed);
-    if (failed != 0) $fatal(1, "%0d checks failed", failed);
-    $finish;
-  endtask
+task automatic region(input int e, input int index, input int rights, input longint va,
+                      input longint length, output int key);
+  bit [255:0] words;
+  key = tb_region(e, index, PD, rights, va, length, 0, words);
+  table_write(e, 0, index, words, 8);
+endtask
 
-  // End of every test: quiet, counters, memory, lines
-  task automatic final_checks(input bit exact_drops = 1);
-    quiesce();
-    for (int e = 0; e < ENGINES; e++) begin
-      check_counters(e, exact_drops);
-      void'(tb_mem_compare(e));
-    end
-    check_lines();
-    for (int e = 0; e < ENGINES; e++) void'(tb_mem_compare(e));
-  endtask
+task automatic completion_queue(input int e, input int cqn, input int log_size, input int vector);
+  bit [ 95:0] cq_words;
+  bit [127:0] msi_words;
+  tb_msi(e, vector, msi_words);
+  table_write(e, 2, vector, {128'd0, msi_words}, 4);
+  tb_cq(e, cqn, log_size, vector, cq_words);
+  table_write(e, 1, cqn, {160'd0, cq_words}, 3);
+endtask
 
-  task automatic reset_both();
-    rst_n[0] = 1'b0;
-    rst_n[1] = 1'b0;
-    wait_cycles(8);
+// Data region, CQ and MSI vector of both engines
+task automatic setup_engines(input int tick_cycles = TICK_CYCLES);
+  for (int e = 0; e < ENGINES; e++) begin
+    region_base[e] = VA_BASE + 64'h0100_0000_0000 * e;
+    region_end[e]  = region_base[e] + REGION_BYTES;
+    data_next[e]   = region_base[e];
+    region(e, DATA_REGION, RIGHT_LOCAL_WRITE | RIGHT_REMOTE_WRITE, region_base[e], REGION_BYTES,
+           data_key[e]);
+    completion_queue(e, CQN, 12, VECTOR);
+    reg_write(e, REG_TIMER_TICK, tick_cycles);
+  end
+endtask
+
+// Buffer inside the data region, with a random misalignment
+function automatic longint buffer(input int e, input int len);
+  longint va = data_next[e] + longint'($urandom % 64);
+  data_next[e] = (va + len + 127) & ~longint'(63);
+  if (data_next[e] > region_end[e]) begin
+    fail($sformatf("engine %0d data region exhausted", e));
+    data_next[e] = region_base[e];
+    va = region_base[e];
+  end
+  return va;
+endfunction
+
+// Connected pair: QP qpn on engine e and peer_qpn on the other engine
+task automatic connect(input int e, input int qpn, input int peer_qpn, input int flags,
+                       input int mtu_code, input int psn_out = -1, input int psn_in = -1,
+                       input int retry_limit = 7, input int peer_flags = -1);
+  int out_psn = psn_out >= 0 ? psn_out : int'($urandom & 24'hFFFFFF);
+  int in_psn = psn_in >= 0 ? psn_in : int'($urandom & 24'hFFFFFF);
+  qp_entry_t entry;
+  tb_qp(e, qpn, peer_qpn, flags | QP_REMOTE_WRITE, mtu_code, retry_limit, TIMEOUT_TICKS, PD, CQN,
+        CQN, 10, 6, out_psn, in_psn, 1);
+  tb_qp(1 - e, peer_qpn, qpn, peer_flags >= 0 ? peer_flags : (flags | QP_REMOTE_WRITE), mtu_code,
+        retry_limit, TIMEOUT_TICKS, PD, CQN, CQN, 10, 6, in_psn, out_psn, 1);
+  sq_producer[e][qpn] = 0;
+  sq_producer[1-e][peer_qpn] = 0;
+  rq_producer[e][qpn] = 0;
+  rq_producer[1-e][peer_qpn] = 0;
+  entry.engine = e;
+  entry.qpn = qpn;
+  entry.peer_qpn = peer_qpn;
+  entry.strict = 1;
+  entry.expect_error = 0;
+  qps.push_back(entry);
+  entry.engine = 1 - e;
+  entry.qpn = peer_qpn;
+  entry.peer_qpn = qpn;
+  qps.push_back(entry);
+endtask
+
+// Post a WRITE; ring a plain doorbell, an inline one, or leave it for a later ring
+typedef enum int {
+  RING_NONE,
+  RING_SQ,
+  RING_INLINE
+} ring_e;
+
+task automatic post_write(input int e, input int qpn, input int len, input int opcode = WQE_WRITE,
+                          input ring_e ring = RING_SQ, input int rkey = -1,
+                          input longint raddr = -1);
+  bit [511:0] record;
+  int index = int'(sq_producer[e][qpn] & 16'hFFFF);
+  longint laddr = ring == RING_INLINE ? 0 : buffer(e, len);
+  longint target = raddr >= 0 ? raddr : buffer(1 - e, len);
+  int flags = ring == RING_INLINE ? WQE_INLINE : 0;
+  void'(tb_wqe(
+      e,
+      qpn,
+      index,
+      opcode,
+      flags,
+      len,
+      laddr,
+      target,
+      rkey >= 0 ? rkey : data_key[1-e],
+      data_key[e],
+      int'($urandom),
+      record
+  ));
+  sq_producer[e][qpn]++;
+  if (ring == RING_INLINE) begin
+    void'(tb_ring_sq(e, qpn, int'(sq_producer[e][qpn])));
+    db_ring(e, DB_SQ_INLINE, qpn, record);
+  end else if (ring == RING_SQ) begin
+    ring_sq(e, qpn);
+  end
+endtask
+
+task automatic ring_sq(input int e, input int qpn);
+  logic [511:0] record = '0;
+  record[15:0] = 16'(sq_producer[e][qpn]);
+  void'(tb_ring_sq(e, qpn, int'(sq_producer[e][qpn])));
+  db_ring(e, DB_SQ, qpn, record);
+endtask
+
+task automatic ring_rq(input int e, input int qpn, input int count);
+  logic [511:0] record = '0;
+  rq_producer[e][qpn] += count;
+  record[15:0] = 16'(rq_producer[e][qpn]);
+  void'(tb_ring_rq(e, qpn, int'(rq_producer[e][qpn])));
+  db_ring(e, DB_RQ, qpn, record);
+endtask
+
+// Wait until the model expects no more completions
+task automatic wait_complete(input string what, input int limit = 400000);
+  int waited = 0;
+  while (tb_outstanding(
+      0
+  ) + tb_outstanding(
+      1
+  ) != 0 && waited < limit) begin
+    wait_cycles(100);
+    waited += 100;
+  end
+  check(tb_outstanding(0) + tb_outstanding(1) == 0, $sformatf(
+        "%s: every expected completion written within %0d cycles", what, limit));
+  if (tb_outstanding(0) + tb_outstanding(1) != 0) begin
+    tb_outstanding_report(0);
+    tb_outstanding_report(1);
+  end
+  $display("tb: %s complete at cycle %0d", what, cycle);
+endtask
+
+// Wait until the links, streams and memories have been quiet for a while
+task automatic quiesce(input int quiet = 3000);
+  int still = 0;
+  while (still < quiet) begin
     @(posedge clk);
-    rst_n[0] <= 1'b1;
-    rst_n[1] <= 1'b1;
-    fork
-      engine_start(0);
-      engine_start(1);
-    join
-  endtask
+    if (tb_link_busy(
+            0
+        ) || tb_link_busy(
+            1
+        ) || tx_tvalid[0] || tx_tvalid[1] || memory_busy(
+            0
+        ) != 0 || memory_busy(
+            1
+        ) != 0) begin
+      still = 0;
+    end else begin
+      still++;
+    end
+  end
+endtask
+
+// Frame counts against the engines' counters
+task automatic check_counters(input int e, input bit exact_drops = 1);
+  logic [31:0] value;
+  longint received = 0;
+  logic [31:0] drops[DROP_REASONS];
+  longint delivered = tb_link_count(1 - e, LINK_DELIVERED);
+  reg_read(e, REG_RX_PACKETS, value);
+  received = value;
+  for (int reason = 0; reason < DROP_REASONS; reason++) begin
+    reg_read(e, REG_RX_DROP_BASE + 16'(4 * reason), drops[reason]);
+    received += drops[reason];
+  end
+  check(received == delivered, $sformatf(
+        "engine %0d RX_PACKETS plus drops %0d equals frames delivered %0d", e, received, delivered
+        ));
+  reg_read(e, REG_TX_PACKETS, value);
+  check(value == 32'(tb_link_count(e, LINK_SENT)), $sformatf(
+        "engine %0d TX_PACKETS %0d equals frames sent %0d", e, value, tb_link_count(e, LINK_SENT)));
+  if (exact_drops) begin
+    check(drops[DROP_MAC_ERR] == 32'(tb_link_count(1 - e, LINK_DELIVERED_MAC_ERROR)), $sformatf(
+          "engine %0d RX_DROP_MAC_ERR %0d equals MAC errors delivered %0d",
+          e,
+          drops[DROP_MAC_ERR],
+          tb_link_count(
+              1 - e, LINK_DELIVERED_MAC_ERROR
+          )
+          ));
+    check(drops[DROP_CRC] == 32'(tb_link_count(1 - e, LINK_DELIVERED_BAD_CRC)), $sformatf(
+          "engine %0d RX_DROP_CRC %0d equals corrupted frames delivered %0d",
+          e,
+          drops[DROP_CRC],
+          tb_link_count(
+              1 - e, LINK_DELIVERED_BAD_CRC
+          )
+          ));
+    reg_read(e, REG_RX_DROP_WINDOW, value);
+    check(value == 32'(tb_link_count(1 - e, LINK_DELIVERED_FORGED)), $sformatf(
+          "engine %0d RX_DROP_WINDOW %0d equals frames forged beyond the window %0d",
+          e,
+          value,
+          tb_link_count(
+              1 - e, LINK_DELIVERED_FORGED
+          )
+          ));
+  end
+  reg_read(e, REG_STATUS, value);
+  check(value[0] && value[1] == 1'(expect_dma_error[e]), $sformatf(
+        "engine %0d STATUS 0x%0h at the end", e, value));
+  reg_read(e, REG_QP_CMD_STATUS, value);
+  check(!value[0], $sformatf("engine %0d no QP command running at the end", e));
+  reg_read(e, REG_TBL_STATUS, value);
+  check(!value[0], $sformatf("engine %0d no table command running at the end", e));
+  reg_read(e, REG_RETX_PACKETS, value);
+  $display("tb: engine %0d sent %0d frames, %0d retransmitted; received %0d", e, tb_link_count(
+           e, LINK_SENT), value, delivered);
+endtask
+
+task automatic qp_command(input int e, input int qpn, input int command);
+  logic [31:0] value;
+  reg_write(e, REG_QP_CMD, {14'd0, 2'(command), 16'(qpn)});
+  do reg_read(e, REG_QP_CMD_STATUS, value); while (value[0]);
+  check(!value[1], $sformatf("engine %0d QP %0d command %0d without error", e, qpn, command));
+endtask
+
+// Write every QP back and check the state it leaves in host memory
+task automatic check_lines();
+  foreach (qps[i]) begin
+    int e = qps[i].engine;
+    int qpn = qps[i].qpn;
+    longint rsp_flags;
+    longint req_flags;
+    qp_command(e, qpn, QP_DESTROY);
+    rsp_flags = tb_qp_field(e, qpn, 68, 1);
+    req_flags = tb_qp_field(e, qpn, 160, 1);
+    if (!qps[i].strict) continue;
+    if (tb_model_error(e, qpn) != 0) begin
+      check(rsp_flags[0] && req_flags[0], $sformatf(
+            "engine %0d QP %0d in error at both sides (RSP 0x%0h, REQ 0x%0h)",
+            e,
+            qpn,
+            rsp_flags,
+            req_flags
+            ));
+      continue;
+    end
+    check(tb_qp_field(e, qpn, 64, 3) == longint'(tb_model_epsn(e, qpn)), $sformatf(
+          "engine %0d QP %0d epsn 0x%06h, expected 0x%06h",
+          e,
+          qpn,
+          tb_qp_field(
+              e, qpn, 64, 3
+          ),
+          tb_model_epsn(
+              e, qpn
+          )
+          ));
+    check(tb_qp_field(e, qpn, 128, 3) == longint'(tb_model_next_psn(e, qpn)) && tb_qp_field(
+          e, qpn, 132, 3) == longint'(tb_model_next_psn(e, qpn)) && tb_qp_field(e, qpn, 136, 3
+          ) == longint'(tb_model_next_psn(e, qpn)), $sformatf(
+          "engine %0d QP %0d next, acknowledged and oldest PSN 0x%06h 0x%06h 0x%06h, expected 0x%06h",
+          e,
+          qpn,
+          tb_qp_field(
+              e, qpn, 128, 3
+          ),
+          tb_qp_field(
+              e, qpn, 132, 3
+          ),
+          tb_qp_field(
+              e, qpn, 136, 3
+          ),
+          tb_model_next_psn(
+              e, qpn
+          )
+          ));
+    // Pools given back: no bitmap, no message-end record, nothing outstanding or owed
+    check(rsp_flags[1:0] == 2'b00 && tb_qp_field(e, qpn, 90, 1
+          ) == 0 && req_flags[2:0] == 3'b000 && req_flags[5:4] == 2'b00, $sformatf(
+          "engine %0d QP %0d idle (RSP flags 0x%0h, message ends %0d, REQ flags 0x%0h)",
+          e,
+          qpn,
+          rsp_flags,
+          tb_qp_field(
+              e, qpn, 90, 1
+          ),
+          req_flags
+          ));
+  end
+endtask
+
+task automatic finish_test();
+  int passed;
+  int failed;
+  string name;
+  tb_capture_flush();
+  passed = sv_passed + tb_checks_passed();
+  failed = sv_failed + tb_checks_failed();
+  name   = $sformatf("%m");
+  for (int i = 0; i < name.len(); i++) begin
+    if (name[i] == ".") begin
+      name = name.substr(0, i - 1);
+      break;
+    end
+  end
+  $display("%s: %0d passed, %0d failed", name, passed, failed);
+  if (failed != 0) $fatal(1, "%0d checks failed", failed);
+  $finish;
+endtask
+
+// End of every test: quiet, counters, memory, lines
+task automatic final_checks(input bit exact_drops = 1);
+  quiesce();
+  for (int e = 0; e < ENGINES; e++) begin
+    check_counters(e, exact_drops);
+    void'(tb_mem_compare(e));
+  end
+  check_lines();
+  for (int e = 0; e < ENGINES; e++) void'(tb_mem_compare(e));
+endtask
+
+task automatic reset_both();
+  rst_n[0] = 1'b0;
+  rst_n[1] = 1'b0;
+  wait_cycles(8);
+  @(posedge clk);
+  rst_n[0] <= 1'b1;
+  rst_n[1] <= 1'b1;
+  fork
+    engine_start(0);
+    engine_start(1);
+  join
+endtask
