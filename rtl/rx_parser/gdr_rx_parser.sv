@@ -249,8 +249,17 @@ module gdr_rx_parser
   logic [CELLS_W-1:0] hdr_cells_s3;
   logic hdr_two_events_s3;
 
+  // Bytes past the end of a short frame read as zero, so its checks do not
+  // depend on what the MAC left in the unused lanes
+  logic [DATA_W-1:0] kept_s0;
+
+  always_comb begin
+    for (int i = 0; i < KEEP_W; i++)
+    kept_s0[BYTE*i+:BYTE] = keep_s0[i] ? data_s0[BYTE*i+:BYTE] : '0;
+  end
+
   assign trigger_s0 = valid_s0 && (idx_s0 == IDX_W'(1) || (first_s0 && last_s0));
-  assign window_s0  = first_s0 ? {DATA_W'(0), data_s0} : {data_s0, frame_first_beat};
+  assign window_s0  = first_s0 ? {DATA_W'(0), kept_s0} : {kept_s0, frame_first_beat};
 
   gdr_rx_hdr_check u_hdr_check (
       .clk            (clk),

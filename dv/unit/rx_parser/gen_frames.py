@@ -369,6 +369,23 @@ def main():
     tp = transport(rng, OP_SEND_ONLY_IMM, 7, 3, 3)
     data = frame_bytes(rng, tp, bytes(150))
     writer.frame(data[:len(data) - 2])
+
+    # Frames that end exactly where their IP length says, inside the headers
+    for ipv6, vlan in ((False, False), (True, False), (False, True), (True, True)):
+        l2 = 18 if vlan else 14
+        tp = transport(rng, OP_WRITE_ONLY, 10, 6, 6)
+        data = bytearray(frame_bytes(rng, tp, bytes(8), ipv6=ipv6, vlan=vlan))
+        for cut in (l2, l2 + (40 if ipv6 else 20), l2 + (40 if ipv6 else 20) + 8):
+            frame = bytearray(data[:cut])
+            if cut > l2:
+                if ipv6:
+                    frame[l2 + 4:l2 + 6] = struct.pack(">H", cut - l2 - 40)
+                else:
+                    frame[l2 + 2:l2 + 4] = struct.pack(">H", cut - l2)
+                    frame[l2 + 10:l2 + 12] = bytes(2)
+                    frame[l2 + 10:l2 + 12] = struct.pack(">H", ~ones_sum(frame[l2:l2 + 20]) & 0xFFFF)
+            writer.frame(bytes(frame))
+            writer.frame(bytes(frame[:-1]))
     random_packet(rng, writer, pay_len=50, ethertype=0x88B5)
     random_packet(rng, writer, pay_len=50, vlan=True, ethertype=0x8100)
     random_packet(rng, writer, pay_len=500, vlan=False, ipv6=False, ethertype=0x0806)
@@ -427,6 +444,8 @@ def main():
     writer.command("mode 100 0 1")
     for _ in range(24):
         random_packet(rng, writer, opcode=0x0A, pay_len=4096, either_full=True)
+    for pay_len in (2000, 1000, 500, 200, 100, 30, 10, 10, 10, 10, 0, 0):
+        random_packet(rng, writer, opcode=0x0A, pay_len=pay_len, either_full=True)
     writer.command("expect_full")
     writer.command("release")
     writer.command("mode 100 0 0")
