@@ -1,4 +1,5 @@
 rtl/chk/gdr_ack_gen_chk.sv
+rtl/chk/gdr_completion_chk.sv
 rtl/chk/gdr_ctx_cache_chk.sv
 rtl/chk/gdr_ctx_miss_chk.sv
 rtl/chk/gdr_ctx_ram_chk.sv
@@ -9,6 +10,7 @@ rtl/chk/gdr_place_mover_chk.sv
 rtl/chk/gdr_placement_chk.sv
 rtl/chk/gdr_regs_chk.sv
 rtl/chk/gdr_regs_counters_chk.sv
+rtl/chk/gdr_retx_chk.sv
 rtl/chk/gdr_rsp_seq_chk.sv
 rtl/chk/gdr_rx_parser_chk.sv
 rtl/chk/gdr_sched_exec_chk.sv

@@ -8,6 +8,10 @@ rtl/common/gdr_reset_sync.sv
 rtl/common/gdr_rr_arb.sv
 rtl/common/gdr_skid.sv
 rtl/ack_gen/gdr_ack_gen.sv
+rtl/completion/gdr_cpl_pkg.sv
+rtl/completion/gdr_cpl_table.sv
+rtl/completion/gdr_cpl_msi.sv
+rtl/completion/gdr_completion.sv
 rtl/ctx_cache/gdr_ctx_pkg.sv
 rtl/ctx_cache/gdr_ctx_issue.sv
 rtl/ctx_cache/gdr_ctx_pipe.sv
@@ -26,6 +30,10 @@ rtl/regs/gdr_regs_pkg.sv
 rtl/regs/gdr_regs_counters.sv
 rtl/regs/gdr_regs_tables.sv
 rtl/regs/gdr_regs.sv
+rtl/retx/gdr_retx_pkg.sv
+rtl/retx/gdr_retx_exec.sv
+rtl/retx/gdr_retx_locate.sv
+rtl/retx/gdr_retx.sv
 rtl/rsp_seq/gdr_rsp_seq.sv
 rtl/rx_parser/gdr_rx_hdr_check.sv
 rtl/rx_parser/gdr_rx_parser.sv

@@ -1,0 +1,348 @@
+// Retransmission unit
+
+module gdr_retx
+  import gdr_pkg::*;
+  import gdr_retx_pkg::*;
+#(
+    parameter int EXEC_SLACK = 8,
+    parameter int OUT_DEPTH = 16,
+    localparam int COUNT_W = $clog2(OUT_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [TICK_W-1:0] regs_tick_count,
+
+    // Execute stage of pipeline B
+    input  logic         ctx_exec_b_valid,
+    input  gdr_pb_exec_t ctx_exec_b,
+    output gdr_req_t     retx_ctx_req_next,
+    output logic         retx_ctx_exec_ready,
+
+    // Retransmission jobs and confirm verdicts to the scheduler
+    output logic                                           retx_sched_job_valid,
+    input  logic                                           retx_sched_job_ready,
+    output gdr_tx_job_t                                    retx_sched_job,
+    output logic                                           retx_sched_confirm_valid,
+    output logic        [gdr_sched_pkg::CONFIRM_TAG_W-1:0] retx_sched_confirm_tag,
+    output logic                                           retx_sched_confirm_keep,
+
+    // Errors found by the scheduler
+    input  logic           sched_retx_err_valid,
+    output logic           sched_retx_err_ready,
+    input  gdr_err_event_t sched_retx_err,
+
+    // Error events to pipeline A, client 1
+    output logic       retx_ctx_err_valid,
+    input  logic       retx_ctx_err_ready,
+    output gdr_pa_op_t retx_ctx_err,
+
+    // Timer wheel
+    output logic              retx_timer_insert_valid,
+    input  logic              retx_timer_insert_ready,
+    output logic [ TMR_W-1:0] retx_timer_insert_handle,
+    output logic [ QPN_W-1:0] retx_timer_insert_qpn,
+    output logic [TICK_W-1:0] retx_timer_insert_deadline,
+    output logic              retx_timer_free_valid,
+    input  logic              retx_timer_free_ready,
+    output logic [ TMR_W-1:0] retx_timer_free_handle,
+
+    // Requester completions
+    output logic         retx_cpl_req_valid,
+    input  logic         retx_cpl_req_ready,
+    output gdr_cpl_req_t retx_cpl_req,
+
+    // Counter pulses
+    output logic retx_regs_ack_rx,
+    output logic retx_regs_nak_rx,
+    output logic retx_regs_cnp_rx,
+    output logic retx_regs_stale,
+    output logic retx_regs_drop_qp_state,
+    output logic retx_regs_retx,
+    output logic retx_regs_timeout,
+    output logic retx_regs_retry_err,
+    output logic retx_regs_qp_error
+);
+
+  localparam int FREE_MIN = EXEC_SLACK + LOCATE_STAGES + 1;
+  localparam int BUSY_W = $clog2(LOCATE_STAGES + 1);
+  localparam int SUM_W = COUNT_W + 1;
+
+  if (OUT_DEPTH < FREE_MIN + 1) begin : g_bad_depth
+    $error("gdr_retx: OUT_DEPTH must exceed EXEC_SLACK plus the locator stages");
+  end
+
+  // Execute stage
+  logic       exec_post_valid;
+  post_t      exec_post;
+  logic       exec_timer_valid;
+  timer_req_t exec_timer;
+  logic       exec_err_valid;
+  gdr_pa_op_t exec_err;
+
+  gdr_retx_exec u_exec (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctx_exec_b_valid    (ctx_exec_b_valid),
+      .ctx_exec_b          (ctx_exec_b),
+      .retx_ctx_req_next   (retx_ctx_req_next),
+      .regs_tick_count     (regs_tick_count),
+      .exec_post_valid     (exec_post_valid),
+      .exec_post           (exec_post),
+      .exec_confirm_valid  (retx_sched_confirm_valid),
+      .exec_confirm_tag    (retx_sched_confirm_tag),
+      .exec_confirm_keep   (retx_sched_confirm_keep),
+      .exec_timer_valid    (exec_timer_valid),
+      .exec_timer          (exec_timer),
+      .exec_err_valid      (exec_err_valid),
+      .exec_err            (exec_err),
+      .exec_stat_ack_rx    (retx_regs_ack_rx),
+      .exec_stat_nak_rx    (retx_regs_nak_rx),
+      .exec_stat_cnp_rx    (retx_regs_cnp_rx),
+      .exec_stat_stale     (retx_regs_stale),
+      .exec_stat_drop_state(retx_regs_drop_qp_state),
+      .exec_stat_retx      (retx_regs_retx),
+      .exec_stat_timeout   (retx_regs_timeout),
+      .exec_stat_retry_err (retx_regs_retry_err),
+      .exec_stat_qp_error  (retx_regs_qp_error)
+  );
+
+  // Locator
+  logic        [LOCATE_STAGES-1:0] locate_busy_job;
+  logic        [LOCATE_STAGES-1:0] locate_busy_run;
+  logic                            locate_job_valid;
+  gdr_tx_job_t                     locate_job;
+  logic                            locate_run_valid;
+  cpl_run_t                        locate_run;
+
+  gdr_retx_locate u_locate (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .exec_post_valid (exec_post_valid),
+      .exec_post       (exec_post),
+      .locate_busy_job (locate_busy_job),
+      .locate_busy_run (locate_busy_run),
+      .locate_job_valid(locate_job_valid),
+      .locate_job      (locate_job),
+      .locate_run_valid(locate_run_valid),
+      .locate_run      (locate_run)
+  );
+
+  // ---------------------------------------------------------------------
+  // Output queues
+  // ---------------------------------------------------------------------
+
+  logic [COUNT_W-1:0] job_count;
+  logic [COUNT_W-1:0] run_count;
+  logic [COUNT_W-1:0] timer_count;
+  logic [COUNT_W-1:0] err_count;
+  logic               job_in_ready;
+  logic               run_in_ready;
+  logic               timer_in_ready;
+  logic               err_in_ready;
+  logic               job_almost_full;
+  logic               run_almost_full;
+  logic               timer_almost_full;
+  logic               err_almost_full;
+  logic               unused_fifo_status;
+
+  assign unused_fifo_status = ^{
+    job_in_ready,
+    run_in_ready,
+    timer_in_ready,
+    err_in_ready,
+    job_almost_full,
+    run_almost_full,
+    timer_almost_full,
+    err_almost_full
+  };
+
+  gdr_fifo #(
+      .T    (gdr_tx_job_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_job_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (locate_job_valid),
+      .in_ready   (job_in_ready),
+      .in_data    (locate_job),
+      .out_valid  (retx_sched_job_valid),
+      .out_ready  (retx_sched_job_ready),
+      .out_data   (retx_sched_job),
+      .count      (job_count),
+      .almost_full(job_almost_full)
+  );
+
+  // Timer requests, split by kind at the head
+  logic       timer_valid;
+  logic       timer_pop;
+  timer_req_t timer_head;
+
+  gdr_fifo #(
+      .T    (timer_req_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_timer_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (exec_timer_valid),
+      .in_ready   (timer_in_ready),
+      .in_data    (exec_timer),
+      .out_valid  (timer_valid),
+      .out_ready  (timer_pop),
+      .out_data   (timer_head),
+      .count      (timer_count),
+      .almost_full(timer_almost_full)
+  );
+
+  assign retx_timer_insert_valid = timer_valid && timer_head.insert;
+  assign retx_timer_insert_handle = timer_head.handle;
+  assign retx_timer_insert_qpn = timer_head.qpn;
+  assign retx_timer_insert_deadline = timer_head.deadline;
+  assign retx_timer_free_valid = timer_valid && !timer_head.insert;
+  assign retx_timer_free_handle = timer_head.handle;
+  assign timer_pop = timer_head.insert ? retx_timer_insert_ready : retx_timer_free_ready;
+
+  // Error events: the execute stage first, then errors of the scheduler, which go round
+  // pipeline A so that both pipelines enter the error state through their own events
+  logic       err_push;
+  gdr_pa_op_t err_in;
+  logic       sched_err_take;
+
+  assign sched_err_take = sched_retx_err_valid && !exec_err_valid &&
+      (SUM_W'(err_count) < SUM_W'(OUT_DEPTH - FREE_MIN - 1));
+  assign sched_retx_err_ready = sched_err_take;
+  assign err_push = exec_err_valid || sched_err_take;
+
+  always_comb begin
+    err_in = exec_err;
+    if (!exec_err_valid) begin
+      err_in = '0;
+      err_in.kind = PA_ERROR;
+      err_in.qpn = sched_retx_err.qpn;
+      err_in.aux[ERR_AUX_STATUS_W-1:0] = sched_retx_err.status;
+      err_in.aux[ERR_AUX_SEND_SIDE] = 1'b1;
+    end
+  end
+
+  gdr_fifo #(
+      .T    (gdr_pa_op_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_err_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (err_push),
+      .in_ready   (err_in_ready),
+      .in_data    (err_in),
+      .out_valid  (retx_ctx_err_valid),
+      .out_ready  (retx_ctx_err_ready),
+      .out_data   (retx_ctx_err),
+      .count      (err_count),
+      .almost_full(err_almost_full)
+  );
+
+  // ---------------------------------------------------------------------
+  // Completion runs, one entry a cycle
+  // ---------------------------------------------------------------------
+
+  logic                         run_valid;
+  logic                         run_pop;
+  cpl_run_t                     run_head;
+  logic                         run_started;
+  logic         [WQE_IDX_W-1:0] run_next_index;
+  logic         [WQE_IDX_W-1:0] run_index;
+  logic                         run_empty;
+  logic                         run_last;
+  logic                         cpl_push;
+  logic                         cpl_in_ready;
+  gdr_cpl_req_t                 cpl_in;
+  logic         [          1:0] cpl_count;
+  logic                         cpl_almost_full;
+  logic                         unused_cpl_status;
+
+  gdr_fifo #(
+      .T    (cpl_run_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_run_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (locate_run_valid),
+      .in_ready   (run_in_ready),
+      .in_data    (locate_run),
+      .out_valid  (run_valid),
+      .out_ready  (run_pop),
+      .out_data   (run_head),
+      .count      (run_count),
+      .almost_full(run_almost_full)
+  );
+
+  assign run_index = run_started ? run_next_index : run_head.first;
+  assign run_empty = (run_head.first == run_head.run_end);
+  assign run_last  = (run_index + 1'b1 == run_head.run_end);
+  assign cpl_push  = run_valid && !run_empty && cpl_in_ready;
+  assign run_pop   = run_valid && (run_empty || (cpl_push && run_last));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_started <= 1'b0;
+    end else if (run_pop) begin
+      run_started <= 1'b0;
+    end else if (cpl_push) begin
+      run_started <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cpl_push) run_next_index <= run_index + 1'b1;
+  end
+
+  // Status of one entry: OK below ok_end, the cause at ok_end, flushed above
+  always_comb begin
+    logic [WQE_IDX_W-1:0] done;
+    logic [WQE_IDX_W-1:0] ok_count;
+    done = run_index - run_head.first;
+    ok_count = run_head.ok_end - run_head.first;
+    cpl_in = '0;
+    cpl_in.cqn = run_head.cqn;
+    cpl_in.cqe.opcode = CPL_OPCODE_NONE;
+    cpl_in.cqe.qpn = 32'(run_head.qpn);
+    cpl_in.cqe.wqe_index = run_index;
+    if (done < ok_count) cpl_in.cqe.status = CQS_OK;
+    else if (done == ok_count) cpl_in.cqe.status = run_head.fail_status;
+    else cpl_in.cqe.status = CQS_FLUSHED;
+  end
+
+  gdr_fifo #(
+      .T    (gdr_cpl_req_t),
+      .DEPTH(2)
+  ) u_cpl_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (cpl_push),
+      .in_ready   (cpl_in_ready),
+      .in_data    (cpl_in),
+      .out_valid  (retx_cpl_req_valid),
+      .out_ready  (retx_cpl_req_ready),
+      .out_data   (retx_cpl_req),
+      .count      (cpl_count),
+      .almost_full(cpl_almost_full)
+  );
+
+  assign unused_cpl_status = ^{cpl_count, cpl_almost_full};
+
+  // ---------------------------------------------------------------------
+  // Room for every operation the cache may have issued
+  // ---------------------------------------------------------------------
+
+  logic [BUSY_W-1:0] busy_job;
+  logic [BUSY_W-1:0] busy_run;
+
+  assign busy_job = BUSY_W'($countones(locate_busy_job));
+  assign busy_run = BUSY_W'($countones(locate_busy_run));
+
+  assign retx_ctx_exec_ready =
+      (SUM_W'(job_count) + SUM_W'(busy_job) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
+      (SUM_W'(run_count) + SUM_W'(busy_run) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
+      (SUM_W'(timer_count) + SUM_W'(exec_timer_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
+      (SUM_W'(err_count) + SUM_W'(exec_err_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN));
+
+endmodule

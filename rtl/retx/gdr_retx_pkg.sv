@@ -1,0 +1,83 @@
+// Retransmission unit definitions
+
+package gdr_retx_pkg;
+
+  import gdr_pkg::*;
+
+  // Every constant is read by some of the unit's modules, not by every top that lints this
+  // package
+  /* verilator lint_off UNUSEDPARAM */
+
+  // Aux bits of PA_ERROR and PB_ERROR besides the status in bits 7:0
+  localparam int unsigned ERR_AUX_STATUS_W = 8;
+  localparam int unsigned ERR_AUX_FROM_B = 8;  // raised in pipeline B, not sent back
+  localparam int unsigned ERR_AUX_SEND_SIDE = 9;  // the status belongs to a send WQE
+
+  // PSNs the completion walker may pass in one operation
+  localparam int unsigned WALK_PSNS = 4;
+
+  // Requester completion opcode of WRITE, SEND and error entries
+  localparam logic [7:0] CPL_OPCODE_NONE = 8'hFF;
+
+  // Stages from the execute stage to the job and completion-run queues
+  localparam int unsigned LOCATE_STAGES = 5;
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Work left after the execute stage for one operation, less the ring
+  typedef struct packed {
+    logic                 job;           // retransmit the PSN in psn
+    logic                 run;           // completion run
+    logic                 flush;         // the run ends the QP: entries past the acked WQEs fail
+    logic [PSN_W-1:0]     psn;           // PSN to locate
+    logic [PSN_W-1:0]     oldest_psn;
+    logic [PSN_W-1:0]     oldest_start;
+    logic [WQE_IDX_W-1:0] oldest_wqe;
+    logic [PSN_W-1:0]     acked_psn;
+    logic [PSN_W-1:0]     next_psn;
+    logic [WQE_IDX_W-1:0] sq_send;
+    logic [WQE_IDX_W-1:0] run_end;       // one past the last WQE of the run
+    logic [7:0]           fail_status;
+    logic [3:0]           mtu_shift;
+    logic [QPN_W-1:0]     qpn;
+    logic [SLOT_W-1:0]    slot;
+    logic [CQN_W-1:0]     cqn;
+    gdr_peer_t            peer;
+    logic [PD_W-1:0]      pd;
+    logic [ADDR_W-1:0]    sq_base;
+    logic [7:0]           sq_log_size;
+  } post_carry_t;
+
+  typedef struct packed {
+    logic [WINDOW-1:0] start_ring;
+    post_carry_t       carry;
+  } post_t;
+
+  // Completion run: entries for WQEs first to end - 1, OK below ok_end, fail_status at
+  // ok_end, FLUSHED above it
+  typedef struct packed {
+    logic [QPN_W-1:0]     qpn;
+    logic [CQN_W-1:0]     cqn;
+    logic [WQE_IDX_W-1:0] first;
+    logic [WQE_IDX_W-1:0] ok_end;
+    logic [WQE_IDX_W-1:0] run_end;
+    logic [7:0]           fail_status;
+  } cpl_run_t;
+
+  // Timer wheel request, from a timer expiry only
+  typedef struct packed {
+    logic              insert;    // 1 re-insert, 0 free
+    logic [TMR_W-1:0]  handle;
+    logic [QPN_W-1:0]  qpn;
+    logic [TICK_W-1:0] deadline;
+  } timer_req_t;
+
+  // MTU as a shift
+  function automatic logic [3:0] mtu_shift_of(logic [7:0] mtu);
+    unique case (mtu)
+      MTU_1K:  return 4'd10;
+      MTU_2K:  return 4'd11;
+      default: return 4'd12;
+    endcase
+  endfunction
+
+endpackage
