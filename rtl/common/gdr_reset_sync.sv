@@ -6,7 +6,11 @@ module gdr_reset_sync (
     output logic sync_rst_n
 );
 
+  // The released reset drives asynchronous resets, and some units also read it
+  // as data to hold their ready outputs low in reset
+  /* verilator lint_off SYNCASYNCNET */
   logic [1:0] stage;
+  /* verilator lint_on SYNCASYNCNET */
 
   // Assert at once, release after two edges
   always_ff @(posedge clk or negedge rst_n) begin

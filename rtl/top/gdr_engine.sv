@@ -110,7 +110,7 @@ module gdr_engine
   localparam int unsigned XLATE_CLIENTS = 2;
   localparam int unsigned XLATE_PLACE = 0;
   localparam int unsigned XLATE_TXPAY = 1;
-  localparam int unsigned INIT_SOURCES = 5;
+  localparam int unsigned INIT_SOURCES = 6;
   localparam int unsigned CELL_COUNT_W = $clog2(CELLS + 1);
   // The cache issues at most this many operations ahead of its execute stage
   localparam int unsigned SCHED_EXEC_SLACK = 8;
@@ -300,7 +300,10 @@ module gdr_engine
   logic [CELL_W-1:0] framer_txbuf_free_cell;
   logic txbuf_free_valid;
   logic [CELL_W-1:0] txbuf_free_cell;
+  // No READ or atomic responder drives the response class yet
+  /* verilator lint_off UNUSEDSIGNAL */
   logic resp_framer_desc_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Retransmission and completions
   logic retx_cpl_req_valid;
@@ -315,10 +318,28 @@ module gdr_engine
   logic retx_timer_free_ready;
   logic [TMR_W-1:0] retx_timer_free_handle;
   logic timer_init_done;
+  // The pool count is for the checker, and the scheduler does not take
+  // timer entries yet
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [TMR_W:0] timer_pool_count;
   logic timer_sched_alloc_valid;
   logic [TMR_W-1:0] timer_sched_alloc_handle;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic cpl_regs_dma_err;
+  logic cpl_regs_cq_overflow;
+  logic cpl_init_done;
+  logic retx_regs_ack_rx;
+  logic retx_regs_nak_rx;
+  logic retx_regs_cnp_rx;
+  logic retx_regs_stale;
+  logic retx_regs_drop_qp_state;
+  logic retx_regs_retx;
+  logic retx_regs_timeout;
+  // Retry-limit errors are counted with every other QP error
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic retx_regs_retry_err;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic retx_regs_qp_error;
 
   // Memory protection
   logic mpt_regs_init_done;
@@ -355,7 +376,9 @@ module gdr_engine
   logic cpl_regs_msi_rd_data_valid;
   gdr_tbl_words_t cpl_regs_msi_rd_data;
 
-  // DMA clients
+  // DMA clients; clients without a unit and the unused direction of the
+  // others leave some bits unread
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [DMA_CLIENTS-1:0] client_dma_rd_req_valid;
   logic [DMA_CLIENTS-1:0] client_dma_rd_req_ready;
   gdr_dma_req_t client_dma_rd_req[DMA_CLIENTS];
@@ -369,13 +392,19 @@ module gdr_engine
   gdr_dma_wdata_t client_dma_wr_data[DMA_CLIENTS];
   logic [DMA_CLIENTS-1:0] dma_client_wr_done_valid;
   logic [DMA_CLIENTS-1:0] dma_client_wr_done_err;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Hold the receive stream while the engine starts or is disabled
   assign rx_gate = regs_init_done && regs_enable;
   assign rx_axis_tready = parser_rx_tready && rx_gate;
 
   assign unit_regs_init_done = {
-    timer_init_done, mpt_regs_init_done, ctx_init_done, txbuf_init_done, rxbuf_init_done
+    cpl_init_done,
+    timer_init_done,
+    mpt_regs_init_done,
+    ctx_init_done,
+    txbuf_init_done,
+    rxbuf_init_done
   };
 
   // Receive parser and cells
@@ -976,6 +1005,15 @@ module gdr_engine
     unit_regs_stat[STAT_RX_DROP_RNR][0] = rspseq_regs_drop_rnr;
     unit_regs_stat[STAT_RX_ACCESS_ERRORS][0] = rspseq_regs_access_err;
     unit_regs_stat[STAT_QP_ERRORS][0] = rspseq_regs_qp_error;
+    unit_regs_stat[STAT_QP_ERRORS][1] = retx_regs_qp_error;
+    unit_regs_stat[STAT_RX_DROP_QP_STATE][1] = retx_regs_drop_qp_state;
+    unit_regs_stat[STAT_ACK_RX][0] = retx_regs_ack_rx;
+    unit_regs_stat[STAT_NAK_RX][0] = retx_regs_nak_rx;
+    unit_regs_stat[STAT_CNP_RX][0] = retx_regs_cnp_rx;
+    unit_regs_stat[STAT_RX_STALE][0] = retx_regs_stale;
+    unit_regs_stat[STAT_RETX_PACKETS][0] = retx_regs_retx;
+    unit_regs_stat[STAT_TIMEOUTS][0] = retx_regs_timeout;
+    unit_regs_stat[STAT_CQ_OVERFLOWS][0] = cpl_regs_cq_overflow;
   end
 
   // Retransmission, pipeline B execute stage
@@ -1009,7 +1047,16 @@ module gdr_engine
       .retx_timer_insert_deadline(retx_timer_insert_deadline),
       .retx_timer_free_valid     (retx_timer_free_valid),
       .retx_timer_free_ready     (retx_timer_free_ready),
-      .retx_timer_free_handle    (retx_timer_free_handle)
+      .retx_timer_free_handle    (retx_timer_free_handle),
+      .retx_regs_ack_rx          (retx_regs_ack_rx),
+      .retx_regs_nak_rx          (retx_regs_nak_rx),
+      .retx_regs_cnp_rx          (retx_regs_cnp_rx),
+      .retx_regs_stale           (retx_regs_stale),
+      .retx_regs_drop_qp_state   (retx_regs_drop_qp_state),
+      .retx_regs_retx            (retx_regs_retx),
+      .retx_regs_timeout         (retx_regs_timeout),
+      .retx_regs_retry_err       (retx_regs_retry_err),
+      .retx_regs_qp_error        (retx_regs_qp_error)
   );
 
   // Timer wheel
@@ -1041,6 +1088,7 @@ module gdr_engine
   gdr_completion u_completion (
       .clk                       (clk),
       .rst_n                     (engine_rst_n),
+      .cpl_init_done             (cpl_init_done),
       .rspseq_cpl_req_valid      (rspseq_cpl_req_valid),
       .rspseq_cpl_req_ready      (rspseq_cpl_req_ready),
       .rspseq_cpl_req            (rspseq_cpl_req),
@@ -1077,7 +1125,8 @@ module gdr_engine
       .regs_cpl_msi_rd_index     (regs_cpl_msi_rd_index),
       .cpl_regs_msi_rd_data_valid(cpl_regs_msi_rd_data_valid),
       .cpl_regs_msi_rd_data      (cpl_regs_msi_rd_data),
-      .cpl_regs_dma_err          (cpl_regs_dma_err)
+      .cpl_regs_dma_err          (cpl_regs_dma_err),
+      .cpl_regs_cq_overflow      (cpl_regs_cq_overflow)
   );
 
 endmodule
