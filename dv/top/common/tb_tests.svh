@@ -1,7 +1,5 @@
 // Tests of the two-engine testbench
 
-localparam int MTU_CODES = 3;
-
 function automatic int mtu_bytes(input int code);
   return 1024 << code;
 endfunction
