@@ -30,6 +30,10 @@ module gdr_sched_exec
     output logic              exec_retx_done_valid,
     output logic [SLOT_W-1:0] exec_retx_done_slot,
 
+    // Turn refused by a fence
+    output logic              exec_fence_valid,
+    output logic [SLOT_W-1:0] exec_fence_slot,
+
     // Opcode the transmit path cannot build
     output logic           exec_err_valid,
     output gdr_err_event_t exec_err
@@ -46,6 +50,11 @@ module gdr_sched_exec
   send_aux_t                  send_aux;
   logic                       window_open;
   logic                       turn_ok;
+  logic                       base_ok;
+  logic                       ready_qp;
+  logic                       fence_hold;
+  logic       [ WQE_OP_W-1:0] send_op;
+  logic       [ WQE_OP_W-1:0] db_op;
   logic                       supported;
   logic                       send;
   logic                       first;
@@ -77,9 +86,15 @@ module gdr_sched_exec
   // Check the turn against the context
   assign send_aux = send_aux_t'(op.aux);
   assign window_open = gdr_req_window_open(req);
-  assign turn_ok = (send_aux.slot == ctx_exec_b.slot) && (send_aux.index == req.sq_send[7:0]) &&
-      (req.sq_send != req.sq_producer) && window_open && !req.error;
-  assign supported = wqe_op_supported(send_aux.opcode);
+  assign ready_qp = (cfg.state == QPS_READY) && !req.error;
+  assign base_ok = (send_aux.slot == ctx_exec_b.slot) && (send_aux.index == req.sq_send[7:0]) &&
+      (req.sq_send != req.sq_producer) && window_open && ready_qp;
+
+  // A fenced WQE starts only when nothing earlier is outstanding
+  assign send_op = {1'b0, send_aux.opcode[WQE_OP_W-2:0]};
+  assign fence_hold = first && send_aux.opcode[WQE_OP_W-1] && (req.oldest_psn != req.next_psn);
+  assign turn_ok = base_ok && !fence_hold;
+  assign supported = wqe_op_supported(send_op);
   assign send = is_send && turn_ok && supported;
 
   // Size the packet: last when at most one MTU remains
@@ -126,13 +141,16 @@ module gdr_sched_exec
 
   // Next REQ of a doorbell: the later producer index wins
   assign db_aux = sq_db_aux_t'(op.aux);
-  assign newer = !db_aux.poke && producer_newer(db_aux.producer, req.sq_producer);
-  assign inline_index = db_aux.producer - 1'b1;
-  assign fast = db_aux.inline_valid && newer && (inline_index == req.sq_send) &&
-      (req.sq_producer == req.sq_send) && window_open && !req.error && !req.retx_active &&
-      wqe_op_supported(
-      db_aux.opcode
+  assign newer = !db_aux.poke && (cfg.state == QPS_READY) && producer_newer(
+      db_aux.producer, req.sq_producer
   );
+  assign inline_index = db_aux.producer - 1'b1;
+  assign db_op = {1'b0, db_aux.opcode[WQE_OP_W-2:0]};
+  assign fast = db_aux.inline_valid && newer && (inline_index == req.sq_send) &&
+      (req.sq_producer == req.sq_send) && window_open && ready_qp && !req.retx_active &&
+      wqe_op_supported(
+      db_op
+  ) && !(db_aux.opcode[WQE_OP_W-1] && (req.oldest_psn != req.next_psn));
 
   always_comb begin
     db_next = req;
@@ -158,7 +176,9 @@ module gdr_sched_exec
       exec_direct_valid <= 1'b0;
       exec_retx_done_valid <= 1'b0;
       exec_err_valid <= 1'b0;
+      exec_fence_valid <= 1'b0;
     end else begin
+      exec_fence_valid <= is_send && base_ok && fence_hold;
       exec_job_valid <= send;
       exec_ev_valid <= is_send || is_db;
       exec_direct_valid <= is_db && fast;
@@ -172,7 +192,7 @@ module gdr_sched_exec
       exec_job.job.retx <= 1'b0;
       exec_job.job.qpn <= op.qpn;
       exec_job.job.slot <= ctx_exec_b.slot;
-      exec_job.job.opcode <= wire_opcode(send_aux.opcode, first, last);
+      exec_job.job.opcode <= wire_opcode(send_op, first, last);
       exec_job.job.ack_req <= last;
       exec_job.job.solicited <= 1'b0;
       exec_job.job.psn <= req.next_psn;
@@ -204,6 +224,7 @@ module gdr_sched_exec
       exec_ev.sq_base <= cfg.sq_base[ADDR_W-1:WQE_SHIFT];
       exec_ev.sq_log_size <= cfg.sq_log_size[4:0];
       exec_ev.inline_valid <= is_db && db_aux.inline_valid && !db_aux.poke;
+      exec_ev.inline_drop <= (cfg.state != QPS_READY);
       exec_ev.fast <= is_db && fast;
       exec_ev.entry <= db_aux.entry;
     end
@@ -228,6 +249,7 @@ module gdr_sched_exec
 
   always_ff @(posedge clk) begin
     if (is_retx) exec_retx_done_slot <= op.aux[SLOT_W-1:0];
+    if (is_send) exec_fence_slot <= send_aux.slot;
   end
 
   always_ff @(posedge clk) begin

@@ -253,7 +253,7 @@ module gdr_sched_fetch
     retx_out_in.job = retx_fly;
     retx_out_in.wqe = gdr_send_wqe_t'(dma_sched_wqe_rd_data.data);
     retx_out_in.wqe_err = dma_sched_wqe_rd_data.err;
-    retx_out_in.job.solicited = retx_out_in.wqe.solicited && gdr_op_is_last(retx_fly.opcode);
+    retx_out_in.job.solicited = wqe_solicited(retx_out_in.wqe.solicited, retx_fly.opcode);
   end
 
   gdr_fifo #(

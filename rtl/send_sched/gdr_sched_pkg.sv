@@ -34,7 +34,8 @@ package gdr_sched_pkg;
   localparam int unsigned TX_REC_W = 4;
   /* verilator lint_on UNUSEDPARAM */
 
-  // Aux of PB_SEND: the head WQE as the scheduler saw it
+  // Aux of PB_SEND: the head WQE as the scheduler saw it. Its opcode field carries the WQE
+  // opcode in bits 2:0 and the fence flag in bit 3.
   typedef struct packed {
     logic [1:0]          rsvd;
     logic [SLOT_W-1:0]   slot;
@@ -55,7 +56,7 @@ package gdr_sched_pkg;
     logic [WQE_IDX_W-1:0] producer;
   } sq_db_aux_t;
 
-  // WQE summary kept per buffer entry
+  // WQE summary kept per buffer entry, opcode field as in the PB_SEND aux
   typedef struct packed {
     logic [WQE_OP_W-1:0] opcode;
     logic [MLEN_W-1:0]   len;
@@ -101,6 +102,7 @@ package gdr_sched_pkg;
     logic [ADDR_W-1:WQE_SHIFT]     sq_base;
     logic [4:0]                    sq_log_size;
     logic                          inline_valid;
+    logic                          inline_drop;   // doorbell ignored, free its entry
     logic                          fast;          // inline WQE is the head, already turned
     logic [ENTRY_W-1:0]            entry;
     logic [GEN_W-1:0]              gen;
@@ -190,6 +192,12 @@ package gdr_sched_pkg;
     if (first) return base;
     if (last) return base + (imm ? 8'd3 : 8'd2);
     return base + 8'd1;
+  endfunction
+
+  // Solicited flag of a message's last packet
+  function automatic logic wqe_solicited(logic solicited, logic [7:0] wire_op);
+    return solicited && gdr_op_is_last(wire_op) &&
+        (gdr_op_has_imm(wire_op) || gdr_op_is_send(wire_op));
   endfunction
 
   // Opcodes the transmit path builds today

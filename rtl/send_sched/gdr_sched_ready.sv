@@ -33,6 +33,8 @@ module gdr_sched_ready
     input turn_t              exec_direct_turn,
     input logic               exec_retx_done_valid,
     input logic  [SLOT_W-1:0] exec_retx_done_slot,
+    input logic               exec_fence_valid,
+    input logic  [SLOT_W-1:0] exec_fence_slot,
     input logic               exec_db_valid,
     input logic  [SLOT_W-1:0] exec_db_slot,
 
@@ -94,6 +96,7 @@ module gdr_sched_ready
   logic         [       SLOTS-1:0] pinned;
   logic         [       SLOTS-1:0] poke_want;
   logic         [       SLOTS-1:0] qpn_known;
+  logic         [       SLOTS-1:0] fence_wait;
   logic         [       SLOTS-1:0] evicting;
   logic         [       SLOTS-1:0] ready;
   logic         [       SLOTS-1:0] desired;
@@ -152,7 +155,7 @@ module gdr_sched_ready
     if (evict_busy) evicting[evict_slot] = 1'b1;
   end
 
-  assign ready   = wants & ~inflight & ~block & ~evicting & (retx | head_valid);
+  assign ready   = wants & ~inflight & ~block & ~evicting & (retx | (head_valid & ~fence_wait));
   assign desired = (wants | holds) & ~block;
 
   gdr_sched_find_first #(
@@ -193,7 +196,10 @@ module gdr_sched_ready
   assign wb_wants = ctx_sched_wb_valid && gdr_req_wants_turn(
       ctx_sched_wb_req
   ) && !inflight[ctx_sched_wb_slot] && !block[ctx_sched_wb_slot] && !evicting[ctx_sched_wb_slot] &&
-      ((ctx_sched_wb_req.retx_active) || head_valid[ctx_sched_wb_slot]);
+      (ctx_sched_wb_req.retx_active ||
+       (head_valid[ctx_sched_wb_slot] &&
+        (!fence_wait[ctx_sched_wb_slot] ||
+         (ctx_sched_wb_req.oldest_psn == ctx_sched_wb_req.next_psn))));
   assign turn_room_read = (TURN_COUNT_W + 1)'(turn_count) + (TURN_COUNT_W + 1)'(rd_valid_s1) <
       (TURN_COUNT_W + 1)'(TURN_DEPTH - 1);
   assign turn_room_direct = (turn_count < TURN_COUNT_W'(TURN_DEPTH));
@@ -397,6 +403,7 @@ module gdr_sched_ready
       pinned <= '0;
       poke_want <= '0;
       qpn_known <= '0;
+      fence_wait <= '0;
     end else begin
       if (ctx_sched_wb_valid) begin
         wants[ctx_sched_wb_slot] <= gdr_req_wants_turn(ctx_sched_wb_req);
@@ -423,6 +430,12 @@ module gdr_sched_ready
 
       if (table_ready_done_valid) inflight[table_ready_done_slot] <= 1'b0;
       if (exec_retx_done_valid) inflight[exec_retx_done_slot] <= 1'b0;
+
+      // A fenced head waits until nothing is outstanding
+      if (exec_fence_valid) fence_wait[exec_fence_slot] <= 1'b1;
+      if (ctx_sched_wb_valid && (ctx_sched_wb_req.oldest_psn == ctx_sched_wb_req.next_psn)) begin
+        fence_wait[ctx_sched_wb_slot] <= 1'b0;
+      end
       if (turn_take) inflight[rd_slot] <= 1'b1;
       if (bypass) inflight[rd_slot] <= 1'b1;
       if (direct_take) inflight[exec_direct_slot] <= 1'b1;

@@ -240,7 +240,7 @@ module gdr_sched_sq_table
     // Insert an inline WQE when it is the next one to buffer
     if ((ev_s1.kind == EV_DB) && ev_s1.inline_valid) begin
       tail = state_s1.base + WQE_IDX_W'(state_s1.held);
-      if ((ev_s1.index == tail) && (state_s1.held == state_s1.landed) &&
+      if (!ev_s1.inline_drop && (ev_s1.index == tail) && (state_s1.held == state_s1.landed) &&
           (state_s1.held < HELD_W'(SHARE))) begin
         state_s1.entries[tail[SHARE_W-1:0]] = ev_s1.entry;
         state_s1.held = state_s1.held + 1'b1;

@@ -103,7 +103,7 @@ module gdr_sched_wqe_buf
 
   // Inline WQEs carry at most 32 bytes
   always_comb begin
-    wr_summary.opcode = wr_wqe.opcode[WQE_OP_W-1:0];
+    wr_summary.opcode = {wr_wqe.fence, wr_wqe.opcode[WQE_OP_W-2:0]};
     wr_summary.len = wr_wqe.len;
     if (wr_wqe.inline_data && (wr_wqe.len > MLEN_W'(INLINE_BYTES))) begin
       wr_summary.len = MLEN_W'(INLINE_BYTES);
@@ -159,7 +159,7 @@ module gdr_sched_wqe_buf
 
   always_comb begin
     buf_tx_job.job = job_s1;
-    buf_tx_job.job.solicited = wqe_rd.solicited && gdr_op_is_last(job_s1.opcode);
+    buf_tx_job.job.solicited = wqe_solicited(wqe_rd.solicited, job_s1.opcode);
     buf_tx_job.wqe = wqe_rd;
     buf_tx_job.wqe_err = 1'b0;
   end

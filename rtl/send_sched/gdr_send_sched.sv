@@ -131,6 +131,8 @@ module gdr_send_sched
   logic                             exec_retx_done_valid;
   logic           [     SLOT_W-1:0] exec_retx_done_slot;
   logic                             exec_err_valid;
+  logic                             exec_fence_valid;
+  logic           [     SLOT_W-1:0] exec_fence_slot;
   gdr_err_event_t                   exec_err;
   logic                             table_exec_full;
   logic                             front_new_full;
@@ -259,6 +261,8 @@ module gdr_send_sched
       .exec_direct_turn    (exec_direct_turn),
       .exec_retx_done_valid(exec_retx_done_valid),
       .exec_retx_done_slot (exec_retx_done_slot),
+      .exec_fence_valid    (exec_fence_valid),
+      .exec_fence_slot     (exec_fence_slot),
       .exec_err_valid      (exec_err_valid),
       .exec_err            (exec_err)
   );
@@ -367,7 +371,7 @@ module gdr_send_sched
     intake_aux = '0;
     intake_aux.inline_valid = intake_has_entry;
     intake_aux.entry = intake_entry;
-    intake_aux.opcode = intake_db.wqe.opcode[WQE_OP_W-1:0];
+    intake_aux.opcode = {intake_db.wqe.fence, intake_db.wqe.opcode[WQE_OP_W-2:0]};
     intake_aux.inline_len = (intake_db.wqe.len > MLEN_W'(INLINE_BYTES)) ? 6'(INLINE_BYTES) :
         intake_db.wqe.len[5:0];
     intake_aux.producer = intake_db.producer;
@@ -431,6 +435,8 @@ module gdr_send_sched
       .exec_direct_turn         (exec_direct_turn),
       .exec_retx_done_valid     (exec_retx_done_valid),
       .exec_retx_done_slot      (exec_retx_done_slot),
+      .exec_fence_valid         (exec_fence_valid),
+      .exec_fence_slot          (exec_fence_slot),
       .exec_db_valid            (exec_ev_valid && (exec_ev.kind == EV_DB)),
       .exec_db_slot             (exec_ev.slot),
       .buf_table_avail          (buf_table_avail),

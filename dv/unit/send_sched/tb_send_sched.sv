@@ -14,6 +14,8 @@ module tb_send_sched;
   localparam int RING = 1 << RING_LOG;
   localparam int RANDOM_WQES = 160;
   localparam logic [1:0] AXI_INCR = 2'b01;
+  localparam logic [7:0] FAULT_XLATE = 8'hee;
+  localparam logic [7:0] FAULT_DMA = 8'hed;
 
   // Expected packet
   typedef struct {
@@ -35,6 +37,7 @@ module tb_send_sched;
     logic [7:0]   wqe_op;
     bit           confirmed;
     bit           keep;
+    int           fault;
   } packet_t;
 
   typedef struct {
@@ -162,6 +165,12 @@ module tb_send_sched;
   logic [23:0] acked_to[QPS];
   packet_t expect_new[QPS][$];
   packet_t sent[QPS][$];
+  packet_t expect_err[QPS][$];
+  bit measuring;
+  longint bytes_measured;
+  longint t_first;
+  longint t_last;
+  int errors_seen;
   packet_t expect_retx[$];
   logic [DATA_W-1:0] wqe_mem[longint];
   logic [DATA_W-1:0] db_records[$];
@@ -363,7 +372,8 @@ module tb_send_sched;
   endtask
 
   // Post WQEs of one QP and queue the doorbell record
-  task automatic post(int qp, int count, bit try_inline, int inline_len = -1);
+  task automatic post(int qp, int count, bit try_inline, int inline_len = -1, int fault = 0,
+                      int fixed_len = -1);
     gdr_send_wqe_t wqe;
     logic [63:0] ring_addr;
     bit inline_db;
@@ -379,9 +389,9 @@ module tb_send_sched;
       wqe.index = posted[qp];
       wqe.signaled = 1'b1;
       wqe.solicited = 1'($urandom_range(0, 1));
+      wqe.fence = random_phase && ($urandom_range(0, 9) == 0);
       inline_db = (w == count - 1) &&
           ((inline_len >= 0) || (try_inline && ($urandom_range(0, 1) == 1)));
-      wqe.inline_data = inline_db;
       case ($urandom_range(
           0, 5
       ))
@@ -393,12 +403,20 @@ module tb_send_sched;
         default: len = $urandom_range(1, 9000);
       endcase
       if (inline_db) len = (inline_len >= 0) ? inline_len : $urandom_range(0, 32);
-      wqe.len   = 32'(len);
-      wqe.laddr = {32'h0000_0001, 8'(qp), 24'($urandom)};
+      if (fault != 0) begin
+        inline_db = 1'b0;
+        len = 100;
+      end
+      if (fixed_len >= 0) len = fixed_len;
+      wqe.inline_data = inline_db;
+      wqe.len = 32'(len);
+      wqe.laddr = {
+        24'h0, (fault == 1) ? FAULT_XLATE : (fault == 2) ? FAULT_DMA : 8'h01, 8'(qp), 24'($urandom)
+      };
       wqe.raddr = {$urandom, $urandom};
-      wqe.rkey  = $urandom;
-      wqe.lkey  = $urandom;
-      wqe.imm   = $urandom;
+      wqe.rkey = $urandom;
+      wqe.lkey = $urandom;
+      wqe.imm = $urandom;
       if (inline_db) begin
         for (int b = 0; b < INLINE_BYTES; b++) wqe[256+b*8+:8] = 8'($urandom);
       end
@@ -420,7 +438,7 @@ module tb_send_sched;
         else if (last) p.opcode = (wqe.opcode == WQE_WRITE_IMM) ? 8'h09 : 8'h08;
         else p.opcode = 8'h07;
         p.ack_req = last;
-        p.solicited = last && wqe.solicited;
+        p.solicited = last && wqe.solicited && (wqe.opcode == WQE_WRITE_IMM);
         p.psn = psn_next[qp];
         psn_next[qp] = psn_next[qp] + 1;
         p.pay_len = last ? len - k * mtu : mtu;
@@ -435,6 +453,7 @@ module tb_send_sched;
         p.msg_offset = 32'(k * mtu);
         p.confirmed = 0;
         p.keep = 0;
+        p.fault = fault;
         expect_new[qp].push_back(p);
       end
       posted[qp] = posted[qp] + 1;
@@ -697,7 +716,7 @@ module tb_send_sched;
       for (int b = 0; b < 64; b++) data[b*8+:8] = mem_byte(base + 64'(b));
       dma_sched_txpay_rd_data_valid <= 1'b1;
       dma_sched_txpay_rd_data.data  <= data;
-      dma_sched_txpay_rd_data.err   <= 1'b0;
+      dma_sched_txpay_rd_data.err   <= (pay_reads[0].addr[39:32] == FAULT_DMA);
       dma_sched_txpay_rd_data.last  <= (pay_beat == beats - 1);
       if (pay_beat == beats - 1) begin
         void'(pay_reads.pop_front());
@@ -720,7 +739,7 @@ module tb_send_sched;
       xlate_t x;
       x = xlates.pop_front();
       mpt_sched_xlate_rsp_valid  <= 1'b1;
-      mpt_sched_xlate_rsp.status <= XS_OK;
+      mpt_sched_xlate_rsp.status <= (x.paddr[39:32] == FAULT_XLATE) ? XS_KEY : XS_OK;
       mpt_sched_xlate_rsp.paddr  <= x.paddr;
     end
   endtask
@@ -756,9 +775,17 @@ module tb_send_sched;
       int q;
       q = qp_of_qpn(sched_framer_new.qpn);
       check(q >= 0, "new descriptor for a known QP");
+      while ((q >= 0) && (expect_new[q].size() != 0) && (expect_new[q][0].fault != 0)) begin
+        expect_err[q].push_back(expect_new[q].pop_front());
+      end
       if ((q >= 0) && (expect_new[q].size() != 0)) begin
         packet_t p;
         p = expect_new[q].pop_front();
+        if (measuring) begin
+          bytes_measured += longint'(p.pay_len);
+          if (t_first == 0) t_first = cycle;
+          t_last = cycle;
+        end
         take_packet(sched_framer_new, p, "new");
         sent[q].push_back(p);
         if (sent[q].size() > 32) void'(sent[q].pop_front());
@@ -796,6 +823,27 @@ module tb_send_sched;
 
   // Retransmission unit: confirm answers and occasional retransmission jobs
   task automatic step_retx();
+    sched_retx_err_ready <= ($urandom_range(0, 99) < ready_percent);
+    if (sched_retx_err_valid && sched_retx_err_ready) begin
+      int q;
+      packet_t p;
+      q = qp_of_qpn(sched_retx_err.qpn);
+      check(q >= 0, "error event for a known QP");
+      if (q >= 0) begin
+        while ((expect_err[q].size() == 0) && (expect_new[q].size() != 0) &&
+               (expect_new[q][0].fault != 0)) begin
+          expect_err[q].push_back(expect_new[q].pop_front());
+        end
+        if (expect_err[q].size() != 0) begin
+          p = expect_err[q].pop_front();
+          check(sched_retx_err.status == ((p.fault == 1) ? CQS_LOCAL_ACCESS : CQS_DMA_ERROR),
+                "error status");
+          errors_seen++;
+        end else begin
+          check(0, "unexpected error event");
+        end
+      end
+    end
     retx_sched_confirm_valid <= 1'b0;
     if ((confirms.size() != 0) && (confirms[0].due <= cycle)) begin
       confirm_t c;
@@ -835,6 +883,12 @@ module tb_send_sched;
       end
     end
   endtask
+
+  // A WQE slot is not reused while a retransmission may still read it
+  function automatic bit retx_reading(int q);
+    foreach (expect_retx[i]) if ((expect_retx[i].qp == q) && !expect_retx[i].confirmed) return 1;
+    return 0;
+  endfunction
 
   // Acknowledge everything sent on one QP through pipeline B
   task automatic ack(int q);
@@ -900,6 +954,8 @@ module tb_send_sched;
     packets_new = 0;
     packets_retx = 0;
     retx_jobs = 0;
+    errors_seen = 0;
+    measuring = 0;
     t_db_take = 0;
     t_db_op = 0;
     t_exec_db = 0;
@@ -956,10 +1012,14 @@ module tb_send_sched;
       for (int n = 0; n < RANDOM_WQES;) begin
         int q;
         q = $urandom_range(0, QPS - 1);
-        if (16'(posted[q] - req[q].sq_send) < 16'(RING / 2 - 3)) begin
+        if ((16'(posted[q] - req[q].sq_send) < 16'(RING / 2 - 3)) && !retx_reading(q)) begin
           int count;
           count = $urandom_range(1, 3);
-          post(q, count, 1'b1);
+          if ($urandom_range(0, 19) == 0) begin
+            post(q, 1, 1'b0, -1, $urandom_range(1, 2));
+          end else begin
+            post(q, count, 1'b1);
+          end
           n += count;
         end
         if ($urandom_range(0, 3) == 0) begin
@@ -1001,9 +1061,83 @@ module tb_send_sched;
     end
     random_phase = 0;
     repeat (2000) @(posedge clk);
+    check(errors_seen > 0, "faults were reported");
+
+    // Throughput: 4 KB MTU, 64 KB WRITEs on every QP, 400-cycle memory, framer always ready
+    $display("tb_send_sched: throughput");
+    ready_percent = 100;
+    dma_latency   = 400;
+    for (int q = 0; q < QPS; q++) cfg[q].mtu = MTU_4K;
+    bytes_measured = 0;
+    t_first = 0;
+    measuring = 1;
+    for (int round = 0; round < 4; round++) begin
+      for (int q = 0; q < QPS; q++) post(q, 1, 1'b0, -1, 0, 65536);
+    end
+    while (1) begin
+      bit busy;
+      busy = 0;
+      for (int q = 0; q < QPS; q++) begin
+        if (expect_new[q].size() != 0) busy = 1;
+        if (req[q].outstanding) ack(q);
+      end
+      if (!busy) break;
+      repeat (200) @(posedge clk);
+    end
+    measuring = 0;
+    $display("tb_send_sched: %0d payload bytes in %0d cycles, %0d.%02d bytes a cycle",
+             bytes_measured, t_last - t_first, bytes_measured / (t_last - t_first),
+             (bytes_measured * 100 / (t_last - t_first)) % 100);
+    check(bytes_measured * 10 >= (t_last - t_first) * 469, "transmit throughput target");
+    wait_idle(20_000);
+
+    // Reset in mid-traffic, then a doorbell waiting in the first cycle after initialization
+    $display("tb_send_sched: reset in mid-traffic");
+    random_phase = 1;
+    for (int q = 0; q < QPS; q++) post(q, 2, 1'b1);
+    repeat (1500) @(posedge clk);
+    rst_n <= 1'b0;
+    init_done <= 1'b0;
+    repeat (3) @(posedge clk);
+    random_phase = 0;
+    db_records.delete();
+    db_addrs.delete();
+    expect_cq.delete();
+    expect_rq.delete();
+    expect_retx.delete();
+    pipe.delete();
+    client_ops.delete();
+    confirms.delete();
+    wqe_reads.delete();
+    pay_reads.delete();
+    xlates.delete();
+    free_list.delete();
+    wqe_beat   = 0;
+    pay_beat   = 0;
+    b_expected = 0;
+    for (int q = 0; q < QPS; q++) begin
+      expect_new[q].delete();
+      expect_err[q].delete();
+      sent[q].delete();
+    end
+    setup();
+    rst_n <= 1'b1;
+    repeat (20) begin
+      @(posedge clk);
+      check(
+          !db_sched_sq_ready && !sched_ctx_exec_ready && !db_axi_awready && !db_axi_wready &&
+            !retx_sched_job_ready && !ctx_sched_evict_req_ready,
+          "ready low until init");
+    end
+    post(4, 1, 1'b0, 24);
+    post(5, 2, 1'b0);
+    repeat (3) @(posedge clk);
+    init_done <= 1'b1;
+    wait_idle(50_000);
 
     // Everything sent, every cell_at back, every write answered
     for (int q = 0; q < QPS; q++) begin
+      check(expect_err[q].size() == 0, "every fault reported");
       check(expect_new[q].size() == 0, $sformatf(
             "QP %0d sent everything, %0d left", q, expect_new[q].size()));
     end
