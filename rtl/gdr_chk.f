@@ -3,8 +3,13 @@ rtl/chk/gdr_completion_chk.sv
 rtl/chk/gdr_ctx_cache_chk.sv
 rtl/chk/gdr_ctx_miss_chk.sv
 rtl/chk/gdr_ctx_ram_chk.sv
+rtl/chk/gdr_dma_chk.sv
 rtl/chk/gdr_doorbell_chk.sv
 rtl/chk/gdr_fifo_chk.sv
+rtl/chk/gdr_mem_protect_chk.sv
+rtl/chk/gdr_mpt_miss_chk.sv
+rtl/chk/gdr_mpt_rx_check_chk.sv
+rtl/chk/gdr_mpt_xlate_chk.sv
 rtl/chk/gdr_pkt_buffer_chk.sv
 rtl/chk/gdr_place_mover_chk.sv
 rtl/chk/gdr_placement_chk.sv

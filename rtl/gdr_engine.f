@@ -21,7 +21,14 @@ rtl/ctx_cache/gdr_ctx_victim.sv
 rtl/ctx_cache/gdr_ctx_dma.sv
 rtl/ctx_cache/gdr_ctx_cmd.sv
 rtl/ctx_cache/gdr_ctx_cache.sv
+rtl/dma/gdr_dma_addr.sv
+rtl/dma/gdr_dma.sv
 rtl/doorbell/gdr_doorbell.sv
+rtl/mem_protect/gdr_mpt_bounds.sv
+rtl/mem_protect/gdr_mpt_miss.sv
+rtl/mem_protect/gdr_mpt_rx_check.sv
+rtl/mem_protect/gdr_mpt_xlate.sv
+rtl/mem_protect/gdr_mem_protect.sv
 rtl/pkt_buffer/gdr_pkt_buffer.sv
 rtl/placement/gdr_place_pkg.sv
 rtl/placement/gdr_place_mover.sv
@@ -51,3 +58,4 @@ rtl/send_sched/gdr_send_sched.sv
 rtl/timer_wheel/gdr_timer_wheel.sv
 rtl/tx_framer/gdr_tx_hdr_build.sv
 rtl/tx_framer/gdr_tx_framer.sv
+rtl/top/gdr_engine.sv
