@@ -1,0 +1,679 @@
+// Retransmission unit testbench
+
+module tb_retx;
+  import gdr_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int MTU = 1024;
+  localparam int RETRY_LIMIT = 2;
+  localparam int TIMEOUT = 50;
+  localparam int CQN = 3;
+  localparam int QPN = 17;
+  localparam int HANDLE = 5;
+  localparam int SQ_PRODUCER = 40;
+  localparam int ERR_FROM_B = 8;
+
+  logic   clk;
+  longint cycle;
+  logic   rst_n = 1'b0;
+
+  tb_clock #(
+      .NAME("tb_retx"),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
+
+  // DUT ports
+  logic                        exec_valid;
+  gdr_pb_exec_t                exec;
+  gdr_req_t                    req_next;
+  logic                        exec_ready;
+  logic           [TICK_W-1:0] tick;
+  logic                        job_valid;
+  logic                        job_ready;
+  gdr_tx_job_t                 job;
+  logic                        confirm_valid;
+  logic           [       7:0] confirm_tag;
+  logic                        confirm_keep;
+  logic                        sched_err_valid;
+  logic                        sched_err_ready;
+  gdr_err_event_t              sched_err;
+  logic                        err_valid;
+  logic                        err_ready;
+  gdr_pa_op_t                  err;
+  logic                        insert_valid;
+  logic                        insert_ready;
+  logic           [ TMR_W-1:0] insert_handle;
+  logic           [ QPN_W-1:0] insert_qpn;
+  logic           [TICK_W-1:0] insert_deadline;
+  logic                        free_valid;
+  logic                        free_ready;
+  logic           [ TMR_W-1:0] free_handle;
+  logic                        cpl_valid;
+  logic                        cpl_ready;
+  gdr_cpl_req_t                cpl;
+  logic           [       8:0] stats;
+
+  gdr_retx u_dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .regs_tick_count           (tick),
+      .ctx_exec_b_valid          (exec_valid),
+      .ctx_exec_b                (exec),
+      .retx_ctx_req_next         (req_next),
+      .retx_ctx_exec_ready       (exec_ready),
+      .retx_sched_job_valid      (job_valid),
+      .retx_sched_job_ready      (job_ready),
+      .retx_sched_job            (job),
+      .retx_sched_confirm_valid  (confirm_valid),
+      .retx_sched_confirm_tag    (confirm_tag),
+      .retx_sched_confirm_keep   (confirm_keep),
+      .sched_retx_err_valid      (sched_err_valid),
+      .sched_retx_err_ready      (sched_err_ready),
+      .sched_retx_err            (sched_err),
+      .retx_ctx_err_valid        (err_valid),
+      .retx_ctx_err_ready        (err_ready),
+      .retx_ctx_err              (err),
+      .retx_timer_insert_valid   (insert_valid),
+      .retx_timer_insert_ready   (insert_ready),
+      .retx_timer_insert_handle  (insert_handle),
+      .retx_timer_insert_qpn     (insert_qpn),
+      .retx_timer_insert_deadline(insert_deadline),
+      .retx_timer_free_valid     (free_valid),
+      .retx_timer_free_ready     (free_ready),
+      .retx_timer_free_handle    (free_handle),
+      .retx_cpl_req_valid        (cpl_valid),
+      .retx_cpl_req_ready        (cpl_ready),
+      .retx_cpl_req              (cpl),
+      .retx_regs_ack_rx          (stats[0]),
+      .retx_regs_nak_rx          (stats[1]),
+      .retx_regs_cnp_rx          (stats[2]),
+      .retx_regs_stale           (stats[3]),
+      .retx_regs_drop_qp_state   (stats[4]),
+      .retx_regs_retx            (stats[5]),
+      .retx_regs_timeout         (stats[6]),
+      .retx_regs_retry_err       (stats[7]),
+      .retx_regs_qp_error        (stats[8])
+  );
+
+  // ---------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------
+
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("tb_retx: FAIL at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Requester model: messages by unbounded sequence number, PSN = base + seq
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    int     wqe;
+    longint first;
+    longint packets;
+  } msg_t;
+
+  msg_t                msgs                                               [$];
+  logic   [ PSN_W-1:0] psn_base;
+  longint              model_next;
+  longint              model_acked;
+  int                  model_posted;
+  int                  expect_cpl;  // next WQE index expected to complete
+  bit                  model_error;
+  int                  retx_kept                                          [$];
+  int                  timer_frees;
+  int                  timer_inserts;
+  logic   [TICK_W-1:0] last_insert_deadline;
+  int                  pa_errors;
+  logic   [       7:0] last_pa_status;
+  bit                  pa_from_b;
+  int                  stat_count                                         [9];
+
+  function automatic logic [PSN_W-1:0] psn_of(longint seq);
+    return psn_base + PSN_W'(seq);
+  endfunction
+
+  // Sequence number of a PSN near the model's acknowledged point
+  function automatic longint seq_of(logic [PSN_W-1:0] psn);
+    logic [PSN_W-1:0] d;
+    logic [PSN_W-1:0] back;
+    d = psn - psn_of(model_acked);
+    back = psn_of(model_acked) - psn;
+    if (d[PSN_W-1]) return model_acked - longint'(back);
+    return model_acked + longint'(d);
+  endfunction
+
+  function automatic int msg_index_of(longint seq);
+    for (int i = 0; i < msgs.size(); i++) begin
+      if (seq >= msgs[i].first && seq < msgs[i].first + msgs[i].packets) return i;
+    end
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Cache model: one QP, every operation sees the result of the one before
+  // ---------------------------------------------------------------------
+
+  gdr_req_t req;
+  gdr_cfg_t cfg;
+
+  task automatic exec_op(gdr_pb_kind_e kind, logic [AUX_W-1:0] aux, gdr_rx_event_t rx);
+    @(negedge clk);
+    while (!exec_ready) @(negedge clk);
+    exec_valid = 1'b1;
+    exec = '0;
+    exec.slot = SLOT_W'(9);
+    exec.op.kind = kind;
+    exec.op.qpn = QPN_W'(QPN);
+    exec.op.rx = rx;
+    exec.op.aux = aux;
+    exec.cfg = cfg;
+    exec.req = req;
+    #1;
+    req = req_next;
+    @(negedge clk);
+    exec_valid = 1'b0;
+  endtask
+
+  // Scheduler's PB_SEND rule on the bench's copy of the context
+  task automatic send_packet();
+    msg_t             m;
+    int               index;
+    logic [PSN_W-1:0] packets_before;
+    bit               first;
+    bit               last;
+    index = msg_index_of(model_next);
+    m = msgs[index];
+    first = (model_next == m.first);
+    last = (model_next == m.first + m.packets - 1);
+    packets_before = PSN_W'(model_next - m.first);
+    check(req.next_psn == psn_of(model_next), "next PSN follows the model");
+    if (!req.outstanding) begin
+      req.oldest_psn   = req.next_psn;
+      req.oldest_wqe   = req.sq_send;
+      req.oldest_start = req.next_psn - packets_before;
+    end
+    req.start_ring[req.next_psn[WINDOW_W-1:0]] = first;
+    req.next_psn = req.next_psn + 1'b1;
+    req.wqe_offset = last ? '0 : req.wqe_offset + MLEN_W'(MTU);
+    if (last) req.sq_send = req.sq_send + 1'b1;
+    req.outstanding = 1'b1;
+    req.deadline = tick + TICK_W'(TIMEOUT);
+    model_next++;
+  endtask
+
+  function automatic bit window_open();
+    return !req.error && !req.retx_active && (model_next < msgs[$].first + msgs[$].packets) &&
+        gdr_req_window_open(req);
+  endfunction
+
+  task automatic post_message(int packets);
+    msg_t m;
+    m.wqe = model_posted;
+    m.first = (msgs.size() == 0) ? 0 : msgs[$].first + msgs[$].packets;
+    m.packets = packets;
+    msgs.push_back(m);
+    model_posted++;
+  endtask
+
+  function automatic gdr_rx_event_t ack_event(logic [7:0] syndrome, longint epsn_seq,
+                                              logic [PSN_W-1:0] nak_psn, int sack_count);
+    gdr_rx_event_t rx;
+    rx = '0;
+    rx.kind = RXE_FULL;
+    rx.opcode = OP_ACK;
+    rx.qpn = QPN_W'(QPN);
+    rx.crc_ok = 1'b1;
+    rx.mac_ok = 1'b1;
+    rx.ext.ack.syndrome = syndrome;
+    rx.ext.ack.cum_psn = psn_of(epsn_seq) - 1'b1;
+    rx.ext.ack.nak_psn = nak_psn;
+    rx.ext.ack.sack_count = 8'(sack_count);
+    return rx;
+  endfunction
+
+  // Cumulative ACK up to, not including, seq; the model moves only forward
+  task automatic send_ack(logic [7:0] syndrome, longint epsn_seq, logic [PSN_W-1:0] nak_psn = '0,
+                          int sack_count = 0);
+    exec_op(PB_RX, '0, ack_event(syndrome, epsn_seq, nak_psn, sack_count));
+    if (epsn_seq > model_acked && epsn_seq <= model_next) model_acked = epsn_seq;
+  endtask
+
+  // Give the QP the turns the scheduler would while it wants them
+  task automatic run_turns(int limit);
+    for (int i = 0; i < limit && req.retx_active && !req.error; i++) begin
+      exec_op(PB_RETX, AUX_W'(9), '0);
+    end
+  endtask
+
+  task automatic timer_expiry();
+    exec_op(PB_TIMER, AUX_W'(HANDLE), '0);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Scheduler model for jobs: each job is confirmed a few cycles later
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    logic [PSN_W-1:0] psn;
+    int               tag;
+    int               due;
+  } pending_t;
+
+  pending_t             pending              [$];
+  int                   jobs_seen;
+  longint               job_seqs             [$];
+  int                   next_tag = 0;
+  int                   expect_keep          [$];
+  logic     [PSN_W-1:0] confirm_psns         [$];
+  bit                   hold_confirms = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && job_valid && job_ready) begin
+      longint   s;
+      int       i;
+      pending_t p;
+      s = seq_of(job.psn);
+      i = msg_index_of(s);
+      jobs_seen++;
+      job_seqs.push_back(s);
+      check(job.retx, "job is a retransmission");
+      check(s < model_next, $sformatf("job PSN %0d was sent", s));
+      check(i >= 0, "job PSN belongs to a message");
+      if (i >= 0) begin
+        check(job.wqe_index == WQE_IDX_W'(msgs[i].wqe), $sformatf(
+              "job %0d WQE %0d, model %0d", s, job.wqe_index, msgs[i].wqe));
+        check(job.msg_offset == MLEN_W'((s - msgs[i].first) * MTU), $sformatf(
+              "job %0d offset %0d", s, job.msg_offset));
+      end
+      check(job.pay_len == PLEN_W'(MTU), "job carries the MTU as its payload cap");
+      check(job.qpn == QPN_W'(QPN) && job.slot == SLOT_W'(9), "job QP and slot");
+      p.psn = job.psn;
+      p.tag = next_tag;
+      p.due = 3 + ($urandom % 6);
+      next_tag = (next_tag + 1) % 8;
+      pending.push_back(p);
+    end
+  end
+
+  // Confirm verdicts follow the model at the moment the confirm executes
+  always @(posedge clk) begin
+    if (rst_n && confirm_valid) begin
+      logic [PSN_W-1:0] psn;
+      int keep;
+      psn  = confirm_psns.pop_front();
+      keep = expect_keep.pop_front();
+      check(confirm_keep == keep[0], $sformatf(
+            "confirm of %0d keep %0d, model %0d", seq_of(psn), confirm_keep, keep));
+      if (confirm_keep) begin
+        retx_kept.push_back(int'(seq_of(psn)));
+        check(seq_of(psn) >= model_acked, "no acknowledged packet is sent again");
+      end
+    end
+  end
+
+  task automatic confirm_due(bit all);
+    while (pending.size() != 0 && (all || pending[0].due <= 0) && !hold_confirms) begin
+      pending_t p;
+      longint   s;
+      p = pending.pop_front();
+      s = seq_of(p.psn);
+      confirm_psns.push_back(p.psn);
+      expect_keep.push_back((!model_error && s >= model_acked && s < model_next) ? 1 : 0);
+      exec_op(PB_CONFIRM, AUX_W'({24'(p.tag), 8'd0, p.psn}), '0);
+    end
+    foreach (pending[k]) pending[k].due--;
+  endtask
+
+  task automatic drain(int cycles);
+    for (int i = 0; i < cycles; i++) begin
+      confirm_due(1'b0);
+      @(negedge clk);
+    end
+    confirm_due(1'b1);
+    repeat (12) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Completions, error events and timer requests
+  // ---------------------------------------------------------------------
+
+  bit flush_expected = 1'b0;
+  int flush_ok_end;
+  logic [7:0] flush_status;
+
+  always @(posedge clk) begin
+    if (rst_n && cpl_valid && cpl_ready) begin
+      int i;
+      check(cpl.cqe.wqe_index == WQE_IDX_W'(expect_cpl), $sformatf(
+            "completion of WQE %0d, expected %0d", cpl.cqe.wqe_index, expect_cpl));
+      check(
+          cpl.cqn == CQN_W'(CQN) && cpl.cqe.qpn == 32'(QPN) && !cpl.cqe.recv &&
+            !cpl.fenced && (cpl.cqe.opcode == 8'hFF),
+          "completion fields");
+      i = -1;
+      foreach (msgs[k]) if (msgs[k].wqe == expect_cpl) i = k;
+      if (!flush_expected) begin
+        check(cpl.cqe.status == CQS_OK, "completion status OK");
+        check(i >= 0 && msgs[i].first + msgs[i].packets <= model_acked, $sformatf(
+              "WQE %0d completes only when acknowledged", expect_cpl));
+      end else if (expect_cpl < flush_ok_end) begin
+        check(cpl.cqe.status == CQS_OK, $sformatf("acknowledged WQE %0d flushed OK", expect_cpl));
+      end else if (expect_cpl == flush_ok_end) begin
+        check(cpl.cqe.status == flush_status, $sformatf(
+              "failing WQE %0d status %0d", expect_cpl, cpl.cqe.status));
+      end else begin
+        check(cpl.cqe.status == CQS_FLUSHED, $sformatf("WQE %0d flushed", expect_cpl));
+      end
+      expect_cpl++;
+    end
+    if (rst_n && err_valid && err_ready) begin
+      pa_errors++;
+      last_pa_status = err.aux[7:0];
+      pa_from_b = err.aux[ERR_FROM_B];
+      check(err.kind == PA_ERROR && err.qpn == QPN_W'(QPN), "error event to pipeline A");
+    end
+    if (rst_n && insert_valid && insert_ready) begin
+      timer_inserts++;
+      last_insert_deadline = insert_deadline;
+      check(insert_handle == TMR_W'(HANDLE) && insert_qpn == QPN_W'(QPN), "re-insert entry");
+    end
+    if (rst_n && free_valid && free_ready) begin
+      timer_frees++;
+      check(free_handle == TMR_W'(HANDLE), "freed entry");
+    end
+    for (int k = 0; k < 9; k++) if (rst_n && stats[k]) stat_count[k]++;
+  end
+
+  // Random backpressure on every output
+  always @(negedge clk) begin
+    job_ready <= ($urandom % 4) != 0;
+    cpl_ready <= ($urandom % 3) != 0;
+    err_ready <= ($urandom % 2) != 0;
+    insert_ready <= ($urandom % 2) != 0;
+    free_ready <= ($urandom % 2) != 0;
+  end
+
+  // ---------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------
+
+  task automatic fresh_qp(logic [PSN_W-1:0] start);
+    msgs.delete();
+    pending.delete();
+    job_seqs.delete();
+    retx_kept.delete();
+    psn_base = start;
+    model_next = 0;
+    model_acked = 0;
+    model_posted = 0;
+    expect_cpl = 0;
+    model_error = 1'b0;
+    flush_expected = 1'b0;
+    req = '0;
+    req.next_psn = start;
+    req.acked_psn = start;
+    req.oldest_psn = start;
+    req.cursor = start;
+    req.round_end = start;
+    req.timer_valid = 1'b1;
+    req.timer = 16'(HANDLE);
+    req.sq_producer = 16'(SQ_PRODUCER);
+    cfg = '0;
+    cfg.state = QPS_READY;
+    cfg.mtu = MTU_1K;
+    cfg.retry_limit = 8'(RETRY_LIMIT);
+    cfg.timeout_ticks = 16'(TIMEOUT);
+    cfg.sq_cqn = 8'(CQN);
+    cfg.sq_log_size = 8'd6;
+  endtask
+
+  // Send while the window is open, answering with cumulative ACKs in random steps
+  task automatic traffic(int acks);
+    for (int a = 0; a < acks; a++) begin
+      int burst;
+      int pick;
+      burst = 1 + ($urandom % 40);
+      for (int b = 0; b < burst && window_open(); b++) send_packet();
+      pick = $urandom % 8;
+      unique case (pick)
+        0: send_ack(SYN_ACK, model_acked);  // duplicate
+        1: send_ack(SYN_ACK, model_acked - longint'($urandom % 3));  // stale
+        2: begin
+          // Beyond the next PSN, dropped
+          exec_op(PB_RX, '0, ack_event(SYN_ACK, model_next + 1 + longint'($urandom % 5), '0, 0));
+        end
+        default:
+        send_ack(SYN_ACK, model_acked + (longint'($urandom) % (model_next - model_acked + 1)));
+      endcase
+      run_turns(8);
+    end
+  endtask
+
+  task automatic finish_all();
+    while (model_acked < msgs[$].first + msgs[$].packets) begin
+      while (window_open()) send_packet();
+      send_ack(SYN_ACK, model_next);
+      run_turns(400);
+    end
+    run_turns(400);
+    drain(40);
+  endtask
+
+  task automatic test_completions(logic [PSN_W-1:0] start, string name);
+    $display("tb_retx: %s", name);
+    fresh_qp(start);
+    for (int m = 0; m < 24; m++)
+      post_message((m % 5 == 0) ? 1 + ($urandom % 700) : 1 + ($urandom % 4));
+    traffic(60);
+    finish_all();
+    check(expect_cpl == model_posted, $sformatf(
+          "%s: %0d of %0d WQEs completed", name, expect_cpl, model_posted));
+    check(!req.outstanding && (req.oldest_psn == req.next_psn), "nothing left outstanding");
+    check(req.oldest_wqe == req.sq_send, "walker reached the send index");
+  endtask
+
+  task automatic test_seq_nak();
+    longint hole;
+    longint before_round;
+    $display("tb_retx: sequence NAK go-back with confirms after later ACKs");
+    fresh_qp(24'h00_1000);
+    for (int m = 0; m < 6; m++) post_message(3);
+    for (int i = 0; i < 18; i++) send_packet();
+    send_ack(SYN_ACK, 4);
+    hole = 4;
+    before_round = jobs_seen;
+    job_seqs.delete();
+    hold_confirms = 1'b1;
+    send_ack(SYN_NAK_SEQ, hole, psn_of(hole));
+    check(req.retx_active, "sequence NAK starts a round");
+    run_turns(40);
+    repeat (20) @(negedge clk);
+    check(jobs_seen - before_round == 14, $sformatf(
+          "go-back sent %0d jobs", jobs_seen - before_round));
+    for (int k = 0; k < job_seqs.size(); k++) begin
+      check(job_seqs[k] == hole + k, $sformatf("go-back job %0d is PSN %0d", k, job_seqs[k]));
+    end
+    // Packets acknowledged while their retransmissions wait are discarded at confirm
+    send_ack(SYN_ACK, 10);
+    hold_confirms = 1'b0;
+    drain(40);
+    foreach (retx_kept[k]) check(retx_kept[k] >= 10, "kept retransmission not acknowledged");
+    check(retx_kept.size() == 8, $sformatf("%0d retransmissions kept", retx_kept.size()));
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after go-back");
+  endtask
+
+  task automatic test_sel_nak();
+    int jobs_before;
+    $display("tb_retx: selective NAK and receiver-not-ready NAK");
+    fresh_qp(24'h20_0000);
+    for (int m = 0; m < 4; m++) post_message(4);
+    for (int i = 0; i < 16; i++) send_packet();
+    job_seqs.delete();
+    jobs_before = jobs_seen;
+    send_ack(SYN_NAK_SEL, 2, psn_of(9));
+    send_ack(SYN_NAK_RNR, 3, psn_of(3));
+    send_ack(SYN_NAK_SEL, 3, psn_of(20));  // never sent, ignored
+    run_turns(10);
+    repeat (12) @(negedge clk);
+    check(jobs_seen - jobs_before == 1 && job_seqs.size() == 1 && job_seqs[0] == 9,
+          "selective NAK resends its PSN only");
+    drain(20);
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after selective NAK");
+  endtask
+
+  task automatic test_timer();
+    int frees;
+    int inserts;
+    int jobs;
+    int timeouts;
+    $display("tb_retx: timer expiries");
+    fresh_qp(24'h30_0000);
+    for (int m = 0; m < 4; m++) post_message(2);
+
+    // Nothing outstanding frees the entry
+    frees = timer_frees;
+    timer_expiry();
+    repeat (30) @(negedge clk);
+    check(timer_frees == frees + 1 && !req.timer_valid, "idle expiry frees the entry");
+
+    // A moved deadline re-inserts
+    req.timer_valid = 1'b1;
+    for (int i = 0; i < 8; i++) send_packet();
+    inserts = timer_inserts;
+    tick = req.deadline - 10;
+    timer_expiry();
+    repeat (30) @(negedge clk);
+    check(timer_inserts == inserts + 1 && last_insert_deadline == req.deadline, $sformatf(
+          "moved deadline re-inserts: %0d inserts, deadline %0d, context %0d",
+          timer_inserts - inserts,
+          last_insert_deadline,
+          req.deadline
+          ));
+
+    // Timeouts start rounds from the oldest PSN and count retries
+    timeouts = stat_count[6];
+    send_ack(SYN_ACK, 3);
+    run_turns(4);
+    for (int r = 1; r <= RETRY_LIMIT; r++) begin
+      tick = req.deadline + 1;
+      jobs = jobs_seen;
+      timer_expiry();
+      check(req.retry_count == 8'(r), $sformatf("retry count %0d", req.retry_count));
+      check(req.retx_active && (req.cursor == req.oldest_psn), "timeout starts a round");
+      run_turns(20);
+      repeat (12) @(negedge clk);
+      check(jobs_seen - jobs == 5, $sformatf("timeout round sent %0d jobs", jobs_seen - jobs));
+      drain(20);
+    end
+    check(stat_count[6] - timeouts == RETRY_LIMIT, "timeouts counted");
+
+    // Past the retry limit the QP moves to error and its WQEs are flushed
+    tick = req.deadline + 1;
+    flush_expected = 1'b1;
+    flush_ok_end = 1;
+    flush_status = CQS_RETRY_EXCEEDED;
+    frees = timer_frees;
+    timer_expiry();
+    model_error = 1'b1;
+    check(req.error && !req.retx_active, "retry limit moves the QP to error");
+    repeat (200) @(negedge clk);
+    check(pa_errors != 0 && last_pa_status == CQS_RETRY_EXCEEDED && pa_from_b,
+          "error event sent to pipeline A");
+    check(expect_cpl == SQ_PRODUCER, $sformatf("flushed up to the producer, %0d", expect_cpl));
+    check(timer_frees == frees + 1, "retry error frees the entry");
+    check(stat_count[7] == 1, "retry-limit error counted");
+  endtask
+
+  task automatic test_timeout_meets_ack(bit ack_first);
+    $display("tb_retx: timeout and the ACK that fills the hole, %s first",
+             ack_first ? "ACK" : "timeout");
+    fresh_qp(24'hFF_FFF0);
+    for (int m = 0; m < 4; m++) post_message(3);
+    for (int i = 0; i < 12; i++) send_packet();
+    send_ack(SYN_ACK, 2);
+    tick = req.deadline + 1;
+    hold_confirms = 1'b1;
+    if (ack_first) begin
+      send_ack(SYN_ACK, 12);
+      timer_expiry();
+    end else begin
+      timer_expiry();
+      send_ack(SYN_ACK, 12);
+    end
+    run_turns(40);
+    repeat (12) @(negedge clk);
+    hold_confirms = 1'b0;
+    drain(30);
+    check(retx_kept.size() == 0, "no acknowledged packet kept after the race");
+    tick = tick + 1000;
+    timer_expiry();
+    repeat (30) @(negedge clk);
+    check(!req.timer_valid, "entry freed once nothing is outstanding");
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after the race");
+  endtask
+
+  task automatic test_access_nak();
+    $display("tb_retx: access NAK moves the QP to error");
+    fresh_qp(24'h40_0000);
+    for (int m = 0; m < 5; m++) post_message(2);
+    for (int i = 0; i < 10; i++) send_packet();
+    send_ack(SYN_ACK, 4);
+    run_turns(10);
+    flush_expected = 1'b1;
+    flush_ok_end = 3;
+    flush_status = CQS_REMOTE_ACCESS;
+    model_error = 1'b1;
+    send_ack(SYN_NAK_ACCESS, 6, psn_of(6));
+    repeat (200) @(negedge clk);
+    check(req.error, "QP in error");
+    check(expect_cpl == SQ_PRODUCER, $sformatf("flushed up to the producer, %0d", expect_cpl));
+    check(last_pa_status == CQS_REMOTE_ACCESS, "access error sent to pipeline A");
+  endtask
+
+  initial begin
+    exec_valid = 1'b0;
+    exec = '0;
+    tick = '0;
+    sched_err_valid = 1'b0;
+    sched_err = '0;
+    jobs_seen = 0;
+    timer_frees = 0;
+    timer_inserts = 0;
+    pa_errors = 0;
+    foreach (stat_count[k]) stat_count[k] = 0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    test_completions(24'h00_0000, "completions in WQE order, messages longer than the window");
+    test_completions(24'hFF_FF00, "completions across the PSN wrap");
+    test_seq_nak();
+    test_sel_nak();
+    test_timeout_meets_ack(1'b1);
+    test_timeout_meets_ack(1'b0);
+    test_access_nak();
+    test_timer();
+
+    $display("tb_retx: counters ack %0d nak %0d stale %0d retx %0d timeouts %0d", stat_count[0],
+             stat_count[1], stat_count[3], stat_count[5], stat_count[6]);
+    $display("tb_retx: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_retx: %0d checks failed", failed);
+    $finish;
+  end
+
+endmodule
