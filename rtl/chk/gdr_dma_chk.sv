@@ -58,8 +58,23 @@ module gdr_dma_chk
   localparam int unsigned MAX_BEATS = 64;
 
   logic checks_off;
+  logic [6:0] aw_ahead;
 
   assign checks_off = !rst_n;
+
+  // Addresses accepted on AXI whose last data beat has not been
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_ahead <= '0;
+    end else begin
+      aw_ahead <= aw_ahead + 7'(dma_axi_awvalid && dma_axi_awready) -
+          7'(dma_axi_wvalid && dma_axi_wready && dma_axi_wlast);
+    end
+  end
+
+  // Data never goes ahead of its address
+  w_after_aw :
+  assert property (@(posedge clk) disable iff (checks_off) dma_axi_wvalid |-> aw_ahead != '0);
 
   // Requests stay inside one 4 KB page
   function automatic logic request_ok(gdr_dma_req_t req);
@@ -200,7 +215,8 @@ module gdr_dma_chk
   assert property (@(posedge clk) disable iff (checks_off) dma_axi_bvalid |-> wr_outstanding != '0);
 
   responses_always_taken :
-  assert property (@(posedge clk) disable iff (checks_off) dma_axi_rready && dma_axi_bready);
+  assert property (@(posedge clk) disable iff (checks_off)
+      1'b1 |=> dma_axi_rready && dma_axi_bready);
 
   // Outstanding limits
   rd_limit :

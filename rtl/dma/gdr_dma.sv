@@ -127,6 +127,17 @@ module gdr_dma
   // Read data
   // ---------------------------------------------------------------------
 
+  logic responses_open;
+
+  // Take responses from the first cycle out of reset; clients reserve their room first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      responses_open <= 1'b0;
+    end else begin
+      responses_open <= 1'b1;
+    end
+  end
+
   logic                   r_valid_q;
   logic [   DMA_ID_W-1:0] r_id_q;
   logic [     DATA_W-1:0] r_data_q;
@@ -135,7 +146,7 @@ module gdr_dma
   logic [2**DMA_ID_W-1:0] r_error_seen;
   logic                   r_beat_err;
 
-  assign dma_axi_rready = 1'b1;
+  assign dma_axi_rready = responses_open;
 
   // A slave may flag only some beats, so an error sticks to the rest of the burst
   assign r_beat_err = dma_axi_rresp[1] || r_error_seen[dma_axi_rid];
@@ -221,6 +232,9 @@ module gdr_dma
   worder_t worder_head;
   logic [BURST_W-1:0] w_beat;
   logic w_in_valid;
+  logic [WRITE_COUNT_W-1:0] aw_issued;
+  logic aw_issue;
+  logic w_open;
   logic w_in_ready;
   logic w_take;
   logic w_last;
@@ -256,21 +270,33 @@ module gdr_dma
     end
   end
 
+  // Count addresses handed to AXI whose data is still to come, so no beat passes its address
+  assign aw_issue = dma_axi_awvalid && dma_axi_awready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_issued <= '0;
+    end else if (aw_issue != worder_pop) begin
+      aw_issued <= aw_issue ? aw_issued + 1'b1 : aw_issued - 1'b1;
+    end
+  end
+
   // Only the burst at the head of the order may send data
-  assign w_in_valid = worder_valid && client_dma_wr_data_valid[worder_head.client];
+  assign w_open = worder_valid && (aw_issued != '0);
+  assign w_in_valid = w_open && client_dma_wr_data_valid[worder_head.client];
   assign w_take = w_in_valid && w_in_ready;
   assign w_last = (w_beat == worder_head.len);
   assign worder_pop = w_take && w_last;
 
   always_comb begin
     client_dma_wr_data_ready = '0;
-    client_dma_wr_data_ready[worder_head.client] = worder_valid && w_in_ready;
+    client_dma_wr_data_ready[worder_head.client] = w_open && w_in_ready;
     w_next.data = client_dma_wr_data[worder_head.client].data;
     w_next.strb = client_dma_wr_data[worder_head.client].strb;
     w_next.last = w_last;
   end
 
-  // Beat count of the head burst
+  // Count beats of the head burst
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_beat <= '0;
@@ -304,7 +330,7 @@ module gdr_dma
   logic [DMA_ID_W-1:0] b_id_q;
   logic                b_err_q;
 
-  assign dma_axi_bready = 1'b1;
+  assign dma_axi_bready = responses_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -55,7 +55,7 @@ module gdr_mpt_xlate
   localparam int unsigned FRAME_2M_W = ADDR_W - SHIFT_2M;
   localparam int unsigned PTE_SHIFT = 3;
 
-  // Cache line layout, byte aligned so a fill writes one way with strobes
+  // Cache way layout
   typedef struct packed {
     logic                      page_2m;
     logic [MR_W-1:0]           region;
@@ -72,9 +72,6 @@ module gdr_mpt_xlate
   } way_t;
 
   localparam int unsigned CACHE_WAY_W = $bits(way_t);
-  localparam int unsigned WAY_BYTES = CACHE_WAY_W / 8;
-  localparam int unsigned LINE_W = CACHE_WAY_W * CACHE_WAYS;
-  localparam int unsigned LINE_BYTES_ALL = LINE_W / 8;
 
   typedef struct packed {
     logic               miss;
@@ -169,7 +166,6 @@ module gdr_mpt_xlate
 
   logic [CACHE_WAYS-1:0] line_valid[CACHE_SETS];
   logic [CACHE_WAYS-1:0] line_valid_x1;
-  logic [LINE_W-1:0] line_x2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -278,8 +274,6 @@ module gdr_mpt_xlate
       pt_base_x2       <= region_rd_data.pt_base;
     end
   end
-
-  assign ways_x2 = line_x2;
 
   always_comb begin
     for (int w = 0; w < CACHE_WAYS; w++) begin
@@ -443,8 +437,6 @@ module gdr_mpt_xlate
   logic [$clog2(CACHE_WAYS)-1:0] fill_way;
   logic fill_write;
   way_t fill_entry;
-  logic [LINE_W-1:0] fill_data;
-  logic [LINE_BYTES_ALL-1:0] fill_strobe;
 
   assign fill_write = fill_valid && !region_wr;
   assign fill_line_valid = line_valid[fill_set];
@@ -457,8 +449,6 @@ module gdr_mpt_xlate
     fill_entry.tag   = tag_t'(fill_tag);
     fill_entry.pad   = '0;
     fill_entry.frame = fill_frame;
-    fill_data        = {CACHE_WAYS{fill_entry}};
-    fill_strobe      = LINE_BYTES_ALL'({WAY_BYTES{1'b1}}) << (fill_way * WAY_BYTES);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -478,20 +468,22 @@ module gdr_mpt_xlate
     end
   end
 
-  gdr_ram_1r1w #(
-      .DEPTH  (CACHE_SETS),
-      .WIDTH  (LINE_W),
-      .BYTE_EN(1'b1)
-  ) u_cache (
-      .clk    (clk),
-      .wr_en  (fill_write),
-      .wr_addr(fill_set),
-      .wr_data(fill_data),
-      .wr_strb(fill_strobe),
-      .rd_en  (x1_valid),
-      .rd_addr(set_x1),
-      .rd_data(line_x2)
-  );
+  // One array per way, so a fill writes a whole word
+  for (genvar w = 0; w < CACHE_WAYS; w++) begin : g_way
+    gdr_ram_1r1w #(
+        .DEPTH(CACHE_SETS),
+        .WIDTH(CACHE_WAY_W)
+    ) u_cache (
+        .clk    (clk),
+        .wr_en  (fill_write && (fill_way == $clog2(CACHE_WAYS)'(w))),
+        .wr_addr(fill_set),
+        .wr_data(fill_entry),
+        .wr_strb(1'b1),
+        .rd_en  (x1_valid),
+        .rd_addr(set_x1),
+        .rd_data(ways_x2[w])
+    );
+  end
 
   // ---------------------------------------------------------------------
   // Per-client order and responses
