@@ -166,6 +166,8 @@ module tb_send_sched;
   packet_t expect_new[QPS][$];
   packet_t sent[QPS][$];
   packet_t expect_err[QPS][$];
+  int retx_turns_left[QPS];
+  int retx_turns;
   bit measuring;
   longint bytes_measured;
   longint t_first;
@@ -175,8 +177,10 @@ module tb_send_sched;
   logic [DATA_W-1:0] wqe_mem[longint];
   logic [DATA_W-1:0] db_records[$];
   logic [23:0] db_addrs[$];
+  int db_lens[$];
+  int w_left;
   gdr_cq_db_t expect_cq[$];
-  logic [15:0] expect_rq[$];
+  logic [31:0] expect_rq[$];
   int b_expected;
   read_t wqe_reads[$];
   read_t pay_reads[$];
@@ -461,6 +465,7 @@ module tb_send_sched;
 
     // Doorbell record: the WQE itself, or the new producer index
     addr = {inline_db ? DB_SQ_INLINE : DB_SQ, qpn_of(qp), 6'd0};
+    db_lens.push_back(1);
     db_addrs.push_back(addr);
     db_records.push_back(inline_db ? DATA_W'(wqe) : DATA_W'(posted[qp]));
   endtask
@@ -539,23 +544,34 @@ module tb_send_sched;
     if (db_axi_awvalid && db_axi_awready) begin
       db_axi_awvalid <= 1'b0;
     end
+
+    // W beats follow their AW; a burst carries one or more consecutive records
     if (db_axi_wvalid && db_axi_wready) begin
       if (probe && (t_db_take == 0)) t_db_take = cycle;
-      db_axi_wvalid <= 1'b0;
+      if (w_left == 0) begin
+        db_axi_wvalid <= 1'b0;
+      end else begin
+        db_axi_wdata <= db_records.pop_front();
+        db_axi_wlast <= (w_left == 1);
+        w_left--;
+      end
     end
     if (!db_axi_awvalid && !db_axi_wvalid && (db_records.size() != 0) && ($urandom_range(
             0, 99
         ) < ready_percent)) begin
+      int beats;
+      beats = db_lens.pop_front();
       db_axi_awvalid <= 1'b1;
       db_axi_awid <= 4'($urandom);
       db_axi_awaddr <= db_addrs.pop_front();
-      db_axi_awlen <= 8'd0;
+      db_axi_awlen <= 8'(beats - 1);
       db_axi_awsize <= 3'd6;
       db_axi_awburst <= AXI_INCR;
       db_axi_wvalid <= 1'b1;
       db_axi_wdata <= db_records.pop_front();
       db_axi_wstrb <= '1;
-      db_axi_wlast <= 1'b1;
+      db_axi_wlast <= (beats == 1);
+      w_left = beats - 1;
       b_expected++;
     end
     db_axi_bready <= ($urandom_range(0, 99) < ready_percent);
@@ -573,8 +589,9 @@ module tb_send_sched;
     end
     db_ctx_rq_ready <= ($urandom_range(0, 99) < ready_percent);
     if (db_ctx_rq_valid && db_ctx_rq_ready) begin
-      check((db_ctx_rq.kind == PA_RQ_DB) && (db_ctx_rq.aux[15:0] == expect_rq.pop_front()),
-            "receive doorbell");
+      check(
+          (db_ctx_rq.kind == PA_RQ_DB) && ({db_ctx_rq.qpn, db_ctx_rq.aux[15:0]} == expect_rq.pop_front()),
+          "receive doorbell");
     end
 
     // Reads return zeros
@@ -605,9 +622,20 @@ module tb_send_sched;
       unique case (exec_op.kind)
         PB_SEND, PB_SQ_DB: next = sched_ctx_req_next;
         PB_RX: begin
-          next.oldest_psn  = next.next_psn;
-          next.acked_psn   = next.next_psn;
-          next.outstanding = 1'b0;
+          if (exec_op.aux[0]) begin
+            next.retx_active   = 1'b1;
+            retx_turns_left[q] = 3;
+          end else begin
+            next.oldest_psn  = next.next_psn;
+            next.acked_psn   = next.next_psn;
+            next.outstanding = 1'b0;
+          end
+        end
+        PB_RETX: begin
+          check(next.retx_active && (exec_op.aux[SLOT_W-1:0] == slot_of(q)), "retransmission turn");
+          retx_turns++;
+          if (retx_turns_left[q] > 0) retx_turns_left[q]--;
+          if (retx_turns_left[q] == 0) next.retx_active = 1'b0;
         end
         PB_CONFIRM: begin
           confirm_t c;
@@ -830,9 +858,16 @@ module tb_send_sched;
       q = qp_of_qpn(sched_retx_err.qpn);
       check(q >= 0, "error event for a known QP");
       if (q >= 0) begin
-        while ((expect_err[q].size() == 0) && (expect_new[q].size() != 0) &&
-               (expect_new[q][0].fault != 0)) begin
-          expect_err[q].push_back(expect_new[q].pop_front());
+        // The error port and the descriptor port are not ordered against each other, so the
+        // fault may still sit behind packets whose descriptors have not been taken yet
+        if (expect_err[q].size() == 0) begin
+          foreach (expect_new[q][i]) begin
+            if (expect_new[q][i].fault != 0) begin
+              expect_err[q].push_back(expect_new[q][i]);
+              expect_new[q].delete(i);
+              break;
+            end
+          end
         end
         if (expect_err[q].size() != 0) begin
           p = expect_err[q].pop_front();
@@ -840,7 +875,12 @@ module tb_send_sched;
                 "error status");
           errors_seen++;
         end else begin
-          check(0, "unexpected error event");
+          check(0, $sformatf(
+                "unexpected error event, QP %0d status %0d, %0d expected left",
+                q,
+                sched_retx_err.status,
+                expect_new[q].size()
+                ));
         end
       end
     end
@@ -891,11 +931,12 @@ module tb_send_sched;
   endfunction
 
   // Acknowledge everything sent on one QP through pipeline B
-  task automatic ack(int q);
+  task automatic ack(int q, bit recover = 1'b0);
     gdr_pb_op_t op;
     op = '0;
     op.kind = PB_RX;
     op.qpn = qpn_of(q);
+    op.aux[0] = recover;
     client_ops.push_back(op);
   endtask
 
@@ -933,6 +974,7 @@ module tb_send_sched;
       req[q].sq_send = req[q].sq_producer;
       posted[q] = req[q].sq_producer;
       psn_next[q] = req[q].next_psn;
+      retx_turns_left[q] = 0;
     end
     for (int c = 0; c < CELLS; c++) begin
       cell_free[c] = 1;
@@ -955,6 +997,7 @@ module tb_send_sched;
     packets_retx = 0;
     retx_jobs = 0;
     errors_seen = 0;
+    retx_turns = 0;
     measuring = 0;
     t_db_take = 0;
     t_db_op = 0;
@@ -1022,21 +1065,36 @@ module tb_send_sched;
           end
           n += count;
         end
+        // Completion and receive doorbells, some as bursts of consecutive records
         if ($urandom_range(0, 3) == 0) begin
-          gdr_cq_db_t c;
-          c.cqn = 8'($urandom);
-          c.consumer = 16'($urandom);
-          c.arm = 1'($urandom);
-          expect_cq.push_back(c);
-          db_addrs.push_back({DB_CQ, 8'd0, c.cqn, 6'd0});
-          db_records.push_back(DATA_W'({c.arm, c.consumer}));
+          int beats;
+          logic [7:0] cqn;
+          beats = $urandom_range(1, 3);
+          cqn   = {2'($urandom), 6'($urandom_range(0, 64 - beats))};
+          db_lens.push_back(beats);
+          db_addrs.push_back({DB_CQ, 8'd0, cqn, 6'd0});
+          for (int k = 0; k < beats; k++) begin
+            gdr_cq_db_t c;
+            c.cqn = cqn + 8'(k);
+            c.consumer = 16'($urandom);
+            c.arm = 1'($urandom);
+            expect_cq.push_back(c);
+            db_records.push_back(DATA_W'({c.arm, c.consumer}));
+          end
         end
         if ($urandom_range(0, 5) == 0) begin
-          logic [15:0] producer;
-          producer = 16'($urandom);
-          expect_rq.push_back(producer);
-          db_addrs.push_back({DB_RQ, qpn_of(q), 6'd0});
-          db_records.push_back(DATA_W'(producer));
+          int beats;
+          logic [15:0] qpn;
+          beats = $urandom_range(1, 2);
+          qpn   = {10'($urandom), 6'($urandom_range(0, 64 - beats))};
+          db_lens.push_back(beats);
+          db_addrs.push_back({DB_RQ, qpn, 6'd0});
+          for (int k = 0; k < beats; k++) begin
+            logic [15:0] producer;
+            producer = 16'($urandom);
+            expect_rq.push_back({qpn + 16'(k), producer});
+            db_records.push_back(DATA_W'(producer));
+          end
         end
         if ($urandom_range(0, 7) == 0) begin
           ctx_sched_evict_req_valid <= 1'b1;
@@ -1050,6 +1108,7 @@ module tb_send_sched;
         )) begin
           @(posedge clk);
           if ($urandom_range(0, 40) == 0) ack($urandom_range(0, QPS - 1));
+          if ($urandom_range(0, 400) == 0) ack($urandom_range(0, QPS - 1), 1'b1);
         end
       end
       for (int i = 0; i < 200; i++) begin
@@ -1062,6 +1121,8 @@ module tb_send_sched;
     random_phase = 0;
     repeat (2000) @(posedge clk);
     check(errors_seen > 0, "faults were reported");
+    check(retx_turns > 0, "retransmission turns were taken");
+    for (int q = 0; q < QPS; q++) check(!req[q].retx_active, "every recovery ended");
 
     // Throughput: 4 KB MTU, 64 KB WRITEs on every QP, 400-cycle memory, framer always ready
     $display("tb_send_sched: throughput");
@@ -1102,6 +1163,8 @@ module tb_send_sched;
     random_phase = 0;
     db_records.delete();
     db_addrs.delete();
+    db_lens.delete();
+    w_left = 0;
     expect_cq.delete();
     expect_rq.delete();
     expect_retx.delete();
