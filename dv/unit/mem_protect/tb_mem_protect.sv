@@ -784,15 +784,23 @@ module tb_mem_protect;
     rst_n = 1'b1;
     loop_on = 1'b1;
 
-    // A request waiting from the first cycle is taken only after the sweep
+    // A request and a receive event waiting from the first cycle are taken only after the
+    // sweep, and find the table cleared
     q = '0;
     q.key = {22'h0, MR_W'(slot_index[1])};
     q.len = 13'(64);
     req[0] = q;
     req_valid[0] = 1'b1;
     requests_left[0] = 1;
+    parser_event = rx_make(RXE_FULL, OP_WRITE_ONLY, 1, 64'h1000, 64, 0);
+    parser_valid = 1'b1;
+    rx_stall_random = 1'b0;
     wait (init_done);
+    check(expect_rsp[0].size() == 0 && expect_rx.size() == 0,
+          "nothing taken before the sweep ends");
     wait_idle(2000);
+    wait_cycles(8);
+    check(!parser_valid && expect_rx.size() == 0, "receive event taken after the sweep");
     read_region(slot_index[1]);
     wait_cycles(4);
   endtask
