@@ -330,11 +330,13 @@ module gdr_sched_sq_table
     if (page_left < 7'(limit)) limit = HELD_W'(page_left);
     poke_s2 = 1'b0;
     fetch_count_s2 = '0;
+    // Fetch what the free entries allow, the landing asks for the rest. With no entry free,
+    // a poke retries once some are released.
     if (valid_s2 && state_s2.valid && (limit != '0)) begin
-      if ((buf_table_avail < limit) || !fetch_table_space) begin
+      if ((buf_table_avail == '0) || !fetch_table_space) begin
         poke_s2 = 1'b1;
       end else begin
-        fetch_count_s2 = limit;
+        fetch_count_s2 = (buf_table_avail < limit) ? buf_table_avail : limit;
       end
     end
     fetch_s2 = (fetch_count_s2 != '0);
