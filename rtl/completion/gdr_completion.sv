@@ -355,6 +355,7 @@ module gdr_completion
   logic                   event_due;
   msi_event_t             event_head;
   logic                   event_pop;
+  logic                   msi_event_ready;
   logic                   event_in_ready;
   logic                   event_almost_full;
 
@@ -405,6 +406,9 @@ module gdr_completion
     event_due = event_valid && !d[SEQ_HALF];
   end
 
+  // Pop only a due head, since the MSI table's ready ignores valid
+  assign event_pop = event_due && msi_event_ready;
+
   // MSI table
   logic       msi_write_valid;
   logic       msi_write_ready;
@@ -425,7 +429,7 @@ module gdr_completion
       .cpl_regs_msi_rd_data_valid(cpl_regs_msi_rd_data_valid),
       .cpl_regs_msi_rd_data      (cpl_regs_msi_rd_data),
       .msi_event_valid           (event_due),
-      .msi_event_ready           (event_pop),
+      .msi_event_ready           (msi_event_ready),
       .msi_event_vector          (event_head.vector),
       .msi_write_valid           (msi_write_valid),
       .msi_write_ready           (msi_write_ready),
