@@ -53,11 +53,12 @@ def read_known_issues():
     return known
 
 
-def run_logged(command, log, timeout):
+def run_logged(command, log, timeout, env=None):
     with open(log, "w") as out:
         try:
             return subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
-                                  stdin=subprocess.DEVNULL, timeout=timeout).returncode
+                                  stdin=subprocess.DEVNULL, timeout=timeout,
+                                  env=env).returncode
         except subprocess.TimeoutExpired:
             out.write(f"\nerror: timed out after {timeout} s\n")
             return None
@@ -83,7 +84,8 @@ def run_bench(name, folder, args):
     # Simulate
     sim = [str(work / "obj_dir" / top), "+verilator+rand+reset+2",
            f"+verilator+seed+{args.seed}"]
-    code = run_logged(sim, work / "sim.log", args.timeout)
+    env = dict(os.environ, BENCH_BUILD=str(work))
+    code = run_logged(sim, work / "sim.log", args.timeout, env)
     if code is None:
         return "timeout", work / "sim.log"
     text = (work / "sim.log").read_text(errors="replace")
@@ -95,7 +97,6 @@ def run_bench(name, folder, args):
     # Run the bench's own post-simulation check
     post = folder / "post.sh"
     if post.exists():
-        env = dict(os.environ, BENCH_BUILD=str(work))
         with open(work / "post.log", "w") as out:
             code = subprocess.run(["bash", str(post), str(work)], stdout=out,
                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
