@@ -350,7 +350,11 @@ module `TB_TOP;
   `include "tb_library.svh"
   `include "tb_tests.svh"
 
+  // Start reset with a falling edge, so every asynchronous reset takes effect before the first clock
   initial begin
+    rst_n[0] = 1'b1;
+    rst_n[1] = 1'b1;
+    #1;
     rst_n[0] = 1'b0;
     rst_n[1] = 1'b0;
     tb_init(1);
