@@ -5,14 +5,14 @@ module tb_send_sched;
   import gdr_pkg::*;
   import gdr_sched_pkg::*;
 
-  localparam int QPS = 6;
+  localparam int QPS = 40;
   localparam int ISSUE_TO_EXEC = 4;
   localparam int WATCHDOG_CYCLES = 600_000;
   localparam int XLATE_LATENCY = 3;
   localparam int CONFIRM_LATENCY = 3;
-  localparam int RING_LOG = 4;
+  localparam int RING_LOG = 5;
   localparam int RING = 1 << RING_LOG;
-  localparam int RANDOM_WQES = 160;
+  localparam int RANDOM_WQES = 600;
   localparam logic [1:0] AXI_INCR = 2'b01;
   localparam logic [7:0] FAULT_XLATE = 8'hee;
   localparam logic [7:0] FAULT_DMA = 8'hed;
@@ -168,6 +168,7 @@ module tb_send_sched;
   packet_t expect_err[QPS][$];
   int retx_turns_left[QPS];
   int retx_turns;
+  longint buffer_full_cycles;
   bit measuring;
   longint bytes_measured;
   longint t_first;
@@ -514,6 +515,11 @@ module tb_send_sched;
       cell_at = int'(links[cell_at]);
     end
   endtask
+
+  // Count the cycles with no free WQE buffer entry
+  always @(posedge clk) begin
+    if (rst_n && (u_dut.u_buf.avail == '0)) buffer_full_cycles++;
+  end
 
   // One clock of every model, in a fixed order
   always @(posedge clk) begin
@@ -998,6 +1004,7 @@ module tb_send_sched;
     retx_jobs = 0;
     errors_seen = 0;
     retx_turns = 0;
+    buffer_full_cycles = 0;
     measuring = 0;
     t_db_take = 0;
     t_db_op = 0;
@@ -1124,6 +1131,18 @@ module tb_send_sched;
     check(retx_turns > 0, "retransmission turns were taken");
     for (int q = 0; q < QPS; q++) check(!req[q].retx_active, "every recovery ended");
 
+    // WQE buffer pressure: every window closed while each QP posts more than its share
+    $display("tb_send_sched: buffer pressure");
+    for (int q = 0; q < QPS; q++) begin
+      req[q].oldest_psn  = req[q].next_psn - 24'd256;
+      req[q].outstanding = 1'b1;
+    end
+    for (int q = 0; q < QPS; q++) post(q, 12, 1'b0, -1, 0, 200);
+    repeat (6000) @(posedge clk);
+    check(buffer_full_cycles > 0, "the WQE buffer filled up");
+    for (int q = 0; q < QPS; q++) ack(q);
+    wait_idle(100_000);
+
     // Throughput: 4 KB MTU, 64 KB WRITEs on every QP, 400-cycle memory, framer always ready
     $display("tb_send_sched: throughput");
     ready_percent = 100;
@@ -1132,7 +1151,7 @@ module tb_send_sched;
     bytes_measured = 0;
     t_first = 0;
     measuring = 1;
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < ((QPS >= 24) ? 1 : 4); round++) begin
       for (int q = 0; q < QPS; q++) post(q, 1, 1'b0, -1, 0, 65536);
     end
     while (1) begin
@@ -1215,6 +1234,8 @@ module tb_send_sched;
     check(expect_rq.size() == 0, "every receive doorbell seen");
     $display("tb_send_sched: %0d new packets, %0d retransmission jobs, %0d retransmitted",
              packets_new, retx_jobs, packets_retx);
+    $display("tb_send_sched: %0d retransmission turns, %0d cycles with the WQE buffer full",
+             retx_turns, buffer_full_cycles);
     $display("tb_send_sched: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_send_sched: %0d checks failed", failed);
     $finish;
