@@ -225,6 +225,7 @@ module gdr_sched_exec
       exec_ev.sq_log_size <= cfg.sq_log_size[4:0];
       exec_ev.inline_valid <= is_db && db_aux.inline_valid && !db_aux.poke;
       exec_ev.inline_drop <= (cfg.state != QPS_READY);
+      exec_ev.no_fetch <= !ready_qp;
       exec_ev.fast <= is_db && fast;
       exec_ev.entry <= db_aux.entry;
     end

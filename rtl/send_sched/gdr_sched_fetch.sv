@@ -302,6 +302,7 @@ module gdr_sched_fetch
     land_in.index = read_q.fetch.first;
     land_in.count = read_q.fetch.count;
     land_in.err = beat_err || dma_sched_wqe_rd_data.err;
+    land_in.no_fetch = land_in.err;
     land_in.sq_base = read_q.fetch.sq_base;
     land_in.sq_log_size = read_q.fetch.sq_log_size;
   end

@@ -103,6 +103,7 @@ package gdr_sched_pkg;
     logic [4:0]                    sq_log_size;
     logic                          inline_valid;
     logic                          inline_drop;   // doorbell ignored, free its entry
+    logic                          no_fetch;      // QP in error or a failed read: fetch nothing
     logic                          fast;          // inline WQE is the head, already turned
     logic [ENTRY_W-1:0]            entry;
     logic [GEN_W-1:0]              gen;

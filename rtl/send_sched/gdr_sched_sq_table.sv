@@ -80,6 +80,7 @@ module gdr_sched_sq_table
   logic        [        SLOT_W-1:0] origin_s2;
   logic        [ADDR_W-1:WQE_SHIFT] sq_base_s2;
   logic        [               4:0] sq_log_size_s2;
+  logic                             no_fetch_s2;
   sq_state_t                        state_s2;
   logic        [   WQE_ENTRIES-1:0] free_mask_s2;
   logic        [               4:0] free_count_s2;
@@ -287,6 +288,7 @@ module gdr_sched_sq_table
       origin_s2 <= ev_s1.origin;
       sq_base_s2 <= ev_s1.sq_base;
       sq_log_size_s2 <= ev_s1.sq_log_size;
+      no_fetch_s2 <= ev_s1.no_fetch;
       state_s2 <= state_s1;
     end
   end
@@ -332,7 +334,7 @@ module gdr_sched_sq_table
     fetch_count_s2 = '0;
     // Fetch what the free entries allow, the landing asks for the rest. With no entry free,
     // a poke retries once some are released.
-    if (valid_s2 && state_s2.valid && (limit != '0)) begin
+    if (valid_s2 && state_s2.valid && !no_fetch_s2 && (limit != '0)) begin
       if ((buf_table_avail == '0) || !fetch_table_space) begin
         poke_s2 = 1'b1;
       end else begin

@@ -168,6 +168,8 @@ module tb_send_sched;
   packet_t expect_err[QPS][$];
   int retx_turns_left[QPS];
   int retx_turns;
+  int fetch_fault_qp;
+  int fetch_faults;
   longint buffer_full_cycles;
   bit measuring;
   longint bytes_measured;
@@ -637,6 +639,7 @@ module tb_send_sched;
             next.outstanding = 1'b0;
           end
         end
+        PB_ERROR: next.error = 1'b1;
         PB_RETX: begin
           check(next.retx_active && (exec_op.aux[SLOT_W-1:0] == slot_of(q)), "retransmission turn");
           retx_turns++;
@@ -720,7 +723,7 @@ module tb_send_sched;
       beats = (int'(wqe_reads[0].addr[5:0]) + wqe_reads[0].len + 63) / 64;
       dma_sched_wqe_rd_data_valid <= 1'b1;
       dma_sched_wqe_rd_data.data  <= wqe_mem.exists(line) ? wqe_mem[line] : '0;
-      dma_sched_wqe_rd_data.err   <= 1'b0;
+      dma_sched_wqe_rd_data.err   <= (wqe_reads[0].addr[39:32] == FAULT_DMA);
       dma_sched_wqe_rd_data.last  <= (wqe_beat == beats - 1);
       if (wqe_beat == beats - 1) begin
         void'(wqe_reads.pop_front());
@@ -863,7 +866,15 @@ module tb_send_sched;
       packet_t p;
       q = qp_of_qpn(sched_retx_err.qpn);
       check(q >= 0, "error event for a known QP");
-      if (q >= 0) begin
+      if ((q >= 0) && (q == fetch_fault_qp)) begin
+        gdr_pb_op_t op;
+        check(sched_retx_err.status == CQS_DMA_ERROR, "fetch error status");
+        fetch_faults++;
+        op = '0;
+        op.kind = PB_ERROR;
+        op.qpn = sched_retx_err.qpn;
+        client_ops.push_back(op);
+      end else if (q >= 0) begin
         // The error port and the descriptor port are not ordered against each other, so the
         // fault may still sit behind packets whose descriptors have not been taken yet
         if (expect_err[q].size() == 0) begin
@@ -1004,6 +1015,8 @@ module tb_send_sched;
     retx_jobs = 0;
     errors_seen = 0;
     retx_turns = 0;
+    fetch_fault_qp = -1;
+    fetch_faults = 0;
     buffer_full_cycles = 0;
     measuring = 0;
     t_db_take = 0;
@@ -1130,6 +1143,21 @@ module tb_send_sched;
     check(errors_seen > 0, "faults were reported");
     check(retx_turns > 0, "retransmission turns were taken");
     for (int q = 0; q < QPS; q++) check(!req[q].retx_active, "every recovery ended");
+
+    // A send queue whose reads fail: the QP is reported and sends nothing
+    $display("tb_send_sched: WQE fetch error");
+    fetch_fault_qp = 1;
+    cfg[1].sq_base[39:32] = FAULT_DMA;
+    post(1, 2, 1'b0, -1, 0, 300);
+    expect_new[1].delete();
+    repeat (3000) @(posedge clk);
+    check(fetch_faults > 0, "fetch error reported");
+    check(req[1].error, "QP in error after the fetch error");
+    fetch_fault_qp = -1;
+    cfg[1].sq_base[39:32] = 8'h00;
+    req[1].error = 1'b0;
+    req[1].sq_send = req[1].sq_producer;
+    psn_next[1] = req[1].next_psn;
 
     // WQE buffer pressure: every window closed while each QP posts more than its share
     $display("tb_send_sched: buffer pressure");
