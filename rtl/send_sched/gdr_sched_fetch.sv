@@ -73,6 +73,12 @@ module gdr_sched_fetch
     fetch_t fetch;
   } read_t;
 
+  // Retransmission job waiting for its WQE, with the end of its payload cap
+  typedef struct packed {
+    gdr_tx_job_t     job;
+    logic [MLEN_W:0] cap_end;
+  } fly_t;
+
   logic                                            fetch_q_valid;
   logic                                            fetch_q_ready;
   fetch_t                                          fetch_q;
@@ -83,13 +89,18 @@ module gdr_sched_fetch
   gdr_tx_job_t                                     retx_in;
   logic           [ RETX_COUNT_W-1:0]              retx_in_count;
   logic                                            retx_fly_push;
+  fly_t                                            retx_fly_in;
   logic                                            retx_fly_valid;
-  gdr_tx_job_t                                     retx_fly;
+  fly_t                                            retx_fly;
   logic           [ RETX_COUNT_W-1:0]              retx_fly_count;
   logic                                            retx_out_push;
   job_wqe_t                                        retx_out_in;
   logic           [ RETX_COUNT_W-1:0]              retx_out_count;
   logic           [ RETX_COUNT_W+1:0]              retx_held;
+  gdr_send_wqe_t                                   retx_wqe;
+  logic           [         MLEN_W:0]              retx_remaining;
+  logic                                            retx_first;
+  logic                                            retx_last;
 
   logic                                            read_q_valid;
   logic                                            read_q_pop;
@@ -225,15 +236,19 @@ module gdr_sched_fetch
       .almost_full(read_q_almost_full)
   );
 
+  // The sum here leaves one compare for the landing beat
+  assign retx_fly_in.job = retx_in;
+  assign retx_fly_in.cap_end = {1'b0, retx_in.msg_offset} + (MLEN_W + 1)'(retx_in.pay_len);
+
   gdr_fifo #(
-      .T    (gdr_tx_job_t),
+      .T    (fly_t),
       .DEPTH(RETX_DEPTH)
   ) u_retx_fly (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (retx_fly_push),
       .in_ready   (retx_fly_in_ready),
-      .in_data    (retx_in),
+      .in_data    (retx_fly_in),
       .out_valid  (retx_fly_valid),
       .out_ready  (retx_out_push),
       .out_data   (retx_fly),
@@ -249,11 +264,24 @@ module gdr_sched_fetch
   assign retx_out_push = dma_sched_wqe_rd_data_valid && read_q_valid && read_q.retx;
   assign unused_bits = ^{retx_fly_valid, read_q.fetch.sq_log_size};
 
+  // Complete a retransmission job from its WQE: the job brings the PSN, the offset and the
+  // MTU as a cap on the payload. An offset past the message end, from a WQE rewritten by
+  // software, sends no payload.
+  assign retx_wqe = gdr_send_wqe_t'(dma_sched_wqe_rd_data.data);
+  assign retx_remaining = {1'b0, retx_wqe.len} - {1'b0, retx_fly.job.msg_offset};
+  assign retx_first = (retx_fly.job.msg_offset == '0);
+  assign retx_last = ({1'b0, retx_wqe.len} <= retx_fly.cap_end);
+
   always_comb begin
-    retx_out_in.job = retx_fly;
-    retx_out_in.wqe = gdr_send_wqe_t'(dma_sched_wqe_rd_data.data);
+    retx_out_in.job = retx_fly.job;
+    retx_out_in.wqe = retx_wqe;
     retx_out_in.wqe_err = dma_sched_wqe_rd_data.err;
-    retx_out_in.job.solicited = wqe_solicited(retx_out_in.wqe.solicited, retx_fly.opcode);
+    retx_out_in.job.opcode = wire_opcode(retx_wqe.opcode[WQE_OP_W-1:0], retx_first, retx_last);
+    retx_out_in.job.ack_req = retx_last;
+    retx_out_in.job.solicited = wqe_solicited(retx_wqe.solicited, retx_out_in.job.opcode);
+    if (retx_last) begin
+      retx_out_in.job.pay_len = retx_remaining[MLEN_W] ? '0 : retx_remaining[PLEN_W-1:0];
+    end
   end
 
   gdr_fifo #(

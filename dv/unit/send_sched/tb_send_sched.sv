@@ -912,22 +912,23 @@ module tb_send_sched;
     if (retx_sched_job_valid && retx_sched_job_ready) retx_sched_job_valid <= 1'b0;
     if (random_phase && !retx_sched_job_valid && ($urandom_range(0, 399) == 0)) begin
       int q;
+      int pick;
       q = $urandom_range(0, QPS - 1);
-      if ((sent[q].size() != 0) && (16'(posted[q] - sent[q][$].wqe_index) < 16'(RING / 2))) begin
+      pick = (sent[q].size() == 0) ? 0 : $urandom_range(0, sent[q].size() - 1);
+      if ((sent[q].size() != 0) && (16'(posted[q] - sent[q][pick].wqe_index) < 16'(RING / 2))) begin
         packet_t p;
         gdr_tx_job_t j;
-        p = sent[q][$];
+        // The job names the packet and caps it at the MTU, the WQE completes it
+        p = sent[q][pick];
         j = '0;
         j.retx = 1'b1;
         j.qpn = qpn_of(q);
         j.slot = slot_of(q);
-        j.opcode = p.opcode;
-        j.ack_req = p.ack_req;
         j.psn = p.psn;
         j.oldest_psn = p.psn;
         j.wqe_index = p.wqe_index;
         j.msg_offset = p.msg_offset;
-        j.pay_len = PLEN_W'(p.pay_len);
+        j.pay_len = PLEN_W'(mtu_of(q));
         j.peer = gdr_peer_from_cfg(cfg[q]);
         j.pd = cfg[q].pd;
         j.sq_base = cfg[q].sq_base;
