@@ -55,9 +55,11 @@ module gdr_rsp_seq
     output logic rspseq_regs_qp_error
 );
 
-  // An error event whose aux carries this bit came from pipeline B and is
-  // not sent back there
+  // An error event whose aux carries the first bit came from pipeline B and
+  // is not sent back there. The second marks an error of the send side,
+  // which the peer is not told about with an access NAK.
   localparam int ERR_AUX_FROM_B = 8;
+  localparam int ERR_AUX_SEND_SIDE = 9;
   localparam int STATUS_W = 8;
   localparam int FREE_MIN = EXEC_SLACK + 1;
 
@@ -259,7 +261,7 @@ module gdr_rsp_seq
   assign flush_current = !tick_before(exec.op.aux[TICK_W-1:0], rsp.ack_time);
   assign flush_ack = is_flush && rsp.ack_pending && usable && flush_current;
   assign err_forward = is_error && !rsp.error && !exec.op.aux[ERR_AUX_FROM_B];
-  assign err_nak = err_forward && (cfg.state == QPS_READY);
+  assign err_nak = err_forward && (cfg.state == QPS_READY) && !exec.op.aux[ERR_AUX_SEND_SIDE];
   assign answer_now = (commit && ack_due) || head_duplicate || seq_nak || head_invalid ||
       head_access_fail || head_rnr || head_resource || flush_ack || err_nak;
 

@@ -8,6 +8,7 @@ module tb_rsp_seq;
   localparam int ARM_CREDITS = 4;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int ERR_FROM_B = 8;
+  localparam int ERR_SEND_SIDE = 9;
 
   // Counter pulses
   localparam int C_WINDOW = 0;
@@ -369,7 +370,7 @@ module tb_rsp_seq;
           e.status = op.aux[7:0];
           exp_err.push_back(e);
           model_count[C_QP_ERROR]++;
-          if (cfg.state == QPS_READY) begin
+          if (cfg.state == QPS_READY && !op.aux[ERR_SEND_SIDE]) begin
             a.syndrome = SYN_NAK_ACCESS;
             a.nak_psn  = rsp.epsn;
             answered   = 1;
@@ -787,7 +788,7 @@ module tb_rsp_seq;
                0, $urandom_range(5, 1));
       end else if (pick < 98 && $urandom_range(4) == 0) begin
         simple_op(q, PA_ERROR, AUX_W'($urandom_range(6, 1)) | (AUX_W'($urandom_range(1
-                  )) << ERR_FROM_B));
+                  )) << ERR_SEND_SIDE) | (AUX_W'($urandom_range(1)) << ERR_FROM_B));
       end else begin
         packet(q, sender_psn[q], OP_WRITE_ONLY, 1, $urandom_range(1), 0);
       end
@@ -916,6 +917,7 @@ module tb_rsp_seq;
     message(0, 2, 0);
     simple_op(1, PA_ERROR, AUX_W'(CQS_DMA_ERROR));
     simple_op(1, PA_ERROR, AUX_W'(CQS_DMA_ERROR));
+    simple_op(3, PA_ERROR, AUX_W'(CQS_LOCAL_ACCESS) | (AUX_W'(1) << ERR_SEND_SIDE));
     message(1, 2, 0);
     run_until_idle("error events");
     cfg_mem[2].state = QPS_ERROR;
