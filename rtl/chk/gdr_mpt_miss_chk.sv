@@ -40,7 +40,7 @@ module gdr_mpt_miss_chk #(
   assert property (@(posedge clk) disable iff (checks_off) dma_mpt_rd_data_valid |-> return_valid);
 
   issue_matches_queue :
-  assert property (@(posedge clk) disable iff (checks_off) mpt_dma_rd_req_valid == issue_valid);
+  assert property (@(posedge clk) disable iff (checks_off) mpt_dma_rd_req_valid |-> issue_valid);
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
     logic [1:0] releases;

@@ -3,13 +3,15 @@
 module gdr_mpt_miss
   import gdr_pkg::*;
 #(
-    parameter int ENTRIES = 8,
+    parameter int ENTRIES = 16,
+    parameter int READS = 8,
     parameter int CLIENTS = 3,
     parameter int SET_BITS = 7,
     parameter int LINE_TAG_W = 56,
     parameter int FRAME_W = 52,
     localparam int ENTRY_W = $clog2(ENTRIES),
-    localparam int COUNT_W = $clog2(ENTRIES + 1)
+    localparam int COUNT_W = $clog2(ENTRIES + 1),
+    localparam int READ_COUNT_W = $clog2(READS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -82,13 +84,15 @@ module gdr_mpt_miss
   logic issue_valid;
   logic [ENTRY_W-1:0] issue_entry;
   logic issue_take;
+  logic [READ_COUNT_W-1:0] reads;
+  logic read_room;
   logic issue_in_ready;
   logic [COUNT_W-1:0] issue_count;
   logic issue_almost_full;
   logic return_valid;
   logic [ENTRY_W-1:0] return_entry;
   logic return_in_ready;
-  logic [COUNT_W-1:0] return_count;
+  logic [READ_COUNT_W-1:0] return_count;
   logic return_almost_full;
   logic unused_fifo;
 
@@ -189,21 +193,31 @@ module gdr_mpt_miss
       .in_ready   (issue_in_ready),
       .in_data    (alloc_entry),
       .out_valid  (issue_valid),
-      .out_ready  (mpt_dma_rd_req_ready),
+      .out_ready  (issue_take),
       .out_data   (issue_entry),
       .count      (issue_count),
       .almost_full(issue_almost_full)
   );
 
-  assign mpt_dma_rd_req_valid = issue_valid;
+  // Entries past the read limit wait here for a slot
+  assign read_room = reads < READ_COUNT_W'(READS);
+  assign mpt_dma_rd_req_valid = issue_valid && read_room;
   assign mpt_dma_rd_req.addr = {pte_addr_q[issue_entry][ADDR_W-1:PTE_SHIFT], PTE_SHIFT'(0)};
   assign mpt_dma_rd_req.len = DMA_LEN_W'(PTE_BYTES);
-  assign issue_take = issue_valid && mpt_dma_rd_req_ready;
+  assign issue_take = mpt_dma_rd_req_valid && mpt_dma_rd_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads <= '0;
+    end else if (issue_take != dma_mpt_rd_data_valid) begin
+      reads <= issue_take ? reads + 1'b1 : reads - 1'b1;
+    end
+  end
 
   // Match returning data to reads, which come back in issue order
   gdr_fifo #(
       .WIDTH(ENTRY_W),
-      .DEPTH(ENTRIES)
+      .DEPTH(READS)
   ) u_return (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -41,7 +41,8 @@ module gdr_mpt_xlate
   localparam int unsigned CACHE_SETS = 128;
   localparam int unsigned CACHE_WAYS = 4;
   localparam int unsigned SET_BITS = $clog2(CACHE_SETS);
-  localparam int unsigned MISS_ENTRIES = 8;
+  localparam int unsigned MISS_ENTRIES = 16;
+  localparam int unsigned PTE_READS = 8;
   localparam int unsigned ENTRY_W = $clog2(MISS_ENTRIES);
   localparam int unsigned MISS_COUNT_W = $clog2(MISS_ENTRIES + 1);
   localparam int unsigned ORDER_DEPTH = 16;
@@ -394,6 +395,7 @@ module gdr_mpt_xlate
 
   gdr_mpt_miss #(
       .ENTRIES(MISS_ENTRIES),
+      .READS(PTE_READS),
       .CLIENTS(CLIENTS),
       .SET_BITS(SET_BITS),
       .LINE_TAG_W(CACHE_TAG_W),

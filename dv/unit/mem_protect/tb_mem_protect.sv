@@ -109,6 +109,7 @@ module tb_mem_protect;
   typedef struct {
     longint unsigned addr;
     longint due;
+    longint issued;
   } pte_read_t;
 
   pte_read_t pte_reads[$];
@@ -335,6 +336,12 @@ module tb_mem_protect;
   localparam int STORM_PAGES = 12;
   localparam int STORM_REMAPS = 400;
   localparam int STORM_LATENCY = 24;
+  localparam int CONFLICT_PAGES = 8;
+  localparam int CONFLICT_CYCLES = 20_000;
+
+  // Page stride of the storm: 1 for neighbours, the set count for pages that share a set
+  int storm_stride;
+  int storm_pages;
 
   function automatic gdr_xlate_req_t storm_request();
     gdr_xlate_req_t q;
@@ -344,7 +351,7 @@ module tb_mem_protect;
     q.key = {r.key_tag, MR_W'(slot_index[STORM_SLOT])};
     q.pd = r.pd;
     q.access = ACC_LOCAL_READ;
-    page = (r.base >> 12) + 64'($urandom_range(0, STORM_PAGES - 1));
+    page = (r.base >> 12) + 64'($urandom_range(0, storm_pages - 1)) * 64'(storm_stride);
     q.vaddr = (page << 12) + 64'($urandom_range(0, 4095));
     if (q.vaddr < r.base) q.vaddr = r.base;
     q.len = 13'(1);
@@ -362,6 +369,10 @@ module tb_mem_protect;
   gdr_region_t expect_read[$];
 
   int memory_latency;
+  bit remap_with_data;
+  int remaps_with_data;
+  bit pte_data_fresh;
+  longint last_write_cycle;
   bit traffic_on;
   bit stream_mode;
   bit storm_mode;
@@ -424,9 +435,11 @@ module tb_mem_protect;
     // Page-table memory
     pte_req_ready = ($urandom_range(0, 7) != 0);
     pte_data_valid = 1'b0;
+    pte_data_fresh = 1'b0;
     if (pte_reads.size() > 0 && pte_reads[0].due <= cycle) begin
       pte_read_t read;
       read = pte_reads.pop_front();
+      pte_data_fresh = (read.issued > last_write_cycle);
       pte_data.last = 1'b1;
       pte_data.err = 1'b0;
       for (int k = 0; k < 8; k++) begin
@@ -437,6 +450,18 @@ module tb_mem_protect;
       end
       if (pte_poison.exists(read.addr)) pte_data.err = 1'b1;
       pte_data_valid = 1'b1;
+    end
+
+    // Remap the storm region on the very edge that returns a page-table entry read since the
+    // last region write
+    if (remap_with_data && pte_data_fresh && !pending_wr) begin
+      pending_wr_index = MR_W'(slot_index[STORM_SLOT]);
+      pending_wr_data = remap_region(table_model[slot_index[STORM_SLOT]]);
+      pending_wr = 1'b1;
+      remaps_with_data++;
+      regs_wr_valid = 1'b1;
+      regs_wr_index = pending_wr_index;
+      regs_wr_data  = pending_wr_data;
     end
   endtask
 
@@ -514,6 +539,7 @@ module tb_mem_protect;
     // Region writes take effect at this edge
     if (regs_wr_valid) begin
       table_model[regs_wr_index] = regs_wr_data;
+      last_write_cycle = cycle;
       pending_wr = 1'b0;
     end
     if (regs_rd_data_valid) begin
@@ -526,7 +552,8 @@ module tb_mem_protect;
     if (pte_req_valid && pte_req_ready) begin
       pte_read_t read;
       read.addr = pte_req.addr;
-      read.due  = cycle + memory_latency;
+      read.due = cycle + memory_latency;
+      read.issued = cycle;
       pte_reads.push_back(read);
       pte_reads_total++;
       if (pte_reads.size() > pte_reads_max) pte_reads_max = pte_reads.size();
@@ -706,6 +733,8 @@ module tb_mem_protect;
     r.length = 64'(STORM_PAGES + 1) << 12;
     fill_page_table(r);
     write_region(slot_index[STORM_SLOT], r);
+    storm_stride = 1;
+    storm_pages = STORM_PAGES;
     storm_mode = 1'b1;
     requests_issued = 0;
     responses_seen = 0;
@@ -715,11 +744,47 @@ module tb_mem_protect;
       wait_cycles($urandom_range(1, 40));
       write_region(slot_index[STORM_SLOT], remap_region(table_model[slot_index[STORM_SLOT]]));
     end
+    remap_with_data = 1'b0;
     for (int c = 0; c < CLIENTS; c++) requests_left[c] = 0;
     wait_idle(20_000);
     storm_mode = 1'b0;
     memory_latency = MEMORY_LATENCY;
     $display("tb_mem_protect: %0d requests during the remaps", responses_seen);
+  endtask
+
+  // Pages that share one cache set, so fills evict each other while lookups of the same pages
+  // are in flight
+  task automatic run_conflict_storm();
+    gdr_region_t r;
+    $display("tb_mem_protect: %0d pages in one cache set for %0d cycles", CONFLICT_PAGES,
+             CONFLICT_CYCLES);
+    memory_latency = STORM_LATENCY;
+    r = make_region(1'b0);
+    r.valid = 1'b1;
+    r.base = {16'h0, 16'h5a5a, 20'($urandom), 12'h0};
+    r.length = 64'(CONFLICT_PAGES * 128) << 12;
+    fill_page_table(r);
+    write_region(slot_index[STORM_SLOT], r);
+    storm_stride = 128;
+    storm_pages = CONFLICT_PAGES;
+    storm_mode = 1'b1;
+    responses_seen = 0;
+    for (int c = 0; c < CLIENTS; c++) requests_left[c] = 1_000_000;
+    traffic_on = 1'b1;
+    wait_cycles(CONFLICT_CYCLES);
+
+    // Remap only on edges that return fresh page-table entries
+    remaps_with_data = 0;
+    remap_with_data  = 1'b1;
+    for (int i = 0; i < 50_000 && remaps_with_data < STORM_REMAPS; i++) wait_cycles(1);
+    remap_with_data = 1'b0;
+    check(remaps_with_data == STORM_REMAPS, $sformatf(
+          "%0d remaps on the edge of a page-table return", remaps_with_data));
+    for (int c = 0; c < CLIENTS; c++) requests_left[c] = 0;
+    wait_idle(20_000);
+    storm_mode = 1'b0;
+    memory_latency = MEMORY_LATENCY;
+    $display("tb_mem_protect: %0d requests on the shared set", responses_seen);
   endtask
 
   task automatic run_stream();
@@ -843,6 +908,11 @@ module tb_mem_protect;
     stream_mode = 1'b0;
     storm_mode = 1'b0;
     memory_latency = MEMORY_LATENCY;
+    remap_with_data = 1'b0;
+    pte_data_fresh = 1'b0;
+    last_write_cycle = 0;
+    storm_stride = 1;
+    storm_pages = STORM_PAGES;
     rx_stall_random = 1'b0;
     hit_latency_min = 1_000_000;
     for (int i = 0; i < 2 ** MR_W; i++) table_model[i] = '0;
@@ -892,6 +962,7 @@ module tb_mem_protect;
     check(hit_latency_min == HIT_LATENCY, $sformatf(
           "hit latency %0d, expected %0d", hit_latency_min, HIT_LATENCY));
     run_remap_storm();
+    run_conflict_storm();
     run_stream();
     run_reset_in_traffic();
 
