@@ -311,8 +311,9 @@ module `TB_TOP;
     );
 
     // Every ready and valid output stays low in reset
+    // Skip the first edge, since a reset that starts low from a random initial value acts only on it
     always @(posedge clk) begin
-      if (!rst_n[e]) begin
+      if (!rst_n[e] && cycle != 0) begin
         if (dma_awvalid || dma_wvalid || dma_arvalid || db_bvalid || db_rvalid || reg_bvalid ||
             reg_rvalid || db_awready || db_wready || db_arready || reg_awready || reg_wready ||
             reg_arready) begin
@@ -358,6 +359,9 @@ module `TB_TOP;
     rst_n[0] = 1'b0;
     rst_n[1] = 1'b0;
     tb_init(1);
+
+    // Default link: lossless, always ready, 40 cycles of delay
+    for (int d = 0; d < ENGINES; d++) tb_link_config(d, 0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 40);
     `TB_TEST();
     finish_test();
   end

@@ -63,7 +63,8 @@ module tb_link_port #(
       in_frame <= 1'b0;
       held <= 1'b0;
       tx_tready <= 1'b0;
-      if (tx_tvalid) fail($sformatf("engine %0d tx_axis_tvalid high in reset", DIR));
+      // Skip the first edge, since a reset that starts low from a random initial value acts only on it
+      if (tx_tvalid && cycle != 0) fail($sformatf("engine %0d tx_axis_tvalid high in reset", DIR));
     end else begin
       if (in_frame && !tx_tvalid) fail($sformatf("engine %0d idle cycle inside a frame", DIR));
       if (held && !(tx_tvalid && tx_tdata == held_data && tx_tkeep == held_keep &&
@@ -114,7 +115,8 @@ module tb_link_port #(
         rx_tvalid <= 1'b0;
       end
     end
-    if (!rx_rst_n && rx_tready) fail($sformatf("engine %0d rx_axis_tready high in reset", 1 - DIR));
+    if (!rx_rst_n && rx_tready && cycle != 0)
+      fail($sformatf("engine %0d rx_axis_tready high in reset", 1 - DIR));
   end
 
 endmodule
