@@ -13,7 +13,10 @@ module gdr_sched_exec_chk
     input logic                      send,
     input logic                      last,
     input logic         [PLEN_W-1:0] pay_len,
-    input logic         [PLEN_W-1:0] mtu
+    input logic         [PLEN_W-1:0] mtu,
+    input logic                      idle,
+    input logic                      timer_sched_alloc_valid,
+    input logic                      sched_timer_alloc_valid
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -34,6 +37,25 @@ module gdr_sched_exec_chk
       ctx_exec_b.req
   ) && sched_ctx_req_next.outstanding);
 
+  // A send holds a timer entry, taking an offered one only when it has none
+  send_holds_timer :
+  assert property (@(posedge clk) disable iff (checks_off)
+      send |-> sched_ctx_req_next.timer_valid &&
+      (ctx_exec_b.req.timer_valid || sched_timer_alloc_valid));
+
+  timer_take_offered :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sched_timer_alloc_valid |-> send && timer_sched_alloc_valid && !ctx_exec_b.req.timer_valid);
+
+  // Behind outstanding packets a send leaves the deadline and the oldest fields alone
+  deadline_kept :
+  assert property (@(posedge clk) disable iff (checks_off)
+      send && !idle && ctx_exec_b.req.timer_valid |->
+      (sched_ctx_req_next.deadline == ctx_exec_b.req.deadline) &&
+      (sched_ctx_req_next.oldest_psn == ctx_exec_b.req.oldest_psn) &&
+      (sched_ctx_req_next.oldest_wqe == ctx_exec_b.req.oldest_wqe) &&
+      (sched_ctx_req_next.oldest_start == ctx_exec_b.req.oldest_start));
+
   // A doorbell never moves the producer index backwards
   producer_forward :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -45,16 +67,22 @@ module gdr_sched_exec_chk
   message_end_seen :
   cover property (@(posedge clk) disable iff (checks_off) send && last);
 
+  timer_taken_seen :
+  cover property (@(posedge clk) disable iff (checks_off) sched_timer_alloc_valid);
+
 endmodule
 
 bind gdr_sched_exec gdr_sched_exec_chk u_gdr_sched_exec_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .ctx_exec_b_valid  (ctx_exec_b_valid),
-    .ctx_exec_b        (ctx_exec_b),
-    .sched_ctx_req_next(sched_ctx_req_next),
-    .send              (send),
-    .last              (last),
-    .pay_len           (pay_len),
-    .mtu               (mtu)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .ctx_exec_b_valid       (ctx_exec_b_valid),
+    .ctx_exec_b             (ctx_exec_b),
+    .sched_ctx_req_next     (sched_ctx_req_next),
+    .send                   (send),
+    .last                   (last),
+    .pay_len                (pay_len),
+    .mtu                    (mtu),
+    .idle                   (idle),
+    .timer_sched_alloc_valid(timer_sched_alloc_valid),
+    .sched_timer_alloc_valid(sched_timer_alloc_valid)
 );

@@ -13,6 +13,13 @@ module gdr_sched_exec
 
     input logic [TICK_W-1:0] regs_tick_count,
 
+    // Timer entry offered by the wheel, taken by the first send of a QP without one
+    input  logic              timer_sched_alloc_valid,
+    input  logic [ TMR_W-1:0] timer_sched_alloc_handle,
+    output logic              sched_timer_alloc_valid,
+    output logic [ QPN_W-1:0] sched_timer_alloc_qpn,
+    output logic [TICK_W-1:0] sched_timer_alloc_deadline,
+
     // Packet job, registered
     output logic      exec_job_valid,
     output exec_job_t exec_job,
@@ -30,8 +37,9 @@ module gdr_sched_exec
     output logic              exec_retx_done_valid,
     output logic [SLOT_W-1:0] exec_retx_done_slot,
 
-    // Turn refused by a fence
+    // Turn refused by a fence, or for want of a timer entry
     output logic              exec_fence_valid,
+    output logic              exec_timer_wait_valid,
     output logic [SLOT_W-1:0] exec_fence_slot,
 
     // Opcode the transmit path cannot build
@@ -56,6 +64,10 @@ module gdr_sched_exec
   logic       [ WQE_OP_W-1:0] send_op;
   logic       [ WQE_OP_W-1:0] db_op;
   logic                       supported;
+  logic                       idle;
+  logic                       timer_ok;
+  logic                       timer_take;
+  logic       [   TICK_W-1:0] new_deadline;
   logic                       send;
   logic                       first;
   logic                       last;
@@ -95,7 +107,16 @@ module gdr_sched_exec
   assign fence_hold = first && send_aux.opcode[WQE_OP_W-1] && (req.oldest_psn != req.next_psn);
   assign turn_ok = base_ok && !fence_hold;
   assign supported = wqe_op_supported(send_op);
-  assign send = is_send && turn_ok && supported;
+
+  // A QP sends only while it holds a timer entry, taking the offered one if it has none
+  assign timer_ok = req.timer_valid || timer_sched_alloc_valid;
+  assign send = is_send && turn_ok && supported && timer_ok;
+  assign timer_take = send && !req.timer_valid;
+  assign new_deadline = regs_tick_count + TICK_W'(cfg.timeout_ticks);
+
+  assign sched_timer_alloc_valid = timer_take;
+  assign sched_timer_alloc_qpn = op.qpn;
+  assign sched_timer_alloc_deadline = new_deadline;
 
   // Size the packet: last when at most one MTU remains
   assign mtu = gdr_mtu_bytes(cfg.mtu);
@@ -123,7 +144,11 @@ module gdr_sched_exec
   assign pay_len = !last ? mtu : (send_aux.len == '0) ? '0 : remaining_m1[PLEN_W-1:0] + 1'b1;
   assign packets_before = PSN_W'(req.wqe_offset >> mtu_shift);
 
-  // Next REQ of a send
+  // Next REQ of a send. The deadline starts over only from an idle QP or with a new timer
+  // entry. Once packets are outstanding the retransmission unit moves the oldest PSN and
+  // the deadline.
+  assign idle = (req.oldest_psn == req.next_psn);
+
   always_comb begin
     send_next = req;
     send_next.next_psn = req.next_psn + 1'b1;
@@ -131,11 +156,15 @@ module gdr_sched_exec
     send_next.sq_send = last ? req.sq_send + 1'b1 : req.sq_send;
     send_next.start_ring[req.next_psn[WINDOW_W-1:0]] = first;
     send_next.outstanding = 1'b1;
-    send_next.deadline = regs_tick_count + TICK_W'(cfg.timeout_ticks);
-    if (!req.outstanding) begin
+    if (idle || timer_take) send_next.deadline = new_deadline;
+    if (idle) begin
       send_next.oldest_psn   = req.next_psn;
       send_next.oldest_wqe   = req.sq_send;
       send_next.oldest_start = req.next_psn - packets_before;
+    end
+    if (timer_take) begin
+      send_next.timer = 16'(timer_sched_alloc_handle);
+      send_next.timer_valid = 1'b1;
     end
   end
 
@@ -161,7 +190,7 @@ module gdr_sched_exec
     sched_ctx_req_next = req;
     if (send) begin
       sched_ctx_req_next = send_next;
-    end else if (is_send && turn_ok) begin
+    end else if (is_send && turn_ok && !supported) begin
       sched_ctx_req_next.error = 1'b1;
     end else if (is_db) begin
       sched_ctx_req_next = db_next;
@@ -177,8 +206,10 @@ module gdr_sched_exec
       exec_retx_done_valid <= 1'b0;
       exec_err_valid <= 1'b0;
       exec_fence_valid <= 1'b0;
+      exec_timer_wait_valid <= 1'b0;
     end else begin
       exec_fence_valid <= is_send && base_ok && fence_hold;
+      exec_timer_wait_valid <= is_send && turn_ok && supported && !timer_ok;
       exec_job_valid <= send;
       exec_ev_valid <= is_send || is_db;
       exec_direct_valid <= is_db && fast;
@@ -196,7 +227,7 @@ module gdr_sched_exec
       exec_job.job.ack_req <= last;
       exec_job.job.solicited <= 1'b0;
       exec_job.job.psn <= req.next_psn;
-      exec_job.job.oldest_psn <= req.outstanding ? req.oldest_psn : req.next_psn;
+      exec_job.job.oldest_psn <= req.oldest_psn;
       exec_job.job.wqe_index <= req.sq_send;
       exec_job.job.msg_offset <= req.wqe_offset;
       exec_job.job.pay_len <= pay_len;

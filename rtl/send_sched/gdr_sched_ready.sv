@@ -34,9 +34,13 @@ module gdr_sched_ready
     input logic               exec_retx_done_valid,
     input logic  [SLOT_W-1:0] exec_retx_done_slot,
     input logic               exec_fence_valid,
+    input logic               exec_timer_wait_valid,
     input logic  [SLOT_W-1:0] exec_fence_slot,
     input logic               exec_db_valid,
     input logic  [SLOT_W-1:0] exec_db_slot,
+
+    // A timer entry is on offer
+    input logic timer_sched_alloc_valid,
 
     // Free WQE buffer entries, to pace refetch pokes
     input logic [HELD_W-1:0] buf_table_avail,
@@ -97,6 +101,7 @@ module gdr_sched_ready
   logic         [       SLOTS-1:0] poke_want;
   logic         [       SLOTS-1:0] qpn_known;
   logic         [       SLOTS-1:0] fence_wait;
+  logic         [       SLOTS-1:0] timer_wait;
   logic         [       SLOTS-1:0] evicting;
   logic         [       SLOTS-1:0] ready;
   logic         [       SLOTS-1:0] desired;
@@ -155,7 +160,7 @@ module gdr_sched_ready
     if (evict_busy) evicting[evict_slot] = 1'b1;
   end
 
-  assign ready   = wants & ~inflight & ~block & ~evicting & (retx | (head_valid & ~fence_wait));
+  assign ready   = wants & ~inflight & ~block & ~evicting & (retx | (head_valid & ~fence_wait & ~timer_wait));
   assign desired = (wants | holds) & ~block;
 
   gdr_sched_find_first #(
@@ -197,7 +202,7 @@ module gdr_sched_ready
       ctx_sched_wb_req
   ) && !inflight[ctx_sched_wb_slot] && !block[ctx_sched_wb_slot] && !evicting[ctx_sched_wb_slot] &&
       (ctx_sched_wb_req.retx_active ||
-       (head_valid[ctx_sched_wb_slot] &&
+       (head_valid[ctx_sched_wb_slot] && !timer_wait[ctx_sched_wb_slot] &&
         (!fence_wait[ctx_sched_wb_slot] ||
          (ctx_sched_wb_req.oldest_psn == ctx_sched_wb_req.next_psn))));
   assign turn_room_read = (TURN_COUNT_W + 1)'(turn_count) + (TURN_COUNT_W + 1)'(rd_valid_s1) <
@@ -404,6 +409,7 @@ module gdr_sched_ready
       poke_want <= '0;
       qpn_known <= '0;
       fence_wait <= '0;
+      timer_wait <= '0;
     end else begin
       if (ctx_sched_wb_valid) begin
         wants[ctx_sched_wb_slot] <= gdr_req_wants_turn(ctx_sched_wb_req);
@@ -436,6 +442,10 @@ module gdr_sched_ready
       if (ctx_sched_wb_valid && (ctx_sched_wb_req.oldest_psn == ctx_sched_wb_req.next_psn)) begin
         fence_wait[ctx_sched_wb_slot] <= 1'b0;
       end
+
+      // A QP refused for want of a timer entry waits until the wheel offers one again
+      if (exec_timer_wait_valid) timer_wait[exec_fence_slot] <= 1'b1;
+      if (timer_sched_alloc_valid) timer_wait <= '0;
       if (turn_take) inflight[rd_slot] <= 1'b1;
       if (bypass) inflight[rd_slot] <= 1'b1;
       if (direct_take) inflight[exec_direct_slot] <= 1'b1;

@@ -12,6 +12,13 @@ module gdr_send_sched
 
     input logic [TICK_W-1:0] regs_tick_count,
 
+    // Timer entries
+    input  logic              timer_sched_alloc_valid,
+    input  logic [ TMR_W-1:0] timer_sched_alloc_handle,
+    output logic              sched_timer_alloc_valid,
+    output logic [ QPN_W-1:0] sched_timer_alloc_qpn,
+    output logic [TICK_W-1:0] sched_timer_alloc_deadline,
+
     // Send doorbells
     input  logic       db_sched_sq_valid,
     output logic       db_sched_sq_ready,
@@ -132,6 +139,7 @@ module gdr_send_sched
   logic           [     SLOT_W-1:0] exec_retx_done_slot;
   logic                             exec_err_valid;
   logic                             exec_fence_valid;
+  logic                             exec_timer_wait_valid;
   logic           [     SLOT_W-1:0] exec_fence_slot;
   gdr_err_event_t                   exec_err;
   logic                             table_exec_full;
@@ -246,25 +254,31 @@ module gdr_send_sched
 
   // Execute stage
   gdr_sched_exec u_exec (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ctx_exec_b_valid    (ctx_exec_b_valid),
-      .ctx_exec_b          (ctx_exec_b),
-      .sched_ctx_req_next  (sched_ctx_req_next),
-      .regs_tick_count     (regs_tick_count),
-      .exec_job_valid      (exec_job_valid),
-      .exec_job            (exec_job),
-      .exec_ev_valid       (exec_ev_valid),
-      .exec_ev             (exec_ev),
-      .exec_direct_valid   (exec_direct_valid),
-      .exec_direct_slot    (exec_direct_slot),
-      .exec_direct_turn    (exec_direct_turn),
-      .exec_retx_done_valid(exec_retx_done_valid),
-      .exec_retx_done_slot (exec_retx_done_slot),
-      .exec_fence_valid    (exec_fence_valid),
-      .exec_fence_slot     (exec_fence_slot),
-      .exec_err_valid      (exec_err_valid),
-      .exec_err            (exec_err)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ctx_exec_b_valid          (ctx_exec_b_valid),
+      .ctx_exec_b                (ctx_exec_b),
+      .sched_ctx_req_next        (sched_ctx_req_next),
+      .regs_tick_count           (regs_tick_count),
+      .timer_sched_alloc_valid   (timer_sched_alloc_valid),
+      .timer_sched_alloc_handle  (timer_sched_alloc_handle),
+      .sched_timer_alloc_valid   (sched_timer_alloc_valid),
+      .sched_timer_alloc_qpn     (sched_timer_alloc_qpn),
+      .sched_timer_alloc_deadline(sched_timer_alloc_deadline),
+      .exec_job_valid            (exec_job_valid),
+      .exec_job                  (exec_job),
+      .exec_ev_valid             (exec_ev_valid),
+      .exec_ev                   (exec_ev),
+      .exec_direct_valid         (exec_direct_valid),
+      .exec_direct_slot          (exec_direct_slot),
+      .exec_direct_turn          (exec_direct_turn),
+      .exec_retx_done_valid      (exec_retx_done_valid),
+      .exec_retx_done_slot       (exec_retx_done_slot),
+      .exec_fence_valid          (exec_fence_valid),
+      .exec_timer_wait_valid     (exec_timer_wait_valid),
+      .exec_fence_slot           (exec_fence_slot),
+      .exec_err_valid            (exec_err_valid),
+      .exec_err                  (exec_err)
   );
 
   assign sched_ctx_exec_ready = init_done && !table_exec_full && !front_new_full && !exec_err_full;
@@ -436,7 +450,9 @@ module gdr_send_sched
       .exec_retx_done_valid     (exec_retx_done_valid),
       .exec_retx_done_slot      (exec_retx_done_slot),
       .exec_fence_valid         (exec_fence_valid),
+      .exec_timer_wait_valid    (exec_timer_wait_valid),
       .exec_fence_slot          (exec_fence_slot),
+      .timer_sched_alloc_valid  (timer_sched_alloc_valid),
       .exec_db_valid            (exec_ev_valid && (exec_ev.kind == EV_DB)),
       .exec_db_slot             (exec_ev.slot),
       .buf_table_avail          (buf_table_avail),

@@ -101,6 +101,11 @@ module tb_send_sched;
 
   // Scheduler
   logic [TICK_W-1:0] regs_tick_count;
+  logic timer_sched_alloc_valid;
+  logic [TMR_W-1:0] timer_sched_alloc_handle;
+  logic sched_timer_alloc_valid;
+  logic [QPN_W-1:0] sched_timer_alloc_qpn;
+  logic [TICK_W-1:0] sched_timer_alloc_deadline;
   logic sched_ctx_op_valid, sched_ctx_op_ready;
   gdr_pb_op_t sched_ctx_op;
   logic ctx_exec_b_valid;
@@ -207,6 +212,14 @@ module tb_send_sched;
   int packets_retx;
   int retx_jobs;
 
+  // Timer wheel model
+  int timer_percent;
+  int timer_gap;
+  logic [TMR_W-1:0] timer_next_handle;
+  int timer_takes;
+  int timer_refusals;
+  int deadline_kept;
+
   // Latency probes
   longint t_db_take;
   longint t_db_op;
@@ -276,6 +289,11 @@ module tb_send_sched;
       .rst_n                        (rst_n),
       .init_done                    (init_done),
       .regs_tick_count              (regs_tick_count),
+      .timer_sched_alloc_valid      (timer_sched_alloc_valid),
+      .timer_sched_alloc_handle     (timer_sched_alloc_handle),
+      .sched_timer_alloc_valid      (sched_timer_alloc_valid),
+      .sched_timer_alloc_qpn        (sched_timer_alloc_qpn),
+      .sched_timer_alloc_deadline   (sched_timer_alloc_deadline),
       .db_sched_sq_valid            (db_sched_sq_valid),
       .db_sched_sq_ready            (db_sched_sq_ready),
       .db_sched_sq                  (db_sched_sq),
@@ -536,6 +554,7 @@ module tb_send_sched;
       mpt_sched_xlate_rsp_valid <= 1'b0;
       retx_sched_confirm_valid <= 1'b0;
       retx_sched_job_valid <= 1'b0;
+      timer_sched_alloc_valid <= 1'b0;
     end else begin
       step_doorbells();
       step_pipeline();
@@ -543,6 +562,7 @@ module tb_send_sched;
       step_buffer();
       step_framer();
       step_retx();
+      step_timer();
     end
     regs_tick_count <= 32'(cycle / 4);
   end
@@ -627,8 +647,13 @@ module tb_send_sched;
     if (ctx_exec_b_valid) begin
       q = exec_qp;
       next = req[q];
+      if (exec_op.kind != PB_SEND) check(!sched_timer_alloc_valid, "timer taken by a send only");
       unique case (exec_op.kind)
-        PB_SEND, PB_SQ_DB: next = sched_ctx_req_next;
+        PB_SEND: begin
+          check_send_req(q, sched_ctx_req_next);
+          next = sched_ctx_req_next;
+        end
+        PB_SQ_DB: next = sched_ctx_req_next;
         PB_RX: begin
           if (exec_op.aux[0]) begin
             next.retx_active   = 1'b1;
@@ -637,6 +662,8 @@ module tb_send_sched;
             next.oldest_psn  = next.next_psn;
             next.acked_psn   = next.next_psn;
             next.outstanding = 1'b0;
+            // An idle QP may lose its timer entry at the next expiry
+            if ($urandom_range(0, 1) == 0) next.timer_valid = 1'b0;
           end
         end
         PB_ERROR: next.error = 1'b1;
@@ -654,7 +681,7 @@ module tb_send_sched;
           confirms.push_back(c);
           confirm_retx(q, exec_op.aux[23:0], c.keep);
         end
-        default: ;
+        default:  ;
       endcase
       if (exec_op.kind == PB_SEND) t_exec_send = (t_exec_send == 0) ? cycle : t_exec_send;
       if (exec_op.kind == PB_SQ_DB) t_exec_db = (t_exec_db == 0) ? cycle : t_exec_db;
@@ -702,6 +729,66 @@ module tb_send_sched;
       ctx_exec_b.cfg <= cfg[q];
       ctx_exec_b.req <= req[q];
     end
+  endtask
+
+  // Check the timer, deadline and oldest-PSN fields of a PB_SEND against the REQ rules
+  task automatic check_send_req(int q, gdr_req_t next);
+    gdr_req_t now;
+    bit sent_now;
+    bit idle;
+    bit take;
+    logic [TICK_W-1:0] restart;
+    logic [23:0] packets_before;
+    now = req[q];
+    sent_now = (next.next_psn != now.next_psn);
+    idle = (now.oldest_psn == now.next_psn);
+    take = sent_now && !now.timer_valid;
+    restart = regs_tick_count + TICK_W'(cfg[q].timeout_ticks);
+    packets_before = 24'(now.wqe_offset / 32'(mtu_of(q)));
+    check(!sent_now || now.timer_valid || timer_sched_alloc_valid, "send only with a timer entry");
+    check(sched_timer_alloc_valid == take, "timer entry taken by the first send without one");
+    check(next.error == now.error, "a turn of a WRITE never sets the error flag");
+    if (sent_now) begin
+      check(next.outstanding, "send leaves packets outstanding");
+      check(next.deadline == ((idle || take) ? restart : now.deadline), $sformatf(
+            "deadline %0d expected %0d, idle %0d take %0d",
+            next.deadline,
+            (idle || take) ? restart : now.deadline,
+            idle,
+            take
+            ));
+      check(next.oldest_psn == now.oldest_psn, "oldest PSN kept");
+      check(next.oldest_wqe == (idle ? now.sq_send : now.oldest_wqe), "oldest WQE");
+      check(next.oldest_start == (idle ? now.next_psn - packets_before : now.oldest_start),
+            "oldest start");
+      if (!idle && !take) deadline_kept++;
+    end else begin
+      check(
+          (next.deadline == now.deadline) && (next.oldest_wqe == now.oldest_wqe) &&
+              (next.oldest_start == now.oldest_start),
+          "refused turn leaves the deadline and oldest fields");
+      if (!now.timer_valid && !timer_sched_alloc_valid) timer_refusals++;
+    end
+    if (take) begin
+      check(sched_timer_alloc_qpn == qpn_of(q), "timer entry QPN");
+      check(sched_timer_alloc_deadline == restart, "timer entry deadline");
+      check(next.timer_valid && (next.timer == 16'(timer_sched_alloc_handle)), "timer entry held");
+      timer_takes++;
+    end else begin
+      check((next.timer_valid == now.timer_valid) && (next.timer == now.timer), "timer entry kept");
+    end
+  endtask
+
+  // Timer wheel: offers an entry most cycles, with gaps while its pool is empty
+  task automatic step_timer();
+    if (sched_timer_alloc_valid) timer_next_handle = timer_next_handle + 1'b1;
+    if (timer_gap > 0) begin
+      timer_gap--;
+    end else if (random_phase && ($urandom_range(0, 1999) == 0)) begin
+      timer_gap = $urandom_range(50, 800);
+    end
+    timer_sched_alloc_valid  <= (timer_gap == 0) && ($urandom_range(0, 99) < timer_percent);
+    timer_sched_alloc_handle <= timer_next_handle;
   endtask
 
   // Host memory, translation and the cell_at buffer
@@ -970,6 +1057,16 @@ module tb_send_sched;
       quiet = busy ? 0 : quiet + 1;
       if (quiet > 200) return;
     end
+
+    // Name the QPs still holding packets
+    for (int q = 0; q < QPS; q++) begin
+      if (expect_new[q].size() != 0) begin
+        $display(
+            "tb_send_sched: QP %0d idle with %0d packets left, psn %06x oldest %06x timer %0d retx %0d error %0d",
+            q, expect_new[q].size(), req[q].next_psn, req[q].oldest_psn, req[q].timer_valid,
+            req[q].retx_active, req[q].error);
+      end
+    end
   endtask
 
   // Reset the bench models and set up the QPs
@@ -1016,6 +1113,12 @@ module tb_send_sched;
     retx_jobs = 0;
     errors_seen = 0;
     retx_turns = 0;
+    timer_percent = 100;
+    timer_gap = 0;
+    timer_next_handle = '0;
+    timer_takes = 0;
+    timer_refusals = 0;
+    deadline_kept = 0;
     fetch_fault_qp = -1;
     fetch_faults = 0;
     buffer_full_cycles = 0;
@@ -1071,6 +1174,7 @@ module tb_send_sched;
       $display("tb_send_sched: random phase %0d", phase);
       random_phase = 1;
       ready_percent = (phase == 0) ? 100 : 70;
+      timer_percent = (phase == 0) ? 90 : 60;
       dma_latency = (phase == 0) ? 400 : 20;
       start = cycle;
       for (int n = 0; n < RANDOM_WQES;) begin
@@ -1140,8 +1244,12 @@ module tb_send_sched;
       $display("tb_send_sched: phase %0d done in %0d cycles", phase, cycle - start);
     end
     random_phase = 0;
+    timer_percent = 100;
+    timer_gap = 0;
     repeat (2000) @(posedge clk);
     check(errors_seen > 0, "faults were reported");
+    check(timer_refusals > 0, "sends held for a timer entry");
+    check(deadline_kept > 0, "sends behind outstanding packets kept the deadline");
     check(retx_turns > 0, "retransmission turns were taken");
     for (int q = 0; q < QPS; q++) check(!req[q].retx_active, "every recovery ended");
 
@@ -1265,6 +1373,8 @@ module tb_send_sched;
              packets_new, retx_jobs, packets_retx);
     $display("tb_send_sched: %0d retransmission turns, %0d cycles with the WQE buffer full",
              retx_turns, buffer_full_cycles);
+    $display("tb_send_sched: %0d timer entries taken, %0d sends held for one, %0d deadlines kept",
+             timer_takes, timer_refusals, deadline_kept);
     $display("tb_send_sched: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_send_sched: %0d checks failed", failed);
     $finish;
