@@ -318,12 +318,14 @@ module gdr_engine
   logic retx_timer_free_ready;
   logic [TMR_W-1:0] retx_timer_free_handle;
   logic timer_init_done;
-  // The pool count is for the checker, and the scheduler does not take
-  // timer entries yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [TMR_W:0] timer_pool_count;
   logic timer_sched_alloc_valid;
   logic [TMR_W-1:0] timer_sched_alloc_handle;
+  logic sched_timer_alloc_valid;
+  logic [QPN_W-1:0] sched_timer_alloc_qpn;
+  logic [TICK_W-1:0] sched_timer_alloc_deadline;
+  // The pool count is for the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TMR_W:0] timer_pool_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic cpl_regs_dma_err;
   logic cpl_regs_cq_overflow;
@@ -707,6 +709,11 @@ module gdr_engine
       .rst_n                        (engine_rst_n),
       .init_done                    (regs_init_done),
       .regs_tick_count              (regs_tick_count),
+      .timer_sched_alloc_valid      (timer_sched_alloc_valid),
+      .timer_sched_alloc_handle     (timer_sched_alloc_handle),
+      .sched_timer_alloc_valid      (sched_timer_alloc_valid),
+      .sched_timer_alloc_qpn        (sched_timer_alloc_qpn),
+      .sched_timer_alloc_deadline   (sched_timer_alloc_deadline),
       .db_sched_sq_valid            (db_sched_sq_valid),
       .db_sched_sq_ready            (db_sched_sq_ready),
       .db_sched_sq                  (db_sched_sq),
@@ -1066,9 +1073,9 @@ module gdr_engine
       .regs_tick_count           (regs_tick_count),
       .timer_sched_alloc_valid   (timer_sched_alloc_valid),
       .timer_sched_alloc_handle  (timer_sched_alloc_handle),
-      .sched_timer_alloc_valid   (1'b0),
-      .sched_timer_alloc_qpn     ('0),
-      .sched_timer_alloc_deadline('0),
+      .sched_timer_alloc_valid   (sched_timer_alloc_valid),
+      .sched_timer_alloc_qpn     (sched_timer_alloc_qpn),
+      .sched_timer_alloc_deadline(sched_timer_alloc_deadline),
       .retx_timer_insert_valid   (retx_timer_insert_valid),
       .retx_timer_insert_ready   (retx_timer_insert_ready),
       .retx_timer_insert_handle  (retx_timer_insert_handle),
