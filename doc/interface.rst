@@ -25,7 +25,9 @@ the AXI4 master.
 
 This document gives everything that can be observed at those interfaces and
 in host memory. It is written so that you can build a reference model and
-tests from it without reading the RTL. The internal structure is described in
+tests from it without reading the RTL. This version of the engine does not
+yet perform every feature specified here, and what it does instead is
+listed in `Not built in this version`_. The internal structure is described in
 *Geldrop-RDMA Architecture*. Every field layout here matches the shared
 package ``gdr_pkg``, which is the source of the RTL's structs.
 
@@ -248,7 +250,10 @@ holds ``tx_axis_tuser`` at 0.
 The receive port runs at full line rate for frames of any length, including
 back-to-back two-beat frames. ``rx_axis_tready`` falls only when the
 engine's internal queues are full, and the engine never drops a frame
-part-way for lack of buffer space. Transmit follows ``tx_axis_tready`` on
+part-way for lack of buffer space. The one exception is a malformed frame
+that ends short of its IP length after its first beat. It holds
+``rx_axis_tready`` low for about 4 cycles, plus up to 64 more while the
+engine returns the receive cells it had reserved for the missing bytes. Transmit follows ``tx_axis_tready`` on
 any beat. The engine never inserts an idle cycle inside a frame on transmit
 once its first beat is valid.
 
@@ -338,8 +343,9 @@ completion queue):
 
 A burst of ``len + 1`` beats carries consecutive records. Beat ``k`` is
 decoded with the address ``AWADDR + 64k``, so one burst can ring
-consecutive QPs of one kind. ``AWSIZE`` must be 6, ``AWBURST`` INCR, and a
-burst must not cross 4 KB. ``wstrb`` is ignored and every beat is taken as a
+consecutive QPs of one kind. ``AWSIZE`` must be 6, and an INCR burst must
+not cross 4 KB. A FIXED burst is taken too. Each of its beats is decoded
+with ``AWADDR`` itself, so it rings one QP ``len + 1`` times. ``wstrb`` is ignored and every beat is taken as a
 full record.
 
 .. list-table:: Doorbell records
@@ -959,6 +965,17 @@ and the PSN of the QP's oldest READ or atomic whose response is incomplete.
 The requester sends a packet only when its PSN minus the oldest
 unacknowledged PSN is below 256.
 
+The requester moves its recorded oldest unacknowledged PSN forward in
+steps. Each received ACK, NAK or response, retransmission, confirm and timer
+operation of the QP advances it by up to four PSNs and stops it at the first
+message start it crosses, which completes the WQE before that start. The
+``oldest_psn`` carried in a request can therefore trail the true value by a
+few operations. It is never after the true value and never moves back.
+Because the window check uses the recorded value too, the window closes a
+little early. The QP keeps taking these steps on its own until the recorded
+value reaches the next PSN, so no further traffic is needed for its
+completions.
+
 Receive drops
 =============
 
@@ -1071,7 +1088,15 @@ ready and memory responding).
 
 A packet with a bad CRC or a MAC error may already have had part of its
 payload written to host memory (`Placement`_). Nothing else of it takes
-effect. Later stages drop packets for reasons of their own (QP state, window,
+effect beyond the HEAD decisions of `Sequence tracking at the responder`_.
+
+A frame dropped as ``DROP_RUNT`` because it ends before its IP length, or as
+``DROP_LENGTH`` because it runs past it, is found only at its last beat. If
+its IP length makes it a packet of four beats or more, it passed every
+header check and it ended after its second beat, its HEAD has already been
+handled. It is then treated like a packet with a bad CRC: its HEAD
+decisions stand, part of its payload may be in memory, and it is never
+committed. Any other such frame has no effect beyond its drop counter. Later stages drop packets for reasons of their own (QP state, window,
 resources), which are counted separately and listed in `Sequence tracking at
 the responder`_ and `Register map`_.
 
@@ -1619,7 +1644,10 @@ engine's read and write can be lost.
 The responder keeps each atomic's result in a replay cache keyed by QPN and
 PSN. A duplicate of an atomic older than ``epsn`` is answered from this
 cache and never executed twice. An entry is freed when a later request of
-the same QP carries an ``oldest_psn`` after the entry's PSN. When the cache
+the same QP carries an ``oldest_psn`` after the entry's PSN, or when the QP
+is destroyed. The entry of the last atomic of a connection can therefore
+outlive the traffic, and a count of free entries at the end of a test must
+allow one such entry per QP. When the cache
 is full, the responder answers an atomic it cannot accept with a
 receiver-not-ready NAK. The requester then leaves the atomic's PSN
 unacknowledged and sends it again at its next timeout, which counts as a
@@ -1651,7 +1679,9 @@ packet has been acknowledged. For a READ or atomic it happens when its
 response is complete and every earlier WQE has completed, because an
 incomplete READ or atomic holds the oldest unacknowledged PSN. The entry of
 a READ or atomic is written after the response data has its write
-responses.
+responses. Because the recorded oldest PSN moves in steps (`Messages and
+packets`_), an entry can follow the ACK that completes its WQE by a few
+operations of the QP.
 
 .. list-table:: Requester entry
    :header-rows: 1
@@ -1721,9 +1751,15 @@ An armed CQ raises its vector once, for the first completion entry written
 after the arm, and then disarms. The MSI write is issued after the
 completion entry's write response. A doorbell that arms a CQ whose written
 entries are not all consumed (the consumer index after the doorbell differs
-from the entries written) raises the vector at once and disarms. So each arm
-gives exactly one MSI write, however the arm and a completion meet. Several
-CQs may share a vector, and each of their events writes its own MSI. The
+from the entries written) raises the vector at once and disarms. The CQ
+doorbells and completions of one CQ are handled one at a time in arrival
+order, and a doorbell goes ahead of a completion that arrives in the same
+cycle. So each arm gives exactly one MSI write, however the arm and a
+completion meet. A doorbell for a CQ that is not valid is ignored.
+
+Every MSI write waits until every completion entry write issued before it
+has its write response, not only the entry that raised it. Several CQs may
+share a vector, and each of their events writes its own MSI. The
 ``solicited`` flag of a packet has no effect on events.
 
 Queue pair states and commands
@@ -1761,24 +1797,54 @@ BUSY is ignored, and so is command code 3.
    * - Command
      - Effect
    * - LOAD (0)
-     - Reads the line into the cache if it is not cached, and does nothing
-       if it is. Done when the line is cached. A QP that is not loaded is
-       read on its first use anyway, so LOAD is a prefetch.
+     - Reads the line into the cache if it is not cached. Done at once when
+       the line is cached or already being read, otherwise when the line
+       has been written into the cache. A QP that is not loaded is read on
+       its first use anyway, so LOAD is a prefetch.
    * - MODIFY (1)
-     - Reads CFG again from host memory into the cache, at a point where
-       no operation of the QP is in either context pipeline. Operations
-       before that point use the old CFG and later ones the new. RSP and REQ
-       are kept. If the new ``state`` is ERROR, the QP then enters the error
-       state on both sides with status FLUSHED. Done when the new CFG is in
-       use. On a QP that is not cached it is done at once.
+     - Reads CFG again from host memory into the cache. Operations of the
+       QP that reached the cache before the command use the old CFG. Later
+       ones wait until both copies of CFG have been replaced and then use
+       the new one. RSP and REQ are kept. If the new ``state`` is ERROR, the
+       QP then enters the error state on both sides with status FLUSHED.
+       Done when the new CFG is in use. On a QP that is not cached it is
+       done at once, because the next fill reads the new CFG.
    * - DESTROY (2)
-     - Waits until nothing holds the QP's slot, writes RSP and REQ back to
-       host memory and removes the line from the cache. Done after the
-       write-back's response. On a QP that is not cached it is done at once.
+     - Later operations of the QP wait, and every pin on its slot drains. A
+       QP in the scheduler's ready set is released after its current
+       packet. RSP and REQ are written back if any operation has run on the
+       slot since it was filled, and the line is removed from the cache.
+       Done after the write-back's response, or at once when nothing needed
+       writing. The waiting operations then read the line again and run.
+       On a QP that is not cached it is done at once.
 
-ERROR is set when the command's read or write-back got an error response.
-STATUS.DMA_ERROR is then set too, and the events waiting for the line are
-dropped and counted in CACHE_DROP_MISS.
+While the QP has a packet between its HEAD and its TAIL, or a fill in
+progress, a MODIFY or DESTROY is retried every 16 cycles, so a command takes
+effect between two packets and never inside one.
+
+A line whose RSP and REQ no operation has changed equals its copy in host
+memory, so a DESTROY that skips its write-back leaves host memory as a
+write-back would.
+
+Context errors
+--------------
+
+QP_CMD_STATUS.ERROR is set when the read or write-back that a command waits
+for gets an error response. Fills and write-backs fail the same way without
+a command:
+
+* A fill that gets an error response sets STATUS.DMA_ERROR, leaves the line
+  uncached and discards every operation that waited for it, counting them
+  in CACHE_DROP_MISS. A waiting packet is dropped whole: its cells are
+  freed, nothing of it is placed and its TAIL is discarded. A waiting
+  doorbell, timer expiry, ACK or response is lost, and a waiting command
+  ends with QP_CMD_STATUS.ERROR.
+* A write-back that gets an error response sets STATUS.DMA_ERROR, and the
+  RSP and REQ it carried are lost. A DESTROY that waits for it ends with
+  QP_CMD_STATUS.ERROR.
+
+After a context error, reset the engine and reinitialize your QPs. A lost
+timer expiry can leave a QP with packets outstanding that never times out.
 
 A command does not stop traffic. Packets, doorbells and timer expiries that
 arrive for the QP during or after a DESTROY find it missing and read the
@@ -1835,8 +1901,9 @@ marked but still ahead of ``epsn`` is only acknowledged. It has been
 accepted and is waiting to be executed in PSN order, so executing it again
 would answer it twice. Only a duplicate older than ``epsn`` is executed
 again (READ) or answered from the replay cache (atomic). A duplicate atomic
-whose replay entry has already been freed is only acknowledged, because the
-requester has its response.
+older than ``epsn`` whose replay entry has already been freed is dropped
+without an answer, because the freeing proves that the requester has its
+result. It is counted in RX_DUPLICATES.
 
 Checks at HEAD
 --------------
@@ -1874,8 +1941,9 @@ outcome.
    * - 6
      - An out-of-order packet finds a bitmap (its QP's, or one borrowed from
        the pool of 256)
-     - Dropped, RX_DROP_NO_BITMAP, one sequence NAK carrying ``epsn`` until
-       ``epsn`` moves
+     - Dropped, RX_DROP_NO_BITMAP. The first such packet at an ``epsn``
+       draws one sequence NAK carrying ``epsn``, and later ones are dropped
+       silently until ``epsn`` moves.
    * - 7
      - A SEND finds its receive WQE posted: ``rq_producer`` minus ``ssn mod
        2^16``, modulo 2^16, is in 1 to 2^15 - 1
@@ -1896,8 +1964,9 @@ outcome.
        completes with status remote invalid request.
 
 Steps 3 to 9 apply to new packets. A duplicate READ older than ``epsn`` also
-needs step 5 and a READ response entry, and is answered with a selective NAK
-when no entry is free. The duplicate class is decided before the checks of
+needs step 5 and a READ response entry. When no entry is free it is dropped
+without a NAK and counted in RX_DROP_RESOURCE, and the requester's timeout
+asks for it again. The duplicate class is decided before the checks of
 steps 3 to 9.
 
 A packet at ``epsn`` is never refused for a pooled resource that packets
@@ -1920,6 +1989,8 @@ committed.
 
 An out-of-order READ or atomic is accepted, marked and held. Requests are
 executed in PSN order: a held request runs when ``epsn`` moves past it. A
+held READ or atomic occupies a READ response entry, and an atomic at
+``epsn`` takes one for its memory access. A
 message end that needs a completion is held the same way, and its entry is
 written when ``epsn`` moves past it.
 
@@ -1930,7 +2001,8 @@ Acknowledgment
 ==============
 
 The responder sends an ACK at once when a packet with ``ack_req`` is
-committed, when a duplicate arrives, and when a committed out-of-order
+committed, when a duplicate arrives (except the dropped duplicates of
+`Sequence tracking at the responder`_), and when a committed out-of-order
 packet finds the PSN before it unmarked (a hole newly found). Otherwise it
 coalesces: an ACK is sent when ACK_COUNT packets have been committed since
 the last ACK, or ACK_TIME ticks after the first of them was committed,
@@ -2005,9 +2077,13 @@ on the first hole) and the oldest unacknowledged PSN.
        starts a new round.
    * - Sequence NAK
      - As an ACK, then go-back: every unmarked PSN from ``nak_psn`` up to
-       the next PSN is sent again in order.
+       the next PSN is sent again in order. A sequence NAK that arrives
+       while a recovery round is running acts only as an ACK.
    * - Selective NAK
-     - As an ACK, then ``nak_psn`` alone is sent again at once.
+     - As an ACK, then ``nak_psn`` alone is sent again at once, if it is at
+       or after the acknowledged PSN and before the next PSN. A PSN is sent
+       again this way at most once per recovery round, and a second
+       selective NAK for it in the same round waits for the timeout.
    * - Receiver-not-ready NAK
      - As an ACK. ``nak_psn`` stays unacknowledged and is sent again by the
        next timeout.
@@ -2019,18 +2095,33 @@ on the first hole) and the oldest unacknowledged PSN.
        request.
    * - CNP
      - The rate is cut (`Rate limiting`_).
+   * - READ or atomic response
+     - Acknowledges every PSN before the request's PSN, because the
+       responder executes a request only at ``epsn``. The acknowledged PSN
+       moves past the request on its first response, and the oldest
+       unacknowledged PSN stays at the request until its response is
+       complete.
 
 An ACK whose ``cum_psn`` + 1 is after the next PSN acknowledges packets
 never sent and is dropped and counted in RX_STALE, as is an ACK with an
-unknown syndrome. An older ``cum_psn`` moves nothing back. With its bitmap
-pool empty, the requester ignores SACK ranges and recovers by go-back from
-the acknowledged PSN.
+unknown syndrome. An older ``cum_psn`` moves nothing back, but the ACK's
+SACK ranges are still marked. With its bitmap pool empty, the requester
+ignores SACK ranges and goes back to the acknowledged PSN instead, once per
+acknowledged PSN, on the first ACK that reports a packet above it.
+
+A SACK mark on the PSN of a READ or atomic means that the responder holds
+the request. The requester does not send it again while the mark stands,
+and it stays unacknowledged until its response is complete.
 
 A retransmission reads its WQE and payload from host memory again. Just
 before it leaves, it is checked once more and discarded if its PSN has been
-acknowledged or marked since it was chosen, so no acknowledged packet is
-ever sent again. A retransmitted packet carries the same PSN, opcode,
-extension and payload as the first copy and the current ``oldest_psn``.
+acknowledged or marked since it was chosen or the QP has moved to error, so
+no acknowledged packet is ever sent again. A retransmitted packet carries
+the same PSN, opcode, extension and payload as the first copy and the
+current ``oldest_psn``. The engine rebuilds it from the WQE it reads again
+from the send queue, which gives its opcode, ``ack_req``, ``solicited``,
+payload length and payload. A WQE in host memory must therefore stay
+unchanged until its completion entry has been written.
 
 Timeouts
 --------
@@ -2039,19 +2130,34 @@ A QP with packets outstanding holds a timer entry, also while its context is
 not cached. The deadline is set to the current tick plus ``timeout_ticks``
 when a packet is sent while nothing was outstanding, when the oldest
 unacknowledged PSN moves forward with packets still outstanding, and when a
-timeout starts a round. When the tick count reaches the deadline:
+timeout starts a round. A move by a response counts like one by an ACK, and
+a move that reaches the next PSN writes that nothing is outstanding. When
+the tick count reaches the deadline:
 
-* if ``retry_count`` equals ``retry_limit``, the QP moves to error with
-  status retry limit exceeded,
-* otherwise ``retry_count`` is incremented, and a new round sends every
-  unmarked PSN from the oldest unacknowledged PSN up to the next PSN, READ
-  requests as re-requests of their missing ranges.
+* if ``retry_count`` has reached ``retry_limit``, the QP moves to error
+  with status retry limit exceeded,
+* otherwise ``retry_count`` is incremented, and a new round starts at the
+  oldest unacknowledged PSN and sends every PSN before the next PSN that is
+  neither acknowledged nor marked. An incomplete READ below the
+  acknowledged PSN is re-requested for its missing ranges, and an
+  incomplete atomic is sent again.
 
 Every timeout is counted in TIMEOUTS. Any forward move of the oldest
 unacknowledged PSN clears ``retry_count``. A timeout and the ACK that fills
 the hole can meet in one cycle. The two are handled one after the other in
 the QP's pipeline, in either order, and in both orders no acknowledged
 packet is sent again.
+
+A timeout can be late but is never lost. The engine handles at most one
+tick a cycle, and expiries wait while pipeline B is busy, so with a very
+small TIMER_TICK or a busy pipeline a timeout comes after its deadline.
+
+Every drop that only a timeout recovers costs one retry. Besides a loss and
+a premature timeout, this includes a packet refused ahead of ``epsn`` whose
+one selective resend also arrives ahead of ``epsn``, and an out-of-order
+packet dropped while a bitmap pool is empty. Set ``retry_limit`` with these
+drops in mind. At the sizes of *Protocol models*, one loss, one premature
+timeout and one such refusal already exhaust a limit of 2.
 
 Rate limiting
 -------------
@@ -2106,8 +2212,9 @@ line. Each transition is counted in QP_ERRORS. A QP in error:
 * drops every packet that arrives for it, counted in RX_DROP_QP_STATE,
 * discards read data for it that is still arriving on AXI,
 * writes completion entries for every WQE not yet completed, send and
-  receive, in WQE order, up to the last producer index it has been given.
-  The WQE the error belongs to gets the cause's status and every other entry
+  receive, one a cycle in WQE order, up to the last producer index it has
+  been given. A send WQE whose packets were all acknowledged gets OK, the
+  oldest incomplete send WQE gets the cause's status, and every later entry
   gets FLUSHED. WQEs posted later are flushed the same way.
 
 A context fill or write-back, a completion entry write or an MSI write that
@@ -2151,10 +2258,16 @@ ACKs do not wait for tickets.
    * - Doorbells of one kind
      - Handed on in arrival order
    * - A QP command during traffic
-     - As in `Queue pair states and commands`_. Operations are split into
-       those before and after the command's point, each seeing one version.
+     - As in `Queue pair states and commands`_. Operations that reach the
+       cache before the command see the old version, and later ones wait
+       for the command and see the new one.
    * - A CQ doorbell and a completion on one CQ
-     - Exactly one MSI per arm (`Completion queue doorbells and events`_)
+     - Handled in arrival order, the doorbell first when both arrive in one
+       cycle. Exactly one MSI per arm (`Completion queue doorbells and
+       events`_).
+   * - Requester and responder completions
+     - Taken in turn. Their order relative to each other is free, also
+       when both sides of a QP share one CQ.
    * - A write of a region table entry in use
      - Each region check and each translation sees the old or the new entry.
        The order is free, and one packet's HEAD check and its placement may
@@ -2167,7 +2280,13 @@ ACKs do not wait for tickets.
      - Each MSI uses the old or the new address and data. A change of the
        mask bit alone never loses a pending event.
    * - Events on one QP in one context pipeline, in one cycle or in a row
-     - Executed in arrival order, each seeing the result of the one before
+     - Executed in arrival order, each seeing the result of the one before,
+       also across a miss, its fill and the replay of its waiting events.
+       A send operation is not started while events of its QP wait for a
+       fill.
+   * - A fill and an earlier write-back of one QP's line
+     - The fill's read is issued only after the write-back's write
+       response, so it reads the RSP and REQ just written.
    * - Events on one QP in the two context pipelines
      - Free. The receive side and the send side share no dynamic state.
        Error events pass between them in order.
@@ -2181,6 +2300,8 @@ ACKs do not wait for tickets.
    * - A timer expiry and an ACK on one QP
      - Handled in pipeline order, either way without resending an
        acknowledged packet (`Timeouts`_)
+   * - Timer expiries due in one tick
+     - Free
    * - Register writes that change MAC, IP or UDP settings during traffic
      - Each frame is checked or built with either the old or the new value
    * - A counter event and CONTROL.CLEAR_COUNTERS in one cycle
@@ -2718,7 +2839,8 @@ Counters
 --------
 
 Every counter is read only, counts modulo 2^32 and is cleared by reset and
-by CONTROL.CLEAR_COUNTERS. The byte counters have 64 bits: a read of the
+by CONTROL.CLEAR_COUNTERS. A read returns the events counted up to the
+cycle in which its read address is accepted. The byte counters have 64 bits: a read of the
 ``_LO`` word captures the ``_HI`` word, which the next read of ``_HI``
 returns.
 
@@ -2840,11 +2962,15 @@ returns.
      - Line write-backs, for evictions and DESTROY
    * - 0x01C8
      - CACHE_DROP_POOL
-     - Packets dropped at HEAD because the pending pool was full
+     - Received packets dropped because the pending pool was full: a HEAD
+       that cannot reserve an entry for itself and one for its TAIL, a
+       packet of up to three beats, or an ACK, NAK, CNP or response.
+       Doorbells, timer expiries and other internal operations wait
+       instead.
    * - 0x01CC
      - CACHE_DROP_MISS
-     - Packets dropped at HEAD because every miss entry was busy, and events
-       dropped after a failed fill
+     - Packets dropped at HEAD because every miss entry was busy, and
+       operations discarded after a failed fill (`Context errors`_)
    * - 0x01D0
      - RX_DROP_WINDOW
      - Requests outside the window
@@ -2859,7 +2985,8 @@ returns.
      - Out-of-order requests dropped with no bitmap to hold them
    * - 0x01E0
      - RX_DROP_RESOURCE
-     - Requests dropped with a selective NAK
+     - Requests dropped for lack of a pooled resource, with a selective NAK
+       or, for a duplicate READ, without one
    * - 0x01E4
      - RX_DROP_RNR
      - Requests dropped with a receiver-not-ready NAK
@@ -2936,6 +3063,52 @@ These limits are the specification's own.
    * - Frame length
      - 62 to 4,202 bytes
 
+Not built in this version
+=========================
+
+The operations and features below are specified in this document but not
+performed by this version of the engine. The table gives what the engine
+does instead when it is asked for them, so that you can tell a test of the
+specification from a test of this version.
+
+.. list-table:: Features not built
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - Behaviour of this version
+   * - SEND, READ and atomics at the requester
+     - When the scheduler reaches such a WQE, the QP moves to error, the WQE
+       completes with status 2 (local access error) and later WQEs are
+       flushed. Only WRITE and WRITE with immediate are sent.
+   * - SEND at the responder (receive WQE fetch, message-end records)
+     - Receive doorbells only record the producer index. A new SEND at
+       ``epsn`` whose receive WQE is posted gets a selective NAK and is
+       counted in RX_DROP_RESOURCE. One without a posted WQE gets a
+       receiver-not-ready NAK and is counted in RX_DROP_RNR. No SEND is
+       placed or completed, and no receive WQE is flushed.
+   * - READ and atomic responder (response entries, replay cache)
+     - A new READ at ``epsn`` gets a selective NAK (RX_DROP_RESOURCE), and so
+       does a duplicate READ older than ``epsn`` that passes its region
+       check. A new atomic at ``epsn`` gets a receiver-not-ready NAK
+       (RX_DROP_RNR). A duplicate atomic is acknowledged.
+   * - READ and atomic requester (outstanding-request table)
+     - READ and atomic responses are dropped and counted in RX_STALE.
+   * - Out-of-order bitmaps at the responder
+     - Every request ahead of ``epsn`` is dropped as in step 6 of the
+       request checks, with one sequence NAK per ``epsn``. ACKs carry no
+       SACK ranges.
+   * - Retransmission bitmaps at the requester
+     - SACK ranges are never marked. An ACK with SACK ranges starts one
+       go-back per acknowledged PSN, as with an empty pool.
+   * - Rate limiting and the reaction to CNPs
+     - No QP is rate limited. A received CNP is counted in CNP_RX and has
+       no other effect. The RL registers hold their values and act on
+       nothing. CNPs are still sent for requests received with CE.
+   * - Byte counters
+     - RX_BYTES and TX_BYTES may not count every frame, so do not compare
+       them with a model.
+
 Known issues
 ============
 
@@ -2947,10 +3120,14 @@ Known issues
      - Reason
    * - Replay entries of idle QPs
      - An atomic replay entry is freed only by a later request of the same
-       QP. A QP that goes idle after an atomic keeps its entry, and when the
-       cache fills, atomics of other QPs get receiver-not-ready NAKs until
-       their retry limit. No rule for releasing such entries has been
-       settled.
-   * - Nothing has been run
-     - The rules in this document have not yet been checked against the RTL,
-       because no unit has landed.
+       QP or by its DESTROY. A QP that goes idle after an atomic keeps its
+       entry, and when the cache fills, atomics of other QPs get
+       receiver-not-ready NAKs until their retry limit. No other rule for
+       releasing such entries has been settled.
+   * - Features not built
+     - The operations and features of `Not built in this version`_ are
+       missing.
+   * - Rules not checked at the ports
+     - The unit testbenches and the protocol models check parts of this
+       document. Which top-level tests have run against the RTL, and what
+       they gave, is stated in *Geldrop-RDMA Verification*.
