@@ -13,10 +13,10 @@ builds the frames. One AXI4 master carries all host-memory traffic for nine
 clients.
 
 What can be observed at the ports is specified in *Geldrop-RDMA Interface
-Specification*. This document describes how the engine is built. Latency
-figures below are the per-unit budgets the units were designed to. Each
-will be replaced by the unit's exact figure when the unit lands. No unit
-has yet been run at the top level.
+Specification*, and the features that this version leaves out are listed
+in its section *Not built in this version*. This document describes how
+the engine is built. Latency figures below are the exact figures of the
+units as built, and the two latency targets are derived from them.
 
 Block diagram
 =============
@@ -60,6 +60,9 @@ Block diagram
     gdr_completion, gdr_regs and gdr_dma, which carries every host-memory
     access.
 
+    Not built in this version: gdr_read_atomic and gdr_rate_limiter. The
+    diagram shows where they belong.
+
 Units
 =====
 
@@ -85,8 +88,10 @@ Units
        banks, and pipelines A and B with forwarding
    * - ``gdr_rsp_seq``
      - Execute stage of pipeline A: window classification, duplicates,
-       the out-of-order bitmap pool, commits, ACK and completion requests,
-       placement tickets
+       commits, ACK and completion requests, placement tickets. The
+       out-of-order bitmap pool, receive WQE prefetch and message-end
+       records are not built, so every request ahead of ``epsn`` is
+       dropped with a sequence NAK.
    * - ``gdr_placement``
      - Realigns payload to its host address, splits it at page and 4 KB
        boundaries, translates and writes it with byte strobes, and publishes
@@ -101,16 +106,21 @@ Units
        transmit side that reads payload into transmit cells
    * - ``gdr_retx``
      - Execute stage of pipeline B for ACKs, responses, timers, errors and
-       retransmission: the retransmission bitmap pool, hole search, retry
-       limit, the outstanding READ and atomic table, requester completions
+       retransmission: go-back rounds, selective resends, confirm verdicts,
+       retry limit, the completion walker, requester completions and error
+       flushes. The retransmission bitmap pool and the outstanding READ and
+       atomic table are not built.
    * - ``gdr_timer_wheel``
      - Retransmission timeouts and pacing deadlines for every QP with data
        outstanding
    * - ``gdr_rate_limiter``
-     - Per-QP token bucket in pipeline B, cut by CNPs and recovered over
-       time
+     - Not built. Planned as a per-QP token bucket in pipeline B, cut by
+       CNPs and recovered over time. No QP is limited, and CNPs are only
+       counted.
    * - ``gdr_read_atomic``
-     - READ responses (32 in flight) and atomics with the replay cache
+     - Not built. Planned to serve READ responses (32 in flight) and
+       atomics with the replay cache. READ and atomic requests are refused
+       with a NAK.
    * - ``gdr_completion``
      - CQ table, completion writes in order behind the placement tickets,
        MSI vector table
@@ -136,9 +146,11 @@ synchronized on release by ``gdr_reset_sync`` in the top level, and every
 unit uses the synchronized reset. Each unit that owns a free list or a tag
 array clears it in an initialization sweep and raises its own
 ``init_done``. The top level ANDs them into STATUS.INIT_DONE and holds every
-ready output low until it is set. The longest sweep walks 1,024 entries.
-Pools larger than that (the 4,096 timer entries) are handed out from a
-counter first and from their free list after, so they need no sweep.
+ready output low until it is set. The longest sweep is the packet buffer's,
+which takes 1,025 cycles for its 1,024 cells. The context cache clears its
+256 tag sets in 256 cycles. The 4,096 timer entries are handed out from a
+counter first and from their free list after, so the timer wheel needs no
+sweep and is ready one cycle after reset.
 
 Context cache and the two pipelines
 ===================================
@@ -217,7 +229,7 @@ read-modify-write of its own bank.
        writes it and forwards it.
 
 An operation accepted from a client reaches the execute stage
-``CTX_ISSUE_TO_EXEC`` cycles later on a hit, with a budget of 4. The
+``CTX_ISSUE_TO_EXEC`` (4) cycles later on a hit with no contention. The
 execute unit's loop from its inputs to its next-state output is kept one
 24-bit compare-and-add deep, so that two operations on one QP can run in
 consecutive cycles. Everything that does not feed the next state is
@@ -230,7 +242,8 @@ Pipeline A carries request packets (HEAD, TAIL, FULL), receive doorbells,
 receive WQE returns, ACK flushes, error events from pipeline B and QP
 commands. Pipeline B carries ACKs, NAKs, CNPs and responses from the parser,
 timer expiries, the scheduler's send, retransmission, confirm and doorbell
-operations, error events from pipeline A and QP commands. Parser events have
+operations, error events from pipeline A and the internal operation that
+writes its CFG copy for a MODIFY. Parser events have
 priority, but one issue slot in four is kept for the other clients, so a
 flood of small packets never starves fills, timers or the scheduler. No
 operation reads the other pipeline's dynamic bank. An error found by one
@@ -318,20 +331,32 @@ slot is refilled.
 When every way of a set is pinned, the miss waits in its pending list. Pins
 held by packets, operations, fills and write-backs end without needing a
 new slot. A ready-set pin can last as long as the QP has work, so the cache
-then asks the scheduler to give up one ready QP of that set. The scheduler
-removes it from the ready set after its current packet and releases the
-pin. The QP returns to the ready set when a later write of its REQ or a
-doorbell makes it ready again, and its line is read again if it was
-evicted in between. A miss is therefore served in bounded time.
+then names one ready QP of that set on ``ctx_sched_evict_req``. The
+scheduler drops that QP from the ready set after its current packet and
+releases its pin, and the waiting miss takes the way. The QP returns to the
+ready set when a later write of its REQ or a doorbell makes it ready again.
+Its wake event waits until the miss that displaced it has taken the way,
+then misses and refills like any other event. A miss is therefore served in
+bounded time. This closes the case of four busy senders locking a fifth QP
+out of their set, which the second design review raised (DR-17 in
+*Geldrop-RDMA Design Review*).
 
 QP commands
 -----------
 
-LOAD takes a miss entry like a lookup. MODIFY is issued into both pipelines
-as ``PA_CMD`` and ``PB_CMD``, so it takes effect between the operations
-before and after it, and it rewrites both CFG copies from a fresh read of
-bytes 0 to 63. DESTROY waits for the slot's pins to drain, writes back and
-clears the tag. The execute units never see these operations.
+Commands look up their QP in pipeline A only. LOAD takes a miss entry like
+a lookup and is done at once when the line is cached or already being
+filled. MODIFY holds later events of the QP while it reads bytes 0 to 63
+again, writes pipeline A's CFG copy itself and pipeline B's copy through an
+internal operation, so each pipeline switches between the operations before
+and after the command. DESTROY holds later events, waits for the slot's
+pins to drain (asking the scheduler to release a ready-set pin), writes RSP
+and REQ back only when the slot is dirty, and clears the tag. Every
+executed operation marks its slot dirty. A clean line equals its copy in
+host memory, so skipping its write-back changes nothing that software can
+see. While the QP has a packet between HEAD and TAIL or a fill in progress,
+MODIFY and DESTROY are retried every 16 cycles. The execute units never see
+these operations.
 
 Receive path
 ============
@@ -381,9 +406,11 @@ whole WQE. The scheduler issues ``PB_SQ_DB``, fetches the WQEs it lacks in
 bursts into a shared WQE buffer, and keeps a ready set over cache slots,
 served round robin one packet per turn with a two-level find-first. A QP is
 ready when it has a WQE or retransmission to send, its window is open, it
-holds a timer entry, its token bucket allows the packet, and it is not in
-error. Each ``PB_SEND`` assigns the PSN, advances the WQE progress, writes
-the message-start ring, charges the token bucket and arms the timeout. Its
+holds a timer entry, and it is not in error. Each ``PB_SEND`` assigns the
+PSN, advances the WQE progress, writes the message-start ring and arms the
+timeout. Only WRITE and WRITE with immediate WQEs are sent. A turn that
+reaches a SEND, READ or atomic WQE sets the REQ error bit and reports a
+local access error, which starts the error flush. Its
 job goes to the transmit side, which translates the local address, reads
 the payload into transmit cells (or copies an inline payload) and hands the
 descriptor to the framer only when the whole payload is in the buffer.
@@ -392,9 +419,26 @@ Retransmission jobs come from ``gdr_retx``. The hole cursor finds the WQE of
 a PSN from the message-start ring, or from ``oldest_start`` and
 ``oldest_wqe`` kept in REQ when the start is more than a window back, and
 takes the packet's offset as its index in the message times the MTU, so no
-list is searched. When a retransmission's payload is in the buffer the
-scheduler issues ``PB_CONFIRM``, and ``gdr_retx`` discards the packet if its
-PSN has been acknowledged or marked since.
+list is searched. A job carries the PSN, the WQE index, the offset in the
+message and the MTU as a cap on the payload length. The scheduler reads
+the WQE again and takes the opcode, ``ack_req``, the solicited flag and the
+exact payload length from it. When a retransmission's payload is in the
+buffer the scheduler issues ``PB_CONFIRM``, and ``gdr_retx`` keeps the
+packet only if its PSN is at or after ``acked_psn``, before ``next_psn``,
+and the QP is not in error.
+
+``oldest_psn``, ``oldest_start`` and ``oldest_wqe`` are kept up to date by a
+completion walker inside ``gdr_retx`` rather than by a search. Every
+``PB_RX``, ``PB_RETX``, ``PB_CONFIRM`` and ``PB_TIMER`` operation of the QP
+advances ``oldest_psn`` toward ``acked_psn`` by up to four PSNs. The walk
+stops at the first message start it crosses, which completes the WQE
+before it, so one operation issues at most one completion request.
+``retx_active`` stays set while a walk is pending, so the scheduler keeps
+giving the QP retransmission turns until the walk has caught up, and
+``outstanding`` clears when the walker reaches ``next_psn``. The ``oldest_psn`` sent in requests can
+therefore trail the cumulative ACK by a few operations, and the window
+closes a little early. Both effects are stated in the interface
+specification.
 
 The framer serves ACK, NAK and CNP descriptors first, then READ and atomic
 responses, then retransmissions, then new packets, without preempting a
@@ -419,12 +463,17 @@ is outstanding, re-inserts it when the deadline has moved and otherwise
 times the QP out. Deadlines beyond the wheel's span are re-inserted in
 steps.
 
-The token bucket refills from elapsed ticks times the rate, one multiply a
-stage. The pacing deadline of a blocked QP is found with a shift instead of
-a divide, which can make it early but never late.
+The rate limiter is not built. As planned, the token bucket refills from
+elapsed ticks times the rate, one multiply a stage, and the pacing deadline
+of a blocked QP is found with a shift instead of a divide, which can make
+it early but never late.
 
 READ and atomic responder
 =========================
+
+``gdr_read_atomic`` and the requester's outstanding-request table are not
+built, and ``gdr_rsp_seq`` refuses READ and atomic requests with a NAK. The
+rest of this section gives the planned design.
 
 A READ request takes one of 32 response entries. The responder translates
 the source, reads it through the DMA and sends responses of one MTU each.
@@ -634,106 +683,251 @@ receiver always accepts or the timing is fixed.
 Latency derivation
 ==================
 
-Both latency targets are derived from the stages below. The testbench
-measures each one and checks it against the total exactly. When a unit
-lands, its exact figure replaces "budget" in the last column, the total is
-recomputed from those figures, and the budget column keeps the planned
-value for comparison. A mismatch is a
-finding against either the RTL or this table. A latency of ``N`` cycles
-from event X to event Y means Y is first seen ``N`` rising edges after X.
-Each step starts at the handshake that ends the step before it, and every
-handshake completes in the cycle its valid rises, because the measurement
-runs with the engine otherwise idle and the context cached.
+Both latency targets are derived from the unit figures below, and the totals
+are sums of those figures, not measurements. The testbench measures both
+latencies in the ``latency`` test and checks each against its total
+exactly. A mismatch is a finding against either the RTL or this
+derivation, and neither is adjusted to fit the other. A latency of ``N``
+cycles from event X to event Y means Y is first seen ``N`` rising edges
+after X. Each step starts at the handshake that ends the step before it,
+and every handshake completes in the cycle its valid rises, because the
+measurement runs with the engine otherwise idle and the context cached.
+
+Unit figures
+------------
+
+Every figure is given once, here, and the derivations cite it by its
+label. "Unit" in the source column means the figure was stated with the
+unit's design, and "RTL" that it was counted from the unit's registers for
+this derivation.
+
+.. list-table:: Unit latencies
+   :header-rows: 1
+   :widths: 7 20 47 12 14
+
+   * - Label
+     - Unit
+     - From, to
+     - Cycles
+     - Source
+   * - U1
+     - ``gdr_doorbell``
+     - W beat accepted, to ``db_sched_sq_valid``
+     - 1
+     - Unit
+   * - U2
+     - ``gdr_send_sched``
+     - Doorbell accepted, to its ``PB_SQ_DB`` valid at the cache. It is 2
+       when a fetched WQE is written to the WQE buffer in the same cycle.
+     - 1
+     - Unit
+   * - U3
+     - ``gdr_ctx_cache``
+     - Client operation or receive event accepted, to execute valid, on a
+       hit with no contention (``CTX_ISSUE_TO_EXEC``)
+     - 4
+     - Unit
+   * - U4
+     - ``gdr_ctx_cache``
+     - Pipeline B execute, to ``ctx_sched_wb_valid``
+     - 1
+     - Unit
+   * - U5
+     - ``gdr_send_sched``
+     - ``ctx_sched_wb``, to ``PB_SEND`` valid, for an inline doorbell,
+       which is turned straight from the ``PB_SQ_DB`` execute. It is 2 for
+       a fetched WQE with nothing else ready and 4 through the round robin
+       when other QPs are ready.
+     - 1
+     - Unit
+   * - U6
+     - ``gdr_send_sched``
+     - ``PB_SEND`` execute, to the inline descriptor valid at the framer
+     - 4
+     - Unit
+   * - U7a
+     - ``gdr_tx_framer``
+     - Descriptor accepted, to the first ``tx_axis_tvalid``, for an ACK or
+       CNP
+     - 8
+     - Unit
+   * - U7b
+     - ``gdr_tx_framer``
+     - The same, for a two-beat frame with payload (a 32-byte SEND)
+     - 10
+     - Unit
+   * - U7c
+     - ``gdr_tx_framer``
+     - The same, for a three-beat frame (a 100-byte WRITE)
+     - 11
+     - Unit
+   * - U7d
+     - ``gdr_tx_framer``
+     - The same, for any frame of six beats or more
+     - 9
+     - Unit
+   * - U8
+     - ``gdr_rx_parser``
+     - Last beat accepted, to the TAIL or FULL event valid
+       (``CRC_LATENCY`` of 4, plus 2). Beat 1 accepted to HEAD valid is
+       also 6.
+     - 6
+     - Unit
+   * - U9
+     - ``gdr_mem_protect``
+     - Receive event accepted, to ``rx_ctx_event_valid`` (two stages and
+       the output FIFO)
+     - 3
+     - RTL
+   * - U10
+     - ``gdr_rsp_seq``
+     - Execute, to ``rspseq_ackgen_req_valid`` (the ACK request FIFO)
+     - 1
+     - RTL
+   * - U11
+     - ``gdr_ack_gen``
+     - Immediate request accepted, to ``ackgen_framer_desc_valid``
+     - 1
+     - RTL
+
+The framer was budgeted at 3 cycles. The transmit stream never idles
+inside a frame, and the CRC trailer is known six cycles after the beat
+holding the last payload byte is built, so the framer holds the first beat
+until the frame can run to its end without a gap. The output trails the
+header builder from the start of each frame, by a margin that depends on
+where the payload ends.
+
+Other figures of the units, used by tests but by neither derivation:
+
+.. list-table:: Other unit latencies
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Unit
+     - From, to
+     - Cycles
+   * - ``gdr_pkt_buffer``
+     - Read request, to read data
+     - 1
+   * - ``gdr_pkt_buffer``
+     - Initialization sweep
+     - 1,025
+   * - ``gdr_ctx_cache``
+     - Tag sweep after reset
+     - 256
+   * - ``gdr_timer_wheel``
+     - Tick change, to the first expiry of that slot valid
+     - 3
+   * - ``gdr_timer_wheel``
+     - Each later expiry of the slot (2 while inserts or frees wait)
+     - 1
+   * - ``gdr_regs``
+     - AW and W accepted, to BVALID
+     - 2
+   * - ``gdr_regs``
+     - AR accepted, to RVALID
+     - 4
+   * - ``gdr_regs``
+     - QP_CMD write, to ``regs_ctx_cmd_valid``
+     - 2
+   * - ``gdr_retx``
+     - Execute, to the confirm verdict
+     - 1
+   * - ``gdr_retx``
+     - Execute, to the error event and the timer insert or free
+     - 2
+   * - ``gdr_retx``
+     - Execute, to the retransmission job
+     - 6
+   * - ``gdr_retx``
+     - Execute, to the first completion request, then one a cycle
+     - 7
+   * - ``gdr_completion``
+     - Completion accepted, to the DMA write request
+     - 3
+   * - ``gdr_completion``
+     - Entry write response, to the MSI request (not exact)
+     - about 4
+
+Inline send
+-----------
+
+The figure applies to a ``DB_SQ_INLINE`` doorbell of one beat whose WQE is
+a WRITE with inline data, on a QP that is cached, ready and has nothing
+queued. The ``latency`` test sends WRITEs of 8 to 29 bytes over IPv4
+without a tag, which are frames of two beats like the 32-byte SEND of U7b.
 
 .. list-table:: Inline send latency, last doorbell beat to first transmit beat
    :header-rows: 1
-   :widths: 8 52 14 26
+   :widths: 8 66 26
 
    * - Step
      - From, to
-     - Budget
-     - Unit figure
+     - Figure
    * - 1
      - Doorbell W beat accepted, to ``db_sched_sq_valid``
-     - 2
-     - budget
+     - U1
    * - 2
-     - Doorbell accepted by the scheduler, to its ``PB_SQ_DB`` valid at the
-       cache
-     - 1
-     - budget
+     - Doorbell accepted by the scheduler, to its ``PB_SQ_DB`` valid
+     - U2
    * - 3
-     - Operation accepted, to execute valid (hit)
-     - 4
-     - budget
+     - ``PB_SQ_DB`` accepted, to execute valid
+     - U3
    * - 4
      - Execute, to ``ctx_sched_wb_valid``
-     - 1
-     - budget
+     - U4
    * - 5
-     - ``ctx_sched_wb``, to ``PB_SEND`` valid at the cache
-     - 2
-     - budget
+     - ``ctx_sched_wb``, to ``PB_SEND`` valid
+     - U5
    * - 6
-     - Operation accepted, to execute valid (hit)
-     - 4
-     - budget
+     - ``PB_SEND`` accepted, to execute valid
+     - U3
    * - 7
-     - Execute of ``PB_SEND``, to the descriptor valid at the framer, with
-       the inline payload written into transmit cells
-     - 4
-     - budget
+     - ``PB_SEND`` execute, to the descriptor valid at the framer, with the
+       inline payload in transmit cells
+     - U6
    * - 8
      - Descriptor accepted, to the first ``tx_axis_tvalid``
-     - 3
-     - budget
+     - U7b
    * -
-     - Total (sum of the steps), target at most 48
-     - 21
-     -
+     - Total, target at most 48
+     - 26
+
+Receive
+-------
+
+The figure applies to an in-order WRITE with ``ack_req`` set, with the
+transmit port idle and ready. The WRITEs of the ``latency`` test are two
+beats long, so the parser gives one FULL event for each.
 
 .. list-table:: Receive latency, last beat of an in-order WRITE to the first beat of its ACK
    :header-rows: 1
-   :widths: 8 52 14 26
+   :widths: 8 66 26
 
    * - Step
      - From, to
-     - Budget
-     - Unit figure
+     - Figure
    * - 1
-     - Last receive beat accepted, to the TAIL or FULL event valid
-       (``CRC_LATENCY`` of 4, plus 2)
-     - 6
-     - budget
+     - Last receive beat accepted, to the FULL event valid
+     - U8
    * - 2
-     - Memory-protection receive check
-     - 3
-     - budget
+     - Event accepted by the receive check, to ``rx_ctx_event_valid``
+     - U9
    * - 3
-     - Event accepted by the cache, to execute valid (hit)
-     - 4
-     - budget
+     - Event accepted by the cache, to execute valid
+     - U3
    * - 4
-     - Execute, to the ACK request registered by ``gdr_rsp_seq``
-     - 1
-     - budget
+     - Execute, to the ACK request valid
+     - U10
    * - 5
-     - ACK request, to the descriptor valid at the framer
-     - 2
-     - budget
+     - ACK request accepted, to the descriptor valid at the framer
+     - U11
    * - 6
      - Descriptor accepted, to the first ``tx_axis_tvalid``
-     - 3
-     - budget
+     - U7a
    * -
-     - Total (sum of the steps), target at most 32
-     - 19
-     -
-
-The receive figure applies to a WRITE with ``ack_req`` set, with the
-transmit port idle and ready. The inline figure applies to a
-``DB_SQ_INLINE`` doorbell of one beat whose WQE is a WRITE or SEND with
-inline data, on a QP that is cached, ready and has nothing queued.
+     - Total, target at most 32
+     - 23
 
 Throughput
 ----------
