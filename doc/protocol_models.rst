@@ -284,38 +284,45 @@ given. The switch column names the rule switch that brings it back.
    * - Test
      - Failing case and what the test checks
      - Switch
+     - Status
    * - ``retx_lost_ack_after_read_responses``
      - The ACK covering a READ and an atomic is lost while both responses
        arrive. The timeout round finds nothing to resend, nothing asks for an
        ACK, and the retry limit moves the QP to error. Drop that ACK and check
        that the QP completes without error.
      - ``RESPONSE_ACKS_EARLIER_PSNS``
+     - not built yet
    * - ``rsp_sel_nak_storm_msg_end``
      - A message end behind a hole cannot get a record, and every resend of it
        draws another selective NAK, so the link never goes quiet. Hold the
        last record and check that each PSN is resent at most once before the
        timeout.
      - ``SEL_NAK_ONCE_PER_ROUND``
+     - not built yet
    * - ``retx_confirm_drops_answered_atomic``
      - An atomic refused for lack of an entry is queued for resending, then a
        duplicate of it executes and its response arrives before the
        retransmission leaves. Check that the confirm step discards it.
      - ``CONFIRM_RETRANSMISSION``
+     - WRITE form passes in the retransmission unit testbench, atomic form not built yet
    * - ``rsp_held_atomic_duplicate``
      - An atomic held behind a missing READ arrives again (go-back with an
        empty requester pool) and executes before ePSN reaches it, then again
        when ePSN passes. Check one execution and one result.
      - ``HELD_DUPLICATE_ACK_ONLY``
+     - not built yet
    * - ``read_resp_loss_closed_window``
      - With the READ as the oldest unacknowledged PSN and the window full, a
        READ response is lost and a re-request under a new PSN can never leave.
        Check that the re-request carries the READ's PSN and offset 1.
      - ``REREQUEST_UNDER_READ_PSN``
+     - not built yet
    * - ``rsp_read_at_epsn_behind_held_atomic``
      - With one responder entry, an atomic overtakes its READ and takes the
        entry, so the READ at ePSN is refused for ever. Check that the atomic
        is NAKed instead and both complete.
      - ``RESERVE_ENTRY_FOR_EPSN``
+     - not built yet
 
 .. list-table:: Context pipeline
    :header-rows: 1
@@ -323,29 +330,35 @@ given. The switch column names the rule switch that brings it back.
    * - Test
      - Failing case and what the test checks
      - Switch
+     - Status
    * - ``ctx_pool_alloc_both_pipelines``
      - With two pending entries free, a HEAD of a missing QP in pipeline A and
        its wake event in pipeline B arrive in one cycle and both allocate.
        Check that the pool never exceeds its size and the later client waits
        or drops.
      - none (fixed in the model)
+     - passes in the context cache testbench
    * - ``ctx_send_behind_replaying_list``
      - A QP re-enters the ready set while an ACK of its own still waits in its
        replaying list, and a send overtakes it in pipeline B. Check per-QP
        order in pipeline B across a refill.
      - ``SEND_WAITS_FOR_LIST``
+     - passes in the context cache testbench
    * - ``ctx_ready_set_pin_starves_miss``
      - A sender that always has work stays in the ready set and pins the only
        way, so another QP's miss waits for ever. Fill every way of a set with
        busy senders and check that a fifth QP's miss is served in bounded
        time.
      - ``READY_SET_YIELDS``
+     - passes in the context cache testbench
    * - ``ctx_tail_finds_pool_full``
      - A HEAD parks in a pending list and its TAIL finds the pool full, so an
        accepted packet loses its TAIL. Hold the pool one entry from full and
        check that every accepted HEAD commits its TAIL.
      - ``RESERVE_TAIL_ENTRY``
+     - passes in the context cache testbench
    * - ``ctx_back_to_back_same_qp``
      - Two events of one QP in consecutive cycles without forwarding lose an
        update. Check the context after back-to-back packets of one QP.
      - ``FORWARD_IN_PIPELINE``
+     - passes in the context cache testbench

@@ -171,6 +171,8 @@ module tb_ctx_cache;
   int cold_share;
   int fill_error_rate;
   int crowd;
+  int mem_hold;
+  int read_gaps;
 
   // ------------------------------------------------------------ host memory
 
@@ -240,7 +242,10 @@ module tb_ctx_cache;
         reads.push_back(r);
       end
       rd_data_valid <= 1'b0;
-      if (reads.size() > 0 && reads[0].due <= cycle && $urandom_range(3) != 0) begin
+      if (reads.size() > 0 && reads[0].due <= cycle && mem_hold == 0 &&
+          (read_gaps == 0 || $urandom_range(
+              3
+          ) != 0)) begin
         rd_data_valid <= 1'b1;
         rd_data.data  <= reads[0].line[read_beat*512+:512];
         rd_data.last  <= (read_beat == reads[0].beats - 1);
@@ -329,6 +334,9 @@ module tb_ctx_cache;
   int exec_count[int];
   bit head_dropped[int];
   bit head_executed[int];
+  bit tail_executed[int];
+  longint exec_cycle[int];
+  int exec_slot[int];
   bit drop_seen[int];
   int executed_ops;
   int dropped_packets;
@@ -351,7 +359,7 @@ module tb_ctx_cache;
   endfunction
 
   // An executed operation must be the oldest one left of its QP and pipeline
-  function automatic void executed(int pipe, int qpn, int id, int count, gdr_cfg_t cfg);
+  function automatic void executed(int pipe, int qpn, int id, int count, gdr_cfg_t cfg, int slot);
     int key;
     key = key_of(pipe, qpn);
     if (!arrivals.exists(key) || arrivals[key].size() == 0) begin
@@ -382,6 +390,9 @@ module tb_ctx_cache;
       check(head_executed.exists(id_pair[id]), "TAIL executed without its HEAD");
     end
     if (id_kind[id] == K_HEAD) head_executed[id] = 1'b1;
+    if (id_kind[id] == K_TAIL) tail_executed[id] = 1'b1;
+    exec_cycle[id] = cycle;
+    exec_slot[id]  = slot;
     check(!head_dropped.exists(id), "executed a dropped packet");
     check(count == exec_count[key], $sformatf(
           "QP %0d pipe %0d count %0d, expected %0d", qpn, pipe, count, exec_count[key]));
@@ -417,7 +428,7 @@ module tb_ctx_cache;
       if (a_exec_valid) begin
         executed(0, int'(a_exec.op.qpn),
                  int'(a_exec.op.kind == PA_RX ? a_exec.op.rx.ext.raw[31:0] : a_exec.op.aux[31:0]),
-                 int'(a_exec.rsp.msn), a_exec.cfg);
+                 int'(a_exec.rsp.msn), a_exec.cfg, int'(a_exec.slot));
         check(a_exec.slot[SLOT_W-1:WAY_W] == a_exec.op.qpn[SET_W-1:0], "slot outside the set");
         a_back_to_back <= (a_last_exec == cycle - 1) ? a_back_to_back + 1 : 1;
         a_last_exec <= cycle;
@@ -425,7 +436,7 @@ module tb_ctx_cache;
       if (b_exec_valid) begin
         executed(1, int'(b_exec.op.qpn),
                  int'(b_exec.op.kind == PB_RX ? b_exec.op.rx.ext.raw[31:0] : b_exec.op.aux[31:0]),
-                 int'(b_exec.req.wqe_offset), b_exec.cfg);
+                 int'(b_exec.req.wqe_offset), b_exec.cfg, int'(b_exec.slot));
         b_last_exec <= cycle;
       end
     end
@@ -515,10 +526,54 @@ module tb_ctx_cache;
     return e;
   endfunction
 
+  // Scripted events go out back to back while random traffic is off
+  typedef struct {
+    int           qpn;
+    int           pipe;
+    gdr_rx_kind_e kind;
+  } rx_step_t;
+
+  rx_step_t rx_script[$];
+  int rx_script_head;
+  int rx_last_id;
+  bit rx_scripted;
+
+  function automatic gdr_rx_checked_t next_scripted();
+    rx_step_t step;
+    int id;
+    step = rx_script.pop_front();
+    id   = int'(next_id++);
+    if (step.kind == RXE_TAIL) begin
+      id_kind[id] = K_TAIL;
+      id_pair[id] = rx_script_head;
+      return make_event(id, step.qpn, step.pipe, RXE_TAIL, rx_cell);
+    end
+    id_kind[id] = (step.kind == RXE_HEAD) ? K_HEAD : K_FULL;
+    rx_script_head = id;
+    rx_cell = (rx_cell + 1) % 1024;
+    cell_head[step.qpn*1024+rx_cell] = id;
+    return make_event(id, step.qpn, step.pipe, step.kind, rx_cell);
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rx_valid <= 1'b0;
+      rx_scripted <= 1'b0;
       rx_state <= RX_IDLE;
+    end else if (rx_scripted || (traffic_on == 0 && rx_state == RX_IDLE && !rx_valid &&
+                                 rx_script.size() > 0)) begin
+      if (rx_valid && rx_ready) begin
+        rx_last_id = int'(rx_event.ev.ext.raw[31:0]);
+        accept(rx_last_id, rx_event.ev.opcode == OP_ACK ? 1 : 0, int'(rx_event.ev.qpn));
+        rx_sent++;
+        rx_valid <= 1'b0;
+        rx_scripted <= 1'b0;
+      end
+      if (!(rx_valid && !rx_ready) && rx_script.size() > 0) begin
+        rx_event <= next_scripted();
+        rx_valid <= 1'b1;
+        rx_scripted <= 1'b1;
+      end
     end else begin
       if (rx_valid && rx_ready) begin
         int id;
@@ -567,6 +622,11 @@ module tb_ctx_cache;
   int directed_qpn;
   int directed_left;
   longint directed_accept;
+  int b_directed_qpn;
+  int b_directed_left;
+  longint b_directed_accept;
+  longint a_accepts[$];
+  longint b_accepts[$];
 
   function automatic gdr_pa_op_t make_pa(int port, int id, int qpn);
     gdr_pa_op_t op;
@@ -605,6 +665,7 @@ module tb_ctx_cache;
           if (i == 0 && directed_left > 0) begin
             directed_left   <= directed_left - 1;
             directed_accept <= cycle;
+            a_accepts.push_back(cycle);
           end
           pa_valid[i] <= 1'b0;
         end
@@ -626,9 +687,21 @@ module tb_ctx_cache;
       for (int i = 0; i < PB_CLIENTS; i++) begin
         if (pb_valid[i] && pb_ready[i]) begin
           accept(int'(pb_op[i].aux[31:0]), 1, int'(pb_op[i].qpn));
+          if (i == 0 && b_directed_left > 0) begin
+            b_directed_left   <= b_directed_left - 1;
+            b_directed_accept <= cycle;
+            b_accepts.push_back(cycle);
+          end
           pb_valid[i] <= 1'b0;
         end
-        if (!(pb_valid[i] && !pb_ready[i]) && traffic_on != 0 && $urandom_range(
+        if (i == 0 && !(pb_valid[i] && !pb_ready[i]) &&
+            b_directed_left > (pb_valid[i] && pb_ready[i] ? 1 : 0)) begin
+          int id;
+          id = int'(next_id++);
+          id_kind[id] = K_CLIENT;
+          pb_op[i] <= make_pb(i, id, b_directed_qpn);
+          pb_valid[i] <= 1'b1;
+        end else if (!(pb_valid[i] && !pb_ready[i]) && traffic_on != 0 && $urandom_range(
                 99
             ) < client_rate) begin
           int id;
@@ -645,7 +718,14 @@ module tb_ctx_cache;
 
   bit pinned[int];
   int evict_release[$];
+  longint evict_due[$];
   int evict_requests;
+  int release_delay;
+  longint evict_first_cycle;
+  int evict_first_slot;
+
+  // Scripted pins, one a cycle: slot, then 1 to pin or 0 to release
+  int pin_script[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -653,16 +733,33 @@ module tb_ctx_cache;
       evict_ready <= 1'b0;
       pinned.delete();
       evict_release.delete();
+      evict_due.delete();
     end else begin
       pin_valid   <= 1'b0;
-      evict_ready <= ($urandom_range(3) != 0);
+      evict_ready <= (release_delay != 0) || ($urandom_range(3) != 0);
       if (evict_valid && evict_ready) begin
         evict_requests++;
+        if (evict_first_cycle == 0) begin
+          evict_first_cycle = cycle;
+          evict_first_slot  = int'(evict_slot);
+        end
         evict_release.push_back(int'(evict_slot));
+        evict_due.push_back(cycle + longint'(release_delay));
       end
-      if (evict_release.size() > 0 && $urandom_range(7) == 0) begin
+      if (pin_script.size() >= 2) begin
+        int slot;
+        slot = pin_script.pop_front();
+        pin_valid <= 1'b1;
+        pin_slot  <= SLOT_W'(slot);
+        pin_set   <= pin_script.pop_front() != 0;
+      end else if (evict_release.size() > 0 && (release_delay != 0 ? evict_due[0] <= cycle :
+                                                $urandom_range(
+              7
+          ) == 0)) begin
+        // A fixed delay when the case sets one, a random one otherwise
         int slot;
         slot = evict_release.pop_front();
+        void'(evict_due.pop_front());
         pin_valid <= 1'b1;
         pin_slot  <= SLOT_W'(slot);
         pin_set   <= 1'b0;
@@ -907,34 +1004,404 @@ module tb_ctx_cache;
     wait_cycles(1000);
   endtask
 
-  initial begin
-    passed = 0;
-    failed = 0;
-    next_id = 1;
+  // ------------------------------------------------------------ directed cases from the models
+
+  // Pool watch: a taken count past the pool's size shows up as a wrap of the free count
+  localparam int POOL_GUARD = 2;
+  int pool_watch;
+  int pool_overflows;
+  int pool_edge_pairs;
+  int pool_low;
+
+  always @(posedge clk) begin
+    if (rst_n && pool_watch != 0) begin
+      int free_now;
+      free_now = int'(u_dut.u_pending.pool_free);
+      if (free_now > int'(POOL_ENTRIES)) pool_overflows++;
+      if (free_now < pool_low) pool_low = free_now;
+      if (u_dut.u_miss.a_take && u_dut.u_miss.b_take && free_now <= POOL_GUARD + 3) begin
+        pool_edge_pairs++;
+      end
+    end
+  end
+
+  task automatic start_pool_watch();
+    pool_watch = 1;
+    pool_overflows = 0;
+    pool_edge_pairs = 0;
+    pool_low = int'(POOL_ENTRIES);
+  endtask
+
+  // Quiet, fast settings for the directed cases
+  task automatic directed_setup();
     traffic_on = 0;
-    rx_rate = 40;
-    client_rate = 10;
-    exec_ready_rate = 90;
-    dma_ready_rate = 80;
-    pin_rate = 5;
-    cmd_rate = 20;
-    cold_share = 50;
-    fill_error_rate = 0;
-    crowd = 0;
-    mem_latency_min = 2;
-    mem_latency_max = 30;
-    directed_left = 0;
-    directed_latency_seen = 0;
-    first_burst_accept = 0;
-    rx_cell = 0;
-    rst_n = 1'b0;
+    exec_ready_rate = 100;
+    dma_ready_rate = 100;
+    mem_latency_min = 20;
+    mem_latency_max = 20;
+    read_gaps = 0;
+    mem_hold = 0;
+  endtask
+
+  function automatic void report_case(string name, int failed_before);
+    $display("tb_ctx_cache: %s %s", name, (failed == failed_before) ? "passed" : "FAILED");
+  endfunction
+
+  // One op on pipeline A to bring a QP into the cache
+  task automatic load_qp(int qpn);
+    int start;
+    start = executed_ops;
+    directed_qpn = qpn;
+    directed_left = 1;
+    wait (directed_left == 0);
+    wait_cycles(200);
+    check(executed_ops == start + 1, $sformatf("QP 0x%0h loaded", qpn));
+  endtask
+
+  task automatic wait_streams();
+    longint start;
+    start = cycle;
+    while ((directed_left != 0 || b_directed_left != 0) && cycle - start < 200_000) wait_cycles(1);
+    check(directed_left == 0 && b_directed_left == 0, "directed streams accepted");
+  endtask
+
+  // Two ops of one QP in consecutive cycles on each pipeline
+  task automatic ctx_back_to_back_same_qp();
+    int failed_before;
+    int qpn;
+    longint a_exec_q[$], b_exec_q[$];
+    int a_start, b_start;
+    failed_before = failed;
+    qpn = 32'h00B7;
+    $display("tb_ctx_cache: ctx_back_to_back_same_qp on QP 0x%0h", qpn);
+    directed_setup();
+    load_qp(qpn);
+    b_directed_qpn  = qpn;
+    b_directed_left = 1;
+    wait (b_directed_left == 0);
+    wait_cycles(100);
+    a_start = exec_count[key_of(0, qpn)];
+    b_start = exec_count[key_of(1, qpn)];
+
+    for (int round = 0; round < 4; round++) begin
+      int a_id, b_id;
+      a_accepts.delete();
+      b_accepts.delete();
+      a_id = int'(next_id);
+      directed_left = 2;
+      b_directed_qpn = qpn;
+      b_directed_left = 2;
+      wait (directed_left == 0 && b_directed_left == 0);
+      wait_cycles(ISSUE_TO_EXEC + 8);
+      check(a_accepts.size() == 2 && a_accepts[1] == a_accepts[0] + 1,
+            "pipeline A took both ops in consecutive cycles");
+      check(b_accepts.size() == 2 && b_accepts[1] == b_accepts[0] + 1,
+            "pipeline B took both ops in consecutive cycles");
+      a_exec_q.delete();
+      b_exec_q.delete();
+      for (int id = a_id; id < int'(next_id); id++) begin
+        if (exec_cycle.exists(id) && key_of(0, qpn) == id_key[id])
+          a_exec_q.push_back(exec_cycle[id]);
+        if (exec_cycle.exists(id) && key_of(1, qpn) == id_key[id])
+          b_exec_q.push_back(exec_cycle[id]);
+      end
+      check(
+          a_exec_q.size() == 2 && a_exec_q[1] == a_exec_q[0] + 1 &&
+              a_exec_q[0] == a_accepts[0] + ISSUE_TO_EXEC,
+          $sformatf("pipeline A executed the pair without a stall (%0d ops)", a_exec_q.size()));
+      check(
+          b_exec_q.size() == 2 && b_exec_q[1] == b_exec_q[0] + 1 &&
+              b_exec_q[0] == b_accepts[0] + ISSUE_TO_EXEC,
+          $sformatf("pipeline B executed the pair without a stall (%0d ops)", b_exec_q.size()));
+      wait_cycles(20);
+    end
+
+    // The context after every pair holds both updates
+    directed_left   = 1;
+    b_directed_left = 1;
+    wait (directed_left == 0 && b_directed_left == 0);
+    drain("ctx_back_to_back_same_qp");
+    check(exec_count[key_of(0, qpn)] == a_start + 9, "pipeline A applied every op once");
+    check(exec_count[key_of(1, qpn)] == b_start + 9, "pipeline B applied every op once");
+    report_case("ctx_back_to_back_same_qp", failed_before);
+  endtask
+
+  // Wait until a client stream has been held back for a while
+  task automatic wait_stream_stalled(int pipe);
+    int still;
+    longint start;
+    still = 0;
+    start = cycle;
+    while (still < 40 && cycle - start < 20_000) begin
+      wait_cycles(1);
+      if (pipe == 0) still = (pa_valid[0] && !pa_ready[0]) ? still + 1 : 0;
+      else still = (pb_valid[0] && !pb_ready[0]) ? still + 1 : 0;
+    end
+    check(still >= 40, "client stream held back by the full pool");
+  endtask
+
+  // A parked HEAD, the pool filled behind it, then its TAIL
+  task automatic ctx_tail_finds_pool_full();
+    int failed_before;
+    int qpn;
+    int head_id, tail_id;
+    longint tail_start;
+    failed_before = failed;
+    qpn = 32'h01C1;
+    $display("tb_ctx_cache: ctx_tail_finds_pool_full on QP 0x%0h", qpn);
+    directed_setup();
+    start_pool_watch();
+    mem_hold = 1;
+    rx_script.push_back('{qpn, 0, RXE_HEAD});
+    wait (rx_script.size() == 0 && !rx_valid);
+    head_id = rx_last_id;
     wait_cycles(4);
-    rst_n = 1'b1;
-    wait (ctx_init_done);
-    $display("tb_ctx_cache: sweep took %0d cycles", cycle - 4);
 
-    directed_latency();
+    // Fill the pool from a client of pipeline A
+    directed_qpn  = qpn;
+    directed_left = 400;
+    wait_stream_stalled(0);
+    $display("tb_ctx_cache: pool at %0d free with %0d client ops parked", pool_low,
+             400 - directed_left);
+    check(pool_low <= POOL_GUARD + 1, $sformatf("pool filled to its edge, %0d free", pool_low));
 
+    // The TAIL still finds its reserved entry
+    tail_start = cycle;
+    rx_script.push_back('{qpn, 0, RXE_TAIL});
+    while (rx_valid || rx_script.size() != 0) begin
+      wait_cycles(1);
+      if (cycle - tail_start > 2000) break;
+    end
+    check(!rx_valid && rx_script.size() == 0, "TAIL accepted while the pool is full");
+    tail_id = rx_last_id;
+    check(id_kind[tail_id] == K_TAIL && id_pair[tail_id] == head_id, "accepted event is the TAIL");
+
+    mem_hold = 0;
+    wait_streams();
+    drain("ctx_tail_finds_pool_full");
+    check(!drop_seen.exists(head_id) && !head_dropped.exists(head_id), "HEAD kept");
+    check(head_executed.exists(head_id), "HEAD executed");
+    check(tail_executed.exists(tail_id), "TAIL committed after its HEAD");
+    check(pool_overflows == 0, "pool free count within the pool");
+    pool_watch = 0;
+    report_case("ctx_tail_finds_pool_full", failed_before);
+  endtask
+
+  // Both pipelines allocate at the pool's edge
+  task automatic ctx_pool_alloc_both_pipelines();
+    int failed_before;
+    int qpn_a, qpn_b;
+    int a_start, b_start;
+    int stream;
+    failed_before = failed;
+    qpn_a = 32'h01D2;
+    qpn_b = 32'h02D3;
+    stream = 300;
+    $display("tb_ctx_cache: ctx_pool_alloc_both_pipelines on QPs 0x%0h and 0x%0h", qpn_a, qpn_b);
+    directed_setup();
+    start_pool_watch();
+    mem_hold = 1;
+    a_start = exec_count.exists(key_of(0, qpn_a)) ? exec_count[key_of(0, qpn_a)] :
+        host_count(qpn_a, 0);
+    b_start = exec_count.exists(key_of(1, qpn_b)) ? exec_count[key_of(1, qpn_b)] :
+        host_count(qpn_b, 1);
+
+    // Both miss in one cycle and fill the pool from both sides
+    directed_qpn = qpn_a;
+    b_directed_qpn = qpn_b;
+    directed_left = stream;
+    b_directed_left = stream;
+    wait_stream_stalled(0);
+    $display("tb_ctx_cache: pool at %0d free, %0d and %0d ops parked", pool_low,
+             stream - directed_left, stream - b_directed_left);
+    check(pool_low <= POOL_GUARD + 1, $sformatf("pool filled to its edge, %0d free", pool_low));
+
+    // Parser events at the edge take what is left or are dropped
+    for (int k = 0; k < 16; k++) begin
+      rx_script.push_back('{qpn_a, 0, RXE_FULL});
+      rx_script.push_back('{qpn_b, 1, RXE_FULL});
+    end
+    rx_script.push_back('{qpn_a, 0, RXE_HEAD});
+    rx_script.push_back('{qpn_a, 0, RXE_TAIL});
+    wait_cycles(200);
+
+    // Replays free one entry a cycle while both clients and the parser take them
+    mem_hold = 0;
+    for (int k = 0; k < 24; k++) begin
+      rx_script.push_back('{qpn_a, 0, (k % 3 == 0) ? RXE_HEAD : RXE_FULL});
+      if (k % 3 == 0) rx_script.push_back('{qpn_a, 0, RXE_TAIL});
+      rx_script.push_back('{qpn_b, 1, RXE_FULL});
+    end
+    wait_streams();
+    wait (rx_script.size() == 0 && !rx_valid);
+    drain("ctx_pool_alloc_both_pipelines");
+    check(exec_count[key_of(0, qpn_a)] >= a_start + stream, "every client op of pipeline A ran");
+    check(exec_count[key_of(1, qpn_b)] >= b_start + stream, "every client op of pipeline B ran");
+    check(pool_overflows == 0, "pool free count within the pool");
+    $display("tb_ctx_cache: %0d cycles with both pipelines taking at the edge, lowest free %0d",
+             pool_edge_pairs, pool_low);
+    check(pool_edge_pairs > 0, "both pipelines took entries in one cycle at the edge");
+    pool_watch = 0;
+    report_case("ctx_pool_alloc_both_pipelines", failed_before);
+  endtask
+
+  // Sends arrive while the QP's list replays after its fill
+  task automatic ctx_send_behind_replaying_list();
+    int failed_before;
+    int qpn;
+    int last_parked;
+    int first_send;
+    int sends_during_replay;
+    longint release_cycle;
+    failed_before = failed;
+    qpn = 32'h01E4;
+    $display("tb_ctx_cache: ctx_send_behind_replaying_list on QP 0x%0h", qpn);
+    directed_setup();
+    mem_hold = 1;
+    for (int k = 0; k < 24; k++) begin
+      rx_script.push_back('{qpn, 1, RXE_FULL});
+      rx_script.push_back('{qpn, 0, RXE_FULL});
+    end
+    wait (rx_script.size() == 0 && !rx_valid);
+    last_parked = rx_last_id;
+    for (int k = last_parked; k > 0; k--) begin
+      if (id_kind.exists(k) && id_key.exists(k) && id_key[k] == key_of(1, qpn)) begin
+        last_parked = k;
+        break;
+      end
+    end
+    wait_cycles(20);
+
+    // Release the fill and send on every cycle the pipeline allows
+    first_send = int'(next_id);
+    release_cycle = cycle;
+    b_accepts.delete();
+    mem_hold = 0;
+    b_directed_qpn = qpn;
+    b_directed_left = 120;
+    wait_streams();
+    drain("ctx_send_behind_replaying_list");
+    check(exec_cycle.exists(last_parked), "last parked event executed");
+    sends_during_replay = 0;
+    foreach (b_accepts[k]) begin
+      if (exec_cycle.exists(
+              last_parked
+          ) && b_accepts[k] < exec_cycle[last_parked] &&
+              b_accepts[k] > release_cycle + mem_latency_min) begin
+        sends_during_replay++;
+      end
+    end
+    $display("tb_ctx_cache: %0d sends accepted after the fill and before the last parked op",
+             sends_during_replay);
+    check(sends_during_replay > 0, "sends arrived while the list replayed");
+    for (int id = first_send; id < int'(next_id); id++) begin
+      if (exec_cycle.exists(id) && id_key[id] == key_of(1, qpn)) begin
+        check(exec_cycle[id] > exec_cycle[last_parked], "send ran after the parked events");
+      end
+    end
+    report_case("ctx_send_behind_replaying_list", failed_before);
+  endtask
+
+  // Four pinned senders fill a set, a fifth QP of the set misses
+  localparam int PIN_SET = 8'hA5;
+  localparam int RELEASE_DELAY = 20;
+  localparam int BLOCK_PERIOD = 32;
+  localparam int MISS_DETECT = 2;
+  localparam int VICTIM_PASS = 3;
+  localparam int PIN_UPDATE = 2;
+  localparam int PLACE_TO_REPLAY = 12;
+
+  // Lookup, a refused pass, the request and the stub's release, at most one pause of the
+  // blocked entry, a second pass, the write-back reads and both fills, then the replay
+  localparam int PIN_MISS_BOUND = MISS_DETECT + VICTIM_PASS + 1 + RELEASE_DELAY + PIN_UPDATE +
+      BLOCK_PERIOD + VICTIM_PASS + PLACE_TO_REPLAY + ISSUE_TO_EXEC;
+
+  task automatic ctx_ready_set_pin_starves_miss();
+    int failed_before;
+    int slots[4];
+    int fifth;
+    int id;
+    int evicted;
+    longint accepted;
+    longint served;
+    failed_before = failed;
+    fifth = 4 * 256 + PIN_SET;
+    $display("tb_ctx_cache: ctx_ready_set_pin_starves_miss, four busy senders of set 0x%0h",
+             PIN_SET);
+    directed_setup();
+    release_delay = RELEASE_DELAY;
+    evict_first_cycle = 0;
+
+    // Load the four senders and keep them in the ready set
+    for (int q = 0; q < 4; q++) begin
+      load_qp(q * 256 + PIN_SET);
+      slots[q] = -1;
+    end
+    for (int q = 0; q < 4; q++) begin
+      for (int k = int'(next_id) - 1; k > 0; k--) begin
+        if (id_key.exists(
+                k
+            ) && id_key[k] == key_of(
+                0, q * 256 + PIN_SET
+            ) && exec_slot.exists(
+                k
+            )) begin
+          slots[q] = exec_slot[k];
+          break;
+        end
+      end
+      check(slots[q] >= 0 && slots[q] / WAYS == PIN_SET, $sformatf("sender %0d has a slot", q));
+      pin_script.push_back(slots[q]);
+      pin_script.push_back(1);
+    end
+    wait (pin_script.size() == 0);
+    wait_cycles(4);
+
+    // Keep the senders busy, then the fifth QP misses
+    for (int q = 0; q < 4; q++) begin
+      b_directed_qpn  = q * 256 + PIN_SET;
+      b_directed_left = 2;
+      wait (b_directed_left == 0);
+    end
+    wait_cycles(20);
+    id = int'(next_id);
+    directed_qpn = fifth;
+    directed_left = 1;
+    wait (directed_left == 0);
+    accepted = directed_accept;
+    while (!exec_cycle.exists(id) && cycle - accepted < 4 * PIN_MISS_BOUND) wait_cycles(1);
+    served = exec_cycle.exists(id) ? exec_cycle[id] : cycle;
+    $display("tb_ctx_cache: miss served after %0d cycles, bound %0d, eviction asked at +%0d",
+             served - accepted, PIN_MISS_BOUND, evict_first_cycle - accepted);
+    check(evict_first_cycle != 0 && evict_first_slot / WAYS == PIN_SET,
+          "cache asked the scheduler to release a way of the set");
+    check(exec_cycle.exists(id), "fifth QP's miss served");
+    check(served - accepted <= PIN_MISS_BOUND, $sformatf(
+          "fifth QP served in %0d cycles, bound %0d", served - accepted, PIN_MISS_BOUND));
+
+    // The released sender reloads and keeps its count
+    evicted = -1;
+    foreach (slots[q]) if (slots[q] == evict_first_slot) evicted = q * 256 + PIN_SET;
+    check(evicted >= 0, "released slot belonged to a sender");
+    if (evicted >= 0) begin
+      b_directed_qpn  = evicted;
+      b_directed_left = 2;
+      wait (b_directed_left == 0);
+    end
+    drain("ctx_ready_set_pin_starves_miss");
+
+    // Let the others go
+    for (int q = 0; q < 4; q++) begin
+      pin_script.push_back(slots[q]);
+      pin_script.push_back(0);
+    end
+    wait (pin_script.size() == 0);
+    release_delay = 0;
+    report_case("ctx_ready_set_pin_starves_miss", failed_before);
+  endtask
+
+  // Random traffic, resets and the full-pool and fill-error phases
+  task automatic random_phases();
     exec_ready_rate = 85;
     traffic("short memory, random traffic", 40_000);
 
@@ -973,6 +1440,51 @@ module tb_ctx_cache;
     fill_error_rate = 300;
     traffic("fill errors", 10_000);
     fill_error_rate = 0;
+  endtask
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    next_id = 1;
+    traffic_on = 0;
+    rx_rate = 40;
+    client_rate = 10;
+    exec_ready_rate = 90;
+    dma_ready_rate = 80;
+    pin_rate = 5;
+    cmd_rate = 20;
+    cold_share = 50;
+    fill_error_rate = 0;
+    crowd = 0;
+    mem_hold = 0;
+    read_gaps = 1;
+    release_delay = 0;
+    evict_first_cycle = 0;
+    b_directed_left = 0;
+    pool_watch = 0;
+    mem_latency_min = 2;
+    mem_latency_max = 30;
+    directed_left = 0;
+    directed_latency_seen = 0;
+    first_burst_accept = 0;
+    rx_cell = 0;
+    rst_n = 1'b0;
+    wait_cycles(4);
+    rst_n = 1'b1;
+    wait (ctx_init_done);
+    $display("tb_ctx_cache: sweep took %0d cycles", cycle - 4);
+
+    directed_latency();
+
+    // Skip the random phases with +directed
+    if (!$test$plusargs("directed")) random_phases();
+
+    // Directed cases from the protocol models and the design review
+    ctx_back_to_back_same_qp();
+    ctx_tail_finds_pool_full();
+    ctx_pool_alloc_both_pipelines();
+    ctx_send_behind_replaying_list();
+    ctx_ready_set_pin_starves_miss();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
              misses, evictions, wb_pulses, writebacks);

@@ -168,10 +168,8 @@ module tb_retx;
   gdr_req_t req;
   gdr_cfg_t cfg;
 
-  task automatic exec_op(gdr_pb_kind_e kind, logic [AUX_W-1:0] aux, gdr_rx_event_t rx);
-    @(negedge clk);
-    while (!exec_ready) @(negedge clk);
-    exec_valid = 1'b1;
+  // Drive one operation in the execute stage and take its write into the context
+  task automatic present_op(gdr_pb_kind_e kind, logic [AUX_W-1:0] aux, gdr_rx_event_t rx);
     exec = '0;
     exec.slot = SLOT_W'(9);
     exec.op.kind = kind;
@@ -182,6 +180,28 @@ module tb_retx;
     exec.req = req;
     #1;
     req = req_next;
+  endtask
+
+  task automatic exec_op(gdr_pb_kind_e kind, logic [AUX_W-1:0] aux, gdr_rx_event_t rx);
+    @(negedge clk);
+    while (!exec_ready) @(negedge clk);
+    exec_valid = 1'b1;
+    present_op(kind, aux, rx);
+    @(negedge clk);
+    exec_valid = 1'b0;
+  endtask
+
+  // Two operations in consecutive cycles, the second seeing the first one's write
+  task automatic exec_pair(gdr_pb_kind_e kind_first, logic [AUX_W-1:0] aux_first,
+                           gdr_rx_event_t rx_first, gdr_pb_kind_e kind_second,
+                           logic [AUX_W-1:0] aux_second, gdr_rx_event_t rx_second);
+    @(negedge clk);
+    while (!exec_ready) @(negedge clk);
+    exec_valid = 1'b1;
+    present_op(kind_first, aux_first, rx_first);
+    @(negedge clk);
+    check(exec_ready, "second operation of the pair issued in the next cycle");
+    present_op(kind_second, aux_second, rx_second);
     @(negedge clk);
     exec_valid = 1'b0;
   endtask
@@ -645,6 +665,101 @@ module tb_retx;
     check(last_pa_status == CQS_REMOTE_ACCESS, "access error sent to pipeline A");
   endtask
 
+  function automatic void report_case(string name, int failed_before);
+    $display("tb_retx: %s %s", name, (failed == failed_before) ? "passed" : "FAILED");
+  endfunction
+
+  // A queued retransmission whose ACK comes before its confirm, the ACK in the cycle before
+  task automatic retx_confirm_drops_answered_atomic();
+    int failed_before;
+    int jobs_before;
+    int retx_before;
+    longint hole;
+    pending_t p;
+    failed_before = failed;
+    $display("tb_retx: retx_confirm_drops_answered_atomic, WRITE form");
+    fresh_qp(24'h50_0000);
+    for (int m = 0; m < 4; m++) post_message(3);
+    for (int i = 0; i < 12; i++) send_packet();
+    send_ack(SYN_ACK, 4);
+    hole = 6;
+
+    // The selective NAK queues one retransmission, its confirm waits for the payload
+    hold_confirms = 1'b1;
+    job_seqs.delete();
+    jobs_before = jobs_seen;
+    send_ack(SYN_NAK_SEL, 4, psn_of(hole));
+    run_turns(10);
+    repeat (12) @(negedge clk);
+    check(jobs_seen - jobs_before == 1 && job_seqs.size() == 1 && job_seqs[0] == hole,
+          "selective NAK queued its PSN");
+    check(pending.size() == 1, "one confirm waits");
+
+    // The ACK covering it and the confirm in consecutive cycles
+    retx_before = stat_count[5];
+    p = pending.pop_front();
+    model_acked = hole + 2;
+    confirm_psns.push_back(p.psn);
+    expect_keep.push_back(0);
+    exec_pair(PB_RX, '0, ack_event(SYN_ACK, hole + 2, '0, 0), PB_CONFIRM, AUX_W'({
+              24'(p.tag), 8'd0, p.psn}), '0);
+    repeat (12) @(negedge clk);
+    check(retx_kept.size() == 0, "confirm discarded the answered retransmission");
+    check(stat_count[5] == retx_before, "no retransmission counted");
+    hold_confirms = 1'b0;
+    drain(20);
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after the discarded retransmission");
+    report_case("retx_confirm_drops_answered_atomic", failed_before);
+  endtask
+
+  // A timer expiry and the ACK that fills the hole in consecutive cycles of pipeline B
+  task automatic retx_timeout_meets_ack(bit ack_first);
+    int failed_before;
+    int frees;
+    int inserts;
+    failed_before = failed;
+    $display("tb_retx: retx_timeout_meets_ack, %s in the first cycle",
+             ack_first ? "ACK" : "timeout");
+    fresh_qp(24'hFF_FFF4);
+    for (int m = 0; m < 4; m++) post_message(3);
+    for (int i = 0; i < 12; i++) send_packet();
+    send_ack(SYN_ACK, 2);
+    tick = req.deadline + 1;
+    hold_confirms = 1'b1;
+    frees = timer_frees;
+    inserts = timer_inserts;
+    if (ack_first) begin
+      model_acked = 12;
+      exec_pair(PB_RX, '0, ack_event(SYN_ACK, 12, '0, 0), PB_TIMER, AUX_W'(HANDLE), '0);
+    end else begin
+      exec_pair(PB_TIMER, AUX_W'(HANDLE), '0, PB_RX, '0, ack_event(SYN_ACK, 12, '0, 0));
+      model_acked = 12;
+    end
+    check(req.acked_psn == req.next_psn, "ACK moved the cumulative PSN to the next PSN");
+    run_turns(40);
+    repeat (30) @(negedge clk);
+    check(!req.outstanding && req.oldest_psn == req.next_psn, "walker reached the next PSN");
+    check(req.retry_count == 8'd0, "retry count cleared once the oldest PSN moved");
+    hold_confirms = 1'b0;
+    drain(30);
+    check(retx_kept.size() == 0, "no acknowledged packet kept after the race");
+
+    // Every expiry either frees or re-inserts, exactly once
+    check((timer_frees - frees) + (timer_inserts - inserts) == 1, $sformatf(
+          "expiry freed %0d and re-inserted %0d", timer_frees - frees, timer_inserts - inserts));
+    tick = tick + 1000;
+    if (req.timer_valid) begin
+      timer_expiry();
+      repeat (30) @(negedge clk);
+      check((timer_frees - frees) + (timer_inserts - inserts) == 2, "second expiry acted once");
+    end
+    check(!req.timer_valid && timer_frees - frees == 1, "entry freed once nothing is outstanding");
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after the race");
+    report_case("retx_timeout_meets_ack", failed_before);
+  endtask
+
   initial begin
     exec_valid = 1'b0;
     exec = '0;
@@ -668,6 +783,12 @@ module tb_retx;
     test_timeout_meets_ack(1'b0);
     test_access_nak();
     test_timer();
+
+    // Directed cases from the protocol models
+    retx_confirm_drops_answered_atomic();
+    retx_timeout_meets_ack(1'b1);
+    retx_timeout_meets_ack(1'b0);
+    $display("tb_retx: retx_lost_ack_after_read_responses not built, no READ table");
 
     $display("tb_retx: counters ack %0d nak %0d stale %0d retx %0d timeouts %0d", stat_count[0],
              stat_count[1], stat_count[3], stat_count[5], stat_count[6]);
