@@ -103,13 +103,15 @@ module gdr_completion
   end
 
   // ---------------------------------------------------------------------
-  // Completion intake: a fenced request waits for its placement ticket
+  // Completion intake: a fenced request waits until every ticket below its own is retired
   // ---------------------------------------------------------------------
 
+  // The request carries the count of tickets handed out before it, so it is
+  // free once place_done_ticket has reached that count
   function automatic logic ticket_passed(logic [TICKET_W-1:0] done, logic [TICKET_W-1:0] ticket);
     logic [TICKET_W-1:0] d;
     d = done - ticket;
-    return (d != '0) && !d[TICKET_HALF];
+    return !d[TICKET_HALF];
   endfunction
 
   logic         rsp_eligible;
