@@ -1,7 +1,7 @@
 # Geldrop-RDMA build targets
 
-LINT_TOPS ?= gdr_crc32_512 gdr_ctx_ram gdr_fifo gdr_ram_1p gdr_ram_1r1w gdr_reset_sync \
-             gdr_rr_arb gdr_skid gdr_doorbell gdr_send_sched
+# The engine holds every unit; the two RAM models outside it are linted alone
+LINT_TOPS ?= gdr_engine gdr_ctx_ram gdr_ram_1p
 ELAB_TOP ?= $(LINT_TOPS)
 TESTS ?=
 SEED ?= 1
