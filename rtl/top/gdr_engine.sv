@@ -843,6 +843,52 @@ module gdr_engine
       .tx_axis_tuser             (tx_axis_tuser)
   );
 
+  // Transmit frame counter events, two stages behind the last beat
+  localparam int unsigned FRAME_BEATS_W = FRAME_LEN_W - 6;
+  logic                     tx_beat;
+  logic [FRAME_BEATS_W-1:0] tx_beats_q;
+  logic                     tx_frame_valid_s1;
+  logic [FRAME_BEATS_W-1:0] tx_frame_beats_s1;
+  logic [       KEEP_W-1:0] tx_frame_keep_s1;
+  logic [              6:0] tx_last_bytes_s1;
+  logic                     framer_regs_tx_frame_valid;
+  logic [  FRAME_LEN_W-1:0] framer_regs_tx_frame_bytes;
+
+  assign tx_beat = tx_axis_tvalid && tx_axis_tready;
+
+  always_ff @(posedge clk or negedge engine_rst_n) begin
+    if (!engine_rst_n) begin
+      tx_beats_q <= '0;
+      tx_frame_valid_s1 <= 1'b0;
+      framer_regs_tx_frame_valid <= 1'b0;
+    end else begin
+      if (tx_beat) tx_beats_q <= tx_axis_tlast ? '0 : tx_beats_q + 1'b1;
+      tx_frame_valid_s1 <= tx_beat && tx_axis_tlast;
+      framer_regs_tx_frame_valid <= tx_frame_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tx_beat && tx_axis_tlast) begin
+      tx_frame_beats_s1 <= tx_beats_q;
+      tx_frame_keep_s1  <= tx_axis_tkeep;
+    end
+  end
+
+  // Count the bytes of the last beat
+  always_comb begin
+    tx_last_bytes_s1 = '0;
+    for (int lane = 0; lane < KEEP_W; lane++) begin
+      tx_last_bytes_s1 = tx_last_bytes_s1 + 7'(tx_frame_keep_s1[lane]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tx_frame_valid_s1) begin
+      framer_regs_tx_frame_bytes <= {tx_frame_beats_s1, 6'd0} + FRAME_LEN_W'(tx_last_bytes_s1);
+    end
+  end
+
   // DMA master
   gdr_dma u_dma (
       .clk                     (clk),
@@ -986,8 +1032,8 @@ module gdr_engine
       .parser_regs_drop             (parser_regs_drop),
       .parser_regs_rx_frame_valid   (parser_regs_packet),
       .parser_regs_rx_frame_bytes   ('0),
-      .framer_regs_tx_frame_valid   (1'b0),
-      .framer_regs_tx_frame_bytes   ('0),
+      .framer_regs_tx_frame_valid   (framer_regs_tx_frame_valid),
+      .framer_regs_tx_frame_bytes   (framer_regs_tx_frame_bytes),
       .unit_regs_stat               (unit_regs_stat)
   );
 
