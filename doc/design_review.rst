@@ -9,11 +9,14 @@ latency and throughput budgets were recomputed. Each finding below is a
 fault shown by a failing case, and each was fixed in the plan before the
 RTL was written. A second review of the corrected plan found DR-12 to DR-17.
 
-The findings came from reading the plan and the requirements only. Nothing
-was run for them, and no test or model run covers any of them yet. The last
-column names what must cover each finding and why it is not yet covered.
-The fixes are part of *Geldrop-RDMA Interface Specification* and
-*Geldrop-RDMA Architecture*.
+The findings came from reading the plan and the requirements only, and
+nothing was run to find them. The last column names the testbench that now
+covers each finding, or says why none does yet. Where it names a unit
+testbench, that bench drives one unit against models of its neighbours and
+shows the failing case there. The two-engine test that each finding also
+needs is still to come. The unit benches named below all ended with no
+failed check in their last run (``make test`` at seed 1). The fixes are part
+of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
 
 .. list-table:: Findings
    :header-rows: 1
@@ -35,8 +38,8 @@ The fixes are part of *Geldrop-RDMA Interface Specification* and
        oldest unacknowledged PSN is the earlier of the cumulative ACK and
        the oldest incomplete READ or atomic, and it keeps the timer armed
        and the replay entry alive.
-     - Not yet covered: the top-level bench and ``gdr_read_atomic`` are not
-       built. Needs a two-engine test that drops an atomic response and a
+     - Not yet covered: READs and atomics are not built, and no two-engine
+       test has run against the RTL. Needs a two-engine test that drops an atomic response and a
        last READ response.
    * - DR-02
      - A HEAD is dropped for lack of miss entries and its TAIL then finds
@@ -47,9 +50,13 @@ The fixes are part of *Geldrop-RDMA Interface Specification* and
        reserves the TAIL's pending entry, a dropped HEAD marks its packet so
        the TAIL is discarded, the TAIL commits only with its HEAD's verdict,
        and the slot is pinned from HEAD to TAIL.
-     - Not yet covered: the context-cache bench is not written. Needs the
-       cache bench and a top-level test with the miss entries and pending
-       pool held full.
+     - ``tb_ctx_cache``, a unit bench. It holds the miss entries full with
+       a 400-cycle memory and the pending pool full with eight QPs in one
+       set, and checks that every packet runs with its TAIL or is dropped
+       whole at its HEAD and that no TAIL runs without its HEAD. Its
+       ``ctx_tail_finds_pool_full`` case parks a HEAD, fills the pool and
+       checks that the TAIL commits. The two-engine ``parked_packets`` test
+       is still to come.
    * - DR-03
      - A retransmission of PSN 100 waits 800 cycles for its WQE and payload
        while the original 100 arrives and is acknowledged, and the
@@ -57,9 +64,12 @@ The fixes are part of *Geldrop-RDMA Interface Specification* and
      - high
      - A confirm operation in pipeline B discards a retransmission whose
        PSN has been acknowledged or marked since it was chosen.
-     - Not yet covered: ``gdr_retx`` is not built. Needs a reorder test
-       that checks on every transmitted frame that no acknowledged packet
-       is sent again.
+     - ``tb_retx``, a unit bench. ACKs arrive while go-back
+       retransmissions wait for their confirm, and each confirm is checked
+       against the requester model at the moment it executes. Its
+       ``retx_confirm_drops_answered_atomic`` case, in WRITE form, puts the
+       ACK and the confirm in consecutive cycles. The two-engine reorder
+       test (``write_stress``) is still to come.
    * - DR-04
      - Back-to-back SEND messages find only one receive WQE loaded, so the
        second is dropped and nothing reports the hole until a timeout. One
@@ -80,8 +90,8 @@ The fixes are part of *Geldrop-RDMA Interface Specification* and
      - high
      - Each pipeline keeps an error bit in its own bank, an error event
        carries it to the other pipeline, and both bits are written back.
-     - Not yet covered: the top-level bench is not built. Needs a QP moved
-       to error from each side with traffic both ways and an eviction in
+     - Not yet covered: no two-engine test has run against the RTL. Needs a
+       QP moved to error from each side with traffic both ways and an eviction in
        between.
    * - DR-06
      - A timer expiry and the ACK that fills the hole meet in one cycle. The
@@ -90,9 +100,12 @@ The fixes are part of *Geldrop-RDMA Interface Specification* and
      - high
      - Only the expiry frees or re-inserts a timer entry. ACKs and sends
        only write the deadline, or that nothing is outstanding, into REQ.
-     - Not yet covered: ``gdr_timer_wheel`` is not built. Needs a directed
-       test of the same-cycle case and a pool count at the end of every
-       test.
+     - ``tb_retx`` and ``tb_timer_wheel``, unit benches. ``tb_retx`` runs
+       the expiry and the ACK that fills the hole in consecutive cycles of
+       pipeline B, in both orders, and checks that every expiry frees or
+       re-inserts its entry exactly once. ``tb_timer_wheel`` checks that
+       every entry returns to the pool after each phase. The two-engine
+       test with a pool count at the end is still to come.
    * - DR-07
      - A 1 MB WRITE at 1 KB MTU runs past 256 packets, so the message-start
        ring no longer holds the message's start and a hole at PSN 1150
@@ -100,8 +113,13 @@ The fixes are part of *Geldrop-RDMA Interface Specification* and
      - high
      - REQ keeps the start PSN and WQE index of the oldest unacknowledged
        PSN's WQE.
-     - Not yet covered: ``gdr_retx`` is not built. Needs a loss inside a
-       message longer than the window, with the data checked in memory.
+     - Partly, by ``tb_retx``, a unit bench. It completes messages of up
+       to 700 packets at 1 KB MTU in order through the completion walker,
+       also across the PSN wrap, and checks the WQE index and offset of
+       every retransmission job. Its retransmissions all fall in short
+       messages, so a loss inside a message longer than the window is not
+       yet tested, and the two-engine test with the data checked in memory
+       is still to come.
    * - DR-08
      - Every 4 KB packet of a sequential stream touches a new 4 KB page,
        and a blocking 400-cycle page-table read limits transmit to about 10
@@ -109,8 +127,10 @@ The fixes are part of *Geldrop-RDMA Interface Specification* and
      - high
      - Translation misses are non-blocking with eight page-table reads in
        flight, and the transmit side translates ahead of its payload reads.
-     - Not yet covered: the top-level bench is not built. Needs a
-       throughput test with 4 KB pages and first-touch misses.
+     - Partly, by ``tb_mem_protect``, a unit bench. It checks that
+       page-table reads reach eight in flight and streams new 4 KB pages on
+       one client. The two-engine throughput test with 4 KB pages and
+       first-touch misses is still to come.
    * - DR-09
      - HEAD and TAIL of every packet at the parser's rate fill a pipeline
        completely, and a stream of small ACKs starves the timers and the
@@ -118,9 +138,11 @@ The fixes are part of *Geldrop-RDMA Interface Specification* and
      - high
      - Packets of up to three beats give one combined event, and one issue
        slot in four of each pipeline is kept for other clients.
-     - Not yet covered: the top-level bench is not built. Needs a
-       small-packet flood that measures pipeline occupancy and checks that
-       timers and sends progress.
+     - Not yet covered. ``tb_ctx_cache`` runs client operations under a
+       90% parser load and checks that each one runs before the traffic
+       drains, but it does not measure the share of issue slots the
+       clients get. Needs a small-packet flood that measures pipeline
+       occupancy and checks that timers and sends progress.
    * - DR-10
      - CFG read by both pipelines needs two read ports, fills and
        write-backs need a third, and banked one-port macros collide on a
@@ -129,9 +151,12 @@ The fixes are part of *Geldrop-RDMA Interface Specification* and
      - CFG is kept twice, fills and write-backs take issue slots in the
        pipeline that owns each bank, and one-read, one-write arrays are
        built so that a read and a write never collide.
-     - Not yet covered: the macro mapping of the RAM wrappers and the
-       synthesis run do not exist yet. Needs a RAM-wrapper test and the
-       synthesis run.
+     - Partly, by ``tb_ctx_ram`` and ``tb_ram_macro``, unit benches.
+       ``tb_ctx_ram`` writes every pair of byte strobes on one word from
+       both ports in one edge and checks the lane rule on both read ports.
+       ``tb_ram_macro`` runs the RAM wrappers on the ASAP7 macro models with
+       reads meeting writes of their own address. The synthesis run is not
+       covered here.
    * - DR-11
      - A READ of 16 MTUs that loses one response re-requests everything
        after it, about 8.5 responses per loss, and a 1 MB READ falls to 89%
@@ -140,8 +165,8 @@ The fixes are part of *Geldrop-RDMA Interface Specification* and
      - Each outstanding-request entry keeps a bitmap of response indices,
        responses are placed in any order, only missing ranges are
        re-requested, and a READ over 256 MTUs is split.
-     - Not yet covered: ``gdr_retx`` and ``gdr_read_atomic`` are not built.
-       Needs a READ stream with loss against the recovery target.
+     - Not yet covered: READs are not built. Needs a READ stream with loss
+       against the recovery target.
    * - DR-12
      - A WRITE to address X at PSN 10 is placed and its writes still wait
        for their responses when a READ of X at PSN 11 runs. The READ's
@@ -151,7 +176,8 @@ The fixes are part of *Geldrop-RDMA Interface Specification* and
      - Every placed packet gets a placement ticket in pipeline A order. A
        completion, a READ response's reads and an atomic's read wait until
        every earlier ticket has its write responses. ACKs do not wait.
-     - Not yet covered: the top-level bench is not built. Needs a WRITE
+     - Not yet covered: READs, atomics and SEND placement are not built,
+       and no two-engine test has run against the RTL. Needs a WRITE
        followed by a READ, an atomic and a SEND completion on the same
        buffer, with a memory model that delays write responses.
    * - DR-13
@@ -164,9 +190,9 @@ The fixes are part of *Geldrop-RDMA Interface Specification* and
        the expected PSN is only acknowledged. Only duplicates older than
        the expected PSN are executed again (READ) or answered from the
        replay cache (atomic).
-     - Not yet covered: ``gdr_read_atomic`` is not built and the protocol
-       model has not been run. Needs a reorder test that duplicates a held
-       READ.
+     - Not yet covered by a test, because ``gdr_read_atomic`` is not built.
+       The retransmission protocol model checks the rule (PM-04). Needs a
+       reorder test that duplicates a held READ.
    * - DR-14
      - Eight out-of-order SEND message ends of one QP take its eight
        message-end records. The missing message end at the expected PSN
@@ -178,8 +204,9 @@ The fixes are part of *Geldrop-RDMA Interface Specification* and
        replay entry are kept for packets at the expected PSN. Out-of-order
        packets take an entry only while two are free, and the per-QP limit
        binds only out-of-order message ends.
-     - Not yet covered: the message-end pool is not built and the protocol
-       model has not been run. Needs a test that holds every record with
+     - Not yet covered by a test, because the message-end pool is not
+       built. The retransmission protocol model checks the rule for
+       responder entries (PM-06). Needs a test that holds every record with
        out-of-order message ends and then delivers the missing packet.
    * - DR-15
      - A READ response is lost while 255 later PSNs are outstanding. A
@@ -190,9 +217,9 @@ The fixes are part of *Geldrop-RDMA Interface Specification* and
      - A lost READ response is re-requested under the original READ's PSN,
        with the missing range and its start offset in the READ request's
        ``offset`` field. The responder executes it as a duplicate READ.
-     - Not yet covered: ``gdr_retx`` and ``gdr_read_atomic`` are not built
-       and the protocol model has not been run. Needs a full window behind
-       a READ whose middle response is dropped.
+     - Not yet covered by a test, because READs are not built. The
+       retransmission protocol model checks the rule (PM-05). Needs a full
+       window behind a READ whose middle response is dropped.
    * - DR-16
      - QPs that send one atomic and then go idle keep their replay entries,
        because only a later request of the same QP frees them. Once the
@@ -215,6 +242,108 @@ The fixes are part of *Geldrop-RDMA Interface Specification* and
        remove one ready QP of that set after its current packet. The pin is
        released, the miss is served in bounded time, and the removed QP is
        reloaded later.
-     - Not yet covered: the scheduler's eviction answer and the context
-       pipeline model have not been run. Needs a test with five busy QPs in
-       one set.
+     - ``tb_ctx_cache``, a unit bench. Its
+       ``ctx_ready_set_pin_starves_miss`` case pins every way of a set with
+       four busy senders, checks that the cache asks for one to be
+       released and that a fifth QP's miss is served in bounded time. The
+       context pipeline model checks the rule too (PM-09). The two-engine
+       ``parked_packets`` test is still to come.
+
+Findings of the protocol models
+===============================
+
+The two models of *Protocol models* found the cases below in ``make
+model`` runs. Switching a model's rule back to the plan's first wording
+brings its case back, except for PM-07, which was fixed in the model itself
+and has no switch. These are findings of the models, not of the review. Each rule that removes
+a case is part of the specification, and each case is a directed test of
+the same name.
+
+.. list-table:: Model findings
+   :header-rows: 1
+   :widths: 7 33 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PM-01
+     - The ACK covering a READ and an atomic is lost while both responses
+       arrive. The timeout round finds nothing to resend, nothing asks for
+       an ACK, and the retry limit moves the QP to error.
+     - high
+     - A READ or atomic response acknowledges every PSN before its request.
+     - Found by ``make model``. No test, because READs and atomics are not
+       built.
+   * - PM-02
+     - A message end behind a hole cannot get a record, and every resend of
+       it draws another selective NAK, so the link never goes quiet.
+     - high
+     - A selective NAK resends its PSN at most once per recovery round.
+     - Found by ``make model``. No test, because message-end records are
+       not built.
+   * - PM-03
+     - An atomic refused for lack of an entry is queued for resending, a
+       duplicate of it executes and its response arrives before the
+       retransmission leaves, so an answered request is sent again.
+     - high
+     - The confirm step discards a retransmission whose PSN has been
+       acknowledged or marked since it was chosen.
+     - Found by ``make model``. The WRITE form is covered by ``tb_retx``, a
+       unit bench. The atomic form is not built.
+   * - PM-04
+     - An atomic held behind a missing READ arrives again and executes
+       before ``epsn`` reaches it, then again when ``epsn`` passes.
+     - high
+     - A duplicate of a held READ or atomic is only acknowledged.
+     - Found by ``make model``. No test, because READs and atomics are not
+       built.
+   * - PM-05
+     - With the READ as the oldest unacknowledged PSN and the window full, a
+       READ response is lost, and a re-request under a new PSN can never
+       leave.
+     - high
+     - A lost READ response is re-requested under the READ's own PSN.
+     - Found by ``make model``. No test, because READs are not built.
+   * - PM-06
+     - With one responder entry, an atomic overtakes its READ and takes the
+       entry, so the READ at ``epsn`` is refused for ever.
+     - high
+     - One entry of each pooled resource is kept for the packet at
+       ``epsn``.
+     - Found by ``make model``. No test, because READs and atomics are not
+       built.
+   * - PM-07
+     - A HEAD of a missing QP in pipeline A and its wake event in pipeline B
+       both allocate from a pending pool with two entries free, and the pool
+       overflows.
+     - high
+     - The pool serves pipeline A before pipeline B in one cycle, and B
+       sees what A took.
+     - Found by ``make model``. Covered by ``tb_ctx_cache``, a unit bench.
+   * - PM-08
+     - A QP re-enters the ready set while an ACK of its own still waits in
+       its replaying list, and a send overtakes the ACK in pipeline B.
+     - high
+     - A send from the ready set is issued only while its QP has no miss
+       entry.
+     - Found by ``make model``. Covered by ``tb_ctx_cache``, a unit bench.
+   * - PM-09
+     - A sender that always has work pins the only way of its set, and
+       another QP's miss waits for ever.
+     - high
+     - The holder leaves the ready set after its current packet (DR-17).
+     - Found by ``make model``. Covered by ``tb_ctx_cache``, a unit bench.
+   * - PM-10
+     - A HEAD parks in a pending list and its TAIL finds the pool full, so
+       an accepted packet loses its TAIL.
+     - high
+     - A parked HEAD reserves a second entry for its TAIL (DR-02).
+     - Found by ``make model``. Covered by ``tb_ctx_cache``, a unit bench.
+   * - PM-11
+     - Two events of one QP in consecutive cycles, without forwarding, lose
+       an update.
+     - high
+     - The read stage forwards from every later stage up to the write.
+     - Found by ``make model``. Covered by ``tb_ctx_cache``, a unit bench.
