@@ -2149,8 +2149,9 @@ the QP's pipeline, in either order, and in both orders no acknowledged
 packet is sent again.
 
 A timeout can be late but is never lost. The engine handles at most one
-tick a cycle, and expiries wait while pipeline B is busy, so with a very
-small TIMER_TICK or a busy pipeline a timeout comes after its deadline.
+tick a cycle, and an expiry waits while its context pipeline is busy, so
+with a very small TIMER_TICK or under heavy traffic a timeout comes after
+its deadline.
 
 Every drop that only a timeout recovers costs one retry. Besides a loss and
 a premature timeout, this includes a packet refused ahead of ``epsn`` whose
