@@ -5,6 +5,7 @@ LINT_TOPS ?= gdr_engine gdr_ctx_ram gdr_ram_1p
 ELAB_TOP ?= $(LINT_TOPS)
 TESTS ?=
 SEED ?= 1
+SYN_TOP ?= gdr_engine
 
 .PHONY: lint test elab model mutants mutants-ci
 
@@ -25,3 +26,7 @@ mutants:
 
 mutants-ci:
 	dv/mutants/run.sh --ci
+
+.PHONY: synth
+synth:
+	syn/synth.sh $(SYN_TOP)

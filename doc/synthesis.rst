@@ -1,0 +1,358 @@
+==========================
+Geldrop-RDMA Synthesis
+==========================
+
+The engine is synthesized with the stock OpenROAD flow on the ASAP7
+platform at one clock, ``clk``, of 1,875 ps (533 MHz). Yosys reads the RTL
+through its slang frontend and maps it to the RVT cells of the slow corner.
+OpenROAD then times the netlist at the slow (WC) and fast (BC) corners. Every
+array over 4,096 bits is built from the platform's fakeram and fakeregfile
+macros by the RAM wrappers in ``rtl/common``, which select the macros when
+``GDR_ASAP7_MACROS`` is defined.
+
+Running synthesis
+=================
+
+You synthesize one top with::
+
+    make synth SYN_TOP=gdr_rsp_seq
+
+``SYN_TOP`` names any module of ``rtl/gdr_engine.f`` and defaults to
+``gdr_engine``. The run writes everything under ``build/syn/<top>/``, in the
+flow's own layout (``results/``, ``logs/``, ``reports/`` and ``objects/``
+below it). It uses two cores, and you can give more with ``SYN_CORES``.
+Because the flow's make rules track their inputs, a second run with
+unchanged RTL skips Yosys and only repeats the timing. The timing step
+alone took from one minute (``gdr_crc32_512``) to 20 minutes
+(``gdr_dma``), most of it in the search for the worst path of each kind.
+
+At the end the run prints one line per figure:
+
+.. list-table:: Summary lines
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Line
+     - Meaning
+   * - ``cells``, ``cell area``
+     - Standard cells and their area in um², without macros
+   * - ``macros``, ``macro area``
+     - RAM macros and their area in um²
+   * - ``worst setup slack``, ``total negative slack``
+     - Setup slack at the slow corner, in ps
+   * - ``worst path start``, ``worst path end``
+     - Start and end points of the worst setup path
+   * - ``register to register`` and the three port groups
+     - Worst slack, start and end point of each kind of path
+   * - ``failing endpoints``
+     - Endpoints with negative setup slack at the slow corner
+
+The full worst paths, with slew, load and fanout, are in
+``reports/asap7/<top>/base/syn_paths.rpt``, and every failing endpoint is
+in ``syn_failing.rpt`` beside it. The target fails when Yosys or OpenROAD
+fails, or when any summary line is missing. Negative slack does not fail the
+target, because it is a measurement that the owner of the unit acts on.
+
+Flow settings
+=============
+
+``syn/config.mk`` serves the whole engine and every unit, and
+``syn/constraint.sdc`` holds the constraints of both.
+
+.. list-table:: Flow settings
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Setting
+     - Reason
+   * - ``SYNTH_HDL_FRONTEND = slang``
+     - The RTL uses SystemVerilog packages and packed structs, which
+       slang reads completely.
+   * - ``SYNTH_ARGS = -noabc``
+     - Skips the generic ABC pass of ``synth``, which turns adders into
+       slow ripple chains. The flow maps the logic with its own ABC speed
+       script afterwards.
+   * - ``ADDER_MAP_FILE`` empty
+     - No full adders are extracted into the platform's adder cells, so
+       every adder keeps the Kogge-Stone carry tree of the generic mapping.
+   * - ``CORNER = WC``, ``CORNERS = WC BC``
+     - Cells are mapped at the slow corner, and timing covers both corners.
+   * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
+     - Each corner reads the platform's Liberty files and the macro
+       Liberty files.
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - The five macros that the RAM wrappers use: ``fakeram7_256x32``,
+       ``fakeram7_64x256``, ``fakeram7_256x256``, ``fakeregfile_64x64``
+       and ``fakeregfile_128x64``. The flow reads them as black boxes.
+   * - ``VERILOG_DEFINES = -D GDR_ASAP7_MACROS``
+     - Selects the macro tiles in the RAM wrappers, because the flow
+       refuses an array over 4,096 bits.
+   * - ``GDS_ALLOW_EMPTY = fake.*``
+     - The fake macros have no layout.
+   * - ``MACRO_PLACE_HALO = 2 2``
+     - Leaves 2 um around each macro instead of the platform's 10 um,
+       because the many small macros would otherwise fence off much of the
+       core.
+
+Constraints
+===========
+
+.. list-table:: Port constraints
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Constraint
+     - Value
+     - Reason
+   * - Clock ``clk`` period
+     - 1,875 ps
+     - 533 MHz
+   * - Input delay, maximum
+     - 937.5 ps
+     - Half the period
+   * - Output delay, maximum
+     - 937.5 ps
+     - Half the period
+   * - Input delay, minimum
+     - 20 ps
+     - Fast-corner clock-to-output of the flop that drives the port
+   * - Output delay, minimum
+     - −20 ps
+     - Hold time of the flop that the port drives, with no logic before it
+   * - Input driver
+     - ``BUFx2_ASAP7_75t_R``
+     - The driver that the flow's ABC mapping assumes
+   * - Output load
+     - 3.898 fF
+     - Four buffer inputs, as the flow's ABC mapping assumes
+
+Half the period on each side of a port means that two units which meet
+their own constraints also meet each other when they are joined port to
+port, before the wire between them is added. A port that is read and written
+by flops passes with a wide margin. A combinational path from an input to an
+output has no time at all under this split, so it is reported in its own
+group. Such a path is legal only where the unit at the other end registers
+both sides, and the owner must then check it in the run of the enclosing
+top.
+
+The same constraints apply to every port, ``rst_n`` included. There is no
+false path and no multicycle path.
+
+Before placement the reset nets are not buffered, so their recovery and
+removal checks mean nothing yet. The timing step of ``make synth`` turns
+these checks off and times data pins only. Placement buffers the reset
+tree, and the layout flow times recovery and removal again from the same
+constraints. Hold is not reported after synthesis, because the clock is
+still ideal.
+
+Results
+=======
+
+Each row was measured by ``make synth SYN_TOP=<unit>`` on the working tree.
+Slack is setup slack at the slow corner in ps. Cell area excludes macros.
+
+.. list-table:: Synthesis results at the slow corner
+   :header-rows: 1
+   :widths: 16 9 9 7 9 9 41
+
+   * - Unit
+     - Cells
+     - Cell area (um²)
+     - Macros
+     - Worst slack (ps)
+     - Failing endpoints
+     - Worst path
+   * - ``gdr_rsp_seq``
+     - 44,737
+     - 6,004.9
+     - 25
+     - −859.9
+     - 1,876
+     - ``ctx_rspseq_exec[1]`` to ``rspseq_ctx_rsp_next[49]``
+   * - ``gdr_rx_parser``
+     - 56,798
+     - 8,135.5
+     - 0
+     - −247.5
+     - 13
+     - ``rxbuf_parser_init_done`` to ``rx_axis_tready``
+   * - ``gdr_tx_framer``
+     - 67,702
+     - 8,784.7
+     - 10
+     - −854.4
+     - 909
+     - ``ackgen_framer_desc_valid`` to ``resp_framer_desc_ready``
+   * - ``gdr_mem_protect``
+     - 83,248
+     - 11,019.1
+     - 64
+     - −497.7
+     - 4,162
+     - ``client_mpt_xlate_req_valid[0]`` to the read address of
+       ``u_region_xlate`` (``raddr_in[3]`` of its ``fakeregfile_128x64``)
+   * - ``gdr_placement``
+     - 63,822
+     - 8,468.3
+     - 0
+     - −387.3
+     - 13
+     - ``parser_place_progress[5]`` to ``place_rxbuf_rd_valid``
+   * - ``gdr_dma``
+     - 24,749
+     - 2,827.4
+     - 0
+     - −533.7
+     - 18
+     - ``client_dma_wr_req_valid[2]`` to ``client_dma_wr_req_ready[8]``
+   * - ``gdr_crc32_512``
+     - 12,990
+     - 1,837.3
+     - 0
+     - 350.5
+     - 0
+     - ``in_first_byte[5]`` to ``partial_s1[22]``
+
+The macro area is 5,852.0 um² in ``gdr_rsp_seq``, 2,340.8 um² in
+``gdr_tx_framer`` and 17,977.3 um² in ``gdr_mem_protect``.
+
+The next table splits the worst slack of each unit by where the path starts
+and ends. Only the register-to-register column is independent of the port
+budget.
+
+.. list-table:: Worst slack by path kind (ps)
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Unit
+     - Register to register
+     - Input to register
+     - Register to output
+     - Input to output
+   * - ``gdr_rsp_seq``
+     - 515.3
+     - −240.8
+     - 99.7
+     - −859.9
+   * - ``gdr_rx_parser``
+     - 417.6
+     - 391.0
+     - 183.8
+     - −247.5
+   * - ``gdr_tx_framer``
+     - 501.0
+     - −568.6
+     - 173.9
+     - −854.4
+   * - ``gdr_mem_protect``
+     - −36.1
+     - −497.7
+     - −269.9
+     - −293.4
+   * - ``gdr_placement``
+     - 987.7
+     - 295.5
+     - 87.0
+     - −387.3
+   * - ``gdr_dma``
+     - 909.1
+     - 74.1
+     - 225.0
+     - −533.7
+   * - ``gdr_crc32_512``
+     - 1,216.7
+     - 350.5
+     - 820.0
+     - none
+
+Failing paths
+=============
+
+Every failing path below was found by ``make synth SYN_TOP=<unit>`` at the
+slow corner. The RTL has not been changed for them. The owner of each unit
+decides whether the path gets a register stage or, for a path between two
+ports, whether the units at both ends register it.
+
+.. list-table:: Failing paths
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - Unit
+     - Kind
+     - Path and worst slack
+   * - ``gdr_mem_protect``
+     - Register to register
+     - ``u_xlate.u_miss.busy[7]`` to ``raddr_in[4]`` of the
+       ``u_region_xlate`` macro, −36.1 ps. This is the only failing path
+       between registers in the units that were run.
+   * - ``gdr_mem_protect``
+     - Input to register
+     - ``client_mpt_xlate_req_valid[0]`` to ``raddr_in[3]`` of the
+       ``u_region_xlate`` macro, −497.7 ps. The write data, write address
+       and read address pins of ``u_region_xlate`` and ``u_region_rx`` make
+       up almost all of the 4,162 failing endpoints.
+   * - ``gdr_mem_protect``
+     - Register to output
+     - ``u_region_xlate.g_macro.read_row[0]`` to
+       ``mpt_regs_region_rd_data[174]``, −269.9 ps. The row select of the
+       macro read reaches the register port with no register in between.
+   * - ``gdr_mem_protect``
+     - Input to output
+     - ``client_mpt_xlate_req_valid[0]`` to
+       ``client_mpt_xlate_req_ready[1]``, −293.4 ps
+   * - ``gdr_rsp_seq``
+     - Input to output
+     - ``ctx_rspseq_exec`` to all 512 bits of ``rspseq_ctx_rsp_next``,
+       −859.9 ps. The next context is computed from the context input in
+       the same cycle.
+   * - ``gdr_rsp_seq``
+     - Input to register
+     - ``rspseq_ackgen_req_ready`` to the write address of the
+       ``u_ack_fifo`` macro, −240.8 ps. The same ready fails into
+       ``u_ack_fifo.g_ram.head_mem`` and ``buffer_data``, and the
+       ``u_cpl_fifo``, ``u_cnp_fifo`` and ``u_err_fifo`` writes fail in the
+       same way.
+   * - ``gdr_tx_framer``
+     - Input to register
+     - ``sched_framer_retx_valid`` to ``u_hdr_build.tp_sum_s1[19]``,
+       −568.6 ps. The first header stage of ``u_hdr_build``
+       (``ipv6_s1``, ``ext_s1``, ``dst_mac_s1``, ``udp_s1``,
+       ``tp_sum_s1``, ``ipv4_sum_s1``, ``vlan_tci_s1``) and ``bth_final``,
+       ``ipv4_final`` and ``u_job_fifo`` fail from the input handshakes.
+   * - ``gdr_tx_framer``
+     - Input to output
+     - ``ackgen_framer_desc_valid`` to ``resp_framer_desc_ready``,
+       −854.4 ps, and ``framer_txbuf_rd_cell``
+   * - ``gdr_rx_parser``
+     - Input to output
+     - ``rxbuf_parser_init_done`` to ``rx_axis_tready``, −247.5 ps. The
+       other failing ports are ``parser_rxbuf_alloc_ready``,
+       ``parser_rxbuf_link_valid`` and ``parser_rxbuf_link_next``.
+   * - ``gdr_placement``
+     - Input to output
+     - ``parser_place_progress[5]`` to ``place_rxbuf_rd_valid``, −387.3 ps.
+       ``place_rxbuf_rd_cell``, ``ctx_place_drop_ready`` and
+       ``rspseq_place_req_ready`` fail from inputs as well.
+   * - ``gdr_dma``
+     - Input to output
+     - ``client_dma_wr_req_valid[2]`` to ``client_dma_wr_req_ready[8]``,
+       −533.7 ps, and ``client_dma_rd_req_valid`` to
+       ``client_dma_rd_req_ready``, −494.0 ps. The ready of each client
+       depends on the valid of every client through the arbiter.
+
+Not run
+=======
+
+``gdr_ctx_cache`` and ``gdr_send_sched`` did not finish. Each was stopped
+after 15 minutes in the ABC mapping step of Yosys, on a machine shared with
+other builds, so neither has figures yet. You can run either alone with the
+same target when the machine is free.
+
+``gdr_engine`` was not run, because it contains both of these units and
+would take far longer than either. The other units (``gdr_ack_gen``,
+``gdr_completion``, ``gdr_doorbell``, ``gdr_pkt_buffer``, ``gdr_regs``,
+``gdr_retx`` and ``gdr_timer_wheel``) were not run either.
+
+Placement, routing and hold timing (``make pnr``) were not run. The
+figures above come from a netlist without placement, wires or clock tree,
+so they show logic depth and port budgets, not the final slack.
