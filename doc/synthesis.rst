@@ -163,12 +163,12 @@ Slack is setup slack at the slow corner in ps. Cell area excludes macros.
      - Failing endpoints
      - Worst path
    * - ``gdr_rsp_seq``
-     - 44,737
-     - 6,004.9
+     - 44,685
+     - 5,991.1
      - 25
-     - −859.9
-     - 1,876
-     - ``ctx_rspseq_exec[1]`` to ``rspseq_ctx_rsp_next[49]``
+     - −964.8
+     - 3,691
+     - ``ctx_rspseq_exec[2]`` to ``rspseq_ctx_rsp_next[15]``
    * - ``gdr_rx_parser``
      - 56,798
      - 8,135.5
@@ -230,10 +230,10 @@ budget.
      - Register to output
      - Input to output
    * - ``gdr_rsp_seq``
-     - 515.3
-     - −240.8
-     - 99.7
-     - −859.9
+     - 517.5
+     - −294.1
+     - 153.5
+     - −964.8
    * - ``gdr_rx_parser``
      - 417.6
      - 391.0
@@ -303,15 +303,14 @@ ports, whether the units at both ends register it.
    * - ``gdr_rsp_seq``
      - Input to output
      - ``ctx_rspseq_exec`` to all 512 bits of ``rspseq_ctx_rsp_next``,
-       −859.9 ps. The next context is computed from the context input in
+       −964.8 ps. The next context is computed from the context input in
        the same cycle.
    * - ``gdr_rsp_seq``
      - Input to register
-     - ``rspseq_ackgen_req_ready`` to the write address of the
-       ``u_ack_fifo`` macro, −240.8 ps. The same ready fails into
-       ``u_ack_fifo.g_ram.head_mem`` and ``buffer_data``, and the
-       ``u_cpl_fifo``, ``u_cnp_fifo`` and ``u_err_fifo`` writes fail in the
-       same way.
+     - ``ctx_rspseq_exec[2]`` to the write enable of the ``u_cpl_fifo``
+       macro, −294.1 ps. The ``head_mem`` and ``buffer_data`` registers of
+       ``u_cpl_fifo`` and ``u_ack_fifo``, the ``u_ack_fifo`` macro pins and
+       ``u_err_fifo`` fail as well.
    * - ``gdr_tx_framer``
      - Input to register
      - ``sched_framer_retx_valid`` to ``u_hdr_build.tp_sum_s1[19]``,
