@@ -85,10 +85,11 @@ task automatic test_write_stress();
   engine_enable(1);
 
   $display("tb: traffic on four QPs with drops, duplicates, reordering, corruption and stalls");
-  for (int round = 0; round < 6; round++) begin
+  // Size the traffic so each engine's sources and targets fit in its data region
+  for (int round = 0; round < 4; round++) begin
     for (int pair = 0; pair < 4; pair++) begin
       for (int i = 0; i < 6; i++) begin
-        post_write(pair % 2, 16'h0200 + pair, 1 + int'($urandom % 9000),
+        post_write(pair % 2, 16'h0200 + pair, 1 + int'($urandom % 8000),
                    i == 5 ? WQE_WRITE_IMM : WQE_WRITE, i == 5 ? RING_SQ : RING_NONE);
       end
     end
