@@ -174,7 +174,7 @@ Test plan
        48 messages under one doorbell, traffic in the other direction, a
        PSN wrap, a doorbell read, one MSI for one CQ arm
      - Build order step one, inline doorbells, completions and events
-     - Built against a stand-in, not run on RTL
+     - Passes on the RTL
    * - ``write_stress``
      - Four QPs both ways with every AXI channel and stream stalled,
        transmit not ready mid-frame, receive gaps, drops, duplicates,
@@ -182,7 +182,7 @@ Test plan
        bytes are overwritten and never completed, CE marks, frames forged
        beyond the window
      - Link model requirement, invariants, window and resend rules, DR-03
-     - Built against a stand-in, not run on RTL
+     - Passes on the RTL
    * - ``write_protection``
      - A bad rkey between two good WRITEs, a WRITE whose second packet
        leaves its region, a WRITE to a QP without the remote-write right:
@@ -190,7 +190,7 @@ Test plan
        error and flushed entries on both engines, a WQE posted after the
        error is flushed
      - Error state, DR-05
-     - Built against a stand-in, not run on RTL
+     - Runs on the RTL, known issue (flushed entries missing)
    * - ``reset_traffic``
      - Engine 0 reset alone in mid-traffic. In the first cycle after
        release, a register read and write, a doorbell write and read, and a
@@ -199,12 +199,12 @@ Test plan
        CONTROL.ENABLE. Engine 1's QPs that still wait for engine 0 time out,
        engine 0 is reloaded and new QPs run traffic to completion
      - Reset requirement
-     - Built against a stand-in, not run on RTL
+     - Passes on the RTL
    * - ``latency``
      - Eight inline WRITEs on a cached, idle QP, each giving one inline
        send and one receive measurement, checked exactly
      - Latency targets
-     - Built against a stand-in, not run on RTL
+     - Runs on the RTL, known issue (receive latency)
    * - ``parked_packets``
      - 32 responder QPs in one cache set receive small WRITEs at once, so
        misses, evictions and parked packets fill the miss entries and the
@@ -212,7 +212,7 @@ Test plan
        (no byte written twice), and every message completes through
        retransmission
      - DR-02, DR-17
-     - Built against a stand-in, not run on RTL
+     - Passes on the RTL
 
 The throughput and selective-recovery targets, SEND, READ, atomics, the
 sequence-number wrap with holes on both sides, a timeout meeting its ACK,
@@ -266,9 +266,8 @@ catch. The list guides the mutant draws. It has not been run.
 Open points
 ===========
 
-* The bench has been built only against a port-compatible stand-in of
-  ``gdr_engine``. No test has run against the RTL, and the tests join
-  ``make test`` when the top level exists.
+* Every top-level test runs against the RTL in ``make test``. A test that
+  fails for a known reason is in the known-issues list with that reason.
 * The specification gives no confirm latency, so the resend rule above uses
   64 transmit-idle cycles.
 * In a send WQE the immediate (bytes 32 to 35) overlaps inline payload
