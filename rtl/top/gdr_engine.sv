@@ -889,6 +889,14 @@ module gdr_engine
     end
   end
 
+  // Hold the response channels until the engine has started, as every
+  // other ready port is held
+  logic dma_unit_rready;
+  logic dma_unit_bready;
+
+  assign dma_axi_rready = dma_unit_rready && regs_init_done;
+  assign dma_axi_bready = dma_unit_bready && regs_init_done;
+
   // DMA master
   gdr_dma u_dma (
       .clk                     (clk),
@@ -918,8 +926,8 @@ module gdr_engine
       .dma_axi_wdata           (dma_axi_wdata),
       .dma_axi_wstrb           (dma_axi_wstrb),
       .dma_axi_wlast           (dma_axi_wlast),
-      .dma_axi_bvalid          (dma_axi_bvalid),
-      .dma_axi_bready          (dma_axi_bready),
+      .dma_axi_bvalid          (dma_axi_bvalid && regs_init_done),
+      .dma_axi_bready          (dma_unit_bready),
       .dma_axi_bid             (dma_axi_bid),
       .dma_axi_bresp           (dma_axi_bresp),
       .dma_axi_arvalid         (dma_axi_arvalid),
@@ -929,8 +937,8 @@ module gdr_engine
       .dma_axi_arlen           (dma_axi_arlen),
       .dma_axi_arsize          (dma_axi_arsize),
       .dma_axi_arburst         (dma_axi_arburst),
-      .dma_axi_rvalid          (dma_axi_rvalid),
-      .dma_axi_rready          (dma_axi_rready),
+      .dma_axi_rvalid          (dma_axi_rvalid && regs_init_done),
+      .dma_axi_rready          (dma_unit_rready),
       .dma_axi_rid             (dma_axi_rid),
       .dma_axi_rdata           (dma_axi_rdata),
       .dma_axi_rresp           (dma_axi_rresp),
