@@ -2,10 +2,72 @@
 
 Geldrop-RDMA is a reliable-connection RDMA transport engine for one 200 Gb/s
 Ethernet port, written in SystemVerilog for a single 533 MHz clock on ASAP7
-with a 512-bit datapath. It handles 65,536 queue pairs through a 1,024-entry
-context cache, supports SEND, RDMA WRITE with and without immediate, RDMA READ
-and 64-bit atomics, acknowledges and retransmits selectively over a
-256-packet window, and places payload into host memory cut-through.
+with a 512-bit datapath. It serves 65,536 queue pairs through a 1,024-entry
+context cache, carries its own transport over Ethernet II, 802.1Q, IPv4 or
+IPv6 and UDP with a CRC-32 trailer, and places payload into host memory
+cut-through. The specification is in `doc/interface.rst`, the
+microarchitecture in `doc/architecture.rst`.
+
+This version sends and receives RDMA WRITE (with and without immediate)
+end to end. SEND, READ, atomics, selective acknowledgment with the bitmap
+pools and the rate limiter are specified but not built; the section "Not
+built in this version" of `doc/interface.rst` says what the engine does when
+asked for them.
+
+## Block diagram
+
+```
+ rx_axis ──> gdr_rx_parser ──> rx cells ──> gdr_placement ──> DMA writes
+                  │                              ^
+                  v                              │ place / drop
+           gdr_mem_protect ──> gdr_ctx_cache ────┤
+            (key checks,       pipeline A: gdr_rsp_seq ──> gdr_ack_gen ──┐
+             translation)      pipeline B: gdr_retx, gdr_send_sched      │
+                                     │              │                    v
+ doorbells ──> gdr_doorbell ─────────┘              └──> tx cells ──> gdr_tx_framer ──> tx_axis
+                                                                          
+ gdr_timer_wheel, gdr_completion (CQs, MSI), gdr_regs (AXI4-Lite),
+ gdr_dma (one AXI4 master for every host-memory access)
+```
+
+## Features
+
+- Receive parser at one header a cycle, with every drop reason counted, and
+  a 512-bit-per-cycle CRC-32.
+- Context cache: 1,024 slots, 4-way, two read-modify-write pipelines with
+  forwarding, non-blocking misses with 16 miss entries and a pending pool of
+  256, accept-or-drop at HEAD, write-back on eviction, QP commands.
+- Responder sequence tracking over a 24-bit PSN window of 256, duplicates
+  re-acknowledged, out-of-order packets dropped with a sequence NAK (the
+  specified path while no bitmap is lent).
+- Cut-through placement with byte strobes and 4 KB splitting, commit at TAIL
+  only with a good CRC and no MAC error, placement tickets that hold
+  completions behind earlier payload.
+- Coalesced ACKs, NAKs and CNPs.
+- Send scheduler with inline and fetched WQEs, round robin over a ready set,
+  segmentation at 1, 2 and 4 KB, PSN assignment, timer entries.
+- Retransmission: cumulative ACK, go-back on a sequence NAK, selective NAK,
+  confirm before a retransmission leaves, timeouts and the retry limit,
+  error flush, completion walker.
+- Memory protection: 1,024 regions with keys, bounds, rights and domains,
+  512-entry translation cache for 4 KB and 2 MB pages with eight page-table
+  reads in flight.
+- Completion writer with 256 CQs, write fence, CQ doorbells and MSI vectors.
+- Register file with the counter block; C header in `sw/gdr_regs.h`.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, one folder per unit; `rtl/gdr_engine.f` lists the design, `rtl/gdr_chk.f` the bound checkers |
+| `dv/unit/` | Unit testbenches of the hardest units and the shared library |
+| `dv/top/` | Two-engine testbench, one folder per test; `dv/model/` the C reference model |
+| `dv/rumur/` | Murphi models of the retransmission protocol and the context pipeline |
+| `dv/mutants/` | Mutant table and scripts |
+| `dv/tests/cases/` | Test inputs written by the project |
+| `doc/` | Specification, architecture, design review, protocol models, verification, synthesis |
+| `syn/` | Elaboration and synthesis scripts |
+| `sw/` | Register header |
 
 ## Running the checks
 
@@ -14,11 +76,31 @@ make lint test elab
 ```
 
 `make test` runs every testbench under `dv/unit/` and `dv/top/` on a fixed
-seed and ends with one line that counts the passed and failed tests. `make
+seed and ends with one line that counts the passed and failed tests. Tests
+listed in `dv/known_issues.txt` run but do not fail the target. `make
 mutants-ci` runs the mutant rows of the units listed in
-`dv/mutants/ci_units.txt`, and `make model` runs the rumur models outside CI.
-`.ci/run` installs the packages the checks need and runs all of the above
-except the models.
+`dv/mutants/ci_units.txt`. `make model` runs the rumur models and `make
+synth SYN_TOP=<module>` synthesizes and times one module; neither runs in
+CI. `.ci/run` installs the packages the checks need and runs lint, test,
+elab and the CI mutants.
+
+## Measured results
+
+Each figure was measured by the make target named in its row, on this
+version. Targets are the requirements' figures.
+
+| Figure | Measured | Target | Measured by |
+|---|---|---|---|
+| Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles, equal to the derived 26 | at most 48 | `make test` (`latency`) |
+| Receive latency, last beat of an in-order WRITE to first beat of its ACK | 23 cycles in five of eight samples and 24 in three, against the derived 23 (a listed mismatch) | at most 32 | `make test` (`latency`) |
+| Transmit throughput, 4 KB MTU, 256 QPs | not measured at the top level; the scheduler's unit bench gives 63.1 payload bytes a cycle over 40 QPs with a 400-cycle memory model | at least 46.9 bytes a cycle | `make test` (`send_sched`) |
+| Selective recovery at 0.1% loss | not measured: the bitmap pools are not built | retransmitted bytes at most 1.5 times dropped, goodput at least 97% | none yet |
+| Retransmission protocol model | 447,529 states, no error, liveness holds | pass | `make model` |
+| Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
+| Setup slack at 1,875 ps, slow corner, unit by unit before placement | `gdr_crc32_512` +350.5 ps; six other units negative, worst `gdr_rsp_seq` -964.8 ps (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
+
+The latency derivation is in `doc/architecture.rst`, section "Latency
+derivation", and the bench checks both totals exactly.
 
 ## Tools
 
@@ -34,5 +116,44 @@ except the models.
 
 ## Known issues
 
-Failing tests are listed in `dv/known_issues.txt`, one line each with its
-reason.
+Tests that fail stay in the suite and are listed in `dv/known_issues.txt`,
+where `make test` reports them as known without failing. Each item below is
+one issue and its reason.
+
+- `latency`: the receive latency is 24 cycles instead of the derived 23 for
+  three of eight packet sizes. A trace puts the extra cycle in the receive
+  check of `gdr_mem_protect`, which takes 4 cycles on those packets instead
+  of its stated 3.
+- `write_protection`: a QP moved to error by a bad-rkey WRITE writes no
+  flushed completion for its posted receive WQEs or for a send WQE posted
+  afterwards, because the receive queue and the later send WQEs are not
+  flushed yet.
+- Not built: the SEND receive side (receive WQE fetch and message-end
+  records), READ and atomics at both ends (`gdr_read_atomic`, the
+  outstanding-request table, the replay cache), both bitmap pools
+  (out-of-order acceptance and SACK marking), `gdr_rate_limiter` and the
+  reaction to CNPs. The throughput target at the top level and the
+  selective-recovery target are therefore not measured.
+- The RX_BYTES counter is not fed and reads 0.
+- `gdr_retx` resends a selectively NAKed PSN on every selective NAK, not at
+  most once per recovery round as the protocol model requires.
+- A context fill that ends with a DMA error discards the timer expiries and
+  doorbells waiting for that QP, so the QP can keep packets outstanding
+  without a timeout. Software must reset the engine after a context DMA
+  error.
+- Timing: six of the seven units synthesized so far have negative setup
+  slack, and `gdr_ctx_cache` and `gdr_send_sched` did not finish synthesis in
+  15 minutes. The whole engine has not been synthesized, and `make pnr` does
+  not exist yet.
+- Mutants: 30 rows are drawn. M006 (`gdr_regs`), M018 (`gdr_rsp_seq`), M021
+  and M023 (`gdr_retx`) survive for lack of a test, and M022 (`gdr_retx`) is
+  equivalent by reading but not proved with eqy, so the rows of those three
+  units do not run in CI yet. Two rows equivalent by reading are waived in
+  `dv/mutants/waivers.tsv`.
+- `gdr_completion` has no unit bench; it is tested only at the top level.
+- The one-in-four issue-slot share of the context pipelines (design review
+  DR-09) is not measured by any test.
+- CI takes longer than its ten-minute aim: each two-engine test needs a
+  Verilator build of 4 to 14 minutes on a loaded 8-core machine.
+- Coverage, formal proofs and the remaining sign-off targets are not run
+  yet; they start once every unit runs at the top level.
