@@ -134,6 +134,10 @@ one issue and its reason.
   (out-of-order acceptance and SACK marking), `gdr_rate_limiter` and the
   reaction to CNPs. The throughput target at the top level and the
   selective-recovery target are therefore not measured.
+- The specification has no rule yet that releases the atomic replay entries
+  of idle QPs (design review DR-16): once the cache is built, a full cache
+  refuses atomics of other QPs with a receiver-not-ready NAK until the
+  idle QPs send again.
 - The RX_BYTES counter is not fed and reads 0.
 - `gdr_retx` resends a selectively NAKed PSN on every selective NAK, not at
   most once per recovery round as the protocol model requires.
