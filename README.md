@@ -149,10 +149,12 @@ one issue and its reason.
   slack, and `gdr_ctx_cache` and `gdr_send_sched` did not finish synthesis in
   15 minutes. The whole engine has not been synthesized, and `make pnr` does
   not exist yet.
-- Mutants: 30 rows are drawn. M006 (`gdr_regs`), M018 (`gdr_rsp_seq`), M021
-  and M023 (`gdr_retx`) survive for lack of a test, and M022 (`gdr_retx`) is
-  equivalent by reading but not proved with eqy, so the rows of those three
-  units do not run in CI yet. Two rows equivalent by reading are waived in
+- Mutants: 30 rows are drawn and 23 are killed. M006 (`gdr_regs`), M018
+  (`gdr_rsp_seq`), M021 and M023 (`gdr_retx`) survive for lack of a test.
+  M022 (`gdr_retx`) and M029 (`gdr_tx_framer`) survive and are equivalent by
+  reading, but only two waivers are allowed and no eqy proof has been run,
+  so the rows of those four units do not run in CI yet. The two waived rows
+  (M010, M015) are equivalent by reading and say so in
   `dv/mutants/waivers.tsv`.
 - `gdr_completion` has no unit bench; it is tested only at the top level.
 - The one-in-four issue-slot share of the context pipelines (design review
