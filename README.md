@@ -149,7 +149,7 @@ one issue and its reason.
   slack, and `gdr_ctx_cache` and `gdr_send_sched` did not finish synthesis in
   15 minutes. The whole engine has not been synthesized, and `make pnr` does
   not exist yet.
-- Mutants: 30 rows are drawn and 23 are killed. M006 (`gdr_regs`), M018
+- Mutants: 30 rows are drawn and 22 are killed. M006 (`gdr_regs`), M018
   (`gdr_rsp_seq`), M021 and M023 (`gdr_retx`) survive for lack of a test.
   M022 (`gdr_retx`) and M029 (`gdr_tx_framer`) survive and are equivalent by
   reading, but only two waivers are allowed and no eqy proof has been run,
