@@ -56,7 +56,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        whole at its HEAD and that no TAIL runs without its HEAD. Its
        ``ctx_tail_finds_pool_full`` case parks a HEAD, fills the pool and
        checks that the TAIL commits. The two-engine ``parked_packets`` test
-       is still to come.
+       also passes: it keeps the miss entries busy with many uncached QPs
+       (167 HEADs dropped for busy miss entries on seed 1) and every message
+       still completes once, in order, through retransmission.
    * - DR-03
      - A retransmission of PSN 100 waits 800 cycles for its WQE and payload
        while the original 100 arrives and is acknowledged, and the
@@ -68,8 +70,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        retransmissions wait for their confirm, and each confirm is checked
        against the requester model at the moment it executes. Its
        ``retx_confirm_drops_answered_atomic`` case, in WRITE form, puts the
-       ACK and the confirm in consecutive cycles. The two-engine reorder
-       test (``write_stress``) is still to come.
+       ACK and the confirm in consecutive cycles. The two-engine
+       ``write_stress`` test also passes with drops, duplicates, reordering
+       and corruption on the link, and its bench checks every transmitted
+       data frame against the ACKs that engine had already received.
    * - DR-04
      - Back-to-back SEND messages find only one receive WQE loaded, so the
        second is dropped and nothing reports the hole until a timeout. One
