@@ -250,8 +250,8 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        ``ctx_ready_set_pin_starves_miss`` case pins every way of a set with
        four busy senders, checks that the cache asks for one to be
        released and that a fifth QP's miss is served in bounded time. The
-       context pipeline model checks the rule too (PM-09). The two-engine
-       ``parked_packets`` test is still to come.
+       context pipeline model checks the rule too (PM-09). No two-engine
+       test of this case exists yet.
 
 Findings of the protocol models
 ===============================

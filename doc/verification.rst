@@ -224,7 +224,10 @@ Mutations
 =========
 
 Each mutation below is a one-line fault the named test is expected to
-catch. The list guides the mutant draws. It has not been run.
+catch. The list guides the mutant draws and has not been run as such. The
+30 drawn rows are in ``dv/mutants/table.tsv``, each applied to a copy of
+the RTL by ``make mutants``, and the README gives the result of their last
+run.
 
 .. list-table:: Expected failures
    :header-rows: 1
