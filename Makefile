@@ -13,7 +13,7 @@ lint:
 	dv/scripts/lint.sh $(LINT_TOPS)
 
 test:
-	python3 dv/scripts/run_tests.py --seed $(SEED) $(TESTS)
+	python3 dv/scripts/run_tests.py --seed $(SEED) --timeout 1800 $(TESTS)
 
 elab:
 	syn/elab.sh $(ELAB_TOP)

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Apply each mutant to its own copy of the repository and run its test
+# Apply each mutant to its own copy of the repository and run its test. Only a
+# failing test or its cycle watchdog kills a mutant; a wall-clock time-out does not.
 #   run.sh              every row
 #   run.sh --ci         rows of the units in ci_units.txt
 #   run.sh UNIT...      rows of the given units
@@ -34,10 +35,11 @@ run_one() {
     "$copy/$file" >"$copy/$file.mutant"
   mv "$copy/$file.mutant" "$copy/$file"
 
-  (cd "$copy" && python3 dv/scripts/run_tests.py --jobs 1 --timeout 600 "$test") >"$out/$id.log" 2>&1 || true
+  (cd "$copy" && python3 dv/scripts/run_tests.py --jobs 1 --timeout 1800 "$test") >"$out/$id.log" 2>&1 || true
   case $(cat "$copy/build/test/$test/status" 2>/dev/null || echo missing) in
     pass) echo "survived" >"$out/$id.result" ;;
-    fail | timeout) echo "killed" >"$out/$id.result" ;;
+    fail) echo "killed" >"$out/$id.result" ;;
+    timeout) echo "timed-out" >"$out/$id.result" ;;
     build-error) echo "no-build" >"$out/$id.result" ;;
     *) echo "no-result" >"$out/$id.result" ;;
   esac
