@@ -37,6 +37,10 @@ rtl/regs/gdr_regs_pkg.sv
 rtl/regs/gdr_regs_counters.sv
 rtl/regs/gdr_regs_tables.sv
 rtl/regs/gdr_regs.sv
+rtl/rate_limiter/gdr_rate_pkg.sv
+rtl/rate_limiter/gdr_rate_mul.sv
+rtl/rate_limiter/gdr_rate_pace.sv
+rtl/rate_limiter/gdr_rate_limiter.sv
 rtl/retx/gdr_retx_pkg.sv
 rtl/retx/gdr_retx_exec.sv
 rtl/retx/gdr_retx_locate.sv

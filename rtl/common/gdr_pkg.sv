@@ -369,14 +369,14 @@ package gdr_pkg;
   typedef struct packed {
     logic [255:0] rsvd_96;            // bytes 96..127
     logic [255:0] start_ring;         // bytes 64..95, bit i: a message starts at PSN[7:0] = i
-    logic [31:0]  rsvd_60;            // bytes 60..63
+    logic [31:0]  rate_time;          // bytes 60..63, tick of the last CNP or rate step
     logic [7:0]   round_end_rsvd;     // byte 59
     logic [23:0]  round_end;          // bytes 56..58, next PSN when the recovery round began
     logic [31:0]  refill_time;        // bytes 52..55
     logic [31:0]  rate;               // bytes 48..51
     logic [31:0]  tokens;             // bytes 44..47
     logic [31:0]  deadline;           // bytes 40..43, timer ticks
-    logic [15:0]  rsvd_38;            // bytes 38..39
+    logic [15:0]  charge;             // bytes 38..39, payload charged since the last refill
     logic [15:0]  timer;              // bytes 36..37, timer entry handle
     logic [7:0]   rsvd_35;            // byte 35
     logic [7:0]   retry_count;        // byte 34
@@ -391,7 +391,9 @@ package gdr_pkg;
     logic [7:0]   cursor_rsvd;        // byte 31
     logic [23:0]  cursor;             // bytes 28..30, retransmission cursor
     logic [31:0]  wqe_offset;         // bytes 24..27, bytes of the current WQE sent
-    logic [15:0]  rsvd_22;            // bytes 22..23
+    logic [6:0]   rate_flags_rsvd;    // byte 23 bits 7..1
+    logic         rate_cut;           // byte 23 bit 0, a CNP waits to cut the rate
+    logic [7:0]   rate_seq;           // byte 22, bucket version
     logic [15:0]  sq_send;            // bytes 20..21, WQE being sent
     logic [15:0]  sq_producer;        // bytes 18..19
     logic [15:0]  oldest_wqe;         // bytes 16..17, WQE of the oldest unacknowledged PSN
