@@ -60,8 +60,8 @@ Block diagram
     gdr_completion, gdr_regs and gdr_dma, which carries every host-memory
     access.
 
-    Not built in this version: gdr_read_atomic and gdr_rate_limiter. The
-    diagram shows where they belong.
+    Not built in this version: gdr_read_atomic. The diagram shows where it
+    belongs.
 
 Units
 =====
@@ -111,12 +111,11 @@ Units
        flushes. The retransmission bitmap pool and the outstanding READ and
        atomic table are not built.
    * - ``gdr_timer_wheel``
-     - Retransmission timeouts and pacing deadlines for every QP with data
-       outstanding
+     - Retransmission timeouts for every QP with data outstanding
    * - ``gdr_rate_limiter``
-     - Not built. Planned as a per-QP token bucket in pipeline B, cut by
-       CNPs and recovered over time. No QP is limited, and CNPs are only
-       counted.
+     - Per-QP token buckets kept in REQ: the CNP cut, the recovery, the
+       refill and the grant each scheduler turn carries, and the pacing
+       wheel that releases limited QPs at their deadlines
    * - ``gdr_read_atomic``
      - Not built. Planned to serve READ responses (32 in flight) and
        atomics with the replay cache. READ and atomic requests are refused
@@ -463,10 +462,69 @@ is outstanding, re-inserts it when the deadline has moved and otherwise
 times the QP out. Deadlines beyond the wheel's span are re-inserted in
 steps.
 
-The rate limiter is not built. As planned, the token bucket refills from
-elapsed ticks times the rate, one multiply a stage, and the pacing deadline
-of a blocked QP is found with a shift instead of a divide, which can make
-it early but never late.
+Rate limiter
+------------
+
+The token bucket of a QP lives in REQ (``tokens``, ``charge``,
+``refill_time``, ``rate``, ``rate_time``, ``rate_cut`` and ``rate_seq``),
+so it is written back and filled with the rest of the line. Only pipeline B
+operations write it, and they only copy values or make short adds.
+``gdr_rate_limiter`` does the arithmetic in a pipeline of its own beside
+pipeline B, so no multiply sits in the execute loop.
+
+Every pipeline B write of a limited QP enters the limiter, which keeps a
+copy of the bucket per cache slot. Eight stages bring the bucket forward to
+the current tick:
+
+.. list-table:: Rate limiter stages
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - 1
+     - Elapsed ticks, recovery periods, the level before refill
+   * - 2, 3
+     - Cut product (rate times RL_CUT) and recovery product (periods times
+       RL_STEP), each as three 16 by 16 partial products and their sum
+   * - 3, 4, 5
+     - New rate and the refill product (elapsed ticks times the refill
+       rate)
+   * - 4
+     - Shift for the next power of two at or above the new rate
+   * - 5
+     - Refilled level capped at RL_BURST, and whether the QP may send
+   * - 6
+     - Grant written into the slot's grant RAM. Ticks to wait, rounded down
+       by the shift.
+   * - 7
+     - Deadline, at least one tick and at most 64 ticks on
+   * - 8
+     - Release of an open slot, or the pacing wheel for a closed one
+
+The scheduler reads the slot's grant with each turn and sends it to
+pipeline B in the operation's unused receive-event field. ``PB_SEND`` and
+``PB_RETX`` take the grant only when its ``rate_seq`` and QPN match REQ, and
+a limited ``PB_SEND`` without a matching open grant is refused. A CNP
+increments ``rate_seq``, so a grant computed before it is never taken. A
+retransmission whose grant does not match adds its charge to ``charge``
+instead.
+
+After every write of a limited QP the scheduler holds the slot out of the
+ready set until the limiter releases it, so no turn reads a grant older
+than the context. Only the newest computation of a slot releases it. A QP
+that is not limited never waits, so with no CNPs the limiter changes no
+latency.
+
+A closed slot goes on a pacing wheel of 64 one-tick positions in the
+limiter, with a linked list per position and one pop every two cycles. Its
+wait is the missing bytes shifted right by the rounded-up logarithm of the
+rate, which is never more than the exact quotient, so the deadline can be
+early but never late. When the deadline comes, the slot's stored bucket is
+brought forward again and the slot is released or put back on the wheel.
+The pacing wheel is separate from the timer wheel because a QP's timer
+entry carries its retransmission deadline and an entry cannot be moved
+earlier.
 
 READ and atomic responder
 =========================

@@ -1279,6 +1279,12 @@ requester state, both written by the engine when it writes the line back.
    * - 148, 149
      - ``sq_send``
      - Index of the WQE being sent
+   * - 150
+     - ``rate_seq``
+     - Version of the token bucket
+   * - 151 bit 0
+     - ``rate_cut``
+     - A CNP has been received and the rate is not yet cut
    * - 152 to 155
      - ``wqe_offset``
      - Bytes of that WQE already sent
@@ -1312,6 +1318,10 @@ requester state, both written by the engine when it writes the line back.
    * - 164, 165
      - ``timer``
      - Timer entry handle
+   * - 166, 167
+     - ``charge``
+     - Payload bytes sent since ``refill_time`` and not yet taken from
+       ``tokens``
    * - 168 to 171
      - ``deadline``
      - Retransmission deadline, in ticks
@@ -1327,6 +1337,9 @@ requester state, both written by the engine when it writes the line back.
    * - 184 to 186
      - ``round_end``
      - ``next_psn`` when the current recovery round began
+   * - 188 to 191
+     - ``rate_time``
+     - Tick of the last CNP or of the last rate increase
    * - 192 to 223
      - ``start_ring``
      - Bit ``i`` is set when a message starts at a PSN whose bits 7:0 are
@@ -2163,18 +2176,41 @@ timeout and one such refusal already exhaust a limit of 2.
 Rate limiting
 -------------
 
-Each QP has a token bucket. With ``rate`` 0 the QP is not limited. A CNP
-sets ``rate`` to RL_CUT / 256 times the current rate, where an unlimited QP
-counts as RL_MAX_RATE, and never below 1. Tokens are refilled by ``rate``
-bytes per tick up to RL_BURST. A limited QP may start a packet while its
-token level is above 0, and each packet takes its payload length from the
-level, which may go negative. After 2^RL_PERIOD ticks without a CNP the
-rate grows by RL_STEP, and once it reaches RL_MAX_RATE the QP is unlimited
-again. A limited QP that must wait is released at a pacing deadline that may
-be early but never late, so over any span of ``T`` ticks at a constant rate
-``R`` the QP sends at most RL_BURST + ``R T`` + one MTU of payload bytes.
-Retransmissions are charged like new packets. ACKs, NAKs, CNPs and
-responses are not limited.
+Each QP has a token bucket in REQ. With ``rate`` 0 and ``rate_cut`` 0 the
+QP is not limited, and nothing below applies to it. A limited QP may start
+a packet while its token level is above 0, and each packet takes its
+payload length from the level, which may go negative. A retransmission is
+charged one MTU, because its exact length is known only once its WQE has
+been read again. ACKs, NAKs, CNPs and responses are not limited.
+
+A received CNP sets ``rate_cut`` and ``rate_time`` to the current tick and
+increments ``rate_seq``. Before the QP's next packet the engine brings the
+bucket forward to the current tick ``t``:
+
+* The base rate is ``rate``, or RL_MAX_RATE when ``rate`` is 0, and the
+  level before refill is ``tokens`` minus ``charge``, or RL_BURST when
+  ``rate`` is 0. RL_BURST counts as at most 2^31 - 1.
+* With ``rate_cut`` set, the new rate is RL_CUT times the base rate,
+  divided by 256 and rounded down, and never below 1. ``rate_time`` is
+  kept. The bucket refills at the new rate.
+* Otherwise ``p`` is ``(t - rate_time)`` shifted right by RL_PERIOD, the new
+  rate is the base rate plus ``p`` times RL_STEP, and ``rate_time`` moves
+  on by ``p`` times 2^RL_PERIOD. A new rate at or above RL_MAX_RATE makes
+  the QP unlimited again (``rate`` 0). The bucket refills at the base rate.
+* The level becomes the level before refill plus ``(t - refill_time)``
+  times the refill rate, capped at RL_BURST.
+
+When the QP sends, REQ takes that level as ``tokens``, ``t`` as
+``refill_time``, the new rate and ``rate_time``, clears ``rate_cut``,
+increments ``rate_seq`` and sets ``charge`` to the packet's payload
+length. Several CNPs that arrive before one packet cut the rate once.
+
+A limited QP whose level is not above 0 leaves the scheduler's turns and
+is released at a pacing deadline. The deadline may be early but never
+late, so at a constant rate ``R`` the QP sends at most RL_BURST + ``R T``
++ one MTU of payload bytes over any span of ``T`` ticks. Pacing handles at
+most one tick a cycle, so with a very small TIMER_TICK or many QPs due in
+one tick a release comes after its deadline.
 
 Error state
 ===========
@@ -3102,10 +3138,6 @@ specification from a test of this version.
    * - Retransmission bitmaps at the requester
      - SACK ranges are never marked. An ACK with SACK ranges starts one
        go-back per acknowledged PSN, as with an empty pool.
-   * - Rate limiting and the reaction to CNPs
-     - No QP is rate limited. A received CNP is counted in CNP_RX and has
-       no other effect. The RL registers hold their values and act on
-       nothing. CNPs are still sent for requests received with CE.
    * - Byte counters
      - RX_BYTES and TX_BYTES may not count every frame, so do not compare
        them with a model.

@@ -3,6 +3,7 @@
 module gdr_sched_exec
   import gdr_pkg::*;
   import gdr_sched_pkg::*;
+  import gdr_rate_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -67,6 +68,9 @@ module gdr_sched_exec
   logic                       idle;
   logic                       timer_ok;
   logic                       timer_take;
+  gdr_rate_grant_t            grant;
+  logic                       rate_fresh;
+  logic                       rate_ok;
   logic       [   TICK_W-1:0] new_deadline;
   logic                       send;
   logic                       first;
@@ -110,7 +114,12 @@ module gdr_sched_exec
 
   // A QP sends only while it holds a timer entry, taking the offered one if it has none
   assign timer_ok = req.timer_valid || timer_sched_alloc_valid;
-  assign send = is_send && turn_ok && supported && timer_ok;
+  // A limited QP starts a packet only on a fresh, open grant
+  assign grant = gdr_rate_grant_of(op);
+  assign rate_fresh = gdr_rate_fresh(req, grant, op.qpn);
+  assign rate_ok = !gdr_rate_limited(req) || (rate_fresh && grant.open);
+
+  assign send = is_send && turn_ok && supported && timer_ok && rate_ok;
   assign timer_take = send && !req.timer_valid;
   assign new_deadline = regs_tick_count + TICK_W'(cfg.timeout_ticks);
 
@@ -166,6 +175,7 @@ module gdr_sched_exec
       send_next.timer = 16'(timer_sched_alloc_handle);
       send_next.timer_valid = 1'b1;
     end
+    send_next = gdr_rate_charge(send_next, grant, rate_fresh, pay_len);
   end
 
   // Next REQ of a doorbell: the later producer index wins
@@ -177,6 +187,7 @@ module gdr_sched_exec
   assign db_op = {1'b0, db_aux.opcode[WQE_OP_W-2:0]};
   assign fast = db_aux.inline_valid && newer && (inline_index == req.sq_send) &&
       (req.sq_producer == req.sq_send) && window_open && ready_qp && !req.retx_active &&
+      !gdr_rate_limited(req) &&
       wqe_op_supported(
       db_op
   ) && !(db_aux.opcode[WQE_OP_W-1] && (req.oldest_psn != req.next_psn));
@@ -209,7 +220,7 @@ module gdr_sched_exec
       exec_timer_wait_valid <= 1'b0;
     end else begin
       exec_fence_valid <= is_send && base_ok && fence_hold;
-      exec_timer_wait_valid <= is_send && turn_ok && supported && !timer_ok;
+      exec_timer_wait_valid <= is_send && turn_ok && supported && !timer_ok && rate_ok;
       exec_job_valid <= send;
       exec_ev_valid <= is_send || is_db;
       exec_direct_valid <= is_db && fast;

@@ -3,6 +3,7 @@
 module gdr_sched_ready
   import gdr_pkg::*;
   import gdr_sched_pkg::*;
+  import gdr_rate_pkg::*;
 #(
     parameter int TURN_DEPTH   = 4,
     parameter int REPOKE_DELAY = 32
@@ -42,6 +43,13 @@ module gdr_sched_ready
     // A timer entry is on offer
     input logic timer_sched_alloc_valid,
 
+    // Rate grants, read with each turn, and limited slots released
+    output logic                         sched_rate_grant_rd_en,
+    output logic            [SLOT_W-1:0] sched_rate_grant_rd_slot,
+    input  gdr_rate_grant_t              rate_sched_grant,
+    input  logic                         rate_sched_release_valid,
+    input  logic            [SLOT_W-1:0] rate_sched_release_slot,
+
     // Free WQE buffer entries, to pace refetch pokes
     input logic [HELD_W-1:0] buf_table_avail,
 
@@ -59,9 +67,10 @@ module gdr_sched_ready
     output logic              sched_ctx_pin_set,
 
     // Turns to issue
-    output logic  ready_turn_valid,
-    input  logic  ready_turn_ready,
-    output turn_t ready_turn
+    output logic            ready_turn_valid,
+    input  logic            ready_turn_ready,
+    output turn_t           ready_turn,
+    output gdr_rate_grant_t ready_turn_grant
 );
 
   // FIFO status not needed here, the pushes are bounded by credits
@@ -72,6 +81,11 @@ module gdr_sched_ready
   localparam int TURN_COUNT_W = $clog2(TURN_DEPTH + 1);
   localparam int HEAD_W = $bits(head_t);
   localparam int REPOKE_W = $clog2(REPOKE_DELAY + 1);
+
+  typedef struct packed {
+    turn_t           turn;
+    gdr_rate_grant_t grant;
+  } granted_turn_t;
 
   // Eviction steps: read the QPN, wait for the current packet, flush, then after a delay
   // poke the QP so that it is fetched again wherever the cache puts it
@@ -102,6 +116,7 @@ module gdr_sched_ready
   logic         [       SLOTS-1:0] qpn_known;
   logic         [       SLOTS-1:0] fence_wait;
   logic         [       SLOTS-1:0] timer_wait;
+  logic         [       SLOTS-1:0] rate_wait;
   logic         [       SLOTS-1:0] evicting;
   logic         [       SLOTS-1:0] ready;
   logic         [       SLOTS-1:0] desired;
@@ -138,6 +153,8 @@ module gdr_sched_ready
   sq_db_aux_t                      poke_aux_s1;
   logic                            turn_push;
   turn_t                           turn_in;
+  granted_turn_t                   turn_q_in;
+  granted_turn_t                   turn_q_out;
   logic         [TURN_COUNT_W-1:0] turn_count;
   logic                            turn_room_read;
   logic                            turn_room_direct;
@@ -160,7 +177,8 @@ module gdr_sched_ready
     if (evict_busy) evicting[evict_slot] = 1'b1;
   end
 
-  assign ready   = wants & ~inflight & ~block & ~evicting & (retx | (head_valid & ~fence_wait & ~timer_wait));
+  assign ready   = wants & ~inflight & ~block & ~evicting & ~rate_wait &
+      (retx | (head_valid & ~fence_wait & ~timer_wait));
   assign desired = (wants | holds) & ~block;
 
   gdr_sched_find_first #(
@@ -201,6 +219,7 @@ module gdr_sched_ready
   assign wb_wants = ctx_sched_wb_valid && gdr_req_wants_turn(
       ctx_sched_wb_req
   ) && !inflight[ctx_sched_wb_slot] && !block[ctx_sched_wb_slot] && !evicting[ctx_sched_wb_slot] &&
+      !gdr_rate_limited(ctx_sched_wb_req) &&
       (ctx_sched_wb_req.retx_active ||
        (head_valid[ctx_sched_wb_slot] && !timer_wait[ctx_sched_wb_slot] &&
         (!fence_wait[ctx_sched_wb_slot] ||
@@ -260,6 +279,10 @@ module gdr_sched_ready
       .rd_addr(rd_slot),
       .rd_data(head_rd_s1)
   );
+
+  // Read the slot's rate grant alongside
+  assign sched_rate_grant_rd_en   = rd_en;
+  assign sched_rate_grant_rd_slot = rd_slot;
 
   // Forward writes made in the read cycle, since the RAMs return old data
   always_ff @(posedge clk or negedge rst_n) begin
@@ -325,21 +348,30 @@ module gdr_sched_ready
     repoke_turn.aux  = AUX_W'(poke_aux_s1);
   end
 
+  // Only turns read from the slot carry a grant
+  always_comb begin
+    turn_q_in.turn  = rd_valid_s1 ? turn_in : direct_take ? exec_direct_turn : repoke_turn;
+    turn_q_in.grant = rd_valid_s1 ? rate_sched_grant : '0;
+  end
+
   gdr_fifo #(
-      .T    (turn_t),
+      .T    (granted_turn_t),
       .DEPTH(TURN_DEPTH)
   ) u_turn_q (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (turn_push),
       .in_ready   (turn_q_in_ready),
-      .in_data    (rd_valid_s1 ? turn_in : direct_take ? exec_direct_turn : repoke_turn),
+      .in_data    (turn_q_in),
       .out_valid  (ready_turn_valid),
       .out_ready  (ready_turn_ready),
-      .out_data   (ready_turn),
+      .out_data   (turn_q_out),
       .count      (turn_count),
       .almost_full(turn_q_almost_full)
   );
+
+  assign ready_turn = turn_q_out.turn;
+  assign ready_turn_grant = turn_q_out.grant;
 
   // Pins follow the wanted set, one change a cycle
   assign sched_ctx_pin_valid = pin_pick_valid;
@@ -410,6 +442,7 @@ module gdr_sched_ready
       qpn_known <= '0;
       fence_wait <= '0;
       timer_wait <= '0;
+      rate_wait <= '0;
     end else begin
       if (ctx_sched_wb_valid) begin
         wants[ctx_sched_wb_slot] <= gdr_req_wants_turn(ctx_sched_wb_req);
@@ -445,6 +478,12 @@ module gdr_sched_ready
 
       // A QP refused for want of a timer entry waits until the wheel offers one again
       if (exec_timer_wait_valid) timer_wait[exec_fence_slot] <= 1'b1;
+
+      // A limited QP waits after each write until the limiter has brought its bucket up to
+      // date, so no turn reads a grant older than the context
+      if (rate_sched_release_valid) rate_wait[rate_sched_release_slot] <= 1'b0;
+      if (ctx_sched_wb_valid) rate_wait[ctx_sched_wb_slot] <= gdr_rate_limited(ctx_sched_wb_req);
+
       if (timer_sched_alloc_valid) timer_wait <= '0;
       if (turn_take) inflight[rd_slot] <= 1'b1;
       if (bypass) inflight[rd_slot] <= 1'b1;

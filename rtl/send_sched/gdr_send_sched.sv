@@ -3,6 +3,7 @@
 module gdr_send_sched
   import gdr_pkg::*;
   import gdr_sched_pkg::*;
+  import gdr_rate_pkg::*;
 #(
     parameter int ISSUE_TO_EXEC = 8
 ) (
@@ -18,6 +19,13 @@ module gdr_send_sched
     output logic              sched_timer_alloc_valid,
     output logic [ QPN_W-1:0] sched_timer_alloc_qpn,
     output logic [TICK_W-1:0] sched_timer_alloc_deadline,
+
+    // Rate limiter
+    output logic                         sched_rate_grant_rd_en,
+    output logic            [SLOT_W-1:0] sched_rate_grant_rd_slot,
+    input  gdr_rate_grant_t              rate_sched_grant,
+    input  logic                         rate_sched_release_valid,
+    input  logic            [SLOT_W-1:0] rate_sched_release_slot,
 
     // Send doorbells
     input  logic       db_sched_sq_valid,
@@ -236,6 +244,7 @@ module gdr_send_sched
   logic                             ready_turn_valid;
   logic                             ready_turn_ready;
   turn_t                            ready_turn;
+  gdr_rate_grant_t                  ready_turn_grant;
   logic                             op_locked;
   op_source_e                       op_locked_source;
   op_source_e                       op_source;
@@ -453,6 +462,11 @@ module gdr_send_sched
       .exec_timer_wait_valid    (exec_timer_wait_valid),
       .exec_fence_slot          (exec_fence_slot),
       .timer_sched_alloc_valid  (timer_sched_alloc_valid),
+      .sched_rate_grant_rd_en   (sched_rate_grant_rd_en),
+      .sched_rate_grant_rd_slot (sched_rate_grant_rd_slot),
+      .rate_sched_grant         (rate_sched_grant),
+      .rate_sched_release_valid (rate_sched_release_valid),
+      .rate_sched_release_slot  (rate_sched_release_slot),
       .exec_db_valid            (exec_ev_valid && (exec_ev.kind == EV_DB)),
       .exec_db_slot             (exec_ev.slot),
       .buf_table_avail          (buf_table_avail),
@@ -467,7 +481,8 @@ module gdr_send_sched
       .sched_ctx_pin_set        (sched_ctx_pin_set),
       .ready_turn_valid         (ready_turn_valid),
       .ready_turn_ready         (ready_turn_ready),
-      .ready_turn               (ready_turn)
+      .ready_turn               (ready_turn),
+      .ready_turn_grant         (ready_turn_grant)
   );
 
   assign ctx_sched_evict_req_ready = evict_ready_raw && init_done;
@@ -600,6 +615,7 @@ module gdr_send_sched
     sched_ctx_op.kind = op_selected.kind;
     sched_ctx_op.qpn = op_selected.qpn;
     sched_ctx_op.aux = op_selected.aux;
+    if (op_source == SRC_TURN) sched_ctx_op.rx.ext.raw = EXT_W'(ready_turn_grant);
   end
 
   assign fill_confirm_ready = sched_ctx_op_ready && (op_source == SRC_CONFIRM);

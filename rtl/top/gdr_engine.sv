@@ -194,6 +194,11 @@ module gdr_engine
   logic [SLOT_W-1:0] ctx_sched_wb_slot;
   logic [QPN_W-1:0] ctx_sched_wb_qpn;
   gdr_req_t ctx_sched_wb_req;
+  logic sched_rate_grant_rd_en;
+  logic [SLOT_W-1:0] sched_rate_grant_rd_slot;
+  gdr_rate_pkg::gdr_rate_grant_t rate_sched_grant;
+  logic rate_sched_release_valid;
+  logic [SLOT_W-1:0] rate_sched_release_slot;
   logic sched_ctx_pin_valid;
   logic [SLOT_W-1:0] sched_ctx_pin_slot;
   logic sched_ctx_pin_set;
@@ -701,6 +706,27 @@ module gdr_engine
       .db_ctx_rq        (pa_client_op[PA_CL_DB])
   );
 
+  // Rate limiter
+  gdr_rate_limiter u_rate_limiter (
+      .clk                     (clk),
+      .rst_n                   (engine_rst_n),
+      .regs_tick_count         (regs_tick_count),
+      .regs_rl_cut             (regs_rl_cut),
+      .regs_rl_step            (regs_rl_step),
+      .regs_rl_period          (regs_rl_period),
+      .regs_rl_max_rate        (regs_rl_max_rate),
+      .regs_rl_burst           (regs_rl_burst),
+      .ctx_rate_wb_valid       (ctx_sched_wb_valid),
+      .ctx_rate_wb_slot        (ctx_sched_wb_slot),
+      .ctx_rate_wb_qpn         (ctx_sched_wb_qpn),
+      .ctx_rate_wb_req         (ctx_sched_wb_req),
+      .sched_rate_grant_rd_en  (sched_rate_grant_rd_en),
+      .sched_rate_grant_rd_slot(sched_rate_grant_rd_slot),
+      .rate_sched_grant        (rate_sched_grant),
+      .rate_sched_release_valid(rate_sched_release_valid),
+      .rate_sched_release_slot (rate_sched_release_slot)
+  );
+
   // Send scheduler
   gdr_send_sched #(
       .ISSUE_TO_EXEC(SCHED_EXEC_SLACK)
@@ -714,6 +740,11 @@ module gdr_engine
       .sched_timer_alloc_valid      (sched_timer_alloc_valid),
       .sched_timer_alloc_qpn        (sched_timer_alloc_qpn),
       .sched_timer_alloc_deadline   (sched_timer_alloc_deadline),
+      .sched_rate_grant_rd_en       (sched_rate_grant_rd_en),
+      .sched_rate_grant_rd_slot     (sched_rate_grant_rd_slot),
+      .rate_sched_grant             (rate_sched_grant),
+      .rate_sched_release_valid     (rate_sched_release_valid),
+      .rate_sched_release_slot      (rate_sched_release_slot),
       .db_sched_sq_valid            (db_sched_sq_valid),
       .db_sched_sq_ready            (db_sched_sq_ready),
       .db_sched_sq                  (db_sched_sq),

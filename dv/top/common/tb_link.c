@@ -113,6 +113,12 @@ static tb_dir tb_dirs[GM_ENGINES];
 static tb_inv *tb_invs[GM_ENGINES][GM_QPS];
 static FILE *tb_capture;
 
+/* Per-QP CE marking rates, in per mille, and payload bytes sent, by destination QPN */
+#define TB_QPN_SPACE 65536
+static short tb_ecn_qp[GM_ENGINES][TB_QPN_SPACE];
+static long long tb_qp_bytes[GM_ENGINES][TB_QPN_SPACE];
+static long long tb_data_bytes[GM_ENGINES];
+
 static uint32_t tb_dir_random(tb_dir *dir) {
   dir->rng ^= dir->rng << 13;
   dir->rng ^= dir->rng >> 7;
@@ -356,6 +362,15 @@ void tb_link_canary(int engine, int key, long long va) {
 
 long long tb_link_count(int d, int which) { return tb_dirs[d].count[which]; }
 
+/* CE marking rate of the requests to one QP in direction d, per mille; below 0 follows the direction */
+void tb_link_ecn_qp(int d, int qpn, int ecn) {
+  tb_ecn_qp[d][qpn % TB_QPN_SPACE] = (short)(ecn < 0 ? 0 : ecn + 1);
+}
+
+/* Payload bytes of requests sent in direction d, to one QP or in all */
+long long tb_link_qp_bytes(int d, int qpn) { return tb_qp_bytes[d][qpn % TB_QPN_SPACE]; }
+long long tb_link_data_bytes(int d) { return tb_data_bytes[d]; }
+
 static void tb_enqueue(tb_dir *dir, tb_frame *frame) {
   tb_frame **link = &dir->queue;
   while (*link && (*link)->ready_at <= frame->ready_at) link = &(*link)->next;
@@ -430,8 +445,11 @@ static void tb_impair(int d, const uint8_t *bytes, int len, const tb_header *hea
       dir->count[TB_MAC_ERRORS]++;
     }
 
-    /* Mark CE */
-    if (header->ok && (int)(tb_dir_random(dir) % 1000) < dir->ecn) {
+    /* Mark CE at the QP's own rate where one is set */
+    if (header->ok && (int)(tb_dir_random(dir) % 1000) <
+                          (tb_ecn_qp[d][header->qpn % TB_QPN_SPACE] > 0
+                               ? tb_ecn_qp[d][header->qpn % TB_QPN_SPACE] - 1
+                               : dir->ecn)) {
       if (header->ipv6) {
         frame->bytes[header->ip + 1] |= 0x30u;
       } else {
@@ -481,6 +499,8 @@ void tb_link_tx_beat(int d, long long cycle, const svBitVecVal *data, const svBi
       tb_fail_text("transmitted frame does not parse");
     } else if (tb_is_request(header.opcode)) {
       dir->count[TB_DATA_SENT]++;
+      tb_qp_bytes[d][header.qpn % TB_QPN_SPACE] += header.pay_len;
+      tb_data_bytes[d] += header.pay_len;
       tb_check_resend(d, &header, (unsigned long long)idle);
     } else if (header.opcode == TB_OP_ACK) {
       tb_check_ack(d, dir->build, &header);

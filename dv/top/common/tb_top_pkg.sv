@@ -273,6 +273,16 @@ package tb_top_pkg;
     input longint cycle
   );
   import "DPI-C" function int tb_link_busy(input int d);
+  import "DPI-C" function void tb_link_ecn_qp(
+    input int d,
+    input int qpn,
+    input int ecn
+  );
+  import "DPI-C" function longint tb_link_qp_bytes(
+    input int d,
+    input int qpn
+  );
+  import "DPI-C" function longint tb_link_data_bytes(input int d);
   import "DPI-C" function void tb_capture_flush();
 
   // Bench checks
