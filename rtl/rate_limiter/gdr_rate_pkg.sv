@@ -81,7 +81,7 @@ package gdr_rate_pkg;
     logic [CHARGE_W:0] charge_sum;
     next = req;
     charge_sum = (CHARGE_W + 1)'(req.charge) + (CHARGE_W + 1)'(len);
-    if (fresh) begin
+    if (fresh && gdr_rate_limited(req)) begin
       next.tokens = grant.tokens;
       next.refill_time = grant.stamp;
       next.rate = grant.rate;

@@ -10,6 +10,10 @@
 `define TB_WATCHDOG 3000000
 `endif
 
+`ifndef TB_REGION_BYTES
+`define TB_REGION_BYTES 64'h0008_0000
+`endif
+
 module `TB_TOP;
   import tb_top_pkg::*;
 
@@ -17,7 +21,7 @@ module `TB_TOP;
   localparam int TICK_CYCLES = 64;
   localparam int TIMEOUT_TICKS = 64;
   localparam longint VA_BASE = 64'h0000_7F00_0000_0000;
-  localparam longint REGION_BYTES = 64'h0008_0000;
+  localparam longint REGION_BYTES = `TB_REGION_BYTES;
   localparam int DATA_REGION = 5;
   localparam int CANARY_REGION = 9;
   localparam int PD = 1;
@@ -350,6 +354,7 @@ module `TB_TOP;
 
   `include "tb_library.svh"
   `include "tb_tests.svh"
+  `include "tb_tests_rate.svh"
 
   // Start reset with a falling edge, so every asynchronous reset takes effect before the first clock
   initial begin

@@ -1,0 +1,321 @@
+// Rate limiting tests of the two-engine testbench
+
+localparam logic [15:0] REG_CNP_INTERVAL = 16'h0058;
+localparam logic [15:0] REG_RL_CUT = 16'h0060;
+localparam logic [15:0] REG_RL_STEP = 16'h0064;
+localparam logic [15:0] REG_RL_PERIOD = 16'h0068;
+localparam logic [15:0] REG_RL_MAX_RATE = 16'h006C;
+localparam logic [15:0] REG_RL_BURST = 16'h0070;
+localparam logic [15:0] REG_CNP_TX = 16'h01A0;
+localparam logic [15:0] REG_CNP_RX = 16'h01AC;
+localparam int REQ_RATE_OFFSET = 176;
+localparam int RATE_MTU = 1024;
+
+typedef struct {
+  int cut;
+  int step;
+  int period;
+  int max_rate;
+  int burst;
+} rate_params_t;
+
+// Expected rate of a QP cut once from unlimited, k recovery periods after its CNP; 0 is
+// unlimited
+function automatic longint rate_after(input rate_params_t p, input int k);
+  longint rate = (longint'(p.max_rate) * p.cut) / 256;
+  if (rate < 1) rate = 1;
+  rate += longint'(k) * p.step;
+  return (rate >= p.max_rate) ? 0 : rate;
+endfunction
+
+// Write the limiter registers and read each one back
+task automatic rate_registers(input int e, input rate_params_t p);
+  logic [31:0] value;
+  reg_write(e, REG_RL_CUT, p.cut);
+  reg_write(e, REG_RL_STEP, p.step);
+  reg_write(e, REG_RL_PERIOD, p.period);
+  reg_write(e, REG_RL_MAX_RATE, p.max_rate);
+  reg_write(e, REG_RL_BURST, p.burst);
+  reg_read(e, REG_RL_CUT, value);
+  check(value == 32'(p.cut), $sformatf("engine %0d RL_CUT reads %0d", e, value));
+  reg_read(e, REG_RL_STEP, value);
+  check(value == 32'(p.step), $sformatf("engine %0d RL_STEP reads %0d", e, value));
+  reg_read(e, REG_RL_PERIOD, value);
+  check(value == 32'(p.period), $sformatf("engine %0d RL_PERIOD reads %0d", e, value));
+  reg_read(e, REG_RL_MAX_RATE, value);
+  check(value == 32'(p.max_rate), $sformatf("engine %0d RL_MAX_RATE reads %0d", e, value));
+  reg_read(e, REG_RL_BURST, value);
+  check(value == 32'(p.burst), $sformatf("engine %0d RL_BURST reads %0d", e, value));
+endtask
+
+// Mark every request to one peer QP to_cycle the requester has counted a CNP, and return
+// the cycle it was counted
+task automatic cut_once(input int peer_qpn, output longint cnp_cycle);
+  logic [31:0] counted;
+  logic [31:0] value;
+  int waited = 0;
+  reg_read(0, REG_CNP_RX, counted);
+  tb_link_ecn_qp(0, peer_qpn, 1000);
+  do begin
+    wait_cycles(8);
+    waited += 8;
+    reg_read(0, REG_CNP_RX, value);
+  end while (value == counted && waited < 200000);
+  tb_link_ecn_qp(0, peer_qpn, -1);
+  cnp_cycle = cycle;
+  check(value == counted + 1, $sformatf("one CNP counted for QP 0x%0h (%0d)", peer_qpn,
+                                       value - counted));
+  $display("tb: CNP for QP 0x%0h counted at cycle %0d", peer_qpn, cnp_cycle);
+endtask
+
+// Payload bytes sent to one peer QP between two cycles
+task automatic bytes_between(input int peer_qpn, input longint from, input longint to_cycle,
+                             output longint bytes);
+  longint start;
+  while (cycle < from) @(posedge clk);
+  start = tb_link_qp_bytes(0, peer_qpn);
+  while (cycle < to_cycle) @(posedge clk);
+  bytes = tb_link_qp_bytes(0, peer_qpn) - start;
+endtask
+
+// Check a window of ticks at a constant rate against the bucket bound, and, where the QP
+// has the port to itself, against the rate
+function automatic void check_window(input string what, input longint bytes, input longint rate,
+                                     input int ticks, input rate_params_t p, input bit lower);
+  longint upper = p.burst + rate * (ticks + 2) + RATE_MTU;
+  $display("tb: %s: %0d bytes in %0d ticks at %0d bytes a tick (at most %0d)", what, bytes, ticks,
+           rate, upper);
+  check(bytes <= upper, $sformatf("%s: %0d bytes, at most %0d", what, bytes, upper));
+  if (lower) begin
+    check(bytes >= rate * (ticks - 2) - RATE_MTU, $sformatf(
+          "%s: %0d bytes, at least %0d", what, bytes, rate * (ticks - 2) - RATE_MTU));
+  end
+endfunction
+
+// Rate of one QP in a line read back after DESTROY
+function automatic longint line_rate(input int e, input int qpn);
+  return tb_qp_field(e, qpn, REQ_RATE_OFFSET, 4);
+endfunction
+
+task automatic check_rate_lines(input int qpns[$], input longint expected[$]);
+  foreach (qpns[i]) begin
+    check(line_rate(0, qpns[i]) == expected[i], $sformatf(
+          "QP 0x%0h leaves rate %0d, expected %0d", qpns[i], line_rate(0, qpns[i]), expected[i]));
+  end
+endtask
+
+// CE on one QP of four: it falls to RL_CUT / 256 of RL_MAX_RATE and recovers by RL_STEP
+// each period, the others are never limited
+task automatic test_rate_cnp();
+  rate_params_t p = '{cut: 64, step: 256, period: 4, max_rate: 2048, burst: 2048};
+  int period_ticks = 1 << p.period;
+  longint cnp_cycle;
+  longint bytes;
+  longint others[3];
+  reset_both();
+  setup_engines();
+  reg_write(1, REG_CNP_INTERVAL, 4);
+  rate_registers(0, p);
+  for (int q = 0; q < 4; q++) connect(0, 16'h0601 + q, 16'h0701 + q, 0, 0);
+  engine_enable(0);
+  engine_enable(1);
+
+  $display("tb: backlog on four QPs, CE on the requests to QP 0x0701");
+  for (int i = 0; i < 40; i++) post_write(0, 16'h0601, 4096, WQE_WRITE, i % 8 == 7 ? RING_SQ : RING_NONE);
+  for (int q = 1; q < 4; q++) begin
+    for (int i = 0; i < 20; i++) post_write(0, 16'h0601 + q, 4096, WQE_WRITE, i % 5 == 4 ? RING_SQ : RING_NONE);
+  end
+  wait_cycles(600);
+  cut_once(16'h0701, cnp_cycle);
+
+  $display("tb: rate of QP 0x0601 in each recovery period");
+  for (int k = 0; k < 3; k++) begin
+    longint from = cnp_cycle + longint'(k * period_ticks + 2) * TICK_CYCLES;
+    longint to_cycle = cnp_cycle + longint'((k + 1) * period_ticks - 2) * TICK_CYCLES;
+    longint start[3];
+    foreach (others[q]) start[q] = 0;
+    while (cycle < from) @(posedge clk);
+    foreach (others[q]) start[q] = tb_link_qp_bytes(0, 16'h0702 + q);
+    bytes_between(16'h0701, from, to_cycle, bytes);
+    foreach (others[q]) others[q] = tb_link_qp_bytes(0, 16'h0702 + q) - start[q];
+    check_window($sformatf("period %0d", k), bytes, rate_after(p, k), period_ticks - 4, p, k < 2);
+    if (k == 0) begin
+      foreach (others[q]) begin
+        check(others[q] > bytes, $sformatf(
+              "unmarked QP 0x%0h sends %0d bytes while the marked one sends %0d", 16'h0602 + q,
+              others[q], bytes));
+      end
+    end
+  end
+  wait_complete("rate recovery", 1000000);
+  final_checks();
+  check_rate_lines('{16'h0601, 16'h0602, 16'h0603, 16'h0604}, '{0, 0, 0, 0});
+endtask
+
+// A paced QP and a QP at line rate share the port
+task automatic test_rate_share();
+  rate_params_t p = '{cut: 16, step: 0, period: 10, max_rate: 2048, burst: 1024};
+  longint cnp_cycle;
+  longint alone;
+  longint shared;
+  longint paced;
+  longint window = 40 * TICK_CYCLES;
+  reset_both();
+  setup_engines();
+  reg_write(1, REG_CNP_INTERVAL, 4);
+  rate_registers(0, p);
+  connect(0, 16'h0611, 16'h0711, 0, 0);
+  connect(0, 16'h0612, 16'h0712, 0, 0);
+  engine_enable(0);
+  engine_enable(1);
+
+  $display("tb: QP 0x0612 alone");
+  for (int i = 0; i < 30; i++) post_write(0, 16'h0612, 4096, WQE_WRITE, i % 6 == 5 ? RING_SQ : RING_NONE);
+  wait_cycles(1000);
+  bytes_between(16'h0712, cycle, cycle + window, alone);
+  wait_complete("QP 0x0612 alone");
+
+  $display("tb: QP 0x0611 paced at %0d bytes a tick beside QP 0x0612", rate_after(p, 0));
+  post_write(0, 16'h0611, 4096);
+  post_write(0, 16'h0611, 4096);
+  cut_once(16'h0711, cnp_cycle);
+  for (int i = 0; i < 12; i++) post_write(0, 16'h0611, 4096, WQE_WRITE, i % 4 == 3 ? RING_SQ : RING_NONE);
+  for (int i = 0; i < 30; i++) post_write(0, 16'h0612, 4096, WQE_WRITE, i % 6 == 5 ? RING_SQ : RING_NONE);
+  wait_cycles(1000);
+  fork
+    bytes_between(16'h0712, cycle, cycle + window, shared);
+    bytes_between(16'h0711, cycle, cycle + window, paced);
+  join
+  check_window("paced QP 0x0611", paced, rate_after(p, 0), int'(window / TICK_CYCLES), p, 1'b1);
+  $display("tb: QP 0x0612 sends %0d bytes alone and %0d beside the paced QP", alone, shared);
+  check(shared * 10 >= alone * 9, $sformatf(
+        "QP 0x0612 keeps its rate beside a paced QP (%0d of %0d bytes)", shared, alone));
+  wait_complete("paced and line-rate QPs", 2000000);
+  final_checks();
+endtask
+
+// Limiter registers read back, and a change of RL_STEP in mid-traffic
+task automatic test_rate_regs();
+  rate_params_t p = '{cut: 128, step: 0, period: 3, max_rate: 1024, burst: 1024};
+  rate_params_t reset_values = '{cut: 128, step: 512, period: 6, max_rate: 25000, burst: 16384};
+  rate_params_t read_back;
+  logic [31:0] value;
+  longint cnp_cycle;
+  longint held;
+  longint window = 24 * TICK_CYCLES;
+  reset_both();
+
+  $display("tb: reset values of the limiter registers");
+  for (int e = 0; e < ENGINES; e++) begin
+    reg_read(e, REG_RL_CUT, value);
+    read_back.cut = int'(value);
+    reg_read(e, REG_RL_STEP, value);
+    read_back.step = int'(value);
+    reg_read(e, REG_RL_PERIOD, value);
+    read_back.period = int'(value);
+    reg_read(e, REG_RL_MAX_RATE, value);
+    read_back.max_rate = int'(value);
+    reg_read(e, REG_RL_BURST, value);
+    read_back.burst = int'(value);
+    check(read_back.cut == reset_values.cut && read_back.step == reset_values.step &&
+          read_back.period == reset_values.period && read_back.max_rate == reset_values.max_rate &&
+          read_back.burst == reset_values.burst, $sformatf(
+          "engine %0d limiter reset values %0d %0d %0d %0d %0d", e, read_back.cut, read_back.step,
+          read_back.period, read_back.max_rate, read_back.burst));
+  end
+  setup_engines();
+  reg_write(1, REG_CNP_INTERVAL, 4);
+  rate_registers(0, p);
+  connect(0, 16'h0621, 16'h0721, 0, 0);
+  engine_enable(0);
+  engine_enable(1);
+
+  $display("tb: QP 0x0621 cut to %0d bytes a tick with no recovery", rate_after(p, 0));
+  for (int i = 0; i < 24; i++) post_write(0, 16'h0621, 4096, WQE_WRITE, i % 4 == 3 ? RING_SQ : RING_NONE);
+  wait_cycles(600);
+  cut_once(16'h0721, cnp_cycle);
+  wait_cycles(int'(window));
+  bytes_between(16'h0721, cycle, cycle + window, held);
+  check_window("without recovery", held, rate_after(p, 0), int'(window / TICK_CYCLES), p, 1'b1);
+
+  $display("tb: RL_STEP raised in mid-traffic, the QP recovers within one period");
+  p.step = 2048;
+  rate_registers(0, p);
+  wait_cycles((2 << p.period) * TICK_CYCLES);
+  bytes_between(16'h0721, cycle, cycle + window, held);
+  $display("tb: %0d bytes in %0d ticks after recovery", held, window / TICK_CYCLES);
+  check(held > p.burst + rate_after(p, 0) * (window / TICK_CYCLES + 2) + RATE_MTU, $sformatf(
+        "QP unlimited again after RL_STEP changed (%0d bytes)", held));
+  wait_complete("register test traffic", 2000000);
+  final_checks();
+  check_rate_lines('{16'h0621}, '{0});
+endtask
+
+// Pipeline B issue slots of engine 0 taken while the parser and other clients both wait
+bit     slot_count_on;
+longint slots_contended;
+longint slots_to_clients;
+
+always @(posedge clk) begin
+  if (slot_count_on && g_engine[0].u_dut.u_ctx_cache.u_issue_b.parser_valid &&
+      g_engine[0].u_dut.u_ctx_cache.u_issue_b.guaranteed_any &&
+      (g_engine[0].u_dut.u_ctx_cache.u_issue_b.take_parser ||
+       g_engine[0].u_dut.u_ctx_cache.u_issue_b.take_guaranteed)) begin
+    slots_contended++;
+    if (g_engine[0].u_dut.u_ctx_cache.u_issue_b.take_guaranteed) slots_to_clients++;
+  end
+end
+
+// Sustained 4 KB-MTU transmit across 256 QPs, then the issue-slot share under a flood of ACKs
+task automatic test_throughput();
+  localparam int QPS = 256;
+  localparam int MESSAGES = 3;
+  localparam int SETTLE = 3000;
+  localparam int WINDOW = 20000;
+  localparam real TARGET = 46.9;
+  longint start_bytes;
+  longint window_bytes;
+  real per_cycle;
+  real share;
+  reset_both();
+  setup_engines();
+  for (int q = 0; q < QPS; q++) connect(0, 16'h1000 + q, 16'h2000 + q, 0, 2);
+  engine_enable(0);
+  engine_enable(1);
+
+  $display("tb: %0d WRITEs of 4 KB on each of %0d QPs", MESSAGES, QPS);
+  for (int i = 0; i < MESSAGES; i++) begin
+    for (int q = 0; q < QPS; q++) begin
+      post_write(0, 16'h1000 + q, 4096, WQE_WRITE, i == MESSAGES - 1 ? RING_SQ : RING_NONE);
+    end
+  end
+  wait_cycles(SETTLE);
+  start_bytes = tb_link_data_bytes(0);
+  wait_cycles(WINDOW);
+  window_bytes = tb_link_data_bytes(0) - start_bytes;
+  per_cycle = real'(window_bytes) / real'(WINDOW);
+  $display("tb: throughput %0.1f payload bytes a cycle over %0d cycles (target %0.1f)", per_cycle,
+           WINDOW, TARGET);
+  check(per_cycle >= TARGET, $sformatf("throughput %0.1f bytes a cycle, at least %0.1f", per_cycle,
+                                       TARGET));
+  wait_complete("throughput traffic", 2000000);
+
+  $display("tb: flood of ACKs into engine 0, one ACK per packet from engine 1");
+  reg_write(1, REG_ACK_COUNT, 1);
+  slots_contended = 0;
+  slots_to_clients = 0;
+  slot_count_on = 1'b1;
+  for (int i = 0; i < 4; i++) begin
+    for (int q = 0; q < 64; q++) begin
+      post_write(0, 16'h1000 + q, 16, WQE_WRITE, i == 3 ? RING_SQ : RING_NONE);
+    end
+  end
+  wait_complete("ACK flood", 2000000);
+  slot_count_on = 1'b0;
+  share = slots_contended == 0 ? 0.0 : real'(slots_to_clients) / real'(slots_contended);
+  $display("tb: other clients took %0d of %0d contended pipeline B slots (%0.1f%%)",
+           slots_to_clients, slots_contended, 100.0 * share);
+  check(slots_contended != 0, "the ACK flood contends with other clients");
+  check(share >= 0.25, $sformatf("other clients get at least one slot in four (%0.3f)", share));
+  final_checks();
+endtask

@@ -9,8 +9,9 @@ cut-through. The specification is in `doc/interface.rst`, the
 microarchitecture in `doc/architecture.rst`.
 
 This version sends and receives RDMA WRITE (with and without immediate)
-end to end. SEND, READ, atomics, selective acknowledgment with the bitmap
-pools and the rate limiter are specified but not built; the section "Not
+end to end, with per-QP rate limiting driven by CNPs. SEND, READ, atomics
+and selective acknowledgment with the bitmap pools are specified but not
+built; the section "Not
 built in this version" of `doc/interface.rst` says what the engine does when
 asked for them.
 
@@ -44,6 +45,9 @@ asked for them.
   only with a good CRC and no MAC error, placement tickets that hold
   completions behind earlier payload.
 - Coalesced ACKs, NAKs and CNPs.
+- Per-QP token buckets cut by CNPs and recovered in steps, with the
+  arithmetic pipelined beside pipeline B and a pacing wheel that releases
+  limited QPs at their deadlines.
 - Send scheduler with inline and fetched WQEs, round robin over a ready set,
   segmentation at 1, 2 and 4 KB, PSN assignment, timer entries.
 - Retransmission: cumulative ACK, go-back on a sequence NAK, selective NAK,
@@ -131,9 +135,8 @@ one issue and its reason.
 - Not built: the SEND receive side (receive WQE fetch and message-end
   records), READ and atomics at both ends (`gdr_read_atomic`, the
   outstanding-request table, the replay cache), both bitmap pools
-  (out-of-order acceptance and SACK marking), `gdr_rate_limiter` and the
-  reaction to CNPs. The throughput target at the top level and the
-  selective-recovery target are therefore not measured.
+  (out-of-order acceptance and SACK marking). The selective-recovery
+  target is therefore not measured.
 - The specification has no rule yet that releases the atomic replay entries
   of idle QPs (design review DR-16): once the cache is built, a full cache
   refuses atomics of other QPs with a receiver-not-ready NAK until the
