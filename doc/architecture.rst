@@ -389,8 +389,8 @@ first hole and returns it when ``epsn`` catches up. Receive WQEs are
 prefetched, up to four per QP, into a shared buffer of 64 entries. Message
 ends that need a completion take a record from a pool of 256, at most eight
 per QP for out-of-order messages. Out-of-order READ requests and atomics are
-held until ``epsn`` passes them. One message-end record, one READ response
-entry and one atomic replay entry are kept for packets at ``epsn``, so a
+held until ``epsn`` passes them. One message-end record and one READ response
+entry are kept for packets at ``epsn``, so a
 packet at ``epsn`` never waits for a resource that packets behind it hold.
 
 Placement hands out tickets in pipeline A order and publishes
@@ -478,9 +478,16 @@ rest of this section gives the planned design.
 A READ request takes one of 32 response entries. The responder translates
 the source, reads it through the DMA and sends responses of one MTU each.
 An atomic is an 8-byte read and an 8-byte write through the DMA, serialized
-per address. Its result is kept in a 64-entry replay cache keyed by QPN and
-PSN and freed by the requester's oldest unacknowledged PSN carried in later
-requests.
+per address. Its result is kept in one of four replay records in the QP's
+context line. The records form a bank of the context cache of their own
+(REC, 1,024 lines), owned by pipeline A and written back with RSP and REQ.
+Pipeline A writes the atomic's PSN into record ``k mod 4`` when it dispatches
+atomic ``k``, compares a duplicate's PSN with all four records in one stage,
+and clears the records behind the ``oldest_psn`` of every request. The
+result comes back as an atomic-done event of pipeline A. When the line has
+been evicted meanwhile, the event misses, waits in the QP's pending list and
+refills the line like any other event, so no slot is pinned while an atomic
+is on AXI.
 
 At the requester, READ and atomic requests hold one of 64 entries in the
 outstanding-request table with a generation number carried in the tag. Each

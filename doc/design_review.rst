@@ -7,7 +7,8 @@ design work, by working concrete cases through it: operations that meet on
 the same state, full queues, and errors and resets in mid-operation. Its
 latency and throughput budgets were recomputed. Each finding below is a
 fault shown by a failing case, and each was fixed in the plan before the
-RTL was written. A second review of the corrected plan found DR-12 to DR-17.
+RTL was written. A second review of the corrected plan found DR-12 to DR-17,
+and a review of the READ and atomic responder's plan found DR-18 to DR-22.
 
 The findings came from reading the plan and the requirements only, and
 nothing was run to find them. The last column names the testbench that now
@@ -229,13 +230,13 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        because only a later request of the same QP frees them. Once the
        cache is full, every other atomic is refused.
      - medium
-     - Partial. An atomic that finds the cache full gets a
-       receiver-not-ready NAK and the requester retries on its timeout, so
-       nothing is corrupted. Entries of idle QPs are still released only by
-       a later request of theirs. No release rule has been settled, and the
-       case is listed as a known issue.
-     - Not yet covered: ``gdr_read_atomic`` is not built, and the known
-       issue remains open.
+     - The shared replay cache is replaced by four replay records per QP in
+       the REC part of its context line, cached in a context bank of their
+       own. Atomic ``k`` of a QP uses record ``k mod 4``, and the requester
+       keeps atomics at most four apart, so an idle QP holds no space that
+       another QP needs and no atomic is refused for lack of an entry.
+     - Not yet covered by a test. The retransmission protocol model checks
+       the record rules (PM-12, PM-13).
    * - DR-17
      - Four busy QPs that map to one set stay in the scheduler's ready set
        and keep all four ways pinned for ever. A packet for a fifth QP of
@@ -252,6 +253,64 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        released and that a fifth QP's miss is served in bounded time. The
        context pipeline model checks the rule too (PM-09). No two-engine
        test of this case exists yet.
+
+   * - DR-18
+     - A re-request (or a link duplicate) of READ 100, held ahead of ePSN
+       behind a lost WRITE 99 to the same address, is classed as a
+       duplicate and run at once, so it returns data from before WRITE 99.
+     - high
+     - Only a duplicate older than ePSN is executed or replayed. A duplicate
+       of a request still held ahead of ePSN is only re-acknowledged, and
+       the held original answers every range (the rule of DR-13).
+     - Not yet covered by a test. The retransmission protocol model checks
+       the rule (PM-04). Needs a reorder test that re-requests a held READ
+       behind a lost WRITE to the same address.
+   * - DR-19
+     - Atomic k of QP 7 is executing when the slot is evicted. Its record is
+       written back as not done, and the result lands in the slot's new
+       QP's record or never lands, so one of the two QPs retries to error.
+     - high
+     - The result is written into the record by an atomic-done event of
+       pipeline A, which misses and refills like any other event when the
+       line has left the cache. The event writes the record only while it
+       still holds the atomic's PSN.
+     - Not yet covered by a test. Needs an atomic whose slot is evicted
+       while its memory access is on AXI, with a memory model that delays
+       the atomic's read.
+   * - DR-20
+     - A record left done long ago matches a new atomic with the same PSN
+       after the 24-bit wrap, and a duplicate of the new atomic gets the old
+       result.
+     - medium
+     - Records whose PSN is behind the oldest unacknowledged PSN that every
+       request carries are cleared in pipeline A. They are then unique
+       within the window.
+     - Not yet covered by a test. The protocol model checks that a record
+       is never cleared before the requester holds its result, but its PSN
+       space does not wrap within a run.
+   * - DR-21
+     - READ 100 of 16 KB loses response 2, WRITE 101 then writes into the
+       same range, and the re-request reads the new bytes, so the buffer
+       mixes both.
+     - medium
+     - The specification states that a READ may observe WRITEs of its own
+       QP that follow it unless the later WQE is fenced, and the reference
+       model allows exactly that. The fence is already honoured by the
+       scheduler.
+     - Not yet covered by a test. Needs the reference model to accept
+       either data for the re-requested range.
+   * - DR-22
+     - READs held ahead of a lost head READ fill all 32 response entries,
+       and the head's retransmission finds none. When the requester gives
+       up, the held entries stay for good.
+     - high
+     - One entry is kept for the request at ePSN (DR-14). A QP command that
+       resets or errors the responder QP frees its held entries, and so does
+       any other move of the QP to error. An entry with reads on AXI is
+       freed after its last read response.
+     - Not yet covered by a two-engine test. Needs 31 held READs behind a
+       lost head READ, then a MODIFY to ERROR, and a check that all 32
+       entries are free again.
 
 Findings of the protocol models
 ===============================
@@ -351,3 +410,19 @@ the same name.
      - high
      - The read stage forwards from every later stage up to the write.
      - Found by ``make model``. Covered by ``tb_ctx_cache``, a unit bench.
+   * - PM-12
+     - The requester sends the next atomic while the previous one's response
+       is lost. The next atomic takes the record, and the duplicate of the
+       previous one finds no record and is dropped, so its result never
+       arrives.
+     - high
+     - The requester keeps atomics at most as many apart, in atomic order, as
+       there are records per QP (four).
+     - Found by ``make model``. No test, because atomics are not built.
+   * - PM-13
+     - A duplicate atomic finds its record not yet done and is executed
+       again, taking a record while the first execution still runs.
+     - high
+     - A duplicate that finds its record not done is dropped. The first
+       execution's response is still to come.
+     - Found by ``make model``. No test, because atomics are not built.

@@ -272,7 +272,7 @@ so the data of one client returns in its request order.
      - Traffic
    * - 0
      - ``DMA_CTX``
-     - Context fills (one 4-beat read) and write-backs (one 3-beat write)
+     - Context fills (one 5-beat read) and write-backs (one 4-beat write)
    * - 1
      - ``DMA_WQE``
      - Send WQE reads
@@ -415,7 +415,8 @@ engine. A reset discards:
   progress, and every DMA transfer in flight,
 * the whole context cache, without write-back, so the lines in host memory
   keep whatever was last written back,
-* every pool, timer, coalescing state, outstanding request and replay entry,
+* every pool, timer, coalescing state, outstanding request and READ response
+  entry,
 * the region, completion-queue and MSI tables, which return to all zeros.
 
 Registers and counters return to their reset values. After a reset you must
@@ -1112,10 +1113,14 @@ Reserved bytes must be written as 0 and are ignored.
 Context line
 ------------
 
-The context of QP ``n`` is a 256-byte line at ``QPC_BASE + n * 256``. It has
-three parts. CFG (bytes 0 to 63) is the configuration, which only you write.
-RSP (bytes 64 to 127) is the responder state and REQ (bytes 128 to 255) the
-requester state, both written by the engine when it writes the line back.
+The context of QP ``n`` is a 512-byte line at ``QPC_BASE + n * 512``. It has
+four parts. CFG (bytes 0 to 63) is the configuration, which only you write.
+RSP (bytes 64 to 127) is the responder state, REQ (bytes 128 to 255) the
+requester state and REC (bytes 256 to 319) the atomic replay records, all
+three written by the engine when it writes the line back. Bytes 320 to 511
+are reserved, and the engine neither reads nor writes them. A fill reads
+bytes 0 to 319 in one burst of five beats, and a write-back writes bytes 64
+to 319 in one burst of four beats.
 
 .. list-table:: CFG, line bytes 0 to 63
    :header-rows: 1
@@ -1332,11 +1337,36 @@ requester state, both written by the engine when it writes the line back.
      - Bit ``i`` is set when a message starts at a PSN whose bits 7:0 are
        ``i``
 
+.. list-table:: REC, line bytes 256 to 319
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 256 + 12k to 263 + 12k
+     - ``result``
+     - Record ``k`` (0 to 3): the original value the atomic returned
+   * - 264 + 12k to 266 + 12k
+     - ``psn``
+     - Record ``k``: PSN of the atomic
+   * - 267 + 12k bit 0
+     - ``valid``
+     - Record ``k`` holds an atomic
+   * - 267 + 12k bit 1
+     - ``done``
+     - Record ``k`` holds the atomic's result
+   * - 304 bits 1:0
+     - ``next_record``
+     - Record taken by the next atomic dispatched, the number of atomics
+       dispatched modulo 4
+
 Bytes not listed are reserved. Before the first use of a QP, and after every
 reset of the engine, you write the whole line:
 
 * CFG as you need it, with ``state`` 1 (READY).
 * RSP all zero except ``epsn``, which is the first PSN the peer will send.
+* REC all zero.
 * REQ all zero except ``next_psn``, ``acked_psn``, ``oldest_psn`` and
   ``oldest_start``, which all hold the first PSN this QP will send.
 
@@ -1641,19 +1671,52 @@ one at a time, so they are atomic against the other atomics of this engine.
 AXI4 has no atomic operation, so a write by any other agent between the
 engine's read and write can be lost.
 
-The responder keeps each atomic's result in a replay cache keyed by QPN and
-PSN. A duplicate of an atomic older than ``epsn`` is answered from this
-cache and never executed twice. An entry is freed when a later request of
-the same QP carries an ``oldest_psn`` after the entry's PSN, or when the QP
-is destroyed. The entry of the last atomic of a connection can therefore
-outlive the traffic, and a count of free entries at the end of a test must
-allow one such entry per QP. When the cache
-is full, the responder answers an atomic it cannot accept with a
-receiver-not-ready NAK. The requester then leaves the atomic's PSN
-unacknowledged and sends it again at its next timeout, which counts as a
-retry, so an atomic refused for longer than ``retry_limit`` timeouts moves
-its QP to error. Entries of a QP that has gone idle are released only by a
-later request of that QP (see `Known issues`_).
+Replay records
+--------------
+
+The responder keeps the results of a QP's atomics in four replay records,
+which live in the REC part of the QP's context line (`Context line`_) and
+travel with it between the cache and host memory. Atomics are numbered per
+QP in PSN order, and atomic ``k`` uses record ``k mod 4``. The record takes
+the atomic's PSN, with ``done`` clear, when the atomic is dispatched at
+``epsn``, and takes the original value, with ``done`` set, when the atomic's
+memory write has its response. The atomic response leaves after that. A result that comes back after its record has
+been given to a later atomic is not written, because the record no longer
+holds its PSN.
+
+The requester keeps at most four atomics of a QP incomplete. It sends
+atomic ``k + 4`` only once the response of atomic ``k`` is complete, so a
+record is reused only after the requester holds the result it kept. A
+requester that breaks this rule may lose the answer to a duplicate, but
+no atomic is executed twice.
+
+A duplicate atomic older than ``epsn`` is compared with the PSN of all four
+records:
+
+.. list-table:: Duplicate atomic older than ``epsn``
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Record found
+     - Outcome
+   * - A valid record with the PSN and ``done`` set
+     - Answered with an atomic response carrying the stored value. Nothing
+       is executed.
+   * - A valid record with the PSN and ``done`` clear
+     - Dropped without an answer, because the response of the first
+       execution is still to come
+   * - No valid record with the PSN
+     - Dropped without an answer as a stale copy. The requester already
+       holds the result.
+
+Every such duplicate is counted in RX_DUPLICATES. One that is answered is
+also acknowledged like any other duplicate, and one that is dropped is not.
+Each request of the QP that the responder
+receives, whatever its class, clears every valid record whose PSN is before
+the request's ``oldest_psn``. This keeps the PSNs held in the records
+unique in the window, so a record never answers a new atomic of the same PSN
+after the 24-bit wrap. The record of a QP's last atomic stays valid until a
+later request clears it. It takes no space that another QP needs.
 
 Placement
 ---------
@@ -1891,19 +1954,20 @@ At its HEAD, the PSN ``p`` of a request is compared with ``epsn``. Let
    * - ``d`` in 2^23 + 1 to 2^24 - 1 (``p`` before ``epsn``)
      - Duplicate, older than ``epsn``
      - Not placed, ACK at once. A READ is executed again and an atomic is
-       answered from the replay cache.
+       answered from its replay record (`Replay records`_).
    * - ``d`` in 256 to 2^23
      - Outside the window
      - Dropped, counted in RX_DROP_WINDOW, no ACK
 
 A duplicate is counted in RX_DUPLICATES. A duplicate READ or atomic that is
-marked but still ahead of ``epsn`` is only acknowledged. It has been
-accepted and is waiting to be executed in PSN order, so executing it again
-would answer it twice. Only a duplicate older than ``epsn`` is executed
-again (READ) or answered from the replay cache (atomic). A duplicate atomic
-older than ``epsn`` whose replay entry has already been freed is dropped
-without an answer, because the freeing proves that the requester has its
-result. It is counted in RX_DUPLICATES.
+marked but still ahead of ``epsn`` is only acknowledged, whatever range a
+READ re-request names. The held original has been accepted and waits to be
+executed in PSN order, behind the requests before it, and it answers every
+range of the READ when it runs. Executing the duplicate at once would
+answer the request twice, once with data from before the earlier WRITEs.
+Only a duplicate older than ``epsn`` is executed again (READ) or answered
+from its replay record (atomic), and a duplicate atomic that finds no done
+record is dropped without an answer (`Replay records`_).
 
 Checks at HEAD
 --------------
@@ -1951,12 +2015,9 @@ outcome.
    * - 8
      - The pooled resource the packet needs is free: the fetched receive
        WQE of a SEND, a message-end record for the last packet of a SEND or
-       WRITE with immediate, a READ response entry, or an atomic replay
-       entry
-     - Selective NAK naming the PSN, dropped, RX_DROP_RESOURCE. An atomic
-       that finds the replay cache full gets a receiver-not-ready NAK
-       instead and is counted in RX_DROP_RNR. An in-order SEND whose receive
-       WQE is still being fetched waits for it instead.
+       WRITE with immediate, or a READ response entry for a READ or atomic
+     - Selective NAK naming the PSN, dropped, RX_DROP_RESOURCE. An in-order
+       SEND whose receive WQE is still being fetched waits for it instead.
    * - 9
      - A SEND packet's ``offset`` plus its payload length is at most its
        receive WQE's ``len``
@@ -1970,8 +2031,8 @@ asks for it again. The duplicate class is decided before the checks of
 steps 3 to 9.
 
 A packet at ``epsn`` is never refused for a pooled resource that packets
-behind it hold. One message-end record, one READ response entry and one
-atomic replay entry are kept for packets at ``epsn``: an out-of-order packet
+behind it hold. One message-end record and one READ response entry are
+kept for packets at ``epsn``: an out-of-order packet
 (or a duplicate READ) takes an entry only while at least two are free, and
 an out-of-order message end takes a record only while its QP holds fewer
 than eight. The packet at ``epsn`` may take the last entry and is not bound
@@ -1993,6 +2054,22 @@ held READ or atomic occupies a READ response entry, and an atomic at
 ``epsn`` takes one for its memory access. A
 message end that needs a completion is held the same way, and its entry is
 written when ``epsn`` moves past it.
+
+A READ response entry is freed when the last response of its READ has been
+handed to the transmit path, or when the atomic's response has. A READ or an
+atomic reads memory only after every earlier atomic of this engine has its
+write response, so it sees their results. Held entries of a QP are also freed
+when a MODIFY moves the QP to RESET or ERROR, or when the QP enters the error
+state for any other cause, so a peer that gives up never leaves entries
+behind. An entry whose reads are still on AXI at that moment is freed only
+after its last read response, and the data is discarded. Nothing more is
+sent for the QP.
+
+A READ takes its data when it runs, so it can observe a WRITE of its own QP
+that follows it in PSN order, unless the requester fenced the later WQE. This
+happens when a READ response is lost and the re-request runs after the later
+WRITE has been placed. You fence the WRITE (``fence`` in the send WQE) when
+the READ must see only the older data.
 
 A packet with CE (`Ethernet, IP and UDP`_) that passes step 1 makes the QP
 send a CNP, whatever its class.
@@ -2030,8 +2107,7 @@ Every ACK-opcode packet, ACK or NAK, carries:
      - A valid packet is dropped for lack of a pooled resource
      - The packet's PSN
    * - Receiver-not-ready NAK
-     - A SEND has no receive WQE posted, or an atomic finds the replay cache
-       full
+     - A SEND has no receive WQE posted
      - The packet's PSN
    * - Access NAK
      - A region check fails at HEAD, or the responder's placement or a READ
@@ -2211,7 +2287,8 @@ line. Each transition is counted in QP_ERRORS. A QP in error:
 * sends nothing new and no retransmission, and no ACK or NAK beyond the
   one that reports the error,
 * drops every packet that arrives for it, counted in RX_DROP_QP_STATE,
-* discards read data for it that is still arriving on AXI,
+* discards read data for it that is still arriving on AXI, and frees its READ
+  response entries after their last read response,
 * writes completion entries for every WQE not yet completed, send and
   receive, one a cycle in WQE order, up to the last producer index it has
   been given. A send WQE whose packets were all acknowledged gets OK, the
@@ -2293,6 +2370,11 @@ ACKs do not wait for tickets.
        Error events pass between them in order.
    * - A READ, atomic or completion after a WRITE to the same address
      - The earlier WRITE is seen, by the ticket rule above
+   * - A READ and a later WRITE of its QP to the same range
+     - The READ may return the WRITE's data, for example in a re-request,
+       unless the WRITE's WQE is fenced (`Commit`_)
+   * - A READ or atomic after an atomic to the same address
+     - The atomic's result is seen
    * - Two atomics to one address, any QPs
      - Executed one after the other, the second seeing the first's result.
        Which goes first follows PSN order on one QP and is free across QPs.
@@ -3045,8 +3127,8 @@ These limits are the specification's own.
      - 256, 8 per QP for out-of-order messages
    * - READ responses in flight at the responder
      - 32
-   * - Atomic replay cache
-     - 64 entries
+   * - Atomic replay records
+     - 4 per QP, in its context line
    * - Outstanding READ and atomic requests at the requester
      - 64
    * - Timer entries
@@ -3088,11 +3170,15 @@ specification from a test of this version.
        counted in RX_DROP_RESOURCE. One without a posted WQE gets a
        receiver-not-ready NAK and is counted in RX_DROP_RNR. No SEND is
        placed or completed, and no receive WQE is flushed.
-   * - READ and atomic responder (response entries, replay cache)
+   * - READ and atomic responder (response entries, replay records)
      - A new READ at ``epsn`` gets a selective NAK (RX_DROP_RESOURCE), and so
        does a duplicate READ older than ``epsn`` that passes its region
        check. A new atomic at ``epsn`` gets a receiver-not-ready NAK
        (RX_DROP_RNR). A duplicate atomic is acknowledged.
+   * - Context line of 512 bytes with replay records
+     - Lines are placed at ``QPC_BASE + n * 256``. A fill reads bytes 0 to
+       255 in four beats and a write-back writes bytes 64 to 255 in three.
+       REC is neither read nor written.
    * - READ and atomic requester (outstanding-request table)
      - READ and atomic responses are dropped and counted in RX_STALE.
    * - Out-of-order bitmaps at the responder
@@ -3119,12 +3205,6 @@ Known issues
 
    * - Issue
      - Reason
-   * - Replay entries of idle QPs
-     - An atomic replay entry is freed only by a later request of the same
-       QP or by its DESTROY. A QP that goes idle after an atomic keeps its
-       entry, and when the cache fills, atomics of other QPs get
-       receiver-not-ready NAKs until their retry limit. No other rule for
-       releasing such entries has been settled.
    * - Features not built
      - The operations and features of `Not built in this version`_ are
        missing.

@@ -24,9 +24,9 @@ Retransmission protocol (``gdr_retx_protocol.m``)
 -------------------------------------------------
 
 The model holds one requester QP and one responder QP joined by a link in each
-direction. Three messages are sent in work-request order: a READ of two
-response packets, a fetch-and-add atomic and a WRITE with immediate. Each takes
-one PSN, starting at PSN 6, so the third wraps to PSN 0. Requests, ACKs and
+direction. Four messages are sent in work-request order: a READ of two
+response packets, two fetch-and-add atomics and a WRITE with immediate. Each
+takes one PSN, starting at PSN 6, so the third wraps to PSN 0. Requests, ACKs and
 NAKs carry only the 3-bit wire PSN, and every packet also carries its true
 sequence index as a ghost field, so that each classification made with modular
 arithmetic is checked against the truth.
@@ -37,9 +37,16 @@ recovery round, the confirm step before a retransmission leaves, sequence and
 selective NAKs, the go-back fallback when its pool is empty, and a timer entry
 that only the expiry frees or re-inserts. The responder classifies against
 ePSN, marks out-of-order packets in a bitmap from its own one-entry pool, holds
-out-of-order READ and atomic requests until ePSN passes them, executes
-duplicate READs and answers duplicate atomics from a one-entry replay cache,
-which the oldest unacknowledged PSN carried in each request frees.
+out-of-order READ and atomic requests until ePSN passes them, and executes
+duplicate READs. Its atomics go through the QP's replay records. A dispatched
+atomic holds a responder entry and writes its PSN into record ``k mod
+RECORDS``, and a separate atomic-done rule writes the result, frees the entry
+and queues the response. A duplicate atomic older than ePSN is answered from
+a done record, dropped on an undone one and dropped as stale when no record
+holds its PSN. Every request clears the records behind the oldest
+unacknowledged PSN it carries. The model has one record, so the second atomic
+reuses the record of the first, and the requester sends the second atomic
+only once the first one's response is complete.
 
 .. list-table:: Sizes
    :header-rows: 1
@@ -49,7 +56,8 @@ which the oldest unacknowledged PSN carried in each request frees.
    * - PSN width, window
      - 3 bits (8 values, half space 4), 2 packets
    * - Messages
-     - READ (2 responses), atomic, WRITE with immediate, PSNs 6, 7 and 0
+     - READ (2 responses), two atomics, WRITE with immediate, PSNs 6, 7, 0
+       and 1
    * - Request link, response link
      - 2 packets in any order, 1 packet
    * - Link faults
@@ -58,7 +66,7 @@ which the oldest unacknowledged PSN carried in each request frees.
      - 1 entry on each side
    * - Responder entries (READ responses and held requests)
      - 1 or 2, by configuration
-   * - Message-end records, replay cache
+   * - Message-end records, replay records
      - 1 each
    * - Retry limit
      - 3
@@ -79,7 +87,10 @@ The checked properties are:
 - No packet outside the window is accepted. Every new or duplicate
   classification must name the PSN that the ghost index names.
 - No acknowledged packet is sent again, asserted on every request that leaves.
-- A duplicate atomic gets the first result.
+- A duplicate atomic gets the first result, a done record holds its atomic's
+  first result, and a record is cleared or reused only once the requester
+  holds that result. A duplicate dropped as stale is one whose result the
+  requester already holds.
 - Marks stay inside the window, bitmaps return to their pools when no hole is
   left, every QP with data outstanding holds a timer entry, and responder
   entries and the message-end record are held only while their request waits
@@ -103,6 +114,10 @@ The model leaves out these parts of the plan:
   minutes.
 - A READ held out of order. The READ is the first message, as the closed
   window case below requires, so only the atomic is ever held.
+- A record that survives a PSN wrap. With four messages in eight PSNs no
+  PSN is reused within a run, so the clearing by ``oldest_psn`` is checked
+  only for its safety (a record is never cleared too early), not for the
+  wrap it prevents.
 - Bad CRCs, the error flush and the timer wheel's slots. The timer fires only
   when the connection has gone quiet, plus once in a run while an ACK is on its
   way back, which is the case of a timeout meeting the ACK that fills the hole.
@@ -182,14 +197,14 @@ machine shared with other builds.
      - Time
      - Result
    * - ``gdr_retx_protocol``
-     - 447,529
-     - 1,562,859
-     - 17 s
+     - 879,068
+     - 3,154,350
+     - 31 s
      - no error, all covers hit
    * - ``gdr_ctx_pipeline``
      - 630,077
      - 3,357,907
-     - 29 s
+     - 26 s
      - no error, all covers hit
 
 Rules decided by the models
@@ -204,7 +219,7 @@ Retransmission and responder:
    its cumulative PSN past the request's PSN on the first response.
 #. A duplicate of a READ or atomic that is held (marked and still ahead of
    ePSN) is only re-acknowledged. Only a duplicate older than ePSN is executed
-   again (READ) or answered from the replay cache (atomic).
+   again (READ) or answered from its replay record (atomic).
 #. A lost READ response is re-requested under the READ's own PSN, with the
    first missing offset and the length of the missing range in the header.
    The responder executes it as a duplicate READ. A re-request never takes a
@@ -237,12 +252,17 @@ Retransmission and responder:
    half the PSN space ahead, and as stale otherwise. A stale ACK still
    delivers its SACK marks. The model implements this rule but, with responses
    kept in order, never reaches a stale ACK.
-#. A duplicate atomic older than ePSN whose replay entry was freed is dropped
-   without an answer. The entry is freed only after the requester has the
-   result, which the requester's oldest unacknowledged PSN proves.
-#. The replay entry of the last atomic of a connection can outlive the last
-   request. It is freed by the next request or when the QP is destroyed, so a
-   pool-count check at the end of a test must allow it.
+#. A duplicate atomic older than ePSN that finds no record holding its PSN is
+   dropped without an answer. A record is cleared only after the requester
+   has the result, which the requester's oldest unacknowledged PSN proves, and
+   reused only after the requester has completed the atomic, because it keeps
+   atomics at most as many apart as there are records.
+#. A duplicate atomic that finds its record not yet done is dropped. Running
+   it again would execute the atomic twice, and the first execution's
+   response is still to come.
+#. The replay records live in the QP's context line, so the record of the
+   last atomic of a connection outlives the traffic without holding space
+   that another QP needs.
 #. Every drop that only a timeout recovers costs one retry. Besides a loss and
    a premature timeout, this includes a packet refused ahead of ePSN whose one
    selective resend also arrives ahead of ePSN, and an out-of-order packet
@@ -316,6 +336,20 @@ given. The switch column names the rule switch that brings it back.
        READ response is lost and a re-request under a new PSN can never leave.
        Check that the re-request carries the READ's PSN and offset 1.
      - ``REREQUEST_UNDER_READ_PSN``
+     - not built yet
+   * - ``rsp_atomic_record_reuse``
+     - The requester sends the second atomic while the first one's response
+       is lost. The second takes the only record, and the duplicate of the
+       first finds no record and is dropped, so the requester never gets its
+       result. Check that the requester holds the second atomic back until
+       the first is complete, and that the duplicate is answered.
+     - ``KEEP_ATOMICS_APART``
+     - not built yet
+   * - ``rsp_atomic_duplicate_while_executing``
+     - A duplicate of an atomic arrives while the atomic's memory access is
+       still on AXI and is executed again. Check that the duplicate is
+       dropped and the atomic runs once.
+     - ``DROP_UNDONE_DUPLICATE``
      - not built yet
    * - ``rsp_read_at_epsn_behind_held_atomic``
      - With one responder entry, an atomic overtakes its READ and takes the

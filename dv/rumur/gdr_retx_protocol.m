@@ -5,7 +5,7 @@ const
   PSN_HALF: 4;
   WINDOW: 2;
   START_PSN: 6;
-  MESSAGES: 3;
+  MESSAGES: 4;
   READ_LENGTH: 2;
   RETRY_LIMIT: 3;
   FAULT_BUDGET: 1;
@@ -14,7 +14,11 @@ const
   -- Message order in PSN order
   MSG_READ: 0;
   MSG_ATOMIC: 1;
-  MSG_WRITE: 2;
+  MSG_ATOMIC_NEXT: 2;
+  MSG_WRITE: 3;
+
+  -- Replay records per QP, and how far apart the requester keeps atomics
+  RECORDS: 1;
 
   -- Rule switches, all true in the checked model
   CONFIRM_RETRANSMISSION: true;
@@ -23,6 +27,8 @@ const
   RESERVE_ENTRY_FOR_EPSN: true;
   RESPONSE_ACKS_EARLIER_PSNS: true;
   SEL_NAK_ONCE_PER_ROUND: true;
+  KEEP_ATOMICS_APART: true;
+  DROP_UNDONE_DUPLICATE: true;
 
 type
   psn_t: 0..PSN_SPACE-1;
@@ -30,7 +36,9 @@ type
   msg_t: 0..MESSAGES-1;
   offset_t: 0..READ_LENGTH-1;
   sack_t: 1..WINDOW-1;
-  value_t: 0..2;
+  value_t: 0..3;
+  record_t: 0..RECORDS-1;
+  atomic_t: MSG_ATOMIC..MSG_ATOMIC_NEXT;
   entry_t: 0..1;
   request_slot_t: scalarset(2);
   response_slot_t: scalarset(1);
@@ -52,12 +60,21 @@ type
   request_link_t: array [request_slot_t] of packet_t;
   response_link_t: array [response_slot_t] of packet_t;
 
-  entry_state_t: enum {E_HELD_READ, E_HELD_ATOMIC, E_EXEC_READ};
+  entry_state_t: enum {E_HELD_READ, E_HELD_ATOMIC, E_EXEC_READ, E_EXEC_ATOMIC};
   rsp_entry_t: record
     state: entry_state_t;
     msg: msg_t;
     cur: offset_t;
     last: offset_t;
+    slot: record_t;
+  end;
+
+  replay_record_t: record
+    valid: boolean;
+    done: boolean;
+    psn: psn_t;
+    value: value_t;
+    ghost: atomic_t;
   end;
 
 var
@@ -78,16 +95,17 @@ var
   rsp_entries: 1..2;
   entry: array [entry_t] of rsp_entry_t;
   end_record_busy: boolean;
-  replay_valid: boolean;
-  replay_psn: psn_t;
-  replay_value: value_t;
-  replay_send: boolean;
+  rec: array [record_t] of replay_record_t;
+  next_record: record_t;
+  atomic_send: array [atomic_t] of boolean;
+  atomic_value: array [atomic_t] of value_t;
+  first_result: array [atomic_t] of value_t;
   ack_pending: boolean;
   seq_nak_pending: boolean;
   seq_nak_armed: boolean;
   sel_nak_pending: array [msg_t] of boolean;
   mem_value: value_t;
-  atomic_executions: 0..2;
+  atomic_executions: array [atomic_t] of 0..2;
   write_commits: 0..2;
   rsp_completions: 0..2;
 
@@ -97,8 +115,8 @@ var
   req_bitmap: boolean;
   req_mark: array [msg_t] of boolean;
   read_got: array [offset_t] of boolean;
-  atomic_done: boolean;
-  atomic_result: value_t;
+  atomic_done: array [atomic_t] of boolean;
+  atomic_result: array [atomic_t] of value_t;
   completions: seq_t;
   cursor: seq_t;
   goback_to: seq_t;
@@ -125,7 +143,7 @@ end;
 function kind_of(m: msg_t): kind_t;
 begin
   if m = MSG_READ then return K_READ; end;
-  if m = MSG_ATOMIC then return K_ATOMIC; end;
+  if m = MSG_ATOMIC | m = MSG_ATOMIC_NEXT then return K_ATOMIC; end;
   return K_WRITE;
 end;
 
@@ -137,7 +155,8 @@ end;
 function response_complete(m: msg_t): boolean;
 begin
   if m = MSG_READ then return read_complete(); end;
-  return atomic_done;
+  if kind_of(m) = K_ATOMIC then return atomic_done[m]; end;
+  return false;
 end;
 
 -- Oldest unacknowledged PSN
@@ -212,14 +231,21 @@ end;
 
 function responder_idle(): boolean;
 begin
-  return !ack_pending & !seq_nak_pending & !replay_send
+  return !ack_pending & !seq_nak_pending
+       & (forall a: atomic_t do !atomic_send[a] end)
        & (forall m: msg_t do !sel_nak_pending[m] end)
        & (forall e: entry_t do isundefined(entry[e].state) end);
 end;
 
+-- With one record, the second atomic waits for the first one's response
+function atomics_apart(m: msg_t): boolean;
+begin
+  return !KEEP_ATOMICS_APART | m != MSG_ATOMIC_NEXT | atomic_done[MSG_ATOMIC];
+end;
+
 function window_open(): boolean;
 begin
-  return next < MESSAGES & next < una() + WINDOW;
+  return next < MESSAGES & next < una() + WINDOW & atomics_apart(next);
 end;
 
 function quiescent(): boolean;
@@ -404,10 +430,11 @@ begin
   case K_ATOMIC_RESP:
     old_una := una();
     if RESPONSE_ACKS_EARLIER_PSNS then take_cumulative(p.ghost + 1); end;
-    assert p.value = 0 "atomic answered with a result other than the first";
-    if !atomic_done then
-      atomic_done := true;
-      atomic_result := p.value;
+    assert p.value = first_result[p.ghost]
+      "atomic answered with a result other than the first";
+    if !atomic_done[p.ghost] then
+      atomic_done[p.ghost] := true;
+      atomic_result[p.ghost] := p.value;
     end;
     write_deadline(old_una);
 
@@ -416,16 +443,25 @@ begin
   end;
 end;
 
--- Execute the atomic and fill the replay cache
-procedure execute_atomic(m: msg_t);
+-- Dispatch an atomic: its record takes the PSN, not yet done
+procedure dispatch_atomic(m: msg_t; e: entry_t);
 begin
-  assert !replay_valid "replay cache already holds an entry";
-  atomic_executions := atomic_executions + 1;
-  replay_valid := true;
-  replay_psn := wire(m);
-  replay_value := mem_value;
-  replay_send := true;
+  if KEEP_ATOMICS_APART then
+    assert !rec[next_record].valid | rec[next_record].done
+      "record reused while its atomic executes";
+  end;
+  atomic_executions[m] := atomic_executions[m] + 1;
+  if atomic_executions[m] = 1 then first_result[m] := mem_value; end;
+  rec[next_record].valid := true;
+  rec[next_record].done := false;
+  rec[next_record].psn := wire(m);
+  rec[next_record].ghost := m;
+  undefine rec[next_record].value;
+  entry[e].state := E_EXEC_ATOMIC;
+  entry[e].msg := m;
+  entry[e].slot := next_record;
   mem_value := mem_value + 1;
+  next_record := (next_record + 1) % RECORDS;
 end;
 
 function find_free_entry(): entry_t;
@@ -452,8 +488,7 @@ begin
         entry[f].cur := 0;
         entry[f].last := READ_LENGTH - 1;
       elsif entry[f].state = E_HELD_ATOMIC then
-        undefine entry[f];
-        execute_atomic(epsn);
+        dispatch_atomic(epsn, f);
       end;
     end;
   end;
@@ -519,10 +554,10 @@ begin
       entry[e].state := E_HELD_READ;
     end;
   else
+    e := find_free_entry();
     if at_epsn then
-      execute_atomic(m);
+      dispatch_atomic(m, e);
     else
-      e := find_free_entry();
       entry[e].msg := m;
       entry[e].state := E_HELD_ATOMIC;
     end;
@@ -540,20 +575,22 @@ procedure responder_receive(p: packet_t);
 var d: psn_t;
     m: msg_t;
     e: entry_t;
+    found: boolean;
 begin
   if p.kind != K_READ & p.kind != K_ATOMIC & p.kind != K_WRITE then
     error "responder received a response or ACK";
   end;
 
-  -- Free the replay entry that the requester no longer needs
-  if replay_valid then
-    d := distance(replay_psn, p.una);
-    if d > 0 & d < PSN_HALF then
-      assert atomic_done "replay entry freed before the requester has the result";
-      replay_valid := false;
-      replay_send := false;
-      undefine replay_psn;
-      undefine replay_value;
+  -- Clear the records behind the requester's oldest unacknowledged PSN
+  for r: record_t do
+    if rec[r].valid then
+      d := distance(rec[r].psn, p.una);
+      if d > 0 & d < PSN_HALF then
+        assert rec[r].done & atomic_done[rec[r].ghost]
+          "record cleared before the requester has the result";
+        undefine rec[r];
+        rec[r].valid := false;
+      end;
     end;
   end;
 
@@ -565,8 +602,8 @@ begin
       accept_new(m, d = 0);
     elsif HELD_DUPLICATE_ACK_ONLY then
       ack_pending := true;
-    elsif p.kind = K_ATOMIC then
-      execute_atomic(m);
+    elsif p.kind = K_ATOMIC & entries_free() > 0 then
+      dispatch_atomic(m, find_free_entry());
     else
       ack_pending := true;
     end;
@@ -587,10 +624,22 @@ begin
         entry[e].last := p.last;
       end;
     else
-      if replay_valid & replay_psn = p.psn then
-        replay_send := true;
-      else
-        assert atomic_done "duplicate atomic lost its replay entry";
+      -- Answer from a done record, drop on an undone or missing one
+      found := false;
+      for r: record_t do
+        if rec[r].valid & rec[r].psn = p.psn then
+          assert rec[r].ghost = m "record matches another atomic";
+          found := true;
+          if rec[r].done then
+            atomic_send[m] := true;
+            atomic_value[m] := rec[r].value;
+          elsif !DROP_UNDONE_DUPLICATE & entries_free() > 0 then
+            dispatch_atomic(m, find_free_entry());
+          end;
+        end;
+      end;
+      if !found then
+        assert atomic_done[m] "stale duplicate dropped before the requester has the result";
       end;
     end;
 
@@ -617,22 +666,26 @@ begin
   end;
   undefine entry;
   end_record_busy := false;
-  replay_valid := false;
-  undefine replay_psn;
-  undefine replay_value;
-  replay_send := false;
+  undefine rec;
+  for r: record_t do rec[r].valid := false; end;
+  next_record := 0;
+  undefine atomic_value;
+  undefine first_result;
+  for a: atomic_t do
+    atomic_send[a] := false;
+    atomic_executions[a] := 0;
+    atomic_done[a] := false;
+  end;
   ack_pending := false;
   seq_nak_pending := false;
   seq_nak_armed := true;
   mem_value := 0;
-  atomic_executions := 0;
   write_commits := 0;
   rsp_completions := 0;
   next := 0;
   cum := 0;
   req_bitmap := false;
   for o: offset_t do read_got[o] := false; end;
-  atomic_done := false;
   undefine atomic_result;
   completions := 0;
   cursor := 0;
@@ -790,17 +843,41 @@ ruleset e: entry_t do
   end;
 end;
 
-rule "send atomic response"
-  replay_send & response_link_empty()
-==>
-var p: packet_t;
-begin
-  undefine p;
-  p.kind := K_ATOMIC_RESP;
-  p.value := replay_value;
-  p.ghost := MSG_ATOMIC;
-  replay_send := false;
-  send_to_requester(p);
+-- The atomic-done event writes the result into its record if it still
+-- holds the atomic's PSN
+ruleset e: entry_t do
+  rule "atomic done"
+    !isundefined(entry[e].state) & entry[e].state = E_EXEC_ATOMIC
+  ==>
+  var m: msg_t;
+      r: record_t;
+  begin
+    m := entry[e].msg;
+    r := entry[e].slot;
+    if rec[r].valid & rec[r].psn = wire(m) then
+      rec[r].done := true;
+      rec[r].value := first_result[m];
+    end;
+    atomic_send[m] := true;
+    atomic_value[m] := first_result[m];
+    undefine entry[e];
+  end;
+end;
+
+ruleset a: atomic_t do
+  rule "send atomic response"
+    atomic_send[a] & response_link_empty()
+  ==>
+  var p: packet_t;
+  begin
+    undefine p;
+    p.kind := K_ATOMIC_RESP;
+    p.value := atomic_value[a];
+    p.ghost := a;
+    atomic_send[a] := false;
+    undefine atomic_value[a];
+    send_to_requester(p);
+  end;
 end;
 
 -- Link rules
@@ -862,7 +939,8 @@ rule "restart"
 ==>
 begin
   if !qp_error then
-    assert atomic_executions = 1 & write_commits = 1 & read_complete()
+    assert (forall a: atomic_t do atomic_executions[a] = 1 end)
+         & write_commits = 1 & read_complete()
       "message missing at the end";
   end;
   reset_connection();
@@ -871,7 +949,8 @@ end;
 -- Properties
 
 invariant "every message lands at most once"
-  write_commits <= 1 & atomic_executions <= 1 & rsp_completions <= 1;
+  write_commits <= 1 & rsp_completions <= 1
+  & forall a: atomic_t do atomic_executions[a] <= 1 end;
 
 invariant "requester completions follow work-request order"
   completions <= MESSAGES
@@ -901,15 +980,22 @@ invariant "responder entries are used only within the pool"
   forall e: entry_t do
     !isundefined(entry[e].state) ->
       (e < rsp_entries
-       & (entry[e].state != E_EXEC_READ -> (entry[e].msg > epsn & rsp_mark[entry[e].msg]))
-       & (entry[e].state = E_EXEC_READ -> entry[e].msg < epsn))
+       & ((entry[e].state = E_HELD_READ | entry[e].state = E_HELD_ATOMIC)
+          -> (entry[e].msg > epsn & rsp_mark[entry[e].msg]))
+       & ((entry[e].state = E_EXEC_READ | entry[e].state = E_EXEC_ATOMIC)
+          -> entry[e].msg < epsn))
   end;
 
 invariant "the message-end record is held only until ePSN passes it"
   end_record_busy -> (epsn <= MSG_WRITE & write_commits = 1);
 
 invariant "a duplicate atomic gets the first result"
-  atomic_done -> atomic_result = 0;
+  forall a: atomic_t do atomic_done[a] -> atomic_result[a] = first_result[a] end;
+
+invariant "a done record holds its atomic's first result"
+  forall r: record_t do
+    (rec[r].valid & rec[r].done) -> rec[r].value = first_result[rec[r].ghost]
+  end;
 
 invariant "the ePSN never passes the next PSN"
   cum <= epsn & epsn <= next;
@@ -921,6 +1007,9 @@ liveness "every message can complete"
   all_done() | qp_error;
 
 cover "a timeout round" retry > 0;
+cover "record answers a duplicate" exists a: atomic_t do atomic_send[a] & atomic_done[a] end;
+cover "record reused by the next atomic" exists r: record_t do rec[r].valid & rec[r].ghost = MSG_ATOMIC_NEXT end;
+cover "record not done while a request is on the link" exists r: record_t do rec[r].valid & !rec[r].done & atomic_executions[rec[r].ghost] = 1 end & !request_link_empty();
 cover "held atomic" exists e: entry_t do !isundefined(entry[e].state) & entry[e].state = E_HELD_ATOMIC end;
 cover "partial READ re-request" read_got[1] & !read_got[0] & issued[MSG_READ];
 cover "selective NAK" exists m: msg_t do sel_nak_pending[m] end;

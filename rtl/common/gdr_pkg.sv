@@ -405,9 +405,29 @@ package gdr_pkg;
     logic [23:0]  next_psn;           // bytes 0..2
   } gdr_req_t;  // line bytes 128..255
 
+  // Atomic replay record, 12 bytes
+  typedef struct packed {
+    logic [5:0]  flags_rsvd;  // byte 11 bits 7..2
+    logic        done;        // byte 11 bit 1, result holds the original value
+    logic        valid;       // byte 11 bit 0
+    logic [23:0] psn;         // bytes 8..10
+    logic [63:0] result;      // bytes 0..7
+  } gdr_replay_rec_t;
+
+  localparam int unsigned REPLAY_RECORDS = 4;
+  localparam int unsigned REPLAY_REC_W = 2;
+
+  typedef struct packed {
+    logic [119:0]                         rsvd_49;      // bytes 49..63
+    logic [5:0]                           next_rsvd;    // byte 48 bits 7..2
+    logic [REPLAY_REC_W-1:0]              next_record;  // byte 48 bits 1..0
+    gdr_replay_rec_t [REPLAY_RECORDS-1:0] record;       // bytes 0..47, record k at 12k
+  } gdr_rec_t;  // line bytes 256..319
+
   localparam int unsigned CFG_W = $bits(gdr_cfg_t);
   localparam int unsigned RSP_W = $bits(gdr_rsp_t);
   localparam int unsigned REQ_W = $bits(gdr_req_t);
+  localparam int unsigned REC_W = $bits(gdr_rec_t);
 
   // Work queue entries, 64 bytes, little endian in host memory
   typedef enum logic [7:0] {
