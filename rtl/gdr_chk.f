@@ -13,6 +13,7 @@ rtl/chk/gdr_mpt_xlate_chk.sv
 rtl/chk/gdr_pkt_buffer_chk.sv
 rtl/chk/gdr_place_mover_chk.sv
 rtl/chk/gdr_placement_chk.sv
+rtl/chk/gdr_read_req_chk.sv
 rtl/chk/gdr_regs_chk.sv
 rtl/chk/gdr_regs_counters_chk.sv
 rtl/chk/gdr_retx_chk.sv

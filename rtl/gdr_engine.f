@@ -33,6 +33,8 @@ rtl/pkt_buffer/gdr_pkt_buffer.sv
 rtl/placement/gdr_place_pkg.sv
 rtl/placement/gdr_place_mover.sv
 rtl/placement/gdr_placement.sv
+rtl/read_req/gdr_read_req_pkg.sv
+rtl/read_req/gdr_read_req.sv
 rtl/regs/gdr_regs_pkg.sv
 rtl/regs/gdr_regs_counters.sv
 rtl/regs/gdr_regs_tables.sv

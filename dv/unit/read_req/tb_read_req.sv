@@ -1,0 +1,883 @@
+// Outstanding-request table testbench
+
+module tb_read_req;
+  import gdr_pkg::*;
+  import gdr_read_req_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int RANDOM_STEPS = 6000;
+  localparam int QPS = 6;
+
+  logic   clk;
+  longint cycle;
+  logic   rst_n;
+
+  tb_clock #(
+      .NAME           ("tb_read_req"),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
+
+  // DUT ports
+  logic                     offer_valid;
+  logic        [RTAG_W-1:0] offer_tag;
+  logic                     alloc_valid;
+  ort_alloc_t               alloc;
+  logic                     target_valid;
+  ort_target_t              target;
+  logic                     event_valid;
+  logic                     event_ready;
+  ort_event_t               event_in;
+  logic                     lookup_valid;
+  logic                     lookup_ready;
+  ort_lookup_t              lookup;
+  logic                     kill_valid;
+  logic        [ QPN_W-1:0] kill_qpn;
+  logic                     place_valid;
+  logic                     place_ready;
+  ort_place_t               place;
+  logic                     done_valid;
+  logic        [ ORT_W-1:0] done_entry;
+  logic        [       7:0] done_status;
+  logic                     report_valid;
+  logic                     report_ready;
+  ort_report_t              report;
+  logic                     range_valid;
+  logic                     range_ready;
+  ort_range_t               range;
+  logic                     stale;
+  logic        [   ORT_W:0] free_count;
+  logic                     init_done;
+
+  gdr_read_req u_dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .rdreq_sched_alloc_valid (offer_valid),
+      .rdreq_sched_alloc_tag   (offer_tag),
+      .sched_rdreq_alloc_valid (alloc_valid),
+      .sched_rdreq_alloc       (alloc),
+      .sched_rdreq_target_valid(target_valid),
+      .sched_rdreq_target      (target),
+      .retx_rdreq_event_valid  (event_valid),
+      .retx_rdreq_event_ready  (event_ready),
+      .retx_rdreq_event        (event_in),
+      .retx_rdreq_lookup_valid (lookup_valid),
+      .retx_rdreq_lookup_ready (lookup_ready),
+      .retx_rdreq_lookup       (lookup),
+      .retx_rdreq_kill_valid   (kill_valid),
+      .retx_rdreq_kill_qpn     (kill_qpn),
+      .rdreq_place_req_valid   (place_valid),
+      .rdreq_place_req_ready   (place_ready),
+      .rdreq_place_req         (place),
+      .place_rdreq_done_valid  (done_valid),
+      .place_rdreq_done_entry  (done_entry),
+      .place_rdreq_done_status (done_status),
+      .rdreq_retx_report_valid (report_valid),
+      .rdreq_retx_report_ready (report_ready),
+      .rdreq_retx_report       (report),
+      .rdreq_sched_range_valid (range_valid),
+      .rdreq_sched_range_ready (range_ready),
+      .rdreq_sched_range       (range),
+      .rdreq_regs_stale        (stale),
+      .rdreq_free_count        (free_count),
+      .rdreq_init_done         (init_done)
+  );
+
+  // ---------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------
+
+  int passed;
+  int failed;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL cycle %0d: %s", cycle, what);
+      if (failed > 20) $fatal(1, "tb_read_req: too many failures");
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Reference model of the requests
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    int         qpn;
+    int         psn;
+    bit         atomic;
+    int         shift;
+    int         last;
+    int         len;
+    longint     start;
+    longint     vaddr;
+    int         lkey;
+    int         pd;
+    int         wqe;
+    int         entry;
+    int         gen;
+    bit [255:0] claimed;
+    int         committed;
+    int         pending;
+    bit         killed;
+    bit         failed;
+    bit         complete;
+    int         status;
+    bit         settled;
+  } request_t;
+
+  typedef struct {
+    int         rid;
+    ort_range_t range;
+  } expect_range_t;
+
+  typedef struct {
+    int rid;
+    bit optional;
+  } expect_report_t;
+
+  request_t       requests        [          $];
+  int             holder          [ORT_ENTRIES];
+  int             last_gen        [ORT_ENTRIES];
+  ort_place_t     expect_place    [          $];
+  int             expect_place_rid[          $];
+  expect_range_t  expect_ranges   [          $];
+  expect_report_t expect_reports  [          $];
+  int             model_stale;
+  int             dut_stale;
+  int             next_psn        [        QPS];
+  bit             qp_dead         [        QPS];
+  int             next_cell;
+  longint         quiet_until;
+  longint         last_accept;
+
+  // Open HEAD in the model
+  bit             open_valid;
+  bit             open_accepted;
+  int             open_rid;
+  int             open_index;
+
+  // Placements waiting for their done
+  int             inflight_rid    [          $];
+  int             inflight_entry  [          $];
+  longint         inflight_due    [          $];
+
+  function automatic int mtu_code(int shift);
+    return shift - 10;
+  endfunction
+
+  function automatic bit live_request(int rid);
+    return !requests[rid].killed && !requests[rid].failed && !requests[rid].complete;
+  endfunction
+
+  // Expect a report once a request is settled and its writes are done
+  function automatic void settle(int rid);
+    request_t r;
+    r = requests[rid];
+    if (r.settled || r.pending != 0 || !(r.complete || r.failed || r.killed)) return;
+    requests[rid].settled = 1;
+    if (!r.killed) expect_reports.push_back('{rid: rid, optional: 0});
+  endfunction
+
+  // Expect the missing runs of a request, in offset order
+  function automatic void expect_walk(int rid);
+    request_t r;
+    int index;
+    r = requests[rid];
+    index = 0;
+    while (index <= r.last) begin
+      if (r.claimed[index]) begin
+        index++;
+      end else begin
+        int first;
+        longint end_bytes;
+        expect_range_t e;
+        first = index;
+        while (index <= r.last && !r.claimed[index]) index++;
+        end_bytes = longint'(index) << r.shift;
+        if (end_bytes > r.len) end_bytes = r.len;
+        e.rid = rid;
+        e.range.qpn = QPN_W'(r.qpn);
+        e.range.psn = PSN_W'(r.psn);
+        e.range.tag = {18'd0, 8'(r.gen), 6'(r.entry)};
+        e.range.wqe_index = WQE_IDX_W'(r.wqe);
+        e.range.kind = r.atomic ? ORT_ATOMIC : ORT_READ;
+        e.range.start = MLEN_W'(r.start);
+        e.range.offset = 32'(longint'(first) << r.shift);
+        e.range.len = 32'(end_bytes - (longint'(first) << r.shift));
+        expect_ranges.push_back(e);
+      end
+    end
+  endfunction
+
+  function automatic int response_len(int rid, int index);
+    request_t r;
+    r = requests[rid];
+    if (r.atomic) return 0;
+    if (index < r.last) return 1 << r.shift;
+    return r.len - (r.last << r.shift);
+  endfunction
+
+  function automatic void commit(int rid, int index);
+    requests[rid].claimed[index] = 1;
+    requests[rid].committed++;
+    if (requests[rid].committed == requests[rid].last + 1) begin
+      requests[rid].complete = 1;
+    end else if (index == requests[rid].last) begin
+      expect_walk(rid);
+    end
+  endfunction
+
+  function automatic void expect_placement(int rid, ort_event_t ev, bit accept);
+    ort_place_t p;
+    p = '0;
+    p.kind = accept ? PL_PLACE : PL_DROP;
+    p.qpn = ev.qpn;
+    p.head_cell = ev.head_cell;
+    p.pay_offset = ev.pay_offset;
+    p.pay_len = ev.pay_len;
+    if (accept) begin
+      request_t r;
+      r = requests[rid];
+      p.atomic = r.atomic;
+      p.entry = ORT_W'(r.entry);
+      p.vaddr = r.vaddr + longint'(ev.offset);
+      p.key = r.lkey;
+      p.pd = PD_W'(r.pd);
+      if (r.atomic) begin
+        p.pay_len = PLEN_W'(ATOMIC_BYTES);
+        p.data = ev.orig;
+      end
+      requests[rid].pending++;
+    end
+    expect_place.push_back(p);
+    expect_place_rid.push_back(accept ? rid : -1);
+  endfunction
+
+  // Apply one accepted event to the model
+  function automatic void model_event(ort_event_t ev);
+    int entry;
+    int gen;
+    int rid;
+    bit ok;
+    bit shape;
+    int index;
+    bit claimed;
+    entry = int'(ev.tag[ORT_W-1:0]);
+    gen = int'(ev.tag[ORT_W+:ORT_GEN_W]);
+    rid = holder[entry];
+    ok = (rid >= 0) && ev.live && (ev.tag[RTAG_W-1:ORT_TAG_USED_W] == 0);
+    if (ok) begin
+      ok = (requests[rid].gen == gen) && (requests[rid].qpn == int'(ev.qpn)) &&
+          (requests[rid].psn == int'(ev.psn)) && !requests[rid].killed &&
+          !requests[rid].failed;
+    end
+    shape   = 0;
+    index   = 0;
+    claimed = 0;
+    if (ok) begin
+      request_t r;
+      r = requests[rid];
+      if (ev.opcode == OP_READ_RESP && !r.atomic) begin
+        index = int'(ev.offset >> r.shift);
+        shape = ((ev.offset & ((32'd1 << r.shift) - 1)) == 0) && (index <= r.last) &&
+            (int'(ev.pay_len) == response_len(rid, index));
+      end else if (ev.opcode == OP_ATOMIC_RESP && r.atomic) begin
+        shape = (ev.offset == 0);
+      end
+      if (shape) claimed = r.claimed[index];
+    end
+    unique case (ev.kind)
+      RXE_HEAD: begin
+        bit accept;
+        accept = ok && shape && !claimed && (ev.opcode == OP_READ_RESP);
+        expect_placement(rid, ev, accept);
+        if (accept) requests[rid].claimed[index] = 1;
+        if (ev.live && !accept) model_stale++;
+        open_valid = 1;
+        open_accepted = accept;
+        open_rid = rid;
+        open_index = index;
+      end
+      RXE_TAIL: begin
+        check(open_valid, "model: TAIL without HEAD");
+        if (open_accepted) begin
+          if (ev.good) commit(open_rid, open_index);
+          else requests[open_rid].claimed[open_index] = 0;
+        end
+        open_valid = 0;
+      end
+      default: begin
+        bit accept;
+        accept = ok && shape && !claimed && ev.good;
+        if (ev.opcode == OP_READ_RESP || accept) expect_placement(rid, ev, accept);
+        if (accept) commit(rid, index);
+        if (ev.live && ev.good && !accept) model_stale++;
+      end
+    endcase
+  endfunction
+
+  function automatic void model_lookup(int qpn, int psn);
+    foreach (requests[rid]) begin
+      if (requests[rid].qpn == qpn && requests[rid].psn == psn && holder[requests[rid].entry] == rid
+          && live_request(
+              rid
+          )) begin
+        expect_walk(rid);
+      end
+    end
+  endfunction
+
+  function automatic void model_kill(int qpn);
+    foreach (requests[rid]) begin
+      if (requests[rid].qpn == qpn && !requests[rid].killed) begin
+        // A request already settled may have retired and reported before the kill
+        foreach (expect_reports[i]) begin
+          if (expect_reports[i].rid == rid) expect_reports[i].optional = 1;
+        end
+        requests[rid].killed = 1;
+        settle(rid);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Output monitors
+  // ---------------------------------------------------------------------
+
+  bit place_stall;
+  bit report_stall;
+  bit range_stall;
+  int place_seen;
+  int report_seen;
+  int range_seen;
+
+  function automatic bit same_place(ort_place_t a, ort_place_t b);
+    if (a.kind != b.kind || a.qpn != b.qpn || a.head_cell != b.head_cell ||
+        a.pay_offset != b.pay_offset || a.pay_len != b.pay_len)
+      return 0;
+    if (a.kind == PL_DROP) return 1;
+    if (a.atomic != b.atomic || a.entry != b.entry || a.vaddr != b.vaddr || a.key != b.key ||
+        a.pd != b.pd)
+      return 0;
+    return !a.atomic || (a.data == b.data);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && stale) dut_stale++;
+
+    // Placement requests, in event order
+    if (rst_n && place_valid && place_ready) begin
+      place_seen++;
+      if (expect_place.size() == 0) begin
+        check(0, "placement request with none expected");
+      end else begin
+        ort_place_t e;
+        int rid;
+        e   = expect_place.pop_front();
+        rid = expect_place_rid.pop_front();
+        check(same_place(place, e), $sformatf(
+              "placement %0d: got kind %0d cell %0d len %0d vaddr %h, expected kind %0d cell %0d len %0d vaddr %h",
+              place_seen,
+              place.kind,
+              place.head_cell,
+              place.pay_len,
+              place.vaddr,
+              e.kind,
+              e.head_cell,
+              e.pay_len,
+              e.vaddr
+              ));
+        if (place.kind == PL_PLACE && rid >= 0) begin
+          inflight_rid.push_back(rid);
+          inflight_entry.push_back(int'(place.entry));
+          inflight_due.push_back(cycle + 2 + longint'($urandom_range(0, 30)));
+        end
+      end
+    end
+
+    // Reports, in any order among those expected
+    if (rst_n && report_valid && report_ready) begin
+      int found;
+      report_seen++;
+      found = -1;
+      foreach (expect_reports[i]) begin
+        request_t r;
+        r = requests[expect_reports[i].rid];
+        if (found < 0 && r.qpn == int'(report.qpn) && r.psn == int'(report.psn)) found = i;
+      end
+      if (found < 0) begin
+        check(0, $sformatf("report of QPN %0d PSN %0d not expected", report.qpn, report.psn));
+      end else begin
+        request_t r;
+        r = requests[expect_reports[found].rid];
+        check(int'(report.status) == (r.failed ? r.status : int'(CQS_OK)), $sformatf(
+              "report of QPN %0d PSN %0d: status %0d", report.qpn, report.psn, report.status));
+        expect_reports.delete(found);
+      end
+    end
+
+    // Ranges in trigger order; one of a request that settled meanwhile may be skipped
+    if (rst_n && range_valid && range_ready) begin
+      bit matched;
+      range_seen++;
+      matched = 0;
+      while (!matched && expect_ranges.size() != 0) begin
+        expect_range_t e;
+        e = expect_ranges.pop_front();
+        if (e.range == range) begin
+          matched = 1;
+        end else begin
+          check(!live_request(e.rid), $sformatf(
+                "range of QPN %0d PSN %0d offset %0d len %0d, expected offset %0d len %0d",
+                range.qpn,
+                range.psn,
+                range.offset,
+                range.len,
+                e.range.offset,
+                e.range.len
+                ));
+        end
+      end
+      check(matched, $sformatf(
+            "range of QPN %0d PSN %0d offset %0d not expected", range.qpn, range.psn, range.offset
+            ));
+    end
+  end
+
+  // Apply random backpressure on the outputs
+  always @(posedge clk) begin
+    place_stall  <= ($urandom_range(0, 3) == 0);
+    report_stall <= ($urandom_range(0, 3) == 0);
+    range_stall  <= ($urandom_range(0, 3) == 0);
+  end
+
+  assign place_ready  = !place_stall;
+  assign report_ready = !report_stall;
+  assign range_ready  = !range_stall;
+
+  // ---------------------------------------------------------------------
+  // Placement model: each write is done after a random delay
+  // ---------------------------------------------------------------------
+
+  bit allow_errors;
+
+  always @(posedge clk) begin
+    done_valid <= 1'b0;
+    if (rst_n && inflight_rid.size() != 0) begin
+      int pick;
+      pick = $urandom_range(0, inflight_rid.size() - 1);
+      if (inflight_due[pick] <= cycle) begin
+        bit error;
+        int rid;
+        rid = inflight_rid[pick];
+        error = allow_errors && ($urandom_range(0, 9) == 0) && (cycle > quiet_until) &&
+            (cycle > last_accept + 3) && !event_valid && !lookup_valid;
+        begin
+          done_valid  <= 1'b1;
+          done_entry  <= ORT_W'(inflight_entry[pick]);
+          done_status <= error ? CQS_DMA_ERROR : CQS_OK;
+          requests[rid].pending--;
+          if (error && !requests[rid].failed) begin
+            requests[rid].failed = 1;
+            requests[rid].status = CQS_DMA_ERROR;
+            quiet_until = cycle + 3;
+          end
+          settle(rid);
+          inflight_rid.delete(pick);
+          inflight_entry.delete(pick);
+          inflight_due.delete(pick);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------
+
+  task automatic wait_quiet();
+    while (cycle <= quiet_until) @(posedge clk);
+  endtask
+
+  // Take the offered entry for a new request, or return -1 when none is offered
+  task automatic new_request(int qpn, bit atomic, int shift, int len, output int rid);
+    request_t r;
+    ort_tag_t tag;
+    @(negedge clk);
+    if (!offer_valid) begin
+      rid = -1;
+      return;
+    end
+    tag = ort_tag_t'(offer_tag);
+    check(holder[tag.entry] < 0 || requests[holder[tag.entry]].settled, $sformatf(
+          "entry %0d offered while held", tag.entry));
+    if (last_gen[tag.entry] >= 0) begin
+      check(
+          int'(tag.gen) == ((last_gen[tag.entry] + 1) % 256), $sformatf(
+          "entry %0d offered with generation %0d after %0d", tag.entry, tag.gen, last_gen[tag.entry]
+          ));
+    end
+    r = '{default: 0};
+    r.qpn = qpn;
+    r.psn = next_psn[qpn];
+    next_psn[qpn] = (next_psn[qpn] + 1 + $urandom_range(0, 3)) % (1 << PSN_W);
+    r.atomic = atomic;
+    r.shift = shift;
+    r.len = atomic ? ATOMIC_BYTES : len;
+    r.last = atomic ? 0 : ((len == 0) ? 0 : (len - 1) >> shift);
+    r.start = longint'($urandom_range(0, 7)) << (shift + 8);
+    r.vaddr = {$urandom, $urandom} & 64'h0000_7fff_ffff_fff8;
+    r.lkey = $urandom;
+    r.pd = $urandom_range(0, 65535);
+    r.wqe = $urandom_range(0, 65535);
+    r.entry = tag.entry;
+    r.gen = tag.gen;
+    requests.push_back(r);
+    rid = requests.size() - 1;
+    holder[tag.entry] = rid;
+    last_gen[tag.entry] = tag.gen;
+    alloc_valid = 1'b1;
+    alloc.qpn = QPN_W'(qpn);
+    alloc.psn = PSN_W'(r.psn);
+    alloc.wqe_index = WQE_IDX_W'(r.wqe);
+    alloc.kind = atomic ? ORT_ATOMIC : ORT_READ;
+    alloc.mtu = 8'(mtu_code(shift));
+    alloc.last_index = RESP_IDX_W'(r.last);
+    alloc.len = REQ_LEN_W'(r.len);
+    alloc.start = MLEN_W'(r.start);
+    @(negedge clk);
+    alloc_valid = 1'b0;
+    target_valid = 1'b1;
+    target.entry = ORT_W'(r.entry);
+    target.vaddr = r.vaddr;
+    target.lkey = r.lkey;
+    target.pd = PD_W'(r.pd);
+    @(negedge clk);
+    target_valid = 1'b0;
+  endtask
+
+  // Present one event and apply it to the model when taken
+  task automatic push_event(ort_event_t ev);
+    @(negedge clk);
+    while (cycle <= quiet_until) @(negedge clk);
+    event_valid = 1'b1;
+    event_in = ev;
+    @(posedge clk);
+    while (!event_ready) @(posedge clk);
+    last_accept = cycle;
+    model_event(ev);
+    @(negedge clk);
+    event_valid = 1'b0;
+  endtask
+
+  function automatic ort_event_t make_event(int rid, int index, bit good);
+    ort_event_t ev;
+    request_t   r;
+    r = requests[rid];
+    ev = '0;
+    ev.live = !qp_dead[r.qpn];
+    ev.qpn = QPN_W'(r.qpn);
+    ev.psn = PSN_W'(r.psn);
+    ev.opcode = r.atomic ? OP_ATOMIC_RESP : OP_READ_RESP;
+    ev.tag = {18'd0, 8'(r.gen), 6'(r.entry)};
+    ev.offset = r.atomic ? 0 : 32'(index << r.shift);
+    ev.pay_offset = 6'($urandom_range(0, 63));
+    ev.pay_len = PLEN_W'(response_len(rid, index));
+    ev.good = good;
+    ev.orig = {$urandom, $urandom};
+    ev.head_cell = CELL_W'(next_cell);
+    next_cell = (next_cell + 1) % CELLS;
+    return ev;
+  endfunction
+
+  // Send one response as FULL, or as HEAD and TAIL when long
+  task automatic respond(int rid, int index, bit good, ort_event_t ev);
+    if (ev.pay_len > 128 && !requests[rid].atomic) begin
+      ort_event_t head;
+      head = ev;
+      head.kind = RXE_HEAD;
+      head.good = 1'b0;
+      push_event(head);
+      ev.kind = RXE_TAIL;
+      push_event(ev);
+    end else begin
+      ev.kind = RXE_FULL;
+      push_event(ev);
+    end
+  endtask
+
+  task automatic respond_plain(int rid, int index, bit good);
+    respond(rid, index, good, make_event(rid, index, good));
+  endtask
+
+  task automatic send_lookup(int qpn, int psn);
+    @(negedge clk);
+    while (cycle <= quiet_until) @(negedge clk);
+    lookup_valid = 1'b1;
+    lookup.qpn   = QPN_W'(qpn);
+    lookup.psn   = PSN_W'(psn);
+    @(posedge clk);
+    while (!lookup_ready) @(posedge clk);
+    last_accept = cycle;
+    model_lookup(qpn, psn);
+    @(negedge clk);
+    lookup_valid = 1'b0;
+  endtask
+
+  task automatic kill(int qpn);
+    @(negedge clk);
+    while (cycle <= last_accept + 3) @(negedge clk);
+    kill_valid = 1'b1;
+    kill_qpn = QPN_W'(qpn);
+    qp_dead[qpn] = 1;
+    model_kill(qpn);
+    quiet_until = cycle + 3;
+    @(negedge clk);
+    kill_valid = 1'b0;
+  endtask
+
+  task automatic drain();
+    int idle;
+    idle = 0;
+    while (idle < 60) begin
+      @(posedge clk);
+      if (inflight_rid.size() == 0 && !place_valid && !report_valid && !range_valid) idle++;
+      else idle = 0;
+    end
+  endtask
+
+  // Count what the table still holds in the model
+  function automatic int held_in_model();
+    int held;
+    held = 0;
+    foreach (holder[e]) if (holder[e] >= 0 && !requests[holder[e]].settled) held++;
+    return held;
+  endfunction
+
+  task automatic check_settled(string phase);
+    int mandatory;
+    drain();
+    mandatory = 0;
+    foreach (expect_reports[i]) if (!expect_reports[i].optional) mandatory++;
+    check(mandatory == 0, $sformatf("%s: %0d reports missing", phase, mandatory));
+    expect_reports.delete();
+    foreach (expect_ranges[i]) begin
+      check(!live_request(expect_ranges[i].rid), $sformatf(
+            "%s: range of QPN %0d PSN %0d offset %0d missing",
+            phase,
+            expect_ranges[i].range.qpn,
+            expect_ranges[i].range.psn,
+            expect_ranges[i].range.offset
+            ));
+    end
+    expect_ranges.delete();
+    check(expect_place.size() == 0, $sformatf(
+          "%s: %0d placements missing", phase, expect_place.size()));
+    check(dut_stale == model_stale, $sformatf(
+          "%s: RX_STALE %0d, model %0d", phase, dut_stale, model_stale));
+    check(int'(free_count) == ORT_ENTRIES - held_in_model(), $sformatf(
+          "%s: %0d entries free, model holds %0d", phase, free_count, held_in_model()));
+    $display("tb_read_req: %s done at cycle %0d, %0d placements, %0d reports, %0d ranges", phase,
+             cycle, place_seen, report_seen, range_seen);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------
+
+  task automatic phase_in_order();
+    int rid;
+    new_request(0, 0, 10, 3 * 1024 - 100, rid);
+    for (int i = 0; i <= requests[rid].last; i++) respond_plain(rid, i, 1);
+    new_request(0, 1, 12, 8, rid);
+    respond_plain(rid, 0, 1);
+    check_settled("in order");
+  endtask
+
+  task automatic phase_reorder_duplicates();
+    int rid;
+    new_request(1, 0, 11, 5 * 2048, rid);
+    respond_plain(rid, 3, 1);
+    respond_plain(rid, 0, 1);
+    respond_plain(rid, 3, 1);
+    respond_plain(rid, 1, 1);
+    respond_plain(rid, 2, 1);
+    respond_plain(rid, 4, 1);
+    respond_plain(rid, 4, 1);
+    check_settled("reorder and duplicates");
+  endtask
+
+  task automatic phase_gap_and_lookup();
+    int rid;
+    int atomic_rid;
+    new_request(2, 0, 10, 6 * 1024 + 7, rid);
+    respond_plain(rid, 0, 1);
+    respond_plain(rid, 2, 0);
+    respond_plain(rid, 3, 1);
+    respond_plain(rid, 6, 1);
+    new_request(2, 1, 10, 8, atomic_rid);
+    send_lookup(2, requests[atomic_rid].psn);
+    send_lookup(2, requests[rid].psn);
+    drain();
+    for (int i = 1; i <= 5; i++) if (i != 3) respond_plain(rid, i, 1);
+    respond_plain(atomic_rid, 0, 1);
+    check_settled("gap and lookup");
+  endtask
+
+  task automatic phase_stale_tags();
+    int rid;
+    ort_event_t ev;
+    new_request(3, 0, 12, 4096, rid);
+    respond_plain(rid, 0, 1);
+    drain();
+    ev = make_event(rid, 0, 1);
+    respond(rid, 0, 1, ev);
+    ev = make_event(rid, 0, 1);
+    ev.tag[ORT_W+:ORT_GEN_W] = ev.tag[ORT_W+:ORT_GEN_W] + 1'b1;
+    respond(rid, 0, 1, ev);
+    new_request(3, 0, 10, 2048, rid);
+    ev = make_event(rid, 0, 1);
+    ev.psn = ev.psn + 1'b1;
+    respond(rid, 0, 1, ev);
+    ev = make_event(rid, 0, 1);
+    ev.offset = 32'd512;
+    respond(rid, 0, 1, ev);
+    ev = make_event(rid, 1, 1);
+    ev.pay_len = ev.pay_len - 1'b1;
+    respond(rid, 1, 1, ev);
+    ev = make_event(rid, 0, 1);
+    ev.offset = 32'd4096;
+    respond(rid, 0, 1, ev);
+    respond_plain(rid, 0, 1);
+    respond_plain(rid, 1, 1);
+    check_settled("stale tags");
+  endtask
+
+  task automatic phase_kill_in_flight();
+    int rid;
+    int other;
+    new_request(4, 0, 10, 4 * 1024, rid);
+    new_request(5, 0, 10, 2 * 1024, other);
+    respond_plain(rid, 0, 1);
+    respond_plain(rid, 1, 1);
+    respond_plain(other, 0, 1);
+    kill(4);
+    respond_plain(rid, 2, 1);
+    respond_plain(other, 1, 1);
+    check_settled("kill with writes in flight");
+  endtask
+
+  task automatic phase_exhaust();
+    int rids[$];
+    int rid;
+    int qpn;
+    qpn = 5;
+    for (int i = 0; i < ORT_ENTRIES; i++) begin
+      new_request(qpn, i % 3 == 0, 10, 1024, rid);
+      check(rid >= 0, $sformatf("entry %0d of %0d not offered", i, ORT_ENTRIES));
+      rids.push_back(rid);
+    end
+    @(negedge clk);
+    check(!offer_valid, "an entry is offered with the table full");
+    foreach (rids[i]) respond_plain(rids[i], 0, 1);
+    check_settled("table full");
+  endtask
+
+  task automatic phase_random();
+    int live[$];
+    allow_errors = 1;
+    for (int step = 0; step < RANDOM_STEPS; step++) begin
+      int choice;
+      choice = $urandom_range(0, 99);
+      // Drop settled requests from the working set
+      for (int i = live.size() - 1; i >= 0; i--) begin
+        if (requests[live[i]].settled) live.delete(i);
+      end
+      if (choice < 12 || live.size() == 0) begin
+        int rid;
+        int qpn;
+        int shift;
+        qpn = $urandom_range(0, QPS - 1);
+        if (qp_dead[qpn]) qpn = 0;
+        shift = 10 + $urandom_range(0, 2);
+        new_request(qpn, $urandom_range(0, 3) == 0, shift, $urandom_range(
+                    1, (1 << shift) * $urandom_range(1, 6)), rid);
+        if (rid >= 0 && !qp_dead[qpn]) live.push_back(rid);
+      end else if (choice < 85) begin
+        int rid;
+        int index;
+        ort_event_t ev;
+        rid = live[$urandom_range(0, live.size()-1)];
+        index = $urandom_range(0, requests[rid].last);
+        ev = make_event(rid, index, $urandom_range(0, 9) != 0);
+        if ($urandom_range(0, 19) == 0) ev.tag[ORT_W+:ORT_GEN_W] = ev.tag[ORT_W+:ORT_GEN_W] + 1'b1;
+        respond(rid, index, ev.good, ev);
+      end else if (choice < 95) begin
+        int rid;
+        rid = live[$urandom_range(0, live.size()-1)];
+        send_lookup(requests[rid].qpn, requests[rid].psn);
+      end else if (choice < 96) begin
+        int qpn;
+        qpn = $urandom_range(1, QPS - 1);
+        if (!qp_dead[qpn]) kill(qpn);
+      end else begin
+        repeat ($urandom_range(1, 20)) @(posedge clk);
+      end
+    end
+    allow_errors = 0;
+    check_settled("random traffic");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------
+
+  initial begin
+    rst_n = 1'b0;
+    alloc_valid = 1'b0;
+    alloc = '0;
+    target_valid = 1'b0;
+    target = '0;
+    event_valid = 1'b0;
+    event_in = '0;
+    lookup_valid = 1'b0;
+    lookup = '0;
+    kill_valid = 1'b0;
+    kill_qpn = '0;
+    allow_errors = 0;
+    quiet_until = 0;
+    last_accept = 0;
+    next_cell = 0;
+    foreach (holder[e]) holder[e] = -1;
+    foreach (last_gen[e]) last_gen[e] = -1;
+    foreach (next_psn[q]) next_psn[q] = (q * 1000 + 16_777_000) % (1 << PSN_W);
+    foreach (qp_dead[q]) qp_dead[q] = 0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    $display("tb_read_req: reset released");
+
+    // Nothing moves before the free list is filled
+    @(negedge clk);
+    check(!offer_valid && !event_ready, "table accepts work during its sweep");
+    wait (init_done);
+    $display("tb_read_req: free list filled at cycle %0d", cycle);
+    check(free_count == ORT_ENTRIES, "free list not full after the sweep");
+
+    phase_in_order();
+    phase_reorder_duplicates();
+    phase_gap_and_lookup();
+    phase_stale_tags();
+    phase_kill_in_flight();
+    phase_exhaust();
+    phase_random();
+
+    $display("tb_read_req: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

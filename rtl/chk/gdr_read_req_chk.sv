@@ -1,0 +1,180 @@
+// Outstanding-request table checker
+
+module gdr_read_req_chk
+  import gdr_pkg::*;
+  import gdr_read_req_pkg::*;
+(
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         rdreq_sched_alloc_valid,
+    input logic                                         sched_rdreq_alloc_valid,
+    input logic                                         retx_rdreq_event_valid,
+    input logic                                         retx_rdreq_event_ready,
+    input ort_event_t                                   retx_rdreq_event,
+    input logic                                         retx_rdreq_lookup_valid,
+    input logic                                         retx_rdreq_lookup_ready,
+    input ort_lookup_t                                  retx_rdreq_lookup,
+    input logic                                         rdreq_place_req_valid,
+    input logic                                         rdreq_place_req_ready,
+    input ort_place_t                                   rdreq_place_req,
+    input logic                                         place_rdreq_done_valid,
+    input logic        [      ORT_W-1:0]                place_rdreq_done_entry,
+    input logic                                         rdreq_retx_report_valid,
+    input logic                                         rdreq_retx_report_ready,
+    input ort_report_t                                  rdreq_retx_report,
+    input logic                                         rdreq_sched_range_valid,
+    input logic                                         rdreq_sched_range_ready,
+    input ort_range_t                                   rdreq_sched_range,
+    input logic                                         rdreq_init_done,
+    input logic        [ORT_ENTRIES-1:0]                valid_q,
+    input logic        [ORT_ENTRIES-1:0]                killed_q,
+    input logic        [ORT_ENTRIES-1:0][PENDING_W-1:0] pending_q,
+    input logic        [      ORT_W-1:0]                alloc_entry,
+    input logic                                         s1_place,
+    input logic                                         s1_place_accept,
+    input logic        [      ORT_W-1:0]                s1_entry_q,
+    input logic                                         place_in_ready,
+    input logic                                         s1_walk,
+    input logic                                         walk_in_ready,
+    input logic                                         s1_is_tail,
+    input logic                                         s1_is_head,
+    input logic                                         open_valid_q,
+    input logic                                         retire,
+    input logic        [      ORT_W-1:0]                retire_entry
+);
+
+  logic checks_off;
+
+  assign checks_off = !rst_n;
+
+  // Inputs hold until taken
+  event_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      retx_rdreq_event_valid && !retx_rdreq_event_ready |=> retx_rdreq_event_valid &&
+      $stable(
+      retx_rdreq_event
+  ));
+
+  lookup_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      retx_rdreq_lookup_valid && !retx_rdreq_lookup_ready |=> retx_rdreq_lookup_valid &&
+      $stable(
+      retx_rdreq_lookup
+  ));
+
+  // Outputs hold until taken
+  place_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rdreq_place_req_valid && !rdreq_place_req_ready |=> rdreq_place_req_valid && $stable(
+      rdreq_place_req
+  ));
+
+  report_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rdreq_retx_report_valid && !rdreq_retx_report_ready |=> rdreq_retx_report_valid &&
+      $stable(
+      rdreq_retx_report
+  ));
+
+  range_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rdreq_sched_range_valid && !rdreq_sched_range_ready |=> rdreq_sched_range_valid &&
+      $stable(
+      rdreq_sched_range
+  ));
+
+  // Nothing moves before the free list is filled
+  quiet_until_init :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !rdreq_init_done |-> !rdreq_sched_alloc_valid && !retx_rdreq_event_ready &&
+      !rdreq_place_req_valid);
+
+  // Entries are taken only when offered, and the offered one is free
+  alloc_offered :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sched_rdreq_alloc_valid |-> rdreq_sched_alloc_valid);
+
+  offer_free :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rdreq_sched_alloc_valid |-> !valid_q[alloc_entry]);
+
+  // Queues are reserved before an operation enters stage 1
+  place_room :
+  assert property (@(posedge clk) disable iff (checks_off) s1_place |-> place_in_ready);
+
+  walk_room :
+  assert property (@(posedge clk) disable iff (checks_off) s1_walk |-> walk_in_ready);
+
+  // Responses are placed only for live entries
+  place_live :
+  assert property (@(posedge clk) disable iff (checks_off)
+      s1_place_accept |-> valid_q[s1_entry_q] && !killed_q[s1_entry_q]);
+
+  // HEAD and TAIL alternate in the response stream
+  tail_after_head :
+  assert property (@(posedge clk) disable iff (checks_off) s1_is_tail |-> open_valid_q);
+
+  head_after_tail :
+  assert property (@(posedge clk) disable iff (checks_off) s1_is_head |-> !open_valid_q);
+
+  // Write counts neither underflow nor wrap
+  done_pending :
+  assert property (@(posedge clk) disable iff (checks_off)
+      place_rdreq_done_valid |-> valid_q[place_rdreq_done_entry] &&
+      (pending_q[place_rdreq_done_entry] != '0));
+
+  pending_room :
+  assert property (@(posedge clk) disable iff (checks_off)
+      s1_place_accept |-> pending_q[s1_entry_q] != '1);
+
+  // An entry retires with no write outstanding
+  retire_drained :
+  assert property (@(posedge clk) disable iff (checks_off)
+      retire |-> valid_q[retire_entry] && (pending_q[retire_entry] == '0));
+
+  // Report OK or the status of a failed write
+  report_status :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rdreq_retx_report_valid |-> rdreq_retx_report.status <= CQS_DMA_ERROR);
+
+endmodule
+
+bind gdr_read_req gdr_read_req_chk u_gdr_read_req_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .rdreq_sched_alloc_valid(rdreq_sched_alloc_valid),
+    .sched_rdreq_alloc_valid(sched_rdreq_alloc_valid),
+    .retx_rdreq_event_valid (retx_rdreq_event_valid),
+    .retx_rdreq_event_ready (retx_rdreq_event_ready),
+    .retx_rdreq_event       (retx_rdreq_event),
+    .retx_rdreq_lookup_valid(retx_rdreq_lookup_valid),
+    .retx_rdreq_lookup_ready(retx_rdreq_lookup_ready),
+    .retx_rdreq_lookup      (retx_rdreq_lookup),
+    .rdreq_place_req_valid  (rdreq_place_req_valid),
+    .rdreq_place_req_ready  (rdreq_place_req_ready),
+    .rdreq_place_req        (rdreq_place_req),
+    .place_rdreq_done_valid (place_rdreq_done_valid),
+    .place_rdreq_done_entry (place_rdreq_done_entry),
+    .rdreq_retx_report_valid(rdreq_retx_report_valid),
+    .rdreq_retx_report_ready(rdreq_retx_report_ready),
+    .rdreq_retx_report      (rdreq_retx_report),
+    .rdreq_sched_range_valid(rdreq_sched_range_valid),
+    .rdreq_sched_range_ready(rdreq_sched_range_ready),
+    .rdreq_sched_range      (rdreq_sched_range),
+    .rdreq_init_done        (rdreq_init_done),
+    .valid_q                (valid_q),
+    .killed_q               (killed_q),
+    .pending_q              (pending_q),
+    .alloc_entry            (alloc_entry),
+    .s1_place               (s1_place),
+    .s1_place_accept        (s1_place_accept),
+    .s1_entry_q             (s1_entry_q),
+    .place_in_ready         (place_in_ready),
+    .s1_walk                (s1_walk),
+    .walk_in_ready          (walk_in_ready),
+    .s1_is_tail             (s1_is_tail),
+    .s1_is_head             (s1_is_head),
+    .open_valid_q           (open_valid_q),
+    .retire                 (retire),
+    .retire_entry           (retire_entry)
+);

@@ -1,0 +1,780 @@
+// Outstanding READ and atomic request table
+
+module gdr_read_req
+  import gdr_pkg::*;
+  import gdr_read_req_pkg::*;
+#(
+    localparam int FREE_COUNT_W = ORT_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Free entry offered to the send scheduler, taken with a new request
+    output logic                    rdreq_sched_alloc_valid,
+    output logic       [RTAG_W-1:0] rdreq_sched_alloc_tag,
+    input  logic                    sched_rdreq_alloc_valid,
+    input  ort_alloc_t              sched_rdreq_alloc,
+
+    // Local target of an entry, from the transmit side
+    input logic        sched_rdreq_target_valid,
+    input ort_target_t sched_rdreq_target,
+
+    // Response events from pipeline B, in stream order
+    input  logic       retx_rdreq_event_valid,
+    output logic       retx_rdreq_event_ready,
+    input  ort_event_t retx_rdreq_event,
+
+    // Request to send again, by QPN and PSN
+    input  logic        retx_rdreq_lookup_valid,
+    output logic        retx_rdreq_lookup_ready,
+    input  ort_lookup_t retx_rdreq_lookup,
+
+    // QP moved to error
+    input logic             retx_rdreq_kill_valid,
+    input logic [QPN_W-1:0] retx_rdreq_kill_qpn,
+
+    // Placement of responses and atomic results, done in any order
+    output logic                   rdreq_place_req_valid,
+    input  logic                   rdreq_place_req_ready,
+    output ort_place_t             rdreq_place_req,
+    input  logic                   place_rdreq_done_valid,
+    input  logic       [ORT_W-1:0] place_rdreq_done_entry,
+    input  logic       [      7:0] place_rdreq_done_status,
+
+    // Retired requests
+    output logic        rdreq_retx_report_valid,
+    input  logic        rdreq_retx_report_ready,
+    output ort_report_t rdreq_retx_report,
+
+    // Missing ranges to request again
+    output logic       rdreq_sched_range_valid,
+    input  logic       rdreq_sched_range_ready,
+    output ort_range_t rdreq_sched_range,
+
+    output logic                    rdreq_regs_stale,
+    output logic [FREE_COUNT_W-1:0] rdreq_free_count,
+    output logic                    rdreq_init_done
+);
+
+  localparam int INDEX_W = RESP_IDX_W + 1;
+  localparam int HAVE_W = RESP_MAX + 1;
+
+  // Entry state
+  logic        [           ORT_ENTRIES-1:0]                   valid_q;
+  logic        [           ORT_ENTRIES-1:0][   ORT_GEN_W-1:0] gen_q;
+  logic        [           ORT_ENTRIES-1:0][       QPN_W-1:0] qpn_q;
+  logic        [           ORT_ENTRIES-1:0][       PSN_W-1:0] psn_q;
+  logic        [           ORT_ENTRIES-1:0]                   fresh_q;
+  logic        [           ORT_ENTRIES-1:0]                   killed_q;
+  logic        [           ORT_ENTRIES-1:0]                   failed_q;
+  logic        [           ORT_ENTRIES-1:0]                   complete_q;
+  logic        [           ORT_ENTRIES-1:0][             7:0] status_q;
+  logic        [           ORT_ENTRIES-1:0][RESP_COUNT_W-1:0] committed_q;
+  logic        [           ORT_ENTRIES-1:0][   PENDING_W-1:0] pending_q;
+
+  // Free list and initialization sweep
+  logic                                                       init_push;
+  logic        [                   ORT_W:0]                   init_count_q;
+  logic                                                       free_in_valid;
+  logic        [                 ORT_W-1:0]                   free_in_entry;
+  logic                                                       free_out_valid;
+  logic        [                 ORT_W-1:0]                   free_out_entry;
+  logic                                                       free_in_ready;
+  logic                                                       free_almost_full;
+  logic                                                       alloc_take;
+  logic        [                 ORT_W-1:0]                   alloc_entry;
+
+  // Lookup stage
+  logic                                                       look_valid_q;
+  logic                                                       look_hit_q;
+  logic        [                 ORT_W-1:0]                   look_entry_q;
+  logic        [           ORT_ENTRIES-1:0]                   look_match;
+  logic                                                       look_take;
+  logic        [                 ORT_W-1:0]                   look_entry;
+
+  // Stage 0, RAM reads
+  logic                                                       space_ok;
+  logic                                                       event_take;
+  logic                                                       look_move;
+  logic                                                       s0_valid;
+  logic        [                 ORT_W-1:0]                   s0_entry;
+  ort_tag_t                                                   event_tag;
+
+  // Stage 1, decision
+  logic                                                       s1_valid_q;
+  logic                                                       s1_look_q;
+  logic                                                       s1_look_hit_q;
+  logic        [                 ORT_W-1:0]                   s1_entry_q;
+  ort_event_t                                                 s1_event_q;
+  ort_meta_t                                                  s1_meta;
+  ort_target_t                                                s1_target;
+  logic        [              RESP_MAX-1:0]                   s1_ram_have;
+  logic        [              RESP_MAX-1:0]                   s1_have;
+  ort_tag_t                                                   s1_tag;
+  logic                                                       s1_entry_ok;
+  logic                                                       s1_read;
+  logic                                                       s1_atomic;
+  logic        [                      31:0]                   s1_index_wide;
+  logic                                                       s1_aligned;
+  logic        [            RESP_IDX_W-1:0]                   s1_index;
+  logic                                                       s1_in_range;
+  logic        [             REQ_LEN_W-1:0]                   s1_last_start;
+  logic        [                PLEN_W-1:0]                   s1_expect_len;
+  logic                                                       s1_shape_ok;
+  logic                                                       s1_claimed;
+  logic                                                       s1_usable;
+  logic                                                       s1_is_head;
+  logic                                                       s1_is_tail;
+  logic                                                       s1_is_full;
+  logic                                                       s1_head_accept;
+  logic                                                       s1_full_accept;
+  logic                                                       s1_tail_commit;
+  logic                                                       s1_tail_release;
+  logic                                                       s1_commit;
+  logic        [                 ORT_W-1:0]                   s1_commit_entry;
+  logic                                                       s1_commit_last;
+  logic        [              RESP_MAX-1:0]                   s1_have_next;
+  logic                                                       s1_have_write;
+  logic        [          RESP_COUNT_W-1:0]                   s1_committed_next;
+  logic                                                       s1_complete;
+  logic        [              RESP_MAX-1:0]                   s1_needed;
+  logic                                                       s1_gap;
+  logic                                                       s1_place;
+  logic                                                       s1_place_accept;
+  logic                                                       s1_stale;
+  logic                                                       s1_walk;
+  ort_place_t                                                 s1_place_req;
+  ort_walk_t                                                  s1_walk_req;
+
+  // Open HEAD awaiting its TAIL
+  logic                                                       open_valid_q;
+  logic                                                       open_accepted_q;
+  logic        [                 ORT_W-1:0]                   open_entry_q;
+  logic        [            RESP_IDX_W-1:0]                   open_index_q;
+  logic                                                       open_last_q;
+
+  // Bitmap write and its forwarding copy
+  logic                                                       have_wr_valid_q;
+  logic        [                 ORT_W-1:0]                   have_wr_entry_q;
+  logic        [              RESP_MAX-1:0]                   have_wr_data_q;
+  logic        [              RESP_MAX-1:0]                   have_rd_data;
+  logic        [     $bits(ort_meta_t)-1:0]                   meta_rd_data;
+  logic        [   $bits(ort_target_t)-1:0]                   target_rd_data;
+  ort_meta_t                                                  alloc_meta;
+
+  // Output queues
+  logic                                                       place_in_ready;
+  logic                                                       place_almost_full;
+  logic                                                       walk_in_ready;
+  logic                                                       walk_almost_full;
+  logic                                                       walk_out_valid;
+  logic                                                       walk_out_ready;
+  ort_walk_t                                                  walk_out;
+  logic        [ $clog2(PLACE_DEPTH+1)-1:0]                   place_count;
+  logic        [ $clog2(RANGE_DEPTH+1)-1:0]                   walk_count;
+  logic        [$clog2(REPORT_DEPTH+1)-1:0]                   report_count;
+  logic                                                       report_almost_full;
+  logic                                                       report_in_valid;
+  logic                                                       report_in_ready;
+  ort_report_t                                                report_in;
+
+  // Retirement
+  logic        [           ORT_ENTRIES-1:0]                   retire_candidates;
+  logic                                                       retire_any;
+  logic        [                 ORT_W-1:0]                   retire_entry;
+  logic                                                       retire;
+  logic                                                       retire_report;
+
+  // Range walk
+  logic                                                       walk_busy_q;
+  logic                                                       walk_end_phase_q;
+  ort_walk_t                                                  walk_q;
+  logic        [                HAVE_W-1:0]                   walk_have_q;
+  logic        [               INDEX_W-1:0]                   walk_cursor_q;
+  logic        [               INDEX_W-1:0]                   walk_start_q;
+  logic                                                       walk_load;
+  logic        [                HAVE_W-1:0]                   walk_missing;
+  logic                                                       walk_found;
+  logic        [               INDEX_W-1:0]                   walk_first_missing;
+  logic        [               INDEX_W-1:0]                   walk_first_present;
+  logic                                                       walk_live;
+  logic                                                       walk_emit;
+  logic        [             REQ_LEN_W+1:0]                   walk_end_bytes;
+  logic        [             REQ_LEN_W+1:0]                   walk_start_bytes;
+  logic        [             REQ_LEN_W+1:0]                   walk_len_bytes;
+  logic        [             REQ_LEN_W+1:0]                   walk_limit_bytes;
+  logic                                                       range_valid_q;
+  ort_range_t                                                 range_q;
+
+  logic                                                       stale_q;
+  logic                                                       unused_bits;
+
+  // Find the first set bit of a vector
+  function automatic logic [INDEX_W-1:0] first_set(logic [HAVE_W-1:0] bits);
+    logic [INDEX_W-1:0] index;
+    index = INDEX_W'(HAVE_W - 1);
+    for (int i = HAVE_W - 1; i >= 0; i--) begin
+      if (bits[i]) index = INDEX_W'(i);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [HAVE_W-1:0] from_index(logic [INDEX_W-1:0] index);
+    return ~((HAVE_W'(1) << index) - HAVE_W'(1));
+  endfunction
+
+  function automatic logic [ORT_W-1:0] first_entry(logic [ORT_ENTRIES-1:0] bits);
+    logic [ORT_W-1:0] index;
+    index = '0;
+    for (int i = ORT_ENTRIES - 1; i >= 0; i--) begin
+      if (bits[i]) index = ORT_W'(i);
+    end
+    return index;
+  endfunction
+
+  assign unused_bits = ^{
+      s1_target.entry,
+      event_tag.gen,
+      event_tag.rsvd,
+      s1_tag.entry,
+      walk_q.have,
+      free_almost_full,
+      walk_in_ready,
+      place_in_ready,
+      place_count,
+      walk_count,
+      report_count,
+      report_almost_full
+  };
+
+  // ---------------------------------------------------------------------
+  // Free list
+  // ---------------------------------------------------------------------
+
+  // Fill the free list once after reset
+  assign init_push = !init_count_q[ORT_W];
+  assign rdreq_init_done = init_count_q[ORT_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_count_q <= '0;
+    end else if (init_push && free_in_ready) begin
+      init_count_q <= init_count_q + 1'b1;
+    end
+  end
+
+  assign free_in_valid = init_push || retire;
+  assign free_in_entry = init_push ? init_count_q[ORT_W-1:0] : retire_entry;
+
+  gdr_fifo #(
+      .T    (logic [ORT_W-1:0]),
+      .DEPTH(ORT_ENTRIES)
+  ) u_free (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (free_in_valid),
+      .in_ready   (free_in_ready),
+      .in_data    (free_in_entry),
+      .out_valid  (free_out_valid),
+      .out_ready  (alloc_take),
+      .out_data   (free_out_entry),
+      .count      (rdreq_free_count),
+      .almost_full(free_almost_full)
+  );
+
+  // Offer the head of the free list
+  assign rdreq_sched_alloc_valid = free_out_valid && rdreq_init_done;
+  assign rdreq_sched_alloc_tag = ort_tag(free_out_entry, gen_q[free_out_entry]);
+  assign alloc_take = sched_rdreq_alloc_valid && rdreq_sched_alloc_valid;
+  assign alloc_entry = free_out_entry;
+
+  // Keep the static fields in RAM
+  always_comb begin
+    alloc_meta.wqe_index = sched_rdreq_alloc.wqe_index;
+    alloc_meta.kind = sched_rdreq_alloc.kind;
+    alloc_meta.mtu_shift = ort_mtu_shift(sched_rdreq_alloc.mtu);
+    alloc_meta.last_index = sched_rdreq_alloc.last_index;
+    alloc_meta.len = sched_rdreq_alloc.len;
+    alloc_meta.start = sched_rdreq_alloc.start;
+  end
+
+  gdr_ram_1r1w #(
+      .DEPTH(ORT_ENTRIES),
+      .WIDTH($bits(ort_meta_t))
+  ) u_meta (
+      .clk    (clk),
+      .wr_en  (alloc_take),
+      .wr_addr(alloc_entry),
+      .wr_data(alloc_meta),
+      .wr_strb(1'b1),
+      .rd_en  (s0_valid),
+      .rd_addr(s0_entry),
+      .rd_data(meta_rd_data)
+  );
+
+  gdr_ram_1r1w #(
+      .DEPTH(ORT_ENTRIES),
+      .WIDTH($bits(ort_target_t))
+  ) u_target (
+      .clk    (clk),
+      .wr_en  (sched_rdreq_target_valid),
+      .wr_addr(sched_rdreq_target.entry),
+      .wr_data(sched_rdreq_target),
+      .wr_strb(1'b1),
+      .rd_en  (s0_valid),
+      .rd_addr(s0_entry),
+      .rd_data(target_rd_data)
+  );
+
+  gdr_ram_1r1w #(
+      .DEPTH(ORT_ENTRIES),
+      .WIDTH(RESP_MAX)
+  ) u_have (
+      .clk    (clk),
+      .wr_en  (s1_have_write),
+      .wr_addr(s1_commit_entry),
+      .wr_data(s1_have_next),
+      .wr_strb(1'b1),
+      .rd_en  (s0_valid),
+      .rd_addr(s0_entry),
+      .rd_data(have_rd_data)
+  );
+
+  // ---------------------------------------------------------------------
+  // Lookup by QPN and PSN
+  // ---------------------------------------------------------------------
+
+  // Compare every live entry at once
+  for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_match
+    assign look_match[e] = valid_q[e] && !killed_q[e] && (qpn_q[e] == retx_rdreq_lookup.qpn) &&
+        (psn_q[e] == retx_rdreq_lookup.psn);
+  end
+
+  assign look_entry = first_entry(look_match);
+  assign retx_rdreq_lookup_ready = !look_valid_q || look_move;
+  assign look_take = retx_rdreq_lookup_valid && retx_rdreq_lookup_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_valid_q <= 1'b0;
+    end else if (look_take || look_move) begin
+      look_valid_q <= look_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (look_take) begin
+      look_hit_q   <= |look_match;
+      look_entry_q <= look_entry;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Stage 0: take a lookup or an event and read the entry
+  // ---------------------------------------------------------------------
+
+  // Leave room in each queue for the operation in stage 1 and this one
+  assign space_ok = !place_almost_full && !walk_almost_full && rdreq_init_done;
+  assign look_move = look_valid_q && space_ok;
+  assign retx_rdreq_event_ready = space_ok && !look_valid_q;
+  assign event_take = retx_rdreq_event_valid && retx_rdreq_event_ready;
+  assign s0_valid = look_move || event_take;
+  assign event_tag = ort_tag_t'(retx_rdreq_event.tag);
+  assign s0_entry = look_valid_q ? look_entry_q : event_tag.entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= s0_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s0_valid) begin
+      s1_look_q <= look_valid_q;
+      s1_look_hit_q <= look_hit_q;
+      s1_entry_q <= s0_entry;
+      s1_event_q <= retx_rdreq_event;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Stage 1: check the response against its entry
+  // ---------------------------------------------------------------------
+
+  // Take the newest bitmap. A fresh entry reads as empty.
+  assign s1_meta = ort_meta_t'(meta_rd_data);
+  assign s1_target = ort_target_t'(target_rd_data);
+  assign s1_ram_have = have_rd_data;
+  assign s1_have = (have_wr_valid_q && (have_wr_entry_q == s1_entry_q)) ? have_wr_data_q :
+      fresh_q[s1_entry_q] ? '0 : s1_ram_have;
+
+  // Match the tag, QPN and PSN
+  assign s1_tag = ort_tag_t'(s1_event_q.tag);
+  assign s1_entry_ok = valid_q[s1_entry_q] && !killed_q[s1_entry_q] &&
+      !failed_q[s1_entry_q] && (gen_q[s1_entry_q] == s1_tag.gen) && (s1_tag.rsvd == '0) &&
+      (qpn_q[s1_entry_q] == s1_event_q.qpn) && (psn_q[s1_entry_q] == s1_event_q.psn) &&
+      s1_event_q.live;
+  assign s1_read = (s1_event_q.opcode == OP_READ_RESP) && (s1_meta.kind == ORT_READ);
+  assign s1_atomic = (s1_event_q.opcode == OP_ATOMIC_RESP) && (s1_meta.kind == ORT_ATOMIC);
+
+  // Turn the offset into a response index
+  always_comb begin
+    unique case (s1_meta.mtu_shift)
+      4'd10: begin
+        s1_index_wide = s1_event_q.offset >> 10;
+        s1_aligned = (s1_event_q.offset[9:0] == '0);
+      end
+      4'd11: begin
+        s1_index_wide = s1_event_q.offset >> 11;
+        s1_aligned = (s1_event_q.offset[10:0] == '0);
+      end
+      default: begin
+        s1_index_wide = s1_event_q.offset >> 12;
+        s1_aligned = (s1_event_q.offset[11:0] == '0);
+      end
+    endcase
+  end
+
+  assign s1_index = s1_atomic ? '0 : s1_index_wide[RESP_IDX_W-1:0];
+  assign s1_in_range = (s1_index_wide[31:RESP_IDX_W] == '0) &&
+      (s1_index_wide[RESP_IDX_W-1:0] <= s1_meta.last_index);
+
+  // Every response but the last is one MTU long
+  assign s1_last_start = REQ_LEN_W'(s1_meta.last_index) << s1_meta.mtu_shift;
+  assign s1_expect_len = (s1_index == s1_meta.last_index) ?
+      PLEN_W'(s1_meta.len - s1_last_start) : PLEN_W'(1) << s1_meta.mtu_shift;
+  assign s1_shape_ok = s1_read ? (s1_aligned && s1_in_range &&
+      (s1_event_q.pay_len == s1_expect_len)) : s1_atomic && (s1_event_q.offset == '0);
+
+  assign s1_claimed = s1_have[s1_index];
+  assign s1_usable = s1_entry_ok && s1_shape_ok && !s1_claimed;
+
+  // Decide by event kind
+  assign s1_is_head = s1_valid_q && !s1_look_q && (s1_event_q.kind == RXE_HEAD);
+  assign s1_is_tail = s1_valid_q && !s1_look_q && (s1_event_q.kind == RXE_TAIL);
+  assign s1_is_full = s1_valid_q && !s1_look_q && (s1_event_q.kind == RXE_FULL);
+  assign s1_head_accept = s1_is_head && s1_usable && s1_read;
+  assign s1_full_accept = s1_is_full && s1_usable && s1_event_q.good;
+  assign s1_tail_commit = s1_is_tail && open_accepted_q && s1_event_q.good;
+  assign s1_tail_release = s1_is_tail && open_accepted_q && !s1_event_q.good;
+
+  // A TAIL acts on the entry its HEAD claimed
+  assign s1_commit = s1_full_accept || s1_tail_commit;
+  assign s1_commit_entry = s1_is_tail ? open_entry_q : s1_entry_q;
+  assign s1_commit_last = s1_is_tail ? open_last_q : (s1_index == s1_meta.last_index);
+
+  // Claim at HEAD or FULL, release on a bad TAIL
+  always_comb begin
+    s1_have_next = s1_have;
+    if (s1_head_accept || s1_full_accept) s1_have_next[s1_index] = 1'b1;
+    if (s1_tail_release) s1_have_next[open_index_q] = 1'b0;
+  end
+
+  assign s1_have_write = s1_head_accept || s1_full_accept || s1_tail_release;
+  assign s1_committed_next = committed_q[s1_commit_entry] + 1'b1;
+
+  // A TAIL reads its own tag's entry, which is the open one unless its HEAD
+  // was refused, so its bitmap and last index are the entry's
+  assign s1_complete = s1_commit && (s1_committed_next == RESP_COUNT_W'(s1_meta.last_index) + 1'b1);
+  assign s1_needed = ~((RESP_MAX'(2) << s1_meta.last_index) - 1'b1);
+  assign s1_gap = s1_commit && s1_commit_last && !s1_complete && ((s1_have_next | s1_needed) != '1);
+
+  // Place what was accepted and free the cells of the rest
+  assign s1_place = (s1_is_head || s1_is_full) && !(s1_is_full && s1_event_q.opcode ==
+      OP_ATOMIC_RESP && !s1_full_accept);
+  assign s1_place_accept = s1_head_accept || s1_full_accept;
+  assign s1_stale = (s1_is_head || (s1_is_full && s1_event_q.good)) && s1_event_q.live &&
+      !s1_place_accept;
+
+  always_comb begin
+    s1_place_req = '0;
+    s1_place_req.kind = s1_place_accept ? PL_PLACE : PL_DROP;
+    s1_place_req.atomic = s1_place_accept && s1_atomic;
+    s1_place_req.entry = s1_entry_q;
+    s1_place_req.qpn = s1_event_q.qpn;
+    s1_place_req.head_cell = s1_event_q.head_cell;
+    s1_place_req.pay_offset = s1_event_q.pay_offset;
+    s1_place_req.pay_len = s1_place_req.atomic ? PLEN_W'(ATOMIC_BYTES) : s1_event_q.pay_len;
+    s1_place_req.vaddr = s1_target.vaddr + ADDR_W'(s1_event_q.offset);
+    s1_place_req.key = s1_target.lkey;
+    s1_place_req.pd = s1_target.pd;
+    s1_place_req.data = s1_event_q.orig;
+  end
+
+  // Walk the bitmap after a gap or a lookup of an incomplete request
+  assign s1_walk = s1_gap || (s1_valid_q && s1_look_q && s1_look_hit_q &&
+      valid_q[s1_entry_q] && !killed_q[s1_entry_q] && !failed_q[s1_entry_q] &&
+      !complete_q[s1_entry_q]);
+
+  always_comb begin
+    s1_walk_req.have  = s1_have_next | s1_needed;
+    s1_walk_req.entry = s1_commit_entry;
+    s1_walk_req.gen   = gen_q[s1_commit_entry];
+    s1_walk_req.qpn   = qpn_q[s1_commit_entry];
+    s1_walk_req.psn   = psn_q[s1_commit_entry];
+    s1_walk_req.meta  = s1_meta;
+  end
+
+  gdr_fifo #(
+      .T          (ort_place_t),
+      .DEPTH      (PLACE_DEPTH),
+      .ALMOST_FULL(PLACE_DEPTH - 1)
+  ) u_place (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (s1_place),
+      .in_ready   (place_in_ready),
+      .in_data    (s1_place_req),
+      .out_valid  (rdreq_place_req_valid),
+      .out_ready  (rdreq_place_req_ready),
+      .out_data   (rdreq_place_req),
+      .count      (place_count),
+      .almost_full(place_almost_full)
+  );
+
+  gdr_fifo #(
+      .T          (ort_walk_t),
+      .DEPTH      (RANGE_DEPTH),
+      .ALMOST_FULL(RANGE_DEPTH - 1)
+  ) u_walk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (s1_walk),
+      .in_ready   (walk_in_ready),
+      .in_data    (s1_walk_req),
+      .out_valid  (walk_out_valid),
+      .out_ready  (walk_out_ready),
+      .out_data   (walk_out),
+      .count      (walk_count),
+      .almost_full(walk_almost_full)
+  );
+
+  // Remember the HEAD until its TAIL
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid_q <= 1'b0;
+      open_accepted_q <= 1'b0;
+    end else if (s1_is_head || s1_is_tail) begin
+      open_valid_q <= s1_is_head;
+      open_accepted_q <= s1_head_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_head_accept) begin
+      open_entry_q <= s1_entry_q;
+      open_index_q <= s1_index;
+      open_last_q  <= (s1_index == s1_meta.last_index);
+    end
+  end
+
+  // Keep the written bitmap for the next read of the entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      have_wr_valid_q <= 1'b0;
+    end else begin
+      have_wr_valid_q <= s1_have_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_have_write) begin
+      have_wr_entry_q <= s1_commit_entry;
+      have_wr_data_q  <= s1_have_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= 1'b0;
+    end else begin
+      stale_q <= s1_stale;
+    end
+  end
+
+  assign rdreq_regs_stale = stale_q;
+
+  // ---------------------------------------------------------------------
+  // Retirement
+  // ---------------------------------------------------------------------
+
+  // Free an entry once its writes are done, never under an open HEAD
+  for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_retire
+    assign retire_candidates[e] = valid_q[e] && (pending_q[e] == '0) &&
+        (complete_q[e] || failed_q[e] || killed_q[e]) &&
+        !(open_valid_q && open_accepted_q && (open_entry_q == ORT_W'(e)));
+  end
+
+  assign retire_any = |retire_candidates;
+  assign retire_entry = first_entry(retire_candidates);
+  assign retire_report = !killed_q[retire_entry];
+  assign retire = retire_any && !init_push && (report_in_ready || !retire_report);
+
+  assign report_in_valid = retire && retire_report;
+  assign report_in.qpn = qpn_q[retire_entry];
+  assign report_in.psn = psn_q[retire_entry];
+  assign report_in.status = failed_q[retire_entry] ? status_q[retire_entry] : CQS_OK;
+
+  gdr_fifo #(
+      .T    (ort_report_t),
+      .DEPTH(REPORT_DEPTH)
+  ) u_report (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (report_in_valid),
+      .in_ready   (report_in_ready),
+      .in_data    (report_in),
+      .out_valid  (rdreq_retx_report_valid),
+      .out_ready  (rdreq_retx_report_ready),
+      .out_data   (rdreq_retx_report),
+      .count      (report_count),
+      .almost_full(report_almost_full)
+  );
+
+  // ---------------------------------------------------------------------
+  // Entry state
+  // ---------------------------------------------------------------------
+
+  for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_entry
+    logic alloc_here;
+    logic retire_here;
+    logic commit_here;
+    logic place_here;
+    logic done_here;
+    logic kill_here;
+
+    assign alloc_here  = alloc_take && (alloc_entry == ORT_W'(e));
+    assign retire_here = retire && (retire_entry == ORT_W'(e));
+    assign commit_here = s1_commit && (s1_commit_entry == ORT_W'(e));
+    assign place_here  = s1_place_accept && (s1_entry_q == ORT_W'(e));
+    assign done_here   = place_rdreq_done_valid && (place_rdreq_done_entry == ORT_W'(e));
+    assign kill_here   = retx_rdreq_kill_valid && valid_q[e] && (qpn_q[e] == retx_rdreq_kill_qpn);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q[e] <= 1'b0;
+        gen_q[e] <= '0;
+        fresh_q[e] <= 1'b0;
+        killed_q[e] <= 1'b0;
+        failed_q[e] <= 1'b0;
+        complete_q[e] <= 1'b0;
+        committed_q[e] <= '0;
+        pending_q[e] <= '0;
+        status_q[e] <= CQS_OK;
+      end else begin
+        if (alloc_here || retire_here) valid_q[e] <= alloc_here;
+        if (retire_here) gen_q[e] <= gen_q[e] + 1'b1;
+
+        if (alloc_here || (s1_have_write && s1_commit_entry == ORT_W'(e))) begin
+          fresh_q[e] <= alloc_here;
+        end
+
+        if (alloc_here || kill_here) killed_q[e] <= kill_here && !alloc_here;
+
+        if (alloc_here || (done_here && place_rdreq_done_status != CQS_OK)) begin
+          failed_q[e] <= !alloc_here;
+          status_q[e] <= alloc_here ? CQS_OK : place_rdreq_done_status;
+        end
+
+        if (alloc_here || commit_here) begin
+          committed_q[e] <= alloc_here ? '0 : s1_committed_next;
+          complete_q[e]  <= !alloc_here && s1_complete;
+        end
+
+        if (alloc_here) begin
+          pending_q[e] <= '0;
+        end else if (place_here != done_here) begin
+          pending_q[e] <= place_here ? pending_q[e] + 1'b1 : pending_q[e] - 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (alloc_here) begin
+        qpn_q[e] <= sched_rdreq_alloc.qpn;
+        psn_q[e] <= sched_rdreq_alloc.psn;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Range walk
+  // ---------------------------------------------------------------------
+
+  // Find a missing run in two steps, its start and then its end
+  assign walk_load = !walk_busy_q && walk_out_valid;
+  assign walk_out_ready = walk_load;
+  assign walk_missing = ~walk_have_q & from_index(walk_cursor_q);
+  assign walk_found = (walk_missing != '0);
+  assign walk_first_missing = first_set(walk_missing);
+  assign walk_first_present = first_set(walk_have_q & from_index(walk_start_q));
+
+  // Stop walking an entry that retired or failed meanwhile
+  assign walk_live = valid_q[walk_q.entry] && (gen_q[walk_q.entry] == walk_q.gen) &&
+      !killed_q[walk_q.entry] && !failed_q[walk_q.entry];
+  assign walk_emit = walk_busy_q && walk_end_phase_q && walk_live &&
+      (!range_valid_q || rdreq_sched_range_ready);
+
+  // Convert response indices to bytes, the end capped at the request length
+  assign walk_start_bytes = (REQ_LEN_W + 2)'(walk_start_q) << walk_q.meta.mtu_shift;
+  assign walk_limit_bytes = (REQ_LEN_W + 2)'(walk_q.meta.len);
+  assign walk_end_bytes = ((REQ_LEN_W + 2)'(walk_first_present) << walk_q.meta.mtu_shift);
+  assign walk_len_bytes = ((walk_end_bytes < walk_limit_bytes) ? walk_end_bytes :
+      walk_limit_bytes) - walk_start_bytes;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_busy_q <= 1'b0;
+      walk_end_phase_q <= 1'b0;
+    end else if (walk_load) begin
+      walk_busy_q <= 1'b1;
+      walk_end_phase_q <= 1'b0;
+    end else if (walk_busy_q && !walk_end_phase_q) begin
+      walk_busy_q <= walk_found;
+      walk_end_phase_q <= walk_found;
+    end else if (walk_busy_q && !walk_live) begin
+      walk_busy_q <= 1'b0;
+    end else if (walk_emit) begin
+      walk_end_phase_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_load) begin
+      walk_q <= walk_out;
+      walk_have_q <= {1'b1, walk_out.have};
+      walk_cursor_q <= '0;
+    end else if (walk_emit) begin
+      walk_cursor_q <= walk_first_present;
+    end
+    if (walk_busy_q && !walk_end_phase_q && walk_found) walk_start_q <= walk_first_missing;
+  end
+
+  // Hold the range until the scheduler takes it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_valid_q <= 1'b0;
+    end else if (walk_emit || rdreq_sched_range_ready) begin
+      range_valid_q <= walk_emit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_emit) begin
+      range_q.qpn <= walk_q.qpn;
+      range_q.psn <= walk_q.psn;
+      range_q.tag <= ort_tag(walk_q.entry, walk_q.gen);
+      range_q.wqe_index <= walk_q.meta.wqe_index;
+      range_q.kind <= walk_q.meta.kind;
+      range_q.start <= walk_q.meta.start;
+      range_q.offset <= 32'(walk_start_bytes);
+      range_q.len <= 32'(walk_len_bytes);
+    end
+  end
+
+  assign rdreq_sched_range_valid = range_valid_q;
+  assign rdreq_sched_range = range_q;
+
+endmodule
