@@ -473,8 +473,10 @@ operations write it, and they only copy values or make short adds.
 pipeline B, so no multiply sits in the execute loop.
 
 Every pipeline B write of a limited QP enters the limiter, which keeps a
-copy of the bucket per cache slot. Eight stages bring the bucket forward to
-the current tick:
+copy of the bucket per cache slot. Ten stages bring the bucket forward to
+the current tick. Each multiply is made of three 16 by 16 partial products
+in one stage and their sum in the next, and no stage holds more than one
+32-bit add ahead of a compare or a multiplexer.
 
 .. list-table:: Rate limiter stages
    :header-rows: 1
@@ -483,24 +485,29 @@ the current tick:
    * - Stage
      - Work
    * - 1
-     - Elapsed ticks, recovery periods, the level before refill
-   * - 2, 3
-     - Cut product (rate times RL_CUT) and recovery product (periods times
-       RL_STEP), each as three 16 by 16 partial products and their sum
-   * - 3, 4, 5
-     - New rate and the refill product (elapsed ticks times the refill
-       rate)
+     - Ticks since ``refill_time`` and since ``rate_time``, recovery
+       periods, the level before refill, the room below RL_MAX_RATE
+   * - 2
+     - Room below RL_BURST, the rate time after whole periods
+   * - 2 to 4
+     - Cut product (base rate times RL_CUT) and recovery product (periods
+       times RL_STEP)
    * - 4
-     - Shift for the next power of two at or above the new rate
+     - New rate, recovery to unlimited, refill rate
+   * - 5 to 7
+     - Refill product (elapsed ticks times the refill rate)
    * - 5
-     - Refilled level capped at RL_BURST, and whether the QP may send
-   * - 6
-     - Grant written into the slot's grant RAM. Ticks to wait, rounded down
-       by the shift.
+     - Shift for the next power of two at or above the new rate
    * - 7
-     - Deadline, at least one tick and at most 64 ticks on
+     - Refilled level capped at RL_BURST, and whether the QP may send
    * - 8
-     - Release of an open slot, or the pacing wheel for a closed one
+     - Grant written into the slot's grant RAM. Ticks to wait, rounded
+       down by the shift.
+   * - 9
+     - Wait of at least one tick and at most 64
+   * - 10
+     - Release of an open slot, or the deadline on the pacing wheel for a
+       closed one
 
 The scheduler reads the slot's grant with each turn and sends it to
 pipeline B in the operation's unused receive-event field. ``PB_SEND`` and

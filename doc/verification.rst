@@ -213,8 +213,38 @@ Test plan
        retransmission
      - DR-02, DR-17
      - Passes on the RTL
+   * - ``rate_cnp``
+     - Four QPs with a backlog from engine 0, and the link marks CE on
+       every request of one of them until engine 0 has counted one CNP.
+       In each of the first three recovery periods the marked QP's bytes
+       are checked against the bucket bound, and against its rate where the
+       port leaves it room. The other QPs send more than the marked one,
+       and every QP leaves ``rate`` 0 in its line.
+     - Rate limiting, CNP cut, recovery
+     - RATE_CNP_STATUS
+   * - ``rate_share``
+     - A QP paced at 128 bytes a tick beside a QP without a limit. The paced
+       QP stays within its bucket bound and sends at its rate, and the other
+       QP loses no more than the paced QP's bytes against its rate alone.
+     - Pacing deadlines, round robin past a paced QP
+     - RATE_SHARE_STATUS
+   * - ``rate_regs``
+     - Reset values and read-back of the RL registers, a QP held at its cut
+       rate with RL_STEP 0, then RL_STEP raised in mid-traffic so the QP is
+       unlimited again within one period
+     - Limiter registers
+     - RATE_REGS_STATUS
+   * - ``throughput``
+     - Three 4 KB WRITEs on each of 256 QPs from engine 0 with the
+       400-cycle memory model and the link always ready. Payload bytes a
+       cycle over 20,000 cycles after a 3,000-cycle start are checked
+       against 46.9. A flood of one ACK per packet into engine 0 then
+       measures the share of contended pipeline B issue slots that go to
+       clients other than the parser.
+     - Throughput target, DR-09
+     - THROUGHPUT_STATUS
 
-The throughput and selective-recovery targets, SEND, READ, atomics, the
+The selective-recovery target, SEND, READ, atomics, the
 sequence-number wrap with holes on both sides, a timeout meeting its ACK,
 both bitmap pools exhausted and a QP in error with reads in flight have no
 top-level test yet. The reference model covers WRITE and WRITE with

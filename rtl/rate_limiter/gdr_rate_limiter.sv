@@ -41,25 +41,33 @@ module gdr_rate_limiter
 
   // Work on one bucket as it moves down the stages
   typedef struct packed {
-    logic [SLOT_W-1:0]        slot;
-    logic [QPN_W-1:0]         qpn;
-    logic [SEQ_W-1:0]         seq;
-    logic                     rate_cut;
-    logic                     recovered;
-    logic                     open;
-    logic [TICK_W-1:0]        stamp;
-    logic [RATE_W-1:0]        base_rate;
-    logic [RATE_W-1:0]        max_rate;
-    logic [RATE_W-1:0]        burst;
+    logic [SLOT_W-1:0]         slot;
+    logic [QPN_W-1:0]          qpn;
+    logic [SEQ_W-1:0]          seq;
+    logic                      rate_cut;
+    logic                      recovered;
+    logic                      open;
+    logic [TICK_W-1:0]         stamp;
+    logic [4:0]                period;
+    logic [RATE_W-1:0]         cut;
+    logic [RATE_W-1:0]         step;
+    logic [RATE_W-1:0]         burst;
+    logic [RATE_W-1:0]         base_rate;
+    logic signed [RATE_W:0]    rate_room;   // RL_MAX_RATE less the base rate
+    logic [TICK_W-1:0]         since;
+    logic [TICK_W-1:0]         periods;
+    logic [TICK_W-1:0]         elapsed;
+    logic [TICK_W-1:0]         rate_time;
     logic signed [LEVEL_W-1:0] level;
-    logic [TICK_W-1:0]        elapsed;
-    logic [TICK_W-1:0]        rate_time;
-    logic [RATE_W-1:0]        rate_new;
-    logic [SHIFT_W-1:0]       shift;
-    logic [LEVEL_W-1:0]       ticks;
+    logic signed [LEVEL_W-1:0] headroom;    // RL_BURST less the level
+    logic [RATE_W-1:0]         rate_new;
+    logic [RATE_W-1:0]         refill_rate;
+    logic [SHIFT_W-1:0]        shift;
+    logic [LEVEL_W-1:0]        ticks;
   } work_t;
 
   localparam int STAGES = LIMIT_STAGES;
+  localparam int GRANT_STAGE = 8;
 
   // Intake
   logic                                    wb_take;
@@ -78,29 +86,25 @@ module gdr_rate_limiter
   gdr_rate_bucket_t                        wb_bucket_s1;
   gdr_rate_bucket_t                        bucket_s1;
   logic             [        SLOT_W-1:0]   slot_s1;
-  logic             [       TICK_W-1:0]   since_s1;
-  logic             [       TICK_W-1:0]   period_mask_s1;
-  logic             [       TICK_W-1:0]   periods_s1;
-  logic             [RATE_W-1:0]           cut_s1;
-  logic             [RATE_W-1:0]           step_s1;
 
   // Stages
   logic             [         STAGES:1]   valid_q;
   work_t                                   work_q          [2:STAGES];
   work_t                                   work_s1;
+  work_t                                   work_s2;
   work_t                                   work_s4;
   work_t                                   work_s5;
-  work_t                                   work_s6;
   work_t                                   work_s7;
   work_t                                   work_s8;
+  work_t                                   work_s9;
   logic             [        MUL_W-1:0]   cut_product;
   logic             [        MUL_W-1:0]   step_product;
   logic             [        MUL_W-1:0]   refill_product;
   logic             [       RATE_W-1:0]   cut_rate;
-  logic             [          MUL_W:0]   grown;
-  logic             [       RATE_W-1:0]   refill_rate_s3;
+  logic             [       RATE_W-1:0]   grown;
   logic             [       RATE_W:0]     refill_capped;
   logic signed      [          LEVEL_W:0] filled;
+  logic                                    capped;
   logic             [       LEVEL_W-1:0]   need;
 
   // Outcome
@@ -168,28 +172,30 @@ module gdr_rate_limiter
   end
 
   // ---------------------------------------------------------------------
-  // Stage 1: elapsed ticks, recovery periods and the level before refill
+  // Stage 1: elapsed ticks, ticks since the last CNP or step, level before refill
   // ---------------------------------------------------------------------
 
   assign bucket_s1 = from_fire_s1 ? snap_rd : wb_bucket_s1;
-  assign since_s1 = regs_tick_count - bucket_s1.rate_time;
-  assign period_mask_s1 = ~({TICK_W{1'b1}} << regs_rl_period);
-  assign periods_s1 = since_s1 >> regs_rl_period;
-  assign cut_s1 = RATE_W'(regs_rl_cut);
-  assign step_s1 = bucket_s1.rate_cut ? '0 : regs_rl_step;
 
   always_comb begin
     logic [RATE_W-1:0] burst;
+    logic [TICK_W-1:0] since;
     burst = (regs_rl_burst > TOKENS_MAX) ? TOKENS_MAX : regs_rl_burst;
+    since = regs_tick_count - bucket_s1.rate_time;
     work_s1 = '0;
     work_s1.slot = slot_s1;
     work_s1.qpn = bucket_s1.qpn;
     work_s1.seq = bucket_s1.seq;
     work_s1.rate_cut = bucket_s1.rate_cut;
     work_s1.stamp = regs_tick_count;
-    work_s1.max_rate = regs_rl_max_rate;
+    work_s1.period = regs_rl_period;
+    work_s1.cut = RATE_W'(regs_rl_cut);
+    work_s1.step = bucket_s1.rate_cut ? '0 : regs_rl_step;
     work_s1.burst = burst;
+    work_s1.since = since;
+    work_s1.periods = since >> regs_rl_period;
     work_s1.elapsed = regs_tick_count - bucket_s1.refill_time;
+    work_s1.rate_time = bucket_s1.rate_time;
 
     // An unlimited QP counts as RL_MAX_RATE with a full bucket
     if (bucket_s1.rate == '0) begin
@@ -199,22 +205,33 @@ module gdr_rate_limiter
       work_s1.base_rate = bucket_s1.rate;
       work_s1.level = LEVEL_W'($signed(bucket_s1.tokens)) - LEVEL_W'(bucket_s1.charge);
     end
-
-    // Whole recovery periods move the rate time on; a cut keeps the CNP's tick
-    work_s1.rate_time = bucket_s1.rate_cut ? bucket_s1.rate_time :
-        regs_tick_count - (since_s1 & period_mask_s1);
+    work_s1.rate_room = $signed({1'b0, regs_rl_max_rate}) - $signed({1'b0, work_s1.base_rate});
   end
 
-  // Cut and recovery products, ready in stage 3
+  // ---------------------------------------------------------------------
+  // Stage 2: room below RL_BURST, and the rate time after whole periods. A cut keeps
+  // the CNP's tick.
+  // ---------------------------------------------------------------------
+
+  always_comb begin
+    work_s2 = work_q[2];
+    work_s2.headroom = LEVEL_W'(work_q[2].burst) - work_q[2].level;
+    if (!work_q[2].rate_cut) begin
+      work_s2.rate_time = work_q[2].stamp -
+          (work_q[2].since & ~({TICK_W{1'b1}} << work_q[2].period));
+    end
+  end
+
+  // Cut and recovery products, ready in stage 4
   gdr_rate_mul #(
       .IN_W (RATE_W),
       .OUT_W(MUL_W)
   ) u_cut_mul (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_valid(valid_q[1]),
-      .a       (work_s1.base_rate),
-      .b       (cut_s1),
+      .in_valid(valid_q[2]),
+      .a       (work_q[2].base_rate),
+      .b       (work_q[2].cut),
       .product (cut_product)
   );
 
@@ -224,31 +241,31 @@ module gdr_rate_limiter
   ) u_step_mul (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_valid(valid_q[1]),
-      .a       (periods_s1),
-      .b       (step_s1),
+      .in_valid(valid_q[2]),
+      .a       (work_q[2].periods),
+      .b       (work_q[2].step),
       .product (step_product)
   );
 
   // ---------------------------------------------------------------------
-  // Stage 3: the new rate, and the rate the bucket refills at
+  // Stage 4: the new rate, and the rate the bucket refills at
   // ---------------------------------------------------------------------
 
   // Refill a recovering QP at its old rate and a cut QP at its new one, so the
   // refill is never more than the rates allowed over the span
   assign cut_rate = (cut_product[MUL_W-1:8] == '0) ? RATE_W'(1) : cut_product[MUL_W-1:8];
-  assign grown = (MUL_W + 1)'(work_q[3].base_rate) + (MUL_W + 1)'(step_product);
-  assign refill_rate_s3 = work_q[3].rate_cut ? cut_rate : work_q[3].base_rate;
+  assign grown = work_q[4].base_rate + RATE_W'(step_product);
 
   always_comb begin
-    work_s4 = work_q[3];
-    if (work_q[3].rate_cut) begin
+    work_s4 = work_q[4];
+    if (work_q[4].rate_cut) begin
       work_s4.rate_new = cut_rate;
-    end else if (grown >= (MUL_W + 1)'(work_q[3].max_rate)) begin
-      work_s4.recovered = 1'b1;
-      work_s4.rate_new = '0;
+      work_s4.refill_rate = cut_rate;
     end else begin
-      work_s4.rate_new = RATE_W'(grown);
+      work_s4.recovered = (work_q[4].rate_room <= 0) ||
+          ($signed({1'b0, step_product}) >= $signed((MUL_W + 1)'(work_q[4].rate_room)));
+      work_s4.rate_new = work_s4.recovered ? '0 : grown;
+      work_s4.refill_rate = work_q[4].base_rate;
     end
   end
 
@@ -258,67 +275,65 @@ module gdr_rate_limiter
   ) u_refill_mul (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_valid(valid_q[3]),
-      .a       (work_q[3].elapsed),
-      .b       (refill_rate_s3),
+      .in_valid(valid_q[5]),
+      .a       (work_q[5].elapsed),
+      .b       (work_q[5].refill_rate),
       .product (refill_product)
   );
 
   // ---------------------------------------------------------------------
-  // Stage 4: shift that divides by the next power of two at or above the new rate
+  // Stage 5: shift that divides by the next power of two at or above the new rate
   // ---------------------------------------------------------------------
 
   always_comb begin
     logic [SHIFT_W-1:0] top;
     logic               exact;
-    work_s5 = work_q[4];
+    work_s5 = work_q[5];
     top = '0;
     for (int i = 0; i < RATE_W; i++) begin
-      if (work_q[4].rate_new[i]) top = SHIFT_W'(i);
+      if (work_q[5].rate_new[i]) top = SHIFT_W'(i);
     end
-    exact = ((work_q[4].rate_new & (work_q[4].rate_new - 1'b1)) == '0);
+    exact = ((work_q[5].rate_new & (work_q[5].rate_new - 1'b1)) == '0);
     work_s5.shift = exact ? top : top + 1'b1;
   end
 
   // ---------------------------------------------------------------------
-  // Stage 5: refilled level, capped at RL_BURST
+  // Stage 7: refilled level, capped at RL_BURST. The cap is compared with the room found
+  // earlier, beside the add.
   // ---------------------------------------------------------------------
 
   assign refill_capped = (refill_product[MUL_W-1:RATE_W] != '0) ? {1'b1, {RATE_W{1'b0}}} :
       {1'b0, refill_product[RATE_W-1:0]};
-  assign filled = (LEVEL_W + 1)'(work_q[5].level) + $signed((LEVEL_W + 1)'(refill_capped));
+  assign filled = (LEVEL_W + 1)'(work_q[7].level) + $signed((LEVEL_W + 1)'(refill_capped));
+  assign capped = $signed((LEVEL_W + 1)'(refill_capped)) >= (LEVEL_W + 1)'(work_q[7].headroom);
 
   always_comb begin
-    work_s6 = work_q[5];
-    if (filled > $signed((LEVEL_W + 1)'(work_q[5].burst))) begin
-      work_s6.level = LEVEL_W'(work_q[5].burst);
-    end else begin
-      work_s6.level = LEVEL_W'(filled);
-    end
-    work_s6.open = work_q[5].recovered || (work_s6.level > 0);
+    work_s7 = work_q[7];
+    work_s7.level = capped ? LEVEL_W'(work_q[7].burst) : LEVEL_W'(filled);
+    work_s7.open = work_q[7].recovered || (capped ? (work_q[7].burst != '0) : (filled > 0));
   end
 
   // ---------------------------------------------------------------------
-  // Stage 6: ticks until the level is above 0, rounded down by the shift
+  // Stage 8: ticks until the level is above 0, rounded down by the shift
   // ---------------------------------------------------------------------
 
-  assign need = LEVEL_W'(1) - work_q[6].level;
+  assign need = LEVEL_W'(1) - work_q[8].level;
 
   always_comb begin
-    work_s7 = work_q[6];
-    work_s7.ticks = need >> work_q[6].shift;
+    work_s8 = work_q[8];
+    work_s8.ticks = need >> work_q[8].shift;
   end
 
   // ---------------------------------------------------------------------
-  // Stage 7: the deadline, at least one tick on
+  // Stage 9: at least one tick, and no more than the wheel holds
   // ---------------------------------------------------------------------
 
   always_comb begin
-    work_s8 = work_q[7];
-    if (work_q[7].ticks == '0) begin
-      work_s8.ticks = LEVEL_W'(1);
-    end else if (work_q[7].ticks > LEVEL_W'(PACE_SPAN)) begin
-      work_s8.ticks = LEVEL_W'(PACE_SPAN);
+    work_s9 = work_q[9];
+    if (work_q[9].ticks == '0) begin
+      work_s9.ticks = LEVEL_W'(1);
+    end else if (work_q[9].ticks > LEVEL_W'(PACE_SPAN)) begin
+      work_s9.ticks = LEVEL_W'(PACE_SPAN);
     end
   end
 
@@ -336,12 +351,14 @@ module gdr_rate_limiter
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) work_q[2] <= work_s1;
-    if (valid_q[2]) work_q[3] <= work_q[2];
-    if (valid_q[3]) work_q[4] <= work_s4;
-    if (valid_q[4]) work_q[5] <= work_s5;
-    if (valid_q[5]) work_q[6] <= work_s6;
-    if (valid_q[6]) work_q[7] <= work_s7;
-    if (valid_q[7]) work_q[8] <= work_s8;
+    if (valid_q[2]) work_q[3] <= work_s2;
+    if (valid_q[3]) work_q[4] <= work_q[3];
+    if (valid_q[4]) work_q[5] <= work_s4;
+    if (valid_q[5]) work_q[6] <= work_s5;
+    if (valid_q[6]) work_q[7] <= work_q[6];
+    if (valid_q[7]) work_q[8] <= work_s7;
+    if (valid_q[8]) work_q[9] <= work_s8;
+    if (valid_q[9]) work_q[10] <= work_s9;
   end
 
   // ---------------------------------------------------------------------
@@ -350,13 +367,13 @@ module gdr_rate_limiter
 
   always_comb begin
     grant_wr.valid = 1'b1;
-    grant_wr.open = work_q[6].open;
-    grant_wr.qpn = work_q[6].qpn;
-    grant_wr.seq = work_q[6].seq;
-    grant_wr.tokens = RATE_W'(work_q[6].level);
-    grant_wr.stamp = work_q[6].stamp;
-    grant_wr.rate = work_q[6].rate_new;
-    grant_wr.rate_time = work_q[6].rate_time;
+    grant_wr.open = work_q[GRANT_STAGE].open;
+    grant_wr.qpn = work_q[GRANT_STAGE].qpn;
+    grant_wr.seq = work_q[GRANT_STAGE].seq;
+    grant_wr.tokens = RATE_W'(work_q[GRANT_STAGE].level);
+    grant_wr.stamp = work_q[GRANT_STAGE].stamp;
+    grant_wr.rate = work_q[GRANT_STAGE].rate_new;
+    grant_wr.rate_time = work_q[GRANT_STAGE].rate_time;
   end
 
   gdr_ram_1r1w #(
@@ -364,8 +381,8 @@ module gdr_rate_limiter
       .WIDTH(GRANT_W)
   ) u_grant (
       .clk    (clk),
-      .wr_en  (valid_q[6]),
-      .wr_addr(work_q[6].slot),
+      .wr_en  (valid_q[GRANT_STAGE]),
+      .wr_addr(work_q[GRANT_STAGE].slot),
       .wr_data(grant_wr),
       .wr_strb(1'b1),
       .rd_en  (sched_rate_grant_rd_en),
@@ -377,7 +394,7 @@ module gdr_rate_limiter
   // Stage 8: release an open slot, or put a closed one on the pacing wheel
   // ---------------------------------------------------------------------
 
-  assign last = work_q[8];
+  assign last = work_q[STAGES];
 
   // A younger computation of the same slot decides instead
   always_comb begin

@@ -15,7 +15,7 @@ package gdr_rate_pkg;
   localparam int unsigned PACE_SPAN = 2 ** PACE_W;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned MUL_STAGES = 2;
-  localparam int unsigned LIMIT_STAGES = 8;  // write-back to grant, release and insert
+  localparam int unsigned LIMIT_STAGES = 10;  // write-back to grant, release and insert
   /* verilator lint_on UNUSEDPARAM */
 
   // Bucket fields of REQ as the limiter keeps them for a slot

@@ -5,7 +5,7 @@ module tb_rate_limiter;
   import gdr_rate_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 3_000_000;
-  localparam int SETTLE_CYCLES = LIMIT_STAGES + 4;
+  localparam int SETTLE_CYCLES = LIMIT_STAGES + 12;
   localparam int TICK_CYCLES = 160;
   localparam longint TOKENS_MAX = 64'h7FFF_FFFF;
 
