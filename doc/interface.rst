@@ -2283,8 +2283,11 @@ length. Several CNPs that arrive before one packet cut the rate once.
 
 A limited QP whose level is not above 0 leaves the scheduler's turns and
 is released at a pacing deadline. The deadline may be early but never
-late, so at a constant rate ``R`` the QP sends at most RL_BURST + ``R T``
-+ one MTU of payload bytes over any span of ``T`` ticks. Pacing handles at
+late, so at a constant rate ``R`` the QP starts at most RL_BURST + ``R T``
++ one MTU of payload bytes over any span of ``T`` ticks. A packet is
+counted when the scheduler starts it. Packets already started wait in the
+transmit queue behind other QPs' packets, so they can reach the port after
+a cut. Pacing handles at
 most one tick a cycle, so with a very small TIMER_TICK or many QPs due in
 one tick a release comes after its deadline.
 

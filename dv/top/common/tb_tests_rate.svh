@@ -67,14 +67,30 @@ task automatic cut_once(input int peer_qpn, output longint cnp_cycle);
   $display("tb: CNP for QP 0x%0h counted at cycle %0d", peer_qpn, cnp_cycle);
 endtask
 
-// Payload bytes sent to one peer QP between two cycles
-task automatic bytes_between(input int peer_qpn, input longint from, input longint to_cycle,
+// Payload bytes of the packets engine 0 starts, by QP. The limit applies where a packet
+// starts, and the transmit queue can still hold packets started before a cut.
+longint started_bytes[int];
+
+always @(posedge clk) begin
+  if (g_engine[0].u_dut.u_send_sched.exec_job_valid) begin
+    int qpn = int'(g_engine[0].u_dut.u_send_sched.exec_job.job.qpn);
+    longint pay_len = longint'(g_engine[0].u_dut.u_send_sched.exec_job.job.pay_len);
+    started_bytes[qpn] = (started_bytes.exists(qpn) ? started_bytes[qpn] : 0) + pay_len;
+  end
+end
+
+function automatic longint started(input int qpn);
+  return started_bytes.exists(qpn) ? started_bytes[qpn] : 0;
+endfunction
+
+// Payload bytes engine 0 starts on one QP between two cycles
+task automatic bytes_between(input int qpn, input longint from, input longint to_cycle,
                              output longint bytes);
   longint start;
   while (cycle < from) @(posedge clk);
-  start = tb_link_qp_bytes(0, peer_qpn);
+  start = started(qpn);
   while (cycle < to_cycle) @(posedge clk);
-  bytes = tb_link_qp_bytes(0, peer_qpn) - start;
+  bytes = started(qpn) - start;
 endtask
 
 // Check a window of ticks at a constant rate against the bucket bound, and, where the QP
@@ -134,9 +150,9 @@ task automatic test_rate_cnp();
     longint start[3];
     foreach (others[q]) start[q] = 0;
     while (cycle < from) @(posedge clk);
-    foreach (others[q]) start[q] = tb_link_qp_bytes(0, 16'h0702 + q);
-    bytes_between(16'h0701, from, to_cycle, bytes);
-    foreach (others[q]) others[q] = tb_link_qp_bytes(0, 16'h0702 + q) - start[q];
+    foreach (others[q]) start[q] = started(16'h0602 + q);
+    bytes_between(16'h0601, from, to_cycle, bytes);
+    foreach (others[q]) others[q] = started(16'h0602 + q) - start[q];
     check_window($sformatf("period %0d", k), bytes, rate_after(p, k), period_ticks - 4, p, k < 2);
     if (k == 0) begin
       foreach (others[q]) begin
@@ -171,7 +187,7 @@ task automatic test_rate_share();
   $display("tb: QP 0x0612 alone");
   for (int i = 0; i < 30; i++) post_write(0, 16'h0612, 4096, WQE_WRITE, i % 6 == 5 ? RING_SQ : RING_NONE);
   wait_cycles(1000);
-  bytes_between(16'h0712, cycle, cycle + window, alone);
+  bytes_between(16'h0612, cycle, cycle + window, alone);
   wait_complete("QP 0x0612 alone");
 
   $display("tb: QP 0x0611 paced at %0d bytes a tick beside QP 0x0612", rate_after(p, 0));
@@ -182,8 +198,8 @@ task automatic test_rate_share();
   for (int i = 0; i < 30; i++) post_write(0, 16'h0612, 4096, WQE_WRITE, i % 6 == 5 ? RING_SQ : RING_NONE);
   wait_cycles(1000);
   fork
-    bytes_between(16'h0712, cycle, cycle + window, shared);
-    bytes_between(16'h0711, cycle, cycle + window, paced);
+    bytes_between(16'h0612, cycle, cycle + window, shared);
+    bytes_between(16'h0611, cycle, cycle + window, paced);
   join
   check_window("paced QP 0x0611", paced, rate_after(p, 0), int'(window / TICK_CYCLES), p, 1'b1);
   $display("tb: QP 0x0612 sends %0d bytes alone and %0d beside the paced QP", alone, shared);
@@ -235,14 +251,14 @@ task automatic test_rate_regs();
   wait_cycles(600);
   cut_once(16'h0721, cnp_cycle);
   wait_cycles(int'(window));
-  bytes_between(16'h0721, cycle, cycle + window, held);
+  bytes_between(16'h0621, cycle, cycle + window, held);
   check_window("without recovery", held, rate_after(p, 0), int'(window / TICK_CYCLES), p, 1'b1);
 
   $display("tb: RL_STEP raised in mid-traffic, the QP recovers within one period");
   p.step = 2048;
   rate_registers(0, p);
   wait_cycles((2 << p.period) * TICK_CYCLES);
-  bytes_between(16'h0721, cycle, cycle + window, held);
+  bytes_between(16'h0621, cycle, cycle + window, held);
   $display("tb: %0d bytes in %0d ticks after recovery", held, window / TICK_CYCLES);
   check(held > p.burst + rate_after(p, 0) * (window / TICK_CYCLES + 2) + RATE_MTU, $sformatf(
         "QP unlimited again after RL_STEP changed (%0d bytes)", held));
