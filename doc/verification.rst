@@ -235,9 +235,9 @@ Test plan
      - Limiter registers
      - RATE_REGS_STATUS
    * - ``throughput``
-     - Three 4 KB WRITEs on each of 256 QPs from engine 0 with the
+     - Two 4 KB WRITEs on each of 256 QPs from engine 0 with the
        400-cycle memory model and the link always ready. Payload bytes a
-       cycle over 20,000 cycles after a 3,000-cycle start are checked
+       cycle over 16,000 cycles after a 3,000-cycle start are checked
        against 46.9. A flood of one ACK per packet into engine 0 then
        measures the share of contended pipeline B issue slots that go to
        clients other than the parser.
