@@ -5,6 +5,7 @@ LINT_TOPS ?= gdr_engine gdr_ctx_ram gdr_ram_1p
 ELAB_TOP ?= $(LINT_TOPS)
 TESTS ?=
 SEED ?= 1
+TOP_BUILD_JOBS ?= 2
 SYN_TOP ?= gdr_engine
 
 .PHONY: lint test elab model mutants mutants-ci
@@ -13,7 +14,7 @@ lint:
 	dv/scripts/lint.sh $(LINT_TOPS)
 
 test:
-	python3 dv/scripts/run_tests.py --seed $(SEED) --timeout 1800 $(TESTS)
+	python3 dv/scripts/run_tests.py --seed $(SEED) --timeout 1800 --top-build-jobs $(TOP_BUILD_JOBS) $(TESTS)
 
 elab:
 	syn/elab.sh $(ELAB_TOP)

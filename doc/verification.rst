@@ -12,10 +12,17 @@ no RTL and no RTL package. It knows the engine only by the ports of
 ``gdr_engine``.
 
 You run the top-level tests with ``make test``, together with the unit
-benches. Each test lives in ``dv/top/<test>/`` and selects its sequence
-with a define in its ``files.f``. The shared bench is in ``dv/top/common``
-and the model in ``dv/model``. After the simulation, ``post.sh`` parses
-every transmitted frame with Scapy.
+benches. The bench in ``dv/top/common`` is built once as ``tb_top``, and
+every test runs on that build, chosen with ``+test=<name>``. The model is in
+``dv/model``. After the simulation, ``post.sh`` parses every transmitted
+frame with Scapy.
+
+To add a test, you write a task ``test_<name>`` in an include file under
+``dv/top/common`` and put the line ```TB_REGISTER_TEST(<name>)`` below it.
+You then add a folder ``dv/top/<name>/`` with a ``files.f`` that defines
+``TB_TEST=test_<name>``, and an optional ``post.sh``. Every test shares one
+build, so its ``files.f`` lists the same sources as the others, and a new
+include file needs its own ```include`` line in ``tb_bench.sv``.
 
 Testbench
 =========

@@ -2,16 +2,17 @@
 """Build and run the unit and top-level testbenches with Verilator."""
 
 import argparse
-import concurrent.futures
 import os
 import pathlib
+import queue
 import re
 import subprocess
 import sys
 import threading
 import time
 
-BENCH_GLOBS = ("dv/unit/*/files.f", "dv/top/*/files.f")
+TOP_BENCH = "two_engine"
+TOP_BENCH_LIST = "dv/top/common/bench.f"
 KNOWN_ISSUES = pathlib.Path("dv/known_issues.txt")
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal",
@@ -27,19 +28,42 @@ def report(text):
 
 
 def find_benches(names):
-    benches = {}
-    for pattern in BENCH_GLOBS:
+    """Return {name: folder} of the unit benches and of the two-engine tests."""
+    units, tops = {}, {}
+    for kind, pattern in ((units, "dv/unit/*/files.f"), (tops, "dv/top/*/files.f")):
         for files in sorted(pathlib.Path(".").glob(pattern)):
             name = files.parent.name
-            if name in benches:
-                sys.exit(f"error: two benches named {name}: {benches[name]} and {files.parent}")
-            benches[name] = files.parent
+            if name in units or name in tops:
+                sys.exit(f"error: two benches named {name}")
+            kind[name] = files.parent
     if names:
-        missing = [name for name in names if name not in benches]
+        missing = [name for name in names if name not in units and name not in tops]
         if missing:
             sys.exit(f"error: no bench named {' '.join(missing)}")
-        benches = {name: benches[name] for name in names}
-    return benches
+        units = {name: folder for name, folder in units.items() if name in names}
+        tops = {name: folder for name, folder in tops.items() if name in names}
+    return units, tops
+
+
+def top_build_options(tops):
+    """Check that every two-engine test asks for the same build, and return it."""
+    options = None
+    for name, folder in tops.items():
+        lines = [line.strip() for line in (folder / "files.f").read_text().splitlines()]
+        lines = [line for line in lines if line and not line.startswith("//")]
+        test = [line for line in lines if line.startswith("+define+TB_TEST=")]
+        if test != [f"+define+TB_TEST=test_{name}"]:
+            sys.exit(f"error: {folder}/files.f must define TB_TEST=test_{name} once")
+        # Older folders also name a top module, which the shared bench no longer takes
+        rest = [line for line in lines
+                if not line.startswith(("+define+TB_TEST=", "+define+TB_TOP="))]
+        if options is None:
+            options, first = rest, name
+        elif rest != options:
+            sys.exit(f"error: {folder}/files.f differs from that of {first} beyond TB_TEST; "
+                     "every two-engine test shares one build, so put build options in "
+                     f"{TOP_BENCH_LIST}")
+    return options
 
 
 def read_known_issues():
@@ -64,26 +88,9 @@ def run_logged(command, log, timeout, env=None):
             return None
 
 
-def run_bench(name, folder, args):
-    """Return (status, detail): pass, fail, build-error or timeout."""
-    work = pathlib.Path(args.build) / name
-    work.mkdir(parents=True, exist_ok=True)
-    (work / "status").unlink(missing_ok=True)
-    top = f"tb_{name}"
-    start = time.monotonic()
-    report(f"start  {name}")
-
-    # Build
-    build = ["verilator", *VERILATOR_FLAGS, "--build-jobs", str(args.build_jobs),
-             "-f", str(folder / "files.f"), "--top-module", top,
-             "-Mdir", str(work / "obj_dir"), "-o", top]
-    code = run_logged(build, work / "build.log", args.timeout)
-    if code != 0:
-        return "build-error", work / "build.log"
-
-    # Simulate
-    sim = [str(work / "obj_dir" / top), "+verilator+rand+reset+2",
-           f"+verilator+seed+{args.seed}"]
+def simulate(name, folder, work, model, plusargs, args):
+    """Run a built model and the bench's own check; return (status, detail)."""
+    sim = [str(model), "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}", *plusargs]
     env = dict(os.environ, BENCH_BUILD=str(work))
     code = run_logged(sim, work / "sim.log", args.timeout, env)
     if code is None:
@@ -103,7 +110,85 @@ def run_bench(name, folder, args):
                                   env=env).returncode
         if code != 0:
             return "fail", work / "post.log"
-    return "pass", f"{time.monotonic() - start:.0f} s"
+    return "pass", None
+
+
+def build(top, options, work, build_jobs, args):
+    """Build one Verilator model; return its path, or None after writing build.log."""
+    work.mkdir(parents=True, exist_ok=True)
+    command = ["verilator", *VERILATOR_FLAGS, "--build-jobs", str(build_jobs), *options,
+               "--top-module", top, "-Mdir", str(work / "obj_dir"), "-o", top]
+    code = run_logged(command, work / "build.log", args.build_timeout)
+    return work / "obj_dir" / top if code == 0 else None
+
+
+def fresh_work(name, args):
+    work = pathlib.Path(args.build) / name
+    work.mkdir(parents=True, exist_ok=True)
+    for stale in ("status", "sim.log", "post.log", "frames.txt"):
+        (work / stale).unlink(missing_ok=True)
+    return work
+
+
+def run_unit(name, folder, args):
+    """Build and run one unit bench; return (status, detail)."""
+    work = fresh_work(name, args)
+    start = time.monotonic()
+    report(f"start  {name}")
+    model = build(f"tb_{name}", ["-f", str(folder / "files.f")], work, args.build_jobs, args)
+    if model is None:
+        return "build-error", work / "build.log"
+    status, detail = simulate(name, folder, work, model, [], args)
+    return status, detail or f"{time.monotonic() - start:.0f} s"
+
+
+def run_top(name, folder, model, args):
+    """Run one two-engine test on the shared model; return (status, detail)."""
+    work = fresh_work(name, args)
+    start = time.monotonic()
+    report(f"start  {name}")
+    if model is None:
+        return "build-error", pathlib.Path(args.build) / TOP_BENCH / "build.log"
+    status, detail = simulate(name, folder, work, model, [f"+test={name}"], args)
+    return status, detail or f"{time.monotonic() - start:.0f} s"
+
+
+class Scheduler:
+    """Run jobs on a fixed number of workers, two-engine tests first once they can start."""
+
+    def __init__(self, workers):
+        self.ready = queue.PriorityQueue()
+        self.lock = threading.Lock()
+        self.pending = 0
+        self.order = 0
+        self.done = threading.Event()
+        self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
+
+    def add(self, priority, job):
+        with self.lock:
+            self.pending += 1
+            self.order += 1
+            self.ready.put((priority, self.order, job))
+
+    def work(self):
+        while True:
+            _, _, job = self.ready.get()
+            if job is None:
+                return
+            job()
+            with self.lock:
+                self.pending -= 1
+                if self.pending == 0:
+                    self.done.set()
+
+    def run(self):
+        if self.pending == 0:
+            return
+        for thread in self.threads:
+            thread.start()
+        self.done.wait()
+        for _ in self.threads:
+            self.ready.put((0, 0, None))
 
 
 def main():
@@ -113,39 +198,71 @@ def main():
     parser.add_argument("--seed", default=os.environ.get("SEED", "1"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--build-jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--top-build-jobs", type=int, default=None,
+                        help="compile jobs of the two-engine build (default: --build-jobs)")
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per simulation")
+    parser.add_argument("--build-timeout", type=int, default=1800, help="seconds per build")
     args = parser.parse_args()
 
-    benches = find_benches(args.tests)
-    if not benches:
+    units, tops = find_benches(args.tests)
+    if not units and not tops:
         print("error: no testbench found")
         print("0 passed, 0 failed")
         return 1
+    options = top_build_options(tops) if tops else None
     known = read_known_issues()
-    print(f"running {len(benches)} benches, {args.jobs} at a time, seed {args.seed}", flush=True)
+    print(f"running {len(units)} unit benches and {len(tops)} two-engine tests on one build, "
+          f"{args.jobs} at a time, seed {args.seed}", flush=True)
 
     passed, failed, known_failed = [], [], []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_bench, name, folder, args): name
-                   for name, folder in benches.items()}
-        for future in concurrent.futures.as_completed(futures):
-            name = futures[future]
-            status, detail = future.result()
-            (pathlib.Path(args.build) / name / "status").write_text(status + "\n")
+
+    def record(name, status, detail):
+        (pathlib.Path(args.build) / name / "status").write_text(status + "\n")
+        with PRINT_LOCK:
             if status == "pass":
                 passed.append(name)
                 note = "  (known issue now passes, remove it from the list)" if name in known else ""
-                report(f"PASS   {name} ({detail}){note}")
+                print(f"PASS   {name} ({detail}){note}", flush=True)
             elif name in known:
                 known_failed.append(name)
-                report(f"KNOWN  {name}: {status}, {known[name]} ({detail})")
+                print(f"KNOWN  {name}: {status}, {known[name]} ({detail})", flush=True)
             else:
                 failed.append(name)
                 lines = [f"FAIL   {name}: {status} ({detail})"]
                 if isinstance(detail, pathlib.Path) and detail.exists():
                     lines += [f"       {line}"
                               for line in detail.read_text(errors="replace").splitlines()[-15:]]
-                report("\n".join(lines))
+                print("\n".join(lines), flush=True)
+
+    scheduler = Scheduler(args.jobs)
+
+    def unit_job(name, folder):
+        return lambda: record(name, *run_unit(name, folder, args))
+
+    def top_job(name, folder, model):
+        return lambda: record(name, *run_top(name, folder, model, args))
+
+    # Build the two-engine bench first, since its tests wait for it
+    def top_build_job():
+        work = pathlib.Path(args.build) / TOP_BENCH
+        start = time.monotonic()
+        report(f"start  {TOP_BENCH} build for {len(tops)} tests")
+        work.mkdir(parents=True, exist_ok=True)
+        (work / "files.f").write_text("\n".join(options) + "\n")
+        model = build("tb_top", ["-f", str(work / "files.f")], work,
+                      args.top_build_jobs or args.build_jobs, args)
+        if model is None:
+            report(f"FAIL   {TOP_BENCH} build ({work / 'build.log'})")
+        else:
+            report(f"built  {TOP_BENCH} ({time.monotonic() - start:.0f} s)")
+        for name, folder in tops.items():
+            scheduler.add(0, top_job(name, folder, model))
+
+    if tops:
+        scheduler.add(0, top_build_job)
+    for name, folder in units.items():
+        scheduler.add(1, unit_job(name, folder))
+    scheduler.run()
 
     if known_failed:
         print(f"known issues still failing: {len(known_failed)} ({', '.join(sorted(known_failed))})")

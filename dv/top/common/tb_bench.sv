@@ -1,16 +1,10 @@
 // Two-engine testbench
 
-`ifndef TB_TOP
-`define TB_TOP tb_top
-`endif
-`ifndef TB_TEST
-`define TB_TEST test_write_basic
-`endif
 `ifndef TB_WATCHDOG
 `define TB_WATCHDOG 3000000
 `endif
 
-module `TB_TOP;
+module tb_top;
   import tb_top_pkg::*;
 
   localparam int ENGINES = 2;
@@ -348,6 +342,11 @@ module `TB_TOP;
     );
   end
 
+  // Test selection by +test=NAME
+  string test_name;
+  bit    test_started;
+  bit    test_found;
+
   `include "tb_library.svh"
   `include "tb_tests.svh"
 
@@ -362,8 +361,13 @@ module `TB_TOP;
 
     // Default link: lossless, always ready, 40 cycles of delay
     for (int d = 0; d < ENGINES; d++) tb_link_config(d, 0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 40);
-    `TB_TEST();
-    finish_test();
+
+    // Hand over to the registered test of that name
+    if (!$value$plusargs("test=%s", test_name)) $fatal(1, "tb: no +test=NAME given");
+    $display("tb: running test %s", test_name);
+    test_started = 1'b1;
+    repeat (2) @(posedge clk);
+    if (!test_found) $fatal(1, "tb: no test registered as %s", test_name);
   end
 
 endmodule

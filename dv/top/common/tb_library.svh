@@ -396,18 +396,10 @@ endtask
 task automatic finish_test();
   int passed;
   int failed;
-  string name;
   tb_capture_flush();
   passed = sv_passed + tb_checks_passed();
   failed = sv_failed + tb_checks_failed();
-  name   = $sformatf("%m");
-  for (int i = 0; i < name.len(); i++) begin
-    if (name[i] == ".") begin
-      name = name.substr(0, i - 1);
-      break;
-    end
-  end
-  $display("%s: %0d passed, %0d failed", name, passed, failed);
+  $display("%s: %0d passed, %0d failed", test_name, passed, failed);
   if (failed != 0) $fatal(1, "%0d checks failed", failed);
   $finish;
 endtask
@@ -435,3 +427,14 @@ task automatic reset_both();
     engine_start(1);
   join
 endtask
+
+// Register test_NAME to run when the bench is started with +test=NAME
+`define TB_REGISTER_TEST(NAME) \
+  initial begin \
+    wait (test_started); \
+    if (test_name == `"NAME`") begin \
+      test_found = 1'b1; \
+      test_``NAME(); \
+      finish_test(); \
+    end \
+  end

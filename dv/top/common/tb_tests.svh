@@ -59,6 +59,7 @@ task automatic test_write_basic();
   end
   final_checks();
 endtask
+`TB_REGISTER_TEST(write_basic)
 
 task automatic test_write_stress();
   int mtu_code[4] = '{0, 1, 2, 1};
@@ -105,6 +106,7 @@ task automatic test_write_stress();
   end
   final_checks();
 endtask
+`TB_REGISTER_TEST(write_stress)
 
 task automatic test_write_protection();
   int key;
@@ -151,6 +153,7 @@ task automatic test_write_protection();
   end
   final_checks();
 endtask
+`TB_REGISTER_TEST(write_protection)
 
 task automatic test_latency();
   int inline_seen [$];
@@ -201,6 +204,7 @@ task automatic test_latency();
   end
   final_checks();
 endtask
+`TB_REGISTER_TEST(latency)
 
 task automatic test_parked_packets();
   localparam int QPS = 32;
@@ -230,6 +234,7 @@ task automatic test_parked_packets();
   check(pool_drops + miss_drops != 0, "the pending pool or the miss entries were held full");
   final_checks();
 endtask
+`TB_REGISTER_TEST(parked_packets)
 
 task automatic test_reset_traffic();
   logic [31:0] status;
@@ -305,3 +310,4 @@ task automatic test_reset_traffic();
     check(value >= 1, $sformatf("frame presented at release counted as a MAC drop (%0d)", value));
   end
 endtask
+`TB_REGISTER_TEST(reset_traffic)
