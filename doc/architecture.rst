@@ -88,10 +88,9 @@ Units
        banks, and pipelines A and B with forwarding
    * - ``gdr_rsp_seq``
      - Execute stage of pipeline A: window classification, duplicates,
-       commits, ACK and completion requests, placement tickets. The
-       out-of-order bitmap pool, receive WQE prefetch and message-end
-       records are not built, so every request ahead of ``epsn`` is
-       dropped with a sequence NAK.
+       commits, ACK and completion requests, placement tickets, the pool of
+       256 out-of-order bitmaps and the SACK range search. Receive WQE
+       prefetch and message-end records are not built.
    * - ``gdr_placement``
      - Realigns payload to its host address, splits it at page and 4 KB
        boundaries, translates and writes it with byte strobes, and publishes
@@ -277,6 +276,10 @@ pipeline is carried to the other by an error event.
      - 3
      - ``gdr_doorbell``
      - ``PA_RQ_DB``
+   * - A
+     - 4
+     - ``gdr_rsp_seq``
+     - ``PA_ADVANCE``
    * - B
      - parser
      - ``gdr_mem_protect`` receive check
@@ -384,14 +387,89 @@ with a good CRC and no MAC error the PSN is marked or ``epsn`` advances, and
 the ACK generator and the completion writer are told. With a bad CRC the
 bytes already written are overwritten when the packet is retransmitted.
 
-Out-of-order acceptance borrows a 256-bit bitmap from a pool of 256 on the
-first hole and returns it when ``epsn`` catches up. Receive WQEs are
-prefetched, up to four per QP, into a shared buffer of 64 entries. Message
-ends that need a completion take a record from a pool of 256, at most eight
-per QP for out-of-order messages. Out-of-order READ requests and atomics are
-held until ``epsn`` passes them. One message-end record, one READ response
-entry and one atomic replay entry are kept for packets at ``epsn``, so a
+Receive WQEs are planned to be prefetched, up to four per QP, into a shared
+buffer of 64 entries, and message ends that need a completion to take a
+record from a pool of 256, at most eight per QP for out-of-order messages.
+Out-of-order READ requests and atomics are planned to be held until
+``epsn`` passes them. One message-end record, one READ response entry and
+one atomic replay entry are to be kept for packets at ``epsn``, so that a
 packet at ``epsn`` never waits for a resource that packets behind it hold.
+None of these is built in this version.
+
+Responder bitmaps
+-----------------
+
+A QP borrows a 256-bit bitmap from a pool of 256 when it accepts its first
+packet ahead of ``epsn``, and keeps the handle in RSP (``bitmap_valid``,
+``bitmap``). Bit ``i`` stands for the PSN whose bits 7:0 are ``i``, so the
+bitmap never shifts. The bitmaps sit in one 256 x 256-bit RAM behind
+``gdr_ram_1r1w``, indexed by handle. Handles are handed out from a counter
+after reset and from a free list after that, so the pool needs no sweep,
+and a borrowed bitmap starts empty without being read.
+
+The execute stage cannot read the bitmap inside its one-cycle loop, so
+``gdr_rsp_seq`` splits the work into stages after execute:
+
+.. list-table:: Stages after the execute stage
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - Execute
+     - Classify against ``epsn`` as it stands in RSP, borrow a handle,
+       start the bitmap read, decide the NAKs that need no bitmap
+   * - Mark
+     - Take the newest bitmap (RAM data, or the write of the cycle before
+       when it hit the same handle). Find duplicates ahead of ``epsn``, mark
+       a committed PSN, clear the PSNs a ``PA_ADVANCE`` passed, write the
+       bitmap back. Hand out the placement ticket and push the placement and
+       completion requests.
+   * - Find
+     - Find the first unmarked PSN at or after ``epsn``, which is the true
+       ``epsn``. Queue a ``PA_ADVANCE`` when the PSN at ``epsn`` is marked
+       or the bitmap is empty, and mark the run edges for the SACK search.
+   * - Range 1 to 4
+     - One find-first over the run starts and one over the run ends per
+       stage, each a two-level search over 16 groups of 16 bits. The last
+       stage fills ``cum_psn``, the ranges and ``sack_count`` and pushes the
+       ACK request.
+
+Once a QP holds a bitmap, the execute stage never moves its ``epsn``. Every
+accepted packet of the QP, in order or not, is marked at its commit and
+answered at once. ``epsn`` moves only by ``PA_ADVANCE``, which the Find
+stage queues with the true ``epsn`` as its target and which enters pipeline
+A through client port 4. It is executed like any other operation of the
+QP, so later packets see the new ``epsn`` through the cache's forwarding.
+Its Mark stage clears the passed PSNs, and its Find stage queues another
+``PA_ADVANCE`` when a packet marked meanwhile continues the run. An advance
+whose target is not after ``epsn`` or whose handle is no longer the QP's is
+ignored, so a stale or repeated one does no harm.
+
+While a ``PA_ADVANCE`` is on its way, RSP holds a stale ``epsn`` that is
+marked. A copy of that PSN is then classified as in order but found
+marked at the Mark stage, and a new packet at the true ``epsn`` is taken
+as out of order and passed by the next advance. ACKs never show the stale
+value, because every ACK of a QP that holds a bitmap takes ``cum_psn``
+from the Find stage.
+
+A duplicate found in the bitmap gets a drop request instead of a placement
+request and an ACK from the Mark stage. Its TAIL finds its PSN marked too
+and stays silent, which needs no state because no other packet of the QP
+can come between a HEAD and its TAIL.
+
+The bitmap goes back to the pool by a ``PA_ADVANCE`` with its release bit,
+queued by an operation whose Mark stage left the bitmap empty. Because
+packets may be marked between that snapshot and the advance, a flag per
+handle records any mark executed after the last empty snapshot, and the
+advance releases only when the flag is clear and no HEAD waits for its
+TAIL. A QP that leaves READY or moves to error returns its bitmap at once.
+
+The ``PA_ADVANCE`` queue has eight entries and drops a follow-up when it is
+full, so pipeline A never waits on it. Any later operation of the QP queues
+the follow-up again, and a retransmission by the peer is such an
+operation. The Mark stage shows every ``epsn`` move (QPN and new ``epsn``)
+on ``track_epsn``, for units that release held work in PSN order.
 
 Placement hands out tickets in pipeline A order and publishes
 ``place_done_ticket``, below which every ticket has all its write
@@ -781,8 +859,9 @@ this derivation.
      - RTL
    * - U10
      - ``gdr_rsp_seq``
-     - Execute, to ``rspseq_ackgen_req_valid`` (the ACK request FIFO)
-     - 1
+     - Execute, to ``rspseq_ackgen_req_valid``: the Mark, Find and four
+       range stages, then the ACK request FIFO
+     - 7
      - RTL
    * - U11
      - ``gdr_ack_gen``
@@ -927,7 +1006,7 @@ beats long, so the parser gives one FULL event for each.
      - U7a
    * -
      - Total, target at most 32
-     - 23
+     - 29
 
 Throughput
 ----------

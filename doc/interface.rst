@@ -1204,7 +1204,9 @@ requester state, both written by the engine when it writes the line back.
      - Meaning
    * - 64 to 66
      - ``epsn``
-     - Expected PSN: every request PSN before it has been received
+     - Expected PSN: every request PSN before it has been received. While
+       the QP holds a bitmap, it can stop short of marked PSNs for the few
+       cycles until the engine moves it past them.
    * - 68 bit 0
      - ``error``
      - The QP is in error (responder side)
@@ -2003,7 +2005,8 @@ Acknowledgment
 The responder sends an ACK at once when a packet with ``ack_req`` is
 committed, when a duplicate arrives (except the dropped duplicates of
 `Sequence tracking at the responder`_), and when a committed out-of-order
-packet finds the PSN before it unmarked (a hole newly found). Otherwise it
+packet finds the PSN before it unmarked (a hole newly found). While the QP
+holds a bitmap, every committed packet is acknowledged at once. Otherwise it
 coalesces: an ACK is sent when ACK_COUNT packets have been committed since
 the last ACK, or ACK_TIME ticks after the first of them was committed,
 whichever comes first. An ACK or NAK sent for any reason resets both.
@@ -3095,10 +3098,14 @@ specification from a test of this version.
        (RX_DROP_RNR). A duplicate atomic is acknowledged.
    * - READ and atomic requester (outstanding-request table)
      - READ and atomic responses are dropped and counted in RX_STALE.
-   * - Out-of-order bitmaps at the responder
-     - Every request ahead of ``epsn`` is dropped as in step 6 of the
-       request checks, with one sequence NAK per ``epsn``. ACKs carry no
-       SACK ranges.
+   * - Message-end records for WRITE with immediate
+     - A packet ahead of ``epsn`` that ends a WRITE with immediate is
+       refused as in step 8 of the request checks (selective NAK,
+       RX_DROP_RESOURCE), unless every PSN from ``epsn`` up to it is
+       marked. Its completion is therefore never held.
+   * - Return of a bitmap held by a reloaded QP
+     - A bitmap held by a QP whose context software reloads or destroys
+       while it still has holes is not returned to the pool.
    * - Retransmission bitmaps at the requester
      - SACK ranges are never marked. An ACK with SACK ranges starts one
        go-back per acknowledged PSN, as with an empty pool.

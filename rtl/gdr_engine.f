@@ -41,6 +41,9 @@ rtl/retx/gdr_retx_pkg.sv
 rtl/retx/gdr_retx_exec.sv
 rtl/retx/gdr_retx_locate.sv
 rtl/retx/gdr_retx.sv
+rtl/rsp_seq/gdr_rsp_pkg.sv
+rtl/rsp_seq/gdr_rsp_track.sv
+rtl/rsp_seq/gdr_rsp_sack.sv
 rtl/rsp_seq/gdr_rsp_seq.sv
 rtl/rx_parser/gdr_rx_hdr_check.sv
 rtl/rx_parser/gdr_rx_parser.sv

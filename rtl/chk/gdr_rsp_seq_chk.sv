@@ -23,6 +23,11 @@ module gdr_rsp_seq_chk
     input logic                          rspseq_ctx_err_valid,
     input logic                          rspseq_ctx_err_ready,
     input gdr_pb_op_t                    rspseq_ctx_err,
+    input logic                          rspseq_ctx_advance_valid,
+    input logic                          rspseq_ctx_advance_ready,
+    input gdr_pa_op_t                    rspseq_ctx_advance,
+    input logic                          track_epsn_valid,
+    input logic           [   PSN_W-1:0] track_epsn_psn,
     input logic                          place_push,
     input logic                          place_in_ready,
     input logic                          ack_push,
@@ -102,11 +107,48 @@ module gdr_rsp_seq_chk
   assert property (@(posedge clk) disable iff (checks_off)
       head_event |-> !ctx_rspseq_exec.rsp.head_accepted);
 
-  // ePSN moves by at most one packet
+  // ePSN moves by one packet, or by a follow-up over at most a window
+  logic [PSN_W-1:0] epsn_move;
+  logic             exec_advance;
+
+  assign epsn_move = rspseq_ctx_rsp_next.epsn - ctx_rspseq_exec.rsp.epsn;
+  assign exec_advance = ctx_rspseq_exec.op.kind == PA_ADVANCE;
+
   epsn_step :
   assert property (@(posedge clk) disable iff (checks_off)
-      ctx_rspseq_exec_valid |-> (rspseq_ctx_rsp_next.epsn == ctx_rspseq_exec.rsp.epsn) ||
-      (rspseq_ctx_rsp_next.epsn == ctx_rspseq_exec.rsp.epsn + 24'd1));
+      ctx_rspseq_exec_valid && !exec_advance |-> epsn_move <= 24'd1);
+
+  epsn_advance :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ctx_rspseq_exec_valid && exec_advance |-> epsn_move <= 24'(WINDOW));
+
+  // ePSN never moves while the QP holds a bitmap, except by a follow-up
+  epsn_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ctx_rspseq_exec_valid && !exec_advance && ctx_rspseq_exec.rsp.bitmap_valid |->
+      epsn_move == '0);
+
+  // A bitmap is borrowed only by a new packet ahead of ePSN
+  borrow_ahead :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ctx_rspseq_exec_valid && !ctx_rspseq_exec.rsp.bitmap_valid &&
+      rspseq_ctx_rsp_next.bitmap_valid |->
+      (ctx_rspseq_exec.op.kind == PA_RX) && (ctx_rspseq_exec.op.rx.kind != RXE_TAIL) &&
+      (ctx_rspseq_exec.op.rx.psn != ctx_rspseq_exec.rsp.epsn));
+
+  // A QP gives its bitmap back only between packets
+  release_between :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ctx_rspseq_exec_valid && ctx_rspseq_exec.rsp.bitmap_valid &&
+      !rspseq_ctx_rsp_next.bitmap_valid |-> !rspseq_ctx_rsp_next.head_accepted);
+
+  // Follow-up operations hold until taken
+  advance_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rspseq_ctx_advance_valid && !rspseq_ctx_advance_ready |=>
+      rspseq_ctx_advance_valid && $stable(
+      rspseq_ctx_advance
+  ));
 
   // The error bit is never cleared here
   error_sticky :
@@ -141,6 +183,14 @@ module gdr_rsp_seq_chk
       ctx_rspseq_exec_valid && (ctx_rspseq_exec.rsp.epsn == '1) &&
       (rspseq_ctx_rsp_next.epsn == '0));
 
+  long_advance :
+  cover property (@(posedge clk) disable iff (checks_off)
+      ctx_rspseq_exec_valid && exec_advance && (epsn_move > 24'd100));
+
+  epsn_reported :
+  cover property (@(posedge clk) disable iff (checks_off)
+      track_epsn_valid && (track_epsn_psn == '0));
+
   sequence_nak_sent :
   cover property (@(posedge clk) disable iff (checks_off)
       ctx_rspseq_exec_valid && !ctx_rspseq_exec.rsp.nak_sent && rspseq_ctx_rsp_next.nak_sent);
@@ -157,33 +207,38 @@ endmodule
 bind gdr_rsp_seq gdr_rsp_seq_chk #(
     .ARM_CREDITS(ARM_CREDITS)
 ) u_gdr_rsp_seq_chk (
-    .clk                    (clk),
-    .rst_n                  (rst_n),
-    .ctx_rspseq_exec_valid  (ctx_rspseq_exec_valid),
-    .ctx_rspseq_exec        (ctx_rspseq_exec),
-    .rspseq_ctx_rsp_next    (rspseq_ctx_rsp_next),
-    .rspseq_place_req_valid (rspseq_place_req_valid),
-    .rspseq_place_req_ready (rspseq_place_req_ready),
-    .rspseq_place_req       (rspseq_place_req),
-    .rspseq_ackgen_req_valid(rspseq_ackgen_req_valid),
-    .rspseq_ackgen_req_ready(rspseq_ackgen_req_ready),
-    .rspseq_ackgen_req      (rspseq_ackgen_req),
-    .rspseq_cpl_req_valid   (rspseq_cpl_req_valid),
-    .rspseq_cpl_req_ready   (rspseq_cpl_req_ready),
-    .rspseq_cpl_req         (rspseq_cpl_req),
-    .rspseq_ctx_err_valid   (rspseq_ctx_err_valid),
-    .rspseq_ctx_err_ready   (rspseq_ctx_err_ready),
-    .rspseq_ctx_err         (rspseq_ctx_err),
-    .place_push             (place_push),
-    .place_in_ready         (place_in_ready),
-    .ack_push               (ack_push),
-    .ack_in_ready           (ack_in_ready),
-    .cnp_push               (cnp_push),
-    .cnp_in_ready           (cnp_in_ready),
-    .cpl_push               (cpl_push),
-    .cpl_in_ready           (cpl_in_ready),
-    .err_push               (err_push),
-    .err_in_ready           (err_in_ready),
-    .arm_credits_q          (arm_credits_q),
-    .arm                    (arm)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .ctx_rspseq_exec_valid   (ctx_rspseq_exec_valid),
+    .ctx_rspseq_exec         (ctx_rspseq_exec),
+    .rspseq_ctx_rsp_next     (rspseq_ctx_rsp_next),
+    .rspseq_place_req_valid  (rspseq_place_req_valid),
+    .rspseq_place_req_ready  (rspseq_place_req_ready),
+    .rspseq_place_req        (rspseq_place_req),
+    .rspseq_ackgen_req_valid (rspseq_ackgen_req_valid),
+    .rspseq_ackgen_req_ready (rspseq_ackgen_req_ready),
+    .rspseq_ackgen_req       (rspseq_ackgen_req),
+    .rspseq_cpl_req_valid    (rspseq_cpl_req_valid),
+    .rspseq_cpl_req_ready    (rspseq_cpl_req_ready),
+    .rspseq_cpl_req          (rspseq_cpl_req),
+    .rspseq_ctx_err_valid    (rspseq_ctx_err_valid),
+    .rspseq_ctx_err_ready    (rspseq_ctx_err_ready),
+    .rspseq_ctx_err          (rspseq_ctx_err),
+    .rspseq_ctx_advance_valid(rspseq_ctx_advance_valid),
+    .rspseq_ctx_advance_ready(rspseq_ctx_advance_ready),
+    .rspseq_ctx_advance      (rspseq_ctx_advance),
+    .track_epsn_valid        (track_epsn_valid),
+    .track_epsn_psn          (track_epsn_psn),
+    .place_push              (place_push),
+    .place_in_ready          (place_in_ready),
+    .ack_push                (ack_push),
+    .ack_in_ready            (ack_in_ready),
+    .cnp_push                (cnp_push),
+    .cnp_in_ready            (cnp_in_ready),
+    .cpl_push                (cpl_push),
+    .cpl_in_ready            (cpl_in_ready),
+    .err_push                (err_push),
+    .err_in_ready            (err_in_ready),
+    .arm_credits_q           (arm_credits_q),
+    .arm                     (arm)
 );

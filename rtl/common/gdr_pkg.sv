@@ -612,7 +612,8 @@ package gdr_pkg;
     PA_RWQE      = 4'd2,  // receive WQE returned, aux = WQE index
     PA_ERROR     = 4'd3,  // error event from pipeline B, aux = status
     PA_CMD       = 4'd4,  // QP command, aux = command
-    PA_ACK_FLUSH = 4'd5   // coalescing time reached, send the owed ACK
+    PA_ACK_FLUSH = 4'd5,  // coalescing time reached, send the owed ACK
+    PA_ADVANCE   = 4'd6   // move ePSN over a marked run, aux = gdr_rsp_pkg advance
   } gdr_pa_kind_e;
 
   typedef enum logic [3:0] {

@@ -16,7 +16,7 @@ package gdr_ctx_pkg;
   localparam int unsigned CTX_TAG_W = QPN_W - SET_W;
   localparam int unsigned WAY_TAG_W = CTX_TAG_W + 1;
   localparam int unsigned SET_TAGS_W = WAYS * WAY_TAG_W;
-  localparam int unsigned PA_CLIENTS = 4;
+  localparam int unsigned PA_CLIENTS = 5;
   localparam int unsigned PB_CLIENTS = 3;
 
   // Client ports of the two pipelines
@@ -24,6 +24,7 @@ package gdr_ctx_pkg;
   localparam int unsigned PA_CL_RETX = 1;
   localparam int unsigned PA_CL_PLACE = 2;
   localparam int unsigned PA_CL_DB = 3;
+  localparam int unsigned PA_CL_RSPSEQ = 4;
   localparam int unsigned PB_CL_SCHED = 0;
   localparam int unsigned PB_CL_TIMER = 1;
   localparam int unsigned PB_CL_RSPSEQ = 2;

@@ -2,9 +2,10 @@
 
 module gdr_rsp_seq
   import gdr_pkg::*;
+  import gdr_rsp_pkg::*;
 #(
     parameter int EXEC_SLACK = 8,
-    parameter int OUT_DEPTH = 16,
+    parameter int OUT_DEPTH = 32,
     parameter int ARM_CREDITS = 64,
     localparam int CREDIT_W = $clog2(ARM_CREDITS + 1),
     localparam int COUNT_W = $clog2(OUT_DEPTH + 1)
@@ -39,6 +40,11 @@ module gdr_rsp_seq
     input  logic         rspseq_cpl_req_ready,
     output gdr_cpl_req_t rspseq_cpl_req,
 
+    // Follow-up operations into pipeline A
+    output logic       rspseq_ctx_advance_valid,
+    input  logic       rspseq_ctx_advance_ready,
+    output gdr_pa_op_t rspseq_ctx_advance,
+
     // Error events to pipeline B
     output logic       rspseq_ctx_err_valid,
     input  logic       rspseq_ctx_err_ready,
@@ -61,7 +67,7 @@ module gdr_rsp_seq
   localparam int ERR_AUX_FROM_B = 8;
   localparam int ERR_AUX_SEND_SIDE = 9;
   localparam int STATUS_W = 8;
-  localparam int FREE_MIN = EXEC_SLACK + 1;
+  localparam int FREE_MIN = EXEC_SLACK + 1 + TRACK_STAGES;
 
   if (OUT_DEPTH < FREE_MIN) begin : g_bad_depth
     $error("gdr_rsp_seq: OUT_DEPTH must exceed EXEC_SLACK");
@@ -109,6 +115,10 @@ module gdr_rsp_seq
   logic is_flush;
   logic is_error;
   logic is_rq_db;
+  logic is_advance;
+  logic held;
+  logic track_seq_handle_valid;
+  logic [BMP_W-1:0] track_seq_handle;
   logic has_head;
   logic has_tail;
   logic is_full;
@@ -119,6 +129,8 @@ module gdr_rsp_seq
   assign is_flush = ctx_rspseq_exec_valid && (exec.op.kind == PA_ACK_FLUSH);
   assign is_error = ctx_rspseq_exec_valid && (exec.op.kind == PA_ERROR);
   assign is_rq_db = ctx_rspseq_exec_valid && (exec.op.kind == PA_RQ_DB);
+  assign is_advance = ctx_rspseq_exec_valid && (exec.op.kind == PA_ADVANCE);
+  assign held = rsp.bitmap_valid;
   assign is_full = (rx.kind == RXE_FULL);
   assign has_head = is_rx && ((rx.kind == RXE_HEAD) || is_full);
   assign has_tail = is_rx && ((rx.kind == RXE_TAIL) || is_full);
@@ -143,6 +155,7 @@ module gdr_rsp_seq
   logic op_atomic;
   logic op_full_mtu;
   logic op_ends;
+  logic op_needs_record;
 
   assign op_write = gdr_op_is_write(rx.opcode);
   assign op_send = gdr_op_is_send(rx.opcode);
@@ -150,6 +163,7 @@ module gdr_rsp_seq
   assign op_atomic = (rx.opcode == OP_CMP_SWAP) || (rx.opcode == OP_FETCH_ADD);
   assign op_ends = gdr_op_is_last(rx.opcode);
   assign op_full_mtu = (op_write || op_send) && !op_ends;
+  assign op_needs_record = op_write && gdr_op_has_imm(rx.opcode);
 
   // Rights of the QP and length rules
   logic [PLEN_W-1:0] mtu_bytes;
@@ -203,9 +217,10 @@ module gdr_rsp_seq
 
   // Verdict at HEAD, checks in their fixed order. A short packet that
   // already failed its CRC or MAC check is dropped without any answer.
-  // Receive WQEs, READ response entries and atomic replay entries are not
-  // held by this unit, so a new SEND, READ or atomic at ePSN is refused
-  // with the NAK of an exhausted pool, and so is a duplicate READ, which
+  // Receive WQEs, READ response entries, atomic replay entries and
+  // message-end records are not held by this unit, so a new SEND, READ or
+  // atomic is refused with the NAK of an exhausted pool, and so is an
+  // out-of-order end of a WRITE with immediate and a duplicate READ, which
   // would run again. A duplicate READ still needs its region check.
   logic head_eval;
   logic head_closed;
@@ -215,8 +230,11 @@ module gdr_rsp_seq
   logic head_invalid;
   logic head_access_fail;
   logic head_checked;
+  logic head_room;
   logic head_ahead;
+  logic head_borrow;
   logic head_accept;
+  logic head_end_ahead;
   logic head_rnr;
   logic head_resource;
   logic seq_nak;
@@ -231,15 +249,46 @@ module gdr_rsp_seq
   assign head_access_fail = (head_new && request_valid && !prot_ok) ||
       (head_eval && usable && psn_behind && op_read && !prot_ok);
   assign head_checked = head_new && request_valid && prot_ok;
-  assign head_ahead = head_checked && psn_ahead;
-  assign head_accept = head_checked && psn_in_order && op_write;
-  assign head_rnr = head_checked && psn_in_order && ((op_send && !wqe_posted) || op_atomic);
-  assign head_resource = head_checked && psn_in_order && ((op_send && wqe_posted) || op_read);
+  assign head_room = psn_in_order || held || track_seq_handle_valid;
+  assign head_ahead = head_checked && psn_ahead && !head_room;
+  assign head_end_ahead = op_write && psn_ahead && op_needs_record;
+  assign head_accept = head_checked && head_room && op_write && !(head_end_ahead && !held);
+  assign head_borrow = head_accept && psn_ahead && !held;
+  assign head_rnr = head_checked && head_room && ((op_send && !wqe_posted) || op_atomic);
+  assign head_resource = head_checked && head_room &&
+      ((op_send && wqe_posted) || op_read || (head_end_ahead && !held));
   assign duplicate_read = head_duplicate && op_read;
   assign seq_nak = head_ahead && !rsp.nak_sent;
 
-  // Commit at TAIL, or at once for a short packet
+  // Follow-up operation: move ePSN over a marked run or give the bitmap back
+  logic [  PSN_W-1:0] advance_target;
+  logic [  PSN_W-1:0] advance_distance;
+  logic               advance_own;
+  logic               advance_move;
+  logic               advance_release;
+  logic               release_map;
+  logic               tracked;
+  logic [  BMP_W-1:0] tracked_handle;
+  logic [BITMAPS-1:0] track_seq_dirty;
+
+  assign advance_target = exec.op.aux[ADV_TARGET_LSB+:PSN_W];
+  assign advance_distance = advance_target - rsp.epsn;
+  assign advance_own = is_advance && held && usable &&
+      (exec.op.aux[ADV_HANDLE_LSB+:BMP_W] == rsp.bitmap);
+  assign advance_move = advance_own && (advance_distance != '0) &&
+      (advance_distance <= PSN_W'(WINDOW));
+  assign advance_release = advance_own && exec.op.aux[ADV_RELEASE] && (advance_distance == '0) &&
+      !rsp.head_accepted && !track_seq_dirty[rsp.bitmap];
+  assign release_map = held && (advance_release || (ctx_rspseq_exec_valid &&
+      (!usable || is_error || head_invalid || head_access_fail)));
+  assign tracked = held || head_borrow;
+  assign tracked_handle = held ? rsp.bitmap : track_seq_handle;
+
+  // Commit at TAIL, or at once for a short packet. A packet of a QP that
+  // holds a bitmap is marked instead, and answered at once.
+  logic settle;
   logic commit;
+  logic mark;
   logic ack_due;
   logic arm;
   logic answer_now;
@@ -251,18 +300,20 @@ module gdr_rsp_seq
   logic err_nak;
   logic [CREDIT_W-1:0] arm_credits_q;
 
-  assign commit = (has_tail && !is_full && rsp.head_accepted && frame_ok && usable) ||
-      (is_full && head_accept);
-  assign ack_due = rx.ack_req || (rsp.ack_count >= ack_limit_q) ||
+  assign settle = ((has_tail && !is_full && rsp.head_accepted && frame_ok && usable) ||
+      (is_full && head_accept)) && (psn_in_order || psn_ahead);
+  assign commit = settle && !tracked;
+  assign mark = settle && tracked;
+  assign ack_due = rx.ack_req || (rsp.ack_count >= ack_limit_q) || tracked ||
       (!rsp.ack_pending && (arm_credits_q == '0));
-  assign arm = commit && !ack_due && !rsp.ack_pending;
+  assign arm = settle && !ack_due && !rsp.ack_pending;
   // A flush armed before the oldest unacknowledged commit is stale and
   // ignored, because that commit armed a timer entry of its own
   assign flush_current = !tick_before(exec.op.aux[TICK_W-1:0], rsp.ack_time);
   assign flush_ack = is_flush && rsp.ack_pending && usable && flush_current;
   assign err_forward = is_error && !rsp.error && !exec.op.aux[ERR_AUX_FROM_B];
   assign err_nak = err_forward && (cfg.state == QPS_READY) && !exec.op.aux[ERR_AUX_SEND_SIDE];
-  assign answer_now = (commit && ack_due) || head_duplicate || seq_nak || head_invalid ||
+  assign answer_now = (settle && ack_due) || head_duplicate || seq_nak || head_invalid ||
       head_access_fail || head_rnr || head_resource || flush_ack || err_nak;
 
   assign cnp_allowed = !tick_before(cnp_limit_q, rsp.cnp_time);
@@ -280,11 +331,21 @@ module gdr_rsp_seq
     end else if (seq_nak) begin
       rspseq_ctx_rsp_next.nak_sent = 1'b1;
     end
+    if (advance_move) begin
+      rspseq_ctx_rsp_next.epsn = advance_target;
+      rspseq_ctx_rsp_next.nak_sent = 1'b0;
+    end
+
+    if (head_borrow) begin
+      rspseq_ctx_rsp_next.bitmap_valid = 1'b1;
+      rspseq_ctx_rsp_next.bitmap = track_seq_handle;
+    end
+    if (release_map) rspseq_ctx_rsp_next.bitmap_valid = 1'b0;
 
     if (answer_now || (is_flush && !usable)) begin
       rspseq_ctx_rsp_next.ack_pending = 1'b0;
       rspseq_ctx_rsp_next.ack_count   = '0;
-    end else if (commit) begin
+    end else if (settle) begin
       rspseq_ctx_rsp_next.ack_pending = 1'b1;
       rspseq_ctx_rsp_next.ack_count   = rsp.ack_count + 8'd1;
     end
@@ -304,21 +365,7 @@ module gdr_rsp_seq
     end
   end
 
-  // Placement tickets, one per placed packet in pipeline A order
-  logic [TICKET_W-1:0] ticket_q;
-  logic [TICKET_W-1:0] ticket_after;
-
-  assign ticket_after = ticket_q + TICKET_W'(head_accept);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ticket_q <= '0;
-    end else if (head_accept) begin
-      ticket_q <= ticket_after;
-    end
-  end
-
-  // Build the placement request
+  // Build the placement request; the ticket is given after the bitmap check
   gdr_place_req_t place_req;
   logic           place_push;
 
@@ -334,7 +381,6 @@ module gdr_rsp_seq
     place_req.vaddr      = rx.ext.write.raddr;
     place_req.key        = rx.ext.write.rkey;
     place_req.pd         = cfg.pd;
-    place_req.ticket     = ticket_q;
   end
 
   // Build the ACK or NAK
@@ -389,7 +435,7 @@ module gdr_rsp_seq
   gdr_cpl_req_t cpl_req;
   logic         cpl_push;
 
-  assign cpl_push = commit && op_write && gdr_op_has_imm(rx.opcode);
+  assign cpl_push = settle && op_write && gdr_op_has_imm(rx.opcode);
 
   always_comb begin
     cpl_req               = '0;
@@ -401,7 +447,6 @@ module gdr_rsp_seq
     cpl_req.cqe.qpn       = 32'(exec.op.qpn);
     cpl_req.cqe.byte_len  = rx.ext.write.msg_len;
     cpl_req.cqe.imm       = rx.ext.write.imm;
-    cpl_req.ticket        = ticket_after;
     cpl_req.fenced        = 1'b1;
   end
 
@@ -421,6 +466,102 @@ module gdr_rsp_seq
       err_event.status = exec.op.aux[STATUS_W-1:0];
     end
   end
+
+  // Work for the stages after execute; a NAK naming the packet keeps its PSN
+  rsp_post_t post;
+  logic      names_epsn;
+
+  assign names_epsn = !(head_invalid || head_access_fail || head_rnr || head_resource ||
+      duplicate_read);
+
+  always_comb begin
+    post = '0;
+    post.qpn = exec.op.qpn;
+    post.psn = rx.psn;
+    post.epsn_before = rsp.epsn;
+    post.epsn_after = rspseq_ctx_rsp_next.epsn;
+    post.tracked = tracked;
+    post.fresh = head_borrow;
+    post.handle = tracked_handle;
+    post.verdict = head_accept;
+    post.mark = mark;
+    post.split_tail = !is_full;
+    post.at_epsn_only = held && head_end_ahead;
+    post.moved = advance_move;
+    post.release_map = release_map;
+    post.place = place_push;
+    post.place_req = place_req;
+    post.cpl = cpl_push;
+    post.cpl_req = cpl_req;
+    post.ack = ack_push;
+    post.ack_req = ack_req;
+    post.names_epsn = names_epsn;
+    post.drop_window = head_outside;
+    post.duplicate = head_duplicate;
+    post.drop_qp_state = head_closed;
+    post.drop_no_bitmap = head_ahead;
+    post.drop_resource = head_resource;
+    post.drop_rnr = head_rnr;
+    post.access_err = head_invalid || head_access_fail;
+    post.qp_error = err_push;
+  end
+
+  // Bitmaps, follow-up operations and the SACK search
+  logic                       track_seq_place_push;
+  gdr_place_req_t             track_seq_place_req;
+  logic                       track_seq_cpl_push;
+  gdr_cpl_req_t               track_seq_cpl_req;
+  logic                       track_sack_work_valid;
+  sack_work_t                 track_sack_work;
+  logic                       sack_seq_ack_push;
+  gdr_ack_req_t               sack_seq_ack_req;
+  logic                       track_epsn_valid;
+  logic           [QPN_W-1:0] track_epsn_qpn;
+  logic           [PSN_W-1:0] track_epsn_psn;
+
+  gdr_rsp_track u_track (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .seq_track_read_valid     (ctx_rspseq_exec_valid && held),
+      .seq_track_read_handle    (rsp.bitmap),
+      .seq_track_borrow         (head_borrow),
+      .track_seq_handle_valid   (track_seq_handle_valid),
+      .track_seq_handle         (track_seq_handle),
+      .seq_track_dirty_set      (mark),
+      .seq_track_dirty_handle   (tracked_handle),
+      .track_seq_dirty          (track_seq_dirty),
+      .seq_track_post_valid     (ctx_rspseq_exec_valid),
+      .seq_track_post           (post),
+      .track_seq_place_push     (track_seq_place_push),
+      .track_seq_place_req      (track_seq_place_req),
+      .track_seq_cpl_push       (track_seq_cpl_push),
+      .track_seq_cpl_req        (track_seq_cpl_req),
+      .track_sack_work_valid    (track_sack_work_valid),
+      .track_sack_work          (track_sack_work),
+      .track_ctx_advance_valid  (rspseq_ctx_advance_valid),
+      .track_ctx_advance_ready  (rspseq_ctx_advance_ready),
+      .track_ctx_advance        (rspseq_ctx_advance),
+      .track_epsn_valid         (track_epsn_valid),
+      .track_epsn_qpn           (track_epsn_qpn),
+      .track_epsn_psn           (track_epsn_psn),
+      .track_regs_drop_window   (rspseq_regs_drop_window),
+      .track_regs_duplicate     (rspseq_regs_duplicate),
+      .track_regs_drop_qp_state (rspseq_regs_drop_qp_state),
+      .track_regs_drop_no_bitmap(rspseq_regs_drop_no_bitmap),
+      .track_regs_drop_resource (rspseq_regs_drop_resource),
+      .track_regs_drop_rnr      (rspseq_regs_drop_rnr),
+      .track_regs_access_err    (rspseq_regs_access_err),
+      .track_regs_qp_error      (rspseq_regs_qp_error)
+  );
+
+  gdr_rsp_sack u_sack (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .track_sack_work_valid(track_sack_work_valid),
+      .track_sack_work      (track_sack_work),
+      .sack_seq_ack_push    (sack_seq_ack_push),
+      .sack_seq_ack_req     (sack_seq_ack_req)
+  );
 
   // Output queues
   logic           [COUNT_W-1:0] place_fill;
@@ -452,9 +593,9 @@ module gdr_rsp_seq
   ) u_place_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (place_push),
+      .in_valid   (track_seq_place_push),
       .in_ready   (place_in_ready),
-      .in_data    (place_req),
+      .in_data    (track_seq_place_req),
       .out_valid  (rspseq_place_req_valid),
       .out_ready  (rspseq_place_req_ready),
       .out_data   (rspseq_place_req),
@@ -468,9 +609,9 @@ module gdr_rsp_seq
   ) u_ack_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (ack_push),
+      .in_valid   (sack_seq_ack_push),
       .in_ready   (ack_in_ready),
-      .in_data    (ack_req),
+      .in_data    (sack_seq_ack_req),
       .out_valid  (ack_out_valid),
       .out_ready  (ack_out_ready),
       .out_data   (ack_out),
@@ -500,9 +641,9 @@ module gdr_rsp_seq
   ) u_cpl_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (cpl_push),
+      .in_valid   (track_seq_cpl_push),
       .in_ready   (cpl_in_ready),
-      .in_data    (cpl_req),
+      .in_data    (track_seq_cpl_req),
       .out_valid  (rspseq_cpl_req_valid),
       .out_ready  (rspseq_cpl_req_ready),
       .out_data   (rspseq_cpl_req),
@@ -573,27 +714,8 @@ module gdr_rsp_seq
     end
   end
 
-  // Counter pulses
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rspseq_regs_drop_window    <= 1'b0;
-      rspseq_regs_duplicate      <= 1'b0;
-      rspseq_regs_drop_qp_state  <= 1'b0;
-      rspseq_regs_drop_no_bitmap <= 1'b0;
-      rspseq_regs_drop_resource  <= 1'b0;
-      rspseq_regs_drop_rnr       <= 1'b0;
-      rspseq_regs_access_err     <= 1'b0;
-      rspseq_regs_qp_error       <= 1'b0;
-    end else begin
-      rspseq_regs_drop_window    <= head_outside;
-      rspseq_regs_duplicate      <= head_duplicate;
-      rspseq_regs_drop_qp_state  <= head_closed;
-      rspseq_regs_drop_no_bitmap <= head_ahead;
-      rspseq_regs_drop_resource  <= head_resource;
-      rspseq_regs_drop_rnr       <= head_rnr;
-      rspseq_regs_access_err     <= head_invalid || head_access_fail;
-      rspseq_regs_qp_error       <= err_push;
-    end
-  end
+  // ePSN moves are shown to the checker
+  logic unused_epsn;
+  assign unused_epsn = ^{track_epsn_valid, track_epsn_qpn, track_epsn_psn};
 
 endmodule

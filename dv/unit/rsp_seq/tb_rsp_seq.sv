@@ -2,8 +2,11 @@
 
 module tb_rsp_seq;
   import gdr_pkg::*;
+  import gdr_rsp_pkg::*;
 
   localparam int QPS = 8;
+  localparam int POOL_QPS = 272;
+  localparam int ANSWER_DELAY = TRACK_STAGES + 1;
   localparam int EXEC_DELAY = 4;
   localparam int ARM_CREDITS = 4;
   localparam int WATCHDOG_CYCLES = 400000;
@@ -58,10 +61,13 @@ module tb_rsp_seq;
   logic                         err_ready;
   gdr_pb_op_t                   err;
   logic           [N_COUNT-1:0] counts;
+  logic                         advance_valid;
+  logic                         advance_ready;
+  gdr_pa_op_t                   advance;
 
   gdr_rsp_seq #(
       .EXEC_SLACK (EXEC_DELAY),
-      .OUT_DEPTH  (16),
+      .OUT_DEPTH  (32),
       .ARM_CREDITS(ARM_CREDITS)
   ) u_dut (
       .clk                       (clk),
@@ -83,6 +89,9 @@ module tb_rsp_seq;
       .rspseq_cpl_req_valid      (cpl_valid),
       .rspseq_cpl_req_ready      (cpl_ready),
       .rspseq_cpl_req            (cpl),
+      .rspseq_ctx_advance_valid  (advance_valid),
+      .rspseq_ctx_advance_ready  (advance_ready),
+      .rspseq_ctx_advance        (advance),
       .rspseq_ctx_err_valid      (err_valid),
       .rspseq_ctx_err_ready      (err_ready),
       .rspseq_ctx_err            (err),
@@ -97,9 +106,16 @@ module tb_rsp_seq;
   );
 
   // Bench state: contexts as the cache holds them, and the sender's view
-  gdr_cfg_t                      cfg_mem       [       QPS];
-  gdr_rsp_t                      rsp_mem       [       QPS];
-  logic           [   PSN_W-1:0] sender_psn    [       QPS];
+  gdr_cfg_t             cfg_mem     [POOL_QPS];
+  gdr_rsp_t             rsp_mem     [POOL_QPS];
+  logic     [PSN_W-1:0] sender_psn  [POOL_QPS];
+
+  // Model of the bitmap pool: owner and marks of every handle
+  logic     [MAP_W-1:0] model_map   [ BITMAPS];
+  int                   model_owner [ BITMAPS];
+  int                   model_free;
+  int                   free_before;
+  int seen_borrow, seen_release, seen_advance, seen_ahead_duplicate, seen_sack, seen_long_run;
   gdr_pa_op_t                    script        [         $];
   gdr_pa_op_t                    line_op       [EXEC_DELAY];
   logic                          line_valid    [EXEC_DELAY];
@@ -130,9 +146,10 @@ module tb_rsp_seq;
   int seen_stale_flush;
   int seen_duplicate_read;
   int flush_due[$];
+  gdr_pa_op_t advance_taken[$];
   int flush_qpn[$];
   logic [TICK_W-1:0] flush_tick[$];
-  bit expect_answer_q;
+  bit expect_answer_q[ANSWER_DELAY];
   int last_exec_qpn;
 
   function automatic void check(bit ok, string what);
@@ -151,9 +168,73 @@ module tb_rsp_seq;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_rsp_seq: watchdog expired at cycle %0d", cycle);
   end
 
+  // First unmarked PSN at or after a PSN, in a bitmap of the window
+  function automatic logic [PSN_W-1:0] first_unmarked(logic [MAP_W-1:0] map,
+                                                      logic [PSN_W-1:0] from);
+    logic [PSN_W-1:0] psn;
+    psn = from;
+    for (int i = 0; i < WINDOW; i++) begin
+      if (!map[psn[7:0]]) return psn;
+      psn++;
+    end
+    return psn;
+  endfunction
+
+  // Fill cum_psn and the SACK ranges from a bitmap, as the spec lists them
+  function automatic void fill_sack(ref gdr_ack_req_t a, input logic [MAP_W-1:0] map,
+                                    input logic [PSN_W-1:0] epsn, input bit names_epsn);
+    logic [PSN_W-1:0] expected;
+    logic [PSN_W-1:0] psn;
+    int count;
+    int run;
+    expected  = first_unmarked(map, epsn);
+    a.cum_psn = expected - 1;
+    if (names_epsn) a.nak_psn = expected;
+    a.sack_count = 0;
+    a.sack = '0;
+    count = 0;
+    run = 0;
+    // Walk the window above the expected PSN, up to the old ePSN's far end
+    psn = expected;
+    for (int i = 0; i <= WINDOW; i++) begin
+      bit inside_window;
+      bit bit_set;
+      inside_window = (24'(psn - epsn) < 24'(WINDOW));
+      bit_set = inside_window && map[psn[7:0]];
+      if (bit_set) begin
+        if (run == 0 && count < SACK_RANGES) a.sack[SACK_RANGES-1-count].start = psn;
+        run++;
+      end else if (run != 0) begin
+        if (count < SACK_RANGES) a.sack[SACK_RANGES-1-count].len_m1 = 8'(run - 1);
+        count++;
+        run = 0;
+      end
+      psn++;
+    end
+    a.sack_count = 8'(count > SACK_RANGES ? SACK_RANGES : count);
+    if (count > 0) seen_sack++;
+  endfunction
+
+  // Completion of a WRITE with immediate, fenced on the tickets so far
+  function automatic gdr_cpl_req_t write_imm_completion(gdr_pa_op_t op, gdr_cfg_t cfg);
+    gdr_cpl_req_t c;
+    c = '0;
+    c.cqn = cfg.rq_cqn;
+    c.cqe.opcode = WQE_WRITE_IMM;
+    c.cqe.status = CQS_OK;
+    c.cqe.recv = 1;
+    c.cqe.imm_valid = 1;
+    c.cqe.qpn = 32'(op.qpn);
+    c.cqe.byte_len = op.rx.ext.write.msg_len;
+    c.cqe.imm = op.rx.ext.write.imm;
+    c.ticket = model_ticket;
+    c.fenced = 1;
+    return c;
+  endfunction
+
   // Model of one operation: classification, commit, ACK and CNP rules
   task automatic model_exec(input gdr_pa_op_t op, input gdr_cfg_t cfg, input gdr_rsp_t rsp,
-                            output gdr_rsp_t next);
+                            input gdr_rsp_t got, output gdr_rsp_t next);
     gdr_rx_event_t    ev;
     logic [PSN_W-1:0] delta;
     bit usable, head, tail, full, good, accepted, commit, answered, prot_ok;
@@ -166,12 +247,24 @@ module tb_rsp_seq;
     gdr_cpl_req_t c;
     gdr_err_event_t e;
     int limit;
+    bit held, tracked, borrow, room, needs_record, duplicate_ahead, late_duplicate;
+    bit released, names_epsn, head_answer, defer_answer, refused_ahead;
+    int handle;
 
     next = rsp;
     ev = op.rx;
     usable = (cfg.state == QPS_READY) && !rsp.error;
     accepted = 0;
     answered = 0;
+    held = rsp.bitmap_valid;
+    handle = int'(rsp.bitmap);
+    borrow = 0;
+    duplicate_ahead = 0;
+    late_duplicate = 0;
+    names_epsn = 1;
+    head_answer = 0;
+    defer_answer = 0;
+    refused_ahead = 0;
 
     a = '0;
     a.now = 1;
@@ -179,14 +272,20 @@ module tb_rsp_seq;
     a.qpn = op.qpn;
     a.syndrome = SYN_ACK;
     a.cum_psn = rsp.epsn - 1;
+    a.nak_psn = rsp.epsn;
     a.peer = gdr_peer_from_cfg(cfg);
+
+    if (held)
+      check(model_owner[handle] == int'(op.qpn), $sformatf(
+            "QP %0d holds bitmap %0d owned by %0d", op.qpn, handle, model_owner[handle]));
 
     case (op.kind)
       PA_RX: begin
-        head = (ev.kind == RXE_HEAD) || (ev.kind == RXE_FULL);
-        tail = (ev.kind == RXE_TAIL) || (ev.kind == RXE_FULL);
-        full = (ev.kind == RXE_FULL);
-        good = ev.crc_ok && ev.mac_ok;
+        head  = (ev.kind == RXE_HEAD) || (ev.kind == RXE_FULL);
+        tail  = (ev.kind == RXE_TAIL) || (ev.kind == RXE_FULL);
+        full  = (ev.kind == RXE_FULL);
+        good  = ev.crc_ok && ev.mac_ok;
+        delta = ev.psn - rsp.epsn;
 
         if (head) begin
           if (full && !good) begin
@@ -194,13 +293,13 @@ module tb_rsp_seq;
           end else if (!usable) begin
             model_count[C_QP_STATE]++;
           end else begin
-            delta = ev.psn - rsp.epsn;
             prot_ok = !op.prot.checked || (op.prot.key_ok && op.prot.bounds_ok &&
                 op.prot.rights_ok && op.prot.pd == cfg.pd);
             if (delta > 24'h800000 && ev.opcode == OP_READ_REQ && !prot_ok) begin
               // A duplicate READ would run again, so its region is checked
               a.syndrome = SYN_NAK_ACCESS;
               a.nak_psn = ev.psn;
+              names_epsn = 0;
               answered = 1;
               next.error = 1;
               e.qpn = op.qpn;
@@ -214,6 +313,7 @@ module tb_rsp_seq;
               if (ev.opcode == OP_READ_REQ) begin
                 a.syndrome = SYN_NAK_SEL;
                 a.nak_psn  = ev.psn;
+                names_epsn = 0;
                 seen_duplicate_read++;
               end
             end else if (delta >= 256) begin
@@ -225,6 +325,7 @@ module tb_rsp_seq;
               is_send = ev.opcode inside {[OP_SEND_FIRST : OP_SEND_ONLY_IMM]};
               is_read = ev.opcode == OP_READ_REQ;
               is_atomic = ev.opcode inside {OP_CMP_SWAP, OP_FETCH_ADD};
+              needs_record = ev.opcode inside {OP_WRITE_LAST_IMM, OP_WRITE_ONLY_IMM};
               rights = !(is_write && !cfg.remote_write) && !(is_read && !cfg.remote_read) &&
                   !(is_atomic && !cfg.remote_atomic);
               if (ev.opcode inside {OP_SEND_FIRST, OP_SEND_MIDDLE, OP_WRITE_FIRST, OP_WRITE_MIDDLE})
@@ -233,11 +334,11 @@ module tb_rsp_seq;
               if (is_read)
                 lengths = lengths && ev.ext.read_req.len != 0 &&
                     longint'(ev.ext.read_req.len) <= longint'(mtu) * 256;
-              prot_ok = !op.prot.checked || (op.prot.key_ok && op.prot.bounds_ok &&
-                  op.prot.rights_ok && op.prot.pd == cfg.pd);
+              room = (delta == 0) || held || (model_free > 0);
               if (!rights || !lengths || !prot_ok) begin
                 a.syndrome = (!rights || !lengths) ? SYN_NAK_INVALID : SYN_NAK_ACCESS;
                 a.nak_psn = ev.psn;
+                names_epsn = 0;
                 answered = 1;
                 next.error = 1;
                 e.qpn = op.qpn;
@@ -245,7 +346,7 @@ module tb_rsp_seq;
                 exp_err.push_back(e);
                 model_count[C_ACCESS]++;
                 model_count[C_QP_ERROR]++;
-              end else if (delta != 0) begin
+              end else if (!room) begin
                 model_count[C_NO_BITMAP]++;
                 if (!rsp.nak_sent) begin
                   a.syndrome = SYN_NAK_SEQ;
@@ -253,17 +354,29 @@ module tb_rsp_seq;
                   answered = 1;
                   next.nak_sent = 1;
                 end
-              end else if (is_write) begin
+              end else if (is_write && delta != 0 && needs_record && held) begin
+                // A message end ahead of a stale ePSN is kept only at the true one
                 accepted = 1;
+                if (!model_map[handle][ev.psn[7:0]] && first_unmarked(
+                        model_map[handle], rsp.epsn
+                    ) != ev.psn) begin
+                  refused_ahead = 1;
+                  model_count[C_RESOURCE]++;
+                end
+              end else if (is_write && !(delta != 0 && needs_record)) begin
+                accepted = 1;
+                borrow   = (delta != 0) && !held;
               end else if (is_atomic || (is_send &&
                          !(16'(rsp.rq_producer - ev.ext.send.ssn[15:0]) inside {[1 : 16'h7fff]}))) begin
                 a.syndrome = SYN_NAK_RNR;
                 a.nak_psn  = ev.psn;
+                names_epsn = 0;
                 answered   = 1;
                 model_count[C_RNR]++;
               end else begin
                 a.syndrome = SYN_NAK_SEL;
                 a.nak_psn  = ev.psn;
+                names_epsn = 0;
                 answered   = 1;
                 model_count[C_RESOURCE]++;
               end
@@ -286,8 +399,34 @@ module tb_rsp_seq;
             end
           end
 
+          // Borrow the handle the tracker chose, which must be free
+          if (borrow) begin
+            handle = int'(got.bitmap);
+            check(model_owner[handle] < 0, $sformatf("borrowed bitmap %0d is not free", handle));
+            model_owner[handle] = int'(op.qpn);
+            model_map[handle]   = '0;
+            model_free--;
+            next.bitmap_valid = 1;
+            next.bitmap = got.bitmap;
+            seen_borrow++;
+          end
+          tracked = held || borrow;
+
+          // A marked PSN ahead of ePSN is a duplicate, ACK at once
+          if (refused_ahead) begin
+            head_answer = 1;
+            a.syndrome  = SYN_NAK_SEL;
+            a.nak_psn   = ev.psn;
+            names_epsn  = 0;
+          end else if (accepted && tracked && model_map[handle][ev.psn[7:0]]) begin
+            duplicate_ahead = 1;
+            head_answer = 1;
+            model_count[C_DUPLICATE]++;
+            seen_ahead_duplicate++;
+          end
+
           p = '0;
-          p.kind = accepted ? PL_PLACE : PL_DROP;
+          p.kind = (accepted && !duplicate_ahead && !refused_ahead) ? PL_PLACE : PL_DROP;
           p.qpn = op.qpn;
           p.head_cell = ev.head_cell;
           p.pay_offset = ev.pay_offset;
@@ -297,14 +436,37 @@ module tb_rsp_seq;
           p.pd = cfg.pd;
           p.ticket = model_ticket;
           exp_place.push_back(p);
-          if (accepted) model_ticket++;
+          if (accepted && !duplicate_ahead && !refused_ahead) model_ticket++;
         end
+        tracked = held || borrow;
 
         next.head_accepted = (ev.kind == RXE_HEAD) && accepted;
 
         if (tail) begin
-          commit = full ? accepted : (rsp.head_accepted && good && usable);
-          if (commit) begin
+          commit = full ? accepted : (rsp.head_accepted && good && usable && delta < 256);
+          if (commit && tracked && ev.opcode inside {OP_WRITE_LAST_IMM, OP_WRITE_ONLY_IMM} &&
+              delta != 0 && held && !model_map[handle][ev.psn[7:0]] &&
+              first_unmarked(
+                  model_map[handle], rsp.epsn
+              ) != ev.psn) begin
+            // The refused message end commits nothing
+            answered = 1;
+            if (!full) defer_answer = 1;
+          end else if (commit && tracked) begin
+            // Mark, or find the PSN already marked by an earlier copy
+            seen_commit++;
+            if (model_map[handle][ev.psn[7:0]]) begin
+              late_duplicate = 1;
+              if (!full) defer_answer = 1;
+            end
+            model_map[handle][ev.psn[7:0]] = 1'b1;
+            answered = 1;
+            if (!late_duplicate && ev.opcode inside {OP_WRITE_LAST_IMM, OP_WRITE_ONLY_IMM}) begin
+              c = write_imm_completion(op, cfg);
+              exp_cpl.push_back(c);
+              seen_cpl++;
+            end
+          end else if (commit) begin
             seen_commit++;
             next.epsn = rsp.epsn + 1;
             next.nak_sent = 0;
@@ -327,17 +489,7 @@ module tb_rsp_seq;
               end
             end
             if (gdr_op_is_write(ev.opcode) && gdr_op_has_imm(ev.opcode)) begin
-              c = '0;
-              c.cqn = cfg.rq_cqn;
-              c.cqe.opcode = WQE_WRITE_IMM;
-              c.cqe.status = CQS_OK;
-              c.cqe.recv = 1;
-              c.cqe.imm_valid = 1;
-              c.cqe.qpn = 32'(op.qpn);
-              c.cqe.byte_len = ev.ext.write.msg_len;
-              c.cqe.imm = ev.ext.write.imm;
-              c.ticket = model_ticket;
-              c.fenced = 1;
+              c = write_imm_completion(op, cfg);
               exp_cpl.push_back(c);
               seen_cpl++;
             end
@@ -384,12 +536,52 @@ module tb_rsp_seq;
           next.rq_producer = op.aux[15:0];
       end
 
+      PA_ADVANCE: begin
+        logic [PSN_W-1:0] target;
+        logic [PSN_W-1:0] distance;
+        target   = op.aux[23:0];
+        distance = target - rsp.epsn;
+        if (held && usable && int'(op.aux[31:24]) == handle && distance != 0 &&
+            distance <= 24'(WINDOW)) begin
+          // ePSN passes only marked PSNs, which leave the bitmap
+          for (logic [PSN_W-1:0] psn = rsp.epsn; psn != target; psn++) begin
+            check(model_map[handle][psn[7:0]], $sformatf(
+                  "QP %0d ePSN passes unmarked PSN %h", op.qpn, psn));
+            model_map[handle][psn[7:0]] = 1'b0;
+          end
+          next.epsn = target;
+          next.nak_sent = 0;
+          seen_advance++;
+          if (distance > 24'd100) seen_long_run++;
+        end
+      end
+
       default: ;
     endcase
 
-    if (answered) begin
+    // The bitmap goes back when the QP leaves READY or its last hole closes
+    released = 0;
+    if (held && (!usable || op.kind == PA_ERROR || next.error)) begin
+      released = 1;
+    end else if (held && op.kind == PA_ADVANCE && !got.bitmap_valid) begin
+      check(op.aux[32] && next.epsn == rsp.epsn && !rsp.head_accepted && model_map[handle] == '0,
+            $sformatf("QP %0d gave back bitmap %0d early", op.qpn, handle));
+      released = 1;
+    end
+    if (released) begin
+      next.bitmap_valid   = 0;
+      model_owner[handle] = -1;
+      model_free++;
+      seen_release++;
+    end
+
+    // A tracked answer reports the marked runs, at once
+    if (head_answer || (answered && !defer_answer)) begin
       a.now = 1;
+      if (tracked && !released) fill_sack(a, model_map[handle], next.epsn, names_epsn);
       exp_ack.push_back(a);
+    end
+    if (answered) begin
       next.ack_pending = 0;
       next.ack_count   = 0;
     end
@@ -420,6 +612,8 @@ module tb_rsp_seq;
       void'(flush_due.pop_front());
       script.push_front(flush);
     end
+    // Follow-up operations of the tracker join in front as well
+    while (advance_taken.size() != 0) script.push_front(advance_taken.pop_front());
     if (exec_ready && script.size() != 0 && ($urandom_range(99) < 85)) begin
       line_valid[0] = 1;
       line_op[0] = script.pop_front();
@@ -438,16 +632,22 @@ module tb_rsp_seq;
       last_exec_qpn = -1;
     end
 
-    // An answer from an idle tracker reaches the ACK generator one cycle later
-    if (expect_answer_q) check(ack_valid, "ACK request one cycle after the execute stage");
-    expect_answer_q = 0;
+    // An answer from an idle tracker reaches the ACK generator a fixed time later
+    if (expect_answer_q[ANSWER_DELAY-1]) begin
+      check(ack_valid, $sformatf("ACK request %0d cycles after the execute stage", ANSWER_DELAY));
+    end
+    for (int stage = ANSWER_DELAY - 1; stage > 0; stage--) begin
+      expect_answer_q[stage] = expect_answer_q[stage-1];
+    end
+    expect_answer_q[0] = 0;
     quiet = !ack_valid && exp_ack.size() == 0 && exp_cnp.size() == 0;
+    for (int stage = 1; stage < ANSWER_DELAY; stage++) quiet = quiet && !expect_answer_q[stage];
 
     #1;
     if (exec_valid) begin
-      model_exec(op, cfg_mem[q], rsp_mem[q], expect_next);
-      if (quiet && (exp_cnp.size() != 0 || (exp_ack.size() != 0 && exp_ack[0].now))) begin
-        expect_answer_q = 1;
+      model_exec(op, cfg_mem[q], rsp_mem[q], rsp_next, expect_next);
+      if (quiet && exp_ack.size() != 0 && exp_ack[0].now) begin
+        expect_answer_q[0] = 1;
         seen_latency++;
       end
       check(rsp_next == expect_next, $sformatf(
@@ -516,17 +716,23 @@ module tb_rsp_seq;
               "ACK request QP %0d now %0d, expected QP %0d now %0d", ack.qpn, ack.now, a.qpn, a.now
               ));
           if (a.now) begin
-            check(
-                ack.syndrome == a.syndrome && ack.cum_psn == a.cum_psn &&
-                      ack.peer == a.peer && ack.sack_count == 0,
-                $sformatf(
-                "ACK QP %0d syndrome %0d cum %h, expected syndrome %0d cum %h",
-                ack.qpn,
-                ack.syndrome,
-                ack.cum_psn,
-                a.syndrome,
-                a.cum_psn
-                ));
+            check(ack.sack_count == a.sack_count && ack.sack == a.sack, $sformatf(
+                  "ACK QP %0d SACK count %0d ranges %h, expected count %0d ranges %h",
+                  ack.qpn,
+                  ack.sack_count,
+                  ack.sack,
+                  a.sack_count,
+                  a.sack
+                  ));
+            check(ack.syndrome == a.syndrome && ack.cum_psn == a.cum_psn && ack.peer == a.peer,
+                  $sformatf(
+                  "ACK QP %0d syndrome %0d cum %h, expected syndrome %0d cum %h",
+                  ack.qpn,
+                  ack.syndrome,
+                  ack.cum_psn,
+                  a.syndrome,
+                  a.cum_psn
+                  ));
             if (a.syndrome != SYN_ACK) check(ack.nak_psn == a.nak_psn, "NAK PSN");
           end else begin
             credit_delay.push_back(cycle + $urandom_range(40, 2));
@@ -550,6 +756,10 @@ module tb_rsp_seq;
         end
       end
       for (int k = 0; k < N_COUNT; k++) seen_count[k] += int'(counts[k]);
+      if (advance_valid && advance_ready) begin
+        check(advance.kind == PA_ADVANCE, "follow-up operation kind");
+        advance_taken.push_back(advance);
+      end
     end
   end
 
@@ -655,6 +865,7 @@ module tb_rsp_seq;
     ack_ready = ($urandom_range(99) < ready_percent);
     cpl_ready = ($urandom_range(99) < ready_percent);
     err_ready = ($urandom_range(99) < ready_percent);
+    advance_ready = ($urandom_range(99) < 70);
     credit_cycle();
     tick_prev_update();
     drive_cycle();
@@ -667,14 +878,57 @@ module tb_rsp_seq;
     while (idle < 60) begin
       step();
       if (script.size() == 0 && !exec_valid && flush_due.size() == 0 && exp_place.size() == 0 &&
-          exp_ack.size() == 0 &&
+          !advance_valid && advance_taken.size() == 0 && exp_ack.size() == 0 &&
           exp_cnp.size() == 0 && exp_cpl.size() == 0 && exp_err.size() == 0)
         idle++;
       else idle = 0;
       if (hold_credits && script.size() == 0) hold_credits = 0;
     end
     arm_credit = 0;
+    check_settled();
     $display("tb_rsp_seq: %s done at cycle %0d, %0d checks passed", name, cycle, passed);
+  endtask
+
+  // Every bitmap is free after reset
+  task automatic reset_pool();
+    for (int h = 0; h < BITMAPS; h++) begin
+      model_owner[h] = -1;
+      model_map[h]   = '0;
+    end
+    model_free = BITMAPS;
+  endtask
+
+  // Once idle, a held bitmap has a hole at ePSN and marks above it
+  task automatic check_settled();
+    for (int q = 0; q < POOL_QPS; q++) begin
+      if (rsp_mem[q].bitmap_valid) begin
+        check(
+            model_map[rsp_mem[q].bitmap] != '0 &&
+                  !model_map[rsp_mem[q].bitmap][rsp_mem[q].epsn[7:0]],
+            $sformatf(
+            "QP %0d idle with bitmap %0d not settled at ePSN %h",
+            q,
+            rsp_mem[q].bitmap,
+            rsp_mem[q].epsn
+            ));
+      end
+    end
+  endtask
+
+  // READ request of a given length, one FULL event
+  task automatic read_request(int q, logic [PSN_W-1:0] psn, logic [MLEN_W-1:0] length);
+    gdr_pa_op_t op;
+    op = rx_op(q, RXE_FULL, psn, OP_READ_REQ, 1);
+    op.rx.ext.read_req.len = length;
+    script.push_back(op);
+  endtask
+
+  // Out-of-order packets at the given offsets from the sender's next PSN
+  task automatic ahead(int q, int offsets[$], bit imm = 0);
+    foreach (offsets[i]) begin
+      packet(q, sender_psn[q] + PSN_W'(offsets[i]), imm ? OP_WRITE_ONLY_IMM : OP_WRITE_ONLY,
+             $urandom_range(1), $urandom_range(1));
+    end
   endtask
 
   // Reset in the middle of traffic. Everything in flight is lost, the cache
@@ -696,10 +950,11 @@ module tb_rsp_seq;
     flush_due = {};
     flush_qpn = {};
     flush_tick = {};
-    expect_answer_q = 0;
-    model_ticket = '0;
+    for (int stage = 0; stage < ANSWER_DELAY; stage++) expect_answer_q[stage] = 0;
+    model_ticket  = '0;
     model_credits = ARM_CREDITS;
-    model_count = seen_count;
+    model_count   = seen_count;
+    reset_pool();
     load_contexts(24'($urandom));
     rst_n = 1;
     $display("tb_rsp_seq: reset released at cycle %0d with %0d operations waiting", cycle,
@@ -715,7 +970,7 @@ module tb_rsp_seq;
 
   // Fresh context for every QP
   task automatic load_contexts(logic [PSN_W-1:0] base);
-    for (int q = 0; q < QPS; q++) begin
+    for (int q = 0; q < POOL_QPS; q++) begin
       cfg_mem[q] = '0;
       cfg_mem[q].state = QPS_READY;
       cfg_mem[q].pd = 16'h0100 + 16'(q);
@@ -822,8 +1077,16 @@ module tb_rsp_seq;
     seen_latency = 0;
     seen_stale_flush = 0;
     seen_duplicate_read = 0;
-    expect_answer_q = 0;
+    for (int stage = 0; stage < ANSWER_DELAY; stage++) expect_answer_q[stage] = 0;
     for (int stage = 0; stage < EXEC_DELAY; stage++) line_valid[stage] = 0;
+    advance_ready = 1;
+    seen_borrow = 0;
+    seen_release = 0;
+    seen_advance = 0;
+    seen_ahead_duplicate = 0;
+    seen_sack = 0;
+    seen_long_run = 0;
+    reset_pool();
     load_contexts(24'h000100);
 
     repeat (5) @(posedge clk);
@@ -943,6 +1206,87 @@ module tb_rsp_seq;
     end
     run_until_idle("PSN wrap");
 
+    // Out-of-order acceptance, then the hole fills and ePSN passes the run
+    $display("tb_rsp_seq: out-of-order acceptance and hole fill");
+    load_contexts(24'h001000);
+    ahead(1, '{1, 2, 3, 5});
+    message(1, 1, 1);
+    run_until_idle("hole fill");
+    check(rsp_mem[1].epsn == sender_psn[1] + 3 && rsp_mem[1].bitmap_valid,
+          "ePSN stops at the second hole");
+    sender_psn[1] = rsp_mem[1].epsn;
+    message(1, 1, 0);
+    run_until_idle("second hole fill");
+    check(!rsp_mem[1].bitmap_valid, "bitmap returned once no hole is left");
+
+    // A run of 250 marked PSNs passed by one fill
+    $display("tb_rsp_seq: long marked run");
+    for (int i = 1; i <= 250; i++) begin
+      packet(2, sender_psn[2] + PSN_W'(i), OP_WRITE_ONLY, 0, 0);
+    end
+    message(2, 1, 0);
+    run_until_idle("long run");
+    check(rsp_mem[2].epsn == sender_psn[2] + 250, "ePSN past the long run");
+    sender_psn[2] = rsp_mem[2].epsn;
+
+    // Duplicates found in the bitmap, split and short, and a bad-CRC TAIL
+    $display("tb_rsp_seq: duplicates against the bitmap and bad CRC");
+    ahead(3, '{3, 3, 4, 3});
+    packet(3, sender_psn[3] + 6, OP_WRITE_ONLY, 1, 1, 0);
+    packet(3, sender_psn[3] + 6, OP_WRITE_ONLY, 1, 1, 0);
+    packet(3, sender_psn[3] + 6, OP_WRITE_ONLY, 1, 1);
+    packet(3, sender_psn[3] + 6, OP_WRITE_ONLY, 1, 0);
+    ahead(3, '{2}, 1);
+    message(3, 3, 0);
+    ahead(3, '{0, 1, 2});
+    run_until_idle("bitmap duplicates");
+    sender_psn[3] = rsp_mem[3].epsn;
+    message(3, 2, 1);
+    run_until_idle("after bitmap duplicates");
+
+    // More runs than an ACK can carry
+    $display("tb_rsp_seq: SACK ranges");
+    ahead(4, '{2, 4, 5, 8, 10, 11, 12, 20, 30, 31, 255});
+    message(4, 1, 0);
+    for (int i = 0; i < 4; i++) begin
+      packet(4, sender_psn[4] + PSN_W'(i * 2), OP_WRITE_ONLY, 1, 1);
+    end
+    run_until_idle("SACK ranges");
+    sender_psn[4] = rsp_mem[4].epsn;
+    for (int i = 0; i < 256; i++) message(4, 1, 0);
+    run_until_idle("SACK holes filled");
+
+    // Holes on both sides of the PSN wrap
+    $display("tb_rsp_seq: PSN wrap with holes");
+    rsp_mem[6].epsn = 24'hfffffa;
+    sender_psn[6]   = 24'hfffffa;
+    ahead(6, '{2, 4, 6, 7, 9, 12});
+    run_until_idle("wrap holes open");
+    for (int i = 0; i < 14; i++) message(6, 1, i % 3 == 0);
+    run_until_idle("wrap holes filled");
+    check(rsp_mem[6].epsn == 24'h000008 && !rsp_mem[6].bitmap_valid, "ePSN across the wrap");
+
+    // More QPs with holes than bitmaps in the pool
+    $display("tb_rsp_seq: bitmap pool exhausted");
+    free_before = model_free;
+    for (int q = QPS; q < POOL_QPS; q++) begin
+      packet(q, sender_psn[q] + 2, OP_WRITE_ONLY, 1, $urandom_range(1));
+      packet(q, sender_psn[q] + 3, OP_WRITE_ONLY, 1, $urandom_range(1));
+    end
+    run_until_idle("pool exhausted");
+    check(model_free == 0, "pool exhausted");
+    for (int q = QPS; q < POOL_QPS; q++) message(q, 4, 0);
+    run_until_idle("pool refilled");
+    check(model_free == free_before, "every bitmap back in the pool");
+
+    // A READ of exactly 256 MTUs is valid, one byte more is not
+    $display("tb_rsp_seq: READ length limit");
+    read_request(7, sender_psn[7], MLEN_W'(mtu_of(7) * 256));
+    read_request(7, sender_psn[7], MLEN_W'(mtu_of(7) * 256 + 1));
+    run_until_idle("READ length limit");
+    cfg_mem[7].state = QPS_READY;
+    rsp_mem[7].error = 0;
+
     // Random traffic with output backpressure
     $display("tb_rsp_seq: random traffic");
     load_contexts(24'($urandom));
@@ -983,8 +1327,13 @@ module tb_rsp_seq;
     check(
         seen_cnp > 0 && seen_arm > 0 && seen_cpl > 0 && seen_flush_ack > 0 &&
               seen_stale_flush > 0 && seen_back_to_back > 0 && seen_latency > 0 &&
-              seen_duplicate_read > 0,
+              seen_duplicate_read > 0 && seen_borrow > 0 && seen_release > 0 && seen_advance > 0 &&
+              seen_ahead_duplicate > 0 && seen_sack > 0 && seen_long_run > 0,
         "coverage of every case");
+    $display("tb_rsp_seq: bitmaps borrowed %0d, returned %0d, advances %0d, long runs %0d",
+             seen_borrow, seen_release, seen_advance, seen_long_run);
+    $display("tb_rsp_seq: duplicates ahead of ePSN %0d, ACKs with SACK ranges %0d",
+             seen_ahead_duplicate, seen_sack);
     $display("tb_rsp_seq: %0d flushes answered, %0d stale flushes ignored", seen_flush_ack,
              seen_stale_flush);
     $display("tb_rsp_seq: commits %0d, arms %0d, completions %0d, CNPs %0d, back to back %0d",

@@ -1,0 +1,120 @@
+// Responder tracking definitions
+
+package gdr_rsp_pkg;
+
+  import gdr_pkg::*;
+
+  // Every constant is read by some of the unit's modules, not by every top
+  /* verilator lint_off UNUSEDPARAM */
+
+  localparam int unsigned BITMAPS = 256;
+  localparam int unsigned MAP_W = WINDOW;  // one bit per PSN of the window
+  localparam int unsigned POS_W = WINDOW_W;  // bit position, PSN bits 7:0
+  localparam int unsigned GROUP_W = 16;  // find-first groups
+  localparam int unsigned GROUPS = MAP_W / GROUP_W;
+
+  // Stages after the execute stage: mark, find, then one per SACK range
+  localparam int unsigned TRACK_STAGES = 2 + SACK_RANGES;
+
+  // Aux field of PA_ADVANCE
+  localparam int unsigned ADV_TARGET_LSB = 0;
+  localparam int unsigned ADV_HANDLE_LSB = 24;
+  localparam int unsigned ADV_RELEASE = 32;
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Work left after the execute stage for one operation
+  typedef struct packed {
+    logic [QPN_W-1:0] qpn;
+    logic [PSN_W-1:0] psn;             // PSN of the request
+    logic [PSN_W-1:0] epsn_before;     // ePSN seen by the execute stage
+    logic [PSN_W-1:0] epsn_after;      // ePSN written by it
+    logic             tracked;         // the QP holds a bitmap, or borrowed one here
+    logic             fresh;           // the bitmap was borrowed here and starts empty
+    logic [BMP_W-1:0] handle;
+    logic             verdict;         // HEAD or FULL accepted pending the duplicate check
+    logic             mark;            // commit of a tracked packet inside the window
+    logic             split_tail;      // the mark comes from a TAIL whose HEAD was checked
+    logic             at_epsn_only;    // a message end kept only if every PSN before it is marked
+    logic             moved;           // PA_ADVANCE moved ePSN
+    logic             release_map;     // the QP gave its bitmap back here
+    logic             place;
+    gdr_place_req_t   place_req;
+    logic             cpl;
+    gdr_cpl_req_t     cpl_req;
+    logic             ack;
+    gdr_ack_req_t     ack_req;
+    logic             names_epsn;      // nak_psn is ePSN and follows the marked run
+    logic             drop_window;
+    logic             duplicate;
+    logic             drop_qp_state;
+    logic             drop_no_bitmap;
+    logic             drop_resource;
+    logic             drop_rnr;
+    logic             access_err;
+    logic             qp_error;
+  } rsp_post_t;
+
+  // ACK request on its way through the SACK search
+  typedef struct packed {
+    logic             ack;
+    gdr_ack_req_t     ack_req;
+    logic             tracked;     // cum_psn follows the marked run
+    logic             ranges;      // search the bitmap for ranges
+    logic             names_epsn;
+    logic [PSN_W-1:0] base;        // PSN of bit position base[7:0]
+    logic             run_end;     // the run at ePSN has an end to skip
+    logic [POS_W-1:0] first_zero;
+    logic [MAP_W-1:0] starts;
+    logic [MAP_W-1:0] ends;
+  } sack_work_t;
+
+  // Lowest set bit in a 16-bit group, 0 when none is set
+  function automatic logic [3:0] lowest_in_group(logic [GROUP_W-1:0] bits);
+    logic [3:0] found;
+    found = '0;
+    for (int i = GROUP_W - 1; i >= 0; i--) begin
+      if (bits[i]) found = 4'(i);
+    end
+    return found;
+  endfunction
+
+  // Lowest set bit of the map, as found and position; two levels of groups
+  function automatic logic [POS_W:0] lowest_set(logic [MAP_W-1:0] bits);
+    logic [ GROUPS-1:0] any;
+    logic [        3:0] group;
+    logic [GROUP_W-1:0] slice;
+    for (int g = 0; g < GROUPS; g++) any[g] = |bits[g*GROUP_W+:GROUP_W];
+    group = lowest_in_group(any);
+    slice = bits[group*GROUP_W+:GROUP_W];
+    return {|any, group, lowest_in_group(slice)};
+  endfunction
+
+  // Bits at and above a position
+  function automatic logic [MAP_W-1:0] at_or_above(logic [POS_W-1:0] position);
+    logic [MAP_W-1:0] mask;
+    for (int i = 0; i < MAP_W; i++) mask[i] = (POS_W'(i) >= position);
+    return mask;
+  endfunction
+
+  // First set bit at or after a position, wrapping round the map
+  function automatic logic [POS_W:0] first_from(logic [MAP_W-1:0] bits, logic [POS_W-1:0] position);
+    logic [POS_W:0] upper;
+    logic [POS_W:0] any;
+    upper = lowest_set(bits & at_or_above(position));
+    any   = lowest_set(bits);
+    return upper[POS_W] ? upper : any;
+  endfunction
+
+  // Positions from first up to but not including last, wrapping round
+  function automatic logic [MAP_W-1:0] span(logic [POS_W-1:0] first, logic [POS_W-1:0] last,
+                                            logic whole);
+    logic [MAP_W-1:0] from_first;
+    logic [MAP_W-1:0] below_last;
+    from_first = at_or_above(first);
+    below_last = ~at_or_above(last);
+    if (whole) return '1;
+    if (first == last) return '0;
+    return (first < last) ? (from_first & below_last) : (from_first | below_last);
+  endfunction
+
+endpackage

@@ -1,0 +1,436 @@
+// Responder bitmap tracking
+
+module gdr_rsp_track
+  import gdr_pkg::*;
+  import gdr_rsp_pkg::*;
+#(
+    parameter int ADVANCE_DEPTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Execute stage: bitmap read, borrow and mark intent
+    input  logic                    seq_track_read_valid,
+    input  logic      [  BMP_W-1:0] seq_track_read_handle,
+    input  logic                    seq_track_borrow,
+    output logic                    track_seq_handle_valid,
+    output logic      [  BMP_W-1:0] track_seq_handle,
+    input  logic                    seq_track_dirty_set,
+    input  logic      [  BMP_W-1:0] seq_track_dirty_handle,
+    output logic      [BITMAPS-1:0] track_seq_dirty,
+    input  logic                    seq_track_post_valid,
+    input  rsp_post_t               seq_track_post,
+
+    // Placement and completion requests, one stage after execute
+    output logic           track_seq_place_push,
+    output gdr_place_req_t track_seq_place_req,
+    output logic           track_seq_cpl_push,
+    output gdr_cpl_req_t   track_seq_cpl_req,
+
+    // ACK requests into the SACK search
+    output logic       track_sack_work_valid,
+    output sack_work_t track_sack_work,
+
+    // Follow-up operations into pipeline A
+    output logic       track_ctx_advance_valid,
+    input  logic       track_ctx_advance_ready,
+    output gdr_pa_op_t track_ctx_advance,
+
+    // ePSN moves, for units that release held work in PSN order
+    output logic             track_epsn_valid,
+    output logic [QPN_W-1:0] track_epsn_qpn,
+    output logic [PSN_W-1:0] track_epsn_psn,
+
+    // Counter pulses
+    output logic track_regs_drop_window,
+    output logic track_regs_duplicate,
+    output logic track_regs_drop_qp_state,
+    output logic track_regs_drop_no_bitmap,
+    output logic track_regs_drop_resource,
+    output logic track_regs_drop_rnr,
+    output logic track_regs_access_err,
+    output logic track_regs_qp_error
+);
+
+  localparam int HANDLE_COUNT_W = BMP_W + 1;
+  localparam int ADVANCE_COUNT_W = $clog2(ADVANCE_DEPTH + 1);
+
+  // Stage 1 register
+  logic      post_valid_s1;
+  rsp_post_t post_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      post_valid_s1 <= 1'b0;
+    end else begin
+      post_valid_s1 <= seq_track_post_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seq_track_post_valid) post_s1 <= seq_track_post;
+  end
+
+  // Bitmap RAM, one row per handle
+  logic             map_write;
+  logic [BMP_W-1:0] map_write_handle;
+  logic [MAP_W-1:0] map_write_data;
+  logic [MAP_W-1:0] map_read_data;
+
+  gdr_ram_1r1w #(
+      .DEPTH(BITMAPS),
+      .WIDTH(MAP_W)
+  ) u_map_ram (
+      .clk    (clk),
+      .wr_en  (map_write),
+      .wr_addr(map_write_handle),
+      .wr_data(map_write_data),
+      .wr_strb(1'b1),
+      .rd_en  (seq_track_read_valid),
+      .rd_addr(seq_track_read_handle),
+      .rd_data(map_read_data)
+  );
+
+  // Forward the write of the last cycle, which the RAM read missed
+  logic             forward_valid_q;
+  logic [BMP_W-1:0] forward_handle_q;
+  logic [MAP_W-1:0] forward_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_valid_q <= 1'b0;
+    end else begin
+      forward_valid_q <= map_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (map_write) begin
+      forward_handle_q <= map_write_handle;
+      forward_data_q   <= map_write_data;
+    end
+  end
+
+  // Newest bitmap of the operation
+  logic [MAP_W-1:0] map_s1;
+  logic [POS_W-1:0] psn_position_s1;
+  logic [POS_W-1:0] before_position_s1;
+  logic [POS_W-1:0] after_position_s1;
+  logic             marked_s1;
+  logic [MAP_W-1:0] mark_bit_s1;
+  logic [MAP_W-1:0] passed_s1;
+  logic [MAP_W-1:0] map_next_s1;
+  logic             whole_window_s1;
+  logic [  PSN_W:0] move_distance_s1;
+
+  always_comb begin
+    if (post_s1.fresh) begin
+      map_s1 = '0;
+    end else if (forward_valid_q && (forward_handle_q == post_s1.handle)) begin
+      map_s1 = forward_data_q;
+    end else begin
+      map_s1 = map_read_data;
+    end
+  end
+
+  assign psn_position_s1 = post_s1.psn[POS_W-1:0];
+  assign before_position_s1 = post_s1.epsn_before[POS_W-1:0];
+  assign after_position_s1 = post_s1.epsn_after[POS_W-1:0];
+  assign marked_s1 = map_s1[psn_position_s1];
+  assign move_distance_s1 = (PSN_W + 1)'(post_s1.epsn_after - post_s1.epsn_before);
+  assign whole_window_s1 = post_s1.moved && (move_distance_s1 == (PSN_W + 1)'(WINDOW));
+
+  // A message end that needs a record is kept only at the true ePSN, where
+  // every PSN from the stale ePSN up to it is marked
+  logic [MAP_W-1:0] before_psn_s1;
+  logic             at_epsn_s1;
+  logic             refused_s1;
+
+  assign before_psn_s1 = span(before_position_s1, psn_position_s1, 1'b0);
+  assign at_epsn_s1 = ((map_s1 & before_psn_s1) == before_psn_s1) && !marked_s1;
+  assign refused_s1 = post_s1.tracked && post_s1.at_epsn_only && !at_epsn_s1 && !marked_s1;
+
+  // Duplicate verdicts against the bitmap
+  logic duplicate_head_s1;
+  logic duplicate_tail_s1;
+  logic refused_head_s1;
+  logic mark_kept_s1;
+  logic place_kept_s1;
+  logic ack_kept_s1;
+  logic cpl_kept_s1;
+
+  assign duplicate_head_s1 = post_s1.tracked && post_s1.verdict && marked_s1;
+  assign duplicate_tail_s1 = post_s1.tracked && post_s1.mark && marked_s1;
+  assign refused_head_s1 = post_s1.verdict && refused_s1;
+  assign mark_kept_s1 = post_s1.mark && !refused_s1;
+  assign place_kept_s1 = post_s1.place && post_s1.verdict && !duplicate_head_s1 && !refused_s1;
+  assign cpl_kept_s1 = post_s1.cpl && !duplicate_tail_s1 && !refused_s1;
+
+  // A duplicate or refused HEAD is answered at once; its TAIL stays silent
+  always_comb begin
+    ack_kept_s1 = post_s1.ack;
+    if (duplicate_head_s1 || refused_head_s1) ack_kept_s1 = 1'b1;
+    else if ((duplicate_tail_s1 || refused_s1) && post_s1.split_tail) ack_kept_s1 = 1'b0;
+  end
+
+  // Mark the committed PSN, clear the PSNs that ePSN passed
+  assign mark_bit_s1 = mark_kept_s1 ? (MAP_W'(1) << psn_position_s1) : '0;
+  assign passed_s1 = post_s1.moved ? span(
+      before_position_s1, after_position_s1, whole_window_s1
+  ) : '0;
+  assign map_next_s1 = (map_s1 | mark_bit_s1) & ~passed_s1;
+
+  assign map_write = post_valid_s1 && post_s1.tracked;
+  assign map_write_handle = post_s1.handle;
+  assign map_write_data = map_next_s1;
+
+  // Placement tickets in pipeline A order
+  logic [TICKET_W-1:0] ticket_q;
+  logic [TICKET_W-1:0] ticket_after_s1;
+  logic                place_taken_s1;
+
+  assign place_taken_s1  = post_valid_s1 && place_kept_s1;
+  assign ticket_after_s1 = ticket_q + TICKET_W'(place_taken_s1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ticket_q <= '0;
+    end else if (place_taken_s1) begin
+      ticket_q <= ticket_after_s1;
+    end
+  end
+
+  // Build placement and completion requests
+  assign track_seq_place_push = post_valid_s1 && post_s1.place;
+  assign track_seq_cpl_push   = post_valid_s1 && cpl_kept_s1;
+
+  always_comb begin
+    track_seq_place_req        = post_s1.place_req;
+    track_seq_place_req.kind   = place_kept_s1 ? PL_PLACE : PL_DROP;
+    track_seq_place_req.ticket = ticket_q;
+    track_seq_cpl_req          = post_s1.cpl_req;
+    track_seq_cpl_req.ticket   = ticket_after_s1;
+  end
+
+  // Release decision: an empty bitmap with no HEAD waiting for its TAIL
+  logic empty_s1;
+  logic snapshot_s1;
+
+  assign empty_s1 = (map_next_s1 == '0);
+  assign snapshot_s1 = post_valid_s1 && post_s1.tracked && !post_s1.release_map && empty_s1;
+
+  // Marks since the last empty snapshot; a mark in the same cycle wins
+  logic [BITMAPS-1:0] dirty_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dirty_q <= '0;
+    end else begin
+      for (int h = 0; h < BITMAPS; h++) begin
+        if (seq_track_dirty_set && (seq_track_dirty_handle == BMP_W'(h))) begin
+          dirty_q[h] <= 1'b1;
+        end else if (snapshot_s1 && (post_s1.handle == BMP_W'(h))) begin
+          dirty_q[h] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign track_seq_dirty = dirty_q;
+
+  // Handle pool: the counter hands out fresh handles, the free list the rest
+  logic [HANDLE_COUNT_W-1:0] fresh_q;
+  logic                      fresh_left;
+  logic                      free_push;
+  logic                      free_in_ready;
+  logic                      free_out_valid;
+  logic [         BMP_W-1:0] free_out;
+  logic [HANDLE_COUNT_W-1:0] unused_free_count;
+  logic                      unused_free_almost_full;
+  logic                      unused_free_in_ready;
+
+  assign fresh_left = !fresh_q[BMP_W];
+  assign track_seq_handle_valid = fresh_left || free_out_valid;
+  assign track_seq_handle = fresh_left ? fresh_q[BMP_W-1:0] : free_out;
+  assign free_push = post_valid_s1 && post_s1.release_map;
+  assign unused_free_in_ready = free_in_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= '0;
+    end else if (seq_track_borrow && fresh_left) begin
+      fresh_q <= fresh_q + 1'b1;
+    end
+  end
+
+  gdr_fifo #(
+      .WIDTH(BMP_W),
+      .DEPTH(BITMAPS)
+  ) u_free_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (free_push),
+      .in_ready   (free_in_ready),
+      .in_data    (post_s1.handle),
+      .out_valid  (free_out_valid),
+      .out_ready  (seq_track_borrow && !fresh_left),
+      .out_data   (free_out),
+      .count      (unused_free_count),
+      .almost_full(unused_free_almost_full)
+  );
+
+  // ePSN moves
+  assign track_epsn_valid = post_valid_s1 && (post_s1.epsn_after != post_s1.epsn_before);
+  assign track_epsn_qpn   = post_s1.qpn;
+  assign track_epsn_psn   = post_s1.epsn_after;
+
+  // Counter pulses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_regs_drop_window    <= 1'b0;
+      track_regs_duplicate      <= 1'b0;
+      track_regs_drop_qp_state  <= 1'b0;
+      track_regs_drop_no_bitmap <= 1'b0;
+      track_regs_drop_resource  <= 1'b0;
+      track_regs_drop_rnr       <= 1'b0;
+      track_regs_access_err     <= 1'b0;
+      track_regs_qp_error       <= 1'b0;
+    end else begin
+      track_regs_drop_window    <= post_valid_s1 && post_s1.drop_window;
+      track_regs_duplicate      <= post_valid_s1 && (post_s1.duplicate || duplicate_head_s1);
+      track_regs_drop_qp_state  <= post_valid_s1 && post_s1.drop_qp_state;
+      track_regs_drop_no_bitmap <= post_valid_s1 && post_s1.drop_no_bitmap;
+      track_regs_drop_resource  <= post_valid_s1 && (post_s1.drop_resource || refused_head_s1);
+      track_regs_drop_rnr       <= post_valid_s1 && post_s1.drop_rnr;
+      track_regs_access_err     <= post_valid_s1 && post_s1.access_err;
+      track_regs_qp_error       <= post_valid_s1 && post_s1.qp_error;
+    end
+  end
+
+  // Stage 2 register
+  logic                     valid_s2;
+  logic                     tracked_s2;
+  logic                     ack_s2;
+  logic                     release_s2;
+  logic                     names_epsn_s2;
+  logic         [QPN_W-1:0] qpn_s2;
+  logic         [BMP_W-1:0] handle_s2;
+  logic         [PSN_W-1:0] base_s2;
+  logic         [MAP_W-1:0] map_s2;
+  gdr_ack_req_t             ack_req_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= post_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (post_valid_s1) begin
+      tracked_s2    <= post_s1.tracked && !post_s1.release_map;
+      ack_s2        <= ack_kept_s1;
+      release_s2    <= empty_s1;
+      names_epsn_s2 <= post_s1.names_epsn && !refused_head_s1;
+      qpn_s2        <= post_s1.qpn;
+      handle_s2     <= post_s1.handle;
+      base_s2       <= post_s1.epsn_after;
+      map_s2        <= map_next_s1;
+      ack_req_s2    <= post_s1.ack_req;
+      if (duplicate_head_s1 || refused_head_s1) ack_req_s2.now <= 1'b1;
+      if (refused_head_s1) begin
+        ack_req_s2.syndrome <= SYN_NAK_SEL;
+        ack_req_s2.nak_psn  <= post_s1.psn;
+      end
+    end
+  end
+
+  // Find the first unmarked PSN at or after ePSN
+  logic [POS_W-1:0] base_position_s2;
+  logic [  POS_W:0] zero_s2;
+  logic             zero_found_s2;
+  logic [POS_W-1:0] zero_position_s2;
+  logic [POS_W-1:0] run_length_s2;
+  logic             run_s2;
+  logic [PSN_W-1:0] target_s2;
+
+  assign base_position_s2 = base_s2[POS_W-1:0];
+  assign zero_s2 = first_from(~map_s2, base_position_s2);
+  assign zero_found_s2 = zero_s2[POS_W];
+  assign zero_position_s2 = zero_s2[POS_W-1:0];
+  assign run_length_s2 = zero_position_s2 - base_position_s2;
+  assign run_s2 = map_s2[base_position_s2];
+  assign target_s2 = base_s2 + (zero_found_s2 ? PSN_W'(run_length_s2) : PSN_W'(WINDOW));
+
+  // Run edges, positions taken round the map. The run at ePSN starts no
+  // range, and the bit before ePSN is the far end of the window, so a run
+  // reaching it ends there even when ePSN itself is marked.
+  logic [MAP_W-1:0] previous_s2;
+  logic [MAP_W-1:0] following_s2;
+  logic [MAP_W-1:0] base_bit_s2;
+  logic [MAP_W-1:0] last_bit_s2;
+  logic [MAP_W-1:0] starts_s2;
+  logic [MAP_W-1:0] ends_s2;
+
+  assign previous_s2 = {map_s2[MAP_W-2:0], map_s2[MAP_W-1]};
+  assign following_s2 = {map_s2[0], map_s2[MAP_W-1:1]};
+  assign base_bit_s2 = MAP_W'(1) << base_position_s2;
+  assign last_bit_s2 = MAP_W'(1) << (base_position_s2 - 1'b1);
+  assign starts_s2 = map_s2 & ~previous_s2 & ~base_bit_s2;
+  assign ends_s2 = (map_s2 & ~following_s2) | (map_s2 & last_bit_s2);
+
+  // Hand the request to the SACK search
+  assign track_sack_work_valid = valid_s2;
+
+  always_comb begin
+    track_sack_work            = '0;
+    track_sack_work.ack        = ack_s2;
+    track_sack_work.ack_req    = ack_req_s2;
+    track_sack_work.tracked    = tracked_s2;
+    track_sack_work.ranges     = tracked_s2 && zero_found_s2;
+    track_sack_work.names_epsn = names_epsn_s2;
+    track_sack_work.base       = target_s2;
+    track_sack_work.run_end    = run_s2;
+    track_sack_work.first_zero = zero_position_s2;
+    track_sack_work.starts     = starts_s2;
+    track_sack_work.ends       = ends_s2;
+  end
+
+  // Follow-up operation: move ePSN over the run, or give the bitmap back
+  logic                             advance_push;
+  logic                             advance_in_ready;
+  gdr_pa_op_t                       advance_op;
+  logic       [ADVANCE_COUNT_W-1:0] unused_advance_count;
+  logic                             unused_advance_almost_full;
+
+  assign advance_push = valid_s2 && tracked_s2 && (run_s2 || release_s2) && advance_in_ready;
+
+  always_comb begin
+    advance_op                            = '0;
+    advance_op.kind                       = PA_ADVANCE;
+    advance_op.qpn                        = qpn_s2;
+    advance_op.aux[ADV_TARGET_LSB+:PSN_W] = run_s2 ? target_s2 : base_s2;
+    advance_op.aux[ADV_HANDLE_LSB+:BMP_W] = handle_s2;
+    advance_op.aux[ADV_RELEASE]           = !run_s2 && release_s2;
+  end
+
+  // A full queue drops the follow-up. Every later operation of the QP
+  // raises it again, and a retransmission is such an operation.
+  gdr_fifo #(
+      .T    (gdr_pa_op_t),
+      .DEPTH(ADVANCE_DEPTH)
+  ) u_advance_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (advance_push),
+      .in_ready   (advance_in_ready),
+      .in_data    (advance_op),
+      .out_valid  (track_ctx_advance_valid),
+      .out_ready  (track_ctx_advance_ready),
+      .out_data   (track_ctx_advance),
+      .count      (unused_advance_count),
+      .almost_full(unused_advance_almost_full)
+  );
+
+endmodule

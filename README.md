@@ -9,8 +9,9 @@ cut-through. The specification is in `doc/interface.rst`, the
 microarchitecture in `doc/architecture.rst`.
 
 This version sends and receives RDMA WRITE (with and without immediate)
-end to end. SEND, READ, atomics, selective acknowledgment with the bitmap
-pools and the rate limiter are specified but not built; the section "Not
+end to end, and its responder accepts out-of-order packets into a pool of
+256 bitmaps and sends SACK ranges. SEND, READ, atomics, the requester's
+bitmap pool and the rate limiter are specified but not built; the section "Not
 built in this version" of `doc/interface.rst` says what the engine does when
 asked for them.
 
@@ -37,9 +38,11 @@ asked for them.
 - Context cache: 1,024 slots, 4-way, two read-modify-write pipelines with
   forwarding, non-blocking misses with 16 miss entries and a pending pool of
   256, accept-or-drop at HEAD, write-back on eviction, QP commands.
-- Responder sequence tracking over a 24-bit PSN window of 256, duplicates
-  re-acknowledged, out-of-order packets dropped with a sequence NAK (the
-  specified path while no bitmap is lent).
+- Responder sequence tracking over a 24-bit PSN window of 256: out-of-order
+  packets accepted into a pool of 256 bitmaps of 256 bits, duplicates found
+  against ePSN and the bitmap, ePSN moved over marked runs by a pipelined
+  find-first, ACKs with up to four SACK ranges, and a sequence NAK when the
+  pool is empty.
 - Cut-through placement with byte strobes and 4 KB splitting, commit at TAIL
   only with a good CRC and no MAC error, placement tickets that hold
   completions behind earlier payload.
@@ -130,9 +133,10 @@ one issue and its reason.
   flushed yet.
 - Not built: the SEND receive side (receive WQE fetch and message-end
   records), READ and atomics at both ends (`gdr_read_atomic`, the
-  outstanding-request table, the replay cache), both bitmap pools
-  (out-of-order acceptance and SACK marking), `gdr_rate_limiter` and the
-  reaction to CNPs. The throughput target at the top level and the
+  outstanding-request table, the replay cache), the requester's bitmap pool
+  (SACK marking), `gdr_rate_limiter` and the reaction to CNPs. Without
+  message-end records, an out-of-order end of a WRITE with immediate is
+  refused with a selective NAK. The throughput target at the top level and the
   selective-recovery target are therefore not measured.
 - The specification has no rule yet that releases the atomic replay entries
   of idle QPs (design review DR-16): once the cache is built, a full cache
@@ -149,11 +153,11 @@ one issue and its reason.
   slack, and `gdr_ctx_cache` and `gdr_send_sched` did not finish synthesis in
   15 minutes. The whole engine has not been synthesized, and `make pnr` does
   not exist yet.
-- Mutants: 30 rows are drawn and 22 are killed. M006 (`gdr_regs`), M018
-  (`gdr_rsp_seq`), M021 and M023 (`gdr_retx`) survive for lack of a test.
-  M022 (`gdr_retx`) and M029 (`gdr_tx_framer`) survive and are equivalent by
-  reading, but only two waivers are allowed and no eqy proof has been run,
-  so the rows of those four units do not run in CI yet. The two waived rows
+- Mutants: 30 rows are drawn and 23 are killed. M006 (`gdr_regs`), M021
+  and M023 (`gdr_retx`) survive for lack of a test. M022 (`gdr_retx`) and
+  M029 (`gdr_tx_framer`) survive and are equivalent by reading, but only two
+  waivers are allowed and no eqy proof has been run, so the rows of those
+  three units do not run in CI yet. The two waived rows
   (M010, M015) are equivalent by reading and say so in
   `dv/mutants/waivers.tsv`.
 - `gdr_completion` has no unit bench; it is tested only at the top level.
