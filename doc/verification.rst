@@ -183,6 +183,17 @@ Test plan
        beyond the window
      - Link model requirement, invariants, window and resend rules, DR-03
      - Passes on the RTL
+   * - ``rsp_seq`` (unit bench)
+     - The sequence tracker against a model of the specification's
+       classification, commit and ACK rules with its own bitmap per handle:
+       out-of-order acceptance, hole fill and a run of 250 marked PSNs,
+       duplicates found in the bitmap, a bad-CRC TAIL left unmarked, SACK
+       ranges past four runs, holes on both sides of the PSN wrap, 264 QPs
+       with holes against 256 bitmaps, the READ length limit, random
+       traffic with backpressure and a reset in mid-traffic
+     - Responder bitmap pool, SACK ranges, the corner cases of the
+       sequence wrap and an exhausted responder pool
+     - Passes on the RTL
    * - ``write_protection``
      - A bad rkey between two good WRITEs, a WRITE whose second packet
        leaves its region, a WRITE to a QP without the remote-write right:

@@ -35,6 +35,7 @@ package gdr_rsp_pkg;
     logic             mark;            // commit of a tracked packet inside the window
     logic             split_tail;      // the mark comes from a TAIL whose HEAD was checked
     logic             at_epsn_only;    // a message end kept only if every PSN before it is marked
+    logic             still;           // PA_ADVANCE that left ePSN where it was
     logic             moved;           // PA_ADVANCE moved ePSN
     logic             release_map;     // the QP gave its bitmap back here
     logic             place;

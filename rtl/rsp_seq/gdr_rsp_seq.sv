@@ -487,6 +487,7 @@ module gdr_rsp_seq
     post.mark = mark;
     post.split_tail = !is_full;
     post.at_epsn_only = held && head_end_ahead;
+    post.still = is_advance && !advance_move;
     post.moved = advance_move;
     post.release_map = release_map;
     post.place = place_push;

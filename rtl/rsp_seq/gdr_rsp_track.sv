@@ -212,12 +212,15 @@ module gdr_rsp_track
     track_seq_cpl_req.ticket   = ticket_after_s1;
   end
 
-  // Release decision: an empty bitmap with no HEAD waiting for its TAIL
+  // Release decision: an empty bitmap with no HEAD waiting for its TAIL. An
+  // advance that did not move asks for no release, or a refused release
+  // would keep asking while a HEAD waits.
   logic empty_s1;
   logic snapshot_s1;
 
   assign empty_s1 = (map_next_s1 == '0);
-  assign snapshot_s1 = post_valid_s1 && post_s1.tracked && !post_s1.release_map && empty_s1;
+  assign snapshot_s1 = post_valid_s1 && post_s1.tracked && !post_s1.release_map &&
+      !post_s1.still && empty_s1;
 
   // Marks since the last empty snapshot; a mark in the same cycle wins
   logic [BITMAPS-1:0] dirty_q;
@@ -331,7 +334,7 @@ module gdr_rsp_track
     if (post_valid_s1) begin
       tracked_s2    <= post_s1.tracked && !post_s1.release_map;
       ack_s2        <= ack_kept_s1;
-      release_s2    <= empty_s1;
+      release_s2    <= empty_s1 && !post_s1.still;
       names_epsn_s2 <= post_s1.names_epsn && !refused_head_s1;
       qpn_s2        <= post_s1.qpn;
       handle_s2     <= post_s1.handle;
