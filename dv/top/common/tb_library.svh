@@ -118,12 +118,13 @@ task automatic completion_queue(input int e, input int cqn, input int log_size, 
 endtask
 
 // Data region, CQ and MSI vector of both engines
-task automatic setup_engines(input int tick_cycles = TICK_CYCLES);
+task automatic setup_engines(input int tick_cycles = TICK_CYCLES,
+                             input longint region_bytes = REGION_BYTES);
   for (int e = 0; e < ENGINES; e++) begin
     region_base[e] = VA_BASE + 64'h0100_0000_0000 * e;
-    region_end[e]  = region_base[e] + REGION_BYTES;
+    region_end[e]  = region_base[e] + region_bytes;
     data_next[e]   = region_base[e];
-    region(e, DATA_REGION, RIGHT_LOCAL_WRITE | RIGHT_REMOTE_WRITE, region_base[e], REGION_BYTES,
+    region(e, DATA_REGION, RIGHT_LOCAL_WRITE | RIGHT_REMOTE_WRITE, region_base[e], region_bytes,
            data_key[e]);
     completion_queue(e, CQN, 12, VECTOR);
     reg_write(e, REG_TIMER_TICK, tick_cycles);
@@ -396,18 +397,10 @@ endtask
 task automatic finish_test();
   int passed;
   int failed;
-  string name;
   tb_capture_flush();
   passed = sv_passed + tb_checks_passed();
   failed = sv_failed + tb_checks_failed();
-  name   = $sformatf("%m");
-  for (int i = 0; i < name.len(); i++) begin
-    if (name[i] == ".") begin
-      name = name.substr(0, i - 1);
-      break;
-    end
-  end
-  $display("%s: %0d passed, %0d failed", name, passed, failed);
+  $display("%s: %0d passed, %0d failed", test_name, passed, failed);
   if (failed != 0) $fatal(1, "%0d checks failed", failed);
   $finish;
 endtask
@@ -435,3 +428,14 @@ task automatic reset_both();
     engine_start(1);
   join
 endtask
+
+// Register test_NAME to run when the bench is started with +test=NAME
+`define TB_REGISTER_TEST(NAME) \
+  initial begin \
+    wait (test_started); \
+    if (test_name == `"NAME`") begin \
+      test_found = 1'b1; \
+      test_``NAME(); \
+      finish_test(); \
+    end \
+  end

@@ -166,6 +166,7 @@ task automatic test_rate_cnp();
   final_checks();
   check_rate_lines('{16'h0601, 16'h0602, 16'h0603, 16'h0604}, '{0, 0, 0, 0});
 endtask
+`TB_REGISTER_TEST(rate_cnp)
 
 // A paced QP and a QP at line rate share the port
 task automatic test_rate_share();
@@ -209,6 +210,7 @@ task automatic test_rate_share();
   wait_complete("paced and line-rate QPs", 2000000);
   final_checks();
 endtask
+`TB_REGISTER_TEST(rate_share)
 
 // Limiter registers read back, and a change of RL_STEP in mid-traffic
 task automatic test_rate_regs();
@@ -266,6 +268,7 @@ task automatic test_rate_regs();
   final_checks();
   check_rate_lines('{16'h0621}, '{0});
 endtask
+`TB_REGISTER_TEST(rate_regs)
 
 // Pipeline B issue slots of engine 0 taken while the parser and other clients both wait
 bit     slot_count_on;
@@ -294,7 +297,7 @@ task automatic test_throughput();
   real per_cycle;
   real share;
   reset_both();
-  setup_engines();
+  setup_engines(TICK_CYCLES, 64'h0040_0000);
   for (int q = 0; q < QPS; q++) connect(0, 16'h1000 + q, 16'h2000 + q, 0, 2);
   engine_enable(0);
   engine_enable(1);
@@ -335,3 +338,4 @@ task automatic test_throughput();
   check(share >= 0.25, $sformatf("other clients get at least one slot in four (%0.3f)", share));
   final_checks();
 endtask
+`TB_REGISTER_TEST(throughput)
