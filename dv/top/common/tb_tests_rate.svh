@@ -72,9 +72,11 @@ endtask
 longint started_bytes[int];
 
 always @(posedge clk) begin
+  int     qpn;
+  longint pay_len;
   if (g_engine[0].u_dut.u_send_sched.exec_job_valid) begin
-    int qpn = int'(g_engine[0].u_dut.u_send_sched.exec_job.job.qpn);
-    longint pay_len = longint'(g_engine[0].u_dut.u_send_sched.exec_job.job.pay_len);
+    qpn = int'(g_engine[0].u_dut.u_send_sched.exec_job.job.qpn);
+    pay_len = longint'(g_engine[0].u_dut.u_send_sched.exec_job.job.pay_len);
     started_bytes[qpn] = (started_bytes.exists(qpn) ? started_bytes[qpn] : 0) + pay_len;
   end
 end
