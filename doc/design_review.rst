@@ -143,11 +143,15 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - high
      - Packets of up to three beats give one combined event, and one issue
        slot in four of each pipeline is kept for other clients.
-     - Not yet covered. ``tb_ctx_cache`` runs client operations under a
-       90% parser load and checks that each one runs before the traffic
-       drains, but it does not measure the share of issue slots the
-       clients get. Needs a small-packet flood that measures pipeline
-       occupancy and checks that timers and sends progress.
+     - ``throughput`` floods engine 0 with one ACK per packet for 256
+       small WRITEs. Of the 292 pipeline B issue slots that both the parser
+       and another client wanted, the other clients took 61 (20.9%), and
+       every send and timer operation completed. The test's check of one
+       slot in four fails and is listed as a known issue. It counts only
+       cycles in which the parser also waited, while the reserved slot is
+       a fixed cycle in four, so the figure depends on how parser events
+       fall against that cycle. ``tb_ctx_cache`` also runs client
+       operations under a 90% parser load.
    * - DR-10
      - CFG read by both pipelines needs two read ports, fills and
        write-backs need a third, and banked one-port macros collide on a

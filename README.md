@@ -100,7 +100,7 @@ version. Targets are the requirements' figures.
 |---|---|---|---|
 | Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles, equal to the derived 26 | at most 48 | `make test` (`latency`) |
 | Receive latency, last beat of an in-order WRITE to first beat of its ACK | 23 cycles in five of eight samples and 24 in three, against the derived 23 (a listed mismatch) | at most 32 | `make test` (`latency`) |
-| Transmit throughput, 4 KB MTU, 256 QPs | not measured at the top level; the scheduler's unit bench gives 63.1 payload bytes a cycle over 40 QPs with a 400-cycle memory model | at least 46.9 bytes a cycle | `make test` (`send_sched`) |
+| Transmit throughput, 4 KB MTU, 256 QPs | 39.2 payload bytes a cycle over 16,000 cycles at the top level (a listed miss); the scheduler's unit bench gives 63.1 over 40 QPs | at least 46.9 bytes a cycle | `make test` (`throughput`, `send_sched`) |
 | Selective recovery at 0.1% loss | not measured: the bitmap pools are not built | retransmitted bytes at most 1.5 times dropped, goodput at least 97% | none yet |
 | Retransmission protocol model | 447,529 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
