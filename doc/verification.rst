@@ -260,7 +260,8 @@ Test plan
        measures the share of contended pipeline B issue slots that go to
        clients other than the parser.
      - Throughput target, DR-09
-     - THROUGHPUT_STATUS
+     - Runs on the RTL, known issue (39.2 bytes a cycle, and 20.9% of
+       contended slots)
 
 The selective-recovery target, SEND, READ, atomics, the
 sequence-number wrap with holes on both sides, a timeout meeting its ACK,

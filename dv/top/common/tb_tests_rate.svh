@@ -251,7 +251,7 @@ task automatic test_rate_regs();
   engine_enable(1);
 
   $display("tb: QP 0x0621 cut to %0d bytes a tick with no recovery", rate_after(p, 0));
-  for (int i = 0; i < 24; i++) post_write(0, 16'h0621, 4096, WQE_WRITE, i % 4 == 3 ? RING_SQ : RING_NONE);
+  for (int i = 0; i < 64; i++) post_write(0, 16'h0621, 4096, WQE_WRITE, i % 8 == 7 ? RING_SQ : RING_NONE);
   wait_cycles(600);
   cut_once(16'h0721, cnp_cycle);
   wait_cycles(int'(window));
