@@ -239,7 +239,7 @@ Test plan
        port leaves it room. The other QPs send more than the marked one,
        and every QP leaves ``rate`` 0 in its line.
      - Rate limiting, CNP cut, recovery
-     - RATE_CNP_STATUS
+     - Passes on the RTL
    * - ``rate_share``
      - A QP paced at 128 bytes a tick beside a QP without a limit. The paced
        QP stays within its bucket bound and sends at its rate, and the other
