@@ -243,15 +243,17 @@ Test plan
    * - ``rate_share``
      - A QP paced at 128 bytes a tick beside a QP without a limit. The paced
        QP stays within its bucket bound and sends at its rate, and the other
-       QP loses no more than the paced QP's bytes against its rate alone.
+       QP, measured on the link, loses no more than the paced QP's bytes
+       against its rate alone.
      - Pacing deadlines, round robin past a paced QP
-     - RATE_SHARE_STATUS
+     - Runs on the RTL, known issue (line-rate QP measured where packets
+       start)
    * - ``rate_regs``
      - Reset values and read-back of the RL registers, a QP held at its cut
        rate with RL_STEP 0, then RL_STEP raised in mid-traffic so the QP is
        unlimited again within one period
      - Limiter registers
-     - RATE_REGS_STATUS
+     - Runs on the RTL, known issue (backlog too short)
    * - ``throughput``
      - Two 4 KB WRITEs on each of 256 QPs from engine 0 with the
        400-cycle memory model and the link always ready. Payload bytes a

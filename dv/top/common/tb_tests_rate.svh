@@ -85,14 +85,15 @@ function automatic longint started(input int qpn);
   return started_bytes.exists(qpn) ? started_bytes[qpn] : 0;
 endfunction
 
-// Payload bytes engine 0 starts on one QP between two cycles
+// Payload bytes engine 0 starts on one QP between two cycles, or with on_wire the bytes
+// that reach the link for the peer QP qpn
 task automatic bytes_between(input int qpn, input longint from, input longint to_cycle,
-                             output longint bytes);
+                             output longint bytes, input bit on_wire = 1'b0);
   longint start;
   while (cycle < from) @(posedge clk);
-  start = started(qpn);
+  start = on_wire ? tb_link_qp_bytes(0, qpn) : started(qpn);
   while (cycle < to_cycle) @(posedge clk);
-  bytes = started(qpn) - start;
+  bytes = (on_wire ? tb_link_qp_bytes(0, qpn) : started(qpn)) - start;
 endtask
 
 // Check a window of ticks at a constant rate against the bucket bound, and, where the QP
@@ -190,7 +191,7 @@ task automatic test_rate_share();
   $display("tb: QP 0x0612 alone");
   for (int i = 0; i < 30; i++) post_write(0, 16'h0612, 4096, WQE_WRITE, i % 6 == 5 ? RING_SQ : RING_NONE);
   wait_cycles(1000);
-  bytes_between(16'h0612, cycle, cycle + window, alone);
+  bytes_between(16'h0712, cycle, cycle + window, alone, 1'b1);
   wait_complete("QP 0x0612 alone");
 
   $display("tb: QP 0x0611 paced at %0d bytes a tick beside QP 0x0612", rate_after(p, 0));
@@ -201,7 +202,7 @@ task automatic test_rate_share();
   for (int i = 0; i < 30; i++) post_write(0, 16'h0612, 4096, WQE_WRITE, i % 6 == 5 ? RING_SQ : RING_NONE);
   wait_cycles(1000);
   fork
-    bytes_between(16'h0612, cycle, cycle + window, shared);
+    bytes_between(16'h0712, cycle, cycle + window, shared, 1'b1);
     bytes_between(16'h0611, cycle, cycle + window, paced);
   join
   check_window("paced QP 0x0611", paced, rate_after(p, 0), int'(window / TICK_CYCLES), p, 1'b1);
