@@ -246,14 +246,13 @@ Test plan
        QP, measured on the link, loses no more than the paced QP's bytes
        against its rate alone.
      - Pacing deadlines, round robin past a paced QP
-     - Runs on the RTL, known issue (line-rate QP measured where packets
-       start)
+     - Passes on the RTL
    * - ``rate_regs``
      - Reset values and read-back of the RL registers, a QP held at its cut
        rate with RL_STEP 0, then RL_STEP raised in mid-traffic so the QP is
        unlimited again within one period
      - Limiter registers
-     - Runs on the RTL, known issue (backlog too short)
+     - Passes on the RTL
    * - ``throughput``
      - Two 4 KB WRITEs on each of 256 QPs from engine 0 with the
        400-cycle memory model and the link always ready. Payload bytes a
