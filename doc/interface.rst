@@ -3106,9 +3106,6 @@ specification from a test of this version.
      - No QP is rate limited. A received CNP is counted in CNP_RX and has
        no other effect. The RL registers hold their values and act on
        nothing. CNPs are still sent for requests received with CE.
-   * - Byte counters
-     - RX_BYTES and TX_BYTES may not count every frame, so do not compare
-       them with a model.
 
 Known issues
 ============

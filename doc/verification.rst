@@ -113,7 +113,8 @@ Checks on every run
      - RX_PACKETS plus the seventeen drop counters equals the frames the
        link delivered. TX_PACKETS equals the frames captured.
        RX_DROP_MAC_ERR and RX_DROP_CRC equal the MAC-error and corrupted
-       frames delivered.
+       frames delivered. TX_BYTES equals the bytes captured, and RX_BYTES
+       equals the bytes delivered when no frame was dropped.
    * - Idle at the end
      - Streams and memories quiet, no QP or table command busy, STATUS
        without DMA_ERROR. Every QP is destroyed and its written-back line

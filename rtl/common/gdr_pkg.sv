@@ -41,6 +41,8 @@ package gdr_pkg;
   localparam int unsigned DMA_LEN_W = 13;  // bytes per client request, 1 to 4,096
   localparam int unsigned BEAT_IDX_W = 7;  // beats of one frame, up to 72
   localparam int unsigned LINE_BYTES = 256;
+  localparam int unsigned FRAME_BYTES_W = 13;  // bytes of an accepted frame, up to 4,202
+  localparam int unsigned KEEP_COUNT_W = $clog2(KEEP_W) + 1;
 
   // Ethernet and IP constants
   localparam logic [15:0] ETHERTYPE_IPV4 = 16'h0800;
@@ -230,6 +232,14 @@ package gdr_pkg;
     gdr_ext_atomic_resp_t atomic_resp;
     gdr_ext_ack_t         ack;
   } gdr_ext_u;
+
+  // Bytes of a beat
+  function automatic logic [KEEP_COUNT_W-1:0] gdr_keep_count(logic [KEEP_W-1:0] keep);
+    logic [KEEP_COUNT_W-1:0] count;
+    count = '0;
+    for (int i = 0; i < KEEP_W; i++) count = count + KEEP_COUNT_W'(keep[i]);
+    return count;
+  endfunction
 
   // Opcode classes
   function automatic logic gdr_op_valid(logic [7:0] opcode);

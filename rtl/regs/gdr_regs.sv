@@ -93,9 +93,9 @@ module gdr_regs
     // Counter events
     input logic [N_DROP_REASONS-1:0]                   parser_regs_drop,
     input logic                                        parser_regs_rx_frame_valid,
-    input logic [   FRAME_LEN_W-1:0]                   parser_regs_rx_frame_bytes,
+    input logic [ FRAME_BYTES_W-1:0]                   parser_regs_rx_frame_bytes,
     input logic                                        framer_regs_tx_frame_valid,
-    input logic [   FRAME_LEN_W-1:0]                   framer_regs_tx_frame_bytes,
+    input logic [ FRAME_BYTES_W-1:0]                   framer_regs_tx_frame_bytes,
     input logic [   STAT_EVENTS-1:0][STAT_SOURCES-1:0] unit_regs_stat
 );
 

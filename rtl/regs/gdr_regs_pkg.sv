@@ -6,7 +6,6 @@ package gdr_regs_pkg;
 
   localparam int unsigned REG_ADDR_W = 16;
   localparam int unsigned REG_DATA_W = 32;
-  localparam int unsigned FRAME_LEN_W = 13;  // frame bytes, up to 4,202
 
   // Register addresses
   localparam logic [REG_ADDR_W-1:0] REG_ID = 16'h0000;

@@ -38,7 +38,8 @@ module gdr_rx_parser
     output gdr_rx_progress_t                      parser_place_progress,
     // Counters
     output logic             [N_DROP_REASONS-1:0] parser_regs_drop,
-    output logic                                  parser_regs_packet
+    output logic                                  parser_regs_packet,
+    output logic             [ FRAME_BYTES_W-1:0] parser_regs_rx_frame_bytes
 );
 
   localparam int BYTE = 8;
@@ -47,7 +48,6 @@ module gdr_rx_parser
   localparam int OFFSET_W = 7;
   localparam int CELLS_W = 7;
   localparam int LANE_W = $clog2(BEAT_BYTES);
-  localparam int KEEP_COUNT_W = LANE_W + 1;
   localparam int WINDOW_BYTES = 2 * BEAT_BYTES;
   localparam int ETH_BYTES = 14;
   localparam int VLAN_BYTES = 4;
@@ -65,24 +65,18 @@ module gdr_rx_parser
   localparam int WRITE_STAGE = 4;
 
   typedef struct packed {
-    logic [IDX_W-1:0] idx;
-    logic             last;
-    logic             user;
-    logic             trigger;  // beat that completes the header window
-    logic             runt;     // last beat, frame shorter than its headers or IP length
-    logic             over;     // last beat, frame longer than its IP length
-    logic             hold;     // last beat of a short frame that stopped the input
+    logic [IDX_W-1:0]         idx;
+    logic                     last;
+    logic                     user;
+    logic                     trigger;  // beat that completes the header window
+    logic                     runt;     // last beat, frame shorter than its headers or IP length
+    logic                     over;     // last beat, frame longer than its IP length
+    logic                     hold;     // last beat of a short frame that stopped the input
+    logic [FRAME_BYTES_W-1:0] len;      // last beat, frame bytes
   } beat_info_t;
 
   function automatic logic [15:0] field16(logic [DATA_W-1:0] data, int offset);
     return {data[BYTE*offset+:BYTE], data[BYTE*(offset+1)+:BYTE]};
-  endfunction
-
-  function automatic logic [KEEP_COUNT_W-1:0] keep_count(logic [KEEP_W-1:0] keep);
-    logic [KEEP_COUNT_W-1:0] count;
-    count = '0;
-    for (int i = 0; i < KEEP_W; i++) count = count + KEEP_COUNT_W'(keep[i]);
-    return count;
   endfunction
 
   // Input register
@@ -207,7 +201,7 @@ module gdr_rx_parser
   logic over_s0;
   logic short_after_first_s0;
 
-  assign frame_len_s0 = {idx_s0, LANE_W'(0)} + FRAME_LEN_W'(keep_count(keep_s0));
+  assign frame_len_s0 = {idx_s0, LANE_W'(0)} + FRAME_LEN_W'(gdr_keep_count(keep_s0));
   assign runt_s0 = frame_len_s0 < FRAME_LEN_W'(hdr_min_s0) ||
       ((ipv4_s0 || ipv6_s0) && frame_len_s0 < exp_len_s0);
   assign over_s0 = (ipv4_s0 || ipv6_s0) && frame_len_s0 > exp_len_s0;
@@ -295,6 +289,7 @@ module gdr_rx_parser
     info_s0.runt    = last_s0 && runt_s0;
     info_s0.over    = last_s0 && over_s0;
     info_s0.hold    = stall_s0;
+    info_s0.len     = FRAME_BYTES_W'(frame_len_s0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -516,6 +511,11 @@ module gdr_rx_parser
       parser_regs_drop   <= end_s4 ? end_reason_s4 : '0;
       parser_regs_packet <= end_s4 && end_flags_s4 == '0;
     end
+  end
+
+  // Only frames with no drop reason are counted, and they fit the counter width
+  always_ff @(posedge clk) begin
+    if (end_s4) parser_regs_rx_frame_bytes <= info_s4.len;
   end
 
 endmodule

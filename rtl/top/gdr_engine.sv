@@ -167,6 +167,9 @@ module gdr_engine
   gdr_rx_progress_t parser_place_progress;
   logic [N_DROP_REASONS-1:0] parser_regs_drop;
   logic parser_regs_packet;
+  logic [FRAME_BYTES_W-1:0] parser_regs_rx_frame_bytes;
+  logic framer_regs_tx_frame_valid;
+  logic [FRAME_BYTES_W-1:0] framer_regs_tx_frame_bytes;
   logic rx_ctx_event_valid;
   logic rx_ctx_event_ready;
   gdr_rx_checked_t rx_ctx_event;
@@ -411,35 +414,36 @@ module gdr_engine
 
   // Receive parser and cells
   gdr_rx_parser u_rx_parser (
-      .clk                     (clk),
-      .rst_n                   (engine_rst_n),
-      .rx_axis_tvalid          (rx_axis_tvalid && rx_gate),
-      .rx_axis_tready          (parser_rx_tready),
-      .rx_axis_tdata           (rx_axis_tdata),
-      .rx_axis_tkeep           (rx_axis_tkeep),
-      .rx_axis_tlast           (rx_axis_tlast),
-      .rx_axis_tuser           (rx_axis_tuser),
-      .regs_parser_local_mac   (regs_local_mac),
-      .regs_parser_local_ipv4  (regs_local_ipv4),
-      .regs_parser_local_ipv6  (regs_local_ipv6),
-      .regs_parser_udp_port    (regs_udp_port),
-      .rxbuf_parser_init_done  (rxbuf_init_done),
-      .rxbuf_parser_free_count (rxbuf_free_count),
-      .rxbuf_parser_alloc_valid(rxbuf_parser_alloc_valid),
-      .rxbuf_parser_alloc_cell (rxbuf_parser_alloc_cell),
-      .parser_rxbuf_alloc_ready(parser_rxbuf_alloc_ready),
-      .parser_rxbuf_wr_valid   (parser_rxbuf_wr_valid),
-      .parser_rxbuf_wr_cell    (parser_rxbuf_wr_cell),
-      .parser_rxbuf_wr_data    (parser_rxbuf_wr_data),
-      .parser_rxbuf_link_valid (parser_rxbuf_link_valid),
-      .parser_rxbuf_link_cell  (parser_rxbuf_link_cell),
-      .parser_rxbuf_link_next  (parser_rxbuf_link_next),
-      .parser_mpt_event_valid  (parser_mpt_event_valid),
-      .parser_mpt_event_ready  (parser_mpt_event_ready),
-      .parser_mpt_event        (parser_mpt_event),
-      .parser_place_progress   (parser_place_progress),
-      .parser_regs_drop        (parser_regs_drop),
-      .parser_regs_packet      (parser_regs_packet)
+      .clk                       (clk),
+      .rst_n                     (engine_rst_n),
+      .rx_axis_tvalid            (rx_axis_tvalid && rx_gate),
+      .rx_axis_tready            (parser_rx_tready),
+      .rx_axis_tdata             (rx_axis_tdata),
+      .rx_axis_tkeep             (rx_axis_tkeep),
+      .rx_axis_tlast             (rx_axis_tlast),
+      .rx_axis_tuser             (rx_axis_tuser),
+      .regs_parser_local_mac     (regs_local_mac),
+      .regs_parser_local_ipv4    (regs_local_ipv4),
+      .regs_parser_local_ipv6    (regs_local_ipv6),
+      .regs_parser_udp_port      (regs_udp_port),
+      .rxbuf_parser_init_done    (rxbuf_init_done),
+      .rxbuf_parser_free_count   (rxbuf_free_count),
+      .rxbuf_parser_alloc_valid  (rxbuf_parser_alloc_valid),
+      .rxbuf_parser_alloc_cell   (rxbuf_parser_alloc_cell),
+      .parser_rxbuf_alloc_ready  (parser_rxbuf_alloc_ready),
+      .parser_rxbuf_wr_valid     (parser_rxbuf_wr_valid),
+      .parser_rxbuf_wr_cell      (parser_rxbuf_wr_cell),
+      .parser_rxbuf_wr_data      (parser_rxbuf_wr_data),
+      .parser_rxbuf_link_valid   (parser_rxbuf_link_valid),
+      .parser_rxbuf_link_cell    (parser_rxbuf_link_cell),
+      .parser_rxbuf_link_next    (parser_rxbuf_link_next),
+      .parser_mpt_event_valid    (parser_mpt_event_valid),
+      .parser_mpt_event_ready    (parser_mpt_event_ready),
+      .parser_mpt_event          (parser_mpt_event),
+      .parser_place_progress     (parser_place_progress),
+      .parser_regs_drop          (parser_regs_drop),
+      .parser_regs_packet        (parser_regs_packet),
+      .parser_regs_rx_frame_bytes(parser_regs_rx_frame_bytes)
   );
 
   gdr_pkt_buffer u_rx_buffer (
@@ -840,54 +844,10 @@ module gdr_engine
       .tx_axis_tdata             (tx_axis_tdata),
       .tx_axis_tkeep             (tx_axis_tkeep),
       .tx_axis_tlast             (tx_axis_tlast),
-      .tx_axis_tuser             (tx_axis_tuser)
+      .tx_axis_tuser             (tx_axis_tuser),
+      .framer_regs_tx_frame_valid(framer_regs_tx_frame_valid),
+      .framer_regs_tx_frame_bytes(framer_regs_tx_frame_bytes)
   );
-
-  // Transmit frame counter events, two stages behind the last beat
-  localparam int unsigned FRAME_BEATS_W = FRAME_LEN_W - 6;
-  logic                     tx_beat;
-  logic [FRAME_BEATS_W-1:0] tx_beats_q;
-  logic                     tx_frame_valid_s1;
-  logic [FRAME_BEATS_W-1:0] tx_frame_beats_s1;
-  logic [       KEEP_W-1:0] tx_frame_keep_s1;
-  logic [              6:0] tx_last_bytes_s1;
-  logic                     framer_regs_tx_frame_valid;
-  logic [  FRAME_LEN_W-1:0] framer_regs_tx_frame_bytes;
-
-  assign tx_beat = tx_axis_tvalid && tx_axis_tready;
-
-  always_ff @(posedge clk or negedge engine_rst_n) begin
-    if (!engine_rst_n) begin
-      tx_beats_q <= '0;
-      tx_frame_valid_s1 <= 1'b0;
-      framer_regs_tx_frame_valid <= 1'b0;
-    end else begin
-      if (tx_beat) tx_beats_q <= tx_axis_tlast ? '0 : tx_beats_q + 1'b1;
-      tx_frame_valid_s1 <= tx_beat && tx_axis_tlast;
-      framer_regs_tx_frame_valid <= tx_frame_valid_s1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tx_beat && tx_axis_tlast) begin
-      tx_frame_beats_s1 <= tx_beats_q;
-      tx_frame_keep_s1  <= tx_axis_tkeep;
-    end
-  end
-
-  // Count the bytes of the last beat
-  always_comb begin
-    tx_last_bytes_s1 = '0;
-    for (int lane = 0; lane < KEEP_W; lane++) begin
-      tx_last_bytes_s1 = tx_last_bytes_s1 + 7'(tx_frame_keep_s1[lane]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tx_frame_valid_s1) begin
-      framer_regs_tx_frame_bytes <= {tx_frame_beats_s1, 6'd0} + FRAME_LEN_W'(tx_last_bytes_s1);
-    end
-  end
 
   // Hold the response channels until the engine has started, as every
   // other ready port is held
@@ -1039,7 +999,7 @@ module gdr_engine
       .cpl_regs_msi_rd_data         (cpl_regs_msi_rd_data),
       .parser_regs_drop             (parser_regs_drop),
       .parser_regs_rx_frame_valid   (parser_regs_packet),
-      .parser_regs_rx_frame_bytes   ('0),
+      .parser_regs_rx_frame_bytes   (parser_regs_rx_frame_bytes),
       .framer_regs_tx_frame_valid   (framer_regs_tx_frame_valid),
       .framer_regs_tx_frame_bytes   (framer_regs_tx_frame_bytes),
       .unit_regs_stat               (unit_regs_stat)

@@ -3,41 +3,44 @@
 module gdr_tx_framer
   import gdr_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
+    input  logic                             clk,
+    input  logic                             rst_n,
     // Descriptors, served in this order of priority
-    input  logic                      ackgen_framer_desc_valid,
-    output logic                      ackgen_framer_desc_ready,
-    input  gdr_tx_desc_t              ackgen_framer_desc,
-    input  logic                      resp_framer_desc_valid,
-    output logic                      resp_framer_desc_ready,
-    input  gdr_tx_desc_t              resp_framer_desc,
-    input  logic                      sched_framer_retx_valid,
-    output logic                      sched_framer_retx_ready,
-    input  gdr_tx_desc_t              sched_framer_retx,
-    input  logic                      sched_framer_new_valid,
-    output logic                      sched_framer_new_ready,
-    input  gdr_tx_desc_t              sched_framer_new,
+    input  logic                             ackgen_framer_desc_valid,
+    output logic                             ackgen_framer_desc_ready,
+    input  gdr_tx_desc_t                     ackgen_framer_desc,
+    input  logic                             resp_framer_desc_valid,
+    output logic                             resp_framer_desc_ready,
+    input  gdr_tx_desc_t                     resp_framer_desc,
+    input  logic                             sched_framer_retx_valid,
+    output logic                             sched_framer_retx_ready,
+    input  gdr_tx_desc_t                     sched_framer_retx,
+    input  logic                             sched_framer_new_valid,
+    output logic                             sched_framer_new_ready,
+    input  gdr_tx_desc_t                     sched_framer_new,
     // Configuration
-    input  logic         [      47:0] regs_framer_local_mac,
-    input  logic         [      31:0] regs_framer_local_ipv4,
-    input  logic         [     127:0] regs_framer_local_ipv6,
-    input  logic         [      15:0] regs_framer_udp_port,
+    input  logic         [             47:0] regs_framer_local_mac,
+    input  logic         [             31:0] regs_framer_local_ipv4,
+    input  logic         [            127:0] regs_framer_local_ipv6,
+    input  logic         [             15:0] regs_framer_udp_port,
     // Transmit buffer
-    output logic                      framer_txbuf_rd_valid,
-    output logic         [CELL_W-1:0] framer_txbuf_rd_cell,
-    input  logic                      txbuf_framer_rd_data_valid,
-    input  logic         [DATA_W-1:0] txbuf_framer_rd_data,
-    input  logic         [CELL_W-1:0] txbuf_framer_rd_next,
-    output logic                      framer_txbuf_free_valid,
-    output logic         [CELL_W-1:0] framer_txbuf_free_cell,
+    output logic                             framer_txbuf_rd_valid,
+    output logic         [       CELL_W-1:0] framer_txbuf_rd_cell,
+    input  logic                             txbuf_framer_rd_data_valid,
+    input  logic         [       DATA_W-1:0] txbuf_framer_rd_data,
+    input  logic         [       CELL_W-1:0] txbuf_framer_rd_next,
+    output logic                             framer_txbuf_free_valid,
+    output logic         [       CELL_W-1:0] framer_txbuf_free_cell,
     // Transmit stream
-    output logic                      tx_axis_tvalid,
-    input  logic                      tx_axis_tready,
-    output logic         [DATA_W-1:0] tx_axis_tdata,
-    output logic         [KEEP_W-1:0] tx_axis_tkeep,
-    output logic                      tx_axis_tlast,
-    output logic                      tx_axis_tuser
+    output logic                             tx_axis_tvalid,
+    input  logic                             tx_axis_tready,
+    output logic         [       DATA_W-1:0] tx_axis_tdata,
+    output logic         [       KEEP_W-1:0] tx_axis_tkeep,
+    output logic                             tx_axis_tlast,
+    output logic                             tx_axis_tuser,
+    // Transmit frame counter events
+    output logic                             framer_regs_tx_frame_valid,
+    output logic         [FRAME_BYTES_W-1:0] framer_regs_tx_frame_bytes
 );
 
   localparam int BYTE = 8;
@@ -485,6 +488,41 @@ module gdr_tx_framer
   assign tx_axis_tkeep  = out_beat.keep;
   assign tx_axis_tlast  = out_beat.last;
   assign tx_axis_tuser  = 1'b0;
+
+  // Frame bytes, two stages behind the last beat
+  logic [BEATS_W-1:0] sent_beats;
+  logic sent_valid_s1;
+  logic [BEATS_W-1:0] sent_beats_s1;
+  logic [KEEP_W-1:0] sent_keep_s1;
+  logic out_end;
+
+  assign out_end = out_pop && out_beat.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_beats                 <= '0;
+      sent_valid_s1              <= 1'b0;
+      framer_regs_tx_frame_valid <= 1'b0;
+    end else begin
+      if (out_pop) sent_beats <= out_beat.last ? '0 : sent_beats + 1'b1;
+      sent_valid_s1              <= out_end;
+      framer_regs_tx_frame_valid <= sent_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_end) begin
+      sent_beats_s1 <= sent_beats;
+      sent_keep_s1  <= out_beat.keep;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sent_valid_s1) begin
+      framer_regs_tx_frame_bytes <= FRAME_BYTES_W'({sent_beats_s1, LANE_W'(0)}) +
+          FRAME_BYTES_W'(gdr_keep_count(sent_keep_s1));
+    end
+  end
 
   // Status outputs of the queues that the flow control above makes redundant
   logic unused_status;

@@ -263,24 +263,46 @@ task automatic quiesce(input int quiet = 3000);
   end
 endtask
 
+// Byte counters against the link, the receive side only when no frame was dropped
+task automatic check_bytes(input int e, input bit rx_all_counted);
+  logic [31:0] low;
+  logic [31:0] high;
+  longint bytes;
+  reg_read(e, REG_TX_BYTES_LO, low);
+  reg_read(e, REG_TX_BYTES_HI, high);
+  bytes = tb_link_count(e, LINK_BYTES_SENT);
+  check({high, low} == 64'(bytes), $sformatf(
+        "engine %0d TX_BYTES %0d equals bytes sent %0d", e, {high, low}, bytes));
+  if (rx_all_counted) begin
+    reg_read(e, REG_RX_BYTES_LO, low);
+    reg_read(e, REG_RX_BYTES_HI, high);
+    bytes = tb_link_count(1 - e, LINK_BYTES_DELIVERED);
+    check({high, low} == 64'(bytes), $sformatf(
+          "engine %0d RX_BYTES %0d equals bytes delivered %0d", e, {high, low}, bytes));
+  end
+endtask
+
 // Frame counts against the engines' counters
 task automatic check_counters(input int e, input bit exact_drops = 1);
   logic [31:0] value;
   longint received = 0;
+  longint dropped = 0;
   logic [31:0] drops[DROP_REASONS];
   longint delivered = tb_link_count(1 - e, LINK_DELIVERED);
   reg_read(e, REG_RX_PACKETS, value);
   received = value;
   for (int reason = 0; reason < DROP_REASONS; reason++) begin
     reg_read(e, REG_RX_DROP_BASE + 16'(4 * reason), drops[reason]);
-    received += drops[reason];
+    dropped += drops[reason];
   end
+  received += dropped;
   check(received == delivered, $sformatf(
         "engine %0d RX_PACKETS plus drops %0d equals frames delivered %0d", e, received, delivered
         ));
   reg_read(e, REG_TX_PACKETS, value);
   check(value == 32'(tb_link_count(e, LINK_SENT)), $sformatf(
         "engine %0d TX_PACKETS %0d equals frames sent %0d", e, value, tb_link_count(e, LINK_SENT)));
+  check_bytes(e, dropped == 0);
   if (exact_drops) begin
     check(drops[DROP_MAC_ERR] == 32'(tb_link_count(1 - e, LINK_DELIVERED_MAC_ERROR)), $sformatf(
           "engine %0d RX_DROP_MAC_ERR %0d equals MAC errors delivered %0d",

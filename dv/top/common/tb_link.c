@@ -105,7 +105,9 @@ enum {
   TB_DELIVERED_BAD_CRC,
   TB_DELIVERED_MAC_ERROR,
   TB_DELIVERED_FORGED,
-  TB_DATA_SENT
+  TB_DATA_SENT,
+  TB_BYTES_SENT,
+  TB_BYTES_DELIVERED
 };
 
 static const int tb_ext_len[19] = {8, 8, 8, 12, 8, 12, 16, 16, 16, 20, 16, 20, 24, 8, 32, 32, 12, 24, 0};
@@ -476,6 +478,7 @@ void tb_link_tx_beat(int d, long long cycle, const svBitVecVal *data, const svBi
   {
     tb_header header = tb_parse(dir->build, dir->build_len);
     dir->count[TB_SENT]++;
+    dir->count[TB_BYTES_SENT] += dir->build_len;
     tb_capture_frame(d, (unsigned long long)cycle, dir->build, dir->build_len);
     if (!header.ok) {
       tb_fail_text("transmitted frame does not parse");
@@ -544,6 +547,7 @@ void tb_link_rx_taken(int d, long long idle) {
   dir->beat++;
   if (64 * dir->beat < frame->len) return;
   dir->count[TB_DELIVERED]++;
+  dir->count[TB_BYTES_DELIVERED] += frame->len;
   if (frame->cut) {
     dir->count[TB_CUT]++;
   } else if (frame->mac_error) {
@@ -586,7 +590,9 @@ void tb_link_engine_reset(int engine) {
   out->build_len = 0;
   out->count[TB_SENT] = 0;
   out->count[TB_DATA_SENT] = 0;
+  out->count[TB_BYTES_SENT] = 0;
   in->count[TB_DELIVERED] = 0;
+  in->count[TB_BYTES_DELIVERED] = 0;
   in->count[TB_CUT] = 0;
   in->count[TB_DELIVERED_BAD_CRC] = 0;
   in->count[TB_DELIVERED_MAC_ERROR] = 0;

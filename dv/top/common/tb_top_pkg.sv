@@ -35,7 +35,11 @@ package tb_top_pkg;
   localparam logic [15:0] REG_TBL_DATA0 = 16'h0090;
   localparam logic [15:0] REG_RX_DROP_BASE = 16'h0100;
   localparam logic [15:0] REG_RX_PACKETS = 16'h0180;
+  localparam logic [15:0] REG_RX_BYTES_LO = 16'h0184;
+  localparam logic [15:0] REG_RX_BYTES_HI = 16'h0188;
   localparam logic [15:0] REG_TX_PACKETS = 16'h018C;
+  localparam logic [15:0] REG_TX_BYTES_LO = 16'h0190;
+  localparam logic [15:0] REG_TX_BYTES_HI = 16'h0194;
   localparam logic [15:0] REG_ACK_TX = 16'h0198;
   localparam logic [15:0] REG_NAK_TX = 16'h019C;
   localparam logic [15:0] REG_RETX_PACKETS = 16'h01B0;
@@ -85,6 +89,8 @@ package tb_top_pkg;
   localparam int LINK_DELIVERED_MAC_ERROR = 11;
   localparam int LINK_DELIVERED_FORGED = 12;
   localparam int LINK_DATA_SENT = 13;
+  localparam int LINK_BYTES_SENT = 14;
+  localparam int LINK_BYTES_DELIVERED = 15;
 
   // Host side (tb_host.c)
   import "DPI-C" function void tb_init(input int seed);

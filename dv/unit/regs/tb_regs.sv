@@ -90,9 +90,9 @@ module tb_regs;
   gdr_tbl_words_t                                        msi_rd_data;
   logic           [N_DROP_REASONS-1:0]                   drop;
   logic                                                  rx_frame_valid;
-  logic           [   FRAME_LEN_W-1:0]                   rx_frame_bytes;
+  logic           [ FRAME_BYTES_W-1:0]                   rx_frame_bytes;
   logic                                                  tx_frame_valid;
-  logic           [   FRAME_LEN_W-1:0]                   tx_frame_bytes;
+  logic           [ FRAME_BYTES_W-1:0]                   tx_frame_bytes;
   logic           [   STAT_EVENTS-1:0][STAT_SOURCES-1:0] stat;
 
   gdr_regs u_dut (
@@ -464,9 +464,9 @@ module tb_regs;
     for (int i = 0; i < N_DROP_REASONS; i++) drop[i] = pulse();
     for (int i = 0; i < STAT_EVENTS; i++) stat[i] = {pulse(), pulse()};
     rx_frame_valid = big_frames || pulse();
-    rx_frame_bytes = big_frames ? FRAME_LEN_W'(MAX_FRAME) : FRAME_LEN_W'(62 + $urandom % 4141);
+    rx_frame_bytes = big_frames ? FRAME_BYTES_W'(MAX_FRAME) : FRAME_BYTES_W'(62 + $urandom % 4141);
     tx_frame_valid = pulse();
-    tx_frame_bytes = FRAME_LEN_W'(62 + $urandom % 4141);
+    tx_frame_bytes = FRAME_BYTES_W'(62 + $urandom % 4141);
   end
 
   function automatic void clear_model();

@@ -90,6 +90,7 @@ module tb_rx_parser;
   gdr_rx_progress_t progress;
   logic [N_DROP_REASONS-1:0] drop;
   logic packet;
+  logic [FRAME_BYTES_W-1:0] frame_bytes;
 
   gdr_pkt_buffer u_rxbuf (
       .clk          (clk),
@@ -115,35 +116,36 @@ module tb_rx_parser;
   );
 
   gdr_rx_parser u_parser (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .rx_axis_tvalid          (rx_axis_tvalid),
-      .rx_axis_tready          (rx_axis_tready),
-      .rx_axis_tdata           (rx_axis_tdata),
-      .rx_axis_tkeep           (rx_axis_tkeep),
-      .rx_axis_tlast           (rx_axis_tlast),
-      .rx_axis_tuser           (rx_axis_tuser),
-      .regs_parser_local_mac   (local_mac),
-      .regs_parser_local_ipv4  (local_ipv4),
-      .regs_parser_local_ipv6  (local_ipv6),
-      .regs_parser_udp_port    (udp_port),
-      .rxbuf_parser_init_done  (init_done),
-      .rxbuf_parser_free_count (free_count),
-      .rxbuf_parser_alloc_valid(alloc_valid),
-      .rxbuf_parser_alloc_cell (alloc_cell),
-      .parser_rxbuf_alloc_ready(alloc_ready),
-      .parser_rxbuf_wr_valid   (wr_valid),
-      .parser_rxbuf_wr_cell    (wr_cell),
-      .parser_rxbuf_wr_data    (wr_data),
-      .parser_rxbuf_link_valid (link_valid),
-      .parser_rxbuf_link_cell  (link_cell),
-      .parser_rxbuf_link_next  (link_next),
-      .parser_mpt_event_valid  (event_valid),
-      .parser_mpt_event_ready  (event_ready),
-      .parser_mpt_event        (rx_event),
-      .parser_place_progress   (progress),
-      .parser_regs_drop        (drop),
-      .parser_regs_packet      (packet)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .rx_axis_tvalid            (rx_axis_tvalid),
+      .rx_axis_tready            (rx_axis_tready),
+      .rx_axis_tdata             (rx_axis_tdata),
+      .rx_axis_tkeep             (rx_axis_tkeep),
+      .rx_axis_tlast             (rx_axis_tlast),
+      .rx_axis_tuser             (rx_axis_tuser),
+      .regs_parser_local_mac     (local_mac),
+      .regs_parser_local_ipv4    (local_ipv4),
+      .regs_parser_local_ipv6    (local_ipv6),
+      .regs_parser_udp_port      (udp_port),
+      .rxbuf_parser_init_done    (init_done),
+      .rxbuf_parser_free_count   (free_count),
+      .rxbuf_parser_alloc_valid  (alloc_valid),
+      .rxbuf_parser_alloc_cell   (alloc_cell),
+      .parser_rxbuf_alloc_ready  (alloc_ready),
+      .parser_rxbuf_wr_valid     (wr_valid),
+      .parser_rxbuf_wr_cell      (wr_cell),
+      .parser_rxbuf_wr_data      (wr_data),
+      .parser_rxbuf_link_valid   (link_valid),
+      .parser_rxbuf_link_cell    (link_cell),
+      .parser_rxbuf_link_next    (link_next),
+      .parser_mpt_event_valid    (event_valid),
+      .parser_mpt_event_ready    (event_ready),
+      .parser_mpt_event          (rx_event),
+      .parser_place_progress     (progress),
+      .parser_regs_drop          (drop),
+      .parser_regs_packet        (packet),
+      .parser_regs_rx_frame_bytes(frame_bytes)
   );
 
   // Checks
@@ -430,6 +432,15 @@ module tb_rx_parser;
         check(1'b0, $sformatf("counter pulse %s with no frame outstanding", reason_name(code)));
       end else begin
         frame = reason_queue.pop_front();
+
+        // Check the byte count of a counted frame against the bytes sent
+        if (packet) begin
+          int sent;
+          sent = 0;
+          foreach (frame.keep[i]) sent += $countones(frame.keep[i]);
+          check(int'(frame_bytes) == sent, $sformatf(
+                "frame %0d counted %0d bytes, sent %0d", frame.id, frame_bytes, sent));
+        end
         if (frame.reason == PACKET_OR_FULL) begin
           check(code == COUNTED_PACKET || code == int'(DROP_BUF_FULL), $sformatf(
                 "frame %0d counted as %s", frame.id, reason_name(code)));

@@ -138,7 +138,6 @@ one issue and its reason.
   of idle QPs (design review DR-16): once the cache is built, a full cache
   refuses atomics of other QPs with a receiver-not-ready NAK until the
   idle QPs send again.
-- The RX_BYTES counter is not fed and reads 0.
 - `gdr_retx` resends a selectively NAKed PSN on every selective NAK, not at
   most once per recovery round as the protocol model requires.
 - A context fill that ends with a DMA error discards the timer expiries and
