@@ -1,7 +1,7 @@
 # Geldrop-RDMA build targets
 
-# The engine holds every unit; the two RAM models outside it are linted alone
-LINT_TOPS ?= gdr_engine gdr_ctx_ram gdr_ram_1p
+# The engine holds every unit
+LINT_TOPS ?= gdr_engine
 ELAB_TOP ?= $(LINT_TOPS)
 TESTS ?=
 SEED ?= 1

@@ -134,9 +134,9 @@ Units
      - AXI4-Lite register file, indirect tables, counters, the tick count
 
 Shared pieces live in ``rtl/common``: the package ``gdr_pkg`` with every
-format as a packed struct, ``gdr_crc32_512``, the RAM wrappers
-``gdr_ram_1p`` and ``gdr_ram_1r1w``, the context RAM model ``gdr_ctx_ram``,
-FIFOs, a skid buffer, a round-robin arbiter and the reset synchronizer.
+format as a packed struct, ``gdr_crc32_512``, the RAM wrapper
+``gdr_ram_1r1w``, FIFOs, a skid buffer, a round-robin arbiter and the reset
+synchronizer.
 
 Clock and reset
 ===============
@@ -509,9 +509,9 @@ entry's write response.
 RAMs
 ====
 
-Every array over 4,096 bits sits behind ``gdr_ram_1p`` or
-``gdr_ram_1r1w``. On ASAP7 the wrappers map to the platform's fakeram
-(one port) and fakeregfile (one read, one write) macros. A one-read,
+Every array over 4,096 bits sits behind ``gdr_ram_1r1w``. On ASAP7 the
+wrapper maps to the platform's fakeram (one port) and fakeregfile (one read,
+one write) macros. A one-read,
 one-write array built from one-port macros is banked and has a write buffer
 that every read checks, so a read and a write in one cycle never collide.
 

@@ -155,12 +155,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - CFG is kept twice, fills and write-backs take issue slots in the
        pipeline that owns each bank, and one-read, one-write arrays are
        built so that a read and a write never collide.
-     - Partly, by ``tb_ctx_ram`` and ``tb_ram_macro``, unit benches.
-       ``tb_ctx_ram`` writes every pair of byte strobes on one word from
-       both ports in one edge and checks the lane rule on both read ports.
-       ``tb_ram_macro`` runs the RAM wrappers on the ASAP7 macro models with
-       reads meeting writes of their own address. The synthesis run is not
-       covered here.
+     - Partly, by ``tb_ram_macro``, a unit bench. It runs the RAM wrapper
+       on the ASAP7 macro models with reads meeting writes of their own
+       address. The synthesis run is not covered here.
    * - DR-11
      - A READ of 16 MTUs that loses one response re-requests everything
        after it, about 8.5 responses per loss, and a 1 MB READ falls to 89%

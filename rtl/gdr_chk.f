@@ -2,7 +2,6 @@ rtl/chk/gdr_ack_gen_chk.sv
 rtl/chk/gdr_completion_chk.sv
 rtl/chk/gdr_ctx_cache_chk.sv
 rtl/chk/gdr_ctx_miss_chk.sv
-rtl/chk/gdr_ctx_ram_chk.sv
 rtl/chk/gdr_dma_chk.sv
 rtl/chk/gdr_doorbell_chk.sv
 rtl/chk/gdr_fifo_chk.sv

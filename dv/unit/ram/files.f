@@ -2,5 +2,4 @@
 -f rtl/gdr_chk.f
 dv/common/tb_clock.sv
 dv/unit/ram/tb_ram_1r1w_lane.sv
-dv/unit/ram/tb_ram_1p_lane.sv
 dv/unit/ram/tb_ram.sv

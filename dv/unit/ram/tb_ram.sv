@@ -4,7 +4,7 @@ module tb_ram #(
     parameter string NAME = "tb_ram"
 );
 
-  localparam int LANES = 7;
+  localparam int LANES = 4;
   localparam int CYCLES = 40_000;
   localparam int SEED = 32'h0a4a_0001;
 
@@ -64,36 +64,6 @@ module tb_ram #(
       .clk   (clk),
       .passed(passed[3]),
       .failed(failed[3])
-  );
-
-  tb_ram_1p_lane #(
-      .NAME ({NAME, " 1p 256x40"}),
-      .DEPTH(256),
-      .WIDTH(40)
-  ) u_1p_256x40 (
-      .clk   (clk),
-      .passed(passed[4]),
-      .failed(failed[4])
-  );
-
-  tb_ram_1p_lane #(
-      .NAME ({NAME, " 1p 512x72"}),
-      .DEPTH(512),
-      .WIDTH(72)
-  ) u_1p_512x72 (
-      .clk   (clk),
-      .passed(passed[5]),
-      .failed(failed[5])
-  );
-
-  tb_ram_1p_lane #(
-      .NAME ({NAME, " 1p 32x200"}),
-      .DEPTH(32),
-      .WIDTH(200)
-  ) u_1p_32x200 (
-      .clk   (clk),
-      .passed(passed[6]),
-      .failed(failed[6])
   );
 
   initial begin

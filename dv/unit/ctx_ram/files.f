@@ -1,4 +1,0 @@
--f rtl/gdr_engine.f
--f rtl/gdr_chk.f
-dv/common/tb_clock.sv
-dv/unit/ctx_ram/tb_ctx_ram.sv
