@@ -233,9 +233,11 @@ Mutations
 
 Each mutation below is a one-line fault the named test is expected to
 catch. The list guides the mutant draws and has not been run as such. The
-30 drawn rows are in ``dv/mutants/table.tsv``, each applied to a copy of
-the RTL by ``make mutants``, and the README gives the result of their last
-run.
+drawn rows are in ``dv/mutants/table.tsv``, each applied to a copy of the
+RTL by ``make mutants``, and the README gives the result of their last run.
+A row whose test is ``eqy`` names no test. Its mutated module is instead
+proved equivalent to the original by eqy, as one partition with a SAT depth
+of 3, and the row then counts as caught.
 
 .. list-table:: Expected failures
    :header-rows: 1

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Apply each mutant to its own copy of the repository and run its test. Only a
 # failing test or its cycle watchdog kills a mutant; a wall-clock time-out does not.
+# A row whose test is eqy is instead proved equivalent to the original module.
 #   run.sh              every row
 #   run.sh --ci         rows of the units in ci_units.txt
 #   run.sh UNIT...      rows of the given units
@@ -14,6 +15,35 @@ max_waivers=2
 
 rows() {
   grep -v -e '^#' -e '^id	' "$table" | grep -v '^$' || true
+}
+
+# Prove the mutated module equivalent to the original with eqy, in one partition
+prove_equivalent() {
+  local id=$1 file=$2 copy=$3 top
+  top=$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' "$file" | head -n 1)
+  sed "s|^|$PWD/|" rtl/gdr_engine.f >"$out/$id.gold.f"
+  sed "s|^|$PWD/$copy/|" rtl/gdr_engine.f >"$out/$id.gate.f"
+  cat >"$out/$id.eqy" <<EOF
+[gold]
+read_slang -f $PWD/$out/$id.gold.f --top $top
+prep -top $top
+
+[gate]
+read_slang -f $PWD/$out/$id.gate.f --top $top
+prep -top $top
+
+[partition *]
+merge *
+
+[strategy sat]
+use sat
+depth 3
+EOF
+  if eqy -f -d "$out/$id.eqy_work" "$out/$id.eqy" >"$out/$id.log" 2>&1; then
+    echo "equivalent" >"$out/$id.result"
+  else
+    echo "survived" >"$out/$id.result"
+  fi
 }
 
 # Run one row: copy, check the line, apply, test
@@ -34,6 +64,12 @@ run_one() {
   NEW=$new awk -v n="$line" 'NR == n { match($0, /^[ ]*/); print substr($0, 1, RLENGTH) ENVIRON["NEW"]; next } { print }' \
     "$copy/$file" >"$copy/$file.mutant"
   mv "$copy/$file.mutant" "$copy/$file"
+
+  if [ "$test" = "eqy" ]; then
+    prove_equivalent "$id" "$file" "$copy"
+    rm -rf "$copy"
+    return
+  fi
 
   (cd "$copy" && python3 dv/scripts/run_tests.py --jobs 1 --timeout 1800 "$test") >"$out/$id.log" 2>&1 || true
   case $(cat "$copy/build/test/$test/status" 2>/dev/null || echo missing) in
@@ -91,7 +127,7 @@ for id in "${ids[@]}"; do
   row=$(rows | awk -F'\t' -v id="$id" '$1 == id { print $2 " " $3 ":" $4 " [" $5 "] -> [" $6 "], test " $7 }')
   note=""
   case $result in
-    killed) ;;
+    killed | equivalent) ;;
     survived)
       if [[ " $waived " == *" $id "* ]]; then
         note=" (waived)"

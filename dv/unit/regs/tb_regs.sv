@@ -4,9 +4,10 @@ module tb_regs;
   import gdr_pkg::*;
   import gdr_regs_pkg::*;
 
-  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam int WATCHDOG_CYCLES = 10_000_000;
   localparam int INIT_DELAY = 40;
   localparam int MAX_FRAME = 4202;
+  localparam int CARRY_OFFSETS = 6;
 
   logic   clk;
   longint cycle;
@@ -437,6 +438,7 @@ module tb_regs;
   longint rx_bytes_model;
   longint tx_bytes_model;
   bit     big_frames;
+  bit     tx_direct;
 
   // Count what the DUT is shown at each rising edge
   always @(posedge clk) begin
@@ -465,8 +467,10 @@ module tb_regs;
     for (int i = 0; i < STAT_EVENTS; i++) stat[i] = {pulse(), pulse()};
     rx_frame_valid = big_frames || pulse();
     rx_frame_bytes = big_frames ? FRAME_BYTES_W'(MAX_FRAME) : FRAME_BYTES_W'(62 + $urandom % 4141);
-    tx_frame_valid = pulse();
-    tx_frame_bytes = FRAME_BYTES_W'(62 + $urandom % 4141);
+    if (!tx_direct) begin
+      tx_frame_valid = pulse();
+      tx_frame_bytes = FRAME_BYTES_W'(62 + $urandom % 4141);
+    end
   end
 
   function automatic void clear_model();
@@ -820,6 +824,49 @@ module tb_regs;
     expect_read(REG_RX_BYTES_HI, 32'(rx_bytes_model >> 32), "HI read again keeps its capture");
   endtask
 
+  // A low-word read meeting the pending carry must capture the incremented high word
+  task automatic carry_read();
+    $display("tb_regs: byte counter read while its carry is pending");
+    tx_direct = 1'b1;
+    for (int offset = 0; offset < CARRY_OFFSETS; offset++) begin
+      logic [31:0] lo;
+      logic [31:0] hi;
+      longint start_bytes;
+
+      // Fill to less than one frame below the next carry
+      tx_frame_valid = 1'b1;
+      tx_frame_bytes = FRAME_BYTES_W'(MAX_FRAME);
+      while (longint'(33'h1_0000_0000 - 33'(tx_bytes_model[31:0])) > longint'(MAX_FRAME)) begin
+        @(negedge clk);
+      end
+      tx_frame_valid = 1'b0;
+      repeat (4) @(negedge clk);
+      start_bytes = tx_bytes_model;
+
+      // Cross the carry a set number of cycles after the read starts
+      fork
+        axi_read(REG_TX_BYTES_LO, lo);
+        begin
+          repeat (offset) @(negedge clk);
+          tx_frame_valid = 1'b1;
+          @(negedge clk);
+          tx_frame_valid = 1'b0;
+        end
+      join
+      axi_read(REG_TX_BYTES_HI, hi);
+      check({hi, lo} == 64'(start_bytes) || {hi, lo} == 64'(start_bytes + MAX_FRAME), $sformatf(
+            "TX_BYTES %0h read across the carry at offset %0d, expected %0h or %0h",
+            {
+              hi, lo
+            },
+            offset,
+            start_bytes,
+            start_bytes + MAX_FRAME
+            ));
+    end
+    tx_direct = 1'b0;
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -835,6 +882,7 @@ module tb_regs;
     events_on = 1'b0;
     event_percent = 0;
     big_frames = 1'b0;
+    tx_direct = 1'b0;
     response_delay_max = 2;
     cmd_accept_delay = 0;
     cmd_done_delay = 0;
@@ -852,6 +900,7 @@ module tb_regs;
     qp_commands();
     tables();
     counters();
+    carry_read();
 
     // Reset in mid-traffic, then everything back at its reset value
     $display("tb_regs: reset in mid-traffic");

@@ -148,13 +148,13 @@ one issue and its reason.
   slack, and `gdr_ctx_cache` and `gdr_send_sched` did not finish synthesis in
   15 minutes. The whole engine has not been synthesized, and `make pnr` does
   not exist yet.
-- Mutants: 30 rows are drawn and 22 are killed. M006 (`gdr_regs`), M018
-  (`gdr_rsp_seq`), M021 and M023 (`gdr_retx`) survive for lack of a test.
-  M022 (`gdr_retx`) and M029 (`gdr_tx_framer`) survive and are equivalent by
-  reading, but only two waivers are allowed and no eqy proof has been run,
-  so the rows of those four units do not run in CI yet. The two waived rows
-  (M010, M015) are equivalent by reading and say so in
-  `dv/mutants/waivers.tsv`.
+- Mutants: 29 of the 30 drawn rows remain, since M003 left with the line
+  of the removed `gdr_ctx_ram`. 22 are killed, and eqy proves M029
+  (`gdr_tx_framer`) equivalent. M018 (`gdr_rsp_seq`), M021 and M023
+  (`gdr_retx`) survive for lack of a test, and M022 (`gdr_retx`) survives
+  and is equivalent by reading with no proof yet, so the rows of those two
+  units do not run in CI yet. The two waived rows (M010, M015) are
+  equivalent by reading and say so in `dv/mutants/waivers.tsv`.
 - `gdr_completion` has no unit bench; it is tested only at the top level.
 - The one-in-four issue-slot share of the context pipelines (design review
   DR-09) is not measured by any test.
