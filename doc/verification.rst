@@ -113,7 +113,8 @@ Checks on every run
      - RX_PACKETS plus the seventeen drop counters equals the frames the
        link delivered. TX_PACKETS equals the frames captured.
        RX_DROP_MAC_ERR and RX_DROP_CRC equal the MAC-error and corrupted
-       frames delivered.
+       frames delivered. TX_BYTES equals the bytes captured, and RX_BYTES
+       equals the bytes delivered when no frame was dropped.
    * - Idle at the end
      - Streams and memories quiet, no QP or table command busy, STATUS
        without DMA_ERROR. Every QP is destroyed and its written-back line
@@ -243,9 +244,11 @@ Mutations
 
 Each mutation below is a one-line fault the named test is expected to
 catch. The list guides the mutant draws and has not been run as such. The
-30 drawn rows are in ``dv/mutants/table.tsv``, each applied to a copy of
-the RTL by ``make mutants``, and the README gives the result of their last
-run.
+drawn rows are in ``dv/mutants/table.tsv``, each applied to a copy of the
+RTL by ``make mutants``, and the README gives the result of their last run.
+A row whose test is ``eqy`` names no test. Its mutated module is instead
+proved equivalent to the original by eqy, as one partition with a SAT depth
+of 3, and the row then counts as caught.
 
 .. list-table:: Expected failures
    :header-rows: 1

@@ -142,7 +142,6 @@ one issue and its reason.
   of idle QPs (design review DR-16): once the cache is built, a full cache
   refuses atomics of other QPs with a receiver-not-ready NAK until the
   idle QPs send again.
-- The RX_BYTES counter is not fed and reads 0.
 - `gdr_retx` resends a selectively NAKed PSN on every selective NAK, not at
   most once per recovery round as the protocol model requires.
 - A context fill that ends with a DMA error discards the timer expiries and
@@ -153,13 +152,11 @@ one issue and its reason.
   slack, and `gdr_ctx_cache` and `gdr_send_sched` did not finish synthesis in
   15 minutes. The whole engine has not been synthesized, and `make pnr` does
   not exist yet.
-- Mutants: 30 rows are drawn and 23 are killed. M006 (`gdr_regs`), M021
-  and M023 (`gdr_retx`) survive for lack of a test. M022 (`gdr_retx`) and
-  M029 (`gdr_tx_framer`) survive and are equivalent by reading, but only two
-  waivers are allowed and no eqy proof has been run, so the rows of those
-  three units do not run in CI yet. The two waived rows
-  (M010, M015) are equivalent by reading and say so in
-  `dv/mutants/waivers.tsv`.
+- Mutants: 29 of the 30 drawn rows remain, since M003 left with the line
+  of the removed `gdr_ctx_ram`. M006 is killed by a test, eqy proves M029
+  (`gdr_tx_framer`) equivalent, and M021 and M023 (`gdr_retx`) survive for
+  lack of a test. The two waived rows (M010, M015) are equivalent by reading
+  and say so in `dv/mutants/waivers.tsv`.
 - `gdr_completion` has no unit bench; it is tested only at the top level.
 - The one-in-four issue-slot share of the context pipelines (design review
   DR-09) is not measured by any test.
