@@ -108,8 +108,8 @@ Units
      - Execute stage of pipeline B for ACKs, responses, timers, errors and
        retransmission: go-back rounds, selective resends, confirm verdicts,
        retry limit, the completion walker, requester completions and error
-       flushes. The retransmission bitmap pool and the outstanding READ and
-       atomic table are not built.
+       flushes, the retransmission bitmap pool, SACK marking and the hole
+       search. The outstanding READ and atomic table is not built.
    * - ``gdr_timer_wheel``
      - Retransmission timeouts and pacing deadlines for every QP with data
        outstanding
@@ -425,7 +425,49 @@ the WQE again and takes the opcode, ``ack_req``, the solicited flag and the
 exact payload length from it. When a retransmission's payload is in the
 buffer the scheduler issues ``PB_CONFIRM``, and ``gdr_retx`` keeps the
 packet only if its PSN is at or after ``acked_psn``, before ``next_psn``,
-and the QP is not in error.
+not marked in the QP's bitmap, and the QP is not in error.
+
+Selective acknowledgment at the requester uses a pool of 256 bitmaps of 256
+bits in one ``gdr_ram_1r1w`` indexed by handle. Bit ``i`` of a bitmap stands
+for the PSN in flight whose bits 7:0 are ``i``. The execute stage never
+reads a bitmap. From the ACK and REQ alone it decides, in compares of
+24-bit PSNs, whether the ranges reach into the span from ``acked_psn`` to
+``next_psn``, whether to borrow a handle from the pool, the new
+``sack_end``, whether the bitmap goes back, and which PSNs a new round
+covers. A QP that holds no bitmap takes the handle at the pool's head in the
+execute cycle. The pool hands out handles 0 to 255 in order after reset and
+then the returned ones from a FIFO, so no RAM sweep is needed, and a newly
+borrowed bitmap is written without reading its old word.
+
+Three stages follow the execute stage:
+
+#. The registered operation builds the span mask and the mask of each SACK
+   range by rotating a thermometer code, and reads the bitmap.
+#. The old word, or the word written in the previous cycle when the handle
+   matches, is cut to the span, so bits of acknowledged PSNs are cleared
+   before their ring positions are used again. The marks are merged and the
+   word is written back. The same word decides whether a single job (a
+   cursor step or a selective resend) is dropped because its PSN is marked,
+   and the confirm verdict.
+#. For a round started by holes, the unmarked positions are rotated so that
+   bit 0 is the first PSN of the round and cut to the round's length. The
+   vector goes to a queue of 16 searches.
+
+The hole expander takes one search at a time and finds the first set bit of
+16 groups of 16 bits, then the first bit inside that group, one hole a
+cycle, keeping a flag per group beside the bits. Each hole goes to the
+locator in a cycle that the bitmap stages leave free. A round started by
+holes is therefore queued whole and its ``cursor`` and ``round_end`` both
+move to ``sack_end`` in the execute stage. Only go-back rounds (sequence
+NAK, pool-empty fallback, timeout) step the cursor one PSN per ``PB_RETX``
+turn, and the bitmap stages drop the marked PSNs among them.
+
+The execute stage holds its ready low unless the job and completion-run
+queues have room for every operation in the cache pipeline, the bitmap
+stages and the locator, and the search queue has room for every operation
+in the cache pipeline and the bitmap stages. The expander sends a hole only
+while the job queue keeps that reserve, so a round of 255 holes never stalls
+an issued operation.
 
 ``oldest_psn``, ``oldest_start`` and ``oldest_wqe`` are kept up to date by a
 completion walker inside ``gdr_retx`` rather than by a search. Every
@@ -832,16 +874,19 @@ Other figures of the units, used by tests but by neither derivation:
      - 2
    * - ``gdr_retx``
      - Execute, to the confirm verdict
-     - 1
+     - 3
    * - ``gdr_retx``
      - Execute, to the error event and the timer insert or free
      - 2
    * - ``gdr_retx``
-     - Execute, to the retransmission job
-     - 6
+     - Execute, to a cursor step's or selective resend's job
+     - 8
+   * - ``gdr_retx``
+     - Execute, to the first job of a hole search, then one a cycle
+     - 11
    * - ``gdr_retx``
      - Execute, to the first completion request, then one a cycle
-     - 7
+     - 9
    * - ``gdr_completion``
      - Completion accepted, to the DMA write request
      - 3

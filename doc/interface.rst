@@ -1302,7 +1302,10 @@ requester state, both written by the engine when it writes the line back.
      - Packets are unacknowledged
    * - 160 bit 5
      - ``go_back``
-     - Go-back recovery is running
+     - The pool-empty go-back was taken at the current acknowledged PSN
+   * - 160 bit 6
+     - ``sel_valid``
+     - ``sel_psn`` is valid
    * - 161
      - ``bitmap``
      - Handle of the retransmission bitmap
@@ -1326,11 +1329,18 @@ requester state, both written by the engine when it writes the line back.
      - Tick of the last token refill
    * - 184 to 186
      - ``round_end``
-     - ``next_psn`` when the current recovery round began
+     - End of the current recovery round. The round runs while ``cursor``
+       differs from it.
+   * - 188 to 190
+     - ``sack_end``
+     - One past the highest marked PSN, while ``bitmap_valid`` is set
    * - 192 to 223
      - ``start_ring``
      - Bit ``i`` is set when a message starts at a PSN whose bits 7:0 are
        ``i``
+   * - 224 to 226
+     - ``sel_psn``
+     - PSN last resent for a selective NAK, while ``sel_valid`` is set
 
 Bytes not listed are reserved. Before the first use of a QP, and after every
 reset of the engine, you write the whole line:
@@ -2072,18 +2082,24 @@ on the first hole) and the oldest unacknowledged PSN.
        are marked. A hole is an unmarked PSN at or after the acknowledged
        PSN and before the highest marked one. Holes are retransmitted at
        once, each once per recovery round. A round starts when an ACK first
-       shows a hole and ends when the cursor reaches ``round_end``, the next
-       PSN when the round began. An ACK after the end that still shows holes
-       starts a new round.
+       shows a hole and ends when the cursor reaches ``round_end``. A round
+       started by holes covers the PSNs from the later of the acknowledged
+       PSN and the end of the previous round up to the highest mark, and it
+       ends as soon as its holes are queued. An ACK after the end that still
+       shows holes starts a new round over the PSNs the last round did not
+       cover, so a hole already resent waits for the timeout.
    * - Sequence NAK
      - As an ACK, then go-back: every unmarked PSN from ``nak_psn`` up to
        the next PSN is sent again in order. A sequence NAK that arrives
        while a recovery round is running acts only as an ACK.
    * - Selective NAK
      - As an ACK, then ``nak_psn`` alone is sent again at once, if it is at
-       or after the acknowledged PSN and before the next PSN. A PSN is sent
-       again this way at most once per recovery round, and a second
-       selective NAK for it in the same round waits for the timeout.
+       or after the acknowledged PSN, before the next PSN and not covered by
+       a recovery round (before ``round_end``). A PSN is sent again this way
+       at most once per recovery round, and a second selective NAK for it in
+       the same round waits for the timeout. The requester remembers the
+       last PSN it resent for a selective NAK (``sel_psn``) until a timeout
+       or a go-back starts a round or the acknowledged PSN passes it.
    * - Receiver-not-ready NAK
      - As an ACK. ``nak_psn`` stays unacknowledged and is sent again by the
        next timeout.
@@ -2107,7 +2123,15 @@ never sent and is dropped and counted in RX_STALE, as is an ACK with an
 unknown syndrome. An older ``cum_psn`` moves nothing back, but the ACK's
 SACK ranges are still marked. With its bitmap pool empty, the requester
 ignores SACK ranges and goes back to the acknowledged PSN instead, once per
-acknowledged PSN, on the first ACK that reports a packet above it.
+acknowledged PSN, on the first ACK that reports a packet above it. Each such
+go-back is counted in RETX_FALLBACKS.
+
+A QP borrows a bitmap on the first ACK whose ranges reach into the span from
+the acknowledged PSN to the next PSN, and returns it when the acknowledged
+PSN reaches ``sack_end``, one past the highest marked PSN. A QP that moves
+to error returns its bitmap on its next operation. A go-back, from a
+sequence NAK, from the fallback or from a timeout, resends every PSN of its
+round that is not marked.
 
 A SACK mark on the PSN of a READ or atomic means that the responder holds
 the request. The requester does not send it again while the mark stands,
@@ -2417,7 +2441,7 @@ are in ticks (TIMER_TICK).
    * - 0x0100 to 0x0140
      - RX_DROP_MAC_ERR to RX_DROP_BUF_FULL
      - Receive drop counters, at 0x0100 + 4 times the drop code
-   * - 0x0180 to 0x01F4
+   * - 0x0180 to 0x01F8
      - Counters
      - Traffic, cache and error counters
 
@@ -3004,6 +3028,9 @@ returns.
    * - 0x01F4
      - QP_ERRORS
      - QPs moved to error
+   * - 0x01F8
+     - RETX_FALLBACKS
+     - Go-backs started because the requester's bitmap pool was empty
 
 Every packet dropped after the parser is counted once, at its HEAD. The
 cache counters depend on timing, and a model can check only their sums.
@@ -3099,9 +3126,6 @@ specification from a test of this version.
      - Every request ahead of ``epsn`` is dropped as in step 6 of the
        request checks, with one sequence NAK per ``epsn``. ACKs carry no
        SACK ranges.
-   * - Retransmission bitmaps at the requester
-     - SACK ranges are never marked. An ACK with SACK ranges starts one
-       go-back per acknowledged PSN, as with an empty pool.
    * - Rate limiting and the reaction to CNPs
      - No QP is rate limited. A received CNP is counted in CNP_RX and has
        no other effect. The RL registers hold their values and act on
@@ -3125,6 +3149,11 @@ Known issues
        entry, and when the cache fills, atomics of other QPs get
        receiver-not-ready NAKs until their retry limit. No other rule for
        releasing such entries has been settled.
+   * - Retransmission bitmap of a destroyed QP
+     - A QP destroyed while it is READY and holds a retransmission bitmap
+       does not return it to the pool, because DESTROY never reaches the
+       retransmission unit. Move the QP to error and let it drain before
+       you destroy it.
    * - Features not built
      - The operations and features of `Not built in this version`_ are
        missing.

@@ -220,6 +220,47 @@ both bitmap pools exhausted and a QP in error with reads in flight have no
 top-level test yet. The reference model covers WRITE and WRITE with
 immediate only.
 
+The requester's side of three of those corner cases is covered by the
+retransmission unit testbench (``dv/unit/retx``, run by ``make test``). It
+drives pipeline B's execute stage with a bench copy of REQ and checks the
+jobs, confirm verdicts, completions and timer requests against a requester
+model that keeps its own marks and pool count.
+
+.. list-table:: Selective acknowledgment cases of the retransmission bench
+   :header-rows: 1
+   :widths: 30 55 15
+
+   * - Case
+     - Stimulus and check
+     - Result
+   * - ``retx_sack_marks``
+     - Two SACK ranges resend exactly the holes below them, a repeated ACK
+       resends nothing, marks on waiting holes make their confirms discard
+       them, a hole above the round's end is resent alone, and a timeout
+       resends only what is neither acknowledged nor marked
+     - Passes
+   * - ``retx_sel_nak_once``
+     - A second selective NAK for one PSN, and one for a PSN a hole round
+       covered, resend nothing until the timeout
+     - Passes
+   * - ``retx_timeout_meets_fill``
+     - With marks held, the timeout and the ACK that fills the holes run in
+       consecutive cycles, in both orders. Nothing acknowledged is kept and
+       the bitmap is returned
+     - Passes
+   * - ``retx_wrap_holes``
+     - Holes on both sides of the PSN wrap are resent once each
+     - Passes
+   * - ``retx_pool_exhausted``
+     - 256 other QPs hold every bitmap. SACK ranges start one go-back per
+       acknowledged PSN, counted in RETX_FALLBACKS, and a freed bitmap is
+       borrowed by the next ACK
+     - Passes
+   * - ``retx_ready_reserve``
+     - With the job queue held, the execute stage stays ready until the
+       queue reaches its reserve limit
+     - Passes
+
 Mutations
 =========
 

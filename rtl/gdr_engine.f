@@ -40,6 +40,9 @@ rtl/regs/gdr_regs.sv
 rtl/retx/gdr_retx_pkg.sv
 rtl/retx/gdr_retx_exec.sv
 rtl/retx/gdr_retx_locate.sv
+rtl/retx/gdr_retx_pool.sv
+rtl/retx/gdr_retx_bitmap.sv
+rtl/retx/gdr_retx_holes.sv
 rtl/retx/gdr_retx.sv
 rtl/rsp_seq/gdr_rsp_seq.sv
 rtl/rx_parser/gdr_rx_hdr_check.sv

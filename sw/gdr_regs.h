@@ -180,6 +180,7 @@
 #define GDR_RX_STALE                0x01ECu
 #define GDR_CQ_OVERFLOWS            0x01F0u
 #define GDR_QP_ERRORS               0x01F4u
+#define GDR_RETX_FALLBACKS          0x01F8u
 
 /* Doorbell window */
 #define GDR_DB_KIND_SHIFT           22

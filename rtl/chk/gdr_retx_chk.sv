@@ -2,43 +2,55 @@
 
 module gdr_retx_chk
   import gdr_pkg::*;
-(
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        ctx_exec_b_valid,
-    input gdr_pb_exec_t                ctx_exec_b,
-    input gdr_req_t                    retx_ctx_req_next,
-    input logic                        retx_ctx_exec_ready,
-    input logic                        retx_sched_job_valid,
-    input logic                        retx_sched_job_ready,
-    input gdr_tx_job_t                 retx_sched_job,
-    input logic                        retx_sched_confirm_valid,
-    input logic                        sched_retx_err_valid,
-    input logic                        sched_retx_err_ready,
-    input gdr_err_event_t              sched_retx_err,
-    input logic                        retx_ctx_err_valid,
-    input logic                        retx_ctx_err_ready,
-    input gdr_pa_op_t                  retx_ctx_err,
-    input logic                        retx_timer_insert_valid,
-    input logic                        retx_timer_insert_ready,
-    input logic           [ TMR_W-1:0] retx_timer_insert_handle,
-    input logic           [TICK_W-1:0] retx_timer_insert_deadline,
-    input logic                        retx_timer_free_valid,
-    input logic                        retx_timer_free_ready,
-    input logic           [ TMR_W-1:0] retx_timer_free_handle,
-    input logic                        retx_cpl_req_valid,
-    input logic                        retx_cpl_req_ready,
-    input gdr_cpl_req_t                retx_cpl_req,
-    input logic                        locate_job_valid,
-    input logic                        job_in_ready,
-    input logic                        locate_run_valid,
-    input logic                        run_in_ready,
-    input logic                        exec_timer_valid,
-    input logic                        timer_in_ready,
-    input logic                        err_push,
-    input logic                        err_in_ready,
-    input logic                        cpl_push,
-    input logic                        cpl_in_ready
+  import gdr_retx_pkg::*;
+#(
+    parameter  int HOLE_DEPTH   = 16,
+    localparam int HOLE_COUNT_W = $clog2(HOLE_DEPTH + 1)
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              ctx_exec_b_valid,
+    input gdr_pb_exec_t                      ctx_exec_b,
+    input gdr_req_t                          retx_ctx_req_next,
+    input logic                              retx_ctx_exec_ready,
+    input logic                              retx_sched_job_valid,
+    input logic                              retx_sched_job_ready,
+    input gdr_tx_job_t                       retx_sched_job,
+    input logic                              retx_sched_confirm_valid,
+    input logic                              sched_retx_err_valid,
+    input logic                              sched_retx_err_ready,
+    input gdr_err_event_t                    sched_retx_err,
+    input logic                              retx_ctx_err_valid,
+    input logic                              retx_ctx_err_ready,
+    input gdr_pa_op_t                        retx_ctx_err,
+    input logic                              retx_timer_insert_valid,
+    input logic                              retx_timer_insert_ready,
+    input logic           [       TMR_W-1:0] retx_timer_insert_handle,
+    input logic           [      TICK_W-1:0] retx_timer_insert_deadline,
+    input logic                              retx_timer_free_valid,
+    input logic                              retx_timer_free_ready,
+    input logic           [       TMR_W-1:0] retx_timer_free_handle,
+    input logic                              retx_cpl_req_valid,
+    input logic                              retx_cpl_req_ready,
+    input gdr_cpl_req_t                      retx_cpl_req,
+    input logic                              locate_job_valid,
+    input logic                              job_in_ready,
+    input logic                              locate_run_valid,
+    input logic                              run_in_ready,
+    input logic                              exec_timer_valid,
+    input logic                              timer_in_ready,
+    input logic                              err_push,
+    input logic                              err_in_ready,
+    input logic                              cpl_push,
+    input logic                              cpl_in_ready,
+    input logic                              bitmap_post_valid,
+    input logic                              holes_post_valid,
+    input logic                              bitmap_search_valid,
+    input logic           [HOLE_COUNT_W-1:0] holes_count,
+    input logic                              pool_available,
+    input logic                              pool_take,
+    input logic                              pool_release,
+    input logic           [         BMP_W:0] pool_free_count
 );
 
   logic     checks_off;
@@ -120,7 +132,38 @@ module gdr_retx_chk
 
   confirm_answered :
   assert property (@(posedge clk) disable iff (checks_off)
-      ctx_exec_b_valid && (ctx_exec_b.op.kind == PB_CONFIRM) |=> retx_sched_confirm_valid);
+      ctx_exec_b_valid && (ctx_exec_b.op.kind == PB_CONFIRM) |-> ##3 retx_sched_confirm_valid);
+
+  // The expander only fills locator slots the bitmap stages leave free
+  locate_one_source :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !(bitmap_post_valid && holes_post_valid));
+
+  search_room :
+  assert property (@(posedge clk) disable iff (checks_off)
+      bitmap_search_valid |-> (32'(holes_count) < HOLE_DEPTH));
+
+  // A bitmap is taken only from a pool that has one, and never more than the pool holds
+  pool_take_available :
+  assert property (@(posedge clk) disable iff (checks_off) pool_take |-> pool_available);
+
+  pool_bounded :
+  assert property (@(posedge clk) disable iff (checks_off) 32'(pool_free_count) <= BITMAPS);
+
+  borrow_from_pool :
+  assert property (@(posedge clk) disable iff (checks_off)
+      mine && !req.bitmap_valid && retx_ctx_req_next.bitmap_valid |-> pool_take);
+
+  release_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      mine && req.bitmap_valid && !retx_ctx_req_next.bitmap_valid |=> pool_release);
+
+  // A held bitmap covers marks no higher than the next PSN
+  marks_below_next :
+  assert property (@(posedge clk) disable iff (checks_off)
+      mine && retx_ctx_req_next.bitmap_valid |-> !gdr_psn_before(
+      retx_ctx_req_next.next_psn, retx_ctx_req_next.sack_end
+  ));
 
   // Requester state never moves back, and the walker stays behind the acknowledged PSN
   acked_forward :
@@ -173,9 +216,20 @@ module gdr_retx_chk
   exec_stalled :
   cover property (@(posedge clk) disable iff (checks_off) !retx_ctx_exec_ready);
 
+  pool_empty :
+  cover property (@(posedge clk) disable iff (checks_off) !pool_available);
+
+  hole_search :
+  cover property (@(posedge clk) disable iff (checks_off) bitmap_search_valid);
+
+  holes_back_to_back :
+  cover property (@(posedge clk) disable iff (checks_off) holes_post_valid ##1 holes_post_valid);
+
 endmodule
 
-bind gdr_retx gdr_retx_chk u_gdr_retx_chk (
+bind gdr_retx gdr_retx_chk #(
+    .HOLE_DEPTH(HOLE_DEPTH)
+) u_gdr_retx_chk (
     .clk                       (clk),
     .rst_n                     (rst_n),
     .ctx_exec_b_valid          (ctx_exec_b_valid),
@@ -211,5 +265,13 @@ bind gdr_retx gdr_retx_chk u_gdr_retx_chk (
     .err_push                  (err_push),
     .err_in_ready              (err_in_ready),
     .cpl_push                  (cpl_push),
-    .cpl_in_ready              (cpl_in_ready)
+    .cpl_in_ready              (cpl_in_ready),
+    .bitmap_post_valid         (bitmap_post_valid),
+    .holes_post_valid          (holes_post_valid),
+    .bitmap_search_valid       (bitmap_search_valid),
+    .holes_count               (holes_count),
+    .pool_available            (pool_available),
+    .pool_take                 (pool_take),
+    .pool_release              (pool_release),
+    .pool_free_count           (pool_free_count)
 );

@@ -367,9 +367,12 @@ package gdr_pkg;
   } gdr_rsp_t;  // line bytes 64..127
 
   typedef struct packed {
-    logic [255:0] rsvd_96;            // bytes 96..127
+    logic [223:0] rsvd_100;           // bytes 100..127
+    logic [7:0]   sel_rsvd;           // byte 99
+    logic [23:0]  sel_psn;            // bytes 96..98, PSN last resent for a selective NAK
     logic [255:0] start_ring;         // bytes 64..95, bit i: a message starts at PSN[7:0] = i
-    logic [31:0]  rsvd_60;            // bytes 60..63
+    logic [7:0]   sack_end_rsvd;      // byte 63
+    logic [23:0]  sack_end;           // bytes 60..62, one past the highest marked PSN
     logic [7:0]   round_end_rsvd;     // byte 59
     logic [23:0]  round_end;          // bytes 56..58, next PSN when the recovery round began
     logic [31:0]  refill_time;        // bytes 52..55
@@ -381,7 +384,8 @@ package gdr_pkg;
     logic [7:0]   rsvd_35;            // byte 35
     logic [7:0]   retry_count;        // byte 34
     logic [7:0]   bitmap;             // byte 33, retransmission bitmap handle
-    logic [1:0]   flags_rsvd;         // byte 32 bits 7..6
+    logic         flags_rsvd;         // byte 32 bit 7
+    logic         sel_valid;          // byte 32 bit 6, sel_psn holds a resent PSN
     logic         go_back;            // byte 32 bit 5
     logic         outstanding;        // byte 32 bit 4
     logic         timer_valid;        // byte 32 bit 3

@@ -106,10 +106,11 @@ package gdr_regs_pkg;
     STAT_RX_ACCESS_ERRORS  = 5'd20,
     STAT_RX_STALE          = 5'd21,
     STAT_CQ_OVERFLOWS      = 5'd22,
-    STAT_QP_ERRORS         = 5'd23
+    STAT_QP_ERRORS         = 5'd23,
+    STAT_RETX_FALLBACKS    = 5'd24
   } gdr_stat_e;
 
-  localparam int unsigned STAT_EVENTS = 24;
+  localparam int unsigned STAT_EVENTS = 25;
   localparam int unsigned STAT_SOURCES = 2;
 
 endpackage

@@ -5,8 +5,10 @@ module gdr_retx
   import gdr_retx_pkg::*;
 #(
     parameter int EXEC_SLACK = 8,
-    parameter int OUT_DEPTH = 16,
-    localparam int COUNT_W = $clog2(OUT_DEPTH + 1)
+    parameter int OUT_DEPTH = 32,
+    parameter int HOLE_DEPTH = 16,
+    localparam int COUNT_W = $clog2(OUT_DEPTH + 1),
+    localparam int HOLE_COUNT_W = $clog2(HOLE_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -58,56 +60,154 @@ module gdr_retx
     output logic retx_regs_cnp_rx,
     output logic retx_regs_stale,
     output logic retx_regs_drop_qp_state,
+    output logic retx_regs_fallback,
     output logic retx_regs_retx,
     output logic retx_regs_timeout,
     output logic retx_regs_retry_err,
     output logic retx_regs_qp_error
 );
 
-  localparam int FREE_MIN = EXEC_SLACK + LOCATE_STAGES + 1;
-  localparam int BUSY_W = $clog2(LOCATE_STAGES + 1);
+  localparam int FREE_MIN = EXEC_SLACK + LOCATE_STAGES + BITMAP_STAGES + 1;
+  localparam int HOLE_FREE_MIN = EXEC_SLACK + BITMAP_STAGES + 1;
+  localparam int BUSY_W = $clog2(LOCATE_STAGES + BITMAP_STAGES + 1);
   localparam int SUM_W = COUNT_W + 1;
+  localparam int HOLE_SUM_W = HOLE_COUNT_W + 1;
 
   if (OUT_DEPTH < FREE_MIN + 1) begin : g_bad_depth
-    $error("gdr_retx: OUT_DEPTH must exceed EXEC_SLACK plus the locator stages");
+    $error("gdr_retx: OUT_DEPTH must exceed EXEC_SLACK plus the bitmap and locator stages");
   end
 
-  // Execute stage
-  logic       exec_post_valid;
-  post_t      exec_post;
-  logic       exec_timer_valid;
-  timer_req_t exec_timer;
-  logic       exec_err_valid;
-  gdr_pa_op_t exec_err;
+  if (HOLE_DEPTH < HOLE_FREE_MIN + 1) begin : g_bad_hole_depth
+    $error("gdr_retx: HOLE_DEPTH must exceed EXEC_SLACK plus the bitmap stages");
+  end
 
-  gdr_retx_exec u_exec (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ctx_exec_b_valid    (ctx_exec_b_valid),
-      .ctx_exec_b          (ctx_exec_b),
-      .retx_ctx_req_next   (retx_ctx_req_next),
-      .regs_tick_count     (regs_tick_count),
-      .exec_post_valid     (exec_post_valid),
-      .exec_post           (exec_post),
-      .exec_confirm_valid  (retx_sched_confirm_valid),
-      .exec_confirm_tag    (retx_sched_confirm_tag),
-      .exec_confirm_keep   (retx_sched_confirm_keep),
-      .exec_timer_valid    (exec_timer_valid),
-      .exec_timer          (exec_timer),
-      .exec_err_valid      (exec_err_valid),
-      .exec_err            (exec_err),
-      .exec_stat_ack_rx    (retx_regs_ack_rx),
-      .exec_stat_nak_rx    (retx_regs_nak_rx),
-      .exec_stat_cnp_rx    (retx_regs_cnp_rx),
-      .exec_stat_stale     (retx_regs_stale),
-      .exec_stat_drop_state(retx_regs_drop_qp_state),
-      .exec_stat_retx      (retx_regs_retx),
-      .exec_stat_timeout   (retx_regs_timeout),
-      .exec_stat_retry_err (retx_regs_retry_err),
-      .exec_stat_qp_error  (retx_regs_qp_error)
+  // Bitmap pool
+  logic             pool_available;
+  logic [BMP_W-1:0] pool_handle;
+  logic             pool_take;
+  logic             pool_release;
+  logic [BMP_W-1:0] pool_release_handle;
+  logic [  BMP_W:0] pool_free_count;
+  logic             unused_pool_count;
+
+  assign unused_pool_count = ^pool_free_count;
+
+  gdr_retx_pool u_pool (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .pool_exec_available     (pool_available),
+      .pool_exec_handle        (pool_handle),
+      .exec_pool_take          (pool_take),
+      .exec_pool_release       (pool_release),
+      .exec_pool_release_handle(pool_release_handle),
+      .pool_free_count         (pool_free_count)
   );
 
-  // Locator
+  // Execute stage
+  logic                                          exec_post_valid;
+  post_t                                         exec_post;
+  bitmap_op_t                                    exec_bitmap;
+  logic       [gdr_sched_pkg::CONFIRM_TAG_W-1:0] exec_confirm_tag;
+  logic                                          exec_timer_valid;
+  timer_req_t                                    exec_timer;
+  logic                                          exec_err_valid;
+  gdr_pa_op_t                                    exec_err;
+
+  gdr_retx_exec u_exec (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ctx_exec_b_valid        (ctx_exec_b_valid),
+      .ctx_exec_b              (ctx_exec_b),
+      .retx_ctx_req_next       (retx_ctx_req_next),
+      .regs_tick_count         (regs_tick_count),
+      .pool_exec_available     (pool_available),
+      .pool_exec_handle        (pool_handle),
+      .exec_pool_take          (pool_take),
+      .exec_pool_release       (pool_release),
+      .exec_pool_release_handle(pool_release_handle),
+      .exec_post_valid         (exec_post_valid),
+      .exec_post               (exec_post),
+      .exec_bitmap             (exec_bitmap),
+      .exec_confirm_tag        (exec_confirm_tag),
+      .exec_timer_valid        (exec_timer_valid),
+      .exec_timer              (exec_timer),
+      .exec_err_valid          (exec_err_valid),
+      .exec_err                (exec_err),
+      .exec_stat_ack_rx        (retx_regs_ack_rx),
+      .exec_stat_nak_rx        (retx_regs_nak_rx),
+      .exec_stat_cnp_rx        (retx_regs_cnp_rx),
+      .exec_stat_stale         (retx_regs_stale),
+      .exec_stat_drop_state    (retx_regs_drop_qp_state),
+      .exec_stat_fallback      (retx_regs_fallback),
+      .exec_stat_timeout       (retx_regs_timeout),
+      .exec_stat_retry_err     (retx_regs_retry_err),
+      .exec_stat_qp_error      (retx_regs_qp_error)
+  );
+
+  // Bitmap stages
+  logic  [       1:0] bitmap_busy_job;
+  logic  [       1:0] bitmap_busy_run;
+  logic  [       1:0] bitmap_busy_search;
+  logic               bitmap_single_next;
+  logic               bitmap_post_valid;
+  post_t              bitmap_post;
+  logic               bitmap_search_valid;
+  post_t              bitmap_search;
+  logic  [WINDOW-1:0] bitmap_search_holes;
+  logic               bitmap_confirm_keep;
+
+  gdr_retx_bitmap u_bitmap (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .exec_post_valid     (exec_post_valid),
+      .exec_post           (exec_post),
+      .exec_bitmap         (exec_bitmap),
+      .exec_confirm_tag    (exec_confirm_tag),
+      .bitmap_busy_job     (bitmap_busy_job),
+      .bitmap_busy_run     (bitmap_busy_run),
+      .bitmap_busy_search  (bitmap_busy_search),
+      .bitmap_single_next  (bitmap_single_next),
+      .bitmap_post_valid   (bitmap_post_valid),
+      .bitmap_post         (bitmap_post),
+      .bitmap_search_valid (bitmap_search_valid),
+      .bitmap_search       (bitmap_search),
+      .bitmap_search_holes (bitmap_search_holes),
+      .bitmap_confirm_valid(retx_sched_confirm_valid),
+      .bitmap_confirm_tag  (retx_sched_confirm_tag),
+      .bitmap_confirm_keep (bitmap_confirm_keep)
+  );
+
+  assign retx_sched_confirm_keep = bitmap_confirm_keep;
+
+  // Count retransmissions that pass their confirm
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) retx_regs_retx <= 1'b0;
+    else retx_regs_retx <= retx_sched_confirm_valid && bitmap_confirm_keep;
+  end
+
+  // Hole expander
+  logic  [HOLE_COUNT_W-1:0] holes_count;
+  logic                     holes_go;
+  logic                     holes_post_valid;
+  post_t                    holes_post;
+
+  gdr_retx_holes #(
+      .DEPTH(HOLE_DEPTH)
+  ) u_holes (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .bitmap_search_valid(bitmap_search_valid),
+      .bitmap_search      (bitmap_search),
+      .bitmap_search_holes(bitmap_search_holes),
+      .holes_count        (holes_count),
+      .holes_go           (holes_go),
+      .holes_post_valid   (holes_post_valid),
+      .holes_post         (holes_post)
+  );
+
+  // Locator, fed by the bitmap stages first and by the expander in their gaps
+  logic                            locate_in_valid;
+  post_t                           locate_in;
   logic        [LOCATE_STAGES-1:0] locate_busy_job;
   logic        [LOCATE_STAGES-1:0] locate_busy_run;
   logic                            locate_job_valid;
@@ -115,11 +215,14 @@ module gdr_retx
   logic                            locate_run_valid;
   cpl_run_t                        locate_run;
 
+  assign locate_in_valid = bitmap_post_valid || holes_post_valid;
+  assign locate_in = bitmap_post_valid ? bitmap_post : holes_post;
+
   gdr_retx_locate u_locate (
       .clk             (clk),
       .rst_n           (rst_n),
-      .exec_post_valid (exec_post_valid),
-      .exec_post       (exec_post),
+      .exec_post_valid (locate_in_valid),
+      .exec_post       (locate_in),
       .locate_busy_job (locate_busy_job),
       .locate_busy_run (locate_busy_run),
       .locate_job_valid(locate_job_valid),
@@ -336,13 +439,22 @@ module gdr_retx
   logic [BUSY_W-1:0] busy_job;
   logic [BUSY_W-1:0] busy_run;
 
-  assign busy_job = BUSY_W'($countones(locate_busy_job));
-  assign busy_run = BUSY_W'($countones(locate_busy_run));
+  logic [HOLE_SUM_W-1:0] busy_search;
+
+  assign busy_job = BUSY_W'($countones({locate_busy_job, bitmap_busy_job}));
+  assign busy_run = BUSY_W'($countones({locate_busy_run, bitmap_busy_run}));
+  assign busy_search = HOLE_SUM_W'($countones({bitmap_busy_search, bitmap_search_valid}));
 
   assign retx_ctx_exec_ready =
       (SUM_W'(job_count) + SUM_W'(busy_job) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(run_count) + SUM_W'(busy_run) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(timer_count) + SUM_W'(exec_timer_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
-      (SUM_W'(err_count) + SUM_W'(exec_err_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN));
+      (SUM_W'(err_count) + SUM_W'(exec_err_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
+      (HOLE_SUM_W'(holes_count) + busy_search <= HOLE_SUM_W'(HOLE_DEPTH - HOLE_FREE_MIN));
+
+  // Let the expander use a locator slot the bitmap stages leave free, while the job queue
+  // keeps the execute stage's reserve
+  assign holes_go = !bitmap_single_next &&
+      (SUM_W'(job_count) + SUM_W'(busy_job) + 1'b1 <= SUM_W'(OUT_DEPTH - FREE_MIN));
 
 endmodule

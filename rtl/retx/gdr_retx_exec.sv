@@ -13,14 +13,20 @@ module gdr_retx_exec
 
     input logic [TICK_W-1:0] regs_tick_count,
 
-    // Work for the stages after the execute stage, registered
-    output logic  exec_post_valid,
-    output post_t exec_post,
+    // Bitmap pool
+    input  logic             pool_exec_available,
+    input  logic [BMP_W-1:0] pool_exec_handle,
+    output logic             exec_pool_take,
+    output logic             exec_pool_release,
+    output logic [BMP_W-1:0] exec_pool_release_handle,
 
-    // Confirm verdict, registered
-    output logic                                    exec_confirm_valid,
+    // Work for the stages after the execute stage, registered
+    output logic       exec_post_valid,
+    output post_t      exec_post,
+    output bitmap_op_t exec_bitmap,
+
+    // Confirm tag, beside the bitmap work
     output logic [gdr_sched_pkg::CONFIRM_TAG_W-1:0] exec_confirm_tag,
-    output logic                                    exec_confirm_keep,
 
     // Timer wheel request, registered
     output logic       exec_timer_valid,
@@ -36,13 +42,14 @@ module gdr_retx_exec
     output logic exec_stat_cnp_rx,
     output logic exec_stat_stale,
     output logic exec_stat_drop_state,
-    output logic exec_stat_retx,
+    output logic exec_stat_fallback,
     output logic exec_stat_timeout,
     output logic exec_stat_retry_err,
     output logic exec_stat_qp_error
 );
 
   localparam int unsigned TAG_LSB = gdr_sched_pkg::CONFIRM_TAG_LSB;
+  localparam int unsigned SPAN_W = WINDOW_W + 1;
   localparam int unsigned TAG_W = gdr_sched_pkg::CONFIRM_TAG_W;
   localparam int unsigned TICK_HALF = TICK_W - 1;
 
@@ -73,8 +80,7 @@ module gdr_retx_exec
   assign live = !req.error && (cfg.state == QPS_READY);
   assign new_deadline = regs_tick_count + TICK_W'(cfg.timeout_ticks);
 
-  // SACK ranges are marked once the retransmission bitmaps exist
-  assign unused_fields = ^{ack.sack, ack.pad};
+  assign unused_fields = ^ack.pad;
 
   // ---------------------------------------------------------------------
   // Received ACK, NAK or CNP
@@ -95,7 +101,6 @@ module gdr_retx_exec
   logic             sack_fallback;
   logic             seq_goback;
   logic             ack_round;
-  logic             sel_job;
   logic             nak_error;
   logic [      7:0] nak_status;
 
@@ -112,22 +117,194 @@ module gdr_retx_exec
   assign ack_move = ack_ok && ack_forward;
   assign acked_new = ack_move ? cum_next : req.acked_psn;
 
-  // Go back on a sequence NAK when no round runs, and once per cumulative PSN on SACK
-  // ranges, which this requester cannot mark without a bitmap
-  assign round_active = (req.cursor != req.round_end);
-  assign go_back_now = !ack_move && req.go_back;
-  assign sack_fallback = ack_ok && (ack.syndrome == SYN_ACK) && (ack.sack_count != '0) &&
-      !go_back_now;
-  assign seq_goback = ack_ok && (ack.syndrome == SYN_NAK_SEQ) && !round_active;
-  assign ack_round = sack_fallback || seq_goback;
-  assign sel_job = ack_ok && (ack.syndrome == SYN_NAK_SEL) && !gdr_psn_before(
-      ack.nak_psn, acked_new
-  ) && gdr_psn_before(
-      ack.nak_psn, req.next_psn
-  );
   assign nak_error = ack_ok && ((ack.syndrome == SYN_NAK_ACCESS) ||
       (ack.syndrome == SYN_NAK_INVALID));
   assign nak_status = (ack.syndrome == SYN_NAK_ACCESS) ? CQS_REMOTE_ACCESS : CQS_REMOTE_INVALID;
+
+  // Error causes
+  logic                              own_error;
+  logic [            7:0]            own_status;
+  logic                              pb_error_new;
+  logic [            7:0]            pb_error_status;
+  logic                              enter_error;
+
+  // ---------------------------------------------------------------------
+  // SACK ranges. Every compare below sets an ACK field against one context
+  // field, or against the ACK's own cumulative PSN, so all of them run in
+  // parallel and only selects follow the move of the acknowledged PSN.
+  // ---------------------------------------------------------------------
+
+  logic [SACK_RANGES-1:0]            range_listed;
+  logic [SACK_RANGES-1:0][PSN_W-1:0] range_end;
+  logic [SACK_RANGES-1:0]            start_before_next;
+  logic [SACK_RANGES-1:0]            end_after_acked;
+  logic [SACK_RANGES-1:0]            end_after_cum;
+  logic [SACK_RANGES-1:0]            end_beyond_next;
+  logic [SACK_RANGES-1:0]            end_after_sack_end;
+  logic [SACK_RANGES-1:0]            end_after_round_end;
+  logic [SACK_RANGES-1:0]            end_after_nak;
+  logic [SACK_RANGES-1:0]            range_inside;
+  logic [SACK_RANGES-1:0]            range_top;
+  logic                              span_open;
+  logic                              marks_shown;
+  logic [      PSN_W-1:0]            marks_end;
+  logic                              top_after_sack_end;
+  logic                              top_after_round_end;
+  logic                              top_after_nak;
+
+  always_comb begin
+    for (int k = 0; k < SACK_RANGES; k++) begin
+      range_listed[k] = (ack.sack_count >= 8'(SACK_RANGES - k));
+      range_end[k] = ack.sack[k].start + PSN_W'(ack.sack[k].len_m1) + 1'b1;
+      start_before_next[k] = gdr_psn_before(ack.sack[k].start, req.next_psn);
+      end_after_acked[k] = gdr_psn_before(req.acked_psn, range_end[k]);
+      end_after_cum[k] = gdr_psn_before(cum_next, range_end[k]);
+      end_beyond_next[k] = gdr_psn_before(req.next_psn, range_end[k]);
+      end_after_sack_end[k] = gdr_psn_before(req.sack_end, range_end[k]);
+      end_after_round_end[k] = gdr_psn_before(req.round_end, range_end[k]);
+      end_after_nak[k] = gdr_psn_before(ack.nak_psn, range_end[k]);
+    end
+  end
+
+  // Keep the ranges that overlap the span from the acknowledged to the next PSN
+  assign span_open = ack_move ? gdr_psn_before(
+      cum_next, req.next_psn
+  ) : gdr_psn_before(
+      req.acked_psn, req.next_psn
+  );
+
+  always_comb begin
+    for (int k = 0; k < SACK_RANGES; k++) begin
+      range_inside[k] = range_listed[k] && start_before_next[k] && span_open &&
+          (ack_move ? end_after_cum[k] : end_after_acked[k]);
+    end
+  end
+
+  assign marks_shown = ack_ok && !nak_error && (range_inside != '0);
+
+  // Pick the highest range inside, which comes last on the wire
+  always_comb begin
+    range_top = '0;
+    for (int k = SACK_RANGES - 1; k >= 0; k--) begin
+      if (range_inside[k]) range_top = SACK_RANGES'(1) << k;
+    end
+    marks_end = '0;
+    for (int k = 0; k < SACK_RANGES; k++) begin
+      if (range_top[k]) marks_end = end_beyond_next[k] ? req.next_psn : range_end[k];
+    end
+  end
+
+  assign top_after_sack_end = |(range_top & end_after_sack_end);
+  assign top_after_round_end = |(range_top & end_after_round_end);
+  assign top_after_nak = |(range_top & end_after_nak);
+
+  // ---------------------------------------------------------------------
+  // Bitmap borrow, growth and return
+  // ---------------------------------------------------------------------
+
+  logic             borrow;
+  logic             no_bitmap;
+  logic             held_after;
+  logic             sack_end_grows;
+  logic [PSN_W-1:0] sack_end_next;
+  logic             sack_end_reached;
+  logic             release_ack;
+  logic             release_dead;
+  logic             bitmap_release;
+  logic             bitmap_write;
+
+  assign borrow = marks_shown && !req.bitmap_valid && pool_exec_available;
+  assign no_bitmap = marks_shown && !req.bitmap_valid && !pool_exec_available;
+  assign held_after = req.bitmap_valid || borrow;
+
+  // The highest mark moves to the top range's end, clipped to the next PSN
+  assign sack_end_grows = marks_shown && (borrow || (top_after_sack_end && gdr_psn_before(
+      req.sack_end, req.next_psn
+  )));
+  assign sack_end_next = sack_end_grows ? marks_end : req.sack_end;
+
+  // Return the bitmap once the acknowledged PSN reaches the highest mark. An ACK that shows
+  // marks always leaves one above the acknowledged PSN.
+  assign sack_end_reached = ack_move ? !gdr_psn_before(
+      cum_next, req.sack_end
+  ) : !gdr_psn_before(
+      req.acked_psn, req.sack_end
+  );
+  assign release_ack = ack_ok && req.bitmap_valid && !marks_shown && sack_end_reached;
+  assign release_dead = mine && req.bitmap_valid && (!live || enter_error);
+  assign bitmap_release = release_ack || release_dead;
+
+  // Merge the marks, and clear the positions the acknowledged PSN has passed
+  assign bitmap_write = ack_ok && held_after && !bitmap_release && (marks_shown || ack_move);
+
+  assign exec_pool_take = borrow;
+
+  // ---------------------------------------------------------------------
+  // Recovery rounds
+  // ---------------------------------------------------------------------
+
+  logic             round_end_inside;
+  logic [PSN_W-1:0] round_end_live;
+  logic             round_end_below_marks;
+  logic             hole_round;
+  logic             sel_inside;
+  logic             nak_below_marks;
+  logic             nak_below_round_end;
+  logic             sel_covered;
+  logic             sel_repeat;
+  logic             sel_job;
+  logic             sel_stale;
+
+  // Go back on a sequence NAK when no round runs, and once per cumulative PSN on SACK
+  // ranges that find the pool empty
+  assign round_active = (req.cursor != req.round_end);
+  assign go_back_now = !ack_move && req.go_back;
+  assign sack_fallback = no_bitmap && !go_back_now;
+  assign seq_goback = ack_ok && (ack.syndrome == SYN_NAK_SEQ) && !round_active;
+  assign ack_round = sack_fallback || seq_goback;
+
+  // Trust an idle round's end only inside the window, so a stale one never hides a hole
+  assign round_end_inside = (ack_move ? gdr_psn_before(
+      cum_next, req.round_end
+  ) : gdr_psn_before(
+      req.acked_psn, req.round_end
+  )) && !gdr_psn_before(
+      req.next_psn, req.round_end
+  );
+  assign round_end_live = round_end_inside ? req.round_end : acked_new;
+
+  // Search the holes between the last round's end and the highest mark at once
+  assign round_end_below_marks = sack_end_grows ? (top_after_round_end && gdr_psn_before(
+      req.round_end, req.next_psn
+  )) : gdr_psn_before(
+      req.round_end, req.sack_end
+  );
+  assign hole_round = marks_shown && held_after && !round_active &&
+      (!round_end_inside || round_end_below_marks);
+
+  // Resend a selectively NAKed PSN that no round covers, and not twice for one NAK
+  assign sel_inside = ack_ok && (ack.syndrome == SYN_NAK_SEL) && (ack_move ? !gdr_psn_before(
+      ack.nak_psn, cum_next
+  ) : !gdr_psn_before(
+      ack.nak_psn, req.acked_psn
+  )) && gdr_psn_before(
+      ack.nak_psn, req.next_psn
+  );
+  assign nak_below_marks = sack_end_grows ? (top_after_nak && gdr_psn_before(
+      ack.nak_psn, req.next_psn
+  )) : gdr_psn_before(
+      ack.nak_psn, req.sack_end
+  );
+  assign nak_below_round_end = gdr_psn_before(ack.nak_psn, req.round_end);
+  assign sel_covered = ack_round || (hole_round && nak_below_marks) ||
+      ((round_active || round_end_inside) && nak_below_round_end);
+  assign sel_repeat = req.sel_valid && (req.sel_psn == ack.nak_psn) && !ack_round;
+  assign sel_job = sel_inside && !sel_covered && !sel_repeat;
+  assign sel_stale = req.sel_valid && (ack_move ? gdr_psn_before(
+      req.sel_psn, cum_next
+  ) : gdr_psn_before(
+      req.sel_psn, req.acked_psn
+  ));
 
   // ---------------------------------------------------------------------
   // Retransmission turn
@@ -193,12 +370,6 @@ module gdr_retx_exec
   // ---------------------------------------------------------------------
   // Error state
   // ---------------------------------------------------------------------
-
-  logic       own_error;
-  logic [7:0] own_status;
-  logic       pb_error_new;
-  logic [7:0] pb_error_status;
-  logic       enter_error;
 
   assign own_error = nak_error || timer_retry_err;
   assign own_status = nak_error ? nak_status : CQS_RETRY_EXCEEDED;
@@ -268,22 +439,49 @@ module gdr_retx_exec
 
     if (ack_move) begin
       retx_ctx_req_next.acked_psn = cum_next;
-      retx_ctx_req_next.retry_count = '0;
-      retx_ctx_req_next.deadline = new_deadline;
+      retx_ctx_req_next.deadline  = new_deadline;
     end
     if (ack_ok) retx_ctx_req_next.go_back = sack_fallback || go_back_now;
+
+    // Bitmap
+    if (borrow) begin
+      retx_ctx_req_next.bitmap_valid = 1'b1;
+      retx_ctx_req_next.bitmap = pool_exec_handle;
+    end
+    if (held_after) retx_ctx_req_next.sack_end = sack_end_next;
+    if (bitmap_release) retx_ctx_req_next.bitmap_valid = 1'b0;
+
+    // Rounds
+    if (ack_ok && !round_active) begin
+      retx_ctx_req_next.cursor = round_end_live;
+      retx_ctx_req_next.round_end = round_end_live;
+    end
+    if (hole_round) begin
+      retx_ctx_req_next.cursor = sack_end_next;
+      retx_ctx_req_next.round_end = sack_end_next;
+    end
     if (ack_round) begin
       retx_ctx_req_next.cursor = acked_new;
       retx_ctx_req_next.round_end = req.next_psn;
+      retx_ctx_req_next.sel_valid = 1'b0;
+    end
+    if (sel_stale) retx_ctx_req_next.sel_valid = 1'b0;
+    if (sel_job) begin
+      retx_ctx_req_next.sel_valid = 1'b1;
+      retx_ctx_req_next.sel_psn   = ack.nak_psn;
     end
 
     if (retx_turn) retx_ctx_req_next.cursor = cursor_after;
+
+    // Clear the retry count when the oldest PSN moves
+    if (walk_en && (walk_psn != req.oldest_psn)) retx_ctx_req_next.retry_count = '0;
 
     if (timer_free && timer_own) retx_ctx_req_next.timer_valid = 1'b0;
     if (timer_timeout) begin
       retx_ctx_req_next.retry_count = req.retry_count + 1'b1;
       retx_ctx_req_next.cursor = req.oldest_psn;
       retx_ctx_req_next.round_end = req.next_psn;
+      retx_ctx_req_next.sel_valid = 1'b0;
       retx_ctx_req_next.deadline = new_deadline;
     end
 
@@ -299,6 +497,7 @@ module gdr_retx_exec
     end
 
     if (mine && !live) retx_ctx_req_next.retx_active = 1'b0;
+    if (release_dead) retx_ctx_req_next.bitmap_valid = 1'b0;
     if (enter_error) begin
       retx_ctx_req_next.error = 1'b1;
       retx_ctx_req_next.retx_active = 1'b0;
@@ -309,12 +508,15 @@ module gdr_retx_exec
   // Work after the execute stage
   // ---------------------------------------------------------------------
 
-  logic  post_job;
-  logic  post_run;
-  post_t post_d;
+  logic       post_job;
+  logic       post_run;
+  logic       post_any;
+  post_t      post_d;
+  bitmap_op_t bitmap_d;
 
   assign post_job = retx_job || sel_job;
   assign post_run = (walk_en && walk_cross) || (enter_error && (req.oldest_wqe != req.sq_producer));
+  assign post_any = post_job || post_run || bitmap_write || hole_round || is_confirm;
 
   always_comb begin
     post_d = '0;
@@ -341,11 +543,30 @@ module gdr_retx_exec
     post_d.carry.sq_log_size = cfg.sq_log_size;
   end
 
+  always_comb begin
+    bitmap_d = '0;
+    bitmap_d.write = bitmap_write;
+    bitmap_d.fresh = borrow;
+    bitmap_d.held = held_after && !bitmap_release;
+    bitmap_d.handle = borrow ? pool_exec_handle : req.bitmap[BMP_W-1:0];
+    bitmap_d.window_start = acked_new;
+    bitmap_d.window_len = SPAN_W'(req.next_psn - acked_new);
+    bitmap_d.range_valid = range_inside;
+    bitmap_d.ranges = ack.sack;
+    bitmap_d.search = hole_round;
+    bitmap_d.search_start = round_end_live;
+    bitmap_d.search_len = SPAN_W'(sack_end_next - round_end_live);
+    bitmap_d.confirm = is_confirm;
+    bitmap_d.confirm_keep = confirm_keep;
+    bitmap_d.confirm_psn = confirm_psn;
+    if (is_confirm) bitmap_d.held = req.bitmap_valid;
+  end
+
   // Register the results
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exec_post_valid <= 1'b0;
-      exec_confirm_valid <= 1'b0;
+      exec_pool_release <= 1'b0;
       exec_timer_valid <= 1'b0;
       exec_err_valid <= 1'b0;
       exec_stat_ack_rx <= 1'b0;
@@ -353,13 +574,13 @@ module gdr_retx_exec
       exec_stat_cnp_rx <= 1'b0;
       exec_stat_stale <= 1'b0;
       exec_stat_drop_state <= 1'b0;
-      exec_stat_retx <= 1'b0;
+      exec_stat_fallback <= 1'b0;
       exec_stat_timeout <= 1'b0;
       exec_stat_retry_err <= 1'b0;
       exec_stat_qp_error <= 1'b0;
     end else begin
-      exec_post_valid <= post_job || post_run;
-      exec_confirm_valid <= is_confirm;
+      exec_post_valid <= post_any;
+      exec_pool_release <= bitmap_release;
       exec_timer_valid <= timer_free || timer_reinsert || timer_timeout;
       exec_err_valid <= own_error;
       exec_stat_ack_rx <= ack_ok && (ack.syndrome == SYN_ACK);
@@ -367,7 +588,7 @@ module gdr_retx_exec
       exec_stat_cnp_rx <= rx_cnp && live;
       exec_stat_stale <= is_rx && live && !rx_cnp && !ack_ok;
       exec_stat_drop_state <= is_rx && !live;
-      exec_stat_retx <= is_confirm && confirm_keep;
+      exec_stat_fallback <= sack_fallback;
       exec_stat_timeout <= timer_timeout || timer_retry_err;
       exec_stat_retry_err <= timer_retry_err;
       exec_stat_qp_error <= own_error;
@@ -375,11 +596,12 @@ module gdr_retx_exec
   end
 
   always_ff @(posedge clk) begin
-    if (post_job || post_run) exec_post <= post_d;
-    if (is_confirm) begin
-      exec_confirm_tag  <= op.aux[TAG_LSB+:TAG_W];
-      exec_confirm_keep <= confirm_keep;
+    if (post_any) begin
+      exec_post   <= post_d;
+      exec_bitmap <= bitmap_d;
     end
+    if (is_confirm) exec_confirm_tag <= op.aux[TAG_LSB+:TAG_W];
+    if (bitmap_release) exec_pool_release_handle <= req.bitmap[BMP_W-1:0];
     if (is_timer) begin
       exec_timer.insert <= timer_reinsert || timer_timeout;
       exec_timer.handle <= timer_handle;

@@ -21,6 +21,12 @@ package gdr_retx_pkg;
 
   // Stages from the execute stage to the job and completion-run queues
   localparam int unsigned LOCATE_STAGES = 5;
+
+  // Bitmap stages between the execute stage and the locator
+  localparam int unsigned BITMAP_STAGES = 3;
+
+  // Retransmission bitmaps in the pool
+  localparam int unsigned BITMAPS = 256;
   /* verilator lint_on UNUSEDPARAM */
 
   // Work left after the execute stage for one operation, less the ring
@@ -51,6 +57,24 @@ package gdr_retx_pkg;
     logic [WINDOW-1:0] start_ring;
     post_carry_t       carry;
   } post_t;
+
+  // Bitmap work of one operation, decided in the execute stage
+  typedef struct packed {
+    logic                              write;         // store the merged word
+    logic                              fresh;         // borrowed now, old word unused
+    logic                              held;          // the QP holds a bitmap
+    logic [BMP_W-1:0]                  handle;
+    logic [PSN_W-1:0]                  window_start;  // acknowledged PSN
+    logic [WINDOW_W:0]                 window_len;    // PSNs sent and unacknowledged
+    logic [SACK_RANGES-1:0]            range_valid;
+    gdr_sack_range_t [SACK_RANGES-1:0] ranges;
+    logic                              search;        // look for holes
+    logic [PSN_W-1:0]                  search_start;
+    logic [WINDOW_W:0]                 search_len;
+    logic                              confirm;
+    logic                              confirm_keep;  // before the mark is read
+    logic [PSN_W-1:0]                  confirm_psn;
+  } bitmap_op_t;
 
   // Completion run: entries for WQEs first to end - 1, OK below ok_end, fail_status at
   // ok_end, FLUSHED above it

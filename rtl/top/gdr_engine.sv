@@ -335,6 +335,7 @@ module gdr_engine
   logic retx_regs_cnp_rx;
   logic retx_regs_stale;
   logic retx_regs_drop_qp_state;
+  logic retx_regs_fallback;
   logic retx_regs_retx;
   logic retx_regs_timeout;
   // Retry-limit errors are counted with every other QP error
@@ -1074,6 +1075,7 @@ module gdr_engine
     unit_regs_stat[STAT_RX_STALE][0] = retx_regs_stale;
     unit_regs_stat[STAT_RETX_PACKETS][0] = retx_regs_retx;
     unit_regs_stat[STAT_TIMEOUTS][0] = retx_regs_timeout;
+    unit_regs_stat[STAT_RETX_FALLBACKS][0] = retx_regs_fallback;
     unit_regs_stat[STAT_CQ_OVERFLOWS][0] = cpl_regs_cq_overflow;
   end
 
@@ -1114,6 +1116,7 @@ module gdr_engine
       .retx_regs_cnp_rx          (retx_regs_cnp_rx),
       .retx_regs_stale           (retx_regs_stale),
       .retx_regs_drop_qp_state   (retx_regs_drop_qp_state),
+      .retx_regs_fallback        (retx_regs_fallback),
       .retx_regs_retx            (retx_regs_retx),
       .retx_regs_timeout         (retx_regs_timeout),
       .retx_regs_retry_err       (retx_regs_retry_err),

@@ -13,6 +13,9 @@ module tb_retx;
   localparam int SQ_PRODUCER = 40;
   localparam int ERR_FROM_B = 8;
 
+  // Jobs the queue holds before the execute stage stops, from the unit's depth and stages
+  localparam int JOB_RESERVE_LIMIT = 32 - (8 + 5 + 3 + 1);
+
   logic   clk;
   longint cycle;
   logic   rst_n = 1'b0;
@@ -54,7 +57,7 @@ module tb_retx;
   logic                        cpl_valid;
   logic                        cpl_ready;
   gdr_cpl_req_t                cpl;
-  logic           [       8:0] stats;
+  logic           [       9:0] stats;
 
   gdr_retx u_dut (
       .clk                       (clk),
@@ -92,6 +95,7 @@ module tb_retx;
       .retx_regs_cnp_rx          (stats[2]),
       .retx_regs_stale           (stats[3]),
       .retx_regs_drop_qp_state   (stats[4]),
+      .retx_regs_fallback        (stats[9]),
       .retx_regs_retx            (stats[5]),
       .retx_regs_timeout         (stats[6]),
       .retx_regs_retry_err       (stats[7]),
@@ -124,21 +128,33 @@ module tb_retx;
     longint packets;
   } msg_t;
 
-  msg_t                msgs                                               [$];
+  msg_t                msgs                                               [ $];
   logic   [ PSN_W-1:0] psn_base;
   longint              model_next;
   longint              model_acked;
   int                  model_posted;
   int                  expect_cpl;  // next WQE index expected to complete
   bit                  model_error;
-  int                  retx_kept                                          [$];
+  int                  retx_kept                                          [ $];
   int                  timer_frees;
   int                  timer_inserts;
   logic   [TICK_W-1:0] last_insert_deadline;
   int                  pa_errors;
   logic   [       7:0] last_pa_status;
   bit                  pa_from_b;
-  int                  stat_count                                         [9];
+  int                  stat_count                                         [10];
+
+  // Marks, bitmap and pool of the requester model
+  typedef struct {
+    longint first;
+    int     count;
+  } range_t;
+
+  bit model_marked          [longint];
+  bit model_holds;
+  int model_pool_free = 256;
+  bit model_fallback_taken;
+  int model_fallbacks = 0;
 
   function automatic logic [PSN_W-1:0] psn_of(longint seq);
     return psn_base + PSN_W'(seq);
@@ -167,13 +183,14 @@ module tb_retx;
 
   gdr_req_t req;
   gdr_cfg_t cfg;
+  int       op_qpn = QPN;
 
   // Drive one operation in the execute stage and take its write into the context
   task automatic present_op(gdr_pb_kind_e kind, logic [AUX_W-1:0] aux, gdr_rx_event_t rx);
     exec = '0;
     exec.slot = SLOT_W'(9);
     exec.op.kind = kind;
-    exec.op.qpn = QPN_W'(QPN);
+    exec.op.qpn = QPN_W'(op_qpn);
     exec.op.rx = rx;
     exec.op.aux = aux;
     exec.cfg = cfg;
@@ -263,11 +280,67 @@ module tb_retx;
     return rx;
   endfunction
 
+  // ACK with SACK ranges, lowest first on the wire
+  function automatic gdr_rx_event_t sack_event(logic [7:0] syndrome, longint epsn_seq,
+                                               logic [PSN_W-1:0] nak_psn, range_t ranges[$]);
+    gdr_rx_event_t rx;
+    rx = ack_event(syndrome, epsn_seq, nak_psn, ranges.size());
+    foreach (ranges[k]) begin
+      rx.ext.ack.sack[SACK_RANGES-1-k].start  = psn_of(ranges[k].first);
+      rx.ext.ack.sack[SACK_RANGES-1-k].len_m1 = 8'(ranges[k].count - 1);
+    end
+    return rx;
+  endfunction
+
+  // Apply an ACK's cumulative PSN and marks to the model, as the specification orders them
+  function automatic void model_ack(longint epsn_seq, range_t ranges[$]);
+    bit shown;
+    bit moved;
+    moved = 1'b0;
+    if (epsn_seq > model_acked && epsn_seq <= model_next) begin
+      model_acked = epsn_seq;
+      model_fallback_taken = 1'b0;
+      moved = 1'b1;
+    end
+    foreach (model_marked[q]) if (q < model_acked) model_marked.delete(q);
+    shown = 1'b0;
+    foreach (ranges[k]) begin
+      for (longint q = ranges[k].first; q < ranges[k].first + ranges[k].count; q++) begin
+        if (q >= model_acked && q < model_next) shown = 1'b1;
+      end
+    end
+    if (shown && !model_holds && model_pool_free > 0) begin
+      model_holds = 1'b1;
+      model_pool_free--;
+    end
+    if (shown && model_holds) begin
+      foreach (ranges[k]) begin
+        for (longint q = ranges[k].first; q < ranges[k].first + ranges[k].count; q++) begin
+          if (q >= model_acked && q < model_next) model_marked[q] = 1'b1;
+        end
+      end
+    end else if (shown && !model_fallback_taken) begin
+      model_fallback_taken = 1'b1;
+      model_fallbacks++;
+    end
+    if (model_holds && model_marked.size() == 0) begin
+      model_holds = 1'b0;
+      model_pool_free++;
+    end
+  endfunction
+
+  task automatic send_sack(logic [7:0] syndrome, longint epsn_seq, range_t ranges[$],
+                           logic [PSN_W-1:0] nak_psn = '0);
+    exec_op(PB_RX, '0, sack_event(syndrome, epsn_seq, nak_psn, ranges));
+    model_ack(epsn_seq, ranges);
+  endtask
+
   // Cumulative ACK up to, not including, seq; the model moves only forward
   task automatic send_ack(logic [7:0] syndrome, longint epsn_seq, logic [PSN_W-1:0] nak_psn = '0,
                           int sack_count = 0);
+    range_t none[$];
     exec_op(PB_RX, '0, ack_event(syndrome, epsn_seq, nak_psn, sack_count));
-    if (epsn_seq > model_acked && epsn_seq <= model_next) model_acked = epsn_seq;
+    model_ack(epsn_seq, none);
   endtask
 
   // Give the QP the turns the scheduler would while it wants them
@@ -292,15 +365,31 @@ module tb_retx;
   } pending_t;
 
   pending_t             pending              [$];
+  int                   other_jobs = 0;
   int                   jobs_seen;
   longint               job_seqs             [$];
   int                   next_tag = 0;
   int                   expect_keep          [$];
   logic     [PSN_W-1:0] confirm_psns         [$];
   bit                   hold_confirms = 1'b0;
+  bit                   hold_jobs = 1'b0;
+  bit                   open_jobs = 1'b0;
+  longint               exec_cycle;
+  longint               job_cycle;
+
+  // Cycle of the last operation in the execute stage, and of the first job after it
+  always @(posedge clk) begin
+    if (exec_valid) begin
+      exec_cycle <= cycle;
+      job_cycle  <= -1;
+    end else if (job_valid && job_cycle < 0) begin
+      job_cycle <= cycle;
+    end
+  end
 
   always @(posedge clk) begin
-    if (rst_n && job_valid && job_ready) begin
+    if (rst_n && job_valid && job_ready && job.qpn != QPN_W'(QPN)) other_jobs++;
+    if (rst_n && job_valid && job_ready && job.qpn == QPN_W'(QPN)) begin
       longint   s;
       int       i;
       pending_t p;
@@ -350,7 +439,8 @@ module tb_retx;
       p = pending.pop_front();
       s = seq_of(p.psn);
       confirm_psns.push_back(p.psn);
-      expect_keep.push_back((!model_error && s >= model_acked && s < model_next) ? 1 : 0);
+      expect_keep.push_back(
+          (!model_error && s >= model_acked && s < model_next && !model_marked.exists(s)) ? 1 : 0);
       exec_op(PB_CONFIRM, AUX_W'({24'(p.tag), 8'd0, p.psn}), '0);
     end
     foreach (pending[k]) pending[k].due--;
@@ -413,12 +503,12 @@ module tb_retx;
       timer_frees++;
       check(free_handle == TMR_W'(HANDLE), "freed entry");
     end
-    for (int k = 0; k < 9; k++) if (rst_n && stats[k]) stat_count[k]++;
+    for (int k = 0; k < 10; k++) if (rst_n && stats[k]) stat_count[k]++;
   end
 
   // Random backpressure on every output
   always @(negedge clk) begin
-    job_ready <= ($urandom % 4) != 0;
+    job_ready <= !hold_jobs && (open_jobs || (($urandom % 4) != 0));
     cpl_ready <= ($urandom % 3) != 0;
     err_ready <= ($urandom % 2) != 0;
     insert_ready <= ($urandom % 2) != 0;
@@ -441,6 +531,11 @@ module tb_retx;
     expect_cpl = 0;
     model_error = 1'b0;
     flush_expected = 1'b0;
+    check(req.bitmap_valid == model_holds, "bitmap held as the model holds it");
+    model_marked.delete();
+    if (model_holds) model_pool_free++;
+    model_holds = 1'b0;
+    model_fallback_taken = 1'b0;
     req = '0;
     req.next_psn = start;
     req.acked_psn = start;
@@ -760,6 +855,381 @@ module tb_retx;
     report_case("retx_timeout_meets_ack", failed_before);
   endtask
 
+
+  // ---------------------------------------------------------------------
+  // Selective acknowledgment
+  // ---------------------------------------------------------------------
+
+  function automatic range_t rng(longint first, int count);
+    range_t r;
+    r.first = first;
+    r.count = count;
+    return r;
+  endfunction
+
+  // Expect exactly these jobs, in this order, since the last call
+  function automatic void expect_jobs(longint want[$], string what);
+    string seen;
+    seen = "";
+    foreach (job_seqs[k]) seen = {seen, $sformatf(" %0d", job_seqs[k])};
+    check(job_seqs.size() == want.size(), $sformatf(
+          "%s: %0d jobs, %0d expected, seen%s", what, job_seqs.size(), want.size(), seen));
+    foreach (want[k]) begin
+      if (k < job_seqs.size()) begin
+        check(job_seqs[k] == want[k], $sformatf(
+              "%s: job %0d is PSN %0d, expected %0d", what, k, job_seqs[k], want[k]));
+      end
+    end
+    job_seqs.delete();
+  endfunction
+
+  task automatic settle();
+    run_turns(400);
+    repeat (40) @(negedge clk);
+  endtask
+
+  // Marks from ranges, holes resent once per round, confirm after a mark
+  task automatic retx_sack_marks();
+    int failed_before;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_sack_marks");
+    fresh_qp(24'h60_0000);
+    for (int m = 0; m < 5; m++) post_message(4);
+    for (int i = 0; i < 20; i++) send_packet();
+    job_seqs.delete();
+    hold_confirms = 1'b1;
+
+    // Mark 5, 6 and 9 to 12, resend the holes below them at once
+    r = '{rng(5, 2), rng(9, 4)};
+    send_sack(SYN_ACK, 2, r);
+    settle();
+    check(req.bitmap_valid && !req.retx_active, "bitmap borrowed, no walk needed");
+    expect_jobs('{2, 3, 4, 7, 8}, "first round");
+
+    // The same ranges again start nothing
+    send_sack(SYN_ACK, 2, r);
+    settle();
+    expect_jobs('{}, "repeated ACK");
+
+    // Mark 3 and 4 while their retransmissions wait, so their confirms discard them
+    r = '{rng(3, 4), rng(9, 4)};
+    send_sack(SYN_ACK, 2, r);
+    settle();
+    expect_jobs('{}, "ACK marking waiting holes");
+    hold_confirms = 1'b0;
+    drain(30);
+    check(retx_kept.size() == 3, $sformatf("%0d retransmissions kept", retx_kept.size()));
+    foreach (retx_kept[k]) begin
+      check(!(retx_kept[k] inside {3, 4, 5, 6, 9, 10, 11, 12}), $sformatf(
+            "marked PSN %0d sent again", retx_kept[k]));
+    end
+
+    // A later hole above the round's end starts a new round over it only
+    r = '{rng(3, 4), rng(9, 4), rng(14, 2)};
+    send_sack(SYN_ACK, 2, r);
+    settle();
+    expect_jobs('{13}, "hole above the last round");
+    drain(30);
+
+    // A timeout resends what is neither acknowledged nor marked
+    tick = req.deadline + 1;
+    timer_expiry();
+    settle();
+    expect_jobs('{2, 7, 8, 13, 16, 17, 18, 19}, "timeout round");
+    drain(30);
+    finish_all();
+    check(!req.bitmap_valid, "bitmap returned once nothing is marked");
+    check(expect_cpl == model_posted, "all WQEs complete after SACK recovery");
+    report_case("retx_sack_marks", failed_before);
+  endtask
+
+  // A second selective NAK in one round waits for the timeout
+  task automatic retx_sel_nak_once();
+    int failed_before;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_sel_nak_once");
+    fresh_qp(24'h70_0000);
+    for (int m = 0; m < 4; m++) post_message(4);
+    for (int i = 0; i < 16; i++) send_packet();
+    job_seqs.delete();
+    send_ack(SYN_NAK_SEL, 2, psn_of(9));
+    settle();
+    expect_jobs('{9}, "first selective NAK");
+    send_ack(SYN_NAK_SEL, 2, psn_of(9));
+    settle();
+    expect_jobs('{}, "second selective NAK for the same PSN");
+    drain(20);
+
+    // A selective NAK inside a hole round is covered by it
+    r = '{rng(5, 2)};
+    send_sack(SYN_ACK, 2, r);
+    settle();
+    expect_jobs('{2, 3, 4}, "hole round");
+    send_sack(SYN_NAK_SEL, 2, r, psn_of(3));
+    settle();
+    expect_jobs('{}, "selective NAK for a PSN the round resent");
+    drain(20);
+
+    // The timeout resends it
+    tick = req.deadline + 1;
+    timer_expiry();
+    settle();
+    expect_jobs('{2, 3, 4, 7, 8, 9, 10, 11, 12, 13, 14, 15}, "timeout round");
+    drain(30);
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after selective NAKs");
+    report_case("retx_sel_nak_once", failed_before);
+  endtask
+
+  // A timeout and the ACK that fills the holes in consecutive cycles, with marks held
+  task automatic retx_timeout_meets_fill(bit ack_first);
+    int failed_before;
+    range_t r[$];
+    range_t none[$];
+    failed_before = failed;
+    $display("tb_retx: retx_timeout_meets_fill, %s in the first cycle",
+             ack_first ? "ACK" : "timeout");
+    fresh_qp(24'h80_0000);
+    for (int m = 0; m < 4; m++) post_message(3);
+    for (int i = 0; i < 12; i++) send_packet();
+    job_seqs.delete();
+    hold_confirms = 1'b1;
+    r = '{rng(4, 8)};
+    send_sack(SYN_ACK, 2, r);
+    settle();
+    expect_jobs('{2, 3}, "holes below the marks");
+    tick = req.deadline + 1;
+    if (ack_first) begin
+      model_ack(12, none);
+      exec_pair(PB_RX, '0, ack_event(SYN_ACK, 12, '0, 0), PB_TIMER, AUX_W'(HANDLE), '0);
+    end else begin
+      exec_pair(PB_TIMER, AUX_W'(HANDLE), '0, PB_RX, '0, ack_event(SYN_ACK, 12, '0, 0));
+      model_ack(12, none);
+    end
+    settle();
+    check(!req.bitmap_valid, "bitmap returned by the filling ACK");
+    hold_confirms = 1'b0;
+    drain(30);
+    check(retx_kept.size() == 0, $sformatf("%0d acknowledged packets kept", retx_kept.size()));
+    tick = tick + 1000;
+    if (req.timer_valid) timer_expiry();
+    repeat (30) @(negedge clk);
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after the race");
+    report_case("retx_timeout_meets_fill", failed_before);
+  endtask
+
+  // Holes on both sides of the PSN wrap
+  task automatic retx_wrap_holes();
+    int failed_before;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_wrap_holes");
+    fresh_qp(24'hFF_FFF8);
+    for (int m = 0; m < 5; m++) post_message(4);
+    for (int i = 0; i < 20; i++) send_packet();
+    job_seqs.delete();
+    r = '{rng(5, 2), rng(9, 2), rng(14, 2)};
+    send_sack(SYN_ACK, 2, r);
+    settle();
+    expect_jobs('{2, 3, 4, 7, 8, 11, 12, 13}, "holes across the wrap");
+    drain(30);
+    r = '{rng(9, 2), rng(14, 2)};
+    send_sack(SYN_ACK, 9, r);
+    settle();
+    expect_jobs('{}, "no hole resent twice in the round");
+    check(req.bitmap_valid, "bitmap kept while marks remain");
+    drain(30);
+    finish_all();
+    check(!req.bitmap_valid, "bitmap returned after the wrap");
+    check(expect_cpl == model_posted, "all WQEs complete across the wrap");
+    report_case("retx_wrap_holes", failed_before);
+  endtask
+
+  // Other QPs hold every bitmap, so SACK ranges start one go-back per acknowledged PSN
+  gdr_req_t others[256];
+
+  task automatic other_qp_op(int index, gdr_rx_event_t rx);
+    gdr_req_t saved;
+    saved = req;
+    req = others[index];
+    op_qpn = 1000 + index;
+    exec_op(PB_RX, '0, rx);
+    others[index] = req;
+    req = saved;
+    op_qpn = QPN;
+  endtask
+
+  task automatic retx_pool_exhausted();
+    int failed_before;
+    int fallbacks;
+    int others_jobs;
+    range_t r[$];
+    gdr_rx_event_t rx;
+    failed_before = failed;
+    $display("tb_retx: retx_pool_exhausted");
+    fresh_qp(24'h90_0000);
+    for (int m = 0; m < 5; m++) post_message(4);
+    for (int i = 0; i < 20; i++) send_packet();
+    job_seqs.delete();
+    fallbacks   = stat_count[9];
+    others_jobs = other_jobs;
+
+    // Each other QP marks the PSN at its acknowledged point and holds its bitmap
+    for (int q = 0; q < 256; q++) begin
+      others[q] = '0;
+      others[q].next_psn = 24'h10;
+      others[q].acked_psn = 24'h4;
+      others[q].oldest_psn = 24'h4;
+      others[q].oldest_start = 24'h4;
+      others[q].outstanding = 1'b1;
+      rx = ack_event(SYN_ACK, 0, '0, 1);
+      rx.ext.ack.cum_psn = 24'h3;
+      rx.ext.ack.sack[SACK_RANGES-1].start = 24'h4;
+      rx.ext.ack.sack[SACK_RANGES-1].len_m1 = 8'd0;
+      other_qp_op(q, rx);
+      check(others[q].bitmap_valid, $sformatf("QP %0d borrowed a bitmap", q));
+    end
+    model_pool_free = 0;
+    repeat (30) @(negedge clk);
+    check(other_jobs == others_jobs, "other QPs resent nothing");
+
+    // The pool is empty: go back from the acknowledged PSN once
+    r = '{rng(5, 2)};
+    send_sack(SYN_ACK, 2, r);
+    check(!req.bitmap_valid && req.retx_active, "no bitmap, go-back round");
+    settle();
+    expect_jobs('{2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19}, "fallback");
+    drain(30);
+    send_sack(SYN_ACK, 2, r);
+    settle();
+    expect_jobs('{}, "second ACK at the same acknowledged PSN");
+    check(stat_count[9] - fallbacks == 1 && model_fallbacks == 1, $sformatf(
+          "%0d fallbacks counted", stat_count[9] - fallbacks));
+
+    // A new acknowledged PSN allows one more
+    r = '{rng(8, 2)};
+    send_sack(SYN_ACK, 6, r);
+    settle();
+    expect_jobs('{6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19}, "fallback at the new PSN");
+    drain(30);
+    check(stat_count[9] - fallbacks == 2, "second fallback counted");
+
+    // Free one bitmap, and the next ranges are marked
+    rx = ack_event(SYN_ACK, 0, '0, 0);
+    rx.ext.ack.cum_psn = 24'h4;
+    other_qp_op(7, rx);
+    check(!others[7].bitmap_valid, "other QP returned its bitmap");
+    model_pool_free = 1;
+    repeat (10) @(negedge clk);
+    r = '{rng(8, 2)};
+    send_sack(SYN_ACK, 7, r);
+    settle();
+    check(req.bitmap_valid, "bitmap borrowed once the pool has one");
+    expect_jobs('{}, "holes already covered by the go-back round");
+    drain(30);
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after the fallback");
+
+    // Return every bitmap
+    for (int q = 0; q < 256; q++) begin
+      if (others[q].bitmap_valid) other_qp_op(q, rx);
+    end
+    model_pool_free = 256;
+    report_case("retx_pool_exhausted", failed_before);
+  endtask
+
+  // The execute stage stays ready while the job queue has its reserve
+  task automatic retx_ready_reserve();
+    int failed_before;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_ready_reserve");
+    fresh_qp(24'hA0_0000);
+    for (int m = 0; m < 8; m++) post_message(4);
+    for (int i = 0; i < 32; i++) send_packet();
+    job_seqs.delete();
+    hold_jobs = 1'b1;
+    r = '{rng(31, 1)};
+    send_sack(SYN_ACK, 0, r);
+    repeat (60) @(negedge clk);
+    check(u_dut.job_count == JOB_RESERVE_LIMIT, $sformatf(
+          "%0d jobs queued, %0d expected", u_dut.job_count, JOB_RESERVE_LIMIT));
+    check(exec_ready, "ready with the job queue at its limit and nothing in flight");
+    hold_jobs = 1'b0;
+    settle();
+    drain(40);
+    expect_jobs(
+        '{
+            0,
+            1,
+            2,
+            3,
+            4,
+            5,
+            6,
+            7,
+            8,
+            9,
+            10,
+            11,
+            12,
+            13,
+            14,
+            15,
+            16,
+            17,
+            18,
+            19,
+            20,
+            21,
+            22,
+            23,
+            24,
+            25,
+            26,
+            27,
+            28,
+            29,
+            30
+        },
+        "holes below the mark");
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after the held queue");
+    report_case("retx_ready_reserve", failed_before);
+  endtask
+
+
+  // Job latencies of the unit figures
+  task automatic retx_job_latency();
+    int failed_before;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_job_latency");
+    fresh_qp(24'hB0_0000);
+    for (int m = 0; m < 4; m++) post_message(4);
+    for (int i = 0; i < 16; i++) send_packet();
+    open_jobs = 1'b1;
+    job_seqs.delete();
+    send_ack(SYN_NAK_SEL, 2, psn_of(9));
+    repeat (20) @(negedge clk);
+    check(job_cycle - exec_cycle == 8, $sformatf(
+          "selective resend job after %0d cycles, 8 expected", job_cycle - exec_cycle));
+    r = '{rng(5, 2)};
+    send_sack(SYN_ACK, 2, r);
+    repeat (20) @(negedge clk);
+    check(job_cycle - exec_cycle == 11, $sformatf(
+          "first hole job after %0d cycles, 11 expected", job_cycle - exec_cycle));
+    expect_jobs('{9, 2, 3, 4}, "latency jobs");
+    open_jobs = 1'b0;
+    drain(30);
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after the latency case");
+    report_case("retx_job_latency", failed_before);
+  endtask
+
   initial begin
     exec_valid = 1'b0;
     exec = '0;
@@ -774,6 +1244,10 @@ module tb_retx;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
+    foreach (stat_count[k])
+    check(stat_count[k] == 0, $sformatf("counter %0d pulsed after reset", k));
+    check(!job_valid && !cpl_valid && !err_valid && !insert_valid && !free_valid && !confirm_valid,
+          "no output valid after reset");
 
     test_completions(24'h00_0000, "completions in WQE order, messages longer than the window");
     test_completions(24'hFF_FF00, "completions across the PSN wrap");
@@ -788,6 +1262,16 @@ module tb_retx;
     retx_confirm_drops_answered_atomic();
     retx_timeout_meets_ack(1'b1);
     retx_timeout_meets_ack(1'b0);
+
+    // Selective acknowledgment and the bitmap pool
+    retx_sack_marks();
+    retx_sel_nak_once();
+    retx_timeout_meets_fill(1'b1);
+    retx_timeout_meets_fill(1'b0);
+    retx_wrap_holes();
+    retx_pool_exhausted();
+    retx_ready_reserve();
+    retx_job_latency();
     $display("tb_retx: retx_lost_ack_after_read_responses not built, no READ table");
 
     $display("tb_retx: counters ack %0d nak %0d stale %0d retx %0d timeouts %0d", stat_count[0],

@@ -46,9 +46,11 @@ asked for them.
 - Coalesced ACKs, NAKs and CNPs.
 - Send scheduler with inline and fetched WQEs, round robin over a ready set,
   segmentation at 1, 2 and 4 KB, PSN assignment, timer entries.
-- Retransmission: cumulative ACK, go-back on a sequence NAK, selective NAK,
-  confirm before a retransmission leaves, timeouts and the retry limit,
-  error flush, completion walker.
+- Retransmission: cumulative ACK, go-back on a sequence NAK, selective NAK
+  once per recovery round, SACK marking in a pool of 256 bitmaps with holes
+  resent at once, go-back when the pool is empty, confirm before a
+  retransmission leaves, timeouts and the retry limit, error flush,
+  completion walker.
 - Memory protection: 1,024 regions with keys, bounds, rights and domains,
   512-entry translation cache for 4 KB and 2 MB pages with eight page-table
   reads in flight.
@@ -94,7 +96,7 @@ version. Targets are the requirements' figures.
 | Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles, equal to the derived 26 | at most 48 | `make test` (`latency`) |
 | Receive latency, last beat of an in-order WRITE to first beat of its ACK | 23 cycles in five of eight samples and 24 in three, against the derived 23 (a listed mismatch) | at most 32 | `make test` (`latency`) |
 | Transmit throughput, 4 KB MTU, 256 QPs | not measured at the top level; the scheduler's unit bench gives 63.1 payload bytes a cycle over 40 QPs with a 400-cycle memory model | at least 46.9 bytes a cycle | `make test` (`send_sched`) |
-| Selective recovery at 0.1% loss | not measured: the bitmap pools are not built | retransmitted bytes at most 1.5 times dropped, goodput at least 97% | none yet |
+| Selective recovery at 0.1% loss | not measured: the responder's bitmap pool is not built | retransmitted bytes at most 1.5 times dropped, goodput at least 97% | none yet |
 | Retransmission protocol model | 447,529 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
 | Setup slack at 1,875 ps, slow corner, unit by unit before placement | `gdr_crc32_512` +350.5 ps; six other units negative, worst `gdr_rsp_seq` -964.8 ps (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
@@ -130,8 +132,8 @@ one issue and its reason.
   flushed yet.
 - Not built: the SEND receive side (receive WQE fetch and message-end
   records), READ and atomics at both ends (`gdr_read_atomic`, the
-  outstanding-request table, the replay cache), both bitmap pools
-  (out-of-order acceptance and SACK marking), `gdr_rate_limiter` and the
+  outstanding-request table, the replay cache), the responder's bitmap
+  pool (out-of-order acceptance), `gdr_rate_limiter` and the
   reaction to CNPs. The throughput target at the top level and the
   selective-recovery target are therefore not measured.
 - The specification has no rule yet that releases the atomic replay entries
@@ -139,8 +141,6 @@ one issue and its reason.
   refuses atomics of other QPs with a receiver-not-ready NAK until the
   idle QPs send again.
 - The RX_BYTES counter is not fed and reads 0.
-- `gdr_retx` resends a selectively NAKed PSN on every selective NAK, not at
-  most once per recovery round as the protocol model requires.
 - A context fill that ends with a DMA error discards the timer expiries and
   doorbells waiting for that QP, so the QP can keep packets outstanding
   without a timeout. Software must reset the engine after a context DMA
