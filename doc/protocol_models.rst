@@ -171,7 +171,8 @@ Results
 -------
 
 The figures below are from the last ``make model`` run, on eight threads of a
-machine shared with other builds.
+machine shared with other builds and heavily loaded, so the times are longer
+than the models need.
 
 .. list-table::
    :header-rows: 1
@@ -182,14 +183,14 @@ machine shared with other builds.
      - Time
      - Result
    * - ``gdr_retx_protocol``
-     - 447,529
-     - 1,562,859
-     - 17 s
+     - 332,831
+     - 1,167,443
+     - 77 s
      - no error, all covers hit
    * - ``gdr_ctx_pipeline``
      - 630,077
      - 3,357,907
-     - 29 s
+     - 98 s
      - no error, all covers hit
 
 Rules decided by the models
@@ -217,7 +218,11 @@ Retransmission and responder:
    at ePSN needs one for its DMA. A duplicate READ that finds no free entry is
    dropped and counted, and the requester's timeout re-requests it.
 #. A selective NAK resends its PSN at most once per recovery round. A second
-   NAK for the same PSN in the same round waits for the timeout.
+   NAK for the same PSN in the same round waits for the timeout. A PSN that
+   a round already covers (before the cursor or the round's end) is not
+   resent for a NAK, and the requester remembers only the last PSN it
+   resent for one, until a timeout or go-back starts a round or the
+   cumulative PSN passes it.
 #. While its bitmap pool is empty, the responder sends one sequence NAK per
    ePSN. Later out-of-order packets are dropped silently until ePSN moves.
 #. While its bitmap pool is empty, the requester goes back to the cumulative

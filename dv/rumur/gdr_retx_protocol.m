@@ -104,7 +104,8 @@ var
   goback_to: seq_t;
   fallback_taken: boolean;
   issued: array [msg_t] of boolean;
-  nak_resent: array [msg_t] of boolean;
+  sel_valid: boolean;
+  sel_psn: msg_t;
   timer_entry: boolean;
   deadline_armed: boolean;
   retry: 0..RETRY_LIMIT+1;
@@ -316,7 +317,8 @@ procedure start_goback(from: seq_t);
 begin
   cursor := from;
   goback_to := next;
-  for m: msg_t do nak_resent[m] := false; end;
+  sel_valid := false;
+  undefine sel_psn;
 end;
 
 -- Move the cumulative ACK to the responder's ePSN
@@ -389,10 +391,19 @@ begin
 
   case K_SEL_NAK:
     a := ack_index(p.psn);
-    -- Resend a selectively NAKed PSN once per recovery round
-    if a < next & a >= cum & !acknowledged(a) & !nak_resent[a] then
+    -- Forget a remembered resend that the cumulative PSN has passed
+    if sel_valid & sel_psn < cum then
+      sel_valid := false;
+      undefine sel_psn;
+    end;
+    -- Resend a selectively NAKed PSN that no round covers, once per round
+    if a < next & a >= cum & !acknowledged(a) & a >= cursor & a >= recovery_limit()
+       & !(sel_valid & sel_psn = a) then
       issued[a] := true;
-      nak_resent[a] := SEL_NAK_ONCE_PER_ROUND;
+      if SEL_NAK_ONCE_PER_ROUND then
+        sel_valid := true;
+        sel_psn := a;
+      end;
     end;
 
   case K_READ_RESP:
@@ -613,7 +624,6 @@ begin
     req_mark[m] := false;
     sel_nak_pending[m] := false;
     issued[m] := false;
-    nak_resent[m] := false;
   end;
   undefine entry;
   end_record_busy := false;
@@ -638,6 +648,8 @@ begin
   cursor := 0;
   goback_to := 0;
   fallback_taken := false;
+  sel_valid := false;
+  undefine sel_psn;
   timer_entry := false;
   deadline_armed := false;
   retry := 0;
