@@ -17,6 +17,44 @@ rows() {
 }
 
 # Run one row: copy, check the line, apply, test
+# Prove a row equivalent with eqy: the file's module in the product against the copy.
+# Partitions that plain SAT cannot finish in 20 s, such as wide shifters, go to PDR.
+prove_one() {
+  local id=$1 file=$2 copy=$3
+  local top dir
+  top=$(basename "$file" .sv)
+  dir=$(realpath "$out")/$id.eqy
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  sed "s|^rtl/|$PWD/rtl/|" rtl/gdr_engine.f >"$dir/gold.f"
+  sed "s|^rtl/|$(realpath "$copy")/rtl/|" rtl/gdr_engine.f >"$dir/gate.f"
+  cat >"$dir/$id.eqy" <<EOF
+[gold]
+read_slang -f $dir/gold.f --top $top
+prep -top $top
+
+[gate]
+read_slang -f $dir/gate.f --top $top
+prep -top $top
+
+[strategy sat]
+use sat
+depth 2
+timeout 20
+
+[strategy pdr]
+use sby
+depth 2
+engine abc pdr
+EOF
+  echo "mutants: $id proving $top equivalent with eqy"
+  if (cd "$dir" && timeout 1800 eqy -j 2 -f "$id.eqy") >"$out/$id.log" 2>&1; then
+    echo "equivalent" >"$out/$id.result"
+  else
+    echo "not-proved" >"$out/$id.result"
+  fi
+}
+
 run_one() {
   local id=$1 unit file line old new test control
   IFS=$'\t' read -r id unit file line old new test control < <(rows | awk -F'\t' -v id="$id" '$1 == id')
@@ -34,6 +72,12 @@ run_one() {
   NEW=$new awk -v n="$line" 'NR == n { match($0, /^[ ]*/); print substr($0, 1, RLENGTH) ENVIRON["NEW"]; next } { print }' \
     "$copy/$file" >"$copy/$file.mutant"
   mv "$copy/$file.mutant" "$copy/$file"
+
+  if [ "$test" = "eqy" ]; then
+    prove_one "$id" "$file" "$copy"
+    rm -rf "$copy"
+    return
+  fi
 
   (cd "$copy" && python3 dv/scripts/run_tests.py --jobs 1 --timeout 1800 "$test") >"$out/$id.log" 2>&1 || true
   case $(cat "$copy/build/test/$test/status" 2>/dev/null || echo missing) in
@@ -91,7 +135,7 @@ for id in "${ids[@]}"; do
   row=$(rows | awk -F'\t' -v id="$id" '$1 == id { print $2 " " $3 ":" $4 " [" $5 "] -> [" $6 "], test " $7 }')
   note=""
   case $result in
-    killed) ;;
+    killed | equivalent) ;;
     survived)
       if [[ " $waived " == *" $id "* ]]; then
         note=" (waived)"
