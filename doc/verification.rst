@@ -12,10 +12,17 @@ no RTL and no RTL package. It knows the engine only by the ports of
 ``gdr_engine``.
 
 You run the top-level tests with ``make test``, together with the unit
-benches. Each test lives in ``dv/top/<test>/`` and selects its sequence
-with a define in its ``files.f``. The shared bench is in ``dv/top/common``
-and the model in ``dv/model``. After the simulation, ``post.sh`` parses
-every transmitted frame with Scapy.
+benches. The bench in ``dv/top/common`` is built once as ``tb_top``, and
+every test runs on that build, chosen with ``+test=<name>``. The model is in
+``dv/model``. After the simulation, ``post.sh`` parses every transmitted
+frame with Scapy.
+
+To add a test, you write a task ``test_<name>`` in an include file under
+``dv/top/common`` and put the line ```TB_REGISTER_TEST(<name>)`` below it.
+You then add a folder ``dv/top/<name>/`` with a ``files.f`` that defines
+``TB_TEST=test_<name>``, and an optional ``post.sh``. Every test shares one
+build, so its ``files.f`` lists the same sources as the others, and a new
+include file needs its own ```include`` line in ``tb_bench.sv``.
 
 Testbench
 =========
@@ -182,6 +189,17 @@ Test plan
        bytes are overwritten and never completed, CE marks, frames forged
        beyond the window
      - Link model requirement, invariants, window and resend rules, DR-03
+     - Passes on the RTL
+   * - ``rsp_seq`` (unit bench)
+     - The sequence tracker against a model of the specification's
+       classification, commit and ACK rules with its own bitmap per handle:
+       out-of-order acceptance, hole fill and a run of 250 marked PSNs,
+       duplicates found in the bitmap, a bad-CRC TAIL left unmarked, SACK
+       ranges past four runs, holes on both sides of the PSN wrap, 264 QPs
+       with holes against 256 bitmaps, the READ length limit, random
+       traffic with backpressure and a reset in mid-traffic
+     - Responder bitmap pool, SACK ranges, the corner cases of the
+       sequence wrap and an exhausted responder pool
      - Passes on the RTL
    * - ``write_protection``
      - A bad rkey between two good WRITEs, a WRITE whose second packet

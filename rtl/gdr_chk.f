@@ -13,10 +13,14 @@ rtl/chk/gdr_mpt_xlate_chk.sv
 rtl/chk/gdr_pkt_buffer_chk.sv
 rtl/chk/gdr_place_mover_chk.sv
 rtl/chk/gdr_placement_chk.sv
+rtl/chk/gdr_rate_limiter_chk.sv
+rtl/chk/gdr_read_req_chk.sv
 rtl/chk/gdr_regs_chk.sv
 rtl/chk/gdr_regs_counters_chk.sv
 rtl/chk/gdr_retx_chk.sv
 rtl/chk/gdr_rsp_seq_chk.sv
+rtl/chk/gdr_rsp_track_chk.sv
+rtl/chk/gdr_rsp_sack_chk.sv
 rtl/chk/gdr_rx_parser_chk.sv
 rtl/chk/gdr_sched_exec_chk.sv
 rtl/chk/gdr_sched_fetch_chk.sv

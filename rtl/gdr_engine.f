@@ -33,10 +33,16 @@ rtl/pkt_buffer/gdr_pkt_buffer.sv
 rtl/placement/gdr_place_pkg.sv
 rtl/placement/gdr_place_mover.sv
 rtl/placement/gdr_placement.sv
+rtl/read_req/gdr_read_req_pkg.sv
+rtl/read_req/gdr_read_req.sv
 rtl/regs/gdr_regs_pkg.sv
 rtl/regs/gdr_regs_counters.sv
 rtl/regs/gdr_regs_tables.sv
 rtl/regs/gdr_regs.sv
+rtl/rate_limiter/gdr_rate_pkg.sv
+rtl/rate_limiter/gdr_rate_mul.sv
+rtl/rate_limiter/gdr_rate_pace.sv
+rtl/rate_limiter/gdr_rate_limiter.sv
 rtl/retx/gdr_retx_pkg.sv
 rtl/retx/gdr_retx_exec.sv
 rtl/retx/gdr_retx_locate.sv
@@ -44,6 +50,9 @@ rtl/retx/gdr_retx_pool.sv
 rtl/retx/gdr_retx_bitmap.sv
 rtl/retx/gdr_retx_holes.sv
 rtl/retx/gdr_retx.sv
+rtl/rsp_seq/gdr_rsp_pkg.sv
+rtl/rsp_seq/gdr_rsp_track.sv
+rtl/rsp_seq/gdr_rsp_sack.sv
 rtl/rsp_seq/gdr_rsp_seq.sv
 rtl/rx_parser/gdr_rx_hdr_check.sv
 rtl/rx_parser/gdr_rx_parser.sv
