@@ -185,9 +185,9 @@ RTL must forward from every stage between its read and its write.
 Results
 -------
 
-The figures below are from the last ``make model`` run, on eight threads of a
-machine shared with other builds and heavily loaded, so the times are longer
-than the models need.
+The figures below are from the last run of each model with the commands of
+``make model``, on a machine shared with other builds and heavily loaded, so
+the times are longer than the models need.
 
 .. list-table::
    :header-rows: 1
@@ -198,9 +198,9 @@ than the models need.
      - Time
      - Result
    * - ``gdr_retx_protocol``
-     - 879,068
-     - 3,154,350
-     - 31 s
+     - 741,569
+     - 2,700,271
+     - 153 s
      - no error, all covers hit
    * - ``gdr_ctx_pipeline``
      - 630,077

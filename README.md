@@ -100,7 +100,7 @@ version. Targets are the requirements' figures.
 | Receive latency, last beat of an in-order WRITE to first beat of its ACK | 23 cycles in five of eight samples and 24 in three, against the derived 23 (a listed mismatch) | at most 32 | `make test` (`latency`) |
 | Transmit throughput, 4 KB MTU, 256 QPs | not measured at the top level; the scheduler's unit bench gives 63.1 payload bytes a cycle over 40 QPs with a 400-cycle memory model | at least 46.9 bytes a cycle | `make test` (`send_sched`) |
 | Selective recovery at 0.1% loss | not measured: no test measures it yet | retransmitted bytes at most 1.5 times dropped, goodput at least 97% | none yet |
-| Retransmission protocol model | 332,831 states, no error, liveness holds | pass | `make model` |
+| Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
 | Setup slack at 1,875 ps, slow corner, unit by unit before placement | `gdr_crc32_512` +350.5 ps; six other units negative, worst `gdr_rsp_seq` -964.8 ps (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
 
@@ -153,11 +153,11 @@ one issue and its reason.
   slack, and `gdr_ctx_cache` and `gdr_send_sched` did not finish synthesis in
   15 minutes. The whole engine has not been synthesized, and `make pnr` does
   not exist yet.
-- Mutants: 30 rows are drawn and 23 are killed. M006 (`gdr_regs`), M021
-  and M023 (`gdr_retx`) survive for lack of a test. M022 (`gdr_retx`) and
-  M029 (`gdr_tx_framer`) survive and are equivalent by reading, but only two
-  waivers are allowed and no eqy proof has been run, so the rows of those
-  three units do not run in CI yet. The two waived rows
+- Mutants: 30 rows are drawn and 25 are killed. M022 (`gdr_retx`) is
+  proved equivalent by eqy. M006 (`gdr_regs`) survives for lack of a test.
+  M029 (`gdr_tx_framer`) survives and is equivalent by reading, but only two
+  waivers are allowed and no eqy proof has been run for it, so the rows of
+  those two units do not run in CI yet. The two waived rows
   (M010, M015) are equivalent by reading and say so in
   `dv/mutants/waivers.tsv`.
 - `gdr_completion` has no unit bench; it is tested only at the top level.
