@@ -103,9 +103,11 @@ module gdr_retx_holes
     group_left = group_bits & ~(GROUP_BITS'(1) << pick_bit);
   end
 
+  logic last_hole;
+
+  assign last_hole = (work_any == (GROUPS'(1) << pick_group)) && (group_left == '0);
   assign emit = work_valid && holes_go;
-  assign load = queue_valid && (!work_valid || (emit && (work_any == (GROUPS'(1) << pick_group)) &&
-      (group_left == '0)));
+  assign load = queue_valid && (!work_valid || (emit && last_hole));
   assign queue_pop = load;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -117,7 +119,7 @@ module gdr_retx_holes
       work_any   <= head_any;
     end else if (emit) begin
       work_any[pick_group] <= (group_left != '0);
-      if ((work_any == (GROUPS'(1) << pick_group)) && (group_left == '0)) work_valid <= 1'b0;
+      if (last_hole) work_valid <= 1'b0;
     end
   end
 
