@@ -323,7 +323,8 @@ given. The switch column names the rule switch that brings it back.
        last record and check that each PSN is resent at most once before the
        timeout.
      - ``SEL_NAK_ONCE_PER_ROUND``
-     - not built yet
+     - Requester side passes in the retransmission unit testbench
+       (``retx_sel_nak_once``), two-engine test not built yet
    * - ``retx_confirm_drops_answered_atomic``
      - An atomic refused for lack of an entry is queued for resending, then a
        duplicate of it executes and its response arrives before the
