@@ -44,6 +44,9 @@ rtl/rate_limiter/gdr_rate_limiter.sv
 rtl/retx/gdr_retx_pkg.sv
 rtl/retx/gdr_retx_exec.sv
 rtl/retx/gdr_retx_locate.sv
+rtl/retx/gdr_retx_pool.sv
+rtl/retx/gdr_retx_bitmap.sv
+rtl/retx/gdr_retx_holes.sv
 rtl/retx/gdr_retx.sv
 rtl/rsp_seq/gdr_rsp_pkg.sv
 rtl/rsp_seq/gdr_rsp_track.sv

@@ -377,11 +377,15 @@ package gdr_pkg;
   } gdr_rsp_t;  // line bytes 64..127
 
   typedef struct packed {
-    logic [255:0] rsvd_96;            // bytes 96..127
+    logic [191:0] rsvd_104;           // bytes 104..127
+    logic [7:0]   sack_end_rsvd;      // byte 103
+    logic [23:0]  sack_end;           // bytes 100..102, one past the highest marked PSN
+    logic [7:0]   sel_rsvd;           // byte 99
+    logic [23:0]  sel_psn;            // bytes 96..98, PSN last resent for a selective NAK
     logic [255:0] start_ring;         // bytes 64..95, bit i: a message starts at PSN[7:0] = i
     logic [31:0]  rate_time;          // bytes 60..63, tick of the last CNP or rate step
     logic [7:0]   round_end_rsvd;     // byte 59
-    logic [23:0]  round_end;          // bytes 56..58, next PSN when the recovery round began
+    logic [23:0]  round_end;          // bytes 56..58, end of the recovery round
     logic [31:0]  refill_time;        // bytes 52..55
     logic [31:0]  rate;               // bytes 48..51
     logic [31:0]  tokens;             // bytes 44..47
@@ -391,7 +395,8 @@ package gdr_pkg;
     logic [7:0]   rsvd_35;            // byte 35
     logic [7:0]   retry_count;        // byte 34
     logic [7:0]   bitmap;             // byte 33, retransmission bitmap handle
-    logic [1:0]   flags_rsvd;         // byte 32 bits 7..6
+    logic         flags_rsvd;         // byte 32 bit 7
+    logic         sel_valid;          // byte 32 bit 6, sel_psn holds a resent PSN
     logic         go_back;            // byte 32 bit 5
     logic         outstanding;        // byte 32 bit 4
     logic         timer_valid;        // byte 32 bit 3
