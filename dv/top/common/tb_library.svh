@@ -118,12 +118,13 @@ task automatic completion_queue(input int e, input int cqn, input int log_size, 
 endtask
 
 // Data region, CQ and MSI vector of both engines
-task automatic setup_engines(input int tick_cycles = TICK_CYCLES);
+task automatic setup_engines(input int tick_cycles = TICK_CYCLES,
+                             input longint region_bytes = REGION_BYTES);
   for (int e = 0; e < ENGINES; e++) begin
     region_base[e] = VA_BASE + 64'h0100_0000_0000 * e;
-    region_end[e]  = region_base[e] + REGION_BYTES;
+    region_end[e]  = region_base[e] + region_bytes;
     data_next[e]   = region_base[e];
-    region(e, DATA_REGION, RIGHT_LOCAL_WRITE | RIGHT_REMOTE_WRITE, region_base[e], REGION_BYTES,
+    region(e, DATA_REGION, RIGHT_LOCAL_WRITE | RIGHT_REMOTE_WRITE, region_base[e], region_bytes,
            data_key[e]);
     completion_queue(e, CQN, 12, VECTOR);
     reg_write(e, REG_TIMER_TICK, tick_cycles);

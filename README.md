@@ -10,8 +10,9 @@ microarchitecture in `doc/architecture.rst`.
 
 This version sends and receives RDMA WRITE (with and without immediate)
 end to end, and its responder accepts out-of-order packets into a pool of
-256 bitmaps and sends SACK ranges. SEND, READ, atomics, the requester's
-bitmap pool and the rate limiter are specified but not built; the section "Not
+256 bitmaps and sends SACK ranges. It limits the rate of each QP from the CNPs it
+receives. SEND, READ, atomics and the requester's bitmap pool are specified
+but not built; the section "Not
 built in this version" of `doc/interface.rst` says what the engine does when
 asked for them.
 
@@ -47,6 +48,9 @@ asked for them.
   only with a good CRC and no MAC error, placement tickets that hold
   completions behind earlier payload.
 - Coalesced ACKs, NAKs and CNPs.
+- Per-QP token buckets cut by CNPs and recovered in steps, with the
+  arithmetic pipelined beside pipeline B and a pacing wheel that releases
+  limited QPs at their deadlines.
 - Send scheduler with inline and fetched WQEs, round robin over a ready set,
   segmentation at 1, 2 and 4 KB, PSN assignment, timer entries.
 - Retransmission: cumulative ACK, go-back on a sequence NAK, selective NAK
@@ -135,11 +139,9 @@ one issue and its reason.
   flushed yet.
 - Not built: the SEND receive side (receive WQE fetch and message-end
   records), READ and atomics at both ends (`gdr_read_atomic`, the
-  outstanding-request table, the replay cache), `gdr_rate_limiter` and the
-  reaction to CNPs. Without message-end records, an out-of-order end of a
-  WRITE with immediate is refused with a selective NAK. The throughput
-  target at the top level and the
-  selective-recovery target are therefore not measured.
+  outstanding-request table, the replay records). Without message-end
+  records, an out-of-order end of a WRITE with immediate is refused with a
+  selective NAK.
 - The specification has no rule yet that releases the atomic replay entries
   of idle QPs (design review DR-16): once the cache is built, a full cache
   refuses atomics of other QPs with a receiver-not-ready NAK until the
