@@ -118,9 +118,9 @@ Units
        CNPs and recovered over time. No QP is limited, and CNPs are only
        counted.
    * - ``gdr_read_atomic``
-     - Not built. Planned to serve READ responses (32 in flight) and
-       atomics with the replay cache. READ and atomic requests are refused
-       with a NAK.
+     - READ responses (32 entries) and atomics, with their own translation,
+       DMA and transmit-cell traffic. Built and tested alone, not yet
+       connected, so READ and atomic requests are still refused with a NAK.
    * - ``gdr_completion``
      - CQ table, completion writes in order behind the placement tickets,
        MSI vector table
@@ -471,23 +471,47 @@ it early but never late.
 READ and atomic responder
 =========================
 
-``gdr_read_atomic`` and the requester's outstanding-request table are not
-built, and ``gdr_rsp_seq`` refuses READ and atomic requests with a NAK. The
-rest of this section gives the planned design.
+``gdr_read_atomic`` is built and tested on its own bench, but it is not yet
+connected in ``gdr_engine``, and ``gdr_rsp_seq`` still refuses READ and
+atomic requests with a NAK. The requester's outstanding-request table is not
+built.
 
-A READ request takes one of 32 response entries. The responder translates
-the source, reads it through the DMA and sends responses of one MTU each.
-An atomic is an 8-byte read and an 8-byte write through the DMA, serialized
-per address. Its result is kept in one of four replay records in the QP's
-context line. The records form a bank of the context cache of their own
-(REC, 1,024 lines), owned by pipeline A and written back with RSP and REQ.
-Pipeline A writes the atomic's PSN into record ``k mod 4`` when it dispatches
-atomic ``k``, compares a duplicate's PSN with all four records in one stage,
-and clears the records behind the ``oldest_psn`` of every request. The
-result comes back as an atomic-done event of pipeline A. When the line has
-been evicted meanwhile, the event misses, waits in the QP's pending list and
-refills the line like any other event, so no slot is pinned while an atomic
-is on AXI.
+The sequence tracker hands each accepted READ or atomic to the responder's
+table of 32 entries (``gdr_rdat_table``), marked as held when it is ahead of
+``epsn``. A release names the QP, the new ``epsn`` and the placement ticket of
+the commit that moved it. The table then matches every held entry of the QP
+below ``epsn`` and queues them lowest PSN first, one every two cycles. A flush
+marks every entry of the QP. Held entries leave at once, and running ones stop
+issuing and leave once their last read has returned. A READ waits at the head
+of the run queue while an atomic of its QP is in the atomic engine.
+
+The READ engine (``gdr_rdat_read``) cuts one READ at a time into responses of
+one MTU. Each response reserves its cells in the transmit buffer, is
+translated in one or two pieces (one per 4 KB page) and read through
+``DMA_RDRSP``. The beats come back in order on that ID, and a fill stage
+shifts them so that the payload starts at byte 0 of its first cell, as the
+scheduler's transmit side does. Responses retire in order from a ring of 16
+records. A whole one goes to the framer as a ``TXC_RESP`` descriptor, and the
+cells of a failed or flushed one are freed by following a copy of their
+links. The engine keeps at most 512 cells reserved, which covers the
+400-cycle memory at line rate with 4 KB responses.
+
+The atomic engine (``gdr_rdat_atomic``) holds four atomics. Each is
+translated, reads its 8 bytes through ``DMA_ATOMIC`` once no older atomic of
+the same word is between its read and its write response, computes the new
+value in its own stage and writes it with byte strobes. After the write
+response it sends the atomic response and the atomic-done event, in order.
+
+The result is kept in one of four replay records in the QP's context line.
+The records form a bank of the context cache of their own (REC, 1,024
+lines), owned by pipeline A and written back with RSP and REQ. Pipeline A
+writes the atomic's PSN into record ``k mod 4`` when it dispatches atomic
+``k``, compares a duplicate's PSN with all four records in one stage, and
+clears the records behind the ``oldest_psn`` of every request. The result
+comes back as an atomic-done event of pipeline A (``PA_ATOMIC_DONE``). When
+the line has been evicted meanwhile, the event misses, waits in the QP's
+pending list and refills the line like any other event, so no slot is pinned
+while an atomic is on AXI. The REC bank is not built yet.
 
 At the requester, READ and atomic requests hold one of 64 entries in the
 outstanding-request table with a generation number carried in the tag. Each

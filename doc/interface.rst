@@ -2056,20 +2056,23 @@ message end that needs a completion is held the same way, and its entry is
 written when ``epsn`` moves past it.
 
 A READ response entry is freed when the last response of its READ has been
-handed to the transmit path, or when the atomic's response has. A READ or an
-atomic reads memory only after every earlier atomic of this engine has its
-write response, so it sees their results. Held entries of a QP are also freed
+handed to the transmit path, or when the atomic's response has. Requests run
+in the order in which ``epsn`` passes them. A READ reads memory only after
+every earlier atomic of its QP has its write response, so it sees their
+results, and an atomic reads its word only after every earlier atomic to the
+same 8-byte word has its write response. Held entries of a QP are also freed
 when a MODIFY moves the QP to RESET or ERROR, or when the QP enters the error
 state for any other cause, so a peer that gives up never leaves entries
 behind. An entry whose reads are still on AXI at that moment is freed only
 after its last read response, and the data is discarded. Nothing more is
 sent for the QP.
 
-A READ takes its data when it runs, so it can observe a WRITE of its own QP
-that follows it in PSN order, unless the requester fenced the later WQE. This
-happens when a READ response is lost and the re-request runs after the later
-WRITE has been placed. You fence the WRITE (``fence`` in the send WQE) when
-the READ must see only the older data.
+A READ takes its data when it runs, so it can observe a WRITE or an atomic of
+its own QP that follows it in PSN order, unless the requester fenced the later
+WQE. This happens when a READ response is lost and the re-request runs after
+the later request has been placed or executed, and also when a long READ is
+still reading while a later atomic runs. You fence the later WQE (``fence`` in
+the send WQE) when the READ must see only the older data.
 
 A packet with CE (`Ethernet, IP and UDP`_) that passes step 1 makes the QP
 send a CNP, whatever its class.
@@ -2373,8 +2376,11 @@ ACKs do not wait for tickets.
    * - A READ and a later WRITE of its QP to the same range
      - The READ may return the WRITE's data, for example in a re-request,
        unless the WRITE's WQE is fenced (`Commit`_)
-   * - A READ or atomic after an atomic to the same address
+   * - A READ or atomic after an atomic of the same QP to the same address
      - The atomic's result is seen
+   * - A READ and a later atomic of its QP to the same address
+     - The READ may return the atomic's result unless the atomic's WQE is
+       fenced (`Commit`_)
    * - Two atomics to one address, any QPs
      - Executed one after the other, the second seeing the first's result.
        Which goes first follows PSN order on one QP and is free across QPs.

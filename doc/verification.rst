@@ -214,6 +214,20 @@ Test plan
      - DR-02, DR-17
      - Passes on the RTL
 
+The READ and atomic responder has a unit testbench, ``tb_read_atomic``, with
+models of the translation port, the DMA (one read beat a cycle over both
+clients, in order per client), the transmit buffer and the framer. It checks
+every READ response byte for byte against host memory and every atomic
+result against its own computation in dispatch order. Its cases are READs of
+1 byte to 9,000 bytes at every MTU and across pages, re-request offsets,
+atomics of both kinds on shared and separate words, a held atomic released
+ahead of a READ of the same word, translation failures, a QP flushed with a
+256 KB READ on AXI and held entries behind it, and 200 random requests. It
+also checks that no memory read leaves before its placement ticket and that
+every entry and cell comes back. With a 400-cycle memory, 64 READs of 16 KB
+at 4 KB MTU deliver payload on 97% of the cycles in its last run
+(``make test`` at seed 1), against the 73% that 200 Gb/s needs.
+
 The throughput and selective-recovery targets, SEND, READ, atomics, the
 sequence-number wrap with holes on both sides, a timeout meeting its ACK,
 both bitmap pools exhausted and a QP in error with reads in flight have no

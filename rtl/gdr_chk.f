@@ -29,3 +29,7 @@ rtl/chk/gdr_sched_wqe_buf_chk.sv
 rtl/chk/gdr_send_sched_chk.sv
 rtl/chk/gdr_timer_wheel_chk.sv
 rtl/chk/gdr_tx_framer_chk.sv
+rtl/chk/gdr_read_atomic_chk.sv
+rtl/chk/gdr_rdat_table_chk.sv
+rtl/chk/gdr_rdat_read_chk.sv
+rtl/chk/gdr_rdat_atomic_chk.sv

@@ -33,6 +33,12 @@ rtl/pkt_buffer/gdr_pkt_buffer.sv
 rtl/placement/gdr_place_pkg.sv
 rtl/placement/gdr_place_mover.sv
 rtl/placement/gdr_placement.sv
+rtl/read_atomic/gdr_rdat_pkg.sv
+rtl/read_atomic/gdr_rdat_table.sv
+rtl/read_atomic/gdr_rdat_chain_free.sv
+rtl/read_atomic/gdr_rdat_read.sv
+rtl/read_atomic/gdr_rdat_atomic.sv
+rtl/read_atomic/gdr_read_atomic.sv
 rtl/regs/gdr_regs_pkg.sv
 rtl/regs/gdr_regs_counters.sv
 rtl/regs/gdr_regs_tables.sv

@@ -627,12 +627,13 @@ package gdr_pkg;
 
   // Context pipeline operations
   typedef enum logic [3:0] {
-    PA_RX        = 4'd0,  // request packet event
-    PA_RQ_DB     = 4'd1,  // receive doorbell, aux = producer index
-    PA_RWQE      = 4'd2,  // receive WQE returned, aux = WQE index
-    PA_ERROR     = 4'd3,  // error event from pipeline B, aux = status
-    PA_CMD       = 4'd4,  // QP command, aux = command
-    PA_ACK_FLUSH = 4'd5   // coalescing time reached, send the owed ACK
+    PA_RX          = 4'd0,  // request packet event
+    PA_RQ_DB       = 4'd1,  // receive doorbell, aux = producer index
+    PA_RWQE        = 4'd2,  // receive WQE returned, aux = WQE index
+    PA_ERROR       = 4'd3,  // error event from pipeline B, aux = status
+    PA_CMD         = 4'd4,  // QP command, aux = command
+    PA_ACK_FLUSH   = 4'd5,  // coalescing time reached, send the owed ACK
+    PA_ATOMIC_DONE = 4'd6   // atomic result for its replay record, rx.psn = PSN, aux = result
   } gdr_pa_kind_e;
 
   typedef enum logic [3:0] {

@@ -1,0 +1,68 @@
+// READ and atomic responder types
+
+package gdr_rdat_pkg;
+  import gdr_pkg::*;
+
+  // Each unit takes only the constants it needs
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned RDAT_ENTRIES = 32;
+  localparam int unsigned RDAT_ENTRY_W = 5;
+  localparam int unsigned RDAT_COUNT_W = 6;
+  localparam int unsigned ATOMIC_SLOTS = 4;
+  localparam int unsigned ATOMIC_SLOT_W = 2;
+  localparam int unsigned PAGE_SHIFT = 12;
+  /* verilator lint_on UNUSEDPARAM */
+
+  typedef enum logic [1:0] {
+    RDAT_READ      = 2'd0,
+    RDAT_CMP_SWAP  = 2'd1,
+    RDAT_FETCH_ADD = 2'd2
+  } gdr_rdat_kind_e;
+
+  // Request from the sequence tracker; a held request waits for its release
+  typedef struct packed {
+    gdr_rdat_kind_e      kind;
+    logic                held;
+    logic [QPN_W-1:0]    qpn;
+    logic [PSN_W-1:0]    psn;
+    logic [RTAG_W-1:0]   tag;
+    logic [ADDR_W-1:0]   vaddr;
+    logic [MLEN_W-1:0]   len;
+    logic [MLEN_W-1:0]   offset;
+    logic [KEY_W-1:0]    rkey;
+    logic [PD_W-1:0]     pd;
+    logic [7:0]          mtu;
+    gdr_peer_t           peer;
+    logic [63:0]         swap_add;
+    logic [63:0]         compare;
+    logic [TICKET_W-1:0] ticket;
+  } gdr_rdat_req_t;
+
+  // ePSN of a QP passed every held request before it
+  typedef struct packed {
+    logic [QPN_W-1:0]    qpn;
+    logic [PSN_W-1:0]    epsn;
+    logic [TICKET_W-1:0] ticket;
+  } gdr_rdat_release_t;
+
+  // Request as the engines see it once it runs
+  typedef struct packed {
+    logic [RDAT_ENTRY_W-1:0] entry;
+    gdr_rdat_req_t           req;
+  } gdr_rdat_job_t;
+
+  // Placement tickets: free once place_done_ticket has reached the count
+  // handed out before the operation
+  function automatic logic gdr_rdat_ticket_passed(logic [TICKET_W-1:0] done,
+                                                  logic [TICKET_W-1:0] ticket);
+    logic [TICKET_W-1:0] d;
+    d = done - ticket;
+    return !d[TICKET_W-1];
+  endfunction
+
+  // Translation status as a completion status
+  function automatic logic [7:0] gdr_rdat_xlate_status(gdr_xlate_status_e status);
+    return (status == XS_DMA) ? 8'(CQS_DMA_ERROR) : 8'(CQS_REMOTE_ACCESS);
+  endfunction
+
+endpackage

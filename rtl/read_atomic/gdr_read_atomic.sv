@@ -1,0 +1,332 @@
+// READ and atomic responder
+
+module gdr_read_atomic
+  import gdr_pkg::*;
+  import gdr_rdat_pkg::*;
+#(
+    parameter  int XLATE_DEPTH  = 16,
+    localparam int CELL_COUNT_W = CELL_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Sequence tracker
+    input  logic                                 rspseq_rdat_req_valid,
+    output logic                                 rdat_rspseq_req_ready,
+    input  gdr_rdat_req_t                        rspseq_rdat_req,
+    output logic              [RDAT_COUNT_W-1:0] rdat_rspseq_free_count,
+    input  logic                                 rspseq_rdat_release_valid,
+    output logic                                 rdat_rspseq_release_ready,
+    input  gdr_rdat_release_t                    rspseq_rdat_release,
+    input  logic                                 rspseq_rdat_flush_valid,
+    input  logic              [       QPN_W-1:0] rspseq_rdat_flush_qpn,
+    input  logic              [    TICKET_W-1:0] place_done_ticket,
+
+    // Atomic results and errors into pipeline A
+    output logic       rdat_ctx_op_valid,
+    input  logic       rdat_ctx_op_ready,
+    output gdr_pa_op_t rdat_ctx_op,
+
+    // Translation
+    output logic           rdat_mpt_xlate_req_valid,
+    input  logic           rdat_mpt_xlate_req_ready,
+    output gdr_xlate_req_t rdat_mpt_xlate_req,
+    input  logic           mpt_rdat_xlate_rsp_valid,
+    input  gdr_xlate_rsp_t mpt_rdat_xlate_rsp,
+
+    // DMA, READ data
+    output logic           rdrsp_dma_rd_req_valid,
+    input  logic           rdrsp_dma_rd_req_ready,
+    output gdr_dma_req_t   rdrsp_dma_rd_req,
+    input  logic           dma_rdrsp_rd_data_valid,
+    input  gdr_dma_rdata_t dma_rdrsp_rd_data,
+
+    // DMA, atomics
+    output logic           atomic_dma_rd_req_valid,
+    input  logic           atomic_dma_rd_req_ready,
+    output gdr_dma_req_t   atomic_dma_rd_req,
+    input  logic           dma_atomic_rd_data_valid,
+    input  gdr_dma_rdata_t dma_atomic_rd_data,
+    output logic           atomic_dma_wr_req_valid,
+    input  logic           atomic_dma_wr_req_ready,
+    output gdr_dma_req_t   atomic_dma_wr_req,
+    output logic           atomic_dma_wr_data_valid,
+    input  logic           atomic_dma_wr_data_ready,
+    output gdr_dma_wdata_t atomic_dma_wr_data,
+    input  logic           dma_atomic_wr_done_valid,
+    input  logic           dma_atomic_wr_done_err,
+
+    // Transmit cells
+    input  logic [CELL_COUNT_W-1:0] txbuf_rdat_free_count,
+    output logic [CELL_COUNT_W-1:0] rdat_txbuf_reserved,
+    input  logic [      CELL_W-1:0] txbuf_rdat_alloc_cell,
+    output logic                    rdat_txbuf_wr_valid,
+    output logic [      CELL_W-1:0] rdat_txbuf_wr_cell,
+    output logic [      DATA_W-1:0] rdat_txbuf_wr_data,
+    output logic                    rdat_txbuf_link_valid,
+    output logic [      CELL_W-1:0] rdat_txbuf_link_cell,
+    output logic [      CELL_W-1:0] rdat_txbuf_link_next,
+    output logic                    rdat_txbuf_free_valid,
+    input  logic                    txbuf_rdat_free_ready,
+    output logic [      CELL_W-1:0] rdat_txbuf_free_cell,
+
+    // Responses to the framer
+    output logic         resp_framer_desc_valid,
+    input  logic         resp_framer_desc_ready,
+    output gdr_tx_desc_t resp_framer_desc
+);
+
+  localparam int unsigned XLATE_COUNT_W = $clog2(XLATE_DEPTH + 1);
+
+  // Table and engines
+  logic                                          table_read_job_valid;
+  logic                                          read_table_job_ready;
+  logic                                          table_atomic_job_valid;
+  logic                                          atomic_table_job_ready;
+  gdr_rdat_job_t                                 table_job;
+  logic           [ ATOMIC_SLOTS-1:0]            atomic_table_live;
+  logic           [ ATOMIC_SLOTS-1:0][QPN_W-1:0] atomic_table_qpn;
+  logic                                          read_table_free_valid;
+  logic           [ RDAT_ENTRY_W-1:0]            read_table_free_entry;
+  logic                                          atomic_table_free_valid;
+  logic           [ RDAT_ENTRY_W-1:0]            atomic_table_free_entry;
+  logic           [ RDAT_ENTRIES-1:0]            table_entry_dead;
+
+  // Translation clients
+  logic                                          read_xlate_req_valid;
+  logic                                          read_xlate_req_ready;
+  gdr_xlate_req_t                                read_xlate_req;
+  logic                                          xlate_read_rsp_valid;
+  logic                                          atomic_xlate_req_valid;
+  logic                                          atomic_xlate_req_ready;
+  gdr_xlate_req_t                                atomic_xlate_req;
+  logic                                          xlate_atomic_rsp_valid;
+  logic                                          xlate_room;
+  logic                                          xlate_pick_atomic;
+  logic                                          xlate_issue;
+  logic                                          xlate_owner_valid;
+  logic                                          xlate_owner_atomic;
+  logic           [XLATE_COUNT_W-1:0]            xlate_owner_count;
+  logic                                          xlate_owner_in_ready;
+  logic                                          xlate_owner_almost_full;
+
+  // Outputs of the engines
+  logic                                          read_desc_valid;
+  logic                                          read_desc_ready;
+  gdr_tx_desc_t                                  read_desc;
+  logic                                          read_err_valid;
+  logic                                          read_err_ready;
+  gdr_err_event_t                                read_err;
+  logic                                          atomic_desc_valid;
+  logic                                          atomic_desc_ready;
+  gdr_tx_desc_t                                  atomic_desc;
+  logic                                          atomic_done_valid;
+  logic                                          atomic_done_ready;
+  gdr_pa_op_t                                    atomic_done;
+  logic                                          atomic_err_valid;
+  logic                                          atomic_err_ready;
+  gdr_err_event_t                                atomic_err;
+  logic                                          desc_prefer_atomic;
+  logic                                          desc_take_atomic;
+  logic                                          desc_locked;
+  logic                                          desc_locked_atomic;
+  logic                                          xlate_locked;
+  logic                                          xlate_locked_atomic;
+  logic                                          op_locked;
+  logic           [              1:0]            op_locked_source;
+  logic           [              1:0]            op_source;
+  logic                                          unused_xlate;
+
+  gdr_rdat_table u_table (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .rspseq_rdat_req_valid    (rspseq_rdat_req_valid),
+      .rdat_rspseq_req_ready    (rdat_rspseq_req_ready),
+      .rspseq_rdat_req          (rspseq_rdat_req),
+      .rdat_rspseq_free_count   (rdat_rspseq_free_count),
+      .rspseq_rdat_release_valid(rspseq_rdat_release_valid),
+      .rdat_rspseq_release_ready(rdat_rspseq_release_ready),
+      .rspseq_rdat_release      (rspseq_rdat_release),
+      .rspseq_rdat_flush_valid  (rspseq_rdat_flush_valid),
+      .rspseq_rdat_flush_qpn    (rspseq_rdat_flush_qpn),
+      .table_read_job_valid     (table_read_job_valid),
+      .read_table_job_ready     (read_table_job_ready),
+      .table_atomic_job_valid   (table_atomic_job_valid),
+      .atomic_table_job_ready   (atomic_table_job_ready),
+      .table_job                (table_job),
+      .atomic_table_live        (atomic_table_live),
+      .atomic_table_qpn         (atomic_table_qpn),
+      .read_table_free_valid    (read_table_free_valid),
+      .read_table_free_entry    (read_table_free_entry),
+      .atomic_table_free_valid  (atomic_table_free_valid),
+      .atomic_table_free_entry  (atomic_table_free_entry),
+      .table_entry_dead         (table_entry_dead)
+  );
+
+  gdr_rdat_read u_read (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .table_read_job_valid  (table_read_job_valid),
+      .read_table_job_ready  (read_table_job_ready),
+      .table_job             (table_job),
+      .place_done_ticket     (place_done_ticket),
+      .table_entry_dead      (table_entry_dead),
+      .read_table_free_valid (read_table_free_valid),
+      .read_table_free_entry (read_table_free_entry),
+      .read_xlate_req_valid  (read_xlate_req_valid),
+      .read_xlate_req_ready  (read_xlate_req_ready),
+      .read_xlate_req        (read_xlate_req),
+      .xlate_read_rsp_valid  (xlate_read_rsp_valid),
+      .xlate_read_rsp        (mpt_rdat_xlate_rsp),
+      .read_dma_rd_req_valid (rdrsp_dma_rd_req_valid),
+      .read_dma_rd_req_ready (rdrsp_dma_rd_req_ready),
+      .read_dma_rd_req       (rdrsp_dma_rd_req),
+      .dma_read_rd_data_valid(dma_rdrsp_rd_data_valid),
+      .dma_read_rd_data      (dma_rdrsp_rd_data),
+      .txbuf_read_free_count (txbuf_rdat_free_count),
+      .read_txbuf_reserved   (rdat_txbuf_reserved),
+      .txbuf_read_alloc_cell (txbuf_rdat_alloc_cell),
+      .read_txbuf_wr_valid   (rdat_txbuf_wr_valid),
+      .read_txbuf_wr_cell    (rdat_txbuf_wr_cell),
+      .read_txbuf_wr_data    (rdat_txbuf_wr_data),
+      .read_txbuf_link_valid (rdat_txbuf_link_valid),
+      .read_txbuf_link_cell  (rdat_txbuf_link_cell),
+      .read_txbuf_link_next  (rdat_txbuf_link_next),
+      .read_txbuf_free_valid (rdat_txbuf_free_valid),
+      .txbuf_read_free_ready (txbuf_rdat_free_ready),
+      .read_txbuf_free_cell  (rdat_txbuf_free_cell),
+      .read_desc_valid       (read_desc_valid),
+      .read_desc_ready       (read_desc_ready),
+      .read_desc             (read_desc),
+      .read_err_valid        (read_err_valid),
+      .read_err_ready        (read_err_ready),
+      .read_err              (read_err)
+  );
+
+  gdr_rdat_atomic u_atomic (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .table_atomic_job_valid  (table_atomic_job_valid),
+      .atomic_table_job_ready  (atomic_table_job_ready),
+      .table_job               (table_job),
+      .place_done_ticket       (place_done_ticket),
+      .table_entry_dead        (table_entry_dead),
+      .atomic_table_live       (atomic_table_live),
+      .atomic_table_qpn        (atomic_table_qpn),
+      .atomic_table_free_valid (atomic_table_free_valid),
+      .atomic_table_free_entry (atomic_table_free_entry),
+      .atomic_xlate_req_valid  (atomic_xlate_req_valid),
+      .atomic_xlate_req_ready  (atomic_xlate_req_ready),
+      .atomic_xlate_req        (atomic_xlate_req),
+      .xlate_atomic_rsp_valid  (xlate_atomic_rsp_valid),
+      .xlate_atomic_rsp        (mpt_rdat_xlate_rsp),
+      .atomic_dma_rd_req_valid (atomic_dma_rd_req_valid),
+      .atomic_dma_rd_req_ready (atomic_dma_rd_req_ready),
+      .atomic_dma_rd_req       (atomic_dma_rd_req),
+      .dma_atomic_rd_data_valid(dma_atomic_rd_data_valid),
+      .dma_atomic_rd_data      (dma_atomic_rd_data),
+      .atomic_dma_wr_req_valid (atomic_dma_wr_req_valid),
+      .atomic_dma_wr_req_ready (atomic_dma_wr_req_ready),
+      .atomic_dma_wr_req       (atomic_dma_wr_req),
+      .atomic_dma_wr_data_valid(atomic_dma_wr_data_valid),
+      .atomic_dma_wr_data_ready(atomic_dma_wr_data_ready),
+      .atomic_dma_wr_data      (atomic_dma_wr_data),
+      .dma_atomic_wr_done_valid(dma_atomic_wr_done_valid),
+      .dma_atomic_wr_done_err  (dma_atomic_wr_done_err),
+      .atomic_desc_valid       (atomic_desc_valid),
+      .atomic_desc_ready       (atomic_desc_ready),
+      .atomic_desc             (atomic_desc),
+      .atomic_done_valid       (atomic_done_valid),
+      .atomic_done_ready       (atomic_done_ready),
+      .atomic_done             (atomic_done),
+      .atomic_err_valid        (atomic_err_valid),
+      .atomic_err_ready        (atomic_err_ready),
+      .atomic_err              (atomic_err)
+  );
+
+  // Share the translation port, atomics first, and route answers in order
+  assign xlate_room = (xlate_owner_count < XLATE_COUNT_W'(XLATE_DEPTH));
+  assign xlate_pick_atomic = xlate_locked ? xlate_locked_atomic : atomic_xlate_req_valid;
+  assign rdat_mpt_xlate_req_valid = xlate_room && (atomic_xlate_req_valid || read_xlate_req_valid);
+  assign rdat_mpt_xlate_req = xlate_pick_atomic ? atomic_xlate_req : read_xlate_req;
+  assign xlate_issue = rdat_mpt_xlate_req_valid && rdat_mpt_xlate_req_ready;
+  assign atomic_xlate_req_ready = xlate_room && rdat_mpt_xlate_req_ready && xlate_pick_atomic;
+  assign read_xlate_req_ready = xlate_room && rdat_mpt_xlate_req_ready && !xlate_pick_atomic;
+
+  gdr_fifo #(
+      .WIDTH(1),
+      .DEPTH(XLATE_DEPTH)
+  ) u_xlate_owner (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (xlate_issue),
+      .in_ready   (xlate_owner_in_ready),
+      .in_data    (xlate_pick_atomic),
+      .out_valid  (xlate_owner_valid),
+      .out_ready  (mpt_rdat_xlate_rsp_valid),
+      .out_data   (xlate_owner_atomic),
+      .count      (xlate_owner_count),
+      .almost_full(xlate_owner_almost_full)
+  );
+
+  assign xlate_atomic_rsp_valid = mpt_rdat_xlate_rsp_valid && xlate_owner_atomic;
+  assign xlate_read_rsp_valid = mpt_rdat_xlate_rsp_valid && !xlate_owner_atomic;
+  assign unused_xlate = ^{xlate_owner_valid, xlate_owner_in_ready, xlate_owner_almost_full};
+
+  // Hold each choice while its output waits, so the payload stays stable
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xlate_locked <= 1'b0;
+      xlate_locked_atomic <= 1'b0;
+      desc_locked <= 1'b0;
+      desc_locked_atomic <= 1'b0;
+      op_locked <= 1'b0;
+      op_locked_source <= '0;
+    end else begin
+      xlate_locked <= rdat_mpt_xlate_req_valid && !rdat_mpt_xlate_req_ready;
+      xlate_locked_atomic <= xlate_pick_atomic;
+      desc_locked <= resp_framer_desc_valid && !resp_framer_desc_ready;
+      desc_locked_atomic <= desc_take_atomic;
+      op_locked <= rdat_ctx_op_valid && !rdat_ctx_op_ready;
+      op_locked_source <= op_source;
+    end
+  end
+
+  // Pipeline A events: atomic results first, then errors
+  always_comb begin
+    if (op_locked) op_source = op_locked_source;
+    else if (atomic_done_valid) op_source = 2'd0;
+    else if (atomic_err_valid) op_source = 2'd1;
+    else op_source = 2'd2;
+
+    rdat_ctx_op_valid = atomic_done_valid || atomic_err_valid || read_err_valid;
+    rdat_ctx_op = atomic_done;
+    if (op_source != 2'd0) begin
+      rdat_ctx_op = '0;
+      rdat_ctx_op.kind = PA_ERROR;
+      rdat_ctx_op.qpn = (op_source == 2'd1) ? atomic_err.qpn : read_err.qpn;
+      rdat_ctx_op.aux = AUX_W'((op_source == 2'd1) ? atomic_err.status : read_err.status);
+    end
+  end
+
+  assign atomic_done_ready = rdat_ctx_op_ready && (op_source == 2'd0);
+  assign atomic_err_ready = rdat_ctx_op_ready && (op_source == 2'd1);
+  assign read_err_ready = rdat_ctx_op_ready && (op_source == 2'd2);
+
+  // Responses to the framer, taking turns between the engines
+  assign desc_take_atomic = desc_locked ? desc_locked_atomic :
+      (atomic_desc_valid && (desc_prefer_atomic || !read_desc_valid));
+  assign resp_framer_desc_valid = atomic_desc_valid || read_desc_valid;
+  assign resp_framer_desc = desc_take_atomic ? atomic_desc : read_desc;
+  assign atomic_desc_ready = resp_framer_desc_ready && desc_take_atomic;
+  assign read_desc_ready = resp_framer_desc_ready && !desc_take_atomic;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_prefer_atomic <= 1'b0;
+    end else if (resp_framer_desc_valid && resp_framer_desc_ready) begin
+      desc_prefer_atomic <= !desc_take_atomic;
+    end
+  end
+
+endmodule
