@@ -39,10 +39,16 @@ rtl/read_atomic/gdr_rdat_chain_free.sv
 rtl/read_atomic/gdr_rdat_read.sv
 rtl/read_atomic/gdr_rdat_atomic.sv
 rtl/read_atomic/gdr_read_atomic.sv
+rtl/read_req/gdr_read_req_pkg.sv
+rtl/read_req/gdr_read_req.sv
 rtl/regs/gdr_regs_pkg.sv
 rtl/regs/gdr_regs_counters.sv
 rtl/regs/gdr_regs_tables.sv
 rtl/regs/gdr_regs.sv
+rtl/rate_limiter/gdr_rate_pkg.sv
+rtl/rate_limiter/gdr_rate_mul.sv
+rtl/rate_limiter/gdr_rate_pace.sv
+rtl/rate_limiter/gdr_rate_limiter.sv
 rtl/retx/gdr_retx_pkg.sv
 rtl/retx/gdr_retx_exec.sv
 rtl/retx/gdr_retx_locate.sv
