@@ -23,6 +23,8 @@ module gdr_rdat_read_chk #(
     input logic                     plan_valid,
     input logic [      COUNT_W-1:0] reserved_total,
     input logic                     fill_write,
+    input logic                     cell_pop,
+    input logic [              3:0] cell_count,
     input logic                     beat_write,
     input logic                     flush_pending
 );
@@ -61,7 +63,11 @@ module gdr_rdat_read_chk #(
   assert property (@(posedge clk) disable iff (checks_off) reserved_total <= COUNT_W'(CELL_CAP));
 
   write_was_reserved :
-  assert property (@(posedge clk) disable iff (checks_off) fill_write |-> reserved_total != '0);
+  assert property (@(posedge clk) disable iff (checks_off) cell_pop |-> reserved_total != '0);
+
+  // The scheduler leaves the write port free often enough for waiting cells
+  cell_queue_fits :
+  assert property (@(posedge clk) disable iff (checks_off) fill_write |-> cell_count < 4'd8);
 
   flush_alone :
   assert property (@(posedge clk) disable iff (checks_off) flush_pending |-> !beat_write);
@@ -91,6 +97,8 @@ bind gdr_rdat_read gdr_rdat_read_chk #(
     .plan_valid          (plan_valid),
     .reserved_total      (reserved_total),
     .fill_write          (fill_write),
+    .cell_pop            (cell_pop),
+    .cell_count          (cell_count),
     .beat_write          (beat_write),
     .flush_pending       (flush_pending)
 );

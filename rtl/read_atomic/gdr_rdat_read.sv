@@ -39,6 +39,7 @@ module gdr_rdat_read
     input  logic [CELL_COUNT_W-1:0] txbuf_read_free_count,
     output logic [CELL_COUNT_W-1:0] read_txbuf_reserved,
     input  logic [      CELL_W-1:0] txbuf_read_alloc_cell,
+    input  logic                    txbuf_read_wr_grant,
     output logic                    read_txbuf_wr_valid,
     output logic [      CELL_W-1:0] read_txbuf_wr_cell,
     output logic [      DATA_W-1:0] read_txbuf_wr_data,
@@ -68,6 +69,8 @@ module gdr_rdat_read
   localparam int unsigned PAGE_BYTES = 1 << PAGE_SHIFT;
   localparam int unsigned PLAN_DEPTH = RECORDS * 2;
   localparam int unsigned PLAN_COUNT_W = $clog2(PLAN_DEPTH + 1);
+  localparam int unsigned CELL_Q_DEPTH = 8;
+  localparam int unsigned CELL_Q_COUNT_W = $clog2(CELL_Q_DEPTH + 1);
 
   // Static part of a response record, read when it retires
   typedef struct packed {
@@ -103,6 +106,13 @@ module gdr_rdat_read
     logic                first;
   } read_work_t;
 
+  // Cell waiting for the buffer's write port
+  typedef struct packed {
+    logic [RECORD_W-1:0] record;
+    logic                first;
+    logic [DATA_W-1:0]   data;
+  } cell_write_t;
+
   // Beats expected from one DMA read
   typedef struct packed {
     logic [RECORD_W-1:0] record;
@@ -113,120 +123,126 @@ module gdr_rdat_read
 
 
   // Current READ
-  logic                                                 cur_valid;
-  logic           [ RDAT_ENTRY_W-1:0]                   cur_entry;
-  gdr_rdat_req_t                                        cur;
-  logic                                                 cur_failed;
-  logic           [       PLEN_W-1:0]                   mtu_bytes;
-  logic                                                 last_packet;
-  logic           [       PLEN_W-1:0]                   pkt_len;
-  logic           [      PIECE_W-1:0]                   page_room;
-  logic                                                 two_pieces;
-  logic           [      CELLS_W-1:0]                   pkt_cells;
-  logic                                                 cur_stop;
-  logic                                                 seg_room;
-  logic                                                 seg_packet;
-  logic                                                 seg_marker;
-  logic                                                 seg_push;
+  logic                                                  cur_valid;
+  logic           [  RDAT_ENTRY_W-1:0]                   cur_entry;
+  gdr_rdat_req_t                                         cur;
+  logic                                                  cur_failed;
+  logic           [        PLEN_W-1:0]                   mtu_bytes;
+  logic                                                  last_packet;
+  logic           [        PLEN_W-1:0]                   pkt_len;
+  logic           [       PIECE_W-1:0]                   page_room;
+  logic                                                  two_pieces;
+  logic           [       CELLS_W-1:0]                   pkt_cells;
+  logic                                                  cur_stop;
+  logic                                                  seg_room;
+  logic                                                  seg_packet;
+  logic                                                  seg_marker;
+  logic                                                  seg_push;
 
   // Records
-  logic           [      RECORDS-1:0]                   rec_busy;
-  logic           [      RECORDS-1:0]                   rec_failed;
-  logic           [      RECORDS-1:0]                   rec_marker;
-  logic           [      RECORDS-1:0]                   rec_last;
-  logic           [      RECORDS-1:0]                   rec_two;
-  logic           [      RECORDS-1:0][             1:0] rec_done;
-  logic           [      RECORDS-1:0][             7:0] rec_status;
-  logic           [      RECORDS-1:0][RDAT_ENTRY_W-1:0] rec_entry;
-  logic           [      RECORDS-1:0][     CELLS_W-1:0] rec_cells;
-  logic           [      RECORDS-1:0][     CELLS_W-1:0] rec_written;
-  logic           [      RECORDS-1:0][      CELL_W-1:0] rec_head;
-  logic           [     RECORD_W-1:0]                   rec_tail;
-  logic           [     RECORD_W-1:0]                   rec_head_index;
-  resp_info_t                                           info_in;
-  resp_info_t                                           info_out;
+  logic           [       RECORDS-1:0]                   rec_busy;
+  logic           [       RECORDS-1:0]                   rec_failed;
+  logic           [       RECORDS-1:0]                   rec_marker;
+  logic           [       RECORDS-1:0]                   rec_last;
+  logic           [       RECORDS-1:0]                   rec_two;
+  logic           [       RECORDS-1:0][             1:0] rec_done;
+  logic           [       RECORDS-1:0][             7:0] rec_status;
+  logic           [       RECORDS-1:0][RDAT_ENTRY_W-1:0] rec_entry;
+  logic           [       RECORDS-1:0][     CELLS_W-1:0] rec_cells;
+  logic           [       RECORDS-1:0][     CELLS_W-1:0] rec_written;
+  logic           [       RECORDS-1:0][     CELLS_W-1:0] rec_queued;
+  logic           [       RECORDS-1:0][      CELL_W-1:0] rec_head;
+  logic           [      RECORD_W-1:0]                   rec_tail;
+  logic           [      RECORD_W-1:0]                   rec_head_index;
+  resp_info_t                                            info_in;
+  resp_info_t                                            info_out;
 
   // Translation
-  logic                                                 work_valid;
-  logic                                                 work_pop;
-  xlate_work_t                                          work_in;
-  xlate_work_t                                          work;
-  logic           [QUEUE_COUNT_W-1:0]                   work_count;
-  logic                                                 piece_second;
-  logic                                                 xlate_issue;
-  xlate_wait_t                                          wait_in;
-  logic                                                 wait_valid;
-  xlate_wait_t                                          wait_head;
-  logic           [QUEUE_COUNT_W-1:0]                   wait_count;
-  logic                                                 xlate_ok;
-  logic                                                 xlate_fail;
-  logic           [       ADDR_W-1:0]                   second_vaddr;
+  logic                                                  work_valid;
+  logic                                                  work_pop;
+  xlate_work_t                                           work_in;
+  xlate_work_t                                           work;
+  logic           [ QUEUE_COUNT_W-1:0]                   work_count;
+  logic                                                  piece_second;
+  logic                                                  xlate_issue;
+  xlate_wait_t                                           wait_in;
+  logic                                                  wait_valid;
+  xlate_wait_t                                           wait_head;
+  logic           [ QUEUE_COUNT_W-1:0]                   wait_count;
+  logic                                                  xlate_ok;
+  logic                                                  xlate_fail;
+  logic           [        ADDR_W-1:0]                   second_vaddr;
 
   // DMA reads
-  read_work_t                                           read_in;
-  logic                                                 read_valid;
-  read_work_t                                           read_head;
-  logic           [QUEUE_COUNT_W-1:0]                   read_count;
-  logic                                                 read_issue;
-  beat_plan_t                                           plan_in;
-  logic                                                 plan_valid;
-  beat_plan_t                                           plan;
-  logic           [ PLAN_COUNT_W-1:0]                   plan_count;
+  read_work_t                                            read_in;
+  logic                                                  read_valid;
+  read_work_t                                            read_head;
+  logic           [ QUEUE_COUNT_W-1:0]                   read_count;
+  logic                                                  read_issue;
+  beat_plan_t                                            plan_in;
+  logic                                                  plan_valid;
+  beat_plan_t                                            plan;
+  logic           [  PLAN_COUNT_W-1:0]                   plan_count;
 
   // Fill
-  logic                                                 beat;
-  logic                                                 beat_drop;
-  logic           [      CELLS_W-1:0]                   beat_index;
-  logic           [      CELLS_W-1:0]                   fill_cells;
-  logic           [       DATA_W-1:0]                   prev;
-  logic           [       CELL_W-1:0]                   prev_cell;
-  logic           [              5:0]                   fill_shift;
-  logic                                                 first_beat;
-  logic                                                 plan_end;
-  logic                                                 record_end;
-  logic                                                 beat_write;
-  logic                                                 needs_flush;
-  logic                                                 flush_pending;
-  logic           [     RECORD_W-1:0]                   flush_record;
-  logic           [              5:0]                   flush_shift;
-  logic           [       CELL_W-1:0]                   flush_link_cell;
-  logic           [      CELLS_W-1:0]                   flush_cells;
-  logic                                                 fill_write;
-  logic           [     RECORD_W-1:0]                   fill_record;
-  logic           [       DATA_W-1:0]                   fill_data;
-  logic                                                 fill_first_cell;
-  logic           [       CELL_W-1:0]                   fill_link_cell;
-  logic           [ CELL_COUNT_W-1:0]                   reserved_total;
-  logic           [ CELL_COUNT_W-1:0]                   reserve_now;
-  logic           [ CELL_COUNT_W-1:0]                   release_now;
+  logic                                                  beat;
+  logic                                                  beat_drop;
+  logic           [       CELLS_W-1:0]                   beat_index;
+  logic           [       CELLS_W-1:0]                   fill_cells;
+  logic           [        DATA_W-1:0]                   prev;
+  logic           [               5:0]                   fill_shift;
+  logic                                                  first_beat;
+  logic                                                  plan_end;
+  logic                                                  record_end;
+  logic                                                  beat_write;
+  logic                                                  needs_flush;
+  logic                                                  flush_pending;
+  logic           [      RECORD_W-1:0]                   flush_record;
+  logic           [               5:0]                   flush_shift;
+  logic           [       CELLS_W-1:0]                   flush_cells;
+  logic                                                  fill_write;
+  logic           [      RECORD_W-1:0]                   fill_record;
+  logic           [        DATA_W-1:0]                   fill_data;
+  logic                                                  fill_first_cell;
+  cell_write_t                                           cell_in;
+  cell_write_t                                           cell_head;
+  logic                                                  cell_valid;
+  logic                                                  cell_pop;
+  logic           [CELL_Q_COUNT_W-1:0]                   cell_count;
+  logic                                                  cell_in_ready;
+  logic                                                  cell_almost_full;
+  logic           [        CELL_W-1:0]                   drain_prev_cell;
+  logic           [  CELL_COUNT_W-1:0]                   reserved_total;
+  logic           [  CELL_COUNT_W-1:0]                   reserve_now;
+  logic           [  CELL_COUNT_W-1:0]                   release_now;
 
   // Retire
-  logic                                                 head_complete;
-  logic                                                 retire_pop;
-  logic                                                 ret_valid;
-  logic           [     RECORD_W-1:0]                   ret_record;
-  logic                                                 ret_drop;
-  logic                                                 ret_marker;
-  logic                                                 ret_last;
-  logic                                                 ret_failed;
-  logic           [              7:0]                   ret_status;
-  logic           [ RDAT_ENTRY_W-1:0]                   ret_entry;
-  logic           [      CELLS_W-1:0]                   ret_written;
-  logic           [       CELL_W-1:0]                   ret_head;
-  logic                                                 ret_leave;
-  logic                                                 ret_room;
-  logic                                                 desc_push;
-  gdr_tx_desc_t                                         desc_in;
-  logic           [  OUT_COUNT_W-1:0]                   desc_count;
-  logic                                                 err_push;
-  gdr_err_event_t                                       err_in;
-  logic           [  OUT_COUNT_W-1:0]                   err_count;
-  logic                                                 chain_push;
-  logic           [  OUT_COUNT_W-1:0]                   chain_count;
+  logic                                                  head_complete;
+  logic                                                  retire_pop;
+  logic                                                  ret_valid;
+  logic           [      RECORD_W-1:0]                   ret_record;
+  logic                                                  ret_drop;
+  logic                                                  ret_marker;
+  logic                                                  ret_last;
+  logic                                                  ret_failed;
+  logic           [               7:0]                   ret_status;
+  logic           [  RDAT_ENTRY_W-1:0]                   ret_entry;
+  logic           [       CELLS_W-1:0]                   ret_written;
+  logic           [        CELL_W-1:0]                   ret_head;
+  logic                                                  ret_leave;
+  logic                                                  ret_room;
+  logic                                                  desc_push;
+  gdr_tx_desc_t                                          desc_in;
+  logic           [   OUT_COUNT_W-1:0]                   desc_count;
+  logic                                                  err_push;
+  gdr_err_event_t                                        err_in;
+  logic           [   OUT_COUNT_W-1:0]                   err_count;
+  logic                                                  chain_push;
+  logic           [   OUT_COUNT_W-1:0]                   chain_count;
 
-  logic           [              5:0]                   queue_in_ready;
-  logic           [              5:0]                   queue_almost_full;
-  logic                                                 unused_bits;
+  logic           [               5:0]                   queue_in_ready;
+  logic           [               5:0]                   queue_almost_full;
+  logic                                                  unused_bits;
 
   // Realign so that the response's first byte lands at byte 0 of its first cell
   function automatic logic [DATA_W-1:0] realign(logic [DATA_W-1:0] low, logic [DATA_W-1:0] high,
@@ -322,6 +338,7 @@ module gdr_rdat_read
       rec_failed <= '0;
       rec_done <= '0;
       rec_written <= '0;
+      rec_queued <= '0;
       rec_tail <= '0;
       rec_head_index <= '0;
     end else begin
@@ -340,7 +357,13 @@ module gdr_rdat_read
         rec_failed[wait_head.record] <= 1'b1;
       end
       if (beat && dma_read_rd_data.err) rec_failed[plan.record] <= 1'b1;
-      if (fill_write) rec_written[fill_record] <= rec_written[fill_record] + 1'b1;
+      if (cell_pop) rec_written[cell_head.record] <= rec_written[cell_head.record] + 1'b1;
+
+      // Count cells waiting for the write port
+      for (int r = 0; r < RECORDS; r++) begin
+        rec_queued[r] <= rec_queued[r] + CELLS_W'(fill_write && (fill_record == RECORD_W'(r))) -
+            CELLS_W'(cell_pop && (cell_head.record == RECORD_W'(r)));
+      end
 
       // Count pieces done, by translation failure or by their last beat
       for (int r = 0; r < RECORDS; r++) begin
@@ -362,7 +385,7 @@ module gdr_rdat_read
       rec_status[rec_tail] <= 8'(CQS_DMA_ERROR);
     end
     if (xlate_fail) rec_status[wait_head.record] <= gdr_rdat_xlate_status(xlate_read_rsp.status);
-    if (fill_write && fill_first_cell) rec_head[fill_record] <= txbuf_read_alloc_cell;
+    if (cell_pop && cell_head.first) rec_head[cell_head.record] <= txbuf_read_alloc_cell;
   end
 
   // Translate each piece, the second one from the next page
@@ -524,11 +547,10 @@ module gdr_rdat_read
     if (beat && first_beat) fill_shift <= plan.shift;
     if (needs_flush) begin
       flush_record <= plan.record;
-      flush_shift <= first_beat ? plan.shift : fill_shift;
-      flush_link_cell <= beat_write ? txbuf_read_alloc_cell : prev_cell;
-      flush_cells <= first_beat ? '0 : fill_cells + 1'b1;
+      flush_shift  <= first_beat ? plan.shift : fill_shift;
+      flush_cells  <= first_beat ? '0 : fill_cells + 1'b1;
     end
-    if (fill_write) prev_cell <= txbuf_read_alloc_cell;
+    if (cell_pop) drain_prev_cell <= txbuf_read_alloc_cell;
   end
 
   always_comb begin
@@ -537,20 +559,41 @@ module gdr_rdat_read
       fill_record = flush_record;
       fill_data = realign(prev, '0, flush_shift);
       fill_first_cell = (flush_cells == '0);
-      fill_link_cell = flush_link_cell;
     end else begin
       fill_record = plan.record;
       fill_data = realign(prev, dma_read_rd_data.data, fill_shift);
       fill_first_cell = (fill_cells == '0);
-      fill_link_cell = prev_cell;
     end
   end
 
-  assign read_txbuf_wr_valid = fill_write;
+  // Wait for the buffer's write port, which the scheduler's writes take
+  // first. Cells and links are assigned as each one drains.
+  assign cell_in.record = fill_record;
+  assign cell_in.first  = fill_first_cell;
+  assign cell_in.data   = fill_data;
+
+  gdr_fifo #(
+      .T    (cell_write_t),
+      .DEPTH(CELL_Q_DEPTH)
+  ) u_cell_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (fill_write),
+      .in_ready   (cell_in_ready),
+      .in_data    (cell_in),
+      .out_valid  (cell_valid),
+      .out_ready  (cell_pop),
+      .out_data   (cell_head),
+      .count      (cell_count),
+      .almost_full(cell_almost_full)
+  );
+
+  assign cell_pop = cell_valid && txbuf_read_wr_grant;
+  assign read_txbuf_wr_valid = cell_pop;
   assign read_txbuf_wr_cell = txbuf_read_alloc_cell;
-  assign read_txbuf_wr_data = fill_data;
-  assign read_txbuf_link_valid = fill_write && !fill_first_cell;
-  assign read_txbuf_link_cell = fill_link_cell;
+  assign read_txbuf_wr_data = cell_head.data;
+  assign read_txbuf_link_valid = cell_pop && !cell_head.first;
+  assign read_txbuf_link_cell = drain_prev_cell;
   assign read_txbuf_link_next = txbuf_read_alloc_cell;
 
   // Cells promised and not yet written
@@ -561,12 +604,13 @@ module gdr_rdat_read
       reserved_total <= '0;
     end else begin
       reserved_total <= reserved_total + (seg_packet ? reserve_now : '0) -
-          CELL_COUNT_W'(fill_write) - release_now;
+          CELL_COUNT_W'(cell_pop) - release_now;
     end
   end
 
   // Retire records in ring order once every piece is done
   assign head_complete = rec_busy[rec_head_index] && !flush_pending &&
+      (rec_queued[rec_head_index] == '0) &&
       (rec_done[rec_head_index] == (rec_marker[rec_head_index] ? 2'd0 :
                                     (rec_two[rec_head_index] ? 2'd2 : 2'd1)));
   assign retire_pop = head_complete && (!ret_valid || ret_leave);
@@ -674,6 +718,6 @@ module gdr_rdat_read
 
   // Queue pushes are bounded by the checks above, and the checker asserts it
   assign unused_bits = ^{cur.kind, cur.held, cur.swap_add, cur.compare, cur.ticket, plan_valid, plan_count, wait_valid, dma_read_rd_data.last, ret_record,
-                         queue_in_ready, queue_almost_full};
+                         queue_in_ready, queue_almost_full, cell_in_ready, cell_almost_full};
 
 endmodule

@@ -57,6 +57,8 @@ module tb_read_atomic;
   logic              [CELL_COUNT_W-1:0] txbuf_free_count;
   logic              [CELL_COUNT_W-1:0] txbuf_reserved;
   logic              [      CELL_W-1:0] txbuf_alloc_cell;
+  logic                                 txbuf_wr_grant;
+  logic                                 other_writer_idle;
   logic                                 txbuf_wr_valid;
   logic              [      CELL_W-1:0] txbuf_wr_cell;
   logic              [      DATA_W-1:0] txbuf_wr_data;
@@ -112,6 +114,7 @@ module tb_read_atomic;
       .txbuf_rdat_free_count    (txbuf_free_count),
       .rdat_txbuf_reserved      (txbuf_reserved),
       .txbuf_rdat_alloc_cell    (txbuf_alloc_cell),
+      .txbuf_rdat_wr_grant      (txbuf_wr_grant),
       .rdat_txbuf_wr_valid      (txbuf_wr_valid),
       .rdat_txbuf_wr_cell       (txbuf_wr_cell),
       .rdat_txbuf_wr_data       (txbuf_wr_data),
@@ -351,6 +354,9 @@ module tb_read_atomic;
   logic [CELL_W-1:0] free_cells[$];
   bit cell_used[CELLS];
 
+  // The scheduler's writes take the port in cycles without a response beat
+  assign txbuf_wr_grant = rdrsp_rd_data_valid || other_writer_idle;
+
 
   task automatic framer_take(gdr_tx_desc_t d);
     string k;
@@ -426,6 +432,7 @@ module tb_read_atomic;
     txbuf_alloc_cell <= (free_cells.size() != 0) ? free_cells[0] : '0;
     txbuf_free_count <= CELL_COUNT_W'(free_cells.size());
     txbuf_free_ready <= ($urandom_range(0, 99) < 70);
+    other_writer_idle <= ($urandom_range(0, 99) < 70);
     desc_ready <= ($urandom_range(0, 99) < percent_ready);
   end
 
