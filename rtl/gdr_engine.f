@@ -38,6 +38,7 @@ rtl/read_atomic/gdr_rdat_table.sv
 rtl/read_atomic/gdr_rdat_chain_free.sv
 rtl/read_atomic/gdr_rdat_read.sv
 rtl/read_atomic/gdr_rdat_atomic.sv
+rtl/read_atomic/gdr_rdat_txbuf_share.sv
 rtl/read_atomic/gdr_read_atomic.sv
 rtl/read_req/gdr_read_req_pkg.sv
 rtl/read_req/gdr_read_req.sv

@@ -16,7 +16,7 @@ package gdr_ctx_pkg;
   localparam int unsigned CTX_TAG_W = QPN_W - SET_W;
   localparam int unsigned WAY_TAG_W = CTX_TAG_W + 1;
   localparam int unsigned SET_TAGS_W = WAYS * WAY_TAG_W;
-  localparam int unsigned PA_CLIENTS = 4;
+  localparam int unsigned PA_CLIENTS = 5;
   localparam int unsigned PB_CLIENTS = 3;
 
   // Client ports of the two pipelines
@@ -124,6 +124,9 @@ package gdr_ctx_pkg;
   function automatic logic [SLOT_W-1:0] ctx_slot(logic [SET_W-1:0] set, logic [WAY_W-1:0] way);
     return {set, way};
   endfunction
+
+  // Atomic results and errors of the READ and atomic responder
+  localparam int unsigned PA_CL_RDAT = 4;
 
   /* verilator lint_on UNUSEDPARAM */
 

@@ -718,6 +718,6 @@ module gdr_rdat_read
 
   // Queue pushes are bounded by the checks above, and the checker asserts it
   assign unused_bits = ^{cur.kind, cur.held, cur.swap_add, cur.compare, cur.ticket, plan_valid, plan_count, wait_valid, dma_read_rd_data.last, ret_record,
-                         queue_in_ready, queue_almost_full, cell_in_ready, cell_almost_full};
+                         queue_in_ready, queue_almost_full, cell_in_ready, cell_almost_full, cell_count};
 
 endmodule

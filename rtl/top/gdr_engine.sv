@@ -107,9 +107,10 @@ module gdr_engine
     output logic [           1:0] reg_axil_rresp
 );
 
-  localparam int unsigned XLATE_CLIENTS = 2;
+  localparam int unsigned XLATE_CLIENTS = 3;
   localparam int unsigned XLATE_PLACE = 0;
   localparam int unsigned XLATE_TXPAY = 1;
+  localparam int unsigned XLATE_RDAT = 2;
   localparam int unsigned INIT_SOURCES = 6;
   localparam int unsigned CELL_COUNT_W = $clog2(CELLS + 1);
   // The cache issues at most this many operations ahead of its execute stage
@@ -300,9 +301,32 @@ module gdr_engine
   logic [CELL_W-1:0] framer_txbuf_free_cell;
   logic txbuf_free_valid;
   logic [CELL_W-1:0] txbuf_free_cell;
-  // No READ or atomic responder drives the response class yet
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CELL_COUNT_W-1:0] share_sched_free_count;
+
+  // READ and atomic responder
+  logic resp_framer_desc_valid;
   logic resp_framer_desc_ready;
+  gdr_tx_desc_t resp_framer_desc;
+  logic [CELL_COUNT_W-1:0] share_rdat_budget;
+  logic share_rdat_wr_grant;
+  // The responder checks its reservations against its own budget
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CELL_COUNT_W-1:0] rdat_txbuf_reserved;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rdat_txbuf_wr_valid;
+  logic [CELL_W-1:0] rdat_txbuf_wr_cell;
+  logic [DATA_W-1:0] rdat_txbuf_wr_data;
+  logic rdat_txbuf_link_valid;
+  logic [CELL_W-1:0] rdat_txbuf_link_cell;
+  logic [CELL_W-1:0] rdat_txbuf_link_next;
+  logic rdat_txbuf_free_valid;
+  logic rdat_txbuf_free_ready;
+  logic [CELL_W-1:0] rdat_txbuf_free_cell;
+  // The sequence tracker does not hand READs and atomics over yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rdat_rspseq_req_ready;
+  logic [gdr_rdat_pkg::RDAT_COUNT_W-1:0] rdat_rspseq_free_count;
+  logic rdat_rspseq_release_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Retransmission and completions
@@ -767,7 +791,7 @@ module gdr_engine
       .sched_txbuf_link_valid       (sched_txbuf_link_valid),
       .sched_txbuf_link_cell        (sched_txbuf_link_cell),
       .sched_txbuf_link_next        (sched_txbuf_link_next),
-      .txbuf_sched_free_count       (txbuf_free_count),
+      .txbuf_sched_free_count       (share_sched_free_count),
       .sched_txbuf_free_valid       (sched_txbuf_free_valid),
       .sched_txbuf_free_ready       (sched_txbuf_free_ready),
       .sched_txbuf_free_cell        (sched_txbuf_free_cell),
@@ -779,11 +803,32 @@ module gdr_engine
       .sched_framer_retx            (sched_framer_retx)
   );
 
-  // Transmit cells: the framer frees as it reads, the scheduler frees
-  // discarded retransmissions when the framer leaves the port idle
-  assign txbuf_free_valid = framer_txbuf_free_valid || sched_txbuf_free_valid;
-  assign txbuf_free_cell = framer_txbuf_free_valid ? framer_txbuf_free_cell : sched_txbuf_free_cell;
+  // Transmit cells: the framer frees as it reads, the scheduler and the
+  // responder free discarded chains when the framer leaves the port idle
+  assign txbuf_free_valid = framer_txbuf_free_valid || sched_txbuf_free_valid ||
+      rdat_txbuf_free_valid;
+  always_comb begin
+    if (framer_txbuf_free_valid) txbuf_free_cell = framer_txbuf_free_cell;
+    else if (sched_txbuf_free_valid) txbuf_free_cell = sched_txbuf_free_cell;
+    else txbuf_free_cell = rdat_txbuf_free_cell;
+  end
   assign sched_txbuf_free_ready = !framer_txbuf_free_valid;
+  assign rdat_txbuf_free_ready  = !framer_txbuf_free_valid && !sched_txbuf_free_valid;
+
+  // Split the cells and the write port between the scheduler and the responder
+  gdr_rdat_txbuf_share u_txbuf_share (
+      .clk                   (clk),
+      .rst_n                 (engine_rst_n),
+      .txbuf_free_count      (txbuf_free_count),
+      .sched_txbuf_wr_valid  (sched_txbuf_wr_valid),
+      .rdat_txbuf_wr_valid   (rdat_txbuf_wr_valid),
+      .rdat_txbuf_wr_cell    (rdat_txbuf_wr_cell),
+      .txbuf_free_valid      (txbuf_free_valid),
+      .txbuf_free_cell       (txbuf_free_cell),
+      .share_sched_free_count(share_sched_free_count),
+      .share_rdat_budget     (share_rdat_budget),
+      .share_rdat_wr_grant   (share_rdat_wr_grant)
+  );
 
   gdr_pkt_buffer u_tx_buffer (
       .clk          (clk),
@@ -792,13 +837,13 @@ module gdr_engine
       .free_count   (txbuf_free_count),
       .alloc_valid  (txbuf_sched_alloc_valid),
       .alloc_cell   (txbuf_sched_alloc_cell),
-      .alloc_ready  (sched_txbuf_alloc_ready),
-      .wr_valid     (sched_txbuf_wr_valid),
-      .wr_cell      (sched_txbuf_wr_cell),
-      .wr_data      (sched_txbuf_wr_data),
-      .link_valid   (sched_txbuf_link_valid),
-      .link_cell    (sched_txbuf_link_cell),
-      .link_next    (sched_txbuf_link_next),
+      .alloc_ready  (sched_txbuf_alloc_ready || rdat_txbuf_wr_valid),
+      .wr_valid     (sched_txbuf_wr_valid || rdat_txbuf_wr_valid),
+      .wr_cell      (sched_txbuf_wr_valid ? sched_txbuf_wr_cell : rdat_txbuf_wr_cell),
+      .wr_data      (sched_txbuf_wr_valid ? sched_txbuf_wr_data : rdat_txbuf_wr_data),
+      .link_valid   (sched_txbuf_link_valid || rdat_txbuf_link_valid),
+      .link_cell    (sched_txbuf_link_valid ? sched_txbuf_link_cell : rdat_txbuf_link_cell),
+      .link_next    (sched_txbuf_link_valid ? sched_txbuf_link_next : rdat_txbuf_link_next),
       .rd_valid     (framer_txbuf_rd_valid),
       .rd_cell      (framer_txbuf_rd_cell),
       .rd_data_valid(txbuf_framer_rd_data_valid),
@@ -808,16 +853,16 @@ module gdr_engine
       .free_cell    (txbuf_free_cell)
   );
 
-  // Transmit framer; the READ and atomic response class has no source yet
+  // Transmit framer
   gdr_tx_framer u_tx_framer (
       .clk                       (clk),
       .rst_n                     (engine_rst_n),
       .ackgen_framer_desc_valid  (ackgen_framer_desc_valid),
       .ackgen_framer_desc_ready  (ackgen_framer_desc_ready),
       .ackgen_framer_desc        (ackgen_framer_desc),
-      .resp_framer_desc_valid    (1'b0),
+      .resp_framer_desc_valid    (resp_framer_desc_valid),
       .resp_framer_desc_ready    (resp_framer_desc_ready),
-      .resp_framer_desc          ('0),
+      .resp_framer_desc          (resp_framer_desc),
       .sched_framer_retx_valid   (sched_framer_retx_valid),
       .sched_framer_retx_ready   (sched_framer_retx_ready),
       .sched_framer_retx         (sched_framer_retx),
@@ -945,14 +990,14 @@ module gdr_engine
       .dma_axi_rlast           (dma_axi_rlast)
   );
 
-  // Clients without a unit: receive WQE fetch, READ responder, atomics
+  // Clients without a unit or without one direction
   for (genvar client = 0; client < DMA_CLIENTS; client++) begin : g_dma_unused
-    if (client == DMA_RWQE || client == DMA_RDRSP || client == DMA_ATOMIC) begin : g_none
+    if (client == DMA_RWQE) begin : g_none
       assign client_dma_rd_req_valid[client] = 1'b0;
       assign client_dma_rd_req[client] = '0;
     end
     if (client == DMA_WQE || client == DMA_TXPAY || client == DMA_PTE ||
-        client == DMA_RWQE || client == DMA_RDRSP || client == DMA_ATOMIC) begin : g_no_write
+        client == DMA_RWQE || client == DMA_RDRSP) begin : g_no_write
       assign client_dma_wr_req_valid[client] = 1'b0;
       assign client_dma_wr_req[client] = '0;
       assign client_dma_wr_data_valid[client] = 1'b0;
@@ -963,6 +1008,65 @@ module gdr_engine
       assign client_dma_rd_req[client] = '0;
     end
   end
+
+  // READ and atomic responder; its requests, releases and flushes come from
+  // the sequence tracker once that side is built
+  gdr_read_atomic u_read_atomic (
+      .clk                      (clk),
+      .rst_n                    (engine_rst_n),
+      .rspseq_rdat_req_valid    (1'b0),
+      .rdat_rspseq_req_ready    (rdat_rspseq_req_ready),
+      .rspseq_rdat_req          ('0),
+      .rdat_rspseq_free_count   (rdat_rspseq_free_count),
+      .rspseq_rdat_release_valid(1'b0),
+      .rdat_rspseq_release_ready(rdat_rspseq_release_ready),
+      .rspseq_rdat_release      ('0),
+      .rspseq_rdat_flush_valid  (1'b0),
+      .rspseq_rdat_flush_qpn    ('0),
+      .place_done_ticket        (place_done_ticket),
+      .rdat_ctx_op_valid        (pa_client_valid[PA_CL_RDAT]),
+      .rdat_ctx_op_ready        (pa_client_ready[PA_CL_RDAT]),
+      .rdat_ctx_op              (pa_client_op[PA_CL_RDAT]),
+      .rdat_mpt_xlate_req_valid (client_mpt_xlate_req_valid[XLATE_RDAT]),
+      .rdat_mpt_xlate_req_ready (client_mpt_xlate_req_ready[XLATE_RDAT]),
+      .rdat_mpt_xlate_req       (client_mpt_xlate_req[XLATE_RDAT]),
+      .mpt_rdat_xlate_rsp_valid (mpt_client_xlate_rsp_valid[XLATE_RDAT]),
+      .mpt_rdat_xlate_rsp       (mpt_client_xlate_rsp[XLATE_RDAT]),
+      .rdrsp_dma_rd_req_valid   (client_dma_rd_req_valid[DMA_RDRSP]),
+      .rdrsp_dma_rd_req_ready   (client_dma_rd_req_ready[DMA_RDRSP]),
+      .rdrsp_dma_rd_req         (client_dma_rd_req[DMA_RDRSP]),
+      .dma_rdrsp_rd_data_valid  (dma_client_rd_data_valid[DMA_RDRSP]),
+      .dma_rdrsp_rd_data        (dma_client_rd_data[DMA_RDRSP]),
+      .atomic_dma_rd_req_valid  (client_dma_rd_req_valid[DMA_ATOMIC]),
+      .atomic_dma_rd_req_ready  (client_dma_rd_req_ready[DMA_ATOMIC]),
+      .atomic_dma_rd_req        (client_dma_rd_req[DMA_ATOMIC]),
+      .dma_atomic_rd_data_valid (dma_client_rd_data_valid[DMA_ATOMIC]),
+      .dma_atomic_rd_data       (dma_client_rd_data[DMA_ATOMIC]),
+      .atomic_dma_wr_req_valid  (client_dma_wr_req_valid[DMA_ATOMIC]),
+      .atomic_dma_wr_req_ready  (client_dma_wr_req_ready[DMA_ATOMIC]),
+      .atomic_dma_wr_req        (client_dma_wr_req[DMA_ATOMIC]),
+      .atomic_dma_wr_data_valid (client_dma_wr_data_valid[DMA_ATOMIC]),
+      .atomic_dma_wr_data_ready (client_dma_wr_data_ready[DMA_ATOMIC]),
+      .atomic_dma_wr_data       (client_dma_wr_data[DMA_ATOMIC]),
+      .dma_atomic_wr_done_valid (dma_client_wr_done_valid[DMA_ATOMIC]),
+      .dma_atomic_wr_done_err   (dma_client_wr_done_err[DMA_ATOMIC]),
+      .txbuf_rdat_free_count    (share_rdat_budget),
+      .rdat_txbuf_reserved      (rdat_txbuf_reserved),
+      .txbuf_rdat_alloc_cell    (txbuf_sched_alloc_cell),
+      .txbuf_rdat_wr_grant      (share_rdat_wr_grant),
+      .rdat_txbuf_wr_valid      (rdat_txbuf_wr_valid),
+      .rdat_txbuf_wr_cell       (rdat_txbuf_wr_cell),
+      .rdat_txbuf_wr_data       (rdat_txbuf_wr_data),
+      .rdat_txbuf_link_valid    (rdat_txbuf_link_valid),
+      .rdat_txbuf_link_cell     (rdat_txbuf_link_cell),
+      .rdat_txbuf_link_next     (rdat_txbuf_link_next),
+      .rdat_txbuf_free_valid    (rdat_txbuf_free_valid),
+      .txbuf_rdat_free_ready    (rdat_txbuf_free_ready),
+      .rdat_txbuf_free_cell     (rdat_txbuf_free_cell),
+      .resp_framer_desc_valid   (resp_framer_desc_valid),
+      .resp_framer_desc_ready   (resp_framer_desc_ready),
+      .resp_framer_desc         (resp_framer_desc)
+  );
 
   // Register file
   gdr_regs #(
