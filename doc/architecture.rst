@@ -158,7 +158,8 @@ Context cache and the two pipelines
 Lines and banks
 ---------------
 
-A context line is 256 bytes in host memory. In the cache it is split by
+A context line is 512 bytes in host memory, of which the engine uses the
+first 320. In the cache it is split by
 owner into banks indexed by slot (1,024 slots, four ways, 256 sets indexed
 by QPN bits 7:0).
 
@@ -186,6 +187,11 @@ by QPN bits 7:0).
      - 1,024 x 1,024 bits
      - Pipeline B
      - Pipeline B, write-backs
+   * - REC
+     - ``gdr_rec_t``, bytes 256 to 319
+     - 1,024 x 512 bits, beside RSP
+     - Pipeline A
+     - Pipeline A, write-backs
 
 Logically the banks form one context RAM with byte lanes and two ports,
 port A for the receive side and port B for the send side. It follows the
@@ -196,9 +202,9 @@ takes port A's byte, and a lane nobody writes keeps its byte. The ownership
 table gives every lane to one writer, so a lane written by both ports is a
 design error. The cache's checker asserts it never happens. Each bank is a
 one-read, one-write array behind ``gdr_ram_1r1w``, and CFG is kept once per
-pipeline, so no bank needs a third port. A fill writes CFG and RSP through
-an issue slot of pipeline A and CFG and REQ through an issue slot of
-pipeline B. A write-back reads RSP and REQ the same way.
+pipeline, so no bank needs a third port. A fill writes CFG, RSP and REC
+through an issue slot of pipeline A and CFG and REQ through an issue slot of
+pipeline B. A write-back reads RSP, REC and REQ the same way.
 
 Pipeline stages
 ---------------
@@ -304,7 +310,7 @@ Misses and pending lists
 ------------------------
 
 A lookup that misses takes one of 16 miss entries and reads the line in one
-4-beat burst. The operation is parked in its QP's pending list. Later
+5-beat burst. The operation is parked in its QP's pending list. Later
 operations for the same QP, from either pipeline, are appended to that list
 in arrival order, also while the list replays after the fill, so the order
 per QP and per pipeline holds. The lists share a pool of 256 entries.
@@ -325,7 +331,7 @@ A slot is pinned from a packet's HEAD until its TAIL has left pipeline A,
 while any other operation for it is in either pipeline or in a pending
 list, while its QP is in the scheduler's ready set, and while its fill or
 write-back runs. The victim is the least recently used way that is not
-pinned. A dirty victim writes back RSP and REQ (three beats) before the
+pinned. A dirty victim writes back RSP, REQ and REC (four beats) before the
 slot is refilled.
 
 When every way of a set is pinned, the miss waits in its pending list. Pins
@@ -503,15 +509,17 @@ value in its own stage and writes it with byte strobes. After the write
 response it sends the atomic response and the atomic-done event, in order.
 
 The result is kept in one of four replay records in the QP's context line.
-The records form a bank of the context cache of their own (REC, 1,024
-lines), owned by pipeline A and written back with RSP and REQ. Pipeline A
+The records (REC) are cached beside RSP in pipeline A's bank of 1,024 lines,
+so they are filled, forwarded between back-to-back operations and written
+back exactly as RSP is, and the execute stage sees them next to RSP. Pipeline A
 writes the atomic's PSN into record ``k mod 4`` when it dispatches atomic
 ``k``, compares a duplicate's PSN with all four records in one stage, and
 clears the records behind the ``oldest_psn`` of every request. The result
 comes back as an atomic-done event of pipeline A (``PA_ATOMIC_DONE``). When
 the line has been evicted meanwhile, the event misses, waits in the QP's
 pending list and refills the line like any other event, so no slot is pinned
-while an atomic is on AXI. The REC bank is not built yet.
+while an atomic is on AXI. The sequence tracker does not yet read or
+write the records, so they pass through pipeline A unchanged.
 
 At the requester, READ and atomic requests hold one of 64 entries in the
 outstanding-request table with a generation number carried in the tag. Each

@@ -3181,10 +3181,9 @@ specification from a test of this version.
        does a duplicate READ older than ``epsn`` that passes its region
        check. A new atomic at ``epsn`` gets a receiver-not-ready NAK
        (RX_DROP_RNR). A duplicate atomic is acknowledged.
-   * - Context line of 512 bytes with replay records
-     - Lines are placed at ``QPC_BASE + n * 256``. A fill reads bytes 0 to
-       255 in four beats and a write-back writes bytes 64 to 255 in three.
-       REC is neither read nor written.
+   * - Replay records
+     - REC is read and written back with the line, but no atomic is
+       executed, so every record keeps the value you wrote.
    * - READ and atomic requester (outstanding-request table)
      - READ and atomic responses are dropped and counted in RX_STALE.
    * - Out-of-order bitmaps at the responder

@@ -266,7 +266,7 @@ void gm_qp_load(int engine, uint32_t qpn) {
   gm_qp_forget(engine, qpn);
   qp = (gm_qp *)calloc(1, sizeof(gm_qp));
   state->qp[qpn] = qp;
-  gm_read(&state->image, state->qpc_base + (uint64_t)qpn * 256, line, 256);
+  gm_read(&state->image, state->qpc_base + (uint64_t)qpn * 512, line, 256);
   qp->used = 1;
   qp->state = line[0];
   qp->flags = line[1];

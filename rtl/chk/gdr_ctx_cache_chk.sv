@@ -162,14 +162,14 @@ module gdr_ctx_cache_chk
   // Whole lines and whole beats only
   dma_rd_line_aligned :
   assert property (@(posedge clk) disable iff (checks_off)
-      ctx_dma_rd_req_valid |-> ctx_dma_rd_req.addr[7:0] == '0 &&
-      (ctx_dma_rd_req.len == DMA_LEN_W'(LINE_BYTES) ||
+      ctx_dma_rd_req_valid |-> ctx_dma_rd_req.addr[8:0] == '0 &&
+      (ctx_dma_rd_req.len == DMA_LEN_W'(5 * BEAT_BYTES) ||
        ctx_dma_rd_req.len == DMA_LEN_W'(BEAT_BYTES)));
 
   dma_wr_line_aligned :
   assert property (@(posedge clk) disable iff (checks_off)
-      ctx_dma_wr_req_valid |-> ctx_dma_wr_req.addr[7:0] == 8'(BEAT_BYTES) &&
-      ctx_dma_wr_req.len == DMA_LEN_W'(3 * BEAT_BYTES));
+      ctx_dma_wr_req_valid |-> ctx_dma_wr_req.addr[8:0] == 9'(BEAT_BYTES) &&
+      ctx_dma_wr_req.len == DMA_LEN_W'(4 * BEAT_BYTES));
 
   dma_wr_full_strobes :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -197,6 +197,7 @@ module gdr_ctx_cache_chk
     b_lanes = '0;
     if (a_wr_cfg_en) a_lanes[0+:BEAT_LANES] = '1;
     if (a_wr_dyn_en) a_lanes[BEAT_LANES+:BEAT_LANES] = '1;
+    if (a_wr_dyn_en) a_lanes[4*BEAT_LANES+:BEAT_LANES] = '1;
     if (b_wr_cfg_en) b_lanes[0+:BEAT_LANES] = '1;
     if (b_wr_dyn_en) b_lanes[2*BEAT_LANES+:2*BEAT_LANES] = '1;
   end

@@ -40,7 +40,7 @@ package gdr_pkg;
   localparam int unsigned DMA_ID_W = 4;
   localparam int unsigned DMA_LEN_W = 13;  // bytes per client request, 1 to 4,096
   localparam int unsigned BEAT_IDX_W = 7;  // beats of one frame, up to 72
-  localparam int unsigned LINE_BYTES = 256;
+  localparam int unsigned LINE_BYTES = 512;
 
   // Ethernet and IP constants
   localparam logic [15:0] ETHERTYPE_IPV4 = 16'h0800;

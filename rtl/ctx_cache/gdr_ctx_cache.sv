@@ -27,7 +27,9 @@ module gdr_ctx_cache
     // Pipeline A execute stage
     output logic         ctx_rspseq_exec_valid,
     output gdr_pa_exec_t ctx_rspseq_exec,
+    output gdr_rec_t     ctx_rspseq_exec_rec,
     input  gdr_rsp_t     rspseq_ctx_rsp_next,
+    input  gdr_rec_t     rspseq_ctx_rec_next,
     input  logic         rspseq_ctx_exec_ready,
 
     // Pipeline B execute stage
@@ -155,16 +157,18 @@ module gdr_ctx_cache
   logic [MISS_W-1:0] a_fill_rd_miss;
   logic [CFG_W-1:0] a_fill_cfg;
   logic [RSP_W-1:0] a_fill_rsp;
+  logic [REC_W-1:0] a_fill_rec;
   logic a_wb_wr_en;
   logic [MISS_W-1:0] a_wb_wr_miss;
   logic [RSP_W-1:0] a_wb_wr_data;
+  logic [REC_W-1:0] a_wb_wr_rec;
   logic [SLOT_W-1:0] a_wr_slot;
   logic a_wr_exec;
   /* verilator lint_off UNUSEDSIGNAL */  // watched by the bound checker
   logic [QPN_W-1:0] a_wr_qpn;
   logic a_wr_dyn_en;
   logic a_wr_cfg_en;
-  logic [RSP_W-1:0] a_wr_dyn;
+  logic [RSP_W+REC_W-1:0] a_wr_dyn;
   logic b_wr_cfg_en;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [4:0] a_pin_valid;
@@ -204,9 +208,11 @@ module gdr_ctx_cache
       .s0_op          (a_s0_op)
   );
 
+  // Pipeline A carries REC beside RSP, so the replay records are forwarded,
+  // filled and written back with them
   gdr_ctx_pipe #(
       .OP_T (gdr_pa_op_t),
-      .DYN_W(RSP_W)
+      .DYN_W(RSP_W + REC_W)
   ) u_pipe_a (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -224,16 +230,16 @@ module gdr_ctx_cache
       .fill_rd_en    (a_fill_rd_en),
       .fill_rd_miss  (a_fill_rd_miss),
       .fill_cfg      (a_fill_cfg),
-      .fill_dyn      (a_fill_rsp),
+      .fill_dyn      ({a_fill_rec, a_fill_rsp}),
       .wb_buf_wr_en  (a_wb_wr_en),
       .wb_buf_wr_miss(a_wb_wr_miss),
-      .wb_buf_wr_data(a_wb_wr_data),
+      .wb_buf_wr_data({a_wb_wr_rec, a_wb_wr_data}),
       .exec_valid    (ctx_rspseq_exec_valid),
       .exec_slot     (ctx_rspseq_exec.slot),
       .exec_op       (ctx_rspseq_exec.op),
       .exec_cfg      (ctx_rspseq_exec.cfg),
-      .exec_dyn      (ctx_rspseq_exec.rsp),
-      .exec_next     (rspseq_ctx_rsp_next),
+      .exec_dyn      ({ctx_rspseq_exec_rec, ctx_rspseq_exec.rsp}),
+      .exec_next     ({rspseq_ctx_rec_next, rspseq_ctx_rsp_next}),
       .wr_qpn        (a_wr_qpn),
       .wr_slot       (a_wr_slot),
       .wr_dyn_en     (a_wr_dyn_en),
@@ -594,6 +600,7 @@ module gdr_ctx_cache
       .a_fill_rd_miss       (a_fill_rd_miss),
       .a_fill_cfg           (a_fill_cfg),
       .a_fill_rsp           (a_fill_rsp),
+      .a_fill_rec           (a_fill_rec),
       .b_fill_rd_en         (b_fill_rd_en),
       .b_fill_rd_miss       (b_fill_rd_miss),
       .b_fill_cfg           (b_fill_cfg),
@@ -601,6 +608,7 @@ module gdr_ctx_cache
       .a_wb_wr_en           (a_wb_wr_en),
       .a_wb_wr_miss         (a_wb_wr_miss),
       .a_wb_wr_data         (a_wb_wr_data),
+      .a_wb_wr_rec          (a_wb_wr_rec),
       .b_wb_wr_en           (b_wb_wr_en),
       .b_wb_wr_miss         (b_wb_wr_miss),
       .b_wb_wr_data         (b_wb_wr_data),

@@ -33,6 +33,7 @@ module gdr_ctx_dma
     input  logic [MISS_W-1:0] a_fill_rd_miss,
     output logic [ CFG_W-1:0] a_fill_cfg,
     output logic [ RSP_W-1:0] a_fill_rsp,
+    output logic [ REC_W-1:0] a_fill_rec,
     input  logic              b_fill_rd_en,
     input  logic [MISS_W-1:0] b_fill_rd_miss,
     output logic [ CFG_W-1:0] b_fill_cfg,
@@ -42,6 +43,7 @@ module gdr_ctx_dma
     input logic              a_wb_wr_en,
     input logic [MISS_W-1:0] a_wb_wr_miss,
     input logic [ RSP_W-1:0] a_wb_wr_data,
+    input logic [ REC_W-1:0] a_wb_wr_rec,
     input logic              b_wb_wr_en,
     input logic [MISS_W-1:0] b_wb_wr_miss,
     input logic [ REQ_W-1:0] b_wb_wr_data,
@@ -64,16 +66,19 @@ module gdr_ctx_dma
     input  logic           dma_ctx_wr_done_err
 );
 
-  localparam int LINE_SHIFT = 8;
-  localparam int BEAT_W = 2;
+  localparam int LINE_SHIFT = $clog2(LINE_BYTES);
+  localparam int BEAT_W = 3;
   localparam int REQ_LANES = REQ_W / 8;
   localparam int DATA_FIFO_DEPTH = 4;
   localparam int FIFO_COUNT_W = $clog2(DATA_FIFO_DEPTH + 1);
   localparam int SEQ_DEPTH = 4;
   localparam int SEQ_COUNT_W = $clog2(SEQ_DEPTH + 1);
-  localparam logic [DMA_LEN_W-1:0] LINE_LEN = DMA_LEN_W'(LINE_BYTES);
+  // A fill reads CFG, RSP, REQ and REC, and a write-back writes all but CFG
+  localparam int FILL_BEATS = 5;
+  localparam int WRITEBACK_BEATS = 4;
+  localparam logic [DMA_LEN_W-1:0] LINE_LEN = DMA_LEN_W'(FILL_BEATS * BEAT_BYTES);
   localparam logic [DMA_LEN_W-1:0] CFG_LEN = DMA_LEN_W'(BEAT_BYTES);
-  localparam logic [DMA_LEN_W-1:0] WRITEBACK_LEN = DMA_LEN_W'(3 * BEAT_BYTES);
+  localparam logic [DMA_LEN_W-1:0] WRITEBACK_LEN = DMA_LEN_W'(WRITEBACK_BEATS * BEAT_BYTES);
   localparam logic [ADDR_W-1:0] RSP_OFFSET = ADDR_W'(BEAT_BYTES);
 
   typedef struct packed {
@@ -155,7 +160,7 @@ module gdr_ctx_dma
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign rd_last_beat = !rd_tag_head.whole || (rd_beat == BEAT_W'(3));
+  assign rd_last_beat = !rd_tag_head.whole || (rd_beat == BEAT_W'(FILL_BEATS - 1));
 
   // Beat counter and error
   always_ff @(posedge clk or negedge rst_n) begin
@@ -176,11 +181,14 @@ module gdr_ctx_dma
   logic fill_cfg_wr;
   logic fill_rsp_wr;
   logic fill_req_wr;
+  logic fill_rec_wr;
   logic [REQ_LANES-1:0] fill_req_strb;
 
   assign fill_cfg_wr = dma_ctx_rd_data_valid && (rd_beat == BEAT_W'(0));
   assign fill_rsp_wr = dma_ctx_rd_data_valid && (rd_beat == BEAT_W'(1));
-  assign fill_req_wr = dma_ctx_rd_data_valid && rd_beat[1];
+  assign fill_req_wr = dma_ctx_rd_data_valid &&
+      ((rd_beat == BEAT_W'(2)) || (rd_beat == BEAT_W'(3)));
+  assign fill_rec_wr = dma_ctx_rd_data_valid && (rd_beat == BEAT_W'(4));
   assign fill_req_strb = rd_beat[0] ? {{(REQ_LANES / 2) {1'b1}}, {(REQ_LANES / 2) {1'b0}}} :
       {{(REQ_LANES / 2) {1'b0}}, {(REQ_LANES / 2) {1'b1}}};
 
@@ -227,6 +235,20 @@ module gdr_ctx_dma
   );
 
   gdr_ram_1r1w #(
+      .DEPTH(MISS_ENTRIES),
+      .WIDTH(REC_W)
+  ) u_fill_rec (
+      .clk    (clk),
+      .wr_en  (fill_rec_wr),
+      .wr_addr(rd_tag_head.miss),
+      .wr_data(dma_ctx_rd_data.data),
+      .wr_strb(1'b1),
+      .rd_en  (a_fill_rd_en),
+      .rd_addr(a_fill_rd_miss),
+      .rd_data(a_fill_rec)
+  );
+
+  gdr_ram_1r1w #(
       .DEPTH  (MISS_ENTRIES),
       .WIDTH  (REQ_W),
       .BYTE_EN(1'b1)
@@ -260,6 +282,7 @@ module gdr_ctx_dma
   logic [BEAT_W-1:0] seq_beat_q;
   logic [RSP_W-1:0] wb_rsp_rd;
   logic [REQ_W-1:0] wb_req_rd;
+  logic [REC_W-1:0] wb_rec_rd;
   gdr_dma_wdata_t wdata_in;
   logic [FIFO_COUNT_W-1:0] wdata_count;
   logic [MISS_W-1:0] done_miss_head;
@@ -347,7 +370,7 @@ module gdr_ctx_dma
   assign wr_done_err = dma_ctx_wr_done_err;
 
   // Read the buffered beats while the data FIFO has room for them
-  assign seq_last = (seq_beat == BEAT_W'(2));
+  assign seq_last = (seq_beat == BEAT_W'(WRITEBACK_BEATS - 1));
   assign seq_read = seq_valid &&
       ({1'b0, wdata_count} + (FIFO_COUNT_W + 1)'(seq_read_q) < (FIFO_COUNT_W + 1)'(DATA_FIFO_DEPTH));
 
@@ -381,6 +404,20 @@ module gdr_ctx_dma
 
   gdr_ram_1r1w #(
       .DEPTH(MISS_ENTRIES),
+      .WIDTH(REC_W)
+  ) u_wb_rec (
+      .clk    (clk),
+      .wr_en  (a_wb_wr_en),
+      .wr_addr(a_wb_wr_miss),
+      .wr_data(a_wb_wr_rec),
+      .wr_strb(1'b1),
+      .rd_en  (seq_read && (seq_beat == BEAT_W'(3))),
+      .rd_addr(seq_miss),
+      .rd_data(wb_rec_rd)
+  );
+
+  gdr_ram_1r1w #(
+      .DEPTH(MISS_ENTRIES),
       .WIDTH(REQ_W)
   ) u_wb_req (
       .clk    (clk),
@@ -388,17 +425,18 @@ module gdr_ctx_dma
       .wr_addr(b_wb_wr_miss),
       .wr_data(b_wb_wr_data),
       .wr_strb(1'b1),
-      .rd_en  (seq_read && (seq_beat != BEAT_W'(0))),
+      .rd_en  (seq_read && ((seq_beat == BEAT_W'(1)) || (seq_beat == BEAT_W'(2)))),
       .rd_addr(seq_miss),
       .rd_data(wb_req_rd)
   );
 
-  // Beats 1 to 3 of the line
+  // Beats 1 to 4 of the line
   always_comb begin
     unique case (seq_beat_q)
       BEAT_W'(0): wdata_in.data = wb_rsp_rd;
       BEAT_W'(1): wdata_in.data = wb_req_rd[DATA_W-1:0];
-      default:    wdata_in.data = wb_req_rd[REQ_W-1:DATA_W];
+      BEAT_W'(2): wdata_in.data = wb_req_rd[REQ_W-1:DATA_W];
+      default:    wdata_in.data = wb_rec_rd;
     endcase
     wdata_in.strb = '1;
     wdata_in.last = seq_last_q;

@@ -175,6 +175,8 @@ module gdr_engine
   // Pipeline A
   logic ctx_rspseq_exec_valid;
   gdr_pa_exec_t ctx_rspseq_exec;
+  // Replay records pass through unchanged until the sequence tracker uses them
+  gdr_rec_t ctx_rspseq_exec_rec;
   gdr_rsp_t rspseq_ctx_rsp_next;
   logic rspseq_ctx_exec_ready;
   logic pa_client_valid[PA_CLIENTS];
@@ -539,6 +541,8 @@ module gdr_engine
       .ctx_rspseq_exec_valid    (ctx_rspseq_exec_valid),
       .ctx_rspseq_exec          (ctx_rspseq_exec),
       .rspseq_ctx_rsp_next      (rspseq_ctx_rsp_next),
+      .ctx_rspseq_exec_rec      (ctx_rspseq_exec_rec),
+      .rspseq_ctx_rec_next      (ctx_rspseq_exec_rec),
       .rspseq_ctx_exec_ready    (rspseq_ctx_exec_ready),
       .ctx_exec_b_valid         (ctx_exec_b_valid),
       .ctx_exec_b               (ctx_exec_b),

@@ -14,6 +14,7 @@ extern "C" {
 #endif
 
 #define TB_QPC_BASE 0x0000000010000000ull
+#define TB_LINE_BYTES 512
 #define TB_RING_BASE 0x0000000020000000ull
 #define TB_PT_BASE 0x0000000030000000ull
 #define TB_DATA_BASE 0x0000000100000000ull
@@ -227,8 +228,10 @@ int tb_mem_write(int engine, long long addr, const svBitVecVal *data, const svBi
     page->data[offset] = bytes[i];
     if (page->tag[offset] & (TB_ALLOW_CTX | TB_ALLOW_CQ | TB_ALLOW_MSI)) continue;
 
-    /* Write-backs carry RSP and REQ of any line, never CFG */
-    if (byte_addr - TB_QPC_BASE < (uint64_t)GM_QPS * 256 && ((byte_addr - TB_QPC_BASE) & 255) >= 64) {
+    /* Write-backs carry RSP, REQ and REC of any line, never CFG */
+    if (byte_addr - TB_QPC_BASE < (uint64_t)GM_QPS * TB_LINE_BYTES &&
+        ((byte_addr - TB_QPC_BASE) & (TB_LINE_BYTES - 1)) >= 64 &&
+        ((byte_addr - TB_QPC_BASE) & (TB_LINE_BYTES - 1)) < 320) {
       continue;
     }
     if (image && (image->tag[offset] & (GM_TAG_TARGET | GM_TAG_ANY))) {
@@ -371,9 +374,9 @@ void tb_msi(int engine, int vector, svBitVecVal *words) {
 void tb_qp(int engine, int qpn, int remote_qpn, int flags, int mtu_code, int retry_limit,
            int timeout_ticks, int pd, int sq_cqn, int rq_cqn, int sq_log, int rq_log,
            int send_psn, int recv_psn, int state) {
-  uint8_t line[256];
+  uint8_t line[320];
   tb_address *peer = &tb_addresses[1 - engine];
-  uint64_t addr = TB_QPC_BASE + (uint64_t)qpn * 256;
+  uint64_t addr = TB_QPC_BASE + (uint64_t)qpn * TB_LINE_BYTES;
   uint64_t sq_base = tb_alloc_ring(engine, 64ull << sq_log);
   uint64_t rq_base = tb_alloc_ring(engine, 64ull << rq_log);
   int i;
@@ -406,8 +409,8 @@ void tb_qp(int engine, int qpn, int remote_qpn, int flags, int mtu_code, int ret
   gm_put_le(line + 132, (uint64_t)send_psn, 3);
   gm_put_le(line + 136, (uint64_t)send_psn, 3);
   gm_put_le(line + 140, (uint64_t)send_psn, 3);
-  tb_setup(engine, addr, line, 256);
-  tb_allow(engine, addr + 64, 192, TB_ALLOW_CTX);
+  tb_setup(engine, addr, line, 320);
+  tb_allow(engine, addr + 64, 256, TB_ALLOW_CTX);
   gm_qp_load(engine, (uint32_t)qpn);
   tb_inv_qp(engine, (uint32_t)qpn, (uint32_t)send_psn, (uint32_t)recv_psn);
 }
@@ -415,7 +418,7 @@ void tb_qp(int engine, int qpn, int remote_qpn, int flags, int mtu_code, int ret
 /* Rewrite only the state byte of a line, as software does before MODIFY or after a reset */
 void tb_qp_state(int engine, int qpn, int state) {
   uint8_t value = (uint8_t)state;
-  tb_setup(engine, TB_QPC_BASE + (uint64_t)qpn * 256, &value, 1);
+  tb_setup(engine, TB_QPC_BASE + (uint64_t)qpn * TB_LINE_BYTES, &value, 1);
 }
 
 /* Read a context line field from host memory, as written back */
@@ -423,7 +426,7 @@ long long tb_qp_field(int engine, int qpn, int offset, int count) {
   uint8_t bytes[8];
   int i;
   for (i = 0; i < count; i++) {
-    bytes[i] = gm_mem_get(&tb_memory[engine], TB_QPC_BASE + (uint64_t)qpn * 256 + (uint64_t)offset +
+    bytes[i] = gm_mem_get(&tb_memory[engine], TB_QPC_BASE + (uint64_t)qpn * TB_LINE_BYTES + (uint64_t)offset +
                                                   (uint64_t)i);
   }
   return (long long)gm_get_le(bytes, count);
@@ -437,7 +440,7 @@ int tb_wqe(int engine, int qpn, int index, int opcode, int flags, int len, long 
   uint64_t sq_base;
   int sq_log;
   int i;
-  for (i = 0; i < 64; i++) line[i] = gm_mem_get(gm_image(engine), TB_QPC_BASE + (uint64_t)qpn * 256 + (uint64_t)i);
+  for (i = 0; i < 64; i++) line[i] = gm_mem_get(gm_image(engine), TB_QPC_BASE + (uint64_t)qpn * TB_LINE_BYTES + (uint64_t)i);
   sq_base = gm_get_le(line + 48, 8);
   sq_log = line[18];
   memset(wqe, 0, sizeof(wqe));

@@ -44,6 +44,8 @@ module tb_ctx_cache;
   logic a_exec_valid;
   gdr_pa_exec_t a_exec;
   gdr_rsp_t a_next;
+  gdr_rec_t a_exec_rec;
+  gdr_rec_t a_rec_next;
   logic a_exec_ready;
   logic b_exec_valid;
   gdr_pb_exec_t b_exec;
@@ -92,7 +94,9 @@ module tb_ctx_cache;
       .pb_client_op             (pb_op),
       .ctx_rspseq_exec_valid    (a_exec_valid),
       .ctx_rspseq_exec          (a_exec),
+      .ctx_rspseq_exec_rec      (a_exec_rec),
       .rspseq_ctx_rsp_next      (a_next),
+      .rspseq_ctx_rec_next      (a_rec_next),
       .rspseq_ctx_exec_ready    (a_exec_ready),
       .ctx_exec_b_valid         (b_exec_valid),
       .ctx_exec_b               (b_exec),
@@ -176,29 +180,29 @@ module tb_ctx_cache;
 
   // ------------------------------------------------------------ host memory
 
-  logic [2047:0] host_line[int];
+  logic [2559:0] host_line[int];
   int cfg_version[int];
   int cfg_done_version[int];
 
-  function automatic logic [2047:0] line_of(int qpn);
+  function automatic logic [2559:0] line_of(int qpn);
     if (!host_line.exists(qpn)) begin
       gdr_cfg_t cfg;
       cfg = '0;
       cfg.state = QPS_READY;
       cfg.remote_qpn = 32'(qpn);
       cfg.udp_src_port = 16'(cfg_version.exists(qpn) ? cfg_version[qpn] : 0);
-      host_line[qpn] = {1024'(0), 512'(0), cfg};
+      host_line[qpn] = {512'(0), 1024'(0), 512'(0), cfg};
     end
     return host_line[qpn];
   endfunction
 
   function automatic int addr_qpn(logic [ADDR_W-1:0] addr);
-    return int'((addr - QPC_BASE) >> 8);
+    return int'((addr - QPC_BASE) >> 9);
   endfunction
 
   // Counters that the exec stubs step: RSP msn and REQ wqe_offset
   function automatic int host_count(int qpn, int pipe);
-    logic [2047:0] line;
+    logic [2559:0] line;
     gdr_rsp_t rsp;
     gdr_req_t req;
     line = line_of(qpn);
@@ -212,7 +216,7 @@ module tb_ctx_cache;
     int            qpn;
     int            beats;
     longint        due;
-    logic [2047:0] line;
+    logic [2559:0] line;
     bit            err;
   } read_t;
 
@@ -238,7 +242,7 @@ module tb_ctx_cache;
         r.line = line_of(r.qpn);
         r.err  = ($urandom_range(9999) < fill_error_rate);
         reads_total++;
-        check(rd_req.addr[7:0] == 0, "fill read not line aligned");
+        check(rd_req.addr[8:0] == 0, "fill read not line aligned");
         reads.push_back(r);
       end
       rd_data_valid <= 1'b0;
@@ -269,7 +273,7 @@ module tb_ctx_cache;
 
   write_t writes[$];
   write_t write_done[$];
-  logic [1535:0] write_data;
+  logic [2047:0] write_data;
   int write_beat;
   int writebacks;
 
@@ -289,19 +293,19 @@ module tb_ctx_cache;
         write_t w;
         w.qpn = addr_qpn(wr_req.addr);
         w.due = 0;
-        check(wr_req.addr[7:0] == 8'd64 && wr_req.len == 13'd192, "write-back shape");
+        check(wr_req.addr[8:0] == 9'd64 && wr_req.len == 13'd256, "write-back shape");
         writes.push_back(w);
       end
       if (wr_data_valid && wr_data_ready) begin
         check(writes.size() > 0, "write data before its request");
         write_data[write_beat*512+:512] = wr_data.data;
-        check(wr_data.last == (write_beat == 2), "write-back last beat");
-        if (write_beat == 2) begin
-          logic [2047:0] line;
+        check(wr_data.last == (write_beat == 3), "write-back last beat");
+        if (write_beat == 3) begin
+          logic [2559:0] line;
           write_t w;
           w = writes.pop_front();
           line = line_of(w.qpn);
-          line[2047:512] = write_data;
+          line[2559:512] = write_data;
           host_line[w.qpn] = line;
           writebacks++;
           w.due = cycle + longint'($urandom_range(mem_latency_max, mem_latency_min));
@@ -410,6 +414,10 @@ module tb_ctx_cache;
   always_comb begin
     a_next = a_exec.rsp;
     a_next.msn = a_exec.rsp.msn + 1;
+
+    // Step a replay record with the same count, so REC travels with RSP
+    a_rec_next = a_exec_rec;
+    a_rec_next.record[0].result = a_exec_rec.record[0].result + 1;
     sched_next = b_exec.req;
     sched_next.wqe_offset = b_exec.req.wqe_offset + 1;
     retx_next = b_exec.req;
@@ -430,6 +438,7 @@ module tb_ctx_cache;
                  int'(a_exec.op.kind == PA_RX ? a_exec.op.rx.ext.raw[31:0] : a_exec.op.aux[31:0]),
                  int'(a_exec.rsp.msn), a_exec.cfg, int'(a_exec.slot));
         check(a_exec.slot[SLOT_W-1:WAY_W] == a_exec.op.qpn[SET_W-1:0], "slot outside the set");
+        check(a_exec_rec.record[0].result == 64'(a_exec.rsp.msn), "REC arrives with its RSP");
         a_back_to_back <= (a_last_exec == cycle - 1) ? a_back_to_back + 1 : 1;
         a_last_exec <= cycle;
       end
@@ -802,7 +811,7 @@ module tb_ctx_cache;
           0: cmd <= QPC_LOAD;
           1: begin
             // Software changes CFG, then asks for the reload
-            logic [2047:0] line;
+            logic [2559:0] line;
             gdr_cfg_t cfg;
             line = line_of(qpn);
             cfg = line[511:0];
@@ -859,6 +868,7 @@ module tb_ctx_cache;
   task automatic drain(string label);
     longint start;
     int busy;
+    int quiet;
     traffic_on = 0;
     start = cycle;
     do begin
@@ -900,6 +910,15 @@ module tb_ctx_cache;
       end
     end while (busy != 0);
     wait_cycles(32);
+
+    // Let the pipelines go quiet, so a client op still on its way executes
+    // before the leftovers are taken as dropped
+    quiet = 0;
+    for (int i = 0; i < 4000 && quiet < 200; i++) begin
+      wait_cycles(1);
+      quiet = (a_exec_valid || b_exec_valid || u_dut.u_miss.e_valid != '0) ? 0 : quiet + 1;
+    end
+
     // Whatever is left must be a dropped packet
     foreach (arrivals[key]) begin
       for (int i = 0; i < arrivals[key].size(); i++) begin
