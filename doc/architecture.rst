@@ -599,6 +599,18 @@ pending list and refills the line like any other event, so no slot is pinned
 while an atomic is on AXI. The sequence tracker does not yet read or
 write the records, so they pass through pipeline A unchanged.
 
+The sequence tracker's side is not built. As planned, it hands a checked
+READ or atomic at ``epsn`` to the table at once and one ahead of ``epsn``
+as held, keeping the last entry for ``epsn`` from the free count that the
+table reports. Every move of ``epsn`` sends a release with the placement
+ticket of the commit that made it, and every error or MODIFY to RESET or
+ERROR sends a flush. An atomic at ``epsn`` takes its record in the same
+execute stage. A held atomic takes its record through a dispatch event that
+the table sends into pipeline A when it releases the atomic, because only
+then is its place in the QP's atomic order known. A duplicate atomic older
+than ``epsn`` that finds a done record is handed to the responder as a
+replay, which sends the stored value without touching memory.
+
 At the requester, READ and atomic requests hold one of 64 entries in the
 outstanding-request table with a generation number carried in the tag. Each
 entry keeps a bitmap of the response indices received, so responses are

@@ -274,9 +274,12 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        pipeline A, which misses and refills like any other event when the
        line has left the cache. The event writes the record only while it
        still holds the atomic's PSN.
-     - Not yet covered by a test. Needs an atomic whose slot is evicted
-       while its memory access is on AXI, with a memory model that delays
-       the atomic's read.
+     - Partly, by ``tb_ctx_cache``, a unit bench, which steps a replay
+       record with every pipeline A operation and checks that REC arrives
+       with its RSP across misses, evictions, fills and write-backs. The
+       atomic-done event itself is not yet issued into the pipeline. Needs
+       an atomic whose slot is evicted while its memory access is on AXI,
+       with a memory model that delays the atomic's read.
    * - DR-20
      - A record left done long ago matches a new atomic with the same PSN
        after the 24-bit wrap, and a duplicate of the new atomic gets the old
@@ -308,9 +311,12 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        resets or errors the responder QP frees its held entries, and so does
        any other move of the QP to error. An entry with reads on AXI is
        freed after its last read response.
-     - Not yet covered by a two-engine test. Needs 31 held READs behind a
-       lost head READ, then a MODIFY to ERROR, and a check that all 32
-       entries are free again.
+     - Partly, by ``tb_read_atomic``, a unit bench. It flushes a QP with a
+       256 KB READ on AXI and four held READs behind it, and checks that the
+       held entries leave at once, that at most the responses already
+       queued leave afterwards, and that every entry and cell comes back
+       after the last read response. Needs a two-engine test with 31 held
+       READs behind a lost head READ, then a MODIFY to ERROR.
 
 Findings of the protocol models
 ===============================

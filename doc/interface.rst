@@ -1708,8 +1708,10 @@ records:
      - Dropped without an answer, because the response of the first
        execution is still to come
    * - No valid record with the PSN
-     - Dropped without an answer as a stale copy. The requester already
-       holds the result.
+     - Dropped without an answer as a stale copy. Either the requester
+       already holds the result, or the atomic was held ahead of ``epsn``,
+       has just been passed and has not yet taken its record, so its own
+       response is still to come.
 
 Every such duplicate is counted in RX_DUPLICATES. One that is answered is
 also acknowledged like any other duplicate, and one that is dropped is not.
