@@ -480,7 +480,7 @@ module tb_read_atomic;
       if (req_valid && req_ready) void'(req_q.pop_front());
       if (release_valid && release_ready) void'(release_q.pop_front());
     end
-    req_valid <= rst_n && req_q.size() != 0;
+    req_valid <= req_q.size() != 0;
     if (req_q.size() != 0) req <= req_q[0];
     release_valid <= rst_n && release_q.size() != 0;
     if (release_q.size() != 0) release_event <= release_q[0];
@@ -784,6 +784,66 @@ module tb_read_atomic;
     drain("random mix", 400000);
   endtask
 
+  // Reset in mid-traffic: the models drop what the engine had in flight, and
+  // a READ is presented in the first cycle after the reset ends
+  task automatic reset_mid_traffic();
+    gdr_rdat_req_t first;
+    $display("tb_read_atomic: reset with READs and atomics in flight");
+    for (int i = 0; i < 24; i++) begin
+      if (i % 3 == 0) begin
+        submit(make_atomic(
+               50 + i % 4,
+               24'(3000 + i),
+               ATOMIC_BASE + 64'h2000 + 64'(8 * (i % 5)),
+               1'b1,
+               64'(i + 1),
+               64'd0
+               ));
+      end else begin
+        submit(make_read(
+               50 + i % 4,
+               24'(3000 + i),
+               READ_BASE + 64'h0400_0000 + 64'(i) * 64'h8000 + 64'(i * 37),
+               5000 + i * 300,
+               0,
+               MTU_2K
+               ));
+      end
+    end
+    repeat (300) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    xlate_q.delete();
+    rdrsp_beats.delete();
+    atomic_beats.delete();
+    write_addr_q.delete();
+    write_done_due.delete();
+    req_q.delete();
+    release_q.delete();
+    flush_q.delete();
+    exp_read.delete();
+    exp_atomic.delete();
+    exp_op.delete();
+    word_ticket.delete();
+    page_ticket.delete();
+    ticket_issued = '0;
+    foreach (ref_mem[a]) ref_mem[a] = dut_get(a);
+    repeat (3) @(posedge clk);
+
+    first = make_read(54, 24'd1, READ_BASE + 64'h0500_0011, 3000, 0, MTU_1K);
+    first.ticket = '0;
+    @(negedge clk);
+    req_q.push_back(first);
+    rst_n <= 1'b1;
+    note_tickets(first, first.ticket);
+    expect_run(first);
+    @(posedge clk);
+    @(negedge clk);
+    check(req_valid && req_ready, "request taken in the first cycle after reset");
+    drain("first request after reset", 50000);
+    random_mix(60);
+  endtask
+
   // Line rate: 16 KB READs at 4 KB MTU against a 400-cycle memory
   task automatic line_rate();
     int start;
@@ -834,6 +894,7 @@ module tb_read_atomic;
     bad_key();
     flush_mid_read();
     random_mix(200);
+    reset_mid_traffic();
     line_rate();
 
     // Memory under the atomics matches the reference
