@@ -132,16 +132,14 @@ one issue and its reason.
   afterwards, because the receive queue and the later send WQEs are not
   flushed yet.
 - Not built: the SEND receive side (receive WQE fetch and message-end
-  records), READ and atomics at both ends (`gdr_read_atomic`, the
-  outstanding-request table, the replay cache), the requester's bitmap pool
+  records), READ and atomics at the requester (the outstanding-request
+  table) and the sequence tracker's hand-over of READs and atomics to
+  `gdr_read_atomic`, which is built, connected and tested on its own bench
+  but receives no request yet, the requester's bitmap pool
   (SACK marking), `gdr_rate_limiter` and the reaction to CNPs. Without
   message-end records, an out-of-order end of a WRITE with immediate is
   refused with a selective NAK. The throughput target at the top level and the
   selective-recovery target are therefore not measured.
-- The specification has no rule yet that releases the atomic replay entries
-  of idle QPs (design review DR-16): once the cache is built, a full cache
-  refuses atomics of other QPs with a receiver-not-ready NAK until the
-  idle QPs send again.
 - The RX_BYTES counter is not fed and reads 0.
 - `gdr_retx` resends a selectively NAKed PSN on every selective NAK, not at
   most once per recovery round as the protocol model requires.
