@@ -116,9 +116,9 @@ Units
        refill and the grant each scheduler turn carries, and the pacing
        wheel that releases limited QPs at their deadlines
    * - ``gdr_read_atomic``
-     - Not built. Planned to serve READ responses (32 in flight) and
-       atomics with the replay cache. READ and atomic requests are refused
-       with a NAK.
+     - READ responses (32 entries) and atomics, with their own translation,
+       DMA and transmit-cell traffic. Built and tested alone, not yet
+       connected, so READ and atomic requests are still refused with a NAK.
    * - ``gdr_completion``
      - CQ table, completion writes in order behind the placement tickets,
        MSI vector table
@@ -156,7 +156,8 @@ Context cache and the two pipelines
 Lines and banks
 ---------------
 
-A context line is 256 bytes in host memory. In the cache it is split by
+A context line is 512 bytes in host memory, of which the engine uses the
+first 320. In the cache it is split by
 owner into banks indexed by slot (1,024 slots, four ways, 256 sets indexed
 by QPN bits 7:0).
 
@@ -184,6 +185,11 @@ by QPN bits 7:0).
      - 1,024 x 1,024 bits
      - Pipeline B
      - Pipeline B, write-backs
+   * - REC
+     - ``gdr_rec_t``, bytes 256 to 319
+     - 1,024 x 512 bits, beside RSP
+     - Pipeline A
+     - Pipeline A, write-backs
 
 Logically the banks form one context RAM with byte lanes and two ports,
 port A for the receive side and port B for the send side. It follows the
@@ -194,9 +200,9 @@ takes port A's byte, and a lane nobody writes keeps its byte. The ownership
 table gives every lane to one writer, so a lane written by both ports is a
 design error. The cache's checker asserts it never happens. Each bank is a
 one-read, one-write array behind ``gdr_ram_1r1w``, and CFG is kept once per
-pipeline, so no bank needs a third port. A fill writes CFG and RSP through
-an issue slot of pipeline A and CFG and REQ through an issue slot of
-pipeline B. A write-back reads RSP and REQ the same way.
+pipeline, so no bank needs a third port. A fill writes CFG, RSP and REC
+through an issue slot of pipeline A and CFG and REQ through an issue slot of
+pipeline B. A write-back reads RSP, REC and REQ the same way.
 
 Pipeline stages
 ---------------
@@ -306,7 +312,7 @@ Misses and pending lists
 ------------------------
 
 A lookup that misses takes one of 16 miss entries and reads the line in one
-4-beat burst. The operation is parked in its QP's pending list. Later
+5-beat burst. The operation is parked in its QP's pending list. Later
 operations for the same QP, from either pipeline, are appended to that list
 in arrival order, also while the list replays after the fill, so the order
 per QP and per pipeline holds. The lists share a pool of 256 entries.
@@ -327,7 +333,7 @@ A slot is pinned from a packet's HEAD until its TAIL has left pipeline A,
 while any other operation for it is in either pipeline or in a pending
 list, while its QP is in the scheduler's ready set, and while its fill or
 write-back runs. The victim is the least recently used way that is not
-pinned. A dirty victim writes back RSP and REQ (three beats) before the
+pinned. A dirty victim writes back RSP, REQ and REC (four beats) before the
 slot is refilled.
 
 When every way of a set is pinned, the miss waits in its pending list. Pins
@@ -656,23 +662,61 @@ earlier.
 READ and atomic responder
 =========================
 
-``gdr_read_atomic`` and the requester's outstanding-request table are not
-built, and ``gdr_rsp_seq`` refuses READ and atomic requests with a NAK. The
-rest of this section gives the planned design.
+``gdr_read_atomic`` is built and tested on its own bench, but it is not yet
+connected in ``gdr_engine``, and ``gdr_rsp_seq`` still refuses READ and
+atomic requests with a NAK. The requester's outstanding-request table is not
+built.
 
-A READ request takes one of 32 response entries. The responder translates
-the source, reads it through the DMA and sends responses of one MTU each.
-An atomic is an 8-byte read and an 8-byte write through the DMA, serialized
-per address. Its result is kept in one of four replay records in the QP's
-context line. The records form a bank of the context cache of their own
-(REC, 1,024 lines), owned by pipeline A and written back with RSP and REQ.
-Pipeline A writes the atomic's PSN into record ``k mod 4`` when it dispatches
-atomic ``k``, compares a duplicate's PSN with all four records in one stage,
-and clears the records behind the ``oldest_psn`` of every request. The
-result comes back as an atomic-done event of pipeline A. When the line has
-been evicted meanwhile, the event misses, waits in the QP's pending list and
-refills the line like any other event, so no slot is pinned while an atomic
-is on AXI.
+The sequence tracker hands each accepted READ or atomic to the responder's
+table of 32 entries (``gdr_rdat_table``), marked as held when it is ahead of
+``epsn``. A release names the QP, the new ``epsn`` and the placement ticket of
+the commit that moved it. The table then matches every held entry of the QP
+below ``epsn`` and queues them lowest PSN first, one every two cycles. A flush
+marks every entry of the QP. Held entries leave at once, and running ones stop
+issuing and leave once their last read has returned. A READ waits at the head
+of the run queue while an atomic of its QP is in the atomic engine.
+
+The READ engine (``gdr_rdat_read``) cuts one READ at a time into responses of
+one MTU. Each response reserves its cells in the transmit buffer, is
+translated in one or two pieces (one per 4 KB page) and read through
+``DMA_RDRSP``. The beats come back in order on that ID, and a fill stage
+shifts them so that the payload starts at byte 0 of its first cell, as the
+scheduler's transmit side does. Responses retire in order from a ring of 16
+records. A whole one goes to the framer as a ``TXC_RESP`` descriptor, and the
+cells of a failed or flushed one are freed by following a copy of their
+links. The engine keeps at most 512 cells reserved, which covers the
+400-cycle memory at line rate with 4 KB responses.
+
+The atomic engine (``gdr_rdat_atomic``) holds four atomics. Each is
+translated, reads its 8 bytes through ``DMA_ATOMIC`` once no older atomic of
+the same word is between its read and its write response, computes the new
+value in its own stage and writes it with byte strobes. After the write
+response it sends the atomic response and the atomic-done event, in order.
+
+The result is kept in one of four replay records in the QP's context line.
+The records (REC) are cached beside RSP in pipeline A's bank of 1,024 lines,
+so they are filled, forwarded between back-to-back operations and written
+back exactly as RSP is, and the execute stage sees them next to RSP. Pipeline A
+writes the atomic's PSN into record ``k mod 4`` when it dispatches atomic
+``k``, compares a duplicate's PSN with all four records in one stage, and
+clears the records behind the ``oldest_psn`` of every request. The result
+comes back as an atomic-done event of pipeline A (``PA_ATOMIC_DONE``). When
+the line has been evicted meanwhile, the event misses, waits in the QP's
+pending list and refills the line like any other event, so no slot is pinned
+while an atomic is on AXI. The sequence tracker does not yet read or
+write the records, so they pass through pipeline A unchanged.
+
+The sequence tracker's side is not built. As planned, it hands a checked
+READ or atomic at ``epsn`` to the table at once and one ahead of ``epsn``
+as held, keeping the last entry for ``epsn`` from the free count that the
+table reports. Every move of ``epsn`` sends a release with the placement
+ticket of the commit that made it, and every error or MODIFY to RESET or
+ERROR sends a flush. An atomic at ``epsn`` takes its record in the same
+execute stage. A held atomic takes its record through a dispatch event that
+the table sends into pipeline A when it releases the atomic, because only
+then is its place in the QP's atomic order known. A duplicate atomic older
+than ``epsn`` that finds a done record is handed to the responder as a
+replay, which sends the stored value without touching memory.
 
 At the requester, READ and atomic requests hold one of 64 entries in the
 outstanding-request table with a generation number carried in the tag. Each

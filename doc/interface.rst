@@ -1731,8 +1731,10 @@ records:
      - Dropped without an answer, because the response of the first
        execution is still to come
    * - No valid record with the PSN
-     - Dropped without an answer as a stale copy. The requester already
-       holds the result.
+     - Dropped without an answer as a stale copy. Either the requester
+       already holds the result, or the atomic was held ahead of ``epsn``,
+       has just been passed and has not yet taken its record, so its own
+       response is still to come.
 
 Every such duplicate is counted in RX_DUPLICATES. One that is answered is
 also acknowledged like any other duplicate, and one that is dropped is not.
@@ -2081,20 +2083,23 @@ message end that needs a completion is held the same way, and its entry is
 written when ``epsn`` moves past it.
 
 A READ response entry is freed when the last response of its READ has been
-handed to the transmit path, or when the atomic's response has. A READ or an
-atomic reads memory only after every earlier atomic of this engine has its
-write response, so it sees their results. Held entries of a QP are also freed
+handed to the transmit path, or when the atomic's response has. Requests run
+in the order in which ``epsn`` passes them. A READ reads memory only after
+every earlier atomic of its QP has its write response, so it sees their
+results, and an atomic reads its word only after every earlier atomic to the
+same 8-byte word has its write response. Held entries of a QP are also freed
 when a MODIFY moves the QP to RESET or ERROR, or when the QP enters the error
 state for any other cause, so a peer that gives up never leaves entries
 behind. An entry whose reads are still on AXI at that moment is freed only
 after its last read response, and the data is discarded. Nothing more is
 sent for the QP.
 
-A READ takes its data when it runs, so it can observe a WRITE of its own QP
-that follows it in PSN order, unless the requester fenced the later WQE. This
-happens when a READ response is lost and the re-request runs after the later
-WRITE has been placed. You fence the WRITE (``fence`` in the send WQE) when
-the READ must see only the older data.
+A READ takes its data when it runs, so it can observe a WRITE or an atomic of
+its own QP that follows it in PSN order, unless the requester fenced the later
+WQE. This happens when a READ response is lost and the re-request runs after
+the later request has been placed or executed, and also when a long READ is
+still reading while a later atomic runs. You fence the later WQE (``fence`` in
+the send WQE) when the READ must see only the older data.
 
 A packet with CE (`Ethernet, IP and UDP`_) that passes step 1 makes the QP
 send a CNP, whatever its class.
@@ -2439,8 +2444,11 @@ ACKs do not wait for tickets.
    * - A READ and a later WRITE of its QP to the same range
      - The READ may return the WRITE's data, for example in a re-request,
        unless the WRITE's WQE is fenced (`Commit`_)
-   * - A READ or atomic after an atomic to the same address
+   * - A READ or atomic after an atomic of the same QP to the same address
      - The atomic's result is seen
+   * - A READ and a later atomic of its QP to the same address
+     - The READ may return the atomic's result unless the atomic's WQE is
+       fenced (`Commit`_)
    * - Two atomics to one address, any QPs
      - Executed one after the other, the second seeing the first's result.
        Which goes first follows PSN order on one QP and is free across QPs.
@@ -3244,10 +3252,9 @@ specification from a test of this version.
        does a duplicate READ older than ``epsn`` that passes its region
        check. A new atomic at ``epsn`` gets a receiver-not-ready NAK
        (RX_DROP_RNR). A duplicate atomic is acknowledged.
-   * - Context line of 512 bytes with replay records
-     - Lines are placed at ``QPC_BASE + n * 256``. A fill reads bytes 0 to
-       255 in four beats and a write-back writes bytes 64 to 255 in three.
-       REC is neither read nor written.
+   * - Replay records
+     - REC is read and written back with the line, but no atomic is
+       executed, so every record keeps the value you wrote.
    * - READ and atomic requester (outstanding-request table)
      - READ and atomic responses are dropped and counted in RX_STALE.
    * - Message-end records for WRITE with immediate

@@ -40,7 +40,7 @@ package gdr_pkg;
   localparam int unsigned DMA_ID_W = 4;
   localparam int unsigned DMA_LEN_W = 13;  // bytes per client request, 1 to 4,096
   localparam int unsigned BEAT_IDX_W = 7;  // beats of one frame, up to 72
-  localparam int unsigned LINE_BYTES = 256;
+  localparam int unsigned LINE_BYTES = 512;
   localparam int unsigned FRAME_BYTES_W = 13;  // bytes of an accepted frame, up to 4,202
   localparam int unsigned KEEP_COUNT_W = $clog2(KEEP_W) + 1;
 
@@ -644,13 +644,14 @@ package gdr_pkg;
 
   // Context pipeline operations
   typedef enum logic [3:0] {
-    PA_RX        = 4'd0,  // request packet event
-    PA_RQ_DB     = 4'd1,  // receive doorbell, aux = producer index
-    PA_RWQE      = 4'd2,  // receive WQE returned, aux = WQE index
-    PA_ERROR     = 4'd3,  // error event from pipeline B, aux = status
-    PA_CMD       = 4'd4,  // QP command, aux = command
-    PA_ACK_FLUSH = 4'd5,  // coalescing time reached, send the owed ACK
-    PA_ADVANCE   = 4'd6   // move ePSN over a marked run, aux = gdr_rsp_pkg advance
+    PA_RX          = 4'd0,  // request packet event
+    PA_RQ_DB       = 4'd1,  // receive doorbell, aux = producer index
+    PA_RWQE        = 4'd2,  // receive WQE returned, aux = WQE index
+    PA_ERROR       = 4'd3,  // error event from pipeline B, aux = status
+    PA_CMD         = 4'd4,  // QP command, aux = command
+    PA_ACK_FLUSH   = 4'd5,  // coalescing time reached, send the owed ACK
+    PA_ADVANCE     = 4'd6,  // move ePSN over a marked run, aux = gdr_rsp_pkg advance
+    PA_ATOMIC_DONE = 4'd7   // atomic result for its replay record, rx.psn = PSN, aux = result
   } gdr_pa_kind_e;
 
   typedef enum logic [3:0] {

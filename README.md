@@ -138,14 +138,12 @@ one issue and its reason.
   afterwards, because the receive queue and the later send WQEs are not
   flushed yet.
 - Not built: the SEND receive side (receive WQE fetch and message-end
-  records), READ and atomics at both ends (`gdr_read_atomic`, the
-  outstanding-request table, the replay records). Without message-end
-  records, an out-of-order end of a WRITE with immediate is refused with a
-  selective NAK.
-- The specification has no rule yet that releases the atomic replay entries
-  of idle QPs (design review DR-16): once the cache is built, a full cache
-  refuses atomics of other QPs with a receiver-not-ready NAK until the
-  idle QPs send again.
+  records), READ and atomics at the requester (the outstanding-request
+  table) and the sequence tracker's hand-over of READs and atomics to
+  `gdr_read_atomic`, which is built, connected and tested on its own bench
+  but receives no request yet. Without message-end records, an
+  out-of-order end of a WRITE with immediate is refused with a selective
+  NAK.
 - A context fill that ends with a DMA error discards the timer expiries and
   doorbells waiting for that QP, so the QP can keep packets outstanding
   without a timeout. Software must reset the engine after a context DMA
