@@ -30,10 +30,10 @@ rtl/mem_protect/gdr_mpt_rx_check.sv
 rtl/mem_protect/gdr_mpt_xlate.sv
 rtl/mem_protect/gdr_mem_protect.sv
 rtl/pkt_buffer/gdr_pkt_buffer.sv
+rtl/read_req/gdr_read_req_pkg.sv
 rtl/placement/gdr_place_pkg.sv
 rtl/placement/gdr_place_mover.sv
 rtl/placement/gdr_placement.sv
-rtl/read_req/gdr_read_req_pkg.sv
 rtl/read_req/gdr_read_req.sv
 rtl/regs/gdr_regs_pkg.sv
 rtl/regs/gdr_regs_counters.sv

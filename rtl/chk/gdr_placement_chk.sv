@@ -2,6 +2,7 @@
 
 module gdr_placement_chk
   import gdr_pkg::*;
+  import gdr_read_req_pkg::*;
 #(
     parameter int XLATE_DEPTH = 16,
     localparam int CREDIT_W = $clog2(XLATE_DEPTH + 1)
@@ -14,6 +15,9 @@ module gdr_placement_chk
     input logic                          ctx_place_drop_valid,
     input logic                          ctx_place_drop_ready,
     input gdr_place_req_t                ctx_place_drop,
+    input logic                          rdreq_place_req_valid,
+    input logic                          rdreq_place_req_ready,
+    input ort_place_t                    rdreq_place_req,
     input logic                          place_mpt_xlate_req_valid,
     input logic                          place_mpt_xlate_req_ready,
     input gdr_xlate_req_t                place_mpt_xlate_req,
@@ -53,6 +57,18 @@ module gdr_placement_chk
       ctx_place_drop_valid && $stable(
       ctx_place_drop
   ));
+
+  rdreq_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rdreq_place_req_valid && !rdreq_place_req_ready |=>
+      rdreq_place_req_valid && $stable(
+      rdreq_place_req
+  ));
+
+  // READ data and atomic results are not placed in this version
+  rdreq_drop_only :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rdreq_place_req_valid |-> rdreq_place_req.kind == PL_DROP);
 
   xlate_held :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -149,6 +165,9 @@ bind gdr_placement gdr_placement_chk #(
     .ctx_place_drop_valid     (ctx_place_drop_valid),
     .ctx_place_drop_ready     (ctx_place_drop_ready),
     .ctx_place_drop           (ctx_place_drop),
+    .rdreq_place_req_valid    (rdreq_place_req_valid),
+    .rdreq_place_req_ready    (rdreq_place_req_ready),
+    .rdreq_place_req          (rdreq_place_req),
     .place_mpt_xlate_req_valid(place_mpt_xlate_req_valid),
     .place_mpt_xlate_req_ready(place_mpt_xlate_req_ready),
     .place_mpt_xlate_req      (place_mpt_xlate_req),

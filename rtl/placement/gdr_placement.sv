@@ -3,6 +3,7 @@
 module gdr_placement
   import gdr_pkg::*;
   import gdr_place_pkg::*;
+  import gdr_read_req_pkg::*;
 #(
     parameter int XLATE_DEPTH = 16,
     parameter int WAIT_DEPTH  = 16,
@@ -19,6 +20,11 @@ module gdr_placement
     input  logic           ctx_place_drop_valid,
     output logic           ctx_place_drop_ready,
     input  gdr_place_req_t ctx_place_drop,
+
+    // READ and atomic responses from the request table
+    input  logic       rdreq_place_req_valid,
+    output logic       rdreq_place_req_ready,
+    input  ort_place_t rdreq_place_req,
 
     // Receive cells
     input  gdr_rx_progress_t              parser_place_progress,
@@ -73,24 +79,59 @@ module gdr_placement
   logic           seg_load;
   logic           take_drop;
   logic           last_drop_q;
+  logic           drop_valid;
+  logic           use_rdreq;
+  logic           last_rdreq_q;
+  gdr_place_req_t rdreq_drop;
+  gdr_place_req_t drop_req;
+  logic           unused_rdreq_fields;
+
+  // Free the cells of READ responses. Their placement is not built, so every
+  // request of the table is a drop.
+  always_comb begin
+    rdreq_drop = '0;
+    rdreq_drop.kind = PL_DROP;
+    rdreq_drop.qpn = rdreq_place_req.qpn;
+    rdreq_drop.head_cell = rdreq_place_req.head_cell;
+    rdreq_drop.pay_offset = rdreq_place_req.pay_offset;
+    rdreq_drop.pay_len = rdreq_place_req.pay_len;
+  end
+
+  assign unused_rdreq_fields = ^{
+      rdreq_place_req.kind,
+      rdreq_place_req.atomic,
+      rdreq_place_req.entry,
+      rdreq_place_req.vaddr,
+      rdreq_place_req.key,
+      rdreq_place_req.pd,
+      rdreq_place_req.data
+  };
+
+  // Alternate the two drop sources
+  assign drop_valid = ctx_place_drop_valid || rdreq_place_req_valid;
+  assign use_rdreq = rdreq_place_req_valid && (!ctx_place_drop_valid || !last_rdreq_q);
+  assign drop_req = use_rdreq ? rdreq_drop : ctx_place_drop;
 
   assign seg_load = !seg_valid_q || seg_done;
-  assign take_drop = ctx_place_drop_valid && (!rspseq_place_req_valid || !last_drop_q);
+  assign take_drop = drop_valid && (!rspseq_place_req_valid || !last_drop_q);
   assign rspseq_place_req_ready = seg_load && !take_drop;
-  assign ctx_place_drop_ready = seg_load && take_drop;
+  assign ctx_place_drop_ready = seg_load && take_drop && !use_rdreq;
+  assign rdreq_place_req_ready = seg_load && take_drop && use_rdreq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seg_valid_q <= 1'b0;
-      last_drop_q <= 1'b0;
+      seg_valid_q  <= 1'b0;
+      last_drop_q  <= 1'b0;
+      last_rdreq_q <= 1'b0;
     end else if (seg_load) begin
-      seg_valid_q <= rspseq_place_req_valid || ctx_place_drop_valid;
-      if (rspseq_place_req_valid || ctx_place_drop_valid) last_drop_q <= take_drop;
+      seg_valid_q <= rspseq_place_req_valid || drop_valid;
+      if (rspseq_place_req_valid || drop_valid) last_drop_q <= take_drop;
+      if (take_drop) last_rdreq_q <= use_rdreq;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (seg_load) seg_q <= take_drop ? ctx_place_drop : rspseq_place_req;
+    if (seg_load) seg_q <= take_drop ? drop_req : rspseq_place_req;
   end
 
   // Split the payload at the 4 KB page boundary

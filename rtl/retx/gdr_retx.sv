@@ -3,6 +3,7 @@
 module gdr_retx
   import gdr_pkg::*;
   import gdr_retx_pkg::*;
+  import gdr_read_req_pkg::*;
 #(
     parameter int EXEC_SLACK = 8,
     parameter int OUT_DEPTH = 16,
@@ -47,6 +48,13 @@ module gdr_retx
     input  logic              retx_timer_free_ready,
     output logic [ TMR_W-1:0] retx_timer_free_handle,
 
+    // READ and atomic responses and QP errors for the request table
+    output logic                   retx_rdreq_event_valid,
+    input  logic                   retx_rdreq_event_ready,
+    output ort_event_t             retx_rdreq_event,
+    output logic                   retx_rdreq_kill_valid,
+    output logic       [QPN_W-1:0] retx_rdreq_kill_qpn,
+
     // Requester completions
     output logic         retx_cpl_req_valid,
     input  logic         retx_cpl_req_ready,
@@ -79,6 +87,8 @@ module gdr_retx
   timer_req_t exec_timer;
   logic       exec_err_valid;
   gdr_pa_op_t exec_err;
+  logic       exec_resp_valid;
+  ort_event_t exec_resp;
 
   gdr_retx_exec u_exec (
       .clk                 (clk),
@@ -96,6 +106,10 @@ module gdr_retx
       .exec_timer          (exec_timer),
       .exec_err_valid      (exec_err_valid),
       .exec_err            (exec_err),
+      .exec_resp_valid     (exec_resp_valid),
+      .exec_resp           (exec_resp),
+      .exec_kill_valid     (retx_rdreq_kill_valid),
+      .exec_kill_qpn       (retx_rdreq_kill_qpn),
       .exec_stat_ack_rx    (retx_regs_ack_rx),
       .exec_stat_nak_rx    (retx_regs_nak_rx),
       .exec_stat_cnp_rx    (retx_regs_cnp_rx),
@@ -329,6 +343,30 @@ module gdr_retx
 
   assign unused_cpl_status = ^{cpl_count, cpl_almost_full};
 
+  // READ and atomic responses for the request table
+  logic               resp_in_ready;
+  logic               resp_almost_full;
+  logic [COUNT_W-1:0] resp_count;
+  logic               unused_resp_status;
+
+  gdr_fifo #(
+      .T    (ort_event_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_resp_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (exec_resp_valid),
+      .in_ready   (resp_in_ready),
+      .in_data    (exec_resp),
+      .out_valid  (retx_rdreq_event_valid),
+      .out_ready  (retx_rdreq_event_ready),
+      .out_data   (retx_rdreq_event),
+      .count      (resp_count),
+      .almost_full(resp_almost_full)
+  );
+
+  assign unused_resp_status = ^{resp_in_ready, resp_almost_full};
+
   // ---------------------------------------------------------------------
   // Room for every operation the cache may have issued
   // ---------------------------------------------------------------------
@@ -343,6 +381,7 @@ module gdr_retx
       (SUM_W'(job_count) + SUM_W'(busy_job) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(run_count) + SUM_W'(busy_run) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(timer_count) + SUM_W'(exec_timer_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
-      (SUM_W'(err_count) + SUM_W'(exec_err_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN));
+      (SUM_W'(err_count) + SUM_W'(exec_err_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
+      (SUM_W'(resp_count) + SUM_W'(exec_resp_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN));
 
 endmodule

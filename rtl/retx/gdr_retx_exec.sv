@@ -3,6 +3,7 @@
 module gdr_retx_exec
   import gdr_pkg::*;
   import gdr_retx_pkg::*;
+  import gdr_read_req_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -29,6 +30,12 @@ module gdr_retx_exec
     // Error event to pipeline A, registered
     output logic       exec_err_valid,
     output gdr_pa_op_t exec_err,
+
+    // READ and atomic responses and QP errors for the request table, registered
+    output logic                   exec_resp_valid,
+    output ort_event_t             exec_resp,
+    output logic                   exec_kill_valid,
+    output logic       [QPN_W-1:0] exec_kill_qpn,
 
     // Counter pulses, registered
     output logic exec_stat_ack_rx,
@@ -83,6 +90,7 @@ module gdr_retx_exec
   logic             rx_whole;
   logic             rx_ack;
   logic             rx_cnp;
+  logic             rx_resp;
   logic             syn_known;
   logic [PSN_W-1:0] cum_next;
   logic             ack_forward;
@@ -102,6 +110,7 @@ module gdr_retx_exec
   assign rx_whole = (op.rx.kind == RXE_FULL) && op.rx.crc_ok && op.rx.mac_ok;
   assign rx_ack = is_rx && rx_whole && (op.rx.opcode == OP_ACK);
   assign rx_cnp = is_rx && rx_whole && (op.rx.opcode == OP_CNP);
+  assign rx_resp = is_rx && ((op.rx.opcode == OP_READ_RESP) || (op.rx.opcode == OP_ATOMIC_RESP));
   assign syn_known = (ack.syndrome <= SYN_NAK_SEL);
 
   // Take the cumulative PSN when it lies between the acknowledged and the next PSN
@@ -348,6 +357,8 @@ module gdr_retx_exec
       exec_confirm_valid <= 1'b0;
       exec_timer_valid <= 1'b0;
       exec_err_valid <= 1'b0;
+      exec_resp_valid <= 1'b0;
+      exec_kill_valid <= 1'b0;
       exec_stat_ack_rx <= 1'b0;
       exec_stat_nak_rx <= 1'b0;
       exec_stat_cnp_rx <= 1'b0;
@@ -362,10 +373,12 @@ module gdr_retx_exec
       exec_confirm_valid <= is_confirm;
       exec_timer_valid <= timer_free || timer_reinsert || timer_timeout;
       exec_err_valid <= own_error;
+      exec_resp_valid <= rx_resp;
+      exec_kill_valid <= enter_error;
       exec_stat_ack_rx <= ack_ok && (ack.syndrome == SYN_ACK);
       exec_stat_nak_rx <= ack_ok && (ack.syndrome != SYN_ACK);
       exec_stat_cnp_rx <= rx_cnp && live;
-      exec_stat_stale <= is_rx && live && !rx_cnp && !ack_ok;
+      exec_stat_stale <= is_rx && live && !rx_cnp && !ack_ok && !rx_resp;
       exec_stat_drop_state <= is_rx && !live;
       exec_stat_retx <= is_confirm && confirm_keep;
       exec_stat_timeout <= timer_timeout || timer_retry_err;
@@ -386,6 +399,22 @@ module gdr_retx_exec
       exec_timer.qpn <= op.qpn;
       exec_timer.deadline <= timer_timeout ? new_deadline : req.deadline;
     end
+    if (rx_resp) begin
+      exec_resp.kind <= op.rx.kind;
+      exec_resp.live <= live;
+      exec_resp.qpn <= op.qpn;
+      exec_resp.psn <= op.rx.psn;
+      exec_resp.opcode <= op.rx.opcode;
+      exec_resp.tag <= (op.rx.opcode == OP_READ_RESP) ? op.rx.ext.read_resp.tag :
+          op.rx.ext.atomic_resp.tag;
+      exec_resp.offset <= (op.rx.opcode == OP_READ_RESP) ? op.rx.ext.read_resp.offset : '0;
+      exec_resp.head_cell <= op.rx.head_cell;
+      exec_resp.pay_offset <= op.rx.pay_offset;
+      exec_resp.pay_len <= op.rx.pay_len;
+      exec_resp.good <= op.rx.crc_ok && op.rx.mac_ok;
+      exec_resp.orig <= op.rx.ext.atomic_resp.orig;
+    end
+    if (enter_error) exec_kill_qpn <= op.qpn;
     if (own_error) begin
       exec_err <= '0;
       exec_err.kind <= PA_ERROR;

@@ -110,7 +110,7 @@ module gdr_engine
   localparam int unsigned XLATE_CLIENTS = 2;
   localparam int unsigned XLATE_PLACE = 0;
   localparam int unsigned XLATE_TXPAY = 1;
-  localparam int unsigned INIT_SOURCES = 6;
+  localparam int unsigned INIT_SOURCES = 7;
   localparam int unsigned CELL_COUNT_W = $clog2(CELLS + 1);
   // The cache issues at most this many operations ahead of its execute stage
   localparam int unsigned SCHED_EXEC_SLACK = 8;
@@ -343,6 +343,30 @@ module gdr_engine
   /* verilator lint_on UNUSEDSIGNAL */
   logic retx_regs_qp_error;
 
+  // Outstanding READ and atomic requests
+  logic retx_rdreq_event_valid;
+  logic retx_rdreq_event_ready;
+  gdr_read_req_pkg::ort_event_t retx_rdreq_event;
+  logic retx_rdreq_kill_valid;
+  logic [QPN_W-1:0] retx_rdreq_kill_qpn;
+  logic rdreq_place_req_valid;
+  logic rdreq_place_req_ready;
+  gdr_read_req_pkg::ort_place_t rdreq_place_req;
+  logic rdreq_regs_stale;
+  logic rdreq_init_done;
+  // The scheduler takes no entry yet, so nothing is offered, reported or
+  // asked again
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rdreq_sched_alloc_valid;
+  logic [RTAG_W-1:0] rdreq_sched_alloc_tag;
+  logic rdreq_retx_report_valid;
+  gdr_read_req_pkg::ort_report_t rdreq_retx_report;
+  logic rdreq_sched_range_valid;
+  gdr_read_req_pkg::ort_range_t rdreq_sched_range;
+  logic [ORT_W:0] rdreq_free_count;
+  logic retx_rdreq_lookup_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Memory protection
   logic mpt_regs_init_done;
   logic regs_mpt_region_wr_valid;
@@ -401,6 +425,7 @@ module gdr_engine
   assign rx_axis_tready = parser_rx_tready && rx_gate;
 
   assign unit_regs_init_done = {
+    rdreq_init_done,
     cpl_init_done,
     timer_init_done,
     mpt_regs_init_done,
@@ -608,6 +633,9 @@ module gdr_engine
       .ctx_place_drop_valid     (ctx_place_drop_valid),
       .ctx_place_drop_ready     (ctx_place_drop_ready),
       .ctx_place_drop           (ctx_place_drop),
+      .rdreq_place_req_valid    (rdreq_place_req_valid),
+      .rdreq_place_req_ready    (rdreq_place_req_ready),
+      .rdreq_place_req          (rdreq_place_req),
       .parser_place_progress    (parser_place_progress),
       .place_rxbuf_rd_valid     (place_rxbuf_rd_valid),
       .place_rxbuf_rd_cell      (place_rxbuf_rd_cell),
@@ -1072,6 +1100,7 @@ module gdr_engine
     unit_regs_stat[STAT_NAK_RX][0] = retx_regs_nak_rx;
     unit_regs_stat[STAT_CNP_RX][0] = retx_regs_cnp_rx;
     unit_regs_stat[STAT_RX_STALE][0] = retx_regs_stale;
+    unit_regs_stat[STAT_RX_STALE][1] = rdreq_regs_stale;
     unit_regs_stat[STAT_RETX_PACKETS][0] = retx_regs_retx;
     unit_regs_stat[STAT_TIMEOUTS][0] = retx_regs_timeout;
     unit_regs_stat[STAT_CQ_OVERFLOWS][0] = cpl_regs_cq_overflow;
@@ -1098,6 +1127,11 @@ module gdr_engine
       .retx_ctx_err_valid        (pa_client_valid[PA_CL_RETX]),
       .retx_ctx_err_ready        (pa_client_ready[PA_CL_RETX]),
       .retx_ctx_err              (pa_client_op[PA_CL_RETX]),
+      .retx_rdreq_event_valid    (retx_rdreq_event_valid),
+      .retx_rdreq_event_ready    (retx_rdreq_event_ready),
+      .retx_rdreq_event          (retx_rdreq_event),
+      .retx_rdreq_kill_valid     (retx_rdreq_kill_valid),
+      .retx_rdreq_kill_qpn       (retx_rdreq_kill_qpn),
       .retx_cpl_req_valid        (retx_cpl_req_valid),
       .retx_cpl_req_ready        (retx_cpl_req_ready),
       .retx_cpl_req              (retx_cpl_req),
@@ -1118,6 +1152,41 @@ module gdr_engine
       .retx_regs_timeout         (retx_regs_timeout),
       .retx_regs_retry_err       (retx_regs_retry_err),
       .retx_regs_qp_error        (retx_regs_qp_error)
+  );
+
+  // Outstanding READ and atomic requests
+  gdr_read_req u_read_req (
+      .clk                     (clk),
+      .rst_n                   (engine_rst_n),
+      .rdreq_sched_alloc_valid (rdreq_sched_alloc_valid),
+      .rdreq_sched_alloc_tag   (rdreq_sched_alloc_tag),
+      .sched_rdreq_alloc_valid (1'b0),
+      .sched_rdreq_alloc       ('0),
+      .sched_rdreq_target_valid(1'b0),
+      .sched_rdreq_target      ('0),
+      .retx_rdreq_event_valid  (retx_rdreq_event_valid),
+      .retx_rdreq_event_ready  (retx_rdreq_event_ready),
+      .retx_rdreq_event        (retx_rdreq_event),
+      .retx_rdreq_lookup_valid (1'b0),
+      .retx_rdreq_lookup_ready (retx_rdreq_lookup_ready),
+      .retx_rdreq_lookup       ('0),
+      .retx_rdreq_kill_valid   (retx_rdreq_kill_valid),
+      .retx_rdreq_kill_qpn     (retx_rdreq_kill_qpn),
+      .rdreq_place_req_valid   (rdreq_place_req_valid),
+      .rdreq_place_req_ready   (rdreq_place_req_ready),
+      .rdreq_place_req         (rdreq_place_req),
+      .place_rdreq_done_valid  (1'b0),
+      .place_rdreq_done_entry  ('0),
+      .place_rdreq_done_status ('0),
+      .rdreq_retx_report_valid (rdreq_retx_report_valid),
+      .rdreq_retx_report_ready (1'b1),
+      .rdreq_retx_report       (rdreq_retx_report),
+      .rdreq_sched_range_valid (rdreq_sched_range_valid),
+      .rdreq_sched_range_ready (1'b1),
+      .rdreq_sched_range       (rdreq_sched_range),
+      .rdreq_regs_stale        (rdreq_regs_stale),
+      .rdreq_free_count        (rdreq_free_count),
+      .rdreq_init_done         (rdreq_init_done)
   );
 
   // Timer wheel

@@ -2,6 +2,7 @@
 
 module tb_retx;
   import gdr_pkg::*;
+  import gdr_read_req_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int MTU = 1024;
@@ -51,6 +52,10 @@ module tb_retx;
   logic                        free_valid;
   logic                        free_ready;
   logic           [ TMR_W-1:0] free_handle;
+  logic                        resp_valid;
+  ort_event_t                  resp;
+  logic                        kill_valid;
+  logic           [ QPN_W-1:0] kill_qpn;
   logic                        cpl_valid;
   logic                        cpl_ready;
   gdr_cpl_req_t                cpl;
@@ -84,6 +89,11 @@ module tb_retx;
       .retx_timer_free_valid     (free_valid),
       .retx_timer_free_ready     (free_ready),
       .retx_timer_free_handle    (free_handle),
+      .retx_rdreq_event_valid    (resp_valid),
+      .retx_rdreq_event_ready    (1'b1),
+      .retx_rdreq_event          (resp),
+      .retx_rdreq_kill_valid     (kill_valid),
+      .retx_rdreq_kill_qpn       (kill_qpn),
       .retx_cpl_req_valid        (cpl_valid),
       .retx_cpl_req_ready        (cpl_ready),
       .retx_cpl_req              (cpl),
