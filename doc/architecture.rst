@@ -108,8 +108,11 @@ Units
      - Execute stage of pipeline B for ACKs, responses, timers, errors and
        retransmission: go-back rounds, selective resends, confirm verdicts,
        retry limit, the completion walker, requester completions and error
-       flushes. The retransmission bitmap pool and the outstanding READ and
-       atomic table are not built.
+       flushes. The retransmission bitmap pool is not built.
+   * - ``gdr_read_req``
+     - Outstanding READ and atomic requests at the requester: 64 entries
+       with generations, response bitmaps, placement requests, retirement
+       and the walk of missing ranges
    * - ``gdr_timer_wheel``
      - Retransmission timeouts and pacing deadlines for every QP with data
        outstanding
@@ -471,9 +474,9 @@ it early but never late.
 READ and atomic responder
 =========================
 
-``gdr_read_atomic`` and the requester's outstanding-request table are not
-built, and ``gdr_rsp_seq`` refuses READ and atomic requests with a NAK. The
-rest of this section gives the planned design.
+``gdr_read_atomic`` is not built, and ``gdr_rsp_seq`` refuses READ and
+atomic requests with a NAK. The rest of this section gives the planned
+design.
 
 A READ request takes one of 32 response entries. The responder translates
 the source, reads it through the DMA and sends responses of one MTU each.
@@ -482,11 +485,156 @@ per address. Its result is kept in a 64-entry replay cache keyed by QPN and
 PSN and freed by the requester's oldest unacknowledged PSN carried in later
 requests.
 
-At the requester, READ and atomic requests hold one of 64 entries in the
-outstanding-request table with a generation number carried in the tag. Each
-entry keeps a bitmap of the response indices received, so responses are
-placed in any order and only missing ranges are re-requested, under the
-original PSN.
+Outstanding-request table
+=========================
+
+At the requester, ``gdr_read_req`` holds every READ and atomic request whose
+response is not yet complete and written. It has 64 entries. A request
+takes one entry and one PSN, and a READ of more than 256 MTUs is sent as
+several requests with an entry each. The tag that a request carries, and
+that every response returns, names the entry and its generation.
+
+.. list-table:: Requester tag
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Meaning
+   * - 5:0
+     - Entry
+   * - 13:6
+     - Generation, incremented each time the entry is freed
+   * - 31:14
+     - 0
+
+A response whose generation differs from its entry's belongs to an earlier
+use of the entry and is dropped, so a late response never lands in the
+buffer of a newer request.
+
+Entry state
+-----------
+
+Each entry is split by how it is read.
+
+.. list-table:: Entry state
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Contents
+     - Held in
+     - Written
+   * - WQE index, READ or atomic, MTU, last response index, request length,
+       request start within the WQE
+     - ``gdr_ram_1r1w``, 64 x 91 bits
+     - When the scheduler takes the entry
+   * - Local target: ``laddr`` plus the request start, ``lkey``, domain
+     - ``gdr_ram_1r1w``, 64 x 112 bits
+     - When the transmit side reads the WQE
+   * - Bitmap of claimed response indices
+     - ``gdr_ram_1r1w``, 64 x 256 bits
+     - By the response pipeline
+   * - QPN, PSN, generation, committed responses, writes outstanding,
+       flags (fresh, complete, failed, killed)
+     - Flops
+     - Every stage
+
+QPN and PSN sit in flops so that a lookup by QPN and PSN, and the kill of a
+QP that enters the error state, compare all 64 entries in one cycle. The
+bitmap RAM is never cleared. A newly taken entry is marked fresh and reads
+as empty until its first bitmap write.
+
+Response pipeline
+-----------------
+
+Response events leave pipeline B's execute stage in ``gdr_retx`` with the
+QP state they found, and wait in a queue that ``gdr_retx`` counts in its
+execute-ready budget. The table takes one event a cycle. Stage 0 reads the
+three RAMs at the tag's entry. Stage 1 checks the event against the entry,
+writes the bitmap and issues the placement request. The bitmap written in
+one cycle is forwarded to a read of the same entry in the next, so
+responses of one request may follow each other back to back.
+
+A response is usable when its QP is live, the entry is held and neither
+failed nor killed, the generation, QPN and PSN match, the opcode matches
+the entry's kind, and for a READ the offset is a multiple of the MTU, names
+an index up to the last one, and the payload length is the MTU (the rest of
+the request for the last index). Its index must not be claimed yet.
+
+.. list-table:: Response events
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Event
+     - Action
+   * - HEAD
+     - A usable READ response claims its index and is placed cut-through.
+       Otherwise its cells are freed and, with the QP live, it is counted
+       in RX_STALE. The HEAD stays open until its TAIL.
+   * - TAIL
+     - With a good CRC and MAC status the open HEAD commits. Otherwise its
+       index is released, and the bytes already written are overwritten
+       when the range is asked again.
+   * - FULL
+     - A usable response with a good CRC and MAC status claims and commits
+       at once. A READ response is placed from its cells, and an atomic
+       result (``orig``) is written as 8 bytes. Anything else is dropped,
+       and counted in RX_STALE when its CRC and MAC status are good and the
+       QP is live.
+
+The response stream holds at most one open HEAD, because the parser never
+lets a HEAD pass the TAIL before it, so one register pairs every TAIL with
+its HEAD.
+
+Retirement
+----------
+
+An entry retires once it has no placement write outstanding and it is
+complete (every response committed), failed (a placement reported an error)
+or killed (its QP entered the error state). A retiring entry that was not
+killed is reported to ``gdr_retx`` with its QPN, PSN and status, which is
+OK or the failed write's status. The entry then returns to the free list
+and its generation advances. An entry under the open HEAD never retires.
+So an entry is freed only after its last AXI write response, also when its
+QP is in error.
+
+Missing ranges
+--------------
+
+When the last response of a request commits while others are missing, or
+when ``gdr_retx`` looks the request up by QPN and PSN (a timeout, or a
+retransmission of its PSN), the bitmap goes to the range walk. The walk
+finds each run of unclaimed indices in two cycles, first its start and then
+its end, and hands the scheduler one range at a time: QPN, PSN, tag, WQE
+index, request start, the range's offset within the request and its length
+in bytes, capped at the request length. The scheduler sends each range as a
+READ request under the original PSN and tag, so a re-request needs no new
+PSN and no window space. For an atomic the one range is the atomic itself.
+A walk stops when its entry retires, fails or is killed meanwhile.
+
+Connection in this version
+--------------------------
+
+The table is wired on the response side only. ``gdr_retx`` forwards every
+READ and atomic response and every QP error, and the table's placement
+requests reach ``gdr_placement`` as drops. The scheduler takes no entry,
+so every response finds none and is dropped. The following steps are
+planned and not built:
+
+* ``gdr_sched_exec`` takes the offered entry in the ``PB_SEND`` execute, as
+  it takes a timer entry, and waits while none is offered. It splits a READ
+  at 256 MTUs, sets the request's PSN bit in a ring of incomplete READ and
+  atomic requests in REQ bytes 96 to 127, and keeps bits 7:0 of the PSNs of
+  the last four atomics, so that atomic ``k + 4`` waits until the oldest
+  unacknowledged PSN has passed atomic ``k``.
+* The transmit side builds the READ request or atomic without payload and
+  writes the entry's local target.
+* In ``gdr_retx`` a response acknowledges the PSNs before its request, the
+  completion walker stops at a set ring bit, a report clears the bit, and a
+  timeout or a retransmission of a READ or atomic PSN looks the request up
+  instead of resending it.
+* ``gdr_placement`` places the table's requests without a placement ticket,
+  translates them with ``local_write``, writes atomic results from the
+  request, and returns one done per request with its status.
 
 Memory protection, DMA and completions
 ======================================
@@ -536,6 +684,9 @@ that every read checks, so a read and a write in one cycle never collide.
      - ``gdr_ram_1r1w``
    * - Out-of-order and retransmission bitmaps
      - 256 of 256 bits each
+     - ``gdr_ram_1r1w``
+   * - Outstanding-request table: bitmaps, static fields, local targets
+     - 64 each
      - ``gdr_ram_1r1w``
    * - Send WQE buffer, receive WQE buffer
      - Set by the scheduler, 64
@@ -612,6 +763,15 @@ receiver always accepts or the timing is fixed.
    * - ``place_done_ticket``
      - ticket
      - No ready, every ticket below it is done
+   * - ``retx_rdreq_event``
+     - ``ort_event_t``
+     - READ and atomic responses after pipeline B, in stream order
+   * - ``retx_rdreq_kill``
+     - QPN
+     - No ready, the QP entered the error state
+   * - ``rdreq_place_req``
+     - ``ort_place_t``
+     - Drops only in this version
 
 .. list-table:: Transmit side
    :header-rows: 1

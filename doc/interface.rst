@@ -3094,7 +3094,11 @@ specification from a test of this version.
        check. A new atomic at ``epsn`` gets a receiver-not-ready NAK
        (RX_DROP_RNR). A duplicate atomic is acknowledged.
    * - READ and atomic requester (outstanding-request table)
-     - READ and atomic responses are dropped and counted in RX_STALE.
+     - The table is built but no request takes an entry, because no READ or
+       atomic is sent. Every READ or atomic response therefore names no
+       outstanding request and is dropped. One for a QP that is READY and
+       not in error is counted once in RX_STALE. One that also fails its
+       CRC or MAC check may or may not be counted there.
    * - Out-of-order bitmaps at the responder
      - Every request ahead of ``epsn`` is dropped as in step 6 of the
        request checks, with one sequence NAK per ``epsn``. ACKs carry no

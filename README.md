@@ -129,8 +129,9 @@ one issue and its reason.
   afterwards, because the receive queue and the later send WQEs are not
   flushed yet.
 - Not built: the SEND receive side (receive WQE fetch and message-end
-  records), READ and atomics at both ends (`gdr_read_atomic`, the
-  outstanding-request table, the replay cache), both bitmap pools
+  records), READ and atomics at both ends (`gdr_read_atomic`, the replay
+  cache, and the send side and placement of the outstanding-request table,
+  whose table is built and wired only to drop responses), both bitmap pools
   (out-of-order acceptance and SACK marking), `gdr_rate_limiter` and the
   reaction to CNPs. The throughput target at the top level and the
   selective-recovery target are therefore not measured.
