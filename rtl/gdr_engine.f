@@ -34,6 +34,7 @@ rtl/read_req/gdr_read_req_pkg.sv
 rtl/placement/gdr_place_pkg.sv
 rtl/placement/gdr_place_mover.sv
 rtl/placement/gdr_placement.sv
+rtl/read_req/gdr_read_req_walk.sv
 rtl/read_req/gdr_read_req.sv
 rtl/regs/gdr_regs_pkg.sv
 rtl/regs/gdr_regs_counters.sv

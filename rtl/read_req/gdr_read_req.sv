@@ -56,9 +56,6 @@ module gdr_read_req
     output logic                    rdreq_init_done
 );
 
-  localparam int INDEX_W = RESP_IDX_W + 1;
-  localparam int HAVE_W = RESP_MAX + 1;
-
   // Entry state
   logic        [           ORT_ENTRIES-1:0]                   valid_q;
   logic        [           ORT_ENTRIES-1:0][   ORT_GEN_W-1:0] gen_q;
@@ -186,42 +183,12 @@ module gdr_read_req
   logic                                                       retire_report;
 
   // Range walk
-  logic                                                       walk_busy_q;
-  logic                                                       walk_end_phase_q;
-  ort_walk_t                                                  walk_q;
-  logic        [                HAVE_W-1:0]                   walk_have_q;
-  logic        [               INDEX_W-1:0]                   walk_cursor_q;
-  logic        [               INDEX_W-1:0]                   walk_start_q;
-  logic                                                       walk_load;
-  logic        [                HAVE_W-1:0]                   walk_missing;
-  logic                                                       walk_found;
-  logic        [               INDEX_W-1:0]                   walk_first_missing;
-  logic        [               INDEX_W-1:0]                   walk_first_present;
+  logic        [                 ORT_W-1:0]                   walk_entry;
+  logic        [             ORT_GEN_W-1:0]                   walk_gen;
   logic                                                       walk_live;
-  logic                                                       walk_emit;
-  logic        [             REQ_LEN_W+1:0]                   walk_end_bytes;
-  logic        [             REQ_LEN_W+1:0]                   walk_start_bytes;
-  logic        [             REQ_LEN_W+1:0]                   walk_len_bytes;
-  logic        [             REQ_LEN_W+1:0]                   walk_limit_bytes;
-  logic                                                       range_valid_q;
-  ort_range_t                                                 range_q;
 
   logic                                                       stale_q;
   logic                                                       unused_bits;
-
-  // Find the first set bit of a vector
-  function automatic logic [INDEX_W-1:0] first_set(logic [HAVE_W-1:0] bits);
-    logic [INDEX_W-1:0] index;
-    index = INDEX_W'(HAVE_W - 1);
-    for (int i = HAVE_W - 1; i >= 0; i--) begin
-      if (bits[i]) index = INDEX_W'(i);
-    end
-    return index;
-  endfunction
-
-  function automatic logic [HAVE_W-1:0] from_index(logic [INDEX_W-1:0] index);
-    return ~((HAVE_W'(1) << index) - HAVE_W'(1));
-  endfunction
 
   function automatic logic [ORT_W-1:0] first_entry(logic [ORT_ENTRIES-1:0] bits);
     logic [ORT_W-1:0] index;
@@ -237,7 +204,6 @@ module gdr_read_req
       event_tag.gen,
       event_tag.rsvd,
       s1_tag.entry,
-      walk_q.have,
       free_almost_full,
       walk_in_ready,
       place_in_ready,
@@ -703,78 +669,22 @@ module gdr_read_req
   // Range walk
   // ---------------------------------------------------------------------
 
-  // Find a missing run in two steps, its start and then its end
-  assign walk_load = !walk_busy_q && walk_out_valid;
-  assign walk_out_ready = walk_load;
-  assign walk_missing = ~walk_have_q & from_index(walk_cursor_q);
-  assign walk_found = (walk_missing != '0);
-  assign walk_first_missing = first_set(walk_missing);
-  assign walk_first_present = first_set(walk_have_q & from_index(walk_start_q));
-
   // Stop walking an entry that retired or failed meanwhile
-  assign walk_live = valid_q[walk_q.entry] && (gen_q[walk_q.entry] == walk_q.gen) &&
-      !killed_q[walk_q.entry] && !failed_q[walk_q.entry];
-  assign walk_emit = walk_busy_q && walk_end_phase_q && walk_live &&
-      (!range_valid_q || rdreq_sched_range_ready);
+  assign walk_live = valid_q[walk_entry] && (gen_q[walk_entry] == walk_gen) &&
+      !killed_q[walk_entry] && !failed_q[walk_entry];
 
-  // Convert response indices to bytes, the end capped at the request length
-  assign walk_start_bytes = (REQ_LEN_W + 2)'(walk_start_q) << walk_q.meta.mtu_shift;
-  assign walk_limit_bytes = (REQ_LEN_W + 2)'(walk_q.meta.len);
-  assign walk_end_bytes = ((REQ_LEN_W + 2)'(walk_first_present) << walk_q.meta.mtu_shift);
-  assign walk_len_bytes = ((walk_end_bytes < walk_limit_bytes) ? walk_end_bytes :
-      walk_limit_bytes) - walk_start_bytes;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_busy_q <= 1'b0;
-      walk_end_phase_q <= 1'b0;
-    end else if (walk_load) begin
-      walk_busy_q <= 1'b1;
-      walk_end_phase_q <= 1'b0;
-    end else if (walk_busy_q && !walk_end_phase_q) begin
-      walk_busy_q <= walk_found;
-      walk_end_phase_q <= walk_found;
-    end else if (walk_busy_q && !walk_live) begin
-      walk_busy_q <= 1'b0;
-    end else if (walk_emit) begin
-      walk_end_phase_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_load) begin
-      walk_q <= walk_out;
-      walk_have_q <= {1'b1, walk_out.have};
-      walk_cursor_q <= '0;
-    end else if (walk_emit) begin
-      walk_cursor_q <= walk_first_present;
-    end
-    if (walk_busy_q && !walk_end_phase_q && walk_found) walk_start_q <= walk_first_missing;
-  end
-
-  // Hold the range until the scheduler takes it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      range_valid_q <= 1'b0;
-    end else if (walk_emit || rdreq_sched_range_ready) begin
-      range_valid_q <= walk_emit;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_emit) begin
-      range_q.qpn <= walk_q.qpn;
-      range_q.psn <= walk_q.psn;
-      range_q.tag <= ort_tag(walk_q.entry, walk_q.gen);
-      range_q.wqe_index <= walk_q.meta.wqe_index;
-      range_q.kind <= walk_q.meta.kind;
-      range_q.start <= walk_q.meta.start;
-      range_q.offset <= 32'(walk_start_bytes);
-      range_q.len <= 32'(walk_len_bytes);
-    end
-  end
-
-  assign rdreq_sched_range_valid = range_valid_q;
-  assign rdreq_sched_range = range_q;
+  gdr_read_req_walk u_range_walk (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .walk_in_valid          (walk_out_valid),
+      .walk_in_ready          (walk_out_ready),
+      .walk_in                (walk_out),
+      .walk_entry             (walk_entry),
+      .walk_gen               (walk_gen),
+      .walk_live              (walk_live),
+      .rdreq_sched_range_valid(rdreq_sched_range_valid),
+      .rdreq_sched_range_ready(rdreq_sched_range_ready),
+      .rdreq_sched_range      (rdreq_sched_range)
+  );
 
 endmodule
