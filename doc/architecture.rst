@@ -607,9 +607,10 @@ retransmission of its PSN), the bitmap goes to the range walk
 unclaimed indices, one to find its start, one to find its end and one to
 turn it into bytes. It hands the scheduler one range at a time: QPN, PSN,
 tag, WQE index, request start, the range's offset within the request and
-its length in bytes, capped at the request length. The scheduler sends each range as a
-READ request under the original PSN and tag, so a re-request needs no new
-PSN and no window space. For an atomic the one range is the atomic itself.
+its length in bytes, capped at the request length. The scheduler sends
+each range as a READ request under the original PSN and tag, so a
+re-request needs no new PSN and no window space. For an atomic the one
+range is the atomic itself.
 A walk stops when its entry retires, fails or is killed meanwhile.
 
 Connection in this version
