@@ -637,6 +637,9 @@ planned and not built:
 * ``gdr_placement`` places the table's requests without a placement ticket,
   translates them with ``local_write``, writes atomic results from the
   request, and returns one done per request with its status.
+* A MODIFY that takes the QP out of READY kills its entries as an error
+  does. Today only an error raised in pipeline B or carried to it by a
+  ``PB_ERROR`` event kills them.
 
 Memory protection, DMA and completions
 ======================================

@@ -40,7 +40,8 @@ module gdr_read_req_chk
     input logic                                         s1_is_head,
     input logic                                         open_valid_q,
     input logic                                         retire,
-    input logic        [      ORT_W-1:0]                retire_entry
+    input logic        [      ORT_W-1:0]                retire_entry,
+    input logic                                         free_in_ready
 );
 
   logic checks_off;
@@ -132,6 +133,10 @@ module gdr_read_req_chk
   assert property (@(posedge clk) disable iff (checks_off)
       retire |-> valid_q[retire_entry] && (pending_q[retire_entry] == '0));
 
+  // A freed entry always finds room in the free list
+  free_room :
+  assert property (@(posedge clk) disable iff (checks_off) retire |-> free_in_ready);
+
   // Report OK or the status of a failed write
   report_status :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -176,5 +181,6 @@ bind gdr_read_req gdr_read_req_chk u_gdr_read_req_chk (
     .s1_is_head             (s1_is_head),
     .open_valid_q           (open_valid_q),
     .retire                 (retire),
-    .retire_entry           (retire_entry)
+    .retire_entry           (retire_entry),
+    .free_in_ready          (free_in_ready)
 );
