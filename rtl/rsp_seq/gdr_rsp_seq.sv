@@ -409,6 +409,19 @@ module gdr_rsp_seq
   gdr_err_event_t err_event;
   logic           err_push;
 
+  // Return a scheduler's error with its send-side mark, so that pipeline B
+  // gives its status to the send WQE
+  typedef struct packed {
+    logic           send_side;
+    gdr_err_event_t error;
+  } err_entry_t;
+
+  err_entry_t err_entry_in;
+  err_entry_t err_entry_out;
+
+  assign err_entry_in.send_side = err_forward && exec.op.aux[ERR_AUX_SEND_SIDE];
+  assign err_entry_in.error = err_event;
+
   assign err_push = head_invalid || head_access_fail || err_forward;
 
   always_comb begin
@@ -445,6 +458,8 @@ module gdr_rsp_seq
   logic                         cnp_out_ready;
   gdr_ack_req_t                 cnp_out;
   gdr_err_event_t               err_out;
+
+  assign err_out = err_entry_out.error;
 
   gdr_fifo #(
       .T    (gdr_place_req_t),
@@ -511,17 +526,17 @@ module gdr_rsp_seq
   );
 
   gdr_fifo #(
-      .T    (gdr_err_event_t),
+      .T    (err_entry_t),
       .DEPTH(OUT_DEPTH)
   ) u_err_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (err_push),
       .in_ready   (err_in_ready),
-      .in_data    (err_event),
+      .in_data    (err_entry_in),
       .out_valid  (rspseq_ctx_err_valid),
       .out_ready  (rspseq_ctx_err_ready),
-      .out_data   (err_out),
+      .out_data   (err_entry_out),
       .count      (err_fill),
       .almost_full(unused_err_almost_full)
   );
@@ -539,11 +554,16 @@ module gdr_rsp_seq
       err_in_ready;
 
   // Error op for pipeline B
+  logic [AUX_W-1:0] err_out_aux;
+
+  assign err_out_aux = AUX_W'(err_out.status) |
+      (AUX_W'(err_entry_out.send_side) << ERR_AUX_SEND_SIDE);
+
   always_comb begin
     rspseq_ctx_err      = '0;
     rspseq_ctx_err.kind = PB_ERROR;
     rspseq_ctx_err.qpn  = err_out.qpn;
-    rspseq_ctx_err.aux  = AUX_W'(err_out.status);
+    rspseq_ctx_err.aux  = err_out_aux;
   end
 
   // Merge ACKs and CNPs, alternating when both wait. A request shown and not

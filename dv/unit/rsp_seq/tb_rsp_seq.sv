@@ -110,6 +110,7 @@ module tb_rsp_seq;
   gdr_ack_req_t                  exp_cnp       [         $];
   gdr_cpl_req_t                  exp_cpl       [         $];
   gdr_err_event_t                exp_err       [         $];
+  logic                          exp_err_side  [         $];
 
   // Model registers
   logic           [TICKET_W-1:0] model_ticket;
@@ -206,6 +207,7 @@ module tb_rsp_seq;
               e.qpn = op.qpn;
               e.status = CQS_REMOTE_ACCESS;
               exp_err.push_back(e);
+              exp_err_side.push_back(1'b0);
               model_count[C_ACCESS]++;
               model_count[C_QP_ERROR]++;
             end else if (delta > 24'h800000) begin
@@ -243,6 +245,7 @@ module tb_rsp_seq;
                 e.qpn = op.qpn;
                 e.status = (!rights || !lengths) ? CQS_REMOTE_INVALID : CQS_REMOTE_ACCESS;
                 exp_err.push_back(e);
+                exp_err_side.push_back(1'b0);
                 model_count[C_ACCESS]++;
                 model_count[C_QP_ERROR]++;
               end else if (delta != 0) begin
@@ -369,6 +372,7 @@ module tb_rsp_seq;
           e.qpn = op.qpn;
           e.status = op.aux[7:0];
           exp_err.push_back(e);
+          exp_err_side.push_back(op.aux[ERR_SEND_SIDE]);
           model_count[C_QP_ERROR]++;
           if (cfg.state == QPS_READY && !op.aux[ERR_SEND_SIDE]) begin
             a.syndrome = SYN_NAK_ACCESS;
@@ -544,9 +548,13 @@ module tb_rsp_seq;
         if (exp_err.size() == 0) check(0, "unexpected error event");
         else begin
           gdr_err_event_t e;
+          logic side;
           e = exp_err.pop_front();
-          check(err.kind == PB_ERROR && err.qpn == e.qpn && err.aux == AUX_W'(e.status),
-                "error event");
+          side = exp_err_side.pop_front();
+          check(
+              err.kind == PB_ERROR && err.qpn == e.qpn &&
+                err.aux == (AUX_W'(e.status) | (AUX_W'(side) << ERR_SEND_SIDE)),
+              "error event");
         end
       end
       for (int k = 0; k < N_COUNT; k++) seen_count[k] += int'(counts[k]);
@@ -692,6 +700,7 @@ module tb_rsp_seq;
     exp_cnp = {};
     exp_cpl = {};
     exp_err = {};
+    exp_err_side = {};
     credit_delay = {};
     flush_due = {};
     flush_qpn = {};
