@@ -695,8 +695,8 @@ tag, WQE index, request start, the range's offset within the request and
 its length in bytes, capped at the request length. The scheduler sends
 each range as a READ request under the original PSN and tag, so a
 re-request needs no new PSN and no window space. For an atomic the one
-range is the atomic itself.
-A walk stops when its entry retires, fails or is killed meanwhile.
+range is the atomic itself. A walk stops when its entry retires, fails or
+is killed meanwhile.
 
 Connection in this version
 --------------------------
@@ -722,6 +722,9 @@ planned and not built:
 * ``gdr_placement`` places the table's requests without a placement ticket,
   translates them with ``local_write``, writes atomic results from the
   request, and returns one done per request with its status.
+* The completion run writes the WQE opcode into the entry of a READ or
+  atomic that completes OK. The run does not read WQE opcodes today, so it
+  needs them from the scheduler or the table's report.
 * A MODIFY that takes the QP out of READY kills its entries as an error
   does. Today only an error raised in pipeline B or carried to it by a
   ``PB_ERROR`` event kills them.
