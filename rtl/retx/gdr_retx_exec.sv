@@ -211,9 +211,7 @@ module gdr_retx_exec
 
   assign own_error = nak_error || timer_retry_err;
   assign own_status = nak_error ? nak_status : CQS_RETRY_EXCEEDED;
-  // The scheduler sets the error bit itself and its error comes back marked
-  // send-side, which must still start the flush
-  assign pb_error_new = is_error && (!req.error || op.aux[ERR_AUX_SEND_SIDE]);
+  assign pb_error_new = is_error && !req.error;
   assign pb_error_status = op.aux[ERR_AUX_SEND_SIDE] ? op.aux[ERR_AUX_STATUS_W-1:0] : CQS_FLUSHED;
   assign enter_error = own_error || pb_error_new;
 

@@ -186,12 +186,14 @@ module gdr_sched_exec
     if (newer) db_next.sq_producer = db_aux.producer;
   end
 
+  // Leave the error bit of an unsupported WQE to the PB_ERROR that comes back
+  // through pipeline A. That event also starts the completion run, which a
+  // bit set here would suppress. The QP may take a few more refused turns
+  // meanwhile.
   always_comb begin
     sched_ctx_req_next = req;
     if (send) begin
       sched_ctx_req_next = send_next;
-    end else if (is_send && turn_ok && !supported) begin
-      sched_ctx_req_next.error = 1'b1;
     end else if (is_db) begin
       sched_ctx_req_next = db_next;
     end
