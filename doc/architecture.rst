@@ -493,8 +493,8 @@ timeout. Only WRITE and WRITE with immediate WQEs are sent. A turn that
 reaches a SEND, READ or atomic WQE reports a local access error. The
 error goes round pipeline A, and the ``PB_ERROR`` that comes back sets the
 REQ error bit and starts the error flush, so the QP can take a few more
-refused turns meanwhile. Its
-job goes to the transmit side, which translates the local address, reads
+refused turns meanwhile. The job of a ``PB_SEND`` goes to the transmit
+side, which translates the local address, reads
 the payload into transmit cells (or copies an inline payload) and hands the
 descriptor to the framer only when the whole payload is in the buffer.
 
