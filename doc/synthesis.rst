@@ -212,9 +212,17 @@ Slack is setup slack at the slow corner in ps. Cell area excludes macros.
      - 350.5
      - 0
      - ``in_first_byte[5]`` to ``partial_s1[22]``
+   * - ``gdr_read_req``
+     - 81,248
+     - 10,334.1
+     - 8
+     - −155.4
+     - 1
+     - ``retx_rdreq_lookup[14]`` to ``look_entry_q[1]``
 
 The macro area is 5,852.0 um² in ``gdr_rsp_seq``, 2,340.8 um² in
-``gdr_tx_framer`` and 17,977.3 um² in ``gdr_mem_protect``.
+``gdr_tx_framer``, 17,977.3 um² in ``gdr_mem_protect`` and 1,872.6 um² in
+``gdr_read_req``.
 
 The next table splits the worst slack of each unit by where the path starts
 and ends. Only the register-to-register column is independent of the port
@@ -263,6 +271,11 @@ budget.
      - 1,216.7
      - 350.5
      - 820.0
+     - none
+   * - ``gdr_read_req``
+     - 81.2
+     - −155.4
+     - 29.3
      - none
 
 Failing paths
@@ -332,6 +345,11 @@ ports, whether the units at both ends register it.
      - ``parser_place_progress[5]`` to ``place_rxbuf_rd_valid``, −387.3 ps.
        ``place_rxbuf_rd_cell``, ``ctx_place_drop_ready`` and
        ``rspseq_place_req_ready`` fail from inputs as well.
+   * - ``gdr_read_req``
+     - Input to register
+     - ``retx_rdreq_lookup[14]`` to ``look_entry_q[1]``, −155.4 ps. The
+       lookup compares the QPN and PSN with all 64 entries and encodes the
+       match in the cycle it is taken.
    * - ``gdr_dma``
      - Input to output
      - ``client_dma_wr_req_valid[2]`` to ``client_dma_wr_req_ready[8]``,
