@@ -60,8 +60,8 @@ Block diagram
     gdr_completion, gdr_regs and gdr_dma, which carries every host-memory
     access.
 
-    Not built in this version: gdr_read_atomic and gdr_rate_limiter. The
-    diagram shows where they belong.
+    Not built in this version: gdr_read_atomic. The diagram shows where it
+    belongs.
 
 Units
 =====
@@ -107,22 +107,22 @@ Units
      - Execute stage of pipeline B for ACKs, responses, timers, errors and
        retransmission: go-back rounds, selective resends, confirm verdicts,
        retry limit, the completion walker, requester completions and error
-       flushes. The retransmission bitmap pool is not built.
+       flushes, the retransmission bitmap pool, SACK marking and the hole
+       search.
    * - ``gdr_read_req``
      - Outstanding READ and atomic requests at the requester: 64 entries
        with generations, response bitmaps, placement requests, retirement
        and the walk of missing ranges
    * - ``gdr_timer_wheel``
-     - Retransmission timeouts and pacing deadlines for every QP with data
-       outstanding
+     - Retransmission timeouts for every QP with data outstanding
    * - ``gdr_rate_limiter``
-     - Not built. Planned as a per-QP token bucket in pipeline B, cut by
-       CNPs and recovered over time. No QP is limited, and CNPs are only
-       counted.
+     - Per-QP token buckets kept in REQ: the CNP cut, the recovery, the
+       refill and the grant each scheduler turn carries, and the pacing
+       wheel that releases limited QPs at their deadlines
    * - ``gdr_read_atomic``
-     - Not built. Planned to serve READ responses (32 in flight) and
-       atomics with the replay cache. READ and atomic requests are refused
-       with a NAK.
+     - READ responses (32 entries) and atomics, with their own translation,
+       DMA and transmit-cell traffic. Built and tested alone, not yet
+       connected, so READ and atomic requests are still refused with a NAK.
    * - ``gdr_completion``
      - CQ table, completion writes in order behind the placement tickets,
        MSI vector table
@@ -136,9 +136,9 @@ Units
      - AXI4-Lite register file, indirect tables, counters, the tick count
 
 Shared pieces live in ``rtl/common``: the package ``gdr_pkg`` with every
-format as a packed struct, ``gdr_crc32_512``, the RAM wrappers
-``gdr_ram_1p`` and ``gdr_ram_1r1w``, the context RAM model ``gdr_ctx_ram``,
-FIFOs, a skid buffer, a round-robin arbiter and the reset synchronizer.
+format as a packed struct, ``gdr_crc32_512``, the RAM wrapper
+``gdr_ram_1r1w``, FIFOs, a skid buffer, a round-robin arbiter and the reset
+synchronizer.
 
 Clock and reset
 ===============
@@ -160,7 +160,8 @@ Context cache and the two pipelines
 Lines and banks
 ---------------
 
-A context line is 256 bytes in host memory. In the cache it is split by
+A context line is 512 bytes in host memory, of which the engine uses the
+first 320. In the cache it is split by
 owner into banks indexed by slot (1,024 slots, four ways, 256 sets indexed
 by QPN bits 7:0).
 
@@ -188,6 +189,11 @@ by QPN bits 7:0).
      - 1,024 x 1,024 bits
      - Pipeline B
      - Pipeline B, write-backs
+   * - REC
+     - ``gdr_rec_t``, bytes 256 to 319
+     - 1,024 x 512 bits, beside RSP
+     - Pipeline A
+     - Pipeline A, write-backs
 
 Logically the banks form one context RAM with byte lanes and two ports,
 port A for the receive side and port B for the send side. It follows the
@@ -198,9 +204,9 @@ takes port A's byte, and a lane nobody writes keeps its byte. The ownership
 table gives every lane to one writer, so a lane written by both ports is a
 design error. The cache's checker asserts it never happens. Each bank is a
 one-read, one-write array behind ``gdr_ram_1r1w``, and CFG is kept once per
-pipeline, so no bank needs a third port. A fill writes CFG and RSP through
-an issue slot of pipeline A and CFG and REQ through an issue slot of
-pipeline B. A write-back reads RSP and REQ the same way.
+pipeline, so no bank needs a third port. A fill writes CFG, RSP and REC
+through an issue slot of pipeline A and CFG and REQ through an issue slot of
+pipeline B. A write-back reads RSP, REC and REQ the same way.
 
 Pipeline stages
 ---------------
@@ -310,7 +316,7 @@ Misses and pending lists
 ------------------------
 
 A lookup that misses takes one of 16 miss entries and reads the line in one
-4-beat burst. The operation is parked in its QP's pending list. Later
+5-beat burst. The operation is parked in its QP's pending list. Later
 operations for the same QP, from either pipeline, are appended to that list
 in arrival order, also while the list replays after the fill, so the order
 per QP and per pipeline holds. The lists share a pool of 256 entries.
@@ -331,7 +337,7 @@ A slot is pinned from a packet's HEAD until its TAIL has left pipeline A,
 while any other operation for it is in either pipeline or in a pending
 list, while its QP is in the scheduler's ready set, and while its fill or
 write-back runs. The victim is the least recently used way that is not
-pinned. A dirty victim writes back RSP and REQ (three beats) before the
+pinned. A dirty victim writes back RSP, REQ and REC (four beats) before the
 slot is refilled.
 
 When every way of a set is pinned, the miss waits in its pending list. Pins
@@ -508,7 +514,49 @@ the WQE again and takes the opcode, ``ack_req``, the solicited flag and the
 exact payload length from it. When a retransmission's payload is in the
 buffer the scheduler issues ``PB_CONFIRM``, and ``gdr_retx`` keeps the
 packet only if its PSN is at or after ``acked_psn``, before ``next_psn``,
-and the QP is not in error.
+not marked in the QP's bitmap, and the QP is not in error.
+
+Selective acknowledgment at the requester uses a pool of 256 bitmaps of 256
+bits in one ``gdr_ram_1r1w`` indexed by handle. Bit ``i`` of a bitmap stands
+for the PSN in flight whose bits 7:0 are ``i``. The execute stage never
+reads a bitmap. From the ACK and REQ alone it decides, in compares of
+24-bit PSNs, whether the ranges reach into the span from ``acked_psn`` to
+``next_psn``, whether to borrow a handle from the pool, the new
+``sack_end``, whether the bitmap goes back, and which PSNs a new round
+covers. A QP that holds no bitmap takes the handle at the pool's head in the
+execute cycle. The pool hands out handles 0 to 255 in order after reset and
+then the returned ones from a FIFO, so no RAM sweep is needed, and a newly
+borrowed bitmap is written without reading its old word.
+
+Three stages follow the execute stage:
+
+#. The registered operation builds the span mask and the mask of each SACK
+   range by rotating a thermometer code, and reads the bitmap.
+#. The old word, or the word written in the previous cycle when the handle
+   matches, is cut to the span, so bits of acknowledged PSNs are cleared
+   before their ring positions are used again. The marks are merged and the
+   word is written back. The same word decides whether a single job (a
+   cursor step or a selective resend) is dropped because its PSN is marked,
+   and the confirm verdict.
+#. For a round started by holes, the unmarked positions are rotated so that
+   bit 0 is the first PSN of the round and cut to the round's length. The
+   vector goes to a queue of 16 searches.
+
+The hole expander takes one search at a time and finds the first set bit of
+16 groups of 16 bits, then the first bit inside that group, one hole a
+cycle, keeping a flag per group beside the bits. Each hole goes to the
+locator in a cycle that the bitmap stages leave free. A round started by
+holes is therefore queued whole and its ``cursor`` and ``round_end`` both
+move to ``sack_end`` in the execute stage. Only go-back rounds (sequence
+NAK, pool-empty fallback, timeout) step the cursor one PSN per ``PB_RETX``
+turn, and the bitmap stages drop the marked PSNs among them.
+
+The execute stage holds its ready low unless the job and completion-run
+queues have room for every operation in the cache pipeline, the bitmap
+stages and the locator, and the search queue has room for every operation
+in the cache pipeline and the bitmap stages. The expander sends a hole only
+while the job queue keeps that reserve, so a round of 255 holes never stalls
+an issued operation.
 
 ``oldest_psn``, ``oldest_start`` and ``oldest_wqe`` are kept up to date by a
 completion walker inside ``gdr_retx`` rather than by a search. Every
@@ -546,31 +594,134 @@ is outstanding, re-inserts it when the deadline has moved and otherwise
 times the QP out. Deadlines beyond the wheel's span are re-inserted in
 steps.
 
-The rate limiter is not built. As planned, the token bucket refills from
-elapsed ticks times the rate, one multiply a stage, and the pacing deadline
-of a blocked QP is found with a shift instead of a divide, which can make
-it early but never late.
+Rate limiter
+------------
+
+The token bucket of a QP lives in REQ (``tokens``, ``charge``,
+``refill_time``, ``rate``, ``rate_time``, ``rate_cut`` and ``rate_seq``),
+so it is written back and filled with the rest of the line. Only pipeline B
+operations write it, and they only copy values or make short adds.
+``gdr_rate_limiter`` does the arithmetic in a pipeline of its own beside
+pipeline B, so no multiply sits in the execute loop.
+
+Every pipeline B write of a limited QP enters the limiter, which keeps a
+copy of the bucket per cache slot. Ten stages bring the bucket forward to
+the current tick. Each multiply is made of three 16 by 16 partial products
+in one stage and their sum in the next, and no stage holds more than one
+32-bit add ahead of a compare or a multiplexer.
+
+.. list-table:: Rate limiter stages
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - 1
+     - Ticks since ``refill_time`` and since ``rate_time``, recovery
+       periods, the level before refill, the room below RL_MAX_RATE
+   * - 2
+     - Room below RL_BURST, the rate time after whole periods
+   * - 2 to 4
+     - Cut product (base rate times RL_CUT) and recovery product (periods
+       times RL_STEP)
+   * - 4
+     - New rate, recovery to unlimited, refill rate
+   * - 5 to 7
+     - Refill product (elapsed ticks times the refill rate)
+   * - 5
+     - Shift for the next power of two at or above the new rate
+   * - 7
+     - Refilled level capped at RL_BURST, and whether the QP may send
+   * - 8
+     - Grant written into the slot's grant RAM. Ticks to wait, rounded
+       down by the shift.
+   * - 9
+     - Wait of at least one tick and at most 64
+   * - 10
+     - Release of an open slot, or the deadline on the pacing wheel for a
+       closed one
+
+The scheduler reads the slot's grant with each turn and sends it to
+pipeline B in the operation's unused receive-event field. ``PB_SEND`` and
+``PB_RETX`` take the grant only when its ``rate_seq`` and QPN match REQ, and
+a limited ``PB_SEND`` without a matching open grant is refused. A CNP
+increments ``rate_seq``, so a grant computed before it is never taken. A
+retransmission whose grant does not match adds its charge to ``charge``
+instead.
+
+After every write of a limited QP the scheduler holds the slot out of the
+ready set until the limiter releases it, so no turn reads a grant older
+than the context. Only the newest computation of a slot releases it. A QP
+that is not limited never waits, so with no CNPs the limiter changes no
+latency.
+
+A closed slot goes on a pacing wheel of 64 one-tick positions in the
+limiter, with a linked list per position and one pop every two cycles. Its
+wait is the missing bytes shifted right by the rounded-up logarithm of the
+rate, which is never more than the exact quotient, so the deadline can be
+early but never late. When the deadline comes, the slot's stored bucket is
+brought forward again and the slot is released or put back on the wheel.
+The pacing wheel is separate from the timer wheel because a QP's timer
+entry carries its retransmission deadline and an entry cannot be moved
+earlier.
 
 READ and atomic responder
 =========================
 
-``gdr_read_atomic`` is not built, and ``gdr_rsp_seq`` refuses READ and
-atomic requests with a NAK. The rest of this section gives the planned
-design.
+``gdr_read_atomic`` is built and tested on its own bench, but it is not yet
+connected in ``gdr_engine``, and ``gdr_rsp_seq`` still refuses READ and
+atomic requests with a NAK.
 
-A READ request takes one of 32 response entries. The responder translates
-the source, reads it through the DMA and sends responses of one MTU each.
-An atomic is an 8-byte read and an 8-byte write through the DMA, serialized
-per address. Its result is kept in one of four replay records in the QP's
-context line. The records form a bank of the context cache of their own
-(REC, 1,024 lines), owned by pipeline A and written back with RSP and REQ.
-Pipeline A writes the atomic's PSN into record ``k mod 4`` when it dispatches
-atomic ``k``, compares a duplicate's PSN with all four records in one stage,
-and clears the records behind the ``oldest_psn`` of every request. The
-result comes back as an atomic-done event of pipeline A. When the line has
-been evicted meanwhile, the event misses, waits in the QP's pending list and
-refills the line like any other event, so no slot is pinned while an atomic
-is on AXI.
+The sequence tracker hands each accepted READ or atomic to the responder's
+table of 32 entries (``gdr_rdat_table``), marked as held when it is ahead of
+``epsn``. A release names the QP, the new ``epsn`` and the placement ticket of
+the commit that moved it. The table then matches every held entry of the QP
+below ``epsn`` and queues them lowest PSN first, one every two cycles. A flush
+marks every entry of the QP. Held entries leave at once, and running ones stop
+issuing and leave once their last read has returned. A READ waits at the head
+of the run queue while an atomic of its QP is in the atomic engine.
+
+The READ engine (``gdr_rdat_read``) cuts one READ at a time into responses of
+one MTU. Each response reserves its cells in the transmit buffer, is
+translated in one or two pieces (one per 4 KB page) and read through
+``DMA_RDRSP``. The beats come back in order on that ID, and a fill stage
+shifts them so that the payload starts at byte 0 of its first cell, as the
+scheduler's transmit side does. Responses retire in order from a ring of 16
+records. A whole one goes to the framer as a ``TXC_RESP`` descriptor, and the
+cells of a failed or flushed one are freed by following a copy of their
+links. The engine keeps at most 512 cells reserved, which covers the
+400-cycle memory at line rate with 4 KB responses.
+
+The atomic engine (``gdr_rdat_atomic``) holds four atomics. Each is
+translated, reads its 8 bytes through ``DMA_ATOMIC`` once no older atomic of
+the same word is between its read and its write response, computes the new
+value in its own stage and writes it with byte strobes. After the write
+response it sends the atomic response and the atomic-done event, in order.
+
+The result is kept in one of four replay records in the QP's context line.
+The records (REC) are cached beside RSP in pipeline A's bank of 1,024 lines,
+so they are filled, forwarded between back-to-back operations and written
+back exactly as RSP is, and the execute stage sees them next to RSP. Pipeline A
+writes the atomic's PSN into record ``k mod 4`` when it dispatches atomic
+``k``, compares a duplicate's PSN with all four records in one stage, and
+clears the records behind the ``oldest_psn`` of every request. The result
+comes back as an atomic-done event of pipeline A (``PA_ATOMIC_DONE``). When
+the line has been evicted meanwhile, the event misses, waits in the QP's
+pending list and refills the line like any other event, so no slot is pinned
+while an atomic is on AXI. The sequence tracker does not yet read or
+write the records, so they pass through pipeline A unchanged.
+
+The sequence tracker's side is not built. As planned, it hands a checked
+READ or atomic at ``epsn`` to the table at once and one ahead of ``epsn``
+as held, keeping the last entry for ``epsn`` from the free count that the
+table reports. Every move of ``epsn`` sends a release with the placement
+ticket of the commit that made it, and every error or MODIFY to RESET or
+ERROR sends a flush. An atomic at ``epsn`` takes its record in the same
+execute stage. A held atomic takes its record through a dispatch event that
+the table sends into pipeline A when it releases the atomic, because only
+then is its place in the QP's atomic order known. A duplicate atomic older
+than ``epsn`` that finds a done record is handed to the responder as a
+replay, which sends the stored value without touching memory.
 
 Outstanding-request table
 =========================
@@ -752,9 +903,9 @@ entry's write response.
 RAMs
 ====
 
-Every array over 4,096 bits sits behind ``gdr_ram_1p`` or
-``gdr_ram_1r1w``. On ASAP7 the wrappers map to the platform's fakeram
-(one port) and fakeregfile (one read, one write) macros. A one-read,
+Every array over 4,096 bits sits behind ``gdr_ram_1r1w``. On ASAP7 the
+wrapper maps to the platform's fakeram (one port) and fakeregfile (one read,
+one write) macros. A one-read,
 one-write array built from one-port macros is banked and has a write buffer
 that every read checks, so a read and a write in one cycle never collide.
 
@@ -1088,16 +1239,19 @@ Other figures of the units, used by tests but by neither derivation:
      - 2
    * - ``gdr_retx``
      - Execute, to the confirm verdict
-     - 1
+     - 3
    * - ``gdr_retx``
      - Execute, to the error event and the timer insert or free
      - 2
    * - ``gdr_retx``
-     - Execute, to the retransmission job
-     - 6
+     - Execute, to a cursor step's or selective resend's job
+     - 8
+   * - ``gdr_retx``
+     - Execute, to the first job of a hole search, then one a cycle
+     - 11
    * - ``gdr_retx``
      - Execute, to the first completion request, then one a cycle
-     - 7
+     - 9
    * - ``gdr_completion``
      - Completion accepted, to the DMA write request
      - 3

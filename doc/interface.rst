@@ -1286,6 +1286,12 @@ to 319 in one burst of four beats.
    * - 148, 149
      - ``sq_send``
      - Index of the WQE being sent
+   * - 150
+     - ``rate_seq``
+     - Version of the token bucket
+   * - 151 bit 0
+     - ``rate_cut``
+     - A CNP has been received and the rate is not yet cut
    * - 152 to 155
      - ``wqe_offset``
      - Bytes of that WQE already sent
@@ -1309,7 +1315,10 @@ to 319 in one burst of four beats.
      - Packets are unacknowledged
    * - 160 bit 5
      - ``go_back``
-     - Go-back recovery is running
+     - The pool-empty go-back was taken at the current acknowledged PSN
+   * - 160 bit 6
+     - ``sel_valid``
+     - ``sel_psn`` is valid
    * - 161
      - ``bitmap``
      - Handle of the retransmission bitmap
@@ -1319,6 +1328,10 @@ to 319 in one burst of four beats.
    * - 164, 165
      - ``timer``
      - Timer entry handle
+   * - 166, 167
+     - ``charge``
+     - Payload bytes sent since ``refill_time`` and not yet taken from
+       ``tokens``
    * - 168 to 171
      - ``deadline``
      - Retransmission deadline, in ticks
@@ -1333,11 +1346,21 @@ to 319 in one burst of four beats.
      - Tick of the last token refill
    * - 184 to 186
      - ``round_end``
-     - ``next_psn`` when the current recovery round began
+     - End of the current recovery round. The round runs while ``cursor``
+       differs from it.
+   * - 188 to 191
+     - ``rate_time``
+     - Tick of the last CNP or of the last rate increase
    * - 192 to 223
      - ``start_ring``
      - Bit ``i`` is set when a message starts at a PSN whose bits 7:0 are
        ``i``
+   * - 224 to 226
+     - ``sel_psn``
+     - PSN last resent for a selective NAK, while ``sel_valid`` is set
+   * - 228 to 230
+     - ``sack_end``
+     - One past the highest marked PSN, while ``bitmap_valid`` is set
 
 .. list-table:: REC, line bytes 256 to 319
    :header-rows: 1
@@ -1708,8 +1731,10 @@ records:
      - Dropped without an answer, because the response of the first
        execution is still to come
    * - No valid record with the PSN
-     - Dropped without an answer as a stale copy. The requester already
-       holds the result.
+     - Dropped without an answer as a stale copy. Either the requester
+       already holds the result, or the atomic was held ahead of ``epsn``,
+       has just been passed and has not yet taken its record, so its own
+       response is still to come.
 
 Every such duplicate is counted in RX_DUPLICATES. One that is answered is
 also acknowledged like any other duplicate, and one that is dropped is not.
@@ -2058,20 +2083,23 @@ message end that needs a completion is held the same way, and its entry is
 written when ``epsn`` moves past it.
 
 A READ response entry is freed when the last response of its READ has been
-handed to the transmit path, or when the atomic's response has. A READ or an
-atomic reads memory only after every earlier atomic of this engine has its
-write response, so it sees their results. Held entries of a QP are also freed
+handed to the transmit path, or when the atomic's response has. Requests run
+in the order in which ``epsn`` passes them. A READ reads memory only after
+every earlier atomic of its QP has its write response, so it sees their
+results, and an atomic reads its word only after every earlier atomic to the
+same 8-byte word has its write response. Held entries of a QP are also freed
 when a MODIFY moves the QP to RESET or ERROR, or when the QP enters the error
 state for any other cause, so a peer that gives up never leaves entries
 behind. An entry whose reads are still on AXI at that moment is freed only
 after its last read response, and the data is discarded. Nothing more is
 sent for the QP.
 
-A READ takes its data when it runs, so it can observe a WRITE of its own QP
-that follows it in PSN order, unless the requester fenced the later WQE. This
-happens when a READ response is lost and the re-request runs after the later
-WRITE has been placed. You fence the WRITE (``fence`` in the send WQE) when
-the READ must see only the older data.
+A READ takes its data when it runs, so it can observe a WRITE or an atomic of
+its own QP that follows it in PSN order, unless the requester fenced the later
+WQE. This happens when a READ response is lost and the re-request runs after
+the later request has been placed or executed, and also when a long READ is
+still reading while a later atomic runs. You fence the later WQE (``fence`` in
+the send WQE) when the READ must see only the older data.
 
 A packet with CE (`Ethernet, IP and UDP`_) that passes step 1 makes the QP
 send a CNP, whatever its class.
@@ -2151,18 +2179,24 @@ on the first hole) and the oldest unacknowledged PSN.
        are marked. A hole is an unmarked PSN at or after the acknowledged
        PSN and before the highest marked one. Holes are retransmitted at
        once, each once per recovery round. A round starts when an ACK first
-       shows a hole and ends when the cursor reaches ``round_end``, the next
-       PSN when the round began. An ACK after the end that still shows holes
-       starts a new round.
+       shows a hole and ends when the cursor reaches ``round_end``. A round
+       started by holes covers the PSNs from the later of the acknowledged
+       PSN and the end of the previous round up to the highest mark, and it
+       ends as soon as its holes are queued. An ACK after the end that still
+       shows holes starts a new round over the PSNs the last round did not
+       cover, so a hole already resent waits for the timeout.
    * - Sequence NAK
      - As an ACK, then go-back: every unmarked PSN from ``nak_psn`` up to
        the next PSN is sent again in order. A sequence NAK that arrives
        while a recovery round is running acts only as an ACK.
    * - Selective NAK
      - As an ACK, then ``nak_psn`` alone is sent again at once, if it is at
-       or after the acknowledged PSN and before the next PSN. A PSN is sent
-       again this way at most once per recovery round, and a second
-       selective NAK for it in the same round waits for the timeout.
+       or after the acknowledged PSN, before the next PSN and not covered by
+       a recovery round (before ``round_end``). A PSN is sent again this way
+       at most once per recovery round, and a second selective NAK for it in
+       the same round waits for the timeout. The requester remembers the
+       last PSN it resent for a selective NAK (``sel_psn``) until a timeout
+       or a go-back starts a round or the acknowledged PSN passes it.
    * - Receiver-not-ready NAK
      - As an ACK. ``nak_psn`` stays unacknowledged and is sent again by the
        next timeout.
@@ -2186,7 +2220,15 @@ never sent and is dropped and counted in RX_STALE, as is an ACK with an
 unknown syndrome. An older ``cum_psn`` moves nothing back, but the ACK's
 SACK ranges are still marked. With its bitmap pool empty, the requester
 ignores SACK ranges and goes back to the acknowledged PSN instead, once per
-acknowledged PSN, on the first ACK that reports a packet above it.
+acknowledged PSN, on the first ACK that reports a packet above it. Each such
+go-back is counted in RETX_FALLBACKS.
+
+A QP borrows a bitmap on the first ACK whose ranges reach into the span from
+the acknowledged PSN to the next PSN, and returns it when the acknowledged
+PSN reaches ``sack_end``, one past the highest marked PSN. A QP that moves
+to error returns its bitmap on its next operation. A go-back, from a
+sequence NAK, from the fallback or from a timeout, resends every PSN of its
+round that is not marked.
 
 A SACK mark on the PSN of a READ or atomic means that the responder holds
 the request. The requester does not send it again while the mark stands,
@@ -2242,18 +2284,44 @@ timeout and one such refusal already exhaust a limit of 2.
 Rate limiting
 -------------
 
-Each QP has a token bucket. With ``rate`` 0 the QP is not limited. A CNP
-sets ``rate`` to RL_CUT / 256 times the current rate, where an unlimited QP
-counts as RL_MAX_RATE, and never below 1. Tokens are refilled by ``rate``
-bytes per tick up to RL_BURST. A limited QP may start a packet while its
-token level is above 0, and each packet takes its payload length from the
-level, which may go negative. After 2^RL_PERIOD ticks without a CNP the
-rate grows by RL_STEP, and once it reaches RL_MAX_RATE the QP is unlimited
-again. A limited QP that must wait is released at a pacing deadline that may
-be early but never late, so over any span of ``T`` ticks at a constant rate
-``R`` the QP sends at most RL_BURST + ``R T`` + one MTU of payload bytes.
-Retransmissions are charged like new packets. ACKs, NAKs, CNPs and
-responses are not limited.
+Each QP has a token bucket in REQ. With ``rate`` 0 and ``rate_cut`` 0 the
+QP is not limited, and nothing below applies to it. A limited QP may start
+a packet while its token level is above 0, and each packet takes its
+payload length from the level, which may go negative. A retransmission is
+charged one MTU, because its exact length is known only once its WQE has
+been read again. ACKs, NAKs, CNPs and responses are not limited.
+
+A received CNP sets ``rate_cut`` and ``rate_time`` to the current tick and
+increments ``rate_seq``. Before the QP's next packet the engine brings the
+bucket forward to the current tick ``t``:
+
+* The base rate is ``rate``, or RL_MAX_RATE when ``rate`` is 0, and the
+  level before refill is ``tokens`` minus ``charge``, or RL_BURST when
+  ``rate`` is 0. RL_BURST counts as at most 2^31 - 1.
+* With ``rate_cut`` set, the new rate is RL_CUT times the base rate,
+  divided by 256 and rounded down, and never below 1. ``rate_time`` is
+  kept. The bucket refills at the new rate.
+* Otherwise ``p`` is ``(t - rate_time)`` shifted right by RL_PERIOD, the new
+  rate is the base rate plus ``p`` times RL_STEP, and ``rate_time`` moves
+  on by ``p`` times 2^RL_PERIOD. A new rate at or above RL_MAX_RATE makes
+  the QP unlimited again (``rate`` 0). The bucket refills at the base rate.
+* The level becomes the level before refill plus ``(t - refill_time)``
+  times the refill rate, capped at RL_BURST.
+
+When the QP sends, REQ takes that level as ``tokens``, ``t`` as
+``refill_time``, the new rate and ``rate_time``, clears ``rate_cut``,
+increments ``rate_seq`` and sets ``charge`` to the packet's payload
+length. Several CNPs that arrive before one packet cut the rate once.
+
+A limited QP whose level is not above 0 leaves the scheduler's turns and
+is released at a pacing deadline. The deadline may be early but never
+late, so at a constant rate ``R`` the QP starts at most RL_BURST + ``R T``
++ one MTU of payload bytes over any span of ``T`` ticks. A packet is
+counted when the scheduler starts it. Packets already started wait in the
+transmit queue behind other QPs' packets, so they can reach the port after
+a cut. Pacing handles at
+most one tick a cycle, so with a very small TIMER_TICK or many QPs due in
+one tick a release comes after its deadline.
 
 Error state
 ===========
@@ -2376,8 +2444,11 @@ ACKs do not wait for tickets.
    * - A READ and a later WRITE of its QP to the same range
      - The READ may return the WRITE's data, for example in a re-request,
        unless the WRITE's WQE is fenced (`Commit`_)
-   * - A READ or atomic after an atomic to the same address
+   * - A READ or atomic after an atomic of the same QP to the same address
      - The atomic's result is seen
+   * - A READ and a later atomic of its QP to the same address
+     - The READ may return the atomic's result unless the atomic's WQE is
+       fenced (`Commit`_)
    * - Two atomics to one address, any QPs
      - Executed one after the other, the second seeing the first's result.
        Which goes first follows PSN order on one QP and is free across QPs.
@@ -2502,7 +2573,7 @@ are in ticks (TIMER_TICK).
    * - 0x0100 to 0x0140
      - RX_DROP_MAC_ERR to RX_DROP_BUF_FULL
      - Receive drop counters, at 0x0100 + 4 times the drop code
-   * - 0x0180 to 0x01F4
+   * - 0x0180 to 0x01F8
      - Counters
      - Traffic, cache and error counters
 
@@ -3089,6 +3160,9 @@ returns.
    * - 0x01F4
      - QP_ERRORS
      - QPs moved to error
+   * - 0x01F8
+     - RETX_FALLBACKS
+     - Go-backs started because the requester's bitmap pool was empty
 
 Every packet dropped after the parser is counted once, at its HEAD. The
 cache counters depend on timing, and a model can check only their sums.
@@ -3178,10 +3252,9 @@ specification from a test of this version.
        does a duplicate READ older than ``epsn`` that passes its region
        check. A new atomic at ``epsn`` gets a receiver-not-ready NAK
        (RX_DROP_RNR). A duplicate atomic is acknowledged.
-   * - Context line of 512 bytes with replay records
-     - Lines are placed at ``QPC_BASE + n * 256``. A fill reads bytes 0 to
-       255 in four beats and a write-back writes bytes 64 to 255 in three.
-       REC is neither read nor written.
+   * - Replay records
+     - REC is read and written back with the line, but no atomic is
+       executed, so every record keeps the value you wrote.
    * - READ and atomic requester (outstanding-request table)
      - The table is built but no request takes an entry, because no READ or
        atomic is sent. Every READ or atomic response therefore names no
@@ -3196,16 +3269,6 @@ specification from a test of this version.
    * - Return of a bitmap held by a reloaded QP
      - A bitmap held by a QP whose context software reloads or destroys
        while it still has holes is not returned to the pool.
-   * - Retransmission bitmaps at the requester
-     - SACK ranges are never marked. An ACK with SACK ranges starts one
-       go-back per acknowledged PSN, as with an empty pool.
-   * - Rate limiting and the reaction to CNPs
-     - No QP is rate limited. A received CNP is counted in CNP_RX and has
-       no other effect. The RL registers hold their values and act on
-       nothing. CNPs are still sent for requests received with CE.
-   * - Byte counters
-     - RX_BYTES and TX_BYTES may not count every frame, so do not compare
-       them with a model.
 
 Known issues
 ============
@@ -3216,6 +3279,11 @@ Known issues
 
    * - Issue
      - Reason
+   * - Retransmission bitmap of a destroyed QP
+     - A QP destroyed while it is READY and holds a retransmission bitmap
+       does not return it to the pool, because DESTROY never reaches the
+       retransmission unit. Move the QP to error and let it drain before
+       you destroy it.
    * - Features not built
      - The operations and features of `Not built in this version`_ are
        missing.

@@ -2,7 +2,6 @@ rtl/chk/gdr_ack_gen_chk.sv
 rtl/chk/gdr_completion_chk.sv
 rtl/chk/gdr_ctx_cache_chk.sv
 rtl/chk/gdr_ctx_miss_chk.sv
-rtl/chk/gdr_ctx_ram_chk.sv
 rtl/chk/gdr_dma_chk.sv
 rtl/chk/gdr_doorbell_chk.sv
 rtl/chk/gdr_fifo_chk.sv
@@ -33,3 +32,7 @@ rtl/chk/gdr_sched_wqe_buf_chk.sv
 rtl/chk/gdr_send_sched_chk.sv
 rtl/chk/gdr_timer_wheel_chk.sv
 rtl/chk/gdr_tx_framer_chk.sv
+rtl/chk/gdr_read_atomic_chk.sv
+rtl/chk/gdr_rdat_table_chk.sv
+rtl/chk/gdr_rdat_read_chk.sv
+rtl/chk/gdr_rdat_atomic_chk.sv

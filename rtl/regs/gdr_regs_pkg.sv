@@ -6,7 +6,6 @@ package gdr_regs_pkg;
 
   localparam int unsigned REG_ADDR_W = 16;
   localparam int unsigned REG_DATA_W = 32;
-  localparam int unsigned FRAME_LEN_W = 13;  // frame bytes, up to 4,202
 
   // Register addresses
   localparam logic [REG_ADDR_W-1:0] REG_ID = 16'h0000;
@@ -106,10 +105,11 @@ package gdr_regs_pkg;
     STAT_RX_ACCESS_ERRORS  = 5'd20,
     STAT_RX_STALE          = 5'd21,
     STAT_CQ_OVERFLOWS      = 5'd22,
-    STAT_QP_ERRORS         = 5'd23
+    STAT_QP_ERRORS         = 5'd23,
+    STAT_RETX_FALLBACKS    = 5'd24
   } gdr_stat_e;
 
-  localparam int unsigned STAT_EVENTS = 24;
+  localparam int unsigned STAT_EVENTS = 25;
   localparam int unsigned STAT_SOURCES = 2;
 
 endpackage
