@@ -3256,7 +3256,11 @@ specification from a test of this version.
      - REC is read and written back with the line, but no atomic is
        executed, so every record keeps the value you wrote.
    * - READ and atomic requester (outstanding-request table)
-     - READ and atomic responses are dropped and counted in RX_STALE.
+     - The table is built but no request takes an entry, because no READ or
+       atomic is sent. Every READ or atomic response therefore names no
+       outstanding request and is dropped. One for a QP that is READY and
+       not in error is counted once in RX_STALE. One that also fails its
+       CRC or MAC check may or may not be counted there.
    * - Message-end records for WRITE with immediate
      - A packet ahead of ``epsn`` that ends a WRITE with immediate is
        refused as in step 8 of the request checks (selective NAK,
