@@ -2069,7 +2069,8 @@ when a MODIFY moves the QP to RESET or ERROR, or when the QP enters the error
 state for any other cause, so a peer that gives up never leaves entries
 behind. An entry whose reads are still on AXI at that moment is freed only
 after its last read response, and the data is discarded. Nothing more is
-sent for the QP.
+sent for the QP, except at most one response that was already waiting at
+the framer.
 
 A READ takes its data when it runs, so it can observe a WRITE or an atomic of
 its own QP that follows it in PSN order, unless the requester fenced the later

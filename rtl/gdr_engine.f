@@ -36,6 +36,7 @@ rtl/placement/gdr_placement.sv
 rtl/read_atomic/gdr_rdat_pkg.sv
 rtl/read_atomic/gdr_rdat_table.sv
 rtl/read_atomic/gdr_rdat_chain_free.sv
+rtl/read_atomic/gdr_rdat_resp_q.sv
 rtl/read_atomic/gdr_rdat_read.sv
 rtl/read_atomic/gdr_rdat_atomic.sv
 rtl/read_atomic/gdr_rdat_txbuf_share.sv

@@ -13,6 +13,8 @@ module gdr_rdat_atomic
     input  gdr_rdat_job_t                               table_job,
     input  logic          [    TICKET_W-1:0]            place_done_ticket,
     input  logic          [RDAT_ENTRIES-1:0]            table_entry_dead,
+    input  logic                                        rspseq_rdat_flush_valid,
+    input  logic          [       QPN_W-1:0]            rspseq_rdat_flush_qpn,
     output logic          [ATOMIC_SLOTS-1:0]            atomic_table_live,
     output logic          [ATOMIC_SLOTS-1:0][QPN_W-1:0] atomic_table_qpn,
     output logic                                        atomic_table_free_valid,
@@ -122,7 +124,9 @@ module gdr_rdat_atomic
   logic                                            err_push;
   gdr_err_event_t                                  err_in;
   logic           [  OUT_COUNT_W-1:0]              err_count;
-  logic           [             11:0]              queue_status;
+  logic           [              9:0]              queue_status;
+  logic                                            desc_drop_valid;
+  gdr_tx_desc_t                                    desc_drop;
   logic                                            unused_bits;
 
   // Slots whose write has not completed hold their address
@@ -379,20 +383,22 @@ module gdr_rdat_atomic
     err_in.status = status[head];
   end
 
-  gdr_fifo #(
-      .T    (gdr_tx_desc_t),
+  gdr_rdat_resp_q #(
       .DEPTH(OUT_DEPTH)
   ) u_desc_q (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (desc_push),
-      .in_ready   (queue_status[6]),
-      .in_data    (desc_in),
+      .push       (desc_push),
+      .push_desc  (desc_in),
+      .count      (desc_count),
+      .flush_valid(rspseq_rdat_flush_valid),
+      .flush_qpn  (rspseq_rdat_flush_qpn),
       .out_valid  (atomic_desc_valid),
       .out_ready  (atomic_desc_ready),
-      .out_data   (atomic_desc),
-      .count      (desc_count),
-      .almost_full(queue_status[7])
+      .out_desc   (atomic_desc),
+      .drop_valid (desc_drop_valid),
+      .drop_ready (1'b1),
+      .drop_desc  (desc_drop)
   );
 
   gdr_fifo #(
@@ -402,13 +408,13 @@ module gdr_rdat_atomic
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (done_push),
-      .in_ready   (queue_status[8]),
+      .in_ready   (queue_status[6]),
       .in_data    (done_in),
       .out_valid  (atomic_done_valid),
       .out_ready  (atomic_done_ready),
       .out_data   (atomic_done),
       .count      (done_count),
-      .almost_full(queue_status[9])
+      .almost_full(queue_status[7])
   );
 
   gdr_fifo #(
@@ -418,17 +424,19 @@ module gdr_rdat_atomic
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (err_push),
-      .in_ready   (queue_status[10]),
+      .in_ready   (queue_status[8]),
       .in_data    (err_in),
       .out_valid  (atomic_err_valid),
       .out_ready  (atomic_err_ready),
       .out_data   (atomic_err),
       .count      (err_count),
-      .almost_full(queue_status[11])
+      .almost_full(queue_status[9])
   );
 
   // Order queues never fill past the slots, and the checker asserts it
-  assign unused_bits = ^{queue_status, xlate_order_valid, data_order_valid, done_order_valid,
-                         dma_atomic_rd_data.last};
+  // An atomic response of a flushed QP has no cells, so dropping it is all
+  assign unused_bits = ^{queue_status, xlate_order_valid,
+                         data_order_valid, done_order_valid, dma_atomic_rd_data.last,
+                         desc_drop_valid, desc_drop};
 
 endmodule

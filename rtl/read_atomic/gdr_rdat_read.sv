@@ -18,6 +18,8 @@ module gdr_rdat_read
     input  gdr_rdat_job_t                    table_job,
     input  logic          [    TICKET_W-1:0] place_done_ticket,
     input  logic          [RDAT_ENTRIES-1:0] table_entry_dead,
+    input  logic                             rspseq_rdat_flush_valid,
+    input  logic          [       QPN_W-1:0] rspseq_rdat_flush_qpn,
     output logic                             read_table_free_valid,
     output logic          [RDAT_ENTRY_W-1:0] read_table_free_entry,
 
@@ -238,10 +240,16 @@ module gdr_rdat_read
   gdr_err_event_t                                        err_in;
   logic           [   OUT_COUNT_W-1:0]                   err_count;
   logic                                                  chain_push;
+  logic                                                  desc_drop_valid;
+  logic                                                  desc_drop_ready;
+  gdr_tx_desc_t                                          desc_drop;
+  logic                                                  chain_free_push;
+  logic           [        CELL_W-1:0]                   chain_free_head;
+  logic           [       CELLS_W-1:0]                   chain_free_cells;
   logic           [   OUT_COUNT_W-1:0]                   chain_count;
 
-  logic           [               5:0]                   queue_in_ready;
-  logic           [               5:0]                   queue_almost_full;
+  logic           [               4:0]                   queue_in_ready;
+  logic           [               4:0]                   queue_almost_full;
   logic                                                  unused_bits;
 
   // Realign so that the response's first byte lands at byte 0 of its first cell
@@ -666,21 +674,31 @@ module gdr_rdat_read
     err_in.status = ret_status;
   end
 
-  gdr_fifo #(
-      .T    (gdr_tx_desc_t),
+  // Responses wait here, and those of a QP flushed meanwhile are dropped
+  gdr_rdat_resp_q #(
       .DEPTH(OUT_DEPTH)
   ) u_desc_q (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (desc_push),
-      .in_ready   (queue_in_ready[4]),
-      .in_data    (desc_in),
+      .push       (desc_push),
+      .push_desc  (desc_in),
+      .count      (desc_count),
+      .flush_valid(rspseq_rdat_flush_valid),
+      .flush_qpn  (rspseq_rdat_flush_qpn),
       .out_valid  (read_desc_valid),
       .out_ready  (read_desc_ready),
-      .out_data   (read_desc),
-      .count      (desc_count),
-      .almost_full(queue_almost_full[4])
+      .out_desc   (read_desc),
+      .drop_valid (desc_drop_valid),
+      .drop_ready (desc_drop_ready),
+      .drop_desc  (desc_drop)
   );
+
+  // Free the cells of a dropped response when the retire stage frees none
+  assign desc_drop_ready = !chain_push && (chain_count < OUT_COUNT_W'(OUT_DEPTH));
+  assign chain_free_push = chain_push || (desc_drop_valid && desc_drop_ready);
+  assign chain_free_head = chain_push ? ret_head : desc_drop.head_cell;
+  assign chain_free_cells = chain_push ? ret_written :
+      CELLS_W'((desc_drop.pay_len + PLEN_W'(BEAT_BYTES - 1)) >> 6);
 
   gdr_fifo #(
       .T    (gdr_err_event_t),
@@ -689,13 +707,13 @@ module gdr_rdat_read
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (err_push),
-      .in_ready   (queue_in_ready[5]),
+      .in_ready   (queue_in_ready[4]),
       .in_data    (err_in),
       .out_valid  (read_err_valid),
       .out_ready  (read_err_ready),
       .out_data   (read_err),
       .count      (err_count),
-      .almost_full(queue_almost_full[5])
+      .almost_full(queue_almost_full[4])
   );
 
   gdr_rdat_chain_free #(
@@ -704,9 +722,9 @@ module gdr_rdat_read
   ) u_chain_free (
       .clk        (clk),
       .rst_n      (rst_n),
-      .chain_push (chain_push),
-      .chain_head (ret_head),
-      .chain_cells(ret_written),
+      .chain_push (chain_free_push),
+      .chain_head (chain_free_head),
+      .chain_cells(chain_free_cells),
       .chain_count(chain_count),
       .link_valid (read_txbuf_link_valid),
       .link_cell  (read_txbuf_link_cell),
@@ -717,7 +735,7 @@ module gdr_rdat_read
   );
 
   // Queue pushes are bounded by the checks above, and the checker asserts it
-  assign unused_bits = ^{cur.kind, cur.held, cur.swap_add, cur.compare, cur.ticket, plan_valid, plan_count, wait_valid, dma_read_rd_data.last, ret_record,
+  assign unused_bits = ^{desc_drop, cur.kind, cur.held, cur.swap_add, cur.compare, cur.ticket, plan_valid, plan_count, wait_valid, dma_read_rd_data.last, ret_record,
                          queue_in_ready, queue_almost_full, cell_in_ready, cell_almost_full, cell_count};
 
 endmodule

@@ -729,7 +729,7 @@ module tb_read_atomic;
     foreach (keys[i]) exp_read.delete(keys[i]);
     drain("flush", 100000);
     $display("tb_read_atomic: %0d responses of QP 8 after its flush", after_flush[8]);
-    check(after_flush[8] <= 6, $sformatf("%0d responses of a flushed QP", after_flush[8]));
+    check(after_flush[8] <= 2, $sformatf("%0d responses of a flushed QP", after_flush[8]));
   endtask
 
   task automatic bad_key();
