@@ -60,8 +60,8 @@ Block diagram
     gdr_completion, gdr_regs and gdr_dma, which carries every host-memory
     access.
 
-    Not built in this version: gdr_read_atomic and gdr_rate_limiter. The
-    diagram shows where they belong.
+    Not built in this version: gdr_read_atomic. The diagram shows where it
+    belongs.
 
 Units
 =====
@@ -107,15 +107,14 @@ Units
      - Execute stage of pipeline B for ACKs, responses, timers, errors and
        retransmission: go-back rounds, selective resends, confirm verdicts,
        retry limit, the completion walker, requester completions and error
-       flushes. The retransmission bitmap pool and the outstanding READ and
-       atomic table are not built.
+       flushes, the retransmission bitmap pool, SACK marking and the hole
+       search. The outstanding READ and atomic table is not built.
    * - ``gdr_timer_wheel``
-     - Retransmission timeouts and pacing deadlines for every QP with data
-       outstanding
+     - Retransmission timeouts for every QP with data outstanding
    * - ``gdr_rate_limiter``
-     - Not built. Planned as a per-QP token bucket in pipeline B, cut by
-       CNPs and recovered over time. No QP is limited, and CNPs are only
-       counted.
+     - Per-QP token buckets kept in REQ: the CNP cut, the recovery, the
+       refill and the grant each scheduler turn carries, and the pacing
+       wheel that releases limited QPs at their deadlines
    * - ``gdr_read_atomic``
      - READ responses (32 entries) and atomics, with their own translation,
        DMA and transmit-cell traffic. Built and tested alone, not yet
@@ -133,9 +132,9 @@ Units
      - AXI4-Lite register file, indirect tables, counters, the tick count
 
 Shared pieces live in ``rtl/common``: the package ``gdr_pkg`` with every
-format as a packed struct, ``gdr_crc32_512``, the RAM wrappers
-``gdr_ram_1p`` and ``gdr_ram_1r1w``, the context RAM model ``gdr_ctx_ram``,
-FIFOs, a skid buffer, a round-robin arbiter and the reset synchronizer.
+format as a packed struct, ``gdr_crc32_512``, the RAM wrapper
+``gdr_ram_1r1w``, FIFOs, a skid buffer, a round-robin arbiter and the reset
+synchronizer.
 
 Clock and reset
 ===============
@@ -509,7 +508,49 @@ the WQE again and takes the opcode, ``ack_req``, the solicited flag and the
 exact payload length from it. When a retransmission's payload is in the
 buffer the scheduler issues ``PB_CONFIRM``, and ``gdr_retx`` keeps the
 packet only if its PSN is at or after ``acked_psn``, before ``next_psn``,
-and the QP is not in error.
+not marked in the QP's bitmap, and the QP is not in error.
+
+Selective acknowledgment at the requester uses a pool of 256 bitmaps of 256
+bits in one ``gdr_ram_1r1w`` indexed by handle. Bit ``i`` of a bitmap stands
+for the PSN in flight whose bits 7:0 are ``i``. The execute stage never
+reads a bitmap. From the ACK and REQ alone it decides, in compares of
+24-bit PSNs, whether the ranges reach into the span from ``acked_psn`` to
+``next_psn``, whether to borrow a handle from the pool, the new
+``sack_end``, whether the bitmap goes back, and which PSNs a new round
+covers. A QP that holds no bitmap takes the handle at the pool's head in the
+execute cycle. The pool hands out handles 0 to 255 in order after reset and
+then the returned ones from a FIFO, so no RAM sweep is needed, and a newly
+borrowed bitmap is written without reading its old word.
+
+Three stages follow the execute stage:
+
+#. The registered operation builds the span mask and the mask of each SACK
+   range by rotating a thermometer code, and reads the bitmap.
+#. The old word, or the word written in the previous cycle when the handle
+   matches, is cut to the span, so bits of acknowledged PSNs are cleared
+   before their ring positions are used again. The marks are merged and the
+   word is written back. The same word decides whether a single job (a
+   cursor step or a selective resend) is dropped because its PSN is marked,
+   and the confirm verdict.
+#. For a round started by holes, the unmarked positions are rotated so that
+   bit 0 is the first PSN of the round and cut to the round's length. The
+   vector goes to a queue of 16 searches.
+
+The hole expander takes one search at a time and finds the first set bit of
+16 groups of 16 bits, then the first bit inside that group, one hole a
+cycle, keeping a flag per group beside the bits. Each hole goes to the
+locator in a cycle that the bitmap stages leave free. A round started by
+holes is therefore queued whole and its ``cursor`` and ``round_end`` both
+move to ``sack_end`` in the execute stage. Only go-back rounds (sequence
+NAK, pool-empty fallback, timeout) step the cursor one PSN per ``PB_RETX``
+turn, and the bitmap stages drop the marked PSNs among them.
+
+The execute stage holds its ready low unless the job and completion-run
+queues have room for every operation in the cache pipeline, the bitmap
+stages and the locator, and the search queue has room for every operation
+in the cache pipeline and the bitmap stages. The expander sends a hole only
+while the job queue keeps that reserve, so a round of 255 holes never stalls
+an issued operation.
 
 ``oldest_psn``, ``oldest_start`` and ``oldest_wqe`` are kept up to date by a
 completion walker inside ``gdr_retx`` rather than by a search. Every
@@ -547,10 +588,76 @@ is outstanding, re-inserts it when the deadline has moved and otherwise
 times the QP out. Deadlines beyond the wheel's span are re-inserted in
 steps.
 
-The rate limiter is not built. As planned, the token bucket refills from
-elapsed ticks times the rate, one multiply a stage, and the pacing deadline
-of a blocked QP is found with a shift instead of a divide, which can make
-it early but never late.
+Rate limiter
+------------
+
+The token bucket of a QP lives in REQ (``tokens``, ``charge``,
+``refill_time``, ``rate``, ``rate_time``, ``rate_cut`` and ``rate_seq``),
+so it is written back and filled with the rest of the line. Only pipeline B
+operations write it, and they only copy values or make short adds.
+``gdr_rate_limiter`` does the arithmetic in a pipeline of its own beside
+pipeline B, so no multiply sits in the execute loop.
+
+Every pipeline B write of a limited QP enters the limiter, which keeps a
+copy of the bucket per cache slot. Ten stages bring the bucket forward to
+the current tick. Each multiply is made of three 16 by 16 partial products
+in one stage and their sum in the next, and no stage holds more than one
+32-bit add ahead of a compare or a multiplexer.
+
+.. list-table:: Rate limiter stages
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - 1
+     - Ticks since ``refill_time`` and since ``rate_time``, recovery
+       periods, the level before refill, the room below RL_MAX_RATE
+   * - 2
+     - Room below RL_BURST, the rate time after whole periods
+   * - 2 to 4
+     - Cut product (base rate times RL_CUT) and recovery product (periods
+       times RL_STEP)
+   * - 4
+     - New rate, recovery to unlimited, refill rate
+   * - 5 to 7
+     - Refill product (elapsed ticks times the refill rate)
+   * - 5
+     - Shift for the next power of two at or above the new rate
+   * - 7
+     - Refilled level capped at RL_BURST, and whether the QP may send
+   * - 8
+     - Grant written into the slot's grant RAM. Ticks to wait, rounded
+       down by the shift.
+   * - 9
+     - Wait of at least one tick and at most 64
+   * - 10
+     - Release of an open slot, or the deadline on the pacing wheel for a
+       closed one
+
+The scheduler reads the slot's grant with each turn and sends it to
+pipeline B in the operation's unused receive-event field. ``PB_SEND`` and
+``PB_RETX`` take the grant only when its ``rate_seq`` and QPN match REQ, and
+a limited ``PB_SEND`` without a matching open grant is refused. A CNP
+increments ``rate_seq``, so a grant computed before it is never taken. A
+retransmission whose grant does not match adds its charge to ``charge``
+instead.
+
+After every write of a limited QP the scheduler holds the slot out of the
+ready set until the limiter releases it, so no turn reads a grant older
+than the context. Only the newest computation of a slot releases it. A QP
+that is not limited never waits, so with no CNPs the limiter changes no
+latency.
+
+A closed slot goes on a pacing wheel of 64 one-tick positions in the
+limiter, with a linked list per position and one pop every two cycles. Its
+wait is the missing bytes shifted right by the rounded-up logarithm of the
+rate, which is never more than the exact quotient, so the deadline can be
+early but never late. When the deadline comes, the slot's stored bucket is
+brought forward again and the slot is released or put back on the wheel.
+The pacing wheel is separate from the timer wheel because a QP's timer
+entry carries its retransmission deadline and an entry cannot be moved
+earlier.
 
 READ and atomic responder
 =========================
@@ -638,9 +745,9 @@ entry's write response.
 RAMs
 ====
 
-Every array over 4,096 bits sits behind ``gdr_ram_1p`` or
-``gdr_ram_1r1w``. On ASAP7 the wrappers map to the platform's fakeram
-(one port) and fakeregfile (one read, one write) macros. A one-read,
+Every array over 4,096 bits sits behind ``gdr_ram_1r1w``. On ASAP7 the
+wrapper maps to the platform's fakeram (one port) and fakeregfile (one read,
+one write) macros. A one-read,
 one-write array built from one-port macros is banked and has a write buffer
 that every read checks, so a read and a write in one cycle never collide.
 
@@ -962,16 +1069,19 @@ Other figures of the units, used by tests but by neither derivation:
      - 2
    * - ``gdr_retx``
      - Execute, to the confirm verdict
-     - 1
+     - 3
    * - ``gdr_retx``
      - Execute, to the error event and the timer insert or free
      - 2
    * - ``gdr_retx``
-     - Execute, to the retransmission job
-     - 6
+     - Execute, to a cursor step's or selective resend's job
+     - 8
+   * - ``gdr_retx``
+     - Execute, to the first job of a hole search, then one a cycle
+     - 11
    * - ``gdr_retx``
      - Execute, to the first completion request, then one a cycle
-     - 7
+     - 9
    * - ``gdr_completion``
      - Completion accepted, to the DMA write request
      - 3

@@ -185,8 +185,9 @@ RTL must forward from every stage between its read and its write.
 Results
 -------
 
-The figures below are from the last ``make model`` run, on eight threads of a
-machine shared with other builds.
+The figures below are from the last run of each model with the commands of
+``make model``, on a machine shared with other builds and heavily loaded, so
+the times are longer than the models need.
 
 .. list-table::
    :header-rows: 1
@@ -197,9 +198,9 @@ machine shared with other builds.
      - Time
      - Result
    * - ``gdr_retx_protocol``
-     - 879,068
-     - 3,154,350
-     - 31 s
+     - 741,569
+     - 2,700,271
+     - 153 s
      - no error, all covers hit
    * - ``gdr_ctx_pipeline``
      - 630,077
@@ -232,7 +233,11 @@ Retransmission and responder:
    at ePSN needs one for its DMA. A duplicate READ that finds no free entry is
    dropped and counted, and the requester's timeout re-requests it.
 #. A selective NAK resends its PSN at most once per recovery round. A second
-   NAK for the same PSN in the same round waits for the timeout.
+   NAK for the same PSN in the same round waits for the timeout. A PSN that
+   a round already covers (before the cursor or the round's end) is not
+   resent for a NAK, and the requester remembers only the last PSN it
+   resent for one, until a timeout or go-back starts a round or the
+   cumulative PSN passes it.
 #. While its bitmap pool is empty, the responder sends one sequence NAK per
    ePSN. Later out-of-order packets are dropped silently until ePSN moves.
 #. While its bitmap pool is empty, the requester goes back to the cumulative
@@ -318,7 +323,8 @@ given. The switch column names the rule switch that brings it back.
        last record and check that each PSN is resent at most once before the
        timeout.
      - ``SEL_NAK_ONCE_PER_ROUND``
-     - not built yet
+     - Requester side passes in the retransmission unit testbench
+       (``retx_sel_nak_once``), two-engine test not built yet
    * - ``retx_confirm_drops_answered_atomic``
      - An atomic refused for lack of an entry is queued for resending, then a
        duplicate of it executes and its response arrives before the

@@ -1,8 +1,6 @@
 rtl/common/gdr_pkg.sv
 rtl/common/gdr_crc32_512.sv
-rtl/common/gdr_ctx_ram.sv
 rtl/common/gdr_fifo.sv
-rtl/common/gdr_ram_1p.sv
 rtl/common/gdr_ram_1r1w.sv
 rtl/common/gdr_reset_sync.sv
 rtl/common/gdr_rr_arb.sv
@@ -54,6 +52,9 @@ rtl/rate_limiter/gdr_rate_limiter.sv
 rtl/retx/gdr_retx_pkg.sv
 rtl/retx/gdr_retx_exec.sv
 rtl/retx/gdr_retx_locate.sv
+rtl/retx/gdr_retx_pool.sv
+rtl/retx/gdr_retx_bitmap.sv
+rtl/retx/gdr_retx_holes.sv
 rtl/retx/gdr_retx.sv
 rtl/rsp_seq/gdr_rsp_pkg.sv
 rtl/rsp_seq/gdr_rsp_track.sv

@@ -349,6 +349,7 @@ module tb_top;
 
   `include "tb_library.svh"
   `include "tb_tests.svh"
+  `include "tb_tests_rate.svh"
 
   // Start reset with a falling edge, so every asynchronous reset takes effect before the first clock
   initial begin

@@ -10,8 +10,9 @@ microarchitecture in `doc/architecture.rst`.
 
 This version sends and receives RDMA WRITE (with and without immediate)
 end to end, and its responder accepts out-of-order packets into a pool of
-256 bitmaps and sends SACK ranges. SEND, READ, atomics, the requester's
-bitmap pool and the rate limiter are specified but not built; the section "Not
+256 bitmaps and sends SACK ranges. It limits the rate of each QP from the CNPs it
+receives. SEND, READ, atomics and the requester's bitmap pool are specified
+but not built; the section "Not
 built in this version" of `doc/interface.rst` says what the engine does when
 asked for them.
 
@@ -47,11 +48,16 @@ asked for them.
   only with a good CRC and no MAC error, placement tickets that hold
   completions behind earlier payload.
 - Coalesced ACKs, NAKs and CNPs.
+- Per-QP token buckets cut by CNPs and recovered in steps, with the
+  arithmetic pipelined beside pipeline B and a pacing wheel that releases
+  limited QPs at their deadlines.
 - Send scheduler with inline and fetched WQEs, round robin over a ready set,
   segmentation at 1, 2 and 4 KB, PSN assignment, timer entries.
-- Retransmission: cumulative ACK, go-back on a sequence NAK, selective NAK,
-  confirm before a retransmission leaves, timeouts and the retry limit,
-  error flush, completion walker.
+- Retransmission: cumulative ACK, go-back on a sequence NAK, selective NAK
+  once per recovery round, SACK marking in a pool of 256 bitmaps with holes
+  resent at once, go-back when the pool is empty, confirm before a
+  retransmission leaves, timeouts and the retry limit, error flush,
+  completion walker.
 - Memory protection: 1,024 regions with keys, bounds, rights and domains,
   512-entry translation cache for 4 KB and 2 MB pages with eight page-table
   reads in flight.
@@ -97,8 +103,8 @@ version. Targets are the requirements' figures.
 | Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles, equal to the derived 26 | at most 48 | `make test` (`latency`) |
 | Receive latency, last beat of an in-order WRITE to first beat of its ACK | 23 cycles in five of eight samples and 24 in three, against the derived 23 (a listed mismatch) | at most 32 | `make test` (`latency`) |
 | Transmit throughput, 4 KB MTU, 256 QPs | not measured at the top level; the scheduler's unit bench gives 63.1 payload bytes a cycle over 40 QPs with a 400-cycle memory model | at least 46.9 bytes a cycle | `make test` (`send_sched`) |
-| Selective recovery at 0.1% loss | not measured: the bitmap pools are not built | retransmitted bytes at most 1.5 times dropped, goodput at least 97% | none yet |
-| Retransmission protocol model | 447,529 states, no error, liveness holds | pass | `make model` |
+| Selective recovery at 0.1% loss | not measured: no test measures it yet | retransmitted bytes at most 1.5 times dropped, goodput at least 97% | none yet |
+| Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
 | Setup slack at 1,875 ps, slow corner, unit by unit before placement | `gdr_crc32_512` +350.5 ps; six other units negative, worst `gdr_rsp_seq` -964.8 ps (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
 
@@ -135,14 +141,9 @@ one issue and its reason.
   records), READ and atomics at the requester (the outstanding-request
   table) and the sequence tracker's hand-over of READs and atomics to
   `gdr_read_atomic`, which is built, connected and tested on its own bench
-  but receives no request yet, the requester's bitmap pool
-  (SACK marking), `gdr_rate_limiter` and the reaction to CNPs. Without
-  message-end records, an out-of-order end of a WRITE with immediate is
-  refused with a selective NAK. The throughput target at the top level and the
-  selective-recovery target are therefore not measured.
-- The RX_BYTES counter is not fed and reads 0.
-- `gdr_retx` resends a selectively NAKed PSN on every selective NAK, not at
-  most once per recovery round as the protocol model requires.
+  but receives no request yet. Without message-end records, an
+  out-of-order end of a WRITE with immediate is refused with a selective
+  NAK.
 - A context fill that ends with a DMA error discards the timer expiries and
   doorbells waiting for that QP, so the QP can keep packets outstanding
   without a timeout. Software must reset the engine after a context DMA
@@ -151,13 +152,11 @@ one issue and its reason.
   slack, and `gdr_ctx_cache` and `gdr_send_sched` did not finish synthesis in
   15 minutes. The whole engine has not been synthesized, and `make pnr` does
   not exist yet.
-- Mutants: 30 rows are drawn and 23 are killed. M006 (`gdr_regs`), M021
-  and M023 (`gdr_retx`) survive for lack of a test. M022 (`gdr_retx`) and
-  M029 (`gdr_tx_framer`) survive and are equivalent by reading, but only two
-  waivers are allowed and no eqy proof has been run, so the rows of those
-  three units do not run in CI yet. The two waived rows
-  (M010, M015) are equivalent by reading and say so in
-  `dv/mutants/waivers.tsv`.
+- Mutants: 29 of the 30 drawn rows remain, since M003 left with the line
+  of the removed `gdr_ctx_ram`. M006, M018, M021 and M023 are killed by
+  tests, and eqy proves M022 (`gdr_retx`) and M029 (`gdr_tx_framer`)
+  equivalent. The two waived rows (M010, M015) are equivalent by reading
+  and say so in `dv/mutants/waivers.tsv`.
 - `gdr_completion` has no unit bench; it is tested only at the top level.
 - The one-in-four issue-slot share of the context pipelines (design review
   DR-09) is not measured by any test.
