@@ -1445,8 +1445,8 @@ module tb_ctx_cache;
 
     // Eight QPs in one set: long pending lists fill the pool
     crowd = 1;
-    client_rate = 40;
-    traffic("400-cycle memory, pending pool full", 30_000);
+    client_rate = 60;
+    traffic("400-cycle memory, pending pool full", 60_000);
     check(drops_pool > 0, "no packet dropped for lack of pending entries");
     crowd = 0;
 
