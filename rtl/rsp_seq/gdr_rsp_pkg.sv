@@ -37,6 +37,7 @@ package gdr_rsp_pkg;
     logic             at_epsn_only;    // a message end kept only if every PSN before it is marked
     logic             still;           // PA_ADVANCE that left ePSN where it was
     logic             moved;           // PA_ADVANCE moved ePSN
+    logic             whole;           // by a whole window
     logic             release_map;     // the QP gave its bitmap back here
     logic             place;
     gdr_place_req_t   place_req;
@@ -63,6 +64,7 @@ package gdr_rsp_pkg;
     logic             ranges;      // search the bitmap for ranges
     logic             names_epsn;
     logic [PSN_W-1:0] base;        // PSN of bit position base[7:0]
+    logic [PSN_W-1:0] cum;         // base minus one, formed in the first range stage
     logic             run_end;     // the run at ePSN has an end to skip
     logic [POS_W-1:0] first_zero;
     logic [MAP_W-1:0] starts;

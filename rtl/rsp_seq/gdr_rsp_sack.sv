@@ -54,7 +54,8 @@ module gdr_rsp_sack
     end else begin : g_later
       always_ff @(posedge clk) begin
         if (valid_q[k-1]) begin
-          work_q[k]           <= work_q[k-1];
+          work_q[k] <= work_q[k-1];
+          if (k == 1) work_q[k].cum <= work_q[k-1].base - 1'b1;
           work_q[k].starts    <= starts_left[k-1];
           work_q[k].ends      <= ends_left[k-1];
           range_start[k]      <= range_start[k-1];
@@ -110,10 +111,17 @@ module gdr_rsp_sack
 
   assign sack_seq_ack_push = valid_q[LAST] && work_q[LAST].ack;
 
+  // A range start below the first hole's position lies in the next block
+  logic [PSN_W-1:POS_W] base_block;
+  logic [PSN_W-1:POS_W] next_block;
+
+  assign base_block = work_q[LAST].base[PSN_W-1:POS_W];
+  assign next_block = base_block + 1'b1;
+
   always_comb begin
     sack_seq_ack_req = work_q[LAST].ack_req;
     if (work_q[LAST].tracked) begin
-      sack_seq_ack_req.cum_psn = work_q[LAST].base - 1'b1;
+      sack_seq_ack_req.cum_psn = work_q[LAST].cum;
       if (work_q[LAST].names_epsn) sack_seq_ack_req.nak_psn = work_q[LAST].base;
     end
     sack_seq_ack_req.sack_count = '0;
@@ -121,8 +129,9 @@ module gdr_rsp_sack
     for (int r = 0; r < SACK_RANGES; r++) begin
       if (last_valid[r]) begin
         sack_seq_ack_req.sack_count = 8'(r + 1);
-        sack_seq_ack_req.sack[SACK_RANGES-1-r].start = work_q[LAST].base +
-            PSN_W'(POS_W'(last_start[r] - work_q[LAST].first_zero));
+        sack_seq_ack_req.sack[SACK_RANGES-1-r].start = {
+          (last_start[r] < work_q[LAST].first_zero) ? next_block : base_block, last_start[r]
+        };
         sack_seq_ack_req.sack[SACK_RANGES-1-r].len_m1 = 8'(last_end[r] - last_start[r]);
       end
     end

@@ -489,6 +489,7 @@ module gdr_rsp_seq
     post.at_epsn_only = held && head_end_ahead;
     post.still = is_advance && !advance_move;
     post.moved = advance_move;
+    post.whole = advance_distance == PSN_W'(WINDOW);
     post.release_map = release_map;
     post.place = place_push;
     post.place_req = place_req;

@@ -120,8 +120,6 @@ module gdr_rsp_track
   logic [MAP_W-1:0] mark_bit_s1;
   logic [MAP_W-1:0] passed_s1;
   logic [MAP_W-1:0] map_next_s1;
-  logic             whole_window_s1;
-  logic [  PSN_W:0] move_distance_s1;
 
   always_comb begin
     if (post_s1.fresh) begin
@@ -137,8 +135,6 @@ module gdr_rsp_track
   assign before_position_s1 = post_s1.epsn_before[POS_W-1:0];
   assign after_position_s1 = post_s1.epsn_after[POS_W-1:0];
   assign marked_s1 = map_s1[psn_position_s1];
-  assign move_distance_s1 = (PSN_W + 1)'(post_s1.epsn_after - post_s1.epsn_before);
-  assign whole_window_s1 = post_s1.moved && (move_distance_s1 == (PSN_W + 1)'(WINDOW));
 
   // A message end that needs a record is kept only at the true ePSN, where
   // every PSN from the stale ePSN up to it is marked
@@ -176,7 +172,7 @@ module gdr_rsp_track
   // Mark the committed PSN, clear the PSNs that ePSN passed
   assign mark_bit_s1 = mark_kept_s1 ? (MAP_W'(1) << psn_position_s1) : '0;
   assign passed_s1 = post_s1.moved ? span(
-      before_position_s1, after_position_s1, whole_window_s1
+      before_position_s1, after_position_s1, post_s1.whole
   ) : '0;
   assign map_next_s1 = (map_s1 | mark_bit_s1) & ~passed_s1;
 
@@ -350,21 +346,29 @@ module gdr_rsp_track
   end
 
   // Find the first unmarked PSN at or after ePSN
-  logic [POS_W-1:0] base_position_s2;
-  logic [  POS_W:0] zero_s2;
-  logic             zero_found_s2;
-  logic [POS_W-1:0] zero_position_s2;
-  logic [POS_W-1:0] run_length_s2;
-  logic             run_s2;
-  logic [PSN_W-1:0] target_s2;
+  logic [    POS_W-1:0] base_position_s2;
+  logic [      POS_W:0] zero_s2;
+  logic                 zero_found_s2;
+  logic [    POS_W-1:0] zero_position_s2;
+  logic [PSN_W-1:POS_W] block_s2;
+  logic [PSN_W-1:POS_W] next_block_s2;
+  logic                 wrapped_s2;
+  logic                 run_s2;
+  logic [    PSN_W-1:0] target_s2;
 
   assign base_position_s2 = base_s2[POS_W-1:0];
   assign zero_s2 = first_from(~map_s2, base_position_s2);
   assign zero_found_s2 = zero_s2[POS_W];
   assign zero_position_s2 = zero_s2[POS_W-1:0];
-  assign run_length_s2 = zero_position_s2 - base_position_s2;
   assign run_s2 = map_s2[base_position_s2];
-  assign target_s2 = base_s2 + (zero_found_s2 ? PSN_W'(run_length_s2) : PSN_W'(WINDOW));
+  // Form the target from the found position and the block of 256 PSNs,
+  // without a 24-bit add after the search
+  assign block_s2 = base_s2[PSN_W-1:POS_W];
+  assign next_block_s2 = block_s2 + 1'b1;
+  assign wrapped_s2 = !zero_found_s2 || (zero_position_s2 < base_position_s2);
+  assign target_s2 = {
+    wrapped_s2 ? next_block_s2 : block_s2, zero_found_s2 ? zero_position_s2 : base_position_s2
+  };
 
   // Run edges, positions taken round the map. The run at ePSN starts no
   // range, and the bit before ePSN is the far end of the window, so a run
