@@ -465,10 +465,13 @@ handle records any mark executed after the last empty snapshot, and the
 advance releases only when the flag is clear and no HEAD waits for its
 TAIL. A QP that leaves READY or moves to error returns its bitmap at once.
 
-The ``PA_ADVANCE`` queue has eight entries and drops a follow-up when it is
-full, so pipeline A never waits on it. Any later operation of the QP queues
-the follow-up again, and a retransmission by the peer is such an
-operation. The Mark stage shows every ``epsn`` move (QPN and new ``epsn``)
+The ``PA_ADVANCE`` queue has eight entries, and pipeline A never waits on
+it. A follow-up that finds it full is owed to its handle in a 256-bit
+vector. A find-first over the vector then sends a probe, a ``PA_ADVANCE``
+that only makes the QP look at its bitmap again, so the follow-up is asked
+for anew from the newest state. One probe is out at a time, and while it
+is out the queue keeps one place for the follow-up it asks for, so probes
+never crowd out the follow-ups they stand for. The Mark stage shows every ``epsn`` move (QPN and new ``epsn``)
 on ``track_epsn``, for units that release held work in PSN order.
 
 Placement hands out tickets in pipeline A order and publishes

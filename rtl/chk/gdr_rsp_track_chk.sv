@@ -18,7 +18,8 @@ module gdr_rsp_track_chk
     input logic                   track_ctx_advance_ready,
     input gdr_pa_op_t             track_ctx_advance,
     input logic                   advance_push,
-    input logic                   advance_in_ready
+    input logic                   advance_in_ready,
+    input logic                   owed_new
 );
 
   logic               checks_off;
@@ -71,6 +72,9 @@ module gdr_rsp_track_chk
   pool_empty :
   cover property (@(posedge clk) disable iff (checks_off) !track_seq_handle_valid);
 
+  advance_owed :
+  cover property (@(posedge clk) disable iff (checks_off) owed_new);
+
   advance_backpressure :
   cover property (@(posedge clk) disable iff (checks_off)
       track_ctx_advance_valid && !track_ctx_advance_ready);
@@ -92,5 +96,6 @@ bind gdr_rsp_track gdr_rsp_track_chk u_gdr_rsp_track_chk (
     .track_ctx_advance_ready(track_ctx_advance_ready),
     .track_ctx_advance      (track_ctx_advance),
     .advance_push           (advance_push),
-    .advance_in_ready       (advance_in_ready)
+    .advance_in_ready       (advance_in_ready),
+    .owed_new               (owed_new)
 );

@@ -20,6 +20,7 @@ package gdr_rsp_pkg;
   localparam int unsigned ADV_TARGET_LSB = 0;
   localparam int unsigned ADV_HANDLE_LSB = 24;
   localparam int unsigned ADV_RELEASE = 32;
+  localparam int unsigned ADV_PROBE = 33;  // only look at the bitmap again
   /* verilator lint_on UNUSEDPARAM */
 
   // Work left after the execute stage for one operation
@@ -36,6 +37,7 @@ package gdr_rsp_pkg;
     logic             split_tail;      // the mark comes from a TAIL whose HEAD was checked
     logic             at_epsn_only;    // a message end kept only if every PSN before it is marked
     logic             still;           // PA_ADVANCE that left ePSN where it was
+    logic             probe;           // PA_ADVANCE that only looks at the bitmap again
     logic             moved;           // PA_ADVANCE moved ePSN
     logic             whole;           // by a whole window
     logic             release_map;     // the QP gave its bitmap back here

@@ -275,7 +275,7 @@ module gdr_rsp_seq
   assign advance_distance = advance_target - rsp.epsn;
   assign advance_own = is_advance && held && usable &&
       (exec.op.aux[ADV_HANDLE_LSB+:BMP_W] == rsp.bitmap);
-  assign advance_move = advance_own && (advance_distance != '0) &&
+  assign advance_move = advance_own && !exec.op.aux[ADV_PROBE] && (advance_distance != '0) &&
       (advance_distance <= PSN_W'(WINDOW));
   assign advance_release = advance_own && exec.op.aux[ADV_RELEASE] && (advance_distance == '0) &&
       !rsp.head_accepted && !track_seq_dirty[rsp.bitmap];
@@ -487,7 +487,8 @@ module gdr_rsp_seq
     post.mark = mark;
     post.split_tail = !is_full;
     post.at_epsn_only = held && head_end_ahead;
-    post.still = is_advance && !advance_move;
+    post.still = is_advance && !advance_move && !exec.op.aux[ADV_PROBE];
+    post.probe = is_advance && exec.op.aux[ADV_PROBE];
     post.moved = advance_move;
     post.whole = advance_distance == PSN_W'(WINDOW);
     post.release_map = release_map;
@@ -527,6 +528,7 @@ module gdr_rsp_seq
       .seq_track_read_valid     (ctx_rspseq_exec_valid && held),
       .seq_track_read_handle    (rsp.bitmap),
       .seq_track_borrow         (head_borrow),
+      .seq_track_borrow_qpn     (exec.op.qpn),
       .track_seq_handle_valid   (track_seq_handle_valid),
       .track_seq_handle         (track_seq_handle),
       .seq_track_dirty_set      (mark),

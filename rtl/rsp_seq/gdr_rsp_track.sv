@@ -13,6 +13,7 @@ module gdr_rsp_track
     input  logic                    seq_track_read_valid,
     input  logic      [  BMP_W-1:0] seq_track_read_handle,
     input  logic                    seq_track_borrow,
+    input  logic      [  QPN_W-1:0] seq_track_borrow_qpn,
     output logic                    track_seq_handle_valid,
     output logic      [  BMP_W-1:0] track_seq_handle,
     input  logic                    seq_track_dirty_set,
@@ -312,6 +313,7 @@ module gdr_rsp_track
   logic                     ack_s2;
   logic                     release_s2;
   logic                     names_epsn_s2;
+  logic                     probe_s2;
   logic         [QPN_W-1:0] qpn_s2;
   logic         [BMP_W-1:0] handle_s2;
   logic         [PSN_W-1:0] base_s2;
@@ -332,6 +334,7 @@ module gdr_rsp_track
       ack_s2        <= ack_kept_s1;
       release_s2    <= empty_s1 && !post_s1.still;
       names_epsn_s2 <= post_s1.names_epsn && !refused_head_s1;
+      probe_s2      <= post_s1.probe;
       qpn_s2        <= post_s1.qpn;
       handle_s2     <= post_s1.handle;
       base_s2       <= post_s1.epsn_after;
@@ -404,14 +407,23 @@ module gdr_rsp_track
     track_sack_work.ends       = ends_s2;
   end
 
-  // Follow-up operation: move ePSN over the run, or give the bitmap back
-  logic                             advance_push;
-  logic                             advance_in_ready;
-  gdr_pa_op_t                       advance_op;
-  logic       [ADVANCE_COUNT_W-1:0] unused_advance_count;
-  logic                             unused_advance_almost_full;
+  // Owner of every lent bitmap, for the probes below
+  logic [QPN_W-1:0] owner_q[BITMAPS];
 
-  assign advance_push = valid_s2 && tracked_s2 && (run_s2 || release_s2) && advance_in_ready;
+  always_ff @(posedge clk) begin
+    if (seq_track_borrow) owner_q[track_seq_handle] <= seq_track_borrow_qpn;
+  end
+
+  // Follow-up operation: move ePSN over the run, or give the bitmap back
+  logic                   advance_wanted;
+  logic                   advance_push;
+  logic                   advance_in_ready;
+  gdr_pa_op_t             advance_op;
+  logic                   unused_advance_almost_full;
+  logic                   probe_valid_q;
+  logic       [BMP_W-1:0] probe_handle_q;
+
+  assign advance_wanted = valid_s2 && tracked_s2 && (run_s2 || release_s2);
 
   always_comb begin
     advance_op                            = '0;
@@ -420,10 +432,55 @@ module gdr_rsp_track
     advance_op.aux[ADV_TARGET_LSB+:PSN_W] = run_s2 ? target_s2 : base_s2;
     advance_op.aux[ADV_HANDLE_LSB+:BMP_W] = handle_s2;
     advance_op.aux[ADV_RELEASE]           = !run_s2 && release_s2;
+    if (!advance_wanted) begin
+      advance_op.qpn                        = owner_q[probe_handle_q];
+      advance_op.aux                        = '0;
+      advance_op.aux[ADV_HANDLE_LSB+:BMP_W] = probe_handle_q;
+      advance_op.aux[ADV_PROBE]             = 1'b1;
+    end
   end
 
-  // A full queue drops the follow-up. Every later operation of the QP
-  // raises it again, and a retransmission is such an operation.
+  // A follow-up that finds the queue full is owed to its bitmap. A probe
+  // later makes the QP look at its bitmap again, which asks for the
+  // follow-up anew from the newest state, so none is lost and pipeline A
+  // never waits for the queue. One probe is out at a time, and the queue
+  // keeps a place for the follow-up it asks for, so probes cannot crowd out
+  // the follow-ups they exist for.
+  logic [        BITMAPS-1:0] owed_q;
+  logic [        BITMAPS-1:0] owed_taken;
+  logic                       owed_new;
+  logic                       probe_push;
+  logic                       probe_busy_q;
+  logic [            POS_W:0] owed_first;
+  logic [ADVANCE_COUNT_W-1:0] advance_count;
+  logic                       room_spare;
+  logic                       advance_fits;
+
+  assign room_spare = advance_count < ADVANCE_COUNT_W'(ADVANCE_DEPTH - 1);
+  assign advance_fits = (probe_s2 || !probe_busy_q) ? advance_in_ready : room_spare;
+  assign owed_new = advance_wanted && !advance_fits;
+  assign probe_push = probe_valid_q && !probe_busy_q && !advance_wanted && room_spare;
+  assign advance_push = (advance_wanted && advance_fits) || probe_push;
+  assign owed_taken = probe_push ? (BITMAPS'(1) << probe_handle_q) : '0;
+  assign owed_first = lowest_set(owed_q & ~owed_taken);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q        <= '0;
+      probe_valid_q <= 1'b0;
+      probe_busy_q  <= 1'b0;
+    end else begin
+      owed_q        <= (owed_q & ~owed_taken) | (owed_new ? (BITMAPS'(1) << handle_s2) : '0);
+      probe_valid_q <= owed_first[POS_W];
+      if (probe_push) probe_busy_q <= 1'b1;
+      else if (valid_s2 && probe_s2) probe_busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    probe_handle_q <= owed_first[POS_W-1:0];
+  end
+
   gdr_fifo #(
       .T    (gdr_pa_op_t),
       .DEPTH(ADVANCE_DEPTH)
@@ -436,7 +493,7 @@ module gdr_rsp_track
       .out_valid  (track_ctx_advance_valid),
       .out_ready  (track_ctx_advance_ready),
       .out_data   (track_ctx_advance),
-      .count      (unused_advance_count),
+      .count      (advance_count),
       .almost_full(unused_advance_almost_full)
   );
 

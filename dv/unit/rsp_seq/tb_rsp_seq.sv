@@ -106,15 +106,16 @@ module tb_rsp_seq;
   );
 
   // Bench state: contexts as the cache holds them, and the sender's view
-  gdr_cfg_t             cfg_mem     [POOL_QPS];
-  gdr_rsp_t             rsp_mem     [POOL_QPS];
-  logic     [PSN_W-1:0] sender_psn  [POOL_QPS];
+  gdr_cfg_t             cfg_mem         [POOL_QPS];
+  gdr_rsp_t             rsp_mem         [POOL_QPS];
+  logic     [PSN_W-1:0] sender_psn      [POOL_QPS];
 
   // Model of the bitmap pool: owner and marks of every handle
-  logic     [MAP_W-1:0] model_map   [ BITMAPS];
-  int                   model_owner [ BITMAPS];
+  logic     [MAP_W-1:0] model_map       [ BITMAPS];
+  int                   model_owner     [ BITMAPS];
   int                   model_free;
   int                   free_before;
+  int                   advance_percent;
   int seen_borrow, seen_release, seen_advance, seen_ahead_duplicate, seen_sack, seen_long_run;
   gdr_pa_op_t                    script        [         $];
   gdr_pa_op_t                    line_op       [EXEC_DELAY];
@@ -161,6 +162,10 @@ module tb_rsp_seq;
       if (failed > 20) $fatal(1, "tb_rsp_seq: too many failures");
     end
   endfunction
+
+  // Follow-ups owed to a full queue, for coverage only
+  int seen_owed;
+  always @(posedge clk) if (rst_n && u_dut.u_track.owed_new) seen_owed <= seen_owed + 1;
 
   // Watchdog
   always @(posedge clk) begin
@@ -541,7 +546,7 @@ module tb_rsp_seq;
         logic [PSN_W-1:0] distance;
         target   = op.aux[23:0];
         distance = target - rsp.epsn;
-        if (held && usable && int'(op.aux[31:24]) == handle && distance != 0 &&
+        if (held && usable && int'(op.aux[31:24]) == handle && !op.aux[33] && distance != 0 &&
             distance <= 24'(WINDOW)) begin
           // ePSN passes only marked PSNs, which leave the bitmap
           for (logic [PSN_W-1:0] psn = rsp.epsn; psn != target; psn++) begin
@@ -865,7 +870,7 @@ module tb_rsp_seq;
     ack_ready = ($urandom_range(99) < ready_percent);
     cpl_ready = ($urandom_range(99) < ready_percent);
     err_ready = ($urandom_range(99) < ready_percent);
-    advance_ready = ($urandom_range(99) < 70);
+    advance_ready = ($urandom_range(99) < advance_percent);
     credit_cycle();
     tick_prev_update();
     drive_cycle();
@@ -1055,6 +1060,7 @@ module tb_rsp_seq;
 
   initial begin
     passed = 0;
+    seen_owed = 0;
     failed = 0;
     cycle = 0;
     exec_valid = 0;
@@ -1080,6 +1086,7 @@ module tb_rsp_seq;
     for (int stage = 0; stage < ANSWER_DELAY; stage++) expect_answer_q[stage] = 0;
     for (int stage = 0; stage < EXEC_DELAY; stage++) line_valid[stage] = 0;
     advance_ready = 1;
+    advance_percent = 70;
     seen_borrow = 0;
     seen_release = 0;
     seen_advance = 0;
@@ -1269,6 +1276,7 @@ module tb_rsp_seq;
     // More QPs with holes than bitmaps in the pool
     $display("tb_rsp_seq: bitmap pool exhausted");
     free_before = model_free;
+    advance_percent = 3;
     for (int q = QPS; q < POOL_QPS; q++) begin
       packet(q, sender_psn[q] + 2, OP_WRITE_ONLY, 1, $urandom_range(1));
       packet(q, sender_psn[q] + 3, OP_WRITE_ONLY, 1, $urandom_range(1));
@@ -1277,6 +1285,7 @@ module tb_rsp_seq;
     check(model_free == 0, "pool exhausted");
     for (int q = QPS; q < POOL_QPS; q++) message(q, 4, 0);
     run_until_idle("pool refilled");
+    advance_percent = 70;
     check(model_free == free_before, "every bitmap back in the pool");
 
     // A READ of exactly 256 MTUs is valid, one byte more is not
@@ -1328,12 +1337,13 @@ module tb_rsp_seq;
         seen_cnp > 0 && seen_arm > 0 && seen_cpl > 0 && seen_flush_ack > 0 &&
               seen_stale_flush > 0 && seen_back_to_back > 0 && seen_latency > 0 &&
               seen_duplicate_read > 0 && seen_borrow > 0 && seen_release > 0 && seen_advance > 0 &&
-              seen_ahead_duplicate > 0 && seen_sack > 0 && seen_long_run > 0,
+              seen_ahead_duplicate > 0 && seen_sack > 0 && seen_long_run > 0 && seen_owed > 0,
         "coverage of every case");
     $display("tb_rsp_seq: bitmaps borrowed %0d, returned %0d, advances %0d, long runs %0d",
              seen_borrow, seen_release, seen_advance, seen_long_run);
     $display("tb_rsp_seq: duplicates ahead of ePSN %0d, ACKs with SACK ranges %0d",
              seen_ahead_duplicate, seen_sack);
+    $display("tb_rsp_seq: follow-ups owed to a full queue %0d", seen_owed);
     $display("tb_rsp_seq: %0d flushes answered, %0d stale flushes ignored", seen_flush_ack,
              seen_stale_flush);
     $display("tb_rsp_seq: commits %0d, arms %0d, completions %0d, CNPs %0d, back to back %0d",
