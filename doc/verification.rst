@@ -235,7 +235,8 @@ Test plan
 The throughput and selective-recovery targets, SEND, READ, atomics, the
 sequence-number wrap with holes on both sides, a timeout meeting its ACK,
 both bitmap pools exhausted and a QP in error with reads in flight have no
-top-level test yet. The reference model covers WRITE and WRITE with
+top-level test yet. The ``rsp_seq`` unit bench covers the responder's side
+of the wrap with holes and of an exhausted pool. The reference model covers WRITE and WRITE with
 immediate only.
 
 Mutations

@@ -97,7 +97,7 @@ version. Targets are the requirements' figures.
 | Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles, equal to the derived 26 | at most 48 | `make test` (`latency`) |
 | Receive latency, last beat of an in-order WRITE to first beat of its ACK | 23 cycles in five of eight samples and 24 in three, against the derived 23 (a listed mismatch) | at most 32 | `make test` (`latency`) |
 | Transmit throughput, 4 KB MTU, 256 QPs | not measured at the top level; the scheduler's unit bench gives 63.1 payload bytes a cycle over 40 QPs with a 400-cycle memory model | at least 46.9 bytes a cycle | `make test` (`send_sched`) |
-| Selective recovery at 0.1% loss | not measured: the bitmap pools are not built | retransmitted bytes at most 1.5 times dropped, goodput at least 97% | none yet |
+| Selective recovery at 0.1% loss | not measured: the requester's bitmap pool is not built | retransmitted bytes at most 1.5 times dropped, goodput at least 97% | none yet |
 | Retransmission protocol model | 447,529 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
 | Setup slack at 1,875 ps, slow corner, unit by unit before placement | `gdr_crc32_512` +350.5 ps; six other units negative, worst `gdr_rsp_seq` -964.8 ps (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
