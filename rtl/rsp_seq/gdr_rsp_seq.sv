@@ -302,9 +302,11 @@ module gdr_rsp_seq
 
   assign settle = ((has_tail && !is_full && rsp.head_accepted && frame_ok && usable) ||
       (is_full && head_accept)) && (psn_in_order || psn_ahead);
-  assign commit = settle && !tracked;
-  assign mark = settle && tracked;
-  assign ack_due = rx.ack_req || (rsp.ack_count >= ack_limit_q) || tracked ||
+  // An accepted packet ahead of ePSN always marks, so the in-order commit
+  // needs no borrow verdict and the loop stays short
+  assign commit = settle && !held && psn_in_order;
+  assign mark = settle && (held || psn_ahead);
+  assign ack_due = rx.ack_req || (rsp.ack_count >= ack_limit_q) || mark ||
       (!rsp.ack_pending && (arm_credits_q == '0));
   assign arm = settle && !ack_due && !rsp.ack_pending;
   // A flush armed before the oldest unacknowledged commit is stale and
