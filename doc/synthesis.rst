@@ -163,12 +163,12 @@ Slack is setup slack at the slow corner in ps. Cell area excludes macros.
      - Failing endpoints
      - Worst path
    * - ``gdr_rsp_seq``
-     - 44,685
-     - 5,991.1
-     - 25
-     - −964.8
-     - 3,691
-     - ``ctx_rspseq_exec[2]`` to ``rspseq_ctx_rsp_next[15]``
+     - 99,135
+     - 12,932.6
+     - 36
+     - −1,250.3
+     - 2,979
+     - ``ctx_rspseq_exec[2]`` to ``rspseq_ctx_rsp_next[18]``
    * - ``gdr_rx_parser``
      - 56,798
      - 8,135.5
@@ -213,7 +213,7 @@ Slack is setup slack at the slow corner in ps. Cell area excludes macros.
      - 0
      - ``in_first_byte[5]`` to ``partial_s1[22]``
 
-The macro area is 5,852.0 um² in ``gdr_rsp_seq``, 2,340.8 um² in
+The macro area is 8,801.4 um² in ``gdr_rsp_seq``, 2,340.8 um² in
 ``gdr_tx_framer`` and 17,977.3 um² in ``gdr_mem_protect``.
 
 The next table splits the worst slack of each unit by where the path starts
@@ -230,10 +230,10 @@ budget.
      - Register to output
      - Input to output
    * - ``gdr_rsp_seq``
-     - 517.5
-     - −294.1
-     - 153.5
-     - −964.8
+     - 144.3
+     - −360.9
+     - −113.1
+     - −1,250.3
    * - ``gdr_rx_parser``
      - 417.6
      - 391.0
@@ -303,14 +303,13 @@ ports, whether the units at both ends register it.
    * - ``gdr_rsp_seq``
      - Input to output
      - ``ctx_rspseq_exec`` to all 512 bits of ``rspseq_ctx_rsp_next``,
-       −964.8 ps. The next context is computed from the context input in
-       the same cycle.
+       −1,250.3 ps. The next context is computed from the context input in
+       the same cycle. The stages after execute (bitmap RAM, find-first and
+       SACK search) meet timing register to register with 144.3 ps.
    * - ``gdr_rsp_seq``
      - Input to register
-     - ``ctx_rspseq_exec[2]`` to the write enable of the ``u_cpl_fifo``
-       macro, −294.1 ps. The ``head_mem`` and ``buffer_data`` registers of
-       ``u_cpl_fifo`` and ``u_ack_fifo``, the ``u_ack_fifo`` macro pins and
-       ``u_err_fifo`` fail as well.
+     - ``ctx_rspseq_exec[2]`` to the free list of the bitmap pool, whose
+       read is the borrow decided at execute, −360.9 ps.
    * - ``gdr_tx_framer``
      - Input to register
      - ``sched_framer_retx_valid`` to ``u_hdr_build.tp_sum_s1[19]``,

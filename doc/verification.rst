@@ -158,7 +158,7 @@ The derived figures are the totals of the unit figures in the architecture
 document. The table there and the constants in ``tb_top_pkg`` change
 together. A measurement that differs is a finding against the RTL or the
 derivation, and neither is adjusted to the other. On the RTL, every inline
-send sample measures 26 cycles, and the receive samples measure 23 or 24
+send sample measures 26 cycles, and the receive samples measure 29 or 30
 cycles, so the ``latency`` test is a known issue until the extra cycle is
 explained.
 
@@ -185,11 +185,12 @@ Test plan
    * - ``write_stress``
      - Four QPs both ways with every AXI channel and stream stalled,
        transmit not ready mid-frame, receive gaps, drops, duplicates,
-       reordering (sequence-NAK path), corrupted and MAC-error frames whose
-       bytes are overwritten and never completed, CE marks, frames forged
-       beyond the window
+       reordering (now accepted into the responder's bitmaps), corrupted and
+       MAC-error frames whose bytes are overwritten and never completed, CE
+       marks, frames forged beyond the window
      - Link model requirement, invariants, window and resend rules, DR-03
-     - Passes on the RTL
+     - Runs on the RTL, known issue (SACKed PSNs sent again while the
+       requester has no bitmap pool)
    * - ``rsp_seq`` (unit bench)
      - The sequence tracker against a model of the specification's
        classification, commit and ACK rules with its own bitmap per handle:

@@ -95,12 +95,12 @@ version. Targets are the requirements' figures.
 | Figure | Measured | Target | Measured by |
 |---|---|---|---|
 | Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles, equal to the derived 26 | at most 48 | `make test` (`latency`) |
-| Receive latency, last beat of an in-order WRITE to first beat of its ACK | 23 cycles in five of eight samples and 24 in three, against the derived 23 (a listed mismatch) | at most 32 | `make test` (`latency`) |
+| Receive latency, last beat of an in-order WRITE to first beat of its ACK | 29 cycles in one of eight samples and 30 in seven, against the derived 29 (a listed mismatch) | at most 32 | `make test` (`latency`) |
 | Transmit throughput, 4 KB MTU, 256 QPs | not measured at the top level; the scheduler's unit bench gives 63.1 payload bytes a cycle over 40 QPs with a 400-cycle memory model | at least 46.9 bytes a cycle | `make test` (`send_sched`) |
 | Selective recovery at 0.1% loss | not measured: the requester's bitmap pool is not built | retransmitted bytes at most 1.5 times dropped, goodput at least 97% | none yet |
 | Retransmission protocol model | 447,529 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
-| Setup slack at 1,875 ps, slow corner, unit by unit before placement | `gdr_crc32_512` +350.5 ps; six other units negative, worst `gdr_rsp_seq` -964.8 ps (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
+| Setup slack at 1,875 ps, slow corner, unit by unit before placement | `gdr_crc32_512` +350.5 ps; six other units negative, worst `gdr_rsp_seq` -1,250.3 ps (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
 
 The latency derivation is in `doc/architecture.rst`, section "Latency
 derivation", and the bench checks both totals exactly.
@@ -123,10 +123,17 @@ Tests that fail stay in the suite and are listed in `dv/known_issues.txt`,
 where `make test` reports them as known without failing. Each item below is
 one issue and its reason.
 
-- `latency`: the receive latency is 24 cycles instead of the derived 23 for
-  three of eight packet sizes. A trace puts the extra cycle in the receive
-  check of `gdr_mem_protect`, which takes 4 cycles on those packets instead
-  of its stated 3.
+- `latency`: the receive latency is 30 cycles instead of the derived 29 for
+  seven of eight packet sizes. The responder's stages are exact in their
+  unit bench. Before the SACK stages the extra cycle showed for three sizes
+  and a trace put it in the receive check of `gdr_mem_protect`, which takes
+  4 cycles on those packets instead of its stated 3. The new pattern has
+  not been traced.
+- `write_stress`: the requester sends again PSNs that SACK ranges have
+  acknowledged, because its bitmap pool is not built and it goes back over
+  them, as the specification's empty-pool rule says. The bench counts a
+  SACKed PSN as acknowledged, so the two disagree until the requester's
+  pool is built.
 - `write_protection`: a QP moved to error by a bad-rkey WRITE writes no
   flushed completion for its posted receive WQEs or for a send WQE posted
   afterwards, because the receive queue and the later send WQEs are not
