@@ -3262,9 +3262,6 @@ specification from a test of this version.
        refused as in step 8 of the request checks (selective NAK,
        RX_DROP_RESOURCE), unless every PSN from ``epsn`` up to it is
        marked. Its completion is therefore never held.
-   * - Return of a bitmap held by a reloaded QP
-     - A bitmap held by a QP whose context software reloads or destroys
-       while it still has holes is not returned to the pool.
 
 Known issues
 ============
@@ -3280,6 +3277,12 @@ Known issues
        does not return it to the pool, because DESTROY never reaches the
        retransmission unit. Move the QP to error and let it drain before
        you destroy it.
+   * - Out-of-order bitmap of a destroyed or reloaded QP
+     - A QP whose context you destroy or load again while it holds an
+       out-of-order bitmap does not return the bitmap to the pool, because
+       the commands never reach the sequence tracker. The bitmap comes back
+       when a request or an error event of the QP finds it in error, so
+       let the QP drain in error before you destroy it.
    * - Features not built
      - The operations and features of `Not built in this version`_ are
        missing.
