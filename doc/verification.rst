@@ -190,8 +190,7 @@ Test plan
        MAC-error frames whose bytes are overwritten and never completed, CE
        marks, frames forged beyond the window
      - Link model requirement, invariants, window and resend rules, DR-03
-     - Runs on the RTL, known issue (SACKed PSNs sent again while the
-       requester has no bitmap pool)
+     - Passes on the RTL
    * - ``rsp_seq`` (unit bench)
      - The sequence tracker against a model of the specification's
        classification, commit and ACK rules with its own bitmap per handle:
