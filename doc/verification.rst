@@ -159,7 +159,7 @@ The derived figures are the totals of the unit figures in the architecture
 document. The table there and the constants in ``tb_top_pkg`` change
 together. A measurement that differs is a finding against the RTL or the
 derivation, and neither is adjusted to the other. On the RTL, every inline
-send sample measures 26 cycles, and the receive samples measure 23 or 24
+send sample measures 26 cycles, and the receive samples measure 29 or 30
 cycles, so the ``latency`` test is a known issue until the extra cycle is
 explained.
 
@@ -186,9 +186,9 @@ Test plan
    * - ``write_stress``
      - Four QPs both ways with every AXI channel and stream stalled,
        transmit not ready mid-frame, receive gaps, drops, duplicates,
-       reordering (sequence-NAK path), corrupted and MAC-error frames whose
-       bytes are overwritten and never completed, CE marks, frames forged
-       beyond the window
+       reordering (now accepted into the responder's bitmaps), corrupted and
+       MAC-error frames whose bytes are overwritten and never completed, CE
+       marks, frames forged beyond the window
      - Link model requirement, invariants, window and resend rules, DR-03
      - Passes on the RTL
    * - ``rsp_seq`` (unit bench)
@@ -280,7 +280,8 @@ at 4 KB MTU deliver payload on 97% of the cycles in its last run
 The selective-recovery target, SEND, READ, atomics, the
 sequence-number wrap with holes on both sides, a timeout meeting its ACK,
 both bitmap pools exhausted and a QP in error with reads in flight have no
-top-level test yet. The reference model covers WRITE and WRITE with
+top-level test yet. The ``rsp_seq`` unit bench covers the responder's side
+of the wrap with holes and of an exhausted pool. The reference model covers WRITE and WRITE with
 immediate only.
 
 The requester's side of three of those corner cases is covered by the

@@ -275,7 +275,7 @@ module gdr_rsp_seq
   assign advance_distance = advance_target - rsp.epsn;
   assign advance_own = is_advance && held && usable &&
       (exec.op.aux[ADV_HANDLE_LSB+:BMP_W] == rsp.bitmap);
-  assign advance_move = advance_own && (advance_distance != '0) &&
+  assign advance_move = advance_own && !exec.op.aux[ADV_PROBE] && (advance_distance != '0) &&
       (advance_distance <= PSN_W'(WINDOW));
   assign advance_release = advance_own && exec.op.aux[ADV_RELEASE] && (advance_distance == '0) &&
       !rsp.head_accepted && !track_seq_dirty[rsp.bitmap];
@@ -302,9 +302,11 @@ module gdr_rsp_seq
 
   assign settle = ((has_tail && !is_full && rsp.head_accepted && frame_ok && usable) ||
       (is_full && head_accept)) && (psn_in_order || psn_ahead);
-  assign commit = settle && !tracked;
-  assign mark = settle && tracked;
-  assign ack_due = rx.ack_req || (rsp.ack_count >= ack_limit_q) || tracked ||
+  // An accepted packet ahead of ePSN always marks, so the in-order commit
+  // needs no borrow verdict and the loop stays short
+  assign commit = settle && !held && psn_in_order;
+  assign mark = settle && (held || psn_ahead);
+  assign ack_due = rx.ack_req || (rsp.ack_count >= ack_limit_q) || mark ||
       (!rsp.ack_pending && (arm_credits_q == '0));
   assign arm = settle && !ack_due && !rsp.ack_pending;
   // A flush armed before the oldest unacknowledged commit is stale and
@@ -500,8 +502,10 @@ module gdr_rsp_seq
     post.mark = mark;
     post.split_tail = !is_full;
     post.at_epsn_only = held && head_end_ahead;
-    post.still = is_advance && !advance_move;
+    post.still = is_advance && !advance_move && !exec.op.aux[ADV_PROBE];
+    post.probe = is_advance && exec.op.aux[ADV_PROBE];
     post.moved = advance_move;
+    post.whole = advance_distance == PSN_W'(WINDOW);
     post.release_map = release_map;
     post.place = place_push;
     post.place_req = place_req;
@@ -539,6 +543,7 @@ module gdr_rsp_seq
       .seq_track_read_valid     (ctx_rspseq_exec_valid && held),
       .seq_track_read_handle    (rsp.bitmap),
       .seq_track_borrow         (head_borrow),
+      .seq_track_borrow_qpn     (exec.op.qpn),
       .track_seq_handle_valid   (track_seq_handle_valid),
       .track_seq_handle         (track_seq_handle),
       .seq_track_dirty_set      (mark),
