@@ -107,8 +107,12 @@ Units
      - Execute stage of pipeline B for ACKs, responses, timers, errors and
        retransmission: go-back rounds, selective resends, confirm verdicts,
        retry limit, the completion walker, requester completions and error
-       flushes. The retransmission bitmap pool and the outstanding READ and
-       atomic table are not built.
+       flushes, the retransmission bitmap pool, SACK marking and the hole
+       search.
+   * - ``gdr_read_req``
+     - Outstanding READ and atomic requests at the requester: 64 entries
+       with generations, response bitmaps, placement requests, retirement
+       and the walk of missing ranges
    * - ``gdr_timer_wheel``
      - Retransmission timeouts for every QP with data outstanding
    * - ``gdr_rate_limiter``
@@ -116,9 +120,9 @@ Units
        refill and the grant each scheduler turn carries, and the pacing
        wheel that releases limited QPs at their deadlines
    * - ``gdr_read_atomic``
-     - Not built. Planned to serve READ responses (32 in flight) and
-       atomics with the replay cache. READ and atomic requests are refused
-       with a NAK.
+     - READ responses (32 entries) and atomics, with their own translation,
+       DMA and transmit-cell traffic. Built and tested alone, not yet
+       connected, so READ and atomic requests are still refused with a NAK.
    * - ``gdr_completion``
      - CQ table, completion writes in order behind the placement tickets,
        MSI vector table
@@ -132,9 +136,9 @@ Units
      - AXI4-Lite register file, indirect tables, counters, the tick count
 
 Shared pieces live in ``rtl/common``: the package ``gdr_pkg`` with every
-format as a packed struct, ``gdr_crc32_512``, the RAM wrappers
-``gdr_ram_1p`` and ``gdr_ram_1r1w``, the context RAM model ``gdr_ctx_ram``,
-FIFOs, a skid buffer, a round-robin arbiter and the reset synchronizer.
+format as a packed struct, ``gdr_crc32_512``, the RAM wrapper
+``gdr_ram_1r1w``, FIFOs, a skid buffer, a round-robin arbiter and the reset
+synchronizer.
 
 Clock and reset
 ===============
@@ -156,7 +160,8 @@ Context cache and the two pipelines
 Lines and banks
 ---------------
 
-A context line is 256 bytes in host memory. In the cache it is split by
+A context line is 512 bytes in host memory, of which the engine uses the
+first 320. In the cache it is split by
 owner into banks indexed by slot (1,024 slots, four ways, 256 sets indexed
 by QPN bits 7:0).
 
@@ -184,6 +189,11 @@ by QPN bits 7:0).
      - 1,024 x 1,024 bits
      - Pipeline B
      - Pipeline B, write-backs
+   * - REC
+     - ``gdr_rec_t``, bytes 256 to 319
+     - 1,024 x 512 bits, beside RSP
+     - Pipeline A
+     - Pipeline A, write-backs
 
 Logically the banks form one context RAM with byte lanes and two ports,
 port A for the receive side and port B for the send side. It follows the
@@ -194,9 +204,9 @@ takes port A's byte, and a lane nobody writes keeps its byte. The ownership
 table gives every lane to one writer, so a lane written by both ports is a
 design error. The cache's checker asserts it never happens. Each bank is a
 one-read, one-write array behind ``gdr_ram_1r1w``, and CFG is kept once per
-pipeline, so no bank needs a third port. A fill writes CFG and RSP through
-an issue slot of pipeline A and CFG and REQ through an issue slot of
-pipeline B. A write-back reads RSP and REQ the same way.
+pipeline, so no bank needs a third port. A fill writes CFG, RSP and REC
+through an issue slot of pipeline A and CFG and REQ through an issue slot of
+pipeline B. A write-back reads RSP, REC and REQ the same way.
 
 Pipeline stages
 ---------------
@@ -306,7 +316,7 @@ Misses and pending lists
 ------------------------
 
 A lookup that misses takes one of 16 miss entries and reads the line in one
-4-beat burst. The operation is parked in its QP's pending list. Later
+5-beat burst. The operation is parked in its QP's pending list. Later
 operations for the same QP, from either pipeline, are appended to that list
 in arrival order, also while the list replays after the fill, so the order
 per QP and per pipeline holds. The lists share a pool of 256 entries.
@@ -327,7 +337,7 @@ A slot is pinned from a packet's HEAD until its TAIL has left pipeline A,
 while any other operation for it is in either pipeline or in a pending
 list, while its QP is in the scheduler's ready set, and while its fill or
 write-back runs. The victim is the least recently used way that is not
-pinned. A dirty victim writes back RSP and REQ (three beats) before the
+pinned. A dirty victim writes back RSP, REQ and REC (four beats) before the
 slot is refilled.
 
 When every way of a set is pinned, the miss waits in its pending list. Pins
@@ -464,10 +474,13 @@ handle records any mark executed after the last empty snapshot, and the
 advance releases only when the flag is clear and no HEAD waits for its
 TAIL. A QP that leaves READY or moves to error returns its bitmap at once.
 
-The ``PA_ADVANCE`` queue has eight entries and drops a follow-up when it is
-full, so pipeline A never waits on it. Any later operation of the QP queues
-the follow-up again, and a retransmission by the peer is such an
-operation. The Mark stage shows every ``epsn`` move (QPN and new ``epsn``)
+The ``PA_ADVANCE`` queue has eight entries, and pipeline A never waits on
+it. A follow-up that finds it full is owed to its handle in a 256-bit
+vector. A find-first over the vector then sends a probe, a ``PA_ADVANCE``
+that only makes the QP look at its bitmap again, so the follow-up is asked
+for anew from the newest state. One probe is out at a time, and while it
+is out the queue keeps one place for the follow-up it asks for, so probes
+never crowd out the follow-ups they stand for. The Mark stage shows every ``epsn`` move (QPN and new ``epsn``)
 on ``track_epsn``, for units that release held work in PSN order.
 
 Placement hands out tickets in pipeline A order and publishes
@@ -486,9 +499,11 @@ ready when it has a WQE or retransmission to send, its window is open, it
 holds a timer entry, and it is not in error. Each ``PB_SEND`` assigns the
 PSN, advances the WQE progress, writes the message-start ring and arms the
 timeout. Only WRITE and WRITE with immediate WQEs are sent. A turn that
-reaches a SEND, READ or atomic WQE sets the REQ error bit and reports a
-local access error, which starts the error flush. Its
-job goes to the transmit side, which translates the local address, reads
+reaches a SEND, READ or atomic WQE reports a local access error. The
+error goes round pipeline A, and the ``PB_ERROR`` that comes back sets the
+REQ error bit and starts the error flush, so the QP can take a few more
+refused turns meanwhile. The job of a ``PB_SEND`` goes to the transmit
+side, which translates the local address, reads
 the payload into transmit cells (or copies an inline payload) and hands the
 descriptor to the framer only when the whole payload is in the buffer.
 
@@ -502,7 +517,49 @@ the WQE again and takes the opcode, ``ack_req``, the solicited flag and the
 exact payload length from it. When a retransmission's payload is in the
 buffer the scheduler issues ``PB_CONFIRM``, and ``gdr_retx`` keeps the
 packet only if its PSN is at or after ``acked_psn``, before ``next_psn``,
-and the QP is not in error.
+not marked in the QP's bitmap, and the QP is not in error.
+
+Selective acknowledgment at the requester uses a pool of 256 bitmaps of 256
+bits in one ``gdr_ram_1r1w`` indexed by handle. Bit ``i`` of a bitmap stands
+for the PSN in flight whose bits 7:0 are ``i``. The execute stage never
+reads a bitmap. From the ACK and REQ alone it decides, in compares of
+24-bit PSNs, whether the ranges reach into the span from ``acked_psn`` to
+``next_psn``, whether to borrow a handle from the pool, the new
+``sack_end``, whether the bitmap goes back, and which PSNs a new round
+covers. A QP that holds no bitmap takes the handle at the pool's head in the
+execute cycle. The pool hands out handles 0 to 255 in order after reset and
+then the returned ones from a FIFO, so no RAM sweep is needed, and a newly
+borrowed bitmap is written without reading its old word.
+
+Three stages follow the execute stage:
+
+#. The registered operation builds the span mask and the mask of each SACK
+   range by rotating a thermometer code, and reads the bitmap.
+#. The old word, or the word written in the previous cycle when the handle
+   matches, is cut to the span, so bits of acknowledged PSNs are cleared
+   before their ring positions are used again. The marks are merged and the
+   word is written back. The same word decides whether a single job (a
+   cursor step or a selective resend) is dropped because its PSN is marked,
+   and the confirm verdict.
+#. For a round started by holes, the unmarked positions are rotated so that
+   bit 0 is the first PSN of the round and cut to the round's length. The
+   vector goes to a queue of 16 searches.
+
+The hole expander takes one search at a time and finds the first set bit of
+16 groups of 16 bits, then the first bit inside that group, one hole a
+cycle, keeping a flag per group beside the bits. Each hole goes to the
+locator in a cycle that the bitmap stages leave free. A round started by
+holes is therefore queued whole and its ``cursor`` and ``round_end`` both
+move to ``sack_end`` in the execute stage. Only go-back rounds (sequence
+NAK, pool-empty fallback, timeout) step the cursor one PSN per ``PB_RETX``
+turn, and the bitmap stages drop the marked PSNs among them.
+
+The execute stage holds its ready low unless the job and completion-run
+queues have room for every operation in the cache pipeline, the bitmap
+stages and the locator, and the search queue has room for every operation
+in the cache pipeline and the bitmap stages. The expander sends a hole only
+while the job queue keeps that reserve, so a round of 255 holes never stalls
+an issued operation.
 
 ``oldest_psn``, ``oldest_start`` and ``oldest_wqe`` are kept up to date by a
 completion walker inside ``gdr_retx`` rather than by a search. Every
@@ -614,29 +671,219 @@ earlier.
 READ and atomic responder
 =========================
 
-``gdr_read_atomic`` and the requester's outstanding-request table are not
-built, and ``gdr_rsp_seq`` refuses READ and atomic requests with a NAK. The
-rest of this section gives the planned design.
+``gdr_read_atomic`` is built and tested on its own bench, but it is not yet
+connected in ``gdr_engine``, and ``gdr_rsp_seq`` still refuses READ and
+atomic requests with a NAK.
 
-A READ request takes one of 32 response entries. The responder translates
-the source, reads it through the DMA and sends responses of one MTU each.
-An atomic is an 8-byte read and an 8-byte write through the DMA, serialized
-per address. Its result is kept in one of four replay records in the QP's
-context line. The records form a bank of the context cache of their own
-(REC, 1,024 lines), owned by pipeline A and written back with RSP and REQ.
-Pipeline A writes the atomic's PSN into record ``k mod 4`` when it dispatches
-atomic ``k``, compares a duplicate's PSN with all four records in one stage,
-and clears the records behind the ``oldest_psn`` of every request. The
-result comes back as an atomic-done event of pipeline A. When the line has
-been evicted meanwhile, the event misses, waits in the QP's pending list and
-refills the line like any other event, so no slot is pinned while an atomic
-is on AXI.
+The sequence tracker hands each accepted READ or atomic to the responder's
+table of 32 entries (``gdr_rdat_table``), marked as held when it is ahead of
+``epsn``. A release names the QP, the new ``epsn`` and the placement ticket of
+the commit that moved it. The table then matches every held entry of the QP
+below ``epsn`` and queues them lowest PSN first, one every two cycles. A flush
+marks every entry of the QP. Held entries leave at once, and running ones stop
+issuing and leave once their last read has returned. A READ waits at the head
+of the run queue while an atomic of its QP is in the atomic engine.
 
-At the requester, READ and atomic requests hold one of 64 entries in the
-outstanding-request table with a generation number carried in the tag. Each
-entry keeps a bitmap of the response indices received, so responses are
-placed in any order and only missing ranges are re-requested, under the
-original PSN.
+The READ engine (``gdr_rdat_read``) cuts one READ at a time into responses of
+one MTU. Each response reserves its cells in the transmit buffer, is
+translated in one or two pieces (one per 4 KB page) and read through
+``DMA_RDRSP``. The beats come back in order on that ID, and a fill stage
+shifts them so that the payload starts at byte 0 of its first cell, as the
+scheduler's transmit side does. Responses retire in order from a ring of 16
+records. A whole one goes to the framer as a ``TXC_RESP`` descriptor, and the
+cells of a failed or flushed one are freed by following a copy of their
+links. The engine keeps at most 512 cells reserved, which covers the
+400-cycle memory at line rate with 4 KB responses.
+
+The atomic engine (``gdr_rdat_atomic``) holds four atomics. Each is
+translated, reads its 8 bytes through ``DMA_ATOMIC`` once no older atomic of
+the same word is between its read and its write response, computes the new
+value in its own stage and writes it with byte strobes. After the write
+response it sends the atomic response and the atomic-done event, in order.
+
+The result is kept in one of four replay records in the QP's context line.
+The records (REC) are cached beside RSP in pipeline A's bank of 1,024 lines,
+so they are filled, forwarded between back-to-back operations and written
+back exactly as RSP is, and the execute stage sees them next to RSP. Pipeline A
+writes the atomic's PSN into record ``k mod 4`` when it dispatches atomic
+``k``, compares a duplicate's PSN with all four records in one stage, and
+clears the records behind the ``oldest_psn`` of every request. The result
+comes back as an atomic-done event of pipeline A (``PA_ATOMIC_DONE``). When
+the line has been evicted meanwhile, the event misses, waits in the QP's
+pending list and refills the line like any other event, so no slot is pinned
+while an atomic is on AXI. The sequence tracker does not yet read or
+write the records, so they pass through pipeline A unchanged.
+
+The sequence tracker's side is not built. As planned, it hands a checked
+READ or atomic at ``epsn`` to the table at once and one ahead of ``epsn``
+as held, keeping the last entry for ``epsn`` from the free count that the
+table reports. Every move of ``epsn`` sends a release with the placement
+ticket of the commit that made it, and every error or MODIFY to RESET or
+ERROR sends a flush. An atomic at ``epsn`` takes its record in the same
+execute stage. A held atomic takes its record through a dispatch event that
+the table sends into pipeline A when it releases the atomic, because only
+then is its place in the QP's atomic order known. A duplicate atomic older
+than ``epsn`` that finds a done record is handed to the responder as a
+replay, which sends the stored value without touching memory.
+
+Outstanding-request table
+=========================
+
+At the requester, ``gdr_read_req`` holds every READ and atomic request whose
+response is not yet complete and written. It has 64 entries. A request
+takes one entry and one PSN, and a READ of more than 256 MTUs is sent as
+several requests with an entry each. The tag that a request carries, and
+that every response returns, names the entry and its generation.
+
+.. list-table:: Requester tag
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Meaning
+   * - 5:0
+     - Entry
+   * - 13:6
+     - Generation, incremented each time the entry is freed
+   * - 31:14
+     - 0
+
+A response whose generation differs from its entry's belongs to an earlier
+use of the entry and is dropped, so a late response never lands in the
+buffer of a newer request.
+
+Entry state
+-----------
+
+Each entry is split by how it is read.
+
+.. list-table:: Entry state
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Contents
+     - Held in
+     - Written
+   * - WQE index, READ or atomic, MTU, last response index, request length,
+       request start within the WQE
+     - ``gdr_ram_1r1w``, 64 x 91 bits
+     - When the scheduler takes the entry
+   * - Local target: ``laddr`` plus the request start, ``lkey``, domain
+     - ``gdr_ram_1r1w``, 64 x 112 bits
+     - When the transmit side reads the WQE
+   * - Bitmap of claimed response indices
+     - ``gdr_ram_1r1w``, 64 x 256 bits
+     - By the response pipeline
+   * - QPN, PSN, generation, committed responses, writes outstanding,
+       flags (fresh, complete, failed, killed)
+     - Flops
+     - Every stage
+
+QPN and PSN sit in flops so that a lookup by QPN and PSN, and the kill of a
+QP that enters the error state, compare all 64 entries in one cycle. The
+bitmap RAM is never cleared. A newly taken entry is marked fresh and reads
+as empty until its first bitmap write.
+
+Response pipeline
+-----------------
+
+Response events leave pipeline B's execute stage in ``gdr_retx`` with the
+QP state they found, and wait in a queue that ``gdr_retx`` counts in its
+execute-ready budget. The table takes one event a cycle. Stage 0 reads the
+three RAMs at the tag's entry. Stage 1 checks the event against the entry,
+writes the bitmap and issues the placement request. The bitmap written in
+one cycle is forwarded to a read of the same entry in the next, so
+responses of one request may follow each other back to back.
+
+A response is usable when its QP is live, the entry is held and neither
+failed nor killed, the generation, QPN and PSN match, the opcode matches
+the entry's kind, and for a READ the offset is a multiple of the MTU, names
+an index up to the last one, and the payload length is the MTU (the rest of
+the request for the last index). Its index must not be claimed yet.
+
+.. list-table:: Response events
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Event
+     - Action
+   * - HEAD
+     - A usable READ response claims its index and is placed cut-through.
+       Otherwise its cells are freed and, with the QP live, it is counted
+       in RX_STALE. The HEAD stays open until its TAIL.
+   * - TAIL
+     - With a good CRC and MAC status the open HEAD commits. Otherwise its
+       index is released, and the bytes already written are overwritten
+       when the range is asked again.
+   * - FULL
+     - A usable response with a good CRC and MAC status claims and commits
+       at once. A READ response is placed from its cells, and an atomic
+       result (``orig``) is written as 8 bytes. Anything else is dropped,
+       and counted in RX_STALE when its CRC and MAC status are good and the
+       QP is live.
+
+The response stream holds at most one open HEAD, because the parser never
+lets a HEAD pass the TAIL before it, so one register pairs every TAIL with
+its HEAD.
+
+Retirement
+----------
+
+An entry retires once it has no placement write outstanding and it is
+complete (every response committed), failed (a placement reported an error)
+or killed (its QP entered the error state). A retiring entry that was not
+killed is reported to ``gdr_retx`` with its QPN, PSN and status, which is
+OK or the failed write's status. The entry then returns to the free list
+and its generation advances. An entry under the open HEAD never retires.
+So an entry is freed only after its last AXI write response, also when its
+QP is in error.
+
+Missing ranges
+--------------
+
+When the last response of a request commits while others are missing, or
+when ``gdr_retx`` looks the request up by QPN and PSN (a timeout, or a
+retransmission of its PSN), the bitmap goes to the range walk
+(``gdr_read_req_walk``). The walk takes three cycles for each run of
+unclaimed indices, one to find its start, one to find its end and one to
+turn it into bytes. It hands the scheduler one range at a time: QPN, PSN,
+tag, WQE index, request start, the range's offset within the request and
+its length in bytes, capped at the request length. The scheduler sends
+each range as a READ request under the original PSN and tag, so a
+re-request needs no new PSN and no window space. For an atomic the one
+range is the atomic itself. A walk stops when its entry retires, fails or
+is killed meanwhile.
+
+Connection in this version
+--------------------------
+
+The table is wired on the response side only. ``gdr_retx`` forwards every
+READ and atomic response and every QP error, and the table's placement
+requests reach ``gdr_placement`` as drops. The scheduler takes no entry,
+so every response finds none and is dropped. The following steps are
+planned and not built:
+
+* ``gdr_sched_exec`` takes the offered entry in the ``PB_SEND`` execute, as
+  it takes a timer entry, and waits while none is offered. It splits a READ
+  at 256 MTUs, sets the request's PSN bit in a ring of incomplete READ and
+  atomic requests in REQ bytes 96 to 127, and keeps bits 7:0 of the PSNs of
+  the last four atomics, so that atomic ``k + 4`` waits until the oldest
+  unacknowledged PSN has passed atomic ``k``.
+* The transmit side builds the READ request or atomic without payload and
+  writes the entry's local target.
+* In ``gdr_retx`` a response acknowledges the PSNs before its request, the
+  completion walker stops at a set ring bit, a report clears the bit, and a
+  timeout or a retransmission of a READ or atomic PSN looks the request up
+  instead of resending it.
+* ``gdr_placement`` places the table's requests without a placement ticket,
+  translates them with ``local_write``, writes atomic results from the
+  request, and returns one done per request with its status.
+* The completion run writes the WQE opcode into the entry of a READ or
+  atomic that completes OK. The run does not read WQE opcodes today, so it
+  needs them from the scheduler or the table's report.
+* A MODIFY that takes the QP out of READY kills its entries as an error
+  does. Today only an error raised in pipeline B or carried to it by a
+  ``PB_ERROR`` event kills them.
 
 Memory protection, DMA and completions
 ======================================
@@ -659,9 +906,9 @@ entry's write response.
 RAMs
 ====
 
-Every array over 4,096 bits sits behind ``gdr_ram_1p`` or
-``gdr_ram_1r1w``. On ASAP7 the wrappers map to the platform's fakeram
-(one port) and fakeregfile (one read, one write) macros. A one-read,
+Every array over 4,096 bits sits behind ``gdr_ram_1r1w``. On ASAP7 the
+wrapper maps to the platform's fakeram (one port) and fakeregfile (one read,
+one write) macros. A one-read,
 one-write array built from one-port macros is banked and has a write buffer
 that every read checks, so a read and a write in one cycle never collide.
 
@@ -686,6 +933,9 @@ that every read checks, so a read and a write in one cycle never collide.
      - ``gdr_ram_1r1w``
    * - Out-of-order and retransmission bitmaps
      - 256 of 256 bits each
+     - ``gdr_ram_1r1w``
+   * - Outstanding-request table: bitmaps, static fields, local targets
+     - 64 each
      - ``gdr_ram_1r1w``
    * - Send WQE buffer, receive WQE buffer
      - Set by the scheduler, 64
@@ -762,6 +1012,15 @@ receiver always accepts or the timing is fixed.
    * - ``place_done_ticket``
      - ticket
      - No ready, every ticket below it is done
+   * - ``retx_rdreq_event``
+     - ``ort_event_t``
+     - READ and atomic responses after pipeline B, in stream order
+   * - ``retx_rdreq_kill``
+     - QPN
+     - No ready, the QP entered the error state
+   * - ``rdreq_place_req``
+     - ``ort_place_t``
+     - Drops only in this version
 
 .. list-table:: Transmit side
    :header-rows: 1
@@ -983,16 +1242,19 @@ Other figures of the units, used by tests but by neither derivation:
      - 2
    * - ``gdr_retx``
      - Execute, to the confirm verdict
-     - 1
+     - 3
    * - ``gdr_retx``
      - Execute, to the error event and the timer insert or free
      - 2
    * - ``gdr_retx``
-     - Execute, to the retransmission job
-     - 6
+     - Execute, to a cursor step's or selective resend's job
+     - 8
+   * - ``gdr_retx``
+     - Execute, to the first job of a hole search, then one a cycle
+     - 11
    * - ``gdr_retx``
      - Execute, to the first completion request, then one a cycle
-     - 7
+     - 9
    * - ``gdr_completion``
      - Completion accepted, to the DMA write request
      - 3

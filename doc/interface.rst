@@ -1315,7 +1315,10 @@ to 319 in one burst of four beats.
      - Packets are unacknowledged
    * - 160 bit 5
      - ``go_back``
-     - Go-back recovery is running
+     - The pool-empty go-back was taken at the current acknowledged PSN
+   * - 160 bit 6
+     - ``sel_valid``
+     - ``sel_psn`` is valid
    * - 161
      - ``bitmap``
      - Handle of the retransmission bitmap
@@ -1343,7 +1346,8 @@ to 319 in one burst of four beats.
      - Tick of the last token refill
    * - 184 to 186
      - ``round_end``
-     - ``next_psn`` when the current recovery round began
+     - End of the current recovery round. The round runs while ``cursor``
+       differs from it.
    * - 188 to 191
      - ``rate_time``
      - Tick of the last CNP or of the last rate increase
@@ -1351,6 +1355,12 @@ to 319 in one burst of four beats.
      - ``start_ring``
      - Bit ``i`` is set when a message starts at a PSN whose bits 7:0 are
        ``i``
+   * - 224 to 226
+     - ``sel_psn``
+     - PSN last resent for a selective NAK, while ``sel_valid`` is set
+   * - 228 to 230
+     - ``sack_end``
+     - One past the highest marked PSN, while ``bitmap_valid`` is set
 
 .. list-table:: REC, line bytes 256 to 319
    :header-rows: 1
@@ -1721,8 +1731,10 @@ records:
      - Dropped without an answer, because the response of the first
        execution is still to come
    * - No valid record with the PSN
-     - Dropped without an answer as a stale copy. The requester already
-       holds the result.
+     - Dropped without an answer as a stale copy. Either the requester
+       already holds the result, or the atomic was held ahead of ``epsn``,
+       has just been passed and has not yet taken its record, so its own
+       response is still to come.
 
 Every such duplicate is counted in RX_DUPLICATES. One that is answered is
 also acknowledged like any other duplicate, and one that is dropped is not.
@@ -2071,20 +2083,24 @@ message end that needs a completion is held the same way, and its entry is
 written when ``epsn`` moves past it.
 
 A READ response entry is freed when the last response of its READ has been
-handed to the transmit path, or when the atomic's response has. A READ or an
-atomic reads memory only after every earlier atomic of this engine has its
-write response, so it sees their results. Held entries of a QP are also freed
+handed to the transmit path, or when the atomic's response has. Requests run
+in the order in which ``epsn`` passes them. A READ reads memory only after
+every earlier atomic of its QP has its write response, so it sees their
+results, and an atomic reads its word only after every earlier atomic to the
+same 8-byte word has its write response. Held entries of a QP are also freed
 when a MODIFY moves the QP to RESET or ERROR, or when the QP enters the error
 state for any other cause, so a peer that gives up never leaves entries
 behind. An entry whose reads are still on AXI at that moment is freed only
 after its last read response, and the data is discarded. Nothing more is
-sent for the QP.
+sent for the QP, except at most one response that was already waiting at
+the framer.
 
-A READ takes its data when it runs, so it can observe a WRITE of its own QP
-that follows it in PSN order, unless the requester fenced the later WQE. This
-happens when a READ response is lost and the re-request runs after the later
-WRITE has been placed. You fence the WRITE (``fence`` in the send WQE) when
-the READ must see only the older data.
+A READ takes its data when it runs, so it can observe a WRITE or an atomic of
+its own QP that follows it in PSN order, unless the requester fenced the later
+WQE. This happens when a READ response is lost and the re-request runs after
+the later request has been placed or executed, and also when a long READ is
+still reading while a later atomic runs. You fence the later WQE (``fence`` in
+the send WQE) when the READ must see only the older data.
 
 A packet with CE (`Ethernet, IP and UDP`_) that passes step 1 makes the QP
 send a CNP, whatever its class.
@@ -2164,18 +2180,24 @@ on the first hole) and the oldest unacknowledged PSN.
        are marked. A hole is an unmarked PSN at or after the acknowledged
        PSN and before the highest marked one. Holes are retransmitted at
        once, each once per recovery round. A round starts when an ACK first
-       shows a hole and ends when the cursor reaches ``round_end``, the next
-       PSN when the round began. An ACK after the end that still shows holes
-       starts a new round.
+       shows a hole and ends when the cursor reaches ``round_end``. A round
+       started by holes covers the PSNs from the later of the acknowledged
+       PSN and the end of the previous round up to the highest mark, and it
+       ends as soon as its holes are queued. An ACK after the end that still
+       shows holes starts a new round over the PSNs the last round did not
+       cover, so a hole already resent waits for the timeout.
    * - Sequence NAK
      - As an ACK, then go-back: every unmarked PSN from ``nak_psn`` up to
        the next PSN is sent again in order. A sequence NAK that arrives
        while a recovery round is running acts only as an ACK.
    * - Selective NAK
      - As an ACK, then ``nak_psn`` alone is sent again at once, if it is at
-       or after the acknowledged PSN and before the next PSN. A PSN is sent
-       again this way at most once per recovery round, and a second
-       selective NAK for it in the same round waits for the timeout.
+       or after the acknowledged PSN, before the next PSN and not covered by
+       a recovery round (before ``round_end``). A PSN is sent again this way
+       at most once per recovery round, and a second selective NAK for it in
+       the same round waits for the timeout. The requester remembers the
+       last PSN it resent for a selective NAK (``sel_psn``) until a timeout
+       or a go-back starts a round or the acknowledged PSN passes it.
    * - Receiver-not-ready NAK
      - As an ACK. ``nak_psn`` stays unacknowledged and is sent again by the
        next timeout.
@@ -2199,7 +2221,15 @@ never sent and is dropped and counted in RX_STALE, as is an ACK with an
 unknown syndrome. An older ``cum_psn`` moves nothing back, but the ACK's
 SACK ranges are still marked. With its bitmap pool empty, the requester
 ignores SACK ranges and goes back to the acknowledged PSN instead, once per
-acknowledged PSN, on the first ACK that reports a packet above it.
+acknowledged PSN, on the first ACK that reports a packet above it. Each such
+go-back is counted in RETX_FALLBACKS.
+
+A QP borrows a bitmap on the first ACK whose ranges reach into the span from
+the acknowledged PSN to the next PSN, and returns it when the acknowledged
+PSN reaches ``sack_end``, one past the highest marked PSN. A QP that moves
+to error returns its bitmap on its next operation. A go-back, from a
+sequence NAK, from the fallback or from a timeout, resends every PSN of its
+round that is not marked.
 
 A SACK mark on the PSN of a READ or atomic means that the responder holds
 the request. The requester does not send it again while the mark stands,
@@ -2415,8 +2445,11 @@ ACKs do not wait for tickets.
    * - A READ and a later WRITE of its QP to the same range
      - The READ may return the WRITE's data, for example in a re-request,
        unless the WRITE's WQE is fenced (`Commit`_)
-   * - A READ or atomic after an atomic to the same address
+   * - A READ or atomic after an atomic of the same QP to the same address
      - The atomic's result is seen
+   * - A READ and a later atomic of its QP to the same address
+     - The READ may return the atomic's result unless the atomic's WQE is
+       fenced (`Commit`_)
    * - Two atomics to one address, any QPs
      - Executed one after the other, the second seeing the first's result.
        Which goes first follows PSN order on one QP and is free across QPs.
@@ -2541,7 +2574,7 @@ are in ticks (TIMER_TICK).
    * - 0x0100 to 0x0140
      - RX_DROP_MAC_ERR to RX_DROP_BUF_FULL
      - Receive drop counters, at 0x0100 + 4 times the drop code
-   * - 0x0180 to 0x01F4
+   * - 0x0180 to 0x01F8
      - Counters
      - Traffic, cache and error counters
 
@@ -3128,6 +3161,9 @@ returns.
    * - 0x01F4
      - QP_ERRORS
      - QPs moved to error
+   * - 0x01F8
+     - RETX_FALLBACKS
+     - Go-backs started because the requester's bitmap pool was empty
 
 Every packet dropped after the parser is counted once, at its HEAD. The
 cache counters depend on timing, and a model can check only their sums.
@@ -3217,26 +3253,20 @@ specification from a test of this version.
        does a duplicate READ older than ``epsn`` that passes its region
        check. A new atomic at ``epsn`` gets a receiver-not-ready NAK
        (RX_DROP_RNR). A duplicate atomic is acknowledged.
-   * - Context line of 512 bytes with replay records
-     - Lines are placed at ``QPC_BASE + n * 256``. A fill reads bytes 0 to
-       255 in four beats and a write-back writes bytes 64 to 255 in three.
-       REC is neither read nor written.
+   * - Replay records
+     - REC is read and written back with the line, but no atomic is
+       executed, so every record keeps the value you wrote.
    * - READ and atomic requester (outstanding-request table)
-     - READ and atomic responses are dropped and counted in RX_STALE.
+     - The table is built but no request takes an entry, because no READ or
+       atomic is sent. Every READ or atomic response therefore names no
+       outstanding request and is dropped. One for a QP that is READY and
+       not in error is counted once in RX_STALE. One that also fails its
+       CRC or MAC check may or may not be counted there.
    * - Message-end records for WRITE with immediate
      - A packet ahead of ``epsn`` that ends a WRITE with immediate is
        refused as in step 8 of the request checks (selective NAK,
        RX_DROP_RESOURCE), unless every PSN from ``epsn`` up to it is
        marked. Its completion is therefore never held.
-   * - Return of a bitmap held by a reloaded QP
-     - A bitmap held by a QP whose context software reloads or destroys
-       while it still has holes is not returned to the pool.
-   * - Retransmission bitmaps at the requester
-     - SACK ranges are never marked. An ACK with SACK ranges starts one
-       go-back per acknowledged PSN, as with an empty pool.
-   * - Byte counters
-     - RX_BYTES and TX_BYTES may not count every frame, so do not compare
-       them with a model.
 
 Known issues
 ============
@@ -3247,6 +3277,17 @@ Known issues
 
    * - Issue
      - Reason
+   * - Retransmission bitmap of a destroyed QP
+     - A QP destroyed while it is READY and holds a retransmission bitmap
+       does not return it to the pool, because DESTROY never reaches the
+       retransmission unit. Move the QP to error and let it drain before
+       you destroy it.
+   * - Out-of-order bitmap of a destroyed or reloaded QP
+     - A QP whose context you destroy or load again while it holds an
+       out-of-order bitmap does not return the bitmap to the pool, because
+       the commands never reach the sequence tracker. The bitmap comes back
+       when a request or an error event of the QP finds it in error, so
+       let the QP drain in error before you destroy it.
    * - Features not built
      - The operations and features of `Not built in this version`_ are
        missing.

@@ -113,7 +113,8 @@ Checks on every run
      - RX_PACKETS plus the seventeen drop counters equals the frames the
        link delivered. TX_PACKETS equals the frames captured.
        RX_DROP_MAC_ERR and RX_DROP_CRC equal the MAC-error and corrupted
-       frames delivered.
+       frames delivered. TX_BYTES equals the bytes captured, and RX_BYTES
+       equals the bytes delivered when no frame was dropped.
    * - Idle at the end
      - Streams and memories quiet, no QP or table command busy, STATUS
        without DMA_ERROR. Every QP is destroyed and its written-back line
@@ -158,7 +159,7 @@ The derived figures are the totals of the unit figures in the architecture
 document. The table there and the constants in ``tb_top_pkg`` change
 together. A measurement that differs is a finding against the RTL or the
 derivation, and neither is adjusted to the other. On the RTL, every inline
-send sample measures 26 cycles, and the receive samples measure 23 or 24
+send sample measures 26 cycles, and the receive samples measure 29 or 30
 cycles, so the ``latency`` test is a known issue until the extra cycle is
 explained.
 
@@ -185,9 +186,9 @@ Test plan
    * - ``write_stress``
      - Four QPs both ways with every AXI channel and stream stalled,
        transmit not ready mid-frame, receive gaps, drops, duplicates,
-       reordering (sequence-NAK path), corrupted and MAC-error frames whose
-       bytes are overwritten and never completed, CE marks, frames forged
-       beyond the window
+       reordering (now accepted into the responder's bitmaps), corrupted and
+       MAC-error frames whose bytes are overwritten and never completed, CE
+       marks, frames forged beyond the window
      - Link model requirement, invariants, window and resend rules, DR-03
      - Passes on the RTL
    * - ``rsp_seq`` (unit bench)
@@ -264,20 +265,78 @@ Test plan
      - Runs on the RTL, known issue (39.2 bytes a cycle, and 20.9% of
        contended slots)
 
+The READ and atomic responder has a unit testbench, ``tb_read_atomic``, with
+models of the translation port, the DMA (one read beat a cycle over both
+clients, in order per client), the transmit buffer and the framer. It checks
+every READ response byte for byte against host memory and every atomic
+result against its own computation in dispatch order. Its cases are READs of
+1 byte to 9,000 bytes at every MTU and across pages, re-request offsets,
+atomics of both kinds on shared and separate words, a held atomic released
+ahead of a READ of the same word, translation failures, a QP flushed with a
+256 KB READ on AXI and held entries behind it, and 200 random requests. It
+also checks that no memory read leaves before its placement ticket and that
+every entry and cell comes back. With a 400-cycle memory, 64 READs of 16 KB
+at 4 KB MTU deliver payload on 97% of the cycles in its last run
+(``make test`` at seed 1), against the 73% that 200 Gb/s needs.
+
 The selective-recovery target, SEND, READ, atomics, the
 sequence-number wrap with holes on both sides, a timeout meeting its ACK,
 both bitmap pools exhausted and a QP in error with reads in flight have no
-top-level test yet. The reference model covers WRITE and WRITE with
+top-level test yet. The ``rsp_seq`` unit bench covers the responder's side
+of the wrap with holes and of an exhausted pool. The reference model covers WRITE and WRITE with
 immediate only.
+
+The requester's side of three of those corner cases is covered by the
+retransmission unit testbench (``dv/unit/retx``, run by ``make test``). It
+drives pipeline B's execute stage with a bench copy of REQ and checks the
+jobs, confirm verdicts, completions and timer requests against a requester
+model that keeps its own marks and pool count.
+
+.. list-table:: Selective acknowledgment cases of the retransmission bench
+   :header-rows: 1
+   :widths: 30 55 15
+
+   * - Case
+     - Stimulus and check
+     - Result
+   * - ``retx_sack_marks``
+     - Two SACK ranges resend exactly the holes below them, a repeated ACK
+       resends nothing, marks on waiting holes make their confirms discard
+       them, a hole above the round's end is resent alone, and a timeout
+       resends only what is neither acknowledged nor marked
+     - Passes
+   * - ``retx_sel_nak_once``
+     - A second selective NAK for one PSN, and one for a PSN a hole round
+       covered, resend nothing until the timeout
+     - Passes
+   * - ``retx_timeout_meets_fill``
+     - With marks held, the timeout and the ACK that fills the holes run in
+       consecutive cycles, in both orders. Nothing acknowledged is kept and
+       the bitmap is returned
+     - Passes
+   * - ``retx_wrap_holes``
+     - Holes on both sides of the PSN wrap are resent once each
+     - Passes
+   * - ``retx_pool_exhausted``
+     - 256 other QPs hold every bitmap. SACK ranges start one go-back per
+       acknowledged PSN, counted in RETX_FALLBACKS, and a freed bitmap is
+       borrowed by the next ACK
+     - Passes
+   * - ``retx_ready_reserve``
+     - With the job queue held, the execute stage stays ready until the
+       queue reaches its reserve limit
+     - Passes
 
 Mutations
 =========
 
 Each mutation below is a one-line fault the named test is expected to
 catch. The list guides the mutant draws and has not been run as such. The
-30 drawn rows are in ``dv/mutants/table.tsv``, each applied to a copy of
-the RTL by ``make mutants``, and the README gives the result of their last
-run.
+drawn rows are in ``dv/mutants/table.tsv``, each applied to a copy of the
+RTL by ``make mutants``, and the README gives the result of their last run.
+A row whose test is ``eqy`` names no test. Its mutated module is instead
+proved equivalent to the original by eqy, as one partition with a SAT depth
+of 3, and the row then counts as caught.
 
 .. list-table:: Expected failures
    :header-rows: 1

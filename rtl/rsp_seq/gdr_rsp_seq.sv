@@ -275,7 +275,7 @@ module gdr_rsp_seq
   assign advance_distance = advance_target - rsp.epsn;
   assign advance_own = is_advance && held && usable &&
       (exec.op.aux[ADV_HANDLE_LSB+:BMP_W] == rsp.bitmap);
-  assign advance_move = advance_own && (advance_distance != '0) &&
+  assign advance_move = advance_own && !exec.op.aux[ADV_PROBE] && (advance_distance != '0) &&
       (advance_distance <= PSN_W'(WINDOW));
   assign advance_release = advance_own && exec.op.aux[ADV_RELEASE] && (advance_distance == '0) &&
       !rsp.head_accepted && !track_seq_dirty[rsp.bitmap];
@@ -302,9 +302,11 @@ module gdr_rsp_seq
 
   assign settle = ((has_tail && !is_full && rsp.head_accepted && frame_ok && usable) ||
       (is_full && head_accept)) && (psn_in_order || psn_ahead);
-  assign commit = settle && !tracked;
-  assign mark = settle && tracked;
-  assign ack_due = rx.ack_req || (rsp.ack_count >= ack_limit_q) || tracked ||
+  // An accepted packet ahead of ePSN always marks, so the in-order commit
+  // needs no borrow verdict and the loop stays short
+  assign commit = settle && !held && psn_in_order;
+  assign mark = settle && (held || psn_ahead);
+  assign ack_due = rx.ack_req || (rsp.ack_count >= ack_limit_q) || mark ||
       (!rsp.ack_pending && (arm_credits_q == '0));
   assign arm = settle && !ack_due && !rsp.ack_pending;
   // A flush armed before the oldest unacknowledged commit is stale and
@@ -454,6 +456,19 @@ module gdr_rsp_seq
   gdr_err_event_t err_event;
   logic           err_push;
 
+  // Return a scheduler's error with its send-side mark, so that pipeline B
+  // gives its status to the send WQE
+  typedef struct packed {
+    logic           send_side;
+    gdr_err_event_t error;
+  } err_entry_t;
+
+  err_entry_t err_entry_in;
+  err_entry_t err_entry_out;
+
+  assign err_entry_in.send_side = err_forward && exec.op.aux[ERR_AUX_SEND_SIDE];
+  assign err_entry_in.error = err_event;
+
   assign err_push = head_invalid || head_access_fail || err_forward;
 
   always_comb begin
@@ -487,8 +502,10 @@ module gdr_rsp_seq
     post.mark = mark;
     post.split_tail = !is_full;
     post.at_epsn_only = held && head_end_ahead;
-    post.still = is_advance && !advance_move;
+    post.still = is_advance && !advance_move && !exec.op.aux[ADV_PROBE];
+    post.probe = is_advance && exec.op.aux[ADV_PROBE];
     post.moved = advance_move;
+    post.whole = advance_distance == PSN_W'(WINDOW);
     post.release_map = release_map;
     post.place = place_push;
     post.place_req = place_req;
@@ -526,6 +543,7 @@ module gdr_rsp_seq
       .seq_track_read_valid     (ctx_rspseq_exec_valid && held),
       .seq_track_read_handle    (rsp.bitmap),
       .seq_track_borrow         (head_borrow),
+      .seq_track_borrow_qpn     (exec.op.qpn),
       .track_seq_handle_valid   (track_seq_handle_valid),
       .track_seq_handle         (track_seq_handle),
       .seq_track_dirty_set      (mark),
@@ -587,6 +605,8 @@ module gdr_rsp_seq
   logic                         cnp_out_ready;
   gdr_ack_req_t                 cnp_out;
   gdr_err_event_t               err_out;
+
+  assign err_out = err_entry_out.error;
 
   gdr_fifo #(
       .T    (gdr_place_req_t),
@@ -653,17 +673,17 @@ module gdr_rsp_seq
   );
 
   gdr_fifo #(
-      .T    (gdr_err_event_t),
+      .T    (err_entry_t),
       .DEPTH(OUT_DEPTH)
   ) u_err_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (err_push),
       .in_ready   (err_in_ready),
-      .in_data    (err_event),
+      .in_data    (err_entry_in),
       .out_valid  (rspseq_ctx_err_valid),
       .out_ready  (rspseq_ctx_err_ready),
-      .out_data   (err_out),
+      .out_data   (err_entry_out),
       .count      (err_fill),
       .almost_full(unused_err_almost_full)
   );
@@ -681,11 +701,16 @@ module gdr_rsp_seq
       err_in_ready;
 
   // Error op for pipeline B
+  logic [AUX_W-1:0] err_out_aux;
+
+  assign err_out_aux = AUX_W'(err_out.status) |
+      (AUX_W'(err_entry_out.send_side) << ERR_AUX_SEND_SIDE);
+
   always_comb begin
     rspseq_ctx_err      = '0;
     rspseq_ctx_err.kind = PB_ERROR;
     rspseq_ctx_err.qpn  = err_out.qpn;
-    rspseq_ctx_err.aux  = AUX_W'(err_out.status);
+    rspseq_ctx_err.aux  = err_out_aux;
   end
 
   // Merge ACKs and CNPs, alternating when both wait. A request shown and not

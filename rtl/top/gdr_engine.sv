@@ -107,10 +107,11 @@ module gdr_engine
     output logic [           1:0] reg_axil_rresp
 );
 
-  localparam int unsigned XLATE_CLIENTS = 2;
+  localparam int unsigned XLATE_CLIENTS = 3;
   localparam int unsigned XLATE_PLACE = 0;
   localparam int unsigned XLATE_TXPAY = 1;
-  localparam int unsigned INIT_SOURCES = 6;
+  localparam int unsigned XLATE_RDAT = 2;
+  localparam int unsigned INIT_SOURCES = 7;
   localparam int unsigned CELL_COUNT_W = $clog2(CELLS + 1);
   // The cache issues at most this many operations ahead of its execute stage
   localparam int unsigned SCHED_EXEC_SLACK = 8;
@@ -167,6 +168,9 @@ module gdr_engine
   gdr_rx_progress_t parser_place_progress;
   logic [N_DROP_REASONS-1:0] parser_regs_drop;
   logic parser_regs_packet;
+  logic [FRAME_BYTES_W-1:0] parser_regs_rx_frame_bytes;
+  logic framer_regs_tx_frame_valid;
+  logic [FRAME_BYTES_W-1:0] framer_regs_tx_frame_bytes;
   logic rx_ctx_event_valid;
   logic rx_ctx_event_ready;
   gdr_rx_checked_t rx_ctx_event;
@@ -174,6 +178,8 @@ module gdr_engine
   // Pipeline A
   logic ctx_rspseq_exec_valid;
   gdr_pa_exec_t ctx_rspseq_exec;
+  // Replay records pass through unchanged until the sequence tracker uses them
+  gdr_rec_t ctx_rspseq_exec_rec;
   gdr_rsp_t rspseq_ctx_rsp_next;
   logic rspseq_ctx_exec_ready;
   logic pa_client_valid[PA_CLIENTS];
@@ -305,9 +311,32 @@ module gdr_engine
   logic [CELL_W-1:0] framer_txbuf_free_cell;
   logic txbuf_free_valid;
   logic [CELL_W-1:0] txbuf_free_cell;
-  // No READ or atomic responder drives the response class yet
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CELL_COUNT_W-1:0] share_sched_free_count;
+
+  // READ and atomic responder
+  logic resp_framer_desc_valid;
   logic resp_framer_desc_ready;
+  gdr_tx_desc_t resp_framer_desc;
+  logic [CELL_COUNT_W-1:0] share_rdat_budget;
+  logic share_rdat_wr_grant;
+  // The responder checks its reservations against its own budget
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CELL_COUNT_W-1:0] rdat_txbuf_reserved;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rdat_txbuf_wr_valid;
+  logic [CELL_W-1:0] rdat_txbuf_wr_cell;
+  logic [DATA_W-1:0] rdat_txbuf_wr_data;
+  logic rdat_txbuf_link_valid;
+  logic [CELL_W-1:0] rdat_txbuf_link_cell;
+  logic [CELL_W-1:0] rdat_txbuf_link_next;
+  logic rdat_txbuf_free_valid;
+  logic rdat_txbuf_free_ready;
+  logic [CELL_W-1:0] rdat_txbuf_free_cell;
+  // The sequence tracker does not hand READs and atomics over yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rdat_rspseq_req_ready;
+  logic [gdr_rdat_pkg::RDAT_COUNT_W-1:0] rdat_rspseq_free_count;
+  logic rdat_rspseq_release_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Retransmission and completions
@@ -340,6 +369,7 @@ module gdr_engine
   logic retx_regs_cnp_rx;
   logic retx_regs_stale;
   logic retx_regs_drop_qp_state;
+  logic retx_regs_fallback;
   logic retx_regs_retx;
   logic retx_regs_timeout;
   // Retry-limit errors are counted with every other QP error
@@ -347,6 +377,30 @@ module gdr_engine
   logic retx_regs_retry_err;
   /* verilator lint_on UNUSEDSIGNAL */
   logic retx_regs_qp_error;
+
+  // Outstanding READ and atomic requests
+  logic retx_rdreq_event_valid;
+  logic retx_rdreq_event_ready;
+  gdr_read_req_pkg::ort_event_t retx_rdreq_event;
+  logic retx_rdreq_kill_valid;
+  logic [QPN_W-1:0] retx_rdreq_kill_qpn;
+  logic rdreq_place_req_valid;
+  logic rdreq_place_req_ready;
+  gdr_read_req_pkg::ort_place_t rdreq_place_req;
+  logic rdreq_regs_stale;
+  logic rdreq_init_done;
+  // The scheduler takes no entry yet, so nothing is offered, reported or
+  // asked again
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rdreq_sched_alloc_valid;
+  logic [RTAG_W-1:0] rdreq_sched_alloc_tag;
+  logic rdreq_retx_report_valid;
+  gdr_read_req_pkg::ort_report_t rdreq_retx_report;
+  logic rdreq_sched_range_valid;
+  gdr_read_req_pkg::ort_range_t rdreq_sched_range;
+  logic [ORT_W:0] rdreq_free_count;
+  logic retx_rdreq_lookup_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Memory protection
   logic mpt_regs_init_done;
@@ -406,6 +460,7 @@ module gdr_engine
   assign rx_axis_tready = parser_rx_tready && rx_gate;
 
   assign unit_regs_init_done = {
+    rdreq_init_done,
     cpl_init_done,
     timer_init_done,
     mpt_regs_init_done,
@@ -416,35 +471,36 @@ module gdr_engine
 
   // Receive parser and cells
   gdr_rx_parser u_rx_parser (
-      .clk                     (clk),
-      .rst_n                   (engine_rst_n),
-      .rx_axis_tvalid          (rx_axis_tvalid && rx_gate),
-      .rx_axis_tready          (parser_rx_tready),
-      .rx_axis_tdata           (rx_axis_tdata),
-      .rx_axis_tkeep           (rx_axis_tkeep),
-      .rx_axis_tlast           (rx_axis_tlast),
-      .rx_axis_tuser           (rx_axis_tuser),
-      .regs_parser_local_mac   (regs_local_mac),
-      .regs_parser_local_ipv4  (regs_local_ipv4),
-      .regs_parser_local_ipv6  (regs_local_ipv6),
-      .regs_parser_udp_port    (regs_udp_port),
-      .rxbuf_parser_init_done  (rxbuf_init_done),
-      .rxbuf_parser_free_count (rxbuf_free_count),
-      .rxbuf_parser_alloc_valid(rxbuf_parser_alloc_valid),
-      .rxbuf_parser_alloc_cell (rxbuf_parser_alloc_cell),
-      .parser_rxbuf_alloc_ready(parser_rxbuf_alloc_ready),
-      .parser_rxbuf_wr_valid   (parser_rxbuf_wr_valid),
-      .parser_rxbuf_wr_cell    (parser_rxbuf_wr_cell),
-      .parser_rxbuf_wr_data    (parser_rxbuf_wr_data),
-      .parser_rxbuf_link_valid (parser_rxbuf_link_valid),
-      .parser_rxbuf_link_cell  (parser_rxbuf_link_cell),
-      .parser_rxbuf_link_next  (parser_rxbuf_link_next),
-      .parser_mpt_event_valid  (parser_mpt_event_valid),
-      .parser_mpt_event_ready  (parser_mpt_event_ready),
-      .parser_mpt_event        (parser_mpt_event),
-      .parser_place_progress   (parser_place_progress),
-      .parser_regs_drop        (parser_regs_drop),
-      .parser_regs_packet      (parser_regs_packet)
+      .clk                       (clk),
+      .rst_n                     (engine_rst_n),
+      .rx_axis_tvalid            (rx_axis_tvalid && rx_gate),
+      .rx_axis_tready            (parser_rx_tready),
+      .rx_axis_tdata             (rx_axis_tdata),
+      .rx_axis_tkeep             (rx_axis_tkeep),
+      .rx_axis_tlast             (rx_axis_tlast),
+      .rx_axis_tuser             (rx_axis_tuser),
+      .regs_parser_local_mac     (regs_local_mac),
+      .regs_parser_local_ipv4    (regs_local_ipv4),
+      .regs_parser_local_ipv6    (regs_local_ipv6),
+      .regs_parser_udp_port      (regs_udp_port),
+      .rxbuf_parser_init_done    (rxbuf_init_done),
+      .rxbuf_parser_free_count   (rxbuf_free_count),
+      .rxbuf_parser_alloc_valid  (rxbuf_parser_alloc_valid),
+      .rxbuf_parser_alloc_cell   (rxbuf_parser_alloc_cell),
+      .parser_rxbuf_alloc_ready  (parser_rxbuf_alloc_ready),
+      .parser_rxbuf_wr_valid     (parser_rxbuf_wr_valid),
+      .parser_rxbuf_wr_cell      (parser_rxbuf_wr_cell),
+      .parser_rxbuf_wr_data      (parser_rxbuf_wr_data),
+      .parser_rxbuf_link_valid   (parser_rxbuf_link_valid),
+      .parser_rxbuf_link_cell    (parser_rxbuf_link_cell),
+      .parser_rxbuf_link_next    (parser_rxbuf_link_next),
+      .parser_mpt_event_valid    (parser_mpt_event_valid),
+      .parser_mpt_event_ready    (parser_mpt_event_ready),
+      .parser_mpt_event          (parser_mpt_event),
+      .parser_place_progress     (parser_place_progress),
+      .parser_regs_drop          (parser_regs_drop),
+      .parser_regs_packet        (parser_regs_packet),
+      .parser_regs_rx_frame_bytes(parser_regs_rx_frame_bytes)
   );
 
   gdr_pkt_buffer u_rx_buffer (
@@ -520,6 +576,8 @@ module gdr_engine
       .ctx_rspseq_exec_valid    (ctx_rspseq_exec_valid),
       .ctx_rspseq_exec          (ctx_rspseq_exec),
       .rspseq_ctx_rsp_next      (rspseq_ctx_rsp_next),
+      .ctx_rspseq_exec_rec      (ctx_rspseq_exec_rec),
+      .rspseq_ctx_rec_next      (ctx_rspseq_exec_rec),
       .rspseq_ctx_exec_ready    (rspseq_ctx_exec_ready),
       .ctx_exec_b_valid         (ctx_exec_b_valid),
       .ctx_exec_b               (ctx_exec_b),
@@ -616,6 +674,9 @@ module gdr_engine
       .ctx_place_drop_valid     (ctx_place_drop_valid),
       .ctx_place_drop_ready     (ctx_place_drop_ready),
       .ctx_place_drop           (ctx_place_drop),
+      .rdreq_place_req_valid    (rdreq_place_req_valid),
+      .rdreq_place_req_ready    (rdreq_place_req_ready),
+      .rdreq_place_req          (rdreq_place_req),
       .parser_place_progress    (parser_place_progress),
       .place_rxbuf_rd_valid     (place_rxbuf_rd_valid),
       .place_rxbuf_rd_cell      (place_rxbuf_rd_cell),
@@ -801,7 +862,7 @@ module gdr_engine
       .sched_txbuf_link_valid       (sched_txbuf_link_valid),
       .sched_txbuf_link_cell        (sched_txbuf_link_cell),
       .sched_txbuf_link_next        (sched_txbuf_link_next),
-      .txbuf_sched_free_count       (txbuf_free_count),
+      .txbuf_sched_free_count       (share_sched_free_count),
       .sched_txbuf_free_valid       (sched_txbuf_free_valid),
       .sched_txbuf_free_ready       (sched_txbuf_free_ready),
       .sched_txbuf_free_cell        (sched_txbuf_free_cell),
@@ -813,11 +874,32 @@ module gdr_engine
       .sched_framer_retx            (sched_framer_retx)
   );
 
-  // Transmit cells: the framer frees as it reads, the scheduler frees
-  // discarded retransmissions when the framer leaves the port idle
-  assign txbuf_free_valid = framer_txbuf_free_valid || sched_txbuf_free_valid;
-  assign txbuf_free_cell = framer_txbuf_free_valid ? framer_txbuf_free_cell : sched_txbuf_free_cell;
+  // Transmit cells: the framer frees as it reads, the scheduler and the
+  // responder free discarded chains when the framer leaves the port idle
+  assign txbuf_free_valid = framer_txbuf_free_valid || sched_txbuf_free_valid ||
+      rdat_txbuf_free_valid;
+  always_comb begin
+    if (framer_txbuf_free_valid) txbuf_free_cell = framer_txbuf_free_cell;
+    else if (sched_txbuf_free_valid) txbuf_free_cell = sched_txbuf_free_cell;
+    else txbuf_free_cell = rdat_txbuf_free_cell;
+  end
   assign sched_txbuf_free_ready = !framer_txbuf_free_valid;
+  assign rdat_txbuf_free_ready  = !framer_txbuf_free_valid && !sched_txbuf_free_valid;
+
+  // Split the cells and the write port between the scheduler and the responder
+  gdr_rdat_txbuf_share u_txbuf_share (
+      .clk                   (clk),
+      .rst_n                 (engine_rst_n),
+      .txbuf_free_count      (txbuf_free_count),
+      .sched_txbuf_wr_valid  (sched_txbuf_wr_valid),
+      .rdat_txbuf_wr_valid   (rdat_txbuf_wr_valid),
+      .rdat_txbuf_wr_cell    (rdat_txbuf_wr_cell),
+      .txbuf_free_valid      (txbuf_free_valid),
+      .txbuf_free_cell       (txbuf_free_cell),
+      .share_sched_free_count(share_sched_free_count),
+      .share_rdat_budget     (share_rdat_budget),
+      .share_rdat_wr_grant   (share_rdat_wr_grant)
+  );
 
   gdr_pkt_buffer u_tx_buffer (
       .clk          (clk),
@@ -826,13 +908,13 @@ module gdr_engine
       .free_count   (txbuf_free_count),
       .alloc_valid  (txbuf_sched_alloc_valid),
       .alloc_cell   (txbuf_sched_alloc_cell),
-      .alloc_ready  (sched_txbuf_alloc_ready),
-      .wr_valid     (sched_txbuf_wr_valid),
-      .wr_cell      (sched_txbuf_wr_cell),
-      .wr_data      (sched_txbuf_wr_data),
-      .link_valid   (sched_txbuf_link_valid),
-      .link_cell    (sched_txbuf_link_cell),
-      .link_next    (sched_txbuf_link_next),
+      .alloc_ready  (sched_txbuf_alloc_ready || rdat_txbuf_wr_valid),
+      .wr_valid     (sched_txbuf_wr_valid || rdat_txbuf_wr_valid),
+      .wr_cell      (sched_txbuf_wr_valid ? sched_txbuf_wr_cell : rdat_txbuf_wr_cell),
+      .wr_data      (sched_txbuf_wr_valid ? sched_txbuf_wr_data : rdat_txbuf_wr_data),
+      .link_valid   (sched_txbuf_link_valid || rdat_txbuf_link_valid),
+      .link_cell    (sched_txbuf_link_valid ? sched_txbuf_link_cell : rdat_txbuf_link_cell),
+      .link_next    (sched_txbuf_link_valid ? sched_txbuf_link_next : rdat_txbuf_link_next),
       .rd_valid     (framer_txbuf_rd_valid),
       .rd_cell      (framer_txbuf_rd_cell),
       .rd_data_valid(txbuf_framer_rd_data_valid),
@@ -842,16 +924,16 @@ module gdr_engine
       .free_cell    (txbuf_free_cell)
   );
 
-  // Transmit framer; the READ and atomic response class has no source yet
+  // Transmit framer
   gdr_tx_framer u_tx_framer (
       .clk                       (clk),
       .rst_n                     (engine_rst_n),
       .ackgen_framer_desc_valid  (ackgen_framer_desc_valid),
       .ackgen_framer_desc_ready  (ackgen_framer_desc_ready),
       .ackgen_framer_desc        (ackgen_framer_desc),
-      .resp_framer_desc_valid    (1'b0),
+      .resp_framer_desc_valid    (resp_framer_desc_valid),
       .resp_framer_desc_ready    (resp_framer_desc_ready),
-      .resp_framer_desc          ('0),
+      .resp_framer_desc          (resp_framer_desc),
       .sched_framer_retx_valid   (sched_framer_retx_valid),
       .sched_framer_retx_ready   (sched_framer_retx_ready),
       .sched_framer_retx         (sched_framer_retx),
@@ -874,54 +956,10 @@ module gdr_engine
       .tx_axis_tdata             (tx_axis_tdata),
       .tx_axis_tkeep             (tx_axis_tkeep),
       .tx_axis_tlast             (tx_axis_tlast),
-      .tx_axis_tuser             (tx_axis_tuser)
+      .tx_axis_tuser             (tx_axis_tuser),
+      .framer_regs_tx_frame_valid(framer_regs_tx_frame_valid),
+      .framer_regs_tx_frame_bytes(framer_regs_tx_frame_bytes)
   );
-
-  // Transmit frame counter events, two stages behind the last beat
-  localparam int unsigned FRAME_BEATS_W = FRAME_LEN_W - 6;
-  logic                     tx_beat;
-  logic [FRAME_BEATS_W-1:0] tx_beats_q;
-  logic                     tx_frame_valid_s1;
-  logic [FRAME_BEATS_W-1:0] tx_frame_beats_s1;
-  logic [       KEEP_W-1:0] tx_frame_keep_s1;
-  logic [              6:0] tx_last_bytes_s1;
-  logic                     framer_regs_tx_frame_valid;
-  logic [  FRAME_LEN_W-1:0] framer_regs_tx_frame_bytes;
-
-  assign tx_beat = tx_axis_tvalid && tx_axis_tready;
-
-  always_ff @(posedge clk or negedge engine_rst_n) begin
-    if (!engine_rst_n) begin
-      tx_beats_q <= '0;
-      tx_frame_valid_s1 <= 1'b0;
-      framer_regs_tx_frame_valid <= 1'b0;
-    end else begin
-      if (tx_beat) tx_beats_q <= tx_axis_tlast ? '0 : tx_beats_q + 1'b1;
-      tx_frame_valid_s1 <= tx_beat && tx_axis_tlast;
-      framer_regs_tx_frame_valid <= tx_frame_valid_s1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tx_beat && tx_axis_tlast) begin
-      tx_frame_beats_s1 <= tx_beats_q;
-      tx_frame_keep_s1  <= tx_axis_tkeep;
-    end
-  end
-
-  // Count the bytes of the last beat
-  always_comb begin
-    tx_last_bytes_s1 = '0;
-    for (int lane = 0; lane < KEEP_W; lane++) begin
-      tx_last_bytes_s1 = tx_last_bytes_s1 + 7'(tx_frame_keep_s1[lane]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tx_frame_valid_s1) begin
-      framer_regs_tx_frame_bytes <= {tx_frame_beats_s1, 6'd0} + FRAME_LEN_W'(tx_last_bytes_s1);
-    end
-  end
 
   // Hold the response channels until the engine has started, as every
   // other ready port is held
@@ -979,14 +1017,14 @@ module gdr_engine
       .dma_axi_rlast           (dma_axi_rlast)
   );
 
-  // Clients without a unit: receive WQE fetch, READ responder, atomics
+  // Clients without a unit or without one direction
   for (genvar client = 0; client < DMA_CLIENTS; client++) begin : g_dma_unused
-    if (client == DMA_RWQE || client == DMA_RDRSP || client == DMA_ATOMIC) begin : g_none
+    if (client == DMA_RWQE) begin : g_none
       assign client_dma_rd_req_valid[client] = 1'b0;
       assign client_dma_rd_req[client] = '0;
     end
     if (client == DMA_WQE || client == DMA_TXPAY || client == DMA_PTE ||
-        client == DMA_RWQE || client == DMA_RDRSP || client == DMA_ATOMIC) begin : g_no_write
+        client == DMA_RWQE || client == DMA_RDRSP) begin : g_no_write
       assign client_dma_wr_req_valid[client] = 1'b0;
       assign client_dma_wr_req[client] = '0;
       assign client_dma_wr_data_valid[client] = 1'b0;
@@ -997,6 +1035,65 @@ module gdr_engine
       assign client_dma_rd_req[client] = '0;
     end
   end
+
+  // READ and atomic responder; its requests, releases and flushes come from
+  // the sequence tracker once that side is built
+  gdr_read_atomic u_read_atomic (
+      .clk                      (clk),
+      .rst_n                    (engine_rst_n),
+      .rspseq_rdat_req_valid    (1'b0),
+      .rdat_rspseq_req_ready    (rdat_rspseq_req_ready),
+      .rspseq_rdat_req          ('0),
+      .rdat_rspseq_free_count   (rdat_rspseq_free_count),
+      .rspseq_rdat_release_valid(1'b0),
+      .rdat_rspseq_release_ready(rdat_rspseq_release_ready),
+      .rspseq_rdat_release      ('0),
+      .rspseq_rdat_flush_valid  (1'b0),
+      .rspseq_rdat_flush_qpn    ('0),
+      .place_done_ticket        (place_done_ticket),
+      .rdat_ctx_op_valid        (pa_client_valid[PA_CL_RDAT]),
+      .rdat_ctx_op_ready        (pa_client_ready[PA_CL_RDAT]),
+      .rdat_ctx_op              (pa_client_op[PA_CL_RDAT]),
+      .rdat_mpt_xlate_req_valid (client_mpt_xlate_req_valid[XLATE_RDAT]),
+      .rdat_mpt_xlate_req_ready (client_mpt_xlate_req_ready[XLATE_RDAT]),
+      .rdat_mpt_xlate_req       (client_mpt_xlate_req[XLATE_RDAT]),
+      .mpt_rdat_xlate_rsp_valid (mpt_client_xlate_rsp_valid[XLATE_RDAT]),
+      .mpt_rdat_xlate_rsp       (mpt_client_xlate_rsp[XLATE_RDAT]),
+      .rdrsp_dma_rd_req_valid   (client_dma_rd_req_valid[DMA_RDRSP]),
+      .rdrsp_dma_rd_req_ready   (client_dma_rd_req_ready[DMA_RDRSP]),
+      .rdrsp_dma_rd_req         (client_dma_rd_req[DMA_RDRSP]),
+      .dma_rdrsp_rd_data_valid  (dma_client_rd_data_valid[DMA_RDRSP]),
+      .dma_rdrsp_rd_data        (dma_client_rd_data[DMA_RDRSP]),
+      .atomic_dma_rd_req_valid  (client_dma_rd_req_valid[DMA_ATOMIC]),
+      .atomic_dma_rd_req_ready  (client_dma_rd_req_ready[DMA_ATOMIC]),
+      .atomic_dma_rd_req        (client_dma_rd_req[DMA_ATOMIC]),
+      .dma_atomic_rd_data_valid (dma_client_rd_data_valid[DMA_ATOMIC]),
+      .dma_atomic_rd_data       (dma_client_rd_data[DMA_ATOMIC]),
+      .atomic_dma_wr_req_valid  (client_dma_wr_req_valid[DMA_ATOMIC]),
+      .atomic_dma_wr_req_ready  (client_dma_wr_req_ready[DMA_ATOMIC]),
+      .atomic_dma_wr_req        (client_dma_wr_req[DMA_ATOMIC]),
+      .atomic_dma_wr_data_valid (client_dma_wr_data_valid[DMA_ATOMIC]),
+      .atomic_dma_wr_data_ready (client_dma_wr_data_ready[DMA_ATOMIC]),
+      .atomic_dma_wr_data       (client_dma_wr_data[DMA_ATOMIC]),
+      .dma_atomic_wr_done_valid (dma_client_wr_done_valid[DMA_ATOMIC]),
+      .dma_atomic_wr_done_err   (dma_client_wr_done_err[DMA_ATOMIC]),
+      .txbuf_rdat_free_count    (share_rdat_budget),
+      .rdat_txbuf_reserved      (rdat_txbuf_reserved),
+      .txbuf_rdat_alloc_cell    (txbuf_sched_alloc_cell),
+      .txbuf_rdat_wr_grant      (share_rdat_wr_grant),
+      .rdat_txbuf_wr_valid      (rdat_txbuf_wr_valid),
+      .rdat_txbuf_wr_cell       (rdat_txbuf_wr_cell),
+      .rdat_txbuf_wr_data       (rdat_txbuf_wr_data),
+      .rdat_txbuf_link_valid    (rdat_txbuf_link_valid),
+      .rdat_txbuf_link_cell     (rdat_txbuf_link_cell),
+      .rdat_txbuf_link_next     (rdat_txbuf_link_next),
+      .rdat_txbuf_free_valid    (rdat_txbuf_free_valid),
+      .txbuf_rdat_free_ready    (rdat_txbuf_free_ready),
+      .rdat_txbuf_free_cell     (rdat_txbuf_free_cell),
+      .resp_framer_desc_valid   (resp_framer_desc_valid),
+      .resp_framer_desc_ready   (resp_framer_desc_ready),
+      .resp_framer_desc         (resp_framer_desc)
+  );
 
   // Register file
   gdr_regs #(
@@ -1073,7 +1170,7 @@ module gdr_engine
       .cpl_regs_msi_rd_data         (cpl_regs_msi_rd_data),
       .parser_regs_drop             (parser_regs_drop),
       .parser_regs_rx_frame_valid   (parser_regs_packet),
-      .parser_regs_rx_frame_bytes   ('0),
+      .parser_regs_rx_frame_bytes   (parser_regs_rx_frame_bytes),
       .framer_regs_tx_frame_valid   (framer_regs_tx_frame_valid),
       .framer_regs_tx_frame_bytes   (framer_regs_tx_frame_bytes),
       .unit_regs_stat               (unit_regs_stat)
@@ -1106,8 +1203,10 @@ module gdr_engine
     unit_regs_stat[STAT_NAK_RX][0] = retx_regs_nak_rx;
     unit_regs_stat[STAT_CNP_RX][0] = retx_regs_cnp_rx;
     unit_regs_stat[STAT_RX_STALE][0] = retx_regs_stale;
+    unit_regs_stat[STAT_RX_STALE][1] = rdreq_regs_stale;
     unit_regs_stat[STAT_RETX_PACKETS][0] = retx_regs_retx;
     unit_regs_stat[STAT_TIMEOUTS][0] = retx_regs_timeout;
+    unit_regs_stat[STAT_RETX_FALLBACKS][0] = retx_regs_fallback;
     unit_regs_stat[STAT_CQ_OVERFLOWS][0] = cpl_regs_cq_overflow;
   end
 
@@ -1132,6 +1231,11 @@ module gdr_engine
       .retx_ctx_err_valid        (pa_client_valid[PA_CL_RETX]),
       .retx_ctx_err_ready        (pa_client_ready[PA_CL_RETX]),
       .retx_ctx_err              (pa_client_op[PA_CL_RETX]),
+      .retx_rdreq_event_valid    (retx_rdreq_event_valid),
+      .retx_rdreq_event_ready    (retx_rdreq_event_ready),
+      .retx_rdreq_event          (retx_rdreq_event),
+      .retx_rdreq_kill_valid     (retx_rdreq_kill_valid),
+      .retx_rdreq_kill_qpn       (retx_rdreq_kill_qpn),
       .retx_cpl_req_valid        (retx_cpl_req_valid),
       .retx_cpl_req_ready        (retx_cpl_req_ready),
       .retx_cpl_req              (retx_cpl_req),
@@ -1148,10 +1252,46 @@ module gdr_engine
       .retx_regs_cnp_rx          (retx_regs_cnp_rx),
       .retx_regs_stale           (retx_regs_stale),
       .retx_regs_drop_qp_state   (retx_regs_drop_qp_state),
+      .retx_regs_fallback        (retx_regs_fallback),
       .retx_regs_retx            (retx_regs_retx),
       .retx_regs_timeout         (retx_regs_timeout),
       .retx_regs_retry_err       (retx_regs_retry_err),
       .retx_regs_qp_error        (retx_regs_qp_error)
+  );
+
+  // Outstanding READ and atomic requests
+  gdr_read_req u_read_req (
+      .clk                     (clk),
+      .rst_n                   (engine_rst_n),
+      .rdreq_sched_alloc_valid (rdreq_sched_alloc_valid),
+      .rdreq_sched_alloc_tag   (rdreq_sched_alloc_tag),
+      .sched_rdreq_alloc_valid (1'b0),
+      .sched_rdreq_alloc       ('0),
+      .sched_rdreq_target_valid(1'b0),
+      .sched_rdreq_target      ('0),
+      .retx_rdreq_event_valid  (retx_rdreq_event_valid),
+      .retx_rdreq_event_ready  (retx_rdreq_event_ready),
+      .retx_rdreq_event        (retx_rdreq_event),
+      .retx_rdreq_lookup_valid (1'b0),
+      .retx_rdreq_lookup_ready (retx_rdreq_lookup_ready),
+      .retx_rdreq_lookup       ('0),
+      .retx_rdreq_kill_valid   (retx_rdreq_kill_valid),
+      .retx_rdreq_kill_qpn     (retx_rdreq_kill_qpn),
+      .rdreq_place_req_valid   (rdreq_place_req_valid),
+      .rdreq_place_req_ready   (rdreq_place_req_ready),
+      .rdreq_place_req         (rdreq_place_req),
+      .place_rdreq_done_valid  (1'b0),
+      .place_rdreq_done_entry  ('0),
+      .place_rdreq_done_status ('0),
+      .rdreq_retx_report_valid (rdreq_retx_report_valid),
+      .rdreq_retx_report_ready (1'b1),
+      .rdreq_retx_report       (rdreq_retx_report),
+      .rdreq_sched_range_valid (rdreq_sched_range_valid),
+      .rdreq_sched_range_ready (1'b1),
+      .rdreq_sched_range       (rdreq_sched_range),
+      .rdreq_regs_stale        (rdreq_regs_stale),
+      .rdreq_free_count        (rdreq_free_count),
+      .rdreq_init_done         (rdreq_init_done)
   );
 
   // Timer wheel
