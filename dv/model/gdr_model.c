@@ -74,6 +74,7 @@ typedef struct {
   gm_cq cq[GM_CQS];
   gm_msi msi[GM_VECTORS];
   gm_qp *qp[GM_QPS];
+  int expected;
 } gm_engine;
 
 /* CFG flag bits */
@@ -252,6 +253,7 @@ void gm_qp_forget(int engine, uint32_t qpn) {
       gm_cqe *next = qp->head[side]->next;
       free(qp->head[side]);
       qp->head[side] = next;
+      gm_engines[engine].expected--;
     }
   }
   free(qp->ranges);
@@ -289,7 +291,7 @@ void gm_qp_load(int engine, uint32_t qpn) {
 
 static gm_cqe *gm_expect(int engine, gm_qp *qp, uint32_t qpn, int recv, uint8_t status) {
   gm_cqe *cqe = (gm_cqe *)calloc(1, sizeof(gm_cqe));
-  (void)engine;
+  gm_engines[engine].expected++;
   cqe->opcode = 0xFF;
   cqe->status_mask = (uint8_t)(1u << status);
   cqe->recv = (uint8_t)recv;
@@ -478,6 +480,7 @@ void gm_set_lenient(int engine, uint32_t qpn) {
       gm_cqe *next = qp->head[side]->next;
       free(qp->head[side]);
       qp->head[side] = next;
+      gm_engines[engine].expected--;
     }
     qp->tail[side] = NULL;
   }
@@ -564,6 +567,7 @@ int gm_cqe_check(int engine, int cqn, uint64_t addr, const uint8_t *entry, char 
   }
   qp->head[recv] = head->next;
   if (!head->next) qp->tail[recv] = NULL;
+  gm_engines[engine].expected--;
 
   {
     int status_ok = (head->status_mask >> status) & 1u;
@@ -586,20 +590,7 @@ int gm_cqe_check(int engine, int cqn, uint64_t addr, const uint8_t *entry, char 
   }
 }
 
-int gm_cqe_outstanding(int engine) {
-  int count = 0;
-  uint32_t qpn;
-  for (qpn = 0; qpn < GM_QPS; qpn++) {
-    gm_qp *qp = gm_engines[engine].qp[qpn];
-    int side;
-    gm_cqe *cqe;
-    if (!qp) continue;
-    for (side = 0; side < 2; side++) {
-      for (cqe = qp->head[side]; cqe; cqe = cqe->next) count++;
-    }
-  }
-  return count;
-}
+int gm_cqe_outstanding(int engine) { return gm_engines[engine].expected; }
 
 void gm_cqe_report(int engine) {
   uint32_t qpn;

@@ -57,12 +57,21 @@ typedef struct {
   uint32_t recv_base;
   uint8_t delivered[TB_TRACK_PSNS / 8];
   uint8_t sacked[TB_TRACK_PSNS / 8];
+  uint8_t sent[TB_TRACK_PSNS / 8];
   uint32_t contig;
   uint32_t cum;
   uint32_t max_sent;
   tb_ack_event *head;
   tb_ack_event *tail;
 } tb_inv;
+
+/* Directed loss of one PSN toward one QP, and ACKs held back for a QP */
+typedef struct tb_rule {
+  uint32_t qpn;
+  uint32_t psn;
+  int copies;
+  struct tb_rule *next;
+} tb_rule;
 
 typedef struct {
   int drop;
@@ -87,7 +96,12 @@ typedef struct {
   int canary_set;
   uint32_t canary_key;
   uint64_t canary_va;
-  long long count[16];
+  tb_rule *drops;
+  int hold_set;
+  uint32_t hold_qpn;
+  uint32_t hold_psn;
+  tb_frame *held;
+  long long count[24];
 } tb_dir;
 
 /* Counters of one direction, read by the bench */
@@ -105,7 +119,14 @@ enum {
   TB_DELIVERED_BAD_CRC,
   TB_DELIVERED_MAC_ERROR,
   TB_DELIVERED_FORGED,
-  TB_DATA_SENT
+  TB_DATA_SENT,
+  TB_DATA_BYTES,
+  TB_RETX_FRAMES,
+  TB_RETX_BYTES,
+  TB_DROPPED_DATA,
+  TB_DROPPED_BYTES,
+  TB_SACK_ACKS,
+  TB_HELD
 };
 
 static const int tb_ext_len[19] = {8, 8, 8, 12, 8, 12, 16, 16, 16, 20, 16, 20, 24, 8, 32, 32, 12, 24, 0};
@@ -245,12 +266,21 @@ static void tb_apply_acks(tb_inv *inv, unsigned long long until) {
 /* A data frame leaving the requester: never one the ACKs had covered */
 static void tb_check_resend(int engine, const tb_header *header, unsigned long long idle) {
   tb_inv *inv = tb_requester(engine, header->qpn);
+  tb_dir *dir = &tb_dirs[engine];
   uint32_t offset;
   char text[256];
+  dir->count[TB_DATA_BYTES] += header->pay_len;
   if (!inv) return;
   if (idle >= TB_CONFIRM_IDLE) tb_apply_acks(inv, idle - TB_CONFIRM_IDLE);
   offset = (header->psn - inv->send_base) & TB_PSN_MASK;
   if (offset >= TB_TRACK_PSNS) return;
+
+  /* Count a PSN sent before as a retransmission */
+  if (tb_bit(inv->sent, offset)) {
+    dir->count[TB_RETX_FRAMES]++;
+    dir->count[TB_RETX_BYTES] += header->pay_len;
+  }
+  tb_set_bit(inv->sent, offset);
   if (offset < inv->cum || tb_bit(inv->sacked, offset)) {
     snprintf(text, sizeof(text),
              "engine %d sent PSN 0x%06x to QP %u after it was acknowledged (%s)", engine,
@@ -280,7 +310,40 @@ static void tb_check_ack(int engine, const uint8_t *bytes, const tb_header *head
     tb_fail_text(text);
     return;
   }
-  for (range = 0; range < ranges && range < 4; range++) {
+  /* Check the shape of the ranges */
+  if (ranges > 4) {
+    snprintf(text, sizeof(text), "engine %d QP %u sent an ACK with %d SACK ranges", engine, local,
+             ranges);
+    tb_fail_text(text);
+    return;
+  }
+  if (ranges > 0) tb_dirs[engine].count[TB_SACK_ACKS]++;
+  {
+    uint32_t floor = 1;
+    for (range = 0; range < ranges; range++) {
+      uint32_t start = (tb_be(ext + 9 + 4 * range, 3) - (cum + 1)) & TB_PSN_MASK;
+      uint32_t end = start + (uint32_t)ext[8 + 4 * range];
+      if (start < floor || end > 255) {
+        snprintf(text, sizeof(text),
+                 "engine %d QP %u SACK range %d at epsn+%u to epsn+%u, expected ascending, "
+                 "separate runs from epsn+%u to epsn+255",
+                 engine, local, range, start, end, floor);
+        tb_fail_text(text);
+        return;
+      }
+      floor = end + 2;
+    }
+    for (range = ranges; range < 4; range++) {
+      if (tb_be(ext + 8 + 4 * range, 4) != 0) {
+        snprintf(text, sizeof(text), "engine %d QP %u SACK range %d past sack_count %d not zero",
+                 engine, local, range, ranges);
+        tb_fail_text(text);
+        return;
+      }
+    }
+  }
+
+  for (range = 0; range < ranges; range++) {
     uint32_t length = (uint32_t)ext[8 + 4 * range] + 1;
     uint32_t first = tb_be(ext + 9 + 4 * range, 3);
     uint32_t i;
@@ -393,14 +456,35 @@ void tb_capture_flush(void) {
   if (tb_capture) fflush(tb_capture);
 }
 
+/* An ACK toward the held QP that covers the held PSN */
+static int tb_held_ack(const tb_dir *dir, const uint8_t *bytes, const tb_header *header) {
+  uint32_t cum;
+  if (!dir->hold_set || !header->ok || header->opcode != TB_OP_ACK) return 0;
+  if (header->qpn != dir->hold_qpn) return 0;
+  cum = tb_be(bytes + header->th + 17, 3);
+  return ((cum + 1 - dir->hold_psn) & TB_PSN_MASK) - 1u < 0x7FFFFFu;
+}
+
 /* Impairments of one frame, decided on the direction's own seed */
 static void tb_impair(int d, const uint8_t *bytes, int len, const tb_header *header,
                       unsigned long long cycle) {
   tb_dir *dir = &tb_dirs[d];
   int copies = 1;
   int copy;
-  if ((int)(tb_dir_random(dir) % 1000) < dir->drop) {
+  int request = header->ok && tb_is_request(header->opcode);
+  tb_rule *rule;
+
+  /* Apply a directed drop before the random one, which keeps its draws */
+  for (rule = request ? dir->drops : NULL; rule; rule = rule->next) {
+    if (rule->copies != 0 && rule->qpn == header->qpn && rule->psn == header->psn) break;
+  }
+  if (rule || (int)(tb_dir_random(dir) % 1000) < dir->drop) {
+    if (rule && rule->copies > 0) rule->copies--;
     dir->count[TB_DROPPED]++;
+    if (request) {
+      dir->count[TB_DROPPED_DATA]++;
+      dir->count[TB_DROPPED_BYTES] += header->pay_len;
+    }
     return;
   }
   if ((int)(tb_dir_random(dir) % 1000) < dir->duplicate) {
@@ -440,7 +524,15 @@ static void tb_impair(int d, const uint8_t *bytes, int len, const tb_header *hea
       }
       dir->count[TB_MARKED]++;
     }
-    tb_enqueue(dir, frame);
+    if (tb_held_ack(dir, bytes, header)) {
+      frame->next = NULL;
+      tb_frame **tail = &dir->held;
+      while (*tail) tail = &(*tail)->next;
+      *tail = frame;
+      dir->count[TB_HELD]++;
+    } else {
+      tb_enqueue(dir, frame);
+    }
   }
 
   /* Forge a copy beyond the window, aimed at the canary buffer */
@@ -609,7 +701,54 @@ void tb_link_inject_foreign(int d, long long cycle) {
   tb_enqueue(&tb_dirs[d], tb_copy(bytes, 64, (unsigned long long)cycle));
 }
 
-int tb_link_busy(int d) { return tb_dirs[d].queue != NULL || tb_dirs[d].current != NULL; }
+/* Drop the next copies of one PSN sent toward a QP; a negative count drops every copy */
+void tb_link_drop_psn(int d, int qpn, int psn, int copies) {
+  tb_rule *rule = (tb_rule *)calloc(1, sizeof(tb_rule));
+  rule->qpn = (uint32_t)qpn;
+  rule->psn = (uint32_t)psn & TB_PSN_MASK;
+  rule->copies = copies;
+  rule->next = tb_dirs[d].drops;
+  tb_dirs[d].drops = rule;
+}
+
+void tb_link_drop_clear(int d) {
+  while (tb_dirs[d].drops) {
+    tb_rule *next = tb_dirs[d].drops->next;
+    free(tb_dirs[d].drops);
+    tb_dirs[d].drops = next;
+  }
+}
+
+/* Hold back every ACK toward a QP whose cum_psn reaches a PSN, until released */
+void tb_link_hold_acks(int d, int qpn, int psn) {
+  tb_dirs[d].hold_set = 1;
+  tb_dirs[d].hold_qpn = (uint32_t)qpn;
+  tb_dirs[d].hold_psn = (uint32_t)psn & TB_PSN_MASK;
+}
+
+int tb_link_held(int d) {
+  int count = 0;
+  tb_frame *frame;
+  for (frame = tb_dirs[d].held; frame; frame = frame->next) count++;
+  return count;
+}
+
+/* Deliver the held ACKs in their order, the first one ready at a given cycle */
+void tb_link_release(int d, long long at) {
+  tb_dir *dir = &tb_dirs[d];
+  unsigned long long ready = (unsigned long long)at;
+  dir->hold_set = 0;
+  while (dir->held) {
+    tb_frame *frame = dir->held;
+    dir->held = frame->next;
+    frame->ready_at = ready++;
+    tb_enqueue(dir, frame);
+  }
+}
+
+int tb_link_busy(int d) {
+  return tb_dirs[d].queue != NULL || tb_dirs[d].current != NULL || tb_dirs[d].held != NULL;
+}
 
 #ifdef __cplusplus
 }

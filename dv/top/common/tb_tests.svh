@@ -1,5 +1,7 @@
 // Tests of the two-engine testbench
 
+`include "tb_tests_sack.svh"
+
 function automatic int mtu_bytes(input int code);
   return 1024 << code;
 endfunction

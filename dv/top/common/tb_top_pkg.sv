@@ -43,7 +43,10 @@ package tb_top_pkg;
   localparam logic [15:0] REG_CACHE_DROP_POOL = 16'h01C8;
   localparam logic [15:0] REG_CACHE_DROP_MISS = 16'h01CC;
   localparam logic [15:0] REG_RX_DROP_WINDOW = 16'h01D0;
+  localparam logic [15:0] REG_RX_DUPLICATES = 16'h01D4;
   localparam logic [15:0] REG_RX_DROP_QP_STATE = 16'h01D8;
+  localparam logic [15:0] REG_RX_DROP_NO_BITMAP = 16'h01DC;
+  localparam logic [15:0] REG_RX_STALE = 16'h01EC;
   localparam logic [15:0] REG_RX_ACCESS_ERRORS = 16'h01E8;
   localparam logic [15:0] REG_QP_ERRORS = 16'h01F4;
 
@@ -80,11 +83,19 @@ package tb_top_pkg;
   // Link counters (tb_link.c)
   localparam int LINK_SENT = 0;
   localparam int LINK_DELIVERED = 1;
+  localparam int LINK_DROPPED = 2;
   localparam int LINK_CUT = 9;
   localparam int LINK_DELIVERED_BAD_CRC = 10;
   localparam int LINK_DELIVERED_MAC_ERROR = 11;
   localparam int LINK_DELIVERED_FORGED = 12;
   localparam int LINK_DATA_SENT = 13;
+  localparam int LINK_DATA_BYTES = 14;
+  localparam int LINK_RETX_FRAMES = 15;
+  localparam int LINK_RETX_BYTES = 16;
+  localparam int LINK_DROPPED_DATA = 17;
+  localparam int LINK_DROPPED_BYTES = 18;
+  localparam int LINK_SACK_ACKS = 19;
+  localparam int LINK_HELD = 20;
 
   // Host side (tb_host.c)
   import "DPI-C" function void tb_init(input int seed);
@@ -273,6 +284,23 @@ package tb_top_pkg;
     input longint cycle
   );
   import "DPI-C" function int tb_link_busy(input int d);
+  import "DPI-C" function void tb_link_drop_psn(
+    input int d,
+    input int qpn,
+    input int psn,
+    input int copies
+  );
+  import "DPI-C" function void tb_link_drop_clear(input int d);
+  import "DPI-C" function void tb_link_hold_acks(
+    input int d,
+    input int qpn,
+    input int psn
+  );
+  import "DPI-C" function int tb_link_held(input int d);
+  import "DPI-C" function void tb_link_release(
+    input int d,
+    input longint at
+  );
   import "DPI-C" function void tb_capture_flush();
 
   // Bench checks
