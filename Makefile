@@ -27,6 +27,13 @@ mutants:
 mutants-ci:
 	dv/mutants/run.sh --ci
 
+# Selective-recovery figures; fails when the target is missed
+.PHONY: recovery
+recovery:
+	python3 dv/scripts/run_tests.py --seed $(SEED) --jobs 1 --timeout 1800 sack_recovery; \
+	grep '^tb: recovery:' build/test/sack_recovery/sim.log; \
+	test "$$(cat build/test/sack_recovery/status)" = pass
+
 .PHONY: synth
 synth:
 	syn/synth.sh $(SYN_TOP)

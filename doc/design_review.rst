@@ -73,7 +73,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        ACK and the confirm in consecutive cycles. The two-engine
        ``write_stress`` test also passes with drops, duplicates, reordering
        and corruption on the link, and its bench checks every transmitted
-       data frame against the ACKs that engine had already received.
+       data frame against the ACKs that engine had already received. The
+       two-engine ``sack_timeout_ack`` test passes as well. It holds the
+       ACK that fills a hole until the QP's timeout has chosen its
+       retransmissions, and the same check applies to every frame that
+       leaves after that ACK.
    * - DR-04
      - Back-to-back SEND messages find only one receive WQE loaded, so the
        second is dropped and nothing reports the hole until a timeout. One
@@ -109,7 +113,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        pipeline B, in both orders, and checks that every expiry frees or
        re-inserts its entry exactly once. ``tb_timer_wheel`` checks that
        every entry returns to the pool after each phase. The two-engine
-       test with a pool count at the end is still to come.
+       ``sack_timeout_ack`` test passes. It presents the filling ACK and
+       the expiry to the context cache in the same cycle (three times) and
+       one or two cycles apart in both orders, and checks at the end that
+       all 4,096 timer entries of each engine are free.
    * - DR-07
      - A 1 MB WRITE at 1 KB MTU runs past 256 packets, so the message-start
        ring no longer holds the message's start and a hole at PSN 1150

@@ -43,7 +43,11 @@ Testbench
        error bit, marks CE (fixing the IPv4 checksum), and forges a copy of
        a WRITE beyond the window aimed at a canary buffer. The MAC side
        either paces to 200 Gb/s or stays ready, with a ready pattern on
-       transmit and valid gaps on receive. Every transmitted frame is
+       transmit and valid gaps on receive. A test can also drop chosen
+       copies of one PSN toward one QP, and hold back the ACKs of one QP
+       that cover a PSN until it releases them at a chosen cycle. The link
+       counts the payload bytes of every request sent, sent again (a PSN
+       the QP had already sent) and dropped. Every transmitted frame is
        written to ``frames.txt`` in the bench's build folder.
    * - Reference model (``gdr_model.c``)
      - Keeps an image of each host memory, the region, CQ and MSI tables and
@@ -87,12 +91,15 @@ Checks on every run
        delivered. Every other tracked byte must be unchanged.
    * - Window
      - An ACK may cover with ``cum_psn`` and its SACK ranges only PSNs that
-       the link delivered intact. Forged copies beyond the window must be
-       dropped: RX_DROP_WINDOW equals the number delivered, and the canary
-       buffer they aim at is never written.
+       the link delivered intact. Its ranges must be at most four separate
+       runs in increasing order, each between ``epsn`` + 1 and ``epsn`` +
+       255, and the ranges past ``sack_count`` must be zero. Forged copies
+       beyond the window must be dropped: RX_DROP_WINDOW equals the number
+       delivered, and the canary buffer they aim at is never written.
    * - No acknowledged packet sent again
-     - A request leaving an engine must not carry a PSN covered by an ACK
-       that engine received intact at least 64 transmit-idle cycles before
+     - A request leaving an engine must not carry a PSN covered by the
+       ``cum_psn`` or a SACK range of an ACK that engine received intact at
+       least 64 transmit-idle cycles before
        the frame's first beat. Only cycles in which the engine's transmit
        valid was low count, because a retransmission confirmed before the
        ACK arrived may wait behind other frames.
@@ -155,6 +162,32 @@ send sample measures 26 cycles, and the receive samples measure 23 or 24
 cycles, so the ``latency`` test is a known issue until the extra cycle is
 explained.
 
+Selective recovery
+==================
+
+``sack_recovery`` measures the selective-recovery target. It sends the same
+traffic twice on 16 QPs from engine 0, first on a lossless link and then
+with 0.1% of the frames dropped at random in both directions, with the link
+paced to 200 Gb/s both times. A run is timed from the doorbells to the last
+completion. The link counts the payload bytes it dropped and the payload
+bytes of every request frame that repeats a PSN the QP had already sent.
+You run it alone with ``make recovery``, which prints the figures below and
+fails when a target is missed or when the lossy run drops nothing.
+
+.. list-table:: Selective-recovery figures
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Target
+     - Last run on the RTL
+   * - Retransmitted over dropped payload bytes
+     - at most 1.5
+     - not measured (known issue)
+   * - Lossless cycles over lossy cycles
+     - at least 0.97
+     - not measured (known issue)
+
 Test plan
 =========
 
@@ -213,12 +246,58 @@ Test plan
        retransmission
      - DR-02, DR-17
      - Passes on the RTL
+   * - ``sack_random``
+     - 20 QP pairs, 40 QPs, both ways, messages of 1 to 16,000 bytes at
+       every MTU, with 1% loss, 1% duplication, 3% reordering, corrupted
+       frames, forged frames beyond the window and AXI stalls. Besides the
+       invariants, at least one ACK must carry a SACK range, and
+       RX_DROP_NO_BITMAP must stay 0 because the pools are never short
+     - Invariants, link model requirement
+     - Runs on the RTL, known issue (two acknowledged PSNs sent again,
+       no SACK range sent)
+   * - ``sack_wrap``
+     - One QP from PSN 0xFFFFF8 with holes at 0xFFFFFA, 0xFFFFFD, 0x000001
+       and 0x000004, one QP the other way from 0xFFFFFC with holes at
+       0xFFFFFE, 0x000000 and 0x000003, then a 300-packet message with holes
+       at packets 270 and 290. Each hole loses its first copy only. Every
+       hole is recovered without a timeout, ACKs carry SACK ranges and
+       RX_DROP_NO_BITMAP stays 0
+     - Wrap with holes on both sides, DR-07
+     - Runs on the RTL, known issue (out-of-order packets dropped for want
+       of a bitmap, no SACK range sent)
+   * - ``sack_timeout_ack``
+     - One hole per QP, with the ACKs that fill it held in the link and
+       released so that the first one reaches the context cache in a chosen
+       cycle around the timer expiry of that QP. The bench watches the
+       expiry and receive event inputs of ``gdr_ctx_cache`` and the
+       deadline in REQ. A first QP calibrates both paths, then seven QPs
+       aim at the expiry cycle and at one or two cycles either side. The
+       ACK and the expiry must be presented in the same cycle at least once
+     - Timeout meeting its ACK, DR-03, DR-06
+     - Passes on the RTL
+   * - ``sack_pools``
+     - 288 QPs each way, more than the 256 bitmaps of each pool. Every
+       copy of each QP's first PSN is dropped until all 576 holes are open,
+       so each responder pool runs dry while each requester pool lends its
+       bitmaps to the QPs whose holes are SACKed. RX_DROP_NO_BITMAP must
+       reach at least 32 on each engine, and after the holes open every
+       message lands once and completes in order
+     - Both bitmap pools exhausted
+     - Not yet run on the RTL in this form
+   * - ``sack_recovery``
+     - 16 QPs, 24 messages of 16 KB each at 1 KB MTU, the link paced to
+       200 Gb/s. The traffic runs once without loss and once with 0.1%
+       random loss both ways. Retransmitted bytes must be at most 1.5
+       times the dropped bytes, and the lossy run must take at most
+       1/0.97 times the cycles of the lossless one. ``make recovery`` runs
+       it and prints the figures
+     - Selective-recovery target
+     - Runs on the RTL, known issue (the lossless run stalls, so neither
+       figure is measured)
 
-The throughput and selective-recovery targets, SEND, READ, atomics, the
-sequence-number wrap with holes on both sides, a timeout meeting its ACK,
-both bitmap pools exhausted and a QP in error with reads in flight have no
-top-level test yet. The reference model covers WRITE and WRITE with
-immediate only.
+The throughput target, SEND, READ, atomics and a QP in error with reads in
+flight have no top-level test yet. The reference model covers WRITE and
+WRITE with immediate only.
 
 Mutations
 =========
@@ -278,3 +357,17 @@ Open points
   tests do not use it.
 * ``byte_len`` and ``imm`` of flushed and error entries are not given, so
   the bench does not compare them.
+* No register shows how many bitmaps a pool has lent. ``sack_pools`` sees
+  the responder pool run dry through RX_DROP_NO_BITMAP, but it cannot show
+  that the requester pool was empty, only that every QP recovered.
+* The specification does not say whether ACKs of one QP leave in the order
+  their ``cum_psn`` was taken, so the bench does not require ``cum_psn`` to
+  grow from one transmitted ACK to the next.
+* A recovery round ends when the cursor reaches ``round_end``, and any
+  later ACK that still shows a hole starts a new one. The specification
+  does not say whether a hole whose resend is still on its way is sent
+  again in the new round, which bears on the selective-recovery target.
+* ``sack_timeout_ack`` counts an ACK and an expiry as meeting when both are
+  first presented to ``gdr_ctx_cache`` in the same cycle. The cache then
+  takes the receive event first, so the two handshakes are one cycle
+  apart.

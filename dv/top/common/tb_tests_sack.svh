@@ -56,7 +56,15 @@ task automatic large_regions(input longint bytes);
 endtask
 
 task automatic link_report(input string what);
+  logic [31:0] timeouts;
+  logic [31:0] stale;
+  logic [31:0] pool_drops;
   for (int d = 0; d < ENGINES; d++) begin
+    reg_read(d, REG_TIMEOUTS, timeouts);
+    reg_read(d, REG_RX_STALE, stale);
+    reg_read(d, REG_CACHE_DROP_POOL, pool_drops);
+    $display("tb: %s: engine %0d counted %0d timeouts, %0d stale ACKs, %0d pending-pool drops",
+             what, d, timeouts, stale, pool_drops);
     $display("tb: %s: engine %0d sent %0d data frames (%0d again) and %0d ACKs with SACK ranges",
              what, d, tb_link_count(d, LINK_DATA_SENT), tb_link_count(d, LINK_RETX_FRAMES),
              tb_link_count(d, LINK_SACK_ACKS));
@@ -268,13 +276,17 @@ task automatic test_sack_timeout_ack();
   final_checks();
 endtask
 
+function automatic longint new_frames(input int d);
+  return tb_link_count(d, LINK_DATA_SENT) - tb_link_count(d, LINK_RETX_FRAMES);
+endfunction
+
 task automatic test_sack_pools();
   localparam int QPS = BITMAPS + 32;
   logic [31:0] value;
   reset_both();
 
-  // Ticks of 256 cycles, so the closed holes outlast the posting without many retries
-  setup_engines(256);
+  // Ticks of 512 cycles, so the closed holes outlast the sending with few retries
+  setup_engines(512);
   for (int i = 0; i < QPS; i++) begin
     connect(0, 16'h1000 + i, 16'h2000 + i, 0, 0);
     connect(1, 16'h3000 + i, 16'h4000 + i, 0, 0);
@@ -294,7 +306,17 @@ task automatic test_sack_pools();
       post_write(e, qpn, 1 + int'($urandom % 200), i % 8 == 0 ? WQE_WRITE_IMM : WQE_WRITE);
     end
   end
-  wait_cycles(6000);
+
+  // Wait until every second packet has reached its responder
+  begin
+    int waited = 0;
+    while ((new_frames(0) < 2 * QPS || new_frames(1) < 2 * QPS) && waited < 300000) begin
+      wait_cycles(100);
+      waited += 100;
+    end
+    check(waited < 300000, $sformatf("both packets of every QP sent within %0d cycles", waited));
+    wait_cycles(3000);
+  end
 
   // Check the responders fell back once their pool ran dry
   for (int e = 0; e < ENGINES; e++) begin
