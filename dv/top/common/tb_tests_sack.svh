@@ -133,6 +133,7 @@ task automatic test_sack_random();
   end
   final_checks();
 endtask
+`TB_REGISTER_TEST(sack_random)
 
 task automatic test_sack_wrap();
   int forward_holes[4] = '{24'hFFFFFA, 24'hFFFFFD, 24'h000001, 24'h000004};
@@ -178,6 +179,7 @@ task automatic test_sack_wrap();
   end
   final_checks();
 endtask
+`TB_REGISTER_TEST(sack_wrap)
 
 // One hole, with the ACK that fills it released at a chosen cycle near the timeout
 task automatic timeout_attempt(input int qpn, input int peer_qpn, input bit calibrate,
@@ -275,6 +277,7 @@ task automatic test_sack_timeout_ack();
         g_engine[1].u_dut.u_timer_wheel.timer_pool_count, TIMER_ENTRIES));
   final_checks();
 endtask
+`TB_REGISTER_TEST(sack_timeout_ack)
 
 function automatic longint new_frames(input int d);
   return tb_link_count(d, LINK_DATA_SENT) - tb_link_count(d, LINK_RETX_FRAMES);
@@ -334,6 +337,7 @@ task automatic test_sack_pools();
   link_report("both pools exhausted");
   final_checks();
 endtask
+`TB_REGISTER_TEST(sack_pools)
 
 // Same traffic on every QP, started together, timed to the last completion
 task automatic recovery_run(input int qps, input int messages, input int length,
@@ -412,3 +416,4 @@ task automatic test_sack_recovery();
   link_report("recovery");
   final_checks();
 endtask
+`TB_REGISTER_TEST(sack_recovery)

@@ -4,7 +4,7 @@ package tb_top_pkg;
 
   // Latency totals of the derivation tables in the architecture document
   localparam int INLINE_SEND_LATENCY = 26;
-  localparam int RECEIVE_LATENCY = 23;
+  localparam int RECEIVE_LATENCY = 29;
   localparam int INLINE_SEND_TARGET = 48;
   localparam int RECEIVE_TARGET = 32;
 
@@ -35,7 +35,11 @@ package tb_top_pkg;
   localparam logic [15:0] REG_TBL_DATA0 = 16'h0090;
   localparam logic [15:0] REG_RX_DROP_BASE = 16'h0100;
   localparam logic [15:0] REG_RX_PACKETS = 16'h0180;
+  localparam logic [15:0] REG_RX_BYTES_LO = 16'h0184;
+  localparam logic [15:0] REG_RX_BYTES_HI = 16'h0188;
   localparam logic [15:0] REG_TX_PACKETS = 16'h018C;
+  localparam logic [15:0] REG_TX_BYTES_LO = 16'h0190;
+  localparam logic [15:0] REG_TX_BYTES_HI = 16'h0194;
   localparam logic [15:0] REG_ACK_TX = 16'h0198;
   localparam logic [15:0] REG_NAK_TX = 16'h019C;
   localparam logic [15:0] REG_RETX_PACKETS = 16'h01B0;
@@ -89,13 +93,15 @@ package tb_top_pkg;
   localparam int LINK_DELIVERED_MAC_ERROR = 11;
   localparam int LINK_DELIVERED_FORGED = 12;
   localparam int LINK_DATA_SENT = 13;
-  localparam int LINK_DATA_BYTES = 14;
-  localparam int LINK_RETX_FRAMES = 15;
-  localparam int LINK_RETX_BYTES = 16;
-  localparam int LINK_DROPPED_DATA = 17;
-  localparam int LINK_DROPPED_BYTES = 18;
-  localparam int LINK_SACK_ACKS = 19;
-  localparam int LINK_HELD = 20;
+  localparam int LINK_BYTES_SENT = 14;
+  localparam int LINK_BYTES_DELIVERED = 15;
+  localparam int LINK_DATA_BYTES = 16;
+  localparam int LINK_RETX_FRAMES = 17;
+  localparam int LINK_RETX_BYTES = 18;
+  localparam int LINK_DROPPED_DATA = 19;
+  localparam int LINK_DROPPED_BYTES = 20;
+  localparam int LINK_SACK_ACKS = 21;
+  localparam int LINK_HELD = 22;
 
   // Host side (tb_host.c)
   import "DPI-C" function void tb_init(input int seed);
@@ -284,6 +290,16 @@ package tb_top_pkg;
     input longint cycle
   );
   import "DPI-C" function int tb_link_busy(input int d);
+  import "DPI-C" function void tb_link_ecn_qp(
+    input int d,
+    input int qpn,
+    input int ecn
+  );
+  import "DPI-C" function longint tb_link_qp_bytes(
+    input int d,
+    input int qpn
+  );
+  import "DPI-C" function longint tb_link_data_bytes(input int d);
   import "DPI-C" function void tb_link_drop_psn(
     input int d,
     input int qpn,
