@@ -129,9 +129,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        to 700 packets at 1 KB MTU in order through the completion walker,
        also across the PSN wrap, and checks the WQE index and offset of
        every retransmission job. Its retransmissions all fall in short
-       messages, so a loss inside a message longer than the window is not
-       yet tested, and the two-engine test with the data checked in memory
-       is still to come.
+       messages. The two-engine ``sack_wrap`` test drops packets 270 and
+       290 of a 300-packet message at 1 KB MTU, and the message completes
+       with every byte checked in memory and no timeout. The test as a whole
+       is a known issue for its holes below the PSN wrap.
    * - DR-08
      - Every 4 KB packet of a sequential stream touches a new 4 KB page,
        and a blocking 400-cycle page-table read limits transmit to about 10

@@ -302,8 +302,8 @@ Test plan
        invariants, at least one ACK must carry a SACK range, and
        RX_DROP_NO_BITMAP must stay 0 because the pools are never short
      - Invariants, link model requirement
-     - Runs on the RTL, known issue (two acknowledged PSNs sent again,
-       no SACK range sent)
+     - Runs on the RTL, known issue (four QPs reach their retry limit,
+       two acknowledged PSNs sent again)
    * - ``sack_wrap``
      - One QP from PSN 0xFFFFF8 with holes at 0xFFFFFA, 0xFFFFFD, 0x000001
        and 0x000004, one QP the other way from 0xFFFFFC with holes at
@@ -312,8 +312,8 @@ Test plan
        hole is recovered without a timeout, ACKs carry SACK ranges and
        RX_DROP_NO_BITMAP stays 0
      - Wrap with holes on both sides, DR-07
-     - Runs on the RTL, known issue (out-of-order packets dropped for want
-       of a bitmap, no SACK range sent)
+     - Runs on the RTL, known issue (holes below the wrap wait for a
+       timeout). The long message passes
    * - ``sack_timeout_ack``
      - One hole per QP, with the ACKs that fill it held in the link and
        released so that the first one reaches the context cache in a chosen
