@@ -332,7 +332,8 @@ Test plan
        reach at least 32 on each engine, and after the holes open every
        message lands once and completes in order
      - Both bitmap pools exhausted
-     - Not yet run on the RTL in this form
+     - Runs on the RTL, known issue (RX_DROP_NO_BITMAP stays 0). Every
+       message lands once and completes
    * - ``sack_recovery``
      - 16 QPs, 24 messages of 16 KB each at 1 KB MTU, the link paced to
        200 Gb/s. The traffic runs once without loss and once with 0.1%
