@@ -74,7 +74,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        ACK and the confirm in consecutive cycles. The two-engine
        ``write_stress`` test also passes with drops, duplicates, reordering
        and corruption on the link, and its bench checks every transmitted
-       data frame against the ACKs that engine had already received.
+       data frame against the ACKs that engine had already received. The
+       two-engine ``sack_timeout_ack`` test passes as well. It holds the
+       ACK that fills a hole until the QP's timeout has chosen its
+       retransmissions, and the same check applies to every frame that
+       leaves after that ACK.
    * - DR-04
      - Back-to-back SEND messages find only one receive WQE loaded, so the
        second is dropped and nothing reports the hole until a timeout. One
@@ -110,7 +114,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        pipeline B, in both orders, and checks that every expiry frees or
        re-inserts its entry exactly once. ``tb_timer_wheel`` checks that
        every entry returns to the pool after each phase. The two-engine
-       test with a pool count at the end is still to come.
+       ``sack_timeout_ack`` test passes. It presents the filling ACK and
+       the expiry to the context cache in the same cycle (three times) and
+       one or two cycles apart in both orders, and checks at the end that
+       all 4,096 timer entries of each engine are free.
    * - DR-07
      - A 1 MB WRITE at 1 KB MTU runs past 256 packets, so the message-start
        ring no longer holds the message's start and a hole at PSN 1150
@@ -122,9 +129,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        to 700 packets at 1 KB MTU in order through the completion walker,
        also across the PSN wrap, and checks the WQE index and offset of
        every retransmission job. Its retransmissions all fall in short
-       messages, so a loss inside a message longer than the window is not
-       yet tested, and the two-engine test with the data checked in memory
-       is still to come.
+       messages. The two-engine ``sack_wrap`` test drops packets 270 and
+       290 of a 300-packet message at 1 KB MTU, and the message completes
+       with every byte checked in memory and no timeout. The test as a whole
+       is a known issue for its holes below the PSN wrap.
    * - DR-08
      - Every 4 KB packet of a sequential stream touches a new 4 KB page,
        and a blocking 400-cycle page-table read limits transmit to about 10
