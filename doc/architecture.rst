@@ -244,8 +244,10 @@ commands. Pipeline B carries ACKs, NAKs, CNPs and responses from the parser,
 timer expiries, the scheduler's send, retransmission, confirm and doorbell
 operations, error events from pipeline A and the internal operation that
 writes its CFG copy for a MODIFY. Parser events have
-priority, but one issue slot in four is kept for the other clients, so a
-flood of small packets never starves fills, timers or the scheduler. No
+priority, but one issue slot in four goes to the other clients whenever one
+of them waits, so a flood of small packets never starves fills, timers or
+the scheduler. When no client waits, the parser takes that slot too, and an
+idle pipeline accepts a parser event in the cycle it arrives. No
 operation reads the other pipeline's dynamic bank. An error found by one
 pipeline is carried to the other by an error event.
 

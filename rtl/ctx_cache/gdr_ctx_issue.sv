@@ -91,7 +91,10 @@ module gdr_ctx_issue
   end
 
   assign guaranteed_any = init_done && (guaranteed_req != '0);
-  assign parser_ok = init_done && parser_valid && exec_ready && room_parser && !reserved && !frozen(
+
+  // The choice below gives the reserved slot to a waiting client first, so
+  // the parser may take it when none waits and is never kept a cycle idle
+  assign parser_ok = init_done && parser_valid && exec_ready && room_parser && !frozen(
       parser_op.qpn
   );
 
