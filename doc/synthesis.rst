@@ -269,9 +269,10 @@ Failing paths
 =============
 
 Every failing path below was found by ``make synth SYN_TOP=<unit>`` at the
-slow corner. The RTL has not been changed for them. The owner of each unit
-decides whether the path gets a register stage or, for a path between two
-ports, whether the units at both ends register it.
+slow corner. The RTL has been changed since for the two ``gdr_mem_protect``
+paths that say so, and for no other. The owner of each unit decides whether
+the path gets a register stage or, for a path between two ports, whether
+the units at both ends register it.
 
 .. list-table:: Failing paths
    :header-rows: 1
@@ -284,7 +285,10 @@ ports, whether the units at both ends register it.
      - Register to register
      - ``u_xlate.u_miss.busy[7]`` to ``raddr_in[4]`` of the
        ``u_region_xlate`` macro, −36.1 ps. This is the only failing path
-       between registers in the units that were run.
+       between registers in the units that were run. Changed: the room for
+       a new miss entry is now decided a cycle early into a register, from
+       the free count and every request that can still take an entry, so
+       the miss table no longer reaches the arbiter and the macro address.
    * - ``gdr_mem_protect``
      - Input to register
      - ``client_mpt_xlate_req_valid[0]`` to ``raddr_in[3]`` of the
@@ -296,6 +300,10 @@ ports, whether the units at both ends register it.
      - ``u_region_xlate.g_macro.read_row[0]`` to
        ``mpt_regs_region_rd_data[174]``, −269.9 ps. The row select of the
        macro read reaches the register port with no register in between.
+       Changed: the read data is now registered before the port, so a
+       region read answers one cycle later (2 cycles). The register file
+       waits for the data valid, and no latency derivation uses this
+       read.
    * - ``gdr_mem_protect``
      - Input to output
      - ``client_mpt_xlate_req_valid[0]`` to
@@ -339,13 +347,78 @@ ports, whether the units at both ends register it.
        ``client_dma_rd_req_ready``, −494.0 ps. The ready of each client
        depends on the valid of every client through the arbiter.
 
-Not run
-=======
+Slow units
+==========
 
 ``gdr_ctx_cache`` and ``gdr_send_sched`` did not finish. Each was stopped
 after 15 minutes in the ABC mapping step of Yosys, on a machine shared with
-other builds, so neither has figures yet. You can run either alone with the
-same target when the machine is free.
+other builds, so neither has figures yet. Most of their logic sits in four
+submodules, which were read and then run through the generic part of Yosys
+alone (``synth -flatten -noabc`` on ``read_slang -DGDR_ASAP7_MACROS``, with
+the macros as black boxes). The cell counts below are generic gates before
+technology mapping, so they show size, not timing.
+
+.. list-table:: Generic size of the slow submodules
+   :header-rows: 1
+   :widths: 20 11 11 11 47
+
+   * - Submodule
+     - Cells
+     - Multiplexers
+     - Flops
+     - Structure that makes it large
+   * - ``gdr_sched_ready``
+     - 116,279
+     - 41,674
+     - 11,936
+     - Eleven state vectors of 1,024 slot bits in flops, several of them
+       written at up to four slot indices a cycle, and three
+       1,024-bit find-first pickers fed by a combination of eight of them
+   * - ``gdr_ctx_pending``
+     - 71,680
+     - 53,240
+     - 9,569
+     - The pending list of each of the 16 miss entries reads
+       ``next_index[head[entry]]`` for itself, which is 16 reads of a
+       256-entry flop array, and two 256-deep priority chains find the
+       lowest and highest free pool entries
+   * - ``gdr_ctx_victim``
+     - 47,824
+     - 18,856
+     - 4,298
+     - The LRU order of all 256 sets is in flops, and every set compares
+       the set of three touch ports with its own index and applies up to
+       three LRU updates in series. The dirty and scheduler-pin bits of
+       all 1,024 slots are read through 1,024-to-1 multiplexers
+   * - ``gdr_sched_wqe_buf``
+     - 13,016
+     - 7,693
+     - 1,903
+     - Two 256-deep priority chains over the free map pick the lowest and
+       highest free WQE entries
+
+The proposed changes keep the behaviour and the latencies of each unit:
+
+* ``gdr_ctx_victim``: keep the LRU order in the word of the tag RAM, as
+  the RAM table of *Geldrop-RDMA Architecture* already lists it, read it
+  with the tags and write it back with the touch. Forward the last write
+  to a read of the same set. Keep the dirty and pin bits in a
+  ``gdr_ram_1r1w`` read one stage ahead of the victim search.
+* ``gdr_ctx_pending``: only one list is popped a cycle, so read
+  ``next_index[head[pop_miss]]`` once from a ``gdr_ram_1r1w``, and hand out
+  free pool entries from a FIFO of free indices filled after reset instead
+  of the two priority chains.
+* ``gdr_sched_wqe_buf``: hand out free entries from two FIFOs of free
+  indices, one for each end, or pick them with the two-level
+  ``gdr_sched_find_first``.
+* ``gdr_sched_ready``: keep one registered ``ready`` vector, updated at
+  the written slots, instead of forming it from eight vectors every cycle.
+  Move the per-slot bits that are only read at a known slot (``retx``,
+  ``qpn_known``, ``holds``) into a ``gdr_ram_1r1w`` read a stage early.
+
+These two units are changed by their owners, so the RTL here is not
+restructured. You can run either alone with the same target when the
+machine is free.
 
 ``gdr_engine`` was not run, because it contains both of these units and
 would take far longer than either. The other units (``gdr_ack_gen``,

@@ -118,15 +118,23 @@ module gdr_mem_protect
       .rd_data(shared_rd_data)
   );
 
+  // Register the macro output before the port, so the row select of the
+  // macro read does not run on into the register file
+  logic regs_read_s1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      regs_read_s1 <= 1'b0;
       mpt_regs_region_rd_data_valid <= 1'b0;
     end else begin
-      mpt_regs_region_rd_data_valid <= regs_read;
+      regs_read_s1 <= regs_read;
+      mpt_regs_region_rd_data_valid <= regs_read_s1;
     end
   end
 
-  assign mpt_regs_region_rd_data = gdr_region_t'(shared_rd_data);
+  always_ff @(posedge clk) begin
+    if (regs_read_s1) mpt_regs_region_rd_data <= gdr_region_t'(shared_rd_data);
+  end
 
   // ---------------------------------------------------------------------
   // Receive check and translation

@@ -116,8 +116,13 @@ module gdr_mpt_xlate
 
   assign pipe_count = 2'(x1_valid) + 2'(x2_valid) + 2'(x3_valid);
 
-  // Each request in flight may still take a miss entry
-  assign miss_room  = miss_free_count > MISS_COUNT_W'(pipe_count);
+  // Each request in flight may still take a miss entry. The room is decided a
+  // cycle early from the free count and every request that can still take an
+  // entry, so the miss table does not reach the region read address.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) miss_room <= 1'b0;
+    else miss_room <= miss_free_count > MISS_COUNT_W'(pipe_count) + MISS_COUNT_W'(accept);
+  end
 
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
