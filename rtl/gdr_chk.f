@@ -12,10 +12,14 @@ rtl/chk/gdr_mpt_xlate_chk.sv
 rtl/chk/gdr_pkt_buffer_chk.sv
 rtl/chk/gdr_place_mover_chk.sv
 rtl/chk/gdr_placement_chk.sv
+rtl/chk/gdr_rate_limiter_chk.sv
+rtl/chk/gdr_read_req_chk.sv
 rtl/chk/gdr_regs_chk.sv
 rtl/chk/gdr_regs_counters_chk.sv
 rtl/chk/gdr_retx_chk.sv
 rtl/chk/gdr_rsp_seq_chk.sv
+rtl/chk/gdr_rsp_track_chk.sv
+rtl/chk/gdr_rsp_sack_chk.sv
 rtl/chk/gdr_rx_parser_chk.sv
 rtl/chk/gdr_sched_exec_chk.sv
 rtl/chk/gdr_sched_fetch_chk.sv
@@ -28,3 +32,7 @@ rtl/chk/gdr_sched_wqe_buf_chk.sv
 rtl/chk/gdr_send_sched_chk.sv
 rtl/chk/gdr_timer_wheel_chk.sv
 rtl/chk/gdr_tx_framer_chk.sv
+rtl/chk/gdr_read_atomic_chk.sv
+rtl/chk/gdr_rdat_table_chk.sv
+rtl/chk/gdr_rdat_read_chk.sv
+rtl/chk/gdr_rdat_atomic_chk.sv

@@ -17,32 +17,41 @@ rows() {
   grep -v -e '^#' -e '^id	' "$table" | grep -v '^$' || true
 }
 
-# Prove the mutated module equivalent to the original with eqy, in one partition
-prove_equivalent() {
-  local id=$1 file=$2 copy=$3 top
-  top=$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' "$file" | head -n 1)
-  sed "s|^|$PWD/|" rtl/gdr_engine.f >"$out/$id.gold.f"
-  sed "s|^|$PWD/$copy/|" rtl/gdr_engine.f >"$out/$id.gate.f"
-  cat >"$out/$id.eqy" <<EOF
+# Prove a row equivalent with eqy: the file's module in the product against the copy.
+# Partitions that plain SAT cannot finish in 20 s, such as wide shifters, go to PDR.
+prove_one() {
+  local id=$1 file=$2 copy=$3
+  local top dir
+  top=$(basename "$file" .sv)
+  dir=$(realpath "$out")/$id.eqy
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  sed "s|^rtl/|$PWD/rtl/|" rtl/gdr_engine.f >"$dir/gold.f"
+  sed "s|^rtl/|$(realpath "$copy")/rtl/|" rtl/gdr_engine.f >"$dir/gate.f"
+  cat >"$dir/$id.eqy" <<EOF
 [gold]
-read_slang -f $PWD/$out/$id.gold.f --top $top
+read_slang -f $dir/gold.f --top $top
 prep -top $top
 
 [gate]
-read_slang -f $PWD/$out/$id.gate.f --top $top
+read_slang -f $dir/gate.f --top $top
 prep -top $top
-
-[partition *]
-merge *
 
 [strategy sat]
 use sat
-depth 3
+depth 2
+timeout 20
+
+[strategy pdr]
+use sby
+depth 2
+engine abc pdr
 EOF
-  if eqy -f -d "$out/$id.eqy_work" "$out/$id.eqy" >"$out/$id.log" 2>&1; then
+  echo "mutants: $id proving $top equivalent with eqy"
+  if (cd "$dir" && timeout 1800 eqy -j 2 -f "$id.eqy") >"$out/$id.log" 2>&1; then
     echo "equivalent" >"$out/$id.result"
   else
-    echo "survived" >"$out/$id.result"
+    echo "not-proved" >"$out/$id.result"
   fi
 }
 
@@ -66,7 +75,7 @@ run_one() {
   mv "$copy/$file.mutant" "$copy/$file"
 
   if [ "$test" = "eqy" ]; then
-    prove_equivalent "$id" "$file" "$copy"
+    prove_one "$id" "$file" "$copy"
     rm -rf "$copy"
     return
   fi

@@ -40,7 +40,7 @@ package gdr_pkg;
   localparam int unsigned DMA_ID_W = 4;
   localparam int unsigned DMA_LEN_W = 13;  // bytes per client request, 1 to 4,096
   localparam int unsigned BEAT_IDX_W = 7;  // beats of one frame, up to 72
-  localparam int unsigned LINE_BYTES = 256;
+  localparam int unsigned LINE_BYTES = 512;
   localparam int unsigned FRAME_BYTES_W = 13;  // bytes of an accepted frame, up to 4,202
   localparam int unsigned KEEP_COUNT_W = $clog2(KEEP_W) + 1;
 
@@ -377,21 +377,26 @@ package gdr_pkg;
   } gdr_rsp_t;  // line bytes 64..127
 
   typedef struct packed {
-    logic [255:0] rsvd_96;            // bytes 96..127
+    logic [191:0] rsvd_104;           // bytes 104..127
+    logic [7:0]   sack_end_rsvd;      // byte 103
+    logic [23:0]  sack_end;           // bytes 100..102, one past the highest marked PSN
+    logic [7:0]   sel_rsvd;           // byte 99
+    logic [23:0]  sel_psn;            // bytes 96..98, PSN last resent for a selective NAK
     logic [255:0] start_ring;         // bytes 64..95, bit i: a message starts at PSN[7:0] = i
-    logic [31:0]  rsvd_60;            // bytes 60..63
+    logic [31:0]  rate_time;          // bytes 60..63, tick of the last CNP or rate step
     logic [7:0]   round_end_rsvd;     // byte 59
-    logic [23:0]  round_end;          // bytes 56..58, next PSN when the recovery round began
+    logic [23:0]  round_end;          // bytes 56..58, end of the recovery round
     logic [31:0]  refill_time;        // bytes 52..55
     logic [31:0]  rate;               // bytes 48..51
     logic [31:0]  tokens;             // bytes 44..47
     logic [31:0]  deadline;           // bytes 40..43, timer ticks
-    logic [15:0]  rsvd_38;            // bytes 38..39
+    logic [15:0]  charge;             // bytes 38..39, payload charged since the last refill
     logic [15:0]  timer;              // bytes 36..37, timer entry handle
     logic [7:0]   rsvd_35;            // byte 35
     logic [7:0]   retry_count;        // byte 34
     logic [7:0]   bitmap;             // byte 33, retransmission bitmap handle
-    logic [1:0]   flags_rsvd;         // byte 32 bits 7..6
+    logic         flags_rsvd;         // byte 32 bit 7
+    logic         sel_valid;          // byte 32 bit 6, sel_psn holds a resent PSN
     logic         go_back;            // byte 32 bit 5
     logic         outstanding;        // byte 32 bit 4
     logic         timer_valid;        // byte 32 bit 3
@@ -401,7 +406,9 @@ package gdr_pkg;
     logic [7:0]   cursor_rsvd;        // byte 31
     logic [23:0]  cursor;             // bytes 28..30, retransmission cursor
     logic [31:0]  wqe_offset;         // bytes 24..27, bytes of the current WQE sent
-    logic [15:0]  rsvd_22;            // bytes 22..23
+    logic [6:0]   rate_flags_rsvd;    // byte 23 bits 7..1
+    logic         rate_cut;           // byte 23 bit 0, a CNP waits to cut the rate
+    logic [7:0]   rate_seq;           // byte 22, bucket version
     logic [15:0]  sq_send;            // bytes 20..21, WQE being sent
     logic [15:0]  sq_producer;        // bytes 18..19
     logic [15:0]  oldest_wqe;         // bytes 16..17, WQE of the oldest unacknowledged PSN
@@ -415,9 +422,29 @@ package gdr_pkg;
     logic [23:0]  next_psn;           // bytes 0..2
   } gdr_req_t;  // line bytes 128..255
 
+  // Atomic replay record, 12 bytes
+  typedef struct packed {
+    logic [5:0]  flags_rsvd;  // byte 11 bits 7..2
+    logic        done;        // byte 11 bit 1, result holds the original value
+    logic        valid;       // byte 11 bit 0
+    logic [23:0] psn;         // bytes 8..10
+    logic [63:0] result;      // bytes 0..7
+  } gdr_replay_rec_t;
+
+  localparam int unsigned REPLAY_RECORDS = 4;
+  localparam int unsigned REPLAY_REC_W = 2;
+
+  typedef struct packed {
+    logic [119:0]                         rsvd_49;      // bytes 49..63
+    logic [5:0]                           next_rsvd;    // byte 48 bits 7..2
+    logic [REPLAY_REC_W-1:0]              next_record;  // byte 48 bits 1..0
+    gdr_replay_rec_t [REPLAY_RECORDS-1:0] record;       // bytes 0..47, record k at 12k
+  } gdr_rec_t;  // line bytes 256..319
+
   localparam int unsigned CFG_W = $bits(gdr_cfg_t);
   localparam int unsigned RSP_W = $bits(gdr_rsp_t);
   localparam int unsigned REQ_W = $bits(gdr_req_t);
+  localparam int unsigned REC_W = $bits(gdr_rec_t);
 
   // Work queue entries, 64 bytes, little endian in host memory
   typedef enum logic [7:0] {
@@ -617,12 +644,14 @@ package gdr_pkg;
 
   // Context pipeline operations
   typedef enum logic [3:0] {
-    PA_RX        = 4'd0,  // request packet event
-    PA_RQ_DB     = 4'd1,  // receive doorbell, aux = producer index
-    PA_RWQE      = 4'd2,  // receive WQE returned, aux = WQE index
-    PA_ERROR     = 4'd3,  // error event from pipeline B, aux = status
-    PA_CMD       = 4'd4,  // QP command, aux = command
-    PA_ACK_FLUSH = 4'd5   // coalescing time reached, send the owed ACK
+    PA_RX          = 4'd0,  // request packet event
+    PA_RQ_DB       = 4'd1,  // receive doorbell, aux = producer index
+    PA_RWQE        = 4'd2,  // receive WQE returned, aux = WQE index
+    PA_ERROR       = 4'd3,  // error event from pipeline B, aux = status
+    PA_CMD         = 4'd4,  // QP command, aux = command
+    PA_ACK_FLUSH   = 4'd5,  // coalescing time reached, send the owed ACK
+    PA_ADVANCE     = 4'd6,  // move ePSN over a marked run, aux = gdr_rsp_pkg advance
+    PA_ATOMIC_DONE = 4'd7   // atomic result for its replay record, rx.psn = PSN, aux = result
   } gdr_pa_kind_e;
 
   typedef enum logic [3:0] {

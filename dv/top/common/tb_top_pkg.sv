@@ -4,7 +4,7 @@ package tb_top_pkg;
 
   // Latency totals of the derivation tables in the architecture document
   localparam int INLINE_SEND_LATENCY = 26;
-  localparam int RECEIVE_LATENCY = 23;
+  localparam int RECEIVE_LATENCY = 29;
   localparam int INLINE_SEND_TARGET = 48;
   localparam int RECEIVE_TARGET = 32;
 
@@ -279,6 +279,16 @@ package tb_top_pkg;
     input longint cycle
   );
   import "DPI-C" function int tb_link_busy(input int d);
+  import "DPI-C" function void tb_link_ecn_qp(
+    input int d,
+    input int qpn,
+    input int ecn
+  );
+  import "DPI-C" function longint tb_link_qp_bytes(
+    input int d,
+    input int qpn
+  );
+  import "DPI-C" function longint tb_link_data_bytes(input int d);
   import "DPI-C" function void tb_capture_flush();
 
   // Bench checks
