@@ -101,7 +101,7 @@ version. Targets are the requirements' figures.
 | Figure | Measured | Target | Measured by |
 |---|---|---|---|
 | Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles, equal to the derived 26 | at most 48 | `make test` (`latency`) |
-| Receive latency, last beat of an in-order WRITE to first beat of its ACK | 23 cycles in all eight samples, equal to the derived 23 | at most 32 | `make test` (`latency`) |
+| Receive latency, last beat of an in-order WRITE to first beat of its ACK | 23 cycles in five of eight samples and 24 in three, against the derived 23 (a listed mismatch) | at most 32 | `make test` (`latency`) |
 | Transmit throughput, 4 KB MTU, 256 QPs | not measured at the top level; the scheduler's unit bench gives 63.1 payload bytes a cycle over 40 QPs with a 400-cycle memory model | at least 46.9 bytes a cycle | `make test` (`send_sched`) |
 | Selective recovery at 0.1% loss | not measured: no test measures it yet | retransmitted bytes at most 1.5 times dropped, goodput at least 97% | none yet |
 | Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
@@ -129,10 +129,10 @@ Tests that fail stay in the suite and are listed in `dv/known_issues.txt`,
 where `make test` reports them as known without failing. Each item below is
 one issue and its reason.
 
-- `parked_packets` passes with seed 1, the seed of `make test`, but fails
-  with seeds 3 and 5: engine 0 sends a PSN again after the peer has
-  acknowledged it cumulatively. The failure depends on the random initial
-  state.
+- `latency`: the receive latency is 24 cycles instead of the derived 23 for
+  three of eight packet sizes. A trace puts the extra cycle in the receive
+  check of `gdr_mem_protect`, which takes 4 cycles on those packets instead
+  of its stated 3.
 - `write_protection`: a QP moved to error by a bad-rkey WRITE writes no
   flushed completion for its posted receive WQEs or for a send WQE posted
   afterwards, because the receive queue and the later send WQEs are not
