@@ -420,10 +420,42 @@ These two units are changed by their owners, so the RTL here is not
 restructured. You can run either alone with the same target when the
 machine is free.
 
-``gdr_engine`` was not run, because it contains both of these units and
-would take far longer than either. The other units (``gdr_ack_gen``,
-``gdr_completion``, ``gdr_doorbell``, ``gdr_pkt_buffer``, ``gdr_regs``,
-``gdr_retx`` and ``gdr_timer_wheel``) were not run either.
+Whole engine
+============
+
+One run of ``make synth SYN_TOP=gdr_engine`` was made on an earlier
+version of the RTL, before the READ and atomic units, the bitmap pools and
+the rate limiter were added. Yosys finished after two hours, 84% of them in
+ABC. OpenROAD was then stopped by the kernel (signal 9) while it read the
+netlist, because the shared machine had run out of memory, so the run has
+no timing and no failing paths. The netlist figures that Yosys reported
+are below.
+
+.. list-table:: Whole-engine netlist before placement
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Cells, macros included
+     - 1,156,518
+   * - Macros
+     - 650 ``fakeregfile_128x64`` and 169 ``fakeregfile_64x64``
+   * - Area, macros included
+     - 369,048.9 um²
+   * - Area of sequential cells
+     - 61,533.4 um² (16.7%)
+   * - Flops with asynchronous reset, flops without reset
+     - 22,474, 145,443
+   * - Peak memory of Yosys
+     - 4.4 GB
+
+OpenROAD had reached 2.9 GB when it was stopped, so a timed run of the
+whole engine needs at least that much free memory after Yosys ends. ABC is
+also where the two slow units stopped when they were run alone. The other
+units (``gdr_ack_gen``, ``gdr_completion``, ``gdr_doorbell``,
+``gdr_pkt_buffer``, ``gdr_regs``, ``gdr_retx`` and ``gdr_timer_wheel``)
+were not run alone.
 
 Placement, routing and hold timing (``make pnr``) were not run. The
 figures above come from a netlist without placement, wires or clock tree,
