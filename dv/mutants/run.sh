@@ -19,6 +19,7 @@ rows() {
 
 # Prove a row equivalent with eqy: the file's module in the product against the copy.
 # Partitions that plain SAT cannot finish in 20 s, such as wide shifters, go to PDR.
+# A row may bring its own partition and strategy sections in dv/mutants/eqy/<id>.eqy.
 prove_one() {
   local id=$1 file=$2 copy=$3
   local top dir
@@ -37,6 +38,11 @@ prep -top $top
 read_slang -f $dir/gate.f --top $top
 prep -top $top
 
+EOF
+  if [ -f "dv/mutants/eqy/$id.eqy" ]; then
+    cat "dv/mutants/eqy/$id.eqy" >>"$dir/$id.eqy"
+  else
+    cat >>"$dir/$id.eqy" <<EOF
 [strategy sat]
 use sat
 depth 2
@@ -47,6 +53,7 @@ use sby
 depth 2
 engine abc pdr
 EOF
+  fi
   echo "mutants: $id proving $top equivalent with eqy"
   if (cd "$dir" && timeout 1800 eqy -j 2 -f "$id.eqy") >"$out/$id.log" 2>&1; then
     echo "equivalent" >"$out/$id.result"
