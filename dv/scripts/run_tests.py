@@ -201,7 +201,7 @@ def main():
     parser.add_argument("--top-build-jobs", type=int, default=None,
                         help="compile jobs of the two-engine build (default: --build-jobs)")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per simulation")
-    parser.add_argument("--build-timeout", type=int, default=1800, help="seconds per build")
+    parser.add_argument("--build-timeout", type=int, default=3600, help="seconds per build")
     args = parser.parse_args()
 
     units, tops = find_benches(args.tests)

@@ -10,6 +10,5 @@ dv/models/fakeregfile_128x64.sv
 dv/models/fakeregfile_64x64.sv
 dv/common/tb_clock.sv
 dv/unit/ram/tb_ram_1r1w_lane.sv
-dv/unit/ram/tb_ram_1p_lane.sv
 dv/unit/ram/tb_ram.sv
 dv/unit/ram_macro/tb_ram_macro.sv
