@@ -58,6 +58,7 @@ module gdr_ctx_issue
   logic reserved;
   logic [REQUESTERS-1:0] guaranteed_req;
   logic guaranteed_any;
+  logic clients_waiting;
   logic [REQUESTERS-1:0] guaranteed_grant;
   logic parser_ok;
   logic take_internal;
@@ -92,9 +93,16 @@ module gdr_ctx_issue
 
   assign guaranteed_any = init_done && (guaranteed_req != '0);
 
-  // The choice below gives the reserved slot to a waiting client first, so
-  // the parser may take it when none waits and is never kept a cycle idle
-  assign parser_ok = init_done && parser_valid && exec_ready && room_parser && !frozen(
+  // Keep the reserved slot idle while a client waits, even one without room
+  // yet, so a parser flood cannot starve it. With no client waiting the
+  // parser takes the slot, and an idle pipeline never delays a parser event.
+  always_comb begin
+    clients_waiting = cmd_valid;
+    for (int i = 0; i < CLIENTS; i++) clients_waiting = clients_waiting || client_valid[i];
+  end
+
+  assign parser_ok = init_done && parser_valid && exec_ready && room_parser &&
+      !(reserved && clients_waiting) && !frozen(
       parser_op.qpn
   );
 
