@@ -223,7 +223,8 @@ def main():
                 passed.append(name)
                 note = "  (known issue now passes, remove it from the list)" if name in known else ""
                 print(f"PASS   {name} ({detail}){note}", flush=True)
-            elif name in known:
+            elif name in known and status == "fail":
+                # Only a test that built, ran and failed its checks is excused
                 known_failed.append(name)
                 print(f"KNOWN  {name}: {status}, {known[name]} ({detail})", flush=True)
             else:
