@@ -8,7 +8,10 @@ the same state, full queues, and errors and resets in mid-operation. Its
 latency and throughput budgets were recomputed. Each finding below is a
 fault shown by a failing case, and each was fixed in the plan before the
 RTL was written. A second review of the corrected plan found DR-12 to DR-17,
-and a review of the READ and atomic responder's plan found DR-18 to DR-22.
+a review of the READ and atomic responder's plan found DR-18 to DR-22, and a
+review of the amended READ and replay rules of the specification, by a
+reviewer who read only the requirements and the specification, found DR-23
+to DR-30.
 
 The findings came from reading the plan and the requirements only, and
 nothing was run to find them. The last column names the testbench that now
@@ -326,6 +329,87 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        queued leave afterwards, and that every entry and cell comes back
        after the last read response. Needs a two-engine test with 31 held
        READs behind a lost head READ, then a MODIFY to ERROR.
+   * - DR-23
+     - CAS A1 (PSN 100, tag 7) is answered and the link duplicates the
+       response. The first copy completes A1, A2 (PSN 101) reuses tag 7, and
+       the second copy is taken as A2's result. The READ form fills offset 0
+       of a newer READ that reuses the tag.
+     - high
+     - The requester's tag carries the table entry and a generation number
+       that changes each time the entry is reused, and a response whose tag
+       names no outstanding request of that generation is stale and counted
+       in RX_STALE. The specification does not yet say how the tag is
+       formed or that the base header's ``psn`` must match too.
+     - ``tb_read_req``, a unit bench, drops responses of an old generation.
+       No two-engine test, because the requester does not send READs or
+       atomics yet.
+   * - DR-24
+     - An atomic is on AXI when its line is evicted, or its QP is
+       destroyed. The text can be read as dropping the result, and then
+       every resend finds its record not done and is dropped until the
+       requester's retry limit.
+     - high
+     - The result reaches its record through a pipeline A event that
+       misses and refills the line like any other event (DR-19), and the
+       atomic response leaves only after that write. The specification
+       must say so in *Replay records*.
+     - Not yet covered. Needs the DR-19 test.
+   * - DR-25
+     - A peer loses WRITE p and sends READs p+1 to p+31, which are held in
+       31 of the 32 response entries. The peer then reaches its retry limit
+       without a NAK, or its software errors its QP. The local QP stays
+       READY with no timer and holds the entries and a bitmap for good, and
+       every other QP's out-of-order READ and duplicate READ is refused.
+     - high
+     - Open. Proposed: cap the held entries of one QP, and a responder hold
+       timeout that moves a QP to error when its ``epsn`` does not move
+       while it holds entries or a bitmap.
+     - Not covered. Listed as a known issue.
+   * - DR-26
+     - WRITE p is lost and CAS p+1 is held. A MODIFY to RESET frees the
+       entry, a MODIFY to READY follows, and when p arrives ``epsn`` passes
+       p+1 without running it. The requester's resend of p+1 finds no
+       record and is dropped until its retry limit.
+     - medium
+     - Open. Proposed: after a MODIFY to RESET, software must write the
+       whole line, REC included, and reinitialize the peer before READY.
+     - Not covered.
+   * - DR-27
+     - 32 READs of 1 MB share the port and each takes about 1.3 ms. The
+       oldest unacknowledged PSN stays at the oldest READ, so no response
+       restarts the deadline or clears ``retry_count``, and with a short
+       ``timeout_ticks`` the QP reaches its retry limit with nothing lost.
+     - medium
+     - Open. Proposed: a response that fills a new offset of the oldest
+       incomplete READ restarts the deadline and clears ``retry_count``.
+     - Not covered.
+   * - DR-28
+     - A done record's response is lost. A stale packet of the QP, dropped
+       as outside the window, carries an ``oldest_psn`` after the record
+       and clears it, so the requester's resend finds no record and is
+       dropped until its retry limit.
+     - medium
+     - Open. Proposed: only requests that pass steps 1 and 2 of the
+       request checks, and whose ``oldest_psn`` is neither after ``epsn``
+       nor more than 255 before their own PSN, clear records.
+     - Not covered.
+   * - DR-29
+     - A 256-MTU READ is streaming when a MODIFY changes the MTU, the peer
+       address or ``remote_read``, or the line is evicted. Readers can build
+       either a snapshot or a per-response read of CFG, and can disagree on
+       whether an answer from a replay record needs a response entry.
+     - medium
+     - Open. Proposed: each response entry captures the header fields, the
+       MTU and the rights when it is accepted, and the specification states
+       the entry rule for answers from records.
+     - Not covered.
+   * - DR-30
+     - DESTROY's write-back, the unchanged-line rule and MODIFY's "RSP and
+       REQ are kept" leave out REC, and "freed after its last read response"
+       leaves out an atomic's write response.
+     - low
+     - Open. Wording of *Queue pair states and commands* and *Commit*.
+     - Not applicable.
 
 Findings of the protocol models
 ===============================
