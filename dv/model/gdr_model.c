@@ -157,6 +157,7 @@ void gm_reset_engine(int engine) {
   memset(state->region, 0, sizeof(state->region));
   memset(state->cq, 0, sizeof(state->cq));
   memset(state->msi, 0, sizeof(state->msi));
+  gm_read_atomic_reset(engine);
 }
 
 void gm_set_qpc_base(int engine, uint64_t base) { gm_engines[engine].qpc_base = base; }
@@ -266,7 +267,7 @@ void gm_qp_load(int engine, uint32_t qpn) {
   gm_qp_forget(engine, qpn);
   qp = (gm_qp *)calloc(1, sizeof(gm_qp));
   state->qp[qpn] = qp;
-  gm_read(&state->image, state->qpc_base + (uint64_t)qpn * 256, line, 256);
+  gm_read(&state->image, state->qpc_base + (uint64_t)qpn * GM_LINE_BYTES, line, 256);
   qp->used = 1;
   qp->state = line[0];
   qp->flags = line[1];
@@ -448,6 +449,8 @@ int gm_post_send(int engine, uint32_t qpn, uint16_t producer) {
       gm_expect(engine, qp, qpn, 0, GM_ST_FLUSHED)->wqe_index = qp->sq_next;
     } else if (wqe[0] == GM_WQE_WRITE || wqe[0] == GM_WQE_WRITE_IMM) {
       gm_write(engine, qp, qpn, wqe);
+    } else if (wqe[0] >= GM_WQE_READ && wqe[0] <= GM_WQE_FETCH_ADD) {
+      gm_read_atomic(engine, qpn, wqe);
     } else {
       gm_fault("WQE opcode not modeled", engine, qpn);
     }
@@ -618,3 +621,49 @@ void gm_cqe_report(int engine) {
 }
 
 uint32_t gm_cq_written(int engine, int cqn) { return gm_engines[engine].cq[cqn].written; }
+
+/* QP access for the READ and atomic model */
+
+int gm_qp_look(int engine, uint32_t qpn, gm_qp_view *view) {
+  gm_qp *qp = gm_qp_get(engine, qpn);
+  if (!qp) return 0;
+  view->state = qp->state;
+  view->flags = qp->flags;
+  view->mtu = qp->mtu;
+  view->pd = qp->pd;
+  view->remote_qpn = qp->remote_qpn;
+  view->error = qp->error;
+  return 1;
+}
+
+void gm_qp_advance(int engine, uint32_t qpn, uint32_t sent, uint32_t received) {
+  gm_qp *qp = gm_qp_get(engine, qpn);
+  if (!qp) return;
+  qp->next_psn = (qp->next_psn + sent) & GM_PSN_MASK;
+  qp->epsn = (qp->epsn + received) & GM_PSN_MASK;
+}
+
+void gm_qp_fail(int engine, uint32_t qpn) {
+  gm_qp *qp = gm_qp_get(engine, qpn);
+  if (qp) gm_enter_error(engine, qp, qpn);
+}
+
+void gm_qp_track(int engine, uint32_t qpn, int target_engine, uint32_t key, uint64_t va,
+                 uint64_t len) {
+  gm_qp *qp = gm_qp_get(engine, qpn);
+  if (qp) gm_add_range(qp, target_engine, key, va, len);
+}
+
+gm_cqe *gm_qp_pending(int engine, uint32_t qpn, int recv) {
+  gm_qp *qp = gm_qp_get(engine, qpn);
+  return qp ? qp->head[recv] : NULL;
+}
+
+gm_cqe *gm_qp_expect(int engine, uint32_t qpn, int recv, uint8_t status) {
+  gm_qp *qp = gm_qp_get(engine, qpn);
+  return qp ? gm_expect(engine, qp, qpn, recv, status) : NULL;
+}
+
+int gm_access(int engine, uint32_t key, uint16_t pd, uint64_t va, uint64_t len, uint8_t right) {
+  return gm_region_check(engine, key, pd, va, len, right);
+}

@@ -17,10 +17,17 @@ extern "C" {
 #define GM_PAGE 4096u
 #define GM_BUCKETS 4096u
 
+/* Context line stride and the bytes the engine writes back (RSP, REQ and REC).
+   This version places lines 256 bytes apart and has no REC part. */
+#define GM_LINE_BYTES 256u
+#define GM_LINE_WRITTEN_FIRST 64u
+#define GM_LINE_WRITTEN_END (GM_LINE_BYTES < 320u ? GM_LINE_BYTES : 320u)
+
 /* Byte tags of the model image */
 #define GM_TAG_TRACK 0x01u  /* compared with host memory at the end */
 #define GM_TAG_TARGET 0x02u /* a message places this byte */
 #define GM_TAG_ANY 0x04u    /* the byte may or may not be written */
+#define GM_TAG_OPTIONAL 0x08u /* the byte may be written with its value */
 
 /* Completion status codes */
 enum {
@@ -39,7 +46,9 @@ enum {
   GM_WQE_WRITE_IMM = 1,
   GM_WQE_SEND = 2,
   GM_WQE_SEND_IMM = 3,
-  GM_WQE_READ = 4
+  GM_WQE_READ = 4,
+  GM_WQE_CMP_SWAP = 5,
+  GM_WQE_FETCH_ADD = 6
 };
 
 /* Sparse host memory, shared by the model image and the bench's memory */
@@ -105,6 +114,32 @@ int gm_qp_mtu(int engine, uint32_t qpn);
 int gm_cqe_check(int engine, int cqn, uint64_t addr, const uint8_t *entry, char *why, int why_len);
 int gm_cqe_outstanding(int engine);
 void gm_cqe_report(int engine);
+
+/* QP state the READ and atomic model reads and moves */
+typedef struct {
+  uint8_t state;
+  uint8_t flags;
+  uint32_t mtu;
+  uint16_t pd;
+  uint32_t remote_qpn;
+  int error;
+} gm_qp_view;
+
+int gm_qp_look(int engine, uint32_t qpn, gm_qp_view *view);
+void gm_qp_advance(int engine, uint32_t qpn, uint32_t sent, uint32_t received);
+void gm_qp_fail(int engine, uint32_t qpn);
+void gm_qp_track(int engine, uint32_t qpn, int target_engine, uint32_t key, uint64_t va,
+                 uint64_t len);
+gm_cqe *gm_qp_expect(int engine, uint32_t qpn, int recv, uint8_t status);
+gm_cqe *gm_qp_pending(int engine, uint32_t qpn, int recv);
+int gm_access(int engine, uint32_t key, uint16_t pd, uint64_t va, uint64_t len, uint8_t right);
+
+/* READ and atomic part (gdr_model_ra.c) */
+void gm_read_atomic(int engine, uint32_t qpn, const uint8_t *wqe);
+int gm_read_lookup(int engine, uint32_t qpn, uint32_t psn, uint32_t *key, uint64_t *laddr,
+                   uint32_t *len);
+void gm_read_atomic_reset(int engine);
+void gm_read_cut(int engine, uint32_t qpn, uint8_t first_status, int may_complete);
 
 /* Faults the model found in its own inputs */
 extern int gm_errors;

@@ -132,6 +132,7 @@ static uint64_t tb_alloc_ring(int engine, uint64_t size) {
 
 void tb_engine_reset(int engine) {
   gm_reset_engine(engine);
+  tb_read_reset(engine);
   memset(tb_msi_count[engine], 0, sizeof(tb_msi_count[engine]));
 }
 
@@ -227,11 +228,13 @@ int tb_mem_write(int engine, long long addr, const svBitVecVal *data, const svBi
     page->data[offset] = bytes[i];
     if (page->tag[offset] & (TB_ALLOW_CTX | TB_ALLOW_CQ | TB_ALLOW_MSI)) continue;
 
-    /* Write-backs carry RSP and REQ of any line, never CFG */
-    if (byte_addr - TB_QPC_BASE < (uint64_t)GM_QPS * 256 && ((byte_addr - TB_QPC_BASE) & 255) >= 64) {
+    /* Write-backs carry RSP, REQ and REC of any line, never CFG */
+    if (byte_addr - TB_QPC_BASE < (uint64_t)GM_QPS * GM_LINE_BYTES &&
+        (byte_addr - TB_QPC_BASE) % GM_LINE_BYTES >= GM_LINE_WRITTEN_FIRST &&
+        (byte_addr - TB_QPC_BASE) % GM_LINE_BYTES < GM_LINE_WRITTEN_END) {
       continue;
     }
-    if (image && (image->tag[offset] & (GM_TAG_TARGET | GM_TAG_ANY))) {
+    if (image && (image->tag[offset] & (GM_TAG_TARGET | GM_TAG_ANY | GM_TAG_OPTIONAL))) {
       if (page->count[offset] < 255) page->count[offset]++;
       continue;
     }
@@ -265,7 +268,8 @@ int tb_mem_compare(int engine) {
           what = "data differs";
         } else if ((tag & GM_TAG_TARGET) && actual->count[i] == 0) {
           what = "never written";
-        } else if ((tag & GM_TAG_TARGET) && actual->count[i] > 1 + actual->allow[i]) {
+        } else if ((tag & (GM_TAG_TARGET | GM_TAG_OPTIONAL)) &&
+                   actual->count[i] > 1 + actual->allow[i] + page->allow[i]) {
           what = "written more often than the bad copies delivered allow";
         }
         if (what) {
@@ -371,9 +375,9 @@ void tb_msi(int engine, int vector, svBitVecVal *words) {
 void tb_qp(int engine, int qpn, int remote_qpn, int flags, int mtu_code, int retry_limit,
            int timeout_ticks, int pd, int sq_cqn, int rq_cqn, int sq_log, int rq_log,
            int send_psn, int recv_psn, int state) {
-  uint8_t line[256];
+  uint8_t line[GM_LINE_BYTES];
   tb_address *peer = &tb_addresses[1 - engine];
-  uint64_t addr = TB_QPC_BASE + (uint64_t)qpn * 256;
+  uint64_t addr = TB_QPC_BASE + (uint64_t)qpn * GM_LINE_BYTES;
   uint64_t sq_base = tb_alloc_ring(engine, 64ull << sq_log);
   uint64_t rq_base = tb_alloc_ring(engine, 64ull << rq_log);
   int i;
@@ -406,8 +410,9 @@ void tb_qp(int engine, int qpn, int remote_qpn, int flags, int mtu_code, int ret
   gm_put_le(line + 132, (uint64_t)send_psn, 3);
   gm_put_le(line + 136, (uint64_t)send_psn, 3);
   gm_put_le(line + 140, (uint64_t)send_psn, 3);
-  tb_setup(engine, addr, line, 256);
-  tb_allow(engine, addr + 64, 192, TB_ALLOW_CTX);
+  tb_setup(engine, addr, line, GM_LINE_BYTES);
+  tb_allow(engine, addr + GM_LINE_WRITTEN_FIRST, GM_LINE_WRITTEN_END - GM_LINE_WRITTEN_FIRST,
+           TB_ALLOW_CTX);
   gm_qp_load(engine, (uint32_t)qpn);
   tb_inv_qp(engine, (uint32_t)qpn, (uint32_t)send_psn, (uint32_t)recv_psn);
 }
@@ -415,7 +420,7 @@ void tb_qp(int engine, int qpn, int remote_qpn, int flags, int mtu_code, int ret
 /* Rewrite only the state byte of a line, as software does before MODIFY or after a reset */
 void tb_qp_state(int engine, int qpn, int state) {
   uint8_t value = (uint8_t)state;
-  tb_setup(engine, TB_QPC_BASE + (uint64_t)qpn * 256, &value, 1);
+  tb_setup(engine, TB_QPC_BASE + (uint64_t)qpn * GM_LINE_BYTES, &value, 1);
 }
 
 /* Read a context line field from host memory, as written back */
@@ -423,23 +428,25 @@ long long tb_qp_field(int engine, int qpn, int offset, int count) {
   uint8_t bytes[8];
   int i;
   for (i = 0; i < count; i++) {
-    bytes[i] = gm_mem_get(&tb_memory[engine], TB_QPC_BASE + (uint64_t)qpn * 256 + (uint64_t)offset +
+    bytes[i] = gm_mem_get(&tb_memory[engine], TB_QPC_BASE + (uint64_t)qpn * GM_LINE_BYTES + (uint64_t)offset +
                                                   (uint64_t)i);
   }
   return (long long)gm_get_le(bytes, count);
+}
+
+/* Address of a send WQE's ring slot, from the QP's CFG */
+static uint64_t tb_wqe_slot(int engine, int qpn, int index) {
+  uint8_t line[64];
+  int i;
+  for (i = 0; i < 64; i++) line[i] = gm_mem_get(gm_image(engine), TB_QPC_BASE + (uint64_t)qpn * GM_LINE_BYTES + (uint64_t)i);
+  return gm_get_le(line + 48, 8) + 64ull * ((uint64_t)index & ((1ull << line[18]) - 1));
 }
 
 /* Send WQE in its ring slot; the record comes back for an inline doorbell */
 int tb_wqe(int engine, int qpn, int index, int opcode, int flags, int len, long long laddr,
            long long raddr, int rkey, int lkey, int imm, svBitVecVal *record) {
   uint8_t wqe[64];
-  uint8_t line[64];
-  uint64_t sq_base;
-  int sq_log;
   int i;
-  for (i = 0; i < 64; i++) line[i] = gm_mem_get(gm_image(engine), TB_QPC_BASE + (uint64_t)qpn * 256 + (uint64_t)i);
-  sq_base = gm_get_le(line + 48, 8);
-  sq_log = line[18];
   memset(wqe, 0, sizeof(wqe));
   wqe[0] = (uint8_t)opcode;
   wqe[1] = (uint8_t)flags;
@@ -454,9 +461,17 @@ int tb_wqe(int engine, int qpn, int index, int opcode, int flags, int len, long 
     gm_put_le(wqe + 28, (uint64_t)(uint32_t)lkey, 4);
     gm_put_le(wqe + 32, (uint64_t)(uint32_t)imm, 4);
   }
-  tb_setup(engine, sq_base + 64ull * ((uint64_t)index & ((1ull << sq_log) - 1)), wqe, 64);
+  tb_setup(engine, tb_wqe_slot(engine, qpn, index), wqe, 64);
   for (i = 0; i < 16; i++) record[i] = (svBitVecVal)gm_get_le(wqe + 4 * i, 4);
   return index;
+}
+
+/* Operands of an atomic WQE already in its slot, bytes 48 to 63 */
+void tb_wqe_operands(int engine, int qpn, int index, long long compare, long long swap_add) {
+  uint8_t operands[16];
+  gm_put_le(operands, (uint64_t)compare, 8);
+  gm_put_le(operands + 8, (uint64_t)swap_add, 8);
+  tb_setup(engine, tb_wqe_slot(engine, qpn, index) + 48, operands, 16);
 }
 
 int tb_ring_sq(int engine, int qpn, int producer) {

@@ -35,6 +35,15 @@ const char *tb_work_dir(void);
 /* Link and invariant hooks the host side calls */
 void tb_inv_qp(int engine, uint32_t qpn, uint32_t send_psn, uint32_t recv_psn);
 
+/* READ and atomic hooks (tb_read.c) */
+int tb_read_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, const uint8_t *ext,
+                 unsigned long long idle);
+void tb_read_delivered(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, const uint8_t *ext,
+                       unsigned long long idle);
+void tb_read_bad_copy(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, const uint8_t *ext,
+                      int pay_len);
+void tb_read_reset(int engine);
+
 #ifdef __cplusplus
 }
 #endif

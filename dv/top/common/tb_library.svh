@@ -145,14 +145,15 @@ endfunction
 // Connected pair: QP qpn on engine e and peer_qpn on the other engine
 task automatic connect(input int e, input int qpn, input int peer_qpn, input int flags,
                        input int mtu_code, input int psn_out = -1, input int psn_in = -1,
-                       input int retry_limit = 7, input int peer_flags = -1);
+                       input int retry_limit = 7, input int peer_flags = -1,
+                       input int timeout_ticks = TIMEOUT_TICKS);
   int out_psn = psn_out >= 0 ? psn_out : int'($urandom & 24'hFFFFFF);
   int in_psn = psn_in >= 0 ? psn_in : int'($urandom & 24'hFFFFFF);
   qp_entry_t entry;
-  tb_qp(e, qpn, peer_qpn, flags | QP_REMOTE_WRITE, mtu_code, retry_limit, TIMEOUT_TICKS, PD, CQN,
+  tb_qp(e, qpn, peer_qpn, flags | QP_REMOTE_WRITE, mtu_code, retry_limit, timeout_ticks, PD, CQN,
         CQN, 10, 6, out_psn, in_psn, 1);
   tb_qp(1 - e, peer_qpn, qpn, peer_flags >= 0 ? peer_flags : (flags | QP_REMOTE_WRITE), mtu_code,
-        retry_limit, TIMEOUT_TICKS, PD, CQN, CQN, 10, 6, in_psn, out_psn, 1);
+        retry_limit, timeout_ticks, PD, CQN, CQN, 10, 6, in_psn, out_psn, 1);
   sq_producer[e][qpn] = 0;
   sq_producer[1-e][peer_qpn] = 0;
   rq_producer[e][qpn] = 0;
@@ -178,12 +179,12 @@ typedef enum int {
 
 task automatic post_write(input int e, input int qpn, input int len, input int opcode = WQE_WRITE,
                           input ring_e ring = RING_SQ, input int rkey = -1,
-                          input longint raddr = -1);
+                          input longint raddr = -1, input int extra_flags = 0);
   bit [511:0] record;
   int index = int'(sq_producer[e][qpn] & 16'hFFFF);
   longint laddr = ring == RING_INLINE ? 0 : buffer(e, len);
   longint target = raddr >= 0 ? raddr : buffer(1 - e, len);
-  int flags = ring == RING_INLINE ? WQE_INLINE : 0;
+  int flags = (ring == RING_INLINE ? WQE_INLINE : 0) | extra_flags;
   void'(tb_wqe(
       e,
       qpn,

@@ -90,6 +90,18 @@ typedef struct {
   long long count[16];
 } tb_dir;
 
+/* Directed impairment of the nth frame of one opcode, counted from when it is set */
+#define TB_RULES 32
+enum { TB_RULE_NONE, TB_RULE_DROP, TB_RULE_DUPLICATE, TB_RULE_DELAY };
+
+typedef struct {
+  int opcode;
+  int nth;
+  int action;
+  int delay;
+  int seen;
+} tb_rule;
+
 /* Counters of one direction, read by the bench */
 enum {
   TB_SENT,
@@ -110,6 +122,7 @@ enum {
 
 static const int tb_ext_len[19] = {8, 8, 8, 12, 8, 12, 16, 16, 16, 20, 16, 20, 24, 8, 32, 32, 12, 24, 0};
 static tb_dir tb_dirs[GM_ENGINES];
+static tb_rule tb_rules[GM_ENGINES][TB_RULES];
 static tb_inv *tb_invs[GM_ENGINES][GM_QPS];
 static FILE *tb_capture;
 
@@ -243,7 +256,8 @@ static void tb_apply_acks(tb_inv *inv, unsigned long long until) {
 }
 
 /* A data frame leaving the requester: never one the ACKs had covered */
-static void tb_check_resend(int engine, const tb_header *header, unsigned long long idle) {
+static void tb_check_resend(int engine, const tb_header *header, const uint8_t *bytes,
+                            unsigned long long idle) {
   tb_inv *inv = tb_requester(engine, header->qpn);
   uint32_t offset;
   char text[256];
@@ -251,7 +265,11 @@ static void tb_check_resend(int engine, const tb_header *header, unsigned long l
   if (idle >= TB_CONFIRM_IDLE) tb_apply_acks(inv, idle - TB_CONFIRM_IDLE);
   offset = (header->psn - inv->send_base) & TB_PSN_MASK;
   if (offset >= TB_TRACK_PSNS) return;
-  if (offset < inv->cum || tb_bit(inv->sacked, offset)) {
+
+  /* A READ or atomic counts as answered by its responses, not by ACKs */
+  if (tb_read_sent(engine, gm_qp_remote(1 - engine, header->qpn) & 0xFFFFu, header->opcode,
+                   header->psn, bytes + header->th + 16, idle)) {
+  } else if (offset < inv->cum || tb_bit(inv->sacked, offset)) {
     snprintf(text, sizeof(text),
              "engine %d sent PSN 0x%06x to QP %u after it was acknowledged (%s)", engine,
              header->psn, header->qpn, offset < inv->cum ? "cumulative" : "selective");
@@ -326,6 +344,9 @@ static void tb_delivered(int engine, const tb_frame *frame, unsigned long long i
       inv->head = event;
     }
     inv->tail = event;
+  } else {
+    tb_read_delivered(engine, header.qpn, header.opcode, header.psn, frame->bytes + header.th + 16,
+                      idle);
   }
 }
 
@@ -394,16 +415,49 @@ void tb_capture_flush(void) {
 }
 
 /* Impairments of one frame, decided on the direction's own seed */
+void tb_link_rule(int d, int opcode, int nth, int action, int delay) {
+  int i;
+  for (i = 0; i < TB_RULES; i++) {
+    tb_rule *rule = &tb_rules[d][i];
+    if (action == TB_RULE_NONE) {
+      rule->action = TB_RULE_NONE;
+    } else if (rule->action == TB_RULE_NONE) {
+      rule->opcode = opcode;
+      rule->nth = nth;
+      rule->action = action;
+      rule->delay = delay;
+      rule->seen = 0;
+      return;
+    }
+  }
+}
+
+static int tb_rule_match(int d, const tb_header *header, int *delay) {
+  int action = TB_RULE_NONE;
+  int i;
+  for (i = 0; i < TB_RULES && header->ok; i++) {
+    tb_rule *rule = &tb_rules[d][i];
+    if (rule->action == TB_RULE_NONE || rule->opcode != header->opcode) continue;
+    if (rule->seen++ == rule->nth) {
+      action = rule->action;
+      *delay = rule->delay;
+    }
+  }
+  return action;
+}
+
 static void tb_impair(int d, const uint8_t *bytes, int len, const tb_header *header,
                       unsigned long long cycle) {
   tb_dir *dir = &tb_dirs[d];
   int copies = 1;
   int copy;
-  if ((int)(tb_dir_random(dir) % 1000) < dir->drop) {
+  int delay = 0;
+  int forced = tb_rule_match(d, header, &delay);
+  if ((int)(tb_dir_random(dir) % 1000) < dir->drop || forced == TB_RULE_DROP) {
     dir->count[TB_DROPPED]++;
     return;
   }
-  if ((int)(tb_dir_random(dir) % 1000) < dir->duplicate) {
+  if ((int)(tb_dir_random(dir) % 1000) < dir->duplicate || forced == TB_RULE_DUPLICATE) {
     copies = 2;
     dir->count[TB_DUPLICATED]++;
   }
@@ -415,6 +469,7 @@ static void tb_impair(int d, const uint8_t *bytes, int len, const tb_header *hea
       dir->count[TB_REORDERED]++;
     }
     if (copy) at += 50 + tb_dir_random(dir) % 500;
+    if (forced != TB_RULE_NONE && copy + 1 == copies) at += (unsigned long long)delay;
     frame = tb_copy(bytes, len, at);
 
     /* Corrupt one byte after the transport header, so only the CRC fails */
@@ -481,7 +536,7 @@ void tb_link_tx_beat(int d, long long cycle, const svBitVecVal *data, const svBi
       tb_fail_text("transmitted frame does not parse");
     } else if (tb_is_request(header.opcode)) {
       dir->count[TB_DATA_SENT]++;
-      tb_check_resend(d, &header, (unsigned long long)idle);
+      tb_check_resend(d, &header, dir->build, (unsigned long long)idle);
     } else if (header.opcode == TB_OP_ACK) {
       tb_check_ack(d, dir->build, &header);
     }
@@ -556,10 +611,14 @@ void tb_link_rx_taken(int d, long long idle) {
     tb_delivered(1 - d, frame, (unsigned long long)idle);
   }
 
-  /* Bad copies of WRITE payload may be placed and overwritten */
+  /* Bad copies of WRITE and READ response payload may be placed and overwritten */
   if ((frame->bad || frame->mac_error) && !frame->cut) {
     tb_header header = tb_parse(frame->bytes, frame->len);
     int engine = 1 - d;
+    if (header.ok) {
+      tb_read_bad_copy(engine, header.qpn, header.opcode, header.psn,
+                       frame->bytes + header.th + 16, header.pay_len);
+    }
     if (header.ok && header.opcode >= 0x06u && header.opcode <= 0x0Bu) {
       uint64_t va = ((uint64_t)tb_be(frame->bytes + header.th + 16, 4) << 32) |
                     tb_be(frame->bytes + header.th + 20, 4);
