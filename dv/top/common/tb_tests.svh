@@ -305,3 +305,5 @@ task automatic test_reset_traffic();
     check(value >= 1, $sformatf("frame presented at release counted as a MAC drop (%0d)", value));
   end
 endtask
+
+`include "tb_tests_read.svh"

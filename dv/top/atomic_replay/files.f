@@ -1,0 +1,5 @@
+-f rtl/gdr_engine.f
+-f rtl/gdr_chk.f
+-f dv/top/common/bench.f
++define+TB_TOP=tb_atomic_replay
++define+TB_TEST=test_atomic_replay

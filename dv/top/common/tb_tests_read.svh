@@ -1,0 +1,565 @@
+// READ and atomic tests of the two-engine testbench
+
+// WQE opcodes and flags, CFG flags and region rights
+localparam int WQE_READ = 4;
+localparam int WQE_CMP_SWAP = 5;
+localparam int WQE_FETCH_ADD = 6;
+localparam int WQE_FENCE = 4;
+localparam int QP_REMOTE_READ = 8;
+localparam int QP_REMOTE_ATOMIC = 16;
+localparam int QP_READ_ATOMIC = QP_REMOTE_READ | QP_REMOTE_ATOMIC;
+localparam int RIGHT_REMOTE_READ = 8;
+localparam int RIGHT_REMOTE_ATOMIC = 16;
+localparam int RIGHT_ALL = RIGHT_LOCAL_WRITE | RIGHT_REMOTE_WRITE | RIGHT_REMOTE_READ |
+    RIGHT_REMOTE_ATOMIC;
+
+// Completion status codes
+localparam int STATUS_FLUSHED = 1;
+localparam int STATUS_RETRY = 4;
+
+// Region of 2 MB pages that starts 1 MB below a page boundary
+localparam int HUGE_REGION = 6;
+localparam longint HUGE_PAGE = 64'h0020_0000;
+localparam longint HUGE_BYTES = 64'h0040_0000;
+
+// Counters
+localparam logic [15:0] REG_RX_DUPLICATES = 16'h01D4;
+localparam logic [15:0] REG_RX_DROP_RESOURCE = 16'h01E0;
+localparam logic [15:0] REG_RX_DROP_RNR = 16'h01E4;
+localparam logic [15:0] REG_RX_STALE = 16'h01EC;
+
+// Transport opcodes the link rules name
+localparam int OP_WRITE_ONLY = 'h0A;
+localparam int OP_READ_REQ = 'h0C;
+localparam int OP_READ_RESP = 'h0D;
+localparam int OP_CMP_SWAP = 'h0E;
+localparam int OP_FETCH_ADD = 'h0F;
+localparam int OP_ATOMIC_RESP = 'h10;
+
+// Directed link actions and the requester's counts of READ traffic (tb_read.c)
+localparam int LINK_CLEAR = 0;
+localparam int LINK_DROP = 1;
+localparam int LINK_DUPLICATE = 2;
+localparam int LINK_DELAY = 3;
+localparam int SEEN_READ_REQUESTS = 0;
+localparam int SEEN_ATOMICS = 1;
+localparam int SEEN_READ_RESPONSES = 2;
+localparam int SEEN_ATOMIC_RESPONSES = 3;
+
+import "DPI-C" function void tb_wqe_operands(
+  input int engine,
+  input int qpn,
+  input int index,
+  input longint compare,
+  input longint swap_add
+);
+import "DPI-C" function void tb_link_rule(
+  input int d,
+  input int opcode,
+  input int nth,
+  input int action,
+  input int delay
+);
+import "DPI-C" function longint tb_read_count(
+  input int engine,
+  input int which
+);
+import "DPI-C" function void tb_read_cut(
+  input int engine,
+  input int qpn,
+  input int status,
+  input int may_complete
+);
+import "DPI-C" function void tb_read_loosen(
+  input int engine,
+  input int key,
+  input longint va,
+  input longint len
+);
+import "DPI-C" function int tb_mem_byte(
+  input int engine,
+  input int key,
+  input longint va
+);
+import "DPI-C" function int tb_model_byte(
+  input int engine,
+  input int key,
+  input longint va
+);
+import "DPI-C" function longint tb_model_value(
+  input int engine,
+  input int key,
+  input longint va
+);
+
+int huge_key[ENGINES];
+longint huge_next[ENGINES];
+longint huge_end[ENGINES];
+
+// Data regions with every right, and the region of 2 MB pages
+task automatic setup_read_engines();
+  setup_engines();
+  for (int e = 0; e < ENGINES; e++) begin
+    bit [255:0] words;
+    longint base = VA_BASE + 64'h0100_0000_0000 * e + 64'h0090_0000_0000 - HUGE_PAGE / 2;
+    region(e, DATA_REGION, RIGHT_ALL, region_base[e], REGION_BYTES, data_key[e]);
+    huge_key[e] = tb_region(e, HUGE_REGION, PD, RIGHT_ALL, base, HUGE_BYTES, 1, words);
+    table_write(e, 0, HUGE_REGION, words, 8);
+    huge_next[e] = base;
+    huge_end[e]  = base + HUGE_BYTES;
+  end
+endtask
+
+// Buffer that starts a given number of bytes below a page boundary
+function automatic longint straddle(input int e, input bit huge, input int below, input int len);
+  longint page = huge ? HUGE_PAGE : 64'd4096;
+  longint next = huge ? huge_next[e] : data_next[e];
+  longint va = ((next + below + page - 1) & ~(page - 1)) - below;
+  longint after = (va + len + 127) & ~longint'(63);
+  if (after > (huge ? huge_end[e] : region_end[e])) fail($sformatf("engine %0d region exhausted", e));
+  if (huge) huge_next[e] = after;
+  else data_next[e] = after;
+  return va;
+endfunction
+
+// Buffer in the region of 2 MB pages, with a random misalignment
+function automatic longint huge_buffer(input int e, input int len);
+  longint va = huge_next[e] + longint'($urandom % 64);
+  huge_next[e] = (va + len + 127) & ~longint'(63);
+  if (huge_next[e] > huge_end[e]) fail($sformatf("engine %0d region of 2 MB pages exhausted", e));
+  return va;
+endfunction
+
+// Eight-byte slot for an atomic
+function automatic longint atomic_slot(input int e);
+  return (buffer(e, 16) + 7) & ~longint'(7);
+endfunction
+
+task automatic ring_posted(input int e, input int qpn, input ring_e ring,
+                           input logic [511:0] record);
+  if (ring == RING_INLINE) begin
+    void'(tb_ring_sq(e, qpn, int'(sq_producer[e][qpn])));
+    db_ring(e, DB_SQ_INLINE, qpn, record);
+  end else if (ring == RING_SQ) begin
+    ring_sq(e, qpn);
+  end
+endtask
+
+// Post a READ into laddr on engine e from raddr at the peer
+task automatic post_read(input int e, input int qpn, input int len, input longint laddr = -1,
+                         input longint raddr = -1, input ring_e ring = RING_SQ,
+                         input int flags = 0, input int lkey = -1, input int rkey = -1);
+  bit [511:0] record;
+  int index = int'(sq_producer[e][qpn] & 16'hFFFF);
+  longint target = laddr >= 0 ? laddr : buffer(e, len);
+  longint source = raddr >= 0 ? raddr : buffer(1 - e, len);
+  void'(tb_wqe(
+      e,
+      qpn,
+      index,
+      WQE_READ,
+      flags,
+      len,
+      target,
+      source,
+      rkey >= 0 ? rkey : data_key[1-e],
+      lkey >= 0 ? lkey : data_key[e],
+      0,
+      record
+  ));
+  sq_producer[e][qpn]++;
+  ring_posted(e, qpn, ring, record);
+endtask
+
+// Post a compare-and-swap or fetch-and-add on the peer's slot
+task automatic post_atomic(input int e, input int qpn, input int opcode, input longint raddr,
+                           input longint compare, input longint swap_add,
+                           input ring_e ring = RING_SQ, input int flags = 0);
+  bit [511:0] record;
+  int index = int'(sq_producer[e][qpn] & 16'hFFFF);
+  longint laddr = atomic_slot(e);
+  void'(tb_wqe(e, qpn, index, opcode, flags, 8, laddr, raddr, data_key[1-e], data_key[e], 0, record
+        ));
+  tb_wqe_operands(e, qpn, index, compare, swap_add);
+  record[447:384] = compare;
+  record[511:448] = swap_add;
+  sq_producer[e][qpn]++;
+  ring_posted(e, qpn, ring, record);
+endtask
+
+// Directed impairment of the nth frame of an opcode leaving engine d
+task automatic impair(input int d, input int opcode, input int nth, input int action = LINK_DROP,
+                      input int delay = 0);
+  tb_link_rule(d, opcode, nth, action, delay);
+endtask
+
+// Drop every rule and let the link drain
+task automatic settle();
+  tb_link_rule(0, 0, 0, LINK_CLEAR, 0);
+  tb_link_rule(1, 0, 0, LINK_CLEAR, 0);
+  quiesce();
+endtask
+
+// Keep only the order of a QP's entries in the final checks
+task automatic relax(input int e, input int qpn);
+  foreach (qps[i]) if (qps[i].engine == e && qps[i].qpn == qpn) qps[i].strict = 0;
+endtask
+
+task automatic wait_seen(input int e, input int which, input longint count, input int limit);
+  int waited = 0;
+  while (tb_read_count(e, which) < count && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(tb_read_count(e, which) >= count, $sformatf(
+        "engine %0d saw %0d READ or atomic frames of kind %0d, waited for %0d",
+        e,
+        tb_read_count(
+            e, which
+        ),
+        which,
+        count
+        ));
+endtask
+
+// Move a QP to error or reset through MODIFY, as software does
+task automatic modify_state(input int e, input int qpn, input int state);
+  tb_qp_state(e, qpn, state);
+  qp_command(e, qpn, QP_MODIFY);
+endtask
+
+task automatic test_read_basic();
+  int mtu_code[3] = '{0, 1, 2};
+  int pair_flags[3] = '{0, QP_IPV6 | QP_VLAN, QP_VLAN};
+  reset_both();
+  setup_read_engines();
+  for (int pair = 0; pair < 3; pair++) begin
+    connect(0, 16'h0031 + pair, 16'h0131 + pair, pair_flags[pair] | QP_READ_ATOMIC, mtu_code[pair]);
+  end
+  connect(1, 16'h0134, 16'h0034, QP_READ_ATOMIC, 0, 24'hFFFFFE);
+  engine_enable(0);
+  engine_enable(1);
+
+  $display("tb: READs around the MTU, unaligned at both ends");
+  for (int pair = 0; pair < 3; pair++) begin
+    int mtu = mtu_bytes(mtu_code[pair]);
+    int lengths[$] = '{1, 7, 64, mtu - 1, mtu, mtu + 1, 3 * mtu + 5};
+    foreach (lengths[i]) post_read(0, 16'h0031 + pair, lengths[i]);
+  end
+  post_read(1, 16'h0134, 2500, -1, -1, RING_INLINE);
+  post_read(1, 16'h0134, 1, -1, -1, RING_INLINE);
+  post_read(1, 16'h0134, 5000);
+  wait_complete("READ lengths");
+
+  $display("tb: READs across 4 KB and 2 MB page boundaries");
+  post_read(0, 16'h0031, 5000, straddle(0, 0, 37, 5000), straddle(1, 0, 1000, 5000));
+  post_read(0, 16'h0032, 9000, straddle(0, 0, 4000, 9000), straddle(1, 1, 3001, 9000), RING_SQ, 0,
+            -1, huge_key[1]);
+  post_read(0, 16'h0033, 12000, straddle(0, 1, 2049, 12000), straddle(1, 1, 11, 12000), RING_SQ,
+            0, huge_key[0], huge_key[1]);
+  post_read(1, 16'h0134, 3000, straddle(1, 0, 1, 3000), straddle(0, 0, 4095, 3000));
+  wait_complete("page boundaries");
+
+  $display("tb: compare-and-swap hit and miss, fetch-and-add with carry");
+  begin
+    longint slot = atomic_slot(1);
+    longint value = tb_model_value(1, data_key[1], slot);
+    post_atomic(0, 16'h0031, WQE_CMP_SWAP, slot, value, 64'h0123_4567_89AB_CDEF, RING_NONE);
+    post_atomic(0, 16'h0031, WQE_CMP_SWAP, slot, value, 64'h5555_5555_5555_5555, RING_NONE);
+    post_atomic(0, 16'h0031, WQE_FETCH_ADD, slot, 0, 64'hFFFF_FFFF_FFFF_FFFF, RING_NONE);
+    post_atomic(0, 16'h0031, WQE_FETCH_ADD, slot, 0, 64'h0000_0001_0000_0001);
+    slot = atomic_slot(0);
+    post_atomic(1, 16'h0134, WQE_FETCH_ADD, slot, 0, 64'h8000_0000_0000_0000, RING_INLINE);
+    post_atomic(1, 16'h0134, WQE_CMP_SWAP, slot, tb_model_value(0, data_key[0], slot), 7,
+                RING_INLINE);
+  end
+  wait_complete("atomics");
+
+  $display("tb: WRITE, then fetch-and-add and READ of the same bytes");
+  for (int pair = 0; pair < 3; pair++) begin
+    longint target = atomic_slot(1);
+    post_write(0, 16'h0031 + pair, 96, WQE_WRITE, RING_NONE, -1, target);
+    post_atomic(0, 16'h0031 + pair, WQE_FETCH_ADD, target + 8, 0, 3, RING_NONE);
+    post_read(0, 16'h0031 + pair, 96, -1, target);
+  end
+  wait_complete("WRITE then atomic");
+
+  $display("tb: fenced WRITE over the bytes a READ takes");
+  begin
+    longint source = buffer(1, 3000);
+    post_read(0, 16'h0032, 3000, -1, source, RING_NONE);
+    post_write(0, 16'h0032, 3000, WQE_WRITE, RING_SQ, -1, source, WQE_FENCE);
+    post_atomic(0, 16'h0032, WQE_FETCH_ADD, atomic_slot(1), 0, 9, RING_SQ, WQE_FENCE);
+  end
+  wait_complete("fenced WRITE");
+
+  $display("tb: mixed READs, atomics and WRITEs under one doorbell");
+  for (int i = 0; i < 24; i++) begin
+    case (i % 3)
+      0: post_read(0, 16'h0033, 1 + int'($urandom % 9000), -1, -1, RING_NONE);
+      1: post_atomic(0, 16'h0033, $urandom % 2 ? WQE_FETCH_ADD : WQE_CMP_SWAP, atomic_slot(1), 0,
+                     longint'($urandom), RING_NONE);
+      default: post_write(0, 16'h0033, 1 + int'($urandom % 6000), WQE_WRITE, RING_NONE);
+    endcase
+  end
+  ring_sq(0, 16'h0033);
+  wait_complete("mixed work");
+  final_checks();
+endtask
+
+task automatic test_read_loss();
+  localparam int QP = 16'h0051;
+  localparam int PEER = 16'h0151;
+  localparam int WRAP_QP = 16'h0052;
+  longint slot;
+  reset_both();
+  setup_read_engines();
+  connect(0, QP, PEER, QP_READ_ATOMIC, 0);
+  connect(0, WRAP_QP, 16'h0152, QP_READ_ATOMIC, 0, 24'hFFFFFF);
+  engine_enable(0);
+  engine_enable(1);
+
+  $display("tb: lost READ request");
+  impair(0, OP_READ_REQ, 0);
+  post_read(0, QP, 3000);
+  wait_complete("lost READ request");
+  settle();
+
+  $display("tb: lost first, middle and last READ responses");
+  for (int nth = 0; nth < 5; nth += 2) begin
+    impair(1, OP_READ_RESP, nth);
+    post_read(0, QP, 5 * 1024 - 100);
+    wait_complete($sformatf("lost READ response %0d of 5", nth));
+    settle();
+  end
+
+  $display("tb: reordered and duplicated READ responses");
+  impair(1, OP_READ_RESP, 0, LINK_DELAY, 3000);
+  post_read(0, QP, 4 * 1024);
+  wait_complete("reordered READ responses");
+  settle();
+  impair(1, OP_READ_RESP, 1, LINK_DUPLICATE, 100);
+  impair(1, OP_READ_RESP, 3, LINK_DUPLICATE, 2000);
+  post_read(0, QP, 4 * 1024 - 1);
+  wait_complete("duplicated READ responses");
+  settle();
+
+  $display("tb: lost atomic response answered from the replay record");
+  slot = atomic_slot(1);
+  impair(1, OP_ATOMIC_RESP, 0);
+  post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 5);
+  wait_complete("lost atomic response");
+  settle();
+  post_atomic(0, QP, WQE_CMP_SWAP, slot, tb_model_value(1, data_key[1], slot), 11);
+  wait_complete("atomic after the replay");
+  settle();
+
+  $display("tb: duplicate atomics made by the link");
+  impair(0, OP_FETCH_ADD, 0, LINK_DUPLICATE, 200);
+  impair(0, OP_CMP_SWAP, 0, LINK_DUPLICATE, 1500);
+  post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 1, RING_NONE);
+  post_atomic(0, QP, WQE_CMP_SWAP, slot, 0, 12);
+  wait_complete("duplicate atomics");
+  settle();
+
+  $display("tb: duplicate of a held READ before the missing WRITE ahead of it is repaired");
+  begin
+    longint target = buffer(1, 600);
+    impair(0, OP_WRITE_ONLY, 0);
+    impair(0, OP_READ_REQ, 0, LINK_DUPLICATE, 100);
+    post_write(0, QP, 600, WQE_WRITE, RING_NONE, -1, target);
+    post_read(0, QP, 600, -1, target);
+    wait_complete("held READ duplicate");
+    settle();
+  end
+
+  $display("tb: 33 READs with the first lost");
+  impair(0, OP_READ_REQ, 0);
+  for (int i = 0; i < 33; i++) post_read(0, QP, 100 + 37 * i, -1, -1, RING_NONE);
+  ring_sq(0, QP);
+  wait_complete("33 READs");
+  settle();
+
+  $display("tb: lost READ response while later WRITEs close the window");
+  impair(1, OP_READ_RESP, 1);
+  post_read(0, QP, 4 * 1024, -1, -1, RING_NONE);
+  for (int i = 0; i < 300; i++) post_write(0, QP, 1 + int'($urandom % 32), WQE_WRITE, RING_NONE);
+  ring_sq(0, QP);
+  wait_complete("window closed behind a READ");
+  settle();
+
+  $display("tb: fenced WRITE after a READ whose first response is lost");
+  begin
+    longint source = buffer(1, 2048);
+    impair(1, OP_READ_RESP, 0);
+    post_read(0, QP, 2048, -1, source, RING_NONE);
+    post_write(0, QP, 2048, WQE_WRITE, RING_SQ, -1, source, WQE_FENCE);
+    wait_complete("fenced WRITE under loss");
+    settle();
+  end
+
+  $display("tb: unfenced WRITE after a READ whose first response is lost");
+  begin
+    longint source = buffer(1, 2048);
+    longint target = buffer(0, 2048);
+    byte unsigned old_bytes[2048];
+    int mixed = 0;
+    int outside = 0;
+    for (int i = 0; i < 2048; i++) old_bytes[i] = 8'(tb_model_byte(1, data_key[1], source + i));
+    impair(1, OP_READ_RESP, 0);
+    post_read(0, QP, 2048, target, source, RING_NONE);
+    post_write(0, QP, 2048, WQE_WRITE, RING_SQ, -1, source);
+    wait_complete("unfenced WRITE under loss");
+    settle();
+
+    // Each byte holds the data before or after the WRITE
+    tb_read_loosen(0, data_key[0], target, 2048);
+    for (int i = 0; i < 2048; i++) begin
+      int seen = tb_mem_byte(0, data_key[0], target + i);
+      int after = tb_model_byte(1, data_key[1], source + i);
+      if (seen != int'(old_bytes[i])) mixed++;
+      if (seen != int'(old_bytes[i]) && i >= 1024) outside++;
+      if (seen != int'(old_bytes[i]) && seen != after) begin
+        fail($sformatf("unfenced READ byte %0d is 0x%02h, neither 0x%02h before the WRITE nor 0x%02h after",
+                       i, seen, old_bytes[i], after));
+        break;
+      end
+    end
+    $display("tb: %0d bytes of the unfenced READ hold the WRITE's data, %0d outside the lost response",
+             mixed, outside);
+  end
+
+  $display("tb: atomics on each side of the PSN wrap, the second duplicated");
+  slot = atomic_slot(1);
+  impair(1, OP_ATOMIC_RESP, 0);
+  impair(0, OP_FETCH_ADD, 1, LINK_DUPLICATE, 300);
+  post_atomic(0, WRAP_QP, WQE_FETCH_ADD, slot, 0, 3, RING_NONE);
+  post_atomic(0, WRAP_QP, WQE_FETCH_ADD, slot, 0, 4);
+  wait_complete("atomics across the PSN wrap");
+  settle();
+
+  $display("tb: READ longer than 256 MTUs under random loss");
+  for (int d = 0; d < ENGINES; d++) tb_link_config(d, 10, 5, 10, 5, 0, 0, 0, 100, 0, 0, 40);
+  post_read(0, QP, 300 * 1024 + 77, huge_buffer(0, 300 * 1024 + 77), huge_buffer(1, 300 * 1024 + 77),
+            RING_SQ, 0, huge_key[0], huge_key[1]);
+  post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 100);
+  wait_complete("long READ under loss", 2000000);
+  for (int d = 0; d < ENGINES; d++) tb_link_config(d, 0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 40);
+  $display("tb: requester sent %0d READ requests and %0d atomics, and received %0d and %0d responses",
+           tb_read_count(0, SEEN_READ_REQUESTS), tb_read_count(0, SEEN_ATOMICS),
+           tb_read_count(0, SEEN_READ_RESPONSES), tb_read_count(0, SEEN_ATOMIC_RESPONSES));
+  final_checks();
+endtask
+
+task automatic test_atomic_replay();
+  localparam int SET_QPS = 8;
+  localparam int IDLE_QPS = 64;
+  longint slots[SET_QPS];
+  reset_both();
+  setup_read_engines();
+
+  // Responder QPs of one cache set, so the atomics meet evictions
+  for (int i = 0; i < SET_QPS; i++) connect(0, 16'h0061 + i, 256 * (i + 1) + 16'h21, QP_READ_ATOMIC, 0);
+  for (int i = 0; i < IDLE_QPS; i++) connect(0, 16'h0800 + i, 16'h0900 + i, QP_READ_ATOMIC, 0);
+  connect(0, 16'h0070, 16'h0170, QP_READ_ATOMIC, 0);
+  engine_enable(0);
+  engine_enable(1);
+
+  $display("tb: atomics of %0d QPs in one cache set, every third response lost", SET_QPS);
+
+  // Slow the responder's memory so atomics are still on AXI when their slot is evicted
+  set_stall(1, 30);
+  for (int k = 0; k < 16; k++) impair(1, OP_ATOMIC_RESP, 3 * k);
+  for (int i = 0; i < SET_QPS; i++) slots[i] = atomic_slot(1);
+  for (int round = 0; round < 4; round++) begin
+    for (int i = 0; i < SET_QPS; i++) begin
+      post_atomic(0, 16'h0061 + i, round % 2 ? WQE_CMP_SWAP : WQE_FETCH_ADD, slots[i],
+                  tb_model_value(1, data_key[1], slots[i]), 64'h100 + i, RING_NONE);
+    end
+  end
+  for (int i = 0; i < SET_QPS; i++) ring_sq(0, 16'h0061 + i);
+  wait_complete("atomics with evictions", 1000000);
+  set_stall(1, 0);
+  settle();
+
+  $display("tb: %0d QPs each run one atomic and go idle", IDLE_QPS);
+  for (int i = 0; i < IDLE_QPS; i++) post_atomic(0, 16'h0800 + i, WQE_FETCH_ADD, atomic_slot(1), 0, i);
+  wait_complete("one atomic per QP", 1000000);
+
+  $display("tb: another QP's atomics after them");
+  for (int i = 0; i < 8; i++) post_atomic(0, 16'h0070, WQE_FETCH_ADD, atomic_slot(1), 0, i, RING_NONE);
+  ring_sq(0, 16'h0070);
+  wait_complete("atomics after the idle QPs", 1000000);
+  final_checks();
+endtask
+
+task automatic test_read_error();
+  localparam int MTU_4K = 2;
+  longint baseline;
+  reset_both();
+  setup_read_engines();
+  connect(0, 16'h0071, 16'h0171, QP_READ_ATOMIC, MTU_4K);
+  connect(0, 16'h0072, 16'h0172, QP_READ_ATOMIC, MTU_4K, -1, -1, 2);
+  connect(0, 16'h0073, 16'h0173, QP_READ_ATOMIC, 0, -1, -1, 1, -1, 4 * TIMEOUT_TICKS);
+  connect(0, 16'h0074, 16'h0174, QP_READ_ATOMIC, 0);
+  engine_enable(0);
+  engine_enable(1);
+
+  $display("tb: requester QP moved to error while its READ responses are placed");
+  baseline = tb_read_count(0, SEEN_READ_RESPONSES);
+  post_read(0, 16'h0071, 128 * 1024, huge_buffer(0, 128 * 1024), huge_buffer(1, 128 * 1024), RING_SQ,
+            0, huge_key[0], huge_key[1]);
+  wait_seen(0, SEEN_READ_RESPONSES, baseline + 1, 100000);
+  modify_state(0, 16'h0071, 2);
+  tb_read_cut(0, 16'h0071, STATUS_FLUSHED, 1);
+  post_read(0, 16'h0071, 100);
+  wait_complete("requester cut");
+  quiesce();
+
+  $display("tb: responder QP moved to error while its READ data is read");
+  set_stall(1, 40);
+  baseline = tb_read_count(0, SEEN_READ_RESPONSES);
+  post_read(0, 16'h0072, 128 * 1024, huge_buffer(0, 128 * 1024), huge_buffer(1, 128 * 1024), RING_SQ,
+            0, huge_key[0], huge_key[1]);
+  wait_seen(0, SEEN_READ_RESPONSES, baseline + 1, 100000);
+  modify_state(1, 16'h0172, 2);
+  tb_read_cut(1, 16'h0172, STATUS_FLUSHED, 1);
+  tb_read_cut(0, 16'h0072, STATUS_RETRY, 1);
+  set_stall(1, 0);
+  wait_complete("responder cut", 400000);
+  quiesce();
+
+  $display("tb: responder QP reset with READs held");
+
+  // Drop the first READ and its early retransmissions, so the later ones stay held
+  impair(0, OP_READ_REQ, 0);
+  for (int nth = 32; nth < 63; nth++) impair(0, OP_READ_REQ, nth);
+  baseline = tb_read_count(0, SEEN_READ_REQUESTS);
+  for (int i = 0; i < 32; i++) post_read(0, 16'h0073, 500, -1, -1, RING_NONE);
+  ring_sq(0, 16'h0073);
+  wait_seen(0, SEEN_READ_REQUESTS, baseline + 32, 100000);
+  wait_cycles(1500);
+  modify_state(1, 16'h0173, 0);
+  tb_read_cut(0, 16'h0073, STATUS_RETRY, 0);
+  relax(1, 16'h0173);
+  wait_complete("responder reset", 400000);
+  settle();
+
+  // With all 32 entries free, 30 READs behind a lost one are held and none is refused
+  $display("tb: READ response entries free again after the reset");
+  begin
+    logic [31:0] refused;
+    logic [31:0] refused_after;
+    reg_read(1, REG_RX_DROP_RESOURCE, refused);
+    impair(0, OP_READ_REQ, 0);
+    for (int i = 0; i < 31; i++) post_read(0, 16'h0074, 64 + i, -1, -1, RING_NONE);
+    ring_sq(0, 16'h0074);
+    wait_complete("31 READs after the reset");
+    settle();
+    reg_read(1, REG_RX_DROP_RESOURCE, refused_after);
+    check(refused_after == refused, $sformatf(
+          "no READ refused for want of a response entry after the reset (%0d refused)",
+          refused_after - refused));
+  end
+  final_checks();
+endtask
