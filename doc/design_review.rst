@@ -39,9 +39,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        oldest unacknowledged PSN is the earlier of the cumulative ACK and
        the oldest incomplete READ or atomic, and it keeps the timer armed
        and the replay entry alive.
-     - Not yet covered: READs and atomics are not built, and no two-engine
-       test has run against the RTL. Needs a two-engine test that drops an atomic response and a
-       last READ response.
+     - ``read_loss``, a two-engine test. It drops an atomic response, whose
+       retransmission must be answered from the replay record with memory
+       showing one execution, and the last response of a READ. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue.
    * - DR-02
      - A HEAD is dropped for lack of miss entries and its TAIL then finds
        an entry and commits, so an unplaced packet is acknowledged. Or the
@@ -170,8 +170,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - Each outstanding-request entry keeps a bitmap of response indices,
        responses are placed in any order, only missing ranges are
        re-requested, and a READ over 256 MTUs is split.
-     - Not yet covered: READs are not built. Needs a READ stream with loss
-       against the recovery target.
+     - ``read_loss``, a two-engine test. It drops the first, middle and last
+       response of a READ and runs a READ of 300 MTUs under random loss. The
+       bench fails any re-request that asks again for a response the
+       requester already had. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. The recovery
+       target for READ streams is not measured.
    * - DR-12
      - A WRITE to address X at PSN 10 is placed and its writes still wait
        for their responses when a READ of X at PSN 11 runs. The READ's
@@ -181,10 +184,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - Every placed packet gets a placement ticket in pipeline A order. A
        completion, a READ response's reads and an atomic's read wait until
        every earlier ticket has its write responses. ACKs do not wait.
-     - Not yet covered: READs, atomics and SEND placement are not built,
-       and no two-engine test has run against the RTL. Needs a WRITE
-       followed by a READ, an atomic and a SEND completion on the same
-       buffer, with a memory model that delays write responses.
+     - ``read_basic``, a two-engine test. Under one doorbell a WRITE is
+       followed by a fetch-and-add and a READ of the same bytes, against a
+       memory that answers writes after 400 cycles. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. The SEND
+       completion is not covered, because SEND is not built.
    * - DR-13
      - A READ at PSN 12 arrives ahead of 10 and 11 and is marked and held.
        Its duplicate, still ahead of the expected PSN, is executed at once,
@@ -195,9 +198,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        the expected PSN is only acknowledged. Only duplicates older than
        the expected PSN are executed again (READ) or answered from the
        replay cache (atomic).
-     - Not yet covered by a test, because ``gdr_read_atomic`` is not built.
-       The retransmission protocol model checks the rule (PM-04). Needs a
-       reorder test that duplicates a held READ.
+     - ``read_loss``, a two-engine test. The link duplicates a READ held
+       behind a lost WRITE to the same bytes, and the READ must return the
+       WRITE's data. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. The retransmission
+       protocol model checks the rule (PM-04).
    * - DR-14
      - Eight out-of-order SEND message ends of one QP take its eight
        message-end records. The missing message end at the expected PSN
@@ -209,10 +213,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        replay entry are kept for packets at the expected PSN. Out-of-order
        packets take an entry only while two are free, and the per-QP limit
        binds only out-of-order message ends.
-     - Not yet covered by a test, because the message-end pool is not
-       built. The retransmission protocol model checks the rule for
-       responder entries (PM-06). Needs a test that holds every record with
-       out-of-order message ends and then delivers the missing packet.
+     - Partly, by ``read_loss``, a two-engine test that holds READ response
+       entries with 33 READs behind a lost one. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. The message-end form is not
+       covered, because message-end records are not built. The
+       retransmission protocol model checks the rule for responder entries
+       (PM-06).
    * - DR-15
      - A READ response is lost while 255 later PSNs are outstanding. A
        re-request needs a new PSN, but the READ holds the oldest
@@ -222,9 +227,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - A lost READ response is re-requested under the original READ's PSN,
        with the missing range and its start offset in the READ request's
        ``offset`` field. The responder executes it as a duplicate READ.
-     - Not yet covered by a test, because READs are not built. The
-       retransmission protocol model checks the rule (PM-05). Needs a full
-       window behind a READ whose middle response is dropped.
+     - ``read_loss``, a two-engine test. A READ loses its second response
+       while 300 WRITEs behind it close the window. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. The retransmission protocol
+       model checks the rule (PM-05).
    * - DR-16
      - QPs that send one atomic and then go idle keep their replay entries,
        because only a later request of the same QP frees them. Once the
@@ -235,8 +240,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        own. Atomic ``k`` of a QP uses record ``k mod 4``, and the requester
        keeps atomics at most four apart, so an idle QP holds no space that
        another QP needs and no atomic is refused for lack of an entry.
-     - Not yet covered by a test. The retransmission protocol model checks
-       the record rules (PM-12, PM-13).
+     - ``atomic_replay``, a two-engine test. 64 QPs run one atomic each and
+       go idle, and another QP's atomics must then all complete. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. The retransmission
+       protocol model checks the record rules (PM-12, PM-13).
    * - DR-17
      - Four busy QPs that map to one set stay in the scheduler's ready set
        and keep all four ways pinned for ever. A packet for a fifth QP of
@@ -262,9 +268,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - Only a duplicate older than ePSN is executed or replayed. A duplicate
        of a request still held ahead of ePSN is only re-acknowledged, and
        the held original answers every range (the rule of DR-13).
-     - Not yet covered by a test. The retransmission protocol model checks
-       the rule (PM-04). Needs a reorder test that re-requests a held READ
-       behind a lost WRITE to the same address.
+     - ``read_loss``, a two-engine test. The link duplicates a READ held
+       behind a lost WRITE to the same bytes, and the READ must return the
+       WRITE's data. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. The retransmission
+       protocol model checks the rule (PM-04).
    * - DR-19
      - Atomic k of QP 7 is executing when the slot is evicted. Its record is
        written back as not done, and the result lands in the slot's new
@@ -274,9 +281,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        pipeline A, which misses and refills like any other event when the
        line has left the cache. The event writes the record only while it
        still holds the atomic's PSN.
-     - Not yet covered by a test. Needs an atomic whose slot is evicted
-       while its memory access is on AXI, with a memory model that delays
-       the atomic's read.
+     - ``atomic_replay``, a two-engine test. Eight QPs of one responder
+       cache set run atomics with every third response lost while the
+       responder's memory stalls 30% of its handshakes, and memory must show
+       one execution of each. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. The bench cannot see whether an eviction met an
+       atomic on AXI in a given run.
    * - DR-20
      - A record left done long ago matches a new atomic with the same PSN
        after the 24-bit wrap, and a duplicate of the new atomic gets the old
@@ -285,9 +294,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - Records whose PSN is behind the oldest unacknowledged PSN that every
        request carries are cleared in pipeline A. They are then unique
        within the window.
-     - Not yet covered by a test. The protocol model checks that a record
-       is never cleared before the requester holds its result, but its PSN
-       space does not wrap within a run.
+     - Partly, by ``read_loss``, a two-engine test. Atomics at PSN 0xFFFFFF
+       and 0 lose the first response and duplicate the second. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. A record left from
+       2^24 PSNs earlier is out of reach of simulation. The protocol model
+       checks that a record is never cleared before the requester holds its
+       result.
    * - DR-21
      - READ 100 of 16 KB loses response 2, WRITE 101 then writes into the
        same range, and the re-request reads the new bytes, so the buffer
@@ -297,8 +308,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        QP that follow it unless the later WQE is fenced, and the reference
        model allows exactly that. The fence is already honoured by the
        scheduler.
-     - Not yet covered by a test. Needs the reference model to accept
-       either data for the re-requested range.
+     - ``read_loss``, a two-engine test. A fenced WRITE over a READ whose
+       first response is lost must leave the READ with the old data, and an
+       unfenced one may give each byte the old or the new data. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue.
    * - DR-22
      - READs held ahead of a lost head READ fill all 32 response entries,
        and the head's retransmission finds none. When the requester gives
@@ -308,9 +320,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        resets or errors the responder QP frees its held entries, and so does
        any other move of the QP to error. An entry with reads on AXI is
        freed after its last read response.
-     - Not yet covered by a two-engine test. Needs 31 held READs behind a
-       lost head READ, then a MODIFY to ERROR, and a check that all 32
-       entries are free again.
+     - ``read_error``, a two-engine test. 31 READs wait behind a lost one
+       when a MODIFY resets the responder QP. Then 30 READs behind a lost
+       one on another QP must all be held, with none refused for want of an
+       entry. ``read_loss`` runs 33 READs behind a lost one. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. The MODIFY to ERROR form is
+       covered for a running READ, not for held ones.
 
 Findings of the protocol models
 ===============================

@@ -41,7 +41,9 @@ Testbench
        seed per direction it drops, duplicates, reorders, corrupts one byte
        after the transport header (so only the CRC fails), sets the MAC
        error bit, marks CE (fixing the IPv4 checksum), and forges a copy of
-       a WRITE beyond the window aimed at a canary buffer. The MAC side
+       a WRITE beyond the window aimed at a canary buffer. A test can also
+       drop, duplicate or delay the nth frame of one opcode in one
+       direction, counted from when it sets the rule. The MAC side
        either paces to 200 Gb/s or stays ready, with a ready pattern on
        transmit and valid gaps on receive. Every transmitted frame is
        written to ``frames.txt`` in the bench's build folder.
@@ -50,7 +52,10 @@ Testbench
        every QP. A doorbell makes it take the posted WQEs in index order and
        decide each message as a whole: the region checks at the responder,
        the bytes placed, the QP errors and every completion entry with its
-       fields.
+       fields. A READ copies the responder's bytes into the requester's
+       image and an atomic runs once on the responder's image, both at the
+       point of the doorbell, so a later WQE of the QP sees their effect.
+       The READ and atomic part is in ``gdr_model_ra.c``.
    * - Frame checker (``check_frames.py``)
      - Parses Ethernet, 802.1Q, IPv4 or IPv6 and UDP with Scapy and the
        transport header by the specification's offsets. Checks the IP and
@@ -80,11 +85,15 @@ Checks on every run
        end no expected entry may remain.
    * - Exactly-once placement
      - Every engine write is checked when it happens: each byte must belong
-       to a message target, a context line's RSP and REQ, a CQ ring or an
-       MSI address. At the end each target byte must hold the model's value
-       and have been written at least once and at most once more than the
-       number of corrupted or MAC-error copies of its packet that the link
-       delivered. Every other tracked byte must be unchanged.
+       to a message target, a context line's RSP, REQ and REC, a CQ ring or
+       an MSI address. At the end each target byte must hold the model's
+       value and have been written at least once and at most once more than
+       the number of corrupted or MAC-error copies of its packet (WRITE or
+       READ response) that the link delivered. A byte that several messages
+       write, such as a WRITE's byte that an atomic then updates, may be
+       written once per message. A compare-and-swap that misses may write
+       its unchanged value once or not at all. Every other tracked byte must
+       be unchanged.
    * - Window
      - An ACK may cover with ``cum_psn`` and its SACK ranges only PSNs that
        the link delivered intact. Forged copies beyond the window must be
@@ -96,6 +105,12 @@ Checks on every run
        the frame's first beat. Only cycles in which the engine's transmit
        valid was low count, because a retransmission confirmed before the
        ACK arrived may wait behind other frames.
+   * - No answered READ or atomic sent again
+     - A READ request or atomic counts as answered when all its responses
+       have reached the requester intact, whatever the ACKs say. It must not
+       leave again 64 transmit-idle cycles after that, and a READ
+       re-request must start at a response boundary that the requester had
+       not received 64 transmit-idle cycles before.
    * - Stream and AXI rules
      - Transmit beats full except the last, contiguous last ``tkeep``, no
        idle cycle inside a frame, payload held until taken, ``tuser`` 0.
@@ -214,11 +229,67 @@ Test plan
      - DR-02, DR-17
      - Passes on the RTL
 
-The throughput and selective-recovery targets, SEND, READ, atomics, the
-sequence-number wrap with holes on both sides, a timeout meeting its ACK,
-both bitmap pools exhausted and a QP in error with reads in flight have no
-top-level test yet. The reference model covers WRITE and WRITE with
-immediate only.
+.. list-table:: READ and atomic tests
+   :header-rows: 1
+   :widths: 16 44 22 18
+
+   * - Test
+     - What it checks
+     - Covers
+     - Status
+   * - ``read_basic``
+     - READs of 1 byte to 3 MTU + 5 at every MTU and framing, unaligned at
+       both ends, from doorbells and inline doorbells, in both directions
+       and next to the PSN wrap. READs whose source and target cross 4 KB
+       and 2 MB page boundaries. Compare-and-swap hit and miss,
+       fetch-and-add with a carry out of the low word, two atomics on one
+       address. A WRITE followed under one doorbell by a fetch-and-add and
+       a READ of the same bytes. A fenced WRITE over a READ's source.
+       READs, atomics and WRITEs mixed under one doorbell
+     - READ and atomic operation, DR-12
+     - Fails on the RTL, known issue
+   * - ``read_loss``
+     - A lost READ request. A lost first, middle and last response of a
+       5-response READ. Reordered and duplicated responses. A lost atomic
+       response, answered from the replay record, and an atomic after it on
+       the same address. Duplicate atomics made by the link. A duplicate of
+       a READ held behind a lost WRITE to the same bytes. 33 READs with the
+       first lost. A lost response while 300 later WRITEs close the window.
+       A fenced and an unfenced WRITE over a READ whose first response is
+       lost, the unfenced one checked byte by byte against the data before
+       and after the WRITE. Atomics on each side of the PSN wrap with the
+       first response lost and the second duplicated. A READ of 300 MTUs
+       and 77 bytes under random drops, duplicates, reordering and
+       corruption
+     - DR-01, DR-11, DR-13, DR-14, DR-15, DR-18, DR-20, DR-21, DR-22
+     - Fails on the RTL, known issue
+   * - ``atomic_replay``
+     - Eight QPs in one responder cache set run four atomics each with
+       every third atomic response lost and the responder's memory
+       stalled, so atomics meet evictions while on AXI. Then 64 QPs run
+       one atomic each and go idle, and another QP runs eight atomics
+     - DR-16, DR-19
+     - Fails on the RTL, known issue
+   * - ``read_error``
+     - A requester QP moved to error by MODIFY while its READ responses
+       are placed, then a flushed READ. A responder QP moved to error while
+       its READ data is read, so the requester reaches its retry limit. A
+       responder QP reset with 31 READs held behind a lost one. Then 31
+       READs behind a lost one on another QP, none of which may be refused
+       for want of a response entry
+     - QP in error with reads in flight, DR-22
+     - Fails on the RTL, known issue
+
+The throughput and selective-recovery targets, SEND, the sequence-number
+wrap with holes on both sides, a timeout meeting its ACK and both bitmap
+pools exhausted have no top-level test yet. The reference model covers
+WRITE, WRITE with immediate, READ and atomics.
+
+The READ and atomic tests fail on this version, because it refuses READ and
+atomic WQEs (*Geldrop-RDMA Interface Specification*, "Not built in this
+version"). The bench places context lines 256 bytes apart, as this version
+does, and the stride is one constant (``GM_LINE_BYTES``) to change when the
+512-byte line is built.
 
 Mutations
 =========
@@ -278,3 +349,12 @@ Open points
   tests do not use it.
 * ``byte_len`` and ``imm`` of flushed and error entries are not given, so
   the bench does not compare them.
+* Whether a compare-and-swap that misses writes its unchanged value back is
+  not given, so the bench allows one write or none.
+* A READ "may return" the data of a later unfenced WRITE of its QP. The
+  ordering table gives a re-request as an example, while the review
+  finding limits it to the re-requested range. The bench accepts the old or
+  the new value in every byte of the READ and reports how many bytes hold
+  the new data.
+* When a QP is cut by an error while its READs run, the READ targets may
+  hold any part of the data, and the bench does not compare them.
