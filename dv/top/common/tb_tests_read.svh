@@ -222,6 +222,15 @@ task automatic wait_seen(input int e, input int which, input longint count, inpu
         ));
 endtask
 
+// Wait for the model's completions, and end the test at the first step that misses them
+task automatic wait_step(input string what, input int limit = 400000);
+  wait_complete(what, limit);
+  if (tb_outstanding(0) + tb_outstanding(1) != 0) begin
+    $display("tb: stopping after %s, since the later steps build on it", what);
+    finish_test();
+  end
+endtask
+
 // Move a QP to error or reset through MODIFY, as software does
 task automatic modify_state(input int e, input int qpn, input int state);
   tb_qp_state(e, qpn, state);
@@ -249,7 +258,7 @@ task automatic test_read_basic();
   post_read(1, 16'h0134, 2500, -1, -1, RING_INLINE);
   post_read(1, 16'h0134, 1, -1, -1, RING_INLINE);
   post_read(1, 16'h0134, 5000);
-  wait_complete("READ lengths");
+  wait_step("READ lengths");
 
   $display("tb: READs across 4 KB and 2 MB page boundaries");
   post_read(0, 16'h0031, 5000, straddle(0, 0, 37, 5000), straddle(1, 0, 1000, 5000));
@@ -258,7 +267,7 @@ task automatic test_read_basic();
   post_read(0, 16'h0033, 12000, straddle(0, 1, 2049, 12000), straddle(1, 1, 11, 12000), RING_SQ,
             0, huge_key[0], huge_key[1]);
   post_read(1, 16'h0134, 3000, straddle(1, 0, 1, 3000), straddle(0, 0, 4095, 3000));
-  wait_complete("page boundaries");
+  wait_step("page boundaries");
 
   $display("tb: compare-and-swap hit and miss, fetch-and-add with carry");
   begin
@@ -273,7 +282,7 @@ task automatic test_read_basic();
     post_atomic(1, 16'h0134, WQE_CMP_SWAP, slot, tb_model_value(0, data_key[0], slot), 7,
                 RING_INLINE);
   end
-  wait_complete("atomics");
+  wait_step("atomics");
 
   $display("tb: WRITE, then fetch-and-add and READ of the same bytes");
   for (int pair = 0; pair < 3; pair++) begin
@@ -282,7 +291,7 @@ task automatic test_read_basic();
     post_atomic(0, 16'h0031 + pair, WQE_FETCH_ADD, target + 8, 0, 3, RING_NONE);
     post_read(0, 16'h0031 + pair, 96, -1, target);
   end
-  wait_complete("WRITE then atomic");
+  wait_step("WRITE then atomic");
 
   $display("tb: fenced WRITE over the bytes a READ takes");
   begin
@@ -291,7 +300,7 @@ task automatic test_read_basic();
     post_write(0, 16'h0032, 3000, WQE_WRITE, RING_SQ, -1, source, WQE_FENCE);
     post_atomic(0, 16'h0032, WQE_FETCH_ADD, atomic_slot(1), 0, 9, RING_SQ, WQE_FENCE);
   end
-  wait_complete("fenced WRITE");
+  wait_step("fenced WRITE");
 
   $display("tb: mixed READs, atomics and WRITEs under one doorbell");
   for (int i = 0; i < 24; i++) begin
@@ -303,7 +312,7 @@ task automatic test_read_basic();
     endcase
   end
   ring_sq(0, 16'h0033);
-  wait_complete("mixed work");
+  wait_step("mixed work");
   final_checks();
 endtask
 
@@ -322,36 +331,36 @@ task automatic test_read_loss();
   $display("tb: lost READ request");
   impair(0, OP_READ_REQ, 0);
   post_read(0, QP, 3000);
-  wait_complete("lost READ request");
+  wait_step("lost READ request");
   settle();
 
   $display("tb: lost first, middle and last READ responses");
   for (int nth = 0; nth < 5; nth += 2) begin
     impair(1, OP_READ_RESP, nth);
     post_read(0, QP, 5 * 1024 - 100);
-    wait_complete($sformatf("lost READ response %0d of 5", nth));
+    wait_step($sformatf("lost READ response %0d of 5", nth));
     settle();
   end
 
   $display("tb: reordered and duplicated READ responses");
   impair(1, OP_READ_RESP, 0, LINK_DELAY, 3000);
   post_read(0, QP, 4 * 1024);
-  wait_complete("reordered READ responses");
+  wait_step("reordered READ responses");
   settle();
   impair(1, OP_READ_RESP, 1, LINK_DUPLICATE, 100);
   impair(1, OP_READ_RESP, 3, LINK_DUPLICATE, 2000);
   post_read(0, QP, 4 * 1024 - 1);
-  wait_complete("duplicated READ responses");
+  wait_step("duplicated READ responses");
   settle();
 
   $display("tb: lost atomic response answered from the replay record");
   slot = atomic_slot(1);
   impair(1, OP_ATOMIC_RESP, 0);
   post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 5);
-  wait_complete("lost atomic response");
+  wait_step("lost atomic response");
   settle();
   post_atomic(0, QP, WQE_CMP_SWAP, slot, tb_model_value(1, data_key[1], slot), 11);
-  wait_complete("atomic after the replay");
+  wait_step("atomic after the replay");
   settle();
 
   $display("tb: duplicate atomics made by the link");
@@ -359,7 +368,7 @@ task automatic test_read_loss();
   impair(0, OP_CMP_SWAP, 0, LINK_DUPLICATE, 1500);
   post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 1, RING_NONE);
   post_atomic(0, QP, WQE_CMP_SWAP, slot, 0, 12);
-  wait_complete("duplicate atomics");
+  wait_step("duplicate atomics");
   settle();
 
   $display("tb: duplicate of a held READ before the missing WRITE ahead of it is repaired");
@@ -369,7 +378,7 @@ task automatic test_read_loss();
     impair(0, OP_READ_REQ, 0, LINK_DUPLICATE, 100);
     post_write(0, QP, 600, WQE_WRITE, RING_NONE, -1, target);
     post_read(0, QP, 600, -1, target);
-    wait_complete("held READ duplicate");
+    wait_step("held READ duplicate");
     settle();
   end
 
@@ -377,7 +386,7 @@ task automatic test_read_loss();
   impair(0, OP_READ_REQ, 0);
   for (int i = 0; i < 33; i++) post_read(0, QP, 100 + 37 * i, -1, -1, RING_NONE);
   ring_sq(0, QP);
-  wait_complete("33 READs");
+  wait_step("33 READs");
   settle();
 
   $display("tb: lost READ response while later WRITEs close the window");
@@ -385,7 +394,7 @@ task automatic test_read_loss();
   post_read(0, QP, 4 * 1024, -1, -1, RING_NONE);
   for (int i = 0; i < 300; i++) post_write(0, QP, 1 + int'($urandom % 32), WQE_WRITE, RING_NONE);
   ring_sq(0, QP);
-  wait_complete("window closed behind a READ");
+  wait_step("window closed behind a READ");
   settle();
 
   $display("tb: fenced WRITE after a READ whose first response is lost");
@@ -394,7 +403,7 @@ task automatic test_read_loss();
     impair(1, OP_READ_RESP, 0);
     post_read(0, QP, 2048, -1, source, RING_NONE);
     post_write(0, QP, 2048, WQE_WRITE, RING_SQ, -1, source, WQE_FENCE);
-    wait_complete("fenced WRITE under loss");
+    wait_step("fenced WRITE under loss");
     settle();
   end
 
@@ -409,7 +418,7 @@ task automatic test_read_loss();
     impair(1, OP_READ_RESP, 0);
     post_read(0, QP, 2048, target, source, RING_NONE);
     post_write(0, QP, 2048, WQE_WRITE, RING_SQ, -1, source);
-    wait_complete("unfenced WRITE under loss");
+    wait_step("unfenced WRITE under loss");
     settle();
 
     // Each byte holds the data before or after the WRITE
@@ -435,7 +444,7 @@ task automatic test_read_loss();
   impair(0, OP_FETCH_ADD, 1, LINK_DUPLICATE, 300);
   post_atomic(0, WRAP_QP, WQE_FETCH_ADD, slot, 0, 3, RING_NONE);
   post_atomic(0, WRAP_QP, WQE_FETCH_ADD, slot, 0, 4);
-  wait_complete("atomics across the PSN wrap");
+  wait_step("atomics across the PSN wrap");
   settle();
 
   $display("tb: READ longer than 256 MTUs under random loss");
@@ -443,7 +452,7 @@ task automatic test_read_loss();
   post_read(0, QP, 300 * 1024 + 77, huge_buffer(0, 300 * 1024 + 77), huge_buffer(1, 300 * 1024 + 77),
             RING_SQ, 0, huge_key[0], huge_key[1]);
   post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 100);
-  wait_complete("long READ under loss", 2000000);
+  wait_step("long READ under loss", 2000000);
   for (int d = 0; d < ENGINES; d++) tb_link_config(d, 0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 40);
   $display("tb: requester sent %0d READ requests and %0d atomics, and received %0d and %0d responses",
            tb_read_count(0, SEEN_READ_REQUESTS), tb_read_count(0, SEEN_ATOMICS),
@@ -478,18 +487,18 @@ task automatic test_atomic_replay();
     end
   end
   for (int i = 0; i < SET_QPS; i++) ring_sq(0, 16'h0061 + i);
-  wait_complete("atomics with evictions", 1000000);
+  wait_step("atomics with evictions", 1000000);
   set_stall(1, 0);
   settle();
 
   $display("tb: %0d QPs each run one atomic and go idle", IDLE_QPS);
   for (int i = 0; i < IDLE_QPS; i++) post_atomic(0, 16'h0800 + i, WQE_FETCH_ADD, atomic_slot(1), 0, i);
-  wait_complete("one atomic per QP", 1000000);
+  wait_step("one atomic per QP", 1000000);
 
   $display("tb: another QP's atomics after them");
   for (int i = 0; i < 8; i++) post_atomic(0, 16'h0070, WQE_FETCH_ADD, atomic_slot(1), 0, i, RING_NONE);
   ring_sq(0, 16'h0070);
-  wait_complete("atomics after the idle QPs", 1000000);
+  wait_step("atomics after the idle QPs", 1000000);
   final_checks();
 endtask
 
@@ -513,7 +522,7 @@ task automatic test_read_error();
   modify_state(0, 16'h0071, 2);
   tb_read_cut(0, 16'h0071, STATUS_FLUSHED, 1);
   post_read(0, 16'h0071, 100);
-  wait_complete("requester cut");
+  wait_step("requester cut");
   quiesce();
 
   $display("tb: responder QP moved to error while its READ data is read");
@@ -526,7 +535,7 @@ task automatic test_read_error();
   tb_read_cut(1, 16'h0172, STATUS_FLUSHED, 1);
   tb_read_cut(0, 16'h0072, STATUS_RETRY, 1);
   set_stall(1, 0);
-  wait_complete("responder cut", 400000);
+  wait_step("responder cut", 400000);
   quiesce();
 
   $display("tb: responder QP reset with READs held");
@@ -542,7 +551,7 @@ task automatic test_read_error();
   modify_state(1, 16'h0173, 0);
   tb_read_cut(0, 16'h0073, STATUS_RETRY, 0);
   relax(1, 16'h0173);
-  wait_complete("responder reset", 400000);
+  wait_step("responder reset", 400000);
   settle();
 
   // With all 32 entries free, 30 READs behind a lost one are held and none is refused
@@ -554,7 +563,7 @@ task automatic test_read_error();
     impair(0, OP_READ_REQ, 0);
     for (int i = 0; i < 31; i++) post_read(0, 16'h0074, 64 + i, -1, -1, RING_NONE);
     ring_sq(0, 16'h0074);
-    wait_complete("31 READs after the reset");
+    wait_step("31 READs after the reset");
     settle();
     reg_read(1, REG_RX_DROP_RESOURCE, refused_after);
     check(refused_after == refused, $sformatf(
