@@ -272,7 +272,8 @@ Test plan
      - Fails on the RTL, known issue
    * - ``read_error``
      - A requester QP moved to error by MODIFY while its READ responses
-       are placed, then a flushed READ. A responder QP moved to error while
+       are placed and the payload of a WRITE behind the READ is read, then
+       a flushed READ. A responder QP moved to error while
        its READ data is read, so the requester reaches its retry limit. A
        responder QP reset with 31 READs held behind a lost one. Then 31
        READs behind a lost one on another QP, none of which may be refused
@@ -336,6 +337,19 @@ run.
      - ``latency`` (receive latency one cycle over the derivation)
    * - Phase bit not toggled at the ring wrap
      - ``write_basic`` when its CQ wraps (not yet sized to wrap)
+   * - A duplicate atomic older than ``epsn`` executed again instead of
+       answered from its record
+     - ``read_loss`` (fetch-and-add result applied twice)
+   * - A duplicate of a held READ executed at once
+     - ``read_loss`` (READ returns the bytes from before the lost WRITE)
+   * - An atomic's read issued before the earlier WRITE's write responses
+     - ``read_basic`` (fetch-and-add misses the written value)
+   * - A re-request for the whole READ instead of the missing range
+     - ``read_loss`` (response re-requested after it arrived)
+   * - Held READ response entries kept after a MODIFY to RESET
+     - ``read_error`` (READs refused for want of an entry)
+   * - Compare-and-swap writes on a miss with the swap value
+     - ``read_basic`` (slot holds the swap value)
 
 Open points
 ===========

@@ -472,7 +472,6 @@ int gm_post_recv(int engine, uint32_t qpn, uint16_t producer) {
 void gm_set_lenient(int engine, uint32_t qpn) {
   gm_qp *qp = gm_qp_get(engine, qpn);
   int side;
-  int i;
   if (!qp) return;
   qp->lenient = 1;
   qp->last_index[0] = (int)(qp->head[0] ? qp->head[0]->wqe_index : qp->sq_next) - 1;
@@ -484,6 +483,14 @@ void gm_set_lenient(int engine, uint32_t qpn) {
     }
     qp->tail[side] = NULL;
   }
+  gm_qp_loosen(engine, qpn);
+}
+
+/* Let every byte a QP's messages target hold any value */
+void gm_qp_loosen(int engine, uint32_t qpn) {
+  gm_qp *qp = gm_qp_get(engine, qpn);
+  int i;
+  if (!qp) return;
   for (i = 0; i < qp->range_count; i++) {
     gm_range *range = &qp->ranges[i];
     uint64_t offset;

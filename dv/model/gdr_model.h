@@ -103,6 +103,7 @@ void gm_qp_forget(int engine, uint32_t qpn);
 int gm_post_send(int engine, uint32_t qpn, uint16_t producer);
 int gm_post_recv(int engine, uint32_t qpn, uint16_t producer);
 void gm_set_lenient(int engine, uint32_t qpn);
+void gm_qp_loosen(int engine, uint32_t qpn);
 int gm_translate(int engine, uint32_t key, uint64_t va, uint64_t *pa);
 uint32_t gm_qp_next_psn(int engine, uint32_t qpn);
 uint32_t gm_qp_epsn(int engine, uint32_t qpn);

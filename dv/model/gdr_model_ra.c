@@ -271,28 +271,15 @@ void gm_read_atomic(int engine, uint32_t qpn, const uint8_t *wqe) {
   }
 }
 
-/* A QP cut by an error while its READs run: the oldest open WQE takes the status, later ones are
-   flushed, and READ targets may hold any part of the data */
+/* A QP cut by an error while its messages run: the oldest open WQE takes the status, later ones
+   are flushed, and every target of the QP may hold any part of its data */
 void gm_read_cut(int engine, uint32_t qpn, uint8_t first_status, int may_complete) {
   gm_cqe *cqe = gm_qp_pending(engine, qpn, 0);
   uint8_t status = first_status;
-  uint32_t bucket;
   for (; cqe; cqe = cqe->next) {
     cqe->status_mask = (uint8_t)((may_complete ? cqe->status_mask : 0u) | (1u << status));
     status = GM_ST_FLUSHED;
   }
-  for (bucket = 0; bucket < GM_READ_BUCKETS; bucket++) {
-    gm_read_record *record;
-    for (record = gm_reads[engine][bucket]; record; record = record->next) {
-      uint32_t i;
-      if (record->qpn != qpn) continue;
-      for (i = 0; i < record->len; i++) {
-        uint64_t pa;
-        if (gm_translate(engine, record->key, record->laddr + i, &pa)) {
-          gm_mem_page(gm_image(engine), pa, 1)->tag[pa & (GM_PAGE - 1)] |= GM_TAG_ANY;
-        }
-      }
-    }
-  }
+  gm_qp_loosen(engine, qpn);
   gm_qp_fail(engine, qpn);
 }

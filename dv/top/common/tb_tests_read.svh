@@ -514,13 +514,16 @@ task automatic test_read_error();
   engine_enable(0);
   engine_enable(1);
 
-  $display("tb: requester QP moved to error while its READ responses are placed");
+  // A WRITE behind the READ keeps the requester's payload reads on AXI at the cut
+  $display("tb: requester QP moved to error while READ responses are placed and WRITE payload is read");
   baseline = tb_read_count(0, SEEN_READ_RESPONSES);
-  post_read(0, 16'h0071, 128 * 1024, huge_buffer(0, 128 * 1024), huge_buffer(1, 128 * 1024), RING_SQ,
-            0, huge_key[0], huge_key[1]);
+  post_read(0, 16'h0071, 128 * 1024, huge_buffer(0, 128 * 1024), huge_buffer(1, 128 * 1024),
+            RING_NONE, 0, huge_key[0], huge_key[1]);
+  post_write(0, 16'h0071, 64 * 1024);
   wait_seen(0, SEEN_READ_RESPONSES, baseline + 1, 100000);
   modify_state(0, 16'h0071, 2);
   tb_read_cut(0, 16'h0071, STATUS_FLUSHED, 1);
+  relax(1, 16'h0171);
   post_read(0, 16'h0071, 100);
   wait_step("requester cut");
   quiesce();
