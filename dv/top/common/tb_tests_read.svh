@@ -315,6 +315,7 @@ task automatic test_read_basic();
   wait_step("mixed work");
   final_checks();
 endtask
+`TB_REGISTER_TEST(read_basic)
 
 task automatic test_read_loss();
   localparam int QP = 16'h0051;
@@ -459,6 +460,7 @@ task automatic test_read_loss();
            tb_read_count(0, SEEN_READ_RESPONSES), tb_read_count(0, SEEN_ATOMIC_RESPONSES));
   final_checks();
 endtask
+`TB_REGISTER_TEST(read_loss)
 
 task automatic test_atomic_replay();
   localparam int SET_QPS = 8;
@@ -501,6 +503,7 @@ task automatic test_atomic_replay();
   wait_step("atomics after the idle QPs", 1000000);
   final_checks();
 endtask
+`TB_REGISTER_TEST(atomic_replay)
 
 task automatic test_read_error();
   localparam int MTU_4K = 2;
@@ -575,3 +578,4 @@ task automatic test_read_error();
   end
   final_checks();
 endtask
+`TB_REGISTER_TEST(read_error)
