@@ -485,10 +485,9 @@ task automatic test_atomic_replay();
   for (int round = 0; round < 4; round++) begin
     for (int i = 0; i < SET_QPS; i++) begin
       post_atomic(0, 16'h0061 + i, round % 2 ? WQE_CMP_SWAP : WQE_FETCH_ADD, slots[i],
-                  tb_model_value(1, data_key[1], slots[i]), 64'h100 + i, RING_NONE);
+                  tb_model_value(1, data_key[1], slots[i]), 64'h100 + i);
     end
   end
-  for (int i = 0; i < SET_QPS; i++) ring_sq(0, 16'h0061 + i);
   wait_step("atomics with evictions", 1000000);
   set_stall(1, 0);
   settle();
