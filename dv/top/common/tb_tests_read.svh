@@ -116,7 +116,8 @@ function automatic longint straddle(input int e, input bit huge, input int below
   longint next = huge ? huge_next[e] : data_next[e];
   longint va = ((next + below + page - 1) & ~(page - 1)) - below;
   longint after = (va + len + 127) & ~longint'(63);
-  if (after > (huge ? huge_end[e] : region_end[e])) fail($sformatf("engine %0d region exhausted", e));
+  if (after > (huge ? huge_end[e] : region_end[e]))
+    fail($sformatf("engine %0d region exhausted", e));
   if (huge) huge_next[e] = after;
   else data_next[e] = after;
   return va;
@@ -147,8 +148,8 @@ endtask
 
 // Post a READ into laddr on engine e from raddr at the peer
 task automatic post_read(input int e, input int qpn, input int len, input longint laddr = -1,
-                         input longint raddr = -1, input ring_e ring = RING_SQ,
-                         input int flags = 0, input int lkey = -1, input int rkey = -1);
+                         input longint raddr = -1, input ring_e ring = RING_SQ, input int flags = 0,
+                         input int lkey = -1, input int rkey = -1);
   bit [511:0] record;
   int index = int'(sq_producer[e][qpn] & 16'hFFFF);
   longint target = laddr >= 0 ? laddr : buffer(e, len);
@@ -178,8 +179,9 @@ task automatic post_atomic(input int e, input int qpn, input int opcode, input l
   bit [511:0] record;
   int index = int'(sq_producer[e][qpn] & 16'hFFFF);
   longint laddr = atomic_slot(e);
-  void'(tb_wqe(e, qpn, index, opcode, flags, 8, laddr, raddr, data_key[1-e], data_key[e], 0, record
-        ));
+  void'(tb_wqe(
+      e, qpn, index, opcode, flags, 8, laddr, raddr, data_key[1-e], data_key[e], 0, record
+  ));
   tb_wqe_operands(e, qpn, index, compare, swap_add);
   record[447:384] = compare;
   record[511:448] = swap_add;
@@ -207,7 +209,9 @@ endtask
 
 task automatic wait_seen(input int e, input int which, input longint count, input int limit);
   int waited = 0;
-  while (tb_read_count(e, which) < count && waited < limit) begin
+  while (tb_read_count(
+      e, which
+  ) < count && waited < limit) begin
     @(posedge clk);
     waited++;
   end
@@ -238,7 +242,7 @@ task automatic modify_state(input int e, input int qpn, input int state);
 endtask
 
 task automatic test_read_basic();
-  int mtu_code[3] = '{0, 1, 2};
+  int mtu_code  [3] = '{0, 1, 2};
   int pair_flags[3] = '{0, QP_IPV6 | QP_VLAN, QP_VLAN};
   reset_both();
   setup_read_engines();
@@ -264,8 +268,8 @@ task automatic test_read_basic();
   post_read(0, 16'h0031, 5000, straddle(0, 0, 37, 5000), straddle(1, 0, 1000, 5000));
   post_read(0, 16'h0032, 9000, straddle(0, 0, 4000, 9000), straddle(1, 1, 3001, 9000), RING_SQ, 0,
             -1, huge_key[1]);
-  post_read(0, 16'h0033, 12000, straddle(0, 1, 2049, 12000), straddle(1, 1, 11, 12000), RING_SQ,
-            0, huge_key[0], huge_key[1]);
+  post_read(0, 16'h0033, 12000, straddle(0, 1, 2049, 12000), straddle(1, 1, 11, 12000), RING_SQ, 0,
+            huge_key[0], huge_key[1]);
   post_read(1, 16'h0134, 3000, straddle(1, 0, 1, 3000), straddle(0, 0, 4095, 3000));
   wait_step("page boundaries");
 
@@ -306,8 +310,9 @@ task automatic test_read_basic();
   for (int i = 0; i < 24; i++) begin
     case (i % 3)
       0: post_read(0, 16'h0033, 1 + int'($urandom % 9000), -1, -1, RING_NONE);
-      1: post_atomic(0, 16'h0033, $urandom % 2 ? WQE_FETCH_ADD : WQE_CMP_SWAP, atomic_slot(1), 0,
-                     longint'($urandom), RING_NONE);
+      1:
+      post_atomic(0, 16'h0033, $urandom % 2 ? WQE_FETCH_ADD : WQE_CMP_SWAP, atomic_slot(1), 0,
+                  longint'($urandom), RING_NONE);
       default: post_write(0, 16'h0033, 1 + int'($urandom % 6000), WQE_WRITE, RING_NONE);
     endcase
   end
@@ -430,13 +435,19 @@ task automatic test_read_loss();
       if (seen != int'(old_bytes[i])) mixed++;
       if (seen != int'(old_bytes[i]) && i >= 1024) outside++;
       if (seen != int'(old_bytes[i]) && seen != after) begin
-        fail($sformatf("unfenced READ byte %0d is 0x%02h, neither 0x%02h before the WRITE nor 0x%02h after",
-                       i, seen, old_bytes[i], after));
+        fail($sformatf(
+             "unfenced READ byte %0d is 0x%02h, neither 0x%02h before the WRITE nor 0x%02h after",
+             i,
+             seen,
+             old_bytes[i],
+             after
+             ));
         break;
       end
     end
-    $display("tb: %0d bytes of the unfenced READ hold the WRITE's data, %0d outside the lost response",
-             mixed, outside);
+    $display(
+        "tb: %0d bytes of the unfenced READ hold the WRITE's data, %0d outside the lost response",
+        mixed, outside);
   end
 
   $display("tb: atomics on each side of the PSN wrap, the second duplicated");
@@ -450,14 +461,15 @@ task automatic test_read_loss();
 
   $display("tb: READ longer than 256 MTUs under random loss");
   for (int d = 0; d < ENGINES; d++) tb_link_config(d, 10, 5, 10, 5, 0, 0, 0, 100, 0, 0, 40);
-  post_read(0, QP, 300 * 1024 + 77, huge_buffer(0, 300 * 1024 + 77), huge_buffer(1, 300 * 1024 + 77),
-            RING_SQ, 0, huge_key[0], huge_key[1]);
+  post_read(0, QP, 300 * 1024 + 77, huge_buffer(0, 300 * 1024 + 77), huge_buffer(1, 300 * 1024 + 77
+            ), RING_SQ, 0, huge_key[0], huge_key[1]);
   post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 100);
   wait_step("long READ under loss", 2000000);
   for (int d = 0; d < ENGINES; d++) tb_link_config(d, 0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 40);
-  $display("tb: requester sent %0d READ requests and %0d atomics, and received %0d and %0d responses",
-           tb_read_count(0, SEEN_READ_REQUESTS), tb_read_count(0, SEEN_ATOMICS),
-           tb_read_count(0, SEEN_READ_RESPONSES), tb_read_count(0, SEEN_ATOMIC_RESPONSES));
+  $display(
+      "tb: requester sent %0d READ requests and %0d atomics, and received %0d and %0d responses",
+      tb_read_count(0, SEEN_READ_REQUESTS), tb_read_count(0, SEEN_ATOMICS), tb_read_count(
+      0, SEEN_READ_RESPONSES), tb_read_count(0, SEEN_ATOMIC_RESPONSES));
   final_checks();
 endtask
 `TB_REGISTER_TEST(read_loss)
@@ -470,7 +482,8 @@ task automatic test_atomic_replay();
   setup_read_engines();
 
   // Responder QPs of one cache set, so the atomics meet evictions
-  for (int i = 0; i < SET_QPS; i++) connect(0, 16'h0061 + i, 256 * (i + 1) + 16'h21, QP_READ_ATOMIC, 0);
+  for (int i = 0; i < SET_QPS; i++)
+    connect(0, 16'h0061 + i, 256 * (i + 1) + 16'h21, QP_READ_ATOMIC, 0);
   for (int i = 0; i < IDLE_QPS; i++) connect(0, 16'h0800 + i, 16'h0900 + i, QP_READ_ATOMIC, 0);
   connect(0, 16'h0070, 16'h0170, QP_READ_ATOMIC, 0);
   engine_enable(0);
@@ -493,11 +506,13 @@ task automatic test_atomic_replay();
   settle();
 
   $display("tb: %0d QPs each run one atomic and go idle", IDLE_QPS);
-  for (int i = 0; i < IDLE_QPS; i++) post_atomic(0, 16'h0800 + i, WQE_FETCH_ADD, atomic_slot(1), 0, i);
+  for (int i = 0; i < IDLE_QPS; i++)
+    post_atomic(0, 16'h0800 + i, WQE_FETCH_ADD, atomic_slot(1), 0, i);
   wait_step("one atomic per QP", 1000000);
 
   $display("tb: another QP's atomics after them");
-  for (int i = 0; i < 8; i++) post_atomic(0, 16'h0070, WQE_FETCH_ADD, atomic_slot(1), 0, i, RING_NONE);
+  for (int i = 0; i < 8; i++)
+    post_atomic(0, 16'h0070, WQE_FETCH_ADD, atomic_slot(1), 0, i, RING_NONE);
   ring_sq(0, 16'h0070);
   wait_step("atomics after the idle QPs", 1000000);
   final_checks();
@@ -517,7 +532,8 @@ task automatic test_read_error();
   engine_enable(1);
 
   // A WRITE behind the READ keeps the requester's payload reads on AXI at the cut
-  $display("tb: requester QP moved to error while READ responses are placed and WRITE payload is read");
+  $display(
+      "tb: requester QP moved to error while READ responses are placed and WRITE payload is read");
   baseline = tb_read_count(0, SEEN_READ_RESPONSES);
   post_read(0, 16'h0071, 128 * 1024, huge_buffer(0, 128 * 1024), huge_buffer(1, 128 * 1024),
             RING_NONE, 0, huge_key[0], huge_key[1]);
@@ -533,8 +549,8 @@ task automatic test_read_error();
   $display("tb: responder QP moved to error while its READ data is read");
   set_stall(1, 40);
   baseline = tb_read_count(0, SEEN_READ_RESPONSES);
-  post_read(0, 16'h0072, 128 * 1024, huge_buffer(0, 128 * 1024), huge_buffer(1, 128 * 1024), RING_SQ,
-            0, huge_key[0], huge_key[1]);
+  post_read(0, 16'h0072, 128 * 1024, huge_buffer(0, 128 * 1024), huge_buffer(1, 128 * 1024),
+            RING_SQ, 0, huge_key[0], huge_key[1]);
   wait_seen(0, SEEN_READ_RESPONSES, baseline + 1, 100000);
   modify_state(1, 16'h0172, 2);
   tb_read_cut(1, 16'h0172, STATUS_FLUSHED, 1);
@@ -573,7 +589,8 @@ task automatic test_read_error();
     reg_read(1, REG_RX_DROP_RESOURCE, refused_after);
     check(refused_after == refused, $sformatf(
           "no READ refused for want of a response entry after the reset (%0d refused)",
-          refused_after - refused));
+          refused_after - refused
+          ));
   end
   final_checks();
 endtask
