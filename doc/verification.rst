@@ -306,9 +306,12 @@ WRITE, WRITE with immediate, READ and atomics.
 
 The READ and atomic tests fail on this version, because it refuses READ and
 atomic WQEs (*Geldrop-RDMA Interface Specification*, "Not built in this
-version"). The bench places context lines 256 bytes apart, as this version
-does, and the stride is one constant (``GM_LINE_BYTES``) to change when the
-512-byte line is built.
+version"). A READ test ends at the first step whose completions do not
+arrive, since the later steps build on it. On seed 1 each of the four stops
+at its first step: the refused QP is put in error, but no completion entry
+is written for the refused WQE or the ones after it. The bench places
+context lines 256 bytes apart, as this version does, and the stride is one
+constant (``GM_LINE_BYTES``) to change when the 512-byte line is built.
 
 Mutations
 =========
