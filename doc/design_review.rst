@@ -41,7 +41,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        and the replay entry alive.
      - ``read_loss``, a two-engine test. It drops an atomic response, whose
        retransmission must be answered from the replay record with memory
-       showing one execution, and the last response of a READ. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue.
+       showing one execution, and the last response of a READ. The test fails
+       on this version, which refuses READ and atomic WQEs, and is a known
+       issue.
    * - DR-02
      - A HEAD is dropped for lack of miss entries and its TAIL then finds
        an entry and commits, so an unplaced packet is acknowledged. Or the
@@ -156,12 +158,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - CFG is kept twice, fills and write-backs take issue slots in the
        pipeline that owns each bank, and one-read, one-write arrays are
        built so that a read and a write never collide.
-     - Partly, by ``tb_ctx_ram`` and ``tb_ram_macro``, unit benches.
-       ``tb_ctx_ram`` writes every pair of byte strobes on one word from
-       both ports in one edge and checks the lane rule on both read ports.
-       ``tb_ram_macro`` runs the RAM wrappers on the ASAP7 macro models with
-       reads meeting writes of their own address. The synthesis run is not
-       covered here.
+     - Partly, by ``tb_ram_macro``, a unit bench. It runs the RAM wrapper
+       on the ASAP7 macro models with reads meeting writes of their own
+       address. The synthesis run is not covered here.
    * - DR-11
      - A READ of 16 MTUs that loses one response re-requests everything
        after it, about 8.5 responses per loss, and a 1 MB READ falls to 89%
@@ -172,9 +171,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        re-requested, and a READ over 256 MTUs is split.
      - ``read_loss``, a two-engine test. It drops the first, middle and last
        response of a READ and runs a READ of 300 MTUs under random loss. The
-       bench fails any re-request that asks again for a response the
-       requester already had. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. The recovery
-       target for READ streams is not measured.
+       bench fails any re-request that asks again for a response the requester
+       already had. The test fails on this version, which refuses READ and
+       atomic WQEs, and is a known issue. The recovery target for READ streams
+       is not measured.
    * - DR-12
      - A WRITE to address X at PSN 10 is placed and its writes still wait
        for their responses when a READ of X at PSN 11 runs. The READ's
@@ -186,8 +186,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        every earlier ticket has its write responses. ACKs do not wait.
      - ``read_basic``, a two-engine test. Under one doorbell a WRITE is
        followed by a fetch-and-add and a READ of the same bytes, against a
-       memory that answers writes after 400 cycles. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. The SEND
-       completion is not covered, because SEND is not built.
+       memory that answers writes after 400 cycles. The test fails on this
+       version, which refuses READ and atomic WQEs, and is a known issue. The
+       SEND completion is not covered, because SEND is not built.
    * - DR-13
      - A READ at PSN 12 arrives ahead of 10 and 11 and is marked and held.
        Its duplicate, still ahead of the expected PSN, is executed at once,
@@ -200,8 +201,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        replay cache (atomic).
      - ``read_loss``, a two-engine test. The link duplicates a READ held
        behind a lost WRITE to the same bytes, and the READ must return the
-       WRITE's data. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. The retransmission
-       protocol model checks the rule (PM-04).
+       WRITE's data. The test fails on this version, which refuses READ and
+       atomic WQEs, and is a known issue. The retransmission protocol model
+       checks the rule (PM-04).
    * - DR-14
      - Eight out-of-order SEND message ends of one QP take its eight
        message-end records. The missing message end at the expected PSN
@@ -214,10 +216,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        packets take an entry only while two are free, and the per-QP limit
        binds only out-of-order message ends.
      - Partly, by ``read_loss``, a two-engine test that holds READ response
-       entries with 33 READs behind a lost one. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. The message-end form is not
-       covered, because message-end records are not built. The
-       retransmission protocol model checks the rule for responder entries
-       (PM-06).
+       entries with 33 READs behind a lost one. The test fails on this
+       version, which refuses READ and atomic WQEs, and is a known issue. The
+       message-end form is not covered, because message-end records are not
+       built. The retransmission protocol model checks the rule for responder
+       entries (PM-06).
    * - DR-15
      - A READ response is lost while 255 later PSNs are outstanding. A
        re-request needs a new PSN, but the READ holds the oldest
@@ -228,8 +231,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        with the missing range and its start offset in the READ request's
        ``offset`` field. The responder executes it as a duplicate READ.
      - ``read_loss``, a two-engine test. A READ loses its second response
-       while 300 WRITEs behind it close the window. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. The retransmission protocol
-       model checks the rule (PM-05).
+       while 300 WRITEs behind it close the window. The test fails on this
+       version, which refuses READ and atomic WQEs, and is a known issue. The
+       retransmission protocol model checks the rule (PM-05).
    * - DR-16
      - QPs that send one atomic and then go idle keep their replay entries,
        because only a later request of the same QP frees them. Once the
@@ -240,9 +244,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        own. Atomic ``k`` of a QP uses record ``k mod 4``, and the requester
        keeps atomics at most four apart, so an idle QP holds no space that
        another QP needs and no atomic is refused for lack of an entry.
-     - ``atomic_replay``, a two-engine test. 64 QPs run one atomic each and
-       go idle, and another QP's atomics must then all complete. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. The retransmission
-       protocol model checks the record rules (PM-12, PM-13).
+     - ``atomic_replay``, a two-engine test. 64 QPs run one atomic each and go
+       idle, and another QP's atomics must then all complete. The test fails
+       on this version, which refuses READ and atomic WQEs, and is a known
+       issue. The retransmission protocol model checks the record rules
+       (PM-12, PM-13).
    * - DR-17
      - Four busy QPs that map to one set stay in the scheduler's ready set
        and keep all four ways pinned for ever. A packet for a fifth QP of
@@ -270,8 +276,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        the held original answers every range (the rule of DR-13).
      - ``read_loss``, a two-engine test. The link duplicates a READ held
        behind a lost WRITE to the same bytes, and the READ must return the
-       WRITE's data. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. The retransmission
-       protocol model checks the rule (PM-04).
+       WRITE's data. The test fails on this version, which refuses READ and
+       atomic WQEs, and is a known issue. The retransmission protocol model
+       checks the rule (PM-04).
    * - DR-19
      - Atomic k of QP 7 is executing when the slot is evicted. Its record is
        written back as not done, and the result lands in the slot's new
@@ -281,11 +288,16 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        pipeline A, which misses and refills like any other event when the
        line has left the cache. The event writes the record only while it
        still holds the atomic's PSN.
-     - ``atomic_replay``, a two-engine test. Eight QPs of one responder
-       cache set run atomics with every third response lost while the
-       responder's memory stalls 30% of its handshakes, and memory must show
-       one execution of each. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. The bench cannot see whether an eviction met an
-       atomic on AXI in a given run.
+     - Partly, by ``tb_ctx_cache``, a unit bench, which steps a replay
+       record with every pipeline A operation and checks that REC arrives
+       with its RSP across misses, evictions, fills and write-backs, and by
+       ``atomic_replay``, a two-engine test. There, eight QPs of one
+       responder cache set run atomics with every third response lost while
+       the responder's memory stalls 30% of its handshakes, and memory must
+       show one execution of each. The two-engine test fails on this
+       version, which refuses READ and atomic WQEs, and is a known issue.
+       Neither bench shows that an eviction met an atomic on AXI in a given
+       run.
    * - DR-20
      - A record left done long ago matches a new atomic with the same PSN
        after the 24-bit wrap, and a duplicate of the new atomic gets the old
@@ -295,10 +307,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        request carries are cleared in pipeline A. They are then unique
        within the window.
      - Partly, by ``read_loss``, a two-engine test. Atomics at PSN 0xFFFFFF
-       and 0 lose the first response and duplicate the second. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. A record left from
-       2^24 PSNs earlier is out of reach of simulation. The protocol model
-       checks that a record is never cleared before the requester holds its
-       result.
+       and 0 lose the first response and duplicate the second. The test fails
+       on this version, which refuses READ and atomic WQEs, and is a known
+       issue. A record left from 2^24 PSNs earlier is out of reach of
+       simulation. The protocol model checks that a record is never cleared
+       before the requester holds its result.
    * - DR-21
      - READ 100 of 16 KB loses response 2, WRITE 101 then writes into the
        same range, and the re-request reads the new bytes, so the buffer
@@ -310,7 +323,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        scheduler.
      - ``read_loss``, a two-engine test. A fenced WRITE over a READ whose
        first response is lost must leave the READ with the old data, and an
-       unfenced one may give each byte the old or the new data. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue.
+       unfenced one may give each byte the old or the new data. The test fails
+       on this version, which refuses READ and atomic WQEs, and is a known
+       issue.
    * - DR-22
      - READs held ahead of a lost head READ fill all 32 response entries,
        and the head's retransmission finds none. When the requester gives
@@ -320,11 +335,16 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        resets or errors the responder QP frees its held entries, and so does
        any other move of the QP to error. An entry with reads on AXI is
        freed after its last read response.
-     - ``read_error``, a two-engine test. 31 READs wait behind a lost one
-       when a MODIFY resets the responder QP. Then 30 READs behind a lost
-       one on another QP must all be held, with none refused for want of an
-       entry. ``read_loss`` runs 33 READs behind a lost one. The test fails on this version, which refuses READ and atomic WQEs, and is a known issue. The MODIFY to ERROR form is
-       covered for a running READ, not for held ones.
+     - Partly, by ``tb_read_atomic``, a unit bench. It flushes a QP with a
+       256 KB READ on AXI and four held READs behind it, and checks that the
+       held entries leave at once, that at most the responses already
+       queued leave afterwards, and that every entry and cell comes back
+       after the last read response. In ``read_error``, a two-engine test,
+       31 READs wait behind a lost one when a MODIFY resets the responder
+       QP, and then 30 READs behind a lost one on another QP must all be
+       held, with none refused for want of an entry. ``read_loss`` runs 33
+       READs behind a lost one. Both two-engine tests fail on this version,
+       which refuses READ and atomic WQEs, and are known issues.
 
 Findings of the protocol models
 ===============================

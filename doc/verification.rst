@@ -128,7 +128,8 @@ Checks on every run
      - RX_PACKETS plus the seventeen drop counters equals the frames the
        link delivered. TX_PACKETS equals the frames captured.
        RX_DROP_MAC_ERR and RX_DROP_CRC equal the MAC-error and corrupted
-       frames delivered.
+       frames delivered. TX_BYTES equals the bytes captured, and RX_BYTES
+       equals the bytes delivered when no frame was dropped.
    * - Idle at the end
      - Streams and memories quiet, no QP or table command busy, STATUS
        without DMA_ERROR. Every QP is destroyed and its written-back line
@@ -246,6 +247,36 @@ Test plan
        retransmission
      - DR-02, DR-17
      - Passes on the RTL
+   * - ``rate_cnp``
+     - Four QPs with a backlog from engine 0, and the link marks CE on
+       every request of one of them until engine 0 has counted one CNP.
+       In each of the first three recovery periods the marked QP's bytes
+       are checked against the bucket bound, and against its rate where the
+       port leaves it room. The other QPs send more than the marked one,
+       and every QP leaves ``rate`` 0 in its line.
+     - Rate limiting, CNP cut, recovery
+     - RATE_CNP_STATUS
+   * - ``rate_share``
+     - A QP paced at 128 bytes a tick beside a QP without a limit. The paced
+       QP stays within its bucket bound and sends at its rate, and the other
+       QP loses no more than the paced QP's bytes against its rate alone.
+     - Pacing deadlines, round robin past a paced QP
+     - RATE_SHARE_STATUS
+   * - ``rate_regs``
+     - Reset values and read-back of the RL registers, a QP held at its cut
+       rate with RL_STEP 0, then RL_STEP raised in mid-traffic so the QP is
+       unlimited again within one period
+     - Limiter registers
+     - RATE_REGS_STATUS
+   * - ``throughput``
+     - Two 4 KB WRITEs on each of 256 QPs from engine 0 with the
+       400-cycle memory model and the link always ready. Payload bytes a
+       cycle over 16,000 cycles after a 3,000-cycle start are checked
+       against 46.9. A flood of one ACK per packet into engine 0 then
+       measures the share of contended pipeline B issue slots that go to
+       clients other than the parser.
+     - Throughput target, DR-09
+     - THROUGHPUT_STATUS
 
 .. list-table:: READ and atomic tests
    :header-rows: 1
@@ -299,28 +330,84 @@ Test plan
      - QP in error with reads in flight, DR-22
      - Fails on the RTL, known issue
 
-The throughput and selective-recovery targets, SEND, the sequence-number
-wrap with holes on both sides, a timeout meeting its ACK and both bitmap
-pools exhausted have no top-level test yet. The reference model covers
-WRITE, WRITE with immediate, READ and atomics.
+The READ and atomic responder has a unit testbench, ``tb_read_atomic``, with
+models of the translation port, the DMA (one read beat a cycle over both
+clients, in order per client), the transmit buffer and the framer. It checks
+every READ response byte for byte against host memory and every atomic
+result against its own computation in dispatch order. Its cases are READs of
+1 byte to 9,000 bytes at every MTU and across pages, re-request offsets,
+atomics of both kinds on shared and separate words, a held atomic released
+ahead of a READ of the same word, translation failures, a QP flushed with a
+256 KB READ on AXI and held entries behind it, and 200 random requests. It
+also checks that no memory read leaves before its placement ticket and that
+every entry and cell comes back. With a 400-cycle memory, 64 READs of 16 KB
+at 4 KB MTU deliver payload on 97% of the cycles in its last run
+(``make test`` at seed 1), against the 73% that 200 Gb/s needs.
+
+The selective-recovery target, SEND, the sequence-number wrap with holes
+on both sides, a timeout meeting its ACK and both bitmap pools exhausted
+have no top-level test yet. The reference model covers WRITE, WRITE with
+immediate, READ and atomics.
 
 The READ and atomic tests fail on this version, because it refuses READ and
-atomic WQEs (*Geldrop-RDMA Interface Specification*, "Not built in this
-version"). A READ test ends at the first step whose completions do not
-arrive, since the later steps build on it. On seed 1 each of the four stops
-at its first step: the refused QP is put in error, but no completion entry
-is written for the refused WQE or the ones after it. The bench places
-context lines 256 bytes apart, as this version does, and the stride is one
-constant (``GM_LINE_BYTES``) to change when the 512-byte line is built.
+atomic WQEs at the requester (*Geldrop-RDMA Interface Specification*, "Not
+built in this version"). A READ test ends at the first step whose
+completions do not arrive, since the later steps build on it. On seed 1
+each of the four stopped at its first step: the refused QP was put in
+error, but no completion entry was written for the refused WQE or the ones
+after it.
+
+The requester's side of three of those corner cases is covered by the
+retransmission unit testbench (``dv/unit/retx``, run by ``make test``). It
+drives pipeline B's execute stage with a bench copy of REQ and checks the
+jobs, confirm verdicts, completions and timer requests against a requester
+model that keeps its own marks and pool count.
+
+.. list-table:: Selective acknowledgment cases of the retransmission bench
+   :header-rows: 1
+   :widths: 30 55 15
+
+   * - Case
+     - Stimulus and check
+     - Result
+   * - ``retx_sack_marks``
+     - Two SACK ranges resend exactly the holes below them, a repeated ACK
+       resends nothing, marks on waiting holes make their confirms discard
+       them, a hole above the round's end is resent alone, and a timeout
+       resends only what is neither acknowledged nor marked
+     - Passes
+   * - ``retx_sel_nak_once``
+     - A second selective NAK for one PSN, and one for a PSN a hole round
+       covered, resend nothing until the timeout
+     - Passes
+   * - ``retx_timeout_meets_fill``
+     - With marks held, the timeout and the ACK that fills the holes run in
+       consecutive cycles, in both orders. Nothing acknowledged is kept and
+       the bitmap is returned
+     - Passes
+   * - ``retx_wrap_holes``
+     - Holes on both sides of the PSN wrap are resent once each
+     - Passes
+   * - ``retx_pool_exhausted``
+     - 256 other QPs hold every bitmap. SACK ranges start one go-back per
+       acknowledged PSN, counted in RETX_FALLBACKS, and a freed bitmap is
+       borrowed by the next ACK
+     - Passes
+   * - ``retx_ready_reserve``
+     - With the job queue held, the execute stage stays ready until the
+       queue reaches its reserve limit
+     - Passes
 
 Mutations
 =========
 
 Each mutation below is a one-line fault the named test is expected to
 catch. The list guides the mutant draws and has not been run as such. The
-30 drawn rows are in ``dv/mutants/table.tsv``, each applied to a copy of
-the RTL by ``make mutants``, and the README gives the result of their last
-run.
+drawn rows are in ``dv/mutants/table.tsv``, each applied to a copy of the
+RTL by ``make mutants``, and the README gives the result of their last run.
+A row whose test is ``eqy`` names no test. Its mutated module is instead
+proved equivalent to the original by eqy, as one partition with a SAT depth
+of 3, and the row then counts as caught.
 
 .. list-table:: Expected failures
    :header-rows: 1

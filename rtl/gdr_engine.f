@@ -1,8 +1,6 @@
 rtl/common/gdr_pkg.sv
 rtl/common/gdr_crc32_512.sv
-rtl/common/gdr_ctx_ram.sv
 rtl/common/gdr_fifo.sv
-rtl/common/gdr_ram_1p.sv
 rtl/common/gdr_ram_1r1w.sv
 rtl/common/gdr_reset_sync.sv
 rtl/common/gdr_rr_arb.sv
@@ -33,6 +31,13 @@ rtl/pkt_buffer/gdr_pkt_buffer.sv
 rtl/placement/gdr_place_pkg.sv
 rtl/placement/gdr_place_mover.sv
 rtl/placement/gdr_placement.sv
+rtl/read_atomic/gdr_rdat_pkg.sv
+rtl/read_atomic/gdr_rdat_table.sv
+rtl/read_atomic/gdr_rdat_chain_free.sv
+rtl/read_atomic/gdr_rdat_read.sv
+rtl/read_atomic/gdr_rdat_atomic.sv
+rtl/read_atomic/gdr_rdat_txbuf_share.sv
+rtl/read_atomic/gdr_read_atomic.sv
 rtl/read_req/gdr_read_req_pkg.sv
 rtl/read_req/gdr_read_req.sv
 rtl/regs/gdr_regs_pkg.sv
@@ -46,6 +51,9 @@ rtl/rate_limiter/gdr_rate_limiter.sv
 rtl/retx/gdr_retx_pkg.sv
 rtl/retx/gdr_retx_exec.sv
 rtl/retx/gdr_retx_locate.sv
+rtl/retx/gdr_retx_pool.sv
+rtl/retx/gdr_retx_bitmap.sv
+rtl/retx/gdr_retx_holes.sv
 rtl/retx/gdr_retx.sv
 rtl/rsp_seq/gdr_rsp_pkg.sv
 rtl/rsp_seq/gdr_rsp_track.sv

@@ -17,9 +17,8 @@ extern "C" {
 #define GM_PAGE 4096u
 #define GM_BUCKETS 4096u
 
-/* Context line stride and the bytes the engine writes back (RSP, REQ and REC).
-   This version places lines 256 bytes apart and has no REC part. */
-#define GM_LINE_BYTES 256u
+/* Context line stride and the bytes the engine writes back (RSP, REQ and REC) */
+#define GM_LINE_BYTES 512u
 #define GM_LINE_WRITTEN_FIRST 64u
 #define GM_LINE_WRITTEN_END (GM_LINE_BYTES < 320u ? GM_LINE_BYTES : 320u)
 
