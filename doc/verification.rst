@@ -48,7 +48,9 @@ Testbench
        seed per direction it drops, duplicates, reorders, corrupts one byte
        after the transport header (so only the CRC fails), sets the MAC
        error bit, marks CE (fixing the IPv4 checksum), and forges a copy of
-       a WRITE beyond the window aimed at a canary buffer. The MAC side
+       a WRITE beyond the window aimed at a canary buffer. A test can also
+       drop, duplicate or delay the nth frame of one opcode in one
+       direction, counted from when it sets the rule. The MAC side
        either paces to 200 Gb/s or stays ready, with a ready pattern on
        transmit and valid gaps on receive. A test can also drop chosen
        copies of one PSN toward one QP, and hold back the ACKs of one QP
@@ -61,7 +63,10 @@ Testbench
        every QP. A doorbell makes it take the posted WQEs in index order and
        decide each message as a whole: the region checks at the responder,
        the bytes placed, the QP errors and every completion entry with its
-       fields.
+       fields. A READ copies the responder's bytes into the requester's
+       image and an atomic runs once on the responder's image, both at the
+       point of the doorbell, so a later WQE of the QP sees their effect.
+       The READ and atomic part is in ``gdr_model_ra.c``.
    * - Frame checker (``check_frames.py``)
      - Parses Ethernet, 802.1Q, IPv4 or IPv6 and UDP with Scapy and the
        transport header by the specification's offsets. Checks the IP and
@@ -91,11 +96,15 @@ Checks on every run
        end no expected entry may remain.
    * - Exactly-once placement
      - Every engine write is checked when it happens: each byte must belong
-       to a message target, a context line's RSP and REQ, a CQ ring or an
-       MSI address. At the end each target byte must hold the model's value
-       and have been written at least once and at most once more than the
-       number of corrupted or MAC-error copies of its packet that the link
-       delivered. Every other tracked byte must be unchanged.
+       to a message target, a context line's RSP, REQ and REC, a CQ ring or
+       an MSI address. At the end each target byte must hold the model's
+       value and have been written at least once and at most once more than
+       the number of corrupted or MAC-error copies of its packet (WRITE or
+       READ response) that the link delivered. A byte that several messages
+       write, such as a WRITE's byte that an atomic then updates, may be
+       written once per message. A compare-and-swap that misses may write
+       its unchanged value once or not at all. Every other tracked byte must
+       be unchanged.
    * - Window
      - An ACK may cover with ``cum_psn`` and its SACK ranges only PSNs that
        the link delivered intact. Its ranges must be at most four separate
@@ -110,6 +119,12 @@ Checks on every run
        the frame's first beat. Only cycles in which the engine's transmit
        valid was low count, because a retransmission confirmed before the
        ACK arrived may wait behind other frames.
+   * - No answered READ or atomic sent again
+     - A READ request or atomic counts as answered when all its responses
+       have reached the requester intact, whatever the ACKs say. It must not
+       leave again 64 transmit-idle cycles after that, and a READ
+       re-request must start at a response boundary that the requester had
+       not received 64 transmit-idle cycles before.
    * - Stream and AXI rules
      - Transmit beats full except the last, contiguous last ``tkeep``, no
        idle cycle inside a frame, payload held until taken, ``tuser`` 0.
@@ -347,6 +362,58 @@ Test plan
      - Runs on the RTL, known issue (the lossless run stalls, so neither
        figure is measured)
 
+.. list-table:: READ and atomic tests
+   :header-rows: 1
+   :widths: 16 44 22 18
+
+   * - Test
+     - What it checks
+     - Covers
+     - Status
+   * - ``read_basic``
+     - READs of 1 byte to 3 MTU + 5 at every MTU and framing, unaligned at
+       both ends, from doorbells and inline doorbells, in both directions
+       and next to the PSN wrap. READs whose source and target cross 4 KB
+       and 2 MB page boundaries. Compare-and-swap hit and miss,
+       fetch-and-add with a carry out of the low word, two atomics on one
+       address. A WRITE followed under one doorbell by a fetch-and-add and
+       a READ of the same bytes. A fenced WRITE over a READ's source.
+       READs, atomics and WRITEs mixed under one doorbell
+     - READ and atomic operation, DR-12
+     - Fails on the RTL, known issue
+   * - ``read_loss``
+     - A lost READ request. A lost first, middle and last response of a
+       5-response READ. Reordered and duplicated responses. A lost atomic
+       response, answered from the replay record, and an atomic after it on
+       the same address. Duplicate atomics made by the link. A duplicate of
+       a READ held behind a lost WRITE to the same bytes. 33 READs with the
+       first lost. A lost response while 300 later WRITEs close the window.
+       A fenced and an unfenced WRITE over a READ whose first response is
+       lost, the unfenced one checked byte by byte against the data before
+       and after the WRITE. Atomics on each side of the PSN wrap with the
+       first response lost and the second duplicated. A READ of 300 MTUs
+       and 77 bytes under random drops, duplicates, reordering and
+       corruption
+     - DR-01, DR-11, DR-13, DR-14, DR-15, DR-18, DR-20, DR-21, DR-22
+     - Fails on the RTL, known issue
+   * - ``atomic_replay``
+     - Eight QPs in one responder cache set run four atomics each with
+       every third atomic response lost and the responder's memory
+       stalled, so atomics meet evictions while on AXI. Then 64 QPs run
+       one atomic each and go idle, and another QP runs eight atomics
+     - DR-16, DR-19
+     - Fails on the RTL, known issue
+   * - ``read_error``
+     - A requester QP moved to error by MODIFY while its READ responses
+       are placed and the payload of a WRITE behind the READ is read, then
+       a flushed READ. A responder QP moved to error while
+       its READ data is read, so the requester reaches its retry limit. A
+       responder QP reset with 31 READs held behind a lost one. Then 31
+       READs behind a lost one on another QP, none of which may be refused
+       for want of a response entry
+     - QP in error with reads in flight, DR-22
+     - Fails on the RTL, known issue
+
 The READ and atomic responder has a unit testbench, ``tb_read_atomic``, with
 models of the translation port, the DMA (one read beat a cycle over both
 clients, in order per client), the transmit buffer and the framer. It checks
@@ -361,10 +428,17 @@ every entry and cell comes back. With a 400-cycle memory, 64 READs of 16 KB
 at 4 KB MTU deliver payload on 97% of the cycles in its last run
 (``make test`` at seed 1), against the 73% that 200 Gb/s needs.
 
-SEND, READ, atomics and a QP in error with reads in flight have no
-top-level test yet. The ``rsp_seq`` unit bench covers the responder's side
-of the wrap with holes and of an exhausted pool. The reference model covers WRITE and WRITE with
-immediate only.
+SEND has no top-level test yet. The ``rsp_seq`` unit bench covers the
+responder's side of the wrap with holes and of an exhausted pool. The
+reference model covers WRITE, WRITE with immediate, READ and atomics.
+
+The READ and atomic tests fail on this version, because it refuses READ and
+atomic WQEs at the requester (*Geldrop-RDMA Interface Specification*, "Not
+built in this version"). A READ test ends at the first step whose
+completions do not arrive, since the later steps build on it. On seed 1
+each of the four stopped at its first step: the refused QP was put in
+error, but no completion entry was written for the refused WQE or the ones
+after it.
 
 The requester's side of three of those corner cases is covered by the
 retransmission unit testbench (``dv/unit/retx``, run by ``make test``). It
@@ -454,6 +528,19 @@ of 3, and the row then counts as caught.
      - ``latency`` (receive latency one cycle over the derivation)
    * - Phase bit not toggled at the ring wrap
      - ``write_basic`` when its CQ wraps (not yet sized to wrap)
+   * - A duplicate atomic older than ``epsn`` executed again instead of
+       answered from its record
+     - ``read_loss`` (fetch-and-add result applied twice)
+   * - A duplicate of a held READ executed at once
+     - ``read_loss`` (READ returns the bytes from before the lost WRITE)
+   * - An atomic's read issued before the earlier WRITE's write responses
+     - ``read_basic`` (fetch-and-add misses the written value)
+   * - A re-request for the whole READ instead of the missing range
+     - ``read_loss`` (response re-requested after it arrived)
+   * - Held READ response entries kept after a MODIFY to RESET
+     - ``read_error`` (READs refused for want of an entry)
+   * - Compare-and-swap writes on a miss with the swap value
+     - ``read_basic`` (slot holds the swap value)
 
 Open points
 ===========
@@ -481,3 +568,12 @@ Open points
   first presented to ``gdr_ctx_cache`` in the same cycle. The cache then
   takes the receive event first, so the two handshakes are one cycle
   apart.
+* Whether a compare-and-swap that misses writes its unchanged value back is
+  not given, so the bench allows one write or none.
+* A READ "may return" the data of a later unfenced WRITE of its QP. The
+  ordering table gives a re-request as an example, while the review
+  finding limits it to the re-requested range. The bench accepts the old or
+  the new value in every byte of the READ and reports how many bytes hold
+  the new data.
+* When a QP is cut by an error while its READs run, the READ targets may
+  hold any part of the data, and the bench does not compare them.

@@ -349,6 +349,7 @@ module tb_top;
 
   `include "tb_library.svh"
   `include "tb_tests.svh"
+  `include "tb_tests_read.svh"
   `include "tb_tests_rate.svh"
   `include "tb_tests_sack.svh"
 
