@@ -9,12 +9,14 @@ cut-through. The specification is in `doc/interface.rst`, the
 microarchitecture in `doc/architecture.rst`.
 
 This version sends and receives RDMA WRITE (with and without immediate)
-end to end, and its responder accepts out-of-order packets into a pool of
-256 bitmaps and sends SACK ranges. It limits the rate of each QP from the CNPs it
-receives. SEND, READ, atomics and the requester's bitmap pool are specified
-but not built; the section "Not
-built in this version" of `doc/interface.rst` says what the engine does when
-asked for them.
+end to end between two engines, acknowledges selectively at both ends with
+a pool of 256 bitmaps on each side, and limits the rate of each QP from the
+CNPs it receives. The READ and atomic responder and the requester's
+outstanding-request table are built and connected, but the sequence tracker
+hands no request to the responder and the scheduler sends no READ or
+atomic, so both are refused as before. SEND at the responder is not built.
+The section "Not built in this version" of `doc/interface.rst` says what
+the engine does when asked for what is missing.
 
 ## Block diagram
 
@@ -23,11 +25,15 @@ asked for them.
                   │                              ^
                   v                              │ place / drop
            gdr_mem_protect ──> gdr_ctx_cache ────┤
-            (key checks,       pipeline A: gdr_rsp_seq ──> gdr_ack_gen ──┐
-             translation)      pipeline B: gdr_retx, gdr_send_sched      │
-                                     │              │                    v
- doorbells ──> gdr_doorbell ─────────┘              └──> tx cells ──> gdr_tx_framer ──> tx_axis
-                                                                          
+            (key checks,       pipeline A: gdr_rsp_seq ──> gdr_ack_gen ─────────┐
+             translation)        (bitmap pool, SACK)                            │
+                               pipeline B: gdr_retx (bitmap pool), gdr_send_sched │
+                                     │       │            │                     v
+ doorbells ──> gdr_doorbell ─────────┘       │            └──> tx cells ──> gdr_tx_framer ──> tx_axis
+                                             v                                  ^
+                                  gdr_read_req, gdr_rate_limiter                │
+                                  gdr_read_atomic (READ responses, atomics) ────┘
+
  gdr_timer_wheel, gdr_completion (CQs, MSI), gdr_regs (AXI4-Lite),
  gdr_dma (one AXI4 master for every host-memory access)
 ```
@@ -53,16 +59,27 @@ asked for them.
   limited QPs at their deadlines.
 - Send scheduler with inline and fetched WQEs, round robin over a ready set,
   segmentation at 1, 2 and 4 KB, PSN assignment, timer entries.
-- Retransmission: cumulative ACK, go-back on a sequence NAK, selective NAK
-  once per recovery round, SACK marking in a pool of 256 bitmaps with holes
-  resent at once, go-back when the pool is empty, confirm before a
-  retransmission leaves, timeouts and the retry limit, error flush,
-  completion walker.
+- Retransmission: cumulative ACK, go-back on a sequence NAK, SACK marking
+  in a pool of 256 requester bitmaps with each hole resent at once and once
+  per recovery round, selective NAK once per round, go-back when the pool
+  is empty (counted in RETX_FALLBACKS), confirm before a retransmission
+  leaves, timeouts and the retry limit, error flush, completion walker.
 - Memory protection: 1,024 regions with keys, bounds, rights and domains,
   512-entry translation cache for 4 KB and 2 MB pages with eight page-table
   reads in flight.
+- READ and atomic responder (`gdr_read_atomic`): 32 response entries with
+  one kept for the request at ePSN, responses of one MTU read through its
+  own DMA client and sent at the framer's response priority, atomics
+  serialized per word behind earlier placement writes, and four replay
+  records per QP in a REC part of a 512-byte context line. It is connected
+  and tested on its own bench, but receives no request yet.
+- Outstanding READ and atomic request table (`gdr_read_req`): 64 entries
+  with a generation in the tag, a bitmap of response indices per entry and
+  a range walk for re-requests. It is connected on the response side only,
+  where it drops and counts every response as stale.
 - Completion writer with 256 CQs, write fence, CQ doorbells and MSI vectors.
-- Register file with the counter block; C header in `sw/gdr_regs.h`.
+- Register file with the counter block, receive and transmit byte counters,
+  and RETX_FALLBACKS; C header in `sw/gdr_regs.h`.
 
 ## Layout
 
@@ -85,8 +102,11 @@ make lint test elab
 ```
 
 `make test` runs every testbench under `dv/unit/` and `dv/top/` on a fixed
-seed and ends with one line that counts the passed and failed tests. Tests
-listed in `dv/known_issues.txt` run but do not fail the target. `make
+seed and ends with one line that counts the passed and failed tests. The
+two-engine tests share one Verilator build of the bench, and each is chosen
+with `+test=<name>`. Tests listed in `dv/known_issues.txt` run but do not
+fail the target, unless they fail to build or run out of time. `make
+recovery` runs the selective-recovery test alone and prints its figures. `make
 mutants-ci` runs the mutant rows of the units listed in
 `dv/mutants/ci_units.txt`. `make model` runs the rumur models and `make
 synth SYN_TOP=<module>` synthesizes and times one module; neither runs in
