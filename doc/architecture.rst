@@ -510,6 +510,20 @@ buffer the scheduler issues ``PB_CONFIRM``, and ``gdr_retx`` keeps the
 packet only if its PSN is at or after ``acked_psn``, before ``next_psn``,
 not marked in the QP's bitmap, and the QP is not in error.
 
+The verdict is read in pipeline B, but a kept packet can still wait behind
+ACKs, responses and other retransmissions before the framer takes it. An ACK
+processed in that time must still stop it. To cover the wait, ``gdr_retx``
+broadcasts every forward move of ``acked_psn`` with its QP one cycle after
+the execute stage (``retx_sched_acked_valid``, ``retx_sched_acked_qpn`` and
+``retx_sched_acked_psn``). The transmit side compares each broadcast with the
+QP and PSN of every parked packet and of every entry in the eight-entry queue
+to the framer, and flags the ones it covers. A flagged packet is discarded
+when its verdict arrives, or withdrawn from the framer's port and its cells
+freed when it reaches the head of the queue, so you never see an
+acknowledged PSN leave after its ACK was processed. The check adds no cycle
+to the inline send path. Marks from SACK ranges are not broadcast, so a
+selectively acknowledged PSN is stopped only by the confirm verdict.
+
 Selective acknowledgment at the requester uses a pool of 256 bitmaps of 256
 bits in one ``gdr_ram_1r1w`` indexed by handle. Bit ``i`` of a bitmap stands
 for the PSN in flight whose bits 7:0 are ``i``. The execute stage never

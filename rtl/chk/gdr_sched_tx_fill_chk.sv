@@ -30,7 +30,10 @@ module gdr_sched_tx_fill_chk
     input logic                     confirm_push,
     input logic                     confirm_q_in_ready,
     input logic                     retx_push,
-    input logic                     retx_q_in_ready,
+    input logic [              3:0] retx_count,
+    input logic                     head_drop,
+    input logic                     head_stale,
+    input logic                     sched_framer_retx_valid,
     input logic                     free_push,
     input logic                     discard_s1,
     input logic                     free_q_in_ready,
@@ -72,8 +75,22 @@ module gdr_sched_tx_fill_chk
       (!front_fill_rec_valid || rec_q_in_ready) && (!front_fill_piece_valid || piece_q_in_ready) &&
       (!front_fill_inline_valid || inline_q_in_ready) &&
       (!(new_push || fast_take) || new_q_in_ready) && (!err_push || err_q_in_ready) &&
-      (!confirm_push || confirm_q_in_ready) && (!retx_push || retx_q_in_ready) &&
-      (!(free_push || discard_s1) || free_q_in_ready));
+      (!confirm_push || confirm_q_in_ready) && (!retx_push || (retx_count < 4'(CONFIRM_TAGS))) &&
+      (!(free_push || discard_s1 || head_drop) || free_q_in_ready));
+
+  // One chain enters the free queue a cycle
+  free_one :
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(
+      {free_push, discard_s1, head_drop}
+  ));
+
+  // A retransmission acknowledged while it waits is never offered
+  stale_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sched_framer_retx_valid |-> !head_stale);
+
+  stale_dropped :
+  cover property (@(posedge clk) disable iff (checks_off) head_drop);
 
   // Records retire in order and only once whole; confirms answer parked packets
   retire_complete :
@@ -117,7 +134,10 @@ bind gdr_sched_tx_fill gdr_sched_tx_fill_chk u_gdr_sched_tx_fill_chk (
     .confirm_push            (confirm_push),
     .confirm_q_in_ready      (confirm_q_in_ready),
     .retx_push               (retx_push),
-    .retx_q_in_ready         (retx_q_in_ready),
+    .retx_count              (retx_count),
+    .head_drop               (head_drop),
+    .head_stale              (head_stale),
+    .sched_framer_retx_valid (sched_framer_retx_valid),
     .free_push               (free_push),
     .discard_s1              (discard_s1),
     .free_q_in_ready         (free_q_in_ready),

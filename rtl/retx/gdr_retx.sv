@@ -28,6 +28,9 @@ module gdr_retx
     output logic                                           retx_sched_confirm_valid,
     output logic        [gdr_sched_pkg::CONFIRM_TAG_W-1:0] retx_sched_confirm_tag,
     output logic                                           retx_sched_confirm_keep,
+    output logic                                           retx_sched_acked_valid,
+    output logic        [                       QPN_W-1:0] retx_sched_acked_qpn,
+    output logic        [                       PSN_W-1:0] retx_sched_acked_psn,
 
     // Errors found by the scheduler
     input  logic           sched_retx_err_valid,
@@ -178,6 +181,20 @@ module gdr_retx
   );
 
   assign retx_sched_confirm_keep = bitmap_confirm_keep;
+
+  // Broadcast each forward move of the acknowledged PSN
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) retx_sched_acked_valid <= 1'b0;
+    else retx_sched_acked_valid <= ctx_exec_b_valid &&
+        (retx_ctx_req_next.acked_psn != ctx_exec_b.req.acked_psn);
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctx_exec_b_valid) begin
+      retx_sched_acked_qpn <= ctx_exec_b.op.qpn;
+      retx_sched_acked_psn <= retx_ctx_req_next.acked_psn;
+    end
+  end
 
   // Count retransmissions that pass their confirm
   always_ff @(posedge clk or negedge rst_n) begin

@@ -72,6 +72,9 @@ module gdr_sched_tx_fill
     input  logic                      retx_sched_confirm_valid,
     input  logic  [CONFIRM_TAG_W-1:0] retx_sched_confirm_tag,
     input  logic                      retx_sched_confirm_keep,
+    input  logic                      retx_sched_acked_valid,
+    input  logic  [        QPN_W-1:0] retx_sched_acked_qpn,
+    input  logic  [        PSN_W-1:0] retx_sched_acked_psn,
 
     // Local errors
     output logic           fill_err_valid,
@@ -92,8 +95,6 @@ module gdr_sched_tx_fill
   logic err_q_almost_full;
   logic confirm_q_in_ready;
   logic confirm_q_almost_full;
-  logic retx_q_in_ready;
-  logic retx_q_almost_full;
   logic free_q_in_ready;
   logic free_q_almost_full;
   logic unused_fifo_status;
@@ -196,6 +197,21 @@ module gdr_sched_tx_fill
   logic                                            retx_push;
   logic           [               3:0]             retx_count;
   logic                                            discard_s1;
+
+  // Late acknowledgment check
+  logic           [  CONFIRM_TAGS-1:0][ QPN_W-1:0] parked_qpn;
+  logic           [  CONFIRM_TAGS-1:0][ PSN_W-1:0] parked_psn;
+  logic           [  CONFIRM_TAGS-1:0]             parked_acked;
+  logic           [  CONFIRM_TAGS-1:0]             parked_hit;
+  gdr_tx_desc_t   [  CONFIRM_TAGS-1:0]             ready_desc;
+  logic           [  CONFIRM_TAGS-1:0]             ready_acked;
+  logic           [  CONFIRM_TAGS-1:0]             ready_hit;
+  logic           [   TAG_INDEX_W-1:0]             ready_head;
+  logic           [   TAG_INDEX_W-1:0]             ready_tail;
+  logic                                            head_stale;
+  logic                                            head_send;
+  logic                                            head_drop;
+  logic                                            ready_pop;
 
   // Walker
   logic                                            walk_valid;
@@ -435,7 +451,7 @@ module gdr_sched_tx_fill
     park = 1'b0;
     if (complete) begin
       if (rec_error) begin
-        rec_pop = (err_count < ERR_COUNT_W'(ERR_DEPTH)) &&
+        rec_pop = (err_count < ERR_COUNT_W'(ERR_DEPTH)) && !discard_s1 && !head_drop &&
             (free_count < FREE_COUNT_W'(FREE_DEPTH - CONFIRM_TAGS - 1));
         err_push = rec_pop;
         free_push = rec_pop && (rec_cells_held != '0);
@@ -566,30 +582,82 @@ module gdr_sched_tx_fill
     end
   end
 
-  assign retx_push  = answer_s1 && keep_s1;
-  assign discard_s1 = answer_s1 && !keep_s1;
+  // Snoop acknowledgments that arrive after a retransmission was parked. The confirm verdict
+  // is read in pipeline B, and both the answer and the wait behind the framer come later.
+  always_comb begin
+    for (int t = 0; t < CONFIRM_TAGS; t++) begin
+      parked_hit[t] = retx_sched_acked_valid && (parked_qpn[t] == retx_sched_acked_qpn) &&
+          gdr_psn_before(parked_psn[t], retx_sched_acked_psn);
+      ready_hit[t] = retx_sched_acked_valid && (ready_desc[t].qpn == retx_sched_acked_qpn) &&
+          gdr_psn_before(ready_desc[t].psn, retx_sched_acked_psn);
+    end
+  end
 
-  gdr_fifo #(
-      .T    (gdr_tx_desc_t),
-      .DEPTH(CONFIRM_TAGS)
-  ) u_retx_q (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (retx_push),
-      .in_ready   (retx_q_in_ready),
-      .in_data    (parked_s1),
-      .out_valid  (sched_framer_retx_valid),
-      .out_ready  (sched_framer_retx_ready),
-      .out_data   (sched_framer_retx),
-      .count      (retx_count),
-      .almost_full(retx_q_almost_full)
-  );
+  always_ff @(posedge clk) begin
+    if (park) begin
+      parked_qpn[tag_free] <= rec.desc.qpn;
+      parked_psn[tag_free] <= rec.desc.psn;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parked_acked <= '0;
+    end else begin
+      for (int t = 0; t < CONFIRM_TAGS; t++) begin
+        if (park && (tag_free == TAG_INDEX_W'(t))) parked_acked[t] <= 1'b0;
+        else if (parked_hit[t]) parked_acked[t] <= 1'b1;
+      end
+    end
+  end
+
+  // Drop a kept descriptor whose PSN was acknowledged while it waited for its answer
+  assign retx_push = answer_s1 && keep_s1 && !parked_acked[tag_s1] && !parked_hit[tag_s1];
+  assign discard_s1 = answer_s1 && !retx_push;
+
+  // Queue confirmed descriptors for the framer
+  always_ff @(posedge clk) begin
+    if (retx_push) ready_desc[ready_tail] <= parked_s1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_head  <= '0;
+      ready_tail  <= '0;
+      retx_count  <= '0;
+      ready_acked <= '0;
+    end else begin
+      if (retx_push) ready_tail <= ready_tail + 1'b1;
+      if (ready_pop) ready_head <= ready_head + 1'b1;
+      retx_count <= retx_count + 4'(retx_push) - 4'(ready_pop);
+      for (int t = 0; t < CONFIRM_TAGS; t++) begin
+        if (retx_push && (ready_tail == TAG_INDEX_W'(t))) ready_acked[t] <= 1'b0;
+        else if (ready_hit[t]) ready_acked[t] <= 1'b1;
+      end
+    end
+  end
+
+  // Offer the head only in a cycle the framer takes it. A valid may not fall before it is
+  // taken, and the framer's ready does not depend on this valid, so the last check can still
+  // withdraw a head that waits behind higher-priority descriptors.
+  assign head_stale = ready_acked[ready_head] || ready_hit[ready_head];
+  assign sched_framer_retx_valid = (retx_count != '0) && !head_stale && sched_framer_retx_ready;
+  assign sched_framer_retx = ready_desc[ready_head];
+  assign head_send = sched_framer_retx_valid && sched_framer_retx_ready;
+
+  // Free a stale head when no discard holds the free queue
+  assign head_drop = (retx_count != '0) && head_stale && !discard_s1 &&
+      (free_count < FREE_COUNT_W'(FREE_DEPTH));
+  assign ready_pop = head_send || head_drop;
 
   // Free discarded and failed chains, following a copy of the links
   always_comb begin
     if (discard_s1) begin
       free_in.head  = parked_s1.head_cell;
       free_in.cells = 7'((parked_s1.pay_len + PLEN_W'(BEAT_BYTES - 1)) >> 6);
+    end else if (head_drop) begin
+      free_in.head  = sched_framer_retx.head_cell;
+      free_in.cells = 7'((sched_framer_retx.pay_len + PLEN_W'(BEAT_BYTES - 1)) >> 6);
     end else begin
       free_in.head  = rec_desc.head_cell;
       free_in.cells = rec_cells_held;
@@ -602,7 +670,8 @@ module gdr_sched_tx_fill
   ) u_free_q (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (free_push || (discard_s1 && (parked_s1.pay_len != '0))),
+      .in_valid   (free_push || (discard_s1 && (parked_s1.pay_len != '0)) ||
+                   (head_drop && (sched_framer_retx.pay_len != '0))),
       .in_ready   (free_q_in_ready),
       .in_data    (free_in),
       .out_valid  (walk_valid),
@@ -659,6 +728,6 @@ module gdr_sched_tx_fill
 
 
 
-  assign unused_fifo_status = ^{rec_q_in_ready, rec_q_almost_full, piece_q_in_ready, piece_q_almost_full, inline_q_in_ready, inline_q_almost_full, new_q_in_ready, new_q_almost_full, err_q_in_ready, err_q_almost_full, confirm_q_in_ready, confirm_q_almost_full, retx_q_in_ready, retx_q_almost_full, free_q_in_ready, free_q_almost_full};
+  assign unused_fifo_status = ^{rec_q_in_ready, rec_q_almost_full, piece_q_in_ready, piece_q_almost_full, inline_q_in_ready, inline_q_almost_full, new_q_in_ready, new_q_almost_full, err_q_in_ready, err_q_almost_full, confirm_q_in_ready, confirm_q_almost_full, free_q_in_ready, free_q_almost_full};
 
 endmodule

@@ -279,6 +279,9 @@ module gdr_engine
   logic retx_sched_confirm_valid;
   logic [CONFIRM_TAG_W-1:0] retx_sched_confirm_tag;
   logic retx_sched_confirm_keep;
+  logic retx_sched_acked_valid;
+  logic [QPN_W-1:0] retx_sched_acked_qpn;
+  logic [PSN_W-1:0] retx_sched_acked_psn;
   logic sched_retx_err_valid;
   logic sched_retx_err_ready;
   gdr_err_event_t sched_retx_err;
@@ -807,6 +810,9 @@ module gdr_engine
       .retx_sched_confirm_valid     (retx_sched_confirm_valid),
       .retx_sched_confirm_tag       (retx_sched_confirm_tag),
       .retx_sched_confirm_keep      (retx_sched_confirm_keep),
+      .retx_sched_acked_valid       (retx_sched_acked_valid),
+      .retx_sched_acked_qpn         (retx_sched_acked_qpn),
+      .retx_sched_acked_psn         (retx_sched_acked_psn),
       .sched_retx_err_valid         (sched_retx_err_valid),
       .sched_retx_err_ready         (sched_retx_err_ready),
       .sched_retx_err               (sched_retx_err),
@@ -1196,6 +1202,9 @@ module gdr_engine
       .retx_sched_confirm_valid  (retx_sched_confirm_valid),
       .retx_sched_confirm_tag    (retx_sched_confirm_tag),
       .retx_sched_confirm_keep   (retx_sched_confirm_keep),
+      .retx_sched_acked_valid    (retx_sched_acked_valid),
+      .retx_sched_acked_qpn      (retx_sched_acked_qpn),
+      .retx_sched_acked_psn      (retx_sched_acked_psn),
       .sched_retx_err_valid      (sched_retx_err_valid),
       .sched_retx_err_ready      (sched_retx_err_ready),
       .sched_retx_err            (sched_retx_err),

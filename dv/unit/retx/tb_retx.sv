@@ -40,6 +40,9 @@ module tb_retx;
   logic                        confirm_valid;
   logic           [       7:0] confirm_tag;
   logic                        confirm_keep;
+  logic                        acked_valid;
+  logic           [ QPN_W-1:0] acked_qpn;
+  logic           [ PSN_W-1:0] acked_psn;
   logic                        sched_err_valid;
   logic                        sched_err_ready;
   gdr_err_event_t              sched_err;
@@ -73,6 +76,9 @@ module tb_retx;
       .retx_sched_confirm_valid  (confirm_valid),
       .retx_sched_confirm_tag    (confirm_tag),
       .retx_sched_confirm_keep   (confirm_keep),
+      .retx_sched_acked_valid    (acked_valid),
+      .retx_sched_acked_qpn      (acked_qpn),
+      .retx_sched_acked_psn      (acked_psn),
       .sched_retx_err_valid      (sched_err_valid),
       .sched_retx_err_ready      (sched_err_ready),
       .sched_retx_err            (sched_err),
@@ -332,6 +338,7 @@ module tb_retx;
   task automatic send_sack(logic [7:0] syndrome, longint epsn_seq, range_t ranges[$],
                            logic [PSN_W-1:0] nak_psn = '0);
     exec_op(PB_RX, '0, sack_event(syndrome, epsn_seq, nak_psn, ranges));
+    check_acked_broadcast(epsn_seq);
     model_ack(epsn_seq, ranges);
   endtask
 
@@ -340,8 +347,20 @@ module tb_retx;
                           int sack_count = 0);
     range_t none[$];
     exec_op(PB_RX, '0, ack_event(syndrome, epsn_seq, nak_psn, sack_count));
+    check_acked_broadcast(epsn_seq);
     model_ack(epsn_seq, none);
   endtask
+
+  // The scheduler hears every forward move of the acknowledged PSN a cycle after execute
+  function automatic void check_acked_broadcast(longint epsn_seq);
+    if (req.error) return;
+    if (epsn_seq > model_acked && epsn_seq <= model_next) begin
+      check(acked_valid && (acked_qpn == QPN_W'(op_qpn)) && (acked_psn == psn_of(epsn_seq)),
+            "acknowledged PSN broadcast to the scheduler");
+    end else begin
+      check(!acked_valid, "no broadcast when the acknowledged PSN stays");
+    end
+  endfunction
 
   // Give the QP the turns the scheduler would while it wants them
   task automatic run_turns(int limit);

@@ -37,6 +37,7 @@ module tb_send_sched;
     logic [7:0]   wqe_op;
     bit           confirmed;
     bit           keep;
+    bit           acked;
     int           fault;
   } packet_t;
 
@@ -126,6 +127,9 @@ module tb_send_sched;
   logic retx_sched_confirm_valid;
   logic [CONFIRM_TAG_W-1:0] retx_sched_confirm_tag;
   logic retx_sched_confirm_keep;
+  logic retx_sched_acked_valid;
+  logic [QPN_W-1:0] retx_sched_acked_qpn;
+  logic [PSN_W-1:0] retx_sched_acked_psn;
   logic sched_retx_err_valid, sched_retx_err_ready;
   gdr_err_event_t sched_retx_err;
   logic sched_dma_wqe_rd_req_valid, sched_dma_wqe_rd_req_ready;
@@ -161,6 +165,8 @@ module tb_send_sched;
   int passed;
   int failed;
   int ready_percent;
+  int retx_ready_percent;
+  bit confirm_keep_all;
   int dma_latency;
   bit random_phase;
   gdr_cfg_t cfg[QPS];
@@ -211,6 +217,7 @@ module tb_send_sched;
   int packets_new;
   int packets_retx;
   int retx_jobs;
+  int retx_acked_dropped;
 
   // Timer wheel model
   int timer_percent;
@@ -320,6 +327,9 @@ module tb_send_sched;
       .retx_sched_confirm_valid     (retx_sched_confirm_valid),
       .retx_sched_confirm_tag       (retx_sched_confirm_tag),
       .retx_sched_confirm_keep      (retx_sched_confirm_keep),
+      .retx_sched_acked_valid       (retx_sched_acked_valid),
+      .retx_sched_acked_qpn         (retx_sched_acked_qpn),
+      .retx_sched_acked_psn         (retx_sched_acked_psn),
       .sched_retx_err_valid         (sched_retx_err_valid),
       .sched_retx_err_ready         (sched_retx_err_ready),
       .sched_retx_err               (sched_retx_err),
@@ -553,6 +563,7 @@ module tb_send_sched;
       dma_sched_txpay_rd_data_valid <= 1'b0;
       mpt_sched_xlate_rsp_valid <= 1'b0;
       retx_sched_confirm_valid <= 1'b0;
+      retx_sched_acked_valid <= 1'b0;
       retx_sched_job_valid <= 1'b0;
       timer_sched_alloc_valid <= 1'b0;
     end else begin
@@ -642,8 +653,12 @@ module tb_send_sched;
     gdr_req_t next;
     int q;
 
+    // Mark retransmissions covered by the broadcast the scheduler sees in this cycle
+    if (retx_sched_acked_valid) mark_acked(qp_of_qpn(retx_sched_acked_qpn), retx_sched_acked_psn);
+
     // Finish the operation shown in the last cycle
     ctx_sched_wb_valid <= 1'b0;
+    retx_sched_acked_valid <= 1'b0;
     if (ctx_exec_b_valid) begin
       q = exec_qp;
       next = req[q];
@@ -661,6 +676,11 @@ module tb_send_sched;
           end else begin
             next.oldest_psn  = next.next_psn;
             next.acked_psn   = next.next_psn;
+            if (next.acked_psn != req[q].acked_psn) begin
+              retx_sched_acked_valid <= 1'b1;
+              retx_sched_acked_qpn   <= qpn_of(q);
+              retx_sched_acked_psn   <= next.acked_psn;
+            end
             next.outstanding = 1'b0;
             // An idle QP may lose its timer entry at the next expiry
             if ($urandom_range(0, 1) == 0) next.timer_valid = 1'b0;
@@ -675,11 +695,14 @@ module tb_send_sched;
         end
         PB_CONFIRM: begin
           confirm_t c;
+          logic keep;
           c.tag  = exec_op.aux[CONFIRM_TAG_LSB+:CONFIRM_TAG_W];
-          c.keep = ($urandom_range(0, 3) != 0);
+          c.keep = confirm_keep_all || ($urandom_range(0, 3) != 0);
           c.due  = cycle + CONFIRM_LATENCY;
+          keep = c.keep;
+          confirm_retx(q, exec_op.aux[23:0], keep);
+          c.keep = keep;
           confirms.push_back(c);
-          confirm_retx(q, exec_op.aux[23:0], c.keep);
         end
         default:  ;
       endcase
@@ -918,11 +941,9 @@ module tb_send_sched;
         check(0, "unexpected new descriptor");
       end
     end
-    sched_framer_retx_ready <= ($urandom_range(0, 99) < ready_percent);
+    sched_framer_retx_ready <= ($urandom_range(0, 99) < retx_ready_percent);
     if (sched_framer_retx_valid && sched_framer_retx_ready) begin
-      while ((expect_retx.size() != 0) && expect_retx[0].confirmed && !expect_retx[0].keep) begin
-        void'(expect_retx.pop_front());
-      end
+      drop_discarded();
       if ((expect_retx.size() != 0) && expect_retx[0].confirmed) begin
         take_packet(sched_framer_retx, expect_retx.pop_front(), "retransmission");
         packets_retx++;
@@ -932,18 +953,38 @@ module tb_send_sched;
     end
   endtask
 
-  // Mark the oldest unconfirmed retransmission with the confirm's verdict
-  task automatic confirm_retx(int q, logic [23:0] psn, logic keep);
+  // Mark the oldest unconfirmed retransmission with the confirm's verdict, which discards
+  // a PSN acknowledged since the job was issued
+  task automatic confirm_retx(int q, logic [23:0] psn, inout logic keep);
     for (int i = 0; i < expect_retx.size(); i++) begin
       if (!expect_retx[i].confirmed) begin
         check((expect_retx[i].qp == q) && (expect_retx[i].psn == psn), "confirm order");
         expect_retx[i].confirmed = 1;
+        keep = keep && !expect_retx[i].acked;
         expect_retx[i].keep = keep;
         return;
       end
     end
     check(0, "confirm without a retransmission");
   endtask
+
+  // Note every waiting retransmission of a QP that an acknowledgment now covers
+  function automatic void mark_acked(int q, logic [23:0] acked_psn);
+    foreach (expect_retx[i]) begin
+      if ((expect_retx[i].qp == q) && gdr_psn_before(expect_retx[i].psn, acked_psn)) begin
+        expect_retx[i].acked = 1;
+      end
+    end
+  endfunction
+
+  // Drop discarded retransmissions from the front of the expected order
+  function automatic void drop_discarded();
+    while ((expect_retx.size() != 0) && expect_retx[0].confirmed &&
+           (!expect_retx[0].keep || expect_retx[0].acked)) begin
+      if (expect_retx[0].keep) retx_acked_dropped++;
+      void'(expect_retx.pop_front());
+    end
+  endfunction
 
   // Retransmission unit: confirm answers and occasional retransmission jobs
   task automatic step_retx();
@@ -1003,30 +1044,35 @@ module tb_send_sched;
       q = $urandom_range(0, QPS - 1);
       pick = (sent[q].size() == 0) ? 0 : $urandom_range(0, sent[q].size() - 1);
       if ((sent[q].size() != 0) && (16'(posted[q] - sent[q][pick].wqe_index) < 16'(RING / 2))) begin
-        packet_t p;
-        gdr_tx_job_t j;
-        // The job names the packet and caps it at the MTU, the WQE completes it
-        p = sent[q][pick];
-        j = '0;
-        j.retx = 1'b1;
-        j.qpn = qpn_of(q);
-        j.slot = slot_of(q);
-        j.psn = p.psn;
-        j.oldest_psn = p.psn;
-        j.wqe_index = p.wqe_index;
-        j.msg_offset = p.msg_offset;
-        j.pay_len = PLEN_W'(mtu_of(q));
-        j.peer = gdr_peer_from_cfg(cfg[q]);
-        j.pd = cfg[q].pd;
-        j.sq_base = cfg[q].sq_base;
-        j.sq_log_size = 8'(RING_LOG);
-        retx_sched_job_valid <= 1'b1;
-        retx_sched_job <= j;
-        p.confirmed = 0;
-        expect_retx.push_back(p);
-        retx_jobs++;
+        issue_retx(q, pick);
       end
     end
+  endtask
+
+  // Resend one sent packet: the job names it and caps it at the MTU, the WQE completes it
+  task automatic issue_retx(int q, int pick);
+    packet_t p;
+    gdr_tx_job_t j;
+    p = sent[q][pick];
+    j = '0;
+    j.retx = 1'b1;
+    j.qpn = qpn_of(q);
+    j.slot = slot_of(q);
+    j.psn = p.psn;
+    j.oldest_psn = p.psn;
+    j.wqe_index = p.wqe_index;
+    j.msg_offset = p.msg_offset;
+    j.pay_len = PLEN_W'(mtu_of(q));
+    j.peer = gdr_peer_from_cfg(cfg[q]);
+    j.pd = cfg[q].pd;
+    j.sq_base = cfg[q].sq_base;
+    j.sq_log_size = 8'(RING_LOG);
+    retx_sched_job_valid <= 1'b1;
+    retx_sched_job <= j;
+    p.confirmed = 0;
+    p.acked = 0;
+    expect_retx.push_back(p);
+    retx_jobs++;
   endtask
 
   // A WQE slot is not reused while a retransmission may still read it
@@ -1102,6 +1148,9 @@ module tb_send_sched;
     passed = 0;
     failed = 0;
     ready_percent = 100;
+    retx_ready_percent = 100;
+    confirm_keep_all = 0;
+    retx_acked_dropped = 0;
     dma_latency = 400;
     random_phase = 0;
     probe = 0;
@@ -1174,6 +1223,7 @@ module tb_send_sched;
       $display("tb_send_sched: random phase %0d", phase);
       random_phase = 1;
       ready_percent = (phase == 0) ? 100 : 70;
+      retx_ready_percent = ready_percent;
       timer_percent = (phase == 0) ? 90 : 60;
       dma_latency = (phase == 0) ? 400 : 20;
       start = cycle;
@@ -1252,6 +1302,43 @@ module tb_send_sched;
     check(deadline_kept > 0, "sends behind outstanding packets kept the deadline");
     check(retx_turns > 0, "retransmission turns were taken");
     for (int q = 0; q < QPS; q++) check(!req[q].retx_active, "every recovery ended");
+
+    // A confirmed retransmission waits at the framer while the ACK covering it arrives
+    $display("tb_send_sched: retransmission acknowledged at the framer");
+    ready_percent = 100;
+    retx_ready_percent = 0;
+    confirm_keep_all = 1;
+    begin
+      int q;
+      int dropped_before;
+      int retx_before;
+      q = 0;
+      while ((q < QPS - 1) && (sent[q].size() == 0)) q++;
+      check(sent[q].size() != 0, "a sent packet to resend");
+      dropped_before = retx_acked_dropped;
+      retx_before = packets_retx;
+      req[q].acked_psn = sent[q][$].psn;
+      req[q].oldest_psn = sent[q][$].psn;
+      req[q].outstanding = 1'b1;
+      wait (!retx_sched_job_valid);
+      @(posedge clk);
+      issue_retx(q, sent[q].size() - 1);
+      for (int i = 0; (i < 5000) && !expect_retx[0].confirmed; i++) @(posedge clk);
+      repeat (100) @(posedge clk);
+      check(expect_retx[0].confirmed && expect_retx[0].keep, "retransmission confirmed");
+      check(u_dut.u_fill.retx_count == 4'd1, "confirmed retransmission waits at the framer");
+      ack(q);
+      repeat (100) @(posedge clk);
+      check(expect_retx[0].acked, "the ACK covers the waiting retransmission");
+      check(u_dut.u_fill.retx_count == 4'd0, "acknowledged retransmission withdrawn");
+      retx_ready_percent = 100;
+      confirm_keep_all = 0;
+      repeat (100) @(posedge clk);
+      drop_discarded();
+      check(expect_retx.size() == 0, "acknowledged retransmission dropped");
+      check(retx_acked_dropped == dropped_before + 1, "one retransmission dropped at the framer");
+      check(packets_retx == retx_before, "nothing resent after the ACK");
+    end
 
     // A send queue whose reads fail: the QP is reported and sends nothing
     $display("tb_send_sched: WQE fetch error");
@@ -1360,9 +1447,7 @@ module tb_send_sched;
       check(expect_new[q].size() == 0, $sformatf(
             "QP %0d sent everything, %0d left", q, expect_new[q].size()));
     end
-    while ((expect_retx.size() != 0) && expect_retx[0].confirmed && !expect_retx[0].keep) begin
-      void'(expect_retx.pop_front());
-    end
+    drop_discarded();
     check(expect_retx.size() == 0, "every retransmission sent");
     check(free_list.size() == CELLS, $sformatf("every cell_at returned, %0d free", free_list.size()
           ));
@@ -1373,6 +1458,7 @@ module tb_send_sched;
              packets_new, retx_jobs, packets_retx);
     $display("tb_send_sched: %0d retransmission turns, %0d cycles with the WQE buffer full",
              retx_turns, buffer_full_cycles);
+    $display("tb_send_sched: %0d retransmissions dropped after their ACK", retx_acked_dropped);
     $display("tb_send_sched: %0d timer entries taken, %0d sends held for one, %0d deadlines kept",
              timer_takes, timer_refusals, deadline_kept);
     $display("tb_send_sched: %0d passed, %0d failed", passed, failed);
