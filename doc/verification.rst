@@ -324,6 +324,13 @@ model that keeps its own marks and pool count.
        queue reaches its reserve limit
      - Passes
 
+The scheduler testbench (``dv/unit/send_sched``) models the retransmission
+unit's broadcast of the acknowledged PSN. Its case "retransmission
+acknowledged at the framer" holds the framer's retransmission port, lets a
+resend be confirmed, and then acknowledges its PSN. The test passes when the
+resend is never offered and its cells return to the free list. With the
+check at the head of the queue removed, the case fails.
+
 Mutations
 =========
 
