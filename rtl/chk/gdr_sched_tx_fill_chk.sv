@@ -86,8 +86,7 @@ module gdr_sched_tx_fill_chk
 
   // A retransmission acknowledged while it waits is never offered
   stale_held :
-  assert property (@(posedge clk) disable iff (checks_off)
-      sched_framer_retx_valid |-> !head_stale);
+  assert property (@(posedge clk) disable iff (checks_off) sched_framer_retx_valid |-> !head_stale);
 
   stale_dropped :
   cover property (@(posedge clk) disable iff (checks_off) head_drop);

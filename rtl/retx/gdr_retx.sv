@@ -185,7 +185,8 @@ module gdr_retx
   // Broadcast each forward move of the acknowledged PSN
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) retx_sched_acked_valid <= 1'b0;
-    else retx_sched_acked_valid <= ctx_exec_b_valid &&
+    else
+      retx_sched_acked_valid <= ctx_exec_b_valid &&
         (retx_ctx_req_next.acked_psn != ctx_exec_b.req.acked_psn);
   end
 

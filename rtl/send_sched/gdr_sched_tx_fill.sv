@@ -178,6 +178,7 @@ module gdr_sched_tx_fill
   gdr_err_event_t                                  err_in;
   logic           [   ERR_COUNT_W-1:0]             err_count;
   logic                                            free_push;
+  logic                                            free_valid;
   free_chain_t                                     free_in;
   logic           [  FREE_COUNT_W-1:0]             free_count;
 
@@ -612,7 +613,7 @@ module gdr_sched_tx_fill
   end
 
   // Drop a kept descriptor whose PSN was acknowledged while it waited for its answer
-  assign retx_push = answer_s1 && keep_s1 && !parked_acked[tag_s1] && !parked_hit[tag_s1];
+  assign retx_push  = answer_s1 && keep_s1 && !parked_acked[tag_s1] && !parked_hit[tag_s1];
   assign discard_s1 = answer_s1 && !retx_push;
 
   // Queue confirmed descriptors for the framer
@@ -664,14 +665,16 @@ module gdr_sched_tx_fill
     end
   end
 
+  assign free_valid = free_push || (discard_s1 && (parked_s1.pay_len != '0)) ||
+      (head_drop && (sched_framer_retx.pay_len != '0));
+
   gdr_fifo #(
       .T    (free_chain_t),
       .DEPTH(FREE_DEPTH)
   ) u_free_q (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (free_push || (discard_s1 && (parked_s1.pay_len != '0)) ||
-                   (head_drop && (sched_framer_retx.pay_len != '0))),
+      .in_valid   (free_valid),
       .in_ready   (free_q_in_ready),
       .in_data    (free_in),
       .out_valid  (walk_valid),
