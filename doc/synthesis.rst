@@ -443,10 +443,67 @@ Whole engine
 One run of ``make synth SYN_TOP=gdr_engine`` was made on an earlier
 version of the RTL, before the READ and atomic units, the bitmap pools and
 the rate limiter were added. Yosys finished after two hours, 84% of them in
-ABC. OpenROAD was then stopped by the kernel (signal 9) while it read the
-netlist, because the shared machine had run out of memory, so the run has
-no timing and no failing paths. The netlist figures that Yosys reported
-are below.
+ABC. The first timing step was stopped by the kernel (signal 9) while it
+read the netlist, because the shared machine had run out of memory. The
+same target was run again on the unchanged RTL once memory was free, which
+skipped Yosys and timed the netlist (peak 3.1 GB in OpenROAD).
+
+.. list-table:: Whole-engine timing before placement, slow corner
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Standard cells, cell area
+     - 1,155,699, 151,420.9 um²
+   * - Macros, macro area
+     - 819, 222,141.9 um²
+   * - Worst setup slack
+     - −4,801.3 ps, register to register
+   * - Total negative slack
+     - −39,773,771.4 ps
+   * - Failing endpoints
+     - 43,812
+   * - Input to register, register to output
+     - +93.9 ps, +134.7 ps
+   * - Input to output
+     - No such path
+
+The 3,000 worst failing endpoints fall into four groups, listed by a
+``find_timing_paths`` query on the same netlist:
+
+.. list-table:: Worst failing paths of the whole engine
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - Slack (ps)
+     - Endpoints
+     - Path
+   * - −4,801.3
+     - 2,528
+     - ``u_ctx_cache.u_pipe_b.s2_slot`` to the write address of the macros of
+       pipeline B's REQ bank (``u_dyn_bank``)
+   * - −2,613.0
+     - 448
+     - ``u_rx_buffer.u_link_ram`` read row to the write address of the
+       receive cell data macros
+   * - −1,787.2
+     - 9
+     - ``u_ctx_cache.u_pipe_b.s2_slot`` to the counter block in ``u_regs``
+   * - −1,612.4
+     - 15
+     - ``u_timer_wheel.u_entry_ram`` read row to the write address of its
+       own macros
+
+Each of the three worst groups is one registered address that drives
+every macro tile of a wide array with no buffer tree, because the netlist
+has no placement yet: the REQ bank of 1,024 by 1,024 bits is 128
+``fakeregfile_128x64`` tiles, and the receive cell data 64 tiles. The
+fix is in the RAM wrapper, which should register the address and write
+enable once per row of tiles, so that each copy drives 16 tiles or fewer.
+The same run also times the ports inside the budget of half a period,
+unlike the unit runs, whose port paths fail. None of these paths has been
+fixed in this version.
 
 .. list-table:: Whole-engine netlist before placement
    :header-rows: 1
@@ -467,9 +524,8 @@ are below.
    * - Peak memory of Yosys
      - 4.4 GB
 
-OpenROAD had reached 2.9 GB when it was stopped, so a timed run of the
-whole engine needs at least that much free memory after Yosys ends. ABC is
-also where the two slow units stopped when they were run alone. The other
+Most of the two hours went to ABC, which is also where the two slow units
+stopped when they were run alone. The other
 units (``gdr_ack_gen``, ``gdr_completion``, ``gdr_doorbell``,
 ``gdr_pkt_buffer``, ``gdr_regs``, ``gdr_retx`` and ``gdr_timer_wheel``)
 were not run alone.
