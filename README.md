@@ -120,13 +120,14 @@ version. Targets are the requirements' figures.
 
 | Figure | Measured | Target | Measured by |
 |---|---|---|---|
-| Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles, equal to the derived 26 | at most 48 | `make test` (`latency`) |
-| Receive latency, last beat of an in-order WRITE to first beat of its ACK | 23 cycles in five of eight samples and 24 in three, against the derived 23 (a listed mismatch) | at most 32 | `make test` (`latency`) |
-| Transmit throughput, 4 KB MTU, 256 QPs | 39.2 payload bytes a cycle over 16,000 cycles at the top level (a listed miss); the scheduler's unit bench gives 63.1 over 40 QPs | at least 46.9 bytes a cycle | `make test` (`throughput`, `send_sched`) |
-| Selective recovery at 0.1% loss | not measured: no test measures it yet | retransmitted bytes at most 1.5 times dropped, goodput at least 97% | none yet |
+| Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles in all eight samples, equal to the derived 26 | at most 48 | `make test` (`latency`) |
+| Receive latency, last beat of an in-order WRITE to first beat of its ACK | 29 cycles in all eight samples, equal to the derived 29 | at most 32 | `make test` (`latency`) |
+| Transmit throughput, 4 KB MTU, 256 QPs | 39.2 payload bytes a cycle over 16,000 cycles at the top level (a listed miss, limiting stage not yet found); the scheduler's unit bench gives 63.1 over 40 QPs | at least 46.9 bytes a cycle | `make test` (`throughput`, `send_sched`) |
+| Selective recovery at 0.1% loss | not measured: the lossless baseline run stalls (a listed issue) | retransmitted bytes at most 1.5 times dropped, goodput at least 97% | `make recovery` (`sack_recovery`) |
 | Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
-| Setup slack at 1,875 ps, slow corner, unit by unit before placement | `gdr_crc32_512` +350.5 ps; six other units negative, worst `gdr_rsp_seq` -964.8 ps (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
+| Setup slack at 1,875 ps, slow corner, whole engine before placement (RTL before this version's bitmap pools, rate limiter and READ units) | −4,801.3 ps register to register, 43,812 failing endpoints; ports within budget | no negative slack | `make synth` |
+| Setup slack at 1,875 ps, slow corner, unit by unit before placement | `gdr_crc32_512` +350.5 ps; the other units negative, worst `gdr_rsp_seq` −1,250.3 ps on a port path (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
 
 The latency derivation is in `doc/architecture.rst`, section "Latency
 derivation", and the bench checks both totals exactly.
@@ -149,38 +150,64 @@ Tests that fail stay in the suite and are listed in `dv/known_issues.txt`,
 where `make test` reports them as known without failing. Each item below is
 one issue and its reason.
 
-- `latency`: the receive latency is 24 cycles instead of the derived 23 for
-  three of eight packet sizes. A trace puts the extra cycle in the receive
-  check of `gdr_mem_protect`, which takes 4 cycles on those packets instead
-  of its stated 3.
+- Not built: the SEND receive side (receive WQE fetch and message-end
+  records), READ and atomics at the requester (taking table entries,
+  sending requests, placing READ data and atomic results) and the sequence
+  tracker's hand-over of READs and atomics to `gdr_read_atomic`. READ and
+  atomic WQEs move their QP to error, and READ and atomic requests are
+  refused with a NAK. Without message-end records, an out-of-order end of a
+  WRITE with immediate is refused with a selective NAK. The four READ and
+  atomic tests (`read_basic`, `read_loss`, `atomic_replay`, `read_error`)
+  fail for this reason.
+- Selective acknowledgment at the top level: `sack_random` and
+  `sack_timeout_ack` pass, but `sack_wrap` (holes below the PSN wrap resent
+  only after a timeout), `sack_pools` (RX_DROP_NO_BITMAP stays 0 with 288
+  holes against 256 bitmaps) and `sack_recovery` (the lossless run resends
+  acknowledged PSNs and stalls) fail. The selective-recovery target is
+  therefore not measured.
+- `throughput`: 39.2 payload bytes a cycle against 46.9, with the framer
+  idle 38% of the window, so the transmit side ahead of it does not keep
+  up. The same test measures 20.9% of contended pipeline B slots for
+  clients other than the parser under an ACK flood, where one slot in four
+  is reserved (design review DR-09).
 - `write_protection`: a QP moved to error by a bad-rkey WRITE writes no
   flushed completion for its posted receive WQEs or for a send WQE posted
   afterwards, because the receive queue and the later send WQEs are not
   flushed yet.
-- Not built: the SEND receive side (receive WQE fetch and message-end
-  records), READ and atomics at the requester (the outstanding-request
-  table) and the sequence tracker's hand-over of READs and atomics to
-  `gdr_read_atomic`, which is built, connected and tested on its own bench
-  but receives no request yet. Without message-end records, an
-  out-of-order end of a WRITE with immediate is refused with a selective
-  NAK.
 - A context fill that ends with a DMA error discards the timer expiries and
   doorbells waiting for that QP, so the QP can keep packets outstanding
   without a timeout. Software must reset the engine after a context DMA
   error.
-- Timing: six of the seven units synthesized so far have negative setup
-  slack, and `gdr_ctx_cache` and `gdr_send_sched` did not finish synthesis in
-  15 minutes. The whole engine has not been synthesized, and `make pnr` does
-  not exist yet.
+- A bitmap held by a QP that is destroyed or reloaded while it has holes is
+  not returned to its pool (both pools), because the commands do not reach
+  the sequence tracker or the retransmission unit.
+- A SACK mark alone does not withdraw a retransmission that already waits
+  for the framer; only the confirm step checks marks, and only a move of
+  the cumulative ACK is checked at the framer.
+- Retransmissions found by the hole search are not charged to the rate
+  limiter; cursor steps and selective resends are charged one MTU.
+- The design review of the amended READ and replay rules (DR-23 to DR-30 in
+  `doc/design_review.rst`) found faults that are still open, among them
+  held READ entries that an abandoned peer never releases (DR-25) and a
+  READ that no response counts as progress (DR-27).
+- The new designs of the responder's follow-up advance, the requester's
+  bitmap stages and the rate limiter have not had a design review of their
+  own.
+- Timing: the whole engine has negative setup slack before placement
+  (−4,801.3 ps, unbuffered RAM address fan-out in the context cache, the
+  receive buffer and the timer wheel), and most units have negative slack
+  on their port paths. `gdr_ctx_cache` and `gdr_send_sched` still take
+  longer than 15 minutes to synthesize alone; the causes and the proposed
+  restructuring are in `doc/synthesis.rst` and are not done. `make pnr`
+  does not exist yet. The rate limiter was not synthesized.
+- Several files are longer than about 600 lines and are not yet split:
+  `gdr_rsp_seq`, `gdr_rdat_read`, `gdr_sched_tx_fill`, `gdr_send_sched` and
+  `gdr_ctx_miss`, besides the package and the top level.
 - Mutants: 29 of the 30 drawn rows remain, since M003 left with the line
   of the removed `gdr_ctx_ram`. M006, M018, M021 and M023 are killed by
   tests, and eqy proves M022 (`gdr_retx`) and M029 (`gdr_tx_framer`)
   equivalent. The two waived rows (M010, M015) are equivalent by reading
-  and say so in `dv/mutants/waivers.tsv`.
+  and say so in `dv/mutants/waivers.tsv`. The new units have no rows.
 - `gdr_completion` has no unit bench; it is tested only at the top level.
-- The one-in-four issue-slot share of the context pipelines (design review
-  DR-09) is not measured by any test.
-- CI takes longer than its ten-minute aim: each two-engine test needs a
-  Verilator build of 4 to 14 minutes on a loaded 8-core machine.
 - Coverage, formal proofs and the remaining sign-off targets are not run
   yet; they start once every unit runs at the top level.
