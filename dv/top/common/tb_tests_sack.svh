@@ -344,6 +344,8 @@ task automatic recovery_run(input int qps, input int messages, input int length,
                             output longint cycles, output longint retx_bytes,
                             output longint dropped_bytes, output longint data_bytes);
   longint start;
+  longint last_progress;
+  int last_outstanding;
   longint retx_before = tb_link_count(0, LINK_RETX_BYTES);
   longint dropped_before = tb_link_count(0, LINK_DROPPED_BYTES);
   longint data_before = tb_link_count(0, LINK_DATA_BYTES);
@@ -352,7 +354,18 @@ task automatic recovery_run(input int qps, input int messages, input int length,
   end
   start = cycle;
   for (int pair = 0; pair < qps; pair++) ring_sq(0, 16'h0E00 + pair);
-  while (tb_outstanding(0) + tb_outstanding(1) != 0 && cycle - start < 2000000) wait_cycles(1);
+
+  // Stop a run that completes nothing for 100,000 cycles, because it has stalled
+  last_outstanding = tb_outstanding(0) + tb_outstanding(1);
+  last_progress = cycle;
+  while (tb_outstanding(0) + tb_outstanding(1) != 0 && cycle - start < 2000000 &&
+         cycle - last_progress < 100000) begin
+    wait_cycles(1);
+    if (tb_outstanding(0) + tb_outstanding(1) != last_outstanding) begin
+      last_outstanding = tb_outstanding(0) + tb_outstanding(1);
+      last_progress = cycle;
+    end
+  end
   check(tb_outstanding(0) + tb_outstanding(1) == 0, "recovery traffic completed");
   cycles = cycle - start;
   retx_bytes = tb_link_count(0, LINK_RETX_BYTES) - retx_before;
