@@ -122,7 +122,7 @@ version. Targets are the requirements' figures.
 |---|---|---|---|
 | Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles in all eight samples, equal to the derived 26 | at most 48 | `make test` (`latency`) |
 | Receive latency, last beat of an in-order WRITE to first beat of its ACK | 29 cycles in all eight samples, equal to the derived 29 | at most 32 | `make test` (`latency`) |
-| Transmit throughput, 4 KB MTU, 256 QPs | 39.2 payload bytes a cycle over 16,000 cycles at the top level (a listed miss, limiting stage not yet found); the scheduler's unit bench gives 63.1 over 40 QPs | at least 46.9 bytes a cycle | `make test` (`throughput`, `send_sched`) |
+| Transmit throughput, 4 KB MTU, 256 QPs | 39.4 payload bytes a cycle over 16,000 cycles at the top level (a listed miss, limiting stage not yet found, and the traffic does not drain); the scheduler's unit bench gives 63.1 over 40 QPs | at least 46.9 bytes a cycle | `make test` (`throughput`, `send_sched`) |
 | Selective recovery at 0.1% loss | not measured: the lossless baseline run stalls (a listed issue) | retransmitted bytes at most 1.5 times dropped, goodput at least 97% | `make recovery` (`sack_recovery`) |
 | Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
@@ -165,9 +165,12 @@ one issue and its reason.
   holes against 256 bitmaps) and `sack_recovery` (the lossless run resends
   acknowledged PSNs and stalls) fail. The selective-recovery target is
   therefore not measured.
-- `throughput`: 39.2 payload bytes a cycle against 46.9, with the framer
-  idle 38% of the window, so the transmit side ahead of it does not keep
-  up. The same test measures 20.9% of contended pipeline B slots for
+- `throughput`: 39.4 payload bytes a cycle against 46.9 in the last run
+  (39.2 in the run before), with the framer idle 38% of the window, so the
+  transmit side ahead of it does not keep up. On the merged engine the 512
+  WRITEs of the test also do not drain: completions of 46 of its 256 QPs
+  were still missing after 2,000,000 cycles, a hang that is not yet
+  traced. The same test measures 20.9% of contended pipeline B slots for
   clients other than the parser under an ACK flood, where one slot in four
   is reserved (design review DR-09).
 - `write_protection`: a QP moved to error by a bad-rkey WRITE writes no
