@@ -309,8 +309,8 @@ Test plan
        measures the share of contended pipeline B issue slots that go to
        clients other than the parser.
      - Throughput target, DR-09
-     - Runs on the RTL, known issue (39.2 bytes a cycle, and 20.9% of
-       contended slots)
+     - Runs on the RTL, known issue (39.4 bytes a cycle, 20.9% of
+       contended slots, and 46 QPs whose WRITEs never complete)
    * - ``sack_random``
      - 20 QP pairs, 40 QPs, both ways, messages of 1 to 16,000 bytes at
        every MTU, with 1% loss, 1% duplication, 3% reordering, corrupted
