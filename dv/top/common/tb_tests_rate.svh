@@ -320,8 +320,8 @@ task automatic test_throughput();
            WINDOW, TARGET);
   check(per_cycle >= TARGET, $sformatf("throughput %0.1f bytes a cycle, at least %0.1f", per_cycle,
                                        TARGET));
-  // Allow four times the whole transfer at the target rate, so a stall ends the test
-  wait_complete("throughput traffic", 200000);
+  // Allow four times the whole transfer at the target rate, and end the test if it stalls
+  wait_step("throughput traffic", 200000);
 
   $display("tb: flood of ACKs into engine 0, one ACK per packet from engine 1");
   reg_write(1, REG_ACK_COUNT, 1);
@@ -333,7 +333,7 @@ task automatic test_throughput();
       post_write(0, 16'h1000 + q, 16, WQE_WRITE, i == 3 ? RING_SQ : RING_NONE);
     end
   end
-  wait_complete("ACK flood", 200000);
+  wait_step("ACK flood", 200000);
   slot_count_on = 1'b0;
   share = slots_contended == 0 ? 0.0 : real'(slots_to_clients) / real'(slots_contended);
   $display("tb: other clients took %0d of %0d contended pipeline B slots (%0.1f%%)",
