@@ -5,6 +5,7 @@ rtl/common/gdr_ram_1r1w.sv
 rtl/common/gdr_reset_sync.sv
 rtl/common/gdr_rr_arb.sv
 rtl/common/gdr_skid.sv
+rtl/common/gdr_cell_chain_free.sv
 rtl/ack_gen/gdr_ack_gen.sv
 rtl/completion/gdr_cpl_pkg.sv
 rtl/completion/gdr_cpl_table.sv
@@ -34,7 +35,6 @@ rtl/placement/gdr_place_mover.sv
 rtl/placement/gdr_placement.sv
 rtl/read_atomic/gdr_rdat_pkg.sv
 rtl/read_atomic/gdr_rdat_table.sv
-rtl/read_atomic/gdr_rdat_chain_free.sv
 rtl/read_atomic/gdr_rdat_resp_q.sv
 rtl/read_atomic/gdr_rdat_read.sv
 rtl/read_atomic/gdr_rdat_atomic.sv

@@ -251,6 +251,7 @@ module gdr_rdat_read
   logic           [               4:0]                   queue_in_ready;
   logic           [               4:0]                   queue_almost_full;
   logic                                                  unused_bits;
+  logic                                                  chain_free_ready;
 
   // Realign so that the response's first byte lands at byte 0 of its first cell
   function automatic logic [DATA_W-1:0] realign(logic [DATA_W-1:0] low, logic [DATA_W-1:0] high,
@@ -716,7 +717,7 @@ module gdr_rdat_read
       .almost_full(queue_almost_full[4])
   );
 
-  gdr_rdat_chain_free #(
+  gdr_cell_chain_free #(
       .DEPTH  (OUT_DEPTH),
       .CELLS_W(CELLS_W)
   ) u_chain_free (
@@ -725,6 +726,7 @@ module gdr_rdat_read
       .chain_push (chain_free_push),
       .chain_head (chain_free_head),
       .chain_cells(chain_free_cells),
+      .chain_ready(chain_free_ready),
       .chain_count(chain_count),
       .link_valid (read_txbuf_link_valid),
       .link_cell  (read_txbuf_link_cell),
@@ -735,7 +737,7 @@ module gdr_rdat_read
   );
 
   // Queue pushes are bounded by the checks above, and the checker asserts it
-  assign unused_bits = ^{desc_drop, cur.kind, cur.held, cur.swap_add, cur.compare, cur.ticket, plan_valid, plan_count, wait_valid, dma_read_rd_data.last, ret_record,
+  assign unused_bits = ^{chain_free_ready, desc_drop, cur.kind, cur.held, cur.swap_add, cur.compare, cur.ticket, plan_valid, plan_count, wait_valid, dma_read_rd_data.last, ret_record,
                          queue_in_ready, queue_almost_full, cell_in_ready, cell_almost_full, cell_count};
 
 endmodule

@@ -95,8 +95,6 @@ module gdr_sched_tx_fill
   logic err_q_almost_full;
   logic confirm_q_in_ready;
   logic confirm_q_almost_full;
-  logic free_q_in_ready;
-  logic free_q_almost_full;
   logic unused_fifo_status;
 
   localparam int DESC_W = $bits(gdr_tx_desc_t);
@@ -180,6 +178,7 @@ module gdr_sched_tx_fill
   logic                                            free_push;
   logic                                            free_valid;
   free_chain_t                                     free_in;
+  logic                                            free_q_in_ready;
   logic           [  FREE_COUNT_W-1:0]             free_count;
 
   // Confirm
@@ -215,16 +214,6 @@ module gdr_sched_tx_fill
   logic                                            ready_pop;
 
   // Walker
-  logic                                            walk_valid;
-  logic                                            walk_pop;
-  free_chain_t                                     walk_head;
-  logic                                            walk_active;
-  logic           [        CELL_W-1:0]             walk_cell;
-  logic           [               6:0]             walk_left;
-  logic                                            walk_follow;
-  logic           [        CELL_W-1:0]             walk_current;
-  logic           [        CELL_W-1:0]             shadow_next;
-  logic                                            walk_step;
 
   logic                                            unused_bits;
 
@@ -668,69 +657,30 @@ module gdr_sched_tx_fill
   assign free_valid = free_push || (discard_s1 && (parked_s1.pay_len != '0)) ||
       (head_drop && (sched_framer_retx.pay_len != '0));
 
-  gdr_fifo #(
-      .T    (free_chain_t),
-      .DEPTH(FREE_DEPTH)
-  ) u_free_q (
+  gdr_cell_chain_free #(
+      .DEPTH  (FREE_DEPTH),
+      .CELLS_W(7)
+  ) u_chain_free (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (free_valid),
-      .in_ready   (free_q_in_ready),
-      .in_data    (free_in),
-      .out_valid  (walk_valid),
-      .out_ready  (walk_pop),
-      .out_data   (walk_head),
-      .count      (free_count),
-      .almost_full(free_q_almost_full)
+      .chain_push (free_valid),
+      .chain_head (free_in.head),
+      .chain_cells(free_in.cells),
+      .chain_ready(free_q_in_ready),
+      .chain_count(free_count),
+      .link_valid (fill_link),
+      .link_cell  (fill_link_cell),
+      .link_next  (txbuf_sched_alloc_cell),
+      .free_valid (sched_txbuf_free_valid),
+      .free_ready (sched_txbuf_free_ready),
+      .free_cell  (sched_txbuf_free_cell)
   );
-
-  gdr_ram_1r1w #(
-      .DEPTH(CELLS),
-      .WIDTH(CELL_W)
-  ) u_shadow_link (
-      .clk    (clk),
-      .wr_en  (fill_link),
-      .wr_addr(fill_link_cell),
-      .wr_data(txbuf_sched_alloc_cell),
-      .wr_strb(1'b1),
-      .rd_en  (walk_step),
-      .rd_addr(walk_current),
-      .rd_data(shadow_next)
-  );
-
-  assign walk_pop = walk_valid && !walk_active;
-  assign walk_current = walk_follow ? shadow_next : walk_cell;
-  assign sched_txbuf_free_valid = walk_active;
-  assign sched_txbuf_free_cell = walk_current;
-  assign walk_step = walk_active && sched_txbuf_free_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_active <= 1'b0;
-      walk_follow <= 1'b0;
-      walk_left   <= '0;
-      walk_cell   <= '0;
-    end else begin
-      walk_follow <= walk_step;
-      if (walk_pop) begin
-        walk_active <= 1'b1;
-        walk_cell   <= walk_head.head;
-        walk_left   <= walk_head.cells;
-      end else if (walk_active) begin
-        walk_cell <= walk_current;
-        if (walk_step) begin
-          walk_left <= walk_left - 7'd1;
-          if (walk_left == 7'd1) walk_active <= 1'b0;
-        end
-      end
-    end
-  end
 
   assign unused_bits = ^{txbuf_sched_alloc_valid, rec.cells, piece_valid, dma_sched_txpay_rd_data.last,
                          retx_sched_confirm_tag};
 
 
 
-  assign unused_fifo_status = ^{rec_q_in_ready, rec_q_almost_full, piece_q_in_ready, piece_q_almost_full, inline_q_in_ready, inline_q_almost_full, new_q_in_ready, new_q_almost_full, err_q_in_ready, err_q_almost_full, confirm_q_in_ready, confirm_q_almost_full, free_q_in_ready, free_q_almost_full};
+  assign unused_fifo_status = ^{rec_q_in_ready, rec_q_almost_full, piece_q_in_ready, piece_q_almost_full, inline_q_in_ready, inline_q_almost_full, new_q_in_ready, new_q_almost_full, err_q_in_ready, err_q_almost_full, confirm_q_in_ready, confirm_q_almost_full, free_q_in_ready};
 
 endmodule

@@ -1,6 +1,6 @@
-// Dropped response chains
+// Cell chain free
 
-module gdr_rdat_chain_free
+module gdr_cell_chain_free
   import gdr_pkg::*;
 #(
     parameter  int DEPTH   = 4,
@@ -14,6 +14,7 @@ module gdr_rdat_chain_free
     input  logic               chain_push,
     input  logic [ CELL_W-1:0] chain_head,
     input  logic [CELLS_W-1:0] chain_cells,
+    output logic               chain_ready,
     output logic [COUNT_W-1:0] chain_count,
     input  logic               link_valid,
     input  logic [ CELL_W-1:0] link_cell,
@@ -41,7 +42,6 @@ module gdr_rdat_chain_free
   logic   [ CELL_W-1:0] walk_current;
   logic   [ CELL_W-1:0] shadow_next;
   logic                 walk_step;
-  logic                 chain_in_ready;
   logic                 chain_almost_full;
   logic                 unused_status;
 
@@ -55,7 +55,7 @@ module gdr_rdat_chain_free
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (chain_push),
-      .in_ready   (chain_in_ready),
+      .in_ready   (chain_ready),
       .in_data    (chain_in),
       .out_valid  (walk_valid),
       .out_ready  (walk_pop),
@@ -65,7 +65,7 @@ module gdr_rdat_chain_free
   );
 
   // The caller checks the count before it pushes
-  assign unused_status = chain_in_ready ^ chain_almost_full;
+  assign unused_status = chain_almost_full;
 
   // Keep a copy of the links, since the buffer's read port belongs to the framer
   gdr_ram_1r1w #(
