@@ -77,51 +77,110 @@ module gdr_ram_1r1w #(
       assign wr_mask = '1;
     end
 
-    logic buffer_valid;
-    logic [ADDR_WIDTH-1:0] buffer_addr;
-    logic [PADDED_WIDTH-1:0] buffer_data;
-    logic [PADDED_WIDTH-1:0] buffer_mask;
-    logic blocked;
-    logic drain;
-    logic merge;
-    logic direct;
-    logic load;
-    logic macro_wen;
-    logic [ADDR_WIDTH-1:0] macro_waddr;
-    logic [PADDED_WIDTH-1:0] macro_wdata;
-    logic [PADDED_WIDTH-1:0] macro_wmask;
-
     assign in_data = PADDED_WIDTH'(wr_data);
     assign in_mask = PADDED_WIDTH'(wr_mask);
 
-    // A write waits in the buffer while a read of its address would meet it
-    // in the macro, and that read takes the buffered bytes instead
-    assign blocked = buffer_valid && rd_en && (buffer_addr == rd_addr);
-    assign drain = buffer_valid && !blocked;
-    assign merge = wr_en && blocked && (wr_addr == buffer_addr);
-    assign direct = wr_en && blocked && (wr_addr != buffer_addr);
-    assign load = wr_en && !blocked;
+    // Pins of each row of tiles
+    logic [ROWS-1:0] row_ren;
+    logic [ROWS-1:0] row_wen;
+    logic [ROWS-1:0][MACRO_ADDR_WIDTH-1:0] row_waddr;
+    logic [PADDED_WIDTH-1:0] macro_wdata;
+    logic [PADDED_WIDTH-1:0] macro_wmask;
 
-    assign macro_wen = drain || direct;
-    assign macro_waddr = drain ? buffer_addr : wr_addr;
-    assign macro_wdata = drain ? buffer_data : in_data;
-    assign macro_wmask = drain ? buffer_mask : in_mask;
+    // Pending write that a read of its address takes instead of the macro
+    logic hit;
+    logic [PADDED_WIDTH-1:0] hit_data;
+    logic [PADDED_WIDTH-1:0] hit_mask;
 
-    // The wrapper has no reset input. The valid bit clears on the first edge
-    // with both ports idle, which every user gives while it is in reset.
-    always_ff @(posedge clk) begin
-      buffer_valid <= load || blocked;
-    end
+    if (BYTE_EN) begin : g_merge
+      logic buffer_valid;
+      logic [ADDR_WIDTH-1:0] buffer_addr;
+      logic [PADDED_WIDTH-1:0] buffer_data;
+      logic [PADDED_WIDTH-1:0] buffer_mask;
+      logic drain;
+      logic merge;
+      logic direct;
+      logic load;
+      logic macro_wen;
+      logic [ADDR_WIDTH-1:0] macro_waddr;
 
-    always_ff @(posedge clk) begin
-      if (load) begin
-        buffer_addr <= wr_addr;
-        buffer_data <= in_data;
-        buffer_mask <= in_mask;
-      end else if (merge) begin
-        buffer_data <= (buffer_data & ~in_mask) | (in_data & in_mask);
-        buffer_mask <= buffer_mask | in_mask;
+      // A partial write waits in the buffer while a read of its address
+      // would meet it in the macro, because the read needs the other bytes
+      assign hit = buffer_valid && rd_en && (buffer_addr == rd_addr);
+      assign drain = buffer_valid && !hit;
+      assign merge = wr_en && hit && (wr_addr == buffer_addr);
+      assign direct = wr_en && hit && (wr_addr != buffer_addr);
+      assign load = wr_en && !hit;
+
+      assign macro_wen = drain || direct;
+      assign macro_waddr = drain ? buffer_addr : wr_addr;
+      assign macro_wdata = drain ? buffer_data : in_data;
+      assign macro_wmask = drain ? buffer_mask : in_mask;
+      assign hit_data = buffer_data;
+      assign hit_mask = buffer_mask;
+
+      // The wrapper has no reset input. The valid bit clears on the first
+      // edge with both ports idle, which every user gives while in reset.
+      always_ff @(posedge clk) begin
+        buffer_valid <= load || hit;
       end
+
+      always_ff @(posedge clk) begin
+        if (load) begin
+          buffer_addr <= wr_addr;
+          buffer_data <= in_data;
+          buffer_mask <= in_mask;
+        end else if (merge) begin
+          buffer_data <= (buffer_data & ~in_mask) | (in_data & in_mask);
+          buffer_mask <= buffer_mask | in_mask;
+        end
+      end
+
+      for (genvar row = 0; row < ROWS; row++) begin : g_row
+        assign row_ren[row] = rd_en && (row_of(rd_addr) == ROW_WIDTH'(row));
+        assign row_wen[row] = macro_wen && (row_of(macro_waddr) == ROW_WIDTH'(row));
+        assign row_waddr[row] = MACRO_ADDR_WIDTH'(macro_waddr);
+      end
+
+    end else begin : g_staged
+      logic [ROWS-1:0] stage_valid;
+      logic [ROWS-1:0][MACRO_ADDR_WIDTH-1:0] stage_addr;
+      logic [PADDED_WIDTH-1:0] stage_data;
+      logic [ROWS-1:0] row_hit;
+
+      // Stage every write for a cycle, with the address and enable copied
+      // into the row it selects, so each copy drives one row of tiles only.
+      // A whole-word read of the staged address skips the macro instead.
+      for (genvar row = 0; row < ROWS; row++) begin : g_row
+        logic row_selected;
+        assign row_selected = wr_en && (row_of(wr_addr) == ROW_WIDTH'(row));
+
+        // The wrapper has no reset input. The valid bit clears on the first
+        // edge without a write, which every user gives while in reset.
+        always_ff @(posedge clk) begin
+          stage_valid[row] <= row_selected;
+        end
+
+        always_ff @(posedge clk) begin
+          if (row_selected) stage_addr[row] <= MACRO_ADDR_WIDTH'(wr_addr);
+        end
+
+        assign row_hit[row] = stage_valid[row] && (row_of(rd_addr) == ROW_WIDTH'(row)) &&
+            (stage_addr[row] == MACRO_ADDR_WIDTH'(rd_addr));
+        assign row_ren[row] = rd_en && (row_of(rd_addr) == ROW_WIDTH'(row)) && !row_hit[row];
+        assign row_wen[row] = stage_valid[row];
+        assign row_waddr[row] = stage_addr[row];
+      end
+
+      always_ff @(posedge clk) begin
+        if (wr_en) stage_data <= in_data;
+      end
+
+      assign hit = rd_en && (row_hit != '0);
+      assign hit_data = stage_data;
+      assign hit_mask = in_mask;
+      assign macro_wdata = stage_data;
+      assign macro_wmask = in_mask;
     end
 
     // Bytes to overlay on the macro read
@@ -131,8 +190,8 @@ module gdr_ram_1r1w #(
 
     always_ff @(posedge clk) begin
       if (rd_en) begin
-        forward_data <= buffer_data;
-        forward_mask <= blocked ? buffer_mask : '0;
+        forward_data <= hit_data;
+        forward_mask <= hit ? hit_mask : '0;
         read_row     <= row_of(rd_addr);
       end
     end
@@ -141,34 +200,28 @@ module gdr_ram_1r1w #(
     logic [ROWS-1:0][PADDED_WIDTH-1:0] row_data;
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      logic row_ren;
-      logic row_wen;
-
-      assign row_ren = rd_en && (row_of(rd_addr) == ROW_WIDTH'(row));
-      assign row_wen = macro_wen && (row_of(macro_waddr) == ROW_WIDTH'(row));
-
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         if (MACRO_DEPTH == 64) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk),
-              .ren_in   (row_ren),
+              .ren_in   (row_ren[row]),
               .raddr_in (MACRO_ADDR_WIDTH'(rd_addr)),
               .rdata_out(row_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wclk     (clk),
-              .wen_in   (row_wen),
-              .waddr_in (MACRO_ADDR_WIDTH'(macro_waddr)),
+              .wen_in   (row_wen[row]),
+              .waddr_in (row_waddr[row]),
               .wdata_in (macro_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in (macro_wmask[column*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else begin : g_128x64
           fakeregfile_128x64 u_macro (
               .rclk     (clk),
-              .ren_in   (row_ren),
+              .ren_in   (row_ren[row]),
               .raddr_in (MACRO_ADDR_WIDTH'(rd_addr)),
               .rdata_out(row_data[row][column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wclk     (clk),
-              .wen_in   (row_wen),
-              .waddr_in (MACRO_ADDR_WIDTH'(macro_waddr)),
+              .wen_in   (row_wen[row]),
+              .waddr_in (row_waddr[row]),
               .wdata_in (macro_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in (macro_wmask[column*MACRO_WIDTH+:MACRO_WIDTH])
           );

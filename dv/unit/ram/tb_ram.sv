@@ -4,7 +4,7 @@ module tb_ram #(
     parameter string NAME = "tb_ram"
 );
 
-  localparam int LANES = 4;
+  localparam int LANES = 5;
   localparam int CYCLES = 40_000;
   localparam int SEED = 32'h0a4a_0001;
 
@@ -53,6 +53,17 @@ module tb_ram #(
       .clk   (clk),
       .passed(passed[2]),
       .failed(failed[2])
+  );
+
+  // Several rows of tiles and a partial row, whole words
+  tb_ram_1r1w_lane #(
+      .NAME ({NAME, " 1r1w 300x100"}),
+      .DEPTH(300),
+      .WIDTH(100)
+  ) u_1r1w_300x100 (
+      .clk   (clk),
+      .passed(passed[4]),
+      .failed(failed[4])
   );
 
   // Small enough to stay an array
