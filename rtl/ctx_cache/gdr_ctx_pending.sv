@@ -91,6 +91,7 @@ module gdr_ctx_pending
   logic pop_valid;
   logic [MISS_W-1:0] pop_miss;
   logic [POOL_W-1:0] pop_index;
+  logic [POOL_W-1:0] pop_next;
   logic pop_q;
   logic pop_discard_q;
   logic pop_is_b_q;
@@ -103,17 +104,29 @@ module gdr_ctx_pending
   a_replay_t a_fifo_in, a_fifo_out;
   b_replay_t b_fifo_in, b_fifo_out;
 
-  // Lowest and highest free indices
-  always_comb begin
-    a_free_index = '0;
-    b_free_index = '0;
-    for (int i = POOL_ENTRIES - 1; i >= 0; i--) begin
-      if (free_map[i]) a_free_index = POOL_W'(i);
-    end
+  // Encode a one-hot pool vector
+  function automatic logic [POOL_W-1:0] pool_encode(logic [POOL_ENTRIES-1:0] one_hot);
+    logic [POOL_W-1:0] index;
+    index = '0;
     for (int i = 0; i < POOL_ENTRIES; i++) begin
-      if (free_map[i]) b_free_index = POOL_W'(i);
+      index |= one_hot[i] ? POOL_W'(i) : '0;
     end
-  end
+    return index;
+  endfunction
+
+  // Isolate the lowest and highest free entries with a carry, which maps to
+  // a prefix tree instead of a 256-deep priority chain
+  logic [POOL_ENTRIES-1:0] free_reversed;
+  logic [POOL_ENTRIES-1:0] a_free_one_hot;
+  logic [POOL_ENTRIES-1:0] b_free_reversed_one_hot;
+  logic [POOL_ENTRIES-1:0] b_free_one_hot;
+
+  assign free_reversed = {<<{free_map}};
+  assign a_free_one_hot = free_map & (~free_map + POOL_ENTRIES'(1));
+  assign b_free_reversed_one_hot = free_reversed & (~free_reversed + POOL_ENTRIES'(1));
+  assign b_free_one_hot = {<<{b_free_reversed_one_hot}};
+  assign a_free_index = pool_encode(a_free_one_hot);
+  assign b_free_index = pool_encode(b_free_one_hot);
 
   // Free map and count
   always_ff @(posedge clk or negedge rst_n) begin
@@ -204,7 +217,7 @@ module gdr_ctx_pending
         tail_n  = tail[entry];
         if (pop_valid && pop_miss == MISS_W'(entry)) begin
           if (head[entry] == tail[entry]) empty_n = 1'b1;
-          else head_n = next_index[head[entry]];
+          else head_n = pop_next;
         end
         if (a_app_q && a_app_miss_q == MISS_W'(entry)) begin
           if (empty_n) head_n = a_app_index_q;
@@ -270,6 +283,7 @@ module gdr_ctx_pending
   );
 
   assign pop_index = head[pop_miss];
+  assign pop_next  = next_index[pop_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
