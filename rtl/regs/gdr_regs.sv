@@ -397,6 +397,7 @@ module gdr_regs
   // ---------------------------------------------------------------------
 
   logic [  COUNTERS-1:0][INCR_W-1:0] count_incr;
+  logic [  COUNTERS-1:0][INCR_W-1:0] count_incr_q;
   logic                              count_read;
   logic [ COUNTER_W-1:0]             count_read_index;
   logic                              unused_count_read_valid;
@@ -413,6 +414,13 @@ module gdr_regs
     end
   end
 
+  // Register the events, because they come from deep in the units that
+  // raise them and the counter array is placed far from most of them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) count_incr_q <= '0;
+    else count_incr_q <= count_incr;
+  end
+
   gdr_regs_counters #(
       .COUNTERS(COUNTERS),
       .INCR_W  (INCR_W),
@@ -420,7 +428,7 @@ module gdr_regs
   ) u_counters (
       .clk            (clk),
       .rst_n          (rst_n),
-      .count_incr     (count_incr),
+      .count_incr     (count_incr_q),
       .count_clear    (clear_counters),
       .read_valid     (count_read),
       .read_index     (count_read_index),
