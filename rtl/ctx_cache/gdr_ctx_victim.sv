@@ -350,24 +350,45 @@ module gdr_ctx_victim
     end
   end
 
-  // LRU order per set
+  // Touch each port's set once, in port order, then write the touched sets
+  logic [SET_W-1:0] a_touch_set;
+  logic [SET_W-1:0] b_touch_set;
+  logic [SET_W-1:0] res_set;
+  logic res_touch;
+  lru_order_t a_order;
+  lru_order_t b_order;
+  lru_order_t res_order;
+
+  assign a_touch_set = a_touch_slot[SLOT_W-1:WAY_W];
+  assign b_touch_set = b_touch_slot[SLOT_W-1:WAY_W];
+  assign res_set = ctx_set(cur_qpn);
+  assign res_touch = res_valid && (cur_kind == VIC_SEARCH);
+
+  always_comb begin
+    lru_order_t b_base;
+    lru_order_t res_base;
+    a_order = lru_touch(lru[a_touch_set], a_touch_slot[WAY_W-1:0]);
+    b_base  = lru[b_touch_set];
+    if (a_touch_valid && a_touch_set == b_touch_set) b_base = a_order;
+    b_order  = lru_touch(b_base, b_touch_slot[WAY_W-1:0]);
+    res_base = cur_lru;
+    if (a_touch_valid && a_touch_set == res_set) res_base = a_order;
+    if (b_touch_valid && b_touch_set == res_set) res_base = b_order;
+    res_order = lru_touch(res_base, found_way);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int set = 0; set < SETS; set++) lru[set] <= lru_reset_value();
     end else begin
       for (int set = 0; set < SETS; set++) begin
-        lru_order_t order;
-        order = lru[set];
-        if (a_touch_valid && a_touch_slot[SLOT_W-1:WAY_W] == SET_W'(set)) begin
-          order = lru_touch(order, a_touch_slot[WAY_W-1:0]);
+        if (res_touch && res_set == SET_W'(set)) begin
+          lru[set] <= res_order;
+        end else if (b_touch_valid && b_touch_set == SET_W'(set)) begin
+          lru[set] <= b_order;
+        end else if (a_touch_valid && a_touch_set == SET_W'(set)) begin
+          lru[set] <= a_order;
         end
-        if (b_touch_valid && b_touch_slot[SLOT_W-1:WAY_W] == SET_W'(set)) begin
-          order = lru_touch(order, b_touch_slot[WAY_W-1:0]);
-        end
-        if (res_valid && cur_kind == VIC_SEARCH && ctx_set(cur_qpn) == SET_W'(set)) begin
-          order = lru_touch(order, found_way);
-        end
-        lru[set] <= order;
       end
     end
   end
