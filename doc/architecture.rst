@@ -927,6 +927,12 @@ wrapper maps to the platform's fakeram (one port) and fakeregfile (one read,
 one write) macros. A one-read,
 one-write array built from one-port macros is banked and has a write buffer
 that every read checks, so a read and a write in one cycle never collide.
+On the fakeregfile macros a whole-word write is held for one cycle in a
+register whose address and enable are copied once per row of tiles, so no
+user logic drives the write pins of a whole array. A read of the held
+address takes the held word and leaves the macro idle. A write with byte
+strobes waits in a buffer instead while a read of its address would meet it.
+Neither changes the read latency of one cycle.
 
 .. list-table:: Main arrays
    :header-rows: 1

@@ -2997,8 +2997,8 @@ Counters
 --------
 
 Every counter is read only, counts modulo 2^32 and is cleared by reset and
-by CONTROL.CLEAR_COUNTERS. A read returns the events counted up to the
-cycle in which its read address is accepted. The byte counters have 64 bits: a read of the
+by CONTROL.CLEAR_COUNTERS. A read returns the events raised up to the
+cycle before its read address is accepted. The byte counters have 64 bits: a read of the
 ``_LO`` word captures the ``_HI`` word, which the next read of ``_HI``
 returns.
 
