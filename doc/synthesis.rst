@@ -72,6 +72,10 @@ Flow settings
      - Skips the generic ABC pass of ``synth``, which turns adders into
        slow ripple chains. The flow maps the logic with its own ABC speed
        script afterwards.
+   * - ``SYNTH_MEMORY_MAX_BITS = 16384``
+     - The flow refuses an inferred flop array over this size, and its
+       default of 4,096 bits stopped the whole-engine run at three flop
+       queues (see `Whole engine`_). Every larger array is a RAM macro.
    * - ``ADDER_MAP_FILE`` empty
      - No full adders are extracted into the platform's adder cells, so
        every adder keeps the Kogge-Stone carry tree of the generic mapping.
@@ -499,11 +503,9 @@ Each of the three worst groups is one registered address that drives
 every macro tile of a wide array with no buffer tree, because the netlist
 has no placement yet: the REQ bank of 1,024 by 1,024 bits is 128
 ``fakeregfile_128x64`` tiles, and the receive cell data 64 tiles. The
-fix is in the RAM wrapper, which should register the address and write
-enable once per row of tiles, so that each copy drives 16 tiles or fewer.
-The same run also times the ports inside the budget of half a period,
-unlike the unit runs, whose port paths fail. None of these paths has been
-fixed in this version.
+same run also times the ports inside the budget of half a period, unlike
+the unit runs, whose port paths fail. The RTL changes made for these
+groups are described in `Changes for the whole-engine paths`_.
 
 .. list-table:: Whole-engine netlist before placement
    :header-rows: 1
@@ -533,3 +535,103 @@ were not run alone.
 Placement, routing and hold timing (``make pnr``) were not run. The
 figures above come from a netlist without placement, wires or clock tree,
 so they show logic depth and port budgets, not the final slack.
+
+A second run of ``make synth SYN_TOP=gdr_engine``, on the RTL with the READ
+and atomic units, stopped in Yosys, because the flow refuses an inferred
+flop array over ``SYNTH_MEMORY_MAX_BITS``, which defaults to 4,096 bits.
+Three arrays were over it: the work queue of ``gdr_rate_limiter``
+(``work_q``, 16 entries of 535 bits), the work queue of ``gdr_rsp_sack``
+(2 entries of 2,080 bits) and the owner table of ``gdr_rsp_track``
+(``owner_q``, 256 entries of 16 bits). The limit is now 16,384 bits, and
+the run was started again with it. It had not finished when this page was
+written, so none of its figures are here. On a chip the 16 by 535 queue
+would be a register-file macro or hold a narrower entry, so it is a
+finding for its owner and not a setting to keep.
+
+Changes for the whole-engine paths
+==================================
+
+The RTL was changed for every group of the whole-engine run. Neither the
+clock nor the constraints were touched, and no unit latency changed, so the
+latency derivation of *Geldrop-RDMA Architecture* holds as it is.
+
+RAM write staging
+-----------------
+
+The three groups that end at macro pins had one cause in ``gdr_ram_1r1w``.
+A write went to the tiles in the cycle it arrived unless the write buffer
+had to drain, and whether it drained depended on a compare with the read
+address of the same cycle. The select of that choice, and the address and
+data behind it, drove the write pins of every tile. In the REQ bank the
+read address (``s2_slot``) thus reached 128 tiles, in the receive cell data
+the link read of the cell walk reached 64 tiles, and in the timer wheel the
+entry read of the list walk reached its own tiles.
+
+On the fakeregfile tiles every whole-word write is now held in a register
+for one cycle and written from there. The register's address and enable
+are kept once per row of tiles and loaded only for the row that the write
+selects, so each copy drives the 16 tiles of one row at most, and Yosys
+cannot merge the copies. The write pins see flops only. A read of the held
+address skips the macro and takes the held word, so a tile never reads and
+writes one address in one cycle. The read latency stays one cycle. The one
+array with byte strobes, the fill requests of ``gdr_ctx_dma`` (16 words in
+one row of 16 tiles), keeps the write buffer, because a partial word cannot
+be served from the register alone.
+
+The read address still goes to the read pins of every tile without a
+register, because a register there would add a cycle to every read. In the
+REQ bank each low bit of ``s2_slot`` therefore still drives 128 read
+address pins, a fanout that placement must buffer. The unit bench
+``ram_macro`` covers the staged writes on a RAM of three rows
+(``make test TESTS=ram_macro``).
+
+Counter events
+--------------
+
+The hit and miss flags of pipeline B reached the counter accumulators of
+``gdr_regs_counters`` in the cycle they were decided. ``gdr_regs`` now
+registers every counter event before the counter array. A register read
+therefore returns the events raised up to the cycle before its address is
+accepted.
+
+Context cache
+-------------
+
+Two submodules of ``gdr_ctx_cache`` were rewritten so that the unit
+synthesizes, each without a change of behaviour:
+
+* ``gdr_ctx_pending`` finds the lowest and highest free pool entries by
+  isolating the lowest set bit of the free map and of its reverse
+  (``x & (~x + 1)``), which maps to a prefix tree, instead of two 256-deep
+  priority chains. The next link of a list is read once, for the list that
+  is popped, instead of once for each of the 16 lists.
+* ``gdr_ctx_victim`` reads the LRU order of the set of each touch port
+  once, applies the touches in port order (pipeline A, pipeline B, then the
+  victim decision) and writes the touched sets only. Before, every one of
+  the 256 sets compared itself with the three ports and applied up to three
+  updates in series.
+
+Each rewrite was proven equal to the RTL before it with Yosys
+(``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct -seq 2`` on
+both versions after ``proc`` and ``flatten``): all 13,842 equivalence
+points of ``gdr_ctx_pending`` and all 4,685 of ``gdr_ctx_victim`` were
+proven. The unit bench ``ctx_cache`` passes on the result. The generic
+size below was measured like the table of `Slow units`_ (``synth -flatten
+-noabc`` after ``read_slang -DGDR_ASAP7_MACROS``, macros as black boxes).
+
+.. list-table:: Generic size before and after the rewrite
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Submodule
+     - Cells
+     - Multiplexers
+     - Flops
+   * - ``gdr_ctx_pending``
+     - 71,680 to 40,410
+     - 53,240 to 17,959
+     - 9,569 to 9,539
+   * - ``gdr_ctx_victim``
+     - 47,824 to 35,101
+     - 18,856 to 16,278
+     - 4,298 to 4,305
