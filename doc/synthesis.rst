@@ -371,7 +371,7 @@ the units at both ends register it.
 Slow units
 ==========
 
-``gdr_ctx_cache`` and ``gdr_send_sched`` did not finish. Each was stopped
+``gdr_ctx_cache`` and ``gdr_send_sched`` did not finish at first. Each was stopped
 after 15 minutes in the ABC mapping step of Yosys, on a machine shared with
 other builds, so neither has figures yet. Most of their logic sits in four
 submodules, which were read and then run through the generic part of Yosys
@@ -437,9 +437,9 @@ The proposed changes keep the behaviour and the latencies of each unit:
   Move the per-slot bits that are only read at a known slot (``retx``,
   ``qpn_known``, ``holds``) into a ``gdr_ram_1r1w`` read a stage early.
 
-These two units are changed by their owners, so the RTL here is not
-restructured. You can run either alone with the same target when the
-machine is free.
+The context cache was changed differently, and now finishes synthesis (see
+`Context cache`_). ``gdr_send_sched`` is changed by its owner. You can run
+either unit alone with the same target when the machine is free.
 
 Whole engine
 ============
@@ -635,3 +635,60 @@ size below was measured like the table of `Slow units`_ (``synth -flatten
      - 47,824 to 35,101
      - 18,856 to 16,278
      - 4,298 to 4,305
+
+``make synth SYN_TOP=gdr_ctx_cache`` was run with the ``gdr_ctx_pending``
+rewrite and the RAM write staging in place, before the ``gdr_ctx_victim``
+rewrite. Yosys now finished, in 42 minutes on the shared machine, 17 of
+them in ABC, with a peak of 1.4 GB. The timing step that followed took
+over 40 minutes, most of it in the searches for the worst path of each
+kind. The victim rewrite has not been through this target yet.
+
+.. list-table:: ``make synth SYN_TOP=gdr_ctx_cache``, slow corner
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Figure
+     - Value
+   * - Standard cells, cell area
+     - 341,081, 44,702.8 um²
+   * - Macros, macro area
+     - 500, 136,702.7 um²
+   * - Worst setup slack
+     - −2,634.5 ps, ``u_pipe_a.s2_slot[2]`` to the output
+       ``ctx_regs_writeback``
+   * - Total negative slack
+     - −7,090,618.5 ps
+   * - Register to register
+     - −1,850.6 ps, ``u_pipe_a.s2_slot[2]`` to ``u_miss.wr_qpn[183]``
+   * - Input to register
+     - −209.6 ps, ``pa_client_op[2794]`` to the read enable of a tile of
+       ``u_pipe_a.u_tags``
+   * - Register to output
+     - −2,634.5 ps, ``u_pipe_a.s2_slot[2]`` to ``ctx_regs_writeback``
+   * - Input to output
+     - −824.1 ps, ``pa_client_op[2794]`` to ``pa_client_ready[4]``
+
+What stays open
+---------------
+
+* The worst paths of ``gdr_ctx_cache`` start at the stage-2 slot of a
+  pipeline and run through the decision stage of ``gdr_ctx_victim``. That
+  stage compares the slot of each of the four ways with the ten pipeline
+  pins and the 16 miss-entry pins, picks the way, and writes the miss entry,
+  the tags and the result flags in the same cycle, about 3.6 ns of logic.
+  The same logic feeds the evict and write-back flags that ``gdr_regs``
+  counts. Registering the counter events moved the end of that path into a
+  flop of ``gdr_regs`` but did not shorten it, so the counter group of the
+  whole-engine run is expected to stay at about −1.7 ns until the pin
+  compare moves a stage earlier, against the pipelines' stage-1 slots.
+* The read address of ``gdr_ram_1r1w`` still drives the read pins of every
+  tile, and the compare with the staged write now sits in front of the read
+  enables. In the unit run this is the input-to-register path to
+  ``u_pipe_a.u_tags`` (−209.6 ps inside a port budget of half a period).
+* The staged writes and the counter register have not been through a
+  whole-engine run. The run on main that was in progress does not contain
+  them, and no figure on this page comes from a whole-engine netlist with
+  them.
+* The other units named in the whole-engine groups (``gdr_pkt_buffer``,
+  ``gdr_timer_wheel``, ``gdr_regs``) were not synthesized alone, because
+  the context cache run took the time.
