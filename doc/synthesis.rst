@@ -542,11 +542,16 @@ flop array over ``SYNTH_MEMORY_MAX_BITS``, which defaults to 4,096 bits.
 Three arrays were over it: the work queue of ``gdr_rate_limiter``
 (``work_q``, 16 entries of 535 bits), the work queue of ``gdr_rsp_sack``
 (2 entries of 2,080 bits) and the owner table of ``gdr_rsp_track``
-(``owner_q``, 256 entries of 16 bits). The limit is now 16,384 bits, and
-the run was started again with it. It had not finished when this page was
-written, so none of its figures are here. On a chip the 16 by 535 queue
-would be a register-file macro or hold a narrower entry, so it is a
-finding for its owner and not a setting to keep.
+(``owner_q``, 256 entries of 16 bits). The limit is now 16,384 bits. On a
+chip the 16 by 535 queue would be a register-file macro or hold a narrower
+entry, so it is a finding for its owner and not a setting to keep.
+
+The run was started again with the new limit, and the kernel stopped Yosys
+for lack of memory after 1 hour 36 minutes in ABC (peak 6.2 GB), while
+other builds shared the machine. It was not repeated. The whole-engine
+figures on this page are therefore those of the earlier RTL, and the
+current RTL, with the READ and atomic units and the changes below, has no
+whole-engine run.
 
 Changes for the whole-engine paths
 ==================================
@@ -638,10 +643,11 @@ size below was measured like the table of `Slow units`_ (``synth -flatten
 
 ``make synth SYN_TOP=gdr_ctx_cache`` was run with the ``gdr_ctx_pending``
 rewrite and the RAM write staging in place, before the ``gdr_ctx_victim``
-rewrite. Yosys now finished, in 42 minutes on the shared machine, 17 of
-them in ABC, with a peak of 1.4 GB. The timing step that followed took
-over 40 minutes, most of it in the searches for the worst path of each
-kind. The victim rewrite has not been through this target yet.
+rewrite. The target finished. Yosys took 42 minutes on the shared
+machine, 17 of them in ABC, with a peak of 1.4 GB, and the timing step
+took 65 minutes, most of it in the searches for the worst path of each
+kind and in the list of failing endpoints. The victim rewrite has not been
+through this target yet.
 
 .. list-table:: ``make synth SYN_TOP=gdr_ctx_cache``, slow corner
    :header-rows: 1
@@ -667,6 +673,16 @@ kind. The victim rewrite has not been through this target yet.
      - −2,634.5 ps, ``u_pipe_a.s2_slot[2]`` to ``ctx_regs_writeback``
    * - Input to output
      - −824.1 ps, ``pa_client_op[2794]`` to ``pa_client_ready[4]``
+   * - Failing endpoints
+     - 4,815
+
+Most failing endpoints are flops of ``gdr_ctx_victim``: the LRU order
+(2,048) and the dirty bits (1,024), which the old victim RTL of this run
+updates from the stage-2 slots in every set. No write pin of a macro
+fails. The REQ banks (``u_dyn_bank``) now fail only at the read enables
+of their tiles, −1,520.2 ps, on the path from ``s2_slot`` through the
+unbuffered read address and the compare with the staged write. The same
+bank failed at −4,801.3 ps at its write pins in the whole-engine run.
 
 What stays open
 ---------------
@@ -678,17 +694,22 @@ What stays open
   the tags and the result flags in the same cycle, about 3.6 ns of logic.
   The same logic feeds the evict and write-back flags that ``gdr_regs``
   counts. Registering the counter events moved the end of that path into a
-  flop of ``gdr_regs`` but did not shorten it, so the counter group of the
-  whole-engine run is expected to stay at about −1.7 ns until the pin
-  compare moves a stage earlier, against the pipelines' stage-1 slots.
+  flop of ``gdr_regs`` but did not shorten it. From the register-to-output
+  path of the unit run (3.6 ns to the port), the counter group of the
+  whole-engine run will stay near −1.7 ns until the pin compare moves a
+  stage earlier, against the pipelines' stage-1 slots.
 * The read address of ``gdr_ram_1r1w`` still drives the read pins of every
   tile, and the compare with the staged write now sits in front of the read
-  enables. In the unit run this is the input-to-register path to
+  enables. In the unit run this is also the input-to-register path to
   ``u_pipe_a.u_tags`` (−209.6 ps inside a port budget of half a period).
 * The staged writes and the counter register have not been through a
-  whole-engine run. The run on main that was in progress does not contain
-  them, and no figure on this page comes from a whole-engine netlist with
-  them.
+  whole-engine run, and no figure on this page comes from a whole-engine
+  netlist with them.
+* The read address of the REQ banks fans out to 128 tiles and to the
+  compare in front of their read enables, and fails at −1,520.2 ps in the
+  unit run. A copy of ``s2_slot`` per row of tiles, loaded one stage
+  earlier in ``gdr_ctx_pipe``, would remove that fanout without adding a
+  cycle.
 * The other units named in the whole-engine groups (``gdr_pkt_buffer``,
   ``gdr_timer_wheel``, ``gdr_regs``) were not synthesized alone, because
   the context cache run took the time.
