@@ -1319,6 +1319,11 @@ to 319 in one burst of four beats.
    * - 160 bit 6
      - ``sel_valid``
      - ``sel_psn`` is valid
+   * - 160 bit 7
+     - ``round_valid``
+     - ``round_end`` is in use. The first ACK and every recovery round set
+       it. While it is clear, as on a zeroed line, ``round_end`` is ignored,
+       because 0 can lie inside a window that spans the PSN wrap.
    * - 161
      - ``bitmap``
      - Handle of the retransmission bitmap

@@ -395,7 +395,7 @@ package gdr_pkg;
     logic [7:0]   rsvd_35;            // byte 35
     logic [7:0]   retry_count;        // byte 34
     logic [7:0]   bitmap;             // byte 33, retransmission bitmap handle
-    logic         flags_rsvd;         // byte 32 bit 7
+    logic         round_valid;        // byte 32 bit 7, round_end ends a real round
     logic         sel_valid;          // byte 32 bit 6, sel_psn holds a resent PSN
     logic         go_back;            // byte 32 bit 5
     logic         outstanding;        // byte 32 bit 4

@@ -272,8 +272,10 @@ module gdr_retx_exec
   assign seq_goback = ack_ok && (ack.syndrome == SYN_NAK_SEQ) && !round_active;
   assign ack_round = sack_fallback || seq_goback;
 
-  // Trust an idle round's end only inside the window, so a stale one never hides a hole
-  assign round_end_inside = (ack_move ? gdr_psn_before(
+  // Trust an idle round's end only inside the window, so a stale one never hides a hole. The
+  // zeroed end of a fresh line is no round at all, and it lies inside a window that spans the
+  // PSN wrap.
+  assign round_end_inside = req.round_valid && (ack_move ? gdr_psn_before(
       cum_next, req.round_end
   ) : gdr_psn_before(
       req.acked_psn, req.round_end
@@ -468,14 +470,17 @@ module gdr_retx_exec
     if (ack_ok && !round_active) begin
       retx_ctx_req_next.cursor = round_end_live;
       retx_ctx_req_next.round_end = round_end_live;
+      retx_ctx_req_next.round_valid = 1'b1;
     end
     if (hole_round) begin
       retx_ctx_req_next.cursor = sack_end_next;
       retx_ctx_req_next.round_end = sack_end_next;
+      retx_ctx_req_next.round_valid = 1'b1;
     end
     if (ack_round) begin
       retx_ctx_req_next.cursor = acked_new;
       retx_ctx_req_next.round_end = req.next_psn;
+      retx_ctx_req_next.round_valid = 1'b1;
       retx_ctx_req_next.sel_valid = 1'b0;
     end
     if (sel_stale) retx_ctx_req_next.sel_valid = 1'b0;
@@ -494,6 +499,7 @@ module gdr_retx_exec
       retx_ctx_req_next.retry_count = req.retry_count + 1'b1;
       retx_ctx_req_next.cursor = req.oldest_psn;
       retx_ctx_req_next.round_end = req.next_psn;
+      retx_ctx_req_next.round_valid = 1'b1;
       retx_ctx_req_next.sel_valid = 1'b0;
       retx_ctx_req_next.deadline = new_deadline;
     end
