@@ -570,6 +570,19 @@ move to ``sack_end`` in the execute stage. Only go-back rounds (sequence
 NAK, pool-empty fallback, timeout) step the cursor one PSN per ``PB_RETX``
 turn, and the bitmap stages drop the marked PSNs among them.
 
+An idle round's ``round_end`` is trusted only while ``round_valid`` is set
+and it lies inside the span from ``acked_psn`` to ``next_psn``. The flag is
+clear on a zeroed line and set by the first ACK, so the zero ``round_end``
+of a fresh QP whose first PSN lies just below the wrap never starts a hole
+round at PSN 0 and leaves the holes below it to the timeout.
+
+Every ``PB_RX`` event that is not a READ or atomic response (ACK, NAK, CNP,
+or an event dropped as stale or for the QP state) holds one receive cell
+chain. The execute stage sends it to placement as a drop at its HEAD or
+FULL event, through a queue inside the execute stage's ready budget, and
+``gdr_retx`` takes turns between these drops and the cache's drops on
+placement's drop port. The request table frees the cells of responses.
+
 The execute stage holds its ready low unless the job and completion-run
 queues have room for every operation in the cache pipeline, the bitmap
 stages and the locator, and the search queue has room for every operation

@@ -50,7 +50,10 @@ module gdr_retx_chk
     input logic                              pool_available,
     input logic                              pool_take,
     input logic                              pool_release,
-    input logic           [         BMP_W:0] pool_free_count
+    input logic           [         BMP_W:0] pool_free_count,
+    input logic                              retx_place_drop_valid,
+    input logic                              retx_place_drop_ready,
+    input gdr_place_req_t                    retx_place_drop
 );
 
   logic     checks_off;
@@ -70,6 +73,12 @@ module gdr_retx_chk
       retx_sched_job_valid && !retx_sched_job_ready |=>
       retx_sched_job_valid && $stable(
       retx_sched_job
+  ));
+
+  drop_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      retx_place_drop_valid && !retx_place_drop_ready |=> retx_place_drop_valid && $stable(
+      retx_place_drop
   ));
 
   err_held :
@@ -273,5 +282,8 @@ bind gdr_retx gdr_retx_chk #(
     .pool_available            (pool_available),
     .pool_take                 (pool_take),
     .pool_release              (pool_release),
-    .pool_free_count           (pool_free_count)
+    .pool_free_count           (pool_free_count),
+    .retx_place_drop_valid     (retx_place_drop_valid),
+    .retx_place_drop_ready     (retx_place_drop_ready),
+    .retx_place_drop           (retx_place_drop)
 );

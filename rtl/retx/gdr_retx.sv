@@ -60,6 +60,14 @@ module gdr_retx
     output logic                   retx_rdreq_kill_valid,
     output logic       [QPN_W-1:0] retx_rdreq_kill_qpn,
 
+    // Cells of ACKs, NAKs, CNPs and stale events, merged with the cache's drops for placement
+    input  logic           ctx_retx_drop_valid,
+    output logic           ctx_retx_drop_ready,
+    input  gdr_place_req_t ctx_retx_drop,
+    output logic           retx_place_drop_valid,
+    input  logic           retx_place_drop_ready,
+    output gdr_place_req_t retx_place_drop,
+
     // Requester completions
     output logic         retx_cpl_req_valid,
     input  logic         retx_cpl_req_ready,
@@ -125,6 +133,8 @@ module gdr_retx
   gdr_pa_op_t                                    exec_err;
   logic                                          exec_resp_valid;
   ort_event_t                                    exec_resp;
+  logic                                          exec_drop_valid;
+  gdr_place_req_t                                exec_drop;
 
   gdr_retx_exec u_exec (
       .clk                     (clk),
@@ -150,6 +160,8 @@ module gdr_retx
       .exec_resp               (exec_resp),
       .exec_kill_valid         (retx_rdreq_kill_valid),
       .exec_kill_qpn           (retx_rdreq_kill_qpn),
+      .exec_drop_valid         (exec_drop_valid),
+      .exec_drop               (exec_drop),
       .exec_stat_ack_rx        (retx_regs_ack_rx),
       .exec_stat_nak_rx        (retx_regs_nak_rx),
       .exec_stat_cnp_rx        (retx_regs_cnp_rx),
@@ -488,6 +500,58 @@ module gdr_retx
 
   assign unused_resp_status = ^{resp_in_ready, resp_almost_full};
 
+  // Cells of the other received events
+  logic               drop_in_ready;
+  logic               drop_almost_full;
+  logic [COUNT_W-1:0] drop_count;
+  logic               unused_drop_status;
+  logic               own_drop_valid;
+  logic               own_drop_ready;
+  gdr_place_req_t     own_drop;
+
+  gdr_fifo #(
+      .T    (gdr_place_req_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_drop_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (exec_drop_valid),
+      .in_ready   (drop_in_ready),
+      .in_data    (exec_drop),
+      .out_valid  (own_drop_valid),
+      .out_ready  (own_drop_ready),
+      .out_data   (own_drop),
+      .count      (drop_count),
+      .almost_full(drop_almost_full)
+  );
+
+  assign unused_drop_status = ^{drop_in_ready, drop_almost_full};
+
+  // Take turns with the cache's drops, and keep the offered one until placement takes it
+  logic drop_own_pick;
+  logic drop_hold_q;
+  logic drop_hold_own_q;
+  logic drop_own_last_q;
+
+  assign drop_own_pick = drop_hold_q ? drop_hold_own_q :
+      own_drop_valid && (!ctx_retx_drop_valid || !drop_own_last_q);
+  assign retx_place_drop_valid = own_drop_valid || ctx_retx_drop_valid;
+  assign retx_place_drop = drop_own_pick ? own_drop : ctx_retx_drop;
+  assign own_drop_ready = retx_place_drop_ready && drop_own_pick;
+  assign ctx_retx_drop_ready = retx_place_drop_ready && !drop_own_pick;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_hold_q <= 1'b0;
+      drop_hold_own_q <= 1'b0;
+      drop_own_last_q <= 1'b0;
+    end else begin
+      drop_hold_q <= retx_place_drop_valid && !retx_place_drop_ready;
+      drop_hold_own_q <= drop_own_pick;
+      if (retx_place_drop_valid && retx_place_drop_ready) drop_own_last_q <= drop_own_pick;
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Room for every operation the cache may have issued
   // ---------------------------------------------------------------------
@@ -507,6 +571,7 @@ module gdr_retx
       (SUM_W'(timer_count) + SUM_W'(exec_timer_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(err_count) + SUM_W'(exec_err_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(resp_count) + SUM_W'(exec_resp_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
+      (SUM_W'(drop_count) + SUM_W'(exec_drop_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (HOLE_SUM_W'(holes_count) + busy_search <= HOLE_SUM_W'(HOLE_DEPTH - HOLE_FREE_MIN));
 
   // Let the expander use a locator slot the bitmap stages leave free, while the job queue

@@ -43,6 +43,10 @@ module gdr_retx_exec
     output logic                   exec_kill_valid,
     output logic       [QPN_W-1:0] exec_kill_qpn,
 
+    // Cells of the other received events, freed through placement, registered
+    output logic           exec_drop_valid,
+    output gdr_place_req_t exec_drop,
+
     // Counter pulses, registered
     output logic exec_stat_ack_rx,
     output logic exec_stat_nak_rx,
@@ -97,6 +101,7 @@ module gdr_retx_exec
   logic             rx_ack;
   logic             rx_cnp;
   logic             rx_resp;
+  logic             rx_drop;
   logic             syn_known;
   logic [PSN_W-1:0] cum_next;
   logic             ack_forward;
@@ -117,6 +122,10 @@ module gdr_retx_exec
   assign rx_cnp = is_rx && rx_whole && (op.rx.opcode == OP_CNP);
   assign rx_resp = is_rx && ((op.rx.opcode == OP_READ_RESP) || (op.rx.opcode == OP_ATOMIC_RESP));
   assign syn_known = (ack.syndrome <= SYN_NAK_SEL);
+
+  // Free the cells of every event but a response, whose cells the request table frees, once
+  // per packet
+  assign rx_drop = is_rx && !rx_resp && (op.rx.kind != RXE_TAIL);
 
   // Take the cumulative PSN when it lies between the acknowledged and the next PSN
   assign cum_next = ack.cum_psn + 1'b1;
@@ -603,6 +612,7 @@ module gdr_retx_exec
       exec_err_valid <= 1'b0;
       exec_resp_valid <= 1'b0;
       exec_kill_valid <= 1'b0;
+      exec_drop_valid <= 1'b0;
       exec_stat_ack_rx <= 1'b0;
       exec_stat_nak_rx <= 1'b0;
       exec_stat_cnp_rx <= 1'b0;
@@ -619,6 +629,7 @@ module gdr_retx_exec
       exec_err_valid <= own_error;
       exec_resp_valid <= rx_resp;
       exec_kill_valid <= enter_error;
+      exec_drop_valid <= rx_drop;
       exec_stat_ack_rx <= ack_ok && (ack.syndrome == SYN_ACK);
       exec_stat_nak_rx <= ack_ok && (ack.syndrome != SYN_ACK);
       exec_stat_cnp_rx <= rx_cnp && live;
@@ -660,6 +671,14 @@ module gdr_retx_exec
       exec_resp.orig <= op.rx.ext.atomic_resp.orig;
     end
     if (enter_error) exec_kill_qpn <= op.qpn;
+    if (rx_drop) begin
+      exec_drop <= '0;
+      exec_drop.kind <= PL_DROP;
+      exec_drop.qpn <= op.qpn;
+      exec_drop.head_cell <= op.rx.head_cell;
+      exec_drop.pay_offset <= op.rx.pay_offset;
+      exec_drop.pay_len <= op.rx.pay_len;
+    end
     if (own_error) begin
       exec_err <= '0;
       exec_err.kind <= PA_ERROR;

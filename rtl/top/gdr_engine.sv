@@ -223,6 +223,9 @@ module gdr_engine
   logic ctx_place_drop_valid;
   logic ctx_place_drop_ready;
   gdr_place_req_t ctx_place_drop;
+  logic retx_place_drop_valid;
+  logic retx_place_drop_ready;
+  gdr_place_req_t retx_place_drop;
   logic [1:0] ctx_regs_hit;
   logic [1:0] ctx_regs_miss;
   logic ctx_regs_evict;
@@ -674,9 +677,9 @@ module gdr_engine
       .rspseq_place_req_valid   (rspseq_place_req_valid),
       .rspseq_place_req_ready   (rspseq_place_req_ready),
       .rspseq_place_req         (rspseq_place_req),
-      .ctx_place_drop_valid     (ctx_place_drop_valid),
-      .ctx_place_drop_ready     (ctx_place_drop_ready),
-      .ctx_place_drop           (ctx_place_drop),
+      .ctx_place_drop_valid     (retx_place_drop_valid),
+      .ctx_place_drop_ready     (retx_place_drop_ready),
+      .ctx_place_drop           (retx_place_drop),
       .rdreq_place_req_valid    (rdreq_place_req_valid),
       .rdreq_place_req_ready    (rdreq_place_req_ready),
       .rdreq_place_req          (rdreq_place_req),
@@ -1245,6 +1248,12 @@ module gdr_engine
       .retx_rdreq_event          (retx_rdreq_event),
       .retx_rdreq_kill_valid     (retx_rdreq_kill_valid),
       .retx_rdreq_kill_qpn       (retx_rdreq_kill_qpn),
+      .ctx_retx_drop_valid       (ctx_place_drop_valid),
+      .ctx_retx_drop_ready       (ctx_place_drop_ready),
+      .ctx_retx_drop             (ctx_place_drop),
+      .retx_place_drop_valid     (retx_place_drop_valid),
+      .retx_place_drop_ready     (retx_place_drop_ready),
+      .retx_place_drop           (retx_place_drop),
       .retx_cpl_req_valid        (retx_cpl_req_valid),
       .retx_cpl_req_ready        (retx_cpl_req_ready),
       .retx_cpl_req              (retx_cpl_req),

@@ -66,6 +66,12 @@ module tb_retx;
   logic                        cpl_ready;
   gdr_cpl_req_t                cpl;
   logic           [       9:0] stats;
+  logic                        ctx_drop_valid;
+  logic                        ctx_drop_ready;
+  gdr_place_req_t              ctx_drop;
+  logic                        drop_valid;
+  logic                        drop_ready;
+  gdr_place_req_t              drop;
 
   gdr_retx u_dut (
       .clk                       (clk),
@@ -103,6 +109,12 @@ module tb_retx;
       .retx_rdreq_event          (resp),
       .retx_rdreq_kill_valid     (kill_valid),
       .retx_rdreq_kill_qpn       (kill_qpn),
+      .ctx_retx_drop_valid       (ctx_drop_valid),
+      .ctx_retx_drop_ready       (ctx_drop_ready),
+      .ctx_retx_drop             (ctx_drop),
+      .retx_place_drop_valid     (drop_valid),
+      .retx_place_drop_ready     (drop_ready),
+      .retx_place_drop           (drop),
       .retx_cpl_req_valid        (cpl_valid),
       .retx_cpl_req_ready        (cpl_ready),
       .retx_cpl_req              (cpl),
@@ -201,8 +213,18 @@ module tb_retx;
   gdr_cfg_t cfg;
   int       op_qpn = QPN;
 
+  // Cells of received events: every event but a response or a TAIL must come back as one drop
+  int       next_cell = 0;
+  int       cells_owed  [$];
+  int       cache_drops_owed[$];
+  int       drops_seen = 0;
+
   // Drive one operation in the execute stage and take its write into the context
   task automatic present_op(gdr_pb_kind_e kind, logic [AUX_W-1:0] aux, gdr_rx_event_t rx);
+    if (kind == PB_RX && rx.kind != RXE_TAIL && rx.opcode != OP_READ_RESP &&
+        rx.opcode != OP_ATOMIC_RESP) begin
+      cells_owed.push_back(op_qpn * 65536 + int'(rx.head_cell));
+    end
     exec = '0;
     exec.slot = SLOT_W'(9);
     exec.op.kind = kind;
@@ -285,6 +307,8 @@ module tb_retx;
     gdr_rx_event_t rx;
     rx = '0;
     rx.kind = RXE_FULL;
+    rx.head_cell = CELL_W'(next_cell);
+    next_cell++;
     rx.opcode = OP_ACK;
     rx.qpn = QPN_W'(QPN);
     rx.crc_ok = 1'b1;
@@ -533,6 +557,34 @@ module tb_retx;
       check(free_handle == TMR_W'(HANDLE), "freed entry");
     end
     for (int k = 0; k < 10; k++) if (rst_n && stats[k]) stat_count[k]++;
+    if (rst_n && drop_valid && drop_ready) begin
+      drops_seen++;
+      check(drop.kind == PL_DROP, "cell release is a drop");
+      if (ctx_drop_valid && ctx_drop_ready) begin
+        check(cache_drops_owed.size() != 0 && int'(drop.head_cell) == cache_drops_owed[0],
+              $sformatf("cache drop of cell %0d passed through in order", drop.head_cell));
+        if (cache_drops_owed.size() != 0) void'(cache_drops_owed.pop_front());
+      end else begin
+        check(cells_owed.size() != 0 && int'(drop.qpn) * 65536 + int'(drop.head_cell) ==
+                  cells_owed[0], $sformatf("drop of QP %0d cell %0d, %0s expected", drop.qpn,
+                  drop.head_cell, cells_owed.size() != 0 ? $sformatf(
+                  "QP %0d cell %0d", cells_owed[0] / 65536, cells_owed[0] % 65536) : "none"));
+        check(drop.pay_len == '0, "drop of a packet without payload");
+        if (cells_owed.size() != 0) void'(cells_owed.pop_front());
+      end
+    end
+  end
+
+  // A merged drop holds until taken
+  gdr_place_req_t drop_last;
+  bit             drop_waited = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && drop_waited) begin
+      check(drop_valid && drop == drop_last, "an offered drop holds until placement takes it");
+    end
+    drop_waited <= rst_n && drop_valid && !drop_ready;
+    drop_last <= drop;
   end
 
   // Random backpressure on every output
@@ -542,6 +594,7 @@ module tb_retx;
     err_ready <= ($urandom % 2) != 0;
     insert_ready <= ($urandom % 2) != 0;
     free_ready <= ($urandom % 2) != 0;
+    drop_ready <= ($urandom % 3) != 0;
   end
 
   // ---------------------------------------------------------------------
@@ -1077,6 +1130,83 @@ module tb_retx;
     report_case("retx_wrap_holes", failed_before);
   endtask
 
+  // Holes on both sides of the wrap on a line set up as software writes it, with the cursor and
+  // round end zero, which lies inside the window
+  task automatic retx_wrap_fresh_line();
+    int failed_before;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_wrap_fresh_line");
+    fresh_qp(24'hFF_FFF8);
+    req.cursor = '0;
+    req.round_end = '0;
+    for (int m = 0; m < 4; m++) post_message(4);
+    for (int i = 0; i < 16; i++) send_packet();
+    job_seqs.delete();
+    r = '{rng(3, 2), rng(6, 3), rng(10, 2), rng(13, 3)};
+    send_sack(SYN_NAK_SEL, 2, r, psn_of(2));
+    settle();
+    expect_jobs('{2, 5, 9, 12}, "holes below and above PSN 0 on a fresh line");
+    drain(30);
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete on the fresh line");
+    report_case("retx_wrap_fresh_line", failed_before);
+  endtask
+
+  // Every ACK, NAK, CNP and stale event frees its cell once, alongside the cache's drops, while a
+  // response leaves its cells to the request table
+  task automatic retx_event_cells();
+    int failed_before;
+    gdr_rx_event_t rx;
+    failed_before = failed;
+    $display("tb_retx: retx_event_cells");
+    fresh_qp(24'hC0_0000);
+    for (int m = 0; m < 8; m++) post_message(4);
+    for (int i = 0; i < 24; i++) send_packet();
+    fork
+      begin
+        for (int k = 0; k < 40; k++) begin
+          @(negedge clk);
+          ctx_drop = '0;
+          ctx_drop.kind = PL_DROP;
+          ctx_drop.qpn = QPN_W'(16'h7FFF);
+          ctx_drop.head_cell = CELL_W'(900 + k);
+          ctx_drop_valid = 1'b1;
+          cache_drops_owed.push_back(900 + k);
+          @(posedge clk);
+          while (!ctx_drop_ready) @(posedge clk);
+          @(negedge clk);
+          ctx_drop_valid = 1'b0;
+        end
+      end
+      begin
+        for (int k = 0; k < 30; k++) begin
+          send_ack(SYN_ACK, model_acked + (k % 3 == 0 ? 1 : 0));
+          exec_op(PB_RX, '0, ack_event(SYN_ACK, model_next + 3, '0, 0));
+        end
+        rx = ack_event(SYN_ACK, model_acked, '0, 0);
+        rx.opcode = OP_CNP;
+        exec_op(PB_RX, '0, rx);
+        rx = ack_event(SYN_ACK, model_acked, '0, 0);
+        rx.opcode = OP_READ_RESP;
+        exec_op(PB_RX, '0, rx);
+        rx = ack_event(SYN_ACK, model_acked, '0, 0);
+        rx.kind = RXE_HEAD;
+        rx.opcode = OP_CNP;
+        exec_op(PB_RX, '0, rx);
+        rx.kind = RXE_TAIL;
+        exec_op(PB_RX, '0, rx);
+      end
+    join
+    repeat (100) @(negedge clk);
+    check(cells_owed.size() == 0, $sformatf("%0d event cells never freed", cells_owed.size()));
+    check(cache_drops_owed.size() == 0, $sformatf("%0d cache drops never passed on",
+                                                  cache_drops_owed.size()));
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete alongside the cell drops");
+    report_case("retx_event_cells", failed_before);
+  endtask
+
   // Other QPs hold every bitmap, so SACK ranges start one go-back per acknowledged PSN
   gdr_req_t others[256];
 
@@ -1261,6 +1391,9 @@ module tb_retx;
 
   initial begin
     exec_valid = 1'b0;
+    ctx_drop_valid = 1'b0;
+    ctx_drop = '0;
+    drop_ready = 1'b0;
     exec = '0;
     tick = '0;
     sched_err_valid = 1'b0;
@@ -1298,11 +1431,17 @@ module tb_retx;
     retx_timeout_meets_fill(1'b1);
     retx_timeout_meets_fill(1'b0);
     retx_wrap_holes();
+    retx_wrap_fresh_line();
+    retx_event_cells();
     retx_pool_exhausted();
     retx_ready_reserve();
     retx_job_latency();
     $display("tb_retx: retx_lost_ack_after_read_responses not built, no READ table");
 
+    repeat (60) @(negedge clk);
+    check(cells_owed.size() == 0, $sformatf("%0d event cells never freed at the end",
+                                            cells_owed.size()));
+    $display("tb_retx: %0d cell drops", drops_seen);
     $display("tb_retx: counters ack %0d nak %0d stale %0d retx %0d timeouts %0d", stat_count[0],
              stat_count[1], stat_count[3], stat_count[5], stat_count[6]);
     $display("tb_retx: %0d passed, %0d failed", passed, failed);
