@@ -123,6 +123,7 @@ module gdr_retx
   );
 
   // Execute stage
+  logic                                          holes_exec_busy;
   logic                                          exec_post_valid;
   post_t                                         exec_post;
   bitmap_op_t                                    exec_bitmap;
@@ -143,6 +144,7 @@ module gdr_retx
       .ctx_exec_b              (ctx_exec_b),
       .retx_ctx_req_next       (retx_ctx_req_next),
       .regs_tick_count         (regs_tick_count),
+      .holes_exec_busy         (holes_exec_busy),
       .pool_exec_available     (pool_available),
       .pool_exec_handle        (pool_handle),
       .exec_pool_take          (pool_take),
@@ -231,6 +233,7 @@ module gdr_retx
 
   // Hole expander
   logic  [HOLE_COUNT_W-1:0] holes_count;
+  logic                     holes_active;
   logic                     holes_go;
   logic                     holes_post_valid;
   post_t                    holes_post;
@@ -244,6 +247,7 @@ module gdr_retx
       .bitmap_search      (bitmap_search),
       .bitmap_search_holes(bitmap_search_holes),
       .holes_count        (holes_count),
+      .holes_active       (holes_active),
       .holes_go           (holes_go),
       .holes_post_valid   (holes_post_valid),
       .holes_post         (holes_post)
@@ -258,6 +262,9 @@ module gdr_retx
   gdr_tx_job_t                     locate_job;
   logic                            locate_run_valid;
   cpl_run_t                        locate_run;
+
+  // Searches in the bitmap stages, the queue or the expander
+  assign holes_exec_busy = holes_active || (bitmap_busy_search != '0) || bitmap_search_valid;
 
   assign locate_in_valid = bitmap_post_valid || holes_post_valid;
   assign locate_in = bitmap_post_valid ? bitmap_post : holes_post;

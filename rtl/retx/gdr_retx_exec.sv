@@ -14,6 +14,9 @@ module gdr_retx_exec
 
     input logic [TICK_W-1:0] regs_tick_count,
 
+    // Holes of earlier rounds are still on their way to the locator
+    input logic holes_exec_busy,
+
     // Bitmap pool
     input  logic             pool_exec_available,
     input  logic [BMP_W-1:0] pool_exec_handle,
@@ -271,6 +274,7 @@ module gdr_retx_exec
   logic             sel_covered;
   logic             sel_repeat;
   logic             sel_job;
+  logic             sel_queued;
   logic             sel_stale;
 
   // Go back on a sequence NAK when no round runs, and once per cumulative PSN on SACK
@@ -320,6 +324,11 @@ module gdr_retx_exec
       ((round_active || round_end_inside) && nak_below_round_end);
   assign sel_repeat = req.sel_valid && (req.sel_psn == ack.nak_psn) && !ack_round;
   assign sel_job = sel_inside && !sel_covered && !sel_repeat;
+
+  // Queue the resend behind the holes of an earlier round while they are still being sent. A
+  // single job would pass them, and a refused message end resent ahead of the hole before it
+  // is refused again and waits for the timeout.
+  assign sel_queued = sel_job && !hole_round && holes_exec_busy;
   assign sel_stale = req.sel_valid && (ack_move ? gdr_psn_before(
       req.sel_psn, cum_next
   ) : gdr_psn_before(
@@ -555,9 +564,10 @@ module gdr_retx_exec
   post_t      post_d;
   bitmap_op_t bitmap_d;
 
-  assign post_job = retx_job || sel_job;
+  assign post_job = retx_job || (sel_job && !sel_queued);
   assign post_run = (walk_en && walk_cross) || (enter_error && (req.oldest_wqe != req.sq_producer));
-  assign post_any = post_job || post_run || bitmap_write || hole_round || is_confirm;
+  assign post_any = post_job || post_run || bitmap_write || hole_round || sel_queued ||
+      is_confirm;
 
   always_comb begin
     post_d = '0;
@@ -594,9 +604,9 @@ module gdr_retx_exec
     bitmap_d.window_len = SPAN_W'(req.next_psn - acked_new);
     bitmap_d.range_valid = range_inside;
     bitmap_d.ranges = ack.sack;
-    bitmap_d.search = hole_round;
-    bitmap_d.search_start = round_end_live;
-    bitmap_d.search_len = SPAN_W'(sack_end_next - round_end_live);
+    bitmap_d.search = hole_round || sel_queued;
+    bitmap_d.search_start = sel_queued ? ack.nak_psn : round_end_live;
+    bitmap_d.search_len = sel_queued ? SPAN_W'(1) : SPAN_W'(sack_end_next - round_end_live);
     bitmap_d.confirm = is_confirm;
     bitmap_d.confirm_keep = confirm_keep;
     bitmap_d.confirm_psn = confirm_psn;

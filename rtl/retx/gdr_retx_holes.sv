@@ -16,6 +16,7 @@ module gdr_retx_holes
     input logic  [WINDOW-1:0] bitmap_search_holes,
 
     output logic [COUNT_W-1:0] holes_count,
+    output logic               holes_active,
 
     // One hole a cycle while allowed
     input  logic  holes_go,
@@ -106,6 +107,7 @@ module gdr_retx_holes
   logic last_hole;
 
   assign last_hole = (work_any == (GROUPS'(1) << pick_group)) && (group_left == '0);
+  assign holes_active = work_valid || queue_valid;
   assign emit = work_valid && holes_go;
   assign load = queue_valid && (!work_valid || (emit && last_hole));
   assign queue_pop = load;

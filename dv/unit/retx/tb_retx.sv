@@ -1153,6 +1153,29 @@ module tb_retx;
     report_case("retx_wrap_fresh_line", failed_before);
   endtask
 
+  // A selective NAK right behind an ACK that opened ten holes is resent after them
+  task automatic retx_sel_behind_holes();
+    int failed_before;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_sel_behind_holes");
+    fresh_qp(24'hD0_0000);
+    for (int m = 0; m < 5; m++) post_message(4);
+    for (int i = 0; i < 20; i++) send_packet();
+    job_seqs.delete();
+    r = '{rng(12, 2)};
+    exec_pair(PB_RX, '0, sack_event(SYN_ACK, 2, '0, r), PB_RX, '0,
+              sack_event(SYN_NAK_SEL, 2, psn_of(14), r));
+    model_ack(2, r);
+    model_ack(2, r);
+    settle();
+    expect_jobs('{2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 14}, "holes, then the selective NAK");
+    drain(30);
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after the ordered resends");
+    report_case("retx_sel_behind_holes", failed_before);
+  endtask
+
   // Every ACK, NAK, CNP and stale event frees its cell once, alongside the cache's drops, while a
   // response leaves its cells to the request table
   task automatic retx_event_cells();
@@ -1433,6 +1456,7 @@ module tb_retx;
     retx_wrap_holes();
     retx_wrap_fresh_line();
     retx_event_cells();
+    retx_sel_behind_holes();
     retx_pool_exhausted();
     retx_ready_reserve();
     retx_job_latency();
