@@ -205,10 +205,10 @@ fails when a target is missed or when the lossy run drops nothing.
      - Last run on the RTL
    * - Retransmitted over dropped payload bytes
      - at most 1.5
-     - not measured (known issue)
+     - 1.000 (4 frames of 1 KB dropped)
    * - Lossless cycles over lossy cycles
      - at least 0.97
-     - not measured (known issue)
+     - 0.9907 (328,128 and 331,220 cycles)
 
 Test plan
 =========
@@ -310,7 +310,7 @@ Test plan
        clients other than the parser.
      - Throughput target, DR-09
      - Runs on the RTL, known issue (39.4 bytes a cycle, 20.9% of
-       contended slots, and 46 QPs whose WRITEs never complete)
+       contended slots, and 142 WRITEs on 79 QPs that are never sent)
    * - ``sack_random``
      - 20 QP pairs, 40 QPs, both ways, messages of 1 to 16,000 bytes at
        every MTU, with 1% loss, 1% duplication, 3% reordering, corrupted
@@ -348,8 +348,10 @@ Test plan
        reach at least 32 on each engine, and after the holes open every
        message lands once and completes in order
      - Both bitmap pools exhausted
-     - Runs on the RTL, known issue (RX_DROP_NO_BITMAP stays 0). Every
-       message lands once and completes
+     - Runs on the RTL, known issue (RX_DROP_NO_BITMAP stays 0, because
+       the 36 QPs whose second message is a WRITE with immediate are
+       refused ahead of ``epsn`` without borrowing, so 252 QPs borrow).
+       Every message lands once and completes
    * - ``sack_recovery``
      - 16 QPs, 24 messages of 16 KB each at 1 KB MTU, the link paced to
        200 Gb/s. The traffic runs once without loss and once with 0.1%
@@ -358,8 +360,7 @@ Test plan
        1/0.97 times the cycles of the lossless one. ``make recovery`` runs
        it and prints the figures
      - Selective-recovery target
-     - Runs on the RTL, known issue (the lossless run stalls, so neither
-       figure is measured)
+     - Passes on the RTL at seed 1
 
 .. list-table:: READ and atomic tests
    :header-rows: 1
