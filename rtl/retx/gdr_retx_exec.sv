@@ -14,6 +14,9 @@ module gdr_retx_exec
 
     input logic [TICK_W-1:0] regs_tick_count,
 
+    // Holes of earlier rounds are still on their way to the locator
+    input logic holes_exec_busy,
+
     // Bitmap pool
     input  logic             pool_exec_available,
     input  logic [BMP_W-1:0] pool_exec_handle,
@@ -42,6 +45,10 @@ module gdr_retx_exec
     output ort_event_t             exec_resp,
     output logic                   exec_kill_valid,
     output logic       [QPN_W-1:0] exec_kill_qpn,
+
+    // Cells of the other received events, freed through placement, registered
+    output logic           exec_drop_valid,
+    output gdr_place_req_t exec_drop,
 
     // Counter pulses, registered
     output logic exec_stat_ack_rx,
@@ -97,6 +104,7 @@ module gdr_retx_exec
   logic             rx_ack;
   logic             rx_cnp;
   logic             rx_resp;
+  logic             rx_drop;
   logic             syn_known;
   logic [PSN_W-1:0] cum_next;
   logic             ack_forward;
@@ -117,6 +125,10 @@ module gdr_retx_exec
   assign rx_cnp = is_rx && rx_whole && (op.rx.opcode == OP_CNP);
   assign rx_resp = is_rx && ((op.rx.opcode == OP_READ_RESP) || (op.rx.opcode == OP_ATOMIC_RESP));
   assign syn_known = (ack.syndrome <= SYN_NAK_SEL);
+
+  // Free the cells of every event but a response, whose cells the request table frees, once
+  // per packet
+  assign rx_drop = is_rx && !rx_resp && (op.rx.kind != RXE_TAIL);
 
   // Take the cumulative PSN when it lies between the acknowledged and the next PSN
   assign cum_next = ack.cum_psn + 1'b1;
@@ -262,6 +274,7 @@ module gdr_retx_exec
   logic             sel_covered;
   logic             sel_repeat;
   logic             sel_job;
+  logic             sel_queued;
   logic             sel_stale;
 
   // Go back on a sequence NAK when no round runs, and once per cumulative PSN on SACK
@@ -272,8 +285,10 @@ module gdr_retx_exec
   assign seq_goback = ack_ok && (ack.syndrome == SYN_NAK_SEQ) && !round_active;
   assign ack_round = sack_fallback || seq_goback;
 
-  // Trust an idle round's end only inside the window, so a stale one never hides a hole
-  assign round_end_inside = (ack_move ? gdr_psn_before(
+  // Trust an idle round's end only inside the window, so a stale one never hides a hole. The
+  // zeroed end of a fresh line is no round at all, and it lies inside a window that spans the
+  // PSN wrap.
+  assign round_end_inside = req.round_valid && (ack_move ? gdr_psn_before(
       cum_next, req.round_end
   ) : gdr_psn_before(
       req.acked_psn, req.round_end
@@ -309,6 +324,11 @@ module gdr_retx_exec
       ((round_active || round_end_inside) && nak_below_round_end);
   assign sel_repeat = req.sel_valid && (req.sel_psn == ack.nak_psn) && !ack_round;
   assign sel_job = sel_inside && !sel_covered && !sel_repeat;
+
+  // Queue the resend behind the holes of an earlier round while they are still being sent. A
+  // single job would pass them, and a refused message end resent ahead of the hole before it
+  // is refused again and waits for the timeout.
+  assign sel_queued = sel_job && !hole_round && holes_exec_busy;
   assign sel_stale = req.sel_valid && (ack_move ? gdr_psn_before(
       req.sel_psn, cum_next
   ) : gdr_psn_before(
@@ -468,14 +488,17 @@ module gdr_retx_exec
     if (ack_ok && !round_active) begin
       retx_ctx_req_next.cursor = round_end_live;
       retx_ctx_req_next.round_end = round_end_live;
+      retx_ctx_req_next.round_valid = 1'b1;
     end
     if (hole_round) begin
       retx_ctx_req_next.cursor = sack_end_next;
       retx_ctx_req_next.round_end = sack_end_next;
+      retx_ctx_req_next.round_valid = 1'b1;
     end
     if (ack_round) begin
       retx_ctx_req_next.cursor = acked_new;
       retx_ctx_req_next.round_end = req.next_psn;
+      retx_ctx_req_next.round_valid = 1'b1;
       retx_ctx_req_next.sel_valid = 1'b0;
     end
     if (sel_stale) retx_ctx_req_next.sel_valid = 1'b0;
@@ -494,6 +517,7 @@ module gdr_retx_exec
       retx_ctx_req_next.retry_count = req.retry_count + 1'b1;
       retx_ctx_req_next.cursor = req.oldest_psn;
       retx_ctx_req_next.round_end = req.next_psn;
+      retx_ctx_req_next.round_valid = 1'b1;
       retx_ctx_req_next.sel_valid = 1'b0;
       retx_ctx_req_next.deadline = new_deadline;
     end
@@ -540,9 +564,10 @@ module gdr_retx_exec
   post_t      post_d;
   bitmap_op_t bitmap_d;
 
-  assign post_job = retx_job || sel_job;
+  assign post_job = retx_job || (sel_job && !sel_queued);
   assign post_run = (walk_en && walk_cross) || (enter_error && (req.oldest_wqe != req.sq_producer));
-  assign post_any = post_job || post_run || bitmap_write || hole_round || is_confirm;
+  assign post_any = post_job || post_run || bitmap_write || hole_round || sel_queued ||
+      is_confirm;
 
   always_comb begin
     post_d = '0;
@@ -579,9 +604,9 @@ module gdr_retx_exec
     bitmap_d.window_len = SPAN_W'(req.next_psn - acked_new);
     bitmap_d.range_valid = range_inside;
     bitmap_d.ranges = ack.sack;
-    bitmap_d.search = hole_round;
-    bitmap_d.search_start = round_end_live;
-    bitmap_d.search_len = SPAN_W'(sack_end_next - round_end_live);
+    bitmap_d.search = hole_round || sel_queued;
+    bitmap_d.search_start = sel_queued ? ack.nak_psn : round_end_live;
+    bitmap_d.search_len = sel_queued ? SPAN_W'(1) : SPAN_W'(sack_end_next - round_end_live);
     bitmap_d.confirm = is_confirm;
     bitmap_d.confirm_keep = confirm_keep;
     bitmap_d.confirm_psn = confirm_psn;
@@ -597,6 +622,7 @@ module gdr_retx_exec
       exec_err_valid <= 1'b0;
       exec_resp_valid <= 1'b0;
       exec_kill_valid <= 1'b0;
+      exec_drop_valid <= 1'b0;
       exec_stat_ack_rx <= 1'b0;
       exec_stat_nak_rx <= 1'b0;
       exec_stat_cnp_rx <= 1'b0;
@@ -613,6 +639,7 @@ module gdr_retx_exec
       exec_err_valid <= own_error;
       exec_resp_valid <= rx_resp;
       exec_kill_valid <= enter_error;
+      exec_drop_valid <= rx_drop;
       exec_stat_ack_rx <= ack_ok && (ack.syndrome == SYN_ACK);
       exec_stat_nak_rx <= ack_ok && (ack.syndrome != SYN_ACK);
       exec_stat_cnp_rx <= rx_cnp && live;
@@ -654,6 +681,14 @@ module gdr_retx_exec
       exec_resp.orig <= op.rx.ext.atomic_resp.orig;
     end
     if (enter_error) exec_kill_qpn <= op.qpn;
+    if (rx_drop) begin
+      exec_drop <= '0;
+      exec_drop.kind <= PL_DROP;
+      exec_drop.qpn <= op.qpn;
+      exec_drop.head_cell <= op.rx.head_cell;
+      exec_drop.pay_offset <= op.rx.pay_offset;
+      exec_drop.pay_len <= op.rx.pay_len;
+    end
     if (own_error) begin
       exec_err <= '0;
       exec_err.kind <= PA_ERROR;
