@@ -60,6 +60,7 @@ rtl/retx/gdr_retx.sv
 rtl/rsp_seq/gdr_rsp_pkg.sv
 rtl/rsp_seq/gdr_rsp_track.sv
 rtl/rsp_seq/gdr_rsp_sack.sv
+rtl/rsp_seq/gdr_rsp_rdat.sv
 rtl/rsp_seq/gdr_rsp_seq.sv
 rtl/rx_parser/gdr_rx_hdr_check.sv
 rtl/rx_parser/gdr_rx_parser.sv

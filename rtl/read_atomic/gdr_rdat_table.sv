@@ -169,7 +169,19 @@ module gdr_rdat_table
   );
 
   // Scan held entries of the released QP, lowest PSN first. A scan takes two
-  // cycles per entry: one to match, one to pick the minimum.
+  // cycles per entry: one to match, one to pick the minimum. A release of a
+  // QP that holds no entry is taken in one cycle, because every move of
+  // ePSN past an out-of-order run sends one.
+  logic release_holds;
+
+  always_comb begin
+    release_holds = alloc && rspseq_rdat_req.held &&
+        (rspseq_rdat_req.qpn == rspseq_rdat_release.qpn);
+    for (int i = 0; i < RDAT_ENTRIES; i++) begin
+      if (busy[i] && held[i] && (entry_qpn[i] == rspseq_rdat_release.qpn)) release_holds = 1'b1;
+    end
+  end
+
   assign rdat_rspseq_release_ready = !scan_active;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -178,7 +190,7 @@ module gdr_rdat_table
       scan_pick_phase <= 1'b0;
       scan_hit        <= '0;
     end else if (!scan_active) begin
-      scan_active     <= rspseq_rdat_release_valid;
+      scan_active     <= rspseq_rdat_release_valid && release_holds;
       scan_pick_phase <= 1'b0;
     end else if (!scan_pick_phase) begin
       scan_pick_phase <= 1'b1;

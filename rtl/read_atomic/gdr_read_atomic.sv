@@ -21,6 +21,9 @@ module gdr_read_atomic
     input  logic                                 rspseq_rdat_flush_valid,
     input  logic              [       QPN_W-1:0] rspseq_rdat_flush_qpn,
     input  logic              [    TICKET_W-1:0] place_done_ticket,
+    input  logic                                 rspseq_rdat_replay_valid,
+    output logic                                 rdat_rspseq_replay_ready,
+    input  gdr_tx_desc_t                         rspseq_rdat_replay,
 
     // Atomic results and errors into pipeline A
     output logic       rdat_ctx_op_valid,
@@ -78,6 +81,8 @@ module gdr_read_atomic
 );
 
   localparam int unsigned XLATE_COUNT_W = $clog2(XLATE_DEPTH + 1);
+  localparam int unsigned REPLAY_DEPTH = 4;
+  localparam int unsigned REPLAY_COUNT_W = $clog2(REPLAY_DEPTH + 1);
 
   // Table and engines
   logic                                          table_read_job_valid;
@@ -319,12 +324,67 @@ module gdr_read_atomic
   assign atomic_err_ready = rdat_ctx_op_ready && (op_source == 2'd1);
   assign read_err_ready = rdat_ctx_op_ready && (op_source == 2'd2);
 
+  // Answers from replay records wait beside the atomic engine's responses
+  logic                      replay_desc_valid;
+  logic                      replay_desc_ready;
+  gdr_tx_desc_t              replay_desc;
+  logic [REPLAY_COUNT_W-1:0] replay_count;
+  logic                      replay_drop_valid;
+  gdr_tx_desc_t              replay_drop;
+  logic                      replay_locked;
+  logic                      replay_locked_take;
+  logic                      replay_take;
+  logic                      short_desc_valid;
+  logic                      short_desc_ready;
+  gdr_tx_desc_t              short_desc;
+  logic                      unused_replay;
+
+  assign rdat_rspseq_replay_ready = (replay_count < REPLAY_COUNT_W'(REPLAY_DEPTH));
+
+  gdr_rdat_resp_q #(
+      .DEPTH(REPLAY_DEPTH)
+  ) u_replay_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (rspseq_rdat_replay_valid && rdat_rspseq_replay_ready),
+      .push_desc  (rspseq_rdat_replay),
+      .count      (replay_count),
+      .flush_valid(rspseq_rdat_flush_valid),
+      .flush_qpn  (rspseq_rdat_flush_qpn),
+      .out_valid  (replay_desc_valid),
+      .out_ready  (replay_desc_ready),
+      .out_desc   (replay_desc),
+      .drop_valid (replay_drop_valid),
+      .drop_ready (1'b1),
+      .drop_desc  (replay_drop)
+  );
+
+  // An answer from a record has no cells, so dropping it is all
+  assign unused_replay = ^{replay_drop_valid, replay_drop};
+
+  // Merge the atomic engine's responses and the answers from records
+  assign replay_take = replay_locked ? replay_locked_take : (replay_desc_valid && !atomic_desc_valid);
+  assign short_desc_valid = atomic_desc_valid || replay_desc_valid;
+  assign short_desc = replay_take ? replay_desc : atomic_desc;
+  assign atomic_desc_ready = short_desc_ready && !replay_take;
+  assign replay_desc_ready = short_desc_ready && replay_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_locked <= 1'b0;
+      replay_locked_take <= 1'b0;
+    end else begin
+      replay_locked <= short_desc_valid && !short_desc_ready;
+      replay_locked_take <= replay_take;
+    end
+  end
+
   // Responses to the framer, taking turns between the engines
   assign desc_take_atomic = desc_locked ? desc_locked_atomic :
-      (atomic_desc_valid && (desc_prefer_atomic || !read_desc_valid));
-  assign resp_framer_desc_valid = atomic_desc_valid || read_desc_valid;
-  assign resp_framer_desc = desc_take_atomic ? atomic_desc : read_desc;
-  assign atomic_desc_ready = resp_framer_desc_ready && desc_take_atomic;
+      (short_desc_valid && (desc_prefer_atomic || !read_desc_valid));
+  assign resp_framer_desc_valid = short_desc_valid || read_desc_valid;
+  assign resp_framer_desc = desc_take_atomic ? short_desc : read_desc;
+  assign short_desc_ready = resp_framer_desc_ready && desc_take_atomic;
   assign read_desc_ready = resp_framer_desc_ready && !desc_take_atomic;
 
   always_ff @(posedge clk or negedge rst_n) begin

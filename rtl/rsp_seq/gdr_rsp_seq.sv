@@ -58,7 +58,25 @@ module gdr_rsp_seq
     output logic rspseq_regs_drop_resource,
     output logic rspseq_regs_drop_rnr,
     output logic rspseq_regs_access_err,
-    output logic rspseq_regs_qp_error
+    output logic rspseq_regs_qp_error,
+
+    // Replay records of the line
+    input  gdr_rec_t ctx_rspseq_exec_rec,
+    output gdr_rec_t rspseq_ctx_rec_next,
+
+    // READ and atomic responder
+    output logic                                                 rspseq_rdat_req_valid,
+    input  logic                                                 rdat_rspseq_req_ready,
+    output gdr_rdat_pkg::gdr_rdat_req_t                          rspseq_rdat_req,
+    input  logic                        [gdr_rdat_pkg::RDAT_COUNT_W-1:0] rdat_rspseq_free_count,
+    output logic                                                 rspseq_rdat_release_valid,
+    input  logic                                                 rdat_rspseq_release_ready,
+    output gdr_rdat_pkg::gdr_rdat_release_t                      rspseq_rdat_release,
+    output logic                                                 rspseq_rdat_flush_valid,
+    output logic                        [                 QPN_W-1:0] rspseq_rdat_flush_qpn,
+    output logic                                                 rspseq_rdat_replay_valid,
+    input  logic                                                 rdat_rspseq_replay_ready,
+    output gdr_tx_desc_t                                         rspseq_rdat_replay
 );
 
   // An error event whose aux carries the first bit came from pipeline B and
@@ -153,6 +171,7 @@ module gdr_rsp_seq
   logic op_send;
   logic op_read;
   logic op_atomic;
+  logic op_rdat;
   logic op_full_mtu;
   logic op_ends;
   logic op_needs_record;
@@ -161,6 +180,7 @@ module gdr_rsp_seq
   assign op_send = gdr_op_is_send(rx.opcode);
   assign op_read = (rx.opcode == OP_READ_REQ);
   assign op_atomic = (rx.opcode == OP_CMP_SWAP) || (rx.opcode == OP_FETCH_ADD);
+  assign op_rdat = op_read || op_atomic;
   assign op_ends = gdr_op_is_last(rx.opcode);
   assign op_full_mtu = (op_write || op_send) && !op_ends;
   assign op_needs_record = op_write && gdr_op_has_imm(rx.opcode);
@@ -217,11 +237,10 @@ module gdr_rsp_seq
 
   // Verdict at HEAD, checks in their fixed order. A short packet that
   // already failed its CRC or MAC check is dropped without any answer.
-  // Receive WQEs, READ response entries, atomic replay entries and
-  // message-end records are not held by this unit, so a new SEND, READ or
-  // atomic is refused with the NAK of an exhausted pool, and so is an
-  // out-of-order end of a WRITE with immediate and a duplicate READ, which
-  // would run again. A duplicate READ still needs its region check.
+  // Receive WQEs and message-end records are not held by this unit, so a
+  // new SEND is refused with the NAK of an exhausted pool, and so is an
+  // out-of-order end of a WRITE with immediate. A duplicate READ still
+  // needs its region check.
   logic head_eval;
   logic head_closed;
   logic head_duplicate;
@@ -238,7 +257,15 @@ module gdr_rsp_seq
   logic head_rnr;
   logic head_resource;
   logic seq_nak;
+  logic rdat_room;
+  logic rdat_room_epsn;
+  logic rdat_room_ahead;
+  logic rdat_done_found;
+  logic rdat_ready;
   logic duplicate_read;
+  logic duplicate_atomic;
+  logic duplicate_read_drop;
+  logic duplicate_silent;
 
   assign head_eval = has_head && (!is_full || frame_ok);
   assign head_closed = head_eval && !usable;
@@ -252,12 +279,22 @@ module gdr_rsp_seq
   assign head_room = psn_in_order || held || track_seq_handle_valid;
   assign head_ahead = head_checked && psn_ahead && !head_room;
   assign head_end_ahead = op_write && psn_ahead && op_needs_record;
-  assign head_accept = head_checked && head_room && op_write && !(head_end_ahead && !held);
+  // One READ response entry is kept for the request at ePSN
+  assign rdat_room = psn_in_order ? rdat_room_epsn : rdat_room_ahead;
+  assign head_accept = head_checked && head_room &&
+      ((op_write && !(head_end_ahead && !held)) || (op_rdat && rdat_room));
   assign head_borrow = head_accept && psn_ahead && !held;
-  assign head_rnr = head_checked && head_room && ((op_send && !wqe_posted) || op_atomic);
+  assign head_rnr = head_checked && head_room && op_send && !wqe_posted;
   assign head_resource = head_checked && head_room &&
-      ((op_send && wqe_posted) || op_read || (head_end_ahead && !held));
-  assign duplicate_read = head_duplicate && op_read;
+      ((op_send && wqe_posted) || (op_rdat && !rdat_room) || (head_end_ahead && !held));
+
+  // A duplicate READ older than ePSN runs again when an entry is spare, and
+  // a duplicate atomic is answered only from a done record. The others are
+  // dropped without an answer.
+  assign duplicate_read = head_duplicate && op_read && rdat_room_ahead;
+  assign duplicate_read_drop = head_duplicate && op_read && !rdat_room_ahead;
+  assign duplicate_atomic = head_duplicate && op_atomic && rdat_done_found;
+  assign duplicate_silent = duplicate_read_drop || (head_duplicate && op_atomic && !rdat_done_found);
   assign seq_nak = head_ahead && !rsp.nak_sent;
 
   // Follow-up operation: move ePSN over a marked run or give the bitmap back
@@ -315,8 +352,8 @@ module gdr_rsp_seq
   assign flush_ack = is_flush && rsp.ack_pending && usable && flush_current;
   assign err_forward = is_error && !rsp.error && !exec.op.aux[ERR_AUX_FROM_B];
   assign err_nak = err_forward && (cfg.state == QPS_READY) && !exec.op.aux[ERR_AUX_SEND_SIDE];
-  assign answer_now = (settle && ack_due) || head_duplicate || seq_nak || head_invalid ||
-      head_access_fail || head_rnr || head_resource || flush_ack || err_nak;
+  assign answer_now = (settle && ack_due) || (head_duplicate && !duplicate_silent) || seq_nak ||
+      head_invalid || head_access_fail || head_rnr || head_resource || flush_ack || err_nak;
 
   assign cnp_allowed = !tick_before(cnp_limit_q, rsp.cnp_time);
   assign cnp_send = head_eval && usable && rx.ecn_ce && cnp_allowed;
@@ -375,7 +412,7 @@ module gdr_rsp_seq
 
   always_comb begin
     place_req            = '0;
-    place_req.kind       = head_accept ? PL_PLACE : PL_DROP;
+    place_req.kind       = (head_accept && !op_rdat) ? PL_PLACE : PL_DROP;
     place_req.qpn        = exec.op.qpn;
     place_req.head_cell  = rx.head_cell;
     place_req.pay_offset = rx.pay_offset;
@@ -418,7 +455,7 @@ module gdr_rsp_seq
     end else if (head_rnr) begin
       ack_req.syndrome = SYN_NAK_RNR;
       ack_req.nak_psn  = rx.psn;
-    end else if (head_resource || duplicate_read) begin
+    end else if (head_resource) begin
       ack_req.syndrome = SYN_NAK_SEL;
       ack_req.nak_psn  = rx.psn;
     end else if (err_nak) begin
@@ -486,8 +523,7 @@ module gdr_rsp_seq
   rsp_post_t post;
   logic      names_epsn;
 
-  assign names_epsn = !(head_invalid || head_access_fail || head_rnr || head_resource ||
-      duplicate_read);
+  assign names_epsn = !(head_invalid || head_access_fail || head_rnr || head_resource);
 
   always_comb begin
     post = '0;
@@ -518,7 +554,7 @@ module gdr_rsp_seq
     post.duplicate = head_duplicate;
     post.drop_qp_state = head_closed;
     post.drop_no_bitmap = head_ahead;
-    post.drop_resource = head_resource;
+    post.drop_resource = head_resource || duplicate_read_drop;
     post.drop_rnr = head_rnr;
     post.access_err = head_invalid || head_access_fail;
     post.qp_error = err_push;
@@ -529,6 +565,7 @@ module gdr_rsp_seq
   gdr_place_req_t             track_seq_place_req;
   logic                       track_seq_cpl_push;
   gdr_cpl_req_t               track_seq_cpl_req;
+  logic                       track_seq_duplicate;
   logic                       track_sack_work_valid;
   sack_work_t                 track_sack_work;
   logic                       sack_seq_ack_push;
@@ -555,6 +592,7 @@ module gdr_rsp_seq
       .track_seq_place_req      (track_seq_place_req),
       .track_seq_cpl_push       (track_seq_cpl_push),
       .track_seq_cpl_req        (track_seq_cpl_req),
+      .track_seq_duplicate      (track_seq_duplicate),
       .track_sack_work_valid    (track_sack_work_valid),
       .track_sack_work          (track_sack_work),
       .track_ctx_advance_valid  (rspseq_ctx_advance_valid),
@@ -571,6 +609,54 @@ module gdr_rsp_seq
       .track_regs_drop_rnr      (rspseq_regs_drop_rnr),
       .track_regs_access_err    (rspseq_regs_access_err),
       .track_regs_qp_error      (rspseq_regs_qp_error)
+  );
+
+  // Hand READs and atomics to the responder
+  logic rdat_held;
+  logic rdat_flush;
+  logic rdat_clear;
+
+  assign rdat_held = held || psn_ahead;
+  assign rdat_flush = (is_error && !rsp.error) || head_invalid || head_access_fail ||
+      (has_head && (cfg.state != QPS_READY));
+  assign rdat_clear = head_eval && usable && !head_outside;
+
+  gdr_rsp_rdat #(
+      .DEPTH   (OUT_DEPTH),
+      .FREE_MIN(FREE_MIN)
+  ) u_rdat (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctx_rspseq_exec_valid    (ctx_rspseq_exec_valid),
+      .ctx_rspseq_exec          (ctx_rspseq_exec),
+      .seq_rdat_take            (head_accept && op_rdat),
+      .seq_rdat_held            (rdat_held),
+      .seq_rdat_again           (duplicate_read),
+      .seq_rdat_replay          (duplicate_atomic),
+      .seq_rdat_release         (advance_move),
+      .seq_rdat_flush           (rdat_flush),
+      .seq_rdat_clear           (rdat_clear),
+      .rdat_seq_room_epsn       (rdat_room_epsn),
+      .rdat_seq_room_ahead      (rdat_room_ahead),
+      .rdat_seq_done_found      (rdat_done_found),
+      .rdat_seq_ready           (rdat_ready),
+      .ctx_rspseq_exec_rec      (ctx_rspseq_exec_rec),
+      .rspseq_ctx_rec_next      (rspseq_ctx_rec_next),
+      .track_seq_duplicate      (track_seq_duplicate),
+      .track_seq_place_push     (track_seq_place_push),
+      .track_seq_place_req      (track_seq_place_req),
+      .rspseq_rdat_req_valid    (rspseq_rdat_req_valid),
+      .rdat_rspseq_req_ready    (rdat_rspseq_req_ready),
+      .rspseq_rdat_req          (rspseq_rdat_req),
+      .rdat_rspseq_free_count   (rdat_rspseq_free_count),
+      .rspseq_rdat_release_valid(rspseq_rdat_release_valid),
+      .rdat_rspseq_release_ready(rdat_rspseq_release_ready),
+      .rspseq_rdat_release      (rspseq_rdat_release),
+      .rspseq_rdat_flush_valid  (rspseq_rdat_flush_valid),
+      .rspseq_rdat_flush_qpn    (rspseq_rdat_flush_qpn),
+      .rspseq_rdat_replay_valid (rspseq_rdat_replay_valid),
+      .rdat_rspseq_replay_ready (rdat_rspseq_replay_ready),
+      .rspseq_rdat_replay       (rspseq_rdat_replay)
   );
 
   gdr_rsp_sack u_sack (
@@ -693,7 +779,7 @@ module gdr_rsp_seq
       (ack_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
       (cnp_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
       (cpl_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
-      (err_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN));
+      (err_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) && rdat_ready;
 
   // Exec ready keeps room in every queue, and the checker asserts it
   logic unused_in_ready;

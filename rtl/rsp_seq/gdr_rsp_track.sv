@@ -27,6 +27,7 @@ module gdr_rsp_track
     output gdr_place_req_t track_seq_place_req,
     output logic           track_seq_cpl_push,
     output gdr_cpl_req_t   track_seq_cpl_req,
+    output logic           track_seq_duplicate,
 
     // ACK requests into the SACK search
     output logic       track_sack_work_valid,
@@ -160,7 +161,8 @@ module gdr_rsp_track
   assign duplicate_tail_s1 = post_s1.tracked && post_s1.mark && marked_s1;
   assign refused_head_s1 = post_s1.verdict && refused_s1;
   assign mark_kept_s1 = post_s1.mark && !refused_s1;
-  assign place_kept_s1 = post_s1.place && post_s1.verdict && !duplicate_head_s1 && !refused_s1;
+  assign place_kept_s1 = post_s1.place && post_s1.verdict && !duplicate_head_s1 && !refused_s1 &&
+      (post_s1.place_req.kind == PL_PLACE);
   assign cpl_kept_s1 = post_s1.cpl && !duplicate_tail_s1 && !refused_s1;
 
   // A duplicate or refused HEAD is answered at once; its TAIL stays silent
@@ -199,6 +201,7 @@ module gdr_rsp_track
 
   // Build placement and completion requests
   assign track_seq_place_push = post_valid_s1 && post_s1.place;
+  assign track_seq_duplicate  = post_valid_s1 && duplicate_head_s1;
   assign track_seq_cpl_push   = post_valid_s1 && cpl_kept_s1;
 
   always_comb begin

@@ -178,8 +178,8 @@ module gdr_engine
   // Pipeline A
   logic ctx_rspseq_exec_valid;
   gdr_pa_exec_t ctx_rspseq_exec;
-  // Replay records pass through unchanged until the sequence tracker uses them
   gdr_rec_t ctx_rspseq_exec_rec;
+  gdr_rec_t rspseq_ctx_rec_next;
   gdr_rsp_t rspseq_ctx_rsp_next;
   logic rspseq_ctx_exec_ready;
   logic pa_client_valid[PA_CLIENTS];
@@ -340,6 +340,15 @@ module gdr_engine
   logic rdat_rspseq_req_ready;
   logic [gdr_rdat_pkg::RDAT_COUNT_W-1:0] rdat_rspseq_free_count;
   logic rdat_rspseq_release_ready;
+  logic rspseq_rdat_req_valid;
+  gdr_rdat_pkg::gdr_rdat_req_t rspseq_rdat_req;
+  logic rspseq_rdat_release_valid;
+  gdr_rdat_pkg::gdr_rdat_release_t rspseq_rdat_release;
+  logic rspseq_rdat_flush_valid;
+  logic [QPN_W-1:0] rspseq_rdat_flush_qpn;
+  logic rspseq_rdat_replay_valid;
+  logic rdat_rspseq_replay_ready;
+  gdr_tx_desc_t rspseq_rdat_replay;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Retransmission and completions
@@ -580,7 +589,7 @@ module gdr_engine
       .ctx_rspseq_exec          (ctx_rspseq_exec),
       .rspseq_ctx_rsp_next      (rspseq_ctx_rsp_next),
       .ctx_rspseq_exec_rec      (ctx_rspseq_exec_rec),
-      .rspseq_ctx_rec_next      (ctx_rspseq_exec_rec),
+      .rspseq_ctx_rec_next      (rspseq_ctx_rec_next),
       .rspseq_ctx_exec_ready    (rspseq_ctx_exec_ready),
       .ctx_exec_b_valid         (ctx_exec_b_valid),
       .ctx_exec_b               (ctx_exec_b),
@@ -664,7 +673,21 @@ module gdr_engine
       .rspseq_regs_drop_resource (rspseq_regs_drop_resource),
       .rspseq_regs_drop_rnr      (rspseq_regs_drop_rnr),
       .rspseq_regs_access_err    (rspseq_regs_access_err),
-      .rspseq_regs_qp_error      (rspseq_regs_qp_error)
+      .rspseq_regs_qp_error      (rspseq_regs_qp_error),
+      .ctx_rspseq_exec_rec       (ctx_rspseq_exec_rec),
+      .rspseq_ctx_rec_next       (rspseq_ctx_rec_next),
+      .rspseq_rdat_req_valid     (rspseq_rdat_req_valid),
+      .rdat_rspseq_req_ready     (rdat_rspseq_req_ready),
+      .rspseq_rdat_req           (rspseq_rdat_req),
+      .rdat_rspseq_free_count    (rdat_rspseq_free_count),
+      .rspseq_rdat_release_valid (rspseq_rdat_release_valid),
+      .rdat_rspseq_release_ready (rdat_rspseq_release_ready),
+      .rspseq_rdat_release       (rspseq_rdat_release),
+      .rspseq_rdat_flush_valid   (rspseq_rdat_flush_valid),
+      .rspseq_rdat_flush_qpn     (rspseq_rdat_flush_qpn),
+      .rspseq_rdat_replay_valid  (rspseq_rdat_replay_valid),
+      .rdat_rspseq_replay_ready  (rdat_rspseq_replay_ready),
+      .rspseq_rdat_replay        (rspseq_rdat_replay)
   );
 
   // Placement into host memory
@@ -1042,21 +1065,23 @@ module gdr_engine
     end
   end
 
-  // READ and atomic responder; its requests, releases and flushes come from
-  // the sequence tracker once that side is built
+  // READ and atomic responder
   gdr_read_atomic u_read_atomic (
       .clk                      (clk),
       .rst_n                    (engine_rst_n),
-      .rspseq_rdat_req_valid    (1'b0),
+      .rspseq_rdat_req_valid    (rspseq_rdat_req_valid),
       .rdat_rspseq_req_ready    (rdat_rspseq_req_ready),
-      .rspseq_rdat_req          ('0),
+      .rspseq_rdat_req          (rspseq_rdat_req),
       .rdat_rspseq_free_count   (rdat_rspseq_free_count),
-      .rspseq_rdat_release_valid(1'b0),
+      .rspseq_rdat_release_valid(rspseq_rdat_release_valid),
       .rdat_rspseq_release_ready(rdat_rspseq_release_ready),
-      .rspseq_rdat_release      ('0),
-      .rspseq_rdat_flush_valid  (1'b0),
-      .rspseq_rdat_flush_qpn    ('0),
+      .rspseq_rdat_release      (rspseq_rdat_release),
+      .rspseq_rdat_flush_valid  (rspseq_rdat_flush_valid),
+      .rspseq_rdat_flush_qpn    (rspseq_rdat_flush_qpn),
       .place_done_ticket        (place_done_ticket),
+      .rspseq_rdat_replay_valid (rspseq_rdat_replay_valid),
+      .rdat_rspseq_replay_ready (rdat_rspseq_replay_ready),
+      .rspseq_rdat_replay       (rspseq_rdat_replay),
       .rdat_ctx_op_valid        (pa_client_valid[PA_CL_RDAT]),
       .rdat_ctx_op_ready        (pa_client_ready[PA_CL_RDAT]),
       .rdat_ctx_op              (pa_client_op[PA_CL_RDAT]),

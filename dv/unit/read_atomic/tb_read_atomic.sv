@@ -27,6 +27,9 @@ module tb_read_atomic;
   gdr_rdat_release_t                    release_event;
   logic                                 flush_valid;
   logic              [       QPN_W-1:0] flush_qpn;
+  logic                                 replay_valid;
+  logic                                 replay_ready;
+  gdr_tx_desc_t                         replay;
   logic              [    TICKET_W-1:0] done_ticket;
   logic                                 op_valid;
   logic                                 op_ready;
@@ -85,6 +88,9 @@ module tb_read_atomic;
       .rspseq_rdat_flush_valid  (flush_valid),
       .rspseq_rdat_flush_qpn    (flush_qpn),
       .place_done_ticket        (done_ticket),
+      .rspseq_rdat_replay_valid (replay_valid),
+      .rdat_rspseq_replay_ready (replay_ready),
+      .rspseq_rdat_replay       (replay),
       .rdat_ctx_op_valid        (op_valid),
       .rdat_ctx_op_ready        (op_ready),
       .rdat_ctx_op              (op),
@@ -486,6 +492,15 @@ module tb_read_atomic;
     if (release_q.size() != 0) release_event <= release_q[0];
   end
 
+  // Answers from replay records, each held until taken
+  gdr_tx_desc_t replay_q[$];
+
+  always @(posedge clk) begin
+    if (rst_n && replay_valid && replay_ready) void'(replay_q.pop_front());
+    replay_valid <= rst_n && replay_q.size() != 0;
+    if (replay_q.size() != 0) replay <= replay_q[0];
+  end
+
   // Flushes, one a cycle
   logic [QPN_W-1:0] flush_q[$];
 
@@ -632,7 +647,7 @@ module tb_read_atomic;
   task automatic drain(string what, int limit, int held_left = 0);
     int start;
     start = cycle;
-    while ((req_q.size() != 0 || release_q.size() != 0 || exp_read.size() != 0 || exp_atomic.size() != 0 || exp_op.size() != 0 ||
+    while ((req_q.size() != 0 || release_q.size() != 0 || replay_q.size() != 0 || exp_read.size() != 0 || exp_atomic.size() != 0 || exp_op.size() != 0 ||
             free_count != RDAT_COUNT_W'(RDAT_ENTRIES - held_left) || free_cells.size() != CELLS) &&
            cycle - start < limit) begin
       @(posedge clk);
@@ -677,6 +692,43 @@ module tb_read_atomic;
     submit(make_atomic(4, 24'd3, a, 1'b1, 64'hFFFF_FFFF_FFFF_FFFF, 64'd0));
     submit(make_atomic(6, 24'd8, a + 64'd56, 1'b1, 64'd9, 64'd0));
     drain("directed atomics", 50000);
+  endtask
+
+  // Answers from replay records leave as atomic responses without touching
+  // memory, beside atomics of the engine; a flushed QP's answers do not
+  task automatic replays();
+    gdr_tx_desc_t d;
+    logic [ADDR_W-1:0] a;
+    $display("tb_read_atomic: answers from replay records");
+    a = ATOMIC_BASE + 64'h300;
+    for (int i = 0; i < 6; i++) begin
+      d = '0;
+      d.tx_class = TXC_RESP;
+      d.qpn = QPN_W'(9 + i % 2);
+      d.opcode = OP_ATOMIC_RESP;
+      d.psn = 24'(100 + i);
+      d.ext.atomic_resp.tag = 32'(i);
+      d.ext.atomic_resp.orig = {$urandom, $urandom};
+      exp_atomic[key_of(int'(d.qpn), d.psn, 0)] = d.ext.atomic_resp.orig;
+      replay_q.push_back(d);
+      if (i == 2) submit(make_atomic(9, 24'd90, a, 1'b1, 64'd3, 64'd0));
+    end
+    drain("answers from records", 50000);
+
+    // Answers already queued for a flushed QP are dropped
+    flushed_qp[11] = 1;
+    after_flush[11] = 0;
+    for (int i = 0; i < 3; i++) begin
+      d = '0;
+      d.tx_class = TXC_RESP;
+      d.qpn = QPN_W'(11);
+      d.opcode = OP_ATOMIC_RESP;
+      d.psn = 24'(200 + i);
+      replay_q.push_back(d);
+    end
+    flush_q.push_back(QPN_W'(11));
+    drain("answers of a flushed QP", 50000);
+    check(after_flush[11] <= 2, $sformatf("%0d answers of a flushed QP", after_flush[11]));
   endtask
 
   // An atomic held ahead of a READ of the same word runs first
@@ -891,6 +943,7 @@ module tb_read_atomic;
     directed_reads();
     directed_atomics();
     held_in_order();
+    replays();
     bad_key();
     flush_mid_read();
     random_mix(200);

@@ -3,6 +3,7 @@
 module tb_rsp_seq;
   import gdr_pkg::*;
   import gdr_rsp_pkg::*;
+  import gdr_rdat_pkg::*;
 
   localparam int QPS = 8;
   localparam int POOL_QPS = 272;
@@ -64,6 +65,20 @@ module tb_rsp_seq;
   logic                         advance_valid;
   logic                         advance_ready;
   gdr_pa_op_t                   advance;
+  gdr_rec_t                     exec_rec;
+  gdr_rec_t                     rec_next;
+  logic                         rdat_req_valid;
+  logic                         rdat_req_ready;
+  gdr_rdat_req_t                rdat_req;
+  logic [RDAT_COUNT_W-1:0]      rdat_free_count;
+  logic                         rdat_release_valid;
+  logic                         rdat_release_ready;
+  gdr_rdat_release_t            rdat_release;
+  logic                         rdat_flush_valid;
+  logic [QPN_W-1:0]             rdat_flush_qpn;
+  logic                         rdat_replay_valid;
+  logic                         rdat_replay_ready;
+  gdr_tx_desc_t                 rdat_replay;
 
   gdr_rsp_seq #(
       .EXEC_SLACK (EXEC_DELAY),
@@ -102,12 +117,60 @@ module tb_rsp_seq;
       .rspseq_regs_drop_resource (counts[C_RESOURCE]),
       .rspseq_regs_drop_rnr      (counts[C_RNR]),
       .rspseq_regs_access_err    (counts[C_ACCESS]),
-      .rspseq_regs_qp_error      (counts[C_QP_ERROR])
+      .rspseq_regs_qp_error      (counts[C_QP_ERROR]),
+      .ctx_rspseq_exec_rec       (exec_rec),
+      .rspseq_ctx_rec_next       (rec_next),
+      .rspseq_rdat_req_valid     (rdat_req_valid),
+      .rdat_rspseq_req_ready     (rdat_req_ready),
+      .rspseq_rdat_req           (rdat_req),
+      .rdat_rspseq_free_count    (rdat_free_count),
+      .rspseq_rdat_release_valid (rdat_release_valid),
+      .rdat_rspseq_release_ready (rdat_release_ready),
+      .rspseq_rdat_release       (rdat_release),
+      .rspseq_rdat_flush_valid   (rdat_flush_valid),
+      .rspseq_rdat_flush_qpn     (rdat_flush_qpn),
+      .rspseq_rdat_replay_valid  (rdat_replay_valid),
+      .rdat_rspseq_replay_ready  (rdat_replay_ready),
+      .rspseq_rdat_replay        (rdat_replay)
   );
+
+  // Model of the READ and atomic responder's table: entries taken by
+  // requests, held ones run at their release, running ones leave after a
+  // while, and a finished atomic sends its atomic-done event
+  typedef enum int {
+    RD_REQUEST,
+    RD_RELEASE,
+    RD_FLUSH,
+    RD_REPLAY
+  } rdat_event_e;
+
+  typedef struct {
+    rdat_event_e   kind;
+    gdr_rdat_req_t req;
+  } rdat_expect_t;
+
+  typedef struct {
+    gdr_rdat_req_t req;
+    bit            held;
+    bit            dead;
+    int            leave_at;
+  } rdat_entry_t;
+
+  rdat_expect_t exp_rdat[$];
+  rdat_entry_t  table_entries[$];
+  gdr_pa_op_t   done_due[$];
+  int           model_used;
+  int           release_busy;
+  bit           rdat_room_check;
+  int seen_rdat_request, seen_rdat_held, seen_rdat_release, seen_rdat_flush, seen_replay;
+  int seen_again, seen_atomic_done, seen_record_evict, seen_record_clear, seen_silent_atomic;
+  int seen_rdat_refused;
+  int replay_before, silent_before, held_before, refused_before, requests_before;
 
   // Bench state: contexts as the cache holds them, and the sender's view
   gdr_cfg_t             cfg_mem         [POOL_QPS];
   gdr_rsp_t             rsp_mem         [POOL_QPS];
+  gdr_rec_t             rec_mem         [POOL_QPS];
   logic     [PSN_W-1:0] sender_psn      [POOL_QPS];
 
   // Model of the bitmap pool: owner and marks of every handle
@@ -238,9 +301,135 @@ module tb_rsp_seq;
     return c;
   endfunction
 
+  // Record of a PSN, or -1
+  function automatic int record_of(gdr_rec_t rec, logic [PSN_W-1:0] psn);
+    for (int i = 0; i < REPLAY_RECORDS; i++) begin
+      if (rec.record[i].valid && rec.record[i].psn == psn) return i;
+    end
+    return -1;
+  endfunction
+
+  // Clear records before a request's oldest PSN, when that PSN is not after
+  // ePSN and at most 255 before the request's own
+  function automatic gdr_rec_t clear_stale(gdr_rec_t rec, logic [PSN_W-1:0] psn,
+                                           logic [PSN_W-1:0] oldest, logic [PSN_W-1:0] epsn);
+    logic [PSN_W-1:0] span;
+    logic [PSN_W-1:0] past;
+    span = psn - oldest;
+    past = oldest - epsn;
+    if ((past != 0 && past < 24'h800000) || span > 255) return rec;
+    for (int i = 0; i < REPLAY_RECORDS; i++) begin
+      logic [PSN_W-1:0] behind;
+      behind = oldest - rec.record[i].psn;
+      if (rec.record[i].valid && behind != 0 && !behind[PSN_W-1]) begin
+        rec.record[i].valid = 0;
+        seen_record_clear++;
+      end
+    end
+    return rec;
+  endfunction
+
+  // A new atomic takes a free record, else the one of the oldest PSN
+  function automatic gdr_rec_t take_record(gdr_rec_t rec, logic [PSN_W-1:0] psn,
+                                           logic [PSN_W-1:0] epsn);
+    int pick;
+    longint best;
+    pick = -1;
+    for (int i = 0; i < REPLAY_RECORDS; i++) begin
+      if (!rec.record[i].valid && pick < 0) pick = i;
+    end
+    if (pick < 0) begin
+      best = 1 << 30;
+      for (int i = 0; i < REPLAY_RECORDS; i++) begin
+        longint distance;
+        distance = longint'(24'(rec.record[i].psn - epsn));
+        if (distance >= 64'h800000) distance -= 64'h1000000;
+        if (distance < best) begin
+          best = distance;
+          pick = i;
+        end
+      end
+      seen_record_evict++;
+    end
+    rec.record[pick].valid = 1;
+    rec.record[pick].done = 0;
+    rec.record[pick].psn = psn;
+    rec.record[pick].result = '0;
+    return rec;
+  endfunction
+
+  // Expected traffic to the READ and atomic responder
+  function automatic void expect_request(gdr_pa_op_t op, gdr_cfg_t cfg, bit held);
+    rdat_expect_t x;
+    gdr_rx_event_t ev;
+    ev = op.rx;
+    x.kind = RD_REQUEST;
+    x.req = '0;
+    x.req.held = held;
+    x.req.qpn = op.qpn;
+    x.req.psn = ev.psn;
+    x.req.pd = cfg.pd;
+    x.req.mtu = cfg.mtu;
+    x.req.peer = gdr_peer_from_cfg(cfg);
+    x.req.ticket = model_ticket;
+    if (ev.opcode == OP_READ_REQ) begin
+      x.req.kind = RDAT_READ;
+      x.req.tag = ev.ext.read_req.tag;
+      x.req.vaddr = ev.ext.read_req.raddr;
+      x.req.len = ev.ext.read_req.len;
+      x.req.offset = ev.ext.read_req.offset;
+      x.req.rkey = ev.ext.read_req.rkey;
+    end else begin
+      x.req.kind = (ev.opcode == OP_CMP_SWAP) ? RDAT_CMP_SWAP : RDAT_FETCH_ADD;
+      x.req.tag = ev.ext.atomic.tag;
+      x.req.vaddr = ev.ext.atomic.raddr;
+      x.req.len = 8;
+      x.req.rkey = ev.ext.atomic.rkey;
+      x.req.swap_add = ev.ext.atomic.swap_add;
+      x.req.compare = ev.ext.atomic.compare;
+    end
+    exp_rdat.push_back(x);
+    model_used++;
+    seen_rdat_request++;
+    if (held) seen_rdat_held++;
+  endfunction
+
+  function automatic void expect_release(logic [QPN_W-1:0] qpn, logic [PSN_W-1:0] epsn);
+    rdat_expect_t x;
+    x.kind = RD_RELEASE;
+    x.req = '0;
+    x.req.qpn = qpn;
+    x.req.psn = epsn;
+    x.req.ticket = model_ticket;
+    exp_rdat.push_back(x);
+    seen_rdat_release++;
+  endfunction
+
+  function automatic void expect_flush(logic [QPN_W-1:0] qpn);
+    rdat_expect_t x;
+    x.kind = RD_FLUSH;
+    x.req = '0;
+    x.req.qpn = qpn;
+    exp_rdat.push_back(x);
+    seen_rdat_flush++;
+  endfunction
+
+  function automatic void expect_replay(gdr_pa_op_t op, gdr_cfg_t cfg, logic [63:0] value);
+    rdat_expect_t x;
+    x.kind = RD_REPLAY;
+    x.req = '0;
+    x.req.qpn = op.qpn;
+    x.req.psn = op.rx.psn;
+    x.req.tag = op.rx.ext.atomic.tag;
+    x.req.peer = gdr_peer_from_cfg(cfg);
+    x.req.compare = value;
+    exp_rdat.push_back(x);
+  endfunction
+
   // Model of one operation: classification, commit, ACK and CNP rules
   task automatic model_exec(input gdr_pa_op_t op, input gdr_cfg_t cfg, input gdr_rsp_t rsp,
-                            input gdr_rsp_t got, output gdr_rsp_t next);
+                            input gdr_rsp_t got, output gdr_rsp_t next, input gdr_rec_t rec,
+                            output gdr_rec_t rec_out);
     gdr_rx_event_t    ev;
     logic [PSN_W-1:0] delta;
     bit usable, head, tail, full, good, accepted, commit, answered, prot_ok;
@@ -255,7 +444,9 @@ module tb_rsp_seq;
     int limit;
     bit held, tracked, borrow, room, needs_record, duplicate_ahead, late_duplicate;
     bit released, names_epsn, head_answer, defer_answer, refused_ahead;
+    bit rdat_new, clear_records;
     int handle;
+    int found;
 
     next = rsp;
     ev = op.rx;
@@ -271,6 +462,9 @@ module tb_rsp_seq;
     head_answer = 0;
     defer_answer = 0;
     refused_ahead = 0;
+    rdat_new = 0;
+    clear_records = 0;
+    rec_out = rec;
 
     a = '0;
     a.now = 1;
@@ -293,6 +487,7 @@ module tb_rsp_seq;
         good  = ev.crc_ok && ev.mac_ok;
         delta = ev.psn - rsp.epsn;
 
+        if (head && cfg.state != QPS_READY) expect_flush(op.qpn);
         if (head) begin
           if (full && !good) begin
             // nothing but freeing the cells
@@ -314,14 +509,33 @@ module tb_rsp_seq;
               exp_err_side.push_back(1'b0);
               model_count[C_ACCESS]++;
               model_count[C_QP_ERROR]++;
+              expect_flush(op.qpn);
+              clear_records = 1;
             end else if (delta > 24'h800000) begin
-              answered = 1;
+              // A duplicate READ runs again with a spare entry, a duplicate
+              // atomic is answered only from a done record
               model_count[C_DUPLICATE]++;
+              clear_records = 1;
+              found = record_of(rec, ev.psn);
               if (ev.opcode == OP_READ_REQ) begin
-                a.syndrome = SYN_NAK_SEL;
-                a.nak_psn  = ev.psn;
-                names_epsn = 0;
                 seen_duplicate_read++;
+                if (model_used <= RDAT_ENTRIES - 2) begin
+                  answered = 1;
+                  expect_request(op, cfg, 0);
+                  seen_again++;
+                end else begin
+                  model_count[C_RESOURCE]++;
+                end
+              end else if (ev.opcode inside {OP_CMP_SWAP, OP_FETCH_ADD}) begin
+                if (found >= 0 && rec.record[found].done) begin
+                  answered = 1;
+                  expect_replay(op, cfg, rec.record[found].result);
+                  seen_replay++;
+                end else begin
+                  seen_silent_atomic++;
+                end
+              end else begin
+                answered = 1;
               end
             end else if (delta >= 256) begin
               model_count[C_WINDOW]++;
@@ -342,6 +556,7 @@ module tb_rsp_seq;
                 lengths = lengths && ev.ext.read_req.len != 0 &&
                     longint'(ev.ext.read_req.len) <= longint'(mtu) * 256;
               room = (delta == 0) || held || (model_free > 0);
+              clear_records = 1;
               if (!rights || !lengths || !prot_ok) begin
                 a.syndrome = (!rights || !lengths) ? SYN_NAK_INVALID : SYN_NAK_ACCESS;
                 a.nak_psn = ev.psn;
@@ -354,6 +569,7 @@ module tb_rsp_seq;
                 exp_err_side.push_back(1'b0);
                 model_count[C_ACCESS]++;
                 model_count[C_QP_ERROR]++;
+                expect_flush(op.qpn);
               end else if (!room) begin
                 model_count[C_NO_BITMAP]++;
                 if (!rsp.nak_sent) begin
@@ -374,8 +590,14 @@ module tb_rsp_seq;
               end else if (is_write && !(delta != 0 && needs_record)) begin
                 accepted = 1;
                 borrow   = (delta != 0) && !held;
-              end else if (is_atomic || (is_send &&
-                         !(16'(rsp.rq_producer - ev.ext.send.ssn[15:0]) inside {[1 : 16'h7fff]}))) begin
+              end else if ((is_read || is_atomic) &&
+                           (model_used <= RDAT_ENTRIES - ((delta == 0) ? 1 : 2))) begin
+                // One READ response entry is kept for the request at ePSN
+                accepted = 1;
+                rdat_new = 1;
+                borrow   = (delta != 0) && !held;
+              end else if (is_send &&
+                           !(16'(rsp.rq_producer - ev.ext.send.ssn[15:0]) inside {[1 : 16'h7fff]})) begin
                 a.syndrome = SYN_NAK_RNR;
                 a.nak_psn  = ev.psn;
                 names_epsn = 0;
@@ -387,6 +609,7 @@ module tb_rsp_seq;
                 names_epsn = 0;
                 answered   = 1;
                 model_count[C_RESOURCE]++;
+                if (is_read || is_atomic) seen_rdat_refused++;
               end
             end
 
@@ -433,8 +656,21 @@ module tb_rsp_seq;
             seen_ahead_duplicate++;
           end
 
+          // A new READ or atomic goes to the responder, held unless it
+          // commits here; an atomic takes a record unless its PSN has one
+          if (rdat_new && !duplicate_ahead) begin
+            expect_request(op, cfg, tracked || delta != 0);
+          end
+          if (rdat_new && ev.opcode inside {OP_CMP_SWAP, OP_FETCH_ADD} &&
+              record_of(rec, ev.psn) < 0) begin
+            if (clear_records) rec_out = clear_stale(rec_out, ev.psn, ev.oldest_psn, rsp.epsn);
+            clear_records = 0;
+            rec_out = take_record(rec_out, ev.psn, rsp.epsn);
+          end
+
           p = '0;
-          p.kind = (accepted && !duplicate_ahead && !refused_ahead) ? PL_PLACE : PL_DROP;
+          p.kind = (accepted && !duplicate_ahead && !refused_ahead && !rdat_new) ? PL_PLACE :
+              PL_DROP;
           p.qpn = op.qpn;
           p.head_cell = ev.head_cell;
           p.pay_offset = ev.pay_offset;
@@ -444,7 +680,7 @@ module tb_rsp_seq;
           p.pd = cfg.pd;
           p.ticket = model_ticket;
           exp_place.push_back(p);
-          if (accepted && !duplicate_ahead && !refused_ahead) model_ticket++;
+          if (accepted && !duplicate_ahead && !refused_ahead && !rdat_new) model_ticket++;
         end
         tracked = held || borrow;
 
@@ -525,6 +761,7 @@ module tb_rsp_seq;
 
       PA_ERROR: begin
         next.error = 1;
+        if (!rsp.error) expect_flush(op.qpn);
         if (!rsp.error && !op.aux[ERR_FROM_B]) begin
           e.qpn = op.qpn;
           e.status = op.aux[7:0];
@@ -561,12 +798,25 @@ module tb_rsp_seq;
           next.epsn = target;
           next.nak_sent = 0;
           seen_advance++;
+          expect_release(op.qpn, target);
           if (distance > 24'd100) seen_long_run++;
         end
       end
 
+      PA_ATOMIC_DONE: begin
+        found = record_of(rec, op.rx.psn);
+        if (found >= 0 && !rec.record[found].done) begin
+          rec_out.record[found].done = 1;
+          rec_out.record[found].result = op.aux;
+        end
+        seen_atomic_done++;
+      end
+
       default: ;
     endcase
+
+    // Records behind a sane oldest PSN of a request are cleared
+    if (clear_records) rec_out = clear_stale(rec_out, ev.psn, ev.oldest_psn, rsp.epsn);
 
     // The bitmap goes back when the QP leaves READY or its last hole closes
     released = 0;
@@ -621,8 +871,10 @@ module tb_rsp_seq;
       void'(flush_due.pop_front());
       script.push_front(flush);
     end
-    // Follow-up operations of the tracker join in front as well
+    // Follow-up operations of the tracker join in front as well, and so do
+    // the responder's atomic-done events
     while (advance_taken.size() != 0) script.push_front(advance_taken.pop_front());
+    while (done_due.size() != 0) script.push_front(done_due.pop_front());
     if (exec_ready && script.size() != 0 && ($urandom_range(99) < 85)) begin
       line_valid[0] = 1;
       line_op[0] = script.pop_front();
@@ -635,6 +887,7 @@ module tb_rsp_seq;
       exec.op   = op;
       exec.cfg  = cfg_mem[q];
       exec.rsp  = rsp_mem[q];
+      exec_rec  = rec_mem[q];
       if (q == last_exec_qpn) seen_back_to_back++;
       last_exec_qpn = q;
     end else begin
@@ -654,7 +907,14 @@ module tb_rsp_seq;
 
     #1;
     if (exec_valid) begin
-      model_exec(op, cfg_mem[q], rsp_mem[q], rsp_next, expect_next);
+      gdr_rec_t expect_rec;
+      model_exec(op, cfg_mem[q], rsp_mem[q], rsp_next, expect_next, rec_mem[q], expect_rec);
+      check(rec_next == expect_rec, $sformatf(
+            "replay records of QP %0d after op %0d PSN %h: got %h, expected %h", q, op.kind,
+            op.rx.psn, rec_next.record, expect_rec.record));
+      rec_mem[q] = rec_next;
+      if (rdat_room_check)
+        check(model_used <= RDAT_ENTRIES - 3, "random traffic keeps responder entries spare");
       if (quiet && exp_ack.size() != 0 && exp_ack[0].now) begin
         expect_answer_q[0] = 1;
         seen_latency++;
@@ -773,8 +1033,127 @@ module tb_rsp_seq;
         check(advance.kind == PA_ADVANCE, "follow-up operation kind");
         advance_taken.push_back(advance);
       end
+      rdat_monitor();
     end
   end
+
+  // Traffic to the responder, in the order of the operations
+  function automatic void rdat_monitor();
+    rdat_expect_t x;
+    bit fired;
+    fired = (rdat_req_valid && rdat_req_ready) || (rdat_release_valid && rdat_release_ready) ||
+        rdat_flush_valid || (rdat_replay_valid && rdat_replay_ready);
+    check($onehot0(
+          {
+            rdat_req_valid, rdat_release_valid, rdat_flush_valid, rdat_replay_valid
+          }), "one responder port at a time");
+    if (!fired) return;
+    if (exp_rdat.size() == 0) begin
+      check(0, "unexpected traffic to the responder");
+      return;
+    end
+    x = exp_rdat.pop_front();
+    if (rdat_req_valid) begin
+      rdat_entry_t entry;
+      check(x.kind == RD_REQUEST && rdat_req == x.req, $sformatf(
+            "responder request QP %0d PSN %h held %0d ticket %0d, expected kind %0d QP %0d PSN %h held %0d ticket %0d",
+            rdat_req.qpn,
+            rdat_req.psn,
+            rdat_req.held,
+            rdat_req.ticket,
+            x.kind,
+            x.req.qpn,
+            x.req.psn,
+            x.req.held,
+            x.req.ticket
+            ));
+      entry.req = rdat_req;
+      entry.held = rdat_req.held;
+      entry.dead = 0;
+      entry.leave_at = cycle + $urandom_range(40, 3);
+      table_entries.push_back(entry);
+    end else if (rdat_release_valid) begin
+      int found;
+      check(x.kind == RD_RELEASE && rdat_release.qpn == x.req.qpn &&
+                rdat_release.epsn == x.req.psn && rdat_release.ticket == x.req.ticket,
+            $sformatf(
+            "responder release QP %0d ePSN %h ticket %0d, expected kind %0d QP %0d ePSN %h ticket %0d",
+            rdat_release.qpn,
+            rdat_release.epsn,
+            rdat_release.ticket,
+            x.kind,
+            x.req.qpn,
+            x.req.psn,
+            x.req.ticket
+            ));
+      found = 0;
+      foreach (table_entries[i]) begin
+        if (table_entries[i].held && table_entries[i].req.qpn == rdat_release.qpn &&
+            gdr_psn_before(table_entries[i].req.psn, rdat_release.epsn)) begin
+          table_entries[i].held = 0;
+          table_entries[i].leave_at = cycle + $urandom_range(40, 3);
+          found++;
+        end
+      end
+      release_busy = 2 + 2 * found;
+    end else if (rdat_flush_valid) begin
+      check(x.kind == RD_FLUSH && rdat_flush_qpn == x.req.qpn, $sformatf(
+            "responder flush QP %0d, expected kind %0d QP %0d", rdat_flush_qpn, x.kind, x.req.qpn));
+      for (int i = table_entries.size() - 1; i >= 0; i--) begin
+        if (table_entries[i].req.qpn == rdat_flush_qpn) begin
+          if (table_entries[i].held) begin
+            table_entries.delete(i);
+            model_used--;
+          end else begin
+            table_entries[i].dead = 1;
+          end
+        end
+      end
+    end else begin
+      check(x.kind == RD_REPLAY && rdat_replay.tx_class == TXC_RESP &&
+                rdat_replay.opcode == OP_ATOMIC_RESP && rdat_replay.qpn == x.req.qpn &&
+                rdat_replay.psn == x.req.psn && rdat_replay.peer == x.req.peer &&
+                rdat_replay.ext.atomic_resp.tag == x.req.tag &&
+                rdat_replay.ext.atomic_resp.orig == x.req.compare, $sformatf(
+            "answer from a record QP %0d PSN %h value %h, expected kind %0d QP %0d PSN %h value %h",
+            rdat_replay.qpn,
+            rdat_replay.psn,
+            rdat_replay.ext.atomic_resp.orig,
+            x.kind,
+            x.req.qpn,
+            x.req.psn,
+            x.req.compare
+            ));
+    end
+  endfunction
+
+  // Running entries leave; a finished atomic sends its atomic-done event.
+  // The free count reaches the DUT two cycles after the table changes.
+  logic [RDAT_COUNT_W-1:0] free_count_next;
+
+  task automatic table_cycle();
+    for (int i = table_entries.size() - 1; i >= 0; i--) begin
+      if (!table_entries[i].held && table_entries[i].leave_at <= cycle) begin
+        if (!table_entries[i].dead && table_entries[i].req.kind != RDAT_READ) begin
+          gdr_pa_op_t done;
+          done = '0;
+          done.kind = PA_ATOMIC_DONE;
+          done.qpn = table_entries[i].req.qpn;
+          done.rx.psn = table_entries[i].req.psn;
+          done.aux = {$urandom, $urandom};
+          done_due.push_back(done);
+        end
+        table_entries.delete(i);
+        model_used--;
+      end
+    end
+    rdat_free_count = free_count_next;
+    free_count_next = RDAT_COUNT_W'(RDAT_ENTRIES - table_entries.size());
+    rdat_req_ready = (table_entries.size() < RDAT_ENTRIES);
+    if (release_busy > 0) release_busy--;
+    rdat_release_ready = (release_busy == 0) && ($urandom_range(99) < 80);
+    rdat_replay_ready = ($urandom_range(99) < ready_percent);
+  endtask
 
   // Event builders
   function automatic gdr_pa_op_t rx_op(int q, gdr_rx_kind_e kind, logic [PSN_W-1:0] psn,
@@ -794,11 +1173,21 @@ module tb_rsp_seq;
     op.rx.ack_req = ack_req;
     op.rx.qpn = QPN_W'(q);
     op.rx.psn = psn;
+    op.rx.oldest_psn = psn - PSN_W'($urandom_range(300));
     op.rx.ext.write.raddr = {$urandom, $urandom};
     op.rx.ext.write.rkey = $urandom;
     op.rx.ext.write.msg_len = $urandom;
     op.rx.ext.write.imm = $urandom;
-    if (opcode == OP_READ_REQ) op.rx.ext.read_req.len = $urandom_range(mtu_of(q) * 256, 1);
+    if (opcode inside {OP_CMP_SWAP, OP_FETCH_ADD}) begin
+      op.rx.ext.atomic.tag = $urandom;
+      op.rx.ext.atomic.swap_add = {$urandom, $urandom};
+      op.rx.ext.atomic.compare = {$urandom, $urandom};
+    end
+    if (opcode == OP_READ_REQ) begin
+      op.rx.ext.read_req.tag = $urandom;
+      op.rx.ext.read_req.offset = $urandom;
+      op.rx.ext.read_req.len = $urandom_range(mtu_of(q) * 256, 1);
+    end
     op.rx.crc_ok = (kind != RXE_HEAD);
     op.rx.mac_ok = (kind != RXE_HEAD);
     op.prot.checked = gdr_op_is_write(opcode) || (opcode == OP_READ_REQ) ||
@@ -879,6 +1268,7 @@ module tb_rsp_seq;
     cpl_ready = ($urandom_range(99) < ready_percent);
     err_ready = ($urandom_range(99) < ready_percent);
     advance_ready = ($urandom_range(99) < advance_percent);
+    table_cycle();
     credit_cycle();
     tick_prev_update();
     drive_cycle();
@@ -892,7 +1282,8 @@ module tb_rsp_seq;
       step();
       if (script.size() == 0 && !exec_valid && flush_due.size() == 0 && exp_place.size() == 0 &&
           !advance_valid && advance_taken.size() == 0 && exp_ack.size() == 0 &&
-          exp_cnp.size() == 0 && exp_cpl.size() == 0 && exp_err.size() == 0)
+          exp_cnp.size() == 0 && exp_cpl.size() == 0 && exp_err.size() == 0 &&
+          exp_rdat.size() == 0 && done_due.size() == 0)
         idle++;
       else idle = 0;
       if (hold_credits && script.size() == 0) hold_credits = 0;
@@ -936,6 +1327,15 @@ module tb_rsp_seq;
     script.push_back(op);
   endtask
 
+  // Atomic request, one FULL event, with a chosen oldest PSN
+  task automatic atomic_request(int q, logic [PSN_W-1:0] psn, logic [7:0] opcode,
+                                logic [PSN_W-1:0] oldest);
+    gdr_pa_op_t op;
+    op = rx_op(q, RXE_FULL, psn, opcode, 1);
+    op.rx.oldest_psn = oldest;
+    script.push_back(op);
+  endtask
+
   // Out-of-order packets at the given offsets from the sender's next PSN
   task automatic ahead(int q, int offsets[$], bit imm = 0);
     foreach (offsets[i]) begin
@@ -960,6 +1360,11 @@ module tb_rsp_seq;
     exp_cpl = {};
     exp_err = {};
     exp_err_side = {};
+    exp_rdat = {};
+    table_entries = {};
+    done_due = {};
+    model_used = 0;
+    release_busy = 0;
     credit_delay = {};
     flush_due = {};
     flush_qpn = {};
@@ -998,6 +1403,7 @@ module tb_rsp_seq;
       cfg_mem[q].remote_read = 1;
       cfg_mem[q].remote_atomic = 1;
       rsp_mem[q] = '0;
+      rec_mem[q] = '0;
       rsp_mem[q].epsn = base + PSN_W'(q * 1000);
       sender_psn[q] = rsp_mem[q].epsn;
     end
@@ -1052,6 +1458,18 @@ module tb_rsp_seq;
       end else if (pick < 94) begin
         packet(q, sender_psn[q], $urandom_range(1) ? OP_SEND_ONLY : OP_READ_REQ, 1, $urandom_range(1
                ));
+        if ($urandom_range(1)) begin
+          // READs and atomics at ePSN, or duplicates of older ones
+          atomic_request(q, sender_psn[q], $urandom_range(1) ? OP_CMP_SWAP : OP_FETCH_ADD,
+                         sender_psn[q] - PSN_W'($urandom_range(8)));
+          sender_psn[q]++;
+          atomic_request(q, sender_psn[q] - PSN_W'($urandom_range(6, 1)),
+                         $urandom_range(1) ? OP_CMP_SWAP : OP_FETCH_ADD, sender_psn[q] - 10);
+          read_request(q, sender_psn[q], MLEN_W'($urandom_range(9000, 1)));
+          sender_psn[q]++;
+          read_request(q, sender_psn[q] - PSN_W'($urandom_range(4, 1)), MLEN_W'($urandom_range(
+                       9000, 1)));
+        end
       end else if (pick < 96 && $urandom_range(4) == 0) begin
         packet(q, sender_psn[q] + PSN_W'($urandom_range(1)), OP_WRITE_ONLY, 1, $urandom_range(1), 1,
                0, $urandom_range(5, 1));
@@ -1075,6 +1493,15 @@ module tb_rsp_seq;
     exec_valid = 0;
     exec = '0;
     place_ready = 1;
+    exec_rec = '0;
+    rdat_free_count = RDAT_COUNT_W'(RDAT_ENTRIES);
+    free_count_next = RDAT_COUNT_W'(RDAT_ENTRIES);
+    rdat_req_ready = 1;
+    rdat_release_ready = 1;
+    rdat_replay_ready = 1;
+    model_used = 0;
+    release_busy = 0;
+    rdat_room_check = 1;
     ack_ready = 1;
     cpl_ready = 1;
     err_ready = 1;
@@ -1305,6 +1732,94 @@ module tb_rsp_seq;
     cfg_mem[7].state = QPS_READY;
     rsp_mem[7].error = 0;
 
+    // READs and atomics in order go to the responder at once, and atomics
+    // take replay records that their atomic-done events fill
+    $display("tb_rsp_seq: READ and atomic hand-over");
+    replay_before = seen_replay;
+    silent_before = seen_silent_atomic;
+    held_before = seen_rdat_held;
+    refused_before = seen_rdat_refused;
+    for (int q = 0; q < QPS; q++) begin
+      cfg_mem[q].state = QPS_READY;
+      rsp_mem[q].error = 0;
+      sender_psn[q] = rsp_mem[q].epsn;
+    end
+    atomic_request(1, sender_psn[1], OP_FETCH_ADD, sender_psn[1]);
+    sender_psn[1]++;
+    read_request(1, sender_psn[1], MLEN_W'(5000));
+    sender_psn[1]++;
+    run_until_idle("hand-over in order");
+
+    // Duplicates older than ePSN: a READ runs again, an atomic with a done
+    // record is answered from it, one without a record is dropped
+    atomic_request(1, sender_psn[1] - 2, OP_FETCH_ADD, sender_psn[1] - 2);
+    read_request(1, sender_psn[1] - 1, MLEN_W'(100));
+    atomic_request(1, sender_psn[1] - 50, OP_CMP_SWAP, sender_psn[1] - 50);
+    run_until_idle("older duplicates");
+    check(seen_replay == replay_before + 1 && seen_again > 0 &&
+              seen_silent_atomic == silent_before + 1,
+          "answer from a done record, READ run again, stale atomic dropped");
+
+    // An atomic whose result is still out is not answered again
+    atomic_request(1, sender_psn[1], OP_CMP_SWAP, sender_psn[1] - 1);
+    sender_psn[1]++;
+    atomic_request(1, sender_psn[1] - 1, OP_CMP_SWAP, sender_psn[1] - 2);
+    run_until_idle("atomic still running");
+    check(seen_silent_atomic == silent_before + 2, "duplicate of a running atomic dropped");
+
+    // Held behind a hole, duplicates ahead of ePSN only acknowledged, and
+    // the fill releases them
+    read_request(1, sender_psn[1] + 1, MLEN_W'(3000));
+    atomic_request(1, sender_psn[1] + 2, OP_CMP_SWAP, sender_psn[1] - 1);
+    read_request(1, sender_psn[1] + 1, MLEN_W'(3000));
+    atomic_request(1, sender_psn[1] + 2, OP_CMP_SWAP, sender_psn[1] - 1);
+    run_until_idle("held behind a hole");
+    check(seen_rdat_held == held_before + 2, "two requests held ahead of ePSN");
+    message(1, 1, 0);
+    sender_psn[1] += 2;
+    run_until_idle("hole filled");
+    check(seen_rdat_release > 0 && rsp_mem[1].epsn == sender_psn[1], "held requests released");
+
+    // Five atomics with no record cleared: the fifth takes the oldest's
+    for (int i = 0; i < 5; i++) begin
+      atomic_request(3, sender_psn[3], OP_FETCH_ADD, sender_psn[3] - 300);
+      sender_psn[3]++;
+    end
+    run_until_idle("records reused");
+    check(seen_record_evict > 0, "oldest record taken");
+    // A request whose oldest PSN passed them clears the records
+    atomic_request(3, sender_psn[3], OP_FETCH_ADD, sender_psn[3]);
+    sender_psn[3]++;
+    run_until_idle("records cleared");
+    check(seen_record_clear > 0, "records behind the oldest PSN cleared");
+
+    // 33 READs behind a hole: entries run out for the ones ahead, but the
+    // request at ePSN still finds the one kept for it
+    rdat_room_check = 0;
+    for (int i = 1; i <= 33; i++) read_request(2, sender_psn[2] + PSN_W'(i), MLEN_W'(64));
+    run_until_idle("READs behind a hole");
+    check(seen_rdat_refused == refused_before + 2 && model_used == RDAT_ENTRIES - 1,
+          "the last two entries are not given to READs ahead of ePSN");
+    requests_before = seen_rdat_request;
+    read_request(2, sender_psn[2], MLEN_W'(64));
+    run_until_idle("READ at ePSN");
+    check(seen_rdat_request == requests_before + 1 &&
+              seen_rdat_refused == refused_before + 2 && rsp_mem[2].epsn == sender_psn[2] + 32,
+          "the READ at ePSN takes the kept entry");
+    sender_psn[2] = rsp_mem[2].epsn;
+    run_until_idle("entries back");
+    check(model_used == 0, "every entry back after the release");
+
+    // An error frees the held entries of its QP at once
+    for (int i = 1; i <= 4; i++) read_request(2, sender_psn[2] + PSN_W'(i), MLEN_W'(64));
+    run_until_idle("held before the error");
+    simple_op(2, PA_ERROR, AUX_W'(CQS_DMA_ERROR));
+    run_until_idle("flush");
+    check(model_used == 0 && seen_rdat_flush > 0, "held entries flushed");
+    cfg_mem[2].state = QPS_READY;
+    rsp_mem[2].error = 0;
+    rdat_room_check = 1;
+
     // Random traffic with output backpressure
     $display("tb_rsp_seq: random traffic");
     load_contexts(24'($urandom));
@@ -1346,8 +1861,19 @@ module tb_rsp_seq;
         seen_cnp > 0 && seen_arm > 0 && seen_cpl > 0 && seen_flush_ack > 0 &&
               seen_stale_flush > 0 && seen_back_to_back > 0 && seen_latency > 0 &&
               seen_duplicate_read > 0 && seen_borrow > 0 && seen_release > 0 && seen_advance > 0 &&
-              seen_ahead_duplicate > 0 && seen_sack > 0 && seen_long_run > 0 && seen_owed > 0,
+              seen_ahead_duplicate > 0 && seen_sack > 0 && seen_long_run > 0 && seen_owed > 0 &&
+              seen_rdat_request > 0 && seen_rdat_held > 0 && seen_rdat_release > 0 &&
+              seen_rdat_flush > 0 && seen_replay > 0 && seen_again > 0 && seen_atomic_done > 0 &&
+              seen_record_evict > 0 && seen_record_clear > 0 && seen_silent_atomic > 0 &&
+              seen_rdat_refused > 0,
         "coverage of every case");
+    $display("tb_rsp_seq: responder requests %0d, held %0d, releases %0d, flushes %0d, refused %0d",
+             seen_rdat_request, seen_rdat_held, seen_rdat_release, seen_rdat_flush,
+             seen_rdat_refused);
+    $display("tb_rsp_seq: READs run again %0d, answers from records %0d, atomics dropped %0d",
+             seen_again, seen_replay, seen_silent_atomic);
+    $display("tb_rsp_seq: atomic-done events %0d, records taken over %0d, records cleared %0d",
+             seen_atomic_done, seen_record_evict, seen_record_clear);
     $display("tb_rsp_seq: bitmaps borrowed %0d, returned %0d, advances %0d, long runs %0d",
              seen_borrow, seen_release, seen_advance, seen_long_run);
     $display("tb_rsp_seq: duplicates ahead of ePSN %0d, ACKs with SACK ranges %0d",
