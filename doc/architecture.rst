@@ -121,8 +121,8 @@ Units
        wheel that releases limited QPs at their deadlines
    * - ``gdr_read_atomic``
      - READ responses (32 entries) and atomics, with their own translation,
-       DMA and transmit-cell traffic. Built and tested alone, not yet
-       connected, so READ and atomic requests are still refused with a NAK.
+       DMA and transmit-cell traffic, and answers from replay records. Fed
+       by the sequence tracker through ``gdr_rsp_rdat``.
    * - ``gdr_completion``
      - CQ table, completion writes in order behind the placement tickets,
        MSI vector table
@@ -687,16 +687,13 @@ earlier.
 READ and atomic responder
 =========================
 
-``gdr_read_atomic`` is built and tested on its own bench, but it is not yet
-connected in ``gdr_engine``, and ``gdr_rsp_seq`` still refuses READ and
-atomic requests with a NAK.
-
 The sequence tracker hands each accepted READ or atomic to the responder's
 table of 32 entries (``gdr_rdat_table``), marked as held when it is ahead of
 ``epsn``. A release names the QP, the new ``epsn`` and the placement ticket of
 the commit that moved it. The table then matches every held entry of the QP
-below ``epsn`` and queues them lowest PSN first, one every two cycles. A flush
-marks every entry of the QP. Held entries leave at once, and running ones stop
+below ``epsn`` and queues them lowest PSN first, one every two cycles. A
+release for a QP with no held entry is taken in one cycle. A flush marks
+every entry of the QP. Held entries leave at once, and running ones stop
 issuing and leave once their last read has returned. A READ waits at the head
 of the run queue while an atomic of its QP is in the atomic engine.
 
@@ -720,27 +717,62 @@ response it sends the atomic response and the atomic-done event, in order.
 The result is kept in one of four replay records in the QP's context line.
 The records (REC) are cached beside RSP in pipeline A's bank of 1,024 lines,
 so they are filled, forwarded between back-to-back operations and written
-back exactly as RSP is, and the execute stage sees them next to RSP. Pipeline A
-writes the atomic's PSN into record ``k mod 4`` when it dispatches atomic
-``k``, compares a duplicate's PSN with all four records in one stage, and
-clears the records behind the ``oldest_psn`` of every request. The result
-comes back as an atomic-done event of pipeline A (``PA_ATOMIC_DONE``). When
-the line has been evicted meanwhile, the event misses, waits in the QP's
-pending list and refills the line like any other event, so no slot is pinned
-while an atomic is on AXI. The sequence tracker does not yet read or
-write the records, so they pass through pipeline A unchanged.
+back exactly as RSP is, and the execute stage sees them next to RSP. The
+result comes back as an atomic-done event of pipeline A
+(``PA_ATOMIC_DONE``). When the line has been evicted meanwhile, the event
+misses, waits in the QP's pending list and refills the line like any other
+event, so no slot is pinned while an atomic is on AXI.
 
-The sequence tracker's side is not built. As planned, it hands a checked
-READ or atomic at ``epsn`` to the table at once and one ahead of ``epsn``
-as held, keeping the last entry for ``epsn`` from the free count that the
-table reports. Every move of ``epsn`` sends a release with the placement
-ticket of the commit that made it, and every error or MODIFY to RESET or
-ERROR sends a flush. An atomic at ``epsn`` takes its record in the same
-execute stage. A held atomic takes its record through a dispatch event that
-the table sends into pipeline A when it releases the atomic, because only
-then is its place in the QP's atomic order known. A duplicate atomic older
-than ``epsn`` that finds a done record is handed to the responder as a
-replay, which sends the stored value without touching memory.
+Hand-over
+---------
+
+``gdr_rsp_rdat``, inside ``gdr_rsp_seq``, connects the sequence tracker to
+the responder. Its record logic sits in the execute stage of pipeline A.
+It compares the request's PSN with all four records, clears the records
+behind a sane ``oldest_psn``, and gives a new atomic a free record or the
+record of the oldest PSN. Records are taken at acceptance, so an atomic held
+ahead of ``epsn`` needs no second pass through pipeline A. A
+``PA_ATOMIC_DONE`` event writes its result into the record that holds its
+PSN.
+
+The execute stage classifies a READ or atomic as it does a WRITE, and the
+hand-over turns its verdict into one event for the responder:
+
+.. list-table:: Events to the responder
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Operation
+     - Event
+   * - New READ or atomic, committed at ``epsn``
+     - Request that runs at once
+   * - New READ or atomic, marked in the bitmap
+     - Held request, dropped in the stage after execute when the bitmap
+       shows the PSN marked already (a duplicate ahead of ``epsn``)
+   * - Duplicate READ older than ``epsn``
+     - Request that runs at once
+   * - Duplicate atomic older than ``epsn`` with a done record
+     - Answer carrying the stored value, queued beside the atomic engine's
+       responses
+   * - ``PA_ADVANCE`` that moves ``epsn``
+     - Release with the new ``epsn``
+   * - Error event, a request that puts the QP in error, or a request of a
+       QP whose CFG ``state`` is not READY
+     - Flush
+
+Events wait in one queue of 32 in the order of pipeline A, which the
+execute stage counts in its ready budget like its other queues. A request
+that runs at once waits at the head while the table is scanning for a
+release, so it never passes the held requests that the release is queuing.
+Each event takes the placement ticket that the tracker will give the next
+placed packet, counted from the tracker's placement requests, so a READ or
+atomic waits for the write responses of every WRITE before it.
+
+The hand-over counts the entries it has promised and the table has not yet
+shown as taken in its free count, which lags by two cycles. A request at
+``epsn`` is accepted while one entry is left and any other while two are.
+When no entry is left, a new request gets a selective NAK
+(RX_DROP_RESOURCE), and a duplicate READ is dropped without an answer.
 
 Outstanding-request table
 =========================
@@ -1025,6 +1057,24 @@ receiver always accepts or the timing is fixed.
    * - ``rspseq_ctx_err``
      - ``gdr_pb_op_t``
      - ``PB_ERROR`` into pipeline B
+   * - ``ctx_rspseq_exec_rec`` / ``rspseq_ctx_rec_next``
+     - ``gdr_rec_t``
+     - Replay records beside RSP, next value in the same cycle
+   * - ``rspseq_rdat_req``
+     - ``gdr_rdat_req_t``
+     - READ or atomic, held or to run at once
+   * - ``rdat_rspseq_free_count``
+     - count
+     - No ready, free entries, two cycles behind the allocations
+   * - ``rspseq_rdat_release``
+     - ``gdr_rdat_release_t``
+     - QP, new ``epsn`` and the placement ticket to wait for
+   * - ``rspseq_rdat_flush``
+     - QPN
+     - No ready, the QP was reset or entered the error state
+   * - ``rspseq_rdat_replay``
+     - ``gdr_tx_desc_t``
+     - Atomic response carrying a stored value
    * - ``place_done_ticket``
      - ticket
      - No ready, every ticket below it is done

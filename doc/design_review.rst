@@ -369,8 +369,8 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - The requester's tag carries the table entry and a generation number
        that changes each time the entry is reused, and a response whose tag
        names no outstanding request of that generation is stale and counted
-       in RX_STALE. The specification does not yet say how the tag is
-       formed or that the base header's ``psn`` must match too.
+       in RX_STALE. The base header's ``psn`` must match too. *READ* in the
+       specification now says both.
      - ``tb_read_req``, a unit bench, drops responses of an old generation.
        No two-engine test, because the requester does not send READs or
        atomics yet.
@@ -381,10 +381,14 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        requester's retry limit.
      - high
      - The result reaches its record through a pipeline A event that
-       misses and refills the line like any other event (DR-19), and the
-       atomic response leaves only after that write. The specification
-       must say so in *Replay records*.
-     - Not yet covered. Needs the DR-19 test.
+       misses and refills the line like any other event (DR-19). The
+       response leaves together with the event, not after it, so a
+       duplicate that arrives in between is dropped and asked again at the
+       requester's next timeout. *Replay records* now says so.
+     - Partly, by ``tb_rsp_seq``, a unit bench, which checks every record
+       write of the execute stage against its model, including atomic-done
+       events for records that were taken over meanwhile. The eviction case
+       needs the DR-19 test.
    * - DR-25
      - A peer loses WRITE p and sends READs p+1 to p+31, which are held in
        31 of the 32 response entries. The peer then reaches its retry limit
@@ -402,9 +406,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        p+1 without running it. The requester's resend of p+1 finds no
        record and is dropped until its retry limit.
      - medium
-     - Open. Proposed: after a MODIFY to RESET, software must write the
-       whole line, REC included, and reinitialize the peer before READY.
-     - Not covered.
+     - After a MODIFY to RESET, software must write the whole line, REC
+       included, and set the peer up again before READY. *Queue pair states
+       and commands* says so.
+     - Not applicable, a rule for software.
    * - DR-27
      - 32 READs of 1 MB share the port and each takes about 1.3 ms. The
        oldest unacknowledged PSN stays at the oldest READ, so no response
@@ -420,26 +425,32 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        and clears it, so the requester's resend finds no record and is
        dropped until its retry limit.
      - medium
-     - Open. Proposed: only requests that pass steps 1 and 2 of the
-       request checks, and whose ``oldest_psn`` is neither after ``epsn``
-       nor more than 255 before their own PSN, clear records.
-     - Not covered.
+     - Only requests that pass steps 1 and 2 of the request checks, and
+       whose ``oldest_psn`` is neither after ``epsn`` nor more than 255
+       before their own PSN, clear records.
+     - ``tb_rsp_seq``, a unit bench. Its requests carry an ``oldest_psn``
+       up to 300 before their PSN, and its model of the clearing rule
+       checks every record the execute stage writes.
    * - DR-29
      - A 256-MTU READ is streaming when a MODIFY changes the MTU, the peer
        address or ``remote_read``, or the line is evicted. Readers can build
        either a snapshot or a per-response read of CFG, and can disagree on
        whether an answer from a replay record needs a response entry.
      - medium
-     - Open. Proposed: each response entry captures the header fields, the
-       MTU and the rights when it is accepted, and the specification states
-       the entry rule for answers from records.
-     - Not covered.
+     - Each response entry captures the peer's header fields, the MTU and
+       the domain when its request is accepted, after the rights check, and
+       an answer from a record takes no response entry. *Replay records*
+       states the entry rule.
+     - ``tb_rsp_seq``, a unit bench, compares every request handed to the
+       responder with the fields its model takes from the context at
+       acceptance. A MODIFY during a READ is not tested.
    * - DR-30
      - DESTROY's write-back, the unchanged-line rule and MODIFY's "RSP and
        REQ are kept" leave out REC, and "freed after its last read response"
        leaves out an atomic's write response.
      - low
-     - Open. Wording of *Queue pair states and commands* and *Commit*.
+     - *Queue pair states and commands* now names REC beside RSP and REQ,
+       and *Commit* names an atomic's write response.
      - Not applicable.
 
 Findings of the protocol models

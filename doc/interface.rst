@@ -1383,8 +1383,7 @@ to 319 in one burst of four beats.
      - Record ``k`` holds the atomic's result
    * - 304 bits 1:0
      - ``next_record``
-     - Record taken by the next atomic dispatched, the number of atomics
-       dispatched modulo 4
+     - Reserved. The engine keeps the value you write.
 
 Bytes not listed are reserved. Before the first use of a QP, and after every
 reset of the engine, you write the whole line:
@@ -1672,9 +1671,14 @@ responder checks ``rkey`` for the whole range and the ``remote_read`` right,
 reads the memory, and sends the READ responses. The requester places each
 response's payload at ``laddr`` + (request start within the WQE) +
 ``offset``, translated with ``lkey`` with ``local_write``. Responses are
-matched to the request by ``tag`` and may be placed in any order. A
-duplicate, late or stale response (a tag that names no outstanding request,
-or an offset already received) is dropped and counted in RX_STALE.
+matched to the request by ``tag`` and by the base header's ``psn``, which
+the responder copies from the request, and may be placed in any order. This
+engine's requester forms the tag from the request's table entry and a
+generation number that changes each time the entry is reused, so a response
+left over from an earlier request of the same entry names no outstanding
+request. A duplicate, late or stale response (a tag or PSN that names no
+outstanding request, or an offset already received) is dropped and counted
+in RX_STALE.
 
 When responses of a request are missing after its last response has arrived,
 or when the QP times out with the READ incomplete, the requester re-requests
@@ -1701,19 +1705,30 @@ Replay records
 
 The responder keeps the results of a QP's atomics in four replay records,
 which live in the REC part of the QP's context line (`Context line`_) and
-travel with it between the cache and host memory. Atomics are numbered per
-QP in PSN order, and atomic ``k`` uses record ``k mod 4``. The record takes
-the atomic's PSN, with ``done`` clear, when the atomic is dispatched at
-``epsn``, and takes the original value, with ``done`` set, when the atomic's
-memory write has its response. The atomic response leaves after that. A result that comes back after its record has
-been given to a later atomic is not written, because the record no longer
-holds its PSN.
+travel with it between the cache and host memory. A new atomic takes a
+record, with its PSN and ``done`` clear, when it is accepted, at ``epsn`` or
+held ahead of it. It takes a record that is not valid if there is one, the
+lowest numbered first, and otherwise the record whose PSN is the oldest
+(counted from ``epsn``, within half the PSN space). A copy of an atomic held
+ahead of ``epsn`` finds its original's record and takes no other.
 
 The requester keeps at most four atomics of a QP incomplete. It sends
-atomic ``k + 4`` only once the response of atomic ``k`` is complete, so a
-record is reused only after the requester holds the result it kept. A
-requester that breaks this rule may lose the answer to a duplicate, but
-no atomic is executed twice.
+atomic ``k + 4`` only once the response of atomic ``k`` is complete. Of any
+five atomics the responder has received, the oldest was therefore complete
+before the newest was sent, so the record that a new atomic takes over
+always belongs to an atomic whose result the requester holds. A requester
+that breaks this rule may lose the answer to a duplicate, but no atomic is
+executed twice.
+
+When the atomic's memory write has its response, the responder sends the
+atomic response and an atomic-done event. The event writes the original
+value into the record and sets ``done``, but only while the record still
+holds the atomic's PSN, so a result that comes back after its record has
+been given to a later atomic is not written. When the QP's line has left
+the cache meanwhile, the event reads it back like any request. The
+response and the event leave together, so a duplicate that arrives before
+the event has written the record finds ``done`` clear and is dropped. The
+requester's next timeout asks again.
 
 A duplicate atomic older than ``epsn`` is compared with the PSN of all four
 records:
@@ -1738,12 +1753,19 @@ records:
 
 Every such duplicate is counted in RX_DUPLICATES. One that is answered is
 also acknowledged like any other duplicate, and one that is dropped is not.
-Each request of the QP that the responder
-receives, whatever its class, clears every valid record whose PSN is before
-the request's ``oldest_psn``. This keeps the PSNs held in the records
-unique in the window, so a record never answers a new atomic of the same PSN
-after the 24-bit wrap. The record of a QP's last atomic stays valid until a
-later request clears it. It takes no space that another QP needs.
+An answer from a record takes no READ response entry and waits for no
+placement.
+
+A request of the QP that passes steps 1 and 2 of the request checks
+(`Checks at HEAD`_), whatever its class, clears every valid record whose PSN
+is before the request's ``oldest_psn``. It does so only when that
+``oldest_psn`` is not after ``epsn`` and at most 255 before the request's
+own PSN, so a stale packet dropped as outside the window, or one with a
+corrupt ``oldest_psn``, never clears the record of a result the requester
+still waits for. This keeps the PSNs held in the records unique in the
+window, so a record never answers a new atomic of the same PSN after the
+24-bit wrap. The record of a QP's last atomic stays valid until a later
+request clears it. It takes no space that another QP needs.
 
 Placement
 ---------
@@ -1895,15 +1917,18 @@ BUSY is ignored, and so is command code 3.
      - Reads CFG again from host memory into the cache. Operations of the
        QP that reached the cache before the command use the old CFG. Later
        ones wait until both copies of CFG have been replaced and then use
-       the new one. RSP and REQ are kept. If the new ``state`` is ERROR, the
-       QP then enters the error state on both sides with status FLUSHED.
-       Done when the new CFG is in use. On a QP that is not cached it is
-       done at once, because the next fill reads the new CFG.
+       the new one. RSP, REC and REQ are kept. If the new ``state`` is ERROR,
+       the QP then enters the error state on both sides with status
+       FLUSHED. Done when the new CFG is in use. On a QP that is not cached
+       it is done at once, because the next fill reads the new CFG. Before
+       you move a QP from RESET back to READY, write its whole line again,
+       REC included, and set its peer up again too, because requests held
+       when it was reset were discarded.
    * - DESTROY (2)
      - Later operations of the QP wait, and every pin on its slot drains. A
        QP in the scheduler's ready set is released after its current
-       packet. RSP and REQ are written back if any operation has run on the
-       slot since it was filled, and the line is removed from the cache.
+       packet. RSP, REC and REQ are written back if any operation has run on
+       the slot since it was filled, and the line is removed from the cache.
        Done after the write-back's response, or at once when nothing needed
        writing. The waiting operations then read the line again and run.
        On a QP that is not cached it is done at once.
@@ -1912,8 +1937,8 @@ While the QP has a packet between its HEAD and its TAIL, or a fill in
 progress, a MODIFY or DESTROY is retried every 16 cycles, so a command takes
 effect between two packets and never inside one.
 
-A line whose RSP and REQ no operation has changed equals its copy in host
-memory, so a DESTROY that skips its write-back leaves host memory as a
+A line whose RSP, REC and REQ no operation has changed equals its copy in
+host memory, so a DESTROY that skips its write-back leaves host memory as a
 write-back would.
 
 Context errors
@@ -2091,7 +2116,8 @@ same 8-byte word has its write response. Held entries of a QP are also freed
 when a MODIFY moves the QP to RESET or ERROR, or when the QP enters the error
 state for any other cause, so a peer that gives up never leaves entries
 behind. An entry whose reads are still on AXI at that moment is freed only
-after its last read response, and the data is discarded. Nothing more is
+after its last read response, and an atomic's only after its write
+response. The data is discarded. Nothing more is
 sent for the QP, except at most one response that was already waiting at
 the framer.
 
@@ -3248,14 +3274,11 @@ specification from a test of this version.
        counted in RX_DROP_RESOURCE. One without a posted WQE gets a
        receiver-not-ready NAK and is counted in RX_DROP_RNR. No SEND is
        placed or completed, and no receive WQE is flushed.
-   * - READ and atomic responder (response entries, replay records)
-     - A new READ at ``epsn`` gets a selective NAK (RX_DROP_RESOURCE), and so
-       does a duplicate READ older than ``epsn`` that passes its region
-       check. A new atomic at ``epsn`` gets a receiver-not-ready NAK
-       (RX_DROP_RNR). A duplicate atomic is acknowledged.
-   * - Replay records
-     - REC is read and written back with the line, but no atomic is
-       executed, so every record keeps the value you wrote.
+   * - Freeing held READ response entries after a MODIFY
+     - A MODIFY that moves the QP to RESET or ERROR does not free the QP's
+       held entries at once. They are freed when the next request packet of
+       the QP reaches the sequence tracker, or when the QP enters the error
+       state for another cause.
    * - READ and atomic requester (outstanding-request table)
      - The table is built but no request takes an entry, because no READ or
        atomic is sent. Every READ or atomic response therefore names no

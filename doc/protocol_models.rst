@@ -43,10 +43,12 @@ atomic holds a responder entry and writes its PSN into record ``k mod
 RECORDS``, and a separate atomic-done rule writes the result, frees the entry
 and queues the response. A duplicate atomic older than ePSN is answered from
 a done record, dropped on an undone one and dropped as stale when no record
-holds its PSN. Every request clears the records behind the oldest
-unacknowledged PSN it carries. The model has one record, so the second atomic
-reuses the record of the first, and the requester sends the second atomic
-only once the first one's response is complete.
+holds its PSN. A request clears the records behind the oldest unacknowledged
+PSN it carries when that PSN is not after ePSN and within a window of the
+request's own. The model has one record, so the second atomic reuses the
+record of the first, and the requester sends the second atomic only once the
+first one's response is complete. With one record, taking record ``k mod
+RECORDS`` and taking the record of the oldest PSN are the same rule.
 
 .. list-table:: Sizes
    :header-rows: 1

@@ -245,7 +245,14 @@ Test plan
        duplicates found in the bitmap, a bad-CRC TAIL left unmarked, SACK
        ranges past four runs, holes on both sides of the PSN wrap, 264 QPs
        with holes against 256 bitmaps, the READ length limit, random
-       traffic with backpressure and a reset in mid-traffic
+       traffic with backpressure and a reset in mid-traffic. Against a model
+       of the responder's table it checks every request, release, flush and
+       answer from a record handed to the responder, and every replay
+       record written: READs and atomics in order and held behind a hole,
+       duplicates on both sides of ``epsn``, an atomic still running, a
+       fifth atomic taking over the oldest record, records cleared by
+       ``oldest_psn``, 33 READs behind a hole with the last entry kept for
+       ``epsn``, and an error that frees held entries
      - Responder bitmap pool, SACK ranges, the corner cases of the
        sequence wrap and an exhausted responder pool
      - Passes on the RTL
@@ -421,7 +428,9 @@ result against its own computation in dispatch order. Its cases are READs of
 1 byte to 9,000 bytes at every MTU and across pages, re-request offsets,
 atomics of both kinds on shared and separate words, a held atomic released
 ahead of a READ of the same word, translation failures, a QP flushed with a
-256 KB READ on AXI and held entries behind it, and 200 random requests. It
+256 KB READ on AXI and held entries behind it, answers from replay records
+beside the atomic engine's responses and dropped for a flushed QP, and 200
+random requests. It
 also checks that no memory read leaves before its placement ticket and that
 every entry and cell comes back. With a 400-cycle memory, 64 READs of 16 KB
 at 4 KB MTU deliver payload on 97% of the cycles in its last run

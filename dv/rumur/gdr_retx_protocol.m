@@ -592,9 +592,11 @@ begin
     error "responder received a response or ACK";
   end;
 
-  -- Clear the records behind the requester's oldest unacknowledged PSN
+  -- Clear the records behind the requester's oldest unacknowledged PSN, when
+  -- that PSN is not after ePSN and within a window of the request's own
   for r: record_t do
-    if rec[r].valid then
+    if rec[r].valid & distance(p.una, wire(epsn)) < PSN_HALF &
+       distance(p.una, p.psn) < WINDOW then
       d := distance(rec[r].psn, p.una);
       if d > 0 & d < PSN_HALF then
         assert rec[r].done & atomic_done[rec[r].ghost]
