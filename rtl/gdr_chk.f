@@ -20,6 +20,7 @@ rtl/chk/gdr_retx_chk.sv
 rtl/chk/gdr_rsp_seq_chk.sv
 rtl/chk/gdr_rsp_track_chk.sv
 rtl/chk/gdr_rsp_sack_chk.sv
+rtl/chk/gdr_rsp_rdat_chk.sv
 rtl/chk/gdr_rx_parser_chk.sv
 rtl/chk/gdr_sched_exec_chk.sv
 rtl/chk/gdr_sched_fetch_chk.sv

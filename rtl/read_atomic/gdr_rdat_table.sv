@@ -3,7 +3,9 @@
 module gdr_rdat_table
   import gdr_pkg::*;
   import gdr_rdat_pkg::*;
-(
+#(
+    parameter int HOLD_PERIOD_W = 24
+) (
     input logic clk,
     input logic rst_n,
 
@@ -38,7 +40,12 @@ module gdr_rdat_table
     input  logic [RDAT_ENTRY_W-1:0] read_table_free_entry,
     input  logic                    atomic_table_free_valid,
     input  logic [RDAT_ENTRY_W-1:0] atomic_table_free_entry,
-    output logic [RDAT_ENTRIES-1:0] table_entry_dead
+    output logic [RDAT_ENTRIES-1:0] table_entry_dead,
+
+    // QP whose held requests waited too long for ePSN to move
+    output logic             table_expired_valid,
+    input  logic             table_expired_ready,
+    output logic [QPN_W-1:0] table_expired_qpn
 );
 
   localparam int unsigned REQUEST_W = $bits(gdr_rdat_req_t);
@@ -172,14 +179,15 @@ module gdr_rdat_table
   // cycles per entry: one to match, one to pick the minimum. A release of a
   // QP that holds no entry is taken in one cycle, because every move of
   // ePSN past an out-of-order run sends one.
-  logic release_holds;
+  logic                    release_holds;
+  logic [RDAT_ENTRIES-1:0] release_match;
 
   always_comb begin
-    release_holds = alloc && rspseq_rdat_req.held &&
-        (rspseq_rdat_req.qpn == rspseq_rdat_release.qpn);
     for (int i = 0; i < RDAT_ENTRIES; i++) begin
-      if (busy[i] && held[i] && (entry_qpn[i] == rspseq_rdat_release.qpn)) release_holds = 1'b1;
+      release_match[i] = busy[i] && held[i] && (entry_qpn[i] == rspseq_rdat_release.qpn);
     end
+    release_holds = (|release_match) || (alloc && rspseq_rdat_req.held &&
+        (rspseq_rdat_req.qpn == rspseq_rdat_release.qpn));
   end
 
   assign rdat_rspseq_release_ready = !scan_active;
@@ -213,6 +221,56 @@ module gdr_rdat_table
       end
     end
   end
+
+  // Age held entries in hold periods; a release of their QP, which every
+  // move of its ePSN sends, starts them again. An entry that waits a third
+  // period reports its QP once, so that a peer that gave up cannot keep
+  // entries for good.
+  localparam int unsigned AGE_W = 2;
+
+  logic [HOLD_PERIOD_W-1:0]            period_q;
+  logic                                period_end;
+  logic [ RDAT_ENTRIES-1:0][AGE_W-1:0] age_q;
+  logic [ RDAT_ENTRIES-1:0]            reported_q;
+  logic [ RDAT_ENTRIES-1:0]            expired;
+  logic [ RDAT_ENTRY_W-1:0]            expired_entry;
+  logic                                release_taken;
+
+  assign period_end = (period_q == '1);
+  assign release_taken = rspseq_rdat_release_valid && rdat_rspseq_release_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_q   <= '0;
+      age_q      <= '0;
+      reported_q <= '0;
+    end else begin
+      period_q <= period_q + 1'b1;
+      for (int i = 0; i < RDAT_ENTRIES; i++) begin
+        if (alloc_mask[i] || (release_taken && release_match[i])) begin
+          age_q[i] <= '0;
+        end else if (period_end && busy[i] && held[i] && (age_q[i] != '1)) begin
+          age_q[i] <= age_q[i] + 1'b1;
+        end
+      end
+      reported_q <= (reported_q & ~alloc_mask) |
+          ((table_expired_valid && table_expired_ready) ?
+           (RDAT_ENTRIES'(1) << expired_entry) : '0);
+    end
+  end
+
+  always_comb begin
+    expired_entry = '0;
+    for (int i = 0; i < RDAT_ENTRIES; i++) begin
+      expired[i] = busy[i] && held[i] && !dead[i] && !reported_q[i] && (age_q[i] == '1);
+    end
+    for (int i = RDAT_ENTRIES - 1; i >= 0; i--) begin
+      if (expired[i]) expired_entry = RDAT_ENTRY_W'(i);
+    end
+  end
+
+  assign table_expired_valid = |expired;
+  assign table_expired_qpn = entry_qpn[expired_entry];
 
   // Find the matching entry of lowest PSN
   always_comb begin

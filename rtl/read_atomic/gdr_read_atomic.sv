@@ -5,6 +5,7 @@ module gdr_read_atomic
   import gdr_rdat_pkg::*;
 #(
     parameter  int XLATE_DEPTH  = 16,
+    parameter  int HOLD_PERIOD_W = 24,
     localparam int CELL_COUNT_W = CELL_W + 1
 ) (
     input logic clk,
@@ -143,7 +144,13 @@ module gdr_read_atomic
   logic           [              1:0]            op_source;
   logic                                          unused_xlate;
 
-  gdr_rdat_table u_table (
+  logic             table_expired_valid;
+  logic             table_expired_ready;
+  logic [QPN_W-1:0] table_expired_qpn;
+
+  gdr_rdat_table #(
+      .HOLD_PERIOD_W(HOLD_PERIOD_W)
+  ) u_table (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .rspseq_rdat_req_valid    (rspseq_rdat_req_valid),
@@ -166,8 +173,39 @@ module gdr_read_atomic
       .read_table_free_entry    (read_table_free_entry),
       .atomic_table_free_valid  (atomic_table_free_valid),
       .atomic_table_free_entry  (atomic_table_free_entry),
-      .table_entry_dead         (table_entry_dead)
+      .table_entry_dead         (table_entry_dead),
+      .table_expired_valid      (table_expired_valid),
+      .table_expired_ready      (table_expired_ready),
+      .table_expired_qpn        (table_expired_qpn)
   );
+
+  // QPs whose held requests waited too long, put in error through pipeline A
+  localparam int unsigned EXPIRED_DEPTH = 4;
+
+  logic                                    expired_valid;
+  logic                                    expired_ready;
+  logic [                     QPN_W-1:0] expired_qpn;
+  logic [$clog2(EXPIRED_DEPTH + 1)-1:0] expired_count;
+  logic                                    expired_almost_full;
+  logic                                    unused_expired;
+
+  gdr_fifo #(
+      .WIDTH(QPN_W),
+      .DEPTH(EXPIRED_DEPTH)
+  ) u_expired_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (table_expired_valid),
+      .in_ready   (table_expired_ready),
+      .in_data    (table_expired_qpn),
+      .out_valid  (expired_valid),
+      .out_ready  (expired_ready),
+      .out_data   (expired_qpn),
+      .count      (expired_count),
+      .almost_full(expired_almost_full)
+  );
+
+  assign unused_expired = ^{expired_count, expired_almost_full};
 
   gdr_rdat_read u_read (
       .clk                    (clk),
@@ -303,26 +341,40 @@ module gdr_read_atomic
     end
   end
 
-  // Pipeline A events: atomic results first, then errors
+  // Pipeline A events: atomic results first, then errors, then expiries
   always_comb begin
     if (op_locked) op_source = op_locked_source;
     else if (atomic_done_valid) op_source = 2'd0;
     else if (atomic_err_valid) op_source = 2'd1;
-    else op_source = 2'd2;
+    else if (read_err_valid) op_source = 2'd2;
+    else op_source = 2'd3;
 
-    rdat_ctx_op_valid = atomic_done_valid || atomic_err_valid || read_err_valid;
+    rdat_ctx_op_valid = atomic_done_valid || atomic_err_valid || read_err_valid || expired_valid;
     rdat_ctx_op = atomic_done;
     if (op_source != 2'd0) begin
       rdat_ctx_op = '0;
       rdat_ctx_op.kind = PA_ERROR;
-      rdat_ctx_op.qpn = (op_source == 2'd1) ? atomic_err.qpn : read_err.qpn;
-      rdat_ctx_op.aux = AUX_W'((op_source == 2'd1) ? atomic_err.status : read_err.status);
+      unique case (op_source)
+        2'd1: begin
+          rdat_ctx_op.qpn = atomic_err.qpn;
+          rdat_ctx_op.aux = AUX_W'(atomic_err.status);
+        end
+        2'd2: begin
+          rdat_ctx_op.qpn = read_err.qpn;
+          rdat_ctx_op.aux = AUX_W'(read_err.status);
+        end
+        default: begin
+          rdat_ctx_op.qpn = expired_qpn;
+          rdat_ctx_op.aux = AUX_W'(CQS_RETRY_EXCEEDED);
+        end
+      endcase
     end
   end
 
   assign atomic_done_ready = rdat_ctx_op_ready && (op_source == 2'd0);
   assign atomic_err_ready = rdat_ctx_op_ready && (op_source == 2'd1);
   assign read_err_ready = rdat_ctx_op_ready && (op_source == 2'd2);
+  assign expired_ready = rdat_ctx_op_ready && (op_source == 2'd3);
 
   // Answers from replay records wait beside the atomic engine's responses
   logic                      replay_desc_valid;

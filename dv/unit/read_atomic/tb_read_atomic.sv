@@ -5,6 +5,7 @@ module tb_read_atomic;
   import gdr_rdat_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 2000000;
+  localparam int HOLD_PERIOD_W = 13;
   localparam int CELL_COUNT_W = CELL_W + 1;
   localparam logic [KEY_W-1:0] BAD_KEY = 32'hDEAD_0001;
   localparam logic [ADDR_W-1:0] READ_BASE = 64'h0000_1000_0000_0000;
@@ -75,7 +76,9 @@ module tb_read_atomic;
   logic                                 desc_ready;
   gdr_tx_desc_t                         desc;
 
-  gdr_read_atomic u_dut (
+  gdr_read_atomic #(
+      .HOLD_PERIOD_W(HOLD_PERIOD_W)
+  ) u_dut (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .rspseq_rdat_req_valid    (req_valid),
@@ -694,6 +697,42 @@ module tb_read_atomic;
     drain("directed atomics", 50000);
   endtask
 
+  // Held requests whose ePSN stops moving put their QP in error once; a QP
+  // whose releases keep coming keeps its held requests
+  task automatic hold_expiry();
+    gdr_rdat_req_t r;
+    gdr_rdat_req_t kept[$];
+    gdr_pa_op_t e;
+    int start;
+    $display("tb_read_atomic: held requests of a QP whose ePSN stops");
+    for (int i = 0; i < 3; i++) begin
+      r = make_read(12, 24'(60 + i), READ_BASE + 64'h0030_0000 + 64'(i * 4096), 512, 0, MTU_1K);
+      r.held = 1'b1;
+      submit(r);
+    end
+    r = make_read(13, 24'd50, READ_BASE + 64'h0031_0000, 512, 0, MTU_1K);
+    r.held = 1'b1;
+    submit(r);
+    kept.push_back(r);
+    e = '0;
+    e.kind = PA_ERROR;
+    e.qpn = QPN_W'(12);
+    e.aux = AUX_W'(CQS_RETRY_EXCEEDED);
+    exp_op.push_back(e);
+    start = cycle;
+    while (cycle - start < 4 * (1 << HOLD_PERIOD_W)) begin
+      repeat ((1 << HOLD_PERIOD_W) / 2) @(posedge clk);
+      if (cycle - start < 2 * (1 << HOLD_PERIOD_W) - 16)
+        check(exp_op.size() == 1, $sformatf("held requests expired after %0d cycles", cycle - start
+              ));
+      release_qp(13, 24'd40, '{});
+    end
+    check(exp_op.size() == 0, "QP whose ePSN stopped put in error");
+    drain("expired QP flushed", 50000, 1);
+    release_qp(13, 24'd51, kept);
+    drain("live QP released", 50000);
+  endtask
+
   // Answers from replay records leave as atomic responses without touching
   // memory, beside atomics of the engine; a flushed QP's answers do not
   task automatic replays();
@@ -944,6 +983,7 @@ module tb_read_atomic;
     directed_atomics();
     held_in_order();
     replays();
+    hold_expiry();
     bad_key();
     flush_mid_read();
     random_mix(200);
