@@ -396,10 +396,15 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        READY with no timer and holds the entries and a bitmap for good, and
        every other QP's out-of-order READ and duplicate READ is refused.
      - high
-     - Open. Proposed: cap the held entries of one QP, and a responder hold
-       timeout that moves a QP to error when its ``epsn`` does not move
-       while it holds entries or a bitmap.
-     - Not covered. Listed as a known issue.
+     - Partly fixed. A held entry ages in periods of 2^24 cycles, every
+       move of its QP's ``epsn`` starts it again, and an entry held over the
+       end of three periods puts its QP in error, which frees its entries.
+       The out-of-order bitmap is freed with it. No cap on one QP's held
+       entries is built, so for up to 94 ms the other QPs can find no entry.
+     - ``tb_read_atomic``, a unit bench, with 2^13-cycle periods. It holds
+       three READs of one QP that never moves and one of a QP whose
+       releases keep coming, and checks that only the first QP is put in
+       error, not before two periods.
    * - DR-26
      - WRITE p is lost and CAS p+1 is held. A MODIFY to RESET frees the
        entry, a MODIFY to READY follows, and when p arrives ``epsn`` passes

@@ -2115,7 +2115,18 @@ results, and an atomic reads its word only after every earlier atomic to the
 same 8-byte word has its write response. Held entries of a QP are also freed
 when a MODIFY moves the QP to RESET or ERROR, or when the QP enters the error
 state for any other cause, so a peer that gives up never leaves entries
-behind. An entry whose reads are still on AXI at that moment is freed only
+behind.
+
+A peer can also stop without telling the responder, for example when it
+reaches its retry limit while a packet before its held requests is lost. A
+held entry therefore ages in hold periods of 2^24 cycles (31.5 ms at
+533 MHz), and every move of its QP's ``epsn`` starts it again. When an entry
+has been held over the end of three periods, which is 2 to 3 periods after
+``epsn`` last moved, its QP enters the error state (`Error state`_) and
+frees the entry. A peer that still retransmits moves ``epsn`` long before
+that.
+
+An entry whose reads are still on AXI at that moment is freed only
 after its last read response, and an atomic's only after its write
 response. The data is discarded. Nothing more is
 sent for the QP, except at most one response that was already waiting at
@@ -2377,6 +2388,9 @@ error belongs to:
      - 3 or 5 for the receive WQE in use, if any
    * - MODIFY with CFG ``state`` ERROR
      - 1 flushed
+   * - Held READ or atomic requests waited too long for ``epsn`` (`Commit`_)
+     - 4 retry limit exceeded, given to no WQE. The responder sends an access
+       NAK.
 
 The side that finds the error sets its bit and tells the other side, so
 both sides of the QP are in error and both bits are written back with the

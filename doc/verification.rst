@@ -429,8 +429,9 @@ result against its own computation in dispatch order. Its cases are READs of
 atomics of both kinds on shared and separate words, a held atomic released
 ahead of a READ of the same word, translation failures, a QP flushed with a
 256 KB READ on AXI and held entries behind it, answers from replay records
-beside the atomic engine's responses and dropped for a flushed QP, and 200
-random requests. It
+beside the atomic engine's responses and dropped for a flushed QP, held
+requests of a QP whose ``epsn`` stops, which put it in error after two to
+three hold periods (2^13 cycles in the bench), and 200 random requests. It
 also checks that no memory read leaves before its placement ticket and that
 every entry and cell comes back. With a 400-cycle memory, 64 READs of 16 KB
 at 4 KB MTU deliver payload on 97% of the cycles in its last run
