@@ -2124,7 +2124,8 @@ held entry therefore ages in hold periods of 2^24 cycles (31.5 ms at
 has been held over the end of three periods, which is 2 to 3 periods after
 ``epsn`` last moved, its QP enters the error state (`Error state`_) and
 frees the entry. A peer that still retransmits moves ``epsn`` long before
-that.
+that, provided its ``timeout_ticks`` times the tick period is well below
+one hold period.
 
 An entry whose reads are still on AXI at that moment is freed only
 after its last read response, and an atomic's only after its write
