@@ -6,20 +6,20 @@ module gdr_rsp_rdat_chk
 #(
     parameter int PENDING_W = 7
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          push_s1,
-    input logic                          unused_in_ready,
-    input logic                          rspseq_rdat_req_valid,
-    input logic                          rdat_rspseq_req_ready,
-    input logic                          rspseq_rdat_req_held,
-    input logic                          rspseq_rdat_release_valid,
-    input logic                          rdat_rspseq_release_ready,
-    input logic                          rspseq_rdat_replay_valid,
-    input logic                          rdat_rspseq_replay_ready,
-    input gdr_tx_desc_t                  rspseq_rdat_replay,
-    input logic          [PENDING_W-1:0] pending_q,
-    input logic          [PENDING_W-1:0] available
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         push_s1,
+    input logic                         unused_in_ready,
+    input logic                         rspseq_rdat_req_valid,
+    input logic                         rdat_rspseq_req_ready,
+    input logic                         rspseq_rdat_req_held,
+    input logic                         rspseq_rdat_release_valid,
+    input logic                         rdat_rspseq_release_ready,
+    input logic                         rspseq_rdat_replay_valid,
+    input logic                         rdat_rspseq_replay_ready,
+    input gdr_tx_desc_t                 rspseq_rdat_replay,
+    input logic         [PENDING_W-1:0] pending_q,
+    input logic         [PENDING_W-1:0] available
 );
 
   logic checks_off;
@@ -53,8 +53,9 @@ module gdr_rsp_rdat_chk
 
   // One event leaves at a time
   one_port :
-  assert property (@(posedge clk) disable iff (checks_off)
-      $onehot0({rspseq_rdat_req_valid, rspseq_rdat_release_valid, rspseq_rdat_replay_valid}));
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(
+      {rspseq_rdat_req_valid, rspseq_rdat_release_valid, rspseq_rdat_replay_valid}
+  ));
 
   replay_cover :
   cover property (@(posedge clk) disable iff (checks_off)

@@ -270,7 +270,7 @@ module gdr_rdat_table
   end
 
   assign table_expired_valid = |expired;
-  assign table_expired_qpn = entry_qpn[expired_entry];
+  assign table_expired_qpn   = entry_qpn[expired_entry];
 
   // Find the matching entry of lowest PSN
   always_comb begin

@@ -4,9 +4,9 @@ module gdr_read_atomic
   import gdr_pkg::*;
   import gdr_rdat_pkg::*;
 #(
-    parameter  int XLATE_DEPTH  = 16,
+    parameter  int XLATE_DEPTH   = 16,
     parameter  int HOLD_PERIOD_W = 24,
-    localparam int CELL_COUNT_W = CELL_W + 1
+    localparam int CELL_COUNT_W  = CELL_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -144,9 +144,9 @@ module gdr_read_atomic
   logic           [              1:0]            op_source;
   logic                                          unused_xlate;
 
-  logic             table_expired_valid;
-  logic             table_expired_ready;
-  logic [QPN_W-1:0] table_expired_qpn;
+  logic                                          table_expired_valid;
+  logic                                          table_expired_ready;
+  logic           [        QPN_W-1:0]            table_expired_qpn;
 
   gdr_rdat_table #(
       .HOLD_PERIOD_W(HOLD_PERIOD_W)
@@ -182,12 +182,12 @@ module gdr_read_atomic
   // QPs whose held requests waited too long, put in error through pipeline A
   localparam int unsigned EXPIRED_DEPTH = 4;
 
-  logic                                    expired_valid;
-  logic                                    expired_ready;
-  logic [                     QPN_W-1:0] expired_qpn;
+  logic                                 expired_valid;
+  logic                                 expired_ready;
+  logic [                    QPN_W-1:0] expired_qpn;
   logic [$clog2(EXPIRED_DEPTH + 1)-1:0] expired_count;
-  logic                                    expired_almost_full;
-  logic                                    unused_expired;
+  logic                                 expired_almost_full;
+  logic                                 unused_expired;
 
   gdr_fifo #(
       .WIDTH(QPN_W),
@@ -377,19 +377,19 @@ module gdr_read_atomic
   assign expired_ready = rdat_ctx_op_ready && (op_source == 2'd3);
 
   // Answers from replay records wait beside the atomic engine's responses
-  logic                      replay_desc_valid;
-  logic                      replay_desc_ready;
-  gdr_tx_desc_t              replay_desc;
-  logic [REPLAY_COUNT_W-1:0] replay_count;
-  logic                      replay_drop_valid;
-  gdr_tx_desc_t              replay_drop;
-  logic                      replay_locked;
-  logic                      replay_locked_take;
-  logic                      replay_take;
-  logic                      short_desc_valid;
-  logic                      short_desc_ready;
-  gdr_tx_desc_t              short_desc;
-  logic                      unused_replay;
+  logic                              replay_desc_valid;
+  logic                              replay_desc_ready;
+  gdr_tx_desc_t                      replay_desc;
+  logic         [REPLAY_COUNT_W-1:0] replay_count;
+  logic                              replay_drop_valid;
+  gdr_tx_desc_t                      replay_drop;
+  logic                              replay_locked;
+  logic                              replay_locked_take;
+  logic                              replay_take;
+  logic                              short_desc_valid;
+  logic                              short_desc_ready;
+  gdr_tx_desc_t                      short_desc;
+  logic                              unused_replay;
 
   assign rdat_rspseq_replay_ready = (replay_count < REPLAY_COUNT_W'(REPLAY_DEPTH));
 

@@ -83,7 +83,7 @@ module gdr_rsp_rdat
   logic [REPLAY_RECORDS-1:0] record_match;
   logic [REPLAY_RECORDS-1:0] record_stale;
   logic                      record_found;
-  logic [    REPLAY_REC_W-1:0] match_index;
+  logic [  REPLAY_REC_W-1:0] match_index;
 
   always_comb begin
     match_index = '0;
@@ -106,20 +106,21 @@ module gdr_rsp_rdat
   logic [PSN_W-1:0] oldest_span;
 
   assign oldest_span = rx.psn - rx.oldest_psn;
-  assign oldest_sane = !gdr_psn_before(exec.rsp.epsn, rx.oldest_psn) &&
-      (oldest_span <= PSN_W'(WINDOW_LIMIT));
+  assign oldest_sane = !gdr_psn_before(
+      exec.rsp.epsn, rx.oldest_psn
+  ) && (oldest_span <= PSN_W'(WINDOW_LIMIT));
 
   // Pick the record for a new atomic: a free one, else the one of the
   // oldest PSN. Of five atomics the requester has sent, the oldest is
   // complete before the newest leaves, so its record can go.
-  logic [REPLAY_RECORDS-1:0]             valid_after_clear;
-  logic [REPLAY_RECORDS-1:0][PSN_W-1:0]  record_age;
-  logic [    REPLAY_REC_W-1:0]           free_index;
-  logic                                  free_any;
-  logic [    REPLAY_REC_W-1:0]           oldest_low;
-  logic [    REPLAY_REC_W-1:0]           oldest_high;
-  logic [    REPLAY_REC_W-1:0]           oldest_index;
-  logic [    REPLAY_REC_W-1:0]           take_index;
+  logic [REPLAY_RECORDS-1:0]            valid_after_clear;
+  logic [REPLAY_RECORDS-1:0][PSN_W-1:0] record_age;
+  logic [  REPLAY_REC_W-1:0]            free_index;
+  logic                                 free_any;
+  logic [  REPLAY_REC_W-1:0]            oldest_low;
+  logic [  REPLAY_REC_W-1:0]            oldest_high;
+  logic [  REPLAY_REC_W-1:0]            oldest_index;
+  logic [  REPLAY_REC_W-1:0]            take_index;
 
   always_comb begin
     free_index = '0;
@@ -137,10 +138,10 @@ module gdr_rsp_rdat
         free_any   = 1'b1;
       end
     end
-    oldest_low  = (record_age[1] < record_age[0]) ? 2'd1 : 2'd0;
-    oldest_high = (record_age[3] < record_age[2]) ? 2'd3 : 2'd2;
+    oldest_low   = (record_age[1] < record_age[0]) ? 2'd1 : 2'd0;
+    oldest_high  = (record_age[3] < record_age[2]) ? 2'd3 : 2'd2;
     oldest_index = (record_age[oldest_high] < record_age[oldest_low]) ? oldest_high : oldest_low;
-    take_index = free_any ? free_index : oldest_index;
+    take_index   = free_any ? free_index : oldest_index;
   end
 
   // Next records: clear, take, then write a result
@@ -262,12 +263,12 @@ module gdr_rsp_rdat
   end
 
   // Events in pipeline A order
-  logic                 head_valid;
-  logic                 head_ready;
-  rdat_event_t          head;
-  logic [  COUNT_W-1:0] fill;
-  logic                 unused_in_ready;
-  logic                 unused_almost_full;
+  logic                      head_valid;
+  logic                      head_ready;
+  rdat_event_t               head;
+  logic        [COUNT_W-1:0] fill;
+  logic                      unused_in_ready;
+  logic                      unused_almost_full;
 
   gdr_fifo #(
       .T    (rdat_event_t),
@@ -343,7 +344,7 @@ module gdr_rsp_rdat
       pending_q <= '0;
       alloc_q   <= 1'b0;
     end else begin
-      alloc_q   <= alloc;
+      alloc_q <= alloc;
       pending_q <= pending_q + PENDING_W'(ctx_rspseq_exec_valid && request_exec) -
           PENDING_W'(dropped_s1) - PENDING_W'(alloc_q);
     end

@@ -3,6 +3,7 @@
 module gdr_rsp_seq
   import gdr_pkg::*;
   import gdr_rsp_pkg::*;
+  import gdr_rdat_pkg::*;
 #(
     parameter int EXEC_SLACK = 8,
     parameter int OUT_DEPTH = 32,
@@ -65,18 +66,18 @@ module gdr_rsp_seq
     output gdr_rec_t rspseq_ctx_rec_next,
 
     // READ and atomic responder
-    output logic                                                 rspseq_rdat_req_valid,
-    input  logic                                                 rdat_rspseq_req_ready,
-    output gdr_rdat_pkg::gdr_rdat_req_t                          rspseq_rdat_req,
-    input  logic                        [gdr_rdat_pkg::RDAT_COUNT_W-1:0] rdat_rspseq_free_count,
-    output logic                                                 rspseq_rdat_release_valid,
-    input  logic                                                 rdat_rspseq_release_ready,
-    output gdr_rdat_pkg::gdr_rdat_release_t                      rspseq_rdat_release,
-    output logic                                                 rspseq_rdat_flush_valid,
-    output logic                        [                 QPN_W-1:0] rspseq_rdat_flush_qpn,
-    output logic                                                 rspseq_rdat_replay_valid,
-    input  logic                                                 rdat_rspseq_replay_ready,
-    output gdr_tx_desc_t                                         rspseq_rdat_replay
+    output logic rspseq_rdat_req_valid,
+    input logic rdat_rspseq_req_ready,
+    output gdr_rdat_req_t rspseq_rdat_req,
+    input logic [RDAT_COUNT_W-1:0] rdat_rspseq_free_count,
+    output logic rspseq_rdat_release_valid,
+    input logic rdat_rspseq_release_ready,
+    output gdr_rdat_release_t rspseq_rdat_release,
+    output logic rspseq_rdat_flush_valid,
+    output logic [QPN_W-1:0] rspseq_rdat_flush_qpn,
+    output logic rspseq_rdat_replay_valid,
+    input logic rdat_rspseq_replay_ready,
+    output gdr_tx_desc_t rspseq_rdat_replay
 );
 
   // An error event whose aux carries the first bit came from pipeline B and
