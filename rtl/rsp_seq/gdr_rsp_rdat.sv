@@ -57,8 +57,8 @@ module gdr_rsp_rdat
     EV_REPLAY  = 2'd3
   } event_kind_e;
 
-  // One event for the responder; a replay carries its stored value in
-  // compare, a release its new ePSN in psn
+  // One event for the responder. A replay carries its stored value in
+  // compare, and a release carries its new ePSN in psn.
   typedef struct packed {
     event_kind_e   kind;
     gdr_rdat_req_t req;
@@ -99,8 +99,8 @@ module gdr_rsp_rdat
   assign record_found = |record_match;
   assign rdat_seq_done_found = record_found && rec.record[match_index].done;
 
-  // Clear only for a request whose oldest PSN is sane: not after ePSN and
-  // at most one window before its own PSN. A stale packet outside the window
+  // Clear only for a request whose oldest PSN is sane, which is not after
+  // ePSN and at most one window before its own PSN. A stale packet outside the window
   // must not clear the record of a result the requester still waits for.
   logic             oldest_sane;
   logic [PSN_W-1:0] oldest_span;
