@@ -65,10 +65,10 @@ module gdr_placement_chk
       rdreq_place_req
   ));
 
-  // READ data and atomic results are not placed in this version
-  rdreq_drop_only :
+  // Only an accepted atomic result carries data
+  rdreq_atomic_placed :
   assert property (@(posedge clk) disable iff (checks_off)
-      rdreq_place_req_valid |-> rdreq_place_req.kind == PL_DROP);
+      rdreq_place_req_valid && rdreq_place_req.atomic |-> rdreq_place_req.kind == PL_PLACE);
 
   xlate_held :
   assert property (@(posedge clk) disable iff (checks_off)

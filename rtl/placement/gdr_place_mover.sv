@@ -66,11 +66,13 @@ module gdr_place_mover
   logic                              piece;
   logic                              unused_aw_in_ready;
   logic                              unused_aw_almost_full;
+  logic                              tracked;
 
   assign piece = start_second_q;
   assign start_more = !start_second_q && (job.pieces == 2'd2);
   assign aw_room = (aw_count < AW_COUNT_W'(AW_DEPTH));
-  assign track_ok = !job.ticketed || track_room;
+  assign tracked = job.ticketed || job.side.rdreq;
+  assign track_ok = !tracked || track_room;
   assign first_room = (!walk_busy_q || walk_finish) && (job.drop || align_in_ready) && aw_room &&
       track_ok;
 
@@ -110,7 +112,7 @@ module gdr_place_mover
   );
 
   // Tracking entry of the piece, or of a packet with nothing to write
-  assign track_push = (start_first || start_second) && job.ticketed;
+  assign track_push = (start_first || start_second) && tracked;
 
   always_comb begin
     track           = '0;
@@ -119,10 +121,12 @@ module gdr_place_mover
     track.failed    = (job.pieces != 2'd0) && !job.write[piece];
     track.status    = job.status[piece];
     track.retire    = !start_more;
+    track.rdreq     = job.side.rdreq;
+    track.entry     = job.side.entry;
   end
 
-  // Realignment of the packet
-  assign align_in.cells      = job.cells;
+  // Realignment of the packet. An atomic result takes no cells.
+  assign align_in.cells      = job.side.atomic ? '0 : job.cells;
   assign align_in.beats      = job.beats;
   assign align_in.split      = job.split;
   assign align_in.shift      = job.shift;
@@ -130,6 +134,8 @@ module gdr_place_mover
   assign align_in.first_lane = job.first_lane;
   assign align_in.end_lane   = job.end_lane;
   assign align_in.write      = job.write;
+  assign align_in.atomic     = job.side.atomic;
+  assign align_in.data       = job.side.data;
 
   // Walker: reads the chain one cell a cycle, never ahead of the parser
 
@@ -185,7 +191,7 @@ module gdr_place_mover
       walk_head_q  <= job.head_cell;
       walk_index_q <= '0;
       walk_cells_q <= job.cells;
-      walk_drop_q  <= job.drop;
+      walk_drop_q  <= job.drop || job.side.atomic;
     end else if (walk_read) begin
       walk_index_q <= walk_index_q + 1'b1;
     end
@@ -242,6 +248,7 @@ module gdr_place_mover
   logic             [           BEAT_IDX_W-1:0] align_beats_q;
   logic             [               DATA_W-1:0] prev_q;
   logic             [               DATA_W-1:0] cur_rotated;
+  logic             [               DATA_W-1:0] atomic_rotated;
   logic             [               DATA_W-1:0] beat_data;
   logic             [                LANES-1:0] beat_strb;
   logic             [                LANES-1:0] low_lanes;
@@ -305,8 +312,12 @@ module gdr_place_mover
   assign align_pop = align_step && (cells_after == align.cells) && (beats_after == align.beats);
 
   assign cur_rotated = cells_left ? rotate_lanes(cell_data, align.shift) : '0;
+  assign atomic_rotated = rotate_lanes(
+      {(DATA_W / 64) {align.data}}, LANE_W'(align.first_lane[2:0])
+  );
 
-  // Lanes below the shift come from the previous cell
+  // Lanes below the shift come from the previous cell. An atomic result is
+  // repeated in every 8-lane group, rotated to its first lane, little endian.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       low_lanes[lane] = (LANE_W'(lane) < align.shift);
@@ -314,6 +325,7 @@ module gdr_place_mover
       beat_data[lane*BYTE+:BYTE] = low_lanes[lane] ? prev_q[lane*BYTE+:BYTE] :
           cur_rotated[lane*BYTE+:BYTE];
     end
+    if (align.atomic) beat_data = atomic_rotated;
     beat_strb = '1;
     if (beat_index == '0) beat_strb &= ~((LANES'(1) << align.first_lane) - LANES'(1));
     if (beat_index + 1'b1 == align.beats) beat_strb &= end_lanes;

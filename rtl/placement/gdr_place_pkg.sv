@@ -6,10 +6,22 @@ package gdr_place_pkg;
 
   localparam int unsigned LANE_W = 6;
 
+  // Atomic results are written as 8 bytes
+  localparam int unsigned RESULT_BYTES = 8;
+
+  // Request of the outstanding-request table, beside its packet
+  typedef struct packed {
+    logic             rdreq;   // one done per request, no ticket
+    logic             atomic;  // write data, walk the cells only to free them
+    logic [ORT_W-1:0] entry;
+    logic [63:0]      data;
+  } gdr_place_side_t;
+
   // Packet with its translations, from the join stage to the mover
   typedef struct packed {
     logic                   drop;        // free the cells only
     logic                   ticketed;    // a placement ticket retires with it
+    gdr_place_side_t        side;
     logic [QPN_W-1:0]       qpn;
     logic [CELL_W-1:0]      head_cell;
     logic [BEAT_IDX_W-1:0]  cells;       // cells in the chain, at least one
@@ -36,12 +48,16 @@ package gdr_place_pkg;
     logic [LANE_W-1:0]     first_lane;
     logic [LANE_W-1:0]     end_lane;
     logic [1:0]            write;
+    logic                  atomic;
+    logic [63:0]           data;
   } gdr_place_align_t;
 
   // One piece in write-response order
   typedef struct packed {
     logic             wait_done;  // a DMA write answers this entry
-    logic             retire;     // last entry of its ticket
+    logic             retire;     // last entry of its packet
+    logic             rdreq;      // the packet has a table entry, not a ticket
+    logic [ORT_W-1:0] entry;
     logic             failed;     // translation failed with the status below
     logic [7:0]       status;
     logic [QPN_W-1:0] qpn;

@@ -22,9 +22,12 @@ module gdr_placement
     input  gdr_place_req_t ctx_place_drop,
 
     // READ and atomic responses from the request table
-    input  logic       rdreq_place_req_valid,
-    output logic       rdreq_place_req_ready,
-    input  ort_place_t rdreq_place_req,
+    input  logic                   rdreq_place_req_valid,
+    output logic                   rdreq_place_req_ready,
+    input  ort_place_t             rdreq_place_req,
+    output logic                   place_rdreq_done_valid,
+    output logic       [ORT_W-1:0] place_rdreq_done_entry,
+    output logic       [      7:0] place_rdreq_done_status,
 
     // Receive cells
     input  gdr_rx_progress_t              parser_place_progress,
@@ -67,50 +70,51 @@ module gdr_placement
 
   typedef struct packed {
     gdr_place_req_t    req;
+    gdr_place_side_t   side;
+    logic [PLEN_W-1:0] write_len;
     logic [1:0]        pieces;
     logic [PLEN_W-1:0] first_len;
   } wait_entry_t;
 
   // Take requests from both sources, alternating when both wait
-  logic           seg_valid_q;
-  gdr_place_req_t seg_q;
-  logic           seg_piece_q;
-  logic           seg_done;
-  logic           seg_load;
-  logic           take_drop;
-  logic           last_drop_q;
-  logic           drop_valid;
-  logic           use_rdreq;
-  logic           last_rdreq_q;
-  gdr_place_req_t rdreq_drop;
-  gdr_place_req_t drop_req;
-  logic           unused_rdreq_fields;
+  logic            seg_valid_q;
+  gdr_place_req_t  seg_q;
+  logic            seg_piece_q;
+  logic            seg_done;
+  logic            seg_load;
+  logic            take_drop;
+  logic            last_drop_q;
+  logic            drop_valid;
+  logic            use_rdreq;
+  logic            last_rdreq_q;
+  gdr_place_req_t  rdreq_req;
+  gdr_place_side_t rdreq_side;
+  gdr_place_req_t  drop_req;
+  gdr_place_side_t seg_side_q;
 
-  // Free the cells of READ responses. Their placement is not built, so every
-  // request of the table is a drop.
+  // READ responses and atomic results of the request table carry no ticket.
+  // An atomic's pay_len stays that of its cells, and the 8 bytes come from
+  // the side data.
   always_comb begin
-    rdreq_drop = '0;
-    rdreq_drop.kind = PL_DROP;
-    rdreq_drop.qpn = rdreq_place_req.qpn;
-    rdreq_drop.head_cell = rdreq_place_req.head_cell;
-    rdreq_drop.pay_offset = rdreq_place_req.pay_offset;
-    rdreq_drop.pay_len = rdreq_place_req.pay_len;
+    rdreq_req = '0;
+    rdreq_req.kind = rdreq_place_req.kind;
+    rdreq_req.qpn = rdreq_place_req.qpn;
+    rdreq_req.head_cell = rdreq_place_req.head_cell;
+    rdreq_req.pay_offset = rdreq_place_req.pay_offset;
+    rdreq_req.pay_len = rdreq_place_req.pay_len;
+    rdreq_req.vaddr = rdreq_place_req.vaddr;
+    rdreq_req.key = rdreq_place_req.key;
+    rdreq_req.pd = rdreq_place_req.pd;
+    rdreq_side.rdreq = (rdreq_place_req.kind == PL_PLACE);
+    rdreq_side.atomic = rdreq_place_req.atomic;
+    rdreq_side.entry = rdreq_place_req.entry;
+    rdreq_side.data = rdreq_place_req.data;
   end
 
-  assign unused_rdreq_fields = ^{
-      rdreq_place_req.kind,
-      rdreq_place_req.atomic,
-      rdreq_place_req.entry,
-      rdreq_place_req.vaddr,
-      rdreq_place_req.key,
-      rdreq_place_req.pd,
-      rdreq_place_req.data
-  };
-
-  // Alternate the two drop sources
+  // Alternate the cache's drops and the table's requests
   assign drop_valid = ctx_place_drop_valid || rdreq_place_req_valid;
   assign use_rdreq = rdreq_place_req_valid && (!ctx_place_drop_valid || !last_rdreq_q);
-  assign drop_req = use_rdreq ? rdreq_drop : ctx_place_drop;
+  assign drop_req = use_rdreq ? rdreq_req : ctx_place_drop;
 
   assign seg_load = !seg_valid_q || seg_done;
   assign take_drop = drop_valid && (!rspseq_place_req_valid || !last_drop_q);
@@ -131,20 +135,25 @@ module gdr_placement
   end
 
   always_ff @(posedge clk) begin
-    if (seg_load) seg_q <= take_drop ? drop_req : rspseq_place_req;
+    if (seg_load) begin
+      seg_q <= take_drop ? drop_req : rspseq_place_req;
+      seg_side_q <= (take_drop && use_rdreq) ? rdreq_side : '0;
+    end
   end
 
   // Split the payload at the 4 KB page boundary
   logic [  PAGE_W:0] page_room;
+  logic [PLEN_W-1:0] seg_write_len;
   logic              seg_translate;
   logic              seg_two;
   logic [PLEN_W-1:0] seg_first_len;
   logic              seg_last_piece;
 
   assign page_room = (PAGE_W + 1)'(PAGE_BYTES) - (PAGE_W + 1)'(seg_q.vaddr[PAGE_W-1:0]);
-  assign seg_translate = (seg_q.kind == PL_PLACE) && (seg_q.pay_len != '0);
-  assign seg_two = seg_translate && (seg_q.pay_len > PLEN_W'(page_room));
-  assign seg_first_len = seg_two ? PLEN_W'(page_room) : seg_q.pay_len;
+  assign seg_write_len = seg_side_q.atomic ? PLEN_W'(RESULT_BYTES) : seg_q.pay_len;
+  assign seg_translate = (seg_q.kind == PL_PLACE) && (seg_write_len != '0);
+  assign seg_two = seg_translate && (seg_write_len > PLEN_W'(page_room));
+  assign seg_first_len = seg_two ? PLEN_W'(page_room) : seg_write_len;
   assign seg_last_piece = !seg_two || seg_piece_q;
 
   // Issue one translation a cycle while result space is left
@@ -179,15 +188,16 @@ module gdr_placement
   end
 
   // The remote-write right of the rkey was checked at HEAD, and the region
-  // need not grant local_write, so the translation asks for no right
+  // need not grant local_write, so the translation asks for no right. A
+  // response of the request table lands under an lkey, which must grant it.
   always_ff @(posedge clk) begin
     if (xlate_issue) begin
       place_mpt_xlate_req.vaddr <= seg_piece_q ?
           {seg_q.vaddr[ADDR_W-1:PAGE_W] + 1'b1, PAGE_W'(0)} : seg_q.vaddr;
-      place_mpt_xlate_req.len <= seg_piece_q ? seg_q.pay_len - seg_first_len : seg_first_len;
+      place_mpt_xlate_req.len <= seg_piece_q ? seg_write_len - seg_first_len : seg_first_len;
       place_mpt_xlate_req.key <= seg_q.key;
       place_mpt_xlate_req.pd <= seg_q.pd;
-      place_mpt_xlate_req.access <= ACC_LOCAL_READ;
+      place_mpt_xlate_req.access <= seg_side_q.rdreq ? ACC_LOCAL_WRITE : ACC_LOCAL_READ;
     end
   end
 
@@ -208,6 +218,8 @@ module gdr_placement
   logic        [$clog2(WAIT_DEPTH+1)-1:0] unused_wait_count;
 
   assign wait_in.req = seg_q;
+  assign wait_in.side = seg_side_q;
+  assign wait_in.write_len = seg_write_len;
   assign wait_in.pieces = !seg_translate ? 2'd0 : (seg_two ? 2'd2 : 2'd1);
   assign wait_in.first_len = seg_first_len;
 
@@ -301,7 +313,7 @@ module gdr_placement
   assign head_req = wait_head.req;
   assign unused_head_fields = ^{head_req.key, head_req.pd, head_req.ticket};
   assign host_lane = head_req.vaddr[LANE_W-1:0];
-  assign host_end = (PLEN_W + 1)'(host_lane) + (PLEN_W + 1)'(head_req.pay_len) +
+  assign host_end = (PLEN_W + 1)'(host_lane) + (PLEN_W + 1)'(wait_head.write_len) +
       (PLEN_W + 1)'(BEAT_BYTES - 1);
   assign cell_end = (PLEN_W + 1)'(head_req.pay_offset) + (PLEN_W + 1)'(head_req.pay_len) +
       (PLEN_W + 1)'(BEAT_BYTES - 1);
@@ -309,7 +321,8 @@ module gdr_placement
   always_comb begin
     job_in = '0;
     job_in.drop = (head_req.kind == PL_DROP);
-    job_in.ticketed = (head_req.kind == PL_PLACE);
+    job_in.ticketed = (head_req.kind == PL_PLACE) && !wait_head.side.rdreq;
+    job_in.side = wait_head.side;
     job_in.qpn = head_req.qpn;
     job_in.head_cell = head_req.head_cell;
     job_in.cells = (head_req.pay_len == '0) ? BEAT_IDX_W'(1) : BEAT_IDX_W'(cell_end >> LANE_W);
@@ -319,7 +332,7 @@ module gdr_placement
     job_in.shift = host_lane - head_req.pay_offset;
     job_in.late_start = (host_lane < head_req.pay_offset);
     job_in.first_lane = host_lane;
-    job_in.end_lane = host_lane + LANE_W'(head_req.pay_len);
+    job_in.end_lane = host_lane + LANE_W'(wait_head.write_len);
     job_in.pieces = wait_head.pieces;
     job_in.write[0] = (wait_head.pieces != 2'd0) && (first_result.status == XS_OK);
     job_in.write[1] = (wait_head.pieces == 2'd2) && (second_result.status == XS_OK);
@@ -328,7 +341,7 @@ module gdr_placement
     job_in.paddr[0] = first_result.paddr;
     job_in.paddr[1] = second_result.paddr;
     job_in.len[0] = wait_head.first_len;
-    job_in.len[1] = head_req.pay_len - wait_head.first_len;
+    job_in.len[1] = wait_head.write_len - wait_head.first_len;
   end
 
   logic unused_job_almost_full;
@@ -438,7 +451,7 @@ module gdr_placement
 
   assign retire_error = track_head.failed || (track_head.wait_done && done_err);
   assign track_pop = track_valid && (!track_head.wait_done || done_valid) &&
-      (!retire_error || err_in_ready);
+      (!retire_error || track_head.rdreq || err_in_ready);
   assign done_pop = track_pop && track_head.wait_done;
   assign err_in.qpn = track_head.qpn;
   assign err_in.status = track_head.failed ? track_head.status : 8'(CQS_DMA_ERROR);
@@ -446,8 +459,37 @@ module gdr_placement
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       place_done_ticket <= '0;
-    end else if (track_pop && track_head.retire) begin
+    end else if (track_pop && track_head.retire && !track_head.rdreq) begin
       place_done_ticket <= place_done_ticket + 1'b1;
+    end
+  end
+
+  // Answer each table request once, with the first failure of its pieces.
+  // The table fails the request, so no QP error is raised here.
+  logic       rdreq_failed_q;
+  logic [7:0] rdreq_status_q;
+  logic       rdreq_piece_failed;
+
+  assign rdreq_piece_failed = track_pop && track_head.rdreq && retire_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdreq_failed_q <= 1'b0;
+      place_rdreq_done_valid <= 1'b0;
+    end else begin
+      if (track_pop && track_head.rdreq) begin
+        rdreq_failed_q <= !track_head.retire && (rdreq_failed_q || retire_error);
+      end
+      place_rdreq_done_valid <= track_pop && track_head.rdreq && track_head.retire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rdreq_piece_failed && !rdreq_failed_q) rdreq_status_q <= err_in.status;
+    if (track_pop && track_head.rdreq && track_head.retire) begin
+      place_rdreq_done_entry <= track_head.entry;
+      place_rdreq_done_status <= rdreq_failed_q ? rdreq_status_q :
+          retire_error ? err_in.status : 8'(CQS_OK);
     end
   end
 
@@ -457,7 +499,7 @@ module gdr_placement
   ) u_err_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (track_pop && retire_error),
+      .in_valid   (track_pop && retire_error && !track_head.rdreq),
       .in_ready   (err_in_ready),
       .in_data    (err_in),
       .out_valid  (place_ctx_err_valid),

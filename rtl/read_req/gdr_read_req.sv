@@ -462,7 +462,7 @@ module gdr_read_req
     s1_place_req.qpn = s1_event_q.qpn;
     s1_place_req.head_cell = s1_event_q.head_cell;
     s1_place_req.pay_offset = s1_event_q.pay_offset;
-    s1_place_req.pay_len = s1_place_req.atomic ? PLEN_W'(ATOMIC_BYTES) : s1_event_q.pay_len;
+    s1_place_req.pay_len = s1_event_q.pay_len;
     s1_place_req.vaddr = s1_target.vaddr + ADDR_W'(s1_event_q.offset);
     s1_place_req.key = s1_target.lkey;
     s1_place_req.pd = s1_target.pd;

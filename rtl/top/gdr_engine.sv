@@ -390,6 +390,9 @@ module gdr_engine
   logic rdreq_place_req_valid;
   logic rdreq_place_req_ready;
   gdr_read_req_pkg::ort_place_t rdreq_place_req;
+  logic place_rdreq_done_valid;
+  logic [ORT_W-1:0] place_rdreq_done_entry;
+  logic [7:0] place_rdreq_done_status;
   logic rdreq_regs_stale;
   logic rdreq_init_done;
   // The scheduler takes no entry yet, so nothing is offered, reported or
@@ -680,6 +683,9 @@ module gdr_engine
       .rdreq_place_req_valid    (rdreq_place_req_valid),
       .rdreq_place_req_ready    (rdreq_place_req_ready),
       .rdreq_place_req          (rdreq_place_req),
+      .place_rdreq_done_valid   (place_rdreq_done_valid),
+      .place_rdreq_done_entry   (place_rdreq_done_entry),
+      .place_rdreq_done_status  (place_rdreq_done_status),
       .parser_place_progress    (parser_place_progress),
       .place_rxbuf_rd_valid     (place_rxbuf_rd_valid),
       .place_rxbuf_rd_cell      (place_rxbuf_rd_cell),
@@ -1289,9 +1295,9 @@ module gdr_engine
       .rdreq_place_req_valid   (rdreq_place_req_valid),
       .rdreq_place_req_ready   (rdreq_place_req_ready),
       .rdreq_place_req         (rdreq_place_req),
-      .place_rdreq_done_valid  (1'b0),
-      .place_rdreq_done_entry  ('0),
-      .place_rdreq_done_status ('0),
+      .place_rdreq_done_valid  (place_rdreq_done_valid),
+      .place_rdreq_done_entry  (place_rdreq_done_entry),
+      .place_rdreq_done_status (place_rdreq_done_status),
       .rdreq_retx_report_valid (rdreq_retx_report_valid),
       .rdreq_retx_report_ready (1'b1),
       .rdreq_retx_report       (rdreq_retx_report),

@@ -248,10 +248,7 @@ module tb_read_req;
       p.vaddr = r.vaddr + longint'(ev.offset);
       p.key = r.lkey;
       p.pd = PD_W'(r.pd);
-      if (r.atomic) begin
-        p.pay_len = PLEN_W'(ATOMIC_BYTES);
-        p.data = ev.orig;
-      end
+      if (r.atomic) p.data = ev.orig;
       requests[rid].pending++;
     end
     expect_place.push_back(p);
