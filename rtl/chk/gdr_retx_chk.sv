@@ -61,7 +61,7 @@ module gdr_retx_chk
   assign checks_off = !rst_n;
   assign req = ctx_exec_b.req;
   assign mine = ctx_exec_b_valid && (ctx_exec_b.op.kind inside {PB_RX, PB_RETX, PB_CONFIRM,
-      PB_TIMER, PB_ERROR});
+      PB_TIMER, PB_ERROR, PB_RDREQ});
   assign unused_bits = ^{ctx_exec_b, retx_ctx_req_next, req};
 
   // Output handshakes hold until taken

@@ -662,7 +662,8 @@ package gdr_pkg;
     PB_TIMER   = 4'd4,  // timer expiry, aux = entry handle
     PB_SQ_DB   = 4'd5,  // send doorbell, aux = producer index
     PB_ERROR   = 4'd6,  // error event from pipeline A, aux = status
-    PB_CMD     = 4'd7   // QP command, aux = command
+    PB_CMD     = 4'd7,  // QP command, aux = command
+    PB_RDREQ   = 4'd8   // READ or atomic retired, aux = status and PSN
   } gdr_pb_kind_e;
 
   typedef enum logic [1:0] {

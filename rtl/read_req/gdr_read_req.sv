@@ -29,6 +29,10 @@ module gdr_read_req
     output logic        retx_rdreq_lookup_ready,
     input  ort_lookup_t retx_rdreq_lookup,
 
+    // Open requests of a QP, answered in the same cycle
+    input  ort_probe_t     retx_rdreq_probe,
+    output ort_probe_hit_t rdreq_retx_probe,
+
     // QP moved to error
     input logic             retx_rdreq_kill_valid,
     input logic [QPN_W-1:0] retx_rdreq_kill_qpn,
@@ -160,6 +164,9 @@ module gdr_read_req
   ort_meta_t                                                  alloc_meta;
 
   // Output queues
+  ort_place_t                                                 place_out;
+  logic                                                       place_cancel;
+  logic                                                       place_cancel_take;
   logic                                                       place_in_ready;
   logic                                                       place_almost_full;
   logic                                                       walk_in_ready;
@@ -336,6 +343,40 @@ module gdr_read_req
   end
 
   // ---------------------------------------------------------------------
+  // Probe of open requests. A request stays open until it retires or is
+  // killed, so the oldest unacknowledged PSN never passes it before its
+  // response is complete and written.
+  // ---------------------------------------------------------------------
+
+  localparam int DIST_W = WINDOW_W + 1;
+
+  logic [ORT_ENTRIES-1:0]             probe_open;
+  logic [ORT_ENTRIES-1:0][DIST_W-1:0] probe_dist;
+  logic [     DIST_W-1:0]             probe_job_dist;
+  logic [     DIST_W-1:0]             probe_acked_dist;
+
+  // Distances from the base need only the bits of one window
+  assign probe_job_dist   = DIST_W'(retx_rdreq_probe.job - retx_rdreq_probe.base);
+  assign probe_acked_dist = DIST_W'(retx_rdreq_probe.acked - retx_rdreq_probe.base);
+
+  for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_probe
+    assign probe_open[e] = valid_q[e] && !killed_q[e] && (qpn_q[e] == retx_rdreq_probe.qpn);
+    assign probe_dist[e] = DIST_W'(psn_q[e] - retx_rdreq_probe.base);
+  end
+
+  always_comb begin
+    rdreq_retx_probe = '0;
+    for (int e = 0; e < ORT_ENTRIES; e++) begin
+      for (int k = 0; k < PROBE_PSNS; k++) begin
+        if (probe_open[e] && (probe_dist[e] == DIST_W'(k))) rdreq_retx_probe.block[k] = 1'b1;
+      end
+      if (probe_open[e] && (probe_dist[e] == probe_job_dist)) rdreq_retx_probe.job = 1'b1;
+      if (probe_open[e] && (probe_dist[e] < probe_acked_dist)) rdreq_retx_probe.below = 1'b1;
+    end
+    rdreq_retx_probe.any = |probe_open;
+  end
+
+  // ---------------------------------------------------------------------
   // Stage 0: take a lookup or an event and read the entry
   // ---------------------------------------------------------------------
 
@@ -495,7 +536,7 @@ module gdr_read_req
       .in_data    (s1_place_req),
       .out_valid  (rdreq_place_req_valid),
       .out_ready  (rdreq_place_req_ready),
-      .out_data   (rdreq_place_req),
+      .out_data   (place_out),
       .count      (place_count),
       .almost_full(place_almost_full)
   );
@@ -599,6 +640,20 @@ module gdr_read_req
       .almost_full(report_almost_full)
   );
 
+  // Turn a queued placement of a killed entry into a drop, so nothing lands
+  // after the QP entered the error state. No done comes back for it.
+  assign place_cancel = rdreq_place_req_valid && (place_out.kind == PL_PLACE) &&
+      killed_q[place_out.entry];
+  assign place_cancel_take = place_cancel && rdreq_place_req_ready;
+
+  always_comb begin
+    rdreq_place_req = place_out;
+    if (place_cancel) begin
+      rdreq_place_req.kind   = PL_DROP;
+      rdreq_place_req.atomic = 1'b0;
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Entry state
   // ---------------------------------------------------------------------
@@ -609,6 +664,7 @@ module gdr_read_req
     logic commit_here;
     logic place_here;
     logic done_here;
+    logic cancel_here;
     logic kill_here;
 
     assign alloc_here  = alloc_take && (alloc_entry == ORT_W'(e));
@@ -616,6 +672,7 @@ module gdr_read_req
     assign commit_here = s1_commit && (s1_commit_entry == ORT_W'(e));
     assign place_here  = s1_place_accept && (s1_entry_q == ORT_W'(e));
     assign done_here   = place_rdreq_done_valid && (place_rdreq_done_entry == ORT_W'(e));
+    assign cancel_here = place_cancel_take && (place_out.entry == ORT_W'(e));
     assign kill_here   = retx_rdreq_kill_valid && valid_q[e] && (qpn_q[e] == retx_rdreq_kill_qpn);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -651,8 +708,9 @@ module gdr_read_req
 
         if (alloc_here) begin
           pending_q[e] <= '0;
-        end else if (place_here != done_here) begin
-          pending_q[e] <= place_here ? pending_q[e] + 1'b1 : pending_q[e] - 1'b1;
+        end else if (place_here || done_here || cancel_here) begin
+          pending_q[e] <= pending_q[e] + PENDING_W'(place_here) - PENDING_W'(done_here) -
+              PENDING_W'(cancel_here);
         end
       end
     end

@@ -33,6 +33,12 @@ package gdr_read_req_pkg;
 
   // Atomic results are 8 bytes
   localparam int unsigned ATOMIC_BYTES = 8;
+
+  // PSNs from the oldest unacknowledged one that the probe reports
+  localparam int unsigned PROBE_PSNS = 4;
+
+  // Status bits in the aux of PB_RDREQ, above the PSN
+  localparam int unsigned RETIRE_STATUS_LSB = 32;
   /* verilator lint_on UNUSEDPARAM */
 
   typedef enum logic [0:0] {
@@ -114,6 +120,22 @@ package gdr_read_req_pkg;
     logic [PSN_W-1:0] psn;
     logic [7:0]       status;  // gdr_cq_status_e
   } ort_report_t;
+
+  // Open requests of the QP in pipeline B's execute stage. Every open
+  // request lies between base and the next PSN, inside one window.
+  typedef struct packed {
+    logic [QPN_W-1:0] qpn;
+    logic [PSN_W-1:0] base;   // oldest unacknowledged PSN
+    logic [PSN_W-1:0] job;    // PSN about to be sent again
+    logic [PSN_W-1:0] acked;  // cumulative acknowledged PSN plus one
+  } ort_probe_t;
+
+  typedef struct packed {
+    logic [PROBE_PSNS-1:0] block;  // bit k: PSN base + k is open
+    logic                  job;    // the job's PSN is open
+    logic                  below;  // an open request lies below acked
+    logic                  any;
+  } ort_probe_hit_t;
 
   // Lookup of a request to send again
   typedef struct packed {

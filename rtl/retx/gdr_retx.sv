@@ -60,6 +60,21 @@ module gdr_retx
     output logic                   retx_rdreq_kill_valid,
     output logic       [QPN_W-1:0] retx_rdreq_kill_qpn,
 
+    // Open requests of the QP in the execute stage, and requests to send again by range
+    output ort_probe_t     retx_rdreq_probe,
+    input  ort_probe_hit_t rdreq_retx_probe,
+    output logic           retx_rdreq_lookup_valid,
+    input  logic           retx_rdreq_lookup_ready,
+    output ort_lookup_t    retx_rdreq_lookup,
+
+    // Retired requests, sent round pipeline B to walk the QP on
+    input  logic        rdreq_retx_report_valid,
+    output logic        rdreq_retx_report_ready,
+    input  ort_report_t rdreq_retx_report,
+    output logic        retx_ctx_op_valid,
+    input  logic        retx_ctx_op_ready,
+    output gdr_pb_op_t  retx_ctx_op,
+
     // Requester completions
     output logic         retx_cpl_req_valid,
     input  logic         retx_cpl_req_ready,
@@ -115,16 +130,18 @@ module gdr_retx
   );
 
   // Execute stage
-  logic                                          exec_post_valid;
-  post_t                                         exec_post;
-  bitmap_op_t                                    exec_bitmap;
-  logic       [gdr_sched_pkg::CONFIRM_TAG_W-1:0] exec_confirm_tag;
-  logic                                          exec_timer_valid;
-  timer_req_t                                    exec_timer;
-  logic                                          exec_err_valid;
-  gdr_pa_op_t                                    exec_err;
-  logic                                          exec_resp_valid;
-  ort_event_t                                    exec_resp;
+  logic                                           exec_post_valid;
+  post_t                                          exec_post;
+  bitmap_op_t                                     exec_bitmap;
+  logic        [gdr_sched_pkg::CONFIRM_TAG_W-1:0] exec_confirm_tag;
+  logic                                           exec_timer_valid;
+  timer_req_t                                     exec_timer;
+  logic                                           exec_err_valid;
+  gdr_pa_op_t                                     exec_err;
+  logic                                           exec_resp_valid;
+  ort_event_t                                     exec_resp;
+  logic                                           exec_lookup_valid;
+  ort_lookup_t                                    exec_lookup;
 
   gdr_retx_exec u_exec (
       .clk                     (clk),
@@ -150,6 +167,10 @@ module gdr_retx
       .exec_resp               (exec_resp),
       .exec_kill_valid         (retx_rdreq_kill_valid),
       .exec_kill_qpn           (retx_rdreq_kill_qpn),
+      .exec_probe              (retx_rdreq_probe),
+      .probe_exec_hit          (rdreq_retx_probe),
+      .exec_lookup_valid       (exec_lookup_valid),
+      .exec_lookup             (exec_lookup),
       .exec_stat_ack_rx        (retx_regs_ack_rx),
       .exec_stat_nak_rx        (retx_regs_nak_rx),
       .exec_stat_cnp_rx        (retx_regs_cnp_rx),
@@ -488,6 +509,42 @@ module gdr_retx
 
   assign unused_resp_status = ^{resp_in_ready, resp_almost_full};
 
+  // Lookups of open requests for the table
+  logic               lookup_in_ready;
+  logic               lookup_almost_full;
+  logic [COUNT_W-1:0] lookup_count;
+  logic               unused_lookup_status;
+
+  gdr_fifo #(
+      .T    (ort_lookup_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_lookup_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (exec_lookup_valid),
+      .in_ready   (lookup_in_ready),
+      .in_data    (exec_lookup),
+      .out_valid  (retx_rdreq_lookup_valid),
+      .out_ready  (retx_rdreq_lookup_ready),
+      .out_data   (retx_rdreq_lookup),
+      .count      (lookup_count),
+      .almost_full(lookup_almost_full)
+  );
+
+  assign unused_lookup_status = ^{lookup_in_ready, lookup_almost_full};
+
+  // Retired requests as pipeline B events of their QP
+  always_comb begin
+    retx_ctx_op = '0;
+    retx_ctx_op.kind = PB_RDREQ;
+    retx_ctx_op.qpn = rdreq_retx_report.qpn;
+    retx_ctx_op.aux[PSN_W-1:0] = rdreq_retx_report.psn;
+    retx_ctx_op.aux[RETIRE_STATUS_LSB+:8] = rdreq_retx_report.status;
+  end
+
+  assign retx_ctx_op_valid = rdreq_retx_report_valid;
+  assign rdreq_retx_report_ready = retx_ctx_op_ready;
+
   // ---------------------------------------------------------------------
   // Room for every operation the cache may have issued
   // ---------------------------------------------------------------------
@@ -507,6 +564,7 @@ module gdr_retx
       (SUM_W'(timer_count) + SUM_W'(exec_timer_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(err_count) + SUM_W'(exec_err_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(resp_count) + SUM_W'(exec_resp_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
+      (SUM_W'(lookup_count) + SUM_W'(exec_lookup_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (HOLE_SUM_W'(holes_count) + busy_search <= HOLE_SUM_W'(HOLE_DEPTH - HOLE_FREE_MIN));
 
   // Let the expander use a locator slot the bitmap stages leave free, while the job queue

@@ -43,6 +43,12 @@ module gdr_retx_exec
     output logic                   exec_kill_valid,
     output logic       [QPN_W-1:0] exec_kill_qpn,
 
+    // Open READ and atomic requests of this QP, and requests to send again by range
+    output ort_probe_t     exec_probe,
+    input  ort_probe_hit_t probe_exec_hit,
+    output logic           exec_lookup_valid,
+    output ort_lookup_t    exec_lookup,
+
     // Counter pulses, registered
     output logic exec_stat_ack_rx,
     output logic exec_stat_nak_rx,
@@ -60,6 +66,10 @@ module gdr_retx_exec
   localparam int unsigned TAG_W = gdr_sched_pkg::CONFIRM_TAG_W;
   localparam int unsigned TICK_HALF = TICK_W - 1;
 
+  if (PROBE_PSNS != WALK_PSNS) begin : g_bad_probe
+    $error("gdr_retx_exec: the probe must cover every PSN the walker passes");
+  end
+
   gdr_pb_op_t                op;
   gdr_req_t                  req;
   gdr_cfg_t                  cfg;
@@ -69,6 +79,7 @@ module gdr_retx_exec
   logic                      is_confirm;
   logic                      is_timer;
   logic                      is_error;
+  logic                      is_rdreq;
   logic                      mine;
   logic                      live;
   logic         [TICK_W-1:0] new_deadline;
@@ -83,7 +94,8 @@ module gdr_retx_exec
   assign is_confirm = ctx_exec_b_valid && (op.kind == PB_CONFIRM);
   assign is_timer = ctx_exec_b_valid && (op.kind == PB_TIMER);
   assign is_error = ctx_exec_b_valid && (op.kind == PB_ERROR);
-  assign mine = is_rx || is_retx || is_confirm || is_timer || is_error;
+  assign is_rdreq = ctx_exec_b_valid && (op.kind == PB_RDREQ);
+  assign mine = is_rx || is_retx || is_confirm || is_timer || is_error || is_rdreq;
   assign live = !req.error && (cfg.state == QPS_READY);
   assign new_deadline = regs_tick_count + TICK_W'(cfg.timeout_ticks);
 
@@ -103,6 +115,7 @@ module gdr_retx_exec
   logic             ack_beyond;
   logic             ack_ok;
   logic             ack_move;
+  logic             resp_move;
   logic [PSN_W-1:0] acked_new;
   logic             round_active;
   logic             go_back_now;
@@ -119,11 +132,19 @@ module gdr_retx_exec
   assign syn_known = (ack.syndrome <= SYN_NAK_SEL);
 
   // Take the cumulative PSN when it lies between the acknowledged and the next PSN
-  assign cum_next = ack.cum_psn + 1'b1;
+  assign cum_next = rx_resp ? op.rx.psn + 1'b1 : ack.cum_psn + 1'b1;
   assign ack_forward = gdr_psn_before(req.acked_psn, cum_next);
   assign ack_beyond = gdr_psn_before(req.next_psn, cum_next);
   assign ack_ok = rx_ack && live && syn_known && !ack_beyond;
-  assign ack_move = ack_ok && ack_forward;
+
+  // A whole response acknowledges its request's PSN and every one before it,
+  // so a lost ACK never leaves a READ that has its data to time out. The
+  // request stays open in the table until its response is complete. While a
+  // bitmap is held only ACKs move the acknowledged PSN, because they also
+  // clear the marks it passes.
+  assign resp_move = rx_resp && live && (op.rx.kind != RXE_HEAD) && op.rx.crc_ok &&
+      op.rx.mac_ok && !req.bitmap_valid && ack_forward && !ack_beyond;
+  assign ack_move = (ack_ok && ack_forward) || resp_move;
   assign acked_new = ack_move ? cum_next : req.acked_psn;
 
   assign nak_error = ack_ok && ((ack.syndrome == SYN_NAK_ACCESS) ||
@@ -371,7 +392,7 @@ module gdr_retx_exec
 
   assign timer_handle = op.aux[TMR_W-1:0];
   assign timer_own = req.timer_valid && (req.timer[TMR_W-1:0] == timer_handle);
-  assign timer_idle = !live || (req.acked_psn == req.next_psn);
+  assign timer_idle = !live || ((req.acked_psn == req.next_psn) && !probe_exec_hit.any);
   assign deadline_left = req.deadline - regs_tick_count;
   assign deadline_moved = (deadline_left != '0) && !deadline_left[TICK_HALF];
   assign retry_out = (req.retry_count >= cfg.retry_limit);
@@ -381,11 +402,42 @@ module gdr_retx_exec
   assign timer_free = is_timer && !timer_reinsert && !timer_timeout;
 
   // ---------------------------------------------------------------------
+  // READ and atomic requests. The table is probed with this QP's oldest
+  // unacknowledged PSN. A job for an open request asks the table for its
+  // missing ranges instead, and so does a timeout that finds one.
+  // ---------------------------------------------------------------------
+
+  logic             rdreq_fail;
+  logic [      7:0] rdreq_status;
+  logic             job_lookup;
+  logic             timeout_lookup;
+  logic [PSN_W-1:0] timeout_psn;
+  logic [PSN_W-1:0] error_psn;
+
+  assign exec_probe.qpn = op.qpn;
+  assign exec_probe.base = req.oldest_psn;
+  assign exec_probe.job = is_retx ? retx_psn : ack.nak_psn;
+  assign exec_probe.acked = acked_new;
+
+  assign rdreq_status = op.aux[RETIRE_STATUS_LSB+:8];
+  assign rdreq_fail = is_rdreq && live && (rdreq_status != CQS_OK);
+  assign job_lookup = (retx_job || sel_job) && probe_exec_hit.job;
+
+  always_comb begin
+    timeout_psn = req.oldest_psn;
+    for (int k = PROBE_PSNS - 1; k >= 0; k--) begin
+      if (probe_exec_hit.block[k]) timeout_psn = req.oldest_psn + PSN_W'(k);
+    end
+  end
+
+  assign timeout_lookup = timer_timeout && (probe_exec_hit.block != '0);
+
+  // ---------------------------------------------------------------------
   // Error state
   // ---------------------------------------------------------------------
 
-  assign own_error = nak_error || timer_retry_err;
-  assign own_status = nak_error ? nak_status : CQS_RETRY_EXCEEDED;
+  assign own_error = nak_error || timer_retry_err || rdreq_fail;
+  assign own_status = nak_error ? nak_status : rdreq_fail ? rdreq_status : CQS_RETRY_EXCEEDED;
   assign pb_error_new = is_error && !req.error;
   assign pb_error_status = op.aux[ERR_AUX_SEND_SIDE] ? op.aux[ERR_AUX_STATUS_W-1:0] : CQS_FLUSHED;
   assign enter_error = own_error || pb_error_new;
@@ -404,10 +456,11 @@ module gdr_retx_exec
   logic               walk_at_next;
   logic               walk_done;
   logic               walk_pending;
+  logic               walk_blocked;
   logic               head_sent;
   logic [WALK_PSNS:1] ring_bit;
 
-  assign walk_en   = (is_rx || is_retx || is_confirm || is_timer) && live && !own_error;
+  assign walk_en   = (is_rx || is_retx || is_confirm || is_timer || is_rdreq) && live && !own_error;
   assign walk_gap  = req.acked_psn - req.oldest_psn;
   assign next_gap  = req.next_psn - req.oldest_psn;
   assign head_sent = (req.oldest_wqe != req.sq_send);
@@ -428,7 +481,13 @@ module gdr_retx_exec
     walk_cross = 1'b0;
     walk_at_next = (next_gap == '0);
     walk_done = (walk_gap == '0);
+    walk_blocked = 1'b0;
     for (int j = 1; j <= WALK_PSNS; j++) begin
+      // Stay at an open READ or atomic until the table retires it
+      if (!stopped && (walk_gap >= PSN_W'(j)) && probe_exec_hit.block[j-1]) begin
+        walk_blocked = 1'b1;
+        stopped = 1'b1;
+      end
       if (!stopped && (walk_gap >= PSN_W'(j))) begin
         walk_psn = req.oldest_psn + PSN_W'(j);
         walk_at_next = (next_gap == PSN_W'(j));
@@ -441,7 +500,8 @@ module gdr_retx_exec
     end
   end
 
-  assign walk_pending = ack_move || !walk_done;
+  // The retirement of the open request walks on, so a blocked walker waits
+  assign walk_pending = ack_move || (!walk_done && !walk_blocked);
 
   // ---------------------------------------------------------------------
   // Next REQ
@@ -454,6 +514,9 @@ module gdr_retx_exec
       retx_ctx_req_next.acked_psn = cum_next;
       retx_ctx_req_next.deadline  = new_deadline;
     end
+
+    // Responses of a long READ keep its timer from expiring
+    if (rx_resp && live) retx_ctx_req_next.deadline = new_deadline;
     if (ack_ok) retx_ctx_req_next.go_back = sack_fallback || go_back_now;
 
     // Bitmap
@@ -540,7 +603,15 @@ module gdr_retx_exec
   post_t      post_d;
   bitmap_op_t bitmap_d;
 
-  assign post_job = retx_job || sel_job;
+  // WQEs complete OK up to the first open READ or atomic, and only the
+  // walker knows it exactly, so the flush counts from the walker then. A
+  // failed request takes the failure itself.
+  always_comb begin
+    error_psn = probe_exec_hit.below ? req.oldest_psn : acked_new;
+    if (rdreq_fail && gdr_psn_before(op.aux[PSN_W-1:0], error_psn)) error_psn = op.aux[PSN_W-1:0];
+  end
+
+  assign post_job = (retx_job || sel_job) && !probe_exec_hit.job;
   assign post_run = (walk_en && walk_cross) || (enter_error && (req.oldest_wqe != req.sq_producer));
   assign post_any = post_job || post_run || bitmap_write || hole_round || is_confirm;
 
@@ -549,12 +620,12 @@ module gdr_retx_exec
     post_d.carry.job = post_job;
     post_d.carry.run = post_run;
     post_d.carry.flush = enter_error;
-    post_d.carry.psn = enter_error ? acked_new : retx_job ? retx_psn : ack.nak_psn;
+    post_d.carry.psn = enter_error ? error_psn : retx_job ? retx_psn : ack.nak_psn;
     post_d.start_ring = req.start_ring;
     post_d.carry.oldest_psn = req.oldest_psn;
     post_d.carry.oldest_start = req.oldest_start;
     post_d.carry.oldest_wqe = req.oldest_wqe;
-    post_d.carry.acked_psn = acked_new;
+    post_d.carry.acked_psn = enter_error ? error_psn : acked_new;
     post_d.carry.next_psn = req.next_psn;
     post_d.carry.sq_send = req.sq_send;
     post_d.carry.run_end = enter_error ? req.sq_producer : req.oldest_wqe + 1'b1;
@@ -597,6 +668,7 @@ module gdr_retx_exec
       exec_err_valid <= 1'b0;
       exec_resp_valid <= 1'b0;
       exec_kill_valid <= 1'b0;
+      exec_lookup_valid <= 1'b0;
       exec_stat_ack_rx <= 1'b0;
       exec_stat_nak_rx <= 1'b0;
       exec_stat_cnp_rx <= 1'b0;
@@ -613,6 +685,7 @@ module gdr_retx_exec
       exec_err_valid <= own_error;
       exec_resp_valid <= rx_resp;
       exec_kill_valid <= enter_error;
+      exec_lookup_valid <= job_lookup || timeout_lookup;
       exec_stat_ack_rx <= ack_ok && (ack.syndrome == SYN_ACK);
       exec_stat_nak_rx <= ack_ok && (ack.syndrome != SYN_ACK);
       exec_stat_cnp_rx <= rx_cnp && live;
@@ -654,6 +727,10 @@ module gdr_retx_exec
       exec_resp.orig <= op.rx.ext.atomic_resp.orig;
     end
     if (enter_error) exec_kill_qpn <= op.qpn;
+    if (job_lookup || timeout_lookup) begin
+      exec_lookup.qpn <= op.qpn;
+      exec_lookup.psn <= job_lookup ? exec_probe.job : timeout_psn;
+    end
     if (own_error) begin
       exec_err <= '0;
       exec_err.kind <= PA_ERROR;

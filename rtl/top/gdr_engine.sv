@@ -395,17 +395,21 @@ module gdr_engine
   logic [7:0] place_rdreq_done_status;
   logic rdreq_regs_stale;
   logic rdreq_init_done;
-  // The scheduler takes no entry yet, so nothing is offered, reported or
-  // asked again
+  gdr_read_req_pkg::ort_probe_t retx_rdreq_probe;
+  gdr_read_req_pkg::ort_probe_hit_t rdreq_retx_probe;
+  logic retx_rdreq_lookup_valid;
+  logic retx_rdreq_lookup_ready;
+  gdr_read_req_pkg::ort_lookup_t retx_rdreq_lookup;
+  logic rdreq_retx_report_valid;
+  logic rdreq_retx_report_ready;
+  gdr_read_req_pkg::ort_report_t rdreq_retx_report;
+  // The scheduler takes no entry yet, so nothing is offered or asked again
   /* verilator lint_off UNUSEDSIGNAL */
   logic rdreq_sched_alloc_valid;
   logic [RTAG_W-1:0] rdreq_sched_alloc_tag;
-  logic rdreq_retx_report_valid;
-  gdr_read_req_pkg::ort_report_t rdreq_retx_report;
   logic rdreq_sched_range_valid;
   gdr_read_req_pkg::ort_range_t rdreq_sched_range;
   logic [ORT_W:0] rdreq_free_count;
-  logic retx_rdreq_lookup_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Memory protection
@@ -1251,6 +1255,17 @@ module gdr_engine
       .retx_rdreq_event          (retx_rdreq_event),
       .retx_rdreq_kill_valid     (retx_rdreq_kill_valid),
       .retx_rdreq_kill_qpn       (retx_rdreq_kill_qpn),
+      .retx_rdreq_probe          (retx_rdreq_probe),
+      .rdreq_retx_probe          (rdreq_retx_probe),
+      .retx_rdreq_lookup_valid   (retx_rdreq_lookup_valid),
+      .retx_rdreq_lookup_ready   (retx_rdreq_lookup_ready),
+      .retx_rdreq_lookup         (retx_rdreq_lookup),
+      .rdreq_retx_report_valid   (rdreq_retx_report_valid),
+      .rdreq_retx_report_ready   (rdreq_retx_report_ready),
+      .rdreq_retx_report         (rdreq_retx_report),
+      .retx_ctx_op_valid         (pb_client_valid[PB_CL_RDREQ]),
+      .retx_ctx_op_ready         (pb_client_ready[PB_CL_RDREQ]),
+      .retx_ctx_op               (pb_client_op[PB_CL_RDREQ]),
       .retx_cpl_req_valid        (retx_cpl_req_valid),
       .retx_cpl_req_ready        (retx_cpl_req_ready),
       .retx_cpl_req              (retx_cpl_req),
@@ -1287,9 +1302,11 @@ module gdr_engine
       .retx_rdreq_event_valid  (retx_rdreq_event_valid),
       .retx_rdreq_event_ready  (retx_rdreq_event_ready),
       .retx_rdreq_event        (retx_rdreq_event),
-      .retx_rdreq_lookup_valid (1'b0),
+      .retx_rdreq_lookup_valid (retx_rdreq_lookup_valid),
       .retx_rdreq_lookup_ready (retx_rdreq_lookup_ready),
-      .retx_rdreq_lookup       ('0),
+      .retx_rdreq_lookup       (retx_rdreq_lookup),
+      .retx_rdreq_probe        (retx_rdreq_probe),
+      .rdreq_retx_probe        (rdreq_retx_probe),
       .retx_rdreq_kill_valid   (retx_rdreq_kill_valid),
       .retx_rdreq_kill_qpn     (retx_rdreq_kill_qpn),
       .rdreq_place_req_valid   (rdreq_place_req_valid),
@@ -1299,7 +1316,7 @@ module gdr_engine
       .place_rdreq_done_entry  (place_rdreq_done_entry),
       .place_rdreq_done_status (place_rdreq_done_status),
       .rdreq_retx_report_valid (rdreq_retx_report_valid),
-      .rdreq_retx_report_ready (1'b1),
+      .rdreq_retx_report_ready (rdreq_retx_report_ready),
       .rdreq_retx_report       (rdreq_retx_report),
       .rdreq_sched_range_valid (rdreq_sched_range_valid),
       .rdreq_sched_range_ready (1'b1),

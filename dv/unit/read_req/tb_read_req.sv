@@ -35,6 +35,8 @@ module tb_read_req;
   ort_lookup_t              lookup;
   logic                     kill_valid;
   logic        [ QPN_W-1:0] kill_qpn;
+  ort_probe_t               probe;
+  ort_probe_hit_t           probe_hit;
   logic                     place_valid;
   logic                     place_ready;
   ort_place_t               place;
@@ -66,6 +68,8 @@ module tb_read_req;
       .retx_rdreq_lookup_valid (lookup_valid),
       .retx_rdreq_lookup_ready (lookup_ready),
       .retx_rdreq_lookup       (lookup),
+      .retx_rdreq_probe        (probe),
+      .rdreq_retx_probe        (probe_hit),
       .retx_rdreq_kill_valid   (kill_valid),
       .retx_rdreq_kill_qpn     (kill_qpn),
       .rdreq_place_req_valid   (place_valid),
@@ -128,6 +132,8 @@ module tb_read_req;
     bit         complete;
     int         status;
     bit         settled;
+    bit         reported;
+    longint     alloc_cycle;
   } request_t;
 
   typedef struct {
@@ -377,6 +383,14 @@ module tb_read_req;
         int rid;
         e   = expect_place.pop_front();
         rid = expect_place_rid.pop_front();
+
+        // A placement of a killed request may leave as a drop, with no done
+        if (e.kind == PL_PLACE && rid >= 0 && requests[rid].killed && place.kind == PL_DROP) begin
+          e.kind = PL_DROP;
+          requests[rid].pending--;
+          settle(rid);
+          rid = -1;
+        end
         check(same_place(place, e), $sformatf(
               "placement %0d: got kind %0d cell %0d len %0d vaddr %h, expected kind %0d cell %0d len %0d vaddr %h",
               place_seen,
@@ -414,6 +428,7 @@ module tb_read_req;
         r = requests[expect_reports[found].rid];
         check(int'(report.status) == (r.failed ? r.status : int'(CQS_OK)), $sformatf(
               "report of QPN %0d PSN %0d: status %0d", report.qpn, report.psn, report.status));
+        requests[expect_reports[found].rid].reported = 1;
         expect_reports.delete(found);
       end
     end
@@ -494,6 +509,85 @@ module tb_read_req;
   end
 
   // ---------------------------------------------------------------------
+  // Probe model: a request is open from its allocation until it retires or
+  // its QP is killed. Between the model's settle and the report the table may
+  // answer either way.
+  // ---------------------------------------------------------------------
+
+  longint last_kill_cycle = -10;
+  int     probe_checks = 0;
+
+  function automatic int psn_distance(int psn, logic [PSN_W-1:0] base);
+    return int'(PSN_W'(PSN_W'(psn) - base));
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && init_done && requests.size() != 0) begin
+      int             pick;
+      int             oldest;
+      int             span;
+      ort_probe_hit_t must;
+      ort_probe_hit_t may;
+      pick = $urandom_range(0, requests.size() - 1);
+      probe.qpn = QPN_W'(requests[pick].qpn);
+      probe.base = PSN_W'(requests[pick].psn) - PSN_W'($urandom_range(0, 3));
+
+      // Take the base below every open request of the QP, as the walker keeps it
+      span = 0;
+      foreach (requests[i]) begin
+        if (requests[i].qpn == requests[pick].qpn && !requests[i].killed &&
+            !requests[i].reported) begin
+          oldest = psn_distance(requests[i].psn, probe.base);
+          if (oldest >= (1 << (PSN_W - 1))) probe.base = PSN_W'(requests[i].psn);
+        end
+      end
+      foreach (requests[i]) begin
+        if (requests[i].qpn == requests[pick].qpn && !requests[i].killed &&
+            !requests[i].reported && psn_distance(requests[i].psn, probe.base) > span)
+          span = psn_distance(requests[i].psn, probe.base);
+      end
+      probe.job = probe.base + PSN_W'($urandom_range(0, 8));
+      probe.acked = probe.base + PSN_W'($urandom_range(0, 8));
+      #1;
+      must = '0;
+      may  = '0;
+      foreach (requests[i]) begin
+        request_t r;
+        bit       sure;
+        bit       maybe;
+        int       d;
+        r = requests[i];
+        if (r.qpn != int'(probe.qpn)) continue;
+        d = psn_distance(r.psn, probe.base);
+        sure = !r.killed && !r.settled && (r.alloc_cycle < cycle);
+        maybe = !r.reported && (!r.killed || cycle <= last_kill_cycle + 1);
+        for (int k = 0; k < PROBE_PSNS; k++) begin
+          if (d == k) begin
+            must.block[k] |= sure;
+            may.block[k]  |= maybe;
+          end
+        end
+        if (d == psn_distance(int'(probe.job), probe.base)) begin
+          must.job |= sure;
+          may.job  |= maybe;
+        end
+        if (d < psn_distance(int'(probe.acked), probe.base)) begin
+          must.below |= sure;
+          may.below  |= maybe;
+        end
+        must.any |= sure;
+        may.any  |= maybe;
+      end
+      if (span < 256) begin
+        probe_checks++;
+        check((must & ~probe_hit) == '0 && (probe_hit & ~may) == '0, $sformatf(
+              "probe of QPN %0d base %0d: %b, model at least %b, at most %b",
+              probe.qpn, probe.base, probe_hit, must, may));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Drivers
   // ---------------------------------------------------------------------
 
@@ -534,6 +628,7 @@ module tb_read_req;
     r.wqe = $urandom_range(0, 65535);
     r.entry = tag.entry;
     r.gen = tag.gen;
+    r.alloc_cycle = cycle;
     requests.push_back(r);
     rid = requests.size() - 1;
     holder[tag.entry] = rid;
@@ -631,6 +726,7 @@ module tb_read_req;
     while (cycle <= last_accept + 3) @(negedge clk);
     kill_valid = 1'b1;
     kill_qpn = QPN_W'(qpn);
+    last_kill_cycle = cycle;
     qp_dead[qpn] = 1;
     model_kill(qpn);
     quiet_until = cycle + 3;
@@ -873,6 +969,8 @@ module tb_read_req;
     phase_exhaust();
     phase_random();
 
+    check(probe_checks > 1000, $sformatf("%0d probes checked", probe_checks));
+    $display("tb_read_req: %0d probes checked against the model", probe_checks);
     $display("tb_read_req: %0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -60,6 +60,17 @@ module tb_retx;
   logic           [ TMR_W-1:0] free_handle;
   logic                        resp_valid;
   ort_event_t                  resp;
+  ort_probe_t                  probe;
+  ort_probe_hit_t              probe_hit = '0;
+  logic                        lookup_valid;
+  logic                        lookup_ready;
+  ort_lookup_t                 lookup;
+  logic                        report_valid = 1'b0;
+  logic                        report_ready;
+  ort_report_t                 report = '0;
+  logic                        rdreq_op_valid;
+  logic                        rdreq_op_ready = 1'b1;
+  gdr_pb_op_t                  rdreq_op;
   logic                        kill_valid;
   logic           [ QPN_W-1:0] kill_qpn;
   logic                        cpl_valid;
@@ -103,6 +114,17 @@ module tb_retx;
       .retx_rdreq_event          (resp),
       .retx_rdreq_kill_valid     (kill_valid),
       .retx_rdreq_kill_qpn       (kill_qpn),
+      .retx_rdreq_probe          (probe),
+      .rdreq_retx_probe          (probe_hit),
+      .retx_rdreq_lookup_valid   (lookup_valid),
+      .retx_rdreq_lookup_ready   (lookup_ready),
+      .retx_rdreq_lookup         (lookup),
+      .rdreq_retx_report_valid   (report_valid),
+      .rdreq_retx_report_ready   (report_ready),
+      .rdreq_retx_report         (report),
+      .retx_ctx_op_valid         (rdreq_op_valid),
+      .retx_ctx_op_ready         (rdreq_op_ready),
+      .retx_ctx_op               (rdreq_op),
       .retx_cpl_req_valid        (cpl_valid),
       .retx_cpl_req_ready        (cpl_ready),
       .retx_cpl_req              (cpl),
@@ -194,6 +216,36 @@ module tb_retx;
   endfunction
 
   // ---------------------------------------------------------------------
+  // Request table model: sequence numbers of READ and atomic requests whose
+  // response is not complete
+  // ---------------------------------------------------------------------
+
+  bit     model_open[longint];
+  longint lookup_seqs[$];
+
+  function automatic ort_probe_hit_t probe_answer(ort_probe_t p);
+    ort_probe_hit_t hit;
+    hit = '0;
+    if (p.qpn != QPN_W'(QPN)) return hit;
+    foreach (model_open[s]) begin
+      longint base_seq;
+      base_seq = seq_of(p.base);
+      hit.any = 1'b1;
+      for (int k = 0; k < PROBE_PSNS; k++) if (s == base_seq + k) hit.block[k] = 1'b1;
+      if (s == seq_of(p.job)) hit.job = 1'b1;
+      if (s >= base_seq && s < seq_of(p.acked)) hit.below = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && lookup_valid && lookup_ready) begin
+      check(lookup.qpn == QPN_W'(QPN), "lookup QP");
+      lookup_seqs.push_back(seq_of(lookup.psn));
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Cache model: one QP, every operation sees the result of the one before
   // ---------------------------------------------------------------------
 
@@ -211,6 +263,8 @@ module tb_retx;
     exec.op.aux = aux;
     exec.cfg = cfg;
     exec.req = req;
+    #1;
+    probe_hit = probe_answer(probe);
     #1;
     req = req_next;
   endtask
@@ -507,6 +561,8 @@ module tb_retx;
         check(cpl.cqe.status == CQS_OK, "completion status OK");
         check(i >= 0 && msgs[i].first + msgs[i].packets <= model_acked, $sformatf(
               "WQE %0d completes only when acknowledged", expect_cpl));
+        check(i >= 0 && !model_open.exists(msgs[i].first), $sformatf(
+              "WQE %0d completes only after its response", expect_cpl));
       end else if (expect_cpl < flush_ok_end) begin
         check(cpl.cqe.status == CQS_OK, $sformatf("acknowledged WQE %0d flushed OK", expect_cpl));
       end else if (expect_cpl == flush_ok_end) begin
@@ -538,6 +594,7 @@ module tb_retx;
   // Random backpressure on every output
   always @(negedge clk) begin
     job_ready <= !hold_jobs && (open_jobs || (($urandom % 4) != 0));
+    lookup_ready <= ($urandom % 2) != 0;
     cpl_ready <= ($urandom % 3) != 0;
     err_ready <= ($urandom % 2) != 0;
     insert_ready <= ($urandom % 2) != 0;
@@ -552,6 +609,8 @@ module tb_retx;
     msgs.delete();
     pending.delete();
     job_seqs.delete();
+    model_open.delete();
+    lookup_seqs.delete();
     retx_kept.delete();
     psn_base = start;
     model_next = 0;
@@ -1232,6 +1291,126 @@ module tb_retx;
 
 
   // Job latencies of the unit figures
+  // Response of one READ or atomic request, whole and good
+  function automatic gdr_rx_event_t response_event(longint seq, bit atomic);
+    gdr_rx_event_t rx;
+    rx = '0;
+    rx.kind = RXE_FULL;
+    rx.opcode = atomic ? OP_ATOMIC_RESP : OP_READ_RESP;
+    rx.qpn = QPN_W'(QPN);
+    rx.psn = psn_of(seq);
+    rx.crc_ok = 1'b1;
+    rx.mac_ok = 1'b1;
+    return rx;
+  endfunction
+
+  // The table retires a request: it leaves the model and its report walks the QP on
+  task automatic retire_request(longint seq, logic [7:0] status);
+    model_open.delete(seq);
+    @(negedge clk);
+    report.qpn = QPN_W'(QPN);
+    report.psn = psn_of(seq);
+    report.status = status;
+    report_valid = 1'b1;
+    @(negedge clk);
+    while (!report_ready) @(negedge clk);
+    report_valid = 1'b0;
+    check(rdreq_op_valid == 1'b0, "report taken once");
+    exec_op(PB_RDREQ, AUX_W'({status, 8'd0, psn_of(seq)}), '0);
+  endtask
+
+  // WRITE 0 (2 packets), READ 1, WRITE 2 (2 packets), atomic 3, WRITE 4
+  task automatic retx_read_waits_for_response();
+    int failed_before;
+    int jobs_before;
+    int frees_before;
+    failed_before = failed;
+    $display("tb_retx: retx_read_waits_for_response");
+    fresh_qp(24'hFF_FFFE);
+    post_message(2);
+    post_message(1);
+    post_message(2);
+    post_message(1);
+    post_message(1);
+    for (int i = 0; i < 7; i++) send_packet();
+    model_open[2] = 1'b1;
+    model_open[5] = 1'b1;
+
+    // A selective NAK of the READ's PSN asks the table, not the scheduler
+    jobs_before = jobs_seen;
+    send_ack(SYN_NAK_SEL, 2, psn_of(2));
+    repeat (12) @(negedge clk);
+    check(jobs_seen == jobs_before, "no job for an open READ");
+    check(lookup_seqs.size() == 1 && lookup_seqs[0] == 2, "lookup of the NAKed READ");
+
+    // Everything acknowledged, the walker stops at the READ and does not spin
+    send_ack(SYN_ACK, 7);
+    run_turns(20);
+    repeat (20) @(negedge clk);
+    check(expect_cpl == 1, $sformatf("only WQE 0 complete, %0d", expect_cpl));
+    check(req.oldest_psn == psn_of(2), "oldest PSN held at the READ");
+    check(!req.retx_active, "blocked walker leaves the QP idle");
+
+    // The timer stays armed and its timeout looks the READ up
+    tick = req.deadline + 1;
+    frees_before = timer_frees;
+    timer_expiry();
+    run_turns(20);
+    repeat (30) @(negedge clk);
+    check(timer_frees == frees_before && req.timer_valid, "timer kept for the open READ");
+    check(req.retry_count == 8'd1, "timeout counted as a retry");
+    check(lookup_seqs.size() == 2 && lookup_seqs[1] == 2, "timeout looks up the open READ");
+    check(jobs_seen == jobs_before, "timeout resends no acknowledged PSN");
+
+    // The READ retires, and WQEs 1 and 2 complete behind it
+    retire_request(2, CQS_OK);
+    run_turns(20);
+    repeat (30) @(negedge clk);
+    check(expect_cpl == 3, $sformatf("WQEs up to the atomic complete, %0d", expect_cpl));
+    check(req.oldest_psn == psn_of(5), "oldest PSN held at the atomic");
+
+    // The atomic fails its placement: it completes with the error, the rest flushed
+    flush_expected = 1'b1;
+    flush_ok_end = 3;
+    flush_status = CQS_LOCAL_ACCESS;
+    model_error = 1'b1;
+    retire_request(5, CQS_LOCAL_ACCESS);
+    repeat (200) @(negedge clk);
+    check(req.error, "failed atomic moves the QP to error");
+    check(last_pa_status == CQS_LOCAL_ACCESS, "placement error sent to pipeline A");
+    check(expect_cpl == SQ_PRODUCER, $sformatf("flushed up to the producer, %0d", expect_cpl));
+    report_case("retx_read_waits_for_response", failed_before);
+  endtask
+
+  // The ACK covering a READ and an atomic is lost while both responses arrive
+  task automatic retx_lost_ack_after_read_responses();
+    int failed_before;
+    failed_before = failed;
+    $display("tb_retx: retx_lost_ack_after_read_responses");
+    fresh_qp(24'h50_0000);
+    post_message(3);
+    post_message(1);
+    post_message(1);
+    for (int i = 0; i < 5; i++) send_packet();
+    model_open[3] = 1'b1;
+    model_open[4] = 1'b1;
+    exec_op(PB_RX, '0, response_event(3, 1'b0));
+    exec_op(PB_RX, '0, response_event(4, 1'b1));
+    model_acked = 5;
+    check(req.acked_psn == psn_of(5), "responses acknowledge their PSNs");
+    retire_request(3, CQS_OK);
+    retire_request(4, CQS_OK);
+    run_turns(40);
+    repeat (40) @(negedge clk);
+    check(expect_cpl == 3, $sformatf("every WQE complete, %0d", expect_cpl));
+    check(!req.error && req.oldest_psn == req.next_psn, "QP done without error");
+    tick = req.deadline + 1;
+    timer_expiry();
+    repeat (30) @(negedge clk);
+    check(!req.timer_valid && req.retry_count == 0, "timer freed, no retry");
+    report_case("retx_lost_ack_after_read_responses", failed_before);
+  endtask
+
   task automatic retx_job_latency();
     int failed_before;
     range_t r[$];
@@ -1301,7 +1480,8 @@ module tb_retx;
     retx_pool_exhausted();
     retx_ready_reserve();
     retx_job_latency();
-    $display("tb_retx: retx_lost_ack_after_read_responses not built, no READ table");
+    retx_read_waits_for_response();
+    retx_lost_ack_after_read_responses();
 
     $display("tb_retx: counters ack %0d nak %0d stale %0d retx %0d timeouts %0d", stat_count[0],
              stat_count[1], stat_count[3], stat_count[5], stat_count[6]);
