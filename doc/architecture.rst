@@ -307,10 +307,14 @@ pipeline is carried to the other by an error event.
      - 2
      - ``gdr_rsp_seq``
      - ``PB_ERROR``
+   * - B
+     - 3
+     - ``gdr_retx``, from the outstanding-request table
+     - ``PB_RDREQ``
 
 Pipeline B's execute stage is shared. ``gdr_send_sched`` answers
 ``PB_SEND`` and ``PB_SQ_DB``, and ``gdr_retx`` answers ``PB_RX``,
-``PB_RETX``, ``PB_CONFIRM``, ``PB_TIMER`` and ``PB_ERROR``. After every
+``PB_RETX``, ``PB_CONFIRM``, ``PB_TIMER``, ``PB_ERROR`` and ``PB_RDREQ``. After every
 pipeline B write the cache shows the slot, the QPN and the REQ value
 written, from which the scheduler keeps its ready set.
 
@@ -579,8 +583,10 @@ an issued operation.
 
 ``oldest_psn``, ``oldest_start`` and ``oldest_wqe`` are kept up to date by a
 completion walker inside ``gdr_retx`` rather than by a search. Every
-``PB_RX``, ``PB_RETX``, ``PB_CONFIRM`` and ``PB_TIMER`` operation of the QP
-advances ``oldest_psn`` toward ``acked_psn`` by up to four PSNs. The walk
+``PB_RX``, ``PB_RETX``, ``PB_CONFIRM``, ``PB_TIMER`` and ``PB_RDREQ`` operation
+of the QP advances ``oldest_psn`` toward ``acked_psn`` by up to four PSNs, and
+never past an open READ or atomic (`Acknowledgment of READ and atomic
+requests`_). The walk
 stops at the first message start it crosses, which completes the WQE
 before it, so one operation issues at most one completion request.
 ``retx_active`` stays set while a walk is pending, so the scheduler keeps
@@ -870,30 +876,93 @@ re-request needs no new PSN and no window space. For an atomic the one
 range is the atomic itself. A walk stops when its entry retires, fails or
 is killed meanwhile.
 
+A queued placement whose entry was killed meanwhile leaves the table as a
+drop, which frees its cells and writes nothing, so nothing lands after its
+QP entered the error state. The entry's count of writes outstanding drops
+with it, because no done comes back.
+
+Placement of responses
+----------------------
+
+``gdr_placement`` takes the table's requests beside the cache's drops and
+places them without a placement ticket. A READ response is translated with
+its ``lkey`` and the ``local_write`` right, split at the 4 KB page boundary
+and written from its cells like a WRITE. An atomic result is written as 8
+bytes from ``orig``, little endian at the WQE's ``laddr``, and the cells of
+its response are only freed. Every placed request returns exactly one done
+(``place_rdreq_done``) with its entry and status, which is OK or the status
+of the first of its pieces that failed translation or its write. A failure
+raises no QP error in placement, because the table fails the request and
+its report carries the status.
+
+Acknowledgment of READ and atomic requests
+------------------------------------------
+
+A READ or atomic request is open from the moment the scheduler takes its
+entry until the entry retires or is killed. ``gdr_retx`` probes the table in
+its execute stage with the QP, ``oldest_psn``, the PSN a job would resend
+and the new ``acked_psn``, and the table compares all 64 entries at once.
+
+.. list-table:: Probe answer
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``block[k]``
+     - PSN ``oldest_psn`` + ``k`` (``k`` from 0 to 3) is an open request
+   * - ``job``
+     - The PSN of the retransmission job is an open request
+   * - ``below``
+     - An open request lies between ``oldest_psn`` and the new ``acked_psn``
+   * - ``any``
+     - The QP has an open request
+
+The completion walker stops at an open request, so ``oldest_psn`` is the
+earlier of the cumulative ACK and the oldest open READ or atomic. A blocked
+walker does not keep ``retx_active`` set. The retiring entry's report enters
+pipeline B as ``PB_RDREQ`` (aux bits 23:0 the PSN, bits 39:32 the status),
+which walks the QP on and completes the WQEs behind the request in order.
+A report with a failed status moves the QP to error with that status, and
+the flush gives it to the failed request's WQE.
+
+The window is measured from ``oldest_psn``, so an open request also holds
+the send window, and the scheduler's atomic window can read ``oldest_psn``
+directly. Atomic ``k`` has its complete, written response once
+``oldest_psn`` has passed its PSN.
+
+A whole READ or atomic response with good CRC and MAC status acknowledges
+its request's PSN and every PSN before it, as an ACK would, so a lost ACK
+never leaves a READ with all its data to time out. Only ACKs move
+``acked_psn`` while the QP holds a retransmission bitmap, because they also
+clear the marks it passes. Every response of the QP also moves the
+deadline on, so a long READ whose data still flows does not time out.
+
+The timer stays armed while the QP has an open request. A timeout that
+finds one among the four PSNs from ``oldest_psn`` asks the table to look it
+up (``retx_rdreq_lookup``), and the table re-requests its missing ranges. A
+retransmission job or a selective NAK for the PSN of an open request does
+the same instead of resending the request. When the QP enters the error
+state with an open request below ``acked_psn``, the flush counts from
+``oldest_psn``, so only WQEs before the first open request complete OK.
+
 Connection in this version
 --------------------------
 
-The table is wired on the response side only. ``gdr_retx`` forwards every
-READ and atomic response and every QP error, and the table's placement
-requests reach ``gdr_placement`` as drops. The scheduler takes no entry,
-so every response finds none and is dropped. The following steps are
-planned and not built:
+The table is wired to ``gdr_retx`` and ``gdr_placement``. The scheduler
+takes no entry yet, so every response finds none and is dropped. The
+following steps are planned and not built:
 
 * ``gdr_sched_exec`` takes the offered entry in the ``PB_SEND`` execute, as
   it takes a timer entry, and waits while none is offered. It splits a READ
-  at 256 MTUs, sets the request's PSN bit in a ring of incomplete READ and
-  atomic requests in REQ bytes 96 to 127, and keeps bits 7:0 of the PSNs of
-  the last four atomics, so that atomic ``k + 4`` waits until the oldest
-  unacknowledged PSN has passed atomic ``k``.
+  at 256 MTUs and keeps bits 7:0 of the PSNs of the last four atomics, so
+  that atomic ``k + 4`` waits until ``oldest_psn`` has passed atomic ``k``.
+  The table's probe replaces the ring of incomplete requests once planned
+  for REQ bytes 96 to 127.
+* The scheduler sends each range of ``rdreq_sched_range`` as a READ request
+  under the original PSN and tag.
 * The transmit side builds the READ request or atomic without payload and
   writes the entry's local target.
-* In ``gdr_retx`` a response acknowledges the PSNs before its request, the
-  completion walker stops at a set ring bit, a report clears the bit, and a
-  timeout or a retransmission of a READ or atomic PSN looks the request up
-  instead of resending it.
-* ``gdr_placement`` places the table's requests without a placement ticket,
-  translates them with ``local_write``, writes atomic results from the
-  request, and returns one done per request with its status.
 * The completion run writes the WQE opcode into the entry of a READ or
   atomic that completes OK. The run does not read WQE opcodes today, so it
   needs them from the scheduler or the table's report.
@@ -1036,7 +1105,19 @@ receiver always accepts or the timing is fixed.
      - No ready, the QP entered the error state
    * - ``rdreq_place_req``
      - ``ort_place_t``
-     - Drops only in this version
+     - READ responses and atomic results, placed without a ticket
+   * - ``place_rdreq_done``
+     - entry, status
+     - No ready, one per placed request
+   * - ``retx_rdreq_probe`` / ``rdreq_retx_probe``
+     - ``ort_probe_t`` / ``ort_probe_hit_t``
+     - Answered in the same cycle
+   * - ``retx_rdreq_lookup``
+     - ``ort_lookup_t``
+     - Open request to send again by its missing ranges
+   * - ``rdreq_retx_report``
+     - ``ort_report_t``
+     - Retired request, into pipeline B as ``PB_RDREQ``
 
 .. list-table:: Transmit side
    :header-rows: 1

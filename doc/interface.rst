@@ -2212,9 +2212,10 @@ on the first hole) and the oldest unacknowledged PSN.
    * - READ or atomic response
      - Acknowledges every PSN before the request's PSN, because the
        responder executes a request only at ``epsn``. The acknowledged PSN
-       moves past the request on its first response, and the oldest
-       unacknowledged PSN stays at the request until its response is
-       complete.
+       moves past the request on its first whole response with a good CRC,
+       and the oldest unacknowledged PSN stays at the request until its
+       response is complete. While the QP holds a retransmission bitmap,
+       only ACKs move the acknowledged PSN.
 
 An ACK whose ``cum_psn`` + 1 is after the next PSN acknowledges packets
 never sent and is dropped and counted in RX_STALE, as is an ACK with an

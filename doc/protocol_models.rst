@@ -316,7 +316,8 @@ given. The switch column names the rule switch that brings it back.
        ACK, and the retry limit moves the QP to error. Drop that ACK and check
        that the QP completes without error.
      - ``RESPONSE_ACKS_EARLIER_PSNS``
-     - not built yet
+     - Requester side passes in the retransmission unit testbench, two-engine
+       test not built yet
    * - ``rsp_sel_nak_storm_msg_end``
      - A message end behind a hole cannot get a record, and every resend of it
        draws another selective NAK, so the link never goes quiet. Hold the

@@ -479,6 +479,28 @@ model that keeps its own marks and pool count.
      - With the job queue held, the execute stage stays ready until the
        queue reaches its reserve limit
      - Passes
+   * - ``retx_read_waits_for_response``
+     - A READ and an atomic between WRITEs are held open by a bench model of
+       the request table. A selective NAK of the READ's PSN and a timeout
+       look it up instead of resending, the walker stops at the READ with
+       everything acknowledged and leaves the QP idle, the timer stays
+       armed, the READ's report completes the WQEs behind it in order, and
+       the atomic's failed report gives its WQE the status and flushes the
+       rest
+     - Passes
+   * - ``retx_lost_ack_after_read_responses``
+     - The ACK covering a READ and an atomic is lost while both whole
+       responses arrive. The responses acknowledge their PSNs, every WQE
+       completes once both retire, and the timer is freed with no retry
+     - Passes
+
+The request table testbench (``dv/unit/read_req``) drives ``gdr_read_req``
+with random READ and atomic requests on six QPs, responses in any order,
+duplicates, stale generations, bad CRCs, lookups, kills and placement
+errors, and checks its placement requests, reports and re-requested ranges
+against a reference model. Every cycle it also probes a random QP and
+checks the probe answer against the model's open requests. A placement of
+a killed request may leave as a drop, and then no done is expected for it.
 
 The scheduler testbench (``dv/unit/send_sched``) models the retransmission
 unit's broadcast of the acknowledged PSN. Its case "retransmission
