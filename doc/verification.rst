@@ -502,6 +502,18 @@ against a reference model. Every cycle it also probes a random QP and
 checks the probe answer against the model's open requests. A placement of
 a killed request may leave as a drop, and then no done is expected for it.
 
+The placement testbench (``dv/unit/placement``) sends ``gdr_placement`` 600
+requests of the table: READ responses of 1 byte to 4 KB at any cell offset
+and host address, many across a 4 KB page, atomic results at aligned and
+unaligned addresses, stale responses to drop, and one request in ten under
+a key that fails translation. Its models answer translations in order,
+take write data only behind its request and answer writes after 2 to 40
+cycles under random backpressure. It checks every placed byte in host
+memory, one done per placed request in order with OK or local access
+error, that every cell is freed exactly once, and that no placement ticket
+or QP error comes from these requests. The WRITE path through the same
+unit is covered by the two-engine tests.
+
 The scheduler testbench (``dv/unit/send_sched``) models the retransmission
 unit's broadcast of the acknowledged PSN. Its case "retransmission
 acknowledged at the framer" holds the framer's retransmission port, lets a

@@ -21,37 +21,37 @@ module tb_read_req;
   );
 
   // DUT ports
-  logic                     offer_valid;
-  logic        [RTAG_W-1:0] offer_tag;
-  logic                     alloc_valid;
-  ort_alloc_t               alloc;
-  logic                     target_valid;
-  ort_target_t              target;
-  logic                     event_valid;
-  logic                     event_ready;
-  ort_event_t               event_in;
-  logic                     lookup_valid;
-  logic                     lookup_ready;
-  ort_lookup_t              lookup;
-  logic                     kill_valid;
-  logic        [ QPN_W-1:0] kill_qpn;
-  ort_probe_t               probe;
-  ort_probe_hit_t           probe_hit;
-  logic                     place_valid;
-  logic                     place_ready;
-  ort_place_t               place;
-  logic                     done_valid;
-  logic        [ ORT_W-1:0] done_entry;
-  logic        [       7:0] done_status;
-  logic                     report_valid;
-  logic                     report_ready;
-  ort_report_t              report;
-  logic                     range_valid;
-  logic                     range_ready;
-  ort_range_t               range;
-  logic                     stale;
-  logic        [   ORT_W:0] free_count;
-  logic                     init_done;
+  logic                        offer_valid;
+  logic           [RTAG_W-1:0] offer_tag;
+  logic                        alloc_valid;
+  ort_alloc_t                  alloc;
+  logic                        target_valid;
+  ort_target_t                 target;
+  logic                        event_valid;
+  logic                        event_ready;
+  ort_event_t                  event_in;
+  logic                        lookup_valid;
+  logic                        lookup_ready;
+  ort_lookup_t                 lookup;
+  logic                        kill_valid;
+  logic           [ QPN_W-1:0] kill_qpn;
+  ort_probe_t                  probe;
+  ort_probe_hit_t              probe_hit;
+  logic                        place_valid;
+  logic                        place_ready;
+  ort_place_t                  place;
+  logic                        done_valid;
+  logic           [ ORT_W-1:0] done_entry;
+  logic           [       7:0] done_status;
+  logic                        report_valid;
+  logic                        report_ready;
+  ort_report_t                 report;
+  logic                        range_valid;
+  logic                        range_ready;
+  ort_range_t                  range;
+  logic                        stale;
+  logic           [   ORT_W:0] free_count;
+  logic                        init_done;
 
   gdr_read_req u_dut (
       .clk                     (clk),
@@ -543,10 +543,12 @@ module tb_read_req;
       end
       foreach (requests[i]) begin
         if (requests[i].qpn == requests[pick].qpn && !requests[i].killed &&
-            !requests[i].reported && psn_distance(requests[i].psn, probe.base) > span)
+            !requests[i].reported && psn_distance(
+                requests[i].psn, probe.base
+            ) > span)
           span = psn_distance(requests[i].psn, probe.base);
       end
-      probe.job = probe.base + PSN_W'($urandom_range(0, 8));
+      probe.job   = probe.base + PSN_W'($urandom_range(0, 8));
       probe.acked = probe.base + PSN_W'($urandom_range(0, 8));
       #1;
       must = '0;
@@ -564,25 +566,30 @@ module tb_read_req;
         for (int k = 0; k < PROBE_PSNS; k++) begin
           if (d == k) begin
             must.block[k] |= sure;
-            may.block[k]  |= maybe;
+            may.block[k] |= maybe;
           end
         end
         if (d == psn_distance(int'(probe.job), probe.base)) begin
           must.job |= sure;
-          may.job  |= maybe;
+          may.job |= maybe;
         end
         if (d < psn_distance(int'(probe.acked), probe.base)) begin
           must.below |= sure;
-          may.below  |= maybe;
+          may.below |= maybe;
         end
         must.any |= sure;
-        may.any  |= maybe;
+        may.any |= maybe;
       end
       if (span < 256) begin
         probe_checks++;
         check((must & ~probe_hit) == '0 && (probe_hit & ~may) == '0, $sformatf(
               "probe of QPN %0d base %0d: %b, model at least %b, at most %b",
-              probe.qpn, probe.base, probe_hit, must, may));
+              probe.qpn,
+              probe.base,
+              probe_hit,
+              must,
+              may
+              ));
       end
     end
   end

@@ -220,7 +220,7 @@ module tb_retx;
   // response is not complete
   // ---------------------------------------------------------------------
 
-  bit     model_open[longint];
+  bit     model_open [longint];
   longint lookup_seqs[$];
 
   function automatic ort_probe_hit_t probe_answer(ort_probe_t p);
@@ -230,7 +230,7 @@ module tb_retx;
     foreach (model_open[s]) begin
       longint base_seq;
       base_seq = seq_of(p.base);
-      hit.any = 1'b1;
+      hit.any  = 1'b1;
       for (int k = 0; k < PROBE_PSNS; k++) if (s == base_seq + k) hit.block[k] = 1'b1;
       if (s == seq_of(p.job)) hit.job = 1'b1;
       if (s >= base_seq && s < seq_of(p.acked)) hit.below = 1'b1;
@@ -1337,7 +1337,7 @@ module tb_retx;
     model_open[5] = 1'b1;
 
     // A selective NAK of the READ's PSN asks the table, not the scheduler
-    jobs_before = jobs_seen;
+    jobs_before   = jobs_seen;
     send_ack(SYN_NAK_SEL, 2, psn_of(2));
     repeat (12) @(negedge clk);
     check(jobs_seen == jobs_before, "no job for an open READ");

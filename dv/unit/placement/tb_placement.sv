@@ -1,0 +1,398 @@
+// Placement testbench for the request table's requests
+
+module tb_placement;
+  import gdr_pkg::*;
+  import gdr_read_req_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int REQUESTS = 600;
+  localparam int XLATE_LATENCY = 6;
+  localparam logic [KEY_W-1:0] BAD_KEY = KEY_W'(32'hDEAD_0001);
+  localparam logic [ADDR_W-1:0] HOST_OFFSET = ADDR_W'(64'h0000_0010_0000_0000);
+
+  logic   clk;
+  longint cycle;
+  logic   rst_n;
+
+  tb_clock #(
+      .NAME           ("tb_placement"),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
+
+  // DUT ports
+  logic                            rspseq_valid;
+  logic                            rspseq_ready;
+  gdr_place_req_t                  rspseq_req;
+  logic                            drop_valid;
+  logic                            drop_ready;
+  gdr_place_req_t                  drop_req;
+  logic                            rdreq_valid;
+  logic                            rdreq_ready;
+  ort_place_t                      rdreq_req;
+  logic                            done_valid;
+  logic             [   ORT_W-1:0] done_entry;
+  logic             [         7:0] done_status;
+  gdr_rx_progress_t                progress;
+  logic                            rd_valid;
+  logic             [  CELL_W-1:0] rd_cell;
+  logic                            rd_data_valid;
+  logic             [  DATA_W-1:0] rd_data;
+  logic             [  CELL_W-1:0] rd_next;
+  logic                            free_valid;
+  logic             [  CELL_W-1:0] free_cell;
+  logic                            xlate_valid;
+  logic                            xlate_ready;
+  gdr_xlate_req_t                  xlate;
+  logic                            xlate_rsp_valid;
+  gdr_xlate_rsp_t                  xlate_rsp;
+  logic                            aw_valid;
+  logic                            aw_ready;
+  gdr_dma_req_t                    aw;
+  logic                            w_valid;
+  logic                            w_ready;
+  gdr_dma_wdata_t                  w;
+  logic                            wr_done_valid;
+  logic                            wr_done_err;
+  logic             [TICKET_W-1:0] done_ticket;
+  logic                            err_valid;
+  logic                            err_ready;
+  gdr_pa_op_t                      err;
+
+  gdr_placement u_dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .rspseq_place_req_valid   (rspseq_valid),
+      .rspseq_place_req_ready   (rspseq_ready),
+      .rspseq_place_req         (rspseq_req),
+      .ctx_place_drop_valid     (drop_valid),
+      .ctx_place_drop_ready     (drop_ready),
+      .ctx_place_drop           (drop_req),
+      .rdreq_place_req_valid    (rdreq_valid),
+      .rdreq_place_req_ready    (rdreq_ready),
+      .rdreq_place_req          (rdreq_req),
+      .place_rdreq_done_valid   (done_valid),
+      .place_rdreq_done_entry   (done_entry),
+      .place_rdreq_done_status  (done_status),
+      .parser_place_progress    (progress),
+      .place_rxbuf_rd_valid     (rd_valid),
+      .place_rxbuf_rd_cell      (rd_cell),
+      .rxbuf_place_rd_data_valid(rd_data_valid),
+      .rxbuf_place_rd_data      (rd_data),
+      .rxbuf_place_rd_next      (rd_next),
+      .place_rxbuf_free_valid   (free_valid),
+      .place_rxbuf_free_cell    (free_cell),
+      .place_mpt_xlate_req_valid(xlate_valid),
+      .place_mpt_xlate_req_ready(xlate_ready),
+      .place_mpt_xlate_req      (xlate),
+      .mpt_place_xlate_rsp_valid(xlate_rsp_valid),
+      .mpt_place_xlate_rsp      (xlate_rsp),
+      .place_dma_wr_req_valid   (aw_valid),
+      .place_dma_wr_req_ready   (aw_ready),
+      .place_dma_wr_req         (aw),
+      .place_dma_wr_data_valid  (w_valid),
+      .place_dma_wr_data_ready  (w_ready),
+      .place_dma_wr_data        (w),
+      .dma_place_wr_done_valid  (wr_done_valid),
+      .dma_place_wr_done_err    (wr_done_err),
+      .place_done_ticket        (done_ticket),
+      .place_ctx_err_valid      (err_valid),
+      .place_ctx_err_ready      (err_ready),
+      .place_ctx_err            (err)
+  );
+
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("tb_placement: FAIL at cycle %0d: %s", cycle, what);
+      if (failed > 20) $fatal(1, "tb_placement: too many failures");
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Receive buffer model: cells with their links, each freed exactly once
+  // ---------------------------------------------------------------------
+
+  logic [DATA_W-1:0] cell_data      [1024];
+  logic [CELL_W-1:0] cell_next      [1024];
+  bit                cell_used      [1024];
+  int                cells_held = 0;
+
+  always @(posedge clk) begin
+    rd_data_valid <= rst_n && rd_valid;
+    if (rd_valid) begin
+      check(cell_used[rd_cell], $sformatf("read of free cell %0d", rd_cell));
+      rd_data <= cell_data[rd_cell];
+      rd_next <= cell_next[rd_cell];
+    end
+    if (rst_n && free_valid) begin
+      check(cell_used[free_cell], $sformatf("cell %0d freed twice", free_cell));
+      cell_used[free_cell] = 1'b0;
+      cells_held--;
+    end
+  end
+
+  // Chain a payload into cells, the first byte at pay_offset of the head cell
+  task automatic make_chain(byte unsigned payload[$], int pay_offset, output int head);
+    int cells;
+    int prev;
+    cells = (payload.size() == 0) ? 1 : (pay_offset + payload.size() + 63) / 64;
+    prev  = -1;
+    head  = -1;
+    for (int c = 0; c < cells; c++) begin
+      int cell_index;
+      cell_index = $urandom_range(0, 1023);
+      while (cell_used[cell_index]) cell_index = (cell_index + 1) % 1024;
+      cell_used[cell_index] = 1'b1;
+      cells_held++;
+      cell_data[cell_index] = {16{$urandom}};
+      for (int lane = 0; lane < 64; lane++) begin
+        int index;
+        index = c * 64 + lane - pay_offset;
+        if (index >= 0 && index < payload.size()) cell_data[cell_index][lane*8+:8] = payload[index];
+      end
+      if (prev < 0) head = cell_index;
+      else cell_next[prev] = CELL_W'(cell_index);
+      prev = cell_index;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Translation model: in order after a fixed delay, one key always fails
+  // ---------------------------------------------------------------------
+
+  gdr_xlate_rsp_t xlate_queue[$];
+  longint         xlate_due  [$];
+
+  always @(posedge clk) begin
+    xlate_rsp_valid <= 1'b0;
+    if (rst_n && xlate_valid && xlate_ready) begin
+      gdr_xlate_rsp_t r;
+      check(xlate.access == ACC_LOCAL_WRITE, "responses translate with local_write");
+      r.status = (xlate.key == BAD_KEY) ? XS_KEY : XS_OK;
+      r.paddr  = xlate.vaddr + HOST_OFFSET;
+      xlate_queue.push_back(r);
+      xlate_due.push_back(cycle + XLATE_LATENCY);
+    end
+    if (xlate_queue.size() != 0 && xlate_due[0] <= cycle) begin
+      xlate_rsp_valid <= 1'b1;
+      xlate_rsp <= xlate_queue.pop_front();
+      void'(xlate_due.pop_front());
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // DMA model: writes land in host memory, each answered after a delay
+  // ---------------------------------------------------------------------
+
+  byte unsigned host    [longint];
+  gdr_dma_req_t aw_queue[$];
+  int           w_beat;
+  longint       wr_due  [$];
+
+  always @(posedge clk) begin
+    wr_done_valid <= 1'b0;
+    wr_done_err   <= 1'b0;
+    if (rst_n && aw_valid && aw_ready) aw_queue.push_back(aw);
+    if (rst_n && w_valid && w_ready) begin
+      gdr_dma_req_t a;
+      longint base;
+      check(aw_queue.size() != 0, "write data before its request");
+      a = aw_queue[0];
+      base = longint'({a.addr[ADDR_W-1:6], 6'd0}) + longint'(w_beat) * 64;
+      for (int lane = 0; lane < 64; lane++) begin
+        if (w.strb[lane]) begin
+          longint at;
+          at = base + lane;
+          check(at >= longint'(a.addr) && at < longint'(a.addr) + longint'(a.len), $sformatf(
+                "byte %h outside the write at %h of %0d", at, a.addr, a.len));
+          host[at] = w.data[lane*8+:8];
+        end
+      end
+      w_beat++;
+      if (w.last) begin
+        void'(aw_queue.pop_front());
+        w_beat = 0;
+        wr_due.push_back(cycle + longint'($urandom_range(2, 40)));
+      end
+    end
+    if (wr_due.size() != 0 && wr_due[0] <= cycle) begin
+      wr_done_valid <= 1'b1;
+      void'(wr_due.pop_front());
+    end
+  end
+
+  // Random backpressure. Write data is taken only behind its request, as the
+  // DMA unit does.
+  always @(negedge clk) begin
+    xlate_ready <= ($urandom % 4) != 0;
+    aw_ready <= ($urandom % 3) != 0;
+    w_ready <= (($urandom % 3) != 0) && (aw_queue.size() != 0);
+    err_ready <= 1'b1;
+  end
+
+  // ---------------------------------------------------------------------
+  // Requests and their expected results
+  // ---------------------------------------------------------------------
+
+  typedef struct {
+    int           entry;
+    bit           placed;
+    logic [7:0]   status;
+    longint       vaddr;
+    byte unsigned bytes[$];
+  } expect_t;
+
+  expect_t expects   [$];
+  expect_t done_order[$];
+  int      dones = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && done_valid) begin
+      expect_t e;
+      dones++;
+      check(done_order.size() != 0, "done with no placed request");
+      if (done_order.size() != 0) begin
+        e = done_order.pop_front();
+        check(int'(done_entry) == e.entry && done_status == e.status, $sformatf(
+              "done of entry %0d status %0d, expected entry %0d status %0d",
+              done_entry,
+              done_status,
+              e.entry,
+              e.status
+              ));
+      end
+    end
+    if (rst_n) begin
+      check(!err_valid, "a failed response raises no QP error in placement");
+      check(done_ticket == '0, "no placement ticket retires");
+    end
+  end
+
+  task automatic send(ort_place_t p);
+    @(negedge clk);
+    rdreq_valid = 1'b1;
+    rdreq_req   = p;
+    @(posedge clk);
+    while (!rdreq_ready) @(posedge clk);
+    @(negedge clk);
+    rdreq_valid = 1'b0;
+  endtask
+
+  task automatic one_request(int index);
+    ort_place_t   p;
+    expect_t      e;
+    byte unsigned payload[$];
+    int           kind;
+    int           head;
+    int           offset;
+    int           len;
+    bit           bad;
+    kind = $urandom_range(0, 9);
+    bad = ($urandom_range(0, 9) == 0);
+    offset = $urandom_range(0, 63);
+    p = '0;
+    p.qpn = QPN_W'($urandom_range(0, 15));
+    p.entry = ORT_W'(index % ORT_ENTRIES);
+    p.key = bad ? BAD_KEY : KEY_W'($urandom);
+    p.pd = PD_W'($urandom);
+    e.entry = index % ORT_ENTRIES;
+    e.vaddr = 64'h0000_0100_0000_0000 + longint'(index) * 64'h4000 +
+        longint'($urandom_range(0, 4095));
+    e.bytes = {};
+    if (kind < 6) begin
+      // READ response of 1 byte to 4 KB, often across a page
+      len = (kind == 0) ? $urandom_range(1, 64) : $urandom_range(1, 4096);
+      for (int i = 0; i < len; i++) payload.push_back(8'($urandom));
+      p.kind = PL_PLACE;
+      p.pay_len = PLEN_W'(len);
+      e.placed = 1;
+      e.bytes = payload;
+    end else if (kind < 9) begin
+      // Atomic result, 8-byte aligned but for one in four
+      logic [63:0] orig;
+      orig = {$urandom, $urandom};
+      if (kind != 8) e.vaddr = e.vaddr & ~longint'(7);
+      p.kind = PL_PLACE;
+      p.atomic = 1'b1;
+      p.data = orig;
+      p.pay_len = '0;
+      e.placed = 1;
+      for (int i = 0; i < 8; i++) e.bytes.push_back(orig[i*8+:8]);
+    end else begin
+      // Stale response, cells freed only
+      len = $urandom_range(0, 2000);
+      for (int i = 0; i < len; i++) payload.push_back(8'($urandom));
+      p.kind = PL_DROP;
+      p.pay_len = PLEN_W'(len);
+      e.placed = 0;
+    end
+    make_chain(payload, offset, head);
+    p.head_cell = CELL_W'(head);
+    p.pay_offset = 6'(offset);
+    p.vaddr = ADDR_W'(e.vaddr);
+    e.status = (e.placed && bad && e.bytes.size() != 0) ? 8'(CQS_LOCAL_ACCESS) : 8'(CQS_OK);
+    if (bad) e.bytes = {};
+    expects.push_back(e);
+    if (e.placed) done_order.push_back(e);
+    send(p);
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    rspseq_valid = 1'b0;
+    rspseq_req = '0;
+    drop_valid = 1'b0;
+    drop_req = '0;
+    rdreq_valid = 1'b0;
+    rdreq_req = '0;
+    progress = '0;
+    progress.done = 1'b1;
+    w_beat = 0;
+    foreach (cell_used[c]) cell_used[c] = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    $display("tb_placement: reset released");
+
+    for (int i = 0; i < REQUESTS; i++) begin
+      one_request(i);
+      if (i % 100 == 99) $display("tb_placement: %0d requests sent", i + 1);
+      if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 30)) @(posedge clk);
+    end
+
+    // Wait for the last done and the last freed cell
+    while ((done_order.size() != 0 || cells_held != 0) && cycle < WATCHDOG_CYCLES - 1000) begin
+      @(posedge clk);
+    end
+    repeat (50) @(posedge clk);
+    check(done_order.size() == 0, $sformatf("%0d dones missing", done_order.size()));
+    check(cells_held == 0, $sformatf("%0d cells never freed", cells_held));
+
+    // Compare host memory with every placed byte
+    foreach (expects[i]) begin
+      int wrong;
+      wrong = 0;
+      foreach (expects[i].bytes[b]) begin
+        longint at;
+        at = expects[i].vaddr + b + longint'(HOST_OFFSET);
+        if (!host.exists(at) || host[at] != expects[i].bytes[b]) wrong++;
+      end
+      check(wrong == 0, $sformatf(
+            "request %0d: %0d of %0d bytes wrong", i, wrong, expects[i].bytes.size()));
+    end
+    check(host.num() == 0 || dones > 0, "dones seen");
+    $display("tb_placement: %0d requests, %0d dones, %0d host bytes written", expects.size(),
+             dones, host.num());
+    $display("tb_placement: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_placement: %0d checks failed", failed);
+    $finish;
+  end
+
+endmodule
