@@ -939,10 +939,11 @@ clear the marks it passes. Every response of the QP also moves the
 deadline on, so a long READ whose data still flows does not time out.
 
 The timer stays armed while the QP has an open request. A timeout that
-finds one among the four PSNs from ``oldest_psn`` asks the table to look it
-up (``retx_rdreq_lookup``), and the table re-requests its missing ranges. A
-retransmission job or a selective NAK for the PSN of an open request does
-the same instead of resending the request. When the QP enters the error
+finds one below ``acked_psn`` among the four PSNs from ``oldest_psn`` asks
+the table to look it up (``retx_rdreq_lookup``), and the table re-requests
+its missing ranges. A retransmission job or a selective NAK for the PSN of
+an open request does the same instead of resending the request, which also
+covers an open request at or above ``acked_psn`` in the timeout's round. When the QP enters the error
 state with an open request below ``acked_psn``, the flush counts from
 ``oldest_psn``, so only WQEs before the first open request complete OK.
 

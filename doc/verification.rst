@@ -493,6 +493,11 @@ model that keeps its own marks and pool count.
        responses arrive. The responses acknowledge their PSNs, every WQE
        completes once both retire, and the timer is freed with no retry
      - Passes
+   * - ``retx_read_request_lost``
+     - A READ request is lost behind an acknowledged WRITE. The timeout's
+       round looks the READ up exactly once and resends nothing, and the
+       READ completes after its response and report
+     - Passes
 
 The request table testbench (``dv/unit/read_req``) drives ``gdr_read_req``
 with random READ and atomic requests on six QPs, responses in any order,

@@ -430,7 +430,11 @@ module gdr_retx_exec
     end
   end
 
-  assign timeout_lookup = timer_timeout && (probe_exec_hit.block != '0);
+  // An open request at or above acked_psn is resent by the timeout's round,
+  // which looks it up in turn
+  assign timeout_lookup = timer_timeout && (probe_exec_hit.block != '0) && gdr_psn_before(
+      timeout_psn, req.acked_psn
+  );
 
   // ---------------------------------------------------------------------
   // Error state

@@ -1382,6 +1382,38 @@ module tb_retx;
     report_case("retx_read_waits_for_response", failed_before);
   endtask
 
+  // A READ request is lost behind an acknowledged WRITE: the timeout's round
+  // looks it up once and resends nothing
+  task automatic retx_read_request_lost();
+    int failed_before;
+    int jobs_before;
+    failed_before = failed;
+    $display("tb_retx: retx_read_request_lost");
+    fresh_qp(24'h60_0000);
+    post_message(1);
+    post_message(1);
+    for (int i = 0; i < 2; i++) send_packet();
+    model_open[1] = 1'b1;
+    send_ack(SYN_ACK, 1);
+    run_turns(10);
+    jobs_before = jobs_seen;
+    tick = req.deadline + 1;
+    timer_expiry();
+    run_turns(20);
+    repeat (30) @(negedge clk);
+    check(jobs_seen == jobs_before, "no job for the lost READ");
+    check(lookup_seqs.size() == 1 && lookup_seqs[0] == 1, $sformatf(
+          "one lookup of the lost READ, %0d", lookup_seqs.size()));
+    check(expect_cpl == 1 && req.oldest_psn == psn_of(1), "WRITE complete, READ open");
+    exec_op(PB_RX, '0, response_event(1, 1'b0));
+    model_acked = 2;
+    retire_request(1, CQS_OK);
+    run_turns(20);
+    repeat (30) @(negedge clk);
+    check(expect_cpl == 2 && req.oldest_psn == req.next_psn, "READ completes on its report");
+    report_case("retx_read_request_lost", failed_before);
+  endtask
+
   // The ACK covering a READ and an atomic is lost while both responses arrive
   task automatic retx_lost_ack_after_read_responses();
     int failed_before;
@@ -1482,6 +1514,7 @@ module tb_retx;
     retx_job_latency();
     retx_read_waits_for_response();
     retx_lost_ack_after_read_responses();
+    retx_read_request_lost();
 
     $display("tb_retx: counters ack %0d nak %0d stale %0d retx %0d timeouts %0d", stat_count[0],
              stat_count[1], stat_count[3], stat_count[5], stat_count[6]);
