@@ -519,6 +519,12 @@ error, that every cell is freed exactly once, and that no placement ticket
 or QP error comes from these requests. The WRITE path through the same
 unit is covered by the two-engine tests.
 
+Two one-line faults were tried by hand on a copy of the RTL, outside the
+drawn mutant table. Rotating every atomic result to lane 0 in
+``gdr_place_mover`` fails the placement bench on its unaligned atomics, and
+letting the completion walker pass open requests in ``gdr_retx_exec`` fails
+``retx_read_waits_for_response``.
+
 The scheduler testbench (``dv/unit/send_sched``) models the retransmission
 unit's broadcast of the acknowledged PSN. Its case "retransmission
 acknowledged at the framer" holds the framer's retransmission port, lets a
