@@ -943,9 +943,16 @@ finds one below ``acked_psn`` among the four PSNs from ``oldest_psn`` asks
 the table to look it up (``retx_rdreq_lookup``), and the table re-requests
 its missing ranges. A retransmission job or a selective NAK for the PSN of
 an open request does the same instead of resending the request, which also
-covers an open request at or above ``acked_psn`` in the timeout's round. When the QP enters the error
-state with an open request below ``acked_psn``, the flush counts from
-``oldest_psn``, so only WQEs before the first open request complete OK.
+covers an open request at or above ``acked_psn`` in the timeout's round.
+
+When the QP enters the error state with an open request below
+``acked_psn``, the flush counts from ``oldest_psn``, so only WQEs before the
+first open request complete OK.
+
+``gdr_retx`` kills the QP's entries when the QP enters the error state, and
+on the next operation of a QP that a MODIFY took out of READY while it still
+has open requests. A QP with a READ in flight has its timer armed, so that
+operation comes at the latest with the timer's expiry.
 
 Connection in this version
 --------------------------
@@ -967,9 +974,7 @@ following steps are planned and not built:
 * The completion run writes the WQE opcode into the entry of a READ or
   atomic that completes OK. The run does not read WQE opcodes today, so it
   needs them from the scheduler or the table's report.
-* A MODIFY that takes the QP out of READY kills its entries as an error
-  does. Today only an error raised in pipeline B or carried to it by a
-  ``PB_ERROR`` event kills them.
+
 
 Memory protection, DMA and completions
 ======================================

@@ -498,6 +498,11 @@ model that keeps its own marks and pool count.
        round looks the READ up exactly once and resends nothing, and the
        READ completes after its response and report
      - Passes
+   * - ``retx_modify_kills_open_requests``
+     - A QP with an open READ is taken out of READY. Its next operation
+       kills the table's entries of the QP, and an operation without open
+       requests kills nothing
+     - Passes
 
 The request table testbench (``dv/unit/read_req``) drives ``gdr_read_req``
 with random READ and atomic requests on six QPs, responses in any order,

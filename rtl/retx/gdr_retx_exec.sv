@@ -411,6 +411,7 @@ module gdr_retx_exec
   logic [      7:0] rdreq_status;
   logic             job_lookup;
   logic             timeout_lookup;
+  logic             rdreq_kill;
   logic [PSN_W-1:0] timeout_psn;
   logic [PSN_W-1:0] error_psn;
 
@@ -418,6 +419,10 @@ module gdr_retx_exec
   assign exec_probe.base = req.oldest_psn;
   assign exec_probe.job = is_retx ? retx_psn : ack.nak_psn;
   assign exec_probe.acked = acked_new;
+
+  // Kill the open requests of a QP that entered the error state, and of one
+  // that a MODIFY took out of READY, on its next operation here
+  assign rdreq_kill = enter_error || (mine && !live && probe_exec_hit.any);
 
   assign rdreq_status = op.aux[RETIRE_STATUS_LSB+:8];
   assign rdreq_fail = is_rdreq && live && (rdreq_status != CQS_OK);
@@ -688,7 +693,7 @@ module gdr_retx_exec
       exec_timer_valid <= timer_free || timer_reinsert || timer_timeout;
       exec_err_valid <= own_error;
       exec_resp_valid <= rx_resp;
-      exec_kill_valid <= enter_error;
+      exec_kill_valid <= rdreq_kill;
       exec_lookup_valid <= job_lookup || timeout_lookup;
       exec_stat_ack_rx <= ack_ok && (ack.syndrome == SYN_ACK);
       exec_stat_nak_rx <= ack_ok && (ack.syndrome != SYN_ACK);
@@ -730,7 +735,7 @@ module gdr_retx_exec
       exec_resp.good <= op.rx.crc_ok && op.rx.mac_ok;
       exec_resp.orig <= op.rx.ext.atomic_resp.orig;
     end
-    if (enter_error) exec_kill_qpn <= op.qpn;
+    if (rdreq_kill) exec_kill_qpn <= op.qpn;
     if (job_lookup || timeout_lookup) begin
       exec_lookup.qpn <= op.qpn;
       exec_lookup.psn <= job_lookup ? exec_probe.job : timeout_psn;

@@ -1382,6 +1382,39 @@ module tb_retx;
     report_case("retx_read_waits_for_response", failed_before);
   endtask
 
+  int kills = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && kill_valid) begin
+      kills++;
+      check(kill_qpn == QPN_W'(QPN), "kill of the bench QP");
+    end
+  end
+
+  // A MODIFY takes a QP with an open READ out of READY: its next operation
+  // kills the table's entries, and an operation without open requests does not
+  task automatic retx_modify_kills_open_requests();
+    int failed_before;
+    int kills_before;
+    failed_before = failed;
+    $display("tb_retx: retx_modify_kills_open_requests");
+    fresh_qp(24'h70_0000);
+    post_message(1);
+    send_packet();
+    model_open[0] = 1'b1;
+    kills_before = kills;
+    cfg.state = QPS_RESET;
+    timer_expiry();
+    repeat (4) @(negedge clk);
+    check(kills == kills_before + 1, "open READ of a QP in RESET killed");
+    model_open.delete();
+    timer_expiry();
+    repeat (4) @(negedge clk);
+    check(kills == kills_before + 1, "no kill without open requests");
+    cfg.state = QPS_READY;
+    report_case("retx_modify_kills_open_requests", failed_before);
+  endtask
+
   // A READ request is lost behind an acknowledged WRITE: the timeout's round
   // looks it up once and resends nothing
   task automatic retx_read_request_lost();
@@ -1515,6 +1548,7 @@ module tb_retx;
     retx_read_waits_for_response();
     retx_lost_ack_after_read_responses();
     retx_read_request_lost();
+    retx_modify_kills_open_requests();
 
     $display("tb_retx: counters ack %0d nak %0d stale %0d retx %0d timeouts %0d", stat_count[0],
              stat_count[1], stat_count[3], stat_count[5], stat_count[6]);
