@@ -574,6 +574,19 @@ move to ``sack_end`` in the execute stage. Only go-back rounds (sequence
 NAK, pool-empty fallback, timeout) step the cursor one PSN per ``PB_RETX``
 turn, and the bitmap stages drop the marked PSNs among them.
 
+An idle round's ``round_end`` is trusted only while ``round_valid`` is set
+and it lies inside the span from ``acked_psn`` to ``next_psn``. The flag is
+clear on a zeroed line and set by the first ACK, so the zero ``round_end``
+of a fresh QP whose first PSN lies just below the wrap never starts a hole
+round at PSN 0 and leaves the holes below it to the timeout.
+
+Every ``PB_RX`` event that is not a READ or atomic response (ACK, NAK, CNP,
+or an event dropped as stale or for the QP state) holds one receive cell
+chain. The execute stage sends it to placement as a drop at its HEAD or
+FULL event, through a queue inside the execute stage's ready budget, and
+``gdr_retx`` takes turns between these drops and the cache's drops on
+placement's drop port. The request table frees the cells of responses.
+
 The execute stage holds its ready low unless the job and completion-run
 queues have room for every operation in the cache pipeline, the bitmap
 stages and the locator, and the search queue has room for every operation
@@ -884,8 +897,8 @@ with it, because no done comes back.
 Placement of responses
 ----------------------
 
-``gdr_placement`` takes the table's requests beside the cache's drops and
-places them without a placement ticket. A READ response is translated with
+``gdr_placement`` takes the table's requests beside the drops that
+``gdr_retx`` merges and places them without a placement ticket. A READ response is translated with
 its ``lkey`` and the ``local_write`` right, split at the 4 KB page boundary
 and written from its cells like a WRITE. An atomic result is written as 8
 bytes from ``orig``, little endian at the WQE's ``laddr``, and the cells of
@@ -1088,9 +1101,10 @@ receiver always accepts or the timing is fixed.
    * - ``rspseq_place_req``
      - ``gdr_place_req_t``
      - Carries the placement ticket
-   * - ``ctx_place_drop``
+   * - ``ctx_retx_drop`` / ``retx_place_drop``
      - ``gdr_place_req_t``
-     - Packets dropped at HEAD, cells freed only
+     - Packets dropped at HEAD, then merged with the cells of ACKs, NAKs,
+       CNPs and stale events, cells freed only
    * - ``rspseq_ackgen_req``
      - ``gdr_ack_req_t``
      - ``now`` sends at once, else coalesces

@@ -68,12 +68,19 @@ module gdr_retx
     output ort_lookup_t    retx_rdreq_lookup,
 
     // Retired requests, sent round pipeline B to walk the QP on
-    input  logic        rdreq_retx_report_valid,
-    output logic        rdreq_retx_report_ready,
-    input  ort_report_t rdreq_retx_report,
-    output logic        retx_ctx_op_valid,
-    input  logic        retx_ctx_op_ready,
-    output gdr_pb_op_t  retx_ctx_op,
+    input  logic           rdreq_retx_report_valid,
+    output logic           rdreq_retx_report_ready,
+    input  ort_report_t    rdreq_retx_report,
+    output logic           retx_ctx_op_valid,
+    input  logic           retx_ctx_op_ready,
+    output gdr_pb_op_t     retx_ctx_op,
+    // Cells of ACKs, NAKs, CNPs and stale events, merged with the cache's drops for placement
+    input  logic           ctx_retx_drop_valid,
+    output logic           ctx_retx_drop_ready,
+    input  gdr_place_req_t ctx_retx_drop,
+    output logic           retx_place_drop_valid,
+    input  logic           retx_place_drop_ready,
+    output gdr_place_req_t retx_place_drop,
 
     // Requester completions
     output logic         retx_cpl_req_valid,
@@ -130,18 +137,21 @@ module gdr_retx
   );
 
   // Execute stage
-  logic                                           exec_post_valid;
-  post_t                                          exec_post;
-  bitmap_op_t                                     exec_bitmap;
-  logic        [gdr_sched_pkg::CONFIRM_TAG_W-1:0] exec_confirm_tag;
-  logic                                           exec_timer_valid;
-  timer_req_t                                     exec_timer;
-  logic                                           exec_err_valid;
-  gdr_pa_op_t                                     exec_err;
-  logic                                           exec_resp_valid;
-  ort_event_t                                     exec_resp;
-  logic                                           exec_lookup_valid;
-  ort_lookup_t                                    exec_lookup;
+  logic                                              holes_exec_busy;
+  logic                                              exec_post_valid;
+  post_t                                             exec_post;
+  bitmap_op_t                                        exec_bitmap;
+  logic           [gdr_sched_pkg::CONFIRM_TAG_W-1:0] exec_confirm_tag;
+  logic                                              exec_timer_valid;
+  timer_req_t                                        exec_timer;
+  logic                                              exec_err_valid;
+  gdr_pa_op_t                                        exec_err;
+  logic                                              exec_resp_valid;
+  ort_event_t                                        exec_resp;
+  logic                                              exec_lookup_valid;
+  ort_lookup_t                                       exec_lookup;
+  logic                                              exec_drop_valid;
+  gdr_place_req_t                                    exec_drop;
 
   gdr_retx_exec u_exec (
       .clk                     (clk),
@@ -150,6 +160,7 @@ module gdr_retx
       .ctx_exec_b              (ctx_exec_b),
       .retx_ctx_req_next       (retx_ctx_req_next),
       .regs_tick_count         (regs_tick_count),
+      .holes_exec_busy         (holes_exec_busy),
       .pool_exec_available     (pool_available),
       .pool_exec_handle        (pool_handle),
       .exec_pool_take          (pool_take),
@@ -171,6 +182,8 @@ module gdr_retx
       .probe_exec_hit          (rdreq_retx_probe),
       .exec_lookup_valid       (exec_lookup_valid),
       .exec_lookup             (exec_lookup),
+      .exec_drop_valid         (exec_drop_valid),
+      .exec_drop               (exec_drop),
       .exec_stat_ack_rx        (retx_regs_ack_rx),
       .exec_stat_nak_rx        (retx_regs_nak_rx),
       .exec_stat_cnp_rx        (retx_regs_cnp_rx),
@@ -240,6 +253,7 @@ module gdr_retx
 
   // Hole expander
   logic  [HOLE_COUNT_W-1:0] holes_count;
+  logic                     holes_active;
   logic                     holes_go;
   logic                     holes_post_valid;
   post_t                    holes_post;
@@ -253,6 +267,7 @@ module gdr_retx
       .bitmap_search      (bitmap_search),
       .bitmap_search_holes(bitmap_search_holes),
       .holes_count        (holes_count),
+      .holes_active       (holes_active),
       .holes_go           (holes_go),
       .holes_post_valid   (holes_post_valid),
       .holes_post         (holes_post)
@@ -267,6 +282,9 @@ module gdr_retx
   gdr_tx_job_t                     locate_job;
   logic                            locate_run_valid;
   cpl_run_t                        locate_run;
+
+  // Searches in the bitmap stages, the queue or the expander
+  assign holes_exec_busy = holes_active || (bitmap_busy_search != '0) || bitmap_search_valid;
 
   assign locate_in_valid = bitmap_post_valid || holes_post_valid;
   assign locate_in = bitmap_post_valid ? bitmap_post : holes_post;
@@ -545,6 +563,58 @@ module gdr_retx
   assign retx_ctx_op_valid = rdreq_retx_report_valid;
   assign rdreq_retx_report_ready = retx_ctx_op_ready;
 
+  // Cells of the other received events
+  logic                         drop_in_ready;
+  logic                         drop_almost_full;
+  logic           [COUNT_W-1:0] drop_count;
+  logic                         unused_drop_status;
+  logic                         own_drop_valid;
+  logic                         own_drop_ready;
+  gdr_place_req_t               own_drop;
+
+  gdr_fifo #(
+      .T    (gdr_place_req_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_drop_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (exec_drop_valid),
+      .in_ready   (drop_in_ready),
+      .in_data    (exec_drop),
+      .out_valid  (own_drop_valid),
+      .out_ready  (own_drop_ready),
+      .out_data   (own_drop),
+      .count      (drop_count),
+      .almost_full(drop_almost_full)
+  );
+
+  assign unused_drop_status = ^{drop_in_ready, drop_almost_full};
+
+  // Take turns with the cache's drops, and keep the offered one until placement takes it
+  logic drop_own_pick;
+  logic drop_hold_q;
+  logic drop_hold_own_q;
+  logic drop_own_last_q;
+
+  assign drop_own_pick = drop_hold_q ? drop_hold_own_q :
+      own_drop_valid && (!ctx_retx_drop_valid || !drop_own_last_q);
+  assign retx_place_drop_valid = own_drop_valid || ctx_retx_drop_valid;
+  assign retx_place_drop = drop_own_pick ? own_drop : ctx_retx_drop;
+  assign own_drop_ready = retx_place_drop_ready && drop_own_pick;
+  assign ctx_retx_drop_ready = retx_place_drop_ready && !drop_own_pick;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_hold_q <= 1'b0;
+      drop_hold_own_q <= 1'b0;
+      drop_own_last_q <= 1'b0;
+    end else begin
+      drop_hold_q <= retx_place_drop_valid && !retx_place_drop_ready;
+      drop_hold_own_q <= drop_own_pick;
+      if (retx_place_drop_valid && retx_place_drop_ready) drop_own_last_q <= drop_own_pick;
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Room for every operation the cache may have issued
   // ---------------------------------------------------------------------
@@ -565,6 +635,7 @@ module gdr_retx
       (SUM_W'(err_count) + SUM_W'(exec_err_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(resp_count) + SUM_W'(exec_resp_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(lookup_count) + SUM_W'(exec_lookup_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
+      (SUM_W'(drop_count) + SUM_W'(exec_drop_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (HOLE_SUM_W'(holes_count) + busy_search <= HOLE_SUM_W'(HOLE_DEPTH - HOLE_FREE_MIN));
 
   // Let the expander use a locator slot the bitmap stages leave free, while the job queue
