@@ -490,6 +490,56 @@ model that keeps its own marks and pool count.
      - With the job queue held, the execute stage stays ready until the
        queue reaches its reserve limit
      - Passes
+   * - ``retx_read_waits_for_response``
+     - A READ and an atomic between WRITEs are held open by a bench model of
+       the request table. A selective NAK of the READ's PSN and a timeout
+       look it up instead of resending, the walker stops at the READ with
+       everything acknowledged and leaves the QP idle, the timer stays
+       armed, the READ's report completes the WQEs behind it in order, and
+       the atomic's failed report gives its WQE the status and flushes the
+       rest
+     - Passes
+   * - ``retx_lost_ack_after_read_responses``
+     - The ACK covering a READ and an atomic is lost while both whole
+       responses arrive. The responses acknowledge their PSNs, every WQE
+       completes once both retire, and the timer is freed with no retry
+     - Passes
+   * - ``retx_read_request_lost``
+     - A READ request is lost behind an acknowledged WRITE. The timeout's
+       round looks the READ up exactly once and resends nothing, and the
+       READ completes after its response and report
+     - Passes
+   * - ``retx_modify_kills_open_requests``
+     - A QP with an open READ is taken out of READY. Its next operation
+       kills the table's entries of the QP, and an operation without open
+       requests kills nothing
+     - Passes
+
+The request table testbench (``dv/unit/read_req``) drives ``gdr_read_req``
+with random READ and atomic requests on six QPs, responses in any order,
+duplicates, stale generations, bad CRCs, lookups, kills and placement
+errors, and checks its placement requests, reports and re-requested ranges
+against a reference model. Every cycle it also probes a random QP and
+checks the probe answer against the model's open requests. A placement of
+a killed request may leave as a drop, and then no done is expected for it.
+
+The placement testbench (``dv/unit/placement``) sends ``gdr_placement`` 600
+requests of the table: READ responses of 1 byte to 4 KB at any cell offset
+and host address, many across a 4 KB page, atomic results at aligned and
+unaligned addresses, stale responses to drop, and one request in ten under
+a key that fails translation. Its models answer translations in order,
+take write data only behind its request and answer writes after 2 to 40
+cycles under random backpressure. It checks every placed byte in host
+memory, one done per placed request in order with OK or local access
+error, that every cell is freed exactly once, and that no placement ticket
+or QP error comes from these requests. The WRITE path through the same
+unit is covered by the two-engine tests.
+
+Two one-line faults were tried by hand on a copy of the RTL, outside the
+drawn mutant table. Rotating every atomic result to lane 0 in
+``gdr_place_mover`` fails the placement bench on its unaligned atomics, and
+letting the completion walker pass open requests in ``gdr_retx_exec`` fails
+``retx_read_waits_for_response``.
 
 The scheduler testbench (``dv/unit/send_sched``) models the retransmission
 unit's broadcast of the acknowledged PSN. Its case "retransmission

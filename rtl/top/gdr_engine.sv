@@ -402,19 +402,26 @@ module gdr_engine
   logic rdreq_place_req_valid;
   logic rdreq_place_req_ready;
   gdr_read_req_pkg::ort_place_t rdreq_place_req;
+  logic place_rdreq_done_valid;
+  logic [ORT_W-1:0] place_rdreq_done_entry;
+  logic [7:0] place_rdreq_done_status;
   logic rdreq_regs_stale;
   logic rdreq_init_done;
-  // The scheduler takes no entry yet, so nothing is offered, reported or
-  // asked again
+  gdr_read_req_pkg::ort_probe_t retx_rdreq_probe;
+  gdr_read_req_pkg::ort_probe_hit_t rdreq_retx_probe;
+  logic retx_rdreq_lookup_valid;
+  logic retx_rdreq_lookup_ready;
+  gdr_read_req_pkg::ort_lookup_t retx_rdreq_lookup;
+  logic rdreq_retx_report_valid;
+  logic rdreq_retx_report_ready;
+  gdr_read_req_pkg::ort_report_t rdreq_retx_report;
+  // The scheduler takes no entry yet, so nothing is offered or asked again
   /* verilator lint_off UNUSEDSIGNAL */
   logic rdreq_sched_alloc_valid;
   logic [RTAG_W-1:0] rdreq_sched_alloc_tag;
-  logic rdreq_retx_report_valid;
-  gdr_read_req_pkg::ort_report_t rdreq_retx_report;
   logic rdreq_sched_range_valid;
   gdr_read_req_pkg::ort_range_t rdreq_sched_range;
   logic [ORT_W:0] rdreq_free_count;
-  logic retx_rdreq_lookup_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Memory protection
@@ -706,6 +713,9 @@ module gdr_engine
       .rdreq_place_req_valid    (rdreq_place_req_valid),
       .rdreq_place_req_ready    (rdreq_place_req_ready),
       .rdreq_place_req          (rdreq_place_req),
+      .place_rdreq_done_valid   (place_rdreq_done_valid),
+      .place_rdreq_done_entry   (place_rdreq_done_entry),
+      .place_rdreq_done_status  (place_rdreq_done_status),
       .parser_place_progress    (parser_place_progress),
       .place_rxbuf_rd_valid     (place_rxbuf_rd_valid),
       .place_rxbuf_rd_cell      (place_rxbuf_rd_cell),
@@ -1273,6 +1283,17 @@ module gdr_engine
       .retx_rdreq_event          (retx_rdreq_event),
       .retx_rdreq_kill_valid     (retx_rdreq_kill_valid),
       .retx_rdreq_kill_qpn       (retx_rdreq_kill_qpn),
+      .retx_rdreq_probe          (retx_rdreq_probe),
+      .rdreq_retx_probe          (rdreq_retx_probe),
+      .retx_rdreq_lookup_valid   (retx_rdreq_lookup_valid),
+      .retx_rdreq_lookup_ready   (retx_rdreq_lookup_ready),
+      .retx_rdreq_lookup         (retx_rdreq_lookup),
+      .rdreq_retx_report_valid   (rdreq_retx_report_valid),
+      .rdreq_retx_report_ready   (rdreq_retx_report_ready),
+      .rdreq_retx_report         (rdreq_retx_report),
+      .retx_ctx_op_valid         (pb_client_valid[PB_CL_RDREQ]),
+      .retx_ctx_op_ready         (pb_client_ready[PB_CL_RDREQ]),
+      .retx_ctx_op               (pb_client_op[PB_CL_RDREQ]),
       .ctx_retx_drop_valid       (ctx_place_drop_valid),
       .ctx_retx_drop_ready       (ctx_place_drop_ready),
       .ctx_retx_drop             (ctx_place_drop),
@@ -1315,19 +1336,21 @@ module gdr_engine
       .retx_rdreq_event_valid  (retx_rdreq_event_valid),
       .retx_rdreq_event_ready  (retx_rdreq_event_ready),
       .retx_rdreq_event        (retx_rdreq_event),
-      .retx_rdreq_lookup_valid (1'b0),
+      .retx_rdreq_lookup_valid (retx_rdreq_lookup_valid),
       .retx_rdreq_lookup_ready (retx_rdreq_lookup_ready),
-      .retx_rdreq_lookup       ('0),
+      .retx_rdreq_lookup       (retx_rdreq_lookup),
+      .retx_rdreq_probe        (retx_rdreq_probe),
+      .rdreq_retx_probe        (rdreq_retx_probe),
       .retx_rdreq_kill_valid   (retx_rdreq_kill_valid),
       .retx_rdreq_kill_qpn     (retx_rdreq_kill_qpn),
       .rdreq_place_req_valid   (rdreq_place_req_valid),
       .rdreq_place_req_ready   (rdreq_place_req_ready),
       .rdreq_place_req         (rdreq_place_req),
-      .place_rdreq_done_valid  (1'b0),
-      .place_rdreq_done_entry  ('0),
-      .place_rdreq_done_status ('0),
+      .place_rdreq_done_valid  (place_rdreq_done_valid),
+      .place_rdreq_done_entry  (place_rdreq_done_entry),
+      .place_rdreq_done_status (place_rdreq_done_status),
       .rdreq_retx_report_valid (rdreq_retx_report_valid),
-      .rdreq_retx_report_ready (1'b1),
+      .rdreq_retx_report_ready (rdreq_retx_report_ready),
       .rdreq_retx_report       (rdreq_retx_report),
       .rdreq_sched_range_valid (rdreq_sched_range_valid),
       .rdreq_sched_range_ready (1'b1),
