@@ -23,6 +23,7 @@ rtl/chk/gdr_rsp_sack_chk.sv
 rtl/chk/gdr_rx_parser_chk.sv
 rtl/chk/gdr_sched_exec_chk.sv
 rtl/chk/gdr_sched_fetch_chk.sv
+rtl/chk/gdr_sched_rereq_chk.sv
 rtl/chk/gdr_sched_find_first_chk.sv
 rtl/chk/gdr_sched_ready_chk.sv
 rtl/chk/gdr_sched_sq_table_chk.sv

@@ -65,8 +65,10 @@ rtl/rx_parser/gdr_rx_hdr_check.sv
 rtl/rx_parser/gdr_rx_parser.sv
 rtl/rx_parser/gdr_word_sum.sv
 rtl/send_sched/gdr_sched_pkg.sv
+rtl/send_sched/gdr_sched_rd_req.sv
 rtl/send_sched/gdr_sched_exec.sv
 rtl/send_sched/gdr_sched_fetch.sv
+rtl/send_sched/gdr_sched_rereq.sv
 rtl/send_sched/gdr_sched_find_first.sv
 rtl/send_sched/gdr_sched_ready.sv
 rtl/send_sched/gdr_sched_sq_table.sv

@@ -16,7 +16,13 @@ module gdr_sched_exec_chk
     input logic         [PLEN_W-1:0] mtu,
     input logic                      idle,
     input logic                      timer_sched_alloc_valid,
-    input logic                      sched_timer_alloc_valid
+    input logic                      sched_timer_alloc_valid,
+    input logic                      rd_op,
+    input logic                      rd_atomic,
+    input logic                      rd_window_closed,
+    input logic                      is_rereq,
+    input logic                      rdreq_sched_alloc_valid,
+    input logic                      sched_rdreq_alloc_valid
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -27,7 +33,25 @@ module gdr_sched_exec_chk
   // A packet carries at most one MTU, and exactly one MTU unless it ends its message
   packet_size :
   assert property (@(posedge clk) disable iff (checks_off)
-      send |-> (pay_len <= mtu) && (last || (pay_len == mtu)));
+      send && !rd_op |-> (pay_len <= mtu) && (last || (pay_len == mtu)));
+
+  // A READ or atomic request carries no payload and takes an offered request entry
+  rd_request_shape :
+  assert property (@(posedge clk) disable iff (checks_off)
+      send && rd_op |-> (pay_len == '0) && sched_rdreq_alloc_valid);
+
+  rd_entry_offered :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sched_rdreq_alloc_valid |-> send && rd_op && rdreq_sched_alloc_valid);
+
+  // Atomic k + 4 never leaves while the window on atomic k is closed
+  atomic_window_kept :
+  assert property (@(posedge clk) disable iff (checks_off) send && rd_atomic |-> !rd_window_closed);
+
+  // A missing range takes no PSN and changes nothing in REQ
+  rereq_keeps_req :
+  assert property (@(posedge clk) disable iff (checks_off)
+      is_rereq |-> (sched_ctx_req_next == ctx_exec_b.req) && !send && !sched_rdreq_alloc_valid);
 
   // A send takes one PSN and keeps the window rule
   send_takes_psn :
@@ -70,6 +94,12 @@ module gdr_sched_exec_chk
   timer_taken_seen :
   cover property (@(posedge clk) disable iff (checks_off) sched_timer_alloc_valid);
 
+  atomic_held_seen :
+  cover property (@(posedge clk) disable iff (checks_off) rd_window_closed && !send);
+
+  rereq_seen :
+  cover property (@(posedge clk) disable iff (checks_off) is_rereq);
+
 endmodule
 
 bind gdr_sched_exec gdr_sched_exec_chk u_gdr_sched_exec_chk (
@@ -84,5 +114,11 @@ bind gdr_sched_exec gdr_sched_exec_chk u_gdr_sched_exec_chk (
     .mtu                    (mtu),
     .idle                   (idle),
     .timer_sched_alloc_valid(timer_sched_alloc_valid),
-    .sched_timer_alloc_valid(sched_timer_alloc_valid)
+    .sched_timer_alloc_valid(sched_timer_alloc_valid),
+    .rd_op                  (rd_op),
+    .rd_atomic              (rd_atomic),
+    .rd_window_closed       (rd_window_closed),
+    .is_rereq               (is_rereq),
+    .rdreq_sched_alloc_valid(rdreq_sched_alloc_valid),
+    .sched_rdreq_alloc_valid(sched_rdreq_alloc_valid)
 );

@@ -377,7 +377,10 @@ package gdr_pkg;
   } gdr_rsp_t;  // line bytes 64..127
 
   typedef struct packed {
-    logic [191:0] rsvd_104;           // bytes 104..127
+    logic [151:0] rsvd_109;           // bytes 109..127
+    logic [3:0]   atomic_rsvd;        // byte 108 bits 7..4
+    logic [3:0]   atomic_valid;       // byte 108 bits 3..0, atomic_psn byte k is valid
+    logic [31:0]  atomic_psn;         // bytes 104..107, PSN[7:0] of the last four atomics
     logic [7:0]   sack_end_rsvd;      // byte 103
     logic [23:0]  sack_end;           // bytes 100..102, one past the highest marked PSN
     logic [7:0]   sel_rsvd;           // byte 99

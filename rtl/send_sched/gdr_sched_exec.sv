@@ -4,6 +4,7 @@ module gdr_sched_exec
   import gdr_pkg::*;
   import gdr_sched_pkg::*;
   import gdr_rate_pkg::*;
+  import gdr_read_req_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -20,6 +21,12 @@ module gdr_sched_exec
     output logic              sched_timer_alloc_valid,
     output logic [ QPN_W-1:0] sched_timer_alloc_qpn,
     output logic [TICK_W-1:0] sched_timer_alloc_deadline,
+
+    // Outstanding-request entry offered by the table, taken by a READ or atomic request
+    input  logic              rdreq_sched_alloc_valid,
+    input  logic [RTAG_W-1:0] rdreq_sched_alloc_tag,
+    output logic              sched_rdreq_alloc_valid,
+    output ort_alloc_t        sched_rdreq_alloc,
 
     // Packet job, registered
     output logic      exec_job_valid,
@@ -38,9 +45,16 @@ module gdr_sched_exec
     output logic              exec_retx_done_valid,
     output logic [SLOT_W-1:0] exec_retx_done_slot,
 
-    // Turn refused by a fence, or for want of a timer entry
+    // Missing READ or atomic range to send again, registered
+    output logic        exec_rereq_valid,
+    output logic        exec_rereq_seen,
+    output reread_job_t exec_rereq,
+
+    // Turn refused by a fence, the atomic window, or for want of a timer or request entry
     output logic              exec_fence_valid,
     output logic              exec_timer_wait_valid,
+    output logic              exec_atomic_wait_valid,
+    output logic              exec_rd_wait_valid,
     output logic [SLOT_W-1:0] exec_fence_slot,
 
     // Opcode the transmit path cannot build
@@ -52,6 +66,7 @@ module gdr_sched_exec
   gdr_req_t                   req;
   gdr_cfg_t                   cfg;
   logic                       is_send;
+  logic                       is_rereq;
   logic                       is_db;
   logic                       is_retx;
 
@@ -82,6 +97,22 @@ module gdr_sched_exec
   logic       [    PSN_W-1:0] packets_before;
   gdr_req_t                   send_next;
 
+  // READ and atomic requests
+  logic                       rd_op;
+  logic                       rd_atomic;
+  logic                       rd_window_closed;
+  logic                       rd_last;
+  logic       [   MLEN_W-1:0] rd_step;
+  logic       [    PSN_W-1:0] rd_packets_before;
+  rd_fields_t                 rd_fields;
+  ort_alloc_t                 rd_alloc;
+  logic       [          3:0] rd_atomic_valid_next;
+  logic       [         31:0] rd_atomic_psn_next;
+  logic                       rd_ok;
+  logic                       rereq_live;
+  reread_job_t                rereq_job;
+  logic                       packet_last;
+
   // PB_SQ_DB
   sq_db_aux_t                 db_aux;
   logic                       newer;
@@ -95,7 +126,8 @@ module gdr_sched_exec
   assign op = ctx_exec_b.op;
   assign req = ctx_exec_b.req;
   assign cfg = ctx_exec_b.cfg;
-  assign is_send = ctx_exec_b_valid && (op.kind == PB_SEND);
+  assign is_send = ctx_exec_b_valid && (op.kind == PB_SEND) && !send_aux.rereq;
+  assign is_rereq = ctx_exec_b_valid && (op.kind == PB_SEND) && send_aux.rereq;
   assign is_db = ctx_exec_b_valid && (op.kind == PB_SQ_DB);
   assign is_retx = ctx_exec_b_valid && (op.kind == PB_RETX);
 
@@ -110,7 +142,29 @@ module gdr_sched_exec
   assign send_op = {1'b0, send_aux.opcode[WQE_OP_W-2:0]};
   assign fence_hold = first && send_aux.opcode[WQE_OP_W-1] && (req.oldest_psn != req.next_psn);
   assign turn_ok = base_ok && !fence_hold;
-  assign supported = wqe_op_supported(send_op);
+  assign supported = wqe_op_supported(send_op) || rd_op;
+
+  gdr_sched_rd_req u_rd_req (
+      .rereq_valid          (is_rereq),
+      .ctx_exec_b           (ctx_exec_b),
+      .send_aux             (send_aux),
+      .rdreq_sched_alloc_tag(rdreq_sched_alloc_tag),
+      .rd_op                (rd_op),
+      .rd_atomic            (rd_atomic),
+      .rd_window_closed     (rd_window_closed),
+      .rd_last              (rd_last),
+      .rd_step              (rd_step),
+      .rd_packets_before    (rd_packets_before),
+      .rd_fields            (rd_fields),
+      .rd_alloc             (rd_alloc),
+      .rd_atomic_valid_next (rd_atomic_valid_next),
+      .rd_atomic_psn_next   (rd_atomic_psn_next),
+      .rereq_live           (rereq_live),
+      .rereq_job            (rereq_job)
+  );
+
+  // A READ or atomic takes a request entry, and atomic k + 4 waits for the response of k
+  assign rd_ok = !rd_op || (rdreq_sched_alloc_valid && !rd_window_closed);
 
   // A QP sends only while it holds a timer entry, taking the offered one if it has none
   assign timer_ok = req.timer_valid || timer_sched_alloc_valid;
@@ -119,13 +173,16 @@ module gdr_sched_exec
   assign rate_fresh = gdr_rate_fresh(req, grant, op.qpn);
   assign rate_ok = !gdr_rate_limited(req) || (rate_fresh && grant.open);
 
-  assign send = is_send && turn_ok && supported && timer_ok && rate_ok;
+  assign send = is_send && turn_ok && supported && timer_ok && rate_ok && rd_ok;
   assign timer_take = send && !req.timer_valid;
   assign new_deadline = regs_tick_count + TICK_W'(cfg.timeout_ticks);
 
   assign sched_timer_alloc_valid = timer_take;
   assign sched_timer_alloc_qpn = op.qpn;
   assign sched_timer_alloc_deadline = new_deadline;
+
+  assign sched_rdreq_alloc_valid = send && rd_op;
+  assign sched_rdreq_alloc = rd_alloc;
 
   // Size the packet: last when at most one MTU remains
   assign mtu = gdr_mtu_bytes(cfg.mtu);
@@ -150,8 +207,10 @@ module gdr_sched_exec
     if (send_aux.len == '0) last = 1'b1;
   end
 
-  assign pay_len = !last ? mtu : (send_aux.len == '0) ? '0 : remaining_m1[PLEN_W-1:0] + 1'b1;
-  assign packets_before = PSN_W'(req.wqe_offset >> mtu_shift);
+  assign packet_last = rd_op ? rd_last : last;
+  assign pay_len = (rd_op || (send_aux.len == '0)) ? '0 : !last ? mtu :
+      remaining_m1[PLEN_W-1:0] + 1'b1;
+  assign packets_before = rd_op ? rd_packets_before : PSN_W'(req.wqe_offset >> mtu_shift);
 
   // Next REQ of a send. The deadline starts over only from an idle QP or with a new timer
   // entry. Once packets are outstanding the retransmission unit moves the oldest PSN and
@@ -161,8 +220,12 @@ module gdr_sched_exec
   always_comb begin
     send_next = req;
     send_next.next_psn = req.next_psn + 1'b1;
-    send_next.wqe_offset = last ? '0 : req.wqe_offset + MLEN_W'(mtu);
-    send_next.sq_send = last ? req.sq_send + 1'b1 : req.sq_send;
+    send_next.wqe_offset = packet_last ? '0 : req.wqe_offset + (rd_op ? rd_step : MLEN_W'(mtu));
+    send_next.sq_send = packet_last ? req.sq_send + 1'b1 : req.sq_send;
+    if (rd_atomic) begin
+      send_next.atomic_valid = rd_atomic_valid_next;
+      send_next.atomic_psn   = rd_atomic_psn_next;
+    end
     send_next.start_ring[req.next_psn[WINDOW_W-1:0]] = first;
     send_next.outstanding = 1'b1;
     if (idle || timer_take) send_next.deadline = new_deadline;
@@ -220,9 +283,18 @@ module gdr_sched_exec
       exec_err_valid <= 1'b0;
       exec_fence_valid <= 1'b0;
       exec_timer_wait_valid <= 1'b0;
+      exec_atomic_wait_valid <= 1'b0;
+      exec_rd_wait_valid <= 1'b0;
+      exec_rereq_valid <= 1'b0;
+      exec_rereq_seen <= 1'b0;
     end else begin
       exec_fence_valid <= is_send && base_ok && fence_hold;
       exec_timer_wait_valid <= is_send && turn_ok && supported && !timer_ok && rate_ok;
+      exec_atomic_wait_valid <= is_send && turn_ok && rd_window_closed;
+      exec_rd_wait_valid <= is_send && turn_ok && rd_op && !rd_window_closed &&
+          !rdreq_sched_alloc_valid;
+      exec_rereq_valid <= is_rereq && rereq_live;
+      exec_rereq_seen <= is_rereq;
       exec_job_valid <= send;
       exec_ev_valid <= is_send || is_db;
       exec_direct_valid <= is_db && fast;
@@ -236,8 +308,8 @@ module gdr_sched_exec
       exec_job.job.retx <= 1'b0;
       exec_job.job.qpn <= op.qpn;
       exec_job.job.slot <= ctx_exec_b.slot;
-      exec_job.job.opcode <= wire_opcode(send_op, first, last);
-      exec_job.job.ack_req <= last;
+      exec_job.job.opcode <= rd_op ? rd_wire_opcode(send_op) : wire_opcode(send_op, first, last);
+      exec_job.job.ack_req <= packet_last || rd_op;
       exec_job.job.solicited <= 1'b0;
       exec_job.job.psn <= req.next_psn;
       exec_job.job.oldest_psn <= req.oldest_psn;
@@ -248,9 +320,14 @@ module gdr_sched_exec
       exec_job.job.pd <= cfg.pd;
       exec_job.job.sq_base <= cfg.sq_base;
       exec_job.job.sq_log_size <= cfg.sq_log_size;
+      exec_job.rd <= rd_fields;
       exec_job.entry <= send_aux.entry;
-      exec_job.release_entry <= last;
+      exec_job.release_entry <= packet_last;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (is_rereq) exec_rereq <= rereq_job;
   end
 
   // Register the table event
@@ -264,7 +341,7 @@ module gdr_sched_exec
       exec_ev.producer <= is_send ? req.sq_producer : db_next.sq_producer;
       exec_ev.sq_send <= req.sq_send;
       exec_ev.index <= inline_index;
-      exec_ev.consumed <= send && last;
+      exec_ev.consumed <= send && packet_last;
       exec_ev.sq_base <= cfg.sq_base[ADDR_W-1:WQE_SHIFT];
       exec_ev.sq_log_size <= cfg.sq_log_size[4:0];
       exec_ev.inline_valid <= is_db && db_aux.inline_valid && !db_aux.poke;

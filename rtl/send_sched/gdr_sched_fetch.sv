@@ -21,10 +21,10 @@ module gdr_sched_fetch
     input  logic   fetch_land_ready,
     output sq_ev_t fetch_land,
 
-    // Retransmission jobs, re-read their WQE
+    // Retransmission jobs and READ or atomic ranges, re-read their WQE
     input  logic        retx_sched_job_valid,
     output logic        retx_sched_job_ready,
-    input  gdr_tx_job_t retx_sched_job,
+    input  reread_job_t retx_sched_job,
     output logic        fetch_tx_job_valid,
     input  logic        fetch_tx_job_ready,
     output job_wqe_t    fetch_tx_job,
@@ -75,7 +75,7 @@ module gdr_sched_fetch
 
   // Retransmission job waiting for its WQE, with the end of its payload cap
   typedef struct packed {
-    gdr_tx_job_t     job;
+    reread_job_t     job;
     logic [MLEN_W:0] cap_end;
   } fly_t;
 
@@ -86,7 +86,7 @@ module gdr_sched_fetch
 
   logic                                            retx_in_valid;
   logic                                            retx_in_ready;
-  gdr_tx_job_t                                     retx_in;
+  reread_job_t                                     retx_in;
   logic           [ RETX_COUNT_W-1:0]              retx_in_count;
   logic                                            retx_fly_push;
   fly_t                                            retx_fly_in;
@@ -151,7 +151,7 @@ module gdr_sched_fetch
       (RETX_COUNT_W + 2)'(retx_out_count);
 
   gdr_fifo #(
-      .T    (gdr_tx_job_t),
+      .T    (reread_job_t),
       .DEPTH(RETX_DEPTH)
   ) u_retx_in (
       .clk        (clk),
@@ -187,9 +187,9 @@ module gdr_sched_fetch
     logic [               4:0] log_size;
     logic [ADDR_W-1:WQE_SHIFT] base;
     if (pick_retx) begin
-      log_size = (retx_in.sq_log_size >= 8'd16) ? 5'd16 : retx_in.sq_log_size[4:0];
-      index = retx_in.wqe_index;
-      base = retx_in.sq_base[ADDR_W-1:WQE_SHIFT];
+      log_size = (retx_in.job.sq_log_size >= 8'd16) ? 5'd16 : retx_in.job.sq_log_size[4:0];
+      index = retx_in.job.wqe_index;
+      base = retx_in.job.sq_base[ADDR_W-1:WQE_SHIFT];
     end else begin
       log_size = fetch_q.sq_log_size;
       index = fetch_q.first;
@@ -238,7 +238,7 @@ module gdr_sched_fetch
 
   // The sum here leaves one compare for the landing beat
   assign retx_fly_in.job = retx_in;
-  assign retx_fly_in.cap_end = {1'b0, retx_in.msg_offset} + (MLEN_W + 1)'(retx_in.pay_len);
+  assign retx_fly_in.cap_end = {1'b0, retx_in.job.msg_offset} + (MLEN_W + 1)'(retx_in.job.pay_len);
 
   gdr_fifo #(
       .T    (fly_t),
@@ -268,12 +268,13 @@ module gdr_sched_fetch
   // MTU as a cap on the payload. An offset past the message end, from a WQE rewritten by
   // software, sends no payload.
   assign retx_wqe = gdr_send_wqe_t'(dma_sched_wqe_rd_data.data);
-  assign retx_remaining = {1'b0, retx_wqe.len} - {1'b0, retx_fly.job.msg_offset};
-  assign retx_first = (retx_fly.job.msg_offset == '0);
+  assign retx_remaining = {1'b0, retx_wqe.len} - {1'b0, retx_fly.job.job.msg_offset};
+  assign retx_first = (retx_fly.job.job.msg_offset == '0);
   assign retx_last = ({1'b0, retx_wqe.len} <= retx_fly.cap_end);
 
   always_comb begin
-    retx_out_in.job = retx_fly.job;
+    retx_out_in.job = retx_fly.job.job;
+    retx_out_in.rd = retx_fly.job.rd;
     retx_out_in.wqe = retx_wqe;
     retx_out_in.wqe_err = dma_sched_wqe_rd_data.err;
     retx_out_in.job.opcode = wire_opcode(retx_wqe.opcode[WQE_OP_W-1:0], retx_first, retx_last);
@@ -281,6 +282,14 @@ module gdr_sched_fetch
     retx_out_in.job.solicited = wqe_solicited(retx_wqe.solicited, retx_out_in.job.opcode);
     if (retx_last) begin
       retx_out_in.job.pay_len = retx_remaining[MLEN_W] ? '0 : retx_remaining[PLEN_W-1:0];
+    end
+
+    // Send a READ or atomic range as its request, without payload
+    if (retx_fly.job.rd.valid) begin
+      retx_out_in.job.opcode = rd_wire_opcode(retx_wqe.opcode[WQE_OP_W-1:0]);
+      retx_out_in.job.ack_req = 1'b1;
+      retx_out_in.job.solicited = 1'b0;
+      retx_out_in.job.pay_len = '0;
     end
   end
 

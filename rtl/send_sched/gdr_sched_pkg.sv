@@ -37,7 +37,8 @@ package gdr_sched_pkg;
   // Aux of PB_SEND: the head WQE as the scheduler saw it. Its opcode field carries the WQE
   // opcode in bits 2:0 and the fence flag in bit 3.
   typedef struct packed {
-    logic [1:0]          rsvd;
+    logic                rsvd;
+    logic                rereq;   // missing range of a READ or atomic, the range in rx.ext
     logic [SLOT_W-1:0]   slot;
     logic [ENTRY_W-1:0]  entry;
     logic [7:0]          index;
@@ -130,9 +131,19 @@ package gdr_sched_pkg;
     logic [AUX_W-1:0] aux;
   } turn_t;
 
+  // READ request or atomic fields that the WQE does not hold
+  typedef struct packed {
+    logic              valid;   // READ request or atomic
+    logic              rereq;   // a missing range sent again under its PSN
+    logic [RTAG_W-1:0] tag;
+    logic [31:0]       len;     // bytes of this READ request
+    logic [31:0]       offset;  // range start within the original request
+  } rd_fields_t;
+
   // Packet job with its WQE
   typedef struct packed {
     gdr_tx_job_t   job;
+    rd_fields_t    rd;
     gdr_send_wqe_t wqe;
     logic          wqe_err;
   } job_wqe_t;
@@ -140,9 +151,16 @@ package gdr_sched_pkg;
   // Packet job from the execute stage, before its WQE is read
   typedef struct packed {
     gdr_tx_job_t        job;
+    rd_fields_t         rd;
     logic [ENTRY_W-1:0] entry;
     logic               release_entry;  // last packet of the WQE
   } exec_job_t;
+
+  // Job that reads its WQE again: a retransmission, or a READ or atomic range sent again
+  typedef struct packed {
+    gdr_tx_job_t job;
+    rd_fields_t  rd;
+  } reread_job_t;
 
   // Transmit record, in job order
   typedef struct packed {
@@ -205,6 +223,36 @@ package gdr_sched_pkg;
   function automatic logic wqe_op_supported(logic [WQE_OP_W-1:0] wqe_op);
     return (wqe_op == WQE_OP_W'(WQE_WRITE)) || (wqe_op == WQE_OP_W'(WQE_WRITE_IMM));
   endfunction
+
+  // READ and atomic WQEs, one request packet each without payload
+  function automatic logic wqe_op_rd(logic [WQE_OP_W-1:0] wqe_op);
+    return (wqe_op == WQE_OP_W'(WQE_READ)) || (wqe_op == WQE_OP_W'(WQE_CMP_SWAP)) ||
+        (wqe_op == WQE_OP_W'(WQE_FETCH_ADD));
+  endfunction
+
+  function automatic logic wqe_op_atomic(logic [WQE_OP_W-1:0] wqe_op);
+    return (wqe_op == WQE_OP_W'(WQE_CMP_SWAP)) || (wqe_op == WQE_OP_W'(WQE_FETCH_ADD));
+  endfunction
+
+  function automatic logic [7:0] rd_wire_opcode(logic [WQE_OP_W-1:0] wqe_op);
+    if (wqe_op == WQE_OP_W'(WQE_CMP_SWAP)) return OP_CMP_SWAP;
+    if (wqe_op == WQE_OP_W'(WQE_FETCH_ADD)) return OP_FETCH_ADD;
+    return OP_READ_REQ;
+  endfunction
+
+  // The fourth atomic back still waits for its response. Its PSN is known by bits 7:0 only,
+  // which is exact while it lies between the oldest unacknowledged PSN and the next PSN. An
+  // atomic more than 256 PSNs behind the next PSN can alias into that span, which only
+  // delays the next atomic until the oldest PSN moves on.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic atomic_window_closed(gdr_req_t req);
+    logic [7:0] ahead;
+    logic [PSN_W-1:0] span;
+    ahead = req.atomic_psn[31:24] - req.oldest_psn[7:0];
+    span  = req.next_psn - req.oldest_psn;
+    return req.atomic_valid[3] && (PSN_W'(ahead) < span);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Later producer index modulo 2^16
   function automatic logic producer_newer(logic [WQE_IDX_W-1:0] candidate,

@@ -36,12 +36,15 @@ module gdr_sched_ready
     input logic  [SLOT_W-1:0] exec_retx_done_slot,
     input logic               exec_fence_valid,
     input logic               exec_timer_wait_valid,
+    input logic               exec_atomic_wait_valid,
+    input logic               exec_rd_wait_valid,
     input logic  [SLOT_W-1:0] exec_fence_slot,
     input logic               exec_db_valid,
     input logic  [SLOT_W-1:0] exec_db_slot,
 
-    // A timer entry is on offer
+    // A timer entry and an outstanding-request entry are on offer
     input logic timer_sched_alloc_valid,
+    input logic rdreq_sched_alloc_valid,
 
     // Rate grants, read with each turn, and limited slots released
     output logic                         sched_rate_grant_rd_en,
@@ -116,6 +119,8 @@ module gdr_sched_ready
   logic         [       SLOTS-1:0] qpn_known;
   logic         [       SLOTS-1:0] fence_wait;
   logic         [       SLOTS-1:0] timer_wait;
+  logic         [       SLOTS-1:0] atomic_wait;
+  logic         [       SLOTS-1:0] rd_wait;
   logic         [       SLOTS-1:0] rate_wait;
   logic         [       SLOTS-1:0] evicting;
   logic         [       SLOTS-1:0] ready;
@@ -178,7 +183,7 @@ module gdr_sched_ready
   end
 
   assign ready   = wants & ~inflight & ~block & ~evicting & ~rate_wait &
-      (retx | (head_valid & ~fence_wait & ~timer_wait));
+      (retx | (head_valid & ~fence_wait & ~timer_wait & ~atomic_wait & ~rd_wait));
   assign desired = (wants | holds) & ~block;
 
   gdr_sched_find_first #(
@@ -222,6 +227,8 @@ module gdr_sched_ready
       !gdr_rate_limited(ctx_sched_wb_req) &&
       (ctx_sched_wb_req.retx_active ||
        (head_valid[ctx_sched_wb_slot] && !timer_wait[ctx_sched_wb_slot] &&
+        !rd_wait[ctx_sched_wb_slot] &&
+        (!atomic_wait[ctx_sched_wb_slot] || !atomic_window_closed(ctx_sched_wb_req)) &&
         (!fence_wait[ctx_sched_wb_slot] ||
          (ctx_sched_wb_req.oldest_psn == ctx_sched_wb_req.next_psn))));
   assign turn_room_read = (TURN_COUNT_W + 1)'(turn_count) + (TURN_COUNT_W + 1)'(rd_valid_s1) <
@@ -310,6 +317,7 @@ module gdr_sched_ready
   // Build the turn
   always_comb begin
     send_aux_s1.rsvd = '0;
+    send_aux_s1.rereq = 1'b0;
     send_aux_s1.slot = rd_slot_s1;
     send_aux_s1.entry = turn_head_s1.entry;
     send_aux_s1.index = turn_head_s1.index;
@@ -442,6 +450,8 @@ module gdr_sched_ready
       qpn_known <= '0;
       fence_wait <= '0;
       timer_wait <= '0;
+      atomic_wait <= '0;
+      rd_wait <= '0;
       rate_wait <= '0;
     end else begin
       if (ctx_sched_wb_valid) begin
@@ -478,6 +488,17 @@ module gdr_sched_ready
 
       // A QP refused for want of a timer entry waits until the wheel offers one again
       if (exec_timer_wait_valid) timer_wait[exec_fence_slot] <= 1'b1;
+
+      // An atomic head waits until the fourth atomic back has its response, which a later
+      // write of the REQ shows
+      if (exec_atomic_wait_valid) atomic_wait[exec_fence_slot] <= 1'b1;
+      if (ctx_sched_wb_valid && !atomic_window_closed(ctx_sched_wb_req)) begin
+        atomic_wait[ctx_sched_wb_slot] <= 1'b0;
+      end
+
+      // A READ or atomic head refused for want of a request entry waits until one is offered
+      if (exec_rd_wait_valid) rd_wait[exec_fence_slot] <= 1'b1;
+      if (rdreq_sched_alloc_valid) rd_wait <= '0;
 
       // A limited QP waits after each write until the limiter has brought its bucket up to
       // date, so no turn reads a grant older than the context

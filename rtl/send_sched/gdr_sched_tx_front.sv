@@ -3,6 +3,7 @@
 module gdr_sched_tx_front
   import gdr_pkg::*;
   import gdr_sched_pkg::*;
+  import gdr_read_req_pkg::*;
 #(
     parameter int NEW_DEPTH   = 16,
     parameter int NEW_SLACK   = 10,
@@ -37,6 +38,10 @@ module gdr_sched_tx_front
     input  logic                      fill_front_inline_space,
     output logic                      front_fill_inline_valid,
     output tx_inline_t                front_fill_inline,
+
+    // Local target of a new READ or atomic request, registered
+    output logic        sched_rdreq_target_valid,
+    output ort_target_t sched_rdreq_target,
 
     // Translation and reads
     input  logic      [        12:0] fill_front_cells_avail,
@@ -202,6 +207,20 @@ module gdr_sched_tx_front
     d.ext.write.rkey = j.wqe.rkey;
     d.ext.write.msg_len = j.wqe.len;
     d.ext.write.imm = j.wqe.imm;
+    if (j.rd.valid && (j.job.opcode == OP_READ_REQ)) begin
+      d.ext = '0;
+      d.ext.read_req.raddr = raddr;
+      d.ext.read_req.rkey = j.wqe.rkey;
+      d.ext.read_req.len = j.rd.len;
+      d.ext.read_req.tag = j.rd.tag;
+      d.ext.read_req.offset = j.rd.offset;
+    end else if (j.rd.valid) begin
+      d.ext.atomic.raddr = j.wqe.raddr;
+      d.ext.atomic.rkey = j.wqe.rkey;
+      d.ext.atomic.tag = j.rd.tag;
+      d.ext.atomic.swap_add = j.wqe.swap_add;
+      d.ext.atomic.compare = j.wqe.compare;
+    end
     d.pay_len = j.job.pay_len;
     return d;
   endfunction
@@ -267,6 +286,24 @@ module gdr_sched_tx_front
   assign front_fill_inline_valid = l1_advance && l1_inline;
   assign front_fill_inline.index = fill_front_rec_index;
   assign front_fill_inline.payload = l1.wqe[DATA_W-1:DATA_W-INLINE_BYTES*8];
+
+  // Give the request table the local target of a new request before the request leaves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_rdreq_target_valid <= 1'b0;
+    end else begin
+      sched_rdreq_target_valid <= l1_advance && l1.rd.valid && !l1.rd.rereq;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l1_advance) begin
+      sched_rdreq_target.entry <= l1.rd.tag[ORT_W-1:0];
+      sched_rdreq_target.vaddr <= vaddr_s1;
+      sched_rdreq_target.lkey <= l1.wqe.lkey;
+      sched_rdreq_target.pd <= l1.job.pd;
+    end
+  end
 
   gdr_fifo #(
       .T    (work_t),

@@ -53,6 +53,7 @@ module gdr_sched_wqe_buf
   logic                            release_s1;
   logic          [    ENTRY_W-1:0] release_entry_s1;
   gdr_tx_job_t                     job_s1;
+  rd_fields_t                      rd_s1;
   gdr_send_wqe_t                   wqe_rd;
   logic          [WQE_ENTRIES-1:0] set_mask;
   logic          [WQE_ENTRIES-1:0] clear_mask;
@@ -152,6 +153,7 @@ module gdr_sched_wqe_buf
   always_ff @(posedge clk) begin
     if (exec_job_valid) begin
       job_s1 <= exec_job.job;
+      rd_s1 <= exec_job.rd;
       release_entry_s1 <= exec_job.entry;
     end
   end
@@ -159,6 +161,7 @@ module gdr_sched_wqe_buf
 
   always_comb begin
     buf_tx_job.job = job_s1;
+    buf_tx_job.rd = rd_s1;
     buf_tx_job.job.solicited = wqe_solicited(wqe_rd.solicited, job_s1.opcode);
     buf_tx_job.wqe = wqe_rd;
     buf_tx_job.wqe_err = 1'b0;

@@ -4,6 +4,7 @@ module gdr_send_sched
   import gdr_pkg::*;
   import gdr_sched_pkg::*;
   import gdr_rate_pkg::*;
+  import gdr_read_req_pkg::*;
 #(
     parameter int ISSUE_TO_EXEC = 8
 ) (
@@ -19,6 +20,17 @@ module gdr_send_sched
     output logic              sched_timer_alloc_valid,
     output logic [ QPN_W-1:0] sched_timer_alloc_qpn,
     output logic [TICK_W-1:0] sched_timer_alloc_deadline,
+
+    // Outstanding-request table
+    input  logic                    rdreq_sched_alloc_valid,
+    input  logic       [RTAG_W-1:0] rdreq_sched_alloc_tag,
+    output logic                    sched_rdreq_alloc_valid,
+    output ort_alloc_t              sched_rdreq_alloc,
+    output logic                    sched_rdreq_target_valid,
+    output ort_target_t             sched_rdreq_target,
+    input  logic                    rdreq_sched_range_valid,
+    output logic                    rdreq_sched_range_ready,
+    input  ort_range_t              rdreq_sched_range,
 
     // Rate limiter
     output logic                         sched_rate_grant_rd_en,
@@ -129,7 +141,8 @@ module gdr_send_sched
   typedef enum logic [1:0] {
     SRC_CONFIRM = 2'd0,
     SRC_DOORBELL = 2'd1,
-    SRC_TURN = 2'd2
+    SRC_TURN = 2'd2,
+    SRC_REREQ = 2'd3
   } op_source_e;
 
   typedef enum logic [1:0] {
@@ -151,6 +164,16 @@ module gdr_send_sched
   logic                             exec_err_valid;
   logic                             exec_fence_valid;
   logic                             exec_timer_wait_valid;
+  logic                             exec_atomic_wait_valid;
+  logic                             exec_rd_wait_valid;
+  logic                             exec_rereq_valid;
+  logic                             exec_rereq_seen;
+  reread_job_t                      exec_rereq;
+  logic                             rereq_op_valid;
+  logic                             rereq_op_ready;
+  gdr_pb_op_t                       rereq_op;
+  logic                             reread_valid;
+  reread_job_t                      reread;
   logic           [     SLOT_W-1:0] exec_fence_slot;
   gdr_err_event_t                   exec_err;
   logic                             table_exec_full;
@@ -277,6 +300,10 @@ module gdr_send_sched
       .sched_timer_alloc_valid   (sched_timer_alloc_valid),
       .sched_timer_alloc_qpn     (sched_timer_alloc_qpn),
       .sched_timer_alloc_deadline(sched_timer_alloc_deadline),
+      .rdreq_sched_alloc_valid   (rdreq_sched_alloc_valid),
+      .rdreq_sched_alloc_tag     (rdreq_sched_alloc_tag),
+      .sched_rdreq_alloc_valid   (sched_rdreq_alloc_valid),
+      .sched_rdreq_alloc         (sched_rdreq_alloc),
       .exec_job_valid            (exec_job_valid),
       .exec_job                  (exec_job),
       .exec_ev_valid             (exec_ev_valid),
@@ -286,8 +313,13 @@ module gdr_send_sched
       .exec_direct_turn          (exec_direct_turn),
       .exec_retx_done_valid      (exec_retx_done_valid),
       .exec_retx_done_slot       (exec_retx_done_slot),
+      .exec_rereq_valid          (exec_rereq_valid),
+      .exec_rereq_seen           (exec_rereq_seen),
+      .exec_rereq                (exec_rereq),
       .exec_fence_valid          (exec_fence_valid),
       .exec_timer_wait_valid     (exec_timer_wait_valid),
+      .exec_atomic_wait_valid    (exec_atomic_wait_valid),
+      .exec_rd_wait_valid        (exec_rd_wait_valid),
       .exec_fence_slot           (exec_fence_slot),
       .exec_err_valid            (exec_err_valid),
       .exec_err                  (exec_err)
@@ -418,9 +450,9 @@ module gdr_send_sched
       .fetch_land_valid           (fetch_land_valid),
       .fetch_land_ready           (fetch_land_ready),
       .fetch_land                 (fetch_land),
-      .retx_sched_job_valid       (retx_sched_job_valid && init_done),
+      .retx_sched_job_valid       (reread_valid),
       .retx_sched_job_ready       (retx_sched_job_ready_raw),
-      .retx_sched_job             (retx_sched_job),
+      .retx_sched_job             (reread),
       .fetch_tx_job_valid         (fetch_tx_job_valid),
       .fetch_tx_job_ready         (fetch_tx_job_ready),
       .fetch_tx_job               (fetch_tx_job),
@@ -437,7 +469,27 @@ module gdr_send_sched
       .fetch_err                  (fetch_err)
   );
 
-  assign retx_sched_job_ready = retx_sched_job_ready_raw && init_done;
+  // Missing READ and atomic ranges, beside the retransmission jobs
+  gdr_sched_rereq u_rereq (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (init_done),
+      .rdreq_sched_range_valid(rdreq_sched_range_valid),
+      .rdreq_sched_range_ready(rdreq_sched_range_ready),
+      .rdreq_sched_range      (rdreq_sched_range),
+      .rereq_op_valid         (rereq_op_valid),
+      .rereq_op_ready         (rereq_op_ready),
+      .rereq_op               (rereq_op),
+      .exec_rereq_valid       (exec_rereq_valid),
+      .exec_rereq_seen        (exec_rereq_seen),
+      .exec_rereq             (exec_rereq),
+      .retx_sched_job_valid   (retx_sched_job_valid),
+      .retx_sched_job_ready   (retx_sched_job_ready),
+      .retx_sched_job         (retx_sched_job),
+      .reread_valid           (reread_valid),
+      .reread_ready           (retx_sched_job_ready_raw),
+      .reread                 (reread)
+  );
 
   // Ready set
   gdr_sched_ready u_ready (
@@ -463,8 +515,11 @@ module gdr_send_sched
       .exec_retx_done_slot      (exec_retx_done_slot),
       .exec_fence_valid         (exec_fence_valid),
       .exec_timer_wait_valid    (exec_timer_wait_valid),
+      .exec_atomic_wait_valid   (exec_atomic_wait_valid),
+      .exec_rd_wait_valid       (exec_rd_wait_valid),
       .exec_fence_slot          (exec_fence_slot),
       .timer_sched_alloc_valid  (timer_sched_alloc_valid),
+      .rdreq_sched_alloc_valid  (rdreq_sched_alloc_valid),
       .sched_rate_grant_rd_en   (sched_rate_grant_rd_en),
       .sched_rate_grant_rd_slot (sched_rate_grant_rd_slot),
       .rate_sched_grant         (rate_sched_grant),
@@ -500,6 +555,8 @@ module gdr_send_sched
       .buf_tx_job_valid            (buf_tx_job_valid),
       .buf_tx_job                  (buf_tx_job),
       .front_new_full              (front_new_full),
+      .sched_rdreq_target_valid    (sched_rdreq_target_valid),
+      .sched_rdreq_target          (sched_rdreq_target),
       .fetch_tx_job_valid          (fetch_tx_job_valid),
       .fetch_tx_job_ready          (fetch_tx_job_ready),
       .fetch_tx_job                (fetch_tx_job),
@@ -589,8 +646,9 @@ module gdr_send_sched
       .fill_err                     (fill_err)
   );
 
-  // Operations on pipeline B client 0: confirms, then doorbells, then turns. The choice holds
-  // until it is taken, so the payload never changes under a stalled valid.
+  // Operations on pipeline B client 0: confirms, then doorbells, then missing ranges, then
+  // turns. The choice holds until it is taken, so the payload never changes under a stalled
+  // valid.
   always_comb begin
     if (op_locked) begin
       op_source = op_locked_source;
@@ -598,6 +656,8 @@ module gdr_send_sched
       op_source = SRC_CONFIRM;
     end else if (op_doorbell_valid) begin
       op_source = SRC_DOORBELL;
+    end else if (rereq_op_valid) begin
+      op_source = SRC_REREQ;
     end else begin
       op_source = SRC_TURN;
     end
@@ -611,6 +671,12 @@ module gdr_send_sched
         sched_ctx_op_valid = op_doorbell_valid;
         op_selected = op_doorbell;
       end
+      SRC_REREQ: begin
+        sched_ctx_op_valid = rereq_op_valid;
+        op_selected.kind = rereq_op.kind;
+        op_selected.qpn = rereq_op.qpn;
+        op_selected.aux = rereq_op.aux;
+      end
       default: begin
         sched_ctx_op_valid = ready_turn_valid;
         op_selected = ready_turn;
@@ -622,10 +688,12 @@ module gdr_send_sched
     sched_ctx_op.qpn = op_selected.qpn;
     sched_ctx_op.aux = op_selected.aux;
     if (op_source == SRC_TURN) sched_ctx_op.rx.ext.raw = EXT_W'(ready_turn_grant);
+    if (op_source == SRC_REREQ) sched_ctx_op.rx = rereq_op.rx;
   end
 
   assign fill_confirm_ready = sched_ctx_op_ready && (op_source == SRC_CONFIRM);
   assign ready_turn_ready   = sched_ctx_op_ready && (op_source == SRC_TURN);
+  assign rereq_op_ready     = sched_ctx_op_ready && (op_source == SRC_REREQ);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -392,8 +392,7 @@ module gdr_engine
   gdr_read_req_pkg::ort_place_t rdreq_place_req;
   logic rdreq_regs_stale;
   logic rdreq_init_done;
-  // The scheduler takes no entry yet, so nothing is offered, reported or
-  // asked again
+  // Reports and lookups are not connected yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic rdreq_sched_alloc_valid;
   logic [RTAG_W-1:0] rdreq_sched_alloc_tag;
@@ -404,6 +403,13 @@ module gdr_engine
   logic [ORT_W:0] rdreq_free_count;
   logic retx_rdreq_lookup_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Requests taken by the scheduler
+  logic sched_rdreq_alloc_valid;
+  gdr_read_req_pkg::ort_alloc_t sched_rdreq_alloc;
+  logic sched_rdreq_target_valid;
+  gdr_read_req_pkg::ort_target_t sched_rdreq_target;
+  logic rdreq_sched_range_ready;
 
   // Memory protection
   logic mpt_regs_init_done;
@@ -807,6 +813,15 @@ module gdr_engine
       .sched_timer_alloc_valid      (sched_timer_alloc_valid),
       .sched_timer_alloc_qpn        (sched_timer_alloc_qpn),
       .sched_timer_alloc_deadline   (sched_timer_alloc_deadline),
+      .rdreq_sched_alloc_valid      (rdreq_sched_alloc_valid),
+      .rdreq_sched_alloc_tag        (rdreq_sched_alloc_tag),
+      .sched_rdreq_alloc_valid      (sched_rdreq_alloc_valid),
+      .sched_rdreq_alloc            (sched_rdreq_alloc),
+      .sched_rdreq_target_valid     (sched_rdreq_target_valid),
+      .sched_rdreq_target           (sched_rdreq_target),
+      .rdreq_sched_range_valid      (rdreq_sched_range_valid),
+      .rdreq_sched_range_ready      (rdreq_sched_range_ready),
+      .rdreq_sched_range            (rdreq_sched_range),
       .sched_rate_grant_rd_en       (sched_rate_grant_rd_en),
       .sched_rate_grant_rd_slot     (sched_rate_grant_rd_slot),
       .rate_sched_grant             (rate_sched_grant),
@@ -1274,10 +1289,10 @@ module gdr_engine
       .rst_n                   (engine_rst_n),
       .rdreq_sched_alloc_valid (rdreq_sched_alloc_valid),
       .rdreq_sched_alloc_tag   (rdreq_sched_alloc_tag),
-      .sched_rdreq_alloc_valid (1'b0),
-      .sched_rdreq_alloc       ('0),
-      .sched_rdreq_target_valid(1'b0),
-      .sched_rdreq_target      ('0),
+      .sched_rdreq_alloc_valid (sched_rdreq_alloc_valid),
+      .sched_rdreq_alloc       (sched_rdreq_alloc),
+      .sched_rdreq_target_valid(sched_rdreq_target_valid),
+      .sched_rdreq_target      (sched_rdreq_target),
       .retx_rdreq_event_valid  (retx_rdreq_event_valid),
       .retx_rdreq_event_ready  (retx_rdreq_event_ready),
       .retx_rdreq_event        (retx_rdreq_event),
@@ -1296,7 +1311,7 @@ module gdr_engine
       .rdreq_retx_report_ready (1'b1),
       .rdreq_retx_report       (rdreq_retx_report),
       .rdreq_sched_range_valid (rdreq_sched_range_valid),
-      .rdreq_sched_range_ready (1'b1),
+      .rdreq_sched_range_ready (rdreq_sched_range_ready),
       .rdreq_sched_range       (rdreq_sched_range),
       .rdreq_regs_stale        (rdreq_regs_stale),
       .rdreq_free_count        (rdreq_free_count),

@@ -4,6 +4,7 @@ module tb_send_sched;
 
   import gdr_pkg::*;
   import gdr_sched_pkg::*;
+  import gdr_read_req_pkg::*;
 
   localparam int QPS = 40;
   localparam int ISSUE_TO_EXEC = 4;
@@ -35,6 +36,16 @@ module tb_send_sched;
     logic [15:0]  wqe_index;
     logic [31:0]  msg_offset;
     logic [7:0]   wqe_op;
+    bit           rd;
+    bit           rereq;
+    logic [31:0]  rd_len;
+    logic [31:0]  rd_offset;
+    logic [31:0]  rd_start;
+    logic [31:0]  tag;
+    logic [23:0]  oldest;
+    logic [31:0]  lkey;
+    logic [63:0]  swap_add;
+    logic [63:0]  compare;
     bit           confirmed;
     bit           keep;
     bit           acked;
@@ -102,6 +113,14 @@ module tb_send_sched;
 
   // Scheduler
   logic [TICK_W-1:0] regs_tick_count;
+  logic rdreq_sched_alloc_valid;
+  logic [RTAG_W-1:0] rdreq_sched_alloc_tag;
+  logic sched_rdreq_alloc_valid;
+  ort_alloc_t sched_rdreq_alloc;
+  logic sched_rdreq_target_valid;
+  ort_target_t sched_rdreq_target;
+  logic rdreq_sched_range_valid, rdreq_sched_range_ready;
+  ort_range_t rdreq_sched_range;
   logic timer_sched_alloc_valid;
   logic [TMR_W-1:0] timer_sched_alloc_handle;
   logic sched_timer_alloc_valid;
@@ -175,6 +194,7 @@ module tb_send_sched;
   logic [23:0] psn_next[QPS];
   logic [23:0] acked_to[QPS];
   packet_t expect_new[QPS][$];
+  int sent_count[QPS];
   packet_t sent[QPS][$];
   packet_t expect_err[QPS][$];
   int retx_turns_left[QPS];
@@ -218,6 +238,15 @@ module tb_send_sched;
   int packets_retx;
   int retx_jobs;
   int retx_acked_dropped;
+
+  // Request table model: an entry offered most cycles, the targets expected by entry
+  int rdreq_percent;
+  logic [13:0] rdreq_next_tag;
+  int rd_allocs;
+  int rd_targets;
+  int rd_refusals;
+  bit target_expected[64];
+  ort_target_t target_expect[64];
 
   // Timer wheel model
   int timer_percent;
@@ -301,6 +330,15 @@ module tb_send_sched;
       .sched_timer_alloc_valid      (sched_timer_alloc_valid),
       .sched_timer_alloc_qpn        (sched_timer_alloc_qpn),
       .sched_timer_alloc_deadline   (sched_timer_alloc_deadline),
+      .rdreq_sched_alloc_valid      (rdreq_sched_alloc_valid),
+      .rdreq_sched_alloc_tag        (rdreq_sched_alloc_tag),
+      .sched_rdreq_alloc_valid      (sched_rdreq_alloc_valid),
+      .sched_rdreq_alloc            (sched_rdreq_alloc),
+      .sched_rdreq_target_valid     (sched_rdreq_target_valid),
+      .sched_rdreq_target           (sched_rdreq_target),
+      .rdreq_sched_range_valid      (rdreq_sched_range_valid),
+      .rdreq_sched_range_ready      (rdreq_sched_range_ready),
+      .rdreq_sched_range            (rdreq_sched_range),
       .db_sched_sq_valid            (db_sched_sq_valid),
       .db_sched_sq_ready            (db_sched_sq_ready),
       .db_sched_sq                  (db_sched_sq),
@@ -519,10 +557,30 @@ module tb_send_sched;
     check(d.solicited == p.solicited, {what, " solicited"});
     check(32'(d.pay_len) == 32'(p.pay_len), $sformatf(
           "%s payload length %0d expected %0d", what, d.pay_len, p.pay_len));
-    check(d.ext.write.raddr == p.raddr, {what, " remote address"});
-    check(d.ext.write.rkey == p.rkey, {what, " rkey"});
-    check(d.ext.write.msg_len == p.msg_len, {what, " message length"});
-    check(!gdr_op_has_imm(d.opcode) || (d.ext.write.imm == p.imm), {what, " immediate"});
+    if (p.opcode == OP_READ_REQ) begin
+      check(d.ext.read_req.raddr == p.raddr, $sformatf(
+            "%s READ address %x expected %x", what, d.ext.read_req.raddr, p.raddr));
+      check(d.ext.read_req.rkey == p.rkey, {what, " READ rkey"});
+      check(d.ext.read_req.len == p.rd_len, $sformatf(
+            "%s READ length %0d expected %0d", what, d.ext.read_req.len, p.rd_len));
+      check(d.ext.read_req.tag == p.tag, $sformatf(
+            "%s READ tag %x expected %x", what, d.ext.read_req.tag, p.tag));
+      check(d.ext.read_req.offset == p.rd_offset, {what, " READ offset"});
+    end else if (p.rd) begin
+      check(d.ext.atomic.raddr == p.raddr, {what, " atomic address"});
+      check(d.ext.atomic.rkey == p.rkey, {what, " atomic rkey"});
+      check(d.ext.atomic.tag == p.tag, $sformatf(
+            "%s atomic tag %x expected %x", what, d.ext.atomic.tag, p.tag));
+      check(d.ext.atomic.swap_add == p.swap_add, {what, " swap or add value"});
+      check(d.ext.atomic.compare == p.compare, {what, " compare value"});
+    end else begin
+      check(d.ext.write.raddr == p.raddr, {what, " remote address"});
+      check(d.ext.write.rkey == p.rkey, {what, " rkey"});
+      check(d.ext.write.msg_len == p.msg_len, {what, " message length"});
+      check(!gdr_op_has_imm(d.opcode) || (d.ext.write.imm == p.imm), {what, " immediate"});
+    end
+    check(!p.rd || (d.oldest_psn == p.oldest), $sformatf(
+          "%s oldest PSN %06x expected %06x", what, d.oldest_psn, p.oldest));
     check(d.peer.dst_qpn == cfg[p.qp].remote_qpn[23:0], {what, " peer"});
     ok = 1;
     cell_at = int'(d.head_cell);
@@ -566,6 +624,8 @@ module tb_send_sched;
       retx_sched_acked_valid <= 1'b0;
       retx_sched_job_valid <= 1'b0;
       timer_sched_alloc_valid <= 1'b0;
+      rdreq_sched_alloc_valid <= 1'b0;
+      rdreq_sched_range_valid <= 1'b0;
     end else begin
       step_doorbells();
       step_pipeline();
@@ -574,6 +634,7 @@ module tb_send_sched;
       step_framer();
       step_retx();
       step_timer();
+      step_rdreq();
     end
     regs_tick_count <= 32'(cycle / 4);
   end
@@ -663,14 +724,19 @@ module tb_send_sched;
       q = exec_qp;
       next = req[q];
       if (exec_op.kind != PB_SEND) check(!sched_timer_alloc_valid, "timer taken by a send only");
+      if (exec_op.kind != PB_SEND) check(!sched_rdreq_alloc_valid, "entry taken by a send only");
       unique case (exec_op.kind)
         PB_SEND: begin
+          check_rd_alloc(q, sched_ctx_req_next);
           check_send_req(q, sched_ctx_req_next);
           next = sched_ctx_req_next;
         end
         PB_SQ_DB: next = sched_ctx_req_next;
         PB_RX: begin
-          if (exec_op.aux[0]) begin
+          if (exec_op.aux[1]) begin
+            next.oldest_psn = exec_op.aux[31:8];
+            next.acked_psn  = exec_op.aux[31:8];
+          end else if (exec_op.aux[0]) begin
             next.retx_active   = 1'b1;
             retx_turns_left[q] = 3;
           end else begin
@@ -767,7 +833,7 @@ module tb_send_sched;
     idle = (now.oldest_psn == now.next_psn);
     take = sent_now && !now.timer_valid;
     restart = regs_tick_count + TICK_W'(cfg[q].timeout_ticks);
-    packets_before = 24'(now.wqe_offset / 32'(mtu_of(q)));
+    packets_before = 24'(now.wqe_offset / 32'(mtu_of(q) * (head_is_rd(q) ? 256 : 1)));
     check(!sent_now || now.timer_valid || timer_sched_alloc_valid, "send only with a timer entry");
     check(sched_timer_alloc_valid == take, "timer entry taken by the first send without one");
     check(next.error == now.error, "a turn of a WRITE never sets the error flag");
@@ -800,6 +866,164 @@ module tb_send_sched;
     end else begin
       check((next.timer_valid == now.timer_valid) && (next.timer == now.timer), "timer entry kept");
     end
+  endtask
+
+  // Opcode of the WQE a QP sends next
+  function automatic bit head_is_rd(int q);
+    gdr_send_wqe_t wqe;
+    logic [63:0] ring_addr;
+    ring_addr = cfg[q].sq_base + 64'((req[q].sq_send & 16'(RING - 1)) * 64);
+    wqe = gdr_send_wqe_t'(wqe_mem[longint'(ring_addr>>6)]);
+    return (wqe.opcode >= WQE_READ) && (wqe.opcode <= WQE_FETCH_ADD);
+  endfunction
+
+  // A READ or atomic request takes the offered entry, with the fields of its expected packet
+  task automatic check_rd_alloc(int q, gdr_req_t next);
+    int at;
+    bit sent_now;
+    sent_now = (next.next_psn != req[q].next_psn);
+    if (!sched_rdreq_alloc_valid) begin
+      if (!sent_now && head_is_rd(q) && !rdreq_sched_alloc_valid) rd_refusals++;
+      foreach (expect_new[q][i]) begin
+        if (sent_now && expect_new[q][i].rd && !expect_new[q][i].rereq &&
+            (expect_new[q][i].psn == req[q].next_psn)) begin
+          check(0, "READ or atomic sent without an entry");
+        end
+      end
+      return;
+    end
+    check(rdreq_sched_alloc_valid, "entry taken only when offered");
+    check(sent_now, "entry taken with a PSN");
+    at = -1;
+    foreach (expect_new[q][i]) if (expect_new[q][i].psn == sched_rdreq_alloc.psn) at = i;
+    check(at >= 0, $sformatf("entry for psn %06x of a known request", sched_rdreq_alloc.psn));
+    if (at < 0) return;
+    check(expect_new[q][at].rd, "entry taken by a READ or atomic");
+    check(sched_rdreq_alloc.psn == req[q].next_psn, "entry at the next PSN");
+    check(sched_rdreq_alloc.qpn == qpn_of(q), "entry QPN");
+    check(sched_rdreq_alloc.wqe_index == expect_new[q][at].wqe_index, "entry WQE index");
+    check(sched_rdreq_alloc.kind == ((expect_new[q][at].opcode == OP_READ_REQ) ? ORT_READ :
+                                     ORT_ATOMIC), "entry kind");
+    check(sched_rdreq_alloc.mtu == cfg[q].mtu, "entry MTU");
+    check(32'(sched_rdreq_alloc.len) == expect_new[q][at].rd_len, $sformatf(
+          "entry length %0d expected %0d", sched_rdreq_alloc.len, expect_new[q][at].rd_len));
+    check(int'(sched_rdreq_alloc.last_index) == ((expect_new[q][at].rd_len == 0) ? 0 :
+          (int'(expect_new[q][at].rd_len) - 1) / mtu_of(q)), "entry last response index");
+    check(sched_rdreq_alloc.start == expect_new[q][at].rd_start, "entry start");
+    expect_new[q][at].tag = rdreq_sched_alloc_tag;
+    expect_new[q][at].oldest = req[q].oldest_psn;
+    target_expected[rdreq_sched_alloc_tag[5:0]] = 1;
+    target_expect[rdreq_sched_alloc_tag[5:0]].entry = rdreq_sched_alloc_tag[5:0];
+    target_expect[rdreq_sched_alloc_tag[5:0]].vaddr = expect_new[q][at].vaddr;
+    target_expect[rdreq_sched_alloc_tag[5:0]].lkey = expect_new[q][at].lkey;
+    target_expect[rdreq_sched_alloc_tag[5:0]].pd = cfg[q].pd;
+    rd_allocs++;
+  endtask
+
+  // Request table: offers entries, takes local targets
+  task automatic step_rdreq();
+    if (sched_rdreq_alloc_valid) rdreq_next_tag = rdreq_next_tag + 1'b1;
+    rdreq_sched_alloc_valid <= ($urandom_range(0, 99) < rdreq_percent);
+    rdreq_sched_alloc_tag <= RTAG_W'(rdreq_next_tag);
+    if (sched_rdreq_target_valid) begin
+      check(target_expected[sched_rdreq_target.entry], "target of a taken entry");
+      check(sched_rdreq_target == target_expect[sched_rdreq_target.entry], $sformatf(
+            "target of entry %0d", sched_rdreq_target.entry));
+      target_expected[sched_rdreq_target.entry] = 0;
+      rd_targets++;
+    end
+    if (rdreq_sched_range_valid && rdreq_sched_range_ready) rdreq_sched_range_valid <= 1'b0;
+  endtask
+
+  // Post one READ or atomic WQE: one request per 256 MTUs, or one atomic
+  task automatic post_rd(int qp, gdr_wqe_op_e op, int len);
+    gdr_send_wqe_t wqe;
+    logic [63:0] ring_addr;
+    int mtu;
+    int step;
+    int requests;
+    mtu = mtu_of(qp);
+    step = 256 * mtu;
+    wqe = '0;
+    wqe.opcode = op;
+    wqe.index = posted[qp];
+    wqe.signaled = 1'b1;
+    wqe.len = 32'(len);
+    wqe.laddr = {24'h0, 8'h01, 8'(qp), 21'($urandom), 3'd0};
+    wqe.raddr = {$urandom, $urandom};
+    wqe.rkey = $urandom;
+    wqe.lkey = $urandom;
+    wqe.compare = {$urandom, $urandom};
+    wqe.swap_add = {$urandom, $urandom};
+    ring_addr = cfg[qp].sq_base + 64'((posted[qp] & 16'(RING - 1)) * 64);
+    wqe_mem[longint'(ring_addr>>6)] = DATA_W'(wqe);
+    requests = (op != WQE_READ) || (len == 0) ? 1 : (len + step - 1) / step;
+    for (int k = 0; k < requests; k++) begin
+      packet_t p;
+      p = '{default: 0};
+      p.qp = qp;
+      p.wqe_op = wqe.opcode;
+      p.opcode = (op == WQE_CMP_SWAP) ? OP_CMP_SWAP : (op == WQE_FETCH_ADD) ? OP_FETCH_ADD :
+          OP_READ_REQ;
+      p.ack_req = 1;
+      p.psn = psn_next[qp];
+      psn_next[qp] = psn_next[qp] + 1;
+      p.pay_len = 0;
+      p.rd = 1;
+      p.rd_start = (op == WQE_READ) ? 32'(k * step) : 0;
+      p.rd_len = (op != WQE_READ) ? 8 : (k == requests - 1) ? 32'(len - k * step) : 32'(step);
+      p.rd_offset = 0;
+      p.tag = '1;
+      p.vaddr = wqe.laddr + 64'(p.rd_start);
+      p.raddr = wqe.raddr + 64'(p.rd_start);
+      p.rkey = wqe.rkey;
+      p.lkey = wqe.lkey;
+      p.swap_add = wqe.swap_add;
+      p.compare = wqe.compare;
+      p.wqe_index = posted[qp];
+      p.msg_offset = p.rd_start;
+      expect_new[qp].push_back(p);
+    end
+    posted[qp] = posted[qp] + 1;
+    db_lens.push_back(1);
+    db_addrs.push_back({DB_SQ, qpn_of(qp), 6'd0});
+    db_records.push_back(DATA_W'(posted[qp]));
+  endtask
+
+  // Ask again for a range of a sent request: the same PSN and tag, the range in the RETH
+  task automatic rerequest(packet_t p, int offset, int len);
+    ort_range_t r;
+    packet_t e;
+    r.qpn = qpn_of(p.qp);
+    r.psn = p.psn;
+    r.tag = p.tag;
+    r.wqe_index = p.wqe_index;
+    r.kind = (p.opcode == OP_READ_REQ) ? ORT_READ : ORT_ATOMIC;
+    r.start = p.rd_start;
+    r.offset = 32'(offset);
+    r.len = 32'(len);
+    e = p;
+    e.rereq = 1;
+    e.oldest = req[p.qp].oldest_psn;
+    e.raddr = p.raddr + 64'(offset);
+    e.rd_offset = 32'(offset);
+    e.rd_len = (p.opcode == OP_READ_REQ) ? 32'(len) : p.rd_len;
+    expect_new[p.qp].push_back(e);
+    rdreq_sched_range_valid <= 1'b1;
+    rdreq_sched_range <= r;
+    @(posedge clk);
+    while (rdreq_sched_range_valid) @(posedge clk);
+  endtask
+
+  // Move the oldest unacknowledged PSN of a QP forward to a given PSN
+  task automatic ack_to(int q, logic [23:0] psn);
+    gdr_pb_op_t op;
+    op = '0;
+    op.kind = PB_RX;
+    op.qpn = qpn_of(q);
+    op.aux[1] = 1'b1;
+    op.aux[31:8] = psn;
+    client_ops.push_back(op);
   endtask
 
   // Timer wheel: offers an entry most cycles, with gaps while its pool is empty
@@ -934,6 +1158,7 @@ module tb_send_sched;
           t_last = cycle;
         end
         take_packet(sched_framer_new, p, "new");
+        sent_count[q]++;
         sent[q].push_back(p);
         if (sent[q].size() > 32) void'(sent[q].pop_front());
         packets_new++;
@@ -1165,6 +1390,13 @@ module tb_send_sched;
     timer_percent = 100;
     timer_gap = 0;
     timer_next_handle = '0;
+    rdreq_percent = 100;
+    rdreq_next_tag = '0;
+    rd_allocs = 0;
+    rd_targets = 0;
+    rd_refusals = 0;
+    for (int e = 0; e < 64; e++) target_expected[e] = 0;
+    for (int q = 0; q < QPS; q++) sent_count[q] = 0;
     timer_takes = 0;
     timer_refusals = 0;
     deadline_kept = 0;
@@ -1395,6 +1627,90 @@ module tb_send_sched;
     check(bytes_measured * 10 >= (t_last - t_first) * 469, "transmit throughput target");
     wait_idle(20_000);
 
+    // READ requests: split at 256 MTUs, an empty READ, and a WRITE behind them
+    $display("tb_send_sched: READ requests");
+    rdreq_percent = 70;
+    post_rd(7, WQE_READ, 300 * mtu_of(7) + 5);
+    post_rd(7, WQE_READ, 0);
+    post_rd(7, WQE_READ, 100);
+    post(7, 1, 1'b0, -1, 0, 100);
+    post_rd(10, WQE_READ, 256 * mtu_of(10));
+    post_rd(10, WQE_FETCH_ADD, 0);
+    wait_idle(20_000);
+    check(expect_new[7].size() == 0 && expect_new[10].size() == 0, "READ requests sent");
+    check(rd_targets == rd_allocs, $sformatf(
+          "one target for each of %0d entries, %0d seen", rd_allocs, rd_targets));
+
+    // No free entry: the QP waits and sends once an entry is offered, without an error
+    $display("tb_send_sched: READ without a free entry");
+    rdreq_percent = 0;
+    begin
+      int count_before;
+      count_before = sent_count[8];
+      post_rd(8, WQE_READ, 5000);
+      repeat (dma_latency + 2000) @(posedge clk);
+      check(sent_count[8] == count_before, "READ held without an entry");
+      check(rd_refusals > 0, "READ turn refused for want of an entry");
+      check(!req[8].error, "no error for want of an entry");
+      rdreq_percent = 100;
+      wait_idle(20_000);
+      check(sent_count[8] == count_before + 1, "READ sent once an entry is offered");
+    end
+
+    // Atomic window: atomic k + 4 leaves only once the oldest PSN has passed atomic k
+    $display("tb_send_sched: atomic window");
+    begin
+      int count_before;
+      logic [23:0] first_psn;
+      count_before = sent_count[9];
+      first_psn = psn_next[9];
+      for (int k = 0; k < 6; k++) post_rd(9, (k % 2 == 0) ? WQE_CMP_SWAP : WQE_FETCH_ADD, 8);
+      repeat (dma_latency + 3000) @(posedge clk);
+      check(sent_count[9] == count_before + 4, $sformatf(
+            "four atomics outstanding, %0d sent", sent_count[9] - count_before));
+      ack_to(9, first_psn);
+      repeat (2000) @(posedge clk);
+      check(sent_count[9] == count_before + 4, "atomic 4 waits while atomic 0 is incomplete");
+      ack_to(9, first_psn + 24'd1);
+      repeat (2000) @(posedge clk);
+      check(sent_count[9] == count_before + 5, "atomic 4 sent once atomic 0 completed");
+      ack(9);
+      wait_idle(20_000);
+      check(sent_count[9] == count_before + 6, "every atomic sent");
+    end
+
+    // Missing ranges go out under their PSN and tag, with no PSN taken
+    $display("tb_send_sched: READ and atomic re-requests");
+    begin
+      packet_t read_second;
+      packet_t atomic_third;
+      logic [23:0] psn_before;
+      int targets_before;
+      read_second = sent[7][0];
+      foreach (sent[7][i]) if (sent[7][i].rd && (sent[7][i].rd_start != 0)) read_second = sent[7][i];
+      atomic_third = sent[9][$-3];
+      check(read_second.rd && (read_second.rd_start != 0), "second request of the long READ");
+      check(atomic_third.rd && (atomic_third.opcode != OP_READ_REQ), "an atomic to ask again");
+      psn_before = req[7].next_psn;
+      targets_before = rd_targets;
+      rerequest(read_second, 3 * mtu_of(7), 2 * mtu_of(7));
+      rerequest(read_second, 40 * mtu_of(7), 4 * mtu_of(7) + 5);
+      rerequest(atomic_third, 0, 8);
+      wait_idle(20_000);
+      check(expect_new[7].size() == 0 && expect_new[9].size() == 0, "re-requests sent");
+      check(req[7].next_psn == psn_before, "a re-request takes no PSN");
+      check(rd_targets == targets_before, "a re-request writes no target");
+      req[7].error = 1'b1;
+      rerequest(read_second, 0, 8);
+      void'(expect_new[7].pop_back());
+      repeat (dma_latency + 500) @(posedge clk);
+      check(expect_new[7].size() == 0, "no re-request on a QP in error");
+      req[7].error = 1'b0;
+    end
+    for (int q = 0; q < QPS; q++) sent[q].delete();
+    $display("tb_send_sched: %0d request entries taken, %0d turns refused for one", rd_allocs,
+             rd_refusals);
+
     // Reset in mid-traffic, then a doorbell waiting in the first cycle after initialization
     $display("tb_send_sched: reset in mid-traffic");
     random_phase = 1;
@@ -1418,6 +1734,7 @@ module tb_send_sched;
     pay_reads.delete();
     xlates.delete();
     free_list.delete();
+    for (int e = 0; e < 64; e++) target_expected[e] = 0;
     wqe_beat   = 0;
     pay_beat   = 0;
     b_expected = 0;

@@ -1,0 +1,129 @@
+// Missing READ and atomic ranges sent again
+
+module gdr_sched_rereq
+  import gdr_pkg::*;
+  import gdr_sched_pkg::*;
+  import gdr_read_req_pkg::*;
+#(
+    parameter int DEPTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // Ranges of the request table
+    input  logic       rdreq_sched_range_valid,
+    output logic       rdreq_sched_range_ready,
+    input  ort_range_t rdreq_sched_range,
+
+    // Operation on pipeline B, which brings the peer and the oldest PSN
+    output logic       rereq_op_valid,
+    input  logic       rereq_op_ready,
+    output gdr_pb_op_t rereq_op,
+
+    // Executed ranges, dropped when the QP is no longer live
+    input logic        exec_rereq_valid,
+    input logic        exec_rereq_seen,
+    input reread_job_t exec_rereq,
+
+    // Retransmission jobs of the retransmission unit
+    input  logic        retx_sched_job_valid,
+    output logic        retx_sched_job_ready,
+    input  gdr_tx_job_t retx_sched_job,
+
+    // Jobs that read their WQE again
+    output logic        reread_valid,
+    input  logic        reread_ready,
+    output reread_job_t reread
+);
+
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+
+  // FIFO status not needed here, the pushes are bounded by credits
+  logic                      queue_in_ready;
+  logic                      queue_almost_full;
+  logic                      unused_fifo_status;
+
+  logic        [COUNT_W-1:0] in_pipe;
+  logic        [COUNT_W-1:0] queue_count;
+  logic                      credit;
+  logic                      op_take;
+  send_aux_t                 aux;
+  logic                      queue_valid;
+  logic                      queue_pop;
+  reread_job_t               queue_head;
+  logic                      locked;
+  logic                      pick_rereq_q;
+  logic                      pick_rereq;
+
+  // Issue a range only while the queue has room for every range already issued
+  assign credit = (COUNT_W + 1)'(in_pipe) + (COUNT_W + 1)'(queue_count) < (COUNT_W + 1)'(DEPTH);
+  assign rereq_op_valid = init_done && rdreq_sched_range_valid && credit;
+  assign op_take = rereq_op_valid && rereq_op_ready;
+  assign rdreq_sched_range_ready = op_take;
+
+  always_comb begin
+    aux = '0;
+    aux.rereq = 1'b1;
+    aux.opcode = (rdreq_sched_range.kind == ORT_ATOMIC) ? WQE_OP_W'(WQE_CMP_SWAP) :
+        WQE_OP_W'(WQE_READ);
+    rereq_op = '0;
+    rereq_op.kind = PB_SEND;
+    rereq_op.qpn = rdreq_sched_range.qpn;
+    rereq_op.aux = AUX_W'(aux);
+    rereq_op.rx.ext.raw[EXT_W-1-:$bits(ort_range_t)] = rdreq_sched_range;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_pipe <= '0;
+    end else begin
+      in_pipe <= in_pipe + COUNT_W'(op_take) - COUNT_W'(exec_rereq_seen);
+    end
+  end
+
+  gdr_fifo #(
+      .T    (reread_job_t),
+      .DEPTH(DEPTH)
+  ) u_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (exec_rereq_valid),
+      .in_ready   (queue_in_ready),
+      .in_data    (exec_rereq),
+      .out_valid  (queue_valid),
+      .out_ready  (queue_pop),
+      .out_data   (queue_head),
+      .count      (queue_count),
+      .almost_full(queue_almost_full)
+  );
+
+  // Retransmissions first. The choice holds until it is taken, so the payload never changes
+  // under a stalled valid.
+  assign pick_rereq   = locked ? pick_rereq_q : !(retx_sched_job_valid && init_done);
+  assign reread_valid = pick_rereq ? queue_valid : retx_sched_job_valid && init_done;
+
+  always_comb begin
+    reread = queue_head;
+    if (!pick_rereq) begin
+      reread.job = retx_sched_job;
+      reread.rd  = '0;
+    end
+  end
+
+  assign queue_pop = pick_rereq && queue_valid && reread_ready;
+  assign retx_sched_job_ready = !pick_rereq && reread_ready && init_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked <= 1'b0;
+      pick_rereq_q <= 1'b0;
+    end else begin
+      locked <= reread_valid && !reread_ready;
+      pick_rereq_q <= pick_rereq;
+    end
+  end
+
+  assign unused_fifo_status = ^{queue_in_ready, queue_almost_full};
+
+endmodule
