@@ -500,9 +500,9 @@ served round robin one packet per turn with a two-level find-first. A QP is
 ready when it has a WQE or retransmission to send, its window is open, it
 holds a timer entry, and it is not in error. Each ``PB_SEND`` assigns the
 PSN, advances the WQE progress, writes the message-start ring and arms the
-timeout. Only WRITE and WRITE with immediate WQEs are sent. A turn that
-reaches a SEND, READ or atomic WQE reports a local access error. The
-error goes round pipeline A, and the ``PB_ERROR`` that comes back sets the
+timeout. WRITE, WRITE with immediate, READ and atomic WQEs are sent
+(`READ and atomic requests`_). A turn that reaches a SEND WQE reports a
+local access error. The error goes round pipeline A, and the ``PB_ERROR`` that comes back sets the
 REQ error bit and starts the error flush, so the QP can take a few more
 refused turns meanwhile. The job of a ``PB_SEND`` goes to the transmit
 side, which translates the local address, reads
@@ -534,6 +534,52 @@ freed when it reaches the head of the queue, so you never see an
 acknowledged PSN leave after its ACK was processed. The check adds no cycle
 to the inline send path. Marks from SACK ranges are not broadcast, so a
 selectively acknowledged PSN is stopped only by the confirm verdict.
+
+READ and atomic requests
+------------------------
+
+A READ or atomic WQE is sent as request packets without payload, one PSN
+each. ``gdr_sched_rd_req`` sizes them in the ``PB_SEND`` execute and
+``gdr_sched_exec`` takes the entry that ``gdr_read_req`` offers, as it
+takes a timer entry. A READ of up to 256 MTUs is one request. A longer READ
+is sent as one request per 256 MTUs, and ``wqe_offset`` holds the start of
+the next request within the WQE. Every request sets ``ack_req``. The
+transmit side builds the READ or atomic extension from the WQE and the tag,
+and writes the entry's local target (``laddr`` plus the request start,
+``lkey`` and domain) before the request leaves.
+
+A turn is refused, and the QP waits outside the ready set, in two cases:
+
+* No entry is offered. The QP returns once the table offers one, and it is
+  never moved to error for want of an entry.
+* The head is an atomic and the atomic four back has no complete response.
+  REQ keeps bits 7:0 of the PSNs of the last four atomics (``atomic_psn``
+  and ``atomic_valid``). The window is closed while the oldest of them lies
+  between ``oldest_psn`` and ``next_psn``. The QP returns with the first
+  write of its REQ that shows the window open.
+
+The window relies on ``oldest_psn`` staying at the oldest READ or atomic
+whose response is incomplete. Because only bits 7:0 are kept, an atomic more
+than 256 PSNs behind ``next_psn`` can look incomplete. That delays the next
+atomic until ``oldest_psn`` moves on and never lets one leave early.
+
+A missing range from ``gdr_read_req`` enters pipeline B as a ``PB_SEND``
+marked as a re-request, with the range in the operation's receive-event
+field, so that the request carries the QP's current peer fields and
+``oldest_psn``. The execute stage changes nothing in REQ and drops the range
+when the QP is not READY or is in error. ``gdr_sched_rereq`` queues the
+range beside the retransmission jobs, the WQE is read again for ``raddr``,
+``rkey`` and the atomic operands, and the request leaves as a new packet,
+so it needs no confirm. A READ range carries ``raddr`` plus the request
+start plus the range offset, the range length and the range offset in
+``offset``. An atomic goes out unchanged. A range is issued only while the
+queue of four has room for every range already in the pipeline.
+
+A retransmission job that re-reads a READ or atomic WQE is sent as that
+request with tag 0 and length 0, never as a WRITE of the READ's local
+buffer. Such a PSN is meant to be looked up in the table instead (`Connection
+in this version`_). An answer to the empty request is dropped as stale
+unless tag 0 names that very request.
 
 Selective acknowledgment at the requester uses a pool of 256 bitmaps of 256
 bits in one ``gdr_ram_1r1w`` indexed by handle. Bit ``i`` of a bitmap stands
@@ -875,18 +921,13 @@ Connection in this version
 
 The table is wired on the response side only. ``gdr_retx`` forwards every
 READ and atomic response and every QP error, and the table's placement
-requests reach ``gdr_placement`` as drops. The scheduler takes no entry,
-so every response finds none and is dropped. The following steps are
-planned and not built:
+requests reach ``gdr_placement`` as drops. The scheduler takes an entry
+for every request and sends the table's missing ranges (`READ and atomic
+requests`_). The following steps are planned and not built:
 
-* ``gdr_sched_exec`` takes the offered entry in the ``PB_SEND`` execute, as
-  it takes a timer entry, and waits while none is offered. It splits a READ
-  at 256 MTUs, sets the request's PSN bit in a ring of incomplete READ and
-  atomic requests in REQ bytes 96 to 127, and keeps bits 7:0 of the PSNs of
-  the last four atomics, so that atomic ``k + 4`` waits until the oldest
-  unacknowledged PSN has passed atomic ``k``.
-* The transmit side builds the READ request or atomic without payload and
-  writes the entry's local target.
+* The completion walker learns which PSNs are READ or atomic requests. The
+  scheduler does not mark them in REQ, which has 19 free bytes, too few
+  for a ring of 256 bits.
 * In ``gdr_retx`` a response acknowledges the PSNs before its request, the
   completion walker stops at a set ring bit, a report clears the bit, and a
   timeout or a retransmission of a READ or atomic PSN looks the request up

@@ -1361,6 +1361,13 @@ to 319 in one burst of four beats.
    * - 228 to 230
      - ``sack_end``
      - One past the highest marked PSN, while ``bitmap_valid`` is set
+   * - 232 to 235
+     - ``atomic_psn``
+     - Bits 7:0 of the PSNs of the last four atomics sent, the newest in
+       byte 232
+   * - 236 bits 3:0
+     - ``atomic_valid``
+     - Bit ``k`` is set when byte ``232 + k`` holds an atomic
 
 .. list-table:: REC, line bytes 256 to 319
    :header-rows: 1

@@ -487,6 +487,35 @@ resend be confirmed, and then acknowledges its PSN. The test passes when the
 resend is never offered and its cells return to the free list. With the
 check at the head of the queue removed, the case fails.
 
+The same testbench sends READ and atomic WQEs against a model of the
+outstanding-request table, which offers an entry in most cycles and
+expects one local target per entry taken. The expected requests are
+computed from the WQEs and the MTU by the bench itself.
+
+.. list-table:: READ and atomic cases of the scheduler testbench
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Checks
+   * - READ requests
+     - A READ of 300 MTUs and 5 bytes leaves as two requests, an empty READ
+       as one, and a WRITE behind them follows. Each request has the next
+       PSN, its entry's tag, ``ack_req``, no payload, the READ extension
+       and an entry with the right length, last response index and start.
+   * - READ without a free entry
+     - With no entry offered for 2,400 cycles the READ waits without an
+       error and leaves once an entry is offered
+   * - atomic window
+     - Of six atomics four leave. The fifth leaves only after the oldest
+       unacknowledged PSN passes the first, the sixth after the next ACK.
+   * - READ and atomic re-requests
+     - Two READ ranges and an atomic leave under their original PSN and
+       tag with the range in the extension, take no PSN and write no
+       target. A range of a QP in error is dropped.
+
+All four pass at seed 1 (``send_sched``).
+
 Mutations
 =========
 

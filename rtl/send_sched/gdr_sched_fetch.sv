@@ -284,8 +284,12 @@ module gdr_sched_fetch
       retx_out_in.job.pay_len = retx_remaining[MLEN_W] ? '0 : retx_remaining[PLEN_W-1:0];
     end
 
-    // Send a READ or atomic range as its request, without payload
-    if (retx_fly.job.rd.valid) begin
+    // Send a READ or atomic range as its request, without payload. A retransmission that
+    // finds a READ or atomic WQE goes out the same way with tag 0 and length 0, which the
+    // peer answers with nothing the request table accepts, rather than as a WRITE of the
+    // READ's local buffer.
+    if (retx_fly.job.rd.valid || wqe_op_rd(retx_wqe.opcode[WQE_OP_W-1:0])) begin
+      retx_out_in.rd.valid = 1'b1;
       retx_out_in.job.opcode = rd_wire_opcode(retx_wqe.opcode[WQE_OP_W-1:0]);
       retx_out_in.job.ack_req = 1'b1;
       retx_out_in.job.solicited = 1'b0;
