@@ -1554,6 +1554,10 @@ module tb_send_sched;
       req[q].outstanding = 1'b1;
       wait (!retx_sched_job_valid);
       @(posedge clk);
+
+      // Clear verdicts of the random phases that no descriptor has popped yet
+      drop_discarded();
+      check(expect_retx.size() == 0, "no retransmission left from the random phases");
       issue_retx(q, sent[q].size() - 1);
       for (int i = 0; (i < 5000) && !expect_retx[0].confirmed; i++) @(posedge clk);
       repeat (100) @(posedge clk);
