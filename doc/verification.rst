@@ -576,6 +576,9 @@ of 3, and the row then counts as caught.
      - ``read_error`` (READs refused for want of an entry)
    * - Compare-and-swap writes on a miss with the swap value
      - ``read_basic`` (slot holds the swap value)
+   * - The atomic window compare reversed, so atomic ``k + 4`` leaves
+       while atomic ``k`` is incomplete
+     - ``send_sched`` (six atomics sent with none complete)
 
 Open points
 ===========
