@@ -3245,10 +3245,10 @@ specification from a test of this version.
 
    * - Feature
      - Behaviour of this version
-   * - SEND, READ and atomics at the requester
-     - When the scheduler reaches such a WQE, the QP moves to error, the WQE
+   * - SEND at the requester
+     - When the scheduler reaches a SEND WQE, the QP moves to error, the WQE
        completes with status 2 (local access error) and later WQEs are
-       flushed. Only WRITE and WRITE with immediate are sent.
+       flushed. WRITE, WRITE with immediate, READ and atomic WQEs are sent.
    * - SEND at the responder (receive WQE fetch, message-end records)
      - Receive doorbells only record the producer index. A new SEND at
        ``epsn`` whose receive WQE is posted gets a selective NAK and is
@@ -3264,9 +3264,10 @@ specification from a test of this version.
      - REC is read and written back with the line, but no atomic is
        executed, so every record keeps the value you wrote.
    * - READ and atomic requester (outstanding-request table)
-     - The table is built but no request takes an entry, because no READ or
-       atomic is sent. Every READ or atomic response therefore names no
-       outstanding request and is dropped. One for a QP that is READY and
+     - Every READ and atomic request takes an entry, but the table's
+       placement requests reach placement as drops, so no response is
+       written and no READ or atomic completes. A response that names no
+       outstanding request is dropped, and one for a QP that is READY and
        not in error is counted once in RX_STALE. One that also fails its
        CRC or MAC check may or may not be counted there.
    * - Message-end records for WRITE with immediate
