@@ -23,10 +23,10 @@ module gdr_sched_exec
     output logic [TICK_W-1:0] sched_timer_alloc_deadline,
 
     // Outstanding-request entry offered by the table, taken by a READ or atomic request
-    input  logic              rdreq_sched_alloc_valid,
-    input  logic [RTAG_W-1:0] rdreq_sched_alloc_tag,
-    output logic              sched_rdreq_alloc_valid,
-    output ort_alloc_t        sched_rdreq_alloc,
+    input  logic                    rdreq_sched_alloc_valid,
+    input  logic       [RTAG_W-1:0] rdreq_sched_alloc_tag,
+    output logic                    sched_rdreq_alloc_valid,
+    output ort_alloc_t              sched_rdreq_alloc,
 
     // Packet job, registered
     output logic      exec_job_valid,
@@ -62,65 +62,65 @@ module gdr_sched_exec
     output gdr_err_event_t exec_err
 );
 
-  gdr_pb_op_t                 op;
-  gdr_req_t                   req;
-  gdr_cfg_t                   cfg;
-  logic                       is_send;
-  logic                       is_rereq;
-  logic                       is_db;
-  logic                       is_retx;
+  gdr_pb_op_t                      op;
+  gdr_req_t                        req;
+  gdr_cfg_t                        cfg;
+  logic                            is_send;
+  logic                            is_rereq;
+  logic                            is_db;
+  logic                            is_retx;
 
   // PB_SEND
-  send_aux_t                  send_aux;
-  logic                       window_open;
-  logic                       turn_ok;
-  logic                       base_ok;
-  logic                       ready_qp;
-  logic                       fence_hold;
-  logic       [ WQE_OP_W-1:0] send_op;
-  logic       [ WQE_OP_W-1:0] db_op;
-  logic                       supported;
-  logic                       idle;
-  logic                       timer_ok;
-  logic                       timer_take;
-  gdr_rate_grant_t            grant;
-  logic                       rate_fresh;
-  logic                       rate_ok;
-  logic       [   TICK_W-1:0] new_deadline;
-  logic                       send;
-  logic                       first;
-  logic                       last;
-  logic       [   MLEN_W-1:0] remaining_m1;
-  logic       [   PLEN_W-1:0] mtu;
-  logic       [          3:0] mtu_shift;
-  logic       [   PLEN_W-1:0] pay_len;
-  logic       [    PSN_W-1:0] packets_before;
-  gdr_req_t                   send_next;
+  send_aux_t                       send_aux;
+  logic                            window_open;
+  logic                            turn_ok;
+  logic                            base_ok;
+  logic                            ready_qp;
+  logic                            fence_hold;
+  logic            [ WQE_OP_W-1:0] send_op;
+  logic            [ WQE_OP_W-1:0] db_op;
+  logic                            supported;
+  logic                            idle;
+  logic                            timer_ok;
+  logic                            timer_take;
+  gdr_rate_grant_t                 grant;
+  logic                            rate_fresh;
+  logic                            rate_ok;
+  logic            [   TICK_W-1:0] new_deadline;
+  logic                            send;
+  logic                            first;
+  logic                            last;
+  logic            [   MLEN_W-1:0] remaining_m1;
+  logic            [   PLEN_W-1:0] mtu;
+  logic            [          3:0] mtu_shift;
+  logic            [   PLEN_W-1:0] pay_len;
+  logic            [    PSN_W-1:0] packets_before;
+  gdr_req_t                        send_next;
 
   // READ and atomic requests
-  logic                       rd_op;
-  logic                       rd_atomic;
-  logic                       rd_window_closed;
-  logic                       rd_last;
-  logic       [   MLEN_W-1:0] rd_step;
-  logic       [    PSN_W-1:0] rd_packets_before;
-  rd_fields_t                 rd_fields;
-  ort_alloc_t                 rd_alloc;
-  logic       [          3:0] rd_atomic_valid_next;
-  logic       [         31:0] rd_atomic_psn_next;
-  logic                       rd_ok;
-  logic                       rereq_live;
-  reread_job_t                rereq_job;
-  logic                       packet_last;
+  logic                            rd_op;
+  logic                            rd_atomic;
+  logic                            rd_window_closed;
+  logic                            rd_last;
+  logic            [   MLEN_W-1:0] rd_step;
+  logic            [    PSN_W-1:0] rd_packets_before;
+  rd_fields_t                      rd_fields;
+  ort_alloc_t                      rd_alloc;
+  logic            [          3:0] rd_atomic_valid_next;
+  logic            [         31:0] rd_atomic_psn_next;
+  logic                            rd_ok;
+  logic                            rereq_live;
+  reread_job_t                     rereq_job;
+  logic                            packet_last;
 
   // PB_SQ_DB
-  sq_db_aux_t                 db_aux;
-  logic                       newer;
-  logic       [WQE_IDX_W-1:0] inline_index;
-  logic                       fast;
-  gdr_req_t                   db_next;
+  sq_db_aux_t                      db_aux;
+  logic                            newer;
+  logic            [WQE_IDX_W-1:0] inline_index;
+  logic                            fast;
+  gdr_req_t                        db_next;
 
-  logic                       unused_fields;
+  logic                            unused_fields;
 
   assign unused_fields = ^{op.rx, send_aux.rsvd, db_aux.rsvd};
   assign op = ctx_exec_b.op;
@@ -250,8 +250,9 @@ module gdr_sched_exec
   assign db_op = {1'b0, db_aux.opcode[WQE_OP_W-2:0]};
   assign fast = db_aux.inline_valid && newer && (inline_index == req.sq_send) &&
       (req.sq_producer == req.sq_send) && window_open && ready_qp && !req.retx_active &&
-      !gdr_rate_limited(req) &&
-      wqe_op_supported(
+      !gdr_rate_limited(
+      req
+  ) && wqe_op_supported(
       db_op
   ) && !(db_aux.opcode[WQE_OP_W-1] && (req.oldest_psn != req.next_psn));
 

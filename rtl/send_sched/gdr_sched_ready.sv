@@ -108,73 +108,73 @@ module gdr_sched_ready
   } read_kind_e;
 
   // Per-slot flags
-  logic         [       SLOTS-1:0] wants;
-  logic         [       SLOTS-1:0] retx;
-  logic         [       SLOTS-1:0] head_valid;
-  logic         [       SLOTS-1:0] holds;
-  logic         [       SLOTS-1:0] inflight;
-  logic         [       SLOTS-1:0] block;
-  logic         [       SLOTS-1:0] pinned;
-  logic         [       SLOTS-1:0] poke_want;
-  logic         [       SLOTS-1:0] qpn_known;
-  logic         [       SLOTS-1:0] fence_wait;
-  logic         [       SLOTS-1:0] timer_wait;
-  logic         [       SLOTS-1:0] atomic_wait;
-  logic         [       SLOTS-1:0] rd_wait;
-  logic         [       SLOTS-1:0] rate_wait;
-  logic         [       SLOTS-1:0] evicting;
-  logic         [       SLOTS-1:0] ready;
-  logic         [       SLOTS-1:0] desired;
+  logic          [       SLOTS-1:0] wants;
+  logic          [       SLOTS-1:0] retx;
+  logic          [       SLOTS-1:0] head_valid;
+  logic          [       SLOTS-1:0] holds;
+  logic          [       SLOTS-1:0] inflight;
+  logic          [       SLOTS-1:0] block;
+  logic          [       SLOTS-1:0] pinned;
+  logic          [       SLOTS-1:0] poke_want;
+  logic          [       SLOTS-1:0] qpn_known;
+  logic          [       SLOTS-1:0] fence_wait;
+  logic          [       SLOTS-1:0] timer_wait;
+  logic          [       SLOTS-1:0] atomic_wait;
+  logic          [       SLOTS-1:0] rd_wait;
+  logic          [       SLOTS-1:0] rate_wait;
+  logic          [       SLOTS-1:0] evicting;
+  logic          [       SLOTS-1:0] ready;
+  logic          [       SLOTS-1:0] desired;
 
   // Pickers
-  logic                            turn_pick_valid;
-  logic         [      SLOT_W-1:0] turn_pick;
-  logic                            turn_take;
-  logic                            pin_pick_valid;
-  logic         [      SLOT_W-1:0] pin_pick;
-  logic                            poke_pick_valid;
-  logic         [      SLOT_W-1:0] poke_pick;
-  logic                            poke_take;
+  logic                             turn_pick_valid;
+  logic          [      SLOT_W-1:0] turn_pick;
+  logic                             turn_take;
+  logic                             pin_pick_valid;
+  logic          [      SLOT_W-1:0] pin_pick;
+  logic                             poke_pick_valid;
+  logic          [      SLOT_W-1:0] poke_pick;
+  logic                             poke_take;
 
   // Issue
-  logic                            wb_wants;
-  logic                            bypass;
-  logic                            direct_take;
-  logic                            rd_en;
-  logic         [      SLOT_W-1:0] rd_slot;
-  read_kind_e                      rd_kind;
-  logic                            rd_valid_s1;
-  logic         [      SLOT_W-1:0] rd_slot_s1;
-  read_kind_e                      rd_kind_s1;
-  logic                            qpn_forward_s1;
-  logic         [       QPN_W-1:0] qpn_forward_value_s1;
-  logic                            head_forward_s1;
-  head_t                           head_forward_value_s1;
-  logic         [       QPN_W-1:0] qpn_rd_s1;
-  head_t                           head_rd_s1;
-  logic         [       QPN_W-1:0] turn_qpn_s1;
-  head_t                           turn_head_s1;
-  send_aux_t                       send_aux_s1;
-  sq_db_aux_t                      poke_aux_s1;
-  logic                            turn_push;
-  turn_t                           turn_in;
-  granted_turn_t                   turn_q_in;
-  granted_turn_t                   turn_q_out;
-  logic         [TURN_COUNT_W-1:0] turn_count;
-  logic                            turn_room_read;
-  logic                            turn_room_direct;
+  logic                             wb_wants;
+  logic                             bypass;
+  logic                             direct_take;
+  logic                             rd_en;
+  logic          [      SLOT_W-1:0] rd_slot;
+  read_kind_e                       rd_kind;
+  logic                             rd_valid_s1;
+  logic          [      SLOT_W-1:0] rd_slot_s1;
+  read_kind_e                       rd_kind_s1;
+  logic                             qpn_forward_s1;
+  logic          [       QPN_W-1:0] qpn_forward_value_s1;
+  logic                             head_forward_s1;
+  head_t                            head_forward_value_s1;
+  logic          [       QPN_W-1:0] qpn_rd_s1;
+  head_t                            head_rd_s1;
+  logic          [       QPN_W-1:0] turn_qpn_s1;
+  head_t                            turn_head_s1;
+  send_aux_t                        send_aux_s1;
+  sq_db_aux_t                       poke_aux_s1;
+  logic                             turn_push;
+  turn_t                            turn_in;
+  granted_turn_t                    turn_q_in;
+  granted_turn_t                    turn_q_out;
+  logic          [TURN_COUNT_W-1:0] turn_count;
+  logic                             turn_room_read;
+  logic                             turn_room_direct;
 
   // Eviction
-  evict_state_e                    evict_state;
-  logic                            evict_busy;
-  logic         [      SLOT_W-1:0] evict_slot;
-  logic         [       QPN_W-1:0] evict_qpn;
-  logic                            evict_known;
-  logic         [    REPOKE_W-1:0] evict_delay;
-  logic                            evict_read;
-  logic                            flush_take;
-  logic                            repoke_push;
-  turn_t                           repoke_turn;
+  evict_state_e                     evict_state;
+  logic                             evict_busy;
+  logic          [      SLOT_W-1:0] evict_slot;
+  logic          [       QPN_W-1:0] evict_qpn;
+  logic                             evict_known;
+  logic          [    REPOKE_W-1:0] evict_delay;
+  logic                             evict_read;
+  logic                             flush_take;
+  logic                             repoke_push;
+  turn_t                            repoke_turn;
 
   // Candidates for a turn
   always_comb begin
@@ -224,12 +224,13 @@ module gdr_sched_ready
   assign wb_wants = ctx_sched_wb_valid && gdr_req_wants_turn(
       ctx_sched_wb_req
   ) && !inflight[ctx_sched_wb_slot] && !block[ctx_sched_wb_slot] && !evicting[ctx_sched_wb_slot] &&
-      !gdr_rate_limited(ctx_sched_wb_req) &&
-      (ctx_sched_wb_req.retx_active ||
-       (head_valid[ctx_sched_wb_slot] && !timer_wait[ctx_sched_wb_slot] &&
-        !rd_wait[ctx_sched_wb_slot] &&
-        (!atomic_wait[ctx_sched_wb_slot] || !atomic_window_closed(ctx_sched_wb_req)) &&
-        (!fence_wait[ctx_sched_wb_slot] ||
+      !gdr_rate_limited(
+      ctx_sched_wb_req
+  ) && (ctx_sched_wb_req.retx_active ||
+        (head_valid[ctx_sched_wb_slot] && !timer_wait[ctx_sched_wb_slot] &&
+         !rd_wait[ctx_sched_wb_slot] && (!atomic_wait[ctx_sched_wb_slot] || !atomic_window_closed(
+      ctx_sched_wb_req
+  )) && (!fence_wait[ctx_sched_wb_slot] ||
          (ctx_sched_wb_req.oldest_psn == ctx_sched_wb_req.next_psn))));
   assign turn_room_read = (TURN_COUNT_W + 1)'(turn_count) + (TURN_COUNT_W + 1)'(rd_valid_s1) <
       (TURN_COUNT_W + 1)'(TURN_DEPTH - 1);

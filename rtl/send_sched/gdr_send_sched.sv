@@ -22,15 +22,15 @@ module gdr_send_sched
     output logic [TICK_W-1:0] sched_timer_alloc_deadline,
 
     // Outstanding-request table
-    input  logic                    rdreq_sched_alloc_valid,
-    input  logic       [RTAG_W-1:0] rdreq_sched_alloc_tag,
-    output logic                    sched_rdreq_alloc_valid,
-    output ort_alloc_t              sched_rdreq_alloc,
-    output logic                    sched_rdreq_target_valid,
-    output ort_target_t             sched_rdreq_target,
-    input  logic                    rdreq_sched_range_valid,
-    output logic                    rdreq_sched_range_ready,
-    input  ort_range_t              rdreq_sched_range,
+    input  logic                     rdreq_sched_alloc_valid,
+    input  logic        [RTAG_W-1:0] rdreq_sched_alloc_tag,
+    output logic                     sched_rdreq_alloc_valid,
+    output ort_alloc_t               sched_rdreq_alloc,
+    output logic                     sched_rdreq_target_valid,
+    output ort_target_t              sched_rdreq_target,
+    input  logic                     rdreq_sched_range_valid,
+    output logic                     rdreq_sched_range_ready,
+    input  ort_range_t               rdreq_sched_range,
 
     // Rate limiter
     output logic                         sched_rate_grant_rd_en,
@@ -152,140 +152,140 @@ module gdr_send_sched
   } err_source_e;
 
   // Execute stage
-  logic                             exec_job_valid;
-  exec_job_t                        exec_job;
-  logic                             exec_ev_valid;
-  sq_ev_t                           exec_ev;
-  logic                             exec_direct_valid;
-  logic           [     SLOT_W-1:0] exec_direct_slot;
-  turn_t                            exec_direct_turn;
-  logic                             exec_retx_done_valid;
-  logic           [     SLOT_W-1:0] exec_retx_done_slot;
-  logic                             exec_err_valid;
-  logic                             exec_fence_valid;
-  logic                             exec_timer_wait_valid;
-  logic                             exec_atomic_wait_valid;
-  logic                             exec_rd_wait_valid;
-  logic                             exec_rereq_valid;
-  logic                             exec_rereq_seen;
-  reread_job_t                      exec_rereq;
-  logic                             rereq_op_valid;
-  logic                             rereq_op_ready;
-  gdr_pb_op_t                       rereq_op;
-  logic                             reread_valid;
-  reread_job_t                      reread;
-  logic           [     SLOT_W-1:0] exec_fence_slot;
-  gdr_err_event_t                   exec_err;
-  logic                             table_exec_full;
-  logic                             front_new_full;
-  logic                             exec_err_full;
+  logic                              exec_job_valid;
+  exec_job_t                         exec_job;
+  logic                              exec_ev_valid;
+  sq_ev_t                            exec_ev;
+  logic                              exec_direct_valid;
+  logic            [     SLOT_W-1:0] exec_direct_slot;
+  turn_t                             exec_direct_turn;
+  logic                              exec_retx_done_valid;
+  logic            [     SLOT_W-1:0] exec_retx_done_slot;
+  logic                              exec_err_valid;
+  logic                              exec_fence_valid;
+  logic                              exec_timer_wait_valid;
+  logic                              exec_atomic_wait_valid;
+  logic                              exec_rd_wait_valid;
+  logic                              exec_rereq_valid;
+  logic                              exec_rereq_seen;
+  reread_job_t                       exec_rereq;
+  logic                              rereq_op_valid;
+  logic                              rereq_op_ready;
+  gdr_pb_op_t                        rereq_op;
+  logic                              reread_valid;
+  reread_job_t                       reread;
+  logic            [     SLOT_W-1:0] exec_fence_slot;
+  gdr_err_event_t                    exec_err;
+  logic                              table_exec_full;
+  logic                              front_new_full;
+  logic                              exec_err_full;
 
   // Table and buffer
-  logic                             fetch_land_valid;
-  logic                             fetch_land_ready;
-  sq_ev_t                           fetch_land;
-  logic                             ready_flush_valid;
-  logic                             ready_flush_ready;
-  sq_ev_t                           ready_flush;
-  logic                             table_fetch_valid;
-  logic                             fetch_table_space;
-  fetch_t                           table_fetch;
-  logic           [     HELD_W-1:0] buf_table_avail;
-  logic           [     HELD_W-1:0] table_buf_reserve;
-  logic           [WQE_ENTRIES-1:0] table_buf_free_mask;
-  logic           [            4:0] table_buf_free_count;
-  logic                             table_buf_summary_en;
-  logic           [    ENTRY_W-1:0] table_buf_summary_entry;
-  wqe_summary_t                     buf_table_summary;
-  logic                             table_ready_valid;
-  logic           [     SLOT_W-1:0] table_ready_slot;
-  logic                             table_ready_holds;
-  logic                             table_ready_head_valid;
-  head_t                            table_ready_head;
-  logic                             table_ready_done_valid;
-  logic           [     SLOT_W-1:0] table_ready_done_slot;
-  logic                             table_ready_poke_valid;
-  logic           [     SLOT_W-1:0] table_ready_poke_slot;
+  logic                              fetch_land_valid;
+  logic                              fetch_land_ready;
+  sq_ev_t                            fetch_land;
+  logic                              ready_flush_valid;
+  logic                              ready_flush_ready;
+  sq_ev_t                            ready_flush;
+  logic                              table_fetch_valid;
+  logic                              fetch_table_space;
+  fetch_t                            table_fetch;
+  logic            [     HELD_W-1:0] buf_table_avail;
+  logic            [     HELD_W-1:0] table_buf_reserve;
+  logic            [WQE_ENTRIES-1:0] table_buf_free_mask;
+  logic            [            4:0] table_buf_free_count;
+  logic                              table_buf_summary_en;
+  logic            [    ENTRY_W-1:0] table_buf_summary_entry;
+  wqe_summary_t                      buf_table_summary;
+  logic                              table_ready_valid;
+  logic            [     SLOT_W-1:0] table_ready_slot;
+  logic                              table_ready_holds;
+  logic                              table_ready_head_valid;
+  head_t                             table_ready_head;
+  logic                              table_ready_done_valid;
+  logic            [     SLOT_W-1:0] table_ready_done_slot;
+  logic                              table_ready_poke_valid;
+  logic            [     SLOT_W-1:0] table_ready_poke_slot;
 
   // Doorbell intake
-  logic                             buf_intake_alloc_valid;
-  logic           [    ENTRY_W-1:0] buf_intake_alloc_entry;
-  logic                             intake_buf_alloc;
-  logic                             buf_intake_wr_ready;
-  logic                             intake_buf_wr_valid;
-  logic           [    ENTRY_W-1:0] intake_buf_wr_entry;
-  gdr_send_wqe_t                    intake_buf_wr_wqe;
-  logic                             intake_valid;
-  gdr_sq_db_t                       intake_db;
-  logic                             intake_has_entry;
-  logic           [    ENTRY_W-1:0] intake_entry;
-  logic                             intake_write_pending;
-  logic                             intake_take;
-  logic                             intake_op_done;
-  logic                             intake_alloc_now;
-  sq_db_aux_t                       intake_aux;
+  logic                              buf_intake_alloc_valid;
+  logic            [    ENTRY_W-1:0] buf_intake_alloc_entry;
+  logic                              intake_buf_alloc;
+  logic                              buf_intake_wr_ready;
+  logic                              intake_buf_wr_valid;
+  logic            [    ENTRY_W-1:0] intake_buf_wr_entry;
+  gdr_send_wqe_t                     intake_buf_wr_wqe;
+  logic                              intake_valid;
+  gdr_sq_db_t                        intake_db;
+  logic                              intake_has_entry;
+  logic            [    ENTRY_W-1:0] intake_entry;
+  logic                              intake_write_pending;
+  logic                              intake_take;
+  logic                              intake_op_done;
+  logic                              intake_alloc_now;
+  sq_db_aux_t                        intake_aux;
 
   // Fetch and transmit
-  logic                             retx_sched_job_ready_raw;
-  logic                             evict_ready_raw;
-  logic           [    ENTRY_W-1:0] buf_fetch_alloc_entry;
-  logic                             fetch_buf_wr_valid;
-  gdr_send_wqe_t                    fetch_buf_wr_wqe;
-  logic                             fetch_tx_job_valid;
-  logic                             fetch_tx_job_ready;
-  job_wqe_t                         fetch_tx_job;
-  logic                             fetch_err_valid;
-  logic                             fetch_err_ready;
-  gdr_err_event_t                   fetch_err;
-  logic                             buf_tx_job_valid;
-  job_wqe_t                         buf_tx_job;
+  logic                              retx_sched_job_ready_raw;
+  logic                              evict_ready_raw;
+  logic            [    ENTRY_W-1:0] buf_fetch_alloc_entry;
+  logic                              fetch_buf_wr_valid;
+  gdr_send_wqe_t                     fetch_buf_wr_wqe;
+  logic                              fetch_tx_job_valid;
+  logic                              fetch_tx_job_ready;
+  job_wqe_t                          fetch_tx_job;
+  logic                              fetch_err_valid;
+  logic                              fetch_err_ready;
+  gdr_err_event_t                    fetch_err;
+  logic                              buf_tx_job_valid;
+  job_wqe_t                          buf_tx_job;
 
-  logic                             front_fill_fast_valid;
-  logic                             fill_front_fast_ready;
-  gdr_tx_desc_t                     front_fill_fast_desc;
-  logic           [          255:0] front_fill_fast_payload;
-  logic                             fill_front_rec_space;
-  logic                             fill_front_empty;
-  logic           [   TX_REC_W-1:0] fill_front_rec_index;
-  logic                             front_fill_rec_valid;
-  tx_rec_t                          front_fill_rec;
-  logic                             fill_front_inline_space;
-  logic                             front_fill_inline_valid;
-  tx_inline_t                       front_fill_inline;
-  logic           [           12:0] fill_front_cells_avail;
-  logic           [            6:0] front_fill_reserve;
-  logic                             front_fill_piece_err_valid;
-  logic           [   TX_REC_W-1:0] front_fill_piece_err_index;
-  logic                             fill_front_piece_space;
-  logic                             front_fill_piece_valid;
-  tx_piece_t                        front_fill_piece;
-  logic                             fill_confirm_valid;
-  logic                             fill_confirm_ready;
-  turn_t                            fill_confirm;
-  logic                             fill_err_valid;
-  logic                             fill_err_ready;
-  gdr_err_event_t                   fill_err;
+  logic                              front_fill_fast_valid;
+  logic                              fill_front_fast_ready;
+  gdr_tx_desc_t                      front_fill_fast_desc;
+  logic            [          255:0] front_fill_fast_payload;
+  logic                              fill_front_rec_space;
+  logic                              fill_front_empty;
+  logic            [   TX_REC_W-1:0] fill_front_rec_index;
+  logic                              front_fill_rec_valid;
+  tx_rec_t                           front_fill_rec;
+  logic                              fill_front_inline_space;
+  logic                              front_fill_inline_valid;
+  tx_inline_t                        front_fill_inline;
+  logic            [           12:0] fill_front_cells_avail;
+  logic            [            6:0] front_fill_reserve;
+  logic                              front_fill_piece_err_valid;
+  logic            [   TX_REC_W-1:0] front_fill_piece_err_index;
+  logic                              fill_front_piece_space;
+  logic                              front_fill_piece_valid;
+  tx_piece_t                         front_fill_piece;
+  logic                              fill_confirm_valid;
+  logic                              fill_confirm_ready;
+  turn_t                             fill_confirm;
+  logic                              fill_err_valid;
+  logic                              fill_err_ready;
+  gdr_err_event_t                    fill_err;
 
   // Turns and operations
-  logic                             ready_turn_valid;
-  logic                             ready_turn_ready;
-  turn_t                            ready_turn;
-  gdr_rate_grant_t                  ready_turn_grant;
-  logic                             op_locked;
-  op_source_e                       op_locked_source;
-  op_source_e                       op_source;
-  logic                             op_doorbell_valid;
-  turn_t                            op_doorbell;
-  turn_t                            op_selected;
+  logic                              ready_turn_valid;
+  logic                              ready_turn_ready;
+  turn_t                             ready_turn;
+  gdr_rate_grant_t                   ready_turn_grant;
+  logic                              op_locked;
+  op_source_e                        op_locked_source;
+  op_source_e                        op_source;
+  logic                              op_doorbell_valid;
+  turn_t                             op_doorbell;
+  turn_t                             op_selected;
 
   // Errors
-  logic                             exec_err_q_valid;
-  logic                             exec_err_q_ready;
-  gdr_err_event_t                   exec_err_q;
-  logic           [            4:0] exec_err_count;
-  logic                             err_locked;
-  err_source_e                      err_locked_source;
-  err_source_e                      err_source;
+  logic                              exec_err_q_valid;
+  logic                              exec_err_q_ready;
+  gdr_err_event_t                    exec_err_q;
+  logic            [            4:0] exec_err_count;
+  logic                              err_locked;
+  err_source_e                       err_locked_source;
+  err_source_e                       err_source;
 
   // Execute stage
   gdr_sched_exec u_exec (
