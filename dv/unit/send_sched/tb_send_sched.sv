@@ -1634,6 +1634,8 @@ module tb_send_sched;
     // READ requests: split at 256 MTUs, an empty READ, and a WRITE behind them
     $display("tb_send_sched: READ requests");
     rdreq_percent = 70;
+    ready_percent = 70;
+    dma_latency = 40;
     post_rd(7, WQE_READ, 300 * mtu_of(7) + 5);
     post_rd(7, WQE_READ, 0);
     post_rd(7, WQE_READ, 100);
@@ -1712,6 +1714,8 @@ module tb_send_sched;
       req[7].error = 1'b0;
     end
     for (int q = 0; q < QPS; q++) sent[q].delete();
+    ready_percent = 100;
+    dma_latency = 400;
     $display("tb_send_sched: %0d request entries taken, %0d turns refused for one", rd_allocs,
              rd_refusals);
 
