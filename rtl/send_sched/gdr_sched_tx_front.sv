@@ -207,6 +207,7 @@ module gdr_sched_tx_front
     d.ext.write.rkey = j.wqe.rkey;
     d.ext.write.msg_len = j.wqe.len;
     d.ext.write.imm = j.wqe.imm;
+    d.pay_len = j.job.pay_len;
     if (j.rd.valid && (j.job.opcode == OP_READ_REQ)) begin
       d.ext = '0;
       d.ext.read_req.raddr = raddr;
@@ -221,7 +222,6 @@ module gdr_sched_tx_front
       d.ext.atomic.swap_add = j.wqe.swap_add;
       d.ext.atomic.compare = j.wqe.compare;
     end
-    d.pay_len = j.job.pay_len;
     return d;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
