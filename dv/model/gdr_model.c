@@ -85,6 +85,9 @@ typedef struct {
 #define GM_RIGHT_LOCAL_WRITE 0x02u
 #define GM_RIGHT_REMOTE_WRITE 0x04u
 
+/* Send WQE flag bits */
+#define GM_WQE_FENCE 0x04u
+
 int gm_errors;
 static gm_engine gm_engines[GM_ENGINES];
 
@@ -260,6 +263,7 @@ void gm_qp_forget(int engine, uint32_t qpn) {
   free(qp->ranges);
   free(qp);
   gm_engines[engine].qp[qpn] = NULL;
+  gm_read_fence(engine, qpn);
 }
 
 void gm_qp_load(int engine, uint32_t qpn) {
@@ -415,6 +419,7 @@ static void gm_write(int engine, gm_qp *qp, uint32_t qpn, const uint8_t *wqe) {
         break;
       }
       gm_place(peer_engine, rkey, raddr + offset, payload + offset, size);
+      gm_read_observe(engine, qpn, rkey, raddr + offset, size);
       gm_add_range(qp, peer_engine, rkey, raddr + offset, size);
       peer->epsn = (peer->epsn + 1) & GM_PSN_MASK;
     }
@@ -447,6 +452,7 @@ int gm_post_send(int engine, uint32_t qpn, uint16_t producer) {
     if ((uint16_t)gm_get_le(wqe + 2, 2) != qp->sq_next) {
       gm_fault("WQE index differs from its slot", engine, qpn);
     }
+    if (!qp->error && (wqe[1] & GM_WQE_FENCE)) gm_read_fence(engine, qpn);
     if (qp->error) {
       gm_expect(engine, qp, qpn, 0, GM_ST_FLUSHED)->wqe_index = qp->sq_next;
     } else if (wqe[0] == GM_WQE_WRITE || wqe[0] == GM_WQE_WRITE_IMM) {

@@ -140,6 +140,9 @@ int gm_read_lookup(int engine, uint32_t qpn, uint32_t psn, uint32_t *key, uint64
                    uint32_t *len);
 void gm_read_atomic_reset(int engine);
 void gm_read_cut(int engine, uint32_t qpn, uint8_t first_status, int may_complete);
+void gm_read_fence(int engine, uint32_t qpn);
+void gm_read_observe(int engine, uint32_t qpn, uint32_t key, uint64_t va, uint64_t len);
+int gm_read_alternative(int engine, uint64_t pa, uint8_t value);
 
 /* Faults the model found in its own inputs */
 extern int gm_errors;

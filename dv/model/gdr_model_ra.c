@@ -10,6 +10,7 @@
 #define GM_READ_SPAN 256u
 #define GM_ATOMIC_BYTES 8u
 #define GM_READ_BUCKETS 1024u
+#define GM_ALTERNATIVES 8
 
 /* CFG flags and region rights of READ and atomics */
 #define GM_CFG_REMOTE_READ 0x08u
@@ -29,6 +30,34 @@ typedef struct gm_read_record {
 } gm_read_record;
 
 static gm_read_record *gm_reads[GM_ENGINES][GM_READ_BUCKETS];
+
+/* Source bytes of a READ as contiguous physical runs */
+typedef struct {
+  uint64_t pa;
+  uint64_t offset;
+  uint64_t len;
+} gm_run;
+
+/* A READ that a later unfenced WRITE or atomic of its QP may still reach */
+typedef struct gm_open_read {
+  uint32_t qpn;
+  uint32_t target_key;
+  uint64_t target_va;
+  gm_run *runs;
+  int run_count;
+  struct gm_open_read *next;
+} gm_open_read;
+
+/* Values a READ target byte may hold besides the one the model expects */
+typedef struct gm_alternative {
+  uint64_t pa;
+  uint8_t count;
+  uint8_t values[GM_ALTERNATIVES];
+  struct gm_alternative *next;
+} gm_alternative;
+
+static gm_open_read *gm_open_reads[GM_ENGINES][GM_READ_BUCKETS];
+static gm_alternative *gm_alternatives[GM_ENGINES][GM_READ_BUCKETS];
 
 static void gm_ra_fault(const char *text, int engine, uint32_t qpn) {
   gm_errors++;
@@ -74,7 +103,156 @@ void gm_read_atomic_reset(int engine) {
       free(gm_reads[engine][bucket]);
       gm_reads[engine][bucket] = next;
     }
+    while (gm_alternatives[engine][bucket]) {
+      gm_alternative *next = gm_alternatives[engine][bucket]->next;
+      free(gm_alternatives[engine][bucket]);
+      gm_alternatives[engine][bucket] = next;
+    }
+    while (gm_open_reads[engine][bucket]) {
+      gm_open_read *next = gm_open_reads[engine][bucket]->next;
+      free(gm_open_reads[engine][bucket]->runs);
+      free(gm_open_reads[engine][bucket]);
+      gm_open_reads[engine][bucket] = next;
+    }
   }
+}
+
+/* Split a range into physical runs. Returns the count, or -1 when a page is not mapped */
+static int gm_ra_runs(int engine, uint32_t key, uint64_t va, uint64_t len, gm_run **runs) {
+  int count = 0;
+  int room = 0;
+  uint64_t offset = 0;
+  *runs = NULL;
+  while (offset < len) {
+    uint64_t pa;
+    uint64_t size;
+    if (!gm_translate(engine, key, va + offset, &pa)) {
+      free(*runs);
+      *runs = NULL;
+      return -1;
+    }
+    size = GM_PAGE - (pa & (GM_PAGE - 1));
+    if (size > len - offset) size = len - offset;
+    if (count > 0 && (*runs)[count - 1].pa + (*runs)[count - 1].len == pa) {
+      (*runs)[count - 1].len += size;
+    } else {
+      if (count == room) {
+        room = room ? 2 * room : 8;
+        *runs = (gm_run *)realloc(*runs, sizeof(gm_run) * (size_t)room);
+      }
+      (*runs)[count].pa = pa;
+      (*runs)[count].offset = offset;
+      (*runs)[count].len = size;
+      count++;
+    }
+    offset += size;
+  }
+  return count;
+}
+
+static uint32_t gm_alternative_bucket(uint64_t pa) {
+  return (uint32_t)(pa ^ (pa >> 12) ^ (pa >> 24)) & (GM_READ_BUCKETS - 1u);
+}
+
+/* Let a READ target byte also hold a value; past the limit it may hold any */
+static void gm_ra_allow(int engine, uint64_t pa, uint8_t value) {
+  gm_alternative **bucket = &gm_alternatives[engine][gm_alternative_bucket(pa)];
+  gm_alternative *entry;
+  int i;
+  for (entry = *bucket; entry && entry->pa != pa; entry = entry->next) {
+  }
+  if (!entry) {
+    entry = (gm_alternative *)calloc(1, sizeof(gm_alternative));
+    entry->pa = pa;
+    entry->next = *bucket;
+    *bucket = entry;
+  }
+  for (i = 0; i < entry->count; i++) {
+    if (entry->values[i] == value) return;
+  }
+  if (entry->count < GM_ALTERNATIVES) {
+    entry->values[entry->count++] = value;
+  } else {
+    gm_mem_page(gm_image(engine), pa, 1)->tag[pa & (GM_PAGE - 1)] |= GM_TAG_ANY;
+  }
+}
+
+int gm_read_alternative(int engine, uint64_t pa, uint8_t value) {
+  gm_alternative *entry;
+  int i;
+  for (entry = gm_alternatives[engine][gm_alternative_bucket(pa)]; entry; entry = entry->next) {
+    if (entry->pa != pa) continue;
+    for (i = 0; i < entry->count; i++) {
+      if (entry->values[i] == value) return 1;
+    }
+  }
+  return 0;
+}
+
+/* Keep a READ that later unfenced work of its QP may reach */
+static void gm_read_open(int engine, uint32_t qpn, int source, uint32_t source_key,
+                         uint64_t source_va, uint32_t target_key, uint64_t target_va,
+                         uint64_t len) {
+  gm_open_read *read = (gm_open_read *)calloc(1, sizeof(gm_open_read));
+  gm_open_read **bucket = &gm_open_reads[engine][qpn & (GM_READ_BUCKETS - 1u)];
+  read->qpn = qpn;
+  read->target_key = target_key;
+  read->target_va = target_va;
+  read->run_count = gm_ra_runs(source, source_key, source_va, len, &read->runs);
+  read->next = *bucket;
+  *bucket = read;
+}
+
+/* A fenced WQE starts only after every earlier READ of its QP is complete */
+void gm_read_fence(int engine, uint32_t qpn) {
+  gm_open_read **link = &gm_open_reads[engine][qpn & (GM_READ_BUCKETS - 1u)];
+  while (*link) {
+    gm_open_read *read = *link;
+    if (read->qpn != qpn) {
+      link = &read->next;
+      continue;
+    }
+    *link = read->next;
+    free(read->runs);
+    free(read);
+  }
+}
+
+/* Bytes a WRITE or atomic of a QP just changed at its peer: every open READ of the QP that
+   covers them may return the new values */
+void gm_read_observe(int engine, uint32_t qpn, uint32_t key, uint64_t va, uint64_t len) {
+  int peer = 1 - engine;
+  gm_open_read *first = gm_open_reads[engine][qpn & (GM_READ_BUCKETS - 1u)];
+  gm_open_read *read;
+  gm_run *runs;
+  int count;
+  for (read = first; read && read->qpn != qpn; read = read->next) {
+  }
+  if (!read) return;
+  count = gm_ra_runs(peer, key, va, len, &runs);
+  for (read = first; read; read = read->next) {
+    int r;
+    if (read->qpn != qpn) continue;
+    for (r = 0; r < read->run_count; r++) {
+      const gm_run *source = &read->runs[r];
+      int w;
+      for (w = 0; w < count; w++) {
+        uint64_t low = source->pa > runs[w].pa ? source->pa : runs[w].pa;
+        uint64_t high = source->pa + source->len < runs[w].pa + runs[w].len
+                            ? source->pa + source->len
+                            : runs[w].pa + runs[w].len;
+        uint64_t pa;
+        for (pa = low; pa < high; pa++) {
+          uint64_t target;
+          if (gm_translate(engine, read->target_key,
+                           read->target_va + source->offset + (pa - source->pa), &target)) {
+            gm_ra_allow(engine, target, gm_mem_get(gm_image(peer), pa));
+          }
+        }
+      }
+    }
+  }
+  free(runs);
 }
 
 /* Mark one byte the engine writes. A byte written before may be written once more */
@@ -182,6 +360,7 @@ static void gm_read(int engine, uint32_t qpn, const gm_qp_view *qp, const uint8_
                   j < requests ? GM_TAG_ANY : GM_TAG_TARGET)) {
     gm_ra_fault("READ source or target page not mapped", engine, qpn);
   }
+  gm_read_open(engine, qpn, peer_engine, rkey, raddr, lkey, laddr, len);
   gm_qp_track(engine, qpn, engine, lkey, laddr, len);
 }
 
@@ -242,6 +421,7 @@ static void gm_atomic(int engine, uint32_t qpn, const gm_qp_view *qp, const uint
     gm_ra_mark(peer_engine, target + i, hit ? GM_TAG_TARGET : GM_TAG_OPTIONAL);
   }
   gm_qp_advance(peer_engine, qp->remote_qpn, 0, 1);
+  gm_read_observe(engine, qpn, rkey, raddr, GM_ATOMIC_BYTES);
 
   /* Return the original value to the requester */
   gm_put_le(bytes, original, GM_ATOMIC_BYTES);

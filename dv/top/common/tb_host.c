@@ -264,7 +264,8 @@ int tb_mem_compare(int engine) {
         const char *what = NULL;
         if (!(tag & GM_TAG_TRACK) || (tag & GM_TAG_ANY)) continue;
         compared++;
-        if (actual->data[i] != page->data[i]) {
+        if (actual->data[i] != page->data[i] &&
+            !gm_read_alternative(engine, page->base + i, actual->data[i])) {
           what = "data differs";
         } else if ((tag & GM_TAG_TARGET) && actual->count[i] == 0) {
           what = "never written";
