@@ -42,11 +42,12 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        oldest unacknowledged PSN is the earlier of the cumulative ACK and
        the oldest incomplete READ or atomic, and it keeps the timer armed
        and the replay entry alive.
-     - ``read_loss``, a two-engine test. It drops an atomic response, whose
-       retransmission must be answered from the replay record with memory
-       showing one execution, and the last response of a READ. The test fails
-       on this version, which refuses READ and atomic WQEs, and is a known
-       issue.
+     - ``atomic_loss`` and ``read_loss``, two-engine tests. ``atomic_loss``
+       drops an atomic response, whose retransmission must be answered from
+       the replay record with memory showing one execution, and
+       ``read_loss`` drops the last response of a READ. Both tests fail on
+       this version, which refuses READ and atomic WQEs, and are known
+       issues.
    * - DR-02
      - A HEAD is dropped for lack of miss entries and its TAIL then finds
        an entry and commits, so an unplaced packet is acknowledged. Or the
@@ -185,9 +186,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        responses are placed in any order, only missing ranges are
        re-requested, and a READ over 256 MTUs is split.
      - ``read_loss``, a two-engine test. It drops the first, middle and last
-       response of a READ and runs a READ of 300 MTUs under random loss. The
-       bench fails any re-request that asks again for a response the requester
-       already had. The test fails on this version, which refuses READ and
+       response of a READ, two separate responses of one READ and a
+       re-request, and runs a READ of 300 MTUs under random loss. The bench
+       fails any re-request that asks again for a response the requester
+       already had. ``read_basic`` checks that READs of 256 MTUs and one
+       byte more take one and two requests. The test fails on this version, which refuses READ and
        atomic WQEs, and is a known issue. The recovery target for READ streams
        is not measured.
    * - DR-12
@@ -214,7 +217,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        the expected PSN is only acknowledged. Only duplicates older than
        the expected PSN are executed again (READ) or answered from the
        replay cache (atomic).
-     - ``read_loss``, a two-engine test. The link duplicates a READ held
+     - ``read_order``, a two-engine test. The link duplicates a READ held
        behind a lost WRITE to the same bytes, and the READ must return the
        WRITE's data. The test fails on this version, which refuses READ and
        atomic WQEs, and is a known issue. The retransmission protocol model
@@ -230,7 +233,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        replay entry are kept for packets at the expected PSN. Out-of-order
        packets take an entry only while two are free, and the per-QP limit
        binds only out-of-order message ends.
-     - Partly, by ``read_loss``, a two-engine test that holds READ response
+     - Partly, by ``read_order``, a two-engine test that holds READ response
        entries with 33 READs behind a lost one. The test fails on this
        version, which refuses READ and atomic WQEs, and is a known issue. The
        message-end form is not covered, because message-end records are not
@@ -245,7 +248,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - A lost READ response is re-requested under the original READ's PSN,
        with the missing range and its start offset in the READ request's
        ``offset`` field. The responder executes it as a duplicate READ.
-     - ``read_loss``, a two-engine test. A READ loses its second response
+     - ``read_order``, a two-engine test. A READ loses its second response
        while 300 WRITEs behind it close the window. The test fails on this
        version, which refuses READ and atomic WQEs, and is a known issue. The
        retransmission protocol model checks the rule (PM-05).
@@ -289,11 +292,13 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - Only a duplicate older than ePSN is executed or replayed. A duplicate
        of a request still held ahead of ePSN is only re-acknowledged, and
        the held original answers every range (the rule of DR-13).
-     - ``read_loss``, a two-engine test. The link duplicates a READ held
-       behind a lost WRITE to the same bytes, and the READ must return the
-       WRITE's data. The test fails on this version, which refuses READ and
-       atomic WQEs, and is a known issue. The retransmission protocol model
-       checks the rule (PM-04).
+     - ``read_order``, a two-engine test. A READ is held behind a lost WRITE
+       to the same bytes and is sent again twice before the WRITE is
+       repaired, once duplicated by the link and once by the requester's
+       timeout after the ACKs that mark it are lost. The READ must return
+       the WRITE's data. The test fails on this version, which refuses READ
+       and atomic WQEs, and is a known issue. The retransmission protocol
+       model checks the rule (PM-04).
    * - DR-19
      - Atomic k of QP 7 is executing when the slot is evicted. Its record is
        written back as not done, and the result lands in the slot's new
@@ -321,7 +326,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - Records whose PSN is behind the oldest unacknowledged PSN that every
        request carries are cleared in pipeline A. They are then unique
        within the window.
-     - Partly, by ``read_loss``, a two-engine test. Atomics at PSN 0xFFFFFF
+     - Partly, by ``atomic_loss``, a two-engine test. Atomics at PSN 0xFFFFFF
        and 0 lose the first response and duplicate the second. The test fails
        on this version, which refuses READ and atomic WQEs, and is a known
        issue. A record left from 2^24 PSNs earlier is out of reach of
@@ -336,10 +341,12 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        QP that follow it unless the later WQE is fenced, and the reference
        model allows exactly that. The fence is already honoured by the
        scheduler.
-     - ``read_loss``, a two-engine test. A fenced WRITE over a READ whose
-       first response is lost must leave the READ with the old data, and an
-       unfenced one may give each byte the old or the new data. The test fails
-       on this version, which refuses READ and atomic WQEs, and is a known
+     - ``read_order``, a two-engine test. A fenced WRITE or fetch-and-add
+       over a READ whose first response is lost must leave the READ with the
+       old data, and an unfenced one may give each byte the old or the new
+       data. The reference model allows the new data only from later
+       unfenced WRITEs and atomics of the READ's own QP. The test fails on
+       this version, which refuses READ and atomic WQEs, and is a known
        issue.
    * - DR-22
      - READs held ahead of a lost head READ fill all 32 response entries,
@@ -357,7 +364,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        after the last read response. In ``read_error``, a two-engine test,
        31 READs wait behind a lost one when a MODIFY resets the responder
        QP, and then 30 READs behind a lost one on another QP must all be
-       held, with none refused for want of an entry. ``read_loss`` runs 33
+       held, with none refused for want of an entry. ``read_order`` runs 33
        READs behind a lost one. Both two-engine tests fail on this version,
        which refuses READ and atomic WQEs, and are known issues.
    * - DR-23
@@ -384,7 +391,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        misses and refills the line like any other event (DR-19), and the
        atomic response leaves only after that write. The specification
        must say so in *Replay records*.
-     - Not yet covered. Needs the DR-19 test.
+     - Partly, by ``atomic_replay``, the DR-19 test, which must show one
+       execution of each atomic whose slot is evicted while it is on AXI and
+       whose response is lost. It fails on this version, which refuses atomic
+       WQEs, and is a known issue. A destroyed QP with an atomic on AXI is
+       not covered.
    * - DR-25
      - A peer loses WRITE p and sends READs p+1 to p+31, which are held in
        31 of the 32 response entries. The peer then reaches its retry limit
@@ -467,8 +478,9 @@ the same name.
        an ACK, and the retry limit moves the QP to error.
      - high
      - A READ or atomic response acknowledges every PSN before its request.
-     - Found by ``make model``. No test, because READs and atomics are not
-       built.
+     - Found by ``make model``. ``atomic_loss``, a two-engine test, loses
+       the ACKs behind a WRITE, a READ and an atomic. It fails on this
+       version, which refuses READ and atomic WQEs, and is a known issue.
    * - PM-02
      - A message end behind a hole cannot get a record, and every resend of
        it draws another selective NAK, so the link never goes quiet.
@@ -490,15 +502,18 @@ the same name.
        before ``epsn`` reaches it, then again when ``epsn`` passes.
      - high
      - A duplicate of a held READ or atomic is only acknowledged.
-     - Found by ``make model``. No test, because READs and atomics are not
-       built.
+     - Found by ``make model``. ``atomic_loss``, a two-engine test, holds an
+       atomic behind a lost READ request and duplicates it. It fails on this
+       version, which refuses READ and atomic WQEs, and is a known issue.
    * - PM-05
      - With the READ as the oldest unacknowledged PSN and the window full, a
        READ response is lost, and a re-request under a new PSN can never
        leave.
      - high
      - A lost READ response is re-requested under the READ's own PSN.
-     - Found by ``make model``. No test, because READs are not built.
+     - Found by ``make model``. ``read_order``, a two-engine test (DR-15),
+       fails on this version, which refuses READ WQEs, and is a known
+       issue.
    * - PM-06
      - With one responder entry, an atomic overtakes its READ and takes the
        entry, so the READ at ``epsn`` is refused for ever.
@@ -548,11 +563,17 @@ the same name.
      - high
      - The requester keeps atomics at most as many apart, in atomic order, as
        there are records per QP (four).
-     - Found by ``make model``. No test, because atomics are not built.
+     - Found by ``make model``. ``atomic_loss``, a two-engine test, posts
+       five atomics on one word under one doorbell and loses the first
+       response. It fails on this version, which refuses atomic WQEs, and is
+       a known issue.
    * - PM-13
      - A duplicate atomic finds its record not yet done and is executed
        again, taking a record while the first execution still runs.
      - high
      - A duplicate that finds its record not done is dropped. The first
        execution's response is still to come.
-     - Found by ``make model``. No test, because atomics are not built.
+     - Found by ``make model``. ``atomic_loss``, a two-engine test, has the
+       link duplicate an atomic 20 cycles after it, while the first
+       execution waits for a 400-cycle memory. It fails on this version,
+       which refuses atomic WQEs, and is a known issue.

@@ -66,6 +66,10 @@ Testbench
        fields. A READ copies the responder's bytes into the requester's
        image and an atomic runs once on the responder's image, both at the
        point of the doorbell, so a later WQE of the QP sees their effect.
+       A READ stays open until a fenced WQE of its QP is taken. While it is
+       open, every byte that a later WRITE or atomic of the same QP changes
+       in its source gives the matching target byte the new value as a
+       second allowed value, and nothing else may change what it returns.
        The READ and atomic part is in ``gdr_model_ra.c``.
    * - Frame checker (``check_frames.py``)
      - Parses Ethernet, 802.1Q, IPv4 or IPv6 and UDP with Scapy and the
@@ -377,23 +381,40 @@ Test plan
        fetch-and-add with a carry out of the low word, two atomics on one
        address. A WRITE followed under one doorbell by a fetch-and-add and
        a READ of the same bytes. A fenced WRITE over a READ's source.
-       READs, atomics and WRITEs mixed under one doorbell
+       READs, atomics and WRITEs mixed under one doorbell. READs of 256 MTUs
+       and of one byte more, which must take one and two requests and 256
+       and 257 responses
      - READ and atomic operation, DR-12
      - Fails on the RTL, known issue
    * - ``read_loss``
-     - A lost READ request. A lost first, middle and last response of a
-       5-response READ. Reordered and duplicated responses. A lost atomic
-       response, answered from the replay record, and an atomic after it on
-       the same address. Duplicate atomics made by the link. A duplicate of
-       a READ held behind a lost WRITE to the same bytes. 33 READs with the
-       first lost. A lost response while 300 later WRITEs close the window.
-       A fenced and an unfenced WRITE over a READ whose first response is
-       lost, the unfenced one checked byte by byte against the data before
-       and after the WRITE. Atomics on each side of the PSN wrap with the
-       first response lost and the second duplicated. A READ of 300 MTUs
-       and 77 bytes under random drops, duplicates, reordering and
-       corruption
-     - DR-01, DR-11, DR-13, DR-14, DR-15, DR-18, DR-20, DR-21, DR-22
+     - A lost READ request, and one lost together with its first
+       retransmission. A lost first, middle and last response of a
+       5-response READ, two separate responses of one READ, and a lost
+       response whose re-request is lost too. Reordered and duplicated
+       responses. A READ of 300 MTUs and 77 bytes, then a short READ, under
+       random drops, duplicates, reordering and corruption
+     - DR-01, DR-11
+     - Fails on the RTL, known issue
+   * - ``read_order``
+     - A READ held behind a lost WRITE to the same bytes, first duplicated
+       by the link, then sent again by the requester's timeout because the
+       ACKs that mark it are lost. 33 READs with the first lost. A lost
+       response while 300 later WRITEs close the window. A fenced and an
+       unfenced WRITE, and a fenced and an unfenced fetch-and-add, over the
+       bytes of a READ whose first response is lost
+     - DR-13, DR-14, DR-15, DR-18, DR-21, PM-05
+     - Fails on the RTL, known issue
+   * - ``atomic_loss``
+     - A lost fetch-and-add response answered from the replay record, with
+       the responder counting the duplicate, and an atomic after it on the
+       same word. Compare-and-swap hit and miss with their responses lost.
+       Atomics duplicated by the link after their execution and during it.
+       Five atomics on one word under one doorbell with the first response
+       lost. An atomic held behind a lost READ request and duplicated while
+       held. A WRITE, a READ and an atomic whose ACKs are lost. Atomics on
+       each side of the PSN wrap with the first response lost and the second
+       duplicated
+     - DR-01, DR-20, PM-01, PM-04, PM-12, PM-13
      - Fails on the RTL, known issue
    * - ``atomic_replay``
      - Eight QPs in one responder cache set run four atomics each with
@@ -536,9 +557,9 @@ of 3, and the row then counts as caught.
      - ``write_basic`` when its CQ wraps (not yet sized to wrap)
    * - A duplicate atomic older than ``epsn`` executed again instead of
        answered from its record
-     - ``read_loss`` (fetch-and-add result applied twice)
+     - ``atomic_loss`` (fetch-and-add result applied twice)
    * - A duplicate of a held READ executed at once
-     - ``read_loss`` (READ returns the bytes from before the lost WRITE)
+     - ``read_order`` (READ returns the bytes from before the lost WRITE)
    * - An atomic's read issued before the earlier WRITE's write responses
      - ``read_basic`` (fetch-and-add misses the written value)
    * - A re-request for the whole READ instead of the missing range

@@ -35,6 +35,7 @@ localparam int OP_READ_RESP = 'h0D;
 localparam int OP_CMP_SWAP = 'h0E;
 localparam int OP_FETCH_ADD = 'h0F;
 localparam int OP_ATOMIC_RESP = 'h10;
+localparam int OP_ACK = 'h11;
 
 // Directed link actions and the requester's counts of READ traffic (tb_read.c)
 localparam int LINK_CLEAR = 0;
@@ -250,6 +251,7 @@ task automatic test_read_basic();
     connect(0, 16'h0031 + pair, 16'h0131 + pair, pair_flags[pair] | QP_READ_ATOMIC, mtu_code[pair]);
   end
   connect(1, 16'h0134, 16'h0034, QP_READ_ATOMIC, 0, 24'hFFFFFE);
+  connect(0, 16'h0035, 16'h0135, QP_READ_ATOMIC, 0, -1, -1, 7, -1, 64 * TIMEOUT_TICKS);
   engine_enable(0);
   engine_enable(1);
 
@@ -318,6 +320,24 @@ task automatic test_read_basic();
   end
   ring_sq(0, 16'h0033);
   wait_step("mixed work");
+
+  // A long timeout keeps re-requests out of the counts
+  $display("tb: READs of 256 MTUs and of one byte more");
+  begin
+    longint requests = tb_read_count(0, SEEN_READ_REQUESTS);
+    longint responses = tb_read_count(0, SEEN_READ_RESPONSES);
+    for (int extra = 0; extra < 2; extra++) begin
+      int len = 256 * 1024 + extra;
+      post_read(0, 16'h0035, len, huge_buffer(0, len), huge_buffer(1, len), RING_SQ, 0,
+                huge_key[0], huge_key[1]);
+    end
+    wait_step("READs at the split");
+    check(tb_read_count(0, SEEN_READ_REQUESTS) - requests == 3 &&
+              tb_read_count(0, SEEN_READ_RESPONSES) - responses == 513, $sformatf(
+          "READs of 256 MTUs and one byte more: %0d requests and %0d responses, expected 3 and 513",
+          tb_read_count(0, SEEN_READ_REQUESTS) - requests,
+          tb_read_count(0, SEEN_READ_RESPONSES) - responses));
+  end
   final_checks();
 endtask
 `TB_REGISTER_TEST(read_basic)
@@ -325,12 +345,12 @@ endtask
 task automatic test_read_loss();
   localparam int QP = 16'h0051;
   localparam int PEER = 16'h0151;
-  localparam int WRAP_QP = 16'h0052;
-  longint slot;
+  localparam int LONG_QP = 16'h0053;
+  longint requests;
   reset_both();
   setup_read_engines();
   connect(0, QP, PEER, QP_READ_ATOMIC, 0);
-  connect(0, WRAP_QP, 16'h0152, QP_READ_ATOMIC, 0, 24'hFFFFFF);
+  connect(0, LONG_QP, 16'h0153, QP_READ_ATOMIC, 0, -1, -1, 7, -1, 4 * TIMEOUT_TICKS);
   engine_enable(0);
   engine_enable(1);
 
@@ -340,6 +360,17 @@ task automatic test_read_loss();
   wait_step("lost READ request");
   settle();
 
+  $display("tb: lost READ request and its first retransmission");
+  requests = tb_read_count(0, SEEN_READ_REQUESTS);
+  impair(0, OP_READ_REQ, 0);
+  impair(0, OP_READ_REQ, 1);
+  post_read(0, QP, 2500);
+  wait_step("READ request lost twice");
+  settle();
+  check(tb_read_count(0, SEEN_READ_REQUESTS) - requests >= 3, $sformatf(
+        "READ request lost twice sent at least three times (%0d)",
+        tb_read_count(0, SEEN_READ_REQUESTS) - requests));
+
   $display("tb: lost first, middle and last READ responses");
   for (int nth = 0; nth < 5; nth += 2) begin
     impair(1, OP_READ_RESP, nth);
@@ -347,6 +378,24 @@ task automatic test_read_loss();
     wait_step($sformatf("lost READ response %0d of 5", nth));
     settle();
   end
+
+  $display("tb: two separate READ responses lost");
+  impair(1, OP_READ_RESP, 1);
+  impair(1, OP_READ_RESP, 3);
+  post_read(0, QP, 5 * 1024);
+  wait_step("READ responses 1 and 3 of 5 lost");
+  settle();
+
+  $display("tb: lost READ response whose re-request is lost too");
+  requests = tb_read_count(0, SEEN_READ_REQUESTS);
+  impair(1, OP_READ_RESP, 2);
+  impair(0, OP_READ_REQ, 1);
+  post_read(0, QP, 4 * 1024 + 9);
+  wait_step("lost re-request");
+  settle();
+  check(tb_read_count(0, SEEN_READ_REQUESTS) - requests >= 3, $sformatf(
+        "READ with a lost re-request sent at least three times (%0d)",
+        tb_read_count(0, SEEN_READ_REQUESTS) - requests));
 
   $display("tb: reordered and duplicated READ responses");
   impair(1, OP_READ_RESP, 0, LINK_DELAY, 3000);
@@ -359,23 +408,36 @@ task automatic test_read_loss();
   wait_step("duplicated READ responses");
   settle();
 
-  $display("tb: lost atomic response answered from the replay record");
-  slot = atomic_slot(1);
-  impair(1, OP_ATOMIC_RESP, 0);
-  post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 5);
-  wait_step("lost atomic response");
-  settle();
-  post_atomic(0, QP, WQE_CMP_SWAP, slot, tb_model_value(1, data_key[1], slot), 11);
-  wait_step("atomic after the replay");
-  settle();
+  $display("tb: READ longer than 256 MTUs under random loss");
+  for (int d = 0; d < ENGINES; d++) tb_link_config(d, 10, 5, 10, 5, 0, 0, 0, 100, 0, 0, 40);
+  post_read(0, LONG_QP, 300 * 1024 + 77, huge_buffer(0, 300 * 1024 + 77), huge_buffer(
+            1, 300 * 1024 + 77), RING_SQ, 0, huge_key[0], huge_key[1]);
+  post_read(0, LONG_QP, 700, -1, -1, RING_SQ);
+  wait_step("long READ under loss", 2000000);
+  for (int d = 0; d < ENGINES; d++) tb_link_config(d, 0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 40);
+  $display("tb: requester sent %0d READ requests and received %0d responses",
+           tb_read_count(0, SEEN_READ_REQUESTS), tb_read_count(0, SEEN_READ_RESPONSES));
+  final_checks();
+endtask
+`TB_REGISTER_TEST(read_loss)
 
-  $display("tb: duplicate atomics made by the link");
-  impair(0, OP_FETCH_ADD, 0, LINK_DUPLICATE, 200);
-  impair(0, OP_CMP_SWAP, 0, LINK_DUPLICATE, 1500);
-  post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 1, RING_NONE);
-  post_atomic(0, QP, WQE_CMP_SWAP, slot, 0, 12);
-  wait_step("duplicate atomics");
-  settle();
+// Bytes of a READ target that differ from the source's bytes before a later WRITE or atomic
+function automatic int changed_bytes(input int e, input longint target, input byte unsigned old[],
+                                     input int from);
+  int changed = 0;
+  for (int i = from; i < old.size(); i++)
+    if (tb_mem_byte(e, data_key[e], target + i) != int'(old[i])) changed++;
+  return changed;
+endfunction
+
+task automatic test_read_order();
+  localparam int QP = 16'h0057;
+  localparam int PEER = 16'h0157;
+  reset_both();
+  setup_read_engines();
+  connect(0, QP, PEER, QP_READ_ATOMIC, 0);
+  engine_enable(0);
+  engine_enable(1);
 
   $display("tb: duplicate of a held READ before the missing WRITE ahead of it is repaired");
   begin
@@ -386,6 +448,29 @@ task automatic test_read_loss();
     post_read(0, QP, 600, -1, target);
     wait_step("held READ duplicate");
     settle();
+  end
+
+  // With the ACKs that mark the held READ lost, the timeout sends the READ again
+  $display("tb: re-request of a held READ before the missing WRITE ahead of it is repaired");
+  begin
+    longint target = buffer(1, 900);
+    longint requests = tb_read_count(0, SEEN_READ_REQUESTS);
+    logic [31:0] duplicates;
+    logic [31:0] duplicates_after;
+    reg_read(1, REG_RX_DUPLICATES, duplicates);
+    impair(0, OP_WRITE_ONLY, 0);
+    impair(0, OP_WRITE_ONLY, 1);
+    impair(1, OP_ACK, 0);
+    impair(1, OP_ACK, 1);
+    post_write(0, QP, 900, WQE_WRITE, RING_NONE, -1, target);
+    post_read(0, QP, 900, -1, target);
+    wait_step("held READ re-requested");
+    settle();
+    reg_read(1, REG_RX_DUPLICATES, duplicates_after);
+    check(tb_read_count(0, SEEN_READ_REQUESTS) - requests >= 2 && duplicates_after != duplicates,
+          $sformatf("held READ sent %0d times, %0d duplicates counted",
+                    tb_read_count(0, SEEN_READ_REQUESTS) - requests, duplicates_after - duplicates
+          ));
   end
 
   $display("tb: 33 READs with the first lost");
@@ -413,42 +498,116 @@ task automatic test_read_loss();
     settle();
   end
 
+  // The model lets each byte hold the data from before or after the WRITE
   $display("tb: unfenced WRITE after a READ whose first response is lost");
   begin
     longint source = buffer(1, 2048);
     longint target = buffer(0, 2048);
-    byte unsigned old_bytes[2048];
-    int mixed = 0;
-    int outside = 0;
+    byte unsigned old_bytes[] = new[2048];
     for (int i = 0; i < 2048; i++) old_bytes[i] = 8'(tb_model_byte(1, data_key[1], source + i));
     impair(1, OP_READ_RESP, 0);
     post_read(0, QP, 2048, target, source, RING_NONE);
     post_write(0, QP, 2048, WQE_WRITE, RING_SQ, -1, source);
     wait_step("unfenced WRITE under loss");
     settle();
-
-    // Each byte holds the data before or after the WRITE
-    tb_read_loosen(0, data_key[0], target, 2048);
-    for (int i = 0; i < 2048; i++) begin
-      int seen = tb_mem_byte(0, data_key[0], target + i);
-      int after = tb_model_byte(1, data_key[1], source + i);
-      if (seen != int'(old_bytes[i])) mixed++;
-      if (seen != int'(old_bytes[i]) && i >= 1024) outside++;
-      if (seen != int'(old_bytes[i]) && seen != after) begin
-        fail($sformatf(
-             "unfenced READ byte %0d is 0x%02h, neither 0x%02h before the WRITE nor 0x%02h after",
-             i,
-             seen,
-             old_bytes[i],
-             after
-             ));
-        break;
-      end
-    end
-    $display(
-        "tb: %0d bytes of the unfenced READ hold the WRITE's data, %0d outside the lost response",
-        mixed, outside);
+    $display("tb: %0d bytes of the unfenced READ hold the WRITE's data, %0d of them in the second response",
+             changed_bytes(0, target, old_bytes, 0), changed_bytes(0, target, old_bytes, 1024));
   end
+
+  $display("tb: fenced and unfenced fetch-and-add on a word a READ takes, first response lost");
+  for (int fenced = 1; fenced >= 0; fenced--) begin
+    longint source = buffer(1, 2048 + 8);
+    longint target = buffer(0, 2048);
+    longint word = (source + 256 + 7) & ~longint'(7);
+    byte unsigned old_bytes[] = new[2048];
+    for (int i = 0; i < 2048; i++) old_bytes[i] = 8'(tb_model_byte(1, data_key[1], source + i));
+    impair(1, OP_READ_RESP, 0);
+    post_read(0, QP, 2048, target, source, RING_NONE);
+    post_atomic(0, QP, WQE_FETCH_ADD, word, 0, 64'h0101_0101_0101_0101, RING_SQ,
+                fenced ? WQE_FENCE : 0);
+    wait_step(fenced ? "fenced atomic under loss" : "unfenced atomic under loss");
+    settle();
+    $display("tb: %0d bytes of the READ hold the %s atomic's result", changed_bytes(
+             0, target, old_bytes, 0), fenced ? "fenced" : "unfenced");
+  end
+  final_checks();
+endtask
+`TB_REGISTER_TEST(read_order)
+
+task automatic test_atomic_loss();
+  localparam int QP = 16'h0055;
+  localparam int PEER = 16'h0155;
+  localparam int WRAP_QP = 16'h0056;
+  longint slot;
+  logic [31:0] duplicates;
+  logic [31:0] duplicates_after;
+  reset_both();
+  setup_read_engines();
+  connect(0, QP, PEER, QP_READ_ATOMIC, 0);
+  connect(0, WRAP_QP, 16'h0156, QP_READ_ATOMIC, 0, 24'hFFFFFF);
+  engine_enable(0);
+  engine_enable(1);
+
+  $display("tb: lost atomic response answered from the replay record");
+  slot = atomic_slot(1);
+  reg_read(1, REG_RX_DUPLICATES, duplicates);
+  impair(1, OP_ATOMIC_RESP, 0);
+  post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 5);
+  wait_step("lost atomic response");
+  settle();
+  reg_read(1, REG_RX_DUPLICATES, duplicates_after);
+  check(duplicates_after != duplicates, $sformatf(
+        "resent atomic counted as a duplicate at the responder (%0d)", duplicates_after - duplicates
+        ));
+  post_atomic(0, QP, WQE_CMP_SWAP, slot, tb_model_value(1, data_key[1], slot), 11);
+  wait_step("atomic after the replay");
+  settle();
+
+  $display("tb: compare-and-swap hit and miss, each with its response lost");
+  impair(1, OP_ATOMIC_RESP, 0);
+  post_atomic(0, QP, WQE_CMP_SWAP, slot, tb_model_value(1, data_key[1], slot), 64'h77, RING_SQ);
+  wait_step("compare-and-swap hit, response lost");
+  settle();
+  impair(1, OP_ATOMIC_RESP, 0);
+  post_atomic(0, QP, WQE_CMP_SWAP, slot, 64'h76, 64'h88, RING_SQ);
+  wait_step("compare-and-swap miss, response lost");
+  settle();
+
+  $display("tb: duplicate atomics made by the link, after and during the execution");
+  impair(0, OP_FETCH_ADD, 0, LINK_DUPLICATE, 1500);
+  impair(0, OP_CMP_SWAP, 0, LINK_DUPLICATE, 1500);
+  post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 1, RING_NONE);
+  post_atomic(0, QP, WQE_CMP_SWAP, slot, 0, 12);
+  wait_step("duplicate atomics after their execution");
+  settle();
+  impair(0, OP_FETCH_ADD, 0, LINK_DUPLICATE, 20);
+  post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 2);
+  wait_step("duplicate atomic during its execution");
+  settle();
+
+  // The fifth atomic may leave only once the first one's response is complete
+  $display("tb: five atomics under one doorbell, the first response lost");
+  impair(1, OP_ATOMIC_RESP, 0);
+  for (int i = 0; i < 5; i++) post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 64'h10 << i, RING_NONE);
+  ring_sq(0, QP);
+  wait_step("five atomics");
+  settle();
+
+  $display("tb: atomic held behind a lost READ request, duplicated while held");
+  impair(0, OP_READ_REQ, 0);
+  impair(0, OP_FETCH_ADD, 0, LINK_DUPLICATE, 100);
+  post_read(0, QP, 1500, -1, -1, RING_NONE);
+  post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 64'h1000);
+  wait_step("held atomic duplicated");
+  settle();
+
+  $display("tb: READ and atomic whose ACKs are lost while their responses arrive");
+  for (int nth = 0; nth < 4; nth++) impair(1, OP_ACK, nth);
+  post_write(0, QP, 200, WQE_WRITE, RING_NONE);
+  post_read(0, QP, 2000, -1, -1, RING_NONE);
+  post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 64'h2000);
+  wait_step("ACKs lost behind responses");
+  settle();
 
   $display("tb: atomics on each side of the PSN wrap, the second duplicated");
   slot = atomic_slot(1);
@@ -458,21 +617,11 @@ task automatic test_read_loss();
   post_atomic(0, WRAP_QP, WQE_FETCH_ADD, slot, 0, 4);
   wait_step("atomics across the PSN wrap");
   settle();
-
-  $display("tb: READ longer than 256 MTUs under random loss");
-  for (int d = 0; d < ENGINES; d++) tb_link_config(d, 10, 5, 10, 5, 0, 0, 0, 100, 0, 0, 40);
-  post_read(0, QP, 300 * 1024 + 77, huge_buffer(0, 300 * 1024 + 77), huge_buffer(1, 300 * 1024 + 77
-            ), RING_SQ, 0, huge_key[0], huge_key[1]);
-  post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 100);
-  wait_step("long READ under loss", 2000000);
-  for (int d = 0; d < ENGINES; d++) tb_link_config(d, 0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 40);
-  $display(
-      "tb: requester sent %0d READ requests and %0d atomics, and received %0d and %0d responses",
-      tb_read_count(0, SEEN_READ_REQUESTS), tb_read_count(0, SEEN_ATOMICS), tb_read_count(
-      0, SEEN_READ_RESPONSES), tb_read_count(0, SEEN_ATOMIC_RESPONSES));
+  $display("tb: requester sent %0d atomics and received %0d responses", tb_read_count(
+           0, SEEN_ATOMICS), tb_read_count(0, SEEN_ATOMIC_RESPONSES));
   final_checks();
 endtask
-`TB_REGISTER_TEST(read_loss)
+`TB_REGISTER_TEST(atomic_loss)
 
 task automatic test_atomic_replay();
   localparam int SET_QPS = 8;
