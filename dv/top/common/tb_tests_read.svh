@@ -595,7 +595,7 @@ task automatic test_atomic_loss();
 
   $display("tb: atomic held behind a lost READ request, duplicated while held");
   impair(0, OP_READ_REQ, 0);
-  impair(0, OP_FETCH_ADD, 0, LINK_DUPLICATE, 100);
+  impair(0, OP_FETCH_ADD, 0, LINK_DUPLICATE, 20);
   post_read(0, QP, 1500, -1, -1, RING_NONE);
   post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 64'h1000);
   wait_step("held atomic duplicated");
