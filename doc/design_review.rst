@@ -379,8 +379,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        in RX_STALE. The specification does not yet say how the tag is
        formed or that the base header's ``psn`` must match too.
      - ``tb_read_req``, a unit bench, drops responses of an old generation.
-       No two-engine test, because the requester does not send READs or
-       atomics yet.
+       In ``read_loss`` and ``atomic_loss``, two-engine tests, the link
+       delivers a copy of a READ or atomic response 1,200 cycles late, while
+       the next request of the QP is outstanding, and the newer request must
+       keep its own data. Both tests fail on this version, which refuses READ
+       and atomic WQEs, and are known issues.
    * - DR-24
      - An atomic is on AXI when its line is evicted, or its QP is
        destroyed. The text can be read as dropping the result, and then

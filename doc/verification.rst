@@ -391,9 +391,10 @@ Test plan
        retransmission. A lost first, middle and last response of a
        5-response READ, two separate responses of one READ, and a lost
        response whose re-request is lost too. Reordered and duplicated
-       responses. A READ of 300 MTUs and 77 bytes, then a short READ, under
+       responses, and a copy of a response that arrives while the next READ
+       is outstanding. A READ of 300 MTUs and 77 bytes, then a short READ, under
        random drops, duplicates, reordering and corruption
-     - DR-01, DR-11
+     - DR-01, DR-11, DR-23
      - Fails on the RTL, known issue
    * - ``read_order``
      - A READ held behind a lost WRITE to the same bytes, first duplicated
@@ -409,12 +410,14 @@ Test plan
        the responder counting the duplicate, and an atomic after it on the
        same word. Compare-and-swap hit and miss with their responses lost.
        Atomics duplicated by the link after their execution and during it.
+       A copy of an atomic response that arrives while the next atomic is
+       outstanding.
        Five atomics on one word under one doorbell with the first response
        lost. An atomic held behind a lost READ request and duplicated while
        held. A WRITE, a READ and an atomic whose ACKs are lost. Atomics on
        each side of the PSN wrap with the first response lost and the second
        duplicated
-     - DR-01, DR-20, PM-01, PM-04, PM-12, PM-13
+     - DR-01, DR-20, DR-23, PM-01, PM-04, PM-12, PM-13
      - Fails on the RTL, known issue
    * - ``atomic_replay``
      - Eight QPs in one responder cache set run four atomics each with

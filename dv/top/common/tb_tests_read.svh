@@ -408,6 +408,15 @@ task automatic test_read_loss();
   wait_step("duplicated READ responses");
   settle();
 
+  // The copy arrives while the next READ, which may reuse the tag, is outstanding
+  $display("tb: late copy of a READ response while a newer READ is outstanding");
+  impair(1, OP_READ_RESP, 0, LINK_DUPLICATE, 1200);
+  post_read(0, QP, 800);
+  wait_step("READ whose response is copied");
+  post_read(0, QP, 800);
+  wait_step("READ after the copied response");
+  settle();
+
   $display("tb: READ longer than 256 MTUs under random loss");
   for (int d = 0; d < ENGINES; d++) tb_link_config(d, 10, 5, 10, 5, 0, 0, 0, 100, 0, 0, 40);
   post_read(0, LONG_QP, 300 * 1024 + 77, huge_buffer(0, 300 * 1024 + 77), huge_buffer(
@@ -591,6 +600,14 @@ task automatic test_atomic_loss();
   for (int i = 0; i < 5; i++) post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 64'h10 << i, RING_NONE);
   ring_sq(0, QP);
   wait_step("five atomics");
+  settle();
+
+  $display("tb: late copy of an atomic response while a newer atomic is outstanding");
+  impair(1, OP_ATOMIC_RESP, 0, LINK_DUPLICATE, 1200);
+  post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 64'h4_0000);
+  wait_step("atomic whose response is copied");
+  post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 64'h8_0000);
+  wait_step("atomic after the copied response");
   settle();
 
   $display("tb: atomic held behind a lost READ request, duplicated while held");
