@@ -570,6 +570,19 @@ move to ``sack_end`` in the execute stage. Only go-back rounds (sequence
 NAK, pool-empty fallback, timeout) step the cursor one PSN per ``PB_RETX``
 turn, and the bitmap stages drop the marked PSNs among them.
 
+An idle round's ``round_end`` is trusted only while ``round_valid`` is set
+and it lies inside the span from ``acked_psn`` to ``next_psn``. The flag is
+clear on a zeroed line and set by the first ACK, so the zero ``round_end``
+of a fresh QP whose first PSN lies just below the wrap never starts a hole
+round at PSN 0 and leaves the holes below it to the timeout.
+
+Every ``PB_RX`` event that is not a READ or atomic response (ACK, NAK, CNP,
+or an event dropped as stale or for the QP state) holds one receive cell
+chain. The execute stage sends it to placement as a drop at its HEAD or
+FULL event, through a queue inside the execute stage's ready budget, and
+``gdr_retx`` takes turns between these drops and the cache's drops on
+placement's drop port. The request table frees the cells of responses.
+
 The execute stage holds its ready low unless the job and completion-run
 queues have room for every operation in the cache pipeline, the bitmap
 stages and the locator, and the search queue has room for every operation
@@ -927,6 +940,12 @@ wrapper maps to the platform's fakeram (one port) and fakeregfile (one read,
 one write) macros. A one-read,
 one-write array built from one-port macros is banked and has a write buffer
 that every read checks, so a read and a write in one cycle never collide.
+On the fakeregfile macros a whole-word write is held for one cycle in a
+register whose address and enable are copied once per row of tiles, so no
+user logic drives the write pins of a whole array. A read of the held
+address takes the held word and leaves the macro idle. A write with byte
+strobes waits in a buffer instead while a read of its address would meet it.
+Neither changes the read latency of one cycle.
 
 .. list-table:: Main arrays
    :header-rows: 1

@@ -1319,6 +1319,11 @@ to 319 in one burst of four beats.
    * - 160 bit 6
      - ``sel_valid``
      - ``sel_psn`` is valid
+   * - 160 bit 7
+     - ``round_valid``
+     - ``round_end`` is in use. The first ACK and every recovery round set
+       it. While it is clear, as on a zeroed line, ``round_end`` is ignored,
+       because 0 can lie inside a window that spans the PSN wrap.
    * - 161
      - ``bitmap``
      - Handle of the retransmission bitmap
@@ -2997,8 +3002,8 @@ Counters
 --------
 
 Every counter is read only, counts modulo 2^32 and is cleared by reset and
-by CONTROL.CLEAR_COUNTERS. A read returns the events counted up to the
-cycle in which its read address is accepted. The byte counters have 64 bits: a read of the
+by CONTROL.CLEAR_COUNTERS. A read returns the events raised up to the
+cycle before its read address is accepted. The byte counters have 64 bits: a read of the
 ``_LO`` word captures the ``_HI`` word, which the next read of ``_HI``
 returns.
 
