@@ -460,9 +460,11 @@ The READ and atomic tests fail on this version, because it refuses READ and
 atomic WQEs at the requester (*Geldrop-RDMA Interface Specification*, "Not
 built in this version"). A READ test ends at the first step whose
 completions do not arrive, since the later steps build on it. On seed 1
-each of the four stopped at its first step: the refused QP was put in
-error, but no completion entry was written for the refused WQE or the ones
-after it.
+``read_basic`` stopped at its second step: each READ WQE completed with
+status 2 (local access error) and the later WQEs of its QP were flushed,
+where the model expects them to complete OK. ``read_order`` and
+``atomic_loss`` were built and linted with the bench but have not yet run
+against an engine that sends READs and atomics.
 
 The requester's side of three of those corner cases is covered by the
 retransmission unit testbench (``dv/unit/retx``, run by ``make test``). It
