@@ -328,8 +328,7 @@ Test plan
        hole is recovered without a timeout, ACKs carry SACK ranges and
        RX_DROP_NO_BITMAP stays 0
      - Wrap with holes on both sides, DR-07
-     - Runs on the RTL, known issue (holes below the wrap wait for a
-       timeout). The long message passes
+     - Passes on the RTL
    * - ``sack_timeout_ack``
      - One hole per QP, with the ACKs that fill it held in the link and
        released so that the first one reaches the context cache in a chosen
