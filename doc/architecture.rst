@@ -121,8 +121,8 @@ Units
        wheel that releases limited QPs at their deadlines
    * - ``gdr_read_atomic``
      - READ responses (32 entries) and atomics, with their own translation,
-       DMA and transmit-cell traffic. Built and tested alone, not yet
-       connected, so READ and atomic requests are still refused with a NAK.
+       DMA and transmit-cell traffic, and answers from replay records. Fed
+       by the sequence tracker through ``gdr_rsp_rdat``.
    * - ``gdr_completion``
      - CQ table, completion writes in order behind the placement tickets,
        MSI vector table
@@ -307,10 +307,14 @@ pipeline is carried to the other by an error event.
      - 2
      - ``gdr_rsp_seq``
      - ``PB_ERROR``
+   * - B
+     - 3
+     - ``gdr_retx``, from the outstanding-request table
+     - ``PB_RDREQ``
 
 Pipeline B's execute stage is shared. ``gdr_send_sched`` answers
 ``PB_SEND`` and ``PB_SQ_DB``, and ``gdr_retx`` answers ``PB_RX``,
-``PB_RETX``, ``PB_CONFIRM``, ``PB_TIMER`` and ``PB_ERROR``. After every
+``PB_RETX``, ``PB_CONFIRM``, ``PB_TIMER``, ``PB_ERROR`` and ``PB_RDREQ``. After every
 pipeline B write the cache shows the slot, the QPN and the REQ value
 written, from which the scheduler keeps its ready set.
 
@@ -500,9 +504,9 @@ served round robin one packet per turn with a two-level find-first. A QP is
 ready when it has a WQE or retransmission to send, its window is open, it
 holds a timer entry, and it is not in error. Each ``PB_SEND`` assigns the
 PSN, advances the WQE progress, writes the message-start ring and arms the
-timeout. Only WRITE and WRITE with immediate WQEs are sent. A turn that
-reaches a SEND, READ or atomic WQE reports a local access error. The
-error goes round pipeline A, and the ``PB_ERROR`` that comes back sets the
+timeout. WRITE, WRITE with immediate, READ and atomic WQEs are sent
+(`READ and atomic requests`_). A turn that reaches a SEND WQE reports a
+local access error. The error goes round pipeline A, and the ``PB_ERROR`` that comes back sets the
 REQ error bit and starts the error flush, so the QP can take a few more
 refused turns meanwhile. The job of a ``PB_SEND`` goes to the transmit
 side, which translates the local address, reads
@@ -534,6 +538,52 @@ freed when it reaches the head of the queue, so you never see an
 acknowledged PSN leave after its ACK was processed. The check adds no cycle
 to the inline send path. Marks from SACK ranges are not broadcast, so a
 selectively acknowledged PSN is stopped only by the confirm verdict.
+
+READ and atomic requests
+------------------------
+
+A READ or atomic WQE is sent as request packets without payload, one PSN
+each. ``gdr_sched_rd_req`` sizes them in the ``PB_SEND`` execute and
+``gdr_sched_exec`` takes the entry that ``gdr_read_req`` offers, as it
+takes a timer entry. A READ of up to 256 MTUs is one request. A longer READ
+is sent as one request per 256 MTUs, and ``wqe_offset`` holds the start of
+the next request within the WQE. Every request sets ``ack_req``. The
+transmit side builds the READ or atomic extension from the WQE and the tag,
+and writes the entry's local target (``laddr`` plus the request start,
+``lkey`` and domain) before the request leaves.
+
+A turn is refused, and the QP waits outside the ready set, in two cases:
+
+* No entry is offered. The QP returns once the table offers one, and it is
+  never moved to error for want of an entry.
+* The head is an atomic and the atomic four back has no complete response.
+  REQ keeps bits 7:0 of the PSNs of the last four atomics (``atomic_psn``
+  and ``atomic_valid``). The window is closed while the oldest of them lies
+  between ``oldest_psn`` and ``next_psn``. The QP returns with the first
+  write of its REQ that shows the window open.
+
+The window relies on ``oldest_psn`` staying at the oldest READ or atomic
+whose response is incomplete. Because only bits 7:0 are kept, an atomic more
+than 256 PSNs behind ``next_psn`` can look incomplete. That delays the next
+atomic until ``oldest_psn`` moves on and never lets one leave early.
+
+A missing range from ``gdr_read_req`` enters pipeline B as a ``PB_SEND``
+marked as a re-request, with the range in the operation's receive-event
+field, so that the request carries the QP's current peer fields and
+``oldest_psn``. The execute stage changes nothing in REQ and drops the range
+when the QP is not READY or is in error. ``gdr_sched_rereq`` queues the
+range beside the retransmission jobs, the WQE is read again for ``raddr``,
+``rkey`` and the atomic operands, and the request leaves as a new packet,
+so it needs no confirm. A READ range carries ``raddr`` plus the request
+start plus the range offset, the range length and the range offset in
+``offset``. An atomic goes out unchanged. A range is issued only while the
+queue of four has room for every range already in the pipeline.
+
+A retransmission job that re-reads a READ or atomic WQE is sent as that
+request with tag 0 and length 0, never as a WRITE of the READ's local
+buffer. Such a PSN is meant to be looked up in the table instead (`Connection
+in this version`_). An answer to the empty request is dropped as stale
+unless tag 0 names that very request.
 
 Selective acknowledgment at the requester uses a pool of 256 bitmaps of 256
 bits in one ``gdr_ram_1r1w`` indexed by handle. Bit ``i`` of a bitmap stands
@@ -592,8 +642,10 @@ an issued operation.
 
 ``oldest_psn``, ``oldest_start`` and ``oldest_wqe`` are kept up to date by a
 completion walker inside ``gdr_retx`` rather than by a search. Every
-``PB_RX``, ``PB_RETX``, ``PB_CONFIRM`` and ``PB_TIMER`` operation of the QP
-advances ``oldest_psn`` toward ``acked_psn`` by up to four PSNs. The walk
+``PB_RX``, ``PB_RETX``, ``PB_CONFIRM``, ``PB_TIMER`` and ``PB_RDREQ`` operation
+of the QP advances ``oldest_psn`` toward ``acked_psn`` by up to four PSNs, and
+never past an open READ or atomic (`Acknowledgment of READ and atomic
+requests`_). The walk
 stops at the first message start it crosses, which completes the WQE
 before it, so one operation issues at most one completion request.
 ``retx_active`` stays set while a walk is pending, so the scheduler keeps
@@ -700,16 +752,13 @@ earlier.
 READ and atomic responder
 =========================
 
-``gdr_read_atomic`` is built and tested on its own bench, but it is not yet
-connected in ``gdr_engine``, and ``gdr_rsp_seq`` still refuses READ and
-atomic requests with a NAK.
-
 The sequence tracker hands each accepted READ or atomic to the responder's
 table of 32 entries (``gdr_rdat_table``), marked as held when it is ahead of
 ``epsn``. A release names the QP, the new ``epsn`` and the placement ticket of
 the commit that moved it. The table then matches every held entry of the QP
-below ``epsn`` and queues them lowest PSN first, one every two cycles. A flush
-marks every entry of the QP. Held entries leave at once, and running ones stop
+below ``epsn`` and queues them lowest PSN first, one every two cycles. A
+release for a QP with no held entry is taken in one cycle. A flush marks
+every entry of the QP. Held entries leave at once, and running ones stop
 issuing and leave once their last read has returned. A READ waits at the head
 of the run queue while an atomic of its QP is in the atomic engine.
 
@@ -733,27 +782,62 @@ response it sends the atomic response and the atomic-done event, in order.
 The result is kept in one of four replay records in the QP's context line.
 The records (REC) are cached beside RSP in pipeline A's bank of 1,024 lines,
 so they are filled, forwarded between back-to-back operations and written
-back exactly as RSP is, and the execute stage sees them next to RSP. Pipeline A
-writes the atomic's PSN into record ``k mod 4`` when it dispatches atomic
-``k``, compares a duplicate's PSN with all four records in one stage, and
-clears the records behind the ``oldest_psn`` of every request. The result
-comes back as an atomic-done event of pipeline A (``PA_ATOMIC_DONE``). When
-the line has been evicted meanwhile, the event misses, waits in the QP's
-pending list and refills the line like any other event, so no slot is pinned
-while an atomic is on AXI. The sequence tracker does not yet read or
-write the records, so they pass through pipeline A unchanged.
+back exactly as RSP is, and the execute stage sees them next to RSP. The
+result comes back as an atomic-done event of pipeline A
+(``PA_ATOMIC_DONE``). When the line has been evicted meanwhile, the event
+misses, waits in the QP's pending list and refills the line like any other
+event, so no slot is pinned while an atomic is on AXI.
 
-The sequence tracker's side is not built. As planned, it hands a checked
-READ or atomic at ``epsn`` to the table at once and one ahead of ``epsn``
-as held, keeping the last entry for ``epsn`` from the free count that the
-table reports. Every move of ``epsn`` sends a release with the placement
-ticket of the commit that made it, and every error or MODIFY to RESET or
-ERROR sends a flush. An atomic at ``epsn`` takes its record in the same
-execute stage. A held atomic takes its record through a dispatch event that
-the table sends into pipeline A when it releases the atomic, because only
-then is its place in the QP's atomic order known. A duplicate atomic older
-than ``epsn`` that finds a done record is handed to the responder as a
-replay, which sends the stored value without touching memory.
+Hand-over
+---------
+
+``gdr_rsp_rdat``, inside ``gdr_rsp_seq``, connects the sequence tracker to
+the responder. Its record logic sits in the execute stage of pipeline A.
+It compares the request's PSN with all four records, clears the records
+behind a sane ``oldest_psn``, and gives a new atomic a free record or the
+record of the oldest PSN. Records are taken at acceptance, so an atomic held
+ahead of ``epsn`` needs no second pass through pipeline A. A
+``PA_ATOMIC_DONE`` event writes its result into the record that holds its
+PSN.
+
+The execute stage classifies a READ or atomic as it does a WRITE, and the
+hand-over turns its verdict into one event for the responder:
+
+.. list-table:: Events to the responder
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Operation
+     - Event
+   * - New READ or atomic, committed at ``epsn``
+     - Request that runs at once
+   * - New READ or atomic, marked in the bitmap
+     - Held request, dropped in the stage after execute when the bitmap
+       shows the PSN marked already (a duplicate ahead of ``epsn``)
+   * - Duplicate READ older than ``epsn``
+     - Request that runs at once
+   * - Duplicate atomic older than ``epsn`` with a done record
+     - Answer carrying the stored value, queued beside the atomic engine's
+       responses
+   * - ``PA_ADVANCE`` that moves ``epsn``
+     - Release with the new ``epsn``
+   * - Error event, a request that puts the QP in error, or a request of a
+       QP whose CFG ``state`` is not READY
+     - Flush
+
+Events wait in one queue of 32 in the order of pipeline A, which the
+execute stage counts in its ready budget like its other queues. A request
+that runs at once waits at the head while the table is scanning for a
+release, so it never passes the held requests that the release is queuing.
+Each event takes the placement ticket that the tracker will give the next
+placed packet, counted from the tracker's placement requests, so a READ or
+atomic waits for the write responses of every WRITE before it.
+
+The hand-over counts the entries it has promised and the table has not yet
+shown as taken in its free count, which lags by two cycles. A request at
+``epsn`` is accepted while one entry is left and any other while two are.
+When no entry is left, a new request gets a selective NAK
+(RX_DROP_RESOURCE), and a duplicate READ is dropped without an answer.
 
 Outstanding-request table
 =========================
@@ -883,36 +967,95 @@ re-request needs no new PSN and no window space. For an atomic the one
 range is the atomic itself. A walk stops when its entry retires, fails or
 is killed meanwhile.
 
+A queued placement whose entry was killed meanwhile leaves the table as a
+drop, which frees its cells and writes nothing, so nothing lands after its
+QP entered the error state. The entry's count of writes outstanding drops
+with it, because no done comes back.
+
+Placement of responses
+----------------------
+
+``gdr_placement`` takes the table's requests beside the drops that
+``gdr_retx`` merges and places them without a placement ticket. A READ response is translated with
+its ``lkey`` and the ``local_write`` right, split at the 4 KB page boundary
+and written from its cells like a WRITE. An atomic result is written as 8
+bytes from ``orig``, little endian at the WQE's ``laddr``, and the cells of
+its response are only freed. Every placed request returns exactly one done
+(``place_rdreq_done``) with its entry and status, which is OK or the status
+of the first of its pieces that failed translation or its write. A failure
+raises no QP error in placement, because the table fails the request and
+its report carries the status.
+
+Acknowledgment of READ and atomic requests
+------------------------------------------
+
+A READ or atomic request is open from the moment the scheduler takes its
+entry until the entry retires or is killed. ``gdr_retx`` probes the table in
+its execute stage with the QP, ``oldest_psn``, the PSN a job would resend
+and the new ``acked_psn``, and the table compares all 64 entries at once.
+
+.. list-table:: Probe answer
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``block[k]``
+     - PSN ``oldest_psn`` + ``k`` (``k`` from 0 to 3) is an open request
+   * - ``job``
+     - The PSN of the retransmission job is an open request
+   * - ``below``
+     - An open request lies between ``oldest_psn`` and the new ``acked_psn``
+   * - ``any``
+     - The QP has an open request
+
+The completion walker stops at an open request, so ``oldest_psn`` is the
+earlier of the cumulative ACK and the oldest open READ or atomic. A blocked
+walker does not keep ``retx_active`` set. The retiring entry's report enters
+pipeline B as ``PB_RDREQ`` (aux bits 23:0 the PSN, bits 39:32 the status),
+which walks the QP on and completes the WQEs behind the request in order.
+A report with a failed status moves the QP to error with that status, and
+the flush gives it to the failed request's WQE.
+
+The window is measured from ``oldest_psn``, so an open request also holds
+the send window, and the scheduler's atomic window can read ``oldest_psn``
+directly. Atomic ``k`` has its complete, written response once
+``oldest_psn`` has passed its PSN.
+
+A whole READ or atomic response with good CRC and MAC status acknowledges
+its request's PSN and every PSN before it, as an ACK would, so a lost ACK
+never leaves a READ with all its data to time out. Only ACKs move
+``acked_psn`` while the QP holds a retransmission bitmap, because they also
+clear the marks it passes. Every response of the QP also moves the
+deadline on, so a long READ whose data still flows does not time out.
+
+The timer stays armed while the QP has an open request. A timeout that
+finds one below ``acked_psn`` among the four PSNs from ``oldest_psn`` asks
+the table to look it up (``retx_rdreq_lookup``), and the table re-requests
+its missing ranges. A retransmission job or a selective NAK for the PSN of
+an open request does the same instead of resending the request, which also
+covers an open request at or above ``acked_psn`` in the timeout's round.
+
+When the QP enters the error state with an open request below
+``acked_psn``, the flush counts from ``oldest_psn``, so only WQEs before the
+first open request complete OK.
+
+``gdr_retx`` kills the QP's entries when the QP enters the error state, and
+on the next operation of a QP that a MODIFY took out of READY while it still
+has open requests. A QP with a READ in flight has its timer armed, so that
+operation comes at the latest with the timer's expiry.
+
 Connection in this version
 --------------------------
 
-The table is wired on the response side only. ``gdr_retx`` forwards every
-READ and atomic response and every QP error, and the table's placement
-requests reach ``gdr_placement`` as drops. The scheduler takes no entry,
-so every response finds none and is dropped. The following steps are
-planned and not built:
+The table is wired to ``gdr_retx``, ``gdr_placement`` and the scheduler,
+which takes an entry for every request and sends the table's missing ranges
+(`READ and atomic requests`_). One step is planned and not built:
 
-* ``gdr_sched_exec`` takes the offered entry in the ``PB_SEND`` execute, as
-  it takes a timer entry, and waits while none is offered. It splits a READ
-  at 256 MTUs, sets the request's PSN bit in a ring of incomplete READ and
-  atomic requests in REQ bytes 96 to 127, and keeps bits 7:0 of the PSNs of
-  the last four atomics, so that atomic ``k + 4`` waits until the oldest
-  unacknowledged PSN has passed atomic ``k``.
-* The transmit side builds the READ request or atomic without payload and
-  writes the entry's local target.
-* In ``gdr_retx`` a response acknowledges the PSNs before its request, the
-  completion walker stops at a set ring bit, a report clears the bit, and a
-  timeout or a retransmission of a READ or atomic PSN looks the request up
-  instead of resending it.
-* ``gdr_placement`` places the table's requests without a placement ticket,
-  translates them with ``local_write``, writes atomic results from the
-  request, and returns one done per request with its status.
 * The completion run writes the WQE opcode into the entry of a READ or
   atomic that completes OK. The run does not read WQE opcodes today, so it
   needs them from the scheduler or the table's report.
-* A MODIFY that takes the QP out of READY kills its entries as an error
-  does. Today only an error raised in pipeline B or carried to it by a
-  ``PB_ERROR`` event kills them.
+
 
 Memory protection, DMA and completions
 ======================================
@@ -940,6 +1083,12 @@ wrapper maps to the platform's fakeram (one port) and fakeregfile (one read,
 one write) macros. A one-read,
 one-write array built from one-port macros is banked and has a write buffer
 that every read checks, so a read and a write in one cycle never collide.
+On the fakeregfile macros a whole-word write is held for one cycle in a
+register whose address and enable are copied once per row of tiles, so no
+user logic drives the write pins of a whole array. A read of the held
+address takes the held word and leaves the macro idle. A write with byte
+strobes waits in a buffer instead while a read of its address would meet it.
+Neither changes the read latency of one cycle.
 
 .. list-table:: Main arrays
    :header-rows: 1
@@ -1026,9 +1175,10 @@ receiver always accepts or the timing is fixed.
    * - ``rspseq_place_req``
      - ``gdr_place_req_t``
      - Carries the placement ticket
-   * - ``ctx_place_drop``
+   * - ``ctx_retx_drop`` / ``retx_place_drop``
      - ``gdr_place_req_t``
-     - Packets dropped at HEAD, cells freed only
+     - Packets dropped at HEAD, then merged with the cells of ACKs, NAKs,
+       CNPs and stale events, cells freed only
    * - ``rspseq_ackgen_req``
      - ``gdr_ack_req_t``
      - ``now`` sends at once, else coalesces
@@ -1038,6 +1188,24 @@ receiver always accepts or the timing is fixed.
    * - ``rspseq_ctx_err``
      - ``gdr_pb_op_t``
      - ``PB_ERROR`` into pipeline B
+   * - ``ctx_rspseq_exec_rec`` / ``rspseq_ctx_rec_next``
+     - ``gdr_rec_t``
+     - Replay records beside RSP, next value in the same cycle
+   * - ``rspseq_rdat_req``
+     - ``gdr_rdat_req_t``
+     - READ or atomic, held or to run at once
+   * - ``rdat_rspseq_free_count``
+     - count
+     - No ready, free entries, two cycles behind the allocations
+   * - ``rspseq_rdat_release``
+     - ``gdr_rdat_release_t``
+     - QP, new ``epsn`` and the placement ticket to wait for
+   * - ``rspseq_rdat_flush``
+     - QPN
+     - No ready, the QP was reset or entered the error state
+   * - ``rspseq_rdat_replay``
+     - ``gdr_tx_desc_t``
+     - Atomic response carrying a stored value
    * - ``place_done_ticket``
      - ticket
      - No ready, every ticket below it is done
@@ -1049,7 +1217,19 @@ receiver always accepts or the timing is fixed.
      - No ready, the QP entered the error state
    * - ``rdreq_place_req``
      - ``ort_place_t``
-     - Drops only in this version
+     - READ responses and atomic results, placed without a ticket
+   * - ``place_rdreq_done``
+     - entry, status
+     - No ready, one per placed request
+   * - ``retx_rdreq_probe`` / ``rdreq_retx_probe``
+     - ``ort_probe_t`` / ``ort_probe_hit_t``
+     - Answered in the same cycle
+   * - ``retx_rdreq_lookup``
+     - ``ort_lookup_t``
+     - Open request to send again by its missing ranges
+   * - ``rdreq_retx_report``
+     - ``ort_report_t``
+     - Retired request, into pipeline B as ``PB_RDREQ``
 
 .. list-table:: Transmit side
    :header-rows: 1

@@ -245,7 +245,14 @@ Test plan
        duplicates found in the bitmap, a bad-CRC TAIL left unmarked, SACK
        ranges past four runs, holes on both sides of the PSN wrap, 264 QPs
        with holes against 256 bitmaps, the READ length limit, random
-       traffic with backpressure and a reset in mid-traffic
+       traffic with backpressure and a reset in mid-traffic. Against a model
+       of the responder's table it checks every request, release, flush and
+       answer from a record handed to the responder, and every replay
+       record written: READs and atomics in order and held behind a hole,
+       duplicates on both sides of ``epsn``, an atomic still running, a
+       fifth atomic taking over the oldest record, records cleared by
+       ``oldest_psn``, 33 READs behind a hole with the last entry kept for
+       ``epsn``, and an error that frees held entries
      - Responder bitmap pool, SACK ranges, the corner cases of the
        sequence wrap and an exhausted responder pool
      - Passes on the RTL
@@ -421,7 +428,10 @@ result against its own computation in dispatch order. Its cases are READs of
 1 byte to 9,000 bytes at every MTU and across pages, re-request offsets,
 atomics of both kinds on shared and separate words, a held atomic released
 ahead of a READ of the same word, translation failures, a QP flushed with a
-256 KB READ on AXI and held entries behind it, and 200 random requests. It
+256 KB READ on AXI and held entries behind it, answers from replay records
+beside the atomic engine's responses and dropped for a flushed QP, held
+requests of a QP whose ``epsn`` stops, which put it in error after two to
+three hold periods (2^13 cycles in the bench), and 200 random requests. It
 also checks that no memory read leaves before its placement ticket and that
 every entry and cell comes back. With a 400-cycle memory, 64 READs of 16 KB
 at 4 KB MTU deliver payload on 97% of the cycles in its last run
@@ -479,6 +489,56 @@ model that keeps its own marks and pool count.
      - With the job queue held, the execute stage stays ready until the
        queue reaches its reserve limit
      - Passes
+   * - ``retx_read_waits_for_response``
+     - A READ and an atomic between WRITEs are held open by a bench model of
+       the request table. A selective NAK of the READ's PSN and a timeout
+       look it up instead of resending, the walker stops at the READ with
+       everything acknowledged and leaves the QP idle, the timer stays
+       armed, the READ's report completes the WQEs behind it in order, and
+       the atomic's failed report gives its WQE the status and flushes the
+       rest
+     - Passes
+   * - ``retx_lost_ack_after_read_responses``
+     - The ACK covering a READ and an atomic is lost while both whole
+       responses arrive. The responses acknowledge their PSNs, every WQE
+       completes once both retire, and the timer is freed with no retry
+     - Passes
+   * - ``retx_read_request_lost``
+     - A READ request is lost behind an acknowledged WRITE. The timeout's
+       round looks the READ up exactly once and resends nothing, and the
+       READ completes after its response and report
+     - Passes
+   * - ``retx_modify_kills_open_requests``
+     - A QP with an open READ is taken out of READY. Its next operation
+       kills the table's entries of the QP, and an operation without open
+       requests kills nothing
+     - Passes
+
+The request table testbench (``dv/unit/read_req``) drives ``gdr_read_req``
+with random READ and atomic requests on six QPs, responses in any order,
+duplicates, stale generations, bad CRCs, lookups, kills and placement
+errors, and checks its placement requests, reports and re-requested ranges
+against a reference model. Every cycle it also probes a random QP and
+checks the probe answer against the model's open requests. A placement of
+a killed request may leave as a drop, and then no done is expected for it.
+
+The placement testbench (``dv/unit/placement``) sends ``gdr_placement`` 600
+requests of the table: READ responses of 1 byte to 4 KB at any cell offset
+and host address, many across a 4 KB page, atomic results at aligned and
+unaligned addresses, stale responses to drop, and one request in ten under
+a key that fails translation. Its models answer translations in order,
+take write data only behind its request and answer writes after 2 to 40
+cycles under random backpressure. It checks every placed byte in host
+memory, one done per placed request in order with OK or local access
+error, that every cell is freed exactly once, and that no placement ticket
+or QP error comes from these requests. The WRITE path through the same
+unit is covered by the two-engine tests.
+
+Two one-line faults were tried by hand on a copy of the RTL, outside the
+drawn mutant table. Rotating every atomic result to lane 0 in
+``gdr_place_mover`` fails the placement bench on its unaligned atomics, and
+letting the completion walker pass open requests in ``gdr_retx_exec`` fails
+``retx_read_waits_for_response``.
 
 The scheduler testbench (``dv/unit/send_sched``) models the retransmission
 unit's broadcast of the acknowledged PSN. Its case "retransmission
@@ -486,6 +546,35 @@ acknowledged at the framer" holds the framer's retransmission port, lets a
 resend be confirmed, and then acknowledges its PSN. The test passes when the
 resend is never offered and its cells return to the free list. With the
 check at the head of the queue removed, the case fails.
+
+The same testbench sends READ and atomic WQEs against a model of the
+outstanding-request table, which offers an entry in most cycles and
+expects one local target per entry taken. The expected requests are
+computed from the WQEs and the MTU by the bench itself.
+
+.. list-table:: READ and atomic cases of the scheduler testbench
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Checks
+   * - READ requests
+     - A READ of 300 MTUs and 5 bytes leaves as two requests, an empty READ
+       as one, and a WRITE behind them follows. Each request has the next
+       PSN, its entry's tag, ``ack_req``, no payload, the READ extension
+       and an entry with the right length, last response index and start.
+   * - READ without a free entry
+     - With no entry offered for 2,400 cycles the READ waits without an
+       error and leaves once an entry is offered
+   * - atomic window
+     - Of six atomics four leave. The fifth leaves only after the oldest
+       unacknowledged PSN passes the first, the sixth after the next ACK.
+   * - READ and atomic re-requests
+     - Two READ ranges and an atomic leave under their original PSN and
+       tag with the range in the extension, take no PSN and write no
+       target. A range of a QP in error is dropped.
+
+All four pass at seed 1 (``send_sched``).
 
 Mutations
 =========
@@ -547,6 +636,9 @@ of 3, and the row then counts as caught.
      - ``read_error`` (READs refused for want of an entry)
    * - Compare-and-swap writes on a miss with the swap value
      - ``read_basic`` (slot holds the swap value)
+   * - The atomic window compare reversed, so atomic ``k + 4`` leaves
+       while atomic ``k`` is incomplete
+     - ``send_sched`` (six atomics sent with none complete)
 
 Open points
 ===========

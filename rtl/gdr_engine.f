@@ -60,13 +60,16 @@ rtl/retx/gdr_retx.sv
 rtl/rsp_seq/gdr_rsp_pkg.sv
 rtl/rsp_seq/gdr_rsp_track.sv
 rtl/rsp_seq/gdr_rsp_sack.sv
+rtl/rsp_seq/gdr_rsp_rdat.sv
 rtl/rsp_seq/gdr_rsp_seq.sv
 rtl/rx_parser/gdr_rx_hdr_check.sv
 rtl/rx_parser/gdr_rx_parser.sv
 rtl/rx_parser/gdr_word_sum.sv
 rtl/send_sched/gdr_sched_pkg.sv
+rtl/send_sched/gdr_sched_rd_req.sv
 rtl/send_sched/gdr_sched_exec.sv
 rtl/send_sched/gdr_sched_fetch.sv
+rtl/send_sched/gdr_sched_rereq.sv
 rtl/send_sched/gdr_sched_find_first.sv
 rtl/send_sched/gdr_sched_ready.sv
 rtl/send_sched/gdr_sched_sq_table.sv

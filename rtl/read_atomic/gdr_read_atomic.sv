@@ -4,8 +4,9 @@ module gdr_read_atomic
   import gdr_pkg::*;
   import gdr_rdat_pkg::*;
 #(
-    parameter  int XLATE_DEPTH  = 16,
-    localparam int CELL_COUNT_W = CELL_W + 1
+    parameter  int XLATE_DEPTH   = 16,
+    parameter  int HOLD_PERIOD_W = 24,
+    localparam int CELL_COUNT_W  = CELL_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,6 +22,9 @@ module gdr_read_atomic
     input  logic                                 rspseq_rdat_flush_valid,
     input  logic              [       QPN_W-1:0] rspseq_rdat_flush_qpn,
     input  logic              [    TICKET_W-1:0] place_done_ticket,
+    input  logic                                 rspseq_rdat_replay_valid,
+    output logic                                 rdat_rspseq_replay_ready,
+    input  gdr_tx_desc_t                         rspseq_rdat_replay,
 
     // Atomic results and errors into pipeline A
     output logic       rdat_ctx_op_valid,
@@ -78,6 +82,8 @@ module gdr_read_atomic
 );
 
   localparam int unsigned XLATE_COUNT_W = $clog2(XLATE_DEPTH + 1);
+  localparam int unsigned REPLAY_DEPTH = 4;
+  localparam int unsigned REPLAY_COUNT_W = $clog2(REPLAY_DEPTH + 1);
 
   // Table and engines
   logic                                          table_read_job_valid;
@@ -138,7 +144,13 @@ module gdr_read_atomic
   logic           [              1:0]            op_source;
   logic                                          unused_xlate;
 
-  gdr_rdat_table u_table (
+  logic                                          table_expired_valid;
+  logic                                          table_expired_ready;
+  logic           [        QPN_W-1:0]            table_expired_qpn;
+
+  gdr_rdat_table #(
+      .HOLD_PERIOD_W(HOLD_PERIOD_W)
+  ) u_table (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .rspseq_rdat_req_valid    (rspseq_rdat_req_valid),
@@ -161,8 +173,39 @@ module gdr_read_atomic
       .read_table_free_entry    (read_table_free_entry),
       .atomic_table_free_valid  (atomic_table_free_valid),
       .atomic_table_free_entry  (atomic_table_free_entry),
-      .table_entry_dead         (table_entry_dead)
+      .table_entry_dead         (table_entry_dead),
+      .table_expired_valid      (table_expired_valid),
+      .table_expired_ready      (table_expired_ready),
+      .table_expired_qpn        (table_expired_qpn)
   );
+
+  // QPs whose held requests waited too long, put in error through pipeline A
+  localparam int unsigned EXPIRED_DEPTH = 4;
+
+  logic                                 expired_valid;
+  logic                                 expired_ready;
+  logic [                    QPN_W-1:0] expired_qpn;
+  logic [$clog2(EXPIRED_DEPTH + 1)-1:0] expired_count;
+  logic                                 expired_almost_full;
+  logic                                 unused_expired;
+
+  gdr_fifo #(
+      .WIDTH(QPN_W),
+      .DEPTH(EXPIRED_DEPTH)
+  ) u_expired_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (table_expired_valid),
+      .in_ready   (table_expired_ready),
+      .in_data    (table_expired_qpn),
+      .out_valid  (expired_valid),
+      .out_ready  (expired_ready),
+      .out_data   (expired_qpn),
+      .count      (expired_count),
+      .almost_full(expired_almost_full)
+  );
+
+  assign unused_expired = ^{expired_count, expired_almost_full};
 
   gdr_rdat_read u_read (
       .clk                    (clk),
@@ -298,33 +341,102 @@ module gdr_read_atomic
     end
   end
 
-  // Pipeline A events: atomic results first, then errors
+  // Pipeline A events: atomic results first, then errors, then expiries
   always_comb begin
     if (op_locked) op_source = op_locked_source;
     else if (atomic_done_valid) op_source = 2'd0;
     else if (atomic_err_valid) op_source = 2'd1;
-    else op_source = 2'd2;
+    else if (read_err_valid) op_source = 2'd2;
+    else op_source = 2'd3;
 
-    rdat_ctx_op_valid = atomic_done_valid || atomic_err_valid || read_err_valid;
+    rdat_ctx_op_valid = atomic_done_valid || atomic_err_valid || read_err_valid || expired_valid;
     rdat_ctx_op = atomic_done;
     if (op_source != 2'd0) begin
       rdat_ctx_op = '0;
       rdat_ctx_op.kind = PA_ERROR;
-      rdat_ctx_op.qpn = (op_source == 2'd1) ? atomic_err.qpn : read_err.qpn;
-      rdat_ctx_op.aux = AUX_W'((op_source == 2'd1) ? atomic_err.status : read_err.status);
+      unique case (op_source)
+        2'd1: begin
+          rdat_ctx_op.qpn = atomic_err.qpn;
+          rdat_ctx_op.aux = AUX_W'(atomic_err.status);
+        end
+        2'd2: begin
+          rdat_ctx_op.qpn = read_err.qpn;
+          rdat_ctx_op.aux = AUX_W'(read_err.status);
+        end
+        default: begin
+          rdat_ctx_op.qpn = expired_qpn;
+          rdat_ctx_op.aux = AUX_W'(CQS_RETRY_EXCEEDED);
+        end
+      endcase
     end
   end
 
   assign atomic_done_ready = rdat_ctx_op_ready && (op_source == 2'd0);
   assign atomic_err_ready = rdat_ctx_op_ready && (op_source == 2'd1);
   assign read_err_ready = rdat_ctx_op_ready && (op_source == 2'd2);
+  assign expired_ready = rdat_ctx_op_ready && (op_source == 2'd3);
+
+  // Answers from replay records wait beside the atomic engine's responses
+  logic                              replay_desc_valid;
+  logic                              replay_desc_ready;
+  gdr_tx_desc_t                      replay_desc;
+  logic         [REPLAY_COUNT_W-1:0] replay_count;
+  logic                              replay_drop_valid;
+  gdr_tx_desc_t                      replay_drop;
+  logic                              replay_locked;
+  logic                              replay_locked_take;
+  logic                              replay_take;
+  logic                              short_desc_valid;
+  logic                              short_desc_ready;
+  gdr_tx_desc_t                      short_desc;
+  logic                              unused_replay;
+
+  assign rdat_rspseq_replay_ready = (replay_count < REPLAY_COUNT_W'(REPLAY_DEPTH));
+
+  gdr_rdat_resp_q #(
+      .DEPTH(REPLAY_DEPTH)
+  ) u_replay_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (rspseq_rdat_replay_valid && rdat_rspseq_replay_ready),
+      .push_desc  (rspseq_rdat_replay),
+      .count      (replay_count),
+      .flush_valid(rspseq_rdat_flush_valid),
+      .flush_qpn  (rspseq_rdat_flush_qpn),
+      .out_valid  (replay_desc_valid),
+      .out_ready  (replay_desc_ready),
+      .out_desc   (replay_desc),
+      .drop_valid (replay_drop_valid),
+      .drop_ready (1'b1),
+      .drop_desc  (replay_drop)
+  );
+
+  // An answer from a record has no cells, so dropping it is all
+  assign unused_replay = ^{replay_drop_valid, replay_drop};
+
+  // Merge the atomic engine's responses and the answers from records
+  assign replay_take = replay_locked ? replay_locked_take : (replay_desc_valid && !atomic_desc_valid);
+  assign short_desc_valid = atomic_desc_valid || replay_desc_valid;
+  assign short_desc = replay_take ? replay_desc : atomic_desc;
+  assign atomic_desc_ready = short_desc_ready && !replay_take;
+  assign replay_desc_ready = short_desc_ready && replay_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_locked <= 1'b0;
+      replay_locked_take <= 1'b0;
+    end else begin
+      replay_locked <= short_desc_valid && !short_desc_ready;
+      replay_locked_take <= replay_take;
+    end
+  end
 
   // Responses to the framer, taking turns between the engines
   assign desc_take_atomic = desc_locked ? desc_locked_atomic :
-      (atomic_desc_valid && (desc_prefer_atomic || !read_desc_valid));
-  assign resp_framer_desc_valid = atomic_desc_valid || read_desc_valid;
-  assign resp_framer_desc = desc_take_atomic ? atomic_desc : read_desc;
-  assign atomic_desc_ready = resp_framer_desc_ready && desc_take_atomic;
+      (short_desc_valid && (desc_prefer_atomic || !read_desc_valid));
+  assign resp_framer_desc_valid = short_desc_valid || read_desc_valid;
+  assign resp_framer_desc = desc_take_atomic ? short_desc : read_desc;
+  assign short_desc_ready = resp_framer_desc_ready && desc_take_atomic;
   assign read_desc_ready = resp_framer_desc_ready && !desc_take_atomic;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -60,6 +60,20 @@ module gdr_retx
     output logic                   retx_rdreq_kill_valid,
     output logic       [QPN_W-1:0] retx_rdreq_kill_qpn,
 
+    // Open requests of the QP in the execute stage, and requests to send again by range
+    output ort_probe_t     retx_rdreq_probe,
+    input  ort_probe_hit_t rdreq_retx_probe,
+    output logic           retx_rdreq_lookup_valid,
+    input  logic           retx_rdreq_lookup_ready,
+    output ort_lookup_t    retx_rdreq_lookup,
+
+    // Retired requests, sent round pipeline B to walk the QP on
+    input  logic           rdreq_retx_report_valid,
+    output logic           rdreq_retx_report_ready,
+    input  ort_report_t    rdreq_retx_report,
+    output logic           retx_ctx_op_valid,
+    input  logic           retx_ctx_op_ready,
+    output gdr_pb_op_t     retx_ctx_op,
     // Cells of ACKs, NAKs, CNPs and stale events, merged with the cache's drops for placement
     input  logic           ctx_retx_drop_valid,
     output logic           ctx_retx_drop_ready,
@@ -123,19 +137,21 @@ module gdr_retx
   );
 
   // Execute stage
-  logic                                          holes_exec_busy;
-  logic                                          exec_post_valid;
-  post_t                                         exec_post;
-  bitmap_op_t                                    exec_bitmap;
-  logic       [gdr_sched_pkg::CONFIRM_TAG_W-1:0] exec_confirm_tag;
-  logic                                          exec_timer_valid;
-  timer_req_t                                    exec_timer;
-  logic                                          exec_err_valid;
-  gdr_pa_op_t                                    exec_err;
-  logic                                          exec_resp_valid;
-  ort_event_t                                    exec_resp;
-  logic                                          exec_drop_valid;
-  gdr_place_req_t                                exec_drop;
+  logic                                              holes_exec_busy;
+  logic                                              exec_post_valid;
+  post_t                                             exec_post;
+  bitmap_op_t                                        exec_bitmap;
+  logic           [gdr_sched_pkg::CONFIRM_TAG_W-1:0] exec_confirm_tag;
+  logic                                              exec_timer_valid;
+  timer_req_t                                        exec_timer;
+  logic                                              exec_err_valid;
+  gdr_pa_op_t                                        exec_err;
+  logic                                              exec_resp_valid;
+  ort_event_t                                        exec_resp;
+  logic                                              exec_lookup_valid;
+  ort_lookup_t                                       exec_lookup;
+  logic                                              exec_drop_valid;
+  gdr_place_req_t                                    exec_drop;
 
   gdr_retx_exec u_exec (
       .clk                     (clk),
@@ -162,6 +178,10 @@ module gdr_retx
       .exec_resp               (exec_resp),
       .exec_kill_valid         (retx_rdreq_kill_valid),
       .exec_kill_qpn           (retx_rdreq_kill_qpn),
+      .exec_probe              (retx_rdreq_probe),
+      .probe_exec_hit          (rdreq_retx_probe),
+      .exec_lookup_valid       (exec_lookup_valid),
+      .exec_lookup             (exec_lookup),
       .exec_drop_valid         (exec_drop_valid),
       .exec_drop               (exec_drop),
       .exec_stat_ack_rx        (retx_regs_ack_rx),
@@ -507,14 +527,50 @@ module gdr_retx
 
   assign unused_resp_status = ^{resp_in_ready, resp_almost_full};
 
+  // Lookups of open requests for the table
+  logic               lookup_in_ready;
+  logic               lookup_almost_full;
+  logic [COUNT_W-1:0] lookup_count;
+  logic               unused_lookup_status;
+
+  gdr_fifo #(
+      .T    (ort_lookup_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_lookup_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (exec_lookup_valid),
+      .in_ready   (lookup_in_ready),
+      .in_data    (exec_lookup),
+      .out_valid  (retx_rdreq_lookup_valid),
+      .out_ready  (retx_rdreq_lookup_ready),
+      .out_data   (retx_rdreq_lookup),
+      .count      (lookup_count),
+      .almost_full(lookup_almost_full)
+  );
+
+  assign unused_lookup_status = ^{lookup_in_ready, lookup_almost_full};
+
+  // Retired requests as pipeline B events of their QP
+  always_comb begin
+    retx_ctx_op = '0;
+    retx_ctx_op.kind = PB_RDREQ;
+    retx_ctx_op.qpn = rdreq_retx_report.qpn;
+    retx_ctx_op.aux[PSN_W-1:0] = rdreq_retx_report.psn;
+    retx_ctx_op.aux[RETIRE_STATUS_LSB+:8] = rdreq_retx_report.status;
+  end
+
+  assign retx_ctx_op_valid = rdreq_retx_report_valid;
+  assign rdreq_retx_report_ready = retx_ctx_op_ready;
+
   // Cells of the other received events
-  logic               drop_in_ready;
-  logic               drop_almost_full;
-  logic [COUNT_W-1:0] drop_count;
-  logic               unused_drop_status;
-  logic               own_drop_valid;
-  logic               own_drop_ready;
-  gdr_place_req_t     own_drop;
+  logic                         drop_in_ready;
+  logic                         drop_almost_full;
+  logic           [COUNT_W-1:0] drop_count;
+  logic                         unused_drop_status;
+  logic                         own_drop_valid;
+  logic                         own_drop_ready;
+  gdr_place_req_t               own_drop;
 
   gdr_fifo #(
       .T    (gdr_place_req_t),
@@ -578,6 +634,7 @@ module gdr_retx
       (SUM_W'(timer_count) + SUM_W'(exec_timer_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(err_count) + SUM_W'(exec_err_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(resp_count) + SUM_W'(exec_resp_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
+      (SUM_W'(lookup_count) + SUM_W'(exec_lookup_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(drop_count) + SUM_W'(exec_drop_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (HOLE_SUM_W'(holes_count) + busy_search <= HOLE_SUM_W'(HOLE_DEPTH - HOLE_FREE_MIN));
 

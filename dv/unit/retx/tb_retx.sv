@@ -60,6 +60,17 @@ module tb_retx;
   logic           [ TMR_W-1:0] free_handle;
   logic                        resp_valid;
   ort_event_t                  resp;
+  ort_probe_t                  probe;
+  ort_probe_hit_t              probe_hit = '0;
+  logic                        lookup_valid;
+  logic                        lookup_ready;
+  ort_lookup_t                 lookup;
+  logic                        report_valid = 1'b0;
+  logic                        report_ready;
+  ort_report_t                 report = '0;
+  logic                        rdreq_op_valid;
+  logic                        rdreq_op_ready = 1'b1;
+  gdr_pb_op_t                  rdreq_op;
   logic                        kill_valid;
   logic           [ QPN_W-1:0] kill_qpn;
   logic                        cpl_valid;
@@ -109,6 +120,17 @@ module tb_retx;
       .retx_rdreq_event          (resp),
       .retx_rdreq_kill_valid     (kill_valid),
       .retx_rdreq_kill_qpn       (kill_qpn),
+      .retx_rdreq_probe          (probe),
+      .rdreq_retx_probe          (probe_hit),
+      .retx_rdreq_lookup_valid   (lookup_valid),
+      .retx_rdreq_lookup_ready   (lookup_ready),
+      .retx_rdreq_lookup         (lookup),
+      .rdreq_retx_report_valid   (report_valid),
+      .rdreq_retx_report_ready   (report_ready),
+      .rdreq_retx_report         (report),
+      .retx_ctx_op_valid         (rdreq_op_valid),
+      .retx_ctx_op_ready         (rdreq_op_ready),
+      .retx_ctx_op               (rdreq_op),
       .ctx_retx_drop_valid       (ctx_drop_valid),
       .ctx_retx_drop_ready       (ctx_drop_ready),
       .ctx_retx_drop             (ctx_drop),
@@ -206,6 +228,36 @@ module tb_retx;
   endfunction
 
   // ---------------------------------------------------------------------
+  // Request table model: sequence numbers of READ and atomic requests whose
+  // response is not complete
+  // ---------------------------------------------------------------------
+
+  bit     model_open [longint];
+  longint lookup_seqs[$];
+
+  function automatic ort_probe_hit_t probe_answer(ort_probe_t p);
+    ort_probe_hit_t hit;
+    hit = '0;
+    if (p.qpn != QPN_W'(QPN)) return hit;
+    foreach (model_open[s]) begin
+      longint base_seq;
+      base_seq = seq_of(p.base);
+      hit.any  = 1'b1;
+      for (int k = 0; k < PROBE_PSNS; k++) if (s == base_seq + k) hit.block[k] = 1'b1;
+      if (s == seq_of(p.job)) hit.job = 1'b1;
+      if (s >= base_seq && s < seq_of(p.acked)) hit.below = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && lookup_valid && lookup_ready) begin
+      check(lookup.qpn == QPN_W'(QPN), "lookup QP");
+      lookup_seqs.push_back(seq_of(lookup.psn));
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Cache model: one QP, every operation sees the result of the one before
   // ---------------------------------------------------------------------
 
@@ -215,7 +267,7 @@ module tb_retx;
 
   // Cells of received events: every event but a response or a TAIL must come back as one drop
   int       next_cell = 0;
-  int       cells_owed  [$];
+  int       cells_owed      [$];
   int       cache_drops_owed[$];
   int       drops_seen = 0;
 
@@ -233,6 +285,8 @@ module tb_retx;
     exec.op.aux = aux;
     exec.cfg = cfg;
     exec.req = req;
+    #1;
+    probe_hit = probe_answer(probe);
     #1;
     req = req_next;
   endtask
@@ -531,6 +585,8 @@ module tb_retx;
         check(cpl.cqe.status == CQS_OK, "completion status OK");
         check(i >= 0 && msgs[i].first + msgs[i].packets <= model_acked, $sformatf(
               "WQE %0d completes only when acknowledged", expect_cpl));
+        check(i >= 0 && !model_open.exists(msgs[i].first), $sformatf(
+              "WQE %0d completes only after its response", expect_cpl));
       end else if (expect_cpl < flush_ok_end) begin
         check(cpl.cqe.status == CQS_OK, $sformatf("acknowledged WQE %0d flushed OK", expect_cpl));
       end else if (expect_cpl == flush_ok_end) begin
@@ -565,10 +621,17 @@ module tb_retx;
               $sformatf("cache drop of cell %0d passed through in order", drop.head_cell));
         if (cache_drops_owed.size() != 0) void'(cache_drops_owed.pop_front());
       end else begin
-        check(cells_owed.size() != 0 && int'(drop.qpn) * 65536 + int'(drop.head_cell) ==
-                  cells_owed[0], $sformatf("drop of QP %0d cell %0d, %0s expected", drop.qpn,
-                  drop.head_cell, cells_owed.size() != 0 ? $sformatf(
-                  "QP %0d cell %0d", cells_owed[0] / 65536, cells_owed[0] % 65536) : "none"));
+        check(
+            cells_owed.size() != 0 && int'(drop.qpn) * 65536 + int'(drop.head_cell) ==
+                  cells_owed[0],
+            $sformatf(
+            "drop of QP %0d cell %0d, %0s expected",
+            drop.qpn,
+            drop.head_cell,
+            cells_owed.size() != 0 ? $sformatf(
+                "QP %0d cell %0d", cells_owed[0] / 65536, cells_owed[0] % 65536
+            ) : "none"
+            ));
         check(drop.pay_len == '0, "drop of a packet without payload");
         if (cells_owed.size() != 0) void'(cells_owed.pop_front());
       end
@@ -584,12 +647,13 @@ module tb_retx;
       check(drop_valid && drop == drop_last, "an offered drop holds until placement takes it");
     end
     drop_waited <= rst_n && drop_valid && !drop_ready;
-    drop_last <= drop;
+    drop_last   <= drop;
   end
 
   // Random backpressure on every output
   always @(negedge clk) begin
     job_ready <= !hold_jobs && (open_jobs || (($urandom % 4) != 0));
+    lookup_ready <= ($urandom % 2) != 0;
     cpl_ready <= ($urandom % 3) != 0;
     err_ready <= ($urandom % 2) != 0;
     insert_ready <= ($urandom % 2) != 0;
@@ -605,6 +669,8 @@ module tb_retx;
     msgs.delete();
     pending.delete();
     job_seqs.delete();
+    model_open.delete();
+    lookup_seqs.delete();
     retx_kept.delete();
     psn_base = start;
     model_next = 0;
@@ -1164,8 +1230,8 @@ module tb_retx;
     for (int i = 0; i < 20; i++) send_packet();
     job_seqs.delete();
     r = '{rng(12, 2)};
-    exec_pair(PB_RX, '0, sack_event(SYN_ACK, 2, '0, r), PB_RX, '0,
-              sack_event(SYN_NAK_SEL, 2, psn_of(14), r));
+    exec_pair(PB_RX, '0, sack_event(SYN_ACK, 2, '0, r), PB_RX, '0, sack_event(
+              SYN_NAK_SEL, 2, psn_of(14), r));
     model_ack(2, r);
     model_ack(2, r);
     settle();
@@ -1223,8 +1289,8 @@ module tb_retx;
     join
     repeat (100) @(negedge clk);
     check(cells_owed.size() == 0, $sformatf("%0d event cells never freed", cells_owed.size()));
-    check(cache_drops_owed.size() == 0, $sformatf("%0d cache drops never passed on",
-                                                  cache_drops_owed.size()));
+    check(cache_drops_owed.size() == 0, $sformatf(
+          "%0d cache drops never passed on", cache_drops_owed.size()));
     finish_all();
     check(expect_cpl == model_posted, "all WQEs complete alongside the cell drops");
     report_case("retx_event_cells", failed_before);
@@ -1385,6 +1451,191 @@ module tb_retx;
 
 
   // Job latencies of the unit figures
+  // Response of one READ or atomic request, whole and good
+  function automatic gdr_rx_event_t response_event(longint seq, bit atomic);
+    gdr_rx_event_t rx;
+    rx = '0;
+    rx.kind = RXE_FULL;
+    rx.opcode = atomic ? OP_ATOMIC_RESP : OP_READ_RESP;
+    rx.qpn = QPN_W'(QPN);
+    rx.psn = psn_of(seq);
+    rx.crc_ok = 1'b1;
+    rx.mac_ok = 1'b1;
+    return rx;
+  endfunction
+
+  // The table retires a request: it leaves the model and its report walks the QP on
+  task automatic retire_request(longint seq, logic [7:0] status);
+    model_open.delete(seq);
+    @(negedge clk);
+    report.qpn = QPN_W'(QPN);
+    report.psn = psn_of(seq);
+    report.status = status;
+    report_valid = 1'b1;
+    @(negedge clk);
+    while (!report_ready) @(negedge clk);
+    report_valid = 1'b0;
+    check(rdreq_op_valid == 1'b0, "report taken once");
+    exec_op(PB_RDREQ, AUX_W'({status, 8'd0, psn_of(seq)}), '0);
+  endtask
+
+  // WRITE 0 (2 packets), READ 1, WRITE 2 (2 packets), atomic 3, WRITE 4
+  task automatic retx_read_waits_for_response();
+    int failed_before;
+    int jobs_before;
+    int frees_before;
+    failed_before = failed;
+    $display("tb_retx: retx_read_waits_for_response");
+    fresh_qp(24'hFF_FFFE);
+    post_message(2);
+    post_message(1);
+    post_message(2);
+    post_message(1);
+    post_message(1);
+    for (int i = 0; i < 7; i++) send_packet();
+    model_open[2] = 1'b1;
+    model_open[5] = 1'b1;
+
+    // A selective NAK of the READ's PSN asks the table, not the scheduler
+    jobs_before   = jobs_seen;
+    send_ack(SYN_NAK_SEL, 2, psn_of(2));
+    repeat (12) @(negedge clk);
+    check(jobs_seen == jobs_before, "no job for an open READ");
+    check(lookup_seqs.size() == 1 && lookup_seqs[0] == 2, "lookup of the NAKed READ");
+
+    // Everything acknowledged, the walker stops at the READ and does not spin
+    send_ack(SYN_ACK, 7);
+    run_turns(20);
+    repeat (20) @(negedge clk);
+    check(expect_cpl == 1, $sformatf("only WQE 0 complete, %0d", expect_cpl));
+    check(req.oldest_psn == psn_of(2), "oldest PSN held at the READ");
+    check(!req.retx_active, "blocked walker leaves the QP idle");
+
+    // The timer stays armed and its timeout looks the READ up
+    tick = req.deadline + 1;
+    frees_before = timer_frees;
+    timer_expiry();
+    run_turns(20);
+    repeat (30) @(negedge clk);
+    check(timer_frees == frees_before && req.timer_valid, "timer kept for the open READ");
+    check(req.retry_count == 8'd1, "timeout counted as a retry");
+    check(lookup_seqs.size() == 2 && lookup_seqs[1] == 2, "timeout looks up the open READ");
+    check(jobs_seen == jobs_before, "timeout resends no acknowledged PSN");
+
+    // The READ retires, and WQEs 1 and 2 complete behind it
+    retire_request(2, CQS_OK);
+    run_turns(20);
+    repeat (30) @(negedge clk);
+    check(expect_cpl == 3, $sformatf("WQEs up to the atomic complete, %0d", expect_cpl));
+    check(req.oldest_psn == psn_of(5), "oldest PSN held at the atomic");
+
+    // The atomic fails its placement: it completes with the error, the rest flushed
+    flush_expected = 1'b1;
+    flush_ok_end = 3;
+    flush_status = CQS_LOCAL_ACCESS;
+    model_error = 1'b1;
+    retire_request(5, CQS_LOCAL_ACCESS);
+    repeat (200) @(negedge clk);
+    check(req.error, "failed atomic moves the QP to error");
+    check(last_pa_status == CQS_LOCAL_ACCESS, "placement error sent to pipeline A");
+    check(expect_cpl == SQ_PRODUCER, $sformatf("flushed up to the producer, %0d", expect_cpl));
+    report_case("retx_read_waits_for_response", failed_before);
+  endtask
+
+  int kills = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && kill_valid) begin
+      kills++;
+      check(kill_qpn == QPN_W'(QPN), "kill of the bench QP");
+    end
+  end
+
+  // A MODIFY takes a QP with an open READ out of READY: its next operation
+  // kills the table's entries, and an operation without open requests does not
+  task automatic retx_modify_kills_open_requests();
+    int failed_before;
+    int kills_before;
+    failed_before = failed;
+    $display("tb_retx: retx_modify_kills_open_requests");
+    fresh_qp(24'h70_0000);
+    post_message(1);
+    send_packet();
+    model_open[0] = 1'b1;
+    kills_before = kills;
+    cfg.state = QPS_RESET;
+    timer_expiry();
+    repeat (4) @(negedge clk);
+    check(kills == kills_before + 1, "open READ of a QP in RESET killed");
+    model_open.delete();
+    timer_expiry();
+    repeat (4) @(negedge clk);
+    check(kills == kills_before + 1, "no kill without open requests");
+    cfg.state = QPS_READY;
+    report_case("retx_modify_kills_open_requests", failed_before);
+  endtask
+
+  // A READ request is lost behind an acknowledged WRITE: the timeout's round
+  // looks it up once and resends nothing
+  task automatic retx_read_request_lost();
+    int failed_before;
+    int jobs_before;
+    failed_before = failed;
+    $display("tb_retx: retx_read_request_lost");
+    fresh_qp(24'h60_0000);
+    post_message(1);
+    post_message(1);
+    for (int i = 0; i < 2; i++) send_packet();
+    model_open[1] = 1'b1;
+    send_ack(SYN_ACK, 1);
+    run_turns(10);
+    jobs_before = jobs_seen;
+    tick = req.deadline + 1;
+    timer_expiry();
+    run_turns(20);
+    repeat (30) @(negedge clk);
+    check(jobs_seen == jobs_before, "no job for the lost READ");
+    check(lookup_seqs.size() == 1 && lookup_seqs[0] == 1, $sformatf(
+          "one lookup of the lost READ, %0d", lookup_seqs.size()));
+    check(expect_cpl == 1 && req.oldest_psn == psn_of(1), "WRITE complete, READ open");
+    exec_op(PB_RX, '0, response_event(1, 1'b0));
+    model_acked = 2;
+    retire_request(1, CQS_OK);
+    run_turns(20);
+    repeat (30) @(negedge clk);
+    check(expect_cpl == 2 && req.oldest_psn == req.next_psn, "READ completes on its report");
+    report_case("retx_read_request_lost", failed_before);
+  endtask
+
+  // The ACK covering a READ and an atomic is lost while both responses arrive
+  task automatic retx_lost_ack_after_read_responses();
+    int failed_before;
+    failed_before = failed;
+    $display("tb_retx: retx_lost_ack_after_read_responses");
+    fresh_qp(24'h50_0000);
+    post_message(3);
+    post_message(1);
+    post_message(1);
+    for (int i = 0; i < 5; i++) send_packet();
+    model_open[3] = 1'b1;
+    model_open[4] = 1'b1;
+    exec_op(PB_RX, '0, response_event(3, 1'b0));
+    exec_op(PB_RX, '0, response_event(4, 1'b1));
+    model_acked = 5;
+    check(req.acked_psn == psn_of(5), "responses acknowledge their PSNs");
+    retire_request(3, CQS_OK);
+    retire_request(4, CQS_OK);
+    run_turns(40);
+    repeat (40) @(negedge clk);
+    check(expect_cpl == 3, $sformatf("every WQE complete, %0d", expect_cpl));
+    check(!req.error && req.oldest_psn == req.next_psn, "QP done without error");
+    tick = req.deadline + 1;
+    timer_expiry();
+    repeat (30) @(negedge clk);
+    check(!req.timer_valid && req.retry_count == 0, "timer freed, no retry");
+    report_case("retx_lost_ack_after_read_responses", failed_before);
+  endtask
+
   task automatic retx_job_latency();
     int failed_before;
     range_t r[$];
@@ -1460,11 +1711,14 @@ module tb_retx;
     retx_pool_exhausted();
     retx_ready_reserve();
     retx_job_latency();
-    $display("tb_retx: retx_lost_ack_after_read_responses not built, no READ table");
+    retx_read_waits_for_response();
+    retx_lost_ack_after_read_responses();
+    retx_read_request_lost();
+    retx_modify_kills_open_requests();
 
     repeat (60) @(negedge clk);
-    check(cells_owed.size() == 0, $sformatf("%0d event cells never freed at the end",
-                                            cells_owed.size()));
+    check(cells_owed.size() == 0, $sformatf(
+          "%0d event cells never freed at the end", cells_owed.size()));
     $display("tb_retx: %0d cell drops", drops_seen);
     $display("tb_retx: counters ack %0d nak %0d stale %0d retx %0d timeouts %0d", stat_count[0],
              stat_count[1], stat_count[3], stat_count[5], stat_count[6]);
