@@ -427,9 +427,81 @@ every entry and cell comes back. With a 400-cycle memory, 64 READs of 16 KB
 at 4 KB MTU deliver payload on 97% of the cycles in its last run
 (``make test`` at seed 1), against the 73% that 200 Gb/s needs.
 
-SEND has no top-level test yet. The ``rsp_seq`` unit bench covers the
-responder's side of the wrap with holes and of an exhausted pool. The
-reference model covers WRITE, WRITE with immediate, READ and atomics.
+The ``rsp_seq`` unit bench covers the responder's side of the wrap with
+holes and of an exhausted pool. The reference model covers WRITE, WRITE
+with immediate, SEND, SEND with immediate, READ and atomics.
+
+.. list-table:: SEND, receive queue and flush tests
+   :header-rows: 1
+   :widths: 16 44 22 18
+
+   * - Test
+     - What it checks
+     - Covers
+     - Status
+   * - ``send_basic``
+     - SENDs of 1 byte to 3 MTU + 5 at every MTU and framing, with and
+       without immediate, into receive buffers a little longer than the
+       message. Messages as long as a buffer that straddles 4 KB pages.
+       SENDs mixed with WRITEs and WRITEs with immediate on one QP under one
+       doorbell. SENDs the other way across the PSN wrap. An empty SEND and
+       SEND with immediate. Every receive completion carries the receive
+       WQE's index, the byte count and the immediate, and no SEND is
+       refused or NAKed on the lossless link
+     - SEND placement and receive completions
+     - Fails on the RTL, known issue
+   * - ``send_loss``
+     - Four QPs both ways with SENDs, SENDs with immediate, WRITEs and
+       WRITEs with immediate of 1 to 10,000 bytes, every receive WQE posted
+       ahead of its SEND, under 1% loss, 1% duplication, 3% reordering,
+       corrupted and MAC-error frames and AXI stalls. A bad copy of a SEND
+       may be placed and is overwritten by the good one
+     - SEND under loss, DR-04
+     - Fails on the RTL, known issue
+   * - ``send_stream``
+     - 32 receive WQEs posted and left to prefetch, then 32 single-packet
+       4 KB SENDs under one doorbell with the link paced at 200 Gb/s. The
+       bench takes each SEND's arrival and the first ACK that covers it
+       from the responder's streams. No SEND may be resent or NAKed. Each
+       SEND must be acknowledged within half a memory round trip of its
+       arrival, within one round trip plus 100 cycles of the fourth SEND
+       before it, or within 100 cycles of the SEND before it, whichever is
+       latest, so no SEND waits a whole round trip for a receive WQE that
+       could have been prefetched. The payload rate is printed
+     - Receive WQE prefetch, DR-04
+     - Fails on the RTL, known issue
+   * - ``send_rnr``
+     - A two-packet SEND with no receive WQE posted, a WRITE with
+       immediate behind it, and the receive WQE posted two timeouts later:
+       RX_DROP_RNR and a NAK are counted, nothing completes before the WQE
+       is posted, and both messages then complete in order. A
+       single-packet SEND whose receive WQE never comes, on a QP with a
+       retry limit of 2: exactly three receiver-not-ready drops and three
+       timeouts, status retry limit exceeded, and the WQEs posted after it
+       flushed
+     - Receiver-not-ready NAK, RNR retry
+     - Fails on the RTL, known issue
+   * - ``send_msg_end``
+     - Nine single-packet WRITEs with immediate with the first lost: the
+       eight message ends behind it are held, none is refused and no
+       timeout is needed. Nine single-packet SENDs with the first lost. 32
+       QPs with nine WRITEs with immediate each and the first two copies of
+       each first message lost, so 256 out-of-order message ends meet the
+       pool of 256 records with one kept for ``epsn``: some are refused,
+       and every message still completes in order without a QP error
+     - DR-14, message-end records
+     - Fails on the RTL, known issue
+   * - ``send_flush``
+     - A responder QP with five receive WQEs, two used by SENDs, moved to
+       ERROR by MODIFY: the other three are flushed in order, and so are
+       the WRITE, SEND and WRITE with immediate and the two receive WQEs
+       posted after the error. A SEND longer than its receive buffer: the
+       receive WQE completes with remote invalid request, the other two
+       are flushed, the requester gets the same status and flushes its
+       next WQE. A SEND to a responder QP already in error is dropped
+       without a NAK and reaches the retry limit
+     - Error state, receive-queue flush
+     - Fails on the RTL, known issue
 
 The READ and atomic tests fail on this version, because it refuses READ and
 atomic WQEs at the requester (*Geldrop-RDMA Interface Specification*, "Not
@@ -560,6 +632,15 @@ Open points
   tests do not use it.
 * ``byte_len`` and ``imm`` of flushed and error entries are not given, so
   the bench does not compare them.
+* A receive WQE holds one buffer. The specification gives no scatter
+  list, so the SEND tests spread a message over pages, not over several
+  buffers.
+* In a send WQE ``ssn`` (bytes 36 to 39) overlaps inline payload, so an
+  inline SEND is not defined. The tests do not use it.
+* The responder entry of the receive WQE in use when the responder finds
+  an error (status 3 or 5) may carry 0xFF, as the requester's error entries
+  do, or the SEND opcode, as the table of responder entries can be read.
+  The bench accepts both.
 * No register shows how many bitmaps a pool has lent. ``sack_pools`` sees
   the responder pool run dry through RX_DROP_NO_BITMAP, but it cannot show
   that the requester pool was empty, only that every QP recovered.

@@ -159,6 +159,7 @@ void gm_reset_engine(int engine) {
   memset(state->cq, 0, sizeof(state->cq));
   memset(state->msi, 0, sizeof(state->msi));
   gm_read_atomic_reset(engine);
+  gm_send_reset(engine);
 }
 
 void gm_set_qpc_base(int engine, uint64_t base) { gm_engines[engine].qpc_base = base; }
@@ -260,6 +261,7 @@ void gm_qp_forget(int engine, uint32_t qpn) {
   free(qp->ranges);
   free(qp);
   gm_engines[engine].qp[qpn] = NULL;
+  gm_send_forget(engine, qpn);
 }
 
 void gm_qp_load(int engine, uint32_t qpn) {
@@ -429,6 +431,23 @@ static void gm_write(int engine, gm_qp *qp, uint32_t qpn, const uint8_t *wqe) {
   free(payload);
 }
 
+/* Decide one send WQE, in WQE order */
+void gm_post_one(int engine, uint32_t qpn, const uint8_t *wqe) {
+  gm_qp *qp = gm_qp_get(engine, qpn);
+  if (!qp) return;
+  if (qp->error) {
+    gm_expect(engine, qp, qpn, 0, GM_ST_FLUSHED)->wqe_index = (uint16_t)gm_get_le(wqe + 2, 2);
+  } else if (wqe[0] == GM_WQE_WRITE || wqe[0] == GM_WQE_WRITE_IMM) {
+    gm_write(engine, qp, qpn, wqe);
+  } else if (wqe[0] == GM_WQE_SEND || wqe[0] == GM_WQE_SEND_IMM) {
+    gm_send(engine, qpn, wqe);
+  } else if (wqe[0] >= GM_WQE_READ && wqe[0] <= GM_WQE_FETCH_ADD) {
+    gm_read_atomic(engine, qpn, wqe);
+  } else {
+    gm_fault("WQE opcode not modeled", engine, qpn);
+  }
+}
+
 int gm_post_send(int engine, uint32_t qpn, uint16_t producer) {
   gm_engine *state = &gm_engines[engine];
   gm_qp *qp = gm_qp_get(engine, qpn);
@@ -447,14 +466,10 @@ int gm_post_send(int engine, uint32_t qpn, uint16_t producer) {
     if ((uint16_t)gm_get_le(wqe + 2, 2) != qp->sq_next) {
       gm_fault("WQE index differs from its slot", engine, qpn);
     }
-    if (qp->error) {
-      gm_expect(engine, qp, qpn, 0, GM_ST_FLUSHED)->wqe_index = qp->sq_next;
-    } else if (wqe[0] == GM_WQE_WRITE || wqe[0] == GM_WQE_WRITE_IMM) {
-      gm_write(engine, qp, qpn, wqe);
-    } else if (wqe[0] >= GM_WQE_READ && wqe[0] <= GM_WQE_FETCH_ADD) {
-      gm_read_atomic(engine, qpn, wqe);
+    if (gm_send_holds(engine, qpn)) {
+      gm_send_hold(engine, qpn, wqe);
     } else {
-      gm_fault("WQE opcode not modeled", engine, qpn);
+      gm_post_one(engine, qpn, wqe);
     }
     qp->sq_next++;
     count++;
@@ -467,7 +482,23 @@ int gm_post_recv(int engine, uint32_t qpn, uint16_t producer) {
   if (!qp) return 0;
   if ((uint16_t)(producer - qp->rq_producer) < 0x8000u) qp->rq_producer = producer;
   if (qp->error) gm_flush_recv(engine, qp, qpn);
+  gm_send_recv_posted(engine, qpn);
   return 1;
+}
+
+/* Take the next receive WQE for a SEND; returns its index */
+int gm_qp_recv_take(int engine, uint32_t qpn) {
+  gm_qp *qp = gm_qp_get(engine, qpn);
+  if (!qp) return -1;
+  return (int)qp->rq_done++;
+}
+
+int gm_qp_rq_posted(int engine, uint32_t qpn, uint16_t index) {
+  gm_qp *qp = gm_qp_get(engine, qpn);
+  uint16_t ahead;
+  if (!qp) return 0;
+  ahead = (uint16_t)(qp->rq_producer - index);
+  return ahead != 0 && ahead < 0x8000u;
 }
 
 /* Give up exact predictions for a QP cut by a reset */
@@ -476,6 +507,7 @@ void gm_set_lenient(int engine, uint32_t qpn) {
   int side;
   if (!qp) return;
   qp->lenient = 1;
+  gm_send_forget(engine, qpn);
   qp->last_index[0] = (int)(qp->head[0] ? qp->head[0]->wqe_index : qp->sq_next) - 1;
   for (side = 0; side < 2; side++) {
     while (qp->head[side]) {
@@ -582,7 +614,8 @@ int gm_cqe_check(int engine, int cqn, uint64_t addr, const uint8_t *entry, char 
   {
     int status_ok = (head->status_mask >> status) & 1u;
     uint8_t opcode = status == GM_ST_OK ? head->opcode : 0xFF;
-    int ok = status_ok && head->cqn == cqn && entry[0] == opcode &&
+    int ok = status_ok && head->cqn == cqn &&
+             (entry[0] == opcode || (head->opcode_loose && entry[0] == head->opcode)) &&
              imm_valid == (status == GM_ST_OK ? head->imm_valid : imm_valid) &&
              index == head->wqe_index;
     if (ok && status == GM_ST_OK) {
@@ -631,6 +664,8 @@ int gm_qp_look(int engine, uint32_t qpn, gm_qp_view *view) {
   view->pd = qp->pd;
   view->remote_qpn = qp->remote_qpn;
   view->error = qp->error;
+  view->rq_base = qp->rq_base;
+  view->rq_log = qp->rq_log;
   return 1;
 }
 

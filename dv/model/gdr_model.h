@@ -82,6 +82,7 @@ typedef struct gm_cqe {
   uint32_t byte_len;
   uint32_t imm;
   uint8_t cqn;
+  uint8_t opcode_loose; /* an error entry may carry the opcode instead of 0xFF */
   struct gm_cqe *next;
 } gm_cqe;
 
@@ -123,6 +124,8 @@ typedef struct {
   uint16_t pd;
   uint32_t remote_qpn;
   int error;
+  uint64_t rq_base;
+  uint8_t rq_log;
 } gm_qp_view;
 
 int gm_qp_look(int engine, uint32_t qpn, gm_qp_view *view);
@@ -140,6 +143,20 @@ int gm_read_lookup(int engine, uint32_t qpn, uint32_t psn, uint32_t *key, uint64
                    uint32_t *len);
 void gm_read_atomic_reset(int engine);
 void gm_read_cut(int engine, uint32_t qpn, uint8_t first_status, int may_complete);
+
+/* SEND part (gdr_model_send.c) and the hooks it uses */
+void gm_post_one(int engine, uint32_t qpn, const uint8_t *wqe);
+int gm_qp_recv_take(int engine, uint32_t qpn);
+int gm_qp_rq_posted(int engine, uint32_t qpn, uint16_t index);
+void gm_send(int engine, uint32_t qpn, const uint8_t *wqe);
+int gm_send_holds(int engine, uint32_t qpn);
+void gm_send_hold(int engine, uint32_t qpn, const uint8_t *wqe);
+void gm_send_recv_posted(int engine, uint32_t qpn);
+void gm_send_give_up(int engine, uint32_t qpn);
+void gm_send_forget(int engine, uint32_t qpn);
+void gm_send_reset(int engine);
+int gm_send_target_of(int engine, uint32_t qpn, uint32_t ssn, uint32_t *key, uint64_t *addr,
+                      uint32_t *len);
 
 /* Faults the model found in its own inputs */
 extern int gm_errors;

@@ -11,3 +11,5 @@ dv/model/gdr_model_ra.c
 dv/top/common/tb_host.c
 dv/top/common/tb_link.c
 dv/top/common/tb_read.c
+dv/model/gdr_model_send.c
+dv/top/common/tb_send.c

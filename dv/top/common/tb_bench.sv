@@ -352,6 +352,7 @@ module tb_top;
   `include "tb_tests_read.svh"
   `include "tb_tests_rate.svh"
   `include "tb_tests_sack.svh"
+  `include "tb_tests_send.svh"
 
   // Start reset with a falling edge, so every asynchronous reset takes effect before the first clock
   initial begin

@@ -112,7 +112,7 @@ static void tb_setup_byte(int engine, uint64_t addr, uint8_t value, uint8_t tag)
   gm_mem_put(&tb_memory[engine], addr, value);
 }
 
-static void tb_setup(int engine, uint64_t addr, const uint8_t *bytes, int count) {
+void tb_setup(int engine, uint64_t addr, const uint8_t *bytes, int count) {
   int i;
   for (i = 0; i < count; i++) tb_setup_byte(engine, addr + (uint64_t)i, bytes[i], 0);
 }

@@ -31,6 +31,7 @@ uint32_t tb_random(void);
 void tb_fail_text(const char *text);
 void tb_pass_count(void);
 const char *tb_work_dir(void);
+void tb_setup(int engine, uint64_t addr, const uint8_t *bytes, int count);
 
 /* Link and invariant hooks the host side calls */
 void tb_inv_qp(int engine, uint32_t qpn, uint32_t send_psn, uint32_t recv_psn);
@@ -43,6 +44,9 @@ void tb_read_delivered(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, c
 void tb_read_bad_copy(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, const uint8_t *ext,
                       int pay_len);
 void tb_read_reset(int engine);
+
+/* SEND hooks (tb_send.c) */
+void tb_send_bad_copy(int engine, uint32_t qpn, const uint8_t *ext, int pay_len);
 
 #ifdef __cplusplus
 }

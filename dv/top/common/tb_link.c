@@ -736,6 +736,9 @@ void tb_link_rx_taken(int d, long long idle) {
       tb_read_bad_copy(engine, header.qpn, header.opcode, header.psn,
                        frame->bytes + header.th + 16, header.pay_len);
     }
+    if (header.ok && header.opcode <= 0x05u) {
+      tb_send_bad_copy(engine, header.qpn, frame->bytes + header.th + 16, header.pay_len);
+    }
     if (header.ok && header.opcode >= 0x06u && header.opcode <= 0x0Bu) {
       uint64_t va = ((uint64_t)tb_be(frame->bytes + header.th + 16, 4) << 32) |
                     tb_be(frame->bytes + header.th + 20, 4);

@@ -1,0 +1,615 @@
+// SEND, receive queue, RNR and flush tests of the two-engine testbench
+
+localparam int WQE_SEND = 2;
+localparam int WQE_SEND_IMM = 3;
+localparam int OP_SEND_LAST_IMM = 'h03;
+localparam int OP_SEND_ONLY_IMM = 'h05;
+localparam int OP_ACK = 'h11;
+
+// First transport header byte of an IPv4 frame without a tag
+localparam int TH_IPV4 = 42;
+
+// SEND completion must not wait a memory round trip for a prefetched receive WQE
+localparam int SEND_PREFETCHED_LIMIT = MEMORY_LATENCY / 2;
+localparam int SEND_REFILL_SLACK = 100;
+
+import "DPI-C" function void tb_rwqe(
+  input int engine,
+  input int qpn,
+  input int index,
+  input longint addr,
+  input int len,
+  input int lkey
+);
+import "DPI-C" function void tb_wqe_ssn(
+  input int engine,
+  input int qpn,
+  input int index,
+  input int ssn
+);
+import "DPI-C" function void tb_send_give_up(
+  input int engine,
+  input int qpn
+);
+import "DPI-C" function void tb_qp_fail(
+  input int engine,
+  input int qpn
+);
+
+int unsigned send_ssn  [ENGINES][int];
+int unsigned rq_written[ENGINES][int];
+
+// Post a SEND of len bytes from a buffer of engine e
+task automatic post_send(input int e, input int qpn, input int len, input int opcode = WQE_SEND,
+                         input ring_e ring = RING_SQ, input int extra_flags = 0);
+  bit [511:0] record;
+  int index = int'(sq_producer[e][qpn] & 16'hFFFF);
+  if (!send_ssn[e].exists(qpn)) send_ssn[e][qpn] = 0;
+  void'(tb_wqe(
+      e,
+      qpn,
+      index,
+      opcode,
+      extra_flags,
+      len,
+      buffer(
+          e, len
+      ),
+      0,
+      0,
+      data_key[e],
+      int'($urandom),
+      record
+  ));
+  tb_wqe_ssn(e, qpn, index, int'(send_ssn[e][qpn]));
+  send_ssn[e][qpn]++;
+  sq_producer[e][qpn]++;
+  if (ring == RING_SQ) ring_sq(e, qpn);
+endtask
+
+// Write a receive WQE for a buffer of engine e, and ring it unless told not to
+task automatic post_recv(input int e, input int qpn, input int len, input bit ring = 1,
+                         input longint addr = -1);
+  int index;
+  if (!rq_written[e].exists(qpn)) rq_written[e][qpn] = rq_producer[e][qpn];
+  index = int'(rq_written[e][qpn] & 16'hFFFF);
+  tb_rwqe(e, qpn, index, addr >= 0 ? addr : buffer(e, len), len, data_key[e]);
+  rq_written[e][qpn]++;
+  if (ring) ring_recv(e, qpn);
+endtask
+
+task automatic ring_recv(input int e, input int qpn);
+  ring_rq(e, qpn, int'(rq_written[e][qpn] - rq_producer[e][qpn]));
+endtask
+
+// Post a SEND with a receive buffer at the peer a little longer than the message
+task automatic post_send_recv(input int e, input int qpn, input int peer_qpn, input int len,
+                              input int opcode = WQE_SEND, input ring_e ring = RING_SQ);
+  post_recv(1 - e, peer_qpn, len + int'($urandom % 200));
+  post_send(e, qpn, len, opcode, ring);
+endtask
+
+// Random mix of SEND, SEND with immediate, WRITE and WRITE with immediate
+task automatic post_mixed(input int e, input int qpn, input int peer_qpn, input int max_len,
+                          input ring_e ring = RING_NONE);
+  int len = 1 + int'($urandom % max_len);
+  case ($urandom % 4)
+    0: post_send_recv(e, qpn, peer_qpn, len, WQE_SEND, ring);
+    1: post_send_recv(e, qpn, peer_qpn, len, WQE_SEND_IMM, ring);
+    2: post_write(e, qpn, len, WQE_WRITE, ring);
+    default: post_write(e, qpn, len, WQE_WRITE_IMM, ring);
+  endcase
+endtask
+
+function automatic longint counter_delta(input logic [31:0] later, input logic [31:0] earlier);
+  return longint'(later - earlier);
+endfunction
+
+// Counters a SEND test reads before and after a step
+typedef struct {
+  logic [31:0] rnr;
+  logic [31:0] resource;
+  logic [31:0] nak_tx;
+  logic [31:0] timeouts;
+  logic [31:0] access;
+  logic [31:0] qp_state;
+  logic [31:0] qp_errors;
+} send_counters_t;
+
+task automatic read_send_counters(input int responder, output send_counters_t value);
+  reg_read(responder, REG_RX_DROP_RNR, value.rnr);
+  reg_read(responder, REG_RX_DROP_RESOURCE, value.resource);
+  reg_read(responder, REG_NAK_TX, value.nak_tx);
+  reg_read(1 - responder, REG_TIMEOUTS, value.timeouts);
+  reg_read(responder, REG_RX_ACCESS_ERRORS, value.access);
+  reg_read(responder, REG_RX_DROP_QP_STATE, value.qp_state);
+  reg_read(responder, REG_QP_ERRORS, value.qp_errors);
+endtask
+
+task automatic report_send_counters(input string what, input send_counters_t earlier,
+                                    input send_counters_t later);
+  $display("tb: %s: RX_DROP_RNR +%0d, RX_DROP_RESOURCE +%0d, NAK_TX +%0d, TIMEOUTS +%0d", what,
+           counter_delta(later.rnr, earlier.rnr), counter_delta(later.resource, earlier.resource),
+           counter_delta(later.nak_tx, earlier.nak_tx), counter_delta(later.timeouts,
+                                                                      earlier.timeouts));
+endtask
+
+task automatic test_send_basic();
+  int mtu_code[3] = '{0, 1, 2};
+  int pair_flags[3] = '{0, QP_IPV6 | QP_VLAN, QP_VLAN};
+  send_counters_t earlier;
+  send_counters_t later;
+  reset_both();
+  setup_engines();
+  large_regions(64'h0020_0000);
+  for (int pair = 0; pair < 3; pair++) begin
+    connect(0, 16'h0061 + pair, 16'h0161 + pair, pair_flags[pair], mtu_code[pair]);
+  end
+  connect(1, 16'h0164, 16'h0064, 0, 0, 24'hFFFFFE);
+  engine_enable(0);
+  engine_enable(1);
+  read_send_counters(1, earlier);
+
+  $display("tb: SENDs of 1 byte to several MTUs, with and without immediate");
+  for (int pair = 0; pair < 3; pair++) begin
+    int mtu = mtu_bytes(mtu_code[pair]);
+    int lengths[$] = '{1, 7, 64, mtu - 1, mtu, mtu + 1, 2 * mtu + 7, 3 * mtu + 5};
+    foreach (lengths[i])
+    post_send_recv(0, 16'h0061 + pair, 16'h0161 + pair, lengths[i],
+                   i % 2 ? WQE_SEND_IMM : WQE_SEND);
+  end
+  wait_step("SEND lengths");
+
+  $display("tb: receive buffers across 4 KB pages, message as long as the buffer");
+  for (int pair = 0; pair < 3; pair++) begin
+    int lengths[3] = '{3000, 5000, 9000};
+    foreach (lengths[i]) begin
+      int below = 1 + int'($urandom % 4000);
+      post_recv(1, 16'h0161 + pair, lengths[i], 1, straddle(1, 0, below, lengths[i]));
+      post_send(0, 16'h0061 + pair, lengths[i], i == 2 ? WQE_SEND_IMM : WQE_SEND);
+    end
+  end
+  wait_step("buffers across pages");
+
+  $display("tb: SENDs mixed with WRITEs on one QP under one doorbell");
+  for (int pair = 0; pair < 3; pair++) begin
+    for (int i = 0; i < 16; i++) post_mixed(0, 16'h0061 + pair, 16'h0161 + pair, 9000);
+    ring_sq(0, 16'h0061 + pair);
+  end
+  wait_step("mixed SENDs and WRITEs");
+
+  $display("tb: SENDs the other way, across the PSN wrap");
+  for (int i = 0; i < 6; i++) begin
+    post_send_recv(1, 16'h0164, 16'h0064, 1 + int'($urandom % 4000),
+                   i % 3 == 2 ? WQE_SEND_IMM : WQE_SEND);
+  end
+  wait_step("reverse SENDs");
+
+  $display("tb: empty SEND and SEND with immediate");
+  post_send_recv(0, 16'h0061, 16'h0161, 0);
+  post_send_recv(0, 16'h0062, 16'h0162, 0, WQE_SEND_IMM);
+  wait_step("empty SENDs");
+
+  // Receive WQEs were posted ahead of every SEND on a lossless link
+  read_send_counters(1, later);
+  report_send_counters("lossless SENDs", earlier, later);
+  check(
+      later.rnr == earlier.rnr && later.resource == earlier.resource && later.nak_tx ==
+        earlier.nak_tx,
+      "no SEND refused, and no NAK, with every receive WQE posted in time");
+  final_checks();
+endtask
+`TB_REGISTER_TEST(send_basic)
+
+task automatic test_send_loss();
+  localparam int PAIRS = 4;
+  int mtu_code[PAIRS] = '{0, 1, 2, 0};
+  reset_both();
+  setup_engines();
+  large_regions(64'h0040_0000);
+  for (int pair = 0; pair < PAIRS; pair++) begin
+    connect(pair % 2, 16'h0E00 + pair, 16'h0F00 + pair, pair == 1 ? QP_IPV6 : 0, mtu_code[pair]);
+  end
+  for (int d = 0; d < ENGINES; d++) begin
+    tb_link_config(d, 10, 10, 30, 5, 3, 0, 0, 80, 10, 0, 40);
+    set_stall(d, 10);
+  end
+  engine_enable(0);
+  engine_enable(1);
+
+  $display("tb: SENDs and WRITEs on %0d QPs both ways with loss, reordering and duplication",
+           2 * PAIRS);
+  for (int round = 0; round < 3; round++) begin
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      for (int i = 0; i < 8; i++) post_mixed(pair % 2, 16'h0E00 + pair, 16'h0F00 + pair, 10000);
+      ring_sq(pair % 2, 16'h0E00 + pair);
+    end
+    wait_cycles(3000);
+  end
+  wait_complete("impaired SEND traffic", 2000000);
+  link_report("impaired SEND traffic");
+  for (int d = 0; d < ENGINES; d++) begin
+    tb_link_config(d, 0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 40);
+    set_stall(d, 0);
+  end
+  final_checks();
+endtask
+`TB_REGISTER_TEST(send_loss)
+
+// Frames of one stream at the responder: arrival of each SEND and the ACKs that leave
+bit     stream_on;
+bit     stream_rx_frame;
+bit     stream_tx_frame;
+bit     stream_rx_send;
+int     stream_rx_psn;
+longint stream_arrival  [int];
+longint stream_ack_cycle[$];
+int     stream_ack_psn  [$];
+
+function automatic int frame_field(input logic [511:0] beat, input int first, input int bytes);
+  int value = 0;
+  for (int i = 0; i < bytes; i++) value = (value << 8) | int'(beat[8*(first+i)+:8]);
+  return value;
+endfunction
+
+always @(posedge clk) begin
+  if (rx_tvalid[1] && rx_tready[1]) begin
+    if (!stream_rx_frame) begin
+      stream_rx_send = rx_tdata[1][8*TH_IPV4+:8] <= 8'(OP_SEND_ONLY_IMM);
+      stream_rx_psn  = frame_field(rx_tdata[1], TH_IPV4 + 9, 3);
+    end
+    stream_rx_frame = !rx_tlast[1];
+    if (rx_tlast[1] && stream_on && stream_rx_send && !stream_arrival.exists(stream_rx_psn))
+      stream_arrival[stream_rx_psn] = cycle;
+  end
+  if (tx_tvalid[1] && tx_tready[1]) begin
+    if (!stream_tx_frame && stream_on && tx_tdata[1][8*TH_IPV4+:8] == 8'(OP_ACK)) begin
+      stream_ack_cycle.push_back(cycle);
+      stream_ack_psn.push_back(frame_field(tx_tdata[1], TH_IPV4 + 17, 3));
+    end
+    stream_tx_frame = !tx_tlast[1];
+  end
+end
+
+// First ACK whose cumulative PSN covers a PSN, or -1
+function automatic longint stream_acked(input int psn);
+  foreach (stream_ack_psn[i]) begin
+    if (((stream_ack_psn[i] - psn) & 24'hFFFFFF) < 24'h800000) return stream_ack_cycle[i];
+  end
+  return -1;
+endfunction
+
+task automatic test_send_stream();
+  localparam int QP = 16'h0081;
+  localparam int PEER = 16'h0181;
+  localparam int SENDS = 32;
+  localparam int LENGTH = 4096;
+  localparam int FIRST_PSN = 24'h000100;
+  longint arrival[SENDS];
+  longint acked[SENDS];
+  longint worst_wait = 0;
+  logic [31:0] retransmitted;
+  send_counters_t earlier;
+  send_counters_t later;
+  reset_both();
+  setup_engines();
+  large_regions(64'h0040_0000);
+  connect(0, QP, PEER, 0, 2, FIRST_PSN);
+  for (int d = 0; d < ENGINES; d++) tb_link_config(d, 0, 0, 0, 0, 0, 0, 0, 100, 0, 1, 40);
+  engine_enable(0);
+  engine_enable(1);
+
+  // Warm both contexts with one SEND
+  post_send_recv(0, QP, PEER, 64);
+  wait_step("warm-up SEND");
+  quiesce();
+
+  $display("tb: %0d receive WQEs posted, then %0d back-to-back %0d-byte SENDs at line rate", SENDS,
+           SENDS, LENGTH);
+  for (int i = 0; i < SENDS; i++) post_recv(1, PEER, LENGTH, 0);
+  ring_recv(1, PEER);
+  quiesce();
+  read_send_counters(1, earlier);
+  stream_on = 1'b1;
+  for (int i = 0; i < SENDS; i++) post_send(0, QP, LENGTH, WQE_SEND, RING_NONE);
+  ring_sq(0, QP);
+  wait_step("SEND stream");
+  quiesce();
+  stream_on = 1'b0;
+  read_send_counters(1, later);
+  report_send_counters("SEND stream", earlier, later);
+  reg_read(0, REG_RETX_PACKETS, retransmitted);
+  check(retransmitted == 0 && later.nak_tx == earlier.nak_tx && later.rnr == earlier.rnr, $sformatf(
+        "stream sent once, without a NAK (%0d resent, %0d NAKs)",
+        retransmitted,
+        counter_delta(
+            later.nak_tx, earlier.nak_tx
+        )
+        ));
+
+  // A SEND is acknowledged as soon as it is committed, so the ACK shows when it had its WQE
+  for (int i = 0; i < SENDS; i++) begin
+    int psn = (FIRST_PSN + 1 + i) & 24'hFFFFFF;
+    arrival[i] = stream_arrival.exists(psn) ? stream_arrival[psn] : -1;
+    acked[i]   = stream_acked(psn);
+    if (arrival[i] < 0 || acked[i] < 0) begin
+      fail($sformatf(
+           "SEND %0d (PSN 0x%06h) arrived at %0d and was acknowledged at %0d",
+           i,
+           psn,
+           arrival[i],
+           acked[i]
+           ));
+      continue;
+    end
+    if (acked[i] - arrival[i] > worst_wait) worst_wait = acked[i] - arrival[i];
+  end
+  for (int i = 0; i < SENDS; i++) begin
+    longint bound = arrival[i] + SEND_PREFETCHED_LIMIT;
+    if (i >= 4 && acked[i-4] + MEMORY_LATENCY + SEND_REFILL_SLACK > bound)
+      bound = acked[i-4] + MEMORY_LATENCY + SEND_REFILL_SLACK;
+    if (i >= 1 && acked[i-1] + SEND_REFILL_SLACK > bound) bound = acked[i-1] + SEND_REFILL_SLACK;
+    check(acked[i] <= bound, $sformatf(
+          "SEND %0d acknowledged %0d cycles after it arrived, %0d after the fourth SEND before it, bound %0d",
+          i,
+          acked[i] - arrival[i],
+          i >= 4 ? acked[i] - acked[i-4] : 0,
+          bound - arrival[i]
+          ));
+  end
+  $display(
+      "tb: SEND stream: %0d SENDs acknowledged over %0d cycles (%0.1f payload bytes a cycle), longest wait %0d cycles",
+      SENDS, acked[SENDS-1] - arrival[0],
+      real'(SENDS * LENGTH) / real'(acked[SENDS-1] - arrival[0]), worst_wait);
+  for (int d = 0; d < ENGINES; d++) tb_link_config(d, 0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 40);
+  final_checks();
+endtask
+`TB_REGISTER_TEST(send_stream)
+
+// Poll a responder counter until it passes a value
+task automatic wait_counter(input int e, input logic [15:0] addr, input logic [31:0] above,
+                            input int limit, output logic [31:0] value);
+  int waited = 0;
+  do begin
+    wait_cycles(100);
+    waited += 100;
+    reg_read(e, addr, value);
+  end while (value <= above && waited < limit);
+endtask
+
+task automatic test_send_rnr();
+  localparam int LATE_QP = 16'h0091;
+  localparam int LATE_PEER = 16'h0191;
+  localparam int LIMIT_QP = 16'h0092;
+  localparam int LIMIT_PEER = 16'h0192;
+  localparam int RETRY_LIMIT = 2;
+  send_counters_t earlier;
+  send_counters_t later;
+  int written[ENGINES];
+  logic [31:0] value;
+  reset_both();
+  setup_engines();
+  connect(0, LATE_QP, LATE_PEER, 0, 0);
+  connect(0, LIMIT_QP, LIMIT_PEER, 0, 0, -1, -1, RETRY_LIMIT);
+  engine_enable(0);
+  engine_enable(1);
+
+  $display(
+      "tb: SEND with no receive WQE, a WRITE with immediate behind it, then the WQE posted late");
+  read_send_counters(1, earlier);
+  for (int e = 0; e < ENGINES; e++) written[e] = tb_cq_written(e, CQN);
+  post_send(0, LATE_QP, 1500);
+  post_write(0, LATE_QP, 300, WQE_WRITE_IMM);
+  wait_counter(1, REG_RX_DROP_RNR, earlier.rnr, 20000, value);
+  check(value > earlier.rnr, $sformatf("responder counted the SEND in RX_DROP_RNR (%0d)", value));
+
+  // Two timeouts pass with nothing completed
+  wait_cycles(2 * TIMEOUT_TICKS * TICK_CYCLES);
+  for (int e = 0; e < ENGINES; e++) begin
+    check(tb_cq_written(e, CQN) == written[e], $sformatf(
+          "engine %0d wrote no completion while the receive WQE was missing (%0d written)",
+          e,
+          tb_cq_written(
+              e, CQN
+          ) - written[e]
+          ));
+  end
+  post_recv(1, LATE_PEER, 1600);
+  wait_step("SEND after its late receive WQE", 100000);
+  read_send_counters(1, later);
+  report_send_counters("late receive WQE", earlier, later);
+  check(later.nak_tx != earlier.nak_tx && later.timeouts != earlier.timeouts, $sformatf(
+        "receiver-not-ready NAK sent and the SEND resent by a timeout (%0d NAKs, %0d timeouts)",
+        counter_delta(
+            later.nak_tx, earlier.nak_tx
+        ),
+        counter_delta(
+            later.timeouts, earlier.timeouts
+        )
+        ));
+  quiesce();
+
+  $display("tb: SEND whose receive WQE never comes, retry limit %0d", RETRY_LIMIT);
+  read_send_counters(1, earlier);
+  post_send(0, LIMIT_QP, 200);
+  tb_send_give_up(0, LIMIT_QP);
+  wait_step("SEND at the retry limit", 200000);
+  post_write(0, LIMIT_QP, 100);
+  post_send(0, LIMIT_QP, 100);
+  wait_step("WQEs after the retry limit");
+  quiesce();
+  read_send_counters(1, later);
+  report_send_counters("retry limit", earlier, later);
+  check(counter_delta(later.rnr, earlier.rnr) == RETRY_LIMIT + 1 && counter_delta(
+        later.timeouts, earlier.timeouts) == RETRY_LIMIT + 1, $sformatf(
+        "SEND refused %0d times and timed out %0d times, expected %0d each",
+        counter_delta(
+            later.rnr, earlier.rnr
+        ),
+        counter_delta(
+            later.timeouts, earlier.timeouts
+        ),
+        RETRY_LIMIT + 1
+        ));
+  final_checks();
+endtask
+`TB_REGISTER_TEST(send_rnr)
+
+task automatic test_send_msg_end();
+  localparam int QP = 16'h00B1;
+  localparam int PEER = 16'h01B1;
+  localparam int SEND_QP = 16'h00B2;
+  localparam int SEND_PEER = 16'h01B2;
+  localparam int POOL_QPS = 32;
+  localparam int MESSAGES = 9;
+  localparam int FIRST_PSN = 24'h000400;
+  send_counters_t earlier;
+  send_counters_t later;
+  reset_both();
+  setup_engines();
+  connect(0, QP, PEER, 0, 0, FIRST_PSN);
+  connect(0, SEND_QP, SEND_PEER, 0, 0, FIRST_PSN);
+  for (int i = 0; i < POOL_QPS; i++) connect(0, 16'h0C00 + i, 16'h0D00 + i, 0, 0, FIRST_PSN);
+  engine_enable(0);
+  engine_enable(1);
+
+  $display("tb: %0d single-packet WRITEs with immediate, the first lost", MESSAGES);
+  read_send_counters(1, earlier);
+  tb_link_drop_psn(0, PEER, FIRST_PSN, 1);
+  for (int i = 0; i < MESSAGES; i++) post_write(0, QP, 64, WQE_WRITE_IMM, RING_NONE);
+  ring_sq(0, QP);
+  wait_step("message ends behind a lost one");
+  read_send_counters(1, later);
+  report_send_counters("message ends behind a lost one", earlier, later);
+  check(later.resource == earlier.resource && later.timeouts == earlier.timeouts, $sformatf(
+        "eight out-of-order message ends held and the lost one resent at once (%0d refused, %0d timeouts)",
+        counter_delta(
+            later.resource, earlier.resource
+        ),
+        counter_delta(
+            later.timeouts, earlier.timeouts
+        )
+        ));
+  quiesce();
+
+  $display("tb: %0d single-packet SENDs, the first lost", MESSAGES);
+  tb_link_drop_psn(0, SEND_PEER, FIRST_PSN, 1);
+  for (int i = 0; i < MESSAGES; i++) begin
+    post_recv(1, SEND_PEER, 100, 0);
+    post_send(0, SEND_QP, 64, i % 2 ? WQE_SEND_IMM : WQE_SEND, RING_NONE);
+  end
+  ring_recv(1, SEND_PEER);
+  ring_sq(0, SEND_QP);
+  wait_step("SENDs behind a lost one");
+  quiesce();
+
+  $display("tb: message-end pool full: %0d QPs with %0d WRITEs with immediate behind a lost one",
+           POOL_QPS, MESSAGES - 1);
+  read_send_counters(1, earlier);
+  for (int i = 0; i < POOL_QPS; i++) begin
+    // Lose the first copy and its resend at the first hole, so the hole lasts until a timeout
+    tb_link_drop_psn(0, 16'h0D00 + i, FIRST_PSN, 2);
+    for (int j = 0; j < MESSAGES; j++)
+    post_write(0, 16'h0C00 + i, 32 + j, WQE_WRITE_IMM, RING_NONE);
+  end
+  for (int i = 0; i < POOL_QPS; i++) ring_sq(0, 16'h0C00 + i);
+  wait_step("message-end pool full", 1000000);
+  read_send_counters(1, later);
+  report_send_counters("message-end pool full", earlier, later);
+  check(later.resource != earlier.resource, $sformatf(
+        "%0d out-of-order message ends exceed the pool less its kept record, so some are refused (%0d)",
+        POOL_QPS * (MESSAGES - 1),
+        counter_delta(
+            later.resource, earlier.resource
+        )
+        ));
+  tb_link_drop_clear(0);
+  final_checks();
+endtask
+`TB_REGISTER_TEST(send_msg_end)
+
+task automatic test_send_flush();
+  localparam int MODIFY_QP = 16'h00A1;
+  localparam int MODIFY_PEER = 16'h01A1;
+  localparam int LONG_QP = 16'h00A2;
+  localparam int LONG_PEER = 16'h01A2;
+  localparam int DEAD_QP = 16'h00A3;
+  localparam int DEAD_PEER = 16'h01A3;
+  send_counters_t earlier;
+  send_counters_t later;
+  reset_both();
+  setup_engines();
+  connect(0, MODIFY_QP, MODIFY_PEER, 0, 0);
+  connect(0, LONG_QP, LONG_PEER, 0, 1);
+  connect(0, DEAD_QP, DEAD_PEER, 0, 0, -1, -1, 2);
+  engine_enable(0);
+  engine_enable(1);
+
+  $display("tb: responder QP moved to error with receive WQEs posted");
+  for (int i = 0; i < 5; i++) post_recv(1, MODIFY_PEER, 1000, 0);
+  ring_recv(1, MODIFY_PEER);
+  post_send(0, MODIFY_QP, 700);
+  post_send(0, MODIFY_QP, 1000, WQE_SEND_IMM);
+  post_write(1, MODIFY_PEER, 500);
+  wait_step("SENDs before the error");
+  quiesce();
+  read_send_counters(1, earlier);
+  modify_state(1, MODIFY_PEER, 2);
+  tb_qp_fail(1, MODIFY_PEER);
+  wait_step("receive WQEs flushed by MODIFY");
+
+  $display("tb: send and receive WQEs posted after the error");
+  post_write(1, MODIFY_PEER, 200, WQE_WRITE, RING_NONE);
+  post_send(1, MODIFY_PEER, 300, WQE_SEND, RING_NONE);
+  post_write(1, MODIFY_PEER, 400, WQE_WRITE_IMM);
+  post_recv(1, MODIFY_PEER, 500, 0);
+  post_recv(1, MODIFY_PEER, 500);
+  wait_step("WQEs posted after the error");
+  read_send_counters(1, later);
+  check(counter_delta(later.qp_errors, earlier.qp_errors) == 1, $sformatf(
+        "MODIFY to ERROR counted once in QP_ERRORS (%0d)",
+        counter_delta(
+            later.qp_errors, earlier.qp_errors
+        )
+        ));
+  quiesce();
+
+  $display("tb: SEND longer than its receive buffer");
+  read_send_counters(1, earlier);
+  for (int i = 0; i < 3; i++) post_recv(1, LONG_PEER, 500);
+  post_send(0, LONG_QP, 1000);
+  wait_step("SEND longer than its buffer");
+  post_write(0, LONG_QP, 100);
+  wait_step("WQE after the invalid request");
+  read_send_counters(1, later);
+  check(counter_delta(later.access, earlier.access) == 1, $sformatf(
+        "one invalid-request NAK counted in RX_ACCESS_ERRORS (%0d)",
+        counter_delta(
+            later.access, earlier.access
+        )
+        ));
+  quiesce();
+
+  $display("tb: SEND to a responder QP already in error");
+  read_send_counters(1, earlier);
+  post_recv(1, DEAD_PEER, 100, 0);
+  post_recv(1, DEAD_PEER, 100);
+  modify_state(1, DEAD_PEER, 2);
+  tb_qp_fail(1, DEAD_PEER);
+  post_send(0, DEAD_QP, 100);
+  wait_step("SEND to a QP in error", 200000);
+  post_send(0, DEAD_QP, 100);
+  wait_step("SEND after the retry limit");
+  read_send_counters(1, later);
+  check(later.qp_state != earlier.qp_state && later.nak_tx == earlier.nak_tx, $sformatf(
+        "responder in error dropped the SEND without a NAK (%0d dropped, %0d NAKs)",
+        counter_delta(
+            later.qp_state, earlier.qp_state
+        ),
+        counter_delta(
+            later.nak_tx, earlier.nak_tx
+        )
+        ));
+  final_checks();
+endtask
+`TB_REGISTER_TEST(send_flush)
