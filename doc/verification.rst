@@ -458,6 +458,19 @@ with immediate, SEND, SEND with immediate, READ and atomics.
        may be placed and is overwritten by the good one
      - SEND under loss, DR-04
      - Fails on the RTL, known issue
+   * - ``send_recv``
+     - The bench sends SENDs itself, in place of a requester QP held in
+       RESET on engine 0, so the responder is tested without the
+       requester's SEND path: 1 byte to 3 MTU + 5 with and without
+       immediate and a buffer across 4 KB pages, two SENDs in reverse order
+       and a duplicate that is counted and not placed again, a SEND with no
+       receive WQE (one receiver-not-ready NAK naming its PSN, no
+       completion) sent again once the WQE is posted, a SEND longer than
+       its buffer (invalid-request NAK, remote invalid request, the other
+       receive WQEs flushed, a later one flushed too), and a QP moved to
+       ERROR by MODIFY with four receive WQEs posted
+     - SEND at the responder, RNR NAK, receive-queue flush
+     - Fails on the RTL, known issue
    * - ``send_stream``
      - 32 receive WQEs posted and left to prefetch, then 32 single-packet
        4 KB SENDs under one doorbell with the link paced at 200 Gb/s. The
@@ -632,6 +645,9 @@ Open points
   tests do not use it.
 * ``byte_len`` and ``imm`` of flushed and error entries are not given, so
   the bench does not compare them.
+* This version refuses SEND WQEs at the requester, so every SEND test but
+  ``send_recv`` stops at its first SEND, and only ``send_recv`` reaches the
+  responder's SEND path.
 * A receive WQE holds one buffer. The specification gives no scatter
   list, so the SEND tests spread a message over pages, not over several
   buffers.

@@ -153,6 +153,7 @@ int gm_send_holds(int engine, uint32_t qpn);
 void gm_send_hold(int engine, uint32_t qpn, const uint8_t *wqe);
 void gm_send_recv_posted(int engine, uint32_t qpn);
 void gm_send_give_up(int engine, uint32_t qpn);
+void gm_send_injected(int engine, uint32_t qpn, const uint8_t *wqe);
 void gm_send_forget(int engine, uint32_t qpn);
 void gm_send_reset(int engine);
 int gm_send_target_of(int engine, uint32_t qpn, uint32_t ssn, uint32_t *key, uint64_t *addr,

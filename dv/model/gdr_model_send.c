@@ -180,8 +180,10 @@ static void gm_send_deliver(int engine, uint32_t qpn, const gm_qp_view *qp, cons
   if (status != GM_ST_OK) {
     /* The error entry of the receive WQE in use may carry its opcode or 0xFF */
     done->opcode_loose = 1;
-    cqe->status_mask = (uint8_t)(1u << status);
-    gm_qp_fail(engine, qpn);
+    if (cqe) {
+      cqe->status_mask = (uint8_t)(1u << status);
+      gm_qp_fail(engine, qpn);
+    }
     gm_qp_fail(peer_engine, peer_qpn);
     return;
   }
@@ -297,4 +299,11 @@ int gm_send_target_of(int engine, uint32_t qpn, uint32_t ssn, uint32_t *key, uin
   *addr = target->addr;
   *len = target->len;
   return 1;
+}
+
+/* A SEND the bench sends in place of the requester, accepted by the responder */
+void gm_send_injected(int engine, uint32_t qpn, const uint8_t *wqe) {
+  gm_qp_view qp;
+  if (!gm_qp_look(engine, qpn, &qp)) return;
+  gm_send_deliver(engine, qpn, &qp, wqe, NULL);
 }

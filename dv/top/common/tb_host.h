@@ -47,6 +47,7 @@ void tb_read_reset(int engine);
 
 /* SEND hooks (tb_send.c) */
 void tb_send_bad_copy(int engine, uint32_t qpn, const uint8_t *ext, int pay_len);
+void tb_link_inject_request(int d, long long cycle, const uint8_t *transport, int len);
 
 #ifdef __cplusplus
 }

@@ -790,6 +790,37 @@ void tb_link_inject_foreign(int d, long long cycle) {
   tb_enqueue(&tb_dirs[d], tb_copy(bytes, 64, (unsigned long long)cycle));
 }
 
+/* A request the bench sends in place of engine d, over IPv4 without a tag */
+void tb_link_inject_request(int d, long long cycle, const uint8_t *transport, int len) {
+  uint8_t bytes[8192];
+  int udp_len = 8 + len + 4;
+  tb_header header;
+  memset(bytes, 0, 42);
+  tb_put_be(bytes, tb_addresses[1 - d].mac, 6);
+  tb_put_be(bytes + 6, tb_addresses[d].mac, 6);
+  tb_put_be(bytes + 12, 0x0800u, 2);
+  bytes[14] = 0x45;
+  tb_put_be(bytes + 16, (uint64_t)(20 + udp_len), 2);
+  tb_put_be(bytes + 20, 0x4000u, 2);
+  bytes[22] = 64;
+  bytes[23] = 17;
+  tb_put_be(bytes + 26, tb_addresses[d].ipv4, 4);
+  tb_put_be(bytes + 30, tb_addresses[1 - d].ipv4, 4);
+  tb_fix_ipv4(bytes, 14);
+  tb_put_be(bytes + 34, 0xC000u, 2);
+  tb_put_be(bytes + 36, 0x4744u, 2);
+  tb_put_be(bytes + 38, (uint64_t)udp_len, 2);
+  memcpy(bytes + 42, transport, (size_t)len);
+  header = tb_parse(bytes, 42 + len + 4);
+  if (!header.ok) {
+    tb_fail_text("bench request frame does not parse");
+    return;
+  }
+  tb_fix_transport(bytes, &header);
+  tb_enqueue(&tb_dirs[d], tb_copy(bytes, 42 + len + 4,
+                                  (unsigned long long)cycle + (unsigned long long)tb_dirs[d].delay));
+}
+
 /* Drop the next copies of one PSN sent toward a QP; a negative count drops every copy */
 void tb_link_drop_psn(int d, int qpn, int psn, int copies) {
   tb_rule *rule = (tb_rule *)calloc(1, sizeof(tb_rule));

@@ -72,6 +72,72 @@ void tb_send_bad_copy(int engine, uint32_t qpn, const uint8_t *ext, int pay_len)
   }
 }
 
+static void tb_send_put_be(uint8_t *bytes, uint32_t value, int count) {
+  int i;
+  for (i = count - 1; i >= 0; i--) {
+    bytes[i] = (uint8_t)value;
+    value >>= 8;
+  }
+}
+
+/* Packets first to first + count - 1 of a SEND that the bench sends in place of QP qpn of engine
+   d, with payload from engine d's buffer. With expect set the model takes the message as placed.
+   Returns the number of packets of the message */
+int tb_send_inject(int d, int qpn, int psn, int opcode, int ssn, int imm, int key, long long va,
+                   int len, int first, int count, long long cycle, int expect) {
+  int mtu = gm_qp_mtu(d, (uint32_t)qpn);
+  int packets = len == 0 ? 1 : (len + mtu - 1) / mtu;
+  int with_imm = opcode == GM_WQE_SEND_IMM;
+  int i;
+  if (expect) {
+    uint8_t wqe[64];
+    memset(wqe, 0, sizeof(wqe));
+    wqe[0] = (uint8_t)opcode;
+    gm_put_le(wqe + 4, (uint64_t)(uint32_t)len, 4);
+    gm_put_le(wqe + 8, (uint64_t)va, 8);
+    gm_put_le(wqe + 28, (uint64_t)(uint32_t)key, 4);
+    gm_put_le(wqe + 32, (uint64_t)(uint32_t)imm, 4);
+    gm_put_le(wqe + 36, (uint64_t)(uint32_t)ssn, 4);
+    gm_send_injected(d, (uint32_t)qpn, wqe);
+  }
+
+  /* Build each packet: base header, SEND extension, payload */
+  for (i = first; i < first + count && i < packets; i++) {
+    uint8_t transport[16 + 12 + 4096];
+    int offset = i * mtu;
+    int size = i + 1 < packets ? mtu : len - offset;
+    int ext = 8;
+    int j;
+    memset(transport, 0, 28);
+    if (packets == 1) {
+      transport[0] = with_imm ? 0x05 : 0x04;
+    } else if (i == 0) {
+      transport[0] = 0x00;
+    } else if (i + 1 < packets) {
+      transport[0] = 0x01;
+    } else {
+      transport[0] = with_imm ? 0x03 : 0x02;
+    }
+    if (transport[0] == 0x03 || transport[0] == 0x05) ext = 12;
+    transport[1] = (uint8_t)((i + 1 == packets ? 0x80u : 0u) | 1u);
+    tb_send_put_be(transport + 5, gm_qp_remote(d, (uint32_t)qpn), 3);
+    tb_send_put_be(transport + 9, (uint32_t)(psn + i) & 0xFFFFFFu, 3);
+    tb_send_put_be(transport + 13, (uint32_t)psn & 0xFFFFFFu, 3);
+    tb_send_put_be(transport + 16, (uint32_t)ssn, 4);
+    tb_send_put_be(transport + 20, (uint32_t)offset, 4);
+    if (ext == 12) tb_send_put_be(transport + 24, (uint32_t)imm, 4);
+    for (j = 0; j < size; j++) {
+      uint64_t pa;
+      transport[16 + ext + j] =
+          gm_translate(d, (uint32_t)key, (uint64_t)va + (uint64_t)(offset + j), &pa)
+              ? gm_mem_get(gm_image(d), pa)
+              : 0;
+    }
+    tb_link_inject_request(d, cycle, transport, 16 + ext + size);
+  }
+  return packets;
+}
+
 #ifdef __cplusplus
 }
 #endif

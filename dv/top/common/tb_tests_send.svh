@@ -226,7 +226,7 @@ task automatic test_send_loss();
     end
     wait_cycles(3000);
   end
-  wait_complete("impaired SEND traffic", 2000000);
+  wait_step("impaired SEND traffic", 600000);
   link_report("impaired SEND traffic");
   for (int d = 0; d < ENGINES; d++) begin
     tb_link_config(d, 0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 40);
@@ -245,6 +245,7 @@ int     stream_rx_psn;
 longint stream_arrival  [int];
 longint stream_ack_cycle[$];
 int     stream_ack_psn  [$];
+int     stream_ack_nak  [$];
 
 function automatic int frame_field(input logic [511:0] beat, input int first, input int bytes);
   int value = 0;
@@ -266,6 +267,8 @@ always @(posedge clk) begin
     if (!stream_tx_frame && stream_on && tx_tdata[1][8*TH_IPV4+:8] == 8'(OP_ACK)) begin
       stream_ack_cycle.push_back(cycle);
       stream_ack_psn.push_back(frame_field(tx_tdata[1], TH_IPV4 + 17, 3));
+      stream_ack_nak.push_back(frame_field(tx_tdata[1], TH_IPV4 + 16, 1) << 24 | frame_field(
+                               tx_tdata[1], TH_IPV4 + 21, 3));
     end
     stream_tx_frame = !tx_tlast[1];
   end
@@ -513,7 +516,7 @@ task automatic test_send_msg_end();
     post_write(0, 16'h0C00 + i, 32 + j, WQE_WRITE_IMM, RING_NONE);
   end
   for (int i = 0; i < POOL_QPS; i++) ring_sq(0, 16'h0C00 + i);
-  wait_step("message-end pool full", 1000000);
+  wait_step("message-end pool full", 400000);
   read_send_counters(1, later);
   report_send_counters("message-end pool full", earlier, later);
   check(later.resource != earlier.resource, $sformatf(
@@ -613,3 +616,184 @@ task automatic test_send_flush();
   final_checks();
 endtask
 `TB_REGISTER_TEST(send_flush)
+
+import "DPI-C" function int tb_send_inject(
+  input int d,
+  input int qpn,
+  input int psn,
+  input int opcode,
+  input int ssn,
+  input int imm,
+  input int key,
+  input longint va,
+  input int len,
+  input int first,
+  input int count,
+  input longint cycle,
+  input int place
+);
+
+localparam int SYNDROME_RNR = 2;
+localparam int SYNDROME_INVALID = 4;
+
+// SEND that the bench sends for a silent engine-0 QP, packet range and model expectation chosen
+int unsigned bench_psn[int];
+int unsigned bench_ssn[int];
+
+task automatic bench_send(input int qpn, input int len, input int opcode = WQE_SEND,
+                          input bit place = 1, input int first = 0, input int count = 1 << 20,
+                          input bit advance = 1);
+  longint va = buffer(0, len);
+  int packets = tb_send_inject(
+      0,
+      qpn,
+      int'(bench_psn[qpn]),
+      opcode,
+      int'(bench_ssn[qpn]),
+      int'($urandom),
+      data_key[0],
+      va,
+      len,
+      first,
+      count,
+      cycle,
+      int'(place)
+  );
+  if (advance) begin
+    bench_psn[qpn] += packets;
+    bench_ssn[qpn]++;
+  end
+endtask
+
+// The last NAK engine 1 sent while the stream monitor ran, as syndrome and PSN
+function automatic bit nak_seen(input int syndrome, input int psn);
+  foreach (stream_ack_nak[i]) if (stream_ack_nak[i] == (syndrome << 24 | psn)) return 1;
+  return 0;
+endfunction
+
+task automatic test_send_recv();
+  localparam int QP = 16'h00C1;
+  localparam int PEER = 16'h01C1;
+  localparam int FLUSH_QP = 16'h00C2;
+  localparam int FLUSH_PEER = 16'h01C2;
+  localparam int FIRST_PSN = 24'h000500;
+  int lengths[$] = '{1, 7, 64, 1023, 1024, 1025, 2055, 3077};
+  send_counters_t earlier;
+  send_counters_t later;
+  logic [31:0] duplicates;
+  logic [31:0] duplicates_after;
+  int written;
+  reset_both();
+  setup_engines();
+  connect(0, QP, PEER, 0, 0, FIRST_PSN);
+  connect(0, FLUSH_QP, FLUSH_PEER, 0, 0, FIRST_PSN);
+
+  // The bench sends in place of engine 0's QPs, which stay in RESET and drop the ACKs
+  tb_qp_state(0, QP, 0);
+  tb_qp_state(0, FLUSH_QP, 0);
+  bench_psn[QP] = FIRST_PSN;
+  bench_ssn[QP] = 0;
+  engine_enable(0);
+  engine_enable(1);
+  stream_on = 1'b1;
+  read_send_counters(1, earlier);
+
+  $display("tb: SENDs of 1 byte to 3 MTU + 5 from the bench, with and without immediate");
+  foreach (lengths[i]) begin
+    post_recv(1, PEER, lengths[i] + int'($urandom % 100));
+    bench_send(QP, lengths[i], i % 2 ? WQE_SEND_IMM : WQE_SEND);
+  end
+  post_recv(1, PEER, 5000, 1, straddle(1, 0, 1111, 5000));
+  bench_send(QP, 5000, WQE_SEND_IMM);
+  wait_step("bench SENDs");
+  read_send_counters(1, later);
+  check(
+      later.nak_tx == earlier.nak_tx && later.rnr == earlier.rnr && later.resource ==
+        earlier.resource,
+      "no bench SEND refused or NAKed");
+
+  $display("tb: two SENDs arriving in reverse order, then a duplicate");
+  post_recv(1, PEER, 600, 0);
+  post_recv(1, PEER, 600);
+  wait_cycles(1000);
+  begin
+    int psn = int'(bench_psn[QP]);
+    int ssn = int'(bench_ssn[QP]);
+    longint first_va = buffer(0, 500);
+    longint second_va = buffer(0, 400);
+    void'(tb_send_inject(0, QP, psn, WQE_SEND, ssn, 0, data_key[0], first_va, 500, 0, 0, cycle, 1));
+    void'(tb_send_inject(
+        0, QP, psn + 1, WQE_SEND_IMM, ssn + 1, 77, data_key[0], second_va, 400, 0, 1, cycle, 1
+    ));
+    wait_cycles(200);
+    void'(tb_send_inject(0, QP, psn, WQE_SEND, ssn, 0, data_key[0], first_va, 500, 0, 1, cycle, 0));
+    bench_psn[QP] += 2;
+    bench_ssn[QP] += 2;
+    wait_step("SENDs in reverse order");
+    reg_read(1, REG_RX_DUPLICATES, duplicates);
+    void'(tb_send_inject(
+        0, QP, psn + 1, WQE_SEND_IMM, ssn + 1, 77, data_key[0], second_va, 400, 0, 1, cycle, 0
+    ));
+    wait_cycles(1000);
+    reg_read(1, REG_RX_DUPLICATES, duplicates_after);
+    check(duplicates_after == duplicates + 1, $sformatf(
+          "duplicate SEND counted once and not placed again (RX_DUPLICATES +%0d)",
+          duplicates_after - duplicates
+          ));
+  end
+
+  $display("tb: SEND with no receive WQE posted, sent again once the WQE is posted");
+  read_send_counters(1, earlier);
+  written = tb_cq_written(1, CQN);
+  bench_send(QP, 300, WQE_SEND, 0, 0, 1 << 20, 0);
+  wait_cycles(2000);
+  read_send_counters(1, later);
+  check(later.rnr == earlier.rnr + 1 && later.nak_tx == earlier.nak_tx + 1 && nak_seen(
+        SYNDROME_RNR, int'(bench_psn[QP])), $sformatf(
+        "receiver-not-ready NAK for PSN 0x%06h (RX_DROP_RNR +%0d, NAK_TX +%0d)",
+        bench_psn[QP],
+        counter_delta(
+            later.rnr, earlier.rnr
+        ),
+        counter_delta(
+            later.nak_tx, earlier.nak_tx
+        )
+        ));
+  check(tb_cq_written(1, CQN) == written, "no receive completion for the refused SEND");
+  post_recv(1, PEER, 300);
+  wait_cycles(1000);
+  bench_send(QP, 300);
+  wait_step("SEND after its receive WQE");
+
+  $display("tb: SEND longer than its receive buffer, then receive WQEs flushed");
+  read_send_counters(1, earlier);
+  post_recv(1, PEER, 500, 0);
+  post_recv(1, PEER, 500, 0);
+  post_recv(1, PEER, 500);
+  wait_cycles(1000);
+  bench_send(QP, 900);
+  wait_step("SEND longer than its buffer");
+  post_recv(1, PEER, 500);
+  wait_step("receive WQE posted after the error");
+  read_send_counters(1, later);
+  check(later.access == earlier.access + 1 && nak_seen(SYNDROME_INVALID, int'(bench_psn[QP]) - 1),
+        $sformatf(
+        "invalid-request NAK for the long SEND (RX_ACCESS_ERRORS +%0d)",
+        counter_delta(
+            later.access, earlier.access
+        )
+        ));
+
+  $display("tb: responder QP moved to error by MODIFY with receive WQEs posted");
+  for (int i = 0; i < 4; i++) post_recv(1, FLUSH_PEER, 100, 0);
+  ring_recv(1, FLUSH_PEER);
+  wait_cycles(1000);
+  modify_state(1, FLUSH_PEER, 2);
+  tb_qp_fail(1, FLUSH_PEER);
+  wait_step("receive WQEs flushed by MODIFY");
+  post_recv(1, FLUSH_PEER, 100);
+  wait_step("receive WQE posted after MODIFY");
+  stream_on = 1'b0;
+  final_checks();
+endtask
+`TB_REGISTER_TEST(send_recv)
