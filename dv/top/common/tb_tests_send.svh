@@ -4,7 +4,6 @@ localparam int WQE_SEND = 2;
 localparam int WQE_SEND_IMM = 3;
 localparam int OP_SEND_LAST_IMM = 'h03;
 localparam int OP_SEND_ONLY_IMM = 'h05;
-localparam int OP_ACK = 'h11;
 
 // First transport header byte of an IPv4 frame without a tag
 localparam int TH_IPV4 = 42;
