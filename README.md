@@ -61,22 +61,26 @@ the engine does when asked for what is missing.
   segmentation at 1, 2 and 4 KB, PSN assignment, timer entries.
 - Retransmission: cumulative ACK, go-back on a sequence NAK, SACK marking
   in a pool of 256 requester bitmaps with each hole resent at once and once
-  per recovery round, selective NAK once per round, go-back when the pool
+  per recovery round (also across the PSN wrap), selective NAK once per round, go-back when the pool
   is empty (counted in RETX_FALLBACKS), confirm before a retransmission
   leaves, timeouts and the retry limit, error flush, completion walker.
 - Memory protection: 1,024 regions with keys, bounds, rights and domains,
   512-entry translation cache for 4 KB and 2 MB pages with eight page-table
   reads in flight.
-- READ and atomic responder (`gdr_read_atomic`): 32 response entries with
-  one kept for the request at ePSN, responses of one MTU read through its
-  own DMA client and sent at the framer's response priority, atomics
-  serialized per word behind earlier placement writes, and four replay
-  records per QP in a REC part of a 512-byte context line. It is connected
-  and tested on its own bench, but receives no request yet.
-- Outstanding READ and atomic request table (`gdr_read_req`): 64 entries
-  with a generation in the tag, a bitmap of response indices per entry and
-  a range walk for re-requests. It is connected on the response side only,
-  where it drops and counts every response as stale.
+- READ, compare-and-swap and fetch-and-add at the requester: one PSN and
+  one entry of the 64-entry outstanding-request table (`gdr_read_req`) per
+  request, READs split at 256 MTUs, an atomic window of four, responses
+  placed cut-through in any order and committed after their CRC and MAC
+  checks, the oldest unacknowledged PSN held at the oldest incomplete
+  request, and missing ranges asked again under the original PSN and tag.
+- READ and atomic responder (`gdr_read_atomic`, handed its requests by the
+  sequence tracker): 32 response entries with one kept for the request at
+  ePSN, READs ahead of ePSN held until ePSN passes them, responses of one
+  MTU at the framer's response priority, atomics serialized per word behind
+  earlier placement writes, four replay records per QP in a REC part of a
+  512-byte context line, duplicates answered from the records, and a hold
+  timeout that puts a QP in error when its held requests never become
+  due.
 - Completion writer with 256 CQs, write fence, CQ doorbells and MSI vectors.
 - Register file with the counter block, receive and transmit byte counters,
   and RETX_FALLBACKS; C header in `sw/gdr_regs.h`.
@@ -122,11 +126,12 @@ version. Targets are the requirements' figures.
 |---|---|---|---|
 | Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles in all eight samples, equal to the derived 26 | at most 48 | `make test` (`latency`) |
 | Receive latency, last beat of an in-order WRITE to first beat of its ACK | 29 cycles in all eight samples, equal to the derived 29 | at most 32 | `make test` (`latency`) |
-| Transmit throughput, 4 KB MTU, 256 QPs | 39.4 payload bytes a cycle over 16,000 cycles at the top level (a listed miss, limiting stage not yet found, and the traffic does not drain); the scheduler's unit bench gives 63.1 over 40 QPs | at least 46.9 bytes a cycle | `make test` (`throughput`, `send_sched`) |
-| Selective recovery at 0.1% loss | not measured: the lossless baseline run stalls (a listed issue) | retransmitted bytes at most 1.5 times dropped, goodput at least 97% | `make recovery` (`sack_recovery`) |
+| Transmit throughput, 4 KB MTU, 256 QPs | 39.4 payload bytes a cycle over 16,000 cycles at the top level (a listed miss: 142 of the 512 WRITEs are never sent); the scheduler's unit bench gives 63.1 over 40 QPs | at least 46.9 bytes a cycle | `make test` (`throughput`, `send_sched`) |
+| Selective recovery at 0.1% loss, 16 QPs | retransmitted over dropped payload bytes 1.000 (4 frames of 1 KB dropped); goodput 99.07% of the lossless run (331,220 against 328,128 cycles) | at most 1.5; at least 97% | `make recovery` (`sack_recovery`) |
 | Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
-| Setup slack at 1,875 ps, slow corner, whole engine before placement (RTL before this version's bitmap pools, rate limiter and READ units) | −4,801.3 ps register to register, 43,812 failing endpoints; ports within budget | no negative slack | `make synth` |
+| Setup slack at 1,875 ps, slow corner, whole engine before placement (earlier RTL, without the bitmap pools, rate limiter, READ units and this version's RAM write staging; the run on this version's RTL was stopped by the kernel for lack of memory) | −4,801.3 ps register to register, 43,812 failing endpoints; ports within budget | no negative slack | `make synth` |
+| Setup slack at 1,875 ps, slow corner, `gdr_ctx_cache` alone before placement | −2,634.5 ps worst, −1,850.6 ps register to register, 4,815 failing endpoints (without the LRU rewrite) | no negative slack | `make synth SYN_TOP=gdr_ctx_cache` |
 | Setup slack at 1,875 ps, slow corner, unit by unit before placement | `gdr_crc32_512` +350.5 ps; the other units negative, worst `gdr_rsp_seq` −1,250.3 ps on a port path (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
 
 The latency derivation is in `doc/architecture.rst`, section "Latency
@@ -150,29 +155,39 @@ Tests that fail stay in the suite and are listed in `dv/known_issues.txt`,
 where `make test` reports them as known without failing. Each item below is
 one issue and its reason.
 
+- READ and atomics run end to end and memory matches the reference model
+  byte for byte, but every READ and atomic completion entry carries opcode
+  0xFF where the specification asks for the WQE opcode, because the
+  completion run does not record it. The READ and atomic tests
+  (`read_basic`, `read_loss`, `read_order`, `atomic_loss`, `atomic_replay`,
+  `read_error`) fail on this, and on three faults found by them: the
+  requester sends an atomic again after its response was complete
+  (`atomic_replay`), a lost READ response behind later WRITEs that close the
+  window is never recovered (`read_loss`), and a requester QP moved to
+  error with READ responses being placed leaves one completion unwritten
+  (`read_error`). Held READ entries are freed at the QP's next packet after
+  a MODIFY to RESET or ERROR, not at once (DR-22), no limit caps the entries
+  one QP may hold (DR-25), and a READ that no response answers does not
+  count as progress for the timer (DR-27).
 - Not built: the SEND receive side (receive WQE fetch and message-end
-  records), READ and atomics at the requester (taking table entries,
-  sending requests, placing READ data and atomic results) and the sequence
-  tracker's hand-over of READs and atomics to `gdr_read_atomic`. READ and
-  atomic WQEs move their QP to error, and READ and atomic requests are
-  refused with a NAK. Without message-end records, an out-of-order end of a
-  WRITE with immediate is refused with a selective NAK. The four READ and
-  atomic tests (`read_basic`, `read_loss`, `atomic_replay`, `read_error`)
-  fail for this reason.
-- Selective acknowledgment at the top level: `sack_random` and
-  `sack_timeout_ack` pass, but `sack_wrap` (holes below the PSN wrap resent
-  only after a timeout), `sack_pools` (RX_DROP_NO_BITMAP stays 0 with 288
-  holes against 256 bitmaps) and `sack_recovery` (the lossless run resends
-  acknowledged PSNs and stalls) fail. The selective-recovery target is
-  therefore not measured.
-- `throughput`: 39.4 payload bytes a cycle against 46.9 in the last run
-  (39.2 in the run before), with the framer idle 38% of the window, so the
-  transmit side ahead of it does not keep up. On the merged engine the 512
-  WRITEs of the test also do not drain: completions of 46 of its 256 QPs
-  were still missing after 2,000,000 cycles, a hang that is not yet
-  traced. The same test measures 20.9% of contended pipeline B slots for
-  clients other than the parser under an ACK flood, where one slot in four
-  is reserved (design review DR-09).
+  records), and SEND at the requester, which moves its QP to error with
+  status 2. The SEND tests (`send_basic`, `send_loss`, `send_stream`,
+  `send_rnr`, `send_msg_end`, `send_flush`, `send_recv`) fail for this
+  reason. Without message-end records, an out-of-order end of a WRITE with
+  immediate is refused with a selective NAK.
+- `sack_pools` expects RX_DROP_NO_BITMAP of at least 32 with 288 QPs
+  holding holes against 256 bitmaps, but 36 of its QPs end with a WRITE
+  with immediate, which is refused ahead of ePSN without borrowing a bitmap
+  until message-end records exist, so only 252 QPs borrow and the counter
+  stays 0. Every message still lands once and completes in order.
+- `throughput`: 39.4 payload bytes a cycle against 46.9. Engine 0 sends
+  370 of the 512 WRITEs and nothing after cycle 51,405, with no timeout or
+  retransmission: 70 QPs, in runs of about seven QP numbers every fifteen,
+  send nothing, so the send scheduler loses their doorbells or turns. The
+  cause is not found and no fix has been tried. The same test measured
+  20.9% of contended pipeline B slots for clients other than the parser
+  under an ACK flood, where one slot in four is reserved (design review
+  DR-09).
 - `write_protection`: a QP moved to error by a bad-rkey WRITE writes no
   flushed completion for its posted receive WQEs or for a send WQE posted
   afterwards, because the receive queue and the later send WQEs are not
@@ -181,31 +196,32 @@ one issue and its reason.
   doorbells waiting for that QP, so the QP can keep packets outstanding
   without a timeout. Software must reset the engine after a context DMA
   error.
-- A bitmap held by a QP that is destroyed or reloaded while it has holes is
-  not returned to its pool (both pools), because the commands do not reach
-  the sequence tracker or the retransmission unit.
+- A bitmap held by a QP that is destroyed while it has holes is not
+  returned to its pool (both pools), because DESTROY does not reach the
+  sequence tracker or the retransmission unit. A QP reset by MODIFY returns
+  both at its next operation.
 - A SACK mark alone does not withdraw a retransmission that already waits
   for the framer; only the confirm step checks marks, and only a move of
   the cumulative ACK is checked at the framer.
 - Retransmissions found by the hole search are not charged to the rate
   limiter; cursor steps and selective resends are charged one MTU.
-- The design review of the amended READ and replay rules (DR-23 to DR-30 in
-  `doc/design_review.rst`) found faults that are still open, among them
-  held READ entries that an abandoned peer never releases (DR-25) and a
-  READ that no response counts as progress (DR-27).
 - The new designs of the responder's follow-up advance, the requester's
-  bitmap stages and the rate limiter have not had a design review of their
-  own.
-- Timing: the whole engine has negative setup slack before placement
-  (−4,801.3 ps, unbuffered RAM address fan-out in the context cache, the
-  receive buffer and the timer wheel), and most units have negative slack
-  on their port paths. `gdr_ctx_cache` and `gdr_send_sched` still take
-  longer than 15 minutes to synthesize alone; the causes and the proposed
-  restructuring are in `doc/synthesis.rst` and are not done. `make pnr`
-  does not exist yet. The rate limiter was not synthesized.
+  bitmap stages, the rate limiter and the READ and atomic paths at both
+  ends have not had a design review of their own.
+- Timing: the whole engine has no run on this version's RTL, because the
+  kernel stopped Yosys for lack of memory after 1 h 36 min while other
+  builds ran. On the earlier RTL it had −4,801.3 ps before placement. RAM
+  writes are now staged so that no macro write pin is driven from logic,
+  but the unbuffered RAM read-address fan-out and the victim decision stage
+  of the context cache still fail (`make synth SYN_TOP=gdr_ctx_cache`,
+  −2,634.5 ps). `gdr_send_sched` still takes longer than 15 minutes to
+  synthesize alone. The rate limiter's 16-entry work queue (8,560 bits) is
+  a flop array above the flow's default memory limit, which `syn/config.mk`
+  raises to 16 Kbit. `make pnr` does not exist yet.
 - Several files are longer than about 600 lines and are not yet split:
-  `gdr_rsp_seq`, `gdr_rdat_read`, `gdr_sched_tx_fill`, `gdr_send_sched` and
-  `gdr_ctx_miss`, besides the package and the top level.
+  `gdr_rsp_seq`, `gdr_rdat_read`, `gdr_sched_tx_fill`, `gdr_send_sched`,
+  `gdr_retx_exec`, `gdr_read_req` and `gdr_ctx_miss`, besides the package
+  and the top level.
 - Mutants: 29 of the 30 drawn rows remain, since M003 left with the line
   of the removed `gdr_ctx_ram`. M006, M018, M021 and M023 are killed by
   tests, and eqy proves M022 (`gdr_retx`) and M029 (`gdr_tx_framer`)
