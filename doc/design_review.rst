@@ -45,9 +45,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - ``atomic_loss`` and ``read_loss``, two-engine tests. ``atomic_loss``
        drops an atomic response, whose retransmission must be answered from
        the replay record with memory showing one execution, and
-       ``read_loss`` drops the last response of a READ. Both tests fail on
-       this version, which refuses READ and atomic WQEs, and are known
-       issues.
+       ``read_loss`` drops the last response of a READ. Both tests fail on this version and are known issues (reasons in ``dv/known_issues.txt``).
    * - DR-02
      - A HEAD is dropped for lack of miss entries and its TAIL then finds
        an entry and commits, so an unplaced packet is acknowledged. Or the
@@ -190,8 +188,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        re-request, and runs a READ of 300 MTUs under random loss. The bench
        fails any re-request that asks again for a response the requester
        already had. ``read_basic`` checks that READs of 256 MTUs and one
-       byte more take one and two requests. The test fails on this version, which refuses READ and
-       atomic WQEs, and is a known issue. The recovery target for READ streams
+       byte more take one and two requests. The test fails on this version and is a known issue (reasons in ``dv/known_issues.txt``). The recovery target for READ streams
        is not measured.
    * - DR-12
      - A WRITE to address X at PSN 10 is placed and its writes still wait
@@ -204,8 +201,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        every earlier ticket has its write responses. ACKs do not wait.
      - ``read_basic``, a two-engine test. Under one doorbell a WRITE is
        followed by a fetch-and-add and a READ of the same bytes, against a
-       memory that answers writes after 400 cycles. The test fails on this
-       version, which refuses READ and atomic WQEs, and is a known issue. The
+       memory that answers writes after 400 cycles. The test fails on this version and is a known issue (reasons in ``dv/known_issues.txt``). The
        SEND completion is not covered, because SEND is not built.
    * - DR-13
      - A READ at PSN 12 arrives ahead of 10 and 11 and is marked and held.
@@ -219,8 +215,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        replay cache (atomic).
      - ``read_order``, a two-engine test. The link duplicates a READ held
        behind a lost WRITE to the same bytes, and the READ must return the
-       WRITE's data. The test fails on this version, which refuses READ and
-       atomic WQEs, and is a known issue. The retransmission protocol model
+       WRITE's data. The test fails on this version and is a known issue (reasons in ``dv/known_issues.txt``). The retransmission protocol model
        checks the rule (PM-04).
    * - DR-14
      - Eight out-of-order SEND message ends of one QP take its eight
@@ -234,8 +229,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        packets take an entry only while two are free, and the per-QP limit
        binds only out-of-order message ends.
      - Partly, by ``read_order``, a two-engine test that holds READ response
-       entries with 33 READs behind a lost one. The test fails on this
-       version, which refuses READ and atomic WQEs, and is a known issue. The
+       entries with 33 READs behind a lost one. The test fails on this version and is a known issue (reasons in ``dv/known_issues.txt``). The
        message-end form is not covered, because message-end records are not
        built. The retransmission protocol model checks the rule for responder
        entries (PM-06).
@@ -249,8 +243,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        with the missing range and its start offset in the READ request's
        ``offset`` field. The responder executes it as a duplicate READ.
      - ``read_order``, a two-engine test. A READ loses its second response
-       while 300 WRITEs behind it close the window. The test fails on this
-       version, which refuses READ and atomic WQEs, and is a known issue. The
+       while 300 WRITEs behind it close the window. The test fails on this version and is a known issue (reasons in ``dv/known_issues.txt``). The
        retransmission protocol model checks the rule (PM-05).
    * - DR-16
      - QPs that send one atomic and then go idle keep their replay entries,
@@ -264,8 +257,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        another QP needs and no atomic is refused for lack of an entry.
      - ``atomic_replay``, a two-engine test. 64 QPs run one atomic each and go
        idle, and another QP's atomics must then all complete. The test fails
-       on this version, which refuses READ and atomic WQEs, and is a known
-       issue. The retransmission protocol model checks the record rules
+       on this version and is a known issue (reasons in ``dv/known_issues.txt``). The retransmission protocol model checks the record rules
        (PM-12, PM-13).
    * - DR-17
      - Four busy QPs that map to one set stay in the scheduler's ready set
@@ -296,8 +288,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        to the same bytes and is sent again twice before the WRITE is
        repaired, once duplicated by the link and once by the requester's
        timeout after the ACKs that mark it are lost. The READ must return
-       the WRITE's data. The test fails on this version, which refuses READ
-       and atomic WQEs, and is a known issue. The retransmission protocol
+       the WRITE's data. The test fails on this version and is a known issue (reasons in ``dv/known_issues.txt``). The retransmission protocol
        model checks the rule (PM-04).
    * - DR-19
      - Atomic k of QP 7 is executing when the slot is evicted. Its record is
@@ -314,8 +305,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        ``atomic_replay``, a two-engine test. There, eight QPs of one
        responder cache set run atomics with every third response lost while
        the responder's memory stalls 30% of its handshakes, and memory must
-       show one execution of each. The two-engine test fails on this
-       version, which refuses READ and atomic WQEs, and is a known issue.
+       show one execution of each. The two-engine test fails on this version and is a known issue (reasons in ``dv/known_issues.txt``).
        Neither bench shows that an eviction met an atomic on AXI in a given
        run.
    * - DR-20
@@ -328,8 +318,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        within the window.
      - Partly, by ``atomic_loss``, a two-engine test. Atomics at PSN 0xFFFFFF
        and 0 lose the first response and duplicate the second. The test fails
-       on this version, which refuses READ and atomic WQEs, and is a known
-       issue. A record left from 2^24 PSNs earlier is out of reach of
+       on this version and is a known issue (reasons in ``dv/known_issues.txt``). A record left from 2^24 PSNs earlier is out of reach of
        simulation. The protocol model checks that a record is never cleared
        before the requester holds its result.
    * - DR-21
@@ -345,9 +334,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        over a READ whose first response is lost must leave the READ with the
        old data, and an unfenced one may give each byte the old or the new
        data. The reference model allows the new data only from later
-       unfenced WRITEs and atomics of the READ's own QP. The test fails on
-       this version, which refuses READ and atomic WQEs, and is a known
-       issue.
+       unfenced WRITEs and atomics of the READ's own QP. The test fails on this version and is a known issue (reasons in ``dv/known_issues.txt``).
    * - DR-22
      - READs held ahead of a lost head READ fill all 32 response entries,
        and the head's retransmission finds none. When the requester gives
@@ -365,8 +352,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        31 READs wait behind a lost one when a MODIFY resets the responder
        QP, and then 30 READs behind a lost one on another QP must all be
        held, with none refused for want of an entry. ``read_order`` runs 33
-       READs behind a lost one. Both two-engine tests fail on this version,
-       which refuses READ and atomic WQEs, and are known issues.
+       READs behind a lost one. Both two-engine tests fail on this version and are known issues (reasons in ``dv/known_issues.txt``).
    * - DR-23
      - CAS A1 (PSN 100, tag 7) is answered and the link duplicates the
        response. The first copy completes A1, A2 (PSN 101) reuses tag 7, and
@@ -382,8 +368,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        In ``read_loss`` and ``atomic_loss``, two-engine tests, the link
        delivers a copy of a READ or atomic response 1,200 cycles late, while
        the next request of the QP is outstanding, and the newer request must
-       keep its own data. Both tests fail on this version, which refuses READ
-       and atomic WQEs, and are known issues.
+       keep its own data. Both tests fail on this version and are known issues (reasons in ``dv/known_issues.txt``).
    * - DR-24
      - An atomic is on AXI when its line is evicted, or its QP is
        destroyed. The text can be read as dropping the result, and then
@@ -497,8 +482,7 @@ the same name.
      - high
      - A READ or atomic response acknowledges every PSN before its request.
      - Found by ``make model``. ``atomic_loss``, a two-engine test, loses
-       the ACKs behind a WRITE, a READ and an atomic. It fails on this
-       version, which refuses READ and atomic WQEs, and is a known issue.
+       the ACKs behind a WRITE, a READ and an atomic. It fails on this version and is a known issue (reasons in ``dv/known_issues.txt``).
    * - PM-02
      - A message end behind a hole cannot get a record, and every resend of
        it draws another selective NAK, so the link never goes quiet.
@@ -521,8 +505,7 @@ the same name.
      - high
      - A duplicate of a held READ or atomic is only acknowledged.
      - Found by ``make model``. ``atomic_loss``, a two-engine test, holds an
-       atomic behind a lost READ request and duplicates it. It fails on this
-       version, which refuses READ and atomic WQEs, and is a known issue.
+       atomic behind a lost READ request and duplicates it. It fails on this version and is a known issue (reasons in ``dv/known_issues.txt``).
    * - PM-05
      - With the READ as the oldest unacknowledged PSN and the window full, a
        READ response is lost, and a re-request under a new PSN can never
@@ -530,8 +513,7 @@ the same name.
      - high
      - A lost READ response is re-requested under the READ's own PSN.
      - Found by ``make model``. ``read_order``, a two-engine test (DR-15),
-       fails on this version, which refuses READ WQEs, and is a known
-       issue.
+       fails on this version and is a known issue (reasons in ``dv/known_issues.txt``).
    * - PM-06
      - With one responder entry, an atomic overtakes its READ and takes the
        entry, so the READ at ``epsn`` is refused for ever.
@@ -583,8 +565,7 @@ the same name.
        there are records per QP (four).
      - Found by ``make model``. ``atomic_loss``, a two-engine test, posts
        five atomics on one word under one doorbell and loses the first
-       response. It fails on this version, which refuses atomic WQEs, and is
-       a known issue.
+       response. It fails on this version and is a known issue (reasons in ``dv/known_issues.txt``).
    * - PM-13
      - A duplicate atomic finds its record not yet done and is executed
        again, taking a record while the first execution still runs.
@@ -593,5 +574,4 @@ the same name.
        execution's response is still to come.
      - Found by ``make model``. ``atomic_loss``, a two-engine test, has the
        link duplicate an atomic 20 cycles after it, while the first
-       execution waits for a 400-cycle memory. It fails on this version,
-       which refuses atomic WQEs, and is a known issue.
+       execution waits for a 400-cycle memory. It fails on this version and is a known issue (reasons in ``dv/known_issues.txt``).

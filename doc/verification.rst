@@ -550,15 +550,12 @@ with immediate, SEND, SEND with immediate, READ and atomics.
      - Error state, receive-queue flush
      - Fails on the RTL, known issue
 
-The READ and atomic tests fail on this version, because it refuses READ and
-atomic WQEs at the requester (*Geldrop-RDMA Interface Specification*, "Not
-built in this version"). A READ test ends at the first step whose
-completions do not arrive, since the later steps build on it. On seed 1
-``read_basic`` stopped at its second step: each READ WQE completed with
-status 2 (local access error) and the later WQEs of its QP were flushed,
-where the model expects them to complete OK. ``read_order`` and
-``atomic_loss`` were built and linted with the bench but have not yet run
-against an engine that sends READs and atomics.
+The READ and atomic tests fail on this version. READs and atomics run end
+to end with memory equal to the model, but completion entries carry opcode
+0xFF instead of the WQE opcode, and four steps find faults
+(``dv/known_issues.txt`` gives each). A READ test ends at the first step
+whose completions do not arrive, since the later steps build on it. These
+results come from one run of ``make test`` at seed 1.
 
 The requester's side of three of those corner cases is covered by the
 retransmission unit testbench (``dv/unit/retx``, run by ``make test``). It

@@ -158,13 +158,16 @@ one issue and its reason.
 - READ and atomics run end to end and memory matches the reference model
   byte for byte, but every READ and atomic completion entry carries opcode
   0xFF where the specification asks for the WQE opcode, because the
-  completion run does not record it. The READ and atomic tests
-  (`read_basic`, `read_loss`, `read_order`, `atomic_loss`, `atomic_replay`,
-  `read_error`) fail on this, and on three faults found by them: the
-  requester sends an atomic again after its response was complete
-  (`atomic_replay`), a lost READ response behind later WRITEs that close the
-  window is never recovered (`read_loss`), and a requester QP moved to
-  error with READ responses being placed leaves one completion unwritten
+  completion run does not record it. Every READ and atomic test that
+  reaches such a completion fails on this, and `read_loss` and
+  `read_basic` on nothing else. The tests also
+  found four faults: the requester sends an atomic again after its response
+  was complete (`atomic_replay`), a lost READ response behind later WRITEs
+  that close the window is never recovered (`read_order`), a READ and an
+  atomic whose ACKs are lost while their responses arrive never complete,
+  and an atomic duplicated while held behind a lost READ request ends in
+  error statuses (`atomic_loss`), and a requester QP moved to error while
+  READ responses are placed leaves one completion unwritten
   (`read_error`). Held READ entries are freed at the QP's next packet after
   a MODIFY to RESET or ERROR, not at once (DR-22), no limit caps the entries
   one QP may hold (DR-25), and a READ that no response answers does not
@@ -226,7 +229,9 @@ one issue and its reason.
   of the removed `gdr_ctx_ram`. M006, M018, M021 and M023 are killed by
   tests, and eqy proves M022 (`gdr_retx`) and M029 (`gdr_tx_framer`)
   equivalent. The two waived rows (M010, M015) are equivalent by reading
-  and say so in `dv/mutants/waivers.tsv`. The new units have no rows.
+  and say so in `dv/mutants/waivers.tsv`. M031, a reversed compare of the
+  atomic window, was added to the table by hand rather than drawn, and is
+  killed by `send_sched`. The new units have no drawn rows.
 - `gdr_completion` has no unit bench; it is tested only at the top level.
 - Coverage, formal proofs and the remaining sign-off targets are not run
   yet; they start once every unit runs at the top level.
