@@ -226,12 +226,13 @@ one issue and its reason.
   `gdr_retx_exec`, `gdr_read_req` and `gdr_ctx_miss`, besides the package
   and the top level.
 - Mutants: 29 of the 30 drawn rows remain, since M003 left with the line
-  of the removed `gdr_ctx_ram`. M006, M018, M021 and M023 are killed by
-  tests, and eqy proves M022 (`gdr_retx`) and M029 (`gdr_tx_framer`)
-  equivalent. The two waived rows (M010, M015) are equivalent by reading
-  and say so in `dv/mutants/waivers.tsv`. M031, a reversed compare of the
-  atomic window, was added to the table by hand rather than drawn, and is
-  killed by `send_sched`. The new units have no drawn rows.
+  of the removed `gdr_ctx_ram`, and M031, a reversed compare of the atomic
+  window, was added to the table by hand rather than drawn (killed by
+  `send_sched`). Every row of the CI units is killed by its test or proved
+  equivalent by eqy (M022 in `gdr_retx`, M029 in `gdr_tx_framer`), except
+  the two waived rows (M010, M015), which are equivalent by reading and say
+  so in `dv/mutants/waivers.tsv`. The new units of this version have no
+  drawn rows.
 - `gdr_completion` has no unit bench; it is tested only at the top level.
 - Coverage, formal proofs and the remaining sign-off targets are not run
   yet; they start once every unit runs at the top level.
