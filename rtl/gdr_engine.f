@@ -4,6 +4,7 @@ rtl/common/gdr_fifo.sv
 rtl/common/gdr_ram_1r1w.sv
 rtl/common/gdr_reset_sync.sv
 rtl/common/gdr_rr_arb.sv
+rtl/common/gdr_merge2.sv
 rtl/common/gdr_skid.sv
 rtl/common/gdr_cell_chain_free.sv
 rtl/ack_gen/gdr_ack_gen.sv

@@ -133,10 +133,6 @@ module gdr_read_atomic
   logic                                          atomic_err_valid;
   logic                                          atomic_err_ready;
   gdr_err_event_t                                atomic_err;
-  logic                                          desc_prefer_atomic;
-  logic                                          desc_take_atomic;
-  logic                                          desc_locked;
-  logic                                          desc_locked_atomic;
   logic                                          xlate_locked;
   logic                                          xlate_locked_atomic;
   logic                                          op_locked;
@@ -327,15 +323,11 @@ module gdr_read_atomic
     if (!rst_n) begin
       xlate_locked <= 1'b0;
       xlate_locked_atomic <= 1'b0;
-      desc_locked <= 1'b0;
-      desc_locked_atomic <= 1'b0;
       op_locked <= 1'b0;
       op_locked_source <= '0;
     end else begin
       xlate_locked <= rdat_mpt_xlate_req_valid && !rdat_mpt_xlate_req_ready;
       xlate_locked_atomic <= xlate_pick_atomic;
-      desc_locked <= resp_framer_desc_valid && !resp_framer_desc_ready;
-      desc_locked_atomic <= desc_take_atomic;
       op_locked <= rdat_ctx_op_valid && !rdat_ctx_op_ready;
       op_locked_source <= op_source;
     end
@@ -432,19 +424,20 @@ module gdr_read_atomic
   end
 
   // Responses to the framer, taking turns between the engines
-  assign desc_take_atomic = desc_locked ? desc_locked_atomic :
-      (short_desc_valid && (desc_prefer_atomic || !read_desc_valid));
-  assign resp_framer_desc_valid = short_desc_valid || read_desc_valid;
-  assign resp_framer_desc = desc_take_atomic ? short_desc : read_desc;
-  assign short_desc_ready = resp_framer_desc_ready && desc_take_atomic;
-  assign read_desc_ready = resp_framer_desc_ready && !desc_take_atomic;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      desc_prefer_atomic <= 1'b0;
-    end else if (resp_framer_desc_valid && resp_framer_desc_ready) begin
-      desc_prefer_atomic <= !desc_take_atomic;
-    end
-  end
+  gdr_merge2 #(
+      .T(gdr_tx_desc_t)
+  ) u_desc_merge (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .a_valid  (short_desc_valid),
+      .a_ready  (short_desc_ready),
+      .a_data   (short_desc),
+      .b_valid  (read_desc_valid),
+      .b_ready  (read_desc_ready),
+      .b_data   (read_desc),
+      .out_valid(resp_framer_desc_valid),
+      .out_ready(resp_framer_desc_ready),
+      .out_data (resp_framer_desc)
+  );
 
 endmodule

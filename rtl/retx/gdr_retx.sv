@@ -590,30 +590,23 @@ module gdr_retx
 
   assign unused_drop_status = ^{drop_in_ready, drop_almost_full};
 
-  // Take turns with the cache's drops, and keep the offered one until placement takes it
-  logic drop_own_pick;
-  logic drop_hold_q;
-  logic drop_hold_own_q;
-  logic drop_own_last_q;
-
-  assign drop_own_pick = drop_hold_q ? drop_hold_own_q :
-      own_drop_valid && (!ctx_retx_drop_valid || !drop_own_last_q);
-  assign retx_place_drop_valid = own_drop_valid || ctx_retx_drop_valid;
-  assign retx_place_drop = drop_own_pick ? own_drop : ctx_retx_drop;
-  assign own_drop_ready = retx_place_drop_ready && drop_own_pick;
-  assign ctx_retx_drop_ready = retx_place_drop_ready && !drop_own_pick;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drop_hold_q <= 1'b0;
-      drop_hold_own_q <= 1'b0;
-      drop_own_last_q <= 1'b0;
-    end else begin
-      drop_hold_q <= retx_place_drop_valid && !retx_place_drop_ready;
-      drop_hold_own_q <= drop_own_pick;
-      if (retx_place_drop_valid && retx_place_drop_ready) drop_own_last_q <= drop_own_pick;
-    end
-  end
+  // Take turns with the cache's drops
+  gdr_merge2 #(
+      .T      (gdr_place_req_t),
+      .FIRST_A(1'b1)
+  ) u_drop_merge (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .a_valid  (own_drop_valid),
+      .a_ready  (own_drop_ready),
+      .a_data   (own_drop),
+      .b_valid  (ctx_retx_drop_valid),
+      .b_ready  (ctx_retx_drop_ready),
+      .b_data   (ctx_retx_drop),
+      .out_valid(retx_place_drop_valid),
+      .out_ready(retx_place_drop_ready),
+      .out_data (retx_place_drop)
+  );
 
   // ---------------------------------------------------------------------
   // Room for every operation the cache may have issued
