@@ -57,6 +57,8 @@ rtl/retx/gdr_retx_pool.sv
 rtl/retx/gdr_retx_bitmap.sv
 rtl/retx/gdr_retx_holes.sv
 rtl/retx/gdr_retx.sv
+rtl/recv_queue/gdr_recv_pkg.sv
+rtl/recv_queue/gdr_recv_queue.sv
 rtl/rsp_seq/gdr_rsp_pkg.sv
 rtl/rsp_seq/gdr_rsp_track.sv
 rtl/rsp_seq/gdr_rsp_sack.sv

@@ -1,0 +1,51 @@
+// Receive queue definitions
+
+package gdr_recv_pkg;
+
+  import gdr_pkg::*;
+
+  // Every constant is read by some of the unit's modules, not by every top
+  /* verilator lint_off UNUSEDPARAM */
+
+  localparam int unsigned RQ_ENTRIES = 64;
+  localparam int unsigned RQ_HANDLE_W = 6;
+  localparam int unsigned RQ_PER_QP = 4;
+  localparam int unsigned RQ_SLOT_W = 2;
+  localparam int unsigned RQ_COUNT_W = 3;  // WQEs in one fetch, 1 to 4
+  localparam int unsigned RWQE_BYTES = 64;
+  localparam int unsigned RWQE_SHIFT = 6;
+  localparam int unsigned RQ_LOG_W = 4;  // rq_log_size, 0 to 15
+
+  // Aux field of PA_RWQE
+  localparam int unsigned RWQE_AUX_INDEX_LSB = 0;
+  localparam int unsigned RWQE_AUX_HANDLE_LSB = 16;
+  localparam int unsigned RWQE_AUX_ERR = 24;  // the read failed, the handle is already free
+  localparam int unsigned RWQE_AUX_DONE = 25;  // a SEND completion was written for the index
+
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Fetch of consecutive receive WQEs of one QP
+  typedef struct packed {
+    logic [QPN_W-1:0]      qpn;
+    logic [ADDR_W-1:0]     base;
+    logic [RQ_LOG_W-1:0]   log_size;
+    logic [WQE_IDX_W-1:0]  first;
+    logic [RQ_COUNT_W-1:0] count;
+  } rq_fetch_t;
+
+  // Buffered part of a receive WQE
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [KEY_W-1:0]  lkey;
+    logic [MLEN_W-1:0] len;
+  } rq_wqe_t;
+
+  // A fetched WQE on its way back into pipeline A
+  typedef struct packed {
+    logic [QPN_W-1:0]       qpn;
+    logic [WQE_IDX_W-1:0]   index;
+    logic [RQ_HANDLE_W-1:0] handle;
+    logic                   err;
+  } rq_return_t;
+
+endpackage

@@ -1,0 +1,249 @@
+// Receive WQE prefetch buffer
+
+module gdr_recv_queue
+  import gdr_pkg::*;
+  import gdr_recv_pkg::*;
+#(
+    parameter int FETCH_DEPTH = 32,
+    parameter int FETCH_SLACK = 16,
+    localparam int FETCH_COUNT_W = $clog2(FETCH_DEPTH + 1),
+    localparam int RETURN_COUNT_W = $clog2(RQ_ENTRIES + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Fetch requests from the execute stage
+    input  logic      seq_rq_fetch_valid,
+    input  rq_fetch_t seq_rq_fetch,
+    output logic      rq_seq_fetch_room,
+
+    // Buffer length of a handle, for the execute stage
+    input  logic [RQ_HANDLE_W-1:0] seq_rq_len_handle,
+    output logic [     MLEN_W-1:0] rq_seq_len,
+
+    // Buffer read, data in the next cycle
+    input  logic                      seq_rq_read_valid,
+    input  logic    [RQ_HANDLE_W-1:0] seq_rq_read_handle,
+    output rq_wqe_t                   rq_seq_read_wqe,
+
+    // Handles given back, up to one per slot of a QP
+    input logic [RQ_PER_QP-1:0]                  seq_rq_free_valid,
+    input logic [RQ_PER_QP-1:0][RQ_HANDLE_W-1:0] seq_rq_free_handle,
+
+    // Receive WQE reads
+    output logic           rq_dma_rd_req_valid,
+    input  logic           rq_dma_rd_req_ready,
+    output gdr_dma_req_t   rq_dma_rd_req,
+    input  logic           dma_rq_rd_data_valid,
+    input  gdr_dma_rdata_t dma_rq_rd_data,
+
+    // Fetched WQEs into pipeline A
+    output logic       rq_ctx_rwqe_valid,
+    input  logic       rq_ctx_rwqe_ready,
+    output gdr_pa_op_t rq_ctx_rwqe
+);
+
+  if (FETCH_SLACK >= FETCH_DEPTH) begin : g_bad_slack
+    $error("gdr_recv_queue: FETCH_SLACK must be below FETCH_DEPTH");
+  end
+
+  // Lowest free handle
+  function automatic logic [RQ_HANDLE_W-1:0] lowest_free(logic [RQ_ENTRIES-1:0] free);
+    logic [RQ_HANDLE_W-1:0] found;
+    found = '0;
+    for (int h = RQ_ENTRIES - 1; h >= 0; h--) begin
+      if (free[h]) found = RQ_HANDLE_W'(h);
+    end
+    return found;
+  endfunction
+
+  // Queue the fetch requests
+  logic                          fetch_valid;
+  logic                          fetch_pop;
+  rq_fetch_t                     fetch;
+  logic      [FETCH_COUNT_W-1:0] fetch_fill;
+  logic                          unused_fetch_in_ready;
+  logic                          unused_fetch_almost_full;
+
+  gdr_fifo #(
+      .T    (rq_fetch_t),
+      .DEPTH(FETCH_DEPTH)
+  ) u_fetch_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (seq_rq_fetch_valid),
+      .in_ready   (unused_fetch_in_ready),
+      .in_data    (seq_rq_fetch),
+      .out_valid  (fetch_valid),
+      .out_ready  (fetch_pop),
+      .out_data   (fetch),
+      .count      (fetch_fill),
+      .almost_full(unused_fetch_almost_full)
+  );
+
+  assign rq_seq_fetch_room = fetch_fill <= FETCH_COUNT_W'(FETCH_DEPTH - FETCH_SLACK);
+
+  // Free handles, one bit each
+  logic [ RQ_ENTRIES-1:0] free_q;
+  logic [ RQ_ENTRIES-1:0] freed;
+  logic [ RQ_ENTRIES-1:0] taken;
+  logic                   any_free;
+  logic [RQ_HANDLE_W-1:0] alloc_handle;
+  logic                   error_free;
+  logic [RQ_HANDLE_W-1:0] error_handle;
+
+  assign any_free = free_q != '0;
+  assign alloc_handle = lowest_free(free_q);
+
+  always_comb begin
+    freed = '0;
+    for (int k = 0; k < RQ_PER_QP; k++) begin
+      if (seq_rq_free_valid[k]) freed[seq_rq_free_handle[k]] = 1'b1;
+    end
+    if (error_free) freed[error_handle] = 1'b1;
+  end
+
+  // Issue one WQE read a cycle while a handle is free
+  logic                  req_load;
+  logic                  issue;
+  logic [RQ_COUNT_W-1:0] step_q;
+  logic                  step_last;
+  logic [ WQE_IDX_W-1:0] issue_index;
+  logic [ WQE_IDX_W-1:0] ring_mask;
+  logic [ WQE_IDX_W-1:0] ring_slot;
+
+  assign req_load = !rq_dma_rd_req_valid || rq_dma_rd_req_ready;
+  assign issue = fetch_valid && any_free && req_load;
+  assign step_last = (step_q + 1'b1) >= fetch.count;
+  assign fetch_pop = issue && step_last;
+  assign issue_index = fetch.first + WQE_IDX_W'(step_q);
+  assign ring_mask = ~(WQE_IDX_W'('1) << fetch.log_size);
+  assign ring_slot = issue_index & ring_mask;
+  assign taken = issue ? (RQ_ENTRIES'(1) << alloc_handle) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q <= '1;
+      step_q <= '0;
+      rq_dma_rd_req_valid <= 1'b0;
+    end else begin
+      free_q <= (free_q & ~taken) | freed;
+      if (issue) step_q <= step_last ? '0 : step_q + 1'b1;
+      if (req_load) rq_dma_rd_req_valid <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      rq_dma_rd_req.addr <= fetch.base + (ADDR_W'(ring_slot) << RWQE_SHIFT);
+      rq_dma_rd_req.len  <= DMA_LEN_W'(RWQE_BYTES);
+    end
+  end
+
+  // Reads in flight, answered in issue order on the one AXI ID
+  rq_return_t                      flight_in;
+  rq_return_t                      flight;
+  logic                            flight_valid;
+  logic                            unused_flight_in_ready;
+  logic                            unused_flight_almost_full;
+  logic       [RETURN_COUNT_W-1:0] unused_flight_count;
+
+  assign flight_in.qpn = fetch.qpn;
+  assign flight_in.index = issue_index;
+  assign flight_in.handle = alloc_handle;
+  assign flight_in.err = 1'b0;
+
+  gdr_fifo #(
+      .T    (rq_return_t),
+      .DEPTH(RQ_ENTRIES)
+  ) u_flight_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (issue),
+      .in_ready   (unused_flight_in_ready),
+      .in_data    (flight_in),
+      .out_valid  (flight_valid),
+      .out_ready  (dma_rq_rd_data_valid),
+      .out_data   (flight),
+      .count      (unused_flight_count),
+      .almost_full(unused_flight_almost_full)
+  );
+
+  // Store the returned WQE; a failed read gives its handle back at once
+  gdr_recv_wqe_t              wire_wqe;
+  rq_wqe_t                    store_wqe;
+  logic                       store;
+  logic          [MLEN_W-1:0] len_q     [RQ_ENTRIES];
+
+  assign wire_wqe = gdr_recv_wqe_t'(dma_rq_rd_data.data);
+  assign store = dma_rq_rd_data_valid && !dma_rq_rd_data.err;
+  assign error_free = dma_rq_rd_data_valid && dma_rq_rd_data.err;
+  assign error_handle = flight.handle;
+  assign store_wqe.addr = wire_wqe.addr;
+  assign store_wqe.lkey = wire_wqe.lkey;
+  assign store_wqe.len = wire_wqe.len;
+
+  gdr_ram_1r1w #(
+      .DEPTH(RQ_ENTRIES),
+      .WIDTH($bits(rq_wqe_t))
+  ) u_wqe_ram (
+      .clk    (clk),
+      .wr_en  (store),
+      .wr_addr(flight.handle),
+      .wr_data(store_wqe),
+      .wr_strb(1'b1),
+      .rd_en  (seq_rq_read_valid),
+      .rd_addr(seq_rq_read_handle),
+      .rd_data(rq_seq_read_wqe)
+  );
+
+  // Keep the lengths in flops, because the execute stage checks the bound
+  always_ff @(posedge clk) begin
+    if (store) len_q[flight.handle] <= wire_wqe.len;
+  end
+
+  assign rq_seq_len = len_q[seq_rq_len_handle];
+
+  // Hand every return to pipeline A in arrival order
+  rq_return_t                      back_in;
+  rq_return_t                      back;
+  logic                            unused_back_in_ready;
+  logic                            unused_back_almost_full;
+  logic       [RETURN_COUNT_W-1:0] unused_back_count;
+
+  always_comb begin
+    back_in = flight;
+    back_in.err = dma_rq_rd_data.err;
+  end
+
+  gdr_fifo #(
+      .T    (rq_return_t),
+      .DEPTH(RQ_ENTRIES)
+  ) u_back_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (dma_rq_rd_data_valid),
+      .in_ready   (unused_back_in_ready),
+      .in_data    (back_in),
+      .out_valid  (rq_ctx_rwqe_valid),
+      .out_ready  (rq_ctx_rwqe_ready),
+      .out_data   (back),
+      .count      (unused_back_count),
+      .almost_full(unused_back_almost_full)
+  );
+
+  always_comb begin
+    rq_ctx_rwqe = '0;
+    rq_ctx_rwqe.kind = PA_RWQE;
+    rq_ctx_rwqe.qpn = back.qpn;
+    rq_ctx_rwqe.aux[RWQE_AUX_INDEX_LSB+:WQE_IDX_W] = back.index;
+    rq_ctx_rwqe.aux[RWQE_AUX_HANDLE_LSB+:RQ_HANDLE_W] = back.handle;
+    rq_ctx_rwqe.aux[RWQE_AUX_ERR] = back.err;
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    flight_valid, dma_rq_rd_data.last, wire_wqe.rsvd_24, wire_wqe.rsvd_18, wire_wqe.index
+  };
+
+endmodule
