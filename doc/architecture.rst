@@ -89,8 +89,12 @@ Units
    * - ``gdr_rsp_seq``
      - Execute stage of pipeline A: window classification, duplicates,
        commits, ACK and completion requests, placement tickets, the pool of
-       256 out-of-order bitmaps and the SACK range search. Receive WQE
-       prefetch and message-end records are not built.
+       256 out-of-order bitmaps and the SACK range search, SEND receive
+       WQEs, receive completions and the receive-queue flush. Message-end
+       records are not built.
+   * - ``gdr_recv_queue``
+     - Receive WQE prefetch into a buffer of 64 entries shared by every QP,
+       up to four per QP, one 64-byte read per WQE
    * - ``gdr_placement``
      - Realigns payload to its host address, splits it at page and 4 KB
        boundaries, translates and writes it with byte strobes, and publishes
@@ -291,6 +295,10 @@ pipeline is carried to the other by an error event.
      - 4
      - ``gdr_rsp_seq``
      - ``PA_ADVANCE``
+   * - A
+     - 6
+     - ``gdr_recv_queue``
+     - ``PA_RWQE``
    * - B
      - parser
      - ``gdr_mem_protect`` receive check
@@ -398,14 +406,55 @@ with a good CRC and no MAC error the PSN is marked or ``epsn`` advances, and
 the ACK generator and the completion writer are told. With a bad CRC the
 bytes already written are overwritten when the packet is retransmitted.
 
-Receive WQEs are planned to be prefetched, up to four per QP, into a shared
-buffer of 64 entries, and message ends that need a completion to take a
-record from a pool of 256, at most eight per QP for out-of-order messages.
-Out-of-order READ requests and atomics are planned to be held until
-``epsn`` passes them. One message-end record and one READ response entry
-are to be kept for packets at ``epsn``, so that a
-packet at ``epsn`` never waits for a resource that packets behind it hold.
-None of these is built in this version.
+Message ends that need a completion are planned to take a record from a
+pool of 256, at most eight per QP for out-of-order messages, and
+out-of-order READ requests and atomics to be held until ``epsn`` passes
+them. One message-end record and one READ response entry are to be kept
+for packets at ``epsn``, so that a packet at ``epsn`` never waits for a
+resource that packets behind it hold. None of these is built in this
+version.
+
+Receive queue
+-------------
+
+``gdr_recv_queue`` holds the fetched receive WQEs of every QP in one buffer
+of 64 entries, each the WQE's ``addr``, ``len`` and ``lkey``. A QP holds at
+most four, the WQEs from ``rq_consumer`` up to ``rq_prefetch``. WQE index
+``i`` sits in RSP slot ``i mod 4``, which keeps its buffer entry in
+``rq_handles`` and a valid bit in ``rq_loaded``, so a SEND finds its WQE
+from its ``ssn`` without a search. Entries stay taken while the QP is
+evicted, because the slots travel with RSP.
+
+Every pipeline A operation of a READY QP not in error asks for the WQEs
+that the limit of four and ``rq_producer`` allow, from ``rq_prefetch`` on.
+A receive doorbell therefore starts up to four reads, and each completed
+SEND message starts one more. The buffer takes a free entry for each
+read with a find-first over 64 free bits, issues one 64-byte read a cycle
+on ``DMA_RWQE``, and returns each WQE as a ``PA_RWQE`` in read order. Its
+execute stage fills the slot, or frees the entry when the QP has left
+READY or the index is no longer within four of ``rq_consumer``. A read that
+fails frees its entry at once.
+
+A SEND packet is accepted when its WQE is loaded and its ``offset`` plus
+payload fits the WQE's ``len``, whose copy the buffer keeps in flops for the
+execute stage. The stage reads the rest of the WQE, and one cycle later the
+placement request gets ``addr`` plus ``offset`` as its address, the WQE's
+``lkey`` and the local-write right for its translation. The end of a SEND
+message follows the rules of the end of a WRITE with immediate: at
+``epsn`` it commits and its completion is queued behind its payload's
+ticket, ahead of ``epsn`` it is kept only where every PSN before it is
+marked. A written SEND completion goes back to pipeline A as a ``PA_RWQE``
+that advances ``rq_consumer`` and ``expected_ssn`` and frees the entry.
+
+When an operation leaves the QP in error (CFG ``state`` ERROR or the RSP
+error bit), every posted WQE from ``rq_consumer`` up to ``rq_producer`` is
+queued as one flush, the slots are freed and ``rq_consumer`` and
+``rq_prefetch`` jump to ``rq_producer``. A receive doorbell on a QP in error
+flushes the new WQEs the same way. A walker writes one flushed entry a
+cycle, in index order, in the cycles when no other responder completion is
+queued, so the entries of a QP stay behind its earlier completions. The
+first entry has status remote invalid request when a SEND at
+``rq_consumer`` overran its buffer.
 
 Responder bitmaps
 -----------------
@@ -500,8 +549,8 @@ served round robin one packet per turn with a two-level find-first. A QP is
 ready when it has a WQE or retransmission to send, its window is open, it
 holds a timer entry, and it is not in error. Each ``PB_SEND`` assigns the
 PSN, advances the WQE progress, writes the message-start ring and arms the
-timeout. Only WRITE and WRITE with immediate WQEs are sent. A turn that
-reaches a SEND, READ or atomic WQE reports a local access error. The
+timeout. WRITE and SEND WQEs, with or without immediate, are sent. A turn
+that reaches a READ or atomic WQE reports a local access error. The
 error goes round pipeline A, and the ``PB_ERROR`` that comes back sets the
 REQ error bit and starts the error flush, so the QP can take a few more
 refused turns meanwhile. The job of a ``PB_SEND`` goes to the transmit

@@ -1254,6 +1254,13 @@ to 319 in one burst of four beats.
    * - 90
      - ``msg_end_used``
      - Message-end records held
+   * - 92 to 94
+     - ``rq_handles``
+     - Receive WQE buffer entry of slot ``k`` (0 to 3) in bits ``6k + 5``
+       to ``6k``, for the WQE whose index modulo 4 is ``k``
+   * - 95 bits 3:0
+     - ``rq_loaded``
+     - Bit ``k`` is set while slot ``k`` holds a fetched receive WQE
    * - 96 to 99
      - ``msn``
      - Receive messages completed
@@ -3238,16 +3245,27 @@ specification from a test of this version.
 
    * - Feature
      - Behaviour of this version
-   * - SEND, READ and atomics at the requester
+   * - READ and atomics at the requester
      - When the scheduler reaches such a WQE, the QP moves to error, the WQE
        completes with status 2 (local access error) and later WQEs are
-       flushed. Only WRITE and WRITE with immediate are sent.
-   * - SEND at the responder (receive WQE fetch, message-end records)
-     - Receive doorbells only record the producer index. A new SEND at
-       ``epsn`` whose receive WQE is posted gets a selective NAK and is
-       counted in RX_DROP_RESOURCE. One without a posted WQE gets a
-       receiver-not-ready NAK and is counted in RX_DROP_RNR. No SEND is
-       placed or completed, and no receive WQE is flushed.
+       flushed. WRITE, SEND and their immediate forms are sent.
+   * - An in-order SEND waiting for its receive WQE
+     - A new SEND whose receive WQE is posted but not yet fetched gets a
+       selective NAK and is counted in RX_DROP_RESOURCE, also at ``epsn``.
+       The requester sends it again at once, and after a timeout when the
+       WQE is still missing.
+   * - Message-end records for SEND
+     - A packet ahead of ``epsn`` that ends a SEND is treated like the end
+       of a WRITE with immediate below: it is kept only when every PSN from
+       ``epsn`` up to it is marked.
+   * - Inline SEND
+     - The payload of an inline WQE covers ``imm`` and ``ssn``, so an
+       inline SEND carries payload bytes 4 to 7 as its ``ssn``. Post SENDs
+       without ``inline_data``.
+   * - Receive WQE read errors
+     - A receive WQE whose read gets an error response is not loaded and
+       not fetched again. SENDs that need it are refused with selective
+       NAKs until the requester's retry limit is reached.
    * - READ and atomic responder (response entries, replay records)
      - A new READ at ``epsn`` gets a selective NAK (RX_DROP_RESOURCE), and so
        does a duplicate READ older than ``epsn`` that passes its region
@@ -3288,6 +3306,12 @@ Known issues
        the commands never reach the sequence tracker. The bitmap comes back
        when a request or an error event of the QP finds it in error, so
        let the QP drain in error before you destroy it.
+   * - Receive WQEs of a destroyed or rewritten QP
+     - The receive WQEs a QP has fetched keep their buffer entries until a
+       SEND completes them, or until an operation of the QP finds it in
+       RESET or in error. A line you write again while it holds fetched
+       WQEs loses their entries for good. Let the QP take a request or a
+       receive doorbell in RESET or ERROR before you destroy it.
    * - Features not built
      - The operations and features of `Not built in this version`_ are
        missing.

@@ -59,6 +59,7 @@ rtl/retx/gdr_retx_holes.sv
 rtl/retx/gdr_retx.sv
 rtl/recv_queue/gdr_recv_pkg.sv
 rtl/recv_queue/gdr_recv_queue.sv
+rtl/recv_queue/gdr_recv_exec.sv
 rtl/rsp_seq/gdr_rsp_pkg.sv
 rtl/rsp_seq/gdr_rsp_track.sv
 rtl/rsp_seq/gdr_rsp_sack.sv

@@ -4,21 +4,21 @@ module gdr_recv_queue_chk
   import gdr_pkg::*;
   import gdr_recv_pkg::*;
 (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic                                            seq_rq_fetch_valid,
-    input logic         [ RQ_COUNT_W-1:0]                  seq_rq_fetch_count,
-    input logic                                            rq_seq_fetch_room,
-    input logic                                            dma_rq_rd_data_valid,
-    input logic                                            flight_valid,
-    input logic                                            issue,
-    input logic         [RQ_HANDLE_W-1:0]                  alloc_handle,
-    input logic         [ RQ_ENTRIES-1:0]                  free_q,
-    input logic         [  RQ_PER_QP-1:0]                  seq_rq_free_valid,
-    input logic         [  RQ_PER_QP-1:0][RQ_HANDLE_W-1:0] seq_rq_free_handle,
-    input logic                                            rq_dma_rd_req_valid,
-    input logic                                            rq_dma_rd_req_ready,
-    input gdr_dma_req_t                                    rq_dma_rd_req
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              seq_rq_fetch_valid,
+    input logic         [   RQ_COUNT_W-1:0]                  seq_rq_fetch_count,
+    input logic                                              rq_seq_fetch_room,
+    input logic                                              dma_rq_rd_data_valid,
+    input logic                                              flight_valid,
+    input logic                                              issue,
+    input logic         [  RQ_HANDLE_W-1:0]                  alloc_handle,
+    input logic         [   RQ_ENTRIES-1:0]                  free_q,
+    input logic         [RQ_FREE_LANES-1:0]                  seq_rq_free_valid,
+    input logic         [RQ_FREE_LANES-1:0][RQ_HANDLE_W-1:0] seq_rq_free_handle,
+    input logic                                              rq_dma_rd_req_valid,
+    input logic                                              rq_dma_rd_req_ready,
+    input gdr_dma_req_t                                      rq_dma_rd_req
 );
 
   logic checks_off;
@@ -45,7 +45,7 @@ module gdr_recv_queue_chk
   issue_takes_free_handle :
   assert property (@(posedge clk) disable iff (checks_off) issue |-> free_q[alloc_handle]);
 
-  for (genvar k = 0; k < RQ_PER_QP; k++) begin : g_free
+  for (genvar k = 0; k < RQ_FREE_LANES; k++) begin : g_free
     free_of_held_handle :
     assert property (@(posedge clk) disable iff (checks_off)
         seq_rq_free_valid[k] |-> !free_q[seq_rq_free_handle[k]]);

@@ -354,7 +354,9 @@ package gdr_pkg;
   typedef struct packed {
     logic [223:0] rsvd_36;        // bytes 36..63
     logic [31:0]  msn;            // bytes 32..35, completed receive messages
-    logic [31:0]  rsvd_28;        // bytes 28..31
+    logic [3:0]   rq_slots_rsvd;  // byte 31 bits 7..4
+    logic [3:0]   rq_loaded;      // byte 31 bits 3..0, receive WQE slot k is in the buffer
+    logic [23:0]  rq_handles;     // bytes 28..30, buffer entry of slot k in bits 6k+5..6k
     logic [7:0]   rsvd_27;        // byte 27
     logic [7:0]   msg_end_used;   // byte 26, message-end records held
     logic [15:0]  rq_prefetch;    // bytes 24..25, next receive WQE to fetch
@@ -752,6 +754,7 @@ package gdr_pkg;
     logic [KEY_W-1:0]    key;
     logic [PD_W-1:0]     pd;
     logic [TICKET_W-1:0] ticket;
+    logic                local_write;  // a SEND: translate with the lkey's local-write right
   } gdr_place_req_t;
 
   // ACK, NAK and CNP requests from pipeline A to the ACK generator

@@ -16,7 +16,7 @@ package gdr_ctx_pkg;
   localparam int unsigned CTX_TAG_W = QPN_W - SET_W;
   localparam int unsigned WAY_TAG_W = CTX_TAG_W + 1;
   localparam int unsigned SET_TAGS_W = WAYS * WAY_TAG_W;
-  localparam int unsigned PA_CLIENTS = 6;
+  localparam int unsigned PA_CLIENTS = 7;
   localparam int unsigned PB_CLIENTS = 3;
 
   // Client ports of the two pipelines
@@ -128,6 +128,9 @@ package gdr_ctx_pkg;
 
   // Atomic results and errors of the READ and atomic responder
   localparam int unsigned PA_CL_RDAT = 5;
+
+  // Fetched receive WQEs and completed SEND messages
+  localparam int unsigned PA_CL_RWQE = 6;
 
   /* verilator lint_on UNUSEDPARAM */
 

@@ -178,8 +178,8 @@ module gdr_placement
     end
   end
 
-  // The remote-write right of the rkey was checked at HEAD, and the region
-  // need not grant local_write, so the translation asks for no right
+  // The remote-write right of an rkey was checked at HEAD, so a WRITE asks
+  // for no right. A SEND's lkey must grant local_write.
   always_ff @(posedge clk) begin
     if (xlate_issue) begin
       place_mpt_xlate_req.vaddr <= seg_piece_q ?
@@ -187,7 +187,7 @@ module gdr_placement
       place_mpt_xlate_req.len <= seg_piece_q ? seg_q.pay_len - seg_first_len : seg_first_len;
       place_mpt_xlate_req.key <= seg_q.key;
       place_mpt_xlate_req.pd <= seg_q.pd;
-      place_mpt_xlate_req.access <= ACC_LOCAL_READ;
+      place_mpt_xlate_req.access <= seg_q.local_write ? ACC_LOCAL_WRITE : ACC_LOCAL_READ;
     end
   end
 
@@ -299,7 +299,7 @@ module gdr_placement
   logic                        unused_head_fields;
 
   assign head_req = wait_head.req;
-  assign unused_head_fields = ^{head_req.key, head_req.pd, head_req.ticket};
+  assign unused_head_fields = ^{head_req.key, head_req.pd, head_req.ticket, head_req.local_write};
   assign host_lane = head_req.vaddr[LANE_W-1:0];
   assign host_end = (PLEN_W + 1)'(host_lane) + (PLEN_W + 1)'(head_req.pay_len) +
       (PLEN_W + 1)'(BEAT_BYTES - 1);

@@ -11,6 +11,7 @@ package gdr_recv_pkg;
   localparam int unsigned RQ_HANDLE_W = 6;
   localparam int unsigned RQ_PER_QP = 4;
   localparam int unsigned RQ_SLOT_W = 2;
+  localparam int unsigned RQ_FREE_LANES = RQ_PER_QP + 1;  // a flush and a stale return
   localparam int unsigned RQ_COUNT_W = 3;  // WQEs in one fetch, 1 to 4
   localparam int unsigned RWQE_BYTES = 64;
   localparam int unsigned RWQE_SHIFT = 6;
@@ -47,5 +48,23 @@ package gdr_recv_pkg;
     logic [RQ_HANDLE_W-1:0] handle;
     logic                   err;
   } rq_return_t;
+
+  // Receive-queue fields of RSP that the execute stage writes
+  typedef struct packed {
+    logic [MLEN_W-1:0]                     expected_ssn;
+    logic [WQE_IDX_W-1:0]                  consumer;
+    logic [WQE_IDX_W-1:0]                  prefetch;
+    logic [RQ_PER_QP-1:0]                  loaded;
+    logic [RQ_PER_QP-1:0][RQ_HANDLE_W-1:0] handles;
+  } rq_state_t;
+
+  // Posted receive WQEs of a QP in error, completed as flushed
+  typedef struct packed {
+    logic [QPN_W-1:0]     qpn;
+    logic [CQN_W-1:0]     cqn;
+    logic [WQE_IDX_W-1:0] first;
+    logic [WQE_IDX_W-1:0] last;          // one past the last
+    logic [7:0]           first_status;  // gdr_cq_status_e of the first entry
+  } rq_flush_t;
 
 endpackage

@@ -17,6 +17,11 @@ module gdr_recv_queue
     input  rq_fetch_t seq_rq_fetch,
     output logic      rq_seq_fetch_room,
 
+    // Completed SEND messages, sent back into pipeline A
+    input logic                 seq_rq_done_valid,
+    input logic [    QPN_W-1:0] seq_rq_done_qpn,
+    input logic [WQE_IDX_W-1:0] seq_rq_done_index,
+
     // Buffer length of a handle, for the execute stage
     input  logic [RQ_HANDLE_W-1:0] seq_rq_len_handle,
     output logic [     MLEN_W-1:0] rq_seq_len,
@@ -27,8 +32,8 @@ module gdr_recv_queue
     output rq_wqe_t                   rq_seq_read_wqe,
 
     // Handles given back, up to one per slot of a QP
-    input logic [RQ_PER_QP-1:0]                  seq_rq_free_valid,
-    input logic [RQ_PER_QP-1:0][RQ_HANDLE_W-1:0] seq_rq_free_handle,
+    input logic [RQ_FREE_LANES-1:0]                  seq_rq_free_valid,
+    input logic [RQ_FREE_LANES-1:0][RQ_HANDLE_W-1:0] seq_rq_free_handle,
 
     // Receive WQE reads
     output logic           rq_dma_rd_req_valid,
@@ -81,7 +86,38 @@ module gdr_recv_queue
       .almost_full(unused_fetch_almost_full)
   );
 
-  assign rq_seq_fetch_room = fetch_fill <= FETCH_COUNT_W'(FETCH_DEPTH - FETCH_SLACK);
+  // Queue the completed messages
+  rq_return_t                     done_in;
+  rq_return_t                     done;
+  logic                           done_valid;
+  logic                           done_pop;
+  logic       [FETCH_COUNT_W-1:0] done_fill;
+  logic                           unused_done_in_ready;
+  logic                           unused_done_almost_full;
+
+  assign done_in.qpn = seq_rq_done_qpn;
+  assign done_in.index = seq_rq_done_index;
+  assign done_in.handle = '0;
+  assign done_in.err = 1'b0;
+
+  gdr_fifo #(
+      .T    (rq_return_t),
+      .DEPTH(FETCH_DEPTH)
+  ) u_done_fifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (seq_rq_done_valid),
+      .in_ready   (unused_done_in_ready),
+      .in_data    (done_in),
+      .out_valid  (done_valid),
+      .out_ready  (done_pop),
+      .out_data   (done),
+      .count      (done_fill),
+      .almost_full(unused_done_almost_full)
+  );
+
+  assign rq_seq_fetch_room = (fetch_fill <= FETCH_COUNT_W'(FETCH_DEPTH - FETCH_SLACK)) &&
+      (done_fill <= FETCH_COUNT_W'(FETCH_DEPTH - FETCH_SLACK));
 
   // Free handles, one bit each
   logic [ RQ_ENTRIES-1:0] free_q;
@@ -97,7 +133,7 @@ module gdr_recv_queue
 
   always_comb begin
     freed = '0;
-    for (int k = 0; k < RQ_PER_QP; k++) begin
+    for (int k = 0; k < RQ_FREE_LANES; k++) begin
       if (seq_rq_free_valid[k]) freed[seq_rq_free_handle[k]] = 1'b1;
     end
     if (error_free) freed[error_handle] = 1'b1;
@@ -207,6 +243,8 @@ module gdr_recv_queue
   // Hand every return to pipeline A in arrival order
   rq_return_t                      back_in;
   rq_return_t                      back;
+  logic                            back_valid;
+  logic                            back_pop;
   logic                            unused_back_in_ready;
   logic                            unused_back_almost_full;
   logic       [RETURN_COUNT_W-1:0] unused_back_count;
@@ -225,20 +263,29 @@ module gdr_recv_queue
       .in_valid   (dma_rq_rd_data_valid),
       .in_ready   (unused_back_in_ready),
       .in_data    (back_in),
-      .out_valid  (rq_ctx_rwqe_valid),
-      .out_ready  (rq_ctx_rwqe_ready),
+      .out_valid  (back_valid),
+      .out_ready  (back_pop),
       .out_data   (back),
       .count      (unused_back_count),
       .almost_full(unused_back_almost_full)
   );
 
+  // Send completed messages first, because they free buffer entries
+  rq_return_t out;
+
+  assign rq_ctx_rwqe_valid = done_valid || back_valid;
+  assign done_pop = done_valid && rq_ctx_rwqe_ready;
+  assign back_pop = !done_valid && back_valid && rq_ctx_rwqe_ready;
+  assign out = done_valid ? done : back;
+
   always_comb begin
     rq_ctx_rwqe = '0;
     rq_ctx_rwqe.kind = PA_RWQE;
-    rq_ctx_rwqe.qpn = back.qpn;
-    rq_ctx_rwqe.aux[RWQE_AUX_INDEX_LSB+:WQE_IDX_W] = back.index;
-    rq_ctx_rwqe.aux[RWQE_AUX_HANDLE_LSB+:RQ_HANDLE_W] = back.handle;
-    rq_ctx_rwqe.aux[RWQE_AUX_ERR] = back.err;
+    rq_ctx_rwqe.qpn = out.qpn;
+    rq_ctx_rwqe.aux[RWQE_AUX_INDEX_LSB+:WQE_IDX_W] = out.index;
+    rq_ctx_rwqe.aux[RWQE_AUX_HANDLE_LSB+:RQ_HANDLE_W] = out.handle;
+    rq_ctx_rwqe.aux[RWQE_AUX_ERR] = out.err;
+    rq_ctx_rwqe.aux[RWQE_AUX_DONE] = done_valid;
   end
 
   logic unused_inputs;

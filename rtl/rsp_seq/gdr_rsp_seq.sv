@@ -3,6 +3,7 @@
 module gdr_rsp_seq
   import gdr_pkg::*;
   import gdr_rsp_pkg::*;
+  import gdr_recv_pkg::*;
 #(
     parameter int EXEC_SLACK = 8,
     parameter int OUT_DEPTH = 32,
@@ -49,6 +50,21 @@ module gdr_rsp_seq
     output logic       rspseq_ctx_err_valid,
     input  logic       rspseq_ctx_err_ready,
     output gdr_pb_op_t rspseq_ctx_err,
+
+    // Receive queue
+    output logic                                           recv_rq_fetch_valid,
+    output rq_fetch_t                                      recv_rq_fetch,
+    input  logic                                           rq_recv_fetch_room,
+    output logic                                           recv_rq_done_valid,
+    output logic      [        QPN_W-1:0]                  recv_rq_done_qpn,
+    output logic      [    WQE_IDX_W-1:0]                  recv_rq_done_index,
+    output logic      [  RQ_HANDLE_W-1:0]                  recv_rq_len_handle,
+    input  logic      [       MLEN_W-1:0]                  rq_recv_len,
+    output logic                                           recv_rq_read_valid,
+    output logic      [  RQ_HANDLE_W-1:0]                  recv_rq_read_handle,
+    input  rq_wqe_t                                        rq_recv_read_wqe,
+    output logic      [RQ_FREE_LANES-1:0]                  recv_rq_free_valid,
+    output logic      [RQ_FREE_LANES-1:0][RQ_HANDLE_W-1:0] recv_rq_free_handle,
 
     // Counter pulses
     output logic rspseq_regs_drop_window,
@@ -163,7 +179,7 @@ module gdr_rsp_seq
   assign op_atomic = (rx.opcode == OP_CMP_SWAP) || (rx.opcode == OP_FETCH_ADD);
   assign op_ends = gdr_op_is_last(rx.opcode);
   assign op_full_mtu = (op_write || op_send) && !op_ends;
-  assign op_needs_record = op_write && gdr_op_has_imm(rx.opcode);
+  assign op_needs_record = (op_write && gdr_op_has_imm(rx.opcode)) || (op_send && op_ends);
 
   // Rights of the QP and length rules
   logic [PLEN_W-1:0] mtu_bytes;
@@ -215,6 +231,16 @@ module gdr_rsp_seq
   assign rq_db_take = is_rq_db && (cfg.state != QPS_RESET) && (rq_advance != '0) &&
       !rq_advance[WQE_IDX_W-1];
 
+  // Receive WQE of a SEND, and the receive-queue fields
+  logic recv_loaded;
+  logic recv_overflow;
+  logic recv_room;
+  logic recv_cpl_push;
+  gdr_cpl_req_t recv_cpl;
+  gdr_cpl_req_t recv_cpl_req;
+  gdr_place_req_t recv_place_req;
+  rq_state_t recv_state;
+
   // Verdict at HEAD, checks in their fixed order. A short packet that
   // already failed its CRC or MAC check is dropped without any answer.
   // Receive WQEs, READ response entries, atomic replay entries and
@@ -245,18 +271,20 @@ module gdr_rsp_seq
   assign head_duplicate = head_eval && usable && psn_behind && !(op_read && !prot_ok);
   assign head_outside = head_eval && usable && !psn_in_order && !psn_ahead && !psn_behind;
   assign head_new = head_eval && usable && (psn_in_order || psn_ahead);
-  assign head_invalid = head_new && !request_valid;
+  assign head_invalid = head_new && (!request_valid || (op_send && recv_loaded && recv_overflow));
   assign head_access_fail = (head_new && request_valid && !prot_ok) ||
       (head_eval && usable && psn_behind && op_read && !prot_ok);
-  assign head_checked = head_new && request_valid && prot_ok;
+  assign head_checked = head_new && request_valid && prot_ok &&
+      !(op_send && recv_loaded && recv_overflow);
   assign head_room = psn_in_order || held || track_seq_handle_valid;
   assign head_ahead = head_checked && psn_ahead && !head_room;
-  assign head_end_ahead = op_write && psn_ahead && op_needs_record;
-  assign head_accept = head_checked && head_room && op_write && !(head_end_ahead && !held);
+  assign head_end_ahead = psn_ahead && op_needs_record;
+  assign head_accept = head_checked && head_room && (op_write || (op_send && recv_loaded)) &&
+      !(head_end_ahead && !held);
   assign head_borrow = head_accept && psn_ahead && !held;
   assign head_rnr = head_checked && head_room && ((op_send && !wqe_posted) || op_atomic);
   assign head_resource = head_checked && head_room &&
-      ((op_send && wqe_posted) || op_read || (head_end_ahead && !held));
+      ((op_send && wqe_posted && !recv_loaded) || op_read || (head_end_ahead && !held));
   assign duplicate_read = head_duplicate && op_read;
   assign seq_nak = head_ahead && !rsp.nak_sent;
 
@@ -356,6 +384,12 @@ module gdr_rsp_seq
     if (cnp_send) rspseq_ctx_rsp_next.cnp_time = tick_q;
     if (head_invalid || head_access_fail || is_error) rspseq_ctx_rsp_next.error = 1'b1;
     if (rq_db_take) rspseq_ctx_rsp_next.rq_producer = exec.op.aux[WQE_IDX_W-1:0];
+
+    rspseq_ctx_rsp_next.expected_ssn = recv_state.expected_ssn;
+    rspseq_ctx_rsp_next.rq_consumer = recv_state.consumer;
+    rspseq_ctx_rsp_next.rq_prefetch = recv_state.prefetch;
+    rspseq_ctx_rsp_next.rq_loaded = recv_state.loaded;
+    rspseq_ctx_rsp_next.rq_handles = recv_state.handles;
   end
 
   // Timer credits of the ACK generator
@@ -437,7 +471,7 @@ module gdr_rsp_seq
   gdr_cpl_req_t cpl_req;
   logic         cpl_push;
 
-  assign cpl_push = settle && op_write && gdr_op_has_imm(rx.opcode);
+  assign cpl_push = settle && op_needs_record;
 
   always_comb begin
     cpl_req               = '0;
@@ -510,7 +544,7 @@ module gdr_rsp_seq
     post.place = place_push;
     post.place_req = place_req;
     post.cpl = cpl_push;
-    post.cpl_req = cpl_req;
+    post.cpl_req = op_send ? recv_cpl : cpl_req;
     post.ack = ack_push;
     post.ack_req = ack_req;
     post.names_epsn = names_epsn;
@@ -616,7 +650,7 @@ module gdr_rsp_seq
       .rst_n      (rst_n),
       .in_valid   (track_seq_place_push),
       .in_ready   (place_in_ready),
-      .in_data    (track_seq_place_req),
+      .in_data    (recv_place_req),
       .out_valid  (rspseq_place_req_valid),
       .out_ready  (rspseq_place_req_ready),
       .out_data   (rspseq_place_req),
@@ -662,9 +696,9 @@ module gdr_rsp_seq
   ) u_cpl_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (track_seq_cpl_push),
+      .in_valid   (recv_cpl_push),
       .in_ready   (cpl_in_ready),
-      .in_data    (track_seq_cpl_req),
+      .in_data    (recv_cpl_req),
       .out_valid  (rspseq_cpl_req_valid),
       .out_ready  (rspseq_cpl_req_ready),
       .out_data   (rspseq_cpl_req),
@@ -688,12 +722,52 @@ module gdr_rsp_seq
       .almost_full(unused_err_almost_full)
   );
 
+  // Receive-queue state and requests
+  gdr_recv_exec #(
+      .SLACK         (FREE_MIN),
+      .CPL_COUNT_W   (COUNT_W),
+      .CPL_WALK_LIMIT(OUT_DEPTH - FREE_MIN - 1)
+  ) u_recv_exec (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_recv_exec_valid (ctx_rspseq_exec_valid),
+      .seq_recv_exec       (ctx_rspseq_exec),
+      .seq_recv_rq_db_take (rq_db_take),
+      .seq_recv_error_next (rsp.error || head_invalid || head_access_fail || is_error),
+      .seq_recv_invalid    (head_invalid && op_send),
+      .recv_seq_loaded     (recv_loaded),
+      .recv_seq_overflow   (recv_overflow),
+      .recv_seq_cpl        (recv_cpl),
+      .recv_seq_state      (recv_state),
+      .recv_seq_room       (recv_room),
+      .track_recv_place_req(track_seq_place_req),
+      .recv_seq_place_req  (recv_place_req),
+      .track_recv_cpl_push (track_seq_cpl_push),
+      .track_recv_cpl_req  (track_seq_cpl_req),
+      .seq_recv_cpl_fill   (cpl_fill),
+      .recv_seq_cpl_push   (recv_cpl_push),
+      .recv_seq_cpl_req    (recv_cpl_req),
+      .recv_rq_fetch_valid (recv_rq_fetch_valid),
+      .recv_rq_fetch       (recv_rq_fetch),
+      .rq_recv_fetch_room  (rq_recv_fetch_room),
+      .recv_rq_done_valid  (recv_rq_done_valid),
+      .recv_rq_done_qpn    (recv_rq_done_qpn),
+      .recv_rq_done_index  (recv_rq_done_index),
+      .recv_rq_len_handle  (recv_rq_len_handle),
+      .rq_recv_len         (rq_recv_len),
+      .recv_rq_read_valid  (recv_rq_read_valid),
+      .recv_rq_read_handle (recv_rq_read_handle),
+      .rq_recv_read_wqe    (rq_recv_read_wqe),
+      .recv_rq_free_valid  (recv_rq_free_valid),
+      .recv_rq_free_handle (recv_rq_free_handle)
+  );
+
   // Take new operations only while every queue can absorb the ones in flight
   assign rspseq_ctx_exec_ready = (place_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
       (ack_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
       (cnp_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
       (cpl_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
-      (err_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN));
+      (err_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) && recv_room;
 
   // Exec ready keeps room in every queue, and the checker asserts it
   logic unused_in_ready;

@@ -203,7 +203,8 @@ package gdr_sched_pkg;
 
   // Opcodes the transmit path builds today
   function automatic logic wqe_op_supported(logic [WQE_OP_W-1:0] wqe_op);
-    return (wqe_op == WQE_OP_W'(WQE_WRITE)) || (wqe_op == WQE_OP_W'(WQE_WRITE_IMM));
+    return (wqe_op == WQE_OP_W'(WQE_WRITE)) || (wqe_op == WQE_OP_W'(WQE_WRITE_IMM)) ||
+        (wqe_op == WQE_OP_W'(WQE_SEND)) || (wqe_op == WQE_OP_W'(WQE_SEND_IMM));
   endfunction
 
   // Later producer index modulo 2^16

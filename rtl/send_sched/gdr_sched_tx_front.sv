@@ -202,6 +202,12 @@ module gdr_sched_tx_front
     d.ext.write.rkey = j.wqe.rkey;
     d.ext.write.msg_len = j.wqe.len;
     d.ext.write.imm = j.wqe.imm;
+    if (gdr_op_is_send(j.job.opcode)) begin
+      d.ext = '0;
+      d.ext.send.ssn = j.wqe.ssn;
+      d.ext.send.offset = j.job.msg_offset;
+      d.ext.send.imm = j.wqe.imm;
+    end
     d.pay_len = j.job.pay_len;
     return d;
   endfunction

@@ -5,6 +5,7 @@ module gdr_engine
   import gdr_ctx_pkg::*;
   import gdr_regs_pkg::*;
   import gdr_sched_pkg::*;
+  import gdr_recv_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -630,6 +631,21 @@ module gdr_engine
       .dma_ctx_wr_done_err      (dma_client_wr_done_err[DMA_CTX])
   );
 
+  // Receive WQE buffer requests
+  logic                                           recv_rq_fetch_valid;
+  rq_fetch_t                                      recv_rq_fetch;
+  logic                                           rq_recv_fetch_room;
+  logic                                           recv_rq_done_valid;
+  logic      [        QPN_W-1:0]                  recv_rq_done_qpn;
+  logic      [    WQE_IDX_W-1:0]                  recv_rq_done_index;
+  logic      [  RQ_HANDLE_W-1:0]                  recv_rq_len_handle;
+  logic      [       MLEN_W-1:0]                  rq_recv_len;
+  logic                                           recv_rq_read_valid;
+  logic      [  RQ_HANDLE_W-1:0]                  recv_rq_read_handle;
+  rq_wqe_t                                        rq_recv_read_wqe;
+  logic      [RQ_FREE_LANES-1:0]                  recv_rq_free_valid;
+  logic      [RQ_FREE_LANES-1:0][RQ_HANDLE_W-1:0] recv_rq_free_handle;
+
   // Responder sequence tracking, pipeline A execute stage
   gdr_rsp_seq u_rsp_seq (
       .clk                       (clk),
@@ -664,7 +680,47 @@ module gdr_engine
       .rspseq_regs_drop_resource (rspseq_regs_drop_resource),
       .rspseq_regs_drop_rnr      (rspseq_regs_drop_rnr),
       .rspseq_regs_access_err    (rspseq_regs_access_err),
-      .rspseq_regs_qp_error      (rspseq_regs_qp_error)
+      .rspseq_regs_qp_error      (rspseq_regs_qp_error),
+      .recv_rq_fetch_valid       (recv_rq_fetch_valid),
+      .recv_rq_fetch             (recv_rq_fetch),
+      .rq_recv_fetch_room        (rq_recv_fetch_room),
+      .recv_rq_done_valid        (recv_rq_done_valid),
+      .recv_rq_done_qpn          (recv_rq_done_qpn),
+      .recv_rq_done_index        (recv_rq_done_index),
+      .recv_rq_len_handle        (recv_rq_len_handle),
+      .rq_recv_len               (rq_recv_len),
+      .recv_rq_read_valid        (recv_rq_read_valid),
+      .recv_rq_read_handle       (recv_rq_read_handle),
+      .rq_recv_read_wqe          (rq_recv_read_wqe),
+      .recv_rq_free_valid        (recv_rq_free_valid),
+      .recv_rq_free_handle       (recv_rq_free_handle)
+  );
+
+  // Receive WQE prefetch buffer
+  gdr_recv_queue u_recv_queue (
+      .clk                 (clk),
+      .rst_n               (engine_rst_n),
+      .seq_rq_fetch_valid  (recv_rq_fetch_valid),
+      .seq_rq_fetch        (recv_rq_fetch),
+      .rq_seq_fetch_room   (rq_recv_fetch_room),
+      .seq_rq_done_valid   (recv_rq_done_valid),
+      .seq_rq_done_qpn     (recv_rq_done_qpn),
+      .seq_rq_done_index   (recv_rq_done_index),
+      .seq_rq_len_handle   (recv_rq_len_handle),
+      .rq_seq_len          (rq_recv_len),
+      .seq_rq_read_valid   (recv_rq_read_valid),
+      .seq_rq_read_handle  (recv_rq_read_handle),
+      .rq_seq_read_wqe     (rq_recv_read_wqe),
+      .seq_rq_free_valid   (recv_rq_free_valid),
+      .seq_rq_free_handle  (recv_rq_free_handle),
+      .rq_dma_rd_req_valid (client_dma_rd_req_valid[DMA_RWQE]),
+      .rq_dma_rd_req_ready (client_dma_rd_req_ready[DMA_RWQE]),
+      .rq_dma_rd_req       (client_dma_rd_req[DMA_RWQE]),
+      .dma_rq_rd_data_valid(dma_client_rd_data_valid[DMA_RWQE]),
+      .dma_rq_rd_data      (dma_client_rd_data[DMA_RWQE]),
+      .rq_ctx_rwqe_valid   (pa_client_valid[PA_CL_RWQE]),
+      .rq_ctx_rwqe_ready   (pa_client_ready[PA_CL_RWQE]),
+      .rq_ctx_rwqe         (pa_client_op[PA_CL_RWQE])
   );
 
   // Placement into host memory
@@ -1025,10 +1081,6 @@ module gdr_engine
 
   // Clients without a unit or without one direction
   for (genvar client = 0; client < DMA_CLIENTS; client++) begin : g_dma_unused
-    if (client == DMA_RWQE) begin : g_none
-      assign client_dma_rd_req_valid[client] = 1'b0;
-      assign client_dma_rd_req[client] = '0;
-    end
     if (client == DMA_WQE || client == DMA_TXPAY || client == DMA_PTE ||
         client == DMA_RWQE || client == DMA_RDRSP) begin : g_no_write
       assign client_dma_wr_req_valid[client] = 1'b0;

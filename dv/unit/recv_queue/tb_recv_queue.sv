@@ -9,31 +9,34 @@ module tb_recv_queue;
   localparam int QPS = 8;
   localparam int CYCLES = 1_000_000;
 
-  logic                                              clk;
-  logic                                              rst_n;
-  longint                                            cycle;
+  logic                                                clk;
+  logic                                                rst_n;
+  longint                                              cycle;
 
-  logic                                              fetch_valid;
-  rq_fetch_t                                         fetch;
-  logic                                              fetch_room;
-  logic           [RQ_HANDLE_W-1:0]                  len_handle;
-  logic           [     MLEN_W-1:0]                  len;
-  logic                                              read_valid;
-  logic           [RQ_HANDLE_W-1:0]                  read_handle;
-  rq_wqe_t                                           read_wqe;
-  logic           [  RQ_PER_QP-1:0]                  free_valid;
-  logic           [  RQ_PER_QP-1:0][RQ_HANDLE_W-1:0] free_handle;
-  logic                                              rd_req_valid;
-  logic                                              rd_req_ready;
-  gdr_dma_req_t                                      rd_req;
-  logic                                              rd_data_valid;
-  gdr_dma_rdata_t                                    rd_data;
-  logic                                              rwqe_valid;
-  logic                                              rwqe_ready;
-  gdr_pa_op_t                                        rwqe;
+  logic                                                fetch_valid;
+  rq_fetch_t                                           fetch;
+  logic                                                fetch_room;
+  logic           [  RQ_HANDLE_W-1:0]                  len_handle;
+  logic           [       MLEN_W-1:0]                  len;
+  logic                                                read_valid;
+  logic           [  RQ_HANDLE_W-1:0]                  read_handle;
+  rq_wqe_t                                             read_wqe;
+  logic           [RQ_FREE_LANES-1:0]                  free_valid;
+  logic           [RQ_FREE_LANES-1:0][RQ_HANDLE_W-1:0] free_handle;
+  logic                                                rd_req_valid;
+  logic                                                rd_req_ready;
+  gdr_dma_req_t                                        rd_req;
+  logic                                                rd_data_valid;
+  gdr_dma_rdata_t                                      rd_data;
+  logic                                                done_valid;
+  logic           [        QPN_W-1:0]                  done_qpn;
+  logic           [    WQE_IDX_W-1:0]                  done_index;
+  logic                                                rwqe_valid;
+  logic                                                rwqe_ready;
+  gdr_pa_op_t                                          rwqe;
 
-  int                                                passed;
-  int                                                failed;
+  int                                                  passed;
+  int                                                  failed;
 
   tb_clock #(
       .NAME           ("tb_recv_queue"),
@@ -49,6 +52,9 @@ module tb_recv_queue;
       .seq_rq_fetch_valid  (fetch_valid),
       .seq_rq_fetch        (fetch),
       .rq_seq_fetch_room   (fetch_room),
+      .seq_rq_done_valid   (done_valid),
+      .seq_rq_done_qpn     (done_qpn),
+      .seq_rq_done_index   (done_index),
       .seq_rq_len_handle   (len_handle),
       .rq_seq_len          (len),
       .seq_rq_read_valid   (read_valid),
@@ -94,6 +100,13 @@ module tb_recv_queue;
   } expect_t;
 
   expect_t expected[$];
+  logic [QPN_W+WQE_IDX_W-1:0] done_expected[$];
+  int dones_sent;
+  bit full_seen;
+
+  always @(posedge clk) if (rst_n && u_dut.free_q == '0) full_seen = 1'b1;
+
+  int dones_returned;
   logic [ADDR_W-1:0] qp_base[QPS];
   int qp_log_size[QPS];
   logic [WQE_IDX_W-1:0] qp_next[QPS];
@@ -156,21 +169,30 @@ module tb_recv_queue;
       handle = rwqe.aux[RWQE_AUX_HANDLE_LSB+:RQ_HANDLE_W];
       err = rwqe.aux[RWQE_AUX_ERR];
       check(rwqe.kind == PA_RWQE, "return kind PA_RWQE");
-      check(expected.size() != 0, "return has a fetch");
-      if (expected.size() != 0) begin
-        want = expected.pop_front();
-        check(rwqe.qpn == want.qpn, "return QPN in fetch order");
-        check(rwqe.aux[RWQE_AUX_INDEX_LSB+:WQE_IDX_W] == want.index, "return index in order");
-        if (!err) begin
-          check(!held[handle], "handle not held twice");
-          held[handle] = 1'b1;
-          held_count++;
-          if (held_count > max_held) max_held = held_count;
-          read_queue.push_back(int'(handle));
-          read_expect.push_back(want);
+      if (rwqe.aux[RWQE_AUX_DONE]) begin
+        check(done_expected.size() != 0, "completed message was sent");
+        if (done_expected.size() != 0) begin
+          check({rwqe.qpn, rwqe.aux[RWQE_AUX_INDEX_LSB+:WQE_IDX_W]} == done_expected.pop_front(),
+                "completed messages in order");
         end
+        dones_returned++;
+      end else begin
+        check(expected.size() != 0, "return has a fetch");
+        if (expected.size() != 0) begin
+          want = expected.pop_front();
+          check(rwqe.qpn == want.qpn, "return QPN in fetch order");
+          check(rwqe.aux[RWQE_AUX_INDEX_LSB+:WQE_IDX_W] == want.index, "return index in order");
+          if (!err) begin
+            check(!held[handle], "handle not held twice");
+            held[handle] = 1'b1;
+            held_count++;
+            if (held_count > max_held) max_held = held_count;
+            read_queue.push_back(int'(handle));
+            read_expect.push_back(want);
+          end
+        end
+        returned++;
       end
-      returned++;
     end
   end
 
@@ -206,7 +228,7 @@ module tb_recv_queue;
       pending_expect <= want;
     end
     // Give back up to four handles a cycle, as a flush does
-    for (int k = 0; k < RQ_PER_QP; k++) begin
+    for (int k = 0; k < RQ_FREE_LANES; k++) begin
       if (free_queue.size() != 0 && free_due[0] <= cycle) begin
         int handle;
         handle = free_queue.pop_front();
@@ -216,6 +238,22 @@ module tb_recv_queue;
         held[handle] = 1'b0;
         held_count--;
       end
+    end
+  end
+
+  // Send completed messages now and then, as the bitmap stage does
+  always @(negedge clk) begin
+    done_valid <= 1'b0;
+    if (rst_n && fetch_room && $urandom_range(0, 9) == 0 && dones_sent < 2000) begin
+      logic [QPN_W-1:0] qpn;
+      logic [WQE_IDX_W-1:0] index;
+      qpn   = QPN_W'($urandom);
+      index = WQE_IDX_W'($urandom);
+      done_valid <= 1'b1;
+      done_qpn   <= qpn;
+      done_index <= index;
+      done_expected.push_back({qpn, index});
+      dones_sent++;
     end
   end
 
@@ -285,7 +323,7 @@ module tb_recv_queue;
     $display("tb_recv_queue: back-to-back fetches, ring wrap on every QP");
     run_fetches(FETCHES, 0);
     drain("back-to-back");
-    check(max_held == RQ_ENTRIES, "the buffer fills to 64 entries");
+    check(full_seen, "the buffer fills to 64 entries");
 
     $display("tb_recv_queue: sparse fetches with a slow pipeline A");
     fork
@@ -305,6 +343,7 @@ module tb_recv_queue;
     run_fetches(FETCHES / 4, 20);
     drain("errors");
     check(errors_given != 0, "some reads failed");
+    check(dones_sent == dones_returned && dones_sent != 0, "every completed message returned");
 
     $display("tb_recv_queue: %0d passed, %0d failed", passed, failed);
     $finish;

@@ -3,6 +3,7 @@
 module tb_rsp_seq;
   import gdr_pkg::*;
   import gdr_rsp_pkg::*;
+  import gdr_recv_pkg::*;
 
   localparam int QPS = 8;
   localparam int POOL_QPS = 272;
@@ -40,30 +41,42 @@ module tb_rsp_seq;
   always #5 clk = !clk;
 
   // DUT ports
-  logic                         exec_valid;
-  gdr_pa_exec_t                 exec;
-  gdr_rsp_t                     rsp_next;
-  logic                         exec_ready;
-  logic           [        7:0] regs_ack_count;
-  logic           [ TICK_W-1:0] regs_cnp_interval;
-  logic           [ TICK_W-1:0] regs_tick_count;
-  logic                         place_valid;
-  logic                         place_ready;
-  gdr_place_req_t               place;
-  logic                         ack_valid;
-  logic                         ack_ready;
-  gdr_ack_req_t                 ack;
-  logic                         arm_credit;
-  logic                         cpl_valid;
-  logic                         cpl_ready;
-  gdr_cpl_req_t                 cpl;
-  logic                         err_valid;
-  logic                         err_ready;
-  gdr_pb_op_t                   err;
-  logic           [N_COUNT-1:0] counts;
-  logic                         advance_valid;
-  logic                         advance_ready;
-  gdr_pa_op_t                   advance;
+  logic                                                exec_valid;
+  gdr_pa_exec_t                                        exec;
+  gdr_rsp_t                                            rsp_next;
+  logic                                                exec_ready;
+  logic           [              7:0]                  regs_ack_count;
+  logic           [       TICK_W-1:0]                  regs_cnp_interval;
+  logic           [       TICK_W-1:0]                  regs_tick_count;
+  logic                                                place_valid;
+  logic                                                place_ready;
+  gdr_place_req_t                                      place;
+  logic                                                ack_valid;
+  logic                                                ack_ready;
+  gdr_ack_req_t                                        ack;
+  logic                                                arm_credit;
+  logic                                                cpl_valid;
+  logic                                                cpl_ready;
+  gdr_cpl_req_t                                        cpl;
+  logic                                                err_valid;
+  logic                                                err_ready;
+  gdr_pb_op_t                                          err;
+  logic           [      N_COUNT-1:0]                  counts;
+  logic                                                advance_valid;
+  logic                                                advance_ready;
+  gdr_pa_op_t                                          advance;
+
+  // Receive queue: no WQE is ever loaded here, so only fetches and flushes show
+  logic                                                fetch_valid;
+  rq_fetch_t                                           fetch;
+  logic                                                done_valid;
+  logic           [        QPN_W-1:0]                  done_qpn;
+  logic           [    WQE_IDX_W-1:0]                  done_index;
+  logic           [  RQ_HANDLE_W-1:0]                  len_handle;
+  logic                                                read_valid;
+  logic           [  RQ_HANDLE_W-1:0]                  read_handle;
+  logic           [RQ_FREE_LANES-1:0]                  free_valid;
+  logic           [RQ_FREE_LANES-1:0][RQ_HANDLE_W-1:0] free_handle;
 
   gdr_rsp_seq #(
       .EXEC_SLACK (EXEC_DELAY),
@@ -102,7 +115,20 @@ module tb_rsp_seq;
       .rspseq_regs_drop_resource (counts[C_RESOURCE]),
       .rspseq_regs_drop_rnr      (counts[C_RNR]),
       .rspseq_regs_access_err    (counts[C_ACCESS]),
-      .rspseq_regs_qp_error      (counts[C_QP_ERROR])
+      .rspseq_regs_qp_error      (counts[C_QP_ERROR]),
+      .recv_rq_fetch_valid       (fetch_valid),
+      .recv_rq_fetch             (fetch),
+      .rq_recv_fetch_room        (1'b1),
+      .recv_rq_done_valid        (done_valid),
+      .recv_rq_done_qpn          (done_qpn),
+      .recv_rq_done_index        (done_index),
+      .recv_rq_len_handle        (len_handle),
+      .rq_recv_len               ('0),
+      .recv_rq_read_valid        (read_valid),
+      .recv_rq_read_handle       (read_handle),
+      .rq_recv_read_wqe          ('0),
+      .recv_rq_free_valid        (free_valid),
+      .recv_rq_free_handle       (free_handle)
   );
 
   // Bench state: contexts as the cache holds them, and the sender's view
@@ -116,6 +142,7 @@ module tb_rsp_seq;
   int                   model_free;
   int                   free_before;
   int                   advance_percent;
+  int seen_rq_fetch, seen_rq_flush;
   int seen_borrow, seen_release, seen_advance, seen_ahead_duplicate, seen_sack, seen_long_run;
   gdr_pa_op_t                    script        [         $];
   gdr_pa_op_t                    line_op       [EXEC_DELAY];
@@ -126,6 +153,8 @@ module tb_rsp_seq;
   gdr_ack_req_t                  exp_ack       [         $];
   gdr_ack_req_t                  exp_cnp       [         $];
   gdr_cpl_req_t                  exp_cpl       [         $];
+  gdr_cpl_req_t                  exp_flush     [         $];
+  rq_fetch_t                     exp_fetch     [         $];
   gdr_err_event_t                exp_err       [         $];
   logic                          exp_err_side  [         $];
 
@@ -596,6 +625,52 @@ module tb_rsp_seq;
     end
   endtask
 
+  // Model of the receive queue: fetch up to four WQEs past the consumer,
+  // complete every posted WQE as flushed once the QP is in error, and forget
+  // the fetched ones in RESET
+  task automatic model_rq(input gdr_pa_op_t op, input gdr_cfg_t cfg, input gdr_rsp_t rsp,
+                          inout gdr_rsp_t next);
+    int ahead;
+    int posted;
+    int count;
+    if ((next.error || cfg.state == QPS_ERROR) && cfg.state != QPS_RESET) begin
+      for (logic [15:0] index = rsp.rq_consumer; index != next.rq_producer; index++) begin
+        gdr_cpl_req_t c;
+        c = '0;
+        c.cqn = cfg.rq_cqn;
+        c.cqe.opcode = 8'hFF;
+        c.cqe.status = CQS_FLUSHED;
+        c.cqe.recv = 1;
+        c.cqe.qpn = 32'(op.qpn);
+        c.cqe.wqe_index = index;
+        exp_flush.push_back(c);
+        seen_rq_flush++;
+      end
+      next.rq_consumer = next.rq_producer;
+      next.rq_prefetch = next.rq_producer;
+      next.rq_loaded   = '0;
+    end else if (cfg.state == QPS_RESET) begin
+      next.rq_prefetch = rsp.rq_consumer;
+      next.rq_loaded   = '0;
+    end else if (cfg.state == QPS_READY) begin
+      ahead  = int'(16'(rsp.rq_prefetch - rsp.rq_consumer));
+      posted = int'(16'(next.rq_producer - rsp.rq_prefetch));
+      count  = (ahead >= 4) ? 0 : 4 - ahead;
+      if (posted < count) count = posted;
+      if (count > 0) begin
+        rq_fetch_t f;
+        f.qpn = op.qpn;
+        f.base = cfg.rq_base;
+        f.log_size = cfg.rq_log_size[3:0];
+        f.first = rsp.rq_prefetch;
+        f.count = 3'(count);
+        exp_fetch.push_back(f);
+        next.rq_prefetch = rsp.rq_prefetch + 16'(count);
+        seen_rq_fetch++;
+      end
+    end
+  endtask
+
   // Execute stage: the cache's delay line and forwarding
   task automatic drive_cycle();
     gdr_pa_op_t op;
@@ -655,6 +730,7 @@ module tb_rsp_seq;
     #1;
     if (exec_valid) begin
       model_exec(op, cfg_mem[q], rsp_mem[q], rsp_next, expect_next);
+      model_rq(op, cfg_mem[q], rsp_mem[q], expect_next);
       if (quiet && exp_ack.size() != 0 && exp_ack[0].now) begin
         expect_answer_q[0] = 1;
         seen_latency++;
@@ -751,10 +827,18 @@ module tb_rsp_seq;
           end
         end
       end
-      if (cpl_valid && cpl_ready) begin
+      if (cpl_valid && cpl_ready && cpl.cqe.status == CQS_FLUSHED) begin
+        if (exp_flush.size() == 0) check(0, "unexpected flushed receive completion");
+        else check(cpl == exp_flush.pop_front(), "flushed receive completion");
+      end else if (cpl_valid && cpl_ready) begin
         if (exp_cpl.size() == 0) check(0, "unexpected completion");
         else check(cpl == exp_cpl.pop_front(), "completion request");
       end
+      if (fetch_valid) begin
+        if (exp_fetch.size() == 0) check(0, "unexpected receive WQE fetch");
+        else check(fetch == exp_fetch.pop_front(), "receive WQE fetch");
+      end
+      check(!done_valid && free_valid == '0, "no receive WQE is loaded, freed or completed");
       if (err_valid && err_ready) begin
         if (exp_err.size() == 0) check(0, "unexpected error event");
         else begin
@@ -892,7 +976,8 @@ module tb_rsp_seq;
       step();
       if (script.size() == 0 && !exec_valid && flush_due.size() == 0 && exp_place.size() == 0 &&
           !advance_valid && advance_taken.size() == 0 && exp_ack.size() == 0 &&
-          exp_cnp.size() == 0 && exp_cpl.size() == 0 && exp_err.size() == 0)
+          exp_cnp.size() == 0 && exp_cpl.size() == 0 && exp_err.size() == 0 &&
+          exp_flush.size() == 0 && exp_fetch.size() == 0)
         idle++;
       else idle = 0;
       if (hold_credits && script.size() == 0) hold_credits = 0;
@@ -958,6 +1043,8 @@ module tb_rsp_seq;
     exp_ack = {};
     exp_cnp = {};
     exp_cpl = {};
+    exp_flush = {};
+    exp_fetch = {};
     exp_err = {};
     exp_err_side = {};
     credit_delay = {};
@@ -1048,7 +1135,7 @@ module tb_rsp_seq;
       end else if (pick < 88) begin
         simple_op(q, PA_ACK_FLUSH, AUX_W'(regs_tick_count + TICK_W'($urandom_range(20)) - 10));
       end else if (pick < 91) begin
-        simple_op(q, PA_RQ_DB, AUX_W'($urandom_range(65535)));
+        simple_op(q, PA_RQ_DB, AUX_W'(rsp_mem[q].rq_producer + 16'($urandom_range(40)) - 16'd8));
       end else if (pick < 94) begin
         packet(q, sender_psn[q], $urandom_range(1) ? OP_SEND_ONLY : OP_READ_REQ, 1, $urandom_range(1
                ));
@@ -1358,6 +1445,9 @@ module tb_rsp_seq;
     $display("tb_rsp_seq: commits %0d, arms %0d, completions %0d, CNPs %0d, back to back %0d",
              seen_commit, seen_arm, seen_cpl, seen_cnp, seen_back_to_back);
     $display("tb_rsp_seq: %0d answers timed from the execute stage", seen_latency);
+    check(seen_rq_fetch > 0 && seen_rq_flush > 0, "receive WQE fetches and flushes");
+    $display("tb_rsp_seq: receive WQE fetches %0d, flushed receive WQEs %0d", seen_rq_fetch,
+             seen_rq_flush);
 
     $display("tb_rsp_seq: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rsp_seq: failures");
