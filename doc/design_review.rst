@@ -94,9 +94,12 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        being fetched waits, message ends take pooled records, out-of-order
        READ and atomic requests are held, and any valid packet still
        dropped gets a selective NAK.
-     - Not yet covered: the receive WQE prefetch is not built. Needs a SEND
-       stream with loss and a back-to-back SEND test against the recovery
-       target.
+     - Partly, by ``recv_queue`` and ``recv_send``, unit benches. Four
+       WQEs are fetched at the doorbell and one more at each completed
+       SEND, so four back-to-back SENDs find their WQEs loaded. A fifth
+       that arrives before its WQE gets a selective NAK instead of waiting,
+       and is completed when sent again. Needs a two-engine SEND stream
+       with loss against the recovery target.
    * - DR-05
      - The error state lives in CFG, which only fills write, so a QP that
        pipeline B puts in error keeps placing packets in pipeline A, and

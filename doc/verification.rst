@@ -245,9 +245,29 @@ Test plan
        duplicates found in the bitmap, a bad-CRC TAIL left unmarked, SACK
        ranges past four runs, holes on both sides of the PSN wrap, 264 QPs
        with holes against 256 bitmaps, the READ length limit, random
-       traffic with backpressure and a reset in mid-traffic
+       traffic with backpressure and a reset in mid-traffic, and the
+       receive WQE fetches and flushed receive entries its operations call
+       for
      - Responder bitmap pool, SACK ranges, the corner cases of the
        sequence wrap and an exhausted responder pool
+     - Passes on the RTL
+   * - ``recv_queue`` (unit bench)
+     - The receive WQE buffer alone: 11,300 WQE reads from eight QPs whose
+       rings wrap, against a 400-cycle memory, returns in read order with
+       the buffered ``addr``, ``len`` and ``lkey`` read back, all 64 entries
+       taken, a slow pipeline A, read errors and completed messages
+       returned ahead of fetched WQEs
+     - Receive WQE prefetch, DR-04
+     - Passes on the RTL
+   * - ``recv_send`` (unit bench)
+     - The sequence tracker with the receive WQE buffer: a doorbell that
+       fetches four WQEs, back-to-back SENDs of 1 byte to 3 MTUs with and
+       without immediate placed at their WQE's buffer with its ``lkey``, a
+       fifth SEND refused with a selective NAK and completed when sent
+       again, an RNR NAK, a middle packet placed ahead of ``epsn``, an
+       overrun with its remote-invalid entry and flushed entries, a
+       doorbell flushed in error, and every buffer entry free at the end
+     - SEND at the responder, receive-queue flush
      - Passes on the RTL
    * - ``write_protection``
      - A bad rkey between two good WRITEs, a WRITE whose second packet
@@ -427,9 +447,12 @@ every entry and cell comes back. With a 400-cycle memory, 64 READs of 16 KB
 at 4 KB MTU deliver payload on 97% of the cycles in its last run
 (``make test`` at seed 1), against the 73% that 200 Gb/s needs.
 
-SEND has no top-level test yet. The ``rsp_seq`` unit bench covers the
-responder's side of the wrap with holes and of an exhausted pool. The
-reference model covers WRITE, WRITE with immediate, READ and atomics.
+SEND has no top-level test on this version yet. The ``recv_send`` unit
+bench checks the responder's SEND path against expected values it
+computes from the receive WQEs it posts, and the ``rsp_seq`` unit bench
+covers the responder's side of the wrap with holes and of an exhausted
+pool. The reference model covers WRITE, WRITE with immediate, READ and
+atomics.
 
 The READ and atomic tests fail on this version, because it refuses READ and
 atomic WQEs at the requester (*Geldrop-RDMA Interface Specification*, "Not

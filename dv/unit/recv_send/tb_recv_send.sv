@@ -1,0 +1,568 @@
+// SEND receive testbench: sequence tracker and receive WQE buffer
+
+module tb_recv_send;
+  import gdr_pkg::*;
+  import gdr_rsp_pkg::*;
+  import gdr_recv_pkg::*;
+
+  localparam int QPS = 4;
+  localparam int MEM_LATENCY = 60;
+  localparam int MTU = 1024;
+  localparam int CYCLES = 200_000;
+  localparam logic [ADDR_W-1:0] RQ_BASE = 64'h0000_0040_0000_0000;
+
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  tb_clock #(
+      .NAME           ("tb_recv_send"),
+      .WATCHDOG_CYCLES(CYCLES)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
+
+  // Sequence tracker ports
+  logic                                                exec_valid;
+  gdr_pa_exec_t                                        exec;
+  gdr_rsp_t                                            rsp_next;
+  logic                                                exec_ready;
+  logic                                                place_valid;
+  gdr_place_req_t                                      place;
+  logic                                                ack_valid;
+  gdr_ack_req_t                                        ack;
+  logic                                                cpl_valid;
+  gdr_cpl_req_t                                        cpl;
+  logic                                                advance_valid;
+  gdr_pa_op_t                                          advance;
+  logic                                                err_valid;
+  gdr_pb_op_t                                          err;
+  logic           [              7:0]                  counts;
+  logic                                                fetch_valid;
+  rq_fetch_t                                           fetch;
+  logic                                                fetch_room;
+  logic                                                done_valid;
+  logic           [        QPN_W-1:0]                  done_qpn;
+  logic           [    WQE_IDX_W-1:0]                  done_index;
+  logic           [  RQ_HANDLE_W-1:0]                  len_handle;
+  logic           [       MLEN_W-1:0]                  len;
+  logic                                                read_valid;
+  logic           [  RQ_HANDLE_W-1:0]                  read_handle;
+  rq_wqe_t                                             read_wqe;
+  logic           [RQ_FREE_LANES-1:0]                  free_valid;
+  logic           [RQ_FREE_LANES-1:0][RQ_HANDLE_W-1:0] free_handle;
+  logic                                                rd_req_valid;
+  logic                                                rd_req_ready;
+  gdr_dma_req_t                                        rd_req;
+  logic                                                rd_data_valid;
+  gdr_dma_rdata_t                                      rd_data;
+  logic                                                rwqe_valid;
+  logic                                                rwqe_ready;
+  gdr_pa_op_t                                          rwqe;
+
+  gdr_rsp_seq u_seq (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ctx_rspseq_exec_valid     (exec_valid),
+      .ctx_rspseq_exec           (exec),
+      .rspseq_ctx_rsp_next       (rsp_next),
+      .rspseq_ctx_exec_ready     (exec_ready),
+      .regs_ack_count            (8'd1),
+      .regs_cnp_interval         (32'd100),
+      .regs_tick_count           (32'(cycle)),
+      .rspseq_place_req_valid    (place_valid),
+      .rspseq_place_req_ready    (1'b1),
+      .rspseq_place_req          (place),
+      .rspseq_ackgen_req_valid   (ack_valid),
+      .rspseq_ackgen_req_ready   (1'b1),
+      .rspseq_ackgen_req         (ack),
+      .ackgen_rspseq_arm_credit  (1'b0),
+      .rspseq_cpl_req_valid      (cpl_valid),
+      .rspseq_cpl_req_ready      (1'b1),
+      .rspseq_cpl_req            (cpl),
+      .rspseq_ctx_advance_valid  (advance_valid),
+      .rspseq_ctx_advance_ready  (1'b1),
+      .rspseq_ctx_advance        (advance),
+      .rspseq_ctx_err_valid      (err_valid),
+      .rspseq_ctx_err_ready      (1'b1),
+      .rspseq_ctx_err            (err),
+      .rspseq_regs_drop_window   (counts[0]),
+      .rspseq_regs_duplicate     (counts[1]),
+      .rspseq_regs_drop_qp_state (counts[2]),
+      .rspseq_regs_drop_no_bitmap(counts[3]),
+      .rspseq_regs_drop_resource (counts[4]),
+      .rspseq_regs_drop_rnr      (counts[5]),
+      .rspseq_regs_access_err    (counts[6]),
+      .rspseq_regs_qp_error      (counts[7]),
+      .recv_rq_fetch_valid       (fetch_valid),
+      .recv_rq_fetch             (fetch),
+      .rq_recv_fetch_room        (fetch_room),
+      .recv_rq_done_valid        (done_valid),
+      .recv_rq_done_qpn          (done_qpn),
+      .recv_rq_done_index        (done_index),
+      .recv_rq_len_handle        (len_handle),
+      .rq_recv_len               (len),
+      .recv_rq_read_valid        (read_valid),
+      .recv_rq_read_handle       (read_handle),
+      .rq_recv_read_wqe          (read_wqe),
+      .recv_rq_free_valid        (free_valid),
+      .recv_rq_free_handle       (free_handle)
+  );
+
+  gdr_recv_queue u_rq (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_rq_fetch_valid  (fetch_valid),
+      .seq_rq_fetch        (fetch),
+      .rq_seq_fetch_room   (fetch_room),
+      .seq_rq_done_valid   (done_valid),
+      .seq_rq_done_qpn     (done_qpn),
+      .seq_rq_done_index   (done_index),
+      .seq_rq_len_handle   (len_handle),
+      .rq_seq_len          (len),
+      .seq_rq_read_valid   (read_valid),
+      .seq_rq_read_handle  (read_handle),
+      .rq_seq_read_wqe     (read_wqe),
+      .seq_rq_free_valid   (free_valid),
+      .seq_rq_free_handle  (free_handle),
+      .rq_dma_rd_req_valid (rd_req_valid),
+      .rq_dma_rd_req_ready (rd_req_ready),
+      .rq_dma_rd_req       (rd_req),
+      .dma_rq_rd_data_valid(rd_data_valid),
+      .dma_rq_rd_data      (rd_data),
+      .rq_ctx_rwqe_valid   (rwqe_valid),
+      .rq_ctx_rwqe_ready   (rwqe_ready),
+      .rq_ctx_rwqe         (rwqe)
+  );
+
+  int passed;
+  int failed;
+
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) $display("tb_recv_send: FAIL %s at cycle %0d", what, cycle);
+    end
+  endtask
+
+  // Receive WQEs in host memory: buffer, length and key derived from QP and index
+  int wqe_len[QPS][int];
+
+  function automatic logic [ADDR_W-1:0] wqe_slot(int q, int index);
+    return RQ_BASE + ADDR_W'(q) * 64'h10_0000 + ADDR_W'((index % 16) * 64);
+  endfunction
+
+  function automatic gdr_recv_wqe_t wqe_of(int q, int index);
+    gdr_recv_wqe_t wqe;
+    wqe = '0;
+    wqe.addr = 64'h0000_0100_0000_0003 + 64'(q) * 64'h1_0000_0000 + 64'(index) * 64'h10_0000;
+    wqe.len = wqe_len[q].exists(index) ? 32'(wqe_len[q][index]) : 32'd5000;
+    wqe.lkey = 32'h0000_0400 + 32'(16 * q + index);
+    wqe.index = 16'(index);
+    return wqe;
+  endfunction
+
+  // Host memory: WQE reads answered in order after a fixed latency
+  typedef struct {
+    longint            due;
+    logic [ADDR_W-1:0] addr;
+  } read_t;
+
+  read_t reads[$];
+  int    reads_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && rd_req_valid && rd_req_ready) begin
+      read_t read;
+      read.due  = cycle + MEM_LATENCY;
+      read.addr = rd_req.addr;
+      reads.push_back(read);
+      reads_seen++;
+    end
+  end
+
+  always @(negedge clk) begin
+    rd_data_valid <= 1'b0;
+    if (reads.size() != 0 && reads[0].due <= cycle) begin
+      read_t read;
+      int q;
+      int slot;
+      read = reads.pop_front();
+      q = int'((read.addr - RQ_BASE) >> 20);
+      slot = int'(read.addr[9:6]);
+      rd_data_valid <= 1'b1;
+      rd_data.data  <= DATA_W'(wqe_of(q, int'(rq_fetch_index[q][slot])));
+      rd_data.last  <= 1'b1;
+      rd_data.err   <= 1'b0;
+    end
+  end
+
+  // The ring slot of a read names its index; the bench remembers the latest
+  // index fetched for each slot, which is unique within four of the consumer
+  int rq_fetch_index[QPS][16];
+
+  always @(posedge clk) begin
+    if (rst_n && fetch_valid) begin
+      for (int k = 0; k < int'(fetch.count); k++) begin
+        int index;
+        index = int'(16'(fetch.first + 16'(k)));
+        rq_fetch_index[fetch.qpn][index%16] = index;
+      end
+    end
+  end
+
+  // Contexts as the cache holds them
+  gdr_cfg_t cfg_mem[QPS];
+  gdr_rsp_t rsp_mem[QPS];
+  gdr_pa_op_t script[$];
+  int psn_next[QPS];
+  int ssn_next[QPS];
+  int posted[QPS];
+
+  // Expected outputs
+  gdr_place_req_t exp_place[$];
+  gdr_cpl_req_t exp_cpl[$];
+  logic [7:0] exp_nak[$];
+  int places_seen;
+  int cpls_seen;
+
+  // Execute one operation a cycle, with the cache's write-back in place
+  always @(negedge clk) begin
+    exec_valid <= 1'b0;
+    rwqe_ready <= 1'b0;
+    if (rst_n && exec_ready) begin
+      gdr_pa_op_t op;
+      bit have;
+      have = 0;
+      if (advance_q.size() != 0) begin
+        op   = advance_q.pop_front();
+        have = 1;
+      end else if (rwqe_valid) begin
+        op = rwqe;
+        rwqe_ready <= 1'b1;
+        have = 1;
+      end else if (script.size() != 0) begin
+        op   = script.pop_front();
+        have = 1;
+      end
+      if (have) begin
+        exec_valid <= 1'b1;
+        exec.slot <= SLOT_W'(op.qpn);
+        exec.op <= op;
+        exec.cfg <= cfg_mem[op.qpn];
+        exec.rsp <= rsp_mem[op.qpn];
+      end
+    end
+  end
+
+  gdr_pa_op_t advance_q[$];
+
+
+  // Take the next state before the edge moves the units' own registers
+  always @(posedge clk) begin
+    if (rst_n && exec_valid) rsp_mem[exec.op.qpn] = rsp_next;
+  end
+
+  // Collect the outputs
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (advance_valid) advance_q.push_back(advance);
+      if (place_valid && place.kind == PL_PLACE) begin
+        gdr_place_req_t want;
+        places_seen++;
+        check(exp_place.size() != 0, "placement was expected");
+        if (exp_place.size() != 0) begin
+          want = exp_place.pop_front();
+          check(
+              place.qpn == want.qpn && place.vaddr == want.vaddr && place.key == want.key &&
+                    place.pay_len == want.pay_len && place.local_write == want.local_write,
+              $sformatf(
+              "placement of QP %0d at %h key %h len %0d, expected %h key %h len %0d",
+              place.qpn,
+              place.vaddr,
+              place.key,
+              place.pay_len,
+              want.vaddr,
+              want.key,
+              want.pay_len
+              ));
+        end
+      end
+      if (cpl_valid) begin
+        gdr_cpl_req_t want;
+        cpls_seen++;
+        check(exp_cpl.size() != 0, "completion was expected");
+        if (exp_cpl.size() != 0) begin
+          want = exp_cpl.pop_front();
+          check(cpl.cqn == want.cqn && cpl.cqe == want.cqe && cpl.fenced == want.fenced, $sformatf(
+                "completion of QP %0d index %0d status %0d len %0d, expected %0d %0d %0d",
+                cpl.cqe.qpn,
+                cpl.cqe.wqe_index,
+                cpl.cqe.status,
+                cpl.cqe.byte_len,
+                want.cqe.wqe_index,
+                want.cqe.status,
+                want.cqe.byte_len
+                ));
+        end
+      end
+      if (ack_valid && ack.syndrome != SYN_ACK && ack.opcode == OP_ACK) begin
+        check(exp_nak.size() != 0 && ack.syndrome == exp_nak[0], $sformatf(
+              "NAK syndrome %0d", ack.syndrome));
+        if (exp_nak.size() != 0) void'(exp_nak.pop_front());
+      end
+    end
+  end
+
+  // Stimulus
+  function automatic gdr_pa_op_t doorbell(int q, int count);
+    gdr_pa_op_t op;
+    posted[q] += count;
+    op = '0;
+    op.kind = PA_RQ_DB;
+    op.qpn = QPN_W'(q);
+    op.aux = AUX_W'(16'(posted[q]));
+    return op;
+  endfunction
+
+  function automatic gdr_pa_op_t send_packet(int q, int psn, logic [7:0] opcode, int ssn,
+                                             int offset, int length, logic [31:0] imm);
+    gdr_pa_op_t op;
+    op = '0;
+    op.kind = PA_RX;
+    op.qpn = QPN_W'(q);
+    op.rx.kind = RXE_FULL;
+    op.rx.pay_len = PLEN_W'(length);
+    op.rx.opcode = opcode;
+    op.rx.ack_req = gdr_op_is_last(opcode);
+    op.rx.qpn = QPN_W'(q);
+    op.rx.psn = PSN_W'(psn);
+    op.rx.ext.send.ssn = 32'(ssn);
+    op.rx.ext.send.offset = 32'(offset);
+    op.rx.ext.send.imm = imm;
+    op.rx.crc_ok = 1'b1;
+    op.rx.mac_ok = 1'b1;
+    return op;
+  endfunction
+
+  function automatic logic [7:0] send_opcode(int index, int count, bit imm);
+    if (count == 1) return imm ? OP_SEND_ONLY_IMM : OP_SEND_ONLY;
+    if (index == 0) return OP_SEND_FIRST;
+    if (index == count - 1) return imm ? OP_SEND_LAST_IMM : OP_SEND_LAST;
+    return OP_SEND_MIDDLE;
+  endfunction
+
+  // Expected placement of one packet, from the WQE the message uses
+  task automatic expect_place(int q, int ssn, int offset, int length);
+    gdr_place_req_t p;
+    gdr_recv_wqe_t  wqe;
+    wqe = wqe_of(q, ssn);
+    p = '0;
+    p.qpn = QPN_W'(q);
+    p.vaddr = wqe.addr + 64'(offset);
+    p.key = wqe.lkey;
+    p.pay_len = PLEN_W'(length);
+    p.local_write = 1'b1;
+    exp_place.push_back(p);
+  endtask
+
+  function automatic gdr_cpl_req_t recv_cpl(int q, int index, int status, int length, bit imm,
+                                            logic [31:0] imm_data);
+    gdr_cpl_req_t c;
+    c = '0;
+    c.cqn = cfg_mem[q].rq_cqn;
+    c.cqe.opcode = status == CQS_OK ? (imm ? WQE_SEND_IMM : WQE_SEND) : 8'hFF;
+    c.cqe.status = 8'(status);
+    c.cqe.recv = 1'b1;
+    c.cqe.imm_valid = status == CQS_OK && imm;
+    c.cqe.qpn = 32'(q);
+    c.cqe.wqe_index = 16'(index);
+    c.cqe.byte_len = status == CQS_OK ? 32'(length) : 32'd0;
+    c.cqe.imm = status == CQS_OK && imm ? imm_data : 32'd0;
+    c.fenced = status == CQS_OK;
+    return c;
+  endfunction
+
+  // A packet of four beats or more gives a HEAD and a TAIL
+  task automatic push_packet(gdr_pa_op_t op);
+    gdr_pa_op_t tail;
+    if (op.rx.pay_len < PLEN_W'(150)) begin
+      script.push_back(op);
+      return;
+    end
+    tail = op;
+    op.rx.kind = RXE_HEAD;
+    tail.rx.kind = RXE_TAIL;
+    script.push_back(op);
+    script.push_back(tail);
+  endtask
+
+  // A single-packet SEND refused for a WQE still being fetched; the PSN and
+  // sequence number stay for the copy the requester sends again
+  task automatic send_refused(int q, int length);
+    script.push_back(send_packet(q, psn_next[q], OP_SEND_ONLY, ssn_next[q], 0, length, 0));
+    exp_nak.push_back(SYN_NAK_SEL);
+  endtask
+
+  // A SEND message sent in order, split in MTU packets
+  task automatic send_message(int q, int length, bit imm, bit expect_ok = 1);
+    int count;
+    int ssn;
+    logic [31:0] imm_data;
+    count = (length + MTU - 1) / MTU;
+    if (count == 0) count = 1;
+    ssn = ssn_next[q]++;
+    imm_data = $urandom;
+    for (int i = 0; i < count; i++) begin
+      int part;
+      part = (i == count - 1) ? length - i * MTU : MTU;
+      push_packet(send_packet(
+                  q, psn_next[q]++, send_opcode(i, count, imm), ssn, i * MTU, part, imm_data));
+      if (expect_ok) expect_place(q, ssn, i * MTU, part);
+    end
+    if (expect_ok) exp_cpl.push_back(recv_cpl(q, ssn, CQS_OK, length, imm, imm_data));
+  endtask
+
+  task automatic run_until_quiet(string phase, int limit = 20000);
+    int quiet;
+    int waited;
+    quiet  = 0;
+    waited = 0;
+    while (quiet < 200 && waited < limit) begin
+      @(negedge clk);
+      waited++;
+      if (script.size() == 0 && !exec_valid && reads.size() == 0 && !rwqe_valid &&
+          advance_q.size() == 0)
+        quiet++;
+      else quiet = 0;
+    end
+    check(exp_place.size() == 0, $sformatf("%s: every placement seen", phase));
+    check(exp_cpl.size() == 0, $sformatf("%s: every completion seen", phase));
+    check(exp_nak.size() == 0, $sformatf("%s: every NAK seen", phase));
+    $display("tb_recv_send: %s done at cycle %0d, %0d placements, %0d completions", phase, cycle,
+             places_seen, cpls_seen);
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    exec_valid = 1'b0;
+    exec = '0;
+    rd_req_ready = 1'b1;
+    for (int q = 0; q < QPS; q++) begin
+      cfg_mem[q] = '0;
+      cfg_mem[q].state = QPS_READY;
+      cfg_mem[q].mtu = MTU_1K;
+      cfg_mem[q].rq_cqn = 8'(10 + q);
+      cfg_mem[q].rq_log_size = 8'd4;
+      cfg_mem[q].rq_base = RQ_BASE + ADDR_W'(q) * 64'h10_0000;
+      cfg_mem[q].pd = 16'(q);
+      rsp_mem[q] = '0;
+      rsp_mem[q].epsn = 24'(100 * q);
+      psn_next[q] = 100 * q;
+    end
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    $display("tb_recv_send: six receive WQEs, then back-to-back SENDs of 1 to 3 packets");
+    script.push_back(doorbell(0, 6));
+    run_until_quiet("prefetch");
+    check(reads_seen == 4, $sformatf("the doorbell fetched %0d WQEs, expected 4", reads_seen));
+    send_message(0, 1, 0);
+    send_message(0, 1024, 1);
+    send_message(0, 2500, 0);
+    send_message(0, 3072, 1);
+    send_refused(0, 77);
+    run_until_quiet("back-to-back");
+    check(reads_seen == 6, $sformatf("completions fetched the last two WQEs, %0d reads", reads_seen
+          ));
+
+    $display("tb_recv_send: the refused SEND sent again, and one more");
+    send_message(0, 77, 0);
+    send_message(0, 1025, 1);
+    run_until_quiet("sent again");
+    check(rsp_mem[0].rq_consumer == 16'd6 && rsp_mem[0].expected_ssn == 32'd6,
+          "six receive WQEs completed");
+
+    $display("tb_recv_send: a SEND with no posted WQE gets an RNR NAK");
+    script.push_back(send_packet(0, psn_next[0], OP_SEND_ONLY, ssn_next[0], 0, 40, 0));
+    exp_nak.push_back(SYN_NAK_RNR);
+    run_until_quiet("RNR");
+
+    $display("tb_recv_send: the same SEND once a WQE is posted");
+    script.push_back(doorbell(0, 1));
+    run_until_quiet("posted");
+    send_message(0, 40, 0);
+    run_until_quiet("after RNR");
+
+    $display("tb_recv_send: a middle packet ahead of ePSN is placed out of order");
+    script.push_back(doorbell(1, 2));
+    run_until_quiet("prefetch QP 1");
+    begin
+      int ssn;
+      ssn = ssn_next[1]++;
+      push_packet(send_packet(1, psn_next[1] + 1, OP_SEND_MIDDLE, ssn, 1024, 1024, 0));
+      expect_place(1, ssn, 1024, 1024);
+      run_until_quiet("ahead");
+      push_packet(send_packet(1, psn_next[1], OP_SEND_FIRST, ssn, 0, 1024, 0));
+      expect_place(1, ssn, 0, 1024);
+      script.push_back(send_packet(1, psn_next[1] + 2, OP_SEND_LAST, ssn, 2048, 10, 0));
+      expect_place(1, ssn, 2048, 10);
+      exp_cpl.push_back(recv_cpl(1, ssn, CQS_OK, 2058, 0, 0));
+      psn_next[1] += 3;
+      run_until_quiet("out of order");
+    end
+
+    $display("tb_recv_send: a SEND past its buffer fails and the queue is flushed");
+    wqe_len[2][0] = 100;
+    script.push_back(doorbell(2, 3));
+    run_until_quiet("prefetch QP 2");
+    push_packet(send_packet(2, psn_next[2], OP_SEND_ONLY, 0, 0, 200, 0));
+    exp_nak.push_back(SYN_NAK_INVALID);
+    exp_cpl.push_back(recv_cpl(2, 0, CQS_REMOTE_INVALID, 0, 0, 0));
+    exp_cpl.push_back(recv_cpl(2, 1, CQS_FLUSHED, 0, 0, 0));
+    exp_cpl.push_back(recv_cpl(2, 2, CQS_FLUSHED, 0, 0, 0));
+    run_until_quiet("overrun");
+
+    $display("tb_recv_send: a WQE posted after the error is flushed at its doorbell");
+    script.push_back(doorbell(2, 1));
+    exp_cpl.push_back(recv_cpl(2, 3, CQS_FLUSHED, 0, 0, 0));
+    run_until_quiet("doorbell in error");
+
+    $display("tb_recv_send: an error event flushes a QP with WQEs fetched and in flight");
+    script.push_back(doorbell(3, 9));
+    begin
+      gdr_pa_op_t op;
+      op = '0;
+      op.kind = PA_ERROR;
+      op.qpn = QPN_W'(3);
+      op.aux = AUX_W'(CQS_REMOTE_ACCESS);
+      script.push_back(op);
+    end
+    exp_nak.push_back(SYN_NAK_ACCESS);
+    for (int i = 0; i < 9; i++) exp_cpl.push_back(recv_cpl(3, i, CQS_FLUSHED, 0, 0, 0));
+    run_until_quiet("error flush");
+
+    $display("tb_recv_send: an error event flushes the loaded WQE that QP 1 still holds");
+    begin
+      gdr_pa_op_t op;
+      op = '0;
+      op.kind = PA_ERROR;
+      op.qpn = QPN_W'(1);
+      op.aux = AUX_W'(CQS_REMOTE_ACCESS);
+      script.push_back(op);
+    end
+    exp_nak.push_back(SYN_NAK_ACCESS);
+    exp_cpl.push_back(recv_cpl(1, 1, CQS_FLUSHED, 0, 0, 0));
+    run_until_quiet("loaded flush");
+    check(u_rq.free_q == '1, "every buffer entry free at the end");
+    $display("tb_recv_send: %0d WQE reads, %0d placements, %0d completions", reads_seen,
+             places_seen, cpls_seen);
+    $display("tb_recv_send: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
