@@ -348,6 +348,15 @@ module tb_recv_send;
     return op;
   endfunction
 
+  function automatic gdr_pa_op_t error_event(int q);
+    gdr_pa_op_t op;
+    op = '0;
+    op.kind = PA_ERROR;
+    op.qpn = QPN_W'(q);
+    op.aux = AUX_W'(CQS_REMOTE_ACCESS);
+    return op;
+  endfunction
+
   function automatic logic [7:0] send_opcode(int index, int count, bit imm);
     if (count == 1) return imm ? OP_SEND_ONLY_IMM : OP_SEND_ONLY;
     if (index == 0) return OP_SEND_FIRST;
@@ -534,27 +543,13 @@ module tb_recv_send;
 
     $display("tb_recv_send: an error event flushes a QP with WQEs fetched and in flight");
     script.push_back(doorbell(3, 9));
-    begin
-      gdr_pa_op_t op;
-      op = '0;
-      op.kind = PA_ERROR;
-      op.qpn = QPN_W'(3);
-      op.aux = AUX_W'(CQS_REMOTE_ACCESS);
-      script.push_back(op);
-    end
+    script.push_back(error_event(3));
     exp_nak.push_back(SYN_NAK_ACCESS);
     for (int i = 0; i < 9; i++) exp_cpl.push_back(recv_cpl(3, i, CQS_FLUSHED, 0, 0, 0));
     run_until_quiet("error flush");
 
     $display("tb_recv_send: an error event flushes the loaded WQE that QP 1 still holds");
-    begin
-      gdr_pa_op_t op;
-      op = '0;
-      op.kind = PA_ERROR;
-      op.qpn = QPN_W'(1);
-      op.aux = AUX_W'(CQS_REMOTE_ACCESS);
-      script.push_back(op);
-    end
+    script.push_back(error_event(1));
     exp_nak.push_back(SYN_NAK_ACCESS);
     exp_cpl.push_back(recv_cpl(1, 1, CQS_FLUSHED, 0, 0, 0));
     run_until_quiet("loaded flush");
