@@ -266,7 +266,10 @@ Test plan
        fifth SEND refused with a selective NAK and completed when sent
        again, an RNR NAK, a middle packet placed ahead of ``epsn``, an
        overrun with its remote-invalid entry and flushed entries, a
-       doorbell flushed in error, and every buffer entry free at the end
+       doorbell flushed in error, then 384 random SENDs on 16 QPs that
+       share the buffer, sent again from the PSN of every NAK, with every
+       packet placed exactly once, every completion in order and every
+       buffer entry free at the end
      - SEND at the responder, receive-queue flush
      - Passes on the RTL
    * - ``write_protection``

@@ -5,10 +5,12 @@ module tb_recv_send;
   import gdr_rsp_pkg::*;
   import gdr_recv_pkg::*;
 
-  localparam int QPS = 4;
+  localparam int QPS = 20;
+  localparam int FIRST_RANDOM_QP = 4;
+  localparam int MESSAGES = 24;
   localparam int MEM_LATENCY = 60;
   localparam int MTU = 1024;
-  localparam int CYCLES = 200_000;
+  localparam int CYCLES = 400_000;
   localparam logic [ADDR_W-1:0] RQ_BASE = 64'h0000_0040_0000_0000;
 
   logic   clk;
@@ -160,7 +162,7 @@ module tb_recv_send;
     wqe = '0;
     wqe.addr = 64'h0000_0100_0000_0003 + 64'(q) * 64'h1_0000_0000 + 64'(index) * 64'h10_0000;
     wqe.len = wqe_len[q].exists(index) ? 32'(wqe_len[q][index]) : 32'd5000;
-    wqe.lkey = 32'h0000_0400 + 32'(16 * q + index);
+    wqe.lkey = 32'h0040_0000 + 32'(q * 4096 + index);
     wqe.index = 16'(index);
     return wqe;
   endfunction
@@ -270,7 +272,9 @@ module tb_recv_send;
   always @(posedge clk) begin
     if (rst_n) begin
       if (advance_valid) advance_q.push_back(advance);
-      if (place_valid && place.kind == PL_PLACE) begin
+      if (place_valid && place.kind == PL_PLACE && random_mode) begin
+        random_place();
+      end else if (place_valid && place.kind == PL_PLACE) begin
         gdr_place_req_t want;
         places_seen++;
         check(exp_place.size() != 0, "placement was expected");
@@ -291,7 +295,9 @@ module tb_recv_send;
               ));
         end
       end
-      if (cpl_valid) begin
+      if (cpl_valid && random_mode) begin
+        random_cpl();
+      end else if (cpl_valid) begin
         gdr_cpl_req_t want;
         cpls_seen++;
         check(exp_cpl.size() != 0, "completion was expected");
@@ -309,13 +315,190 @@ module tb_recv_send;
                 ));
         end
       end
-      if (ack_valid && ack.syndrome != SYN_ACK && ack.opcode == OP_ACK) begin
+      if (ack_valid && random_mode) begin
+        random_ack();
+      end else if (ack_valid && ack.syndrome != SYN_ACK && ack.opcode == OP_ACK) begin
         check(exp_nak.size() != 0 && ack.syndrome == exp_nak[0], $sformatf(
               "NAK syndrome %0d", ack.syndrome));
         if (exp_nak.size() != 0) void'(exp_nak.pop_front());
       end
     end
   end
+
+  // Random traffic: a sender per QP that goes back on every NAK and after a
+  // quiet time, and a checker that every packet lands exactly once
+  bit random_mode;
+  int psn0[QPS];
+  int pkt_ssn[QPS][$];
+  int pkt_offset[QPS][$];
+  int pkt_len[QPS][$];
+  logic [7:0] pkt_opcode[QPS][$];
+  int pkt_placed[QPS][$];
+  int msg_len[QPS][$];
+  logic [31:0] msg_imm[QPS][$];
+  int send_ptr[QPS];
+  int acked[QPS];
+  int cpl_next[QPS];
+  longint hold_until[QPS];
+  longint last_move[QPS];
+  int random_naks;
+  int random_resends;
+
+  task automatic random_place();
+    int q;
+    int ssn;
+    int offset;
+    int k;
+    bit found;
+    q = int'((place.key - 32'h0040_0000) >> 12);
+    ssn = int'(place.key[11:0]);
+    found = 0;
+    if (q < FIRST_RANDOM_QP || ssn >= MESSAGES) begin
+      check(0, $sformatf("placement with key %h names no random message", place.key));
+      return;
+    end
+    offset = int'(place.vaddr - wqe_of(q, ssn).addr);
+    for (k = 0; k < pkt_ssn[q].size(); k++) begin
+      if (pkt_ssn[q][k] == ssn && pkt_offset[q][k] == offset) begin
+        found = 1;
+        break;
+      end
+    end
+    check(found && pkt_len[q][k] == int'(place.pay_len) && place.local_write, $sformatf(
+          "QP %0d placement of message %0d offset %0d length %0d", q, ssn, offset, place.pay_len));
+    if (found) pkt_placed[q][k]++;
+  endtask
+
+  task automatic random_cpl();
+    int q;
+    int m;
+    q = int'(cpl.cqe.qpn);
+    m = cpl_next[q];
+    check(q >= FIRST_RANDOM_QP && m < MESSAGES && cpl.cqe.status == CQS_OK, $sformatf(
+          "QP %0d completion status %0d", q, cpl.cqe.status));
+    if (q < FIRST_RANDOM_QP || m >= MESSAGES) return;
+    check(cpl == recv_cpl_ticket(q, m, cpl.ticket), $sformatf(
+          "QP %0d completion index %0d len %0d, expected message %0d of %0d bytes",
+          q,
+          cpl.cqe.wqe_index,
+          cpl.cqe.byte_len,
+          m,
+          msg_len[q][m]
+          ));
+    cpl_next[q]++;
+    last_move[q] = cycle;
+  endtask
+
+  function automatic gdr_cpl_req_t recv_cpl_ticket(int q, int m, logic [TICKET_W-1:0] ticket);
+    gdr_cpl_req_t c;
+    bit imm;
+    imm = pkt_opcode[q][last_packet(q, m)] inside {OP_SEND_LAST_IMM, OP_SEND_ONLY_IMM};
+    c = recv_cpl(q, m, CQS_OK, msg_len[q][m], imm, msg_imm[q][m]);
+    c.ticket = ticket;
+    return c;
+  endfunction
+
+  function automatic int last_packet(int q, int m);
+    for (int k = pkt_ssn[q].size() - 1; k >= 0; k--) if (pkt_ssn[q][k] == m) return k;
+    return 0;
+  endfunction
+
+  task automatic random_ack();
+    int q;
+    int k;
+    q = int'(ack.qpn);
+    if (q < FIRST_RANDOM_QP || ack.opcode != OP_ACK) return;
+    k = int'(24'(ack.cum_psn + 24'd1 - 24'(psn0[q])));
+    if (k > acked[q] && k <= pkt_ssn[q].size()) begin
+      acked[q] = k;
+      last_move[q] = cycle;
+    end
+    if (ack.syndrome != SYN_ACK) begin
+      random_naks++;
+      k = int'(24'(ack.nak_psn - 24'(psn0[q])));
+      if (k < send_ptr[q]) send_ptr[q] = k;
+      if (ack.syndrome == SYN_NAK_RNR) hold_until[q] = cycle + 150;
+    end
+  endtask
+
+  task automatic random_setup();
+    for (int q = FIRST_RANDOM_QP; q < QPS; q++) begin
+      psn0[q] = psn_next[q];
+      for (int m = 0; m < MESSAGES; m++) begin
+        int length;
+        int count;
+        bit imm;
+        length = $urandom_range(0, 3) == 0 ? $urandom_range(1, 100) : $urandom_range(1, 3500);
+        imm = $urandom_range(0, 1);
+        count = (length + MTU - 1) / MTU;
+        msg_len[q].push_back(length);
+        msg_imm[q].push_back($urandom);
+        for (int i = 0; i < count; i++) begin
+          pkt_ssn[q].push_back(m);
+          pkt_offset[q].push_back(i * MTU);
+          pkt_len[q].push_back(i == count - 1 ? length - i * MTU : MTU);
+          pkt_opcode[q].push_back(send_opcode(i, count, imm));
+          pkt_placed[q].push_back(0);
+        end
+      end
+    end
+  endtask
+
+  // Send one packet of a random QP, ring a doorbell now and then
+  task automatic random_step();
+    int q;
+    int k;
+    q = $urandom_range(FIRST_RANDOM_QP, QPS - 1);
+    if (posted[q] < MESSAGES && posted[q] - cpl_next[q] < 10 && $urandom_range(0, 19) == 0) begin
+      script.push_back(doorbell(q, 1 + $urandom_range(0, MESSAGES - 1 - posted[q]) % 3));
+    end
+    if (cycle - last_move[q] > 600 && acked[q] < pkt_ssn[q].size()) begin
+      send_ptr[q]  = acked[q];
+      last_move[q] = cycle;
+      random_resends++;
+    end
+    k = send_ptr[q];
+    if (k < pkt_ssn[q].size() && cycle >= hold_until[q] && script.size() < 6) begin
+      push_packet(send_packet(
+                  q,
+                  psn0[q] + k,
+                  pkt_opcode[q][k],
+                  pkt_ssn[q][k],
+                  pkt_offset[q][k],
+                  pkt_len[q][k],
+                  msg_imm[q][pkt_ssn[q][k]]
+                  ));
+      send_ptr[q]++;
+    end
+  endtask
+
+  task automatic random_traffic();
+    int waited;
+    bit done;
+    random_setup();
+    random_mode = 1;
+    waited = 0;
+    done = 0;
+    while (!done && waited < 300_000) begin
+      @(negedge clk);
+      waited++;
+      random_step();
+      done = 1;
+      for (int q = FIRST_RANDOM_QP; q < QPS; q++) done = done && (cpl_next[q] == MESSAGES);
+    end
+    repeat (200) @(negedge clk);
+    for (int q = FIRST_RANDOM_QP; q < QPS; q++) begin
+      check(cpl_next[q] == MESSAGES, $sformatf(
+            "QP %0d completed %0d of %0d messages", q, cpl_next[q], MESSAGES));
+      for (int k = 0; k < pkt_ssn[q].size(); k++) begin
+        check(pkt_placed[q][k] == 1, $sformatf(
+              "QP %0d packet %0d placed %0d times", q, k, pkt_placed[q][k]));
+      end
+    end
+    random_mode = 0;
+    $display("tb_recv_send: random traffic done at cycle %0d, %0d NAKs, %0d quiet resends", cycle,
+             random_naks, random_resends);
+  endtask
 
   // Stimulus
   function automatic gdr_pa_op_t doorbell(int q, int count);
@@ -553,6 +736,10 @@ module tb_recv_send;
     exp_nak.push_back(SYN_NAK_ACCESS);
     exp_cpl.push_back(recv_cpl(1, 1, CQS_FLUSHED, 0, 0, 0));
     run_until_quiet("loaded flush");
+    check(u_rq.free_q == '1, "every buffer entry free after the directed cases");
+
+    $display("tb_recv_send: random SENDs on %0d QPs that share the buffer", QPS - FIRST_RANDOM_QP);
+    random_traffic();
     check(u_rq.free_q == '1, "every buffer entry free at the end");
     $display("tb_recv_send: %0d WQE reads, %0d placements, %0d completions", reads_seen,
              places_seen, cpls_seen);
