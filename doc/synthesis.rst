@@ -72,6 +72,10 @@ Flow settings
      - Skips the generic ABC pass of ``synth``, which turns adders into
        slow ripple chains. The flow maps the logic with its own ABC speed
        script afterwards.
+   * - ``SYNTH_MEMORY_MAX_BITS = 16384``
+     - The flow refuses an inferred flop array over this size, and its
+       default of 4,096 bits stopped the whole-engine run at three flop
+       queues (see `Whole engine`_). Every larger array is a RAM macro.
    * - ``ADDER_MAP_FILE`` empty
      - No full adders are extracted into the platform's adder cells, so
        every adder keeps the Kogge-Stone carry tree of the generic mapping.
@@ -367,7 +371,7 @@ the units at both ends register it.
 Slow units
 ==========
 
-``gdr_ctx_cache`` and ``gdr_send_sched`` did not finish. Each was stopped
+``gdr_ctx_cache`` and ``gdr_send_sched`` did not finish at first. Each was stopped
 after 15 minutes in the ABC mapping step of Yosys, on a machine shared with
 other builds, so neither has figures yet. Most of their logic sits in four
 submodules, which were read and then run through the generic part of Yosys
@@ -433,9 +437,9 @@ The proposed changes keep the behaviour and the latencies of each unit:
   Move the per-slot bits that are only read at a known slot (``retx``,
   ``qpn_known``, ``holds``) into a ``gdr_ram_1r1w`` read a stage early.
 
-These two units are changed by their owners, so the RTL here is not
-restructured. You can run either alone with the same target when the
-machine is free.
+The context cache was changed differently, and now finishes synthesis (see
+`Context cache`_). ``gdr_send_sched`` is changed by its owner. You can run
+either unit alone with the same target when the machine is free.
 
 Whole engine
 ============
@@ -499,11 +503,9 @@ Each of the three worst groups is one registered address that drives
 every macro tile of a wide array with no buffer tree, because the netlist
 has no placement yet: the REQ bank of 1,024 by 1,024 bits is 128
 ``fakeregfile_128x64`` tiles, and the receive cell data 64 tiles. The
-fix is in the RAM wrapper, which should register the address and write
-enable once per row of tiles, so that each copy drives 16 tiles or fewer.
-The same run also times the ports inside the budget of half a period,
-unlike the unit runs, whose port paths fail. None of these paths has been
-fixed in this version.
+same run also times the ports inside the budget of half a period, unlike
+the unit runs, whose port paths fail. The RTL changes made for these
+groups are described in `Changes for the whole-engine paths`_.
 
 .. list-table:: Whole-engine netlist before placement
    :header-rows: 1
@@ -533,3 +535,160 @@ were not run alone.
 Placement, routing and hold timing (``make pnr``) were not run. The
 figures above come from a netlist without placement, wires or clock tree,
 so they show logic depth and port budgets, not the final slack.
+
+A second run of ``make synth SYN_TOP=gdr_engine``, on the RTL with the READ
+and atomic units, stopped in Yosys, because the flow refuses an inferred
+flop array over ``SYNTH_MEMORY_MAX_BITS``, which defaults to 4,096 bits.
+Three arrays were over it: the work queue of ``gdr_rate_limiter``
+(``work_q``, 16 entries of 535 bits), the work queue of ``gdr_rsp_sack``
+(2 entries of 2,080 bits) and the owner table of ``gdr_rsp_track``
+(``owner_q``, 256 entries of 16 bits). The limit is now 16,384 bits, and
+the run was started again with it. It had not finished when this page was
+written, so none of its figures are here. On a chip the 16 by 535 queue
+would be a register-file macro or hold a narrower entry, so it is a
+finding for its owner and not a setting to keep.
+
+Changes for the whole-engine paths
+==================================
+
+The RTL was changed for every group of the whole-engine run. Neither the
+clock nor the constraints were touched, and no unit latency changed, so the
+latency derivation of *Geldrop-RDMA Architecture* holds as it is.
+
+RAM write staging
+-----------------
+
+The three groups that end at macro pins had one cause in ``gdr_ram_1r1w``.
+A write went to the tiles in the cycle it arrived unless the write buffer
+had to drain, and whether it drained depended on a compare with the read
+address of the same cycle. The select of that choice, and the address and
+data behind it, drove the write pins of every tile. In the REQ bank the
+read address (``s2_slot``) thus reached 128 tiles, in the receive cell data
+the link read of the cell walk reached 64 tiles, and in the timer wheel the
+entry read of the list walk reached its own tiles.
+
+On the fakeregfile tiles every whole-word write is now held in a register
+for one cycle and written from there. The register's address and enable
+are kept once per row of tiles and loaded only for the row that the write
+selects, so each copy drives the 16 tiles of one row at most, and Yosys
+cannot merge the copies. The write pins see flops only. A read of the held
+address skips the macro and takes the held word, so a tile never reads and
+writes one address in one cycle. The read latency stays one cycle. The one
+array with byte strobes, the fill requests of ``gdr_ctx_dma`` (16 words in
+one row of 16 tiles), keeps the write buffer, because a partial word cannot
+be served from the register alone.
+
+The read address still goes to the read pins of every tile without a
+register, because a register there would add a cycle to every read. In the
+REQ bank each low bit of ``s2_slot`` therefore still drives 128 read
+address pins, a fanout that placement must buffer. The unit bench
+``ram_macro`` covers the staged writes on a RAM of three rows
+(``make test TESTS=ram_macro``).
+
+Counter events
+--------------
+
+The hit and miss flags of pipeline B reached the counter accumulators of
+``gdr_regs_counters`` in the cycle they were decided. ``gdr_regs`` now
+registers every counter event before the counter array. A register read
+therefore returns the events raised up to the cycle before its address is
+accepted.
+
+Context cache
+-------------
+
+Two submodules of ``gdr_ctx_cache`` were rewritten so that the unit
+synthesizes, each without a change of behaviour:
+
+* ``gdr_ctx_pending`` finds the lowest and highest free pool entries by
+  isolating the lowest set bit of the free map and of its reverse
+  (``x & (~x + 1)``), which maps to a prefix tree, instead of two 256-deep
+  priority chains. The next link of a list is read once, for the list that
+  is popped, instead of once for each of the 16 lists.
+* ``gdr_ctx_victim`` reads the LRU order of the set of each touch port
+  once, applies the touches in port order (pipeline A, pipeline B, then the
+  victim decision) and writes the touched sets only. Before, every one of
+  the 256 sets compared itself with the three ports and applied up to three
+  updates in series.
+
+Each rewrite was proven equal to the RTL before it with Yosys
+(``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct -seq 2`` on
+both versions after ``proc`` and ``flatten``): all 13,842 equivalence
+points of ``gdr_ctx_pending`` and all 4,685 of ``gdr_ctx_victim`` were
+proven. The unit bench ``ctx_cache`` passes on the result. The generic
+size below was measured like the table of `Slow units`_ (``synth -flatten
+-noabc`` after ``read_slang -DGDR_ASAP7_MACROS``, macros as black boxes).
+
+.. list-table:: Generic size before and after the rewrite
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Submodule
+     - Cells
+     - Multiplexers
+     - Flops
+   * - ``gdr_ctx_pending``
+     - 71,680 to 40,410
+     - 53,240 to 17,959
+     - 9,569 to 9,539
+   * - ``gdr_ctx_victim``
+     - 47,824 to 35,101
+     - 18,856 to 16,278
+     - 4,298 to 4,305
+
+``make synth SYN_TOP=gdr_ctx_cache`` was run with the ``gdr_ctx_pending``
+rewrite and the RAM write staging in place, before the ``gdr_ctx_victim``
+rewrite. Yosys now finished, in 42 minutes on the shared machine, 17 of
+them in ABC, with a peak of 1.4 GB. The timing step that followed took
+over 40 minutes, most of it in the searches for the worst path of each
+kind. The victim rewrite has not been through this target yet.
+
+.. list-table:: ``make synth SYN_TOP=gdr_ctx_cache``, slow corner
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Figure
+     - Value
+   * - Standard cells, cell area
+     - 341,081, 44,702.8 um²
+   * - Macros, macro area
+     - 500, 136,702.7 um²
+   * - Worst setup slack
+     - −2,634.5 ps, ``u_pipe_a.s2_slot[2]`` to the output
+       ``ctx_regs_writeback``
+   * - Total negative slack
+     - −7,090,618.5 ps
+   * - Register to register
+     - −1,850.6 ps, ``u_pipe_a.s2_slot[2]`` to ``u_miss.wr_qpn[183]``
+   * - Input to register
+     - −209.6 ps, ``pa_client_op[2794]`` to the read enable of a tile of
+       ``u_pipe_a.u_tags``
+   * - Register to output
+     - −2,634.5 ps, ``u_pipe_a.s2_slot[2]`` to ``ctx_regs_writeback``
+   * - Input to output
+     - −824.1 ps, ``pa_client_op[2794]`` to ``pa_client_ready[4]``
+
+What stays open
+---------------
+
+* The worst paths of ``gdr_ctx_cache`` start at the stage-2 slot of a
+  pipeline and run through the decision stage of ``gdr_ctx_victim``. That
+  stage compares the slot of each of the four ways with the ten pipeline
+  pins and the 16 miss-entry pins, picks the way, and writes the miss entry,
+  the tags and the result flags in the same cycle, about 3.6 ns of logic.
+  The same logic feeds the evict and write-back flags that ``gdr_regs``
+  counts. Registering the counter events moved the end of that path into a
+  flop of ``gdr_regs`` but did not shorten it, so the counter group of the
+  whole-engine run is expected to stay at about −1.7 ns until the pin
+  compare moves a stage earlier, against the pipelines' stage-1 slots.
+* The read address of ``gdr_ram_1r1w`` still drives the read pins of every
+  tile, and the compare with the staged write now sits in front of the read
+  enables. In the unit run this is the input-to-register path to
+  ``u_pipe_a.u_tags`` (−209.6 ps inside a port budget of half a period).
+* The staged writes and the counter register have not been through a
+  whole-engine run. The run on main that was in progress does not contain
+  them, and no figure on this page comes from a whole-engine netlist with
+  them.
+* The other units named in the whole-engine groups (``gdr_pkt_buffer``,
+  ``gdr_timer_wheel``, ``gdr_regs``) were not synthesized alone, because
+  the context cache run took the time.
