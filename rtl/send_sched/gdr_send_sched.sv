@@ -4,6 +4,7 @@ module gdr_send_sched
   import gdr_pkg::*;
   import gdr_sched_pkg::*;
   import gdr_rate_pkg::*;
+  import gdr_read_req_pkg::*;
 #(
     parameter int ISSUE_TO_EXEC = 8
 ) (
@@ -19,6 +20,17 @@ module gdr_send_sched
     output logic              sched_timer_alloc_valid,
     output logic [ QPN_W-1:0] sched_timer_alloc_qpn,
     output logic [TICK_W-1:0] sched_timer_alloc_deadline,
+
+    // Outstanding-request table
+    input  logic                     rdreq_sched_alloc_valid,
+    input  logic        [RTAG_W-1:0] rdreq_sched_alloc_tag,
+    output logic                     sched_rdreq_alloc_valid,
+    output ort_alloc_t               sched_rdreq_alloc,
+    output logic                     sched_rdreq_target_valid,
+    output ort_target_t              sched_rdreq_target,
+    input  logic                     rdreq_sched_range_valid,
+    output logic                     rdreq_sched_range_ready,
+    input  ort_range_t               rdreq_sched_range,
 
     // Rate limiter
     output logic                         sched_rate_grant_rd_en,
@@ -129,7 +141,8 @@ module gdr_send_sched
   typedef enum logic [1:0] {
     SRC_CONFIRM = 2'd0,
     SRC_DOORBELL = 2'd1,
-    SRC_TURN = 2'd2
+    SRC_TURN = 2'd2,
+    SRC_REREQ = 2'd3
   } op_source_e;
 
   typedef enum logic [1:0] {
@@ -139,130 +152,140 @@ module gdr_send_sched
   } err_source_e;
 
   // Execute stage
-  logic                             exec_job_valid;
-  exec_job_t                        exec_job;
-  logic                             exec_ev_valid;
-  sq_ev_t                           exec_ev;
-  logic                             exec_direct_valid;
-  logic           [     SLOT_W-1:0] exec_direct_slot;
-  turn_t                            exec_direct_turn;
-  logic                             exec_retx_done_valid;
-  logic           [     SLOT_W-1:0] exec_retx_done_slot;
-  logic                             exec_err_valid;
-  logic                             exec_fence_valid;
-  logic                             exec_timer_wait_valid;
-  logic           [     SLOT_W-1:0] exec_fence_slot;
-  gdr_err_event_t                   exec_err;
-  logic                             table_exec_full;
-  logic                             front_new_full;
-  logic                             exec_err_full;
+  logic                              exec_job_valid;
+  exec_job_t                         exec_job;
+  logic                              exec_ev_valid;
+  sq_ev_t                            exec_ev;
+  logic                              exec_direct_valid;
+  logic            [     SLOT_W-1:0] exec_direct_slot;
+  turn_t                             exec_direct_turn;
+  logic                              exec_retx_done_valid;
+  logic            [     SLOT_W-1:0] exec_retx_done_slot;
+  logic                              exec_err_valid;
+  logic                              exec_fence_valid;
+  logic                              exec_timer_wait_valid;
+  logic                              exec_atomic_wait_valid;
+  logic                              exec_rd_wait_valid;
+  logic                              exec_rereq_valid;
+  logic                              exec_rereq_seen;
+  reread_job_t                       exec_rereq;
+  logic                              rereq_op_valid;
+  logic                              rereq_op_ready;
+  gdr_pb_op_t                        rereq_op;
+  logic                              reread_valid;
+  reread_job_t                       reread;
+  logic            [     SLOT_W-1:0] exec_fence_slot;
+  gdr_err_event_t                    exec_err;
+  logic                              table_exec_full;
+  logic                              front_new_full;
+  logic                              exec_err_full;
 
   // Table and buffer
-  logic                             fetch_land_valid;
-  logic                             fetch_land_ready;
-  sq_ev_t                           fetch_land;
-  logic                             ready_flush_valid;
-  logic                             ready_flush_ready;
-  sq_ev_t                           ready_flush;
-  logic                             table_fetch_valid;
-  logic                             fetch_table_space;
-  fetch_t                           table_fetch;
-  logic           [     HELD_W-1:0] buf_table_avail;
-  logic           [     HELD_W-1:0] table_buf_reserve;
-  logic           [WQE_ENTRIES-1:0] table_buf_free_mask;
-  logic           [            4:0] table_buf_free_count;
-  logic                             table_buf_summary_en;
-  logic           [    ENTRY_W-1:0] table_buf_summary_entry;
-  wqe_summary_t                     buf_table_summary;
-  logic                             table_ready_valid;
-  logic           [     SLOT_W-1:0] table_ready_slot;
-  logic                             table_ready_holds;
-  logic                             table_ready_head_valid;
-  head_t                            table_ready_head;
-  logic                             table_ready_done_valid;
-  logic           [     SLOT_W-1:0] table_ready_done_slot;
-  logic                             table_ready_poke_valid;
-  logic           [     SLOT_W-1:0] table_ready_poke_slot;
+  logic                              fetch_land_valid;
+  logic                              fetch_land_ready;
+  sq_ev_t                            fetch_land;
+  logic                              ready_flush_valid;
+  logic                              ready_flush_ready;
+  sq_ev_t                            ready_flush;
+  logic                              table_fetch_valid;
+  logic                              fetch_table_space;
+  fetch_t                            table_fetch;
+  logic            [     HELD_W-1:0] buf_table_avail;
+  logic            [     HELD_W-1:0] table_buf_reserve;
+  logic            [WQE_ENTRIES-1:0] table_buf_free_mask;
+  logic            [            4:0] table_buf_free_count;
+  logic                              table_buf_summary_en;
+  logic            [    ENTRY_W-1:0] table_buf_summary_entry;
+  wqe_summary_t                      buf_table_summary;
+  logic                              table_ready_valid;
+  logic            [     SLOT_W-1:0] table_ready_slot;
+  logic                              table_ready_holds;
+  logic                              table_ready_head_valid;
+  head_t                             table_ready_head;
+  logic                              table_ready_done_valid;
+  logic            [     SLOT_W-1:0] table_ready_done_slot;
+  logic                              table_ready_poke_valid;
+  logic            [     SLOT_W-1:0] table_ready_poke_slot;
 
   // Doorbell intake
-  logic                             buf_intake_alloc_valid;
-  logic           [    ENTRY_W-1:0] buf_intake_alloc_entry;
-  logic                             intake_buf_alloc;
-  logic                             buf_intake_wr_ready;
-  logic                             intake_buf_wr_valid;
-  logic           [    ENTRY_W-1:0] intake_buf_wr_entry;
-  gdr_send_wqe_t                    intake_buf_wr_wqe;
-  logic                             intake_valid;
-  gdr_sq_db_t                       intake_db;
-  logic                             intake_has_entry;
-  logic           [    ENTRY_W-1:0] intake_entry;
-  logic                             intake_write_pending;
-  logic                             intake_take;
-  logic                             intake_op_done;
-  logic                             intake_alloc_now;
-  sq_db_aux_t                       intake_aux;
+  logic                              buf_intake_alloc_valid;
+  logic            [    ENTRY_W-1:0] buf_intake_alloc_entry;
+  logic                              intake_buf_alloc;
+  logic                              buf_intake_wr_ready;
+  logic                              intake_buf_wr_valid;
+  logic            [    ENTRY_W-1:0] intake_buf_wr_entry;
+  gdr_send_wqe_t                     intake_buf_wr_wqe;
+  logic                              intake_valid;
+  gdr_sq_db_t                        intake_db;
+  logic                              intake_has_entry;
+  logic            [    ENTRY_W-1:0] intake_entry;
+  logic                              intake_write_pending;
+  logic                              intake_take;
+  logic                              intake_op_done;
+  logic                              intake_alloc_now;
+  sq_db_aux_t                        intake_aux;
 
   // Fetch and transmit
-  logic                             retx_sched_job_ready_raw;
-  logic                             evict_ready_raw;
-  logic           [    ENTRY_W-1:0] buf_fetch_alloc_entry;
-  logic                             fetch_buf_wr_valid;
-  gdr_send_wqe_t                    fetch_buf_wr_wqe;
-  logic                             fetch_tx_job_valid;
-  logic                             fetch_tx_job_ready;
-  job_wqe_t                         fetch_tx_job;
-  logic                             fetch_err_valid;
-  logic                             fetch_err_ready;
-  gdr_err_event_t                   fetch_err;
-  logic                             buf_tx_job_valid;
-  job_wqe_t                         buf_tx_job;
+  logic                              retx_sched_job_ready_raw;
+  logic                              evict_ready_raw;
+  logic            [    ENTRY_W-1:0] buf_fetch_alloc_entry;
+  logic                              fetch_buf_wr_valid;
+  gdr_send_wqe_t                     fetch_buf_wr_wqe;
+  logic                              fetch_tx_job_valid;
+  logic                              fetch_tx_job_ready;
+  job_wqe_t                          fetch_tx_job;
+  logic                              fetch_err_valid;
+  logic                              fetch_err_ready;
+  gdr_err_event_t                    fetch_err;
+  logic                              buf_tx_job_valid;
+  job_wqe_t                          buf_tx_job;
 
-  logic                             front_fill_fast_valid;
-  logic                             fill_front_fast_ready;
-  gdr_tx_desc_t                     front_fill_fast_desc;
-  logic           [          255:0] front_fill_fast_payload;
-  logic                             fill_front_rec_space;
-  logic                             fill_front_empty;
-  logic           [   TX_REC_W-1:0] fill_front_rec_index;
-  logic                             front_fill_rec_valid;
-  tx_rec_t                          front_fill_rec;
-  logic                             fill_front_inline_space;
-  logic                             front_fill_inline_valid;
-  tx_inline_t                       front_fill_inline;
-  logic           [           12:0] fill_front_cells_avail;
-  logic           [            6:0] front_fill_reserve;
-  logic                             front_fill_piece_err_valid;
-  logic           [   TX_REC_W-1:0] front_fill_piece_err_index;
-  logic                             fill_front_piece_space;
-  logic                             front_fill_piece_valid;
-  tx_piece_t                        front_fill_piece;
-  logic                             fill_confirm_valid;
-  logic                             fill_confirm_ready;
-  turn_t                            fill_confirm;
-  logic                             fill_err_valid;
-  logic                             fill_err_ready;
-  gdr_err_event_t                   fill_err;
+  logic                              front_fill_fast_valid;
+  logic                              fill_front_fast_ready;
+  gdr_tx_desc_t                      front_fill_fast_desc;
+  logic            [          255:0] front_fill_fast_payload;
+  logic                              fill_front_rec_space;
+  logic                              fill_front_empty;
+  logic            [   TX_REC_W-1:0] fill_front_rec_index;
+  logic                              front_fill_rec_valid;
+  tx_rec_t                           front_fill_rec;
+  logic                              fill_front_inline_space;
+  logic                              front_fill_inline_valid;
+  tx_inline_t                        front_fill_inline;
+  logic            [           12:0] fill_front_cells_avail;
+  logic            [            6:0] front_fill_reserve;
+  logic                              front_fill_piece_err_valid;
+  logic            [   TX_REC_W-1:0] front_fill_piece_err_index;
+  logic                              fill_front_piece_space;
+  logic                              front_fill_piece_valid;
+  tx_piece_t                         front_fill_piece;
+  logic                              fill_confirm_valid;
+  logic                              fill_confirm_ready;
+  turn_t                             fill_confirm;
+  logic                              fill_err_valid;
+  logic                              fill_err_ready;
+  gdr_err_event_t                    fill_err;
 
   // Turns and operations
-  logic                             ready_turn_valid;
-  logic                             ready_turn_ready;
-  turn_t                            ready_turn;
-  gdr_rate_grant_t                  ready_turn_grant;
-  logic                             op_locked;
-  op_source_e                       op_locked_source;
-  op_source_e                       op_source;
-  logic                             op_doorbell_valid;
-  turn_t                            op_doorbell;
-  turn_t                            op_selected;
+  logic                              ready_turn_valid;
+  logic                              ready_turn_ready;
+  turn_t                             ready_turn;
+  gdr_rate_grant_t                   ready_turn_grant;
+  logic                              op_locked;
+  op_source_e                        op_locked_source;
+  op_source_e                        op_source;
+  logic                              op_doorbell_valid;
+  turn_t                             op_doorbell;
+  turn_t                             op_selected;
 
   // Errors
-  logic                             exec_err_q_valid;
-  logic                             exec_err_q_ready;
-  gdr_err_event_t                   exec_err_q;
-  logic           [            4:0] exec_err_count;
-  logic                             err_locked;
-  err_source_e                      err_locked_source;
-  err_source_e                      err_source;
+  logic                              exec_err_q_valid;
+  logic                              exec_err_q_ready;
+  gdr_err_event_t                    exec_err_q;
+  logic            [            4:0] exec_err_count;
+  logic                              err_locked;
+  err_source_e                       err_locked_source;
+  err_source_e                       err_source;
 
   // Execute stage
   gdr_sched_exec u_exec (
@@ -277,6 +300,10 @@ module gdr_send_sched
       .sched_timer_alloc_valid   (sched_timer_alloc_valid),
       .sched_timer_alloc_qpn     (sched_timer_alloc_qpn),
       .sched_timer_alloc_deadline(sched_timer_alloc_deadline),
+      .rdreq_sched_alloc_valid   (rdreq_sched_alloc_valid),
+      .rdreq_sched_alloc_tag     (rdreq_sched_alloc_tag),
+      .sched_rdreq_alloc_valid   (sched_rdreq_alloc_valid),
+      .sched_rdreq_alloc         (sched_rdreq_alloc),
       .exec_job_valid            (exec_job_valid),
       .exec_job                  (exec_job),
       .exec_ev_valid             (exec_ev_valid),
@@ -286,8 +313,13 @@ module gdr_send_sched
       .exec_direct_turn          (exec_direct_turn),
       .exec_retx_done_valid      (exec_retx_done_valid),
       .exec_retx_done_slot       (exec_retx_done_slot),
+      .exec_rereq_valid          (exec_rereq_valid),
+      .exec_rereq_seen           (exec_rereq_seen),
+      .exec_rereq                (exec_rereq),
       .exec_fence_valid          (exec_fence_valid),
       .exec_timer_wait_valid     (exec_timer_wait_valid),
+      .exec_atomic_wait_valid    (exec_atomic_wait_valid),
+      .exec_rd_wait_valid        (exec_rd_wait_valid),
       .exec_fence_slot           (exec_fence_slot),
       .exec_err_valid            (exec_err_valid),
       .exec_err                  (exec_err)
@@ -418,9 +450,9 @@ module gdr_send_sched
       .fetch_land_valid           (fetch_land_valid),
       .fetch_land_ready           (fetch_land_ready),
       .fetch_land                 (fetch_land),
-      .retx_sched_job_valid       (retx_sched_job_valid && init_done),
+      .retx_sched_job_valid       (reread_valid),
       .retx_sched_job_ready       (retx_sched_job_ready_raw),
-      .retx_sched_job             (retx_sched_job),
+      .retx_sched_job             (reread),
       .fetch_tx_job_valid         (fetch_tx_job_valid),
       .fetch_tx_job_ready         (fetch_tx_job_ready),
       .fetch_tx_job               (fetch_tx_job),
@@ -437,7 +469,27 @@ module gdr_send_sched
       .fetch_err                  (fetch_err)
   );
 
-  assign retx_sched_job_ready = retx_sched_job_ready_raw && init_done;
+  // Missing READ and atomic ranges, beside the retransmission jobs
+  gdr_sched_rereq u_rereq (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done              (init_done),
+      .rdreq_sched_range_valid(rdreq_sched_range_valid),
+      .rdreq_sched_range_ready(rdreq_sched_range_ready),
+      .rdreq_sched_range      (rdreq_sched_range),
+      .rereq_op_valid         (rereq_op_valid),
+      .rereq_op_ready         (rereq_op_ready),
+      .rereq_op               (rereq_op),
+      .exec_rereq_valid       (exec_rereq_valid),
+      .exec_rereq_seen        (exec_rereq_seen),
+      .exec_rereq             (exec_rereq),
+      .retx_sched_job_valid   (retx_sched_job_valid),
+      .retx_sched_job_ready   (retx_sched_job_ready),
+      .retx_sched_job         (retx_sched_job),
+      .reread_valid           (reread_valid),
+      .reread_ready           (retx_sched_job_ready_raw),
+      .reread                 (reread)
+  );
 
   // Ready set
   gdr_sched_ready u_ready (
@@ -463,8 +515,11 @@ module gdr_send_sched
       .exec_retx_done_slot      (exec_retx_done_slot),
       .exec_fence_valid         (exec_fence_valid),
       .exec_timer_wait_valid    (exec_timer_wait_valid),
+      .exec_atomic_wait_valid   (exec_atomic_wait_valid),
+      .exec_rd_wait_valid       (exec_rd_wait_valid),
       .exec_fence_slot          (exec_fence_slot),
       .timer_sched_alloc_valid  (timer_sched_alloc_valid),
+      .rdreq_sched_alloc_valid  (rdreq_sched_alloc_valid),
       .sched_rate_grant_rd_en   (sched_rate_grant_rd_en),
       .sched_rate_grant_rd_slot (sched_rate_grant_rd_slot),
       .rate_sched_grant         (rate_sched_grant),
@@ -500,6 +555,8 @@ module gdr_send_sched
       .buf_tx_job_valid            (buf_tx_job_valid),
       .buf_tx_job                  (buf_tx_job),
       .front_new_full              (front_new_full),
+      .sched_rdreq_target_valid    (sched_rdreq_target_valid),
+      .sched_rdreq_target          (sched_rdreq_target),
       .fetch_tx_job_valid          (fetch_tx_job_valid),
       .fetch_tx_job_ready          (fetch_tx_job_ready),
       .fetch_tx_job                (fetch_tx_job),
@@ -589,8 +646,9 @@ module gdr_send_sched
       .fill_err                     (fill_err)
   );
 
-  // Operations on pipeline B client 0: confirms, then doorbells, then turns. The choice holds
-  // until it is taken, so the payload never changes under a stalled valid.
+  // Operations on pipeline B client 0: confirms, then doorbells, then missing ranges, then
+  // turns. The choice holds until it is taken, so the payload never changes under a stalled
+  // valid.
   always_comb begin
     if (op_locked) begin
       op_source = op_locked_source;
@@ -598,6 +656,8 @@ module gdr_send_sched
       op_source = SRC_CONFIRM;
     end else if (op_doorbell_valid) begin
       op_source = SRC_DOORBELL;
+    end else if (rereq_op_valid) begin
+      op_source = SRC_REREQ;
     end else begin
       op_source = SRC_TURN;
     end
@@ -611,6 +671,12 @@ module gdr_send_sched
         sched_ctx_op_valid = op_doorbell_valid;
         op_selected = op_doorbell;
       end
+      SRC_REREQ: begin
+        sched_ctx_op_valid = rereq_op_valid;
+        op_selected.kind = rereq_op.kind;
+        op_selected.qpn = rereq_op.qpn;
+        op_selected.aux = rereq_op.aux;
+      end
       default: begin
         sched_ctx_op_valid = ready_turn_valid;
         op_selected = ready_turn;
@@ -622,10 +688,12 @@ module gdr_send_sched
     sched_ctx_op.qpn = op_selected.qpn;
     sched_ctx_op.aux = op_selected.aux;
     if (op_source == SRC_TURN) sched_ctx_op.rx.ext.raw = EXT_W'(ready_turn_grant);
+    if (op_source == SRC_REREQ) sched_ctx_op.rx = rereq_op.rx;
   end
 
   assign fill_confirm_ready = sched_ctx_op_ready && (op_source == SRC_CONFIRM);
   assign ready_turn_ready   = sched_ctx_op_ready && (op_source == SRC_TURN);
+  assign rereq_op_ready     = sched_ctx_op_ready && (op_source == SRC_REREQ);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -179,8 +179,8 @@ module gdr_engine
   // Pipeline A
   logic ctx_rspseq_exec_valid;
   gdr_pa_exec_t ctx_rspseq_exec;
-  // Replay records pass through unchanged until the sequence tracker uses them
   gdr_rec_t ctx_rspseq_exec_rec;
+  gdr_rec_t rspseq_ctx_rec_next;
   gdr_rsp_t rspseq_ctx_rsp_next;
   logic rspseq_ctx_exec_ready;
   logic pa_client_valid[PA_CLIENTS];
@@ -344,6 +344,15 @@ module gdr_engine
   logic rdat_rspseq_req_ready;
   logic [gdr_rdat_pkg::RDAT_COUNT_W-1:0] rdat_rspseq_free_count;
   logic rdat_rspseq_release_ready;
+  logic rspseq_rdat_req_valid;
+  gdr_rdat_pkg::gdr_rdat_req_t rspseq_rdat_req;
+  logic rspseq_rdat_release_valid;
+  gdr_rdat_pkg::gdr_rdat_release_t rspseq_rdat_release;
+  logic rspseq_rdat_flush_valid;
+  logic [QPN_W-1:0] rspseq_rdat_flush_qpn;
+  logic rspseq_rdat_replay_valid;
+  logic rdat_rspseq_replay_ready;
+  gdr_tx_desc_t rspseq_rdat_replay;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Retransmission and completions
@@ -394,20 +403,34 @@ module gdr_engine
   logic rdreq_place_req_valid;
   logic rdreq_place_req_ready;
   gdr_read_req_pkg::ort_place_t rdreq_place_req;
+  logic place_rdreq_done_valid;
+  logic [ORT_W-1:0] place_rdreq_done_entry;
+  logic [7:0] place_rdreq_done_status;
   logic rdreq_regs_stale;
   logic rdreq_init_done;
-  // The scheduler takes no entry yet, so nothing is offered, reported or
-  // asked again
+  gdr_read_req_pkg::ort_probe_t retx_rdreq_probe;
+  gdr_read_req_pkg::ort_probe_hit_t rdreq_retx_probe;
+  logic retx_rdreq_lookup_valid;
+  logic retx_rdreq_lookup_ready;
+  gdr_read_req_pkg::ort_lookup_t retx_rdreq_lookup;
+  logic rdreq_retx_report_valid;
+  logic rdreq_retx_report_ready;
+  gdr_read_req_pkg::ort_report_t rdreq_retx_report;
+  // Only the free count is not read
   /* verilator lint_off UNUSEDSIGNAL */
   logic rdreq_sched_alloc_valid;
   logic [RTAG_W-1:0] rdreq_sched_alloc_tag;
-  logic rdreq_retx_report_valid;
-  gdr_read_req_pkg::ort_report_t rdreq_retx_report;
   logic rdreq_sched_range_valid;
   gdr_read_req_pkg::ort_range_t rdreq_sched_range;
   logic [ORT_W:0] rdreq_free_count;
-  logic retx_rdreq_lookup_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Requests taken by the scheduler
+  logic sched_rdreq_alloc_valid;
+  gdr_read_req_pkg::ort_alloc_t sched_rdreq_alloc;
+  logic sched_rdreq_target_valid;
+  gdr_read_req_pkg::ort_target_t sched_rdreq_target;
+  logic rdreq_sched_range_ready;
 
   // Memory protection
   logic mpt_regs_init_done;
@@ -584,7 +607,7 @@ module gdr_engine
       .ctx_rspseq_exec          (ctx_rspseq_exec),
       .rspseq_ctx_rsp_next      (rspseq_ctx_rsp_next),
       .ctx_rspseq_exec_rec      (ctx_rspseq_exec_rec),
-      .rspseq_ctx_rec_next      (ctx_rspseq_exec_rec),
+      .rspseq_ctx_rec_next      (rspseq_ctx_rec_next),
       .rspseq_ctx_exec_ready    (rspseq_ctx_exec_ready),
       .ctx_exec_b_valid         (ctx_exec_b_valid),
       .ctx_exec_b               (ctx_exec_b),
@@ -696,7 +719,21 @@ module gdr_engine
       .recv_rq_read_handle       (recv_rq_read_handle),
       .rq_recv_read_wqe          (rq_recv_read_wqe),
       .recv_rq_free_valid        (recv_rq_free_valid),
-      .recv_rq_free_handle       (recv_rq_free_handle)
+      .recv_rq_free_handle       (recv_rq_free_handle),
+      .ctx_rspseq_exec_rec       (ctx_rspseq_exec_rec),
+      .rspseq_ctx_rec_next       (rspseq_ctx_rec_next),
+      .rspseq_rdat_req_valid     (rspseq_rdat_req_valid),
+      .rdat_rspseq_req_ready     (rdat_rspseq_req_ready),
+      .rspseq_rdat_req           (rspseq_rdat_req),
+      .rdat_rspseq_free_count    (rdat_rspseq_free_count),
+      .rspseq_rdat_release_valid (rspseq_rdat_release_valid),
+      .rdat_rspseq_release_ready (rdat_rspseq_release_ready),
+      .rspseq_rdat_release       (rspseq_rdat_release),
+      .rspseq_rdat_flush_valid   (rspseq_rdat_flush_valid),
+      .rspseq_rdat_flush_qpn     (rspseq_rdat_flush_qpn),
+      .rspseq_rdat_replay_valid  (rspseq_rdat_replay_valid),
+      .rdat_rspseq_replay_ready  (rdat_rspseq_replay_ready),
+      .rspseq_rdat_replay        (rspseq_rdat_replay)
   );
 
   // Receive WQE prefetch buffer
@@ -739,6 +776,9 @@ module gdr_engine
       .rdreq_place_req_valid    (rdreq_place_req_valid),
       .rdreq_place_req_ready    (rdreq_place_req_ready),
       .rdreq_place_req          (rdreq_place_req),
+      .place_rdreq_done_valid   (place_rdreq_done_valid),
+      .place_rdreq_done_entry   (place_rdreq_done_entry),
+      .place_rdreq_done_status  (place_rdreq_done_status),
       .parser_place_progress    (parser_place_progress),
       .place_rxbuf_rd_valid     (place_rxbuf_rd_valid),
       .place_rxbuf_rd_cell      (place_rxbuf_rd_cell),
@@ -866,6 +906,15 @@ module gdr_engine
       .sched_timer_alloc_valid      (sched_timer_alloc_valid),
       .sched_timer_alloc_qpn        (sched_timer_alloc_qpn),
       .sched_timer_alloc_deadline   (sched_timer_alloc_deadline),
+      .rdreq_sched_alloc_valid      (rdreq_sched_alloc_valid),
+      .rdreq_sched_alloc_tag        (rdreq_sched_alloc_tag),
+      .sched_rdreq_alloc_valid      (sched_rdreq_alloc_valid),
+      .sched_rdreq_alloc            (sched_rdreq_alloc),
+      .sched_rdreq_target_valid     (sched_rdreq_target_valid),
+      .sched_rdreq_target           (sched_rdreq_target),
+      .rdreq_sched_range_valid      (rdreq_sched_range_valid),
+      .rdreq_sched_range_ready      (rdreq_sched_range_ready),
+      .rdreq_sched_range            (rdreq_sched_range),
       .sched_rate_grant_rd_en       (sched_rate_grant_rd_en),
       .sched_rate_grant_rd_slot     (sched_rate_grant_rd_slot),
       .rate_sched_grant             (rate_sched_grant),
@@ -1097,21 +1146,23 @@ module gdr_engine
     end
   end
 
-  // READ and atomic responder; its requests, releases and flushes come from
-  // the sequence tracker once that side is built
+  // READ and atomic responder
   gdr_read_atomic u_read_atomic (
       .clk                      (clk),
       .rst_n                    (engine_rst_n),
-      .rspseq_rdat_req_valid    (1'b0),
+      .rspseq_rdat_req_valid    (rspseq_rdat_req_valid),
       .rdat_rspseq_req_ready    (rdat_rspseq_req_ready),
-      .rspseq_rdat_req          ('0),
+      .rspseq_rdat_req          (rspseq_rdat_req),
       .rdat_rspseq_free_count   (rdat_rspseq_free_count),
-      .rspseq_rdat_release_valid(1'b0),
+      .rspseq_rdat_release_valid(rspseq_rdat_release_valid),
       .rdat_rspseq_release_ready(rdat_rspseq_release_ready),
-      .rspseq_rdat_release      ('0),
-      .rspseq_rdat_flush_valid  (1'b0),
-      .rspseq_rdat_flush_qpn    ('0),
+      .rspseq_rdat_release      (rspseq_rdat_release),
+      .rspseq_rdat_flush_valid  (rspseq_rdat_flush_valid),
+      .rspseq_rdat_flush_qpn    (rspseq_rdat_flush_qpn),
       .place_done_ticket        (place_done_ticket),
+      .rspseq_rdat_replay_valid (rspseq_rdat_replay_valid),
+      .rdat_rspseq_replay_ready (rdat_rspseq_replay_ready),
+      .rspseq_rdat_replay       (rspseq_rdat_replay),
       .rdat_ctx_op_valid        (pa_client_valid[PA_CL_RDAT]),
       .rdat_ctx_op_ready        (pa_client_ready[PA_CL_RDAT]),
       .rdat_ctx_op              (pa_client_op[PA_CL_RDAT]),
@@ -1300,6 +1351,17 @@ module gdr_engine
       .retx_rdreq_event          (retx_rdreq_event),
       .retx_rdreq_kill_valid     (retx_rdreq_kill_valid),
       .retx_rdreq_kill_qpn       (retx_rdreq_kill_qpn),
+      .retx_rdreq_probe          (retx_rdreq_probe),
+      .rdreq_retx_probe          (rdreq_retx_probe),
+      .retx_rdreq_lookup_valid   (retx_rdreq_lookup_valid),
+      .retx_rdreq_lookup_ready   (retx_rdreq_lookup_ready),
+      .retx_rdreq_lookup         (retx_rdreq_lookup),
+      .rdreq_retx_report_valid   (rdreq_retx_report_valid),
+      .rdreq_retx_report_ready   (rdreq_retx_report_ready),
+      .rdreq_retx_report         (rdreq_retx_report),
+      .retx_ctx_op_valid         (pb_client_valid[PB_CL_RDREQ]),
+      .retx_ctx_op_ready         (pb_client_ready[PB_CL_RDREQ]),
+      .retx_ctx_op               (pb_client_op[PB_CL_RDREQ]),
       .ctx_retx_drop_valid       (ctx_place_drop_valid),
       .ctx_retx_drop_ready       (ctx_place_drop_ready),
       .ctx_retx_drop             (ctx_place_drop),
@@ -1335,29 +1397,31 @@ module gdr_engine
       .rst_n                   (engine_rst_n),
       .rdreq_sched_alloc_valid (rdreq_sched_alloc_valid),
       .rdreq_sched_alloc_tag   (rdreq_sched_alloc_tag),
-      .sched_rdreq_alloc_valid (1'b0),
-      .sched_rdreq_alloc       ('0),
-      .sched_rdreq_target_valid(1'b0),
-      .sched_rdreq_target      ('0),
+      .sched_rdreq_alloc_valid (sched_rdreq_alloc_valid),
+      .sched_rdreq_alloc       (sched_rdreq_alloc),
+      .sched_rdreq_target_valid(sched_rdreq_target_valid),
+      .sched_rdreq_target      (sched_rdreq_target),
       .retx_rdreq_event_valid  (retx_rdreq_event_valid),
       .retx_rdreq_event_ready  (retx_rdreq_event_ready),
       .retx_rdreq_event        (retx_rdreq_event),
-      .retx_rdreq_lookup_valid (1'b0),
+      .retx_rdreq_lookup_valid (retx_rdreq_lookup_valid),
       .retx_rdreq_lookup_ready (retx_rdreq_lookup_ready),
-      .retx_rdreq_lookup       ('0),
+      .retx_rdreq_lookup       (retx_rdreq_lookup),
+      .retx_rdreq_probe        (retx_rdreq_probe),
+      .rdreq_retx_probe        (rdreq_retx_probe),
       .retx_rdreq_kill_valid   (retx_rdreq_kill_valid),
       .retx_rdreq_kill_qpn     (retx_rdreq_kill_qpn),
       .rdreq_place_req_valid   (rdreq_place_req_valid),
       .rdreq_place_req_ready   (rdreq_place_req_ready),
       .rdreq_place_req         (rdreq_place_req),
-      .place_rdreq_done_valid  (1'b0),
-      .place_rdreq_done_entry  ('0),
-      .place_rdreq_done_status ('0),
+      .place_rdreq_done_valid  (place_rdreq_done_valid),
+      .place_rdreq_done_entry  (place_rdreq_done_entry),
+      .place_rdreq_done_status (place_rdreq_done_status),
       .rdreq_retx_report_valid (rdreq_retx_report_valid),
-      .rdreq_retx_report_ready (1'b1),
+      .rdreq_retx_report_ready (rdreq_retx_report_ready),
       .rdreq_retx_report       (rdreq_retx_report),
       .rdreq_sched_range_valid (rdreq_sched_range_valid),
-      .rdreq_sched_range_ready (1'b1),
+      .rdreq_sched_range_ready (rdreq_sched_range_ready),
       .rdreq_sched_range       (rdreq_sched_range),
       .rdreq_regs_stale        (rdreq_regs_stale),
       .rdreq_free_count        (rdreq_free_count),
