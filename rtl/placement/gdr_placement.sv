@@ -105,6 +105,7 @@ module gdr_placement
     rdreq_req.vaddr = rdreq_place_req.vaddr;
     rdreq_req.key = rdreq_place_req.key;
     rdreq_req.pd = rdreq_place_req.pd;
+    rdreq_req.local_write = (rdreq_place_req.kind == PL_PLACE);
     rdreq_side.rdreq = (rdreq_place_req.kind == PL_PLACE);
     rdreq_side.atomic = rdreq_place_req.atomic;
     rdreq_side.entry = rdreq_place_req.entry;
@@ -187,9 +188,9 @@ module gdr_placement
     end
   end
 
-  // The remote-write right of the rkey was checked at HEAD, and the region
-  // need not grant local_write, so the translation asks for no right. A
-  // response of the request table lands under an lkey, which must grant it.
+  // The remote-write right of an rkey was checked at HEAD, so a WRITE asks
+  // for no right. A SEND and a response of the request table land under an
+  // lkey, which must grant local_write.
   always_ff @(posedge clk) begin
     if (xlate_issue) begin
       place_mpt_xlate_req.vaddr <= seg_piece_q ?
@@ -197,7 +198,7 @@ module gdr_placement
       place_mpt_xlate_req.len <= seg_piece_q ? seg_write_len - seg_first_len : seg_first_len;
       place_mpt_xlate_req.key <= seg_q.key;
       place_mpt_xlate_req.pd <= seg_q.pd;
-      place_mpt_xlate_req.access <= seg_side_q.rdreq ? ACC_LOCAL_WRITE : ACC_LOCAL_READ;
+      place_mpt_xlate_req.access <= seg_q.local_write ? ACC_LOCAL_WRITE : ACC_LOCAL_READ;
     end
   end
 
@@ -311,7 +312,7 @@ module gdr_placement
   logic                        unused_head_fields;
 
   assign head_req = wait_head.req;
-  assign unused_head_fields = ^{head_req.key, head_req.pd, head_req.ticket};
+  assign unused_head_fields = ^{head_req.key, head_req.pd, head_req.ticket, head_req.local_write};
   assign host_lane = head_req.vaddr[LANE_W-1:0];
   assign host_end = (PLEN_W + 1)'(host_lane) + (PLEN_W + 1)'(wait_head.write_len) +
       (PLEN_W + 1)'(BEAT_BYTES - 1);
