@@ -510,11 +510,14 @@ immediate, SEND, SEND with immediate, READ and atomics.
      - SEND placement and receive completions
      - Fails on the RTL, known issue
    * - ``send_loss``
-     - Four QPs both ways with SENDs, SENDs with immediate, WRITEs and
-       WRITEs with immediate of 1 to 10,000 bytes, every receive WQE posted
-       ahead of its SEND, under 1% loss, 1% duplication, 3% reordering,
-       corrupted and MAC-error frames and AXI stalls. A bad copy of a SEND
-       may be placed and is overwritten by the good one
+     - Four QPs both ways, first with SENDs and SENDs with immediate of 1
+       byte, MTU - 1, MTU, MTU + 1 and 3 MTU + 5, each followed by a WRITE
+       of the same length, then with a random mix of SENDs, SENDs with
+       immediate, WRITEs and WRITEs with immediate of 1 to 10,000 bytes.
+       Every receive WQE is posted ahead of its SEND, and the link has 1%
+       loss, 1% duplication, 3% reordering, corrupted and MAC-error frames
+       and AXI stalls. A bad copy of a SEND may be placed and is overwritten
+       by the good one
      - SEND under loss, DR-04
      - Fails on the RTL, known issue
    * - ``send_recv``
@@ -543,15 +546,18 @@ immediate, SEND, SEND with immediate, READ and atomics.
      - Receive WQE prefetch, DR-04
      - Fails on the RTL, known issue
    * - ``send_rnr``
-     - A two-packet SEND with no receive WQE posted, a WRITE with
-       immediate behind it, and the receive WQE posted two timeouts later:
-       RX_DROP_RNR and a NAK are counted, nothing completes before the WQE
-       is posted, and both messages then complete in order. A
-       single-packet SEND whose receive WQE never comes, on a QP with a
-       retry limit of 2: exactly three receiver-not-ready drops and three
-       timeouts, status retry limit exceeded, and the WQEs posted after it
-       flushed
-     - Receiver-not-ready NAK, RNR retry
+     - A two-packet SEND with no receive WQE posted and a WRITE with
+       immediate behind it, on a QP with an RNR delay of 32 ticks: the SEND
+       is refused, sent again after the wait and refused again, and nothing
+       completes. The receive WQE is posted after the second RNR NAK, and
+       both messages then complete in order with no timeout. A
+       single-packet SEND whose receive WQE never comes, on a QP with an
+       RNR retry limit of 2: exactly three copies, three RX_DROP_RNR drops
+       and three RNR NAKs, no timeout, status RNR retry limit exceeded, and
+       the WQEs posted after it flushed. Every copy that follows an RNR NAK
+       of the PSN leaves no sooner than the delay less one tick and no
+       later than 257 ticks plus 2,000 cycles after the NAK
+     - Receiver-not-ready wait, RNR retry limit
      - Fails on the RTL, known issue
    * - ``send_msg_end``
      - Nine single-packet WRITEs with immediate with the first lost: the

@@ -36,7 +36,8 @@ enum {
   GM_ST_REMOTE_ACCESS = 3,
   GM_ST_RETRY = 4,
   GM_ST_REMOTE_INVALID = 5,
-  GM_ST_DMA = 6
+  GM_ST_DMA = 6,
+  GM_ST_RNR = 7
 };
 
 /* Send WQE opcodes */

@@ -270,7 +270,7 @@ void gm_send_recv_posted(int engine, uint32_t qpn) {
   free(head);
 }
 
-/* The requester gave up on its held SEND at the retry limit */
+/* The requester gave up on its held SEND at the RNR retry limit */
 void gm_send_give_up(int engine, uint32_t qpn) {
   gm_send_qp *state = gm_send_qps[engine][qpn & 0xFFFFu];
   gm_send_wait *head;
@@ -281,7 +281,7 @@ void gm_send_give_up(int engine, uint32_t qpn) {
   head = state->head;
   state->head = NULL;
   state->tail = NULL;
-  head->cqe->status_mask = 1u << GM_ST_RETRY;
+  head->cqe->status_mask = 1u << GM_ST_RNR;
   gm_qp_fail(engine, qpn);
   gm_send_release(engine, qpn, head->next);
   free(head);

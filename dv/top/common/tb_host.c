@@ -18,6 +18,8 @@ extern "C" {
 #define TB_PT_BASE 0x0000000030000000ull
 #define TB_DATA_BASE 0x0000000100000000ull
 #define TB_ERROR_RANGES 16
+#define TB_RNR_RETRY_LIMIT 7
+#define TB_RNR_DELAY 16
 #define TB_REPORT_LIMIT 20
 
 gm_mem tb_memory[GM_ENGINES];
@@ -398,7 +400,9 @@ void tb_qp(int engine, int qpn, int remote_qpn, int flags, int mtu_code, int ret
   line[19] = (uint8_t)rq_log;
   line[20] = 0x1A;
   line[21] = 64;
+  line[22] = TB_RNR_RETRY_LIMIT;
   gm_put_le(line + 24, peer->mac, 6);
+  gm_put_le(line + 30, TB_RNR_DELAY, 2);
   if (flags & 1) {
     for (i = 0; i < 16; i++) line[32 + i] = peer->ipv6[15 - i];
   } else {

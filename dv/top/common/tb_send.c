@@ -42,6 +42,16 @@ void tb_wqe_ssn(int engine, int qpn, int index, int ssn) {
   tb_setup(engine, tb_send_slot(engine, qpn, index, 48, 18) + 36, bytes, 4);
 }
 
+/* RNR retry limit and RNR delay of a line not yet loaded, CFG bytes 22, 30 and 31 */
+void tb_qp_rnr(int engine, int qpn, int limit, int delay) {
+  uint64_t addr = (uint64_t)tb_qpc_base() + (uint64_t)qpn * GM_LINE_BYTES;
+  uint8_t bytes[2];
+  bytes[0] = (uint8_t)limit;
+  tb_setup(engine, addr + 22, bytes, 1);
+  gm_put_le(bytes, (uint64_t)(uint32_t)delay, 2);
+  tb_setup(engine, addr + 30, bytes, 2);
+}
+
 /* A SEND held for want of a receive WQE that will never be posted */
 void tb_send_give_up(int engine, int qpn) { gm_send_give_up(engine, (uint32_t)qpn); }
 

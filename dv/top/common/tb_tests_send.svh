@@ -5,12 +5,19 @@ localparam int WQE_SEND_IMM = 3;
 localparam int OP_SEND_LAST_IMM = 'h03;
 localparam int OP_SEND_ONLY_IMM = 'h05;
 
+localparam int SYNDROME_RNR = 2;
+localparam int SYNDROME_INVALID = 4;
+
 // First transport header byte of an IPv4 frame without a tag
 localparam int TH_IPV4 = 42;
 
 // SEND completion must not wait a memory round trip for a prefetched receive WQE
 localparam int SEND_PREFETCHED_LIMIT = MEMORY_LATENCY / 2;
 localparam int SEND_REFILL_SLACK = 100;
+
+// Cycles from an RNR NAK leaving the responder to its wait starting, and from the resend
+// leaving the requester to its arrival
+localparam int RNR_WAIT_SLACK = 2000;
 
 import "DPI-C" function void tb_rwqe(
   input int engine,
@@ -25,6 +32,12 @@ import "DPI-C" function void tb_wqe_ssn(
   input int qpn,
   input int index,
   input int ssn
+);
+import "DPI-C" function void tb_qp_rnr(
+  input int engine,
+  input int qpn,
+  input int limit,
+  input int delay
 );
 import "DPI-C" function void tb_send_give_up(
   input int engine,
@@ -216,6 +229,20 @@ task automatic test_send_loss();
   engine_enable(0);
   engine_enable(1);
 
+  $display("tb: SENDs of 1 byte to 3 MTU + 5 between WRITEs on each QP, impaired link");
+  for (int pair = 0; pair < PAIRS; pair++) begin
+    int mtu = mtu_bytes(mtu_code[pair]);
+    int lengths[$] = '{1, mtu - 1, mtu, mtu + 1, 3 * mtu + 5};
+    foreach (lengths[i]) begin
+      post_send_recv(pair % 2, 16'h0E00 + pair, 16'h0F00 + pair, lengths[i],
+                     i % 2 ? WQE_SEND_IMM : WQE_SEND, RING_NONE);
+      post_write(pair % 2, 16'h0E00 + pair, lengths[i], i % 2 ? WQE_WRITE : WQE_WRITE_IMM,
+                 RING_NONE);
+    end
+    ring_sq(pair % 2, 16'h0E00 + pair);
+  end
+  wait_step("SEND lengths under loss", 600000);
+
   $display("tb: SENDs and WRITEs on %0d QPs both ways with loss, reordering and duplication",
            2 * PAIRS);
   for (int round = 0; round < 3; round++) begin
@@ -242,6 +269,8 @@ bit     stream_tx_frame;
 bit     stream_rx_send;
 int     stream_rx_psn;
 longint stream_arrival  [int];
+longint stream_send_cycle[$];
+int     stream_send_psn  [$];
 longint stream_ack_cycle[$];
 int     stream_ack_psn  [$];
 int     stream_ack_nak  [$];
@@ -261,6 +290,10 @@ always @(posedge clk) begin
     stream_rx_frame = !rx_tlast[1];
     if (rx_tlast[1] && stream_on && stream_rx_send && !stream_arrival.exists(stream_rx_psn))
       stream_arrival[stream_rx_psn] = cycle;
+    if (rx_tlast[1] && stream_on && stream_rx_send) begin
+      stream_send_cycle.push_back(cycle);
+      stream_send_psn.push_back(stream_rx_psn);
+    end
   end
   if (tx_tvalid[1] && tx_tready[1]) begin
     if (!stream_tx_frame && stream_on && tx_tdata[1][8*TH_IPV4+:8] == 8'(OP_ACK)) begin
@@ -379,34 +412,89 @@ task automatic wait_counter(input int e, input logic [15:0] addr, input logic [3
   end while (value <= above && waited < limit);
 endtask
 
+// NAKs of one syndrome naming a PSN, as seen leaving engine 1
+function automatic int naks_seen(input int syndrome, input int psn);
+  int count = 0;
+  foreach (stream_ack_nak[i]) if (stream_ack_nak[i] == (syndrome << 24 | psn)) count++;
+  return count;
+endfunction
+
+// Copies of a SEND packet that reached engine 1
+function automatic int sends_seen(input int psn);
+  int count = 0;
+  foreach (stream_send_psn[i]) if (stream_send_psn[i] == psn) count++;
+  return count;
+endfunction
+
+// Each RNR NAK naming psn is followed by the PSN again no sooner than the delay and no later
+// than the larger of the delay and 256 ticks
+task automatic check_rnr_waits(input int psn, input int delay);
+  longint earliest = longint'(delay - 1) * TICK_CYCLES;
+  longint latest = longint'((delay > 256 ? delay : 256) + 1) * TICK_CYCLES + RNR_WAIT_SLACK;
+  foreach (stream_ack_nak[i]) begin
+    longint again = -1;
+    if (stream_ack_nak[i] != (SYNDROME_RNR << 24 | psn)) continue;
+    foreach (stream_send_psn[j]) begin
+      if (stream_send_psn[j] == psn && stream_send_cycle[j] > stream_ack_cycle[i]) begin
+        again = stream_send_cycle[j];
+        break;
+      end
+    end
+    if (again < 0) continue;
+    check(again - stream_ack_cycle[i] >= earliest && again - stream_ack_cycle[i] <= latest,
+          $sformatf(
+          "PSN 0x%06h sent again %0d cycles after its RNR NAK, expected %0d to %0d",
+          psn,
+          again - stream_ack_cycle[i],
+          earliest,
+          latest
+          ));
+  end
+endtask
+
 task automatic test_send_rnr();
   localparam int LATE_QP = 16'h0091;
   localparam int LATE_PEER = 16'h0191;
   localparam int LIMIT_QP = 16'h0092;
   localparam int LIMIT_PEER = 16'h0192;
-  localparam int RETRY_LIMIT = 2;
+  localparam int LATE_PSN = 24'h000700;
+  localparam int LIMIT_PSN = 24'h000900;
+  localparam int LATE_LIMIT = 7;
+  localparam int RNR_LIMIT = 2;
+  localparam int RNR_DELAY = 32;
   send_counters_t earlier;
   send_counters_t later;
   int written[ENGINES];
-  logic [31:0] value;
+  int waited = 0;
   reset_both();
   setup_engines();
-  connect(0, LATE_QP, LATE_PEER, 0, 0);
-  connect(0, LIMIT_QP, LIMIT_PEER, 0, 0, -1, -1, RETRY_LIMIT);
+  connect(0, LATE_QP, LATE_PEER, 0, 0, LATE_PSN);
+  connect(0, LIMIT_QP, LIMIT_PEER, 0, 0, LIMIT_PSN);
+  tb_qp_rnr(0, LATE_QP, LATE_LIMIT, RNR_DELAY);
+  tb_qp_rnr(0, LIMIT_QP, RNR_LIMIT, RNR_DELAY);
   engine_enable(0);
   engine_enable(1);
+  stream_on = 1'b1;
 
-  $display(
-      "tb: SEND with no receive WQE, a WRITE with immediate behind it, then the WQE posted late");
+  $display("tb: SEND with no receive WQE, a WRITE with immediate behind it, RNR delay %0d ticks",
+           RNR_DELAY);
   read_send_counters(1, earlier);
   for (int e = 0; e < ENGINES; e++) written[e] = tb_cq_written(e, CQN);
   post_send(0, LATE_QP, 1500);
   post_write(0, LATE_QP, 300, WQE_WRITE_IMM);
-  wait_counter(1, REG_RX_DROP_RNR, earlier.rnr, 20000, value);
-  check(value > earlier.rnr, $sformatf("responder counted the SEND in RX_DROP_RNR (%0d)", value));
 
-  // Two timeouts pass with nothing completed
-  wait_cycles(2 * TIMEOUT_TICKS * TICK_CYCLES);
+  // Post the receive WQE once the SEND has been refused after a wait
+  while (naks_seen(SYNDROME_RNR, LATE_PSN) < 2 && waited < 60000) begin
+    wait_cycles(50);
+    waited += 50;
+  end
+  check(naks_seen(SYNDROME_RNR, LATE_PSN) >= 2, $sformatf(
+        "SEND refused again after its RNR wait (%0d RNR NAKs for PSN 0x%06h)",
+        naks_seen(
+            SYNDROME_RNR, LATE_PSN
+        ),
+        LATE_PSN
+        ));
   for (int e = 0; e < ENGINES; e++) begin
     check(tb_cq_written(e, CQN) == written[e], $sformatf(
           "engine %0d wrote no completion while the receive WQE was missing (%0d written)",
@@ -420,39 +508,50 @@ task automatic test_send_rnr();
   wait_step("SEND after its late receive WQE", 100000);
   read_send_counters(1, later);
   report_send_counters("late receive WQE", earlier, later);
-  check(later.nak_tx != earlier.nak_tx && later.timeouts != earlier.timeouts, $sformatf(
-        "receiver-not-ready NAK sent and the SEND resent by a timeout (%0d NAKs, %0d timeouts)",
-        counter_delta(
-            later.nak_tx, earlier.nak_tx
-        ),
-        counter_delta(
-            later.timeouts, earlier.timeouts
-        )
-        ));
-  quiesce();
-
-  $display("tb: SEND whose receive WQE never comes, retry limit %0d", RETRY_LIMIT);
-  read_send_counters(1, earlier);
-  post_send(0, LIMIT_QP, 200);
-  tb_send_give_up(0, LIMIT_QP);
-  wait_step("SEND at the retry limit", 200000);
-  post_write(0, LIMIT_QP, 100);
-  post_send(0, LIMIT_QP, 100);
-  wait_step("WQEs after the retry limit");
-  quiesce();
-  read_send_counters(1, later);
-  report_send_counters("retry limit", earlier, later);
-  check(counter_delta(later.rnr, earlier.rnr) == RETRY_LIMIT + 1 && counter_delta(
-        later.timeouts, earlier.timeouts) == RETRY_LIMIT + 1, $sformatf(
-        "SEND refused %0d times and timed out %0d times, expected %0d each",
+  check(counter_delta(later.rnr, earlier.rnr) >= 2 && later.timeouts == earlier.timeouts,
+        $sformatf(
+        "SEND resent after RNR waits, not by timeouts (RX_DROP_RNR +%0d, TIMEOUTS +%0d)",
         counter_delta(
             later.rnr, earlier.rnr
         ),
         counter_delta(
             later.timeouts, earlier.timeouts
-        ),
-        RETRY_LIMIT + 1
+        )
         ));
+  check_rnr_waits(LATE_PSN, RNR_DELAY);
+  quiesce();
+
+  $display("tb: SEND whose receive WQE never comes, RNR retry limit %0d", RNR_LIMIT);
+  read_send_counters(1, earlier);
+  post_send(0, LIMIT_QP, 200);
+  tb_send_give_up(0, LIMIT_QP);
+  wait_step("SEND at the RNR retry limit", 200000);
+  post_write(0, LIMIT_QP, 100);
+  post_send(0, LIMIT_QP, 100);
+  wait_step("WQEs after the RNR retry limit");
+  quiesce();
+  read_send_counters(1, later);
+  report_send_counters("RNR retry limit", earlier, later);
+  check(counter_delta(later.rnr, earlier.rnr) == RNR_LIMIT + 1 && naks_seen(
+        SYNDROME_RNR, LIMIT_PSN) == RNR_LIMIT + 1 && sends_seen(LIMIT_PSN) == RNR_LIMIT + 1,
+        $sformatf(
+        "SEND sent %0d times and refused %0d times with %0d RNR NAKs, expected %0d each",
+        sends_seen(
+            LIMIT_PSN
+        ),
+        counter_delta(
+            later.rnr, earlier.rnr
+        ),
+        naks_seen(
+            SYNDROME_RNR, LIMIT_PSN
+        ),
+        RNR_LIMIT + 1
+        ));
+  check(later.timeouts == earlier.timeouts, $sformatf(
+        "RNR waits are not timeouts (TIMEOUTS +%0d)", counter_delta(
+        later.timeouts, earlier.timeouts)));
+  check_rnr_waits(LIMIT_PSN, RNR_DELAY);
+  stream_on = 1'b0;
   final_checks();
 endtask
 `TB_REGISTER_TEST(send_rnr)
@@ -632,9 +731,6 @@ import "DPI-C" function int tb_send_inject(
   input int place
 );
 
-localparam int SYNDROME_RNR = 2;
-localparam int SYNDROME_INVALID = 4;
-
 // SEND that the bench sends for a silent engine-0 QP, packet range and model expectation chosen
 int unsigned bench_psn[int];
 int unsigned bench_ssn[int];
@@ -663,12 +759,6 @@ task automatic bench_send(input int qpn, input int len, input int opcode = WQE_S
     bench_ssn[qpn]++;
   end
 endtask
-
-// The last NAK engine 1 sent while the stream monitor ran, as syndrome and PSN
-function automatic bit nak_seen(input int syndrome, input int psn);
-  foreach (stream_ack_nak[i]) if (stream_ack_nak[i] == (syndrome << 24 | psn)) return 1;
-  return 0;
-endfunction
 
 task automatic test_send_recv();
   localparam int QP = 16'h00C1;
@@ -747,8 +837,8 @@ task automatic test_send_recv();
   bench_send(QP, 300, WQE_SEND, 0, 0, 1 << 20, 0);
   wait_cycles(2000);
   read_send_counters(1, later);
-  check(later.rnr == earlier.rnr + 1 && later.nak_tx == earlier.nak_tx + 1 && nak_seen(
-        SYNDROME_RNR, int'(bench_psn[QP])), $sformatf(
+  check(later.rnr == earlier.rnr + 1 && later.nak_tx == earlier.nak_tx + 1 && naks_seen(
+        SYNDROME_RNR, int'(bench_psn[QP])) != 0, $sformatf(
         "receiver-not-ready NAK for PSN 0x%06h (RX_DROP_RNR +%0d, NAK_TX +%0d)",
         bench_psn[QP],
         counter_delta(
@@ -775,7 +865,7 @@ task automatic test_send_recv();
   post_recv(1, PEER, 500);
   wait_step("receive WQE posted after the error");
   read_send_counters(1, later);
-  check(later.access == earlier.access + 1 && nak_seen(SYNDROME_INVALID, int'(bench_psn[QP]) - 1),
+  check(later.access == earlier.access + 1 && naks_seen(SYNDROME_INVALID, int'(bench_psn[QP]) - 1) != 0,
         $sformatf(
         "invalid-request NAK for the long SEND (RX_ACCESS_ERRORS +%0d)",
         counter_delta(
