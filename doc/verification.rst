@@ -38,8 +38,9 @@ Testbench
        The first data beat or write response comes 400 cycles after the
        request. Read data of different IDs is interleaved at random, in
        order per ID. Every channel can stall at a set percentage. Address
-       ranges can be marked to answer SLVERR. The storage and the checks of
-       each write are in C (``tb_host.c``).
+       ranges can be marked to answer SLVERR, and the next read burst that
+       starts in a range can be made to answer SLVERR once. The storage and
+       the checks of each write are in C (``tb_host.c``).
    * - Doorbell and register drivers (``tb_host_drv``)
      - AXI4 writes of 64-byte records, single or in bursts, and AXI4-Lite
        accesses with AW and W in random order. Both can pause at random.
@@ -579,6 +580,21 @@ immediate, SEND, SEND with immediate, READ and atomics.
        next WQE. A SEND to a responder QP already in error is dropped
        without a NAK and reaches the retry limit
      - Error state, receive-queue flush
+     - Fails on the RTL, known issue
+   * - ``ctx_fill_error``
+     - The fill of one responder QP's line answers SLVERR once, while six
+       other pairs take WRITEs, SENDs and WRITEs with immediate both ways
+       and a requester QP's timer expires in the failed line's set.
+       STATUS.DMA_ERROR, CTX_ERR_STATUS.VALID and CTX_ERR_QPN are set and
+       the context error vector gets one MSI. The waiting packet counts once in
+       CACHE_DROP_MISS, every copy of the WRITE to the failed line is
+       dropped as for RESET until its requester reaches the retry limit,
+       and every other message completes, so no doorbell or timer expiry
+       is lost. A second failed fill sets MORE with no second MSI. After
+       VALID and DMA_ERROR are cleared, the line is written again and
+       brought back by MODIFY, and the pair carries a WRITE with immediate,
+       a SEND and a WRITE
+     - Context errors, CTX_ERR registers
      - Fails on the RTL, known issue
 
 The READ and atomic tests fail on this version. READs and atomics run end

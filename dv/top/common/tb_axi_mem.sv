@@ -119,7 +119,7 @@ module tb_axi_mem #(
         burst.beats = int'(arlen) + 1;
         burst.beat = 0;
         burst.due = cycle + longint'(MEMORY_LATENCY);
-        burst.error = tb_mem_error(ENGINE, longint'(araddr)) != 0;
+        burst.error = tb_mem_read_error(ENGINE, longint'(araddr)) != 0;
         reads[arid].push_back(burst);
         check(reads_waiting() <= READS_OUTSTANDING, $sformatf(
               "engine %0d has more than %0d reads outstanding", ENGINE, READS_OUTSTANDING));

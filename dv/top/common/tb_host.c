@@ -31,6 +31,8 @@ static uint64_t tb_next_pt[GM_ENGINES];
 static uint64_t tb_next_data[GM_ENGINES];
 static uint64_t tb_error_base[GM_ENGINES][TB_ERROR_RANGES];
 static uint64_t tb_error_len[GM_ENGINES][TB_ERROR_RANGES];
+static uint64_t tb_error_once_base[GM_ENGINES];
+static uint64_t tb_error_once_len[GM_ENGINES];
 static int tb_passed;
 static int tb_failed;
 static int tb_msi_count[GM_ENGINES][GM_VECTORS];
@@ -156,6 +158,20 @@ int tb_mem_error(int engine, long long addr) {
     if ((uint64_t)addr - tb_error_base[engine][i] < tb_error_len[engine][i]) return 1;
   }
   return 0;
+}
+
+/* One read burst that starts in the range answers SLVERR, then the range is gone */
+void tb_mem_error_once(int engine, long long addr, long long len) {
+  tb_error_once_base[engine] = (uint64_t)addr;
+  tb_error_once_len[engine] = (uint64_t)len;
+}
+
+int tb_mem_read_error(int engine, long long addr) {
+  if ((uint64_t)addr - tb_error_once_base[engine] < tb_error_once_len[engine]) {
+    tb_error_once_len[engine] = 0;
+    return 1;
+  }
+  return tb_mem_error(engine, addr);
 }
 
 /* AXI beat access */

@@ -52,6 +52,12 @@ void tb_qp_rnr(int engine, int qpn, int limit, int delay) {
   tb_setup(engine, addr + 30, bytes, 2);
 }
 
+/* A line whose fill failed reads as zeros, so the model takes the QP as RESET */
+void tb_ctx_failed(int engine, int qpn) {
+  gm_mem_put(gm_image(engine), (uint64_t)tb_qpc_base() + (uint64_t)qpn * GM_LINE_BYTES, 0);
+  gm_qp_load(engine, (uint32_t)qpn);
+}
+
 /* A SEND held for want of a receive WQE that will never be posted */
 void tb_send_give_up(int engine, int qpn) { gm_send_give_up(engine, (uint32_t)qpn); }
 

@@ -120,6 +120,15 @@ package tb_top_pkg;
     input int engine,
     input longint addr
   );
+  import "DPI-C" function void tb_mem_error_once(
+    input int engine,
+    input longint addr,
+    input longint len
+  );
+  import "DPI-C" function int tb_mem_read_error(
+    input int engine,
+    input longint addr
+  );
   import "DPI-C" function void tb_mem_read(
     input int engine,
     input longint addr,
