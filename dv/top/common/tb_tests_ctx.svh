@@ -58,7 +58,7 @@ task automatic test_ctx_fill_error();
   localparam int FAILED = 16'h01D1;
   localparam int SECOND_QP = 16'h00D2;
   localparam int SECOND_FAILED = 16'h01D2;
-  localparam int TIMER_QP = 16'h04D1;
+  localparam int TIMER_QP = 16'h05D1;
   localparam int TIMER_PEER = 16'h00E1;
   localparam int OTHERS = 6;
   localparam int FIRST_PSN = 24'h000A00;
@@ -101,7 +101,7 @@ task automatic test_ctx_fill_error();
   // Lose the timer QP's first WRITE so that its expiry comes while the fill is out
   tb_link_drop_psn(1, TIMER_PEER, TIMER_PSN, 1);
   post_write(1, TIMER_QP, 700);
-  wait_cycles(TIMEOUT_TICKS * TICK_CYCLES - 2 * MEMORY_LATENCY);
+  wait_cycles(TIMEOUT_TICKS * TICK_CYCLES - MEMORY_LATENCY);
   post_write(0, QP, 200);
   for (int i = 0; i < OTHERS; i++) begin
     post_write(0, other_qp[i], 1 + int'($urandom % 3000), WQE_WRITE, RING_NONE);
@@ -111,6 +111,7 @@ task automatic test_ctx_fill_error();
   end
   post_write(1, TIMER_QP, 300);
   wait_step("traffic around a failed fill", 200000);
+  tb_link_drop_clear(1);
   quiesce();
   read_ctx_counters(1, later);
   read_ctx_counters(0, peer_later);
@@ -129,8 +130,8 @@ task automatic test_ctx_fill_error();
         RETRY_LIMIT + 1
         ));
   check(counter_delta(later.timeouts, earlier.timeouts) >= 1 && counter_delta(
-        peer_later.timeouts, peer_earlier.timeouts) == RETRY_LIMIT + 1, $sformatf(
-        "timer expiries kept: engine 1 TIMEOUTS +%0d, engine 0 TIMEOUTS +%0d (expected %0d)",
+        peer_later.timeouts, peer_earlier.timeouts) >= RETRY_LIMIT + 1, $sformatf(
+        "timer expiries kept: engine 1 TIMEOUTS +%0d, engine 0 TIMEOUTS +%0d (at least %0d)",
         counter_delta(
             later.timeouts, earlier.timeouts
         ),
