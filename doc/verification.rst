@@ -559,7 +559,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        of the PSN leaves no sooner than the delay less one tick and no
        later than 257 ticks plus 2,000 cycles after the NAK
      - Receiver-not-ready wait, RNR retry limit
-     - Fails on the RTL, known issue
+     - Not run yet, known issue
    * - ``send_msg_end``
      - Nine single-packet WRITEs with immediate with the first lost: the
        eight message ends behind it are held, none is refused and no
@@ -595,7 +595,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        brought back by MODIFY, and the pair carries a WRITE with immediate,
        a SEND and a WRITE
      - Context errors, CTX_ERR registers
-     - Fails on the RTL, known issue
+     - Not run yet, known issue
 
 The READ and atomic tests fail on this version. READs and atomics run end
 to end with memory equal to the model, but completion entries carry opcode
@@ -807,9 +807,13 @@ Open points
   tests do not use it.
 * ``byte_len`` and ``imm`` of flushed and error entries are not given, so
   the bench does not compare them.
-* This version refuses SEND WQEs at the requester, so every SEND test but
-  ``send_recv`` stops at its first SEND, and only ``send_recv`` reaches the
-  responder's SEND path.
+* The SEND tests have not yet run on the version that places SENDs at
+  the responder. Their statuses and known-issue reasons are those of the
+  previous version, which refused SEND WQEs at the requester, so that every
+  SEND test but ``send_recv`` stopped at its first SEND.
+* ``send_rnr`` and ``ctx_fill_error`` follow the receiver-not-ready wait
+  and the failed context fill of *Geldrop-RDMA Interface Specification*,
+  which this version does not build, and neither has run yet.
 * A receive WQE holds one buffer. The specification gives no scatter
   list, so the SEND tests spread a message over pages, not over several
   buffers.
