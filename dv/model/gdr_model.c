@@ -628,6 +628,14 @@ int gm_cqe_check(int engine, int cqn, uint64_t addr, const uint8_t *entry, char 
       ok = (uint32_t)gm_get_le(entry + 12, 4) == head->byte_len &&
            (uint32_t)gm_get_le(entry + 16, 4) == head->imm;
     }
+
+    /* Take OK away from the later requester entries of a cut QP once one has an error status */
+    if (status != GM_ST_OK && !recv) {
+      gm_cqe *later;
+      for (later = qp->head[0]; later; later = later->next) {
+        if (later->status_mask & ~1u) later->status_mask &= (uint8_t)~1u;
+      }
+    }
     snprintf(why, (size_t)why_len,
              "QP %u %s entry: seen cq %d opcode 0x%02x status %u index %u len %u imm 0x%x, "
              "expected cq %u opcode 0x%02x status mask 0x%02x index %u len %u imm 0x%x",

@@ -106,7 +106,7 @@ typedef struct {
 
 /* Directed impairment of the nth frame of one opcode, counted from when it is set */
 #define TB_OP_RULES 32
-enum { TB_RULE_NONE, TB_RULE_DROP, TB_RULE_DUPLICATE, TB_RULE_DELAY };
+enum { TB_RULE_NONE, TB_RULE_DROP, TB_RULE_DUPLICATE, TB_RULE_DELAY, TB_RULE_CORRUPT, TB_RULE_MAC_ERROR };
 
 typedef struct {
   int opcode;
@@ -154,6 +154,9 @@ static FILE *tb_capture;
 static short tb_ecn_qp[GM_ENGINES][TB_QPN_SPACE];
 static long long tb_qp_bytes[GM_ENGINES][TB_QPN_SPACE];
 static long long tb_data_bytes[GM_ENGINES];
+
+/* Frames other than ACKs, NAKs and CNPs sent in direction d, by destination QPN */
+static long long tb_qp_frames[GM_ENGINES][TB_QPN_SPACE];
 
 static uint32_t tb_dir_random(tb_dir *dir) {
   dir->rng ^= dir->rng << 13;
@@ -456,6 +459,7 @@ void tb_link_ecn_qp(int d, int qpn, int ecn) {
 /* Payload bytes of requests sent in direction d, to one QP or in all */
 long long tb_link_qp_bytes(int d, int qpn) { return tb_qp_bytes[d][qpn % TB_QPN_SPACE]; }
 long long tb_link_data_bytes(int d) { return tb_data_bytes[d]; }
+long long tb_link_qp_frames(int d, int qpn) { return tb_qp_frames[d][qpn % TB_QPN_SPACE]; }
 
 static void tb_enqueue(tb_dir *dir, tb_frame *frame) {
   tb_frame **link = &dir->queue;
@@ -587,6 +591,21 @@ static void tb_impair(int d, const uint8_t *bytes, int len, const tb_header *hea
       dir->count[TB_MAC_ERRORS]++;
     }
 
+    /* Change one byte of a directed frame, behind a bad CRC or a good CRC with a MAC error */
+    if (header->ok && (forced == TB_RULE_CORRUPT || forced == TB_RULE_MAC_ERROR)) {
+      int start = header->pay_len > 0 ? header->pay : header->th + 16;
+      int span = len - 4 - start;
+      if (span > 0) frame->bytes[start + (int)(tb_random() % (uint32_t)span)] ^= 0x5Au;
+      if (forced == TB_RULE_CORRUPT) {
+        frame->bad = 1;
+        dir->count[TB_CORRUPTED]++;
+      } else {
+        tb_fix_transport(frame->bytes, header);
+        frame->mac_error = 1;
+        dir->count[TB_MAC_ERRORS]++;
+      }
+    }
+
     /* Mark CE at the QP's own rate where one is set */
     if (header->ok && (int)(tb_dir_random(dir) % 1000) <
                           (tb_ecn_qp[d][header->qpn % TB_QPN_SPACE] > 0
@@ -649,12 +668,15 @@ void tb_link_tx_beat(int d, long long cycle, const svBitVecVal *data, const svBi
     if (!header.ok) {
       tb_fail_text("transmitted frame does not parse");
     } else if (tb_is_request(header.opcode)) {
+      tb_qp_frames[d][header.qpn % TB_QPN_SPACE]++;
       dir->count[TB_DATA_SENT]++;
       tb_qp_bytes[d][header.qpn % TB_QPN_SPACE] += header.pay_len;
       tb_data_bytes[d] += header.pay_len;
       tb_check_resend(d, &header, dir->build, (unsigned long long)idle);
     } else if (header.opcode == TB_OP_ACK) {
       tb_check_ack(d, dir->build, &header);
+    } else if (header.opcode != TB_OP_CNP) {
+      tb_qp_frames[d][header.qpn % TB_QPN_SPACE]++;
     }
     tb_impair(d, dir->build, dir->build_len, &header, (unsigned long long)cycle);
   }

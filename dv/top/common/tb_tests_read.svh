@@ -42,6 +42,8 @@ localparam int LINK_CLEAR = 0;
 localparam int LINK_DROP = 1;
 localparam int LINK_DUPLICATE = 2;
 localparam int LINK_DELAY = 3;
+localparam int LINK_CORRUPT = 4;
+localparam int LINK_MAC_ERROR = 5;
 localparam int SEEN_READ_REQUESTS = 0;
 localparam int SEEN_ATOMICS = 1;
 localparam int SEEN_READ_RESPONSES = 2;
@@ -60,6 +62,10 @@ import "DPI-C" function void tb_link_rule(
   input int nth,
   input int action,
   input int delay
+);
+import "DPI-C" function longint tb_link_qp_frames(
+  input int d,
+  input int qpn
 );
 import "DPI-C" function longint tb_read_count(
   input int engine,
@@ -761,3 +767,235 @@ task automatic test_read_error();
   final_checks();
 endtask
 `TB_REGISTER_TEST(read_error)
+
+// Target bytes that differ from the model image
+function automatic int model_mismatches(input int e, input longint va, input int len,
+                                        input int key = -1);
+  int mismatches = 0;
+  int region_key = key >= 0 ? key : data_key[e];
+  for (int i = 0; i < len; i++)
+    if (tb_mem_byte(e, region_key, va + i) != tb_model_byte(e, region_key, va + i)) mismatches++;
+  return mismatches;
+endfunction
+
+// Eight bytes of host memory as the engine left them, little endian
+function automatic longint mem_value(input int e, input longint va);
+  longint value = 0;
+  for (int i = 7; i >= 0; i--) value = (value << 8) | longint'(tb_mem_byte(e, data_key[e], va + i) & 255);
+  return value;
+endfunction
+
+// READ whose chosen responses the link damages, so it completes only through re-requests
+task automatic damaged_read(input int qpn, input int len, input int damaged[$], input int action,
+                            input string what);
+  longint target = buffer(0, len);
+  longint requests = tb_read_count(0, SEEN_READ_REQUESTS);
+  foreach (damaged[i]) impair(1, OP_READ_RESP, damaged[i], action);
+  post_read(0, qpn, len, target);
+  wait_step(what);
+  settle();
+  check(tb_read_count(0, SEEN_READ_REQUESTS) - requests >= 2, $sformatf(
+        "%s: damaged response re-requested (%0d requests)", what,
+        tb_read_count(0, SEEN_READ_REQUESTS) - requests));
+  check(model_mismatches(0, target, len) == 0, $sformatf(
+        "%s: READ target equals the model (%0d bytes differ)", what,
+        model_mismatches(0, target, len)));
+endtask
+
+task automatic test_read_corrupt();
+  localparam int QP = 16'h0081;
+  localparam int PEER = 16'h0181;
+  localparam int WIDE_QP = 16'h0082;
+  reset_both();
+  setup_read_engines();
+  connect(0, QP, PEER, QP_READ_ATOMIC, 0);
+  connect(0, WIDE_QP, 16'h0182, QP_READ_ATOMIC | QP_IPV6 | QP_VLAN, 2);
+  engine_enable(0);
+  engine_enable(1);
+
+  $display("tb: READ responses with a bad CRC, first, middle and last of five");
+  for (int nth = 0; nth < 5; nth += 2)
+    damaged_read(QP, 5 * 1024 - 100, '{nth}, LINK_CORRUPT, $sformatf("bad CRC on response %0d", nth));
+
+  // The changed byte carries a good CRC, so only the MAC error keeps it from being committed
+  $display("tb: READ responses with a MAC error over changed payload");
+  damaged_read(QP, 5 * 1024 - 3, '{1, 3}, LINK_MAC_ERROR, "MAC errors on responses 1 and 3");
+  damaged_read(WIDE_QP, 3 * 4096 + 11, '{0, 2}, LINK_MAC_ERROR, "MAC errors at 4 KB MTU");
+
+  $display("tb: one-response READs of up to three beats, damaged");
+  damaged_read(QP, 40, '{0}, LINK_CORRUPT, "bad CRC on a 40-byte READ");
+  damaged_read(QP, 100, '{0}, LINK_MAC_ERROR, "MAC error on a 100-byte READ");
+
+  $display("tb: bad CRC and MAC error on two responses of one READ, and its re-request damaged");
+  damaged_read(WIDE_QP, 4 * 4096, '{1, 2, 4}, LINK_CORRUPT, "bad CRC on a response and its re-request");
+  damaged_read(QP, 4 * 1024 + 500, '{0, 4}, LINK_MAC_ERROR, "MAC errors on first and last");
+
+  $display("tb: atomic responses with a bad CRC and a MAC error");
+  begin
+    longint slot = atomic_slot(1);
+    logic [31:0] duplicates;
+    logic [31:0] duplicates_after;
+    reg_read(1, REG_RX_DUPLICATES, duplicates);
+    impair(1, OP_ATOMIC_RESP, 0, LINK_CORRUPT);
+    post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 64'h0000_0100_0000_0001);
+    wait_step("atomic response with a bad CRC");
+    settle();
+    impair(1, OP_ATOMIC_RESP, 0, LINK_MAC_ERROR);
+    post_atomic(0, QP, WQE_CMP_SWAP, slot, tb_model_value(1, data_key[1], slot), 64'h1234);
+    wait_step("atomic response with a MAC error");
+    settle();
+    reg_read(1, REG_RX_DUPLICATES, duplicates_after);
+    check(duplicates_after - duplicates >= 2, $sformatf(
+          "both resent atomics counted as duplicates at the responder (%0d)",
+          duplicates_after - duplicates));
+    check(mem_value(1, slot) == tb_model_value(1, data_key[1], slot), $sformatf(
+          "atomic slot 0x%016h after one execution each, expected 0x%016h", mem_value(1, slot),
+          tb_model_value(1, data_key[1], slot)));
+  end
+  final_checks();
+endtask
+`TB_REGISTER_TEST(read_corrupt)
+
+// Time for frames already queued at a QP's cut to leave
+localparam int CUT_MARGIN = 2000;
+
+// What a QP cut by an error sends after the margin must be nothing until the end of the test
+task automatic check_silent(input int d, input int peer_qpn, input longint frames,
+                            input string what);
+  check(tb_link_qp_frames(d, peer_qpn) == frames, $sformatf(
+        "%s: engine %0d sent %0d frames for the cut QP after the error", what, d,
+        tb_link_qp_frames(d, peer_qpn) - frames));
+endtask
+
+task automatic test_read_flush();
+  localparam int ATOMIC_QP = 16'h0091;
+  localparam int ATOMIC_PEER = 16'h0191;
+  localparam int LATE_QP = 16'h0092;
+  localparam int LATE_PEER = 16'h0192;
+  localparam int HELD_QP = 16'h0093;
+  localparam int HELD_PEER = 16'h0193;
+  localparam int STREAM_QP = 16'h0094;
+  localparam int STREAM_PEER = 16'h0194;
+  localparam int SPARE_QP = 16'h0095;
+  localparam int ERROR_STATE = 2;
+  longint baseline;
+  longint silent_requester[4];
+  longint silent_responder[4];
+  reset_both();
+  setup_read_engines();
+  connect(0, ATOMIC_QP, ATOMIC_PEER, QP_READ_ATOMIC, 0);
+  connect(0, LATE_QP, LATE_PEER, QP_READ_ATOMIC, 0, -1, -1, 7, -1, 64 * TIMEOUT_TICKS);
+  connect(0, HELD_QP, HELD_PEER, QP_READ_ATOMIC, 0, -1, -1, 2);
+  connect(0, STREAM_QP, STREAM_PEER, QP_READ_ATOMIC, 0, -1, -1, 2);
+  connect(0, SPARE_QP, 16'h0195, QP_READ_ATOMIC, 0);
+  engine_enable(0);
+  engine_enable(1);
+
+  // The requester's memory is slow, so atomic results are still being written at the cut
+  $display("tb: requester QP moved to error while atomic results are written");
+  set_stall(0, 70);
+  baseline = tb_read_count(0, SEEN_ATOMICS);
+  for (int i = 0; i < 4; i++)
+    post_atomic(0, ATOMIC_QP, i % 2 ? WQE_CMP_SWAP : WQE_FETCH_ADD, atomic_slot(1), 0,
+                64'h0101 << i, RING_NONE);
+  post_read(0, ATOMIC_QP, 3000, -1, -1, RING_NONE);
+  post_write(0, ATOMIC_QP, 500, WQE_WRITE, RING_NONE);
+  ring_sq(0, ATOMIC_QP);
+  wait_seen(0, SEEN_ATOMICS, baseline + 4, 100000);
+  baseline = tb_read_count(0, SEEN_ATOMIC_RESPONSES);
+  wait_seen(0, SEEN_ATOMIC_RESPONSES, baseline + 1, 100000);
+  modify_state(0, ATOMIC_QP, ERROR_STATE);
+  tb_read_cut(0, ATOMIC_QP, STATUS_FLUSHED, 1);
+  relax(1, ATOMIC_PEER);
+  wait_cycles(CUT_MARGIN);
+  silent_requester[0] = tb_link_qp_frames(0, ATOMIC_PEER);
+  set_stall(0, 0);
+  post_atomic(0, ATOMIC_QP, WQE_FETCH_ADD, atomic_slot(1), 0, 1);
+  wait_step("requester cut with atomics");
+
+  // Responses past the cut are held back by the link and must be dropped on arrival
+  $display("tb: requester QP moved to error with READ responses still to arrive");
+  begin
+    localparam int LEN = 8 * 1024;
+    longint target = buffer(0, LEN);
+    byte unsigned old_bytes[] = new[LEN];
+    int changed = 0;
+    for (int i = 0; i < LEN; i++) old_bytes[i] = 8'(tb_mem_byte(0, data_key[0], target + i));
+    for (int nth = 4; nth < 8; nth++) impair(1, OP_READ_RESP, nth, LINK_DELAY, 40000);
+    baseline = tb_read_count(0, SEEN_READ_RESPONSES);
+    post_read(0, LATE_QP, LEN, target);
+    wait_seen(0, SEEN_READ_RESPONSES, baseline + 4, 100000);
+    modify_state(0, LATE_QP, ERROR_STATE);
+    tb_read_cut(0, LATE_QP, STATUS_FLUSHED, 0);
+    relax(1, LATE_PEER);
+    wait_cycles(CUT_MARGIN);
+    silent_requester[1] = tb_link_qp_frames(0, LATE_PEER);
+    wait_step("requester cut before late responses");
+    wait_seen(0, SEEN_READ_RESPONSES, baseline + 8, 100000);
+    settle();
+    for (int i = 4 * 1024; i < LEN; i++)
+      if (tb_mem_byte(0, data_key[0], target + i) != int'(old_bytes[i])) changed++;
+    check(changed == 0, $sformatf(
+          "READ responses that arrive after the cut are not placed (%0d bytes changed)", changed));
+  end
+
+  // The responder's memory is slow, so the atomics are on AXI at the cut
+  $display("tb: responder QP moved to error while atomics execute");
+  begin
+    longint slots[4];
+    longint earlier[4];
+    longint later[4];
+    set_stall(1, 70);
+    baseline = tb_read_count(0, SEEN_ATOMICS);
+    for (int i = 0; i < 4; i++) begin
+      slots[i] = atomic_slot(1);
+      earlier[i] = tb_model_value(1, data_key[1], slots[i]);
+      post_atomic(0, HELD_QP, i % 2 ? WQE_CMP_SWAP : WQE_FETCH_ADD, slots[i], earlier[i],
+                  64'h0F0F_0000 + i);
+      later[i] = tb_model_value(1, data_key[1], slots[i]);
+      tb_read_loosen(1, data_key[1], slots[i], 8);
+    end
+    wait_seen(0, SEEN_ATOMICS, baseline + 4, 100000);
+    wait_cycles(100);
+    modify_state(1, HELD_PEER, ERROR_STATE);
+    tb_read_cut(1, HELD_PEER, STATUS_FLUSHED, 1);
+    tb_read_cut(0, HELD_QP, STATUS_RETRY, 1);
+    wait_cycles(CUT_MARGIN);
+    silent_responder[2] = tb_link_qp_frames(1, HELD_QP);
+    set_stall(1, 0);
+    wait_step("responder cut with atomics");
+    quiesce();
+    foreach (slots[i])
+      check(mem_value(1, slots[i]) == earlier[i] || mem_value(1, slots[i]) == later[i], $sformatf(
+            "atomic %0d cut at the responder ran once or not at all (0x%016h, expected 0x%016h or 0x%016h)",
+            i, mem_value(1, slots[i]), earlier[i], later[i]));
+  end
+
+  $display("tb: responder QP moved to error while a long READ streams");
+  set_stall(1, 70);
+  baseline = tb_read_count(0, SEEN_READ_RESPONSES);
+  post_read(0, STREAM_QP, 256 * 1024, huge_buffer(0, 256 * 1024), huge_buffer(1, 256 * 1024),
+            RING_SQ, 0, huge_key[0], huge_key[1]);
+  wait_seen(0, SEEN_READ_RESPONSES, baseline + 1, 100000);
+  modify_state(1, STREAM_PEER, ERROR_STATE);
+  tb_read_cut(1, STREAM_PEER, STATUS_FLUSHED, 1);
+  tb_read_cut(0, STREAM_QP, STATUS_RETRY, 1);
+  wait_cycles(CUT_MARGIN);
+  silent_responder[3] = tb_link_qp_frames(1, STREAM_QP);
+  set_stall(1, 0);
+  wait_step("responder cut while streaming");
+  quiesce();
+
+  // Let any timeout of the cut QPs come due before the frame counts are taken
+  $display("tb: nothing sent for the cut QPs, and another QP's READ and atomic");
+  wait_cycles(3 * TIMEOUT_TICKS * TICK_CYCLES);
+  check_silent(0, ATOMIC_PEER, silent_requester[0], "requester cut with atomics");
+  check_silent(0, LATE_PEER, silent_requester[1], "requester cut before late responses");
+  check_silent(1, HELD_QP, silent_responder[2], "responder cut with atomics");
+  check_silent(1, STREAM_QP, silent_responder[3], "responder cut while streaming");
+  post_read(0, SPARE_QP, 3000);
+  post_atomic(0, SPARE_QP, WQE_FETCH_ADD, atomic_slot(1), 0, 77);
+  wait_step("READ and atomic after the cuts");
+  final_checks();
+endtask
+`TB_REGISTER_TEST(read_flush)
