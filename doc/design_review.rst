@@ -355,7 +355,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        31 READs wait behind a lost one when a MODIFY resets the responder
        QP, and then 30 READs behind a lost one on another QP must all be
        held, with none refused for want of an entry. ``read_order`` runs 33
-       READs behind a lost one. Both two-engine tests fail on this version and are known issues (reasons in ``dv/known_issues.txt``).
+       READs with the first lost. Both two-engine tests fail on this version and are known issues (reasons in ``dv/known_issues.txt``).
    * - DR-23
      - CAS A1 (PSN 100, tag 7) is answered and the link duplicates the
        response. The first copy completes A1, A2 (PSN 101) reuses tag 7, and
@@ -424,7 +424,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - medium
      - Open. Proposed: a response that fills a new offset of the oldest
        incomplete READ restarts the deadline and clears ``retry_count``.
-     - Not covered.
+     - ``read_progress``, a two-engine test. Two READs of 256 KB stream at
+       line rate on a QP whose timeout is 2,048 cycles and whose retry limit
+       is 1, with nothing lost, and must complete OK with no timeout. It
+       has not yet been run on the RTL.
    * - DR-28
      - A done record's response is lost. A stale packet of the QP, dropped
        as outside the window, carries an ``oldest_psn`` after the record

@@ -422,8 +422,9 @@ Test plan
        5-response READ, two separate responses of one READ, and a lost
        response whose re-request is lost too. Reordered and duplicated
        responses, and a copy of a response that arrives while the next READ
-       is outstanding. A READ of 300 MTUs and 77 bytes, then a short READ, under
-       random drops, duplicates, reordering and corruption
+       is outstanding, which must be counted in RX_STALE. A READ of 300
+       MTUs and 77 bytes, then a short READ, under random drops,
+       duplicates, reordering and corruption
      - DR-01, DR-11, DR-23
      - Fails on the RTL, known issue
    * - ``read_order``
@@ -441,7 +442,7 @@ Test plan
        same word. Compare-and-swap hit and miss with their responses lost.
        Atomics duplicated by the link after their execution and during it.
        A copy of an atomic response that arrives while the next atomic is
-       outstanding.
+       outstanding, counted in RX_STALE.
        Five atomics on one word under one doorbell with the first response
        lost. An atomic held behind a lost READ request and duplicated while
        held. A WRITE, a READ and an atomic whose ACKs are lost. Atomics on
@@ -462,10 +463,41 @@ Test plan
        a flushed READ. A responder QP moved to error while
        its READ data is read, so the requester reaches its retry limit. A
        responder QP reset with 31 READs held behind a lost one. Then 31
-       READs behind a lost one on another QP, none of which may be refused
+       READs on another QP with the first lost, none of which may be refused
        for want of a response entry
      - QP in error with reads in flight, DR-22
      - Fails on the RTL, known issue
+   * - ``read_corrupt``
+     - READ responses damaged by the link: a bad CRC on the first, middle
+       and last of five, a MAC error on a frame whose changed payload
+       carries a good CRC, both at 1 KB and 4 KB MTU, one-response READs of
+       up to three beats, and a damaged response whose re-request is
+       damaged too. Each READ must be re-requested and its target must equal
+       the model once it completes. An atomic response with a bad CRC and
+       one with a MAC error must be answered from the replay record, with
+       one execution each
+     - Placement and commit of damaged READ and atomic responses
+     - Not yet run on the RTL
+   * - ``read_flush``
+     - A requester QP moved to error while atomic results are written to its
+       slow memory, and one whose last four READ responses the link holds
+       back past the error, which must not be placed. A responder QP moved
+       to error while four atomics run on its slow memory, each of which ran
+       once or not at all, and one moved to error while a 256 KB READ
+       streams. Entries complete in order, OK before the first error entry
+       and an error status after it, and no cut QP sends a request or
+       response from 2,000 cycles after its MODIFY to the end, three
+       timeouts later. A READ and an atomic of another QP then complete
+     - QP in error with READs or atomics on AXI, DR-22
+     - Not yet run on the RTL
+   * - ``read_progress``
+     - Two READs of 256 KB at 1 KB MTU under one doorbell on a QP with a
+       2,048-cycle timeout and a retry limit of 1, nothing lost. Each
+       streams at line rate for longer than two timeouts, with responses
+       arriving throughout. Both must complete OK with no timeout and
+       exactly two READ requests
+     - DR-27
+     - Not yet run on the RTL
 
 The READ and atomic responder has a unit testbench, ``tb_read_atomic``, with
 models of the translation port, the DMA (one read beat a cycle over both

@@ -416,12 +416,20 @@ task automatic test_read_loss();
 
   // The copy arrives while the next READ, which may reuse the tag, is outstanding
   $display("tb: late copy of a READ response while a newer READ is outstanding");
-  impair(1, OP_READ_RESP, 0, LINK_DUPLICATE, 1200);
-  post_read(0, QP, 800);
-  wait_step("READ whose response is copied");
-  post_read(0, QP, 800);
-  wait_step("READ after the copied response");
-  settle();
+  begin
+    logic [31:0] stale;
+    logic [31:0] stale_after;
+    reg_read(0, REG_RX_STALE, stale);
+    impair(1, OP_READ_RESP, 0, LINK_DUPLICATE, 1200);
+    post_read(0, QP, 800);
+    wait_step("READ whose response is copied");
+    post_read(0, QP, 800);
+    wait_step("READ after the copied response");
+    settle();
+    reg_read(0, REG_RX_STALE, stale_after);
+    check(stale_after - stale == 1, $sformatf(
+          "late copy of a READ response counted in RX_STALE (%0d)", stale_after - stale));
+  end
 
   $display("tb: READ longer than 256 MTUs under random loss");
   for (int d = 0; d < ENGINES; d++) tb_link_config(d, 10, 5, 10, 5, 0, 0, 0, 100, 0, 0, 40);
@@ -556,6 +564,8 @@ task automatic test_atomic_loss();
   longint slot;
   logic [31:0] duplicates;
   logic [31:0] duplicates_after;
+  logic [31:0] stale;
+  logic [31:0] stale_after;
   reset_both();
   setup_read_engines();
   connect(0, QP, PEER, QP_READ_ATOMIC, 0);
@@ -609,12 +619,16 @@ task automatic test_atomic_loss();
   settle();
 
   $display("tb: late copy of an atomic response while a newer atomic is outstanding");
+  reg_read(0, REG_RX_STALE, stale);
   impair(1, OP_ATOMIC_RESP, 0, LINK_DUPLICATE, 1200);
   post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 64'h4_0000);
   wait_step("atomic whose response is copied");
   post_atomic(0, QP, WQE_FETCH_ADD, slot, 0, 64'h8_0000);
   wait_step("atomic after the copied response");
   settle();
+  reg_read(0, REG_RX_STALE, stale_after);
+  check(stale_after - stale == 1, $sformatf(
+        "late copy of an atomic response counted in RX_STALE (%0d)", stale_after - stale));
 
   $display("tb: atomic held behind a lost READ request, duplicated while held");
   impair(0, OP_READ_REQ, 0);
@@ -826,7 +840,7 @@ task automatic test_read_corrupt();
   damaged_read(QP, 40, '{0}, LINK_CORRUPT, "bad CRC on a 40-byte READ");
   damaged_read(QP, 100, '{0}, LINK_MAC_ERROR, "MAC error on a 100-byte READ");
 
-  $display("tb: bad CRC and MAC error on two responses of one READ, and its re-request damaged");
+  $display("tb: a damaged response whose re-request is damaged too, and damaged first and last");
   damaged_read(WIDE_QP, 4 * 4096, '{1, 2, 4}, LINK_CORRUPT, "bad CRC on a response and its re-request");
   damaged_read(QP, 4 * 1024 + 500, '{0, 4}, LINK_MAC_ERROR, "MAC errors on first and last");
 
@@ -905,6 +919,8 @@ task automatic test_read_flush();
   baseline = tb_read_count(0, SEEN_ATOMIC_RESPONSES);
   wait_seen(0, SEEN_ATOMIC_RESPONSES, baseline + 1, 100000);
   modify_state(0, ATOMIC_QP, ERROR_STATE);
+  $display("tb: %0d of 4 atomic responses had arrived when the MODIFY was done",
+           tb_read_count(0, SEEN_ATOMIC_RESPONSES) - baseline);
   tb_read_cut(0, ATOMIC_QP, STATUS_FLUSHED, 1);
   relax(1, ATOMIC_PEER);
   wait_cycles(CUT_MARGIN);
@@ -912,6 +928,7 @@ task automatic test_read_flush();
   set_stall(0, 0);
   post_atomic(0, ATOMIC_QP, WQE_FETCH_ADD, atomic_slot(1), 0, 1);
   wait_step("requester cut with atomics");
+  quiesce();
 
   // Responses past the cut are held back by the link and must be dropped on arrival
   $display("tb: requester QP moved to error with READ responses still to arrive");
@@ -945,6 +962,7 @@ task automatic test_read_flush();
     longint slots[4];
     longint earlier[4];
     longint later[4];
+    longint responses = tb_read_count(0, SEEN_ATOMIC_RESPONSES);
     set_stall(1, 70);
     baseline = tb_read_count(0, SEEN_ATOMICS);
     for (int i = 0; i < 4; i++) begin
@@ -958,6 +976,8 @@ task automatic test_read_flush();
     wait_seen(0, SEEN_ATOMICS, baseline + 4, 100000);
     wait_cycles(100);
     modify_state(1, HELD_PEER, ERROR_STATE);
+    $display("tb: %0d of 4 atomic responses had arrived when the MODIFY was done",
+             tb_read_count(0, SEEN_ATOMIC_RESPONSES) - responses);
     tb_read_cut(1, HELD_PEER, STATUS_FLUSHED, 1);
     tb_read_cut(0, HELD_QP, STATUS_RETRY, 1);
     wait_cycles(CUT_MARGIN);
@@ -978,6 +998,8 @@ task automatic test_read_flush();
             RING_SQ, 0, huge_key[0], huge_key[1]);
   wait_seen(0, SEEN_READ_RESPONSES, baseline + 1, 100000);
   modify_state(1, STREAM_PEER, ERROR_STATE);
+  $display("tb: %0d of 256 READ responses had arrived when the MODIFY was done",
+           tb_read_count(0, SEEN_READ_RESPONSES) - baseline);
   tb_read_cut(1, STREAM_PEER, STATUS_FLUSHED, 1);
   tb_read_cut(0, STREAM_QP, STATUS_RETRY, 1);
   wait_cycles(CUT_MARGIN);
@@ -999,3 +1021,40 @@ task automatic test_read_flush();
   final_checks();
 endtask
 `TB_REGISTER_TEST(read_flush)
+
+task automatic test_read_progress();
+  localparam int QP = 16'h00A1;
+  localparam int PEER = 16'h01A1;
+  localparam int LEN = 256 * 1024;
+  localparam int SHORT_TIMEOUT = TIMEOUT_TICKS / 2;
+  longint requests;
+  logic [31:0] timeouts;
+  logic [31:0] timeouts_after;
+  reset_both();
+  setup_read_engines();
+  connect(0, QP, PEER, QP_READ_ATOMIC, 0, -1, -1, 1, -1, SHORT_TIMEOUT);
+  engine_enable(0);
+  engine_enable(1);
+
+  $display("tb: short READ to load both contexts");
+  post_read(0, QP, 64);
+  wait_step("short READ");
+
+  // Each READ streams for longer than two timeouts at line rate, with responses arriving all the while
+  $display("tb: two READs of 256 MTUs, each longer than the QP's timeout, nothing lost");
+  reg_read(0, REG_TIMEOUTS, timeouts);
+  requests = tb_read_count(0, SEEN_READ_REQUESTS);
+  for (int i = 0; i < 2; i++)
+    post_read(0, QP, LEN, huge_buffer(0, LEN), huge_buffer(1, LEN), RING_NONE, 0, huge_key[0],
+              huge_key[1]);
+  ring_sq(0, QP);
+  wait_step("READs longer than the timeout", 1000000);
+  reg_read(0, REG_TIMEOUTS, timeouts_after);
+  $display("tb: %0d requests and %0d timeouts for two READs of %0d bytes",
+           tb_read_count(0, SEEN_READ_REQUESTS) - requests, timeouts_after - timeouts, LEN);
+  check(timeouts_after == timeouts && tb_read_count(0, SEEN_READ_REQUESTS) - requests == 2,
+        $sformatf("READs that keep receiving responses time out %0d times and send %0d requests, expected none and 2",
+                  timeouts_after - timeouts, tb_read_count(0, SEEN_READ_REQUESTS) - requests));
+  final_checks();
+endtask
+`TB_REGISTER_TEST(read_progress)
