@@ -629,11 +629,11 @@ int gm_cqe_check(int engine, int cqn, uint64_t addr, const uint8_t *entry, char 
            (uint32_t)gm_get_le(entry + 16, 4) == head->imm;
     }
 
-    /* Take OK away from the later requester entries of a cut QP once one has an error status */
+    /* Flush the later requester entries of a cut QP once one has an error status */
     if (status != GM_ST_OK && !recv) {
       gm_cqe *later;
       for (later = qp->head[0]; later; later = later->next) {
-        if (later->status_mask & ~1u) later->status_mask &= (uint8_t)~1u;
+        if (later->status_mask & (later->status_mask - 1u)) later->status_mask = 1u << GM_ST_FLUSHED;
       }
     }
     snprintf(why, (size_t)why_len,

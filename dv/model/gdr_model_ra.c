@@ -451,14 +451,15 @@ void gm_read_atomic(int engine, uint32_t qpn, const uint8_t *wqe) {
   }
 }
 
-/* A QP cut by an error while its messages run: the oldest open WQE takes the status, later ones
-   are flushed, and every target of the QP may hold any part of its data */
+/* A QP cut by an error while its messages run: open WQEs may still complete OK up to the first
+   that takes the status, the entry check flushes every later one, and every target of the QP may
+   hold any part of its data */
 void gm_read_cut(int engine, uint32_t qpn, uint8_t first_status, int may_complete) {
   gm_cqe *cqe = gm_qp_pending(engine, qpn, 0);
   uint8_t status = first_status;
   for (; cqe; cqe = cqe->next) {
     cqe->status_mask = (uint8_t)((may_complete ? cqe->status_mask : 0u) | (1u << status));
-    status = GM_ST_FLUSHED;
+    if (!may_complete) status = GM_ST_FLUSHED;
   }
   gm_qp_loosen(engine, qpn);
   gm_qp_fail(engine, qpn);
