@@ -484,10 +484,11 @@ Test plan
        back past the error, which must not be placed. A responder QP moved
        to error while four atomics run on its slow memory, each of which ran
        once or not at all, and one moved to error while a 256 KB READ
-       streams. Entries complete in order, OK before the first error entry
-       and an error status after it, and no cut QP sends a request or
-       response from 2,000 cycles after its MODIFY to the end, three
-       timeouts later. A READ and an atomic of another QP then complete
+       streams. Entries complete in order, OK up to the first error entry,
+       which takes the cut's status, and FLUSHED after it. No cut QP sends
+       a request or response from 2,000 cycles after its MODIFY to the
+       end, three timeouts later. A READ and an atomic of another QP then
+       complete
      - QP in error with READs or atomics on AXI, DR-22
      - Not yet run on the RTL
    * - ``read_progress``
