@@ -853,3 +853,6 @@ Open points
   the new data.
 * When a QP is cut by an error while its READs run, the READ targets may
   hold any part of the data, and the bench does not compare them.
+* The specification gives no bound on how long frames queued before a QP
+  enters the error state may still leave, so ``read_flush`` allows 2,000
+  cycles after the MODIFY before it requires silence.
