@@ -24,7 +24,12 @@ module gdr_sched_rereq_chk
     input logic        [COUNT_W-1:0] queue_count,
     input logic                      reread_valid,
     input logic                      reread_ready,
-    input reread_job_t               reread
+    input reread_job_t               reread,
+    input logic                      fetch_tx_job_valid,
+    input logic                      fetch_tx_job_ready,
+    input logic                      rereq_front_job_valid,
+    input job_wqe_t                  rereq_front_job,
+    input logic                      rdreq_sched_open
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -66,6 +71,20 @@ module gdr_sched_rereq_chk
       reread
   ));
 
+  // Only a range of a request the table still waits for reaches the transmit side
+  front_job_live :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rereq_front_job_valid |-> !rereq_front_job.rd.valid ||
+      (rereq_front_job.rd.rereq && rdreq_sched_open));
+
+  front_job_pops :
+  assert property (@(posedge clk) disable iff (checks_off)
+      fetch_tx_job_ready |-> fetch_tx_job_valid);
+
+  stale_range_dropped :
+  cover property (@(posedge clk) disable iff (checks_off)
+      fetch_tx_job_valid && fetch_tx_job_ready && !rereq_front_job_valid);
+
   rereq_job_seen :
   cover property (@(posedge clk) disable iff (checks_off)
       reread_valid && reread_ready && reread.rd.rereq);
@@ -91,5 +110,10 @@ bind gdr_sched_rereq gdr_sched_rereq_chk #(
     .queue_count            (queue_count),
     .reread_valid           (reread_valid),
     .reread_ready           (reread_ready),
-    .reread                 (reread)
+    .reread                 (reread),
+    .fetch_tx_job_valid     (fetch_tx_job_valid),
+    .fetch_tx_job_ready     (fetch_tx_job_ready),
+    .rereq_front_job_valid  (rereq_front_job_valid),
+    .rereq_front_job        (rereq_front_job),
+    .rdreq_sched_open       (rdreq_sched_open)
 );

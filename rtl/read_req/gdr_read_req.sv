@@ -55,6 +55,10 @@ module gdr_read_req
     input  logic       rdreq_sched_range_ready,
     output ort_range_t rdreq_sched_range,
 
+    // Request still waiting for a response, by tag
+    input  logic [RTAG_W-1:0] sched_rdreq_open_tag,
+    output logic              rdreq_sched_open,
+
     output logic                    rdreq_regs_stale,
     output logic [FREE_COUNT_W-1:0] rdreq_free_count,
     output logic                    rdreq_init_done
@@ -722,6 +726,17 @@ module gdr_read_req
       end
     end
   end
+
+  // ---------------------------------------------------------------------
+  // Open request by tag, for a range about to be sent again
+  // ---------------------------------------------------------------------
+
+  ort_tag_t open_tag;
+
+  assign open_tag = ort_tag_t'(sched_rdreq_open_tag);
+  assign rdreq_sched_open = (open_tag.rsvd == '0) && valid_q[open_tag.entry] &&
+      (gen_q[open_tag.entry] == open_tag.gen) && !killed_q[open_tag.entry] &&
+      !failed_q[open_tag.entry] && !complete_q[open_tag.entry];
 
   // ---------------------------------------------------------------------
   // Range walk

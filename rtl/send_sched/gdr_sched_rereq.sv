@@ -34,7 +34,19 @@ module gdr_sched_rereq
     // Jobs that read their WQE again
     output logic        reread_valid,
     input  logic        reread_ready,
-    output reread_job_t reread
+    output reread_job_t reread,
+
+    // Jobs with their WQE read again, on their way to the transmit side
+    input  logic     fetch_tx_job_valid,
+    output logic     fetch_tx_job_ready,
+    input  job_wqe_t fetch_tx_job,
+    output logic     rereq_front_job_valid,
+    input  logic     front_rereq_job_ready,
+    output job_wqe_t rereq_front_job,
+
+    // Whether the request table still waits for a response under a tag
+    output logic [RTAG_W-1:0] sched_rdreq_open_tag,
+    input  logic              rdreq_sched_open
 );
 
   localparam int COUNT_W = $clog2(DEPTH + 1);
@@ -123,6 +135,18 @@ module gdr_sched_rereq
       pick_rereq_q <= pick_rereq;
     end
   end
+
+  // Drop a range whose request completed, failed or was killed while its WQE was read again,
+  // because the range was found missing long before it reaches the wire. A retransmission
+  // that found a READ or atomic WQE is dropped too, since only the table resends an open
+  // request and a request sent without its tag and length is refused by the peer.
+  logic stale;
+
+  assign sched_rdreq_open_tag = fetch_tx_job.rd.tag;
+  assign stale = fetch_tx_job.rd.valid && (!fetch_tx_job.rd.rereq || !rdreq_sched_open);
+  assign rereq_front_job_valid = fetch_tx_job_valid && !stale;
+  assign rereq_front_job = fetch_tx_job;
+  assign fetch_tx_job_ready = (fetch_tx_job_valid && stale) || front_rereq_job_ready;
 
   assign unused_fifo_status = ^{queue_in_ready, queue_almost_full};
 

@@ -31,6 +31,8 @@ module gdr_send_sched
     input  logic                     rdreq_sched_range_valid,
     output logic                     rdreq_sched_range_ready,
     input  ort_range_t               rdreq_sched_range,
+    output logic        [RTAG_W-1:0] sched_rdreq_open_tag,
+    input  logic                     rdreq_sched_open,
 
     // Rate limiter
     output logic                         sched_rate_grant_rd_en,
@@ -234,6 +236,9 @@ module gdr_send_sched
   logic                              fetch_tx_job_valid;
   logic                              fetch_tx_job_ready;
   job_wqe_t                          fetch_tx_job;
+  logic                              rereq_front_job_valid;
+  logic                              front_rereq_job_ready;
+  job_wqe_t                          rereq_front_job;
   logic                              fetch_err_valid;
   logic                              fetch_err_ready;
   gdr_err_event_t                    fetch_err;
@@ -488,7 +493,15 @@ module gdr_send_sched
       .retx_sched_job         (retx_sched_job),
       .reread_valid           (reread_valid),
       .reread_ready           (retx_sched_job_ready_raw),
-      .reread                 (reread)
+      .reread                 (reread),
+      .fetch_tx_job_valid     (fetch_tx_job_valid),
+      .fetch_tx_job_ready     (fetch_tx_job_ready),
+      .fetch_tx_job           (fetch_tx_job),
+      .rereq_front_job_valid  (rereq_front_job_valid),
+      .front_rereq_job_ready  (front_rereq_job_ready),
+      .rereq_front_job        (rereq_front_job),
+      .sched_rdreq_open_tag   (sched_rdreq_open_tag),
+      .rdreq_sched_open       (rdreq_sched_open)
   );
 
   // Ready set
@@ -557,9 +570,9 @@ module gdr_send_sched
       .front_new_full              (front_new_full),
       .sched_rdreq_target_valid    (sched_rdreq_target_valid),
       .sched_rdreq_target          (sched_rdreq_target),
-      .fetch_tx_job_valid          (fetch_tx_job_valid),
-      .fetch_tx_job_ready          (fetch_tx_job_ready),
-      .fetch_tx_job                (fetch_tx_job),
+      .fetch_tx_job_valid          (rereq_front_job_valid),
+      .fetch_tx_job_ready          (front_rereq_job_ready),
+      .fetch_tx_job                (rereq_front_job),
       .front_fill_fast_valid       (front_fill_fast_valid),
       .fill_front_fast_ready       (fill_front_fast_ready),
       .front_fill_fast_desc        (front_fill_fast_desc),

@@ -431,6 +431,8 @@ module gdr_engine
   logic sched_rdreq_target_valid;
   gdr_read_req_pkg::ort_target_t sched_rdreq_target;
   logic rdreq_sched_range_ready;
+  logic [RTAG_W-1:0] sched_rdreq_open_tag;
+  logic rdreq_sched_open;
 
   // Memory protection
   logic mpt_regs_init_done;
@@ -915,6 +917,8 @@ module gdr_engine
       .rdreq_sched_range_valid      (rdreq_sched_range_valid),
       .rdreq_sched_range_ready      (rdreq_sched_range_ready),
       .rdreq_sched_range            (rdreq_sched_range),
+      .sched_rdreq_open_tag         (sched_rdreq_open_tag),
+      .rdreq_sched_open             (rdreq_sched_open),
       .sched_rate_grant_rd_en       (sched_rate_grant_rd_en),
       .sched_rate_grant_rd_slot     (sched_rate_grant_rd_slot),
       .rate_sched_grant             (rate_sched_grant),
@@ -1423,6 +1427,8 @@ module gdr_engine
       .rdreq_sched_range_valid (rdreq_sched_range_valid),
       .rdreq_sched_range_ready (rdreq_sched_range_ready),
       .rdreq_sched_range       (rdreq_sched_range),
+      .sched_rdreq_open_tag    (sched_rdreq_open_tag),
+      .rdreq_sched_open        (rdreq_sched_open),
       .rdreq_regs_stale        (rdreq_regs_stale),
       .rdreq_free_count        (rdreq_free_count),
       .rdreq_init_done         (rdreq_init_done)

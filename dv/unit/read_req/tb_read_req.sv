@@ -49,6 +49,8 @@ module tb_read_req;
   logic                        range_valid;
   logic                        range_ready;
   ort_range_t                  range;
+  logic           [RTAG_W-1:0] open_tag;
+  logic                        open;
   logic                        stale;
   logic           [   ORT_W:0] free_count;
   logic                        init_done;
@@ -84,6 +86,8 @@ module tb_read_req;
       .rdreq_sched_range_valid (range_valid),
       .rdreq_sched_range_ready (range_ready),
       .rdreq_sched_range       (range),
+      .sched_rdreq_open_tag    (open_tag),
+      .rdreq_sched_open        (open),
       .rdreq_regs_stale        (stale),
       .rdreq_free_count        (free_count),
       .rdreq_init_done         (init_done)
@@ -174,6 +178,10 @@ module tb_read_req;
 
   function automatic int mtu_code(int shift);
     return shift - 10;
+  endfunction
+
+  function automatic bit live_request_of(request_t r);
+    return !r.killed && !r.failed && !r.complete;
   endfunction
 
   function automatic bit live_request(int rid);
@@ -594,6 +602,26 @@ module tb_read_req;
     end
   end
 
+  // Open answer by tag: a live request is open, and a retired one never is
+  int open_checks = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && init_done && requests.size() != 0) begin
+      request_t r;
+      bit       sure_open;
+      r = requests[$urandom_range(0, requests.size() - 1)];
+      open_tag = {18'd0, 8'(r.gen), 6'(r.entry)};
+      #1;
+      sure_open = live_request_of(r) && (r.alloc_cycle < cycle) && (cycle > last_kill_cycle + 1);
+      if (sure_open || r.reported) begin
+        open_checks++;
+        check(open == sure_open, $sformatf(
+              "open answer for entry %0d generation %0d of QPN %0d PSN %0d is %0b", r.entry,
+              r.gen, r.qpn, r.psn, open));
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Drivers
   // ---------------------------------------------------------------------
@@ -978,6 +1006,8 @@ module tb_read_req;
 
     check(probe_checks > 1000, $sformatf("%0d probes checked", probe_checks));
     $display("tb_read_req: %0d probes checked against the model", probe_checks);
+    check(open_checks > 1000, $sformatf("%0d open answers checked", open_checks));
+    $display("tb_read_req: %0d open answers checked against the model", open_checks);
     $display("tb_read_req: %0d passed, %0d failed", passed, failed);
     $finish;
   end

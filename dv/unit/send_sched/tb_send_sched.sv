@@ -121,6 +121,10 @@ module tb_send_sched;
   ort_target_t sched_rdreq_target;
   logic rdreq_sched_range_valid, rdreq_sched_range_ready;
   ort_range_t rdreq_sched_range;
+  logic [RTAG_W-1:0] sched_rdreq_open_tag;
+  logic rdreq_sched_open;
+  logic [RTAG_W-1:0] closed_tag;
+  logic closed_valid;
   logic timer_sched_alloc_valid;
   logic [TMR_W-1:0] timer_sched_alloc_handle;
   logic sched_timer_alloc_valid;
@@ -224,6 +228,7 @@ module tb_send_sched;
   pipe_op_t pipe[$];
   gdr_pb_op_t client_ops[$];
   confirm_t confirms[$];
+  int confirm_ops;
   logic wb_pending;
   logic [SLOT_W-1:0] wb_slot_next;
   logic [QPN_W-1:0] wb_qpn_next;
@@ -241,6 +246,9 @@ module tb_send_sched;
 
   // Request table model: an entry offered most cycles, the targets expected by entry
   int rdreq_percent;
+
+  // Request table: every tag is open but the one a case closes
+  assign rdreq_sched_open = !(closed_valid && (sched_rdreq_open_tag == closed_tag));
   logic [13:0] rdreq_next_tag;
   int rd_allocs;
   int rd_targets;
@@ -339,6 +347,8 @@ module tb_send_sched;
       .rdreq_sched_range_valid      (rdreq_sched_range_valid),
       .rdreq_sched_range_ready      (rdreq_sched_range_ready),
       .rdreq_sched_range            (rdreq_sched_range),
+      .sched_rdreq_open_tag         (sched_rdreq_open_tag),
+      .rdreq_sched_open             (rdreq_sched_open),
       .db_sched_sq_valid            (db_sched_sq_valid),
       .db_sched_sq_ready            (db_sched_sq_ready),
       .db_sched_sq                  (db_sched_sq),
@@ -762,6 +772,7 @@ module tb_send_sched;
         PB_CONFIRM: begin
           confirm_t c;
           logic keep;
+          confirm_ops++;
           c.tag  = exec_op.aux[CONFIRM_TAG_LSB+:CONFIRM_TAG_W];
           c.keep = confirm_keep_all || ($urandom_range(0, 3) != 0);
           c.due  = cycle + CONFIRM_LATENCY;
@@ -1392,6 +1403,9 @@ module tb_send_sched;
     timer_next_handle = '0;
     rdreq_percent = 100;
     rdreq_next_tag = '0;
+    closed_tag = '0;
+    closed_valid = 1'b0;
+    confirm_ops = 0;
     rd_allocs = 0;
     rd_targets = 0;
     rd_refusals = 0;
@@ -1712,6 +1726,46 @@ module tb_send_sched;
       repeat (dma_latency + 500) @(posedge clk);
       check(expect_new[7].size() == 0, "no re-request on a QP in error");
       req[7].error = 1'b0;
+    end
+
+    // A range whose request completes while its WQE is read again stays off the wire, and so
+    // does a retransmission that finds a READ or atomic WQE
+    $display("tb_send_sched: re-request of a completed request, retransmission of a READ");
+    begin
+      packet_t atomic_done;
+      packet_t read_open;
+      gdr_tx_job_t j;
+      int confirms_before;
+      atomic_done = sent[9][$-2];
+      read_open = sent[7][$];
+      foreach (sent[7][i]) if (sent[7][i].rd) read_open = sent[7][i];
+      check(atomic_done.rd && (atomic_done.opcode != OP_READ_REQ), "an atomic that completes");
+      check(read_open.opcode == OP_READ_REQ, "a READ to retransmit");
+      rerequest(atomic_done, 0, 8);
+      void'(expect_new[9].pop_back());
+      closed_tag = atomic_done.tag;
+      closed_valid = 1'b1;
+      repeat (dma_latency + 500) @(posedge clk);
+      closed_valid = 1'b0;
+      check(expect_new[9].size() == 0, "completed atomic not asked again");
+      confirms_before = confirm_ops;
+      j = '0;
+      j.retx = 1'b1;
+      j.qpn = qpn_of(7);
+      j.slot = slot_of(7);
+      j.psn = read_open.psn;
+      j.oldest_psn = read_open.psn;
+      j.wqe_index = read_open.wqe_index;
+      j.msg_offset = read_open.msg_offset;
+      j.pay_len = PLEN_W'(mtu_of(7));
+      j.peer = gdr_peer_from_cfg(cfg[7]);
+      j.pd = cfg[7].pd;
+      j.sq_base = cfg[7].sq_base;
+      j.sq_log_size = 8'(RING_LOG);
+      retx_sched_job_valid <= 1'b1;
+      retx_sched_job <= j;
+      repeat (dma_latency + 500) @(posedge clk);
+      check(confirm_ops == confirms_before, "no retransmission of an open READ");
     end
     for (int q = 0; q < QPS; q++) sent[q].delete();
     ready_percent = 100;
