@@ -351,7 +351,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        256 KB READ on AXI and four held READs behind it, and checks that the
        held entries leave at once, that at most the responses already
        queued leave afterwards, and that every entry and cell comes back
-       after the last read response. In ``read_error``, a two-engine test,
+       after the last read response. ``tb_rsp_seq`` holds four READs of a
+       QP, resets the QP by a command with no packet following and checks
+       that the entries are freed. In ``read_error``, a two-engine test,
        31 READs wait behind a lost one when a MODIFY resets the responder
        QP, and then 30 READs behind a lost one on another QP must all be
        held, with none refused for want of an entry. ``read_order`` runs 33

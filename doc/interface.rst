@@ -3316,11 +3316,6 @@ specification from a test of this version.
      - A receive WQE whose read gets an error response is not loaded and
        not fetched again. SENDs that need it are refused with selective
        NAKs until the requester's retry limit is reached.
-   * - Freeing held READ response entries after a MODIFY
-     - A MODIFY that moves the QP to RESET or ERROR does not free the QP's
-       held entries at once. They are freed when the next request packet of
-       the QP reaches the sequence tracker, or when the QP enters the error
-       state for another cause.
    * - READ and atomic requester (outstanding-request table)
      - Every READ and atomic request takes an entry, but the table's
        placement requests reach placement as drops, so no response is

@@ -19,7 +19,9 @@ module gdr_rsp_rdat_chk
     input logic                         rdat_rspseq_replay_ready,
     input gdr_tx_desc_t                 rspseq_rdat_replay,
     input logic         [PENDING_W-1:0] pending_q,
-    input logic         [PENDING_W-1:0] available
+    input logic         [PENDING_W-1:0] available,
+    input logic                         ctx_rspseq_exec_valid,
+    input logic                         ctx_rspseq_cmd_flush_valid
 );
 
   logic checks_off;
@@ -29,6 +31,14 @@ module gdr_rsp_rdat_chk
   // The execute stage keeps room for every event in flight
   event_queue_room :
   assert property (@(posedge clk) disable iff (checks_off) push_s1 |-> unused_in_ready);
+
+  // A command's flush takes the place of an execute operation, never comes beside one
+  command_flush_alone :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ctx_rspseq_cmd_flush_valid |-> !ctx_rspseq_exec_valid);
+
+  command_flush_seen :
+  cover property (@(posedge clk) disable iff (checks_off) ctx_rspseq_cmd_flush_valid);
 
   // Entries are promised only while the table has them
   request_finds_entry :
@@ -79,5 +89,7 @@ bind gdr_rsp_rdat gdr_rsp_rdat_chk #(
     .rdat_rspseq_replay_ready (rdat_rspseq_replay_ready),
     .rspseq_rdat_replay       (rspseq_rdat_replay),
     .pending_q                (pending_q),
-    .available                (available)
+    .available                (available),
+    .ctx_rspseq_exec_valid    (ctx_rspseq_exec_valid),
+    .ctx_rspseq_cmd_flush_valid(ctx_rspseq_cmd_flush_valid)
 );

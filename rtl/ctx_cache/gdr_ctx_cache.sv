@@ -32,6 +32,10 @@ module gdr_ctx_cache
     input  gdr_rec_t     rspseq_ctx_rec_next,
     input  logic         rspseq_ctx_exec_ready,
 
+    // QP moved out of READY by a command, in pipeline A order
+    output logic             ctx_rspseq_cmd_flush_valid,
+    output logic [QPN_W-1:0] ctx_rspseq_cmd_flush_qpn,
+
     // Pipeline B execute stage
     output logic         ctx_exec_b_valid,
     output gdr_pb_exec_t ctx_exec_b,
@@ -156,6 +160,10 @@ module gdr_ctx_cache
   logic a_fill_rd_en;
   logic [MISS_W-1:0] a_fill_rd_miss;
   logic [CFG_W-1:0] a_fill_cfg;
+  logic a_cfg_fill_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the state of the new configuration is read
+  gdr_cfg_t a_cfg_filled;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [RSP_W-1:0] a_fill_rsp;
   logic [REC_W-1:0] a_fill_rec;
   logic a_wb_wr_en;
@@ -246,9 +254,16 @@ module gdr_ctx_cache
       .wr_cfg_en     (a_wr_cfg_en),
       .wr_dyn        (a_wr_dyn),
       .wr_exec       (a_wr_exec),
+      .cfg_fill_valid(a_cfg_fill_valid),
+      .cfg_fill_qpn  (ctx_rspseq_cmd_flush_qpn),
       .pin_valid     (a_pin_valid),
       .pin_slot      (a_pin_slot)
   );
+
+  // Free the held READs and atomics of a QP that a MODIFY takes out of READY
+  assign a_cfg_filled = gdr_cfg_t'(a_fill_cfg);
+  assign ctx_rspseq_cmd_flush_valid = a_cfg_fill_valid &&
+      (a_cfg_filled.state != 8'(QPS_READY));
 
   // Pipeline B
   logic b_s0_valid;
@@ -271,6 +286,11 @@ module gdr_ctx_cache
   logic b_fill_rd_en;
   logic [MISS_W-1:0] b_fill_rd_miss;
   logic [CFG_W-1:0] b_fill_cfg;
+  // Commands come through pipeline A only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic b_cfg_fill_unused;
+  logic [QPN_W-1:0] b_cfg_fill_qpn_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [REQ_W-1:0] b_fill_req;
   logic b_wb_wr_en;
   logic [MISS_W-1:0] b_wb_wr_miss;
@@ -360,6 +380,8 @@ module gdr_ctx_cache
       .wr_cfg_en     (b_wr_cfg_en),
       .wr_dyn        (b_wr_dyn),
       .wr_exec       (b_wr_exec),
+      .cfg_fill_valid(b_cfg_fill_unused),
+      .cfg_fill_qpn  (b_cfg_fill_qpn_unused),
       .pin_valid     (b_pin_valid),
       .pin_slot      (b_pin_slot)
   );

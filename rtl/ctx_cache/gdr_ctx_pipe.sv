@@ -56,6 +56,10 @@ module gdr_ctx_pipe
     output logic [ DYN_W-1:0] wr_dyn,
     output logic              wr_exec,
 
+    // Configuration written by a QP command, at the execute stage
+    output logic              cfg_fill_valid,
+    output logic [ QPN_W-1:0] cfg_fill_qpn,
+
     // Occupancy for pins
     output logic [4:0]             pin_valid,
     output logic [4:0][SLOT_W-1:0] pin_slot
@@ -251,6 +255,8 @@ module gdr_ctx_pipe
   end
 
   assign exec_valid = v_ex && ctx_to_exec(ctl_ex.action);
+  assign cfg_fill_valid = v_ex && (ctl_ex.action == ACT_FILL_CFG);
+  assign cfg_fill_qpn = ctl_ex.qpn;
   assign exec_slot = slot_ex;
   assign exec_cfg = cfg_ex;
   assign exec_dyn = dyn_ex;

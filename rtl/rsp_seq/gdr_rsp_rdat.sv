@@ -30,6 +30,10 @@ module gdr_rsp_rdat
     input  gdr_rec_t ctx_rspseq_exec_rec,
     output gdr_rec_t rspseq_ctx_rec_next,
 
+    // QP moved out of READY by a command, in the place of an execute operation
+    input logic             ctx_rspseq_cmd_flush_valid,
+    input logic [QPN_W-1:0] ctx_rspseq_cmd_flush_qpn,
+
     // Stage after execute
     input logic           track_seq_duplicate,
     input logic           track_seq_place_push,
@@ -177,8 +181,9 @@ module gdr_rsp_rdat
   logic        request_exec;
 
   assign request_exec = seq_rdat_take || seq_rdat_again;
-  assign event_exec_valid = ctx_rspseq_exec_valid &&
-      (request_exec || seq_rdat_replay || seq_rdat_release || seq_rdat_flush);
+  assign event_exec_valid = (ctx_rspseq_exec_valid &&
+      (request_exec || seq_rdat_replay || seq_rdat_release || seq_rdat_flush)) ||
+      ctx_rspseq_cmd_flush_valid;
 
   always_comb begin
     event_exec = '0;
@@ -205,7 +210,10 @@ module gdr_rsp_rdat
       event_exec.req.compare = rx.ext.atomic.compare;
     end
 
-    if (seq_rdat_flush) begin
+    if (ctx_rspseq_cmd_flush_valid) begin
+      event_exec.kind = EV_FLUSH;
+      event_exec.req.qpn = ctx_rspseq_cmd_flush_qpn;
+    end else if (seq_rdat_flush) begin
       event_exec.kind = EV_FLUSH;
     end else if (seq_rdat_release) begin
       event_exec.kind = EV_RELEASE;

@@ -81,6 +81,10 @@ module gdr_rsp_seq
     input  gdr_rec_t ctx_rspseq_exec_rec,
     output gdr_rec_t rspseq_ctx_rec_next,
 
+    // QP moved out of READY by a command
+    input logic             ctx_rspseq_cmd_flush_valid,
+    input logic [QPN_W-1:0] ctx_rspseq_cmd_flush_qpn,
+
     // READ and atomic responder
     output logic rspseq_rdat_req_valid,
     input logic rdat_rspseq_req_ready,
@@ -677,6 +681,8 @@ module gdr_rsp_seq
       .rdat_seq_done_found      (rdat_done_found),
       .rdat_seq_ready           (rdat_ready),
       .ctx_rspseq_exec_rec      (ctx_rspseq_exec_rec),
+      .ctx_rspseq_cmd_flush_valid(ctx_rspseq_cmd_flush_valid),
+      .ctx_rspseq_cmd_flush_qpn (ctx_rspseq_cmd_flush_qpn),
       .rspseq_ctx_rec_next      (rspseq_ctx_rec_next),
       .track_seq_duplicate      (track_seq_duplicate),
       .track_seq_place_push     (track_seq_place_push),

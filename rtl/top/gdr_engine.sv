@@ -183,6 +183,8 @@ module gdr_engine
   gdr_rec_t rspseq_ctx_rec_next;
   gdr_rsp_t rspseq_ctx_rsp_next;
   logic rspseq_ctx_exec_ready;
+  logic ctx_rspseq_cmd_flush_valid;
+  logic [QPN_W-1:0] ctx_rspseq_cmd_flush_qpn;
   logic pa_client_valid[PA_CLIENTS];
   logic pa_client_ready[PA_CLIENTS];
   gdr_pa_op_t pa_client_op[PA_CLIENTS];
@@ -611,6 +613,8 @@ module gdr_engine
       .ctx_rspseq_exec_rec      (ctx_rspseq_exec_rec),
       .rspseq_ctx_rec_next      (rspseq_ctx_rec_next),
       .rspseq_ctx_exec_ready    (rspseq_ctx_exec_ready),
+      .ctx_rspseq_cmd_flush_valid(ctx_rspseq_cmd_flush_valid),
+      .ctx_rspseq_cmd_flush_qpn (ctx_rspseq_cmd_flush_qpn),
       .ctx_exec_b_valid         (ctx_exec_b_valid),
       .ctx_exec_b               (ctx_exec_b),
       .sched_ctx_req_next       (sched_ctx_req_next),
@@ -723,6 +727,8 @@ module gdr_engine
       .recv_rq_free_valid        (recv_rq_free_valid),
       .recv_rq_free_handle       (recv_rq_free_handle),
       .ctx_rspseq_exec_rec       (ctx_rspseq_exec_rec),
+      .ctx_rspseq_cmd_flush_valid(ctx_rspseq_cmd_flush_valid),
+      .ctx_rspseq_cmd_flush_qpn  (ctx_rspseq_cmd_flush_qpn),
       .rspseq_ctx_rec_next       (rspseq_ctx_rec_next),
       .rspseq_rdat_req_valid     (rspseq_rdat_req_valid),
       .rdat_rspseq_req_ready     (rdat_rspseq_req_ready),

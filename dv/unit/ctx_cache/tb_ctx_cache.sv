@@ -47,6 +47,8 @@ module tb_ctx_cache;
   gdr_rec_t a_exec_rec;
   gdr_rec_t a_rec_next;
   logic a_exec_ready;
+  logic cmd_flush_valid;
+  logic [QPN_W-1:0] cmd_flush_qpn;
   logic b_exec_valid;
   gdr_pb_exec_t b_exec;
   gdr_req_t sched_next, retx_next;
@@ -98,6 +100,8 @@ module tb_ctx_cache;
       .rspseq_ctx_rsp_next      (a_next),
       .rspseq_ctx_rec_next      (a_rec_next),
       .rspseq_ctx_exec_ready    (a_exec_ready),
+      .ctx_rspseq_cmd_flush_valid(cmd_flush_valid),
+      .ctx_rspseq_cmd_flush_qpn (cmd_flush_qpn),
       .ctx_exec_b_valid         (b_exec_valid),
       .ctx_exec_b               (b_exec),
       .sched_ctx_req_next       (sched_next),
@@ -848,6 +852,18 @@ module tb_ctx_cache;
       drops_pool += longint'(cnt_drop_pool);
       drops_miss += longint'(cnt_drop_miss);
       drops_fill += longint'(cnt_drop_fill);
+    end
+  end
+
+  // A command's flush names a QP whose new configuration is not READY
+  always @(posedge clk) begin
+    if (rst_n && cmd_flush_valid) begin
+      logic [2559:0] line;
+      gdr_cfg_t cfg;
+      line = line_of(int'(cmd_flush_qpn));
+      cfg = line[511:0];
+      check(cfg.state != 8'(QPS_READY), $sformatf("flush of QP %0d, which stays READY",
+                                                  cmd_flush_qpn));
     end
   end
 

@@ -76,6 +76,9 @@ module tb_rsp_seq;
   logic                         rdat_release_ready;
   gdr_rdat_release_t            rdat_release;
   logic                         rdat_flush_valid;
+  logic                         cmd_flush_valid;
+  logic [QPN_W-1:0]             cmd_flush_qpn;
+  int                           cmd_flushes[$];
   logic [QPN_W-1:0]             rdat_flush_qpn;
   logic                         rdat_replay_valid;
   logic                         rdat_replay_ready;
@@ -146,6 +149,8 @@ module tb_rsp_seq;
       .recv_rq_free_handle       (free_handle),
       .ctx_rspseq_exec_rec       (exec_rec),
       .rspseq_ctx_rec_next       (rec_next),
+      .ctx_rspseq_cmd_flush_valid(cmd_flush_valid),
+      .ctx_rspseq_cmd_flush_qpn  (cmd_flush_qpn),
       .rspseq_rdat_req_valid     (rdat_req_valid),
       .rdat_rspseq_req_ready     (rdat_req_ready),
       .rspseq_rdat_req           (rdat_req),
@@ -955,6 +960,14 @@ module tb_rsp_seq;
       line_op[0] = script.pop_front();
     end
 
+    // A QP command's flush takes an execute slot left empty
+    cmd_flush_valid = 0;
+    if (!exec_valid && cmd_flushes.size() != 0) begin
+      cmd_flush_valid = 1;
+      cmd_flush_qpn = QPN_W'(cmd_flushes.pop_front());
+      expect_flush(cmd_flush_qpn);
+    end
+
     q = op.qpn;
     exec = '0;
     if (exec_valid) begin
@@ -1368,7 +1381,7 @@ module tb_rsp_seq;
           !advance_valid && advance_taken.size() == 0 && exp_ack.size() == 0 &&
           exp_cnp.size() == 0 && exp_cpl.size() == 0 && exp_err.size() == 0 &&
           exp_flush.size() == 0 && exp_fetch.size() == 0 && exp_rdat.size() == 0 &&
-          done_due.size() == 0)
+          done_due.size() == 0 && cmd_flushes.size() == 0)
         idle++;
       else idle = 0;
       if (hold_credits && script.size() == 0) hold_credits = 0;
@@ -1579,6 +1592,8 @@ module tb_rsp_seq;
     cycle = 0;
     exec_valid = 0;
     exec = '0;
+    cmd_flush_valid = 0;
+    cmd_flush_qpn = '0;
     place_ready = 1;
     exec_rec = '0;
     rdat_free_count = RDAT_COUNT_W'(RDAT_ENTRIES);
@@ -1905,6 +1920,17 @@ module tb_rsp_seq;
     check(model_used == 0 && seen_rdat_flush > 0, "held entries flushed");
     cfg_mem[2].state = QPS_READY;
     rsp_mem[2].error = 0;
+
+    // A MODIFY that resets the QP frees its held entries at once, with no packet of the QP
+    // following
+    for (int i = 1; i <= 4; i++) read_request(4, sender_psn[4] + PSN_W'(i), MLEN_W'(64));
+    run_until_idle("held before the reset");
+    check(model_used == 4, "four READs held ahead of ePSN");
+    cfg_mem[4].state = QPS_RESET;
+    cmd_flushes.push_back(4);
+    run_until_idle("reset by a command");
+    check(model_used == 0, "held entries freed by the command");
+    cfg_mem[4].state = QPS_READY;
     rdat_room_check = 1;
 
     // Random traffic with output backpressure
