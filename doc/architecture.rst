@@ -629,11 +629,20 @@ start plus the range offset, the range length and the range offset in
 ``offset``. An atomic goes out unchanged. A range is issued only while the
 queue of four has room for every range already in the pipeline.
 
-A retransmission job that re-reads a READ or atomic WQE is sent as that
-request with tag 0 and length 0, never as a WRITE of the READ's local
-buffer. Such a PSN is meant to be looked up in the table instead (`Connection
-in this version`_). An answer to the empty request is dropped as stale
-unless tag 0 names that very request.
+A range can wait behind the WQE read for hundreds of cycles, and its
+request can complete meanwhile. After the WQE read, ``gdr_sched_rereq``
+therefore asks the table by tag whether it still waits for a response
+(``sched_rdreq_open_tag``, answered in the same cycle on
+``rdreq_sched_open``), and drops the range when the entry has retired, is
+complete, failed or was killed. A completed READ or atomic is never sent
+again this way.
+
+A retransmission job that re-reads a READ or atomic WQE is dropped at the
+same point, never sent as a WRITE of the READ's local buffer. Such a PSN is
+an open request, which the table resends by its missing ranges after a
+lookup. A request sent without its tag and length would be refused by the
+peer with a NAK for an invalid request. The hole expander of ``gdr_retx``
+issues such jobs, because it does not probe the table.
 
 Selective acknowledgment at the requester uses a pool of 256 bitmaps of 256
 bits in one ``gdr_ram_1r1w`` indexed by handle. Bit ``i`` of a bitmap stands
@@ -809,7 +818,12 @@ the commit that moved it. The table then matches every held entry of the QP
 below ``epsn`` and queues them lowest PSN first, one every two cycles. A
 release for a QP with no held entry is taken in one cycle. A flush marks
 every entry of the QP. Held entries leave at once, and running ones stop
-issuing and leave once their last read has returned. A READ waits at the head
+issuing and leave once their last read has returned. The sequence tracker
+flushes a QP that enters the error state or whose packet finds it out of
+READY. A MODIFY whose new CFG is not READY flushes the QP as well, without
+waiting for a packet. Pipeline A writes the new CFG at its execute stage,
+and ``ctx_rspseq_cmd_flush_valid`` takes the execute slot of that write, so
+the flush stays in order with the QP's requests. A READ waits at the head
 of the run queue while an atomic of its QP is in the atomic engine.
 
 The READ engine (``gdr_rdat_read``) cuts one READ at a time into responses of
