@@ -70,6 +70,8 @@ module tb_recv_send;
       .ctx_rspseq_exec           (exec),
       .rspseq_ctx_rsp_next       (rsp_next),
       .rspseq_ctx_exec_ready     (exec_ready),
+      .ctx_rspseq_cmd_flush_valid(1'b0),
+      .ctx_rspseq_cmd_flush_qpn  ('0),
       .regs_ack_count            (8'd1),
       .regs_cnp_interval         (32'd100),
       .regs_tick_count           (32'(cycle)),
