@@ -183,6 +183,8 @@ module gdr_engine
   gdr_rec_t rspseq_ctx_rec_next;
   gdr_rsp_t rspseq_ctx_rsp_next;
   logic rspseq_ctx_exec_ready;
+  logic ctx_rspseq_cmd_flush_valid;
+  logic [QPN_W-1:0] ctx_rspseq_cmd_flush_qpn;
   logic pa_client_valid[PA_CLIENTS];
   logic pa_client_ready[PA_CLIENTS];
   gdr_pa_op_t pa_client_op[PA_CLIENTS];
@@ -431,6 +433,8 @@ module gdr_engine
   logic sched_rdreq_target_valid;
   gdr_read_req_pkg::ort_target_t sched_rdreq_target;
   logic rdreq_sched_range_ready;
+  logic [RTAG_W-1:0] sched_rdreq_open_tag;
+  logic rdreq_sched_open;
 
   // Memory protection
   logic mpt_regs_init_done;
@@ -609,6 +613,8 @@ module gdr_engine
       .ctx_rspseq_exec_rec      (ctx_rspseq_exec_rec),
       .rspseq_ctx_rec_next      (rspseq_ctx_rec_next),
       .rspseq_ctx_exec_ready    (rspseq_ctx_exec_ready),
+      .ctx_rspseq_cmd_flush_valid(ctx_rspseq_cmd_flush_valid),
+      .ctx_rspseq_cmd_flush_qpn (ctx_rspseq_cmd_flush_qpn),
       .ctx_exec_b_valid         (ctx_exec_b_valid),
       .ctx_exec_b               (ctx_exec_b),
       .sched_ctx_req_next       (sched_ctx_req_next),
@@ -721,6 +727,8 @@ module gdr_engine
       .recv_rq_free_valid        (recv_rq_free_valid),
       .recv_rq_free_handle       (recv_rq_free_handle),
       .ctx_rspseq_exec_rec       (ctx_rspseq_exec_rec),
+      .ctx_rspseq_cmd_flush_valid(ctx_rspseq_cmd_flush_valid),
+      .ctx_rspseq_cmd_flush_qpn  (ctx_rspseq_cmd_flush_qpn),
       .rspseq_ctx_rec_next       (rspseq_ctx_rec_next),
       .rspseq_rdat_req_valid     (rspseq_rdat_req_valid),
       .rdat_rspseq_req_ready     (rdat_rspseq_req_ready),
@@ -915,6 +923,8 @@ module gdr_engine
       .rdreq_sched_range_valid      (rdreq_sched_range_valid),
       .rdreq_sched_range_ready      (rdreq_sched_range_ready),
       .rdreq_sched_range            (rdreq_sched_range),
+      .sched_rdreq_open_tag         (sched_rdreq_open_tag),
+      .rdreq_sched_open             (rdreq_sched_open),
       .sched_rate_grant_rd_en       (sched_rate_grant_rd_en),
       .sched_rate_grant_rd_slot     (sched_rate_grant_rd_slot),
       .rate_sched_grant             (rate_sched_grant),
@@ -1423,6 +1433,8 @@ module gdr_engine
       .rdreq_sched_range_valid (rdreq_sched_range_valid),
       .rdreq_sched_range_ready (rdreq_sched_range_ready),
       .rdreq_sched_range       (rdreq_sched_range),
+      .sched_rdreq_open_tag    (sched_rdreq_open_tag),
+      .rdreq_sched_open        (rdreq_sched_open),
       .rdreq_regs_stale        (rdreq_regs_stale),
       .rdreq_free_count        (rdreq_free_count),
       .rdreq_init_done         (rdreq_init_done)
