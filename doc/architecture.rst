@@ -90,8 +90,8 @@ Units
      - Execute stage of pipeline A: window classification, duplicates,
        commits, ACK and completion requests, placement tickets, the pool of
        256 out-of-order bitmaps and the SACK range search, SEND receive
-       WQEs, receive completions and the receive-queue flush. Message-end
-       records are not built.
+       WQEs, receive completions and the receive-queue flush, and the 256
+       message-end records (``gdr_rsp_msgend``)
    * - ``gdr_recv_queue``
      - Receive WQE prefetch into a buffer of 64 entries shared by every QP,
        up to four per QP, one 64-byte read per WQE
@@ -410,13 +410,27 @@ with a good CRC and no MAC error the PSN is marked or ``epsn`` advances, and
 the ACK generator and the completion writer are told. With a bad CRC the
 bytes already written are overwritten when the packet is retransmitted.
 
-Message ends that need a completion are planned to take a record from a
-pool of 256, at most eight per QP for out-of-order messages, and
-out-of-order READ requests and atomics to be held until ``epsn`` passes
-them. One message-end record and one READ response entry are to be kept
-for packets at ``epsn``, so that a packet at ``epsn`` never waits for a
-resource that packets behind it hold. None of these is built in this
-version.
+A message end that needs a completion (the last packet of a SEND or of a
+WRITE with immediate) completes at once when it arrives at ``epsn``. One
+that arrives ahead of ``epsn`` takes a message-end record from a pool of
+256, at HEAD, and fills it with its completion fields when it marks at
+TAIL. The record is tied to the QP's bitmap, which has eight slots for
+them, each holding the PSN position and the record number, so the per-QP
+limit of eight needs no count. The slots of a bitmap are read with it in
+the execute stage and written back one stage later. A record is taken only
+while two are free, and a HEAD refused for want of one is remembered in the
+slots so that its TAIL is refused too. A message end at ``epsn`` needs no
+record, so it is never refused for records that packets behind it hold.
+
+When a marked run is found after a mark, the follow-up operation that
+moves ``epsn`` stops just after the first held message end, so each
+``PA_ADVANCE`` passes at most one record. The stage after the one that
+sees the move reads the record and hands its completion to the completion
+queue, in the same place as the completion of an in-order message end,
+so completions leave in PSN order. Records go back to the pool when passed,
+when the TAIL fails its CRC or MAC check, and all at once when the QP gives
+its bitmap back on an error. Out-of-order READ requests and atomics are
+held by the READ and atomic responder until ``epsn`` passes them.
 
 Receive queue
 -------------

@@ -227,15 +227,19 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        again until the retry limit. READ response entries fail the same
        way.
      - high
-     - One message-end record, one READ response entry and one atomic
-       replay entry are kept for packets at the expected PSN. Out-of-order
-       packets take an entry only while two are free, and the per-QP limit
-       binds only out-of-order message ends.
-     - Partly, by ``read_order``, a two-engine test that holds READ response
-       entries with 33 READs behind a lost one. The test fails on this version and is a known issue (reasons in ``dv/known_issues.txt``). The
-       message-end form is not covered, because message-end records are not
-       built. The retransmission protocol model checks the rule for responder
-       entries (PM-06).
+     - One READ response entry and one atomic replay entry are kept for
+       packets at the expected PSN, and a message end at the expected PSN
+       needs no record. Out-of-order packets take an entry or record only
+       while two are free, and the per-QP limit binds only out-of-order
+       message ends.
+     - ``tb_rsp_seq``, a unit bench, for the message-end form: nine
+       message ends behind a hole, and 256 from 32 QPs against the pool,
+       with the hole then filled. ``send_msg_end``, a two-engine test,
+       runs the same cases between two engines. ``read_order``, a
+       two-engine test, holds READ response entries with 33 READs behind a
+       lost one and fails on this version (reasons in
+       ``dv/known_issues.txt``). The retransmission protocol model checks
+       the rule for responder entries (PM-06).
    * - DR-15
      - A READ response is lost while 255 later PSNs are outstanding. A
        re-request needs a new PSN, but the READ holds the oldest

@@ -1253,7 +1253,7 @@ to 319 in one burst of four beats.
      - Next receive WQE to fetch
    * - 90
      - ``msg_end_used``
-     - Message-end records held
+     - Reserved. The engine counts the records of a QP with its bitmap.
    * - 92 to 94
      - ``rq_handles``
      - Receive WQE buffer entry of slot ``k`` (0 to 3) in bits ``6k + 5``
@@ -2102,12 +2102,13 @@ asks for it again. The duplicate class is decided before the checks of
 steps 3 to 9.
 
 A packet at ``epsn`` is never refused for a pooled resource that packets
-behind it hold. One message-end record and one READ response entry are
-kept for packets at ``epsn``: an out-of-order packet
-(or a duplicate READ) takes an entry only while at least two are free, and
-an out-of-order message end takes a record only while its QP holds fewer
-than eight. The packet at ``epsn`` may take the last entry and is not bound
-by the limit of eight.
+behind it hold. One READ response entry is kept for the request at
+``epsn``: an out-of-order READ or atomic (or a duplicate READ) takes an
+entry only while at least two are free, and the request at ``epsn`` may take
+the last one. A message end at ``epsn`` completes at once and takes no
+message-end record. An out-of-order message end takes a record only while
+at least two are free and its QP holds fewer than eight, and a HEAD refused
+this way refuses its TAIL too.
 
 Commit
 ------
@@ -2122,9 +2123,12 @@ committed.
 An out-of-order READ or atomic is accepted, marked and held. Requests are
 executed in PSN order: a held request runs when ``epsn`` moves past it. A
 held READ or atomic occupies a READ response entry, and an atomic at
-``epsn`` takes one for its memory access. A
-message end that needs a completion is held the same way, and its entry is
-written when ``epsn`` moves past it.
+``epsn`` takes one for its memory access. An out-of-order message end that
+needs a completion is held the same way in its message-end record, and its
+completion entry is written when ``epsn`` moves past it, so receive
+completions of a QP are written in PSN order. The record is freed then, or
+when its TAIL fails its CRC or MAC check, or when the QP enters the error
+state.
 
 A READ response entry is freed when the last response of its READ has been
 handed to the transmit path, or when the atomic's response has. Requests run
@@ -3304,10 +3308,6 @@ specification from a test of this version.
        selective NAK and is counted in RX_DROP_RESOURCE, also at ``epsn``.
        The requester sends it again at once, and after a timeout when the
        WQE is still missing.
-   * - Message-end records for SEND
-     - A packet ahead of ``epsn`` that ends a SEND is treated like the end
-       of a WRITE with immediate below: it is kept only when every PSN from
-       ``epsn`` up to it is marked.
    * - Inline SEND
      - The payload of an inline WQE covers ``imm`` and ``ssn``, so an
        inline SEND carries payload bytes 4 to 7 as its ``ssn``. Post SENDs
@@ -3328,11 +3328,6 @@ specification from a test of this version.
        outstanding request is dropped, and one for a QP that is READY and
        not in error is counted once in RX_STALE. One that also fails its
        CRC or MAC check may or may not be counted there.
-   * - Message-end records for WRITE with immediate
-     - A packet ahead of ``epsn`` that ends a WRITE with immediate is
-       refused as in step 8 of the request checks (selective NAK,
-       RX_DROP_RESOURCE), unless every PSN from ``epsn`` up to it is
-       marked. Its completion is therefore never held.
 
 Known issues
 ============

@@ -258,7 +258,13 @@ Test plan
        duplicates on both sides of ``epsn``, an atomic still running, a
        fifth atomic taking over the oldest record, records cleared by
        ``oldest_psn``, 33 READs behind a hole with the last entry kept for
-       ``epsn``, and an error that frees held entries
+       ``epsn``, and an error that frees held entries. Its model also holds
+       message-end records: a split message end ahead of ``epsn`` whose
+       TAIL fails gives its record back, nine message ends behind a hole
+       take the QP's eight records and the ninth is refused, and 32 QPs
+       with eight message ends each leave one record of the 256 free and
+       have exactly one refused, every held completion written in PSN
+       order as ``epsn`` passes it
      - Responder bitmap pool, SACK ranges, the corner cases of the
        sequence wrap and an exhausted responder pool
      - Passes on the RTL

@@ -62,6 +62,7 @@ rtl/recv_queue/gdr_recv_pkg.sv
 rtl/recv_queue/gdr_recv_queue.sv
 rtl/recv_queue/gdr_recv_exec.sv
 rtl/rsp_seq/gdr_rsp_pkg.sv
+rtl/rsp_seq/gdr_rsp_msgend.sv
 rtl/rsp_seq/gdr_rsp_track.sv
 rtl/rsp_seq/gdr_rsp_sack.sv
 rtl/rsp_seq/gdr_rsp_rdat.sv

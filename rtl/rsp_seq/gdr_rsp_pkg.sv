@@ -13,6 +13,12 @@ package gdr_rsp_pkg;
   localparam int unsigned GROUP_W = 16;  // find-first groups
   localparam int unsigned GROUPS = MAP_W / GROUP_W;
 
+  // Message-end records: a shared pool, eight slots per bitmap
+  localparam int unsigned END_RECORDS = 256;
+  localparam int unsigned END_INDEX_W = 8;
+  localparam int unsigned END_COUNT_W = END_INDEX_W + 1;
+  localparam int unsigned END_SLOTS = 8;
+
   // Stages after the execute stage: mark, find, then one per SACK range
   localparam int unsigned TRACK_STAGES = 2 + SACK_RANGES;
 
@@ -22,6 +28,28 @@ package gdr_rsp_pkg;
   localparam int unsigned ADV_RELEASE = 32;
   localparam int unsigned ADV_PROBE = 33;  // only look at the bitmap again
   /* verilator lint_on UNUSEDPARAM */
+
+  // Slot of a message end held ahead of ePSN
+  typedef struct packed {
+    logic                   valid;
+    logic [POS_W-1:0]       position;
+    logic [END_INDEX_W-1:0] index;
+  } end_slot_t;
+
+  // Slots of one bitmap, and whether its last split HEAD was refused
+  typedef struct packed {
+    logic                      head_refused;
+    end_slot_t [END_SLOTS-1:0] slot;
+  } end_row_t;
+
+  // Completion fields a record keeps until ePSN passes its PSN
+  typedef struct packed {
+    logic [7:0]  opcode;
+    logic        imm_valid;
+    logic [15:0] wqe_index;
+    logic [31:0] byte_len;
+    logic [31:0] imm;
+  } end_record_t;
 
   // Work left after the execute stage for one operation
   typedef struct packed {
@@ -35,7 +63,8 @@ package gdr_rsp_pkg;
     logic             verdict;         // HEAD or FULL accepted pending the duplicate check
     logic             mark;            // commit of a tracked packet inside the window
     logic             split_tail;      // the mark comes from a TAIL whose HEAD was checked
-    logic             at_epsn_only;    // a message end kept only if every PSN before it is marked
+    logic             end_ahead;       // a message end ahead of ePSN, which needs a record
+    logic             end_tail;        // TAIL of a message end whose HEAD was accepted
     logic             still;           // PA_ADVANCE that left ePSN where it was
     logic             probe;           // PA_ADVANCE that only looks at the bitmap again
     logic             moved;           // PA_ADVANCE moved ePSN
@@ -108,6 +137,17 @@ package gdr_rsp_pkg;
     upper = lowest_set(bits & at_or_above(position));
     any   = lowest_set(bits);
     return upper[POS_W] ? upper : any;
+  endfunction
+
+  // PSN of a found position at or after base, or base plus a whole window
+  // when none was found. The block of 256 PSNs is chosen without a 24-bit
+  // add after the search.
+  function automatic logic [PSN_W-1:0] run_target(logic [PSN_W-1:0] base, logic [POS_W:0] found);
+    logic [PSN_W-1:POS_W] block;
+    logic                 wrapped;
+    block   = base[PSN_W-1:POS_W];
+    wrapped = !found[POS_W] || (found[POS_W-1:0] < base[POS_W-1:0]);
+    return {wrapped ? block + 1'b1 : block, found[POS_W] ? found[POS_W-1:0] : base[POS_W-1:0]};
   endfunction
 
   // Positions from first up to but not including last, wrapping round

@@ -263,11 +263,9 @@ module gdr_rsp_seq
   rq_state_t recv_state;
 
   // Verdict at HEAD, checks in their fixed order. A short packet that
-  // already failed its CRC or MAC check is dropped without any answer.
-  // Receive WQEs and message-end records are not held by this unit, so a
-  // new SEND is refused with the NAK of an exhausted pool, and so is an
-  // out-of-order end of a WRITE with immediate. A duplicate READ still
-  // needs its region check.
+  // already failed its CRC or MAC check is dropped without any answer. A
+  // message end ahead of ePSN is refused one stage later when no record is
+  // left for it. A duplicate READ still needs its region check.
   logic head_eval;
   logic head_closed;
   logic head_duplicate;
@@ -310,13 +308,11 @@ module gdr_rsp_seq
   // One READ response entry is kept for the request at ePSN
   assign rdat_room = psn_in_order ? rdat_room_epsn : rdat_room_ahead;
   assign head_accept = head_checked && head_room &&
-      (((op_write || (op_send && recv_loaded)) && !(head_end_ahead && !held)) ||
-      (op_rdat && rdat_room));
+      (op_write || (op_send && recv_loaded) || (op_rdat && rdat_room));
   assign head_borrow = head_accept && psn_ahead && !held;
   assign head_rnr = head_checked && head_room && op_send && !wqe_posted;
   assign head_resource = head_checked && head_room &&
-      ((op_send && wqe_posted && !recv_loaded) || (op_rdat && !rdat_room) ||
-      (head_end_ahead && !held));
+      ((op_send && wqe_posted && !recv_loaded) || (op_rdat && !rdat_room));
 
   // A duplicate READ older than ePSN runs again when an entry is spare, and
   // a duplicate atomic is answered only from a done record. The others are
@@ -573,7 +569,8 @@ module gdr_rsp_seq
     post.verdict = head_accept;
     post.mark = mark;
     post.split_tail = !is_full;
-    post.at_epsn_only = held && head_end_ahead;
+    post.end_ahead = head_end_ahead;
+    post.end_tail = has_tail && !is_full && rsp.head_accepted && op_needs_record;
     post.still = is_advance && !advance_move && !exec.op.aux[ADV_PROBE];
     post.probe = is_advance && exec.op.aux[ADV_PROBE];
     post.moved = advance_move;

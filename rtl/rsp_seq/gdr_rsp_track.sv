@@ -73,15 +73,17 @@ module gdr_rsp_track
     if (seq_track_post_valid) post_s1 <= seq_track_post;
   end
 
-  // Bitmap RAM, one row per handle
+  // Bitmap RAM, one row per handle: the map and its message-end slots
+  localparam int ROW_W = MAP_W + $bits(end_row_t);
+
   logic             map_write;
   logic [BMP_W-1:0] map_write_handle;
-  logic [MAP_W-1:0] map_write_data;
-  logic [MAP_W-1:0] map_read_data;
+  logic [ROW_W-1:0] map_write_data;
+  logic [ROW_W-1:0] map_read_data;
 
   gdr_ram_1r1w #(
       .DEPTH(BITMAPS),
-      .WIDTH(MAP_W)
+      .WIDTH(ROW_W)
   ) u_map_ram (
       .clk    (clk),
       .wr_en  (map_write),
@@ -96,7 +98,7 @@ module gdr_rsp_track
   // Forward the write of the last cycle, which the RAM read missed
   logic             forward_valid_q;
   logic [BMP_W-1:0] forward_handle_q;
-  logic [MAP_W-1:0] forward_data_q;
+  logic [ROW_W-1:0] forward_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,39 +116,85 @@ module gdr_rsp_track
   end
 
   // Newest bitmap of the operation
-  logic [MAP_W-1:0] map_s1;
-  logic [POS_W-1:0] psn_position_s1;
-  logic [POS_W-1:0] before_position_s1;
-  logic [POS_W-1:0] after_position_s1;
-  logic             marked_s1;
-  logic [MAP_W-1:0] mark_bit_s1;
-  logic [MAP_W-1:0] passed_s1;
-  logic [MAP_W-1:0] map_next_s1;
+  logic     [ROW_W-1:0] row_s1;
+  end_row_t             end_row_s1;
+  end_row_t             end_row_next_s1;
+  logic     [MAP_W-1:0] map_s1;
+  logic     [POS_W-1:0] psn_position_s1;
+  logic     [POS_W-1:0] before_position_s1;
+  logic     [POS_W-1:0] after_position_s1;
+  logic                 marked_s1;
+  logic     [MAP_W-1:0] mark_bit_s1;
+  logic     [MAP_W-1:0] passed_s1;
+  logic     [MAP_W-1:0] map_next_s1;
 
   always_comb begin
     if (post_s1.fresh) begin
-      map_s1 = '0;
+      row_s1 = '0;
     end else if (forward_valid_q && (forward_handle_q == post_s1.handle)) begin
-      map_s1 = forward_data_q;
+      row_s1 = forward_data_q;
     end else begin
-      map_s1 = map_read_data;
+      row_s1 = map_read_data;
     end
   end
+
+  assign map_s1 = row_s1[MAP_W-1:0];
+  assign end_row_s1 = end_row_t'(row_s1[ROW_W-1:MAP_W]);
 
   assign psn_position_s1 = post_s1.psn[POS_W-1:0];
   assign before_position_s1 = post_s1.epsn_before[POS_W-1:0];
   assign after_position_s1 = post_s1.epsn_after[POS_W-1:0];
   assign marked_s1 = map_s1[psn_position_s1];
 
-  // A message end that needs a record is kept only at the true ePSN, where
-  // every PSN from the stale ePSN up to it is marked
-  logic [MAP_W-1:0] before_psn_s1;
-  logic             at_epsn_s1;
-  logic             refused_s1;
+  // Message ends ahead of ePSN take a record at HEAD, fill it when they
+  // mark, and complete when ePSN passes them
+  logic                    refused_s1;
+  logic                    end_keep_s1;
+  logic                    end_take_s1;
+  logic                    end_tail_s1;
+  logic                    end_fill_s1;
+  end_record_t             end_record_s1;
+  logic        [MAP_W-1:0] end_records_s2;
+  logic                    end_emit_s2;
+  end_record_t             end_emitted_s2;
 
-  assign before_psn_s1 = span(before_position_s1, psn_position_s1, 1'b0);
-  assign at_epsn_s1 = ((map_s1 & before_psn_s1) == before_psn_s1) && !marked_s1;
-  assign refused_s1 = post_s1.tracked && post_s1.at_epsn_only && !at_epsn_s1 && !marked_s1;
+  assign end_take_s1 = post_s1.end_ahead && post_s1.verdict && !marked_s1;
+  assign end_tail_s1 = post_s1.end_tail && !marked_s1;
+  assign end_fill_s1 = post_s1.mark && !marked_s1;
+
+  always_comb begin
+    end_record_s1           = '0;
+    end_record_s1.opcode    = post_s1.cpl_req.cqe.opcode;
+    end_record_s1.imm_valid = post_s1.cpl_req.cqe.imm_valid;
+    end_record_s1.wqe_index = post_s1.cpl_req.cqe.wqe_index;
+    end_record_s1.byte_len  = post_s1.cpl_req.cqe.byte_len;
+    end_record_s1.imm       = post_s1.cpl_req.cqe.imm;
+  end
+
+  gdr_rsp_msgend u_msgend (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .track_end_valid_s1   (post_valid_s1),
+      .track_end_tracked_s1 (post_s1.tracked),
+      .track_end_row_s1     (end_row_s1),
+      .end_track_row_s1     (end_row_next_s1),
+      .track_end_position_s1(psn_position_s1),
+      .track_end_take_s1    (end_take_s1),
+      .track_end_split_s1   (post_s1.split_tail),
+      .track_end_tail_s1    (end_tail_s1),
+      .track_end_fill_s1    (end_fill_s1),
+      .track_end_release_s1 (post_s1.release_map),
+      .track_end_moved_s1   (post_s1.moved),
+      .track_end_whole_s1   (post_s1.whole),
+      .track_end_before_s1  (before_position_s1),
+      .track_end_after_s1   (after_position_s1),
+      .track_end_record_s1  (end_record_s1),
+      .end_track_refuse_s1  (refused_s1),
+      .end_track_keep_s1    (end_keep_s1),
+      .end_track_records_s2 (end_records_s2),
+      .end_track_emit_s2    (end_emit_s2),
+      .end_track_record_s2  (end_emitted_s2)
+  );
 
   // Duplicate verdicts against the bitmap
   logic duplicate_head_s1;
@@ -163,7 +211,7 @@ module gdr_rsp_track
   assign mark_kept_s1 = post_s1.mark && !refused_s1;
   assign place_kept_s1 = post_s1.place && post_s1.verdict && !duplicate_head_s1 && !refused_s1 &&
       (post_s1.place_req.kind == PL_PLACE);
-  assign cpl_kept_s1 = post_s1.cpl && !duplicate_tail_s1 && !refused_s1;
+  assign cpl_kept_s1 = post_s1.cpl && !duplicate_tail_s1 && !refused_s1 && !end_keep_s1;
 
   // A duplicate or refused HEAD is answered at once; its TAIL stays silent
   always_comb begin
@@ -181,7 +229,7 @@ module gdr_rsp_track
 
   assign map_write = post_valid_s1 && post_s1.tracked;
   assign map_write_handle = post_s1.handle;
-  assign map_write_data = map_next_s1;
+  assign map_write_data = {end_row_next_s1, map_next_s1};
 
   // Placement tickets in pipeline A order
   logic [TICKET_W-1:0] ticket_q;
@@ -199,17 +247,46 @@ module gdr_rsp_track
     end
   end
 
-  // Build placement and completion requests
+  // Build placement requests
   assign track_seq_place_push = post_valid_s1 && post_s1.place;
   assign track_seq_duplicate  = post_valid_s1 && duplicate_head_s1;
-  assign track_seq_cpl_push   = post_valid_s1 && cpl_kept_s1;
 
   always_comb begin
     track_seq_place_req        = post_s1.place_req;
     track_seq_place_req.kind   = place_kept_s1 ? PL_PLACE : PL_DROP;
     track_seq_place_req.ticket = ticket_q;
-    track_seq_cpl_req          = post_s1.cpl_req;
-    track_seq_cpl_req.ticket   = ticket_after_s1;
+  end
+
+  // Completions leave one stage later, beside those of passed records
+  logic         cpl_valid_s2;
+  gdr_cpl_req_t cpl_req_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_valid_s2 <= 1'b0;
+    end else begin
+      cpl_valid_s2 <= post_valid_s1 && cpl_kept_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (post_valid_s1) begin
+      cpl_req_s2        <= post_s1.cpl_req;
+      cpl_req_s2.ticket <= ticket_after_s1;
+    end
+  end
+
+  assign track_seq_cpl_push = cpl_valid_s2 || end_emit_s2;
+
+  always_comb begin
+    track_seq_cpl_req = cpl_req_s2;
+    if (end_emit_s2) begin
+      track_seq_cpl_req.cqe.opcode    = end_emitted_s2.opcode;
+      track_seq_cpl_req.cqe.imm_valid = end_emitted_s2.imm_valid;
+      track_seq_cpl_req.cqe.wqe_index = end_emitted_s2.wqe_index;
+      track_seq_cpl_req.cqe.byte_len  = end_emitted_s2.byte_len;
+      track_seq_cpl_req.cqe.imm       = end_emitted_s2.imm;
+    end
   end
 
   // Release decision: an empty bitmap with no HEAD waiting for its TAIL. An
@@ -351,30 +428,28 @@ module gdr_rsp_track
     end
   end
 
-  // Find the first unmarked PSN at or after ePSN
-  logic [    POS_W-1:0] base_position_s2;
-  logic [      POS_W:0] zero_s2;
-  logic                 zero_found_s2;
-  logic [    POS_W-1:0] zero_position_s2;
-  logic [PSN_W-1:POS_W] block_s2;
-  logic [PSN_W-1:POS_W] next_block_s2;
-  logic                 wrapped_s2;
-  logic                 run_s2;
-  logic [    PSN_W-1:0] target_s2;
+  // Find the first unmarked PSN at or after ePSN. An advance stops after
+  // the first held message end, so that it passes at most one record.
+  logic [POS_W-1:0] base_position_s2;
+  logic [  POS_W:0] zero_s2;
+  logic             zero_found_s2;
+  logic [POS_W-1:0] zero_position_s2;
+  logic             run_s2;
+  logic [PSN_W-1:0] target_s2;
+  logic [MAP_W-1:0] cut_s2;
+  logic [  POS_W:0] stop_s2;
+  logic [PSN_W-1:0] stop_target_s2;
 
   assign base_position_s2 = base_s2[POS_W-1:0];
   assign zero_s2 = first_from(~map_s2, base_position_s2);
+  assign cut_s2 = {end_records_s2[MAP_W-2:0], end_records_s2[MAP_W-1]} &
+      ~(MAP_W'(1) << base_position_s2);
+  assign stop_s2 = first_from(~map_s2 | cut_s2, base_position_s2);
+  assign stop_target_s2 = run_target(base_s2, stop_s2);
   assign zero_found_s2 = zero_s2[POS_W];
   assign zero_position_s2 = zero_s2[POS_W-1:0];
   assign run_s2 = map_s2[base_position_s2];
-  // Form the target from the found position and the block of 256 PSNs,
-  // without a 24-bit add after the search
-  assign block_s2 = base_s2[PSN_W-1:POS_W];
-  assign next_block_s2 = block_s2 + 1'b1;
-  assign wrapped_s2 = !zero_found_s2 || (zero_position_s2 < base_position_s2);
-  assign target_s2 = {
-    wrapped_s2 ? next_block_s2 : block_s2, zero_found_s2 ? zero_position_s2 : base_position_s2
-  };
+  assign target_s2 = run_target(base_s2, zero_s2);
 
   // Run edges, positions taken round the map. The run at ePSN starts no
   // range, and the bit before ePSN is the far end of the window, so a run
@@ -432,7 +507,7 @@ module gdr_rsp_track
     advance_op                            = '0;
     advance_op.kind                       = PA_ADVANCE;
     advance_op.qpn                        = qpn_s2;
-    advance_op.aux[ADV_TARGET_LSB+:PSN_W] = run_s2 ? target_s2 : base_s2;
+    advance_op.aux[ADV_TARGET_LSB+:PSN_W] = run_s2 ? stop_target_s2 : base_s2;
     advance_op.aux[ADV_HANDLE_LSB+:BMP_W] = handle_s2;
     advance_op.aux[ADV_RELEASE]           = !run_s2 && release_s2;
     if (!advance_wanted) begin

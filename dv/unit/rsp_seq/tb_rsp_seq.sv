@@ -203,6 +203,22 @@ module tb_rsp_seq;
   logic     [MAP_W-1:0] model_map       [ BITMAPS];
   int                   model_owner     [ BITMAPS];
   int                   model_free;
+
+  // Message-end records held per bitmap, by PSN, and the free ones
+  typedef struct {
+    bit           filled;
+    gdr_cpl_req_t cpl;
+  } end_entry_t;
+  end_entry_t model_ends[BITMAPS][logic [PSN_W-1:0]];
+  bit         model_head_refused[BITMAPS];
+  int         model_end_free;
+  int         seen_end_taken;
+  int         seen_end_refused;
+  int         seen_end_done;
+  int         seen_end_dropped;
+  int         end_taken_before;
+  int         end_refused_before;
+  int         end_done_before;
   int                   free_before;
   int                   advance_percent;
   int seen_rq_fetch, seen_rq_flush;
@@ -473,7 +489,7 @@ module tb_rsp_seq;
     int limit;
     bit held, tracked, borrow, room, needs_record, duplicate_ahead, late_duplicate;
     bit released, names_epsn, head_answer, defer_answer, refused_ahead;
-    bit rdat_new, clear_records;
+    bit rdat_new, clear_records, end_held, end_refused;
     int handle;
     int found;
 
@@ -511,6 +527,7 @@ module tb_rsp_seq;
     case (op.kind)
       PA_RX: begin
         head  = (ev.kind == RXE_HEAD) || (ev.kind == RXE_FULL);
+        needs_record = ev.opcode inside {OP_WRITE_LAST_IMM, OP_WRITE_ONLY_IMM};
         tail  = (ev.kind == RXE_TAIL) || (ev.kind == RXE_FULL);
         full  = (ev.kind == RXE_FULL);
         good  = ev.crc_ok && ev.mac_ok;
@@ -607,16 +624,7 @@ module tb_rsp_seq;
                   answered = 1;
                   next.nak_sent = 1;
                 end
-              end else if (is_write && delta != 0 && needs_record && held) begin
-                // A message end ahead of a stale ePSN is kept only at the true one
-                accepted = 1;
-                if (!model_map[handle][ev.psn[7:0]] && first_unmarked(
-                        model_map[handle], rsp.epsn
-                    ) != ev.psn) begin
-                  refused_ahead = 1;
-                  model_count[C_RESOURCE]++;
-                end
-              end else if (is_write && !(delta != 0 && needs_record)) begin
+              end else if (is_write) begin
                 accepted = 1;
                 borrow   = (delta != 0) && !held;
               end else if ((is_read || is_atomic) &&
@@ -665,12 +673,29 @@ module tb_rsp_seq;
             check(model_owner[handle] < 0, $sformatf("borrowed bitmap %0d is not free", handle));
             model_owner[handle] = int'(op.qpn);
             model_map[handle]   = '0;
+            model_head_refused[handle] = 0;
             model_free--;
             next.bitmap_valid = 1;
             next.bitmap = got.bitmap;
             seen_borrow++;
           end
           tracked = held || borrow;
+
+          // A message end ahead of ePSN takes a record while two are free
+          // and its QP holds fewer than eight
+          if (accepted && tracked && needs_record && delta != 0 &&
+              !model_map[handle][ev.psn[7:0]]) begin
+            if (model_end_free >= 2 && model_ends[handle].num() < 8) begin
+              model_ends[handle][ev.psn] = '{filled: 0, cpl: '0};
+              model_end_free--;
+              seen_end_taken++;
+            end else begin
+              refused_ahead = 1;
+              model_count[C_RESOURCE]++;
+              seen_end_refused++;
+              if (!full) model_head_refused[handle] = 1;
+            end
+          end
 
           // A marked PSN ahead of ePSN is a duplicate, ACK at once
           if (refused_ahead) begin
@@ -717,14 +742,24 @@ module tb_rsp_seq;
 
         if (tail) begin
           commit = full ? accepted : (rsp.head_accepted && good && usable && delta < 256);
-          if (commit && tracked && ev.opcode inside {OP_WRITE_LAST_IMM, OP_WRITE_ONLY_IMM} &&
-              delta != 0 && held && !model_map[handle][ev.psn[7:0]] &&
-              first_unmarked(
-                  model_map[handle], rsp.epsn
-              ) != ev.psn) begin
+          needs_record = ev.opcode inside {OP_WRITE_LAST_IMM, OP_WRITE_ONLY_IMM};
+          end_held = tracked && needs_record && !model_map[handle][ev.psn[7:0]] &&
+              model_ends[handle].exists(ev.psn) && !model_ends[handle][ev.psn].filled;
+          end_refused = tracked && needs_record && !model_map[handle][ev.psn[7:0]] &&
+              (full ? refused_ahead : (rsp.head_accepted && model_head_refused[handle]));
+          if (!full && tracked && needs_record && rsp.head_accepted)
+            model_head_refused[handle] = 0;
+          if (end_refused) begin
             // The refused message end commits nothing
-            answered = 1;
-            if (!full) defer_answer = 1;
+            if (commit) begin
+              answered = 1;
+              if (!full) defer_answer = 1;
+            end
+          end else if (end_held && !commit) begin
+            // A TAIL that fails gives its record back
+            model_ends[handle].delete(ev.psn);
+            model_end_free++;
+            seen_end_dropped++;
           end else if (commit && tracked) begin
             // Mark, or find the PSN already marked by an earlier copy
             seen_commit++;
@@ -734,7 +769,10 @@ module tb_rsp_seq;
             end
             model_map[handle][ev.psn[7:0]] = 1'b1;
             answered = 1;
-            if (!late_duplicate && ev.opcode inside {OP_WRITE_LAST_IMM, OP_WRITE_ONLY_IMM}) begin
+            if (!late_duplicate && end_held) begin
+              model_ends[handle][ev.psn].filled = 1;
+              model_ends[handle][ev.psn].cpl = write_imm_completion(op, cfg);
+            end else if (!late_duplicate && needs_record) begin
               c = write_imm_completion(op, cfg);
               exp_cpl.push_back(c);
               seen_cpl++;
@@ -818,12 +856,27 @@ module tb_rsp_seq;
         distance = target - rsp.epsn;
         if (held && usable && int'(op.aux[31:24]) == handle && !op.aux[33] && distance != 0 &&
             distance <= 24'(WINDOW)) begin
-          // ePSN passes only marked PSNs, which leave the bitmap
+          // ePSN passes only marked PSNs, which leave the bitmap, and at
+          // most one held message end, which completes
+          found = 0;
           for (logic [PSN_W-1:0] psn = rsp.epsn; psn != target; psn++) begin
             check(model_map[handle][psn[7:0]], $sformatf(
                   "QP %0d ePSN passes unmarked PSN %h", op.qpn, psn));
             model_map[handle][psn[7:0]] = 1'b0;
+            if (model_ends[handle].exists(psn)) begin
+              check(model_ends[handle][psn].filled, $sformatf(
+                    "QP %0d ePSN passes unfilled record of PSN %h", op.qpn, psn));
+              c = model_ends[handle][psn].cpl;
+              c.ticket = model_ticket;
+              exp_cpl.push_back(c);
+              model_ends[handle].delete(psn);
+              model_end_free++;
+              seen_end_done++;
+              seen_cpl++;
+              found++;
+            end
           end
+          check(found <= 1, $sformatf("QP %0d advance passes %0d records", op.qpn, found));
           next.epsn = target;
           next.nak_sent = 0;
           seen_advance++;
@@ -857,6 +910,9 @@ module tb_rsp_seq;
       released = 1;
     end
     if (released) begin
+      model_end_free += model_ends[handle].num();
+      model_ends[handle].delete();
+      model_head_refused[handle] = 0;
       next.bitmap_valid   = 0;
       model_owner[handle] = -1;
       model_free++;
@@ -1383,8 +1439,11 @@ module tb_rsp_seq;
     for (int h = 0; h < BITMAPS; h++) begin
       model_owner[h] = -1;
       model_map[h]   = '0;
+      model_ends[h].delete();
+      model_head_refused[h] = 0;
     end
     model_free = BITMAPS;
+    model_end_free = END_RECORDS;
   endtask
 
   // Once idle, a held bitmap has a hole at ePSN and marks above it
@@ -1796,6 +1855,56 @@ module tb_rsp_seq;
     run_until_idle("wrap holes filled");
     check(rsp_mem[6].epsn == 24'h000008 && !rsp_mem[6].bitmap_valid, "ePSN across the wrap");
 
+    // Nine message ends behind a hole: eight take the QP's records, the
+    // ninth is refused, and the fill completes the eight in PSN order
+    $display("tb_rsp_seq: message-end records");
+    end_taken_before = seen_end_taken;
+    end_refused_before = seen_end_refused;
+    end_done_before = seen_end_done;
+    packet(5, sender_psn[5] + 1, OP_WRITE_ONLY_IMM, 1, 1, 0);
+    run_until_idle("message end with a bad TAIL");
+    check(seen_end_dropped > 0 && model_end_free == END_RECORDS,
+          "a bad TAIL gives its record back");
+    end_taken_before = seen_end_taken;
+    ahead(5, '{1, 2, 3, 4, 5, 6, 7, 8, 9}, 1);
+    run_until_idle("message ends ahead");
+    check(seen_end_taken == end_taken_before + 8 && seen_end_refused == end_refused_before + 1,
+          "eight records for one QP, the ninth message end refused");
+    message(5, 1, 0);
+    run_until_idle("message ends passed");
+    check(seen_end_done == end_done_before + 8 && rsp_mem[5].epsn == sender_psn[5] + 8,
+          "eight message ends completed as ePSN passed them");
+    sender_psn[5] = rsp_mem[5].epsn;
+    message(5, 1, 1);
+    run_until_idle("refused message end sent again");
+    check(!rsp_mem[5].bitmap_valid && model_end_free == END_RECORDS, "every record back");
+
+    // 32 QPs with eight message ends each meet the pool less its kept record
+    $display("tb_rsp_seq: message-end pool");
+    end_refused_before = seen_end_refused;
+    end_done_before = seen_end_done;
+    for (int q = QPS; q < QPS + 32; q++) begin
+      for (int i = 1; i <= 8; i++) begin
+        packet(q, sender_psn[q] + PSN_W'(i), OP_WRITE_ONLY_IMM, 1, $urandom_range(1));
+      end
+    end
+    run_until_idle("message-end pool full");
+    check(seen_end_refused == end_refused_before + 1 && model_end_free == 1,
+          "one message end refused, one record kept");
+    for (int q = QPS; q < QPS + 32; q++) message(q, 1, 0);
+    run_until_idle("message-end pool drained");
+    for (int q = QPS; q < QPS + 32; q++) begin
+      sender_psn[q] = rsp_mem[q].epsn;
+      message(q, 1, 1);
+    end
+    run_until_idle("message-end pool refilled");
+    check(seen_end_done == end_done_before + 255 && model_end_free == END_RECORDS,
+          "255 message ends completed and every record back");
+    for (int q = QPS; q < QPS + 32; q++) begin
+      check(!rsp_mem[q].bitmap_valid, $sformatf("QP %0d gave its bitmap back", q));
+      sender_psn[q] = rsp_mem[q].epsn;
+    end
+
     // More QPs with holes than bitmaps in the pool
     $display("tb_rsp_seq: bitmap pool exhausted");
     free_before = model_free;
@@ -1952,8 +2061,11 @@ module tb_rsp_seq;
               seen_rdat_request > 0 && seen_rdat_held > 0 && seen_rdat_release > 0 &&
               seen_rdat_flush > 0 && seen_replay > 0 && seen_again > 0 && seen_atomic_done > 0 &&
               seen_record_evict > 0 && seen_record_clear > 0 && seen_silent_atomic > 0 &&
-              seen_rdat_refused > 0,
+              seen_rdat_refused > 0 && seen_end_taken > 0 && seen_end_refused > 0 &&
+              seen_end_done > 0 && seen_end_dropped > 0,
         "coverage of every case");
+    $display("tb_rsp_seq: message-end records taken %0d, refused %0d, completed %0d, dropped %0d",
+             seen_end_taken, seen_end_refused, seen_end_done, seen_end_dropped);
     $display("tb_rsp_seq: responder requests %0d, held %0d, releases %0d, flushes %0d, refused %0d",
              seen_rdat_request, seen_rdat_held, seen_rdat_release, seen_rdat_flush,
              seen_rdat_refused);
