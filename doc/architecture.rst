@@ -451,7 +451,16 @@ read with a find-first over 64 free bits, issues one 64-byte read a cycle
 on ``DMA_RWQE``, and returns each WQE as a ``PA_RWQE`` in read order. Its
 execute stage fills the slot, or frees the entry when the QP has left
 READY or the index is no longer within four of ``rq_consumer``. A read that
-fails frees its entry at once.
+fails frees its entry at once, and its ``PA_RWQE`` moves a READY QP to error
+with status DMA error, which the first flushed receive WQE carries, and
+sends an access NAK carrying ``epsn``. The WQE is not fetched again because
+the prefetch has moved past it.
+
+A SEND whose WQE is posted but not loaded is dropped without an answer and
+sets ``recv_wait``. The next ``PA_RWQE`` that fills a slot of the QP clears
+it and sends a sequence NAK, so the requester goes back when the WQE is
+there. Holding the SEND instead would stall pipeline A for a memory round
+trip.
 
 A SEND packet is accepted when its WQE is loaded and its ``offset`` plus
 payload fits the WQE's ``len``, whose copy the buffer keeps in flops for the
@@ -460,9 +469,9 @@ placement request gets ``addr`` plus ``offset`` as its address, the WQE's
 ``lkey`` and the local-write right for its translation. The end of a SEND
 message follows the rules of the end of a WRITE with immediate: at
 ``epsn`` it commits and its completion is queued behind its payload's
-ticket, ahead of ``epsn`` it is kept only where every PSN before it is
-marked. A written SEND completion goes back to pipeline A as a ``PA_RWQE``
-that advances ``rq_consumer`` and ``expected_ssn`` and frees the entry.
+ticket, ahead of ``epsn`` it takes a message-end record. A written SEND
+completion goes back to pipeline A as a ``PA_RWQE`` that advances
+``rq_consumer`` and ``expected_ssn`` and frees the entry.
 
 When an operation leaves the QP in error (CFG ``state`` ERROR or the RSP
 error bit), every posted WQE from ``rq_consumer`` up to ``rq_producer`` is

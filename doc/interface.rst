@@ -1227,6 +1227,9 @@ to 319 in one burst of four beats.
    * - 68 bit 4
      - ``head_accepted``
      - The last HEAD was accepted and waits for its TAIL
+   * - 68 bit 5
+     - ``recv_wait``
+     - A SEND was dropped while its receive WQE was being fetched
    * - 69
      - ``bitmap``
      - Handle of the out-of-order bitmap
@@ -2087,8 +2090,12 @@ outcome.
      - The pooled resource the packet needs is free: the fetched receive
        WQE of a SEND, a message-end record for the last packet of a SEND or
        WRITE with immediate, or a READ response entry for a READ or atomic
-     - Selective NAK naming the PSN, dropped, RX_DROP_RESOURCE. An in-order
-       SEND whose receive WQE is still being fetched waits for it instead.
+     - Selective NAK naming the PSN, dropped, RX_DROP_RESOURCE. A SEND
+       whose receive WQE is posted but not yet fetched is dropped without a
+       NAK and also counted in RX_DROP_RESOURCE. The next receive WQE that
+       arrives for the QP then draws one sequence NAK carrying ``epsn``, so
+       the requester goes back once the WQE is there rather than resending
+       into the fetch.
    * - 9
      - A SEND packet's ``offset`` plus its payload length is at most its
        receive WQE's ``len``
@@ -2194,7 +2201,8 @@ Every ACK-opcode packet, ACK or NAK, carries:
      - Sent when
      - ``nak_psn``
    * - Sequence NAK
-     - An out-of-order packet finds no bitmap, once per ``epsn``
+     - An out-of-order packet finds no bitmap, once per ``epsn``, or a
+       receive WQE arrives after a SEND was dropped for want of it
      - ``epsn``
    * - Selective NAK
      - A valid packet is dropped for lack of a pooled resource
@@ -3304,18 +3312,18 @@ specification from a test of this version.
    * - Feature
      - Behaviour of this version
    * - An in-order SEND waiting for its receive WQE
-     - A new SEND whose receive WQE is posted but not yet fetched gets a
-       selective NAK and is counted in RX_DROP_RESOURCE, also at ``epsn``.
-       The requester sends it again at once, and after a timeout when the
-       WQE is still missing.
+     - A SEND whose receive WQE is posted but not yet fetched is dropped
+       and recovered by a sequence NAK when the WQE arrives (step 8 of the
+       request checks). It is not held, so a stream of SENDs that outruns
+       the prefetch of four is sent again from the first SEND that found
+       no WQE.
+   * - ``msn`` in RSP
+     - Not updated. It keeps the value you wrote. Completed receive
+       messages can be counted from their completion entries.
    * - Inline SEND
      - The payload of an inline WQE covers ``imm`` and ``ssn``, so an
        inline SEND carries payload bytes 4 to 7 as its ``ssn``. Post SENDs
        without ``inline_data``.
-   * - Receive WQE read errors
-     - A receive WQE whose read gets an error response is not loaded and
-       not fetched again. SENDs that need it are refused with selective
-       NAKs until the requester's retry limit is reached.
    * - Freeing held READ response entries after a MODIFY
      - A MODIFY that moves the QP to RESET or ERROR does not free the QP's
        held entries at once. They are freed when the next request packet of

@@ -280,13 +280,16 @@ Test plan
      - The sequence tracker with the receive WQE buffer: a doorbell that
        fetches four WQEs, back-to-back SENDs of 1 byte to 3 MTUs with and
        without immediate placed at their WQE's buffer with its ``lkey``, a
-       fifth SEND refused with a selective NAK and completed when sent
-       again, an RNR NAK, a middle packet placed ahead of ``epsn``, an
-       overrun with its remote-invalid entry and flushed entries, a
-       doorbell flushed in error, then 384 random SENDs on 16 QPs that
-       share the buffer, sent again from the PSN of every NAK, with every
-       packet placed exactly once, every completion in order and every
-       buffer entry free at the end
+       fifth SEND dropped while its WQE is fetched, answered by one
+       sequence NAK when the WQE arrives and completed when sent again, an
+       RNR NAK, a middle packet placed ahead of ``epsn``, an overrun with
+       its remote-invalid entry and flushed entries, a doorbell flushed in
+       error, then 384 random SENDs on 16 QPs that share the buffer, sent
+       again from the PSN of every NAK, with every packet placed exactly
+       once, every completion in order and every buffer entry free at the
+       end. Last, a receive WQE read with an error response moves its QP to
+       error with an access NAK, the first flushed entry carrying DMA
+       error
      - SEND at the responder, receive-queue flush
      - Passes on the RTL
    * - ``write_protection``

@@ -368,7 +368,8 @@ package gdr_pkg;
     logic [7:0]   rsvd_7;         // byte 7
     logic [7:0]   ack_count;      // byte 6, packets since the last ACK
     logic [7:0]   bitmap;         // byte 5, bitmap handle
-    logic [2:0]   flags_rsvd;     // byte 4 bits 7..5
+    logic [1:0]   flags_rsvd;     // byte 4 bits 7..6
+    logic         recv_wait;      // byte 4 bit 5, a SEND waits for its receive WQE
     logic         head_accepted;  // byte 4 bit 4, the last HEAD was accepted and waits for its TAIL
     logic         ack_pending;    // byte 4 bit 3
     logic         nak_sent;       // byte 4 bit 2

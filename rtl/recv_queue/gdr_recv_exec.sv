@@ -20,6 +20,8 @@ module gdr_recv_exec
     input  logic         seq_recv_error_next,
     input  logic         seq_recv_invalid,
     output logic         recv_seq_loaded,
+    output logic         recv_seq_stored,
+    output logic         recv_seq_read_failed,
     output logic         recv_seq_overflow,
     output gdr_cpl_req_t recv_seq_cpl,
     output rq_state_t    recv_seq_state,
@@ -141,6 +143,8 @@ module gdr_recv_exec
   assign stale = is_rwqe && !rwqe_done && !rwqe_err && !store;
   assign complete = is_rwqe && rwqe_done && (rwqe_index == rsp.rq_consumer) &&
       rsp.rq_loaded[rwqe_slot];
+  assign recv_seq_stored = store;
+  assign recv_seq_read_failed = is_rwqe && !rwqe_done && rwqe_err && usable;
 
   // Slots after the operation
   logic [RQ_PER_QP-1:0]                  loaded_mid;
@@ -244,12 +248,16 @@ module gdr_recv_exec
   logic                          unused_flush_in_ready;
   logic                          unused_flush_almost_full;
 
-  assign flush_in.qpn = exec.op.qpn;
-  assign flush_in.cqn = cfg.rq_cqn;
+  assign flush_in.qpn   = exec.op.qpn;
+  assign flush_in.cqn   = cfg.rq_cqn;
   assign flush_in.first = consumer_mid;
-  assign flush_in.last = producer_next;
-  assign flush_in.first_status = (seq_recv_invalid && (send_index == consumer_mid)) ?
-      8'(CQS_REMOTE_INVALID) : 8'(CQS_FLUSHED);
+  assign flush_in.last  = producer_next;
+  always_comb begin
+    flush_in.first_status = 8'(CQS_FLUSHED);
+    if (recv_seq_read_failed) flush_in.first_status = 8'(CQS_DMA_ERROR);
+    else if (seq_recv_invalid && (send_index == consumer_mid))
+      flush_in.first_status = 8'(CQS_REMOTE_INVALID);
+  end
 
   gdr_fifo #(
       .T    (rq_flush_t),

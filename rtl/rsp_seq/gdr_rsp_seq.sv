@@ -254,6 +254,10 @@ module gdr_rsp_seq
 
   // Receive WQE of a SEND, and the receive-queue fields
   logic recv_loaded;
+  logic recv_stored;
+  logic recv_read_failed;
+  logic read_fail;
+  logic wait_nak;
   logic recv_overflow;
   logic recv_room;
   logic recv_cpl_push;
@@ -265,7 +269,10 @@ module gdr_rsp_seq
   // Verdict at HEAD, checks in their fixed order. A short packet that
   // already failed its CRC or MAC check is dropped without any answer. A
   // message end ahead of ePSN is refused one stage later when no record is
-  // left for it. A duplicate READ still needs its region check.
+  // left for it. A SEND whose receive WQE is still being fetched is dropped
+  // without a NAK, and the arrival of a WQE sends one sequence NAK instead,
+  // so the requester does not resend into the fetch. A duplicate READ
+  // still needs its region check.
   logic head_eval;
   logic head_closed;
   logic head_duplicate;
@@ -281,6 +288,7 @@ module gdr_rsp_seq
   logic head_end_ahead;
   logic head_rnr;
   logic head_resource;
+  logic head_fetching;
   logic seq_nak;
   logic rdat_room;
   logic rdat_room_epsn;
@@ -311,8 +319,8 @@ module gdr_rsp_seq
       (op_write || (op_send && recv_loaded) || (op_rdat && rdat_room));
   assign head_borrow = head_accept && psn_ahead && !held;
   assign head_rnr = head_checked && head_room && op_send && !wqe_posted;
-  assign head_resource = head_checked && head_room &&
-      ((op_send && wqe_posted && !recv_loaded) || (op_rdat && !rdat_room));
+  assign head_resource = head_checked && head_room && op_rdat && !rdat_room;
+  assign head_fetching = head_checked && head_room && op_send && wqe_posted && !recv_loaded;
 
   // A duplicate READ older than ePSN runs again when an entry is spare, and
   // a duplicate atomic is answered only from a done record. The others are
@@ -343,7 +351,7 @@ module gdr_rsp_seq
   assign advance_release = advance_own && exec.op.aux[ADV_RELEASE] && (advance_distance == '0) &&
       !rsp.head_accepted && !track_seq_dirty[rsp.bitmap];
   assign release_map = held && (advance_release || (ctx_rspseq_exec_valid &&
-      (!usable || is_error || head_invalid || head_access_fail)));
+      (!usable || is_error || read_fail || head_invalid || head_access_fail)));
   assign tracked = held || head_borrow;
   assign tracked_handle = held ? rsp.bitmap : track_seq_handle;
 
@@ -377,9 +385,13 @@ module gdr_rsp_seq
   assign flush_current = !tick_before(exec.op.aux[TICK_W-1:0], rsp.ack_time);
   assign flush_ack = is_flush && rsp.ack_pending && usable && flush_current;
   assign err_forward = is_error && !rsp.error && !exec.op.aux[ERR_AUX_FROM_B];
-  assign err_nak = err_forward && (cfg.state == QPS_READY) && !exec.op.aux[ERR_AUX_SEND_SIDE];
+  assign err_nak = (err_forward && (cfg.state == QPS_READY) && !exec.op.aux[ERR_AUX_SEND_SIDE]) ||
+      read_fail;
+  assign wait_nak = recv_stored && rsp.recv_wait;
+  assign read_fail = recv_read_failed && !rsp.error;
   assign answer_now = (settle && ack_due) || (head_duplicate && !duplicate_silent) || seq_nak ||
-      head_invalid || head_access_fail || head_rnr || head_resource || flush_ack || err_nak;
+      head_invalid || head_access_fail || head_rnr || head_resource || flush_ack || err_nak ||
+      wait_nak;
 
   assign cnp_allowed = !tick_before(cnp_limit_q, rsp.cnp_time);
   assign cnp_send = head_eval && usable && rx.ecn_ce && cnp_allowed;
@@ -417,7 +429,11 @@ module gdr_rsp_seq
     if (arm) rspseq_ctx_rsp_next.ack_time = tick_q;
 
     if (cnp_send) rspseq_ctx_rsp_next.cnp_time = tick_q;
-    if (head_invalid || head_access_fail || is_error) rspseq_ctx_rsp_next.error = 1'b1;
+    if (head_invalid || head_access_fail || is_error || read_fail) begin
+      rspseq_ctx_rsp_next.error = 1'b1;
+    end
+    if (head_fetching) rspseq_ctx_rsp_next.recv_wait = 1'b1;
+    else if (wait_nak) rspseq_ctx_rsp_next.recv_wait = 1'b0;
     if (rq_db_take) rspseq_ctx_rsp_next.rq_producer = exec.op.aux[WQE_IDX_W-1:0];
 
     rspseq_ctx_rsp_next.expected_ssn = recv_state.expected_ssn;
@@ -492,6 +508,8 @@ module gdr_rsp_seq
       ack_req.nak_psn  = rx.psn;
     end else if (err_nak) begin
       ack_req.syndrome = SYN_NAK_ACCESS;
+    end else if (wait_nak) begin
+      ack_req.syndrome = SYN_NAK_SEQ;
     end
 
     cnp_req         = '0;
@@ -538,7 +556,7 @@ module gdr_rsp_seq
   assign err_entry_in.send_side = err_forward && exec.op.aux[ERR_AUX_SEND_SIDE];
   assign err_entry_in.error = err_event;
 
-  assign err_push = head_invalid || head_access_fail || err_forward;
+  assign err_push = head_invalid || head_access_fail || err_forward || read_fail;
 
   always_comb begin
     err_event.qpn = exec.op.qpn;
@@ -546,6 +564,8 @@ module gdr_rsp_seq
       err_event.status = STATUS_W'(CQS_REMOTE_INVALID);
     end else if (head_access_fail) begin
       err_event.status = STATUS_W'(CQS_REMOTE_ACCESS);
+    end else if (read_fail) begin
+      err_event.status = STATUS_W'(CQS_DMA_ERROR);
     end else begin
       err_event.status = exec.op.aux[STATUS_W-1:0];
     end
@@ -587,7 +607,7 @@ module gdr_rsp_seq
     post.duplicate = head_duplicate;
     post.drop_qp_state = head_closed;
     post.drop_no_bitmap = head_ahead;
-    post.drop_resource = head_resource || duplicate_read_drop;
+    post.drop_resource = head_resource || head_fetching || duplicate_read_drop;
     post.drop_rnr = head_rnr;
     post.access_err = head_invalid || head_access_fail;
     post.qp_error = err_push;
@@ -650,7 +670,7 @@ module gdr_rsp_seq
   logic rdat_clear;
 
   assign rdat_held = held || psn_ahead;
-  assign rdat_flush = (is_error && !rsp.error) || head_invalid || head_access_fail ||
+  assign rdat_flush = (is_error && !rsp.error) || read_fail || head_invalid || head_access_fail ||
       (has_head && (cfg.state != QPS_READY));
   assign rdat_clear = head_eval && usable && !head_outside;
 
@@ -818,9 +838,11 @@ module gdr_rsp_seq
       .seq_recv_exec_valid (ctx_rspseq_exec_valid),
       .seq_recv_exec       (ctx_rspseq_exec),
       .seq_recv_rq_db_take (rq_db_take),
-      .seq_recv_error_next (rsp.error || head_invalid || head_access_fail || is_error),
+      .seq_recv_error_next (rsp.error || head_invalid || head_access_fail || is_error || read_fail),
       .seq_recv_invalid    (head_invalid && op_send),
       .recv_seq_loaded     (recv_loaded),
+      .recv_seq_stored     (recv_stored),
+      .recv_seq_read_failed(recv_read_failed),
       .recv_seq_overflow   (recv_overflow),
       .recv_seq_cpl        (recv_cpl),
       .recv_seq_state      (recv_state),

@@ -198,9 +198,12 @@ module tb_recv_send;
       rd_data_valid <= 1'b1;
       rd_data.data  <= DATA_W'(wqe_of(q, int'(rq_fetch_index[q][slot])));
       rd_data.last  <= 1'b1;
-      rd_data.err   <= 1'b0;
+      rd_data.err   <= read_fails[q];
     end
   end
+
+  // QPs whose receive WQE reads get an error response
+  bit read_fails[QPS];
 
   // The ring slot of a read names its index; the bench remembers the latest
   // index fetched for each slot, which is unique within four of the consumer
@@ -592,11 +595,12 @@ module tb_recv_send;
     script.push_back(tail);
   endtask
 
-  // A single-packet SEND refused for a WQE still being fetched; the PSN and
-  // sequence number stay for the copy the requester sends again
+  // A single-packet SEND dropped for a WQE still being fetched: no NAK until
+  // a WQE arrives, then one sequence NAK. The PSN and sequence number stay
+  // for the copy the requester sends again.
   task automatic send_refused(int q, int length);
     script.push_back(send_packet(q, psn_next[q], OP_SEND_ONLY, ssn_next[q], 0, length, 0));
-    exp_nak.push_back(SYN_NAK_SEL);
+    exp_nak.push_back(SYN_NAK_SEQ);
   endtask
 
   // A SEND message sent in order, split in MTU packets
@@ -741,6 +745,14 @@ module tb_recv_send;
     $display("tb_recv_send: random SENDs on %0d QPs that share the buffer", QPS - FIRST_RANDOM_QP);
     random_traffic();
     check(u_rq.free_q == '1, "every buffer entry free at the end");
+    $display("tb_recv_send: a receive WQE read that fails moves the QP to error");
+    read_fails[4] = 1;
+    script.push_back(doorbell(4, 2));
+    exp_nak.push_back(SYN_NAK_ACCESS);
+    exp_cpl.push_back(recv_cpl(4, int'(rsp_mem[4].rq_producer), CQS_DMA_ERROR, 0, 0, 0));
+    exp_cpl.push_back(recv_cpl(4, int'(rsp_mem[4].rq_producer + 16'd1), CQS_FLUSHED, 0, 0, 0));
+    run_until_quiet("read error");
+    check(rsp_mem[4].error && u_rq.free_q == '1, "QP in error and every buffer entry free");
     $display("tb_recv_send: %0d WQE reads, %0d placements, %0d completions", reads_seen,
              places_seen, cpls_seen);
     $display("tb_recv_send: %0d passed, %0d failed", passed, failed);

@@ -640,6 +640,10 @@ module tb_rsp_seq;
                 names_epsn = 0;
                 answered   = 1;
                 model_count[C_RNR]++;
+              end else if (is_send) begin
+                // The receive WQE is posted but not loaded: dropped silently
+                model_count[C_RESOURCE]++;
+                next.recv_wait = 1;
               end else begin
                 a.syndrome = SYN_NAK_SEL;
                 a.nak_psn  = ev.psn;
