@@ -235,7 +235,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - ``tb_rsp_seq``, a unit bench, for the message-end form: nine
        message ends behind a hole, and 256 from 32 QPs against the pool,
        with the hole then filled. ``send_msg_end``, a two-engine test,
-       runs the same cases between two engines. ``read_order``, a
+       runs the same cases between two engines. It passes the nine held
+       message ends and fails its pool step on this version, a known issue
+       (reasons in ``dv/known_issues.txt``). ``read_order``, a
        two-engine test, holds READ response entries with 33 READs behind a
        lost one and fails on this version (reasons in
        ``dv/known_issues.txt``). The retransmission protocol model checks

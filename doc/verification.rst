@@ -525,7 +525,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        corrupted and MAC-error frames and AXI stalls. A bad copy of a SEND
        may be placed and is overwritten by the good one
      - SEND under loss, DR-04
-     - Fails on the RTL, known issue
+     - Passes on the RTL
    * - ``send_recv``
      - The bench sends SENDs itself, in place of a requester QP held in
        RESET on engine 0, so the responder is tested without the
