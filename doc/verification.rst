@@ -259,7 +259,13 @@ Test plan
        duplicates on both sides of ``epsn``, an atomic still running, a
        fifth atomic taking over the oldest record, records cleared by
        ``oldest_psn``, 33 READs behind a hole with the last entry kept for
-       ``epsn``, and an error that frees held entries
+       ``epsn``, and an error that frees held entries. Its model also holds
+       message-end records: a split message end ahead of ``epsn`` whose
+       TAIL fails gives its record back, nine message ends behind a hole
+       take the QP's eight records and the ninth is refused, and 32 QPs
+       with eight message ends each leave one record of the 256 free and
+       have exactly one refused, every held completion written in PSN
+       order as ``epsn`` passes it
      - Responder bitmap pool, SACK ranges, the corner cases of the
        sequence wrap and an exhausted responder pool
      - Passes on the RTL
@@ -275,13 +281,16 @@ Test plan
      - The sequence tracker with the receive WQE buffer: a doorbell that
        fetches four WQEs, back-to-back SENDs of 1 byte to 3 MTUs with and
        without immediate placed at their WQE's buffer with its ``lkey``, a
-       fifth SEND refused with a selective NAK and completed when sent
-       again, an RNR NAK, a middle packet placed ahead of ``epsn``, an
-       overrun with its remote-invalid entry and flushed entries, a
-       doorbell flushed in error, then 384 random SENDs on 16 QPs that
-       share the buffer, sent again from the PSN of every NAK, with every
-       packet placed exactly once, every completion in order and every
-       buffer entry free at the end
+       fifth SEND dropped while its WQE is fetched, answered by one
+       sequence NAK when the WQE arrives and completed when sent again, an
+       RNR NAK, a middle packet placed ahead of ``epsn``, an overrun with
+       its remote-invalid entry and flushed entries, a doorbell flushed in
+       error, then 384 random SENDs on 16 QPs that share the buffer, sent
+       again from the PSN of every NAK, with every packet placed exactly
+       once, every completion in order and every buffer entry free at the
+       end. Last, a receive WQE read with an error response moves its QP to
+       error with an access NAK, the first flushed entry carrying DMA
+       error
      - SEND at the responder, receive-queue flush
      - Passes on the RTL
    * - ``write_protection``
@@ -553,7 +562,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        and AXI stalls. A bad copy of a SEND may be placed and is overwritten
        by the good one
      - SEND under loss, DR-04
-     - Fails on the RTL, known issue
+     - Passes on the RTL
    * - ``send_recv``
      - The bench sends SENDs itself, in place of a requester QP held in
        RESET on engine 0, so the responder is tested without the
