@@ -1933,7 +1933,8 @@ BUSY is ignored, and so is command code 3.
        has been written into the cache. A QP that is not loaded is read on
        its first use anyway, so LOAD is a prefetch.
    * - MODIFY (1)
-     - Reads CFG again from host memory into the cache. Operations of the
+     - Reads CFG again from host memory into the cache (the whole line
+       when the line is failed, `Context errors`_). Operations of the
        QP that reached the cache before the command use the old CFG. Later
        ones wait until both copies of CFG have been replaced and then use
        the new one. RSP, REC and REQ are kept. If the new ``state`` is ERROR,
@@ -1965,20 +1966,67 @@ Context errors
 
 QP_CMD_STATUS.ERROR is set when the read or write-back that a command waits
 for gets an error response. Fills and write-backs fail the same way without
-a command:
+a command.
 
-* A fill that gets an error response sets STATUS.DMA_ERROR, leaves the line
-  uncached and discards every operation that waited for it, counting them
-  in CACHE_DROP_MISS. A waiting packet is dropped whole: its cells are
-  freed, nothing of it is placed and its TAIL is discarded. A waiting
-  doorbell, timer expiry, ACK or response is lost, and a waiting command
-  ends with QP_CMD_STATUS.ERROR.
-* A write-back that gets an error response sets STATUS.DMA_ERROR, and the
-  RSP and REQ it carried are lost. A DESTROY that waits for it ends with
-  QP_CMD_STATUS.ERROR.
+A fill that gets an error response (``RRESP`` SLVERR or DECERR on any of
+its beats) makes the line a failed line. The engine places the line in the
+cache as if host memory had held zeros, so CFG ``state`` reads RESET and
+RSP, REQ and REC are 0, and it marks the slot failed. Then:
 
-After a context error, reset the engine and reinitialize your QPs. A lost
-timer expiry can leave a QP with packets outstanding that never times out.
+* STATUS.DMA_ERROR is set, and so is CTX_ERR_STATUS.VALID with the QP in
+  CTX_ERR_QPN, unless VALID was already set, in which case
+  CTX_ERR_STATUS.MORE is set and CTX_ERR_QPN keeps the first QP. When VALID
+  goes from 0 to 1 and CTX_ERR_VECTOR.ENABLE is 1, the MSI vector in
+  CTX_ERR_VECTOR.VECTOR is raised once (`MSI vector entry`_).
+* Every operation that waited for the fill is counted once in
+  CACHE_DROP_MISS and then runs on the failed line in arrival order, as for
+  a QP in RESET (`Queue pair states and commands`_). A waiting packet is
+  dropped and counted in RX_DROP_QP_STATE with no ACK or NAK, and its cells
+  are freed. A doorbell is ignored. A timer expiry frees the QP's timer
+  entry. A returned receive WQE frees its buffer entry. Nothing is sent and
+  no completion entry is written.
+* Later operations of the QP find the failed line and run on it in the
+  same way, but are not counted in CACHE_DROP_MISS.
+* A LOAD that waited for the fill ends with QP_CMD_STATUS.ERROR.
+
+A failed line is never written back and never chosen as a victim, so the
+QP stays refused until you issue MODIFY or DESTROY for it. No miss entry,
+pending entry or timer entry stays taken. Because a failed line holds its
+way, a set whose four ways hold failed lines makes every miss of that set
+wait until you issue one of the commands.
+
+.. list-table:: Commands on a failed line
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Command
+     - Effect
+   * - LOAD
+     - Done at once, and the line stays failed
+   * - MODIFY
+     - Reads the whole line (bytes 0 to 319), not only CFG, and replaces
+       every bank. On success the slot is no longer failed, and the QP runs
+       with the line as host memory holds it. On an error response the
+       line stays failed (all zeros again) and the command ends with
+       QP_CMD_STATUS.ERROR.
+   * - DESTROY
+     - Removes the line without a write-back. The next operation of the
+       QP reads the line again.
+
+A MODIFY of a line that is not failed whose CFG read gets an error response
+makes the line failed as well. Its CFG copies become zeros (RESET), RSP, REQ
+and REC are kept in the cache but are never written back, and the command
+ends with QP_CMD_STATUS.ERROR.
+
+The operations answered on the failed line are lost to the connection,
+just as for a QP moved to RESET. To bring the QP back, write its whole line
+again, REC included, set its peer up again, issue MODIFY and ring its send
+and receive doorbells again. Receive WQEs that the QP had fetched before its
+line was last written back keep their buffer entries (`Known issues`_).
+
+A write-back that gets an error response sets STATUS.DMA_ERROR, and the
+RSP, REQ and REC it carried are lost. A DESTROY that waits for it ends with
+QP_CMD_STATUS.ERROR. CTX_ERR_STATUS does not record write-back errors.
 
 A command does not stop traffic. Packets, doorbells and timer expiries that
 arrive for the QP during or after a DESTROY find it missing and read the
@@ -2428,8 +2476,9 @@ line. Each transition is counted in QP_ERRORS. A QP in error:
   oldest incomplete send WQE gets the cause's status, and every later entry
   gets FLUSHED. WQEs posted later are flushed the same way.
 
-A context fill or write-back, a completion entry write or an MSI write that
-gets an error response sets STATUS.DMA_ERROR and belongs to no QP.
+A context write-back, a completion entry write or an MSI write that gets an
+error response sets STATUS.DMA_ERROR and belongs to no QP. A context fill
+that gets one makes its QP's line failed (`Context errors`_).
 
 The connection's peer learns of the error only through the NAK the failing
 side sends, if any. Otherwise it times out and reaches its own retry limit.
@@ -2617,6 +2666,15 @@ are in ticks (TIMER_TICK).
    * - 0x0070
      - RL_BURST
      - Token bucket depth
+   * - 0x0074
+     - CTX_ERR_QPN
+     - QP of the first failed context fill
+   * - 0x0078
+     - CTX_ERR_STATUS
+     - Failed context fill recorded
+   * - 0x007C
+     - CTX_ERR_VECTOR
+     - MSI vector of a failed context fill
    * - 0x0080
      - TBL_SELECT
      - Indirect table select
@@ -2803,6 +2861,41 @@ QP commands
      - RO
      - 0
      - The last command got a DMA error response
+   * - CTX_ERR_QPN
+     - QPN
+     - 15:0
+     - RO
+     - 0
+     - QP whose fill set CTX_ERR_STATUS.VALID
+   * - CTX_ERR_STATUS
+     - VALID
+     - 0
+     - W1C
+     - 0
+     - A context fill got an error response and its line is failed
+       (`Context errors`_)
+   * - CTX_ERR_STATUS
+     - MORE
+     - 1
+     - RO
+     - 0
+     - Another fill failed while VALID was set. Cleared with VALID.
+   * - CTX_ERR_VECTOR
+     - VECTOR
+     - 7:0
+     - RW
+     - 0
+     - MSI vector raised when VALID goes from 0 to 1
+   * - CTX_ERR_VECTOR
+     - ENABLE
+     - 8
+     - RW
+     - 0
+     - Raise the vector
+
+Clearing VALID does not clear the failed lines. Read CTX_ERR_QPN before
+you clear VALID, because a fill that fails in the same cycle as the clear
+sets VALID again with its own QP.
 
 Protocol timing and rate limiting
 ---------------------------------
@@ -3189,7 +3282,7 @@ returns.
    * - 0x01CC
      - CACHE_DROP_MISS
      - Packets dropped at HEAD because every miss entry was busy, and
-       operations discarded after a failed fill (`Context errors`_)
+       operations that waited for a fill that failed (`Context errors`_)
    * - 0x01D0
      - RX_DROP_WINDOW
      - Requests outside the window
@@ -3360,6 +3453,12 @@ Known issues
        RESET or in error. A line you write again while it holds fetched
        WQEs loses their entries for good. Let the QP take a request or a
        receive doorbell in RESET or ERROR before you destroy it.
+   * - Receive WQEs of a failed line
+     - Receive WQEs that a QP had fetched when its line was last written
+       back keep their buffer entries while its line is failed, because
+       their handles are in the RSP that could not be read. A MODIFY that
+       reads the line without error returns them to the QP. After a
+       DESTROY of the failed line they are lost for good.
    * - Features not built
      - The operations and features of `Not built in this version`_ are
        missing.

@@ -51,6 +51,16 @@
 #define GDR_QP_CMD_STATUS_BUSY      0x00000001u
 #define GDR_QP_CMD_STATUS_ERROR     0x00000002u
 
+/* Failed context fills */
+#define GDR_CTX_ERR_QPN             0x0074u
+#define GDR_CTX_ERR_QPN_MASK        0x0000FFFFu
+#define GDR_CTX_ERR_STATUS          0x0078u
+#define GDR_CTX_ERR_STATUS_VALID    0x00000001u
+#define GDR_CTX_ERR_STATUS_MORE     0x00000002u
+#define GDR_CTX_ERR_VECTOR          0x007Cu
+#define GDR_CTX_ERR_VECTOR_MASK     0x000000FFu
+#define GDR_CTX_ERR_VECTOR_ENABLE   0x00000100u
+
 /* Protocol timing */
 #define GDR_ACK_COUNT               0x0050u
 #define GDR_ACK_COUNT_MASK          0x000000FFu
