@@ -344,13 +344,31 @@ accepted is never dropped, and it commits only with its HEAD's verdict,
 which RSP keeps in ``head_accepted``. Client operations wait instead of
 being dropped.
 
+A fill whose read gets an error response still completes. The fill engine
+keeps an error flag per miss entry and gives the fill buffer to the
+pipelines as zeros, so the slot is written with a line whose CFG ``state``
+is RESET, and the victim engine marks the slot failed when pipeline B takes
+the fill. The pending list then replays as usual, and each replayed
+operation is counted in CACHE_DROP_MISS. The execute units see a QP in
+RESET and answer every kind of operation the way they already do for one
+(packets dropped, doorbells ignored, timer entries and receive WQE entries
+freed), so no unit needs a case of its own. A MODIFY whose CFG read fails
+ends the same way, with only the CFG copies zeroed. The failed bit of a
+slot keeps it out of every victim search and suppresses its write-back. It
+is cleared by DESTROY, which gives the slot up, or by a MODIFY, which on a
+failed slot reads the whole line and writes every bank. The miss unit
+reports each failed read with its QPN to ``gdr_regs``, which keeps
+CTX_ERR_QPN and CTX_ERR_STATUS and raises the vector of CTX_ERR_VECTOR
+through the MSI table of ``gdr_completion``. That raise waits for no
+completion entry and takes the table's turns that no due CQ event uses.
+
 Pinning and victims
 -------------------
 
 A slot is pinned from a packet's HEAD until its TAIL has left pipeline A,
 while any other operation for it is in either pipeline or in a pending
 list, while its QP is in the scheduler's ready set, and while its fill or
-write-back runs. The victim is the least recently used way that is not
+write-back runs. A failed line is never a victim either. The victim is the least recently used way that is not
 pinned. A dirty victim writes back RSP, REQ and REC (four beats) before the
 slot is refilled.
 

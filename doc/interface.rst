@@ -2014,15 +2014,16 @@ wait until you issue one of the commands.
        QP reads the line again.
 
 A MODIFY of a line that is not failed whose CFG read gets an error response
-makes the line failed as well. Its CFG copies become zeros (RESET), RSP, REQ
+makes the line failed as well, and is recorded in CTX_ERR_QPN and
+CTX_ERR_STATUS like a fill. Its CFG copies become zeros (RESET), RSP, REQ
 and REC are kept in the cache but are never written back, and the command
 ends with QP_CMD_STATUS.ERROR.
 
 The operations answered on the failed line are lost to the connection,
 just as for a QP moved to RESET. To bring the QP back, write its whole line
 again, REC included, set its peer up again, issue MODIFY and ring its send
-and receive doorbells again. Receive WQEs that the QP had fetched before its
-line was last written back keep their buffer entries (`Known issues`_).
+and receive doorbells again. Pool entries that the QP held in the lost RSP
+and REQ stay taken (`Known issues`_).
 
 A write-back that gets an error response sets STATUS.DMA_ERROR, and the
 RSP, REQ and REC it carried are lost. A DESTROY that waits for it ends with
@@ -3453,12 +3454,13 @@ Known issues
        RESET or in error. A line you write again while it holds fetched
        WQEs loses their entries for good. Let the QP take a request or a
        receive doorbell in RESET or ERROR before you destroy it.
-   * - Receive WQEs of a failed line
-     - Receive WQEs that a QP had fetched when its line was last written
-       back keep their buffer entries while its line is failed, because
-       their handles are in the RSP that could not be read. A MODIFY that
-       reads the line without error returns them to the QP. After a
-       DESTROY of the failed line they are lost for good.
+   * - Pool entries of a failed line
+     - The receive WQE buffer entries and the out-of-order and
+       retransmission bitmaps that a QP held when its line was last written
+       back stay taken while its line is failed, because their handles are
+       in the RSP and REQ that could not be read. A MODIFY that reads the
+       line without error returns them to the QP. After a DESTROY of the
+       failed line they are lost for good.
    * - Features not built
      - The operations and features of `Not built in this version`_ are
        missing.

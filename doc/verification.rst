@@ -673,6 +673,23 @@ drawn mutant table. Rotating every atomic result to lane 0 in
 letting the completion walker pass open requests in ``gdr_retx_exec`` fails
 ``retx_read_waits_for_response``.
 
+The context cache testbench (``dv/unit/ctx_cache``) checks failed fills
+in two ways. Its memory model answers a read with SLVERR at random (3% of
+reads in the fill-error phase) or on a chosen QP, and the bench's own
+record of those reads tells which QPs must run on a zero line in RESET and
+which count each pipeline must see. Every operation must execute in
+arrival order, on a failed line exactly while the bench expects one, no
+failed line may be written back, and each failed read must be reported
+once with its QPN. Like software, the bench answers each report with a
+DESTROY or a MODIFY. The directed case ``ctx_fill_error_loses_nothing``
+parks three operations of each pipeline and a HEAD and TAIL behind a fill
+that fails. It checks that all eight run and are counted once, that the
+miss entry and the pending entries are free afterwards, that the line
+stays failed while five other QPs of its set are loaded, that DESTROY
+drops it without a write-back, that a failed MODIFY read refuses the QP
+but keeps its RSP, and that a MODIFY of the failed line reads the whole
+line and brings the QP back.
+
 The scheduler testbench (``dv/unit/send_sched``) models the retransmission
 unit's broadcast of the acknowledged PSN. Its case "retransmission
 acknowledged at the framer" holds the framer's retransmission port, lets a

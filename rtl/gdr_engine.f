@@ -46,6 +46,7 @@ rtl/read_req/gdr_read_req.sv
 rtl/regs/gdr_regs_pkg.sv
 rtl/regs/gdr_regs_counters.sv
 rtl/regs/gdr_regs_tables.sv
+rtl/regs/gdr_regs_ctx_err.sv
 rtl/regs/gdr_regs.sv
 rtl/rate_limiter/gdr_rate_pkg.sv
 rtl/rate_limiter/gdr_rate_mul.sv

@@ -51,6 +51,11 @@ module gdr_completion
     output logic                   cpl_regs_msi_rd_data_valid,
     output cpl_words_t             cpl_regs_msi_rd_data,
 
+    // Vector raise of a failed context fill
+    input  logic             regs_cpl_err_valid,
+    output logic             regs_cpl_err_ready,
+    input  logic [VEC_W-1:0] regs_cpl_err_vector,
+
     // DMA write client DMA_CPL
     output logic           cpl_dma_wr_req_valid,
     input  logic           cpl_dma_wr_req_ready,
@@ -408,8 +413,10 @@ module gdr_completion
     event_due = event_valid && !d[SEQ_HALF];
   end
 
-  // Pop only a due head, since the MSI table's ready ignores valid
+  // Pop only a due head, since the MSI table's ready ignores valid; the
+  // context error raise waits for no entry and takes the idle turns
   assign event_pop = event_due && msi_event_ready;
+  assign regs_cpl_err_ready = !event_due && msi_event_ready;
 
   // MSI table
   logic       msi_write_valid;
@@ -430,9 +437,9 @@ module gdr_completion
       .regs_cpl_msi_rd_index     (regs_cpl_msi_rd_index),
       .cpl_regs_msi_rd_data_valid(cpl_regs_msi_rd_data_valid),
       .cpl_regs_msi_rd_data      (cpl_regs_msi_rd_data),
-      .msi_event_valid           (event_due),
+      .msi_event_valid           (event_due || regs_cpl_err_valid),
       .msi_event_ready           (msi_event_ready),
-      .msi_event_vector          (event_head.vector),
+      .msi_event_vector          (event_due ? event_head.vector : regs_cpl_err_vector),
       .msi_write_valid           (msi_write_valid),
       .msi_write_ready           (msi_write_ready),
       .msi_write                 (msi_write)

@@ -77,6 +77,10 @@ module gdr_ctx_cache
     output logic       ctx_regs_drop_fill,
     output logic       ctx_regs_dma_err,
 
+    // Failed reads, for CTX_ERR_QPN and CTX_ERR_STATUS
+    output logic             ctx_regs_fill_err_valid,
+    output logic [QPN_W-1:0] ctx_regs_fill_err_qpn,
+
     // DMA client
     output logic           ctx_dma_rd_req_valid,
     input  logic           ctx_dma_rd_req_ready,
@@ -379,13 +383,12 @@ module gdr_ctx_cache
   logic [MISS_W-1:0] a_append_miss, b_append_miss;
   logic [MISS_ENTRIES-1:0] list_drained;
   logic [MISS_ENTRIES-1:0] replay_enable;
-  logic [MISS_ENTRIES-1:0] discard_enable;
+  logic [MISS_ENTRIES-1:0] replay_failed;
   logic [MISS_ENTRIES-1:0][SLOT_W-1:0] entry_slot;
-  logic discard_room;
-  logic discard_valid;
-  logic discard_place;
-  gdr_rx_event_t discard_event;
-  logic [QPN_W-1:0] discard_qpn;
+  logic [SLOTS-1:0] slot_failed;
+  logic fail_mark_valid;
+  logic [SLOT_W-1:0] fail_mark_slot;
+  logic fail_mark_set;
 
   logic [MISS_ENTRIES-1:0] vic_req_valid;
   ctx_victim_kind_e [MISS_ENTRIES-1:0] vic_req_kind;
@@ -442,19 +445,18 @@ module gdr_ctx_cache
       .b_append_miss       (b_append_miss),
       .list_drained        (list_drained),
       .replay_enable       (replay_enable),
-      .discard_enable      (discard_enable),
+      .replay_failed       (replay_failed),
       .entry_slot          (entry_slot),
-      .discard_room        (discard_room),
-      .discard_valid       (discard_valid),
-      .discard_place       (discard_place),
-      .discard_event       (discard_event),
-      .discard_qpn         (discard_qpn),
       .vic_req_valid       (vic_req_valid),
       .vic_req_kind        (vic_req_kind),
       .vic_req_qpn         (vic_req_qpn),
       .vic_req_slot        (vic_req_slot),
       .vic_res_valid       (vic_res_valid),
       .vic_res             (vic_res),
+      .slot_failed         (slot_failed),
+      .fail_mark_valid     (fail_mark_valid),
+      .fail_mark_slot      (fail_mark_slot),
+      .fail_mark_set       (fail_mark_set),
       .rd_want             (rd_want),
       .rd_whole            (rd_whole),
       .rd_qpn              (rd_qpn),
@@ -495,43 +497,40 @@ module gdr_ctx_cache
       .miss_count          (ctx_regs_miss),
       .drop_pool_pulse     (ctx_regs_drop_pool),
       .drop_miss_pulse     (ctx_regs_drop_miss),
-      .drop_fill_pulse     (ctx_regs_drop_fill),
-      .dma_err_pulse       (ctx_regs_dma_err)
+      .dma_err_pulse       (ctx_regs_dma_err),
+      .fill_err_valid      (ctx_regs_fill_err_valid),
+      .fill_err_qpn        (ctx_regs_fill_err_qpn)
   );
 
   gdr_ctx_pending u_pending (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .pool_free     (pool_free),
-      .a_take        (a_take),
-      .b_take        (b_take),
-      .count_take    (count_take),
-      .count_give    (count_give),
-      .a_append      (a_append),
-      .a_append_miss (a_append_miss),
-      .a_append_op   (a_s1_op),
-      .b_append      (b_append),
-      .b_append_miss (b_append_miss),
-      .b_append_op   (b_s1_op),
-      .list_drained  (list_drained),
-      .replay_enable (replay_enable),
-      .discard_enable(discard_enable),
-      .entry_slot    (entry_slot),
-      .a_replay_valid(a_replay_valid),
-      .a_replay_ready(a_replay_ready),
-      .a_replay_op   (a_replay_op),
-      .a_replay_slot (a_replay_slot),
-      .a_replay_miss (a_replay_miss),
-      .b_replay_valid(b_replay_valid),
-      .b_replay_ready(b_replay_ready),
-      .b_replay_op   (b_replay_op),
-      .b_replay_slot (b_replay_slot),
-      .b_replay_miss (b_replay_miss),
-      .discard_room  (discard_room),
-      .discard_valid (discard_valid),
-      .discard_place (discard_place),
-      .discard_event (discard_event),
-      .discard_qpn   (discard_qpn)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pool_free          (pool_free),
+      .a_take             (a_take),
+      .b_take             (b_take),
+      .count_take         (count_take),
+      .count_give         (count_give),
+      .a_append           (a_append),
+      .a_append_miss      (a_append_miss),
+      .a_append_op        (a_s1_op),
+      .b_append           (b_append),
+      .b_append_miss      (b_append_miss),
+      .b_append_op        (b_s1_op),
+      .list_drained       (list_drained),
+      .replay_enable      (replay_enable),
+      .replay_failed      (replay_failed),
+      .entry_slot         (entry_slot),
+      .a_replay_valid     (a_replay_valid),
+      .a_replay_ready     (a_replay_ready),
+      .a_replay_op        (a_replay_op),
+      .a_replay_slot      (a_replay_slot),
+      .a_replay_miss      (a_replay_miss),
+      .b_replay_valid     (b_replay_valid),
+      .b_replay_ready     (b_replay_ready),
+      .b_replay_op        (b_replay_op),
+      .b_replay_slot      (b_replay_slot),
+      .b_replay_miss      (b_replay_miss),
+      .failed_replay_pulse(ctx_regs_drop_fill)
   );
 
   gdr_ctx_victim u_victim (
@@ -571,6 +570,10 @@ module gdr_ctx_cache
       .a_dirty_slot             (a_wr_slot),
       .b_dirty_valid            (b_wr_exec),
       .b_dirty_slot             (b_wr_slot),
+      .fail_mark_valid          (fail_mark_valid),
+      .fail_mark_slot           (fail_mark_slot),
+      .fail_mark_set            (fail_mark_set),
+      .slot_failed              (slot_failed),
       .evict_pulse              (ctx_regs_evict),
       .writeback_pulse          (ctx_regs_writeback)
   );

@@ -178,6 +178,14 @@ module gdr_ctx_dma
   assign rd_done_err = rd_err_acc || dma_ctx_rd_data.err;
 
   // Fill buffers, one line per miss entry
+  logic [CFG_W-1:0] a_fill_cfg_raw;
+  logic [CFG_W-1:0] b_fill_cfg_raw;
+  logic [RSP_W-1:0] a_fill_rsp_raw;
+  logic [REC_W-1:0] a_fill_rec_raw;
+  logic [REQ_W-1:0] b_fill_req_raw;
+  logic [MISS_ENTRIES-1:0] fill_failed;
+  logic a_fill_zero;
+  logic b_fill_zero;
   logic fill_cfg_wr;
   logic fill_rsp_wr;
   logic fill_req_wr;
@@ -203,7 +211,7 @@ module gdr_ctx_dma
       .wr_strb(1'b1),
       .rd_en  (a_fill_rd_en),
       .rd_addr(a_fill_rd_miss),
-      .rd_data(a_fill_cfg)
+      .rd_data(a_fill_cfg_raw)
   );
 
   gdr_ram_1r1w #(
@@ -217,7 +225,7 @@ module gdr_ctx_dma
       .wr_strb(1'b1),
       .rd_en  (b_fill_rd_en),
       .rd_addr(b_fill_rd_miss),
-      .rd_data(b_fill_cfg)
+      .rd_data(b_fill_cfg_raw)
   );
 
   gdr_ram_1r1w #(
@@ -231,7 +239,7 @@ module gdr_ctx_dma
       .wr_strb(1'b1),
       .rd_en  (a_fill_rd_en),
       .rd_addr(a_fill_rd_miss),
-      .rd_data(a_fill_rsp)
+      .rd_data(a_fill_rsp_raw)
   );
 
   gdr_ram_1r1w #(
@@ -245,7 +253,7 @@ module gdr_ctx_dma
       .wr_strb(1'b1),
       .rd_en  (a_fill_rd_en),
       .rd_addr(a_fill_rd_miss),
-      .rd_data(a_fill_rec)
+      .rd_data(a_fill_rec_raw)
   );
 
   gdr_ram_1r1w #(
@@ -260,8 +268,27 @@ module gdr_ctx_dma
       .wr_strb(fill_req_strb),
       .rd_en  (b_fill_rd_en),
       .rd_addr(b_fill_rd_miss),
-      .rd_data(b_fill_req)
+      .rd_data(b_fill_req_raw)
   );
+
+  // Give a failed read's line as zeros, so its CFG reads RESET
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_failed <= '0;
+      a_fill_zero <= 1'b0;
+      b_fill_zero <= 1'b0;
+    end else begin
+      if (rd_done) fill_failed[rd_done_miss] <= rd_done_err;
+      if (a_fill_rd_en) a_fill_zero <= fill_failed[a_fill_rd_miss];
+      if (b_fill_rd_en) b_fill_zero <= fill_failed[b_fill_rd_miss];
+    end
+  end
+
+  assign a_fill_cfg = a_fill_zero ? '0 : a_fill_cfg_raw;
+  assign a_fill_rsp = a_fill_zero ? '0 : a_fill_rsp_raw;
+  assign a_fill_rec = a_fill_zero ? '0 : a_fill_rec_raw;
+  assign b_fill_cfg = b_fill_zero ? '0 : b_fill_cfg_raw;
+  assign b_fill_req = b_fill_zero ? '0 : b_fill_req_raw;
 
   // --------------------------------------------------------------- writes
 

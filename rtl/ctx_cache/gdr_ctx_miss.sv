@@ -23,24 +23,19 @@ module gdr_ctx_miss
     output logic room_parser,
 
     // Pending pool
-    input  logic          [  POOL_CNT_W-1:0]             pool_free,
-    output logic                                         a_take,
-    output logic                                         b_take,
-    output logic          [             1:0]             count_take,
-    output logic                                         count_give,
-    output logic                                         a_append,
-    output logic          [      MISS_W-1:0]             a_append_miss,
-    output logic                                         b_append,
-    output logic          [      MISS_W-1:0]             b_append_miss,
-    input  logic          [MISS_ENTRIES-1:0]             list_drained,
-    output logic          [MISS_ENTRIES-1:0]             replay_enable,
-    output logic          [MISS_ENTRIES-1:0]             discard_enable,
-    output logic          [MISS_ENTRIES-1:0][SLOT_W-1:0] entry_slot,
-    output logic                                         discard_room,
-    input  logic                                         discard_valid,
-    input  logic                                         discard_place,
-    input  gdr_rx_event_t                                discard_event,
-    input  logic          [       QPN_W-1:0]             discard_qpn,
+    input  logic [  POOL_CNT_W-1:0]             pool_free,
+    output logic                                a_take,
+    output logic                                b_take,
+    output logic [             1:0]             count_take,
+    output logic                                count_give,
+    output logic                                a_append,
+    output logic [      MISS_W-1:0]             a_append_miss,
+    output logic                                b_append,
+    output logic [      MISS_W-1:0]             b_append_miss,
+    input  logic [MISS_ENTRIES-1:0]             list_drained,
+    output logic [MISS_ENTRIES-1:0]             replay_enable,
+    output logic [MISS_ENTRIES-1:0]             replay_failed,
+    output logic [MISS_ENTRIES-1:0][SLOT_W-1:0] entry_slot,
 
     // Victim engine
     output logic               [MISS_ENTRIES-1:0]             vic_req_valid,
@@ -51,6 +46,10 @@ module gdr_ctx_miss
     /* verilator lint_off UNUSEDSIGNAL */  // eviction counts are taken in the victim engine
     input  ctx_victim_result_t                                vic_res,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic               [       SLOTS-1:0]             slot_failed,
+    output logic                                              fail_mark_valid,
+    output logic               [      SLOT_W-1:0]             fail_mark_slot,
+    output logic                                              fail_mark_set,
 
     // Fill and write-back engine
     output logic [MISS_ENTRIES-1:0]            rd_want,
@@ -103,22 +102,23 @@ module gdr_ctx_miss
     output logic [1:0] miss_count,
     output logic       drop_pool_pulse,
     output logic       drop_miss_pulse,
-    output logic       drop_fill_pulse,
-    output logic       dma_err_pulse
+    output logic       dma_err_pulse,
+
+    // Failed reads for the error registers
+    output logic             fill_err_valid,
+    output logic [QPN_W-1:0] fill_err_qpn
 );
 
   localparam int GUARD = 2;
   localparam int DROP_DEPTH = 4;
   localparam int DROP_COUNT_W = $clog2(DROP_DEPTH + 1);
-  localparam int DISCARD_DEPTH = 2;
-  localparam int DISCARD_COUNT_W = $clog2(DISCARD_DEPTH + 1);
 
   // Entry state
   logic [MISS_ENTRIES-1:0] e_valid;
   logic [MISS_ENTRIES-1:0] e_active;
   logic [MISS_ENTRIES-1:0][QPN_W-1:0] e_qpn;
   logic [MISS_ENTRIES-1:0] e_cmd;
-  logic [MISS_ENTRIES-1:0] e_modify;
+  logic [MISS_ENTRIES-1:0] e_cfg_only;
   logic [MISS_ENTRIES-1:0] e_destroy;
   logic [MISS_ENTRIES-1:0][SLOT_W-1:0] e_slot;
   logic [MISS_ENTRIES-1:0] e_slot_valid;
@@ -126,9 +126,8 @@ module gdr_ctx_miss
   logic [MISS_ENTRIES-1:0] e_vic_want;
   ctx_victim_kind_e [MISS_ENTRIES-1:0] e_vic_kind;
   logic [MISS_ENTRIES-1:0] e_read_need;
-  logic [MISS_ENTRIES-1:0] e_read_ok;
+  logic [MISS_ENTRIES-1:0] e_read_done;
   logic [MISS_ENTRIES-1:0] e_read_err;
-  logic [MISS_ENTRIES-1:0] e_inval_done;
   logic [MISS_ENTRIES-1:0] e_wb_a_want;
   logic [MISS_ENTRIES-1:0] e_wb_b_want;
   logic [MISS_ENTRIES-1:0] e_wb_a_cap;
@@ -139,7 +138,6 @@ module gdr_ctx_miss
   logic [MISS_ENTRIES-1:0][QPN_W-1:0] e_wb_qpn;
   logic [MISS_ENTRIES-1:0] e_fill_a_done;
   logic [MISS_ENTRIES-1:0] e_fill_b_done;
-  logic [MISS_ENTRIES-1:0] e_discard;
 
   // Open packet: HEAD seen, TAIL not yet
   logic open_dropped;
@@ -372,7 +370,7 @@ module gdr_ctx_miss
   always_comb begin
     for (int entry = 0; entry < MISS_ENTRIES; entry++) begin
       wb_reads_issued[entry] = !e_wb_a_want[entry] && !e_wb_b_want[entry];
-      fill_a_want[entry] = e_valid[entry] && e_read_ok[entry] && e_placed[entry] &&
+      fill_a_want[entry] = e_valid[entry] && e_read_done[entry] && e_placed[entry] &&
           !e_vic_want[entry] && wb_reads_issued[entry] && !e_fill_a_done[entry] &&
           !e_destroy[entry];
       fill_b_want[entry] = e_fill_a_done[entry] && !e_fill_b_done[entry];
@@ -386,10 +384,9 @@ module gdr_ctx_miss
       destroy_done[entry] = e_destroy[entry] && e_placed[entry] && wb_reads_issued[entry] &&
           !e_wb_busy[entry];
       finish[entry] = e_active[entry] && list_drained[entry] && !appending[entry] &&
-          ((e_fill_b_done[entry] && !e_discard[entry]) || e_discard[entry] ||
-           destroy_done[entry]);
+          (e_fill_b_done[entry] || destroy_done[entry]);
       rd_want[entry] = e_read_need[entry] && !hazard[entry];
-      rd_whole[entry] = !e_modify[entry];
+      rd_whole[entry] = !e_cfg_only[entry];
       rd_qpn[entry] = e_qpn[entry];
       wr_want[entry] = e_wb_busy[entry] && e_wb_a_cap[entry] && e_wb_b_cap[entry] &&
           !e_wb_issued[entry];
@@ -398,8 +395,8 @@ module gdr_ctx_miss
       vic_req_kind[entry] = e_vic_kind[entry];
       vic_req_qpn[entry] = e_qpn[entry];
       vic_req_slot[entry] = e_slot[entry];
-      replay_enable[entry] = e_fill_b_done[entry] && !e_discard[entry];
-      discard_enable[entry] = e_discard[entry];
+      replay_enable[entry] = e_fill_b_done[entry];
+      replay_failed[entry] = e_read_err[entry];
       entry_slot[entry] = e_slot[entry];
       miss_pin_valid[entry] = e_slot_valid[entry];
       miss_pin_slot[entry] = e_slot[entry];
@@ -438,12 +435,12 @@ module gdr_ctx_miss
   );
 
   assign a_internal.action = e_wb_a_want[a_int_miss] ? ACT_WB_READ :
-      e_modify[a_int_miss] ? ACT_FILL_CFG : ACT_FILL;
+      e_cfg_only[a_int_miss] ? ACT_FILL_CFG : ACT_FILL;
   assign a_internal.qpn = e_qpn[a_int_miss];
   assign a_internal.slot = e_slot[a_int_miss];
   assign a_internal.miss = a_int_miss;
   assign b_internal.action = e_wb_b_want[b_int_miss] ? ACT_WB_READ :
-      e_modify[b_int_miss] ? ACT_FILL_CFG : ACT_FILL;
+      e_cfg_only[b_int_miss] ? ACT_FILL_CFG : ACT_FILL;
   assign b_internal.qpn = e_qpn[b_int_miss];
   assign b_internal.slot = e_slot[b_int_miss];
   assign b_internal.miss = b_int_miss;
@@ -466,6 +463,13 @@ module gdr_ctx_miss
   assign cmd_done = cmd_done_vec != '0;
   assign cmd_err = cmd_err_vec != '0;
   assign dma_err_pulse = (rd_done && rd_done_err) || (wr_done && wr_done_err);
+  assign fill_err_valid = rd_done && rd_done_err;
+  assign fill_err_qpn = e_qpn[rd_done_miss];
+
+  // Mark the slot when pipeline B takes the fill, its last write of the line
+  assign fail_mark_valid = b_int_take && !e_wb_b_want[b_int_miss];
+  assign fail_mark_slot = e_slot[b_int_miss];
+  assign fail_mark_set = e_read_err[b_int_miss];
 
   // Entry updates
   always_ff @(posedge clk or negedge rst_n) begin
@@ -474,7 +478,7 @@ module gdr_ctx_miss
       e_active <= '0;
       e_qpn <= '0;
       e_cmd <= '0;
-      e_modify <= '0;
+      e_cfg_only <= '0;
       e_destroy <= '0;
       e_slot <= '0;
       e_slot_valid <= '0;
@@ -482,9 +486,8 @@ module gdr_ctx_miss
       e_vic_want <= '0;
       e_vic_kind <= {MISS_ENTRIES{VIC_SEARCH}};
       e_read_need <= '0;
-      e_read_ok <= '0;
+      e_read_done <= '0;
       e_read_err <= '0;
-      e_inval_done <= '0;
       e_wb_a_want <= '0;
       e_wb_b_want <= '0;
       e_wb_a_cap <= '0;
@@ -495,7 +498,6 @@ module gdr_ctx_miss
       e_wb_qpn <= '0;
       e_fill_a_done <= '0;
       e_fill_b_done <= '0;
-      e_discard <= '0;
     end else begin
       for (int entry = 0; entry < MISS_ENTRIES; entry++) begin
         logic a_alloc_here;
@@ -515,7 +517,7 @@ module gdr_ctx_miss
           e_active[entry] <= 1'b1;
           e_qpn[entry] <= a_alloc_here ? a_lookup.ctl.qpn : b_lookup.ctl.qpn;
           e_cmd[entry] <= alloc_cmd;
-          e_modify[entry] <= alloc_mode == MODE_MODIFY;
+          e_cfg_only[entry] <= alloc_mode == MODE_MODIFY && !slot_failed[hit_slot];
           e_destroy[entry] <= alloc_mode == MODE_DESTROY;
           e_slot[entry] <= hit_slot;
           e_slot_valid[entry] <= alloc_mode != MODE_FILL;
@@ -523,40 +525,34 @@ module gdr_ctx_miss
           e_vic_want[entry] <= alloc_mode != MODE_MODIFY;
           e_vic_kind[entry] <= (alloc_mode == MODE_DESTROY) ? VIC_EVICT : VIC_SEARCH;
           e_read_need[entry] <= alloc_mode != MODE_DESTROY;
-          e_read_ok[entry] <= 1'b0;
+          e_read_done[entry] <= 1'b0;
           e_read_err[entry] <= 1'b0;
-          e_inval_done[entry] <= 1'b0;
           e_wb_a_cap[entry] <= 1'b0;
           e_wb_b_cap[entry] <= 1'b0;
           e_wb_issued[entry] <= 1'b0;
           e_wb_err[entry] <= 1'b0;
           e_fill_a_done[entry] <= 1'b0;
           e_fill_b_done[entry] <= 1'b0;
-          e_discard[entry] <= 1'b0;
         end else begin
           // Victim decided
           if (vic_res_valid && vic_res.miss == MISS_W'(entry)) begin
             e_vic_want[entry] <= 1'b0;
-            if (e_vic_kind[entry] == VIC_INVAL) begin
-              e_inval_done[entry] <= 1'b1;
-            end else begin
-              e_placed[entry] <= 1'b1;
-              e_slot[entry] <= vic_res.slot;
-              e_slot_valid[entry] <= 1'b1;
-              if (vic_res.writeback) begin
-                e_wb_a_want[entry] <= 1'b1;
-                e_wb_b_want[entry] <= 1'b1;
-                e_wb_busy[entry] <= 1'b1;
-                e_wb_qpn[entry] <= vic_res.old_qpn;
-              end
+            e_placed[entry] <= 1'b1;
+            e_slot[entry] <= vic_res.slot;
+            e_slot_valid[entry] <= 1'b1;
+            if (vic_res.writeback) begin
+              e_wb_a_want[entry] <= 1'b1;
+              e_wb_b_want[entry] <= 1'b1;
+              e_wb_busy[entry] <= 1'b1;
+              e_wb_qpn[entry] <= vic_res.old_qpn;
             end
           end
 
           // Line read
           if (rd_issue && rd_issue_miss == MISS_W'(entry)) e_read_need[entry] <= 1'b0;
           if (rd_done && rd_done_miss == MISS_W'(entry)) begin
-            e_read_ok[entry]  <= !rd_done_err;
-            e_read_err[entry] <= rd_done_err;
+            e_read_done[entry] <= 1'b1;
+            e_read_err[entry]  <= rd_done_err;
           end
 
           // Internal operations issued
@@ -579,17 +575,6 @@ module gdr_ctx_miss
             e_wb_b_cap[entry] <= 1'b0;
             e_wb_issued[entry] <= 1'b0;
             e_wb_err[entry] <= wr_done_err;
-          end
-
-          // A failed fill drops its tag, then discards what waits
-          if (e_read_err[entry] && !e_discard[entry] && e_placed[entry] &&
-              !e_vic_want[entry] && wb_reads_issued[entry]) begin
-            if (e_modify[entry] || e_inval_done[entry]) begin
-              e_discard[entry] <= 1'b1;
-            end else begin
-              e_vic_want[entry] <= 1'b1;
-              e_vic_kind[entry] <= VIC_INVAL;
-            end
           end
 
           // A destroyed slot is free once its write-back reads are issued
@@ -623,12 +608,10 @@ module gdr_ctx_miss
   // ------------------------------------------------------------ drops
 
   gdr_place_req_t drop_in;
-  gdr_place_req_t discard_in;
   logic drop_push;
   logic [DROP_COUNT_W-1:0] drop_count;
-  logic [DISCARD_COUNT_W-1:0] discard_count;
-  logic drop_out_valid, discard_out_valid;
-  gdr_place_req_t drop_out, discard_out;
+  logic drop_out_valid;
+  gdr_place_req_t drop_out;
   logic merge_ready;
 
   /* verilator lint_off UNUSEDSIGNAL */  // placement needs the cells only
@@ -651,12 +634,9 @@ module gdr_ctx_miss
   ) : drop_request(
       b_op.rx, b_op.qpn
   );
-  assign discard_in = drop_request(discard_event, discard_qpn);
 
   // Parser drops never wait, so a parser event issues only with room for it
   assign room_parser = drop_count <= DROP_COUNT_W'(DROP_DEPTH - 2);
-  assign discard_room = discard_count == '0;
-  assign drop_fill_pulse = discard_valid;
 
   gdr_fifo #(
       .T    (gdr_place_req_t),
@@ -678,34 +658,14 @@ module gdr_ctx_miss
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  gdr_fifo #(
-      .T    (gdr_place_req_t),
-      .DEPTH(DISCARD_DEPTH)
-  ) u_discard_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (discard_place),
-      /* verilator lint_off PINCONNECTEMPTY */  // room is counted before every push
-      .in_ready   (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .in_data    (discard_in),
-      .out_valid  (discard_out_valid),
-      .out_ready  (merge_ready && !drop_out_valid),
-      .out_data   (discard_out),
-      .count      (discard_count),
-      /* verilator lint_off PINCONNECTEMPTY */  // no early warning needed
-      .almost_full()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
   gdr_skid #(
       .T(gdr_place_req_t)
   ) u_drop_out (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (drop_out_valid || discard_out_valid),
+      .in_valid (drop_out_valid),
       .in_ready (merge_ready),
-      .in_data  (drop_out_valid ? drop_out : discard_out),
+      .in_data  (drop_out),
       .out_valid(ctx_place_drop_valid),
       .out_ready(ctx_place_drop_ready),
       .out_data (ctx_place_drop)

@@ -27,9 +27,9 @@ module gdr_ctx_pending
     // List state per miss entry
     output logic [MISS_ENTRIES-1:0] list_drained,
 
-    // Replay or discard lists
+    // Replay lists, counting those of failed fills
     input logic [MISS_ENTRIES-1:0]             replay_enable,
-    input logic [MISS_ENTRIES-1:0]             discard_enable,
+    input logic [MISS_ENTRIES-1:0]             replay_failed,
     input logic [MISS_ENTRIES-1:0][SLOT_W-1:0] entry_slot,
 
     output logic                    a_replay_valid,
@@ -42,13 +42,7 @@ module gdr_ctx_pending
     output gdr_pb_op_t              b_replay_op,
     output logic       [SLOT_W-1:0] b_replay_slot,
     output logic       [MISS_W-1:0] b_replay_miss,
-
-    // Discarded events after a failed fill
-    input  logic                      discard_room,
-    output logic                      discard_valid,
-    output logic                      discard_place,
-    output gdr_rx_event_t             discard_event,
-    output logic          [QPN_W-1:0] discard_qpn
+    output logic                    failed_replay_pulse
 );
 
   localparam int REPLAY_DEPTH = 4;
@@ -93,7 +87,6 @@ module gdr_ctx_pending
   logic [POOL_W-1:0] pop_index;
   logic [POOL_W-1:0] pop_next;
   logic pop_q;
-  logic pop_discard_q;
   logic pop_is_b_q;
   logic [MISS_W-1:0] pop_miss_q;
   logic [SLOT_W-1:0] pop_slot_q;
@@ -263,8 +256,7 @@ module gdr_ctx_pending
 
   always_comb begin
     for (int entry = 0; entry < MISS_ENTRIES; entry++) begin
-      pop_req[entry] = !list_empty[entry] && ((replay_enable[entry] && replay_room) ||
-          (discard_enable[entry] && discard_room && !pop_q));
+      pop_req[entry] = !list_empty[entry] && replay_enable[entry] && replay_room;
     end
   end
 
@@ -288,12 +280,12 @@ module gdr_ctx_pending
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pop_q <= 1'b0;
-      pop_discard_q <= 1'b0;
     end else begin
       pop_q <= pop_valid;
-      pop_discard_q <= pop_valid && discard_enable[pop_miss];
     end
   end
+
+  assign failed_replay_pulse = pop_valid && replay_failed[pop_miss];
 
   always_ff @(posedge clk) begin
     if (pop_valid) begin
@@ -317,7 +309,7 @@ module gdr_ctx_pending
   ) u_a_replay (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (pop_q && !pop_discard_q && !pop_is_b_q),
+      .in_valid   (pop_q && !pop_is_b_q),
       /* verilator lint_off PINCONNECTEMPTY */  // room is counted before every push
       .in_ready   (),
       /* verilator lint_on PINCONNECTEMPTY */
@@ -337,7 +329,7 @@ module gdr_ctx_pending
   ) u_b_replay (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (pop_q && !pop_discard_q && pop_is_b_q),
+      .in_valid   (pop_q && pop_is_b_q),
       /* verilator lint_off PINCONNECTEMPTY */  // room is counted before every push
       .in_ready   (),
       /* verilator lint_on PINCONNECTEMPTY */
@@ -351,21 +343,14 @@ module gdr_ctx_pending
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign a_replay_op = a_fifo_out.op;
+  assign a_replay_op   = a_fifo_out.op;
   assign a_replay_slot = a_fifo_out.slot;
   assign a_replay_miss = a_fifo_out.miss;
-  assign b_replay_op = b_fifo_out.op;
+  assign b_replay_op   = b_fifo_out.op;
   assign b_replay_slot = b_fifo_out.slot;
   assign b_replay_miss = b_fifo_out.miss;
 
-  // Discarded events; a packet's first event frees its cells
-  assign discard_valid = pop_discard_q;
-  assign discard_event = pop_is_b_q ? pool_b_rd.rx : pool_a_rd.rx;
-  assign discard_qpn = pop_is_b_q ? pool_b_rd.qpn : pool_a_rd.qpn;
-  assign discard_place = pop_discard_q && (pop_is_b_q ? (pool_b_rd.kind == PB_RX) :
-      (pool_a_rd.kind == PA_RX)) && (discard_event.kind != RXE_TAIL);
-
-  // Operations popped but not yet issued or discarded
+  // Operations popped but not yet issued
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight <= '0;
@@ -374,8 +359,7 @@ module gdr_ctx_pending
         inflight[entry] <= inflight[entry] +
             INFLIGHT_W'(pop_valid && pop_miss == MISS_W'(entry)) -
             INFLIGHT_W'(a_replay_valid && a_replay_ready && a_replay_miss == MISS_W'(entry)) -
-            INFLIGHT_W'(b_replay_valid && b_replay_ready && b_replay_miss == MISS_W'(entry)) -
-            INFLIGHT_W'(pop_discard_q && pop_miss_q == MISS_W'(entry));
+            INFLIGHT_W'(b_replay_valid && b_replay_ready && b_replay_miss == MISS_W'(entry));
       end
     end
   end

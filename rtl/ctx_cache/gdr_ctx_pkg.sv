@@ -85,8 +85,7 @@ package gdr_ctx_pkg;
   // Victim engine requests and results
   typedef enum logic [1:0] {
     VIC_SEARCH = 2'd0,  // choose a way of the set for a fill
-    VIC_EVICT  = 2'd1,  // give up one slot, QP command DESTROY
-    VIC_INVAL  = 2'd2   // drop the tag of a failed fill
+    VIC_EVICT  = 2'd1   // give up one slot, QP command DESTROY
   } ctx_victim_kind_e;
 
   typedef struct packed {

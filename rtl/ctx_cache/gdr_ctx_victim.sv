@@ -57,6 +57,12 @@ module gdr_ctx_victim
     input logic              b_dirty_valid,
     input logic [SLOT_W-1:0] b_dirty_slot,
 
+    // Lines placed after a failed read, kept until MODIFY or DESTROY
+    input  logic              fail_mark_valid,
+    input  logic [SLOT_W-1:0] fail_mark_slot,
+    input  logic              fail_mark_set,
+    output logic [ SLOTS-1:0] slot_failed,
+
     output logic evict_pulse,
     output logic writeback_pulse
 );
@@ -99,6 +105,7 @@ module gdr_ctx_victim
   logic [WAYS-1:0][CTX_TAG_W-1:0] way_tag;
   logic [WAYS-1:0] way_pinned;
   logic [WAYS-1:0] way_sched_only;
+  logic [WAYS-1:0] way_failed;
   logic decide;
   logic found;
   logic [WAY_W-1:0] found_way;
@@ -249,6 +256,7 @@ module gdr_ctx_victim
         other_pin = 1'b1;
       end
       way_pinned[way] = other_pin || sched_pin[slot];
+      way_failed[way] = way_valid[way] && slot_failed[slot];
       way_sched_only[way] = !other_pin && sched_pin[slot] && way_valid[way];
     end
   end
@@ -262,7 +270,7 @@ module gdr_ctx_victim
     unique case (cur_kind)
       VIC_SEARCH: begin
         for (int pos = 0; pos < WAYS; pos++) begin
-          if (!way_pinned[cur_lru[pos]]) begin
+          if (!way_pinned[cur_lru[pos]] && !way_failed[cur_lru[pos]]) begin
             found = 1'b1;
             found_way = cur_lru[pos];
           end
@@ -278,15 +286,11 @@ module gdr_ctx_victim
           end
         end
       end
-      VIC_EVICT: begin
+      default: begin
         found_way = cur_way;
         found = !way_pinned[found_way];
         evict_candidate_valid = way_sched_only[found_way];
         evict_candidate_way = found_way;
-      end
-      default: begin
-        found_way = cur_way;
-        found = 1'b1;
       end
     endcase
   end
@@ -309,8 +313,8 @@ module gdr_ctx_victim
   always_comb begin
     res.miss = cur_miss;
     res.slot = found_slot;
-    res.old_valid = way_valid[found_way] && (cur_kind != VIC_INVAL);
-    res.writeback = way_valid[found_way] && dirty[found_slot] && (cur_kind != VIC_INVAL);
+    res.old_valid = way_valid[found_way];
+    res.writeback = way_valid[found_way] && dirty[found_slot] && !slot_failed[found_slot];
     res.old_qpn = {way_tag[found_way], ctx_set(cur_qpn)};
   end
 
@@ -347,6 +351,16 @@ module gdr_ctx_victim
       if (a_dirty_valid) dirty[a_dirty_slot] <= 1'b1;
       if (b_dirty_valid) dirty[b_dirty_slot] <= 1'b1;
       if (res_valid) dirty[found_slot] <= 1'b0;
+    end
+  end
+
+  // Failed lines, cleared when the slot is given up
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_failed <= '0;
+    end else begin
+      if (res_valid) slot_failed[found_slot] <= 1'b0;
+      if (fail_mark_valid) slot_failed[fail_mark_slot] <= fail_mark_set;
     end
   end
 

@@ -34,6 +34,13 @@ module gdr_regs
     input  logic                    ctx_regs_dma_err,
     input  logic                    cpl_regs_dma_err,
 
+    // Failed context fills and their vector raise
+    input  logic             ctx_regs_fill_err_valid,
+    input  logic [QPN_W-1:0] ctx_regs_fill_err_qpn,
+    output logic             regs_cpl_err_valid,
+    input  logic             regs_cpl_err_ready,
+    output logic [VEC_W-1:0] regs_cpl_err_vector,
+
     // Configuration
     output logic              regs_enable,
     output logic [      47:0] regs_local_mac,
@@ -257,6 +264,32 @@ module gdr_regs
       dma_error_q <= 1'b0;
     end
   end
+
+  // Failed context fills
+  logic [QPN_W-1:0] ctx_err_qpn;
+  logic             ctx_err_valid;
+  logic             ctx_err_more;
+  logic [VEC_W-1:0] ctx_err_vector;
+  logic             ctx_err_vector_enable;
+
+  gdr_regs_ctx_err u_ctx_err (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctx_regs_fill_err_valid(ctx_regs_fill_err_valid),
+      .ctx_regs_fill_err_qpn  (ctx_regs_fill_err_qpn),
+      .status_clear           (write_to(REG_CTX_ERR_STATUS) && write_data[0]),
+      .vector_write           (write_to(REG_CTX_ERR_VECTOR)),
+      .vector_write_index     (write_data[VEC_W-1:0]),
+      .vector_write_enable    (write_data[8]),
+      .err_qpn                (ctx_err_qpn),
+      .err_valid              (ctx_err_valid),
+      .err_more               (ctx_err_more),
+      .err_vector             (ctx_err_vector),
+      .err_vector_enable      (ctx_err_vector_enable),
+      .regs_cpl_err_valid     (regs_cpl_err_valid),
+      .regs_cpl_err_ready     (regs_cpl_err_ready),
+      .regs_cpl_err_vector    (regs_cpl_err_vector)
+  );
 
   assign regs_enable = enable_q;
   assign regs_local_mac = mac_q;
@@ -614,6 +647,9 @@ module gdr_regs
         word_of(REG_RL_PERIOD): read_value = {27'd0, rl_period_q};
         word_of(REG_RL_MAX_RATE): read_value = rl_max_rate_q;
         word_of(REG_RL_BURST): read_value = rl_burst_q;
+        word_of(REG_CTX_ERR_QPN): read_value = 32'(ctx_err_qpn);
+        word_of(REG_CTX_ERR_STATUS): read_value = {30'd0, ctx_err_more, ctx_err_valid};
+        word_of(REG_CTX_ERR_VECTOR): read_value = {23'd0, ctx_err_vector_enable, ctx_err_vector};
         word_of(REG_TBL_SELECT): read_value = {30'd0, tbl_select};
         word_of(REG_TBL_INDEX): read_value = {22'd0, tbl_index};
         word_of(REG_TBL_STATUS): read_value = {30'd0, tbl_error, tbl_busy};

@@ -235,6 +235,11 @@ module gdr_engine
   logic ctx_regs_drop_miss;
   logic ctx_regs_drop_fill;
   logic ctx_regs_dma_err;
+  logic ctx_regs_fill_err_valid;
+  logic [QPN_W-1:0] ctx_regs_fill_err_qpn;
+  logic regs_cpl_err_valid;
+  logic regs_cpl_err_ready;
+  logic [VEC_W-1:0] regs_cpl_err_vector;
 
   // Responder side
   logic rspseq_place_req_valid;
@@ -642,6 +647,8 @@ module gdr_engine
       .ctx_regs_drop_miss       (ctx_regs_drop_miss),
       .ctx_regs_drop_fill       (ctx_regs_drop_fill),
       .ctx_regs_dma_err         (ctx_regs_dma_err),
+      .ctx_regs_fill_err_valid  (ctx_regs_fill_err_valid),
+      .ctx_regs_fill_err_qpn    (ctx_regs_fill_err_qpn),
       .ctx_dma_rd_req_valid     (client_dma_rd_req_valid[DMA_CTX]),
       .ctx_dma_rd_req_ready     (client_dma_rd_req_ready[DMA_CTX]),
       .ctx_dma_rd_req           (client_dma_rd_req[DMA_CTX]),
@@ -1234,6 +1241,11 @@ module gdr_engine
       .regs_init_done               (regs_init_done),
       .ctx_regs_dma_err             (ctx_regs_dma_err),
       .cpl_regs_dma_err             (cpl_regs_dma_err),
+      .ctx_regs_fill_err_valid      (ctx_regs_fill_err_valid),
+      .ctx_regs_fill_err_qpn        (ctx_regs_fill_err_qpn),
+      .regs_cpl_err_valid           (regs_cpl_err_valid),
+      .regs_cpl_err_ready           (regs_cpl_err_ready),
+      .regs_cpl_err_vector          (regs_cpl_err_vector),
       .regs_enable                  (regs_enable),
       .regs_local_mac               (regs_local_mac),
       .regs_local_ipv4              (regs_local_ipv4),
@@ -1494,6 +1506,9 @@ module gdr_engine
       .regs_cpl_msi_rd_index     (regs_cpl_msi_rd_index),
       .cpl_regs_msi_rd_data_valid(cpl_regs_msi_rd_data_valid),
       .cpl_regs_msi_rd_data      (cpl_regs_msi_rd_data),
+      .regs_cpl_err_valid        (regs_cpl_err_valid),
+      .regs_cpl_err_ready        (regs_cpl_err_ready),
+      .regs_cpl_err_vector       (regs_cpl_err_vector),
       .cpl_regs_dma_err          (cpl_regs_dma_err),
       .cpl_regs_cq_overflow      (cpl_regs_cq_overflow)
   );

@@ -77,6 +77,8 @@ module tb_ctx_cache;
   logic wr_data_valid, wr_data_ready;
   gdr_dma_wdata_t wr_data;
   logic wr_done_valid, wr_done_err;
+  logic fill_err_valid;
+  logic [QPN_W-1:0] fill_err_qpn;
 
   gdr_ctx_cache u_dut (
       .clk                      (clk),
@@ -131,6 +133,8 @@ module tb_ctx_cache;
       .ctx_regs_drop_miss       (cnt_drop_miss),
       .ctx_regs_drop_fill       (cnt_drop_fill),
       .ctx_regs_dma_err         (cnt_dma_err),
+      .ctx_regs_fill_err_valid  (fill_err_valid),
+      .ctx_regs_fill_err_qpn    (fill_err_qpn),
       .ctx_dma_rd_req_valid     (rd_req_valid),
       .ctx_dma_rd_req_ready     (rd_req_ready),
       .ctx_dma_rd_req           (rd_req),
@@ -225,6 +229,19 @@ module tb_ctx_cache;
   int reads_total;
   int fill_errors;
 
+  // Directed failures: the next reads of one QP get SLVERR
+  int fail_qpn;
+  int fail_reads_left;
+
+  // Lines placed failed, as the read results say
+  bit failed_qp[int];
+  int err_expected[$];
+  int err_reported;
+  int last_read_beats[int];
+  int auto_recover;
+  int recover_q[$];
+
+
   always @(posedge clk) begin
     if (!rst_n) begin
       reads.delete();
@@ -241,6 +258,10 @@ module tb_ctx_cache;
         if (reads.size() > 0 && r.due < reads[$].due) r.due = reads[$].due;
         r.line = line_of(r.qpn);
         r.err  = ($urandom_range(9999) < fill_error_rate);
+        if (r.qpn == fail_qpn && fail_reads_left > 0) begin
+          r.err = 1'b1;
+          fail_reads_left--;
+        end
         reads_total++;
         check(rd_req.addr[8:0] == 0, "fill read not line aligned");
         reads.push_back(r);
@@ -255,7 +276,7 @@ module tb_ctx_cache;
         rd_data.last  <= (read_beat == reads[0].beats - 1);
         rd_data.err   <= reads[0].err;
         if (read_beat == reads[0].beats - 1) begin
-          if (reads[0].err) fill_errors++;
+          read_finished(reads[0].qpn, reads[0].beats, reads[0].err);
           read_beat <= 0;
           void'(reads.pop_front());
         end else begin
@@ -276,6 +297,7 @@ module tb_ctx_cache;
   logic [2047:0] write_data;
   int write_beat;
   int writebacks;
+  int writebacks_of[int];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -294,6 +316,8 @@ module tb_ctx_cache;
         w.qpn = addr_qpn(wr_req.addr);
         w.due = 0;
         check(wr_req.addr[8:0] == 9'd64 && wr_req.len == 13'd256, "write-back shape");
+        check(!failed_qp.exists(w.qpn), $sformatf("failed line of QP 0x%0h written back", w.qpn));
+        writebacks_of[w.qpn] = (writebacks_of.exists(w.qpn) ? writebacks_of[w.qpn] : 0) + 1;
         writes.push_back(w);
       end
       if (wr_data_valid && wr_data_ready) begin
@@ -325,6 +349,21 @@ module tb_ctx_cache;
     end
   end
 
+  // Every failed read is reported once, with its QP
+  always @(posedge clk) begin
+    if (rst_n && fill_err_valid) begin
+      err_reported++;
+      if (err_expected.size() == 0) begin
+        check(0, "failed read reported without one");
+      end else begin
+        int qpn;
+        qpn = err_expected.pop_front();
+        check(int'(fill_err_qpn) == qpn, $sformatf(
+              "failed read reported for QP 0x%0h, expected 0x%0h", fill_err_qpn, qpn));
+      end
+    end
+  end
+
   // ------------------------------------------------------------ reference of arrivals
 
   int unsigned next_id;
@@ -347,9 +386,29 @@ module tb_ctx_cache;
   int discarded_tails;
   int skipped_heads[int];
   int client_discards;
+  int failed_execs;
 
   function automatic int key_of(int pipe, int qpn);
     return pipe * 65536 + qpn;
+  endfunction
+
+  // A read's result decides the line the cache will hold
+  function automatic void read_finished(int qpn, int beats, bit err);
+    last_read_beats[qpn] = beats;
+    if (err) begin
+      fill_errors++;
+      failed_qp[qpn] = 1'b1;
+      err_expected.push_back(qpn);
+      if (auto_recover != 0) recover_q.push_back(qpn);
+      if (beats == 5) begin
+        exec_count[key_of(0, qpn)] = 0;
+        exec_count[key_of(1, qpn)] = 0;
+      end
+    end else if (beats == 5) begin
+      failed_qp.delete(qpn);
+      exec_count[key_of(0, qpn)] = host_count(qpn, 0);
+      exec_count[key_of(1, qpn)] = host_count(qpn, 1);
+    end
   endfunction
 
   function automatic void accept(int id, int pipe, int qpn);
@@ -374,8 +433,8 @@ module tb_ctx_cache;
       int front;
       front = arrivals[key][0];
       if (id_kind[front] == K_CLIENT) begin
-        if (fill_error_rate != 0) client_discards++;
-        else check(0, $sformatf("client op %0d of QP %0d passed by %0d", front, qpn, id));
+        client_discards++;
+        check(0, $sformatf("client op %0d of QP %0d passed by %0d", front, qpn, id));
       end else if (id_kind[front] == K_TAIL) begin
         check(head_dropped.exists(id_pair[front]), "TAIL skipped though its HEAD was kept");
         discarded_tails++;
@@ -400,8 +459,15 @@ module tb_ctx_cache;
     check(!head_dropped.exists(id), "executed a dropped packet");
     check(count == exec_count[key], $sformatf(
           "QP %0d pipe %0d count %0d, expected %0d", qpn, pipe, count, exec_count[key]));
-    check(cfg.remote_qpn == 32'(qpn), "CFG of another QP");
-    check(int'(cfg.udp_src_port) >= id_version[id], "CFG older than a finished MODIFY");
+    if (cfg.state == QPS_RESET) begin
+      check(failed_qp.exists(qpn) && cfg == '0, $sformatf(
+            "QP 0x%0h ran on a zero line that no failed read explains", qpn));
+      failed_execs++;
+    end else begin
+      check(!failed_qp.exists(qpn), $sformatf("QP 0x%0h ran on a normal line while failed", qpn));
+      check(cfg.remote_qpn == 32'(qpn), "CFG of another QP");
+      check(int'(cfg.udp_src_port) >= id_version[id], "CFG older than a finished MODIFY");
+    end
     exec_count[key] = count + 1;
     executed_ops++;
   endfunction
@@ -791,6 +857,10 @@ module tb_ctx_cache;
   int cmd_finished;
   int cmd_errors;
   int cmd_version;
+  bit last_cmd_err;
+
+  // Scripted commands: QPN times 4 plus the command code
+  int cmd_script[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -799,6 +869,17 @@ module tb_ctx_cache;
       if (cmd_valid && cmd_ready) begin
         cmd_valid <= 1'b0;
         cmd_sent++;
+      end else if (!cmd_valid && cmd_sent == cmd_finished && cmd_script.size() > 0) begin
+        int code;
+        code = cmd_script.pop_front();
+        cmd_qpn <= QPN_W'(code / 4);
+        cmd <= gdr_qp_cmd_e'(code % 4);
+        cmd_valid <= 1'b1;
+      end else if (!cmd_valid && cmd_sent == cmd_finished && recover_q.size() > 0) begin
+        // Software answers a failed line with DESTROY or a MODIFY that reads it again
+        cmd_qpn <= QPN_W'(recover_q.pop_front());
+        cmd <= ($urandom_range(1) == 0) ? QPC_DESTROY : QPC_MODIFY;
+        cmd_valid <= 1'b1;
       end else if (!cmd_valid && cmd_sent == cmd_finished && traffic_on != 0 && $urandom_range(
               9999
           ) < cmd_rate) begin
@@ -827,6 +908,7 @@ module tb_ctx_cache;
       end
       if (cmd_done) begin
         cmd_finished++;
+        last_cmd_err = cmd_err;
         if (cmd_err) cmd_errors++;
         if (cmd == QPC_MODIFY && !cmd_err) begin
           cfg_done_version[int'(cmd_qpn)] = cfg_version[int'(cmd_qpn)];
@@ -878,12 +960,13 @@ module tb_ctx_cache;
         for (int i = 0; i < arrivals[key].size(); i++) begin
           int id;
           id = arrivals[key][i];
-          if (id_kind[id] == K_CLIENT) busy += (fill_error_rate == 0) ? 1 : 0;
+          if (id_kind[id] == K_CLIENT) busy++;
           else if (id_kind[id] == K_TAIL && !head_dropped.exists(id_pair[id])) busy++;
           else if (id_kind[id] != K_TAIL && !head_dropped.exists(id)) busy++;
         end
       end
-      busy += (cmd_sent != cmd_finished || cmd_valid) ? 1 : 0;
+      busy += (cmd_sent != cmd_finished || cmd_valid || recover_q.size() > 0 ||
+               cmd_script.size() > 0) ? 1 : 0;
       if (cycle - start > 400_000) begin
         foreach (arrivals[key]) begin
           for (int i = 0; i < arrivals[key].size(); i++) begin
@@ -899,12 +982,13 @@ module tb_ctx_cache;
         end
         for (int e = 0; e < MISS_ENTRIES; e++) begin
           $display(
-              "entry %0d valid %0d active %0d qpn 0x%0h vic %0d placed %0d read_need %0d ok %0d err %0d fill %0d%0d disc %0d wb %0d%0d busy %0d slotv %0d",
+              "entry %0d valid %0d active %0d qpn 0x%0h vic %0d placed %0d read_need %0d done %0d err %0d fill %0d%0d wb %0d%0d busy %0d slotv %0d",
               e, u_dut.u_miss.e_valid[e], u_dut.u_miss.e_active[e], u_dut.u_miss.e_qpn[e],
               u_dut.u_miss.e_vic_want[e], u_dut.u_miss.e_placed[e], u_dut.u_miss.e_read_need[e],
-              u_dut.u_miss.e_read_ok[e], u_dut.u_miss.e_read_err[e], u_dut.u_miss.e_fill_a_done[e],
-              u_dut.u_miss.e_fill_b_done[e], u_dut.u_miss.e_discard[e], u_dut.u_miss.e_wb_a_want[e],
-              u_dut.u_miss.e_wb_b_want[e], u_dut.u_miss.e_wb_busy[e], u_dut.u_miss.e_slot_valid[e]);
+              u_dut.u_miss.e_read_done[e], u_dut.u_miss.e_read_err[e],
+              u_dut.u_miss.e_fill_a_done[e], u_dut.u_miss.e_fill_b_done[e],
+              u_dut.u_miss.e_wb_a_want[e], u_dut.u_miss.e_wb_b_want[e], u_dut.u_miss.e_wb_busy[e],
+              u_dut.u_miss.e_slot_valid[e]);
         end
         $fatal(1, "tb_ctx_cache: %s did not drain, %0d operations left", label, busy);
       end
@@ -925,7 +1009,7 @@ module tb_ctx_cache;
         int id;
         id = arrivals[key][i];
         if (id_kind[id] == K_CLIENT) begin
-          check(fill_error_rate != 0, "client op left without executing");
+          check(0, "client op left without executing");
           client_discards++;
         end else if (id_kind[id] == K_TAIL) begin
           check(head_dropped.exists(id_pair[id]), "TAIL left without a verdict");
@@ -955,6 +1039,9 @@ module tb_ctx_cache;
     foreach (exec_count[key]) exec_count[key] = host_count(key % 65536, key / 65536);
     arrivals.delete();
     foreach (cfg_version[qpn]) cfg_done_version[qpn] = cfg_version[qpn];
+    failed_qp.delete();
+    err_expected.delete();
+    recover_q.delete();
   endtask
 
   task automatic reset_dut();
@@ -1419,6 +1506,132 @@ module tb_ctx_cache;
     report_case("ctx_ready_set_pin_starves_miss", failed_before);
   endtask
 
+  // Run one scripted command and wait for its end
+  task automatic run_cmd(int qpn, gdr_qp_cmd_e code);
+    longint start;
+    start = cycle;
+    cmd_script.push_back(qpn * 4 + int'(code));
+    wait_cycles(2);
+    while ((cmd_script.size() > 0 || cmd_valid || cmd_sent != cmd_finished) &&
+           cycle - start < 20_000) begin
+      wait_cycles(1);
+    end
+    check(cmd_sent == cmd_finished && !cmd_valid, "scripted command finished");
+  endtask
+
+  // Ops on one QP from both pipelines and the receive path, held behind a fill
+  task automatic park_on_fill(int qpn);
+    mem_hold = 1;
+    directed_qpn = qpn;
+    directed_left = 3;
+    b_directed_qpn = qpn;
+    b_directed_left = 3;
+    rx_script.push_back('{qpn, 0, RXE_HEAD});
+    rx_script.push_back('{qpn, 0, RXE_TAIL});
+    wait_streams();
+    wait (rx_script.size() == 0 && !rx_valid);
+    wait_cycles(50);
+    mem_hold = 0;
+    wait_cycles(400);
+  endtask
+
+  // A fill that gets SLVERR answers every waiting op on a zero line, reports the QP once
+  // and keeps the line refused until DESTROY or MODIFY
+  task automatic ctx_fill_error_loses_nothing();
+    int failed_before;
+    int qpn;
+    int start_ops;
+    int start_failed;
+    longint start_drops;
+    int start_errors;
+    int wb_before;
+    int a_count;
+    failed_before = failed;
+    qpn = 32'h0333;
+    $display("tb_ctx_cache: ctx_fill_error_loses_nothing on QP 0x%0h", qpn);
+    directed_setup();
+    run_cmd(qpn, QPC_DESTROY);
+
+    // Every parked op runs on the failed line and is counted once
+    fail_qpn = qpn;
+    fail_reads_left = 1;
+    start_ops = executed_ops;
+    start_failed = failed_execs;
+    start_drops = drops_fill;
+    start_errors = err_reported;
+    park_on_fill(qpn);
+    check(executed_ops - start_ops == 8, $sformatf(
+          "%0d of 8 parked ops executed", executed_ops - start_ops));
+    check(failed_execs - start_failed == 8, "parked ops ran on the failed line");
+    check(drops_fill - start_drops == 8, $sformatf(
+          "%0d of 8 parked ops counted", drops_fill - start_drops));
+    check(err_reported - start_errors == 1, "failed fill reported once");
+    check(u_dut.u_miss.e_valid == '0, "miss entries freed");
+    check(int'(u_dut.u_pending.pool_free) == int'(POOL_ENTRIES), "pending entries freed");
+
+    // Later ops still find the failed line, uncounted
+    start_drops   = drops_fill;
+    directed_left = 2;
+    wait (directed_left == 0);
+    wait_cycles(50);
+    check(failed_execs - start_failed == 10, "later ops ran on the failed line");
+    check(drops_fill == start_drops, "later ops not counted");
+
+    // Other QPs of the set cannot take its way
+    for (int k = 1; k <= 5; k++) load_qp(qpn + 256 * k);
+    start_failed  = failed_execs;
+    directed_qpn  = qpn;
+    directed_left = 1;
+    wait (directed_left == 0);
+    wait_cycles(100);
+    check(failed_execs - start_failed == 1, "failed line kept while its set turned over");
+
+    // DESTROY drops the line without a write-back, the next op reads it again
+    wb_before = writebacks_of.exists(qpn) ? writebacks_of[qpn] : 0;
+    run_cmd(qpn, QPC_DESTROY);
+    check(!last_cmd_err, "DESTROY of a failed line succeeded");
+    wait_cycles(100);
+    check((writebacks_of.exists(qpn) ? writebacks_of[qpn] : 0) == wb_before,
+          "failed line not written back");
+    start_failed = failed_execs;
+    start_ops = executed_ops;
+    directed_left = 2;
+    wait (directed_left == 0);
+    wait_cycles(200);
+    check(executed_ops - start_ops == 2 && failed_execs == start_failed,
+          "QP runs again after DESTROY");
+
+    // A failed MODIFY read keeps RSP and REQ in the cache but refuses the QP
+    a_count = exec_count[key_of(0, qpn)];
+    fail_reads_left = 1;
+    run_cmd(qpn, QPC_MODIFY);
+    check(last_cmd_err, "failed MODIFY read ends with an error");
+    check(last_read_beats[qpn] == 1, "MODIFY of a normal line reads CFG only");
+    start_failed  = failed_execs;
+    directed_left = 1;
+    wait (directed_left == 0);
+    wait_cycles(100);
+    check(failed_execs - start_failed == 1, "QP refused after a failed MODIFY");
+    check(exec_count[key_of(0, qpn)] == a_count + 1, "RSP kept by a failed MODIFY");
+
+    // A MODIFY of the failed line reads the whole line and clears it
+    run_cmd(qpn, QPC_MODIFY);
+    check(!last_cmd_err, "MODIFY of a failed line succeeded");
+    check(last_read_beats[qpn] == 5, "MODIFY of a failed line reads the whole line");
+    start_failed = failed_execs;
+    start_ops = executed_ops;
+    directed_left = 1;
+    b_directed_qpn = qpn;
+    b_directed_left = 1;
+    wait (directed_left == 0 && b_directed_left == 0);
+    wait_cycles(100);
+    check(executed_ops - start_ops == 2 && failed_execs == start_failed,
+          "QP runs again after MODIFY");
+    fail_qpn = -1;
+    drain("ctx_fill_error_loses_nothing");
+    report_case("ctx_fill_error_loses_nothing", failed_before);
+  endtask
+
   // Random traffic, resets and the full-pool and fill-error phases
   task automatic random_phases();
     exec_ready_rate = 85;
@@ -1450,15 +1663,20 @@ module tb_ctx_cache;
     check(drops_pool > 0, "no packet dropped for lack of pending entries");
     crowd = 0;
 
-    // Failed fills drop what waits and flag the error
+    // Failed fills place zero lines that run what waits, until software
+    // destroys or modifies them
     mem_latency_min = 2;
     mem_latency_max = 60;
     rx_rate = 40;
     client_rate = 5;
     cold_share = 60;
     fill_error_rate = 300;
+    auto_recover = 1;
     traffic("fill errors", 10_000);
     fill_error_rate = 0;
+    drain("fill error recovery");
+    auto_recover = 0;
+    check(failed_execs > 0, "no operation ran on a failed line");
   endtask
 
   initial begin
@@ -1474,6 +1692,9 @@ module tb_ctx_cache;
     cmd_rate = 20;
     cold_share = 50;
     fill_error_rate = 0;
+    fail_qpn = -1;
+    fail_reads_left = 0;
+    auto_recover = 0;
     crowd = 0;
     mem_hold = 0;
     read_gaps = 1;
@@ -1504,14 +1725,17 @@ module tb_ctx_cache;
     ctx_pool_alloc_both_pipelines();
     ctx_send_behind_replaying_list();
     ctx_ready_set_pin_starves_miss();
+    ctx_fill_error_loses_nothing();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
              misses, evictions, wb_pulses, writebacks);
     $display("tb_ctx_cache: drops pool %0d miss %0d fill %0d, commands %0d (%0d errors)",
              drops_pool, drops_miss, drops_fill, cmd_finished, cmd_errors);
-    $display("tb_ctx_cache: evict requests %0d, fill errors %0d, client ops lost to them %0d",
-             evict_requests, fill_errors, client_discards);
-    check(client_discards <= drops_fill, "client ops lost beyond the failed fills");
+    $display(
+        "tb_ctx_cache: evict requests %0d, fill errors %0d (%0d reported), %0d ops on failed lines, %0d client ops lost",
+        evict_requests, fill_errors, err_reported, failed_execs, client_discards);
+    check(client_discards == 0, "client ops lost");
+    check(err_reported == fill_errors && err_expected.size() == 0, "every failed read reported");
     check(evictions > 0 && writebacks > 0, "evictions and write-backs happened");
     $display("tb_ctx_cache: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ctx_cache: failed");

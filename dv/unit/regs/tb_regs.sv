@@ -43,6 +43,11 @@ module tb_regs;
   logic                                                  init_done;
   logic                                                  ctx_dma_err;
   logic                                                  cpl_dma_err;
+  logic                                                  fill_err;
+  logic           [         QPN_W-1:0]                   fill_err_qpn;
+  logic                                                  err_raise_valid;
+  logic                                                  err_raise_ready;
+  logic           [         VEC_W-1:0]                   err_raise_vector;
   logic                                                  enable;
   logic           [              47:0]                   local_mac;
   logic           [              31:0]                   local_ipv4;
@@ -120,6 +125,11 @@ module tb_regs;
       .regs_init_done               (init_done),
       .ctx_regs_dma_err             (ctx_dma_err),
       .cpl_regs_dma_err             (cpl_dma_err),
+      .ctx_regs_fill_err_valid      (fill_err),
+      .ctx_regs_fill_err_qpn        (fill_err_qpn),
+      .regs_cpl_err_valid           (err_raise_valid),
+      .regs_cpl_err_ready           (err_raise_ready),
+      .regs_cpl_err_vector          (err_raise_vector),
       .regs_enable                  (enable),
       .regs_local_mac               (local_mac),
       .regs_local_ipv4              (local_ipv4),
@@ -304,6 +314,7 @@ module tb_regs;
     add_rw(16'h0068, 32'd6, 32'h0000_001F);
     add_rw(16'h006C, 32'd25000, 32'hFFFF_FFFF);
     add_rw(16'h0070, 32'd16384, 32'hFFFF_FFFF);
+    add_rw(16'h007C, 32'h0, 32'h0000_01FF);
     add_rw(16'h0080, 32'h0, 32'h0000_0003);
     add_rw(16'h0084, 32'h0, 32'h0000_03FF);
     for (int n = 0; n < TBL_WORDS; n++) add_rw(16'h0090 + 16'(4 * n), 32'h0, 32'hFFFF_FFFF);
@@ -560,6 +571,8 @@ module tb_regs;
     expect_read(REG_QP_CMD_STATUS, 32'h0, "QP_CMD_STATUS");
     expect_read(REG_TBL_CMD, 32'h0, "TBL_CMD");
     expect_read(REG_TBL_STATUS, 32'h0, "TBL_STATUS");
+    expect_read(REG_CTX_ERR_QPN, 32'h0, "CTX_ERR_QPN");
+    expect_read(REG_CTX_ERR_STATUS, 32'h0, "CTX_ERR_STATUS");
     foreach (rw_regs[i]) expect_read(rw_regs[i].addr, rw_regs[i].reset, "reset value");
     check(udp_port == 16'h4744 && ack_count == 8 && ack_time == 2 && cnp_interval == 50,
           "configuration outputs at reset");
@@ -590,7 +603,7 @@ module tb_regs;
     unused_addrs = '{
         16'h001C,
         16'h0034,
-        16'h0074,
+        16'h0038,
         16'h00B0,
         16'h00FC,
         16'h0144,
@@ -641,6 +654,67 @@ module tb_regs;
     cpl_dma_err = 1'b0;
     expect_read(REG_STATUS, 32'h3, "DMA_ERROR set by a completion error");
     axi_write(REG_STATUS, 32'h2);
+  endtask
+
+  // MSI table model: ready now and then, every raise taken is recorded
+  int err_raises;
+  logic [VEC_W-1:0] err_raise_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_raise_ready <= 1'b0;
+    end else begin
+      err_raise_ready <= ($urandom_range(3) == 0);
+      if (err_raise_valid && err_raise_ready) begin
+        err_raises++;
+        err_raise_last <= err_raise_vector;
+      end
+    end
+  end
+
+  task automatic fill_error_pulse(int qpn);
+    @(negedge clk);
+    fill_err = 1'b1;
+    fill_err_qpn = QPN_W'(qpn);
+    @(negedge clk);
+    fill_err = 1'b0;
+  endtask
+
+  task automatic ctx_fill_errors();
+    int raises_before;
+    $display("tb_regs: failed context fill registers");
+    raises_before = err_raises;
+    axi_write(REG_CTX_ERR_VECTOR, 32'h0000_012A);
+    expect_read(REG_CTX_ERR_STATUS, 32'h0, "CTX_ERR_STATUS clear");
+
+    // The first failure is kept and raises the vector once
+    fill_error_pulse(16'h1234);
+    expect_read(REG_CTX_ERR_QPN, 32'h1234, "CTX_ERR_QPN of the first failure");
+    expect_read(REG_CTX_ERR_STATUS, 32'h1, "CTX_ERR_STATUS.VALID set");
+    repeat (40) @(negedge clk);
+    check(err_raises == raises_before + 1 && err_raise_last == 8'h2A, $sformatf(
+          "one raise of vector 0x2A, seen %0d", err_raises - raises_before));
+    check(!err_raise_valid, "raise taken");
+
+    // A second failure sets MORE and keeps the first QP, without a raise
+    fill_error_pulse(16'h0555);
+    expect_read(REG_CTX_ERR_QPN, 32'h1234, "CTX_ERR_QPN keeps the first QP");
+    expect_read(REG_CTX_ERR_STATUS, 32'h3, "CTX_ERR_STATUS.MORE set");
+    axi_write(REG_CTX_ERR_STATUS, 32'h2);
+    expect_read(REG_CTX_ERR_STATUS, 32'h3, "writing MORE alone clears nothing");
+    axi_write(REG_CTX_ERR_STATUS, 32'h1);
+    expect_read(REG_CTX_ERR_STATUS, 32'h0, "VALID and MORE cleared by writing 1 to VALID");
+    check(err_raises == raises_before + 1, "no raise for a failure while VALID was set");
+
+    // With ENABLE clear the failure is recorded but raises nothing
+    axi_write(REG_CTX_ERR_VECTOR, 32'h0000_002A);
+    fill_error_pulse(16'h0777);
+    expect_read(REG_CTX_ERR_QPN, 32'h0777, "CTX_ERR_QPN of a new failure");
+    expect_read(REG_CTX_ERR_STATUS, 32'h1, "CTX_ERR_STATUS.VALID set again");
+    repeat (40) @(negedge clk);
+    check(err_raises == raises_before + 1, "no raise with ENABLE clear");
+    axi_write(REG_CTX_ERR_STATUS, 32'h1);
+    axi_write(REG_CTX_ERR_VECTOR, 32'h0);
   endtask
 
   task automatic tick_rate();
@@ -874,6 +948,9 @@ module tb_regs;
     unit_init_done = 1'b0;
     ctx_dma_err = 1'b0;
     cpl_dma_err = 1'b0;
+    fill_err = 1'b0;
+    fill_err_qpn = '0;
+    err_raises = 0;
     awvalid = 1'b0;
     wvalid = 1'b0;
     arvalid = 1'b0;
@@ -896,6 +973,7 @@ module tb_regs;
     reset_values();
     read_write();
     status_errors();
+    ctx_fill_errors();
     tick_rate();
     qp_commands();
     tables();
