@@ -812,7 +812,10 @@ limiter, with a linked list per position and one pop every two cycles. Its
 wait is the missing bytes shifted right by the rounded-up logarithm of the
 rate, which is never more than the exact quotient, so the deadline can be
 early but never late. When the deadline comes, the slot's stored bucket is
-brought forward again and the slot is released or put back on the wheel.
+brought forward again and the slot is released or put back on the wheel. A
+deadline already passed goes on the cursor's own position, and one more
+than 63 ticks ahead goes on the last position, 63 ticks ahead of the
+cursor, from which it is put back on the wheel.
 The pacing wheel is separate from the timer wheel because a QP's timer
 entry carries its retransmission deadline and an entry cannot be moved
 earlier.

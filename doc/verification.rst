@@ -690,6 +690,14 @@ drops it without a write-back, that a failed MODIFY read refuses the QP
 but keeps its RSP, and that a MODIFY of the failed line reads the whole
 line and brings the QP back.
 
+The pacing wheel testbench (``dv/unit/rate_pace``) drives
+``gdr_rate_pace`` alone with a tick every four cycles and a fire port that
+is ready three cycles in four. It checks that 40 deadlines within the
+wheel fire at or up to two ticks after their tick, that deadlines already
+passed fire within four ticks, and that deadlines more than 63 ticks ahead
+fire between 56 and 66 ticks after their insert, from the wheel's last
+position.
+
 The scheduler testbench (``dv/unit/send_sched``) models the retransmission
 unit's broadcast of the acknowledged PSN. Its case "retransmission
 acknowledged at the framer" holds the framer's retransmission port, lets a
