@@ -653,7 +653,9 @@ duplicates, stale generations, bad CRCs, lookups, kills and placement
 errors, and checks its placement requests, reports and re-requested ranges
 against a reference model. Every cycle it also probes a random QP and
 checks the probe answer against the model's open requests. A placement of
-a killed request may leave as a drop, and then no done is expected for it.
+a killed request may leave as a drop, and then no done is expected for it. A
+directed phase kills a QP while a response's HEAD is open and its writes
+are done, and checks that the entry stays taken until the TAIL.
 
 The placement testbench (``dv/unit/placement``) sends ``gdr_placement`` 600
 requests of the table: READ responses of 1 byte to 4 KB at any cell offset

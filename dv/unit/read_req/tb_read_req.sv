@@ -872,6 +872,31 @@ module tb_read_req;
     check_settled("kill with writes in flight");
   endtask
 
+  // A kill while a response's HEAD is open must not free its entry before the TAIL
+  task automatic phase_kill_under_open_head();
+    int rid;
+    int free_before;
+    ort_event_t ev;
+    ort_event_t head;
+    new_request(3, 0, 10, 3 * 1024, rid);
+    ev = make_event(rid, 0, 1);
+    head = ev;
+    head.kind = RXE_HEAD;
+    head.good = 1'b0;
+    push_event(head);
+
+    // Let the HEAD's writes finish, so only the open HEAD holds the entry
+    repeat (60) @(posedge clk);
+    free_before = int'(free_count);
+    kill(3);
+    repeat (20) @(posedge clk);
+    check(int'(free_count) == free_before, "entry freed under an open HEAD");
+    ev.kind = RXE_TAIL;
+    ev.good = 1'b0;
+    push_event(ev);
+    check_settled("kill under an open HEAD");
+  endtask
+
   task automatic phase_exhaust();
     int rids[$];
     int rid;
@@ -974,6 +999,7 @@ module tb_read_req;
     phase_stale_tags();
     phase_kill_in_flight();
     phase_exhaust();
+    phase_kill_under_open_head();
     phase_random();
 
     check(probe_checks > 1000, $sformatf("%0d probes checked", probe_checks));
