@@ -717,7 +717,9 @@ duplicates, stale generations, bad CRCs, lookups, kills and placement
 errors, and checks its placement requests, reports and re-requested ranges
 against a reference model. Every cycle it also probes a random QP and
 checks the probe answer against the model's open requests. A placement of
-a killed request may leave as a drop, and then no done is expected for it.
+a killed request may leave as a drop, and then no done is expected for it. A
+directed phase kills a QP while a response's HEAD is open and its writes
+are done, and checks that the entry stays taken until the TAIL.
 
 The placement testbench (``dv/unit/placement``) sends ``gdr_placement`` 600
 requests of the table: READ responses of 1 byte to 4 KB at any cell offset
@@ -736,6 +738,31 @@ drawn mutant table. Rotating every atomic result to lane 0 in
 ``gdr_place_mover`` fails the placement bench on its unaligned atomics, and
 letting the completion walker pass open requests in ``gdr_retx_exec`` fails
 ``retx_read_waits_for_response``.
+
+The context cache testbench (``dv/unit/ctx_cache``) checks failed fills
+in two ways. Its memory model answers a read with SLVERR at random (3% of
+reads in the fill-error phase) or on a chosen QP, and the bench's own
+record of those reads tells which QPs must run on a zero line in RESET and
+which count each pipeline must see. Every operation must execute in
+arrival order, on a failed line exactly while the bench expects one, no
+failed line may be written back, and each failed read must be reported
+once with its QPN. Like software, the bench answers each report with a
+DESTROY or a MODIFY. The directed case ``ctx_fill_error_loses_nothing``
+parks three operations of each pipeline and a HEAD and TAIL behind a fill
+that fails. It checks that all eight run and are counted once, that the
+miss entry and the pending entries are free afterwards, that the line
+stays failed while five other QPs of its set are loaded, that DESTROY
+drops it without a write-back, that a failed MODIFY read refuses the QP
+but keeps its RSP, and that a MODIFY of the failed line reads the whole
+line and brings the QP back.
+
+The pacing wheel testbench (``dv/unit/rate_pace``) drives
+``gdr_rate_pace`` alone with a tick every four cycles and a fire port that
+is ready three cycles in four. It checks that 40 deadlines within the
+wheel fire at or up to two ticks after their tick, that deadlines already
+passed fire within four ticks, and that deadlines more than 63 ticks ahead
+fire between 56 and 66 ticks after their insert, from the wheel's last
+position.
 
 The scheduler testbench (``dv/unit/send_sched``) models the retransmission
 unit's broadcast of the acknowledged PSN. Its case "retransmission
