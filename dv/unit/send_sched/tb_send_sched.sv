@@ -6,7 +6,10 @@ module tb_send_sched;
   import gdr_sched_pkg::*;
   import gdr_read_req_pkg::*;
 
-  localparam int QPS = 40;
+  localparam int QPS = 256;
+  localparam int RANDOM_QPS = 40;
+  localparam int MISS_ENTRIES = 16;
+  localparam int FILL_LATENCY = 450;
   localparam int ISSUE_TO_EXEC = 4;
   localparam int WATCHDOG_CYCLES = 600_000;
   localparam int XLATE_LATENCY = 3;
@@ -238,6 +241,16 @@ module tb_send_sched;
   int packets_retx;
   int retx_jobs;
   int retx_acked_dropped;
+
+  // Context cache model: an operation for a QP whose line is not cached waits for a fill,
+  // at most MISS_ENTRIES fills run at once, and parked operations replay in order
+  bit miss_model;
+  bit cached[QPS];
+  longint fill_due[QPS];
+  gdr_pb_op_t parked[QPS][$];
+  gdr_pb_op_t replay[$];
+  int replay_left[QPS];
+  int fills;
 
   // Request table model: an entry offered most cycles, the targets expected by entry
   int rdreq_percent;
@@ -782,18 +795,54 @@ module tb_send_sched;
       if ((exec_op.kind == PB_RX) && probe) t_wb = cycle + 1;
     end
 
-    // Client op from the scheduler
+    // Client op from the scheduler, parked while its context is filled when misses are modelled
     if (sched_ctx_op_valid && sched_ctx_op_ready) begin
       pipe_op_t p;
-      p.op  = sched_ctx_op;
+      p.op = sched_ctx_op;
       p.due = cycle + ISSUE_TO_EXEC;
+      q = qp_of_qpn(sched_ctx_op.qpn);
+      if (!miss_model || (q < 0) || (cached[q] && (replay_left[q] == 0))) begin
+        pipe.push_back(p);
+      end else if (cached[q]) begin
+        replay.push_back(p.op);
+        replay_left[q]++;
+      end else begin
+        parked[q].push_back(p.op);
+        if (fill_due[q] == 0) begin
+          fill_due[q] = cycle + FILL_LATENCY;
+          fills++;
+        end
+      end
+    end
+
+    // Finish fills and replay their parked operations in order, one a cycle
+    if (miss_model) begin
+      for (int f = 0; f < QPS; f++) begin
+        if ((fill_due[f] != 0) && (fill_due[f] <= cycle)) begin
+          fill_due[f] = 0;
+          fills--;
+          cached[f] = 1;
+          while (parked[f].size() != 0) begin
+            replay.push_back(parked[f].pop_front());
+            replay_left[f]++;
+          end
+        end
+      end
+    end
+    if (!(sched_ctx_op_valid && sched_ctx_op_ready) && (replay.size() != 0) &&
+        sched_ctx_exec_ready) begin
+      pipe_op_t p;
+      p.op  = replay.pop_front();
+      p.due = cycle + ISSUE_TO_EXEC;
+      replay_left[qp_of_qpn(p.op.qpn)]--;
       pipe.push_back(p);
     end
     if (sched_ctx_op_valid && probe) begin
       if ((sched_ctx_op.kind == PB_SQ_DB) && (t_db_op == 0)) t_db_op = cycle;
       if ((sched_ctx_op.kind == PB_SEND) && (t_send_op == 0)) t_send_op = cycle;
     end
-    if (client_ops.size() != 0) begin
+    if ((client_ops.size() != 0) && (!miss_model || ((replay.size() == 0) &&
+                                                     !(sched_ctx_op_valid && sched_ctx_op_ready)))) begin
       pipe_op_t p;
       p.op  = client_ops.pop_front();
       p.due = cycle + ISSUE_TO_EXEC;
@@ -801,7 +850,8 @@ module tb_send_sched;
     end
     sched_ctx_op_ready <= sched_ctx_exec_ready && ($urandom_range(
         0, 99
-    ) < ready_percent) && (client_ops.size() == 0);
+    ) < ready_percent) && (client_ops.size() == 0) && (replay.size() == 0) &&
+        (fills < MISS_ENTRIES - 2);
 
     // Show the next operation at the execute stage
     ctx_exec_b_valid <= 1'b0;
@@ -1266,7 +1316,7 @@ module tb_send_sched;
     if (random_phase && !retx_sched_job_valid && ($urandom_range(0, 399) == 0)) begin
       int q;
       int pick;
-      q = $urandom_range(0, QPS - 1);
+      q = $urandom_range(0, RANDOM_QPS - 1);
       pick = (sent[q].size() == 0) ? 0 : $urandom_range(0, sent[q].size() - 1);
       if ((sent[q].size() != 0) && (16'(posted[q] - sent[q][pick].wqe_index) < 16'(RING / 2))) begin
         issue_retx(q, pick);
@@ -1376,6 +1426,13 @@ module tb_send_sched;
     retx_ready_percent = 100;
     confirm_keep_all = 0;
     retx_acked_dropped = 0;
+    miss_model = 0;
+    fills = 0;
+    for (int q = 0; q < QPS; q++) begin
+      cached[q] = 0;
+      fill_due[q] = 0;
+      replay_left[q] = 0;
+    end
     dma_latency = 400;
     random_phase = 0;
     probe = 0;
@@ -1450,6 +1507,63 @@ module tb_send_sched;
     check(t_send_op - t_wb == SCHED_WB_TO_SEND, "write-back to PB_SEND op");
     probe = 0;
 
+    // Doorbells of every QP at once: two 4 KB WRITEs each, one doorbell after both, with
+    // 400-cycle memory, so the fetch queue and the WQE buffer fill while doorbells arrive
+    $display("tb_send_sched: doorbells of %0d QPs at once", QPS);
+    begin
+      logic [7:0] mtu_saved[QPS];
+      int idle_qps;
+      int short_qps;
+      for (int q = 0; q < QPS; q++) begin
+        mtu_saved[q] = cfg[q].mtu;
+        cfg[q].mtu   = MTU_4K;
+      end
+      bytes_measured = 0;
+      t_first = 0;
+      measuring = 1;
+      miss_model = 1;
+      ready_percent = 70;
+      start = cycle;
+      for (int q = 0; q < QPS; q++) post(q, 2, 1'b0, -1, 0, 4096);
+      for (int i = 0; i < 600; i++) begin
+        bit busy;
+        busy = (db_records.size() != 0);
+        for (int q = 0; q < QPS; q++) begin
+          if (expect_new[q].size() != 0) busy = 1;
+          if (req[q].outstanding) ack(q);
+        end
+        if (!busy) break;
+        repeat (250) @(posedge clk);
+      end
+      measuring = 0;
+      wait (replay.size() == 0);
+      miss_model = 0;
+      ready_percent = 100;
+
+      // Count the QPs that sent nothing and those that sent part of their WRITEs
+      idle_qps = 0;
+      short_qps = 0;
+      for (int q = 0; q < QPS; q++) begin
+        if (expect_new[q].size() == 2) idle_qps++;
+        else if (expect_new[q].size() != 0) short_qps++;
+      end
+      $display("tb_send_sched: %0d QPs sent nothing, %0d sent one WRITE, %0d bytes in %0d cycles",
+               idle_qps, short_qps, bytes_measured, t_last - t_first);
+      $display("tb_send_sched: first descriptor %0d cycles after the first doorbell, last %0d",
+               t_first - start, t_last - start);
+      check((idle_qps == 0) && (short_qps == 0), "every doorbell of the burst served");
+
+      // Drop what was not sent and the history of this MTU, then acknowledge everything
+      for (int q = 0; q < QPS; q++) begin
+        expect_new[q].delete();
+        sent[q].delete();
+        cfg[q].mtu  = mtu_saved[q];
+        psn_next[q] = req[q].next_psn;
+        if (req[q].outstanding) ack(q);
+      end
+      wait_idle(20_000);
+    end
+
     // Random traffic, first with 400-cycle memory, then with short memory and backpressure
     for (int phase = 0; phase < 2; phase++) begin
       $display("tb_send_sched: random phase %0d", phase);
@@ -1461,7 +1575,7 @@ module tb_send_sched;
       start = cycle;
       for (int n = 0; n < RANDOM_WQES;) begin
         int q;
-        q = $urandom_range(0, QPS - 1);
+        q = $urandom_range(0, RANDOM_QPS - 1);
         if ((16'(posted[q] - req[q].sq_send) < 16'(RING / 2 - 3)) && !retx_reading(q)) begin
           int count;
           count = $urandom_range(1, 3);
@@ -1505,7 +1619,7 @@ module tb_send_sched;
         end
         if ($urandom_range(0, 7) == 0) begin
           ctx_sched_evict_req_valid <= 1'b1;
-          ctx_sched_evict_req_slot  <= slot_of($urandom_range(0, QPS - 1));
+          ctx_sched_evict_req_slot  <= slot_of($urandom_range(0, RANDOM_QPS - 1));
           @(posedge clk);
           while (!ctx_sched_evict_req_ready) @(posedge clk);
           ctx_sched_evict_req_valid <= 1'b0;
@@ -1514,8 +1628,8 @@ module tb_send_sched;
             5, 120
         )) begin
           @(posedge clk);
-          if ($urandom_range(0, 40) == 0) ack($urandom_range(0, QPS - 1));
-          if ($urandom_range(0, 400) == 0) ack($urandom_range(0, QPS - 1), 1'b1);
+          if ($urandom_range(0, 40) == 0) ack($urandom_range(0, RANDOM_QPS - 1));
+          if ($urandom_range(0, 400) == 0) ack($urandom_range(0, RANDOM_QPS - 1), 1'b1);
         end
       end
       for (int i = 0; i < 200; i++) begin
@@ -1593,26 +1707,26 @@ module tb_send_sched;
 
     // WQE buffer pressure: every window closed while each QP posts more than its share
     $display("tb_send_sched: buffer pressure");
-    for (int q = 0; q < QPS; q++) begin
+    for (int q = 0; q < RANDOM_QPS; q++) begin
       req[q].oldest_psn  = req[q].next_psn - 24'd256;
       req[q].outstanding = 1'b1;
     end
-    for (int q = 0; q < QPS; q++) post(q, 12, 1'b0, -1, 0, 200);
+    for (int q = 0; q < RANDOM_QPS; q++) post(q, 12, 1'b0, -1, 0, 200);
     repeat (6000) @(posedge clk);
     check(buffer_full_cycles > 0, "the WQE buffer filled up");
-    for (int q = 0; q < QPS; q++) ack(q);
+    for (int q = 0; q < RANDOM_QPS; q++) ack(q);
     wait_idle(100_000);
 
     // Throughput: 4 KB MTU, 64 KB WRITEs on every QP, 400-cycle memory, framer always ready
     $display("tb_send_sched: throughput");
     ready_percent = 100;
     dma_latency   = 400;
-    for (int q = 0; q < QPS; q++) cfg[q].mtu = MTU_4K;
+    for (int q = 0; q < RANDOM_QPS; q++) cfg[q].mtu = MTU_4K;
     bytes_measured = 0;
     t_first = 0;
     measuring = 1;
-    for (int round = 0; round < ((QPS >= 24) ? 1 : 4); round++) begin
-      for (int q = 0; q < QPS; q++) post(q, 1, 1'b0, -1, 0, 65536);
+    for (int round = 0; round < ((RANDOM_QPS >= 24) ? 1 : 4); round++) begin
+      for (int q = 0; q < RANDOM_QPS; q++) post(q, 1, 1'b0, -1, 0, 65536);
     end
     while (1) begin
       bit busy;
@@ -1722,7 +1836,7 @@ module tb_send_sched;
     // Reset in mid-traffic, then a doorbell waiting in the first cycle after initialization
     $display("tb_send_sched: reset in mid-traffic");
     random_phase = 1;
-    for (int q = 0; q < QPS; q++) post(q, 2, 1'b1);
+    for (int q = 0; q < RANDOM_QPS; q++) post(q, 2, 1'b1);
     repeat (1500) @(posedge clk);
     rst_n <= 1'b0;
     init_done <= 1'b0;
