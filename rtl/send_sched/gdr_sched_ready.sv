@@ -53,8 +53,9 @@ module gdr_sched_ready
     input  logic                         rate_sched_release_valid,
     input  logic            [SLOT_W-1:0] rate_sched_release_slot,
 
-    // Free WQE buffer entries, to pace refetch pokes
+    // Free WQE buffer entries and fetch queue room, to pace refetch pokes
     input logic [HELD_W-1:0] buf_table_avail,
+    input logic              fetch_ready_space,
 
     // Eviction requests of the cache
     input  logic                ctx_sched_evict_req_valid,
@@ -135,6 +136,8 @@ module gdr_sched_ready
   logic                             poke_pick_valid;
   logic          [      SLOT_W-1:0] poke_pick;
   logic                             poke_take;
+  logic                             poke_ready;
+  logic                             poke_first;
 
   // Issue
   logic                             wb_wants;
@@ -219,8 +222,10 @@ module gdr_sched_ready
       .pick_index(poke_pick)
   );
 
-  // Start one turn read a cycle: the round robin first, then a write-back that finds the QP
-  // ready while nothing else is picked, then a refetch poke
+  // Start one turn read a cycle: the round robin, then a write-back that finds the QP ready
+  // while nothing else is picked, then a refetch poke. A poke waiting for room goes first on
+  // every other take, because a steady stream of turns would otherwise hold it back until the
+  // ready set empties.
   assign wb_wants = ctx_sched_wb_valid && gdr_req_wants_turn(
       ctx_sched_wb_req
   ) && !inflight[ctx_sched_wb_slot] && !block[ctx_sched_wb_slot] && !evicting[ctx_sched_wb_slot] &&
@@ -235,10 +240,11 @@ module gdr_sched_ready
   assign turn_room_read = (TURN_COUNT_W + 1)'(turn_count) + (TURN_COUNT_W + 1)'(rd_valid_s1) <
       (TURN_COUNT_W + 1)'(TURN_DEPTH - 1);
   assign turn_room_direct = (turn_count < TURN_COUNT_W'(TURN_DEPTH));
-  assign turn_take = turn_pick_valid && turn_room_read;
-  assign bypass = !turn_take && wb_wants && turn_room_read;
-  assign poke_take = !turn_take && !bypass && poke_pick_valid && turn_room_read &&
-      (buf_table_avail != '0);
+  assign poke_ready = poke_pick_valid && turn_room_read && (buf_table_avail != '0) &&
+      fetch_ready_space;
+  assign turn_take = turn_pick_valid && turn_room_read && !(poke_first && poke_ready);
+  assign bypass = !turn_take && wb_wants && turn_room_read && !(poke_first && poke_ready);
+  assign poke_take = !turn_take && !bypass && poke_ready;
   assign evict_read = (evict_state == EVICT_IDLE) && ctx_sched_evict_req_valid && !turn_take &&
       !bypass && !poke_take;
   assign rd_en = turn_take || bypass || poke_take || evict_read;
@@ -512,6 +518,17 @@ module gdr_sched_ready
       if (direct_take) inflight[exec_direct_slot] <= 1'b1;
 
       if (pin_pick_valid) pinned[pin_pick] <= desired[pin_pick];
+    end
+  end
+
+  // Alternate the first choice between turns and pokes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poke_first <= 1'b0;
+    end else if (poke_take) begin
+      poke_first <= 1'b0;
+    end else if (turn_take || bypass) begin
+      poke_first <= 1'b1;
     end
   end
 

@@ -528,6 +528,7 @@ module gdr_send_sched
       .exec_db_valid            (exec_ev_valid && (exec_ev.kind == EV_DB)),
       .exec_db_slot             (exec_ev.slot),
       .buf_table_avail          (buf_table_avail),
+      .fetch_ready_space        (fetch_table_space),
       .ctx_sched_evict_req_valid(ctx_sched_evict_req_valid && init_done),
       .ctx_sched_evict_req_ready(evict_ready_raw),
       .ctx_sched_evict_req_slot (ctx_sched_evict_req_slot),
