@@ -563,6 +563,12 @@ side, which translates the local address, reads
 the payload into transmit cells (or copies an inline payload) and hands the
 descriptor to the framer only when the whole payload is in the buffer.
 
+A QP whose WQEs cannot be fetched because the fetch queue or the WQE buffer
+is full is marked for a refetch poke, a ``PB_SQ_DB`` without a new producer
+that decides the fetch again. A waiting poke is issued ahead of the round
+robin on every other take while the fetch queue and the buffer have room,
+so a steady stream of turns cannot hold it back until the ready set empties.
+
 Retransmission jobs come from ``gdr_retx``. The hole cursor finds the WQE of
 a PSN from the message-start ring, or from ``oldest_start`` and
 ``oldest_wqe`` kept in REQ when the start is more than a window back, and

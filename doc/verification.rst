@@ -680,6 +680,17 @@ resend be confirmed, and then acknowledges its PSN. The test passes when the
 resend is never offered and its cells return to the free list. With the
 check at the head of the queue removed, the case fails.
 
+The case "doorbells of 256 QPs at once" posts two 4 KB WRITEs on each of
+256 QPs and rings each QP's doorbell once, with 400-cycle memory and 70%
+ready at the bench's ports. For this case the bench models the context
+cache: an operation for a QP whose line is not cached is parked while the
+line is filled in 450 cycles, at most 16 fills run at once, and parked
+operations replay in order. The WQE buffer of 256 entries and the fetch
+queue therefore fill while doorbells still arrive. The case passes when
+every QP sends both WRITEs. It passes at seed 1 (``send_sched``), also
+without the poke rule of the ready set, so it does not reproduce the QPs
+that send nothing in ``throughput``.
+
 The same testbench sends READ and atomic WQEs against a model of the
 outstanding-request table, which offers an entry in most cycles and
 expects one local target per entry taken. The expected requests are
