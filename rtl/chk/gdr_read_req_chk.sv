@@ -41,7 +41,11 @@ module gdr_read_req_chk
     input logic                                         open_valid_q,
     input logic                                         retire,
     input logic        [      ORT_W-1:0]                retire_entry,
-    input logic                                         free_in_ready
+    input logic                                         free_in_ready,
+    input logic        [ORT_ENTRIES-1:0]                cpl_match,
+    input logic        [ORT_ENTRIES-1:0]                held_q,
+    input logic                                         release_any,
+    input logic        [      ORT_W-1:0]                release_entry
 );
 
   logic checks_off;
@@ -137,6 +141,15 @@ module gdr_read_req_chk
   free_room :
   assert property (@(posedge clk) disable iff (checks_off) retire |-> free_in_ready);
 
+  // At most one held entry answers a completion entry
+  cpl_single :
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(cpl_match));
+
+  // A released entry was held, and finds room in the free list
+  release_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      release_any |-> valid_q[release_entry] && held_q[release_entry] && free_in_ready);
+
   // Report OK or the status of a failed write
   report_status :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -182,5 +195,9 @@ bind gdr_read_req gdr_read_req_chk u_gdr_read_req_chk (
     .open_valid_q           (open_valid_q),
     .retire                 (retire),
     .retire_entry           (retire_entry),
-    .free_in_ready          (free_in_ready)
+    .free_in_ready          (free_in_ready),
+    .cpl_match              (cpl_match),
+    .held_q                 (held_q),
+    .release_any            (release_any),
+    .release_entry          (release_entry)
 );

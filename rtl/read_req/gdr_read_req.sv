@@ -33,9 +33,16 @@ module gdr_read_req
     input  ort_probe_t     retx_rdreq_probe,
     output ort_probe_hit_t rdreq_retx_probe,
 
-    // QP moved to error
+    // QP moved to error. With keep, a flush run follows and takes the held requests.
     input logic             retx_rdreq_kill_valid,
+    input logic             retx_rdreq_kill_keep,
     input logic [QPN_W-1:0] retx_rdreq_kill_qpn,
+
+    // Completion entry of a WQE: the opcode of the request held for it, freed when taken
+    input  logic           retx_rdreq_cpl_valid,
+    input  ort_cpl_t       retx_rdreq_cpl,
+    output logic           rdreq_retx_cpl_hit,
+    output logic     [7:0] rdreq_retx_cpl_opcode,
 
     // Placement of responses and atomic results, done in any order
     output logic                   rdreq_place_req_valid,
@@ -69,6 +76,11 @@ module gdr_read_req
   logic        [           ORT_ENTRIES-1:0]                   killed_q;
   logic        [           ORT_ENTRIES-1:0]                   failed_q;
   logic        [           ORT_ENTRIES-1:0]                   complete_q;
+  logic        [           ORT_ENTRIES-1:0]                   last_q;
+  logic        [           ORT_ENTRIES-1:0]                   held_q;
+  logic        [           ORT_ENTRIES-1:0]                   taken_q;
+  logic        [           ORT_ENTRIES-1:0][    ORT_OP_W-1:0] op_q;
+  logic        [           ORT_ENTRIES-1:0][   WQE_IDX_W-1:0] wqe_q;
   logic        [           ORT_ENTRIES-1:0][             7:0] status_q;
   logic        [           ORT_ENTRIES-1:0][RESP_COUNT_W-1:0] committed_q;
   logic        [           ORT_ENTRIES-1:0][   PENDING_W-1:0] pending_q;
@@ -188,6 +200,14 @@ module gdr_read_req
   logic        [                 ORT_W-1:0]                   retire_entry;
   logic                                                       retire;
   logic                                                       retire_report;
+  logic                                                       retire_hold;
+  logic        [           ORT_ENTRIES-1:0]                   release_candidates;
+  logic                                                       release_any;
+  logic        [                 ORT_W-1:0]                   release_entry;
+  logic                                                       free_retired;
+
+  // Completion lookup
+  logic        [           ORT_ENTRIES-1:0]                   cpl_match;
 
   // Range walk
   logic        [                 ORT_W-1:0]                   walk_entry;
@@ -236,8 +256,9 @@ module gdr_read_req
     end
   end
 
-  assign free_in_valid = init_push || retire;
-  assign free_in_entry = init_push ? init_count_q[ORT_W-1:0] : retire_entry;
+  assign free_in_valid = init_push || release_any || free_retired;
+  assign free_in_entry = init_push ? init_count_q[ORT_W-1:0] : release_any ? release_entry :
+      retire_entry;
 
   gdr_fifo #(
       .T    (logic [ORT_W-1:0]),
@@ -345,12 +366,13 @@ module gdr_read_req
   // ---------------------------------------------------------------------
   // Probe of open requests. A request stays open until it retires or is
   // killed, so the oldest unacknowledged PSN never passes it before its
-  // response is complete and written.
+  // response is complete and written. A held request is no longer open.
   // ---------------------------------------------------------------------
 
   localparam int DIST_W = WINDOW_W + 1;
 
   logic [ORT_ENTRIES-1:0]             probe_open;
+  logic [ORT_ENTRIES-1:0]             probe_held;
   logic [ORT_ENTRIES-1:0][DIST_W-1:0] probe_dist;
   logic [     DIST_W-1:0]             probe_job_dist;
   logic [     DIST_W-1:0]             probe_acked_dist;
@@ -360,7 +382,10 @@ module gdr_read_req
   assign probe_acked_dist = DIST_W'(retx_rdreq_probe.acked - retx_rdreq_probe.base);
 
   for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_probe
-    assign probe_open[e] = valid_q[e] && !killed_q[e] && (qpn_q[e] == retx_rdreq_probe.qpn);
+    assign probe_open[e] = valid_q[e] && !killed_q[e] && !held_q[e] &&
+        (qpn_q[e] == retx_rdreq_probe.qpn);
+    assign probe_held[e] = valid_q[e] && !killed_q[e] && held_q[e] &&
+        (qpn_q[e] == retx_rdreq_probe.qpn);
     assign probe_dist[e] = DIST_W'(psn_q[e] - retx_rdreq_probe.base);
   end
 
@@ -373,7 +398,8 @@ module gdr_read_req
       if (probe_open[e] && (probe_dist[e] == probe_job_dist)) rdreq_retx_probe.job = 1'b1;
       if (probe_open[e] && (probe_dist[e] < probe_acked_dist)) rdreq_retx_probe.below = 1'b1;
     end
-    rdreq_retx_probe.any = |probe_open;
+    rdreq_retx_probe.any  = |probe_open;
+    rdreq_retx_probe.held = |probe_held;
   end
 
   // ---------------------------------------------------------------------
@@ -607,17 +633,27 @@ module gdr_read_req
   // Retirement
   // ---------------------------------------------------------------------
 
-  // Free an entry once its writes are done, never under an open HEAD
+  // Retire an entry once its writes are done, never under an open HEAD
   for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_retire
-    assign retire_candidates[e] = valid_q[e] && (pending_q[e] == '0) &&
+    assign retire_candidates[e] = valid_q[e] && !held_q[e] && (pending_q[e] == '0) &&
         (complete_q[e] || failed_q[e] || killed_q[e]) &&
         !(open_valid_q && open_accepted_q && (open_entry_q == ORT_W'(e)));
+    assign release_candidates[e] = valid_q[e] && held_q[e] && (taken_q[e] || killed_q[e]);
   end
 
+  // The last request of a WQE that completed OK stays held for the WQE's completion entry,
+  // which reads its opcode. Every other retired entry is freed at once.
   assign retire_any = |retire_candidates;
   assign retire_entry = first_entry(retire_candidates);
   assign retire_report = !killed_q[retire_entry];
-  assign retire = retire_any && !init_push && (report_in_ready || !retire_report);
+  assign retire_hold = retire_report && !failed_q[retire_entry] && last_q[retire_entry];
+
+  // Free held entries first, so retirement waits at most one cycle for the free list
+  assign release_any = |release_candidates && !init_push;
+  assign release_entry = first_entry(release_candidates);
+
+  assign retire = retire_any && !init_push && !release_any && (report_in_ready || !retire_report);
+  assign free_retired = retire && !retire_hold;
 
   assign report_in_valid = retire && retire_report;
   assign report_in.qpn = qpn_q[retire_entry];
@@ -655,6 +691,27 @@ module gdr_read_req
   end
 
   // ---------------------------------------------------------------------
+  // Completion lookup by QPN and WQE index
+  // ---------------------------------------------------------------------
+
+  // Compare every held entry at once. Only the last request of a WQE is held, so at most
+  // one entry matches.
+  for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_cpl
+    assign cpl_match[e] = valid_q[e] && held_q[e] && !taken_q[e] &&
+        (qpn_q[e] == retx_rdreq_cpl.qpn) && (wqe_q[e] == retx_rdreq_cpl.wqe_index);
+  end
+
+  always_comb begin
+    logic [ORT_OP_W-1:0] op;
+    op = '0;
+    for (int e = 0; e < ORT_ENTRIES; e++) begin
+      if (cpl_match[e]) op = op | op_q[e];
+    end
+    rdreq_retx_cpl_hit = |cpl_match;
+    rdreq_retx_cpl_opcode = 8'(op);
+  end
+
+  // ---------------------------------------------------------------------
   // Entry state
   // ---------------------------------------------------------------------
 
@@ -666,14 +723,22 @@ module gdr_read_req
     logic done_here;
     logic cancel_here;
     logic kill_here;
+    logic free_here;
+    logic hold_here;
+    logic take_here;
 
-    assign alloc_here  = alloc_take && (alloc_entry == ORT_W'(e));
+    assign alloc_here = alloc_take && (alloc_entry == ORT_W'(e));
     assign retire_here = retire && (retire_entry == ORT_W'(e));
+    assign hold_here = retire_here && retire_hold;
+    assign free_here   = (free_retired && (retire_entry == ORT_W'(e))) ||
+        (release_any && (release_entry == ORT_W'(e)));
+    assign take_here = retx_rdreq_cpl_valid && cpl_match[e];
     assign commit_here = s1_commit && (s1_commit_entry == ORT_W'(e));
-    assign place_here  = s1_place_accept && (s1_entry_q == ORT_W'(e));
-    assign done_here   = place_rdreq_done_valid && (place_rdreq_done_entry == ORT_W'(e));
+    assign place_here = s1_place_accept && (s1_entry_q == ORT_W'(e));
+    assign done_here = place_rdreq_done_valid && (place_rdreq_done_entry == ORT_W'(e));
     assign cancel_here = place_cancel_take && (place_out.entry == ORT_W'(e));
-    assign kill_here   = retx_rdreq_kill_valid && valid_q[e] && (qpn_q[e] == retx_rdreq_kill_qpn);
+    assign kill_here   = retx_rdreq_kill_valid && valid_q[e] && (qpn_q[e] == retx_rdreq_kill_qpn) &&
+        !(retx_rdreq_kill_keep && held_q[e]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -683,12 +748,16 @@ module gdr_read_req
         killed_q[e] <= 1'b0;
         failed_q[e] <= 1'b0;
         complete_q[e] <= 1'b0;
+        held_q[e] <= 1'b0;
+        taken_q[e] <= 1'b0;
         committed_q[e] <= '0;
         pending_q[e] <= '0;
         status_q[e] <= CQS_OK;
       end else begin
-        if (alloc_here || retire_here) valid_q[e] <= alloc_here;
-        if (retire_here) gen_q[e] <= gen_q[e] + 1'b1;
+        if (alloc_here || free_here) valid_q[e] <= alloc_here;
+        if (free_here) gen_q[e] <= gen_q[e] + 1'b1;
+        if (alloc_here || hold_here) held_q[e] <= hold_here;
+        if (alloc_here || take_here) taken_q[e] <= take_here;
 
         if (alloc_here || (s1_have_write && s1_commit_entry == ORT_W'(e))) begin
           fresh_q[e] <= alloc_here;
@@ -717,8 +786,11 @@ module gdr_read_req
 
     always_ff @(posedge clk) begin
       if (alloc_here) begin
-        qpn_q[e] <= sched_rdreq_alloc.qpn;
-        psn_q[e] <= sched_rdreq_alloc.psn;
+        qpn_q[e]  <= sched_rdreq_alloc.qpn;
+        psn_q[e]  <= sched_rdreq_alloc.psn;
+        wqe_q[e]  <= sched_rdreq_alloc.wqe_index;
+        op_q[e]   <= ORT_OP_W'(sched_rdreq_alloc.opcode);
+        last_q[e] <= sched_rdreq_alloc.wqe_last;
       end
     end
   end

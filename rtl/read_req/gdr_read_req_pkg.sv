@@ -39,6 +39,9 @@ package gdr_read_req_pkg;
 
   // Status bits in the aux of PB_RDREQ, above the PSN
   localparam int unsigned RETIRE_STATUS_LSB = 32;
+
+  // WQE opcode bits an entry keeps for its completion (READ 4 to fetch-and-add 6)
+  localparam int unsigned ORT_OP_W = 3;
   /* verilator lint_on UNUSEDPARAM */
 
   typedef enum logic [0:0] {
@@ -63,6 +66,8 @@ package gdr_read_req_pkg;
     logic [RESP_IDX_W-1:0] last_index;  // responses minus one
     logic [REQ_LEN_W-1:0]  len;         // bytes of this request, 8 for an atomic
     logic [MLEN_W-1:0]     start;       // request start within the WQE
+    logic [7:0]            opcode;      // gdr_wqe_op_e of the WQE
+    logic                  wqe_last;    // the WQE's last request
   } ort_alloc_t;
 
   // Local target of an entry, known once the transmit side reads the WQE
@@ -135,7 +140,14 @@ package gdr_read_req_pkg;
     logic                  job;    // the job's PSN is open
     logic                  below;  // an open request lies below acked
     logic                  any;
+    logic                  held;   // a retired request waits for its completion entry
   } ort_probe_hit_t;
+
+  // Completion entry of a WQE, which takes the retired request held for it
+  typedef struct packed {
+    logic [QPN_W-1:0]     qpn;
+    logic [WQE_IDX_W-1:0] wqe_index;
+  } ort_cpl_t;
 
   // Lookup of a request to send again
   typedef struct packed {

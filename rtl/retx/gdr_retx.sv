@@ -58,6 +58,7 @@ module gdr_retx
     input  logic                   retx_rdreq_event_ready,
     output ort_event_t             retx_rdreq_event,
     output logic                   retx_rdreq_kill_valid,
+    output logic                   retx_rdreq_kill_keep,
     output logic       [QPN_W-1:0] retx_rdreq_kill_qpn,
 
     // Open requests of the QP in the execute stage, and requests to send again by range
@@ -82,10 +83,14 @@ module gdr_retx
     input  logic           retx_place_drop_ready,
     output gdr_place_req_t retx_place_drop,
 
-    // Requester completions
-    output logic         retx_cpl_req_valid,
-    input  logic         retx_cpl_req_ready,
-    output gdr_cpl_req_t retx_cpl_req,
+    // Requester completions, which take the retired request held for their WQE
+    output logic               retx_cpl_req_valid,
+    input  logic               retx_cpl_req_ready,
+    output gdr_cpl_req_t       retx_cpl_req,
+    output logic               retx_rdreq_cpl_valid,
+    output ort_cpl_t           retx_rdreq_cpl,
+    input  logic               rdreq_retx_cpl_hit,
+    input  logic         [7:0] rdreq_retx_cpl_opcode,
 
     // Counter pulses
     output logic retx_regs_ack_rx,
@@ -177,6 +182,7 @@ module gdr_retx
       .exec_resp_valid         (exec_resp_valid),
       .exec_resp               (exec_resp),
       .exec_kill_valid         (retx_rdreq_kill_valid),
+      .exec_kill_keep          (retx_rdreq_kill_keep),
       .exec_kill_qpn           (retx_rdreq_kill_qpn),
       .exec_probe              (retx_rdreq_probe),
       .probe_exec_hit          (rdreq_retx_probe),
@@ -469,6 +475,11 @@ module gdr_retx
     if (cpl_push) run_next_index <= run_index + 1'b1;
   end
 
+  // Ask the request table for a READ or atomic held for this WQE, and free it with the entry
+  assign retx_rdreq_cpl_valid = cpl_push;
+  assign retx_rdreq_cpl.qpn = run_head.qpn;
+  assign retx_rdreq_cpl.wqe_index = run_index;
+
   // Status of one entry: OK below ok_end, the cause at ok_end, flushed above
   always_comb begin
     logic [WQE_IDX_W-1:0] done;
@@ -477,12 +488,13 @@ module gdr_retx
     ok_count = run_head.ok_end - run_head.first;
     cpl_in = '0;
     cpl_in.cqn = run_head.cqn;
-    cpl_in.cqe.opcode = CPL_OPCODE_NONE;
     cpl_in.cqe.qpn = 32'(run_head.qpn);
     cpl_in.cqe.wqe_index = run_index;
     if (done < ok_count) cpl_in.cqe.status = CQS_OK;
     else if (done == ok_count) cpl_in.cqe.status = run_head.fail_status;
     else cpl_in.cqe.status = CQS_FLUSHED;
+    cpl_in.cqe.opcode = (rdreq_retx_cpl_hit && (cpl_in.cqe.status == CQS_OK)) ?
+        rdreq_retx_cpl_opcode : CPL_OPCODE_NONE;
   end
 
   gdr_fifo #(

@@ -44,6 +44,7 @@ module gdr_retx_exec
     output logic                   exec_resp_valid,
     output ort_event_t             exec_resp,
     output logic                   exec_kill_valid,
+    output logic                   exec_kill_keep,
     output logic       [QPN_W-1:0] exec_kill_qpn,
 
     // Open READ and atomic requests of this QP, and requests to send again by range
@@ -167,6 +168,7 @@ module gdr_retx_exec
   logic [            7:0]            own_status;
   logic                              pb_error_new;
   logic [            7:0]            pb_error_status;
+  logic                              modify_error;
   logic                              enter_error;
 
   // ---------------------------------------------------------------------
@@ -440,8 +442,9 @@ module gdr_retx_exec
   assign exec_probe.acked = acked_new;
 
   // Kill the open requests of a QP that entered the error state, and of one
-  // that a MODIFY took out of READY, on its next operation here
-  assign rdreq_kill = enter_error || (mine && !live && probe_exec_hit.any);
+  // that a MODIFY took out of READY, on its next operation here. The flush run
+  // of a QP in error takes the held requests itself.
+  assign rdreq_kill = enter_error || (mine && !live && (probe_exec_hit.any || probe_exec_hit.held));
 
   assign rdreq_status = op.aux[RETIRE_STATUS_LSB+:8];
   assign rdreq_fail = is_rdreq && live && (rdreq_status != CQS_OK);
@@ -468,7 +471,10 @@ module gdr_retx_exec
   assign own_status = nak_error ? nak_status : rdreq_fail ? rdreq_status : CQS_RETRY_EXCEEDED;
   assign pb_error_new = is_error && !req.error;
   assign pb_error_status = op.aux[ERR_AUX_SEND_SIDE] ? op.aux[ERR_AUX_STATUS_W-1:0] : CQS_FLUSHED;
-  assign enter_error = own_error || pb_error_new;
+
+  // Enter the error state on the first operation after a MODIFY to ERROR, which flushes
+  assign modify_error = mine && (cfg.state == QPS_ERROR) && !req.error;
+  assign enter_error = own_error || pb_error_new || modify_error;
 
   // ---------------------------------------------------------------------
   // Completion walker: the oldest PSN follows the acknowledged PSN by up to WALK_PSNS PSNs
@@ -662,7 +668,8 @@ module gdr_retx_exec
     post_d.carry.next_psn = req.next_psn;
     post_d.carry.sq_send = req.sq_send;
     post_d.carry.run_end = enter_error ? req.sq_producer : req.oldest_wqe + 1'b1;
-    post_d.carry.fail_status = own_error ? own_status : pb_error_status;
+    post_d.carry.fail_status = own_error ? own_status : pb_error_new ? pb_error_status :
+        CQS_FLUSHED;
     post_d.carry.mtu_shift = mtu_shift_of(cfg.mtu);
     post_d.carry.qpn = op.qpn;
     post_d.carry.slot = ctx_exec_b.slot;
@@ -701,6 +708,7 @@ module gdr_retx_exec
       exec_err_valid <= 1'b0;
       exec_resp_valid <= 1'b0;
       exec_kill_valid <= 1'b0;
+      exec_kill_keep <= 1'b0;
       exec_lookup_valid <= 1'b0;
       exec_drop_valid <= 1'b0;
       exec_stat_ack_rx <= 1'b0;
@@ -719,6 +727,7 @@ module gdr_retx_exec
       exec_err_valid <= own_error;
       exec_resp_valid <= rx_resp;
       exec_kill_valid <= rdreq_kill;
+      exec_kill_keep <= rdreq_kill && (enter_error || req.error);
       exec_lookup_valid <= job_lookup || timeout_lookup;
       exec_drop_valid <= rx_drop;
       exec_stat_ack_rx <= ack_ok && (ack.syndrome == SYN_ACK);

@@ -71,6 +71,8 @@ module gdr_sched_rd_req
     rd_alloc.last_index = (request_len == '0) ? '0 : RESP_IDX_W'((request_len - 1'b1) >> mtu_shift);
     rd_alloc.len = REQ_LEN_W'(request_len);
     rd_alloc.start = rd_atomic ? '0 : req.wqe_offset;
+    rd_alloc.opcode = 8'(wqe_op);
+    rd_alloc.wqe_last = rd_last;
   end
 
   always_comb begin

@@ -399,7 +399,12 @@ module gdr_engine
   logic retx_rdreq_event_ready;
   gdr_read_req_pkg::ort_event_t retx_rdreq_event;
   logic retx_rdreq_kill_valid;
+  logic retx_rdreq_kill_keep;
   logic [QPN_W-1:0] retx_rdreq_kill_qpn;
+  logic retx_rdreq_cpl_valid;
+  gdr_read_req_pkg::ort_cpl_t retx_rdreq_cpl;
+  logic rdreq_retx_cpl_hit;
+  logic [7:0] rdreq_retx_cpl_opcode;
   logic rdreq_place_req_valid;
   logic rdreq_place_req_ready;
   gdr_read_req_pkg::ort_place_t rdreq_place_req;
@@ -1350,6 +1355,7 @@ module gdr_engine
       .retx_rdreq_event_ready    (retx_rdreq_event_ready),
       .retx_rdreq_event          (retx_rdreq_event),
       .retx_rdreq_kill_valid     (retx_rdreq_kill_valid),
+      .retx_rdreq_kill_keep      (retx_rdreq_kill_keep),
       .retx_rdreq_kill_qpn       (retx_rdreq_kill_qpn),
       .retx_rdreq_probe          (retx_rdreq_probe),
       .rdreq_retx_probe          (rdreq_retx_probe),
@@ -1371,6 +1377,10 @@ module gdr_engine
       .retx_cpl_req_valid        (retx_cpl_req_valid),
       .retx_cpl_req_ready        (retx_cpl_req_ready),
       .retx_cpl_req              (retx_cpl_req),
+      .retx_rdreq_cpl_valid      (retx_rdreq_cpl_valid),
+      .retx_rdreq_cpl            (retx_rdreq_cpl),
+      .rdreq_retx_cpl_hit        (rdreq_retx_cpl_hit),
+      .rdreq_retx_cpl_opcode     (rdreq_retx_cpl_opcode),
       .retx_timer_insert_valid   (retx_timer_insert_valid),
       .retx_timer_insert_ready   (retx_timer_insert_ready),
       .retx_timer_insert_handle  (retx_timer_insert_handle),
@@ -1410,7 +1420,12 @@ module gdr_engine
       .retx_rdreq_probe        (retx_rdreq_probe),
       .rdreq_retx_probe        (rdreq_retx_probe),
       .retx_rdreq_kill_valid   (retx_rdreq_kill_valid),
+      .retx_rdreq_kill_keep    (retx_rdreq_kill_keep),
       .retx_rdreq_kill_qpn     (retx_rdreq_kill_qpn),
+      .retx_rdreq_cpl_valid    (retx_rdreq_cpl_valid),
+      .retx_rdreq_cpl          (retx_rdreq_cpl),
+      .rdreq_retx_cpl_hit      (rdreq_retx_cpl_hit),
+      .rdreq_retx_cpl_opcode   (rdreq_retx_cpl_opcode),
       .rdreq_place_req_valid   (rdreq_place_req_valid),
       .rdreq_place_req_ready   (rdreq_place_req_ready),
       .rdreq_place_req         (rdreq_place_req),

@@ -6,7 +6,7 @@ module tb_read_req;
 
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int RANDOM_STEPS = 6000;
-  localparam int QPS = 6;
+  localparam int QPS = 8;
 
   logic   clk;
   longint cycle;
@@ -34,7 +34,12 @@ module tb_read_req;
   logic                        lookup_ready;
   ort_lookup_t                 lookup;
   logic                        kill_valid;
+  logic                        kill_keep;
   logic           [ QPN_W-1:0] kill_qpn;
+  logic                        cpl_valid;
+  ort_cpl_t                    cpl;
+  logic                        cpl_hit;
+  logic           [       7:0] cpl_opcode;
   ort_probe_t                  probe;
   ort_probe_hit_t              probe_hit;
   logic                        place_valid;
@@ -71,7 +76,12 @@ module tb_read_req;
       .retx_rdreq_probe        (probe),
       .rdreq_retx_probe        (probe_hit),
       .retx_rdreq_kill_valid   (kill_valid),
+      .retx_rdreq_kill_keep    (kill_keep),
       .retx_rdreq_kill_qpn     (kill_qpn),
+      .retx_rdreq_cpl_valid    (cpl_valid),
+      .retx_rdreq_cpl          (cpl),
+      .rdreq_retx_cpl_hit      (cpl_hit),
+      .rdreq_retx_cpl_opcode   (cpl_opcode),
       .rdreq_place_req_valid   (place_valid),
       .rdreq_place_req_ready   (place_ready),
       .rdreq_place_req         (place),
@@ -134,6 +144,10 @@ module tb_read_req;
     bit         settled;
     bit         reported;
     longint     alloc_cycle;
+    int         opcode;
+    bit         wqe_last;
+    bit         held;
+    bit         released;
   } request_t;
 
   typedef struct {
@@ -161,6 +175,11 @@ module tb_read_req;
   longint         quiet_until;
   longint         last_accept;
 
+  // WQE opcode and last-request flag of the next allocation
+  int             alloc_opcode;
+  bit             alloc_last;
+  int             alloc_wqe;
+
   // Open HEAD in the model
   bit             open_valid;
   bit             open_accepted;
@@ -187,6 +206,13 @@ module tb_read_req;
     if (r.settled || r.pending != 0 || !(r.complete || r.failed || r.killed)) return;
     requests[rid].settled = 1;
     if (!r.killed) expect_reports.push_back('{rid: rid, optional: 0});
+
+    // The last request of a WQE that completed OK waits for the WQE's completion entry
+    if (!r.killed && !r.failed && r.wqe_last) requests[rid].held = 1;
+  endfunction
+
+  function automatic bit held_now(int rid);
+    return requests[rid].held && !requests[rid].released;
   endfunction
 
   // Expect the missing runs of a request, in offset order
@@ -335,9 +361,12 @@ module tb_read_req;
     end
   endfunction
 
-  function automatic void model_kill(int qpn);
+  function automatic void model_kill(int qpn, bit keep);
     foreach (requests[rid]) begin
-      if (requests[rid].qpn == qpn && !requests[rid].killed) begin
+      // A held request stays for the flush run when kept, and is freed otherwise
+      if (requests[rid].qpn == qpn && held_now(rid)) begin
+        if (!keep) requests[rid].released = 1;
+      end else if (requests[rid].qpn == qpn && !requests[rid].killed) begin
         // A request already settled may have retired and reported before the kill
         foreach (expect_reports[i]) begin
           if (expect_reports[i].rid == rid) expect_reports[i].optional = 1;
@@ -579,6 +608,7 @@ module tb_read_req;
         end
         must.any |= sure;
         may.any |= maybe;
+        may.held |= held_now(i);
       end
       if (span < 256) begin
         probe_checks++;
@@ -612,8 +642,8 @@ module tb_read_req;
       return;
     end
     tag = ort_tag_t'(offer_tag);
-    check(holder[tag.entry] < 0 || requests[holder[tag.entry]].settled, $sformatf(
-          "entry %0d offered while held", tag.entry));
+    check(holder[tag.entry] < 0 || (requests[holder[tag.entry]].settled &&
+          !held_now(holder[tag.entry])), $sformatf("entry %0d offered while held", tag.entry));
     if (last_gen[tag.entry] >= 0) begin
       check(
           int'(tag.gen) == ((last_gen[tag.entry] + 1) % 256), $sformatf(
@@ -632,10 +662,12 @@ module tb_read_req;
     r.vaddr = {$urandom, $urandom} & 64'h0000_7fff_ffff_fff8;
     r.lkey = $urandom;
     r.pd = $urandom_range(0, 65535);
-    r.wqe = $urandom_range(0, 65535);
+    r.wqe = (alloc_wqe >= 0) ? alloc_wqe : $urandom_range(0, 65535);
     r.entry = tag.entry;
     r.gen = tag.gen;
     r.alloc_cycle = cycle;
+    r.opcode = alloc_opcode;
+    r.wqe_last = alloc_last;
     requests.push_back(r);
     rid = requests.size() - 1;
     holder[tag.entry] = rid;
@@ -649,6 +681,8 @@ module tb_read_req;
     alloc.last_index = RESP_IDX_W'(r.last);
     alloc.len = REQ_LEN_W'(r.len);
     alloc.start = MLEN_W'(r.start);
+    alloc.opcode = 8'(r.opcode);
+    alloc.wqe_last = r.wqe_last;
     @(negedge clk);
     alloc_valid = 1'b0;
     target_valid = 1'b1;
@@ -728,17 +762,49 @@ module tb_read_req;
     lookup_valid = 1'b0;
   endtask
 
-  task automatic kill(int qpn);
+  task automatic kill(int qpn, bit keep = 0);
     @(negedge clk);
     while (cycle <= last_accept + 3) @(negedge clk);
     kill_valid = 1'b1;
+    kill_keep = keep;
     kill_qpn = QPN_W'(qpn);
     last_kill_cycle = cycle;
     qp_dead[qpn] = 1;
-    model_kill(qpn);
+    model_kill(qpn, keep);
     quiet_until = cycle + 3;
     @(negedge clk);
     kill_valid = 1'b0;
+    kill_keep  = 1'b0;
+  endtask
+
+  // Ask for the request held for a WQE, and take it when asked to
+  task automatic completion(int qpn, int wqe, bit take, output bit hit, output int opcode);
+    @(negedge clk);
+    cpl.qpn = QPN_W'(qpn);
+    cpl.wqe_index = WQE_IDX_W'(wqe);
+    cpl_valid = take;
+    #1;
+    hit = cpl_hit;
+    opcode = int'(cpl_opcode);
+    if (take) begin
+      foreach (requests[rid]) begin
+        if (requests[rid].qpn == qpn && requests[rid].wqe == wqe && held_now(rid)) begin
+          requests[rid].released = 1;
+        end
+      end
+    end
+    @(negedge clk);
+    cpl_valid = 1'b0;
+  endtask
+
+  // Expect the held request of a WQE, or none, with the opcode it was allocated with
+  task automatic expect_completion(int rid, bit want, bit take, string what);
+    bit hit;
+    int opcode;
+    completion(requests[rid].qpn, requests[rid].wqe, take, hit, opcode);
+    check(hit == want && (!want || opcode == requests[rid].opcode), $sformatf(
+          "%s: completion of QPN %0d WQE %0d found %0d opcode %0d, expected %0d opcode %0d",
+          what, requests[rid].qpn, requests[rid].wqe, hit, opcode, want, requests[rid].opcode));
   endtask
 
   task automatic drain();
@@ -755,7 +821,9 @@ module tb_read_req;
   function automatic int held_in_model();
     int held;
     held = 0;
-    foreach (holder[e]) if (holder[e] >= 0 && !requests[holder[e]].settled) held++;
+    foreach (holder[e]) begin
+      if (holder[e] >= 0 && (!requests[holder[e]].settled || held_now(holder[e]))) held++;
+    end
     return held;
   endfunction
 
@@ -888,6 +956,65 @@ module tb_read_req;
     check_settled("table full");
   endtask
 
+  // The last request of a WQE stays held until the WQE's completion entry takes it, and
+  // answers with the WQE's opcode
+  task automatic phase_completion_hold();
+    int read_rid;
+    int other_rid;
+    int split_rid;
+    int atomic_rid;
+    int swap_rid;
+    bit hit;
+    int opcode;
+
+    // A READ in two requests: the first is freed at once, the last is held
+    alloc_opcode = WQE_READ;
+    alloc_last = 0;
+    alloc_wqe = 77;
+    new_request(0, 0, 10, 2048, split_rid);
+    alloc_last = 1;
+    alloc_wqe = 78;
+    new_request(0, 0, 10, 3000, read_rid);
+    alloc_wqe = -1;
+    for (int i = 0; i <= requests[split_rid].last; i++) respond_plain(split_rid, i, 1);
+    for (int i = 0; i <= requests[read_rid].last; i++) respond_plain(read_rid, i, 1);
+    check_settled("READ held for its completion");
+    expect_completion(split_rid, 0, 0, "first request of a split READ");
+    completion(0, 78, 0, hit, opcode);
+    check(hit && opcode == WQE_READ, "held READ found by QPN and WQE index");
+    completion(1, 78, 0, hit, opcode);
+    check(!hit, "no completion found on another QP");
+    completion(0, 79, 0, hit, opcode);
+    check(!hit, "no completion found for another WQE");
+    expect_completion(read_rid, 1, 1, "held READ taken");
+    check_settled("READ freed by its completion");
+    expect_completion(read_rid, 0, 0, "taken READ");
+
+    // A fetch-and-add kept through the kill of a QP whose flush run follows
+    alloc_opcode = WQE_FETCH_ADD;
+    new_request(6, 1, 12, 8, atomic_rid);
+    respond_plain(atomic_rid, 0, 1);
+    alloc_opcode = WQE_READ;
+    new_request(6, 0, 10, 1024, other_rid);
+    check_settled("fetch-and-add held");
+    kill(6, 1);
+    check_settled("kill that keeps the held request");
+    expect_completion(atomic_rid, 1, 1, "fetch-and-add taken by the flush");
+    check_settled("fetch-and-add freed by the flush");
+
+    // A compare-and-swap freed by a kill without a flush run
+    alloc_opcode = WQE_CMP_SWAP;
+    new_request(7, 1, 12, 8, swap_rid);
+    respond_plain(swap_rid, 0, 1);
+    check_settled("compare-and-swap held");
+    kill(7, 0);
+    check_settled("kill that frees the held request");
+    expect_completion(swap_rid, 0, 0, "compare-and-swap after the kill");
+    alloc_opcode = 0;
+    alloc_last = 0;
+    alloc_wqe = -1;
+  endtask
+
   task automatic phase_random();
     int live[$];
     allow_errors = 1;
@@ -948,7 +1075,13 @@ module tb_read_req;
     lookup_valid = 1'b0;
     lookup = '0;
     kill_valid = 1'b0;
+    kill_keep = 1'b0;
     kill_qpn = '0;
+    cpl_valid = 1'b0;
+    cpl = '0;
+    alloc_opcode = 0;
+    alloc_last = 0;
+    alloc_wqe = -1;
     allow_errors = 0;
     quiet_until = 0;
     last_accept = 0;
@@ -972,6 +1105,7 @@ module tb_read_req;
     phase_reorder_duplicates();
     phase_gap_and_lookup();
     phase_stale_tags();
+    phase_completion_hold();
     phase_kill_in_flight();
     phase_exhaust();
     phase_random();

@@ -72,7 +72,12 @@ module tb_retx;
   logic                        rdreq_op_ready = 1'b1;
   gdr_pb_op_t                  rdreq_op;
   logic                        kill_valid;
+  logic                        kill_keep;
   logic           [ QPN_W-1:0] kill_qpn;
+  logic                        rd_cpl_valid;
+  ort_cpl_t                    rd_cpl;
+  logic                        rd_cpl_hit = 1'b0;
+  logic           [       7:0] rd_cpl_opcode = '0;
   logic                        cpl_valid;
   logic                        cpl_ready;
   gdr_cpl_req_t                cpl;
@@ -119,6 +124,7 @@ module tb_retx;
       .retx_rdreq_event_ready    (1'b1),
       .retx_rdreq_event          (resp),
       .retx_rdreq_kill_valid     (kill_valid),
+      .retx_rdreq_kill_keep      (kill_keep),
       .retx_rdreq_kill_qpn       (kill_qpn),
       .retx_rdreq_probe          (probe),
       .rdreq_retx_probe          (probe_hit),
@@ -140,6 +146,10 @@ module tb_retx;
       .retx_cpl_req_valid        (cpl_valid),
       .retx_cpl_req_ready        (cpl_ready),
       .retx_cpl_req              (cpl),
+      .retx_rdreq_cpl_valid      (rd_cpl_valid),
+      .retx_rdreq_cpl            (rd_cpl),
+      .rdreq_retx_cpl_hit        (rd_cpl_hit),
+      .rdreq_retx_cpl_opcode     (rd_cpl_opcode),
       .retx_regs_ack_rx          (stats[0]),
       .retx_regs_nak_rx          (stats[1]),
       .retx_regs_cnp_rx          (stats[2]),
@@ -235,6 +245,16 @@ module tb_retx;
   bit     model_open [longint];
   longint lookup_seqs[$];
 
+  // Retired requests the table holds for their WQE's completion entry, by WQE index
+  int     model_held [int];
+
+  // Answer the completion run's question for the entry it is about to write
+  always @(negedge clk) begin
+    rd_cpl_hit <= (rd_cpl.qpn == QPN_W'(QPN)) && model_held.exists(int'(rd_cpl.wqe_index));
+    rd_cpl_opcode <= model_held.exists(int'(rd_cpl.wqe_index)) ?
+        8'(model_held[int'(rd_cpl.wqe_index)]) : 8'h00;
+  end
+
   function automatic ort_probe_hit_t probe_answer(ort_probe_t p);
     ort_probe_hit_t hit;
     hit = '0;
@@ -247,6 +267,7 @@ module tb_retx;
       if (s == seq_of(p.job)) hit.job = 1'b1;
       if (s >= base_seq && s < seq_of(p.acked)) hit.below = 1'b1;
     end
+    hit.held = (model_held.size() != 0);
     return hit;
   endfunction
 
@@ -570,15 +591,36 @@ module tb_retx;
   int flush_ok_end;
   logic [7:0] flush_status;
 
+  // Entries taken from the table, by WQE index, with the opcode an OK entry must carry
+  int taken_opcode[int];
+
   always @(posedge clk) begin
+    if (rst_n && rd_cpl_valid) begin
+      check(!taken_opcode.exists(int'(rd_cpl.wqe_index)), $sformatf(
+            "WQE %0d asks the table twice", rd_cpl.wqe_index));
+      if (model_held.exists(int'(rd_cpl.wqe_index))) begin
+        taken_opcode[int'(rd_cpl.wqe_index)] = model_held[int'(rd_cpl.wqe_index)];
+        model_held.delete(int'(rd_cpl.wqe_index));
+      end else begin
+        taken_opcode[int'(rd_cpl.wqe_index)] = 8'hFF;
+      end
+    end
     if (rst_n && cpl_valid && cpl_ready) begin
       int i;
+      logic [7:0] want_opcode;
+      want_opcode = 8'hFF;
+      if (taken_opcode.exists(expect_cpl) && cpl.cqe.status == CQS_OK) begin
+        want_opcode = 8'(taken_opcode[expect_cpl]);
+      end
+      taken_opcode.delete(expect_cpl);
       check(cpl.cqe.wqe_index == WQE_IDX_W'(expect_cpl), $sformatf(
             "completion of WQE %0d, expected %0d", cpl.cqe.wqe_index, expect_cpl));
       check(
-          cpl.cqn == CQN_W'(CQN) && cpl.cqe.qpn == 32'(QPN) && !cpl.cqe.recv &&
-            !cpl.fenced && (cpl.cqe.opcode == 8'hFF),
+          cpl.cqn == CQN_W'(CQN) && cpl.cqe.qpn == 32'(QPN) && !cpl.cqe.recv && !cpl.fenced,
           "completion fields");
+      check(cpl.cqe.opcode == want_opcode, $sformatf(
+            "completion of WQE %0d status %0d opcode %h, expected %h", expect_cpl,
+            cpl.cqe.status, cpl.cqe.opcode, want_opcode));
       i = -1;
       foreach (msgs[k]) if (msgs[k].wqe == expect_cpl) i = k;
       if (!flush_expected) begin
@@ -670,6 +712,8 @@ module tb_retx;
     pending.delete();
     job_seqs.delete();
     model_open.delete();
+    model_held.delete();
+    taken_opcode.delete();
     lookup_seqs.delete();
     retx_kept.delete();
     psn_base = start;
@@ -1543,13 +1587,95 @@ module tb_retx;
   endtask
 
   int kills = 0;
+  int kept_kills = 0;
 
   always @(posedge clk) begin
     if (rst_n && kill_valid) begin
       kills++;
+      if (kill_keep) kept_kills++;
       check(kill_qpn == QPN_W'(QPN), "kill of the bench QP");
     end
   end
+
+  // WRITE 0, READ 1, fetch-and-add 2, WRITE 3, compare-and-swap 4: the table holds the
+  // retired READ and atomics for their completion entries, which carry the WQE opcodes
+  task automatic retx_read_completion_opcode();
+    int failed_before;
+    failed_before = failed;
+    $display("tb_retx: retx_read_completion_opcode");
+    fresh_qp(24'h30_0000);
+    post_message(2);
+    post_message(3);
+    post_message(1);
+    post_message(1);
+    post_message(1);
+    for (int i = 0; i < 8; i++) send_packet();
+    model_open[2] = 1'b1;
+    model_open[5] = 1'b1;
+    model_open[7] = 1'b1;
+    send_ack(SYN_ACK, 2);
+    for (int s = 2; s < 6; s++) exec_op(PB_RX, '0, response_event(s, s == 5));
+    model_acked = 6;
+    model_held[1] = WQE_READ;
+    retire_request(2, CQS_OK);
+    model_held[2] = WQE_FETCH_ADD;
+    retire_request(5, CQS_OK);
+    send_ack(SYN_ACK, 7);
+    exec_op(PB_RX, '0, response_event(7, 1'b1));
+    model_acked = 8;
+    model_held[4] = WQE_CMP_SWAP;
+    retire_request(7, CQS_OK);
+    run_turns(40);
+    repeat (40) @(negedge clk);
+    check(expect_cpl == 5, $sformatf("every WQE complete, %0d", expect_cpl));
+    check(model_held.size() == 0, $sformatf(
+          "%0d held requests never taken by their completion", model_held.size()));
+    report_case("retx_read_completion_opcode", failed_before);
+  endtask
+
+  // A MODIFY to ERROR: the QP's next operation enters the error state, kills the open
+  // requests, keeps the held ones for the flush run, and flushes every WQE up to the
+  // producer. A held READ that completed OK keeps its opcode.
+  task automatic retx_modify_error_flushes();
+    int failed_before;
+    int kills_before;
+    int kept_before;
+    failed_before = failed;
+    $display("tb_retx: retx_modify_error_flushes");
+    fresh_qp(24'h20_0000);
+    post_message(1);
+    post_message(2);
+    post_message(1);
+    post_message(2);
+    for (int i = 0; i < 6; i++) send_packet();
+    model_open[0] = 1'b1;
+    model_open[3] = 1'b1;
+
+    // The READ of WQE 0 retires, and its report reaches the QP only after the MODIFY
+    exec_op(PB_RX, '0, response_event(0, 1'b0));
+    model_acked = 1;
+    send_ack(SYN_ACK, 3);
+    check(req.oldest_psn == psn_of(0), "oldest PSN held at the open READ");
+    model_open.delete(0);
+    model_held[0] = WQE_READ;
+    kills_before = kills;
+    kept_before = kept_kills;
+    cfg.state = QPS_ERROR;
+    flush_expected = 1'b1;
+    flush_ok_end = 2;
+    flush_status = CQS_FLUSHED;
+    model_error = 1'b1;
+    timer_expiry();
+    repeat (200) @(negedge clk);
+    check(req.error, "MODIFY to ERROR enters the error state");
+    check(kills == kills_before + 1 && kept_kills == kept_before + 1,
+          "open requests killed, held ones kept for the flush run");
+    check(expect_cpl == SQ_PRODUCER, $sformatf("flushed up to the producer, %0d", expect_cpl));
+    check(model_held.size() == 0, "held READ taken by the flush run");
+    model_open.delete();
+    cfg.state = QPS_READY;
+    report_case("retx_modify_error_flushes", failed_before);
+  endtask
 
   // A MODIFY takes a QP with an open READ out of READY: its next operation
   // kills the table's entries, and an operation without open requests does not
@@ -1715,6 +1841,8 @@ module tb_retx;
     retx_lost_ack_after_read_responses();
     retx_read_request_lost();
     retx_modify_kills_open_requests();
+    retx_read_completion_opcode();
+    retx_modify_error_flushes();
 
     repeat (60) @(negedge clk);
     check(cells_owed.size() == 0, $sformatf(
