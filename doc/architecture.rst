@@ -938,9 +938,12 @@ Each entry is split by how it is read.
      - ``gdr_ram_1r1w``, 64 x 256 bits
      - By the response pipeline
    * - QPN, PSN, generation, committed responses, writes outstanding,
-       flags (fresh, complete, failed, killed)
+       flags (fresh, complete, failed, killed, held, taken)
      - Flops
      - Every stage
+   * - WQE index, WQE opcode bits 2:0, last request of its WQE
+     - Flops
+     - When the scheduler takes the entry
 
 QPN and PSN sit in flops so that a lookup by QPN and PSN, and the kill of a
 QP that enters the error state, compare all 64 entries in one cycle. The
@@ -1001,6 +1004,22 @@ and its generation advances. An entry under the open HEAD never retires.
 So an entry is freed only after its last AXI write response, also when its
 QP is in error.
 
+The last request of a WQE that retires OK is held instead of freed, because
+its WQE's completion entry needs the opcode. A held entry is no longer open
+in the probe, so the walker passes it. The completion run asks the table with
+the QPN and WQE index of each entry it writes, and the table compares every
+held entry at once. The held entry answers with its opcode, is marked taken
+when the entry is written, and is freed in a later cycle. A held entry is
+also freed when its QP is killed, except when the kill comes with a flush
+run (the QP entered the error state), which takes it like any other run. The
+free list takes one entry a cycle, and a held entry goes first, so
+retirement waits a cycle when both are ready.
+
+A held entry keeps its table entry until the walker reaches the end of its
+WQE. With an earlier request of the QP still open, the held entries behind
+it wait too, and fewer entries are left for the other QPs until the open
+request completes or times out.
+
 Missing ranges
 --------------
 
@@ -1058,9 +1077,12 @@ and the new ``acked_psn``, and the table compares all 64 entries at once.
      - An open request lies between ``oldest_psn`` and the new ``acked_psn``
    * - ``any``
      - The QP has an open request
+   * - ``held``
+     - The QP has a request held for its completion entry
 
 The completion walker stops at an open request, so ``oldest_psn`` is the
-earlier of the cumulative ACK and the oldest open READ or atomic. A blocked
+earlier of the cumulative ACK and the oldest open READ or atomic. A held
+request (`Retirement`_) is not open and does not stop it. A blocked
 walker does not keep ``retx_active`` set. The retiring entry's report enters
 pipeline B as ``PB_RDREQ`` (aux bits 23:0 the PSN, bits 39:32 the status),
 which walks the QP on and completes the WQEs behind the request in order.
@@ -1092,19 +1114,25 @@ first open request complete OK.
 
 ``gdr_retx`` kills the QP's entries when the QP enters the error state, and
 on the next operation of a QP that a MODIFY took out of READY while it still
-has open requests. A QP with a READ in flight has its timer armed, so that
-operation comes at the latest with the timer's expiry.
+has open or held requests. A QP with a READ in flight has its timer armed,
+so that operation comes at the latest with the timer's expiry. A kill that
+comes with the flush run of a QP in error (``retx_rdreq_kill_keep``) leaves
+the held entries to the run.
+
+A MODIFY to ERROR puts the QP in the error state on its next operation in
+pipeline B, which sets ``error`` in REQ and starts the flush run with status
+FLUSHED for the oldest incomplete WQE. Responses still arriving are
+dropped, placement writes on AXI complete and their data is discarded, and
+each entry is freed after its last write response.
 
 Connection in this version
 --------------------------
 
 The table is wired to ``gdr_retx``, ``gdr_placement`` and the scheduler,
-which takes an entry for every request and sends the table's missing ranges
-(`READ and atomic requests`_). One step is planned and not built:
-
-* The completion run writes the WQE opcode into the entry of a READ or
-  atomic that completes OK. The run does not read WQE opcodes today, so it
-  needs them from the scheduler or the table's report.
+which takes an entry for every request, with the WQE's opcode and whether
+it is the WQE's last request, and sends the table's missing ranges
+(`READ and atomic requests`_). The completion run writes the opcode of the
+held request into an OK entry, and 0xFF into every other entry.
 
 
 Memory protection, DMA and completions

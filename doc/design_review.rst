@@ -422,8 +422,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        restarts the deadline or clears ``retry_count``, and with a short
        ``timeout_ticks`` the QP reaches its retry limit with nothing lost.
      - medium
-     - Open. Proposed: a response that fills a new offset of the oldest
-       incomplete READ restarts the deadline and clears ``retry_count``.
+     - Every response of the QP restarts the deadline, and a whole response
+       with good CRC and MAC of the request at ``oldest_psn`` also clears
+       ``retry_count``.
      - Not covered.
    * - DR-28
      - A done record's response is lost. A stale packet of the QP, dropped

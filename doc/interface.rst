@@ -2323,7 +2323,11 @@ the tick count reaches the deadline:
   incomplete atomic is sent again.
 
 Every timeout is counted in TIMEOUTS. Any forward move of the oldest
-unacknowledged PSN clears ``retry_count``. A timeout and the ACK that fills
+unacknowledged PSN clears ``retry_count``. While the oldest unacknowledged
+PSN is an incomplete READ or atomic, every response of the QP also sets the
+deadline again, and a whole response of that request with a good CRC and
+MAC clears ``retry_count``, so a long READ whose data still arrives never
+reaches its retry limit. A timeout and the ACK that fills
 the hole can meet in one cycle. The two are handled one after the other in
 the QP's pipeline, in either order, and in both orders no acknowledged
 packet is sent again.
@@ -2427,6 +2431,12 @@ line. Each transition is counted in QP_ERRORS. A QP in error:
   been given. A send WQE whose packets were all acknowledged gets OK, the
   oldest incomplete send WQE gets the cause's status, and every later entry
   gets FLUSHED. WQEs posted later are flushed the same way.
+
+The requester side of a QP that a MODIFY moved to ERROR enters the error
+state on the QP's next received packet, retransmission turn or timer expiry.
+A QP with packets or READ requests outstanding has its timer armed, so this
+happens at the latest when the timer expires. Its flush then writes the
+entries as above, with status FLUSHED for the oldest incomplete WQE.
 
 A context fill or write-back, a completion entry write or an MSI write that
 gets an error response sets STATUS.DMA_ERROR and belongs to no QP.
@@ -3321,13 +3331,6 @@ specification from a test of this version.
        held entries at once. They are freed when the next request packet of
        the QP reaches the sequence tracker, or when the QP enters the error
        state for another cause.
-   * - READ and atomic requester (outstanding-request table)
-     - Every READ and atomic request takes an entry, but the table's
-       placement requests reach placement as drops, so no response is
-       written and no READ or atomic completes. A response that names no
-       outstanding request is dropped, and one for a QP that is READY and
-       not in error is counted once in RX_STALE. One that also fails its
-       CRC or MAC check may or may not be counted there.
    * - Message-end records for WRITE with immediate
      - A packet ahead of ``epsn`` that ends a WRITE with immediate is
        refused as in step 8 of the request checks (selective NAK,
@@ -3354,6 +3357,13 @@ Known issues
        the commands never reach the sequence tracker. The bitmap comes back
        when a request or an error event of the QP finds it in error, so
        let the QP drain in error before you destroy it.
+   * - Requests of a destroyed QP
+     - A READ or atomic request keeps its entry in the requester's
+       outstanding-request table until its WQE's completion entry is
+       written, or until an operation of the QP finds it in RESET or in
+       error. A QP destroyed before then leaves its entries taken for good.
+       Let the QP drain, or move it to RESET or ERROR and let it take a
+       packet or a timer expiry, before you destroy it.
    * - Receive WQEs of a destroyed or rewritten QP
      - The receive WQEs a QP has fetched keep their buffer entries until a
        SEND completes them, or until an operation of the QP finds it in

@@ -646,14 +646,40 @@ model that keeps its own marks and pool count.
        kills the table's entries of the QP, and an operation without open
        requests kills nothing
      - Passes
+   * - ``retx_read_completion_opcode``
+     - WRITE, READ, fetch-and-add, WRITE and compare-and-swap WQEs complete
+       in order. A bench model of the table holds the three retired
+       requests, and each OK entry carries the opcode the bench gave its
+       request (0x04, 0x06, 0x05), the WRITEs 0xFF. Every held request is
+       taken once
+     - Passes
+   * - ``retx_read_progress_clears_retry``
+     - A READ at the oldest PSN times out once. A whole response of a later
+       READ leaves ``retry_count`` at 1, and one of the oldest READ clears
+       it and moves the deadline, while ``oldest_psn`` stays at the READ
+     - Passes
+   * - ``retx_modify_error_flushes``
+     - A MODIFY to ERROR while a READ waits open and a retired READ is held.
+       The next operation sets ``error``, kills the open request with the
+       held one kept, and flushes up to the producer: the WQEs before the
+       open READ OK (the held READ with 0x04), the open READ's WQE and the
+       rest FLUSHED
+     - Passes
 
 The request table testbench (``dv/unit/read_req``) drives ``gdr_read_req``
-with random READ and atomic requests on six QPs, responses in any order,
+with random READ and atomic requests on eight QPs, responses in any order,
 duplicates, stale generations, bad CRCs, lookups, kills and placement
 errors, and checks its placement requests, reports and re-requested ranges
 against a reference model. Every cycle it also probes a random QP and
-checks the probe answer against the model's open requests. A placement of
-a killed request may leave as a drop, and then no done is expected for it.
+checks the probe answer against the model's open and held requests. A
+placement of a killed request may leave as a drop, and then no done is
+expected for it. Its phase "completion hold" allocates the last request of
+a READ, a fetch-and-add and a compare-and-swap with their WQE opcodes and
+checks that each stays held after its OK report, that the completion
+lookup finds it only by its own QPN and WQE index with that opcode, that
+the first request of a split READ is freed at once, and that a held
+request is freed by its completion, kept by a kill that comes with a flush
+run and freed by one that does not.
 
 The placement testbench (``dv/unit/placement``) sends ``gdr_placement`` 600
 requests of the table: READ responses of 1 byte to 4 KB at any cell offset

@@ -124,6 +124,7 @@ module gdr_retx_exec
   logic             ack_ok;
   logic             ack_move;
   logic             resp_move;
+  logic             resp_progress;
   logic [PSN_W-1:0] acked_new;
   logic             round_active;
   logic             go_back_now;
@@ -157,6 +158,11 @@ module gdr_retx_exec
   assign resp_move = rx_resp && live && (op.rx.kind != RXE_HEAD) && op.rx.crc_ok &&
       op.rx.mac_ok && !req.bitmap_valid && ack_forward && !ack_beyond;
   assign ack_move = (ack_ok && ack_forward) || resp_move;
+
+  // A whole response of the request at the oldest PSN is progress, while the walker waits
+  // at its READ, so it also clears the retry count
+  assign resp_progress = rx_resp && live && (op.rx.kind != RXE_HEAD) && op.rx.crc_ok &&
+      op.rx.mac_ok && (op.rx.psn == req.oldest_psn);
   assign acked_new = ack_move ? cum_next : req.acked_psn;
 
   assign nak_error = ack_ok && ((ack.syndrome == SYN_NAK_ACCESS) ||
@@ -586,8 +592,9 @@ module gdr_retx_exec
 
     if (retx_turn) retx_ctx_req_next.cursor = cursor_after;
 
-    // Clear the retry count when the oldest PSN moves
+    // Clear the retry count when the oldest PSN moves or its READ receives data
     if (walk_en && (walk_psn != req.oldest_psn)) retx_ctx_req_next.retry_count = '0;
+    if (resp_progress) retx_ctx_req_next.retry_count = '0;
 
     if (timer_free && timer_own) retx_ctx_req_next.timer_valid = 1'b0;
     if (timer_timeout) begin

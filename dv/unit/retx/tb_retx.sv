@@ -1633,6 +1633,40 @@ module tb_retx;
     report_case("retx_read_completion_opcode", failed_before);
   endtask
 
+  // A long READ at the oldest PSN times out once, then its data flows again: a whole response
+  // of that READ clears the retry count and moves the deadline, one of a later READ does not
+  // clear it
+  task automatic retx_read_progress_clears_retry();
+    int failed_before;
+    failed_before = failed;
+    $display("tb_retx: retx_read_progress_clears_retry");
+    fresh_qp(24'h10_0000);
+    post_message(1);
+    post_message(1);
+    for (int i = 0; i < 2; i++) send_packet();
+    model_open[0] = 1'b1;
+    model_open[1] = 1'b1;
+    tick = req.deadline + 1;
+    timer_expiry();
+    run_turns(20);
+    repeat (30) @(negedge clk);
+    check(req.retry_count == 8'd1, "timeout of the open READ counted");
+    tick = tick + 5;
+    exec_op(PB_RX, '0, response_event(1, 1'b0));
+    model_acked = 2;
+    check(req.retry_count == 8'd1, "response of a later READ leaves the retry count");
+    exec_op(PB_RX, '0, response_event(0, 1'b0));
+    check(req.retry_count == 8'd0, "response of the oldest READ clears the retry count");
+    check(req.deadline == tick + TICK_W'(TIMEOUT), "response of the oldest READ moves the deadline");
+    check(req.oldest_psn == psn_of(0), "oldest PSN stays at the open READ");
+    retire_request(0, CQS_OK);
+    retire_request(1, CQS_OK);
+    run_turns(20);
+    repeat (30) @(negedge clk);
+    check(expect_cpl == 2, $sformatf("both READs complete, %0d", expect_cpl));
+    report_case("retx_read_progress_clears_retry", failed_before);
+  endtask
+
   // A MODIFY to ERROR: the QP's next operation enters the error state, kills the open
   // requests, keeps the held ones for the flush run, and flushes every WQE up to the
   // producer. A held READ that completed OK keeps its opcode.
@@ -1842,6 +1876,7 @@ module tb_retx;
     retx_read_request_lost();
     retx_modify_kills_open_requests();
     retx_read_completion_opcode();
+    retx_read_progress_clears_retry();
     retx_modify_error_flushes();
 
     repeat (60) @(negedge clk);
