@@ -1108,6 +1108,14 @@ its missing ranges. A retransmission job or a selective NAK for the PSN of
 an open request does the same instead of resending the request, which also
 covers an open request at or above ``acked_psn`` in the timeout's round.
 
+The holes of a SACK round are found after the execute stage, so the probe
+there never sees them. Before a job enters the job queue, ``gdr_retx`` asks
+the table whether its QPN and PSN are an open request
+(``retx_rdreq_job_probe``), and drops the job when they are. A resent
+request would otherwise leave without its tag and length. A READ lost ahead
+of requests the responder holds and marks is therefore asked for again by
+the timeout's round.
+
 When the QP enters the error state with an open request below
 ``acked_psn``, the flush counts from ``oldest_psn``, so only WQEs before the
 first open request complete OK.

@@ -2436,7 +2436,9 @@ The requester side of a QP that a MODIFY moved to ERROR enters the error
 state on the QP's next received packet, retransmission turn or timer expiry.
 A QP with packets or READ requests outstanding has its timer armed, so this
 happens at the latest when the timer expires. Its flush then writes the
-entries as above, with status FLUSHED for the oldest incomplete WQE.
+entries as above, with status FLUSHED for the oldest incomplete WQE. A QP
+with nothing outstanding at the MODIFY is flushed only when a packet for it
+arrives.
 
 A context fill or write-back, a completion entry write or an MSI write that
 gets an error response sets STATUS.DMA_ERROR and belongs to no QP.

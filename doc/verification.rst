@@ -653,6 +653,12 @@ model that keeps its own marks and pool count.
        request (0x04, 0x06, 0x05), the WRITEs 0xFF. Every held request is
        taken once
      - Passes
+   * - ``retx_hole_skips_open_read``
+     - A READ is lost ahead of five READs the responder marks, and a WRITE
+       behind them is lost too. The hole round sends only the WRITE's job,
+       and the timeout's round looks the lost READ up and sends no job for
+       any open READ
+     - Passes
    * - ``retx_read_progress_clears_retry``
      - A READ at the oldest PSN times out once. A whole response of a later
        READ leaves ``retry_count`` at 1, and one of the oldest READ clears
@@ -677,7 +683,8 @@ expected for it. Its phase "completion hold" allocates the last request of
 a READ, a fetch-and-add and a compare-and-swap with their WQE opcodes and
 checks that each stays held after its OK report, that the completion
 lookup finds it only by its own QPN and WQE index with that opcode, that
-the first request of a split READ is freed at once, and that a held
+the first request of a split READ is freed at once, that a job probe finds
+an open request but not a held one, and that a held
 request is freed by its completion, kept by a kill that comes with a flush
 run and freed by one that does not.
 

@@ -33,6 +33,10 @@ module gdr_read_req
     input  ort_probe_t     retx_rdreq_probe,
     output ort_probe_hit_t rdreq_retx_probe,
 
+    // Retransmission job of a hole, answered in the same cycle: its PSN is an open request
+    input  ort_lookup_t retx_rdreq_job_probe,
+    output logic        rdreq_retx_job_open,
+
     // QP moved to error. With keep, a flush run follows and takes the held requests.
     input logic             retx_rdreq_kill_valid,
     input logic             retx_rdreq_kill_keep,
@@ -372,6 +376,7 @@ module gdr_read_req
   localparam int DIST_W = WINDOW_W + 1;
 
   logic [ORT_ENTRIES-1:0]             probe_open;
+  logic [ORT_ENTRIES-1:0]             probe_open_any;
   logic [ORT_ENTRIES-1:0]             probe_held;
   logic [ORT_ENTRIES-1:0][DIST_W-1:0] probe_dist;
   logic [     DIST_W-1:0]             probe_job_dist;
@@ -382,8 +387,8 @@ module gdr_read_req
   assign probe_acked_dist = DIST_W'(retx_rdreq_probe.acked - retx_rdreq_probe.base);
 
   for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_probe
-    assign probe_open[e] = valid_q[e] && !killed_q[e] && !held_q[e] &&
-        (qpn_q[e] == retx_rdreq_probe.qpn);
+    assign probe_open_any[e] = valid_q[e] && !killed_q[e] && !held_q[e];
+    assign probe_open[e] = probe_open_any[e] && (qpn_q[e] == retx_rdreq_probe.qpn);
     assign probe_held[e] = valid_q[e] && !killed_q[e] && held_q[e] &&
         (qpn_q[e] == retx_rdreq_probe.qpn);
     assign probe_dist[e] = DIST_W'(psn_q[e] - retx_rdreq_probe.base);
@@ -401,6 +406,16 @@ module gdr_read_req
     rdreq_retx_probe.any  = |probe_open;
     rdreq_retx_probe.held = |probe_held;
   end
+
+  // Compare a job's QPN and PSN with every open entry
+  logic [ORT_ENTRIES-1:0] job_match;
+
+  for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_job
+    assign job_match[e] = probe_open_any[e] && (qpn_q[e] == retx_rdreq_job_probe.qpn) &&
+        (psn_q[e] == retx_rdreq_job_probe.psn);
+  end
+
+  assign rdreq_retx_job_open = |job_match;
 
   // ---------------------------------------------------------------------
   // Stage 0: take a lookup or an event and read the entry

@@ -64,6 +64,8 @@ module gdr_retx
     // Open requests of the QP in the execute stage, and requests to send again by range
     output ort_probe_t     retx_rdreq_probe,
     input  ort_probe_hit_t rdreq_retx_probe,
+    output ort_lookup_t    retx_rdreq_job_probe,
+    input  logic           rdreq_retx_job_open,
     output logic           retx_rdreq_lookup_valid,
     input  logic           retx_rdreq_lookup_ready,
     output ort_lookup_t    retx_rdreq_lookup,
@@ -337,13 +339,22 @@ module gdr_retx
     err_almost_full
   };
 
+  // Drop a hole's job for an open READ or atomic, whose request would go out without its
+  // table fields. The hole search runs after the execute stage's probe, and the timeout's
+  // round looks the request up instead.
+  logic job_push;
+
+  assign retx_rdreq_job_probe.qpn = locate_job.qpn;
+  assign retx_rdreq_job_probe.psn = locate_job.psn;
+  assign job_push = locate_job_valid && !rdreq_retx_job_open;
+
   gdr_fifo #(
       .T    (gdr_tx_job_t),
       .DEPTH(OUT_DEPTH)
   ) u_job_q (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (locate_job_valid),
+      .in_valid   (job_push),
       .in_ready   (job_in_ready),
       .in_data    (locate_job),
       .out_valid  (retx_sched_job_valid),

@@ -415,6 +415,8 @@ module gdr_engine
   logic rdreq_init_done;
   gdr_read_req_pkg::ort_probe_t retx_rdreq_probe;
   gdr_read_req_pkg::ort_probe_hit_t rdreq_retx_probe;
+  gdr_read_req_pkg::ort_lookup_t retx_rdreq_job_probe;
+  logic rdreq_retx_job_open;
   logic retx_rdreq_lookup_valid;
   logic retx_rdreq_lookup_ready;
   gdr_read_req_pkg::ort_lookup_t retx_rdreq_lookup;
@@ -1359,6 +1361,8 @@ module gdr_engine
       .retx_rdreq_kill_qpn       (retx_rdreq_kill_qpn),
       .retx_rdreq_probe          (retx_rdreq_probe),
       .rdreq_retx_probe          (rdreq_retx_probe),
+      .retx_rdreq_job_probe      (retx_rdreq_job_probe),
+      .rdreq_retx_job_open       (rdreq_retx_job_open),
       .retx_rdreq_lookup_valid   (retx_rdreq_lookup_valid),
       .retx_rdreq_lookup_ready   (retx_rdreq_lookup_ready),
       .retx_rdreq_lookup         (retx_rdreq_lookup),
@@ -1419,6 +1423,8 @@ module gdr_engine
       .retx_rdreq_lookup       (retx_rdreq_lookup),
       .retx_rdreq_probe        (retx_rdreq_probe),
       .rdreq_retx_probe        (rdreq_retx_probe),
+      .retx_rdreq_job_probe    (retx_rdreq_job_probe),
+      .rdreq_retx_job_open     (rdreq_retx_job_open),
       .retx_rdreq_kill_valid   (retx_rdreq_kill_valid),
       .retx_rdreq_kill_keep    (retx_rdreq_kill_keep),
       .retx_rdreq_kill_qpn     (retx_rdreq_kill_qpn),

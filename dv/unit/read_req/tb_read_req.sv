@@ -42,6 +42,8 @@ module tb_read_req;
   logic           [       7:0] cpl_opcode;
   ort_probe_t                  probe;
   ort_probe_hit_t              probe_hit;
+  ort_lookup_t                 job_probe;
+  logic                        job_open;
   logic                        place_valid;
   logic                        place_ready;
   ort_place_t                  place;
@@ -75,6 +77,8 @@ module tb_read_req;
       .retx_rdreq_lookup       (lookup),
       .retx_rdreq_probe        (probe),
       .rdreq_retx_probe        (probe_hit),
+      .retx_rdreq_job_probe    (job_probe),
+      .rdreq_retx_job_open     (job_open),
       .retx_rdreq_kill_valid   (kill_valid),
       .retx_rdreq_kill_keep    (kill_keep),
       .retx_rdreq_kill_qpn     (kill_qpn),
@@ -148,6 +152,7 @@ module tb_read_req;
     bit         wqe_last;
     bit         held;
     bit         released;
+    longint     release_cycle;
   } request_t;
 
   typedef struct {
@@ -365,7 +370,10 @@ module tb_read_req;
     foreach (requests[rid]) begin
       // A held request stays for the flush run when kept, and is freed otherwise
       if (requests[rid].qpn == qpn && held_now(rid)) begin
-        if (!keep) requests[rid].released = 1;
+        if (!keep) begin
+          requests[rid].released = 1;
+          requests[rid].release_cycle = cycle;
+        end
       end else if (requests[rid].qpn == qpn && !requests[rid].killed) begin
         // A request already settled may have retired and reported before the kill
         foreach (expect_reports[i]) begin
@@ -608,7 +616,8 @@ module tb_read_req;
         end
         must.any |= sure;
         may.any |= maybe;
-        may.held |= held_now(i);
+        // A released request leaves the table a few cycles after its completion or kill
+        may.held |= held_now(i) || (r.held && cycle <= r.release_cycle + 3);
       end
       if (span < 256) begin
         probe_checks++;
@@ -790,11 +799,20 @@ module tb_read_req;
       foreach (requests[rid]) begin
         if (requests[rid].qpn == qpn && requests[rid].wqe == wqe && held_now(rid)) begin
           requests[rid].released = 1;
+          requests[rid].release_cycle = cycle;
         end
       end
     end
     @(negedge clk);
     cpl_valid = 1'b0;
+  endtask
+
+  // Ask whether a job at a request's QPN and PSN would find it open
+  task automatic job_is_open(int rid, output bit open);
+    job_probe.qpn = QPN_W'(requests[rid].qpn);
+    job_probe.psn = PSN_W'(requests[rid].psn);
+    #1;
+    open = job_open;
   endtask
 
   // Expect the held request of a WQE, or none, with the opcode it was allocated with
@@ -980,6 +998,8 @@ module tb_read_req;
     for (int i = 0; i <= requests[read_rid].last; i++) respond_plain(read_rid, i, 1);
     check_settled("READ held for its completion");
     expect_completion(split_rid, 0, 0, "first request of a split READ");
+    job_is_open(read_rid, hit);
+    check(!hit, "a held request is no job's open request");
     completion(0, 78, 0, hit, opcode);
     check(hit && opcode == WQE_READ, "held READ found by QPN and WQE index");
     completion(1, 78, 0, hit, opcode);
@@ -993,6 +1013,12 @@ module tb_read_req;
     // A fetch-and-add kept through the kill of a QP whose flush run follows
     alloc_opcode = WQE_FETCH_ADD;
     new_request(6, 1, 12, 8, atomic_rid);
+    @(negedge clk);
+    job_is_open(atomic_rid, hit);
+    check(hit, "a job finds the open fetch-and-add");
+    job_probe.psn = PSN_W'(requests[atomic_rid].psn + 1);
+    #1;
+    check(!job_open, "a job at the next PSN finds nothing open");
     respond_plain(atomic_rid, 0, 1);
     alloc_opcode = WQE_READ;
     new_request(6, 0, 10, 1024, other_rid);
@@ -1079,6 +1105,7 @@ module tb_read_req;
     kill_qpn = '0;
     cpl_valid = 1'b0;
     cpl = '0;
+    job_probe = '0;
     alloc_opcode = 0;
     alloc_last = 0;
     alloc_wqe = -1;

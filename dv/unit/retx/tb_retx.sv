@@ -62,6 +62,8 @@ module tb_retx;
   ort_event_t                  resp;
   ort_probe_t                  probe;
   ort_probe_hit_t              probe_hit = '0;
+  ort_lookup_t                 job_probe;
+  logic                        job_open = 1'b0;
   logic                        lookup_valid;
   logic                        lookup_ready;
   ort_lookup_t                 lookup;
@@ -128,6 +130,8 @@ module tb_retx;
       .retx_rdreq_kill_qpn       (kill_qpn),
       .retx_rdreq_probe          (probe),
       .rdreq_retx_probe          (probe_hit),
+      .retx_rdreq_job_probe      (job_probe),
+      .rdreq_retx_job_open       (job_open),
       .retx_rdreq_lookup_valid   (lookup_valid),
       .retx_rdreq_lookup_ready   (lookup_ready),
       .retx_rdreq_lookup         (lookup),
@@ -248,8 +252,10 @@ module tb_retx;
   // Retired requests the table holds for their WQE's completion entry, by WQE index
   int     model_held [int];
 
-  // Answer the completion run's question for the entry it is about to write
+  // Answer the job queue's question for the job the locator offers, and the completion run's
+  // for the entry it is about to write
   always @(negedge clk) begin
+    job_open <= (job_probe.qpn == QPN_W'(QPN)) && model_open.exists(seq_of(job_probe.psn));
     rd_cpl_hit <= (rd_cpl.qpn == QPN_W'(QPN)) && model_held.exists(int'(rd_cpl.wqe_index));
     rd_cpl_opcode <= model_held.exists(int'(rd_cpl.wqe_index)) ?
         8'(model_held[int'(rd_cpl.wqe_index)]) : 8'h00;
@@ -1597,6 +1603,42 @@ module tb_retx;
     end
   end
 
+  // Six READs of one PSN each, the first lost and the rest marked by the responder: the hole
+  // round sends no job for the open READ, and the timeout's round looks it up
+  task automatic retx_hole_skips_open_read();
+    int failed_before;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_hole_skips_open_read");
+    fresh_qp(24'h08_0000);
+    post_message(2);
+    for (int m = 0; m < 6; m++) post_message(1);
+    post_message(2);
+    for (int i = 0; i < 10; i++) send_packet();
+    for (int s = 2; s < 8; s++) model_open[s] = 1'b1;
+    job_seqs.delete();
+    lookup_seqs.delete();
+
+    // WRITE 0 acknowledged, READ 2 lost, READs 3 to 7 held and marked, WRITE 8 lost
+    r = '{rng(3, 5), rng(9, 1)};
+    send_sack(SYN_ACK, 2, r);
+    settle();
+    expect_jobs('{8}, "hole round without the open READ");
+    check(lookup_seqs.size() == 0, "no lookup from the hole round");
+
+    // The timeout's round looks the READ up
+    tick = req.deadline + 1;
+    timer_expiry();
+    settle();
+    check(lookup_seqs.size() != 0 && lookup_seqs[0] == 2, "timeout looks up the lost READ");
+    foreach (job_seqs[k]) check(!model_open.exists(job_seqs[k]), $sformatf(
+          "job for the open READ at %0d", job_seqs[k]));
+    model_open.delete();
+    model_held.delete();
+    drain(30);
+    report_case("retx_hole_skips_open_read", failed_before);
+  endtask
+
   // WRITE 0, READ 1, fetch-and-add 2, WRITE 3, compare-and-swap 4: the table holds the
   // retired READ and atomics for their completion entries, which carry the WQE opcodes
   task automatic retx_read_completion_opcode();
@@ -1876,6 +1918,7 @@ module tb_retx;
     retx_read_request_lost();
     retx_modify_kills_open_requests();
     retx_read_completion_opcode();
+    retx_hole_skips_open_read();
     retx_read_progress_clears_retry();
     retx_modify_error_flushes();
 
