@@ -1111,10 +1111,12 @@ covers an open request at or above ``acked_psn`` in the timeout's round.
 The holes of a SACK round are found after the execute stage, so the probe
 there never sees them. Before a job enters the job queue, ``gdr_retx`` asks
 the table whether its QPN and PSN are an open request
-(``retx_rdreq_job_probe``), and drops the job when they are. A resent
-request would otherwise leave without its tag and length. A READ lost ahead
-of requests the responder holds and marks is therefore asked for again by
-the timeout's round.
+(``retx_rdreq_job_probe``). Such a job is not sent, because the request
+would leave without its tag and length. It becomes a lookup instead, unless
+the execute stage pushes a lookup in the same cycle or the lookup queue
+holds ``OUT_DEPTH - EXEC_SLACK - 2`` or more, which keeps the room the
+execute stage's operations in flight need. A hole dropped that way is
+looked up by the timeout's round.
 
 When the QP enters the error state with an open request below
 ``acked_psn``, the flush counts from ``oldest_psn``, so only WQEs before the

@@ -655,9 +655,9 @@ model that keeps its own marks and pool count.
      - Passes
    * - ``retx_hole_skips_open_read``
      - A READ is lost ahead of five READs the responder marks, and a WRITE
-       behind them is lost too. The hole round sends only the WRITE's job,
-       and the timeout's round looks the lost READ up and sends no job for
-       any open READ
+       behind them is lost too. The hole round sends only the WRITE's job
+       and looks the lost READ up, and the timeout's round looks it up again
+       and sends no job for any open READ
      - Passes
    * - ``retx_read_progress_clears_retry``
      - A READ at the oldest PSN times out once. A whole response of a later

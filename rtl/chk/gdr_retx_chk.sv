@@ -35,6 +35,8 @@ module gdr_retx_chk
     input gdr_cpl_req_t                      retx_cpl_req,
     input logic                              locate_job_valid,
     input logic                              job_in_ready,
+    input logic                              lookup_push,
+    input logic                              lookup_in_ready,
     input logic                              locate_run_valid,
     input logic                              run_in_ready,
     input logic                              exec_timer_valid,
@@ -120,6 +122,9 @@ module gdr_retx_chk
   // Queues always have room for what the execute stage and the locator push
   job_room :
   assert property (@(posedge clk) disable iff (checks_off) locate_job_valid |-> job_in_ready);
+
+  lookup_room :
+  assert property (@(posedge clk) disable iff (checks_off) lookup_push |-> lookup_in_ready);
 
   run_room :
   assert property (@(posedge clk) disable iff (checks_off) locate_run_valid |-> run_in_ready);
@@ -267,6 +272,8 @@ bind gdr_retx gdr_retx_chk #(
     .retx_cpl_req              (retx_cpl_req),
     .locate_job_valid          (locate_job_valid),
     .job_in_ready              (job_in_ready),
+    .lookup_push               (lookup_push),
+    .lookup_in_ready           (lookup_in_ready),
     .locate_run_valid          (locate_run_valid),
     .run_in_ready              (run_in_ready),
     .exec_timer_valid          (exec_timer_valid),

@@ -339,9 +339,9 @@ module gdr_retx
     err_almost_full
   };
 
-  // Drop a hole's job for an open READ or atomic, whose request would go out without its
-  // table fields. The hole search runs after the execute stage's probe, and the timeout's
-  // round looks the request up instead.
+  // Turn a hole's job for an open READ or atomic into a lookup, as the execute stage does
+  // with its own jobs, because the request would go out without its table fields. The hole
+  // search runs after the execute stage's probe.
   logic job_push;
 
   assign retx_rdreq_job_probe.qpn = locate_job.qpn;
@@ -551,10 +551,21 @@ module gdr_retx
   assign unused_resp_status = ^{resp_in_ready, resp_almost_full};
 
   // Lookups of open requests for the table
-  logic               lookup_in_ready;
-  logic               lookup_almost_full;
-  logic [COUNT_W-1:0] lookup_count;
-  logic               unused_lookup_status;
+  logic                      lookup_in_ready;
+  logic                      lookup_almost_full;
+  logic        [COUNT_W-1:0] lookup_count;
+  logic                      unused_lookup_status;
+  logic                      hole_lookup;
+  logic                      lookup_push;
+  ort_lookup_t               lookup_in;
+
+  // Take a hole's lookup only beside no lookup of the execute stage and below the room that
+  // stage's operations in flight may still need. A hole dropped here is looked up by the
+  // timeout's round.
+  assign hole_lookup = locate_job_valid && rdreq_retx_job_open && !exec_lookup_valid &&
+      (SUM_W'(lookup_count) < SUM_W'(OUT_DEPTH - EXEC_SLACK - 2));
+  assign lookup_push = exec_lookup_valid || hole_lookup;
+  assign lookup_in = exec_lookup_valid ? exec_lookup : retx_rdreq_job_probe;
 
   gdr_fifo #(
       .T    (ort_lookup_t),
@@ -562,9 +573,9 @@ module gdr_retx
   ) u_lookup_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (exec_lookup_valid),
+      .in_valid   (lookup_push),
       .in_ready   (lookup_in_ready),
-      .in_data    (exec_lookup),
+      .in_data    (lookup_in),
       .out_valid  (retx_rdreq_lookup_valid),
       .out_ready  (retx_rdreq_lookup_ready),
       .out_data   (retx_rdreq_lookup),

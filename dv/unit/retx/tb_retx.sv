@@ -1604,7 +1604,7 @@ module tb_retx;
   end
 
   // Six READs of one PSN each, the first lost and the rest marked by the responder: the hole
-  // round sends no job for the open READ, and the timeout's round looks it up
+  // round looks the open READ up instead of sending its job, and so does the timeout's round
   task automatic retx_hole_skips_open_read();
     int failed_before;
     range_t r[$];
@@ -1624,9 +1624,11 @@ module tb_retx;
     send_sack(SYN_ACK, 2, r);
     settle();
     expect_jobs('{8}, "hole round without the open READ");
-    check(lookup_seqs.size() == 0, "no lookup from the hole round");
+    check(lookup_seqs.size() == 1 && lookup_seqs[0] == 2, $sformatf(
+          "hole round looks up the lost READ, %0d lookups", lookup_seqs.size()));
 
-    // The timeout's round looks the READ up
+    // The timeout's round looks the READ up again
+    lookup_seqs.delete();
     tick = req.deadline + 1;
     timer_expiry();
     settle();
