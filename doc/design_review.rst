@@ -430,12 +430,14 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        restarts the deadline or clears ``retry_count``, and with a short
        ``timeout_ticks`` the QP reaches its retry limit with nothing lost.
      - medium
-     - Open. Proposed: a response that fills a new offset of the oldest
-       incomplete READ restarts the deadline and clears ``retry_count``.
+     - Every response of the QP restarts the deadline, and a whole response
+       with good CRC and MAC of the request at ``oldest_psn`` also clears
+       ``retry_count``.
      - ``read_progress``, a two-engine test. Two READs of 256 KB stream at
        line rate on a QP whose timeout is 2,048 cycles and whose retry limit
        is 1, with nothing lost, and must complete OK with no timeout. It
-       has not yet been run on the RTL.
+       has not yet been run on the RTL. The retransmission bench case
+       ``retx_read_progress_clears_retry`` checks the rule at the unit.
    * - DR-28
      - A done record's response is lost. A stale packet of the QP, dropped
        as outside the window, carries an ``oldest_psn`` after the record

@@ -58,11 +58,14 @@ module gdr_retx
     input  logic                   retx_rdreq_event_ready,
     output ort_event_t             retx_rdreq_event,
     output logic                   retx_rdreq_kill_valid,
+    output logic                   retx_rdreq_kill_keep,
     output logic       [QPN_W-1:0] retx_rdreq_kill_qpn,
 
     // Open requests of the QP in the execute stage, and requests to send again by range
     output ort_probe_t     retx_rdreq_probe,
     input  ort_probe_hit_t rdreq_retx_probe,
+    output ort_lookup_t    retx_rdreq_job_probe,
+    input  logic           rdreq_retx_job_open,
     output logic           retx_rdreq_lookup_valid,
     input  logic           retx_rdreq_lookup_ready,
     output ort_lookup_t    retx_rdreq_lookup,
@@ -82,10 +85,14 @@ module gdr_retx
     input  logic           retx_place_drop_ready,
     output gdr_place_req_t retx_place_drop,
 
-    // Requester completions
-    output logic         retx_cpl_req_valid,
-    input  logic         retx_cpl_req_ready,
-    output gdr_cpl_req_t retx_cpl_req,
+    // Requester completions, which take the retired request held for their WQE
+    output logic               retx_cpl_req_valid,
+    input  logic               retx_cpl_req_ready,
+    output gdr_cpl_req_t       retx_cpl_req,
+    output logic               retx_rdreq_cpl_valid,
+    output ort_cpl_t           retx_rdreq_cpl,
+    input  logic               rdreq_retx_cpl_hit,
+    input  logic         [7:0] rdreq_retx_cpl_opcode,
 
     // Counter pulses
     output logic retx_regs_ack_rx,
@@ -177,6 +184,7 @@ module gdr_retx
       .exec_resp_valid         (exec_resp_valid),
       .exec_resp               (exec_resp),
       .exec_kill_valid         (retx_rdreq_kill_valid),
+      .exec_kill_keep          (retx_rdreq_kill_keep),
       .exec_kill_qpn           (retx_rdreq_kill_qpn),
       .exec_probe              (retx_rdreq_probe),
       .probe_exec_hit          (rdreq_retx_probe),
@@ -331,13 +339,22 @@ module gdr_retx
     err_almost_full
   };
 
+  // Turn a hole's job for an open READ or atomic into a lookup, as the execute stage does
+  // with its own jobs, because the request would go out without its table fields. The hole
+  // search runs after the execute stage's probe.
+  logic job_push;
+
+  assign retx_rdreq_job_probe.qpn = locate_job.qpn;
+  assign retx_rdreq_job_probe.psn = locate_job.psn;
+  assign job_push = locate_job_valid && !rdreq_retx_job_open;
+
   gdr_fifo #(
       .T    (gdr_tx_job_t),
       .DEPTH(OUT_DEPTH)
   ) u_job_q (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (locate_job_valid),
+      .in_valid   (job_push),
       .in_ready   (job_in_ready),
       .in_data    (locate_job),
       .out_valid  (retx_sched_job_valid),
@@ -469,6 +486,11 @@ module gdr_retx
     if (cpl_push) run_next_index <= run_index + 1'b1;
   end
 
+  // Ask the request table for a READ or atomic held for this WQE, and free it with the entry
+  assign retx_rdreq_cpl_valid = cpl_push;
+  assign retx_rdreq_cpl.qpn = run_head.qpn;
+  assign retx_rdreq_cpl.wqe_index = run_index;
+
   // Status of one entry: OK below ok_end, the cause at ok_end, flushed above
   always_comb begin
     logic [WQE_IDX_W-1:0] done;
@@ -477,12 +499,13 @@ module gdr_retx
     ok_count = run_head.ok_end - run_head.first;
     cpl_in = '0;
     cpl_in.cqn = run_head.cqn;
-    cpl_in.cqe.opcode = CPL_OPCODE_NONE;
     cpl_in.cqe.qpn = 32'(run_head.qpn);
     cpl_in.cqe.wqe_index = run_index;
     if (done < ok_count) cpl_in.cqe.status = CQS_OK;
     else if (done == ok_count) cpl_in.cqe.status = run_head.fail_status;
     else cpl_in.cqe.status = CQS_FLUSHED;
+    cpl_in.cqe.opcode = (rdreq_retx_cpl_hit && (cpl_in.cqe.status == CQS_OK)) ?
+        rdreq_retx_cpl_opcode : CPL_OPCODE_NONE;
   end
 
   gdr_fifo #(
@@ -528,10 +551,21 @@ module gdr_retx
   assign unused_resp_status = ^{resp_in_ready, resp_almost_full};
 
   // Lookups of open requests for the table
-  logic               lookup_in_ready;
-  logic               lookup_almost_full;
-  logic [COUNT_W-1:0] lookup_count;
-  logic               unused_lookup_status;
+  logic                      lookup_in_ready;
+  logic                      lookup_almost_full;
+  logic        [COUNT_W-1:0] lookup_count;
+  logic                      unused_lookup_status;
+  logic                      hole_lookup;
+  logic                      lookup_push;
+  ort_lookup_t               lookup_in;
+
+  // Take a hole's lookup only beside no lookup of the execute stage and below the room that
+  // stage's operations in flight may still need. A hole dropped here is looked up by the
+  // timeout's round.
+  assign hole_lookup = locate_job_valid && rdreq_retx_job_open && !exec_lookup_valid &&
+      (SUM_W'(lookup_count) < SUM_W'(OUT_DEPTH - EXEC_SLACK - 2));
+  assign lookup_push = exec_lookup_valid || hole_lookup;
+  assign lookup_in = exec_lookup_valid ? exec_lookup : retx_rdreq_job_probe;
 
   gdr_fifo #(
       .T    (ort_lookup_t),
@@ -539,9 +573,9 @@ module gdr_retx
   ) u_lookup_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (exec_lookup_valid),
+      .in_valid   (lookup_push),
       .in_ready   (lookup_in_ready),
-      .in_data    (exec_lookup),
+      .in_data    (lookup_in),
       .out_valid  (retx_rdreq_lookup_valid),
       .out_ready  (retx_rdreq_lookup_ready),
       .out_data   (retx_rdreq_lookup),

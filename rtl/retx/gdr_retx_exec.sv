@@ -44,6 +44,7 @@ module gdr_retx_exec
     output logic                   exec_resp_valid,
     output ort_event_t             exec_resp,
     output logic                   exec_kill_valid,
+    output logic                   exec_kill_keep,
     output logic       [QPN_W-1:0] exec_kill_qpn,
 
     // Open READ and atomic requests of this QP, and requests to send again by range
@@ -123,6 +124,7 @@ module gdr_retx_exec
   logic             ack_ok;
   logic             ack_move;
   logic             resp_move;
+  logic             resp_progress;
   logic [PSN_W-1:0] acked_new;
   logic             round_active;
   logic             go_back_now;
@@ -156,6 +158,11 @@ module gdr_retx_exec
   assign resp_move = rx_resp && live && (op.rx.kind != RXE_HEAD) && op.rx.crc_ok &&
       op.rx.mac_ok && !req.bitmap_valid && ack_forward && !ack_beyond;
   assign ack_move = (ack_ok && ack_forward) || resp_move;
+
+  // A whole response of the request at the oldest PSN is progress, while the walker waits
+  // at its READ, so it also clears the retry count
+  assign resp_progress = rx_resp && live && (op.rx.kind != RXE_HEAD) && op.rx.crc_ok &&
+      op.rx.mac_ok && (op.rx.psn == req.oldest_psn);
   assign acked_new = ack_move ? cum_next : req.acked_psn;
 
   assign nak_error = ack_ok && ((ack.syndrome == SYN_NAK_ACCESS) ||
@@ -167,6 +174,7 @@ module gdr_retx_exec
   logic [            7:0]            own_status;
   logic                              pb_error_new;
   logic [            7:0]            pb_error_status;
+  logic                              modify_error;
   logic                              enter_error;
 
   // ---------------------------------------------------------------------
@@ -440,8 +448,9 @@ module gdr_retx_exec
   assign exec_probe.acked = acked_new;
 
   // Kill the open requests of a QP that entered the error state, and of one
-  // that a MODIFY took out of READY, on its next operation here
-  assign rdreq_kill = enter_error || (mine && !live && probe_exec_hit.any);
+  // that a MODIFY took out of READY, on its next operation here. The flush run
+  // of a QP in error takes the held requests itself.
+  assign rdreq_kill = enter_error || (mine && !live && (probe_exec_hit.any || probe_exec_hit.held));
 
   assign rdreq_status = op.aux[RETIRE_STATUS_LSB+:8];
   assign rdreq_fail = is_rdreq && live && (rdreq_status != CQS_OK);
@@ -468,7 +477,10 @@ module gdr_retx_exec
   assign own_status = nak_error ? nak_status : rdreq_fail ? rdreq_status : CQS_RETRY_EXCEEDED;
   assign pb_error_new = is_error && !req.error;
   assign pb_error_status = op.aux[ERR_AUX_SEND_SIDE] ? op.aux[ERR_AUX_STATUS_W-1:0] : CQS_FLUSHED;
-  assign enter_error = own_error || pb_error_new;
+
+  // Enter the error state on the first operation after a MODIFY to ERROR, which flushes
+  assign modify_error = mine && (cfg.state == QPS_ERROR) && !req.error;
+  assign enter_error = own_error || pb_error_new || modify_error;
 
   // ---------------------------------------------------------------------
   // Completion walker: the oldest PSN follows the acknowledged PSN by up to WALK_PSNS PSNs
@@ -580,8 +592,9 @@ module gdr_retx_exec
 
     if (retx_turn) retx_ctx_req_next.cursor = cursor_after;
 
-    // Clear the retry count when the oldest PSN moves
+    // Clear the retry count when the oldest PSN moves or its READ receives data
     if (walk_en && (walk_psn != req.oldest_psn)) retx_ctx_req_next.retry_count = '0;
+    if (resp_progress) retx_ctx_req_next.retry_count = '0;
 
     if (timer_free && timer_own) retx_ctx_req_next.timer_valid = 1'b0;
     if (timer_timeout) begin
@@ -662,7 +675,8 @@ module gdr_retx_exec
     post_d.carry.next_psn = req.next_psn;
     post_d.carry.sq_send = req.sq_send;
     post_d.carry.run_end = enter_error ? req.sq_producer : req.oldest_wqe + 1'b1;
-    post_d.carry.fail_status = own_error ? own_status : pb_error_status;
+    post_d.carry.fail_status = own_error ? own_status : pb_error_new ? pb_error_status :
+        CQS_FLUSHED;
     post_d.carry.mtu_shift = mtu_shift_of(cfg.mtu);
     post_d.carry.qpn = op.qpn;
     post_d.carry.slot = ctx_exec_b.slot;
@@ -701,6 +715,7 @@ module gdr_retx_exec
       exec_err_valid <= 1'b0;
       exec_resp_valid <= 1'b0;
       exec_kill_valid <= 1'b0;
+      exec_kill_keep <= 1'b0;
       exec_lookup_valid <= 1'b0;
       exec_drop_valid <= 1'b0;
       exec_stat_ack_rx <= 1'b0;
@@ -719,6 +734,7 @@ module gdr_retx_exec
       exec_err_valid <= own_error;
       exec_resp_valid <= rx_resp;
       exec_kill_valid <= rdreq_kill;
+      exec_kill_keep <= rdreq_kill && (enter_error || req.error);
       exec_lookup_valid <= job_lookup || timeout_lookup;
       exec_drop_valid <= rx_drop;
       exec_stat_ack_rx <= ack_ok && (ack.syndrome == SYN_ACK);

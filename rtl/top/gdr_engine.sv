@@ -406,7 +406,12 @@ module gdr_engine
   logic retx_rdreq_event_ready;
   gdr_read_req_pkg::ort_event_t retx_rdreq_event;
   logic retx_rdreq_kill_valid;
+  logic retx_rdreq_kill_keep;
   logic [QPN_W-1:0] retx_rdreq_kill_qpn;
+  logic retx_rdreq_cpl_valid;
+  gdr_read_req_pkg::ort_cpl_t retx_rdreq_cpl;
+  logic rdreq_retx_cpl_hit;
+  logic [7:0] rdreq_retx_cpl_opcode;
   logic rdreq_place_req_valid;
   logic rdreq_place_req_ready;
   gdr_read_req_pkg::ort_place_t rdreq_place_req;
@@ -417,6 +422,8 @@ module gdr_engine
   logic rdreq_init_done;
   gdr_read_req_pkg::ort_probe_t retx_rdreq_probe;
   gdr_read_req_pkg::ort_probe_hit_t rdreq_retx_probe;
+  gdr_read_req_pkg::ort_lookup_t retx_rdreq_job_probe;
+  logic rdreq_retx_job_open;
   logic retx_rdreq_lookup_valid;
   logic retx_rdreq_lookup_ready;
   gdr_read_req_pkg::ort_lookup_t retx_rdreq_lookup;
@@ -1372,9 +1379,12 @@ module gdr_engine
       .retx_rdreq_event_ready    (retx_rdreq_event_ready),
       .retx_rdreq_event          (retx_rdreq_event),
       .retx_rdreq_kill_valid     (retx_rdreq_kill_valid),
+      .retx_rdreq_kill_keep      (retx_rdreq_kill_keep),
       .retx_rdreq_kill_qpn       (retx_rdreq_kill_qpn),
       .retx_rdreq_probe          (retx_rdreq_probe),
       .rdreq_retx_probe          (rdreq_retx_probe),
+      .retx_rdreq_job_probe      (retx_rdreq_job_probe),
+      .rdreq_retx_job_open       (rdreq_retx_job_open),
       .retx_rdreq_lookup_valid   (retx_rdreq_lookup_valid),
       .retx_rdreq_lookup_ready   (retx_rdreq_lookup_ready),
       .retx_rdreq_lookup         (retx_rdreq_lookup),
@@ -1393,6 +1403,10 @@ module gdr_engine
       .retx_cpl_req_valid        (retx_cpl_req_valid),
       .retx_cpl_req_ready        (retx_cpl_req_ready),
       .retx_cpl_req              (retx_cpl_req),
+      .retx_rdreq_cpl_valid      (retx_rdreq_cpl_valid),
+      .retx_rdreq_cpl            (retx_rdreq_cpl),
+      .rdreq_retx_cpl_hit        (rdreq_retx_cpl_hit),
+      .rdreq_retx_cpl_opcode     (rdreq_retx_cpl_opcode),
       .retx_timer_insert_valid   (retx_timer_insert_valid),
       .retx_timer_insert_ready   (retx_timer_insert_ready),
       .retx_timer_insert_handle  (retx_timer_insert_handle),
@@ -1431,8 +1445,15 @@ module gdr_engine
       .retx_rdreq_lookup       (retx_rdreq_lookup),
       .retx_rdreq_probe        (retx_rdreq_probe),
       .rdreq_retx_probe        (rdreq_retx_probe),
+      .retx_rdreq_job_probe    (retx_rdreq_job_probe),
+      .rdreq_retx_job_open     (rdreq_retx_job_open),
       .retx_rdreq_kill_valid   (retx_rdreq_kill_valid),
+      .retx_rdreq_kill_keep    (retx_rdreq_kill_keep),
       .retx_rdreq_kill_qpn     (retx_rdreq_kill_qpn),
+      .retx_rdreq_cpl_valid    (retx_rdreq_cpl_valid),
+      .retx_rdreq_cpl          (retx_rdreq_cpl),
+      .rdreq_retx_cpl_hit      (rdreq_retx_cpl_hit),
+      .rdreq_retx_cpl_opcode   (rdreq_retx_cpl_opcode),
       .rdreq_place_req_valid   (rdreq_place_req_valid),
       .rdreq_place_req_ready   (rdreq_place_req_ready),
       .rdreq_place_req         (rdreq_place_req),
