@@ -1186,9 +1186,16 @@ to 319 in one burst of four beats.
    * - 21
      - ``hop_limit``
      - IPv4 TTL or IPv6 hop limit sent
+   * - 22
+     - ``rnr_retry_limit``
+     - Receiver-not-ready NAKs tolerated before the QP moves to error
+       (`Receiver-not-ready wait`_)
    * - 24 to 29
      - ``remote_mac``
      - The peer's MAC address
+   * - 30, 31
+     - ``rnr_delay``
+     - Wait after a receiver-not-ready NAK, in ticks
    * - 32 to 47
      - ``remote_ip``
      - The peer's IPv6 address, or its IPv4 address in bytes 32 to 35 with
@@ -1337,6 +1344,9 @@ to 319 in one burst of four beats.
    * - 162
      - ``retry_count``
      - Timeouts since the oldest unacknowledged PSN last moved
+   * - 163
+     - ``rnr_count``
+     - Receiver-not-ready NAKs since the acknowledged PSN last moved
    * - 164, 165
      - ``timer``
      - Timer entry handle
@@ -1380,6 +1390,12 @@ to 319 in one burst of four beats.
    * - 236 bits 3:0
      - ``atomic_valid``
      - Bit ``k`` is set when byte ``232 + k`` holds an atomic
+   * - 237 bit 0
+     - ``rnr_wait``
+     - The QP waits after a receiver-not-ready NAK
+   * - 240 to 242
+     - ``rnr_psn``
+     - PSN to send again when the wait ends, while ``rnr_wait`` is set
 
 .. list-table:: REC, line bytes 256 to 319
    :header-rows: 1
@@ -1534,7 +1550,8 @@ the base given in its CQ table entry (`Indirect tables`_).
    * - 1
      - ``status``
      - 0 OK, 1 flushed, 2 local access error, 3 remote access error,
-       4 retry limit exceeded, 5 remote invalid request, 6 DMA error
+       4 retry limit exceeded, 5 remote invalid request, 6 DMA error,
+       7 RNR retry limit exceeded
    * - 2 bit 0
      - ``imm_valid``
      - ``imm`` holds immediate data
@@ -2256,8 +2273,8 @@ on the first hole) and the oldest unacknowledged PSN.
        last PSN it resent for a selective NAK (``sel_psn``) until a timeout
        or a go-back starts a round or the acknowledged PSN passes it.
    * - Receiver-not-ready NAK
-     - As an ACK. ``nak_psn`` stays unacknowledged and is sent again by the
-       next timeout.
+     - As an ACK, then the QP waits ``rnr_delay`` ticks and sends again
+       from ``nak_psn`` (`Receiver-not-ready wait`_)
    * - Access NAK
      - As an ACK, then the QP moves to error with status remote access
        error.
@@ -2340,6 +2357,52 @@ packet dropped while a bitmap pool is empty. Set ``retry_limit`` with these
 drops in mind. At the sizes of *Protocol models*, one loss, one premature
 timeout and one such refusal already exhaust a limit of 2.
 
+Receiver-not-ready wait
+-----------------------
+
+A receiver-not-ready (RNR) NAK tells the requester that the responder had
+no receive WQE for a SEND. The requester then waits ``rnr_delay`` ticks and
+sends again from ``nak_psn``. The NAK first acts as an ACK. It starts a wait
+only when ``nak_psn`` is at or after the acknowledged PSN and before the
+next PSN and the QP is not already waiting. Otherwise it acts only as an
+ACK.
+
+``rnr_count`` counts the waits since the acknowledged PSN last moved. Every
+forward move of the acknowledged PSN clears it, and an RNR NAK that moves
+it counts from 0. When an RNR NAK that would start a wait finds
+``rnr_count`` equal to or above ``rnr_retry_limit``, the QP moves to error
+with status 7 RNR retry limit exceeded. Otherwise ``rnr_count`` is
+incremented, ``rnr_psn`` takes ``nak_psn``, ``rnr_wait`` is set and the
+deadline becomes the current tick plus ``rnr_delay``. With a limit of
+``L``, the QP therefore sends the refused PSN ``L`` more times and moves to
+error on the ``L + 1``-th RNR NAK in a row.
+
+While the QP waits:
+
+* ACKs and NAKs of every syndrome act only as ACKs. SACK ranges are still
+  marked and the acknowledged PSN still moves, but no recovery round,
+  go-back or selective resend starts, and a running round stops.
+* The deadline stays at the end of the wait. A move of the oldest
+  unacknowledged PSN does not set it again.
+* New packets are still sent while the window is open.
+
+The wait ends early, with nothing sent again, when the acknowledged PSN
+moves past ``rnr_psn`` or the QP moves to error.
+
+The wait uses the QP's timer entry. When the tick count reaches the
+deadline, ``rnr_wait`` is cleared, the deadline becomes the current tick
+plus ``timeout_ticks``, and a round starts at ``rnr_psn`` that sends every
+PSN before the next PSN that is neither acknowledged nor marked, as a
+go-back does. The end of a wait is not a timeout, so it leaves
+``retry_count`` as it is and is not counted in TIMEOUTS. RNR NAKs are
+counted in NAK_RX.
+
+The entry may already be in the wheel for a later tick when the wait
+starts, and the wheel places no entry more than 256 ticks ahead. The first
+packet sent again therefore leaves at least ``rnr_delay`` ticks after the
+NAK is handled, and, apart from the lateness of `Timeouts`_, no later than
+the larger of ``rnr_delay`` and 256 ticks after it.
+
 Rate limiting
 -------------
 
@@ -2400,6 +2463,8 @@ error belongs to:
      - 5 remote invalid request
    * - Retry limit reached
      - 4 retry limit exceeded
+   * - RNR retry limit reached
+     - 7 RNR retry limit exceeded
    * - Local translation failure (``lkey``, bounds, domain, page table) on
        transmit, on a READ or atomic result, or on SEND placement
      - 2 local access error
