@@ -558,7 +558,10 @@ without immediate (`READ and atomic requests`_). A turn that reaches a WQE
 with any other opcode reports a local access error. The error goes round
 pipeline A, and the ``PB_ERROR`` that comes back sets the
 REQ error bit and starts the error flush, so the QP can take a few more
-refused turns meanwhile. The job of a ``PB_SEND`` goes to the transmit
+refused turns meanwhile. A send doorbell of a QP in error still moves
+``sq_producer``, and the retransmission unit, which sees the same
+``PB_SQ_DB``, queues a completion run that flushes exactly the WQEs it
+adds. The job of a ``PB_SEND`` goes to the transmit
 side, which translates the local address, reads
 the payload into transmit cells (or copies an inline payload) and hands the
 descriptor to the framer only when the whole payload is in the buffer.
@@ -727,6 +730,17 @@ operation that frees or re-inserts an entry: it frees the entry when nothing
 is outstanding, re-inserts it when the deadline has moved and otherwise
 times the QP out. Deadlines beyond the wheel's span are re-inserted in
 steps.
+
+The wait after a receiver-not-ready NAK uses the same entry. The execute
+stage sets ``rnr_wait`` and ``rnr_psn``, writes the end of the wait into
+the deadline and stops the running round by moving ``cursor`` to
+``round_end``. While ``rnr_wait`` is set, ACK-driven moves leave the
+deadline alone and no hole round, go-back or selective resend starts. The
+expiry that finds the deadline reached and ``rnr_wait`` set starts a
+go-back round at ``rnr_psn`` and re-inserts the entry at the retransmission
+deadline instead of timing the QP out. The wheel cannot move an entry
+that is already queued, so a wait shorter than the entry's remaining time
+ends at that entry's expiry. The interface specification gives the bound.
 
 Rate limiter
 ------------

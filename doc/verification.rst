@@ -646,6 +646,27 @@ model that keeps its own marks and pool count.
        kills the table's entries of the QP, and an operation without open
        requests kills nothing
      - Passes
+   * - ``retx_rnr_wait``
+     - An RNR NAK across the PSN wrap starts a wait of ``rnr_delay`` ticks.
+       SACK ranges, a sequence NAK, a selective NAK and a second RNR NAK
+       during the wait resend nothing, and an early expiry re-inserts the
+       entry at the end of the wait. Each wait ends in a round from the
+       refused PSN that skips the marked PSNs, with no timeout counted and
+       ``retry_count`` kept. With ``rnr_retry_limit`` 2 the third RNR NAK in
+       a row gives the refused PSN's WQE status 7 and flushes the rest
+     - Passes
+   * - ``retx_rnr_count``
+     - With ``rnr_retry_limit`` 1, an RNR NAK that moves the acknowledged
+       PSN counts from 0, an ACK past the refused PSN ends the wait with
+       nothing sent, RNR NAKs naming an acknowledged or unsent PSN start no
+       wait, and the second RNR NAK without progress fails the QP
+     - Passes
+   * - ``retx_flush_after_error``
+     - A doorbell of a working QP completes nothing. After an
+       invalid-request NAK, each later doorbell flushes exactly the WQEs it
+       adds, in order, also with CFG ``state`` ERROR, while a repeated or
+       older producer index, a refresh and a doorbell in RESET flush nothing
+     - Passes
 
 The request table testbench (``dv/unit/read_req``) drives ``gdr_read_req``
 with random READ and atomic requests on six QPs, responses in any order,

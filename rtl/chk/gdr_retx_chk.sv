@@ -217,7 +217,27 @@ module gdr_retx_chk
       (retx_ctx_req_next.timer_valid == req.timer_valid) &&
       (retx_ctx_req_next.timer == req.timer));
 
+  // Nothing is sent again while the QP waits after an RNR NAK, and a wait ends with an error
+  rnr_wait_quiet :
+  assert property (@(posedge clk) disable iff (checks_off)
+      mine && retx_ctx_req_next.rnr_wait |->
+      (retx_ctx_req_next.cursor == retx_ctx_req_next.round_end) &&
+      !retx_ctx_req_next.error);
+
+  rnr_count_limited :
+  assert property (@(posedge clk) disable iff (checks_off)
+      mine && (retx_ctx_req_next.rnr_count != req.rnr_count) |->
+      (retx_ctx_req_next.rnr_count <= ctx_exec_b.cfg.rnr_retry_limit));
+
   // Interesting cases reached
+  rnr_wait_started :
+  cover property (@(posedge clk) disable iff (checks_off)
+      mine && !req.rnr_wait && retx_ctx_req_next.rnr_wait);
+
+  rnr_wait_ended :
+  cover property (@(posedge clk) disable iff (checks_off)
+      mine && (ctx_exec_b.op.kind == PB_TIMER) && req.rnr_wait && !retx_ctx_req_next.rnr_wait);
+
   psn_wraps :
   cover property (@(posedge clk) disable iff (checks_off)
       mine && (retx_ctx_req_next.acked_psn < req.acked_psn));

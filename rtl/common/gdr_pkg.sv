@@ -323,32 +323,33 @@ package gdr_pkg;
   // of the line is bits [8k+7:8k] of the line, multi-byte fields are little
   // endian, so the last member of each struct is at the lowest address.
   typedef struct packed {
-    logic [63:0]  rq_base;        // bytes 56..63
-    logic [63:0]  sq_base;        // bytes 48..55
-    logic [127:0] remote_ip;      // bytes 32..47, IPv4 in bytes 32..35
-    logic [15:0]  rsvd_30;        // bytes 30..31
-    logic [47:0]  remote_mac;     // bytes 24..29
-    logic [15:0]  rsvd_22;        // bytes 22..23
-    logic [7:0]   hop_limit;      // byte 21
-    logic [7:0]   dscp;           // byte 20
-    logic [7:0]   rq_log_size;    // byte 19
-    logic [7:0]   sq_log_size;    // byte 18
-    logic [7:0]   rq_cqn;         // byte 17
-    logic [7:0]   sq_cqn;         // byte 16
-    logic [15:0]  pd;             // bytes 14..15
-    logic [15:0]  udp_src_port;   // bytes 12..13
-    logic [31:0]  remote_qpn;     // bytes 8..11
-    logic [15:0]  vlan_tci;       // bytes 6..7
-    logic [15:0]  timeout_ticks;  // bytes 4..5
-    logic [7:0]   retry_limit;    // byte 3
-    logic [7:0]   mtu;            // byte 2, gdr_mtu_e
-    logic [2:0]   flags_rsvd;     // byte 1 bits 7..5
-    logic         remote_atomic;  // byte 1 bit 4
-    logic         remote_read;    // byte 1 bit 3
-    logic         remote_write;   // byte 1 bit 2
-    logic         vlan_en;        // byte 1 bit 1
-    logic         ipv6;           // byte 1 bit 0
-    logic [7:0]   state;          // byte 0, gdr_qp_state_e
+    logic [63:0]  rq_base;          // bytes 56..63
+    logic [63:0]  sq_base;          // bytes 48..55
+    logic [127:0] remote_ip;        // bytes 32..47, IPv4 in bytes 32..35
+    logic [15:0]  rnr_delay;        // bytes 30..31, ticks waited after an RNR NAK
+    logic [47:0]  remote_mac;       // bytes 24..29
+    logic [7:0]   rsvd_23;          // byte 23
+    logic [7:0]   rnr_retry_limit;  // byte 22
+    logic [7:0]   hop_limit;        // byte 21
+    logic [7:0]   dscp;             // byte 20
+    logic [7:0]   rq_log_size;      // byte 19
+    logic [7:0]   sq_log_size;      // byte 18
+    logic [7:0]   rq_cqn;           // byte 17
+    logic [7:0]   sq_cqn;           // byte 16
+    logic [15:0]  pd;               // bytes 14..15
+    logic [15:0]  udp_src_port;     // bytes 12..13
+    logic [31:0]  remote_qpn;       // bytes 8..11
+    logic [15:0]  vlan_tci;         // bytes 6..7
+    logic [15:0]  timeout_ticks;    // bytes 4..5
+    logic [7:0]   retry_limit;      // byte 3
+    logic [7:0]   mtu;              // byte 2, gdr_mtu_e
+    logic [2:0]   flags_rsvd;       // byte 1 bits 7..5
+    logic         remote_atomic;    // byte 1 bit 4
+    logic         remote_read;      // byte 1 bit 3
+    logic         remote_write;     // byte 1 bit 2
+    logic         vlan_en;          // byte 1 bit 1
+    logic         ipv6;             // byte 1 bit 0
+    logic [7:0]   state;            // byte 0, gdr_qp_state_e
   } gdr_cfg_t;  // line bytes 0..63
 
   typedef struct packed {
@@ -379,7 +380,12 @@ package gdr_pkg;
   } gdr_rsp_t;  // line bytes 64..127
 
   typedef struct packed {
-    logic [151:0] rsvd_109;           // bytes 109..127
+    logic [95:0]  rsvd_116;           // bytes 116..127
+    logic [7:0]   rnr_psn_rsvd;       // byte 115
+    logic [23:0]  rnr_psn;            // bytes 112..114, PSN sent again after the RNR wait
+    logic [15:0]  rsvd_110;           // bytes 110..111
+    logic [6:0]   rnr_flags_rsvd;     // byte 109 bits 7..1
+    logic         rnr_wait;           // byte 109 bit 0, waiting after an RNR NAK
     logic [3:0]   atomic_rsvd;        // byte 108 bits 7..4
     logic [3:0]   atomic_valid;       // byte 108 bits 3..0, atomic_psn byte k is valid
     logic [31:0]  atomic_psn;         // bytes 104..107, PSN[7:0] of the last four atomics
@@ -397,7 +403,7 @@ package gdr_pkg;
     logic [31:0]  deadline;           // bytes 40..43, timer ticks
     logic [15:0]  charge;             // bytes 38..39, payload charged since the last refill
     logic [15:0]  timer;              // bytes 36..37, timer entry handle
-    logic [7:0]   rsvd_35;            // byte 35
+    logic [7:0]   rnr_count;          // byte 35, RNR NAKs since the acknowledged PSN moved
     logic [7:0]   retry_count;        // byte 34
     logic [7:0]   bitmap;             // byte 33, retransmission bitmap handle
     logic         round_valid;        // byte 32 bit 7, round_end ends a real round
@@ -502,7 +508,8 @@ package gdr_pkg;
     CQS_REMOTE_ACCESS  = 8'd3,
     CQS_RETRY_EXCEEDED = 8'd4,
     CQS_REMOTE_INVALID = 8'd5,
-    CQS_DMA_ERROR      = 8'd6
+    CQS_DMA_ERROR      = 8'd6,
+    CQS_RNR_EXCEEDED   = 8'd7
   } gdr_cq_status_e;
 
   typedef struct packed {

@@ -86,6 +86,7 @@ module gdr_retx_exec
   logic                      is_timer;
   logic                      is_error;
   logic                      is_rdreq;
+  logic                      is_db;
   logic                      mine;
   logic                      live;
   logic         [TICK_W-1:0] new_deadline;
@@ -101,6 +102,7 @@ module gdr_retx_exec
   assign is_timer = ctx_exec_b_valid && (op.kind == PB_TIMER);
   assign is_error = ctx_exec_b_valid && (op.kind == PB_ERROR);
   assign is_rdreq = ctx_exec_b_valid && (op.kind == PB_RDREQ);
+  assign is_db = ctx_exec_b_valid && (op.kind == PB_SQ_DB);
   assign mine = is_rx || is_retx || is_confirm || is_timer || is_error || is_rdreq;
   assign live = !req.error && (cfg.state == QPS_READY);
   assign new_deadline = regs_tick_count + TICK_W'(cfg.timeout_ticks);
@@ -162,6 +164,39 @@ module gdr_retx_exec
       (ack.syndrome == SYN_NAK_INVALID));
   assign nak_status = (ack.syndrome == SYN_NAK_ACCESS) ? CQS_REMOTE_ACCESS : CQS_REMOTE_INVALID;
 
+  // ---------------------------------------------------------------------
+  // Receiver-not-ready wait
+  // ---------------------------------------------------------------------
+
+  logic       rnr_inside;
+  logic       rnr_passed;
+  logic       rnr_hold;
+  logic       rnr_try;
+  logic [7:0] rnr_count_base;
+  logic       rnr_error;
+  logic       rnr_start;
+  logic       rnr_waiting;
+
+  // Take an RNR NAK for a PSN still unacknowledged and already sent
+  assign rnr_inside = (ack_move ? !gdr_psn_before(
+      ack.nak_psn, cum_next
+  ) : !gdr_psn_before(
+      ack.nak_psn, req.acked_psn
+  )) && gdr_psn_before(
+      ack.nak_psn, req.next_psn
+  );
+
+  // End the wait early once the refused PSN is acknowledged
+  assign rnr_passed = ack_move && gdr_psn_before(req.rnr_psn, cum_next);
+  assign rnr_hold = req.rnr_wait && !rnr_passed;
+
+  // Count the waits since the acknowledged PSN last moved
+  assign rnr_try = ack_ok && (ack.syndrome == SYN_NAK_RNR) && rnr_inside && !rnr_hold;
+  assign rnr_count_base = ack_move ? '0 : req.rnr_count;
+  assign rnr_error = rnr_try && (rnr_count_base >= cfg.rnr_retry_limit);
+  assign rnr_start = rnr_try && !rnr_error;
+  assign rnr_waiting = rnr_hold || rnr_start;
+
   // Error causes
   logic                              own_error;
   logic [            7:0]            own_status;
@@ -221,7 +256,7 @@ module gdr_retx_exec
     end
   end
 
-  assign marks_shown = ack_ok && !nak_error && (range_inside != '0);
+  assign marks_shown = ack_ok && !nak_error && !rnr_error && (range_inside != '0);
 
   // Pick the highest range inside, which comes last on the wire
   always_comb begin
@@ -301,8 +336,8 @@ module gdr_retx_exec
   // ranges that find the pool empty
   assign round_active = (req.cursor != req.round_end);
   assign go_back_now = !ack_move && req.go_back;
-  assign sack_fallback = no_bitmap && !go_back_now;
-  assign seq_goback = ack_ok && (ack.syndrome == SYN_NAK_SEQ) && !round_active;
+  assign sack_fallback = no_bitmap && !go_back_now && !rnr_waiting;
+  assign seq_goback = ack_ok && (ack.syndrome == SYN_NAK_SEQ) && !round_active && !rnr_waiting;
   assign ack_round = sack_fallback || seq_goback;
 
   // Trust an idle round's end only inside the window, so a stale one never hides a hole. The
@@ -323,7 +358,7 @@ module gdr_retx_exec
   )) : gdr_psn_before(
       req.round_end, req.sack_end
   );
-  assign hole_round = marks_shown && held_after && !round_active &&
+  assign hole_round = marks_shown && held_after && !round_active && !rnr_waiting &&
       (!round_end_inside || round_end_below_marks);
 
   // Resend a selectively NAKed PSN that no round covers, and not twice for one NAK
@@ -343,7 +378,7 @@ module gdr_retx_exec
   assign sel_covered = ack_round || (hole_round && nak_below_marks) ||
       ((round_active || round_end_inside) && nak_below_round_end);
   assign sel_repeat = req.sel_valid && (req.sel_psn == ack.nak_psn) && !ack_round;
-  assign sel_job = sel_inside && !sel_covered && !sel_repeat;
+  assign sel_job = sel_inside && !sel_covered && !sel_repeat && !rnr_waiting;
 
   // Queue the resend behind the holes of an earlier round while they are still being sent. A
   // single job would pass them, and a refused message end resent ahead of the hole before it
@@ -408,6 +443,7 @@ module gdr_retx_exec
   logic              timer_reinsert;
   logic              timer_timeout;
   logic              timer_retry_err;
+  logic              timer_rnr_end;
 
   assign timer_handle = op.aux[TMR_W-1:0];
   assign timer_own = req.timer_valid && (req.timer[TMR_W-1:0] == timer_handle);
@@ -416,9 +452,12 @@ module gdr_retx_exec
   assign deadline_moved = (deadline_left != '0) && !deadline_left[TICK_HALF];
   assign retry_out = (req.retry_count >= cfg.retry_limit);
   assign timer_reinsert = is_timer && timer_own && !timer_idle && deadline_moved;
-  assign timer_timeout = is_timer && timer_own && !timer_idle && !deadline_moved && !retry_out;
-  assign timer_retry_err = is_timer && timer_own && !timer_idle && !deadline_moved && retry_out;
-  assign timer_free = is_timer && !timer_reinsert && !timer_timeout;
+  assign timer_timeout = is_timer && timer_own && !timer_idle && !deadline_moved &&
+      !req.rnr_wait && !retry_out;
+  assign timer_retry_err = is_timer && timer_own && !timer_idle && !deadline_moved &&
+      !req.rnr_wait && retry_out;
+  assign timer_rnr_end = is_timer && timer_own && !timer_idle && !deadline_moved && req.rnr_wait;
+  assign timer_free = is_timer && !timer_reinsert && !timer_timeout && !timer_rnr_end;
 
   // ---------------------------------------------------------------------
   // READ and atomic requests. The table is probed with this QP's oldest
@@ -464,11 +503,26 @@ module gdr_retx_exec
   // Error state
   // ---------------------------------------------------------------------
 
-  assign own_error = nak_error || timer_retry_err || rdreq_fail;
-  assign own_status = nak_error ? nak_status : rdreq_fail ? rdreq_status : CQS_RETRY_EXCEEDED;
+  assign own_error = nak_error || rnr_error || timer_retry_err || rdreq_fail;
+  assign own_status = nak_error ? nak_status : rnr_error ? CQS_RNR_EXCEEDED :
+      rdreq_fail ? rdreq_status : CQS_RETRY_EXCEEDED;
   assign pb_error_new = is_error && !req.error;
   assign pb_error_status = op.aux[ERR_AUX_SEND_SIDE] ? op.aux[ERR_AUX_STATUS_W-1:0] : CQS_FLUSHED;
   assign enter_error = own_error || pb_error_new;
+
+  // Flush the WQEs that a doorbell adds behind the error run. The producer index is taken on
+  // the scheduler's rule, so each WQE is in exactly one run.
+  gdr_sched_pkg::sq_db_aux_t db_aux;
+  logic                      db_flush;
+  logic                      unused_db_fields;
+
+  assign db_aux = gdr_sched_pkg::sq_db_aux_t'(op.aux);
+  assign unused_db_fields = ^{db_aux.rsvd, db_aux.inline_valid, db_aux.entry, db_aux.opcode,
+      db_aux.inline_len};
+  assign db_flush = is_db && req.error && !db_aux.poke && (cfg.state != QPS_RESET) &&
+      gdr_sched_pkg::producer_newer(
+      db_aux.producer, req.sq_producer
+  );
 
   // ---------------------------------------------------------------------
   // Completion walker: the oldest PSN follows the acknowledged PSN by up to WALK_PSNS PSNs
@@ -540,11 +594,12 @@ module gdr_retx_exec
 
     if (ack_move) begin
       retx_ctx_req_next.acked_psn = cum_next;
-      retx_ctx_req_next.deadline  = new_deadline;
+      retx_ctx_req_next.rnr_count = '0;
+      if (!rnr_waiting) retx_ctx_req_next.deadline = new_deadline;
     end
 
     // Responses of a long READ keep its timer from expiring
-    if (rx_resp && live) retx_ctx_req_next.deadline = new_deadline;
+    if (rx_resp && live && !rnr_waiting) retx_ctx_req_next.deadline = new_deadline;
     if (ack_ok) retx_ctx_req_next.go_back = sack_fallback || go_back_now;
 
     // Bitmap
@@ -580,18 +635,33 @@ module gdr_retx_exec
 
     if (retx_turn) retx_ctx_req_next.cursor = cursor_after;
 
+    // Stop the running round and wait out the RNR delay
+    if (rnr_passed) retx_ctx_req_next.rnr_wait = 1'b0;
+    if (rnr_start) begin
+      retx_ctx_req_next.rnr_count = rnr_count_base + 1'b1;
+      retx_ctx_req_next.rnr_wait = 1'b1;
+      retx_ctx_req_next.rnr_psn = ack.nak_psn;
+      retx_ctx_req_next.deadline = regs_tick_count + TICK_W'(cfg.rnr_delay);
+      retx_ctx_req_next.cursor = retx_ctx_req_next.round_end;
+    end
+
     // Clear the retry count when the oldest PSN moves
     if (walk_en && (walk_psn != req.oldest_psn)) retx_ctx_req_next.retry_count = '0;
 
-    if (timer_free && timer_own) retx_ctx_req_next.timer_valid = 1'b0;
-    if (timer_timeout) begin
-      retx_ctx_req_next.retry_count = req.retry_count + 1'b1;
-      retx_ctx_req_next.cursor = req.oldest_psn;
+    if (timer_free && timer_own) begin
+      retx_ctx_req_next.timer_valid = 1'b0;
+      retx_ctx_req_next.rnr_wait = 1'b0;
+    end
+    // Go back from the oldest PSN on a timeout, and from the refused PSN after an RNR wait
+    if (timer_timeout || timer_rnr_end) begin
+      retx_ctx_req_next.cursor = timer_rnr_end ? req.rnr_psn : req.oldest_psn;
       retx_ctx_req_next.round_end = req.next_psn;
       retx_ctx_req_next.round_valid = 1'b1;
       retx_ctx_req_next.sel_valid = 1'b0;
       retx_ctx_req_next.deadline = new_deadline;
     end
+    if (timer_timeout) retx_ctx_req_next.retry_count = req.retry_count + 1'b1;
+    if (timer_rnr_end) retx_ctx_req_next.rnr_wait = 1'b0;
 
     if (walk_en) begin
       retx_ctx_req_next.oldest_psn = walk_psn;
@@ -600,8 +670,8 @@ module gdr_retx_exec
         retx_ctx_req_next.oldest_start = walk_psn;
       end
       if (walk_at_next) retx_ctx_req_next.outstanding = 1'b0;
-      retx_ctx_req_next.retx_active = ack_round || timer_timeout ||
-          (retx_turn ? round_after : round_active) || walk_pending;
+      retx_ctx_req_next.retx_active = ack_round || timer_timeout || timer_rnr_end ||
+          (retx_turn ? round_after : (round_active && !rnr_start)) || walk_pending;
     end
 
     // Charge each retransmission one MTU, and leave each CNP for the rate limiter
@@ -617,11 +687,15 @@ module gdr_retx_exec
       retx_ctx_req_next = gdr_rate_pkg::gdr_rate_cnp(retx_ctx_req_next, regs_tick_count);
     end
 
-    if (mine && !live) retx_ctx_req_next.retx_active = 1'b0;
+    if (mine && !live) begin
+      retx_ctx_req_next.retx_active = 1'b0;
+      retx_ctx_req_next.rnr_wait = 1'b0;
+    end
     if (release_dead) retx_ctx_req_next.bitmap_valid = 1'b0;
     if (enter_error) begin
       retx_ctx_req_next.error = 1'b1;
       retx_ctx_req_next.retx_active = 1'b0;
+      retx_ctx_req_next.rnr_wait = 1'b0;
     end
   end
 
@@ -644,7 +718,8 @@ module gdr_retx_exec
   end
 
   assign post_job = (retx_job || (sel_job && !sel_queued)) && !probe_exec_hit.job;
-  assign post_run = (walk_en && walk_cross) || (enter_error && (req.oldest_wqe != req.sq_producer));
+  assign post_run = (walk_en && walk_cross) || (enter_error && (req.oldest_wqe != req.sq_producer)) ||
+      db_flush;
   assign post_any = post_job || post_run || bitmap_write || hole_round || sel_queued ||
       is_confirm;
 
@@ -671,6 +746,16 @@ module gdr_retx_exec
     post_d.carry.pd = cfg.pd;
     post_d.carry.sq_base = cfg.sq_base;
     post_d.carry.sq_log_size = cfg.sq_log_size;
+
+    // A run with nothing acknowledged past its first WQE flushes every entry
+    if (db_flush) begin
+      post_d.carry.flush = 1'b1;
+      post_d.carry.oldest_wqe = req.sq_producer;
+      post_d.carry.sq_send = req.sq_producer;
+      post_d.carry.acked_psn = req.next_psn;
+      post_d.carry.run_end = db_aux.producer;
+      post_d.carry.fail_status = CQS_FLUSHED;
+    end
   end
 
   always_comb begin
@@ -715,7 +800,7 @@ module gdr_retx_exec
     end else begin
       exec_post_valid <= post_any;
       exec_pool_release <= bitmap_release;
-      exec_timer_valid <= timer_free || timer_reinsert || timer_timeout;
+      exec_timer_valid <= timer_free || timer_reinsert || timer_timeout || timer_rnr_end;
       exec_err_valid <= own_error;
       exec_resp_valid <= rx_resp;
       exec_kill_valid <= rdreq_kill;
@@ -741,10 +826,10 @@ module gdr_retx_exec
     if (is_confirm) exec_confirm_tag <= op.aux[TAG_LSB+:TAG_W];
     if (bitmap_release) exec_pool_release_handle <= req.bitmap[BMP_W-1:0];
     if (is_timer) begin
-      exec_timer.insert <= timer_reinsert || timer_timeout;
+      exec_timer.insert <= timer_reinsert || timer_timeout || timer_rnr_end;
       exec_timer.handle <= timer_handle;
       exec_timer.qpn <= op.qpn;
-      exec_timer.deadline <= timer_timeout ? new_deadline : req.deadline;
+      exec_timer.deadline <= (timer_timeout || timer_rnr_end) ? new_deadline : req.deadline;
     end
     if (rx_resp) begin
       exec_resp.kind <= op.rx.kind;

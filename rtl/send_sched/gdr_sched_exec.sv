@@ -243,7 +243,7 @@ module gdr_sched_exec
 
   // Next REQ of a doorbell: the later producer index wins
   assign db_aux = sq_db_aux_t'(op.aux);
-  assign newer = !db_aux.poke && (cfg.state == QPS_READY) && producer_newer(
+  assign newer = !db_aux.poke && (cfg.state != QPS_RESET) && producer_newer(
       db_aux.producer, req.sq_producer
   );
   assign inline_index = db_aux.producer - 1'b1;
@@ -346,7 +346,7 @@ module gdr_sched_exec
       exec_ev.sq_base <= cfg.sq_base[ADDR_W-1:WQE_SHIFT];
       exec_ev.sq_log_size <= cfg.sq_log_size[4:0];
       exec_ev.inline_valid <= is_db && db_aux.inline_valid && !db_aux.poke;
-      exec_ev.inline_drop <= (cfg.state != QPS_READY);
+      exec_ev.inline_drop <= !ready_qp;
       exec_ev.no_fetch <= !ready_qp;
       exec_ev.fast <= is_db && fast;
       exec_ev.entry <= db_aux.entry;

@@ -8,6 +8,8 @@ module tb_retx;
   localparam int MTU = 1024;
   localparam int RETRY_LIMIT = 2;
   localparam int TIMEOUT = 50;
+  localparam int RNR_LIMIT = 2;
+  localparam int RNR_DELAY = 20;
   localparam int CQN = 3;
   localparam int QPN = 17;
   localparam int HANDLE = 5;
@@ -698,6 +700,8 @@ module tb_retx;
     cfg.mtu = MTU_1K;
     cfg.retry_limit = 8'(RETRY_LIMIT);
     cfg.timeout_ticks = 16'(TIMEOUT);
+    cfg.rnr_retry_limit = 8'(RNR_LIMIT);
+    cfg.rnr_delay = 16'(RNR_DELAY);
     cfg.sq_cqn = 8'(CQN);
     cfg.sq_log_size = 8'd6;
   endtask
@@ -1663,6 +1667,210 @@ module tb_retx;
     report_case("retx_job_latency", failed_before);
   endtask
 
+  // Start an RNR wait and check what the specification sets
+  task automatic rnr_nak(longint epsn_seq, int count, string what);
+    logic [TICK_W-1:0] start;
+    start = tick;
+    send_ack(SYN_NAK_RNR, epsn_seq, psn_of(epsn_seq));
+    check(req.rnr_wait && req.rnr_psn == psn_of(epsn_seq), $sformatf(
+          "%s: wait on PSN %0d", what, epsn_seq));
+    check(req.rnr_count == 8'(count), $sformatf(
+          "%s: RNR count %0d, expected %0d", what, req.rnr_count, count));
+    check(req.deadline == start + TICK_W'(RNR_DELAY), $sformatf(
+          "%s: deadline %0d, expected the RNR delay after %0d", what, req.deadline, start));
+  endtask
+
+  // The expiry at the deadline ends the wait without a timeout
+  task automatic rnr_expiry(string what);
+    int inserts;
+    int timeouts;
+    logic [7:0] retries;
+    inserts = timer_inserts;
+    timeouts = stat_count[6];
+    retries = req.retry_count;
+    tick = req.deadline;
+    timer_expiry();
+    check(!req.rnr_wait && req.retx_active, $sformatf("%s: wait over, round started", what));
+    check(req.deadline == tick + TICK_W'(TIMEOUT), $sformatf("%s: timeout deadline again", what));
+    check(req.retry_count == retries, $sformatf("%s: retry count kept", what));
+    settle();
+    check(timer_inserts == inserts + 1 && last_insert_deadline == tick + TICK_W'(TIMEOUT),
+          $sformatf("%s: entry inserted at the timeout deadline", what));
+    check(stat_count[6] == timeouts, $sformatf("%s: not counted as a timeout", what));
+  endtask
+
+  // An RNR NAK waits the delay, resends from its PSN, and the third in a row fails the QP
+  task automatic retx_rnr_wait();
+    int failed_before;
+    int inserts;
+    int errors_before;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_rnr_wait");
+    fresh_qp(24'hFF_FFFA);
+    for (int m = 0; m < 4; m++) post_message(4);
+    for (int i = 0; i < 16; i++) send_packet();
+    send_ack(SYN_ACK, 2);
+    settle();
+    job_seqs.delete();
+    tick = tick + 7;
+    rnr_nak(5, 1, "first RNR NAK");
+    settle();
+    expect_jobs('{}, "RNR NAK");
+
+    // Nothing is sent again while the QP waits
+    r = '{rng(8, 2)};
+    send_sack(SYN_ACK, 5, r);
+    send_ack(SYN_NAK_SEQ, 5, psn_of(5));
+    send_sack(SYN_NAK_SEL, 5, r, psn_of(6));
+    send_ack(SYN_NAK_RNR, 5, psn_of(5));
+    settle();
+    expect_jobs('{}, "ACKs and NAKs during the wait");
+    check(req.rnr_count == 8'd1 && req.deadline == tick + TICK_W'(RNR_DELAY),
+          "an RNR NAK during the wait changes nothing");
+    check(req.bitmap_valid, "marks taken during the wait");
+
+    // An early expiry puts the entry back for the deadline
+    inserts = timer_inserts;
+    tick = req.deadline - 3;
+    timer_expiry();
+    settle();
+    check(req.rnr_wait && timer_inserts == inserts + 1 && last_insert_deadline == req.deadline,
+          "early expiry re-inserts the entry");
+    expect_jobs('{}, "early expiry");
+
+    rnr_expiry("first wait");
+    expect_jobs('{5, 6, 7, 10, 11, 12, 13, 14, 15}, "round after the first wait");
+    drain(30);
+
+    tick = tick + 3;
+    rnr_nak(5, 2, "second RNR NAK");
+    settle();
+    expect_jobs('{}, "second RNR NAK");
+    rnr_expiry("second wait");
+    expect_jobs('{5, 6, 7, 10, 11, 12, 13, 14, 15}, "round after the second wait");
+    drain(30);
+
+    // The limit is reached: the WQE of the refused PSN fails, the later ones are flushed
+    errors_before = stat_count[8];
+    flush_expected = 1'b1;
+    flush_ok_end = 1;
+    flush_status = CQS_RNR_EXCEEDED;
+    model_error = 1'b1;
+    send_ack(SYN_NAK_RNR, 5, psn_of(5));
+    repeat (200) @(negedge clk);
+    check(req.error && !req.rnr_wait && !req.retx_active, "RNR retry limit moves the QP to error");
+    check(last_pa_status == CQS_RNR_EXCEEDED && pa_from_b, "RNR error sent to pipeline A");
+    check(expect_cpl == SQ_PRODUCER, $sformatf("flushed up to the producer, %0d", expect_cpl));
+    check(stat_count[8] == errors_before + 1, "QP error counted");
+    check(!req.bitmap_valid, "bitmap returned by the error");
+    model_holds = 1'b0;
+    model_pool_free++;
+    model_marked.delete();
+    expect_jobs('{}, "RNR error");
+    report_case("retx_rnr_wait", failed_before);
+  endtask
+
+  // The count starts over when the acknowledged PSN moves, and a late ACK ends a wait
+  task automatic retx_rnr_count();
+    int failed_before;
+    failed_before = failed;
+    $display("tb_retx: retx_rnr_count");
+    fresh_qp(24'h12_3450);
+    cfg.rnr_retry_limit = 8'd1;
+    for (int m = 0; m < 3; m++) post_message(3);
+    for (int i = 0; i < 9; i++) send_packet();
+    job_seqs.delete();
+
+    rnr_nak(2, 1, "RNR NAK moving the acknowledged PSN");
+    rnr_expiry("first wait");
+    expect_jobs('{2, 3, 4, 5, 6, 7, 8}, "round after the first wait");
+    drain(30);
+    rnr_nak(3, 1, "RNR NAK one PSN later");
+
+    // An ACK past the refused PSN ends the wait with nothing sent
+    send_ack(SYN_ACK, 4);
+    check(!req.rnr_wait && req.rnr_count == 8'd0, "ACK past the refused PSN ends the wait");
+    check(req.deadline == tick + TICK_W'(TIMEOUT), "timeout deadline after the early end");
+    settle();
+    expect_jobs('{}, "early end");
+
+    // Stale and unsent PSNs act only as ACKs
+    send_ack(SYN_NAK_RNR, 4, psn_of(3));
+    send_ack(SYN_NAK_RNR, 4, psn_of(9));
+    check(!req.rnr_wait && !req.error, "RNR NAK outside the span starts no wait");
+
+    rnr_nak(4, 1, "RNR NAK after the ACK");
+    rnr_expiry("second wait");
+    expect_jobs('{4, 5, 6, 7, 8}, "round after the second wait");
+    drain(30);
+    flush_expected = 1'b1;
+    flush_ok_end = 1;
+    flush_status = CQS_RNR_EXCEEDED;
+    model_error = 1'b1;
+    send_ack(SYN_NAK_RNR, 4, psn_of(4));
+    repeat (200) @(negedge clk);
+    check(req.error && last_pa_status == CQS_RNR_EXCEEDED, "limit of 1 reached");
+    check(expect_cpl == SQ_PRODUCER, $sformatf("flushed up to the producer, %0d", expect_cpl));
+    report_case("retx_rnr_count", failed_before);
+  endtask
+
+  // Ring the send queue, taking the producer on the scheduler's rule
+  task automatic doorbell(int producer, bit poke);
+    gdr_sched_pkg::sq_db_aux_t aux;
+    aux = '0;
+    aux.poke = poke;
+    aux.producer = WQE_IDX_W'(producer);
+    exec_op(PB_SQ_DB, AUX_W'(aux), '0);
+    if (!poke && cfg.state != QPS_RESET && gdr_sched_pkg::producer_newer(
+            WQE_IDX_W'(producer), req.sq_producer
+        )) begin
+      req.sq_producer = WQE_IDX_W'(producer);
+    end
+  endtask
+
+  // Send WQEs posted on a QP in error are flushed in order, once each
+  task automatic retx_flush_after_error();
+    int failed_before;
+    failed_before = failed;
+    $display("tb_retx: retx_flush_after_error");
+    fresh_qp(24'h45_6700);
+    for (int m = 0; m < 3; m++) post_message(2);
+    for (int i = 0; i < 6; i++) send_packet();
+
+    // A doorbell of a working QP completes nothing
+    doorbell(SQ_PRODUCER + 2, 1'b0);
+    repeat (40) @(negedge clk);
+    check(expect_cpl == 0, "no completion for a doorbell of a working QP");
+    send_ack(SYN_ACK, 2);
+    flush_expected = 1'b1;
+    flush_ok_end = 1;
+    flush_status = CQS_REMOTE_INVALID;
+    model_error = 1'b1;
+    send_ack(SYN_NAK_INVALID, 3, psn_of(3));
+    repeat (200) @(negedge clk);
+    check(expect_cpl == SQ_PRODUCER + 2, $sformatf("error run up to %0d", expect_cpl));
+
+    // Later doorbells flush exactly the WQEs they add
+    flush_ok_end = -1;
+    doorbell(SQ_PRODUCER + 5, 1'b0);
+    doorbell(SQ_PRODUCER + 5, 1'b0);
+    doorbell(SQ_PRODUCER + 3, 1'b0);
+    doorbell(SQ_PRODUCER + 9, 1'b1);
+    repeat (100) @(negedge clk);
+    check(expect_cpl == SQ_PRODUCER + 5, $sformatf("flushed up to %0d", expect_cpl));
+    cfg.state = QPS_ERROR;
+    doorbell(SQ_PRODUCER + 7, 1'b0);
+    cfg.state = QPS_RESET;
+    doorbell(SQ_PRODUCER + 9, 1'b0);
+    repeat (100) @(negedge clk);
+    check(expect_cpl == SQ_PRODUCER + 7, $sformatf("flushed up to %0d in ERROR", expect_cpl));
+    check(req.sq_producer == 16'(SQ_PRODUCER + 7), "doorbell ignored in RESET");
+    expect_jobs('{}, "QP in error");
+    cfg.state = QPS_READY;
+    report_case("retx_flush_after_error", failed_before);
+  endtask
+
   initial begin
     exec_valid = 1'b0;
     ctx_drop_valid = 1'b0;
@@ -1715,6 +1923,11 @@ module tb_retx;
     retx_lost_ack_after_read_responses();
     retx_read_request_lost();
     retx_modify_kills_open_requests();
+
+    // Receiver-not-ready wait and the flush of a QP in error
+    retx_rnr_wait();
+    retx_rnr_count();
+    retx_flush_after_error();
 
     repeat (60) @(negedge clk);
     check(cells_owed.size() == 0, $sformatf(
