@@ -2379,9 +2379,11 @@ error on the ``L + 1``-th RNR NAK in a row.
 
 While the QP waits:
 
-* ACKs and NAKs of every syndrome act only as ACKs. SACK ranges are still
-  marked and the acknowledged PSN still moves, but no recovery round,
-  go-back or selective resend starts, and a running round stops.
+* ACKs and sequence, selective and RNR NAKs act only as ACKs. SACK ranges
+  are still marked and the acknowledged PSN still moves, but no recovery
+  round, go-back or selective resend starts. A round that was running when
+  the wait started has stopped. Access and invalid-request NAKs still move
+  the QP to error.
 * The deadline stays at the end of the wait. A move of the oldest
   unacknowledged PSN does not set it again.
 * New packets are still sent while the window is open.
