@@ -937,15 +937,16 @@ module tb_ctx_cache;
     end
   end
 
-  // A command's flush names a QP whose new configuration is not READY
+  // A command's flush names a QP whose new configuration is not READY, or whose
+  // MODIFY read failed and left its line as zeros in RESET
   always @(posedge clk) begin
     if (rst_n && cmd_flush_valid) begin
       logic [2559:0] line;
       gdr_cfg_t cfg;
       line = line_of(int'(cmd_flush_qpn));
       cfg = line[511:0];
-      check(cfg.state != 8'(QPS_READY), $sformatf("flush of QP %0d, which stays READY",
-                                                  cmd_flush_qpn));
+      check(cfg.state != 8'(QPS_READY) || failed_qp.exists(int'(cmd_flush_qpn)),
+            $sformatf("flush of QP %0d, which stays READY", cmd_flush_qpn));
     end
   end
 
