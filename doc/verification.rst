@@ -487,7 +487,7 @@ Test plan
        one with a MAC error must be answered from the replay record, with
        one execution each
      - Placement and commit of damaged READ and atomic responses
-     - Not yet run on the RTL
+     - Fails on the RTL, known issue
    * - ``read_flush``
      - A requester QP moved to error while atomic results are written to its
        slow memory, and one whose last four READ responses the link holds
@@ -500,7 +500,7 @@ Test plan
        end, three timeouts later. A READ and an atomic of another QP then
        complete
      - QP in error with READs or atomics on AXI, DR-22
-     - Not yet run on the RTL
+     - Fails on the RTL, known issue
    * - ``read_progress``
      - Two READs of 256 KB at 1 KB MTU under one doorbell on a QP with a
        2,048-cycle timeout and a retry limit of 1, nothing lost. Each
@@ -508,7 +508,7 @@ Test plan
        arriving throughout. Both must complete OK with no timeout and
        exactly two READ requests
      - DR-27
-     - Not yet run on the RTL
+     - Passes on the RTL
 
 The READ and atomic responder has a unit testbench, ``tb_read_atomic``, with
 models of the translation port, the DMA (one read beat a cycle over both
@@ -601,7 +601,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        of the PSN leaves no sooner than the delay less one tick and no
        later than 257 ticks plus 2,000 cycles after the NAK
      - Receiver-not-ready wait, RNR retry limit
-     - Not run yet, known issue
+     - Fails on the RTL, known issue
    * - ``send_msg_end``
      - Nine single-packet WRITEs with immediate with the first lost: the
        eight message ends behind it are held, none is refused and no
@@ -637,12 +637,13 @@ immediate, SEND, SEND with immediate, READ and atomics.
        brought back by MODIFY, and the pair carries a WRITE with immediate,
        a SEND and a WRITE
      - Context errors, CTX_ERR registers
-     - Not run yet, known issue
+     - Fails on the RTL, known issue
 
-The READ and atomic tests fail on this version. READs and atomics run end
-to end with memory equal to the model, but completion entries carry opcode
-0xFF instead of the WQE opcode, and four steps find faults
-(``dv/known_issues.txt`` gives each). A READ test ends at the first step
+On this version ``read_basic``, ``read_order``, ``read_progress`` and
+``atomic_loss`` pass, with memory equal to the model and every completion
+entry as the model expects. ``read_loss``, ``atomic_replay``,
+``read_error``, ``read_corrupt`` and ``read_flush`` fail, each for the
+reason ``dv/known_issues.txt`` gives. A READ test ends at the first step
 whose completions do not arrive, since the later steps build on it. These
 results come from one run of ``make test`` at seed 1.
 
@@ -941,13 +942,6 @@ Open points
   tests do not use it.
 * ``byte_len`` and ``imm`` of flushed and error entries are not given, so
   the bench does not compare them.
-* The SEND tests have not yet run on the version that places SENDs at
-  the responder. Their statuses and known-issue reasons are those of the
-  previous version, which refused SEND WQEs at the requester, so that every
-  SEND test but ``send_recv`` stopped at its first SEND.
-* ``send_rnr`` and ``ctx_fill_error`` follow the receiver-not-ready wait
-  and the failed context fill of *Geldrop-RDMA Interface Specification*,
-  which this version does not build, and neither has run yet.
 * A receive WQE holds one buffer. The specification gives no scatter
   list, so the SEND tests spread a message over pages, not over several
   buffers.
