@@ -8,35 +8,17 @@ IPv6 and UDP with a CRC-32 trailer, and places payload into host memory
 cut-through. The specification is in `doc/interface.rst`, the
 microarchitecture in `doc/architecture.rst`.
 
-This version sends and receives RDMA WRITE (with and without immediate)
-end to end between two engines, acknowledges selectively at both ends with
-a pool of 256 bitmaps on each side, and limits the rate of each QP from the
-CNPs it receives. The READ and atomic responder and the requester's
-outstanding-request table are built and connected, but the sequence tracker
-hands no request to the responder and the scheduler sends no READ or
-atomic, so both are refused as before. SEND at the responder is not built.
-The section "Not built in this version" of `doc/interface.rst` says what
-the engine does when asked for what is missing.
-
-## Block diagram
-
-```
- rx_axis ──> gdr_rx_parser ──> rx cells ──> gdr_placement ──> DMA writes
-                  │                              ^
-                  v                              │ place / drop
-           gdr_mem_protect ──> gdr_ctx_cache ────┤
-            (key checks,       pipeline A: gdr_rsp_seq ──> gdr_ack_gen ─────────┐
-             translation)        (bitmap pool, SACK)                            │
-                               pipeline B: gdr_retx (bitmap pool), gdr_send_sched │
-                                     │       │            │                     v
- doorbells ──> gdr_doorbell ─────────┘       │            └──> tx cells ──> gdr_tx_framer ──> tx_axis
-                                             v                                  ^
-                                  gdr_read_req, gdr_rate_limiter                │
-                                  gdr_read_atomic (READ responses, atomics) ────┘
-
- gdr_timer_wheel, gdr_completion (CQs, MSI), gdr_regs (AXI4-Lite),
- gdr_dma (one AXI4 master for every host-memory access)
-```
+This version runs RDMA WRITE (with and without immediate), SEND (with and
+without immediate), READ, compare-and-swap and fetch-and-add end to end
+between two engines. It acknowledges selectively at both ends with a pool
+of 256 bitmaps on each side, holds out-of-order message ends in a pool of
+256 message-end records, limits the rate of each QP from the CNPs it
+receives, waits out receiver-not-ready NAKs, flushes both queues of a QP in
+error, and keeps a QP whose context fill fails refused and reported until
+software resets it. Several SEND, READ and atomic tests still fail, each
+for a reason listed under "Known issues" below. The section "Not built in
+this version" of `doc/interface.rst` says what the engine does when asked
+for what is missing.
 
 ## Features
 
@@ -72,7 +54,9 @@ the engine does when asked for what is missing.
   request, READs split at 256 MTUs, an atomic window of four, responses
   placed cut-through in any order and committed after their CRC and MAC
   checks, the oldest unacknowledged PSN held at the oldest incomplete
-  request, and missing ranges asked again under the original PSN and tag.
+  request, missing ranges asked again under the original PSN and tag, the
+  WQE opcode in READ and atomic completion entries, and a whole response of
+  the oldest request counted as progress for the timer.
 - READ and atomic responder (`gdr_read_atomic`, handed its requests by the
   sequence tracker): 32 response entries with one kept for the request at
   ePSN, READs ahead of ePSN held until ePSN passes them, responses of one
@@ -81,6 +65,22 @@ the engine does when asked for what is missing.
   512-byte context line, duplicates answered from the records, and a hold
   timeout that puts a QP in error when its held requests never become
   due.
+- SEND receive side (`gdr_recv_queue`): receive WQEs prefetched through
+  the DMA, at most four per QP, into 64 shared entries found by SSN, SENDs
+  placed from the offset they carry, receive completions with byte count
+  and immediate in order behind their payload, and the receive queue
+  flushed when the QP goes to error. A SEND whose receive WQE is still being
+  fetched is dropped and recovered with a sequence NAK.
+- Message-end records (`gdr_rsp_msgend`): 256 records, at most eight per
+  QP, for WRITE with immediate and SEND ends that arrive ahead of ePSN; a
+  message that ends at ePSN takes none.
+- Receiver-not-ready wait at the requester: the QP waits `rnr_delay` ticks
+  on the timer wheel and sends again from the refused PSN, and moves to
+  error with status 7 after `rnr_retry_limit` RNR NAKs without progress.
+- Failed context fill: the line is placed as zeros in RESET and marked
+  failed, the operations waiting for it run on it and are counted, and
+  CTX_ERR_QPN, CTX_ERR_STATUS and an optional MSI report it until MODIFY or
+  DESTROY.
 - Completion writer with 256 CQs, write fence, CQ doorbells and MSI vectors.
 - Register file with the counter block, receive and transmit byte counters,
   and RETX_FALLBACKS; C header in `sw/gdr_regs.h`.
@@ -126,11 +126,11 @@ version. Targets are the requirements' figures.
 |---|---|---|---|
 | Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles in all eight samples, equal to the derived 26 | at most 48 | `make test` (`latency`) |
 | Receive latency, last beat of an in-order WRITE to first beat of its ACK | 29 cycles in all eight samples, equal to the derived 29 | at most 32 | `make test` (`latency`) |
-| Transmit throughput, 4 KB MTU, 256 QPs | 39.4 payload bytes a cycle over 16,000 cycles at the top level (a listed miss: 142 of the 512 WRITEs are never sent); the scheduler's unit bench gives 63.1 over 40 QPs | at least 46.9 bytes a cycle | `make test` (`throughput`, `send_sched`) |
-| Selective recovery at 0.1% loss, 16 QPs | retransmitted over dropped payload bytes 1.000 (4 frames of 1 KB dropped); goodput 99.07% of the lossless run (331,220 against 328,128 cycles) | at most 1.5; at least 97% | `make recovery` (`sack_recovery`) |
+| Transmit throughput, 4 KB MTU, 256 QPs | 39.4 payload bytes a cycle over 16,000 cycles at the top level, every WRITE sent and completed (a listed miss after two attempts); the scheduler's unit bench gives 63.1 over 40 QPs | at least 46.9 bytes a cycle | `make test` (`throughput`, `send_sched`) |
+| Selective recovery at 0.1% loss, 16 QPs | retransmitted over dropped payload bytes 1.143 (7 frames of 1 KB dropped, 8 KB sent again); goodput 98.57% of the lossless run (332,886 against 328,128 cycles) | at most 1.5; at least 97% | `make recovery` (`sack_recovery`) |
 | Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
-| Setup slack at 1,875 ps, slow corner, whole engine before placement (earlier RTL, without the bitmap pools, rate limiter, READ units and this version's RAM write staging; the run on this version's RTL was stopped by the kernel for lack of memory) | −4,801.3 ps register to register, 43,812 failing endpoints; ports within budget | no negative slack | `make synth` |
+| Setup slack at 1,875 ps, slow corner, whole engine before placement (earlier RTL, without the bitmap pools, rate limiter, READ units and this version's RAM write staging; a run on an earlier state of this version's RTL, before its last merges, was still in Yosys's ABC mapping after 3 hours when this version was committed) | −4,801.3 ps register to register, 43,812 failing endpoints; ports within budget | no negative slack | `make synth` |
 | Setup slack at 1,875 ps, slow corner, `gdr_ctx_cache` alone before placement | −2,634.5 ps worst, −1,850.6 ps register to register, 4,815 failing endpoints (without the LRU rewrite) | no negative slack | `make synth SYN_TOP=gdr_ctx_cache` |
 | Setup slack at 1,875 ps, slow corner, unit by unit before placement | `gdr_crc32_512` +350.5 ps; the other units negative, worst `gdr_rsp_seq` −1,250.3 ps on a port path (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
 
@@ -155,50 +155,61 @@ Tests that fail stay in the suite and are listed in `dv/known_issues.txt`,
 where `make test` reports them as known without failing. Each item below is
 one issue and its reason.
 
-- READ and atomics run end to end and memory matches the reference model
-  byte for byte, but every READ and atomic completion entry carries opcode
-  0xFF where the specification asks for the WQE opcode, because the
-  completion run does not record it. Every READ and atomic test that
-  reaches such a completion fails on this, and `read_loss` and
-  `read_basic` on nothing else. The tests also
-  found four faults: the requester sends an atomic again after its response
-  was complete (`atomic_replay`), a lost READ response behind later WRITEs
-  that close the window is never recovered (`read_order`), a READ and an
-  atomic whose ACKs are lost while their responses arrive never complete,
-  and an atomic duplicated while held behind a lost READ request ends in
-  error statuses (`atomic_loss`), and a requester QP moved to error while
-  READ responses are placed leaves one completion unwritten
-  (`read_error`). Held READ entries are freed at the QP's next packet after
-  a MODIFY to RESET or ERROR, not at once (DR-22), no limit caps the entries
-  one QP may hold (DR-25), and a READ that no response answers does not
-  count as progress for the timer (DR-27).
-- Not built: the SEND receive side (receive WQE fetch and message-end
-  records), and SEND at the requester, which moves its QP to error with
-  status 2. The SEND tests (`send_basic`, `send_loss`, `send_stream`,
-  `send_rnr`, `send_msg_end`, `send_flush`, `send_recv`) fail for this
-  reason. Without message-end records, an out-of-order end of a WRITE with
-  immediate is refused with a selective NAK.
+- READ and atomics: `read_basic`, `read_order`, `read_progress` and
+  `atomic_loss` pass, and memory matches the reference model in every READ
+  test, but five tests still find faults. The requester re-requests a
+  READ response it already had (`read_loss`) and sends an atomic again
+  after its response was complete on two QPs (`atomic_replay`). A
+  requester QP moved to error while READ responses are placed writes OK
+  entries where the model expects a retry-limit status and flushed entries
+  (`read_error`). One of eight damaged READ responses is not counted in
+  RX_DROP_CRC (`read_corrupt`), and QPs cut by MODIFY end in error at both
+  sides (`read_flush`, `read_error`). A retransmission job that finds a
+  READ or atomic WQE is dropped and left to the timeout, and a READ range
+  whose first response arrives while its WQE is read again is still sent.
+  No limit caps the held READ entries of one QP (DR-25). A request held
+  for its WQE's completion keeps its table entry until that entry is
+  written, and a QP destroyed before then leaves its entries taken.
+- SEND: `send_loss` passes. A SEND that arrives while its receive WQE is
+  still being fetched is dropped and recovered with a sequence NAK instead
+  of being held, so `send_basic` and `send_stream` fail. A MODIFY to ERROR
+  flushes the receive queue only at the QP's next pipeline A operation
+  (`send_flush`). The first SEND the bench sends itself to engine 1 QP 449
+  never completes, for a reason not yet found (`send_recv`). `send_rnr`
+  sees status 7 at the first receiver-not-ready NAK and stray writes by
+  the responder, and `send_msg_end` sees no record refused in its
+  pool-full step. `msn` is not kept. A receive WQE read that fails puts
+  the QP in error with status 6 and is not fetched again. The receive
+  queue's completion FIFO drains only through pipeline A, so a flood of
+  WRITEs with immediate could stall the responder (found by reading, not
+  by a test).
+- `sack_random` (an existing test that passed before the message-end
+  records were added) fails once at seed 1: engine 0 resends two PSNs in a
+  go-back round after engine 1's ACKs had marked them selectively, about
+  1,000 cycles earlier. Memory still matches the model. The cause is not
+  found.
 - `sack_pools` expects RX_DROP_NO_BITMAP of at least 32 with 288 QPs
-  holding holes against 256 bitmaps, but 36 of its QPs end with a WRITE
-  with immediate, which is refused ahead of ePSN without borrowing a bitmap
-  until message-end records exist, so only 252 QPs borrow and the counter
-  stays 0. Every message still lands once and completes in order.
-- `throughput`: 39.4 payload bytes a cycle against 46.9. Engine 0 sends
-  370 of the 512 WRITEs and nothing after cycle 51,405, with no timeout or
-  retransmission: 70 QPs, in runs of about seven QP numbers every fifteen,
-  send nothing, so the send scheduler loses their doorbells or turns. The
-  cause is not found and no fix has been tried. The same test measured
-  20.9% of contended pipeline B slots for clients other than the parser
-  under an ACK flood, where one slot in four is reserved (design review
-  DR-09).
-- `write_protection`: a QP moved to error by a bad-rkey WRITE writes no
-  flushed completion for its posted receive WQEs or for a send WQE posted
-  afterwards, because the receive queue and the later send WQEs are not
-  flushed yet.
-- A context fill that ends with a DMA error discards the timer expiries and
-  doorbells waiting for that QP, so the QP can keep packets outstanding
-  without a timeout. Software must reset the engine after a context DMA
-  error.
+  holding holes against 256 bitmaps, but both engines count 0. Every
+  message still lands once and completes in order.
+- Throughput: 39.4 payload bytes a cycle against the 46.9 target
+  (`make test`, `throughput`), after two attempts. The scheduler no longer
+  loses QPs (every WRITE is sent and completes), and a frame capture of
+  the earlier version showed frames leaving back to back at line rate with
+  idle gaps in which the scheduler had no QP ready, so the scheduler's
+  ready set is the stage that limits it. The same test measured 19.6% of
+  contended pipeline B slots for clients other than the parser under an
+  ACK flood, where one slot in four is reserved (design review DR-09).
+- `ctx_fill_error` counts the one packet that waited for a failed context
+  fill twice in CACHE_DROP_MISS; its other checks pass. While a QP's line
+  is failed, the pool entries whose handles were in its unreadable RSP and
+  REQ (receive WQE buffer entries and both kinds of bitmap) stay taken; a
+  MODIFY that reads the line cleanly returns them, and after a DESTROY they
+  are lost. Four failed lines in one set block the misses of that set until
+  software issues MODIFY or DESTROY.
+- The requester's RNR wait ends on the QP's existing timer entry, so a
+  resend can come up to max(`rnr_delay`, 256) ticks after its NAK, as the
+  specification states. A MODIFY to ERROR on a QP with nothing
+  outstanding flushes its send queue only when a packet for it arrives.
 - A bitmap held by a QP that is destroyed while it has holes is not
   returned to its pool (both pools), because DESTROY does not reach the
   sequence tracker or the retransmission unit. A QP reset by MODIFY returns
@@ -209,30 +220,33 @@ one issue and its reason.
 - Retransmissions found by the hole search are not charged to the rate
   limiter; cursor steps and selective resends are charged one MTU.
 - The new designs of the responder's follow-up advance, the requester's
-  bitmap stages, the rate limiter and the READ and atomic paths at both
-  ends have not had a design review of their own.
-- Timing: the whole engine has no run on this version's RTL, because the
-  kernel stopped Yosys for lack of memory after 1 h 36 min while other
-  builds ran. On the earlier RTL it had −4,801.3 ps before placement. RAM
-  writes are now staged so that no macro write pin is driven from logic,
-  but the unbuffered RAM read-address fan-out and the victim decision stage
-  of the context cache still fail (`make synth SYN_TOP=gdr_ctx_cache`,
-  −2,634.5 ps). `gdr_send_sched` still takes longer than 15 minutes to
-  synthesize alone. The rate limiter's 16-entry work queue (8,560 bits) is
-  a flop array above the flow's default memory limit, which `syn/config.mk`
-  raises to 16 Kbit. `make pnr` does not exist yet.
+  bitmap stages, the rate limiter, the READ and atomic paths at both ends,
+  the receive queue, the message-end records, the RNR wait and the failed
+  context fill have not had a design review of their own.
+- Timing: the whole engine has no finished run on this version's RTL. A
+  `make synth` on an earlier state of it was still in Yosys's ABC mapping
+  after 3 hours when this version was committed. On the earlier RTL it
+  had −4,801.3 ps before placement. RAM writes are staged so that no macro
+  write pin is driven from logic, but the unbuffered RAM read-address
+  fan-out and the victim decision stage of the context cache still fail
+  (`make synth SYN_TOP=gdr_ctx_cache`, −2,634.5 ps). `gdr_send_sched`
+  still takes longer than 15 minutes to synthesize alone. The responder's
+  receive-queue length check sits in the execute loop behind a 64-to-1
+  multiplexer, which is a timing risk. The rate limiter's 16-entry work
+  queue (8,560 bits) is a flop array above the flow's default memory
+  limit, which `syn/config.mk` raises to 16 Kbit. `make pnr` does not
+  exist yet.
 - Several files are longer than about 600 lines and are not yet split:
   `gdr_rsp_seq`, `gdr_rdat_read`, `gdr_sched_tx_fill`, `gdr_send_sched`,
   `gdr_retx_exec`, `gdr_read_req` and `gdr_ctx_miss`, besides the package
   and the top level.
-- Mutants: 29 of the 30 drawn rows remain, since M003 left with the line
-  of the removed `gdr_ctx_ram`, and M031, a reversed compare of the atomic
-  window, was added to the table by hand rather than drawn (killed by
-  `send_sched`). Every row of the CI units is killed by its test or proved
-  equivalent by eqy (M022 in `gdr_retx`, M029 in `gdr_tx_framer`), except
-  the two waived rows (M010, M015), which are equivalent by reading and say
-  so in `dv/mutants/waivers.tsv`. The new units of this version have no
-  drawn rows.
+- Mutants: 38 rows (M003 left with the removed `gdr_ctx_ram`); M031 was
+  added by hand, the others drawn. The units `read_req`, `read_atomic`,
+  `recv_queue` and `rate_limiter` joined CI with rows M032 to M039, each
+  killed by its unit's bench, by `recv_send` (M036, M037) or by
+  `rate_pace` (M039). Every CI row is killed or proved equivalent by eqy
+  (M022, M029) except the two waived rows (M010, M015), which are
+  equivalent by reading and say so in `dv/mutants/waivers.tsv`.
 - `gdr_completion` has no unit bench; it is tested only at the top level.
 - Coverage, formal proofs and the remaining sign-off targets are not run
   yet; they start once every unit runs at the top level.
