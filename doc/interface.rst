@@ -2037,7 +2037,8 @@ A MODIFY of a line that is not failed whose CFG read gets an error response
 makes the line failed as well, and is recorded in CTX_ERR_QPN and
 CTX_ERR_STATUS like a fill. Its CFG copies become zeros (RESET), RSP, REQ
 and REC are kept in the cache but are never written back, and the command
-ends with QP_CMD_STATUS.ERROR.
+ends with QP_CMD_STATUS.ERROR. As for a MODIFY to RESET, the READ and
+atomic requests the responder holds for the QP are freed.
 
 The operations answered on the failed line are lost to the connection,
 just as for a QP moved to RESET. To bring the QP back, write its whole line
