@@ -159,9 +159,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - Packets of up to three beats give one combined event, and one issue
        slot in four of each pipeline is kept for other clients.
      - ``throughput`` floods engine 0 with one ACK per packet for 256
-       small WRITEs. Of the 292 pipeline B issue slots that both the parser
-       and another client wanted, the other clients took 61 (20.9%), and
-       every send and timer operation completed. The test's check of one
+       small WRITEs. Of the 285 pipeline B issue slots that both the parser
+       and another client wanted, the other clients took 56 (19.6%, ``make
+       test`` at seed 1 on this version), and every send and timer
+       operation completed. The test's check of one
        slot in four fails and is listed as a known issue. It counts only
        cycles in which the parser also waited, while the reserved slot is
        a fixed cycle in four, so the figure depends on how parser events
