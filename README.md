@@ -130,7 +130,7 @@ version. Targets are the requirements' figures.
 | Selective recovery at 0.1% loss, 16 QPs | retransmitted over dropped payload bytes 1.143 (7 frames of 1 KB dropped, 8 KB sent again); goodput 98.57% of the lossless run (332,886 against 328,128 cycles) | at most 1.5; at least 97% | `make recovery` (`sack_recovery`) |
 | Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
-| Setup slack at 1,875 ps, slow corner, whole engine before placement (earlier RTL, without the bitmap pools, rate limiter, READ units and this version's RAM write staging; a run on an earlier state of this version's RTL, before its last merges, was still in Yosys's ABC mapping after 3 hours when this version was committed) | −4,801.3 ps register to register, 43,812 failing endpoints; ports within budget | no negative slack | `make synth` |
+| Setup slack at 1,875 ps, slow corner, whole engine before placement (earlier RTL, without the bitmap pools, rate limiter, READ units and this version's RAM write staging; a run on an earlier state of this version's RTL, before its last merges, was stopped without a result after 3 h 24 min, still in Yosys's ABC mapping) | −4,801.3 ps register to register, 43,812 failing endpoints; ports within budget | no negative slack | `make synth` |
 | Setup slack at 1,875 ps, slow corner, `gdr_ctx_cache` alone before placement | −2,634.5 ps worst, −1,850.6 ps register to register, 4,815 failing endpoints (without the LRU rewrite) | no negative slack | `make synth SYN_TOP=gdr_ctx_cache` |
 | Setup slack at 1,875 ps, slow corner, unit by unit before placement | `gdr_crc32_512` +350.5 ps; the other units negative, worst `gdr_rsp_seq` −1,250.3 ps on a port path (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
 
@@ -224,8 +224,9 @@ one issue and its reason.
   the receive queue, the message-end records, the RNR wait and the failed
   context fill have not had a design review of their own.
 - Timing: the whole engine has no finished run on this version's RTL. A
-  `make synth` on an earlier state of it was still in Yosys's ABC mapping
-  after 3 hours when this version was committed. On the earlier RTL it
+  `make synth` on an earlier state of it was stopped without a result after
+  3 h 24 min, still in Yosys's ABC mapping, to free the machine for the
+  other checks. On the earlier RTL it
   had −4,801.3 ps before placement. RAM writes are staged so that no macro
   write pin is driven from logic, but the unbuffered RAM read-address
   fan-out and the victim decision stage of the context cache still fail
