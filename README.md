@@ -245,9 +245,12 @@ one issue and its reason.
   added by hand, the others drawn. The units `read_req`, `read_atomic`,
   `recv_queue` and `rate_limiter` joined CI with rows M032 to M039, each
   killed by its unit's bench, by `recv_send` (M036, M037) or by
-  `rate_pace` (M039). Every CI row is killed or proved equivalent by eqy
-  (M022, M029) except the two waived rows (M010, M015), which are
-  equivalent by reading and say so in `dv/mutants/waivers.tsv`.
+  `rate_pace` (M039), each run alone before the merges of this version.
+  On this version's tree 26 of the 38 CI rows were rerun: all killed or
+  proved equivalent by eqy (M022, M029) except the two waived rows (M010,
+  M015), which are equivalent by reading and say so in
+  `dv/mutants/waivers.tsv`. M027, M028 and M030 to M039 have not been rerun
+  on this tree, so `make mutants-ci` has not passed in one run on it.
 - `gdr_completion` has no unit bench; it is tested only at the top level.
 - Coverage, formal proofs and the remaining sign-off targets are not run
   yet; they start once every unit runs at the top level.
