@@ -126,6 +126,7 @@ module gdr_retx_exec
   logic             ack_ok;
   logic             ack_move;
   logic             resp_move;
+  logic             resp_good;
   logic             resp_progress;
   logic [PSN_W-1:0] acked_new;
   logic             round_active;
@@ -157,14 +158,14 @@ module gdr_retx_exec
   // request stays open in the table until its response is complete. While a
   // bitmap is held only ACKs move the acknowledged PSN, because they also
   // clear the marks it passes.
-  assign resp_move = rx_resp && live && (op.rx.kind != RXE_HEAD) && op.rx.crc_ok &&
-      op.rx.mac_ok && !req.bitmap_valid && ack_forward && !ack_beyond;
+  assign resp_good = rx_resp && live && (op.rx.kind != RXE_HEAD) && op.rx.crc_ok &&
+      op.rx.mac_ok;
+  assign resp_move = resp_good && !req.bitmap_valid && ack_forward && !ack_beyond;
   assign ack_move = (ack_ok && ack_forward) || resp_move;
 
   // A whole response of the request at the oldest PSN is progress, while the walker waits
   // at its READ, so it also clears the retry count
-  assign resp_progress = rx_resp && live && (op.rx.kind != RXE_HEAD) && op.rx.crc_ok &&
-      op.rx.mac_ok && (op.rx.psn == req.oldest_psn);
+  assign resp_progress = resp_good && (op.rx.psn == req.oldest_psn);
   assign acked_new = ack_move ? cum_next : req.acked_psn;
 
   assign nak_error = ack_ok && ((ack.syndrome == SYN_NAK_ACCESS) ||
@@ -451,6 +452,7 @@ module gdr_retx_exec
   logic              timer_reinsert;
   logic              timer_timeout;
   logic              timer_retry_err;
+  logic              timer_due;
   logic              timer_rnr_end;
 
   assign timer_handle = op.aux[TMR_W-1:0];
@@ -460,11 +462,10 @@ module gdr_retx_exec
   assign deadline_moved = (deadline_left != '0) && !deadline_left[TICK_HALF];
   assign retry_out = (req.retry_count >= cfg.retry_limit);
   assign timer_reinsert = is_timer && timer_own && !timer_idle && deadline_moved;
-  assign timer_timeout = is_timer && timer_own && !timer_idle && !deadline_moved &&
-      !req.rnr_wait && !retry_out;
-  assign timer_retry_err = is_timer && timer_own && !timer_idle && !deadline_moved &&
-      !req.rnr_wait && retry_out;
-  assign timer_rnr_end = is_timer && timer_own && !timer_idle && !deadline_moved && req.rnr_wait;
+  assign timer_due = is_timer && timer_own && !timer_idle && !deadline_moved;
+  assign timer_timeout = timer_due && !req.rnr_wait && !retry_out;
+  assign timer_retry_err = timer_due && !req.rnr_wait && retry_out;
+  assign timer_rnr_end = timer_due && req.rnr_wait;
   assign timer_free = is_timer && !timer_reinsert && !timer_timeout && !timer_rnr_end;
 
   // ---------------------------------------------------------------------
