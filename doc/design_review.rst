@@ -11,7 +11,13 @@ RTL was written. A second review of the corrected plan found DR-12 to DR-17,
 a review of the READ and atomic responder's plan found DR-18 to DR-22, and a
 review of the amended READ and replay rules of the specification, by a
 reviewer who read only the requirements and the specification, found DR-23
-to DR-30.
+to DR-30. A review of the parts that none of these covered (the responder's
+follow-up advance, the requester's bitmap stages, the rate limiter, the READ
+and atomic paths at both ends, the receive queue, the message-end records,
+the RNR wait and the failed context fill), by a reviewer who read only the
+requirements, the specification, the architecture and the protocol models,
+found DR-31 to DR-42. It showed no fault in the requester's bitmap stages,
+and the fixes of its findings are still open.
 
 The findings came from reading the plan and the requirements only, and
 nothing was run to find them. The last column names the testbench that now
@@ -471,6 +477,202 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - low
      - *Queue pair states and commands* now names REC beside RSP and REQ,
        and *Commit* names an atomic's write response.
+     - Not applicable.
+   * - DR-31
+     - Following the MODIFY row of *Queue pair states and commands*, you move
+       cached QP 7 to RESET, write its whole line again with ``epsn`` 4,900
+       for a new connection and move it to READY. MODIFY reads only CFG of a
+       cached line and keeps RSP, REQ and REC, so ``epsn`` stays at the old
+       5,000. The peer's 100-packet WRITE at PSNs 4,900 to 4,999 is classed
+       as duplicates older than ``epsn``, acknowledged up to 4,999 and never
+       placed, and it completes OK at the peer. Other first PSNs make the
+       connection fail instead, and the next write-back overwrites the line
+       you wrote. With the old PSNs kept, the case of DR-26 comes back,
+       because the cached bitmap and REC still hold the discarded CAS.
+       *Context line* also forbids writing a line that may be cached, which
+       is the step the MODIFY row asks for.
+     - high
+     - Open. Either a MODIFY out of RESET reads the whole line, as it does
+       on a failed line, or the MODIFY row and DR-26 require a DESTROY
+       before the line is written again, which loses the pool entries that
+       *Known issues* lists.
+     - None yet. Needs a cached QP reset and reused with a new first PSN in
+       a two-engine test, with memory checked after the peer's WRITEs
+       complete.
+   * - DR-32
+     - Receive WQEs 0 to 3 are fetched and SEND 0 commits at ``epsn``. Its
+       completion waits about 400 cycles for the payload's write responses,
+       and ``rq_consumer`` moves only when the written completion comes back
+       as a ``PA_RWQE``. A request that puts the QP in error in that time
+       (an access error, or the next packet after a MODIFY to ERROR) queues
+       the receive flush from ``rq_consumer``, still 0. WQE 0 gets two
+       entries, OK and then FLUSHED, so four WQEs give five entries. The late
+       ``PA_RWQE`` then moves ``rq_consumer`` to 5, one past
+       ``rq_producer``, so a WQE 4 posted later is never flushed, and it can
+       free WQE 0's buffer entry a second time.
+     - high
+     - Open. The flush must start after the last SEND whose completion is
+       already queued, counted at commit, and a ``PA_RWQE`` that returns for
+       a flushed QP must neither move ``rq_consumer`` nor free an entry.
+     - None yet. Needs a SEND followed within 400 cycles by an error of the
+       responder QP, with the receive entries counted per WQE.
+   * - DR-33
+     - Sixteen QPs each post four receive WQEs, ring ``DB_RQ`` and then
+       receive nothing. Their 64 fetched WQEs fill the shared buffer and
+       keep it, also while their lines are evicted. A SEND to any other QP
+       finds its WQE posted but not fetched, is dropped without a NAK and
+       sets ``recv_wait``. No fetch can start, so no ``PA_RWQE`` ever sends
+       the sequence NAK, and each resend is dropped the same way until the
+       requester's retry limit moves its QP to error. With SEND traffic on
+       more than 16 QPs the same happens in turn, because an entry freed by
+       a completed SEND is taken again at once by the same QP's next fetch.
+     - high
+     - Open. The buffer needs a share that a QP receiving a SEND can always
+       get, for example by fetching ahead only for QPs that receive SENDs
+       and giving back the WQEs of an evicted line. A SEND that finds no
+       entry should draw an RNR NAK, so that the requester waits instead of
+       spending retries.
+     - None yet. Needs 16 idle QPs with posted receive WQEs and a SEND
+       stream on a 17th, which must complete.
+   * - DR-34
+     - A QP limited to 97 bytes a tick (one CNP with RL_CUT 1 and RL_STEP 0)
+       sends a 4 KB packet that takes its level to -3,999, and its slot waits
+       about 42 ticks on the pacing wheel, outside the ready set, where no
+       pin holds it. With ``timeout_ticks`` 8 its packets are acknowledged
+       and its timer expiry frees the timer entry while the slot still
+       waits. Misses of four other QPs of its set then evict the line. The
+       pacing release names the slot, which now holds another QP, so the
+       QP, with WQEs left but nothing outstanding and no timer, is never
+       sent again until its next doorbell. With packets still outstanding
+       it is released only by its timer expiry, up to ``timeout_ticks``
+       after a deadline that *Rate limiting* calls never late.
+     - high
+     - Open. A slot on the pacing wheel must stay pinned, given up through
+       ``ctx_sched_evict_req`` like a ready-set pin and woken like the QP of
+       DR-17, or the release must carry the QPN and refill an evicted line.
+       A QP refused for want of an outstanding-request entry also waits
+       outside the ready set, and the documents do not say how it returns
+       after an eviction.
+     - None yet. Needs a limited QP whose pacing wait is longer than its
+       timeout, with misses in its set during the wait, and all WQEs
+       completed in the end.
+   * - DR-35
+     - QP 3 has a READ of 16 responses open with three placed, and its line
+       has been evicted. Response 4 misses and the fill gets SLVERR. On the
+       failed line, which reads RESET, a timer expiry frees timer entry 40,
+       which QP 8 then takes, and the first operation that finds QP 3 in
+       RESET kills its outstanding requests. You then issue MODIFY, which
+       reads the line from host memory and, by *Commands on a failed line*,
+       lets the QP run with it. REQ names timer entry 40 again, so QP 3 has
+       no timer of its own. The READ is no longer open, so the walker passes
+       it and its WQE completes OK with 13 responses missing. A READ with no
+       response yet is never sent again instead, because its retransmission
+       job is dropped as a READ WQE, and it times out to error. A held atomic
+       of the responder side keeps a record that is not done, so its resends
+       are dropped until the peer's retry limit.
+     - high
+     - Open. Operations on a failed line must not free or kill what the
+       host copy still names (the expiry re-inserts its entry, the table
+       keeps the requests), or the resume by MODIFY is withdrawn and the
+       line must be written again, which loses the pool entries of the
+       failed line.
+     - None yet. Needs a fill error on a QP with a READ half answered and a
+       timer armed, then a MODIFY, with the READ's buffer checked at its
+       completion.
+   * - DR-36
+     - Fills of QPs 5, 261, 517 and 773, all of one cache set, get DECERR
+       before software reacts. CTX_ERR_QPN names QP 5 and MORE is set. A
+       LOAD of a failed line is done at once with no error, so no register
+       or command tells which other lines are failed, and their packets are
+       dropped without a NAK. The four failed ways are never victims, so
+       every miss of that set waits, keeping its pending entries. Once 128
+       waiting HEADs of the set's QPs hold all 256, every HEAD, ACK and
+       response of any QP that is not cached is dropped, and the engine
+       serves only cached QPs.
+     - high
+     - Open. Every failed QP must be reported, for example by a queue of
+       failed QPNs or by a LOAD that ends with QP_CMD_STATUS.ERROR on a
+       failed line. A miss that meets a set of failed ways must not wait
+       without bound, for example by letting a failed line be the victim.
+     - None yet. Needs fill errors on four QPs of one set followed by
+       traffic to other QPs of that set and of other sets.
+   * - DR-37
+     - QP 4 holds a bitmap after a hole at PSN 50, with 51 to 60 marked, and
+       other QPs hold 31 of the 32 READ response entries. The resend of 50
+       commits and is marked, like every packet of a QP that holds a bitmap,
+       so RSP keeps ``epsn`` 50 until the ``PA_ADVANCE`` to 61 executes, at
+       least seven cycles later. READ 61, a two-beat packet just behind, is
+       classed out of order against the stale ``epsn`` and needs two free
+       entries, so the request at the true ``epsn`` gets a selective NAK. A
+       message end behind eight held ones is refused by the per-QP limit of
+       eight in the same way. Those records need eight advances one after
+       another, so its one resend can again arrive too early and then waits
+       for the timeout, taking a retry.
+     - medium
+     - Open. A request of a QP that holds a bitmap should be classed
+       against the target of its newest queued advance, or a packet at that
+       target should get the reserve kept for ``epsn``.
+     - None yet. Needs a hole filled with a READ and a message end right
+       behind the resend while the entries and records are held.
+   * - DR-38
+     - A receive slot is used again only after its SEND's completion has
+       waited for the payload's write responses (400 cycles), been written
+       and come back as a ``PA_RWQE``, and the next WQE's read has returned
+       (400 cycles), about 800 cycles in all. A single-packet 4 KB SEND takes
+       89 cycles at 200 Gb/s, so one QP needs nine WQEs ahead to receive at
+       line rate, and 35 with 1 KB messages. With four, a stream of 4 KB
+       SENDs on one QP gets about 4 x 89 / 800, 45% of the port, and each
+       SEND past the fourth is dropped and answered by a go-back that
+       resends every PSN after it.
+     - medium
+     - Open. Freeing the slot and fetching the next WQE when the message
+       commits, since the completion needs only the WQE index, cuts the
+       turnaround to the 400-cycle read, which five WQEs cover at 4 KB.
+     - None yet. Needs a single-QP stream of 4 KB SENDs with its goodput
+       measured.
+   * - DR-39
+     - A READ WQE with ``len`` 0 is not forbidden by *Send WQE*, and
+       *Messages and packets* answers a READ of ``len`` bytes with
+       max(1, ceil(len / M)) responses, one empty response here. Step 4 of
+       the request checks accepts only 1 to 256 MTUs, so the responder sends
+       an invalid-request NAK and both QPs go to error. "1 to 256 MTUs" can
+       also be read as at least one whole MTU, which refuses a 100-byte
+       READ, so a reference model and the RTL can disagree.
+     - medium
+     - Open. The specification must state the READ lengths it allows, in
+       bytes, and what a READ WQE of length 0 does at the requester.
+     - None yet. Needs READs of 0, 1 and 100 bytes.
+   * - DR-40
+     - WRITE 10 is lost and SEND 11 finds no receive WQE, so its RNR NAK
+       starts a wait, and the ACKs of 12 to 20 that show holes at 10 and 11
+       start no round. The wait ends with a go-back from ``rnr_psn`` 11 to
+       the next PSN. A later ACK that still shows hole 10 starts a round only
+       from the end of that go-back, so PSN 10, never resent, waits for the
+       timeout and takes a retry.
+     - low
+     - Open. The wait should end with a go-back from the acknowledged PSN,
+       or the first round after it should cover the holes below
+       ``rnr_psn``.
+     - None yet. Needs a loss just before a SEND that draws an RNR NAK.
+   * - DR-41
+     - SEND 6, ahead of ``epsn``, overruns its receive WQE while WQE 5 is
+       still unreceived. *Error state* gives status 5 to the receive WQE in
+       use, WQE 6, but the receive flush of *Geldrop-RDMA Architecture*
+       gives status 5 only to its first entry, and only when the SEND at
+       ``rq_consumer`` overran, so WQEs 5 and 6 are both FLUSHED. The flush
+       has no place either for the local access error (status 2) that SEND
+       placement can raise.
+     - low
+     - Open. The flush must carry the WQE index and status of the cause.
+     - None yet.
+   * - DR-42
+     - The message-end records of a QP sit in the slots of its out-of-order
+       bitmap, so the known issue of a destroyed or reloaded QP that keeps
+       its bitmap also keeps up to eight records. Once 255 records are lost
+       this way, no out-of-order message end of any QP can take one, and
+       each draws a selective NAK. *Known issues* names only the bitmap.
+     - low
+     - Open. The known issue must name the records.
      - Not applicable.
 
 Findings of the protocol models
