@@ -16,7 +16,7 @@ follow-up advance, the requester's bitmap stages, the rate limiter, the READ
 and atomic paths at both ends, the receive queue, the message-end records,
 the RNR wait and the failed context fill), by a reviewer who read only the
 requirements, the specification, the architecture and the protocol models,
-found DR-31 to DR-42. It showed no fault in the requester's bitmap stages,
+found DR-31 to DR-43. It showed no fault in the requester's bitmap stages,
 and the fixes of its findings are still open.
 
 The findings came from reading the plan and the requirements only, and
@@ -568,8 +568,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        it and its WQE completes OK with 13 responses missing. A READ with no
        response yet is never sent again instead, because its retransmission
        job is dropped as a READ WQE, and it times out to error. A held atomic
-       of the responder side keeps a record that is not done, so its resends
-       are dropped until the peer's retry limit.
+       of the responder side, or one whose done event met the failed line,
+       keeps a record that is not done, so its resends are dropped until the
+       peer's retry limit.
      - high
      - Open. Operations on a failed line must not free or kill what the
        host copy still names (the expiry re-inserts its entry, the table
@@ -643,6 +644,25 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        bytes, and what a READ WQE of length 0 does at the requester.
      - None yet. Needs READs of 0, 1 and 100 bytes.
    * - DR-40
+     - READ 12 is held behind a lost WRITE 10, and 31 of the 32 READ
+       response entries are taken. The link duplicates READ 12. The execute
+       stage classes the copy against ``epsn`` alone, because the bitmap is
+       read only in the Mark stage, so it sees a new out-of-order READ and
+       refuses it for want of two free entries. The copy gets a selective NAK
+       and is counted in RX_DROP_RESOURCE, where *Classification* asks for an
+       ACK and RX_DUPLICATES. The NAK makes the requester re-request the
+       marked READ, which is refused the same way. A copy of a held message
+       end meets the per-QP limit of eight in the same way or takes a second
+       record, since the documents do not say that it finds its original's
+       slot, as an atomic's copy finds its record.
+     - medium
+     - Open. The resource checks of an out-of-order packet must wait for the
+       duplicate verdict of the Mark stage, or the execute stage must find a
+       held READ or message end by its PSN, as it does for atomics.
+     - None yet. Needs link duplicates of a held READ and a held message end
+       while the entries and records are nearly all taken, checked against
+       the counters.
+   * - DR-41
      - WRITE 10 is lost and SEND 11 finds no receive WQE, so its RNR NAK
        starts a wait, and the ACKs of 12 to 20 that show holes at 10 and 11
        start no round. The wait ends with a go-back from ``rnr_psn`` 11 to
@@ -654,7 +674,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        or the first round after it should cover the holes below
        ``rnr_psn``.
      - None yet. Needs a loss just before a SEND that draws an RNR NAK.
-   * - DR-41
+   * - DR-42
      - SEND 6, ahead of ``epsn``, overruns its receive WQE while WQE 5 is
        still unreceived. *Error state* gives status 5 to the receive WQE in
        use, WQE 6, but the receive flush of *Geldrop-RDMA Architecture*
@@ -665,7 +685,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - low
      - Open. The flush must carry the WQE index and status of the cause.
      - None yet.
-   * - DR-42
+   * - DR-43
      - The message-end records of a QP sit in the slots of its out-of-order
        bitmap, so the known issue of a destroyed or reloaded QP that keeps
        its bitmap also keeps up to eight records. Once 255 records are lost
