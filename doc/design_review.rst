@@ -16,7 +16,7 @@ follow-up advance, the requester's bitmap stages, the rate limiter, the READ
 and atomic paths at both ends, the receive queue, the message-end records,
 the RNR wait and the failed context fill), by a reviewer who read only the
 requirements, the specification, the architecture and the protocol models,
-found DR-31 to DR-43. It showed no fault in the requester's bitmap stages,
+found DR-31 to DR-44. It showed no fault in the requester's bitmap stages,
 and the fixes of its findings are still open.
 
 The findings came from reading the plan and the requirements only, and
@@ -694,6 +694,27 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - low
      - Open. The known issue must name the records.
      - Not applicable.
+   * - DR-44
+     - One QP receives a stream of 32-byte SEND_ONLY messages, one frame
+       every 2.2 cycles at 200 Gb/s, and one frame is lost. While the QP
+       holds its bitmap every message end is held in a record, also those
+       that arrive in order, because they are classed against a stale
+       ``epsn`` (DR-37). Each ``PA_ADVANCE`` passes at most one record and
+       queues the next from its Find stage, so advances follow at least
+       seven cycles apart, three times slower than the messages arrive.
+       ``epsn`` never catches up while the stream lasts, the QP keeps its
+       bitmap and its eight records, and about two message ends in three
+       are refused with a selective NAK. Those whose one resend is refused
+       again wait for the timeout. A single loss cuts the goodput of a
+       stream of small SEND or WRITE with immediate messages to about a
+       third, far from the recovery target.
+     - high
+     - Open. An advance should pass every held message end of its run and
+       queue their completions one a cycle, or an in-order message end
+       should complete without a record whenever no record lies before it,
+       whatever RSP holds as ``epsn``.
+     - None yet. Needs a stream of small SENDs on one QP with one loss, its
+       goodput compared with the lossless run.
 
 Findings of the protocol models
 ===============================
