@@ -788,6 +788,29 @@ error, that every cell is freed exactly once, and that no placement ticket
 or QP error comes from these requests. The WRITE path through the same
 unit is covered by the two-engine tests.
 
+The DMA testbench (``dv/unit/dma``) gives each of the nine clients 48 reads
+and 48 writes of 1 byte to 4 KB, each inside one page and most at
+unaligned addresses. Its AXI slave interleaves read bursts of different
+IDs, answers one page in seven with SLVERR (on the middle beat of a read)
+and runs four phases of 3,000 cycles: full speed, address and data
+channels stalled 60% of cycles, slow clients, and responses held 97% of
+cycles so the 64 reads and 32 writes outstanding are reached. It checks
+every read beat (data, ``last`` and the error from the flagged beat to the
+end of the burst) and every write done in each client's request order,
+the bus rules of every address (aligned start, 64-byte beats, INCR, no
+page crossing), WLAST on exactly the burst's last beat, the outstanding
+limits, and every written byte in host memory.
+
+The ACK generator testbench (``dv/unit/ack_gen``) sends 1,500 requests in
+each of four phases, about half of them immediate ACKs, NAKs and CNPs and
+the rest coalescing arms, with the tick count crossing its wrap. The
+coalescing time is 0 (acts as 1), 5, 20 and 2 ticks, and the framer and
+pipeline A refuse up to 80% of cycles. The bench arms only while it holds
+one of the 64 timer credits and checks that the queue fills. It checks
+every descriptor and its ACK extension in request order, every flush in
+arming order with its QP and arming tick and never before the coalescing
+time, every credit returned, and the ACK, NAK and CNP counter pulses.
+
 Two one-line faults were tried by hand on a copy of the RTL, outside the
 drawn mutant table. Rotating every atomic result to lane 0 in
 ``gdr_place_mover`` fails the placement bench on its unaligned atomics, and
@@ -873,6 +896,10 @@ Each mutation below is a one-line fault the named test is expected to
 catch. The list guides the mutant draws and has not been run as such. The
 drawn rows are in ``dv/mutants/table.tsv``, each applied to a copy of the
 RTL by ``make mutants``, and the README gives the result of their last run.
+Rows M027 (placement), M028 (DMA) and M030 (ACK generator) were first
+run with ``write_basic``, which builds the whole two-engine bench for each
+row. They now name the ``placement``, ``dma`` and ``ack_gen`` unit benches,
+which kill them, so ``make mutants-ci`` builds no two-engine model.
 A row whose test is ``eqy`` names no test. Its mutated module is instead
 proved equivalent to the original by eqy, as one partition with a SAT depth
 of 3, and the row then counts as caught.
