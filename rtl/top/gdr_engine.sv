@@ -138,14 +138,11 @@ module gdr_engine
   logic [TICK_W-1:0] regs_ack_time;
   logic [TICK_W-1:0] regs_cnp_interval;
   logic [TICK_W-1:0] regs_tick_count;
-  // Rate-limiter parameters have no user until the limiter is built
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [7:0] regs_rl_cut;
   logic [31:0] regs_rl_step;
   logic [4:0] regs_rl_period;
   logic [31:0] regs_rl_max_rate;
   logic [31:0] regs_rl_burst;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [INIT_SOURCES-1:0] unit_regs_init_done;
   logic [STAT_EVENTS-1:0][STAT_SOURCES-1:0] unit_regs_stat;
 
@@ -346,8 +343,6 @@ module gdr_engine
   logic rdat_txbuf_free_valid;
   logic rdat_txbuf_free_ready;
   logic [CELL_W-1:0] rdat_txbuf_free_cell;
-  // The sequence tracker does not hand READs and atomics over yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic rdat_rspseq_req_ready;
   logic [gdr_rdat_pkg::RDAT_COUNT_W-1:0] rdat_rspseq_free_count;
   logic rdat_rspseq_release_ready;
@@ -360,7 +355,6 @@ module gdr_engine
   logic rspseq_rdat_replay_valid;
   logic rdat_rspseq_replay_ready;
   gdr_tx_desc_t rspseq_rdat_replay;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Retransmission and completions
   logic retx_cpl_req_valid;
@@ -430,13 +424,12 @@ module gdr_engine
   logic rdreq_retx_report_valid;
   logic rdreq_retx_report_ready;
   gdr_read_req_pkg::ort_report_t rdreq_retx_report;
-  // Only the free count is not read
-  /* verilator lint_off UNUSEDSIGNAL */
   logic rdreq_sched_alloc_valid;
   logic [RTAG_W-1:0] rdreq_sched_alloc_tag;
   logic rdreq_sched_range_valid;
   gdr_read_req_pkg::ort_range_t rdreq_sched_range;
-  logic [ORT_W:0] rdreq_free_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ORT_W:0] rdreq_free_count;  // the scheduler waits on rdreq_sched_alloc_valid instead
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Requests taken by the scheduler
