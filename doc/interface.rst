@@ -2789,6 +2789,9 @@ are in ticks (TIMER_TICK).
    * - 0x0180 to 0x01F8
      - Counters
      - Traffic, cache and error counters
+   * - 0x0200 to 0x0210
+     - FREE_RSP_BITMAPS to FREE_READ_RSPS
+     - Free entries of the pools
 
 Control and status
 ------------------
@@ -3414,6 +3417,45 @@ returns.
 
 Every packet dropped after the parser is counted once, at its HEAD. The
 cache counters depend on timing, and a model can check only their sums.
+
+Pool levels
+-----------
+
+These registers return the number of free entries in each pooled resource.
+The value is in bits 15:0 and the other bits read 0. A read returns the
+level of a few cycles before its read address is accepted, and writes are
+ignored. Once every QP is idle and every message has completed, each
+register reads its pool size, so you can use them to check that nothing
+was leaked.
+
+.. list-table:: Pool level registers
+   :header-rows: 1
+   :widths: 16 24 12 48
+
+   * - Address
+     - Name
+     - Pool size
+     - Free entries of
+   * - 0x0200
+     - FREE_RSP_BITMAPS
+     - 256
+     - Out-of-order bitmaps of the responder
+   * - 0x0204
+     - FREE_REQ_BITMAPS
+     - 256
+     - Retransmission bitmaps of the requester
+   * - 0x0208
+     - FREE_MSG_ENDS
+     - 256
+     - Message-end records
+   * - 0x020C
+     - FREE_RECV_WQES
+     - 64
+     - Receive WQE buffer entries
+   * - 0x0210
+     - FREE_READ_RSPS
+     - 32
+     - READ response entries
 
 Limits
 ======

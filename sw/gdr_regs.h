@@ -192,6 +192,14 @@
 #define GDR_QP_ERRORS               0x01F4u
 #define GDR_RETX_FALLBACKS          0x01F8u
 
+/* Pool levels, free entries in bits 15:0 */
+#define GDR_FREE_RSP_BITMAPS        0x0200u
+#define GDR_FREE_REQ_BITMAPS        0x0204u
+#define GDR_FREE_MSG_ENDS           0x0208u
+#define GDR_FREE_RECV_WQES          0x020Cu
+#define GDR_FREE_READ_RSPS          0x0210u
+#define GDR_FREE_COUNT_MASK         0x0000FFFFu
+
 /* Doorbell window */
 #define GDR_DB_KIND_SHIFT           22
 #define GDR_DB_QPN_SHIFT            6

@@ -45,7 +45,10 @@ module gdr_recv_queue
     // Fetched WQEs into pipeline A
     output logic       rq_ctx_rwqe_valid,
     input  logic       rq_ctx_rwqe_ready,
-    output gdr_pa_op_t rq_ctx_rwqe
+    output gdr_pa_op_t rq_ctx_rwqe,
+
+    // Free handles for the register read
+    output logic [RETURN_COUNT_W-1:0] rq_regs_free_count
 );
 
   if (FETCH_SLACK >= FETCH_DEPTH) begin : g_bad_slack
@@ -166,6 +169,15 @@ module gdr_recv_queue
       free_q <= (free_q & ~taken) | freed;
       if (issue) step_q <= step_last ? '0 : step_q + 1'b1;
       if (req_load) rq_dma_rd_req_valid <= issue;
+    end
+  end
+
+  // Count the free handles a cycle behind, off the allocation path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_regs_free_count <= RETURN_COUNT_W'(RQ_ENTRIES);
+    end else begin
+      rq_regs_free_count <= RETURN_COUNT_W'($countones(free_q));
     end
   end
 

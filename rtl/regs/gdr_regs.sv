@@ -103,7 +103,10 @@ module gdr_regs
     input logic [ FRAME_BYTES_W-1:0]                   parser_regs_rx_frame_bytes,
     input logic                                        framer_regs_tx_frame_valid,
     input logic [ FRAME_BYTES_W-1:0]                   framer_regs_tx_frame_bytes,
-    input logic [   STAT_EVENTS-1:0][STAT_SOURCES-1:0] unit_regs_stat
+    input logic [   STAT_EVENTS-1:0][STAT_SOURCES-1:0] unit_regs_stat,
+
+    // Pool levels
+    input gdr_pool_free_t unit_regs_pool_free
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -612,6 +615,17 @@ module gdr_regs
     end
   end
 
+  // Register the pool levels, which come from across the engine
+  gdr_pool_free_t pool_free_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_free_q <= '0;
+    end else begin
+      pool_free_q <= unit_regs_pool_free;
+    end
+  end
+
   // Read data
   logic [WORD_W-1:0] tbl_offset;
 
@@ -657,6 +671,11 @@ module gdr_regs
         word_of(REG_RX_BYTES_HI): read_value = rx_hi_snap_q;
         word_of(REG_TX_BYTES_LO): read_value = tx_bytes_lo_q;
         word_of(REG_TX_BYTES_HI): read_value = tx_hi_snap_q;
+        word_of(REG_FREE_RSP_BITMAPS): read_value = 32'(pool_free_q.rsp_bitmaps);
+        word_of(REG_FREE_REQ_BITMAPS): read_value = 32'(pool_free_q.req_bitmaps);
+        word_of(REG_FREE_MSG_ENDS): read_value = 32'(pool_free_q.msg_ends);
+        word_of(REG_FREE_RECV_WQES): read_value = 32'(pool_free_q.recv_wqes);
+        word_of(REG_FREE_READ_RSPS): read_value = 32'(pool_free_q.read_rsps);
         default: begin
           if (32'(tbl_offset) < TBL_WORDS) read_value = tbl_data[tbl_offset[2:0]];
         end

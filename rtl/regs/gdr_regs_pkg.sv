@@ -49,6 +49,11 @@ package gdr_regs_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_TX_BYTES_LO = 16'h0190;
   localparam logic [REG_ADDR_W-1:0] REG_TX_BYTES_HI = 16'h0194;
   localparam logic [REG_ADDR_W-1:0] REG_STAT0 = 16'h0198;
+  localparam logic [REG_ADDR_W-1:0] REG_FREE_RSP_BITMAPS = 16'h0200;
+  localparam logic [REG_ADDR_W-1:0] REG_FREE_REQ_BITMAPS = 16'h0204;
+  localparam logic [REG_ADDR_W-1:0] REG_FREE_MSG_ENDS = 16'h0208;
+  localparam logic [REG_ADDR_W-1:0] REG_FREE_RECV_WQES = 16'h020C;
+  localparam logic [REG_ADDR_W-1:0] REG_FREE_READ_RSPS = 16'h0210;
 
   // Reset values
   localparam logic [31:0] ID_VALUE = 32'h4744_5241;
@@ -114,6 +119,17 @@ package gdr_regs_pkg;
 
   localparam int unsigned STAT_EVENTS = 25;
   localparam int unsigned STAT_SOURCES = 2;
+
+  // Free entries of the pools, read back at 0x200 to 0x210
+  localparam int unsigned POOL_COUNT_W = 16;
+
+  typedef struct packed {
+    logic [POOL_COUNT_W-1:0] rsp_bitmaps;
+    logic [POOL_COUNT_W-1:0] req_bitmaps;
+    logic [POOL_COUNT_W-1:0] msg_ends;
+    logic [POOL_COUNT_W-1:0] recv_wqes;
+    logic [POOL_COUNT_W-1:0] read_rsps;
+  } gdr_pool_free_t;
 
 endpackage
 /* verilator lint_on UNUSEDPARAM */

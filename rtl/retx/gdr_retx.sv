@@ -104,7 +104,10 @@ module gdr_retx
     output logic retx_regs_retx,
     output logic retx_regs_timeout,
     output logic retx_regs_retry_err,
-    output logic retx_regs_qp_error
+    output logic retx_regs_qp_error,
+
+    // Free bitmaps for the register read
+    output logic [BMP_W:0] retx_regs_free_bitmaps
 );
 
   localparam int FREE_MIN = EXEC_SLACK + LOCATE_STAGES + BITMAP_STAGES + 1;
@@ -128,9 +131,6 @@ module gdr_retx
   logic             pool_release;
   logic [BMP_W-1:0] pool_release_handle;
   logic [  BMP_W:0] pool_free_count;
-  logic             unused_pool_count;
-
-  assign unused_pool_count = ^pool_free_count;
 
   gdr_retx_pool u_pool (
       .clk                     (clk),
@@ -142,6 +142,14 @@ module gdr_retx
       .exec_pool_release_handle(pool_release_handle),
       .pool_free_count         (pool_free_count)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retx_regs_free_bitmaps <= (BMP_W + 1)'(BITMAPS);
+    end else begin
+      retx_regs_free_bitmaps <= pool_free_count;
+    end
+  end
 
   // Execute stage
   logic                                              holes_exec_busy;

@@ -29,7 +29,10 @@ module gdr_rsp_msgend
     // Held message ends and the completion of a passed one, second stage
     output logic        [MAP_W-1:0] end_track_records_s2,
     output logic                    end_track_emit_s2,
-    output end_record_t             end_track_record_s2
+    output end_record_t             end_track_record_s2,
+
+    // Free records for the register read
+    output logic [END_COUNT_W-1:0] end_regs_free_count
 );
 
   localparam int RECORD_W = $bits(end_record_t);
@@ -47,6 +50,7 @@ module gdr_rsp_msgend
   logic [        POS_W:0] alloc;
 
   assign alloc = lowest_set(free_q);
+  assign end_regs_free_count = free_count_q;
 
   // Find the slot of the PSN, a spare slot, and a passed one
   logic [   END_SLOTS-1:0] match;

@@ -77,6 +77,10 @@ module gdr_rsp_seq
     output logic rspseq_regs_access_err,
     output logic rspseq_regs_qp_error,
 
+    // Pool levels
+    output logic [        BMP_W:0] rspseq_regs_free_bitmaps,
+    output logic [END_COUNT_W-1:0] rspseq_regs_free_msg_ends,
+
     // Replay records of the line
     input  gdr_rec_t ctx_rspseq_exec_rec,
     output gdr_rec_t rspseq_ctx_rec_next,
@@ -665,7 +669,9 @@ module gdr_rsp_seq
       .track_regs_drop_resource (rspseq_regs_drop_resource),
       .track_regs_drop_rnr      (rspseq_regs_drop_rnr),
       .track_regs_access_err    (rspseq_regs_access_err),
-      .track_regs_qp_error      (rspseq_regs_qp_error)
+      .track_regs_qp_error      (rspseq_regs_qp_error),
+      .track_regs_free_bitmaps  (rspseq_regs_free_bitmaps),
+      .track_regs_free_msg_ends (rspseq_regs_free_msg_ends)
   );
 
   // Hand READs and atomics to the responder

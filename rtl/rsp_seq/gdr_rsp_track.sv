@@ -51,7 +51,11 @@ module gdr_rsp_track
     output logic track_regs_drop_resource,
     output logic track_regs_drop_rnr,
     output logic track_regs_access_err,
-    output logic track_regs_qp_error
+    output logic track_regs_qp_error,
+
+    // Free bitmaps and message-end records for the register read
+    output logic [        BMP_W:0] track_regs_free_bitmaps,
+    output logic [END_COUNT_W-1:0] track_regs_free_msg_ends
 );
 
   localparam int HANDLE_COUNT_W = BMP_W + 1;
@@ -193,7 +197,8 @@ module gdr_rsp_track
       .end_track_keep_s1    (end_keep_s1),
       .end_track_records_s2 (end_records_s2),
       .end_track_emit_s2    (end_emit_s2),
-      .end_track_record_s2  (end_emitted_s2)
+      .end_track_record_s2  (end_emitted_s2),
+      .end_regs_free_count  (track_regs_free_msg_ends)
   );
 
   // Duplicate verdicts against the bitmap
@@ -325,7 +330,7 @@ module gdr_rsp_track
   logic                      free_in_ready;
   logic                      free_out_valid;
   logic [         BMP_W-1:0] free_out;
-  logic [HANDLE_COUNT_W-1:0] unused_free_count;
+  logic [HANDLE_COUNT_W-1:0] free_count;
   logic                      unused_free_almost_full;
   logic                      unused_free_in_ready;
 
@@ -355,9 +360,18 @@ module gdr_rsp_track
       .out_valid  (free_out_valid),
       .out_ready  (seq_track_borrow && !fresh_left),
       .out_data   (free_out),
-      .count      (unused_free_count),
+      .count      (free_count),
       .almost_full(unused_free_almost_full)
   );
+
+  // Count unused fresh handles and the free list
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_regs_free_bitmaps <= HANDLE_COUNT_W'(BITMAPS);
+    end else begin
+      track_regs_free_bitmaps <= HANDLE_COUNT_W'(BITMAPS) - fresh_q + free_count;
+    end
+  end
 
   // ePSN moves
   assign track_epsn_valid = post_valid_s1 && (post_s1.epsn_after != post_s1.epsn_before);

@@ -145,6 +145,11 @@ module gdr_engine
   logic [31:0] regs_rl_burst;
   logic [INIT_SOURCES-1:0] unit_regs_init_done;
   logic [STAT_EVENTS-1:0][STAT_SOURCES-1:0] unit_regs_stat;
+  gdr_pool_free_t unit_regs_pool_free;
+  logic [BMP_W:0] rspseq_regs_free_bitmaps;
+  logic [gdr_rsp_pkg::END_COUNT_W-1:0] rspseq_regs_free_msg_ends;
+  logic [BMP_W:0] retx_regs_free_bitmaps;
+  logic [$clog2(RQ_ENTRIES + 1)-1:0] rq_regs_free_count;
 
   // Receive path
   logic rx_gate;
@@ -720,6 +725,8 @@ module gdr_engine
       .rspseq_regs_drop_rnr      (rspseq_regs_drop_rnr),
       .rspseq_regs_access_err    (rspseq_regs_access_err),
       .rspseq_regs_qp_error      (rspseq_regs_qp_error),
+      .rspseq_regs_free_bitmaps  (rspseq_regs_free_bitmaps),
+      .rspseq_regs_free_msg_ends (rspseq_regs_free_msg_ends),
       .recv_rq_fetch_valid       (recv_rq_fetch_valid),
       .recv_rq_fetch             (recv_rq_fetch),
       .rq_recv_fetch_room        (rq_recv_fetch_room),
@@ -775,7 +782,8 @@ module gdr_engine
       .dma_rq_rd_data      (dma_client_rd_data[DMA_RWQE]),
       .rq_ctx_rwqe_valid   (pa_client_valid[PA_CL_RWQE]),
       .rq_ctx_rwqe_ready   (pa_client_ready[PA_CL_RWQE]),
-      .rq_ctx_rwqe         (pa_client_op[PA_CL_RWQE])
+      .rq_ctx_rwqe         (pa_client_op[PA_CL_RWQE]),
+      .rq_regs_free_count  (rq_regs_free_count)
   );
 
   // Placement into host memory
@@ -1307,7 +1315,8 @@ module gdr_engine
       .parser_regs_rx_frame_bytes   (parser_regs_rx_frame_bytes),
       .framer_regs_tx_frame_valid   (framer_regs_tx_frame_valid),
       .framer_regs_tx_frame_bytes   (framer_regs_tx_frame_bytes),
-      .unit_regs_stat               (unit_regs_stat)
+      .unit_regs_stat               (unit_regs_stat),
+      .unit_regs_pool_free          (unit_regs_pool_free)
   );
 
   // Counter events, two sources each
@@ -1342,6 +1351,16 @@ module gdr_engine
     unit_regs_stat[STAT_TIMEOUTS][0] = retx_regs_timeout;
     unit_regs_stat[STAT_RETX_FALLBACKS][0] = retx_regs_fallback;
     unit_regs_stat[STAT_CQ_OVERFLOWS][0] = cpl_regs_cq_overflow;
+  end
+
+  // Pool levels
+  always_comb begin
+    unit_regs_pool_free             = '0;
+    unit_regs_pool_free.rsp_bitmaps = POOL_COUNT_W'(rspseq_regs_free_bitmaps);
+    unit_regs_pool_free.req_bitmaps = POOL_COUNT_W'(retx_regs_free_bitmaps);
+    unit_regs_pool_free.msg_ends    = POOL_COUNT_W'(rspseq_regs_free_msg_ends);
+    unit_regs_pool_free.recv_wqes   = POOL_COUNT_W'(rq_regs_free_count);
+    unit_regs_pool_free.read_rsps   = POOL_COUNT_W'(rdat_rspseq_free_count);
   end
 
   // Retransmission, pipeline B execute stage
@@ -1417,7 +1436,8 @@ module gdr_engine
       .retx_regs_retx            (retx_regs_retx),
       .retx_regs_timeout         (retx_regs_timeout),
       .retx_regs_retry_err       (retx_regs_retry_err),
-      .retx_regs_qp_error        (retx_regs_qp_error)
+      .retx_regs_qp_error        (retx_regs_qp_error),
+      .retx_regs_free_bitmaps    (retx_regs_free_bitmaps)
   );
 
   // Outstanding READ and atomic requests

@@ -36,21 +36,21 @@ module tb_ack_gen;
   );
 
   // DUT ports
-  logic                req_valid;
-  logic                req_ready;
-  gdr_ack_req_t        req;
-  logic                arm_credit;
-  logic                desc_valid;
-  logic                desc_ready;
-  gdr_tx_desc_t        desc;
-  logic                flush_valid;
-  logic                flush_ready;
-  gdr_pa_op_t          flush;
-  logic   [TICK_W-1:0] ack_time;
-  logic   [TICK_W-1:0] tick;
-  logic                ack_sent;
-  logic                nak_sent;
-  logic                cnp_sent;
+  logic                      req_valid;
+  logic                      req_ready;
+  gdr_ack_req_t              req;
+  logic                      arm_credit;
+  logic                      desc_valid;
+  logic                      desc_ready;
+  gdr_tx_desc_t              desc;
+  logic                      flush_valid;
+  logic                      flush_ready;
+  gdr_pa_op_t                flush;
+  logic         [TICK_W-1:0] ack_time;
+  logic         [TICK_W-1:0] tick;
+  logic                      ack_sent;
+  logic                      nak_sent;
+  logic                      cnp_sent;
 
   gdr_ack_gen #(
       .TIMER_DEPTH(TIMER_DEPTH)
@@ -92,12 +92,7 @@ module tb_ack_gen;
   endfunction
 
   // Pace of each phase
-  phase_t phases[4] = '{
-      '{0, 70, 0, 0},
-      '{5, 50, 50, 50},
-      '{20, 90, 20, 5},
-      '{2, 80, 10, 80}
-  };
+  phase_t phases[4] = '{'{0, 70, 0, 0}, '{5, 50, 50, 50}, '{20, 90, 20, 5}, '{2, 80, 10, 80}};
   phase_t pace;
 
   // ---------------------------------------------------------------------
@@ -157,8 +152,7 @@ module tb_ack_gen;
 
       if (!req_valid || req_ready) begin
         req_valid <= 1'b0;
-        if (plan.size() != 0 && chance(pace.request_percent) &&
-            (plan[0].now || credits > 0)) begin
+        if (plan.size() != 0 && chance(pace.request_percent) && (plan[0].now || credits > 0)) begin
           req_valid <= 1'b1;
           req <= plan[0];
           if (!plan[0].now) credits--;
@@ -176,16 +170,25 @@ module tb_ack_gen;
       end else begin
         gdr_ack_req_t want;
         want = desc_expect.pop_front();
-        check(desc.tx_class == TXC_ACK && desc.qpn == want.qpn && desc.opcode == want.opcode &&
+        check(
+            desc.tx_class == TXC_ACK && desc.qpn == want.qpn && desc.opcode == want.opcode &&
                   desc.psn == want.cum_psn && desc.peer == want.peer && desc.pay_len == '0,
-              $sformatf(
-              "descriptor %0d: QP 0x%0h opcode 0x%0h PSN 0x%0h, expected QP 0x%0h opcode 0x%0h PSN 0x%0h",
-              descs_seen, desc.qpn, desc.opcode, desc.psn, want.qpn, want.opcode, want.cum_psn));
+            $sformatf(
+            "descriptor %0d: QP 0x%0h opcode 0x%0h PSN 0x%0h, expected QP 0x%0h opcode 0x%0h PSN 0x%0h",
+            descs_seen,
+            desc.qpn,
+            desc.opcode,
+            desc.psn,
+            want.qpn,
+            want.opcode,
+            want.cum_psn
+            ));
         if (want.opcode == OP_ACK) begin
-          check(desc.ext.ack.syndrome == want.syndrome && desc.ext.ack.cum_psn == want.cum_psn &&
+          check(
+              desc.ext.ack.syndrome == want.syndrome && desc.ext.ack.cum_psn == want.cum_psn &&
                     desc.ext.ack.sack_count == want.sack_count &&
                     desc.ext.ack.nak_psn == want.nak_psn && desc.ext.ack.sack == want.sack,
-                $sformatf("descriptor %0d: ACK extension", descs_seen));
+              $sformatf("descriptor %0d: ACK extension", descs_seen));
         end
         descs_seen++;
       end
@@ -202,15 +205,25 @@ module tb_ack_gen;
         logic [TICK_W-1:0] age;
         int due;
         want = arm_expect[0];
-        due = (pace.ack_time == 0) ? 1 : pace.ack_time;
-        age = tick - want.tick;
-        check(flush.kind == PA_ACK_FLUSH && flush.qpn == want.qpn &&
-                  flush.aux == AUX_W'(want.tick), $sformatf(
+        due  = (pace.ack_time == 0) ? 1 : pace.ack_time;
+        age  = tick - want.tick;
+        check(flush.kind == PA_ACK_FLUSH && flush.qpn == want.qpn && flush.aux == AUX_W'(want.tick),
+              $sformatf(
               "flush %0d: kind %0d QP 0x%0h tick 0x%0h, expected QP 0x%0h tick 0x%0h",
-              flushes_seen, flush.kind, flush.qpn, flush.aux, want.qpn, want.tick));
+              flushes_seen,
+              flush.kind,
+              flush.qpn,
+              flush.aux,
+              want.qpn,
+              want.tick
+              ));
         check(age >= TICK_W'(due), $sformatf(
-              "flush %0d of QP 0x%0h after %0d ticks, coalescing time %0d", flushes_seen,
-              want.qpn, age, due));
+              "flush %0d of QP 0x%0h after %0d ticks, coalescing time %0d",
+              flushes_seen,
+              want.qpn,
+              age,
+              due
+              ));
         if (flush_ready) begin
           void'(arm_expect.pop_front());
           flushes_seen++;
@@ -267,13 +280,18 @@ module tb_ack_gen;
 
     check(desc_expect.size() == 0, $sformatf("%0d descriptors missing", desc_expect.size()));
     check(arm_expect.size() == 0, $sformatf("%0d flushes missing", arm_expect.size()));
-    check(credits == TIMER_DEPTH, $sformatf("%0d of %0d timer credits back", credits,
-                                            TIMER_DEPTH));
+    check(credits == TIMER_DEPTH, $sformatf("%0d of %0d timer credits back", credits, TIMER_DEPTH));
     check(credit_low == 0, $sformatf("timer queue never full (lowest credit %0d)", credit_low));
-    check(acks_seen == acks_expected && naks_seen == naks_expected &&
-              cnps_seen == cnps_expected, $sformatf(
-          "counter pulses ACK %0d NAK %0d CNP %0d, expected %0d %0d %0d", acks_seen, naks_seen,
-          cnps_seen, acks_expected, naks_expected, cnps_expected));
+    check(acks_seen == acks_expected && naks_seen == naks_expected && cnps_seen == cnps_expected,
+          $sformatf(
+          "counter pulses ACK %0d NAK %0d CNP %0d, expected %0d %0d %0d",
+          acks_seen,
+          naks_seen,
+          cnps_seen,
+          acks_expected,
+          naks_expected,
+          cnps_expected
+          ));
     $display("tb_ack_gen: %0d descriptors, %0d flushes, tick 0x%0h", descs_seen, flushes_seen,
              tick);
     $display("tb_ack_gen: %0d passed, %0d failed", passed, failed);

@@ -47,15 +47,15 @@ module tb_dma;
   // DUT ports
   logic           [DMA_CLIENTS-1:0] rd_req_valid;
   logic           [DMA_CLIENTS-1:0] rd_req_ready;
-  gdr_dma_req_t                     rd_req           [DMA_CLIENTS];
+  gdr_dma_req_t                     rd_req        [DMA_CLIENTS];
   logic           [DMA_CLIENTS-1:0] rd_data_valid;
-  gdr_dma_rdata_t                   rd_data          [DMA_CLIENTS];
+  gdr_dma_rdata_t                   rd_data       [DMA_CLIENTS];
   logic           [DMA_CLIENTS-1:0] wr_req_valid;
   logic           [DMA_CLIENTS-1:0] wr_req_ready;
-  gdr_dma_req_t                     wr_req           [DMA_CLIENTS];
+  gdr_dma_req_t                     wr_req        [DMA_CLIENTS];
   logic           [DMA_CLIENTS-1:0] wr_data_valid;
   logic           [DMA_CLIENTS-1:0] wr_data_ready;
-  gdr_dma_wdata_t                   wr_data          [DMA_CLIENTS];
+  gdr_dma_wdata_t                   wr_data       [DMA_CLIENTS];
   logic           [DMA_CLIENTS-1:0] wr_done_valid;
   logic           [DMA_CLIENTS-1:0] wr_done_err;
   logic                             awvalid;
@@ -200,13 +200,13 @@ module tb_dma;
         int offset;
         offset = (i % 4 == 0) ? 0 : $urandom_range(0, PAGE_BYTES - 1);
         r.addr = READ_BASE + CLIENT_STRIDE * c + longint'(i) * PAGE_BYTES + offset;
-        r.len = (i % 8 == 1) ? PAGE_BYTES - offset : $urandom_range(1, PAGE_BYTES - offset);
+        r.len  = (i % 8 == 1) ? PAGE_BYTES - offset : $urandom_range(1, PAGE_BYTES - offset);
         if (i % 5 == 2 && r.len > 130) r.len = $urandom_range(1, 130);
         read_plan[c].push_back(r);
 
         offset = (i % 4 == 0) ? 0 : $urandom_range(0, PAGE_BYTES - 1);
         r.addr = WRITE_BASE + CLIENT_STRIDE * c + longint'(i) * PAGE_BYTES + offset;
-        r.len = (i % 8 == 1) ? PAGE_BYTES - offset : $urandom_range(1, PAGE_BYTES - offset);
+        r.len  = (i % 8 == 1) ? PAGE_BYTES - offset : $urandom_range(1, PAGE_BYTES - offset);
         if (i % 5 == 2 && r.len > 130) r.len = $urandom_range(1, 130);
         write_plan[c].push_back(r);
       end
@@ -218,7 +218,7 @@ module tb_dma;
     int beats;
     longint aligned;
     aligned = r.addr - (r.addr % BEAT_BYTES);
-    beats = burst_beats(r.addr, r.len);
+    beats   = burst_beats(r.addr, r.len);
     for (int b = 0; b < beats; b++) begin
       gdr_dma_rdata_t beat;
       beat.data = pattern_beat(aligned + longint'(b) * BEAT_BYTES);
@@ -233,7 +233,7 @@ module tb_dma;
     int beats;
     longint aligned;
     aligned = r.addr - (r.addr % BEAT_BYTES);
-    beats = burst_beats(r.addr, r.len);
+    beats   = burst_beats(r.addr, r.len);
     for (int b = 0; b < beats; b++) begin
       gdr_dma_wdata_t beat;
       beat.data = {16{$urandom}};
@@ -271,21 +271,24 @@ module tb_dma;
       end
 
       for (int c = 0; c < DMA_CLIENTS; c++) begin
-        if ((!rd_req_valid[c] || rd_req_ready[c]) && read_plan[c].size() != 0 &&
-            !chance(client_percent)) begin
+        if ((!rd_req_valid[c] || rd_req_ready[c]) && read_plan[c].size() != 0 && !chance(
+                client_percent
+            )) begin
           rd_req_valid[c] <= 1'b1;
-          rd_req[c].addr <= ADDR_W'(read_plan[c][0].addr);
-          rd_req[c].len <= DMA_LEN_W'(read_plan[c][0].len);
+          rd_req[c].addr  <= ADDR_W'(read_plan[c][0].addr);
+          rd_req[c].len   <= DMA_LEN_W'(read_plan[c][0].len);
         end
-        if ((!wr_req_valid[c] || wr_req_ready[c]) && write_plan[c].size() != 0 &&
-            !chance(client_percent)) begin
+        if ((!wr_req_valid[c] || wr_req_ready[c]) && write_plan[c].size() != 0 && !chance(
+                client_percent
+            )) begin
           wr_req_valid[c] <= 1'b1;
-          wr_req[c].addr <= ADDR_W'(write_plan[c][0].addr);
-          wr_req[c].len <= DMA_LEN_W'(write_plan[c][0].len);
+          wr_req[c].addr  <= ADDR_W'(write_plan[c][0].addr);
+          wr_req[c].len   <= DMA_LEN_W'(write_plan[c][0].len);
           queue_write(c, write_plan[c][0]);
         end
-        if ((!wr_data_valid[c] || wr_data_ready[c]) && write_beats[c].size() != 0 &&
-            !chance(client_percent)) begin
+        if ((!wr_data_valid[c] || wr_data_ready[c]) && write_beats[c].size() != 0 && !chance(
+                client_percent
+            )) begin
           wr_data_valid[c] <= 1'b1;
           wr_data[c] <= write_beats[c][0];
         end
@@ -345,8 +348,8 @@ module tb_dma;
 
   // Check an address beat against the bus rules
   function automatic void check_address(string channel, logic [DMA_ID_W-1:0] id,
-                                        logic [ADDR_W-1:0] addr, logic [7:0] len,
-                                        logic [2:0] size, logic [1:0] burst);
+                                        logic [ADDR_W-1:0] addr, logic [7:0] len, logic [2:0] size,
+                                        logic [1:0] burst);
     check(int'(id) < DMA_CLIENTS, $sformatf("%s ID %0d", channel, id));
     check(addr % BEAT_BYTES == 0, $sformatf("%s address 0x%0h not bus aligned", channel, addr));
     check(size == 3'd6, $sformatf("%s size %0d", channel, size));
@@ -358,8 +361,8 @@ module tb_dma;
   // Pick a read burst to answer: any of the oldest few, never ahead of an older one of its ID
   function automatic int pick_read();
     int pick;
-    pick = $urandom_range(0, (read_bursts.size() < RESPONSE_SLOTS ?
-                              read_bursts.size() : RESPONSE_SLOTS) - 1);
+    pick = $urandom_range(
+        0, (read_bursts.size() < RESPONSE_SLOTS ? read_bursts.size() : RESPONSE_SLOTS) - 1);
     for (int j = 0; j < pick; j++) begin
       if (read_bursts[j].id == read_bursts[pick].id) return j;
     end
@@ -372,9 +375,9 @@ module tb_dma;
       if (awvalid && awready) begin
         burst_t a;
         check_address("AW", awid, awaddr, awlen, awsize, awburst);
-        a.id = awid;
+        a.id   = awid;
         a.addr = longint'(awaddr);
-        a.len = int'(awlen);
+        a.len  = int'(awlen);
         write_bursts.push_back(a);
         writes_open++;
         if (writes_open > writes_open_max) writes_open_max = writes_open;
@@ -413,8 +416,9 @@ module tb_dma;
       end
       if (!bvalid || bready) begin
         bvalid <= 1'b0;
-        if (write_responses.size() != 0 && write_responses[0].delay == 0 &&
-            !chance(response_percent)) begin
+        if (write_responses.size() != 0 && write_responses[0].delay == 0 && !chance(
+                response_percent
+            )) begin
           bvalid <= 1'b1;
           bid <= write_responses[0].id;
           bresp <= write_responses[0].err ? RESP_SLVERR : RESP_OKAY;
@@ -426,9 +430,9 @@ module tb_dma;
       if (arvalid && arready) begin
         burst_t a;
         check_address("AR", arid, araddr, arlen, arsize, arburst);
-        a.id = arid;
+        a.id   = arid;
         a.addr = longint'(araddr);
-        a.len = int'(arlen);
+        a.len  = int'(arlen);
         read_bursts.push_back(a);
         read_beat.push_back(0);
         reads_open++;
@@ -481,8 +485,8 @@ module tb_dma;
     wr_req_valid = '0;
     wr_data_valid = '0;
     for (int c = 0; c < DMA_CLIENTS; c++) begin
-      rd_req[c] = '0;
-      wr_req[c] = '0;
+      rd_req[c]  = '0;
+      wr_req[c]  = '0;
       wr_data[c] = '0;
     end
     awready = 1'b0;
@@ -503,7 +507,7 @@ module tb_dma;
 
     // Change the pace: full speed, slave stalls, slow clients, then a slave that holds responses
     fork
-      for (int phase = 0; ; phase++) begin
+      for (int phase = 0;; phase++) begin
         stall_percent = paces[phase%4][0];
         response_percent = paces[phase%4][1];
         client_percent = paces[phase%4][2];
@@ -514,16 +518,18 @@ module tb_dma;
     while ((reads_done + writes_done) < 2 * REQUESTS * DMA_CLIENTS &&
            cycle < WATCHDOG_CYCLES - 1000) begin
       repeat (1000) @(posedge clk);
-      $display("tb_dma: cycle %0d, %0d reads and %0d writes done", cycle, reads_done,
-               writes_done);
+      $display("tb_dma: cycle %0d, %0d reads and %0d writes done", cycle, reads_done, writes_done);
     end
     repeat (50) @(posedge clk);
 
     // Every request answered once
     for (int c = 0; c < DMA_CLIENTS; c++) begin
       check(read_plan[c].size() == 0 && write_plan[c].size() == 0, $sformatf(
-            "client %0d: %0d reads and %0d writes never accepted", c, read_plan[c].size(),
-            write_plan[c].size()));
+            "client %0d: %0d reads and %0d writes never accepted",
+            c,
+            read_plan[c].size(),
+            write_plan[c].size()
+            ));
       check(read_expect[c].size() == 0, $sformatf(
             "client %0d: %0d read beats missing", c, read_expect[c].size()));
       check(write_beats[c].size() == 0, $sformatf(

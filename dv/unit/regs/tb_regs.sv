@@ -100,6 +100,7 @@ module tb_regs;
   logic                                                  tx_frame_valid;
   logic           [ FRAME_BYTES_W-1:0]                   tx_frame_bytes;
   logic           [   STAT_EVENTS-1:0][STAT_SOURCES-1:0] stat;
+  gdr_pool_free_t                                        pool_free;
 
   gdr_regs u_dut (
       .clk                          (clk),
@@ -181,7 +182,8 @@ module tb_regs;
       .parser_regs_rx_frame_bytes   (rx_frame_bytes),
       .framer_regs_tx_frame_valid   (tx_frame_valid),
       .framer_regs_tx_frame_bytes   (tx_frame_bytes),
-      .unit_regs_stat               (stat)
+      .unit_regs_stat               (stat),
+      .unit_regs_pool_free          (pool_free)
   );
 
   // ---------------------------------------------------------------------
@@ -609,7 +611,7 @@ module tb_regs;
         16'h0144,
         16'h017C,
         16'h01F8,
-        16'h0200,
+        16'h0214,
         16'h8000,
         16'hFFFC
     };
@@ -941,10 +943,38 @@ module tb_regs;
     tx_direct = 1'b0;
   endtask
 
+  // Pool levels follow their inputs and ignore writes
+  task automatic pool_levels();
+    logic [REG_ADDR_W-1:0] addrs[5] = '{
+        REG_FREE_RSP_BITMAPS,
+        REG_FREE_REQ_BITMAPS,
+        REG_FREE_MSG_ENDS,
+        REG_FREE_RECV_WQES,
+        REG_FREE_READ_RSPS
+    };
+    int full[5] = '{256, 256, 256, 64, 32};
+    logic [POOL_COUNT_W-1:0] levels[5];
+    $display("tb_regs: pool free counts");
+    for (int round = 0; round < 6; round++) begin
+      foreach (levels[i]) begin
+        levels[i] = (round == 0) ? POOL_COUNT_W'(full[i]) :
+            (round == 1) ? '0 : POOL_COUNT_W'($urandom_range(0, full[i]));
+      end
+      pool_free = {levels[0], levels[1], levels[2], levels[3], levels[4]};
+      repeat (2) @(negedge clk);
+      foreach (addrs[i]) begin
+        axi_write(addrs[i], $urandom);
+        expect_read(addrs[i], 32'(levels[i]), $sformatf("free count at 0x%0h", addrs[i]));
+      end
+    end
+    pool_free = '0;
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
     rst_n = 1'b0;
+    pool_free = '0;
     unit_init_done = 1'b0;
     ctx_dma_err = 1'b0;
     cpl_dma_err = 1'b0;
@@ -979,6 +1009,7 @@ module tb_regs;
     tables();
     counters();
     carry_read();
+    pool_levels();
 
     // Reset in mid-traffic, then everything back at its reset value
     $display("tb_regs: reset in mid-traffic");
