@@ -8,13 +8,23 @@ SEED ?= 1
 TOP_BUILD_JOBS ?= 2
 SYN_TOP ?= gdr_engine
 
-.PHONY: lint test elab model mutants mutants-ci
+.PHONY: lint test regress elab model mutants mutants-ci
 
 lint:
 	dv/scripts/lint.sh $(LINT_TOPS)
 
+# Two-engine tests in their CI form (+ci)
 test:
 	python3 dv/scripts/run_tests.py --seed $(SEED) --timeout 1800 --top-build-jobs $(TOP_BUILD_JOBS) $(TESTS)
+
+# Every test in its full form, then the throughput and recovery figures
+regress:
+	python3 dv/scripts/run_tests.py --full --build build/regress --seed $(SEED) --timeout 7200 \
+	  --top-build-jobs $(TOP_BUILD_JOBS) $(TESTS); \
+	status=$$?; \
+	grep -h -e '^tb: throughput ' -e '^tb: other clients' build/regress/throughput/sim.log || status=1; \
+	grep -h '^tb: recovery:' build/regress/sack_recovery/sim.log || status=1; \
+	exit $$status
 
 elab:
 	syn/elab.sh $(ELAB_TOP)
@@ -31,7 +41,7 @@ mutants-ci:
 # Selective-recovery figures; fails when the target is missed
 .PHONY: recovery
 recovery:
-	python3 dv/scripts/run_tests.py --seed $(SEED) --jobs 1 --timeout 1800 sack_recovery; \
+	python3 dv/scripts/run_tests.py --full --seed $(SEED) --jobs 1 --timeout 1800 sack_recovery; \
 	grep '^tb: recovery:' build/test/sack_recovery/sim.log; \
 	test "$$(cat build/test/sack_recovery/status)" = pass
 

@@ -149,7 +149,8 @@ def run_top(name, folder, model, args):
     report(f"start  {name}")
     if model is None:
         return "build-error", pathlib.Path(args.build) / TOP_BENCH / "build.log"
-    status, detail = simulate(name, folder, work, model, [f"+test={name}"], args)
+    plusargs = [f"+test={name}"] if args.full else [f"+test={name}", "+ci"]
+    status, detail = simulate(name, folder, work, model, plusargs, args)
     return status, detail or f"{time.monotonic() - start:.0f} s"
 
 
@@ -201,6 +202,8 @@ def main():
     parser.add_argument("--top-build-jobs", type=int, default=None,
                         help="compile jobs of the two-engine build (default: --build-jobs)")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per simulation")
+    parser.add_argument("--full", action="store_true",
+                        help="run the two-engine tests in their full form instead of with +ci")
     parser.add_argument("--build-timeout", type=int, default=3600, help="seconds per build")
     args = parser.parse_args()
 
@@ -211,8 +214,9 @@ def main():
         return 1
     options = top_build_options(tops) if tops else None
     known = read_known_issues()
-    print(f"running {len(units)} unit benches and {len(tops)} two-engine tests on one build, "
-          f"{args.jobs} at a time, seed {args.seed}", flush=True)
+    form = "full" if args.full else "CI"
+    print(f"running {len(units)} unit benches and {len(tops)} two-engine tests ({form} form) on "
+          f"one build, {args.jobs} at a time, seed {args.seed}", flush=True)
 
     passed, failed, known_failed = [], [], []
 

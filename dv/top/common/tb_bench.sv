@@ -342,10 +342,16 @@ module tb_top;
     );
   end
 
-  // Test selection by +test=NAME
+  // Test selection by +test=NAME, and the short CI form by +ci
   string test_name;
   bit    test_started;
   bit    test_found;
+  bit    ci_form;
+
+  // Pick a size by form: the full form for make regress, the CI form for make test
+  function automatic int sized(input int full, input int ci);
+    return ci_form ? ci : full;
+  endfunction
 
   `include "tb_library.svh"
   `include "tb_tests.svh"
@@ -369,7 +375,8 @@ module tb_top;
 
     // Hand over to the registered test of that name
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "tb: no +test=NAME given");
-    $display("tb: running test %s", test_name);
+    ci_form = $test$plusargs("ci");
+    $display("tb: running test %s in its %s form", test_name, ci_form ? "CI" : "full");
     test_started = 1'b1;
     repeat (2) @(posedge clk);
     if (!test_found) $fatal(1, "tb: no test registered as %s", test_name);

@@ -87,7 +87,7 @@ task automatic test_write_stress();
 
   $display("tb: traffic on four QPs with drops, duplicates, reordering, corruption and stalls");
   // Size the traffic so each engine's sources and targets fit in its data region
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < sized(4, 2); round++) begin
     for (int pair = 0; pair < 4; pair++) begin
       for (int i = 0; i < 6; i++) begin
         post_write(pair % 2, 16'h0200 + pair, 1 + int'($urandom % 8000),
@@ -219,7 +219,7 @@ task automatic test_parked_packets();
   engine_enable(1);
 
   $display("tb: small WRITEs to %0d uncached QPs at once", QPS);
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < sized(4, 2); round++) begin
     for (int i = 0; i < QPS; i++) begin
       for (int j = 0; j < 5; j++)
       post_write(0, 16'h0400 + i, 16 + int'($urandom % 200), WQE_WRITE, RING_NONE);

@@ -89,7 +89,7 @@ task automatic check_sack_seen();
 endtask
 
 task automatic test_sack_random();
-  localparam int PAIRS = 20;
+  const int PAIRS = sized(20, 10);
   localparam int MESSAGES = 6;
   reset_both();
   setup_engines();
@@ -375,7 +375,7 @@ endtask
 
 task automatic test_sack_recovery();
   localparam int QPS = 16;
-  localparam int MESSAGES = 24;
+  const int MESSAGES = sized(24, 8);
   localparam int LENGTH = 16 * 1024;
   localparam int LOSS_PER_MILLE = 1;
   localparam real RETX_TARGET = 1.5;
