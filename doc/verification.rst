@@ -85,6 +85,39 @@ indirect tables, whole context lines in host memory, WQEs in the send queue
 and a doorbell. Pages of a region are mapped in reverse physical order, so
 a translation error moves bytes to a wrong page.
 
+Every two-engine test has a full form and a CI form. ``make test`` runs the
+CI form by giving ``+ci``, and ``make regress`` runs the full form, which
+measures the throughput and recovery figures. A CI form keeps every check
+and the corner its test exists for, and only sends less traffic.
+
+.. list-table:: CI forms
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Test
+     - Full form
+     - CI form
+   * - ``throughput``
+     - Two 4 KB WRITEs on each of 256 QPs, measured over 16,000 cycles
+     - One 4 KB WRITE on each of 256 QPs, measured over 8,000 cycles
+   * - ``sack_recovery``
+     - 24 messages of 16 KB on each of 16 QPs per run
+     - 8 messages of 16 KB on each of 16 QPs per run
+   * - ``sack_random``
+     - 20 pairs of QPs
+     - 10 pairs of QPs
+   * - ``write_stress``
+     - Four rounds of traffic
+     - Two rounds of traffic
+   * - ``parked_packets``
+     - Four rounds of WRITEs to 32 QPs
+     - Two rounds of WRITEs to 32 QPs
+   * - ``send_loss``
+     - Three rounds of mixed SENDs and WRITEs
+     - One round of mixed SENDs and WRITEs
+
+The other tests have one form.
+
 Checks on every run
 ===================
 

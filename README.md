@@ -108,14 +108,19 @@ make lint test elab
 `make test` runs every testbench under `dv/unit/` and `dv/top/` on a fixed
 seed and ends with one line that counts the passed and failed tests. The
 two-engine tests share one Verilator build of the bench, and each is chosen
-with `+test=<name>`. Tests listed in `dv/known_issues.txt` run but do not
-fail the target, unless they fail to build or run out of time. `make
-recovery` runs the selective-recovery test alone and prints its figures. `make
-mutants-ci` runs the mutant rows of the units listed in
-`dv/mutants/ci_units.txt`. `make model` runs the rumur models and `make
-synth SYN_TOP=<module>` synthesizes and times one module; neither runs in
-CI. `.ci/run` installs the packages the checks need and runs lint, test,
-elab and the CI mutants.
+with `+test=<name>`. `make test` gives them `+ci`, which selects each test's
+CI form: the same checks and the same corner with fewer QPs, messages or
+rounds. `make regress` runs every test in its full form, in `build/regress/`,
+and prints the throughput and recovery figures at the end. Tests listed in
+`dv/known_issues.txt` run but do not fail either target, unless they fail to
+build or run out of time. `make recovery` runs the full selective-recovery
+test alone and prints its figures. `make mutants-ci` runs the mutant rows of
+the units listed in `dv/mutants/ci_units.txt`, all of which are killed by
+unit benches. `make model` runs the rumur models and `make synth
+SYN_TOP=<module>` synthesizes and times one module. Neither runs in CI, and
+neither does `make regress`. `.ci/run` installs the packages the checks need,
+runs lint, test, elab and the CI mutants, and prints a table with the time
+of each target.
 
 ## Measured results
 
@@ -126,7 +131,7 @@ version. Targets are the requirements' figures.
 |---|---|---|---|
 | Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles in all eight samples, equal to the derived 26 | at most 48 | `make test` (`latency`) |
 | Receive latency, last beat of an in-order WRITE to first beat of its ACK | 29 cycles in all eight samples, equal to the derived 29 | at most 32 | `make test` (`latency`) |
-| Transmit throughput, 4 KB MTU, 256 QPs | 39.4 payload bytes a cycle over 16,000 cycles at the top level, every WRITE sent and completed (a listed miss after two attempts); the scheduler's unit bench gives 63.1 over 40 QPs | at least 46.9 bytes a cycle | `make test` (`throughput`, `send_sched`) |
+| Transmit throughput, 4 KB MTU, 256 QPs | 39.4 payload bytes a cycle over 16,000 cycles at the top level, every WRITE sent and completed (a listed miss after two attempts); the scheduler's unit bench gives 63.1 over 40 QPs | at least 46.9 bytes a cycle | `make regress` (`throughput`), `make test` (`send_sched`) |
 | Selective recovery at 0.1% loss, 16 QPs | retransmitted over dropped payload bytes 1.143 (7 frames of 1 KB dropped, 8 KB sent again); goodput 98.57% of the lossless run (332,886 against 328,128 cycles) | at most 1.5; at least 97% | `make recovery` (`sack_recovery`) |
 | Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
