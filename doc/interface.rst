@@ -3423,8 +3423,8 @@ Pool levels
 
 These registers return the number of free entries in each pooled resource.
 The value is in bits 15:0 and the other bits read 0. A read returns the
-level of a few cycles before its read address is accepted, and writes are
-ignored. Once every QP is idle and every message has completed, each
+level of one or two cycles after its read address is accepted, and writes
+are ignored. Once every QP is idle and every message has completed, each
 register reads its pool size, so you can use them to check that nothing
 was leaked.
 
