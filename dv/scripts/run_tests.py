@@ -14,9 +14,12 @@ import time
 TOP_BENCH = "two_engine"
 TOP_BENCH_LIST = "dv/top/common/bench.f"
 KNOWN_ISSUES = pathlib.Path("dv/known_issues.txt")
+# Compile the generated C++ at -O1 instead of Verilator's default -Os. The
+# two-engine model compiles many times faster and the benches run as fast.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique",
+    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1",
 ]
 SUMMARY = re.compile(r"\b\d+ passed, 0 failed\s*$", re.MULTILINE)
 PRINT_LOCK = threading.Lock()
