@@ -138,16 +138,18 @@ module gdr_engine
   logic [TICK_W-1:0] regs_ack_time;
   logic [TICK_W-1:0] regs_cnp_interval;
   logic [TICK_W-1:0] regs_tick_count;
-  // Rate-limiter parameters have no user until the limiter is built
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [7:0] regs_rl_cut;
   logic [31:0] regs_rl_step;
   logic [4:0] regs_rl_period;
   logic [31:0] regs_rl_max_rate;
   logic [31:0] regs_rl_burst;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [INIT_SOURCES-1:0] unit_regs_init_done;
   logic [STAT_EVENTS-1:0][STAT_SOURCES-1:0] unit_regs_stat;
+  gdr_pool_free_t unit_regs_pool_free;
+  logic [BMP_W:0] rspseq_regs_free_bitmaps;
+  logic [gdr_rsp_pkg::END_COUNT_W-1:0] rspseq_regs_free_msg_ends;
+  logic [BMP_W:0] retx_regs_free_bitmaps;
+  logic [$clog2(RQ_ENTRIES + 1)-1:0] rq_regs_free_count;
 
   // Receive path
   logic rx_gate;
@@ -346,8 +348,6 @@ module gdr_engine
   logic rdat_txbuf_free_valid;
   logic rdat_txbuf_free_ready;
   logic [CELL_W-1:0] rdat_txbuf_free_cell;
-  // The sequence tracker does not hand READs and atomics over yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic rdat_rspseq_req_ready;
   logic [gdr_rdat_pkg::RDAT_COUNT_W-1:0] rdat_rspseq_free_count;
   logic rdat_rspseq_release_ready;
@@ -360,7 +360,6 @@ module gdr_engine
   logic rspseq_rdat_replay_valid;
   logic rdat_rspseq_replay_ready;
   gdr_tx_desc_t rspseq_rdat_replay;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Retransmission and completions
   logic retx_cpl_req_valid;
@@ -430,13 +429,12 @@ module gdr_engine
   logic rdreq_retx_report_valid;
   logic rdreq_retx_report_ready;
   gdr_read_req_pkg::ort_report_t rdreq_retx_report;
-  // Only the free count is not read
-  /* verilator lint_off UNUSEDSIGNAL */
   logic rdreq_sched_alloc_valid;
   logic [RTAG_W-1:0] rdreq_sched_alloc_tag;
   logic rdreq_sched_range_valid;
   gdr_read_req_pkg::ort_range_t rdreq_sched_range;
-  logic [ORT_W:0] rdreq_free_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ORT_W:0] rdreq_free_count;  // the scheduler waits on rdreq_sched_alloc_valid instead
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Requests taken by the scheduler
@@ -727,6 +725,8 @@ module gdr_engine
       .rspseq_regs_drop_rnr      (rspseq_regs_drop_rnr),
       .rspseq_regs_access_err    (rspseq_regs_access_err),
       .rspseq_regs_qp_error      (rspseq_regs_qp_error),
+      .rspseq_regs_free_bitmaps  (rspseq_regs_free_bitmaps),
+      .rspseq_regs_free_msg_ends (rspseq_regs_free_msg_ends),
       .recv_rq_fetch_valid       (recv_rq_fetch_valid),
       .recv_rq_fetch             (recv_rq_fetch),
       .rq_recv_fetch_room        (rq_recv_fetch_room),
@@ -782,7 +782,8 @@ module gdr_engine
       .dma_rq_rd_data      (dma_client_rd_data[DMA_RWQE]),
       .rq_ctx_rwqe_valid   (pa_client_valid[PA_CL_RWQE]),
       .rq_ctx_rwqe_ready   (pa_client_ready[PA_CL_RWQE]),
-      .rq_ctx_rwqe         (pa_client_op[PA_CL_RWQE])
+      .rq_ctx_rwqe         (pa_client_op[PA_CL_RWQE]),
+      .rq_regs_free_count  (rq_regs_free_count)
   );
 
   // Placement into host memory
@@ -1314,7 +1315,8 @@ module gdr_engine
       .parser_regs_rx_frame_bytes   (parser_regs_rx_frame_bytes),
       .framer_regs_tx_frame_valid   (framer_regs_tx_frame_valid),
       .framer_regs_tx_frame_bytes   (framer_regs_tx_frame_bytes),
-      .unit_regs_stat               (unit_regs_stat)
+      .unit_regs_stat               (unit_regs_stat),
+      .unit_regs_pool_free          (unit_regs_pool_free)
   );
 
   // Counter events, two sources each
@@ -1349,6 +1351,16 @@ module gdr_engine
     unit_regs_stat[STAT_TIMEOUTS][0] = retx_regs_timeout;
     unit_regs_stat[STAT_RETX_FALLBACKS][0] = retx_regs_fallback;
     unit_regs_stat[STAT_CQ_OVERFLOWS][0] = cpl_regs_cq_overflow;
+  end
+
+  // Pool levels
+  always_comb begin
+    unit_regs_pool_free             = '0;
+    unit_regs_pool_free.rsp_bitmaps = POOL_COUNT_W'(rspseq_regs_free_bitmaps);
+    unit_regs_pool_free.req_bitmaps = POOL_COUNT_W'(retx_regs_free_bitmaps);
+    unit_regs_pool_free.msg_ends    = POOL_COUNT_W'(rspseq_regs_free_msg_ends);
+    unit_regs_pool_free.recv_wqes   = POOL_COUNT_W'(rq_regs_free_count);
+    unit_regs_pool_free.read_rsps   = POOL_COUNT_W'(rdat_rspseq_free_count);
   end
 
   // Retransmission, pipeline B execute stage
@@ -1424,7 +1436,8 @@ module gdr_engine
       .retx_regs_retx            (retx_regs_retx),
       .retx_regs_timeout         (retx_regs_timeout),
       .retx_regs_retry_err       (retx_regs_retry_err),
-      .retx_regs_qp_error        (retx_regs_qp_error)
+      .retx_regs_qp_error        (retx_regs_qp_error),
+      .retx_regs_free_bitmaps    (retx_regs_free_bitmaps)
   );
 
   // Outstanding READ and atomic requests
