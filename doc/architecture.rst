@@ -846,12 +846,18 @@ in one stage and their sum in the next, and no stage holds more than one
        closed one
 
 The scheduler reads the slot's grant with each turn and sends it to
-pipeline B in the operation's unused receive-event field. ``PB_SEND`` and
-``PB_RETX`` take the grant only when its ``rate_seq`` and QPN match REQ, and
-a limited ``PB_SEND`` without a matching open grant is refused. A CNP
-increments ``rate_seq``, so a grant computed before it is never taken. A
-retransmission whose grant does not match adds its charge to ``charge``
-instead.
+pipeline B in the operation's unused receive-event field. ``PB_SEND``
+takes the grant only when its ``rate_seq`` and QPN match REQ, and a limited
+``PB_SEND`` without a matching open grant is refused. A CNP increments
+``rate_seq``, so a grant computed before it is never taken.
+
+Retransmissions take no grant. ``gdr_retx`` adds one MTU to ``charge`` in
+the execute stage of each ``PB_CONFIRM`` that finds the PSN inside the
+window and the QP live. Cursor steps, selective resends and the holes of a
+recovery round all pass that confirm exactly once, and the holes exist only
+after the execute stage, so the confirm is the one place where every
+retransmission can be charged. A confirm that the bitmap check or the ACK
+snoop of the transmit side then discards is charged all the same.
 
 After every write of a limited QP the scheduler holds the slot out of the
 ready set until the limiter releases it, so no turn reads a grant older

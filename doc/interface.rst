@@ -2478,8 +2478,11 @@ Each QP has a token bucket in REQ. With ``rate`` 0 and ``rate_cut`` 0 the
 QP is not limited, and nothing below applies to it. A limited QP may start
 a packet while its token level is above 0, and each packet takes its
 payload length from the level, which may go negative. A retransmission is
-charged one MTU, because its exact length is known only once its WQE has
-been read again. ACKs, NAKs, CNPs and responses are not limited.
+charged one MTU at its confirm, because its exact length is known only once
+its WQE has been read again. This holds for every retransmission, whether a
+go-back, a recovery round's hole or a selective NAK chose it, and also for
+one that is discarded after its confirm. ACKs, NAKs, CNPs and responses are
+not limited.
 
 A received CNP sets ``rate_cut`` and ``rate_time`` to the current tick and
 increments ``rate_seq``. Before the QP's next packet the engine brings the

@@ -68,7 +68,8 @@ package gdr_rate_pkg;
     return grant.valid && (grant.qpn == qpn) && (grant.seq == req.rate_seq);
   endfunction
 
-  // PB_SEND and PB_RETX carry their grant in the extension of the unused receive event
+  // Turns carry their grant in the extension of the unused receive event, and only PB_SEND
+  // takes it
   function automatic gdr_rate_grant_t gdr_rate_grant_of(gdr_pb_op_t op);
     return gdr_rate_grant_t'(op.rx.ext.raw[GRANT_W-1:0]);
   endfunction

@@ -410,8 +410,6 @@ module gdr_retx_exec
   logic [PSN_W-1:0] cursor_step;
   logic [PSN_W-1:0] cursor_after;
   logic             round_after;
-  gdr_rate_pkg::gdr_rate_grant_t rate_grant;
-  logic             rate_fresh;
 
   // Skip the cursor over PSNs acknowledged since the round began
   assign retx_turn = is_retx && live && round_active;
@@ -421,8 +419,6 @@ module gdr_retx_exec
   assign retx_job = retx_turn && (!cursor_skip || gdr_psn_before(req.acked_psn, req.round_end));
   assign cursor_after = retx_job ? cursor_step : req.round_end;
   assign round_after = retx_job && (cursor_step != req.round_end);
-  assign rate_grant = gdr_rate_pkg::gdr_rate_grant_of(op);
-  assign rate_fresh = gdr_rate_pkg::gdr_rate_fresh(req, rate_grant, op.qpn);
 
   // ---------------------------------------------------------------------
   // Confirm
@@ -688,12 +684,9 @@ module gdr_retx_exec
           (retx_turn ? round_after : (round_active && !rnr_start)) || walk_pending;
     end
 
-    // Charge each retransmission one MTU, and leave each CNP for the rate limiter
-    if (retx_job) begin
-      retx_ctx_req_next = gdr_rate_pkg::gdr_rate_charge(retx_ctx_req_next, rate_grant, rate_fresh,
-                                                        gdr_mtu_bytes(cfg.mtu));
-    end
-    if (sel_job) begin
+    // Charge every retransmission one MTU at its confirm, where cursor steps, selective resends
+    // and holes all pass once, and leave each CNP for the rate limiter
+    if (is_confirm && confirm_keep) begin
       retx_ctx_req_next = gdr_rate_pkg::gdr_rate_charge(retx_ctx_req_next, '0, 1'b0,
                                                         gdr_mtu_bytes(cfg.mtu));
     end

@@ -1146,6 +1146,137 @@ module tb_retx;
     report_case("retx_sack_marks", failed_before);
   endtask
 
+  // Holes, cursor steps and selective resends of a limited QP each add one MTU to its charge
+  task automatic retx_hole_charge();
+    int failed_before;
+    int kept_before;
+    logic [15:0] charge_before;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_hole_charge");
+    fresh_qp(24'h64_0000);
+    req.rate = 32'd4096;
+    for (int m = 0; m < 4; m++) post_message(4);
+    for (int i = 0; i < 16; i++) send_packet();
+    job_seqs.delete();
+
+    // Resend the five holes below the marks
+    r = '{rng(5, 2), rng(9, 4)};
+    send_sack(SYN_ACK, 2, r);
+    settle();
+    expect_jobs('{2, 3, 4, 7, 8}, "hole round");
+    drain(30);
+    check(retx_kept.size() == 5, $sformatf("%0d holes kept", retx_kept.size()));
+    check(req.charge == 16'(5 * MTU), $sformatf(
+          "charge %0d after five holes, %0d expected", req.charge, 5 * MTU));
+
+    // Resend a selectively NAKed PSN above the marks
+    charge_before = req.charge;
+    send_sack(SYN_NAK_SEL, 2, r, psn_of(14));
+    settle();
+    expect_jobs('{14}, "selective resend");
+    drain(30);
+    check(req.charge == charge_before + 16'(MTU), $sformatf(
+          "charge %0d after the selective resend, %0d expected", req.charge,
+          charge_before + 16'(MTU)));
+
+    // Step the cursor of a timeout round over every unmarked PSN
+    charge_before = req.charge;
+    kept_before = retx_kept.size();
+    tick = req.deadline + 1;
+    timer_expiry();
+    settle();
+    expect_jobs('{2, 3, 4, 7, 8, 13, 14, 15}, "timeout round");
+    drain(30);
+    check(req.charge == charge_before + 16'((retx_kept.size() - kept_before) * MTU), $sformatf(
+          "charge %0d after %0d cursor steps, %0d expected", req.charge,
+          retx_kept.size() - kept_before,
+          charge_before + 16'((retx_kept.size() - kept_before) * MTU)));
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs of the limited QP complete");
+    report_case("retx_hole_charge", failed_before);
+  endtask
+
+  // Responder model of the stress case: PSNs it holds, by sequence number
+  bit     peer_received[longint];
+  longint peer_epsn;
+
+  function automatic void peer_deliver(longint seq, int loss_percent);
+    if (($urandom % 100) >= loss_percent) peer_received[seq] = 1'b1;
+    while (peer_received.exists(peer_epsn)) peer_epsn++;
+  endfunction
+
+  // First four runs of held PSNs above the responder's ePSN, lowest first
+  function automatic void peer_ranges(output range_t ranges[$]);
+    longint q;
+    ranges.delete();
+    q = peer_epsn;
+    while (q < model_next && ranges.size() < SACK_RANGES) begin
+      if (peer_received.exists(q)) begin
+        range_t r;
+        r.first = q;
+        r.count = 0;
+        while (q < model_next && peer_received.exists(q) && r.count < WINDOW) begin
+          r.count++;
+          q++;
+        end
+        ranges.push_back(r);
+      end else begin
+        q++;
+      end
+    end
+  endfunction
+
+  // Random loss, marks and go-back triggers: no marked PSN may pass its confirm
+  task automatic retx_marks_then_go_back(int steps);
+    int failed_before;
+    int kept_seen;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_marks_then_go_back, %0d steps", steps);
+    fresh_qp(PSN_W'($urandom));
+    peer_received.delete();
+    peer_epsn = 0;
+    kept_seen = 0;
+    for (int m = 0; m < 1500; m++) post_message(1 + ($urandom % 6));
+    for (int step = 0; step < steps; step++) begin
+      int pick;
+      for (int b = 1 + ($urandom % 24); b > 0 && window_open(); b--) begin
+        send_packet();
+        peer_deliver(model_next - 1, 15);
+      end
+      while (kept_seen < retx_kept.size()) begin
+        peer_deliver(longint'(retx_kept[kept_seen]), 15);
+        kept_seen++;
+      end
+      peer_ranges(r);
+      pick = $urandom % 10;
+      unique case (pick)
+        0: send_sack(SYN_NAK_SEQ, peer_epsn, r, psn_of(peer_epsn));
+        1: begin
+          tick = req.deadline + 1;
+          if (req.timer_valid) timer_expiry();
+        end
+        2: send_sack(SYN_ACK, peer_epsn - longint'($urandom % 4), r);
+        3: if (r.size() != 0) send_sack(SYN_NAK_SEL, peer_epsn, r, psn_of(peer_epsn));
+        default: send_sack(SYN_ACK, peer_epsn, r);
+      endcase
+      run_turns($urandom % 12);
+      for (int c = $urandom % 16; c > 0; c--) begin
+        confirm_due(1'b0);
+        @(negedge clk);
+      end
+    end
+    drain(40);
+    while (kept_seen < retx_kept.size()) begin
+      peer_deliver(longint'(retx_kept[kept_seen]), 0);
+      kept_seen++;
+    end
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after random marks and go-backs");
+    report_case("retx_marks_then_go_back", failed_before);
+  endtask
+
   // A second selective NAK in one round waits for the timeout
   task automatic retx_sel_nak_once();
     int failed_before;
@@ -2113,6 +2244,8 @@ module tb_retx;
 
     // Selective acknowledgment and the bitmap pool
     retx_sack_marks();
+    retx_hole_charge();
+    retx_marks_then_go_back(2000);
     retx_sel_nak_once();
     retx_timeout_meets_fill(1'b1);
     retx_timeout_meets_fill(1'b0);
