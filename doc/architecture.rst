@@ -630,14 +630,54 @@ ACKs, responses and other retransmissions before the framer takes it. An ACK
 processed in that time must still stop it. To cover the wait, ``gdr_retx``
 broadcasts every forward move of ``acked_psn`` with its QP one cycle after
 the execute stage (``retx_sched_acked_valid``, ``retx_sched_acked_qpn`` and
-``retx_sched_acked_psn``). The transmit side compares each broadcast with the
-QP and PSN of every parked packet and of every entry in the eight-entry queue
-to the framer, and flags the ones it covers. A flagged packet is discarded
-when its verdict arrives, or withdrawn from the framer's port and its cells
-freed when it reaches the head of the queue, so you never see an
-acknowledged PSN leave after its ACK was processed. The check adds no cycle
-to the inline send path. Marks from SACK ranges are not broadcast, so a
-selectively acknowledged PSN is stopped only by the confirm verdict.
+``retx_sched_acked_psn``), and in the same cycle the SACK ranges of the ACK
+that reach into the window (``retx_sched_marks_valid`` and
+``retx_sched_marks``), whether or not the QP holds a bitmap. The transmit
+side compares each broadcast with the QP and PSN of every parked packet and
+of every entry in the eight-entry queue to the framer, and flags the ones it
+covers. A flagged packet is discarded when its verdict arrives, or withdrawn
+from the framer's port and its cells freed when it reaches the head of the
+queue. The check adds no cycle to the inline send path.
+
+The marks must be broadcast as well. A confirm can pass pipeline B one cycle
+before the ACK that marks its PSN. At seed 1 of ``sack_random`` the framer
+took such a packet four cycles after the ACK was processed, and it left 44
+cycles later behind another frame, although the ACK had reached the receive
+port more than 64 transmit-idle cycles earlier.
+
+A packet is committed to the wire when the framer takes it. An ACK processed
+in the execute stage in cycle ``t`` is broadcast in cycle ``t + 1``, when
+the compare already holds the head of the queue back, so the last packet it
+can miss is one taken in cycle ``t``. The table gives the stages from the
+take to the first transmit beat on an idle port.
+
+.. list-table:: Retransmission from the framer's take to the first beat
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Work
+   * - 0
+     - The framer takes the descriptor from the queue
+   * - 1 to 2
+     - Header build, two stages. The payload read starts in cycle 1.
+   * - 2
+     - Frame start, header beat built
+   * - 3 to 8
+     - Payload beats built as their cells arrive, until the frame leads the
+       output by six beats (``OUT_LEAD``) or its CRC is known
+   * - 9
+     - First beat offered on ``tx_axis_tvalid``
+
+A descriptor is taken only when the header stage is free or the frame in it
+starts, so every frame ahead of the taken packet has its header built. The
+port is therefore busy again at most 7 cycles after the take, and the taken
+packet adds at most its own 9. Frames already on the port or in the output queue are not
+idle time, and a started frame never pauses, so at most 16 cycles with
+``tx_axis_tvalid`` low pass between the take and the first beat. This is
+the bound of Rule RX-1 in the interface specification. Seed 1 of
+``sack_random`` gave 9 to 12 such cycles over its 62 retransmissions, and
+14 cycles from the confirm to the first beat on an idle port.
 
 READ and atomic requests
 ------------------------

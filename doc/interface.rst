@@ -2372,10 +2372,25 @@ A SACK mark on the PSN of a READ or atomic means that the responder holds
 the request. The requester does not send it again while the mark stands,
 and it stays unacknowledged until its response is complete.
 
-A retransmission reads its WQE and payload from host memory again. Just
-before it leaves, it is checked once more and discarded if its PSN has been
-acknowledged or marked since it was chosen or the QP has moved to error, so
-no acknowledged packet is ever sent again. A retransmitted packet carries
+A retransmission reads its WQE and payload from host memory again. When
+its payload is in the transmit buffer it is checked once more, the confirm,
+and discarded if its PSN has been acknowledged or marked since it was chosen
+or the QP has moved to error. A kept packet then waits for the framer, and
+an ACK processed in that time still withdraws it when its cumulative PSN or
+one of its SACK ranges covers the packet's PSN. The packet is committed to
+the wire when the framer takes it, and from then on nothing stops it. The
+time from an ACK to the last packet it can no longer stop is bounded:
+
+    **Rule RX-1.** No packet whose PSN an ACK covers, cumulatively or by a
+    SACK range, leaves its first transmit beat more than 16 transmit-idle
+    cycles (cycles with ``tx_axis_tvalid`` low) after the requester's
+    pipeline B processed that ACK.
+
+Cycles in which the port carries other frames or waits for
+``tx_axis_tready`` are not counted, because ACKs, NAKs, CNPs and READ
+responses leave ahead of retransmissions and a frame never pauses once it
+has started. The time from the receive port to pipeline B is not part of
+the bound. A retransmitted packet carries
 the same PSN, opcode, extension and payload as the first copy and the
 current ``oldest_psn``. The engine rebuilds it from the WQE it reads again
 from the send queue, which gives its opcode, ``ack_req``, ``solicited``,

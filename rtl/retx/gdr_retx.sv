@@ -32,6 +32,8 @@ module gdr_retx
     output logic                                           retx_sched_acked_valid,
     output logic        [                       QPN_W-1:0] retx_sched_acked_qpn,
     output logic        [                       PSN_W-1:0] retx_sched_acked_psn,
+    output logic        [                 SACK_RANGES-1:0] retx_sched_marks_valid,
+    output gdr_sack_range_t [               SACK_RANGES-1:0] retx_sched_marks,
 
     // Errors found by the scheduler
     input  logic           sched_retx_err_valid,
@@ -145,6 +147,7 @@ module gdr_retx
 
   // Execute stage
   logic                                              holes_exec_busy;
+  logic           [                 SACK_RANGES-1:0] exec_marks_valid;
   logic                                              exec_post_valid;
   post_t                                             exec_post;
   bitmap_op_t                                        exec_bitmap;
@@ -173,6 +176,7 @@ module gdr_retx
       .exec_pool_take          (pool_take),
       .exec_pool_release       (pool_release),
       .exec_pool_release_handle(pool_release_handle),
+      .exec_marks_valid        (exec_marks_valid),
       .exec_post_valid         (exec_post_valid),
       .exec_post               (exec_post),
       .exec_bitmap             (exec_bitmap),
@@ -238,12 +242,18 @@ module gdr_retx
 
   assign retx_sched_confirm_keep = bitmap_confirm_keep;
 
-  // Broadcast each forward move of the acknowledged PSN
+  // Broadcast each forward move of the acknowledged PSN, and the SACK ranges of each ACK. A
+  // retransmission that passed its confirm before the ACK was processed still waits for the
+  // framer, and the transmit side withdraws it when either covers its PSN.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) retx_sched_acked_valid <= 1'b0;
-    else
+    if (!rst_n) begin
+      retx_sched_acked_valid <= 1'b0;
+      retx_sched_marks_valid <= '0;
+    end else begin
       retx_sched_acked_valid <= ctx_exec_b_valid &&
         (retx_ctx_req_next.acked_psn != ctx_exec_b.req.acked_psn);
+      retx_sched_marks_valid <= exec_marks_valid;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -251,6 +261,7 @@ module gdr_retx
       retx_sched_acked_qpn <= ctx_exec_b.op.qpn;
       retx_sched_acked_psn <= retx_ctx_req_next.acked_psn;
     end
+    if (exec_marks_valid != '0) retx_sched_marks <= ctx_exec_b.op.rx.ext.ack.sack;
   end
 
   // Count retransmissions that pass their confirm

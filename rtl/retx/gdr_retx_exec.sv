@@ -24,6 +24,9 @@ module gdr_retx_exec
     output logic             exec_pool_release,
     output logic [BMP_W-1:0] exec_pool_release_handle,
 
+    // SACK ranges of this ACK that reach into the window
+    output logic [SACK_RANGES-1:0] exec_marks_valid,
+
     // Work for the stages after the execute stage, registered
     output logic       exec_post_valid,
     output post_t      exec_post,
@@ -266,6 +269,7 @@ module gdr_retx_exec
   end
 
   assign marks_shown = ack_ok && !nak_error && !rnr_error && (range_inside != '0);
+  assign exec_marks_valid = marks_shown ? range_inside : '0;
 
   // Pick the highest range inside, which comes last on the wire
   always_comb begin

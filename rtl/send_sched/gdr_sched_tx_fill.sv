@@ -75,6 +75,8 @@ module gdr_sched_tx_fill
     input  logic                      retx_sched_acked_valid,
     input  logic  [        QPN_W-1:0] retx_sched_acked_qpn,
     input  logic  [        PSN_W-1:0] retx_sched_acked_psn,
+    input  logic  [  SACK_RANGES-1:0] retx_sched_marks_valid,
+    input  gdr_sack_range_t [SACK_RANGES-1:0] retx_sched_marks,
 
     // Local errors
     output logic           fill_err_valid,
@@ -572,14 +574,29 @@ module gdr_sched_tx_fill
     end
   end
 
-  // Snoop acknowledgments that arrive after a retransmission was parked. The confirm verdict
-  // is read in pipeline B, and both the answer and the wait behind the framer come later.
+  // A PSN inside one of the broadcast SACK ranges of the QP
+  function automatic logic marked(logic [QPN_W-1:0] qpn, logic [PSN_W-1:0] psn);
+    logic hit;
+    hit = 1'b0;
+    for (int k = 0; k < SACK_RANGES; k++) begin
+      logic [PSN_W-1:0] offset;
+      offset = psn - retx_sched_marks[k].start;
+      if (retx_sched_marks_valid[k] && (offset <= PSN_W'(retx_sched_marks[k].len_m1))) hit = 1'b1;
+    end
+    return hit && (qpn == retx_sched_acked_qpn);
+  endfunction
+
+  // Snoop acknowledgments and SACK marks that arrive after a retransmission was parked. The
+  // confirm verdict is read in pipeline B, and both the answer and the wait behind the framer
+  // come later.
   always_comb begin
     for (int t = 0; t < CONFIRM_TAGS; t++) begin
-      parked_hit[t] = retx_sched_acked_valid && (parked_qpn[t] == retx_sched_acked_qpn) &&
-          gdr_psn_before(parked_psn[t], retx_sched_acked_psn);
-      ready_hit[t] = retx_sched_acked_valid && (ready_desc[t].qpn == retx_sched_acked_qpn) &&
-          gdr_psn_before(ready_desc[t].psn, retx_sched_acked_psn);
+      parked_hit[t] = (retx_sched_acked_valid && (parked_qpn[t] == retx_sched_acked_qpn) &&
+          gdr_psn_before(parked_psn[t], retx_sched_acked_psn)) ||
+          marked(parked_qpn[t], parked_psn[t]);
+      ready_hit[t] = (retx_sched_acked_valid && (ready_desc[t].qpn == retx_sched_acked_qpn) &&
+          gdr_psn_before(ready_desc[t].psn, retx_sched_acked_psn)) ||
+          marked(ready_desc[t].qpn, ready_desc[t].psn);
     end
   end
 

@@ -81,6 +81,8 @@ module gdr_send_sched
     input  logic                               retx_sched_acked_valid,
     input  logic           [        QPN_W-1:0] retx_sched_acked_qpn,
     input  logic           [        PSN_W-1:0] retx_sched_acked_psn,
+    input  logic           [  SACK_RANGES-1:0] retx_sched_marks_valid,
+    input  gdr_sack_range_t [  SACK_RANGES-1:0] retx_sched_marks,
     output logic                               sched_retx_err_valid,
     input  logic                               sched_retx_err_ready,
     output gdr_err_event_t                     sched_retx_err,
@@ -655,6 +657,8 @@ module gdr_send_sched
       .retx_sched_acked_valid       (retx_sched_acked_valid),
       .retx_sched_acked_qpn         (retx_sched_acked_qpn),
       .retx_sched_acked_psn         (retx_sched_acked_psn),
+      .retx_sched_marks_valid       (retx_sched_marks_valid),
+      .retx_sched_marks             (retx_sched_marks),
       .fill_err_valid               (fill_err_valid),
       .fill_err_ready               (fill_err_ready),
       .fill_err                     (fill_err)

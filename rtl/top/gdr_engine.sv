@@ -293,6 +293,8 @@ module gdr_engine
   logic retx_sched_acked_valid;
   logic [QPN_W-1:0] retx_sched_acked_qpn;
   logic [PSN_W-1:0] retx_sched_acked_psn;
+  logic [SACK_RANGES-1:0] retx_sched_marks_valid;
+  gdr_sack_range_t [SACK_RANGES-1:0] retx_sched_marks;
   logic sched_retx_err_valid;
   logic sched_retx_err_ready;
   gdr_err_event_t sched_retx_err;
@@ -973,6 +975,8 @@ module gdr_engine
       .retx_sched_acked_valid       (retx_sched_acked_valid),
       .retx_sched_acked_qpn         (retx_sched_acked_qpn),
       .retx_sched_acked_psn         (retx_sched_acked_psn),
+      .retx_sched_marks_valid       (retx_sched_marks_valid),
+      .retx_sched_marks             (retx_sched_marks),
       .sched_retx_err_valid         (sched_retx_err_valid),
       .sched_retx_err_ready         (sched_retx_err_ready),
       .sched_retx_err               (sched_retx_err),
@@ -1369,6 +1373,8 @@ module gdr_engine
       .retx_sched_acked_valid    (retx_sched_acked_valid),
       .retx_sched_acked_qpn      (retx_sched_acked_qpn),
       .retx_sched_acked_psn      (retx_sched_acked_psn),
+      .retx_sched_marks_valid    (retx_sched_marks_valid),
+      .retx_sched_marks          (retx_sched_marks),
       .sched_retx_err_valid      (sched_retx_err_valid),
       .sched_retx_err_ready      (sched_retx_err_ready),
       .sched_retx_err            (sched_retx_err),

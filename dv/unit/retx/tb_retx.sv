@@ -46,6 +46,8 @@ module tb_retx;
   logic                        acked_valid;
   logic           [ QPN_W-1:0] acked_qpn;
   logic           [ PSN_W-1:0] acked_psn;
+  logic           [SACK_RANGES-1:0] marks_valid;
+  gdr_sack_range_t [SACK_RANGES-1:0] marks;
   logic                        sched_err_valid;
   logic                        sched_err_ready;
   gdr_err_event_t              sched_err;
@@ -110,6 +112,8 @@ module tb_retx;
       .retx_sched_acked_valid    (acked_valid),
       .retx_sched_acked_qpn      (acked_qpn),
       .retx_sched_acked_psn      (acked_psn),
+      .retx_sched_marks_valid    (marks_valid),
+      .retx_sched_marks          (marks),
       .sched_retx_err_valid      (sched_err_valid),
       .sched_retx_err_ready      (sched_err_ready),
       .sched_retx_err            (sched_err),
@@ -456,8 +460,24 @@ module tb_retx;
                            logic [PSN_W-1:0] nak_psn = '0);
     exec_op(PB_RX, '0, sack_event(syndrome, epsn_seq, nak_psn, ranges));
     check_acked_broadcast(epsn_seq);
+    check_marks_broadcast(epsn_seq, ranges);
     model_ack(epsn_seq, ranges);
   endtask
+
+  // The scheduler also hears the SACK ranges that reach into the window
+  function automatic void check_marks_broadcast(longint epsn_seq, range_t ranges[$]);
+    longint floor;
+    bit shown;
+    if (req.error) return;
+    floor = (epsn_seq > model_acked && epsn_seq <= model_next) ? epsn_seq : model_acked;
+    if (epsn_seq > model_next) return;
+    shown = 1'b0;
+    foreach (ranges[k]) begin
+      if (ranges[k].first < model_next && ranges[k].first + ranges[k].count > floor) shown = 1'b1;
+    end
+    check((marks_valid != '0) == shown && (!shown || acked_qpn == QPN_W'(op_qpn)), $sformatf(
+          "SACK ranges broadcast to the scheduler %0d, expected %0d", marks_valid != '0, shown));
+  endfunction
 
   // Cumulative ACK up to, not including, seq; the model moves only forward
   task automatic send_ack(logic [7:0] syndrome, longint epsn_seq, logic [PSN_W-1:0] nak_psn = '0,
@@ -1195,6 +1215,66 @@ module tb_retx;
     finish_all();
     check(expect_cpl == model_posted, "all WQEs of the limited QP complete");
     report_case("retx_hole_charge", failed_before);
+  endtask
+
+  // A go-back round whose confirm passes one cycle before the ACK that marks its PSN: the
+  // confirm keeps it, and the marks broadcast in the next cycle lets the transmit side withdraw
+  // it before the framer takes it
+  task automatic retx_mark_after_confirm();
+    int failed_before;
+    int index;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_mark_after_confirm");
+    fresh_qp(24'h05_a8a8);
+    for (int m = 0; m < 2; m++) post_message(3);
+    for (int i = 0; i < 6; i++) send_packet();
+    send_ack(SYN_ACK, 2);
+    job_seqs.delete();
+    hold_confirms = 1'b1;
+
+    // Time out, then mark 3 while the round's jobs wait for their payload
+    tick = req.deadline + 1;
+    timer_expiry();
+    settle();
+    expect_jobs('{2, 3, 4, 5}, "timeout round");
+    r = '{rng(3, 1)};
+    send_sack(SYN_ACK, 2, r);
+    check(req.bitmap_valid, "bitmap borrowed for the mark");
+
+    // Confirm 4 in the cycle before the ACK that marks it
+    index = -1;
+    foreach (pending[k]) if (seq_of(pending[k].psn) == 4) index = k;
+    check(index >= 0, "job of PSN 4 waits for its confirm");
+    if (index >= 0) begin
+      pending_t p;
+      p = pending[index];
+      pending.delete(index);
+      confirm_psns.push_back(p.psn);
+      expect_keep.push_back(1);
+      r = '{rng(3, 2)};
+      exec_pair(PB_CONFIRM, AUX_W'({24'(p.tag), 8'd0, p.psn}), '0, PB_RX, '0,
+                sack_event(SYN_ACK, 2, '0, r));
+      check(marks_valid != '0 && acked_qpn == QPN_W'(QPN), "marks broadcast after the ACK");
+      foreach (marks[k]) begin
+        if (marks_valid[k]) begin
+          check(marks[k].start == psn_of(3) && marks[k].len_m1 == 8'd1, $sformatf(
+                "broadcast range %0d from %h, %0d more", k, marks[k].start, marks[k].len_m1));
+        end
+      end
+      model_ack(2, r);
+    end
+
+    // The other confirms follow the marks: 2 and 5 kept, 3 discarded
+    hold_confirms = 1'b0;
+    drain(30);
+    check(retx_kept.size() == 3, $sformatf("%0d retransmissions kept", retx_kept.size()));
+    foreach (retx_kept[k]) begin
+      check(retx_kept[k] != 3, "PSN 3, marked before its confirm, kept");
+    end
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after the marks");
+    report_case("retx_mark_after_confirm", failed_before);
   endtask
 
   // Responder model of the stress case: PSNs it holds, by sequence number
@@ -2245,6 +2325,7 @@ module tb_retx;
     // Selective acknowledgment and the bitmap pool
     retx_sack_marks();
     retx_hole_charge();
+    retx_mark_after_confirm();
     retx_marks_then_go_back(2000);
     retx_sel_nak_once();
     retx_timeout_meets_fill(1'b1);

@@ -156,6 +156,8 @@ module tb_send_sched;
   logic retx_sched_acked_valid;
   logic [QPN_W-1:0] retx_sched_acked_qpn;
   logic [PSN_W-1:0] retx_sched_acked_psn;
+  logic [SACK_RANGES-1:0] retx_sched_marks_valid = '0;
+  gdr_sack_range_t [SACK_RANGES-1:0] retx_sched_marks = '0;
   logic sched_retx_err_valid, sched_retx_err_ready;
   gdr_err_event_t sched_retx_err;
   logic sched_dma_wqe_rd_req_valid, sched_dma_wqe_rd_req_ready;
@@ -391,6 +393,8 @@ module tb_send_sched;
       .retx_sched_acked_valid       (retx_sched_acked_valid),
       .retx_sched_acked_qpn         (retx_sched_acked_qpn),
       .retx_sched_acked_psn         (retx_sched_acked_psn),
+      .retx_sched_marks_valid       (retx_sched_marks_valid),
+      .retx_sched_marks             (retx_sched_marks),
       .sched_retx_err_valid         (sched_retx_err_valid),
       .sched_retx_err_ready         (sched_retx_err_ready),
       .sched_retx_err               (sched_retx_err),
