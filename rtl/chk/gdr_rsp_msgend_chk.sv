@@ -21,9 +21,10 @@ module gdr_rsp_msgend_chk
 
   assign checks_off = !rst_n;
 
-  // An advance passes at most one held message end
+  // An advance passes at most one held message end. Outside an operation the slot row and the
+  // advance flag are stale register contents, so only an operation is checked.
   one_passed :
-  assert property (@(posedge clk) disable iff (checks_off) $onehot0(passed));
+  assert property (@(posedge clk) disable iff (checks_off) active |-> $onehot0(passed));
 
   // A PSN holds at most one record
   one_match :
