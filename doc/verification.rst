@@ -193,13 +193,20 @@ Selective recovery
 ==================
 
 ``sack_recovery`` measures the selective-recovery target. It sends the same
-traffic twice on 16 QPs from engine 0, first on a lossless link and then
-with 0.1% of the frames dropped at random in both directions, with the link
-paced to 200 Gb/s both times. A run is timed from the doorbells to the last
-completion. The link counts the payload bytes it dropped and the payload
-bytes of every request frame that repeats a PSN the QP had already sent.
-You run it alone with ``make recovery``, which prints the figures below and
-fails when a target is missed or when the lossy run drops nothing.
+WRITE traffic twice on 16 QPs from engine 0 at 4 KB MTU, first on a lossless
+link and then with 0.1% of the frames dropped at random in both directions,
+with the link paced to 200 Gb/s both times. Each QP writes messages of
+256 KB round robin into a ring of eight target buffers, and no more than 128
+messages are outstanding at a time. A run is timed from the first doorbell
+to the last completion. The link counts the payload bytes it dropped and the
+payload bytes of every request frame that repeats a PSN the QP had already
+sent.
+
+The full sample is 250 messages per QP, 256,000 data frames a run, so that
+about 256 frames are dropped and the test fails below 200. You run it with
+``make recovery``. The plusarg ``+ci`` selects a short form of 6 messages
+per QP for CI, and ``+recovery_messages=N`` sets any other size. Figures from
+a short form are not the selective-recovery figures.
 
 .. list-table:: Selective-recovery figures
    :header-rows: 1
@@ -210,10 +217,14 @@ fails when a target is missed or when the lossy run drops nothing.
      - Last run on the RTL
    * - Retransmitted over dropped payload bytes
      - at most 1.5
-     - 1.000 (4 frames of 1 KB dropped)
+     - not measured on the full sample
    * - Lossless cycles over lossy cycles
      - at least 0.97
-     - 0.9907 (328,128 and 331,220 cycles)
+     - not measured on the full sample
+
+A full run simulates about 46 million cycles. The two-engine model ran
+``sack_random`` at about 820 cycles a second on a loaded machine, so a full
+run takes about 16 hours, and each seed needs its own run.
 
 Test plan
 =========
@@ -396,12 +407,13 @@ Test plan
        refused ahead of ``epsn`` without borrowing, so 252 QPs borrow).
        Every message lands once and completes
    * - ``sack_recovery``
-     - 16 QPs, 24 messages of 16 KB each at 1 KB MTU, the link paced to
-       200 Gb/s. The traffic runs once without loss and once with 0.1%
-       random loss both ways. Retransmitted bytes must be at most 1.5
-       times the dropped bytes, and the lossy run must take at most
-       1/0.97 times the cycles of the lossless one. ``make recovery`` runs
-       it and prints the figures
+     - 16 QPs, 250 messages of 256 KB each at 4 KB MTU (6 with ``+ci``),
+       the link paced to 200 Gb/s. The traffic runs once without loss and
+       once with 0.1% random loss both ways, and the full form must drop
+       at least 200 frames. Retransmitted bytes must be at most 1.5 times
+       the dropped bytes, and the lossy run must take at most 1/0.97 times
+       the cycles of the lossless one. ``make recovery`` runs it and
+       prints the figures
      - Selective-recovery target
      - Passes on the RTL at seed 1
 

@@ -339,67 +339,109 @@ task automatic test_sack_pools();
 endtask
 `TB_REGISTER_TEST(sack_pools)
 
-// Same traffic on every QP, started together, timed to the last completion
+// Same traffic on every QP, timed from the first doorbell to the last completion. Each QP
+// writes its messages round robin into its own ring of target buffers, and a message is posted
+// only while fewer than a cap are outstanding, so the send queues never fill and a buffer is
+// written again only when the window has long passed the message before.
 task automatic recovery_run(input int qps, input int messages, input int length,
-                            output longint cycles, output longint retx_bytes,
-                            output longint dropped_bytes, output longint data_bytes);
+                            input longint targets[], output longint cycles,
+                            output longint retx_bytes, output longint dropped_bytes,
+                            output longint data_bytes);
+  localparam int OUTSTANDING_CAP = 128;
+  localparam int REPORT_EVERY = 1000000;
   longint start;
   longint last_progress;
+  longint next_report;
   int last_outstanding;
+  int posted = 0;
+  int total = qps * messages;
+  int ring = targets.size() / qps;
+  longint source_next = data_next[0];
   longint retx_before = tb_link_count(0, LINK_RETX_BYTES);
   longint dropped_before = tb_link_count(0, LINK_DROPPED_BYTES);
   longint data_before = tb_link_count(0, LINK_DATA_BYTES);
-  for (int pair = 0; pair < qps; pair++) begin
-    for (int i = 0; i < messages; i++) post_write(0, 16'h0E00 + pair, length, WQE_WRITE, RING_NONE);
-  end
   start = cycle;
-  for (int pair = 0; pair < qps; pair++) ring_sq(0, 16'h0E00 + pair);
-
-  // Stop a run that completes nothing for 100,000 cycles, because it has stalled
-  last_outstanding = tb_outstanding(0) + tb_outstanding(1);
+  next_report = cycle + REPORT_EVERY;
+  last_outstanding = 0;
   last_progress = cycle;
-  while (tb_outstanding(0) + tb_outstanding(1) != 0 && cycle - start < 2000000 &&
+  while ((posted < total || tb_outstanding(0) + tb_outstanding(1) != 0) &&
          cycle - last_progress < 100000) begin
-    wait_cycles(1);
-    if (tb_outstanding(0) + tb_outstanding(1) != last_outstanding) begin
+    // Post while under the cap, reading every source from one area
+    while (posted < total && tb_outstanding(0) < OUTSTANDING_CAP) begin
+      int pair = posted % qps;
+      int index = posted / qps;
+      data_next[0] = source_next;
+      post_write(0, 16'h0E00 + pair, length, WQE_WRITE, RING_SQ, -1,
+                 targets[pair*ring+index%ring]);
+      posted++;
+    end
+    wait_cycles(16);
+
+    // Stop a run that completes nothing for 100,000 cycles, because it has stalled
+    if (tb_outstanding(0) + tb_outstanding(1) != last_outstanding || posted < total) begin
       last_outstanding = tb_outstanding(0) + tb_outstanding(1);
       last_progress = cycle;
     end
+    if (cycle >= next_report) begin
+      $display("tb: %0d of %0d messages posted, %0d outstanding, %0d frames dropped at cycle %0d",
+               posted, total, tb_outstanding(0), tb_link_count(0, LINK_DROPPED_DATA), cycle);
+      next_report = cycle + REPORT_EVERY;
+    end
   end
-  check(tb_outstanding(0) + tb_outstanding(1) == 0, "recovery traffic completed");
+  data_next[0] = source_next + length + 128;
+  check(posted == total && tb_outstanding(0) + tb_outstanding(1) == 0,
+        "recovery traffic completed");
   cycles = cycle - start;
   retx_bytes = tb_link_count(0, LINK_RETX_BYTES) - retx_before;
   dropped_bytes = tb_link_count(0, LINK_DROPPED_BYTES) - dropped_before;
   data_bytes = tb_link_count(0, LINK_DATA_BYTES) - data_before;
 endtask
 
+// The full sample is the default. +ci runs a short form whose figures are not the measured
+// ones, and +recovery_messages=N sets the messages per QP.
 task automatic test_sack_recovery();
   localparam int QPS = 16;
-  localparam int MESSAGES = 24;
-  localparam int LENGTH = 16 * 1024;
+  localparam int MTU_4K = 2;
+  localparam int LENGTH = 256 * 1024;
+  localparam int TARGETS = 8;
+  localparam int FULL_MESSAGES = 250;
+  localparam int SHORT_MESSAGES = 6;
+  localparam int SAMPLE_FRAMES = 200;
   localparam int LOSS_PER_MILLE = 1;
   localparam real RETX_TARGET = 1.5;
   localparam real GOODPUT_TARGET = 0.97;
+  int messages;
+  bit full;
+  longint targets[];
   longint lossless_cycles;
   longint lossy_cycles;
   longint retx_bytes;
   longint dropped_bytes;
   longint data_bytes;
+  int dropped_frames;
   real retx_ratio;
   real goodput_ratio;
+  messages = $test$plusargs("ci") ? SHORT_MESSAGES : FULL_MESSAGES;
+  void'($value$plusargs("recovery_messages=%d", messages));
+  full = messages >= FULL_MESSAGES;
   reset_both();
   setup_engines();
-  large_regions(64'h0100_0000);
-  for (int pair = 0; pair < QPS; pair++) connect(0, 16'h0E00 + pair, 16'h0F00 + pair, 0, 0);
+  large_regions(64'h0400_0000);
+  for (int pair = 0; pair < QPS; pair++) connect(0, 16'h0E00 + pair, 16'h0F00 + pair, 0, MTU_4K);
+
+  // Give every QP its ring of targets on engine 1
+  targets = new[QPS * TARGETS];
+  foreach (targets[t]) targets[t] = buffer(1, LENGTH);
 
   // Pace both directions to 200 Gb/s
   for (int d = 0; d < ENGINES; d++) tb_link_config(d, 0, 0, 0, 0, 0, 0, 0, 100, 0, 1, 40);
   engine_enable(0);
   engine_enable(1);
 
-  $display("tb: lossless run, %0d QPs of %0d messages of %0d bytes at 1 KB MTU", QPS, MESSAGES,
-           LENGTH);
-  recovery_run(QPS, MESSAGES, LENGTH, lossless_cycles, retx_bytes, dropped_bytes, data_bytes);
+  $display("tb: lossless run, %0d QPs of %0d messages of %0d bytes at 4 KB MTU%s", QPS, messages,
+           LENGTH, full ? "" : ", short form");
+  recovery_run(QPS, messages, LENGTH, targets, lossless_cycles, retx_bytes, dropped_bytes,
+               data_bytes);
   $display("tb: lossless run took %0d cycles, %0d payload bytes sent, %0d sent again",
            lossless_cycles, data_bytes, retx_bytes);
   quiesce();
@@ -408,19 +450,26 @@ task automatic test_sack_recovery();
   for (int d = 0; d < ENGINES; d++) begin
     tb_link_config(d, LOSS_PER_MILLE, 0, 0, 0, 0, 0, 0, 100, 0, 1, 40);
   end
-  recovery_run(QPS, MESSAGES, LENGTH, lossy_cycles, retx_bytes, dropped_bytes, data_bytes);
+  dropped_frames = tb_link_count(0, LINK_DROPPED_DATA);
+  recovery_run(QPS, messages, LENGTH, targets, lossy_cycles, retx_bytes, dropped_bytes,
+               data_bytes);
+  dropped_frames = tb_link_count(0, LINK_DROPPED_DATA) - dropped_frames;
   for (int d = 0; d < ENGINES; d++) tb_link_config(d, 0, 0, 0, 0, 0, 0, 0, 100, 0, 1, 40);
 
   // Report and check the figures
   retx_ratio = dropped_bytes == 0 ? 0.0 : real'(retx_bytes) / real'(dropped_bytes);
   goodput_ratio = real'(lossless_cycles) / real'(lossy_cycles);
-  $display("tb: recovery: dropped %0d payload bytes in %0d frames, retransmitted %0d bytes",
-           dropped_bytes, tb_link_count(0, LINK_DROPPED_DATA), retx_bytes);
+  $display("tb: recovery: dropped %0d payload bytes in %0d frames, retransmitted %0d bytes%s",
+           dropped_bytes, dropped_frames, retx_bytes, full ? "" : " (short form)");
   $display("tb: recovery: retransmitted over dropped bytes %0.3f, target at most %0.2f",
            retx_ratio, RETX_TARGET);
   $display("tb: recovery: lossy run %0d cycles, goodput %0.4f of the lossless run, target %0.2f",
            lossy_cycles, goodput_ratio, GOODPUT_TARGET);
   check(dropped_bytes > 0, "the lossy run dropped payload, so the ratio can be measured");
+  if (full) begin
+    check(dropped_frames >= SAMPLE_FRAMES, $sformatf(
+          "%0d dropped frames, the figures need at least %0d", dropped_frames, SAMPLE_FRAMES));
+  end
   check(retx_ratio <= RETX_TARGET, $sformatf(
         "retransmitted bytes %0.3f times the dropped bytes, target at most %0.2f", retx_ratio,
         RETX_TARGET));
