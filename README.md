@@ -127,7 +127,7 @@ version. Targets are the requirements' figures.
 | Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles in all eight samples, equal to the derived 26 | at most 48 | `make test` (`latency`) |
 | Receive latency, last beat of an in-order WRITE to first beat of its ACK | 29 cycles in all eight samples, equal to the derived 29 | at most 32 | `make test` (`latency`) |
 | Transmit throughput, 4 KB MTU, 256 QPs | 39.4 payload bytes a cycle over 16,000 cycles at the top level, every WRITE sent and completed (a listed miss after two attempts); the scheduler's unit bench gives 63.1 over 40 QPs | at least 46.9 bytes a cycle | `make test` (`throughput`, `send_sched`) |
-| Selective recovery at 0.1% loss, 16 QPs | retransmitted over dropped payload bytes 1.143 (7 frames of 1 KB dropped, 8 KB sent again); goodput 98.57% of the lossless run (332,886 against 328,128 cycles) | at most 1.5; at least 97% | `make recovery` (`sack_recovery`) |
+| Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs | not measured on this version; the full sample of 256,000 data frames a run (about 256 dropped) needs about 46 million simulated cycles, about 16 hours at the 820 cycles a second the two-engine model ran at on a loaded machine. The earlier 1 KB MTU form gave 1.143 and 98.57% on 7 dropped frames, too few to stand for the target | at most 1.5; at least 97% | `make recovery` (`sack_recovery`) |
 | Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
 | Setup slack at 1,875 ps, slow corner, whole engine before placement (earlier RTL, without the bitmap pools, rate limiter, READ units and this version's RAM write staging; a run on an earlier state of this version's RTL, before its last merges, was stopped without a result after 3 h 24 min, still in Yosys's ABC mapping) | −4,801.3 ps register to register, 43,812 failing endpoints; ports within budget | no negative slack | `make synth` |
@@ -183,11 +183,14 @@ one issue and its reason.
   queue's completion FIFO drains only through pipeline A, so a flood of
   WRITEs with immediate could stall the responder (found by reading, not
   by a test).
-- `sack_random` (an existing test that passed before the message-end
-  records were added) fails once at seed 1: engine 0 resends two PSNs in a
-  go-back round after engine 1's ACKs had marked them selectively, about
-  1,000 cycles earlier. Memory still matches the model. The cause is not
-  found.
+- `sack_random` failed at seed 1 on the version before this one: engine 0
+  resent PSN 0x05a8b0 of QP 2830 because its confirm passed pipeline B one
+  cycle before the ACK that marked it, and a confirmed packet was then
+  withdrawn only by a cumulative ACK. SACK ranges are now broadcast to the
+  transmit side as well (Rule RX-1 of the interface specification). Seeds 4
+  and 5 stopped at reset on the message-end checker, which checked stale
+  register contents outside an operation and now checks only operations.
+  The two-engine run of this version is not done yet.
 - `sack_pools` expects RX_DROP_NO_BITMAP of at least 32 with 288 QPs
   holding holes against 256 bitmaps, but both engines count 0. Every
   message still lands once and completes in order.
