@@ -183,14 +183,14 @@ one issue and its reason.
   queue's completion FIFO drains only through pipeline A, so a flood of
   WRITEs with immediate could stall the responder (found by reading, not
   by a test).
-- `sack_random` failed at seed 1 on the version before this one: engine 0
-  resent PSN 0x05a8b0 of QP 2830 because its confirm passed pipeline B one
-  cycle before the ACK that marked it, and a confirmed packet was then
-  withdrawn only by a cumulative ACK. SACK ranges are now broadcast to the
-  transmit side as well (Rule RX-1 of the interface specification). Seeds 4
-  and 5 stopped at reset on the message-end checker, which checked stale
-  register contents outside an operation and now checks only operations.
-  The two-engine run of this version is not done yet.
+- `sack_random` failed at seeds 1 and 2 on the version before this one:
+  engine 0 resent a PSN of QP 2830 whose confirm passed pipeline B one to
+  three cycles before the ACK that marked it, and a confirmed packet was
+  then withdrawn only by a cumulative ACK. SACK ranges are now broadcast to
+  the transmit side as well (Rule RX-1 of the interface specification).
+  Seeds 4, 5 and 8 stopped at reset on the message-end checker, which
+  checked stale register contents outside an operation and now checks only
+  operations. The two-engine run of this version is not done yet.
 - `sack_pools` expects RX_DROP_NO_BITMAP of at least 32 with 288 QPs
   holding holes against 256 bitmaps, but both engines count 0. Every
   message still lands once and completes in order.
