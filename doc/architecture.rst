@@ -675,9 +675,10 @@ port is therefore busy again at most 7 cycles after the take, and the taken
 packet adds at most its own 9. Frames already on the port or in the output queue are not
 idle time, and a started frame never pauses, so at most 16 cycles with
 ``tx_axis_tvalid`` low pass between the take and the first beat. This is
-the bound of Rule RX-1 in the interface specification. Seed 1 of
-``sack_random`` gave 9 to 12 such cycles over its 62 retransmissions, and
-14 cycles from the confirm to the first beat on an idle port.
+the bound of Rule RX-1 in the interface specification. On the version
+before the marks broadcast, seeds 1, 2, 3, 6 and 7 of ``sack_random`` gave
+9 to 12 such cycles over 569 retransmissions, and 14 cycles from the confirm
+to the first beat on an idle port.
 
 READ and atomic requests
 ------------------------
