@@ -2382,15 +2382,17 @@ the wire when the framer takes it, and from then on nothing stops it. The
 time from an ACK to the last packet it can no longer stop is bounded:
 
     **Rule RX-1.** No packet whose PSN an ACK covers, cumulatively or by a
-    SACK range, leaves its first transmit beat more than 16 transmit-idle
-    cycles (cycles with ``tx_axis_tvalid`` low) after the requester's
-    pipeline B processed that ACK.
+    SACK range the requester marked, leaves its first transmit beat more
+    than 16 transmit-idle cycles (cycles with ``tx_axis_tvalid`` low) after
+    the requester's pipeline B processed that ACK.
 
 Cycles in which the port carries other frames or waits for
 ``tx_axis_tready`` are not counted, because ACKs, NAKs, CNPs and READ
 responses leave ahead of retransmissions and a frame never pauses once it
 has started. The time from the receive port to pipeline B is not part of
-the bound. A retransmitted packet carries
+the bound. SACK ranges that find the bitmap pool empty are not marked, so
+the packets they cover can be sent again by the go-back that follows. A
+retransmitted packet carries
 the same PSN, opcode, extension and payload as the first copy and the
 current ``oldest_psn``. The engine rebuilds it from the WQE it reads again
 from the send queue, which gives its opcode, ``ack_req``, ``solicited``,
