@@ -373,8 +373,8 @@ Test plan
        invariants, at least one ACK must carry a SACK range, and
        RX_DROP_NO_BITMAP must stay 0 because the pools are never short
      - Invariants, link model requirement
-     - Passes on the RTL, since a retransmission acknowledged while it
-       waits for the framer is dropped
+     - Failed at seeds 1, 2, 4, 5 and 8 on the version before the SACK-mark
+       broadcast (reasons in ``dv/known_issues.txt``), not run on this one
    * - ``sack_wrap``
      - One QP from PSN 0xFFFFF8 with holes at 0xFFFFFA, 0xFFFFFD, 0x000001
        and 0x000004, one QP the other way from 0xFFFFFC with holes at
@@ -415,7 +415,7 @@ Test plan
        the cycles of the lossless one. ``make recovery`` runs it and
        prints the figures
      - Selective-recovery target
-     - Passes on the RTL at seed 1
+     - Not run in this form
 
 .. list-table:: READ and atomic tests
    :header-rows: 1
