@@ -204,7 +204,7 @@ sent.
 
 The full sample is 250 messages per QP, 256,000 data frames a run, so that
 about 256 frames are dropped and the test fails below 200. You run it with
-``make recovery``. The plusarg ``+ci`` selects a short form of 6 messages
+``make recovery``. The plusarg ``+ci`` selects a short form of 5 messages
 per QP for CI, and ``+recovery_messages=N`` sets any other size. Figures from
 a short form are not the selective-recovery figures.
 
@@ -407,7 +407,7 @@ Test plan
        refused ahead of ``epsn`` without borrowing, so 252 QPs borrow).
        Every message lands once and completes
    * - ``sack_recovery``
-     - 16 QPs, 250 messages of 256 KB each at 4 KB MTU (6 with ``+ci``),
+     - 16 QPs, 250 messages of 256 KB each at 4 KB MTU (5 with ``+ci``),
        the link paced to 200 Gb/s. The traffic runs once without loss and
        once with 0.1% random loss both ways, and the full form must drop
        at least 200 frames. Retransmitted bytes must be at most 1.5 times

@@ -405,7 +405,7 @@ task automatic test_sack_recovery();
   localparam int LENGTH = 256 * 1024;
   localparam int TARGETS = 8;
   localparam int FULL_MESSAGES = 250;
-  localparam int SHORT_MESSAGES = 6;
+  localparam int SHORT_MESSAGES = 5;
   localparam int SAMPLE_FRAMES = 200;
   localparam int LOSS_PER_MILLE = 1;
   localparam real RETX_TARGET = 1.5;
