@@ -158,6 +158,11 @@ module tb_send_sched;
   logic [PSN_W-1:0] retx_sched_acked_psn;
   logic [SACK_RANGES-1:0] retx_sched_marks_valid = '0;
   gdr_sack_range_t [SACK_RANGES-1:0] retx_sched_marks = '0;
+
+  // SACK range a directed step asks the retransmission unit to broadcast
+  bit mark_request = 1'b0;
+  int mark_request_qp;
+  logic [23:0] mark_request_psn;
   logic sched_retx_err_valid, sched_retx_err_ready;
   gdr_err_event_t sched_retx_err;
   logic sched_dma_wqe_rd_req_valid, sched_dma_wqe_rd_req_ready;
@@ -743,6 +748,19 @@ module tb_send_sched;
 
     // Mark retransmissions covered by the broadcast the scheduler sees in this cycle
     if (retx_sched_acked_valid) mark_acked(qp_of_qpn(retx_sched_acked_qpn), retx_sched_acked_psn);
+    if (retx_sched_marks_valid != '0) begin
+      mark_psn(qp_of_qpn(retx_sched_acked_qpn), retx_sched_marks[SACK_RANGES-1].start);
+    end
+
+    // Broadcast a requested SACK range in a cycle without an ACK
+    retx_sched_marks_valid <= '0;
+    if (mark_request && !(ctx_exec_b_valid && exec_op.kind == PB_RX)) begin
+      retx_sched_marks_valid <= SACK_RANGES'(1) << (SACK_RANGES - 1);
+      retx_sched_marks[SACK_RANGES-1].start <= mark_request_psn;
+      retx_sched_marks[SACK_RANGES-1].len_m1 <= '0;
+      retx_sched_acked_qpn <= qpn_of(mark_request_qp);
+      mark_request = 1'b0;
+    end
 
     // Finish the operation shown in the last cycle
     ctx_sched_wb_valid <= 1'b0;
@@ -1267,6 +1285,13 @@ module tb_send_sched;
     end
   endfunction
 
+  // Note the waiting retransmission of a QP that a SACK range now covers
+  function automatic void mark_psn(int q, logic [23:0] psn);
+    foreach (expect_retx[i]) begin
+      if ((expect_retx[i].qp == q) && (expect_retx[i].psn == psn)) expect_retx[i].acked = 1;
+    end
+  endfunction
+
   // Drop discarded retransmissions from the front of the expected order
   function automatic void drop_discarded();
     while ((expect_retx.size() != 0) && expect_retx[0].confirmed &&
@@ -1706,6 +1731,36 @@ module tb_send_sched;
       check(expect_retx.size() == 0, "acknowledged retransmission dropped");
       check(retx_acked_dropped == dropped_before + 1, "one retransmission dropped at the framer");
       check(packets_retx == retx_before, "nothing resent after the ACK");
+
+      // The same with a SACK range that marks the waiting retransmission
+      $display("tb_send_sched: retransmission marked at the framer");
+      retx_ready_percent = 0;
+      confirm_keep_all = 1;
+      dropped_before = retx_acked_dropped;
+      req[q].acked_psn = sent[q][$].psn;
+      req[q].oldest_psn = sent[q][$].psn;
+      req[q].outstanding = 1'b1;
+      issue_retx(q, sent[q].size() - 1);
+      for (int i = 0; (i < 5000) && !expect_retx[0].confirmed; i++) @(posedge clk);
+      repeat (100) @(posedge clk);
+      check(expect_retx[0].confirmed && expect_retx[0].keep, "marked case confirmed");
+      check(u_dut.u_fill.retx_count == 4'd1, "confirmed retransmission waits for the mark");
+      mark_request_qp = q;
+      mark_request_psn = expect_retx[0].psn;
+      mark_request = 1'b1;
+      repeat (100) @(posedge clk);
+      check(expect_retx[0].acked, "the SACK range covers the waiting retransmission");
+      check(u_dut.u_fill.retx_count == 4'd0, "marked retransmission withdrawn");
+      retx_ready_percent = 100;
+      confirm_keep_all = 0;
+      repeat (100) @(posedge clk);
+      drop_discarded();
+      check(expect_retx.size() == 0, "marked retransmission dropped");
+      check(retx_acked_dropped == dropped_before + 1, "one marked retransmission dropped");
+      check(packets_retx == retx_before, "nothing resent after the mark");
+      req[q].acked_psn = req[q].next_psn;
+      req[q].oldest_psn = req[q].next_psn;
+      req[q].outstanding = 1'b0;
     end
 
     // A send queue whose reads fail: the QP is reported and sends nothing
