@@ -191,6 +191,14 @@ one issue and its reason.
   Seeds 4, 5 and 8 stopped at reset on the message-end checker, which
   checked stale register contents outside an operation and now checks only
   operations. The two-engine run of this version is not done yet.
+- Rule RX-1 counts from the cycle pipeline B processes an ACK. The time
+  from the receive port to pipeline B is not bounded, and at seed 1 of
+  `sack_random` an ACK reached pipeline B more than 64 transmit-idle cycles
+  after the link delivered it, so a monitor that times ACKs from the
+  receive port must allow for that wait (found by reading a trace).
+- The full form of `sack_recovery` needs about 16 hours of simulation, more
+  than the 1,800 s that `make recovery` and `make test` allow a simulation,
+  so `make test` must pass `+ci` to it.
 - `sack_pools` expects RX_DROP_NO_BITMAP of at least 32 with 288 QPs
   holding holes against 256 bitmaps, but both engines count 0. Every
   message still lands once and completes in order.
