@@ -46,6 +46,8 @@ module tb_retx;
   logic                        acked_valid;
   logic           [ QPN_W-1:0] acked_qpn;
   logic           [ PSN_W-1:0] acked_psn;
+  logic           [SACK_RANGES-1:0] marks_valid;
+  gdr_sack_range_t [SACK_RANGES-1:0] marks;
   logic                        sched_err_valid;
   logic                        sched_err_ready;
   gdr_err_event_t              sched_err;
@@ -110,6 +112,8 @@ module tb_retx;
       .retx_sched_acked_valid    (acked_valid),
       .retx_sched_acked_qpn      (acked_qpn),
       .retx_sched_acked_psn      (acked_psn),
+      .retx_sched_marks_valid    (marks_valid),
+      .retx_sched_marks          (marks),
       .sched_retx_err_valid      (sched_err_valid),
       .sched_retx_err_ready      (sched_err_ready),
       .sched_retx_err            (sched_err),
@@ -456,8 +460,24 @@ module tb_retx;
                            logic [PSN_W-1:0] nak_psn = '0);
     exec_op(PB_RX, '0, sack_event(syndrome, epsn_seq, nak_psn, ranges));
     check_acked_broadcast(epsn_seq);
+    check_marks_broadcast(epsn_seq, ranges);
     model_ack(epsn_seq, ranges);
   endtask
+
+  // The scheduler also hears the SACK ranges that reach into the window
+  function automatic void check_marks_broadcast(longint epsn_seq, range_t ranges[$]);
+    longint floor;
+    bit shown;
+    if (req.error) return;
+    floor = (epsn_seq > model_acked && epsn_seq <= model_next) ? epsn_seq : model_acked;
+    if (epsn_seq > model_next) return;
+    shown = 1'b0;
+    foreach (ranges[k]) begin
+      if (ranges[k].first < model_next && ranges[k].first + ranges[k].count > floor) shown = 1'b1;
+    end
+    check((marks_valid != '0) == shown && (!shown || acked_qpn == QPN_W'(op_qpn)), $sformatf(
+          "SACK ranges broadcast to the scheduler %0d, expected %0d", marks_valid != '0, shown));
+  endfunction
 
   // Cumulative ACK up to, not including, seq; the model moves only forward
   task automatic send_ack(logic [7:0] syndrome, longint epsn_seq, logic [PSN_W-1:0] nak_psn = '0,
@@ -1144,6 +1164,197 @@ module tb_retx;
     check(!req.bitmap_valid, "bitmap returned once nothing is marked");
     check(expect_cpl == model_posted, "all WQEs complete after SACK recovery");
     report_case("retx_sack_marks", failed_before);
+  endtask
+
+  // Holes, cursor steps and selective resends of a limited QP each add one MTU to its charge
+  task automatic retx_hole_charge();
+    int failed_before;
+    int kept_before;
+    logic [15:0] charge_before;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_hole_charge");
+    fresh_qp(24'h64_0000);
+    req.rate = 32'd4096;
+    for (int m = 0; m < 4; m++) post_message(4);
+    for (int i = 0; i < 16; i++) send_packet();
+    job_seqs.delete();
+
+    // Resend the five holes below the marks
+    r = '{rng(5, 2), rng(9, 4)};
+    send_sack(SYN_ACK, 2, r);
+    settle();
+    expect_jobs('{2, 3, 4, 7, 8}, "hole round");
+    drain(30);
+    check(retx_kept.size() == 5, $sformatf("%0d holes kept", retx_kept.size()));
+    check(req.charge == 16'(5 * MTU), $sformatf(
+          "charge %0d after five holes, %0d expected", req.charge, 5 * MTU));
+
+    // Resend a selectively NAKed PSN above the marks
+    charge_before = req.charge;
+    send_sack(SYN_NAK_SEL, 2, r, psn_of(14));
+    settle();
+    expect_jobs('{14}, "selective resend");
+    drain(30);
+    check(req.charge == charge_before + 16'(MTU), $sformatf(
+          "charge %0d after the selective resend, %0d expected", req.charge,
+          charge_before + 16'(MTU)));
+
+    // Step the cursor of a timeout round over every unmarked PSN
+    charge_before = req.charge;
+    kept_before = retx_kept.size();
+    tick = req.deadline + 1;
+    timer_expiry();
+    settle();
+    expect_jobs('{2, 3, 4, 7, 8, 13, 14, 15}, "timeout round");
+    drain(30);
+    check(req.charge == charge_before + 16'((retx_kept.size() - kept_before) * MTU), $sformatf(
+          "charge %0d after %0d cursor steps, %0d expected", req.charge,
+          retx_kept.size() - kept_before,
+          charge_before + 16'((retx_kept.size() - kept_before) * MTU)));
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs of the limited QP complete");
+    report_case("retx_hole_charge", failed_before);
+  endtask
+
+  // A go-back round whose confirm passes one cycle before the ACK that marks its PSN: the
+  // confirm keeps it, and the marks broadcast in the next cycle lets the transmit side withdraw
+  // it before the framer takes it
+  task automatic retx_mark_after_confirm();
+    int failed_before;
+    int index;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_mark_after_confirm");
+    fresh_qp(24'h05_a8a8);
+    for (int m = 0; m < 2; m++) post_message(3);
+    for (int i = 0; i < 6; i++) send_packet();
+    send_ack(SYN_ACK, 2);
+    job_seqs.delete();
+    hold_confirms = 1'b1;
+
+    // Time out, then mark 3 while the round's jobs wait for their payload
+    tick = req.deadline + 1;
+    timer_expiry();
+    settle();
+    expect_jobs('{2, 3, 4, 5}, "timeout round");
+    r = '{rng(3, 1)};
+    send_sack(SYN_ACK, 2, r);
+    check(req.bitmap_valid, "bitmap borrowed for the mark");
+
+    // Confirm 4 in the cycle before the ACK that marks it
+    index = -1;
+    foreach (pending[k]) if (seq_of(pending[k].psn) == 4) index = k;
+    check(index >= 0, "job of PSN 4 waits for its confirm");
+    if (index >= 0) begin
+      pending_t p;
+      p = pending[index];
+      pending.delete(index);
+      confirm_psns.push_back(p.psn);
+      expect_keep.push_back(1);
+      r = '{rng(3, 2)};
+      exec_pair(PB_CONFIRM, AUX_W'({24'(p.tag), 8'd0, p.psn}), '0, PB_RX, '0,
+                sack_event(SYN_ACK, 2, '0, r));
+      check(marks_valid != '0 && acked_qpn == QPN_W'(QPN), "marks broadcast after the ACK");
+      foreach (marks[k]) begin
+        if (marks_valid[k]) begin
+          check(marks[k].start == psn_of(3) && marks[k].len_m1 == 8'd1, $sformatf(
+                "broadcast range %0d from %h, %0d more", k, marks[k].start, marks[k].len_m1));
+        end
+      end
+      model_ack(2, r);
+    end
+
+    // The other confirms follow the marks: 2 and 5 kept, 3 discarded
+    hold_confirms = 1'b0;
+    drain(30);
+    check(retx_kept.size() == 3, $sformatf("%0d retransmissions kept", retx_kept.size()));
+    foreach (retx_kept[k]) begin
+      check(retx_kept[k] != 3, "PSN 3, marked before its confirm, kept");
+    end
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after the marks");
+    report_case("retx_mark_after_confirm", failed_before);
+  endtask
+
+  // Responder model of the stress case: PSNs it holds, by sequence number
+  bit     peer_received[longint];
+  longint peer_epsn;
+
+  function automatic void peer_deliver(longint seq, int loss_percent);
+    if (($urandom % 100) >= loss_percent) peer_received[seq] = 1'b1;
+    while (peer_received.exists(peer_epsn)) peer_epsn++;
+  endfunction
+
+  // First four runs of held PSNs above the responder's ePSN, lowest first
+  function automatic void peer_ranges(output range_t ranges[$]);
+    longint q;
+    ranges.delete();
+    q = peer_epsn;
+    while (q < model_next && ranges.size() < SACK_RANGES) begin
+      if (peer_received.exists(q)) begin
+        range_t r;
+        r.first = q;
+        r.count = 0;
+        while (q < model_next && peer_received.exists(q) && r.count < WINDOW) begin
+          r.count++;
+          q++;
+        end
+        ranges.push_back(r);
+      end else begin
+        q++;
+      end
+    end
+  endfunction
+
+  // Random loss, marks and go-back triggers: no marked PSN may pass its confirm
+  task automatic retx_marks_then_go_back(int steps);
+    int failed_before;
+    int kept_seen;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_marks_then_go_back, %0d steps", steps);
+    fresh_qp(PSN_W'($urandom));
+    peer_received.delete();
+    peer_epsn = 0;
+    kept_seen = 0;
+    for (int m = 0; m < 1500; m++) post_message(1 + ($urandom % 6));
+    for (int step = 0; step < steps; step++) begin
+      int pick;
+      for (int b = 1 + ($urandom % 24); b > 0 && window_open(); b--) begin
+        send_packet();
+        peer_deliver(model_next - 1, 15);
+      end
+      while (kept_seen < retx_kept.size()) begin
+        peer_deliver(longint'(retx_kept[kept_seen]), 15);
+        kept_seen++;
+      end
+      peer_ranges(r);
+      pick = $urandom % 10;
+      unique case (pick)
+        0: send_sack(SYN_NAK_SEQ, peer_epsn, r, psn_of(peer_epsn));
+        1: begin
+          tick = req.deadline + 1;
+          if (req.timer_valid) timer_expiry();
+        end
+        2: send_sack(SYN_ACK, peer_epsn - longint'($urandom % 4), r);
+        3: if (r.size() != 0) send_sack(SYN_NAK_SEL, peer_epsn, r, psn_of(peer_epsn));
+        default: send_sack(SYN_ACK, peer_epsn, r);
+      endcase
+      run_turns($urandom % 12);
+      for (int c = $urandom % 16; c > 0; c--) begin
+        confirm_due(1'b0);
+        @(negedge clk);
+      end
+    end
+    drain(40);
+    while (kept_seen < retx_kept.size()) begin
+      peer_deliver(longint'(retx_kept[kept_seen]), 0);
+      kept_seen++;
+    end
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after random marks and go-backs");
+    report_case("retx_marks_then_go_back", failed_before);
   endtask
 
   // A second selective NAK in one round waits for the timeout
@@ -2113,6 +2324,9 @@ module tb_retx;
 
     // Selective acknowledgment and the bitmap pool
     retx_sack_marks();
+    retx_hole_charge();
+    retx_mark_after_confirm();
+    retx_marks_then_go_back(2000);
     retx_sel_nak_once();
     retx_timeout_meets_fill(1'b1);
     retx_timeout_meets_fill(1'b0);
