@@ -1999,7 +1999,8 @@ RSP, REQ and REC are 0, and it marks the slot failed. Then:
   goes from 0 to 1 and CTX_ERR_VECTOR.ENABLE is 1, the MSI vector in
   CTX_ERR_VECTOR.VECTOR is raised once (`MSI vector entry`_).
 * Every operation that waited for the fill is counted once in
-  CACHE_DROP_MISS and then runs on the failed line in arrival order, as for
+  CACHE_DROP_MISS, a packet with a HEAD and a TAIL counting as one, and
+  then runs on the failed line in arrival order, as for
   a QP in RESET (`Queue pair states and commands`_). A waiting packet is
   dropped and counted in RX_DROP_QP_STATE with no ACK or NAK, and its cells
   are freed. A doorbell is ignored. A timer expiry frees the QP's timer

@@ -90,6 +90,8 @@ module gdr_ctx_pending
   logic pop_is_b_q;
   logic [MISS_W-1:0] pop_miss_q;
   logic [SLOT_W-1:0] pop_slot_q;
+  logic pop_failed_q;
+  logic pop_tail;
   gdr_pa_op_t pool_a_rd;
   gdr_pb_op_t pool_b_rd;
   logic [REPLAY_COUNT_W-1:0] a_fifo_count, b_fifo_count;
@@ -285,15 +287,20 @@ module gdr_ctx_pending
     end
   end
 
-  assign failed_replay_pulse = pop_valid && replay_failed[pop_miss];
-
   always_ff @(posedge clk) begin
     if (pop_valid) begin
       pop_is_b_q <= entry_is_b[pop_index];
       pop_miss_q <= pop_miss;
       pop_slot_q <= entry_slot[pop_miss];
+      pop_failed_q <= replay_failed[pop_miss];
     end
   end
+
+  // Count a packet of a failed fill at its HEAD or FULL. Its TAIL was parked as a
+  // second operation and is not counted again.
+  assign pop_tail = pop_is_b_q ? (pool_b_rd.kind == PB_RX) && (pool_b_rd.rx.kind == RXE_TAIL) :
+      (pool_a_rd.kind == PA_RX) && (pool_a_rd.rx.kind == RXE_TAIL);
+  assign failed_replay_pulse = pop_q && pop_failed_q && !pop_tail;
 
   // Replay queues, one per pipeline
   assign a_fifo_in.op   = pool_a_rd;

@@ -1546,6 +1546,11 @@ module tb_ctx_cache;
     rx_script.push_back('{qpn, 0, RXE_HEAD});
     rx_script.push_back('{qpn, 0, RXE_TAIL});
     wait_streams();
+    release_fill();
+  endtask
+
+  // Let the held fill return once the scripted events are in
+  task automatic release_fill();
     wait (rx_script.size() == 0 && !rx_valid);
     wait_cycles(50);
     mem_hold = 0;
@@ -1580,8 +1585,8 @@ module tb_ctx_cache;
     check(executed_ops - start_ops == 8, $sformatf(
           "%0d of 8 parked ops executed", executed_ops - start_ops));
     check(failed_execs - start_failed == 8, "parked ops ran on the failed line");
-    check(drops_fill - start_drops == 8, $sformatf(
-          "%0d of 8 parked ops counted", drops_fill - start_drops));
+    check(drops_fill - start_drops == 7, $sformatf(
+          "%0d parked ops counted, expected 7 with the packet once", drops_fill - start_drops));
     check(err_reported - start_errors == 1, "failed fill reported once");
     check(u_dut.u_miss.e_valid == '0, "miss entries freed");
     check(int'(u_dut.u_pending.pool_free) == int'(POOL_ENTRIES), "pending entries freed");
@@ -1647,6 +1652,46 @@ module tb_ctx_cache;
     fail_qpn = -1;
     drain("ctx_fill_error_loses_nothing");
     report_case("ctx_fill_error_loses_nothing", failed_before);
+  endtask
+
+  // Packets parked on a failed fill count once each, whatever their events
+  task automatic ctx_fill_error_counts_packets();
+    int failed_before;
+    int qpn;
+    int start_ops;
+    int start_failed;
+    longint start_drops;
+    failed_before = failed;
+    qpn = 32'h0444;
+    $display("tb_ctx_cache: ctx_fill_error_counts_packets on QP 0x%0h", qpn);
+    directed_setup();
+    run_cmd(qpn, QPC_DESTROY);
+
+    // Park a HEAD and TAIL on each pipeline and a FULL on A behind a failing fill
+    fail_qpn = qpn;
+    fail_reads_left = 1;
+    start_ops = executed_ops;
+    start_failed = failed_execs;
+    start_drops = drops_fill;
+    mem_hold = 1;
+    rx_script.push_back('{qpn, 0, RXE_HEAD});
+    rx_script.push_back('{qpn, 0, RXE_TAIL});
+    rx_script.push_back('{qpn, 1, RXE_HEAD});
+    rx_script.push_back('{qpn, 1, RXE_TAIL});
+    rx_script.push_back('{qpn, 0, RXE_FULL});
+    release_fill();
+    check(executed_ops - start_ops == 5, $sformatf(
+          "%0d of 5 parked events executed", executed_ops - start_ops));
+    check(failed_execs - start_failed == 5, "parked events ran on the failed line");
+    check(drops_fill - start_drops == 3, $sformatf(
+          "three parked packets counted %0d times", drops_fill - start_drops));
+
+    // Clear the failed line for the cases after this one
+    run_cmd(qpn, QPC_DESTROY);
+    check(!last_cmd_err, "DESTROY of a failed line succeeded");
+    fail_qpn = -1;
+    drain("ctx_fill_error_counts_packets");
+    report_case("ctx_fill_error_counts_packets", failed_before);
   endtask
 
   // Random traffic, resets and the full-pool and fill-error phases
@@ -1743,6 +1788,7 @@ module tb_ctx_cache;
     ctx_send_behind_replaying_list();
     ctx_ready_set_pin_starves_miss();
     ctx_fill_error_loses_nothing();
+    ctx_fill_error_counts_packets();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
              misses, evictions, wb_pulses, writebacks);
