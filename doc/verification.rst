@@ -637,7 +637,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        brought back by MODIFY, and the pair carries a WRITE with immediate,
        a SEND and a WRITE
      - Context errors, CTX_ERR registers
-     - Fails on the RTL, known issue
+     - Passes on the RTL
 
 On this version ``read_basic``, ``read_order``, ``read_progress`` and
 ``atomic_loss`` pass, with memory equal to the model and every completion
@@ -804,12 +804,15 @@ failed line may be written back, and each failed read must be reported
 once with its QPN. Like software, the bench answers each report with a
 DESTROY or a MODIFY. The directed case ``ctx_fill_error_loses_nothing``
 parks three operations of each pipeline and a HEAD and TAIL behind a fill
-that fails. It checks that all eight run and are counted once, that the
-miss entry and the pending entries are free afterwards, that the line
-stays failed while five other QPs of its set are loaded, that DESTROY
+that fails. It checks that all eight run, that CACHE_DROP_MISS counts
+seven (the packet once), that the miss entry and the pending entries are
+free afterwards, that the line stays failed while five other QPs of its
+set are loaded, that DESTROY
 drops it without a write-back, that a failed MODIFY read refuses the QP
 but keeps its RSP, and that a MODIFY of the failed line reads the whole
-line and brings the QP back.
+line and brings the QP back. The case ``ctx_fill_error_counts_packets``
+parks a HEAD and TAIL on each pipeline and a FULL behind a failing fill and
+checks that the three packets add exactly three to CACHE_DROP_MISS.
 
 The pacing wheel testbench (``dv/unit/rate_pace``) drives
 ``gdr_rate_pace`` alone with a tick every four cycles and a fire port that

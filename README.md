@@ -199,10 +199,9 @@ one issue and its reason.
   ready set is the stage that limits it. The same test measured 19.6% of
   contended pipeline B slots for clients other than the parser under an
   ACK flood, where one slot in four is reserved (design review DR-09).
-- `ctx_fill_error` counts the one packet that waited for a failed context
-  fill twice in CACHE_DROP_MISS; its other checks pass. While a QP's line
-  is failed, the pool entries whose handles were in its unreadable RSP and
-  REQ (receive WQE buffer entries and both kinds of bitmap) stay taken; a
+- While a QP's line is failed, the pool entries whose handles were in its
+  unreadable RSP and REQ (receive WQE buffer entries and both kinds of
+  bitmap) stay taken; a
   MODIFY that reads the line cleanly returns them, and after a DESTROY they
   are lost. Four failed lines in one set block the misses of that set until
   software issues MODIFY or DESTROY.
