@@ -601,7 +601,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        of the PSN leaves no sooner than the delay less one tick and no
        later than 257 ticks plus 2,000 cycles after the NAK
      - Receiver-not-ready wait, RNR retry limit
-     - Fails on the RTL, known issue
+     - Fails in the testbench's ACK capture, known issue
    * - ``send_msg_end``
      - Nine single-packet WRITEs with immediate with the first lost: the
        eight message ends behind it are held, none is refused and no
@@ -611,7 +611,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        pool of 256 records with one kept for ``epsn``: some are refused,
        and every message still completes in order without a QP error
      - DR-14, message-end records
-     - Fails on the RTL, known issue
+     - Fails in its pool step's timing, known issue
    * - ``send_flush``
      - A responder QP with five receive WQEs, two used by SENDs, moved to
        ERROR by MODIFY: the other three are flushed in order, and so are
