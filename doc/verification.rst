@@ -646,7 +646,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        of the PSN leaves no sooner than the delay less one tick and no
        later than 257 ticks plus 2,000 cycles after the NAK
      - Receiver-not-ready wait, RNR retry limit
-     - Fails on the RTL, known issue
+     - Fails in the testbench's ACK capture, known issue
    * - ``send_msg_end``
      - Nine single-packet WRITEs with immediate with the first lost: the
        eight message ends behind it are held, none is refused and no
@@ -656,7 +656,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        pool of 256 records with one kept for ``epsn``: some are refused,
        and every message still completes in order without a QP error
      - DR-14, message-end records
-     - Fails on the RTL, known issue
+     - Fails in its pool step's timing, known issue
    * - ``send_flush``
      - A responder QP with five receive WQEs, two used by SENDs, moved to
        ERROR by MODIFY: the other three are flushed in order, and so are
@@ -682,7 +682,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        brought back by MODIFY, and the pair carries a WRITE with immediate,
        a SEND and a WRITE
      - Context errors, CTX_ERR registers
-     - Fails on the RTL, known issue
+     - Passes on the RTL
 
 On this version ``read_basic``, ``read_order``, ``read_progress`` and
 ``atomic_loss`` pass, with memory equal to the model and every completion
@@ -872,12 +872,15 @@ failed line may be written back, and each failed read must be reported
 once with its QPN. Like software, the bench answers each report with a
 DESTROY or a MODIFY. The directed case ``ctx_fill_error_loses_nothing``
 parks three operations of each pipeline and a HEAD and TAIL behind a fill
-that fails. It checks that all eight run and are counted once, that the
-miss entry and the pending entries are free afterwards, that the line
-stays failed while five other QPs of its set are loaded, that DESTROY
+that fails. It checks that all eight run, that CACHE_DROP_MISS counts
+seven (the packet once), that the miss entry and the pending entries are
+free afterwards, that the line stays failed while five other QPs of its
+set are loaded, that DESTROY
 drops it without a write-back, that a failed MODIFY read refuses the QP
 but keeps its RSP, and that a MODIFY of the failed line reads the whole
-line and brings the QP back.
+line and brings the QP back. The case ``ctx_fill_error_counts_packets``
+parks a HEAD and TAIL on each pipeline and a FULL behind a failing fill and
+checks that the three packets add exactly three to CACHE_DROP_MISS.
 
 The pacing wheel testbench (``dv/unit/rate_pace``) drives
 ``gdr_rate_pace`` alone with a tick every four cycles and a fire port that

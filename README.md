@@ -181,9 +181,11 @@ one issue and its reason.
   flushes the receive queue only at the QP's next pipeline A operation
   (`send_flush`). The first SEND the bench sends itself to engine 1 QP 449
   never completes, for a reason not yet found (`send_recv`). `send_rnr`
-  sees status 7 at the first receiver-not-ready NAK and stray writes by
-  the responder, and `send_msg_end` sees no record refused in its
-  pool-full step. `msn` is not kept. A receive WQE read that fails puts
+  misreads the PSN of each NAK it captures, so it never posts the late
+  receive WQE and the requester reaches its RNR retry limit at the eighth
+  NAK, as the limit of 7 requires. In `send_msg_end` the pool-full step
+  sends its WRITEs over more than twice the timeout, so holes fill before
+  every QP holds its eight message ends and no record is refused. `msn` is not kept. A receive WQE read that fails puts
   the QP in error with status 6 and is not fetched again. The receive
   queue's completion FIFO drains only through pipeline A, so a flood of
   WRITEs with immediate could stall the responder (found by reading, not
@@ -215,10 +217,9 @@ one issue and its reason.
   ready set is the stage that limits it. The same test measured 19.6% of
   contended pipeline B slots for clients other than the parser under an
   ACK flood, where one slot in four is reserved (design review DR-09).
-- `ctx_fill_error` counts the one packet that waited for a failed context
-  fill twice in CACHE_DROP_MISS; its other checks pass. While a QP's line
-  is failed, the pool entries whose handles were in its unreadable RSP and
-  REQ (receive WQE buffer entries and both kinds of bitmap) stay taken; a
+- While a QP's line is failed, the pool entries whose handles were in its
+  unreadable RSP and REQ (receive WQE buffer entries and both kinds of
+  bitmap) stay taken; a
   MODIFY that reads the line cleanly returns them, and after a DESTROY they
   are lost. Four failed lines in one set block the misses of that set until
   software issues MODIFY or DESTROY.
