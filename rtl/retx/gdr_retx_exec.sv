@@ -817,7 +817,7 @@ module gdr_retx_exec
       exec_post_valid <= post_any;
       exec_pool_release <= bitmap_release;
       exec_timer_valid <= timer_free || timer_reinsert || timer_timeout || timer_rnr_end;
-      exec_err_valid <= own_error;
+      exec_err_valid <= own_error || (modify_error && !is_error);
       exec_resp_valid <= rx_resp;
       exec_kill_valid <= rdreq_kill;
       exec_kill_keep <= rdreq_kill && (enter_error || req.error);
@@ -876,11 +876,11 @@ module gdr_retx_exec
       exec_drop.pay_offset <= op.rx.pay_offset;
       exec_drop.pay_len <= op.rx.pay_len;
     end
-    if (own_error) begin
+    if (own_error || modify_error) begin
       exec_err <= '0;
       exec_err.kind <= PA_ERROR;
       exec_err.qpn <= op.qpn;
-      exec_err.aux <= AUX_W'({1'b1, own_status});
+      exec_err.aux <= AUX_W'({1'b1, own_error ? own_status : 8'(CQS_FLUSHED)});
     end
   end
 

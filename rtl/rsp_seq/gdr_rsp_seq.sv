@@ -373,6 +373,7 @@ module gdr_rsp_seq
   logic cnp_allowed;
   logic err_forward;
   logic err_nak;
+  logic modify_error;
   logic [CREDIT_W-1:0] arm_credits_q;
 
   assign settle = ((has_tail && !is_full && rsp.head_accepted && frame_ok && usable) ||
@@ -389,6 +390,11 @@ module gdr_rsp_seq
   assign flush_current = !tick_before(exec.op.aux[TICK_W-1:0], rsp.ack_time);
   assign flush_ack = is_flush && rsp.ack_pending && usable && flush_current;
   assign err_forward = is_error && !rsp.error && !exec.op.aux[ERR_AUX_FROM_B];
+
+  // Take a MODIFY to ERROR on the first operation after it, and tell pipeline B so that both
+  // error bits are set even when the requester side has no operation of its own
+  assign modify_error = ctx_rspseq_exec_valid && (cfg.state == QPS_ERROR) && !rsp.error &&
+      !is_error;
   assign err_nak = (err_forward && (cfg.state == QPS_READY) && !exec.op.aux[ERR_AUX_SEND_SIDE]) ||
       read_fail;
   assign wait_nak = recv_stored && rsp.recv_wait;
@@ -433,7 +439,7 @@ module gdr_rsp_seq
     if (arm) rspseq_ctx_rsp_next.ack_time = tick_q;
 
     if (cnp_send) rspseq_ctx_rsp_next.cnp_time = tick_q;
-    if (head_invalid || head_access_fail || is_error || read_fail) begin
+    if (head_invalid || head_access_fail || is_error || read_fail || modify_error) begin
       rspseq_ctx_rsp_next.error = 1'b1;
     end
     if (head_fetching) rspseq_ctx_rsp_next.recv_wait = 1'b1;
@@ -560,7 +566,7 @@ module gdr_rsp_seq
   assign err_entry_in.send_side = err_forward && exec.op.aux[ERR_AUX_SEND_SIDE];
   assign err_entry_in.error = err_event;
 
-  assign err_push = head_invalid || head_access_fail || err_forward || read_fail;
+  assign err_push = head_invalid || head_access_fail || err_forward || read_fail || modify_error;
 
   always_comb begin
     err_event.qpn = exec.op.qpn;
@@ -570,6 +576,8 @@ module gdr_rsp_seq
       err_event.status = STATUS_W'(CQS_REMOTE_ACCESS);
     end else if (read_fail) begin
       err_event.status = STATUS_W'(CQS_DMA_ERROR);
+    end else if (modify_error) begin
+      err_event.status = STATUS_W'(CQS_FLUSHED);
     end else begin
       err_event.status = exec.op.aux[STATUS_W-1:0];
     end
