@@ -70,6 +70,12 @@ module gdr_read_req
     input  logic [RTAG_W-1:0] sched_rdreq_open_tag,
     output logic              rdreq_sched_open,
 
+    // Range about to leave: whether its first response has arrived, answered a cycle later
+    input  logic              sched_rdreq_check_valid,
+    input  logic [RTAG_W-1:0] sched_rdreq_check_tag,
+    input  logic [      31:0] sched_rdreq_check_offset,
+    output logic              rdreq_sched_check_have,
+
     output logic                    rdreq_regs_stale,
     output logic [FREE_COUNT_W-1:0] rdreq_free_count,
     output logic                    rdreq_init_done
@@ -92,6 +98,7 @@ module gdr_read_req
   logic        [           ORT_ENTRIES-1:0][             7:0] status_q;
   logic        [           ORT_ENTRIES-1:0][RESP_COUNT_W-1:0] committed_q;
   logic        [           ORT_ENTRIES-1:0][   PENDING_W-1:0] pending_q;
+  logic        [           ORT_ENTRIES-1:0][             3:0] mtu_shift_q;
 
   // Free list and initialization sweep
   logic                                                       init_push;
@@ -179,6 +186,8 @@ module gdr_read_req
   logic        [                 ORT_W-1:0]                   have_wr_entry_q;
   logic        [              RESP_MAX-1:0]                   have_wr_data_q;
   logic        [              RESP_MAX-1:0]                   have_rd_data;
+  ort_tag_t                                                   check_tag;
+  logic        [              RESP_MAX-1:0]                   check_ram_have;
   logic        [     $bits(ort_meta_t)-1:0]                   meta_rd_data;
   logic        [   $bits(ort_target_t)-1:0]                   target_rd_data;
   ort_meta_t                                                  alloc_meta;
@@ -239,6 +248,9 @@ module gdr_read_req
       event_tag.gen,
       event_tag.rsvd,
       s1_tag.entry,
+      check_tag.gen,
+      check_tag.rsvd,
+      check_index_wide[31:RESP_IDX_W],
       free_almost_full,
       walk_in_ready,
       place_in_ready,
@@ -340,6 +352,21 @@ module gdr_read_req
       .rd_en  (s0_valid),
       .rd_addr(s0_entry),
       .rd_data(have_rd_data)
+  );
+
+  // Copy of the bitmaps for the range check
+  gdr_ram_1r1w #(
+      .DEPTH(ORT_ENTRIES),
+      .WIDTH(RESP_MAX)
+  ) u_have_check (
+      .clk    (clk),
+      .wr_en  (s1_have_write),
+      .wr_addr(s1_commit_entry),
+      .wr_data(s1_have_next),
+      .wr_strb(1'b1),
+      .rd_en  (sched_rdreq_check_valid),
+      .rd_addr(check_tag.entry),
+      .rd_data(check_ram_have)
   );
 
   // ---------------------------------------------------------------------
@@ -810,6 +837,7 @@ module gdr_read_req
         wqe_q[e]  <= sched_rdreq_alloc.wqe_index;
         op_q[e]   <= ORT_OP_W'(sched_rdreq_alloc.opcode);
         last_q[e] <= sched_rdreq_alloc.wqe_last;
+        mtu_shift_q[e] <= ort_mtu_shift(sched_rdreq_alloc.mtu);
       end
     end
   end
@@ -824,6 +852,40 @@ module gdr_read_req
   assign rdreq_sched_open = (open_tag.rsvd == '0) && valid_q[open_tag.entry] &&
       (gen_q[open_tag.entry] == open_tag.gen) && !killed_q[open_tag.entry] &&
       !failed_q[open_tag.entry] && !complete_q[open_tag.entry];
+
+  // ---------------------------------------------------------------------
+  // Range check. A range waits for its WQE to be read again, and a response
+  // that was only late can arrive meanwhile, so the first response of the
+  // range is looked up once more just before it leaves.
+  // ---------------------------------------------------------------------
+
+  logic [     ORT_W-1:0] check_entry_q;
+  logic [RESP_IDX_W-1:0] check_index_q;
+  logic [          31:0] check_index_wide;
+  logic [  RESP_MAX-1:0] check_have;
+
+  assign check_tag = ort_tag_t'(sched_rdreq_check_tag);
+
+  // Turn the offset into a response index
+  always_comb begin
+    unique case (mtu_shift_q[check_tag.entry])
+      4'd10:   check_index_wide = sched_rdreq_check_offset >> 10;
+      4'd11:   check_index_wide = sched_rdreq_check_offset >> 11;
+      default: check_index_wide = sched_rdreq_check_offset >> 12;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_rdreq_check_valid) begin
+      check_entry_q <= check_tag.entry;
+      check_index_q <= check_index_wide[RESP_IDX_W-1:0];
+    end
+  end
+
+  // Take the newest bitmap, as stage 1 does
+  assign check_have = (have_wr_valid_q && (have_wr_entry_q == check_entry_q)) ? have_wr_data_q :
+      fresh_q[check_entry_q] ? '0 : check_ram_have;
+  assign rdreq_sched_check_have = check_have[check_index_q];
 
   // ---------------------------------------------------------------------
   // Range walk

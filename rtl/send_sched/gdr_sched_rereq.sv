@@ -46,7 +46,13 @@ module gdr_sched_rereq
 
     // Whether the request table still waits for a response under a tag
     output logic [RTAG_W-1:0] sched_rdreq_open_tag,
-    input  logic              rdreq_sched_open
+    input  logic              rdreq_sched_open,
+
+    // Whether the first response of a range has arrived, answered a cycle later
+    output logic              sched_rdreq_check_valid,
+    output logic [RTAG_W-1:0] sched_rdreq_check_tag,
+    output logic [      31:0] sched_rdreq_check_offset,
+    input  logic              rdreq_sched_check_have
 );
 
   localparam int COUNT_W = $clog2(DEPTH + 1);
@@ -137,16 +143,50 @@ module gdr_sched_rereq
   end
 
   // Drop a range whose request completed, failed or was killed while its WQE was read again,
-  // because the range was found missing long before it reaches the wire. A retransmission
-  // that found a READ or atomic WQE is dropped too, since only the table resends an open
-  // request and a request sent without its tag and length is refused by the peer.
-  logic stale;
+  // or whose first response has arrived meanwhile, because the range was found missing long
+  // before it reaches the wire. A retransmission that found a READ or atomic WQE is dropped
+  // too, since only the table resends an open request and a request sent without its tag and
+  // length is refused by the peer.
+  logic     check_valid_q;
+  logic     check_first_q;
+  logic     check_have_q;
+  job_wqe_t check_job_q;
+  logic     check_have;
+  logic     check_take;
+  logic     check_leave;
+  logic     stale;
 
-  assign sched_rdreq_open_tag = fetch_tx_job.rd.tag;
-  assign stale = fetch_tx_job.rd.valid && (!fetch_tx_job.rd.rereq || !rdreq_sched_open);
-  assign rereq_front_job_valid = fetch_tx_job_valid && !stale;
-  assign rereq_front_job = fetch_tx_job;
-  assign fetch_tx_job_ready = (fetch_tx_job_valid && stale) || front_rereq_job_ready;
+  // Look the range up as it enters the check stage
+  assign fetch_tx_job_ready = fetch_tx_job_valid && (!check_valid_q || check_leave);
+  assign check_take = fetch_tx_job_ready;
+  assign sched_rdreq_check_valid = check_take && fetch_tx_job.rd.valid && fetch_tx_job.rd.rereq;
+  assign sched_rdreq_check_tag = fetch_tx_job.rd.tag;
+  assign sched_rdreq_check_offset = fetch_tx_job.rd.offset;
+
+  // Keep the answer while the transmit side stalls
+  assign check_have = check_first_q ? rdreq_sched_check_have : check_have_q;
+
+  assign sched_rdreq_open_tag = check_job_q.rd.tag;
+  assign stale = check_job_q.rd.valid && (!check_job_q.rd.rereq || !rdreq_sched_open ||
+      check_have);
+  assign rereq_front_job_valid = check_valid_q && !stale;
+  assign rereq_front_job = check_job_q;
+  assign check_leave = check_valid_q && (stale || front_rereq_job_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q <= 1'b0;
+      check_first_q <= 1'b0;
+    end else begin
+      if (check_take || check_leave) check_valid_q <= check_take;
+      check_first_q <= check_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_take) check_job_q <= fetch_tx_job;
+    if (check_first_q) check_have_q <= rdreq_sched_check_have;
+  end
 
   assign unused_fifo_status = ^{queue_in_ready, queue_almost_full};
 

@@ -33,6 +33,10 @@ module gdr_send_sched
     input  ort_range_t               rdreq_sched_range,
     output logic        [RTAG_W-1:0] sched_rdreq_open_tag,
     input  logic                     rdreq_sched_open,
+    output logic                     sched_rdreq_check_valid,
+    output logic        [RTAG_W-1:0] sched_rdreq_check_tag,
+    output logic        [      31:0] sched_rdreq_check_offset,
+    input  logic                     rdreq_sched_check_have,
 
     // Rate limiter
     output logic                         sched_rate_grant_rd_en,
@@ -501,7 +505,11 @@ module gdr_send_sched
       .front_rereq_job_ready  (front_rereq_job_ready),
       .rereq_front_job        (rereq_front_job),
       .sched_rdreq_open_tag   (sched_rdreq_open_tag),
-      .rdreq_sched_open       (rdreq_sched_open)
+      .rdreq_sched_open       (rdreq_sched_open),
+      .sched_rdreq_check_valid (sched_rdreq_check_valid),
+      .sched_rdreq_check_tag   (sched_rdreq_check_tag),
+      .sched_rdreq_check_offset(sched_rdreq_check_offset),
+      .rdreq_sched_check_have  (rdreq_sched_check_have)
   );
 
   // Ready set

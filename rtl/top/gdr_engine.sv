@@ -447,6 +447,10 @@ module gdr_engine
   logic rdreq_sched_range_ready;
   logic [RTAG_W-1:0] sched_rdreq_open_tag;
   logic rdreq_sched_open;
+  logic sched_rdreq_check_valid;
+  logic [RTAG_W-1:0] sched_rdreq_check_tag;
+  logic [31:0] sched_rdreq_check_offset;
+  logic rdreq_sched_check_have;
 
   // Memory protection
   logic mpt_regs_init_done;
@@ -939,6 +943,10 @@ module gdr_engine
       .rdreq_sched_range            (rdreq_sched_range),
       .sched_rdreq_open_tag         (sched_rdreq_open_tag),
       .rdreq_sched_open             (rdreq_sched_open),
+      .sched_rdreq_check_valid      (sched_rdreq_check_valid),
+      .sched_rdreq_check_tag        (sched_rdreq_check_tag),
+      .sched_rdreq_check_offset     (sched_rdreq_check_offset),
+      .rdreq_sched_check_have       (rdreq_sched_check_have),
       .sched_rate_grant_rd_en       (sched_rate_grant_rd_en),
       .sched_rate_grant_rd_slot     (sched_rate_grant_rd_slot),
       .rate_sched_grant             (rate_sched_grant),
@@ -1468,6 +1476,10 @@ module gdr_engine
       .rdreq_sched_range       (rdreq_sched_range),
       .sched_rdreq_open_tag    (sched_rdreq_open_tag),
       .rdreq_sched_open        (rdreq_sched_open),
+      .sched_rdreq_check_valid (sched_rdreq_check_valid),
+      .sched_rdreq_check_tag   (sched_rdreq_check_tag),
+      .sched_rdreq_check_offset(sched_rdreq_check_offset),
+      .rdreq_sched_check_have  (rdreq_sched_check_have),
       .rdreq_regs_stale        (rdreq_regs_stale),
       .rdreq_free_count        (rdreq_free_count),
       .rdreq_init_done         (rdreq_init_done)

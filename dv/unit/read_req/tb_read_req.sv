@@ -58,6 +58,10 @@ module tb_read_req;
   ort_range_t                  range;
   logic           [RTAG_W-1:0] open_tag;
   logic                        open;
+  logic                        check_valid;
+  logic           [RTAG_W-1:0] check_tag;
+  logic           [      31:0] check_offset;
+  logic                        check_have;
   logic                        stale;
   logic           [   ORT_W:0] free_count;
   logic                        init_done;
@@ -102,6 +106,10 @@ module tb_read_req;
       .rdreq_sched_range       (range),
       .sched_rdreq_open_tag    (open_tag),
       .rdreq_sched_open        (open),
+      .sched_rdreq_check_valid (check_valid),
+      .sched_rdreq_check_tag   (check_tag),
+      .sched_rdreq_check_offset(check_offset),
+      .rdreq_sched_check_have  (check_have),
       .rdreq_regs_stale        (stale),
       .rdreq_free_count        (free_count),
       .rdreq_init_done         (init_done)
@@ -853,6 +861,17 @@ module tb_read_req;
           what, requests[rid].qpn, requests[rid].wqe, hit, opcode, want, requests[rid].opcode));
   endtask
 
+  // Ask whether a response of a request has arrived, as a range about to leave does
+  task automatic range_arrived(int rid, int index, output bit have);
+    @(negedge clk);
+    check_valid = 1'b1;
+    check_tag = {18'd0, 8'(requests[rid].gen), 6'(requests[rid].entry)};
+    check_offset = 32'(index << requests[rid].shift);
+    @(negedge clk);
+    check_valid = 1'b0;
+    have = check_have;
+  endtask
+
   task automatic drain();
     int idle;
     idle = 0;
@@ -984,6 +1003,42 @@ module tb_read_req;
     respond_plain(rid, 2, 1);
     respond_plain(other, 1, 1);
     check_settled("kill with writes in flight");
+  endtask
+
+  // A range whose first response arrived while its WQE was read again is found out
+  task automatic phase_range_check();
+    int rid;
+    int atomic_rid;
+    bit have;
+    new_request(1, 0, 11, 4 * 2048, rid);
+    respond_plain(rid, 2, 1);
+    drain();
+    range_arrived(rid, 2, have);
+    check(have, "range check finds response 2, which arrived");
+    range_arrived(rid, 0, have);
+    check(!have, "range check finds response 0 missing");
+    range_arrived(rid, 3, have);
+    check(!have, "range check finds response 3 missing");
+
+    // Ask every other cycle while the response arrives
+    fork
+      respond_plain(rid, 3, 1);
+      begin
+        have = 1'b0;
+        for (int i = 0; i < 40 && !have; i++) range_arrived(rid, 3, have);
+      end
+    join
+    check(have, "range check finds response 3 while it arrives");
+    respond_plain(rid, 0, 1);
+    respond_plain(rid, 1, 1);
+
+    new_request(1, 1, 11, 8, atomic_rid);
+    range_arrived(atomic_rid, 0, have);
+    check(!have, "range check finds the atomic result missing");
+    respond_plain(atomic_rid, 0, 1);
+    range_arrived(atomic_rid, 0, have);
+    check(have, "range check finds the atomic result arrived");
+    check_settled("range check");
   endtask
 
   // A kill while a response's HEAD is open must not free its entry before the TAIL
@@ -1159,6 +1214,9 @@ module tb_read_req;
     cpl_valid = 1'b0;
     cpl = '0;
     job_probe = '0;
+    check_valid = 1'b0;
+    check_tag = '0;
+    check_offset = '0;
     alloc_opcode = 0;
     alloc_last = 0;
     alloc_wqe = -1;
@@ -1185,6 +1243,7 @@ module tb_read_req;
     phase_reorder_duplicates();
     phase_gap_and_lookup();
     phase_stale_tags();
+    phase_range_check();
     phase_completion_hold();
     phase_kill_in_flight();
     phase_exhaust();

@@ -126,6 +126,9 @@ module tb_send_sched;
   ort_range_t rdreq_sched_range;
   logic [RTAG_W-1:0] sched_rdreq_open_tag;
   logic rdreq_sched_open;
+  logic sched_rdreq_check_valid;
+  logic [RTAG_W-1:0] sched_rdreq_check_tag;
+  logic [31:0] sched_rdreq_check_offset;
   logic [RTAG_W-1:0] closed_tag;
   logic closed_valid;
   logic timer_sched_alloc_valid;
@@ -262,6 +265,10 @@ module tb_send_sched;
 
   // Request table: every tag is open but the one a case closes
   assign rdreq_sched_open = !(closed_valid && (sched_rdreq_open_tag == closed_tag));
+
+  // No range finds its first response arrived
+  logic unused_check;
+  assign unused_check = ^{sched_rdreq_check_valid, sched_rdreq_check_tag, sched_rdreq_check_offset};
   logic [13:0] rdreq_next_tag;
   int rd_allocs;
   int rd_targets;
@@ -362,6 +369,10 @@ module tb_send_sched;
       .rdreq_sched_range            (rdreq_sched_range),
       .sched_rdreq_open_tag         (sched_rdreq_open_tag),
       .rdreq_sched_open             (rdreq_sched_open),
+      .sched_rdreq_check_valid      (sched_rdreq_check_valid),
+      .sched_rdreq_check_tag        (sched_rdreq_check_tag),
+      .sched_rdreq_check_offset     (sched_rdreq_check_offset),
+      .rdreq_sched_check_have       (1'b0),
       .db_sched_sq_valid            (db_sched_sq_valid),
       .db_sched_sq_ready            (db_sched_sq_ready),
       .db_sched_sq                  (db_sched_sq),
