@@ -211,6 +211,7 @@ module gdr_retx_exec
   logic                              pb_error_new;
   logic [            7:0]            pb_error_status;
   logic                              modify_error;
+  logic                              modify_found;
   logic                              enter_error;
 
   // ---------------------------------------------------------------------
@@ -521,6 +522,9 @@ module gdr_retx_exec
 
   // Enter the error state on the first operation after a MODIFY to ERROR, which flushes
   assign modify_error = mine && (cfg.state == QPS_ERROR) && !req.error;
+
+  // Count a MODIFY to ERROR and tell pipeline A, unless pipeline A found it first
+  assign modify_found = modify_error && !is_error;
   assign enter_error = own_error || pb_error_new || modify_error;
 
   // Flush the WQEs that a doorbell adds behind the error run. The producer index is taken on
@@ -817,7 +821,7 @@ module gdr_retx_exec
       exec_post_valid <= post_any;
       exec_pool_release <= bitmap_release;
       exec_timer_valid <= timer_free || timer_reinsert || timer_timeout || timer_rnr_end;
-      exec_err_valid <= own_error || (modify_error && !is_error);
+      exec_err_valid <= own_error || modify_found;
       exec_resp_valid <= rx_resp;
       exec_kill_valid <= rdreq_kill;
       exec_kill_keep <= rdreq_kill && (enter_error || req.error);
@@ -831,7 +835,7 @@ module gdr_retx_exec
       exec_stat_fallback <= sack_fallback;
       exec_stat_timeout <= timer_timeout || timer_retry_err;
       exec_stat_retry_err <= timer_retry_err;
-      exec_stat_qp_error <= own_error;
+      exec_stat_qp_error <= own_error || modify_found;
     end
   end
 

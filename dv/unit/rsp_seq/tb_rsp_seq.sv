@@ -906,6 +906,16 @@ module tb_rsp_seq;
       default: ;
     endcase
 
+    // Take a MODIFY to ERROR on the next operation and tell pipeline B
+    if (cfg.state == QPS_ERROR && !rsp.error && !next.error && op.kind != PA_ERROR) begin
+      next.error = 1;
+      e.qpn = op.qpn;
+      e.status = CQS_FLUSHED;
+      exp_err.push_back(e);
+      exp_err_side.push_back(0);
+      model_count[C_QP_ERROR]++;
+    end
+
     // Records behind a sane oldest PSN of a request are cleared
     if (clear_records) rec_out = clear_stale(rec_out, ev.psn, ev.oldest_psn, rsp.epsn);
 
