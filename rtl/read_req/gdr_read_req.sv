@@ -188,6 +188,10 @@ module gdr_read_req
   logic        [              RESP_MAX-1:0]                   have_rd_data;
   ort_tag_t                                                   check_tag;
   logic        [              RESP_MAX-1:0]                   check_ram_have;
+  logic        [                 ORT_W-1:0]                   check_entry_q;
+  logic        [            RESP_IDX_W-1:0]                   check_index_q;
+  logic        [                      31:0]                   check_index_wide;
+  logic        [              RESP_MAX-1:0]                   check_have;
   logic        [     $bits(ort_meta_t)-1:0]                   meta_rd_data;
   logic        [   $bits(ort_target_t)-1:0]                   target_rd_data;
   ort_meta_t                                                  alloc_meta;
@@ -858,11 +862,6 @@ module gdr_read_req
   // that was only late can arrive meanwhile, so the first response of the
   // range is looked up once more just before it leaves.
   // ---------------------------------------------------------------------
-
-  logic [     ORT_W-1:0] check_entry_q;
-  logic [RESP_IDX_W-1:0] check_index_q;
-  logic [          31:0] check_index_wide;
-  logic [  RESP_MAX-1:0] check_have;
 
   assign check_tag = ort_tag_t'(sched_rdreq_check_tag);
 
