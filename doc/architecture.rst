@@ -680,12 +680,18 @@ start plus the range offset, the range length and the range offset in
 queue of four has room for every range already in the pipeline.
 
 A range can wait behind the WQE read for hundreds of cycles, and its
-request can complete meanwhile. After the WQE read, ``gdr_sched_rereq``
-therefore asks the table by tag whether it still waits for a response
-(``sched_rdreq_open_tag``, answered in the same cycle on
-``rdreq_sched_open``), and drops the range when the entry has retired, is
-complete, failed or was killed. A completed READ or atomic is never sent
-again this way.
+request can complete meanwhile, or a response that was only late can
+arrive. After the WQE read, each job spends one cycle in a check stage of
+``gdr_sched_rereq``. As a range enters the stage, the table reads the
+entry's bitmap from a second copy of its bitmap RAM
+(``sched_rdreq_check_valid``, tag and offset), and in the next cycle it
+answers whether the range's first response has arrived
+(``rdreq_sched_check_have``) and whether the request still waits for a
+response (``sched_rdreq_open_tag``, ``rdreq_sched_open``). The range is
+dropped when the entry has retired, is complete, failed or was killed, or
+when its first response is there. A completed READ or atomic is never sent
+again this way. A dropped range whose later responses are still missing
+waits for the QP's timeout, which walks the bitmap again.
 
 A retransmission job that re-reads a READ or atomic WQE is dropped at the
 same point, never sent as a WRITE of the READ's local buffer. Such a PSN is
@@ -1212,6 +1218,13 @@ pipeline B, which sets ``error`` in REQ and starts the flush run with status
 FLUSHED for the oldest incomplete WQE. Responses still arriving are
 dropped, placement writes on AXI complete and their data is discarded, and
 each entry is freed after its last write response.
+
+Either pipeline can see the MODIFY first. The one that does sets its own
+``error`` bit, counts the transition in QP_ERRORS and sends an error event
+with status FLUSHED to the other pipeline, which sets its bit without
+counting. Both bits are therefore set even when only one side of the QP
+has traffic. If both pipelines see the MODIFY within the few cycles that
+an error event takes, the transition is counted twice.
 
 Connection in this version
 --------------------------

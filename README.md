@@ -155,21 +155,26 @@ Tests that fail stay in the suite and are listed in `dv/known_issues.txt`,
 where `make test` reports them as known without failing. Each item below is
 one issue and its reason.
 
-- READ and atomics: `read_basic`, `read_order`, `read_progress` and
-  `atomic_loss` pass, and memory matches the reference model in every READ
-  test, but five tests still find faults. The requester re-requests a
-  READ response it already had (`read_loss`) and sends an atomic again
-  after its response was complete on two QPs (`atomic_replay`). A
-  requester QP moved to error while READ responses are placed writes OK
-  entries where the model expects a retry-limit status and flushed entries
-  (`read_error`). One of eight damaged READ responses is not counted in
-  RX_DROP_CRC (`read_corrupt`), and QPs cut by MODIFY end in error at both
-  sides (`read_flush`, `read_error`). A retransmission job that finds a
-  READ or atomic WQE is dropped and left to the timeout, and a READ range
-  whose first response arrives while its WQE is read again is still sent.
-  No limit caps the held READ entries of one QP (DR-25). A request held
-  for its WQE's completion keeps its table entry until that entry is
-  written, and a QP destroyed before then leaves its entries taken.
+- READ and atomics: on the last two-engine run `read_basic`, `read_order`,
+  `read_progress` and `atomic_loss` passed, and memory matched the
+  reference model in every READ test, but five tests found faults. The
+  requester re-requested a READ response it already had (`read_loss`) and
+  sent an atomic again after its response was complete on two QPs
+  (`atomic_replay`). A requester QP cut while READs were held at the
+  responder wrote OK entries where the model expects a retry-limit status
+  and flushed entries (`read_error`). One of eight damaged READ responses
+  was not counted in RX_DROP_CRC (`read_corrupt`), and QPs cut by MODIFY
+  ended with only one of their two error bits set (`read_flush`,
+  `read_error`). This version sets both bits and checks every READ range
+  against the request table just before it leaves, and the two-engine
+  tests have not yet been run on it. A range dropped because its first
+  response has arrived leaves its later missing responses to the QP's
+  timeout. A retransmission job that finds a READ or atomic WQE is dropped
+  and left to the timeout. No limit caps the held READ entries of one QP
+  (DR-25). A request held for its WQE's completion keeps its table entry
+  until that entry is written, and a QP destroyed before then leaves its
+  entries taken. A MODIFY to ERROR that both pipelines see within a few
+  cycles is counted twice in QP_ERRORS (found by reading, not by a test).
 - SEND: `send_loss` passes. A SEND that arrives while its receive WQE is
   still being fetched is dropped and recovered with a sequence NAK instead
   of being held, so `send_basic` and `send_stream` fail. A MODIFY to ERROR
