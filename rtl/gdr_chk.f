@@ -41,3 +41,4 @@ rtl/chk/gdr_rdat_read_chk.sv
 rtl/chk/gdr_rdat_atomic_chk.sv
 rtl/chk/gdr_rdat_resp_q_chk.sv
 rtl/chk/gdr_recv_queue_chk.sv
+rtl/chk/gdr_recv_park_chk.sv

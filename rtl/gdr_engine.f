@@ -62,6 +62,7 @@ rtl/retx/gdr_retx.sv
 rtl/recv_queue/gdr_recv_pkg.sv
 rtl/recv_queue/gdr_recv_queue.sv
 rtl/recv_queue/gdr_recv_exec.sv
+rtl/recv_queue/gdr_recv_park.sv
 rtl/rsp_seq/gdr_rsp_pkg.sv
 rtl/rsp_seq/gdr_rsp_msgend.sv
 rtl/rsp_seq/gdr_rsp_track.sv

@@ -18,7 +18,9 @@ module gdr_recv_queue_chk
     input logic         [RQ_FREE_LANES-1:0][RQ_HANDLE_W-1:0] seq_rq_free_handle,
     input logic                                              rq_dma_rd_req_valid,
     input logic                                              rq_dma_rd_req_ready,
-    input gdr_dma_req_t                                      rq_dma_rd_req
+    input gdr_dma_req_t                                      rq_dma_rd_req,
+    input logic                                              ctx_rq_flush_valid,
+    input logic                                              flush_in_ready
 );
 
   logic checks_off;
@@ -51,6 +53,10 @@ module gdr_recv_queue_chk
         seq_rq_free_valid[k] |-> !free_q[seq_rq_free_handle[k]]);
   end
 
+  // Flushes, one command at a time
+  flush_queue_has_room :
+  assert property (@(posedge clk) disable iff (checks_off) ctx_rq_flush_valid |-> flush_in_ready);
+
   // Reads
   return_has_read :
   assert property (@(posedge clk) disable iff (checks_off) dma_rq_rd_data_valid |-> flight_valid);
@@ -78,5 +84,7 @@ bind gdr_recv_queue gdr_recv_queue_chk u_gdr_recv_queue_chk (
     .seq_rq_free_handle  (seq_rq_free_handle),
     .rq_dma_rd_req_valid (rq_dma_rd_req_valid),
     .rq_dma_rd_req_ready (rq_dma_rd_req_ready),
-    .rq_dma_rd_req       (rq_dma_rd_req)
+    .rq_dma_rd_req       (rq_dma_rd_req),
+    .ctx_rq_flush_valid  (ctx_rq_flush_valid),
+    .flush_in_ready      (unused_flush_in_ready)
 );

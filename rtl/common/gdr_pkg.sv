@@ -353,12 +353,17 @@ package gdr_pkg;
   } gdr_cfg_t;  // line bytes 0..63
 
   typedef struct packed {
-    logic [223:0] rsvd_36;        // bytes 36..63
+    logic [119:0] rsvd_49;        // bytes 49..63
+    logic [3:0]   rq_end_rsvd;    // byte 48 bits 7..4
+    logic [3:0]   rq_end_held;    // byte 48 bits 3..0, slot k's SEND ends ahead of ePSN
+    logic [95:0]  rq_end_psn;     // bytes 36..47, PSN of that end in bits 24k+23..24k
     logic [31:0]  msn;            // bytes 32..35, completed receive messages
     logic [3:0]   rq_slots_rsvd;  // byte 31 bits 7..4
     logic [3:0]   rq_loaded;      // byte 31 bits 3..0, receive WQE slot k is in the buffer
     logic [23:0]  rq_handles;     // bytes 28..30, buffer entry of slot k in bits 6k+5..6k
-    logic [7:0]   rsvd_27;        // byte 27
+    logic         park_valid;     // byte 27 bit 7, packets wait in a lane
+    logic [3:0]   park_rsvd;      // byte 27 bits 6..3
+    logic [2:0]   park_lane;      // byte 27 bits 2..0
     logic [7:0]   msg_end_used;   // byte 26, message-end records held
     logic [15:0]  rq_prefetch;    // bytes 24..25, next receive WQE to fetch
     logic [15:0]  rq_producer;    // bytes 22..23

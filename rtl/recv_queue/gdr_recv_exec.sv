@@ -19,8 +19,13 @@ module gdr_recv_exec
     input  logic         seq_recv_rq_db_take,
     input  logic         seq_recv_error_next,
     input  logic         seq_recv_invalid,
+    input  logic         seq_recv_accept_ahead,
+    input  logic         seq_recv_end_commit,
+    input  logic         seq_recv_advance,
+    input  logic [PSN_W-1:0] seq_recv_advance_distance,
     output logic         recv_seq_loaded,
     output logic         recv_seq_stored,
+    output logic         recv_seq_fetching,
     output logic         recv_seq_read_failed,
     output logic         recv_seq_overflow,
     output gdr_cpl_req_t recv_seq_cpl,
@@ -40,9 +45,6 @@ module gdr_recv_exec
     output logic                                           recv_rq_fetch_valid,
     output rq_fetch_t                                      recv_rq_fetch,
     input  logic                                           rq_recv_fetch_room,
-    output logic                                           recv_rq_done_valid,
-    output logic      [        QPN_W-1:0]                  recv_rq_done_qpn,
-    output logic      [    WQE_IDX_W-1:0]                  recv_rq_done_index,
     output logic      [  RQ_HANDLE_W-1:0]                  recv_rq_len_handle,
     input  logic      [       MLEN_W-1:0]                  rq_recv_len,
     output logic                                           recv_rq_read_valid,
@@ -99,6 +101,7 @@ module gdr_recv_exec
   assign {send_end_carry, send_end} = {1'b0, rx.ext.send.offset} + (MLEN_W + 1)'(rx.pay_len);
 
   assign recv_seq_loaded = (send_ahead < WQE_IDX_W'(RQ_PER_QP)) && rsp.rq_loaded[send_slot];
+  assign recv_seq_fetching = send_ahead < (rsp.rq_prefetch - rsp.rq_consumer);
   assign recv_rq_len_handle = send_handle;
   assign recv_seq_overflow = send_end_carry || (send_end > rq_recv_len);
 
@@ -121,30 +124,43 @@ module gdr_recv_exec
   assign recv_rq_read_valid  = send_head && recv_seq_loaded;
   assign recv_rq_read_handle = send_handle;
 
-  // A fetched WQE, or a message whose completion was written
+  // A fetched WQE, or the flush of a QP that a command took out of READY
   logic [  WQE_IDX_W-1:0] rwqe_index;
   logic [  RQ_SLOT_W-1:0] rwqe_slot;
   logic [  WQE_IDX_W-1:0] rwqe_ahead;
   logic [RQ_HANDLE_W-1:0] rwqe_handle;
-  logic                   rwqe_done;
+  logic                   rwqe_flush;
   logic                   rwqe_err;
+  logic                   rwqe_fetched;
   logic                   store;
   logic                   stale;
-  logic                   complete;
 
   assign rwqe_index = exec.op.aux[RWQE_AUX_INDEX_LSB+:WQE_IDX_W];
   assign rwqe_slot = rwqe_index[RQ_SLOT_W-1:0];
   assign rwqe_ahead = rwqe_index - rsp.rq_consumer;
   assign rwqe_handle = exec.op.aux[RWQE_AUX_HANDLE_LSB+:RQ_HANDLE_W];
-  assign rwqe_done = exec.op.aux[RWQE_AUX_DONE];
+  assign rwqe_flush = exec.op.aux[RWQE_AUX_FLUSH];
   assign rwqe_err = exec.op.aux[RWQE_AUX_ERR];
-  assign store = is_rwqe && !rwqe_done && !rwqe_err && usable &&
-      (rwqe_ahead < WQE_IDX_W'(RQ_PER_QP)) && !rsp.rq_loaded[rwqe_slot];
-  assign stale = is_rwqe && !rwqe_done && !rwqe_err && !store;
-  assign complete = is_rwqe && rwqe_done && (rwqe_index == rsp.rq_consumer) &&
-      rsp.rq_loaded[rwqe_slot];
+  assign rwqe_fetched = is_rwqe && !rwqe_flush && !rwqe_err;
+  assign store = rwqe_fetched && usable && (rwqe_ahead < WQE_IDX_W'(RQ_PER_QP)) &&
+      !rsp.rq_loaded[rwqe_slot];
+  assign stale = rwqe_fetched && !store;
   assign recv_seq_stored = store;
-  assign recv_seq_read_failed = is_rwqe && !rwqe_done && rwqe_err && usable;
+  assign recv_seq_read_failed = is_rwqe && !rwqe_flush && rwqe_err && usable;
+
+  // Complete the WQE at the consumer when its SEND ends at ePSN, or when
+  // an advance passes the end held for it
+  logic [RQ_SLOT_W-1:0] consumer_slot;
+  logic [    PSN_W-1:0] held_distance;
+  logic                 held_passed;
+  logic                 complete;
+
+  assign consumer_slot = rsp.rq_consumer[RQ_SLOT_W-1:0];
+  assign held_distance = rsp.rq_end_psn[consumer_slot*PSN_W+:PSN_W] - rsp.epsn;
+  assign held_passed = seq_recv_advance && rsp.rq_end_held[consumer_slot] &&
+      (held_distance < seq_recv_advance_distance);
+  assign complete = rsp.rq_loaded[consumer_slot] && (held_passed ||
+      (seq_recv_end_commit && (send_index == rsp.rq_consumer)));
 
   // Slots after the operation
   logic [RQ_PER_QP-1:0]                  loaded_mid;
@@ -162,7 +178,21 @@ module gdr_recv_exec
       loaded_mid[rwqe_slot]  = 1'b1;
       handles_mid[rwqe_slot] = rwqe_handle;
     end
-    if (complete) loaded_mid[rwqe_slot] = 1'b0;
+    if (complete) loaded_mid[consumer_slot] = 1'b0;
+  end
+
+  // Remember where a SEND ahead of ePSN ends
+  logic [RQ_PER_QP-1:0]            end_held_mid;
+  logic [RQ_PER_QP-1:0][PSN_W-1:0] end_psn_mid;
+
+  always_comb begin
+    end_held_mid = rsp.rq_end_held;
+    end_psn_mid  = rsp.rq_end_psn;
+    if (complete) end_held_mid[consumer_slot] = 1'b0;
+    if (seq_recv_accept_ahead) begin
+      end_held_mid[send_slot] = 1'b1;
+      end_psn_mid[send_slot]  = rx.psn;
+    end
   end
 
   assign consumer_mid  = rsp.rq_consumer + WQE_IDX_W'(complete);
@@ -201,14 +231,18 @@ module gdr_recv_exec
     recv_seq_state.prefetch = rsp.rq_prefetch + WQE_IDX_W'(fetch ? fetch_count : '0);
     recv_seq_state.loaded = loaded_mid;
     recv_seq_state.handles = handles_mid;
+    recv_seq_state.end_held = end_held_mid;
+    recv_seq_state.end_psn = end_psn_mid;
     if (flush) begin
       recv_seq_state.consumer = producer_next;
       recv_seq_state.prefetch = producer_next;
       recv_seq_state.loaded   = '0;
+      recv_seq_state.end_held = '0;
     end
     if (give_back) begin
       recv_seq_state.prefetch = consumer_mid;
       recv_seq_state.loaded   = '0;
+      recv_seq_state.end_held = '0;
     end
   end
 
@@ -220,7 +254,7 @@ module gdr_recv_exec
     end else begin
       for (int k = 0; k < RQ_PER_QP; k++) begin
         recv_rq_free_valid[k] <= ((flush || give_back) && loaded_mid[k]) ||
-            (complete && (rwqe_slot == RQ_SLOT_W'(k)));
+            (complete && (consumer_slot == RQ_SLOT_W'(k)));
       end
       recv_rq_free_valid[STALE_LANE] <= stale;
       recv_rq_fetch_valid <= fetch;
@@ -301,16 +335,6 @@ module gdr_recv_exec
       recv_seq_place_req.local_write = 1'b1;
     end
   end
-
-  // Send every written SEND completion back to advance the consumer
-  logic cpl_send;
-
-  assign cpl_send = track_recv_cpl_req.cqe.recv && (track_recv_cpl_req.cqe.status == CQS_OK) &&
-      ((track_recv_cpl_req.cqe.opcode == WQE_SEND) ||
-       (track_recv_cpl_req.cqe.opcode == WQE_SEND_IMM));
-  assign recv_rq_done_valid = track_recv_cpl_push && cpl_send;
-  assign recv_rq_done_qpn = track_recv_cpl_req.cqe.qpn[QPN_W-1:0];
-  assign recv_rq_done_index = track_recv_cpl_req.cqe.wqe_index;
 
   // Walk the flushed WQEs in the gaps of the completion queue
   logic         [WQE_IDX_W-1:0] cursor_q;

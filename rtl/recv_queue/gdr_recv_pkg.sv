@@ -21,7 +21,18 @@ package gdr_recv_pkg;
   localparam int unsigned RWQE_AUX_INDEX_LSB = 0;
   localparam int unsigned RWQE_AUX_HANDLE_LSB = 16;
   localparam int unsigned RWQE_AUX_ERR = 24;  // the read failed, the handle is already free
-  localparam int unsigned RWQE_AUX_DONE = 25;  // a SEND completion was written for the index
+  localparam int unsigned RWQE_AUX_FLUSH = 25;  // no WQE, a command took the QP out of READY
+
+  // Lanes that hold the packets of a QP whose SEND waits for its receive WQE
+  localparam int unsigned PARK_LANES = 8;
+  localparam int unsigned PARK_LANE_W = 3;
+  localparam int unsigned PARK_DEPTH = 32;
+  localparam int unsigned PARK_PTR_W = 6;  // one bit above the entry index, for full and empty
+
+  // Aux field of a PA_RX replayed from its lane
+  localparam int unsigned PARK_AUX_ENTRY_LSB = 40;
+  localparam int unsigned PARK_AUX_LANE_LSB = 48;
+  localparam int unsigned PARK_AUX_REPLAY = 63;
 
   /* verilator lint_on UNUSEDPARAM */
 
@@ -51,6 +62,8 @@ package gdr_recv_pkg;
 
   // Receive-queue fields of RSP that the execute stage writes
   typedef struct packed {
+    logic [RQ_PER_QP-1:0]                  end_held;
+    logic [RQ_PER_QP-1:0][PSN_W-1:0]       end_psn;
     logic [MLEN_W-1:0]                     expected_ssn;
     logic [WQE_IDX_W-1:0]                  consumer;
     logic [WQE_IDX_W-1:0]                  prefetch;
@@ -66,5 +79,12 @@ package gdr_recv_pkg;
     logic [WQE_IDX_W-1:0] last;          // one past the last
     logic [7:0]           first_status;  // gdr_cq_status_e of the first entry
   } rq_flush_t;
+
+  // Packet event kept in a lane
+  typedef struct packed {
+    logic [QPN_W-1:0] qpn;
+    gdr_rx_event_t    rx;
+    gdr_prot_t        prot;
+  } park_entry_t;
 
 endpackage

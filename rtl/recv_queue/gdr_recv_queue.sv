@@ -6,6 +6,7 @@ module gdr_recv_queue
 #(
     parameter int FETCH_DEPTH = 32,
     parameter int FETCH_SLACK = 16,
+    parameter int FLUSH_DEPTH = 4,
     localparam int FETCH_COUNT_W = $clog2(FETCH_DEPTH + 1),
     localparam int RETURN_COUNT_W = $clog2(RQ_ENTRIES + 1)
 ) (
@@ -17,10 +18,9 @@ module gdr_recv_queue
     input  rq_fetch_t seq_rq_fetch,
     output logic      rq_seq_fetch_room,
 
-    // Completed SEND messages, sent back into pipeline A
-    input logic                 seq_rq_done_valid,
-    input logic [    QPN_W-1:0] seq_rq_done_qpn,
-    input logic [WQE_IDX_W-1:0] seq_rq_done_index,
+    // QPs that a command took out of READY
+    input logic             ctx_rq_flush_valid,
+    input logic [QPN_W-1:0] ctx_rq_flush_qpn,
 
     // Buffer length of a handle, for the execute stage
     input  logic [RQ_HANDLE_W-1:0] seq_rq_len_handle,
@@ -86,38 +86,38 @@ module gdr_recv_queue
       .almost_full(unused_fetch_almost_full)
   );
 
-  // Queue the completed messages
-  rq_return_t                     done_in;
-  rq_return_t                     done;
-  logic                           done_valid;
-  logic                           done_pop;
-  logic       [FETCH_COUNT_W-1:0] done_fill;
-  logic                           unused_done_in_ready;
-  logic                           unused_done_almost_full;
+  // Queue the QPs to flush. Commands run one at a time, so four places
+  // are plenty.
+  rq_return_t                              flush_in;
+  rq_return_t                              flush;
+  logic                                    flush_valid;
+  logic                                    flush_pop;
+  logic                                    unused_flush_in_ready;
+  logic                                    unused_flush_almost_full;
+  logic       [$clog2(FLUSH_DEPTH+1)-1:0] unused_flush_count;
 
-  assign done_in.qpn = seq_rq_done_qpn;
-  assign done_in.index = seq_rq_done_index;
-  assign done_in.handle = '0;
-  assign done_in.err = 1'b0;
+  assign flush_in.qpn = ctx_rq_flush_qpn;
+  assign flush_in.index = '0;
+  assign flush_in.handle = '0;
+  assign flush_in.err = 1'b0;
 
   gdr_fifo #(
       .T    (rq_return_t),
-      .DEPTH(FETCH_DEPTH)
-  ) u_done_fifo (
+      .DEPTH(FLUSH_DEPTH)
+  ) u_flush_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (seq_rq_done_valid),
-      .in_ready   (unused_done_in_ready),
-      .in_data    (done_in),
-      .out_valid  (done_valid),
-      .out_ready  (done_pop),
-      .out_data   (done),
-      .count      (done_fill),
-      .almost_full(unused_done_almost_full)
+      .in_valid   (ctx_rq_flush_valid),
+      .in_ready   (unused_flush_in_ready),
+      .in_data    (flush_in),
+      .out_valid  (flush_valid),
+      .out_ready  (flush_pop),
+      .out_data   (flush),
+      .count      (unused_flush_count),
+      .almost_full(unused_flush_almost_full)
   );
 
-  assign rq_seq_fetch_room = (fetch_fill <= FETCH_COUNT_W'(FETCH_DEPTH - FETCH_SLACK)) &&
-      (done_fill <= FETCH_COUNT_W'(FETCH_DEPTH - FETCH_SLACK));
+  assign rq_seq_fetch_room = fetch_fill <= FETCH_COUNT_W'(FETCH_DEPTH - FETCH_SLACK);
 
   // Free handles, one bit each
   logic [ RQ_ENTRIES-1:0] free_q;
@@ -270,13 +270,13 @@ module gdr_recv_queue
       .almost_full(unused_back_almost_full)
   );
 
-  // Send completed messages first, because they free buffer entries
+  // Send flushes first, because they free buffer entries
   rq_return_t out;
 
-  assign rq_ctx_rwqe_valid = done_valid || back_valid;
-  assign done_pop = done_valid && rq_ctx_rwqe_ready;
-  assign back_pop = !done_valid && back_valid && rq_ctx_rwqe_ready;
-  assign out = done_valid ? done : back;
+  assign rq_ctx_rwqe_valid = flush_valid || back_valid;
+  assign flush_pop = flush_valid && rq_ctx_rwqe_ready;
+  assign back_pop = !flush_valid && back_valid && rq_ctx_rwqe_ready;
+  assign out = flush_valid ? flush : back;
 
   always_comb begin
     rq_ctx_rwqe = '0;
@@ -285,7 +285,7 @@ module gdr_recv_queue
     rq_ctx_rwqe.aux[RWQE_AUX_INDEX_LSB+:WQE_IDX_W] = out.index;
     rq_ctx_rwqe.aux[RWQE_AUX_HANDLE_LSB+:RQ_HANDLE_W] = out.handle;
     rq_ctx_rwqe.aux[RWQE_AUX_ERR] = out.err;
-    rq_ctx_rwqe.aux[RWQE_AUX_DONE] = done_valid;
+    rq_ctx_rwqe.aux[RWQE_AUX_FLUSH] = flush_valid;
   end
 
   logic unused_inputs;

@@ -56,9 +56,6 @@ module gdr_rsp_seq
     output logic                                           recv_rq_fetch_valid,
     output rq_fetch_t                                      recv_rq_fetch,
     input  logic                                           rq_recv_fetch_room,
-    output logic                                           recv_rq_done_valid,
-    output logic      [        QPN_W-1:0]                  recv_rq_done_qpn,
-    output logic      [    WQE_IDX_W-1:0]                  recv_rq_done_index,
     output logic      [  RQ_HANDLE_W-1:0]                  recv_rq_len_handle,
     input  logic      [       MLEN_W-1:0]                  rq_recv_len,
     output logic                                           recv_rq_read_valid,
@@ -149,6 +146,29 @@ module gdr_rsp_seq
     end
   end
 
+  // Packets of a QP whose lane holds earlier packets join the lane, and a
+  // replayed packet runs only while it is the oldest in its lane. A replay
+  // that a rewind overtook arrives again later and is ignored here.
+  logic                   rx_event;
+  logic                   replayed;
+  logic                   replay_current;
+  logic                   replay_stale;
+  logic                   park_append;
+  logic [PARK_LANE_W-1:0] park_lane;
+  logic [ PARK_PTR_W-1:0] park_head;
+  logic [ PARK_PTR_W-1:0] park_used;
+  logic                   park_free_valid;
+  logic [PARK_LANE_W-1:0] park_free_lane;
+
+  assign rx_event = ctx_rspseq_exec_valid && (exec.op.kind == PA_RX);
+  assign replayed = exec.op.aux[PARK_AUX_REPLAY];
+  assign park_lane = rsp.park_valid ? rsp.park_lane : park_free_lane;
+  assign replay_current = rx_event && replayed && rsp.park_valid &&
+      (exec.op.aux[PARK_AUX_LANE_LSB+:PARK_LANE_W] == rsp.park_lane) &&
+      (exec.op.aux[PARK_AUX_ENTRY_LSB+:PARK_PTR_W] == park_head);
+  assign replay_stale = rx_event && replayed && !replay_current;
+  assign park_append = rx_event && !replayed && rsp.park_valid;
+
   // Decode the operation
   logic is_rx;
   logic is_flush;
@@ -164,7 +184,7 @@ module gdr_rsp_seq
   logic frame_ok;
   logic usable;
 
-  assign is_rx = ctx_rspseq_exec_valid && (exec.op.kind == PA_RX);
+  assign is_rx = rx_event && !park_append && !replay_stale;
   assign is_flush = ctx_rspseq_exec_valid && (exec.op.kind == PA_ACK_FLUSH);
   assign is_error = ctx_rspseq_exec_valid && (exec.op.kind == PA_ERROR);
   assign is_rq_db = ctx_rspseq_exec_valid && (exec.op.kind == PA_RQ_DB);
@@ -259,6 +279,7 @@ module gdr_rsp_seq
   // Receive WQE of a SEND, and the receive-queue fields
   logic recv_loaded;
   logic recv_stored;
+  logic recv_fetching;
   logic recv_read_failed;
   logic read_fail;
   logic wait_nak;
@@ -293,6 +314,7 @@ module gdr_rsp_seq
   logic head_rnr;
   logic head_resource;
   logic head_fetching;
+  logic park_wait;
   logic seq_nak;
   logic rdat_room;
   logic rdat_room_epsn;
@@ -324,7 +346,8 @@ module gdr_rsp_seq
   assign head_borrow = head_accept && psn_ahead && !held;
   assign head_rnr = head_checked && head_room && op_send && !wqe_posted;
   assign head_resource = head_checked && head_room && op_rdat && !rdat_room;
-  assign head_fetching = head_checked && head_room && op_send && wqe_posted && !recv_loaded;
+  assign head_fetching = head_checked && head_room && op_send && wqe_posted && !recv_loaded &&
+      !park_wait;
 
   // A duplicate READ older than ePSN runs again when an entry is spare, and
   // a duplicate atomic is answered only from a done record. The others are
@@ -334,6 +357,29 @@ module gdr_rsp_seq
   assign duplicate_atomic = head_duplicate && op_atomic && rdat_done_found;
   assign duplicate_silent = duplicate_read_drop || (head_duplicate && op_atomic && !rdat_done_found);
   assign seq_nak = head_ahead && !rsp.nak_sent;
+
+  // A SEND whose receive WQE is being read waits in a lane with every later
+  // packet of its QP, and the lane is replayed when a WQE of the QP is
+  // stored. With no lane free it is dropped as before.
+  logic park_take;
+  logic park_rewind;
+  logic park_consume;
+  logic park_room;
+  logic park_push;
+  logic park_drop;
+  logic park_release;
+
+  assign park_wait = head_checked && head_room && op_send && wqe_posted && !recv_loaded &&
+      recv_fetching && (replay_current || park_free_valid);
+  assign park_take = park_wait && !replay_current;
+  assign park_rewind = park_wait && replay_current;
+  assign park_consume = replay_current && !park_rewind;
+  assign park_room = (rx.kind == RXE_HEAD) ? (park_used < PARK_PTR_W'(PARK_DEPTH - 1)) :
+      (park_used < PARK_PTR_W'(PARK_DEPTH));
+  assign park_push = park_take || (park_append && park_room);
+  assign park_drop = park_append && !park_room && (rx.kind != RXE_TAIL);
+  assign park_release = rsp.park_valid && (recv_stored || (cfg.state != QPS_READY) ||
+      rsp.error || head_invalid || head_access_fail || is_error || read_fail);
 
   // Follow-up operation: move ePSN over a marked run or give the bitmap back
   logic [  PSN_W-1:0] advance_target;
@@ -398,7 +444,7 @@ module gdr_rsp_seq
       wait_nak;
 
   assign cnp_allowed = !tick_before(cnp_limit_q, rsp.cnp_time);
-  assign cnp_send = head_eval && usable && rx.ecn_ce && cnp_allowed;
+  assign cnp_send = head_eval && usable && rx.ecn_ce && cnp_allowed && !park_wait;
 
   // Next responder state
   always_comb begin
@@ -445,6 +491,15 @@ module gdr_rsp_seq
     rspseq_ctx_rsp_next.rq_prefetch = recv_state.prefetch;
     rspseq_ctx_rsp_next.rq_loaded = recv_state.loaded;
     rspseq_ctx_rsp_next.rq_handles = recv_state.handles;
+    rspseq_ctx_rsp_next.rq_end_held = recv_state.end_held;
+    rspseq_ctx_rsp_next.rq_end_psn = recv_state.end_psn;
+
+    if (park_take) begin
+      rspseq_ctx_rsp_next.park_valid = 1'b1;
+      rspseq_ctx_rsp_next.park_lane  = park_free_lane;
+    end else if (park_consume && (park_used == PARK_PTR_W'(1))) begin
+      rspseq_ctx_rsp_next.park_valid = 1'b0;
+    end
   end
 
   // Timer credits of the ACK generator
@@ -460,7 +515,7 @@ module gdr_rsp_seq
   gdr_place_req_t place_req;
   logic           place_push;
 
-  assign place_push = has_head;
+  assign place_push = (has_head && !park_wait) || park_drop;
 
   always_comb begin
     place_req            = '0;
@@ -611,7 +666,7 @@ module gdr_rsp_seq
     post.duplicate = head_duplicate;
     post.drop_qp_state = head_closed;
     post.drop_no_bitmap = head_ahead;
-    post.drop_resource = head_resource || head_fetching || duplicate_read_drop;
+    post.drop_resource = head_resource || head_fetching || duplicate_read_drop || park_drop;
     post.drop_rnr = head_rnr;
     post.access_err = head_invalid || head_access_fail;
     post.qp_error = err_push;
@@ -630,6 +685,9 @@ module gdr_rsp_seq
   logic                       track_epsn_valid;
   logic           [QPN_W-1:0] track_epsn_qpn;
   logic           [PSN_W-1:0] track_epsn_psn;
+  logic                       track_advance_valid;
+  logic                       track_advance_ready;
+  gdr_pa_op_t                 track_advance;
 
   gdr_rsp_track u_track (
       .clk                      (clk),
@@ -652,9 +710,9 @@ module gdr_rsp_seq
       .track_seq_duplicate      (track_seq_duplicate),
       .track_sack_work_valid    (track_sack_work_valid),
       .track_sack_work          (track_sack_work),
-      .track_ctx_advance_valid  (rspseq_ctx_advance_valid),
-      .track_ctx_advance_ready  (rspseq_ctx_advance_ready),
-      .track_ctx_advance        (rspseq_ctx_advance),
+      .track_ctx_advance_valid  (track_advance_valid),
+      .track_ctx_advance_ready  (track_advance_ready),
+      .track_ctx_advance        (track_advance),
       .track_epsn_valid         (track_epsn_valid),
       .track_epsn_qpn           (track_epsn_qpn),
       .track_epsn_psn           (track_epsn_psn),
@@ -668,6 +726,52 @@ module gdr_rsp_seq
       .track_regs_qp_error      (rspseq_regs_qp_error)
   );
 
+  // Lanes of waiting packets
+  park_entry_t park_entry;
+  logic        park_replay_valid;
+  logic        park_replay_ready;
+  gdr_pa_op_t  park_replay;
+
+  assign park_entry.qpn  = exec.op.qpn;
+  assign park_entry.rx   = rx;
+  assign park_entry.prot = exec.op.prot;
+
+  gdr_recv_park u_park (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .seq_park_lane        (park_lane),
+      .park_seq_head        (park_head),
+      .park_seq_used        (park_used),
+      .park_seq_free_valid  (park_free_valid),
+      .park_seq_free_lane   (park_free_lane),
+      .seq_park_take        (park_take),
+      .seq_park_push        (park_push),
+      .seq_park_entry       (park_entry),
+      .seq_park_release     (park_release),
+      .seq_park_consume     (park_consume),
+      .seq_park_rewind      (park_rewind),
+      .park_ctx_replay_valid(park_replay_valid),
+      .park_ctx_replay_ready(park_replay_ready),
+      .park_ctx_replay      (park_replay)
+  );
+
+  // Follow-ups and replays share the client port of pipeline A
+  gdr_merge2 #(
+      .T(gdr_pa_op_t)
+  ) u_advance_merge (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .a_valid  (track_advance_valid),
+      .a_ready  (track_advance_ready),
+      .a_data   (track_advance),
+      .b_valid  (park_replay_valid),
+      .b_ready  (park_replay_ready),
+      .b_data   (park_replay),
+      .out_valid(rspseq_ctx_advance_valid),
+      .out_ready(rspseq_ctx_advance_ready),
+      .out_data (rspseq_ctx_advance)
+  );
+
   // Hand READs and atomics to the responder
   logic rdat_held;
   logic rdat_flush;
@@ -676,7 +780,7 @@ module gdr_rsp_seq
   assign rdat_held = held || psn_ahead;
   assign rdat_flush = (is_error && !rsp.error) || read_fail || head_invalid || head_access_fail ||
       (has_head && (cfg.state != QPS_READY));
-  assign rdat_clear = head_eval && usable && !head_outside;
+  assign rdat_clear = head_eval && usable && !head_outside && !park_wait;
 
   gdr_rsp_rdat #(
       .DEPTH   (OUT_DEPTH),
@@ -846,8 +950,13 @@ module gdr_rsp_seq
       .seq_recv_rq_db_take (rq_db_take),
       .seq_recv_error_next (rsp.error || head_invalid || head_access_fail || is_error || read_fail),
       .seq_recv_invalid    (head_invalid && op_send),
+      .seq_recv_accept_ahead(head_accept && psn_ahead && op_send && op_ends),
+      .seq_recv_end_commit (settle && psn_in_order && op_send && op_ends),
+      .seq_recv_advance    (advance_move),
+      .seq_recv_advance_distance(advance_distance),
       .recv_seq_loaded     (recv_loaded),
       .recv_seq_stored     (recv_stored),
+      .recv_seq_fetching   (recv_fetching),
       .recv_seq_read_failed(recv_read_failed),
       .recv_seq_overflow   (recv_overflow),
       .recv_seq_cpl        (recv_cpl),
@@ -863,9 +972,6 @@ module gdr_rsp_seq
       .recv_rq_fetch_valid (recv_rq_fetch_valid),
       .recv_rq_fetch       (recv_rq_fetch),
       .rq_recv_fetch_room  (rq_recv_fetch_room),
-      .recv_rq_done_valid  (recv_rq_done_valid),
-      .recv_rq_done_qpn    (recv_rq_done_qpn),
-      .recv_rq_done_index  (recv_rq_done_index),
       .recv_rq_len_handle  (recv_rq_len_handle),
       .rq_recv_len         (rq_recv_len),
       .recv_rq_read_valid  (recv_rq_read_valid),

@@ -681,9 +681,6 @@ module gdr_engine
   logic                                           recv_rq_fetch_valid;
   rq_fetch_t                                      recv_rq_fetch;
   logic                                           rq_recv_fetch_room;
-  logic                                           recv_rq_done_valid;
-  logic      [        QPN_W-1:0]                  recv_rq_done_qpn;
-  logic      [    WQE_IDX_W-1:0]                  recv_rq_done_index;
   logic      [  RQ_HANDLE_W-1:0]                  recv_rq_len_handle;
   logic      [       MLEN_W-1:0]                  rq_recv_len;
   logic                                           recv_rq_read_valid;
@@ -730,9 +727,6 @@ module gdr_engine
       .recv_rq_fetch_valid       (recv_rq_fetch_valid),
       .recv_rq_fetch             (recv_rq_fetch),
       .rq_recv_fetch_room        (rq_recv_fetch_room),
-      .recv_rq_done_valid        (recv_rq_done_valid),
-      .recv_rq_done_qpn          (recv_rq_done_qpn),
-      .recv_rq_done_index        (recv_rq_done_index),
       .recv_rq_len_handle        (recv_rq_len_handle),
       .rq_recv_len               (rq_recv_len),
       .recv_rq_read_valid        (recv_rq_read_valid),
@@ -765,9 +759,8 @@ module gdr_engine
       .seq_rq_fetch_valid  (recv_rq_fetch_valid),
       .seq_rq_fetch        (recv_rq_fetch),
       .rq_seq_fetch_room   (rq_recv_fetch_room),
-      .seq_rq_done_valid   (recv_rq_done_valid),
-      .seq_rq_done_qpn     (recv_rq_done_qpn),
-      .seq_rq_done_index   (recv_rq_done_index),
+      .ctx_rq_flush_valid  (ctx_rspseq_cmd_flush_valid),
+      .ctx_rq_flush_qpn    (ctx_rspseq_cmd_flush_qpn),
       .seq_rq_len_handle   (recv_rq_len_handle),
       .rq_seq_len          (rq_recv_len),
       .seq_rq_read_valid   (recv_rq_read_valid),

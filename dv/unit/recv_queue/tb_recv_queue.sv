@@ -28,9 +28,8 @@ module tb_recv_queue;
   gdr_dma_req_t                                        rd_req;
   logic                                                rd_data_valid;
   gdr_dma_rdata_t                                      rd_data;
-  logic                                                done_valid;
-  logic           [        QPN_W-1:0]                  done_qpn;
-  logic           [    WQE_IDX_W-1:0]                  done_index;
+  logic                                                flush_valid;
+  logic           [        QPN_W-1:0]                  flush_qpn;
   logic                                                rwqe_valid;
   logic                                                rwqe_ready;
   gdr_pa_op_t                                          rwqe;
@@ -52,9 +51,8 @@ module tb_recv_queue;
       .seq_rq_fetch_valid  (fetch_valid),
       .seq_rq_fetch        (fetch),
       .rq_seq_fetch_room   (fetch_room),
-      .seq_rq_done_valid   (done_valid),
-      .seq_rq_done_qpn     (done_qpn),
-      .seq_rq_done_index   (done_index),
+      .ctx_rq_flush_valid  (flush_valid),
+      .ctx_rq_flush_qpn    (flush_qpn),
       .seq_rq_len_handle   (len_handle),
       .rq_seq_len          (len),
       .seq_rq_read_valid   (read_valid),
@@ -100,13 +98,13 @@ module tb_recv_queue;
   } expect_t;
 
   expect_t expected[$];
-  logic [QPN_W+WQE_IDX_W-1:0] done_expected[$];
-  int dones_sent;
+  logic [QPN_W-1:0] flush_expected[$];
+  int flushes_sent;
   bit full_seen;
 
   always @(posedge clk) if (rst_n && u_dut.free_q == '0) full_seen = 1'b1;
 
-  int dones_returned;
+  int flushes_returned;
   logic [ADDR_W-1:0] qp_base[QPS];
   int qp_log_size[QPS];
   logic [WQE_IDX_W-1:0] qp_next[QPS];
@@ -169,13 +167,12 @@ module tb_recv_queue;
       handle = rwqe.aux[RWQE_AUX_HANDLE_LSB+:RQ_HANDLE_W];
       err = rwqe.aux[RWQE_AUX_ERR];
       check(rwqe.kind == PA_RWQE, "return kind PA_RWQE");
-      if (rwqe.aux[RWQE_AUX_DONE]) begin
-        check(done_expected.size() != 0, "completed message was sent");
-        if (done_expected.size() != 0) begin
-          check({rwqe.qpn, rwqe.aux[RWQE_AUX_INDEX_LSB+:WQE_IDX_W]} == done_expected.pop_front(),
-                "completed messages in order");
+      if (rwqe.aux[RWQE_AUX_FLUSH]) begin
+        check(flush_expected.size() != 0, "flush was asked for");
+        if (flush_expected.size() != 0) begin
+          check(rwqe.qpn == flush_expected.pop_front() && !err, "flushes in order");
         end
-        dones_returned++;
+        flushes_returned++;
       end else begin
         check(expected.size() != 0, "return has a fetch");
         if (expected.size() != 0) begin
@@ -241,19 +238,17 @@ module tb_recv_queue;
     end
   end
 
-  // Send completed messages now and then, as the bitmap stage does
+  // Take a QP out of READY now and then, one command at a time as the cache does
   always @(negedge clk) begin
-    done_valid <= 1'b0;
-    if (rst_n && fetch_room && $urandom_range(0, 9) == 0 && dones_sent < 2000) begin
+    flush_valid <= 1'b0;
+    if (rst_n && flush_expected.size() == 0 && $urandom_range(0, 49) == 0 &&
+        flushes_sent < 300) begin
       logic [QPN_W-1:0] qpn;
-      logic [WQE_IDX_W-1:0] index;
-      qpn   = QPN_W'($urandom);
-      index = WQE_IDX_W'($urandom);
-      done_valid <= 1'b1;
-      done_qpn   <= qpn;
-      done_index <= index;
-      done_expected.push_back({qpn, index});
-      dones_sent++;
+      qpn = QPN_W'($urandom);
+      flush_valid <= 1'b1;
+      flush_qpn   <= qpn;
+      flush_expected.push_back(qpn);
+      flushes_sent++;
     end
   end
 
@@ -343,7 +338,7 @@ module tb_recv_queue;
     run_fetches(FETCHES / 4, 20);
     drain("errors");
     check(errors_given != 0, "some reads failed");
-    check(dones_sent == dones_returned && dones_sent != 0, "every completed message returned");
+    check(flushes_sent == flushes_returned && flushes_sent != 0, "every flush handed to pipeline A");
 
     $display("tb_recv_queue: %0d passed, %0d failed", passed, failed);
     $finish;

@@ -44,9 +44,6 @@ module tb_recv_send;
   logic                                                fetch_valid;
   rq_fetch_t                                           fetch;
   logic                                                fetch_room;
-  logic                                                done_valid;
-  logic           [        QPN_W-1:0]                  done_qpn;
-  logic           [    WQE_IDX_W-1:0]                  done_index;
   logic           [  RQ_HANDLE_W-1:0]                  len_handle;
   logic           [       MLEN_W-1:0]                  len;
   logic                                                read_valid;
@@ -62,6 +59,8 @@ module tb_recv_send;
   logic                                                rwqe_valid;
   logic                                                rwqe_ready;
   gdr_pa_op_t                                          rwqe;
+  logic                                                cmd_flush_valid;
+  logic           [        QPN_W-1:0]                  cmd_flush_qpn;
 
   gdr_rsp_seq u_seq (
       .clk                       (clk),
@@ -70,8 +69,8 @@ module tb_recv_send;
       .ctx_rspseq_exec           (exec),
       .rspseq_ctx_rsp_next       (rsp_next),
       .rspseq_ctx_exec_ready     (exec_ready),
-      .ctx_rspseq_cmd_flush_valid(1'b0),
-      .ctx_rspseq_cmd_flush_qpn  ('0),
+      .ctx_rspseq_cmd_flush_valid(cmd_flush_valid),
+      .ctx_rspseq_cmd_flush_qpn  (cmd_flush_qpn),
       .regs_ack_count            (8'd1),
       .regs_cnp_interval         (32'd100),
       .regs_tick_count           (32'(cycle)),
@@ -102,9 +101,6 @@ module tb_recv_send;
       .recv_rq_fetch_valid       (fetch_valid),
       .recv_rq_fetch             (fetch),
       .rq_recv_fetch_room        (fetch_room),
-      .recv_rq_done_valid        (done_valid),
-      .recv_rq_done_qpn          (done_qpn),
-      .recv_rq_done_index        (done_index),
       .recv_rq_len_handle        (len_handle),
       .rq_recv_len               (len),
       .recv_rq_read_valid        (read_valid),
@@ -120,9 +116,8 @@ module tb_recv_send;
       .seq_rq_fetch_valid  (fetch_valid),
       .seq_rq_fetch        (fetch),
       .rq_seq_fetch_room   (fetch_room),
-      .seq_rq_done_valid   (done_valid),
-      .seq_rq_done_qpn     (done_qpn),
-      .seq_rq_done_index   (done_index),
+      .ctx_rq_flush_valid  (cmd_flush_valid),
+      .ctx_rq_flush_qpn    (cmd_flush_qpn),
       .seq_rq_len_handle   (len_handle),
       .rq_seq_len          (len),
       .seq_rq_read_valid   (read_valid),
@@ -236,6 +231,32 @@ module tb_recv_send;
   int places_seen;
   int cpls_seen;
 
+  // Lanes taken by SENDs that wait for their receive WQE
+  int parks_seen;
+
+  // Packet events ahead of every client, as the cache issues them under a flood
+  bit parser_first;
+
+  // Cycles from the execute stage of a SEND's last packet to its completion
+  // request, counted while the flood runs
+  localparam int CPL_LATENCY = 3;
+  longint end_seen[$];
+  int latency_worst;
+
+  always @(posedge clk) begin
+    if (rst_n && parser_first && exec_valid && exec.op.kind == PA_RX &&
+        gdr_op_is_last(exec.op.rx.opcode) && exec.op.rx.kind == RXE_FULL) begin
+      end_seen.push_back(cycle);
+    end
+    if (rst_n && parser_first && cpl_valid && end_seen.size() != 0) begin
+      longint latency;
+      latency = cycle - end_seen.pop_front();
+      if (int'(latency) > latency_worst) latency_worst = int'(latency);
+    end
+  end
+
+  always @(posedge clk) if (rst_n && exec_valid && u_seq.park_take) parks_seen++;
+
   // Execute one operation a cycle, with the cache's write-back in place
   always @(negedge clk) begin
     exec_valid <= 1'b0;
@@ -244,7 +265,10 @@ module tb_recv_send;
       gdr_pa_op_t op;
       bit have;
       have = 0;
-      if (advance_q.size() != 0) begin
+      if (parser_first && script.size() != 0) begin
+        op   = script.pop_front();
+        have = 1;
+      end else if (advance_q.size() != 0) begin
         op   = advance_q.pop_front();
         have = 1;
       end else if (rwqe_valid) begin
@@ -649,6 +673,9 @@ module tb_recv_send;
     exec_valid = 1'b0;
     exec = '0;
     rd_req_ready = 1'b1;
+    cmd_flush_valid = 1'b0;
+    cmd_flush_qpn = '0;
+    parser_first = 0;
     for (int q = 0; q < QPS; q++) begin
       cfg_mem[q] = '0;
       cfg_mem[q].state = QPS_READY;
@@ -673,17 +700,29 @@ module tb_recv_send;
     send_message(0, 1024, 1);
     send_message(0, 2500, 0);
     send_message(0, 3072, 1);
-    send_refused(0, 77);
+    send_message(0, 77, 0);
     run_until_quiet("back-to-back");
     check(reads_seen == 6, $sformatf("completions fetched the last two WQEs, %0d reads", reads_seen
           ));
+    check(parks_seen == 1, $sformatf(
+          "the fifth SEND waited in a lane for its WQE (%0d lanes taken)", parks_seen));
 
-    $display("tb_recv_send: the refused SEND sent again, and one more");
-    send_message(0, 77, 0);
+    $display("tb_recv_send: one more SEND, on the last WQE");
     send_message(0, 1025, 1);
-    run_until_quiet("sent again");
+    run_until_quiet("last WQE");
     check(rsp_mem[0].rq_consumer == 16'd6 && rsp_mem[0].expected_ssn == 32'd6,
           "six receive WQEs completed");
+    check(!rsp_mem[0].park_valid, "no lane held after the stream");
+
+    $display("tb_recv_send: twelve SENDs back to back on twelve WQEs, split ones among them");
+    parks_seen = 0;
+    script.push_back(doorbell(0, 12));
+    for (int i = 0; i < 12; i++) send_message(0, (i % 3 == 1) ? 1500 : 1 + 40 * i, i % 2);
+    run_until_quiet("stream");
+    check(parks_seen != 0, $sformatf("SENDs of the stream waited in a lane (%0d times)",
+          parks_seen));
+    check(rsp_mem[0].rq_consumer == 16'd18 && !rsp_mem[0].park_valid && u_seq.u_park.taken_q == '0,
+          "every WQE of the stream completed and the lane is free");
 
     $display("tb_recv_send: a SEND with no posted WQE gets an RNR NAK");
     script.push_back(send_packet(0, psn_next[0], OP_SEND_ONLY, ssn_next[0], 0, 40, 0));
@@ -695,6 +734,19 @@ module tb_recv_send;
     run_until_quiet("posted");
     send_message(0, 40, 0);
     run_until_quiet("after RNR");
+
+    $display("tb_recv_send: an error while SENDs wait drops the waiting packets");
+    parks_seen = 0;
+    script.push_back(doorbell(0, 6));
+    run_until_quiet("prefetch for the error case");
+    for (int i = 0; i < 6; i++) send_message(0, 300, 0, i < 4);
+    script.push_back(error_event(0));
+    exp_nak.push_back(SYN_NAK_ACCESS);
+    exp_cpl.push_back(recv_cpl(0, 23, CQS_FLUSHED, 0, 0, 0));
+    exp_cpl.push_back(recv_cpl(0, 24, CQS_FLUSHED, 0, 0, 0));
+    run_until_quiet("error while waiting");
+    check(parks_seen == 1 && !rsp_mem[0].park_valid && u_seq.u_park.taken_q == '0,
+          "the waiting SENDs took a lane and gave it back");
 
     $display("tb_recv_send: a middle packet ahead of ePSN is placed out of order");
     script.push_back(doorbell(1, 2));
@@ -755,6 +807,39 @@ module tb_recv_send;
     exp_cpl.push_back(recv_cpl(4, int'(rsp_mem[4].rq_producer + 16'd1), CQS_FLUSHED, 0, 0, 0));
     run_until_quiet("read error");
     check(rsp_mem[4].error && u_rq.free_q == '1, "QP in error and every buffer entry free");
+
+    $display("tb_recv_send: a flood of SENDs ahead of every client operation");
+    for (int q = 6; q < 16; q++) begin
+      psn_next[q] = psn0[q] + pkt_ssn[q].size();
+      ssn_next[q] = MESSAGES;
+      script.push_back(doorbell(q, 2));
+    end
+    run_until_quiet("prefetch for the flood");
+    parser_first = 1;
+    latency_worst = 0;
+    for (int q = 6; q < 16; q++) begin
+      send_message(q, 20, 0);
+      send_message(q, 30, 1);
+    end
+    run_until_quiet("flood");
+    parser_first = 0;
+    check(latency_worst <= CPL_LATENCY && end_seen.size() == 0, $sformatf(
+          "every completion left %0d cycles after its packet at most (worst %0d)", CPL_LATENCY,
+          latency_worst));
+
+    $display("tb_recv_send: a MODIFY to ERROR flushes the posted WQEs at once");
+    script.push_back(doorbell(5, 6));
+    run_until_quiet("prefetch QP 5");
+    cfg_mem[5].state = QPS_ERROR;
+    for (int i = 0; i < 6; i++) begin
+      exp_cpl.push_back(recv_cpl(5, int'(rsp_mem[5].rq_consumer + 16'(i)), CQS_FLUSHED, 0, 0, 0));
+    end
+    cmd_flush_valid <= 1'b1;
+    cmd_flush_qpn   <= QPN_W'(5);
+    @(negedge clk);
+    cmd_flush_valid <= 1'b0;
+    run_until_quiet("MODIFY to ERROR");
+    check(u_rq.free_q == '1, "every buffer entry free after the MODIFY");
     $display("tb_recv_send: %0d WQE reads, %0d placements, %0d completions", reads_seen,
              places_seen, cpls_seen);
     $display("tb_recv_send: %0d passed, %0d failed", passed, failed);

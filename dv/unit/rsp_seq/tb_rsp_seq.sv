@@ -87,9 +87,6 @@ module tb_rsp_seq;
   // Receive queue: no WQE is ever loaded here, so only fetches and flushes show
   logic                                                fetch_valid;
   rq_fetch_t                                           fetch;
-  logic                                                done_valid;
-  logic           [        QPN_W-1:0]                  done_qpn;
-  logic           [    WQE_IDX_W-1:0]                  done_index;
   logic           [  RQ_HANDLE_W-1:0]                  len_handle;
   logic                                                read_valid;
   logic           [  RQ_HANDLE_W-1:0]                  read_handle;
@@ -137,9 +134,6 @@ module tb_rsp_seq;
       .recv_rq_fetch_valid       (fetch_valid),
       .recv_rq_fetch             (fetch),
       .rq_recv_fetch_room        (1'b1),
-      .recv_rq_done_valid        (done_valid),
-      .recv_rq_done_qpn          (done_qpn),
-      .recv_rq_done_index        (done_index),
       .recv_rq_len_handle        (len_handle),
       .rq_recv_len               ('0),
       .recv_rq_read_valid        (read_valid),
@@ -1171,7 +1165,7 @@ module tb_rsp_seq;
         if (exp_fetch.size() == 0) check(0, "unexpected receive WQE fetch");
         else check(fetch == exp_fetch.pop_front(), "receive WQE fetch");
       end
-      check(!done_valid && free_valid == '0, "no receive WQE is loaded, freed or completed");
+      check(free_valid == '0, "no receive WQE is loaded, freed or completed");
       if (err_valid && err_ready) begin
         if (exp_err.size() == 0) check(0, "unexpected error event");
         else begin
