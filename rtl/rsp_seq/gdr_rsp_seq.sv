@@ -378,8 +378,9 @@ module gdr_rsp_seq
       (park_used < PARK_PTR_W'(PARK_DEPTH));
   assign park_push = park_take || (park_append && park_room);
   assign park_drop = park_append && !park_room && (rx.kind != RXE_TAIL);
-  assign park_release = rsp.park_valid && (recv_stored || (cfg.state != QPS_READY) ||
-      rsp.error || head_invalid || head_access_fail || is_error || read_fail);
+  assign park_release = ctx_rspseq_exec_valid && rsp.park_valid && (recv_stored ||
+      (cfg.state != QPS_READY) || rsp.error || head_invalid || head_access_fail || is_error ||
+      read_fail);
 
   // Follow-up operation: move ePSN over a marked run or give the bitmap back
   logic [  PSN_W-1:0] advance_target;
