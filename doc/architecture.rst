@@ -95,6 +95,9 @@ Units
    * - ``gdr_recv_queue``
      - Receive WQE prefetch into a buffer of 64 entries shared by every QP,
        up to four per QP, one 64-byte read per WQE
+   * - ``gdr_recv_park``
+     - Eight lanes that hold the packet events of a QP whose SEND waits for
+       its receive WQE, and replay them into pipeline A
    * - ``gdr_placement``
      - Realigns payload to its host address, splits it at page and 4 KB
        boundaries, translates and writes it with byte strobes, and publishes
@@ -294,7 +297,7 @@ pipeline is carried to the other by an error event.
    * - A
      - 4
      - ``gdr_rsp_seq``
-     - ``PA_ADVANCE``
+     - ``PA_ADVANCE``, and ``PA_RX`` replayed from a lane
    * - A
      - 6
      - ``gdr_recv_queue``
@@ -474,11 +477,36 @@ with status DMA error, which the first flushed receive WQE carries, and
 sends an access NAK carrying ``epsn``. The WQE is not fetched again because
 the prefetch has moved past it.
 
-A SEND whose WQE is posted but not loaded is dropped without an answer and
-sets ``recv_wait``. The next ``PA_RWQE`` that fills a slot of the QP clears
-it and sends a sequence NAK, so the requester goes back when the WQE is
-there. Holding the SEND instead would stall pipeline A for a memory round
-trip.
+A SEND whose WQE read is in flight but not yet returned is parked in
+``gdr_recv_park`` rather than dropped, so pipeline A never stalls on host
+memory. The unit has 8 lanes of 32 entries in one 256-entry RAM behind
+``gdr_ram_1r1w``. Each entry holds the packet event with its region check,
+not its payload, whose cells stay in the receive buffer. The execute stage
+takes the lowest free lane, records it in RSP (``park_valid``,
+``park_lane``) and writes the event into it. Every later ``PA_RX`` of that
+QP finds ``park_valid`` and is appended to the lane, untouched, so order per
+QP holds. A HEAD is appended only while two places are left, which keeps one
+for its TAIL. Other operations of the QP (doorbells, WQE returns, advances,
+ACK flushes, errors) run as usual.
+
+A ``PA_RWQE`` that stores a WQE of the QP, or any operation that leaves the
+QP out of READY or in error, releases the lane. Its events are read out one
+a cycle, tagged with the lane and their entry number in ``aux``, and issued
+again into pipeline A through the follow-up port of ``gdr_rsp_seq``, which
+they share with ``PA_ADVANCE`` by turns. A replayed event runs only if it is
+the oldest of its lane, so it is handled exactly as a new arrival. If it is
+a SEND that still misses its WQE, the lane rewinds its read pointer to that
+event and waits for the next release. Events that were already read out
+behind it reach the execute stage later and are ignored, because they are no
+longer the oldest. The entry of a handled event is freed, and the last one
+clears ``park_valid`` and gives the lane back.
+
+Only a SEND whose WQE read has been issued waits, so a release always comes.
+A SEND at ``epsn`` always qualifies, since the consumer index then equals
+its WQE index and every operation fetches up to four WQEs past it. With all
+lanes held, the SEND is dropped without an answer and sets ``recv_wait``,
+and the next ``PA_RWQE`` that fills a slot of the QP clears it and sends a
+sequence NAK.
 
 A SEND packet is accepted when its WQE is loaded and its ``offset`` plus
 payload fits the WQE's ``len``, whose copy the buffer keeps in flops for the
@@ -487,15 +515,24 @@ placement request gets ``addr`` plus ``offset`` as its address, the WQE's
 ``lkey`` and the local-write right for its translation. The end of a SEND
 message follows the rules of the end of a WRITE with immediate: at
 ``epsn`` it commits and its completion is queued behind its payload's
-ticket, ahead of ``epsn`` it takes a message-end record. A written SEND
-completion goes back to pipeline A as a ``PA_RWQE`` that advances
-``rq_consumer`` and ``expected_ssn`` and frees the entry.
+ticket, ahead of ``epsn`` it takes a message-end record. The WQE is
+completed in the same execute stage that moves ``epsn`` past the message
+end: ``rq_consumer`` and ``expected_ssn`` advance and the entry is freed. At
+``epsn`` this is the commit of the last packet itself. For a message end
+ahead of ``epsn``, RSP keeps its PSN per slot (``rq_end_psn``,
+``rq_end_held``), and the ``PA_ADVANCE`` that moves ``epsn`` past it
+completes the WQE at ``rq_consumer``. No operation goes back through
+pipeline A for a completion, so completions never wait for pipeline A
+slots, and the next WQE read starts as soon as the message commits.
 
 When an operation leaves the QP in error (CFG ``state`` ERROR or the RSP
 error bit), every posted WQE from ``rq_consumer`` up to ``rq_producer`` is
 queued as one flush, the slots are freed and ``rq_consumer`` and
 ``rq_prefetch`` jump to ``rq_producer``. A receive doorbell on a QP in error
-flushes the new WQEs the same way. A walker writes one flushed entry a
+flushes the new WQEs the same way. A MODIFY that moves a cached QP out of
+READY makes ``gdr_recv_queue`` issue a ``PA_RWQE`` with the flush flag in
+``aux`` for the QP, so a QP moved to ERROR flushes at once even when no
+packet or doorbell of it follows. A walker writes one flushed entry a
 cycle, in index order, in the cycles when no other responder completion is
 queued, so the entries of a QP stay behind its earlier completions. The
 first entry has status remote invalid request when a SEND at

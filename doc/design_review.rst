@@ -94,11 +94,12 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        READ and atomic requests are held, and any valid packet still
        dropped gets a selective NAK.
      - Partly, by ``recv_queue`` and ``recv_send``, unit benches. Four
-       WQEs are fetched at the doorbell and one more at each completed
-       SEND, so four back-to-back SENDs find their WQEs loaded. A fifth
-       that arrives before its WQE gets a selective NAK instead of waiting,
-       and is completed when sent again. Needs a two-engine SEND stream
-       with loss against the recovery target.
+       WQEs are fetched at the doorbell and one more as each SEND commits.
+       A SEND that arrives while its WQE is read waits in a packet lane
+       with the later packets of its QP and is handled when the WQE
+       arrives, without a NAK (``recv_send``, back-to-back and twelve-SEND
+       cases). Needs a two-engine SEND stream with loss against the
+       recovery target.
    * - DR-05
      - The error state lives in CFG, which only fills write, so a QP that
        pipeline B puts in error keeps placing packets in pipeline A, and

@@ -1236,7 +1236,8 @@ to 319 in one burst of four beats.
      - The last HEAD was accepted and waits for its TAIL
    * - 68 bit 5
      - ``recv_wait``
-     - A SEND was dropped while its receive WQE was being fetched
+     - A SEND was dropped while its receive WQE was being fetched, because
+       no lane was free
    * - 69
      - ``bitmap``
      - Handle of the out-of-order bitmap
@@ -1264,6 +1265,12 @@ to 319 in one burst of four beats.
    * - 90
      - ``msg_end_used``
      - Reserved. The engine counts the records of a QP with its bitmap.
+   * - 91 bit 7
+     - ``park_valid``
+     - Packets of the QP wait in a lane for a receive WQE
+   * - 91 bits 2:0
+     - ``park_lane``
+     - The lane, while ``park_valid`` is set
    * - 92 to 94
      - ``rq_handles``
      - Receive WQE buffer entry of slot ``k`` (0 to 3) in bits ``6k + 5``
@@ -1274,6 +1281,15 @@ to 319 in one burst of four beats.
    * - 96 to 99
      - ``msn``
      - Receive messages completed
+   * - 100 to 111
+     - ``rq_end_psn``
+     - PSN of the last packet of the SEND that uses slot ``k``, in bytes
+       ``100 + 3k`` to ``102 + 3k``, while bit ``k`` of ``rq_end_held`` is
+       set
+   * - 112 bits 3:0
+     - ``rq_end_held``
+     - Bit ``k`` is set while the last packet of the SEND that uses slot
+       ``k`` has been accepted ahead of ``epsn``
 
 .. list-table:: REQ, line bytes 128 to 255
    :header-rows: 1
@@ -1857,7 +1873,8 @@ operations of the QP.
 
 The responder writes an entry to the receive queue's CQ (``rq_cqn``) for
 every SEND and WRITE with immediate message, in message order, when
-``epsn`` moves past the message's last packet.
+``epsn`` moves past the message's last packet. No later packet, doorbell or
+other operation of the QP is needed for it.
 
 .. list-table:: Responder entry
    :header-rows: 1
@@ -1887,6 +1904,14 @@ every SEND and WRITE with immediate message, in message order, when
 Every completion entry is written only after every payload write that was
 handed a placement ticket before it has its write response (`Ordering and
 contention`_).
+
+A receive completion is handed to the completion writer 3 cycles after
+``epsn`` moves past its message's last packet, behind at most 31 earlier
+responder completions. With the CQ not full, host memory answering every
+write within 64 cycles and no traffic other than the QP's own, its entry
+write is issued on the DMA port (``AWVALID``) within 256 cycles after the
+last beat of the message's last packet leaves the receive stream, or after
+the packet was sent again and accepted, whichever is later.
 
 Completion queue doorbells and events
 -------------------------------------
@@ -1959,7 +1984,10 @@ BUSY is ignored, and so is command code 3.
        ones wait until both copies of CFG have been replaced and then use
        the new one. RSP, REC and REQ are kept. If the new ``state`` is ERROR,
        the QP then enters the error state on both sides with status
-       FLUSHED. Done when the new CFG is in use. On a QP that is not cached
+       FLUSHED, and its posted receive WQEs are flushed at once, without
+       waiting for a packet or doorbell of the QP. On a QP that is not
+       cached they are flushed at its next operation. Done when the new CFG
+       is in use. On a QP that is not cached
        it is done at once, because the next fill reads the new CFG. Before
        you move a QP from RESET back to READY, write its whole line again,
        REC included, and set its peer up again too, because requests held
@@ -2158,11 +2186,8 @@ outcome.
        WQE of a SEND, a message-end record for the last packet of a SEND or
        WRITE with immediate, or a READ response entry for a READ or atomic
      - Selective NAK naming the PSN, dropped, RX_DROP_RESOURCE. A SEND
-       whose receive WQE is posted but not yet fetched is dropped without a
-       NAK and also counted in RX_DROP_RESOURCE. The next receive WQE that
-       arrives for the QP then draws one sequence NAK carrying ``epsn``, so
-       the requester goes back once the WQE is there rather than resending
-       into the fetch.
+       whose receive WQE is being read waits instead (`Waiting for a
+       receive WQE`_).
    * - 9
      - A SEND packet's ``offset`` plus its payload length is at most its
        receive WQE's ``len``
@@ -2183,6 +2208,33 @@ the last one. A message end at ``epsn`` completes at once and takes no
 message-end record. An out-of-order message end takes a record only while
 at least two are free and its QP holds fewer than eight, and a HEAD refused
 this way refuses its TAIL too.
+
+Waiting for a receive WQE
+-------------------------
+
+A SEND whose receive WQE is posted and being read from host memory is
+neither dropped nor answered. The packet waits in one of 8 lanes of 32
+packet events, and every later packet event of its QP joins the same lane
+in arrival order, whatever its opcode. Its cells stay in the receive buffer.
+When a receive WQE of the QP has been read, or the QP leaves READY or enters
+error, the lane's events are handled again in order, as if they had just
+arrived. A SEND that still finds its WQE missing waits again with the
+events behind it. The lane is given back when its last event has been
+handled. A QP holds at most one lane, and its packets are never answered
+out of order.
+
+A receive WQE is read ahead for every SEND at ``epsn`` whose WQE is posted,
+so such a SEND waits for exactly one host-memory read and never for a
+timeout or a NAK round trip. A SEND ahead of ``epsn`` waits only when its
+WQE read has already been issued, and is otherwise dropped as below.
+
+A SEND that should wait is dropped without a NAK, counted in
+RX_DROP_RESOURCE, and sets ``recv_wait`` when all 8 lanes are held by other
+QPs. The next receive WQE that arrives for the QP then draws one sequence
+NAK carrying ``epsn``, so the requester goes back once the WQE is there. A
+HEAD or FULL event that finds its QP's lane full (one place is kept for the
+TAIL of a waiting HEAD) is dropped without a NAK and counted in
+RX_DROP_RESOURCE, and the requester recovers it like a lost packet.
 
 Commit
 ------
