@@ -2223,9 +2223,10 @@ events behind it. The lane is given back when its last event has been
 handled. A QP holds at most one lane, and its packets are never answered
 out of order.
 
-A receive WQE is read ahead for every SEND at ``epsn`` whose WQE is posted,
-so such a SEND waits for exactly one host-memory read and never for a
-timeout or a NAK round trip. A SEND ahead of ``epsn`` waits only when its
+The WQE of a SEND at ``epsn`` is always being read or already read when the
+SEND arrives, because every earlier SEND has completed and up to four WQEs
+past the last completed one are read ahead. Such a SEND therefore waits for
+at most one host-memory read, and never for a timeout or a NAK round trip. A SEND ahead of ``epsn`` waits only when its
 WQE read has already been issued, and is otherwise dropped as below.
 
 A SEND that should wait is dropped without a NAK, counted in
