@@ -1905,13 +1905,15 @@ Every completion entry is written only after every payload write that was
 handed a placement ticket before it has its write response (`Ordering and
 contention`_).
 
-A receive completion is handed to the completion writer 3 cycles after
-``epsn`` moves past its message's last packet, behind at most 31 earlier
-responder completions. With the CQ not full, host memory answering every
-write within 64 cycles and no traffic other than the QP's own, its entry
-write is issued on the DMA port (``AWVALID``) within 256 cycles after the
-last beat of the message's last packet leaves the receive stream, or after
-the packet was sent again and accepted, whichever is later.
+A receive completion is handed to the completion writer 3 cycles after the
+execute stage that moves ``epsn`` past the message's last packet, behind at
+most 31 earlier responder completions, and no later operation of the QP is
+needed. Take a message whose last packet arrives at ``epsn`` and needs no
+receive WQE read (a WRITE with immediate, or a SEND whose WQE is loaded).
+With the CQ not full, host memory answering every write within 64 cycles and
+no traffic other than the QP's own, the write of its completion entry starts
+(``AWVALID`` on the DMA port) within 256 cycles after the last beat of that
+packet on the receive stream.
 
 Completion queue doorbells and events
 -------------------------------------
