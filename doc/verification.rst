@@ -273,24 +273,27 @@ Test plan
      - The receive WQE buffer alone: 11,300 WQE reads from eight QPs whose
        rings wrap, against a 400-cycle memory, returns in read order with
        the buffered ``addr``, ``len`` and ``lkey`` read back, all 64 entries
-       taken, a slow pipeline A, read errors and completed messages
-       returned ahead of fetched WQEs
+       taken, a slow pipeline A, read errors, and flush requests of QPs
+       that a command took out of READY handed on ahead of fetched WQEs
      - Receive WQE prefetch, DR-04
      - Passes on the RTL
    * - ``recv_send`` (unit bench)
      - The sequence tracker with the receive WQE buffer: a doorbell that
        fetches four WQEs, back-to-back SENDs of 1 byte to 3 MTUs with and
        without immediate placed at their WQE's buffer with its ``lkey``, a
-       fifth SEND dropped while its WQE is fetched, answered by one
-       sequence NAK when the WQE arrives and completed when sent again, an
-       RNR NAK, a middle packet placed ahead of ``epsn``, an overrun with
+       fifth SEND that waits in a packet lane while its WQE is fetched and
+       completes without a NAK, twelve back-to-back SENDs with split ones
+       among them, an error while SENDs wait in a lane, an RNR NAK, a middle packet placed ahead of ``epsn``, an overrun with
        its remote-invalid entry and flushed entries, a doorbell flushed in
        error, then 384 random SENDs on 16 QPs that share the buffer, sent
        again from the PSN of every NAK, with every packet placed exactly
        once, every completion in order and every buffer entry free at the
        end. Last, a receive WQE read with an error response moves its QP to
        error with an access NAK, the first flushed entry carrying DMA
-       error
+       error. Then a flood of 20 SENDs issued ahead of every client
+       operation, each handed to the completion writer within 3 cycles of
+       its execute stage, and a MODIFY to ERROR that flushes six posted WQEs
+       with no further operation of the QP
      - SEND at the responder, receive-queue flush
      - Passes on the RTL
    * - ``write_protection``
