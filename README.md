@@ -170,19 +170,23 @@ one issue and its reason.
   No limit caps the held READ entries of one QP (DR-25). A request held
   for its WQE's completion keeps its table entry until that entry is
   written, and a QP destroyed before then leaves its entries taken.
-- SEND: `send_loss` passes. A SEND that arrives while its receive WQE is
-  still being fetched is dropped and recovered with a sequence NAK instead
-  of being held, so `send_basic` and `send_stream` fail. A MODIFY to ERROR
-  flushes the receive queue only at the QP's next pipeline A operation
-  (`send_flush`). The first SEND the bench sends itself to engine 1 QP 449
-  never completes, for a reason not yet found (`send_recv`). `send_rnr`
-  sees status 7 at the first receiver-not-ready NAK and stray writes by
-  the responder, and `send_msg_end` sees no record refused in its
-  pool-full step. `msn` is not kept. A receive WQE read that fails puts
-  the QP in error with status 6 and is not fetched again. The receive
-  queue's completion FIFO drains only through pipeline A, so a flood of
-  WRITEs with immediate could stall the responder (found by reading, not
-  by a test).
+- SEND: a SEND whose receive WQE is being read waits in a packet lane
+  with the later packets of its QP (8 lanes of 32 events). `send_basic`,
+  `send_stream`, `send_flush` and `send_recv` have not yet been run on the
+  version with the lanes, and stay listed with the reasons seen before it. A SEND ahead of
+  ePSN whose WQE read has not been issued yet is still dropped and left to
+  the requester's recovery, and so is a SEND that finds all 8 lanes held,
+  which then draws a sequence NAK when a WQE of its QP arrives. Waiting
+  packets keep their receive cells, so many waiting 4 KB packets can fill
+  the receive buffer, which then drops new frames. A MODIFY to ERROR on a
+  QP that is not cached flushes its receive WQEs only at its next
+  operation. If a QP's line is written again by software while a lane
+  still holds its packets (DESTROY of an uncached QP with no operation
+  after its MODIFY), the lane and the packets' cells are not given back.
+  `send_rnr` sees status 7 at the first receiver-not-ready NAK and stray
+  writes by the responder, and `send_msg_end` sees no record refused in
+  its pool-full step. `msn` is not kept. A receive WQE read that fails puts
+  the QP in error with status 6 and is not fetched again.
 - `sack_random` (an existing test that passed before the message-end
   records were added) fails once at seed 1: engine 0 resends two PSNs in a
   go-back round after engine 1's ACKs had marked them selectively, about
