@@ -211,6 +211,43 @@ one issue and its reason.
 - The full form of `sack_recovery` needs about 16 hours of simulation, more
   than the 1,800 s that `make recovery` and `make test` allow a simulation,
   so `make test` must pass `+ci` to it.
+- READ and atomics: `read_basic`, `read_order`, `read_progress` and
+  `atomic_loss` pass, and memory matches the reference model in every READ
+  test, but five tests still find faults. The requester re-requests a
+  READ response it already had (`read_loss`) and sends an atomic again
+  after its response was complete on two QPs (`atomic_replay`). A
+  requester QP moved to error while READ responses are placed writes OK
+  entries where the model expects a retry-limit status and flushed entries
+  (`read_error`). One of eight damaged READ responses is not counted in
+  RX_DROP_CRC (`read_corrupt`), and QPs cut by MODIFY end in error at both
+  sides (`read_flush`, `read_error`). A retransmission job that finds a
+  READ or atomic WQE is dropped and left to the timeout, and a READ range
+  whose first response arrives while its WQE is read again is still sent.
+  No limit caps the held READ entries of one QP (DR-25). A request held
+  for its WQE's completion keeps its table entry until that entry is
+  written, and a QP destroyed before then leaves its entries taken.
+- SEND: a SEND whose receive WQE is being read waits in a packet lane
+  with the later packets of its QP (8 lanes of 32 events). `send_basic`,
+  `send_stream`, `send_flush` and `send_recv` have not yet been run on the
+  version with the lanes, and stay listed with the reasons seen before it. A SEND ahead of
+  ePSN whose WQE read has not been issued yet is still dropped and left to
+  the requester's recovery, and so is a SEND that finds all 8 lanes held,
+  which then draws a sequence NAK when a WQE of its QP arrives. Waiting
+  packets keep their receive cells, so many waiting 4 KB packets can fill
+  the receive buffer, which then drops new frames. A MODIFY to ERROR on a
+  QP that is not cached flushes its receive WQEs only at its next
+  operation. If a QP's line is written again by software while a lane
+  still holds its packets (DESTROY of an uncached QP with no operation
+  after its MODIFY), the lane and the packets' cells are not given back.
+  `send_rnr` sees status 7 at the first receiver-not-ready NAK and stray
+  writes by the responder, and `send_msg_end` sees no record refused in
+  its pool-full step. `msn` is not kept. A receive WQE read that fails puts
+  the QP in error with status 6 and is not fetched again.
+- `sack_random` (an existing test that passed before the message-end
+  records were added) fails once at seed 1: engine 0 resends two PSNs in a
+  go-back round after engine 1's ACKs had marked them selectively, about
+  1,000 cycles earlier. Memory still matches the model. The cause is not
+  found.
 - `sack_pools` expects RX_DROP_NO_BITMAP of at least 32 with 288 QPs
   holding holes against 256 bitmaps, but both engines count 0. Every
   message still lands once and completes in order.
