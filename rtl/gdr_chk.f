@@ -1,6 +1,7 @@
 rtl/chk/gdr_ack_gen_chk.sv
 rtl/chk/gdr_completion_chk.sv
 rtl/chk/gdr_ctx_cache_chk.sv
+rtl/chk/gdr_ctx_issue_chk.sv
 rtl/chk/gdr_ctx_miss_chk.sv
 rtl/chk/gdr_dma_chk.sv
 rtl/chk/gdr_doorbell_chk.sv

@@ -53,9 +53,14 @@ module gdr_ctx_issue
 
   localparam int REQUESTERS = CLIENTS + 1;
   localparam logic [1:0] RESERVED_SLOT = 2'd3;
+  localparam int RUN_W = 2;
+  localparam logic [RUN_W-1:0] PARSER_RUN = 2'd3;  // parser slots between two client slots
 
   logic [1:0] slot_count;
   logic reserved;
+  logic [RUN_W-1:0] parser_run;
+  logic run_spent;
+  logic client_turn;
   logic [REQUESTERS-1:0] guaranteed_req;
   logic guaranteed_any;
   logic clients_waiting;
@@ -71,7 +76,7 @@ module gdr_ctx_issue
     return freeze_valid && (ctx_set(qpn) == freeze_set);
   endfunction
 
-  // Keep one slot in four away from the parser
+  // Count the cycles, one in four reserved
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_count <= '0;
@@ -93,16 +98,35 @@ module gdr_ctx_issue
 
   assign guaranteed_any = init_done && (guaranteed_req != '0);
 
-  // Keep the reserved slot idle while a client waits, even one without room
-  // yet, so a parser flood cannot starve it. With no client waiting the
-  // parser takes the slot, and an idle pipeline never delays a parser event.
   always_comb begin
     clients_waiting = cmd_valid;
     for (int i = 0; i < CLIENTS; i++) clients_waiting = clients_waiting || client_valid[i];
   end
 
+  // Count the slots the parser takes from an eligible client. After three of them the next
+  // contended slot goes to the clients, so they hold at least one contended slot in four
+  // whatever the cycle. The run restarts spent whenever the parser stops waiting, so every
+  // burst of parser events also begins with a client slot.
+  assign run_spent   = (parser_run == PARSER_RUN);
+  assign client_turn = guaranteed_any && run_spent && parser_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parser_run <= PARSER_RUN;
+    end else if (!parser_valid) begin
+      parser_run <= PARSER_RUN;
+    end else if (take_guaranteed) begin
+      parser_run <= '0;
+    end else if (take_parser && guaranteed_any) begin
+      parser_run <= parser_run + 1'b1;
+    end
+  end
+
+  // Keep the reserved cycle idle while a client waits without room yet, so a parser flood
+  // that holds the room cannot starve it. With no client waiting the parser takes the
+  // cycle, and an idle pipeline never delays a parser event.
   assign parser_ok = init_done && parser_valid && exec_ready && room_parser &&
-      !(reserved && clients_waiting) && !frozen(
+      !(reserved && clients_waiting && !guaranteed_any) && !frozen(
       parser_op.qpn
   );
 
@@ -126,7 +150,7 @@ module gdr_ctx_issue
     take_replay     = 1'b0;
     take_parser     = 1'b0;
     take_guaranteed = 1'b0;
-    if (reserved && guaranteed_any) begin
+    if (client_turn) begin
       take_guaranteed = 1'b1;
     end else if (init_done && internal_valid) begin
       take_internal = 1'b1;

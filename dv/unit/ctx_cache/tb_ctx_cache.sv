@@ -704,6 +704,8 @@ module tb_ctx_cache;
   int b_directed_qpn;
   int b_directed_left;
   longint b_directed_accept;
+  int b_flood_qpn[PB_CLIENTS];
+  int b_flood_left[PB_CLIENTS];
   longint a_accepts[$];
   longint b_accepts[$];
 
@@ -771,6 +773,7 @@ module tb_ctx_cache;
             b_directed_accept <= cycle;
             b_accepts.push_back(cycle);
           end
+          if (b_flood_left[i] > 0) b_flood_left[i] <= b_flood_left[i] - 1;
           pb_valid[i] <= 1'b0;
         end
         if (i == 0 && !(pb_valid[i] && !pb_ready[i]) &&
@@ -779,6 +782,13 @@ module tb_ctx_cache;
           id = int'(next_id++);
           id_kind[id] = K_CLIENT;
           pb_op[i] <= make_pb(i, id, b_directed_qpn);
+          pb_valid[i] <= 1'b1;
+        end else if (!(pb_valid[i] && !pb_ready[i]) &&
+                     b_flood_left[i] > (pb_valid[i] && pb_ready[i] ? 1 : 0)) begin
+          int id;
+          id = int'(next_id++);
+          id_kind[id] = K_CLIENT;
+          pb_op[i] <= make_pb(i, id, b_flood_qpn[i]);
           pb_valid[i] <= 1'b1;
         end else if (!(pb_valid[i] && !pb_ready[i]) && traffic_on != 0 && $urandom_range(
                 99
@@ -1649,6 +1659,96 @@ module tb_ctx_cache;
     report_case("ctx_fill_error_loses_nothing", failed_before);
   endtask
 
+  // Pipeline B issue slots that the parser and another client both want
+  int share_watch;
+  int share_parser;
+  int share_clients;
+  int share_run;
+  int share_longest_run;
+  int share_port[PB_CLIENTS];
+
+  always @(posedge clk) begin
+    if (rst_n && share_watch != 0 && u_dut.u_issue_b.parser_valid &&
+        u_dut.u_issue_b.guaranteed_any) begin
+      if (u_dut.u_issue_b.take_parser) begin
+        share_parser++;
+        share_run++;
+        if (share_run > share_longest_run) share_longest_run = share_run;
+      end
+      if (u_dut.u_issue_b.take_guaranteed) begin
+        share_clients++;
+        share_run = 0;
+      end
+    end
+    if (rst_n && share_watch != 0) begin
+      for (int i = 0; i < PB_CLIENTS; i++) begin
+        if (pb_valid[i] && pb_ready[i]) share_port[i]++;
+      end
+    end
+  end
+
+  // A flood of ACKs from the parser on pipeline B while the scheduler and the timer wheel
+  // wait without a break and the execute stages stall at random: the clients get one
+  // contended slot in four and the parser the rest
+  task automatic ctx_parser_flood_share();
+    localparam int FLOOD_EVENTS = 2000;
+    localparam int CLIENT_OPS = 300;
+    int failed_before;
+    int parser_qpn;
+    real share;
+    failed_before = failed;
+    parser_qpn = 32'h00C1;
+    $display("tb_ctx_cache: ctx_parser_flood_share, %0d ACKs on QP 0x%0h against %0d send and %0d timer operations",
+             FLOOD_EVENTS, parser_qpn, CLIENT_OPS, CLIENT_OPS);
+    directed_setup();
+    load_qp(parser_qpn);
+    load_qp(parser_qpn + 1);
+    load_qp(parser_qpn + 2);
+
+    // Let the execute stages stall at random, so the clients cannot count on any fixed cycle
+    exec_ready_rate = 70;
+
+    // Start the flood, then the two clients once the parser waits
+    share_parser = 0;
+    share_clients = 0;
+    share_run = 0;
+    share_longest_run = 0;
+    foreach (share_port[i]) share_port[i] = 0;
+    share_watch = 1;
+    for (int i = 0; i < FLOOD_EVENTS; i++) rx_script.push_back('{parser_qpn, 1, RXE_FULL});
+    wait (rx_valid);
+    wait_cycles(20);
+    b_flood_qpn[0] = parser_qpn + 1;
+    b_flood_qpn[1] = parser_qpn + 2;
+    b_flood_left[0] = CLIENT_OPS;
+    b_flood_left[1] = CLIENT_OPS;
+
+    // Wait for both clients, with the parser still busy
+    for (int i = 0; i < 100_000 && (b_flood_left[0] != 0 || b_flood_left[1] != 0); i++) begin
+      wait_cycles(1);
+    end
+    check(b_flood_left[0] == 0 && b_flood_left[1] == 0, "send and timer operations accepted");
+    check(rx_script.size() > 0, "the parser still waits when the clients are done");
+    share_watch = 0;
+    share = (share_parser + share_clients) == 0 ? 0.0 :
+        real'(share_clients) / real'(share_parser + share_clients);
+    $display("tb_ctx_cache: clients took %0d of %0d contended slots (%0.1f%%), send %0d, timer %0d, longest parser run %0d",
+             share_clients, share_parser + share_clients, 100.0 * share, share_port[0],
+             share_port[1], share_longest_run);
+    check(share_clients + share_parser > 2 * CLIENT_OPS, "slots were contended");
+    check(share >= 0.25, $sformatf("clients get one contended slot in four (%0.3f)", share));
+    check(share <= 0.30, $sformatf("the parser keeps three contended slots in four (%0.3f)",
+                                   1.0 - share));
+    check(share_longest_run <= 3, $sformatf("%0d contended slots in a row to the parser",
+                                            share_longest_run));
+    check(share_port[0] == CLIENT_OPS && share_port[1] == CLIENT_OPS, $sformatf(
+          "send %0d and timer %0d operations issued, %0d each expected", share_port[0],
+          share_port[1], CLIENT_OPS));
+    exec_ready_rate = 100;
+    drain("ctx_parser_flood_share");
+    report_case("ctx_parser_flood_share", failed_before);
+  endtask
+
   // Random traffic, resets and the full-pool and fill-error phases
   task automatic random_phases();
     exec_ready_rate = 85;
@@ -1718,6 +1818,8 @@ module tb_ctx_cache;
     release_delay = 0;
     evict_first_cycle = 0;
     b_directed_left = 0;
+    foreach (b_flood_left[i]) b_flood_left[i] = 0;
+    share_watch = 0;
     pool_watch = 0;
     mem_latency_min = 2;
     mem_latency_max = 30;
@@ -1743,6 +1845,7 @@ module tb_ctx_cache;
     ctx_send_behind_replaying_list();
     ctx_ready_set_pin_starves_miss();
     ctx_fill_error_loses_nothing();
+    ctx_parser_flood_share();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
              misses, evictions, wb_pulses, writebacks);
