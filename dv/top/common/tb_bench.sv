@@ -351,6 +351,7 @@ module tb_top;
   `include "tb_tests.svh"
   `include "tb_tests_read.svh"
   `include "tb_tests_rate.svh"
+  `include "tb_tests_tput.svh"
   `include "tb_tests_sack.svh"
   `include "tb_tests_send.svh"
   `include "tb_tests_ctx.svh"
