@@ -8,7 +8,7 @@ module gdr_sched_tx_front
     parameter int NEW_DEPTH   = 16,
     parameter int NEW_SLACK   = 10,
     parameter int WORK_DEPTH  = 4,
-    parameter int XLATE_DEPTH = 8
+    parameter int XLATE_DEPTH = 16
 ) (
     input logic clk,
     input logic rst_n,
