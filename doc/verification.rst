@@ -54,11 +54,14 @@ Testbench
        direction, counted from when it sets the rule. The MAC side
        either paces to 200 Gb/s or stays ready, with a ready pattern on
        transmit and valid gaps on receive. A test can also drop chosen
-       copies of one PSN toward one QP, and hold back the ACKs of one QP
-       that cover a PSN until it releases them at a chosen cycle. The link
-       counts the payload bytes of every request sent, sent again (a PSN
-       the QP had already sent) and dropped. Every transmitted frame is
-       written to ``frames.txt`` in the bench's build folder.
+       copies (or every copy) of one PSN toward one QP and ask how many
+       were dropped, and hold back the ACKs of up to 64 QPs that cover a
+       chosen PSN until it releases them at a chosen cycle. It can place
+       a forged WRITE at any PSN toward a QP. The link counts the payload
+       bytes of every request sent, sent again (a PSN the QP had already
+       sent) and dropped, and the sequence and selective NAKs each engine
+       sends. Every transmitted frame is written to ``frames.txt`` in the
+       bench's build folder.
    * - Reference model (``gdr_model.c``)
      - Keeps an image of each host memory, the region, CQ and MSI tables and
        every QP. A doorbell makes it take the posted WQEs in index order and
@@ -112,18 +115,29 @@ Checks on every run
        be unchanged.
    * - Window
      - An ACK may cover with ``cum_psn`` and its SACK ranges only PSNs that
-       the link delivered intact. Its ranges must be at most four separate
+       the link delivered intact. A request delivered 256 or more PSNs
+       past the highest PSN up to which the link has delivered every
+       packet of its QP is beyond the window whatever the responder's
+       ``epsn``, so it never counts as delivered and an ACK that covers it
+       fails. Its ranges must be at most four separate
        runs in increasing order, each between ``epsn`` + 1 and ``epsn`` +
        255, and the ranges past ``sack_count`` must be zero. Forged copies
        beyond the window must be dropped: RX_DROP_WINDOW equals the number
        delivered, and the canary buffer they aim at is never written.
+       At the end of every test one READY QP of each engine is sent two
+       forged WRITEs, at ``epsn`` + 256 and ``epsn`` + 2^23. Both must
+       raise RX_DROP_WINDOW and draw no ACK or NAK.
    * - No acknowledged packet sent again
      - A request leaving an engine must not carry a PSN covered by the
        ``cum_psn`` or a SACK range of an ACK that engine received intact at
        least 64 transmit-idle cycles before
        the frame's first beat. Only cycles in which the engine's transmit
        valid was low count, because a retransmission confirmed before the
-       ACK arrived may wait behind other frames.
+       ACK arrived may wait behind other frames. The link follows each
+       requester's bitmap pool in ACK arrival order, by the borrow and
+       return rules of the specification. The ranges of an ACK that finds
+       the pool empty and the QP without a bitmap are ignored by the
+       requester, so they do not count here either.
    * - No answered READ or atomic sent again
      - A READ request or atomic counts as answered when all its responses
        have reached the requester intact, whatever the ACKs say. It must not
@@ -152,9 +166,37 @@ Checks on every run
    * - Hang
      - A cycle watchdog fails the test.
 
-The specification exposes no pool level in a register (free bitmaps,
-pending entries, miss entries, cells, timer entries), so the end-of-test
-pool check can only read the per-QP handles in the written-back lines.
+The three invariants of the link model requirement are checked in every
+test by the checks below. Every two-engine test ends in ``final_checks``,
+so the end-of-test parts run in each of them.
+
+.. list-table:: Link model invariants
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Invariant
+     - Checks in the bench
+   * - Every message lands once and completes in work-request order
+     - ``gm_cqe_check`` (``gdr_model.c``) on every completion entry as it
+       is written, ``wait_complete`` for entries that never come, and
+       ``tb_mem_write`` and ``tb_mem_compare`` (``tb_host.c``) for every
+       byte placed. A QP cut by a reset or a retired QP keeps only the
+       order of its entries (``tb_lenient``).
+   * - No packet outside the window is accepted
+     - ``tb_check_ack`` and ``tb_delivered`` (``tb_link.c``) on every ACK,
+       the forged copies of the tests that enable them, and
+       ``probe_window`` (``tb_library.svh``) at the end of every test.
+   * - No acknowledged packet is sent again
+     - ``tb_check_resend`` (``tb_link.c``) on every request an engine
+       sends, with ``tb_requester_pool`` following the requester's bitmap
+       pool. READ and atomic requests are checked against their responses
+       (``tb_read_sent``).
+
+Five read-only registers report the free counts of the pools (0x0200 to
+0x0210: responder bitmaps, requester bitmaps, message-end records, receive
+WQE buffer entries, READ response entries). A test that reads them first
+checks that each reads its full pool after reset. If one does not, every
+later pool check of that engine fails rather than trusting the value.
 
 Latency
 =======
@@ -384,17 +426,19 @@ Test plan
      - Timeout meeting its ACK, DR-03, DR-06
      - Passes on the RTL
    * - ``sack_pools``
-     - 288 QPs each way, more than the 256 bitmaps of each pool. Every
-       copy of each QP's first PSN is dropped until all 576 holes are open,
-       so each responder pool runs dry while each requester pool lends its
-       bitmaps to the QPs whose holes are SACKed. RX_DROP_NO_BITMAP must
-       reach at least 32 on each engine, and after the holes open every
-       message lands once and completes in order
+     - 288 QPs each way (264 with ``+ci``), each with two single-packet
+       WRITEs. Every copy of each first PSN is dropped until the link has
+       sent the packet behind it on every QP, so each responder lends its
+       256 bitmaps, drops the rest (RX_DROP_NO_BITMAP and one sequence
+       NAK per QP) and each requester lends its 256 to the QPs whose ACKs
+       carry ranges. Then four SACKed holes each way are filled with their
+       ACKs held back, so the responder lends a freed bitmap to a QP whose
+       requester finds its pool empty. RETX_FALLBACKS must rise on both
+       engines while RX_DROP_NO_BITMAP still rises and both pools read 0
+       free. After the ACKs and holes are released every message lands
+       once and completes in order, and every pool reads full
      - Both bitmap pools exhausted
-     - Runs on the RTL, known issue (RX_DROP_NO_BITMAP stays 0, because
-       the 36 QPs whose second message is a WRITE with immediate are
-       refused ahead of ``epsn`` without borrowing, so 252 QPs borrow).
-       Every message lands once and completes
+     - Not yet run on this version
    * - ``sack_recovery``
      - 16 QPs, 24 messages of 16 KB each at 1 KB MTU, the link paced to
        200 Gb/s. The traffic runs once without loss and once with 0.1%
@@ -605,13 +649,16 @@ immediate, SEND, SEND with immediate, READ and atomics.
    * - ``send_msg_end``
      - Nine single-packet WRITEs with immediate with the first lost: the
        eight message ends behind it are held, none is refused and no
-       timeout is needed. Nine single-packet SENDs with the first lost. 32
-       QPs with nine WRITEs with immediate each and the first two copies of
-       each first message lost, so 256 out-of-order message ends meet the
-       pool of 256 records with one kept for ``epsn``: some are refused,
-       and every message still completes in order without a QP error
+       timeout is needed. Nine single-packet SENDs with the first lost. 40
+       QPs (33 with ``+ci``) with nine WRITEs with immediate each, every
+       copy of each first message dropped until every QP has sent all
+       nine, so 320 out-of-order message ends meet the pool of 256 records
+       with one kept for ``epsn``. Some must be refused, each with one
+       selective NAK, the pool must read one record free, and no QP may
+       fail. After the holes open every message completes in order and
+       every pool reads full
      - DR-14, message-end records
-     - Fails on the RTL, known issue
+     - Not yet run on this version
    * - ``send_flush``
      - A responder QP with five receive WQEs, two used by SENDs, moved to
        ERROR by MODIFY: the other three are flushed in order, and so are
@@ -638,6 +685,26 @@ immediate, SEND, SEND with immediate, READ and atomics.
        a SEND and a WRITE
      - Context errors, CTX_ERR registers
      - Fails on the RTL, known issue
+   * - ``destroy_holes``
+     - 16 pairs (8 with ``+ci``), six rounds (two with ``+ci``). In each
+       round the lines are written again, three receive WQEs are posted
+       at the responder, and every copy of each first PSN is dropped under
+       a WRITE, a WRITE with immediate, a SEND with immediate and a WRITE.
+       With the holes open both sides hold bitmaps, message-end records
+       and receive WQE entries. Even rounds destroy both sides in READY
+       and then move them to RESET, odd rounds move them to ERROR. Every
+       timer then expires and both sides are destroyed. A last round
+       without holes must complete, and every pool must read full
+     - DESTROY and pool release
+     - Not yet run on this version
+   * - ``write_imm_burst``
+     - 256 single-packet WRITEs with immediate (64 with ``+ci``) on one QP
+       under one doorbell, then nothing. The bench takes each packet's
+       last beat into the responder and each completion entry the
+       responder writes, pairs them in order, and requires every entry
+       within 1,000 cycles of its packet (``RECEIVE_COMPLETION_BOUND``)
+     - Receive completions drain without later traffic
+     - Not yet run on this version
 
 On this version ``read_basic``, ``read_order``, ``read_progress`` and
 ``atomic_loss`` pass, with memory equal to the model and every completion
@@ -951,9 +1018,8 @@ Open points
   an error (status 3 or 5) may carry 0xFF, as the requester's error entries
   do, or the SEND opcode, as the table of responder entries can be read.
   The bench accepts both.
-* No register shows how many bitmaps a pool has lent. ``sack_pools`` sees
-  the responder pool run dry through RX_DROP_NO_BITMAP, but it cannot show
-  that the requester pool was empty, only that every QP recovered.
+* The free-count registers read a value a few cycles old, so a test
+  compares them only when the traffic that changes them has paused.
 * The specification does not say whether ACKs of one QP leave in the order
   their ``cum_psn`` was taken, so the bench does not require ``cum_psn`` to
   grow from one transmitted ACK to the next.

@@ -1,5 +1,63 @@
 // Test library of the two-engine testbench
 
+import "DPI-C" function int tb_link_drop_count(
+  input int d,
+  input int qpn,
+  input int psn
+);
+import "DPI-C" function void tb_link_drop_stop(
+  input int d,
+  input int qpn
+);
+import "DPI-C" function int tb_link_qp_sacked(
+  input int engine,
+  input int qpn
+);
+import "DPI-C" function int tb_link_bitmaps_lent(input int engine);
+import "DPI-C" function void tb_link_inject_forged(
+  input int d,
+  input longint cycle,
+  input int qpn,
+  input int psn,
+  input int oldest,
+  input longint va,
+  input int key
+);
+
+localparam logic [15:0] REG_RETX_FALLBACKS = 16'h01F8;
+
+// Link counters of the window and pool checks (tb_link.c)
+localparam int LINK_FORGED = 7;
+localparam int LINK_SEQUENCE_NAKS = 23;
+localparam int LINK_SELECTIVE_NAKS = 24;
+localparam int LINK_BEYOND_WINDOW = 25;
+localparam int LINK_RANGES_IGNORED = 26;
+
+// Pools and their sizes in the specification's limits
+typedef enum int {
+  POOL_RESPONDER_BITMAPS,
+  POOL_REQUESTER_BITMAPS,
+  POOL_MESSAGE_ENDS,
+  POOL_RECEIVE_WQES,
+  POOL_READ_ENTRIES,
+  POOLS
+} pool_e;
+
+localparam int POOL_SIZE[POOLS] = '{256, 256, 256, 64, 32};
+localparam string POOL_NAME[POOLS] = '{
+    "responder bitmap",
+    "requester bitmap",
+    "message-end record",
+    "receive WQE buffer",
+    "READ response entry"
+};
+
+// Window probe at the end of every test
+localparam longint CANARY_OFFSET = 64'h0080_0000_0000;
+localparam longint CANARY_BYTES = 64'h4000;
+localparam int WINDOW = 256;
+localparam int HALF_PSN_SPACE = 24'h800000;
+
 typedef struct {
   int engine;
   int qpn;
@@ -417,6 +475,104 @@ task automatic check_lines();
   end
 endtask
 
+localparam logic [15:0] REG_FREE_BASE = 16'h0200;
+localparam int FREE_COUNT_BITS = 16;
+
+// Set when an engine's free-count registers read the full pools after reset
+bit pool_registers[ENGINES];
+
+// Read every free count of an idle engine. A register that does not read its full pool makes
+// every later pool check of the engine fail, rather than pass on a value that means nothing.
+task automatic check_pool_registers();
+  for (int e = 0; e < ENGINES; e++) begin
+    pool_registers[e] = 1'b1;
+    for (int pool = 0; pool < POOLS; pool++) begin
+      logic [31:0] value;
+      reg_read(e, REG_FREE_BASE + 16'(4 * pool), value);
+      if (value[FREE_COUNT_BITS-1:0] != 16'(POOL_SIZE[pool])) pool_registers[e] = 1'b0;
+      check(value[FREE_COUNT_BITS-1:0] == 16'(POOL_SIZE[pool]), $sformatf(
+            "engine %0d %s pool free count reads %0d after reset, expected %0d", e,
+            POOL_NAME[pool], value[FREE_COUNT_BITS-1:0], POOL_SIZE[pool]));
+    end
+  end
+endtask
+
+// Free count of one pool, known only where the registers passed their check after reset
+task automatic read_pool_free(input int e, input pool_e pool, output int free, output bit known);
+  logic [31:0] value;
+  reg_read(e, REG_FREE_BASE + 16'(4 * int'(pool)), value);
+  free  = int'(value[FREE_COUNT_BITS-1:0]);
+  known = pool_registers[e];
+endtask
+
+task automatic check_pool_free(input int e, input pool_e pool, input int expected,
+                               input string what);
+  int free;
+  bit known;
+  read_pool_free(e, pool, free, known);
+  if (!known) begin
+    fail($sformatf("%s: engine %0d %s pool free count cannot be read, its register failed after reset",
+                   what, e, POOL_NAME[pool]));
+  end else begin
+    check(free == expected, $sformatf("%s: engine %0d %s pool has %0d free, expected %0d", what,
+                                      e, POOL_NAME[pool], free, expected));
+  end
+endtask
+
+task automatic check_pools_full(input string what);
+  for (int e = 0; e < ENGINES; e++) begin
+    for (int pool = 0; pool < POOLS; pool++) begin
+      check_pool_free(e, pool_e'(pool), POOL_SIZE[pool], what);
+    end
+  end
+endtask
+
+// Forge two WRITEs at the edges of the span beyond a QP's window; both must be dropped unanswered
+task automatic probe_window(input int e);
+  int qpn = -1;
+  int key;
+  int epsn;
+  longint va = VA_BASE + 64'h0100_0000_0000 * e + CANARY_OFFSET;
+  logic [31:0] window_before;
+  logic [31:0] window_after;
+  logic [31:0] acks_before;
+  logic [31:0] acks_after;
+  logic [31:0] naks_before;
+  logic [31:0] naks_after;
+  logic [31:0] received_before;
+  logic [31:0] received_after;
+  foreach (qps[i]) begin
+    if (qpn < 0 && qps[i].engine == e && qps[i].strict && tb_model_error(e, qps[i].qpn) == 0) begin
+      qpn = qps[i].qpn;
+    end
+  end
+  if (qpn < 0) begin
+    fail($sformatf("engine %0d has no QP in READY for the window probe", e));
+    return;
+  end
+  region(e, CANARY_REGION, RIGHT_REMOTE_WRITE, va, CANARY_BYTES, key);
+  epsn = tb_model_epsn(e, qpn);
+  reg_read(e, REG_RX_DROP_WINDOW, window_before);
+  reg_read(e, REG_ACK_TX, acks_before);
+  reg_read(e, REG_NAK_TX, naks_before);
+  reg_read(e, REG_RX_PACKETS, received_before);
+
+  // Send the first PSN past the window and the last one before the older half
+  tb_link_inject_forged(1 - e, cycle, qpn, (epsn + WINDOW) & 24'hFFFFFF, epsn, va + 64, key);
+  tb_link_inject_forged(1 - e, cycle, qpn, (epsn + HALF_PSN_SPACE) & 24'hFFFFFF, epsn, va + 256,
+                        key);
+  quiesce(1000);
+  reg_read(e, REG_RX_DROP_WINDOW, window_after);
+  reg_read(e, REG_ACK_TX, acks_after);
+  reg_read(e, REG_NAK_TX, naks_after);
+  reg_read(e, REG_RX_PACKETS, received_after);
+  check(window_after - window_before == 2 && acks_after == acks_before &&
+        naks_after == naks_before && received_after == received_before, $sformatf(
+        "engine %0d QP %0d drops WRITEs at epsn + %0d and epsn + 0x%0h unanswered (RX_DROP_WINDOW +%0d, ACK_TX +%0d, NAK_TX +%0d, RX_PACKETS +%0d)",
+        e, qpn, WINDOW, HALF_PSN_SPACE, window_after - window_before, acks_after - acks_before,
+        naks_after - naks_before, received_after - received_before));
+endtask
+
 task automatic finish_test();
   int passed;
   int failed;
@@ -435,6 +591,8 @@ task automatic final_checks(input bit exact_drops = 1);
     check_counters(e, exact_drops);
     void'(tb_mem_compare(e));
   end
+  $display("tb: probe the window of one QP on each engine with forged WRITEs");
+  for (int e = 0; e < ENGINES; e++) probe_window(e);
   check_lines();
   for (int e = 0; e < ENGINES; e++) void'(tb_mem_compare(e));
 endtask

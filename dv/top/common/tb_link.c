@@ -18,6 +18,12 @@ extern "C" {
 #define TB_OP_ACK 0x11u
 #define TB_OP_CNP 0x12u
 #define TB_BYTE_EIGHTHS_PER_CYCLE 375 /* 200 Gb/s at 533 MHz, in eighths of a byte */
+#define TB_WINDOW 256u
+#define TB_HALF_SPACE 0x800000u
+#define TB_REQUESTER_BITMAPS 256
+#define TB_HOLDS 64
+#define TB_SYNDROME_SEQUENCE 0x01u
+#define TB_SYNDROME_SELECTIVE 0x05u
 
 typedef struct tb_frame {
   uint8_t *bytes;
@@ -49,6 +55,7 @@ typedef struct tb_ack_event {
   int sacks;
   uint32_t first[4];
   uint32_t count[4];
+  int ignored;
   struct tb_ack_event *next;
 } tb_ack_event;
 
@@ -61,6 +68,10 @@ typedef struct {
   uint32_t contig;
   uint32_t cum;
   uint32_t max_sent;
+  uint32_t acked;
+  int bitmap_held;
+  uint32_t sack_end;
+  int sack_sent;
   tb_ack_event *head;
   tb_ack_event *tail;
 } tb_inv;
@@ -70,6 +81,7 @@ typedef struct tb_rule {
   uint32_t qpn;
   uint32_t psn;
   int copies;
+  int dropped;
   struct tb_rule *next;
 } tb_rule;
 
@@ -97,11 +109,11 @@ typedef struct {
   uint32_t canary_key;
   uint64_t canary_va;
   tb_rule *drops;
-  int hold_set;
-  uint32_t hold_qpn;
-  uint32_t hold_psn;
+  int holds;
+  uint32_t hold_qpn[TB_HOLDS];
+  uint32_t hold_psn[TB_HOLDS];
   tb_frame *held;
-  long long count[24];
+  long long count[32];
 } tb_dir;
 
 /* Directed impairment of the nth frame of one opcode, counted from when it is set */
@@ -140,13 +152,20 @@ enum {
   TB_DROPPED_DATA,
   TB_DROPPED_BYTES,
   TB_SACK_ACKS,
-  TB_HELD
+  TB_HELD,
+  TB_SEQUENCE_NAKS,
+  TB_SELECTIVE_NAKS,
+  TB_BEYOND_WINDOW,
+  TB_RANGES_IGNORED
 };
 
 static const int tb_ext_len[19] = {8, 8, 8, 12, 8, 12, 16, 16, 16, 20, 16, 20, 24, 8, 32, 32, 12, 24, 0};
 static tb_dir tb_dirs[GM_ENGINES];
 static tb_op_rule tb_op_rules[GM_ENGINES][TB_OP_RULES];
 static tb_inv *tb_invs[GM_ENGINES][GM_QPS];
+
+/* Retransmission bitmaps the monitor sees each requester borrow */
+static int tb_bitmaps_lent[GM_ENGINES];
 static FILE *tb_capture;
 
 /* Per-QP CE marking rates, in per mille, and payload bytes sent, by destination QPN */
@@ -253,6 +272,7 @@ void tb_inv_qp(int engine, uint32_t qpn, uint32_t send_psn, uint32_t recv_psn) {
     inv = (tb_inv *)malloc(sizeof(tb_inv));
     tb_invs[engine][qpn] = inv;
   } else {
+    if (inv->bitmap_held) tb_bitmaps_lent[engine]--;
     while (inv->head) {
       tb_ack_event *next = inv->head->next;
       free(inv->head);
@@ -274,7 +294,7 @@ static void tb_apply_acks(tb_inv *inv, unsigned long long until) {
     tb_ack_event *event = inv->head;
     int range;
     if (event->cum <= TB_TRACK_PSNS && event->cum > inv->cum) inv->cum = event->cum;
-    for (range = 0; range < event->sacks; range++) {
+    for (range = 0; range < event->sacks && !event->ignored; range++) {
       uint32_t i;
       for (i = 0; i < event->count[range]; i++) {
         uint32_t offset = (event->first[range] + i) & TB_PSN_MASK;
@@ -331,7 +351,10 @@ static void tb_check_ack(int engine, const uint8_t *bytes, const tb_header *head
   int ranges = ext[4];
   int range;
   char text[256];
+  if (ext[0] == TB_SYNDROME_SEQUENCE) tb_dirs[engine].count[TB_SEQUENCE_NAKS]++;
+  if (ext[0] == TB_SYNDROME_SELECTIVE) tb_dirs[engine].count[TB_SELECTIVE_NAKS]++;
   if (!inv) return;
+  if (ranges > 0) inv->sack_sent = 1;
   if (count > inv->contig && count <= TB_TRACK_PSNS) {
     snprintf(text, sizeof(text),
              "engine %d QP %u acknowledged up to PSN 0x%06x, intact only below offset %u", engine,
@@ -390,6 +413,36 @@ static void tb_check_ack(int engine, const uint8_t *bytes, const tb_header *head
   tb_pass_count();
 }
 
+/* Follow the requester's bitmap pool in ACK arrival order. With the pool empty the requester
+   ignores the ranges and goes back, so those ranges must not count as acknowledgments. */
+static void tb_requester_pool(int engine, tb_inv *inv, tb_ack_event *event) {
+  uint32_t highest = 0;
+  int range;
+  if (event->cum < TB_HALF_SPACE && event->cum > inv->acked && event->cum <= inv->max_sent) {
+    inv->acked = event->cum;
+  }
+  if (inv->bitmap_held && inv->acked >= inv->sack_end) {
+    inv->bitmap_held = 0;
+    tb_bitmaps_lent[engine]--;
+  }
+  for (range = 0; range < event->sacks; range++) {
+    uint32_t end = event->first[range] + event->count[range];
+    if (event->first[range] < TB_HALF_SPACE && end > highest) highest = end;
+  }
+  if (highest <= inv->acked) return;
+  if (!inv->bitmap_held && tb_bitmaps_lent[engine] >= TB_REQUESTER_BITMAPS) {
+    event->ignored = 1;
+    tb_dirs[1 - engine].count[TB_RANGES_IGNORED]++;
+    return;
+  }
+  if (!inv->bitmap_held) {
+    inv->bitmap_held = 1;
+    inv->sack_end = 0;
+    tb_bitmaps_lent[engine]++;
+  }
+  if (highest > inv->sack_end) inv->sack_end = highest;
+}
+
 /* A frame delivered whole and intact to an engine */
 static void tb_delivered(int engine, const tb_frame *frame, unsigned long long idle) {
   tb_header header = tb_parse(frame->bytes, frame->len);
@@ -399,6 +452,13 @@ static void tb_delivered(int engine, const tb_frame *frame, unsigned long long i
   if (!inv || header.qpn > 0xFFFFu) return;
   if (tb_is_request(header.opcode)) {
     uint32_t offset = (header.psn - inv->recv_base) & TB_PSN_MASK;
+    uint32_t ahead = (offset - inv->contig) & TB_PSN_MASK;
+
+    /* Leave a request beyond the window unmarked, so an ACK that covers it fails */
+    if (inv->contig < TB_TRACK_PSNS && ahead >= TB_WINDOW && ahead < TB_HALF_SPACE) {
+      tb_dirs[1 - engine].count[TB_BEYOND_WINDOW]++;
+      return;
+    }
     if (offset < TB_TRACK_PSNS) tb_set_bit(inv->delivered, offset);
     while (inv->contig < TB_TRACK_PSNS && tb_bit(inv->delivered, inv->contig)) inv->contig++;
   } else if (header.opcode == TB_OP_ACK) {
@@ -412,6 +472,7 @@ static void tb_delivered(int engine, const tb_frame *frame, unsigned long long i
       event->count[range] = (uint32_t)ext[8 + 4 * range] + 1;
       event->first[range] = (tb_be(ext + 9 + 4 * range, 3) - inv->send_base) & TB_PSN_MASK;
     }
+    tb_requester_pool(engine, inv, event);
     if (inv->tail) {
       inv->tail->next = event;
     } else {
@@ -501,10 +562,14 @@ void tb_capture_flush(void) {
 /* An ACK toward the held QP that covers the held PSN */
 static int tb_held_ack(const tb_dir *dir, const uint8_t *bytes, const tb_header *header) {
   uint32_t cum;
-  if (!dir->hold_set || !header->ok || header->opcode != TB_OP_ACK) return 0;
-  if (header->qpn != dir->hold_qpn) return 0;
+  int i;
+  if (!dir->holds || !header->ok || header->opcode != TB_OP_ACK) return 0;
   cum = tb_be(bytes + header->th + 17, 3);
-  return ((cum + 1 - dir->hold_psn) & TB_PSN_MASK) - 1u < 0x7FFFFFu;
+  for (i = 0; i < dir->holds; i++) {
+    if (header->qpn != dir->hold_qpn[i]) continue;
+    if (((cum + 1 - dir->hold_psn[i]) & TB_PSN_MASK) - 1u < 0x7FFFFFu) return 1;
+  }
+  return 0;
 }
 
 /* Set or clear a directed impairment of one opcode */
@@ -556,6 +621,7 @@ static void tb_impair(int d, const uint8_t *bytes, int len, const tb_header *hea
   }
   if (rule || forced == TB_RULE_DROP || (int)(tb_dir_random(dir) % 1000) < dir->drop) {
     if (rule && rule->copies > 0) rule->copies--;
+    if (rule) rule->dropped++;
     dir->count[TB_DROPPED]++;
     if (request) {
       dir->count[TB_DROPPED_DATA]++;
@@ -784,6 +850,11 @@ void tb_link_rx_taken(int d, long long idle) {
 void tb_link_engine_reset(int engine) {
   tb_dir *out = &tb_dirs[engine];
   tb_dir *in = &tb_dirs[1 - engine];
+  uint32_t qpn;
+  for (qpn = 0; qpn < GM_QPS; qpn++) {
+    if (tb_invs[engine][qpn]) tb_invs[engine][qpn]->bitmap_held = 0;
+  }
+  tb_bitmaps_lent[engine] = 0;
   out->build_len = 0;
   out->count[TB_SENT] = 0;
   out->count[TB_DATA_SENT] = 0;
@@ -813,7 +884,7 @@ void tb_link_inject_foreign(int d, long long cycle) {
 }
 
 /* A request the bench sends in place of engine d, over IPv4 without a tag */
-void tb_link_inject_request(int d, long long cycle, const uint8_t *transport, int len) {
+static void tb_inject(int d, long long cycle, const uint8_t *transport, int len, int forged) {
   uint8_t bytes[8192];
   int udp_len = 8 + len + 4;
   tb_header header;
@@ -839,8 +910,36 @@ void tb_link_inject_request(int d, long long cycle, const uint8_t *transport, in
     return;
   }
   tb_fix_transport(bytes, &header);
-  tb_enqueue(&tb_dirs[d], tb_copy(bytes, 42 + len + 4,
-                                  (unsigned long long)cycle + (unsigned long long)tb_dirs[d].delay));
+  {
+    tb_frame *frame = tb_copy(bytes, 42 + len + 4,
+                              (unsigned long long)cycle + (unsigned long long)tb_dirs[d].delay);
+    frame->forged = forged;
+    if (forged) tb_dirs[d].count[TB_FORGED]++;
+    tb_enqueue(&tb_dirs[d], frame);
+  }
+}
+
+void tb_link_inject_request(int d, long long cycle, const uint8_t *transport, int len) {
+  tb_inject(d, cycle, transport, len, 0);
+}
+
+/* A WRITE only of 64 bytes from engine d's address to QP qpn of the other engine, at a chosen
+   PSN, aimed at a buffer no message owns */
+void tb_link_inject_forged(int d, long long cycle, int qpn, int psn, int oldest, long long va,
+                           int key) {
+  uint8_t transport[16 + 16 + 64];
+  int i;
+  memset(transport, 0, sizeof(transport));
+  transport[0] = 0x0Au;
+  transport[1] = 0x81u;
+  tb_put_be(transport + 5, (uint32_t)qpn, 3);
+  tb_put_be(transport + 9, (uint32_t)psn & TB_PSN_MASK, 3);
+  tb_put_be(transport + 13, (uint32_t)oldest & TB_PSN_MASK, 3);
+  tb_put_be(transport + 16, (uint64_t)va, 8);
+  tb_put_be(transport + 24, (uint32_t)key, 4);
+  tb_put_be(transport + 28, 64, 4);
+  for (i = 0; i < 64; i++) transport[32 + i] = (uint8_t)tb_random();
+  tb_inject(d, cycle, transport, (int)sizeof(transport), 1);
 }
 
 /* Drop the next copies of one PSN sent toward a QP; a negative count drops every copy */
@@ -853,6 +952,24 @@ void tb_link_drop_psn(int d, int qpn, int psn, int copies) {
   tb_dirs[d].drops = rule;
 }
 
+/* Copies the rules for one PSN toward a QP have dropped so far */
+int tb_link_drop_count(int d, int qpn, int psn) {
+  int count = 0;
+  tb_rule *rule;
+  for (rule = tb_dirs[d].drops; rule; rule = rule->next) {
+    if (rule->qpn == (uint32_t)qpn && rule->psn == ((uint32_t)psn & TB_PSN_MASK)) count += rule->dropped;
+  }
+  return count;
+}
+
+/* Let every later copy toward one QP through */
+void tb_link_drop_stop(int d, int qpn) {
+  tb_rule *rule;
+  for (rule = tb_dirs[d].drops; rule; rule = rule->next) {
+    if (rule->qpn == (uint32_t)qpn) rule->copies = 0;
+  }
+}
+
 void tb_link_drop_clear(int d) {
   while (tb_dirs[d].drops) {
     tb_rule *next = tb_dirs[d].drops->next;
@@ -863,9 +980,14 @@ void tb_link_drop_clear(int d) {
 
 /* Hold back every ACK toward a QP whose cum_psn reaches a PSN, until released */
 void tb_link_hold_acks(int d, int qpn, int psn) {
-  tb_dirs[d].hold_set = 1;
-  tb_dirs[d].hold_qpn = (uint32_t)qpn;
-  tb_dirs[d].hold_psn = (uint32_t)psn & TB_PSN_MASK;
+  tb_dir *dir = &tb_dirs[d];
+  if (dir->holds == TB_HOLDS) {
+    tb_fail_text("more QPs with held ACKs than the link keeps");
+    return;
+  }
+  dir->hold_qpn[dir->holds] = (uint32_t)qpn;
+  dir->hold_psn[dir->holds] = (uint32_t)psn & TB_PSN_MASK;
+  dir->holds++;
 }
 
 int tb_link_held(int d) {
@@ -879,7 +1001,7 @@ int tb_link_held(int d) {
 void tb_link_release(int d, long long at) {
   tb_dir *dir = &tb_dirs[d];
   unsigned long long ready = (unsigned long long)at;
-  dir->hold_set = 0;
+  dir->holds = 0;
   while (dir->held) {
     tb_frame *frame = dir->held;
     dir->held = frame->next;
@@ -887,6 +1009,14 @@ void tb_link_release(int d, long long at) {
     tb_enqueue(dir, frame);
   }
 }
+
+/* Whether engine e has sent an ACK with SACK ranges for its QP qpn, and its requester bitmaps */
+int tb_link_qp_sacked(int engine, int qpn) {
+  tb_inv *inv = tb_invs[engine][qpn & 0xFFFF];
+  return inv ? inv->sack_sent : 0;
+}
+
+int tb_link_bitmaps_lent(int engine) { return tb_bitmaps_lent[engine]; }
 
 int tb_link_busy(int d) {
   return tb_dirs[d].queue != NULL || tb_dirs[d].current != NULL || tb_dirs[d].held != NULL;

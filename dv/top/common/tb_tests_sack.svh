@@ -279,62 +279,142 @@ task automatic test_sack_timeout_ack();
 endtask
 `TB_REGISTER_TEST(sack_timeout_ack)
 
-function automatic longint new_frames(input int d);
-  return tb_link_count(d, LINK_DATA_SENT) - tb_link_count(d, LINK_RETX_FRAMES);
-endfunction
+// Wait until the link has dropped the held PSN toward every listed QP and sent the packets behind it
+task automatic wait_holes(input int d, input int peers[$], input int psns[$], input int packets,
+                          input int limit = 400000);
+  int waited = 0;
+  int open = 0;
+  while (waited < limit) begin
+    open = 0;
+    foreach (peers[i]) begin
+      if (tb_link_drop_count(d, peers[i], psns[i]) > 0 &&
+          tb_link_qp_frames(d, peers[i]) >= longint'(packets)) begin
+        open++;
+      end
+    end
+    if (open == peers.size()) break;
+    wait_cycles(200);
+    waited += 200;
+  end
+  $display("tb: %0d of %0d holes from engine %0d open after %0d cycles", open, peers.size(), d,
+           waited);
+  check(open == peers.size(), $sformatf(
+        "engine %0d: every one of %0d QPs holds its hole within %0d cycles (%0d do)", d,
+        peers.size(), limit, open));
+endtask
 
 task automatic test_sack_pools();
-  localparam int QPS = BITMAPS + 32;
+  localparam int QPS_FULL = BITMAPS + 32;
+  localparam int QPS_CI = BITMAPS + 8;
+  localparam int HANDOFFS = 4;
+  localparam int PACKETS = 2;
+  localparam int TICK = 512;
+  localparam int FALLBACK_LIMIT = 4 * TIMEOUT_TICKS * TICK;
+  int qps = $test$plusargs("ci") ? QPS_CI : QPS_FULL;
+  int requester_base[ENGINES] = '{16'h1000, 16'h3000};
+  int responder_base[ENGINES] = '{16'h2000, 16'h4000};
+  int holes[ENGINES][$];
+  int peers[ENGINES][$];
+  logic [31:0] no_bitmap[ENGINES];
   logic [31:0] value;
   reset_both();
+  check_pool_registers();
 
-  // Ticks of 512 cycles, so the closed holes outlast the sending with few retries
-  setup_engines(512);
-  for (int i = 0; i < QPS; i++) begin
-    connect(0, 16'h1000 + i, 16'h2000 + i, 0, 0);
-    connect(1, 16'h3000 + i, 16'h4000 + i, 0, 0);
+  // Ticks of 512 cycles, so the held holes cost few retries
+  setup_engines(TICK);
+  for (int i = 0; i < qps; i++) begin
+    for (int e = 0; e < ENGINES; e++) connect(e, requester_base[e] + i, responder_base[e] + i, 0, 0);
   end
   engine_enable(0);
   engine_enable(1);
 
-  $display("tb: %0d QPs each way with a hole held open behind one packet", QPS);
-  for (int i = 0; i < QPS; i++) begin
-    tb_link_drop_psn(0, 16'h2000 + i, tb_model_next_psn(0, 16'h1000 + i), -1);
-    tb_link_drop_psn(1, 16'h4000 + i, tb_model_next_psn(1, 16'h3000 + i), -1);
-  end
-  for (int i = 0; i < QPS; i++) begin
-    for (int e = 0; e < ENGINES; e++) begin
-      int qpn = (e == 0 ? 16'h1000 : 16'h3000) + i;
-      post_write(e, qpn, 1 + int'($urandom % 200), WQE_WRITE, RING_NONE);
-      post_write(e, qpn, 1 + int'($urandom % 200), i % 8 == 0 ? WQE_WRITE_IMM : WQE_WRITE);
+  $display("tb: %0d QPs each way, every copy of each first PSN dropped until all hold a hole", qps);
+  for (int e = 0; e < ENGINES; e++) begin
+    for (int i = 0; i < qps; i++) begin
+      holes[e].push_back(tb_model_next_psn(e, requester_base[e] + i));
+      peers[e].push_back(responder_base[e] + i);
+      tb_link_drop_psn(e, peers[e][i], holes[e][i], -1);
     end
   end
+  for (int i = 0; i < qps; i++) begin
+    for (int e = 0; e < ENGINES; e++) begin
+      post_write(e, requester_base[e] + i, 1 + int'($urandom % 200), WQE_WRITE, RING_NONE);
+      post_write(e, requester_base[e] + i, 1 + int'($urandom % 200));
+    end
+  end
+  for (int e = 0; e < ENGINES; e++) wait_holes(e, peers[e], holes[e], PACKETS);
+  wait_cycles(3000);
 
-  // Wait until every second packet has reached its responder
+  // Check both pools of each direction ran dry
+  for (int e = 0; e < ENGINES; e++) begin
+    int responder = 1 - e;
+    int sacked = 0;
+    foreach (peers[e][i]) sacked += tb_link_qp_sacked(responder, peers[e][i]);
+    reg_read(responder, REG_RX_DROP_NO_BITMAP, no_bitmap[responder]);
+    $display("tb: engine %0d: %0d QPs sent SACK ranges, %0d packets dropped without a bitmap, %0d sequence NAKs",
+             responder, sacked, no_bitmap[responder], tb_link_count(responder, LINK_SEQUENCE_NAKS));
+    check(no_bitmap[responder] >= 32'(qps - BITMAPS), $sformatf(
+          "engine %0d RX_DROP_NO_BITMAP %0d, at least %0d with %0d holes and %0d bitmaps",
+          responder, no_bitmap[responder], qps - BITMAPS, qps, BITMAPS));
+    check(tb_link_count(responder, LINK_SEQUENCE_NAKS) >= longint'(qps - BITMAPS), $sformatf(
+          "engine %0d sent %0d sequence NAKs, at least one for each of %0d QPs without a bitmap",
+          responder, tb_link_count(responder, LINK_SEQUENCE_NAKS), qps - BITMAPS));
+    check(sacked == BITMAPS, $sformatf(
+          "engine %0d sent SACK ranges for %0d QPs, one per bitmap of %0d", responder, sacked,
+          BITMAPS));
+    check(tb_link_bitmaps_lent(e) == BITMAPS, $sformatf(
+          "engine %0d requester borrowed %0d bitmaps as the ACKs show, expected %0d", e,
+          tb_link_bitmaps_lent(e), BITMAPS));
+    check_pool_free(responder, POOL_RESPONDER_BITMAPS, 0, "holes open");
+    check_pool_free(e, POOL_REQUESTER_BITMAPS, 0, "holes open");
+  end
+
+  // Fill a few SACKed holes but hold their ACKs, so the responder lends the bitmap again while
+  // the requester still keeps its own
+  $display("tb: fill %0d SACKed holes each way with their ACKs held back", HANDOFFS);
+  for (int e = 0; e < ENGINES; e++) begin
+    int filled = 0;
+    foreach (peers[e][i]) begin
+      if (filled < HANDOFFS && tb_link_qp_sacked(1 - e, peers[e][i]) != 0) begin
+        tb_link_hold_acks(1 - e, requester_base[e] + i, holes[e][i]);
+        tb_link_drop_stop(e, peers[e][i]);
+        filled++;
+      end
+    end
+    check(filled == HANDOFFS, $sformatf("engine %0d has %0d SACKed holes to fill", e, filled));
+  end
   begin
     int waited = 0;
-    while ((new_frames(0) < 2 * QPS || new_frames(1) < 2 * QPS) && waited < 300000) begin
-      wait_cycles(100);
-      waited += 100;
+    logic [31:0] fallbacks[ENGINES];
+    do begin
+      wait_cycles(1000);
+      waited += 1000;
+      for (int e = 0; e < ENGINES; e++) reg_read(e, REG_RETX_FALLBACKS, fallbacks[e]);
+    end while ((fallbacks[0] == 0 || fallbacks[1] == 0) && waited < FALLBACK_LIMIT);
+    for (int e = 0; e < ENGINES; e++) begin
+      $display("tb: engine %0d counted %0d fallbacks, ignored the ranges of %0d ACKs", e,
+               fallbacks[e], tb_link_count(1 - e, LINK_RANGES_IGNORED));
+      check(fallbacks[e] != 0, $sformatf(
+            "engine %0d requester went back from the acknowledged PSN with its pool empty within %0d cycles",
+            e, FALLBACK_LIMIT));
+      reg_read(1 - e, REG_RX_DROP_NO_BITMAP, value);
+      check(value > no_bitmap[1-e], $sformatf(
+            "engine %0d still drops packets without a bitmap while its requester peer falls back (%0d, was %0d)",
+            1 - e, value, no_bitmap[1-e]));
+      check_pool_free(1 - e, POOL_RESPONDER_BITMAPS, 0, "both pools exhausted");
+      check_pool_free(e, POOL_REQUESTER_BITMAPS, 0, "both pools exhausted");
     end
-    check(waited < 300000, $sformatf("both packets of every QP sent within %0d cycles", waited));
-    wait_cycles(3000);
   end
 
-  // Check the responders fell back once their pool ran dry
-  for (int e = 0; e < ENGINES; e++) begin
-    reg_read(e, REG_RX_DROP_NO_BITMAP, value);
-    $display("tb: engine %0d dropped %0d packets without a bitmap", e, value);
-    check(value >= 32'(QPS - BITMAPS), $sformatf(
-          "engine %0d RX_DROP_NO_BITMAP %0d, at least %0d with %0d holes and %0d bitmaps", e,
-          value, QPS - BITMAPS, QPS, BITMAPS));
+  $display("tb: release the held ACKs and open every hole");
+  for (int d = 0; d < ENGINES; d++) begin
+    tb_link_release(d, cycle + 10);
+    tb_link_drop_clear(d);
   end
-
-  $display("tb: open the holes");
-  tb_link_drop_clear(0);
-  tb_link_drop_clear(1);
   wait_complete("holes in every QP", 2000000);
   link_report("both pools exhausted");
+  quiesce();
+  check_pools_full("after the holes");
   final_checks();
 endtask
 `TB_REGISTER_TEST(sack_pools)

@@ -561,16 +561,25 @@ task automatic test_send_msg_end();
   localparam int PEER = 16'h01B1;
   localparam int SEND_QP = 16'h00B2;
   localparam int SEND_PEER = 16'h01B2;
-  localparam int POOL_QPS = 32;
+  localparam int POOL_QPS_FULL = 40;
+  localparam int POOL_QPS_CI = 33;
   localparam int MESSAGES = 9;
   localparam int FIRST_PSN = 24'h000400;
+  localparam int TICK = 256;
+  int pool_qps = $test$plusargs("ci") ? POOL_QPS_CI : POOL_QPS_FULL;
+  int holes[$];
+  int peers[$];
+  longint selective_naks;
   send_counters_t earlier;
   send_counters_t later;
   reset_both();
-  setup_engines();
+  check_pool_registers();
+
+  // Ticks of 256 cycles, so the held holes cost few retries
+  setup_engines(TICK);
   connect(0, QP, PEER, 0, 0, FIRST_PSN);
   connect(0, SEND_QP, SEND_PEER, 0, 0, FIRST_PSN);
-  for (int i = 0; i < POOL_QPS; i++) connect(0, 16'h0C00 + i, 16'h0D00 + i, 0, 0, FIRST_PSN);
+  for (int i = 0; i < pool_qps; i++) connect(0, 16'h0C00 + i, 16'h0D00 + i, 0, 0, FIRST_PSN);
   engine_enable(0);
   engine_enable(1);
 
@@ -604,27 +613,45 @@ task automatic test_send_msg_end();
   wait_step("SENDs behind a lost one");
   quiesce();
 
-  $display("tb: message-end pool full: %0d QPs with %0d WRITEs with immediate behind a lost one",
-           POOL_QPS, MESSAGES - 1);
+  $display("tb: message-end pool full: %0d QPs with %0d WRITEs with immediate behind a held hole",
+           pool_qps, MESSAGES - 1);
   read_send_counters(1, earlier);
-  for (int i = 0; i < POOL_QPS; i++) begin
-    // Lose the first copy and its resend at the first hole, so the hole lasts until a timeout
-    tb_link_drop_psn(0, 16'h0D00 + i, FIRST_PSN, 2);
+  selective_naks = tb_link_count(1, LINK_SELECTIVE_NAKS);
+  for (int i = 0; i < pool_qps; i++) begin
+    holes.push_back(FIRST_PSN);
+    peers.push_back(16'h0D00 + i);
+    tb_link_drop_psn(0, 16'h0D00 + i, FIRST_PSN, -1);
     for (int j = 0; j < MESSAGES; j++)
     post_write(0, 16'h0C00 + i, 32 + j, WQE_WRITE_IMM, RING_NONE);
   end
-  for (int i = 0; i < POOL_QPS; i++) ring_sq(0, 16'h0C00 + i);
-  wait_step("message-end pool full", 400000);
+  for (int i = 0; i < pool_qps; i++) ring_sq(0, 16'h0C00 + i);
+  wait_holes(0, peers, holes, MESSAGES);
+  wait_cycles(3000);
   read_send_counters(1, later);
   report_send_counters("message-end pool full", earlier, later);
+  selective_naks = tb_link_count(1, LINK_SELECTIVE_NAKS) - selective_naks;
+  $display("tb: message-end pool full: %0d selective NAKs", selective_naks);
   check(later.resource != earlier.resource, $sformatf(
         "%0d out-of-order message ends exceed the pool less its kept record, so some are refused (%0d)",
-        POOL_QPS * (MESSAGES - 1),
+        pool_qps * (MESSAGES - 1),
         counter_delta(
             later.resource, earlier.resource
         )
         ));
+  check(selective_naks == counter_delta(later.resource, earlier.resource), $sformatf(
+        "one selective NAK for each refused message end (%0d NAKs, %0d refused)", selective_naks,
+        counter_delta(
+            later.resource, earlier.resource
+        )
+        ));
+  check(later.qp_errors == earlier.qp_errors, "no QP error while the record pool is full");
+  check_pool_free(1, POOL_MESSAGE_ENDS, 1, "message-end pool full");
+
+  $display("tb: open the holes");
   tb_link_drop_clear(0);
+  wait_step("message-end pool drained", 400000);
+  quiesce();
+  check_pools_full("after the message ends");
   final_checks();
 endtask
 `TB_REGISTER_TEST(send_msg_end)
