@@ -188,9 +188,13 @@ one issue and its reason.
   go-back round after engine 1's ACKs had marked them selectively, about
   1,000 cycles earlier. Memory still matches the model. The cause is not
   found.
-- `sack_pools` expects RX_DROP_NO_BITMAP of at least 32 with 288 QPs
-  holding holes against 256 bitmaps, but both engines count 0. Every
-  message still lands once and completes in order.
+- `sack_pools`, `send_msg_end`, `destroy_holes` and `write_imm_burst`
+  read the pool free-count registers (0x0200 to 0x0210), which this
+  version does not build yet, so their pool checks fail. `sack_pools` and
+  `send_msg_end` now hold a hole on every QP with the link model until
+  all QPs have one. The earlier form of `sack_pools` saw both engines
+  count 0 in RX_DROP_NO_BITMAP with 288 QPs holding holes against 256
+  bitmaps.
 - Throughput: 39.4 payload bytes a cycle against the 46.9 target
   (`make test`, `throughput`), after two attempts. The scheduler no longer
   loses QPs (every WRITE is sent and completes), and a frame capture of
