@@ -541,8 +541,10 @@ task automatic probe_window(input int e);
   logic [31:0] naks_after;
   logic [31:0] received_before;
   logic [31:0] received_after;
+  // Pick a QP that takes IPv4 frames without a tag, as the forged ones are
   foreach (qps[i]) begin
-    if (qpn < 0 && qps[i].engine == e && qps[i].strict && tb_model_error(e, qps[i].qpn) == 0) begin
+    if (qpn < 0 && qps[i].engine == e && qps[i].strict && tb_model_error(e, qps[i].qpn) == 0 &&
+        (tb_qp_field(e, qps[i].qpn, 1, 1) & longint'(QP_IPV6 | QP_VLAN)) == 0) begin
       qpn = qps[i].qpn;
     end
   end
