@@ -103,9 +103,6 @@ and the corner its test exists for, and only sends less traffic.
    * - ``sack_recovery``
      - 24 messages of 16 KB on each of 16 QPs per run
      - 8 messages of 16 KB on each of 16 QPs per run
-   * - ``sack_random``
-     - 20 pairs of QPs
-     - 10 pairs of QPs
    * - ``write_stress``
      - Four rounds of traffic
      - Two rounds of traffic
@@ -116,7 +113,9 @@ and the corner its test exists for, and only sends less traffic.
      - Three rounds of mixed SENDs and WRITEs
      - One round of mixed SENDs and WRITEs
 
-The other tests have one form.
+The other tests have one form. A listed known failure keeps its full size
+where a smaller run no longer shows the failure, so ``sack_random`` runs its
+20 pairs in both forms (with 10 pairs it passes at seed 1).
 
 Checks on every run
 ===================

@@ -89,7 +89,7 @@ task automatic check_sack_seen();
 endtask
 
 task automatic test_sack_random();
-  const int PAIRS = sized(20, 10);
+  localparam int PAIRS = 20;
   localparam int MESSAGES = 6;
   reset_both();
   setup_engines();
