@@ -106,12 +106,6 @@ and the corner its test exists for, and only sends less traffic.
    * - ``write_stress``
      - Four rounds of traffic
      - Two rounds of traffic
-   * - ``parked_packets``
-     - Four rounds of WRITEs to 32 QPs
-     - Two rounds of WRITEs to 32 QPs
-   * - ``send_loss``
-     - Three rounds of mixed SENDs and WRITEs
-     - One round of mixed SENDs and WRITEs
 
 The other tests have one form. A listed known failure keeps its full size
 where a smaller run no longer shows the failure, so ``sack_random`` runs its

@@ -219,7 +219,7 @@ task automatic test_parked_packets();
   engine_enable(1);
 
   $display("tb: small WRITEs to %0d uncached QPs at once", QPS);
-  for (int round = 0; round < sized(4, 2); round++) begin
+  for (int round = 0; round < 4; round++) begin
     for (int i = 0; i < QPS; i++) begin
       for (int j = 0; j < 5; j++)
       post_write(0, 16'h0400 + i, 16 + int'($urandom % 200), WQE_WRITE, RING_NONE);

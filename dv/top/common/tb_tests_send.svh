@@ -245,7 +245,7 @@ task automatic test_send_loss();
 
   $display("tb: SENDs and WRITEs on %0d QPs both ways with loss, reordering and duplication",
            2 * PAIRS);
-  for (int round = 0; round < sized(3, 1); round++) begin
+  for (int round = 0; round < 3; round++) begin
     for (int pair = 0; pair < PAIRS; pair++) begin
       for (int i = 0; i < 8; i++) post_mixed(pair % 2, 16'h0E00 + pair, 16'h0F00 + pair, 10000);
       ring_sq(pair % 2, 16'h0E00 + pair);
