@@ -256,10 +256,16 @@ commands. Pipeline B carries ACKs, NAKs, CNPs and responses from the parser,
 timer expiries, the scheduler's send, retransmission, confirm and doorbell
 operations, error events from pipeline A and the internal operation that
 writes its CFG copy for a MODIFY. Parser events have
-priority, but one issue slot in four goes to the other clients whenever one
-of them waits, so a flood of small packets never starves fills, timers or
-the scheduler. When no client waits, the parser takes that slot too, and an
-idle pipeline accepts a parser event in the cycle it arrives. No
+priority, but the other clients get at least one issue slot in four while
+they and the parser both wait, so a flood of small packets never starves
+fills, timers or the scheduler. The issue stage counts the slots that the
+parser takes while an eligible client waits. After three such slots the
+next one goes to the clients, and the count starts spent whenever the
+parser has nothing to issue, so every burst of parser events begins with a
+client slot. A client that waits but cannot issue yet keeps every fourth
+cycle idle instead, so a parser flood that holds the miss entries or the
+pending pool cannot starve it. When no client waits, the parser takes every slot,
+and an idle pipeline accepts a parser event in the cycle it arrives. No
 operation reads the other pipeline's dynamic bank. An error found by one
 pipeline is carried to the other by an error event.
 
@@ -769,6 +775,132 @@ responses, then retransmissions, then new packets, without preempting a
 frame. It builds every header from the peer fields that travel with the
 descriptor and runs the CRC ahead of the output so back-to-back frames
 leave without a gap.
+
+Transmit bandwidth and delay
+----------------------------
+
+At 46.9 payload bytes a cycle a 4 KB packet leaves every 87 cycles, so a
+resource that each packet holds for ``H`` cycles needs room for ``H / 87``
+packets. The table lists the resources between the doorbell and the
+transmit stream, with the hold time of one 4 KB packet at the 400-cycle
+memory, the rate its capacity allows (capacity times the bytes of one unit,
+over the hold time) and the mean occupancy that ``make test``
+(``throughput``) measured over its 16,000-cycle window. A payload at a
+random byte offset spans two 4 KB pages, so it takes two translations and
+two payload reads. In a sequential stream its second page is touched for
+the first time and waits for a page-table read.
+
+.. list-table:: Transmit resources at 4 KB MTU and 400-cycle memory
+   :header-rows: 1
+   :widths: 30 16 14 12 28
+
+   * - Resource
+     - Capacity
+     - Hold (cycles)
+     - Bound (bytes a cycle)
+     - Mean occupancy
+   * - WQE fetch reads
+     - 8 reads of 8,192 bytes (two WQEs each in this test)
+     - 405
+     - 162
+     - 2.65
+   * - WQE buffer
+     - 256 WQEs of 4,096 bytes
+     - 405 and the wait for a turn
+     - 2,589 at most
+     - 231.6
+   * - Pipeline B issue slot
+     - one turn a cycle, one in four under a parser flood
+     - 1
+     - 1,024 at worst
+     - 2.94 turns queued of 4
+   * - New job queue
+     - 32 jobs, the execute stage held from 20
+     - wait for a record
+     - none of its own
+     - 20.7
+   * - Transmit records
+     - 16 packets
+     - 880
+     - 74
+     - 15.99
+   * - Translations in flight
+     - 16 pieces, 8 packets (8 pieces before)
+     - 416
+     - 79 (39.4 before)
+     - 15.97
+   * - Page-table reads
+     - 8, shared by three clients
+     - 410
+     - 80
+     - not sampled
+   * - Payload reads
+     - 16 pieces, 8 packets
+     - 470
+     - 70
+     - 13.40
+   * - DMA read bursts
+     - 64, shared by every client
+     - 435
+     - 301
+     - 23.0
+   * - Transmit cells
+     - 512 of 1,024 (the responder keeps 512), 8 packets of 64
+     - 530
+     - 62
+     - 480.8
+   * - Descriptors to the framer
+     - 4 packets
+     - 66
+     - 248
+     - 0.01
+   * - Framer and link
+     - one frame, 66 beats for 4,096 payload bytes
+     - 66
+     - 62.1
+     - 60.4 bytes a cycle
+
+The hold times are the stated latencies of each stage at the 400-cycle
+memory, without the wait for the stage behind it. The translation window
+bound the rate. ``gdr_mpt_xlate`` answers each client in order, so a piece
+behind a page-table read waits for it, and a window of eight pieces kept
+only four packets in flight for about 416 cycles. That allows 39.4 bytes a
+cycle, the figure the test measured on the version with eight. The window now holds 16
+pieces, the order depth that the translation unit keeps for each client.
+The records and the translations are then full in every cycle because the
+stages behind them are, and the transmit cells (94% committed) and the
+framer set the rate. The framer leaves about two idle cycles between
+frames.
+
+.. list-table:: Transmit cycles of engine 0 over the window, 4 KB MTU
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Cycle
+     - Count
+     - Share
+   * - Payload beat
+     - 15,296
+     - 95.6%
+   * - Header beat
+     - 236
+     - 1.5%
+   * - Idle, the framer holds a frame
+     - 421
+     - 2.6%
+   * - Idle, translations in flight at their limit
+     - 23
+     - 0.1%
+   * - Idle, transmit records full
+     - 24
+     - 0.1%
+
+At 1 KB MTU the same traffic gives 22.2 payload bytes a cycle, a
+measurement without a target. A 1 KB packet holds its transmit record
+nearly as long as a 4 KB one, because the wait is the translation and
+memory latency. The mean occupancy and the frame rate of the window give
+737 cycles, so the 16 records allow about 22 bytes a cycle, and 36% of the
+cycles are idle with the records full.
 
 Acknowledgment, timers and rate
 ===============================

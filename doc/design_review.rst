@@ -147,27 +147,28 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - high
      - Translation misses are non-blocking with eight page-table reads in
        flight, and the transmit side translates ahead of its payload reads.
-     - Partly, by ``tb_mem_protect``, a unit bench. It checks that
-       page-table reads reach eight in flight and streams new 4 KB pages on
-       one client. The two-engine throughput test with 4 KB pages and
-       first-touch misses is still to come.
+     - ``tb_mem_protect``, a unit bench, checks that page-table reads
+       reach eight in flight and streams new 4 KB pages on one client. The
+       two-engine ``throughput`` test runs 4 KB pages with first-touch
+       misses. With eight translations in flight on the transmit side it
+       gave 39.4 bytes a cycle, and with 16 it gives 60.4 (``make test``
+       at seed 1).
    * - DR-09
      - HEAD and TAIL of every packet at the parser's rate fill a pipeline
        completely, and a stream of small ACKs starves the timers and the
        scheduler in pipeline B.
      - high
-     - Packets of up to three beats give one combined event, and one issue
-       slot in four of each pipeline is kept for other clients.
-     - ``throughput`` floods engine 0 with one ACK per packet for 256
-       small WRITEs. Of the 285 pipeline B issue slots that both the parser
-       and another client wanted, the other clients took 56 (19.6%, ``make
-       test`` at seed 1 on this version), and every send and timer
-       operation completed. The test's check of one
-       slot in four fails and is listed as a known issue. It counts only
-       cycles in which the parser also waited, while the reserved slot is
-       a fixed cycle in four, so the figure depends on how parser events
-       fall against that cycle. ``tb_ctx_cache`` also runs client
-       operations under a 90% parser load.
+     - Packets of up to three beats give one combined event. Each
+       pipeline's issue stage counts the slots the parser takes while an
+       eligible client waits and gives the next slot to the clients after
+       three, and a client that cannot issue yet keeps one cycle in four
+       idle.
+     - ``ctx_parser_flood_share`` in ``tb_ctx_cache``, a unit case that
+       fails on the earlier fixed reserved cycle and passes on this
+       version, and ``throughput``, which floods engine 0 with one ACK per
+       packet for 256 small WRITEs, and there the other clients took 108 of
+       328 contended slots (32.9%, ``make test`` at seed 1). A bound checker asserts the
+       run limit in both pipelines.
    * - DR-10
      - CFG read by both pipelines needs two read ports, fills and
        write-backs need a third, and banked one-port macros collide on a

@@ -349,12 +349,18 @@ Test plan
      - Two 4 KB WRITEs on each of 256 QPs from engine 0 with the
        400-cycle memory model and the link always ready. Payload bytes a
        cycle over 16,000 cycles after a 3,000-cycle start are checked
-       against 46.9. A flood of one ACK per packet into engine 0 then
-       measures the share of contended pipeline B issue slots that go to
-       clients other than the parser.
+       against 46.9. Every transmit cycle of the window is counted as a
+       payload beat, a header beat or an idle cycle, and an idle cycle
+       takes the reason of the stage nearest the link that holds work it
+       cannot pass on, or why no QP is ready. The test prints this
+       histogram and the mean occupancy of each transmit resource. The
+       same traffic then runs on 256 other QPs at 1 KB MTU, and its figure
+       is printed without a target. A flood of one ACK per packet into
+       engine 0 then measures the share of contended pipeline B issue
+       slots that go to clients other than the parser.
      - Throughput target, DR-09
-     - Runs on the RTL, known issue (39.4 bytes a cycle, 20.9% of
-       contended slots, and 142 WRITEs on 79 QPs that are never sent)
+     - Passes on the RTL (60.4 bytes a cycle at 4 KB MTU, 22.2 at 1 KB
+       MTU, 32.9% of contended slots)
    * - ``sack_random``
      - 20 QP pairs, 40 QPs, both ways, messages of 1 to 16,000 bytes at
        every MTU, with 1% loss, 1% duplication, 3% reordering, corrupted
@@ -810,6 +816,18 @@ stays failed while five other QPs of its set are loaded, that DESTROY
 drops it without a write-back, that a failed MODIFY read refuses the QP
 but keeps its RSP, and that a MODIFY of the failed line reads the whole
 line and brings the QP back.
+
+The directed case ``ctx_parser_flood_share`` of the same testbench offers
+2,000 ACK events on pipeline B back to back while the scheduler's port and
+the timer wheel's port each hold 300 operations that wait without a break,
+and the execute stages are ready in 70% of cycles at random. Over the
+slots that both the parser and a client want, the clients must take at
+least one in four and at most 30%, the parser must never take more than
+three in a row, and every client operation must issue. With the earlier
+arbitration, a fixed reserved cycle in four, the parser took runs of up to
+22 contended slots and the clients 24.2%, so the case fails. With the
+count of parser slots it passes with 600 of 2,397 slots (25.0%) and runs
+of at most three (``make test``, ``ctx_cache``, seed 1).
 
 The pacing wheel testbench (``dv/unit/rate_pace``) drives
 ``gdr_rate_pace`` alone with a tick every four cycles and a fire port that

@@ -126,7 +126,9 @@ version. Targets are the requirements' figures.
 |---|---|---|---|
 | Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles in all eight samples, equal to the derived 26 | at most 48 | `make test` (`latency`) |
 | Receive latency, last beat of an in-order WRITE to first beat of its ACK | 29 cycles in all eight samples, equal to the derived 29 | at most 32 | `make test` (`latency`) |
-| Transmit throughput, 4 KB MTU, 256 QPs | 39.4 payload bytes a cycle over 16,000 cycles at the top level, every WRITE sent and completed (a listed miss after two attempts); the scheduler's unit bench gives 63.1 over 40 QPs | at least 46.9 bytes a cycle | `make test` (`throughput`, `send_sched`) |
+| Transmit throughput, 4 KB MTU, 256 QPs | 60.4 payload bytes a cycle over 16,000 cycles at the top level, 95.6% of the cycles payload beats; the scheduler's unit bench gives 63.1 over 40 QPs | at least 46.9 bytes a cycle | `make test` (`throughput`, `send_sched`) |
+| Transmit throughput, 1 KB MTU, 256 QPs | 22.2 payload bytes a cycle over 16,000 cycles, limited by the 16 transmit records | none, a measurement | `make test` (`throughput`) |
+| Pipeline B slots for clients other than the parser under an ACK flood | 108 of 328 contended slots (32.9%) | at least one in four | `make test` (`throughput`) |
 | Selective recovery at 0.1% loss, 16 QPs | retransmitted over dropped payload bytes 1.143 (7 frames of 1 KB dropped, 8 KB sent again); goodput 98.57% of the lossless run (332,886 against 328,128 cycles) | at most 1.5; at least 97% | `make recovery` (`sack_recovery`) |
 | Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
@@ -191,14 +193,10 @@ one issue and its reason.
 - `sack_pools` expects RX_DROP_NO_BITMAP of at least 32 with 288 QPs
   holding holes against 256 bitmaps, but both engines count 0. Every
   message still lands once and completes in order.
-- Throughput: 39.4 payload bytes a cycle against the 46.9 target
-  (`make test`, `throughput`), after two attempts. The scheduler no longer
-  loses QPs (every WRITE is sent and completes), and a frame capture of
-  the earlier version showed frames leaving back to back at line rate with
-  idle gaps in which the scheduler had no QP ready, so the scheduler's
-  ready set is the stage that limits it. The same test measured 19.6% of
-  contended pipeline B slots for clients other than the parser under an
-  ACK flood, where one slot in four is reserved (design review DR-09).
+- At 1 KB MTU the transmit side sends 22.2 payload bytes a cycle
+  (`make test`, `throughput`), because a 1 KB packet holds one of the 16
+  transmit records about as long as a 4 KB one. The requirement names a
+  figure for 4 KB MTU only.
 - `ctx_fill_error` counts the one packet that waited for a failed context
   fill twice in CACHE_DROP_MISS; its other checks pass. While a QP's line
   is failed, the pool entries whose handles were in its unreadable RSP and
