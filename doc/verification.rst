@@ -97,9 +97,6 @@ and the corner its test exists for, and only sends less traffic.
    * - Test
      - Full form
      - CI form
-   * - ``throughput``
-     - Two 4 KB WRITEs on each of 256 QPs, measured over 16,000 cycles
-     - One 4 KB WRITE on each of 256 QPs, measured over 8,000 cycles
    * - ``sack_recovery``
      - 24 messages of 16 KB on each of 16 QPs per run
      - 8 messages of 16 KB on each of 16 QPs per run

@@ -291,9 +291,9 @@ end
 // Sustained 4 KB-MTU transmit across 256 QPs, then the issue-slot share under a flood of ACKs
 task automatic test_throughput();
   localparam int QPS = 256;
-  const int MESSAGES = sized(2, 1);
+  localparam int MESSAGES = 2;
   localparam int SETTLE = 3000;
-  const int WINDOW = sized(16000, 8000);
+  localparam int WINDOW = 16000;
   localparam real TARGET = 46.9;
   longint start_bytes;
   longint window_bytes;
