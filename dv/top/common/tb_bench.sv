@@ -354,6 +354,7 @@ module tb_top;
   `include "tb_tests_sack.svh"
   `include "tb_tests_send.svh"
   `include "tb_tests_ctx.svh"
+  `include "tb_tests_review.svh"
 
   // Start reset with a falling edge, so every asynchronous reset takes effect before the first clock
   initial begin

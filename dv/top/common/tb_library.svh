@@ -16,6 +16,7 @@ longint data_next[ENGINES];
 longint region_base[ENGINES];
 longint region_end[ENGINES];
 int expect_dma_error[ENGINES];
+longint cq_base[ENGINES];
 
 // Engine access by index
 task automatic reg_write(input int e, input logic [15:0] addr, input logic [31:0] data);
@@ -115,6 +116,7 @@ task automatic completion_queue(input int e, input int cqn, input int log_size, 
   table_write(e, 2, vector, {128'd0, msi_words}, 4);
   tb_cq(e, cqn, log_size, vector, cq_words);
   table_write(e, 1, cqn, {160'd0, cq_words}, 3);
+  cq_base[e] = {cq_words[95:64], cq_words[63:38], 6'd0};
 endtask
 
 // Data region, CQ and MSI vector of both engines
