@@ -24,7 +24,7 @@ nothing was run to find them. The last column names the testbench that now
 covers each finding, or says why none does yet. Where it names a unit
 testbench, that bench drives one unit against models of its neighbours and
 shows the failing case there. The two-engine test that each finding also
-needs is still to come. The unit benches named below all ended with no
+needs is still to come where the row names none. The unit benches named below all ended with no
 failed check in their last run (``make test`` at seed 1). The fixes are part
 of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
 
@@ -496,9 +496,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        on a failed line, or the MODIFY row and DR-26 require a DESTROY
        before the line is written again, which loses the pool entries that
        *Known issues* lists.
-     - None yet. Needs a cached QP reset and reused with a new first PSN in
-       a two-engine test, with memory checked after the peer's WRITEs
-       complete.
+     - ``qp_reuse``, a two-engine test. It moves a cached pair to RESET,
+       writes both lines again with the old first PSN, moves them to READY
+       and checks that the new 100-packet WRITE is placed with no duplicate
+       counted. It has not run on this version yet.
    * - DR-32
      - Receive WQEs 0 to 3 are fetched and SEND 0 commits at ``epsn``. Its
        completion waits about 400 cycles for the payload's write responses,
@@ -514,8 +515,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - Open. The flush must start after the last SEND whose completion is
        already queued, counted at commit, and a ``PA_RWQE`` that returns for
        a flushed QP must neither move ``rq_consumer`` nor free an entry.
-     - None yet. Needs a SEND followed within 400 cycles by an error of the
-       responder QP, with the receive entries counted per WQE.
+     - ``recv_flush_race``, a two-engine test. It moves the responder to
+       ERROR as soon as the SEND's ACK leaves, posts a fifth receive WQE,
+       and counts the entries of each WQE in host memory. It has not run on this version yet.
    * - DR-33
      - Sixteen QPs each post four receive WQEs, ring ``DB_RQ`` and then
        receive nothing. Their 64 fetched WQEs fill the shared buffer and
@@ -532,8 +534,8 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        and giving back the WQEs of an evicted line. A SEND that finds no
        entry should draw an RNR NAK, so that the requester waits instead of
        spending retries.
-     - None yet. Needs 16 idle QPs with posted receive WQEs and a SEND
-       stream on a 17th, which must complete.
+     - ``recv_idle_qps``, a two-engine test, with 16 idle QPs of four
+       posted receive WQEs each and 24 SENDs on a 17th. It has not run on this version yet.
    * - DR-34
      - A QP limited to 97 bytes a tick (one CNP with RL_CUT 1 and RL_STEP 0)
        sends a 4 KB packet that takes its level to -3,999, and its slot waits
@@ -577,9 +579,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        keeps the requests), or the resume by MODIFY is withdrawn and the
        line must be written again, which loses the pool entries of the
        failed line.
-     - None yet. Needs a fill error on a QP with a READ half answered and a
-       timer armed, then a MODIFY, with the READ's buffer checked at its
-       completion.
+     - ``ctx_fill_read``, a two-engine test. A READ with 3 of 16 responses
+       placed has its line evicted, its timer expiry meets a failed fill,
+       and MODIFY brings the line back. The READ must complete, and an OK
+       completion must have every byte. It has not run on this version yet.
    * - DR-36
      - Fills of QPs 5, 261, 517 and 773, all of one cache set, get DECERR
        before software reacts. CTX_ERR_QPN names QP 5 and MORE is set. A
@@ -595,8 +598,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        failed QPNs or by a LOAD that ends with QP_CMD_STATUS.ERROR on a
        failed line. A miss that meets a set of failed ways must not wait
        without bound, for example by letting a failed line be the victim.
-     - None yet. Needs fill errors on four QPs of one set followed by
-       traffic to other QPs of that set and of other sets.
+     - ``ctx_fill_set``, a two-engine test. It fails the fills of QPs 5,
+       261, 517 and 773, checks CTX_ERR_QPN and MORE, sends a 200-packet
+       WRITE to a healthy QP of the set and requires the WRITEs to eight
+       QPs of other sets to complete meanwhile. It has not run on this version yet.
    * - DR-37
      - QP 4 holds a bitmap after a hole at PSN 50, with 51 to 60 marked, and
        other QPs hold 31 of the 32 READ response entries. The resend of 50
@@ -713,8 +718,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        queue their completions one a cycle, or an in-order message end
        should complete without a record whenever no record lies before it,
        whatever RSP holds as ``epsn``.
-     - None yet. Needs a stream of small SENDs on one QP with one loss, its
-       goodput compared with the lossless run.
+     - ``small_stream_loss``, a two-engine test. It uses WRITEs with
+       immediate, which take no receive WQE, so that 1,000 messages of 32
+       bytes fit one send ring. The run with one loss must end without a
+       timeout and within 2,000 cycles of the lossless run.
+       It has not run on this version yet.
 
 Findings of the protocol models
 ===============================

@@ -638,6 +638,57 @@ immediate, SEND, SEND with immediate, READ and atomics.
        a SEND and a WRITE
      - Context errors, CTX_ERR registers
      - Fails on the RTL, known issue
+   * - ``qp_reuse``
+     - A cached responder QP takes a 100-packet WRITE from PSN 4,900, which
+       leaves its ``epsn`` at 5,000. Both QPs of the pair are moved to RESET
+       by MODIFY, their lines are written again for a new connection that
+       starts at PSN 4,900 once more, and MODIFY moves them to READY. The
+       new 100-packet WRITE must be placed, with no packet counted in
+       RX_DUPLICATES and memory equal to the model
+     - DR-31, MODIFY out of RESET
+     - Not yet run
+   * - ``recv_flush_race``
+     - Four receive WQEs are posted and fetched and one SEND arrives. As
+       soon as its ACK leaves, within about 300 cycles of the commit and
+       before its completion is written, the responder is moved to ERROR
+       by MODIFY, and a fifth receive WQE is posted. Each of the five WQEs
+       must get exactly one entry, OK for WQE 0 and FLUSHED for the rest,
+       counted in the completion queue in host memory
+     - DR-32, receive-queue flush
+     - Not yet run
+   * - ``recv_idle_qps``
+     - Sixteen responder QPs post four receive WQEs each and then receive
+       nothing. A stream of 24 SENDs of up to 3,000 bytes on a seventeenth
+       QP must then complete
+     - DR-33, shared receive WQE buffer
+     - Not yet run
+   * - ``ctx_fill_read``
+     - A 16-response READ loses all but its first three responses. Seven
+       requesters of the same cache set evict its line, and the next fill
+       of the line, taken by the QP's timer expiry, answers SLVERR. After
+       the record is cleared, MODIFY reads the line from host memory and
+       the send doorbell is rung again. The READ must complete, and a READ
+       that completes OK must have every byte of its source
+     - DR-35, commands on a failed line
+     - Not yet run
+   * - ``ctx_fill_set``
+     - The fills of responder QPs 5, 261, 517 and 773, all of one cache
+       set, fail one after another. CTX_ERR_QPN must keep QP 5 with MORE
+       set, and a LOAD of another failed QP is done without error. A
+       200-packet WRITE then goes to a healthy QP of that set, which must
+       wait, and four WRITEs each to eight uncached QPs of other sets must
+       complete within 150,000 cycles. The WRITEs to the failed QPs end
+       with the retry limit. QP 5 is written again and brought back by
+       MODIFY, after which every message completes
+     - DR-36, failed lines of one set
+     - Not yet run
+   * - ``small_stream_loss``
+     - 1,000 WRITEs with immediate of 32 bytes on one QP with the link paced
+       at 200 Gb/s, once without loss and once with message 100 lost. The
+       lossy run must need no timeout and end at most 2,000 cycles after
+       the lossless run's time. The goodput ratio is printed
+     - DR-44, held message ends after a loss
+     - Not yet run
 
 On this version ``read_basic``, ``read_order``, ``read_progress`` and
 ``atomic_loss`` pass, with memory equal to the model and every completion

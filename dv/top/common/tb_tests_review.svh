@@ -402,3 +402,74 @@ task automatic test_ctx_fill_set();
   final_checks(0);
 endtask
 `TB_REGISTER_TEST(ctx_fill_set)
+
+// Post a stream of small WRITEs with immediate on one QP and time it to its last completion
+task automatic small_stream(input int qpn, input int messages, input int length,
+                            output longint cycles);
+  longint start;
+  for (int i = 0; i < messages; i++) post_write(0, qpn, length, WQE_WRITE_IMM, RING_NONE);
+  start = cycle;
+  ring_sq(0, qpn);
+  wait_complete("small message stream", 200000);
+  cycles = cycle - start;
+endtask
+
+task automatic test_small_stream_loss();
+  localparam int QP = 16'h0044;
+  localparam int PEER = 16'h0144;
+  localparam int FIRST_PSN = 24'h004400;
+  localparam int MESSAGES = 1000;
+  localparam int LENGTH = 32;
+  localparam int LOST = 100;
+  localparam int ALLOWANCE = 2000;
+  longint lossless_cycles;
+  longint lossy_cycles;
+  logic [31:0] timeouts_before;
+  logic [31:0] timeouts_after;
+  logic [31:0] naks_before;
+  logic [31:0] naks_after;
+  reset_both();
+  setup_engines();
+  large_regions(64'h0010_0000);
+  connect(0, QP, PEER, 0, 0, FIRST_PSN);
+
+  // Pace both directions to 200 Gb/s
+  for (int d = 0; d < ENGINES; d++) tb_link_config(d, 0, 0, 0, 0, 0, 0, 0, 100, 0, 1, 40);
+  engine_enable(0);
+  engine_enable(1);
+
+  $display("tb: lossless stream of %0d WRITEs with immediate of %0d bytes", MESSAGES, LENGTH);
+  small_stream(QP, MESSAGES, LENGTH, lossless_cycles);
+  $display("tb: lossless stream took %0d cycles", lossless_cycles);
+  quiesce();
+
+  $display("tb: same stream with message %0d lost once", LOST);
+  reg_read(0, REG_TIMEOUTS, timeouts_before);
+  reg_read(1, REG_NAK_TX, naks_before);
+  tb_link_drop_psn(0, PEER, (FIRST_PSN + MESSAGES + LOST) & 24'hFFFFFF, 1);
+  small_stream(QP, MESSAGES, LENGTH, lossy_cycles);
+  tb_link_drop_clear(0);
+  reg_read(0, REG_TIMEOUTS, timeouts_after);
+  reg_read(1, REG_NAK_TX, naks_after);
+
+  // Report and check the figures
+  $display("tb: lossy stream took %0d cycles, goodput %0.3f of the lossless run, %0d NAKs",
+           lossy_cycles, real'(lossless_cycles) / real'(lossy_cycles),
+           counter_delta(naks_after, naks_before));
+  check(tb_link_count(0, LINK_DROPPED) == 1, $sformatf(
+        "exactly one frame lost (%0d)", tb_link_count(0, LINK_DROPPED)));
+  check(timeouts_after == timeouts_before, $sformatf(
+        "one loss recovered without a timeout (TIMEOUTS +%0d)",
+        counter_delta(
+            timeouts_after, timeouts_before
+        )
+        ));
+  check(lossy_cycles <= lossless_cycles + ALLOWANCE, $sformatf(
+        "lossy stream %0d cycles, at most %0d more than the lossless %0d",
+        lossy_cycles,
+        ALLOWANCE,
+        lossless_cycles
+        ));
+  final_checks();
+endtask
+`TB_REGISTER_TEST(small_stream_loss)
