@@ -555,9 +555,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        A QP refused for want of an outstanding-request entry also waits
        outside the ready set, and the documents do not say how it returns
        after an eviction.
-     - None yet. Needs a limited QP whose pacing wait is longer than its
-       timeout, with misses in its set during the wait, and all WQEs
-       completed in the end.
+     - ``rate_evict``, a two-engine test. One CNP with RL_CUT 1 and
+       RL_STEP 0 limits a QP with ``timeout_ticks`` 8 to 97 bytes a tick,
+       its 4 KB packets wait on the pacing wheel while four other QPs of its
+       set miss, and every WQE must complete. It has not run on this version
+       yet.
    * - DR-35
      - QP 3 has a READ of 16 responses open with three placed, and its line
        has been evicted. Response 4 misses and the fill gets SLVERR. On the

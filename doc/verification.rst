@@ -689,6 +689,13 @@ immediate, SEND, SEND with immediate, READ and atomics.
        the lossless run's time. The goodput ratio is printed
      - DR-44, held message ends after a loss
      - Not yet run
+   * - ``rate_evict``
+     - One CNP with RL_CUT 1, RL_STEP 0 and RL_MAX_RATE 24,832 limits a QP
+       with ``timeout_ticks`` 8 to 97 bytes a tick. Six more 4 KB WRITEs at
+       4 KB MTU then wait on the pacing wheel while four other QPs of its cache
+       set post a WRITE every 700 cycles, and every WQE must complete
+     - DR-34, pacing wait across an eviction
+     - Not yet run
 
 On this version ``read_basic``, ``read_order``, ``read_progress`` and
 ``atomic_loss`` pass, with memory equal to the model and every completion

@@ -473,3 +473,38 @@ task automatic test_small_stream_loss();
   final_checks();
 endtask
 `TB_REGISTER_TEST(small_stream_loss)
+
+task automatic test_rate_evict();
+  localparam int QP = 16'h0021;
+  localparam int PEER = 16'h0121;
+  localparam int EVICTORS = 4;
+  localparam int ROUNDS = 12;
+  localparam int SHORT_TIMEOUT = 8;
+  rate_params_t p = '{cut: 1, step: 0, period: 6, max_rate: 97 * 256, burst: 4096};
+  longint cnp_cycle;
+  reset_both();
+  setup_engines();
+  large_regions(64'h0010_0000);
+  reg_write(1, REG_CNP_INTERVAL, 4);
+  rate_registers(0, p);
+  connect(0, QP, PEER, 0, 2, -1, -1, 7, -1, SHORT_TIMEOUT);
+
+  // Requesters of the same cache set
+  for (int i = 0; i < EVICTORS; i++) connect(0, 16'h0121 + 16'h0100 * i, 16'h0B21 + i, 0, 0);
+  engine_enable(0);
+  engine_enable(1);
+
+  $display("tb: QP 0x%04h cut to %0d bytes a tick by one CNP", QP, rate_after(p, 0));
+  for (int i = 0; i < 4; i++) post_write(0, QP, 4096);
+  cut_once(PEER, cnp_cycle);
+
+  $display("tb: 4 KB packets wait on the pacing wheel while %0d QPs of the set miss", EVICTORS);
+  for (int i = 0; i < 6; i++) post_write(0, QP, 4096);
+  for (int round = 0; round < ROUNDS; round++) begin
+    for (int i = 0; i < EVICTORS; i++) post_write(0, 16'h0121 + 16'h0100 * i, 1000);
+    wait_cycles(700);
+  end
+  wait_step("limited QP across evictions", 400000);
+  final_checks();
+endtask
+`TB_REGISTER_TEST(rate_evict)
