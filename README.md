@@ -164,10 +164,10 @@ one issue and its reason.
   responder wrote OK entries where the model expects a retry-limit status
   and flushed entries (`read_error`). One of eight damaged READ responses
   was not counted in RX_DROP_CRC (`read_corrupt`), and QPs cut by MODIFY
-  ended with only one of their two error bits set (`read_flush`,
-  `read_error`). This version sets both bits and checks every READ range
-  against the request table just before it leaves, and the two-engine
-  tests have not yet been run on it. A range dropped because its first
+  ended with only one of their two error bits set. This version sets both
+  bits, and `read_flush` passes on it, while `read_error` and
+  `read_corrupt` still fail as described. It also checks every READ range
+  against the request table just before it leaves. A range dropped because its first
   response has arrived leaves its later missing responses to the QP's
   timeout. A retransmission job that finds a READ or atomic WQE is dropped
   and left to the timeout. No limit caps the held READ entries of one QP
