@@ -155,19 +155,13 @@ Tests that fail stay in the suite and are listed in `dv/known_issues.txt`,
 where `make test` reports them as known without failing. Each item below is
 one issue and its reason.
 
-- READ and atomics: on the last two-engine run `read_basic`, `read_order`,
-  `read_progress` and `atomic_loss` passed, and memory matched the
-  reference model in every READ test, but five tests found faults. The
-  requester re-requested a READ response it already had (`read_loss`) and
-  sent an atomic again after its response was complete on two QPs
-  (`atomic_replay`). A requester QP cut while READs were held at the
-  responder wrote OK entries where the model expects a retry-limit status
-  and flushed entries (`read_error`). One of eight damaged READ responses
-  was not counted in RX_DROP_CRC (`read_corrupt`), and QPs cut by MODIFY
-  ended with only one of their two error bits set. This version sets both
-  bits, and `read_flush` passes on it, while `read_error` and
-  `read_corrupt` still fail as described. It also checks every READ range
-  against the request table just before it leaves. A range dropped because its first
+- READ and atomics: `read_basic`, `read_loss`, `read_order`,
+  `read_progress`, `read_flush`, `atomic_loss` and `atomic_replay` pass,
+  and memory matches the reference model in every READ test. A requester
+  QP whose peer is reset while READs are held writes OK entries where the
+  model expects a retry-limit status and flushed entries (`read_error`),
+  and one of eight damaged READ responses is not counted in RX_DROP_CRC
+  (`read_corrupt`). A range dropped because its first
   response has arrived leaves its later missing responses to the QP's
   timeout. A retransmission job that finds a READ or atomic WQE is dropped
   and left to the timeout. No limit caps the held READ entries of one QP
