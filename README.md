@@ -171,9 +171,12 @@ one issue and its reason.
   for its WQE's completion keeps its table entry until that entry is
   written, and a QP destroyed before then leaves its entries taken.
 - SEND: a SEND whose receive WQE is being read waits in a packet lane
-  with the later packets of its QP (8 lanes of 32 events). `send_basic`,
-  `send_stream`, `send_flush` and `send_recv` have not yet been run on the
-  version with the lanes, and stay listed with the reasons seen before it. A SEND ahead of
+  with the later packets of its QP (8 lanes of 32 events). `send_basic` and
+  `send_stream` pass at seed 1. The bench's SENDs in `send_recv` now
+  complete, but three of its later checks fail (an RNR NAK, an
+  invalid-request NAK and a QP found in error after a MODIFY), and
+  `send_flush` had not finished its run on this version at the time of
+  writing. A SEND ahead of
   ePSN whose WQE read has not been issued yet is still dropped and left to
   the requester's recovery, and so is a SEND that finds all 8 lanes held,
   which then draws a sequence NAK when a WQE of its QP arrives. Waiting
