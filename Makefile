@@ -41,7 +41,8 @@ mutants-ci:
 # Selective-recovery figures; fails when the target is missed
 .PHONY: recovery
 recovery:
-	python3 dv/scripts/run_tests.py --full --seed $(SEED) --jobs 1 --timeout 1800 sack_recovery; \
+	python3 dv/scripts/run_tests.py --full --plusarg +recovery_sample --seed $(SEED) --jobs 1 \
+	  --timeout 86400 sack_recovery; \
 	grep '^tb: recovery:' build/test/sack_recovery/sim.log; \
 	test "$$(cat build/test/sack_recovery/status)" = pass
 

@@ -152,7 +152,7 @@ def run_top(name, folder, model, args):
     report(f"start  {name}")
     if model is None:
         return "build-error", pathlib.Path(args.build) / TOP_BENCH / "build.log"
-    plusargs = [f"+test={name}"] if args.full else [f"+test={name}", "+ci"]
+    plusargs = [f"+test={name}", *args.plusarg] + ([] if args.full else ["+ci"])
     status, detail = simulate(name, folder, work, model, plusargs, args)
     return status, detail or f"{time.monotonic() - start:.0f} s"
 
@@ -207,6 +207,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="seconds per simulation")
     parser.add_argument("--full", action="store_true",
                         help="run the two-engine tests in their full form instead of with +ci")
+    parser.add_argument("--plusarg", action="append", default=[],
+                        help="extra plusarg for every two-engine test, such as +recovery_sample")
     parser.add_argument("--build-timeout", type=int, default=3600, help="seconds per build")
     args = parser.parse_args()
 

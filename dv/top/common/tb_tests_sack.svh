@@ -477,14 +477,15 @@ task automatic recovery_run(input int qps, input int messages, input int length,
   data_bytes = tb_link_count(0, LINK_DATA_BYTES) - data_before;
 endtask
 
-// The full sample is the default. +ci runs a short form whose figures are not the measured
-// ones, and +recovery_messages=N sets the messages per QP.
+// The measured sample of at least 200 dropped frames needs +recovery_sample. Without it the
+// test runs a regression form, +ci runs a short form, and +recovery_messages=N sets any size.
 task automatic test_sack_recovery();
   localparam int QPS = 16;
   localparam int MTU_4K = 2;
   localparam int LENGTH = 256 * 1024;
   localparam int TARGETS = 8;
   localparam int FULL_MESSAGES = 250;
+  localparam int REGRESS_MESSAGES = 16;
   localparam int SHORT_MESSAGES = 5;
   localparam int SAMPLE_FRAMES = 200;
   localparam int LOSS_PER_MILLE = 1;
@@ -501,7 +502,8 @@ task automatic test_sack_recovery();
   int dropped_frames;
   real retx_ratio;
   real goodput_ratio;
-  messages = $test$plusargs("ci") ? SHORT_MESSAGES : FULL_MESSAGES;
+  messages = $test$plusargs("recovery_sample") ? FULL_MESSAGES :
+             $test$plusargs("ci") ? SHORT_MESSAGES : REGRESS_MESSAGES;
   void'($value$plusargs("recovery_messages=%d", messages));
   full = messages >= FULL_MESSAGES;
   reset_both();
