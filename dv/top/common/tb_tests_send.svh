@@ -8,8 +8,8 @@ localparam int OP_SEND_ONLY_IMM = 'h05;
 localparam int SYNDROME_RNR = 2;
 localparam int SYNDROME_INVALID = 4;
 
-// First transport header byte of an IPv4 frame without a tag
-localparam int TH_IPV4 = 42;
+localparam int ETHERTYPE_VLAN = 'h8100;
+localparam int ETHERTYPE_IPV6 = 'h86DD;
 
 // SEND completion must not wait a memory round trip for a prefetched receive WQE
 localparam int SEND_PREFETCHED_LIMIT = MEMORY_LATENCY / 2;
@@ -264,9 +264,8 @@ endtask
 
 // Frames of one stream at the responder: arrival of each SEND and the ACKs that leave
 bit     stream_on;
-bit     stream_rx_frame;
-bit     stream_tx_frame;
-bit     stream_rx_send;
+int     stream_beats     [2];
+logic [1023:0] stream_head[2];
 int     stream_rx_psn;
 longint stream_arrival  [int];
 longint stream_send_cycle[$];
@@ -275,34 +274,54 @@ longint stream_ack_cycle[$];
 int     stream_ack_psn  [$];
 int     stream_ack_nak  [$];
 
-function automatic int frame_field(input logic [511:0] beat, input int first, input int bytes);
+function automatic int frame_field(input logic [1023:0] head, input int first, input int bytes);
   int value = 0;
-  for (int i = 0; i < bytes; i++) value = (value << 8) | int'(beat[8*(first+i)+:8]);
+  for (int i = 0; i < bytes; i++) value = (value << 8) | int'(head[8*(first+i)+:8]);
   return value;
 endfunction
 
+// Keep the first two beats of a frame, which hold every header
+function automatic void stream_keep_beat(input int side, input logic [511:0] data);
+  if (stream_beats[side] == 0) stream_head[side] = '0;
+  if (stream_beats[side] < 2) stream_head[side][512*stream_beats[side]+:512] = data;
+  stream_beats[side]++;
+endfunction
+
+// Find the transport header from the tag and the EtherType
+function automatic int transport_start(input logic [1023:0] head);
+  int ip_start = frame_field(head, 12, 2) == ETHERTYPE_VLAN ? 18 : 14;
+  return ip_start + (frame_field(head, ip_start - 2, 2) == ETHERTYPE_IPV6 ? 40 : 20) + 8;
+endfunction
+
+// Decode each frame at its last beat, because an ACK extension crosses the first beat boundary
+// in every layout (nak_psn is bytes 63 to 65 of an untagged IPv4 frame)
 always @(posedge clk) begin
   if (rx_tvalid[1] && rx_tready[1]) begin
-    if (!stream_rx_frame) begin
-      stream_rx_send = rx_tdata[1][8*TH_IPV4+:8] <= 8'(OP_SEND_ONLY_IMM);
-      stream_rx_psn  = frame_field(rx_tdata[1], TH_IPV4 + 9, 3);
-    end
-    stream_rx_frame = !rx_tlast[1];
-    if (rx_tlast[1] && stream_on && stream_rx_send && !stream_arrival.exists(stream_rx_psn))
-      stream_arrival[stream_rx_psn] = cycle;
-    if (rx_tlast[1] && stream_on && stream_rx_send) begin
-      stream_send_cycle.push_back(cycle);
-      stream_send_psn.push_back(stream_rx_psn);
+    stream_keep_beat(0, rx_tdata[1]);
+    if (rx_tlast[1]) begin
+      automatic int start = transport_start(stream_head[0]);
+      stream_rx_psn = frame_field(stream_head[0], start + 9, 3);
+      if (stream_on && frame_field(stream_head[0], start, 1) <= OP_SEND_ONLY_IMM) begin
+        if (!stream_arrival.exists(stream_rx_psn)) stream_arrival[stream_rx_psn] = cycle;
+        stream_send_cycle.push_back(cycle);
+        stream_send_psn.push_back(stream_rx_psn);
+      end
+      stream_beats[0] = 0;
     end
   end
+
   if (tx_tvalid[1] && tx_tready[1]) begin
-    if (!stream_tx_frame && stream_on && tx_tdata[1][8*TH_IPV4+:8] == 8'(OP_ACK)) begin
-      stream_ack_cycle.push_back(cycle);
-      stream_ack_psn.push_back(frame_field(tx_tdata[1], TH_IPV4 + 17, 3));
-      stream_ack_nak.push_back(frame_field(tx_tdata[1], TH_IPV4 + 16, 1) << 24 | frame_field(
-                               tx_tdata[1], TH_IPV4 + 21, 3));
+    stream_keep_beat(1, tx_tdata[1]);
+    if (tx_tlast[1]) begin
+      automatic int start = transport_start(stream_head[1]);
+      if (stream_on && frame_field(stream_head[1], start, 1) == OP_ACK) begin
+        stream_ack_cycle.push_back(cycle);
+        stream_ack_psn.push_back(frame_field(stream_head[1], start + 17, 3));
+        stream_ack_nak.push_back(frame_field(stream_head[1], start + 16, 1) << 24 |
+                                 frame_field(stream_head[1], start + 21, 3));
+      end
+      stream_beats[1] = 0;
     end
-    stream_tx_frame = !tx_tlast[1];
   end
 end
 
@@ -431,9 +450,12 @@ endfunction
 task automatic check_rnr_waits(input int psn, input int delay);
   longint earliest = longint'(delay - 1) * TICK_CYCLES;
   longint latest = longint'((delay > 256 ? delay : 256) + 1) * TICK_CYCLES + RNR_WAIT_SLACK;
+  int naks = 0;
+  int waits = 0;
   foreach (stream_ack_nak[i]) begin
     longint again = -1;
     if (stream_ack_nak[i] != (SYNDROME_RNR << 24 | psn)) continue;
+    naks++;
     foreach (stream_send_psn[j]) begin
       if (stream_send_psn[j] == psn && stream_send_cycle[j] > stream_ack_cycle[i]) begin
         again = stream_send_cycle[j];
@@ -441,6 +463,7 @@ task automatic check_rnr_waits(input int psn, input int delay);
       end
     end
     if (again < 0) continue;
+    waits++;
     check(again - stream_ack_cycle[i] >= earliest && again - stream_ack_cycle[i] <= latest,
           $sformatf(
           "PSN 0x%06h sent again %0d cycles after its RNR NAK, expected %0d to %0d",
@@ -450,6 +473,10 @@ task automatic check_rnr_waits(input int psn, input int delay);
           latest
           ));
   end
+
+  // Fail on nothing captured, and allow only the last NAK to go without a resend
+  check(waits > 0 && waits >= naks - 1, $sformatf(
+        "PSN 0x%06h resent after %0d of its %0d RNR NAKs", psn, waits, naks));
 endtask
 
 task automatic test_send_rnr();
