@@ -693,7 +693,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        of the PSN leaves no sooner than the delay less one tick and no
        later than 257 ticks plus 2,000 cycles after the NAK
      - Receiver-not-ready wait, RNR retry limit
-     - Fails in the testbench's ACK capture, known issue
+     - Not yet run with the corrected NAK capture, known issue
    * - ``send_msg_end``
      - Nine single-packet WRITEs with immediate with the first lost: the
        eight message ends behind it are held, none is refused and no

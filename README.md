@@ -186,9 +186,10 @@ one issue and its reason.
   flushes the receive queue only at the QP's next pipeline A operation
   (`send_flush`). The first SEND the bench sends itself to engine 1 QP 449
   never completes, for a reason not yet found (`send_recv`). `send_rnr`
-  misreads the PSN of each NAK it captures, so it never posts the late
-  receive WQE and the requester reaches its RNR retry limit at the eighth
-  NAK, as the limit of 7 requires. In `send_msg_end` the pool-full step
+  misread the PSN of each NAK it captured, so it never posted the late
+  receive WQE and the requester reached its RNR retry limit at the eighth
+  NAK, as the limit of 7 requires. Its capture now reads the ACK header
+  across the first beat boundary and has not yet been run. In `send_msg_end` the pool-full step
   sends its WRITEs over more than twice the timeout, so holes fill before
   every QP holds its eight message ends and no record is refused. `msn` is not kept. A receive WQE read that fails puts
   the QP in error with status 6 and is not fetched again. The receive
@@ -239,8 +240,7 @@ one issue and its reason.
   operation. If a QP's line is written again by software while a lane
   still holds its packets (DESTROY of an uncached QP with no operation
   after its MODIFY), the lane and the packets' cells are not given back.
-  `send_rnr` sees status 7 at the first receiver-not-ready NAK and stray
-  writes by the responder, and `send_msg_end` sees no record refused in
+  `send_rnr` has not yet been run with its corrected NAK capture, and `send_msg_end` sees no record refused in
   its pool-full step. `msn` is not kept. A receive WQE read that fails puts
   the QP in error with status 6 and is not fetched again.
 - `sack_random` (an existing test that passed before the message-end
