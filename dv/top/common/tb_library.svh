@@ -529,7 +529,8 @@ task automatic check_pools_full(input string what);
   end
 endtask
 
-// Forge two WRITEs at the edges of the span beyond a QP's window; both must be dropped unanswered
+// Forge two WRITEs at the edges of the span beyond a QP's window; both pass the parser, so they
+// count in RX_PACKETS, and both must be dropped in RX_DROP_WINDOW unanswered
 task automatic probe_window(input int e);
   int qpn = -1;
   int key;
@@ -571,7 +572,7 @@ task automatic probe_window(input int e);
   reg_read(e, REG_NAK_TX, naks_after);
   reg_read(e, REG_RX_PACKETS, received_after);
   check(window_after - window_before == 2 && acks_after == acks_before &&
-        naks_after == naks_before && received_after == received_before, $sformatf(
+        naks_after == naks_before && received_after - received_before == 2, $sformatf(
         "engine %0d QP %0d drops WRITEs at epsn + %0d and epsn + 0x%0h unanswered (RX_DROP_WINDOW +%0d, ACK_TX +%0d, NAK_TX +%0d, RX_PACKETS +%0d)",
         e, qpn, WINDOW, HALF_PSN_SPACE, window_after - window_before, acks_after - acks_before,
         naks_after - naks_before, received_after - received_before));

@@ -1702,6 +1702,8 @@ module tb_ctx_cache;
     fail_qpn = -1;
     drain("ctx_fill_error_counts_packets");
     report_case("ctx_fill_error_counts_packets", failed_before);
+  endtask
+
   // Pipeline B issue slots that the parser and another client both want
   int share_watch;
   int share_parser;
