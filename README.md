@@ -214,11 +214,15 @@ one issue and its reason.
   FLUSHED while the holes are held, so the test stops before its pool
   checks. Whether the hold outlasts the retry budget the test set or the RTL
   retries too early is not yet found.
-- `rate_cnp` fails on this version: a rate-limited QP sends 2,048 bytes in
-  its first recovery period where at least 6,400 are expected. It passed
-  before, and runs on partial builds tie it to the transmit-throughput
-  changes (the pipeline B slot arbitration or the 16 translations in
-  flight). This is a regression.
+- `rate_cnp` fails on this version because of a race in the test, found
+  by comparing frame captures of builds with and without the change to 16
+  translations in flight: the test keeps CE marking on until it reads
+  CNP_RX, about 430 cycles after the CNP, which is longer than the 4-tick
+  CNP interval it sets, so with the earlier transmit timing a second
+  request is marked, a second CNP cuts the rate again as the specification
+  requires, and the test's expected rate assumes one cut. The test is to
+  stop marking after the first marked frame and check one CNP; that change
+  is not made yet.
 - Throughput at 1 KB MTU is 22.2 payload bytes a cycle (`make test`,
   `throughput`), because a 1 KB packet holds one of the 16 transmit records
   about as long as a 4 KB one. The requirement gives a figure for 4 KB MTU
