@@ -72,6 +72,10 @@ Flow settings
      - Skips the generic ABC pass of ``synth``, which turns adders into
        slow ripple chains. The flow maps the logic with its own ABC speed
        script afterwards.
+   * - ``SYNTH_HIERARCHICAL = 1``
+     - Keeps the module hierarchy, so ABC maps each module alone. A flat
+       run of the whole engine spent hours in one ABC call and needed
+       over 6 GB.
    * - ``SYNTH_MEMORY_MAX_BITS = 16384``
      - The flow refuses an inferred flop array over this size, and its
        default of 4,096 bits stopped the whole-engine run at three flop

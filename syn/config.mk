@@ -14,6 +14,9 @@ export SDC_FILE = $(REPO_DIR)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# Keep the hierarchy, so ABC maps each module on its own
+export SYNTH_HIERARCHICAL = 1
+
 # Allow flop arrays up to 16 Kbit, because the rate limiter's work queue
 # (16 entries of 535 bits) and the responder's pipeline queues are flop
 # FIFOs by design. Every larger array sits in a RAM macro.

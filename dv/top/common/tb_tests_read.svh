@@ -687,20 +687,20 @@ task automatic test_atomic_replay();
                   tb_model_value(1, data_key[1], slots[i]), 64'h100 + i);
     end
   end
-  wait_step("atomics with evictions", 1000000);
+  wait_step("atomics with evictions", sized(1000000, 200000));
   set_stall(1, 0);
   settle();
 
   $display("tb: %0d QPs each run one atomic and go idle", IDLE_QPS);
   for (int i = 0; i < IDLE_QPS; i++)
     post_atomic(0, 16'h0800 + i, WQE_FETCH_ADD, atomic_slot(1), 0, i);
-  wait_step("one atomic per QP", 1000000);
+  wait_step("one atomic per QP", sized(1000000, 200000));
 
   $display("tb: another QP's atomics after them");
   for (int i = 0; i < 8; i++)
     post_atomic(0, 16'h0070, WQE_FETCH_ADD, atomic_slot(1), 0, i, RING_NONE);
   ring_sq(0, 16'h0070);
-  wait_step("atomics after the idle QPs", 1000000);
+  wait_step("atomics after the idle QPs", sized(1000000, 200000));
   final_checks();
 endtask
 `TB_REGISTER_TEST(atomic_replay)

@@ -172,8 +172,11 @@ Tests that fail stay in the suite and are listed in `dv/known_issues.txt`,
 where `make test` reports them as known without failing. Each item below is
 one issue and its reason.
 
-- READ and atomics: `read_loss`, `atomic_replay` and `read_flush` now pass.
-  `read_error` still finds OK entries where the model expects a retry-limit
+- READ and atomics: `read_loss` and `read_flush` now pass. `atomic_replay`
+  passed on a build of the READ changes alone, but on the integrated
+  version engine 0 again sends an atomic after its response was complete
+  on three QPs of its idle-QP step, so an interaction with another change
+  of this version is still to be found. `read_error` still finds OK entries where the model expects a retry-limit
   status and flushed entries after a responder reset with READs held, and
   `read_corrupt` counts 7 of 8 damaged READ responses in RX_DROP_CRC. No
   limit caps the held READ entries of one QP (DR-25). A request held for
