@@ -557,6 +557,20 @@ figures on this page are therefore those of the earlier RTL, and the
 current RTL, with the READ and atomic units and the changes below, has no
 whole-engine run.
 
+A third run, with ``SYNTH_HIERARCHICAL = 1`` so that ABC maps each module
+alone, was started on a version of this RTL (before its READ, SEND,
+selective-acknowledgment and throughput changes) with nothing else
+building for its first minutes, and it shared the machine with Verilator
+builds after that. Yosys reached technology mapping within an hour and
+mapped 190 modules in alphabetical order, the context cache's among them,
+in about two hours more. After 3 hours 15 minutes it was still in ABC on
+``gdr_sched_ready``, the send scheduler's ready set, which had been in ABC
+for over 20 minutes. ``gdr_send_sched``, which holds it, did not finish
+synthesis alone either. The run was stopped there without a netlist when
+this version was landed (peak memory 5.2 GB), so there is still no
+whole-engine timing figure on the current RTL. The ready set's pick over
+its QP vector is the next thing to restructure for synthesis time.
+
 Changes for the whole-engine paths
 ==================================
 
