@@ -263,9 +263,12 @@ one issue and its reason.
   `recv_idle_qps`, `rate_evict`, `ctx_fill_read`, `ctx_fill_set`,
   `small_stream_loss`) are written from the specification and listed, but
   had not run before this version was landed.
-- Timing: see `doc/synthesis.rst`. The whole engine has no timing figure on
-  this version's RTL unless the table above gives one. `make pnr` does not
-  exist yet.
+- Timing: the whole engine has no timing figure on this version's RTL.
+  A `make synth` with the hierarchy kept, started at the beginning of this
+  version's work, mapped 190 modules and was stopped without a netlist
+  after 3 h 15 min, still in ABC on the send scheduler's ready set
+  (`doc/synthesis.rst`, "Whole engine"). The figures in the table above
+  come from earlier RTL. `make pnr` does not exist yet.
 - The context cache's packet drops still reach placement through
   `gdr_retx`, the rate limiter's work queue and the SACK search's work
   queue are still flop arrays that need `SYNTH_MEMORY_MAX_BITS = 16384` in
