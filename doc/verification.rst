@@ -483,12 +483,14 @@ Test plan
      - Both bitmap pools exhausted
      - Not yet run on this version
    * - ``sack_recovery``
-     - 16 QPs, 250 messages of 256 KB each at 4 KB MTU (5 with ``+ci``),
+     - 16 QPs, messages of 256 KB at 4 KB MTU: 250 a QP with
+       ``+recovery_sample`` (``make recovery``), 16 in ``make regress`` and 5
+       with ``+ci``,
        the link paced to 200 Gb/s. The traffic runs once without loss and
-       once with 0.1% random loss both ways, and the full form must drop
+       once with 0.1% random loss both ways, and the sample must drop
        at least 200 frames. Retransmitted bytes must be at most 1.5 times
        the dropped bytes, and the lossy run must take at most 1/0.97 times
-       the cycles of the lossless one. ``make recovery`` runs it and
+       the cycles of the lossless one. ``make recovery`` runs the sample and
        prints the figures
      - Selective-recovery target
      - Not run in this form

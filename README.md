@@ -121,7 +121,10 @@ two-engine tests share one Verilator build of the bench, and each is chosen
 with `+test=<name>`. `make test` gives them `+ci`, which selects each test's
 CI form: the same checks and the same corner with fewer QPs, messages or
 rounds. `make regress` runs every test in its full form, in `build/regress/`,
-and prints the throughput and recovery figures at the end. Tests listed in
+and prints the throughput and recovery figures at the end, with the
+selective-recovery test at 16 messages a QP. The sample of at least 200
+dropped frames that the recovery figure needs runs only under `make
+recovery` and takes about 16 hours of simulation. Tests listed in
 `dv/known_issues.txt` run but do not fail either target, unless they fail to
 build or run out of time. `make recovery` runs the full selective-recovery
 test alone and prints its figures. `make mutants-ci` runs the mutant rows of
