@@ -193,8 +193,10 @@ one issue and its reason.
   two unexpected responder entries with status 1 and a SEND to a QP in
   error whose completions are not all written, and `send_recv` misses its
   RNR NAK and invalid-request NAK checks. `send_rnr`'s frame capture read
-  the NAK PSN from the wrong bytes and was corrected, but the corrected test
-  has not run yet. A SEND ahead of ePSN whose receive WQE read has not been
+  the NAK PSN from the wrong bytes and was corrected. With the correction
+  the RNR wait and the retry limit behave as specified, and the test now
+  fails on the bytes of a WRITE with immediate that the responder placed
+  behind the refused SEND before the model owned them. A SEND ahead of ePSN whose receive WQE read has not been
   issued is still dropped, and so is a SEND that finds all 8 packet lanes
   held. Waiting 4 KB packets keep their receive cells, so many of them can
   fill the receive buffer. A MODIFY to ERROR of a QP that is not cached
@@ -262,10 +264,13 @@ one issue and its reason.
   the whole receive WQE buffer (DR-33), a paced QP lost on eviction
   (DR-34), a READ completed OK with data missing after a failed fill and
   MODIFY (DR-35), and a set blocked by four failed fills (DR-36). Two-engine
-  tests for DR-31 to DR-36 and DR-44 (`qp_reuse`, `recv_flush_race`,
-  `recv_idle_qps`, `rate_evict`, `ctx_fill_read`, `ctx_fill_set`,
-  `small_stream_loss`) are written from the specification and listed, but
-  had not run before this version was landed.
+  tests written from the specification for DR-31 to DR-36 and DR-44 first
+  ran in the `.ci/run` of this version: `qp_reuse` (DR-31), `rate_evict`
+  (DR-34), `ctx_fill_read` (DR-35) and `ctx_fill_set` (DR-36) fail as
+  their findings predict, and `recv_flush_race` (DR-32) passes its receive
+  checks and fails only the end-of-test window probe, which finds no QP in
+  READY. `recv_idle_qps` (DR-33) and `small_stream_loss` (DR-44) are
+  listed with their results in `dv/known_issues.txt`.
 - Timing: the whole engine has no timing figure on this version's RTL.
   A `make synth` with the hierarchy kept, started at the beginning of this
   version's work, mapped 190 modules and was stopped without a netlist
@@ -278,6 +283,11 @@ one issue and its reason.
   `syn/config.mk`, and `gdr_rsp_seq`, `gdr_retx_exec`, `gdr_read_req`,
   `gdr_send_sched`, `gdr_rdat_read`, `gdr_sched_tx_fill` and `gdr_ctx_miss`
   are longer than about 600 lines and not yet split.
+- The end-of-test checks of every two-engine test now send two WRITEs
+  beyond the window of one QP in READY on each engine and require both to
+  be dropped unanswered. A test that leaves no QP in READY fails that probe
+  (`write_protection`, which fails only there, and `recv_flush_race` and
+  `send_recv`); the probe is to bring up a QP of its own instead.
 - `gdr_completion` has no unit bench; it is tested only at the top level.
 - Coverage, formal proofs and the remaining sign-off targets are not run
   yet; they start once every unit runs at the top level.
