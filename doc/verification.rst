@@ -481,7 +481,8 @@ Test plan
        free. After the ACKs and holes are released every message lands
        once and completes in order, and every pool reads full
      - Both bitmap pools exhausted
-     - Not yet run on this version
+     - Fails in its CI form, known issue: requester QPs reach the retry
+       limit while the holes are held, before the pool checks
    * - ``sack_recovery``
      - 16 QPs, messages of 256 KB at 4 KB MTU: 250 a QP with
        ``+recovery_sample`` (``make recovery``), 16 in ``make regress`` and 5
@@ -526,7 +527,7 @@ Test plan
        MTUs and 77 bytes, then a short READ, under random drops,
        duplicates, reordering and corruption
      - DR-01, DR-11, DR-23
-     - Fails on the RTL, known issue
+     - Passes on the RTL
    * - ``read_order``
      - A READ held behind a lost WRITE to the same bytes, first duplicated
        by the link, then sent again by the requester's timeout because the
@@ -590,7 +591,7 @@ Test plan
        end, three timeouts later. A READ and an atomic of another QP then
        complete
      - QP in error with READs or atomics on AXI, DR-22
-     - Fails on the RTL, known issue
+     - Passes on the RTL
    * - ``read_progress``
      - Two READs of 256 KB at 1 KB MTU under one doorbell on a QP with a
        2,048-cycle timeout and a retry limit of 1, nothing lost. Each
@@ -641,7 +642,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        WQE's index, the byte count and the immediate, and no SEND is
        refused or NAKed on the lossless link
      - SEND placement and receive completions
-     - Fails on the RTL, known issue
+     - Passes on the RTL
    * - ``send_loss``
      - Four QPs both ways, first with SENDs and SENDs with immediate of 1
        byte, MTU - 1, MTU, MTU + 1 and 3 MTU + 5, each followed by a WRITE
@@ -677,7 +678,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        latest, so no SEND waits a whole round trip for a receive WQE that
        could have been prefetched. The payload rate is printed
      - Receive WQE prefetch, DR-04
-     - Fails on the RTL, known issue
+     - Passes on the RTL
    * - ``send_rnr``
      - A two-packet SEND with no receive WQE posted and a WRITE with
        immediate behind it, on a QP with an RNR delay of 32 ticks: the SEND
@@ -704,7 +705,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        fail. After the holes open every message completes in order and
        every pool reads full
      - DR-14, message-end records
-     - Not yet run on this version
+     - Passes on the RTL in its CI form
    * - ``send_flush``
      - A responder QP with five receive WQEs, two used by SENDs, moved to
        ERROR by MODIFY: the other three are flushed in order, and so are
@@ -742,7 +743,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        timer then expires and both sides are destroyed. A last round
        without holes must complete, and every pool must read full
      - DESTROY and pool release
-     - Not yet run on this version
+     - Fails on the RTL, known issue
    * - ``write_imm_burst``
      - 256 single-packet WRITEs with immediate (64 with ``+ci``) on one QP
        under one doorbell, then nothing. The bench takes each packet's
@@ -750,7 +751,8 @@ immediate, SEND, SEND with immediate, READ and atomics.
        responder writes, pairs them in order, and requires every entry
        within 1,000 cycles of its packet (``RECEIVE_COMPLETION_BOUND``)
      - Receive completions drain without later traffic
-     - Not yet run on this version
+     - Fails on the RTL, known issue (23 of 64 entries later than the
+       assumed 1,000 cycles)
    * - ``qp_reuse``
      - A cached responder QP takes a 100-packet WRITE from PSN 4,900, which
        leaves its ``epsn`` at 5,000. Both QPs of the pair are moved to RESET
@@ -759,7 +761,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        new 100-packet WRITE must be placed, with no packet counted in
        RX_DUPLICATES and memory equal to the model
      - DR-31, MODIFY out of RESET
-     - Not yet run
+     - Fails on the RTL, known issue (DR-31)
    * - ``recv_flush_race``
      - Four receive WQEs are posted and fetched and one SEND arrives. As
        soon as its ACK leaves, within about 300 cycles of the commit and
@@ -768,13 +770,14 @@ immediate, SEND, SEND with immediate, READ and atomics.
        must get exactly one entry, OK for WQE 0 and FLUSHED for the rest,
        counted in the completion queue in host memory
      - DR-32, receive-queue flush
-     - Not yet run
+     - Receive checks pass; fails the end-of-test window probe, known
+       issue
    * - ``recv_idle_qps``
      - Sixteen responder QPs post four receive WQEs each and then receive
        nothing. A stream of 24 SENDs of up to 3,000 bytes on a seventeenth
        QP must then complete
      - DR-33, shared receive WQE buffer
-     - Not yet run
+     - Fails on the RTL, known issue (DR-33)
    * - ``ctx_fill_read``
      - A 16-response READ loses all but its first three responses. Seven
        requesters of the same cache set evict its line, and the next fill
@@ -783,7 +786,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        the send doorbell is rung again. The READ must complete, and a READ
        that completes OK must have every byte of its source
      - DR-35, commands on a failed line
-     - Not yet run
+     - Fails on the RTL, known issue (DR-35)
    * - ``ctx_fill_set``
      - The fills of responder QPs 5, 261, 517 and 773, all of one cache
        set, fail one after another. CTX_ERR_QPN must keep QP 5 with MORE
@@ -794,7 +797,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        with the retry limit. QP 5 is written again and brought back by
        MODIFY, after which every message completes
      - DR-36, failed lines of one set
-     - Not yet run
+     - Fails on the RTL, known issue (DR-36)
    * - ``small_stream_loss``
      - 1,000 WRITEs with immediate of 32 bytes on one QP with the link paced
        at 200 Gb/s, once without loss and once with message 100 lost. The
@@ -808,7 +811,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        4 KB MTU then wait on the pacing wheel while four other QPs of its cache
        set post a WRITE every 700 cycles, and every WQE must complete
      - DR-34, pacing wait across an eviction
-     - Not yet run
+     - Fails on the RTL, known issue (DR-34)
 
 On this version ``read_basic``, ``read_order``, ``read_progress`` and
 ``atomic_loss`` pass, with memory equal to the model and every completion

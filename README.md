@@ -204,7 +204,7 @@ one issue and its reason.
   again by software while a lane holds its packets loses the lane and the
   cells. `msn` is not kept. A receive WQE read that fails puts the QP in
   error with status 6 and is not fetched again.
-- `write_imm_burst` finds 23 of 256 receive completions written more than
+- `write_imm_burst` finds 23 of 64 receive completions (its CI form) written more than
   1,000 cycles after their packet (worst 1,260). The specification bounds
   this at 256 cycles only with host memory answering writes within 64
   cycles, and the bench's memory answers in 400, so the test's 1,000 is an
