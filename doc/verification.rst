@@ -804,7 +804,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        lossy run must need no timeout and end at most 2,000 cycles after
        the lossless run's time. The goodput ratio is printed
      - DR-44, held message ends after a loss
-     - Not yet run
+     - Fails on the RTL, known issue (DR-44)
    * - ``rate_evict``
      - One CNP with RL_CUT 1, RL_STEP 0 and RL_MAX_RATE 24,832 limits a QP
        with ``timeout_ticks`` 8 to 97 bytes a tick. Six more 4 KB WRITEs at

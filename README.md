@@ -269,8 +269,9 @@ one issue and its reason.
   (DR-34), `ctx_fill_read` (DR-35) and `ctx_fill_set` (DR-36) fail as
   their findings predict, and `recv_flush_race` (DR-32) passes its receive
   checks and fails only the end-of-test window probe, which finds no QP in
-  READY. `recv_idle_qps` (DR-33) and `small_stream_loss` (DR-44) are
-  listed with their results in `dv/known_issues.txt`.
+  READY. `recv_idle_qps` (DR-33) fails as predicted, and
+  `small_stream_loss` (DR-44) does not finish the lossy stream of small
+  messages within its wait.
 - Timing: the whole engine has no timing figure on this version's RTL.
   A `make synth` with the hierarchy kept, started at the beginning of this
   version's work, mapped 190 modules and was stopped without a netlist
