@@ -133,7 +133,12 @@ unit benches. `make model` runs the rumur models and `make synth
 SYN_TOP=<module>` synthesizes and times one module. Neither runs in CI, and
 neither does `make regress`. `.ci/run` installs the packages the checks need,
 runs lint, test, elab and the CI mutants, and prints a table with the time
-of each target.
+of each target. How long `.ci/run` takes is not yet measured on an
+otherwise idle machine. On a shared 8-core machine, make lint took 70 s and
+the two-engine build of make test 1,689 s; the whole run was not timed to
+its end. Verilator models are compiled at -O1 (`dv/scripts/run_tests.py`),
+which builds the two-engine model's C++ about ten times faster than the
+default -Os.
 
 ## Measured results
 
