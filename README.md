@@ -137,8 +137,8 @@ of each target. How long `.ci/run` takes is not yet measured on an
 otherwise idle machine. On a shared 8-core machine, make lint took 70 s and
 the two-engine build of make test 1,689 s; the whole run was not timed to
 its end. Verilator models are compiled at -O1 (`dv/scripts/run_tests.py`),
-which builds the two-engine model's C++ about ten times faster than the
-default -Os.
+which compiled one of the two-engine model's largest C++ files in 64 s of
+CPU against about ten minutes at the default -Os.
 
 ## Measured results
 
