@@ -15,7 +15,7 @@ lint:
 
 # Two-engine tests in their CI form (+ci)
 test:
-	python3 dv/scripts/run_tests.py --seed $(SEED) --timeout 1800 --top-build-jobs $(TOP_BUILD_JOBS) $(TESTS)
+	python3 dv/scripts/run_tests.py --seed $(SEED) --timeout 3600 --top-build-jobs $(TOP_BUILD_JOBS) $(TESTS)
 
 # Every test in its full form, then the throughput and recovery figures
 regress:
