@@ -586,17 +586,19 @@ module gdr_sched_tx_fill
     return hit && (qpn == retx_sched_acked_qpn);
   endfunction
 
+  // A PSN the broadcast ACK covers, cumulatively or by a SACK range
+  function automatic logic covered(logic [QPN_W-1:0] qpn, logic [PSN_W-1:0] psn);
+    return (retx_sched_acked_valid && (qpn == retx_sched_acked_qpn) &&
+            gdr_psn_before(psn, retx_sched_acked_psn)) || marked(qpn, psn);
+  endfunction
+
   // Snoop acknowledgments and SACK marks that arrive after a retransmission was parked. The
   // confirm verdict is read in pipeline B, and both the answer and the wait behind the framer
   // come later.
   always_comb begin
     for (int t = 0; t < CONFIRM_TAGS; t++) begin
-      parked_hit[t] = (retx_sched_acked_valid && (parked_qpn[t] == retx_sched_acked_qpn) &&
-          gdr_psn_before(parked_psn[t], retx_sched_acked_psn)) ||
-          marked(parked_qpn[t], parked_psn[t]);
-      ready_hit[t] = (retx_sched_acked_valid && (ready_desc[t].qpn == retx_sched_acked_qpn) &&
-          gdr_psn_before(ready_desc[t].psn, retx_sched_acked_psn)) ||
-          marked(ready_desc[t].qpn, ready_desc[t].psn);
+      parked_hit[t] = covered(parked_qpn[t], parked_psn[t]);
+      ready_hit[t] = covered(ready_desc[t].qpn, ready_desc[t].psn);
     end
   end
 
