@@ -423,6 +423,16 @@ def main():
     random_packet(rng, writer, opcode=OP_ACK, pay_len=0, bad_csum=True)
     for pay_len in (0, 30, 150, 4096):
         random_packet(rng, writer, opcode=0x0A, pay_len=pay_len, bad_crc=True)
+
+    # Change one byte after the base header. In a payload only the CRC fails, while in the
+    # extension of a response without payload the header checksum fails first.
+    for opcode, pay_len in ((OP_READ_RESP, 200), (OP_READ_RESP, 40), (OP_ATOMIC_RESP, 0),
+                            (OP_ACK, 0)):
+        tp = transport(rng, opcode, 11, 7, 0)
+        data = bytearray(frame_bytes(rng, tp, bytes(rng.getrandbits(8) for _ in range(pay_len))))
+        start = len(data) - 4 - pay_len - (len(tp) - 16 if pay_len == 0 else 0)
+        data[start + rng.randrange(len(data) - 4 - start)] ^= 0x5A
+        writer.frame(bytes(data))
     random_packet(rng, writer, pay_len=50, qpn=0x10000)
     random_packet(rng, writer, pay_len=1000, qpn=0xFFFFFF)
     random_packet(rng, writer, pay_len=50, qpn=0x10000, bad_crc=True)
