@@ -37,6 +37,8 @@ rtl/placement/gdr_placement.sv
 rtl/read_atomic/gdr_rdat_pkg.sv
 rtl/read_atomic/gdr_rdat_table.sv
 rtl/read_atomic/gdr_rdat_resp_q.sv
+rtl/read_atomic/gdr_rdat_read_fetch.sv
+rtl/read_atomic/gdr_rdat_read_out.sv
 rtl/read_atomic/gdr_rdat_read.sv
 rtl/read_atomic/gdr_rdat_atomic.sv
 rtl/read_atomic/gdr_rdat_txbuf_share.sv

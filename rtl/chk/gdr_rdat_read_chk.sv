@@ -1,24 +1,15 @@
 // READ response engine checker
 
 module gdr_rdat_read_chk #(
-    parameter int RECORDS = 16,
     parameter int CELL_CAP = 512,
     parameter int COUNT_W = 11,
     parameter int QUEUE_COUNT_W = 4,
-    parameter int QUEUE_DEPTH = 8,
-    parameter int PLAN_COUNT_W = 6
+    parameter int QUEUE_DEPTH = 8
 ) (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     seg_packet,
     input logic [QUEUE_COUNT_W-1:0] work_count,
-    input logic                     xlate_ok,
-    input logic [QUEUE_COUNT_W-1:0] read_count,
-    input logic                     xlate_issue,
-    input logic [QUEUE_COUNT_W-1:0] wait_count,
-    input logic                     xlate_read_rsp_valid,
-    input logic                     read_issue,
-    input logic [ PLAN_COUNT_W-1:0] plan_count,
     input logic                     beat,
     input logic                     plan_valid,
     input logic [      COUNT_W-1:0] reserved_total,
@@ -38,23 +29,7 @@ module gdr_rdat_read_chk #(
   assert property (@(posedge clk) disable iff (checks_off)
       seg_packet |-> work_count < QUEUE_COUNT_W'(QUEUE_DEPTH));
 
-  read_fits :
-  assert property (@(posedge clk) disable iff (checks_off)
-      xlate_ok |-> read_count < QUEUE_COUNT_W'(QUEUE_DEPTH));
-
-  wait_fits :
-  assert property (@(posedge clk) disable iff (checks_off)
-      xlate_issue |-> wait_count < QUEUE_COUNT_W'(QUEUE_DEPTH));
-
-  plan_fits :
-  assert property (@(posedge clk) disable iff (checks_off)
-      read_issue |-> plan_count < PLAN_COUNT_W'(RECORDS * 2));
-
-  // Every answer and beat was asked for
-  xlate_answer_expected :
-  assert property (@(posedge clk) disable iff (checks_off)
-      xlate_read_rsp_valid |-> wait_count != '0);
-
+  // Every beat was asked for
   beat_expected :
   assert property (@(posedge clk) disable iff (checks_off) beat |-> plan_valid);
 
@@ -75,30 +50,21 @@ module gdr_rdat_read_chk #(
 endmodule
 
 bind gdr_rdat_read gdr_rdat_read_chk #(
-    .RECORDS      (RECORDS),
     .CELL_CAP     (CELL_CAP),
     .COUNT_W      (CELL_COUNT_W),
     .QUEUE_COUNT_W(QUEUE_COUNT_W),
-    .QUEUE_DEPTH  (QUEUE_DEPTH),
-    .PLAN_COUNT_W (PLAN_COUNT_W)
+    .QUEUE_DEPTH  (QUEUE_DEPTH)
 ) u_gdr_rdat_read_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .seg_packet          (seg_packet),
-    .work_count          (work_count),
-    .xlate_ok            (xlate_ok),
-    .read_count          (read_count),
-    .xlate_issue         (xlate_issue),
-    .wait_count          (wait_count),
-    .xlate_read_rsp_valid(xlate_read_rsp_valid),
-    .read_issue          (read_issue),
-    .plan_count          (plan_count),
-    .beat                (beat),
-    .plan_valid          (plan_valid),
-    .reserved_total      (reserved_total),
-    .fill_write          (fill_write),
-    .cell_pop            (cell_pop),
-    .cell_count          (cell_count),
-    .beat_write          (beat_write),
-    .flush_pending       (flush_pending)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .seg_packet    (seg_packet),
+    .work_count    (work_count),
+    .beat          (beat),
+    .plan_valid    (plan_valid),
+    .reserved_total(reserved_total),
+    .fill_write    (fill_write),
+    .cell_pop      (cell_pop),
+    .cell_count    (cell_count),
+    .beat_write    (beat_write),
+    .flush_pending (flush_pending)
 );

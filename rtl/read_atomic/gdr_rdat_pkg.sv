@@ -11,6 +11,11 @@ package gdr_rdat_pkg;
   localparam int unsigned ATOMIC_SLOTS = 4;
   localparam int unsigned ATOMIC_SLOT_W = 2;
   localparam int unsigned PAGE_SHIFT = 12;
+  localparam int unsigned RDAT_RECORDS = 16;
+  localparam int unsigned RDAT_RECORD_W = 4;
+  localparam int unsigned RDAT_PIECE_W = 13;
+  localparam int unsigned RDAT_CELLS_W = 7;
+  localparam int unsigned RDAT_QUEUE_DEPTH = 8;
   /* verilator lint_on UNUSEDPARAM */
 
   typedef enum logic [1:0] {
@@ -50,6 +55,46 @@ package gdr_rdat_pkg;
     logic [RDAT_ENTRY_W-1:0] entry;
     gdr_rdat_req_t           req;
   } gdr_rdat_job_t;
+
+  // Translation work of one READ response, one or two pieces
+  typedef struct packed {
+    logic [RDAT_RECORD_W-1:0] record;
+    logic [ADDR_W-1:0]        vaddr;
+    logic [RDAT_PIECE_W-1:0]  first_len;
+    logic [PLEN_W-1:0]        pay_len;
+    logic                     two_pieces;
+    logic [KEY_W-1:0]         rkey;
+    logic [PD_W-1:0]          pd;
+  } gdr_rdat_work_t;
+
+  // Beats expected from one DMA read of a READ response
+  typedef struct packed {
+    logic [RDAT_RECORD_W-1:0] record;
+    logic [RDAT_CELLS_W-1:0]  beats;
+    logic                     first;
+    logic [5:0]               shift;
+  } gdr_rdat_plan_t;
+
+  // Static part of a READ response record, read when it retires
+  typedef struct packed {
+    logic [QPN_W-1:0]  qpn;
+    logic [PSN_W-1:0]  psn;
+    logic [RTAG_W-1:0] tag;
+    logic [MLEN_W-1:0] offset;
+    logic [PLEN_W-1:0] pay_len;
+    gdr_peer_t         peer;
+  } gdr_rdat_resp_info_t;
+
+  // State of a READ response record as it retires
+  typedef struct packed {
+    logic                    marker;   // no response, the end of a stopped READ
+    logic                    last;     // the READ's last record
+    logic                    failed;
+    logic [7:0]              status;
+    logic [RDAT_ENTRY_W-1:0] entry;
+    logic [RDAT_CELLS_W-1:0] written;
+    logic [CELL_W-1:0]       head;
+  } gdr_rdat_retire_t;
 
   // Placement tickets: free once place_done_ticket has reached the count
   // handed out before the operation
