@@ -1123,6 +1123,30 @@ cells of a failed or flushed one are freed by following a copy of their
 links. The engine keeps at most 512 cells reserved, which covers the
 400-cycle memory at line rate with 4 KB responses.
 
+The READ engine is split into three modules along its stages.
+
+.. list-table:: READ engine modules
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents and interface
+   * - ``gdr_rdat_read``
+     - Cuts the current READ into responses, keeps the ring of 16 records
+       and the fill stage that writes cells. It hands each response to the
+       fetch stage as a ``gdr_rdat_work_t`` (record, address, one or two
+       pieces, key, domain) and retires records in order into the output
+       stage as a ``gdr_rdat_retire_t``.
+   * - ``gdr_rdat_read_fetch``
+     - Translation and DMA reads of each piece. It returns a failed
+       translation with its record, and for every read a
+       ``gdr_rdat_plan_t`` (record, beats, first piece, byte shift) that
+       the fill stage pops at the read's last beat.
+   * - ``gdr_rdat_read_out``
+     - The retire register, the response queue that forgets flushed QPs,
+       the error queue and the chain free of dropped responses. It frees the
+       table entry with the READ's last record.
+
 The atomic engine (``gdr_rdat_atomic``) holds four atomics. Each is
 translated, reads its 8 bytes through ``DMA_ATOMIC`` once no older atomic of
 the same word is between its read and its write response, computes the new
@@ -1340,6 +1364,32 @@ A queued placement whose entry was killed meanwhile leaves the table as a
 drop, which frees its cells and writes nothing, so nothing lands after its
 QP entered the error state. The entry's count of writes outstanding drops
 with it, because no done comes back.
+
+Modules
+-------
+
+The table is split into three modules besides the range walk.
+``gdr_read_req`` keeps the entry state in flops, the free list, retirement,
+the report queue and the cancel of killed placements. The other two read
+the entry state it passes them as whole vectors.
+
+.. list-table:: Outstanding-request table modules
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents and interface
+   * - ``gdr_read_req_match``
+     - Every compare over all 64 entries in one cycle, with no state of its
+       own: the lookup by QPN and PSN, the probe of open requests, the job
+       probe, the completion lookup by QPN and WQE index, and the open check
+       by tag
+   * - ``gdr_read_req_resp``
+     - The three RAMs, the bitmap copy for the range check, stages 0 and 1
+       of the response pipeline, the placement and walk queues and the range
+       walk. It returns the stage 1 decision (commit, completion, claim,
+       placement and open HEAD) that ``gdr_read_req`` applies to the entry
+       state.
 
 Placement of responses
 ----------------------

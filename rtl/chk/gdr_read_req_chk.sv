@@ -30,15 +30,8 @@ module gdr_read_req_chk
     input logic        [ORT_ENTRIES-1:0]                killed_q,
     input logic        [ORT_ENTRIES-1:0][PENDING_W-1:0] pending_q,
     input logic        [      ORT_W-1:0]                alloc_entry,
-    input logic                                         s1_place,
     input logic                                         s1_place_accept,
     input logic        [      ORT_W-1:0]                s1_entry_q,
-    input logic                                         place_in_ready,
-    input logic                                         s1_walk,
-    input logic                                         walk_in_ready,
-    input logic                                         s1_is_tail,
-    input logic                                         s1_is_head,
-    input logic                                         open_valid_q,
     input logic                                         retire,
     input logic        [      ORT_W-1:0]                retire_entry,
     input logic                                         free_in_ready,
@@ -103,24 +96,10 @@ module gdr_read_req_chk
   assert property (@(posedge clk) disable iff (checks_off)
       rdreq_sched_alloc_valid |-> !valid_q[alloc_entry]);
 
-  // Queues are reserved before an operation enters stage 1
-  place_room :
-  assert property (@(posedge clk) disable iff (checks_off) s1_place |-> place_in_ready);
-
-  walk_room :
-  assert property (@(posedge clk) disable iff (checks_off) s1_walk |-> walk_in_ready);
-
   // Responses are placed only for live entries
   place_live :
   assert property (@(posedge clk) disable iff (checks_off)
       s1_place_accept |-> valid_q[s1_entry_q] && !killed_q[s1_entry_q]);
-
-  // HEAD and TAIL alternate in the response stream
-  tail_after_head :
-  assert property (@(posedge clk) disable iff (checks_off) s1_is_tail |-> open_valid_q);
-
-  head_after_tail :
-  assert property (@(posedge clk) disable iff (checks_off) s1_is_head |-> !open_valid_q);
 
   // Write counts neither underflow nor wrap
   done_pending :
@@ -184,15 +163,8 @@ bind gdr_read_req gdr_read_req_chk u_gdr_read_req_chk (
     .killed_q               (killed_q),
     .pending_q              (pending_q),
     .alloc_entry            (alloc_entry),
-    .s1_place               (s1_place),
     .s1_place_accept        (s1_place_accept),
     .s1_entry_q             (s1_entry_q),
-    .place_in_ready         (place_in_ready),
-    .s1_walk                (s1_walk),
-    .walk_in_ready          (walk_in_ready),
-    .s1_is_tail             (s1_is_tail),
-    .s1_is_head             (s1_is_head),
-    .open_valid_q           (open_valid_q),
     .retire                 (retire),
     .retire_entry           (retire_entry),
     .free_in_ready          (free_in_ready),

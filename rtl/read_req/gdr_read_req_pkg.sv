@@ -185,6 +185,16 @@ package gdr_read_req_pkg;
     endcase
   endfunction
 
+  // Lowest set bit of an entry vector
+  function automatic logic [ORT_W-1:0] ort_first_entry(logic [ORT_ENTRIES-1:0] bits);
+    logic [ORT_W-1:0] index;
+    index = '0;
+    for (int i = ORT_ENTRIES - 1; i >= 0; i--) begin
+      if (bits[i]) index = ORT_W'(i);
+    end
+    return index;
+  endfunction
+
   function automatic logic [RTAG_W-1:0] ort_tag(logic [ORT_W-1:0] entry, logic [ORT_GEN_W-1:0] gen);
     ort_tag_t tag;
     tag.rsvd  = '0;

@@ -1,0 +1,521 @@
+// Outstanding-request table response check
+
+module gdr_read_req_resp
+  import gdr_pkg::*;
+  import gdr_read_req_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic rdreq_init_done,
+
+    // Entry taken with a new request, and its local target
+    input logic                    alloc_take,
+    input logic        [ORT_W-1:0] alloc_entry,
+    input ort_meta_t               alloc_meta,
+    input logic                    sched_rdreq_target_valid,
+    input ort_target_t             sched_rdreq_target,
+
+    // Entry state
+    input logic [ORT_ENTRIES-1:0]                   valid_q,
+    input logic [ORT_ENTRIES-1:0]                   killed_q,
+    input logic [ORT_ENTRIES-1:0]                   failed_q,
+    input logic [ORT_ENTRIES-1:0]                   complete_q,
+    input logic [ORT_ENTRIES-1:0]                   fresh_q,
+    input logic [ORT_ENTRIES-1:0][   ORT_GEN_W-1:0] gen_q,
+    input logic [ORT_ENTRIES-1:0][       QPN_W-1:0] qpn_q,
+    input logic [ORT_ENTRIES-1:0][       PSN_W-1:0] psn_q,
+    input logic [ORT_ENTRIES-1:0][RESP_COUNT_W-1:0] committed_q,
+    input logic [ORT_ENTRIES-1:0][             3:0] mtu_shift_q,
+
+    // Response events from pipeline B, in stream order
+    input  logic       retx_rdreq_event_valid,
+    output logic       retx_rdreq_event_ready,
+    input  ort_event_t retx_rdreq_event,
+
+    // Request to send again, and its entry found by the search
+    input  logic             retx_rdreq_lookup_valid,
+    output logic             retx_rdreq_lookup_ready,
+    input  logic             match_look_hit,
+    input  logic [ORT_W-1:0] match_look_entry,
+
+    // Decision of stage 1, for the entry state
+    output logic                    s1_commit,
+    output logic [       ORT_W-1:0] s1_commit_entry,
+    output logic [RESP_COUNT_W-1:0] s1_committed_next,
+    output logic                    s1_complete,
+    output logic                    s1_have_write,
+    output logic                    s1_place_accept,
+    output logic [       ORT_W-1:0] s1_entry_q,
+    output logic                    open_valid_q,
+    output logic                    open_accepted_q,
+    output logic [       ORT_W-1:0] open_entry_q,
+
+    // Placement requests, before a killed entry's are cancelled
+    output logic       resp_place_valid,
+    input  logic       resp_place_ready,
+    output ort_place_t resp_place,
+
+    // Missing ranges to request again
+    output logic       rdreq_sched_range_valid,
+    input  logic       rdreq_sched_range_ready,
+    output ort_range_t rdreq_sched_range,
+
+    // Range about to leave: whether its first response has arrived, answered a cycle later
+    input  logic              sched_rdreq_check_valid,
+    input  logic [RTAG_W-1:0] sched_rdreq_check_tag,
+    input  logic [      31:0] sched_rdreq_check_offset,
+    output logic              rdreq_sched_check_have,
+
+    output logic rdreq_regs_stale
+);
+
+  // Lookup stage
+  logic                                    look_valid_q;
+  logic                                    look_hit_q;
+  logic        [                ORT_W-1:0] look_entry_q;
+  logic                                    look_take;
+
+  // Stage 0, RAM reads
+  logic                                    space_ok;
+  logic                                    event_take;
+  logic                                    look_move;
+  logic                                    s0_valid;
+  logic        [                ORT_W-1:0] s0_entry;
+  ort_tag_t                                event_tag;
+
+  // Stage 1, decision
+  logic                                    s1_valid_q;
+  logic                                    s1_look_q;
+  logic                                    s1_look_hit_q;
+  ort_event_t                              s1_event_q;
+  ort_meta_t                               s1_meta;
+  ort_target_t                             s1_target;
+  logic        [             RESP_MAX-1:0] s1_ram_have;
+  logic        [             RESP_MAX-1:0] s1_have;
+  ort_tag_t                                s1_tag;
+  logic                                    s1_entry_ok;
+  logic                                    s1_read;
+  logic                                    s1_atomic;
+  logic        [                     31:0] s1_index_wide;
+  logic                                    s1_aligned;
+  logic        [           RESP_IDX_W-1:0] s1_index;
+  logic                                    s1_in_range;
+  logic        [            REQ_LEN_W-1:0] s1_last_start;
+  logic        [               PLEN_W-1:0] s1_expect_len;
+  logic                                    s1_shape_ok;
+  logic                                    s1_claimed;
+  logic                                    s1_usable;
+  logic                                    s1_is_head;
+  logic                                    s1_is_tail;
+  logic                                    s1_is_full;
+  logic                                    s1_head_accept;
+  logic                                    s1_full_accept;
+  logic                                    s1_tail_commit;
+  logic                                    s1_tail_release;
+  logic                                    s1_commit_last;
+  logic        [             RESP_MAX-1:0] s1_have_next;
+  logic        [             RESP_MAX-1:0] s1_needed;
+  logic                                    s1_gap;
+  logic                                    s1_place;
+  logic                                    s1_stale;
+  logic                                    s1_walk;
+  ort_place_t                              s1_place_req;
+  ort_walk_t                               s1_walk_req;
+
+  // Open HEAD awaiting its TAIL
+  logic        [           RESP_IDX_W-1:0] open_index_q;
+  logic                                    open_last_q;
+
+  // Bitmap write and its forwarding copy
+  logic                                    have_wr_valid_q;
+  logic        [                ORT_W-1:0] have_wr_entry_q;
+  logic        [             RESP_MAX-1:0] have_wr_data_q;
+  logic        [             RESP_MAX-1:0] have_rd_data;
+  ort_tag_t                                check_tag;
+  logic        [             RESP_MAX-1:0] check_ram_have;
+  logic        [                ORT_W-1:0] check_entry_q;
+  logic        [           RESP_IDX_W-1:0] check_index_q;
+  logic        [                     31:0] check_index_wide;
+  logic        [             RESP_MAX-1:0] check_have;
+  logic        [    $bits(ort_meta_t)-1:0] meta_rd_data;
+  logic        [  $bits(ort_target_t)-1:0] target_rd_data;
+
+  // Output queues
+  logic                                    place_in_ready;
+  logic                                    place_almost_full;
+  logic                                    walk_in_ready;
+  logic                                    walk_almost_full;
+  logic                                    walk_out_valid;
+  logic                                    walk_out_ready;
+  ort_walk_t                               walk_out;
+  logic        [$clog2(PLACE_DEPTH+1)-1:0] place_count;
+  logic        [$clog2(RANGE_DEPTH+1)-1:0] walk_count;
+
+  // Range walk
+  logic        [                ORT_W-1:0] walk_entry;
+  logic        [            ORT_GEN_W-1:0] walk_gen;
+  logic                                    walk_live;
+
+  logic                                    stale_q;
+  logic                                    unused_bits;
+
+  assign unused_bits = ^{
+      s1_target.entry,
+      event_tag.gen,
+      event_tag.rsvd,
+      s1_tag.entry,
+      check_tag.gen,
+      check_tag.rsvd,
+      check_index_wide[31:RESP_IDX_W],
+      walk_in_ready,
+      place_in_ready,
+      place_count,
+      walk_count
+  };
+
+  // Keep the static fields in RAM
+
+  gdr_ram_1r1w #(
+      .DEPTH(ORT_ENTRIES),
+      .WIDTH($bits(ort_meta_t))
+  ) u_meta (
+      .clk    (clk),
+      .wr_en  (alloc_take),
+      .wr_addr(alloc_entry),
+      .wr_data(alloc_meta),
+      .wr_strb(1'b1),
+      .rd_en  (s0_valid),
+      .rd_addr(s0_entry),
+      .rd_data(meta_rd_data)
+  );
+
+  gdr_ram_1r1w #(
+      .DEPTH(ORT_ENTRIES),
+      .WIDTH($bits(ort_target_t))
+  ) u_target (
+      .clk    (clk),
+      .wr_en  (sched_rdreq_target_valid),
+      .wr_addr(sched_rdreq_target.entry),
+      .wr_data(sched_rdreq_target),
+      .wr_strb(1'b1),
+      .rd_en  (s0_valid),
+      .rd_addr(s0_entry),
+      .rd_data(target_rd_data)
+  );
+
+  gdr_ram_1r1w #(
+      .DEPTH(ORT_ENTRIES),
+      .WIDTH(RESP_MAX)
+  ) u_have (
+      .clk    (clk),
+      .wr_en  (s1_have_write),
+      .wr_addr(s1_commit_entry),
+      .wr_data(s1_have_next),
+      .wr_strb(1'b1),
+      .rd_en  (s0_valid),
+      .rd_addr(s0_entry),
+      .rd_data(have_rd_data)
+  );
+
+  // Copy of the bitmaps for the range check
+  gdr_ram_1r1w #(
+      .DEPTH(ORT_ENTRIES),
+      .WIDTH(RESP_MAX)
+  ) u_have_check (
+      .clk    (clk),
+      .wr_en  (s1_have_write),
+      .wr_addr(s1_commit_entry),
+      .wr_data(s1_have_next),
+      .wr_strb(1'b1),
+      .rd_en  (sched_rdreq_check_valid),
+      .rd_addr(check_tag.entry),
+      .rd_data(check_ram_have)
+  );
+
+  // Take a lookup with the entry found by the search
+  assign retx_rdreq_lookup_ready = !look_valid_q || look_move;
+  assign look_take = retx_rdreq_lookup_valid && retx_rdreq_lookup_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_valid_q <= 1'b0;
+    end else if (look_take || look_move) begin
+      look_valid_q <= look_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (look_take) begin
+      look_hit_q   <= match_look_hit;
+      look_entry_q <= match_look_entry;
+    end
+  end
+
+  // Stage 0: take a lookup or an event and read the entry
+
+  // Leave room in each queue for the operation in stage 1 and this one
+  assign space_ok = !place_almost_full && !walk_almost_full && rdreq_init_done;
+  assign look_move = look_valid_q && space_ok;
+  assign retx_rdreq_event_ready = space_ok && !look_valid_q;
+  assign event_take = retx_rdreq_event_valid && retx_rdreq_event_ready;
+  assign s0_valid = look_move || event_take;
+  assign event_tag = ort_tag_t'(retx_rdreq_event.tag);
+  assign s0_entry = look_valid_q ? look_entry_q : event_tag.entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= s0_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s0_valid) begin
+      s1_look_q <= look_valid_q;
+      s1_look_hit_q <= look_hit_q;
+      s1_entry_q <= s0_entry;
+      s1_event_q <= retx_rdreq_event;
+    end
+  end
+
+  // Stage 1: check the response against its entry
+
+  // Take the newest bitmap. A fresh entry reads as empty.
+  assign s1_meta = ort_meta_t'(meta_rd_data);
+  assign s1_target = ort_target_t'(target_rd_data);
+  assign s1_ram_have = have_rd_data;
+  assign s1_have = (have_wr_valid_q && (have_wr_entry_q == s1_entry_q)) ? have_wr_data_q :
+      fresh_q[s1_entry_q] ? '0 : s1_ram_have;
+
+  // Match the tag, QPN and PSN
+  assign s1_tag = ort_tag_t'(s1_event_q.tag);
+  assign s1_entry_ok = valid_q[s1_entry_q] && !killed_q[s1_entry_q] &&
+      !failed_q[s1_entry_q] && (gen_q[s1_entry_q] == s1_tag.gen) && (s1_tag.rsvd == '0) &&
+      (qpn_q[s1_entry_q] == s1_event_q.qpn) && (psn_q[s1_entry_q] == s1_event_q.psn) &&
+      s1_event_q.live;
+  assign s1_read = (s1_event_q.opcode == OP_READ_RESP) && (s1_meta.kind == ORT_READ);
+  assign s1_atomic = (s1_event_q.opcode == OP_ATOMIC_RESP) && (s1_meta.kind == ORT_ATOMIC);
+
+  // Turn the offset into a response index
+  always_comb begin
+    unique case (s1_meta.mtu_shift)
+      4'd10: begin
+        s1_index_wide = s1_event_q.offset >> 10;
+        s1_aligned = (s1_event_q.offset[9:0] == '0);
+      end
+      4'd11: begin
+        s1_index_wide = s1_event_q.offset >> 11;
+        s1_aligned = (s1_event_q.offset[10:0] == '0);
+      end
+      default: begin
+        s1_index_wide = s1_event_q.offset >> 12;
+        s1_aligned = (s1_event_q.offset[11:0] == '0);
+      end
+    endcase
+  end
+
+  assign s1_index = s1_atomic ? '0 : s1_index_wide[RESP_IDX_W-1:0];
+  assign s1_in_range = (s1_index_wide[31:RESP_IDX_W] == '0) &&
+      (s1_index_wide[RESP_IDX_W-1:0] <= s1_meta.last_index);
+
+  // Every response but the last is one MTU long
+  assign s1_last_start = REQ_LEN_W'(s1_meta.last_index) << s1_meta.mtu_shift;
+  assign s1_expect_len = (s1_index == s1_meta.last_index) ?
+      PLEN_W'(s1_meta.len - s1_last_start) : PLEN_W'(1) << s1_meta.mtu_shift;
+  assign s1_shape_ok = s1_read ? (s1_aligned && s1_in_range &&
+      (s1_event_q.pay_len == s1_expect_len)) : s1_atomic && (s1_event_q.offset == '0);
+
+  assign s1_claimed = s1_have[s1_index];
+  assign s1_usable = s1_entry_ok && s1_shape_ok && !s1_claimed;
+
+  // Decide by event kind
+  assign s1_is_head = s1_valid_q && !s1_look_q && (s1_event_q.kind == RXE_HEAD);
+  assign s1_is_tail = s1_valid_q && !s1_look_q && (s1_event_q.kind == RXE_TAIL);
+  assign s1_is_full = s1_valid_q && !s1_look_q && (s1_event_q.kind == RXE_FULL);
+  assign s1_head_accept = s1_is_head && s1_usable && s1_read;
+  assign s1_full_accept = s1_is_full && s1_usable && s1_event_q.good;
+  assign s1_tail_commit = s1_is_tail && open_accepted_q && s1_event_q.good;
+  assign s1_tail_release = s1_is_tail && open_accepted_q && !s1_event_q.good;
+
+  // A TAIL acts on the entry its HEAD claimed
+  assign s1_commit = s1_full_accept || s1_tail_commit;
+  assign s1_commit_entry = s1_is_tail ? open_entry_q : s1_entry_q;
+  assign s1_commit_last = s1_is_tail ? open_last_q : (s1_index == s1_meta.last_index);
+
+  // Claim at HEAD or FULL, release on a bad TAIL
+  always_comb begin
+    s1_have_next = s1_have;
+    if (s1_head_accept || s1_full_accept) s1_have_next[s1_index] = 1'b1;
+    if (s1_tail_release) s1_have_next[open_index_q] = 1'b0;
+  end
+
+  assign s1_have_write = s1_head_accept || s1_full_accept || s1_tail_release;
+  assign s1_committed_next = committed_q[s1_commit_entry] + 1'b1;
+
+  // A TAIL reads its own tag's entry, which is the open one unless its HEAD
+  // was refused, so its bitmap and last index are the entry's
+  assign s1_complete = s1_commit && (s1_committed_next == RESP_COUNT_W'(s1_meta.last_index) + 1'b1);
+  assign s1_needed = ~((RESP_MAX'(2) << s1_meta.last_index) - 1'b1);
+  assign s1_gap = s1_commit && s1_commit_last && !s1_complete && ((s1_have_next | s1_needed) != '1);
+
+  // Place what was accepted and free the cells of the rest
+  assign s1_place = (s1_is_head || s1_is_full) && !(s1_is_full && s1_event_q.opcode ==
+      OP_ATOMIC_RESP && !s1_full_accept);
+  assign s1_place_accept = s1_head_accept || s1_full_accept;
+  assign s1_stale = (s1_is_head || (s1_is_full && s1_event_q.good)) && s1_event_q.live &&
+      !s1_place_accept;
+
+  always_comb begin
+    s1_place_req = '0;
+    s1_place_req.kind = s1_place_accept ? PL_PLACE : PL_DROP;
+    s1_place_req.atomic = s1_place_accept && s1_atomic;
+    s1_place_req.entry = s1_entry_q;
+    s1_place_req.qpn = s1_event_q.qpn;
+    s1_place_req.head_cell = s1_event_q.head_cell;
+    s1_place_req.pay_offset = s1_event_q.pay_offset;
+    s1_place_req.pay_len = s1_event_q.pay_len;
+    s1_place_req.vaddr = s1_target.vaddr + ADDR_W'(s1_event_q.offset);
+    s1_place_req.key = s1_target.lkey;
+    s1_place_req.pd = s1_target.pd;
+    s1_place_req.data = s1_event_q.orig;
+  end
+
+  // Walk the bitmap after a gap or a lookup of an incomplete request
+  assign s1_walk = s1_gap || (s1_valid_q && s1_look_q && s1_look_hit_q &&
+      valid_q[s1_entry_q] && !killed_q[s1_entry_q] && !failed_q[s1_entry_q] &&
+      !complete_q[s1_entry_q]);
+
+  always_comb begin
+    s1_walk_req.have  = s1_have_next | s1_needed;
+    s1_walk_req.entry = s1_commit_entry;
+    s1_walk_req.gen   = gen_q[s1_commit_entry];
+    s1_walk_req.qpn   = qpn_q[s1_commit_entry];
+    s1_walk_req.psn   = psn_q[s1_commit_entry];
+    s1_walk_req.meta  = s1_meta;
+  end
+
+  gdr_fifo #(
+      .T          (ort_place_t),
+      .DEPTH      (PLACE_DEPTH),
+      .ALMOST_FULL(PLACE_DEPTH - 1)
+  ) u_place (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (s1_place),
+      .in_ready   (place_in_ready),
+      .in_data    (s1_place_req),
+      .out_valid  (resp_place_valid),
+      .out_ready  (resp_place_ready),
+      .out_data   (resp_place),
+      .count      (place_count),
+      .almost_full(place_almost_full)
+  );
+
+  gdr_fifo #(
+      .T          (ort_walk_t),
+      .DEPTH      (RANGE_DEPTH),
+      .ALMOST_FULL(RANGE_DEPTH - 1)
+  ) u_walk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (s1_walk),
+      .in_ready   (walk_in_ready),
+      .in_data    (s1_walk_req),
+      .out_valid  (walk_out_valid),
+      .out_ready  (walk_out_ready),
+      .out_data   (walk_out),
+      .count      (walk_count),
+      .almost_full(walk_almost_full)
+  );
+
+  // Remember the HEAD until its TAIL
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid_q <= 1'b0;
+      open_accepted_q <= 1'b0;
+    end else if (s1_is_head || s1_is_tail) begin
+      open_valid_q <= s1_is_head;
+      open_accepted_q <= s1_head_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_head_accept) begin
+      open_entry_q <= s1_entry_q;
+      open_index_q <= s1_index;
+      open_last_q  <= (s1_index == s1_meta.last_index);
+    end
+  end
+
+  // Keep the written bitmap for the next read of the entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      have_wr_valid_q <= 1'b0;
+    end else begin
+      have_wr_valid_q <= s1_have_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_have_write) begin
+      have_wr_entry_q <= s1_commit_entry;
+      have_wr_data_q  <= s1_have_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= 1'b0;
+    end else begin
+      stale_q <= s1_stale;
+    end
+  end
+
+  assign rdreq_regs_stale = stale_q;
+
+  // Range check. A range waits for its WQE to be read again, and a response
+  // that was only late can arrive meanwhile, so the first response of the
+  // range is looked up once more just before it leaves.
+  assign check_tag = ort_tag_t'(sched_rdreq_check_tag);
+
+  // Turn the offset into a response index
+  always_comb begin
+    unique case (mtu_shift_q[check_tag.entry])
+      4'd10:   check_index_wide = sched_rdreq_check_offset >> 10;
+      4'd11:   check_index_wide = sched_rdreq_check_offset >> 11;
+      default: check_index_wide = sched_rdreq_check_offset >> 12;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_rdreq_check_valid) begin
+      check_entry_q <= check_tag.entry;
+      check_index_q <= check_index_wide[RESP_IDX_W-1:0];
+    end
+  end
+
+  // Take the newest bitmap, as stage 1 does
+  assign check_have = (have_wr_valid_q && (have_wr_entry_q == check_entry_q)) ? have_wr_data_q :
+      fresh_q[check_entry_q] ? '0 : check_ram_have;
+  assign rdreq_sched_check_have = check_have[check_index_q];
+
+  // Stop walking an entry that retired or failed meanwhile
+  assign walk_live = valid_q[walk_entry] && (gen_q[walk_entry] == walk_gen) &&
+      !killed_q[walk_entry] && !failed_q[walk_entry];
+
+  gdr_read_req_walk u_range_walk (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .walk_in_valid          (walk_out_valid),
+      .walk_in_ready          (walk_out_ready),
+      .walk_in                (walk_out),
+      .walk_entry             (walk_entry),
+      .walk_gen               (walk_gen),
+      .walk_live              (walk_live),
+      .rdreq_sched_range_valid(rdreq_sched_range_valid),
+      .rdreq_sched_range_ready(rdreq_sched_range_ready),
+      .rdreq_sched_range      (rdreq_sched_range)
+  );
+
+endmodule
