@@ -184,10 +184,17 @@ one issue and its reason.
   passed on a build of the READ changes alone, but on the integrated
   version engine 0 again sends an atomic after its response was complete
   on three QPs of its idle-QP step, so an interaction with another change
-  of this version is still to be found. `read_error` still finds OK entries where the model expects a retry-limit
-  status and flushed entries after a responder reset with READs held, and
-  `read_corrupt` counts 7 of 8 damaged READ responses in RX_DROP_CRC. No
-  limit caps the held READ entries of one QP (DR-25). A request held for
+  of this version is still to be found. `read_error` and `read_corrupt`
+  fail on their tests, found by reading. In `read_error` the first READ
+  reaches the responder before the reset, because the test drops READ
+  requests by count and the hole resend can leave among the first ones, so
+  25 READs complete before the reset and the model's cut, which lets none
+  complete, does not hold. The test should drop every copy of that PSN
+  until the reset. In `read_corrupt` the eighth damaged frame is an atomic
+  response, which has no payload, so the link changes a byte of its
+  extension and the header checksum fails ahead of the CRC, as the drop
+  precedence requires. The link model should change a CRC byte in such a
+  frame. No limit caps the held READ entries of one QP (DR-25). A request held for
   its WQE's completion keeps its table entry until that entry is written,
   and a QP destroyed before then leaves the entry taken. A READ range that
   is dropped because its first response has arrived is dropped whole, so
