@@ -1149,6 +1149,36 @@ module tb_read_req;
     alloc_wqe = -1;
   endtask
 
+  // A retransmission that meets an atomic whose result is in, while the result is written and
+  // once the atomic is held for its completion: no range, no open job, and the result found
+  task automatic phase_completed_atomic();
+    int rid;
+    bit open;
+    bit have;
+    alloc_opcode = WQE_FETCH_ADD;
+    alloc_last = 1;
+    alloc_wqe = 90;
+    new_request(2, 1, 12, 8, rid);
+    respond_plain(rid, 0, 1);
+    send_lookup(2, requests[rid].psn);
+    range_arrived(rid, 0, have);
+    check(have, "range check finds the completed atomic's result");
+    check_settled("lookup of a completed atomic");
+
+    // Ask again once the atomic is held
+    job_is_open(rid, open);
+    check(!open, "a job finds the held atomic not open");
+    send_lookup(2, requests[rid].psn);
+    range_arrived(rid, 0, have);
+    check(have, "range check finds the held atomic's result");
+    check_settled("lookup of a held atomic");
+    expect_completion(rid, 1, 1, "held atomic taken");
+    check_settled("held atomic freed");
+    alloc_opcode = 0;
+    alloc_last = 0;
+    alloc_wqe = -1;
+  endtask
+
   task automatic phase_random();
     int live[$];
     allow_errors = 1;
@@ -1245,6 +1275,7 @@ module tb_read_req;
     phase_stale_tags();
     phase_range_check();
     phase_completion_hold();
+    phase_completed_atomic();
     phase_kill_in_flight();
     phase_exhaust();
     phase_kill_under_open_head();
