@@ -948,7 +948,11 @@ an open request but not a held one, and that a held
 request is freed by its completion, kept by a kill that comes with a flush
 run and freed by one that does not. A directed
 phase kills a QP while a response's HEAD is open and its writes are done,
-and checks that the entry stays taken until the TAIL.
+and checks that the entry stays taken until the TAIL. The phase "completed
+atomic" sends lookups of a fetch-and-add after its result is accepted,
+while the result is written and again once the atomic is held, and checks
+that neither walks a range, that a job finds the held atomic not open and
+that the range check finds the result.
 
 The placement testbench (``dv/unit/placement``) sends ``gdr_placement`` 600
 requests of the table: READ responses of 1 byte to 4 KB at any cell offset
