@@ -173,8 +173,7 @@ module gdr_read_req_resp
       walk_count
   };
 
-  // Keep the static fields in RAM
-
+  // Static fields, local target and bitmap
   gdr_ram_1r1w #(
       .DEPTH(ORT_ENTRIES),
       .WIDTH($bits(ort_meta_t))
