@@ -89,7 +89,15 @@ module gdr_rate_limiter
 
   // Stages
   logic             [         STAGES:1]   valid_q;
-  work_t                                   work_q          [2:STAGES];
+  work_t                                   work_s2_q;
+  work_t                                   work_s3_q;
+  work_t                                   work_s4_q;
+  work_t                                   work_s5_q;
+  work_t                                   work_s6_q;
+  work_t                                   work_s7_q;
+  work_t                                   work_s8_q;
+  work_t                                   work_s9_q;
+  work_t                                   work_s10_q;
   work_t                                   work_s1;
   work_t                                   work_s2;
   work_t                                   work_s4;
@@ -110,6 +118,7 @@ module gdr_rate_limiter
   // Outcome
   work_t                                   last;
   gdr_rate_grant_t                         grant_wr;
+  logic             [STAGES-1:1][SLOT_W-1:0] stage_slot;
   logic                                    younger;
   logic                                    insert_push;
   logic                                    insert_q_valid;
@@ -214,11 +223,11 @@ module gdr_rate_limiter
   // ---------------------------------------------------------------------
 
   always_comb begin
-    work_s2 = work_q[2];
-    work_s2.headroom = LEVEL_W'(work_q[2].burst) - work_q[2].level;
-    if (!work_q[2].rate_cut) begin
-      work_s2.rate_time = work_q[2].stamp -
-          (work_q[2].since & ~({TICK_W{1'b1}} << work_q[2].period));
+    work_s2 = work_s2_q;
+    work_s2.headroom = LEVEL_W'(work_s2_q.burst) - work_s2_q.level;
+    if (!work_s2_q.rate_cut) begin
+      work_s2.rate_time = work_s2_q.stamp -
+          (work_s2_q.since & ~({TICK_W{1'b1}} << work_s2_q.period));
     end
   end
 
@@ -230,8 +239,8 @@ module gdr_rate_limiter
       .clk     (clk),
       .rst_n   (rst_n),
       .in_valid(valid_q[2]),
-      .a       (work_q[2].base_rate),
-      .b       (work_q[2].cut),
+      .a       (work_s2_q.base_rate),
+      .b       (work_s2_q.cut),
       .product (cut_product)
   );
 
@@ -242,8 +251,8 @@ module gdr_rate_limiter
       .clk     (clk),
       .rst_n   (rst_n),
       .in_valid(valid_q[2]),
-      .a       (work_q[2].periods),
-      .b       (work_q[2].step),
+      .a       (work_s2_q.periods),
+      .b       (work_s2_q.step),
       .product (step_product)
   );
 
@@ -254,18 +263,18 @@ module gdr_rate_limiter
   // Refill a recovering QP at its old rate and a cut QP at its new one, so the
   // refill is never more than the rates allowed over the span
   assign cut_rate = (cut_product[MUL_W-1:8] == '0) ? RATE_W'(1) : cut_product[MUL_W-1:8];
-  assign grown = work_q[4].base_rate + RATE_W'(step_product);
+  assign grown = work_s4_q.base_rate + RATE_W'(step_product);
 
   always_comb begin
-    work_s4 = work_q[4];
-    if (work_q[4].rate_cut) begin
+    work_s4 = work_s4_q;
+    if (work_s4_q.rate_cut) begin
       work_s4.rate_new = cut_rate;
       work_s4.refill_rate = cut_rate;
     end else begin
-      work_s4.recovered = (work_q[4].rate_room <= 0) ||
-          ($signed({1'b0, step_product}) >= $signed((MUL_W + 1)'(work_q[4].rate_room)));
+      work_s4.recovered = (work_s4_q.rate_room <= 0) ||
+          ($signed({1'b0, step_product}) >= $signed((MUL_W + 1)'(work_s4_q.rate_room)));
       work_s4.rate_new = work_s4.recovered ? '0 : grown;
-      work_s4.refill_rate = work_q[4].base_rate;
+      work_s4.refill_rate = work_s4_q.base_rate;
     end
   end
 
@@ -276,8 +285,8 @@ module gdr_rate_limiter
       .clk     (clk),
       .rst_n   (rst_n),
       .in_valid(valid_q[5]),
-      .a       (work_q[5].elapsed),
-      .b       (work_q[5].refill_rate),
+      .a       (work_s5_q.elapsed),
+      .b       (work_s5_q.refill_rate),
       .product (refill_product)
   );
 
@@ -288,12 +297,12 @@ module gdr_rate_limiter
   always_comb begin
     logic [SHIFT_W-1:0] top;
     logic               exact;
-    work_s5 = work_q[5];
+    work_s5 = work_s5_q;
     top = '0;
     for (int i = 0; i < RATE_W; i++) begin
-      if (work_q[5].rate_new[i]) top = SHIFT_W'(i);
+      if (work_s5_q.rate_new[i]) top = SHIFT_W'(i);
     end
-    exact = ((work_q[5].rate_new & (work_q[5].rate_new - 1'b1)) == '0);
+    exact = ((work_s5_q.rate_new & (work_s5_q.rate_new - 1'b1)) == '0);
     work_s5.shift = exact ? top : top + 1'b1;
   end
 
@@ -304,24 +313,24 @@ module gdr_rate_limiter
 
   assign refill_capped = (refill_product[MUL_W-1:RATE_W] != '0) ? {1'b1, {RATE_W{1'b0}}} :
       {1'b0, refill_product[RATE_W-1:0]};
-  assign filled = (LEVEL_W + 1)'(work_q[7].level) + $signed((LEVEL_W + 1)'(refill_capped));
-  assign capped = $signed((LEVEL_W + 1)'(refill_capped)) >= (LEVEL_W + 1)'(work_q[7].headroom);
+  assign filled = (LEVEL_W + 1)'(work_s7_q.level) + $signed((LEVEL_W + 1)'(refill_capped));
+  assign capped = $signed((LEVEL_W + 1)'(refill_capped)) >= (LEVEL_W + 1)'(work_s7_q.headroom);
 
   always_comb begin
-    work_s7 = work_q[7];
-    work_s7.level = capped ? LEVEL_W'(work_q[7].burst) : LEVEL_W'(filled);
-    work_s7.open = work_q[7].recovered || (capped ? (work_q[7].burst != '0) : (filled > 0));
+    work_s7 = work_s7_q;
+    work_s7.level = capped ? LEVEL_W'(work_s7_q.burst) : LEVEL_W'(filled);
+    work_s7.open = work_s7_q.recovered || (capped ? (work_s7_q.burst != '0) : (filled > 0));
   end
 
   // ---------------------------------------------------------------------
   // Stage 8: ticks until the level is above 0, rounded down by the shift
   // ---------------------------------------------------------------------
 
-  assign need = LEVEL_W'(1) - work_q[8].level;
+  assign need = LEVEL_W'(1) - work_s8_q.level;
 
   always_comb begin
-    work_s8 = work_q[8];
-    work_s8.ticks = need >> work_q[8].shift;
+    work_s8 = work_s8_q;
+    work_s8.ticks = need >> work_s8_q.shift;
   end
 
   // ---------------------------------------------------------------------
@@ -329,10 +338,10 @@ module gdr_rate_limiter
   // ---------------------------------------------------------------------
 
   always_comb begin
-    work_s9 = work_q[9];
-    if (work_q[9].ticks == '0) begin
+    work_s9 = work_s9_q;
+    if (work_s9_q.ticks == '0) begin
       work_s9.ticks = LEVEL_W'(1);
-    end else if (work_q[9].ticks > LEVEL_W'(PACE_SPAN)) begin
+    end else if (work_s9_q.ticks > LEVEL_W'(PACE_SPAN)) begin
       work_s9.ticks = LEVEL_W'(PACE_SPAN);
     end
   end
@@ -349,16 +358,17 @@ module gdr_rate_limiter
     end
   end
 
+  // Keep one register per stage, so that synthesis infers no memory for them
   always_ff @(posedge clk) begin
-    if (valid_q[1]) work_q[2] <= work_s1;
-    if (valid_q[2]) work_q[3] <= work_s2;
-    if (valid_q[3]) work_q[4] <= work_q[3];
-    if (valid_q[4]) work_q[5] <= work_s4;
-    if (valid_q[5]) work_q[6] <= work_s5;
-    if (valid_q[6]) work_q[7] <= work_q[6];
-    if (valid_q[7]) work_q[8] <= work_s7;
-    if (valid_q[8]) work_q[9] <= work_s8;
-    if (valid_q[9]) work_q[10] <= work_s9;
+    if (valid_q[1]) work_s2_q <= work_s1;
+    if (valid_q[2]) work_s3_q <= work_s2;
+    if (valid_q[3]) work_s4_q <= work_s3_q;
+    if (valid_q[4]) work_s5_q <= work_s4;
+    if (valid_q[5]) work_s6_q <= work_s5;
+    if (valid_q[6]) work_s7_q <= work_s6_q;
+    if (valid_q[7]) work_s8_q <= work_s7;
+    if (valid_q[8]) work_s9_q <= work_s8;
+    if (valid_q[9]) work_s10_q <= work_s9;
   end
 
   // ---------------------------------------------------------------------
@@ -367,13 +377,13 @@ module gdr_rate_limiter
 
   always_comb begin
     grant_wr.valid = 1'b1;
-    grant_wr.open = work_q[GRANT_STAGE].open;
-    grant_wr.qpn = work_q[GRANT_STAGE].qpn;
-    grant_wr.seq = work_q[GRANT_STAGE].seq;
-    grant_wr.tokens = RATE_W'(work_q[GRANT_STAGE].level);
-    grant_wr.stamp = work_q[GRANT_STAGE].stamp;
-    grant_wr.rate = work_q[GRANT_STAGE].rate_new;
-    grant_wr.rate_time = work_q[GRANT_STAGE].rate_time;
+    grant_wr.open = work_s8_q.open;
+    grant_wr.qpn = work_s8_q.qpn;
+    grant_wr.seq = work_s8_q.seq;
+    grant_wr.tokens = RATE_W'(work_s8_q.level);
+    grant_wr.stamp = work_s8_q.stamp;
+    grant_wr.rate = work_s8_q.rate_new;
+    grant_wr.rate_time = work_s8_q.rate_time;
   end
 
   gdr_ram_1r1w #(
@@ -382,7 +392,7 @@ module gdr_rate_limiter
   ) u_grant (
       .clk    (clk),
       .wr_en  (valid_q[GRANT_STAGE]),
-      .wr_addr(work_q[GRANT_STAGE].slot),
+      .wr_addr(work_s8_q.slot),
       .wr_data(grant_wr),
       .wr_strb(1'b1),
       .rd_en  (sched_rate_grant_rd_en),
@@ -391,17 +401,25 @@ module gdr_rate_limiter
   );
 
   // ---------------------------------------------------------------------
-  // Stage 8: release an open slot, or put a closed one on the pacing wheel
+  // Stage 10: release an open slot, or put a closed one on the pacing wheel
   // ---------------------------------------------------------------------
 
-  assign last = work_q[STAGES];
+  assign last = work_s10_q;
 
   // A younger computation of the same slot decides instead
   always_comb begin
-    younger = (wb_take && (ctx_rate_wb_slot == last.slot)) ||
-        (valid_q[1] && (work_s1.slot == last.slot));
-    for (int k = 2; k < STAGES; k++) begin
-      if (valid_q[k] && (work_q[k].slot == last.slot)) younger = 1'b1;
+    stage_slot[1] = work_s1.slot;
+    stage_slot[2] = work_s2_q.slot;
+    stage_slot[3] = work_s3_q.slot;
+    stage_slot[4] = work_s4_q.slot;
+    stage_slot[5] = work_s5_q.slot;
+    stage_slot[6] = work_s6_q.slot;
+    stage_slot[7] = work_s7_q.slot;
+    stage_slot[8] = work_s8_q.slot;
+    stage_slot[9] = work_s9_q.slot;
+    younger = wb_take && (ctx_rate_wb_slot == last.slot);
+    for (int k = 1; k < STAGES; k++) begin
+      if (valid_q[k] && (stage_slot[k] == last.slot)) younger = 1'b1;
     end
   end
 
