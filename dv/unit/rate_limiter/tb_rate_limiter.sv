@@ -266,6 +266,71 @@ module tb_rate_limiter;
     end
   endtask
 
+  // A limited QP sends a new packet on a fresh grant, then resends the holes of a recovery
+  // round. Each resend adds one MTU at its confirm, and the slot is released at the first
+  // tick at which the level left by every charge is above 0.
+  task automatic test_holes(int rounds);
+    localparam int SLOT = 300;
+    localparam int QPN = 16'h0300;
+    localparam int MTU = 1024;
+    gdr_rate_grant_t got;
+    gdr_req_t        req;
+    expect_t         e;
+    longint          start;
+    longint          due;
+    longint          earlier;
+    int              holes;
+    $display("tb_rate_limiter: resent holes charged beside new packets, %0d rounds", rounds);
+    @(negedge clk);
+    rl_step = 0;
+    rl_period = 5'd4;
+    rl_max_rate = 32'hFFFF_FFF0;
+    rl_burst = 20000;
+    for (int r = 0; r < rounds; r++) begin
+      holes = 1 + (r % 8);
+      start = longint'(tick);
+      req = '0;
+      req.rate = $urandom_range(400, 60);
+      req.tokens = 32'($urandom_range(3000, 1));
+      req.refill_time = tick;
+      req.rate_time = tick;
+      req.rate_seq = 8'(r);
+      write_back(SLOT, QPN, req);
+      idle(SETTLE_CYCLES);
+      read_grant(SLOT, got);
+      check(got.open, $sformatf("round %0d: slot open before its packets", r));
+
+      // Send one new packet on the grant, then resend each hole
+      req = gdr_rate_charge(req, got, gdr_rate_fresh(req, got, QPN), PLEN_W'(4096));
+      write_back(SLOT, QPN, req);
+      for (int h = 0; h < holes; h++) begin
+        req = gdr_rate_charge(req, '0, 1'b0, PLEN_W'(MTU));
+        write_back(SLOT, QPN, req);
+      end
+      check(longint'(req.charge) == 4096 + longint'(holes) * MTU, $sformatf(
+            "round %0d: charge %0d after a packet and %0d resends", r, req.charge, holes));
+
+      // Compare the level and find the tick the slot is due
+      idle(SETTLE_CYCLES);
+      read_grant(SLOT, got);
+      e = model(req, longint'(tick));
+      check(longint'($signed(got.tokens)) == e.level, $sformatf(
+            "round %0d: level %0d, expected %0d with %0d resends", r, $signed(got.tokens),
+            e.level, holes));
+      due = start;
+      while (model(req, due).level <= 0) due++;
+      earlier = releases.exists(SLOT) ? releases[SLOT] : 0;
+      release_tick.delete(SLOT);
+      while (longint'(tick) < due + 2) advance_tick();
+      check(release_tick.exists(SLOT) && (release_tick[SLOT] == due), $sformatf(
+            "round %0d: released %0d ticks on, due %0d ticks on (%0d resends, rate %0d)", r,
+            release_tick.exists(SLOT) ? release_tick[SLOT] - start : -1, due - start, holes,
+            req.rate));
+      check(releases[SLOT] == earlier + 1, $sformatf(
+            "round %0d: %0d releases after the charges", r, releases[SLOT] - earlier));
+    end
+  endtask
+
   // A later write-back of a slot decides, so only one release follows a burst of them
   task automatic test_younger();
     gdr_req_t req;
@@ -340,6 +405,7 @@ module tb_rate_limiter;
     releases.delete();
     release_tick.delete();
     test_pacing(12, 24);
+    test_holes(16);
     test_younger();
     test_reset();
 
