@@ -16,6 +16,7 @@ rtl/ctx_cache/gdr_ctx_pkg.sv
 rtl/ctx_cache/gdr_ctx_issue.sv
 rtl/ctx_cache/gdr_ctx_pipe.sv
 rtl/ctx_cache/gdr_ctx_pending.sv
+rtl/ctx_cache/gdr_ctx_miss_entry.sv
 rtl/ctx_cache/gdr_ctx_miss.sv
 rtl/ctx_cache/gdr_ctx_victim.sv
 rtl/ctx_cache/gdr_ctx_dma.sv

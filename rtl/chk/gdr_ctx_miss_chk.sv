@@ -133,7 +133,7 @@ bind gdr_ctx_miss gdr_ctx_miss_chk u_gdr_ctx_miss_chk (
     .a_new_miss  (a_new_miss),
     .b_new_miss  (b_new_miss),
     .e_valid     (e_valid),
-    .e_slot_valid(e_slot_valid),
+    .e_slot_valid(miss_pin_valid),
     .pool_free   (pool_free),
     .count_take  (count_take),
     .open_valid  (open_valid),

@@ -43,9 +43,7 @@ module gdr_ctx_miss
     output logic               [MISS_ENTRIES-1:0][ QPN_W-1:0] vic_req_qpn,
     output logic               [MISS_ENTRIES-1:0][SLOT_W-1:0] vic_req_slot,
     input  logic                                              vic_res_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // eviction counts are taken in the victim engine
     input  ctx_victim_result_t                                vic_res,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic               [       SLOTS-1:0]             slot_failed,
     output logic                                              fail_mark_valid,
     output logic               [      SLOT_W-1:0]             fail_mark_slot,
@@ -113,31 +111,10 @@ module gdr_ctx_miss
   localparam int DROP_DEPTH = 4;
   localparam int DROP_COUNT_W = $clog2(DROP_DEPTH + 1);
 
-  // Entry state
+  // Entries seen by the lookups
   logic [MISS_ENTRIES-1:0] e_valid;
   logic [MISS_ENTRIES-1:0] e_active;
   logic [MISS_ENTRIES-1:0][QPN_W-1:0] e_qpn;
-  logic [MISS_ENTRIES-1:0] e_cmd;
-  logic [MISS_ENTRIES-1:0] e_cfg_only;
-  logic [MISS_ENTRIES-1:0] e_destroy;
-  logic [MISS_ENTRIES-1:0][SLOT_W-1:0] e_slot;
-  logic [MISS_ENTRIES-1:0] e_slot_valid;
-  logic [MISS_ENTRIES-1:0] e_placed;
-  logic [MISS_ENTRIES-1:0] e_vic_want;
-  ctx_victim_kind_e [MISS_ENTRIES-1:0] e_vic_kind;
-  logic [MISS_ENTRIES-1:0] e_read_need;
-  logic [MISS_ENTRIES-1:0] e_read_done;
-  logic [MISS_ENTRIES-1:0] e_read_err;
-  logic [MISS_ENTRIES-1:0] e_wb_a_want;
-  logic [MISS_ENTRIES-1:0] e_wb_b_want;
-  logic [MISS_ENTRIES-1:0] e_wb_a_cap;
-  logic [MISS_ENTRIES-1:0] e_wb_b_cap;
-  logic [MISS_ENTRIES-1:0] e_wb_busy;
-  logic [MISS_ENTRIES-1:0] e_wb_issued;
-  logic [MISS_ENTRIES-1:0] e_wb_err;
-  logic [MISS_ENTRIES-1:0][QPN_W-1:0] e_wb_qpn;
-  logic [MISS_ENTRIES-1:0] e_fill_a_done;
-  logic [MISS_ENTRIES-1:0] e_fill_b_done;
 
   // Open packet: HEAD seen, TAIL not yet
   logic open_dropped;
@@ -191,7 +168,7 @@ module gdr_ctx_miss
     logic [MISS_W-1:0] append_miss;
     logic              alloc;
     logic              alloc_cmd;
-    logic [1:0]        alloc_mode;   // 0 fill, 1 modify, 2 destroy
+    ctx_alloc_e        alloc_mode;
     logic              take;
     logic [1:0]        cost;
     logic              drop_pool;
@@ -205,10 +182,6 @@ module gdr_ctx_miss
     logic              cmd_valid;
     ctx_cmd_result_e   cmd_res;
   } verdict_t;
-
-  localparam logic [1:0] MODE_FILL = 2'd0;
-  localparam logic [1:0] MODE_MODIFY = 2'd1;
-  localparam logic [1:0] MODE_DESTROY = 2'd2;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the hit slot is taken straight from the lookup
   function automatic verdict_t decide(
@@ -236,7 +209,7 @@ module gdr_ctx_miss
           if (!in_list && !lookup.hit) begin
             v.alloc = 1'b1;
             v.alloc_cmd = 1'b1;
-            v.alloc_mode = MODE_FILL;
+            v.alloc_mode = ALLOC_FILL;
             v.cmd_res = CMD_RES_WAIT;
           end
         end
@@ -246,7 +219,7 @@ module gdr_ctx_miss
           end else if (lookup.hit) begin
             v.alloc = 1'b1;
             v.alloc_cmd = 1'b1;
-            v.alloc_mode = (lookup.ctl.cmd == QPC_MODIFY) ? MODE_MODIFY : MODE_DESTROY;
+            v.alloc_mode = (lookup.ctl.cmd == QPC_MODIFY) ? ALLOC_MODIFY : ALLOC_DESTROY;
             v.cmd_res = CMD_RES_WAIT;
           end
         end
@@ -282,7 +255,7 @@ module gdr_ctx_miss
         v.take = 1'b1;
         v.append_miss = in_list ? list_miss : new_miss;
         v.alloc = !in_list;
-        v.alloc_mode = MODE_FILL;
+        v.alloc_mode = ALLOC_FILL;
       end
       if (parser && is_tail) v.tail_done = 1'b1;
       if (parser && is_head) begin
@@ -357,253 +330,82 @@ module gdr_ctx_miss
 
   // ------------------------------------------------------------ entries
 
-  logic [MISS_ENTRIES-1:0] wb_reads_issued;
-  logic [MISS_ENTRIES-1:0] fill_a_want, fill_b_want;
-  logic [MISS_ENTRIES-1:0] hazard;
   logic [MISS_ENTRIES-1:0] appending;
-  logic [MISS_ENTRIES-1:0] finish;
-  logic [MISS_ENTRIES-1:0] destroy_done;
-  logic [MISS_ENTRIES-1:0] a_int_req, b_int_req;
-  logic [MISS_W-1:0] a_int_miss, b_int_miss;
-  logic a_int_take, b_int_take;
 
   always_comb begin
     for (int entry = 0; entry < MISS_ENTRIES; entry++) begin
-      wb_reads_issued[entry] = !e_wb_a_want[entry] && !e_wb_b_want[entry];
-      fill_a_want[entry] = e_valid[entry] && e_read_done[entry] && e_placed[entry] &&
-          !e_vic_want[entry] && wb_reads_issued[entry] && !e_fill_a_done[entry] &&
-          !e_destroy[entry];
-      fill_b_want[entry] = e_fill_a_done[entry] && !e_fill_b_done[entry];
-      hazard[entry] = 1'b0;
-      for (int other = 0; other < MISS_ENTRIES; other++) begin
-        if (e_wb_busy[other] && e_wb_qpn[other] == e_qpn[entry]) hazard[entry] = 1'b1;
-      end
       appending[entry] = a_cam[entry] && a_lookup.valid || b_cam[entry] && b_lookup.valid ||
           (a_verdict.append && a_verdict.append_miss == MISS_W'(entry)) ||
           (b_verdict.append && b_verdict.append_miss == MISS_W'(entry));
-      destroy_done[entry] = e_destroy[entry] && e_placed[entry] && wb_reads_issued[entry] &&
-          !e_wb_busy[entry];
-      finish[entry] = e_active[entry] && list_drained[entry] && !appending[entry] &&
-          (e_fill_b_done[entry] || destroy_done[entry]);
-      rd_want[entry] = e_read_need[entry] && !hazard[entry];
-      rd_whole[entry] = !e_cfg_only[entry];
-      rd_qpn[entry] = e_qpn[entry];
-      wr_want[entry] = e_wb_busy[entry] && e_wb_a_cap[entry] && e_wb_b_cap[entry] &&
-          !e_wb_issued[entry];
-      wr_qpn[entry] = e_wb_qpn[entry];
-      vic_req_valid[entry] = e_vic_want[entry];
-      vic_req_kind[entry] = e_vic_kind[entry];
-      vic_req_qpn[entry] = e_qpn[entry];
-      vic_req_slot[entry] = e_slot[entry];
-      replay_enable[entry] = e_fill_b_done[entry];
-      replay_failed[entry] = e_read_err[entry];
-      entry_slot[entry] = e_slot[entry];
-      miss_pin_valid[entry] = e_slot_valid[entry];
-      miss_pin_slot[entry] = e_slot[entry];
-      a_int_req[entry] = e_wb_a_want[entry] || fill_a_want[entry];
-      b_int_req[entry] = e_wb_b_want[entry] || fill_b_want[entry];
     end
   end
 
-  // Internal operations, write-back reads ahead of fills
-  gdr_rr_arb #(
-      .N(MISS_ENTRIES)
-  ) u_a_int_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (a_int_req),
-      .grant_en   (a_internal_ready),
-      .grant_valid(a_internal_valid),
-      /* verilator lint_off PINCONNECTEMPTY */  // the index is enough
-      .grant      (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .grant_index(a_int_miss)
+  gdr_ctx_miss_entry u_entry (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .a_alloc          (a_verdict.alloc),
+      .a_alloc_miss     (a_new_miss),
+      .a_alloc_cmd      (a_verdict.alloc_cmd),
+      .a_alloc_mode     (a_verdict.alloc_mode),
+      .a_alloc_qpn      (a_lookup.ctl.qpn),
+      .a_alloc_slot     (a_lookup.slot),
+      .b_alloc          (b_verdict.alloc && !b_shared),
+      .b_alloc_miss     (b_new_miss),
+      .b_alloc_cmd      (b_verdict.alloc_cmd),
+      .b_alloc_mode     (b_verdict.alloc_mode),
+      .b_alloc_qpn      (b_lookup.ctl.qpn),
+      .b_alloc_slot     (b_lookup.slot),
+      .appending        (appending),
+      .e_valid          (e_valid),
+      .e_active         (e_active),
+      .e_qpn            (e_qpn),
+      .list_drained     (list_drained),
+      .replay_enable    (replay_enable),
+      .replay_failed    (replay_failed),
+      .entry_slot       (entry_slot),
+      .vic_req_valid    (vic_req_valid),
+      .vic_req_kind     (vic_req_kind),
+      .vic_req_qpn      (vic_req_qpn),
+      .vic_req_slot     (vic_req_slot),
+      .vic_res_valid    (vic_res_valid),
+      .vic_res          (vic_res),
+      .slot_failed      (slot_failed),
+      .fail_mark_valid  (fail_mark_valid),
+      .fail_mark_slot   (fail_mark_slot),
+      .fail_mark_set    (fail_mark_set),
+      .rd_want          (rd_want),
+      .rd_whole         (rd_whole),
+      .rd_qpn           (rd_qpn),
+      .rd_issue         (rd_issue),
+      .rd_issue_miss    (rd_issue_miss),
+      .rd_done          (rd_done),
+      .rd_done_miss     (rd_done_miss),
+      .rd_done_err      (rd_done_err),
+      .wr_want          (wr_want),
+      .wr_qpn           (wr_qpn),
+      .wr_issue         (wr_issue),
+      .wr_issue_miss    (wr_issue_miss),
+      .wr_done          (wr_done),
+      .wr_done_miss     (wr_done_miss),
+      .wr_done_err      (wr_done_err),
+      .a_wb_capture     (a_wb_capture),
+      .a_wb_capture_miss(a_wb_capture_miss),
+      .b_wb_capture     (b_wb_capture),
+      .b_wb_capture_miss(b_wb_capture_miss),
+      .a_internal_valid (a_internal_valid),
+      .a_internal       (a_internal),
+      .a_internal_ready (a_internal_ready),
+      .b_internal_valid (b_internal_valid),
+      .b_internal       (b_internal),
+      .b_internal_ready (b_internal_ready),
+      .miss_pin_valid   (miss_pin_valid),
+      .miss_pin_slot    (miss_pin_slot),
+      .cmd_done         (cmd_done),
+      .cmd_err          (cmd_err),
+      .dma_err_pulse    (dma_err_pulse),
+      .fill_err_valid   (fill_err_valid),
+      .fill_err_qpn     (fill_err_qpn)
   );
-
-  gdr_rr_arb #(
-      .N(MISS_ENTRIES)
-  ) u_b_int_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (b_int_req),
-      .grant_en   (b_internal_ready),
-      .grant_valid(b_internal_valid),
-      /* verilator lint_off PINCONNECTEMPTY */  // the index is enough
-      .grant      (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .grant_index(b_int_miss)
-  );
-
-  assign a_internal.action = e_wb_a_want[a_int_miss] ? ACT_WB_READ :
-      e_cfg_only[a_int_miss] ? ACT_FILL_CFG : ACT_FILL;
-  assign a_internal.qpn = e_qpn[a_int_miss];
-  assign a_internal.slot = e_slot[a_int_miss];
-  assign a_internal.miss = a_int_miss;
-  assign b_internal.action = e_wb_b_want[b_int_miss] ? ACT_WB_READ :
-      e_cfg_only[b_int_miss] ? ACT_FILL_CFG : ACT_FILL;
-  assign b_internal.qpn = e_qpn[b_int_miss];
-  assign b_internal.slot = e_slot[b_int_miss];
-  assign b_internal.miss = b_int_miss;
-  assign a_int_take = a_internal_valid && a_internal_ready;
-  assign b_int_take = b_internal_valid && b_internal_ready;
-
-  // Command completions
-  logic [MISS_ENTRIES-1:0] cmd_done_vec;
-  logic [MISS_ENTRIES-1:0] cmd_err_vec;
-
-  always_comb begin
-    for (int entry = 0; entry < MISS_ENTRIES; entry++) begin
-      cmd_err_vec[entry] = e_cmd[entry] && ((rd_done && rd_done_err &&
-          rd_done_miss == MISS_W'(entry)) || (destroy_done[entry] && e_wb_err[entry]));
-      cmd_done_vec[entry] = e_cmd[entry] && (cmd_err_vec[entry] || destroy_done[entry] ||
-          (b_int_take && b_int_miss == MISS_W'(entry) && !e_wb_b_want[entry]));
-    end
-  end
-
-  assign cmd_done = cmd_done_vec != '0;
-  assign cmd_err = cmd_err_vec != '0;
-  assign dma_err_pulse = (rd_done && rd_done_err) || (wr_done && wr_done_err);
-  assign fill_err_valid = rd_done && rd_done_err;
-  assign fill_err_qpn = e_qpn[rd_done_miss];
-
-  // Mark the slot when pipeline B takes the fill, its last write of the line
-  assign fail_mark_valid = b_int_take && !e_wb_b_want[b_int_miss];
-  assign fail_mark_slot = e_slot[b_int_miss];
-  assign fail_mark_set = e_read_err[b_int_miss];
-
-  // Entry updates
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      e_valid <= '0;
-      e_active <= '0;
-      e_qpn <= '0;
-      e_cmd <= '0;
-      e_cfg_only <= '0;
-      e_destroy <= '0;
-      e_slot <= '0;
-      e_slot_valid <= '0;
-      e_placed <= '0;
-      e_vic_want <= '0;
-      e_vic_kind <= {MISS_ENTRIES{VIC_SEARCH}};
-      e_read_need <= '0;
-      e_read_done <= '0;
-      e_read_err <= '0;
-      e_wb_a_want <= '0;
-      e_wb_b_want <= '0;
-      e_wb_a_cap <= '0;
-      e_wb_b_cap <= '0;
-      e_wb_busy <= '0;
-      e_wb_issued <= '0;
-      e_wb_err <= '0;
-      e_wb_qpn <= '0;
-      e_fill_a_done <= '0;
-      e_fill_b_done <= '0;
-    end else begin
-      for (int entry = 0; entry < MISS_ENTRIES; entry++) begin
-        logic a_alloc_here;
-        logic b_alloc_here;
-        logic alloc_cmd;
-        logic [1:0] alloc_mode;
-        logic [SLOT_W-1:0] hit_slot;
-        a_alloc_here = a_verdict.alloc && a_new_miss == MISS_W'(entry);
-        b_alloc_here = b_verdict.alloc && !b_shared && b_new_miss == MISS_W'(entry);
-        alloc_cmd = a_alloc_here ? a_verdict.alloc_cmd : b_verdict.alloc_cmd;
-        alloc_mode = a_alloc_here ? a_verdict.alloc_mode : b_verdict.alloc_mode;
-        hit_slot = a_alloc_here ? a_lookup.slot : b_lookup.slot;
-
-        if (a_alloc_here || b_alloc_here) begin
-          // Open a new entry
-          e_valid[entry] <= 1'b1;
-          e_active[entry] <= 1'b1;
-          e_qpn[entry] <= a_alloc_here ? a_lookup.ctl.qpn : b_lookup.ctl.qpn;
-          e_cmd[entry] <= alloc_cmd;
-          e_cfg_only[entry] <= alloc_mode == MODE_MODIFY && !slot_failed[hit_slot];
-          e_destroy[entry] <= alloc_mode == MODE_DESTROY;
-          e_slot[entry] <= hit_slot;
-          e_slot_valid[entry] <= alloc_mode != MODE_FILL;
-          e_placed[entry] <= alloc_mode == MODE_MODIFY;
-          e_vic_want[entry] <= alloc_mode != MODE_MODIFY;
-          e_vic_kind[entry] <= (alloc_mode == MODE_DESTROY) ? VIC_EVICT : VIC_SEARCH;
-          e_read_need[entry] <= alloc_mode != MODE_DESTROY;
-          e_read_done[entry] <= 1'b0;
-          e_read_err[entry] <= 1'b0;
-          e_wb_a_cap[entry] <= 1'b0;
-          e_wb_b_cap[entry] <= 1'b0;
-          e_wb_issued[entry] <= 1'b0;
-          e_wb_err[entry] <= 1'b0;
-          e_fill_a_done[entry] <= 1'b0;
-          e_fill_b_done[entry] <= 1'b0;
-        end else begin
-          // Victim decided
-          if (vic_res_valid && vic_res.miss == MISS_W'(entry)) begin
-            e_vic_want[entry] <= 1'b0;
-            e_placed[entry] <= 1'b1;
-            e_slot[entry] <= vic_res.slot;
-            e_slot_valid[entry] <= 1'b1;
-            if (vic_res.writeback) begin
-              e_wb_a_want[entry] <= 1'b1;
-              e_wb_b_want[entry] <= 1'b1;
-              e_wb_busy[entry] <= 1'b1;
-              e_wb_qpn[entry] <= vic_res.old_qpn;
-            end
-          end
-
-          // Line read
-          if (rd_issue && rd_issue_miss == MISS_W'(entry)) e_read_need[entry] <= 1'b0;
-          if (rd_done && rd_done_miss == MISS_W'(entry)) begin
-            e_read_done[entry] <= 1'b1;
-            e_read_err[entry]  <= rd_done_err;
-          end
-
-          // Internal operations issued
-          if (a_int_take && a_int_miss == MISS_W'(entry)) begin
-            if (e_wb_a_want[entry]) e_wb_a_want[entry] <= 1'b0;
-            else e_fill_a_done[entry] <= 1'b1;
-          end
-          if (b_int_take && b_int_miss == MISS_W'(entry)) begin
-            if (e_wb_b_want[entry]) e_wb_b_want[entry] <= 1'b0;
-            else e_fill_b_done[entry] <= 1'b1;
-          end
-
-          // Write-back
-          if (a_wb_capture && a_wb_capture_miss == MISS_W'(entry)) e_wb_a_cap[entry] <= 1'b1;
-          if (b_wb_capture && b_wb_capture_miss == MISS_W'(entry)) e_wb_b_cap[entry] <= 1'b1;
-          if (wr_issue && wr_issue_miss == MISS_W'(entry)) e_wb_issued[entry] <= 1'b1;
-          if (wr_done && wr_done_miss == MISS_W'(entry)) begin
-            e_wb_busy[entry] <= 1'b0;
-            e_wb_a_cap[entry] <= 1'b0;
-            e_wb_b_cap[entry] <= 1'b0;
-            e_wb_issued[entry] <= 1'b0;
-            e_wb_err[entry] <= wr_done_err;
-          end
-
-          // A destroyed slot is free once its write-back reads are issued
-          if (e_destroy[entry] && e_placed[entry] && wb_reads_issued[entry]) begin
-            e_slot_valid[entry] <= 1'b0;
-          end
-
-          if (cmd_done_vec[entry]) e_cmd[entry] <= 1'b0;
-
-          // Leave the lookup path, or refill for events that came during a DESTROY
-          if (finish[entry]) begin
-            e_active[entry] <= 1'b0;
-            e_slot_valid[entry] <= 1'b0;
-            e_destroy[entry] <= 1'b0;
-          end else if (destroy_done[entry]) begin
-            e_destroy[entry] <= 1'b0;
-            e_placed[entry] <= 1'b0;
-            e_slot_valid[entry] <= 1'b0;
-            e_vic_want[entry] <= 1'b1;
-            e_vic_kind[entry] <= VIC_SEARCH;
-            e_read_need[entry] <= 1'b1;
-          end
-
-          // Free the entry after its last write response
-          if (e_valid[entry] && !e_active[entry] && !e_wb_busy[entry]) e_valid[entry] <= 1'b0;
-        end
-      end
-    end
-  end
 
   // ------------------------------------------------------------ drops
 

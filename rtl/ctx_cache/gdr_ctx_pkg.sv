@@ -132,6 +132,13 @@ package gdr_ctx_pkg;
   // Fetched receive WQEs and completed SEND messages
   localparam int unsigned PA_CL_RWQE = 6;
 
+  // What a new miss entry does
+  typedef enum logic [1:0] {
+    ALLOC_FILL    = 2'd0,
+    ALLOC_MODIFY  = 2'd1,
+    ALLOC_DESTROY = 2'd2
+  } ctx_alloc_e;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -1010,12 +1010,13 @@ module tb_ctx_cache;
         for (int e = 0; e < MISS_ENTRIES; e++) begin
           $display(
               "entry %0d valid %0d active %0d qpn 0x%0h vic %0d placed %0d read_need %0d done %0d err %0d fill %0d%0d wb %0d%0d busy %0d slotv %0d",
-              e, u_dut.u_miss.e_valid[e], u_dut.u_miss.e_active[e], u_dut.u_miss.e_qpn[e],
-              u_dut.u_miss.e_vic_want[e], u_dut.u_miss.e_placed[e], u_dut.u_miss.e_read_need[e],
-              u_dut.u_miss.e_read_done[e], u_dut.u_miss.e_read_err[e],
-              u_dut.u_miss.e_fill_a_done[e], u_dut.u_miss.e_fill_b_done[e],
-              u_dut.u_miss.e_wb_a_want[e], u_dut.u_miss.e_wb_b_want[e], u_dut.u_miss.e_wb_busy[e],
-              u_dut.u_miss.e_slot_valid[e]);
+              e, u_dut.u_miss.u_entry.e_valid[e], u_dut.u_miss.u_entry.e_active[e],
+              u_dut.u_miss.u_entry.e_qpn[e], u_dut.u_miss.u_entry.e_vic_want[e],
+              u_dut.u_miss.u_entry.e_placed[e], u_dut.u_miss.u_entry.e_read_need[e],
+              u_dut.u_miss.u_entry.e_read_done[e], u_dut.u_miss.u_entry.e_read_err[e],
+              u_dut.u_miss.u_entry.e_fill_a_done[e], u_dut.u_miss.u_entry.e_fill_b_done[e],
+              u_dut.u_miss.u_entry.e_wb_a_want[e], u_dut.u_miss.u_entry.e_wb_b_want[e],
+              u_dut.u_miss.u_entry.e_wb_busy[e], u_dut.u_miss.u_entry.e_slot_valid[e]);
         end
         $fatal(1, "tb_ctx_cache: %s did not drain, %0d operations left", label, busy);
       end
