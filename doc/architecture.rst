@@ -365,7 +365,11 @@ freed), so no unit needs a case of its own. A MODIFY whose CFG read fails
 ends the same way, with only the CFG copies zeroed. The failed bit of a
 slot keeps it out of every victim search and suppresses its write-back. It
 is cleared by DESTROY, which gives the slot up, or by a MODIFY, which on a
-failed slot reads the whole line and writes every bank. The miss unit
+failed slot reads the whole line and writes every bank. A MODIFY reads the
+whole line in the same way when the cached CFG ``state`` is RESET, because
+software writes the whole line again before it moves a QP out of RESET. The
+cache keeps one bit per slot for this, written from the CFG ``state`` of
+every CFG write of pipeline A. The miss unit
 reports each failed read with its QPN to ``gdr_regs``, which keeps
 CTX_ERR_QPN and CTX_ERR_STATUS and raises the vector of CTX_ERR_VECTOR
 through the MSI table of ``gdr_completion``. That raise waits for no

@@ -494,14 +494,15 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        *Context line* also forbids writing a line that may be cached, which
        is the step the MODIFY row asks for.
      - high
-     - Open. Either a MODIFY out of RESET reads the whole line, as it does
-       on a failed line, or the MODIFY row and DR-26 require a DESTROY
-       before the line is written again, which loses the pool entries that
-       *Known issues* lists.
+     - A MODIFY of a cached line whose CFG ``state`` is RESET now reads
+       the whole line, as it does on a failed line. An eviction between the
+       write and the MODIFY still writes the old line back, so the MODIFY
+       row asks for a DESTROY before the write when the set may turn over.
      - ``qp_reuse``, a two-engine test. It moves a cached pair to RESET,
        writes both lines again with the old first PSN, moves them to READY
        and checks that the new 100-packet WRITE is placed with no duplicate
-       counted. It has not run on this version yet.
+       counted. ``tb_ctx_cache`` has the unit case
+       ``ctx_modify_out_of_reset``.
    * - DR-32
      - Receive WQEs 0 to 3 are fetched and SEND 0 commits at ``epsn``. Its
        completion waits about 400 cycles for the payload's write responses,

@@ -1453,7 +1453,8 @@ this way, the first send WQE is index 0 at ring slot 0, the first receive
 WQE is index 0, the first SEND message has ``ssn`` 0, and the QP is not
 rate limited. The engine reads the line when the QP is first used or loaded
 (`Queue pair states and commands`_). You must not write a line while it may
-be cached, except its CFG part before a MODIFY command.
+be cached, except its CFG part before a MODIFY command and the whole line
+of a QP in RESET before the MODIFY that moves it out of RESET.
 
 Send WQE
 --------
@@ -1980,20 +1981,24 @@ BUSY is ignored, and so is command code 3.
        has been written into the cache. A QP that is not loaded is read on
        its first use anyway, so LOAD is a prefetch.
    * - MODIFY (1)
-     - Reads CFG again from host memory into the cache (the whole line
-       when the line is failed, `Context errors`_). Operations of the
+     - Reads CFG again from host memory into the cache. Operations of the
        QP that reached the cache before the command use the old CFG. Later
        ones wait until both copies of CFG have been replaced and then use
-       the new one. RSP, REC and REQ are kept. If the new ``state`` is ERROR,
-       the QP then enters the error state on both sides with status
-       FLUSHED, and its posted receive WQEs are flushed at once, without
-       waiting for a packet or doorbell of the QP. On a QP that is not
-       cached they are flushed at its next operation. Done when the new CFG
-       is in use. On a QP that is not cached
-       it is done at once, because the next fill reads the new CFG. Before
-       you move a QP from RESET back to READY, write its whole line again,
-       REC included, and set its peer up again too, because requests held
-       when it was reset were discarded.
+       the new one. RSP, REC and REQ are kept, except when the cached CFG
+       ``state`` is RESET or the line is failed (`Context errors`_). The
+       whole line is then read and replaces every bank. If the new
+       ``state`` is ERROR, the QP then enters the error state on both sides
+       with status FLUSHED, and its posted receive WQEs are flushed at
+       once, without waiting for a packet or doorbell of the QP. On a QP
+       that is not cached they are flushed at its next operation. Done when
+       the new CFG is in use. On a QP that is not cached it is done at
+       once, because the next fill reads the new CFG. Before you move a QP
+       from RESET back to READY, write its whole line again, REC included,
+       and set its peer up again too, because requests held when it was
+       reset were discarded. Note that an eviction between that write and
+       the MODIFY writes the old RSP, REC and REQ over the new line. Issue
+       DESTROY before you write the line when other QPs of its cache set
+       may miss in that time.
    * - DESTROY (2)
      - Later operations of the QP wait, and every pin on its slot drains. A
        QP in the scheduler's ready set is released after its current

@@ -269,6 +269,36 @@ module gdr_ctx_cache
   assign ctx_rspseq_cmd_flush_valid = a_cfg_fill_valid &&
       (a_cfg_filled.state != 8'(QPS_READY));
 
+  // Track the slots whose CFG reads RESET, taken from pipeline A's CFG writes. The fill data
+  // meets its operation one stage before the write, so the state is held for one cycle.
+  logic a_fill_ex;
+  logic a_fill_reset_wr;
+  logic [SLOTS-1:0] slot_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_fill_ex <= 1'b0;
+    end else begin
+      a_fill_ex <= a_fill_rd_en;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_fill_reset_wr <= 1'b0;
+    end else if (a_fill_ex) begin
+      a_fill_reset_wr <= a_cfg_filled.state == 8'(QPS_RESET);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_reset <= '0;
+    end else if (a_wr_cfg_en) begin
+      slot_reset[a_wr_slot] <= a_fill_reset_wr;
+    end
+  end
+
   // Pipeline B
   logic b_s0_valid;
   ctx_ctl_t b_s0_ctl;
@@ -476,6 +506,7 @@ module gdr_ctx_cache
       .vic_res_valid       (vic_res_valid),
       .vic_res             (vic_res),
       .slot_failed         (slot_failed),
+      .slot_reset          (slot_reset),
       .fail_mark_valid     (fail_mark_valid),
       .fail_mark_slot      (fail_mark_slot),
       .fail_mark_set       (fail_mark_set),

@@ -43,6 +43,7 @@ module gdr_ctx_miss_entry
     input  ctx_victim_result_t                                vic_res,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic               [       SLOTS-1:0]             slot_failed,
+    input  logic               [       SLOTS-1:0]             slot_reset,
     output logic                                              fail_mark_valid,
     output logic               [      SLOT_W-1:0]             fail_mark_slot,
     output logic                                              fail_mark_set,
@@ -269,7 +270,9 @@ module gdr_ctx_miss_entry
           e_active[entry] <= 1'b1;
           e_qpn[entry] <= a_alloc_here ? a_alloc_qpn : b_alloc_qpn;
           e_cmd[entry] <= alloc_cmd;
-          e_cfg_only[entry] <= alloc_mode == ALLOC_MODIFY && !slot_failed[hit_slot];
+          // A MODIFY out of RESET reads the whole line, which software has written again
+          e_cfg_only[entry] <= alloc_mode == ALLOC_MODIFY && !slot_failed[hit_slot] &&
+              !slot_reset[hit_slot];
           e_destroy[entry] <= alloc_mode == ALLOC_DESTROY;
           e_slot[entry] <= hit_slot;
           e_slot_valid[entry] <= alloc_mode != ALLOC_FILL;

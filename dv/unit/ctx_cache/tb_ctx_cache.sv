@@ -1705,6 +1705,72 @@ module tb_ctx_cache;
     report_case("ctx_fill_error_counts_packets", failed_before);
   endtask
 
+  // A QP moved to RESET and written again for a new connection takes the new RSP and REQ
+  // at its MODIFY back to READY
+  task automatic ctx_modify_out_of_reset();
+    int failed_before;
+    int qpn;
+    int start_ops;
+    logic [2559:0] line;
+    gdr_cfg_t cfg;
+    gdr_rsp_t rsp;
+    gdr_req_t req;
+    gdr_rec_t rec;
+    failed_before = failed;
+    qpn = 32'h0555;
+    $display("tb_ctx_cache: ctx_modify_out_of_reset on QP 0x%0h", qpn);
+    directed_setup();
+    start_ops = executed_ops;
+    directed_qpn = qpn;
+    directed_left = 3;
+    b_directed_qpn = qpn;
+    b_directed_left = 3;
+    wait_streams();
+    wait_cycles(200);
+    check(executed_ops - start_ops == 6, $sformatf(
+          "%0d of 6 ops ran before the reset", executed_ops - start_ops));
+
+    // Move the cached QP to RESET, which reads CFG only
+    line = line_of(qpn);
+    cfg = line[511:0];
+    cfg.state = QPS_RESET;
+    line[511:0] = cfg;
+    host_line[qpn] = line;
+    run_cmd(qpn, QPC_MODIFY);
+    check(!last_cmd_err, "MODIFY to RESET succeeded");
+    check(last_read_beats[qpn] == 1, "MODIFY to RESET reads CFG only");
+
+    // Let pipeline A's copy of CFG and its flush pass before the line changes again
+    wait_cycles(50);
+
+    // Write the whole line again with other counts and bring it back
+    rsp = line[1023:512];
+    req = line[2047:1024];
+    rec = line[2559:2048];
+    cfg.state = QPS_READY;
+    rsp.msn = 32'd5000;
+    rec.record[0].result = 64'd5000;
+    req.wqe_offset = 32'd7000;
+    host_line[qpn] = {rec, req, rsp, cfg};
+    run_cmd(qpn, QPC_MODIFY);
+    check(!last_cmd_err, "MODIFY out of RESET succeeded");
+    check(last_read_beats[qpn] == 5, $sformatf(
+          "MODIFY out of RESET reads the whole line (%0d beats)", last_read_beats[qpn]));
+    check(exec_count[key_of(0, qpn)] == 5000 && exec_count[key_of(1, qpn)] == 7000,
+          "counts of the new line expected");
+
+    // Later ops run on the new RSP and REQ, which the exec stubs check against the counts
+    start_ops = executed_ops;
+    directed_left = 2;
+    b_directed_left = 2;
+    wait_streams();
+    wait_cycles(200);
+    check(executed_ops - start_ops == 4, $sformatf(
+          "%0d of 4 ops ran after the MODIFY", executed_ops - start_ops));
+    drain("ctx_modify_out_of_reset");
+    report_case("ctx_modify_out_of_reset", failed_before);
+  endtask
+
   // Pipeline B issue slots that the parser and another client both want
   int share_watch;
   int share_parser;
@@ -1892,6 +1958,7 @@ module tb_ctx_cache;
     ctx_ready_set_pin_starves_miss();
     ctx_fill_error_loses_nothing();
     ctx_fill_error_counts_packets();
+    ctx_modify_out_of_reset();
     ctx_parser_flood_share();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
