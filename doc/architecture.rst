@@ -363,7 +363,10 @@ RESET and answer every kind of operation the way they already do for one
 (packets dropped, doorbells ignored, timer entries and receive WQE entries
 freed), so no unit needs a case of its own. A MODIFY whose CFG read fails
 ends the same way, with only the CFG copies zeroed. The failed bit of a
-slot keeps it out of every victim search and suppresses its write-back. It
+slot keeps it out of every victim search and suppresses its write-back.
+The miss unit drops a received packet at HEAD when it misses in a set whose
+four slots are failed, so a set that cannot take a line holds no pending
+entries. It
 is cleared by DESTROY, which gives the slot up, or by a MODIFY, which on a
 failed slot reads the whole line and writes every bank. A MODIFY reads the
 whole line in the same way when the cached CFG ``state`` is RESET, because

@@ -2048,8 +2048,11 @@ RSP, REQ and REC are 0, and it marks the slot failed. Then:
 A failed line is never written back and never chosen as a victim, so the
 QP stays refused until you issue MODIFY or DESTROY for it. No miss entry,
 pending entry or timer entry stays taken. Because a failed line holds its
-way, a set whose four ways hold failed lines makes every miss of that set
-wait until you issue one of the commands.
+way, a set whose four ways hold failed lines cannot take another line until
+you issue one of the commands. A received packet that misses in such a set
+is dropped at its HEAD and counted in CACHE_DROP_MISS, so it takes no
+pending entry, and the peer sends it again later. Doorbells and timer
+expiries of the QPs of that set wait for the commands.
 
 .. list-table:: Commands on a failed line
    :header-rows: 1
@@ -3458,8 +3461,9 @@ returns.
        instead.
    * - 0x01CC
      - CACHE_DROP_MISS
-     - Packets dropped at HEAD because every miss entry was busy, and
-       operations that waited for a fill that failed (`Context errors`_)
+     - Packets dropped at HEAD because every miss entry was busy or
+       because they missed in a set of four failed lines, and operations
+       that waited for a fill that failed (`Context errors`_)
    * - 0x01D0
      - RX_DROP_WINDOW
      - Requests outside the window

@@ -187,7 +187,7 @@ module gdr_ctx_miss
   /* verilator lint_off UNUSEDSIGNAL */  // the hit slot is taken straight from the lookup
   function automatic verdict_t decide(
       ctx_lookup_t lookup, logic cam_hit, logic [MISS_W-1:0] cam_miss, logic [MISS_W-1:0] new_miss,
-      logic other_client, logic shared_valid, logic [MISS_W-1:0] shared_miss);
+      logic other_client, logic shared_valid, logic [MISS_W-1:0] shared_miss, logic set_failed);
     verdict_t v;
     logic in_list;
     logic [MISS_W-1:0] list_miss;
@@ -251,6 +251,8 @@ module gdr_ctx_miss
         v.drop_pool = 1'b1;
       end else if (parser && !is_tail && !entry_ok) begin
         v.drop_miss = 1'b1;
+      end else if (parser && !is_tail && !lookup.hit && set_failed) begin
+        v.drop_miss = 1'b1;
       end else begin
         v.append = 1'b1;
         v.take = 1'b1;
@@ -274,12 +276,27 @@ module gdr_ctx_miss
   /* verilator lint_on UNUSEDSIGNAL */
   logic b_shared;
 
-  assign a_verdict = decide(a_lookup, a_cam_hit, a_cam_miss, a_new_miss, b_client_s1, 1'b0, '0);
+  // Drop received packets that miss in a set whose four ways hold failed lines, because no
+  // way can be given to them until software answers, and waiting would fill the pending pool
+  logic a_set_failed, b_set_failed;
+
+  always_comb begin
+    a_set_failed = 1'b1;
+    b_set_failed = 1'b1;
+    for (int way = 0; way < WAYS; way++) begin
+      a_set_failed = a_set_failed && slot_failed[ctx_slot(ctx_set(a_lookup.ctl.qpn), WAY_W'(way))];
+      b_set_failed = b_set_failed && slot_failed[ctx_slot(ctx_set(b_lookup.ctl.qpn), WAY_W'(way))];
+    end
+  end
+
+  assign a_verdict = decide(
+      a_lookup, a_cam_hit, a_cam_miss, a_new_miss, b_client_s1, 1'b0, '0, a_set_failed
+  );
 
   // B joins a list that A opens for the same QP in this cycle
   assign b_shared = a_verdict.alloc && (a_lookup.ctl.qpn == b_lookup.ctl.qpn);
   assign b_verdict = decide(
-      b_lookup, b_cam_hit, b_cam_miss, b_new_miss, a_client_s1, b_shared, a_new_miss
+      b_lookup, b_cam_hit, b_cam_miss, b_new_miss, a_client_s1, b_shared, a_new_miss, b_set_failed
   );
 
   assign a_proceed = a_verdict.proceed;

@@ -1771,6 +1771,52 @@ module tb_ctx_cache;
     report_case("ctx_modify_out_of_reset", failed_before);
   endtask
 
+  // Packets that miss in a set whose four ways hold failed lines are dropped at HEAD and
+  // take no pending entry, so the set cannot fill the pool while it waits for software
+  task automatic ctx_failed_set_drops_packets();
+    localparam int PACKETS = 40;
+    int failed_before;
+    int healthy;
+    int set_qp[WAYS];
+    longint start_drops;
+    failed_before = failed;
+    healthy = 32'h0a66;
+    for (int k = 0; k < WAYS; k++) set_qp[k] = 32'h0666 + 256 * k;
+    $display("tb_ctx_cache: ctx_failed_set_drops_packets on set 0x%0h", healthy % SETS);
+    directed_setup();
+
+    // Fail the fills of four QPs of one set
+    for (int k = 0; k < WAYS; k++) begin
+      fail_qpn = set_qp[k];
+      fail_reads_left = 1;
+      load_qp(set_qp[k]);
+    end
+    fail_qpn = -1;
+    for (int k = 0; k < WAYS; k++) begin
+      check(failed_qp.exists(set_qp[k]), $sformatf("fill of QP 0x%0h failed", set_qp[k]));
+    end
+
+    // Send packets to a healthy QP of the set, more than the pool could hold for it
+    start_drops = drops_miss;
+    for (int i = 0; i < PACKETS; i++) begin
+      rx_script.push_back('{healthy, 0, RXE_HEAD});
+      rx_script.push_back('{healthy, 0, RXE_TAIL});
+    end
+    wait (rx_script.size() == 0 && !rx_valid);
+    wait_cycles(200);
+    check(drops_miss - start_drops == longint'(PACKETS), $sformatf(
+          "%0d of %0d packets to the failed set dropped at HEAD", drops_miss - start_drops,
+          PACKETS));
+    check(int'(u_dut.u_pending.pool_free) == int'(POOL_ENTRIES), "no pending entry taken");
+    check(u_dut.u_miss.e_valid == '0, "no miss entry taken");
+
+    // DESTROY gives the ways back, and the healthy QP runs again
+    for (int k = 0; k < WAYS; k++) run_cmd(set_qp[k], QPC_DESTROY);
+    load_qp(healthy);
+    drain("ctx_failed_set_drops_packets");
+    report_case("ctx_failed_set_drops_packets", failed_before);
+  endtask
+
   // Pipeline B issue slots that the parser and another client both want
   int share_watch;
   int share_parser;
@@ -1959,6 +2005,7 @@ module tb_ctx_cache;
     ctx_fill_error_loses_nothing();
     ctx_fill_error_counts_packets();
     ctx_modify_out_of_reset();
+    ctx_failed_set_drops_packets();
     ctx_parser_flood_share();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
