@@ -1011,6 +1011,16 @@ line and brings the QP back. The case ``ctx_fill_error_counts_packets``
 parks a HEAD and TAIL on each pipeline and a FULL behind a failing fill and
 checks that the three packets add exactly three to CACHE_DROP_MISS.
 
+The case ``ctx_failed_set_drops_packets`` fails the fills of four QPs of
+one set and then sends 40 packets to a fifth QP of that set. All 40 must
+be dropped at HEAD and counted in CACHE_DROP_MISS, with no pending entry or
+miss entry taken. After a DESTROY of each failed line the fifth QP must
+load. The case ``ctx_modify_out_of_reset`` runs a cached QP, moves it to
+RESET with a MODIFY that must read CFG only, writes the whole line again
+with other RSP and REQ counts and issues a second MODIFY. That MODIFY must
+read the whole line, and the operations after it must see the new counts.
+Both cases pass at seed 1 (``ctx_cache``).
+
 The directed case ``ctx_parser_flood_share`` of the same testbench offers
 2,000 ACK events on pipeline B back to back while the scheduler's port and
 the timer wheel's port each hold 300 operations that wait without a break,
@@ -1030,6 +1040,15 @@ wheel fire at or up to two ticks after their tick, that deadlines already
 passed fire within four ticks, and that deadlines more than 63 ticks ahead
 fire between 56 and 66 ticks after their insert, from the wheel's last
 position.
+
+The rate limiter testbench (``dv/unit/rate_limiter``) has a case for the
+holes of a recovery round. In each of 16 rounds a limited QP takes a fresh
+grant for a new 4 KB packet and then resends one to eight holes, each
+charged one MTU of 1,024 bytes through ``gdr_rate_charge`` as the
+retransmission unit charges a confirmed resend. The charge must hold every
+packet, the grant's level must equal the bench's model of the bucket, and
+the slot must be released once, at the first tick at which that level is
+above 0. The case passes at seed 1 (``rate_limiter``).
 
 The scheduler testbench (``dv/unit/send_sched``) models the retransmission
 unit's broadcast of the acknowledged PSN. Its case "retransmission
