@@ -550,6 +550,14 @@ Three arrays were over it: the work queue of ``gdr_rate_limiter``
 chip the 16 by 535 queue would be a register-file macro or hold a narrower
 entry, so it is a finding for its owner and not a setting to keep.
 
+The rate limiter's stages are now written as one register per stage, so
+its work queue is no longer an array. Yosys (``read_slang``, ``proc`` and
+``memory_collect`` on ``gdr_rate_limiter`` alone) then finds five
+memories in it: the three RAM wrappers, which the ASAP7 build maps to
+macros, the insert queue (4 entries of 42 bits) and the fire queue (8
+entries of 10 bits). The limit can go back to its default once the two
+arrays of the responder are rewritten too.
+
 The run was started again with the new limit, and the kernel stopped Yosys
 for lack of memory after 1 hour 36 minutes in ABC (peak 6.2 GB), while
 other builds shared the machine. It was not repeated. The whole-engine
