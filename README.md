@@ -254,8 +254,9 @@ one issue and its reason.
   requester entries that differ from the model after a MODIFY to ERROR
   with holes open). While a QP's line is failed, the entries whose handles
   were in its unreadable RSP and REQ stay taken until a clean MODIFY. Four
-  failed lines in one set block the misses of that set until software
-  issues MODIFY or DESTROY.
+  failed lines in one set keep that set from taking a line until software
+  issues MODIFY or DESTROY. Its received packets are dropped at HEAD
+  meanwhile, and only the first failed QP is reported.
 - The requester's RNR wait ends on the QP's existing timer entry, so a
   resend can come up to max(`rnr_delay`, 256) ticks after its NAK, as the
   specification states, and the go-back at its end starts at `rnr_psn`
@@ -263,12 +264,14 @@ one issue and its reason.
   send queue only when a packet for it arrives.
 - Design review DR-31 to DR-44 (responder follow-up advance, READ and
   atomic paths, receive queue, message-end records, rate limiter, RNR wait
-  and failed context fill) found eight high-severity faults, all still
-  open: among them a MODIFY that rereads only CFG of a cached line (DR-31),
-  a receive flush that can complete a WQE twice (DR-32), idle QPs holding
-  the whole receive WQE buffer (DR-33), a paced QP lost on eviction
-  (DR-34), a READ completed OK with data missing after a failed fill and
-  MODIFY (DR-35), and a set blocked by four failed fills (DR-36). Two-engine
+  and failed context fill) found eight high-severity faults. A MODIFY of a
+  cached QP in RESET now reads the whole line (DR-31), and a set of four
+  failed lines no longer fills the pending pool (DR-36, in part). Still
+  open are among them a receive flush that can complete a WQE twice
+  (DR-32), idle QPs holding the whole receive WQE buffer (DR-33), a paced
+  QP lost on eviction (DR-34), a READ completed OK with data missing after
+  a failed fill and MODIFY (DR-35), and the report of every failed QP
+  (DR-36). Two-engine
   tests written from the specification for DR-31 to DR-36 and DR-44 first
   ran in the `.ci/run` of this version: `qp_reuse` (DR-31), `rate_evict`
   (DR-34), `ctx_fill_read` (DR-35) and `ctx_fill_set` (DR-36) fail as
@@ -284,11 +287,11 @@ one issue and its reason.
   (`doc/synthesis.rst`, "Whole engine"). The figures in the table above
   come from earlier RTL. `make pnr` does not exist yet.
 - The context cache's packet drops still reach placement through
-  `gdr_retx`, the rate limiter's work queue and the SACK search's work
-  queue are still flop arrays that need `SYNTH_MEMORY_MAX_BITS = 16384` in
+  `gdr_retx`, the SACK search's work queue and the responder's owner table
+  are still flop arrays that need `SYNTH_MEMORY_MAX_BITS = 16384` in
   `syn/config.mk`, and `gdr_rsp_seq`, `gdr_retx_exec`, `gdr_read_req`,
-  `gdr_send_sched`, `gdr_rdat_read`, `gdr_sched_tx_fill` and `gdr_ctx_miss`
-  are longer than about 600 lines and not yet split.
+  `gdr_send_sched`, `gdr_rdat_read` and `gdr_sched_tx_fill` are longer
+  than about 600 lines and not yet split.
 - The end-of-test checks of every two-engine test now send two WRITEs
   beyond the window of one QP in READY on each engine and require both to
   be dropped unanswered. A test that leaves no QP in READY fails that probe
