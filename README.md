@@ -271,11 +271,11 @@ one issue and its reason.
   (DR-32), idle QPs holding the whole receive WQE buffer (DR-33), a paced
   QP lost on eviction (DR-34), a READ completed OK with data missing after
   a failed fill and MODIFY (DR-35), and the report of every failed QP
-  (DR-36). Two-engine
-  tests written from the specification for DR-31 to DR-36 and DR-44 first
-  ran in the `.ci/run` of this version: `qp_reuse` (DR-31), `rate_evict`
-  (DR-34), `ctx_fill_read` (DR-35) and `ctx_fill_set` (DR-36) fail as
-  their findings predict, and `recv_flush_race` (DR-32) passes its receive
+  (DR-36). Two-engine tests written from the specification for DR-31 to
+  DR-36 and DR-44 first ran in the `.ci/run` of the RTL before the two
+  fixes above, and have not run on them yet. There `qp_reuse` (DR-31),
+  `rate_evict` (DR-34), `ctx_fill_read` (DR-35) and `ctx_fill_set` (DR-36)
+  fail as their findings predict, and `recv_flush_race` (DR-32) passes its receive
   checks and fails only the end-of-test window probe, which finds no QP in
   READY. `recv_idle_qps` (DR-33) fails as predicted, and
   `small_stream_loss` (DR-44) does not finish the lossy stream of small
