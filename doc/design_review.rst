@@ -494,14 +494,15 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        *Context line* also forbids writing a line that may be cached, which
        is the step the MODIFY row asks for.
      - high
-     - Open. Either a MODIFY out of RESET reads the whole line, as it does
-       on a failed line, or the MODIFY row and DR-26 require a DESTROY
-       before the line is written again, which loses the pool entries that
-       *Known issues* lists.
+     - A MODIFY of a cached line whose CFG ``state`` is RESET now reads
+       the whole line, as it does on a failed line. An eviction between the
+       write and the MODIFY still writes the old line back, so the MODIFY
+       row asks for a DESTROY before the write when the set may turn over.
      - ``qp_reuse``, a two-engine test. It moves a cached pair to RESET,
        writes both lines again with the old first PSN, moves them to READY
        and checks that the new 100-packet WRITE is placed with no duplicate
-       counted. It has not run on this version yet.
+       counted. ``tb_ctx_cache`` has the unit case
+       ``ctx_modify_out_of_reset``.
    * - DR-32
      - Receive WQEs 0 to 3 are fetched and SEND 0 commits at ``epsn``. Its
        completion waits about 400 cycles for the payload's write responses,
@@ -598,14 +599,16 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        response of any QP that is not cached is dropped, and the engine
        serves only cached QPs.
      - high
-     - Open. Every failed QP must be reported, for example by a queue of
-       failed QPNs or by a LOAD that ends with QP_CMD_STATUS.ERROR on a
-       failed line. A miss that meets a set of failed ways must not wait
-       without bound, for example by letting a failed line be the victim.
+     - Partly fixed. A received packet that misses in a set of four failed
+       ways is now dropped at HEAD and counted in CACHE_DROP_MISS, so the
+       set takes no pending entry. Open: every failed QP must be reported,
+       for example by a queue of failed QPNs or by a LOAD that ends with
+       QP_CMD_STATUS.ERROR on a failed line.
      - ``ctx_fill_set``, a two-engine test. It fails the fills of QPs 5,
        261, 517 and 773, checks CTX_ERR_QPN and MORE, sends a 200-packet
        WRITE to a healthy QP of the set and requires the WRITEs to eight
        QPs of other sets to complete meanwhile. It has not run on this version yet.
+       ``tb_ctx_cache`` has the unit case ``ctx_failed_set_drops_packets``.
    * - DR-37
      - QP 4 holds a bitmap after a hole at PSN 50, with 51 to 60 marked, and
        other QPs hold 31 of the 32 READ response entries. The resend of 50

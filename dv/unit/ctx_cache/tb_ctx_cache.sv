@@ -1010,12 +1010,13 @@ module tb_ctx_cache;
         for (int e = 0; e < MISS_ENTRIES; e++) begin
           $display(
               "entry %0d valid %0d active %0d qpn 0x%0h vic %0d placed %0d read_need %0d done %0d err %0d fill %0d%0d wb %0d%0d busy %0d slotv %0d",
-              e, u_dut.u_miss.e_valid[e], u_dut.u_miss.e_active[e], u_dut.u_miss.e_qpn[e],
-              u_dut.u_miss.e_vic_want[e], u_dut.u_miss.e_placed[e], u_dut.u_miss.e_read_need[e],
-              u_dut.u_miss.e_read_done[e], u_dut.u_miss.e_read_err[e],
-              u_dut.u_miss.e_fill_a_done[e], u_dut.u_miss.e_fill_b_done[e],
-              u_dut.u_miss.e_wb_a_want[e], u_dut.u_miss.e_wb_b_want[e], u_dut.u_miss.e_wb_busy[e],
-              u_dut.u_miss.e_slot_valid[e]);
+              e, u_dut.u_miss.u_entry.e_valid[e], u_dut.u_miss.u_entry.e_active[e],
+              u_dut.u_miss.u_entry.e_qpn[e], u_dut.u_miss.u_entry.e_vic_want[e],
+              u_dut.u_miss.u_entry.e_placed[e], u_dut.u_miss.u_entry.e_read_need[e],
+              u_dut.u_miss.u_entry.e_read_done[e], u_dut.u_miss.u_entry.e_read_err[e],
+              u_dut.u_miss.u_entry.e_fill_a_done[e], u_dut.u_miss.u_entry.e_fill_b_done[e],
+              u_dut.u_miss.u_entry.e_wb_a_want[e], u_dut.u_miss.u_entry.e_wb_b_want[e],
+              u_dut.u_miss.u_entry.e_wb_busy[e], u_dut.u_miss.u_entry.e_slot_valid[e]);
         end
         $fatal(1, "tb_ctx_cache: %s did not drain, %0d operations left", label, busy);
       end
@@ -1704,6 +1705,118 @@ module tb_ctx_cache;
     report_case("ctx_fill_error_counts_packets", failed_before);
   endtask
 
+  // A QP moved to RESET and written again for a new connection takes the new RSP and REQ
+  // at its MODIFY back to READY
+  task automatic ctx_modify_out_of_reset();
+    int failed_before;
+    int qpn;
+    int start_ops;
+    logic [2559:0] line;
+    gdr_cfg_t cfg;
+    gdr_rsp_t rsp;
+    gdr_req_t req;
+    gdr_rec_t rec;
+    failed_before = failed;
+    qpn = 32'h0555;
+    $display("tb_ctx_cache: ctx_modify_out_of_reset on QP 0x%0h", qpn);
+    directed_setup();
+    start_ops = executed_ops;
+    directed_qpn = qpn;
+    directed_left = 3;
+    b_directed_qpn = qpn;
+    b_directed_left = 3;
+    wait_streams();
+    wait_cycles(200);
+    check(executed_ops - start_ops == 6, $sformatf(
+          "%0d of 6 ops ran before the reset", executed_ops - start_ops));
+
+    // Move the cached QP to RESET, which reads CFG only
+    line = line_of(qpn);
+    cfg = line[511:0];
+    cfg.state = QPS_RESET;
+    line[511:0] = cfg;
+    host_line[qpn] = line;
+    run_cmd(qpn, QPC_MODIFY);
+    check(!last_cmd_err, "MODIFY to RESET succeeded");
+    check(last_read_beats[qpn] == 1, "MODIFY to RESET reads CFG only");
+
+    // Let pipeline A's copy of CFG and its flush pass before the line changes again
+    wait_cycles(50);
+
+    // Write the whole line again with other counts and bring it back
+    rsp = line[1023:512];
+    req = line[2047:1024];
+    rec = line[2559:2048];
+    cfg.state = QPS_READY;
+    rsp.msn = 32'd5000;
+    rec.record[0].result = 64'd5000;
+    req.wqe_offset = 32'd7000;
+    host_line[qpn] = {rec, req, rsp, cfg};
+    run_cmd(qpn, QPC_MODIFY);
+    check(!last_cmd_err, "MODIFY out of RESET succeeded");
+    check(last_read_beats[qpn] == 5, $sformatf(
+          "MODIFY out of RESET reads the whole line (%0d beats)", last_read_beats[qpn]));
+    check(exec_count[key_of(0, qpn)] == 5000 && exec_count[key_of(1, qpn)] == 7000,
+          "counts of the new line expected");
+
+    // Later ops run on the new RSP and REQ, which the exec stubs check against the counts
+    start_ops = executed_ops;
+    directed_left = 2;
+    b_directed_left = 2;
+    wait_streams();
+    wait_cycles(200);
+    check(executed_ops - start_ops == 4, $sformatf(
+          "%0d of 4 ops ran after the MODIFY", executed_ops - start_ops));
+    drain("ctx_modify_out_of_reset");
+    report_case("ctx_modify_out_of_reset", failed_before);
+  endtask
+
+  // Packets that miss in a set whose four ways hold failed lines are dropped at HEAD and
+  // take no pending entry, so the set cannot fill the pool while it waits for software
+  task automatic ctx_failed_set_drops_packets();
+    localparam int PACKETS = 40;
+    int failed_before;
+    int healthy;
+    int set_qp[WAYS];
+    longint start_drops;
+    failed_before = failed;
+    healthy = 32'h0a66;
+    for (int k = 0; k < WAYS; k++) set_qp[k] = 32'h0666 + 256 * k;
+    $display("tb_ctx_cache: ctx_failed_set_drops_packets on set 0x%0h", healthy % SETS);
+    directed_setup();
+
+    // Fail the fills of four QPs of one set
+    for (int k = 0; k < WAYS; k++) begin
+      fail_qpn = set_qp[k];
+      fail_reads_left = 1;
+      load_qp(set_qp[k]);
+    end
+    fail_qpn = -1;
+    for (int k = 0; k < WAYS; k++) begin
+      check(failed_qp.exists(set_qp[k]), $sformatf("fill of QP 0x%0h failed", set_qp[k]));
+    end
+
+    // Send packets to a healthy QP of the set, more than the pool could hold for it
+    start_drops = drops_miss;
+    for (int i = 0; i < PACKETS; i++) begin
+      rx_script.push_back('{healthy, 0, RXE_HEAD});
+      rx_script.push_back('{healthy, 0, RXE_TAIL});
+    end
+    wait (rx_script.size() == 0 && !rx_valid);
+    wait_cycles(200);
+    check(drops_miss - start_drops == longint'(PACKETS), $sformatf(
+          "%0d of %0d packets to the failed set dropped at HEAD", drops_miss - start_drops,
+          PACKETS));
+    check(int'(u_dut.u_pending.pool_free) == int'(POOL_ENTRIES), "no pending entry taken");
+    check(u_dut.u_miss.e_valid == '0, "no miss entry taken");
+
+    // DESTROY gives the ways back, and the healthy QP runs again
+    for (int k = 0; k < WAYS; k++) run_cmd(set_qp[k], QPC_DESTROY);
+    load_qp(healthy);
+    drain("ctx_failed_set_drops_packets");
+    report_case("ctx_failed_set_drops_packets", failed_before);
+  endtask
+
   // Pipeline B issue slots that the parser and another client both want
   int share_watch;
   int share_parser;
@@ -1891,6 +2004,8 @@ module tb_ctx_cache;
     ctx_ready_set_pin_starves_miss();
     ctx_fill_error_loses_nothing();
     ctx_fill_error_counts_packets();
+    ctx_modify_out_of_reset();
+    ctx_failed_set_drops_packets();
     ctx_parser_flood_share();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
