@@ -796,6 +796,47 @@ execute cycle. The pool hands out handles 0 to 255 in order after reset and
 then the returned ones from a FIFO, so no RAM sweep is needed, and a newly
 borrowed bitmap is written without reading its old word.
 
+The execute stage of ``gdr_retx`` is two modules in one cycle.
+``gdr_retx_exec`` decodes the operation, probes the request table, runs the
+completion walker and the error state, builds the next REQ and registers
+the work for the stages after it. ``gdr_retx_recover`` holds the decisions
+on received ACKs, NAKs, CNPs and responses, the RNR wait, the SACK ranges
+and the bitmap borrow, the recovery rounds, the ``PB_RETX`` turn and the
+timer expiry. It reads the decoded operation, REQ and CFG, the pool's free
+flag, the expander's busy flag and the table's probe, and returns one
+packed ``recover_t`` to ``gdr_retx_exec``. Both are combinational, and no
+flop sits between them.
+
+.. list-table:: Groups of ``recover_t``
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Group
+     - Fields
+   * - Received event
+     - ``rx_cnp``, ``rx_resp``, ``rx_drop``, ``ack_ok``, ``ack_move``,
+       ``cum_next``, ``acked_new``, ``resp_progress``, ``nak_error``,
+       ``nak_status``
+   * - RNR wait
+     - ``rnr_passed``, ``rnr_error``, ``rnr_start``, ``rnr_waiting``,
+       ``rnr_count_base``
+   * - Marks and bitmap
+     - ``marks_shown``, ``range_inside``, ``borrow``, ``held_after``,
+       ``sack_end_next``, ``release_ack``
+   * - Recovery rounds
+     - ``round_active``, ``go_back_now``, ``sack_fallback``, ``ack_round``,
+       ``round_end_live``, ``hole_round``, ``sel_job``, ``sel_queued``,
+       ``sel_stale``
+   * - Retransmission turn
+     - ``retx_turn``, ``retx_job``, ``retx_psn``, ``cursor_after``,
+       ``round_after``
+   * - Timer expiry
+     - ``timer_handle``, ``timer_own``, ``timer_free``, ``timer_reinsert``,
+       ``timer_timeout``, ``timer_retry_err``, ``timer_rnr_end``
+
+The return of a bitmap for a QP that leaves READY or enters error stays in
+``gdr_retx_exec``, because it depends on the error state.
+
 Three stages follow the execute stage:
 
 #. The registered operation builds the span mask and the mask of each SACK
@@ -828,9 +869,9 @@ round at PSN 0 and leaves the holes below it to the timeout.
 Every ``PB_RX`` event that is not a READ or atomic response (ACK, NAK, CNP,
 or an event dropped as stale or for the QP state) holds one receive cell
 chain. The execute stage sends it to placement as a drop at its HEAD or
-FULL event, through a queue inside the execute stage's ready budget, and
-``gdr_retx`` takes turns between these drops and the cache's drops on
-placement's drop port. The request table frees the cells of responses.
+FULL event, through a queue inside the execute stage's ready budget, on
+its own drop port of placement. Placement takes turns between these drops
+and the cache's drops. The request table frees the cells of responses.
 
 The execute stage holds its ready low unless the job and completion-run
 queues have room for every operation in the cache pipeline, the bitmap
@@ -1344,8 +1385,8 @@ with it, because no done comes back.
 Placement of responses
 ----------------------
 
-``gdr_placement`` takes the table's requests beside the drops that
-``gdr_retx`` merges and places them without a placement ticket. A READ response is translated with
+``gdr_placement`` takes the table's requests beside the merged drops of
+the cache and ``gdr_retx``, and places them without a placement ticket. A READ response is translated with
 its ``lkey`` and the ``local_write`` right, split at the 4 KB page boundary
 and written from its cells like a WRITE. An atomic result is written as 8
 bytes from ``orig``, little endian at the WQE's ``laddr``, and the cells of
@@ -1570,10 +1611,13 @@ receiver always accepts or the timing is fixed.
    * - ``rspseq_place_req``
      - ``gdr_place_req_t``
      - Carries the placement ticket
-   * - ``ctx_retx_drop`` / ``retx_place_drop``
+   * - ``ctx_place_drop``
      - ``gdr_place_req_t``
-     - Packets dropped at HEAD, then merged with the cells of ACKs, NAKs,
-       CNPs and stale events, cells freed only
+     - Packets dropped at HEAD, cells freed only
+   * - ``retx_place_drop``
+     - ``gdr_place_req_t``
+     - Cells of ACKs, NAKs, CNPs and stale events, freed only. Placement
+       takes it in turn with ``ctx_place_drop``
    * - ``rspseq_ackgen_req``
      - ``gdr_ack_req_t``
      - ``now`` sends at once, else coalesces

@@ -53,6 +53,7 @@ rtl/rate_limiter/gdr_rate_mul.sv
 rtl/rate_limiter/gdr_rate_pace.sv
 rtl/rate_limiter/gdr_rate_limiter.sv
 rtl/retx/gdr_retx_pkg.sv
+rtl/retx/gdr_retx_recover.sv
 rtl/retx/gdr_retx_exec.sv
 rtl/retx/gdr_retx_locate.sv
 rtl/retx/gdr_retx_pool.sv

@@ -13,13 +13,16 @@ module gdr_placement
     input logic clk,
     input logic rst_n,
 
-    // Requests in pipeline A order, and drops from the cache
+    // Requests in pipeline A order, and drops from the cache and the retransmission unit
     input  logic           rspseq_place_req_valid,
     output logic           rspseq_place_req_ready,
     input  gdr_place_req_t rspseq_place_req,
     input  logic           ctx_place_drop_valid,
     output logic           ctx_place_drop_ready,
     input  gdr_place_req_t ctx_place_drop,
+    input  logic           retx_place_drop_valid,
+    output logic           retx_place_drop_ready,
+    input  gdr_place_req_t retx_place_drop,
 
     // READ and atomic responses from the request table
     input  logic                   rdreq_place_req_valid,
@@ -91,6 +94,9 @@ module gdr_placement
   gdr_place_side_t rdreq_side;
   gdr_place_req_t  drop_req;
   gdr_place_side_t seg_side_q;
+  logic            cell_drop_valid;
+  logic            cell_drop_ready;
+  gdr_place_req_t  cell_drop;
 
   // READ responses and atomic results of the request table carry no ticket.
   // An atomic's pay_len stays that of its cells, and the 8 bytes come from
@@ -112,15 +118,33 @@ module gdr_placement
     rdreq_side.data = rdreq_place_req.data;
   end
 
-  // Alternate the cache's drops and the table's requests
-  assign drop_valid = ctx_place_drop_valid || rdreq_place_req_valid;
-  assign use_rdreq = rdreq_place_req_valid && (!ctx_place_drop_valid || !last_rdreq_q);
-  assign drop_req = use_rdreq ? rdreq_req : ctx_place_drop;
+  // Merge the drops of the cache and the retransmission unit
+  gdr_merge2 #(
+      .T      (gdr_place_req_t),
+      .FIRST_A(1'b1)
+  ) u_drop_merge (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .a_valid  (retx_place_drop_valid),
+      .a_ready  (retx_place_drop_ready),
+      .a_data   (retx_place_drop),
+      .b_valid  (ctx_place_drop_valid),
+      .b_ready  (ctx_place_drop_ready),
+      .b_data   (ctx_place_drop),
+      .out_valid(cell_drop_valid),
+      .out_ready(cell_drop_ready),
+      .out_data (cell_drop)
+  );
+
+  // Alternate the drops and the table's requests
+  assign drop_valid = cell_drop_valid || rdreq_place_req_valid;
+  assign use_rdreq = rdreq_place_req_valid && (!cell_drop_valid || !last_rdreq_q);
+  assign drop_req = use_rdreq ? rdreq_req : cell_drop;
 
   assign seg_load = !seg_valid_q || seg_done;
   assign take_drop = drop_valid && (!rspseq_place_req_valid || !last_drop_q);
   assign rspseq_place_req_ready = seg_load && !take_drop;
-  assign ctx_place_drop_ready = seg_load && take_drop && !use_rdreq;
+  assign cell_drop_ready = seg_load && take_drop && !use_rdreq;
   assign rdreq_place_req_ready = seg_load && take_drop && use_rdreq;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -79,10 +79,8 @@ module gdr_retx
     output logic           retx_ctx_op_valid,
     input  logic           retx_ctx_op_ready,
     output gdr_pb_op_t     retx_ctx_op,
-    // Cells of ACKs, NAKs, CNPs and stale events, merged with the cache's drops for placement
-    input  logic           ctx_retx_drop_valid,
-    output logic           ctx_retx_drop_ready,
-    input  gdr_place_req_t ctx_retx_drop,
+
+    // Cells of ACKs, NAKs, CNPs and stale events, freed through placement
     output logic           retx_place_drop_valid,
     input  logic           retx_place_drop_ready,
     output gdr_place_req_t retx_place_drop,
@@ -617,13 +615,10 @@ module gdr_retx
   assign rdreq_retx_report_ready = retx_ctx_op_ready;
 
   // Cells of the other received events
-  logic                         drop_in_ready;
-  logic                         drop_almost_full;
-  logic           [COUNT_W-1:0] drop_count;
-  logic                         unused_drop_status;
-  logic                         own_drop_valid;
-  logic                         own_drop_ready;
-  gdr_place_req_t               own_drop;
+  logic               drop_in_ready;
+  logic               drop_almost_full;
+  logic [COUNT_W-1:0] drop_count;
+  logic               unused_drop_status;
 
   gdr_fifo #(
       .T    (gdr_place_req_t),
@@ -634,32 +629,14 @@ module gdr_retx
       .in_valid   (exec_drop_valid),
       .in_ready   (drop_in_ready),
       .in_data    (exec_drop),
-      .out_valid  (own_drop_valid),
-      .out_ready  (own_drop_ready),
-      .out_data   (own_drop),
+      .out_valid  (retx_place_drop_valid),
+      .out_ready  (retx_place_drop_ready),
+      .out_data   (retx_place_drop),
       .count      (drop_count),
       .almost_full(drop_almost_full)
   );
 
   assign unused_drop_status = ^{drop_in_ready, drop_almost_full};
-
-  // Take turns with the cache's drops
-  gdr_merge2 #(
-      .T      (gdr_place_req_t),
-      .FIRST_A(1'b1)
-  ) u_drop_merge (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .a_valid  (own_drop_valid),
-      .a_ready  (own_drop_ready),
-      .a_data   (own_drop),
-      .b_valid  (ctx_retx_drop_valid),
-      .b_ready  (ctx_retx_drop_ready),
-      .b_data   (ctx_retx_drop),
-      .out_valid(retx_place_drop_valid),
-      .out_ready(retx_place_drop_ready),
-      .out_data (retx_place_drop)
-  );
 
   // ---------------------------------------------------------------------
   // Room for every operation the cache may have issued

@@ -74,7 +74,6 @@ module gdr_retx_exec
   localparam int unsigned TAG_LSB = gdr_sched_pkg::CONFIRM_TAG_LSB;
   localparam int unsigned SPAN_W = WINDOW_W + 1;
   localparam int unsigned TAG_W = gdr_sched_pkg::CONFIRM_TAG_W;
-  localparam int unsigned TICK_HALF = TICK_W - 1;
 
   if (PROBE_PSNS != WALK_PSNS) begin : g_bad_probe
     $error("gdr_retx_exec: the probe must cover every PSN the walker passes");
@@ -111,319 +110,36 @@ module gdr_retx_exec
   assign live = !req.error && (cfg.state == QPS_READY);
   assign new_deadline = regs_tick_count + TICK_W'(cfg.timeout_ticks);
 
-  assign unused_fields = ^ack.pad;
+  assign unused_fields = ^{ack.pad, ack.cum_psn, ack.sack_count};
 
-  // ---------------------------------------------------------------------
-  // Received ACK, NAK or CNP
-  // ---------------------------------------------------------------------
+  // Received events, rounds and timer expiries
+  recover_t verdict;
 
-  logic             rx_whole;
-  logic             rx_ack;
-  logic             rx_cnp;
-  logic             rx_resp;
-  logic             rx_drop;
-  logic             syn_known;
-  logic [PSN_W-1:0] cum_next;
-  logic             ack_forward;
-  logic             ack_beyond;
-  logic             ack_ok;
-  logic             ack_move;
-  logic             resp_move;
-  logic             resp_good;
-  logic             resp_progress;
-  logic [PSN_W-1:0] acked_new;
-  logic             round_active;
-  logic             go_back_now;
-  logic             sack_fallback;
-  logic             seq_goback;
-  logic             ack_round;
-  logic             nak_error;
-  logic [      7:0] nak_status;
-
-  assign rx_whole = (op.rx.kind == RXE_FULL) && op.rx.crc_ok && op.rx.mac_ok;
-  assign rx_ack = is_rx && rx_whole && (op.rx.opcode == OP_ACK);
-  assign rx_cnp = is_rx && rx_whole && (op.rx.opcode == OP_CNP);
-  assign rx_resp = is_rx && ((op.rx.opcode == OP_READ_RESP) || (op.rx.opcode == OP_ATOMIC_RESP));
-  assign syn_known = (ack.syndrome <= SYN_NAK_SEL);
-
-  // Free the cells of every event but a response, whose cells the request table frees, once
-  // per packet
-  assign rx_drop = is_rx && !rx_resp && (op.rx.kind != RXE_TAIL);
-
-  // Take the cumulative PSN when it lies between the acknowledged and the next PSN
-  assign cum_next = rx_resp ? op.rx.psn + 1'b1 : ack.cum_psn + 1'b1;
-  assign ack_forward = gdr_psn_before(req.acked_psn, cum_next);
-  assign ack_beyond = gdr_psn_before(req.next_psn, cum_next);
-  assign ack_ok = rx_ack && live && syn_known && !ack_beyond;
-
-  // A whole response acknowledges its request's PSN and every one before it,
-  // so a lost ACK never leaves a READ that has its data to time out. The
-  // request stays open in the table until its response is complete. While a
-  // bitmap is held only ACKs move the acknowledged PSN, because they also
-  // clear the marks it passes.
-  assign resp_good = rx_resp && live && (op.rx.kind != RXE_HEAD) && op.rx.crc_ok &&
-      op.rx.mac_ok;
-  assign resp_move = resp_good && !req.bitmap_valid && ack_forward && !ack_beyond;
-  assign ack_move = (ack_ok && ack_forward) || resp_move;
-
-  // A whole response of the request at the oldest PSN is progress, while the walker waits
-  // at its READ, so it also clears the retry count
-  assign resp_progress = resp_good && (op.rx.psn == req.oldest_psn);
-  assign acked_new = ack_move ? cum_next : req.acked_psn;
-
-  assign nak_error = ack_ok && ((ack.syndrome == SYN_NAK_ACCESS) ||
-      (ack.syndrome == SYN_NAK_INVALID));
-  assign nak_status = (ack.syndrome == SYN_NAK_ACCESS) ? CQS_REMOTE_ACCESS : CQS_REMOTE_INVALID;
-
-  // ---------------------------------------------------------------------
-  // Receiver-not-ready wait
-  // ---------------------------------------------------------------------
-
-  logic       rnr_inside;
-  logic       rnr_passed;
-  logic       rnr_hold;
-  logic       rnr_try;
-  logic [7:0] rnr_count_base;
-  logic       rnr_error;
-  logic       rnr_start;
-  logic       rnr_waiting;
-
-  // Take an RNR NAK for a PSN still unacknowledged and already sent
-  assign rnr_inside = (ack_move ? !gdr_psn_before(
-      ack.nak_psn, cum_next
-  ) : !gdr_psn_before(
-      ack.nak_psn, req.acked_psn
-  )) && gdr_psn_before(
-      ack.nak_psn, req.next_psn
+  gdr_retx_recover u_recover (
+      .exec_is_rx          (is_rx),
+      .exec_is_retx        (is_retx),
+      .exec_is_timer       (is_timer),
+      .exec_live           (live),
+      .exec_op             (op),
+      .exec_req            (req),
+      .exec_cfg            (cfg),
+      .regs_tick_count     (regs_tick_count),
+      .holes_exec_busy     (holes_exec_busy),
+      .pool_exec_available (pool_exec_available),
+      .probe_exec_hit      (probe_exec_hit),
+      .recover_exec_verdict(verdict)
   );
 
-  // End the wait early once the refused PSN is acknowledged
-  assign rnr_passed = ack_move && gdr_psn_before(req.rnr_psn, cum_next);
-  assign rnr_hold = req.rnr_wait && !rnr_passed;
-
-  // Count the waits since the acknowledged PSN last moved
-  assign rnr_try = ack_ok && (ack.syndrome == SYN_NAK_RNR) && rnr_inside && !rnr_hold;
-  assign rnr_count_base = ack_move ? '0 : req.rnr_count;
-  assign rnr_error = rnr_try && (rnr_count_base >= cfg.rnr_retry_limit);
-  assign rnr_start = rnr_try && !rnr_error;
-  assign rnr_waiting = rnr_hold || rnr_start;
+  assign exec_marks_valid = verdict.marks_shown ? verdict.range_inside : '0;
 
   // Error causes
-  logic                              own_error;
-  logic [            7:0]            own_status;
-  logic                              pb_error_new;
-  logic [            7:0]            pb_error_status;
-  logic                              modify_error;
-  logic                              modify_found;
-  logic                              enter_error;
-
-  // ---------------------------------------------------------------------
-  // SACK ranges. Every compare below sets an ACK field against one context
-  // field, or against the ACK's own cumulative PSN, so all of them run in
-  // parallel and only selects follow the move of the acknowledged PSN.
-  // ---------------------------------------------------------------------
-
-  logic [SACK_RANGES-1:0]            range_listed;
-  logic [SACK_RANGES-1:0][PSN_W-1:0] range_end;
-  logic [SACK_RANGES-1:0]            start_before_next;
-  logic [SACK_RANGES-1:0]            end_after_acked;
-  logic [SACK_RANGES-1:0]            end_after_cum;
-  logic [SACK_RANGES-1:0]            end_beyond_next;
-  logic [SACK_RANGES-1:0]            end_after_sack_end;
-  logic [SACK_RANGES-1:0]            end_after_round_end;
-  logic [SACK_RANGES-1:0]            end_after_nak;
-  logic [SACK_RANGES-1:0]            range_inside;
-  logic [SACK_RANGES-1:0]            range_top;
-  logic                              span_open;
-  logic                              marks_shown;
-  logic [      PSN_W-1:0]            marks_end;
-  logic                              top_after_sack_end;
-  logic                              top_after_round_end;
-  logic                              top_after_nak;
-
-  always_comb begin
-    for (int k = 0; k < SACK_RANGES; k++) begin
-      range_listed[k] = (ack.sack_count >= 8'(SACK_RANGES - k));
-      range_end[k] = ack.sack[k].start + PSN_W'(ack.sack[k].len_m1) + 1'b1;
-      start_before_next[k] = gdr_psn_before(ack.sack[k].start, req.next_psn);
-      end_after_acked[k] = gdr_psn_before(req.acked_psn, range_end[k]);
-      end_after_cum[k] = gdr_psn_before(cum_next, range_end[k]);
-      end_beyond_next[k] = gdr_psn_before(req.next_psn, range_end[k]);
-      end_after_sack_end[k] = gdr_psn_before(req.sack_end, range_end[k]);
-      end_after_round_end[k] = gdr_psn_before(req.round_end, range_end[k]);
-      end_after_nak[k] = gdr_psn_before(ack.nak_psn, range_end[k]);
-    end
-  end
-
-  // Keep the ranges that overlap the span from the acknowledged to the next PSN
-  assign span_open = ack_move ? gdr_psn_before(
-      cum_next, req.next_psn
-  ) : gdr_psn_before(
-      req.acked_psn, req.next_psn
-  );
-
-  always_comb begin
-    for (int k = 0; k < SACK_RANGES; k++) begin
-      range_inside[k] = range_listed[k] && start_before_next[k] && span_open &&
-          (ack_move ? end_after_cum[k] : end_after_acked[k]);
-    end
-  end
-
-  assign marks_shown = ack_ok && !nak_error && !rnr_error && (range_inside != '0);
-  assign exec_marks_valid = marks_shown ? range_inside : '0;
-
-  // Pick the highest range inside, which comes last on the wire
-  always_comb begin
-    range_top = '0;
-    for (int k = SACK_RANGES - 1; k >= 0; k--) begin
-      if (range_inside[k]) range_top = SACK_RANGES'(1) << k;
-    end
-    marks_end = '0;
-    for (int k = 0; k < SACK_RANGES; k++) begin
-      if (range_top[k]) marks_end = end_beyond_next[k] ? req.next_psn : range_end[k];
-    end
-  end
-
-  assign top_after_sack_end = |(range_top & end_after_sack_end);
-  assign top_after_round_end = |(range_top & end_after_round_end);
-  assign top_after_nak = |(range_top & end_after_nak);
-
-  // ---------------------------------------------------------------------
-  // Bitmap borrow, growth and return
-  // ---------------------------------------------------------------------
-
-  logic             borrow;
-  logic             no_bitmap;
-  logic             held_after;
-  logic             sack_end_grows;
-  logic [PSN_W-1:0] sack_end_next;
-  logic             sack_end_reached;
-  logic             release_ack;
-  logic             release_dead;
-  logic             bitmap_release;
-  logic             bitmap_write;
-
-  assign borrow = marks_shown && !req.bitmap_valid && pool_exec_available;
-  assign no_bitmap = marks_shown && !req.bitmap_valid && !pool_exec_available;
-  assign held_after = req.bitmap_valid || borrow;
-
-  // The highest mark moves to the top range's end, clipped to the next PSN
-  assign sack_end_grows = marks_shown && (borrow || (top_after_sack_end && gdr_psn_before(
-      req.sack_end, req.next_psn
-  )));
-  assign sack_end_next = sack_end_grows ? marks_end : req.sack_end;
-
-  // Return the bitmap once the acknowledged PSN reaches the highest mark. An ACK that shows
-  // marks always leaves one above the acknowledged PSN.
-  assign sack_end_reached = ack_move ? !gdr_psn_before(
-      cum_next, req.sack_end
-  ) : !gdr_psn_before(
-      req.acked_psn, req.sack_end
-  );
-  assign release_ack = ack_ok && req.bitmap_valid && !marks_shown && sack_end_reached;
-  assign release_dead = mine && req.bitmap_valid && (!live || enter_error);
-  assign bitmap_release = release_ack || release_dead;
-
-  // Merge the marks, and clear the positions the acknowledged PSN has passed
-  assign bitmap_write = ack_ok && held_after && !bitmap_release && (marks_shown || ack_move);
-
-  assign exec_pool_take = borrow;
-
-  // ---------------------------------------------------------------------
-  // Recovery rounds
-  // ---------------------------------------------------------------------
-
-  logic             round_end_inside;
-  logic [PSN_W-1:0] round_end_live;
-  logic             round_end_below_marks;
-  logic             hole_round;
-  logic             sel_inside;
-  logic             nak_below_marks;
-  logic             nak_below_round_end;
-  logic             sel_covered;
-  logic             sel_repeat;
-  logic             sel_job;
-  logic             sel_queued;
-  logic             sel_stale;
-
-  // Go back on a sequence NAK when no round runs, and once per cumulative PSN on SACK
-  // ranges that find the pool empty
-  assign round_active = (req.cursor != req.round_end);
-  assign go_back_now = !ack_move && req.go_back;
-  assign sack_fallback = no_bitmap && !go_back_now && !rnr_waiting;
-  assign seq_goback = ack_ok && (ack.syndrome == SYN_NAK_SEQ) && !round_active && !rnr_waiting;
-  assign ack_round = sack_fallback || seq_goback;
-
-  // Trust an idle round's end only inside the window, so a stale one never hides a hole. The
-  // zeroed end of a fresh line is no round at all, and it lies inside a window that spans the
-  // PSN wrap.
-  assign round_end_inside = req.round_valid && (ack_move ? gdr_psn_before(
-      cum_next, req.round_end
-  ) : gdr_psn_before(
-      req.acked_psn, req.round_end
-  )) && !gdr_psn_before(
-      req.next_psn, req.round_end
-  );
-  assign round_end_live = round_end_inside ? req.round_end : acked_new;
-
-  // Search the holes between the last round's end and the highest mark at once
-  assign round_end_below_marks = sack_end_grows ? (top_after_round_end && gdr_psn_before(
-      req.round_end, req.next_psn
-  )) : gdr_psn_before(
-      req.round_end, req.sack_end
-  );
-  assign hole_round = marks_shown && held_after && !round_active && !rnr_waiting &&
-      (!round_end_inside || round_end_below_marks);
-
-  // Resend a selectively NAKed PSN that no round covers, and not twice for one NAK
-  assign sel_inside = ack_ok && (ack.syndrome == SYN_NAK_SEL) && (ack_move ? !gdr_psn_before(
-      ack.nak_psn, cum_next
-  ) : !gdr_psn_before(
-      ack.nak_psn, req.acked_psn
-  )) && gdr_psn_before(
-      ack.nak_psn, req.next_psn
-  );
-  assign nak_below_marks = sack_end_grows ? (top_after_nak && gdr_psn_before(
-      ack.nak_psn, req.next_psn
-  )) : gdr_psn_before(
-      ack.nak_psn, req.sack_end
-  );
-  assign nak_below_round_end = gdr_psn_before(ack.nak_psn, req.round_end);
-  assign sel_covered = ack_round || (hole_round && nak_below_marks) ||
-      ((round_active || round_end_inside) && nak_below_round_end);
-  assign sel_repeat = req.sel_valid && (req.sel_psn == ack.nak_psn) && !ack_round;
-  assign sel_job = sel_inside && !sel_covered && !sel_repeat && !rnr_waiting;
-
-  // Queue the resend behind the holes of an earlier round while they are still being sent. A
-  // single job would pass them, and a refused message end resent ahead of the hole before it
-  // is refused again and waits for the timeout. An open READ or atomic is looked up instead.
-  assign sel_queued = sel_job && !hole_round && holes_exec_busy && !probe_exec_hit.job;
-  assign sel_stale = req.sel_valid && (ack_move ? gdr_psn_before(
-      req.sel_psn, cum_next
-  ) : gdr_psn_before(
-      req.sel_psn, req.acked_psn
-  ));
-
-  // ---------------------------------------------------------------------
-  // Retransmission turn
-  // ---------------------------------------------------------------------
-
-  logic             retx_turn;
-  logic             cursor_skip;
-  logic             retx_job;
-  logic [PSN_W-1:0] retx_psn;
-  logic [PSN_W-1:0] cursor_step;
-  logic [PSN_W-1:0] cursor_after;
-  logic             round_after;
-
-  // Skip the cursor over PSNs acknowledged since the round began
-  assign retx_turn = is_retx && live && round_active;
-  assign cursor_skip = gdr_psn_before(req.cursor, req.acked_psn);
-  assign retx_psn = cursor_skip ? req.acked_psn : req.cursor;
-  assign cursor_step = cursor_skip ? req.acked_psn + 1'b1 : req.cursor + 1'b1;
-  assign retx_job = retx_turn && (!cursor_skip || gdr_psn_before(req.acked_psn, req.round_end));
-  assign cursor_after = retx_job ? cursor_step : req.round_end;
-  assign round_after = retx_job && (cursor_step != req.round_end);
+  logic             own_error;
+  logic [      7:0] own_status;
+  logic             pb_error_new;
+  logic [      7:0] pb_error_status;
+  logic             modify_error;
+  logic             modify_found;
+  logic             enter_error;
 
   // ---------------------------------------------------------------------
   // Confirm
@@ -438,36 +154,6 @@ module gdr_retx_exec
   ) && gdr_psn_before(
       confirm_psn, req.next_psn
   );
-
-  // ---------------------------------------------------------------------
-  // Timer expiry, the only place that frees or re-inserts an entry
-  // ---------------------------------------------------------------------
-
-  logic [ TMR_W-1:0] timer_handle;
-  logic              timer_own;
-  logic              timer_idle;
-  logic [TICK_W-1:0] deadline_left;
-  logic              deadline_moved;
-  logic              retry_out;
-  logic              timer_free;
-  logic              timer_reinsert;
-  logic              timer_timeout;
-  logic              timer_retry_err;
-  logic              timer_due;
-  logic              timer_rnr_end;
-
-  assign timer_handle = op.aux[TMR_W-1:0];
-  assign timer_own = req.timer_valid && (req.timer[TMR_W-1:0] == timer_handle);
-  assign timer_idle = !live || ((req.acked_psn == req.next_psn) && !probe_exec_hit.any);
-  assign deadline_left = req.deadline - regs_tick_count;
-  assign deadline_moved = (deadline_left != '0) && !deadline_left[TICK_HALF];
-  assign retry_out = (req.retry_count >= cfg.retry_limit);
-  assign timer_reinsert = is_timer && timer_own && !timer_idle && deadline_moved;
-  assign timer_due = is_timer && timer_own && !timer_idle && !deadline_moved;
-  assign timer_timeout = timer_due && !req.rnr_wait && !retry_out;
-  assign timer_retry_err = timer_due && !req.rnr_wait && retry_out;
-  assign timer_rnr_end = timer_due && req.rnr_wait;
-  assign timer_free = is_timer && !timer_reinsert && !timer_timeout && !timer_rnr_end;
 
   // ---------------------------------------------------------------------
   // READ and atomic requests. The table is probed with this QP's oldest
@@ -485,8 +171,8 @@ module gdr_retx_exec
 
   assign exec_probe.qpn = op.qpn;
   assign exec_probe.base = req.oldest_psn;
-  assign exec_probe.job = is_retx ? retx_psn : ack.nak_psn;
-  assign exec_probe.acked = acked_new;
+  assign exec_probe.job = is_retx ? verdict.retx_psn : ack.nak_psn;
+  assign exec_probe.acked = verdict.acked_new;
 
   // Kill the open requests of a QP that entered the error state, and of one
   // that a MODIFY took out of READY, on its next operation here. The flush run
@@ -495,7 +181,7 @@ module gdr_retx_exec
 
   assign rdreq_status = op.aux[RETIRE_STATUS_LSB+:8];
   assign rdreq_fail = is_rdreq && live && (rdreq_status != CQS_OK);
-  assign job_lookup = (retx_job || sel_job) && probe_exec_hit.job;
+  assign job_lookup = (verdict.retx_job || verdict.sel_job) && probe_exec_hit.job;
 
   always_comb begin
     timeout_psn = req.oldest_psn;
@@ -506,7 +192,7 @@ module gdr_retx_exec
 
   // An open request at or above acked_psn is resent by the timeout's round,
   // which looks it up in turn
-  assign timeout_lookup = timer_timeout && (probe_exec_hit.block != '0) && gdr_psn_before(
+  assign timeout_lookup = verdict.timer_timeout && (probe_exec_hit.block != '0) && gdr_psn_before(
       timeout_psn, req.acked_psn
   );
 
@@ -514,8 +200,10 @@ module gdr_retx_exec
   // Error state
   // ---------------------------------------------------------------------
 
-  assign own_error = nak_error || rnr_error || timer_retry_err || rdreq_fail;
-  assign own_status = nak_error ? nak_status : rnr_error ? CQS_RNR_EXCEEDED :
+  assign own_error = verdict.nak_error || verdict.rnr_error || verdict.timer_retry_err ||
+      rdreq_fail;
+  assign own_status = verdict.nak_error ? verdict.nak_status :
+      verdict.rnr_error ? CQS_RNR_EXCEEDED :
       rdreq_fail ? rdreq_status : CQS_RETRY_EXCEEDED;
   assign pb_error_new = is_error && !req.error;
   assign pb_error_status = op.aux[ERR_AUX_SEND_SIDE] ? op.aux[ERR_AUX_STATUS_W-1:0] : CQS_FLUSHED;
@@ -526,6 +214,20 @@ module gdr_retx_exec
   // Count a MODIFY to ERROR and tell pipeline A, unless pipeline A found it first
   assign modify_found = modify_error && !is_error;
   assign enter_error = own_error || pb_error_new || modify_error;
+
+  // Return the bitmap of a QP that leaves READY or enters error
+  logic release_dead;
+  logic bitmap_release;
+  logic bitmap_write;
+
+  assign release_dead = mine && req.bitmap_valid && (!live || enter_error);
+  assign bitmap_release = verdict.release_ack || release_dead;
+
+  // Merge the marks, and clear the positions the acknowledged PSN has passed
+  assign bitmap_write = verdict.ack_ok && verdict.held_after && !bitmap_release &&
+      (verdict.marks_shown || verdict.ack_move);
+
+  assign exec_pool_take = verdict.borrow;
 
   // Flush the WQEs that a doorbell adds behind the error run. The producer index is taken on
   // the scheduler's rule, so each WQE is in exactly one run.
@@ -600,7 +302,7 @@ module gdr_retx_exec
   end
 
   // The retirement of the open request walks on, so a blocked walker waits
-  assign walk_pending = ack_move || (!walk_done && !walk_blocked);
+  assign walk_pending = verdict.ack_move || (!walk_done && !walk_blocked);
 
   // ---------------------------------------------------------------------
   // Next REQ
@@ -609,53 +311,53 @@ module gdr_retx_exec
   always_comb begin
     retx_ctx_req_next = req;
 
-    if (ack_move) begin
-      retx_ctx_req_next.acked_psn = cum_next;
+    if (verdict.ack_move) begin
+      retx_ctx_req_next.acked_psn = verdict.cum_next;
       retx_ctx_req_next.rnr_count = '0;
-      if (!rnr_waiting) retx_ctx_req_next.deadline = new_deadline;
+      if (!verdict.rnr_waiting) retx_ctx_req_next.deadline = new_deadline;
     end
 
     // Responses of a long READ keep its timer from expiring
-    if (rx_resp && live && !rnr_waiting) retx_ctx_req_next.deadline = new_deadline;
-    if (ack_ok) retx_ctx_req_next.go_back = sack_fallback || go_back_now;
+    if (verdict.rx_resp && live && !verdict.rnr_waiting) retx_ctx_req_next.deadline = new_deadline;
+    if (verdict.ack_ok) retx_ctx_req_next.go_back = verdict.sack_fallback || verdict.go_back_now;
 
     // Bitmap
-    if (borrow) begin
+    if (verdict.borrow) begin
       retx_ctx_req_next.bitmap_valid = 1'b1;
       retx_ctx_req_next.bitmap = pool_exec_handle;
     end
-    if (held_after) retx_ctx_req_next.sack_end = sack_end_next;
+    if (verdict.held_after) retx_ctx_req_next.sack_end = verdict.sack_end_next;
     if (bitmap_release) retx_ctx_req_next.bitmap_valid = 1'b0;
 
     // Rounds
-    if (ack_ok && !round_active) begin
-      retx_ctx_req_next.cursor = round_end_live;
-      retx_ctx_req_next.round_end = round_end_live;
+    if (verdict.ack_ok && !verdict.round_active) begin
+      retx_ctx_req_next.cursor = verdict.round_end_live;
+      retx_ctx_req_next.round_end = verdict.round_end_live;
       retx_ctx_req_next.round_valid = 1'b1;
     end
-    if (hole_round) begin
-      retx_ctx_req_next.cursor = sack_end_next;
-      retx_ctx_req_next.round_end = sack_end_next;
+    if (verdict.hole_round) begin
+      retx_ctx_req_next.cursor = verdict.sack_end_next;
+      retx_ctx_req_next.round_end = verdict.sack_end_next;
       retx_ctx_req_next.round_valid = 1'b1;
     end
-    if (ack_round) begin
-      retx_ctx_req_next.cursor = acked_new;
+    if (verdict.ack_round) begin
+      retx_ctx_req_next.cursor = verdict.acked_new;
       retx_ctx_req_next.round_end = req.next_psn;
       retx_ctx_req_next.round_valid = 1'b1;
       retx_ctx_req_next.sel_valid = 1'b0;
     end
-    if (sel_stale) retx_ctx_req_next.sel_valid = 1'b0;
-    if (sel_job) begin
+    if (verdict.sel_stale) retx_ctx_req_next.sel_valid = 1'b0;
+    if (verdict.sel_job) begin
       retx_ctx_req_next.sel_valid = 1'b1;
       retx_ctx_req_next.sel_psn   = ack.nak_psn;
     end
 
-    if (retx_turn) retx_ctx_req_next.cursor = cursor_after;
+    if (verdict.retx_turn) retx_ctx_req_next.cursor = verdict.cursor_after;
 
     // Stop the running round and wait out the RNR delay
-    if (rnr_passed) retx_ctx_req_next.rnr_wait = 1'b0;
-    if (rnr_start) begin
-      retx_ctx_req_next.rnr_count = rnr_count_base + 1'b1;
+    if (verdict.rnr_passed) retx_ctx_req_next.rnr_wait = 1'b0;
+    if (verdict.rnr_start) begin
+      retx_ctx_req_next.rnr_count = verdict.rnr_count_base + 1'b1;
       retx_ctx_req_next.rnr_wait = 1'b1;
       retx_ctx_req_next.rnr_psn = ack.nak_psn;
       retx_ctx_req_next.deadline = regs_tick_count + TICK_W'(cfg.rnr_delay);
@@ -664,22 +366,22 @@ module gdr_retx_exec
 
     // Clear the retry count when the oldest PSN moves or its READ receives data
     if (walk_en && (walk_psn != req.oldest_psn)) retx_ctx_req_next.retry_count = '0;
-    if (resp_progress) retx_ctx_req_next.retry_count = '0;
+    if (verdict.resp_progress) retx_ctx_req_next.retry_count = '0;
 
-    if (timer_free && timer_own) begin
+    if (verdict.timer_free && verdict.timer_own) begin
       retx_ctx_req_next.timer_valid = 1'b0;
       retx_ctx_req_next.rnr_wait = 1'b0;
     end
     // Go back from the oldest PSN on a timeout, and from the refused PSN after an RNR wait
-    if (timer_timeout || timer_rnr_end) begin
-      retx_ctx_req_next.cursor = timer_rnr_end ? req.rnr_psn : req.oldest_psn;
+    if (verdict.timer_timeout || verdict.timer_rnr_end) begin
+      retx_ctx_req_next.cursor = verdict.timer_rnr_end ? req.rnr_psn : req.oldest_psn;
       retx_ctx_req_next.round_end = req.next_psn;
       retx_ctx_req_next.round_valid = 1'b1;
       retx_ctx_req_next.sel_valid = 1'b0;
       retx_ctx_req_next.deadline = new_deadline;
     end
-    if (timer_timeout) retx_ctx_req_next.retry_count = req.retry_count + 1'b1;
-    if (timer_rnr_end) retx_ctx_req_next.rnr_wait = 1'b0;
+    if (verdict.timer_timeout) retx_ctx_req_next.retry_count = req.retry_count + 1'b1;
+    if (verdict.timer_rnr_end) retx_ctx_req_next.rnr_wait = 1'b0;
 
     if (walk_en) begin
       retx_ctx_req_next.oldest_psn = walk_psn;
@@ -688,17 +390,18 @@ module gdr_retx_exec
         retx_ctx_req_next.oldest_start = walk_psn;
       end
       if (walk_at_next) retx_ctx_req_next.outstanding = 1'b0;
-      retx_ctx_req_next.retx_active = ack_round || timer_timeout || timer_rnr_end ||
-          (retx_turn ? round_after : (round_active && !rnr_start)) || walk_pending;
+      retx_ctx_req_next.retx_active = verdict.ack_round || verdict.timer_timeout ||
+          verdict.timer_rnr_end || walk_pending || (verdict.retx_turn ? verdict.round_after :
+          (verdict.round_active && !verdict.rnr_start));
     end
 
     // Charge every retransmission one MTU at its confirm, where cursor steps, selective resends
     // and holes all pass once, and leave each CNP for the rate limiter
     if (is_confirm && confirm_keep) begin
-      retx_ctx_req_next = gdr_rate_pkg::gdr_rate_charge(retx_ctx_req_next, '0, 1'b0,
-                                                        gdr_mtu_bytes(cfg.mtu));
+      retx_ctx_req_next =
+          gdr_rate_pkg::gdr_rate_charge(retx_ctx_req_next, '0, 1'b0, gdr_mtu_bytes(cfg.mtu));
     end
-    if (rx_cnp && live) begin
+    if (verdict.rx_cnp && live) begin
       retx_ctx_req_next = gdr_rate_pkg::gdr_rate_cnp(retx_ctx_req_next, regs_tick_count);
     end
 
@@ -728,14 +431,17 @@ module gdr_retx_exec
   // walker knows it exactly, so the flush counts from the walker then. A
   // failed request takes the failure itself.
   always_comb begin
-    error_psn = probe_exec_hit.below ? req.oldest_psn : acked_new;
+    error_psn = probe_exec_hit.below ? req.oldest_psn : verdict.acked_new;
     if (rdreq_fail && gdr_psn_before(op.aux[PSN_W-1:0], error_psn)) error_psn = op.aux[PSN_W-1:0];
   end
 
-  assign post_job = (retx_job || (sel_job && !sel_queued)) && !probe_exec_hit.job;
-  assign post_run = (walk_en && walk_cross) || (enter_error && (req.oldest_wqe != req.sq_producer)) ||
+  assign post_job = (verdict.retx_job || (verdict.sel_job && !verdict.sel_queued)) &&
+      !probe_exec_hit.job;
+  assign post_run = (walk_en && walk_cross) ||
+      (enter_error && (req.oldest_wqe != req.sq_producer)) ||
       db_flush;
-  assign post_any = post_job || post_run || bitmap_write || hole_round || sel_queued ||
+  assign post_any = post_job || post_run || bitmap_write || verdict.hole_round ||
+      verdict.sel_queued ||
       is_confirm;
 
   always_comb begin
@@ -743,12 +449,12 @@ module gdr_retx_exec
     post_d.carry.job = post_job;
     post_d.carry.run = post_run;
     post_d.carry.flush = enter_error;
-    post_d.carry.psn = enter_error ? error_psn : retx_job ? retx_psn : ack.nak_psn;
+    post_d.carry.psn = enter_error ? error_psn : verdict.retx_job ? verdict.retx_psn : ack.nak_psn;
     post_d.start_ring = req.start_ring;
     post_d.carry.oldest_psn = req.oldest_psn;
     post_d.carry.oldest_start = req.oldest_start;
     post_d.carry.oldest_wqe = req.oldest_wqe;
-    post_d.carry.acked_psn = enter_error ? error_psn : acked_new;
+    post_d.carry.acked_psn = enter_error ? error_psn : verdict.acked_new;
     post_d.carry.next_psn = req.next_psn;
     post_d.carry.sq_send = req.sq_send;
     post_d.carry.run_end = enter_error ? req.sq_producer : req.oldest_wqe + 1'b1;
@@ -777,16 +483,17 @@ module gdr_retx_exec
   always_comb begin
     bitmap_d = '0;
     bitmap_d.write = bitmap_write;
-    bitmap_d.fresh = borrow;
-    bitmap_d.held = held_after && !bitmap_release;
-    bitmap_d.handle = borrow ? pool_exec_handle : req.bitmap[BMP_W-1:0];
-    bitmap_d.window_start = acked_new;
-    bitmap_d.window_len = SPAN_W'(req.next_psn - acked_new);
-    bitmap_d.range_valid = range_inside;
+    bitmap_d.fresh = verdict.borrow;
+    bitmap_d.held = verdict.held_after && !bitmap_release;
+    bitmap_d.handle = verdict.borrow ? pool_exec_handle : req.bitmap[BMP_W-1:0];
+    bitmap_d.window_start = verdict.acked_new;
+    bitmap_d.window_len = SPAN_W'(req.next_psn - verdict.acked_new);
+    bitmap_d.range_valid = verdict.range_inside;
     bitmap_d.ranges = ack.sack;
-    bitmap_d.search = hole_round || sel_queued;
-    bitmap_d.search_start = sel_queued ? ack.nak_psn : round_end_live;
-    bitmap_d.search_len = sel_queued ? SPAN_W'(1) : SPAN_W'(sack_end_next - round_end_live);
+    bitmap_d.search = verdict.hole_round || verdict.sel_queued;
+    bitmap_d.search_start = verdict.sel_queued ? ack.nak_psn : verdict.round_end_live;
+    bitmap_d.search_len = verdict.sel_queued ? SPAN_W'(1) :
+        SPAN_W'(verdict.sack_end_next - verdict.round_end_live);
     bitmap_d.confirm = is_confirm;
     bitmap_d.confirm_keep = confirm_keep;
     bitmap_d.confirm_psn = confirm_psn;
@@ -817,21 +524,22 @@ module gdr_retx_exec
     end else begin
       exec_post_valid <= post_any;
       exec_pool_release <= bitmap_release;
-      exec_timer_valid <= timer_free || timer_reinsert || timer_timeout || timer_rnr_end;
+      exec_timer_valid <= verdict.timer_free || verdict.timer_reinsert || verdict.timer_timeout ||
+          verdict.timer_rnr_end;
       exec_err_valid <= own_error || modify_found;
-      exec_resp_valid <= rx_resp;
+      exec_resp_valid <= verdict.rx_resp;
       exec_kill_valid <= rdreq_kill;
       exec_kill_keep <= rdreq_kill && (enter_error || req.error);
       exec_lookup_valid <= job_lookup || timeout_lookup;
-      exec_drop_valid <= rx_drop;
-      exec_stat_ack_rx <= ack_ok && (ack.syndrome == SYN_ACK);
-      exec_stat_nak_rx <= ack_ok && (ack.syndrome != SYN_ACK);
-      exec_stat_cnp_rx <= rx_cnp && live;
-      exec_stat_stale <= is_rx && live && !rx_cnp && !ack_ok && !rx_resp;
+      exec_drop_valid <= verdict.rx_drop;
+      exec_stat_ack_rx <= verdict.ack_ok && (ack.syndrome == SYN_ACK);
+      exec_stat_nak_rx <= verdict.ack_ok && (ack.syndrome != SYN_ACK);
+      exec_stat_cnp_rx <= verdict.rx_cnp && live;
+      exec_stat_stale <= is_rx && live && !verdict.rx_cnp && !verdict.ack_ok && !verdict.rx_resp;
       exec_stat_drop_state <= is_rx && !live;
-      exec_stat_fallback <= sack_fallback;
-      exec_stat_timeout <= timer_timeout || timer_retry_err;
-      exec_stat_retry_err <= timer_retry_err;
+      exec_stat_fallback <= verdict.sack_fallback;
+      exec_stat_timeout <= verdict.timer_timeout || verdict.timer_retry_err;
+      exec_stat_retry_err <= verdict.timer_retry_err;
       exec_stat_qp_error <= own_error || modify_found;
     end
   end
@@ -844,12 +552,13 @@ module gdr_retx_exec
     if (is_confirm) exec_confirm_tag <= op.aux[TAG_LSB+:TAG_W];
     if (bitmap_release) exec_pool_release_handle <= req.bitmap[BMP_W-1:0];
     if (is_timer) begin
-      exec_timer.insert <= timer_reinsert || timer_timeout || timer_rnr_end;
-      exec_timer.handle <= timer_handle;
+      exec_timer.insert <= verdict.timer_reinsert || verdict.timer_timeout || verdict.timer_rnr_end;
+      exec_timer.handle <= verdict.timer_handle;
       exec_timer.qpn <= op.qpn;
-      exec_timer.deadline <= (timer_timeout || timer_rnr_end) ? new_deadline : req.deadline;
+      exec_timer.deadline <= (verdict.timer_timeout || verdict.timer_rnr_end) ? new_deadline :
+          req.deadline;
     end
-    if (rx_resp) begin
+    if (verdict.rx_resp) begin
       exec_resp.kind <= op.rx.kind;
       exec_resp.live <= live;
       exec_resp.qpn <= op.qpn;
@@ -869,7 +578,7 @@ module gdr_retx_exec
       exec_lookup.qpn <= op.qpn;
       exec_lookup.psn <= job_lookup ? exec_probe.job : timeout_psn;
     end
-    if (rx_drop) begin
+    if (verdict.rx_drop) begin
       exec_drop <= '0;
       exec_drop.kind <= PL_DROP;
       exec_drop.qpn <= op.qpn;

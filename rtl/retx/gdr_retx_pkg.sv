@@ -76,6 +76,58 @@ package gdr_retx_pkg;
     logic [PSN_W-1:0]                  confirm_psn;
   } bitmap_op_t;
 
+  // Decisions of the execute stage on received events, rounds and timer expiries
+  typedef struct packed {
+    // Received event
+    logic                   rx_cnp;
+    logic                   rx_resp;
+    logic                   rx_drop;
+    logic                   ack_ok;
+    logic                   ack_move;
+    logic [PSN_W-1:0]       cum_next;
+    logic [PSN_W-1:0]       acked_new;
+    logic                   resp_progress;
+    logic                   nak_error;
+    logic [7:0]             nak_status;
+    // Receiver-not-ready wait
+    logic                   rnr_passed;
+    logic                   rnr_error;
+    logic                   rnr_start;
+    logic                   rnr_waiting;
+    logic [7:0]             rnr_count_base;
+    // Marks and bitmap
+    logic                   marks_shown;
+    logic [SACK_RANGES-1:0] range_inside;
+    logic                   borrow;
+    logic                   held_after;
+    logic [PSN_W-1:0]       sack_end_next;
+    logic                   release_ack;
+    // Recovery rounds
+    logic                   round_active;
+    logic                   go_back_now;
+    logic                   sack_fallback;
+    logic                   ack_round;
+    logic [PSN_W-1:0]       round_end_live;
+    logic                   hole_round;
+    logic                   sel_job;
+    logic                   sel_queued;
+    logic                   sel_stale;
+    // Retransmission turn
+    logic                   retx_turn;
+    logic                   retx_job;
+    logic [PSN_W-1:0]       retx_psn;
+    logic [PSN_W-1:0]       cursor_after;
+    logic                   round_after;
+    // Timer expiry
+    logic [TMR_W-1:0]       timer_handle;
+    logic                   timer_own;
+    logic                   timer_free;
+    logic                   timer_reinsert;
+    logic                   timer_timeout;
+    logic                   timer_retry_err;
+    logic                   timer_rnr_end;
+  } recover_t;
+
   // Completion run: entries for WQEs first to end - 1, OK below ok_end, fail_status at
   // ok_end, FLUSHED above it
   typedef struct packed {

@@ -6,6 +6,7 @@ module tb_placement;
 
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int REQUESTS = 600;
+  localparam int DROPS = 200;
   localparam int XLATE_LATENCY = 6;
   localparam logic [KEY_W-1:0] BAD_KEY = KEY_W'(32'hDEAD_0001);
   localparam logic [ADDR_W-1:0] HOST_OFFSET = ADDR_W'(64'h0000_0010_0000_0000);
@@ -29,6 +30,9 @@ module tb_placement;
   logic                            drop_valid;
   logic                            drop_ready;
   gdr_place_req_t                  drop_req;
+  logic                            retx_drop_valid;
+  logic                            retx_drop_ready;
+  gdr_place_req_t                  retx_drop_req;
   logic                            rdreq_valid;
   logic                            rdreq_ready;
   ort_place_t                      rdreq_req;
@@ -70,6 +74,9 @@ module tb_placement;
       .ctx_place_drop_valid     (drop_valid),
       .ctx_place_drop_ready     (drop_ready),
       .ctx_place_drop           (drop_req),
+      .retx_place_drop_valid    (retx_drop_valid),
+      .retx_place_drop_ready    (retx_drop_ready),
+      .retx_place_drop          (retx_drop_req),
       .rdreq_place_req_valid    (rdreq_valid),
       .rdreq_place_req_ready    (rdreq_ready),
       .rdreq_place_req          (rdreq_req),
@@ -345,12 +352,47 @@ module tb_placement;
     send(p);
   endtask
 
+  // Drops of the cache (packets of any length) and of the retransmission unit (events
+  // without payload), each held on its port until placement takes it
+  int drops_sent[2] = '{0, 0};
+
+  task automatic drop_stream(bit from_retx, int count);
+    for (int k = 0; k < count; k++) begin
+      byte unsigned   payload[$];
+      int             head;
+      int             offset;
+      gdr_place_req_t d;
+      repeat ($urandom_range(0, 40)) @(posedge clk);
+      offset = from_retx ? 0 : $urandom_range(0, 63);
+      if (!from_retx) begin
+        for (int i = $urandom_range(0, 1500); i > 0; i--) payload.push_back(8'($urandom));
+      end
+      make_chain(payload, offset, head);
+      d = '0;
+      d.kind = PL_DROP;
+      d.qpn = QPN_W'(from_retx ? 16'h0200 + k : 16'h0100 + k);
+      d.head_cell = CELL_W'(head);
+      d.pay_offset = 6'(offset);
+      d.pay_len = PLEN_W'(payload.size());
+      @(negedge clk);
+      if (from_retx) {retx_drop_valid, retx_drop_req} = {1'b1, d};
+      else {drop_valid, drop_req} = {1'b1, d};
+      do @(posedge clk); while (!(from_retx ? retx_drop_ready : drop_ready));
+      @(negedge clk);
+      if (from_retx) retx_drop_valid = 1'b0;
+      else drop_valid = 1'b0;
+      drops_sent[from_retx]++;
+    end
+  endtask
+
   initial begin
     rst_n = 1'b0;
     rspseq_valid = 1'b0;
     rspseq_req = '0;
     drop_valid = 1'b0;
     drop_req = '0;
+    retx_drop_valid = 1'b0;
+    retx_drop_req = '0;
     rdreq_valid = 1'b0;
     rdreq_req = '0;
     progress = '0;
@@ -361,11 +403,17 @@ module tb_placement;
     rst_n = 1'b1;
     $display("tb_placement: reset released");
 
-    for (int i = 0; i < REQUESTS; i++) begin
-      one_request(i);
-      if (i % 100 == 99) $display("tb_placement: %0d requests sent", i + 1);
-      if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 30)) @(posedge clk);
-    end
+    fork
+      drop_stream(1'b0, DROPS);
+      drop_stream(1'b1, DROPS);
+      for (int i = 0; i < REQUESTS; i++) begin
+        one_request(i);
+        if (i % 100 == 99) $display("tb_placement: %0d requests sent", i + 1);
+        if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 30)) @(posedge clk);
+      end
+    join
+    $display("tb_placement: %0d cache drops and %0d retransmission-unit drops sent",
+             drops_sent[0], drops_sent[1]);
 
     // Wait for the last done and the last freed cell
     while ((done_order.size() != 0 || cells_held != 0) && cycle < WATCHDOG_CYCLES - 1000) begin

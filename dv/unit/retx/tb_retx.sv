@@ -88,9 +88,6 @@ module tb_retx;
   logic                        cpl_ready;
   gdr_cpl_req_t                cpl;
   logic           [       9:0] stats;
-  logic                        ctx_drop_valid;
-  logic                        ctx_drop_ready;
-  gdr_place_req_t              ctx_drop;
   logic                        drop_valid;
   logic                        drop_ready;
   gdr_place_req_t              drop;
@@ -147,9 +144,6 @@ module tb_retx;
       .retx_ctx_op_valid         (rdreq_op_valid),
       .retx_ctx_op_ready         (rdreq_op_ready),
       .retx_ctx_op               (rdreq_op),
-      .ctx_retx_drop_valid       (ctx_drop_valid),
-      .ctx_retx_drop_ready       (ctx_drop_ready),
-      .ctx_retx_drop             (ctx_drop),
       .retx_place_drop_valid     (drop_valid),
       .retx_place_drop_ready     (drop_ready),
       .retx_place_drop           (drop),
@@ -301,7 +295,6 @@ module tb_retx;
   // Cells of received events: every event but a response or a TAIL must come back as one drop
   int       next_cell = 0;
   int       cells_owed      [$];
-  int       cache_drops_owed[$];
   int       drops_seen = 0;
 
   // Drive one operation in the execute stage and take its write into the context
@@ -686,25 +679,18 @@ module tb_retx;
     if (rst_n && drop_valid && drop_ready) begin
       drops_seen++;
       check(drop.kind == PL_DROP, "cell release is a drop");
-      if (ctx_drop_valid && ctx_drop_ready) begin
-        check(cache_drops_owed.size() != 0 && int'(drop.head_cell) == cache_drops_owed[0],
-              $sformatf("cache drop of cell %0d passed through in order", drop.head_cell));
-        if (cache_drops_owed.size() != 0) void'(cache_drops_owed.pop_front());
-      end else begin
-        check(
-            cells_owed.size() != 0 && int'(drop.qpn) * 65536 + int'(drop.head_cell) ==
-                  cells_owed[0],
-            $sformatf(
-            "drop of QP %0d cell %0d, %0s expected",
-            drop.qpn,
-            drop.head_cell,
-            cells_owed.size() != 0 ? $sformatf(
-                "QP %0d cell %0d", cells_owed[0] / 65536, cells_owed[0] % 65536
-            ) : "none"
-            ));
-        check(drop.pay_len == '0, "drop of a packet without payload");
-        if (cells_owed.size() != 0) void'(cells_owed.pop_front());
-      end
+      check(
+          cells_owed.size() != 0 && int'(drop.qpn) * 65536 + int'(drop.head_cell) == cells_owed[0],
+          $sformatf(
+          "drop of QP %0d cell %0d, %0s expected",
+          drop.qpn,
+          drop.head_cell,
+          cells_owed.size() != 0 ? $sformatf(
+              "QP %0d cell %0d", cells_owed[0] / 65536, cells_owed[0] % 65536
+          ) : "none"
+          ));
+      check(drop.pay_len == '0, "drop of a packet without payload");
+      if (cells_owed.size() != 0) void'(cells_owed.pop_front());
     end
   end
 
@@ -1507,8 +1493,8 @@ module tb_retx;
     report_case("retx_sel_behind_holes", failed_before);
   endtask
 
-  // Every ACK, NAK, CNP and stale event frees its cell once, alongside the cache's drops, while a
-  // response leaves its cells to the request table
+  // Every ACK, NAK, CNP and stale event frees its cell once, while a response leaves its cells
+  // to the request table
   task automatic retx_event_cells();
     int failed_before;
     gdr_rx_event_t rx;
@@ -1517,47 +1503,26 @@ module tb_retx;
     fresh_qp(24'hC0_0000);
     for (int m = 0; m < 8; m++) post_message(4);
     for (int i = 0; i < 24; i++) send_packet();
-    fork
-      begin
-        for (int k = 0; k < 40; k++) begin
-          @(negedge clk);
-          ctx_drop = '0;
-          ctx_drop.kind = PL_DROP;
-          ctx_drop.qpn = QPN_W'(16'h7FFF);
-          ctx_drop.head_cell = CELL_W'(900 + k);
-          ctx_drop_valid = 1'b1;
-          cache_drops_owed.push_back(900 + k);
-          @(posedge clk);
-          while (!ctx_drop_ready) @(posedge clk);
-          @(negedge clk);
-          ctx_drop_valid = 1'b0;
-        end
-      end
-      begin
-        for (int k = 0; k < 30; k++) begin
-          send_ack(SYN_ACK, model_acked + (k % 3 == 0 ? 1 : 0));
-          exec_op(PB_RX, '0, ack_event(SYN_ACK, model_next + 3, '0, 0));
-        end
-        rx = ack_event(SYN_ACK, model_acked, '0, 0);
-        rx.opcode = OP_CNP;
-        exec_op(PB_RX, '0, rx);
-        rx = ack_event(SYN_ACK, model_acked, '0, 0);
-        rx.opcode = OP_READ_RESP;
-        exec_op(PB_RX, '0, rx);
-        rx = ack_event(SYN_ACK, model_acked, '0, 0);
-        rx.kind = RXE_HEAD;
-        rx.opcode = OP_CNP;
-        exec_op(PB_RX, '0, rx);
-        rx.kind = RXE_TAIL;
-        exec_op(PB_RX, '0, rx);
-      end
-    join
+    for (int k = 0; k < 30; k++) begin
+      send_ack(SYN_ACK, model_acked + (k % 3 == 0 ? 1 : 0));
+      exec_op(PB_RX, '0, ack_event(SYN_ACK, model_next + 3, '0, 0));
+    end
+    rx = ack_event(SYN_ACK, model_acked, '0, 0);
+    rx.opcode = OP_CNP;
+    exec_op(PB_RX, '0, rx);
+    rx = ack_event(SYN_ACK, model_acked, '0, 0);
+    rx.opcode = OP_READ_RESP;
+    exec_op(PB_RX, '0, rx);
+    rx = ack_event(SYN_ACK, model_acked, '0, 0);
+    rx.kind = RXE_HEAD;
+    rx.opcode = OP_CNP;
+    exec_op(PB_RX, '0, rx);
+    rx.kind = RXE_TAIL;
+    exec_op(PB_RX, '0, rx);
     repeat (100) @(negedge clk);
     check(cells_owed.size() == 0, $sformatf("%0d event cells never freed", cells_owed.size()));
-    check(cache_drops_owed.size() == 0, $sformatf(
-          "%0d cache drops never passed on", cache_drops_owed.size()));
     finish_all();
-    check(expect_cpl == model_posted, "all WQEs complete alongside the cell drops");
+    check(expect_cpl == model_posted, "all WQEs complete after the cell drops");
     report_case("retx_event_cells", failed_before);
   endtask
 
@@ -2288,8 +2253,6 @@ module tb_retx;
 
   initial begin
     exec_valid = 1'b0;
-    ctx_drop_valid = 1'b0;
-    ctx_drop = '0;
     drop_ready = 1'b0;
     exec = '0;
     tick = '0;

@@ -283,10 +283,9 @@ one issue and its reason.
   after 3 h 15 min, still in ABC on the send scheduler's ready set
   (`doc/synthesis.rst`, "Whole engine"). The figures in the table above
   come from earlier RTL. `make pnr` does not exist yet.
-- The context cache's packet drops still reach placement through
-  `gdr_retx`, the rate limiter's work queue and the SACK search's work
+- The rate limiter's work queue and the SACK search's work
   queue are still flop arrays that need `SYNTH_MEMORY_MAX_BITS = 16384` in
-  `syn/config.mk`, and `gdr_rsp_seq`, `gdr_retx_exec`, `gdr_read_req`,
+  `syn/config.mk`, and `gdr_rsp_seq`, `gdr_read_req`,
   `gdr_send_sched`, `gdr_rdat_read`, `gdr_sched_tx_fill` and `gdr_ctx_miss`
   are longer than about 600 lines and not yet split.
 - The end-of-test checks of every two-engine test now send two WRITEs
