@@ -112,6 +112,11 @@ module gdr_retx
 
   localparam int FREE_MIN = EXEC_SLACK + LOCATE_STAGES + BITMAP_STAGES + 1;
   localparam int HOLE_FREE_MIN = EXEC_SLACK + BITMAP_STAGES + 1;
+
+  // Soft limits for turns, holes and new hole rounds, below the ready limits by a margin that
+  // single jobs and queued selective resends of received events may use
+  localparam int JOB_SOFT = OUT_DEPTH - FREE_MIN - EXEC_SLACK;
+  localparam int SEARCH_SOFT = HOLE_DEPTH - HOLE_FREE_MIN - 2;
   localparam int BUSY_W = $clog2(LOCATE_STAGES + BITMAP_STAGES + 1);
   localparam int SUM_W = COUNT_W + 1;
   localparam int HOLE_SUM_W = HOLE_COUNT_W + 1;
@@ -120,8 +125,12 @@ module gdr_retx
     $error("gdr_retx: OUT_DEPTH must exceed EXEC_SLACK plus the bitmap and locator stages");
   end
 
-  if (HOLE_DEPTH < HOLE_FREE_MIN + 1) begin : g_bad_hole_depth
-    $error("gdr_retx: HOLE_DEPTH must exceed EXEC_SLACK plus the bitmap stages");
+  if (HOLE_DEPTH < HOLE_FREE_MIN + 3) begin : g_bad_hole_depth
+    $error("gdr_retx: HOLE_DEPTH must exceed EXEC_SLACK plus the bitmap stages by three");
+  end
+
+  if (JOB_SOFT < 1) begin : g_bad_job_soft
+    $error("gdr_retx: OUT_DEPTH leaves no job queue room for turns");
   end
 
   // Bitmap pool
@@ -153,6 +162,8 @@ module gdr_retx
 
   // Execute stage
   logic                                              holes_exec_busy;
+  logic                                              jobs_exec_room;
+  logic                                              searches_exec_room;
   logic           [                 SACK_RANGES-1:0] exec_marks_valid;
   logic                                              exec_post_valid;
   post_t                                             exec_post;
@@ -177,6 +188,8 @@ module gdr_retx
       .retx_ctx_req_next       (retx_ctx_req_next),
       .regs_tick_count         (regs_tick_count),
       .holes_exec_busy         (holes_exec_busy),
+      .jobs_exec_room          (jobs_exec_room),
+      .searches_exec_room      (searches_exec_room),
       .pool_exec_available     (pool_available),
       .pool_exec_handle        (pool_handle),
       .exec_pool_take          (pool_take),
@@ -662,8 +675,12 @@ module gdr_retx
       (HOLE_SUM_W'(holes_count) + busy_search <= HOLE_SUM_W'(HOLE_DEPTH - HOLE_FREE_MIN));
 
   // Let the expander use a locator slot the bitmap stages leave free, while the job queue
-  // keeps the execute stage's reserve
-  assign holes_go = !bitmap_single_next &&
-      (SUM_W'(job_count) + SUM_W'(busy_job) + 1'b1 <= SUM_W'(OUT_DEPTH - FREE_MIN));
+  // stays below its soft limit
+  assign holes_go = !bitmap_single_next && jobs_exec_room;
+
+  // Keep turns, holes and new hole rounds below the soft limits
+  assign jobs_exec_room = (SUM_W'(job_count) + SUM_W'(busy_job) + 1'b1 <= SUM_W'(JOB_SOFT));
+  assign searches_exec_room = (HOLE_SUM_W'(holes_count) + busy_search + 1'b1 <=
+      HOLE_SUM_W'(SEARCH_SOFT));
 
 endmodule

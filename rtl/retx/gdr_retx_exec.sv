@@ -17,6 +17,10 @@ module gdr_retx_exec
     // Holes of earlier rounds are still on their way to the locator
     input logic holes_exec_busy,
 
+    // Room for a turn's job and for a new hole search below the queues' soft limits
+    input logic jobs_exec_room,
+    input logic searches_exec_room,
+
     // Bitmap pool
     input  logic             pool_exec_available,
     input  logic [BMP_W-1:0] pool_exec_handle,
@@ -125,6 +129,8 @@ module gdr_retx_exec
       .exec_cfg            (cfg),
       .regs_tick_count     (regs_tick_count),
       .holes_exec_busy     (holes_exec_busy),
+      .jobs_exec_room      (jobs_exec_room),
+      .searches_exec_room  (searches_exec_room),
       .pool_exec_available (pool_exec_available),
       .probe_exec_hit      (probe_exec_hit),
       .recover_exec_verdict(verdict)

@@ -19,6 +19,10 @@ module gdr_retx_recover
     // Holes of earlier rounds are still on their way to the locator
     input logic holes_exec_busy,
 
+    // Room for a turn's job and for a new hole search below the queues' soft limits
+    input logic jobs_exec_room,
+    input logic searches_exec_room,
+
     // A bitmap is free in the pool
     input logic pool_exec_available,
 
@@ -283,8 +287,10 @@ module gdr_retx_recover
   )) : gdr_psn_before(
       req.round_end, req.sack_end
   );
+  // Leave the round to a later ACK while the search queue is past its soft limit, so searches
+  // never hold pipeline B's ready low
   assign hole_round = marks_shown && held_after && !round_active && !rnr_waiting &&
-      (!round_end_inside || round_end_below_marks);
+      searches_exec_room && (!round_end_inside || round_end_below_marks);
 
   // Resend a selectively NAKed PSN that no round covers, and not twice for one NAK
   assign sel_inside = ack_ok && (ack.syndrome == SYN_NAK_SEL) && (ack_move ? !gdr_psn_before(
@@ -327,8 +333,12 @@ module gdr_retx_recover
   logic [PSN_W-1:0] cursor_after;
   logic             round_after;
 
+  // Decline a turn while the job queue is past its soft limit. The cursor stays and the QP
+  // keeps retx_active, so a later turn takes the PSN. A full job queue would hold pipeline B's
+  // ready low, and ACKs would wait behind the scheduler's WQE reads.
+  assign retx_turn = exec_is_retx && exec_live && round_active && jobs_exec_room;
+
   // Skip the cursor over PSNs acknowledged since the round began
-  assign retx_turn = exec_is_retx && exec_live && round_active;
   assign cursor_skip = gdr_psn_before(req.cursor, req.acked_psn);
   assign retx_psn = cursor_skip ? req.acked_psn : req.cursor;
   assign cursor_step = cursor_skip ? req.acked_psn + 1'b1 : req.cursor + 1'b1;

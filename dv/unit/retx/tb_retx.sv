@@ -17,7 +17,7 @@ module tb_retx;
   localparam int ERR_FROM_B = 8;
 
   // Jobs the queue holds before the execute stage stops, from the unit's depth and stages
-  localparam int JOB_RESERVE_LIMIT = 32 - (8 + 5 + 3 + 1);
+  localparam int JOB_SOFT_LIMIT = 32 - (8 + 5 + 3 + 1) - 8;
 
   logic   clk;
   longint cycle;
@@ -1263,6 +1263,65 @@ module tb_retx;
     report_case("retx_mark_after_confirm", failed_before);
   endtask
 
+  // A go-back round from a hole while the scheduler takes no jobs, as when its WQE reads are
+  // slow: turns stop at the job queue's soft limit, ready stays high, and the ACKs that mark
+  // PSNs of the round are processed at once, so no marked PSN is sent again
+  task automatic retx_go_back_keeps_ready();
+    int failed_before;
+    int waits;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_go_back_keeps_ready");
+    fresh_qp(24'h05_44f0);
+    for (int m = 0; m < 10; m++) post_message(6);
+    for (int i = 0; i < 60; i++) send_packet();
+    job_seqs.delete();
+
+    // Mark two runs above the hole at 0, then go back on a sequence NAK
+    r = '{rng(10, 6), rng(30, 4)};
+    send_sack(SYN_ACK, 0, r);
+    settle();
+    drain(30);
+    job_seqs.delete();
+    retx_kept.delete();
+    hold_jobs = 1'b1;
+    send_sack(SYN_NAK_SEQ, 0, r, psn_of(0));
+    check(req.retx_active, "sequence NAK starts a go-back round");
+
+    // Give many turns with the scheduler stalled
+    waits = 0;
+    for (int i = 0; i < 80; i++) begin
+      @(negedge clk);
+      if (!exec_ready) waits++;
+      exec_op(PB_RETX, AUX_W'(9), '0);
+    end
+    check(waits == 0, $sformatf("ready fell %0d times during the stalled round", waits));
+    check(int'(u_dut.job_count) <= JOB_SOFT_LIMIT, $sformatf(
+          "%0d jobs queued, soft limit %0d", u_dut.job_count, JOB_SOFT_LIMIT));
+
+    // Mark PSNs ahead of the cursor, and take the ACK in the next cycle
+    r = '{rng(10, 6), rng(20, 4), rng(30, 4), rng(45, 3)};
+    @(negedge clk);
+    check(exec_ready, "ACK taken while the round waits for the scheduler");
+    send_sack(SYN_ACK, 0, r);
+
+    // Let the round run out and check that no marked PSN left
+    hold_jobs = 1'b0;
+    settle();
+    drain(40);
+    foreach (job_seqs[k]) begin
+      check(!(job_seqs[k] inside {[10 : 15], [20 : 23], [30 : 33], [45 : 47]}), $sformatf(
+            "job %0d for marked PSN %0d", k, job_seqs[k]));
+    end
+    foreach (retx_kept[k]) begin
+      check(!(retx_kept[k] inside {[10 : 15], [20 : 23], [30 : 33], [45 : 47]}), $sformatf(
+            "marked PSN %0d sent again", retx_kept[k]));
+    end
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after the stalled go-back");
+    report_case("retx_go_back_keeps_ready", failed_before);
+  endtask
+
   // Responder model of the stress case: PSNs it holds, by sequence number
   bit     peer_received[longint];
   longint peer_epsn;
@@ -1633,9 +1692,9 @@ module tb_retx;
     r = '{rng(31, 1)};
     send_sack(SYN_ACK, 0, r);
     repeat (60) @(negedge clk);
-    check(u_dut.job_count == JOB_RESERVE_LIMIT, $sformatf(
-          "%0d jobs queued, %0d expected", u_dut.job_count, JOB_RESERVE_LIMIT));
-    check(exec_ready, "ready with the job queue at its limit and nothing in flight");
+    check(u_dut.job_count == JOB_SOFT_LIMIT, $sformatf(
+          "%0d jobs queued, %0d expected", u_dut.job_count, JOB_SOFT_LIMIT));
+    check(exec_ready, "ready with the job queue at its soft limit and nothing in flight");
     hold_jobs = 1'b0;
     settle();
     drain(40);
@@ -2289,6 +2348,7 @@ module tb_retx;
     retx_sack_marks();
     retx_hole_charge();
     retx_mark_after_confirm();
+    retx_go_back_keeps_ready();
     retx_marks_then_go_back(2000);
     retx_sel_nak_once();
     retx_timeout_meets_fill(1'b1);
