@@ -717,11 +717,47 @@ starts, so every frame ahead of the taken packet has its header built. The
 port is therefore busy again at most 7 cycles after the take, and the taken
 packet adds at most its own 9. Frames already on the port or in the output queue are not
 idle time, and a started frame never pauses, so at most 16 cycles with
-``tx_axis_tvalid`` low pass between the take and the first beat. This is
-the bound of Rule RX-1 in the interface specification. On the version
-before the marks broadcast, seeds 1, 2, 3, 6 and 7 of ``sack_random`` gave
-9 to 12 such cycles over 569 retransmissions, and 14 cycles from the confirm
-to the first beat on an idle port.
+``tx_axis_tvalid`` low pass between the take and the first beat. On the
+version before the marks broadcast, seeds 1, 2, 3, 6 and 7 of
+``sack_random`` gave 9 to 12 such cycles over 569 retransmissions, and 14
+cycles from the confirm to the first beat on an idle port.
+
+Rule RX-1 of the interface specification counts from the ACK's last beat on
+the receive port, so the receive path is part of the bound. The table gives
+the cycles from that beat to the broadcast when the ACK's QP is cached, no
+request ahead of it waits for pipeline A and pipeline B's ready is high.
+
+.. list-table:: ACK from the receive port to the broadcast
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Step
+     - Cycles at most
+     - Reason
+   * - Parser, last beat to the event queue
+     - 5
+     - Input register and four stages, CRC checked in the last
+   * - Events ahead in the parser's queue and memory protection
+     - 16
+     - The parser stops its input at three queued events, so at most 7
+       wait there and 4 in memory protection, and the cache gives the parser
+       at least three slots in four
+   * - Memory protection stages and queue
+     - 4
+     - Three stages and the output queue
+   * - Cache issue to the execute stage
+     - 4
+     - A hit (``CTX_ISSUE_TO_EXEC``)
+   * - Execute stage to the broadcast
+     - 1
+     - Registered broadcast, compared in the same cycle
+
+The receive side adds at most 30 cycles, and the framer's take adds at most
+16 transmit-idle cycles, so 64 transmit-idle cycles cover the rule with a
+margin. A cache miss on the ACK's QP adds the context fill, and a request
+held at pipeline A holds the ACKs behind it on the receive port, because the
+cache takes received events in order. Neither case is bounded by this
+version.
 
 READ and atomic requests
 ------------------------
@@ -876,9 +912,24 @@ and the cache's drops. The request table frees the cells of responses.
 The execute stage holds its ready low unless the job and completion-run
 queues have room for every operation in the cache pipeline, the bitmap
 stages and the locator, and the search queue has room for every operation
-in the cache pipeline and the bitmap stages. The expander sends a hole only
-while the job queue keeps that reserve, so a round of 255 holes never stalls
-an issued operation.
+in the cache pipeline and the bitmap stages. These ready limits are 15 jobs
+and 4 searches.
+
+The scheduler holds at most four retransmission jobs while it reads their
+WQEs, so in a long go-back round it takes about one job per WQE read. If
+turns kept filling the job queue to the ready limit, pipeline B would then
+issue one operation per job taken, and an ACK on its way in would wait behind
+the WQE reads while the packets it covers were confirmed and sent. Turns and
+holes therefore stop at a soft limit of 7 jobs (queued and in the stages), 8
+below the ready limit. A ``PB_RETX`` turn that finds the job queue at the
+soft limit is declined: it makes no job, the cursor stays and ``retx_active``
+stays set, so a later turn takes the same PSN. The expander sends a hole only
+below the same limit. An ACK that would start a hole round while two searches
+are queued or in the bitmap stages leaves the round to a later ACK, and
+``round_end`` stays where it was. Only single jobs and queued selective
+resends of received events can then pass the soft limits, at most one per
+operation, so the ready stays high through a go-back round and received
+ACKs reach the execute stage without waiting for the scheduler.
 
 ``oldest_psn``, ``oldest_start`` and ``oldest_wqe`` are kept up to date by a
 completion walker inside ``gdr_retx`` rather than by a search. Every

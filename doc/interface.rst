@@ -2372,7 +2372,9 @@ on the first hole) and the oldest unacknowledged PSN.
        are marked. A hole is an unmarked PSN at or after the acknowledged
        PSN and before the highest marked one. Holes are retransmitted at
        once, each once per recovery round. A round starts when an ACK first
-       shows a hole and ends when the cursor reaches ``round_end``. A round
+       shows a hole and ends when the cursor reaches ``round_end``. While
+       the engine's hole searches are busy (two waiting), an ACK that shows
+       new holes starts no round, and the next ACK that shows them does. A round
        started by holes covers the PSNs from the later of the acknowledged
        PSN and the end of the previous round up to the highest mark, and it
        ends as soon as its holes are queued. An ACK after the end that still
@@ -2434,21 +2436,26 @@ and discarded if its PSN has been acknowledged or marked since it was chosen
 or the QP has moved to error. A kept packet then waits for the framer, and
 an ACK processed in that time still withdraws it when its cumulative PSN or
 one of its SACK ranges covers the packet's PSN. The packet is committed to
-the wire when the framer takes it, and from then on nothing stops it. The
-time from an ACK to the last packet it can no longer stop is bounded:
+the wire when the framer takes it, and from then on nothing stops it. At
+most 16 transmit-idle cycles pass from the framer's take to the packet's
+first beat. The time from an ACK to the last packet it can no longer stop is
+bounded:
 
-    **Rule RX-1.** No packet whose PSN an ACK covers, cumulatively or by a
-    SACK range the requester marked, leaves its first transmit beat more
-    than 16 transmit-idle cycles (cycles with ``tx_axis_tvalid`` low) after
-    the requester's pipeline B processed that ACK.
+    **Rule RX-1.** A packet whose PSN an ACK covers, cumulatively or by a
+    SACK range the requester marked, is a fault if its first transmit beat
+    comes more than 64 transmit-idle cycles (cycles with
+    ``tx_axis_tvalid`` low) after the ACK's last beat was taken on the
+    receive port.
 
 Cycles in which the port carries other frames or waits for
 ``tx_axis_tready`` are not counted, because ACKs, NAKs, CNPs and READ
 responses leave ahead of retransmissions and a frame never pauses once it
-has started. The time from the receive port to pipeline B is not part of
-the bound. SACK ranges that find the bitmap pool empty are not marked, so
-the packets they cover can be sent again by the go-back that follows. A
-retransmitted packet carries
+has started. The rule holds while the ACK's QP is in the context cache and
+no request received ahead of the ACK waits for the responder's pipeline. A
+context miss adds the fill, and a held request holds the ACKs behind it.
+SACK ranges that find the bitmap pool empty are not marked, so the packets
+they cover can be sent again by the go-back that follows. A retransmitted
+packet carries
 the same PSN, opcode, extension and payload as the first copy and the
 current ``oldest_psn``. The engine rebuilds it from the WQE it reads again
 from the send queue, which gives its opcode, ``ack_req``, ``solicited``,

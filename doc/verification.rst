@@ -858,9 +858,16 @@ model that keeps its own marks and pool count.
        borrowed by the next ACK
      - Passes
    * - ``retx_ready_reserve``
-     - With the job queue held, the execute stage stays ready until the
-       queue reaches its reserve limit
+     - With the job queue held, the hole expander fills it to the soft limit
+       of 7 jobs and the execute stage stays ready
      - Passes
+   * - ``retx_go_back_keeps_ready``
+     - Two marked runs above a hole, then a sequence NAK go-back with the
+       scheduler taking no jobs for 80 turns. The ready never falls, the job
+       queue stays at the soft limit, an ACK marking PSNs ahead of the
+       cursor is taken at once, and no marked PSN makes a job or passes its
+       confirm
+     - Not yet run
    * - ``retx_read_waits_for_response``
      - A READ and an atomic between WRITEs are held open by a bench model of
        the request table. A selective NAK of the READ's PSN and a timeout
