@@ -214,14 +214,18 @@ one issue and its reason.
   this at 256 cycles only with host memory answering writes within 64
   cycles, and the bench's memory answers in 400, so the test's 1,000 is an
   assumed figure.
-- Selective acknowledgment: `sack_random` still sees engine 0 send PSNs
-  that were acknowledged, cumulatively and selectively, on this version,
-  which broadcasts SACK ranges to the transmit side (Rule RX-1 of the
-  interface specification). RX-1 counts its 16 idle cycles from the cycle
-  pipeline B processes the ACK, the time from the receive port to pipeline B
-  has no bound, and the bench's monitor allows 64 transmit-idle cycles from
-  the ACK's delivery, so the failure is not yet split between the RTL and
-  that gap. `sack_pools` now holds a hole on every QP with the link model
+- Selective acknowledgment: `sack_random` saw engine 0 send PSNs that were
+  acknowledged, cumulatively and selectively, on the version that
+  broadcasts SACK ranges to the transmit side. The ACKs reached pipeline B
+  more than 64 transmit-idle cycles after the receive port took them. From
+  the RTL, a go-back round can fill the retransmission unit's job queue
+  behind the scheduler's WQE reads and hold pipeline B's ready low, so ACKs
+  wait. This cause was read, not seen in a trace. Turns, holes and hole
+  rounds now stop at soft limits that keep the ready high, and Rule RX-1 of the interface specification now counts 64
+  transmit-idle cycles from the receive port. The two-engine test has not
+  run on this version. A request held at pipeline A still holds the ACKs
+  behind it, and a context miss on the ACK's QP adds the fill, which RX-1
+  does not bound. `sack_pools` now holds a hole on every QP with the link model
   until all QPs have one, and in its CI form engine 1's requester QPs end
   their first WRITE with status 4 (retry limit exceeded) and the second
   FLUSHED while the holes are held, so the test stops before its pool
