@@ -867,7 +867,7 @@ model that keeps its own marks and pool count.
        queue stays at the soft limit, an ACK marking PSNs ahead of the
        cursor is taken at once, and no marked PSN makes a job or passes its
        confirm
-     - Not yet run
+     - Passes
    * - ``retx_read_waits_for_response``
      - A READ and an atomic between WRITEs are held open by a bench model of
        the request table. A selective NAK of the READ's PSN and a timeout
