@@ -1288,21 +1288,25 @@ module tb_retx;
     send_sack(SYN_NAK_SEQ, 0, r, psn_of(0));
     check(req.retx_active, "sequence NAK starts a go-back round");
 
-    // Give many turns with the scheduler stalled
+    // Give many turns with the scheduler stalled, and stop at a ready held low
     waits = 0;
-    for (int i = 0; i < 80; i++) begin
+    for (int i = 0; i < 80 && waits < 50; i++) begin
       @(negedge clk);
-      if (!exec_ready) waits++;
-      exec_op(PB_RETX, AUX_W'(9), '0);
+      while (!exec_ready && waits < 50) begin
+        waits++;
+        @(negedge clk);
+      end
+      if (exec_ready) exec_op(PB_RETX, AUX_W'(9), '0);
     end
-    check(waits == 0, $sformatf("ready fell %0d times during the stalled round", waits));
+    check(waits == 0, $sformatf("ready low for %0d cycles during the stalled round", waits));
     check(int'(u_dut.job_count) <= JOB_SOFT_LIMIT, $sformatf(
           "%0d jobs queued, soft limit %0d", u_dut.job_count, JOB_SOFT_LIMIT));
 
-    // Mark PSNs ahead of the cursor, and take the ACK in the next cycle
+    // Mark PSNs ahead of the cursor, with the scheduler still stalled
     r = '{rng(10, 6), rng(20, 4), rng(30, 4), rng(45, 3)};
     @(negedge clk);
     check(exec_ready, "ACK taken while the round waits for the scheduler");
+    if (!exec_ready) hold_jobs = 1'b0;
     send_sack(SYN_ACK, 0, r);
 
     // Let the round run out and check that no marked PSN left
