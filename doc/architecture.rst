@@ -926,7 +926,9 @@ soft limit is declined: it makes no job, the cursor stays and ``retx_active``
 stays set, so a later turn takes the same PSN. The expander sends a hole only
 below the same limit. An ACK that would start a hole round while two searches
 are queued or in the bitmap stages leaves the round to a later ACK, and
-``round_end`` stays where it was. Only single jobs and queued selective
+``round_end`` stays where it was. When no later ACK shows the holes, the
+timeout resends them, so with many QPs in recovery at once some holes wait
+for the timeout that a longer search queue would have sent at once. Only single jobs and queued selective
 resends of received events can then pass the soft limits, at most one per
 operation, so the ready stays high through a go-back round and received
 ACKs reach the execute stage without waiting for the scheduler.
