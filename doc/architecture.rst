@@ -724,11 +724,47 @@ starts, so every frame ahead of the taken packet has its header built. The
 port is therefore busy again at most 7 cycles after the take, and the taken
 packet adds at most its own 9. Frames already on the port or in the output queue are not
 idle time, and a started frame never pauses, so at most 16 cycles with
-``tx_axis_tvalid`` low pass between the take and the first beat. This is
-the bound of Rule RX-1 in the interface specification. On the version
-before the marks broadcast, seeds 1, 2, 3, 6 and 7 of ``sack_random`` gave
-9 to 12 such cycles over 569 retransmissions, and 14 cycles from the confirm
-to the first beat on an idle port.
+``tx_axis_tvalid`` low pass between the take and the first beat. On the
+version before the marks broadcast, seeds 1, 2, 3, 6 and 7 of
+``sack_random`` gave 9 to 12 such cycles over 569 retransmissions, and 14
+cycles from the confirm to the first beat on an idle port.
+
+Rule RX-1 of the interface specification counts from the ACK's last beat on
+the receive port, so the receive path is part of the bound. The table gives
+the cycles from that beat to the broadcast when the ACK's QP is cached, no
+request ahead of it waits for pipeline A and pipeline B's ready is high.
+
+.. list-table:: ACK from the receive port to the broadcast
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Step
+     - Cycles at most
+     - Reason
+   * - Parser, last beat to the event queue
+     - 5
+     - Input register and four stages, CRC checked in the last
+   * - Events ahead in the parser's queue and memory protection
+     - 16
+     - The parser stops its input at three queued events, so at most 7
+       wait there and 4 in memory protection, and the cache gives the parser
+       at least three slots in four
+   * - Memory protection stages and queue
+     - 4
+     - Three stages and the output queue
+   * - Cache issue to the execute stage
+     - 4
+     - A hit (``CTX_ISSUE_TO_EXEC``)
+   * - Execute stage to the broadcast
+     - 1
+     - Registered broadcast, compared in the same cycle
+
+The receive side adds at most 30 cycles, and the framer's take adds at most
+16 transmit-idle cycles, so 64 transmit-idle cycles cover the rule with a
+margin. A cache miss on the ACK's QP adds the context fill, and a request
+held at pipeline A holds the ACKs behind it on the receive port, because the
+cache takes received events in order. Neither case is bounded by this
+version.
 
 READ and atomic requests
 ------------------------
@@ -803,6 +839,47 @@ execute cycle. The pool hands out handles 0 to 255 in order after reset and
 then the returned ones from a FIFO, so no RAM sweep is needed, and a newly
 borrowed bitmap is written without reading its old word.
 
+The execute stage of ``gdr_retx`` is two modules in one cycle.
+``gdr_retx_exec`` decodes the operation, probes the request table, runs the
+completion walker and the error state, builds the next REQ and registers
+the work for the stages after it. ``gdr_retx_recover`` holds the decisions
+on received ACKs, NAKs, CNPs and responses, the RNR wait, the SACK ranges
+and the bitmap borrow, the recovery rounds, the ``PB_RETX`` turn and the
+timer expiry. It reads the decoded operation, REQ and CFG, the pool's free
+flag, the expander's busy flag and the table's probe, and returns one
+packed ``recover_t`` to ``gdr_retx_exec``. Both are combinational, and no
+flop sits between them.
+
+.. list-table:: Groups of ``recover_t``
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Group
+     - Fields
+   * - Received event
+     - ``rx_cnp``, ``rx_resp``, ``rx_drop``, ``ack_ok``, ``ack_move``,
+       ``cum_next``, ``acked_new``, ``resp_progress``, ``nak_error``,
+       ``nak_status``
+   * - RNR wait
+     - ``rnr_passed``, ``rnr_error``, ``rnr_start``, ``rnr_waiting``,
+       ``rnr_count_base``
+   * - Marks and bitmap
+     - ``marks_shown``, ``range_inside``, ``borrow``, ``held_after``,
+       ``sack_end_next``, ``release_ack``
+   * - Recovery rounds
+     - ``round_active``, ``go_back_now``, ``sack_fallback``, ``ack_round``,
+       ``round_end_live``, ``hole_round``, ``sel_job``, ``sel_queued``,
+       ``sel_stale``
+   * - Retransmission turn
+     - ``retx_turn``, ``retx_job``, ``retx_psn``, ``cursor_after``,
+       ``round_after``
+   * - Timer expiry
+     - ``timer_handle``, ``timer_own``, ``timer_free``, ``timer_reinsert``,
+       ``timer_timeout``, ``timer_retry_err``, ``timer_rnr_end``
+
+The return of a bitmap for a QP that leaves READY or enters error stays in
+``gdr_retx_exec``, because it depends on the error state.
+
 Three stages follow the execute stage:
 
 #. The registered operation builds the span mask and the mask of each SACK
@@ -835,16 +912,33 @@ round at PSN 0 and leaves the holes below it to the timeout.
 Every ``PB_RX`` event that is not a READ or atomic response (ACK, NAK, CNP,
 or an event dropped as stale or for the QP state) holds one receive cell
 chain. The execute stage sends it to placement as a drop at its HEAD or
-FULL event, through a queue inside the execute stage's ready budget, and
-``gdr_retx`` takes turns between these drops and the cache's drops on
-placement's drop port. The request table frees the cells of responses.
+FULL event, through a queue inside the execute stage's ready budget, on
+its own drop port of placement. Placement takes turns between these drops
+and the cache's drops. The request table frees the cells of responses.
 
 The execute stage holds its ready low unless the job and completion-run
 queues have room for every operation in the cache pipeline, the bitmap
 stages and the locator, and the search queue has room for every operation
-in the cache pipeline and the bitmap stages. The expander sends a hole only
-while the job queue keeps that reserve, so a round of 255 holes never stalls
-an issued operation.
+in the cache pipeline and the bitmap stages. These ready limits are 15 jobs
+and 4 searches.
+
+The scheduler holds at most four retransmission jobs while it reads their
+WQEs, so in a long go-back round it takes about one job per WQE read. If
+turns kept filling the job queue to the ready limit, pipeline B would then
+issue one operation per job taken, and an ACK on its way in would wait behind
+the WQE reads while the packets it covers were confirmed and sent. Turns and
+holes therefore stop at a soft limit of 7 jobs (queued and in the stages), 8
+below the ready limit. A ``PB_RETX`` turn that finds the job queue at the
+soft limit is declined: it makes no job, the cursor stays and ``retx_active``
+stays set, so a later turn takes the same PSN. The expander sends a hole only
+below the same limit. An ACK that would start a hole round while two searches
+are queued or in the bitmap stages leaves the round to a later ACK, and
+``round_end`` stays where it was. When no later ACK shows the holes, the
+timeout resends them, so with many QPs in recovery at once some holes wait
+for the timeout that a longer search queue would have sent at once. Only single jobs and queued selective
+resends of received events can then pass the soft limits, at most one per
+operation, so the ready stays high through a go-back round and received
+ACKs reach the execute stage without waiting for the scheduler.
 
 ``oldest_psn``, ``oldest_start`` and ``oldest_wqe`` are kept up to date by a
 completion walker inside ``gdr_retx`` rather than by a search. Every
@@ -1401,8 +1495,8 @@ the entry state it passes them as whole vectors.
 Placement of responses
 ----------------------
 
-``gdr_placement`` takes the table's requests beside the drops that
-``gdr_retx`` merges and places them without a placement ticket. A READ response is translated with
+``gdr_placement`` takes the table's requests beside the merged drops of
+the cache and ``gdr_retx``, and places them without a placement ticket. A READ response is translated with
 its ``lkey`` and the ``local_write`` right, split at the 4 KB page boundary
 and written from its cells like a WRITE. An atomic result is written as 8
 bytes from ``orig``, little endian at the WQE's ``laddr``, and the cells of
@@ -1627,10 +1721,13 @@ receiver always accepts or the timing is fixed.
    * - ``rspseq_place_req``
      - ``gdr_place_req_t``
      - Carries the placement ticket
-   * - ``ctx_retx_drop`` / ``retx_place_drop``
+   * - ``ctx_place_drop``
      - ``gdr_place_req_t``
-     - Packets dropped at HEAD, then merged with the cells of ACKs, NAKs,
-       CNPs and stale events, cells freed only
+     - Packets dropped at HEAD, cells freed only
+   * - ``retx_place_drop``
+     - ``gdr_place_req_t``
+     - Cells of ACKs, NAKs, CNPs and stale events, freed only. Placement
+       takes it in turn with ``ctx_place_drop``
    * - ``rspseq_ackgen_req``
      - ``gdr_ack_req_t``
      - ``now`` sends at once, else coalesces
