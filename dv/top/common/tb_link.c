@@ -661,6 +661,13 @@ static void tb_impair(int d, const uint8_t *bytes, int len, const tb_header *hea
     if (header->ok && (forced == TB_RULE_CORRUPT || forced == TB_RULE_MAC_ERROR)) {
       int start = header->pay_len > 0 ? header->pay : header->th + 16;
       int span = len - 4 - start;
+
+      /* Damage only the CRC of a frame without payload, since a changed extension byte
+         fails the header checksum first and is counted there */
+      if (forced == TB_RULE_CORRUPT && header->pay_len == 0) {
+        start = len - 4;
+        span = 4;
+      }
       if (span > 0) frame->bytes[start + (int)(tb_random() % (uint32_t)span)] ^= 0x5Au;
       if (forced == TB_RULE_CORRUPT) {
         frame->bad = 1;

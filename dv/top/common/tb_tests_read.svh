@@ -712,7 +712,7 @@ task automatic test_read_error();
   setup_read_engines();
   connect(0, 16'h0071, 16'h0171, QP_READ_ATOMIC, MTU_4K);
   connect(0, 16'h0072, 16'h0172, QP_READ_ATOMIC, MTU_4K, -1, -1, 2);
-  connect(0, 16'h0073, 16'h0173, QP_READ_ATOMIC, 0, -1, -1, 1, -1, 4 * TIMEOUT_TICKS);
+  connect(0, 16'h0073, 16'h0173, QP_READ_ATOMIC, 0, 24'h001000, -1, 1, -1, 4 * TIMEOUT_TICKS);
   connect(0, 16'h0074, 16'h0174, QP_READ_ATOMIC, 0);
   engine_enable(0);
   engine_enable(1);
@@ -747,9 +747,8 @@ task automatic test_read_error();
 
   $display("tb: responder QP reset with READs held");
 
-  // Drop the first READ and its early retransmissions, so the later ones stay held
-  impair(0, OP_READ_REQ, 0);
-  for (int nth = 32; nth < 63; nth++) impair(0, OP_READ_REQ, nth);
+  // Drop every copy of the first READ until the reset, so the later ones stay held
+  tb_link_drop_psn(0, 16'h0173, 24'h001000, -1);
   baseline = tb_read_count(0, SEEN_READ_REQUESTS);
   for (int i = 0; i < 32; i++) post_read(0, 16'h0073, 500, -1, -1, RING_NONE);
   ring_sq(0, 16'h0073);
@@ -760,6 +759,7 @@ task automatic test_read_error();
   relax(1, 16'h0173);
   wait_step("responder reset", 400000);
   settle();
+  tb_link_drop_clear(0);
 
   // With all 32 entries free, 30 READs behind a lost one are held and none is refused
   $display("tb: READ response entries free again after the reset");
