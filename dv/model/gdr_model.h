@@ -147,6 +147,7 @@ void gm_read_cut(int engine, uint32_t qpn, uint8_t first_status, int may_complet
 void gm_read_fence(int engine, uint32_t qpn);
 void gm_read_observe(int engine, uint32_t qpn, uint32_t key, uint64_t va, uint64_t len);
 int gm_read_alternative(int engine, uint64_t pa, uint8_t value);
+void gm_allow_value(int engine, uint64_t pa, uint8_t value);
 
 /* SEND part (gdr_model_send.c) and the hooks it uses */
 void gm_post_one(int engine, uint32_t qpn, const uint8_t *wqe);

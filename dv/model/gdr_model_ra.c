@@ -177,6 +177,8 @@ static void gm_ra_allow(int engine, uint64_t pa, uint8_t value) {
   }
 }
 
+void gm_allow_value(int engine, uint64_t pa, uint8_t value) { gm_ra_allow(engine, pa, value); }
+
 int gm_read_alternative(int engine, uint64_t pa, uint8_t value) {
   gm_alternative *entry;
   int i;

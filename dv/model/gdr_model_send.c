@@ -9,6 +9,8 @@
 #define GM_SEND_PSN_MASK 0xFFFFFFu
 #define GM_SEND_TARGETS 256u
 #define GM_RIGHT_LOCAL_WRITE 0x02u
+#define GM_RIGHT_REMOTE_WRITE 0x04u
+#define GM_CFG_REMOTE_WRITE 0x04u
 
 /* A send WQE that waits behind a SEND whose receive WQE is not posted */
 typedef struct gm_send_wait {
@@ -79,7 +81,44 @@ static void gm_send_queue(gm_send_qp *state, const uint8_t *wqe, gm_cqe *cqe) {
   state->tail = wait;
 }
 
+/* A WRITE behind a SEND that waits out RNR NAKs is sent meanwhile and may be placed ahead of
+   epsn, so its target may hold its payload before the SEND is resent, or for good when the
+   requester gives up */
+static void gm_send_early_write(int engine, uint32_t qpn, const uint8_t *wqe) {
+  gm_qp_view qp;
+  gm_qp_view peer;
+  uint32_t len = (uint32_t)gm_get_le(wqe + 4, 4);
+  uint64_t laddr = gm_get_le(wqe + 8, 8);
+  uint64_t raddr = gm_get_le(wqe + 16, 8);
+  uint32_t rkey = (uint32_t)gm_get_le(wqe + 24, 4);
+  uint32_t lkey = (uint32_t)gm_get_le(wqe + 28, 4);
+  uint32_t i;
+  if (wqe[0] != GM_WQE_WRITE && wqe[0] != GM_WQE_WRITE_IMM) return;
+  if (!gm_qp_look(engine, qpn, &qp) || qp.error) return;
+  if (!gm_qp_look(1 - engine, qp.remote_qpn, &peer) || peer.error || peer.state != 1) return;
+  if (!(peer.flags & GM_CFG_REMOTE_WRITE)) return;
+  if (!gm_access(1 - engine, rkey, peer.pd, raddr, len, GM_RIGHT_REMOTE_WRITE)) return;
+  for (i = 0; i < len; i++) {
+    uint64_t source;
+    uint64_t target;
+    uint8_t value;
+    gm_page *page;
+    if (wqe[1] & 1u) {
+      value = i < 32 ? wqe[32 + i] : 0;
+    } else if (gm_translate(engine, lkey, laddr + i, &source)) {
+      value = gm_mem_get(gm_image(engine), source);
+    } else {
+      return;
+    }
+    if (!gm_translate(1 - engine, rkey, raddr + i, &target)) return;
+    page = gm_mem_page(gm_image(1 - engine), target, 1);
+    page->tag[target & (GM_PAGE - 1)] |= GM_TAG_OPTIONAL | GM_TAG_TRACK;
+    gm_allow_value(1 - engine, target, value);
+  }
+}
+
 void gm_send_hold(int engine, uint32_t qpn, const uint8_t *wqe) {
+  gm_send_early_write(engine, qpn, wqe);
   gm_send_queue(gm_send_state(engine, qpn), wqe, NULL);
 }
 
