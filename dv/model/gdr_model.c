@@ -351,6 +351,12 @@ static void gm_place(int engine, uint32_t key, uint64_t va, const uint8_t *bytes
       return;
     }
     page = gm_mem_page(image, pa, 1);
+
+    /* Allow one more write of a byte an earlier message already targets */
+    if ((page->tag[pa & (GM_PAGE - 1)] & (GM_TAG_TARGET | GM_TAG_OPTIONAL)) &&
+        page->allow[pa & (GM_PAGE - 1)] < 255) {
+      page->allow[pa & (GM_PAGE - 1)]++;
+    }
     page->data[pa & (GM_PAGE - 1)] = bytes[i];
     page->tag[pa & (GM_PAGE - 1)] |= GM_TAG_TARGET | GM_TAG_TRACK;
   }

@@ -363,6 +363,7 @@ module tb_top;
   `include "tb_tests_ctx.svh"
   `include "tb_tests_pools.svh"
   `include "tb_tests_review.svh"
+  `include "tb_tests_review2.svh"
 
   // Start reset with a falling edge, so every asynchronous reset takes effect before the first clock
   initial begin
