@@ -690,6 +690,8 @@ task automatic test_send_flush();
   localparam int LONG_PEER = 16'h01A2;
   localparam int DEAD_QP = 16'h00A3;
   localparam int DEAD_PEER = 16'h01A3;
+  localparam int SPARE_QP = 16'h00A4;
+  localparam int SPARE_PEER = 16'h01A4;
   send_counters_t earlier;
   send_counters_t later;
   reset_both();
@@ -697,6 +699,9 @@ task automatic test_send_flush();
   connect(0, MODIFY_QP, MODIFY_PEER, 0, 0);
   connect(0, LONG_QP, LONG_PEER, 0, 1);
   connect(0, DEAD_QP, DEAD_PEER, 0, 0, -1, -1, 2);
+
+  // Every responder QP of the test ends in error, so an idle pair stays READY for the window probe
+  connect(0, SPARE_QP, SPARE_PEER, 0, 0);
   engine_enable(0);
   engine_enable(1);
 
@@ -709,8 +714,10 @@ task automatic test_send_flush();
   wait_step("SENDs before the error");
   quiesce();
   read_send_counters(1, earlier);
-  modify_state(1, MODIFY_PEER, 2);
+
+  // Expect the flush before MODIFY starts, since its entries can be written before it returns
   tb_qp_fail(1, MODIFY_PEER);
+  modify_state(1, MODIFY_PEER, 2);
   wait_step("receive WQEs flushed by MODIFY");
 
   $display("tb: send and receive WQEs posted after the error");
@@ -749,8 +756,8 @@ task automatic test_send_flush();
   read_send_counters(1, earlier);
   post_recv(1, DEAD_PEER, 100, 0);
   post_recv(1, DEAD_PEER, 100);
-  modify_state(1, DEAD_PEER, 2);
   tb_qp_fail(1, DEAD_PEER);
+  modify_state(1, DEAD_PEER, 2);
   post_send(0, DEAD_QP, 100);
   wait_step("SEND to a QP in error", 200000);
   post_send(0, DEAD_QP, 100);
@@ -819,6 +826,8 @@ task automatic test_send_recv();
   localparam int PEER = 16'h01C1;
   localparam int FLUSH_QP = 16'h00C2;
   localparam int FLUSH_PEER = 16'h01C2;
+  localparam int SPARE_QP = 16'h00C3;
+  localparam int SPARE_PEER = 16'h01C3;
   localparam int FIRST_PSN = 24'h000500;
   int lengths[$] = '{1, 7, 64, 1023, 1024, 1025, 2055, 3077};
   send_counters_t earlier;
@@ -830,10 +839,14 @@ task automatic test_send_recv();
   setup_engines();
   connect(0, QP, PEER, 0, 0, FIRST_PSN);
   connect(0, FLUSH_QP, FLUSH_PEER, 0, 0, FIRST_PSN);
+  connect(0, SPARE_QP, SPARE_PEER, 0, 0);
 
-  // The bench sends in place of engine 0's QPs, which stay in RESET and drop the ACKs
+  // The bench sends in place of engine 0's QPs, which stay in RESET and drop the ACKs, so
+  // only the idle pair is left READY on both engines for the window probe
   tb_qp_state(0, QP, 0);
   tb_qp_state(0, FLUSH_QP, 0);
+  relax(0, QP);
+  relax(0, FLUSH_QP);
   bench_psn[QP] = FIRST_PSN;
   bench_ssn[QP] = 0;
   engine_enable(0);
@@ -931,8 +944,8 @@ task automatic test_send_recv();
   for (int i = 0; i < 4; i++) post_recv(1, FLUSH_PEER, 100, 0);
   ring_recv(1, FLUSH_PEER);
   wait_cycles(1000);
-  modify_state(1, FLUSH_PEER, 2);
   tb_qp_fail(1, FLUSH_PEER);
+  modify_state(1, FLUSH_PEER, 2);
   wait_step("receive WQEs flushed by MODIFY");
   post_recv(1, FLUSH_PEER, 100);
   wait_step("receive WQE posted after MODIFY");
