@@ -17,7 +17,10 @@ and atomic paths at both ends, the receive queue, the message-end records,
 the RNR wait and the failed context fill), by a reviewer who read only the
 requirements, the specification, the architecture and the protocol models,
 found DR-31 to DR-44. It showed no fault in the requester's bitmap stages,
-and the fixes of its findings are still open.
+and the fixes of its findings are still open. A second review of the same
+parts, by a reviewer who read only the specification, the architecture and
+the top level's ports, found DR-45 to DR-51. It also showed no fault in the
+requester's bitmap stages or in the follow-up advance beyond DR-37 and DR-44.
 
 The findings came from reading the plan and the requirements only, and
 nothing was run to find them. The last column names the testbench that now
@@ -727,6 +730,136 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        bytes fit one send ring. The run with one loss must end without a
        timeout and within 2,000 cycles of the lossless run.
        It has not run on this version yet.
+   * - DR-45
+     - QP 9 sends READ 100, which takes 64 responses, and then SEND 101,
+       whose receive WQE is not posted, with ``rnr_delay`` 150 and
+       ``timeout_ticks`` 16. The RNR NAK for 101 arrives first and starts a
+       wait that ends 150 ticks later. The READ's responses then arrive
+       during the wait. *Timeouts* sets the deadline again on every response
+       while the oldest unacknowledged PSN is an incomplete READ, and
+       *Receiver-not-ready wait* keeps the deadline at the end of the wait.
+       If the response rule wins, the wait ends 16 ticks after the last
+       response, long before 150 ticks, and the SEND is refused again early.
+       With a longer READ the wait is stretched instead. Neither matches the
+       bound that the first packet sent again leaves between ``rnr_delay``
+       and 256 ticks after the NAK.
+     - medium
+     - Open. A response must leave the deadline alone while ``rnr_wait`` is
+       set, and *Timeouts* must name the exception. The end of the wait then
+       sets the retransmission deadline as it does now.
+     - ``rnr_read``, a two-engine test. It sends a 64 KB READ and a SEND
+       with no receive WQE behind it, posts the WQE once the RNR NAK is
+       seen, requires READ responses to arrive after the NAK and checks the
+       time from each RNR NAK to the next copy of the SEND. It has not run
+       on this version yet.
+   * - DR-46
+     - A fetch-and-add on word X at PSN 20 and a WRITE of the same 8 bytes
+       at PSN 21 leave under one doorbell without ``fence``. The atomic runs
+       when ``epsn`` passes it and waits only for the placement tickets
+       handed out before it. The WRITE arrives a few cycles later and is
+       placed cut-through, while the atomic is still being translated and
+       read. The atomic's write reaches memory after the WRITE's, so X ends
+       with the atomic's result and the WRITE is lost. When the atomic's
+       read comes after the WRITE's data instead, it returns that data as
+       the original value. Either way the later request of the QP is seen
+       by the earlier one, which *Commit* excludes by executing requests in
+       PSN order. *Meeting points* gives no outcome for an atomic and a
+       later WRITE or SEND of its QP on the same bytes.
+     - high
+     - Open. Either the placement of a later packet of the QP must wait
+       while its bytes overlap an atomic still in the atomic engine (four
+       address compares per placement request), or *Meeting points* must
+       state the race and require you to fence a WRITE or SEND that follows
+       an atomic on the same bytes, as it does for a READ and a later
+       WRITE.
+     - ``atomic_write``, a two-engine test. It posts eight fetch-and-adds,
+       each followed by a WRITE of its word, first unfenced and then fenced,
+       and requires every word to hold the WRITE's data. It has not run on
+       this version yet.
+   * - DR-47
+     - A QP limited to 2,048 bytes a tick sends 4 KB packets and times out
+       with 32 packets outstanding. Each ``PB_CONFIRM`` of the go-back adds
+       one MTU to ``charge``, 131,072 bytes in all. ``charge`` has 16 bits
+       (REQ bytes 166 and 167), so it wraps to 0 after every 16 confirms at
+       4 KB and every 64 at 1 KB. The next new packet finds its level
+       untouched by the go-back and starts at once, where *Rate limiting*
+       requires a pause of about 64 ticks while the charge is repaid. A
+       go-back of any multiple of 16 packets at 4 KB is charged nothing.
+     - medium
+     - Open. ``charge`` needs at least 24 bits, for example in the reserved
+       REQ bytes 244 to 247, or each confirm should subtract its MTU from
+       ``tokens``, which is already a signed 32-bit field, saturating at its
+       minimum.
+     - None yet. Needs a limited QP at 4 KB MTU whose ACKs are held until a
+       timeout resends 16 or more packets, with the gap before its next new
+       packet measured.
+   * - DR-48
+     - SEND 40 of QP 5 finds no receive WQE posted, and the WRITEs with
+       immediate 41 to 48 behind it are accepted ahead of ``epsn``, each
+       with a message-end record. The receive WQE is never posted, so the
+       requester moves to error with status 7 at its RNR retry limit and
+       sends nothing more. The responder QP stays READY and keeps its bitmap
+       and eight records, because *Commit* frees a record only when ``epsn``
+       passes it, when its TAIL fails or when the QP enters error, and the
+       hold timeout ages READ response entries only. Each such connection
+       holds one bitmap and eight records until you move the QP to error,
+       and 32 of them take every record, after which every out-of-order
+       message end of any QP draws a selective NAK. A peer that reaches its
+       plain retry limit with a lost packet before held message ends leaves
+       the same state.
+     - medium
+     - Open. Held message-end records, and the bitmap that carries them,
+       should age in hold periods as held READ entries do, moving the QP to
+       error after three periods. Otherwise *Known issues* must tell you to
+       move a responder QP to error when its peer gives up.
+     - None yet. With a hold period of 2^24 cycles a two-engine test runs
+       50 million cycles. Needs the RNR retry limit reached with WRITEs with
+       immediate behind the refused SEND and the free counts read after
+       three hold periods.
+   * - DR-49
+     - SEND 7 of QP 12 waits in lane 2 while its receive WQE 3 is read, and
+       the QP's line is evicted meanwhile, since a lane holds no pin. The
+       WQE comes back as a ``PA_RWQE``, misses, and the fill gets SLVERR. On
+       the failed line, which reads RESET with RSP zero, the return frees its
+       buffer entry, and ``park_valid`` reads 0, so lane 2 is never
+       released. Its events and their receive cells stay taken. You then
+       issue MODIFY, which reads the written-back RSP with ``rq_prefetch``
+       past WQE 3, slot 3 not loaded and ``park_valid`` set. The QP waits
+       for a WQE read that was already answered, its SENDs join lane 2 until
+       it is full and are then dropped, and the requester reaches its retry
+       limit. *Waiting for a receive WQE* relies on a release that never
+       comes.
+     - medium
+     - Open. A ``PA_RWQE`` that meets a failed line must keep its entry for
+       the QP's return by MODIFY, as DR-35 asks for the other operations,
+       and a lane whose QP's fill fails must be released when the failed
+       line is placed, so that its events are dropped and their cells freed.
+     - None yet. Needs a SEND parked behind a WQE read, an eviction of its
+       line by four other QPs of the set, and a failed fill for the returned
+       WQE, followed by MODIFY and further SENDs.
+   * - DR-50
+     - *Not built in this version* still lists the in-order SEND that waits
+       for its receive WQE, saying that such a SEND is dropped and recovered
+       by a sequence NAK. *Waiting for a receive WQE* and the architecture
+       describe the lanes that hold it instead, and a test written from one
+       section fails against the other.
+     - low
+     - Open. Remove the row from *Not built in this version*, or state
+       which cases of a SEND waiting for its WQE are not built.
+     - Not applicable.
+   * - DR-51
+     - A READ-heavy QP crosses a congested link. Its responses carry CE,
+       but only a request that passes step 1 of the request checks makes a
+       QP send a CNP, and READ and atomic responses are never limited. The
+       requester never tells the responder, and the responder's rate is
+       never cut, so READ traffic escapes congestion control whatever
+       RL_CUT is.
+     - low
+     - Open. The requester should send a CNP for a response with CE, and
+       the responder should charge the READ responses of a QP to that QP's
+       token bucket, or the specification must state that READ responses
+       are not rate limited.
+     - Not applicable until the rule is decided.
 
 Findings of the protocol models
 ===============================
