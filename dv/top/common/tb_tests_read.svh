@@ -747,9 +747,9 @@ task automatic test_read_error();
 
   $display("tb: responder QP reset with READs held");
 
-  // Drop the first READ and its early retransmissions, so the later ones stay held
-  impair(0, OP_READ_REQ, 0);
-  for (int nth = 32; nth < 63; nth++) impair(0, OP_READ_REQ, nth);
+  // Drop every copy of the first READ, so the later ones stay held. The requester may resend
+  // it as soon as an ACK shows the hole, between its first requests.
+  tb_link_drop_psn(0, 16'h0173, int'(tb_model_next_psn(0, 16'h0073)), -1);
   baseline = tb_read_count(0, SEEN_READ_REQUESTS);
   for (int i = 0; i < 32; i++) post_read(0, 16'h0073, 500, -1, -1, RING_NONE);
   ring_sq(0, 16'h0073);
@@ -759,6 +759,7 @@ task automatic test_read_error();
   tb_read_cut(0, 16'h0073, STATUS_RETRY, 0);
   relax(1, 16'h0173);
   wait_step("responder reset", 400000);
+  tb_link_drop_clear(0);
   settle();
 
   // With all 32 entries free, 30 READs behind a lost one are held and none is refused
