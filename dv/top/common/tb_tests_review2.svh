@@ -26,7 +26,9 @@ task automatic test_rnr_read();
            READ_BYTES, RNR_DELAY);
   post_read(0, QP, READ_BYTES, -1, -1, RING_NONE);
   post_send(0, QP, 200);
-  while (naks_seen(SYNDROME_RNR, SEND_PSN) == 0 && waited < 60000) begin
+  while (naks_seen(
+      SYNDROME_RNR, SEND_PSN
+  ) == 0 && waited < 60000) begin
     wait_cycles(10);
     waited += 10;
   end
@@ -85,8 +87,12 @@ task automatic test_atomic_write();
         differ++;
       end
     end
-    check(differ == 0, $sformatf("%s WRITEs left in place after their atomics: %0d of %0d differ",
-                                 fenced ? "fenced" : "unfenced", differ, PAIRS));
+    check(differ == 0, $sformatf(
+          "%s WRITEs left in place after their atomics: %0d of %0d differ",
+          fenced ? "fenced" : "unfenced",
+          differ,
+          PAIRS
+          ));
   end
   final_checks();
 endtask
