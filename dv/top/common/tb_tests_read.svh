@@ -747,8 +747,9 @@ task automatic test_read_error();
 
   $display("tb: responder QP reset with READs held");
 
-  // Drop every copy of the first READ until the reset, so the later ones stay held
-  tb_link_drop_psn(0, 16'h0173, 24'h001000, -1);
+  // Drop every copy of the first READ, so the later ones stay held. The requester may resend
+  // it as soon as an ACK shows the hole, between its first requests.
+  tb_link_drop_psn(0, 16'h0173, int'(tb_model_next_psn(0, 16'h0073)), -1);
   baseline = tb_read_count(0, SEEN_READ_REQUESTS);
   for (int i = 0; i < 32; i++) post_read(0, 16'h0073, 500, -1, -1, RING_NONE);
   ring_sq(0, 16'h0073);
@@ -758,8 +759,8 @@ task automatic test_read_error();
   tb_read_cut(0, 16'h0073, STATUS_RETRY, 0);
   relax(1, 16'h0173);
   wait_step("responder reset", 400000);
-  settle();
   tb_link_drop_clear(0);
+  settle();
 
   // With all 32 entries free, 30 READs behind a lost one are held and none is refused
   $display("tb: READ response entries free again after the reset");
