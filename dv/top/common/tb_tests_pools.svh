@@ -94,16 +94,16 @@ task automatic test_destroy_holes();
         qp_command(1, PEER_BASE + i, QP_DESTROY);
       end
       for (int i = 0; i < pairs; i++) begin
+        loosen_pair(0, QP_BASE + i, PEER_BASE + i);
         modify_state(0, QP_BASE + i, RESET_STATE);
         modify_state(1, PEER_BASE + i, RESET_STATE);
-        loosen_pair(0, QP_BASE + i, PEER_BASE + i);
       end
     end else begin
       $display("tb: round %0d: MODIFY to ERROR with holes open", round);
       for (int i = 0; i < pairs; i++) begin
+        loosen_pair(0, QP_BASE + i, PEER_BASE + i);
         modify_state(0, QP_BASE + i, ERROR_STATE);
         modify_state(1, PEER_BASE + i, ERROR_STATE);
-        loosen_pair(0, QP_BASE + i, PEER_BASE + i);
       end
     end
 
