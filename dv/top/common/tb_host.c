@@ -176,12 +176,22 @@ int tb_mem_read_error(int engine, long long addr) {
 
 /* AXI beat access */
 void tb_mem_read(int engine, long long addr, svBitVecVal *data) {
+  uint8_t bytes[64];
+  uint32_t offset = (uint32_t)((uint64_t)addr & (GM_PAGE - 1));
   int i;
-  for (i = 0; i < 16; i++) data[i] = 0;
-  for (i = 0; i < 64; i++) {
-    data[i / 4] |= (svBitVecVal)gm_mem_get(&tb_memory[engine], (uint64_t)addr + (uint64_t)i)
-                   << (8 * (i % 4));
+
+  /* Look the page up once when the beat stays inside it */
+  if (offset + 64 <= GM_PAGE) {
+    gm_page *page = gm_mem_page(&tb_memory[engine], (uint64_t)addr, 0);
+    if (page) {
+      memcpy(bytes, page->data + offset, 64);
+    } else {
+      memset(bytes, 0, 64);
+    }
+  } else {
+    for (i = 0; i < 64; i++) bytes[i] = gm_mem_get(&tb_memory[engine], (uint64_t)addr + (uint64_t)i);
   }
+  for (i = 0; i < 16; i++) data[i] = (svBitVecVal)gm_get_le(bytes + 4 * i, 4);
 }
 
 int tb_mem_write(int engine, long long addr, const svBitVecVal *data, const svBitVecVal *strobe) {
@@ -235,31 +245,39 @@ int tb_mem_write(int engine, long long addr, const svBitVecVal *data, const svBi
   }
 
   /* Every other byte must belong to a message target */
-  for (i = 0; i < 64; i++) {
-    uint64_t byte_addr = (uint64_t)addr + (uint64_t)i;
-    gm_page *page;
-    gm_page *image;
-    uint32_t offset = (uint32_t)(byte_addr & (GM_PAGE - 1));
-    if (!((strobe[i / 32] >> (i % 32)) & 1u)) continue;
-    page = gm_mem_page(&tb_memory[engine], byte_addr, 1);
-    image = gm_mem_page(gm_image(engine), byte_addr, 0);
-    page->data[offset] = bytes[i];
-    if (page->tag[offset] & (TB_ALLOW_CTX | TB_ALLOW_CQ | TB_ALLOW_MSI)) continue;
+  {
+    gm_page *page = NULL;
+    gm_page *image = NULL;
+    uint64_t page_base = 1;
+    for (i = 0; i < 64; i++) {
+      uint64_t byte_addr = (uint64_t)addr + (uint64_t)i;
+      uint32_t offset = (uint32_t)(byte_addr & (GM_PAGE - 1));
+      if (!((strobe[i / 32] >> (i % 32)) & 1u)) continue;
 
-    /* Write-backs carry RSP, REQ and REC of any line, never CFG */
-    if (byte_addr - TB_QPC_BASE < (uint64_t)GM_QPS * GM_LINE_BYTES &&
-        (byte_addr - TB_QPC_BASE) % GM_LINE_BYTES >= GM_LINE_WRITTEN_FIRST &&
-        (byte_addr - TB_QPC_BASE) % GM_LINE_BYTES < GM_LINE_WRITTEN_END) {
-      continue;
+      /* Look both pages up again only when the beat crosses into another page */
+      if ((byte_addr & ~(uint64_t)(GM_PAGE - 1)) != page_base) {
+        page_base = byte_addr & ~(uint64_t)(GM_PAGE - 1);
+        page = gm_mem_page(&tb_memory[engine], byte_addr, 1);
+        image = gm_mem_page(gm_image(engine), byte_addr, 0);
+      }
+      page->data[offset] = bytes[i];
+      if (page->tag[offset] & (TB_ALLOW_CTX | TB_ALLOW_CQ | TB_ALLOW_MSI)) continue;
+
+      /* Write-backs carry RSP, REQ and REC of any line, never CFG */
+      if (byte_addr - TB_QPC_BASE < (uint64_t)GM_QPS * GM_LINE_BYTES &&
+          (byte_addr - TB_QPC_BASE) % GM_LINE_BYTES >= GM_LINE_WRITTEN_FIRST &&
+          (byte_addr - TB_QPC_BASE) % GM_LINE_BYTES < GM_LINE_WRITTEN_END) {
+        continue;
+      }
+      if (image && (image->tag[offset] & (GM_TAG_TARGET | GM_TAG_ANY | GM_TAG_OPTIONAL))) {
+        if (page->count[offset] < 255) page->count[offset]++;
+        continue;
+      }
+      snprintf(text, sizeof(text), "engine %d wrote 0x%llx, which no message, context or queue owns",
+               engine, (unsigned long long)byte_addr);
+      tb_fail_text(text);
+      break;
     }
-    if (image && (image->tag[offset] & (GM_TAG_TARGET | GM_TAG_ANY | GM_TAG_OPTIONAL))) {
-      if (page->count[offset] < 255) page->count[offset]++;
-      continue;
-    }
-    snprintf(text, sizeof(text), "engine %d wrote 0x%llx, which no message, context or queue owns",
-             engine, (unsigned long long)byte_addr);
-    tb_fail_text(text);
-    break;
   }
   return 0;
 }
