@@ -66,6 +66,19 @@ module tb_host_drv #(
   bit reg_busy;
   logic [3:0] db_next_id;
 
+  // Steps of a doorbell or register access
+  typedef enum int {
+    STEP_TAKE,
+    STEP_PAUSE,
+    STEP_ISSUE,
+    STEP_NEXT,
+    STEP_TRANSFER,
+    STEP_ADDRESS,
+    STEP_DATA,
+    STEP_RESPONSE,
+    STEP_DONE
+  } step_t;
+
   initial begin
     db_awvalid = 1'b0;
     db_wvalid = 1'b0;
@@ -97,60 +110,101 @@ module tb_host_drv #(
     db_next_id = '0;
   end
 
-  task automatic pause();
-    while (($urandom % 100) < stall_pct) @(posedge clk);
-  endtask
-
   // Take the driver; the first caller in a cycle wins
   task automatic take(ref bit busy);
     while (busy) @(posedge clk);
     busy = 1'b1;
   endtask
 
+  // Take the driver like take() does, then draw the stalls. Returns 1 when
+  // the access waits for the next edge.
+  function automatic bit start_step(ref bit busy, ref step_t step);
+    if (step == STEP_TAKE) begin
+      if (busy) return 1'b1;
+      busy = 1'b1;
+      step = STEP_PAUSE;
+      return 1'b0;
+    end
+    if (($urandom % 100) >= stall_pct) step = STEP_ISSUE;
+    return 1'b1;
+  endfunction
+
+  // The access tasks below wait for the clock in one place each, as a loop
+  // over their steps. The tests expand them at thousands of call sites, and
+  // at every clock edge the scheduler visits each place that waits for it.
+
   // Doorbell burst of consecutive records
   task automatic db_write(input logic [1:0] kind, input int qpn, input logic [511:0] records[$]);
     int beat = 0;
     bit address_done = 0;
-    take(db_busy);
-    pause();
-    @(posedge clk);
-    db_awvalid <= 1'b1;
-    db_awid <= db_next_id;
-    db_awaddr <= {kind, 16'(qpn), 6'd0};
-    db_awlen <= 8'(records.size() - 1);
-    db_wvalid <= 1'b1;
-    db_wdata <= records[0];
-    db_wlast <= records.size() == 1;
-    db_next_id <= db_next_id + 1;
-    while (beat < records.size()) begin
-      @(posedge clk);
-      if (db_awvalid && db_awready) begin
-        db_awvalid <= 1'b0;
-        address_done = 1;
-      end
-      if (db_wvalid && db_wready) begin
-        beat++;
-        if (beat == records.size()) begin
-          db_wvalid <= 1'b0;
-          db_last_cycle = cycle;
-        end else begin
-          db_wdata <= records[beat];
-          db_wlast <= beat + 1 == records.size();
+    step_t step = STEP_TAKE;
+    bit wait_edge;
+    forever begin
+      wait_edge = 1'b1;
+      case (step)
+        STEP_TAKE, STEP_PAUSE: wait_edge = start_step(db_busy, step);
+        STEP_ISSUE: begin
+          db_awvalid <= 1'b1;
+          db_awid <= db_next_id;
+          db_awaddr <= {kind, 16'(qpn), 6'd0};
+          db_awlen <= 8'(records.size() - 1);
+          db_wvalid <= 1'b1;
+          db_wdata <= records[0];
+          db_wlast <= records.size() == 1;
+          db_next_id <= db_next_id + 1;
+          step = STEP_NEXT;
+          wait_edge = 1'b0;
         end
-      end
+        STEP_NEXT: begin
+          if (beat < records.size()) begin
+            step = STEP_TRANSFER;
+          end else if (!address_done) begin
+            step = STEP_ADDRESS;
+          end else begin
+            db_bready <= 1'b1;
+            step = STEP_RESPONSE;
+          end
+        end
+        STEP_TRANSFER: begin
+          if (db_awvalid && db_awready) begin
+            db_awvalid <= 1'b0;
+            address_done = 1;
+          end
+          if (db_wvalid && db_wready) begin
+            beat++;
+            if (beat == records.size()) begin
+              db_wvalid <= 1'b0;
+              db_last_cycle = cycle;
+            end else begin
+              db_wdata <= records[beat];
+              db_wlast <= beat + 1 == records.size();
+            end
+          end
+          step = STEP_NEXT;
+          wait_edge = 1'b0;
+        end
+        STEP_ADDRESS: begin
+          if (db_awvalid && db_awready) begin
+            db_awvalid <= 1'b0;
+            address_done = 1;
+          end
+          step = STEP_NEXT;
+          wait_edge = 1'b0;
+        end
+        STEP_RESPONSE: begin
+          if (db_bvalid) begin
+            check(db_bresp == 2'b00, $sformatf("engine %0d doorbell response %0d", ENGINE, db_bresp
+                  ));
+            db_bready <= 1'b0;
+            db_busy = 1'b0;
+            step = STEP_DONE;
+          end
+        end
+        default: ;
+      endcase
+      if (step == STEP_DONE) break;
+      if (wait_edge) @(posedge clk);
     end
-    while (!address_done) begin
-      @(posedge clk);
-      if (db_awvalid && db_awready) begin
-        db_awvalid <= 1'b0;
-        address_done = 1;
-      end
-    end
-    db_bready <= 1'b1;
-    do @(posedge clk); while (!db_bvalid);
-    check(db_bresp == 2'b00, $sformatf("engine %0d doorbell response %0d", ENGINE, db_bresp));
-    db_bready <= 1'b0;
-    db_busy = 1'b0;
   endtask
 
   task automatic db_ring(input logic [1:0] kind, input int qpn, input logic [511:0] record);
@@ -193,61 +247,104 @@ module tb_host_drv #(
     bit address_done = 0;
     bit data_done = 0;
     int lead = $urandom % 3;
-    take(reg_busy);
-    pause();
-    @(posedge clk);
-    if (lead != 2) begin
-      reg_awvalid <= 1'b1;
-      reg_awaddr  <= addr;
+    step_t step = STEP_TAKE;
+    bit wait_edge;
+    forever begin
+      wait_edge = 1'b1;
+      case (step)
+        STEP_TAKE, STEP_PAUSE: wait_edge = start_step(reg_busy, step);
+        STEP_ISSUE: begin
+          if (lead != 2) begin
+            reg_awvalid <= 1'b1;
+            reg_awaddr  <= addr;
+          end
+          if (lead != 1) begin
+            reg_wvalid <= 1'b1;
+            reg_wdata  <= data;
+            reg_wstrb  <= 4'hF;
+          end
+          step = STEP_NEXT;
+          wait_edge = 1'b0;
+        end
+        STEP_NEXT: begin
+          if (!(address_done && data_done)) begin
+            step = STEP_TRANSFER;
+          end else begin
+            reg_bready <= 1'b1;
+            step = STEP_RESPONSE;
+          end
+        end
+        STEP_TRANSFER: begin
+          if (reg_awvalid && reg_awready) begin
+            reg_awvalid <= 1'b0;
+            address_done = 1;
+          end
+          if (reg_wvalid && reg_wready) begin
+            reg_wvalid <= 1'b0;
+            data_done = 1;
+          end
+          if (!reg_awvalid && !address_done) begin
+            reg_awvalid <= 1'b1;
+            reg_awaddr  <= addr;
+          end
+          if (!reg_wvalid && !data_done) begin
+            reg_wvalid <= 1'b1;
+            reg_wdata  <= data;
+            reg_wstrb  <= 4'hF;
+          end
+          step = STEP_NEXT;
+          wait_edge = 1'b0;
+        end
+        STEP_RESPONSE: begin
+          if (reg_bvalid) begin
+            check(reg_bresp == 2'b00, $sformatf(
+                  "engine %0d register write response %0d", ENGINE, reg_bresp));
+            reg_bready <= 1'b0;
+            reg_busy = 1'b0;
+            step = STEP_DONE;
+          end
+        end
+        default: ;
+      endcase
+      if (step == STEP_DONE) break;
+      if (wait_edge) @(posedge clk);
     end
-    if (lead != 1) begin
-      reg_wvalid <= 1'b1;
-      reg_wdata  <= data;
-      reg_wstrb  <= 4'hF;
-    end
-    while (!(address_done && data_done)) begin
-      @(posedge clk);
-      if (reg_awvalid && reg_awready) begin
-        reg_awvalid <= 1'b0;
-        address_done = 1;
-      end
-      if (reg_wvalid && reg_wready) begin
-        reg_wvalid <= 1'b0;
-        data_done = 1;
-      end
-      if (!reg_awvalid && !address_done) begin
-        reg_awvalid <= 1'b1;
-        reg_awaddr  <= addr;
-      end
-      if (!reg_wvalid && !data_done) begin
-        reg_wvalid <= 1'b1;
-        reg_wdata  <= data;
-        reg_wstrb  <= 4'hF;
-      end
-    end
-    reg_bready <= 1'b1;
-    do @(posedge clk); while (!reg_bvalid);
-    check(reg_bresp == 2'b00, $sformatf("engine %0d register write response %0d", ENGINE, reg_bresp
-          ));
-    reg_bready <= 1'b0;
-    reg_busy = 1'b0;
   endtask
 
   task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
-    take(reg_busy);
-    pause();
-    @(posedge clk);
-    reg_arvalid <= 1'b1;
-    reg_araddr  <= addr;
-    do @(posedge clk); while (!reg_arready);
-    reg_arvalid <= 1'b0;
-    reg_rready  <= 1'b1;
-    do @(posedge clk); while (!reg_rvalid);
-    data = reg_rdata;
-    check(reg_rresp == 2'b00, $sformatf("engine %0d register read response %0d", ENGINE, reg_rresp
-          ));
-    reg_rready <= 1'b0;
-    reg_busy = 1'b0;
+    step_t step = STEP_TAKE;
+    bit wait_edge;
+    forever begin
+      wait_edge = 1'b1;
+      case (step)
+        STEP_TAKE, STEP_PAUSE: wait_edge = start_step(reg_busy, step);
+        STEP_ISSUE: begin
+          reg_arvalid <= 1'b1;
+          reg_araddr  <= addr;
+          step = STEP_ADDRESS;
+        end
+        STEP_ADDRESS: begin
+          if (reg_arready) begin
+            reg_arvalid <= 1'b0;
+            reg_rready  <= 1'b1;
+            step = STEP_DATA;
+          end
+        end
+        STEP_DATA: begin
+          if (reg_rvalid) begin
+            data = reg_rdata;
+            check(reg_rresp == 2'b00, $sformatf(
+                  "engine %0d register read response %0d", ENGINE, reg_rresp));
+            reg_rready <= 1'b0;
+            reg_busy = 1'b0;
+            step = STEP_DONE;
+          end
+        end
+        default: ;
+      endcase
+      if (step == STEP_DONE) break;
+      if (wait_edge) @(posedge clk);
+    end
   endtask
 
   // Present an access on every channel in the first cycle after reset, before any ready
