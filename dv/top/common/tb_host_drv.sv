@@ -66,83 +66,40 @@ module tb_host_drv #(
   bit reg_busy;
   logic [3:0] db_next_id;
 
-  // Steps of a doorbell or register access
-  typedef enum int {
-    STEP_TAKE,
-    STEP_PAUSE,
-    STEP_ISSUE,
-    STEP_NEXT,
-    STEP_TRANSFER,
-    STEP_ADDRESS,
-    STEP_DATA,
-    STEP_RESPONSE,
-    STEP_DONE
-  } step_t;
-
-  // Outputs the access tasks drive, one variable for each bus
-  typedef struct packed {
-    logic         awvalid;
-    logic [3:0]   awid;
-    logic [23:0]  awaddr;
-    logic [7:0]   awlen;
-    logic         wvalid;
-    logic [511:0] wdata;
-    logic         wlast;
-    logic         bready;
-    logic         arvalid;
-    logic [23:0]  araddr;
-    logic [7:0]   arlen;
-    logic         rready;
-  } db_drive_t;
-
-  typedef struct packed {
-    logic        awvalid;
-    logic [15:0] awaddr;
-    logic        wvalid;
-    logic [31:0] wdata;
-    logic [3:0]  wstrb;
-    logic        bready;
-    logic        arvalid;
-    logic [15:0] araddr;
-    logic        rready;
-  } reg_drive_t;
-
-  db_drive_t  db_drive;
-  reg_drive_t reg_drive;
-
-  assign db_awvalid = db_drive.awvalid;
-  assign db_awid = db_drive.awid;
-  assign db_awaddr = db_drive.awaddr;
-  assign db_awlen = db_drive.awlen;
-  assign db_wvalid = db_drive.wvalid;
-  assign db_wdata = db_drive.wdata;
-  assign db_wlast = db_drive.wlast;
-  assign db_bready = db_drive.bready;
-  assign db_arvalid = db_drive.arvalid;
-  assign db_araddr = db_drive.araddr;
-  assign db_arlen = db_drive.arlen;
-  assign db_rready = db_drive.rready;
-  assign reg_awvalid = reg_drive.awvalid;
-  assign reg_awaddr = reg_drive.awaddr;
-  assign reg_wvalid = reg_drive.wvalid;
-  assign reg_wdata = reg_drive.wdata;
-  assign reg_wstrb = reg_drive.wstrb;
-  assign reg_bready = reg_drive.bready;
-  assign reg_arvalid = reg_drive.arvalid;
-  assign reg_araddr = reg_drive.araddr;
-  assign reg_rready = reg_drive.rready;
-
   initial begin
-    db_drive = '0;
-    reg_drive = '0;
+    db_awvalid = 1'b0;
+    db_wvalid = 1'b0;
+    db_bready = 1'b0;
+    db_arvalid = 1'b0;
+    db_rready = 1'b0;
+    db_awid = '0;
+    db_awaddr = '0;
+    db_awlen = '0;
     db_awsize = 3'd6;
     db_awburst = 2'b01;
+    db_wdata = '0;
     db_wstrb = '1;
+    db_wlast = 1'b0;
     db_arid = '0;
+    db_araddr = '0;
+    db_arlen = '0;
     db_arsize = 3'd6;
     db_arburst = 2'b01;
+    reg_awvalid = 1'b0;
+    reg_wvalid = 1'b0;
+    reg_bready = 1'b0;
+    reg_arvalid = 1'b0;
+    reg_rready = 1'b0;
+    reg_awaddr = '0;
+    reg_wdata = '0;
+    reg_wstrb = '0;
+    reg_araddr = '0;
     db_next_id = '0;
   end
+
+  task automatic pause();
+    while (($urandom % 100) < stall_pct) @(posedge clk);
+  endtask
 
   // Take the driver; the first caller in a cycle wins
   task automatic take(ref bit busy);
@@ -150,102 +107,50 @@ module tb_host_drv #(
     busy = 1'b1;
   endtask
 
-  // Take the driver like take() does, then draw the stalls. Returns 1 when
-  // the access waits for the next edge.
-  function automatic bit start_step(ref bit busy, ref step_t step);
-    if (step == STEP_TAKE) begin
-      if (busy) return 1'b1;
-      busy = 1'b1;
-      step = STEP_PAUSE;
-      return 1'b0;
-    end
-    if (($urandom % 100) >= stall_pct) step = STEP_ISSUE;
-    return 1'b1;
-  endfunction
-
-  // The tests expand the access tasks below at thousands of call sites. Each
-  // task is a loop over its steps that waits for the clock in one place and
-  // writes its bus once before it waits, because the simulator checks every
-  // place with a nonblocking assignment at each clock edge.
-
   // Doorbell burst of consecutive records
   task automatic db_write(input logic [1:0] kind, input int qpn, input logic [511:0] records[$]);
     int beat = 0;
     bit address_done = 0;
-    step_t step = STEP_TAKE;
-    db_drive_t drive;
-    bit wait_edge;
-    drive = db_drive;
-    forever begin
-      wait_edge = 1'b1;
-      case (step)
-        STEP_TAKE, STEP_PAUSE: wait_edge = start_step(db_busy, step);
-        STEP_ISSUE: begin
-          drive.awvalid = 1'b1;
-          drive.awid = db_next_id;
-          drive.awaddr = {kind, 16'(qpn), 6'd0};
-          drive.awlen = 8'(records.size() - 1);
-          drive.wvalid = 1'b1;
-          drive.wdata = records[0];
-          drive.wlast = records.size() == 1;
-          db_next_id = db_next_id + 1;
-          step = STEP_NEXT;
-          wait_edge = 1'b0;
+    take(db_busy);
+    pause();
+    @(posedge clk);
+    db_awvalid <= 1'b1;
+    db_awid <= db_next_id;
+    db_awaddr <= {kind, 16'(qpn), 6'd0};
+    db_awlen <= 8'(records.size() - 1);
+    db_wvalid <= 1'b1;
+    db_wdata <= records[0];
+    db_wlast <= records.size() == 1;
+    db_next_id <= db_next_id + 1;
+    while (beat < records.size()) begin
+      @(posedge clk);
+      if (db_awvalid && db_awready) begin
+        db_awvalid <= 1'b0;
+        address_done = 1;
+      end
+      if (db_wvalid && db_wready) begin
+        beat++;
+        if (beat == records.size()) begin
+          db_wvalid <= 1'b0;
+          db_last_cycle = cycle;
+        end else begin
+          db_wdata <= records[beat];
+          db_wlast <= beat + 1 == records.size();
         end
-        STEP_NEXT: begin
-          if (beat < records.size()) begin
-            step = STEP_TRANSFER;
-          end else if (!address_done) begin
-            step = STEP_ADDRESS;
-          end else begin
-            drive.bready = 1'b1;
-            step = STEP_RESPONSE;
-          end
-        end
-        STEP_TRANSFER: begin
-          if (db_awvalid && db_awready) begin
-            drive.awvalid = 1'b0;
-            address_done  = 1;
-          end
-          if (db_wvalid && db_wready) begin
-            beat++;
-            if (beat == records.size()) begin
-              drive.wvalid  = 1'b0;
-              db_last_cycle = cycle;
-            end else begin
-              drive.wdata = records[beat];
-              drive.wlast = beat + 1 == records.size();
-            end
-          end
-          step = STEP_NEXT;
-          wait_edge = 1'b0;
-        end
-        STEP_ADDRESS: begin
-          if (db_awvalid && db_awready) begin
-            drive.awvalid = 1'b0;
-            address_done  = 1;
-          end
-          step = STEP_NEXT;
-          wait_edge = 1'b0;
-        end
-        STEP_RESPONSE: begin
-          if (db_bvalid) begin
-            check(db_bresp == 2'b00, $sformatf("engine %0d doorbell response %0d", ENGINE, db_bresp
-                  ));
-            drive.bready = 1'b0;
-            db_busy = 1'b0;
-            step = STEP_DONE;
-          end
-        end
-        default: ;
-      endcase
-      if ((wait_edge || step == STEP_DONE) && drive != db_drive) db_drive <= drive;
-      if (step == STEP_DONE) break;
-      if (wait_edge) begin
-        @(posedge clk);
-        drive = db_drive;
       end
     end
+    while (!address_done) begin
+      @(posedge clk);
+      if (db_awvalid && db_awready) begin
+        db_awvalid <= 1'b0;
+        address_done = 1;
+      end
+    end
+    db_bready <= 1'b1;
+    do @(posedge clk); while (!db_bvalid);
+    check(db_bresp == 2'b00, $sformatf("engine %0d doorbell response %0d", ENGINE, db_bresp));
+    db_bready <= 1'b0;
+    db_busy = 1'b0;
   endtask
 
   task automatic db_ring(input logic [1:0] kind, input int qpn, input logic [511:0] record);
@@ -259,12 +164,12 @@ module tb_host_drv #(
     int seen = 0;
     take(db_busy);
     @(posedge clk);
-    db_drive.arvalid <= 1'b1;
-    db_drive.araddr  <= 24'h000040;
-    db_drive.arlen   <= 8'(beats - 1);
+    db_arvalid <= 1'b1;
+    db_araddr  <= 24'h000040;
+    db_arlen   <= 8'(beats - 1);
     do @(posedge clk); while (!db_arready);
-    db_drive.arvalid <= 1'b0;
-    db_drive.rready  <= 1'b1;
+    db_arvalid <= 1'b0;
+    db_rready  <= 1'b1;
     while (seen < beats) begin
       @(posedge clk);
       if (db_rvalid) begin
@@ -279,7 +184,7 @@ module tb_host_drv #(
               ));
       end
     end
-    db_drive.rready <= 1'b0;
+    db_rready <= 1'b0;
     db_busy = 1'b0;
   endtask
 
@@ -288,116 +193,61 @@ module tb_host_drv #(
     bit address_done = 0;
     bit data_done = 0;
     int lead = $urandom % 3;
-    step_t step = STEP_TAKE;
-    reg_drive_t drive;
-    bit wait_edge;
-    drive = reg_drive;
-    forever begin
-      wait_edge = 1'b1;
-      case (step)
-        STEP_TAKE, STEP_PAUSE: wait_edge = start_step(reg_busy, step);
-        STEP_ISSUE: begin
-          if (lead != 2) begin
-            drive.awvalid = 1'b1;
-            drive.awaddr  = addr;
-          end
-          if (lead != 1) begin
-            drive.wvalid = 1'b1;
-            drive.wdata  = data;
-            drive.wstrb  = 4'hF;
-          end
-          step = STEP_NEXT;
-          wait_edge = 1'b0;
-        end
-        STEP_NEXT: begin
-          if (!(address_done && data_done)) begin
-            step = STEP_TRANSFER;
-          end else begin
-            drive.bready = 1'b1;
-            step = STEP_RESPONSE;
-          end
-        end
-        STEP_TRANSFER: begin
-          if (reg_awvalid && reg_awready) begin
-            drive.awvalid = 1'b0;
-            address_done  = 1;
-          end
-          if (reg_wvalid && reg_wready) begin
-            drive.wvalid = 1'b0;
-            data_done = 1;
-          end
-          if (!reg_awvalid && !address_done) begin
-            drive.awvalid = 1'b1;
-            drive.awaddr  = addr;
-          end
-          if (!reg_wvalid && !data_done) begin
-            drive.wvalid = 1'b1;
-            drive.wdata  = data;
-            drive.wstrb  = 4'hF;
-          end
-          step = STEP_NEXT;
-          wait_edge = 1'b0;
-        end
-        STEP_RESPONSE: begin
-          if (reg_bvalid) begin
-            check(reg_bresp == 2'b00, $sformatf(
-                  "engine %0d register write response %0d", ENGINE, reg_bresp));
-            drive.bready = 1'b0;
-            reg_busy = 1'b0;
-            step = STEP_DONE;
-          end
-        end
-        default: ;
-      endcase
-      if ((wait_edge || step == STEP_DONE) && drive != reg_drive) reg_drive <= drive;
-      if (step == STEP_DONE) break;
-      if (wait_edge) begin
-        @(posedge clk);
-        drive = reg_drive;
+    take(reg_busy);
+    pause();
+    @(posedge clk);
+    if (lead != 2) begin
+      reg_awvalid <= 1'b1;
+      reg_awaddr  <= addr;
+    end
+    if (lead != 1) begin
+      reg_wvalid <= 1'b1;
+      reg_wdata  <= data;
+      reg_wstrb  <= 4'hF;
+    end
+    while (!(address_done && data_done)) begin
+      @(posedge clk);
+      if (reg_awvalid && reg_awready) begin
+        reg_awvalid <= 1'b0;
+        address_done = 1;
+      end
+      if (reg_wvalid && reg_wready) begin
+        reg_wvalid <= 1'b0;
+        data_done = 1;
+      end
+      if (!reg_awvalid && !address_done) begin
+        reg_awvalid <= 1'b1;
+        reg_awaddr  <= addr;
+      end
+      if (!reg_wvalid && !data_done) begin
+        reg_wvalid <= 1'b1;
+        reg_wdata  <= data;
+        reg_wstrb  <= 4'hF;
       end
     end
+    reg_bready <= 1'b1;
+    do @(posedge clk); while (!reg_bvalid);
+    check(reg_bresp == 2'b00, $sformatf("engine %0d register write response %0d", ENGINE, reg_bresp
+          ));
+    reg_bready <= 1'b0;
+    reg_busy = 1'b0;
   endtask
 
   task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
-    step_t step = STEP_TAKE;
-    reg_drive_t drive;
-    bit wait_edge;
-    drive = reg_drive;
-    forever begin
-      wait_edge = 1'b1;
-      case (step)
-        STEP_TAKE, STEP_PAUSE: wait_edge = start_step(reg_busy, step);
-        STEP_ISSUE: begin
-          drive.arvalid = 1'b1;
-          drive.araddr = addr;
-          step = STEP_ADDRESS;
-        end
-        STEP_ADDRESS: begin
-          if (reg_arready) begin
-            drive.arvalid = 1'b0;
-            drive.rready = 1'b1;
-            step = STEP_DATA;
-          end
-        end
-        STEP_DATA: begin
-          if (reg_rvalid) begin
-            data = reg_rdata;
-            check(reg_rresp == 2'b00, $sformatf(
-                  "engine %0d register read response %0d", ENGINE, reg_rresp));
-            drive.rready = 1'b0;
-            reg_busy = 1'b0;
-            step = STEP_DONE;
-          end
-        end
-        default: ;
-      endcase
-      if ((wait_edge || step == STEP_DONE) && drive != reg_drive) reg_drive <= drive;
-      if (step == STEP_DONE) break;
-      if (wait_edge) begin
-        @(posedge clk);
-        drive = reg_drive;
-      end
-    end
+    take(reg_busy);
+    pause();
+    @(posedge clk);
+    reg_arvalid <= 1'b1;
+    reg_araddr  <= addr;
+    do @(posedge clk); while (!reg_arready);
+    reg_arvalid <= 1'b0;
+    reg_rready  <= 1'b1;
+    do @(posedge clk); while (!reg_rvalid);
+    data = reg_rdata;
+    check(reg_rresp == 2'b00, $sformatf("engine %0d register read response %0d", ENGINE, reg_rresp
+          ));
+    reg_rready <= 1'b0;
+    reg_busy = 1'b0;
   endtask
 
   // Present an access on every channel in the first cycle after reset, before any ready
@@ -405,72 +255,72 @@ module tb_host_drv #(
     logic [511:0] record;
     take(db_busy);
     take(reg_busy);
-    reg_drive.arvalid <= 1'b1;
-    reg_drive.araddr  <= REG_STATUS;
-    reg_drive.awvalid <= 1'b1;
-    reg_drive.awaddr  <= REG_ACK_TIME;
-    reg_drive.wvalid  <= 1'b1;
-    reg_drive.wdata   <= 32'd5;
-    reg_drive.wstrb   <= 4'hF;
+    reg_arvalid <= 1'b1;
+    reg_araddr  <= REG_STATUS;
+    reg_awvalid <= 1'b1;
+    reg_awaddr  <= REG_ACK_TIME;
+    reg_wvalid  <= 1'b1;
+    reg_wdata   <= 32'd5;
+    reg_wstrb   <= 4'hF;
     record = '0;
     record[15:0] = 16'd3;
-    db_drive.awvalid <= 1'b1;
-    db_drive.awaddr  <= {DB_SQ, 16'hFFF0, 6'd0};
-    db_drive.awlen   <= 8'd0;
-    db_drive.wvalid  <= 1'b1;
-    db_drive.wdata   <= record;
-    db_drive.wlast   <= 1'b1;
-    db_drive.arvalid <= 1'b1;
-    db_drive.araddr  <= 24'h000080;
-    db_drive.arlen   <= 8'd0;
+    db_awvalid <= 1'b1;
+    db_awaddr  <= {DB_SQ, 16'hFFF0, 6'd0};
+    db_awlen   <= 8'd0;
+    db_wvalid  <= 1'b1;
+    db_wdata   <= record;
+    db_wlast   <= 1'b1;
+    db_arvalid <= 1'b1;
+    db_araddr  <= 24'h000080;
+    db_arlen   <= 8'd0;
     fork
       begin
         do @(posedge clk); while (!reg_arready);
-        reg_drive.arvalid <= 1'b0;
-        reg_drive.rready  <= 1'b1;
+        reg_arvalid <= 1'b0;
+        reg_rready  <= 1'b1;
         do @(posedge clk); while (!reg_rvalid);
         status = reg_rdata;
-        reg_drive.rready <= 1'b0;
+        reg_rready <= 1'b0;
       end
       begin
         fork
           begin
             do @(posedge clk); while (!reg_awready);
-            reg_drive.awvalid <= 1'b0;
+            reg_awvalid <= 1'b0;
           end
           begin
             do @(posedge clk); while (!reg_wready);
-            reg_drive.wvalid <= 1'b0;
+            reg_wvalid <= 1'b0;
           end
         join
-        reg_drive.bready <= 1'b1;
+        reg_bready <= 1'b1;
         do @(posedge clk); while (!reg_bvalid);
         check(reg_bresp == 2'b00, "first register write after reset answered OKAY");
-        reg_drive.bready <= 1'b0;
+        reg_bready <= 1'b0;
       end
       begin
         fork
           begin
             do @(posedge clk); while (!db_awready);
-            db_drive.awvalid <= 1'b0;
+            db_awvalid <= 1'b0;
           end
           begin
             do @(posedge clk); while (!db_wready);
-            db_drive.wvalid <= 1'b0;
+            db_wvalid <= 1'b0;
           end
         join
-        db_drive.bready <= 1'b1;
+        db_bready <= 1'b1;
         do @(posedge clk); while (!db_bvalid);
         check(db_bresp == 2'b00, "first doorbell after reset answered OKAY");
-        db_drive.bready <= 1'b0;
+        db_bready <= 1'b0;
       end
       begin
         do @(posedge clk); while (!db_arready);
-        db_drive.arvalid <= 1'b0;
-        db_drive.rready  <= 1'b1;
+        db_arvalid <= 1'b0;
+        db_rready  <= 1'b1;
         do @(posedge clk); while (!db_rvalid);
         check(db_rdata == '0 && db_rlast, "first doorbell read after reset returns zeros");
-        db_drive.rready <= 1'b0;
+        db_rready <= 1'b0;
       end
     join
     reg_busy = 1'b0;
