@@ -372,6 +372,15 @@ Test plan
        with no further operation of the QP
      - SEND at the responder, receive-queue flush
      - Passes on the RTL
+   * - ``completion`` (unit bench)
+     - The completion writer alone against a model of the CQ table: entry
+       address, phase and content, wrap, drops and overflow on a full ring,
+       one MSI per arm, doorbells and completions in one cycle, invalid
+       CQs, the ticket fence, MSIs behind their entries' write responses,
+       write backpressure, a reset in mid-traffic and a table write in the
+       first cycle after reset
+     - Completion queues, CQ doorbells and events
+     - Fails: an older consumer index is taken (known issue)
    * - ``write_protection``
      - A bad rkey between two good WRITEs, a WRITE whose second packet
        leaves its region, a WRITE to a QP without the remote-write right:
@@ -984,6 +993,34 @@ one of the 64 timer credits and checks that the queue fills. It checks
 every descriptor and its ACK extension in request order, every flush in
 arming order with its QP and arming tick and never before the coalescing
 time, every credit returned, and the ACK, NAK and CNP counter pulses.
+
+The completion writer testbench (``dv/unit/completion``) drives
+``gdr_completion`` alone against a reference model of the CQ table. From
+each CQ's configuration, entries written, consumer index, arm and overflow
+flag, the model expects the address, phase and content of every entry,
+every drop and the MSIs of every vector. The two request sources may be
+taken in either order, so an entry must match the oldest open request of
+one of them for its CQ. The DMA model takes write data only behind its
+request and answers in order after 12 cycles, or after 2 to 150 cycles at
+random. The bench checks that a fenced entry is issued only once
+``place_done_ticket`` has passed its ticket, and that the MSI of a CQ event
+is issued after the responses of every entry issued before the event and
+of every entry its CQ had taken. The raise of a failed context fill is
+counted only, because it waits for no entry. The cases are single entries
+on rings of 2 to 256 entries, 300 requests from each source back to back
+with CQ doorbells and vector raises at the same time (with fixed and
+random write latency), a ring of four entries wrapped five times, a full
+ring whose drops are counted and raise its vector once, an arm followed by
+a completion, an arm with entries unconsumed, a doorbell presented in the
+cycle of a completion (an arm on an empty ring, and a consumer index that
+frees one slot of a full ring), older consumer indexes, an arm while an
+entry waits for its ticket, a doorbell and a completion for an invalid CQ,
+200 requests per source with AW and W ready in 25% and 30% of cycles, a
+write error response, and a reset in mid-traffic followed by a CQ table
+write presented in the first cycle after reset. You run it with
+``python3 dv/scripts/run_tests.py completion``. At seeds 1 to 3 it fails
+only the older consumer index case, for the reason in
+``dv/known_issues.txt``.
 
 Two one-line faults were tried by hand on a copy of the RTL, outside the
 drawn mutant table. Rotating every atomic result to lane 0 in
