@@ -1020,7 +1020,10 @@ write error response, and a reset in mid-traffic followed by a CQ table
 write presented in the first cycle after reset. You run it with
 ``python3 dv/scripts/run_tests.py completion``. At seeds 1 to 3 it fails
 only the older consumer index case, for the reason in
-``dv/known_issues.txt``.
+``dv/known_issues.txt``. While that case fails, ``dv/mutants/run.sh``
+reports rows M040 to M042 as killed whatever they do, so their kills were
+read from the bench's log. The ticket fence, full-ring and phase checks
+fail on them, each before the older consumer index case runs.
 
 Two one-line faults were tried by hand on a copy of the RTL, outside the
 drawn mutant table. Rotating every atomic result to lane 0 in
