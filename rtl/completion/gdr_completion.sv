@@ -250,6 +250,15 @@ module gdr_completion
   assign mask_s1 = size_s1 - 1'b1;
   assign full_s1 = (entry_s1.written - entry_s1.consumer) == size_s1;
 
+  // Take a consumer index only when it is ahead of the held one
+  logic [15:0] consumer_step_s1;
+  logic        consumer_ahead_s1;
+  logic [15:0] consumer_new_s1;
+
+  assign consumer_step_s1 = consumer_s1 - entry_s1.consumer;
+  assign consumer_ahead_s1 = (consumer_step_s1 != 16'd0) && !consumer_step_s1[15];
+  assign consumer_new_s1 = consumer_ahead_s1 ? consumer_s1 : entry_s1.consumer;
+
   always_comb begin
     entry_next = entry_s1;
     write_s1 = 1'b0;
@@ -261,10 +270,10 @@ module gdr_completion
       COP_DB: begin
         // An arm with entries not yet consumed raises at once, so every arm gives one MSI
         if (entry_s1.valid) begin
-          entry_next.consumer = consumer_s1;
+          entry_next.consumer = consumer_new_s1;
           if (arm_s1) begin
-            raise_s1 = (entry_s1.written != consumer_s1);
-            entry_next.armed = (entry_s1.written == consumer_s1);
+            raise_s1 = (entry_s1.written != consumer_new_s1);
+            entry_next.armed = (entry_s1.written == consumer_new_s1);
           end
         end
       end
