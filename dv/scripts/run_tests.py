@@ -258,7 +258,11 @@ def main():
         start = time.monotonic()
         report(f"start  {TOP_BENCH} build for {len(tops)} tests")
         work.mkdir(parents=True, exist_ok=True)
-        (work / "files.f").write_text("\n".join(options) + "\n")
+        # Rewrite the option file only when it changes, so Verilator can skip an up-to-date build
+        files = work / "files.f"
+        text = "\n".join(options) + "\n"
+        if not files.exists() or files.read_text() != text:
+            files.write_text(text)
         model = build("tb_top", ["-f", str(work / "files.f")], work,
                       args.top_build_jobs or args.build_jobs, args)
         if model is None:
