@@ -68,6 +68,7 @@ rtl/rsp_seq/gdr_rsp_msgend.sv
 rtl/rsp_seq/gdr_rsp_track.sv
 rtl/rsp_seq/gdr_rsp_sack.sv
 rtl/rsp_seq/gdr_rsp_rdat.sv
+rtl/rsp_seq/gdr_rsp_exec.sv
 rtl/rsp_seq/gdr_rsp_seq.sv
 rtl/rx_parser/gdr_rx_hdr_check.sv
 rtl/rx_parser/gdr_rx_parser.sv

@@ -235,7 +235,7 @@ bind gdr_rsp_seq gdr_rsp_seq_chk #(
     .ack_in_ready            (ack_in_ready),
     .cnp_push                (cnp_push),
     .cnp_in_ready            (cnp_in_ready),
-    .cpl_push                (cpl_push),
+    .cpl_push                (recv_cpl_push),
     .cpl_in_ready            (cpl_in_ready),
     .err_push                (err_push),
     .err_in_ready            (err_in_ready),

@@ -669,7 +669,8 @@ package gdr_pkg;
     PA_CMD         = 4'd4,  // QP command, aux = command
     PA_ACK_FLUSH   = 4'd5,  // coalescing time reached, send the owed ACK
     PA_ADVANCE     = 4'd6,  // move ePSN over a marked run, aux = gdr_rsp_pkg advance
-    PA_ATOMIC_DONE = 4'd7   // atomic result for its replay record, rx.psn = PSN, aux = result
+    PA_ATOMIC_DONE = 4'd7,  // atomic result for its replay record, rx.psn = PSN, aux = result
+    PA_RELEASE     = 4'd8   // QP destroyed, give back every pool entry the line names
   } gdr_pa_kind_e;
 
   typedef enum logic [3:0] {
@@ -681,7 +682,8 @@ package gdr_pkg;
     PB_SQ_DB   = 4'd5,  // send doorbell, aux = producer index
     PB_ERROR   = 4'd6,  // error event from pipeline A, aux = status
     PB_CMD     = 4'd7,  // QP command, aux = command
-    PB_RDREQ   = 4'd8   // READ or atomic retired, aux = status and PSN
+    PB_RDREQ   = 4'd8,  // READ or atomic retired, aux = status and PSN
+    PB_RELEASE = 4'd9   // QP destroyed or reset, give back the requester bitmap
   } gdr_pb_kind_e;
 
   typedef enum logic [1:0] {

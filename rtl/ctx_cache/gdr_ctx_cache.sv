@@ -151,6 +151,7 @@ module gdr_ctx_cache
   logic a_internal_valid;
   logic a_internal_ready;
   ctx_internal_t a_internal;
+  gdr_pa_op_t a_release_op;
   logic a_replay_valid;
   logic a_replay_ready;
   gdr_pa_op_t a_replay_op;
@@ -186,6 +187,13 @@ module gdr_ctx_cache
   logic [4:0] a_pin_valid;
   logic [4:0][SLOT_W-1:0] a_pin_slot;
 
+  // Release of a destroyed line's pool entries
+  always_comb begin
+    a_release_op      = '0;
+    a_release_op.kind = PA_RELEASE;
+    a_release_op.qpn  = a_internal.qpn;
+  end
+
   gdr_ctx_issue #(
       .OP_T   (gdr_pa_op_t),
       .CLIENTS(PA_CLIENTS)
@@ -210,6 +218,7 @@ module gdr_ctx_cache
       .internal_valid (a_internal_valid),
       .internal_ready (a_internal_ready),
       .internal_op    (a_internal),
+      .release_op     (a_release_op),
       .replay_valid   (a_replay_valid),
       .replay_ready   (a_replay_ready),
       .replay_op      (a_replay_op),
@@ -277,6 +286,7 @@ module gdr_ctx_cache
   logic b_internal_valid;
   logic b_internal_ready;
   ctx_internal_t b_internal;
+  gdr_pb_op_t b_release_op;
   logic b_replay_valid;
   logic b_replay_ready;
   gdr_pb_op_t b_replay_op;
@@ -314,6 +324,12 @@ module gdr_ctx_cache
   assign b_exec_sched = (ctx_exec_b.op.kind == PB_SEND) || (ctx_exec_b.op.kind == PB_SQ_DB);
   assign b_exec_next  = b_exec_sched ? sched_ctx_req_next : retx_ctx_req_next;
 
+  always_comb begin
+    b_release_op      = '0;
+    b_release_op.kind = PB_RELEASE;
+    b_release_op.qpn  = b_internal.qpn;
+  end
+
   gdr_ctx_issue #(
       .OP_T   (gdr_pb_op_t),
       .CLIENTS(PB_CLIENTS)
@@ -338,6 +354,7 @@ module gdr_ctx_cache
       .internal_valid (b_internal_valid),
       .internal_ready (b_internal_ready),
       .internal_op    (b_internal),
+      .release_op     (b_release_op),
       .replay_valid   (b_replay_valid),
       .replay_ready   (b_replay_ready),
       .replay_op      (b_replay_op),

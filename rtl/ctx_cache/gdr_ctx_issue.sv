@@ -38,6 +38,7 @@ module gdr_ctx_issue
     input  logic          internal_valid,
     output logic          internal_ready,
     input  ctx_internal_t internal_op,
+    input  OP_T           release_op,
 
     // Parked operations replayed after their fill
     input  logic              replay_valid,
@@ -184,6 +185,7 @@ module gdr_ctx_issue
     s0_ctl = '0;
     s0_op = parser_op;
     if (take_internal) begin
+      if (internal_op.action == ACT_RELEASE) s0_op = release_op;
       s0_ctl.action = internal_op.action;
       s0_ctl.source = SRC_INTERNAL;
       s0_ctl.qpn = internal_op.qpn;

@@ -128,6 +128,9 @@ module gdr_ctx_miss
   logic [MISS_ENTRIES-1:0] e_read_need;
   logic [MISS_ENTRIES-1:0] e_read_done;
   logic [MISS_ENTRIES-1:0] e_read_err;
+  logic [MISS_ENTRIES-1:0] e_release_a_want;
+  logic [MISS_ENTRIES-1:0] e_release_b_want;
+  logic [MISS_ENTRIES-1:0] e_release_settle;
   logic [MISS_ENTRIES-1:0] e_wb_a_want;
   logic [MISS_ENTRIES-1:0] e_wb_b_want;
   logic [MISS_ENTRIES-1:0] e_wb_a_cap;
@@ -391,7 +394,8 @@ module gdr_ctx_miss
       wr_want[entry] = e_wb_busy[entry] && e_wb_a_cap[entry] && e_wb_b_cap[entry] &&
           !e_wb_issued[entry];
       wr_qpn[entry] = e_wb_qpn[entry];
-      vic_req_valid[entry] = e_vic_want[entry];
+      vic_req_valid[entry] = e_vic_want[entry] && !e_release_a_want[entry] &&
+          !e_release_b_want[entry] && !e_release_settle[entry];
       vic_req_kind[entry] = e_vic_kind[entry];
       vic_req_qpn[entry] = e_qpn[entry];
       vic_req_slot[entry] = e_slot[entry];
@@ -400,8 +404,8 @@ module gdr_ctx_miss
       entry_slot[entry] = e_slot[entry];
       miss_pin_valid[entry] = e_slot_valid[entry];
       miss_pin_slot[entry] = e_slot[entry];
-      a_int_req[entry] = e_wb_a_want[entry] || fill_a_want[entry];
-      b_int_req[entry] = e_wb_b_want[entry] || fill_b_want[entry];
+      a_int_req[entry] = e_release_a_want[entry] || e_wb_a_want[entry] || fill_a_want[entry];
+      b_int_req[entry] = e_release_b_want[entry] || e_wb_b_want[entry] || fill_b_want[entry];
     end
   end
 
@@ -434,13 +438,13 @@ module gdr_ctx_miss
       .grant_index(b_int_miss)
   );
 
-  assign a_internal.action = e_wb_a_want[a_int_miss] ? ACT_WB_READ :
-      e_cfg_only[a_int_miss] ? ACT_FILL_CFG : ACT_FILL;
+  assign a_internal.action = e_release_a_want[a_int_miss] ? ACT_RELEASE :
+      e_wb_a_want[a_int_miss] ? ACT_WB_READ : e_cfg_only[a_int_miss] ? ACT_FILL_CFG : ACT_FILL;
   assign a_internal.qpn = e_qpn[a_int_miss];
   assign a_internal.slot = e_slot[a_int_miss];
   assign a_internal.miss = a_int_miss;
-  assign b_internal.action = e_wb_b_want[b_int_miss] ? ACT_WB_READ :
-      e_cfg_only[b_int_miss] ? ACT_FILL_CFG : ACT_FILL;
+  assign b_internal.action = e_release_b_want[b_int_miss] ? ACT_RELEASE :
+      e_wb_b_want[b_int_miss] ? ACT_WB_READ : e_cfg_only[b_int_miss] ? ACT_FILL_CFG : ACT_FILL;
   assign b_internal.qpn = e_qpn[b_int_miss];
   assign b_internal.slot = e_slot[b_int_miss];
   assign b_internal.miss = b_int_miss;
@@ -456,7 +460,8 @@ module gdr_ctx_miss
       cmd_err_vec[entry] = e_cmd[entry] && ((rd_done && rd_done_err &&
           rd_done_miss == MISS_W'(entry)) || (destroy_done[entry] && e_wb_err[entry]));
       cmd_done_vec[entry] = e_cmd[entry] && (cmd_err_vec[entry] || destroy_done[entry] ||
-          (b_int_take && b_int_miss == MISS_W'(entry) && !e_wb_b_want[entry]));
+          (b_int_take && b_int_miss == MISS_W'(entry) && !e_wb_b_want[entry] &&
+          !e_release_b_want[entry]));
     end
   end
 
@@ -467,7 +472,8 @@ module gdr_ctx_miss
   assign fill_err_qpn = e_qpn[rd_done_miss];
 
   // Mark the slot when pipeline B takes the fill, its last write of the line
-  assign fail_mark_valid = b_int_take && !e_wb_b_want[b_int_miss];
+  assign fail_mark_valid = b_int_take && !e_wb_b_want[b_int_miss] &&
+      !e_release_b_want[b_int_miss];
   assign fail_mark_slot = e_slot[b_int_miss];
   assign fail_mark_set = e_read_err[b_int_miss];
 
@@ -488,6 +494,9 @@ module gdr_ctx_miss
       e_read_need <= '0;
       e_read_done <= '0;
       e_read_err <= '0;
+      e_release_a_want <= '0;
+      e_release_b_want <= '0;
+      e_release_settle <= '0;
       e_wb_a_want <= '0;
       e_wb_b_want <= '0;
       e_wb_a_cap <= '0;
@@ -525,6 +534,9 @@ module gdr_ctx_miss
           e_vic_want[entry] <= alloc_mode != MODE_MODIFY;
           e_vic_kind[entry] <= (alloc_mode == MODE_DESTROY) ? VIC_EVICT : VIC_SEARCH;
           e_read_need[entry] <= alloc_mode != MODE_DESTROY;
+          e_release_a_want[entry] <= alloc_mode == MODE_DESTROY;
+          e_release_b_want[entry] <= alloc_mode == MODE_DESTROY;
+          e_release_settle[entry] <= 1'b0;
           e_read_done[entry] <= 1'b0;
           e_read_err[entry] <= 1'b0;
           e_wb_a_cap[entry] <= 1'b0;
@@ -557,13 +569,21 @@ module gdr_ctx_miss
 
           // Internal operations issued
           if (a_int_take && a_int_miss == MISS_W'(entry)) begin
-            if (e_wb_a_want[entry]) e_wb_a_want[entry] <= 1'b0;
+            if (e_release_a_want[entry]) e_release_a_want[entry] <= 1'b0;
+            else if (e_wb_a_want[entry]) e_wb_a_want[entry] <= 1'b0;
             else e_fill_a_done[entry] <= 1'b1;
           end
           if (b_int_take && b_int_miss == MISS_W'(entry)) begin
-            if (e_wb_b_want[entry]) e_wb_b_want[entry] <= 1'b0;
+            if (e_release_b_want[entry]) e_release_b_want[entry] <= 1'b0;
+            else if (e_wb_b_want[entry]) e_wb_b_want[entry] <= 1'b0;
             else e_fill_b_done[entry] <= 1'b1;
           end
+
+          // Keep the victim request back for one more cycle, while a release
+          // sits in stage 1 where no pin covers the slot yet
+          e_release_settle[entry] <=
+              (a_int_take && a_int_miss == MISS_W'(entry) && e_release_a_want[entry]) ||
+              (b_int_take && b_int_miss == MISS_W'(entry) && e_release_b_want[entry]);
 
           // Write-back
           if (a_wb_capture && a_wb_capture_miss == MISS_W'(entry)) e_wb_a_cap[entry] <= 1'b1;

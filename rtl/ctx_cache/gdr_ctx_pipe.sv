@@ -225,8 +225,8 @@ module gdr_ctx_pipe
     cfg_next_ex = ctx_writes_cfg(ctl_ex.action) ? fill_cfg : cfg_ex;
     unique case (ctl_ex.action)
       ACT_FILL:               dyn_next_ex = fill_dyn;
-      ACT_LOOKUP, ACT_REPLAY: dyn_next_ex = exec_next;
-      default:                dyn_next_ex = dyn_ex;
+      ACT_LOOKUP, ACT_REPLAY, ACT_RELEASE: dyn_next_ex = exec_next;
+      default:                             dyn_next_ex = dyn_ex;
     endcase
   end
 

@@ -37,7 +37,8 @@ package gdr_ctx_pkg;
     ACT_FILL     = 3'd2,  // write CFG and the dynamic bank from the fill buffer
     ACT_FILL_CFG = 3'd3,  // write CFG only, QP command MODIFY
     ACT_WB_READ  = 3'd4,  // copy the dynamic bank to the write-back buffer
-    ACT_CMD      = 3'd5   // look up for the command engine only
+    ACT_CMD      = 3'd5,  // look up for the command engine only
+    ACT_RELEASE  = 3'd6   // execute a release of the line's pool entries, QP command DESTROY
   } ctx_action_e;
 
   // Source class of a looked-up operation
@@ -97,11 +98,12 @@ package gdr_ctx_pkg;
   } ctx_victim_result_t;
 
   function automatic logic ctx_to_exec(ctx_action_e action);
-    return (action == ACT_LOOKUP) || (action == ACT_REPLAY);
+    return (action == ACT_LOOKUP) || (action == ACT_REPLAY) || (action == ACT_RELEASE);
   endfunction
 
   function automatic logic ctx_writes_dyn(ctx_action_e action);
-    return (action == ACT_LOOKUP) || (action == ACT_REPLAY) || (action == ACT_FILL);
+    return (action == ACT_LOOKUP) || (action == ACT_REPLAY) || (action == ACT_FILL) ||
+        (action == ACT_RELEASE);
   endfunction
 
   function automatic logic ctx_writes_cfg(ctx_action_e action);

@@ -17,6 +17,7 @@ module gdr_recv_exec
     input  logic         seq_recv_exec_valid,
     input  gdr_pa_exec_t seq_recv_exec,
     input  logic         seq_recv_rq_db_take,
+    input  logic         seq_recv_release,
     input  logic         seq_recv_error_next,
     input  logic         seq_recv_invalid,
     input  logic         seq_recv_accept_ahead,
@@ -142,8 +143,10 @@ module gdr_recv_exec
   assign rwqe_flush = exec.op.aux[RWQE_AUX_FLUSH];
   assign rwqe_err = exec.op.aux[RWQE_AUX_ERR];
   assign rwqe_fetched = is_rwqe && !rwqe_flush && !rwqe_err;
+  // Store a WQE only inside the fetched window. A read that was in flight
+  // when the window was given back (RESET or DESTROY) returns as stale.
   assign store = rwqe_fetched && usable && (rwqe_ahead < WQE_IDX_W'(RQ_PER_QP)) &&
-      !rsp.rq_loaded[rwqe_slot];
+      (rwqe_ahead < (rsp.rq_prefetch - rsp.rq_consumer)) && !rsp.rq_loaded[rwqe_slot];
   assign stale = rwqe_fetched && !store;
   assign recv_seq_stored = store;
   assign recv_seq_read_failed = is_rwqe && !rwqe_flush && rwqe_err && usable;
@@ -204,11 +207,12 @@ module gdr_recv_exec
   assign flush = seq_recv_exec_valid && (seq_recv_error_next || (cfg.state == QPS_ERROR)) &&
       (cfg.state != QPS_RESET) && (consumer_mid != producer_next);
 
-  // Give back the fetched WQEs of a QP in RESET, to be fetched again later
+  // Give back the fetched WQEs of a QP in RESET or destroyed, to be fetched
+  // again later
   logic give_back;
 
-  assign give_back = seq_recv_exec_valid && (cfg.state == QPS_RESET) &&
-      ((rsp.rq_prefetch != rsp.rq_consumer) || (rsp.rq_loaded != '0));
+  assign give_back = seq_recv_exec_valid && ((cfg.state == QPS_RESET) || seq_recv_release) &&
+      !flush && ((rsp.rq_prefetch != rsp.rq_consumer) || (rsp.rq_loaded != '0));
 
   // Fetch up to four WQEs ahead of the consumer
   logic [ WQE_IDX_W-1:0] fetched;
@@ -222,7 +226,7 @@ module gdr_recv_exec
   assign room = (fetched >= WQE_IDX_W'(RQ_PER_QP)) ? '0 :
       RQ_COUNT_W'(RQ_PER_QP) - RQ_COUNT_W'(fetched);
   assign fetch_count = (unfetched < WQE_IDX_W'(room)) ? RQ_COUNT_W'(unfetched) : room;
-  assign fetch = seq_recv_exec_valid && usable_next && (fetch_count != '0);
+  assign fetch = seq_recv_exec_valid && usable_next && !seq_recv_release && (fetch_count != '0);
 
   // Receive-queue fields after the operation
   always_comb begin

@@ -91,6 +91,7 @@ module gdr_retx_exec
   logic                      is_error;
   logic                      is_rdreq;
   logic                      is_db;
+  logic                      is_release;
   logic                      mine;
   logic                      live;
   logic         [TICK_W-1:0] new_deadline;
@@ -107,6 +108,7 @@ module gdr_retx_exec
   assign is_error = ctx_exec_b_valid && (op.kind == PB_ERROR);
   assign is_rdreq = ctx_exec_b_valid && (op.kind == PB_RDREQ);
   assign is_db = ctx_exec_b_valid && (op.kind == PB_SQ_DB);
+  assign is_release = ctx_exec_b_valid && (op.kind == PB_RELEASE);
   assign mine = is_rx || is_retx || is_confirm || is_timer || is_error || is_rdreq;
   assign live = !req.error && (cfg.state == QPS_READY);
   assign new_deadline = regs_tick_count + TICK_W'(cfg.timeout_ticks);
@@ -321,7 +323,7 @@ module gdr_retx_exec
       req.acked_psn, req.sack_end
   );
   assign release_ack = ack_ok && req.bitmap_valid && !marks_shown && sack_end_reached;
-  assign release_dead = mine && req.bitmap_valid && (!live || enter_error);
+  assign release_dead = req.bitmap_valid && ((mine && (!live || enter_error)) || is_release);
   assign bitmap_release = release_ack || release_dead;
 
   // Merge the marks, and clear the positions the acknowledged PSN has passed

@@ -27,6 +27,12 @@ package gdr_rsp_pkg;
   localparam int unsigned ADV_HANDLE_LSB = 24;
   localparam int unsigned ADV_RELEASE = 32;
   localparam int unsigned ADV_PROBE = 33;  // only look at the bitmap again
+
+  // Aux bits of an error event. The first marks an event that came from
+  // pipeline B and is not sent back there. The second marks an error of the
+  // send side, which the peer is not told about with an access NAK.
+  localparam int unsigned ERR_AUX_FROM_B = 8;
+  localparam int unsigned ERR_AUX_SEND_SIDE = 9;
   /* verilator lint_on UNUSEDPARAM */
 
   // Slot of a message end held ahead of ePSN
@@ -86,6 +92,14 @@ package gdr_rsp_pkg;
     logic             access_err;
     logic             qp_error;
   } rsp_post_t;
+
+  // Entry of the error queue to pipeline B. A release asks pipeline B to
+  // give back the requester bitmap of a QP that a MODIFY moved to RESET.
+  typedef struct packed {
+    logic           release_req;
+    logic           send_side;
+    gdr_err_event_t error;
+  } rsp_err_entry_t;
 
   // ACK request on its way through the SACK search
   typedef struct packed {

@@ -14,20 +14,21 @@ module gdr_rsp_sack
     output gdr_ack_req_t sack_seq_ack_req
 );
 
-  // One stage per range, lowest PSN first
-  logic                   valid_q    [SACK_RANGES];
-  sack_work_t             work_q     [SACK_RANGES];
-  logic       [POS_W-1:0] found_start[SACK_RANGES];
-  logic       [POS_W-1:0] found_end  [SACK_RANGES];
-  logic                   found      [SACK_RANGES];
-  logic       [MAP_W-1:0] starts_left[SACK_RANGES];
-  logic       [MAP_W-1:0] ends_left  [SACK_RANGES];
-  logic       [POS_W-1:0] range_start[SACK_RANGES] [SACK_RANGES];
-  logic       [POS_W-1:0] range_end  [SACK_RANGES] [SACK_RANGES];
-  logic                   range_valid[SACK_RANGES] [SACK_RANGES];
+  // One stage per range, lowest PSN first. The stage registers are packed
+  // arrays indexed by stage, so that no memory is inferred.
+  logic       [SACK_RANGES-1:0]                             valid_q;
+  sack_work_t [SACK_RANGES-1:0]                             work_q;
+  logic       [SACK_RANGES-1:0][      POS_W-1:0]            found_start;
+  logic       [SACK_RANGES-1:0][      POS_W-1:0]            found_end;
+  logic       [SACK_RANGES-1:0]                             found;
+  logic       [SACK_RANGES-1:0][      MAP_W-1:0]            starts_left;
+  logic       [SACK_RANGES-1:0][      MAP_W-1:0]            ends_left;
+  logic       [SACK_RANGES-1:0][SACK_RANGES-1:0][POS_W-1:0] range_start;
+  logic       [SACK_RANGES-1:0][SACK_RANGES-1:0][POS_W-1:0] range_end;
+  logic       [SACK_RANGES-1:0][SACK_RANGES-1:0]            range_valid;
 
   // Drop the end of the run that ePSN is about to pass
-  logic       [MAP_W-1:0] passed_end;
+  logic       [      MAP_W-1:0]                             passed_end;
 
   assign passed_end = work_q[0].run_end ? (MAP_W'(1) << (work_q[0].first_zero - 1'b1)) : '0;
 
@@ -94,9 +95,9 @@ module gdr_rsp_sack
   // Build the request from the last round
   localparam int LAST = SACK_RANGES - 1;
 
-  logic [POS_W-1:0] last_start[SACK_RANGES];
-  logic [POS_W-1:0] last_end  [SACK_RANGES];
-  logic             last_valid[SACK_RANGES];
+  logic [SACK_RANGES-1:0][POS_W-1:0] last_start;
+  logic [SACK_RANGES-1:0][POS_W-1:0] last_end;
+  logic [SACK_RANGES-1:0]            last_valid;
 
   always_comb begin
     for (int r = 0; r < SACK_RANGES; r++) begin
@@ -110,6 +111,10 @@ module gdr_rsp_sack
   end
 
   assign sack_seq_ack_push = valid_q[LAST] && work_q[LAST].ack;
+
+  // The last round leaves nothing for a later one
+  logic unused_left;
+  assign unused_left = ^{starts_left[LAST], ends_left[LAST]};
 
   // A range start below the first hole's position lies in the next block
   logic [PSN_W-1:POS_W] base_block;

@@ -499,11 +499,20 @@ module gdr_rsp_track
     track_sack_work.ends       = ends_s2;
   end
 
-  // Owner of every lent bitmap, for the probes below
-  logic [QPN_W-1:0] owner_q[BITMAPS];
+  // Owner of every lent bitmap, for the probes below. A register file with
+  // one enable per handle, so that synthesis keeps it in flops.
+  logic [BITMAPS-1:0][QPN_W-1:0] owner_q;
 
-  always_ff @(posedge clk) begin
-    if (seq_track_borrow) owner_q[track_seq_handle] <= seq_track_borrow_qpn;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_q <= '0;
+    end else begin
+      for (int h = 0; h < BITMAPS; h++) begin
+        if (seq_track_borrow && (track_seq_handle == BMP_W'(h))) begin
+          owner_q[h] <= seq_track_borrow_qpn;
+        end
+      end
+    end
   end
 
   // Follow-up operation: move ePSN over the run, or give the bitmap back
