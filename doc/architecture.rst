@@ -402,14 +402,72 @@ a lookup and is done at once when the line is cached or already being
 filled. MODIFY holds later events of the QP while it reads bytes 0 to 63
 again, writes pipeline A's CFG copy itself and pipeline B's copy through an
 internal operation, so each pipeline switches between the operations before
-and after the command. DESTROY holds later events, waits for the slot's
-pins to drain (asking the scheduler to release a ready-set pin), writes RSP
-and REQ back only when the slot is dirty, and clears the tag. Every
-executed operation marks its slot dirty. A clean line equals its copy in
-host memory, so skipping its write-back changes nothing that software can
-see. While the QP has a packet between HEAD and TAIL or a fill in progress,
-MODIFY and DESTROY are retried every 16 cycles. The execute units never see
-these operations.
+and after the command. DESTROY holds later events and first releases the
+line's pool entries (see below). It then waits for the slot's pins to drain
+(asking the scheduler to release a ready-set pin), writes RSP and REQ back
+only when the slot is dirty, and clears the tag. Every executed operation
+marks its slot dirty, the releases included, so a destroyed line is always
+written back. A clean line equals its copy in host memory, so skipping its
+write-back changes nothing that software can see. While the QP has a packet
+between HEAD and TAIL or a fill in progress, MODIFY and DESTROY are retried
+every 16 cycles. The execute units see no command itself, only the
+operations below that carry its effect.
+
+Pool release
+------------
+
+The pools of the responder and the requester are owned by the units at the
+two execute stages, and their handles live in RSP and REQ. A command
+returns them through those owners, in order with the QP's other operations,
+so no owner needs a side path into the cache.
+
+For DESTROY the miss entry issues two internal operations before it asks
+the victim engine for the slot, ``ACT_RELEASE`` into each pipeline with the
+slot it already holds. The issue slot gives the operation the kind
+``PA_RELEASE`` or ``PB_RELEASE``. Both run through the pipelines like a
+replay, reach the execute stage with the line's newest RSP or REQ by
+forwarding, and write the line back. The victim request is held for one
+cycle after the last release issues, while the release sits in stage 1
+where no pin covers the slot yet. From stage 2 on the pins hold the
+eviction until the release has written the line and marked it dirty.
+
+.. list-table:: Release at the execute stages
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Owner
+     - Action on ``PA_RELEASE`` or ``PB_RELEASE``
+   * - ``gdr_rsp_track``
+     - Returns the QP's out-of-order bitmap to the free list and every
+       message-end record of its row, as for a QP that leaves READY, and
+       clears ``bitmap_valid``
+   * - ``gdr_recv_exec``
+     - Frees every loaded receive WQE entry and sets ``rq_prefetch`` back to
+       ``rq_consumer``, as in RESET. A QP in error flushes its posted WQEs
+       as usual instead. No fetch starts.
+   * - ``gdr_rsp_rdat``
+     - Queues a flush of the QP, which frees its held and running READ and
+       atomic entries
+   * - ``gdr_recv_park``
+     - Replays the QP's packet lane, as for a QP that leaves READY, and the
+       lane is free once its packets have run again
+   * - ``gdr_retx_exec``
+     - Returns the requester bitmap and clears ``bitmap_valid`` in REQ
+
+A release pushes nothing into the output queues of the sequence tracker, no
+ACK, completion or error event, so it issues without ``exec_ready``, like
+the cache's other internal operations. The READ and atomic flush is the one
+entry it adds, to a queue that keeps room for more than the operations in
+flight.
+
+A MODIFY whose new CFG is not READY already makes ``gdr_recv_queue`` issue
+a ``PA_RWQE`` with the flush flag (`Receive path`_). On a QP in RESET that
+operation releases the responder's pools as above, and the sequence tracker
+sends ``PB_RELEASE`` for the QP through its error-event queue, so pipeline B
+returns the requester bitmap without waiting for a packet or timer expiry of
+the QP. A receive WQE read that was in flight when its window was given
+back returns stale, because a WQE is stored only inside the fetched window
+``rq_consumer`` to ``rq_prefetch``.
 
 Receive path
 ============

@@ -1987,18 +1987,24 @@ BUSY is ignored, and so is command code 3.
        the new one. RSP, REC and REQ are kept. If the new ``state`` is ERROR,
        the QP then enters the error state on both sides with status
        FLUSHED, and its posted receive WQEs are flushed at once, without
-       waiting for a packet or doorbell of the QP. On a QP that is not
-       cached they are flushed at its next operation. Done when the new CFG
+       waiting for a packet or doorbell of the QP. If the new ``state`` is
+       RESET, the out-of-order and retransmission bitmaps, message-end
+       records, receive WQE buffer entries and READ response entries the QP
+       holds are returned to their pools at once. On a QP that is not
+       cached both happen at its next operation. Done when the new CFG
        is in use. On a QP that is not cached
        it is done at once, because the next fill reads the new CFG. Before
        you move a QP from RESET back to READY, write its whole line again,
        REC included, and set its peer up again too, because requests held
        when it was reset were discarded.
    * - DESTROY (2)
-     - Later operations of the QP wait, and every pin on its slot drains. A
-       QP in the scheduler's ready set is released after its current
-       packet. RSP, REC and REQ are written back if any operation has run on
-       the slot since it was filled, and the line is removed from the cache.
+     - Later operations of the QP wait. Every pool entry that RSP and REQ
+       name (out-of-order and retransmission bitmaps, message-end records,
+       receive WQE buffer entries and READ response entries) is returned,
+       and RSP and REQ are cleared of them. Every pin on the slot then
+       drains. A QP in the scheduler's ready set is released after its
+       current packet. RSP, REC and REQ are written back, and the line is
+       removed from the cache.
        Done after the write-back's response, or at once when nothing needed
        writing. The waiting operations then read the line again and run.
        On a QP that is not cached it is done at once.
@@ -2007,9 +2013,10 @@ While the QP has a packet between its HEAD and its TAIL, or a fill in
 progress, a MODIFY or DESTROY is retried every 16 cycles, so a command takes
 effect between two packets and never inside one.
 
-A line whose RSP, REC and REQ no operation has changed equals its copy in
-host memory, so a DESTROY that skips its write-back leaves host memory as a
-write-back would.
+A DESTROY always writes the line back, because returning its pool entries
+changes RSP and REQ. After the write-back the copy in host memory names no
+pool entry, so a QP whose line is read again after a DESTROY cannot take
+back an entry that another QP now holds.
 
 Context errors
 --------------
@@ -3502,7 +3509,9 @@ The value is in bits 15:0 and the other bits read 0. A read returns the
 level of one or two cycles after its read address is accepted, and writes
 are ignored. Once every QP is idle and every message has completed, each
 register reads its pool size, so you can use them to check that nothing
-was leaked.
+was leaked. The same holds once every QP has been destroyed, or moved to
+RESET by MODIFY, whatever it held at the command. A bitmap, record or entry
+is counted free within 64 cycles after the command completes.
 
 .. list-table:: Pool level registers
    :header-rows: 1
@@ -3626,17 +3635,10 @@ Known issues
 
    * - Issue
      - Reason
-   * - Retransmission bitmap of a destroyed QP
-     - A QP destroyed while it is READY and holds a retransmission bitmap
-       does not return it to the pool, because DESTROY never reaches the
-       retransmission unit. Move the QP to error and let it drain before
-       you destroy it.
-   * - Out-of-order bitmap of a destroyed or reloaded QP
-     - A QP whose context you destroy or load again while it holds an
-       out-of-order bitmap does not return the bitmap to the pool, because
-       the commands never reach the sequence tracker. The bitmap comes back
-       when a request or an error event of the QP finds it in error, so
-       let the QP drain in error before you destroy it.
+   * - Out-of-order bitmap of a reloaded QP
+     - A QP whose line you write again in host memory and load while the
+       cache does not hold it loses the bitmaps, records and entries its
+       old line named. Destroy the QP before you write its line again.
    * - Requests of a destroyed QP
      - A READ or atomic request keeps its entry in the requester's
        outstanding-request table until its WQE's completion entry is
@@ -3644,12 +3646,11 @@ Known issues
        error. A QP destroyed before then leaves its entries taken for good.
        Let the QP drain, or move it to RESET or ERROR and let it take a
        packet or a timer expiry, before you destroy it.
-   * - Receive WQEs of a destroyed or rewritten QP
-     - The receive WQEs a QP has fetched keep their buffer entries until a
-       SEND completes them, or until an operation of the QP finds it in
-       RESET or in error. A line you write again while it holds fetched
-       WQEs loses their entries for good. Let the QP take a request or a
-       receive doorbell in RESET or ERROR before you destroy it.
+   * - Receive WQE reads in flight at a DESTROY
+     - A receive WQE read still in flight when its QP is destroyed returns
+       after the DESTROY and reads the line into the cache again, where it
+       is found stale and its entry is freed. Until then FREE_RECV_WQES
+       reads it taken, and the line stays cached until it is evicted.
    * - Pool entries of a failed line
      - The receive WQE buffer entries and the out-of-order and
        retransmission bitmaps that a QP held when its line was last written
