@@ -1907,8 +1907,11 @@ contention`_).
 
 A receive completion is handed to the completion writer 3 cycles after the
 execute stage that moves ``epsn`` past the message's last packet, behind at
-most 31 earlier responder completions, and no later operation of the QP is
-needed. Take a message whose last packet arrives at ``epsn`` and needs no
+most 31 earlier responder completions. The responder's completion queue
+drains into the completion writer on its own, one entry a cycle whenever
+the writer takes one, so no later operation of the QP or of any other QP
+is needed. While the writer does not take entries, pipeline A stops taking
+operations once the queue holds 18, and the queue never loses one. Take a message whose last packet arrives at ``epsn`` and needs no
 receive WQE read (a WRITE with immediate, or a SEND whose WQE is loaded).
 With the CQ not full, host memory answering every write within 64 cycles and
 no traffic other than the QP's own, the write of its completion entry starts

@@ -369,8 +369,17 @@ Test plan
        error. Then a flood of 20 SENDs issued ahead of every client
        operation, each handed to the completion writer within 3 cycles of
        its execute stage, and a MODIFY to ERROR that flushes six posted WQEs
-       with no further operation of the QP
-     - SEND at the responder, receive-queue flush
+       with no further operation of the QP. Then a ``PA_RELEASE`` on a QP
+       that holds a bitmap, a message-end record and loaded WQEs, after
+       which every responder pool reads full and nothing goes to pipeline
+       B, and a MODIFY to RESET of a QP that holds the same, which gives
+       them back at once and sends one ``PB_RELEASE``. Last, 40 WRITEs with
+       immediate while the completion port is held, which fill the
+       completion queue and stop pipeline A, and then no other operation.
+       Once the port is free every completion is handed over, one a cycle,
+       the last within 43 cycles (40 were seen in 39)
+     - SEND at the responder, receive-queue flush, pool release, drain of
+       the completion queue
      - Passes on the RTL
    * - ``write_protection``
      - A bad rkey between two good WRITEs, a WRITE whose second packet

@@ -35,6 +35,7 @@ module tb_recv_send;
   logic                                                ack_valid;
   gdr_ack_req_t                                        ack;
   logic                                                cpl_valid;
+  logic                                                cpl_ready;
   gdr_cpl_req_t                                        cpl;
   logic                                                advance_valid;
   gdr_pa_op_t                                          advance;
@@ -82,7 +83,7 @@ module tb_recv_send;
       .rspseq_ackgen_req         (ack),
       .ackgen_rspseq_arm_credit  (1'b0),
       .rspseq_cpl_req_valid      (cpl_valid),
-      .rspseq_cpl_req_ready      (1'b1),
+      .rspseq_cpl_req_ready      (cpl_ready),
       .rspseq_cpl_req            (cpl),
       .rspseq_ctx_advance_valid  (advance_valid),
       .rspseq_ctx_advance_ready  (1'b1),
@@ -240,6 +241,8 @@ module tb_recv_send;
   // Cycles from the execute stage of a SEND's last packet to its completion
   // request, counted while the flood runs
   localparam int CPL_LATENCY = 3;
+  localparam int CPL_BURST = 40;
+  localparam int COUNT_W = 6;
   longint end_seen[$];
   int latency_worst;
 
@@ -256,6 +259,24 @@ module tb_recv_send;
   end
 
   always @(posedge clk) if (rst_n && exec_valid && u_seq.park_take) parks_seen++;
+
+  // Requester bitmap releases sent to pipeline B, by QP
+  int releases_seen[QPS];
+
+  always @(posedge clk) begin
+    if (rst_n && err_valid && err.kind == PB_RELEASE) releases_seen[err.qpn]++;
+  end
+
+  // Completions handed over since the completion port last stalled
+  int cpl_drained;
+  longint cpl_last_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && cpl_valid && cpl_ready) begin
+      cpl_drained++;
+      cpl_last_cycle = cycle;
+    end
+  end
 
   // Execute one operation a cycle, with the cache's write-back in place
   always @(negedge clk) begin
@@ -324,9 +345,9 @@ module tb_recv_send;
               ));
         end
       end
-      if (cpl_valid && random_mode) begin
+      if (cpl_valid && cpl_ready && random_mode) begin
         random_cpl();
-      end else if (cpl_valid) begin
+      end else if (cpl_valid && cpl_ready) begin
         gdr_cpl_req_t want;
         cpls_seen++;
         check(exp_cpl.size() != 0, "completion was expected");
@@ -569,6 +590,79 @@ module tb_recv_send;
     return op;
   endfunction
 
+  function automatic gdr_pa_op_t release_op(int q);
+    gdr_pa_op_t op;
+    op = '0;
+    op.kind = PA_RELEASE;
+    op.qpn = QPN_W'(q);
+    return op;
+  endfunction
+
+  // A single-packet WRITE with immediate in order, with its placement and completion
+  task automatic write_imm_message(int q, int length);
+    gdr_pa_op_t op;
+    gdr_place_req_t p;
+    gdr_cpl_req_t c;
+    op = send_packet(q, psn_next[q]++, OP_WRITE_ONLY_IMM, 0, 0, length, 0);
+    op.rx.ext = '0;
+    op.rx.ext.write.raddr = 64'h0000_0200_0000_0000 + 64'(q) * 64'h1_0000_0000 + 64'(cycle);
+    op.rx.ext.write.rkey = 32'h0050_0000 + 32'(q);
+    op.rx.ext.write.msg_len = 32'(length);
+    op.rx.ext.write.imm = $urandom;
+    script.push_back(op);
+    p = '0;
+    p.qpn = QPN_W'(q);
+    p.vaddr = op.rx.ext.write.raddr;
+    p.key = op.rx.ext.write.rkey;
+    p.pay_len = PLEN_W'(length);
+    exp_place.push_back(p);
+    c = '0;
+    c.cqn = cfg_mem[q].rq_cqn;
+    c.cqe.opcode = WQE_WRITE_IMM;
+    c.cqe.status = CQS_OK;
+    c.cqe.recv = 1'b1;
+    c.cqe.imm_valid = 1'b1;
+    c.cqe.qpn = 32'(q);
+    c.cqe.byte_len = 32'(length);
+    c.cqe.imm = op.rx.ext.write.imm;
+    c.fenced = 1'b1;
+    exp_cpl.push_back(c);
+  endtask
+
+  // A three-packet SEND whose first packet is lost: the other two wait ahead
+  // of ePSN in a bitmap, and the message end holds a record
+  task automatic send_behind_hole(int q);
+    int ssn;
+    ssn = ssn_next[q]++;
+    script.push_back(send_packet(q, psn_next[q] + 1, OP_SEND_MIDDLE, ssn, 1024, 1024, 0));
+    expect_place(q, ssn, 1024, 1024);
+    script.push_back(send_packet(q, psn_next[q] + 2, OP_SEND_LAST, ssn, 2048, 10, 0));
+    expect_place(q, ssn, 2048, 10);
+  endtask
+
+  // Post receive WQEs and leave a hole, so that the QP holds an entry of
+  // every pool
+  task automatic hold_pools(int q, int wqes);
+    script.push_back(doorbell(q, wqes));
+    run_until_quiet($sformatf("prefetch QP %0d", q));
+    send_behind_hole(q);
+    run_until_quiet($sformatf("holes on QP %0d", q));
+    check(rsp_mem[q].bitmap_valid && rsp_mem[q].rq_loaded != '0 && u_rq.free_q != '1 &&
+          u_seq.rspseq_regs_free_msg_ends != END_COUNT_W'(END_RECORDS), $sformatf(
+          "QP %0d holds a bitmap, a message-end record and loaded WQEs", q));
+  endtask
+
+  // Every pool of the responder reads full
+  task automatic check_pools_full(string phase);
+    repeat (4) @(negedge clk);
+    check(u_seq.rspseq_regs_free_bitmaps == (BMP_W + 1)'(BITMAPS), $sformatf(
+          "%s: %0d of %0d bitmaps free", phase, u_seq.rspseq_regs_free_bitmaps, BITMAPS));
+    check(u_seq.rspseq_regs_free_msg_ends == END_COUNT_W'(END_RECORDS), $sformatf(
+          "%s: %0d of %0d message-end records free", phase, u_seq.rspseq_regs_free_msg_ends,
+          END_RECORDS));
+    check(u_rq.free_q == '1, $sformatf("%s: every receive WQE entry free", phase));
+  endtask
+
   function automatic logic [7:0] send_opcode(int index, int count, bit imm);
     if (count == 1) return imm ? OP_SEND_ONLY_IMM : OP_SEND_ONLY;
     if (index == 0) return OP_SEND_FIRST;
@@ -675,6 +769,7 @@ module tb_recv_send;
     rd_req_ready = 1'b1;
     cmd_flush_valid = 1'b0;
     cmd_flush_qpn = '0;
+    cpl_ready = 1'b1;
     parser_first = 0;
     for (int q = 0; q < QPS; q++) begin
       cfg_mem[q] = '0;
@@ -840,6 +935,52 @@ module tb_recv_send;
     cmd_flush_valid <= 1'b0;
     run_until_quiet("MODIFY to ERROR");
     check(u_rq.free_q == '1, "every buffer entry free after the MODIFY");
+
+    $display("tb_recv_send: a release of a destroyed QP gives back its bitmap, record and WQEs");
+    hold_pools(6, 4);
+    script.push_back(release_op(6));
+    run_until_quiet("release of QP 6");
+    check(!rsp_mem[6].bitmap_valid && rsp_mem[6].rq_loaded == '0 &&
+          rsp_mem[6].rq_prefetch == rsp_mem[6].rq_consumer, "QP 6 line names no pool entry");
+    check(releases_seen[6] == 0, "a release in pipeline A sends nothing to pipeline B");
+    check_pools_full("release");
+
+    $display("tb_recv_send: a MODIFY to RESET gives back the pools at once");
+    hold_pools(7, 3);
+    cfg_mem[7].state = QPS_RESET;
+    cmd_flush_valid <= 1'b1;
+    cmd_flush_qpn   <= QPN_W'(7);
+    @(negedge clk);
+    cmd_flush_valid <= 1'b0;
+    run_until_quiet("MODIFY to RESET");
+    check(!rsp_mem[7].bitmap_valid && rsp_mem[7].rq_loaded == '0, "QP 7 line names no pool entry");
+    check(releases_seen[7] == 1, $sformatf(
+          "one requester bitmap release sent to pipeline B for QP 7 (%0d)", releases_seen[7]));
+    check_pools_full("MODIFY to RESET");
+
+    $display("tb_recv_send: a burst of WRITEs with immediate fills the completion queue, then stops");
+    cfg_mem[8].remote_write = 1'b1;
+    cpl_ready = 1'b0;
+    for (int i = 0; i < CPL_BURST; i++) write_imm_message(8, 16 + i);
+    while (script.size() != 0 || exec_valid) begin
+      @(negedge clk);
+      if (!exec_ready && script.size() != 0) break;
+    end
+    repeat (40) @(negedge clk);
+    check(u_seq.cpl_fill >= COUNT_W'(32 - 15), $sformatf(
+          "the completion queue filled while the port stalled (%0d held)", u_seq.cpl_fill));
+    begin
+      longint resumed;
+      cpl_drained = 0;
+      resumed = cycle;
+      cpl_ready = 1'b1;
+      run_until_quiet("completion drain");
+      $display("tb_recv_send: %0d completions handed over, the last %0d cycles after the port freed",
+               cpl_drained, cpl_last_cycle - resumed);
+      check(cpl_drained == CPL_BURST && (cpl_last_cycle - resumed) <= longint'(CPL_BURST + CPL_LATENCY),
+            $sformatf("%0d of %0d completions handed over, the last %0d cycles after the port freed",
+            cpl_drained, CPL_BURST, cpl_last_cycle - resumed));
+    end
     $display("tb_recv_send: %0d WQE reads, %0d placements, %0d completions", reads_seen,
              places_seen, cpls_seen);
     $display("tb_recv_send: %0d passed, %0d failed", passed, failed);
