@@ -377,7 +377,8 @@ Test plan
        immediate while the completion port is held, which fill the
        completion queue and stop pipeline A, and then no other operation.
        Once the port is free every completion is handed over, one a cycle,
-       the last within 43 cycles (40 were seen in 39)
+       the last within 43 cycles (39 in its last run, ``make test
+       TESTS=recv_send`` at seed 1)
      - SEND at the responder, receive-queue flush, pool release, drain of
        the completion queue
      - Passes on the RTL
