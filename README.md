@@ -247,12 +247,18 @@ one issue and its reason.
   simulation (`make recovery`). `make regress` runs a 16-message form and
   `make test` a 5-message form of the same test, whose figures rest on a
   few dropped frames only.
-- A DESTROY or a MODIFY to RESET does not return a QP's bitmaps (both
-  pools), message-end records, receive WQE entries or held READ entries to
-  their pools, because the command reaches neither the sequence tracker nor
-  the retransmission unit (`destroy_holes` fails, and also sees flushed
-  requester entries that differ from the model after a MODIFY to ERROR
-  with holes open). While a QP's line is failed, the entries whose handles
+- A DESTROY now issues a release operation into each pipeline before the
+  line goes, and a MODIFY to RESET releases through the receive queue's
+  flush, so both return the QP's bitmaps (both pools), message-end records,
+  receive WQE entries and held READ entries at once (section "Pool
+  release" of `doc/architecture.rst`). The `recv_send` unit bench shows it
+  for the responder's pools. `destroy_holes` has not yet run to its end on
+  this version and stays listed. Its last result, on the version before
+  the release, also showed flushed requester entries that differ from the
+  model after a MODIFY to ERROR with holes open, which the release does not
+  touch. The `ctx_cache` unit bench fails on this version because its
+  execute-stage stubs do not know the two release kinds yet (reason in
+  `dv/known_issues.txt`). While a QP's line is failed, the entries whose handles
   were in its unreadable RSP and REQ stay taken until a clean MODIFY. Four
   failed lines in one set block the misses of that set until software
   issues MODIFY or DESTROY.
