@@ -479,19 +479,23 @@ module tb_ctx_cache;
   // ------------------------------------------------------------ exec stubs
 
   longint a_last_exec, b_last_exec;
+  int releases_seen[2];
   int a_back_to_back;
 
   always_comb begin
     a_next = a_exec.rsp;
-    a_next.msn = a_exec.rsp.msn + 1;
-
-    // Step a replay record with the same count, so REC travels with RSP
     a_rec_next = a_exec_rec;
-    a_rec_next.record[0].result = a_exec_rec.record[0].result + 1;
     sched_next = b_exec.req;
     sched_next.wqe_offset = b_exec.req.wqe_offset + 1;
     retx_next = b_exec.req;
-    retx_next.wqe_offset = b_exec.req.wqe_offset + 1;
+
+    // Step a replay record with the same count, so REC travels with RSP. A
+    // release of a destroyed line leaves the counts as they are.
+    if (a_exec.op.kind != PA_RELEASE) begin
+      a_next.msn = a_exec.rsp.msn + 1;
+      a_rec_next.record[0].result = a_exec_rec.record[0].result + 1;
+    end
+    if (b_exec.op.kind != PB_RELEASE) retx_next.wqe_offset = b_exec.req.wqe_offset + 1;
   end
 
   always @(posedge clk) begin
@@ -503,7 +507,9 @@ module tb_ctx_cache;
       a_exec_ready <= ($urandom_range(99) < exec_ready_rate);
       sched_ready  <= ($urandom_range(99) < exec_ready_rate);
       retx_ready   <= ($urandom_range(99) < exec_ready_rate);
-      if (a_exec_valid) begin
+      if (a_exec_valid && a_exec.op.kind == PA_RELEASE) releases_seen[0]++;
+      if (b_exec_valid && b_exec.op.kind == PB_RELEASE) releases_seen[1]++;
+      if (a_exec_valid && a_exec.op.kind != PA_RELEASE) begin
         executed(0, int'(a_exec.op.qpn),
                  int'(a_exec.op.kind == PA_RX ? a_exec.op.rx.ext.raw[31:0] : a_exec.op.aux[31:0]),
                  int'(a_exec.rsp.msn), a_exec.cfg, int'(a_exec.slot));
@@ -512,7 +518,7 @@ module tb_ctx_cache;
         a_back_to_back <= (a_last_exec == cycle - 1) ? a_back_to_back + 1 : 1;
         a_last_exec <= cycle;
       end
-      if (b_exec_valid) begin
+      if (b_exec_valid && b_exec.op.kind != PB_RELEASE) begin
         executed(1, int'(b_exec.op.qpn),
                  int'(b_exec.op.kind == PB_RX ? b_exec.op.rx.ext.raw[31:0] : b_exec.op.aux[31:0]),
                  int'(b_exec.req.wqe_offset), b_exec.cfg, int'(b_exec.slot));
@@ -531,7 +537,7 @@ module tb_ctx_cache;
     b_exec_q  <= rst_n && b_exec_valid;
     b_slot_q  <= b_exec.slot;
     b_qpn_q   <= b_exec.op.qpn;
-    b_count_q <= b_exec.req.wqe_offset + 1;
+    b_count_q <= b_exec.req.wqe_offset + 32'(b_exec.op.kind != PB_RELEASE);
     if (rst_n && b_exec_q) begin
       check(wb_valid && wb_slot == b_slot_q && wb_qpn == b_qpn_q && wb_req.wqe_offset == b_count_q,
             "write not shown one cycle after the execute stage");
