@@ -170,10 +170,13 @@ module gdr_rsp_seq
   logic                             err_push;
   rsp_err_entry_t                   err_entry_in;
   rsp_err_entry_t                   err_entry_out;
+  // Copies of the execute stage's handshakes for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                             arm;
   logic           [   CREDIT_W-1:0] arm_credits_q;
   logic                             place_push;
   logic                             ack_push;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   gdr_rsp_exec #(
       .ARM_CREDITS(ARM_CREDITS)
