@@ -1,7 +1,8 @@
 // Two-engine testbench
 
+// The cycle budget of each test ends it first, so the watchdog only catches a stuck start
 `ifndef TB_WATCHDOG
-`define TB_WATCHDOG 3000000
+`define TB_WATCHDOG 200000000
 `endif
 
 module tb_top;
@@ -14,6 +15,8 @@ module tb_top;
   localparam longint REGION_BYTES = 64'h0008_0000;
   localparam int DATA_REGION = 5;
   localparam int CANARY_REGION = 9;
+  localparam longint CI_CYCLE_LIMIT = 1_000_000;
+  localparam longint FULL_CYCLE_LIMIT = 60_000_000;
   localparam int PD = 1;
   localparam int CQN = 1;
   localparam int VECTOR = 3;
@@ -347,6 +350,7 @@ module tb_top;
   bit    test_started;
   bit    test_found;
   bit    ci_form;
+  longint cycle_limit;
 
   // Pick a size by form: the full form for make regress, the CI form for make test
   function automatic int sized(input int full, input int ci);
@@ -379,10 +383,21 @@ module tb_top;
     // Hand over to the registered test of that name
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "tb: no +test=NAME given");
     ci_form = $test$plusargs("ci");
-    $display("tb: running test %s in its %s form", test_name, ci_form ? "CI" : "full");
+    cycle_limit = ci_form ? CI_CYCLE_LIMIT : FULL_CYCLE_LIMIT;
+    void'($value$plusargs("cycle_limit=%d", cycle_limit));
+    $display("tb: running test %s in its %s form, at most %0d cycles", test_name,
+             ci_form ? "CI" : "full", cycle_limit);
     test_started = 1'b1;
     repeat (2) @(posedge clk);
     if (!test_found) $fatal(1, "tb: no test registered as %s", test_name);
+  end
+
+  // End a test that runs past its budget as one failed check, whatever it waits for
+  always @(posedge clk) begin
+    if (test_started && cycle == cycle_limit) begin
+      fail($sformatf("%s still running after its budget of %0d cycles", test_name, cycle_limit));
+      finish_test();
+    end
   end
 
 endmodule

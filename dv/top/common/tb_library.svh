@@ -147,6 +147,18 @@ task automatic engine_enable(input int e);
   reg_write(e, REG_CONTROL, 32'd1);
 endtask
 
+// Register polls of a command before it counts as stuck
+localparam int COMMAND_POLLS = 2000;
+
+// Poll a status register until its busy bit clears, at most COMMAND_POLLS times
+task automatic poll_busy(input int e, input logic [15:0] addr, output logic [31:0] value);
+  int polls = 0;
+  do begin
+    reg_read(e, addr, value);
+    polls++;
+  end while (value[0] && polls < COMMAND_POLLS);
+endtask
+
 task automatic table_write(input int e, input int table_id, input int index,
                            input logic [255:0] words, input int count);
   logic [31:0] value;
@@ -156,8 +168,9 @@ task automatic table_write(input int e, input int table_id, input int index,
   reg_write(e, REG_TBL_SELECT, table_id);
   reg_write(e, REG_TBL_INDEX, index);
   reg_write(e, REG_TBL_CMD, 32'd2);
-  do reg_read(e, REG_TBL_STATUS, value); while (value[0]);
-  check(!value[1], $sformatf("engine %0d table %0d entry %0d written", e, table_id, index));
+  poll_busy(e, REG_TBL_STATUS, value);
+  check(!value[0] && !value[1], $sformatf("engine %0d table %0d entry %0d written within %0d polls",
+                                          e, table_id, index, COMMAND_POLLS));
 endtask
 
 task automatic region(input int e, input int index, input int rights, input longint va,
@@ -305,10 +318,12 @@ task automatic wait_complete(input string what, input int limit = 400000);
 endtask
 
 // Wait until the links, streams and memories have been quiet for a while
-task automatic quiesce(input int quiet = 3000);
+task automatic quiesce(input int quiet = 3000, input int limit = 400000);
   int still = 0;
-  while (still < quiet) begin
+  int waited = 0;
+  while (still < quiet && waited < limit) begin
     @(posedge clk);
+    waited++;
     if (tb_link_busy(
             0
         ) || tb_link_busy(
@@ -323,6 +338,8 @@ task automatic quiesce(input int quiet = 3000);
       still++;
     end
   end
+  check(still >= quiet, $sformatf("links and memories quiet for %0d cycles within %0d cycles",
+                                  quiet, limit));
 endtask
 
 // Byte counters against the link, the receive side only when no frame was dropped
@@ -407,8 +424,10 @@ endtask
 task automatic qp_command(input int e, input int qpn, input int command);
   logic [31:0] value;
   reg_write(e, REG_QP_CMD, {14'd0, 2'(command), 16'(qpn)});
-  do reg_read(e, REG_QP_CMD_STATUS, value); while (value[0]);
-  check(!value[1], $sformatf("engine %0d QP %0d command %0d without error", e, qpn, command));
+  poll_busy(e, REG_QP_CMD_STATUS, value);
+  check(!value[0] && !value[1], $sformatf(
+        "engine %0d QP %0d command %0d done without error within %0d polls", e, qpn, command,
+        COMMAND_POLLS));
 endtask
 
 // Write every QP back and check the state it leaves in host memory

@@ -156,8 +156,10 @@ endtask
 `TB_REGISTER_TEST(write_protection)
 
 task automatic test_latency();
+  localparam int SAMPLE_LIMIT = 5000;
   int inline_seen [$];
   int receive_seen[$];
+  int waited;
   reset_both();
   setup_engines(533);
   connect(0, 16'h0021, 16'h0121, 0, 0);
@@ -176,11 +178,24 @@ task automatic test_latency();
     longint rx_last;
     post_write(0, 16'h0021, 8 + 3 * sample, WQE_WRITE, RING_INLINE);
     doorbell = db_last_cycle(0);
-    wait (g_link[0].u_link.tx_first_cycle > doorbell);
+    waited = 0;
+    while (g_link[0].u_link.tx_first_cycle <= doorbell && waited < SAMPLE_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
     first_tx = g_link[0].u_link.tx_first_cycle;
-    wait (g_link[0].u_link.rx_last_cycle != rx_before);
+    while (g_link[0].u_link.rx_last_cycle == rx_before && waited < SAMPLE_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
     rx_last = g_link[0].u_link.rx_last_cycle;
-    wait (g_link[1].u_link.tx_first_cycle > rx_last);
+    while (g_link[1].u_link.tx_first_cycle <= rx_last && waited < SAMPLE_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < SAMPLE_LIMIT, $sformatf(
+          "sample %0d: WRITE sent, delivered and acknowledged within %0d cycles", sample,
+          SAMPLE_LIMIT));
     inline_seen.push_back(int'(first_tx - doorbell));
     receive_seen.push_back(int'(g_link[1].u_link.tx_first_cycle - rx_last));
     $display("tb: sample %0d: inline send latency %0d cycles, receive latency %0d cycles", sample,

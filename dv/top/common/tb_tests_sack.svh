@@ -309,7 +309,13 @@ task automatic test_sack_pools();
   localparam int HANDOFFS = 4;
   localparam int PACKETS = 2;
   localparam int TICK = 512;
-  localparam int FALLBACK_LIMIT = 4 * TIMEOUT_TICKS * TICK;
+  localparam int TIMEOUT_CYCLES = TIMEOUT_TICKS * TICK;
+  localparam int HOLE_LIMIT = 200000;
+  localparam int FALLBACK_LIMIT = 4 * TIMEOUT_CYCLES;
+  localparam int RECOVERY_LIMIT = 16 * TIMEOUT_CYCLES;
+  // Every timeout of a held hole costs a retry, so allow one for each timeout of the longest
+  // hold the waits permit (both directions' hole waits and the fall-back wait), and four more
+  localparam int RETRY_LIMIT = (2 * HOLE_LIMIT + FALLBACK_LIMIT) / TIMEOUT_CYCLES + 4;
   int qps = $test$plusargs("ci") ? QPS_CI : QPS_FULL;
   int requester_base[ENGINES] = '{16'h1000, 16'h3000};
   int responder_base[ENGINES] = '{16'h2000, 16'h4000};
@@ -323,12 +329,15 @@ task automatic test_sack_pools();
   // Ticks of 512 cycles, so the held holes cost few retries
   setup_engines(TICK);
   for (int i = 0; i < qps; i++) begin
-    for (int e = 0; e < ENGINES; e++) connect(e, requester_base[e] + i, responder_base[e] + i, 0, 0);
+    for (int e = 0; e < ENGINES; e++) begin
+      connect(e, requester_base[e] + i, responder_base[e] + i, 0, 0, -1, -1, RETRY_LIMIT);
+    end
   end
   engine_enable(0);
   engine_enable(1);
 
-  $display("tb: %0d QPs each way, every copy of each first PSN dropped until all hold a hole", qps);
+  $display("tb: %0d QPs each way with a retry limit of %0d, every copy of each first PSN dropped until all hold a hole",
+           qps, RETRY_LIMIT);
   for (int e = 0; e < ENGINES; e++) begin
     for (int i = 0; i < qps; i++) begin
       holes[e].push_back(tb_model_next_psn(e, requester_base[e] + i));
@@ -342,7 +351,7 @@ task automatic test_sack_pools();
       post_write(e, requester_base[e] + i, 1 + int'($urandom % 200));
     end
   end
-  for (int e = 0; e < ENGINES; e++) wait_holes(e, peers[e], holes[e], PACKETS);
+  for (int e = 0; e < ENGINES; e++) wait_holes(e, peers[e], holes[e], PACKETS, HOLE_LIMIT);
   wait_cycles(3000);
 
   // Check both pools of each direction ran dry
@@ -411,7 +420,7 @@ task automatic test_sack_pools();
     tb_link_release(d, cycle + 10);
     tb_link_drop_clear(d);
   end
-  wait_complete("holes in every QP", 2000000);
+  wait_complete("holes in every QP", RECOVERY_LIMIT);
   link_report("both pools exhausted");
   quiesce();
   check_pools_full("after the holes");
@@ -480,18 +489,22 @@ endtask
 // The measured sample of at least 200 dropped frames needs +recovery_sample. Without it the
 // test runs a regression form, +ci runs a short form, and +recovery_messages=N sets any size.
 task automatic test_sack_recovery();
-  localparam int QPS = 16;
+  localparam int FULL_QPS = 16;
+  localparam int SHORT_QPS = 8;
   localparam int MTU_4K = 2;
   localparam int LENGTH = 256 * 1024;
   localparam int TARGETS = 8;
   localparam int FULL_MESSAGES = 250;
   localparam int REGRESS_MESSAGES = 16;
-  localparam int SHORT_MESSAGES = 5;
+  localparam int SHORT_MESSAGES = 3;
   localparam int SAMPLE_FRAMES = 200;
   localparam int LOSS_PER_MILLE = 1;
+  localparam int SHORT_LOSS_PER_MILLE = 5;
   localparam real RETX_TARGET = 1.5;
   localparam real GOODPUT_TARGET = 0.97;
   int messages;
+  int qps;
+  int loss;
   bit full;
   longint targets[];
   longint lossless_cycles;
@@ -506,13 +519,17 @@ task automatic test_sack_recovery();
              $test$plusargs("ci") ? SHORT_MESSAGES : REGRESS_MESSAGES;
   void'($value$plusargs("recovery_messages=%d", messages));
   full = messages >= FULL_MESSAGES;
+
+  // Give the short form a higher loss, so its few frames still lose several
+  qps = $test$plusargs("ci") && !full ? SHORT_QPS : FULL_QPS;
+  loss = $test$plusargs("ci") && !full ? SHORT_LOSS_PER_MILLE : LOSS_PER_MILLE;
   reset_both();
   setup_engines();
   large_regions(64'h0400_0000);
-  for (int pair = 0; pair < QPS; pair++) connect(0, 16'h0E00 + pair, 16'h0F00 + pair, 0, MTU_4K);
+  for (int pair = 0; pair < qps; pair++) connect(0, 16'h0E00 + pair, 16'h0F00 + pair, 0, MTU_4K);
 
   // Give every QP its ring of targets on engine 1
-  targets = new[QPS * TARGETS];
+  targets = new[qps * TARGETS];
   foreach (targets[t]) targets[t] = buffer(1, LENGTH);
 
   // Pace both directions to 200 Gb/s
@@ -520,20 +537,18 @@ task automatic test_sack_recovery();
   engine_enable(0);
   engine_enable(1);
 
-  $display("tb: lossless run, %0d QPs of %0d messages of %0d bytes at 4 KB MTU%s", QPS, messages,
+  $display("tb: lossless run, %0d QPs of %0d messages of %0d bytes at 4 KB MTU%s", qps, messages,
            LENGTH, full ? "" : ", short form");
-  recovery_run(QPS, messages, LENGTH, targets, lossless_cycles, retx_bytes, dropped_bytes,
+  recovery_run(qps, messages, LENGTH, targets, lossless_cycles, retx_bytes, dropped_bytes,
                data_bytes);
   $display("tb: lossless run took %0d cycles, %0d payload bytes sent, %0d sent again",
            lossless_cycles, data_bytes, retx_bytes);
   quiesce();
 
-  $display("tb: same traffic with %0d per mille random loss both ways", LOSS_PER_MILLE);
-  for (int d = 0; d < ENGINES; d++) begin
-    tb_link_config(d, LOSS_PER_MILLE, 0, 0, 0, 0, 0, 0, 100, 0, 1, 40);
-  end
+  $display("tb: same traffic with %0d per mille random loss both ways", loss);
+  for (int d = 0; d < ENGINES; d++) tb_link_config(d, loss, 0, 0, 0, 0, 0, 0, 100, 0, 1, 40);
   dropped_frames = tb_link_count(0, LINK_DROPPED_DATA);
-  recovery_run(QPS, messages, LENGTH, targets, lossy_cycles, retx_bytes, dropped_bytes,
+  recovery_run(qps, messages, LENGTH, targets, lossy_cycles, retx_bytes, dropped_bytes,
                data_bytes);
   dropped_frames = tb_link_count(0, LINK_DROPPED_DATA) - dropped_frames;
   for (int d = 0; d < ENGINES; d++) tb_link_config(d, 0, 0, 0, 0, 0, 0, 0, 100, 0, 1, 40);
