@@ -14,6 +14,11 @@ import "DPI-C" function int tb_link_qp_sacked(
   input int qpn
 );
 import "DPI-C" function int tb_link_bitmaps_lent(input int engine);
+import "DPI-C" function void tb_link_ecn_next(
+  input int d,
+  input int qpn,
+  input int frames
+);
 import "DPI-C" function void tb_link_inject_forged(
   input int d,
   input longint cycle,
@@ -26,7 +31,8 @@ import "DPI-C" function void tb_link_inject_forged(
 
 localparam logic [15:0] REG_RETX_FALLBACKS = 16'h01F8;
 
-// Link counters of the window and pool checks (tb_link.c)
+// Link counters of the window, pool and marking checks (tb_link.c)
+localparam int LINK_MARKED = 6;
 localparam int LINK_FORGED = 7;
 localparam int LINK_SEQUENCE_NAKS = 23;
 localparam int LINK_SELECTIVE_NAKS = 24;

@@ -171,6 +171,7 @@ static FILE *tb_capture;
 /* Per-QP CE marking rates, in per mille, and payload bytes sent, by destination QPN */
 #define TB_QPN_SPACE 65536
 static short tb_ecn_qp[GM_ENGINES][TB_QPN_SPACE];
+static int tb_ecn_next[GM_ENGINES][TB_QPN_SPACE];
 static long long tb_qp_bytes[GM_ENGINES][TB_QPN_SPACE];
 static long long tb_data_bytes[GM_ENGINES];
 
@@ -517,6 +518,11 @@ void tb_link_ecn_qp(int d, int qpn, int ecn) {
   tb_ecn_qp[d][qpn % TB_QPN_SPACE] = (short)(ecn < 0 ? 0 : ecn + 1);
 }
 
+/* Mark CE on the next requests to one QP in direction d that the link delivers, then stop */
+void tb_link_ecn_next(int d, int qpn, int frames) {
+  tb_ecn_next[d][qpn % TB_QPN_SPACE] = frames < 0 ? 0 : frames;
+}
+
 /* Payload bytes of requests sent in direction d, to one QP or in all */
 long long tb_link_qp_bytes(int d, int qpn) { return tb_qp_bytes[d][qpn % TB_QPN_SPACE]; }
 long long tb_link_data_bytes(int d) { return tb_data_bytes[d]; }
@@ -636,6 +642,7 @@ static void tb_impair(int d, const uint8_t *bytes, int len, const tb_header *hea
   for (copy = 0; copy < copies; copy++) {
     unsigned long long at = cycle + (unsigned long long)dir->delay;
     tb_frame *frame;
+    int counted;
     if ((int)(tb_dir_random(dir) % 1000) < dir->reorder) {
       at += 100 + tb_dir_random(dir) % 1500;
       dir->count[TB_REORDERED]++;
@@ -672,11 +679,14 @@ static void tb_impair(int d, const uint8_t *bytes, int len, const tb_header *hea
       }
     }
 
-    /* Mark CE at the QP's own rate where one is set */
-    if (header->ok && (int)(tb_dir_random(dir) % 1000) <
-                          (tb_ecn_qp[d][header->qpn % TB_QPN_SPACE] > 0
-                               ? tb_ecn_qp[d][header->qpn % TB_QPN_SPACE] - 1
-                               : dir->ecn)) {
+    /* Mark CE on a counted request, or at the QP's own rate where one is set */
+    counted = request && tb_ecn_next[d][header->qpn % TB_QPN_SPACE] > 0;
+    if (counted) tb_ecn_next[d][header->qpn % TB_QPN_SPACE]--;
+    if (header->ok && ((int)(tb_dir_random(dir) % 1000) <
+                           (tb_ecn_qp[d][header->qpn % TB_QPN_SPACE] > 0
+                                ? tb_ecn_qp[d][header->qpn % TB_QPN_SPACE] - 1
+                                : dir->ecn) ||
+                       counted)) {
       if (header->ipv6) {
         frame->bytes[header->ip + 1] |= 0x30u;
       } else {

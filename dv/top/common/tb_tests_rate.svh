@@ -6,6 +6,7 @@ localparam logic [15:0] REG_RL_STEP = 16'h0064;
 localparam logic [15:0] REG_RL_PERIOD = 16'h0068;
 localparam logic [15:0] REG_RL_MAX_RATE = 16'h006C;
 localparam logic [15:0] REG_RL_BURST = 16'h0070;
+localparam logic [15:0] REG_CNP_TX = 16'h01A0;
 localparam logic [15:0] REG_CNP_RX = 16'h01AC;
 localparam int REQ_RATE_OFFSET = 176;
 localparam int RATE_MTU = 1024;
@@ -47,23 +48,33 @@ task automatic rate_registers(input int e, input rate_params_t p);
   check(value == 32'(p.burst), $sformatf("engine %0d RL_BURST reads %0d", e, value));
 endtask
 
-// Mark every request to one peer QP to_cycle the requester has counted a CNP, and return
-// the cycle it was counted
+// Mark CE on the next request to one peer QP alone, wait until the requester counts the CNP it
+// draws, and return the cycle it was counted. One marked frame draws exactly one CNP, whatever
+// the CNP interval.
 task automatic cut_once(input int peer_qpn, output longint cnp_cycle);
+  localparam int CNP_LIMIT = 200000;
   logic [31:0] counted;
+  logic [31:0] sent_before;
+  logic [31:0] sent;
   logic [31:0] value;
+  longint marked = tb_link_count(0, LINK_MARKED);
   int waited = 0;
   reg_read(0, REG_CNP_RX, counted);
-  tb_link_ecn_qp(0, peer_qpn, 1000);
+  reg_read(1, REG_CNP_TX, sent_before);
+  tb_link_ecn_next(0, peer_qpn, 1);
   do begin
     wait_cycles(8);
     waited += 8;
     reg_read(0, REG_CNP_RX, value);
-  end while (value == counted && waited < 200000);
-  tb_link_ecn_qp(0, peer_qpn, -1);
+  end while (value == counted && waited < CNP_LIMIT);
   cnp_cycle = cycle;
-  check(value == counted + 1, $sformatf("one CNP counted for QP 0x%0h (%0d)", peer_qpn,
-                                       value - counted));
+  tb_link_ecn_next(0, peer_qpn, 0);
+  reg_read(1, REG_CNP_TX, sent);
+  check(tb_link_count(0, LINK_MARKED) - marked == 1, $sformatf(
+        "one request to QP 0x%0h marked CE (%0d)", peer_qpn, tb_link_count(0, LINK_MARKED) - marked));
+  check(value == counted + 1 && sent == sent_before + 1, $sformatf(
+        "exactly one CNP for QP 0x%0h within %0d cycles (%0d sent, %0d counted)", peer_qpn,
+        CNP_LIMIT, sent - sent_before, value - counted));
   $display("tb: CNP for QP 0x%0h counted at cycle %0d", peer_qpn, cnp_cycle);
 endtask
 
@@ -166,6 +177,16 @@ task automatic test_rate_cnp();
     end
   end
   wait_complete("rate recovery", 1000000);
+
+  // Check that the single marked request drew no second CNP
+  begin
+    logic [31:0] sent;
+    logic [31:0] counted;
+    reg_read(1, REG_CNP_TX, sent);
+    reg_read(0, REG_CNP_RX, counted);
+    check(sent == 1 && counted == 1, $sformatf(
+          "one CNP in the whole test (engine 1 sent %0d, engine 0 counted %0d)", sent, counted));
+  end
   final_checks();
   check_rate_lines('{16'h0601, 16'h0602, 16'h0603, 16'h0604}, '{0, 0, 0, 0});
 endtask
