@@ -58,7 +58,9 @@ localparam string POOL_NAME[POOLS] = '{
     "READ response entry"
 };
 
-// Window probe at the end of every test
+// Window probe at the end of every test, on a pair of its own where no QP is in READY
+localparam int PROBE_QPN = 16'hFF00;
+localparam int PROBE_PEER_QPN = 16'hFF80;
 localparam longint CANARY_OFFSET = 64'h0080_0000_0000;
 localparam longint CANARY_BYTES = 64'h4000;
 localparam int WINDOW = 256;
@@ -577,8 +579,10 @@ task automatic probe_window(input int e);
     end
   end
   if (qpn < 0) begin
-    fail($sformatf("engine %0d has no QP in READY for the window probe", e));
-    return;
+    $display("tb: engine %0d has no QP in READY, so the probe connects QP 0x%0h of its own", e,
+             PROBE_QPN + e);
+    connect(e, PROBE_QPN + e, PROBE_PEER_QPN + e, 0, 0);
+    qpn = PROBE_QPN + e;
   end
   region(e, CANARY_REGION, RIGHT_REMOTE_WRITE, va, CANARY_BYTES, key);
   epsn = tb_model_epsn(e, qpn);
