@@ -54,8 +54,9 @@ module tb_axi_mem #(
     bit          error;
   } burst_t;
 
-  // Stall percentage of every channel, set by the test
+  // Stall percentage of every channel and write response latency, set by the test
   int stall_pct = 0;
+  int write_latency = MEMORY_LATENCY;
 
   burst_t reads[IDS][$];
   burst_t writes[$];
@@ -134,7 +135,7 @@ module tb_axi_mem #(
         burst.addr = awaddr;
         burst.beats = int'(awlen) + 1;
         burst.beat = 0;
-        burst.due = cycle + longint'(MEMORY_LATENCY);
+        burst.due = cycle + longint'(write_latency);
         burst.error = tb_mem_error(ENGINE, longint'(awaddr)) != 0;
         writes.push_back(burst);
         check(writes.size() + responses.size() <= WRITES_OUTSTANDING, $sformatf(

@@ -124,6 +124,11 @@ task automatic set_stall(input int e, input int pct);
   end
 endtask
 
+task automatic set_write_latency(input int e, input int cycles);
+  if (e == 0) g_engine[0].u_mem.write_latency = cycles;
+  else g_engine[1].u_mem.write_latency = cycles;
+endtask
+
 task automatic wait_cycles(input int count);
   repeat (count) @(posedge clk);
 endtask

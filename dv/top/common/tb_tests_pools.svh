@@ -1,7 +1,11 @@
 // Pool release and receive completion tests
 
-// Cycles from the arrival of a WRITE with immediate to the write of its completion entry
-localparam int RECEIVE_COMPLETION_BOUND = 1000;
+// Cycles from the last beat of a WRITE with immediate to AWVALID of its completion entry, with
+// host memory answering every write within RECEIVE_WRITE_LATENCY cycles
+localparam int RECEIVE_COMPLETION_BOUND = 256;
+localparam int RECEIVE_WRITE_LATENCY = 64;
+localparam int CQ_ENTRY_BYTES = 64;
+localparam int CQ_LOG_SIZE = 12;
 
 // Drop the bench's entries of a pair before its lines are written again
 task automatic forget_pair(input int e, input int qpn, input int peer_qpn);
@@ -125,19 +129,28 @@ task automatic test_destroy_holes();
 endtask
 `TB_REGISTER_TEST(destroy_holes)
 
-// Arrival of each request at engine 1 and each completion entry it writes, while armed
+// Arrival of each request at engine 1 and the first AWVALID cycle of each completion entry it
+// writes, while armed. An entry is one beat, so a burst of several entries counts each.
 bit burst_armed;
 longint burst_arrivals[$];
 longint burst_completions[$];
-int burst_entries;
+bit burst_address_waiting;
+longint burst_address_cycle;
 
 always @(posedge clk) begin
   if (burst_armed) begin
     if (rx_tvalid[1] && rx_tready[1] && rx_tlast[1]) burst_arrivals.push_back(cycle);
-    if (tb_cq_written(1, CQN) != burst_entries) begin
-      burst_entries = tb_cq_written(1, CQN);
-      burst_completions.push_back(cycle);
+    if (g_engine[1].dma_awvalid && !burst_address_waiting) burst_address_cycle = cycle;
+    burst_address_waiting = g_engine[1].dma_awvalid && !g_engine[1].dma_awready;
+    if (g_engine[1].dma_awvalid && g_engine[1].dma_awready &&
+        longint'(g_engine[1].dma_awaddr) >= cq_base[1] &&
+        longint'(g_engine[1].dma_awaddr) < cq_base[1] + (longint'(CQ_ENTRY_BYTES) << CQ_LOG_SIZE)) begin
+      for (int beat = 0; beat <= int'(g_engine[1].dma_awlen); beat++) begin
+        burst_completions.push_back(burst_address_cycle);
+      end
     end
+  end else begin
+    burst_address_waiting = 1'b0;
   end
 end
 
@@ -154,13 +167,18 @@ task automatic test_write_imm_burst();
   reset_both();
   check_pool_registers();
   setup_engines();
+  for (int e = 0; e < ENGINES; e++) set_write_latency(e, RECEIVE_WRITE_LATENCY);
   connect(0, QP, PEER, 0, 0);
   engine_enable(0);
   engine_enable(1);
 
+  // Warm both contexts, since a context miss reads host memory, which the bound leaves out
+  post_write(0, QP, LENGTH);
+  wait_complete("warm-up");
+  quiesce();
+
   $display("tb: %0d WRITEs with immediate of %0d bytes on one QP under one doorbell, then silence",
            burst, LENGTH);
-  burst_entries = tb_cq_written(1, CQN);
   burst_armed = 1'b1;
   for (int i = 0; i < burst; i++) post_write(0, QP, LENGTH, WQE_WRITE_IMM, RING_NONE);
   ring_sq(0, QP);
@@ -186,10 +204,10 @@ task automatic test_write_imm_burst();
       if (latency > RECEIVE_COMPLETION_BOUND) late++;
     end
   end
-  $display("tb: worst arrival to completion entry %0d cycles, bound %0d, %0d late", worst,
-           RECEIVE_COMPLETION_BOUND, late);
+  $display("tb: worst last beat to completion entry AWVALID %0d cycles, bound %0d, %0d late",
+           worst, RECEIVE_COMPLETION_BOUND, late);
   check(late == 0, $sformatf(
-        "every receive completion written within %0d cycles of its packet (%0d late, worst %0d)",
+        "every receive completion entry's AWVALID within %0d cycles of its packet's last beat (%0d late, worst %0d)",
         RECEIVE_COMPLETION_BOUND, late, worst));
   wait_complete("WRITE with immediate burst");
   check_pools_full("after the burst");
