@@ -36,7 +36,8 @@ Testbench
    * - Host memory (``tb_axi_mem``)
      - AXI4 slave on the DMA master, 512 bits, 64-bit addresses, all 16 IDs.
        The first data beat or write response comes 400 cycles after the
-       request. Read data of different IDs is interleaved at random, in
+       request, and a test can give the write responses of one memory
+       another latency (``set_write_latency``). Read data of different IDs is interleaved at random, in
        order per ID. Every channel can stall at a set percentage. Address
        ranges can be marked to answer SLVERR, and the next read burst that
        starts in a range can be made to answer SLVERR once. The storage and
@@ -57,7 +58,8 @@ Testbench
        copies (or every copy) of one PSN toward one QP and ask how many
        were dropped, and hold back the ACKs of up to 64 QPs that cover a
        chosen PSN until it releases them at a chosen cycle. It can place
-       a forged WRITE at any PSN toward a QP. The link counts the payload
+       a forged WRITE at any PSN toward a QP, and mark CE on the next
+       request toward a QP only. The link counts the payload
        bytes of every request sent, sent again (a PSN the QP had already
        sent) and dropped, and the sequence and selective NAKs each engine
        sends. Every transmitted frame is written to ``frames.txt`` in the
@@ -101,15 +103,44 @@ and the corner its test exists for, and only sends less traffic.
      - Full form
      - CI form
    * - ``sack_recovery``
-     - 24 messages of 16 KB on each of 16 QPs per run
-     - 8 messages of 16 KB on each of 16 QPs per run
+     - 16 QPs, 16 messages of 256 KB each per run, 0.1% loss
+     - 8 QPs, 3 messages of 256 KB each per run, 0.5% loss
+   * - ``sack_pools``
+     - 288 QPs each way
+     - 264 QPs each way
+   * - ``destroy_holes``
+     - 16 pairs, six rounds
+     - 8 pairs, two rounds
    * - ``write_stress``
      - Four rounds of traffic
      - Two rounds of traffic
+   * - ``write_imm_burst``
+     - 256 WRITEs with immediate
+     - 64 WRITEs with immediate
+   * - ``send_msg_end``
+     - 40 QPs fill the message-end pool
+     - 33 QPs fill the message-end pool
+   * - ``atomic_replay``
+     - 1,000,000 cycles for each step
+     - 200,000 cycles for each step
 
 The other tests have one form. A listed known failure keeps its full size
 where a smaller run no longer shows the failure, so ``sack_random`` runs its
 20 pairs in both forms (with 10 pairs it passes at seed 1).
+
+The short form of ``sack_recovery`` drops 0.5% of the frames, because its
+1,536 data frames a run would lose only one or two at the 0.1% of the
+target. Its figures are checked against the same targets but do not stand
+for them.
+
+Every wait ends after a bound in cycles with a failed check. The waits of
+the library (``wait_complete``, ``quiesce``, ``wait_holes``, the table
+and QP command polls) take the bound as an argument. Each test also has a
+cycle budget of 1,000,000 cycles in its CI form and 60,000,000 in its full
+form, and ``+cycle_limit=N`` sets another. A test still running when its
+budget is spent fails one check that names the test and the budget, and
+ends, so a test that waits on a handshake that never comes fails in
+simulated time and never reaches the wall-clock limit of ``make test``.
 
 Checks on every run
 ===================
@@ -148,8 +179,10 @@ Checks on every run
        beyond the window must be dropped: RX_DROP_WINDOW equals the number
        delivered, and the canary buffer they aim at is never written.
        At the end of every test one READY QP of each engine is sent two
-       forged WRITEs, at ``epsn`` + 256 and ``epsn`` + 2^23. Both must
-       raise RX_DROP_WINDOW and draw no ACK or NAK.
+       forged WRITEs, at ``epsn`` + 256 and ``epsn`` + 2^23. Where no QP
+       of the test is in READY, the probe connects a pair of its own (QP
+       0xFF00 or 0xFF01). Both WRITEs must raise RX_DROP_WINDOW and draw
+       no ACK or NAK.
    * - No acknowledged packet sent again
      - A request leaving an engine must not carry a PSN covered by the
        ``cum_psn`` or a SACK range of an ACK that engine received intact at
@@ -187,7 +220,10 @@ Checks on every run
        outstanding, no go-back and no retransmission owed. A QP the model
        put in error must have both error bits set.
    * - Hang
-     - A cycle watchdog fails the test.
+     - Every wait of the library and of the tests has a bound in cycles
+       and fails a check with a message when the bound passes. Each test
+       also has a cycle budget, and a test still running when the budget
+       is spent fails one check that names it and ends.
 
 The three invariants of the link model requirement are checked in every
 test by the checks below. Every two-engine test ends in ``final_checks``,
@@ -195,25 +231,32 @@ so the end-of-test parts run in each of them.
 
 .. list-table:: Link model invariants
    :header-rows: 1
-   :widths: 30 70
+   :widths: 24 52 24
 
    * - Invariant
      - Checks in the bench
+     - Tests
    * - Every message lands once and completes in work-request order
      - ``gm_cqe_check`` (``gdr_model.c``) on every completion entry as it
        is written, ``wait_complete`` for entries that never come, and
        ``tb_mem_write`` and ``tb_mem_compare`` (``tb_host.c``) for every
        byte placed. A QP cut by a reset or a retired QP keeps only the
        order of its entries (``tb_lenient``).
+     - Every two-engine test. Order only for the cut pairs of
+       ``reset_traffic``, ``destroy_holes``, ``ctx_fill_read`` and
+       ``recv_flush_race``
    * - No packet outside the window is accepted
      - ``tb_check_ack`` and ``tb_delivered`` (``tb_link.c``) on every ACK,
-       the forged copies of the tests that enable them, and
-       ``probe_window`` (``tb_library.svh``) at the end of every test.
+       the canary buffer and RX_DROP_WINDOW for the forged copies, and
+       ``probe_window`` (``tb_library.svh``) at the end of the test.
+     - Every two-engine test. Forged copies in ``write_stress`` and
+       ``sack_random``
    * - No acknowledged packet is sent again
      - ``tb_check_resend`` (``tb_link.c``) on every request an engine
        sends, with ``tb_requester_pool`` following the requester's bitmap
        pool. READ and atomic requests are checked against their responses
        (``tb_read_sent``).
+     - Every two-engine test
 
 Five read-only registers report the free counts of the pools (0x0200 to
 0x0210: responder bitmaps, requester bitmaps, message-end records, receive
@@ -269,9 +312,10 @@ sent.
 
 The full sample is 250 messages per QP, 256,000 data frames a run, so that
 about 256 frames are dropped and the test fails below 200. You run it with
-``make recovery``. The plusarg ``+ci`` selects a short form of 5 messages
-per QP for CI, and ``+recovery_messages=N`` sets any other size. Figures from
-a short form are not the selective-recovery figures.
+``make recovery``. The plusarg ``+ci`` selects the short form of the CI
+forms table, and ``+recovery_messages=N`` sets any other number of
+messages. Figures from a short form are not the selective-recovery
+figures.
 
 .. list-table:: Selective-recovery figures
    :header-rows: 1
@@ -404,7 +448,8 @@ Test plan
      - Passes on the RTL
    * - ``rate_cnp``
      - Four QPs with a backlog from engine 0, and the link marks CE on
-       every request of one of them until engine 0 has counted one CNP.
+       one request of one of them. Exactly one CNP must be sent and
+       counted for it, and no other in the whole test.
        In each of the first three recovery periods the marked QP's bytes
        are checked against the bucket bound, and against its rate where the
        port leaves it room. The other QPs send more than the marked one,
@@ -479,15 +524,18 @@ Test plan
        requester finds its pool empty. RETX_FALLBACKS must rise on both
        engines while RX_DROP_NO_BITMAP still rises and both pools read 0
        free. After the ACKs and holes are released every message lands
-       once and completes in order, and every pool reads full
+       once and completes in order, and every pool reads full. Every
+       timeout of a held hole costs a retry, so the QPs' ``retry_limit``
+       is the longest hold the test's waits allow, in timeouts, plus four
+       (ticks of 512 cycles, 64-tick timeouts)
      - Both bitmap pools exhausted
      - Fails in its CI form, known issue: requester QPs reach the retry
        limit while the holes are held, before the pool checks
    * - ``sack_recovery``
      - 16 QPs, messages of 256 KB at 4 KB MTU: 250 a QP with
-       ``+recovery_sample`` (``make recovery``), 16 in ``make regress`` and 5
-       with ``+ci``,
-       the link paced to 200 Gb/s. The traffic runs once without loss and
+       ``+recovery_sample`` (``make recovery``) and 16 in ``make regress``,
+       and 8 QPs of 3 messages at 0.5% loss with ``+ci``, the link paced to
+       200 Gb/s. The traffic runs once without loss and
        once with 0.1% random loss both ways, and the sample must drop
        at least 200 frames. Retransmitted bytes must be at most 1.5 times
        the dropped bytes, and the lossy run must take at most 1/0.97 times
@@ -746,10 +794,12 @@ immediate, SEND, SEND with immediate, READ and atomics.
      - Fails on the RTL, known issue
    * - ``write_imm_burst``
      - 256 single-packet WRITEs with immediate (64 with ``+ci``) on one QP
-       under one doorbell, then nothing. The bench takes each packet's
-       last beat into the responder and each completion entry the
-       responder writes, pairs them in order, and requires every entry
-       within 1,000 cycles of its packet (``RECEIVE_COMPLETION_BOUND``)
+       under one doorbell, then nothing, with host memory answering
+       writes after 64 cycles and the QP's context cached by a first
+       WRITE. The bench takes each packet's last beat into the responder
+       and the first AWVALID cycle of each completion entry the responder
+       writes, pairs them in order, and requires every entry within the
+       specification's 256 cycles of its packet
      - Receive completions drain without later traffic
      - Fails on the RTL, known issue (23 of 64 entries later than the
        assumed 1,000 cycles)
@@ -1151,8 +1201,10 @@ Open points
 
 * Every top-level test runs against the RTL in ``make test``. A test that
   fails for a known reason is in the known-issues list with that reason.
-* The specification gives no confirm latency, so the resend rule above uses
-  64 transmit-idle cycles.
+* Rule RX-1 counts its 16 transmit-idle cycles from the cycle pipeline B
+  processes the ACK and gives no bound from the receive port to pipeline
+  B. The link sees only the ports, so ``tb_check_resend`` allows 64
+  transmit-idle cycles from the ACK's delivery.
 * In a send WQE the immediate (bytes 32 to 35) overlaps inline payload
   (bytes 32 to 63), so an inline WRITE with immediate is not defined. The
   tests do not use it.
