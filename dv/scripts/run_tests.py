@@ -21,6 +21,8 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique",
     "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1",
 ]
+# Two-engine tests whose CI forms run longest start first, so they do not end the run alone
+TOP_FIRST = ["throughput", "sack_recovery", "sack_pools", "sack_random"]
 SUMMARY = re.compile(r"\b\d+ passed, 0 failed\s*$", re.MULTILINE)
 PRINT_LOCK = threading.Lock()
 
@@ -265,7 +267,7 @@ def main():
             report(f"FAIL   {TOP_BENCH} build ({work / 'build.log'})")
         else:
             report(f"built  {TOP_BENCH} ({time.monotonic() - start:.0f} s)")
-        for name, folder in tops.items():
+        for name, folder in sorted(tops.items(), key=lambda item: item[0] not in TOP_FIRST):
             scheduler.add(0, top_job(name, folder, model))
 
     if tops:
