@@ -126,7 +126,9 @@ selective-recovery test at 16 messages a QP. The sample of at least 200
 dropped frames that the recovery figure needs runs only under `make
 recovery` and takes about 16 hours of simulation. Tests listed in
 `dv/known_issues.txt` run but do not fail either target, unless they fail to
-build or run out of time. `make recovery` runs the full selective-recovery
+build or run out of time. Every two-engine test has a cycle budget
+(1,000,000 cycles with `+ci`, 60,000,000 without) and fails when it is
+spent, so no test reaches the wall-clock limit. `make recovery` runs the full selective-recovery
 test alone and prints its figures. `make mutants-ci` runs the mutant rows of
 the units listed in `dv/mutants/ci_units.txt`, all of which are killed by
 unit benches. `make model` runs the rumur models and `make synth
@@ -209,11 +211,11 @@ one issue and its reason.
   again by software while a lane holds its packets loses the lane and the
   cells. `msn` is not kept. A receive WQE read that fails puts the QP in
   error with status 6 and is not fetched again.
-- `write_imm_burst` finds 23 of 64 receive completions (its CI form) written more than
-  1,000 cycles after their packet (worst 1,260). The specification bounds
-  this at 256 cycles only with host memory answering writes within 64
-  cycles, and the bench's memory answers in 400, so the test's 1,000 is an
-  assumed figure.
+- `write_imm_burst` found 23 of 64 receive completions (its CI form) written
+  more than an assumed 1,000 cycles after their packet (worst 1,260) with
+  the bench's 400-cycle memory. The test now answers writes after 64
+  cycles, as the specification's bound assumes, and checks that bound of
+  256 cycles to AWVALID of each entry exactly. It has not run since.
 - Selective acknowledgment: `sack_random` still sees engine 0 send PSNs
   that were acknowledged, cumulatively and selectively, on this version,
   which broadcasts SACK ranges to the transmit side (Rule RX-1 of the
@@ -221,21 +223,20 @@ one issue and its reason.
   pipeline B processes the ACK, the time from the receive port to pipeline B
   has no bound, and the bench's monitor allows 64 transmit-idle cycles from
   the ACK's delivery, so the failure is not yet split between the RTL and
-  that gap. `sack_pools` now holds a hole on every QP with the link model
-  until all QPs have one, and in its CI form engine 1's requester QPs end
-  their first WRITE with status 4 (retry limit exceeded) and the second
-  FLUSHED while the holes are held, so the test stops before its pool
-  checks. Whether the hold outlasts the retry budget the test set or the RTL
-  retries too early is not yet found.
-- `rate_cnp` fails on this version because of a race in the test, found
+  that gap. `sack_pools` holds a hole on every QP with the link model until
+  all QPs have one, and in its CI form engine 1's requester QPs ended their
+  first WRITE with status 4 (retry limit exceeded) while the holes were
+  held. Every timeout of a held hole costs a retry, and the test's retry
+  limit of 7 with 64-tick timeouts of 512 cycles covered 262,144 cycles of
+  hold where its waits allowed about 934,000. The test now sets the limit
+  from its own waits (20) and has not run since.
+- `rate_cnp` failed on this version because of a race in the test, found
   by comparing frame captures of builds with and without the change to 16
-  translations in flight: the test keeps CE marking on until it reads
-  CNP_RX, about 430 cycles after the CNP, which is longer than the 4-tick
-  CNP interval it sets, so with the earlier transmit timing a second
-  request is marked, a second CNP cuts the rate again as the specification
-  requires, and the test's expected rate assumes one cut. The test is to
-  stop marking after the first marked frame and check one CNP; that change
-  is not made yet.
+  translations in flight. The test kept CE marking on until it read
+  CNP_RX, about 430 cycles after the CNP and longer than the 4-tick CNP
+  interval it sets, so a second request was marked and a second CNP cut
+  the rate again as the specification requires. The test now marks one
+  request and checks exactly one CNP, and has not run since.
 - Throughput at 1 KB MTU is 22.2 payload bytes a cycle (`make test`,
   `throughput`), because a 1 KB packet holds one of the 16 transmit records
   about as long as a 4 KB one. The requirement gives a figure for 4 KB MTU
@@ -245,8 +246,8 @@ one issue and its reason.
 - The selective-recovery figure of this version is not measured: the
   sample of at least 200 dropped frames needs about 16 hours of
   simulation (`make recovery`). `make regress` runs a 16-message form and
-  `make test` a 5-message form of the same test, whose figures rest on a
-  few dropped frames only.
+  `make test` a form of 8 QPs and 3 messages at 0.5% loss, whose figures
+  rest on a few dropped frames only.
 - A DESTROY or a MODIFY to RESET does not return a QP's bitmaps (both
   pools), message-end records, receive WQE entries or held READ entries to
   their pools, because the command reaches neither the sequence tracker nor
@@ -289,11 +290,11 @@ one issue and its reason.
   `syn/config.mk`, and `gdr_rsp_seq`, `gdr_retx_exec`, `gdr_read_req`,
   `gdr_send_sched`, `gdr_rdat_read`, `gdr_sched_tx_fill` and `gdr_ctx_miss`
   are longer than about 600 lines and not yet split.
-- The end-of-test checks of every two-engine test now send two WRITEs
-  beyond the window of one QP in READY on each engine and require both to
-  be dropped unanswered. A test that leaves no QP in READY fails that probe
-  (`write_protection`, which fails only there, and `recv_flush_race` and
-  `send_recv`); the probe is to bring up a QP of its own instead.
+- The end-of-test checks of every two-engine test send two WRITEs beyond
+  the window of one QP in READY on each engine and require both to be
+  dropped unanswered. Where no QP of the test is in READY, the probe now
+  connects a pair of its own. `write_protection` and `recv_flush_race`
+  failed only that probe before the change and have not run since.
 - `gdr_completion` has no unit bench; it is tested only at the top level.
 - Coverage, formal proofs and the remaining sign-off targets are not run
   yet; they start once every unit runs at the top level.
