@@ -423,7 +423,8 @@ Test plan
        error and flushed entries on both engines, a WQE posted after the
        error is flushed
      - Error state, DR-05
-     - Runs on the RTL, known issue (flushed entries missing)
+     - Failed only the window probe, which now connects its own pair, not
+       run since
    * - ``reset_traffic``
      - Engine 0 reset alone in mid-traffic. In the first cycle after
        release, a register read and write, a doorbell write and read, and a
@@ -455,7 +456,8 @@ Test plan
        port leaves it room. The other QPs send more than the marked one,
        and every QP leaves ``rate`` 0 in its line.
      - Rate limiting, CNP cut, recovery
-     - Passes on the RTL
+     - Failed when the link marked every request until the CNP was
+       counted, not run since
    * - ``rate_share``
      - A QP paced at 128 bytes a tick beside a QP without a limit. The paced
        QP stays within its bucket bound and sends at its rate, and the other
@@ -529,8 +531,8 @@ Test plan
        is the longest hold the test's waits allow, in timeouts, plus four
        (ticks of 512 cycles, 64-tick timeouts)
      - Both bitmap pools exhausted
-     - Fails in its CI form, known issue: requester QPs reach the retry
-       limit while the holes are held, before the pool checks
+     - Failed in its CI form with a retry limit of 7, when requester QPs
+       reached it while the holes were held, not run since
    * - ``sack_recovery``
      - 16 QPs, messages of 256 KB at 4 KB MTU: 250 a QP with
        ``+recovery_sample`` (``make recovery``) and 16 in ``make regress``,
@@ -801,8 +803,8 @@ immediate, SEND, SEND with immediate, READ and atomics.
        writes, pairs them in order, and requires every entry within the
        specification's 256 cycles of its packet
      - Receive completions drain without later traffic
-     - Fails on the RTL, known issue (23 of 64 entries later than the
-       assumed 1,000 cycles)
+     - Failed in its earlier form (23 of 64 entries later than an assumed
+       1,000 cycles with the 400-cycle memory), not run since
    * - ``qp_reuse``
      - A cached responder QP takes a 100-packet WRITE from PSN 4,900, which
        leaves its ``epsn`` at 5,000. Both QPs of the pair are moved to RESET
@@ -820,8 +822,8 @@ immediate, SEND, SEND with immediate, READ and atomics.
        must get exactly one entry, OK for WQE 0 and FLUSHED for the rest,
        counted in the completion queue in host memory
      - DR-32, receive-queue flush
-     - Receive checks pass; fails the end-of-test window probe, known
-       issue
+     - Receive checks pass. Failed only the end-of-test window probe,
+       which now connects its own pair, not run since
    * - ``recv_idle_qps``
      - Sixteen responder QPs post four receive WQEs each and then receive
        nothing. A stream of 24 SENDs of up to 3,000 bytes on a seventeenth
