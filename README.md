@@ -136,9 +136,11 @@ SYN_TOP=<module>` synthesizes and times one module. Neither runs in CI, and
 neither does `make regress`. `.ci/run` installs the packages the checks need,
 runs lint, test, elab and the CI mutants, and prints a table with the time
 of each target. How long `.ci/run` takes is not yet measured on an
-otherwise idle machine. On a shared 8-core machine, make lint took 70 s and
-the two-engine build of make test 1,689 s; the whole run was not timed to
-its end. Verilator models are compiled at -O1 (`dv/scripts/run_tests.py`),
+otherwise idle machine. The last run on 8 cores failed. Its make test
+took 5,208 s, because the CI forms of `sack_pools` and `sack_recovery`
+each reached the 3,600 s limit, and make lint took 54 s, make elab 37 s
+and make mutants-ci 509 s. Both CI forms are shorter on this version, and
+the run is not timed again yet. Verilator models are compiled at -O1 (`dv/scripts/run_tests.py`),
 which compiled one of the two-engine model's largest C++ files in 64 s of
 CPU against about ten minutes at the default -Os.
 
