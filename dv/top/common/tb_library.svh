@@ -14,6 +14,11 @@ import "DPI-C" function int tb_link_qp_sacked(
   input int qpn
 );
 import "DPI-C" function int tb_link_bitmaps_lent(input int engine);
+import "DPI-C" function void tb_link_ecn_next(
+  input int d,
+  input int qpn,
+  input int frames
+);
 import "DPI-C" function void tb_link_inject_forged(
   input int d,
   input longint cycle,
@@ -26,7 +31,8 @@ import "DPI-C" function void tb_link_inject_forged(
 
 localparam logic [15:0] REG_RETX_FALLBACKS = 16'h01F8;
 
-// Link counters of the window and pool checks (tb_link.c)
+// Link counters of the window, pool and marking checks (tb_link.c)
+localparam int LINK_MARKED = 6;
 localparam int LINK_FORGED = 7;
 localparam int LINK_SEQUENCE_NAKS = 23;
 localparam int LINK_SELECTIVE_NAKS = 24;
@@ -52,7 +58,9 @@ localparam string POOL_NAME[POOLS] = '{
     "READ response entry"
 };
 
-// Window probe at the end of every test
+// Window probe at the end of every test, on a pair of its own where no QP is in READY
+localparam int PROBE_QPN = 16'hFF00;
+localparam int PROBE_PEER_QPN = 16'hFF80;
 localparam longint CANARY_OFFSET = 64'h0080_0000_0000;
 localparam longint CANARY_BYTES = 64'h4000;
 localparam int WINDOW = 256;
@@ -116,6 +124,11 @@ task automatic set_stall(input int e, input int pct);
   end
 endtask
 
+task automatic set_write_latency(input int e, input int cycles);
+  if (e == 0) g_engine[0].u_mem.write_latency = cycles;
+  else g_engine[1].u_mem.write_latency = cycles;
+endtask
+
 task automatic wait_cycles(input int count);
   repeat (count) @(posedge clk);
 endtask
@@ -147,6 +160,18 @@ task automatic engine_enable(input int e);
   reg_write(e, REG_CONTROL, 32'd1);
 endtask
 
+// Register polls of a command before it counts as stuck
+localparam int COMMAND_POLLS = 2000;
+
+// Poll a status register until its busy bit clears, at most COMMAND_POLLS times
+task automatic poll_busy(input int e, input logic [15:0] addr, output logic [31:0] value);
+  int polls = 0;
+  do begin
+    reg_read(e, addr, value);
+    polls++;
+  end while (value[0] && polls < COMMAND_POLLS);
+endtask
+
 task automatic table_write(input int e, input int table_id, input int index,
                            input logic [255:0] words, input int count);
   logic [31:0] value;
@@ -156,8 +181,9 @@ task automatic table_write(input int e, input int table_id, input int index,
   reg_write(e, REG_TBL_SELECT, table_id);
   reg_write(e, REG_TBL_INDEX, index);
   reg_write(e, REG_TBL_CMD, 32'd2);
-  do reg_read(e, REG_TBL_STATUS, value); while (value[0]);
-  check(!value[1], $sformatf("engine %0d table %0d entry %0d written", e, table_id, index));
+  poll_busy(e, REG_TBL_STATUS, value);
+  check(!value[0] && !value[1], $sformatf("engine %0d table %0d entry %0d written within %0d polls",
+                                          e, table_id, index, COMMAND_POLLS));
 endtask
 
 task automatic region(input int e, input int index, input int rights, input longint va,
@@ -305,10 +331,12 @@ task automatic wait_complete(input string what, input int limit = 400000);
 endtask
 
 // Wait until the links, streams and memories have been quiet for a while
-task automatic quiesce(input int quiet = 3000);
+task automatic quiesce(input int quiet = 3000, input int limit = 400000);
   int still = 0;
-  while (still < quiet) begin
+  int waited = 0;
+  while (still < quiet && waited < limit) begin
     @(posedge clk);
+    waited++;
     if (tb_link_busy(
             0
         ) || tb_link_busy(
@@ -323,6 +351,8 @@ task automatic quiesce(input int quiet = 3000);
       still++;
     end
   end
+  check(still >= quiet, $sformatf("links and memories quiet for %0d cycles within %0d cycles",
+                                  quiet, limit));
 endtask
 
 // Byte counters against the link, the receive side only when no frame was dropped
@@ -407,8 +437,10 @@ endtask
 task automatic qp_command(input int e, input int qpn, input int command);
   logic [31:0] value;
   reg_write(e, REG_QP_CMD, {14'd0, 2'(command), 16'(qpn)});
-  do reg_read(e, REG_QP_CMD_STATUS, value); while (value[0]);
-  check(!value[1], $sformatf("engine %0d QP %0d command %0d without error", e, qpn, command));
+  poll_busy(e, REG_QP_CMD_STATUS, value);
+  check(!value[0] && !value[1], $sformatf(
+        "engine %0d QP %0d command %0d done without error within %0d polls", e, qpn, command,
+        COMMAND_POLLS));
 endtask
 
 // Write every QP back and check the state it leaves in host memory
@@ -552,8 +584,10 @@ task automatic probe_window(input int e);
     end
   end
   if (qpn < 0) begin
-    fail($sformatf("engine %0d has no QP in READY for the window probe", e));
-    return;
+    $display("tb: engine %0d has no QP in READY, so the probe connects QP 0x%0h of its own", e,
+             PROBE_QPN + e);
+    connect(e, PROBE_QPN + e, PROBE_PEER_QPN + e, 0, 0);
+    qpn = PROBE_QPN + e;
   end
   region(e, CANARY_REGION, RIGHT_REMOTE_WRITE, va, CANARY_BYTES, key);
   epsn = tb_model_epsn(e, qpn);

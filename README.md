@@ -126,17 +126,21 @@ selective-recovery test at 16 messages a QP. The sample of at least 200
 dropped frames that the recovery figure needs runs only under `make
 recovery` and takes about 16 hours of simulation. Tests listed in
 `dv/known_issues.txt` run but do not fail either target, unless they fail to
-build or run out of time. `make recovery` runs the full selective-recovery
-test alone and prints its figures. `make mutants-ci` runs the mutant rows of
+build or run out of time. Every two-engine test has a cycle budget
+(600,000 cycles with `+ci`, 60,000,000 without) and fails when it is
+spent, so no test reaches the wall-clock limit. `make recovery` runs the
+full selective-recovery test alone and prints its figures. `make mutants-ci` runs the mutant rows of
 the units listed in `dv/mutants/ci_units.txt`, all of which are killed by
 unit benches. `make model` runs the rumur models and `make synth
 SYN_TOP=<module>` synthesizes and times one module. Neither runs in CI, and
 neither does `make regress`. `.ci/run` installs the packages the checks need,
 runs lint, test, elab and the CI mutants, and prints a table with the time
 of each target. How long `.ci/run` takes is not yet measured on an
-otherwise idle machine. On a shared 8-core machine, make lint took 70 s and
-the two-engine build of make test 1,689 s; the whole run was not timed to
-its end. Verilator models are compiled at -O1 (`dv/scripts/run_tests.py`),
+otherwise idle machine. The last run on 8 cores failed. Its make test
+took 5,208 s, because the CI forms of `sack_pools` and `sack_recovery`
+each reached the 3,600 s limit, and make lint took 54 s, make elab 37 s
+and make mutants-ci 509 s. Both CI forms are shorter on this version, and
+the run is not timed again yet. Verilator models are compiled at -O1 (`dv/scripts/run_tests.py`),
 which compiled one of the two-engine model's largest C++ files in 64 s of
 CPU against about ten minutes at the default -Os.
 
@@ -240,13 +244,11 @@ one issue and its reason.
   retries too early is not yet found.
 - `rate_cnp` fails on this version because of a race in the test, found
   by comparing frame captures of builds with and without the change to 16
-  translations in flight: the test keeps CE marking on until it reads
-  CNP_RX, about 430 cycles after the CNP, which is longer than the 4-tick
-  CNP interval it sets, so with the earlier transmit timing a second
-  request is marked, a second CNP cuts the rate again as the specification
-  requires, and the test's expected rate assumes one cut. The test is to
-  stop marking after the first marked frame and check one CNP; that change
-  is not made yet.
+  translations in flight. The test kept CE marking on until it read
+  CNP_RX, about 430 cycles after the CNP and longer than the 4-tick CNP
+  interval it sets, so a second request was marked and a second CNP cut
+  the rate again as the specification requires. The test now marks one
+  request and checks exactly one CNP, and has not run since.
 - Throughput at 1 KB MTU is 22.2 payload bytes a cycle (`make test`,
   `throughput`), because a 1 KB packet holds one of the 16 transmit records
   about as long as a 4 KB one. The requirement gives a figure for 4 KB MTU
