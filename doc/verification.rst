@@ -136,7 +136,7 @@ for them.
 Every wait ends after a bound in cycles with a failed check. The waits of
 the library (``wait_complete``, ``quiesce``, ``wait_holes``, the table
 and QP command polls) take the bound as an argument. Each test also has a
-cycle budget of 600,000 cycles in its CI form and 60,000,000 in its full
+cycle budget of 2,000,000 cycles in its CI form and 60,000,000 in its full
 form, and ``+cycle_limit=N`` sets another. A test still running when its
 budget is spent fails one check that names the test and the budget, and
 ends, so a test that waits on a handshake that never comes fails in

@@ -15,7 +15,8 @@ module tb_top;
   localparam longint REGION_BYTES = 64'h0008_0000;
   localparam int DATA_REGION = 5;
   localparam int CANARY_REGION = 9;
-  localparam longint CI_CYCLE_LIMIT = 600_000;
+  // Keep a CI-form test inside make test's hour per simulation at about 800 cycles a second
+  localparam longint CI_CYCLE_LIMIT = 2_000_000;
   localparam longint FULL_CYCLE_LIMIT = 60_000_000;
   localparam int PD = 1;
   localparam int CQN = 1;

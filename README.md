@@ -127,7 +127,7 @@ dropped frames that the recovery figure needs runs only under `make
 recovery` and takes about 16 hours of simulation. Tests listed in
 `dv/known_issues.txt` run but do not fail either target, unless they fail to
 build or run out of time. Every two-engine test has a cycle budget
-(600,000 cycles with `+ci`, 60,000,000 without) and fails when it is
+(2,000,000 cycles with `+ci`, 60,000,000 without) and fails when it is
 spent, so no test reaches the wall-clock limit. `make recovery` runs the
 full selective-recovery test alone and prints its figures. `make mutants-ci` runs the mutant rows of
 the units listed in `dv/mutants/ci_units.txt`, all of which are killed by
