@@ -337,9 +337,8 @@ module gdr_engine
   gdr_tx_desc_t resp_framer_desc;
   logic [CELL_COUNT_W-1:0] share_rdat_budget;
   logic share_rdat_wr_grant;
-  // The responder checks its reservations against its own budget
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [CELL_COUNT_W-1:0] rdat_txbuf_reserved;
+  logic [CELL_COUNT_W-1:0] rdat_txbuf_reserved;  // the responder checks its own budget
   /* verilator lint_on UNUSEDSIGNAL */
   logic rdat_txbuf_wr_valid;
   logic [CELL_W-1:0] rdat_txbuf_wr_cell;
@@ -381,9 +380,8 @@ module gdr_engine
   logic sched_timer_alloc_valid;
   logic [QPN_W-1:0] sched_timer_alloc_qpn;
   logic [TICK_W-1:0] sched_timer_alloc_deadline;
-  // The pool count is for the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [TMR_W:0] timer_pool_count;
+  logic [TMR_W:0] timer_pool_count;  // read by the timer wheel's checker only
   /* verilator lint_on UNUSEDSIGNAL */
   logic cpl_regs_dma_err;
   logic cpl_regs_cq_overflow;
@@ -396,9 +394,8 @@ module gdr_engine
   logic retx_regs_fallback;
   logic retx_regs_retx;
   logic retx_regs_timeout;
-  // Retry-limit errors are counted with every other QP error
   /* verilator lint_off UNUSEDSIGNAL */
-  logic retx_regs_retry_err;
+  logic retx_regs_retry_err;  // counted with every other QP error
   /* verilator lint_on UNUSEDSIGNAL */
   logic retx_regs_qp_error;
 
@@ -487,9 +484,7 @@ module gdr_engine
   logic cpl_regs_msi_rd_data_valid;
   gdr_tbl_words_t cpl_regs_msi_rd_data;
 
-  // DMA clients; clients without a unit and the unused direction of the
-  // others leave some bits unread
-  /* verilator lint_off UNUSEDSIGNAL */
+  // DMA clients
   logic [DMA_CLIENTS-1:0] client_dma_rd_req_valid;
   logic [DMA_CLIENTS-1:0] client_dma_rd_req_ready;
   gdr_dma_req_t client_dma_rd_req[DMA_CLIENTS];
@@ -503,7 +498,6 @@ module gdr_engine
   gdr_dma_wdata_t client_dma_wr_data[DMA_CLIENTS];
   logic [DMA_CLIENTS-1:0] dma_client_wr_done_valid;
   logic [DMA_CLIENTS-1:0] dma_client_wr_done_err;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Hold the receive stream while the engine starts or is disabled
   assign rx_gate = regs_init_done && regs_enable;
@@ -1161,18 +1155,31 @@ module gdr_engine
       .dma_axi_rlast           (dma_axi_rlast)
   );
 
-  // Clients without a unit or without one direction
+  // Tie off the direction a client does not use, and sink its returns
   for (genvar client = 0; client < DMA_CLIENTS; client++) begin : g_dma_unused
     if (client == DMA_WQE || client == DMA_TXPAY || client == DMA_PTE ||
         client == DMA_RWQE || client == DMA_RDRSP) begin : g_no_write
+      logic unused_write_returns;
       assign client_dma_wr_req_valid[client] = 1'b0;
       assign client_dma_wr_req[client] = '0;
       assign client_dma_wr_data_valid[client] = 1'b0;
       assign client_dma_wr_data[client] = '0;
+      assign unused_write_returns = ^{
+        client_dma_wr_req_ready[client],
+        client_dma_wr_data_ready[client],
+        dma_client_wr_done_valid[client],
+        dma_client_wr_done_err[client]
+      };
     end
     if (client == DMA_PLACE || client == DMA_CPL) begin : g_no_read
+      logic unused_read_returns;
       assign client_dma_rd_req_valid[client] = 1'b0;
       assign client_dma_rd_req[client] = '0;
+      assign unused_read_returns = ^{
+        client_dma_rd_req_ready[client],
+        dma_client_rd_data_valid[client],
+        dma_client_rd_data[client]
+      };
     end
   end
 
