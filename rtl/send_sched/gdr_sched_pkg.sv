@@ -263,4 +263,30 @@ package gdr_sched_pkg;
     return (d != '0) && !d[WQE_IDX_W-1];
   endfunction
 
+  // One-hot of a slot, decoded from two halves of its index
+  function automatic logic [SLOTS-1:0] slot_onehot(logic [SLOT_W-1:0] slot);
+    localparam int LOW_W = SLOT_W / 2;
+    localparam int HIGH_W = SLOT_W - LOW_W;
+    logic [(1 << LOW_W)-1:0] low;
+    logic [(1 << HIGH_W)-1:0] high;
+    logic [SLOTS-1:0] onehot;
+    for (int l = 0; l < (1 << LOW_W); l++) low[l] = (slot[LOW_W-1:0] == LOW_W'(l));
+    for (int h = 0; h < (1 << HIGH_W); h++) high[h] = (slot[SLOT_W-1:LOW_W] == HIGH_W'(h));
+    for (int h = 0; h < (1 << HIGH_W); h++) begin
+      for (int l = 0; l < (1 << LOW_W); l++) onehot[h*(1<<LOW_W)+l] = high[h] && low[l];
+    end
+    return onehot;
+  endfunction
+
+  // Flag of the one slot that a one-hot selects
+  function automatic logic slot_flag(logic [SLOTS-1:0] flags, logic [SLOTS-1:0] onehot);
+    return |(flags & onehot);
+  endfunction
+
+  // Slot flags with each bit of write loaded from value
+  function automatic logic [SLOTS-1:0] slot_update(logic [SLOTS-1:0] flags, logic [SLOTS-1:0] write,
+                                                   logic [SLOTS-1:0] value);
+    return (flags & ~write) | (value & write);
+  endfunction
+
 endpackage

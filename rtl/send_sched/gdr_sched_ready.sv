@@ -126,6 +126,52 @@ module gdr_sched_ready
   logic          [       SLOTS-1:0] evicting;
   logic          [       SLOTS-1:0] ready;
   logic          [       SLOTS-1:0] desired;
+  logic          [       SLOTS-1:0] idle;
+  logic          [       SLOTS-1:0] head_open;
+
+  // Slot decodes
+  logic          [       SLOTS-1:0] wb_hot;
+  logic          [       SLOTS-1:0] wb_write;
+  logic          [       SLOTS-1:0] evict_hot;
+  logic          [       SLOTS-1:0] direct_hot;
+  logic          [       SLOTS-1:0] turn_hot;
+  logic          [       SLOTS-1:0] poke_hot;
+  logic          [       SLOTS-1:0] pin_hot;
+  logic          [       SLOTS-1:0] fence_hot;
+  logic          [       SLOTS-1:0] db_write;
+  logic          [       SLOTS-1:0] table_write;
+  logic          [       SLOTS-1:0] poke_write;
+  logic          [       SLOTS-1:0] done_write;
+  logic          [       SLOTS-1:0] retx_done_write;
+  logic          [       SLOTS-1:0] release_write;
+
+  // Flags at the write-back slot
+  logic                             wb_idle;
+  logic                             wb_head_open;
+  logic                             wb_atomic_wait;
+  logic                             wb_fence_wait;
+  logic                             wb_holds;
+  logic                             wb_head_valid;
+  logic                             wb_evicting;
+  logic                             wb_poke;
+  logic                             direct_idle;
+  logic                             direct_evicting;
+
+  // Flag writes
+  logic          [       SLOTS-1:0] block_write;
+  logic          [       SLOTS-1:0] block_value;
+  logic          [       SLOTS-1:0] poke_want_write;
+  logic          [       SLOTS-1:0] poke_want_value;
+  logic          [       SLOTS-1:0] inflight_set;
+  logic          [       SLOTS-1:0] inflight_write;
+  logic          [       SLOTS-1:0] fence_clear;
+  logic          [       SLOTS-1:0] fence_write;
+  logic          [       SLOTS-1:0] timer_write;
+  logic          [       SLOTS-1:0] atomic_clear;
+  logic          [       SLOTS-1:0] atomic_write;
+  logic          [       SLOTS-1:0] rd_wait_write;
+  logic          [       SLOTS-1:0] rate_write;
+  logic          [       SLOTS-1:0] pinned_write;
 
   // Pickers
   logic                             turn_pick_valid;
@@ -179,14 +225,29 @@ module gdr_sched_ready
   logic                             repoke_push;
   turn_t                            repoke_turn;
 
-  // Candidates for a turn
-  always_comb begin
-    evicting = '0;
-    if (evict_busy) evicting[evict_slot] = 1'b1;
-  end
+  // Decode every slot index once
+  assign wb_hot = slot_onehot(ctx_sched_wb_slot);
+  assign evict_hot = slot_onehot(evict_slot);
+  assign direct_hot = slot_onehot(exec_direct_slot);
+  assign turn_hot = slot_onehot(turn_pick);
+  assign poke_hot = slot_onehot(poke_pick);
+  assign pin_hot = slot_onehot(pin_pick);
+  assign fence_hot = slot_onehot(exec_fence_slot);
+  assign wb_write = ctx_sched_wb_valid ? wb_hot : '0;
+  assign db_write = exec_db_valid ? slot_onehot(exec_db_slot) : '0;
+  assign table_write = table_ready_valid ? slot_onehot(table_ready_slot) : '0;
+  assign poke_write = table_ready_poke_valid ? slot_onehot(table_ready_poke_slot) : '0;
+  assign done_write = table_ready_done_valid ? slot_onehot(table_ready_done_slot) : '0;
+  assign retx_done_write = exec_retx_done_valid ? slot_onehot(exec_retx_done_slot) : '0;
+  assign release_write = rate_sched_release_valid ? slot_onehot(rate_sched_release_slot) : '0;
 
-  assign ready   = wants & ~inflight & ~block & ~evicting & ~rate_wait &
-      (retx | (head_valid & ~fence_wait & ~timer_wait & ~atomic_wait & ~rd_wait));
+  // Candidates for a turn
+  assign evicting = evict_busy ? evict_hot : '0;
+  assign idle = ~inflight & ~block;
+  assign head_open = head_valid & ~timer_wait & ~rd_wait;
+
+  assign ready   = wants & idle & ~evicting & ~rate_wait &
+      (retx | (head_open & ~fence_wait & ~atomic_wait));
   assign desired = (wants | holds) & ~block;
 
   gdr_sched_find_first #(
@@ -226,17 +287,18 @@ module gdr_sched_ready
   // while nothing else is picked, then a refetch poke. A poke waiting for room goes first on
   // every other take, because a steady stream of turns would otherwise hold it back until the
   // ready set empties.
+  assign wb_idle = slot_flag(idle, wb_hot);
+  assign wb_head_open = slot_flag(head_open, wb_hot);
+  assign wb_atomic_wait = slot_flag(atomic_wait, wb_hot);
+  assign wb_fence_wait = slot_flag(fence_wait, wb_hot);
+  assign wb_evicting = evict_busy && (evict_slot == ctx_sched_wb_slot);
   assign wb_wants = ctx_sched_wb_valid && gdr_req_wants_turn(
       ctx_sched_wb_req
-  ) && !inflight[ctx_sched_wb_slot] && !block[ctx_sched_wb_slot] && !evicting[ctx_sched_wb_slot] &&
-      !gdr_rate_limited(
+  ) && wb_idle && !wb_evicting && !gdr_rate_limited(
       ctx_sched_wb_req
-  ) && (ctx_sched_wb_req.retx_active ||
-        (head_valid[ctx_sched_wb_slot] && !timer_wait[ctx_sched_wb_slot] &&
-         !rd_wait[ctx_sched_wb_slot] && (!atomic_wait[ctx_sched_wb_slot] || !atomic_window_closed(
+  ) && (ctx_sched_wb_req.retx_active || (wb_head_open && (!wb_atomic_wait || !atomic_window_closed(
       ctx_sched_wb_req
-  )) && (!fence_wait[ctx_sched_wb_slot] ||
-         (ctx_sched_wb_req.oldest_psn == ctx_sched_wb_req.next_psn))));
+  )) && (!wb_fence_wait || (ctx_sched_wb_req.oldest_psn == ctx_sched_wb_req.next_psn))));
   assign turn_room_read = (TURN_COUNT_W + 1)'(turn_count) + (TURN_COUNT_W + 1)'(rd_valid_s1) <
       (TURN_COUNT_W + 1)'(TURN_DEPTH - 1);
   assign turn_room_direct = (turn_count < TURN_COUNT_W'(TURN_DEPTH));
@@ -252,7 +314,7 @@ module gdr_sched_ready
   always_comb begin
     if (turn_take) begin
       rd_slot = turn_pick;
-      rd_kind = retx[turn_pick] ? RD_RETX : RD_SEND;
+      rd_kind = slot_flag(retx, turn_hot) ? RD_RETX : RD_SEND;
     end else if (bypass) begin
       rd_slot = ctx_sched_wb_slot;
       rd_kind = ctx_sched_wb_req.retx_active ? RD_RETX : RD_SEND;
@@ -351,8 +413,10 @@ module gdr_sched_ready
   end
 
   // An inline WQE that is the QP's head goes straight in when the read port leaves room
-  assign direct_take = exec_direct_valid && !rd_valid_s1 && turn_room_direct &&
-      !inflight[exec_direct_slot] && !block[exec_direct_slot] && !evicting[exec_direct_slot];
+  assign direct_idle = slot_flag(idle, direct_hot);
+  assign direct_evicting = evict_busy && (evict_slot == exec_direct_slot);
+  assign direct_take = exec_direct_valid && !rd_valid_s1 && turn_room_direct && direct_idle &&
+      !direct_evicting;
   assign repoke_push = (evict_state == EVICT_POKE) && !rd_valid_s1 && !direct_take &&
       turn_room_direct;
   assign turn_push = (rd_valid_s1 && (rd_kind_s1 != RD_EVICT)) || direct_take || repoke_push;
@@ -391,12 +455,12 @@ module gdr_sched_ready
   // Pins follow the wanted set, one change a cycle
   assign sched_ctx_pin_valid = pin_pick_valid;
   assign sched_ctx_pin_slot = pin_pick;
-  assign sched_ctx_pin_set = desired[pin_pick];
+  assign sched_ctx_pin_set = slot_flag(desired, pin_hot);
 
   // Eviction: drop the slot after its current packet, flush its WQEs, then release it
   assign ctx_sched_evict_req_ready = evict_read;
   assign evict_busy = (evict_state != EVICT_IDLE);
-  assign ready_flush_valid = (evict_state == EVICT_FLUSH) && !inflight[evict_slot];
+  assign ready_flush_valid = (evict_state == EVICT_FLUSH) && !slot_flag(inflight, evict_hot);
   assign flush_take = ready_flush_valid && ready_flush_ready;
 
   always_comb begin
@@ -424,7 +488,7 @@ module gdr_sched_ready
         EVICT_READ: begin
           evict_state <= EVICT_FLUSH;
           evict_qpn   <= turn_qpn_s1;
-          evict_known <= qpn_known[evict_slot];
+          evict_known <= slot_flag(qpn_known, evict_hot);
         end
         EVICT_FLUSH: begin
           if (flush_take) begin
@@ -443,7 +507,48 @@ module gdr_sched_ready
     end
   end
 
-  // Slot flags
+  // Form the write mask and value of each flag. Where two events meet at one slot, the later
+  // rule of each group below wins.
+  assign wb_holds = slot_flag(holds, wb_hot);
+  assign wb_head_valid = slot_flag(head_valid, wb_hot);
+  assign wb_poke = (ctx_sched_wb_req.sq_send != ctx_sched_wb_req.sq_producer) &&
+      !ctx_sched_wb_req.error && !wb_holds && !wb_head_valid;
+
+  // Block from the flush until the repoke, or until the next write-back or doorbell
+  assign block_write = wb_write | db_write | (flush_take || repoke_push ? evict_hot : '0);
+  assign block_value = flush_take && evict_known ? evict_hot : '0;
+
+  // Clear a poke once it is taken
+  assign poke_want_write = (wb_poke ? wb_write : '0) | poke_write | (poke_take ? poke_hot : '0);
+  assign poke_want_value = poke_take ? ~poke_hot : '1;
+
+  // Mark a slot in flight from its turn until its packet is done
+  assign inflight_set = (turn_take ? turn_hot : '0) | (bypass ? wb_hot : '0) |
+      (direct_take ? direct_hot : '0);
+  assign inflight_write = done_write | retx_done_write | inflight_set;
+
+  // Hold a fenced head until nothing is outstanding
+  assign fence_clear = ctx_sched_wb_req.oldest_psn == ctx_sched_wb_req.next_psn ? wb_write : '0;
+  assign fence_write = (exec_fence_valid ? fence_hot : '0) | fence_clear;
+
+  // Hold a QP refused for want of a timer entry until the wheel offers one again
+  assign timer_write = timer_sched_alloc_valid ? '1 : exec_timer_wait_valid ? fence_hot : '0;
+
+  // Hold an atomic head until the fourth atomic back has its response, which a later write of
+  // the REQ shows
+  assign atomic_clear = !atomic_window_closed(ctx_sched_wb_req) ? wb_write : '0;
+  assign atomic_write = (exec_atomic_wait_valid ? fence_hot : '0) | atomic_clear;
+
+  // Hold a READ or atomic head refused for want of a request entry until one is offered
+  assign rd_wait_write = rdreq_sched_alloc_valid ? '1 : exec_rd_wait_valid ? fence_hot : '0;
+
+  // Hold a limited QP after each write until the limiter has brought its bucket up to date,
+  // so no turn reads a grant older than the context
+  assign rate_write = release_write | wb_write;
+
+  // Follow the wanted set with the pins, one change a cycle
+  assign pinned_write = pin_pick_valid ? pin_hot : '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wants <= '0;
@@ -461,63 +566,24 @@ module gdr_sched_ready
       rd_wait <= '0;
       rate_wait <= '0;
     end else begin
-      if (ctx_sched_wb_valid) begin
-        wants[ctx_sched_wb_slot] <= gdr_req_wants_turn(ctx_sched_wb_req);
-        retx[ctx_sched_wb_slot] <= ctx_sched_wb_req.retx_active && !ctx_sched_wb_req.error;
-        block[ctx_sched_wb_slot] <= 1'b0;
-        qpn_known[ctx_sched_wb_slot] <= 1'b1;
-        if ((ctx_sched_wb_req.sq_send != ctx_sched_wb_req.sq_producer) &&
-            !ctx_sched_wb_req.error && !holds[ctx_sched_wb_slot] &&
-            !head_valid[ctx_sched_wb_slot]) begin
-          poke_want[ctx_sched_wb_slot] <= 1'b1;
-        end
-      end
-      if (exec_db_valid) block[exec_db_slot] <= 1'b0;
-      if (flush_take) block[evict_slot] <= 1'b1;
-      if (repoke_push) block[evict_slot] <= 1'b0;
-      if (flush_take && !evict_known) block[evict_slot] <= 1'b0;
-
-      if (table_ready_valid) begin
-        holds[table_ready_slot] <= table_ready_holds;
-        head_valid[table_ready_slot] <= table_ready_head_valid;
-      end
-      if (table_ready_poke_valid) poke_want[table_ready_poke_slot] <= 1'b1;
-      if (poke_take) poke_want[poke_pick] <= 1'b0;
-
-      if (table_ready_done_valid) inflight[table_ready_done_slot] <= 1'b0;
-      if (exec_retx_done_valid) inflight[exec_retx_done_slot] <= 1'b0;
-
-      // A fenced head waits until nothing is outstanding
-      if (exec_fence_valid) fence_wait[exec_fence_slot] <= 1'b1;
-      if (ctx_sched_wb_valid && (ctx_sched_wb_req.oldest_psn == ctx_sched_wb_req.next_psn)) begin
-        fence_wait[ctx_sched_wb_slot] <= 1'b0;
-      end
-
-      // A QP refused for want of a timer entry waits until the wheel offers one again
-      if (exec_timer_wait_valid) timer_wait[exec_fence_slot] <= 1'b1;
-
-      // An atomic head waits until the fourth atomic back has its response, which a later
-      // write of the REQ shows
-      if (exec_atomic_wait_valid) atomic_wait[exec_fence_slot] <= 1'b1;
-      if (ctx_sched_wb_valid && !atomic_window_closed(ctx_sched_wb_req)) begin
-        atomic_wait[ctx_sched_wb_slot] <= 1'b0;
-      end
-
-      // A READ or atomic head refused for want of a request entry waits until one is offered
-      if (exec_rd_wait_valid) rd_wait[exec_fence_slot] <= 1'b1;
-      if (rdreq_sched_alloc_valid) rd_wait <= '0;
-
-      // A limited QP waits after each write until the limiter has brought its bucket up to
-      // date, so no turn reads a grant older than the context
-      if (rate_sched_release_valid) rate_wait[rate_sched_release_slot] <= 1'b0;
-      if (ctx_sched_wb_valid) rate_wait[ctx_sched_wb_slot] <= gdr_rate_limited(ctx_sched_wb_req);
-
-      if (timer_sched_alloc_valid) timer_wait <= '0;
-      if (turn_take) inflight[rd_slot] <= 1'b1;
-      if (bypass) inflight[rd_slot] <= 1'b1;
-      if (direct_take) inflight[exec_direct_slot] <= 1'b1;
-
-      if (pin_pick_valid) pinned[pin_pick] <= desired[pin_pick];
+      wants <= slot_update(wants, wb_write, gdr_req_wants_turn(ctx_sched_wb_req) ? '1 : '0);
+      retx <= slot_update(
+          retx, wb_write, ctx_sched_wb_req.retx_active && !ctx_sched_wb_req.error ? '1 : '0
+      );
+      qpn_known <= slot_update(qpn_known, wb_write, '1);
+      holds <= slot_update(holds, table_write, table_ready_holds ? '1 : '0);
+      head_valid <= slot_update(head_valid, table_write, table_ready_head_valid ? '1 : '0);
+      block <= slot_update(block, block_write, block_value);
+      poke_want <= slot_update(poke_want, poke_want_write, poke_want_value);
+      inflight <= slot_update(inflight, inflight_write, inflight_set);
+      fence_wait <= slot_update(fence_wait, fence_write, ~fence_clear);
+      timer_wait <= slot_update(timer_wait, timer_write, timer_sched_alloc_valid ? '0 : '1);
+      atomic_wait <= slot_update(atomic_wait, atomic_write, ~atomic_clear);
+      rd_wait <= slot_update(rd_wait, rd_wait_write, rdreq_sched_alloc_valid ? '0 : '1);
+      rate_wait <= slot_update(
+          rate_wait, rate_write, gdr_rate_limited(ctx_sched_wb_req) ? wb_write : '0
+      );
+      pinned <= slot_update(pinned, pinned_write, desired);
     end
   end
 
