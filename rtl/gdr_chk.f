@@ -33,6 +33,7 @@ rtl/chk/gdr_sched_sq_table_chk.sv
 rtl/chk/gdr_sched_tx_fill_chk.sv
 rtl/chk/gdr_sched_tx_front_chk.sv
 rtl/chk/gdr_sched_wqe_buf_chk.sv
+rtl/chk/gdr_sched_merge_chk.sv
 rtl/chk/gdr_send_sched_chk.sv
 rtl/chk/gdr_timer_wheel_chk.sv
 rtl/chk/gdr_tx_framer_chk.sv

@@ -83,6 +83,7 @@ rtl/send_sched/gdr_sched_sq_table.sv
 rtl/send_sched/gdr_sched_tx_fill.sv
 rtl/send_sched/gdr_sched_tx_front.sv
 rtl/send_sched/gdr_sched_wqe_buf.sv
+rtl/send_sched/gdr_sched_merge.sv
 rtl/send_sched/gdr_send_sched.sv
 rtl/timer_wheel/gdr_timer_wheel.sv
 rtl/tx_framer/gdr_tx_hdr_build.sv

@@ -35,13 +35,7 @@ module gdr_send_sched_chk
     input logic                        sched_framer_retx_valid,
     input logic                        sched_framer_retx_ready,
     input gdr_tx_desc_t                sched_framer_retx,
-    input logic                        sched_ctx_pin_valid,
-    input logic                        intake_take,
-    input logic                        intake_alloc_now,
-    input logic                        buf_intake_wr_ready,
-    input logic                        op_doorbell_valid,
-    input logic                        exec_err_valid,
-    input logic                        exec_err_q_in_ready
+    input logic                        sched_ctx_pin_valid
 );
 
   logic checks_off;
@@ -138,17 +132,6 @@ module gdr_send_sched_chk
   pin_known :
   assert property (@(posedge clk) disable iff (checks_off) !$isunknown(sched_ctx_pin_valid));
 
-  // A doorbell is offered in the cycle after it is taken unless its WQE still waits for
-  // the buffer's write port
-  doorbell_latency :
-  assert property (@(posedge clk) disable iff (checks_off)
-      intake_take && !(intake_alloc_now && !buf_intake_wr_ready) |-> ##SCHED_DB_TO_OP
-      op_doorbell_valid);
-
-  // Error events from the execute stage always find room
-  exec_err_room :
-  assert property (@(posedge clk) disable iff (checks_off) exec_err_valid |-> exec_err_q_in_ready);
-
 endmodule
 
 bind gdr_send_sched gdr_send_sched_chk u_gdr_send_sched_chk (
@@ -183,11 +166,5 @@ bind gdr_send_sched gdr_send_sched_chk u_gdr_send_sched_chk (
     .sched_framer_retx_valid     (sched_framer_retx_valid),
     .sched_framer_retx_ready     (sched_framer_retx_ready),
     .sched_framer_retx           (sched_framer_retx),
-    .sched_ctx_pin_valid         (sched_ctx_pin_valid),
-    .intake_take                 (intake_take),
-    .intake_alloc_now            (intake_alloc_now),
-    .buf_intake_wr_ready         (buf_intake_wr_ready),
-    .op_doorbell_valid           (op_doorbell_valid),
-    .exec_err_valid              (exec_err_valid),
-    .exec_err_q_in_ready         (exec_err_q_in_ready)
+    .sched_ctx_pin_valid         (sched_ctx_pin_valid)
 );
