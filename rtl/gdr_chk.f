@@ -30,6 +30,7 @@ rtl/chk/gdr_sched_rereq_chk.sv
 rtl/chk/gdr_sched_find_first_chk.sv
 rtl/chk/gdr_sched_ready_chk.sv
 rtl/chk/gdr_sched_sq_table_chk.sv
+rtl/chk/gdr_sched_tx_confirm_chk.sv
 rtl/chk/gdr_sched_tx_fill_chk.sv
 rtl/chk/gdr_sched_tx_front_chk.sv
 rtl/chk/gdr_sched_wqe_buf_chk.sv

@@ -80,6 +80,7 @@ rtl/send_sched/gdr_sched_rereq.sv
 rtl/send_sched/gdr_sched_find_first.sv
 rtl/send_sched/gdr_sched_ready.sv
 rtl/send_sched/gdr_sched_sq_table.sv
+rtl/send_sched/gdr_sched_tx_confirm.sv
 rtl/send_sched/gdr_sched_tx_fill.sv
 rtl/send_sched/gdr_sched_tx_front.sv
 rtl/send_sched/gdr_sched_wqe_buf.sv

@@ -4,44 +4,34 @@ module gdr_sched_tx_fill_chk
   import gdr_pkg::*;
   import gdr_sched_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     beat,
-    input logic                     piece_valid,
-    input logic                     first_beat,
-    input logic                     flush_pending,
-    input logic                     sched_txbuf_alloc_ready,
-    input logic                     txbuf_sched_alloc_valid,
-    input logic                     fill_write,
-    input logic                     fast_take,
-    input logic                     inline_take,
-    input logic [             12:0] reserved_total,
-    input logic [         CELL_W:0] txbuf_sched_free_count,
-    input logic                     front_fill_rec_valid,
-    input logic                     rec_q_in_ready,
-    input logic                     front_fill_piece_valid,
-    input logic                     piece_q_in_ready,
-    input logic                     front_fill_inline_valid,
-    input logic                     inline_q_in_ready,
-    input logic                     new_push,
-    input logic                     new_q_in_ready,
-    input logic                     err_push,
-    input logic                     err_q_in_ready,
-    input logic                     confirm_push,
-    input logic                     confirm_q_in_ready,
-    input logic                     retx_push,
-    input logic [              3:0] retx_count,
-    input logic                     head_drop,
-    input logic                     head_stale,
-    input logic                     sched_framer_retx_valid,
-    input logic                     free_push,
-    input logic                     discard_s1,
-    input logic                     free_q_in_ready,
-    input logic [ CONFIRM_TAGS-1:0] tag_busy,
-    input logic                     retx_sched_confirm_valid,
-    input logic [CONFIRM_TAG_W-1:0] retx_sched_confirm_tag,
-    input logic                     rec_pop,
-    input logic                     complete
+    input logic            clk,
+    input logic            rst_n,
+    input logic            beat,
+    input logic            piece_valid,
+    input logic            first_beat,
+    input logic            flush_pending,
+    input logic            sched_txbuf_alloc_ready,
+    input logic            txbuf_sched_alloc_valid,
+    input logic            fill_write,
+    input logic            fast_take,
+    input logic            inline_take,
+    input logic [    12:0] reserved_total,
+    input logic [CELL_W:0] txbuf_sched_free_count,
+    input logic            front_fill_rec_valid,
+    input logic            rec_q_in_ready,
+    input logic            front_fill_piece_valid,
+    input logic            piece_q_in_ready,
+    input logic            front_fill_inline_valid,
+    input logic            inline_q_in_ready,
+    input logic            new_push,
+    input logic            new_q_in_ready,
+    input logic            err_push,
+    input logic            err_q_in_ready,
+    input logic            free_push,
+    input logic            confirm_free_hold,
+    input logic            free_q_in_ready,
+    input logic            rec_pop,
+    input logic            complete
 );
 
   logic checks_off;
@@ -75,74 +65,45 @@ module gdr_sched_tx_fill_chk
       (!front_fill_rec_valid || rec_q_in_ready) && (!front_fill_piece_valid || piece_q_in_ready) &&
       (!front_fill_inline_valid || inline_q_in_ready) &&
       (!(new_push || fast_take) || new_q_in_ready) && (!err_push || err_q_in_ready) &&
-      (!confirm_push || confirm_q_in_ready) && (!retx_push || (retx_count < 4'(CONFIRM_TAGS))) &&
-      (!(free_push || discard_s1 || head_drop) || free_q_in_ready));
+      (!(free_push || confirm_free_hold) || free_q_in_ready));
 
   // One chain enters the free queue a cycle
   free_one :
-  assert property (@(posedge clk) disable iff (checks_off) $onehot0(
-      {free_push, discard_s1, head_drop}
-  ));
+  assert property (@(posedge clk) disable iff (checks_off) !(free_push && confirm_free_hold));
 
-  // A retransmission acknowledged while it waits is never offered
-  stale_held :
-  assert property (@(posedge clk) disable iff (checks_off) sched_framer_retx_valid |-> !head_stale);
-
-  stale_dropped :
-  cover property (@(posedge clk) disable iff (checks_off) head_drop);
-
-  // Records retire in order and only once whole; confirms answer parked packets
+  // Records retire in order and only once whole
   retire_complete :
   assert property (@(posedge clk) disable iff (checks_off) rec_pop |-> complete);
-
-  confirm_parked :
-  assert property (@(posedge clk) disable iff (checks_off)
-      retx_sched_confirm_valid |-> tag_busy[retx_sched_confirm_tag[$clog2(
-      CONFIRM_TAGS
-  )-1:0]] && (retx_sched_confirm_tag < CONFIRM_TAG_W'(CONFIRM_TAGS)));
-
-  discard_seen :
-  cover property (@(posedge clk) disable iff (checks_off) discard_s1);
 
 endmodule
 
 bind gdr_sched_tx_fill gdr_sched_tx_fill_chk u_gdr_sched_tx_fill_chk (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .beat                    (beat),
-    .piece_valid             (piece_valid),
-    .first_beat              (first_beat),
-    .flush_pending           (flush_pending),
-    .sched_txbuf_alloc_ready (sched_txbuf_alloc_ready),
-    .txbuf_sched_alloc_valid (txbuf_sched_alloc_valid),
-    .fill_write              (fill_write),
-    .fast_take               (fast_take),
-    .inline_take             (inline_take),
-    .reserved_total          (reserved_total),
-    .txbuf_sched_free_count  (txbuf_sched_free_count),
-    .front_fill_rec_valid    (front_fill_rec_valid),
-    .rec_q_in_ready          (rec_q_in_ready),
-    .front_fill_piece_valid  (front_fill_piece_valid),
-    .piece_q_in_ready        (piece_q_in_ready),
-    .front_fill_inline_valid (front_fill_inline_valid),
-    .inline_q_in_ready       (inline_q_in_ready),
-    .new_push                (new_push),
-    .new_q_in_ready          (new_q_in_ready),
-    .err_push                (err_push),
-    .err_q_in_ready          (err_q_in_ready),
-    .confirm_push            (confirm_push),
-    .confirm_q_in_ready      (confirm_q_in_ready),
-    .retx_push               (retx_push),
-    .retx_count              (retx_count),
-    .head_drop               (head_drop),
-    .head_stale              (head_stale),
-    .sched_framer_retx_valid (sched_framer_retx_valid),
-    .free_push               (free_push),
-    .discard_s1              (discard_s1),
-    .free_q_in_ready         (free_q_in_ready),
-    .tag_busy                (tag_busy),
-    .retx_sched_confirm_valid(retx_sched_confirm_valid),
-    .retx_sched_confirm_tag  (retx_sched_confirm_tag),
-    .rec_pop                 (rec_pop),
-    .complete                (complete)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .beat                   (beat),
+    .piece_valid            (piece_valid),
+    .first_beat             (first_beat),
+    .flush_pending          (flush_pending),
+    .sched_txbuf_alloc_ready(sched_txbuf_alloc_ready),
+    .txbuf_sched_alloc_valid(txbuf_sched_alloc_valid),
+    .fill_write             (fill_write),
+    .fast_take              (fast_take),
+    .inline_take            (inline_take),
+    .reserved_total         (reserved_total),
+    .txbuf_sched_free_count (txbuf_sched_free_count),
+    .front_fill_rec_valid   (front_fill_rec_valid),
+    .rec_q_in_ready         (rec_q_in_ready),
+    .front_fill_piece_valid (front_fill_piece_valid),
+    .piece_q_in_ready       (piece_q_in_ready),
+    .front_fill_inline_valid(front_fill_inline_valid),
+    .inline_q_in_ready      (inline_q_in_ready),
+    .new_push               (new_push),
+    .new_q_in_ready         (new_q_in_ready),
+    .err_push               (err_push),
+    .err_q_in_ready         (err_q_in_ready),
+    .free_push              (free_push),
+    .confirm_free_hold      (confirm_free_hold),
+    .free_q_in_ready        (free_q_in_ready),
+    .rec_pop                (rec_pop),
+    .complete               (complete)
 );
