@@ -46,6 +46,9 @@ module gdr_sched_wqe_buf
   logic          [    COUNT_W-1:0] avail_after_reserve;
   logic          [    ENTRY_W-1:0] lowest;
   logic          [    ENTRY_W-1:0] highest;
+  logic          [WQE_ENTRIES-1:0] free_reversed;
+  logic          [WQE_ENTRIES-1:0] lowest_hot;
+  logic          [WQE_ENTRIES-1:0] highest_hot;
   logic                            wr_en;
   logic          [    ENTRY_W-1:0] wr_entry;
   gdr_send_wqe_t                   wr_wqe;
@@ -58,17 +61,23 @@ module gdr_sched_wqe_buf
   logic          [WQE_ENTRIES-1:0] set_mask;
   logic          [WQE_ENTRIES-1:0] clear_mask;
 
-  // Find the lowest and highest free entries
-  always_comb begin
-    lowest  = '0;
-    highest = '0;
-    for (int i = WQE_ENTRIES - 1; i >= 0; i--) begin
-      if (free_map[i]) lowest = ENTRY_W'(i);
-    end
+  // Index of the one set bit of a one-hot map
+  function automatic logic [ENTRY_W-1:0] entry_index(logic [WQE_ENTRIES-1:0] onehot);
+    logic [ENTRY_W-1:0] index;
+    index = '0;
     for (int i = 0; i < WQE_ENTRIES; i++) begin
-      if (free_map[i]) highest = ENTRY_W'(i);
+      if (onehot[i]) index = index | ENTRY_W'(i);
     end
-  end
+    return index;
+  endfunction
+
+  // Find the lowest and highest free entries by isolating the lowest set bit of the free map
+  // and of its reverse
+  assign free_reversed = {<<{free_map}};
+  assign lowest_hot = free_map & (~free_map + 1'b1);
+  assign highest_hot = {<<{free_reversed& (~free_reversed+ 1'b1)}};
+  assign lowest = entry_index(lowest_hot);
+  assign highest = entry_index(highest_hot);
 
   // Inline doorbells take unreserved entries from the bottom, landings their reserved ones
   // from the top, so the two never pick the same entry
