@@ -78,6 +78,7 @@ rtl/send_sched/gdr_sched_exec.sv
 rtl/send_sched/gdr_sched_fetch.sv
 rtl/send_sched/gdr_sched_rereq.sv
 rtl/send_sched/gdr_sched_find_first.sv
+rtl/send_sched/gdr_sched_ready_slots.sv
 rtl/send_sched/gdr_sched_ready.sv
 rtl/send_sched/gdr_sched_sq_table.sv
 rtl/send_sched/gdr_sched_tx_confirm.sv

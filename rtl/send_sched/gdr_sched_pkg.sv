@@ -263,29 +263,120 @@ package gdr_sched_pkg;
     return (d != '0) && !d[WQE_IDX_W-1];
   endfunction
 
-  // One-hot of a slot, decoded from two halves of its index
-  function automatic logic [SLOTS-1:0] slot_onehot(logic [SLOT_W-1:0] slot);
-    localparam int LOW_W = SLOT_W / 2;
-    localparam int HIGH_W = SLOT_W - LOW_W;
-    logic [(1 << LOW_W)-1:0] low;
-    logic [(1 << HIGH_W)-1:0] high;
-    logic [SLOTS-1:0] onehot;
-    for (int l = 0; l < (1 << LOW_W); l++) low[l] = (slot[LOW_W-1:0] == LOW_W'(l));
-    for (int h = 0; h < (1 << HIGH_W); h++) high[h] = (slot[SLOT_W-1:LOW_W] == HIGH_W'(h));
-    for (int h = 0; h < (1 << HIGH_W); h++) begin
-      for (int l = 0; l < (1 << LOW_W); l++) onehot[h*(1<<LOW_W)+l] = high[h] && low[l];
-    end
-    return onehot;
+  // Slot flags of the ready set in groups of 32 slots, one group per value of the slot's upper
+  // five bits
+  localparam int unsigned SLOT_LOW_W = SLOT_W / 2;
+  localparam int unsigned SLOT_GROUP = 1 << SLOT_LOW_W;
+  localparam int unsigned SLOT_GROUPS = SLOTS / SLOT_GROUP;
+
+  typedef struct packed {
+    logic [SLOT_GROUP-1:0] wants;
+    logic [SLOT_GROUP-1:0] retx;
+    logic [SLOT_GROUP-1:0] head_valid;
+    logic [SLOT_GROUP-1:0] holds;
+    logic [SLOT_GROUP-1:0] inflight;
+    logic [SLOT_GROUP-1:0] block;
+    logic [SLOT_GROUP-1:0] pinned;
+    logic [SLOT_GROUP-1:0] poke_want;
+    logic [SLOT_GROUP-1:0] qpn_known;
+    logic [SLOT_GROUP-1:0] fence_wait;
+    logic [SLOT_GROUP-1:0] timer_wait;
+    logic [SLOT_GROUP-1:0] atomic_wait;
+    logic [SLOT_GROUP-1:0] rd_wait;
+    logic [SLOT_GROUP-1:0] rate_wait;
+  } slot_flags_t;
+
+  // Slot indices of the ready set's events, as the one-hot of the lower bits within a group
+  typedef struct packed {
+    logic [SLOT_GROUP-1:0] wb;
+    logic [SLOT_GROUP-1:0] evict;
+    logic [SLOT_GROUP-1:0] direct;
+    logic [SLOT_GROUP-1:0] turn;
+    logic [SLOT_GROUP-1:0] poke_pick;
+    logic [SLOT_GROUP-1:0] pin;
+    logic [SLOT_GROUP-1:0] fence;
+    logic [SLOT_GROUP-1:0] doorbell;
+    logic [SLOT_GROUP-1:0] head;
+    logic [SLOT_GROUP-1:0] poke;
+    logic [SLOT_GROUP-1:0] done;
+    logic [SLOT_GROUP-1:0] retx_done;
+    logic [SLOT_GROUP-1:0] rate_release;
+  } slot_select_t;
+
+  // The same events, set where the upper bits name the group. Only the write-back, eviction,
+  // direct, fence and pick indices are valid without their event, so reads can use them.
+  typedef struct packed {
+    logic wb;
+    logic evict;
+    logic direct;
+    logic turn;
+    logic poke_pick;
+    logic pin;
+    logic fence;
+    logic doorbell;
+    logic head;
+    logic poke;
+    logic done;
+    logic retx_done;
+    logic rate_release;
+  } slot_hit_t;
+
+  // Events and values that update the flags
+  typedef struct packed {
+    logic wb_valid;
+    logic wb_wants;
+    logic wb_retx;
+    logic wb_poke;
+    logic wb_rate_limited;
+    logic wb_fence_clear;
+    logic wb_atomic_clear;
+    logic head_holds;
+    logic head_valid;
+    logic flush_take;
+    logic repoke_push;
+    logic evict_known;
+    logic poke_take;
+    logic turn_take;
+    logic bypass;
+    logic direct_take;
+    logic fence_valid;
+    logic timer_wait_valid;
+    logic atomic_wait_valid;
+    logic rd_wait_valid;
+    logic timer_alloc;
+    logic rd_alloc;
+    logic pin_valid;
+  } slot_event_t;
+
+  // Flags read at one slot, where the group holds it
+  typedef struct packed {
+    logic wb_idle;
+    logic wb_head_open;
+    logic wb_atomic_wait;
+    logic wb_fence_wait;
+    logic wb_holds;
+    logic wb_head_valid;
+    logic direct_idle;
+    logic evict_inflight;
+    logic evict_qpn_known;
+    logic turn_retx;
+    logic pin_desired;
+  } slot_read_t;
+
+  // One-hot of the lower and the upper bits of a slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SLOT_GROUP-1:0] slot_low(logic [SLOT_W-1:0] slot);
+    return SLOT_GROUP'(1) << slot[SLOT_LOW_W-1:0];
   endfunction
 
-  // Flag of the one slot that a one-hot selects
-  function automatic logic slot_flag(logic [SLOTS-1:0] flags, logic [SLOTS-1:0] onehot);
-    return |(flags & onehot);
+  function automatic logic [SLOT_GROUPS-1:0] slot_high(logic [SLOT_W-1:0] slot, logic enable);
+    return enable ? SLOT_GROUPS'(1) << slot[SLOT_W-1:SLOT_LOW_W] : '0;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Slot flags with each bit of write loaded from value
-  function automatic logic [SLOTS-1:0] slot_update(logic [SLOTS-1:0] flags, logic [SLOTS-1:0] write,
-                                                   logic [SLOTS-1:0] value);
+  function automatic logic [SLOT_GROUP-1:0] slot_update(
+      logic [SLOT_GROUP-1:0] flags, logic [SLOT_GROUP-1:0] write, logic [SLOT_GROUP-1:0] value);
     return (flags & ~write) | (value & write);
   endfunction
 

@@ -125,53 +125,33 @@ module gdr_sched_ready
   logic          [       SLOTS-1:0] rate_wait;
   logic          [       SLOTS-1:0] evicting;
   logic          [       SLOTS-1:0] ready;
+  logic          [       SLOTS-1:0] ready_open;
   logic          [       SLOTS-1:0] desired;
-  logic          [       SLOTS-1:0] idle;
-  logic          [       SLOTS-1:0] head_open;
 
-  // Slot decodes
-  logic          [       SLOTS-1:0] wb_hot;
-  logic          [       SLOTS-1:0] wb_write;
-  logic          [       SLOTS-1:0] evict_hot;
-  logic          [       SLOTS-1:0] direct_hot;
-  logic          [       SLOTS-1:0] turn_hot;
-  logic          [       SLOTS-1:0] poke_hot;
-  logic          [       SLOTS-1:0] pin_hot;
-  logic          [       SLOTS-1:0] fence_hot;
-  logic          [       SLOTS-1:0] db_write;
-  logic          [       SLOTS-1:0] table_write;
-  logic          [       SLOTS-1:0] poke_write;
-  logic          [       SLOTS-1:0] done_write;
-  logic          [       SLOTS-1:0] retx_done_write;
-  logic          [       SLOTS-1:0] release_write;
-
-  // Flags at the write-back slot
-  logic                             wb_idle;
-  logic                             wb_head_open;
-  logic                             wb_atomic_wait;
-  logic                             wb_fence_wait;
-  logic                             wb_holds;
-  logic                             wb_head_valid;
+  // Slot groups
+  slot_select_t                     select;
+  slot_hit_t     [ SLOT_GROUPS-1:0] hit;
+  slot_event_t                      slot_event;
+  slot_flags_t   [ SLOT_GROUPS-1:0] group_flags;
+  slot_flags_t   [ SLOT_GROUPS-1:0] group_flags_next;
+  slot_read_t    [ SLOT_GROUPS-1:0] group_read;
+  slot_read_t                       read;
+  logic          [ SLOT_GROUPS-1:0] wb_high;
+  logic          [ SLOT_GROUPS-1:0] evict_high;
+  logic          [ SLOT_GROUPS-1:0] direct_high;
+  logic          [ SLOT_GROUPS-1:0] turn_high;
+  logic          [ SLOT_GROUPS-1:0] poke_pick_high;
+  logic          [ SLOT_GROUPS-1:0] pin_high;
+  logic          [ SLOT_GROUPS-1:0] fence_high;
+  logic          [ SLOT_GROUPS-1:0] doorbell_high;
+  logic          [ SLOT_GROUPS-1:0] head_high;
+  logic          [ SLOT_GROUPS-1:0] poke_high;
+  logic          [ SLOT_GROUPS-1:0] done_high;
+  logic          [ SLOT_GROUPS-1:0] retx_done_high;
+  logic          [ SLOT_GROUPS-1:0] release_high;
   logic                             wb_evicting;
-  logic                             wb_poke;
-  logic                             direct_idle;
+  logic                             wb_head_go;
   logic                             direct_evicting;
-
-  // Flag writes
-  logic          [       SLOTS-1:0] block_write;
-  logic          [       SLOTS-1:0] block_value;
-  logic          [       SLOTS-1:0] poke_want_write;
-  logic          [       SLOTS-1:0] poke_want_value;
-  logic          [       SLOTS-1:0] inflight_set;
-  logic          [       SLOTS-1:0] inflight_write;
-  logic          [       SLOTS-1:0] fence_clear;
-  logic          [       SLOTS-1:0] fence_write;
-  logic          [       SLOTS-1:0] timer_write;
-  logic          [       SLOTS-1:0] atomic_clear;
-  logic          [       SLOTS-1:0] atomic_write;
-  logic          [       SLOTS-1:0] rd_wait_write;
-  logic          [       SLOTS-1:0] rate_write;
-  logic          [       SLOTS-1:0] pinned_write;
 
   // Pickers
   logic                             turn_pick_valid;
@@ -225,30 +205,89 @@ module gdr_sched_ready
   logic                             repoke_push;
   turn_t                            repoke_turn;
 
-  // Decode every slot index once
-  assign wb_hot = slot_onehot(ctx_sched_wb_slot);
-  assign evict_hot = slot_onehot(evict_slot);
-  assign direct_hot = slot_onehot(exec_direct_slot);
-  assign turn_hot = slot_onehot(turn_pick);
-  assign poke_hot = slot_onehot(poke_pick);
-  assign pin_hot = slot_onehot(pin_pick);
-  assign fence_hot = slot_onehot(exec_fence_slot);
-  assign wb_write = ctx_sched_wb_valid ? wb_hot : '0;
-  assign db_write = exec_db_valid ? slot_onehot(exec_db_slot) : '0;
-  assign table_write = table_ready_valid ? slot_onehot(table_ready_slot) : '0;
-  assign poke_write = table_ready_poke_valid ? slot_onehot(table_ready_poke_slot) : '0;
-  assign done_write = table_ready_done_valid ? slot_onehot(table_ready_done_slot) : '0;
-  assign retx_done_write = exec_retx_done_valid ? slot_onehot(exec_retx_done_slot) : '0;
-  assign release_write = rate_sched_release_valid ? slot_onehot(rate_sched_release_slot) : '0;
+  // Decode each slot index into the group it names and its slot within the group
+  assign select.wb = slot_low(ctx_sched_wb_slot);
+  assign select.evict = slot_low(evict_slot);
+  assign select.direct = slot_low(exec_direct_slot);
+  assign select.turn = slot_low(turn_pick);
+  assign select.poke_pick = slot_low(poke_pick);
+  assign select.pin = slot_low(pin_pick);
+  assign select.fence = slot_low(exec_fence_slot);
+  assign select.doorbell = slot_low(exec_db_slot);
+  assign select.head = slot_low(table_ready_slot);
+  assign select.poke = slot_low(table_ready_poke_slot);
+  assign select.done = slot_low(table_ready_done_slot);
+  assign select.retx_done = slot_low(exec_retx_done_slot);
+  assign select.rate_release = slot_low(rate_sched_release_slot);
+
+  assign wb_high = slot_high(ctx_sched_wb_slot, 1'b1);
+  assign evict_high = slot_high(evict_slot, 1'b1);
+  assign direct_high = slot_high(exec_direct_slot, 1'b1);
+  assign turn_high = slot_high(turn_pick, 1'b1);
+  assign poke_pick_high = slot_high(poke_pick, 1'b1);
+  assign pin_high = slot_high(pin_pick, 1'b1);
+  assign fence_high = slot_high(exec_fence_slot, 1'b1);
+  assign doorbell_high = slot_high(exec_db_slot, exec_db_valid);
+  assign head_high = slot_high(table_ready_slot, table_ready_valid);
+  assign poke_high = slot_high(table_ready_poke_slot, table_ready_poke_valid);
+  assign done_high = slot_high(table_ready_done_slot, table_ready_done_valid);
+  assign retx_done_high = slot_high(exec_retx_done_slot, exec_retx_done_valid);
+  assign release_high = slot_high(rate_sched_release_slot, rate_sched_release_valid);
+
+  // Update the flags of each group of 32 slots in a module of its own, so that synthesis maps
+  // many small blocks rather than one of 1,024 slots
+  for (genvar g = 0; g < SLOT_GROUPS; g++) begin : g_slots
+    assign hit[g].wb = wb_high[g];
+    assign hit[g].evict = evict_high[g];
+    assign hit[g].direct = direct_high[g];
+    assign hit[g].turn = turn_high[g];
+    assign hit[g].poke_pick = poke_pick_high[g];
+    assign hit[g].pin = pin_high[g];
+    assign hit[g].fence = fence_high[g];
+    assign hit[g].doorbell = doorbell_high[g];
+    assign hit[g].head = head_high[g];
+    assign hit[g].poke = poke_high[g];
+    assign hit[g].done = done_high[g];
+    assign hit[g].retx_done = retx_done_high[g];
+    assign hit[g].rate_release = release_high[g];
+
+    assign group_flags[g].wants = wants[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].retx = retx[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].head_valid = head_valid[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].holds = holds[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].inflight = inflight[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].block = block[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].pinned = pinned[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].poke_want = poke_want[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].qpn_known = qpn_known[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].fence_wait = fence_wait[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].timer_wait = timer_wait[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].atomic_wait = atomic_wait[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].rd_wait = rd_wait[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].rate_wait = rate_wait[g*SLOT_GROUP+:SLOT_GROUP];
+
+    gdr_sched_ready_slots u_slots (
+        .flags     (group_flags[g]),
+        .select    (select),
+        .hit       (hit[g]),
+        .event_in  (slot_event),
+        .flags_next(group_flags_next[g]),
+        .ready_open(ready_open[g*SLOT_GROUP+:SLOT_GROUP]),
+        .desired   (desired[g*SLOT_GROUP+:SLOT_GROUP]),
+        .read      (group_read[g])
+    );
+
+    assign evicting[g*SLOT_GROUP+:SLOT_GROUP] = evict_busy && evict_high[g] ? select.evict : '0;
+  end
+
+  // Gather the flags read at one slot from its group
+  always_comb begin
+    read = '0;
+    for (int g = 0; g < SLOT_GROUPS; g++) read = read | group_read[g];
+  end
 
   // Candidates for a turn
-  assign evicting = evict_busy ? evict_hot : '0;
-  assign idle = ~inflight & ~block;
-  assign head_open = head_valid & ~timer_wait & ~rd_wait;
-
-  assign ready   = wants & idle & ~evicting & ~rate_wait &
-      (retx | (head_open & ~fence_wait & ~atomic_wait));
-  assign desired = (wants | holds) & ~block;
+  assign ready = ready_open & ~evicting;
 
   gdr_sched_find_first #(
       .N(SLOTS)
@@ -287,18 +326,11 @@ module gdr_sched_ready
   // while nothing else is picked, then a refetch poke. A poke waiting for room goes first on
   // every other take, because a steady stream of turns would otherwise hold it back until the
   // ready set empties.
-  assign wb_idle = slot_flag(idle, wb_hot);
-  assign wb_head_open = slot_flag(head_open, wb_hot);
-  assign wb_atomic_wait = slot_flag(atomic_wait, wb_hot);
-  assign wb_fence_wait = slot_flag(fence_wait, wb_hot);
   assign wb_evicting = evict_busy && (evict_slot == ctx_sched_wb_slot);
-  assign wb_wants = ctx_sched_wb_valid && gdr_req_wants_turn(
-      ctx_sched_wb_req
-  ) && wb_idle && !wb_evicting && !gdr_rate_limited(
-      ctx_sched_wb_req
-  ) && (ctx_sched_wb_req.retx_active || (wb_head_open && (!wb_atomic_wait || !atomic_window_closed(
-      ctx_sched_wb_req
-  )) && (!wb_fence_wait || (ctx_sched_wb_req.oldest_psn == ctx_sched_wb_req.next_psn))));
+  assign wb_head_go = read.wb_head_open && (!read.wb_atomic_wait || slot_event.wb_atomic_clear) &&
+      (!read.wb_fence_wait || slot_event.wb_fence_clear);
+  assign wb_wants = ctx_sched_wb_valid && slot_event.wb_wants && read.wb_idle && !wb_evicting &&
+      !slot_event.wb_rate_limited && (ctx_sched_wb_req.retx_active || wb_head_go);
   assign turn_room_read = (TURN_COUNT_W + 1)'(turn_count) + (TURN_COUNT_W + 1)'(rd_valid_s1) <
       (TURN_COUNT_W + 1)'(TURN_DEPTH - 1);
   assign turn_room_direct = (turn_count < TURN_COUNT_W'(TURN_DEPTH));
@@ -314,7 +346,7 @@ module gdr_sched_ready
   always_comb begin
     if (turn_take) begin
       rd_slot = turn_pick;
-      rd_kind = slot_flag(retx, turn_hot) ? RD_RETX : RD_SEND;
+      rd_kind = read.turn_retx ? RD_RETX : RD_SEND;
     end else if (bypass) begin
       rd_slot = ctx_sched_wb_slot;
       rd_kind = ctx_sched_wb_req.retx_active ? RD_RETX : RD_SEND;
@@ -413,9 +445,8 @@ module gdr_sched_ready
   end
 
   // An inline WQE that is the QP's head goes straight in when the read port leaves room
-  assign direct_idle = slot_flag(idle, direct_hot);
   assign direct_evicting = evict_busy && (evict_slot == exec_direct_slot);
-  assign direct_take = exec_direct_valid && !rd_valid_s1 && turn_room_direct && direct_idle &&
+  assign direct_take = exec_direct_valid && !rd_valid_s1 && turn_room_direct && read.direct_idle &&
       !direct_evicting;
   assign repoke_push = (evict_state == EVICT_POKE) && !rd_valid_s1 && !direct_take &&
       turn_room_direct;
@@ -455,12 +486,12 @@ module gdr_sched_ready
   // Pins follow the wanted set, one change a cycle
   assign sched_ctx_pin_valid = pin_pick_valid;
   assign sched_ctx_pin_slot = pin_pick;
-  assign sched_ctx_pin_set = slot_flag(desired, pin_hot);
+  assign sched_ctx_pin_set = read.pin_desired;
 
   // Eviction: drop the slot after its current packet, flush its WQEs, then release it
   assign ctx_sched_evict_req_ready = evict_read;
   assign evict_busy = (evict_state != EVICT_IDLE);
-  assign ready_flush_valid = (evict_state == EVICT_FLUSH) && !slot_flag(inflight, evict_hot);
+  assign ready_flush_valid = (evict_state == EVICT_FLUSH) && !read.evict_inflight;
   assign flush_take = ready_flush_valid && ready_flush_ready;
 
   always_comb begin
@@ -488,7 +519,7 @@ module gdr_sched_ready
         EVICT_READ: begin
           evict_state <= EVICT_FLUSH;
           evict_qpn   <= turn_qpn_s1;
-          evict_known <= slot_flag(qpn_known, evict_hot);
+          evict_known <= read.evict_qpn_known;
         end
         EVICT_FLUSH: begin
           if (flush_take) begin
@@ -507,48 +538,35 @@ module gdr_sched_ready
     end
   end
 
-  // Form the write mask and value of each flag. Where two events meet at one slot, the later
-  // rule of each group below wins.
-  assign wb_holds = slot_flag(holds, wb_hot);
-  assign wb_head_valid = slot_flag(head_valid, wb_hot);
-  assign wb_poke = (ctx_sched_wb_req.sq_send != ctx_sched_wb_req.sq_producer) &&
-      !ctx_sched_wb_req.error && !wb_holds && !wb_head_valid;
+  // Events that update the flags
+  always_comb begin
+    slot_event.wb_valid = ctx_sched_wb_valid;
+    slot_event.wb_wants = gdr_req_wants_turn(ctx_sched_wb_req);
+    slot_event.wb_retx = ctx_sched_wb_req.retx_active && !ctx_sched_wb_req.error;
+    slot_event.wb_poke = (ctx_sched_wb_req.sq_send != ctx_sched_wb_req.sq_producer) &&
+        !ctx_sched_wb_req.error && !read.wb_holds && !read.wb_head_valid;
+    slot_event.wb_rate_limited = gdr_rate_limited(ctx_sched_wb_req);
+    slot_event.wb_fence_clear = (ctx_sched_wb_req.oldest_psn == ctx_sched_wb_req.next_psn);
+    slot_event.wb_atomic_clear = !atomic_window_closed(ctx_sched_wb_req);
+    slot_event.head_holds = table_ready_holds;
+    slot_event.head_valid = table_ready_head_valid;
+    slot_event.flush_take = flush_take;
+    slot_event.repoke_push = repoke_push;
+    slot_event.evict_known = evict_known;
+    slot_event.poke_take = poke_take;
+    slot_event.turn_take = turn_take;
+    slot_event.bypass = bypass;
+    slot_event.direct_take = direct_take;
+    slot_event.fence_valid = exec_fence_valid;
+    slot_event.timer_wait_valid = exec_timer_wait_valid;
+    slot_event.atomic_wait_valid = exec_atomic_wait_valid;
+    slot_event.rd_wait_valid = exec_rd_wait_valid;
+    slot_event.timer_alloc = timer_sched_alloc_valid;
+    slot_event.rd_alloc = rdreq_sched_alloc_valid;
+    slot_event.pin_valid = pin_pick_valid;
+  end
 
-  // Block from the flush until the repoke, or until the next write-back or doorbell
-  assign block_write = wb_write | db_write | (flush_take || repoke_push ? evict_hot : '0);
-  assign block_value = flush_take && evict_known ? evict_hot : '0;
-
-  // Clear a poke once it is taken
-  assign poke_want_write = (wb_poke ? wb_write : '0) | poke_write | (poke_take ? poke_hot : '0);
-  assign poke_want_value = poke_take ? ~poke_hot : '1;
-
-  // Mark a slot in flight from its turn until its packet is done
-  assign inflight_set = (turn_take ? turn_hot : '0) | (bypass ? wb_hot : '0) |
-      (direct_take ? direct_hot : '0);
-  assign inflight_write = done_write | retx_done_write | inflight_set;
-
-  // Hold a fenced head until nothing is outstanding
-  assign fence_clear = ctx_sched_wb_req.oldest_psn == ctx_sched_wb_req.next_psn ? wb_write : '0;
-  assign fence_write = (exec_fence_valid ? fence_hot : '0) | fence_clear;
-
-  // Hold a QP refused for want of a timer entry until the wheel offers one again
-  assign timer_write = timer_sched_alloc_valid ? '1 : exec_timer_wait_valid ? fence_hot : '0;
-
-  // Hold an atomic head until the fourth atomic back has its response, which a later write of
-  // the REQ shows
-  assign atomic_clear = !atomic_window_closed(ctx_sched_wb_req) ? wb_write : '0;
-  assign atomic_write = (exec_atomic_wait_valid ? fence_hot : '0) | atomic_clear;
-
-  // Hold a READ or atomic head refused for want of a request entry until one is offered
-  assign rd_wait_write = rdreq_sched_alloc_valid ? '1 : exec_rd_wait_valid ? fence_hot : '0;
-
-  // Hold a limited QP after each write until the limiter has brought its bucket up to date,
-  // so no turn reads a grant older than the context
-  assign rate_write = release_write | wb_write;
-
-  // Follow the wanted set with the pins, one change a cycle
-  assign pinned_write = pin_pick_valid ? pin_hot : '0;
-
+  // Slot flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wants <= '0;
@@ -566,24 +584,22 @@ module gdr_sched_ready
       rd_wait <= '0;
       rate_wait <= '0;
     end else begin
-      wants <= slot_update(wants, wb_write, gdr_req_wants_turn(ctx_sched_wb_req) ? '1 : '0);
-      retx <= slot_update(
-          retx, wb_write, ctx_sched_wb_req.retx_active && !ctx_sched_wb_req.error ? '1 : '0
-      );
-      qpn_known <= slot_update(qpn_known, wb_write, '1);
-      holds <= slot_update(holds, table_write, table_ready_holds ? '1 : '0);
-      head_valid <= slot_update(head_valid, table_write, table_ready_head_valid ? '1 : '0);
-      block <= slot_update(block, block_write, block_value);
-      poke_want <= slot_update(poke_want, poke_want_write, poke_want_value);
-      inflight <= slot_update(inflight, inflight_write, inflight_set);
-      fence_wait <= slot_update(fence_wait, fence_write, ~fence_clear);
-      timer_wait <= slot_update(timer_wait, timer_write, timer_sched_alloc_valid ? '0 : '1);
-      atomic_wait <= slot_update(atomic_wait, atomic_write, ~atomic_clear);
-      rd_wait <= slot_update(rd_wait, rd_wait_write, rdreq_sched_alloc_valid ? '0 : '1);
-      rate_wait <= slot_update(
-          rate_wait, rate_write, gdr_rate_limited(ctx_sched_wb_req) ? wb_write : '0
-      );
-      pinned <= slot_update(pinned, pinned_write, desired);
+      for (int g = 0; g < SLOT_GROUPS; g++) begin
+        wants[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].wants;
+        retx[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].retx;
+        head_valid[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].head_valid;
+        holds[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].holds;
+        inflight[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].inflight;
+        block[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].block;
+        pinned[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].pinned;
+        poke_want[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].poke_want;
+        qpn_known[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].qpn_known;
+        fence_wait[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].fence_wait;
+        timer_wait[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].timer_wait;
+        atomic_wait[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].atomic_wait;
+        rd_wait[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].rd_wait;
+        rate_wait[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].rate_wait;
+      end
     end
   end
 
