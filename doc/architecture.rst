@@ -860,6 +860,52 @@ frame. It builds every header from the peer fields that travel with the
 descriptor and runs the CRC ahead of the output so back-to-back frames
 leave without a gap.
 
+Send scheduler modules
+----------------------
+
+``gdr_send_sched`` connects the scheduler's stages and holds no logic of
+its own beyond two ready gates. The table gives three of the stages and what
+crosses each boundary.
+
+.. list-table:: Send scheduler stages
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Module
+     - Work
+     - Interface
+   * - ``gdr_sched_merge``
+     - Takes send doorbells and writes an inline WQE to the buffer before
+       its ``PB_SQ_DB`` is issued. Chooses the operation for pipeline B
+       client 0 (confirm, doorbell, missing range, turn) and the error event
+       for ``gdr_retx`` (execute, fetch, fill), holding each choice until it
+       is taken.
+     - ``db_sched_sq`` in, ``intake_buf_*`` to the WQE buffer,
+       ``fill_confirm``, ``rereq_op`` and ``ready_turn`` in,
+       ``sched_ctx_op`` out, ``exec_err``, ``fetch_err`` and ``fill_err``
+       in, ``sched_retx_err`` out. ``exec_err_full`` tells the execute
+       stage's ready that the error queue keeps its reserve.
+   * - ``gdr_sched_tx_confirm``
+     - Parks a complete retransmission under one of eight confirm tags,
+       issues its ``PB_CONFIRM``, takes the verdict, snoops the ACK and
+       SACK broadcasts, and queues kept descriptors for the framer.
+     - ``confirm_fill_room`` and ``fill_confirm_park`` with the descriptor
+       from the fill, ``fill_confirm`` to the merge,
+       ``retx_sched_confirm``, ``retx_sched_acked`` and
+       ``retx_sched_marks`` in, ``sched_framer_retx`` out. A discarded or
+       stale descriptor's chain goes back on ``confirm_fill_free``, and
+       ``confirm_fill_free_hold`` keeps a failed record of the fill off
+       the free queue in the same cycle.
+   * - ``gdr_sched_ready_slots``
+     - The next value of the ready set's slot flags for one group of 32
+       slots, the group's ready and wanted bits, and the flags read at the
+       write-back, direct, eviction, turn and pin slots.
+     - Flags of the group in (``slot_flags_t``) and their next value out.
+       Every slot index arrives as the one-hot of its bits 4:0
+       (``slot_select_t``, shared by all 32 groups) and one hit bit per
+       index from bits 9:5 (``slot_hit_t``). The flag registers stay in
+       ``gdr_sched_ready`` and keep their names.
+
 Transmit bandwidth and delay
 ----------------------------
 

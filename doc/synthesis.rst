@@ -227,10 +227,17 @@ Slack is setup slack at the slow corner in ps. Cell area excludes macros.
      - −155.4
      - 1
      - ``retx_rdreq_lookup[14]`` to ``look_entry_q[1]``
+   * - ``gdr_sched_ready``
+     - 118,376
+     - 14,834.9
+     - 16
+     - −2,403.6
+     - 8,998
+     - ``ctx_sched_wb_slot[0]`` to ``sched_rate_grant_rd_slot[0]``
 
 The macro area is 8,801.4 um² in ``gdr_rsp_seq``, 2,340.8 um² in
-``gdr_tx_framer``, 17,977.3 um² in ``gdr_mem_protect`` and 1,872.6 um² in
-``gdr_read_req``.
+``gdr_tx_framer``, 17,977.3 um² in ``gdr_mem_protect``, 1,872.6 um² in
+``gdr_read_req`` and 4,494.3 um² in ``gdr_sched_ready``.
 
 The next table splits the worst slack of each unit by where the path starts
 and ends. Only the register-to-register column is independent of the port
@@ -285,6 +292,11 @@ budget.
      - −155.4
      - 29.3
      - none
+   * - ``gdr_sched_ready``
+     - −345.6
+     - −1,926.0
+     - −914.8
+     - −2,403.6
 
 Failing paths
 =============
@@ -371,6 +383,27 @@ the units at both ends register it.
        −533.7 ps, and ``client_dma_rd_req_valid`` to
        ``client_dma_rd_req_ready``, −494.0 ps. The ready of each client
        depends on the valid of every client through the arbiter.
+   * - ``gdr_sched_ready``
+     - Register to register
+     - ``evict_slot[2]`` to the read enable of a ``u_head`` tile, −345.6 ps.
+       The slot under eviction is masked out of the ready vector, which
+       feeds the second stage of the turn picker, the turn take and the
+       read enable of the 16 tiles of the head RAM in one cycle.
+   * - ``gdr_sched_ready``
+     - Input to register
+     - ``ctx_sched_wb_slot[0]`` to the read enable of a ``u_head`` tile,
+       −1,926.0 ps. A write-back that finds its QP ready reads its flags
+       at the written slot, decides the bypass and starts the turn read in
+       the same cycle.
+   * - ``gdr_sched_ready``
+     - Register to output
+     - ``block[693]`` to ``sched_ctx_pin_set``, −914.8 ps, through the
+       second stage of the pin picker and the read of ``desired`` at the
+       picked slot
+   * - ``gdr_sched_ready``
+     - Input to output
+     - ``ctx_sched_wb_slot[0]`` to ``sched_rate_grant_rd_slot[0]``,
+       −2,403.6 ps, the bypass path to the rate limiter's read address
 
 Slow units
 ==========
@@ -433,17 +466,8 @@ The proposed changes keep the behaviour and the latencies of each unit:
   ``next_index[head[pop_miss]]`` once from a ``gdr_ram_1r1w``, and hand out
   free pool entries from a FIFO of free indices filled after reset instead
   of the two priority chains.
-* ``gdr_sched_wqe_buf``: hand out free entries from two FIFOs of free
-  indices, one for each end, or pick them with the two-level
-  ``gdr_sched_find_first``.
-* ``gdr_sched_ready``: keep one registered ``ready`` vector, updated at
-  the written slots, instead of forming it from eight vectors every cycle.
-  Move the per-slot bits that are only read at a known slot (``retx``,
-  ``qpn_known``, ``holds``) into a ``gdr_ram_1r1w`` read a stage early.
-
-The context cache was changed differently, and now finishes synthesis (see
-`Context cache`_). ``gdr_send_sched`` is changed by its owner. You can run
-either unit alone with the same target when the machine is free.
+The context cache and the send scheduler were changed differently (see
+`Context cache`_ and `Send scheduler`_).
 
 Whole engine
 ============
@@ -568,8 +592,8 @@ in about two hours more. After 3 hours 15 minutes it was still in ABC on
 for over 20 minutes. ``gdr_send_sched``, which holds it, did not finish
 synthesis alone either. The run was stopped there without a netlist when
 this version was landed (peak memory 5.2 GB), so there is still no
-whole-engine timing figure on the current RTL. The ready set's pick over
-its QP vector is the next thing to restructure for synthesis time.
+whole-engine timing figure on the current RTL. The ready set has been
+restructured since (see `Send scheduler`_).
 
 Changes for the whole-engine paths
 ==================================
@@ -701,6 +725,80 @@ fails. The REQ banks (``u_dyn_bank``) now fail only at the read enables
 of their tiles, −1,520.2 ps, on the path from ``s2_slot`` through the
 unbuffered read address and the compare with the staged write. The same
 bank failed at −4,801.3 ps at its write pins in the whole-engine run.
+
+Send scheduler
+--------------
+
+The ready set ``gdr_sched_ready`` keeps 14 flags for each of the 1,024
+cache slots in flops. Before the change each flag was written as
+``flag[slot]`` at up to five slot indices a cycle and read as ``flag[slot]``
+at 16 places. Yosys builds a 1,024-output demultiplexer for each write, a
+chain of one multiplexer per write for every flag bit, and a 1,024-to-1
+multiplexer tree for each read, whose low select bits drive 512 multiplexers
+each. All of it sat in one module, which ABC maps as one network. The
+priority chains over 256 free entries in ``gdr_sched_wqe_buf`` were a
+smaller case of the same kind.
+
+The first attempt kept one module and wrote each flag through a write mask
+decoded once per slot index. It had more generic cells than before, and
+``make synth SYN_TOP=gdr_sched_ready`` was still in ABC on the ready set
+after 50 minutes with the machine at a load of about 30, so it was stopped.
+The size of the one module, not the multiplexers alone, set the ABC time.
+
+The ready set now updates its flags in 32 instances of
+``gdr_sched_ready_slots``, one for each group of 32 slots. Each slot index
+is decoded once into the one-hot of its bits 4:0, which every group shares,
+and one hit bit per group from bits 9:5. A group forms the next value of
+its flags, its ready and wanted bits and the flags read at the write-back,
+direct, eviction, turn and pin slots, and the parent ORs the 32 read bits
+of each kind. The flag registers stay in ``gdr_sched_ready`` under their
+names. Synthesis keeps each group as a module of its own, so ABC maps 32
+small blocks instead of one module of about 140,000 generic cells. Every rule that
+orders two events at one slot (a write-back and a flush, a turn and a done,
+a fence and a write-back) is kept. Nothing changed at the ports or in
+latency.
+
+``gdr_sched_wqe_buf`` now finds its lowest and highest free entries by
+isolating the lowest set bit of the free map and of its reverse, as
+``gdr_ctx_pending`` does. A SAT miter of the old and new pick over every
+256-bit free map, run in Yosys (``miter -equiv`` and ``sat -verify``),
+found no difference.
+
+.. list-table:: ``gdr_sched_ready`` before and after
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Figure
+     - Before
+     - Write masks, one module
+     - 32 slot groups
+   * - Generic cells
+     - 141,536
+     - 186,639
+     - not measured
+   * - Generic multiplexers
+     - 50,392
+     - 36,072
+     - not measured
+   * - Generic flops
+     - 15,731
+     - 15,731
+     - not measured
+   * - Mapped cells
+     - none
+     - none
+     - 118,376, of them 35,308 in the parent and 1,914 in each group
+   * - ``make synth SYN_TOP=gdr_sched_ready``
+     - not run alone (see `Whole engine`_)
+     - stopped in ABC after 50 minutes
+     - 8 minutes 15 seconds, 5 minutes of them in Yosys, peak 0.43 GB
+
+Generic figures come from ``synth -flatten -noabc`` after ``read_slang
+-DGDR_ASAP7_MACROS`` with the macros as black boxes, as in `Slow units`_.
+The before column is the RTL this work started from, whose ready set had
+grown since the 116,279 cells of that table. Mapped cells are from the
+run's ``synth_stat.txt``, and its timing is in `Results`_ and `Failing
+paths`_.
 
 What stays open
 ---------------
