@@ -266,6 +266,7 @@ package gdr_sched_pkg;
   // Slot flags of the ready set in groups of 32 slots, one group per value of the slot's upper
   // five bits
   localparam int unsigned SLOT_LOW_W = SLOT_W / 2;
+  localparam int unsigned SLOT_HIGH_W = SLOT_W - SLOT_LOW_W;
   localparam int unsigned SLOT_GROUP = 1 << SLOT_LOW_W;
   localparam int unsigned SLOT_GROUPS = SLOTS / SLOT_GROUP;
 
@@ -321,6 +322,23 @@ package gdr_sched_pkg;
     logic rate_release;
   } slot_hit_t;
 
+  // The same events as the one-hot of the upper bits, one bit per group
+  typedef struct packed {
+    logic [SLOT_GROUPS-1:0] wb;
+    logic [SLOT_GROUPS-1:0] evict;
+    logic [SLOT_GROUPS-1:0] direct;
+    logic [SLOT_GROUPS-1:0] turn;
+    logic [SLOT_GROUPS-1:0] poke_pick;
+    logic [SLOT_GROUPS-1:0] pin;
+    logic [SLOT_GROUPS-1:0] fence;
+    logic [SLOT_GROUPS-1:0] doorbell;
+    logic [SLOT_GROUPS-1:0] head;
+    logic [SLOT_GROUPS-1:0] poke;
+    logic [SLOT_GROUPS-1:0] done;
+    logic [SLOT_GROUPS-1:0] retx_done;
+    logic [SLOT_GROUPS-1:0] rate_release;
+  } slot_group_t;
+
   // Events and values that update the flags
   typedef struct packed {
     logic wb_valid;
@@ -373,6 +391,25 @@ package gdr_sched_pkg;
     return enable ? SLOT_GROUPS'(1) << slot[SLOT_W-1:SLOT_LOW_W] : '0;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Hits of one group
+  function automatic slot_hit_t slot_hit(slot_group_t groups, logic [SLOT_HIGH_W-1:0] group);
+    slot_hit_t hit;
+    hit.wb = groups.wb[group];
+    hit.evict = groups.evict[group];
+    hit.direct = groups.direct[group];
+    hit.turn = groups.turn[group];
+    hit.poke_pick = groups.poke_pick[group];
+    hit.pin = groups.pin[group];
+    hit.fence = groups.fence[group];
+    hit.doorbell = groups.doorbell[group];
+    hit.head = groups.head[group];
+    hit.poke = groups.poke[group];
+    hit.done = groups.done[group];
+    hit.retx_done = groups.retx_done[group];
+    hit.rate_release = groups.rate_release[group];
+    return hit;
+  endfunction
 
   // Slot flags with each bit of write loaded from value
   function automatic logic [SLOT_GROUP-1:0] slot_update(

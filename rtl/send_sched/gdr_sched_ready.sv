@@ -130,25 +130,12 @@ module gdr_sched_ready
 
   // Slot groups
   slot_select_t                     select;
-  slot_hit_t     [ SLOT_GROUPS-1:0] hit;
   slot_event_t                      slot_event;
   slot_flags_t   [ SLOT_GROUPS-1:0] group_flags;
   slot_flags_t   [ SLOT_GROUPS-1:0] group_flags_next;
   slot_read_t    [ SLOT_GROUPS-1:0] group_read;
   slot_read_t                       read;
-  logic          [ SLOT_GROUPS-1:0] wb_high;
-  logic          [ SLOT_GROUPS-1:0] evict_high;
-  logic          [ SLOT_GROUPS-1:0] direct_high;
-  logic          [ SLOT_GROUPS-1:0] turn_high;
-  logic          [ SLOT_GROUPS-1:0] poke_pick_high;
-  logic          [ SLOT_GROUPS-1:0] pin_high;
-  logic          [ SLOT_GROUPS-1:0] fence_high;
-  logic          [ SLOT_GROUPS-1:0] doorbell_high;
-  logic          [ SLOT_GROUPS-1:0] head_high;
-  logic          [ SLOT_GROUPS-1:0] poke_high;
-  logic          [ SLOT_GROUPS-1:0] done_high;
-  logic          [ SLOT_GROUPS-1:0] retx_done_high;
-  logic          [ SLOT_GROUPS-1:0] release_high;
+  slot_group_t                      group;
   logic                             wb_evicting;
   logic                             wb_head_go;
   logic                             direct_evicting;
@@ -220,37 +207,23 @@ module gdr_sched_ready
   assign select.retx_done = slot_low(exec_retx_done_slot);
   assign select.rate_release = slot_low(rate_sched_release_slot);
 
-  assign wb_high = slot_high(ctx_sched_wb_slot, 1'b1);
-  assign evict_high = slot_high(evict_slot, 1'b1);
-  assign direct_high = slot_high(exec_direct_slot, 1'b1);
-  assign turn_high = slot_high(turn_pick, 1'b1);
-  assign poke_pick_high = slot_high(poke_pick, 1'b1);
-  assign pin_high = slot_high(pin_pick, 1'b1);
-  assign fence_high = slot_high(exec_fence_slot, 1'b1);
-  assign doorbell_high = slot_high(exec_db_slot, exec_db_valid);
-  assign head_high = slot_high(table_ready_slot, table_ready_valid);
-  assign poke_high = slot_high(table_ready_poke_slot, table_ready_poke_valid);
-  assign done_high = slot_high(table_ready_done_slot, table_ready_done_valid);
-  assign retx_done_high = slot_high(exec_retx_done_slot, exec_retx_done_valid);
-  assign release_high = slot_high(rate_sched_release_slot, rate_sched_release_valid);
+  assign group.wb = slot_high(ctx_sched_wb_slot, 1'b1);
+  assign group.evict = slot_high(evict_slot, 1'b1);
+  assign group.direct = slot_high(exec_direct_slot, 1'b1);
+  assign group.turn = slot_high(turn_pick, 1'b1);
+  assign group.poke_pick = slot_high(poke_pick, 1'b1);
+  assign group.pin = slot_high(pin_pick, 1'b1);
+  assign group.fence = slot_high(exec_fence_slot, 1'b1);
+  assign group.doorbell = slot_high(exec_db_slot, exec_db_valid);
+  assign group.head = slot_high(table_ready_slot, table_ready_valid);
+  assign group.poke = slot_high(table_ready_poke_slot, table_ready_poke_valid);
+  assign group.done = slot_high(table_ready_done_slot, table_ready_done_valid);
+  assign group.retx_done = slot_high(exec_retx_done_slot, exec_retx_done_valid);
+  assign group.rate_release = slot_high(rate_sched_release_slot, rate_sched_release_valid);
 
   // Update the flags of each group of 32 slots in a module of its own, so that synthesis maps
   // many small blocks rather than one of 1,024 slots
   for (genvar g = 0; g < SLOT_GROUPS; g++) begin : g_slots
-    assign hit[g].wb = wb_high[g];
-    assign hit[g].evict = evict_high[g];
-    assign hit[g].direct = direct_high[g];
-    assign hit[g].turn = turn_high[g];
-    assign hit[g].poke_pick = poke_pick_high[g];
-    assign hit[g].pin = pin_high[g];
-    assign hit[g].fence = fence_high[g];
-    assign hit[g].doorbell = doorbell_high[g];
-    assign hit[g].head = head_high[g];
-    assign hit[g].poke = poke_high[g];
-    assign hit[g].done = done_high[g];
-    assign hit[g].retx_done = retx_done_high[g];
-    assign hit[g].rate_release = release_high[g];
-
     assign group_flags[g].wants = wants[g*SLOT_GROUP+:SLOT_GROUP];
     assign group_flags[g].retx = retx[g*SLOT_GROUP+:SLOT_GROUP];
     assign group_flags[g].head_valid = head_valid[g*SLOT_GROUP+:SLOT_GROUP];
@@ -269,7 +242,7 @@ module gdr_sched_ready
     gdr_sched_ready_slots u_slots (
         .flags     (group_flags[g]),
         .select    (select),
-        .hit       (hit[g]),
+        .hit       (slot_hit(group, SLOT_HIGH_W'(g))),
         .event_in  (slot_event),
         .flags_next(group_flags_next[g]),
         .ready_open(ready_open[g*SLOT_GROUP+:SLOT_GROUP]),
@@ -277,7 +250,7 @@ module gdr_sched_ready
         .read      (group_read[g])
     );
 
-    assign evicting[g*SLOT_GROUP+:SLOT_GROUP] = evict_busy && evict_high[g] ? select.evict : '0;
+    assign evicting[g*SLOT_GROUP+:SLOT_GROUP] = evict_busy && group.evict[g] ? select.evict : '0;
   end
 
   // Gather the flags read at one slot from its group
