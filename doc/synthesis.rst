@@ -403,7 +403,11 @@ the units at both ends register it.
    * - ``gdr_sched_ready``
      - Input to output
      - ``ctx_sched_wb_slot[0]`` to ``sched_rate_grant_rd_slot[0]``,
-       −2,403.6 ps, the bypass path to the rate limiter's read address
+       −2,403.6 ps, the bypass path to the rate limiter's read address.
+       Most of its delay is unbuffered fanout before placement. The
+       one-hot bit of the write-back slot's lower index drives 224 pins in
+       the 32 slot groups (964 ps), and the read address drives 22 pins (578 ps),
+       because ABC buffers inside a module only.
 
 Slow units
 ==========

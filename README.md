@@ -281,14 +281,18 @@ one issue and its reason.
   A `make synth` with the hierarchy kept, started at the beginning of this
   version's work, mapped 190 modules and was stopped without a netlist
   after 3 h 15 min, still in ABC on the send scheduler's ready set
-  (`doc/synthesis.rst`, "Whole engine"). The figures in the table above
-  come from earlier RTL. `make pnr` does not exist yet.
+  (`doc/synthesis.rst`, "Whole engine"). The ready set has been split into
+  32 slot groups since, and `make synth SYN_TOP=gdr_sched_ready` now
+  finishes in about 8 minutes, but the whole engine has not been run again.
+  The figures in the table above come from earlier RTL. `make pnr` does
+  not exist yet.
 - The context cache's packet drops still reach placement through
   `gdr_retx`, the rate limiter's work queue and the SACK search's work
   queue are still flop arrays that need `SYNTH_MEMORY_MAX_BITS = 16384` in
   `syn/config.mk`, and `gdr_rsp_seq`, `gdr_retx_exec`, `gdr_read_req`,
-  `gdr_send_sched`, `gdr_rdat_read`, `gdr_sched_tx_fill` and `gdr_ctx_miss`
-  are longer than about 600 lines and not yet split.
+  `gdr_rdat_read` and `gdr_ctx_miss` are longer than about 600 lines and
+  not yet split. `gdr_send_sched` is 628 lines, all of them ports and the
+  connections between its stages.
 - The end-of-test checks of every two-engine test now send two WRITEs
   beyond the window of one QP in READY on each engine and require both to
   be dropped unanswered. A test that leaves no QP in READY fails that probe
