@@ -760,7 +760,12 @@ names. Synthesis keeps each group as a module of its own, so ABC maps 32
 small blocks instead of one module of about 140,000 generic cells. Every rule that
 orders two events at one slot (a write-back and a flush, a turn and a done,
 a fence and a write-back) is kept. Nothing changed at the ports or in
-latency.
+latency. The unit bench ``send_sched`` passes on the result. A Yosys
+equivalence run of the ready set before and after (``equiv_make`` and
+``equiv_simple -seq 2`` after ``proc``, ``flatten``, ``memory`` and
+``async2sync``, with ``gdr_ram_1r1w`` as a black box) proved 19,514 of its
+24,149 equivalence points and disproved none before its 30-minute time-out
+stopped it, so it is not a proof of the whole module.
 
 ``gdr_sched_wqe_buf`` now finds its lowest and highest free entries by
 isolating the lowest set bit of the free map and of its reverse, as
