@@ -802,6 +802,12 @@ found no difference.
      - stopped in ABC after 50 minutes
      - 8 minutes 15 seconds, 5 minutes of them in Yosys, peak 0.43 GB
 
+``make synth SYN_TOP=gdr_send_sched``, which holds the ready set, the
+split transmit fill and the new pick of ``gdr_sched_wqe_buf``, finished its
+Yosys step in 27 minutes 22 seconds with a peak of 1.04 GB on the shared
+machine. Its timing step was still running after 28 minutes, so the unit has
+no timing figures yet.
+
 Generic figures come from ``synth -flatten -noabc`` after ``read_slang
 -DGDR_ASAP7_MACROS`` with the macros as black boxes, as in `Slow units`_.
 The before column is the RTL this work started from, whose ready set had
