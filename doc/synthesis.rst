@@ -805,7 +805,7 @@ found no difference.
 ``make synth SYN_TOP=gdr_send_sched``, which holds the ready set, the
 split transmit fill and the new pick of ``gdr_sched_wqe_buf``, finished its
 Yosys step in 27 minutes 22 seconds with a peak of 1.04 GB on the shared
-machine. Its timing step was still running after 28 minutes, so the unit has
+machine. Its timing step was stopped after 38 minutes without a result, so the unit has
 no timing figures yet.
 
 Generic figures come from ``synth -flatten -noabc`` after ``read_slang
