@@ -263,4 +263,158 @@ package gdr_sched_pkg;
     return (d != '0) && !d[WQE_IDX_W-1];
   endfunction
 
+  // Slot flags of the ready set in groups of 32 slots, one group per value of the slot's upper
+  // five bits
+  localparam int unsigned SLOT_LOW_W = SLOT_W / 2;
+  localparam int unsigned SLOT_HIGH_W = SLOT_W - SLOT_LOW_W;
+  localparam int unsigned SLOT_GROUP = 1 << SLOT_LOW_W;
+  localparam int unsigned SLOT_GROUPS = SLOTS / SLOT_GROUP;
+
+  typedef struct packed {
+    logic [SLOT_GROUP-1:0] wants;
+    logic [SLOT_GROUP-1:0] retx;
+    logic [SLOT_GROUP-1:0] head_valid;
+    logic [SLOT_GROUP-1:0] holds;
+    logic [SLOT_GROUP-1:0] inflight;
+    logic [SLOT_GROUP-1:0] block;
+    logic [SLOT_GROUP-1:0] pinned;
+    logic [SLOT_GROUP-1:0] poke_want;
+    logic [SLOT_GROUP-1:0] qpn_known;
+    logic [SLOT_GROUP-1:0] fence_wait;
+    logic [SLOT_GROUP-1:0] timer_wait;
+    logic [SLOT_GROUP-1:0] atomic_wait;
+    logic [SLOT_GROUP-1:0] rd_wait;
+    logic [SLOT_GROUP-1:0] rate_wait;
+  } slot_flags_t;
+
+  // Slot indices of the ready set's events, as the one-hot of the lower bits within a group
+  typedef struct packed {
+    logic [SLOT_GROUP-1:0] wb;
+    logic [SLOT_GROUP-1:0] evict;
+    logic [SLOT_GROUP-1:0] direct;
+    logic [SLOT_GROUP-1:0] turn;
+    logic [SLOT_GROUP-1:0] poke_pick;
+    logic [SLOT_GROUP-1:0] pin;
+    logic [SLOT_GROUP-1:0] fence;
+    logic [SLOT_GROUP-1:0] doorbell;
+    logic [SLOT_GROUP-1:0] head;
+    logic [SLOT_GROUP-1:0] poke;
+    logic [SLOT_GROUP-1:0] done;
+    logic [SLOT_GROUP-1:0] retx_done;
+    logic [SLOT_GROUP-1:0] rate_release;
+  } slot_select_t;
+
+  // The same events, set where the upper bits name the group. Only the write-back, eviction,
+  // direct, fence and pick indices are valid without their event, so reads can use them.
+  typedef struct packed {
+    logic wb;
+    logic evict;
+    logic direct;
+    logic turn;
+    logic poke_pick;
+    logic pin;
+    logic fence;
+    logic doorbell;
+    logic head;
+    logic poke;
+    logic done;
+    logic retx_done;
+    logic rate_release;
+  } slot_hit_t;
+
+  // The same events as the one-hot of the upper bits, one bit per group
+  typedef struct packed {
+    logic [SLOT_GROUPS-1:0] wb;
+    logic [SLOT_GROUPS-1:0] evict;
+    logic [SLOT_GROUPS-1:0] direct;
+    logic [SLOT_GROUPS-1:0] turn;
+    logic [SLOT_GROUPS-1:0] poke_pick;
+    logic [SLOT_GROUPS-1:0] pin;
+    logic [SLOT_GROUPS-1:0] fence;
+    logic [SLOT_GROUPS-1:0] doorbell;
+    logic [SLOT_GROUPS-1:0] head;
+    logic [SLOT_GROUPS-1:0] poke;
+    logic [SLOT_GROUPS-1:0] done;
+    logic [SLOT_GROUPS-1:0] retx_done;
+    logic [SLOT_GROUPS-1:0] rate_release;
+  } slot_group_t;
+
+  // Events and values that update the flags
+  typedef struct packed {
+    logic wb_valid;
+    logic wb_wants;
+    logic wb_retx;
+    logic wb_poke;
+    logic wb_rate_limited;
+    logic wb_fence_clear;
+    logic wb_atomic_clear;
+    logic head_holds;
+    logic head_valid;
+    logic flush_take;
+    logic repoke_push;
+    logic evict_known;
+    logic poke_take;
+    logic turn_take;
+    logic bypass;
+    logic direct_take;
+    logic fence_valid;
+    logic timer_wait_valid;
+    logic atomic_wait_valid;
+    logic rd_wait_valid;
+    logic timer_alloc;
+    logic rd_alloc;
+    logic pin_valid;
+  } slot_event_t;
+
+  // Flags read at one slot, where the group holds it
+  typedef struct packed {
+    logic wb_idle;
+    logic wb_head_open;
+    logic wb_atomic_wait;
+    logic wb_fence_wait;
+    logic wb_holds;
+    logic wb_head_valid;
+    logic direct_idle;
+    logic evict_inflight;
+    logic evict_qpn_known;
+    logic turn_retx;
+    logic pin_desired;
+  } slot_read_t;
+
+  // One-hot of the lower and the upper bits of a slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SLOT_GROUP-1:0] slot_low(logic [SLOT_W-1:0] slot);
+    return SLOT_GROUP'(1) << slot[SLOT_LOW_W-1:0];
+  endfunction
+
+  function automatic logic [SLOT_GROUPS-1:0] slot_high(logic [SLOT_W-1:0] slot, logic enable);
+    return enable ? SLOT_GROUPS'(1) << slot[SLOT_W-1:SLOT_LOW_W] : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Hits of one group
+  function automatic slot_hit_t slot_hit(slot_group_t groups, logic [SLOT_HIGH_W-1:0] group);
+    slot_hit_t hit;
+    hit.wb = groups.wb[group];
+    hit.evict = groups.evict[group];
+    hit.direct = groups.direct[group];
+    hit.turn = groups.turn[group];
+    hit.poke_pick = groups.poke_pick[group];
+    hit.pin = groups.pin[group];
+    hit.fence = groups.fence[group];
+    hit.doorbell = groups.doorbell[group];
+    hit.head = groups.head[group];
+    hit.poke = groups.poke[group];
+    hit.done = groups.done[group];
+    hit.retx_done = groups.retx_done[group];
+    hit.rate_release = groups.rate_release[group];
+    return hit;
+  endfunction
+
+  // Slot flags with each bit of write loaded from value
+  function automatic logic [SLOT_GROUP-1:0] slot_update(
+      logic [SLOT_GROUP-1:0] flags, logic [SLOT_GROUP-1:0] write, logic [SLOT_GROUP-1:0] value);
+    return (flags & ~write) | (value & write);
+  endfunction
+
 endpackage

@@ -125,7 +125,20 @@ module gdr_sched_ready
   logic          [       SLOTS-1:0] rate_wait;
   logic          [       SLOTS-1:0] evicting;
   logic          [       SLOTS-1:0] ready;
+  logic          [       SLOTS-1:0] ready_open;
   logic          [       SLOTS-1:0] desired;
+
+  // Slot groups
+  slot_select_t                     select;
+  slot_event_t                      slot_event;
+  slot_flags_t   [ SLOT_GROUPS-1:0] group_flags;
+  slot_flags_t   [ SLOT_GROUPS-1:0] group_flags_next;
+  slot_read_t    [ SLOT_GROUPS-1:0] group_read;
+  slot_read_t                       read;
+  slot_group_t                      group;
+  logic                             wb_evicting;
+  logic                             wb_head_go;
+  logic                             direct_evicting;
 
   // Pickers
   logic                             turn_pick_valid;
@@ -179,15 +192,75 @@ module gdr_sched_ready
   logic                             repoke_push;
   turn_t                            repoke_turn;
 
-  // Candidates for a turn
-  always_comb begin
-    evicting = '0;
-    if (evict_busy) evicting[evict_slot] = 1'b1;
+  // Decode each slot index into the group it names and its slot within the group
+  assign select.wb = slot_low(ctx_sched_wb_slot);
+  assign select.evict = slot_low(evict_slot);
+  assign select.direct = slot_low(exec_direct_slot);
+  assign select.turn = slot_low(turn_pick);
+  assign select.poke_pick = slot_low(poke_pick);
+  assign select.pin = slot_low(pin_pick);
+  assign select.fence = slot_low(exec_fence_slot);
+  assign select.doorbell = slot_low(exec_db_slot);
+  assign select.head = slot_low(table_ready_slot);
+  assign select.poke = slot_low(table_ready_poke_slot);
+  assign select.done = slot_low(table_ready_done_slot);
+  assign select.retx_done = slot_low(exec_retx_done_slot);
+  assign select.rate_release = slot_low(rate_sched_release_slot);
+
+  assign group.wb = slot_high(ctx_sched_wb_slot, 1'b1);
+  assign group.evict = slot_high(evict_slot, 1'b1);
+  assign group.direct = slot_high(exec_direct_slot, 1'b1);
+  assign group.turn = slot_high(turn_pick, 1'b1);
+  assign group.poke_pick = slot_high(poke_pick, 1'b1);
+  assign group.pin = slot_high(pin_pick, 1'b1);
+  assign group.fence = slot_high(exec_fence_slot, 1'b1);
+  assign group.doorbell = slot_high(exec_db_slot, exec_db_valid);
+  assign group.head = slot_high(table_ready_slot, table_ready_valid);
+  assign group.poke = slot_high(table_ready_poke_slot, table_ready_poke_valid);
+  assign group.done = slot_high(table_ready_done_slot, table_ready_done_valid);
+  assign group.retx_done = slot_high(exec_retx_done_slot, exec_retx_done_valid);
+  assign group.rate_release = slot_high(rate_sched_release_slot, rate_sched_release_valid);
+
+  // Update the flags of each group of 32 slots in a module of its own, so that synthesis maps
+  // many small blocks rather than one of 1,024 slots
+  for (genvar g = 0; g < SLOT_GROUPS; g++) begin : g_slots
+    assign group_flags[g].wants = wants[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].retx = retx[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].head_valid = head_valid[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].holds = holds[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].inflight = inflight[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].block = block[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].pinned = pinned[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].poke_want = poke_want[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].qpn_known = qpn_known[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].fence_wait = fence_wait[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].timer_wait = timer_wait[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].atomic_wait = atomic_wait[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].rd_wait = rd_wait[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].rate_wait = rate_wait[g*SLOT_GROUP+:SLOT_GROUP];
+
+    gdr_sched_ready_slots u_slots (
+        .flags     (group_flags[g]),
+        .select    (select),
+        .hit       (slot_hit(group, SLOT_HIGH_W'(g))),
+        .event_in  (slot_event),
+        .flags_next(group_flags_next[g]),
+        .ready_open(ready_open[g*SLOT_GROUP+:SLOT_GROUP]),
+        .desired   (desired[g*SLOT_GROUP+:SLOT_GROUP]),
+        .read      (group_read[g])
+    );
+
+    assign evicting[g*SLOT_GROUP+:SLOT_GROUP] = evict_busy && group.evict[g] ? select.evict : '0;
   end
 
-  assign ready   = wants & ~inflight & ~block & ~evicting & ~rate_wait &
-      (retx | (head_valid & ~fence_wait & ~timer_wait & ~atomic_wait & ~rd_wait));
-  assign desired = (wants | holds) & ~block;
+  // Gather the flags read at one slot from its group
+  always_comb begin
+    read = '0;
+    for (int g = 0; g < SLOT_GROUPS; g++) read = read | group_read[g];
+  end
+
+  // Candidates for a turn
+  assign ready = ready_open & ~evicting;
 
   gdr_sched_find_first #(
       .N(SLOTS)
@@ -226,17 +299,11 @@ module gdr_sched_ready
   // while nothing else is picked, then a refetch poke. A poke waiting for room goes first on
   // every other take, because a steady stream of turns would otherwise hold it back until the
   // ready set empties.
-  assign wb_wants = ctx_sched_wb_valid && gdr_req_wants_turn(
-      ctx_sched_wb_req
-  ) && !inflight[ctx_sched_wb_slot] && !block[ctx_sched_wb_slot] && !evicting[ctx_sched_wb_slot] &&
-      !gdr_rate_limited(
-      ctx_sched_wb_req
-  ) && (ctx_sched_wb_req.retx_active ||
-        (head_valid[ctx_sched_wb_slot] && !timer_wait[ctx_sched_wb_slot] &&
-         !rd_wait[ctx_sched_wb_slot] && (!atomic_wait[ctx_sched_wb_slot] || !atomic_window_closed(
-      ctx_sched_wb_req
-  )) && (!fence_wait[ctx_sched_wb_slot] ||
-         (ctx_sched_wb_req.oldest_psn == ctx_sched_wb_req.next_psn))));
+  assign wb_evicting = evict_busy && (evict_slot == ctx_sched_wb_slot);
+  assign wb_head_go = read.wb_head_open && (!read.wb_atomic_wait || slot_event.wb_atomic_clear) &&
+      (!read.wb_fence_wait || slot_event.wb_fence_clear);
+  assign wb_wants = ctx_sched_wb_valid && slot_event.wb_wants && read.wb_idle && !wb_evicting &&
+      !slot_event.wb_rate_limited && (ctx_sched_wb_req.retx_active || wb_head_go);
   assign turn_room_read = (TURN_COUNT_W + 1)'(turn_count) + (TURN_COUNT_W + 1)'(rd_valid_s1) <
       (TURN_COUNT_W + 1)'(TURN_DEPTH - 1);
   assign turn_room_direct = (turn_count < TURN_COUNT_W'(TURN_DEPTH));
@@ -252,7 +319,7 @@ module gdr_sched_ready
   always_comb begin
     if (turn_take) begin
       rd_slot = turn_pick;
-      rd_kind = retx[turn_pick] ? RD_RETX : RD_SEND;
+      rd_kind = read.turn_retx ? RD_RETX : RD_SEND;
     end else if (bypass) begin
       rd_slot = ctx_sched_wb_slot;
       rd_kind = ctx_sched_wb_req.retx_active ? RD_RETX : RD_SEND;
@@ -351,8 +418,9 @@ module gdr_sched_ready
   end
 
   // An inline WQE that is the QP's head goes straight in when the read port leaves room
-  assign direct_take = exec_direct_valid && !rd_valid_s1 && turn_room_direct &&
-      !inflight[exec_direct_slot] && !block[exec_direct_slot] && !evicting[exec_direct_slot];
+  assign direct_evicting = evict_busy && (evict_slot == exec_direct_slot);
+  assign direct_take = exec_direct_valid && !rd_valid_s1 && turn_room_direct && read.direct_idle &&
+      !direct_evicting;
   assign repoke_push = (evict_state == EVICT_POKE) && !rd_valid_s1 && !direct_take &&
       turn_room_direct;
   assign turn_push = (rd_valid_s1 && (rd_kind_s1 != RD_EVICT)) || direct_take || repoke_push;
@@ -391,12 +459,12 @@ module gdr_sched_ready
   // Pins follow the wanted set, one change a cycle
   assign sched_ctx_pin_valid = pin_pick_valid;
   assign sched_ctx_pin_slot = pin_pick;
-  assign sched_ctx_pin_set = desired[pin_pick];
+  assign sched_ctx_pin_set = read.pin_desired;
 
   // Eviction: drop the slot after its current packet, flush its WQEs, then release it
   assign ctx_sched_evict_req_ready = evict_read;
   assign evict_busy = (evict_state != EVICT_IDLE);
-  assign ready_flush_valid = (evict_state == EVICT_FLUSH) && !inflight[evict_slot];
+  assign ready_flush_valid = (evict_state == EVICT_FLUSH) && !read.evict_inflight;
   assign flush_take = ready_flush_valid && ready_flush_ready;
 
   always_comb begin
@@ -424,7 +492,7 @@ module gdr_sched_ready
         EVICT_READ: begin
           evict_state <= EVICT_FLUSH;
           evict_qpn   <= turn_qpn_s1;
-          evict_known <= qpn_known[evict_slot];
+          evict_known <= read.evict_qpn_known;
         end
         EVICT_FLUSH: begin
           if (flush_take) begin
@@ -441,6 +509,34 @@ module gdr_sched_ready
         end
       endcase
     end
+  end
+
+  // Events that update the flags
+  always_comb begin
+    slot_event.wb_valid = ctx_sched_wb_valid;
+    slot_event.wb_wants = gdr_req_wants_turn(ctx_sched_wb_req);
+    slot_event.wb_retx = ctx_sched_wb_req.retx_active && !ctx_sched_wb_req.error;
+    slot_event.wb_poke = (ctx_sched_wb_req.sq_send != ctx_sched_wb_req.sq_producer) &&
+        !ctx_sched_wb_req.error && !read.wb_holds && !read.wb_head_valid;
+    slot_event.wb_rate_limited = gdr_rate_limited(ctx_sched_wb_req);
+    slot_event.wb_fence_clear = (ctx_sched_wb_req.oldest_psn == ctx_sched_wb_req.next_psn);
+    slot_event.wb_atomic_clear = !atomic_window_closed(ctx_sched_wb_req);
+    slot_event.head_holds = table_ready_holds;
+    slot_event.head_valid = table_ready_head_valid;
+    slot_event.flush_take = flush_take;
+    slot_event.repoke_push = repoke_push;
+    slot_event.evict_known = evict_known;
+    slot_event.poke_take = poke_take;
+    slot_event.turn_take = turn_take;
+    slot_event.bypass = bypass;
+    slot_event.direct_take = direct_take;
+    slot_event.fence_valid = exec_fence_valid;
+    slot_event.timer_wait_valid = exec_timer_wait_valid;
+    slot_event.atomic_wait_valid = exec_atomic_wait_valid;
+    slot_event.rd_wait_valid = exec_rd_wait_valid;
+    slot_event.timer_alloc = timer_sched_alloc_valid;
+    slot_event.rd_alloc = rdreq_sched_alloc_valid;
+    slot_event.pin_valid = pin_pick_valid;
   end
 
   // Slot flags
@@ -461,63 +557,22 @@ module gdr_sched_ready
       rd_wait <= '0;
       rate_wait <= '0;
     end else begin
-      if (ctx_sched_wb_valid) begin
-        wants[ctx_sched_wb_slot] <= gdr_req_wants_turn(ctx_sched_wb_req);
-        retx[ctx_sched_wb_slot] <= ctx_sched_wb_req.retx_active && !ctx_sched_wb_req.error;
-        block[ctx_sched_wb_slot] <= 1'b0;
-        qpn_known[ctx_sched_wb_slot] <= 1'b1;
-        if ((ctx_sched_wb_req.sq_send != ctx_sched_wb_req.sq_producer) &&
-            !ctx_sched_wb_req.error && !holds[ctx_sched_wb_slot] &&
-            !head_valid[ctx_sched_wb_slot]) begin
-          poke_want[ctx_sched_wb_slot] <= 1'b1;
-        end
+      for (int g = 0; g < SLOT_GROUPS; g++) begin
+        wants[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].wants;
+        retx[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].retx;
+        head_valid[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].head_valid;
+        holds[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].holds;
+        inflight[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].inflight;
+        block[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].block;
+        pinned[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].pinned;
+        poke_want[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].poke_want;
+        qpn_known[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].qpn_known;
+        fence_wait[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].fence_wait;
+        timer_wait[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].timer_wait;
+        atomic_wait[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].atomic_wait;
+        rd_wait[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].rd_wait;
+        rate_wait[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].rate_wait;
       end
-      if (exec_db_valid) block[exec_db_slot] <= 1'b0;
-      if (flush_take) block[evict_slot] <= 1'b1;
-      if (repoke_push) block[evict_slot] <= 1'b0;
-      if (flush_take && !evict_known) block[evict_slot] <= 1'b0;
-
-      if (table_ready_valid) begin
-        holds[table_ready_slot] <= table_ready_holds;
-        head_valid[table_ready_slot] <= table_ready_head_valid;
-      end
-      if (table_ready_poke_valid) poke_want[table_ready_poke_slot] <= 1'b1;
-      if (poke_take) poke_want[poke_pick] <= 1'b0;
-
-      if (table_ready_done_valid) inflight[table_ready_done_slot] <= 1'b0;
-      if (exec_retx_done_valid) inflight[exec_retx_done_slot] <= 1'b0;
-
-      // A fenced head waits until nothing is outstanding
-      if (exec_fence_valid) fence_wait[exec_fence_slot] <= 1'b1;
-      if (ctx_sched_wb_valid && (ctx_sched_wb_req.oldest_psn == ctx_sched_wb_req.next_psn)) begin
-        fence_wait[ctx_sched_wb_slot] <= 1'b0;
-      end
-
-      // A QP refused for want of a timer entry waits until the wheel offers one again
-      if (exec_timer_wait_valid) timer_wait[exec_fence_slot] <= 1'b1;
-
-      // An atomic head waits until the fourth atomic back has its response, which a later
-      // write of the REQ shows
-      if (exec_atomic_wait_valid) atomic_wait[exec_fence_slot] <= 1'b1;
-      if (ctx_sched_wb_valid && !atomic_window_closed(ctx_sched_wb_req)) begin
-        atomic_wait[ctx_sched_wb_slot] <= 1'b0;
-      end
-
-      // A READ or atomic head refused for want of a request entry waits until one is offered
-      if (exec_rd_wait_valid) rd_wait[exec_fence_slot] <= 1'b1;
-      if (rdreq_sched_alloc_valid) rd_wait <= '0;
-
-      // A limited QP waits after each write until the limiter has brought its bucket up to
-      // date, so no turn reads a grant older than the context
-      if (rate_sched_release_valid) rate_wait[rate_sched_release_slot] <= 1'b0;
-      if (ctx_sched_wb_valid) rate_wait[ctx_sched_wb_slot] <= gdr_rate_limited(ctx_sched_wb_req);
-
-      if (timer_sched_alloc_valid) timer_wait <= '0;
-      if (turn_take) inflight[rd_slot] <= 1'b1;
-      if (bypass) inflight[rd_slot] <= 1'b1;
-      if (direct_take) inflight[exec_direct_slot] <= 1'b1;
-
-      if (pin_pick_valid) pinned[pin_pick] <= desired[pin_pick];
     end
   end
 
