@@ -76,10 +76,6 @@ Flow settings
      - Keeps the module hierarchy, so ABC maps each module alone. A flat
        run of the whole engine spent hours in one ABC call and needed
        over 6 GB.
-   * - ``SYNTH_MEMORY_MAX_BITS = 16384``
-     - The flow refuses an inferred flop array over this size, and its
-       default of 4,096 bits stopped the whole-engine run at three flop
-       queues (see `Whole engine`_). Every larger array is a RAM macro.
    * - ``ADDER_MAP_FILE`` empty
      - No full adders are extracted into the platform's adder cells, so
        every adder keeps the Kogge-Stone carry tree of the generic mapping.
@@ -574,9 +570,14 @@ flop array over ``SYNTH_MEMORY_MAX_BITS``, which defaults to 4,096 bits.
 Three arrays were over it: the work queue of ``gdr_rate_limiter``
 (``work_q``, 16 entries of 535 bits), the work queue of ``gdr_rsp_sack``
 (2 entries of 2,080 bits) and the owner table of ``gdr_rsp_track``
-(``owner_q``, 256 entries of 16 bits). The limit is now 16,384 bits. On a
-chip the 16 by 535 queue would be a register-file macro or hold a narrower
-entry, so it is a finding for its owner and not a setting to keep.
+(``owner_q``, 256 entries of 16 bits). The limit was raised to 16,384 bits
+for the runs that followed. The two work queues are now one register per
+stage and the owner table a register file with reset, which synthesis does
+not infer as memories, so the flow's default limit applies again. An
+elaboration of the current RTL in Yosys (``proc`` and ``memory_collect``,
+without the macro mapping) finds no inferred memory outside the RAM
+wrappers larger than 3,760 bits (the send scheduler's execute queue). The
+flow's own memory check at the default limit has not yet run on this RTL.
 
 The rate limiter's stages are now written as one register per stage, so
 its work queue is no longer an array. Yosys (``read_slang``, ``proc`` and

@@ -17,11 +17,6 @@ export SYNTH_ARGS = -noabc
 # Keep the hierarchy, so ABC maps each module on its own
 export SYNTH_HIERARCHICAL = 1
 
-# Allow flop arrays up to 16 Kbit, because the rate limiter's work queue
-# (16 entries of 535 bits) and the responder's pipeline queues are flop
-# FIFOs by design. Every larger array sits in a RAM macro.
-export SYNTH_MEMORY_MAX_BITS = 16384
-
 # Keep the Kogge-Stone carry trees of the generic mapping rather than
 # extracting the platform's full-adder cells
 export ADDER_MAP_FILE =
