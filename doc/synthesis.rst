@@ -472,6 +472,98 @@ The context cache and the send scheduler were changed differently (see
 Whole engine
 ============
 
+The latest run of the whole engine is ``ABC_AREA=1 make synth`` on the RTL
+of this version's start, before the send scheduler's ready set was split
+into slot groups and before this version's READ, responder, context-cache
+and retransmission changes. It kept the hierarchy (``SYNTH_HIERARCHICAL =
+1``) and allowed flop arrays of up to 16,384 bits, as the flow settings did
+then. It used ABC's area script, because two earlier runs with the speed
+script spent over three hours in ABC and were stopped without a netlist.
+Yosys took about 3 hours and timing about 30 minutes, alone on the machine
+for its first minutes and beside simulations after that. The area script
+maps for area, so its slack is worse than a speed mapping would give.
+
+.. list-table:: Whole-engine timing before placement, slow corner, area mapping
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Standard cells, cell area
+     - 2,103,735, 278,563.7 um²
+   * - Macros, macro area
+     - 1,135, 305,661.7 um²
+   * - Worst setup slack
+     - −6,645.7 ps, register to register
+   * - Total negative slack
+     - −23,297,441.8 ps
+   * - Failing endpoints
+     - 38,901
+   * - Input to register, register to output
+     - +351.7 ps, +104.9 ps
+   * - Input to output
+     - No such path
+
+The failing endpoints, grouped by the top-level unit that holds them:
+
+.. list-table:: Failing endpoints by unit
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Unit
+     - Worst slack (ps)
+     - Endpoints
+   * - ``u_read_atomic``
+     - −6,645.7
+     - 3,297, worst from the table's ``scan_hit`` to ``entry_ticket``
+   * - ``u_tx_buffer``
+     - −2,065.3
+     - 1,391, at the macro pins of the transmit cell data
+   * - ``u_ctx_cache``
+     - −1,479.8
+     - 8,025
+   * - ``u_tx_framer``
+     - −1,311.4
+     - 115
+   * - ``u_regs``
+     - −1,243.9
+     - 2
+   * - ``u_retx``
+     - −1,214.8
+     - 1,121
+   * - ``u_rate_limiter``
+     - −1,148.3
+     - 862
+   * - ``u_read_req``
+     - −1,138.7
+     - 1,886
+   * - ``u_send_sched``
+     - −1,137.9
+     - 13,902
+   * - ``u_mem_protect``
+     - −1,085.1
+     - 257
+   * - ``u_txbuf_share``
+     - −872.5
+     - 1,035
+   * - ``u_rsp_seq``
+     - −677.9
+     - 6,927
+   * - ``u_rx_buffer``
+     - −615.3
+     - 74
+   * - ``u_placement``
+     - −21.8
+     - 7
+
+No path of this run has been fixed yet. The worst group is one
+combinational scan over the 32 entries of the READ response table that
+feeds every entry's ticket in the same cycle. It needs a stage, as the
+earlier address fan-out groups below did.
+
+Earlier runs
+------------
+
 One run of ``make synth SYN_TOP=gdr_engine`` was made on an earlier
 version of the RTL, before the READ and atomic units, the bitmap pools and
 the rate limiter were added. Yosys finished after two hours, 84% of them in
@@ -584,8 +676,7 @@ its work queue is no longer an array. Yosys (``read_slang``, ``proc`` and
 ``memory_collect`` on ``gdr_rate_limiter`` alone) then finds five
 memories in it: the three RAM wrappers, which the ASAP7 build maps to
 macros, the insert queue (4 entries of 42 bits) and the fire queue (8
-entries of 10 bits). The limit can go back to its default once the two
-arrays of the responder are rewritten too.
+entries of 10 bits).
 
 The run was started again with the new limit, and the kernel stopped Yosys
 for lack of memory after 1 hour 36 minutes in ABC (peak 6.2 GB), while

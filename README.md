@@ -159,7 +159,7 @@ version. Targets are the requirements' figures.
 | Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs | not measured on this version. The sample of at least 200 dropped frames (250 messages of 256 KB a QP, about 256,000 data frames a run) needs about 46 million simulated cycles, about 16 hours at the 800 cycles a second the two-engine model ran at here, so it was not run. The earlier 1 KB MTU form gave 1.143 and 98.57% on 7 dropped frames, too few to stand for the target | at most 1.5; at least 97% | `make recovery` (`sack_recovery` with `+recovery_sample`) |
 | Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
-| Setup slack at 1,875 ps, slow corner, whole engine before placement (earlier RTL, without the bitmap pools, rate limiter, READ units and this version's RAM write staging; a run on an earlier state of this version's RTL, before its last merges, was stopped without a result after 3 h 24 min, still in Yosys's ABC mapping) | −4,801.3 ps register to register, 43,812 failing endpoints; ports within budget | no negative slack | `make synth` |
+| Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of this version's start, before its ready-set split and READ, responder, cache and retransmission changes) | −6,645.7 ps register to register, 38,901 failing endpoints, 2,103,735 cells and 1,135 macros; ports within budget | no negative slack | `ABC_AREA=1 make synth` |
 | Setup slack at 1,875 ps, slow corner, `gdr_ctx_cache` alone before placement | −2,634.5 ps worst, −1,850.6 ps register to register, 4,815 failing endpoints (without the LRU rewrite) | no negative slack | `make synth SYN_TOP=gdr_ctx_cache` |
 | Setup slack at 1,875 ps, slow corner, unit by unit before placement | `gdr_crc32_512` +350.5 ps; the other units negative, worst `gdr_rsp_seq` −1,250.3 ps on a port path (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
 
@@ -182,138 +182,68 @@ derivation", and the bench checks both totals exactly.
 
 Tests that fail stay in the suite and are listed in `dv/known_issues.txt`,
 where `make test` reports them as known without failing. Each item below is
-one issue and its reason.
+one issue and its reason. Results are from `make test` at seed 1 (CI
+forms) on this version.
 
-- READ and atomics: `read_loss` and `read_flush` now pass. `atomic_replay`
-  passed on a build of the READ changes alone, but on the integrated
-  version engine 0 again sends an atomic after its response was complete
-  on three QPs of its idle-QP step, so an interaction with another change
-  of this version is still to be found. `read_error` and `read_corrupt`
-  fail on their tests, found by reading. In `read_error` the first READ
-  reaches the responder before the reset, because the test drops READ
-  requests by count and the hole resend can leave among the first ones, so
-  25 READs complete before the reset and the model's cut, which lets none
-  complete, does not hold. The test should drop every copy of that PSN
-  until the reset. In `read_corrupt` the eighth damaged frame is an atomic
-  response, which has no payload, so the link changes a byte of its
-  extension and the header checksum fails ahead of the CRC, as the drop
-  precedence requires. The link model should change a CRC byte in such a
-  frame. No limit caps the held READ entries of one QP (DR-25). A request held for
-  its WQE's completion keeps its table entry until that entry is written,
-  and a QP destroyed before then leaves the entry taken. A READ range that
-  is dropped because its first response has arrived is dropped whole, so
-  any later response of it that is missing waits for the QP's timeout. A
-  MODIFY to ERROR that both pipelines see within a few cycles can be
+- READ and atomics: `atomic_replay` still sees engine 0 send an atomic
+  again after its response was complete on three QPs of its idle-QP step;
+  memory shows no double execution, and the cause is not found.
+  `read_error` now drops every copy of its first READ by PSN, and the
+  completions of its responder-reset step are then not all written within
+  400,000 cycles; whether the requester or the test is wrong is not found.
+  `atomic_write` (DR-46) shows 7 of 8 unfenced WRITEs that follow a
+  fetch-and-add of the same word overwritten by the atomic's later write.
+  No limit caps the held READ entries of one QP (DR-25). A request held for
+  its WQE's completion keeps its table entry until that entry is written.
+  A MODIFY to ERROR that both pipelines see within a few cycles can be
   counted twice in QP_ERRORS (found by reading).
-- SEND: `send_basic`, `send_stream` and `send_loss` pass. `send_flush` sees
-  two unexpected responder entries with status 1 and a SEND to a QP in
-  error whose completions are not all written, and `send_recv` misses its
-  RNR NAK and invalid-request NAK checks. `send_rnr`'s frame capture read
-  the NAK PSN from the wrong bytes and was corrected. With the correction
-  the RNR wait and the retry limit behave as specified, and the test now
-  fails on the bytes of a WRITE with immediate that the responder placed
-  behind the refused SEND before the model owned them. A SEND ahead of ePSN whose receive WQE read has not been
-  issued is still dropped, and so is a SEND that finds all 8 packet lanes
-  held. Waiting 4 KB packets keep their receive cells, so many of them can
-  fill the receive buffer. A MODIFY to ERROR of a QP that is not cached
-  flushes its receive WQEs only at its next operation, and a line written
-  again by software while a lane holds its packets loses the lane and the
-  cells. `msn` is not kept. A receive WQE read that fails puts the QP in
-  error with status 6 and is not fetched again.
-- `write_imm_burst` finds 23 of 64 receive completions (its CI form) written more than
-  1,000 cycles after their packet (worst 1,260). The specification bounds
-  this at 256 cycles only with host memory answering writes within 64
-  cycles, and the bench's memory answers in 400, so the test's 1,000 is an
-  assumed figure.
-- Selective acknowledgment: `sack_random` saw engine 0 send PSNs that were
-  acknowledged, cumulatively and selectively, on the version that
-  broadcasts SACK ranges to the transmit side. The ACKs reached pipeline B
-  more than 64 transmit-idle cycles after the receive port took them. From
-  the RTL, a go-back round can fill the retransmission unit's job queue
-  behind the scheduler's WQE reads and hold pipeline B's ready low, so ACKs
-  wait. This cause was read, not seen in a trace. Turns, holes and hole
-  rounds now stop at soft limits that keep the ready high, and Rule RX-1 of the interface specification now counts 64
-  transmit-idle cycles from the receive port. The two-engine test has not
-  run on this version. A request held at pipeline A still holds the ACKs
-  behind it, and a context miss on the ACK's QP adds the fill, which RX-1
-  does not bound. `sack_pools` now holds a hole on every QP with the link model
-  until all QPs have one, and in its CI form engine 1's requester QPs end
-  their first WRITE with status 4 (retry limit exceeded) and the second
-  FLUSHED while the holes are held, so the test stops before its pool
-  checks. Whether the hold outlasts the retry budget the test set or the RTL
-  retries too early is not yet found.
-- `rate_cnp` fails on this version because of a race in the test, found
-  by comparing frame captures of builds with and without the change to 16
-  translations in flight. The test kept CE marking on until it read
-  CNP_RX, about 430 cycles after the CNP and longer than the 4-tick CNP
-  interval it sets, so a second request was marked and a second CNP cut
-  the rate again as the specification requires. The test now marks one
-  request and checks exactly one CNP, and has not run since.
-- Throughput at 1 KB MTU is 22.2 payload bytes a cycle (`make test`,
-  `throughput`), because a 1 KB packet holds one of the 16 transmit records
-  about as long as a 4 KB one. The requirement gives a figure for 4 KB MTU
-  only. In one throughput run engine 0 resent one frame on a lossless link,
-  with no failed check and memory equal to the model; the cause was not
-  looked for.
-- The selective-recovery figure of this version is not measured: the
-  sample of at least 200 dropped frames needs about 16 hours of
-  simulation (`make recovery`). `make regress` runs a 16-message form and
-  `make test` a 5-message form of the same test, whose figures rest on a
-  few dropped frames only.
-- A DESTROY now issues a release operation into each pipeline before the
-  line goes, and a MODIFY to RESET releases through the receive queue's
-  flush, so both return the QP's bitmaps (both pools), message-end records,
-  receive WQE entries and held READ entries at once (section "Pool
-  release" of `doc/architecture.rst`). The `recv_send` unit bench shows it
-  for the responder's pools. `destroy_holes` has not yet run to its end on
-  this version and stays listed. Its last result, on the version before
-  the release, also showed flushed requester entries that differ from the
-  model after a MODIFY to ERROR with holes open, which the release does not
-  touch. The `ctx_cache` unit bench fails on this version because its
-  execute-stage stubs do not know the two release kinds yet (reason in
-  `dv/known_issues.txt`). While a QP's line is failed, the entries whose handles
-  were in its unreadable RSP and REQ stay taken until a clean MODIFY. Four
-  failed lines in one set keep that set from taking a line until software
-  issues MODIFY or DESTROY. Its received packets are dropped at HEAD
-  meanwhile, and only the first failed QP is reported.
-- The requester's RNR wait ends on the QP's existing timer entry, so a
-  resend can come up to max(`rnr_delay`, 256) ticks after its NAK, as the
-  specification states, and the go-back at its end starts at `rnr_psn`
-  (DR-41). A MODIFY to ERROR on a QP with nothing outstanding flushes its
-  send queue only when a packet for it arrives.
-- Design review DR-31 to DR-44 (responder follow-up advance, READ and
-  atomic paths, receive queue, message-end records, rate limiter, RNR wait
-  and failed context fill) found eight high-severity faults. A MODIFY of a
-  cached QP in RESET now reads the whole line (DR-31), and a set of four
-  failed lines no longer fills the pending pool (DR-36, in part). Still
-  open are among them a receive flush that can complete a WQE twice
-  (DR-32), idle QPs holding the whole receive WQE buffer (DR-33), a paced
-  QP lost on eviction (DR-34), a READ completed OK with data missing after
-  a failed fill and MODIFY (DR-35), and the report of every failed QP
-  (DR-36). Two-engine tests written from the specification for DR-31 to
-  DR-36 and DR-44 first ran in the `.ci/run` of the RTL before the two
-  fixes above, and have not run on them yet. There `qp_reuse` (DR-31),
-  `rate_evict` (DR-34), `ctx_fill_read` (DR-35) and `ctx_fill_set` (DR-36)
-  fail as their findings predict, and `recv_flush_race` (DR-32) passes its receive
-  checks and fails only the end-of-test window probe, which finds no QP in
-  READY. `recv_idle_qps` (DR-33) fails as predicted, and
-  `small_stream_loss` (DR-44) does not finish the lossy stream of small
-  messages within its wait.
-- Timing: the whole engine has no timing figure on this version's RTL.
-  A `make synth` with the hierarchy kept, started at the beginning of this
-  version's work, mapped 190 modules and was stopped without a netlist
-  after 3 h 15 min, still in ABC on the send scheduler's ready set
-  (`doc/synthesis.rst`, "Whole engine"). The figures in the table above
-  come from earlier RTL. `make pnr` does not exist yet.
-- The SACK search's work queue and the responder's owner table are still
-  flop arrays that need `SYNTH_MEMORY_MAX_BITS = 16384` in `syn/config.mk`,
-  and `gdr_rsp_seq`, `gdr_send_sched` and `gdr_sched_tx_fill` are longer
-  than about 600 lines and not yet split.
-- The end-of-test checks of every two-engine test now send two WRITEs
-  beyond the window of one QP in READY on each engine and require both to
-  be dropped unanswered. A test that leaves no QP in READY fails that probe
-  (`write_protection`, which fails only there, and `recv_flush_race` and
-  `send_recv`); the probe is to bring up a QP of its own instead.
-- `gdr_completion` has no unit bench; it is tested only at the top level.
+- SEND: every SEND test passes. A SEND ahead of ePSN whose receive WQE read
+  has not been issued is still dropped, and so is a SEND that finds all 8
+  packet lanes held. Waiting 4 KB packets keep their receive cells, so many
+  of them can fill the receive buffer. A line written again by software
+  while a lane holds its packets loses the lane and the cells. `msn` is not
+  kept. A receive WQE read that fails puts the QP in error with status 6
+  and is not fetched again.
+- `write_imm_burst`: with host memory answering writes after 64 cycles, as
+  the specification's bound assumes, 26 receive completion entries start
+  their write more than 256 cycles after their packet's last beat (worst
+  504).
+- Selective acknowledgment: `sack_pools` now holds its holes through
+  recovery without reaching the retry limit, but only 174 of its 264 QPs
+  borrow a bitmap, so neither pool runs out and RX_DROP_NO_BITMAP stays 0.
+  The pool-empty fallbacks are checked only in the `rsp_seq` and `retx`
+  unit benches. A request held at pipeline A still holds the ACKs behind
+  it, so the 64-cycle resend bound of the specification does not hold then
+  (it is stated as an exception).
+- The selective-recovery figure of this version is not measured on a
+  sample of at least 200 dropped frames. `make recovery` needs about 46
+  million simulated cycles a run, many hours at the speed of the
+  two-engine model. `make regress` runs a 16-message form and `make test`
+  a short form at 0.5% loss.
+- DESTROY and MODIFY to RESET now return a QP's bitmaps, message-end
+  records, receive WQE entries and held READ entries to their pools, and
+  `destroy_holes` reads every pool full again. A DESTROY of a QP that is
+  still READY with holes open also returns the requester's bitmap, so the
+  QP, still READY in host memory, goes back from its hole and resends PSNs
+  that the peer had acknowledged selectively (24 checks of `destroy_holes`).
+  The specification does not yet say whether a DESTROY in READY may lose the
+  SACK marks. Events that arrive after a DESTROY refill the line.
+- Design review: DR-31 (`qp_reuse`) is fixed and passes. DR-33
+  (`recv_idle_qps`, idle QPs holding the whole receive WQE buffer), DR-34
+  (`rate_evict`, a paced QP lost on eviction), DR-35 (`ctx_fill_read`, the
+  READ of a failed line never completes after MODIFY), DR-36
+  (`ctx_fill_set`, four failed fills in one set, fixed only for packets that
+  miss in such a set) and DR-44 (`small_stream_loss`, a lossy stream of
+  small messages not done within 200,000 cycles) fail as their findings
+  predict. DR-45 to DR-51 come from a review of the READ, atomic, receive
+  and rate-limiter parts. DR-47 to DR-51 have no test yet.
+- Timing: the whole engine misses the 533 MHz clock by a wide margin
+  before placement (see Measured results and `doc/synthesis.rst`). That run
+  used ABC's area script, because the speed script did not finish in two
+  earlier attempts, and it ran on the RTL at the start of this version's
+  work, before the send scheduler's ready set was split into slot groups.
+  No failing path of that run has been fixed. `make pnr` does not exist.
+- `gdr_send_sched` is 628 lines, all of them ports and the connections
+  between its stages.
 - Coverage, formal proofs and the remaining sign-off targets are not run
-  yet; they start once every unit runs at the top level.
+  yet.
