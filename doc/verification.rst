@@ -104,7 +104,7 @@ and the corner its test exists for, and only sends less traffic.
      - CI form
    * - ``sack_recovery``
      - 16 QPs, 16 messages of 256 KB each per run, 0.1% loss
-     - 8 QPs, 3 messages of 256 KB each per run, 0.5% loss
+     - 4 QPs, 1 message of 256 KB each per run, 2% loss, 150,000 cycles
    * - ``sack_pools``
      - 288 QPs each way
      - 264 QPs each way
@@ -128,9 +128,10 @@ The other tests have one form. A listed known failure keeps its full size
 where a smaller run no longer shows the failure, so ``sack_random`` runs its
 20 pairs in both forms (with 10 pairs it passes at seed 1).
 
-The short form of ``sack_recovery`` drops 0.5% of the frames, because its
-1,536 data frames a run would lose only one or two at the 0.1% of the
-target. Its figures are checked against the same targets but do not stand
+The short form of ``sack_recovery`` drops 2% of the frames, because its
+256 data frames a run would lose none at the 0.1% of the target. Its budget
+is 150,000 cycles, a few times its traffic, so that a stalled run ends
+early. Its figures are checked against the same targets but do not stand
 for them.
 
 Every wait ends after a bound in cycles with a failed check. The waits of
@@ -555,7 +556,7 @@ Test plan
    * - ``sack_recovery``
      - 16 QPs, messages of 256 KB at 4 KB MTU: 250 a QP with
        ``+recovery_sample`` (``make recovery``) and 16 in ``make regress``,
-       and 8 QPs of 3 messages at 0.5% loss with ``+ci``, the link paced to
+       and 4 QPs of 1 message at 2% loss with ``+ci``, the link paced to
        200 Gb/s. The traffic runs once without loss and
        once with 0.1% random loss both ways, and the sample must drop
        at least 200 frames. Retransmitted bytes must be at most 1.5 times

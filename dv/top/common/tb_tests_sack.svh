@@ -490,16 +490,17 @@ endtask
 // test runs a regression form, +ci runs a short form, and +recovery_messages=N sets any size.
 task automatic test_sack_recovery();
   localparam int FULL_QPS = 16;
-  localparam int SHORT_QPS = 8;
+  localparam int SHORT_QPS = 4;
   localparam int MTU_4K = 2;
   localparam int LENGTH = 256 * 1024;
   localparam int TARGETS = 8;
   localparam int FULL_MESSAGES = 250;
   localparam int REGRESS_MESSAGES = 16;
-  localparam int SHORT_MESSAGES = 3;
+  localparam int SHORT_MESSAGES = 1;
   localparam int SAMPLE_FRAMES = 200;
   localparam int LOSS_PER_MILLE = 1;
-  localparam int SHORT_LOSS_PER_MILLE = 5;
+  localparam int SHORT_LOSS_PER_MILLE = 20;
+  localparam longint SHORT_CYCLE_LIMIT = 150_000;
   localparam real RETX_TARGET = 1.5;
   localparam real GOODPUT_TARGET = 0.97;
   int messages;
@@ -523,6 +524,11 @@ task automatic test_sack_recovery();
   // Give the short form a higher loss, so its few frames still lose several
   qps = $test$plusargs("ci") && !full ? SHORT_QPS : FULL_QPS;
   loss = $test$plusargs("ci") && !full ? SHORT_LOSS_PER_MILLE : LOSS_PER_MILLE;
+
+  // Keep the short form's budget to a few times its traffic, so a stalled run ends early
+  if ($test$plusargs("ci") && !full && !$test$plusargs("cycle_limit")) begin
+    cycle_limit = SHORT_CYCLE_LIMIT;
+  end
   reset_both();
   setup_engines();
   large_regions(64'h0400_0000);

@@ -219,7 +219,7 @@ forms) on this version.
   sample of at least 200 dropped frames. `make recovery` needs about 46
   million simulated cycles a run, many hours at the speed of the
   two-engine model. `make regress` runs a 16-message form and `make test`
-  a short form at 0.5% loss.
+  a short form at 2% loss.
 - DESTROY and MODIFY to RESET now return a QP's bitmaps, message-end
   records, receive WQE entries and held READ entries to their pools, and
   `destroy_holes` reads every pool full again. A DESTROY of a QP that is
