@@ -215,11 +215,12 @@ forms) on this version.
   unit benches. A request held at pipeline A still holds the ACKs behind
   it, so the 64-cycle resend bound of the specification does not hold then
   (it is stated as an exception).
-- `sack_recovery` stalls: in the short form that `make test` ran (8 QPs of
-  256 KB messages at 4 KB MTU on the paced link), both engines stop sending
-  after about 10,100 cycles of the lossless run, and the test now ends on
-  its own stall check and cycle budget. The cause is not found. The same
-  form reached the wall-clock limit in the previous CI run.
+- `sack_recovery` stalls with three or more messages of 256 KB per QP on
+  the paced link at 4 KB MTU: both engines stop sending after about 10,100
+  cycles of the lossless run, and the test ends on its own stall check and
+  cycle budget. The same traffic with one message per QP completes, so the
+  short form that `make test` runs (4 QPs of one message) does not show
+  it, while `make regress` and `make recovery` do. The cause is not found.
 - The selective-recovery figure of this version is not measured on a
   sample of at least 200 dropped frames. `make recovery` needs about 46
   million simulated cycles a run, many hours at the speed of the
