@@ -219,8 +219,11 @@ forms) on this version.
   the paced link at 4 KB MTU: both engines stop sending after about 10,100
   cycles of the lossless run, and the test ends on its own stall check and
   cycle budget. The same traffic with one message per QP completes, so the
-  short form that `make test` runs (4 QPs of one message) does not show
-  it, while `make regress` and `make recovery` do. The cause is not found.
+  short form that `make test` runs (4 QPs of one message at 2% loss) does
+  not show it, while `make regress` and `make recovery` do. The cause is not
+  found. That short form itself misses the goodput target (0.9473 of the
+  lossless run against 0.97, 9 frames dropped), because two of its losses
+  were recovered by timeouts, which a run of 26,000 cycles cannot absorb.
 - The selective-recovery figure of this version is not measured on a
   sample of at least 200 dropped frames. `make recovery` needs about 46
   million simulated cycles a run, many hours at the speed of the
