@@ -19,6 +19,7 @@ rtl/chk/gdr_read_req_resp_chk.sv
 rtl/chk/gdr_regs_chk.sv
 rtl/chk/gdr_regs_counters_chk.sv
 rtl/chk/gdr_retx_chk.sv
+rtl/chk/gdr_retx_locate_chk.sv
 rtl/chk/gdr_rsp_seq_chk.sv
 rtl/chk/gdr_rsp_msgend_chk.sv
 rtl/chk/gdr_rsp_track_chk.sv

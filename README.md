@@ -135,14 +135,15 @@ unit benches. `make model` runs the rumur models and `make synth
 SYN_TOP=<module>` synthesizes and times one module. Neither runs in CI, and
 neither does `make regress`. `.ci/run` installs the packages the checks need,
 runs lint, test, elab and the CI mutants, and prints a table with the time
-of each target. How long `.ci/run` takes is not yet measured on an
-otherwise idle machine. The last run on 8 cores failed. Its make test
-took 5,208 s, because the CI forms of `sack_pools` and `sack_recovery`
-each reached the 3,600 s limit, and make lint took 54 s, make elab 37 s
-and make mutants-ci 509 s. Both CI forms are shorter on this version, and
-the run is not timed again yet. Verilator models are compiled at -O1 (`dv/scripts/run_tests.py`),
-which compiled one of the two-engine model's largest C++ files in 64 s of
-CPU against about ten minutes at the default -Os.
+of each target. A fresh-clone run of this version on 8 cores, beside
+simulations of lower priority, took 3,369 s: make lint 72 s, make
+test 2,510 s, make elab 49 s and make mutants-ci 729 s. Of make
+test, 1,477 s is the two-engine build (895 s of it Verilator's
+single-threaded front end) and 831 s the throughput test, the longest
+simulation. This is over the 45 minutes that CI aims at on 8 cores.
+Verilator models are compiled at -O1 (`dv/scripts/run_tests.py`), which
+compiled one of the two-engine model's largest C++ files in 64 s of CPU
+against about ten minutes at the default -Os.
 
 ## Measured results
 
