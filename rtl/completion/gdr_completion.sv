@@ -251,13 +251,10 @@ module gdr_completion
   assign full_s1 = (entry_s1.written - entry_s1.consumer) == size_s1;
 
   // Take a consumer index only when it is ahead of the held one
-  logic [15:0] consumer_step_s1;
-  logic        consumer_ahead_s1;
   logic [15:0] consumer_new_s1;
 
-  assign consumer_step_s1 = consumer_s1 - entry_s1.consumer;
-  assign consumer_ahead_s1 = (consumer_step_s1 != 16'd0) && !consumer_step_s1[15];
-  assign consumer_new_s1 = consumer_ahead_s1 ? consumer_s1 : entry_s1.consumer;
+  assign consumer_new_s1 = gdr_sched_pkg::producer_newer(consumer_s1, entry_s1.consumer) ?
+      consumer_s1 : entry_s1.consumer;
 
   always_comb begin
     entry_next = entry_s1;
