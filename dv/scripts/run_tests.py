@@ -212,6 +212,9 @@ def main():
     parser.add_argument("--plusarg", action="append", default=[],
                         help="extra plusarg for every two-engine test, such as +recovery_sample")
     parser.add_argument("--build-timeout", type=int, default=3600, help="seconds per build")
+    parser.add_argument("--top-option", action="append", default=[],
+                        help="extra option of the two-engine build, such as +define+TB_ONLY "
+                             "with +define+TB_WITH_SACK for a development build of one test file")
     args = parser.parse_args()
 
     units, tops = find_benches(args.tests)
@@ -219,7 +222,7 @@ def main():
         print("error: no testbench found")
         print("0 passed, 0 failed")
         return 1
-    options = top_build_options(tops) if tops else None
+    options = top_build_options(tops) + args.top_option if tops else None
     known = read_known_issues()
     form = "full" if args.full else "CI"
     print(f"running {len(units)} unit benches and {len(tops)} two-engine tests ({form} form) on "

@@ -361,14 +361,36 @@ module tb_top;
   `include "tb_library.svh"
   `include "tb_tests.svh"
   `include "tb_tests_read.svh"
-  `include "tb_tests_rate.svh"
-  `include "tb_tests_tput.svh"
-  `include "tb_tests_sack.svh"
   `include "tb_tests_send.svh"
+  `include "tb_tests_sack.svh"
+  // A development build given +define+TB_ONLY leaves out every other test file but those it
+  // names with +define+TB_WITH_<FILE>, and builds in less time; make test compiles them all
+`ifndef TB_ONLY
+  `define TB_WITH_RATE
+  `define TB_WITH_TPUT
+  `define TB_WITH_CTX
+  `define TB_WITH_POOLS
+  `define TB_WITH_REVIEW
+  `define TB_WITH_REVIEW2
+`endif
+`ifdef TB_WITH_RATE
+  `include "tb_tests_rate.svh"
+`endif
+`ifdef TB_WITH_TPUT
+  `include "tb_tests_tput.svh"
+`endif
+`ifdef TB_WITH_CTX
   `include "tb_tests_ctx.svh"
+`endif
+`ifdef TB_WITH_POOLS
   `include "tb_tests_pools.svh"
+`endif
+`ifdef TB_WITH_REVIEW
   `include "tb_tests_review.svh"
+`endif
+`ifdef TB_WITH_REVIEW2
   `include "tb_tests_review2.svh"
+`endif
 
   // Start reset with a falling edge, so every asynchronous reset takes effect before the first clock
   initial begin
