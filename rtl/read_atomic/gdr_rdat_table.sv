@@ -50,6 +50,7 @@ module gdr_rdat_table
 
   localparam int unsigned REQUEST_W = $bits(gdr_rdat_req_t);
   localparam int unsigned DIST_W = 8;
+  localparam int unsigned PICK_LEVELS = $clog2(RDAT_ENTRIES);
 
   // Entry state
   logic              [RDAT_ENTRIES-1:0]               busy;
@@ -272,21 +273,40 @@ module gdr_rdat_table
   assign table_expired_valid = |expired;
   assign table_expired_qpn   = entry_qpn[expired_entry];
 
-  // Find the matching entry of lowest PSN
+  // Pick tree
+  logic [PICK_LEVELS:0][RDAT_ENTRIES-1:0]                   pick_tree_valid;
+  logic [PICK_LEVELS:0][RDAT_ENTRIES-1:0][      DIST_W-1:0] pick_tree_dist;
+  logic [PICK_LEVELS:0][RDAT_ENTRIES-1:0][RDAT_ENTRY_W-1:0] pick_tree_entry;
+
+  // Find the matching entry of lowest PSN in a tree of pairwise minima. On
+  // equal distance the lower entry wins.
   always_comb begin
-    logic [DIST_W-1:0] best;
-    best = '1;
-    pick_valid = 1'b0;
-    pick_entry = '0;
+    pick_tree_valid = '0;
+    pick_tree_dist  = '0;
+    pick_tree_entry = '0;
     for (int i = 0; i < RDAT_ENTRIES; i++) begin
-      if (scan_hit[i] && (!pick_valid || scan_dist[i] < best)) begin
-        best = scan_dist[i];
-        pick_entry = RDAT_ENTRY_W'(i);
-        pick_valid = 1'b1;
+      pick_tree_valid[0][i] = scan_hit[i];
+      pick_tree_dist[0][i]  = scan_dist[i];
+      pick_tree_entry[0][i] = RDAT_ENTRY_W'(i);
+    end
+    for (int level = 0; level < PICK_LEVELS; level++) begin
+      for (int i = 0; i < (RDAT_ENTRIES >> (level + 1)); i++) begin
+        logic take_right;
+        take_right = pick_tree_valid[level][2*i+1] &&
+            (!pick_tree_valid[level][2*i] ||
+             (pick_tree_dist[level][2*i+1] < pick_tree_dist[level][2*i]));
+        pick_tree_valid[level+1][i] = pick_tree_valid[level][2*i] || pick_tree_valid[level][2*i+1];
+        pick_tree_dist[level+1][i]  = take_right ? pick_tree_dist[level][2*i+1] :
+            pick_tree_dist[level][2*i];
+        pick_tree_entry[level+1][i] = take_right ? pick_tree_entry[level][2*i+1] :
+            pick_tree_entry[level][2*i];
       end
     end
-    pick_valid = pick_valid && scan_active && scan_pick_phase && !flush_mask[pick_entry];
   end
+
+  assign pick_entry = pick_tree_entry[PICK_LEVELS][0];
+  assign pick_valid = pick_tree_valid[PICK_LEVELS][0] && scan_active && scan_pick_phase &&
+      !flush_mask[pick_entry];
 
   // Queue runnable entries in dispatch order
   assign run_push = pick_valid || (alloc && !rspseq_rdat_req.held);
