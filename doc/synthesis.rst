@@ -473,15 +473,15 @@ Whole engine
 ============
 
 The latest run of the whole engine is ``ABC_AREA=1 make synth`` on the RTL
-of this version's start, before the send scheduler's ready set was split
-into slot groups and before this version's READ, responder, context-cache
-and retransmission changes. It kept the hierarchy (``SYNTH_HIERARCHICAL =
-1``) and allowed flop arrays of up to 16,384 bits, as the flow settings did
-then. It used ABC's area script, because two earlier runs with the speed
-script spent over three hours in ABC and were stopped without a netlist.
-Yosys took about 3 hours and timing about 30 minutes, alone on the machine
-for its first minutes and beside simulations after that. The area script
-maps for area, so its slack is worse than a speed mapping would give.
+of this version's start, after the send scheduler's ready set was split
+into slot groups and the long modules were split. It keeps the hierarchy
+(``SYNTH_HIERARCHICAL = 1``) and uses ABC's area script, because two earlier
+runs with the speed script spent over three hours in ABC and were stopped
+without a netlist. Yosys took about 45 minutes. The first timing step was
+stopped by the kernel when the machine ran out of memory (OpenROAD held
+10.7 GB beside two simulator builds), and the same step was run again on
+the unchanged netlist and took about 20 minutes. The area script maps for
+area, so its slack is worse than a speed mapping would give.
 
 .. list-table:: Whole-engine timing before placement, slow corner, area mapping
    :header-rows: 1
@@ -490,17 +490,17 @@ maps for area, so its slack is worse than a speed mapping would give.
    * - Figure
      - Value
    * - Standard cells, cell area
-     - 2,103,735, 278,563.7 um²
+     - 2,182,061, 286,446.2 um²
    * - Macros, macro area
      - 1,135, 305,661.7 um²
    * - Worst setup slack
-     - −6,645.7 ps, register to register
+     - −6,785.0 ps, register to register
    * - Total negative slack
-     - −23,297,441.8 ps
+     - −20,083,141.9 ps
    * - Failing endpoints
-     - 38,901
+     - 31,799
    * - Input to register, register to output
-     - +351.7 ps, +104.9 ps
+     - +355.4 ps, +101.4 ps
    * - Input to output
      - No such path
 
@@ -514,52 +514,66 @@ The failing endpoints, grouped by the top-level unit that holds them:
      - Worst slack (ps)
      - Endpoints
    * - ``u_read_atomic``
-     - −6,645.7
-     - 3,297, worst from the table's ``scan_hit`` to ``entry_ticket``
-   * - ``u_tx_buffer``
-     - −2,065.3
-     - 1,391, at the macro pins of the transmit cell data
-   * - ``u_ctx_cache``
-     - −1,479.8
-     - 8,025
-   * - ``u_tx_framer``
-     - −1,311.4
-     - 115
-   * - ``u_regs``
-     - −1,243.9
-     - 2
-   * - ``u_retx``
-     - −1,214.8
-     - 1,121
+     - −6,785.0
+     - 3,297, worst from the table's ``scan_hit`` to ``entry_ticket``, fixed since (below)
    * - ``u_rate_limiter``
-     - −1,148.3
-     - 862
+     - −2,287.2
+     - 590, worst at the read enable of the ``u_grant`` register-file tiles
+   * - ``u_send_sched``
+     - −2,225.5
+     - 13,791, worst in the ready set's ``u_head`` and ``u_qpn`` tiles
+   * - ``u_tx_buffer``
+     - −2,021.9
+     - 1,391, at the read enables of the transmit cell data macros
+   * - ``u_ctx_cache``
+     - −1,463.2
+     - 7,267, worst at ``u_miss.u_entry.wr_qpn``
+   * - ``u_retx``
+     - −1,300.8
+     - 1,258, worst at ``u_exec.exec_post``
+   * - ``u_tx_framer``
+     - −1,298.4
+     - 194, worst at ``framer_txbuf_free_cell``
+   * - ``u_regs``
+     - −1,230.8
+     - 2, the counter increment ``count_incr_q``
    * - ``u_read_req``
      - −1,138.7
-     - 1,886
-   * - ``u_send_sched``
-     - −1,137.9
-     - 13,902
+     - 211, worst at ``u_resp.u_range_walk``
    * - ``u_mem_protect``
-     - −1,085.1
+     - −1,058.9
      - 257
    * - ``u_txbuf_share``
-     - −872.5
+     - −681.9
      - 1,035
-   * - ``u_rsp_seq``
-     - −677.9
-     - 6,927
    * - ``u_rx_buffer``
-     - −615.3
+     - −577.6
      - 74
+   * - ``u_rsp_seq``
+     - −529.3
+     - 2,425
    * - ``u_placement``
-     - −21.8
+     - −10.8
      - 7
 
-No path of this run has been fixed yet. The worst group is one
-combinational scan over the 32 entries of the READ response table that
-feeds every entry's ticket in the same cycle. It needs a stage, as the
-earlier address fan-out groups below did.
+The worst group was one combinational scan over the 32 entries of the READ
+response table, which picked the held entry of lowest PSN through a chain
+of 32 compares and fed every entry's ticket in the same cycle. The pick is
+now a tree of pairwise minima, five levels deep, with the lower entry
+winning a tie as before. ``make synth SYN_TOP=gdr_rdat_table`` on the
+changed table gives −127.8 ps register to register (the pick to
+``held``), −309.2 ps input to output (``atomic_table_qpn`` to
+``table_read_job_valid``) and 745 failing endpoints, and an eqy run proves
+the changed table equivalent to the old one. The whole engine has not been
+synthesized again since, so its worst group is expected, not measured, to
+be the rate limiter's at −2,287.2 ps. No other group of this run has been
+fixed.
+
+A run before this one, on the RTL before the ready-set split and before the
+READ, responder, context-cache and retransmission changes of the same
+version, gave 2,103,735 cells, −6,645.7 ps register to register on the same
+table path and 38,901 failing endpoints (``ABC_AREA=1 make synth``, Yosys
+about 3 hours with a flop-array limit of 16,384 bits).
 
 Earlier runs
 ------------
