@@ -66,7 +66,71 @@ module tb_host_drv #(
   bit reg_busy;
   logic [3:0] db_next_id;
 
+  // Values the tasks drive on each channel group
+  typedef struct packed {
+    logic         awvalid;
+    logic [3:0]   awid;
+    logic [23:0]  awaddr;
+    logic [7:0]   awlen;
+    logic         wvalid;
+    logic [511:0] wdata;
+    logic         wlast;
+    logic         bready;
+    logic         arvalid;
+    logic [23:0]  araddr;
+    logic [7:0]   arlen;
+    logic         rready;
+  } db_drive_t;
+
+  typedef struct packed {
+    logic        awvalid;
+    logic [15:0] awaddr;
+    logic        wvalid;
+    logic [31:0] wdata;
+    logic [3:0]  wstrb;
+    logic        bready;
+    logic        arvalid;
+    logic [15:0] araddr;
+    logic        rready;
+  } reg_drive_t;
+
+  // The tasks are inlined at every call site, so they set these with blocking assignments and
+  // the two processes below make the only nonblocking assignments to the ports. An NBA in an
+  // inlined task would cost a commit flag per call site, scanned on every time step.
+  db_drive_t  db_drive;
+  reg_drive_t reg_drive;
+
+  // Drive the ports in the NBA region, as a nonblocking assignment in the task would
+  always @(db_drive) begin
+    db_awvalid <= db_drive.awvalid;
+    db_awid    <= db_drive.awid;
+    db_awaddr  <= db_drive.awaddr;
+    db_awlen   <= db_drive.awlen;
+    db_wvalid  <= db_drive.wvalid;
+    db_wdata   <= db_drive.wdata;
+    db_wlast   <= db_drive.wlast;
+    db_bready  <= db_drive.bready;
+    db_arvalid <= db_drive.arvalid;
+    db_araddr  <= db_drive.araddr;
+    db_arlen   <= db_drive.arlen;
+    db_rready  <= db_drive.rready;
+  end
+
+  always @(reg_drive) begin
+    reg_awvalid <= reg_drive.awvalid;
+    reg_awaddr  <= reg_drive.awaddr;
+    reg_wvalid  <= reg_drive.wvalid;
+    reg_wdata   <= reg_drive.wdata;
+    reg_wstrb   <= reg_drive.wstrb;
+    reg_bready  <= reg_drive.bready;
+    reg_arvalid <= reg_drive.arvalid;
+    reg_araddr  <= reg_drive.araddr;
+    reg_rready  <= reg_drive.rready;
+  end
+
   initial begin
+    db_drive = '0;
+    reg_drive = '0;
     db_awvalid = 1'b0;
     db_wvalid = 1'b0;
     db_bready = 1'b0;
@@ -114,42 +178,42 @@ module tb_host_drv #(
     take(db_busy);
     pause();
     @(posedge clk);
-    db_awvalid <= 1'b1;
-    db_awid <= db_next_id;
-    db_awaddr <= {kind, 16'(qpn), 6'd0};
-    db_awlen <= 8'(records.size() - 1);
-    db_wvalid <= 1'b1;
-    db_wdata <= records[0];
-    db_wlast <= records.size() == 1;
-    db_next_id <= db_next_id + 1;
+    db_drive.awvalid = 1'b1;
+    db_drive.awid = db_next_id;
+    db_drive.awaddr = {kind, 16'(qpn), 6'd0};
+    db_drive.awlen = 8'(records.size() - 1);
+    db_drive.wvalid = 1'b1;
+    db_drive.wdata = records[0];
+    db_drive.wlast = records.size() == 1;
+    db_next_id = db_next_id + 1;
     while (beat < records.size()) begin
       @(posedge clk);
       if (db_awvalid && db_awready) begin
-        db_awvalid <= 1'b0;
+        db_drive.awvalid = 1'b0;
         address_done = 1;
       end
       if (db_wvalid && db_wready) begin
         beat++;
         if (beat == records.size()) begin
-          db_wvalid <= 1'b0;
+          db_drive.wvalid = 1'b0;
           db_last_cycle = cycle;
         end else begin
-          db_wdata <= records[beat];
-          db_wlast <= beat + 1 == records.size();
+          db_drive.wdata = records[beat];
+          db_drive.wlast = beat + 1 == records.size();
         end
       end
     end
     while (!address_done) begin
       @(posedge clk);
       if (db_awvalid && db_awready) begin
-        db_awvalid <= 1'b0;
+        db_drive.awvalid = 1'b0;
         address_done = 1;
       end
     end
-    db_bready <= 1'b1;
+    db_drive.bready = 1'b1;
     do @(posedge clk); while (!db_bvalid);
     check(db_bresp == 2'b00, $sformatf("engine %0d doorbell response %0d", ENGINE, db_bresp));
-    db_bready <= 1'b0;
+    db_drive.bready = 1'b0;
     db_busy = 1'b0;
   endtask
 
@@ -164,12 +228,12 @@ module tb_host_drv #(
     int seen = 0;
     take(db_busy);
     @(posedge clk);
-    db_arvalid <= 1'b1;
-    db_araddr  <= 24'h000040;
-    db_arlen   <= 8'(beats - 1);
+    db_drive.arvalid = 1'b1;
+    db_drive.araddr  = 24'h000040;
+    db_drive.arlen   = 8'(beats - 1);
     do @(posedge clk); while (!db_arready);
-    db_arvalid <= 1'b0;
-    db_rready  <= 1'b1;
+    db_drive.arvalid = 1'b0;
+    db_drive.rready  = 1'b1;
     while (seen < beats) begin
       @(posedge clk);
       if (db_rvalid) begin
@@ -184,7 +248,7 @@ module tb_host_drv #(
               ));
       end
     end
-    db_rready <= 1'b0;
+    db_drive.rready = 1'b0;
     db_busy = 1'b0;
   endtask
 
@@ -197,39 +261,39 @@ module tb_host_drv #(
     pause();
     @(posedge clk);
     if (lead != 2) begin
-      reg_awvalid <= 1'b1;
-      reg_awaddr  <= addr;
+      reg_drive.awvalid = 1'b1;
+      reg_drive.awaddr  = addr;
     end
     if (lead != 1) begin
-      reg_wvalid <= 1'b1;
-      reg_wdata  <= data;
-      reg_wstrb  <= 4'hF;
+      reg_drive.wvalid = 1'b1;
+      reg_drive.wdata  = data;
+      reg_drive.wstrb  = 4'hF;
     end
     while (!(address_done && data_done)) begin
       @(posedge clk);
       if (reg_awvalid && reg_awready) begin
-        reg_awvalid <= 1'b0;
+        reg_drive.awvalid = 1'b0;
         address_done = 1;
       end
       if (reg_wvalid && reg_wready) begin
-        reg_wvalid <= 1'b0;
+        reg_drive.wvalid = 1'b0;
         data_done = 1;
       end
       if (!reg_awvalid && !address_done) begin
-        reg_awvalid <= 1'b1;
-        reg_awaddr  <= addr;
+        reg_drive.awvalid = 1'b1;
+        reg_drive.awaddr  = addr;
       end
       if (!reg_wvalid && !data_done) begin
-        reg_wvalid <= 1'b1;
-        reg_wdata  <= data;
-        reg_wstrb  <= 4'hF;
+        reg_drive.wvalid = 1'b1;
+        reg_drive.wdata  = data;
+        reg_drive.wstrb  = 4'hF;
       end
     end
-    reg_bready <= 1'b1;
+    reg_drive.bready = 1'b1;
     do @(posedge clk); while (!reg_bvalid);
     check(reg_bresp == 2'b00, $sformatf("engine %0d register write response %0d", ENGINE, reg_bresp
           ));
-    reg_bready <= 1'b0;
+    reg_drive.bready = 1'b0;
     reg_busy = 1'b0;
   endtask
 
@@ -237,16 +301,16 @@ module tb_host_drv #(
     take(reg_busy);
     pause();
     @(posedge clk);
-    reg_arvalid <= 1'b1;
-    reg_araddr  <= addr;
+    reg_drive.arvalid = 1'b1;
+    reg_drive.araddr  = addr;
     do @(posedge clk); while (!reg_arready);
-    reg_arvalid <= 1'b0;
-    reg_rready  <= 1'b1;
+    reg_drive.arvalid = 1'b0;
+    reg_drive.rready  = 1'b1;
     do @(posedge clk); while (!reg_rvalid);
     data = reg_rdata;
     check(reg_rresp == 2'b00, $sformatf("engine %0d register read response %0d", ENGINE, reg_rresp
           ));
-    reg_rready <= 1'b0;
+    reg_drive.rready = 1'b0;
     reg_busy = 1'b0;
   endtask
 
@@ -255,72 +319,72 @@ module tb_host_drv #(
     logic [511:0] record;
     take(db_busy);
     take(reg_busy);
-    reg_arvalid <= 1'b1;
-    reg_araddr  <= REG_STATUS;
-    reg_awvalid <= 1'b1;
-    reg_awaddr  <= REG_ACK_TIME;
-    reg_wvalid  <= 1'b1;
-    reg_wdata   <= 32'd5;
-    reg_wstrb   <= 4'hF;
+    reg_drive.arvalid = 1'b1;
+    reg_drive.araddr  = REG_STATUS;
+    reg_drive.awvalid = 1'b1;
+    reg_drive.awaddr  = REG_ACK_TIME;
+    reg_drive.wvalid  = 1'b1;
+    reg_drive.wdata   = 32'd5;
+    reg_drive.wstrb   = 4'hF;
     record = '0;
     record[15:0] = 16'd3;
-    db_awvalid <= 1'b1;
-    db_awaddr  <= {DB_SQ, 16'hFFF0, 6'd0};
-    db_awlen   <= 8'd0;
-    db_wvalid  <= 1'b1;
-    db_wdata   <= record;
-    db_wlast   <= 1'b1;
-    db_arvalid <= 1'b1;
-    db_araddr  <= 24'h000080;
-    db_arlen   <= 8'd0;
+    db_drive.awvalid = 1'b1;
+    db_drive.awaddr  = {DB_SQ, 16'hFFF0, 6'd0};
+    db_drive.awlen   = 8'd0;
+    db_drive.wvalid  = 1'b1;
+    db_drive.wdata   = record;
+    db_drive.wlast   = 1'b1;
+    db_drive.arvalid = 1'b1;
+    db_drive.araddr  = 24'h000080;
+    db_drive.arlen   = 8'd0;
     fork
       begin
         do @(posedge clk); while (!reg_arready);
-        reg_arvalid <= 1'b0;
-        reg_rready  <= 1'b1;
+        reg_drive.arvalid = 1'b0;
+        reg_drive.rready  = 1'b1;
         do @(posedge clk); while (!reg_rvalid);
         status = reg_rdata;
-        reg_rready <= 1'b0;
+        reg_drive.rready = 1'b0;
       end
       begin
         fork
           begin
             do @(posedge clk); while (!reg_awready);
-            reg_awvalid <= 1'b0;
+            reg_drive.awvalid = 1'b0;
           end
           begin
             do @(posedge clk); while (!reg_wready);
-            reg_wvalid <= 1'b0;
+            reg_drive.wvalid = 1'b0;
           end
         join
-        reg_bready <= 1'b1;
+        reg_drive.bready = 1'b1;
         do @(posedge clk); while (!reg_bvalid);
         check(reg_bresp == 2'b00, "first register write after reset answered OKAY");
-        reg_bready <= 1'b0;
+        reg_drive.bready = 1'b0;
       end
       begin
         fork
           begin
             do @(posedge clk); while (!db_awready);
-            db_awvalid <= 1'b0;
+            db_drive.awvalid = 1'b0;
           end
           begin
             do @(posedge clk); while (!db_wready);
-            db_wvalid <= 1'b0;
+            db_drive.wvalid = 1'b0;
           end
         join
-        db_bready <= 1'b1;
+        db_drive.bready = 1'b1;
         do @(posedge clk); while (!db_bvalid);
         check(db_bresp == 2'b00, "first doorbell after reset answered OKAY");
-        db_bready <= 1'b0;
+        db_drive.bready = 1'b0;
       end
       begin
         do @(posedge clk); while (!db_arready);
-        db_arvalid <= 1'b0;
-        db_rready  <= 1'b1;
+        db_drive.arvalid = 1'b0;
+        db_drive.rready  = 1'b1;
         do @(posedge clk); while (!db_rvalid);
         check(db_rdata == '0 && db_rlast, "first doorbell read after reset returns zeros");
-        db_rready <= 1'b0;
+        db_drive.rready = 1'b0;
       end
     join
     reg_busy = 1'b0;

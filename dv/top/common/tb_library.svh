@@ -101,6 +101,23 @@ task automatic db_ring(input int e, input logic [1:0] kind, input int qpn,
   else g_engine[1].u_host.db_ring(kind, qpn, record);
 endtask
 
+// Register writes and reads of a list, in order. Every call site of a register task holds a
+// copy of the driver task of each engine, so a run of accesses goes through one loop.
+task automatic reg_write_list(input int e, input logic [15:0] addresses[$],
+                              input logic [31:0] values[$]);
+  foreach (addresses[i]) reg_write(e, addresses[i], values[i]);
+endtask
+
+task automatic reg_read_list(input int e, input logic [15:0] addresses[$],
+                             output logic [31:0] values[$]);
+  values = {};
+  foreach (addresses[i]) begin
+    logic [31:0] value;
+    reg_read(e, addresses[i], value);
+    values.push_back(value);
+  end
+endtask
+
 task automatic db_read(input int e, input int beats);
   if (e == 0) g_engine[0].u_host.db_read(beats);
   else g_engine[1].u_host.db_read(beats);
@@ -136,6 +153,8 @@ endtask
 // Bring-up after reset, as software does it
 task automatic engine_start(input int e);
   logic [31:0] value;
+  logic [15:0] addresses[$];
+  logic [31:0] values[$];
   int polls = 0;
   do begin
     reg_read(e, REG_STATUS, value);
@@ -144,15 +163,14 @@ task automatic engine_start(input int e);
   check(value[0], $sformatf("engine %0d STATUS.INIT_DONE set", e));
   reg_read(e, REG_ID, value);
   check(value == 32'h47445241, $sformatf("engine %0d ID 0x%08h", e, value));
-  reg_write(e, REG_MAC_LO, tb_address_word(e, 0));
-  reg_write(e, REG_MAC_HI, tb_address_word(e, 1));
-  reg_write(e, REG_IPV4, tb_address_word(e, 2));
-  for (int word = 0; word < 4; word++) begin
-    reg_write(e, REG_IPV6_0 + 16'(4 * word), tb_address_word(e, 3 + word));
-  end
-  reg_write(e, REG_QPC_BASE_LO, 32'(tb_qpc_base()));
-  reg_write(e, REG_QPC_BASE_HI, 32'(tb_qpc_base() >> 32));
-  reg_write(e, REG_TIMER_TICK, TICK_CYCLES);
+
+  // Program the addresses, the context base and the tick
+  addresses = {REG_MAC_LO, REG_MAC_HI, REG_IPV4};
+  for (int word = 0; word < 4; word++) addresses.push_back(REG_IPV6_0 + 16'(4 * word));
+  foreach (addresses[i]) values.push_back(tb_address_word(e, i));
+  addresses = {addresses, REG_QPC_BASE_LO, REG_QPC_BASE_HI, REG_TIMER_TICK};
+  values = {values, 32'(tb_qpc_base()), 32'(tb_qpc_base() >> 32), TICK_CYCLES};
+  reg_write_list(e, addresses, values);
   expect_dma_error[e] = 0;
 endtask
 
@@ -175,12 +193,17 @@ endtask
 task automatic table_write(input int e, input int table_id, input int index,
                            input logic [255:0] words, input int count);
   logic [31:0] value;
+  logic [15:0] addresses[$];
+  logic [31:0] values[$];
+
+  // Load the data words, then select, index and command
   for (int word = 0; word < count; word++) begin
-    reg_write(e, REG_TBL_DATA0 + 16'(4 * word), words[32*word+:32]);
+    addresses.push_back(REG_TBL_DATA0 + 16'(4 * word));
+    values.push_back(words[32*word+:32]);
   end
-  reg_write(e, REG_TBL_SELECT, table_id);
-  reg_write(e, REG_TBL_INDEX, index);
-  reg_write(e, REG_TBL_CMD, 32'd2);
+  addresses = {addresses, REG_TBL_SELECT, REG_TBL_INDEX, REG_TBL_CMD};
+  values = {values, 32'(table_id), 32'(index), 32'd2};
+  reg_write_list(e, addresses, values);
   poll_busy(e, REG_TBL_STATUS, value);
   check(!value[0] && !value[1], $sformatf("engine %0d table %0d entry %0d written within %0d polls",
                                           e, table_id, index, COMMAND_POLLS));
@@ -287,11 +310,15 @@ task automatic post_write(input int e, input int qpn, input int len, input int o
       record
   ));
   sq_producer[e][qpn]++;
-  if (ring == RING_INLINE) begin
+
+  // Ring through one call site, as ring_sq does for a plain doorbell
+  if (ring != RING_NONE) begin
+    if (ring == RING_SQ) begin
+      record = '0;
+      record[15:0] = 16'(sq_producer[e][qpn]);
+    end
     void'(tb_ring_sq(e, qpn, int'(sq_producer[e][qpn])));
-    db_ring(e, DB_SQ_INLINE, qpn, record);
-  end else if (ring == RING_SQ) begin
-    ring_sq(e, qpn);
+    db_ring(e, ring == RING_INLINE ? DB_SQ_INLINE : DB_SQ, qpn, record);
   end
 endtask
 
@@ -355,47 +382,62 @@ task automatic quiesce(input int quiet = 3000, input int limit = 400000);
                                   quiet, limit));
 endtask
 
-// Byte counters against the link, the receive side only when no frame was dropped
-task automatic check_bytes(input int e, input bit rx_all_counted);
-  logic [31:0] low;
-  logic [31:0] high;
-  longint bytes;
-  reg_read(e, REG_TX_BYTES_LO, low);
-  reg_read(e, REG_TX_BYTES_HI, high);
-  bytes = tb_link_count(e, LINK_BYTES_SENT);
-  check({high, low} == 64'(bytes), $sformatf(
-        "engine %0d TX_BYTES %0d equals bytes sent %0d", e, {high, low}, bytes));
-  if (rx_all_counted) begin
-    reg_read(e, REG_RX_BYTES_LO, low);
-    reg_read(e, REG_RX_BYTES_HI, high);
-    bytes = tb_link_count(1 - e, LINK_BYTES_DELIVERED);
-    check({high, low} == 64'(bytes), $sformatf(
-          "engine %0d RX_BYTES %0d equals bytes delivered %0d", e, {high, low}, bytes));
-  end
-endtask
-
-// Frame counts against the engines' counters
+// Frame and byte counts against the engines' counters, the received bytes only when no frame
+// was dropped
 task automatic check_counters(input int e, input bit exact_drops = 1);
-  logic [31:0] value;
+  logic [15:0] addresses[$];
+  logic [31:0] values[$];
   longint received = 0;
   longint dropped = 0;
   logic [31:0] drops[DROP_REASONS];
+  logic [63:0] tx_bytes;
+  logic [63:0] rx_bytes;
+  logic [31:0] window_drops;
   longint delivered = tb_link_count(1 - e, LINK_DELIVERED);
-  reg_read(e, REG_RX_PACKETS, value);
-  received = value;
+  longint bytes;
+  int next;
+
+  // Read the receive and drop counts, then the transmit counts
+  addresses = {REG_RX_PACKETS};
   for (int reason = 0; reason < DROP_REASONS; reason++) begin
-    reg_read(e, REG_RX_DROP_BASE + 16'(4 * reason), drops[reason]);
+    addresses.push_back(REG_RX_DROP_BASE + 16'(4 * reason));
+  end
+  addresses = {addresses, REG_TX_PACKETS, REG_TX_BYTES_LO, REG_TX_BYTES_HI};
+  reg_read_list(e, addresses, values);
+  received = values[0];
+  for (int reason = 0; reason < DROP_REASONS; reason++) begin
+    drops[reason] = values[1+reason];
     dropped += drops[reason];
   end
   received += dropped;
+  tx_bytes = {values[DROP_REASONS+3], values[DROP_REASONS+2]};
   check(received == delivered, $sformatf(
         "engine %0d RX_PACKETS plus drops %0d equals frames delivered %0d", e, received, delivered
         ));
-  reg_read(e, REG_TX_PACKETS, value);
-  check(value == 32'(tb_link_count(e, LINK_SENT)), $sformatf(
-        "engine %0d TX_PACKETS %0d equals frames sent %0d", e, value, tb_link_count(e, LINK_SENT)));
-  check_bytes(e, dropped == 0);
+  check(values[DROP_REASONS+1] == 32'(tb_link_count(e, LINK_SENT)), $sformatf(
+        "engine %0d TX_PACKETS %0d equals frames sent %0d", e, values[DROP_REASONS+1],
+        tb_link_count(e, LINK_SENT)));
+  bytes = tb_link_count(e, LINK_BYTES_SENT);
+  check(tx_bytes == 64'(bytes), $sformatf(
+        "engine %0d TX_BYTES %0d equals bytes sent %0d", e, tx_bytes, bytes));
+
+  // Read the received bytes, the window drops and the end state
+  addresses = {};
+  if (dropped == 0) addresses = {REG_RX_BYTES_LO, REG_RX_BYTES_HI};
+  if (exact_drops) addresses.push_back(REG_RX_DROP_WINDOW);
+  addresses = {addresses, REG_STATUS, REG_QP_CMD_STATUS, REG_TBL_STATUS, REG_RETX_PACKETS};
+  reg_read_list(e, addresses, values);
+  next = 0;
+  if (dropped == 0) begin
+    rx_bytes = {values[1], values[0]};
+    next = 2;
+    bytes = tb_link_count(1 - e, LINK_BYTES_DELIVERED);
+    check(rx_bytes == 64'(bytes), $sformatf(
+          "engine %0d RX_BYTES %0d equals bytes delivered %0d", e, rx_bytes, bytes));
+  end
   if (exact_drops) begin
+    window_drops = values[next];
+    next++;
     check(drops[DROP_MAC_ERR] == 32'(tb_link_count(1 - e, LINK_DELIVERED_MAC_ERROR)), $sformatf(
           "engine %0d RX_DROP_MAC_ERR %0d equals MAC errors delivered %0d",
           e,
@@ -412,26 +454,21 @@ task automatic check_counters(input int e, input bit exact_drops = 1);
               1 - e, LINK_DELIVERED_BAD_CRC
           )
           ));
-    reg_read(e, REG_RX_DROP_WINDOW, value);
-    check(value == 32'(tb_link_count(1 - e, LINK_DELIVERED_FORGED)), $sformatf(
+    check(window_drops == 32'(tb_link_count(1 - e, LINK_DELIVERED_FORGED)), $sformatf(
           "engine %0d RX_DROP_WINDOW %0d equals frames forged beyond the window %0d",
           e,
-          value,
+          window_drops,
           tb_link_count(
               1 - e, LINK_DELIVERED_FORGED
           )
           ));
   end
-  reg_read(e, REG_STATUS, value);
-  check(value[0] && value[1] == 1'(expect_dma_error[e]), $sformatf(
-        "engine %0d STATUS 0x%0h at the end", e, value));
-  reg_read(e, REG_QP_CMD_STATUS, value);
-  check(!value[0], $sformatf("engine %0d no QP command running at the end", e));
-  reg_read(e, REG_TBL_STATUS, value);
-  check(!value[0], $sformatf("engine %0d no table command running at the end", e));
-  reg_read(e, REG_RETX_PACKETS, value);
+  check(values[next][0] && values[next][1] == 1'(expect_dma_error[e]), $sformatf(
+        "engine %0d STATUS 0x%0h at the end", e, values[next]));
+  check(!values[next+1][0], $sformatf("engine %0d no QP command running at the end", e));
+  check(!values[next+2][0], $sformatf("engine %0d no table command running at the end", e));
   $display("tb: engine %0d sent %0d frames, %0d retransmitted; received %0d", e, tb_link_count(
-           e, LINK_SENT), value, delivered);
+           e, LINK_SENT), values[next+3], delivered);
 endtask
 
 task automatic qp_command(input int e, input int qpn, input int command);
@@ -576,6 +613,8 @@ task automatic probe_window(input int e);
   logic [31:0] naks_after;
   logic [31:0] received_before;
   logic [31:0] received_after;
+  logic [15:0] counters[$] = {REG_RX_DROP_WINDOW, REG_ACK_TX, REG_NAK_TX, REG_RX_PACKETS};
+  logic [31:0] values[$];
   // Pick a QP that takes IPv4 frames without a tag, as the forged ones are
   foreach (qps[i]) begin
     if (qpn < 0 && qps[i].engine == e && qps[i].strict && tb_model_error(e, qps[i].qpn) == 0 &&
@@ -591,20 +630,18 @@ task automatic probe_window(input int e);
   end
   region(e, CANARY_REGION, RIGHT_REMOTE_WRITE, va, CANARY_BYTES, key);
   epsn = tb_model_epsn(e, qpn);
-  reg_read(e, REG_RX_DROP_WINDOW, window_before);
-  reg_read(e, REG_ACK_TX, acks_before);
-  reg_read(e, REG_NAK_TX, naks_before);
-  reg_read(e, REG_RX_PACKETS, received_before);
+  reg_read_list(e, counters, values);
+  {window_before, acks_before, naks_before, received_before} = {values[0], values[1], values[2],
+                                                                values[3]};
 
   // Send the first PSN past the window and the last one before the older half
   tb_link_inject_forged(1 - e, cycle, qpn, (epsn + WINDOW) & 24'hFFFFFF, epsn, va + 64, key);
   tb_link_inject_forged(1 - e, cycle, qpn, (epsn + HALF_PSN_SPACE) & 24'hFFFFFF, epsn, va + 256,
                         key);
   quiesce(1000);
-  reg_read(e, REG_RX_DROP_WINDOW, window_after);
-  reg_read(e, REG_ACK_TX, acks_after);
-  reg_read(e, REG_NAK_TX, naks_after);
-  reg_read(e, REG_RX_PACKETS, received_after);
+  reg_read_list(e, counters, values);
+  {window_after, acks_after, naks_after, received_after} = {values[0], values[1], values[2],
+                                                            values[3]};
   check(window_after - window_before == 2 && acks_after == acks_before &&
         naks_after == naks_before && received_after - received_before == 2, $sformatf(
         "engine %0d QP %0d drops WRITEs at epsn + %0d and epsn + 0x%0h unanswered (RX_DROP_WINDOW +%0d, ACK_TX +%0d, NAK_TX +%0d, RX_PACKETS +%0d)",
