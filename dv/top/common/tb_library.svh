@@ -169,7 +169,7 @@ task automatic engine_start(input int e);
   for (int word = 0; word < 4; word++) addresses.push_back(REG_IPV6_0 + 16'(4 * word));
   foreach (addresses[i]) values.push_back(tb_address_word(e, i));
   addresses = {addresses, REG_QPC_BASE_LO, REG_QPC_BASE_HI, REG_TIMER_TICK};
-  values = {values, 32'(tb_qpc_base()), 32'(tb_qpc_base() >> 32), TICK_CYCLES};
+  values = {values, 32'(tb_qpc_base()), 32'(tb_qpc_base() >> 32), 32'(TICK_CYCLES)};
   reg_write_list(e, addresses, values);
   expect_dma_error[e] = 0;
 endtask

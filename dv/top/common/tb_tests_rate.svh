@@ -28,24 +28,43 @@ function automatic longint rate_after(input rate_params_t p, input int k);
   return (rate >= p.max_rate) ? 0 : rate;
 endfunction
 
+localparam string RATE_REGISTER_NAMES[5] = '{
+    "RL_CUT",
+    "RL_STEP",
+    "RL_PERIOD",
+    "RL_MAX_RATE",
+    "RL_BURST"
+};
+
+// Limiter registers in the order of rate_params_t
+function automatic void rate_addresses(output logic [15:0] addresses[$]);
+  addresses = {REG_RL_CUT, REG_RL_STEP, REG_RL_PERIOD, REG_RL_MAX_RATE, REG_RL_BURST};
+endfunction
+
+// Read the limiter registers into a parameter set
+task automatic rate_read(input int e, output rate_params_t p);
+  logic [15:0] addresses[$];
+  logic [31:0] values[$];
+  rate_addresses(addresses);
+  reg_read_list(e, addresses, values);
+  p = '{cut: int'(values[0]), step: int'(values[1]), period: int'(values[2]),
+        max_rate: int'(values[3]), burst: int'(values[4])};
+endtask
+
 // Write the limiter registers and read each one back
 task automatic rate_registers(input int e, input rate_params_t p);
-  logic [31:0] value;
-  reg_write(e, REG_RL_CUT, p.cut);
-  reg_write(e, REG_RL_STEP, p.step);
-  reg_write(e, REG_RL_PERIOD, p.period);
-  reg_write(e, REG_RL_MAX_RATE, p.max_rate);
-  reg_write(e, REG_RL_BURST, p.burst);
-  reg_read(e, REG_RL_CUT, value);
-  check(value == 32'(p.cut), $sformatf("engine %0d RL_CUT reads %0d", e, value));
-  reg_read(e, REG_RL_STEP, value);
-  check(value == 32'(p.step), $sformatf("engine %0d RL_STEP reads %0d", e, value));
-  reg_read(e, REG_RL_PERIOD, value);
-  check(value == 32'(p.period), $sformatf("engine %0d RL_PERIOD reads %0d", e, value));
-  reg_read(e, REG_RL_MAX_RATE, value);
-  check(value == 32'(p.max_rate), $sformatf("engine %0d RL_MAX_RATE reads %0d", e, value));
-  reg_read(e, REG_RL_BURST, value);
-  check(value == 32'(p.burst), $sformatf("engine %0d RL_BURST reads %0d", e, value));
+  logic [15:0] addresses[$];
+  logic [31:0] written[$] = {
+    32'(p.cut), 32'(p.step), 32'(p.period), 32'(p.max_rate), 32'(p.burst)
+  };
+  logic [31:0] values[$];
+  rate_addresses(addresses);
+  reg_write_list(e, addresses, written);
+  reg_read_list(e, addresses, values);
+  foreach (values[i]) begin
+    check(values[i] == written[i], $sformatf("engine %0d %s reads %0d", e, RATE_REGISTER_NAMES[i],
+                                             values[i]));
+  end
 endtask
 
 // Mark CE on the next request to one peer QP alone, wait until the requester counts the CNP it
@@ -249,16 +268,7 @@ task automatic test_rate_regs();
 
   $display("tb: reset values of the limiter registers");
   for (int e = 0; e < ENGINES; e++) begin
-    reg_read(e, REG_RL_CUT, value);
-    read_back.cut = int'(value);
-    reg_read(e, REG_RL_STEP, value);
-    read_back.step = int'(value);
-    reg_read(e, REG_RL_PERIOD, value);
-    read_back.period = int'(value);
-    reg_read(e, REG_RL_MAX_RATE, value);
-    read_back.max_rate = int'(value);
-    reg_read(e, REG_RL_BURST, value);
-    read_back.burst = int'(value);
+    rate_read(e, read_back);
     check(read_back.cut == reset_values.cut && read_back.step == reset_values.step &&
           read_back.period == reset_values.period && read_back.max_rate == reset_values.max_rate &&
           read_back.burst == reset_values.burst, $sformatf(
