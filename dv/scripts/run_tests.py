@@ -24,6 +24,8 @@ VERILATOR_FLAGS = [
 # Two-engine tests whose CI forms run longest start first, so they do not end the run alone
 TOP_FIRST = ["throughput", "sack_recovery", "sack_pools", "sack_random"]
 SUMMARY = re.compile(r"\b\d+ passed, 0 failed\s*$", re.MULTILINE)
+# Verilator's closing line splits the build time into elaboration, conversion and C++ build
+BUILD_TIMES = re.compile(r"Walltime ([\d.]+) s \(elab=([\d.]+), cvt=([\d.]+), bld=([\d.]+)\)")
 PRINT_LOCK = threading.Lock()
 
 
@@ -125,6 +127,15 @@ def build(top, options, work, build_jobs, args):
                "--top-module", top, "-Mdir", str(work / "obj_dir"), "-o", top]
     code = run_logged(command, work / "build.log", args.build_timeout)
     return work / "obj_dir" / top if code == 0 else None
+
+
+def build_split(work):
+    """Return the front-end and C++ shares of the last build, or nothing when it was skipped."""
+    found = BUILD_TIMES.search((work / "build.log").read_text(errors="replace"))
+    if not found:
+        return ""
+    _, elaborate, convert, compile_cpp = (float(value) for value in found.groups())
+    return f"; Verilator front end {elaborate + convert:.0f} s, C++ compile {compile_cpp:.0f} s"
 
 
 def fresh_work(name, args):
@@ -273,7 +284,7 @@ def main():
         if model is None:
             report(f"FAIL   {TOP_BENCH} build ({work / 'build.log'})")
         else:
-            report(f"built  {TOP_BENCH} ({time.monotonic() - start:.0f} s)")
+            report(f"built  {TOP_BENCH} ({time.monotonic() - start:.0f} s{build_split(work)})")
         for name, folder in sorted(tops.items(), key=lambda item: item[0] not in TOP_FIRST):
             scheduler.add(0, top_job(name, folder, model))
 
