@@ -135,6 +135,9 @@ def build_split(work):
     if not found:
         return ""
     _, elaborate, convert, compile_cpp = (float(value) for value in found.groups())
+    # An up-to-date model converts nothing
+    if elaborate + convert == 0:
+        return ""
     return f"; Verilator front end {elaborate + convert:.0f} s, C++ compile {compile_cpp:.0f} s"
 
 
