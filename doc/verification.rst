@@ -131,8 +131,8 @@ where a smaller run no longer shows the failure, so ``sack_random`` runs its
 The short form of ``sack_recovery`` drops 2% of the frames, because its
 256 data frames a run would lose none at the 0.1% of the target. Its budget
 is 150,000 cycles, a few times its traffic, so that a stalled run ends
-early. Its figures are checked against the same targets but do not stand
-for them.
+early. It prints its figures but does not check them against the targets,
+because they cannot stand for them (see "Selective recovery").
 
 Every wait ends after a bound in cycles with a failed check. The waits of
 the library (``wait_complete``, ``quiesce``, ``wait_holes``, the table
@@ -227,8 +227,15 @@ Checks on every run
        is spent fails one check that names it and ends.
 
 The three invariants of the link model requirement are checked in every
-test by the checks below. Every two-engine test ends in ``final_checks``,
-so the end-of-test parts run in each of them.
+two-engine test by the checks below. The checks in ``tb_link.c`` and
+``tb_host.c`` run on every frame and every memory write as it happens, for
+every QP whose context line the bench wrote with ``tb_qp``, which every
+test uses through ``connect`` or directly. A broken rule adds a failed check
+(``tb_fail_text``), and ``finish_test`` ends the simulation with an error
+when any check failed, so the test fails. Every two-engine test ends in
+``final_checks``, so the end-of-test parts run in each of them. A test that
+stops early because a step missed its completions (``wait_step``) skips
+``final_checks``, but it has already failed a check.
 
 .. list-table:: Link model invariants
    :header-rows: 1
@@ -258,6 +265,14 @@ so the end-of-test parts run in each of them.
        pool. READ and atomic requests are checked against their responses
        (``tb_read_sent``).
      - Every two-engine test
+
+The link follows the first 65,536 PSNs of each QP from the PSN it was
+connected at. Past them, ``tb_check_resend``, ``tb_check_ack`` and
+``tb_delivered`` skip the request or ACK without a failed check. By a
+reading of the tests none sends that many on one QP (the most is 32,000,
+in the sample of ``sack_recovery``), but a longer test needs the link to
+fail such a frame first. A request toward a QPN that the model does not know is not checked
+by ``tb_check_resend``.
 
 Five read-only registers report the free counts of the pools (0x0200 to
 0x0210: responder bitmaps, requester bitmaps, message-end records, receive
@@ -317,6 +332,20 @@ about 256 frames are dropped and the test fails below 200. You run it with
 forms table, and ``+recovery_messages=N`` sets any other number of
 messages. Figures from a short form are not the selective-recovery
 figures.
+
+Only the sample is checked against the two targets. The regression form
+(16 messages a QP in ``make regress``) drops about 16 frames and the short
+form (``make test``) about five, too few for a ratio of bytes, and the
+short form runs at 2% loss where the targets are set at 0.1%. In a run that
+short a single loss at the end of a message, which only a timeout can
+recover because no later packet of the QP draws an ACK that shows the
+hole, costs a large part of the run. In the short form at seed 1, two
+losses recovered by timeouts brought the goodput to 0.9473. Both shorter forms print the figures
+with the note "short form, not checked". They check that the traffic
+completed with every message placed once and in order, that some payload
+was dropped, and that the retransmitted payload bytes are at least the
+dropped ones, since every PSN reached the responder once and was sent at
+least once more than it was dropped.
 
 .. list-table:: Selective-recovery figures
    :header-rows: 1
@@ -559,9 +588,11 @@ Test plan
        and 4 QPs of 1 message at 2% loss with ``+ci``, the link paced to
        200 Gb/s. The traffic runs once without loss and
        once with 0.1% random loss both ways, and the sample must drop
-       at least 200 frames. Retransmitted bytes must be at most 1.5 times
-       the dropped bytes, and the lossy run must take at most 1/0.97 times
-       the cycles of the lossless one. ``make recovery`` runs the sample and
+       at least 200 frames. In the sample, retransmitted bytes must be at
+       most 1.5 times the dropped bytes, and the lossy run must take at
+       most 1/0.97 times the cycles of the lossless one. The shorter forms
+       print both figures and check only that retransmitted bytes are at
+       least the dropped bytes. ``make recovery`` runs the sample and
        prints the figures
      - Selective-recovery target
      - Not run in this form

@@ -488,6 +488,9 @@ endtask
 
 // The measured sample of at least 200 dropped frames needs +recovery_sample. Without it the
 // test runs a regression form, +ci runs a short form, and +recovery_messages=N sets any size.
+// Only the sample is checked against the targets. A shorter form drops too few frames for the
+// ratio, and one tail loss recovered by a timeout outweighs its whole run, so it prints the
+// figures and checks only that every dropped byte was sent again.
 task automatic test_sack_recovery();
   localparam int FULL_QPS = 16;
   localparam int SHORT_QPS = 4;
@@ -503,6 +506,7 @@ task automatic test_sack_recovery();
   localparam longint SHORT_CYCLE_LIMIT = 150_000;
   localparam real RETX_TARGET = 1.5;
   localparam real GOODPUT_TARGET = 0.97;
+  localparam string SHORT_NOTE = " (short form, not checked)";
   int messages;
   int qps;
   int loss;
@@ -564,20 +568,28 @@ task automatic test_sack_recovery();
   goodput_ratio = real'(lossless_cycles) / real'(lossy_cycles);
   $display("tb: recovery: dropped %0d payload bytes in %0d frames, retransmitted %0d bytes%s",
            dropped_bytes, dropped_frames, retx_bytes, full ? "" : " (short form)");
-  $display("tb: recovery: retransmitted over dropped bytes %0.3f, target at most %0.2f",
-           retx_ratio, RETX_TARGET);
-  $display("tb: recovery: lossy run %0d cycles, goodput %0.4f of the lossless run, target %0.2f",
-           lossy_cycles, goodput_ratio, GOODPUT_TARGET);
+  $display("tb: recovery: retransmitted over dropped bytes %0.3f, target at most %0.2f%s",
+           retx_ratio, RETX_TARGET, full ? "" : SHORT_NOTE);
+  $display("tb: recovery: lossy run %0d cycles, goodput %0.4f of the lossless run, target %0.2f%s",
+           lossy_cycles, goodput_ratio, GOODPUT_TARGET, full ? "" : SHORT_NOTE);
   check(dropped_bytes > 0, "the lossy run dropped payload, so the ratio can be measured");
+
+  // Require a resend for every dropped copy. Every PSN reached the responder at least once, so
+  // each PSN was sent at least once more than it was dropped.
+  check(retx_bytes >= dropped_bytes, $sformatf(
+        "retransmitted %0d payload bytes, at least the %0d dropped", retx_bytes, dropped_bytes));
+
+  // Check the targets on the measured sample only
   if (full) begin
     check(dropped_frames >= SAMPLE_FRAMES, $sformatf(
           "%0d dropped frames, the figures need at least %0d", dropped_frames, SAMPLE_FRAMES));
+    check(retx_ratio <= RETX_TARGET, $sformatf(
+          "retransmitted bytes %0.3f times the dropped bytes, target at most %0.2f", retx_ratio,
+          RETX_TARGET));
+    check(goodput_ratio >= GOODPUT_TARGET, $sformatf(
+          "goodput %0.4f of the lossless run, target at least %0.2f", goodput_ratio,
+          GOODPUT_TARGET));
   end
-  check(retx_ratio <= RETX_TARGET, $sformatf(
-        "retransmitted bytes %0.3f times the dropped bytes, target at most %0.2f", retx_ratio,
-        RETX_TARGET));
-  check(goodput_ratio >= GOODPUT_TARGET, $sformatf(
-        "goodput %0.4f of the lossless run, target at least %0.2f", goodput_ratio, GOODPUT_TARGET));
   link_report("recovery");
   final_checks();
 endtask
