@@ -274,6 +274,17 @@ in the sample of ``sack_recovery``), but a longer test needs the link to
 fail such a frame first. A request toward a QPN that the model does not know is not checked
 by ``tb_check_resend``.
 
+``tb_check_resend`` allows 64 transmit-idle cycles from an ACK's delivery
+in every case. Rule RX-1 holds only while no request received ahead of the
+ACK waits for the responder's pipeline, and the link cannot see that from
+the ports. When the receive port of the requester's engine has been held
+back for a long time, the check can therefore fail where the rule makes no
+claim. ``sack_random`` fails it at six of the seeds 1 to 8. Each time the
+PSN is sent again 1,000 to 2,500 cycles after the covering ACK left the
+responder, while both receive paths run thousands of cycles behind (the
+median time from a data packet to the ACK that covers it reaches 1,500 to
+5,500 cycles, also at the seeds that pass).
+
 Five read-only registers report the free counts of the pools (0x0200 to
 0x0210: responder bitmaps, requester bitmaps, message-end records, receive
 WQE buffer entries, READ response entries). A test that reads them first
@@ -335,17 +346,23 @@ figures.
 
 Only the sample is checked against the two targets. The regression form
 (16 messages a QP in ``make regress``) drops about 16 frames and the short
-form (``make test``) about five, too few for a ratio of bytes, and the
-short form runs at 2% loss where the targets are set at 0.1%. In a run that
-short a single loss at the end of a message, which only a timeout can
-recover because no later packet of the QP draws an ACK that shows the
-hole, costs a large part of the run. In the short form at seed 1, two
-losses recovered by timeouts brought the goodput to 0.9473. Both shorter forms print the figures
-with the note "short form, not checked". They check that the traffic
-completed with every message placed once and in order, that some payload
-was dropped, and that the retransmitted payload bytes are at least the
-dropped ones, since every PSN reached the responder once and was sent at
-least once more than it was dropped.
+form (``make test``) about ten, too few for a ratio of bytes, and the
+short form runs at 2% loss where the targets are set at 0.1%. A loss that
+only a timeout recovers costs the QP's timeout (4,096 cycles in the
+bench), a large part of a run of 25,000 cycles. Such a loss is a resend
+that is lost again, since a hole is resent once per round, or the last
+packet of a message, since no later packet draws an ACK that shows the
+hole. At 2% loss a lost resend is 20 times as likely as at the target's
+loss. In the short form at seed 1, two losses were recovered by timeouts,
+one of them a resend lost again, so the goodput was 0.9473 and the ratio
+1.333. At seed 2 they were 1.0006 and 1.000.
+
+Both shorter forms therefore print the figures with the note "short form,
+not checked". They check that the traffic completed with every message
+placed once and in order, that some payload was dropped, and that the
+retransmitted payload bytes are at least the dropped ones, since every PSN
+reached the responder once and was sent at least once more than it was
+dropped.
 
 .. list-table:: Selective-recovery figures
    :header-rows: 1
@@ -543,8 +560,9 @@ Test plan
        invariants, at least one ACK must carry a SACK range, and
        RX_DROP_NO_BITMAP must stay 0 because the pools are never short
      - Invariants, link model requirement
-     - Failed at seeds 1, 2, 4, 5 and 8 on the version before the SACK-mark
-       broadcast (reasons in ``dv/known_issues.txt``), not run on this one
+     - Passes at seeds 1 and 6. Fails at seeds 2, 3, 4, 5, 7 and 8, each
+       on one to three resends of an acknowledged PSN during a receive
+       backlog (reason in ``dv/known_issues.txt``)
    * - ``sack_wrap``
      - One QP from PSN 0xFFFFF8 with holes at 0xFFFFFA, 0xFFFFFD, 0x000001
        and 0x000004, one QP the other way from 0xFFFFFC with holes at
@@ -595,7 +613,9 @@ Test plan
        least the dropped bytes. ``make recovery`` runs the sample and
        prints the figures
      - Selective-recovery target
-     - Not run in this form
+     - Short form at seeds 1 and 2: goodput 0.9473 and 1.0006, ratio
+       1.333 and 1.000, every check other than the targets passing. The
+       sample and the regression form stall (``dv/known_issues.txt``)
 
 .. list-table:: READ and atomic tests
    :header-rows: 1

@@ -489,7 +489,7 @@ endtask
 // The measured sample of at least 200 dropped frames needs +recovery_sample. Without it the
 // test runs a regression form, +ci runs a short form, and +recovery_messages=N sets any size.
 // Only the sample is checked against the targets. A shorter form drops too few frames for the
-// ratio, and one tail loss recovered by a timeout outweighs its whole run, so it prints the
+// ratios, and one loss recovered by a timeout costs a large part of its run, so it prints the
 // figures and checks only that every dropped byte was sent again.
 task automatic test_sack_recovery();
   localparam int FULL_QPS = 16;
