@@ -271,8 +271,14 @@ connected at. Past them, ``tb_check_resend``, ``tb_check_ack`` and
 ``tb_delivered`` skip the request or ACK without a failed check. By a
 reading of the tests none sends that many on one QP (the most is 32,000,
 in the sample of ``sack_recovery``), but a longer test needs the link to
-fail such a frame first. A request toward a QPN that the model does not know is not checked
-by ``tb_check_resend``.
+fail such a frame first. A request toward a QPN that the model does not
+know is not checked by ``tb_check_resend``.
+
+A probe outside the simulator fed ``tb_link.c`` hand-made frames. A PSN
+sent again 64 transmit-idle cycles after an ACK or a SACK range covered
+it, an ACK whose ``cum_psn`` covers a PSN never delivered, a SACK range
+over a PSN never delivered and a range 256 past the delivered run each
+failed one check, and a resend after 63 cycles failed none.
 
 ``tb_check_resend`` allows 64 transmit-idle cycles from an ACK's delivery
 in every case. Rule RX-1 holds only while no request received ahead of the
@@ -613,9 +619,11 @@ Test plan
        least the dropped bytes. ``make recovery`` runs the sample and
        prints the figures
      - Selective-recovery target
-     - Short form at seeds 1 and 2: goodput 0.9473 and 1.0006, ratio
-       1.333 and 1.000, every check other than the targets passing. The
-       sample and the regression form stall (``dv/known_issues.txt``)
+     - Short form at seeds 1 and 2, while it still checked the targets:
+       goodput 0.9473 and 1.0006, ratio 1.333 and 1.000, every other check
+       passing. The short form as described here has not been built or
+       run. The sample and the regression form stall
+       (``dv/known_issues.txt``)
 
 .. list-table:: READ and atomic tests
    :header-rows: 1
