@@ -274,12 +274,6 @@ in the sample of ``sack_recovery``), but a longer test needs the link to
 fail such a frame first. A request toward a QPN that the model does not
 know is not checked by ``tb_check_resend``.
 
-A probe outside the simulator fed ``tb_link.c`` hand-made frames. A PSN
-sent again 64 transmit-idle cycles after an ACK or a SACK range covered
-it, an ACK whose ``cum_psn`` covers a PSN never delivered, a SACK range
-over a PSN never delivered and a range 256 past the delivered run each
-failed one check, and a resend after 63 cycles failed none.
-
 ``tb_check_resend`` allows 64 transmit-idle cycles from an ACK's delivery
 in every case. Rule RX-1 holds only while no request received ahead of the
 ACK waits for the responder's pipeline, and the link cannot see that from
