@@ -72,6 +72,7 @@ typedef struct {
   int bitmap_held;
   uint32_t sack_end;
   int sack_sent;
+  int sequence_naks;
   tb_ack_event *head;
   tb_ack_event *tail;
 } tb_inv;
@@ -356,6 +357,20 @@ static void tb_check_ack(int engine, const uint8_t *bytes, const tb_header *head
   if (ext[0] == TB_SYNDROME_SELECTIVE) tb_dirs[engine].count[TB_SELECTIVE_NAKS]++;
   if (!inv) return;
   if (ranges > 0) inv->sack_sent = 1;
+
+  /* A sequence NAK names epsn, one past cum_psn */
+  if (ext[0] == TB_SYNDROME_SEQUENCE) {
+    uint32_t named = tb_be(ext + 5, 3);
+    inv->sequence_naks++;
+    if (named != ((cum + 1) & TB_PSN_MASK)) {
+      snprintf(text, sizeof(text),
+               "engine %d QP %u sent a sequence NAK naming PSN 0x%06x with cum_psn 0x%06x, "
+               "expected nak_psn cum_psn + 1",
+               engine, local, named, cum);
+      tb_fail_text(text);
+      return;
+    }
+  }
   if (count > inv->contig && count <= TB_TRACK_PSNS) {
     snprintf(text, sizeof(text),
              "engine %d QP %u acknowledged up to PSN 0x%06x, intact only below offset %u", engine,
@@ -1034,6 +1049,28 @@ int tb_link_qp_sacked(int engine, int qpn) {
 }
 
 int tb_link_bitmaps_lent(int engine) { return tb_bitmaps_lent[engine]; }
+
+/* Sequence NAKs engine e has sent for its QP qpn */
+int tb_link_qp_sequence_naks(int engine, int qpn) {
+  tb_inv *inv = tb_invs[engine][qpn & 0xFFFF];
+  return inv ? inv->sequence_naks : 0;
+}
+
+/* Whether a request PSN toward a QP has left engine d (bit 0) and reached the QP intact (bit 1) */
+int tb_link_psn_state(int d, int qpn, int psn) {
+  tb_inv *sender = tb_requester(d, (uint32_t)qpn);
+  tb_inv *receiver = tb_invs[1 - d][qpn & 0xFFFF];
+  int state = 0;
+  if (sender) {
+    uint32_t offset = ((uint32_t)psn - sender->send_base) & TB_PSN_MASK;
+    if (offset < TB_TRACK_PSNS && tb_bit(sender->sent, offset)) state |= 1;
+  }
+  if (receiver) {
+    uint32_t offset = ((uint32_t)psn - receiver->recv_base) & TB_PSN_MASK;
+    if (offset < TB_TRACK_PSNS && tb_bit(receiver->delivered, offset)) state |= 2;
+  }
+  return state;
+}
 
 int tb_link_busy(int d) {
   return tb_dirs[d].queue != NULL || tb_dirs[d].current != NULL || tb_dirs[d].held != NULL;

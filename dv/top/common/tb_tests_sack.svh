@@ -303,11 +303,58 @@ task automatic wait_holes(input int d, input int peers[$], input int psns[$], in
         peers.size(), limit, open));
 endtask
 
+import "DPI-C" function int tb_link_qp_sequence_naks(
+  input int engine,
+  input int qpn
+);
+import "DPI-C" function int tb_link_psn_state(
+  input int d,
+  input int qpn,
+  input int psn
+);
+
+// Wait until the responder has answered the packet behind every held hole, with SACK ranges
+// (a bitmap lent) or with a sequence NAK (none left)
+task automatic wait_answered(input int d, input int peers[$], input int psns[$], input int limit);
+  int waited = 0;
+  int answered = 0;
+  int shown = 0;
+  while (waited < limit) begin
+    answered = 0;
+    foreach (peers[i]) begin
+      if (tb_link_qp_sacked(1 - d, peers[i]) != 0 ||
+          tb_link_qp_sequence_naks(1 - d, peers[i]) != 0) begin
+        answered++;
+      end
+    end
+    if (answered == peers.size()) break;
+    wait_cycles(500);
+    waited += 500;
+  end
+  $display("tb: engine %0d answered the packet behind %0d of %0d holes after %0d cycles", 1 - d,
+           answered, peers.size(), waited);
+  check(answered == peers.size(), $sformatf(
+        "engine %0d answered the packet behind the hole of each of %0d QPs within %0d cycles (%0d did)",
+        1 - d, peers.size(), limit, answered));
+
+  // Show where the packet behind a hole stopped
+  foreach (peers[i]) begin
+    if (shown < 8 && tb_link_qp_sacked(1 - d, peers[i]) == 0 &&
+        tb_link_qp_sequence_naks(1 - d, peers[i]) == 0) begin
+      int state = tb_link_psn_state(d, peers[i], (psns[i] + 1) & 24'hFFFFFF);
+      $display("tb: engine %0d QP %0d: hole PSN 0x%06x dropped %0d times, next PSN %s, %s, %0d frames",
+               1 - d, peers[i], psns[i], tb_link_drop_count(d, peers[i], psns[i]),
+               state[0] ? "sent" : "never sent", state[1] ? "delivered" : "not delivered",
+               tb_link_qp_frames(d, peers[i]));
+      shown++;
+    end
+  end
+endtask
+
 task automatic test_sack_pools();
   localparam int QPS_FULL = BITMAPS + 32;
   localparam int QPS_CI = BITMAPS + 8;
   localparam int HANDOFFS = 4;
-  localparam int PACKETS = 2;
   localparam int TICK = 512;
   localparam int TIMEOUT_CYCLES = TIMEOUT_TICKS * TICK;
   localparam int HOLE_LIMIT = 200000;
@@ -321,7 +368,9 @@ task automatic test_sack_pools();
   int responder_base[ENGINES] = '{16'h2000, 16'h4000};
   int holes[ENGINES][$];
   int peers[ENGINES][$];
+  int starved[ENGINES][$];
   logic [31:0] no_bitmap[ENGINES];
+  logic [31:0] fallbacks[ENGINES];
   logic [31:0] value;
   reset_both();
   check_pool_registers();
@@ -351,26 +400,39 @@ task automatic test_sack_pools();
       post_write(e, requester_base[e] + i, 1 + int'($urandom % 200));
     end
   end
-  for (int e = 0; e < ENGINES; e++) wait_holes(e, peers[e], holes[e], PACKETS, HOLE_LIMIT);
+  for (int e = 0; e < ENGINES; e++) wait_answered(e, peers[e], holes[e], HOLE_LIMIT);
   wait_cycles(3000);
 
-  // Check both pools of each direction ran dry
+  // Check that both pools of each direction ran dry, the responder's by its drops and NAKs
   for (int e = 0; e < ENGINES; e++) begin
     int responder = 1 - e;
     int sacked = 0;
-    foreach (peers[e][i]) sacked += tb_link_qp_sacked(responder, peers[e][i]);
+    int repeated = 0;
+    foreach (peers[e][i]) begin
+      int naks = tb_link_qp_sequence_naks(responder, peers[e][i]);
+      if (tb_link_qp_sacked(responder, peers[e][i]) != 0) begin
+        sacked++;
+        if (naks != 0) repeated++;
+      end else if (naks != 0) begin
+        starved[e].push_back(i);
+        if (naks != 1) repeated++;
+      end
+    end
     reg_read(responder, REG_RX_DROP_NO_BITMAP, no_bitmap[responder]);
-    $display("tb: engine %0d: %0d QPs sent SACK ranges, %0d packets dropped without a bitmap, %0d sequence NAKs",
-             responder, sacked, no_bitmap[responder], tb_link_count(responder, LINK_SEQUENCE_NAKS));
-    check(no_bitmap[responder] >= 32'(qps - BITMAPS), $sformatf(
-          "engine %0d RX_DROP_NO_BITMAP %0d, at least %0d with %0d holes and %0d bitmaps",
-          responder, no_bitmap[responder], qps - BITMAPS, qps, BITMAPS));
-    check(tb_link_count(responder, LINK_SEQUENCE_NAKS) >= longint'(qps - BITMAPS), $sformatf(
-          "engine %0d sent %0d sequence NAKs, at least one for each of %0d QPs without a bitmap",
-          responder, tb_link_count(responder, LINK_SEQUENCE_NAKS), qps - BITMAPS));
+    $display("tb: engine %0d: %0d QPs sent SACK ranges, %0d sequence NAKs, %0d packets dropped without a bitmap",
+             responder, sacked, starved[e].size(), no_bitmap[responder]);
     check(sacked == BITMAPS, $sformatf(
           "engine %0d sent SACK ranges for %0d QPs, one per bitmap of %0d", responder, sacked,
           BITMAPS));
+    check(starved[e].size() == qps - BITMAPS, $sformatf(
+          "engine %0d sent sequence NAKs for %0d QPs without SACK ranges, expected %0d", responder,
+          starved[e].size(), qps - BITMAPS));
+    check(repeated == 0, $sformatf(
+          "engine %0d: %0d QPs drew a sequence NAK other than the one for their first drop at epsn",
+          responder, repeated));
+    check(no_bitmap[responder] >= 32'(qps - BITMAPS), $sformatf(
+          "engine %0d RX_DROP_NO_BITMAP %0d, at least %0d with %0d holes and %0d bitmaps",
+          responder, no_bitmap[responder], qps - BITMAPS, qps, BITMAPS));
     check(tb_link_bitmaps_lent(e) == BITMAPS, $sformatf(
           "engine %0d requester borrowed %0d bitmaps as the ACKs show, expected %0d", e,
           tb_link_bitmaps_lent(e), BITMAPS));
@@ -378,8 +440,8 @@ task automatic test_sack_pools();
     check_pool_free(e, POOL_REQUESTER_BITMAPS, 0, "holes open");
   end
 
-  // Fill a few SACKed holes but hold their ACKs, so the responder lends the bitmap again while
-  // the requester still keeps its own
+  // Fill a few SACKed holes but hold their ACKs, so the responder lends the freed bitmaps to
+  // starved QPs while their requester still finds its pool empty
   $display("tb: fill %0d SACKed holes each way with their ACKs held back", HANDOFFS);
   for (int e = 0; e < ENGINES; e++) begin
     int filled = 0;
@@ -394,25 +456,43 @@ task automatic test_sack_pools();
   end
   begin
     int waited = 0;
-    logic [31:0] fallbacks[ENGINES];
     do begin
       wait_cycles(1000);
       waited += 1000;
       for (int e = 0; e < ENGINES; e++) reg_read(e, REG_RETX_FALLBACKS, fallbacks[e]);
-    end while ((fallbacks[0] == 0 || fallbacks[1] == 0) && waited < FALLBACK_LIMIT);
-    for (int e = 0; e < ENGINES; e++) begin
-      $display("tb: engine %0d counted %0d fallbacks, ignored the ranges of %0d ACKs", e,
-               fallbacks[e], tb_link_count(1 - e, LINK_RANGES_IGNORED));
-      check(fallbacks[e] != 0, $sformatf(
-            "engine %0d requester went back from the acknowledged PSN with its pool empty within %0d cycles",
-            e, FALLBACK_LIMIT));
-      reg_read(1 - e, REG_RX_DROP_NO_BITMAP, value);
-      check(value > no_bitmap[1-e], $sformatf(
-            "engine %0d still drops packets without a bitmap while its requester peer falls back (%0d, was %0d)",
-            1 - e, value, no_bitmap[1-e]));
-      check_pool_free(1 - e, POOL_RESPONDER_BITMAPS, 0, "both pools exhausted");
-      check_pool_free(e, POOL_REQUESTER_BITMAPS, 0, "both pools exhausted");
+    end while ((fallbacks[0] < HANDOFFS || fallbacks[1] < HANDOFFS) && waited < FALLBACK_LIMIT);
+    $display("tb: waited %0d cycles for %0d fallbacks on each engine", waited, HANDOFFS);
+  end
+
+  // Check the fall-back and the drops while both pools stay empty
+  for (int e = 0; e < ENGINES; e++) begin
+    int responder = 1 - e;
+    int lent = 0;
+    int repeated = 0;
+    foreach (starved[e][j]) begin
+      int i = starved[e][j];
+      if (tb_link_qp_sacked(responder, peers[e][i]) != 0) lent++;
+      if (tb_link_qp_sequence_naks(responder, peers[e][i]) != 1) repeated++;
     end
+    $display("tb: engine %0d counted %0d fallbacks and ignored the ranges of %0d ACKs, %0d starved QPs now SACKed",
+             e, fallbacks[e], tb_link_count(responder, LINK_RANGES_IGNORED), lent);
+    check(fallbacks[e] == HANDOFFS, $sformatf(
+          "engine %0d requester went back from the acknowledged PSN %0d times with its pool empty within %0d cycles, once for each of %0d starved QPs lent a bitmap",
+          e, fallbacks[e], FALLBACK_LIMIT, HANDOFFS));
+    check(tb_link_count(responder, LINK_RANGES_IGNORED) != 0, $sformatf(
+          "engine %0d requester ignored the ranges of an ACK with its pool empty", e));
+    check(lent == HANDOFFS, $sformatf(
+          "engine %0d lent the %0d bitmaps freed by filled holes to %0d starved QPs", responder,
+          HANDOFFS, lent));
+    check(repeated == 0, $sformatf(
+          "engine %0d: %0d starved QPs drew more than one sequence NAK while epsn stayed",
+          responder, repeated));
+    reg_read(responder, REG_RX_DROP_NO_BITMAP, value);
+    check(value > no_bitmap[responder], $sformatf(
+          "engine %0d still drops packets without a bitmap while its requester peer falls back (%0d, was %0d)",
+          responder, value, no_bitmap[responder]));
+    check_pool_free(responder, POOL_RESPONDER_BITMAPS, 0, "both pools exhausted");
+    check_pool_free(e, POOL_REQUESTER_BITMAPS, 0, "both pools exhausted");
   end
 
   $display("tb: release the held ACKs and open every hole");
