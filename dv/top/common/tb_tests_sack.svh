@@ -337,7 +337,18 @@ task automatic wait_answered(input int d, input int peers[$], input int psns[$],
         "engine %0d answered the packet behind the hole of each of %0d QPs within %0d cycles (%0d did)",
         1 - d, peers.size(), limit, answered));
 
-  // Show where the packet behind a hole stopped
+  // Show where the packet behind a hole stopped, and the responder's drop counters
+  if (answered != peers.size()) begin
+    logic [31:0] value;
+    for (int reason = 0; reason < DROP_REASONS; reason++) begin
+      reg_read(1 - d, REG_RX_DROP_BASE + 16'(4 * reason), value);
+      if (value != 0) $display("tb: engine %0d drop counter %0d reads %0d", 1 - d, reason, value);
+    end
+    reg_read(1 - d, REG_CACHE_DROP_POOL, value);
+    $display("tb: engine %0d CACHE_DROP_POOL reads %0d", 1 - d, value);
+    reg_read(1 - d, REG_CACHE_DROP_MISS, value);
+    $display("tb: engine %0d CACHE_DROP_MISS reads %0d", 1 - d, value);
+  end
   foreach (peers[i]) begin
     if (shown < 8 && tb_link_qp_sacked(1 - d, peers[i]) == 0 &&
         tb_link_qp_sequence_naks(1 - d, peers[i]) == 0) begin
