@@ -67,6 +67,10 @@ module gdr_place_mover
   logic                              unused_aw_in_ready;
   logic                              unused_aw_almost_full;
   logic                              tracked;
+  logic                              unused_gate_fields;
+
+  // The ticket and the last words only serve the gate ahead of the mover
+  assign unused_gate_fields = ^{job.ticket, job.last_word};
 
   assign piece = start_second_q;
   assign start_more = !start_second_q && (job.pieces == 2'd2);

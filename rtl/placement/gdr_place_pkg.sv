@@ -5,9 +5,27 @@ package gdr_place_pkg;
   import gdr_pkg::*;
 
   localparam int unsigned LANE_W = 6;
+  localparam int unsigned PAGE_W = 12;
 
   // Atomic results are written as 8 bytes
   localparam int unsigned RESULT_BYTES = 8;
+  localparam int unsigned ATOMIC_WORD_SHIFT = 3;
+
+  // Slots of the responder's atomic engine
+  localparam int unsigned GUARD_SLOTS = 4;
+
+  // Atomics that later placements of their QP wait for. The floor covers
+  // atomics not yet in the engine, and every packet ticketed at or after it
+  // waits, whatever its QP.
+  typedef struct packed {
+    logic                                    floor_valid;
+    logic [TICKET_W-1:0]                     floor_ticket;
+    logic [GUARD_SLOTS-1:0]                  slot_valid;  // write not yet answered
+    logic [GUARD_SLOTS-1:0]                  slot_known;  // word translated
+    logic [GUARD_SLOTS-1:0][QPN_W-1:0]       slot_qpn;
+    logic [GUARD_SLOTS-1:0][TICKET_W-1:0]    slot_ticket;
+    logic [GUARD_SLOTS-1:0][ADDR_W-1:ATOMIC_WORD_SHIFT] slot_word;
+  } gdr_place_guard_t;
 
   // Request of the outstanding-request table, beside its packet
   typedef struct packed {
@@ -21,6 +39,7 @@ package gdr_place_pkg;
   typedef struct packed {
     logic                   drop;        // free the cells only
     logic                   ticketed;    // a placement ticket retires with it
+    logic [TICKET_W-1:0]    ticket;
     gdr_place_side_t        side;
     logic [QPN_W-1:0]       qpn;
     logic [CELL_W-1:0]      head_cell;
@@ -36,6 +55,7 @@ package gdr_place_pkg;
     logic [1:0][7:0]        status;      // gdr_cq_status_e of a failed piece
     logic [1:0][ADDR_W-1:0] paddr;
     logic [1:0][PLEN_W-1:0] len;
+    logic [1:0][PAGE_W-1:ATOMIC_WORD_SHIFT] last_word;  // in the page, of the piece's last byte
   } gdr_place_job_t;
 
   // Realignment of one packet

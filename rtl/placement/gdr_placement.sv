@@ -59,6 +59,9 @@ module gdr_placement
     input  logic           dma_place_wr_done_valid,
     input  logic           dma_place_wr_done_err,
 
+    // Atomics of the responder still to write
+    input gdr_place_guard_t rdat_place_guard,
+
     // Retired tickets and QP errors
     output logic       [TICKET_W-1:0] place_done_ticket,
     output logic                      place_ctx_err_valid,
@@ -67,7 +70,6 @@ module gdr_placement
 );
 
   localparam int CREDIT_W = $clog2(XLATE_DEPTH + 1);
-  localparam int PAGE_W = 12;
   localparam int PAGE_BYTES = 1 << PAGE_W;
   localparam int ERR_DEPTH = 4;
 
@@ -334,9 +336,12 @@ module gdr_placement
   logic           [LANE_W-1:0] host_lane;
   gdr_place_req_t              head_req;
   logic                        unused_head_fields;
+  logic           [1:0][PAGE_W-1:0] last_byte;
+  logic                        unused_last_lanes;
 
   assign head_req = wait_head.req;
-  assign unused_head_fields = ^{head_req.key, head_req.pd, head_req.ticket, head_req.local_write};
+  assign unused_head_fields = ^{head_req.key, head_req.pd, head_req.local_write};
+  assign unused_last_lanes = ^{last_byte[0][ATOMIC_WORD_SHIFT-1:0], last_byte[1][ATOMIC_WORD_SHIFT-1:0]};
   assign host_lane = head_req.vaddr[LANE_W-1:0];
   assign host_end = (PLEN_W + 1)'(host_lane) + (PLEN_W + 1)'(wait_head.write_len) +
       (PLEN_W + 1)'(BEAT_BYTES - 1);
@@ -347,6 +352,7 @@ module gdr_placement
     job_in = '0;
     job_in.drop = (head_req.kind == PL_DROP);
     job_in.ticketed = (head_req.kind == PL_PLACE) && !wait_head.side.rdreq;
+    job_in.ticket = head_req.ticket;
     job_in.side = wait_head.side;
     job_in.qpn = head_req.qpn;
     job_in.head_cell = head_req.head_cell;
@@ -367,6 +373,10 @@ module gdr_placement
     job_in.paddr[1] = second_result.paddr;
     job_in.len[0] = wait_head.first_len;
     job_in.len[1] = wait_head.write_len - wait_head.first_len;
+    last_byte[0] = first_result.paddr[PAGE_W-1:0] + PAGE_W'(job_in.len[0]) - 1'b1;
+    last_byte[1] = second_result.paddr[PAGE_W-1:0] + PAGE_W'(job_in.len[1]) - 1'b1;
+    job_in.last_word[0] = last_byte[0][PAGE_W-1:ATOMIC_WORD_SHIFT];
+    job_in.last_word[1] = last_byte[1][PAGE_W-1:ATOMIC_WORD_SHIFT];
   end
 
   logic unused_job_almost_full;
@@ -388,6 +398,98 @@ module gdr_placement
       .almost_full(unused_job_almost_full)
   );
 
+  // Hold a packet while an atomic of its QP that came before it in ticket
+  // order may still write its bytes, so that the atomic's write never lands
+  // on the packet's data. A piece never crosses a page, so the word compare
+  // is a page match and a range check within the page. The wait is
+  // registered, and a held packet only ever sees its reasons go away.
+  logic           gate_valid_q;
+  logic           gate_hold_q;
+  gdr_place_job_t gate_job_q;
+  logic           gate_load;
+  logic           mover_job_valid;
+  logic           mover_job_ready;
+
+  function automatic logic ticket_at_or_after(logic [TICKET_W-1:0] ticket,
+                                              logic [TICKET_W-1:0] mark);
+    logic [TICKET_W-1:0] distance;
+    distance = ticket - mark;
+    return !distance[TICKET_W-1];
+  endfunction
+
+  // Fields of a job that the gate compares
+  typedef struct packed {
+    logic                                   ordered;  // ticketed and writes bytes
+    logic [TICKET_W-1:0]                    ticket;
+    logic [QPN_W-1:0]                       qpn;
+    logic [1:0]                             write;
+    logic [1:0][ADDR_W-1:PAGE_W]            page;
+    logic [1:0][PAGE_W-1:ATOMIC_WORD_SHIFT] first_word;
+    logic [1:0][PAGE_W-1:ATOMIC_WORD_SHIFT] last_word;
+  } gate_key_t;
+
+  gate_key_t job_key;
+  gate_key_t gate_key;
+
+  function automatic logic must_wait(gate_key_t k, gdr_place_guard_t guard);
+    logic hold;
+    logic overlap;
+    hold = guard.floor_valid && ticket_at_or_after(k.ticket, guard.floor_ticket);
+    for (int s = 0; s < GUARD_SLOTS; s++) begin
+      overlap = !guard.slot_known[s];
+      for (int p = 0; p < 2; p++) begin
+        if (k.write[p] && (k.page[p] == guard.slot_word[s][ADDR_W-1:PAGE_W]) &&
+            (guard.slot_word[s][PAGE_W-1:ATOMIC_WORD_SHIFT] >= k.first_word[p]) &&
+            (guard.slot_word[s][PAGE_W-1:ATOMIC_WORD_SHIFT] <= k.last_word[p])) begin
+          overlap = 1'b1;
+        end
+      end
+      if (guard.slot_valid[s] && (guard.slot_qpn[s] == k.qpn) &&
+          ticket_at_or_after(k.ticket, guard.slot_ticket[s]) && overlap) begin
+        hold = 1'b1;
+      end
+    end
+    return k.ordered && hold;
+  endfunction
+
+  always_comb begin
+    job_key.ordered  = job.ticketed && (job.write != '0);
+    job_key.ticket   = job.ticket;
+    job_key.qpn      = job.qpn;
+    job_key.write    = job.write;
+    gate_key.ordered = gate_job_q.ticketed && (gate_job_q.write != '0);
+    gate_key.ticket  = gate_job_q.ticket;
+    gate_key.qpn     = gate_job_q.qpn;
+    gate_key.write   = gate_job_q.write;
+    for (int p = 0; p < 2; p++) begin
+      job_key.page[p]        = job.paddr[p][ADDR_W-1:PAGE_W];
+      job_key.first_word[p]  = job.paddr[p][PAGE_W-1:ATOMIC_WORD_SHIFT];
+      job_key.last_word[p]   = job.last_word[p];
+      gate_key.page[p]       = gate_job_q.paddr[p][ADDR_W-1:PAGE_W];
+      gate_key.first_word[p] = gate_job_q.paddr[p][PAGE_W-1:ATOMIC_WORD_SHIFT];
+      gate_key.last_word[p]  = gate_job_q.last_word[p];
+    end
+  end
+
+  assign gate_load = !gate_valid_q || (mover_job_valid && mover_job_ready);
+  assign job_ready = gate_load;
+  assign mover_job_valid = gate_valid_q && !gate_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_valid_q <= 1'b0;
+      gate_hold_q  <= 1'b0;
+    end else begin
+      if (gate_load) gate_valid_q <= job_valid;
+      gate_hold_q <= gate_load ? job_valid && must_wait(job_key, rdat_place_guard) :
+          must_wait(gate_key, rdat_place_guard);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gate_load) gate_job_q <= job;
+  end
+
   // Walk, realign and write
   logic             track_push;
   logic             track_room;
@@ -396,9 +498,9 @@ module gdr_placement
   gdr_place_mover u_mover (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .job_valid                (job_valid),
-      .job_ready                (job_ready),
-      .job                      (job),
+      .job_valid                (mover_job_valid),
+      .job_ready                (mover_job_ready),
+      .job                      (gate_job_q),
       .track_push               (track_push),
       .track_room               (track_room),
       .track                    (track_in),

@@ -19,6 +19,7 @@ module gdr_rdat_atomic
     output logic          [ATOMIC_SLOTS-1:0][QPN_W-1:0] atomic_table_qpn,
     output logic                                        atomic_table_free_valid,
     output logic          [RDAT_ENTRY_W-1:0]            atomic_table_free_entry,
+    output gdr_place_pkg::gdr_place_guard_t                             atomic_guard,
 
     // Translation
     output logic           atomic_xlate_req_valid,
@@ -143,6 +144,19 @@ module gdr_rdat_atomic
       atomic_table_live[s] = (state[s] != SLOT_FREE);
       atomic_table_qpn[s]  = job[s].req.qpn;
       dead[s]              = table_entry_dead[job[s].entry];
+    end
+  end
+
+  // Slots whose write a later placement of their QP must wait for
+  always_comb begin
+    atomic_guard = '0;
+    for (int s = 0; s < ATOMIC_SLOTS; s++) begin
+      atomic_guard.slot_valid[s] = (state[s] == SLOT_TICKET) || (state[s] == SLOT_XLATE) ||
+          (state[s] == SLOT_READY) || holds_address(state[s]);
+      atomic_guard.slot_known[s] = (state[s] == SLOT_READY) || holds_address(state[s]);
+      atomic_guard.slot_qpn[s] = job[s].req.qpn;
+      atomic_guard.slot_ticket[s] = job[s].req.ticket;
+      atomic_guard.slot_word[s] = paddr[s][ADDR_W-1:LANE_W];
     end
   end
 

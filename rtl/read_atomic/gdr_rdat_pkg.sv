@@ -8,7 +8,7 @@ package gdr_rdat_pkg;
   localparam int unsigned RDAT_ENTRIES = 32;
   localparam int unsigned RDAT_ENTRY_W = 5;
   localparam int unsigned RDAT_COUNT_W = 6;
-  localparam int unsigned ATOMIC_SLOTS = 4;
+  localparam int unsigned ATOMIC_SLOTS = gdr_place_pkg::GUARD_SLOTS;
   localparam int unsigned ATOMIC_SLOT_W = 2;
   localparam int unsigned PAGE_SHIFT = 12;
   localparam int unsigned RDAT_RECORDS = 16;

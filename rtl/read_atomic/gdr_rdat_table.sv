@@ -42,6 +42,10 @@ module gdr_rdat_table
     input  logic [RDAT_ENTRY_W-1:0] atomic_table_free_entry,
     output logic [RDAT_ENTRIES-1:0] table_entry_dead,
 
+    // Oldest ticket that may still dispatch an atomic
+    output logic                table_guard_valid,
+    output logic [TICKET_W-1:0] table_guard_ticket,
+
     // QP whose held requests waited too long for ePSN to move
     output logic             table_expired_valid,
     input  logic             table_expired_ready,
@@ -58,6 +62,7 @@ module gdr_rdat_table
   logic              [RDAT_ENTRIES-1:0][   QPN_W-1:0] entry_qpn;
   logic              [RDAT_ENTRIES-1:0][   PSN_W-1:0] entry_psn;
   logic              [RDAT_ENTRIES-1:0][TICKET_W-1:0] entry_ticket;
+  logic              [RDAT_ENTRIES-1:0]               entry_atomic;
 
   logic                                               alloc;
   logic              [RDAT_ENTRY_W-1:0]               alloc_entry;
@@ -145,6 +150,7 @@ module gdr_rdat_table
       entry_qpn[alloc_entry]    <= rspseq_rdat_req.qpn;
       entry_psn[alloc_entry]    <= rspseq_rdat_req.psn;
       entry_ticket[alloc_entry] <= rspseq_rdat_req.ticket;
+      entry_atomic[alloc_entry] <= (rspseq_rdat_req.kind != RDAT_READ);
     end
     if (pick_valid) entry_ticket[pick_entry] <= scan_release.ticket;
   end
@@ -342,6 +348,34 @@ module gdr_rdat_table
   assign job_drop = job_valid && job_dead;
   assign job_leave = job_drop || (table_read_job_valid && read_table_job_ready) ||
       (table_atomic_job_valid && atomic_table_job_ready);
+
+  // Count atomics between the run queue and the atomic engine. Entries leave
+  // in queue order and their tickets never decrease along it, so the job
+  // stage or the queue head carries the oldest ticket.
+  logic                    atomic_push;
+  logic                    atomic_leave;
+  logic [RDAT_COUNT_W-1:0] atomic_queued_q;
+
+  assign atomic_push = run_push && (pick_valid ? entry_atomic[pick_entry] :
+                                    (rspseq_rdat_req.kind != RDAT_READ));
+  assign atomic_leave = job_leave && !job_is_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      atomic_queued_q <= '0;
+    end else if (atomic_push != atomic_leave) begin
+      atomic_queued_q <= atomic_push ? atomic_queued_q + 1'b1 : atomic_queued_q - 1'b1;
+    end
+  end
+
+  // A release still being scanned may dispatch atomics too
+  always_comb begin
+    table_guard_valid  = (atomic_queued_q != '0) || scan_active;
+    table_guard_ticket = scan_release.ticket;
+    if (atomic_queued_q != '0) begin
+      table_guard_ticket = job_valid ? entry_ticket[job_entry] : entry_ticket[run_entry];
+    end
+  end
 
   always_comb begin
     table_job.entry = job_entry;

@@ -22,6 +22,7 @@ module gdr_read_atomic
     input  logic                                 rspseq_rdat_flush_valid,
     input  logic              [       QPN_W-1:0] rspseq_rdat_flush_qpn,
     input  logic              [    TICKET_W-1:0] place_done_ticket,
+    output gdr_place_pkg::gdr_place_guard_t                      rdat_place_guard,
     input  logic                                 rspseq_rdat_replay_valid,
     output logic                                 rdat_rspseq_replay_ready,
     input  gdr_tx_desc_t                         rspseq_rdat_replay,
@@ -98,6 +99,9 @@ module gdr_read_atomic
   logic                                          atomic_table_free_valid;
   logic           [ RDAT_ENTRY_W-1:0]            atomic_table_free_entry;
   logic           [ RDAT_ENTRIES-1:0]            table_entry_dead;
+  logic                                          table_guard_valid;
+  logic           [     TICKET_W-1:0]            table_guard_ticket;
+  gdr_place_pkg::gdr_place_guard_t                               atomic_guard;
 
   // Translation clients
   logic                                          read_xlate_req_valid;
@@ -170,6 +174,8 @@ module gdr_read_atomic
       .atomic_table_free_valid  (atomic_table_free_valid),
       .atomic_table_free_entry  (atomic_table_free_entry),
       .table_entry_dead         (table_entry_dead),
+      .table_guard_valid        (table_guard_valid),
+      .table_guard_ticket       (table_guard_ticket),
       .table_expired_valid      (table_expired_valid),
       .table_expired_ready      (table_expired_ready),
       .table_expired_qpn        (table_expired_qpn)
@@ -260,6 +266,7 @@ module gdr_read_atomic
       .atomic_table_qpn        (atomic_table_qpn),
       .atomic_table_free_valid (atomic_table_free_valid),
       .atomic_table_free_entry (atomic_table_free_entry),
+      .atomic_guard            (atomic_guard),
       .atomic_xlate_req_valid  (atomic_xlate_req_valid),
       .atomic_xlate_req_ready  (atomic_xlate_req_ready),
       .atomic_xlate_req        (atomic_xlate_req),
@@ -288,6 +295,25 @@ module gdr_read_atomic
       .atomic_err_ready        (atomic_err_ready),
       .atomic_err              (atomic_err)
   );
+
+  // Tell placement which atomics a later packet must wait for. The event at
+  // the head of the sequence tracker's queue stands for every atomic queued
+  // behind it, and the table's entries are older than that head.
+  logic rspseq_head_valid;
+
+  assign rspseq_head_valid = rspseq_rdat_req_valid || rspseq_rdat_release_valid ||
+      rspseq_rdat_flush_valid || rspseq_rdat_replay_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdat_place_guard <= '0;
+    end else begin
+      rdat_place_guard <= atomic_guard;
+      rdat_place_guard.floor_valid <= table_guard_valid || rspseq_head_valid;
+      rdat_place_guard.floor_ticket <= table_guard_valid ? table_guard_ticket :
+          rspseq_rdat_release_valid ? rspseq_rdat_release.ticket : rspseq_rdat_req.ticket;
+    end
+  end
 
   // Share the translation port, atomics first, and route answers in order
   assign xlate_room = (xlate_owner_count < XLATE_COUNT_W'(XLATE_DEPTH));

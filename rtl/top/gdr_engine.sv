@@ -272,6 +272,7 @@ module gdr_engine
   logic place_rxbuf_free_valid;
   logic [CELL_W-1:0] place_rxbuf_free_cell;
   logic [TICKET_W-1:0] place_done_ticket;
+  gdr_place_pkg::gdr_place_guard_t rdat_place_guard;
   logic ackgen_framer_desc_valid;
   logic ackgen_framer_desc_ready;
   gdr_tx_desc_t ackgen_framer_desc;
@@ -819,6 +820,7 @@ module gdr_engine
       .place_dma_wr_data        (client_dma_wr_data[DMA_PLACE]),
       .dma_place_wr_done_valid  (dma_client_wr_done_valid[DMA_PLACE]),
       .dma_place_wr_done_err    (dma_client_wr_done_err[DMA_PLACE]),
+      .rdat_place_guard         (rdat_place_guard),
       .place_done_ticket        (place_done_ticket),
       .place_ctx_err_valid      (pa_client_valid[PA_CL_PLACE]),
       .place_ctx_err_ready      (pa_client_ready[PA_CL_PLACE]),
@@ -1200,6 +1202,7 @@ module gdr_engine
       .rspseq_rdat_flush_valid  (rspseq_rdat_flush_valid),
       .rspseq_rdat_flush_qpn    (rspseq_rdat_flush_qpn),
       .place_done_ticket        (place_done_ticket),
+      .rdat_place_guard         (rdat_place_guard),
       .rspseq_rdat_replay_valid (rspseq_rdat_replay_valid),
       .rdat_rspseq_replay_ready (rdat_rspseq_replay_ready),
       .rspseq_rdat_replay       (rspseq_rdat_replay),

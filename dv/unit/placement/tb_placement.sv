@@ -61,6 +61,7 @@ module tb_placement;
   logic                            wr_done_valid;
   logic                            wr_done_err;
   logic             [TICKET_W-1:0] done_ticket;
+  gdr_place_pkg::gdr_place_guard_t   guard;
   logic                            err_valid;
   logic                            err_ready;
   gdr_pa_op_t                      err;
@@ -104,6 +105,7 @@ module tb_placement;
       .place_dma_wr_data        (w),
       .dma_place_wr_done_valid  (wr_done_valid),
       .dma_place_wr_done_err    (wr_done_err),
+      .rdat_place_guard         (guard),
       .place_done_ticket        (done_ticket),
       .place_ctx_err_valid      (err_valid),
       .place_ctx_err_ready      (err_ready),
@@ -397,6 +399,7 @@ module tb_placement;
     rdreq_req = '0;
     progress = '0;
     progress.done = 1'b1;
+    guard = '0;
     w_beat = 0;
     foreach (cell_used[c]) cell_used[c] = 1'b0;
     repeat (4) @(posedge clk);

@@ -75,6 +75,7 @@ module tb_read_atomic;
   logic                                 desc_valid;
   logic                                 desc_ready;
   gdr_tx_desc_t                         desc;
+  gdr_place_pkg::gdr_place_guard_t                      guard;
 
   gdr_read_atomic #(
       .HOLD_PERIOD_W(HOLD_PERIOD_W)
@@ -91,6 +92,7 @@ module tb_read_atomic;
       .rspseq_rdat_flush_valid  (flush_valid),
       .rspseq_rdat_flush_qpn    (flush_qpn),
       .place_done_ticket        (done_ticket),
+      .rdat_place_guard         (guard),
       .rspseq_rdat_replay_valid (replay_valid),
       .rdat_rspseq_replay_ready (replay_ready),
       .rspseq_rdat_replay       (replay),
