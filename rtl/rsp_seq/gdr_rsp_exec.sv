@@ -46,6 +46,7 @@ module gdr_rsp_exec
     // READ and atomic hand-over
     input  logic rdat_exec_room_epsn,
     input  logic rdat_exec_room_ahead,
+    input  logic rdat_exec_room_held,
     input  logic rdat_exec_done_found,
     output logic exec_rdat_take,
     output logic exec_rdat_held,
@@ -296,8 +297,10 @@ module gdr_rsp_exec
   assign head_room = psn_in_order || held || track_exec_handle_valid;
   assign head_ahead = head_checked && psn_ahead && !head_room;
   assign head_end_ahead = psn_ahead && op_needs_record;
-  // One READ response entry is kept for the request at ePSN
-  assign rdat_room = psn_in_order ? rdat_exec_room_epsn : rdat_exec_room_ahead;
+  // One READ response entry is kept for the request at ePSN, and a QP holds
+  // only a few ahead of it
+  assign rdat_room = psn_in_order ? rdat_exec_room_epsn :
+      (rdat_exec_room_ahead && rdat_exec_room_held);
   assign head_accept = head_checked && head_room &&
       (op_write || (op_send && recv_exec_loaded) || (op_rdat && rdat_room));
   assign head_borrow = head_accept && psn_ahead && !held;

@@ -23,6 +23,7 @@ module gdr_rsp_rdat
     input  logic         seq_rdat_clear,
     output logic         rdat_seq_room_epsn,
     output logic         rdat_seq_room_ahead,
+    output logic         rdat_seq_room_held,
     output logic         rdat_seq_done_found,
     output logic         rdat_seq_ready,
 
@@ -70,6 +71,7 @@ module gdr_rsp_rdat
 
   localparam int unsigned PENDING_W = RDAT_COUNT_W + 1;
   localparam int unsigned WINDOW_LIMIT = WINDOW - 1;
+  localparam int unsigned HELD_LIMIT = 8;
 
   gdr_pa_exec_t  exec;
   gdr_rx_event_t rx;
@@ -251,6 +253,62 @@ module gdr_rsp_rdat
 
   assign dropped_s1 = reserved_s1 && event_s1.req.held && track_seq_duplicate;
   assign push_s1 = event_valid_s1 && !dropped_s1;
+
+  // Keep the QP and PSN of every held request from its push until a release
+  // passes it or a flush ends it, as the table's held entries do. A QP may
+  // take an entry for an out-of-order request only while it holds fewer than
+  // HELD_LIMIT, so that it cannot keep the others' entries for a hold period.
+  logic [RDAT_ENTRIES-1:0]            held_valid_q;
+  logic [RDAT_ENTRIES-1:0][QPN_W-1:0] held_qpn_q;
+  logic [RDAT_ENTRIES-1:0][PSN_W-1:0] held_psn_q;
+  logic [RDAT_ENTRIES-1:0]            held_end;
+  logic [RDAT_ENTRIES-1:0]            held_same_qp;
+  logic [RDAT_ENTRY_W-1:0]            held_free_index;
+  logic                               held_free_any;
+  logic                               held_push;
+  logic                               held_s1_same_qp;
+  logic [RDAT_COUNT_W-1:0]            held_count;
+
+  assign held_push = push_s1 && (event_s1.kind == EV_REQUEST) && event_s1.req.held;
+
+  always_comb begin
+    held_free_index = '0;
+    held_free_any   = 1'b0;
+    for (int i = RDAT_ENTRIES - 1; i >= 0; i--) begin
+      if (!held_valid_q[i]) begin
+        held_free_index = RDAT_ENTRY_W'(i);
+        held_free_any   = 1'b1;
+      end
+    end
+    for (int i = 0; i < RDAT_ENTRIES; i++) begin
+      held_end[i] = push_s1 && (held_qpn_q[i] == event_s1.req.qpn) &&
+          ((event_s1.kind == EV_FLUSH) ||
+           ((event_s1.kind == EV_RELEASE) && gdr_psn_before(held_psn_q[i], event_s1.req.psn)));
+      held_same_qp[i] = held_valid_q[i] && (held_qpn_q[i] == exec.op.qpn);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= '0;
+    end else begin
+      held_valid_q <= held_valid_q & ~held_end;
+      if (held_push && held_free_any) held_valid_q[held_free_index] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (held_push && held_free_any) begin
+      held_qpn_q[held_free_index] <= event_s1.req.qpn;
+      held_psn_q[held_free_index] <= event_s1.req.psn;
+    end
+  end
+
+  // Count the request one stage ahead too, which may still be dropped
+  assign held_s1_same_qp = event_valid_s1 && (event_s1.kind == EV_REQUEST) &&
+      event_s1.req.held && (event_s1.req.qpn == exec.op.qpn);
+  assign held_count = RDAT_COUNT_W'($countones(held_same_qp)) + RDAT_COUNT_W'(held_s1_same_qp);
+  assign rdat_seq_room_held = (held_count < RDAT_COUNT_W'(HELD_LIMIT));
 
   // Placement tickets handed out so far, as the tracker numbers them
   logic [TICKET_W-1:0] ticket_q;

@@ -137,6 +137,7 @@ module gdr_rsp_seq
   logic                             park_rewind;
   logic                             rdat_room_epsn;
   logic                             rdat_room_ahead;
+  logic                             rdat_room_held;
   logic                             rdat_done_found;
   logic                             rdat_ready;
   logic                             rdat_take;
@@ -209,6 +210,7 @@ module gdr_rsp_seq
       .exec_park_rewind          (park_rewind),
       .rdat_exec_room_epsn       (rdat_room_epsn),
       .rdat_exec_room_ahead      (rdat_room_ahead),
+      .rdat_exec_room_held       (rdat_room_held),
       .rdat_exec_done_found      (rdat_done_found),
       .exec_rdat_take            (rdat_take),
       .exec_rdat_held            (rdat_held),
@@ -364,6 +366,7 @@ module gdr_rsp_seq
       .seq_rdat_clear            (rdat_clear),
       .rdat_seq_room_epsn        (rdat_room_epsn),
       .rdat_seq_room_ahead       (rdat_room_ahead),
+      .rdat_seq_room_held        (rdat_room_held),
       .rdat_seq_done_found       (rdat_done_found),
       .rdat_seq_ready            (rdat_ready),
       .ctx_rspseq_exec_rec       (ctx_rspseq_exec_rec),

@@ -185,6 +185,7 @@ module tb_rsp_seq;
   rdat_entry_t  table_entries[$];
   gdr_pa_op_t   done_due[$];
   int           model_used;
+  int           held_psns     [int][$];  // held requests of each QP, by PSN
   int           release_busy;
   bit           rdat_room_check;
   int seen_rdat_request, seen_rdat_held, seen_rdat_release, seen_rdat_flush, seen_replay;
@@ -435,7 +436,17 @@ module tb_rsp_seq;
     exp_rdat.push_back(x);
     model_used++;
     seen_rdat_request++;
-    if (held) seen_rdat_held++;
+    if (held) begin
+      seen_rdat_held++;
+      held_psns[int'(op.qpn)].push_back(ev.psn);
+    end
+  endfunction
+
+  // A QP takes an entry ahead of ePSN only while it holds fewer than eight
+  localparam int HELD_LIMIT = 8;
+
+  function automatic int held_of(logic [QPN_W-1:0] qpn);
+    return held_psns.exists(int'(qpn)) ? held_psns[int'(qpn)].size() : 0;
   endfunction
 
   function automatic void expect_release(logic [QPN_W-1:0] qpn, logic [PSN_W-1:0] epsn);
@@ -447,6 +458,11 @@ module tb_rsp_seq;
     x.req.ticket = model_ticket;
     exp_rdat.push_back(x);
     seen_rdat_release++;
+    if (held_psns.exists(int'(qpn))) begin
+      for (int i = held_psns[int'(qpn)].size() - 1; i >= 0; i--) begin
+        if (gdr_psn_before(held_psns[int'(qpn)][i], epsn)) held_psns[int'(qpn)].delete(i);
+      end
+    end
   endfunction
 
   function automatic void expect_flush(logic [QPN_W-1:0] qpn);
@@ -456,6 +472,7 @@ module tb_rsp_seq;
     x.req.qpn = qpn;
     exp_rdat.push_back(x);
     seen_rdat_flush++;
+    held_psns.delete(int'(qpn));
   endfunction
 
   function automatic void expect_replay(gdr_pa_op_t op, gdr_cfg_t cfg, logic [63:0] value);
@@ -627,7 +644,8 @@ module tb_rsp_seq;
                 accepted = 1;
                 borrow   = (delta != 0) && !held;
               end else if ((is_read || is_atomic) &&
-                           (model_used <= RDAT_ENTRIES - ((delta == 0) ? 1 : 2))) begin
+                           (model_used <= RDAT_ENTRIES - ((delta == 0) ? 1 : 2)) &&
+                           (delta == 0 || held_of(op.qpn) < HELD_LIMIT)) begin
                 // One READ response entry is kept for the request at ePSN
                 accepted = 1;
                 rdat_new = 1;
@@ -2012,22 +2030,42 @@ module tb_rsp_seq;
     run_until_idle("records cleared");
     check(seen_record_clear > 0, "records behind the oldest PSN cleared");
 
-    // 33 READs behind a hole: entries run out for the ones ahead, but the
-    // request at ePSN still finds the one kept for it
+    // Twelve READs behind a hole: the QP holds eight and the rest are
+    // refused, and the READ at ePSN still runs
     rdat_room_check = 0;
-    for (int i = 1; i <= 33; i++) read_request(2, sender_psn[2] + PSN_W'(i), MLEN_W'(64));
+    for (int i = 1; i <= 12; i++) read_request(2, sender_psn[2] + PSN_W'(i), MLEN_W'(64));
     run_until_idle("READs behind a hole");
-    check(seen_rdat_refused == refused_before + 2 && model_used == RDAT_ENTRIES - 1,
-          "the last two entries are not given to READs ahead of ePSN");
+    check(seen_rdat_refused == refused_before + 4 && model_used == HELD_LIMIT,
+          "a QP holds at most eight entries ahead of ePSN");
     requests_before = seen_rdat_request;
     read_request(2, sender_psn[2], MLEN_W'(64));
     run_until_idle("READ at ePSN");
-    check(seen_rdat_request == requests_before + 1 &&
-              seen_rdat_refused == refused_before + 2 && rsp_mem[2].epsn == sender_psn[2] + 32,
-          "the READ at ePSN takes the kept entry");
+    check(seen_rdat_request == requests_before + 1 && rsp_mem[2].epsn == sender_psn[2] + 9,
+          "the READ at ePSN runs and releases the eight");
     sender_psn[2] = rsp_mem[2].epsn;
     run_until_idle("entries back");
     check(model_used == 0, "every entry back after the release");
+
+    // Four QPs at the limit: the entries run out for the last READ ahead,
+    // but the request at ePSN still finds the one kept for it
+    refused_before = seen_rdat_refused;
+    for (int q = 4; q < 8; q++) begin
+      sender_psn[q] = rsp_mem[q].epsn;
+      for (int i = 1; i <= HELD_LIMIT; i++) read_request(q, sender_psn[q] + PSN_W'(i), MLEN_W'(64));
+    end
+    run_until_idle("four QPs behind holes");
+    check(seen_rdat_refused == refused_before + 1 && model_used == RDAT_ENTRIES - 1,
+          "the last entry is not given to a READ ahead of ePSN");
+    requests_before = seen_rdat_request;
+    read_request(7, sender_psn[7], MLEN_W'(64));
+    run_until_idle("READ at ePSN with one entry left");
+    check(seen_rdat_request == requests_before + 1 && rsp_mem[7].epsn == sender_psn[7] + 8,
+          "the READ at ePSN takes the kept entry");
+    for (int q = 4; q < 7; q++) read_request(q, sender_psn[q], MLEN_W'(64));
+    run_until_idle("the other holes filled");
+    for (int q = 4; q < 8; q++) sender_psn[q] = rsp_mem[q].epsn;
+    run_until_idle("entries back after the four");
+    check(model_used == 0, "every entry back after the releases");
 
     // An error frees the held entries of its QP at once
     for (int i = 1; i <= 4; i++) read_request(2, sender_psn[2] + PSN_W'(i), MLEN_W'(64));
