@@ -1358,6 +1358,36 @@ the same word is between its read and its write response, computes the new
 value in its own stage and writes it with byte strobes. After the write
 response it sends the atomic response and the atomic-done event, in order.
 
+A packet that follows an atomic of its QP must not be written before the
+atomic's write response, or the atomic's write would land on its data.
+The responder therefore gives placement a guard (``gdr_place_guard_t``),
+registered once, with two parts:
+
+* For each of the four slots whose write response is outstanding, the QP,
+  the ticket that released the atomic and, once translated, the physical
+  8-byte word.
+* A ticket floor for atomics that are not yet in a slot. It is the ticket
+  of the oldest entry in the table's run queue while an atomic waits there,
+  else the ticket of a release the table is scanning, else the ticket of
+  the event at the head of the hand-over queue. Tickets never decrease
+  along these queues, so the floor is at or below the ticket of every such
+  atomic.
+
+Placement holds a ticketed packet that writes bytes in a gate stage ahead
+of the mover while its ticket is at or after the floor, or while a slot of
+its QP released at or before its ticket has no word yet or a word that one
+of the packet's pieces covers. A piece never crosses a page, so the compare
+is a page match and a word range within the page. The wait is computed into
+a register from the job and the registered guard. A held packet can only
+see its reasons go away, because every atomic it waits for was released
+before the packet got its ticket and moves from the floor to a slot and
+then out, so the one-cycle delay is safe. READ responses and atomic results
+of the requester, and drops, never wait.
+
+Placement stays in order, so every packet behind a held one waits too. The
+floor holds packets of every QP, but only while an atomic has not reached
+the engine, which normally takes a few cycles.
+
 The result is kept in one of four replay records in the QP's context line.
 The records (REC) are cached beside RSP in pipeline A's bank of 1,024 lines,
 so they are filled, forwarded between back-to-back operations and written
@@ -1417,6 +1447,13 @@ shown as taken in its free count, which lags by two cycles. A request at
 ``epsn`` is accepted while one entry is left and any other while two are.
 When no entry is left, a new request gets a selective NAK
 (RX_DROP_RESOURCE), and a duplicate READ is dropped without an answer.
+
+The hand-over also keeps the QP and PSN of each of up to 32 held requests,
+from the cycle it queues the request until it queues a release past the
+PSN or a flush of the QP. The execute stage counts the entries of its QP,
+plus a held request of the QP in the stage after execute, and a READ or
+atomic ahead of ``epsn`` is accepted only while the count is below eight.
+Otherwise it gets the selective NAK of a missing entry.
 
 Outstanding-request table
 =========================

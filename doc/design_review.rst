@@ -417,15 +417,24 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        READY with no timer and holds the entries and a bitmap for good, and
        every other QP's out-of-order READ and duplicate READ is refused.
      - high
-     - Partly fixed. A held entry ages in periods of 2^24 cycles, every
-       move of its QP's ``epsn`` starts it again, and an entry held over the
-       end of three periods puts its QP in error, which frees its entries.
-       The out-of-order bitmap is freed with it. No cap on one QP's held
-       entries is built, so for up to 94 ms the other QPs can find no entry.
+     - Fixed. A held entry ages in periods of 2^24 cycles, every move of
+       its QP's ``epsn`` starts it again, and an entry held over the end of
+       three periods puts its QP in error, which frees its entries. The
+       out-of-order bitmap is freed with it. A QP also holds at most eight
+       entries ahead of ``epsn``, and a later READ or atomic ahead of
+       ``epsn`` gets a selective NAK, so during the hold periods the other
+       QPs keep at least 23 entries. *Checks at HEAD* gives the limit. Four
+       QPs that stop together can still hold 31 entries until their hold
+       periods end.
      - ``tb_read_atomic``, a unit bench, with 2^13-cycle periods. It holds
        three READs of one QP that never moves and one of a QP whose
        releases keep coming, and checks that only the first QP is put in
-       error, not before two periods.
+       error, not before two periods. ``tb_rsp_seq``, a unit bench, sends
+       twelve READs behind a hole of one QP and checks that eight are held
+       and four refused and that the READ at ``epsn`` then runs and
+       releases them. With four QPs at the limit it checks that the last
+       entry is kept for a READ at ``epsn``. Its random traffic models the
+       limit.
    * - DR-26
      - WRITE p is lost and CAS p+1 is held. A MODIFY to RESET frees the
        entry, a MODIFY to READY follows, and when p arrives ``epsn`` passes
@@ -769,16 +778,26 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        PSN order. *Meeting points* gives no outcome for an atomic and a
        later WRITE or SEND of its QP on the same bytes.
      - high
-     - Open. Either the placement of a later packet of the QP must wait
-       while its bytes overlap an atomic still in the atomic engine (four
-       address compares per placement request), or *Meeting points* must
-       state the race and require you to fence a WRITE or SEND that follows
-       an atomic on the same bytes, as it does for a READ and a later
-       WRITE.
+     - Fixed. Placement holds a ticketed packet ahead of its mover while
+       an atomic of its QP released before the packet's ticket has no
+       translated word yet or a word the packet covers, and while an atomic
+       that has not reached the atomic engine may be older than the packet.
+       *Meeting points* gives the outcome. An atomic held behind a lost
+       packet still sees a later WRITE placed out of order, as a READ does,
+       and *Meeting points* asks you to fence the later WQE. Placement
+       waits on the atomic engine, and the engine's done events go through
+       pipeline A, which a full placement queue stops, so a long enough
+       wait could close a loop. That needs more than six atomics of other
+       QPs ahead of the awaited one in the engine while placement's queues
+       are full, and it is not covered.
      - ``atomic_write``, a two-engine test. It posts eight fetch-and-adds,
        each followed by a WRITE of its word, first unfenced and then fenced,
-       and requires every word to hold the WRITE's data. It has not run on
-       this version yet.
+       and requires every word to hold the WRITE's data.
+       ``tb_placement``, a unit bench, drives the guard and checks that a
+       packet waits for an earlier atomic of its QP on its word (also its
+       last byte and a second piece across a page) or one not yet
+       translated, or for the floor, and does not wait for a later atomic,
+       another QP or another word.
    * - DR-47
      - A QP limited to 2,048 bytes a tick sends 4 KB packets and times out
        with 32 packets outstanding. Each ``PB_CONFIRM`` of the go-back adds

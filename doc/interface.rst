@@ -2205,7 +2205,9 @@ outcome.
    * - 8
      - The pooled resource the packet needs is free: the fetched receive
        WQE of a SEND, a message-end record for the last packet of a SEND or
-       WRITE with immediate, or a READ response entry for a READ or atomic
+       WRITE with immediate, or a READ response entry for a READ or atomic.
+       A READ or atomic ahead of ``epsn`` also needs its QP to hold fewer
+       than eight entries ahead of ``epsn``.
      - Selective NAK naming the PSN, dropped, RX_DROP_RESOURCE. A SEND
        whose receive WQE is being read waits instead (`Waiting for a
        receive WQE`_).
@@ -2225,7 +2227,12 @@ A packet at ``epsn`` is never refused for a pooled resource that packets
 behind it hold. One READ response entry is kept for the request at
 ``epsn``: an out-of-order READ or atomic (or a duplicate READ) takes an
 entry only while at least two are free, and the request at ``epsn`` may take
-the last one. A message end at ``epsn`` completes at once and takes no
+the last one. An out-of-order READ or atomic also takes an entry only while
+its QP holds fewer than eight held ones, so a peer that stops behind a lost
+packet keeps at most eight entries until its hold periods end. A requester
+that loses its first READ and sends 31 more gets a selective NAK for the
+ones after the eighth, and the first READ finds the entry kept for
+``epsn``. A message end at ``epsn`` completes at once and takes no
 message-end record. An out-of-order message end takes a record only while
 at least two are free and its QP holds fewer than eight, and a HEAD refused
 this way refuses its TAIL too.
@@ -2752,6 +2759,14 @@ ACKs do not wait for tickets.
        unless the WRITE's WQE is fenced (`Commit`_)
    * - A READ or atomic after an atomic of the same QP to the same address
      - The atomic's result is seen
+   * - A WRITE or SEND after an atomic of its QP on the same bytes
+     - The atomic reads the old value and its write lands first, so the
+       bytes end with the later request's data. The later packet is placed
+       only after the atomic's write response. This holds when the atomic
+       ran at ``epsn``. A packet placed out of order while the atomic is
+       held behind a lost packet lands before the atomic runs, so the
+       atomic reads its data and writes over it, unless the later WQE is
+       fenced (`Commit`_)
    * - A READ and a later atomic of its QP to the same address
      - The READ may return the atomic's result unless the atomic's WQE is
        fenced (`Commit`_)
@@ -3599,6 +3614,8 @@ These limits are the specification's own.
      - 256, 8 per QP for out-of-order messages
    * - READ responses in flight at the responder
      - 32
+   * - READ and atomic requests held ahead of ``epsn``
+     - 8 per QP
    * - Atomic replay records
      - 4 per QP, in its context line
    * - Outstanding READ and atomic requests at the requester

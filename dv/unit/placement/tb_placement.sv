@@ -262,6 +262,7 @@ module tb_placement;
   expect_t expects   [$];
   expect_t done_order[$];
   int      dones = 0;
+  int      tickets_retired = 0;
 
   always @(posedge clk) begin
     if (rst_n && done_valid) begin
@@ -281,7 +282,7 @@ module tb_placement;
     end
     if (rst_n) begin
       check(!err_valid, "a failed response raises no QP error in placement");
-      check(done_ticket == '0, "no placement ticket retires");
+      check(done_ticket == tickets_retired, "placement tickets retire only in the guard step");
     end
   end
 
@@ -387,6 +388,130 @@ module tb_placement;
     end
   endtask
 
+  // ---------------------------------------------------------------------
+  // Atomic guard: ticketed packets wait for earlier atomics of their QP
+  // ---------------------------------------------------------------------
+
+  int next_ticket = 0;
+
+  // Send one ticketed packet of a SEND or WRITE and return its expectation
+  task automatic place_packet(int qpn, longint vaddr, int len, output expect_t e);
+    byte unsigned   payload[$];
+    int             head;
+    int             offset;
+    gdr_place_req_t r;
+    for (int i = 0; i < len; i++) payload.push_back(8'($urandom));
+    offset = $urandom_range(0, 63);
+    make_chain(payload, offset, head);
+    r = '0;
+    r.kind = PL_PLACE;
+    r.qpn = QPN_W'(qpn);
+    r.head_cell = CELL_W'(head);
+    r.pay_offset = 6'(offset);
+    r.pay_len = PLEN_W'(len);
+    r.vaddr = ADDR_W'(vaddr);
+    r.key = KEY_W'(32'h0000_0777);
+    r.ticket = TICKET_W'(next_ticket);
+    r.local_write = 1'b1;
+    next_ticket++;
+    e.entry = -1;
+    e.placed = 1;
+    e.status = 8'(CQS_OK);
+    e.vaddr = vaddr;
+    e.bytes = payload;
+    expects.push_back(e);
+    @(negedge clk);
+    rspseq_valid = 1'b1;
+    rspseq_req   = r;
+    @(posedge clk);
+    while (!rspseq_ready) @(posedge clk);
+    @(negedge clk);
+    rspseq_valid = 1'b0;
+  endtask
+
+  // Count the packet's ticket as retired once it is, or report that it is
+  // still held after the given number of cycles
+  task automatic expect_retired(int ticket, int cycles, bit retired, string what);
+    int waited;
+    waited = 0;
+    while (int'(done_ticket) <= ticket && waited < cycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(retired == (int'(done_ticket) > ticket), $sformatf(
+          "%s: ticket %0d %s after %0d cycles", what, ticket,
+          retired ? "not retired" : "retired", waited));
+    if (int'(done_ticket) > ticket) tickets_retired = ticket + 1;
+  endtask
+
+  // Set one slot of the guard; an unknown word has no translation yet
+  function automatic void guard_slot(int slot, bit valid, bit known, int qpn, int ticket,
+                                     longint vaddr);
+    guard.slot_valid[slot]  = valid;
+    guard.slot_known[slot]  = known;
+    guard.slot_qpn[slot]    = QPN_W'(qpn);
+    guard.slot_ticket[slot] = TICKET_W'(ticket);
+    guard.slot_word[slot]   = (ADDR_W'(vaddr) + HOST_OFFSET) >> 3;
+  endfunction
+
+  task automatic guard_step();
+    expect_t e;
+    longint  base;
+    base = 64'h0000_0200_0000_0000;
+    $display("tb_placement: atomic guard step");
+
+    // A WRITE over the word of an earlier atomic of its QP waits for it
+    guard_slot(0, 1, 1, 7, 0, base + 64'h108);
+    place_packet(7, base + 64'h100, 64, e);
+    expect_retired(0, 300, 0, "WRITE over an atomic's word");
+    guard_slot(0, 0, 0, 0, 0, 0);
+    expect_retired(0, 300, 1, "WRITE after the atomic's write response");
+
+    // An atomic released after the packet, another QP and another word do
+    // not hold it
+    guard_slot(0, 1, 1, 7, 5, base + 64'h208);
+    place_packet(7, base + 64'h200, 64, e);
+    expect_retired(1, 300, 1, "WRITE ticketed before the atomic");
+    guard_slot(0, 1, 1, 7, 0, base + 64'h308);
+    place_packet(8, base + 64'h308, 8, e);
+    expect_retired(2, 300, 1, "WRITE of another QP");
+    place_packet(7, base + 64'h310, 200, e);
+    expect_retired(3, 300, 1, "WRITE next to the atomic's word");
+
+    // The word's last byte counts, the byte before its first does not
+    guard_slot(0, 1, 1, 7, 0, base + 64'h808);
+    place_packet(7, base + 64'h800, 8, e);
+    expect_retired(4, 300, 1, "WRITE of the word before");
+    place_packet(7, base + 64'h80f, 1, e);
+    expect_retired(5, 300, 0, "WRITE of the word's last byte");
+    guard_slot(0, 0, 0, 0, 0, 0);
+    expect_retired(5, 300, 1, "WRITE of the word's last byte after the atomic");
+
+    // An atomic not yet translated holds every packet of its QP after it
+    guard_slot(1, 1, 0, 7, 5, base + 64'h5000);
+    place_packet(7, base + 64'h400, 16, e);
+    expect_retired(6, 300, 0, "WRITE behind an untranslated atomic");
+    guard_slot(1, 1, 1, 7, 5, base + 64'h5000);
+    expect_retired(6, 300, 1, "WRITE once the atomic's word is known elsewhere");
+
+    // The second piece of a packet across a page is compared too
+    guard_slot(1, 1, 1, 7, 5, base + 64'h1010);
+    place_packet(7, base + 64'hfc0, 200, e);
+    expect_retired(7, 300, 0, "second piece over an atomic's word");
+    guard_slot(1, 0, 0, 0, 0, 0);
+    expect_retired(7, 300, 1, "second piece after the atomic");
+
+    // The floor holds every packet ticketed at or after it, whatever its QP
+    guard.floor_valid  = 1'b1;
+    guard.floor_ticket = TICKET_W'(9);
+    place_packet(9, base + 64'h600, 64, e);
+    expect_retired(8, 300, 1, "packet ticketed before the floor");
+    place_packet(9, base + 64'h700, 64, e);
+    expect_retired(9, 300, 0, "packet at the floor");
+    guard.floor_valid = 1'b0;
+    expect_retired(9, 300, 1, "packet after the floor moved");
+  endtask
+
   initial begin
     rst_n = 1'b0;
     rspseq_valid = 1'b0;
@@ -422,6 +547,7 @@ module tb_placement;
     while ((done_order.size() != 0 || cells_held != 0) && cycle < WATCHDOG_CYCLES - 1000) begin
       @(posedge clk);
     end
+    guard_step();
     repeat (50) @(posedge clk);
     check(done_order.size() == 0, $sformatf("%0d dones missing", done_order.size()));
     check(cells_held == 0, $sformatf("%0d cells never freed", cells_held));

@@ -258,6 +258,31 @@ module tb_read_atomic;
   beat_t atomic_beats[$];
   gdr_dma_req_t write_addr_q[$];
   int write_done_due[$];
+
+  // Atomics that placement must see in the guard until their write response:
+  // in a slot of their QP and ticket, with their word once translated, or at
+  // or after the floor
+  typedef struct {
+    logic [QPN_W-1:0]    qpn;
+    logic [TICKET_W-1:0] ticket;
+    logic [ADDR_W-1:0]   word;
+    longint              from;
+  } watched_t;
+
+  watched_t          watched        [$];
+  logic [ADDR_W-1:0] write_done_word[$];
+  bit                guard_watch = 0;
+  int                guard_covered = 0;
+
+  function automatic void unwatch(logic [ADDR_W-1:0] word);
+    foreach (watched[i]) begin
+      if (watched[i].word == word) begin
+        watched.delete(i);
+        return;
+      end
+    end
+  endfunction
+
   bit prefer_atomic;
 
   function automatic void queue_read(gdr_dma_req_t r, bit to_atomic);
@@ -324,6 +349,7 @@ module tb_read_atomic;
             if (atomic_wr_data.strb[k]) dut_mem[base+64'(k)] = atomic_wr_data.data[8*k+:8];
           end
           write_done_due.push_back(cycle + read_latency);
+          write_done_word.push_back(w.addr >> 3);
         end
       end
 
@@ -348,6 +374,7 @@ module tb_read_atomic;
       prefer_atomic <= !prefer_atomic;
       if (write_done_due.size() != 0 && write_done_due[0] <= cycle) begin
         void'(write_done_due.pop_front());
+        unwatch(write_done_word.pop_front());
         atomic_wr_done_valid <= 1'b1;
       end
     end
@@ -481,6 +508,28 @@ module tb_read_atomic;
     op_ready <= ($urandom_range(0, 99) < 80);
   end
 
+
+  always @(posedge clk) begin
+    if (rst_n && guard_watch) begin
+      foreach (watched[i]) begin
+        logic [TICKET_W-1:0] distance;
+        bit covered;
+        if (watched[i].from > cycle) continue;
+        distance = watched[i].ticket - guard.floor_ticket;
+        covered = guard.floor_valid && !distance[TICKET_W-1];
+        for (int s = 0; s < ATOMIC_SLOTS; s++) begin
+          if (guard.slot_valid[s] && guard.slot_qpn[s] == watched[i].qpn &&
+              guard.slot_ticket[s] == watched[i].ticket &&
+              (!guard.slot_known[s] || 64'(guard.slot_word[s]) == watched[i].word)) begin
+            covered = 1;
+          end
+        end
+        check(covered, $sformatf("atomic of QP %0d ticket %0d word %h missing from the guard",
+                                 watched[i].qpn, watched[i].ticket, watched[i].word));
+        if (covered) guard_covered++;
+      end
+    end
+  end
 
   // Requests and releases, each held until taken
   gdr_rdat_req_t req_q[$];
@@ -627,6 +676,10 @@ module tb_read_atomic;
     ticket_issued = ticket_issued + TICKET_W'($urandom_range(0, 2));
     r.ticket = ticket_issued;
     req_q.push_back(r);
+    if (guard_watch && r.kind != RDAT_READ && !r.held) begin
+      watched.push_back('{qpn: r.qpn, ticket: r.ticket, word: translate(r.vaddr) >> 3,
+                          from: cycle + 3});
+    end
     @(posedge clk);
     if (!r.held) begin
       note_tickets(r, r.ticket);
@@ -685,6 +738,8 @@ module tb_read_atomic;
   task automatic directed_atomics();
     logic [ADDR_W-1:0] a;
     $display("tb_read_atomic: directed atomics");
+    guard_watch = 1;
+    guard_covered = 0;
     a = ATOMIC_BASE + 64'h100;
     submit(make_atomic(4, 24'd1, a, 1'b1, 64'd5, 64'd0));
     submit(make_atomic(5, 24'd1, a, 1'b1, 64'h1_0000_0000, 64'd0));
@@ -697,6 +752,11 @@ module tb_read_atomic;
     submit(make_atomic(4, 24'd3, a, 1'b1, 64'hFFFF_FFFF_FFFF_FFFF, 64'd0));
     submit(make_atomic(6, 24'd8, a + 64'd56, 1'b1, 64'd9, 64'd0));
     drain("directed atomics", 50000);
+    guard_watch = 0;
+    check(watched.size() == 0 && guard_covered > 0, $sformatf(
+          "guard watched every atomic to its write response (%0d left, %0d cycles covered)",
+          watched.size(), guard_covered));
+    $display("tb_read_atomic: guard covered the atomics for %0d slot-cycles", guard_covered);
   endtask
 
   // Held requests whose ePSN stops moving put their QP in error once; a QP
