@@ -18,12 +18,12 @@ package gdr_place_pkg;
   // atomics not yet in the engine, and every packet ticketed at or after it
   // waits, whatever its QP.
   typedef struct packed {
-    logic                                    floor_valid;
-    logic [TICKET_W-1:0]                     floor_ticket;
-    logic [GUARD_SLOTS-1:0]                  slot_valid;  // write not yet answered
-    logic [GUARD_SLOTS-1:0]                  slot_known;  // word translated
-    logic [GUARD_SLOTS-1:0][QPN_W-1:0]       slot_qpn;
-    logic [GUARD_SLOTS-1:0][TICKET_W-1:0]    slot_ticket;
+    logic                                               floor_valid;
+    logic [TICKET_W-1:0]                                floor_ticket;
+    logic [GUARD_SLOTS-1:0]                             slot_valid;    // write not yet answered
+    logic [GUARD_SLOTS-1:0]                             slot_known;    // word translated
+    logic [GUARD_SLOTS-1:0][QPN_W-1:0]                  slot_qpn;
+    logic [GUARD_SLOTS-1:0][TICKET_W-1:0]               slot_ticket;
     logic [GUARD_SLOTS-1:0][ADDR_W-1:ATOMIC_WORD_SHIFT] slot_word;
   } gdr_place_guard_t;
 
@@ -37,22 +37,22 @@ package gdr_place_pkg;
 
   // Packet with its translations, from the join stage to the mover
   typedef struct packed {
-    logic                   drop;        // free the cells only
-    logic                   ticketed;    // a placement ticket retires with it
-    logic [TICKET_W-1:0]    ticket;
-    gdr_place_side_t        side;
-    logic [QPN_W-1:0]       qpn;
-    logic [CELL_W-1:0]      head_cell;
-    logic [BEAT_IDX_W-1:0]  cells;       // cells in the chain, at least one
-    logic [BEAT_IDX_W-1:0]  beats;       // host beats, zero when nothing is written
-    logic [BEAT_IDX_W-1:0]  split;       // host beats of the first piece
-    logic [LANE_W-1:0]      shift;       // host lane minus cell lane of every byte
-    logic                   late_start;  // the first host beat needs the second cell
-    logic [LANE_W-1:0]      first_lane;
-    logic [LANE_W-1:0]      end_lane;    // lane after the last byte, zero for a full beat
-    logic [1:0]             pieces;
-    logic [1:0]             write;       // piece translated and written
-    logic [1:0][7:0]        status;      // gdr_cq_status_e of a failed piece
+    logic drop;  // free the cells only
+    logic ticketed;  // a placement ticket retires with it
+    logic [TICKET_W-1:0] ticket;
+    gdr_place_side_t side;
+    logic [QPN_W-1:0] qpn;
+    logic [CELL_W-1:0] head_cell;
+    logic [BEAT_IDX_W-1:0] cells;  // cells in the chain, at least one
+    logic [BEAT_IDX_W-1:0] beats;  // host beats, zero when nothing is written
+    logic [BEAT_IDX_W-1:0] split;  // host beats of the first piece
+    logic [LANE_W-1:0] shift;  // host lane minus cell lane of every byte
+    logic late_start;  // the first host beat needs the second cell
+    logic [LANE_W-1:0] first_lane;
+    logic [LANE_W-1:0] end_lane;  // lane after the last byte, zero for a full beat
+    logic [1:0] pieces;
+    logic [1:0] write;  // piece translated and written
+    logic [1:0][7:0] status;  // gdr_cq_status_e of a failed piece
     logic [1:0][ADDR_W-1:0] paddr;
     logic [1:0][PLEN_W-1:0] len;
     logic [1:0][PAGE_W-1:ATOMIC_WORD_SHIFT] last_word;  // in the page, of the piece's last byte

@@ -331,13 +331,13 @@ module gdr_placement
   endfunction
 
   // Beat and cell counts of the packet
-  logic           [  PLEN_W:0] host_end;
-  logic           [  PLEN_W:0] cell_end;
-  logic           [LANE_W-1:0] host_lane;
-  gdr_place_req_t              head_req;
-  logic                        unused_head_fields;
-  logic           [1:0][PAGE_W-1:0] last_byte;
-  logic                        unused_last_lanes;
+  logic           [  PLEN_W:0]             host_end;
+  logic           [  PLEN_W:0]             cell_end;
+  logic           [LANE_W-1:0]             host_lane;
+  gdr_place_req_t                          head_req;
+  logic                                    unused_head_fields;
+  logic           [       1:0][PAGE_W-1:0] last_byte;
+  logic                                    unused_last_lanes;
 
   assign head_req = wait_head.req;
   assign unused_head_fields = ^{head_req.key, head_req.pd, head_req.local_write};
@@ -419,7 +419,7 @@ module gdr_placement
 
   // Fields of a job that the gate compares
   typedef struct packed {
-    logic                                   ordered;  // ticketed and writes bytes
+    logic                                   ordered;     // ticketed and writes bytes
     logic [TICKET_W-1:0]                    ticket;
     logic [QPN_W-1:0]                       qpn;
     logic [1:0]                             write;
@@ -430,10 +430,13 @@ module gdr_placement
 
   gate_key_t job_key;
   gate_key_t gate_key;
+  logic      job_wait;
+  logic      gate_wait;
 
   function automatic logic must_wait(gate_key_t k, gdr_place_guard_t guard);
     logic hold;
     logic overlap;
+    logic earlier;
     hold = guard.floor_valid && ticket_at_or_after(k.ticket, guard.floor_ticket);
     for (int s = 0; s < GUARD_SLOTS; s++) begin
       overlap = !guard.slot_known[s];
@@ -444,8 +447,8 @@ module gdr_placement
           overlap = 1'b1;
         end
       end
-      if (guard.slot_valid[s] && (guard.slot_qpn[s] == k.qpn) &&
-          ticket_at_or_after(k.ticket, guard.slot_ticket[s]) && overlap) begin
+      earlier = ticket_at_or_after(k.ticket, guard.slot_ticket[s]);
+      if (guard.slot_valid[s] && (guard.slot_qpn[s] == k.qpn) && earlier && overlap) begin
         hold = 1'b1;
       end
     end
@@ -471,6 +474,8 @@ module gdr_placement
     end
   end
 
+  assign job_wait = must_wait(job_key, rdat_place_guard);
+  assign gate_wait = must_wait(gate_key, rdat_place_guard);
   assign gate_load = !gate_valid_q || (mover_job_valid && mover_job_ready);
   assign job_ready = gate_load;
   assign mover_job_valid = gate_valid_q && !gate_hold_q;
@@ -481,8 +486,7 @@ module gdr_placement
       gate_hold_q  <= 1'b0;
     end else begin
       if (gate_load) gate_valid_q <= job_valid;
-      gate_hold_q <= gate_load ? job_valid && must_wait(job_key, rdat_place_guard) :
-          must_wait(gate_key, rdat_place_guard);
+      gate_hold_q <= gate_load ? job_valid && job_wait : gate_wait;
     end
   end
 

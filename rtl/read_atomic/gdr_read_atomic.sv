@@ -12,20 +12,20 @@ module gdr_read_atomic
     input logic rst_n,
 
     // Sequence tracker
-    input  logic                                 rspseq_rdat_req_valid,
-    output logic                                 rdat_rspseq_req_ready,
-    input  gdr_rdat_req_t                        rspseq_rdat_req,
-    output logic              [RDAT_COUNT_W-1:0] rdat_rspseq_free_count,
-    input  logic                                 rspseq_rdat_release_valid,
-    output logic                                 rdat_rspseq_release_ready,
-    input  gdr_rdat_release_t                    rspseq_rdat_release,
-    input  logic                                 rspseq_rdat_flush_valid,
-    input  logic              [       QPN_W-1:0] rspseq_rdat_flush_qpn,
-    input  logic              [    TICKET_W-1:0] place_done_ticket,
-    output gdr_place_pkg::gdr_place_guard_t                      rdat_place_guard,
-    input  logic                                 rspseq_rdat_replay_valid,
-    output logic                                 rdat_rspseq_replay_ready,
-    input  gdr_tx_desc_t                         rspseq_rdat_replay,
+    input  logic                                               rspseq_rdat_req_valid,
+    output logic                                               rdat_rspseq_req_ready,
+    input  gdr_rdat_req_t                                      rspseq_rdat_req,
+    output logic                            [RDAT_COUNT_W-1:0] rdat_rspseq_free_count,
+    input  logic                                               rspseq_rdat_release_valid,
+    output logic                                               rdat_rspseq_release_ready,
+    input  gdr_rdat_release_t                                  rspseq_rdat_release,
+    input  logic                                               rspseq_rdat_flush_valid,
+    input  logic                            [       QPN_W-1:0] rspseq_rdat_flush_qpn,
+    input  logic                            [    TICKET_W-1:0] place_done_ticket,
+    output gdr_place_pkg::gdr_place_guard_t                    rdat_place_guard,
+    input  logic                                               rspseq_rdat_replay_valid,
+    output logic                                               rdat_rspseq_replay_ready,
+    input  gdr_tx_desc_t                                       rspseq_rdat_replay,
 
     // Atomic results and errors into pipeline A
     output logic       rdat_ctx_op_valid,
@@ -87,66 +87,66 @@ module gdr_read_atomic
   localparam int unsigned REPLAY_COUNT_W = $clog2(REPLAY_DEPTH + 1);
 
   // Table and engines
-  logic                                          table_read_job_valid;
-  logic                                          read_table_job_ready;
-  logic                                          table_atomic_job_valid;
-  logic                                          atomic_table_job_ready;
-  gdr_rdat_job_t                                 table_job;
-  logic           [ ATOMIC_SLOTS-1:0]            atomic_table_live;
-  logic           [ ATOMIC_SLOTS-1:0][QPN_W-1:0] atomic_table_qpn;
-  logic                                          read_table_free_valid;
-  logic           [ RDAT_ENTRY_W-1:0]            read_table_free_entry;
-  logic                                          atomic_table_free_valid;
-  logic           [ RDAT_ENTRY_W-1:0]            atomic_table_free_entry;
-  logic           [ RDAT_ENTRIES-1:0]            table_entry_dead;
-  logic                                          table_guard_valid;
-  logic           [     TICKET_W-1:0]            table_guard_ticket;
-  gdr_place_pkg::gdr_place_guard_t                               atomic_guard;
+  logic                                                           table_read_job_valid;
+  logic                                                           read_table_job_ready;
+  logic                                                           table_atomic_job_valid;
+  logic                                                           atomic_table_job_ready;
+  gdr_rdat_job_t                                                  table_job;
+  logic                            [ ATOMIC_SLOTS-1:0]            atomic_table_live;
+  logic                            [ ATOMIC_SLOTS-1:0][QPN_W-1:0] atomic_table_qpn;
+  logic                                                           read_table_free_valid;
+  logic                            [ RDAT_ENTRY_W-1:0]            read_table_free_entry;
+  logic                                                           atomic_table_free_valid;
+  logic                            [ RDAT_ENTRY_W-1:0]            atomic_table_free_entry;
+  logic                            [ RDAT_ENTRIES-1:0]            table_entry_dead;
+  logic                                                           table_guard_valid;
+  logic                            [     TICKET_W-1:0]            table_guard_ticket;
+  gdr_place_pkg::gdr_place_guard_t                                atomic_guard;
 
   // Translation clients
-  logic                                          read_xlate_req_valid;
-  logic                                          read_xlate_req_ready;
-  gdr_xlate_req_t                                read_xlate_req;
-  logic                                          xlate_read_rsp_valid;
-  logic                                          atomic_xlate_req_valid;
-  logic                                          atomic_xlate_req_ready;
-  gdr_xlate_req_t                                atomic_xlate_req;
-  logic                                          xlate_atomic_rsp_valid;
-  logic                                          xlate_room;
-  logic                                          xlate_pick_atomic;
-  logic                                          xlate_issue;
-  logic                                          xlate_owner_valid;
-  logic                                          xlate_owner_atomic;
-  logic           [XLATE_COUNT_W-1:0]            xlate_owner_count;
-  logic                                          xlate_owner_in_ready;
-  logic                                          xlate_owner_almost_full;
+  logic                                                           read_xlate_req_valid;
+  logic                                                           read_xlate_req_ready;
+  gdr_xlate_req_t                                                 read_xlate_req;
+  logic                                                           xlate_read_rsp_valid;
+  logic                                                           atomic_xlate_req_valid;
+  logic                                                           atomic_xlate_req_ready;
+  gdr_xlate_req_t                                                 atomic_xlate_req;
+  logic                                                           xlate_atomic_rsp_valid;
+  logic                                                           xlate_room;
+  logic                                                           xlate_pick_atomic;
+  logic                                                           xlate_issue;
+  logic                                                           xlate_owner_valid;
+  logic                                                           xlate_owner_atomic;
+  logic                            [XLATE_COUNT_W-1:0]            xlate_owner_count;
+  logic                                                           xlate_owner_in_ready;
+  logic                                                           xlate_owner_almost_full;
 
   // Outputs of the engines
-  logic                                          read_desc_valid;
-  logic                                          read_desc_ready;
-  gdr_tx_desc_t                                  read_desc;
-  logic                                          read_err_valid;
-  logic                                          read_err_ready;
-  gdr_err_event_t                                read_err;
-  logic                                          atomic_desc_valid;
-  logic                                          atomic_desc_ready;
-  gdr_tx_desc_t                                  atomic_desc;
-  logic                                          atomic_done_valid;
-  logic                                          atomic_done_ready;
-  gdr_pa_op_t                                    atomic_done;
-  logic                                          atomic_err_valid;
-  logic                                          atomic_err_ready;
-  gdr_err_event_t                                atomic_err;
-  logic                                          xlate_locked;
-  logic                                          xlate_locked_atomic;
-  logic                                          op_locked;
-  logic           [              1:0]            op_locked_source;
-  logic           [              1:0]            op_source;
-  logic                                          unused_xlate;
+  logic                                                           read_desc_valid;
+  logic                                                           read_desc_ready;
+  gdr_tx_desc_t                                                   read_desc;
+  logic                                                           read_err_valid;
+  logic                                                           read_err_ready;
+  gdr_err_event_t                                                 read_err;
+  logic                                                           atomic_desc_valid;
+  logic                                                           atomic_desc_ready;
+  gdr_tx_desc_t                                                   atomic_desc;
+  logic                                                           atomic_done_valid;
+  logic                                                           atomic_done_ready;
+  gdr_pa_op_t                                                     atomic_done;
+  logic                                                           atomic_err_valid;
+  logic                                                           atomic_err_ready;
+  gdr_err_event_t                                                 atomic_err;
+  logic                                                           xlate_locked;
+  logic                                                           xlate_locked_atomic;
+  logic                                                           op_locked;
+  logic                            [              1:0]            op_locked_source;
+  logic                            [              1:0]            op_source;
+  logic                                                           unused_xlate;
 
-  logic                                          table_expired_valid;
-  logic                                          table_expired_ready;
-  logic           [        QPN_W-1:0]            table_expired_qpn;
+  logic                                                           table_expired_valid;
+  logic                                                           table_expired_ready;
+  logic                            [        QPN_W-1:0]            table_expired_qpn;
 
   gdr_rdat_table #(
       .HOLD_PERIOD_W(HOLD_PERIOD_W)
