@@ -787,9 +787,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        and *Meeting points* asks you to fence the later WQE. Placement
        waits on the atomic engine, and the engine's done events go through
        pipeline A, which a full placement queue stops, so a long enough
-       wait could close a loop. That needs more than six atomics of other
-       QPs ahead of the awaited one in the engine while placement's queues
-       are full, and it is not covered.
+       wait could close a loop. That needs six or more finished atomics
+       ahead of the awaited one, whose done events fill the engine's four
+       slots and its queue of two, while placement's queues are full. It is
+       not covered.
      - ``atomic_write``, a two-engine test. It posts eight fetch-and-adds,
        each followed by a WRITE of its word, first unfenced and then fenced,
        and requires every word to hold the WRITE's data.
