@@ -12,19 +12,20 @@ module gdr_read_atomic
     input logic rst_n,
 
     // Sequence tracker
-    input  logic                                 rspseq_rdat_req_valid,
-    output logic                                 rdat_rspseq_req_ready,
-    input  gdr_rdat_req_t                        rspseq_rdat_req,
-    output logic              [RDAT_COUNT_W-1:0] rdat_rspseq_free_count,
-    input  logic                                 rspseq_rdat_release_valid,
-    output logic                                 rdat_rspseq_release_ready,
-    input  gdr_rdat_release_t                    rspseq_rdat_release,
-    input  logic                                 rspseq_rdat_flush_valid,
-    input  logic              [       QPN_W-1:0] rspseq_rdat_flush_qpn,
-    input  logic              [    TICKET_W-1:0] place_done_ticket,
-    input  logic                                 rspseq_rdat_replay_valid,
-    output logic                                 rdat_rspseq_replay_ready,
-    input  gdr_tx_desc_t                         rspseq_rdat_replay,
+    input  logic                                               rspseq_rdat_req_valid,
+    output logic                                               rdat_rspseq_req_ready,
+    input  gdr_rdat_req_t                                      rspseq_rdat_req,
+    output logic                            [RDAT_COUNT_W-1:0] rdat_rspseq_free_count,
+    input  logic                                               rspseq_rdat_release_valid,
+    output logic                                               rdat_rspseq_release_ready,
+    input  gdr_rdat_release_t                                  rspseq_rdat_release,
+    input  logic                                               rspseq_rdat_flush_valid,
+    input  logic                            [       QPN_W-1:0] rspseq_rdat_flush_qpn,
+    input  logic                            [    TICKET_W-1:0] place_done_ticket,
+    output gdr_place_pkg::gdr_place_guard_t                    rdat_place_guard,
+    input  logic                                               rspseq_rdat_replay_valid,
+    output logic                                               rdat_rspseq_replay_ready,
+    input  gdr_tx_desc_t                                       rspseq_rdat_replay,
 
     // Atomic results and errors into pipeline A
     output logic       rdat_ctx_op_valid,
@@ -86,63 +87,66 @@ module gdr_read_atomic
   localparam int unsigned REPLAY_COUNT_W = $clog2(REPLAY_DEPTH + 1);
 
   // Table and engines
-  logic                                          table_read_job_valid;
-  logic                                          read_table_job_ready;
-  logic                                          table_atomic_job_valid;
-  logic                                          atomic_table_job_ready;
-  gdr_rdat_job_t                                 table_job;
-  logic           [ ATOMIC_SLOTS-1:0]            atomic_table_live;
-  logic           [ ATOMIC_SLOTS-1:0][QPN_W-1:0] atomic_table_qpn;
-  logic                                          read_table_free_valid;
-  logic           [ RDAT_ENTRY_W-1:0]            read_table_free_entry;
-  logic                                          atomic_table_free_valid;
-  logic           [ RDAT_ENTRY_W-1:0]            atomic_table_free_entry;
-  logic           [ RDAT_ENTRIES-1:0]            table_entry_dead;
+  logic                                                           table_read_job_valid;
+  logic                                                           read_table_job_ready;
+  logic                                                           table_atomic_job_valid;
+  logic                                                           atomic_table_job_ready;
+  gdr_rdat_job_t                                                  table_job;
+  logic                            [ ATOMIC_SLOTS-1:0]            atomic_table_live;
+  logic                            [ ATOMIC_SLOTS-1:0][QPN_W-1:0] atomic_table_qpn;
+  logic                                                           read_table_free_valid;
+  logic                            [ RDAT_ENTRY_W-1:0]            read_table_free_entry;
+  logic                                                           atomic_table_free_valid;
+  logic                            [ RDAT_ENTRY_W-1:0]            atomic_table_free_entry;
+  logic                            [ RDAT_ENTRIES-1:0]            table_entry_dead;
+  logic                                                           table_guard_valid;
+  logic                            [     TICKET_W-1:0]            table_guard_ticket;
+  gdr_place_pkg::gdr_place_guard_t                                atomic_guard;
 
   // Translation clients
-  logic                                          read_xlate_req_valid;
-  logic                                          read_xlate_req_ready;
-  gdr_xlate_req_t                                read_xlate_req;
-  logic                                          xlate_read_rsp_valid;
-  logic                                          atomic_xlate_req_valid;
-  logic                                          atomic_xlate_req_ready;
-  gdr_xlate_req_t                                atomic_xlate_req;
-  logic                                          xlate_atomic_rsp_valid;
-  logic                                          xlate_room;
-  logic                                          xlate_pick_atomic;
-  logic                                          xlate_issue;
-  logic                                          xlate_owner_valid;
-  logic                                          xlate_owner_atomic;
-  logic           [XLATE_COUNT_W-1:0]            xlate_owner_count;
-  logic                                          xlate_owner_in_ready;
-  logic                                          xlate_owner_almost_full;
+  logic                                                           read_xlate_req_valid;
+  logic                                                           read_xlate_req_ready;
+  gdr_xlate_req_t                                                 read_xlate_req;
+  logic                                                           xlate_read_rsp_valid;
+  logic                                                           atomic_xlate_req_valid;
+  logic                                                           atomic_xlate_req_ready;
+  gdr_xlate_req_t                                                 atomic_xlate_req;
+  logic                                                           xlate_atomic_rsp_valid;
+  logic                                                           xlate_room;
+  logic                                                           xlate_pick_atomic;
+  logic                                                           xlate_issue;
+  logic                                                           xlate_owner_valid;
+  logic                                                           xlate_owner_atomic;
+  logic                            [XLATE_COUNT_W-1:0]            xlate_owner_count;
+  logic                                                           xlate_owner_in_ready;
+  logic                                                           xlate_owner_almost_full;
 
   // Outputs of the engines
-  logic                                          read_desc_valid;
-  logic                                          read_desc_ready;
-  gdr_tx_desc_t                                  read_desc;
-  logic                                          read_err_valid;
-  logic                                          read_err_ready;
-  gdr_err_event_t                                read_err;
-  logic                                          atomic_desc_valid;
-  logic                                          atomic_desc_ready;
-  gdr_tx_desc_t                                  atomic_desc;
-  logic                                          atomic_done_valid;
-  logic                                          atomic_done_ready;
-  gdr_pa_op_t                                    atomic_done;
-  logic                                          atomic_err_valid;
-  logic                                          atomic_err_ready;
-  gdr_err_event_t                                atomic_err;
-  logic                                          xlate_locked;
-  logic                                          xlate_locked_atomic;
-  logic                                          op_locked;
-  logic           [              1:0]            op_locked_source;
-  logic           [              1:0]            op_source;
-  logic                                          unused_xlate;
+  logic                                                           read_desc_valid;
+  logic                                                           read_desc_ready;
+  gdr_tx_desc_t                                                   read_desc;
+  logic                                                           read_err_valid;
+  logic                                                           read_err_ready;
+  gdr_err_event_t                                                 read_err;
+  logic                                                           atomic_desc_valid;
+  logic                                                           atomic_desc_ready;
+  gdr_tx_desc_t                                                   atomic_desc;
+  logic                                                           atomic_done_valid;
+  logic                                                           atomic_done_ready;
+  gdr_pa_op_t                                                     atomic_done;
+  logic                                                           atomic_err_valid;
+  logic                                                           atomic_err_ready;
+  gdr_err_event_t                                                 atomic_err;
+  logic                                                           xlate_locked;
+  logic                                                           xlate_locked_atomic;
+  logic                                                           op_locked;
+  logic                            [              1:0]            op_locked_source;
+  logic                            [              1:0]            op_source;
+  logic                                                           unused_xlate;
 
-  logic                                          table_expired_valid;
-  logic                                          table_expired_ready;
-  logic           [        QPN_W-1:0]            table_expired_qpn;
+  logic                                                           table_expired_valid;
+  logic                                                           table_expired_ready;
+  logic                            [        QPN_W-1:0]            table_expired_qpn;
 
   gdr_rdat_table #(
       .HOLD_PERIOD_W(HOLD_PERIOD_W)
@@ -170,6 +174,8 @@ module gdr_read_atomic
       .atomic_table_free_valid  (atomic_table_free_valid),
       .atomic_table_free_entry  (atomic_table_free_entry),
       .table_entry_dead         (table_entry_dead),
+      .table_guard_valid        (table_guard_valid),
+      .table_guard_ticket       (table_guard_ticket),
       .table_expired_valid      (table_expired_valid),
       .table_expired_ready      (table_expired_ready),
       .table_expired_qpn        (table_expired_qpn)
@@ -260,6 +266,7 @@ module gdr_read_atomic
       .atomic_table_qpn        (atomic_table_qpn),
       .atomic_table_free_valid (atomic_table_free_valid),
       .atomic_table_free_entry (atomic_table_free_entry),
+      .atomic_guard            (atomic_guard),
       .atomic_xlate_req_valid  (atomic_xlate_req_valid),
       .atomic_xlate_req_ready  (atomic_xlate_req_ready),
       .atomic_xlate_req        (atomic_xlate_req),
@@ -288,6 +295,25 @@ module gdr_read_atomic
       .atomic_err_ready        (atomic_err_ready),
       .atomic_err              (atomic_err)
   );
+
+  // Tell placement which atomics a later packet must wait for. The event at
+  // the head of the sequence tracker's queue stands for every atomic queued
+  // behind it, and the table's entries are older than that head.
+  logic rspseq_head_valid;
+
+  assign rspseq_head_valid = rspseq_rdat_req_valid || rspseq_rdat_release_valid ||
+      rspseq_rdat_flush_valid || rspseq_rdat_replay_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdat_place_guard <= '0;
+    end else begin
+      rdat_place_guard <= atomic_guard;
+      rdat_place_guard.floor_valid <= table_guard_valid || rspseq_head_valid;
+      rdat_place_guard.floor_ticket <= table_guard_valid ? table_guard_ticket :
+          rspseq_rdat_release_valid ? rspseq_rdat_release.ticket : rspseq_rdat_req.ticket;
+    end
+  end
 
   // Share the translation port, atomics first, and route answers in order
   assign xlate_room = (xlate_owner_count < XLATE_COUNT_W'(XLATE_DEPTH));
