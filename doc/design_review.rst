@@ -602,16 +602,18 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        response of any QP that is not cached is dropped, and the engine
        serves only cached QPs.
      - high
-     - Partly fixed. A received packet that misses in a set of four failed
-       ways is now dropped at HEAD and counted in CACHE_DROP_MISS, so the
-       set takes no pending entry. Open: every failed QP must be reported,
-       for example by a queue of failed QPNs or by a LOAD that ends with
-       QP_CMD_STATUS.ERROR on a failed line.
+     - Fixed. A received packet that misses in a set of four failed
+       ways is dropped at HEAD and counted in CACHE_DROP_MISS, so the
+       set takes no pending entry. A LOAD of a failed line ends with
+       QP_CMD_STATUS.ERROR, so software finds the failed QPs behind MORE
+       by a LOAD of each QP in use, while CTX_ERR_QPN keeps the first
+       failed QP (*Context errors* in the interface specification).
      - ``ctx_fill_set``, a two-engine test. It fails the fills of QPs 5,
        261, 517 and 773, checks CTX_ERR_QPN and MORE, sends a 200-packet
        WRITE to a healthy QP of the set and requires the WRITEs to eight
        QPs of other sets to complete meanwhile. It has not run on this version yet.
-       ``tb_ctx_cache`` has the unit case ``ctx_failed_set_drops_packets``.
+       ``tb_ctx_cache`` has the unit case ``ctx_failed_set_drops_packets``,
+       which also issues LOAD for each failed QP and requires the error.
    * - DR-37
      - QP 4 holds a bitmap after a hole at PSN 50, with 51 to 60 marked, and
        other QPs hold 31 of the 32 READ response entries. The resend of 50

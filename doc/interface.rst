@@ -1982,7 +1982,8 @@ BUSY is ignored, and so is command code 3.
      - Reads the line into the cache if it is not cached. Done at once when
        the line is cached or already being read, otherwise when the line
        has been written into the cache. A QP that is not loaded is read on
-       its first use anyway, so LOAD is a prefetch.
+       its first use anyway, so LOAD is a prefetch. On a failed line
+       (`Context errors`_) LOAD ends with QP_CMD_STATUS.ERROR.
    * - MODIFY (1)
      - Reads CFG again from host memory into the cache. Operations of the
        QP that reached the cache before the command use the old CFG. Later
@@ -2055,6 +2056,13 @@ RSP, REQ and REC are 0, and it marks the slot failed. Then:
   same way, but are not counted in CACHE_DROP_MISS.
 * A LOAD that waited for the fill ends with QP_CMD_STATUS.ERROR.
 
+CTX_ERR_QPN and CTX_ERR_STATUS record the first failed fill only, so that
+the QP in CTX_ERR_QPN is the one whose failure raised the vector. When MORE
+is set, other lines have failed since, and you find them with LOAD. A LOAD
+of a failed line ends with QP_CMD_STATUS.ERROR, and a LOAD of any other line
+ends without it, so issuing LOAD for each QP in use names every failed QP.
+The line stays failed after the LOAD.
+
 A failed line is never written back and never chosen as a victim, so the
 QP stays refused until you issue MODIFY or DESTROY for it. No miss entry,
 pending entry or timer entry stays taken. Because a failed line holds its
@@ -2071,7 +2079,7 @@ expiries of the QPs of that set wait for the commands.
    * - Command
      - Effect
    * - LOAD
-     - Done at once, and the line stays failed
+     - Done at once with QP_CMD_STATUS.ERROR, and the line stays failed
    * - MODIFY
      - Reads the whole line (bytes 0 to 319), not only CFG, and replaces
        every bank. On success the slot is no longer failed, and the QP runs

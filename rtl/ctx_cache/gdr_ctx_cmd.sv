@@ -82,6 +82,11 @@ module gdr_ctx_cmd
                 ctx_regs_cmd_done <= 1'b1;
                 ctx_regs_cmd_err <= 1'b0;
               end
+              CMD_RES_ERROR: begin
+                state <= C_IDLE;
+                ctx_regs_cmd_done <= 1'b1;
+                ctx_regs_cmd_err <= 1'b1;
+              end
               CMD_RES_RETRY: begin
                 state   <= C_BACKOFF;
                 backoff <= '1;

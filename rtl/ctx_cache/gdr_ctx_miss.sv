@@ -187,7 +187,8 @@ module gdr_ctx_miss
   /* verilator lint_off UNUSEDSIGNAL */  // the hit slot is taken straight from the lookup
   function automatic verdict_t decide(
       ctx_lookup_t lookup, logic cam_hit, logic [MISS_W-1:0] cam_miss, logic [MISS_W-1:0] new_miss,
-      logic other_client, logic shared_valid, logic [MISS_W-1:0] shared_miss, logic set_failed);
+      logic other_client, logic shared_valid, logic [MISS_W-1:0] shared_miss, logic set_failed,
+      logic hit_failed);
     verdict_t v;
     logic in_list;
     logic [MISS_W-1:0] list_miss;
@@ -212,6 +213,8 @@ module gdr_ctx_miss
             v.alloc_cmd = 1'b1;
             v.alloc_mode = ALLOC_FILL;
             v.cmd_res = CMD_RES_WAIT;
+          end else if (!in_list && hit_failed) begin
+            v.cmd_res = CMD_RES_ERROR;
           end
         end
         default: begin
@@ -290,13 +293,29 @@ module gdr_ctx_miss
   end
 
   assign a_verdict = decide(
-      a_lookup, a_cam_hit, a_cam_miss, a_new_miss, b_client_s1, 1'b0, '0, a_set_failed
+      a_lookup,
+      a_cam_hit,
+      a_cam_miss,
+      a_new_miss,
+      b_client_s1,
+      1'b0,
+      '0,
+      a_set_failed,
+      slot_failed[a_lookup.slot]
   );
 
   // B joins a list that A opens for the same QP in this cycle
   assign b_shared = a_verdict.alloc && (a_lookup.ctl.qpn == b_lookup.ctl.qpn);
   assign b_verdict = decide(
-      b_lookup, b_cam_hit, b_cam_miss, b_new_miss, a_client_s1, b_shared, a_new_miss, b_set_failed
+      b_lookup,
+      b_cam_hit,
+      b_cam_miss,
+      b_new_miss,
+      a_client_s1,
+      b_shared,
+      a_new_miss,
+      b_set_failed,
+      slot_failed[b_lookup.slot]
   );
 
   assign a_proceed = a_verdict.proceed;

@@ -72,7 +72,8 @@ package gdr_ctx_pkg;
   typedef enum logic [1:0] {
     CMD_RES_DONE  = 2'd0,
     CMD_RES_RETRY = 2'd1,
-    CMD_RES_WAIT  = 2'd2
+    CMD_RES_WAIT  = 2'd2,
+    CMD_RES_ERROR = 2'd3
   } ctx_cmd_result_e;
 
   // Internal operation offered to a pipeline

@@ -1802,6 +1802,12 @@ module tb_ctx_cache;
       check(failed_qp.exists(set_qp[k]), $sformatf("fill of QP 0x%0h failed", set_qp[k]));
     end
 
+    // Find every failed line with LOAD, which ends with an error on each of them
+    for (int k = 0; k < WAYS; k++) begin
+      run_cmd(set_qp[k], QPC_LOAD);
+      check(last_cmd_err, $sformatf("LOAD of failed QP 0x%0h ends with an error", set_qp[k]));
+    end
+
     // Send packets to a healthy QP of the set, more than the pool could hold for it
     start_drops = drops_miss;
     for (int i = 0; i < PACKETS; i++) begin
@@ -1819,6 +1825,8 @@ module tb_ctx_cache;
     // DESTROY gives the ways back, and the healthy QP runs again
     for (int k = 0; k < WAYS; k++) run_cmd(set_qp[k], QPC_DESTROY);
     load_qp(healthy);
+    run_cmd(healthy, QPC_LOAD);
+    check(!last_cmd_err, "LOAD of a cached healthy QP ends without an error");
     drain("ctx_failed_set_drops_packets");
     report_case("ctx_failed_set_drops_packets", failed_before);
   endtask
