@@ -410,11 +410,11 @@ filled. MODIFY holds later events of the QP while it reads bytes 0 to 63
 again, writes pipeline A's CFG copy itself and pipeline B's copy through an
 internal operation, so each pipeline switches between the operations before
 and after the command. DESTROY holds later events and first releases the
-line's pool entries (see below). It then waits for the slot's pins to drain
+line's pool entries unless the QP is live (see below). It then waits for the slot's pins to drain
 (asking the scheduler to release a ready-set pin), writes RSP and REQ back
 only when the slot is dirty, and clears the tag. Every executed operation
-marks its slot dirty, the releases included, so a destroyed line is always
-written back. A clean line equals its copy in host memory, so skipping its
+marks its slot dirty, the releases included, so a destroyed line that gave
+up pool entries is always written back. A clean line equals its copy in host memory, so skipping its
 write-back changes nothing that software can see. While the QP has a packet
 between HEAD and TAIL or a fill in progress, MODIFY and DESTROY are retried
 every 16 cycles. The execute units see no command itself, only the
@@ -430,7 +430,10 @@ so no owner needs a side path into the cache.
 
 For DESTROY the miss entry issues two internal operations before it asks
 the victim engine for the slot, ``ACT_RELEASE`` into each pipeline with the
-slot it already holds. The issue slot gives the operation the kind
+slot it already holds. A release whose line has CFG ``state`` READY and a
+clear error bit on its own side is not handed to the owners. The execute
+stage writes the line back unchanged and marks nothing dirty, so a live QP
+keeps its bitmaps and the marks in them, as on an eviction. The issue slot gives the operation the kind
 ``PA_RELEASE`` or ``PB_RELEASE``. Both run through the pipelines like a
 replay, reach the execute stage with the line's newest RSP or REQ by
 forwarding, and write the line back. The victim request is held for one

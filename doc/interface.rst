@@ -2007,13 +2007,14 @@ BUSY is ignored, and so is command code 3.
        DESTROY before you write the line when other QPs of its cache set
        may miss in that time.
    * - DESTROY (2)
-     - Later operations of the QP wait. Every pool entry that RSP and REQ
-       name (out-of-order and retransmission bitmaps, message-end records,
-       receive WQE buffer entries and READ response entries) is returned,
-       and RSP and REQ are cleared of them. Every pin on the slot then
+     - Later operations of the QP wait. Unless the QP is in READY and not
+       in error, every pool entry that RSP and REQ name (out-of-order and
+       retransmission bitmaps, message-end records, receive WQE buffer
+       entries and READ response entries) is returned, and RSP and REQ are
+       cleared of them. A QP in READY keeps them. Every pin on the slot then
        drains. A QP in the scheduler's ready set is released after its
-       current packet. RSP, REC and REQ are written back, and the line is
-       removed from the cache.
+       current packet. RSP, REC and REQ are written back if they changed
+       since the line was read, and the line is removed from the cache.
        Done after the write-back's response, or at once when nothing needed
        writing. The waiting operations then read the line again and run.
        On a QP that is not cached it is done at once.
@@ -2022,10 +2023,19 @@ While the QP has a packet between its HEAD and its TAIL, or a fill in
 progress, a MODIFY or DESTROY is retried every 16 cycles, so a command takes
 effect between two packets and never inside one.
 
-A DESTROY always writes the line back, because returning its pool entries
-changes RSP and REQ. After the write-back the copy in host memory names no
-pool entry, so a QP whose line is read again after a DESTROY cannot take
-back an entry that another QP now holds.
+A DESTROY of a QP in READY that is not in error returns nothing, as an
+eviction does. Its bitmaps hold the marks of the packets that the peer's
+SACK ranges have acknowledged and of the packets that this side has told
+the peer it received, and with them gone the QP would send acknowledged
+packets again, or wait for packets that the peer will never send again.
+The QP reads its line again at its next operation and carries on where it
+stood, so a DESTROY neither stops a live QP nor loses its state. To stop a
+QP, move it to ERROR or RESET by MODIFY.
+
+A DESTROY of any other QP always writes the line back, because returning
+its pool entries changes RSP and REQ. After the write-back the copy in host
+memory names no pool entry, so a QP whose line is read again after such a
+DESTROY cannot take back an entry that another QP now holds.
 
 Context errors
 --------------
@@ -3537,9 +3547,11 @@ The value is in bits 15:0 and the other bits read 0. A read returns the
 level of one or two cycles after its read address is accepted, and writes
 are ignored. Once every QP is idle and every message has completed, each
 register reads its pool size, so you can use them to check that nothing
-was leaked. The same holds once every QP has been destroyed, or moved to
-RESET by MODIFY, whatever it held at the command. A bitmap, record or entry
-is counted free within 64 cycles after the command completes.
+was leaked. The same holds once every QP has been moved to RESET by
+MODIFY, or moved out of READY by MODIFY and then destroyed, whatever it held
+at the command. A bitmap, record or entry is counted free within 64 cycles
+after the command completes. A QP destroyed in READY keeps its entries
+(`Queue pair states and commands`_).
 
 .. list-table:: Pool level registers
    :header-rows: 1
@@ -3666,7 +3678,8 @@ Known issues
    * - Out-of-order bitmap of a reloaded QP
      - A QP whose line you write again in host memory and load while the
        cache does not hold it loses the bitmaps, records and entries its
-       old line named. Destroy the QP before you write its line again.
+       old line named. Move the QP to RESET by MODIFY before you write its
+       line again, or out of READY by MODIFY and then destroy it.
    * - Requests of a destroyed QP
      - A READ or atomic request keeps its entry in the requester's
        outstanding-request table until its WQE's completion entry is

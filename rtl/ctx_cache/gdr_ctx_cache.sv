@@ -188,6 +188,10 @@ module gdr_ctx_cache
   logic [4:0][SLOT_W-1:0] a_pin_slot;
 
   // Release of a destroyed line's pool entries
+  logic a_exec_live;
+
+  assign a_exec_live = (ctx_rspseq_exec.cfg.state == 8'(QPS_READY)) && !ctx_rspseq_exec.rsp.error;
+
   always_comb begin
     a_release_op      = '0;
     a_release_op.kind = PA_RELEASE;
@@ -261,6 +265,7 @@ module gdr_ctx_cache
       .exec_cfg      (ctx_rspseq_exec.cfg),
       .exec_dyn      ({ctx_rspseq_exec_rec, ctx_rspseq_exec.rsp}),
       .exec_next     ({rspseq_ctx_rec_next, rspseq_ctx_rsp_next}),
+      .exec_live     (a_exec_live),
       .wr_qpn        (a_wr_qpn),
       .wr_slot       (a_wr_slot),
       .wr_dyn_en     (a_wr_dyn_en),
@@ -354,6 +359,10 @@ module gdr_ctx_cache
   assign b_exec_sched = (ctx_exec_b.op.kind == PB_SEND) || (ctx_exec_b.op.kind == PB_SQ_DB);
   assign b_exec_next  = b_exec_sched ? sched_ctx_req_next : retx_ctx_req_next;
 
+  logic b_exec_live;
+
+  assign b_exec_live = (ctx_exec_b.cfg.state == 8'(QPS_READY)) && !ctx_exec_b.req.error;
+
   always_comb begin
     b_release_op      = '0;
     b_release_op.kind = PB_RELEASE;
@@ -425,6 +434,7 @@ module gdr_ctx_cache
       .exec_cfg      (ctx_exec_b.cfg),
       .exec_dyn      (ctx_exec_b.req),
       .exec_next     (b_exec_next),
+      .exec_live     (b_exec_live),
       .wr_qpn        (b_wr_qpn),
       .wr_slot       (b_wr_slot),
       .wr_dyn_en     (b_wr_dyn_en),

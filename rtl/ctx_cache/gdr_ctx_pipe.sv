@@ -47,6 +47,7 @@ module gdr_ctx_pipe
     output logic [ CFG_W-1:0] exec_cfg,
     output logic [ DYN_W-1:0] exec_dyn,
     input  logic [ DYN_W-1:0] exec_next,
+    input  logic              exec_live,
 
     // Write stage
     output logic [ QPN_W-1:0] wr_qpn,
@@ -92,6 +93,8 @@ module gdr_ctx_pipe
   logic [DYN_W-1:0] dyn_ex;
   logic [CFG_W-1:0] cfg_next_ex;
   logic [DYN_W-1:0] dyn_next_ex;
+
+  logic keep_ex, keep_wr;
 
   logic [CFG_W-1:0] cfg_wr, cfg_wr2;
   logic [DYN_W-1:0] dyn_wr2;
@@ -225,8 +228,9 @@ module gdr_ctx_pipe
     cfg_next_ex = ctx_writes_cfg(ctl_ex.action) ? fill_cfg : cfg_ex;
     unique case (ctl_ex.action)
       ACT_FILL:               dyn_next_ex = fill_dyn;
-      ACT_LOOKUP, ACT_REPLAY, ACT_RELEASE: dyn_next_ex = exec_next;
-      default:                             dyn_next_ex = dyn_ex;
+      ACT_LOOKUP, ACT_REPLAY: dyn_next_ex = exec_next;
+      ACT_RELEASE:            dyn_next_ex = keep_ex ? dyn_ex : exec_next;
+      default:                dyn_next_ex = dyn_ex;
     endcase
   end
 
@@ -254,7 +258,11 @@ module gdr_ctx_pipe
     end
   end
 
-  assign exec_valid = v_ex && ctx_to_exec(ctl_ex.action);
+  // Keep the pool entries of a QP destroyed in READY, so that its bitmaps still hold the marks
+  // the peer was told of when the line is read again
+  assign keep_ex = (ctl_ex.action == ACT_RELEASE) && exec_live;
+
+  assign exec_valid = v_ex && ctx_to_exec(ctl_ex.action) && !keep_ex;
   assign cfg_fill_valid = v_ex && (ctl_ex.action == ACT_FILL_CFG);
   assign cfg_fill_qpn = ctl_ex.qpn;
   assign exec_slot = slot_ex;
@@ -270,6 +278,7 @@ module gdr_ctx_pipe
   always_ff @(posedge clk) begin
     if (v_ex) begin
       action_wr <= ctl_ex.action;
+      keep_wr <= keep_ex;
       qpn_wr <= ctl_ex.qpn;
       slot_wr <= slot_ex;
       cfg_wr <= cfg_next_ex;
@@ -281,7 +290,7 @@ module gdr_ctx_pipe
   assign wr_slot   = slot_wr;
   assign wr_dyn_en = v_wr && ctx_writes_dyn(action_wr);
   assign wr_cfg_en = v_wr && ctx_writes_cfg(action_wr);
-  assign wr_exec   = v_wr && ctx_to_exec(action_wr);
+  assign wr_exec   = v_wr && ctx_to_exec(action_wr) && !keep_wr;
 
   // Second write stage, kept for the read that passed the write
   always_ff @(posedge clk) begin

@@ -1831,6 +1831,84 @@ module tb_ctx_cache;
     report_case("ctx_failed_set_drops_packets", failed_before);
   endtask
 
+  // DESTROY keeps the pool entries of a QP in READY, and releases those of a QP in error or
+  // out of READY through both pipelines
+  task automatic ctx_destroy_keeps_live_pools();
+    int failed_before;
+    int live_qp;
+    int error_qp;
+    int stopped_qp;
+    int seen[2];
+    int qps[3];
+    logic [2559:0] line;
+    gdr_cfg_t cfg;
+    gdr_rsp_t rsp;
+    gdr_req_t req;
+    failed_before = failed;
+    live_qp = 32'h0777;
+    error_qp = 32'h0877;
+    stopped_qp = 32'h0977;
+    $display("tb_ctx_cache: ctx_destroy_keeps_live_pools on QPs 0x%0h, 0x%0h and 0x%0h", live_qp,
+             error_qp, stopped_qp);
+    directed_setup();
+
+    // Put one QP in error by its RSP and REQ bits, and move another to ERROR by CFG
+    line = line_of(error_qp);
+    rsp = line[1023:512];
+    req = line[2047:1024];
+    rsp.error = 1'b1;
+    req.error = 1'b1;
+    line[1023:512] = rsp;
+    line[2047:1024] = req;
+    host_line[error_qp] = line;
+    line = line_of(stopped_qp);
+    cfg = line[511:0];
+    cfg.state = QPS_ERROR;
+    line[511:0] = cfg;
+    host_line[stopped_qp] = line;
+
+    // Run one op on each pipeline of every QP, so each line is cached and dirty
+    qps = '{live_qp, error_qp, stopped_qp};
+    foreach (qps[k]) begin
+      directed_qpn = qps[k];
+      directed_left = 1;
+      b_directed_qpn = directed_qpn;
+      b_directed_left = 1;
+      wait_streams();
+      wait_cycles(200);
+    end
+
+    // Destroy the live QP: no release reaches an execute stage
+    seen = releases_seen;
+    run_cmd(live_qp, QPC_DESTROY);
+    check(!last_cmd_err, "DESTROY of a QP in READY succeeded");
+    check(releases_seen[0] == seen[0] && releases_seen[1] == seen[1], $sformatf(
+          "DESTROY in READY released nothing (%0d and %0d releases)", releases_seen[0] - seen[0],
+          releases_seen[1] - seen[1]));
+
+    // Destroy the QPs in error: one release into each pipeline
+    for (int k = 1; k < 3; k++) begin
+      int qpn;
+      qpn  = qps[k];
+      seen = releases_seen;
+      run_cmd(qpn, QPC_DESTROY);
+      check(!last_cmd_err, $sformatf("DESTROY of QP 0x%0h in error succeeded", qpn));
+      check(releases_seen[0] == seen[0] + 1 && releases_seen[1] == seen[1] + 1, $sformatf(
+            "DESTROY of QP 0x%0h in error released through both pipelines (%0d and %0d)", qpn,
+            releases_seen[0] - seen[0], releases_seen[1] - seen[1]));
+    end
+
+    // The live QP reads its line again and keeps its counts
+    directed_qpn = live_qp;
+    directed_left = 1;
+    b_directed_qpn = live_qp;
+    b_directed_left = 1;
+    wait_streams();
+    wait_cycles(200);
+    drain("ctx_destroy_keeps_live_pools");
+    report_case("ctx_destroy_keeps_live_pools", failed_before);
+  endtask
+
   // Pipeline B issue slots that the parser and another client both want
   int share_watch;
   int share_parser;
@@ -2020,6 +2098,7 @@ module tb_ctx_cache;
     ctx_fill_error_counts_packets();
     ctx_modify_out_of_reset();
     ctx_failed_set_drops_packets();
+    ctx_destroy_keeps_live_pools();
     ctx_parser_flood_share();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
