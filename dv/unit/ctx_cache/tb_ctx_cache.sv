@@ -1831,6 +1831,16 @@ module tb_ctx_cache;
     report_case("ctx_failed_set_drops_packets", failed_before);
   endtask
 
+  // Run ops of one QP on both pipelines and let them execute
+  task automatic run_both(int qpn, int count);
+    directed_qpn = qpn;
+    directed_left = count;
+    b_directed_qpn = qpn;
+    b_directed_left = count;
+    wait_streams();
+    wait_cycles(200);
+  endtask
+
   // DESTROY keeps the pool entries of a QP in READY, and releases those of a QP in error or
   // out of READY through both pipelines
   task automatic ctx_destroy_keeps_live_pools();
@@ -1869,14 +1879,7 @@ module tb_ctx_cache;
 
     // Run one op on each pipeline of every QP, so each line is cached and dirty
     qps = '{live_qp, error_qp, stopped_qp};
-    foreach (qps[k]) begin
-      directed_qpn = qps[k];
-      directed_left = 1;
-      b_directed_qpn = directed_qpn;
-      b_directed_left = 1;
-      wait_streams();
-      wait_cycles(200);
-    end
+    foreach (qps[k]) run_both(qps[k], 1);
 
     // Destroy the live QP: no release reaches an execute stage
     seen = releases_seen;
@@ -1899,12 +1902,7 @@ module tb_ctx_cache;
     end
 
     // The live QP reads its line again and keeps its counts
-    directed_qpn = live_qp;
-    directed_left = 1;
-    b_directed_qpn = live_qp;
-    b_directed_left = 1;
-    wait_streams();
-    wait_cycles(200);
+    run_both(live_qp, 1);
     drain("ctx_destroy_keeps_live_pools");
     report_case("ctx_destroy_keeps_live_pools", failed_before);
   endtask
