@@ -582,11 +582,15 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        keeps a record that is not done, so its resends are dropped until the
        peer's retry limit.
      - high
-     - Open. Operations on a failed line must not free or kill what the
-       host copy still names (the expiry re-inserts its entry, the table
-       keeps the requests), or the resume by MODIFY is withdrawn and the
-       line must be written again, which loses the pool entries of the
-       failed line.
+     - Open. *Context errors* now settles that operations on a failed line
+       must not free or kill what the host copy still names: the expiry
+       re-inserts its entry 256 ticks later and the table keeps the
+       requests, so the resume by MODIFY stays. The cache knows which slot
+       is failed, but the execute stage of pipeline B sees only a line in
+       RESET, so the slot's failed bit must travel with the operation to
+       ``gdr_retx_exec``, which then re-inserts instead of freeing and
+       leaves ``rdreq_kill`` low. The held atomic records are not covered
+       yet.
      - ``ctx_fill_read``, a two-engine test. A READ with 3 of 16 responses
        placed has its line evicted, its timer expiry meets a failed fill,
        and MODIFY brings the line back. The READ must complete, and an OK

@@ -2059,9 +2059,13 @@ RSP, REQ and REC are 0, and it marks the slot failed. Then:
   then runs on the failed line in arrival order, as for
   a QP in RESET (`Queue pair states and commands`_). A waiting packet is
   dropped and counted in RX_DROP_QP_STATE with no ACK or NAK, and its cells
-  are freed. A doorbell is ignored. A timer expiry frees the QP's timer
-  entry. A returned receive WQE frees its buffer entry. Nothing is sent and
-  no completion entry is written.
+  are freed. A doorbell is ignored. A returned receive WQE frees its buffer
+  entry. Nothing is sent and no completion entry is written.
+* Unlike a QP in RESET, the QP keeps what the line in host memory still
+  names, so that a MODIFY that reads the line lets the QP resume. A timer
+  expiry puts its entry back on the wheel 256 ticks later instead of
+  freeing it, and the READ and atomic requests of the QP stay in the
+  requester's outstanding-request table.
 * Later operations of the QP find the failed line and run on it in the
   same way, but are not counted in CACHE_DROP_MISS.
 * A LOAD that waited for the fill ends with QP_CMD_STATUS.ERROR.
@@ -3692,6 +3696,12 @@ Known issues
        after the DESTROY and reads the line into the cache again, where it
        is found stale and its entry is freed. Until then FREE_RECV_WQES
        reads it taken, and the line stays cached until it is evicted.
+   * - Timer entries and requests of a failed line
+     - In this version a timer expiry on a failed line frees its entry, and
+       the first operation of the QP on the failed line frees its READ and
+       atomic requests, as for a QP in RESET. After a MODIFY brings the line
+       back, the QP has no timer of its own and a READ that was open
+       completes without its missing responses or never completes.
    * - Pool entries of a failed line
      - The receive WQE buffer entries and the out-of-order and
        retransmission bitmaps that a QP held when its line was last written
