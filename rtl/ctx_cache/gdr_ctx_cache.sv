@@ -187,11 +187,12 @@ module gdr_ctx_cache
   logic [4:0] a_pin_valid;
   logic [4:0][SLOT_W-1:0] a_pin_slot;
 
-  // Release of a destroyed line's pool entries
+  // Mark a QP in READY and not in error, whose release is kept
   logic a_exec_live;
 
   assign a_exec_live = (ctx_rspseq_exec.cfg.state == 8'(QPS_READY)) && !ctx_rspseq_exec.rsp.error;
 
+  // Release of a destroyed line's pool entries
   always_comb begin
     a_release_op      = '0;
     a_release_op.kind = PA_RELEASE;
@@ -359,6 +360,7 @@ module gdr_ctx_cache
   assign b_exec_sched = (ctx_exec_b.op.kind == PB_SEND) || (ctx_exec_b.op.kind == PB_SQ_DB);
   assign b_exec_next  = b_exec_sched ? sched_ctx_req_next : retx_ctx_req_next;
 
+  // Mark a QP in READY and not in error, whose release is kept
   logic b_exec_live;
 
   assign b_exec_live = (ctx_exec_b.cfg.state == 8'(QPS_READY)) && !ctx_exec_b.req.error;
