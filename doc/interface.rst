@@ -3696,6 +3696,12 @@ Known issues
        after the DESTROY and reads the line into the cache again, where it
        is found stale and its entry is freed. Until then FREE_RECV_WQES
        reads it taken, and the line stays cached until it is evicted.
+   * - Entries kept by a DESTROY in READY
+     - A QP destroyed in READY keeps its pool entries in the line written
+       back. A later MODIFY to RESET of the QP, now not cached, returns them
+       only at the QP's next operation, and a DESTROY of the QP that finds
+       it not cached returns nothing. If no operation of the QP comes
+       between them, the entries are lost when you write the line again.
    * - Timer entries and requests of a failed line
      - In this version a timer expiry on a failed line frees its entry, and
        the first operation of the QP on the failed line frees its READ and
