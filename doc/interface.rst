@@ -1982,7 +1982,8 @@ BUSY is ignored, and so is command code 3.
      - Reads the line into the cache if it is not cached. Done at once when
        the line is cached or already being read, otherwise when the line
        has been written into the cache. A QP that is not loaded is read on
-       its first use anyway, so LOAD is a prefetch.
+       its first use anyway, so LOAD is a prefetch. On a failed line
+       (`Context errors`_) LOAD ends with QP_CMD_STATUS.ERROR.
    * - MODIFY (1)
      - Reads CFG again from host memory into the cache. Operations of the
        QP that reached the cache before the command use the old CFG. Later
@@ -2006,13 +2007,14 @@ BUSY is ignored, and so is command code 3.
        DESTROY before you write the line when other QPs of its cache set
        may miss in that time.
    * - DESTROY (2)
-     - Later operations of the QP wait. Every pool entry that RSP and REQ
-       name (out-of-order and retransmission bitmaps, message-end records,
-       receive WQE buffer entries and READ response entries) is returned,
-       and RSP and REQ are cleared of them. Every pin on the slot then
+     - Later operations of the QP wait. Unless the QP is in READY and not
+       in error, every pool entry that RSP and REQ name (out-of-order and
+       retransmission bitmaps, message-end records, receive WQE buffer
+       entries and READ response entries) is returned, and RSP and REQ are
+       cleared of them. A QP in READY keeps them. Every pin on the slot then
        drains. A QP in the scheduler's ready set is released after its
-       current packet. RSP, REC and REQ are written back, and the line is
-       removed from the cache.
+       current packet. RSP, REC and REQ are written back if they changed
+       since the line was read, and the line is removed from the cache.
        Done after the write-back's response, or at once when nothing needed
        writing. The waiting operations then read the line again and run.
        On a QP that is not cached it is done at once.
@@ -2021,10 +2023,19 @@ While the QP has a packet between its HEAD and its TAIL, or a fill in
 progress, a MODIFY or DESTROY is retried every 16 cycles, so a command takes
 effect between two packets and never inside one.
 
-A DESTROY always writes the line back, because returning its pool entries
-changes RSP and REQ. After the write-back the copy in host memory names no
-pool entry, so a QP whose line is read again after a DESTROY cannot take
-back an entry that another QP now holds.
+A DESTROY of a QP in READY that is not in error returns nothing, as an
+eviction does. Its bitmaps hold the marks of the packets that the peer's
+SACK ranges have acknowledged and of the packets that this side has told
+the peer it received, and with them gone the QP would send acknowledged
+packets again, or wait for packets that the peer will never send again.
+The QP reads its line again at its next operation and carries on where it
+stood, so a DESTROY neither stops a live QP nor loses its state. To stop a
+QP, move it to ERROR or RESET by MODIFY.
+
+A DESTROY of any other QP always writes the line back, because returning
+its pool entries changes RSP and REQ. After the write-back the copy in host
+memory names no pool entry, so a QP whose line is read again after such a
+DESTROY cannot take back an entry that another QP now holds.
 
 Context errors
 --------------
@@ -2048,12 +2059,23 @@ RSP, REQ and REC are 0, and it marks the slot failed. Then:
   then runs on the failed line in arrival order, as for
   a QP in RESET (`Queue pair states and commands`_). A waiting packet is
   dropped and counted in RX_DROP_QP_STATE with no ACK or NAK, and its cells
-  are freed. A doorbell is ignored. A timer expiry frees the QP's timer
-  entry. A returned receive WQE frees its buffer entry. Nothing is sent and
-  no completion entry is written.
+  are freed. A doorbell is ignored. A returned receive WQE frees its buffer
+  entry. Nothing is sent and no completion entry is written.
+* Unlike a QP in RESET, the QP keeps what the line in host memory still
+  names, so that a MODIFY that reads the line lets the QP resume. A timer
+  expiry puts its entry back on the wheel 256 ticks later instead of
+  freeing it, and the READ and atomic requests of the QP stay in the
+  requester's outstanding-request table.
 * Later operations of the QP find the failed line and run on it in the
   same way, but are not counted in CACHE_DROP_MISS.
 * A LOAD that waited for the fill ends with QP_CMD_STATUS.ERROR.
+
+CTX_ERR_QPN and CTX_ERR_STATUS record the first failed fill only, so that
+the QP in CTX_ERR_QPN is the one whose failure raised the vector. When MORE
+is set, other lines have failed since, and you find them with LOAD. A LOAD
+of a failed line ends with QP_CMD_STATUS.ERROR, and a LOAD of any other line
+ends without it, so issuing LOAD for each QP in use names every failed QP.
+The line stays failed after the LOAD.
 
 A failed line is never written back and never chosen as a victim, so the
 QP stays refused until you issue MODIFY or DESTROY for it. No miss entry,
@@ -2071,7 +2093,7 @@ expiries of the QPs of that set wait for the commands.
    * - Command
      - Effect
    * - LOAD
-     - Done at once, and the line stays failed
+     - Done at once with QP_CMD_STATUS.ERROR, and the line stays failed
    * - MODIFY
      - Reads the whole line (bytes 0 to 319), not only CFG, and replaces
        every bank. On success the slot is no longer failed, and the QP runs
@@ -3544,9 +3566,11 @@ The value is in bits 15:0 and the other bits read 0. A read returns the
 level of one or two cycles after its read address is accepted, and writes
 are ignored. Once every QP is idle and every message has completed, each
 register reads its pool size, so you can use them to check that nothing
-was leaked. The same holds once every QP has been destroyed, or moved to
-RESET by MODIFY, whatever it held at the command. A bitmap, record or entry
-is counted free within 64 cycles after the command completes.
+was leaked. The same holds once every QP has been moved to RESET by
+MODIFY, or moved out of READY by MODIFY and then destroyed, whatever it held
+at the command. A bitmap, record or entry is counted free within 64 cycles
+after the command completes. A QP destroyed in READY keeps its entries
+(`Queue pair states and commands`_).
 
 .. list-table:: Pool level registers
    :header-rows: 1
@@ -3675,7 +3699,8 @@ Known issues
    * - Out-of-order bitmap of a reloaded QP
      - A QP whose line you write again in host memory and load while the
        cache does not hold it loses the bitmaps, records and entries its
-       old line named. Destroy the QP before you write its line again.
+       old line named. Move the QP to RESET by MODIFY before you write its
+       line again, or out of READY by MODIFY and then destroy it.
    * - Requests of a destroyed QP
      - A READ or atomic request keeps its entry in the requester's
        outstanding-request table until its WQE's completion entry is
@@ -3688,6 +3713,18 @@ Known issues
        after the DESTROY and reads the line into the cache again, where it
        is found stale and its entry is freed. Until then FREE_RECV_WQES
        reads it taken, and the line stays cached until it is evicted.
+   * - Entries kept by a DESTROY in READY
+     - A QP destroyed in READY keeps its pool entries in the line written
+       back. A later MODIFY to RESET of the QP, now not cached, returns them
+       only at the QP's next operation, and a DESTROY of the QP that finds
+       it not cached returns nothing. If no operation of the QP comes
+       between them, the entries are lost when you write the line again.
+   * - Timer entries and requests of a failed line
+     - In this version a timer expiry on a failed line frees its entry, and
+       the first operation of the QP on the failed line frees its READ and
+       atomic requests, as for a QP in RESET. After a MODIFY brings the line
+       back, the QP has no timer of its own and a READ that was open
+       completes without its missing responses or never completes.
    * - Pool entries of a failed line
      - The receive WQE buffer entries and the out-of-order and
        retransmission bitmaps that a QP held when its line was last written

@@ -1802,6 +1802,12 @@ module tb_ctx_cache;
       check(failed_qp.exists(set_qp[k]), $sformatf("fill of QP 0x%0h failed", set_qp[k]));
     end
 
+    // Find every failed line with LOAD, which ends with an error on each of them
+    for (int k = 0; k < WAYS; k++) begin
+      run_cmd(set_qp[k], QPC_LOAD);
+      check(last_cmd_err, $sformatf("LOAD of failed QP 0x%0h ends with an error", set_qp[k]));
+    end
+
     // Send packets to a healthy QP of the set, more than the pool could hold for it
     start_drops = drops_miss;
     for (int i = 0; i < PACKETS; i++) begin
@@ -1819,8 +1825,86 @@ module tb_ctx_cache;
     // DESTROY gives the ways back, and the healthy QP runs again
     for (int k = 0; k < WAYS; k++) run_cmd(set_qp[k], QPC_DESTROY);
     load_qp(healthy);
+    run_cmd(healthy, QPC_LOAD);
+    check(!last_cmd_err, "LOAD of a cached healthy QP ends without an error");
     drain("ctx_failed_set_drops_packets");
     report_case("ctx_failed_set_drops_packets", failed_before);
+  endtask
+
+  // Run ops of one QP on both pipelines and let them execute
+  task automatic run_both(int qpn, int count);
+    directed_qpn = qpn;
+    directed_left = count;
+    b_directed_qpn = qpn;
+    b_directed_left = count;
+    wait_streams();
+    wait_cycles(200);
+  endtask
+
+  // DESTROY keeps the pool entries of a QP in READY, and releases those of a QP in error or
+  // out of READY through both pipelines
+  task automatic ctx_destroy_keeps_live_pools();
+    int failed_before;
+    int live_qp;
+    int error_qp;
+    int stopped_qp;
+    int seen[2];
+    int qps[3];
+    logic [2559:0] line;
+    gdr_cfg_t cfg;
+    gdr_rsp_t rsp;
+    gdr_req_t req;
+    failed_before = failed;
+    live_qp = 32'h0777;
+    error_qp = 32'h0877;
+    stopped_qp = 32'h0977;
+    $display("tb_ctx_cache: ctx_destroy_keeps_live_pools on QPs 0x%0h, 0x%0h and 0x%0h", live_qp,
+             error_qp, stopped_qp);
+    directed_setup();
+
+    // Put one QP in error by its RSP and REQ bits, and move another to ERROR by CFG
+    line = line_of(error_qp);
+    rsp = line[1023:512];
+    req = line[2047:1024];
+    rsp.error = 1'b1;
+    req.error = 1'b1;
+    line[1023:512] = rsp;
+    line[2047:1024] = req;
+    host_line[error_qp] = line;
+    line = line_of(stopped_qp);
+    cfg = line[511:0];
+    cfg.state = QPS_ERROR;
+    line[511:0] = cfg;
+    host_line[stopped_qp] = line;
+
+    // Run one op on each pipeline of every QP, so each line is cached and dirty
+    qps = '{live_qp, error_qp, stopped_qp};
+    foreach (qps[k]) run_both(qps[k], 1);
+
+    // Destroy the live QP: no release reaches an execute stage
+    seen = releases_seen;
+    run_cmd(live_qp, QPC_DESTROY);
+    check(!last_cmd_err, "DESTROY of a QP in READY succeeded");
+    check(releases_seen[0] == seen[0] && releases_seen[1] == seen[1], $sformatf(
+          "DESTROY in READY released nothing (%0d and %0d releases)", releases_seen[0] - seen[0],
+          releases_seen[1] - seen[1]));
+
+    // Destroy the QPs in error: one release into each pipeline
+    for (int k = 1; k < 3; k++) begin
+      int qpn;
+      qpn  = qps[k];
+      seen = releases_seen;
+      run_cmd(qpn, QPC_DESTROY);
+      check(!last_cmd_err, $sformatf("DESTROY of QP 0x%0h in error succeeded", qpn));
+      check(releases_seen[0] == seen[0] + 1 && releases_seen[1] == seen[1] + 1, $sformatf(
+            "DESTROY of QP 0x%0h in error released through both pipelines (%0d and %0d)", qpn,
+            releases_seen[0] - seen[0], releases_seen[1] - seen[1]));
+    end
+
+    // The live QP reads its line again and keeps its counts
+    run_both(live_qp, 1);
+    drain("ctx_destroy_keeps_live_pools");
+    report_case("ctx_destroy_keeps_live_pools", failed_before);
   endtask
 
   // Pipeline B issue slots that the parser and another client both want
@@ -2012,6 +2096,7 @@ module tb_ctx_cache;
     ctx_fill_error_counts_packets();
     ctx_modify_out_of_reset();
     ctx_failed_set_drops_packets();
+    ctx_destroy_keeps_live_pools();
     ctx_parser_flood_share();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
