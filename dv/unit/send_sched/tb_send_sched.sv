@@ -201,6 +201,8 @@ module tb_send_sched;
   int passed;
   int failed;
   int ready_percent;
+  int framer_gap;
+  longint framer_next;
   int retx_ready_percent;
   bit confirm_keep_all;
   int dma_latency;
@@ -1234,7 +1236,6 @@ module tb_send_sched;
 
   // Framer: check every descriptor against the expected packet of its QP
   task automatic step_framer();
-    sched_framer_new_ready <= ($urandom_range(0, 99) < ready_percent);
     if (sched_framer_new_valid && probe && (t_desc == 0)) t_desc = cycle;
     if (sched_framer_new_valid && sched_framer_new_ready) begin
       int q;
@@ -1252,6 +1253,7 @@ module tb_send_sched;
           t_last = cycle;
         end
         take_packet(sched_framer_new, p, "new");
+        framer_next = cycle + framer_gap;
         sent_count[q]++;
         sent[q].push_back(p);
         if (sent[q].size() > 32) void'(sent[q].pop_front());
@@ -1260,6 +1262,8 @@ module tb_send_sched;
         check(0, "unexpected new descriptor");
       end
     end
+    sched_framer_new_ready <= ($urandom_range(0, 99) < ready_percent) &&
+        (cycle + 1 >= framer_next);
     sched_framer_retx_ready <= ($urandom_range(0, 99) < retx_ready_percent);
     if (sched_framer_retx_valid && sched_framer_retx_ready) begin
       drop_discarded();
@@ -1474,6 +1478,8 @@ module tb_send_sched;
     passed = 0;
     failed = 0;
     ready_percent = 100;
+    framer_gap = 0;
+    framer_next = 0;
     retx_ready_percent = 100;
     confirm_keep_all = 0;
     retx_acked_dropped = 0;
@@ -1560,6 +1566,67 @@ module tb_send_sched;
     $display("tb_send_sched: write-back to send op %0d", t_send_op - t_wb);
     check(t_send_op - t_wb == SCHED_WB_TO_SEND, "write-back to PB_SEND op");
     probe = 0;
+
+    // Three 256 KB WRITEs on each of eight QPs at 4 KB MTU, the framer taking one descriptor
+    // per 4 KB frame time of a 200 Gb/s link, and the later doorbells arriving while the
+    // earlier messages are sent
+    $display("tb_send_sched: long messages on a paced framer");
+    begin
+      localparam int LONG_QPS = 8;
+      localparam int LONG_MESSAGES = 3;
+      localparam int LONG_LENGTH = 256 * 1024;
+      localparam int FRAME_CYCLES = 87;
+      localparam int ACK_EVERY = 600;
+      logic [7:0] mtu_saved[LONG_QPS];
+      for (int q = 0; q < LONG_QPS; q++) begin
+        mtu_saved[q] = cfg[q].mtu;
+        cfg[q].mtu   = MTU_4K;
+      end
+      framer_gap = FRAME_CYCLES;
+      miss_model = 1;
+      ready_percent = 70;
+
+      // Post one message per QP at a time, spread over the traffic
+      for (int m = 0; m < LONG_MESSAGES; m++) begin
+        for (int q = 0; q < LONG_QPS; q++) begin
+          post(q, 1, 1'b0, -1, 0, LONG_LENGTH);
+          repeat ($urandom_range(5, 60)) @(posedge clk);
+        end
+        repeat (800) @(posedge clk);
+      end
+
+      // Acknowledge what was sent until every packet is out
+      for (int i = 0; i < 400; i++) begin
+        bit busy;
+        busy = (db_records.size() != 0);
+        for (int q = 0; q < LONG_QPS; q++) begin
+          if (expect_new[q].size() != 0) busy = 1;
+          if (req[q].outstanding) ack(q);
+        end
+        if (i % 40 == 0) begin
+          int left;
+          left = 0;
+          for (int q = 0; q < LONG_QPS; q++) left += expect_new[q].size();
+          $display("tb_send_sched: %0d packets of the long messages left at cycle %0d", left,
+                   cycle);
+        end
+        if (!busy) break;
+        repeat (ACK_EVERY) @(posedge clk);
+      end
+      framer_gap = 0;
+      wait (replay.size() == 0);
+      miss_model = 0;
+      ready_percent = 100;
+      for (int q = 0; q < LONG_QPS; q++) begin
+        check(expect_new[q].size() == 0, $sformatf(
+              "QP %0d sent its long messages, %0d packets left", q, expect_new[q].size()));
+        expect_new[q].delete();
+        cfg[q].mtu  = mtu_saved[q];
+        psn_next[q] = req[q].next_psn;
+        if (req[q].outstanding) ack(q);
+      end
+      wait_idle(20_000);
+    end
 
     // Doorbells of every QP at once: two 4 KB WRITEs each, one doorbell after both, with
     // 400-cycle memory, so the fetch queue and the WQE buffer fill while doorbells arrive
