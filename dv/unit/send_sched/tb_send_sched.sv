@@ -1421,6 +1421,15 @@ module tb_send_sched;
     client_ops.push_back(op);
   endtask
 
+  // Acknowledge every QP below a count that has packets out, and say whether work is left
+  task automatic ack_sent(int qps, output bit busy);
+    busy = (db_records.size() != 0);
+    for (int q = 0; q < qps; q++) begin
+      if (expect_new[q].size() != 0) busy = 1;
+      if (req[q].outstanding) ack(q);
+    end
+  endtask
+
   task automatic wait_idle(int limit);
     int quiet;
     quiet = 0;
@@ -1598,11 +1607,7 @@ module tb_send_sched;
       // Acknowledge what was sent until every packet is out
       for (int i = 0; i < 400; i++) begin
         bit busy;
-        busy = (db_records.size() != 0);
-        for (int q = 0; q < LONG_QPS; q++) begin
-          if (expect_new[q].size() != 0) busy = 1;
-          if (req[q].outstanding) ack(q);
-        end
+        ack_sent(LONG_QPS, busy);
         if (i % 40 == 0) begin
           int left;
           left = 0;
@@ -1648,11 +1653,7 @@ module tb_send_sched;
       for (int q = 0; q < QPS; q++) post(q, 2, 1'b0, -1, 0, 4096);
       for (int i = 0; i < 600; i++) begin
         bit busy;
-        busy = (db_records.size() != 0);
-        for (int q = 0; q < QPS; q++) begin
-          if (expect_new[q].size() != 0) busy = 1;
-          if (req[q].outstanding) ack(q);
-        end
+        ack_sent(QPS, busy);
         if (!busy) break;
         repeat (250) @(posedge clk);
       end
