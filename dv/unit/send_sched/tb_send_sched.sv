@@ -1421,6 +1421,15 @@ module tb_send_sched;
     client_ops.push_back(op);
   endtask
 
+  // Drop what a QP did not send and its history, give back its MTU and acknowledge the rest
+  task automatic restore_qp(int q, logic [7:0] mtu);
+    expect_new[q].delete();
+    sent[q].delete();
+    cfg[q].mtu  = mtu;
+    psn_next[q] = req[q].next_psn;
+    if (req[q].outstanding) ack(q);
+  endtask
+
   // Acknowledge every QP below a count that has packets out, and say whether work is left
   task automatic ack_sent(int qps, output bit busy);
     busy = (db_records.size() != 0);
@@ -1625,10 +1634,7 @@ module tb_send_sched;
       for (int q = 0; q < LONG_QPS; q++) begin
         check(expect_new[q].size() == 0, $sformatf(
               "QP %0d sent its long messages, %0d packets left", q, expect_new[q].size()));
-        expect_new[q].delete();
-        cfg[q].mtu  = mtu_saved[q];
-        psn_next[q] = req[q].next_psn;
-        if (req[q].outstanding) ack(q);
+        restore_qp(q, mtu_saved[q]);
       end
       wait_idle(20_000);
     end
@@ -1677,11 +1683,7 @@ module tb_send_sched;
 
       // Drop what was not sent and the history of this MTU, then acknowledge everything
       for (int q = 0; q < QPS; q++) begin
-        expect_new[q].delete();
-        sent[q].delete();
-        cfg[q].mtu  = mtu_saved[q];
-        psn_next[q] = req[q].next_psn;
-        if (req[q].outstanding) ack(q);
+        restore_qp(q, mtu_saved[q]);
       end
       wait_idle(20_000);
     end
