@@ -201,6 +201,8 @@ module tb_send_sched;
   int passed;
   int failed;
   int ready_percent;
+  int framer_gap;
+  longint framer_next;
   int retx_ready_percent;
   bit confirm_keep_all;
   int dma_latency;
@@ -1234,7 +1236,6 @@ module tb_send_sched;
 
   // Framer: check every descriptor against the expected packet of its QP
   task automatic step_framer();
-    sched_framer_new_ready <= ($urandom_range(0, 99) < ready_percent);
     if (sched_framer_new_valid && probe && (t_desc == 0)) t_desc = cycle;
     if (sched_framer_new_valid && sched_framer_new_ready) begin
       int q;
@@ -1252,6 +1253,7 @@ module tb_send_sched;
           t_last = cycle;
         end
         take_packet(sched_framer_new, p, "new");
+        framer_next = cycle + framer_gap;
         sent_count[q]++;
         sent[q].push_back(p);
         if (sent[q].size() > 32) void'(sent[q].pop_front());
@@ -1260,6 +1262,8 @@ module tb_send_sched;
         check(0, "unexpected new descriptor");
       end
     end
+    sched_framer_new_ready <= ($urandom_range(0, 99) < ready_percent) &&
+        (cycle + 1 >= framer_next);
     sched_framer_retx_ready <= ($urandom_range(0, 99) < retx_ready_percent);
     if (sched_framer_retx_valid && sched_framer_retx_ready) begin
       drop_discarded();
@@ -1417,6 +1421,24 @@ module tb_send_sched;
     client_ops.push_back(op);
   endtask
 
+  // Drop what a QP did not send and its history, give back its MTU and acknowledge the rest
+  task automatic restore_qp(int q, logic [7:0] mtu);
+    expect_new[q].delete();
+    sent[q].delete();
+    cfg[q].mtu  = mtu;
+    psn_next[q] = req[q].next_psn;
+    if (req[q].outstanding) ack(q);
+  endtask
+
+  // Acknowledge every QP below a count that has packets out, and say whether work is left
+  task automatic ack_sent(int qps, output bit busy);
+    busy = (db_records.size() != 0);
+    for (int q = 0; q < qps; q++) begin
+      if (expect_new[q].size() != 0) busy = 1;
+      if (req[q].outstanding) ack(q);
+    end
+  endtask
+
   task automatic wait_idle(int limit);
     int quiet;
     quiet = 0;
@@ -1474,6 +1496,8 @@ module tb_send_sched;
     passed = 0;
     failed = 0;
     ready_percent = 100;
+    framer_gap = 0;
+    framer_next = 0;
     retx_ready_percent = 100;
     confirm_keep_all = 0;
     retx_acked_dropped = 0;
@@ -1561,6 +1585,60 @@ module tb_send_sched;
     check(t_send_op - t_wb == SCHED_WB_TO_SEND, "write-back to PB_SEND op");
     probe = 0;
 
+    // Three 256 KB WRITEs on each of eight QPs at 4 KB MTU, the framer taking one descriptor
+    // per 4 KB frame time of a 200 Gb/s link, and the later doorbells arriving while the
+    // earlier messages are sent
+    $display("tb_send_sched: long messages on a paced framer");
+    begin
+      localparam int LONG_QPS = 8;
+      localparam int LONG_MESSAGES = 3;
+      localparam int LONG_LENGTH = 256 * 1024;
+      localparam int FRAME_CYCLES = 87;
+      localparam int ACK_EVERY = 600;
+      logic [7:0] mtu_saved[LONG_QPS];
+      for (int q = 0; q < LONG_QPS; q++) begin
+        mtu_saved[q] = cfg[q].mtu;
+        cfg[q].mtu   = MTU_4K;
+      end
+      framer_gap = FRAME_CYCLES;
+      miss_model = 1;
+      ready_percent = 70;
+
+      // Post one message per QP at a time, spread over the traffic
+      for (int m = 0; m < LONG_MESSAGES; m++) begin
+        for (int q = 0; q < LONG_QPS; q++) begin
+          post(q, 1, 1'b0, -1, 0, LONG_LENGTH);
+          repeat ($urandom_range(5, 60)) @(posedge clk);
+        end
+        repeat (800) @(posedge clk);
+      end
+
+      // Acknowledge what was sent until every packet is out
+      for (int i = 0; i < 400; i++) begin
+        bit busy;
+        ack_sent(LONG_QPS, busy);
+        if (i % 40 == 0) begin
+          int left;
+          left = 0;
+          for (int q = 0; q < LONG_QPS; q++) left += expect_new[q].size();
+          $display("tb_send_sched: %0d packets of the long messages left at cycle %0d", left,
+                   cycle);
+        end
+        if (!busy) break;
+        repeat (ACK_EVERY) @(posedge clk);
+      end
+      framer_gap = 0;
+      wait (replay.size() == 0);
+      miss_model = 0;
+      ready_percent = 100;
+      for (int q = 0; q < LONG_QPS; q++) begin
+        check(expect_new[q].size() == 0, $sformatf(
+              "QP %0d sent its long messages, %0d packets left", q, expect_new[q].size()));
+        restore_qp(q, mtu_saved[q]);
+      end
+      wait_idle(20_000);
+    end
+
     // Doorbells of every QP at once: two 4 KB WRITEs each, one doorbell after both, with
     // 400-cycle memory, so the fetch queue and the WQE buffer fill while doorbells arrive
     $display("tb_send_sched: doorbells of %0d QPs at once", QPS);
@@ -1581,11 +1659,7 @@ module tb_send_sched;
       for (int q = 0; q < QPS; q++) post(q, 2, 1'b0, -1, 0, 4096);
       for (int i = 0; i < 600; i++) begin
         bit busy;
-        busy = (db_records.size() != 0);
-        for (int q = 0; q < QPS; q++) begin
-          if (expect_new[q].size() != 0) busy = 1;
-          if (req[q].outstanding) ack(q);
-        end
+        ack_sent(QPS, busy);
         if (!busy) break;
         repeat (250) @(posedge clk);
       end
@@ -1609,11 +1683,7 @@ module tb_send_sched;
 
       // Drop what was not sent and the history of this MTU, then acknowledge everything
       for (int q = 0; q < QPS; q++) begin
-        expect_new[q].delete();
-        sent[q].delete();
-        cfg[q].mtu  = mtu_saved[q];
-        psn_next[q] = req[q].next_psn;
-        if (req[q].outstanding) ack(q);
+        restore_qp(q, mtu_saved[q]);
       end
       wait_idle(20_000);
     end
