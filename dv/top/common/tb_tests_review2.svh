@@ -97,3 +97,191 @@ task automatic test_atomic_write();
   final_checks();
 endtask
 `TB_REGISTER_TEST(atomic_write)
+
+localparam logic [15:0] REG_CACHE_EVICTIONS = 16'h01C0;
+
+// Whether a responder line in host memory holds a record of the PSN without its result
+function automatic bit record_pending(input int e, input int qpn, input int psn);
+  for (int k = 0; k < 4; k++) begin
+    longint flags = tb_qp_field(e, qpn, 267 + 12 * k, 1);
+    if (tb_qp_field(e, qpn, 264 + 12 * k, 3) == longint'(psn & 24'hFFFFFF) && flags[0] && !flags[1])
+      return 1;
+  end
+  return 0;
+endfunction
+
+// Atomics whose responder line is evicted, then destroyed, while they wait for their memory
+// write, each with its response lost
+task automatic test_atomic_evict();
+  localparam int QP = 16'h00F1;
+  localparam int PEER = 16'h0131;
+  localparam int FILLERS = 8;
+  localparam int EVICT_ROUNDS = 3;
+  localparam int WRITE_LATENCY = 2500;
+  localparam int FILL_INTERVAL = 200;
+  longint slot;
+  int seen_rounds = 0;
+  reset_both();
+  setup_read_engines();
+
+  // Filler QPs share the responder set of PEER
+  connect(0, QP, PEER, QP_READ_ATOMIC, 0);
+  for (int i = 0; i < FILLERS; i++) connect(0, QP + 1 + i, PEER + 16'h0100 * (i + 1), 0, 0);
+  engine_enable(0);
+  engine_enable(1);
+  slot = atomic_slot(1);
+
+  for (int round = 0; round <= EVICT_ROUNDS; round++) begin
+    bit destroy = round == EVICT_ROUNDS;
+    bit seen = 0;
+    int psn = int'(tb_model_next_psn(0, QP));
+    longint sent = tb_read_count(0, SEEN_ATOMICS);
+    int waited = 0;
+    logic [31:0] duplicates;
+    logic [31:0] duplicates_after;
+    logic [31:0] evictions;
+    logic [31:0] evictions_after;
+    $display("tb: round %0d, responder line of QP 0x%04h %s while the atomic at PSN 0x%06h waits for its write",
+             round, PEER, destroy ? "destroyed" : "evicted", psn);
+    reg_read(1, REG_RX_DUPLICATES, duplicates);
+    reg_read(1, REG_CACHE_EVICTIONS, evictions);
+
+    // Hold the atomic's write response, and lose its atomic response
+    set_write_latency(1, WRITE_LATENCY);
+    impair(1, OP_ATOMIC_RESP, 0);
+    post_atomic(0, QP, round % 2 ? WQE_CMP_SWAP : WQE_FETCH_ADD, slot,
+                tb_model_value(1, data_key[1], slot), 64'h1000 + round);
+    wait_seen(0, SEEN_ATOMICS, sent + 1, 20000);
+
+    if (destroy) begin
+      wait_cycles(MEMORY_LATENCY);
+      qp_command(1, PEER, QP_DESTROY);
+      seen = record_pending(1, PEER, psn);
+    end else begin
+      // Keep the set turning over until the atomic's write response is due
+      while (waited < WRITE_LATENCY + 2 * MEMORY_LATENCY) begin
+        if (waited % FILL_INTERVAL == 0) post_write(0, QP + 1 + (waited / FILL_INTERVAL) % FILLERS, 64);
+        if (record_pending(1, PEER, psn)) seen = 1;
+        wait_cycles(10);
+        waited += 10;
+      end
+    end
+    set_write_latency(1, MEMORY_LATENCY);
+    check(seen, $sformatf(
+          "round %0d: line written back with the record of PSN 0x%06h valid and not done", round, psn));
+    if (seen) seen_rounds++;
+
+    wait_step($sformatf("atomic of round %0d", round));
+    settle();
+    reg_read(1, REG_RX_DUPLICATES, duplicates_after);
+    reg_read(1, REG_CACHE_EVICTIONS, evictions_after);
+    $display("tb: round %0d: %0d evictions at engine 1, %0d duplicates counted", round,
+             evictions_after - evictions, duplicates_after - duplicates);
+    check(duplicates_after != duplicates, $sformatf(
+          "round %0d: resent atomic counted as a duplicate at the responder", round));
+  end
+  $display("tb: %0d of %0d rounds met the atomic on AXI with the line out of the cache",
+           seen_rounds, EVICT_ROUNDS + 1);
+  final_checks();
+endtask
+`TB_REGISTER_TEST(atomic_evict)
+
+`ifdef TB_WITH_RATE
+// Go-back of a rate-limited QP at 4 KB MTU, each packet sent again charged one MTU
+task automatic test_rate_goback();
+  localparam int QP = 16'h00E3;
+  localparam int PEER = 16'h01E3;
+  localparam int MTU_4K = 2;
+  localparam int MTU_BYTES = 4096;
+  localparam int FIRST = 64;
+  localparam int LATER = 32;
+  localparam int GOBACK_TIMEOUT = 256;
+  localparam int LIMIT = 400000;
+  rate_params_t p = '{cut: 64, step: 0, period: 20, max_rate: 8192, burst: 4096};
+  longint rate = rate_after(p, 0);
+  longint start_cycle;
+  longint start_bytes;
+  longint last_cycle;
+  longint last_bytes;
+  longint upper;
+  int ticks;
+  int waited = 0;
+  logic [31:0] counted;
+  logic [31:0] value;
+  logic [31:0] timeouts;
+  logic [31:0] retransmitted;
+  reset_both();
+  setup_engines();
+  rate_registers(0, p);
+  connect(0, QP, PEER, 0, MTU_4K, -1, -1, 7, -1, GOBACK_TIMEOUT);
+  engine_enable(0);
+  engine_enable(1);
+
+  // Cut the QP once, with no recovery step
+  $display("tb: one CNP cuts QP 0x%04h to %0d bytes a tick", QP, rate);
+  reg_read(0, REG_CNP_RX, counted);
+  tb_link_ecn_next(0, PEER, 1);
+  post_write(0, QP, MTU_BYTES);
+  wait_step("WRITE marked CE");
+  tb_link_ecn_next(0, PEER, 0);
+  quiesce();
+  reg_read(0, REG_CNP_RX, value);
+  check(value == counted + 1, $sformatf("one CNP counted (%0d)", value - counted));
+
+  // Hold every ACK so that the timeout sends all of them again
+  $display("tb: %0d WRITEs of 4 KB with their ACKs held until the go-back has been sent", FIRST);
+  tb_link_hold_acks(1, QP, int'(tb_model_next_psn(0, QP)));
+  reg_read(0, REG_TIMEOUTS, timeouts);
+  reg_read(0, REG_RETX_PACKETS, retransmitted);
+  for (int i = 0; i < FIRST; i++)
+    post_write(0, QP, MTU_BYTES, WQE_WRITE, i % 16 == 15 ? RING_SQ : RING_NONE);
+  do begin
+    wait_cycles(16);
+    waited += 16;
+    reg_read(0, REG_TIMEOUTS, value);
+  end while (value == timeouts && waited < LIMIT);
+  check(value != timeouts, $sformatf("timeout with the ACKs held within %0d cycles", LIMIT));
+  start_cycle = cycle;
+  start_bytes = tb_link_qp_bytes(0, PEER);
+
+  // New WRITEs behind the go-back
+  for (int i = 0; i < LATER; i++)
+    post_write(0, QP, MTU_BYTES, WQE_WRITE, i == LATER - 1 ? RING_SQ : RING_NONE);
+  do begin
+    wait_cycles(16);
+    waited += 16;
+    reg_read(0, REG_RETX_PACKETS, value);
+  end while (value - retransmitted < FIRST && waited < LIMIT);
+  check(value - retransmitted >= FIRST, $sformatf(
+        "%0d packets sent again after the timeout, expected %0d", value - retransmitted, FIRST));
+  $display("tb: go-back sent at cycle %0d, ACKs released", cycle);
+  tb_link_release(1, cycle + 10);
+
+  // Note the last frame of the QP until every completion is written
+  last_cycle = cycle;
+  last_bytes = tb_link_qp_bytes(0, PEER);
+  while (tb_outstanding(0) + tb_outstanding(1) != 0 && waited < LIMIT) begin
+    wait_cycles(4);
+    waited += 4;
+    if (tb_link_qp_bytes(0, PEER) != last_bytes) begin
+      last_bytes = tb_link_qp_bytes(0, PEER);
+      last_cycle = cycle;
+    end
+  end
+  wait_step("go-back and later WRITEs");
+
+  // Bucket bound over the ticks from the timeout to the last frame
+  ticks = int'((last_cycle - start_cycle + TICK_CYCLES - 1) / TICK_CYCLES);
+  upper = p.burst + rate * (ticks + 2) + MTU_BYTES;
+  $display("tb: %0d bytes in %0d ticks after the timeout at %0d bytes a tick (at most %0d)",
+           last_bytes - start_bytes, ticks, rate, upper);
+  check(last_bytes - start_bytes >= longint'(FIRST + LATER) * MTU_BYTES, $sformatf(
+        "go-back and new WRITEs all on the link after the timeout (%0d bytes)",
+        last_bytes - start_bytes));
+  check(last_bytes - start_bytes <= upper, $sformatf(
+        "go-back and new WRITEs within the bucket bound: %0d bytes in %0d ticks, at most %0d",
+        last_bytes - start_bytes, ticks, upper));
+  final_checks();
+endtask
+`TB_REGISTER_TEST(rate_goback)
+`endif
