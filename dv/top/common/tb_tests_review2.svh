@@ -186,6 +186,52 @@ task automatic test_atomic_evict();
 endtask
 `TB_REGISTER_TEST(atomic_evict)
 
+// Four QPs of one requester cache set stream WRITEs, and a fifth QP of the set posts one
+task automatic test_ready_set_pin();
+  localparam int BUSY = 4;
+  localparam int STREAM = 24;
+  localparam int FIFTH = 16'h0E05;
+  localparam int FIFTH_PEER = 16'h010A;
+  localparam int LIMIT = 400000;
+  longint target;
+  longint landed_cycle = -1;
+  longint streams_cycle = -1;
+  int waited = 0;
+  reset_both();
+  setup_engines();
+  for (int i = 0; i < BUSY; i++) connect(0, 16'h0A05 + 16'h0100 * i, 16'h0106 + i, 0, 2);
+  connect(0, FIFTH, FIFTH_PEER, 0, 2);
+  engine_enable(0);
+  engine_enable(1);
+
+  $display("tb: %0d QPs of set 0x05 stream %0d WRITEs of 4 KB each", BUSY, STREAM);
+  for (int n = 0; n < STREAM; n++) begin
+    for (int i = 0; i < BUSY; i++) begin
+      post_write(0, 16'h0A05 + 16'h0100 * i, 4096, WQE_WRITE, n % 8 == 7 ? RING_SQ : RING_NONE);
+    end
+  end
+  wait_cycles(2000);
+
+  // The fifth QP's doorbell misses in a set whose ways the streams hold
+  $display("tb: QP 0x%04h of the same set posts one WRITE at cycle %0d", FIFTH, cycle);
+  target = buffer(1, 256);
+  post_write(0, FIFTH, 256, WQE_WRITE, RING_SQ, -1, target);
+  while (tb_outstanding(0) + tb_outstanding(1) != 0 && waited < LIMIT) begin
+    wait_cycles(50);
+    waited += 50;
+    if (landed_cycle < 0 && model_mismatches(1, target, 256) == 0) landed_cycle = cycle;
+  end
+  streams_cycle = cycle;
+  wait_step("streams and the fifth QP's WRITE");
+  $display("tb: the fifth QP's WRITE landed at cycle %0d, every completion written by cycle %0d",
+           landed_cycle, streams_cycle);
+  check(landed_cycle >= 0 && landed_cycle + 2000 < streams_cycle, $sformatf(
+        "WRITE of QP 0x%04h placed while the four streams still ran (at %0d, streams done at %0d)",
+        FIFTH, landed_cycle, streams_cycle));
+  final_checks();
+endtask
+`TB_REGISTER_TEST(ready_set_pin)
+
 `ifdef TB_WITH_RATE
 // Go-back of a rate-limited QP at 4 KB MTU, each packet sent again charged one MTU
 task automatic test_rate_goback();
