@@ -331,3 +331,84 @@ task automatic test_rate_goback();
 endtask
 `TB_REGISTER_TEST(rate_goback)
 `endif
+
+`ifdef TB_WITH_CTX
+// SEND parked behind its receive WQE read while its line is evicted, and the fill for the
+// returned WQE fails; the QP is then written again and brought back by MODIFY
+task automatic test_recv_fill_fail();
+  localparam int QP = 16'h00C7;
+  localparam int PEER = 16'h0147;
+  localparam int FILLERS = 6;
+  localparam int FIRST_PSN = 24'h000700;
+  localparam int RETRY_LIMIT = 2;
+  localparam int SEND_DELAY = 1500;
+  localparam int OP_SEND_ONLY = 'h04;
+  longint sent_frames;
+  longint sent_cycle;
+  logic [31:0] rnr_drops;
+  logic [31:0] rnr_drops_after;
+  logic [31:0] value;
+  reset_both();
+  setup_engines();
+
+  // Fillers on engine 1 share the responder set of PEER
+  connect(0, QP, PEER, 0, 0, FIRST_PSN, FIRST_PSN, RETRY_LIMIT);
+  for (int i = 0; i < FILLERS; i++) connect(1, PEER + 16'h0100 * (i + 1), 16'h00D0 + i, 0, 0);
+  engine_enable(0);
+  engine_enable(1);
+
+  $display("tb: SEND to QP 0x%04h arrives while its receive WQE is read, then its line is evicted",
+           PEER);
+  qp_command(0, QP, QP_LOAD);
+  qp_command(1, PEER, QP_LOAD);
+  fail_next_fill(1, PEER);
+  reg_read(1, REG_RX_DROP_RNR, rnr_drops);
+  for (int i = 0; i < FILLERS; i++) post_write(1, PEER + 16'h0100 * (i + 1), 64, WQE_WRITE, RING_NONE);
+
+  // Hold the SEND on the link so it lands just after the receive doorbell
+  impair(0, OP_SEND_ONLY, 0, LINK_DELAY, SEND_DELAY);
+  sent_frames = tb_link_qp_frames(0, PEER);
+  post_send(0, QP, 256);
+  while (tb_link_qp_frames(0, PEER) == sent_frames && cycle < 200000) wait_cycles(1);
+  sent_cycle = cycle;
+  while (cycle < sent_cycle + SEND_DELAY - 40) wait_cycles(1);
+  post_recv(1, PEER, 400);
+  $display("tb: receive doorbell at cycle %0d, SEND due at about %0d", cycle,
+           sent_cycle + SEND_DELAY + 40);
+
+  // Evict the line once the SEND waits in its lane, before the WQE returns
+  while (cycle < sent_cycle + SEND_DELAY + 120) wait_cycles(1);
+  for (int i = 0; i < FILLERS; i++) ring_sq(1, PEER + 16'h0100 * (i + 1));
+  wait_step("SEND parked on a line whose fill fails", 200000);
+  settle();
+
+  reg_read(1, REG_RX_DROP_RNR, rnr_drops_after);
+  check(rnr_drops_after == rnr_drops, $sformatf(
+        "SEND waited for its receive WQE and drew no RNR NAK (RX_DROP_RNR +%0d)",
+        rnr_drops_after - rnr_drops));
+  reg_read(1, REG_CTX_ERR_STATUS, value);
+  check(value[0], $sformatf("fill of QP 0x%04h failed (CTX_ERR_STATUS 0x%0h)", PEER, value[1:0]));
+  reg_read(1, REG_CTX_ERR_QPN, value);
+  check(value[15:0] == 16'(PEER), $sformatf("CTX_ERR_QPN 0x%04h, expected 0x%04h", value[15:0], PEER));
+
+  // Bring the pair back as software does, and send again
+  $display("tb: both lines written again, MODIFY, then SENDs to QP 0x%04h", PEER);
+  reg_write(1, REG_CTX_ERR_STATUS, CTX_ERR_VALID);
+  reg_write(1, REG_STATUS, STATUS_DMA_ERROR);
+  qp_command(0, QP, QP_DESTROY);
+  tb_qp(0, QP, PEER, QP_REMOTE_WRITE, 0, RETRY_LIMIT, TIMEOUT_TICKS, PD, CQN, CQN, 10, 6,
+        FIRST_PSN, FIRST_PSN, 1);
+  tb_qp(1, PEER, QP, QP_REMOTE_WRITE, 0, RETRY_LIMIT, TIMEOUT_TICKS, PD, CQN, CQN, 10, 6,
+        FIRST_PSN, FIRST_PSN, 1);
+  sq_producer[0][QP] = 0;
+  rq_producer[1][PEER] = 0;
+  send_ssn[0].delete(QP);
+  rq_written[1].delete(PEER);
+  qp_command(1, PEER, QP_MODIFY);
+  for (int i = 0; i < 4; i++) post_send_recv(0, QP, PEER, 300 + 100 * i);
+  post_write(1, PEER, 200);
+  wait_step("SENDs after MODIFY", 200000);
+  final_checks();
+endtask
+`TB_REGISTER_TEST(recv_fill_fail)
+`endif
