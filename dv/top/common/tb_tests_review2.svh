@@ -259,6 +259,9 @@ task automatic test_rate_goback();
   reset_both();
   setup_engines();
   rate_registers(0, p);
+
+  // Keep the first CNP interval after reset short, so the marked WRITE draws its CNP
+  reg_write(1, REG_CNP_INTERVAL, 4);
   connect(0, QP, PEER, 0, MTU_4K, -1, -1, 7, -1, GOBACK_TIMEOUT);
   engine_enable(0);
   engine_enable(1);
