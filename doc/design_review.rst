@@ -327,8 +327,13 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        responder cache set run atomics with every third response lost while
        the responder's memory stalls 30% of its handshakes, and memory must
        show one execution of each. The two-engine test fails on this version and is a known issue (reasons in ``dv/known_issues.txt``).
-       Neither bench shows that an eviction met an atomic on AXI in a given
-       run.
+       ``atomic_evict``, a two-engine test, shows the eviction itself. The
+       responder's memory holds each atomic's write response for 2,500
+       cycles, its response is lost, and WRITEs to eight other QPs of the
+       set turn the set over meanwhile. Each of its three eviction rounds
+       must find the line written back with the atomic's record valid and
+       not done, count the resend as a duplicate and complete with one
+       execution. The eviction rounds pass at seed 1.
    * - DR-20
      - A record left done long ago matches a new atomic with the same PSN
        after the 24-bit wrap, and a duplicate of the new atomic gets the old
@@ -408,8 +413,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        events for records that were taken over meanwhile. The eviction case
        needs the DR-19 test, ``atomic_replay``, which must show one
        execution of each atomic whose slot is evicted while it is on AXI and
-       whose response is lost. A destroyed QP with an atomic on AXI is not
-       covered.
+       whose response is lost. ``atomic_evict``, a two-engine test, runs
+       both. Its eviction rounds pass (DR-19). Its last round issues
+       DESTROY on the responder QP while a compare-and-swap is on AXI and
+       fails on this version, a known issue (reasons in
+       ``dv/known_issues.txt``).
    * - DR-25
      - A peer loses WRITE p and sends READs p+1 to p+31, which are held in
        31 of the 32 response entries. The peer then reaches its retry limit
@@ -777,8 +785,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        WRITE.
      - ``atomic_write``, a two-engine test. It posts eight fetch-and-adds,
        each followed by a WRITE of its word, first unfenced and then fenced,
-       and requires every word to hold the WRITE's data. It has not run on
-       this version yet.
+       and requires every word to hold the WRITE's data. It fails on this
+       version and is a known issue (reasons in ``dv/known_issues.txt``).
+       At seed 1, 7 of the 8 unfenced words end with the atomic's result
+       computed from the WRITE's data, so those atomics also returned the
+       WRITE's data as their original value. The fenced half passes.
    * - DR-47
      - A QP limited to 2,048 bytes a tick sends 4 KB packets and times out
        with 32 packets outstanding. Each ``PB_CONFIRM`` of the go-back adds
