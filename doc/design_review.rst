@@ -761,8 +761,8 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - ``rnr_read``, a two-engine test. It sends a 64 KB READ and a SEND
        with no receive WQE behind it, posts the WQE once the RNR NAK is
        seen, requires READ responses to arrive after the NAK and checks the
-       time from each RNR NAK to the next copy of the SEND. It has not run
-       on this version yet.
+       time from each RNR NAK to the next copy of the SEND. It passes at
+       seed 1 (CI form), with all 64 READ responses arriving after the NAK.
    * - DR-46
      - A fetch-and-add on word X at PSN 20 and a WRITE of the same 8 bytes
        at PSN 21 leave under one doorbell without ``fence``. The atomic runs
@@ -848,9 +848,12 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        the QP's return by MODIFY, as DR-35 asks for the other operations,
        and a lane whose QP's fill fails must be released when the failed
        line is placed, so that its events are dropped and their cells freed.
-     - None yet. Needs a SEND parked behind a WQE read, an eviction of its
-       line by four other QPs of the set, and a failed fill for the returned
-       WQE, followed by MODIFY and further SENDs.
+     - ``recv_fill_fail``, a two-engine test. The link holds a SEND until
+       just after its receive doorbell, six send doorbells of QPs of the
+       same responder set then turn the set over, and the refill of the
+       line is made to fail. The pair is then written again and brought
+       back by MODIFY, and further SENDs must complete. It fails on this
+       version and is a known issue (reasons in ``dv/known_issues.txt``).
    * - DR-50
      - *Not built in this version* still lists the in-order SEND that waits
        for its receive WQE, saying that such a SEND is dropped and recovered
