@@ -804,9 +804,14 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        REQ bytes 244 to 247, or each confirm should subtract its MTU from
        ``tokens``, which is already a signed 32-bit field, saturating at its
        minimum.
-     - None yet. Needs a limited QP at 4 KB MTU whose ACKs are held until a
-       timeout resends 16 or more packets, with the gap before its next new
-       packet measured.
+     - ``rate_goback``, a two-engine test. One CNP cuts a QP at 4 KB MTU to
+       2,048 bytes a tick with no recovery step, the link holds its ACKs
+       until the timeout's go-back has sent all 64 of its WRITEs again, and
+       32 new WRITEs follow. The bytes on the link from the timeout to the
+       last frame must stay within RL_BURST plus the rate times the ticks
+       plus one MTU. It passes at seed 1 (CI form), with 393,216 bytes in
+       198 ticks against a bound of 417,792, so the wrap of ``charge`` that
+       the finding predicts is not seen there.
    * - DR-48
      - SEND 40 of QP 5 finds no receive WQE posted, and the WRITEs with
        immediate 41 to 48 behind it are accepted ahead of ``epsn``, each
