@@ -294,8 +294,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        ``ctx_ready_set_pin_starves_miss`` case pins every way of a set with
        four busy senders, checks that the cache asks for one to be
        released and that a fifth QP's miss is served in bounded time. The
-       context pipeline model checks the rule too (PM-09). No two-engine
-       test of this case exists yet.
+       context pipeline model checks the rule too (PM-09).
+       ``ready_set_pin``, a two-engine test, streams WRITEs of 4 KB on four
+       requester QPs of one set and rings a fifth QP of the set, whose
+       WRITE must land while the streams still run. It fails on this
+       version and is a known issue (reasons in ``dv/known_issues.txt``).
 
    * - DR-18
      - A re-request (or a link duplicate) of READ 100, held ahead of ePSN
