@@ -294,8 +294,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        ``ctx_ready_set_pin_starves_miss`` case pins every way of a set with
        four busy senders, checks that the cache asks for one to be
        released and that a fifth QP's miss is served in bounded time. The
-       context pipeline model checks the rule too (PM-09). No two-engine
-       test of this case exists yet.
+       context pipeline model checks the rule too (PM-09).
+       ``ready_set_pin``, a two-engine test, streams WRITEs of 4 KB on four
+       requester QPs of one set and rings a fifth QP of the set, whose
+       WRITE must land while the streams still run. It fails on this
+       version and is a known issue (reasons in ``dv/known_issues.txt``).
 
    * - DR-18
      - A re-request (or a link duplicate) of READ 100, held ahead of ePSN
@@ -327,8 +330,13 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        responder cache set run atomics with every third response lost while
        the responder's memory stalls 30% of its handshakes, and memory must
        show one execution of each. The two-engine test fails on this version and is a known issue (reasons in ``dv/known_issues.txt``).
-       Neither bench shows that an eviction met an atomic on AXI in a given
-       run.
+       ``atomic_evict``, a two-engine test, shows the eviction itself. The
+       responder's memory holds each atomic's write response for 2,500
+       cycles, its response is lost, and WRITEs to eight other QPs of the
+       set turn the set over meanwhile. Each of its three eviction rounds
+       must find the line written back with the atomic's record valid and
+       not done, count the resend as a duplicate and complete with one
+       execution. The eviction rounds pass at seed 1.
    * - DR-20
      - A record left done long ago matches a new atomic with the same PSN
        after the 24-bit wrap, and a duplicate of the new atomic gets the old
@@ -408,8 +416,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        events for records that were taken over meanwhile. The eviction case
        needs the DR-19 test, ``atomic_replay``, which must show one
        execution of each atomic whose slot is evicted while it is on AXI and
-       whose response is lost. A destroyed QP with an atomic on AXI is not
-       covered.
+       whose response is lost. ``atomic_evict``, a two-engine test, runs
+       both. Its eviction rounds pass (DR-19). Its last round issues
+       DESTROY on the responder QP while a compare-and-swap is on AXI and
+       fails on this version, a known issue (reasons in
+       ``dv/known_issues.txt``).
    * - DR-25
      - A peer loses WRITE p and sends READs p+1 to p+31, which are held in
        31 of the 32 response entries. The peer then reaches its retry limit
@@ -768,8 +779,8 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - ``rnr_read``, a two-engine test. It sends a 64 KB READ and a SEND
        with no receive WQE behind it, posts the WQE once the RNR NAK is
        seen, requires READ responses to arrive after the NAK and checks the
-       time from each RNR NAK to the next copy of the SEND. It has not run
-       on this version yet.
+       time from each RNR NAK to the next copy of the SEND. It passes at
+       seed 1 (CI form), with all 64 READ responses arriving after the NAK.
    * - DR-46
      - A fetch-and-add on word X at PSN 20 and a WRITE of the same 8 bytes
        at PSN 21 leave under one doorbell without ``fence``. The atomic runs
@@ -819,9 +830,14 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        REQ bytes 244 to 247, or each confirm should subtract its MTU from
        ``tokens``, which is already a signed 32-bit field, saturating at its
        minimum.
-     - None yet. Needs a limited QP at 4 KB MTU whose ACKs are held until a
-       timeout resends 16 or more packets, with the gap before its next new
-       packet measured.
+     - ``rate_goback``, a two-engine test. One CNP cuts a QP at 4 KB MTU to
+       2,048 bytes a tick with no recovery step, the link holds its ACKs
+       until the timeout's go-back has sent all 64 of its WRITEs again, and
+       32 new WRITEs follow. The bytes on the link from the timeout to the
+       last frame must stay within RL_BURST plus the rate times the ticks
+       plus one MTU. It passes at seed 1 (CI form), with 393,216 bytes in
+       198 ticks against a bound of 417,792, so the wrap of ``charge`` that
+       the finding predicts is not seen there.
    * - DR-48
      - SEND 40 of QP 5 finds no receive WQE posted, and the WRITEs with
        immediate 41 to 48 behind it are accepted ahead of ``epsn``, each
@@ -863,9 +879,12 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        the QP's return by MODIFY, as DR-35 asks for the other operations,
        and a lane whose QP's fill fails must be released when the failed
        line is placed, so that its events are dropped and their cells freed.
-     - None yet. Needs a SEND parked behind a WQE read, an eviction of its
-       line by four other QPs of the set, and a failed fill for the returned
-       WQE, followed by MODIFY and further SENDs.
+     - ``recv_fill_fail``, a two-engine test. The link holds a SEND until
+       just after its receive doorbell, six send doorbells of QPs of the
+       same responder set then turn the set over, and the refill of the
+       line is made to fail. The pair is then written again and brought
+       back by MODIFY, and further SENDs must complete. It fails on this
+       version and is a known issue (reasons in ``dv/known_issues.txt``).
    * - DR-50
      - *Not built in this version* still lists the in-order SEND that waits
        for its receive WQE, saying that such a SEND is dropped and recovered
