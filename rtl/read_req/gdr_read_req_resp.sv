@@ -69,6 +69,12 @@ module gdr_read_req_resp
     output logic rdreq_regs_stale
 );
 
+  // Walks that found the range queue full, by entry
+  logic        [          ORT_ENTRIES-1:0] rewalk_q;
+  logic                                    rewalk_any;
+  logic        [                ORT_W-1:0] rewalk_entry;
+  logic                                    rewalk_move;
+
   // Lookup stage
   logic                                    look_valid_q;
   logic                                    look_hit_q;
@@ -118,7 +124,9 @@ module gdr_read_req_resp
   logic                                    s1_gap;
   logic                                    s1_place;
   logic                                    s1_stale;
+  logic                                    s1_walk_want;
   logic                                    s1_walk;
+  logic                                    s1_defer;
   ort_place_t                              s1_place_req;
   ort_walk_t                               s1_walk_req;
 
@@ -250,16 +258,22 @@ module gdr_read_req_resp
     end
   end
 
-  // Stage 0: take a lookup or an event and read the entry
+  // Stage 0: take a lookup, an event or a deferred walk, and read the entry
 
-  // Leave room in each queue for the operation in stage 1 and this one
-  assign space_ok = !place_almost_full && !walk_almost_full && rdreq_init_done;
-  assign look_move = look_valid_q && space_ok;
+  // Only events need room, in the placement queue, for the operation in stage 1 and this one.
+  // A walk that finds the range queue full is deferred, so lookups and responses never wait
+  // for the scheduler, whose ranges enter pipeline B behind the operations that make lookups.
+  assign space_ok = !place_almost_full && rdreq_init_done;
+  assign look_move = look_valid_q && rdreq_init_done;
   assign retx_rdreq_event_ready = space_ok && !look_valid_q;
   assign event_take = retx_rdreq_event_valid && retx_rdreq_event_ready;
-  assign s0_valid = look_move || event_take;
+  assign rewalk_any = |rewalk_q;
+  assign rewalk_entry = ort_first_entry(rewalk_q);
+  assign rewalk_move = rewalk_any && rdreq_init_done && !look_valid_q && !event_take &&
+      !walk_almost_full;
+  assign s0_valid = look_move || event_take || rewalk_move;
   assign event_tag = ort_tag_t'(retx_rdreq_event.tag);
-  assign s0_entry = look_valid_q ? look_entry_q : event_tag.entry;
+  assign s0_entry = look_valid_q ? look_entry_q : event_take ? event_tag.entry : rewalk_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,8 +285,8 @@ module gdr_read_req_resp
 
   always_ff @(posedge clk) begin
     if (s0_valid) begin
-      s1_look_q <= look_valid_q;
-      s1_look_hit_q <= look_hit_q;
+      s1_look_q <= !event_take;
+      s1_look_hit_q <= !look_valid_q || look_hit_q;
       s1_entry_q <= s0_entry;
       s1_event_q <= retx_rdreq_event;
     end
@@ -380,10 +394,31 @@ module gdr_read_req_resp
     s1_place_req.data = s1_event_q.orig;
   end
 
-  // Walk the bitmap after a gap or a lookup of an incomplete request
-  assign s1_walk = s1_gap || (s1_valid_q && s1_look_q && s1_look_hit_q &&
+  // Walk the bitmap after a gap or a lookup of an incomplete request, or defer the walk
+  assign s1_walk_want = s1_gap || (s1_valid_q && s1_look_q && s1_look_hit_q &&
       valid_q[s1_entry_q] && !killed_q[s1_entry_q] && !failed_q[s1_entry_q] &&
       !complete_q[s1_entry_q]);
+  assign s1_walk = s1_walk_want && walk_in_ready;
+  assign s1_defer = s1_walk_want && !walk_in_ready;
+
+  // Mark deferred walks. A new request of the entry clears its mark, and a deferral wins
+  // over the take of the same entry.
+  for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_rewalk
+    logic defer_here;
+    logic clear_here;
+
+    assign defer_here = s1_defer && (s1_commit_entry == ORT_W'(e));
+    assign clear_here = (rewalk_move && (rewalk_entry == ORT_W'(e))) ||
+        (alloc_take && (alloc_entry == ORT_W'(e)));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rewalk_q[e] <= 1'b0;
+      end else if (defer_here || clear_here) begin
+        rewalk_q[e] <= defer_here;
+      end
+    end
+  end
 
   always_comb begin
     s1_walk_req.have  = s1_have_next | s1_needed;

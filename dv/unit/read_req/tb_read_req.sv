@@ -151,6 +151,7 @@ module tb_read_req;
     int         entry;
     int         gen;
     bit [255:0] claimed;
+    bit [255:0] asked;
     int         committed;
     int         pending;
     bit         killed;
@@ -218,6 +219,17 @@ module tb_read_req;
 
   function automatic bit live_request(int rid);
     return !requests[rid].killed && !requests[rid].failed && !requests[rid].complete;
+  endfunction
+
+  // An expected range whose responses all arrived or were asked for by another range
+  function automatic bit range_answered(expect_range_t e);
+    request_t r;
+    r = requests[e.rid];
+    for (longint b = e.range.offset; b < longint'(e.range.offset) + e.range.len;
+         b += (longint'(1) << r.shift)) begin
+      if (!r.claimed[b>>r.shift] && !r.asked[b>>r.shift]) return 0;
+    end
+    return 1;
   endfunction
 
   // Expect a report once a request is settled and its writes are done
@@ -408,6 +420,7 @@ module tb_read_req;
   bit place_stall;
   bit report_stall;
   bit range_stall;
+  bit range_hold;
   int place_seen;
   int report_seen;
   int range_seen;
@@ -486,31 +499,39 @@ module tb_read_req;
       end
     end
 
-    // Ranges in trigger order; one of a request that settled meanwhile may be skipped
+    // Every range lies inside an expected one. A walk deferred while the range queue was full
+    // runs later, so ranges may come out of trigger order and leave out responses that
+    // arrived meanwhile, and two deferred walks of one request give one walk.
     if (rst_n && range_valid && range_ready) begin
-      bit matched;
+      int found;
       range_seen++;
-      matched = 0;
-      while (!matched && expect_ranges.size() != 0) begin
-        expect_range_t e;
-        e = expect_ranges.pop_front();
-        if (e.range == range) begin
-          matched = 1;
-        end else begin
-          check(!live_request(e.rid), $sformatf(
-                "range of QPN %0d PSN %0d offset %0d len %0d, expected offset %0d len %0d",
-                range.qpn,
-                range.psn,
-                range.offset,
-                range.len,
-                e.range.offset,
-                e.range.len
-                ));
+      found = -1;
+      foreach (expect_ranges[i]) begin
+        ort_range_t e;
+        e = expect_ranges[i].range;
+        if (found < 0 && e.qpn == range.qpn && e.psn == range.psn && e.tag == range.tag &&
+            e.wqe_index == range.wqe_index && e.kind == range.kind && e.start == range.start &&
+            range.offset >= e.offset && range.len != 0 &&
+            longint'(range.offset) + range.len <= longint'(e.offset) + e.len) begin
+          found = i;
         end
       end
-      check(matched, $sformatf(
-            "range of QPN %0d PSN %0d offset %0d not expected", range.qpn, range.psn, range.offset
+      check(found >= 0, $sformatf(
+            "range of QPN %0d PSN %0d offset %0d len %0d not expected",
+            range.qpn,
+            range.psn,
+            range.offset,
+            range.len
             ));
+      if (found >= 0) begin
+        int rid;
+        rid = expect_ranges[found].rid;
+        for (longint b = range.offset; b < longint'(range.offset) + range.len;
+             b += (longint'(1) << requests[rid].shift)) begin
+          requests[rid].asked[b>>requests[rid].shift] = 1'b1;
+        end
+        expect_ranges.delete(found);
+      end
     end
   end
 
@@ -523,7 +544,7 @@ module tb_read_req;
 
   assign place_ready  = !place_stall;
   assign report_ready = !report_stall;
-  assign range_ready  = !range_stall;
+  assign range_ready  = !range_stall && !range_hold;
 
   // ---------------------------------------------------------------------
   // Placement model: each write is done after a random delay
@@ -900,7 +921,7 @@ module tb_read_req;
     check(mandatory == 0, $sformatf("%s: %0d reports missing", phase, mandatory));
     expect_reports.delete();
     foreach (expect_ranges[i]) begin
-      check(!live_request(expect_ranges[i].rid), $sformatf(
+      check(!live_request(expect_ranges[i].rid) || range_answered(expect_ranges[i]), $sformatf(
             "%s: range of QPN %0d PSN %0d offset %0d missing",
             phase,
             expect_ranges[i].range.qpn,
@@ -1179,6 +1200,74 @@ module tb_read_req;
     alloc_wqe = -1;
   endtask
 
+  // Wait for a handshake, and let the ranges go when the table is stuck on them
+  task automatic wait_taken_with_hold(bit response, string what);
+    int waited;
+    waited = 0;
+    @(posedge clk);
+    while (!(response ? event_ready : lookup_ready)) begin
+      @(posedge clk);
+      waited++;
+      if (waited == 64) begin
+        check(0, $sformatf("%s not taken within 64 cycles while ranges are held", what));
+        range_hold <= 1'b0;
+      end
+    end
+  endtask
+
+  // The scheduler holds the table's ranges while more lookups of incomplete requests arrive
+  // than the range queue and walker hold, as when pipeline B waits for the lookup queue. The
+  // table must still take every lookup and response, and send the deferred ranges later.
+  task automatic phase_ranges_held();
+    int rids[$];
+    int rid;
+    int qpns[$];
+    foreach (qp_dead[q]) if (!qp_dead[q]) qpns.push_back(q);
+    check(qpns.size() != 0, "a live QP for the held-range requests");
+    for (int i = 0; i < 12 && qpns.size() != 0; i++) begin
+      new_request(qpns[i%qpns.size()], 1, 12, 8, rid);
+      check(rid >= 0, "entry offered for a held-range request");
+      if (rid >= 0) rids.push_back(rid);
+    end
+    wait_quiet();
+    range_hold = 1'b1;
+
+    // Look every request up while the ranges are held
+    foreach (rids[i]) begin
+      @(negedge clk);
+      lookup_valid = 1'b1;
+      lookup.qpn   = QPN_W'(requests[rids[i]].qpn);
+      lookup.psn   = PSN_W'(requests[rids[i]].psn);
+      wait_taken_with_hold(0, $sformatf("lookup %0d", i));
+      last_accept = cycle;
+      model_lookup(requests[rids[i]].qpn, requests[rids[i]].psn);
+      @(negedge clk);
+      lookup_valid = 1'b0;
+    end
+
+    // A response still completes its request
+    begin
+      ort_event_t ev;
+      ev = make_event(rids[0], 0, 1);
+      ev.kind = RXE_FULL;
+      @(negedge clk);
+      event_valid = 1'b1;
+      event_in = ev;
+      wait_taken_with_hold(1, "response");
+      last_accept = cycle;
+      model_event(ev);
+      @(negedge clk);
+      event_valid = 1'b0;
+    end
+    repeat (20) @(negedge clk);
+    range_hold = 1'b0;
+    check_settled("lookups while ranges are held");
+
+    // Answer the rest
+    for (int i = 1; i < rids.size(); i++) respond_plain(rids[i], 0, 1);
+    check_settled("answers after the held ranges");
+  endtask
+
   task automatic phase_random();
     int live[$];
     allow_errors = 1;
@@ -1250,6 +1339,7 @@ module tb_read_req;
     alloc_opcode = 0;
     alloc_last = 0;
     alloc_wqe = -1;
+    range_hold = 1'b0;
     allow_errors = 0;
     quiet_until = 0;
     last_accept = 0;
@@ -1276,6 +1366,7 @@ module tb_read_req;
     phase_range_check();
     phase_completion_hold();
     phase_completed_atomic();
+    phase_ranges_held();
     phase_kill_in_flight();
     phase_exhaust();
     phase_kill_under_open_head();
