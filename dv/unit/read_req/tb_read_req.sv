@@ -1221,6 +1221,7 @@ module tb_read_req;
   task automatic phase_ranges_held();
     int rids[$];
     int rid;
+    int read_rid;
     int qpns[$];
     foreach (qp_dead[q]) if (!qp_dead[q]) qpns.push_back(q);
     check(qpns.size() != 0, "a live QP for the held-range requests");
@@ -1229,6 +1230,8 @@ module tb_read_req;
       check(rid >= 0, "entry offered for a held-range request");
       if (rid >= 0) rids.push_back(rid);
     end
+    new_request(qpns[0], 0, 10, 3 * 1024 - 100, read_rid);
+    check(read_rid >= 0, "entry offered for a held-range READ");
     wait_quiet();
     range_hold = 1'b1;
 
@@ -1259,12 +1262,30 @@ module tb_read_req;
       @(negedge clk);
       event_valid = 1'b0;
     end
+
+    // The last response of a READ whose others are missing walks its gap later
+    if (read_rid >= 0) begin
+      ort_event_t ev;
+      ev = make_event(read_rid, requests[read_rid].last, 1);
+      ev.kind = RXE_FULL;
+      @(negedge clk);
+      event_valid = 1'b1;
+      event_in = ev;
+      wait_taken_with_hold(1, "last response of a READ with a gap");
+      last_accept = cycle;
+      model_event(ev);
+      @(negedge clk);
+      event_valid = 1'b0;
+    end
     repeat (20) @(negedge clk);
     range_hold = 1'b0;
     check_settled("lookups while ranges are held");
 
     // Answer the rest
     for (int i = 1; i < rids.size(); i++) respond_plain(rids[i], 0, 1);
+    if (read_rid >= 0) begin
+      for (int i = 0; i < requests[read_rid].last; i++) respond_plain(read_rid, i, 1);
+    end
     check_settled("answers after the held ranges");
   endtask
 
