@@ -16,9 +16,8 @@ of 256 bitmaps on each side, holds out-of-order message ends in a pool of
 receives, waits out receiver-not-ready NAKs, flushes both queues of a QP in
 error, and keeps a QP whose context fill fails refused and reported until
 software resets it. It meets the throughput target at the top level. Some
-READ, SEND, selective-acknowledgment and rate-limiter tests still fail, and
-the new tests of the latest design review mostly have not run yet, each for
-a reason listed under "Known issues" below. The section "Not built in
+selective-acknowledgment, context-error and design-review tests still fail,
+one of them on a hang, each for a reason listed under "Known issues" below. The section "Not built in
 this version" of `doc/interface.rst` says what the engine does when asked
 for what is missing.
 
@@ -64,9 +63,10 @@ for what is missing.
   the oldest request counted as progress for the timer.
 - READ and atomic responder (`gdr_read_atomic`, handed its requests by the
   sequence tracker): 32 response entries with one kept for the request at
-  ePSN, READs ahead of ePSN held until ePSN passes them, responses of one
-  MTU at the framer's response priority, atomics serialized per word behind
-  earlier placement writes, four replay records per QP in a REC part of a
+  ePSN, at most 8 entries per QP ahead of ePSN, READs ahead of ePSN held
+  until ePSN passes them, responses of one MTU at the framer's response
+  priority, atomics serialized per word behind earlier placement writes and
+  ahead of the later packets of their QP on the same bytes, four replay records per QP in a REC part of a
   512-byte context line, duplicates answered from the records, and a hold
   timeout that puts a QP in error when its held requests never become
   due.
@@ -124,12 +124,16 @@ rounds. `make regress` runs every test in its full form, in `build/regress/`,
 and prints the throughput and recovery figures at the end, with the
 selective-recovery test at 16 messages a QP. The sample of at least 200
 dropped frames that the recovery figure needs runs only under `make
-recovery` and takes about 16 hours of simulation. Tests listed in
+recovery` and takes about 2.5 to 3 hours of simulation a seed. Tests listed in
 `dv/known_issues.txt` run but do not fail either target, unless they fail to
 build or run out of time. Every two-engine test has a cycle budget
 (2,000,000 cycles with `+ci`, 60,000,000 without) and fails when it is
 spent, so no test reaches the wall-clock limit. `make recovery` runs the
-full selective-recovery test alone and prints its figures. `make mutants-ci` runs the mutant rows of
+full selective-recovery test alone and prints its figures. While you work
+on one test file, `python3 dv/scripts/run_tests.py --top-option
++define+TB_ONLY --top-option +define+TB_WITH_<FILE> <test>` builds a
+two-engine model that leaves out the other optional test files
+(`dv/top/common/tb_bench.sv` lists them). `make mutants-ci` runs the mutant rows of
 the units listed in `dv/mutants/ci_units.txt`, all of which are killed by
 unit benches. `make model` runs the rumur models and `make synth
 SYN_TOP=<module>` synthesizes and times one module. Neither runs in CI, and
@@ -160,7 +164,8 @@ version. Targets are the requirements' figures.
 | Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs | not measured on this version. The sample of at least 200 dropped frames (250 messages of 256 KB a QP, about 256,000 data frames a run) needs about 46 million simulated cycles, about 16 hours at the 800 cycles a second the two-engine model ran at here, so it was not run. The earlier 1 KB MTU form gave 1.143 and 98.57% on 7 dropped frames, too few to stand for the target | at most 1.5; at least 97% | `make recovery` (`sack_recovery` with `+recovery_sample`) |
 | Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
-| Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of this version's start, before its ready-set split and READ, responder, cache and retransmission changes) | −6,645.7 ps register to register, 38,901 failing endpoints, 2,103,735 cells and 1,135 macros; ports within budget | no negative slack | `ABC_AREA=1 make synth` |
+| Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of this version's start) | −6,785.0 ps register to register (the READ response table's release scan, fixed since and not run again), 31,799 failing endpoints, 2,182,061 cells and 1,135 macros; ports within budget | no negative slack | `ABC_AREA=1 make synth` |
+| Setup slack at 1,875 ps, slow corner, `gdr_rdat_table` alone after its pick tree | −127.8 ps register to register, −309.2 ps worst (a port path), 745 failing endpoints | no negative slack | `make synth SYN_TOP=gdr_rdat_table` |
 | Setup slack at 1,875 ps, slow corner, `gdr_ctx_cache` alone before placement | −2,634.5 ps worst, −1,850.6 ps register to register, 4,815 failing endpoints (without the LRU rewrite) | no negative slack | `make synth SYN_TOP=gdr_ctx_cache` |
 | Setup slack at 1,875 ps, slow corner, unit by unit before placement | `gdr_crc32_512` +350.5 ps; the other units negative, worst `gdr_rsp_seq` −1,250.3 ps on a port path (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
 
@@ -186,18 +191,31 @@ where `make test` reports them as known without failing. Each item below is
 one issue and its reason. Results are from `make test` at seed 1 (CI
 forms) on this version.
 
-- READ and atomics: `atomic_replay` still sees engine 0 send an atomic
-  again after its response was complete on three QPs of its idle-QP step;
-  memory shows no double execution, and the cause is not found.
-  `read_error` now drops every copy of its first READ by PSN, and the
-  completions of its responder-reset step are then not all written within
-  400,000 cycles; whether the requester or the test is wrong is not found.
-  `atomic_write` (DR-46) shows 7 of 8 unfenced WRITEs that follow a
-  fetch-and-add of the same word overwritten by the atomic's later write.
-  No limit caps the held READ entries of one QP (DR-25). A request held for
-  its WQE's completion keeps its table entry until that entry is written.
-  A MODIFY to ERROR that both pipelines see within a few cycles can be
-  counted twice in QP_ERRORS (found by reading).
+- READ and atomics: every READ and atomic test of the earlier rounds
+  passes (`atomic_replay` and `read_error` stopped on a deadlock between
+  pipeline B, the retransmission lookups, the request table and its range
+  queue, which is fixed). `atomic_write` (DR-46) passes: placement holds a
+  later packet while an earlier atomic of its QP may still write its bytes.
+  That wait goes through the atomic engine, whose done events go through
+  pipeline A, so six or more finished atomics queued ahead of the awaited
+  one while placement's queues are full could close a loop; no test reaches
+  it. A QP holds at most 8 READ and atomic entries ahead of ePSN (DR-25),
+  but four QPs that stop together can still hold 31. A round's turn on an
+  open READ or atomic looks it up without the SACK mark check, so a READ
+  request the responder holds under a mark is sent again after a timeout,
+  which no test checks (found by reading a trace). A MODIFY to ERROR that
+  both pipelines see within a few cycles can be counted twice in
+  QP_ERRORS (found by reading).
+- `atomic_evict` (DR-24): a DESTROY of the responder QP while its atomic
+  is on AXI and the response is lost leaves the atomic unexecuted and its
+  record not done, so the resends are dropped until the requester's retry
+  limit. The three eviction rounds of the same test pass (DR-19).
+- `ready_set_pin` (DR-17): four QPs of one cache set streaming 4 KB WRITEs
+  and a fifth QP of the set ringing its doorbell stop engine 0 altogether
+  (no frame after cycle 6,889). This is a hang.
+- `recv_fill_fail` (DR-49): after a SEND parked behind its receive WQE read
+  whose line is evicted and whose refill fails, engine 1 sends nothing
+  more.
 - SEND: every SEND test passes. A SEND ahead of ePSN whose receive WQE read
   has not been issued is still dropped, and so is a SEND that finds all 8
   packet lanes held. Waiting 4 KB packets keep their receive cells, so many
@@ -209,50 +227,58 @@ forms) on this version.
   the specification's bound assumes, 26 receive completion entries start
   their write more than 256 cycles after their packet's last beat (worst
   504).
-- Selective acknowledgment: `sack_pools` now holds its holes through
-  recovery without reaching the retry limit, but only 174 of its 264 QPs
-  borrow a bitmap, so neither pool runs out and RX_DROP_NO_BITMAP stays 0.
-  The pool-empty fallbacks are checked only in the `rsp_seq` and `retx`
-  unit benches. A request held at pipeline A still holds the ACKs behind
-  it, so the 64-cycle resend bound of the specification does not hold then
-  (it is stated as an exception).
-- `sack_recovery` stalls with three or more messages of 256 KB per QP on
-  the paced link at 4 KB MTU: both engines stop sending after about 10,100
-  cycles of the lossless run, and the test ends on its own stall check and
-  cycle budget. The same traffic with one message per QP completes, so the
-  short form that `make test` runs (4 QPs of one message at 2% loss) does
-  not show it, while `make regress` and `make recovery` do. The cause is not
-  found. That short form itself misses the goodput target (0.9473 of the
-  lossless run against 0.97, 9 frames dropped), because two of its losses
-  were recovered by timeouts, which a run of 26,000 cycles cannot absorb.
+- Selective acknowledgment: `sack_pools` now runs both bitmap pools out at
+  the same time on both engines and passes (seeds 1 and 2). `sack_random`
+  passes at seeds 1 and 6 and fails at seeds 2, 3, 4, 5, 7 and 8 on one to
+  three resends of a PSN that an ACK had covered 1,000 to 2,500 cycles
+  earlier. Both receive paths then run 1,500 to 5,500 cycles behind at 30
+  to 45 bytes a cycle each way, so an ACK can wait behind requests held for
+  the responder's pipeline, which Rule RX-1 exempts and the link's check
+  does not model. Whether that receive backlog is itself a throughput fault
+  is not found. A request held at pipeline A still holds the ACKs behind
+  it, so the 64-cycle resend bound does not hold then (it is stated as an
+  exception).
+- `sack_recovery`: the lossless stall with three or more messages per QP
+  reported earlier no longer shows at seed 1 (4 and 16 QPs of 3 messages
+  run to the end, the 16-message form at link rate for its first 60,000
+  cycles). With 16 QPs of 3 messages the lossless run sends 24,576 bytes
+  again and the lossy run at 0.1% takes 71 timeouts for 2 dropped frames
+  (ratio 4.000), so timeouts fire on a link that only queues. The short
+  forms now print the recovery figures without checking them against the
+  targets, because about ten dropped frames cannot stand for them; the
+  sample under `make recovery` checks them.
 - The selective-recovery figure of this version is not measured on a
   sample of at least 200 dropped frames. `make recovery` needs about 46
-  million simulated cycles a run, many hours at the speed of the
-  two-engine model. `make regress` runs a 16-message form and `make test`
-  a short form at 2% loss.
-- DESTROY and MODIFY to RESET now return a QP's bitmaps, message-end
-  records, receive WQE entries and held READ entries to their pools, and
-  `destroy_holes` reads every pool full again. A DESTROY of a QP that is
-  still READY with holes open also returns the requester's bitmap, so the
-  QP, still READY in host memory, goes back from its hole and resends PSNs
-  that the peer had acknowledged selectively (24 checks of `destroy_holes`).
-  The specification does not yet say whether a DESTROY in READY may lose the
-  SACK marks. Events that arrive after a DESTROY refill the line.
-- Design review: DR-31 (`qp_reuse`) is fixed and passes. DR-33
-  (`recv_idle_qps`, idle QPs holding the whole receive WQE buffer), DR-34
-  (`rate_evict`, a paced QP lost on eviction), DR-35 (`ctx_fill_read`, the
-  READ of a failed line never completes after MODIFY), DR-36
-  (`ctx_fill_set`, four failed fills in one set, fixed only for packets that
-  miss in such a set) and DR-44 (`small_stream_loss`, a lossy stream of
-  small messages not done within 200,000 cycles) fail as their findings
-  predict. DR-45 to DR-51 come from a review of the READ, atomic, receive
-  and rate-limiter parts. DR-47 to DR-51 have no test yet.
+  million simulated cycles a run, about 2.5 to 3 hours a seed at this
+  version's simulation speed, and was not run.
+- DESTROY: a DESTROY of a QP in READY now keeps its pool entries, as an
+  eviction does, so the QP carries on with its SACK marks and sends no
+  acknowledged packet again. `destroy_holes` then fails 3 checks: engine 1
+  keeps 8 responder bitmaps, 16 message-end records and 24 receive WQE
+  entries, because the MODIFY to RESET and the DESTROY that follow find
+  the peer QPs not cached and return nothing before their lines are
+  written again.
+- Failed fills: a LOAD of a failed line now ends with
+  QP_CMD_STATUS.ERROR, and CTX_ERR_QPN keeps the first failed QP (DR-36).
+  `ctx_fill_set` fails 12 checks because the test arms its four failed
+  fills back to back through one error range, so the first QP's fill never
+  fails, and it does not yet expect the LOAD error. `ctx_fill_read`
+  (DR-35): the specification now keeps the timer entry and the outstanding
+  requests of a failed line, which the execute stage of pipeline B does
+  not do yet, so the READ never completes after MODIFY.
+- Design review: DR-33 (`recv_idle_qps`, idle QPs holding the whole
+  receive WQE buffer), DR-34 (`rate_evict`, a paced QP lost on eviction)
+  and DR-44 (`small_stream_loss`, a lossy stream of small messages not
+  done within 200,000 cycles) fail as their findings predict. `rate_goback`
+  (DR-47) passes, because its go-back of 64 packets did not show the
+  wrap of `charge` that the finding predicts. DR-48 has no test (it needs
+  50 million cycles).
 - Timing: the whole engine misses the 533 MHz clock by a wide margin
-  before placement (see Measured results and `doc/synthesis.rst`). That run
-  used ABC's area script, because the speed script did not finish in two
-  earlier attempts, and it ran on the RTL at the start of this version's
-  work, before the send scheduler's ready set was split into slot groups.
-  No failing path of that run has been fixed. `make pnr` does not exist.
+  before placement (see Measured results and `doc/synthesis.rst`). The
+  worst group of that run, the READ response table's release scan, is
+  fixed (−127.8 ps register to register in its own run), but the whole
+  engine has not been synthesized again, and no other failing path is
+  fixed. `make pnr` does not exist.
 - `gdr_send_sched` is 628 lines, all of them ports and the connections
   between its stages.
 - Coverage, formal proofs and the remaining sign-off targets are not run
