@@ -762,16 +762,23 @@ task automatic test_read_error();
   tb_link_drop_clear(0);
   settle();
 
-  // With all 32 entries free, 30 READs behind a lost one are held and none is refused
+  // Every entry is free after the reset, and one QP's share of them, 8 READs behind a lost
+  // one, is held with none refused
   $display("tb: READ response entries free again after the reset");
   begin
+    localparam int QP_HELD_READS = 8;
     logic [31:0] refused;
     logic [31:0] refused_after;
+    logic [31:0] free_entries;
+    reg_read(1, REG_FREE_BASE + 16'(4 * POOL_READ_ENTRIES), free_entries);
+    check(free_entries[FREE_COUNT_BITS-1:0] == 16'(POOL_SIZE[POOL_READ_ENTRIES]), $sformatf(
+          "engine 1 frees every READ response entry after the reset (%0d free)",
+          free_entries[FREE_COUNT_BITS-1:0]));
     reg_read(1, REG_RX_DROP_RESOURCE, refused);
     impair(0, OP_READ_REQ, 0);
-    for (int i = 0; i < 31; i++) post_read(0, 16'h0074, 64 + i, -1, -1, RING_NONE);
+    for (int i = 0; i <= QP_HELD_READS; i++) post_read(0, 16'h0074, 64 + i, -1, -1, RING_NONE);
     ring_sq(0, 16'h0074);
-    wait_step("31 READs after the reset");
+    wait_step("READs after the reset");
     settle();
     reg_read(1, REG_RX_DROP_RESOURCE, refused_after);
     check(refused_after == refused, $sformatf(
