@@ -199,17 +199,14 @@ forms) on this version.
   That wait goes through the atomic engine, whose done events go through
   pipeline A, so six or more finished atomics queued ahead of the awaited
   one while placement's queues are full could close a loop; no test reaches
-  it. A QP holds at most 8 READ and atomic entries ahead of ePSN (DR-25),
+  it. A DESTROY of a responder QP while its atomic is on AXI loses nothing
+  (`atomic_evict`, DR-19 and DR-24, passes). A QP holds at most 8 READ and atomic entries ahead of ePSN (DR-25),
   but four QPs that stop together can still hold 31. A round's turn on an
   open READ or atomic looks it up without the SACK mark check, so a READ
   request the responder holds under a mark is sent again after a timeout,
   which no test checks (found by reading a trace). A MODIFY to ERROR that
   both pipelines see within a few cycles can be counted twice in
   QP_ERRORS (found by reading).
-- `atomic_evict` (DR-24): a DESTROY of the responder QP while its atomic
-  is on AXI and the response is lost leaves the atomic unexecuted and its
-  record not done, so the resends are dropped until the requester's retry
-  limit. The three eviction rounds of the same test pass (DR-19).
 - `ready_set_pin` (DR-17): four QPs of one cache set streaming 4 KB WRITEs
   and a fifth QP of the set ringing its doorbell stop engine 0 altogether
   (no frame after cycle 6,889). This is a hang.
@@ -241,12 +238,13 @@ forms) on this version.
 - `sack_recovery`: the lossless stall with three or more messages per QP
   reported earlier no longer shows at seed 1 (4 and 16 QPs of 3 messages
   run to the end, the 16-message form at link rate for its first 60,000
-  cycles). With 16 QPs of 3 messages the lossless run sends 24,576 bytes
-  again and the lossy run at 0.1% takes 71 timeouts for 2 dropped frames
-  (ratio 4.000), so timeouts fire on a link that only queues. The short
-  forms now print the recovery figures without checking them against the
-  targets, because about ten dropped frames cannot stand for them; the
-  sample under `make recovery` checks them.
+  cycles), and the cause of the earlier stall is not known. With 16 QPs of
+  3 messages the lossless run sends 24,576 bytes again and the lossy run at
+  0.1% takes 71 timeouts for 2 dropped frames (ratio 4.000), so timeouts
+  fire while the paced link only queues. The short forms print the
+  recovery figures without checking them against the targets, because
+  about ten dropped frames cannot stand for them. The sample under `make
+  recovery` checks them.
 - The selective-recovery figure of this version is not measured on a
   sample of at least 200 dropped frames. `make recovery` needs about 46
   million simulated cycles a run, about 2.5 to 3 hours a seed at this
