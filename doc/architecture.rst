@@ -1309,7 +1309,9 @@ The sequence tracker hands each accepted READ or atomic to the responder's
 table of 32 entries (``gdr_rdat_table``), marked as held when it is ahead of
 ``epsn``. A release names the QP, the new ``epsn`` and the placement ticket of
 the commit that moved it. The table then matches every held entry of the QP
-below ``epsn`` and queues them lowest PSN first, one every two cycles. A
+below ``epsn`` and queues them lowest PSN first, one every two cycles. The
+entry of lowest PSN is picked by a tree of pairwise minima over the 32
+entries, in which the lower entry wins a tie. A
 release for a QP with no held entry is taken in one cycle. A flush marks
 every entry of the QP. Held entries leave at once, and running ones stop
 issuing and leave once their last read has returned. The sequence tracker
@@ -1604,6 +1606,18 @@ each range as a READ request under the original PSN and tag, so a
 re-request needs no new PSN and no window space. For an atomic the one
 range is the atomic itself. A walk stops when its entry retires, fails or
 is killed meanwhile.
+
+Stage 0 takes a lookup in any cycle and an event whenever the placement
+queue has room, and neither waits for room in the range queue. A walk that
+finds the range queue full is deferred instead. Its entry is marked, and a
+marked entry (the lowest first) is walked again in a cycle when stage 0
+takes no lookup or event and the queue has room. The deferred walk reads
+the bitmap of that cycle, so it leaves out responses that arrived
+meanwhile. A new request that takes the entry clears its mark. Lookups must
+not wait for the scheduler, because its ranges enter pipeline B behind the
+operations that make lookups, and the retransmission unit stops pipeline B
+when its lookup queue fills. Holding lookups for range queue room closed
+that loop and stopped the engine.
 
 A queued placement whose entry was killed meanwhile leaves the table as a
 drop, which frees its cells and writes nothing, so nothing lands after its
