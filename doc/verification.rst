@@ -17,6 +17,15 @@ every test runs on that build, chosen with ``+test=<name>``. The model is in
 ``dv/model``. After the simulation, ``post.sh`` parses every transmitted
 frame with Scapy.
 
+The whole build takes about 770 s, of which about 260 s is the Verilator
+front end and 500 s the C++ compile. While you develop, you can build a
+model that holds fewer tests. Give ``run_tests.py`` the option
+``--top-option +define+TB_ONLY``, and ``--top-option +define+TB_WITH_<FILE>``
+for each further test file it should compile (``RATE``, ``TPUT``, ``CTX``,
+``POOLS``, ``REVIEW`` or ``REVIEW2``). Such a model always holds the tests
+of ``tb_tests.svh``, ``tb_tests_read.svh``, ``tb_tests_send.svh`` and
+``tb_tests_sack.svh``. ``make test`` compiles every file.
+
 To add a test, you write a task ``test_<name>`` in an include file under
 ``dv/top/common`` and put the line ```TB_REGISTER_TEST(<name>)`` below it.
 You then add a folder ``dv/top/<name>/`` with a ``files.f`` that defines
@@ -82,7 +91,9 @@ Testbench
        transport header by the specification's offsets. Checks the IP and
        UDP lengths, the IPv4 header checksum, ECT(0), the UDP port and zero
        checksum, the opcode and payload length, the transport header
-       checksum and the CRC-32 trailer with zlib.
+       checksum and the CRC-32 trailer with zlib. The folders of
+       ``rate_cnp``, ``rate_regs``, ``rate_share`` and ``throughput`` have
+       no ``post.sh``, so the frame checker does not run for those tests.
 
 Set-up follows the specification's software steps: registers after
 INIT_DONE, region entries with page tables, CQ and MSI entries through the
@@ -184,6 +195,8 @@ Checks on every run
        of the test is in READY, the probe connects a pair of its own (QP
        0xFF00 or 0xFF01). Both WRITEs must raise RX_DROP_WINDOW and draw
        no ACK or NAK.
+   * - Sequence NAK
+     - Every sequence NAK must name ``cum_psn`` + 1 in ``nak_psn``.
    * - No acknowledged packet sent again
      - A request leaving an engine must not carry a PSN covered by the
        ``cum_psn`` or a SACK range of an ACK that engine received intact at
@@ -378,9 +391,11 @@ dropped.
      - at least 0.97
      - not measured on the full sample
 
-A full run simulates about 46 million cycles. The two-engine model ran
-``sack_random`` at about 820 cycles a second on a loaded machine, so a full
-run takes about 16 hours, and each seed needs its own run.
+A full run simulates about 46 million cycles. The two-engine model runs
+about 4,800 to 5,300 cycles a second (``write_stress`` and ``throughput``
+in their CI form at seed 1), so the sample takes about 2.5 to 3 hours a
+seed, and each seed needs its own run. The sample has not been run on this
+version.
 
 Test plan
 =========
@@ -432,9 +447,11 @@ Test plan
        take the QP's eight records and the ninth is refused, and 32 QPs
        with eight message ends each leave one record of the 256 free and
        have exactly one refused, every held completion written in PSN
-       order as ``epsn`` passes it
+       order as ``epsn`` passes it. Twelve READs behind a hole of one QP
+       must leave eight held and four refused, and with four QPs at that
+       limit the last entry is kept for a READ at ``epsn``
      - Responder bitmap pool, SACK ranges, the corner cases of the
-       sequence wrap and an exhausted responder pool
+       sequence wrap and an exhausted responder pool, DR-25
      - Passes on the RTL
    * - ``recv_queue`` (unit bench)
      - The receive WQE buffer alone: 11,300 WQE reads from eight QPs whose
@@ -584,19 +601,24 @@ Test plan
      - Passes on the RTL
    * - ``sack_pools``
      - 288 QPs each way (264 with ``+ci``), each with two single-packet
-       WRITEs. Every copy of each first PSN is dropped until the link has
-       sent the packet behind it on every QP, so each responder lends its
-       256 bitmaps, drops the rest (RX_DROP_NO_BITMAP and one sequence
-       NAK per QP) and each requester lends its 256 to the QPs whose ACKs
-       carry ranges. Then four SACKed holes each way are filled with their
-       ACKs held back, so the responder lends a freed bitmap to a QP whose
-       requester finds its pool empty. RETX_FALLBACKS must rise on both
-       engines while RX_DROP_NO_BITMAP still rises and both pools read 0
-       free. After the ACKs and holes are released every message lands
-       once and completes in order, and every pool reads full. Every
-       timeout of a held hole costs a retry, so the QPs' ``retry_limit``
-       is the longest hold the test's waits allow, in timeouts, plus four
-       (ticks of 512 cycles, 64-tick timeouts)
+       WRITEs. Every copy of each first PSN is dropped until the responder
+       has answered the packet behind each hole with SACK ranges or a
+       sequence NAK (``wait_answered``). Exactly 256 QPs each way must then
+       have drawn SACK ranges and every other QP exactly one sequence NAK.
+       RX_DROP_NO_BITMAP must be at least the number of QPs less 256, each
+       requester must have borrowed 256 bitmaps as the ACKs show, and both
+       free counts must read 0. Then four SACKed holes each way are filled
+       with their ACKs held back, so the responder lends the freed bitmaps
+       while the requester still finds its pool empty. RETX_FALLBACKS must
+       reach exactly 4 on each engine, the requester must ignore the ranges
+       of at least one ACK, the four freed bitmaps must go to four starved
+       QPs, and no starved QP may draw a second sequence NAK.
+       RX_DROP_NO_BITMAP must still rise and both pools must read 0 free.
+       After the ACKs and holes are released every message lands once and
+       completes in order, and every pool reads full. Every timeout of a
+       held hole costs a retry, so the QPs' ``retry_limit`` is the longest
+       hold the test's waits allow, in timeouts, plus four (ticks of 512
+       cycles, 64-tick timeouts)
      - Both bitmap pools exhausted
      - Failed in its CI form with a retry limit of 7, when requester QPs
        reached it while the holes were held, not run since
