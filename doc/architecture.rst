@@ -1616,8 +1616,8 @@ the bitmap of that cycle, so it leaves out responses that arrived
 meanwhile. A new request that takes the entry clears its mark. Lookups must
 not wait for the scheduler, because its ranges enter pipeline B behind the
 operations that make lookups, and the retransmission unit stops pipeline B
-when its lookup queue fills. Holding lookups for range queue room closed
-that loop and stopped the engine.
+when its lookup queue fills. Holding lookups for room in the range queue
+would close that loop and stop the engine.
 
 A queued placement whose entry was killed meanwhile leaves the table as a
 drop, which frees its cells and writes nothing, so nothing lands after its
