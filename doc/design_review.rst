@@ -116,9 +116,8 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - high
      - Each pipeline keeps an error bit in its own bank, an error event
        carries it to the other pipeline, and both bits are written back.
-     - Not yet covered: no two-engine test has run against the RTL. Needs a
-       QP moved to error from each side with traffic both ways and an eviction in
-       between.
+     - Not yet covered. Needs a QP moved to error from each side with
+       traffic both ways and an eviction in between.
    * - DR-06
      - A timer expiry and the ACK that fills the hole meet in one cycle. The
        expiry does nothing, so the entry is neither freed nor re-inserted,

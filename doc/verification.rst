@@ -1106,7 +1106,13 @@ and checks that the entry stays taken until the TAIL. The phase "completed
 atomic" sends lookups of a fetch-and-add after its result is accepted,
 while the result is written and again once the atomic is held, and checks
 that neither walks a range, that a job finds the held atomic not open and
-that the range check finds the result.
+that the range check finds the result. The phase "ranges held" stops the
+range port while twelve lookups of incomplete requests arrive, then a
+response that completes one of them and the last response of a READ whose
+other responses are missing. Each must be taken within 64 cycles, and
+every range, the deferred ones included, must follow once the port is
+free. A deferred walk reads a newer bitmap, so the bench accepts ranges out
+of trigger order as long as each lies inside an expected one.
 
 The placement testbench (``dv/unit/placement``) sends ``gdr_placement`` 600
 requests of the table: READ responses of 1 byte to 4 KB at any cell offset
