@@ -46,11 +46,12 @@ Testbench
      - AXI4 slave on the DMA master, 512 bits, 64-bit addresses, all 16 IDs.
        The first data beat or write response comes 400 cycles after the
        request, and a test can give the write responses of one memory
-       another latency (``set_write_latency``). Read data of different IDs is interleaved at random, in
-       order per ID. Every channel can stall at a set percentage. Address
-       ranges can be marked to answer SLVERR, and the next read burst that
-       starts in a range can be made to answer SLVERR once. The storage and
-       the checks of each write are in C (``tb_host.c``).
+       another latency (``set_write_latency``). Read data of different IDs
+       is interleaved at random, in order per ID. Every channel can stall at
+       a set percentage. Address ranges can be marked to answer SLVERR, and
+       the next read burst that starts in a range can be made to answer
+       SLVERR once. The storage and the checks of each write are in C
+       (``tb_host.c``).
    * - Doorbell and register drivers (``tb_host_drv``)
      - AXI4 writes of 64-byte records, single or in bursts, and AXI4-Lite
        accesses with AW and W in random order. Both can pause at random.
@@ -416,7 +417,7 @@ Test plan
        48 messages under one doorbell, traffic in the other direction, a
        PSN wrap, a doorbell read, one MSI for one CQ arm
      - Build order step one, inline doorbells, completions and events
-     - Passes on the RTL
+     - Passes on the RTL (seed 1, CI form)
    * - ``write_stress``
      - Four QPs both ways with every AXI channel and stream stalled,
        transmit not ready mid-frame, receive gaps, drops, duplicates,
@@ -424,7 +425,7 @@ Test plan
        MAC-error frames whose bytes are overwritten and never completed, CE
        marks, frames forged beyond the window
      - Link model requirement, invariants, window and resend rules, DR-03
-     - Passes on the RTL
+     - Passes on the RTL (seed 1, CI form)
    * - ``rsp_seq`` (unit bench)
      - The sequence tracker against a model of the specification's
        classification, commit and ACK rules with its own bitmap per handle:
@@ -452,7 +453,7 @@ Test plan
        limit the last entry is kept for a READ at ``epsn``
      - Responder bitmap pool, SACK ranges, the corner cases of the
        sequence wrap and an exhausted responder pool, DR-25
-     - Passes on the RTL
+     - Passes on the RTL (seed 1, ``make test``)
    * - ``recv_queue`` (unit bench)
      - The receive WQE buffer alone: 11,300 WQE reads from eight QPs whose
        rings wrap, against a 400-cycle memory, returns in read order with
@@ -460,36 +461,36 @@ Test plan
        taken, a slow pipeline A, read errors, and flush requests of QPs
        that a command took out of READY handed on ahead of fetched WQEs
      - Receive WQE prefetch, DR-04
-     - Passes on the RTL
+     - Passes on the RTL (seed 1, ``make test``)
    * - ``recv_send`` (unit bench)
      - The sequence tracker with the receive WQE buffer: a doorbell that
        fetches four WQEs, back-to-back SENDs of 1 byte to 3 MTUs with and
        without immediate placed at their WQE's buffer with its ``lkey``, a
        fifth SEND that waits in a packet lane while its WQE is fetched and
        completes without a NAK, twelve back-to-back SENDs with split ones
-       among them, an error while SENDs wait in a lane, an RNR NAK, a middle packet placed ahead of ``epsn``, an overrun with
-       its remote-invalid entry and flushed entries, a doorbell flushed in
-       error, then 384 random SENDs on 16 QPs that share the buffer, sent
-       again from the PSN of every NAK, with every packet placed exactly
-       once, every completion in order and every buffer entry free at the
-       end. Last, a receive WQE read with an error response moves its QP to
-       error with an access NAK, the first flushed entry carrying DMA
-       error. Then a flood of 20 SENDs issued ahead of every client
-       operation, each handed to the completion writer within 3 cycles of
-       its execute stage, and a MODIFY to ERROR that flushes six posted WQEs
-       with no further operation of the QP. Then a ``PA_RELEASE`` on a QP
-       that holds a bitmap, a message-end record and loaded WQEs, after
-       which every responder pool reads full and nothing goes to pipeline
-       B, and a MODIFY to RESET of a QP that holds the same, which gives
-       them back at once and sends one ``PB_RELEASE``. Last, 40 WRITEs with
-       immediate while the completion port is held, which fill the
-       completion queue and stop pipeline A, and then no other operation.
-       Once the port is free every completion is handed over, one a cycle,
-       the last within 43 cycles (39 in its last run, ``make test
-       TESTS=recv_send`` at seed 1)
+       among them, an error while SENDs wait in a lane, an RNR NAK, a middle
+       packet placed ahead of ``epsn``, an overrun with its remote-invalid
+       entry and flushed entries, a doorbell flushed in error, then 384
+       random SENDs on 16 QPs that share the buffer, sent again from the PSN
+       of every NAK, with every packet placed exactly once, every completion
+       in order and every buffer entry free at the end. Last, a receive WQE
+       read with an error response moves its QP to error with an access NAK,
+       the first flushed entry carrying DMA error. Then a flood of 20 SENDs
+       issued ahead of every client operation, each handed to the completion
+       writer within 3 cycles of its execute stage, and a MODIFY to ERROR
+       that flushes six posted WQEs with no further operation of the QP.
+       Then a ``PA_RELEASE`` on a QP that holds a bitmap, a message-end
+       record and loaded WQEs, after which every responder pool reads full
+       and nothing goes to pipeline B, and a MODIFY to RESET of a QP that
+       holds the same, which gives them back at once and sends one
+       ``PB_RELEASE``. Last, 40 WRITEs with immediate while the completion
+       port is held, which fill the completion queue and stop pipeline A,
+       and then no other operation. Once the port is free every completion
+       is handed over, one a cycle, the last within 43 cycles (39 in its
+       last run, ``make test TESTS=recv_send`` at seed 1)
      - SEND at the responder, receive-queue flush, pool release, drain of
        the completion queue
-     - Passes on the RTL
+     - Passes on the RTL (seed 1, ``make test``)
    * - ``completion`` (unit bench)
      - The completion writer alone against a model of the CQ table: entry
        address, phase and content, wrap, drops and overflow on a full ring,
@@ -498,7 +499,7 @@ Test plan
        write backpressure, a reset in mid-traffic and a table write in the
        first cycle after reset
      - Completion queues, CQ doorbells and events
-     - Fails: an older consumer index is taken (known issue)
+     - Passes on the RTL (seed 1, ``make test``)
    * - ``write_protection``
      - A bad rkey between two good WRITEs, a WRITE whose second packet
        leaves its region, a WRITE to a QP without the remote-write right:
@@ -506,8 +507,7 @@ Test plan
        error and flushed entries on both engines, a WQE posted after the
        error is flushed
      - Error state, DR-05
-     - Failed only the window probe, which now connects its own pair, not
-       run since
+     - Passes on the RTL (seed 1, CI form)
    * - ``reset_traffic``
      - Engine 0 reset alone in mid-traffic. In the first cycle after
        release, a register read and write, a doorbell write and read, and a
@@ -516,12 +516,12 @@ Test plan
        CONTROL.ENABLE. Engine 1's QPs that still wait for engine 0 time out,
        engine 0 is reloaded and new QPs run traffic to completion
      - Reset requirement
-     - Passes on the RTL
+     - Passes on the RTL (seed 1, CI form)
    * - ``latency``
      - Eight inline WRITEs on a cached, idle QP, each giving one inline
        send and one receive measurement, checked exactly
      - Latency targets
-     - Passes on the RTL
+     - Passes on the RTL (seed 1, CI form)
    * - ``parked_packets``
      - 32 responder QPs in one cache set receive small WRITEs at once, so
        misses, evictions and parked packets fill the miss entries and the
@@ -529,7 +529,15 @@ Test plan
        (no byte written twice), and every message completes through
        retransmission
      - DR-02, DR-17
-     - Passes on the RTL
+     - Passes on the RTL (seed 1, CI form)
+   * - ``ready_set_pin``
+     - Four requester QPs of one cache set (engine 0 QPs 0x0A05 to
+       0x0D05) stream 24 WRITEs of 4 KB each, and 2,000 cycles later a
+       fifth QP of the set (0x0E05) posts one WRITE of 256 bytes. Its
+       WRITE must land at least 2,000 cycles before the streams' last
+       completion, and every message must complete within 400,000 cycles
+     - DR-17, a miss in a set that the ready set holds
+     - Fails, a known issue
    * - ``rate_cnp``
      - Four QPs with a backlog from engine 0, and the link marks CE on
        one request of one of them. Exactly one CNP must be sent and
@@ -539,21 +547,29 @@ Test plan
        port leaves it room. The other QPs send more than the marked one,
        and every QP leaves ``rate`` 0 in its line.
      - Rate limiting, CNP cut, recovery
-     - Failed when the link marked every request until the CNP was
-       counted, not run since
+     - Passes on the RTL (seed 1, CI form)
    * - ``rate_share``
      - A QP paced at 128 bytes a tick beside a QP without a limit. The paced
        QP stays within its bucket bound and sends at its rate, and the other
        QP, measured on the link, loses no more than the paced QP's bytes
        against its rate alone.
      - Pacing deadlines, round robin past a paced QP
-     - Passes on the RTL
+     - Passes on the RTL (seed 1, CI form)
    * - ``rate_regs``
      - Reset values and read-back of the RL registers, a QP held at its cut
        rate with RL_STEP 0, then RL_STEP raised in mid-traffic so the QP is
        unlimited again within one period
      - Limiter registers
-     - Passes on the RTL
+     - Passes on the RTL (seed 1, CI form)
+   * - ``rate_goback``
+     - One CNP cuts a QP at 4 KB MTU to 2,048 bytes a tick with RL_STEP 0.
+       The link holds the QP's ACKs while it sends 64 WRITEs of 4 KB, so
+       its timeout sends all 64 again, and 32 new WRITEs follow. From the
+       timeout to the QP's last frame the link must carry every resent and
+       new WRITE, and no more bytes than RL_BURST plus the rate over the
+       elapsed ticks and two more, plus one MTU
+     - DR-47, charge of a go-back
+     - Passes on the RTL (seed 1, CI form)
    * - ``throughput``
      - Two 4 KB WRITEs on each of 256 QPs from engine 0 with the
        400-cycle memory model and the link always ready. Payload bytes a
@@ -568,8 +584,9 @@ Test plan
        engine 0 then measures the share of contended pipeline B issue
        slots that go to clients other than the parser.
      - Throughput target, DR-09
-     - Passes on the RTL (60.4 bytes a cycle at 4 KB MTU, 22.2 at 1 KB
-       MTU, 32.9% of contended slots)
+     - Passes on the RTL (seed 1, CI form). Its figures in an earlier run
+       of ``make test`` at seed 1 were 60.4 bytes a cycle at 4 KB MTU,
+       22.2 at 1 KB MTU and 32.9% of contended slots
    * - ``sack_random``
      - 20 QP pairs, 40 QPs, both ways, messages of 1 to 16,000 bytes at
        every MTU, with 1% loss, 1% duplication, 3% reordering, corrupted
@@ -577,9 +594,9 @@ Test plan
        invariants, at least one ACK must carry a SACK range, and
        RX_DROP_NO_BITMAP must stay 0 because the pools are never short
      - Invariants, link model requirement
-     - Passes at seeds 1 and 6. Fails at seeds 2, 3, 4, 5, 7 and 8, each
-       on one to three resends of an acknowledged PSN during a receive
-       backlog (reason in ``dv/known_issues.txt``)
+     - Passes on the RTL (seed 1, CI form). Fails at seeds 2, 3, 4, 5, 7
+       and 8, each on one to three resends of an acknowledged PSN during a
+       receive backlog, a known issue
    * - ``sack_wrap``
      - One QP from PSN 0xFFFFF8 with holes at 0xFFFFFA, 0xFFFFFD, 0x000001
        and 0x000004, one QP the other way from 0xFFFFFC with holes at
@@ -588,7 +605,7 @@ Test plan
        hole is recovered without a timeout, ACKs carry SACK ranges and
        RX_DROP_NO_BITMAP stays 0
      - Wrap with holes on both sides, DR-07
-     - Passes on the RTL
+     - Passes on the RTL (seed 1, CI form)
    * - ``sack_timeout_ack``
      - One hole per QP, with the ACKs that fill it held in the link and
        released so that the first one reaches the context cache in a chosen
@@ -598,7 +615,7 @@ Test plan
        aim at the expiry cycle and at one or two cycles either side. The
        ACK and the expiry must be presented in the same cycle at least once
      - Timeout meeting its ACK, DR-03, DR-06
-     - Passes on the RTL
+     - Passes on the RTL (seed 1, CI form)
    * - ``sack_pools``
      - 288 QPs each way (264 with ``+ci``), each with two single-packet
        WRITEs. Every copy of each first PSN is dropped until the responder
@@ -620,8 +637,7 @@ Test plan
        hold the test's waits allow, in timeouts, plus four (ticks of 512
        cycles, 64-tick timeouts)
      - Both bitmap pools exhausted
-     - Failed in its CI form with a retry limit of 7, when requester QPs
-       reached it while the holes were held, not run since
+     - Passes on the RTL (seed 1, CI form)
    * - ``sack_recovery``
      - 16 QPs, messages of 256 KB at 4 KB MTU: 250 a QP with
        ``+recovery_sample`` (``make recovery``) and 16 in ``make regress``,
@@ -635,11 +651,9 @@ Test plan
        least the dropped bytes. ``make recovery`` runs the sample and
        prints the figures
      - Selective-recovery target
-     - Short form at seeds 1 and 2, while it still checked the targets:
-       goodput 0.9473 and 1.0006, ratio 1.333 and 1.000, every other check
-       passing. The short form as described here has not been built or
-       run. The sample and the regression form stall
-       (``dv/known_issues.txt``)
+     - Passes on the RTL (seed 1, CI form), which checks correctness only.
+       The sample and the regression form stall, a known issue, and the
+       sample has not been run on this version
 
 .. list-table:: READ and atomic tests
    :header-rows: 1
@@ -661,7 +675,7 @@ Test plan
        and of one byte more, which must take one and two requests and 256
        and 257 responses
      - READ and atomic operation, DR-12
-     - Fails on the RTL, known issue
+     - Passes on the RTL (seed 1, CI form)
    * - ``read_loss``
      - A lost READ request, and one lost together with its first
        retransmission. A lost first, middle and last response of a
@@ -672,7 +686,7 @@ Test plan
        MTUs and 77 bytes, then a short READ, under random drops,
        duplicates, reordering and corruption
      - DR-01, DR-11, DR-23
-     - Passes on the RTL
+     - Passes on the RTL (seed 1, CI form)
    * - ``read_order``
      - A READ held behind a lost WRITE to the same bytes, first duplicated
        by the link, then sent again by the requester's timeout because the
@@ -681,7 +695,7 @@ Test plan
        unfenced WRITE, and a fenced and an unfenced fetch-and-add, over the
        bytes of a READ whose first response is lost
      - DR-13, DR-14, DR-15, DR-18, DR-21, PM-05
-     - Fails on the RTL, known issue
+     - Passes on the RTL (seed 1, CI form)
    * - ``atomic_loss``
      - A lost fetch-and-add response answered from the replay record, with
        the responder counting the duplicate, and an atomic after it on the
@@ -695,14 +709,31 @@ Test plan
        each side of the PSN wrap with the first response lost and the second
        duplicated
      - DR-01, DR-20, DR-23, PM-01, PM-04, PM-12, PM-13
-     - Fails on the RTL, known issue
+     - Passes on the RTL (seed 1, CI form)
    * - ``atomic_replay``
      - Eight QPs in one responder cache set run four atomics each with
        every third atomic response lost and the responder's memory
        stalled, so atomics meet evictions while on AXI. Then 64 QPs run
        one atomic each and go idle, and another QP runs eight atomics
      - DR-16, DR-19
-     - Fails on the RTL, known issue
+     - Passes on the RTL (seed 1, CI form)
+   * - ``atomic_evict``
+     - An atomic to responder QP 0x0131 whose memory holds each write
+       response for 2,500 cycles, with the atomic response lost. In three
+       rounds WRITEs to eight other QPs of the responder set turn the set
+       over while the atomic waits, and in a fourth round the responder QP
+       is destroyed 400 cycles after the atomic is sent. In every round the
+       line in host memory must show the atomic's record valid and not
+       done, the resend must be counted in RX_DUPLICATES, and the atomic
+       must complete with one execution
+     - DR-19, DR-24
+     - Passes on the RTL (seed 1, CI form)
+   * - ``atomic_write``
+     - Eight fetch-and-adds on one QP, each followed under one doorbell by
+       a WRITE of the same 8 bytes, first without and then with ``fence``.
+       Every word must hold the WRITE's data
+     - DR-46, a later WRITE over an atomic's word
+     - Passes on the RTL (seed 1, CI form)
    * - ``read_error``
      - A requester QP moved to error by MODIFY while its READ responses
        are placed and the payload of a WRITE behind the READ is read, then
@@ -712,7 +743,9 @@ Test plan
        READs on another QP with the first lost, none of which may be refused
        for want of a response entry
      - QP in error with reads in flight, DR-22
-     - Fails on the RTL, known issue
+     - Fails on the RTL (seed 1, CI form), not yet a known issue. All 31
+       READs after the reset complete, but RX_DROP_RESOURCE rises by 15
+       where the test expects none refused (see DR-22)
    * - ``read_corrupt``
      - READ responses damaged by the link: a bad CRC on the first, middle
        and last of five, a MAC error on a frame whose changed payload
@@ -723,7 +756,7 @@ Test plan
        one with a MAC error must be answered from the replay record, with
        one execution each
      - Placement and commit of damaged READ and atomic responses
-     - Fails on the RTL, known issue
+     - Passes on the RTL (seed 1, CI form)
    * - ``read_flush``
      - A requester QP moved to error while atomic results are written to its
        slow memory, and one whose last four READ responses the link holds
@@ -736,7 +769,7 @@ Test plan
        end, three timeouts later. A READ and an atomic of another QP then
        complete
      - QP in error with READs or atomics on AXI, DR-22
-     - Passes on the RTL
+     - Passes on the RTL (seed 1, CI form)
    * - ``read_progress``
      - Two READs of 256 KB at 1 KB MTU under one doorbell on a QP with a
        2,048-cycle timeout and a retry limit of 1, nothing lost. Each
@@ -744,7 +777,7 @@ Test plan
        arriving throughout. Both must complete OK with no timeout and
        exactly two READ requests
      - DR-27
-     - Passes on the RTL
+     - Passes on the RTL (seed 1, CI form)
 
 The READ and atomic responder has a unit testbench, ``tb_read_atomic``, with
 models of the translation port, the DMA (one read beat a cycle over both
@@ -787,7 +820,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        WQE's index, the byte count and the immediate, and no SEND is
        refused or NAKed on the lossless link
      - SEND placement and receive completions
-     - Passes on the RTL
+     - Passes on the RTL (seed 1, CI form)
    * - ``send_loss``
      - Four QPs both ways, first with SENDs and SENDs with immediate of 1
        byte, MTU - 1, MTU, MTU + 1 and 3 MTU + 5, each followed by a WRITE
@@ -798,7 +831,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        and AXI stalls. A bad copy of a SEND may be placed and is overwritten
        by the good one
      - SEND under loss, DR-04
-     - Passes on the RTL
+     - Passes on the RTL (seed 1, CI form)
    * - ``send_recv``
      - The bench sends SENDs itself, in place of a requester QP held in
        RESET on engine 0, so the responder is tested without the
@@ -811,7 +844,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        receive WQEs flushed, a later one flushed too), and a QP moved to
        ERROR by MODIFY with four receive WQEs posted
      - SEND at the responder, RNR NAK, receive-queue flush
-     - Fails on the RTL, known issue
+     - Passes on the RTL (seed 1, CI form)
    * - ``send_stream``
      - 32 receive WQEs posted and left to prefetch, then 32 single-packet
        4 KB SENDs under one doorbell with the link paced at 200 Gb/s. The
@@ -823,7 +856,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        latest, so no SEND waits a whole round trip for a receive WQE that
        could have been prefetched. The payload rate is printed
      - Receive WQE prefetch, DR-04
-     - Passes on the RTL
+     - Passes on the RTL (seed 1, CI form)
    * - ``send_rnr``
      - A two-packet SEND with no receive WQE posted and a WRITE with
        immediate behind it, on a QP with an RNR delay of 32 ticks: the SEND
@@ -837,7 +870,15 @@ immediate, SEND, SEND with immediate, READ and atomics.
        of the PSN leaves no sooner than the delay less one tick and no
        later than 257 ticks plus 2,000 cycles after the NAK
      - Receiver-not-ready wait, RNR retry limit
-     - Not yet run with the corrected NAK capture, known issue
+     - Passes on the RTL (seed 1, CI form)
+   * - ``rnr_read``
+     - A READ of 64 KB and behind it a SEND with no receive WQE, on a QP
+       with an RNR delay of 150 ticks and a timeout of 16 ticks. The
+       receive WQE is posted once the RNR NAK is seen. READ responses must
+       still arrive after the NAK, the SEND must complete, and every copy
+       that follows an RNR NAK must keep the wait bounds of ``send_rnr``
+     - DR-45, READ responses during an RNR wait
+     - Passes on the RTL (seed 1, CI form)
    * - ``send_msg_end``
      - Nine single-packet WRITEs with immediate with the first lost: the
        eight message ends behind it are held, none is refused and no
@@ -850,7 +891,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        fail. After the holes open every message completes in order and
        every pool reads full
      - DR-14, message-end records
-     - Passes on the RTL in its CI form
+     - Passes on the RTL (seed 1, CI form)
    * - ``send_flush``
      - A responder QP with five receive WQEs, two used by SENDs, moved to
        ERROR by MODIFY: the other three are flushed in order, and so are
@@ -861,7 +902,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        next WQE. A SEND to a responder QP already in error is dropped
        without a NAK and reaches the retry limit
      - Error state, receive-queue flush
-     - Fails on the RTL, known issue
+     - Passes on the RTL (seed 1, CI form)
    * - ``ctx_fill_error``
      - The fill of one responder QP's line answers SLVERR once, while six
        other pairs take WRITEs, SENDs and WRITEs with immediate both ways
@@ -876,7 +917,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        brought back by MODIFY, and the pair carries a WRITE with immediate,
        a SEND and a WRITE
      - Context errors, CTX_ERR registers
-     - Passes on the RTL
+     - Passes on the RTL (seed 1, CI form)
    * - ``destroy_holes``
      - 16 pairs (8 with ``+ci``), six rounds (two with ``+ci``). In each
        round the lines are written again, three receive WQEs are posted
@@ -888,7 +929,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        timer then expires and both sides are destroyed. A last round
        without holes must complete, and every pool must read full
      - DESTROY and pool release
-     - Fails on the RTL, known issue
+     - Fails, a known issue
    * - ``write_imm_burst``
      - 256 single-packet WRITEs with immediate (64 with ``+ci``) on one QP
        under one doorbell, then nothing, with host memory answering
@@ -898,8 +939,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        writes, pairs them in order, and requires every entry within the
        specification's 256 cycles of its packet
      - Receive completions drain without later traffic
-     - Failed in its earlier form (23 of 64 entries later than an assumed
-       1,000 cycles with the 400-cycle memory), not run since
+     - Fails, a known issue
    * - ``qp_reuse``
      - A cached responder QP takes a 100-packet WRITE from PSN 4,900, which
        leaves its ``epsn`` at 5,000. Both QPs of the pair are moved to RESET
@@ -908,7 +948,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        new 100-packet WRITE must be placed, with no packet counted in
        RX_DUPLICATES and memory equal to the model
      - DR-31, MODIFY out of RESET
-     - Fails on the RTL, known issue (DR-31)
+     - Passes on the RTL (seed 1, CI form)
    * - ``recv_flush_race``
      - Four receive WQEs are posted and fetched and one SEND arrives. As
        soon as its ACK leaves, within about 300 cycles of the commit and
@@ -917,14 +957,13 @@ immediate, SEND, SEND with immediate, READ and atomics.
        must get exactly one entry, OK for WQE 0 and FLUSHED for the rest,
        counted in the completion queue in host memory
      - DR-32, receive-queue flush
-     - Receive checks pass. Failed only the end-of-test window probe,
-       which now connects its own pair, not run since
+     - Passes on the RTL (seed 1, CI form)
    * - ``recv_idle_qps``
      - Sixteen responder QPs post four receive WQEs each and then receive
        nothing. A stream of 24 SENDs of up to 3,000 bytes on a seventeenth
        QP must then complete
      - DR-33, shared receive WQE buffer
-     - Fails on the RTL, known issue (DR-33)
+     - Fails, a known issue
    * - ``ctx_fill_read``
      - A 16-response READ loses all but its first three responses. Seven
        requesters of the same cache set evict its line, and the next fill
@@ -933,7 +972,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        the send doorbell is rung again. The READ must complete, and a READ
        that completes OK must have every byte of its source
      - DR-35, commands on a failed line
-     - Fails on the RTL, known issue (DR-35)
+     - Fails, a known issue
    * - ``ctx_fill_set``
      - The fills of responder QPs 5, 261, 517 and 773, all of one cache
        set, fail one after another. CTX_ERR_QPN must keep QP 5 with MORE
@@ -944,29 +983,41 @@ immediate, SEND, SEND with immediate, READ and atomics.
        with the retry limit. QP 5 is written again and brought back by
        MODIFY, after which every message completes
      - DR-36, failed lines of one set
-     - Fails on the RTL, known issue (DR-36)
+     - Fails, a known issue
+   * - ``recv_fill_fail``
+     - A SEND from engine 0 QP 0x00C7 is held on the link until just after
+       the receive doorbell of engine 1 QP 0x0147, so it waits in a packet
+       lane while its receive WQE is read. Send doorbells of six engine 1
+       QPs of the same set then evict the line, and its refill is made to
+       fail. The SEND must draw no RNR NAK, and CTX_ERR_STATUS and
+       CTX_ERR_QPN must report the failed QP. Both lines are then written
+       again, MODIFY brings the responder back, and four SENDs and a WRITE
+       must complete
+     - DR-49, a waiting SEND on a failed line
+     - Fails, a known issue
    * - ``small_stream_loss``
      - 1,000 WRITEs with immediate of 32 bytes on one QP with the link paced
        at 200 Gb/s, once without loss and once with message 100 lost. The
        lossy run must need no timeout and end at most 2,000 cycles after
        the lossless run's time. The goodput ratio is printed
      - DR-44, held message ends after a loss
-     - Fails on the RTL, known issue (DR-44)
+     - Fails, a known issue
    * - ``rate_evict``
      - One CNP with RL_CUT 1, RL_STEP 0 and RL_MAX_RATE 24,832 limits a QP
        with ``timeout_ticks`` 8 to 97 bytes a tick. Six more 4 KB WRITEs at
        4 KB MTU then wait on the pacing wheel while four other QPs of its cache
        set post a WRITE every 700 cycles, and every WQE must complete
      - DR-34, pacing wait across an eviction
-     - Fails on the RTL, known issue (DR-34)
+     - Fails, a known issue
 
-On this version ``read_basic``, ``read_order``, ``read_progress`` and
-``atomic_loss`` pass, with memory equal to the model and every completion
-entry as the model expects. ``read_loss``, ``atomic_replay``,
-``read_error``, ``read_corrupt`` and ``read_flush`` fail, each for the
-reason ``dv/known_issues.txt`` gives. A READ test ends at the first step
-whose completions do not arrive, since the later steps build on it. These
-results come from one run of ``make test`` at seed 1.
+On this version ``read_basic``, ``read_loss``, ``read_order``,
+``atomic_loss``, ``atomic_replay``, ``atomic_evict``, ``atomic_write``,
+``read_corrupt``, ``read_flush`` and ``read_progress`` pass, with memory
+equal to the model and every completion entry as the model expects.
+``read_error`` fails on one check and is not yet a known issue (see its
+row). A READ test ends at the first step whose completions do not arrive,
+since the later steps build on it. These results come from one run of
+``make test`` at seed 1 in its CI form.
 
 The requester's side of three of those corner cases is covered by the
 retransmission unit testbench (``dv/unit/retx``, run by ``make test``). It
@@ -1173,12 +1224,12 @@ entry waits for its ticket, a doorbell and a completion for an invalid CQ,
 200 requests per source with AW and W ready in 25% and 30% of cycles, a
 write error response, and a reset in mid-traffic followed by a CQ table
 write presented in the first cycle after reset. You run it with
-``python3 dv/scripts/run_tests.py completion``. At seeds 1 to 3 it fails
-only the older consumer index case, for the reason in
-``dv/known_issues.txt``. While that case fails, ``dv/mutants/run.sh``
-reports rows M040 to M042 as killed whatever they do, so their kills were
-read from the bench's log. The ticket fence, full-ring and phase checks
-fail on them, each before the older consumer index case runs.
+``python3 dv/scripts/run_tests.py completion``. It passes in ``make test``
+at seed 1. Rows M040 to M042 of the mutant table were judged from the
+bench's log while its older consumer index case still failed, which made
+``dv/mutants/run.sh`` report them as killed whatever they did. The ticket
+fence, full-ring and phase checks failed on them, each before that case
+ran.
 
 Two one-line faults were tried by hand on a copy of the RTL, outside the
 drawn mutant table. Rotating every atomic result to lane 0 in
