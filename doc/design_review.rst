@@ -54,7 +54,8 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - ``atomic_loss`` and ``read_loss``, two-engine tests. ``atomic_loss``
        drops an atomic response, whose retransmission must be answered from
        the replay record with memory showing one execution, and
-       ``read_loss`` drops the last response of a READ. Both tests fail on this version and are known issues (reasons in ``dv/known_issues.txt``).
+       ``read_loss`` drops the last response of a READ. Both tests pass on
+       this version (seed 1, CI form).
    * - DR-02
      - A HEAD is dropped for lack of miss entries and its TAIL then finds
        an entry and commits, so an unplaced packet is acknowledged. Or the
@@ -147,8 +148,8 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        every retransmission job. Its retransmissions all fall in short
        messages. The two-engine ``sack_wrap`` test drops packets 270 and
        290 of a 300-packet message at 1 KB MTU, and the message completes
-       with every byte checked in memory and no timeout. The test as a whole
-       is a known issue for its holes below the PSN wrap.
+       with every byte checked in memory and no timeout. The test passes on
+       this version (seed 1, CI form).
    * - DR-08
      - Every 4 KB packet of a sequential stream touches a new 4 KB page,
        and a blocking 400-cycle page-table read limits transmit to about 10
@@ -173,11 +174,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        three, and a client that cannot issue yet keeps one cycle in four
        idle.
      - ``ctx_parser_flood_share`` in ``tb_ctx_cache``, a unit case that
-       fails on the earlier fixed reserved cycle and passes on this
-       version, and ``throughput``, which floods engine 0 with one ACK per
-       packet for 256 small WRITEs, and there the other clients took 108 of
-       328 contended slots (32.9%, ``make test`` at seed 1). A bound checker asserts the
-       run limit in both pipelines.
+       fails on the earlier fixed reserved cycle and passes on this version,
+       and ``throughput``, which floods engine 0 with one ACK per packet for
+       256 small WRITEs, and there the other clients took 108 of 328
+       contended slots (32.9%, ``make test`` at seed 1). A bound checker
+       asserts the run limit in both pipelines.
    * - DR-10
      - CFG read by both pipelines needs two read ports, fills and
        write-backs need a third, and banked one-port macros collide on a
@@ -202,8 +203,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        re-request, and runs a READ of 300 MTUs under random loss. The bench
        fails any re-request that asks again for a response the requester
        already had. ``read_basic`` checks that READs of 256 MTUs and one
-       byte more take one and two requests. The test fails on this version and is a known issue (reasons in ``dv/known_issues.txt``). The recovery target for READ streams
-       is not measured.
+       byte more take one and two requests. Both tests pass on this version
+       (seed 1, CI form). The recovery target for READ streams is not
+       measured.
    * - DR-12
      - A WRITE to address X at PSN 10 is placed and its writes still wait
        for their responses when a READ of X at PSN 11 runs. The READ's
@@ -215,8 +217,8 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        every earlier ticket has its write responses. ACKs do not wait.
      - ``read_basic``, a two-engine test. Under one doorbell a WRITE is
        followed by a fetch-and-add and a READ of the same bytes, against a
-       memory that answers writes after 400 cycles. The test fails on this version and is a known issue (reasons in ``dv/known_issues.txt``). The
-       SEND completion is not covered, because SEND is not built.
+       memory that answers writes after 400 cycles. The test passes on this
+       version (seed 1, CI form). The SEND completion is not covered.
    * - DR-13
      - A READ at PSN 12 arrives ahead of 10 and 11 and is marked and held.
        Its duplicate, still ahead of the expected PSN, is executed at once,
@@ -229,8 +231,8 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        replay cache (atomic).
      - ``read_order``, a two-engine test. The link duplicates a READ held
        behind a lost WRITE to the same bytes, and the READ must return the
-       WRITE's data. The test fails on this version and is a known issue (reasons in ``dv/known_issues.txt``). The retransmission protocol model
-       checks the rule (PM-04).
+       WRITE's data. The test passes on this version (seed 1, CI form). The
+       retransmission protocol model checks the rule (PM-04).
    * - DR-14
      - Eight out-of-order SEND message ends of one QP take its eight
        message-end records. The missing message end at the expected PSN
@@ -243,16 +245,14 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        needs no record. Out-of-order packets take an entry or record only
        while two are free, and the per-QP limit binds only out-of-order
        message ends.
-     - ``tb_rsp_seq``, a unit bench, for the message-end form: nine
-       message ends behind a hole, and 256 from 32 QPs against the pool,
-       with the hole then filled. ``send_msg_end``, a two-engine test,
-       runs the same cases between two engines. It passes the nine held
-       message ends and fails its pool step on this version, a known issue
-       (reasons in ``dv/known_issues.txt``). ``read_order``, a
-       two-engine test, holds READ response entries with 33 READs behind a
-       lost one and fails on this version (reasons in
-       ``dv/known_issues.txt``). The retransmission protocol model checks
-       the rule for responder entries (PM-06).
+     - ``tb_rsp_seq``, a unit bench, for the message-end form: nine message
+       ends behind a hole, and 256 from 32 QPs against the pool, with the
+       hole then filled. ``send_msg_end``, a two-engine test, runs the same
+       cases between two engines. It passes on this version (seed 1, CI
+       form). ``read_order``, a two-engine test, holds READ response entries
+       with 33 READs behind a lost one. It passes on this version (seed 1,
+       CI form). The retransmission protocol model checks the rule for
+       responder entries (PM-06).
    * - DR-15
      - A READ response is lost while 255 later PSNs are outstanding. A
        re-request needs a new PSN, but the READ holds the oldest
@@ -263,8 +263,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        with the missing range and its start offset in the READ request's
        ``offset`` field. The responder executes it as a duplicate READ.
      - ``read_order``, a two-engine test. A READ loses its second response
-       while 300 WRITEs behind it close the window. The test fails on this version and is a known issue (reasons in ``dv/known_issues.txt``). The
-       retransmission protocol model checks the rule (PM-05).
+       while 300 WRITEs behind it close the window. The test passes on this
+       version (seed 1, CI form). The retransmission protocol model checks
+       the rule (PM-05).
    * - DR-16
      - QPs that send one atomic and then go idle keep their replay entries,
        because only a later request of the same QP frees them. Once the
@@ -275,10 +276,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        own. Atomic ``k`` of a QP uses record ``k mod 4``, and the requester
        keeps atomics at most four apart, so an idle QP holds no space that
        another QP needs and no atomic is refused for lack of an entry.
-     - ``atomic_replay``, a two-engine test. 64 QPs run one atomic each and go
-       idle, and another QP's atomics must then all complete. The test fails
-       on this version and is a known issue (reasons in ``dv/known_issues.txt``). The retransmission protocol model checks the record rules
-       (PM-12, PM-13).
+     - ``atomic_replay``, a two-engine test. 64 QPs run one atomic each and
+       go idle, and another QP's atomics must then all complete. The test
+       passes on this version (seed 1, CI form). The retransmission protocol
+       model checks the record rules (PM-12, PM-13).
    * - DR-17
      - Four busy QPs that map to one set stay in the scheduler's ready set
        and keep all four ways pinned for ever. A packet for a fifth QP of
@@ -291,13 +292,13 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        reloaded later.
      - ``tb_ctx_cache``, a unit bench. Its
        ``ctx_ready_set_pin_starves_miss`` case pins every way of a set with
-       four busy senders, checks that the cache asks for one to be
-       released and that a fifth QP's miss is served in bounded time. The
-       context pipeline model checks the rule too (PM-09).
-       ``ready_set_pin``, a two-engine test, streams WRITEs of 4 KB on four
-       requester QPs of one set and rings a fifth QP of the set, whose
-       WRITE must land while the streams still run. It fails on this
-       version and is a known issue (reasons in ``dv/known_issues.txt``).
+       four busy senders, checks that the cache asks for one to be released
+       and that a fifth QP's miss is served in bounded time. The context
+       pipeline model checks the rule too (PM-09). ``ready_set_pin``, a
+       two-engine test, streams WRITEs of 4 KB on four requester QPs of one
+       set and rings a fifth QP of the set, whose WRITE must land while the
+       streams still run. It fails on this version and is a known issue
+       (reasons in ``dv/known_issues.txt``).
 
    * - DR-18
      - A re-request (or a link duplicate) of READ 100, held ahead of ePSN
@@ -311,8 +312,8 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        to the same bytes and is sent again twice before the WRITE is
        repaired, once duplicated by the link and once by the requester's
        timeout after the ACKs that mark it are lost. The READ must return
-       the WRITE's data. The test fails on this version and is a known issue (reasons in ``dv/known_issues.txt``). The retransmission protocol
-       model checks the rule (PM-04).
+       the WRITE's data. The test passes on this version (seed 1, CI form).
+       The retransmission protocol model checks the rule (PM-04).
    * - DR-19
      - Atomic k of QP 7 is executing when the slot is evicted. Its record is
        written back as not done, and the result lands in the slot's new
@@ -328,14 +329,14 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        ``atomic_replay``, a two-engine test. There, eight QPs of one
        responder cache set run atomics with every third response lost while
        the responder's memory stalls 30% of its handshakes, and memory must
-       show one execution of each. The two-engine test fails on this version and is a known issue (reasons in ``dv/known_issues.txt``).
-       ``atomic_evict``, a two-engine test, shows the eviction itself. The
-       responder's memory holds each atomic's write response for 2,500
-       cycles, its response is lost, and WRITEs to eight other QPs of the
-       set turn the set over meanwhile. Each of its three eviction rounds
-       must find the line written back with the atomic's record valid and
-       not done, count the resend as a duplicate and complete with one
-       execution. The eviction rounds pass at seed 1.
+       show one execution of each. That test passes on this version (seed 1,
+       CI form). ``atomic_evict``, a two-engine test, shows the eviction
+       itself. The responder's memory holds each atomic's write response for
+       2,500 cycles, its response is lost, and WRITEs to eight other QPs of
+       the set turn the set over meanwhile. Each of its three eviction
+       rounds must find the line written back with the atomic's record valid
+       and not done, count the resend as a duplicate and complete with one
+       execution. The test passes on this version (seed 1, CI form).
    * - DR-20
      - A record left done long ago matches a new atomic with the same PSN
        after the 24-bit wrap, and a duplicate of the new atomic gets the old
@@ -344,11 +345,12 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - Records whose PSN is behind the oldest unacknowledged PSN that every
        request carries are cleared in pipeline A. They are then unique
        within the window.
-     - Partly, by ``atomic_loss``, a two-engine test. Atomics at PSN 0xFFFFFF
-       and 0 lose the first response and duplicate the second. The test fails
-       on this version and is a known issue (reasons in ``dv/known_issues.txt``). A record left from 2^24 PSNs earlier is out of reach of
-       simulation. The protocol model checks that a record is never cleared
-       before the requester holds its result.
+     - Partly, by ``atomic_loss``, a two-engine test. Atomics at PSN
+       0xFFFFFF and 0 lose the first response and duplicate the second. The
+       test passes on this version (seed 1, CI form). A record left from
+       2^24 PSNs earlier is out of reach of simulation. The protocol model
+       checks that a record is never cleared before the requester holds its
+       result.
    * - DR-21
      - READ 100 of 16 KB loses response 2, WRITE 101 then writes into the
        same range, and the re-request reads the new bytes, so the buffer
@@ -362,7 +364,8 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        over a READ whose first response is lost must leave the READ with the
        old data, and an unfenced one may give each byte the old or the new
        data. The reference model allows the new data only from later
-       unfenced WRITEs and atomics of the READ's own QP. The test fails on this version and is a known issue (reasons in ``dv/known_issues.txt``).
+       unfenced WRITEs and atomics of the READ's own QP. The test passes on
+       this version (seed 1, CI form).
    * - DR-22
      - READs held ahead of a lost head READ fill all 32 response entries,
        and the head's retransmission finds none. When the requester gives
@@ -374,15 +377,20 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        freed after its last read response.
      - Partly, by ``tb_read_atomic``, a unit bench. It flushes a QP with a
        256 KB READ on AXI and four held READs behind it, and checks that the
-       held entries leave at once, that at most the responses already
-       queued leave afterwards, and that every entry and cell comes back
-       after the last read response. ``tb_rsp_seq`` holds four READs of a
-       QP, resets the QP by a command with no packet following and checks
-       that the entries are freed. In ``read_error``, a two-engine test,
-       31 READs wait behind a lost one when a MODIFY resets the responder
-       QP, and then 30 READs behind a lost one on another QP must all be
-       held, with none refused for want of an entry. ``read_order`` runs 33
-       READs with the first lost. Both two-engine tests fail on this version and are known issues (reasons in ``dv/known_issues.txt``).
+       held entries leave at once, that at most the responses already queued
+       leave afterwards, and that every entry and cell comes back after the
+       last read response. ``tb_rsp_seq`` holds four READs of a QP, resets
+       the QP by a command with no packet following and checks that the
+       entries are freed. In ``read_error``, a two-engine test, 31 READs
+       wait behind a lost one when a MODIFY resets the responder QP, and
+       then 30 READs behind a lost one on another QP must all be held, with
+       none refused for want of an entry. ``read_order`` runs 33 READs with
+       the first lost. ``read_order`` passes on this version (seed 1, CI
+       form), and ``read_error`` fails there and is not yet a known issue.
+       All 31 READs on the second QP complete, but RX_DROP_RESOURCE rises
+       by 15 where the test expects no READ refused. By a reading of the
+       specification that check cannot hold under the limit of DR-25, which
+       lets a QP hold at most eight entries ahead of ``epsn``.
    * - DR-23
      - CAS A1 (PSN 100, tag 7) is answered and the link duplicates the
        response. The first copy completes A1, A2 (PSN 101) reuses tag 7, and
@@ -398,7 +406,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        In ``read_loss`` and ``atomic_loss``, two-engine tests, the link
        delivers a copy of a READ or atomic response 1,200 cycles late, while
        the next request of the QP is outstanding, and the newer request must
-       keep its own data. Both tests fail on this version and are known issues (reasons in ``dv/known_issues.txt``).
+       keep its own data. Both tests pass on this version (seed 1, CI form).
    * - DR-24
      - An atomic is on AXI when its line is evicted, or its QP is
        destroyed. The text can be read as dropping the result, and then
@@ -417,9 +425,8 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        execution of each atomic whose slot is evicted while it is on AXI and
        whose response is lost. ``atomic_evict``, a two-engine test, runs
        both. Its eviction rounds pass (DR-19). Its last round issues
-       DESTROY on the responder QP while a compare-and-swap is on AXI and
-       fails on this version, a known issue (reasons in
-       ``dv/known_issues.txt``).
+       DESTROY on the responder QP while a compare-and-swap is on AXI, and
+       the test passes on this version (seed 1, CI form).
    * - DR-25
      - A peer loses WRITE p and sends READs p+1 to p+31, which are held in
        31 of the 32 response entries. The peer then reaches its retry limit
@@ -467,8 +474,8 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - ``read_progress``, a two-engine test. Two READs of 256 KB stream at
        line rate on a QP whose timeout is 2,048 cycles and whose retry limit
        is 1, with nothing lost, and must complete OK with no timeout. It
-       has not yet been run on the RTL. The retransmission bench case
-       ``retx_read_progress_clears_retry`` checks the rule at the unit.
+       passes on this version (seed 1, CI form). The retransmission bench
+       case ``retx_read_progress_clears_retry`` checks the rule at the unit.
    * - DR-28
      - A done record's response is lost. A stale packet of the QP, dropped
        as outside the window, carries an ``oldest_psn`` after the record
@@ -542,7 +549,8 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        a flushed QP must neither move ``rq_consumer`` nor free an entry.
      - ``recv_flush_race``, a two-engine test. It moves the responder to
        ERROR as soon as the SEND's ACK leaves, posts a fifth receive WQE,
-       and counts the entries of each WQE in host memory. It has not run on this version yet.
+       and counts the entries of each WQE in host memory. It passes on this
+       version (seed 1, CI form).
    * - DR-33
      - Sixteen QPs each post four receive WQEs, ring ``DB_RQ`` and then
        receive nothing. Their 64 fetched WQEs fill the shared buffer and
@@ -559,8 +567,9 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        and giving back the WQEs of an evicted line. A SEND that finds no
        entry should draw an RNR NAK, so that the requester waits instead of
        spending retries.
-     - ``recv_idle_qps``, a two-engine test, with 16 idle QPs of four
-       posted receive WQEs each and 24 SENDs on a 17th. It has not run on this version yet.
+     - ``recv_idle_qps``, a two-engine test, with 16 idle QPs of four posted
+       receive WQEs each and 24 SENDs on a 17th. It fails on this version
+       and is a known issue (reasons in ``dv/known_issues.txt``).
    * - DR-34
      - A QP limited to 97 bytes a tick (one CNP with RL_CUT 1 and RL_STEP 0)
        sends a 4 KB packet that takes its level to -3,999, and its slot waits
@@ -580,11 +589,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        A QP refused for want of an outstanding-request entry also waits
        outside the ready set, and the documents do not say how it returns
        after an eviction.
-     - ``rate_evict``, a two-engine test. One CNP with RL_CUT 1 and
-       RL_STEP 0 limits a QP with ``timeout_ticks`` 8 to 97 bytes a tick,
-       its 4 KB packets wait on the pacing wheel while four other QPs of its
-       set miss, and every WQE must complete. It has not run on this version
-       yet.
+     - ``rate_evict``, a two-engine test. One CNP with RL_CUT 1 and RL_STEP
+       0 limits a QP with ``timeout_ticks`` 8 to 97 bytes a tick, its 4 KB
+       packets wait on the pacing wheel while four other QPs of its set
+       miss, and every WQE must complete. It fails on this version and is a
+       known issue (reasons in ``dv/known_issues.txt``).
    * - DR-35
      - QP 3 has a READ of 16 responses open with three placed, and its line
        has been evicted. Response 4 misses and the fill gets SLVERR. On the
@@ -613,7 +622,8 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - ``ctx_fill_read``, a two-engine test. A READ with 3 of 16 responses
        placed has its line evicted, its timer expiry meets a failed fill,
        and MODIFY brings the line back. The READ must complete, and an OK
-       completion must have every byte. It has not run on this version yet.
+       completion must have every byte. It fails on this version and is a
+       known issue (reasons in ``dv/known_issues.txt``).
    * - DR-36
      - Fills of QPs 5, 261, 517 and 773, all of one cache set, get DECERR
        before software reacts. CTX_ERR_QPN names QP 5 and MORE is set. A
@@ -633,10 +643,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        failed QP (*Context errors* in the interface specification).
      - ``ctx_fill_set``, a two-engine test. It fails the fills of QPs 5,
        261, 517 and 773, checks CTX_ERR_QPN and MORE, sends a 200-packet
-       WRITE to a healthy QP of the set and requires the WRITEs to eight
-       QPs of other sets to complete meanwhile. It has not run on this version yet.
-       ``tb_ctx_cache`` has the unit case ``ctx_failed_set_drops_packets``,
-       which also issues LOAD for each failed QP and requires the error.
+       WRITE to a healthy QP of the set and requires the WRITEs to eight QPs
+       of other sets to complete meanwhile. It fails on this version and is
+       a known issue (reasons in ``dv/known_issues.txt``). ``tb_ctx_cache``
+       has the unit case ``ctx_failed_set_drops_packets``, which also issues
+       LOAD for each failed QP and requires the error.
    * - DR-37
      - QP 4 holds a bitmap after a hole at PSN 50, with 51 to 60 marked, and
        other QPs hold 31 of the 32 READ response entries. The resend of 50
@@ -756,8 +767,8 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - ``small_stream_loss``, a two-engine test. It uses WRITEs with
        immediate, which take no receive WQE, so that 1,000 messages of 32
        bytes fit one send ring. The run with one loss must end without a
-       timeout and within 2,000 cycles of the lossless run.
-       It has not run on this version yet.
+       timeout and within 2,000 cycles of the lossless run. It fails on this
+       version and is a known issue (reasons in ``dv/known_issues.txt``).
    * - DR-45
      - QP 9 sends READ 100, which takes 64 responses, and then SEND 101,
        whose receive WQE is not posted, with ``rnr_delay`` 150 and
@@ -809,12 +820,12 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        not covered.
      - ``atomic_write``, a two-engine test. It posts eight fetch-and-adds,
        each followed by a WRITE of its word, first unfenced and then fenced,
-       and requires every word to hold the WRITE's data.
-       ``tb_placement``, a unit bench, drives the guard and checks that a
-       packet waits for an earlier atomic of its QP on its word (also its
-       last byte and a second piece across a page) or one not yet
-       translated, or for the floor, and does not wait for a later atomic,
-       another QP or another word.
+       and requires every word to hold the WRITE's data. It passes on this
+       version (seed 1, CI form). ``tb_placement``, a unit bench, drives the
+       guard and checks that a packet waits for an earlier atomic of its QP
+       on its word (also its last byte and a second piece across a page) or
+       one not yet translated, or for the floor, and does not wait for a
+       later atomic, another QP or another word.
    * - DR-47
      - A QP limited to 2,048 bytes a tick sends 4 KB packets and times out
        with 32 packets outstanding. Each ``PB_CONFIRM`` of the go-back adds
@@ -880,10 +891,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        line is placed, so that its events are dropped and their cells freed.
      - ``recv_fill_fail``, a two-engine test. The link holds a SEND until
        just after its receive doorbell, six send doorbells of QPs of the
-       same responder set then turn the set over, and the refill of the
-       line is made to fail. The pair is then written again and brought
-       back by MODIFY, and further SENDs must complete. It fails on this
-       version and is a known issue (reasons in ``dv/known_issues.txt``).
+       same responder set then turn the set over, and the refill of the line
+       is made to fail. The pair is then written again and brought back by
+       MODIFY, and further SENDs must complete. It fails on this version and
+       is a known issue (reasons in ``dv/known_issues.txt``).
    * - DR-50
      - *Not built in this version* still lists the in-order SEND that waits
        for its receive WQE, saying that such a SEND is dropped and recovered
@@ -934,7 +945,8 @@ the same name.
      - high
      - A READ or atomic response acknowledges every PSN before its request.
      - Found by ``make model``. ``atomic_loss``, a two-engine test, loses
-       the ACKs behind a WRITE, a READ and an atomic. It fails on this version and is a known issue (reasons in ``dv/known_issues.txt``).
+       the ACKs behind a WRITE, a READ and an atomic. It passes on this
+       version (seed 1, CI form).
    * - PM-02
      - A message end behind a hole cannot get a record, and every resend of
        it draws another selective NAK, so the link never goes quiet.
@@ -957,7 +969,8 @@ the same name.
      - high
      - A duplicate of a held READ or atomic is only acknowledged.
      - Found by ``make model``. ``atomic_loss``, a two-engine test, holds an
-       atomic behind a lost READ request and duplicates it. It fails on this version and is a known issue (reasons in ``dv/known_issues.txt``).
+       atomic behind a lost READ request and duplicates it. It passes on
+       this version (seed 1, CI form).
    * - PM-05
      - With the READ as the oldest unacknowledged PSN and the window full, a
        READ response is lost, and a re-request under a new PSN can never
@@ -965,7 +978,7 @@ the same name.
      - high
      - A lost READ response is re-requested under the READ's own PSN.
      - Found by ``make model``. ``read_order``, a two-engine test (DR-15),
-       fails on this version and is a known issue (reasons in ``dv/known_issues.txt``).
+       passes on this version (seed 1, CI form).
    * - PM-06
      - With one responder entry, an atomic overtakes its READ and takes the
        entry, so the READ at ``epsn`` is refused for ever.
@@ -1017,7 +1030,7 @@ the same name.
        there are records per QP (four).
      - Found by ``make model``. ``atomic_loss``, a two-engine test, posts
        five atomics on one word under one doorbell and loses the first
-       response. It fails on this version and is a known issue (reasons in ``dv/known_issues.txt``).
+       response. It passes on this version (seed 1, CI form).
    * - PM-13
      - A duplicate atomic finds its record not yet done and is executed
        again, taking a record while the first execution still runs.
@@ -1026,4 +1039,5 @@ the same name.
        execution's response is still to come.
      - Found by ``make model``. ``atomic_loss``, a two-engine test, has the
        link duplicate an atomic 20 cycles after it, while the first
-       execution waits for a 400-cycle memory. It fails on this version and is a known issue (reasons in ``dv/known_issues.txt``).
+       execution waits for a 400-cycle memory. It passes on this version
+       (seed 1, CI form).
