@@ -17,7 +17,7 @@ and atomic paths at both ends, the receive queue, the message-end records,
 the RNR wait and the failed context fill), by a reviewer who read only the
 requirements, the specification, the architecture and the protocol models,
 found DR-31 to DR-44. It showed no fault in the requester's bitmap stages,
-and the fixes of its findings are still open. A second review of the same
+and most of its findings are still open. A second review of the same
 parts, by a reviewer who read only the specification, the architecture and
 the top level's ports, found DR-45 to DR-51. It also showed no fault in the
 requester's bitmap stages or in the follow-up advance beyond DR-37 and DR-44.
