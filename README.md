@@ -139,12 +139,15 @@ unit benches. `make model` runs the rumur models and `make synth
 SYN_TOP=<module>` synthesizes and times one module. Neither runs in CI, and
 neither does `make regress`. `.ci/run` installs the packages the checks need,
 runs lint, test, elab and the CI mutants, and prints a table with the time
-of each target. A fresh-clone run of this version on 8 cores, beside
-simulations of lower priority, took 3,369 s: make lint 72 s, make
-test 2,510 s, make elab 49 s and make mutants-ci 729 s. Of make
-test, 1,477 s is the two-engine build (895 s of it Verilator's
-single-threaded front end) and 831 s the throughput test, the longest
-simulation. This is over the 45 minutes that CI aims at on 8 cores.
+of each target. A fresh-clone run of this version on 8 cores took 3,323 s:
+make lint 41 s, make test 775 s (of it 535 s for the two-engine build), make
+elab 20 s and make mutants-ci 2,483 s. The mutant run shared the machine
+with up to four other simulator builds (load average above 30), and one of
+its equivalence proofs (M022) reached its time limit there, so that run
+failed. Without that load, make mutants-ci took 729 s on the version
+before. The two-engine bench now drives the host-driver ports from one
+process per channel group, which cut its build from about 1,660 s to 770 s
+and made it simulate about six times faster.
 Verilator models are compiled at -O1 (`dv/scripts/run_tests.py`), which
 compiled one of the two-engine model's largest C++ files in 64 s of CPU
 against about ten minutes at the default -Os.
@@ -161,7 +164,7 @@ version. Targets are the requirements' figures.
 | Transmit throughput, 4 KB MTU, 256 QPs | 60.4 payload bytes a cycle over 16,000 cycles at the top level, 95.6% of the cycles payload beats; the scheduler's unit bench gives 63.1 over 40 QPs | at least 46.9 bytes a cycle | `make test` (`throughput`, `send_sched`) |
 | Transmit throughput, 1 KB MTU, 256 QPs | 22.2 payload bytes a cycle over 16,000 cycles, limited by the 16 transmit records | none, a measurement | `make test` (`throughput`) |
 | Pipeline B slots for clients other than the parser under an ACK flood | 108 of 328 contended slots (32.9%) | at least one in four | `make test` (`throughput`) |
-| Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs | not measured on this version. The sample of at least 200 dropped frames (250 messages of 256 KB a QP, about 256,000 data frames a run) needs about 46 million simulated cycles, about 16 hours at the 800 cycles a second the two-engine model ran at here, so it was not run. The earlier 1 KB MTU form gave 1.143 and 98.57% on 7 dropped frames, too few to stand for the target | at most 1.5; at least 97% | `make recovery` (`sack_recovery` with `+recovery_sample`) |
+| Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs | not measured on this version. The sample of at least 200 dropped frames (250 messages of 256 KB a QP, about 256,000 data frames a run) needs about 46 million simulated cycles, about 2.5 to 3 hours a seed at the 4,800 to 5,300 cycles a second the two-engine model now runs at, and it was not run. The earlier 1 KB MTU form gave 1.143 and 98.57% on 7 dropped frames, too few to stand for the target | at most 1.5; at least 97% | `make recovery` (`sack_recovery` with `+recovery_sample`) |
 | Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
 | Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of this version's start) | −6,785.0 ps register to register (the READ response table's release scan, fixed since and not run again), 31,799 failing endpoints, 2,182,061 cells and 1,135 macros; ports within budget | no negative slack | `ABC_AREA=1 make synth` |
