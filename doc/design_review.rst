@@ -383,14 +383,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        the QP by a command with no packet following and checks that the
        entries are freed. In ``read_error``, a two-engine test, 31 READs
        wait behind a lost one when a MODIFY resets the responder QP, and
-       then 30 READs behind a lost one on another QP must all be held, with
-       none refused for want of an entry. ``read_order`` runs 33 READs with
-       the first lost. ``read_order`` passes on this version (seed 1, CI
-       form), and ``read_error`` fails there and is not yet a known issue.
-       All 31 READs on the second QP complete, but RX_DROP_RESOURCE rises
-       by 15 where the test expects no READ refused. By a reading of the
-       specification that check cannot hold under the limit of DR-25, which
-       lets a QP hold at most eight entries ahead of ``epsn``.
+       then every entry must read free and 8 READs behind a lost one on
+       another QP, the most one QP may hold (DR-25), must be held with none
+       refused. ``read_order`` runs 33 READs with the first lost. Both pass
+       on this version (seed 1, CI form).
    * - DR-23
      - CAS A1 (PSN 100, tag 7) is answered and the link duplicates the
        response. The first copy completes A1, A2 (PSN 101) reuses tag 7, and

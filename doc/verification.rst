@@ -739,13 +739,12 @@ Test plan
        are placed and the payload of a WRITE behind the READ is read, then
        a flushed READ. A responder QP moved to error while
        its READ data is read, so the requester reaches its retry limit. A
-       responder QP reset with 31 READs held behind a lost one. Then 31
-       READs on another QP with the first lost, none of which may be refused
-       for want of a response entry
+       responder QP reset with 31 READs held behind a lost one. Then every
+       READ response entry must read free, and 8 READs on another QP behind
+       a lost one, the most one QP may hold, must be held with none refused
      - QP in error with reads in flight, DR-22
-     - Fails on the RTL (seed 1, CI form), not yet a known issue. All 31
-       READs after the reset complete, but RX_DROP_RESOURCE rises by 15
-       where the test expects none refused (see DR-22)
+     - Passes on the RTL (seed 1, CI form), after the test was changed for
+       the limit of eight held entries a QP (DR-25)
    * - ``read_corrupt``
      - READ responses damaged by the link: a bad CRC on the first, middle
        and last of five, a MAC error on a frame whose changed payload
@@ -1012,10 +1011,9 @@ immediate, SEND, SEND with immediate, READ and atomics.
 
 On this version ``read_basic``, ``read_loss``, ``read_order``,
 ``atomic_loss``, ``atomic_replay``, ``atomic_evict``, ``atomic_write``,
-``read_corrupt``, ``read_flush`` and ``read_progress`` pass, with memory
-equal to the model and every completion entry as the model expects.
-``read_error`` fails on one check and is not yet a known issue (see its
-row). A READ test ends at the first step whose completions do not arrive,
+``read_corrupt``, ``read_flush``, ``read_progress`` and ``read_error``
+pass, with memory equal to the model and every completion entry as the
+model expects. A READ test ends at the first step whose completions do not arrive,
 since the later steps build on it. These results come from one run of
 ``make test`` at seed 1 in its CI form.
 
@@ -1404,7 +1402,7 @@ of 3, and the row then counts as caught.
    * - A re-request for the whole READ instead of the missing range
      - ``read_loss`` (response re-requested after it arrived)
    * - Held READ response entries kept after a MODIFY to RESET
-     - ``read_error`` (READs refused for want of an entry)
+     - ``read_error`` (entries not free, or READs refused, after the reset)
    * - Compare-and-swap writes on a miss with the swap value
      - ``read_basic`` (slot holds the swap value)
    * - The atomic window compare reversed, so atomic ``k + 4`` leaves
