@@ -202,7 +202,11 @@ forms) on this version.
   That wait goes through the atomic engine, whose done events go through
   pipeline A, so six or more finished atomics queued ahead of the awaited
   one while placement's queues are full could close a loop; no test reaches
-  it. A DESTROY of a responder QP while its atomic is on AXI loses nothing
+  it. While any READ or atomic request, release or flush waits at the
+  responder table's input, or an atomic waits in its run queue, every
+  later packet of every QP waits at placement, not only those of the
+  atomic's QP, which costs placement throughput under READ traffic (found
+  by reading, not measured). A DESTROY of a responder QP while its atomic is on AXI loses nothing
   (`atomic_evict`, DR-19 and DR-24, passes). A QP holds at most 8 READ and atomic entries ahead of ePSN (DR-25),
   but four QPs that stop together can still hold 31. A round's turn on an
   open READ or atomic looks it up without the SACK mark check, so a READ
