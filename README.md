@@ -139,15 +139,13 @@ unit benches. `make model` runs the rumur models and `make synth
 SYN_TOP=<module>` synthesizes and times one module. Neither runs in CI, and
 neither does `make regress`. `.ci/run` installs the packages the checks need,
 runs lint, test, elab and the CI mutants, and prints a table with the time
-of each target. A fresh-clone run of this version on 8 cores took 3,323 s:
-make lint 41 s, make test 775 s (of it 535 s for the two-engine build), make
-elab 20 s and make mutants-ci 2,483 s. The mutant run shared the machine
-with up to four other simulator builds (load average above 30), and one of
-its equivalence proofs (M022) reached its time limit there, so that run
-failed. Without that load, make mutants-ci took 729 s on the version
-before. The two-engine bench now drives the host-driver ports from one
-process per channel group, which cut its build from about 1,660 s to 770 s
-and made it simulate about six times faster.
+of each target. A fresh-clone run of this version on 8 cores, alone on the
+machine, took 1,099 s: make lint 37 s, make test 678 s (of it 484 s for the
+two-engine build), make elab 20 s and make mutants-ci 361 s. That is within
+the 45 minutes that CI aims at on 8 cores. The two-engine bench drives the
+host-driver ports from one process per channel group, which cut its build
+from about 1,660 s to 770 s on 3 jobs and made it simulate about six times
+faster.
 Verilator models are compiled at -O1 (`dv/scripts/run_tests.py`), which
 compiled one of the two-engine model's largest C++ files in 64 s of CPU
 against about ten minutes at the default -Os.
