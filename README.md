@@ -218,7 +218,10 @@ forms) on this version.
 - `recv_fill_fail` (DR-49): after a SEND parked behind its receive WQE read
   whose line is evicted and whose refill fails, engine 1 sends nothing
   more.
-- SEND: every SEND test passes. A SEND ahead of ePSN whose receive WQE read
+- SEND: every SEND test passes in its CI form. The full form of
+  `send_msg_end` (40 QPs fill the message-end pool, `make regress`) fails:
+  after the holes open, the completions of many QPs are not written within
+  400,000 cycles; the cause is not found. A SEND ahead of ePSN whose receive WQE read
   has not been issued is still dropped, and so is a SEND that finds all 8
   packet lanes held. Waiting 4 KB packets keep their receive cells, so many
   of them can fill the receive buffer. A line written again by software
