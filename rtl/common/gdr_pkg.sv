@@ -931,6 +931,13 @@ package gdr_pkg;
     return (d != '0) && !d[PSN_W-1];
   endfunction
 
+  // Placement tickets modulo 2^16: a has reached b when a - b is below 2^15
+  function automatic logic gdr_ticket_reached(logic [TICKET_W-1:0] a, logic [TICKET_W-1:0] b);
+    logic [TICKET_W-1:0] d;
+    d = a - b;
+    return !d[TICKET_W-1];
+  endfunction
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

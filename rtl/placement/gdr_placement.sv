@@ -410,13 +410,6 @@ module gdr_placement
   logic           mover_job_valid;
   logic           mover_job_ready;
 
-  function automatic logic ticket_at_or_after(logic [TICKET_W-1:0] ticket,
-                                              logic [TICKET_W-1:0] mark);
-    logic [TICKET_W-1:0] distance;
-    distance = ticket - mark;
-    return !distance[TICKET_W-1];
-  endfunction
-
   // Fields of a job that the gate compares
   typedef struct packed {
     logic                                   ordered;     // ticketed and writes bytes
@@ -437,7 +430,7 @@ module gdr_placement
     logic hold;
     logic overlap;
     logic earlier;
-    hold = guard.floor_valid && ticket_at_or_after(k.ticket, guard.floor_ticket);
+    hold = guard.floor_valid && gdr_ticket_reached(k.ticket, guard.floor_ticket);
     for (int s = 0; s < GUARD_SLOTS; s++) begin
       overlap = !guard.slot_known[s];
       for (int p = 0; p < 2; p++) begin
@@ -447,7 +440,7 @@ module gdr_placement
           overlap = 1'b1;
         end
       end
-      earlier = ticket_at_or_after(k.ticket, guard.slot_ticket[s]);
+      earlier = gdr_ticket_reached(k.ticket, guard.slot_ticket[s]);
       if (guard.slot_valid[s] && (guard.slot_qpn[s] == k.qpn) && earlier && overlap) begin
         hold = 1'b1;
       end

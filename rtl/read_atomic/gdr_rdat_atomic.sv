@@ -199,7 +199,7 @@ module gdr_rdat_atomic
   end
 
   // Translate once earlier placements have their write responses
-  assign atomic_xlate_req_valid = xlate_any && !dead[xlate_ptr] && gdr_rdat_ticket_passed(
+  assign atomic_xlate_req_valid = xlate_any && !dead[xlate_ptr] && gdr_ticket_reached(
       place_done_ticket, job[xlate_ptr].req.ticket
   ) && (xlate_order_count < ORDER_COUNT_W'(ATOMIC_SLOTS));
   assign xlate_issue = atomic_xlate_req_valid && atomic_xlate_req_ready;

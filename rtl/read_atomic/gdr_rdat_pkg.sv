@@ -96,15 +96,6 @@ package gdr_rdat_pkg;
     logic [CELL_W-1:0]       head;
   } gdr_rdat_retire_t;
 
-  // Placement tickets: free once place_done_ticket has reached the count
-  // handed out before the operation
-  function automatic logic gdr_rdat_ticket_passed(logic [TICKET_W-1:0] done,
-                                                  logic [TICKET_W-1:0] ticket);
-    logic [TICKET_W-1:0] d;
-    d = done - ticket;
-    return !d[TICKET_W-1];
-  endfunction
-
   // Translation status as a completion status
   function automatic logic [7:0] gdr_rdat_xlate_status(gdr_xlate_status_e status);
     return (status == XS_DMA) ? 8'(CQS_DMA_ERROR) : 8'(CQS_REMOTE_ACCESS);

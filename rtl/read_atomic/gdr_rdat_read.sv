@@ -168,7 +168,7 @@ module gdr_rdat_read
   endfunction
 
   // Take a READ once every earlier placement has its write responses
-  assign read_table_job_ready = !cur_valid && gdr_rdat_ticket_passed(
+  assign read_table_job_ready = !cur_valid && gdr_ticket_reached(
       place_done_ticket, table_job.req.ticket
   );
 
