@@ -473,15 +473,16 @@ Whole engine
 ============
 
 The latest run of the whole engine is ``ABC_AREA=1 make synth`` on the RTL
-of this version's start, after the send scheduler's ready set was split
-into slot groups and the long modules were split. It keeps the hierarchy
-(``SYNTH_HIERARCHICAL = 1``) and uses ABC's area script, because two earlier
-runs with the speed script spent over three hours in ABC and were stopped
-without a netlist. Yosys took about 45 minutes. The first timing step was
-stopped by the kernel when the machine ran out of memory (OpenROAD held
-10.7 GB beside two simulator builds), and the same step was run again on
-the unchanged netlist and took about 20 minutes. The area script maps for
-area, so its slack is worse than a speed mapping would give.
+after the READ response table's pick tree and the placement guard for
+atomics. It keeps the hierarchy (``SYNTH_HIERARCHICAL = 1``) and uses ABC's
+area script, because two earlier runs with the speed script spent over three
+hours in ABC and were stopped without a netlist. Yosys took 43 minutes. The
+timing step printed the figures below and was then stopped by the kernel
+while it wrote the list of failing endpoints, when the machine ran out of
+memory (OpenROAD held 11.0 GB beside three simulator builds). The count of
+failing endpoints and their grouping by unit were therefore not measured on
+this RTL. The area script maps for area, so its slack is worse than a speed
+mapping would give.
 
 .. list-table:: Whole-engine timing before placement, slow corner, area mapping
    :header-rows: 1
@@ -490,9 +491,40 @@ area, so its slack is worse than a speed mapping would give.
    * - Figure
      - Value
    * - Standard cells, cell area
-     - 2,182,061, 286,446.2 um²
+     - 2,202,779, 288,928.1 um²
    * - Macros, macro area
      - 1,135, 305,661.7 um²
+   * - Worst setup slack
+     - −2,219.1 ps, register to register, from the send scheduler's
+       ``u_ready.evict_slot`` to the read enable of a ``u_grant`` tile of the
+       rate limiter
+   * - Total negative slack
+     - −15,932,892.0 ps
+   * - Failing endpoints
+     - Not measured (timing step stopped, see above)
+   * - Input to register, register to output
+     - +352.1 ps, +76.7 ps
+   * - Input to output
+     - No such path
+
+The READ response table's scan, the worst group of the run before, no longer
+leads. The new worst path starts in the ready set and ends at the rate
+limiter's grant tiles, where the run before had its next worst groups
+(−2,287.2 ps in the rate limiter, −2,225.5 ps in the ready set). No path of
+this run has been fixed.
+
+The run before this one, on the RTL before the pick tree, gave the figures
+and groups below (``ABC_AREA=1 make synth``, Yosys about 45 minutes, timing
+about 20 minutes on a second attempt).
+
+.. list-table:: Whole-engine timing of the run before
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Standard cells, cell area
+     - 2,182,061, 286,446.2 um²
    * - Worst setup slack
      - −6,785.0 ps, register to register
    * - Total negative slack
@@ -501,10 +533,8 @@ area, so its slack is worse than a speed mapping would give.
      - 31,799
    * - Input to register, register to output
      - +355.4 ps, +101.4 ps
-   * - Input to output
-     - No such path
 
-The failing endpoints, grouped by the top-level unit that holds them:
+Its failing endpoints, grouped by the top-level unit that holds them:
 
 .. list-table:: Failing endpoints by unit
    :header-rows: 1
@@ -564,12 +594,10 @@ winning a tie as before. ``make synth SYN_TOP=gdr_rdat_table`` on the
 changed table gives −127.8 ps register to register (the pick to
 ``held``), −309.2 ps input to output (``atomic_table_qpn`` to
 ``table_read_job_valid``) and 745 failing endpoints, and an eqy run proves
-the changed table equivalent to the old one. The whole engine has not been
-synthesized again since, so its worst group is expected, not measured, to
-be the rate limiter's at −2,287.2 ps. No other group of this run has been
-fixed.
+the changed table equivalent to the old one. The latest run above is the
+first whole-engine run with it.
 
-A run before this one, on the RTL before the ready-set split and before the
+An older run, on the RTL before the ready-set split and before the
 READ, responder, context-cache and retransmission changes of the same
 version, gave 2,103,735 cells, −6,645.7 ps register to register on the same
 table path and 38,901 failing endpoints (``ABC_AREA=1 make synth``, Yosys

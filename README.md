@@ -165,7 +165,7 @@ version. Targets are the requirements' figures.
 | Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs | not measured on this version. The sample of at least 200 dropped frames (250 messages of 256 KB a QP, about 256,000 data frames a run) needs about 46 million simulated cycles, about 2.5 to 3 hours a seed at the 4,800 to 5,300 cycles a second the two-engine model now runs at, and it was not run. The earlier 1 KB MTU form gave 1.143 and 98.57% on 7 dropped frames, too few to stand for the target | at most 1.5; at least 97% | `make recovery` (`sack_recovery` with `+recovery_sample`) |
 | Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
-| Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of this version's start) | −6,785.0 ps register to register (the READ response table's release scan, fixed since and not run again), 31,799 failing endpoints, 2,182,061 cells and 1,135 macros; ports within budget | no negative slack | `ABC_AREA=1 make synth` |
+| Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of this version's start, after the READ response table's pick tree) | −2,219.1 ps register to register (send scheduler ready set to the rate limiter's grant tiles), total −15,932,892.0 ps, 2,202,779 cells and 1,135 macros; ports within budget. The count of failing endpoints was not measured: the timing step was stopped by the kernel for want of memory while it listed them | no negative slack | `ABC_AREA=1 make synth` |
 | Setup slack at 1,875 ps, slow corner, `gdr_rdat_table` alone after its pick tree | −127.8 ps register to register, −309.2 ps worst (a port path), 745 failing endpoints | no negative slack | `make synth SYN_TOP=gdr_rdat_table` |
 | Setup slack at 1,875 ps, slow corner, `gdr_ctx_cache` alone before placement | −2,634.5 ps worst, −1,850.6 ps register to register, 4,815 failing endpoints (without the LRU rewrite) | no negative slack | `make synth SYN_TOP=gdr_ctx_cache` |
 | Setup slack at 1,875 ps, slow corner, unit by unit before placement | `gdr_crc32_512` +350.5 ps; the other units negative, worst `gdr_rsp_seq` −1,250.3 ps on a port path (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
