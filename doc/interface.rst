@@ -2061,6 +2061,10 @@ RSP, REQ and REC are 0, and it marks the slot failed. Then:
   dropped and counted in RX_DROP_QP_STATE with no ACK or NAK, and its cells
   are freed. A doorbell is ignored. A returned receive WQE frees its buffer
   entry. Nothing is sent and no completion entry is written.
+* Packets of the QP that wait in a lane for a receive WQE (`Waiting for a
+  receive WQE`_) are dropped in the same way, in arrival order, once an
+  operation of the QP has found the failed line, and the lane is given back.
+  Other QPs, including those of the same set, are not held up.
 * Unlike a QP in RESET, the QP keeps what the line in host memory still
   names, so that a MODIFY that reads the line lets the QP resume. A timer
   expiry puts its entry back on the wheel 256 ticks later instead of
@@ -2272,6 +2276,12 @@ arrived. A SEND that still finds its WQE missing waits again with the
 events behind it. The lane is given back when its last event has been
 handled. A QP holds at most one lane, and its packets are never answered
 out of order.
+
+A lane is named only in the QP's RSP. When an operation of the QP finds an
+RSP that names no lane, as on a failed line (`Context errors`_), the lane's
+events are handed back in order as new arrivals and the lane is given back
+once the last has been read. On a failed line they are then dropped like
+any packet of a QP in RESET.
 
 The WQE of a SEND at ``epsn`` is always being read or already read when the
 SEND arrives, because every earlier SEND has completed and up to four WQEs
@@ -3732,6 +3742,13 @@ Known issues
        in the RSP and REQ that could not be read. A MODIFY that reads the
        line without error returns them to the QP. After a DESTROY of the
        failed line they are lost for good.
+   * - Receive WQE reads at a failed fill
+     - A receive WQE read still in flight when the QP's line is written
+       back returns to the failed line, and its buffer entry is freed. The
+       RSP in host memory still counts that WQE as read, so after a MODIFY
+       that reads the line without RSP being written again the QP waits for
+       it for good. Write the whole line again, as `Context errors`_
+       describes, before you issue MODIFY.
    * - Features not built
      - The operations and features of `Not built in this version`_ are
        missing.

@@ -15,6 +15,8 @@ module gdr_recv_park_chk
     input logic                                  seq_park_consume,
     input logic                                  seq_park_rewind,
     input logic [ PARK_LANES-1:0]                taken_q,
+    input logic [ PARK_LANES-1:0]                go_q,
+    input logic [ PARK_LANES-1:0]                drain_q,
     input logic [ PARK_LANES-1:0][PARK_PTR_W-1:0] write_q,
     input logic [ PARK_LANES-1:0][PARK_PTR_W-1:0] head_q,
     input logic [ PARK_LANES-1:0][PARK_PTR_W-1:0] read_q,
@@ -60,6 +62,12 @@ module gdr_recv_park_chk
         (PARK_PTR_W'(read_q[l] - head_q[l]) <= PARK_PTR_W'(write_q[l] - head_q[l])) &&
         (PARK_PTR_W'(write_q[l] - head_q[l]) <= PARK_PTR_W'(PARK_DEPTH)));
 
+    drain_of_taken_lane :
+    assert property (@(posedge clk) disable iff (checks_off) drain_q[l] |-> taken_q[l]);
+
+    drain_not_released :
+    assert property (@(posedge clk) disable iff (checks_off) drain_q[l] |-> !go_q[l]);
+
     free_lane_is_empty :
     assert property (@(posedge clk) disable iff (checks_off)
         !taken_q[l] |-> (write_q[l] == head_q[l]) && (read_q[l] == head_q[l]));
@@ -72,6 +80,7 @@ module gdr_recv_park_chk
   cover property (@(posedge clk) disable iff (checks_off) seq_park_take);
   cover property (@(posedge clk) disable iff (checks_off) seq_park_rewind);
   cover property (@(posedge clk) disable iff (checks_off) seq_park_push && !seq_park_take);
+  cover property (@(posedge clk) disable iff (checks_off) drain_q != '0);
 
 endmodule
 
@@ -87,6 +96,8 @@ bind gdr_recv_park gdr_recv_park_chk u_gdr_recv_park_chk (
     .seq_park_consume   (seq_park_consume),
     .seq_park_rewind    (seq_park_rewind),
     .taken_q            (taken_q),
+    .go_q               (go_q),
+    .drain_q            (drain_q),
     .write_q            (write_q),
     .head_q             (head_q),
     .read_q             (read_q),

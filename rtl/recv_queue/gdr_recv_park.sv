@@ -27,6 +27,9 @@ module gdr_recv_park
     input logic        seq_park_consume,
     input logic        seq_park_rewind,
 
+    // Operation at the execute stage whose context names no lane
+    input logic seq_park_unnamed,
+
     // Replayed packet events into pipeline A
     output logic       park_ctx_replay_valid,
     input  logic       park_ctx_replay_ready,
@@ -46,6 +49,8 @@ module gdr_recv_park
   // Lane state
   logic [PARK_LANES-1:0]                 taken_q;
   logic [PARK_LANES-1:0]                 go_q;
+  logic [PARK_LANES-1:0]                 drain_q;
+  logic [PARK_LANES-1:0][     QPN_W-1:0] owner_q;
   logic [PARK_LANES-1:0][PARK_PTR_W-1:0] write_q;
   logic [PARK_LANES-1:0][PARK_PTR_W-1:0] head_q;
   logic [PARK_LANES-1:0][PARK_PTR_W-1:0] read_q;
@@ -54,6 +59,18 @@ module gdr_recv_park
   assign park_seq_used = write_q[seq_park_lane] - head_q[seq_park_lane];
   assign park_seq_free_valid = taken_q != '1;
   assign park_seq_free_lane = lowest_lane(~taken_q);
+
+  // Find a lane whose QP's context no longer names it. This happens when the
+  // line fails to fill and reads as zeros. The lane is then drained, its
+  // events handed back as new arrivals, and it is freed once the last is read.
+  logic [PARK_LANES-1:0] orphan;
+
+  always_comb begin
+    for (int l = 0; l < PARK_LANES; l++) begin
+      orphan[l] = seq_park_unnamed && taken_q[l] && !drain_q[l] &&
+          (owner_q[l] == seq_park_entry.qpn);
+    end
+  end
 
   // Pick a released lane with events left to replay
   logic [PARK_LANES-1:0]  replay_req;
@@ -66,7 +83,7 @@ module gdr_recv_park
 
   always_comb begin
     for (int l = 0; l < PARK_LANES; l++) begin
-      replay_req[l] = taken_q[l] && go_q[l] && (read_q[l] != write_q[l]);
+      replay_req[l] = taken_q[l] && (go_q[l] || drain_q[l]) && (read_q[l] != write_q[l]);
     end
   end
 
@@ -87,18 +104,25 @@ module gdr_recv_park
       .grant_index(replay_lane)
   );
 
+  // Free a draining lane with its last read
+  logic drain_last;
+
+  assign drain_last = replay_read && drain_q[replay_lane] &&
+      ((read_q[replay_lane] + 1'b1) == write_q[replay_lane]);
+
   // Update the lanes; one execute-stage update and one replay read a cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taken_q <= '0;
       go_q    <= '0;
+      drain_q <= '0;
       write_q <= '0;
       head_q  <= '0;
       read_q  <= '0;
     end else begin
       if (seq_park_take) taken_q[park_seq_free_lane] <= 1'b1;
       if (seq_park_push) write_q[seq_park_lane] <= write_q[seq_park_lane] + 1'b1;
-      if (seq_park_release) go_q[seq_park_lane] <= 1'b1;
+      if (seq_park_release && !drain_q[seq_park_lane]) go_q[seq_park_lane] <= 1'b1;
       if (seq_park_consume) begin
         head_q[seq_park_lane] <= head_q[seq_park_lane] + 1'b1;
         if (park_seq_used == PARK_PTR_W'(1)) begin
@@ -111,7 +135,27 @@ module gdr_recv_park
         go_q[seq_park_lane]   <= 1'b0;
         read_q[seq_park_lane] <= head_q[seq_park_lane];
       end
+
+      // Start the drain from the oldest event, since replays already read
+      // are ignored at the execute stage
+      for (int l = 0; l < PARK_LANES; l++) begin
+        if (orphan[l]) begin
+          drain_q[l] <= 1'b1;
+          go_q[l]    <= 1'b0;
+          read_q[l]  <= head_q[l];
+        end
+      end
+      if (drain_last) begin
+        taken_q[replay_lane] <= 1'b0;
+        drain_q[replay_lane] <= 1'b0;
+        head_q[replay_lane]  <= write_q[replay_lane];
+      end
     end
+  end
+
+  // Owner of every lane, for the drain
+  always_ff @(posedge clk) begin
+    if (seq_park_take) owner_q[park_seq_free_lane] <= seq_park_entry.qpn;
   end
 
   // Entries of every lane in one RAM
@@ -139,6 +183,7 @@ module gdr_recv_park
   // Tag the read with its lane and entry
   logic [PARK_LANE_W-1:0] read_lane_q;
   logic [ PARK_PTR_W-1:0] read_entry_q;
+  logic                   read_drain_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) read_q_valid <= 1'b0;
@@ -149,6 +194,7 @@ module gdr_recv_park
     if (replay_read) begin
       read_lane_q  <= replay_lane;
       read_entry_q <= read_q[replay_lane];
+      read_drain_q <= drain_q[replay_lane];
     end
   end
 
@@ -163,9 +209,11 @@ module gdr_recv_park
     replay_op.qpn = read_entry.qpn;
     replay_op.rx = read_entry.rx;
     replay_op.prot = read_entry.prot;
-    replay_op.aux[PARK_AUX_ENTRY_LSB+:PARK_PTR_W] = read_entry_q;
-    replay_op.aux[PARK_AUX_LANE_LSB+:PARK_LANE_W] = read_lane_q;
-    replay_op.aux[PARK_AUX_REPLAY] = 1'b1;
+    if (!read_drain_q) begin
+      replay_op.aux[PARK_AUX_ENTRY_LSB+:PARK_PTR_W] = read_entry_q;
+      replay_op.aux[PARK_AUX_LANE_LSB+:PARK_LANE_W] = read_lane_q;
+      replay_op.aux[PARK_AUX_REPLAY] = 1'b1;
+    end
   end
 
   gdr_fifo #(

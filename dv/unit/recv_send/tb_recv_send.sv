@@ -260,6 +260,15 @@ module tb_recv_send;
 
   always @(posedge clk) if (rst_n && exec_valid && u_seq.park_take) parks_seen++;
 
+  // Packets dropped by placement requests, and drops counted for the QP state
+  int drops_seen[QPS];
+  int qp_state_drops;
+
+  always @(posedge clk) begin
+    if (rst_n && place_valid && place.kind == PL_DROP) drops_seen[place.qpn]++;
+    if (rst_n && counts[2]) qp_state_drops++;
+  end
+
   // Requester bitmap releases sent to pipeline B, by QP
   int releases_seen[QPS];
 
@@ -981,6 +990,52 @@ module tb_recv_send;
             $sformatf("%0d of %0d completions handed over, the last %0d cycles after the port freed",
             cpl_drained, CPL_BURST, cpl_last_cycle - resumed));
     end
+    $display("tb_recv_send: a SEND waits in its lane while its line fails to fill");
+    begin
+      int q;
+      int parks_before;
+      int drops_before;
+      int waited;
+      q = 9;
+      parks_before = parks_seen;
+      drops_before = qp_state_drops;
+      drops_seen[q] = 0;
+      script.push_back(doorbell(q, 1));
+      send_message(q, 1124, 0, 0);
+      waited = 0;
+      while (parks_seen == parks_before && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(parks_seen == parks_before + 1 && rsp_mem[q].rq_loaded == '0,
+            "the SEND took a lane while its WQE was read");
+
+      // The line reads as zeros, so the returned WQE meets a QP in RESET
+      cfg_mem[q] = '0;
+      rsp_mem[q] = '0;
+      run_until_quiet("failed fill under a waiting SEND");
+      check(u_seq.u_park.taken_q == '0, "the lane of the failed QP is free");
+      check(drops_seen[q] == 2 && qp_state_drops == drops_before + 2, $sformatf(
+            "both packets dropped for the QP state (%0d drops, %0d counted)", drops_seen[q],
+            qp_state_drops - drops_before));
+      check(u_rq.free_q == '1, "the returned WQE gave its buffer entry back");
+
+      // Write the line again and post a WQE, as software brings the QP back
+      cfg_mem[q].state = QPS_READY;
+      cfg_mem[q].mtu = MTU_1K;
+      cfg_mem[q].rq_cqn = 8'(10 + q);
+      cfg_mem[q].rq_log_size = 8'd4;
+      cfg_mem[q].rq_base = RQ_BASE + ADDR_W'(q) * 64'h10_0000;
+      cfg_mem[q].pd = 16'(q);
+      rsp_mem[q].epsn = 24'(psn_next[q]);
+      posted[q] = 0;
+      ssn_next[q] = 0;
+      script.push_back(doorbell(q, 1));
+      run_until_quiet("fetch after the line is written again");
+      send_message(q, 700, 0);
+      run_until_quiet("SEND after the line is written again");
+    end
+
     $display("tb_recv_send: %0d WQE reads, %0d placements, %0d completions", reads_seen,
              places_seen, cpls_seen);
     $display("tb_recv_send: %0d passed, %0d failed", passed, failed);
