@@ -881,10 +881,17 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        limit. *Waiting for a receive WQE* relies on a release that never
        comes.
      - medium
-     - Open. A ``PA_RWQE`` that meets a failed line must keep its entry for
-       the QP's return by MODIFY, as DR-35 asks for the other operations,
-       and a lane whose QP's fill fails must be released when the failed
-       line is placed, so that its events are dropped and their cells freed.
+     - Partly fixed. The lane unit keeps the QP of each lane, and an
+       operation at the execute stage whose RSP names no lane drains its
+       QP's lane: the events go back into pipeline A as new arrivals, the
+       failed line drops them and frees their cells, and the lane is freed
+       with its last read. This needs ``gdr_rsp_seq`` to connect the lane
+       unit's ``seq_park_unnamed`` input, which it does not yet. A
+       ``PA_RWQE`` that meets a failed line still frees its entry, as
+       *Context errors* states, so a MODIFY that reads the line without RSP
+       written again still waits for that WQE (a known issue of the
+       specification). The two-engine test also shows the livelock of DR-17,
+       with the fillers evicted from the ready set before they send.
      - ``recv_fill_fail``, a two-engine test. The link holds a SEND until
        just after its receive doorbell, six send doorbells of QPs of the
        same responder set then turn the set over, and the refill of the line

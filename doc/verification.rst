@@ -487,9 +487,15 @@ Test plan
        port is held, which fill the completion queue and stop pipeline A,
        and then no other operation. Once the port is free every completion
        is handed over, one a cycle, the last within 43 cycles (39 in its
-       last run, ``make test TESTS=recv_send`` at seed 1)
+       last run, ``make test TESTS=recv_send`` at seed 1). Then a SEND of two
+       packets waits in a lane on QP 9 while its WQE is read, and the line
+       turns to zeros before the WQE returns, as a failed fill leaves it.
+       The lane must be freed, both packets dropped and counted for the QP
+       state, the buffer entry freed, and a SEND after the line is written
+       again must complete. This case fails until ``gdr_rsp_seq`` drives the
+       lane unit's ``seq_park_unnamed`` input (a known issue)
      - SEND at the responder, receive-queue flush, pool release, drain of
-       the completion queue
+       the completion queue, lane of a failed line
      - Passes on the RTL (seed 1, ``make test``)
    * - ``completion`` (unit bench)
      - The completion writer alone against a model of the CQ table: entry

@@ -560,6 +560,18 @@ module tb_recv_send;
   endtask
 
   // Stimulus
+  function automatic gdr_cfg_t fresh_cfg(int q);
+    gdr_cfg_t cfg;
+    cfg = '0;
+    cfg.state = QPS_READY;
+    cfg.mtu = MTU_1K;
+    cfg.rq_cqn = 8'(10 + q);
+    cfg.rq_log_size = 8'd4;
+    cfg.rq_base = RQ_BASE + ADDR_W'(q) * 64'h10_0000;
+    cfg.pd = 16'(q);
+    return cfg;
+  endfunction
+
   function automatic gdr_pa_op_t doorbell(int q, int count);
     gdr_pa_op_t op;
     posted[q] += count;
@@ -781,13 +793,7 @@ module tb_recv_send;
     cpl_ready = 1'b1;
     parser_first = 0;
     for (int q = 0; q < QPS; q++) begin
-      cfg_mem[q] = '0;
-      cfg_mem[q].state = QPS_READY;
-      cfg_mem[q].mtu = MTU_1K;
-      cfg_mem[q].rq_cqn = 8'(10 + q);
-      cfg_mem[q].rq_log_size = 8'd4;
-      cfg_mem[q].rq_base = RQ_BASE + ADDR_W'(q) * 64'h10_0000;
-      cfg_mem[q].pd = 16'(q);
+      cfg_mem[q] = fresh_cfg(q);
       rsp_mem[q] = '0;
       rsp_mem[q].epsn = 24'(100 * q);
       psn_next[q] = 100 * q;
@@ -1021,12 +1027,7 @@ module tb_recv_send;
       check(u_rq.free_q == '1, "the returned WQE gave its buffer entry back");
 
       // Write the line again and post a WQE, as software brings the QP back
-      cfg_mem[q].state = QPS_READY;
-      cfg_mem[q].mtu = MTU_1K;
-      cfg_mem[q].rq_cqn = 8'(10 + q);
-      cfg_mem[q].rq_log_size = 8'd4;
-      cfg_mem[q].rq_base = RQ_BASE + ADDR_W'(q) * 64'h10_0000;
-      cfg_mem[q].pd = 16'(q);
+      cfg_mem[q] = fresh_cfg(q);
       rsp_mem[q].epsn = 24'(psn_next[q]);
       posted[q] = 0;
       ssn_next[q] = 0;
