@@ -27,9 +27,8 @@ module gdr_recv_park
     input logic        seq_park_consume,
     input logic        seq_park_rewind,
 
-    // Operation at the execute stage whose context names no lane. Tied low
-    // by default, which leaves lanes of a failed line held.
-    input logic seq_park_unnamed = 1'b0,
+    // Operation at the execute stage whose context names no lane
+    input logic        seq_park_unnamed,
 
     // Replayed packet events into pipeline A
     output logic       park_ctx_replay_valid,

@@ -326,6 +326,7 @@ module gdr_rsp_seq
       .seq_park_release     (park_release),
       .seq_park_consume     (park_consume),
       .seq_park_rewind      (park_rewind),
+      .seq_park_unnamed     (ctx_rspseq_exec_valid && !rsp.park_valid),
       .park_ctx_replay_valid(park_replay_valid),
       .park_ctx_replay_ready(park_replay_ready),
       .park_ctx_replay      (park_replay)
