@@ -75,7 +75,6 @@ module gdr_completion
   localparam int WRITE_COUNT_W = $clog2(WRITE_DEPTH + 1);
   localparam int EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1);
   localparam int OUT_COUNT_W = $clog2(WRITES_OUT + 1);
-  localparam int TICKET_HALF = TICKET_W - 1;
   localparam int SEQ_HALF = SEQ_W - 1;
 
   typedef enum logic [2:0] {
@@ -113,22 +112,16 @@ module gdr_completion
 
   // The request carries the count of tickets handed out before it, so it is
   // free once place_done_ticket has reached that count
-  function automatic logic ticket_passed(logic [TICKET_W-1:0] done, logic [TICKET_W-1:0] ticket);
-    logic [TICKET_W-1:0] d;
-    d = done - ticket;
-    return !d[TICKET_HALF];
-  endfunction
-
   logic         rsp_eligible;
   logic         retx_eligible;
   logic         prefer_retx;
   logic         take_retx;
   gdr_cpl_req_t cpl_pick;
 
-  assign rsp_eligible = rspseq_cpl_req_valid && (!rspseq_cpl_req.fenced || ticket_passed(
+  assign rsp_eligible = rspseq_cpl_req_valid && (!rspseq_cpl_req.fenced || gdr_ticket_reached(
       place_done_ticket, rspseq_cpl_req.ticket
   ));
-  assign retx_eligible = retx_cpl_req_valid && (!retx_cpl_req.fenced || ticket_passed(
+  assign retx_eligible = retx_cpl_req_valid && (!retx_cpl_req.fenced || gdr_ticket_reached(
       place_done_ticket, retx_cpl_req.ticket
   ));
   assign take_retx = retx_eligible && (prefer_retx || !rsp_eligible);
