@@ -4,27 +4,39 @@ module gdr_rsp_msgend_chk
   import gdr_pkg::*;
   import gdr_rsp_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   active,
-    input logic                   taken,
-    input logic [        POS_W:0] alloc,
-    input logic [  END_SLOTS-1:0] passed,
-    input logic [  END_SLOTS-1:0] match,
-    input logic                   fill,
-    input logic                   emit_s1,
-    input logic [END_RECORDS-1:0] free_q,
-    input logic [END_COUNT_W-1:0] free_count_q
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       active,
+    input logic                       taken,
+    input logic     [        POS_W:0] alloc,
+    input end_row_t                   row_s1,
+    input logic     [  END_SLOTS-1:0] passed,
+    input logic     [  END_SLOTS-1:0] passing,
+    input logic     [  END_SLOTS-1:0] match,
+    input logic                       fill,
+    input logic     [END_RECORDS-1:0] free_q,
+    input logic     [END_COUNT_W-1:0] free_count_q,
+    input logic                       job_push,
+    input logic                       job_in_ready,
+    input logic                       track_end_cpl_valid_s2,
+    input logic     [  END_SLOTS-1:0] passing_s2,
+    input logic                       emit_read,
+    input logic     [END_INDEX_W-1:0] emit_index
 );
 
   logic checks_off;
+  logic [END_SLOTS-1:0] wqe;
 
   assign checks_off = !rst_n;
 
-  // An advance passes at most one held message end. Outside an operation the slot row and the
+  always_comb begin
+    for (int k = 0; k < END_SLOTS; k++) wqe[k] = row_s1.slot[k].wqe;
+  end
+
+  // An advance passes at most one held SEND end. Outside an operation the slot row and the
   // advance flag are stale register contents, so only an operation is checked.
-  one_passed :
-  assert property (@(posedge clk) disable iff (checks_off) active |-> $onehot0(passed));
+  one_wqe_passed :
+  assert property (@(posedge clk) disable iff (checks_off) active |-> $onehot0(passed & wqe));
 
   // A PSN holds at most one record
   one_match :
@@ -40,28 +52,51 @@ module gdr_rsp_msgend_chk
   )));
 
   // A record is filled and passed in different operations
-  fill_or_emit :
-  assert property (@(posedge clk) disable iff (checks_off) !(fill && emit_s1));
+  fill_or_pass :
+  assert property (@(posedge clk) disable iff (checks_off) !(fill && (passing != '0)));
+
+  // An operation queues its own completion or passed records, never both
+  cpl_or_records :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !(track_end_cpl_valid_s2 && (passing_s2 != '0)));
+
+  // The order queue never overflows, since the execute stage waits for it
+  job_room :
+  assert property (@(posedge clk) disable iff (checks_off) job_push |-> job_in_ready);
+
+  // A record is read out while it is still held
+  read_held :
+  assert property (@(posedge clk) disable iff (checks_off) emit_read |-> !free_q[emit_index]);
 
   // Interesting cases reached
   pool_kept :
   cover property (@(posedge clk) disable iff (checks_off) free_count_q == END_COUNT_W'(1));
 
-  record_passed :
-  cover property (@(posedge clk) disable iff (checks_off) emit_s1);
+  records_passed :
+  cover property (@(posedge clk) disable iff (checks_off) $countones(passing) > 1);
+
+  eight_passed :
+  cover property (@(posedge clk) disable iff (checks_off) passing == '1);
 
 endmodule
 
 bind gdr_rsp_msgend gdr_rsp_msgend_chk u_gdr_rsp_msgend_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .active      (active),
-    .taken       (taken),
-    .alloc       (alloc),
-    .passed      (passed),
-    .match       (match),
-    .fill        (fill),
-    .emit_s1     (emit_s1),
-    .free_q      (free_q),
-    .free_count_q(free_count_q)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .active                (active),
+    .taken                 (taken),
+    .alloc                 (alloc),
+    .row_s1                (row_s1),
+    .passed                (passed),
+    .passing               (passing),
+    .match                 (match),
+    .fill                  (fill),
+    .free_q                (free_q),
+    .free_count_q          (free_count_q),
+    .job_push              (job_push),
+    .job_in_ready          (job_in_ready),
+    .track_end_cpl_valid_s2(track_end_cpl_valid_s2),
+    .passing_s2            (passing_s2),
+    .emit_read             (emit_read),
+    .emit_index            (emit_index)
 );

@@ -612,6 +612,7 @@ module gdr_rsp_exec
     post.split_tail = !is_full;
     post.end_ahead = head_end_ahead;
     post.end_tail = has_tail && !is_full && rsp.head_accepted && op_needs_record;
+    post.end_wqe = op_send;
     post.still = is_advance && !advance_move && !exec.op.aux[ADV_PROBE];
     post.probe = is_advance && exec.op.aux[ADV_PROBE];
     post.moved = advance_move;

@@ -35,9 +35,11 @@ package gdr_rsp_pkg;
   localparam int unsigned ERR_AUX_SEND_SIDE = 9;
   /* verilator lint_on UNUSEDPARAM */
 
-  // Slot of a message end held ahead of ePSN
+  // Slot of a message end held ahead of ePSN. The end of a SEND also
+  // completes a receive WQE, which an advance does for one at a time.
   typedef struct packed {
     logic                   valid;
+    logic                   wqe;
     logic [POS_W-1:0]       position;
     logic [END_INDEX_W-1:0] index;
   } end_slot_t;
@@ -57,6 +59,15 @@ package gdr_rsp_pkg;
     logic [31:0] imm;
   } end_record_t;
 
+  // Completions in PSN order: one queued by an operation, or the records an
+  // advance passed, in the order of their PSNs
+  typedef struct packed {
+    gdr_cpl_req_t                          cpl;
+    logic                                  records;
+    logic [$clog2(END_SLOTS)-1:0]          last;
+    logic [END_SLOTS-1:0][END_INDEX_W-1:0] order;
+  } end_job_t;
+
   // Work left after the execute stage for one operation
   typedef struct packed {
     logic [QPN_W-1:0] qpn;
@@ -71,6 +82,7 @@ package gdr_rsp_pkg;
     logic             split_tail;      // the mark comes from a TAIL whose HEAD was checked
     logic             end_ahead;       // a message end ahead of ePSN, which needs a record
     logic             end_tail;        // TAIL of a message end whose HEAD was accepted
+    logic             end_wqe;         // the message end is that of a SEND
     logic             still;           // PA_ADVANCE that left ePSN where it was
     logic             probe;           // PA_ADVANCE that only looks at the bitmap again
     logic             moved;           // PA_ADVANCE moved ePSN

@@ -247,23 +247,28 @@ module gdr_rsp_seq
   assign ack_push   = post.ack;
 
   // Bitmaps, follow-up operations and the SACK search
-  logic                       track_seq_place_push;
-  gdr_place_req_t             track_seq_place_req;
-  logic                       track_seq_cpl_push;
-  gdr_cpl_req_t               track_seq_cpl_req;
-  logic                       track_seq_duplicate;
-  logic                       track_sack_work_valid;
-  sack_work_t                 track_sack_work;
-  logic                       sack_seq_ack_push;
-  gdr_ack_req_t               sack_seq_ack_req;
-  logic                       track_epsn_valid;
-  logic           [QPN_W-1:0] track_epsn_qpn;
-  logic           [PSN_W-1:0] track_epsn_psn;
-  logic                       track_advance_valid;
-  logic                       track_advance_ready;
-  gdr_pa_op_t                 track_advance;
+  logic                         track_seq_place_push;
+  gdr_place_req_t               track_seq_place_req;
+  logic                         track_seq_cpl_push;
+  gdr_cpl_req_t                 track_seq_cpl_req;
+  logic                         track_seq_cpl_busy;
+  logic           [COUNT_W-1:0] track_seq_cpl_fill;
+  logic                         cpl_room;
+  logic                         track_seq_duplicate;
+  logic                         track_sack_work_valid;
+  sack_work_t                   track_sack_work;
+  logic                         sack_seq_ack_push;
+  gdr_ack_req_t                 sack_seq_ack_req;
+  logic                         track_epsn_valid;
+  logic           [  QPN_W-1:0] track_epsn_qpn;
+  logic           [  PSN_W-1:0] track_epsn_psn;
+  logic                         track_advance_valid;
+  logic                         track_advance_ready;
+  gdr_pa_op_t                   track_advance;
 
-  gdr_rsp_track u_track (
+  gdr_rsp_track #(
+      .CPL_DEPTH(OUT_DEPTH)
+  ) u_track (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .seq_track_read_valid     (ctx_rspseq_exec_valid && rsp.bitmap_valid),
@@ -279,9 +284,12 @@ module gdr_rsp_seq
       .seq_track_post           (post),
       .track_seq_place_push     (track_seq_place_push),
       .track_seq_place_req      (track_seq_place_req),
+      .track_seq_duplicate      (track_seq_duplicate),
+      .seq_track_cpl_room       (cpl_room),
       .track_seq_cpl_push       (track_seq_cpl_push),
       .track_seq_cpl_req        (track_seq_cpl_req),
-      .track_seq_duplicate      (track_seq_duplicate),
+      .track_seq_cpl_busy       (track_seq_cpl_busy),
+      .track_seq_cpl_fill       (track_seq_cpl_fill),
       .track_sack_work_valid    (track_sack_work_valid),
       .track_sack_work          (track_sack_work),
       .track_ctx_advance_valid  (track_advance_valid),
@@ -405,6 +413,7 @@ module gdr_rsp_seq
   logic           [COUNT_W-1:0] cnp_fill;
   logic           [COUNT_W-1:0] cpl_fill;
   logic           [COUNT_W-1:0] err_fill;
+  logic           [COUNT_W-1:0] walk_fill;
   logic                         place_in_ready;
   logic                         unused_place_almost_full;
   logic                         ack_in_ready;
@@ -423,7 +432,15 @@ module gdr_rsp_seq
   gdr_ack_req_t                 cnp_out;
   gdr_err_event_t               err_out;
 
-  assign err_out = err_entry_out.error;
+  assign err_out   = err_entry_out.error;
+
+  // The completion order queue sends one entry a cycle, each a cycle after
+  // it leaves the queue, so it waits for two free places
+  assign cpl_room  = cpl_fill < COUNT_W'(OUT_DEPTH - 1);
+
+  // Flushed receive WQEs wait while completions queued before them are on
+  // their way, so the entries of a QP keep their order
+  assign walk_fill = track_seq_cpl_busy ? COUNT_W'(OUT_DEPTH) : cpl_fill;
 
   gdr_fifo #(
       .T    (gdr_place_req_t),
@@ -535,7 +552,7 @@ module gdr_rsp_seq
       .recv_seq_place_req       (recv_place_req),
       .track_recv_cpl_push      (track_seq_cpl_push),
       .track_recv_cpl_req       (track_seq_cpl_req),
-      .seq_recv_cpl_fill        (cpl_fill),
+      .seq_recv_cpl_fill        (walk_fill),
       .recv_seq_cpl_push        (recv_cpl_push),
       .recv_seq_cpl_req         (recv_cpl_req),
       .recv_rq_fetch_valid      (recv_rq_fetch_valid),
@@ -555,6 +572,7 @@ module gdr_rsp_seq
       (ack_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
       (cnp_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
       (cpl_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
+      (track_seq_cpl_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
       (err_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) && rdat_ready && recv_room;
 
   // Exec ready keeps room in every queue, and the checker asserts it

@@ -4,7 +4,9 @@ module gdr_rsp_track
   import gdr_pkg::*;
   import gdr_rsp_pkg::*;
 #(
-    parameter int ADVANCE_DEPTH = 8
+    parameter int ADVANCE_DEPTH = 8,
+    parameter int CPL_DEPTH = 32,
+    localparam int CPL_COUNT_W = $clog2(CPL_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,9 +27,14 @@ module gdr_rsp_track
     // Placement and completion requests, one stage after execute
     output logic           track_seq_place_push,
     output gdr_place_req_t track_seq_place_req,
-    output logic           track_seq_cpl_push,
-    output gdr_cpl_req_t   track_seq_cpl_req,
     output logic           track_seq_duplicate,
+
+    // Responder completions in PSN order
+    input  logic                           seq_track_cpl_room,
+    output logic                           track_seq_cpl_push,
+    output gdr_cpl_req_t                   track_seq_cpl_req,
+    output logic                           track_seq_cpl_busy,
+    output logic         [CPL_COUNT_W-1:0] track_seq_cpl_fill,
 
     // ACK requests into the SACK search
     output logic       track_sack_work_valid,
@@ -152,15 +159,15 @@ module gdr_rsp_track
 
   // Message ends ahead of ePSN take a record at HEAD, fill it when they
   // mark, and complete when ePSN passes them
-  logic                    refused_s1;
-  logic                    end_keep_s1;
-  logic                    end_take_s1;
-  logic                    end_tail_s1;
-  logic                    end_fill_s1;
-  end_record_t             end_record_s1;
-  logic        [MAP_W-1:0] end_records_s2;
-  logic                    end_emit_s2;
-  end_record_t             end_emitted_s2;
+  logic                     refused_s1;
+  logic                     end_keep_s1;
+  logic                     end_take_s1;
+  logic                     end_tail_s1;
+  logic                     end_fill_s1;
+  end_record_t              end_record_s1;
+  logic         [MAP_W-1:0] end_wqe_ends_s2;
+  logic                     cpl_valid_s2;
+  gdr_cpl_req_t             cpl_req_s2;
 
   assign end_take_s1 = post_s1.end_ahead && post_s1.verdict && !marked_s1;
   assign end_tail_s1 = post_s1.end_tail && !marked_s1;
@@ -175,30 +182,38 @@ module gdr_rsp_track
     end_record_s1.imm       = post_s1.cpl_req.cqe.imm;
   end
 
-  gdr_rsp_msgend u_msgend (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .track_end_valid_s1   (post_valid_s1),
-      .track_end_tracked_s1 (post_s1.tracked),
-      .track_end_row_s1     (end_row_s1),
-      .end_track_row_s1     (end_row_next_s1),
-      .track_end_position_s1(psn_position_s1),
-      .track_end_take_s1    (end_take_s1),
-      .track_end_split_s1   (post_s1.split_tail),
-      .track_end_tail_s1    (end_tail_s1),
-      .track_end_fill_s1    (end_fill_s1),
-      .track_end_release_s1 (post_s1.release_map),
-      .track_end_moved_s1   (post_s1.moved),
-      .track_end_whole_s1   (post_s1.whole),
-      .track_end_before_s1  (before_position_s1),
-      .track_end_after_s1   (after_position_s1),
-      .track_end_record_s1  (end_record_s1),
-      .end_track_refuse_s1  (refused_s1),
-      .end_track_keep_s1    (end_keep_s1),
-      .end_track_records_s2 (end_records_s2),
-      .end_track_emit_s2    (end_emit_s2),
-      .end_track_record_s2  (end_emitted_s2),
-      .end_regs_free_count  (track_regs_free_msg_ends)
+  gdr_rsp_msgend #(
+      .JOB_DEPTH(CPL_DEPTH)
+  ) u_msgend (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .track_end_valid_s1    (post_valid_s1),
+      .track_end_tracked_s1  (post_s1.tracked),
+      .track_end_row_s1      (end_row_s1),
+      .end_track_row_s1      (end_row_next_s1),
+      .track_end_position_s1 (psn_position_s1),
+      .track_end_take_s1     (end_take_s1),
+      .track_end_wqe_s1      (post_s1.end_wqe),
+      .track_end_split_s1    (post_s1.split_tail),
+      .track_end_tail_s1     (end_tail_s1),
+      .track_end_fill_s1     (end_fill_s1),
+      .track_end_release_s1  (post_s1.release_map),
+      .track_end_moved_s1    (post_s1.moved),
+      .track_end_whole_s1    (post_s1.whole),
+      .track_end_before_s1   (before_position_s1),
+      .track_end_after_s1    (after_position_s1),
+      .track_end_record_s1   (end_record_s1),
+      .end_track_refuse_s1   (refused_s1),
+      .end_track_keep_s1     (end_keep_s1),
+      .end_track_wqe_ends_s2 (end_wqe_ends_s2),
+      .track_end_cpl_valid_s2(cpl_valid_s2),
+      .track_end_cpl_s2      (cpl_req_s2),
+      .seq_end_cpl_room      (seq_track_cpl_room),
+      .end_seq_cpl_push      (track_seq_cpl_push),
+      .end_seq_cpl_req       (track_seq_cpl_req),
+      .end_seq_cpl_busy      (track_seq_cpl_busy),
+      .end_seq_job_fill      (track_seq_cpl_fill),
+      .end_regs_free_count   (track_regs_free_msg_ends)
   );
 
   // Duplicate verdicts against the bitmap
@@ -262,10 +277,8 @@ module gdr_rsp_track
     track_seq_place_req.ticket = ticket_q;
   end
 
-  // Completions leave one stage later, beside those of passed records
-  logic         cpl_valid_s2;
-  gdr_cpl_req_t cpl_req_s2;
-
+  // Completions join the queue one stage later, beside those of passed
+  // records
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpl_valid_s2 <= 1'b0;
@@ -278,19 +291,6 @@ module gdr_rsp_track
     if (post_valid_s1) begin
       cpl_req_s2        <= post_s1.cpl_req;
       cpl_req_s2.ticket <= ticket_after_s1;
-    end
-  end
-
-  assign track_seq_cpl_push = cpl_valid_s2 || end_emit_s2;
-
-  always_comb begin
-    track_seq_cpl_req = cpl_req_s2;
-    if (end_emit_s2) begin
-      track_seq_cpl_req.cqe.opcode    = end_emitted_s2.opcode;
-      track_seq_cpl_req.cqe.imm_valid = end_emitted_s2.imm_valid;
-      track_seq_cpl_req.cqe.wqe_index = end_emitted_s2.wqe_index;
-      track_seq_cpl_req.cqe.byte_len  = end_emitted_s2.byte_len;
-      track_seq_cpl_req.cqe.imm       = end_emitted_s2.imm;
     end
   end
 
@@ -442,8 +442,9 @@ module gdr_rsp_track
     end
   end
 
-  // Find the first unmarked PSN at or after ePSN. An advance stops after
-  // the first held message end, so that it passes at most one record.
+  // Find the first unmarked PSN at or after ePSN. An advance passes every
+  // held WRITE with immediate of the run but stops after the first held
+  // SEND end, because it completes at most one receive WQE.
   logic [POS_W-1:0] base_position_s2;
   logic [  POS_W:0] zero_s2;
   logic             zero_found_s2;
@@ -456,7 +457,7 @@ module gdr_rsp_track
 
   assign base_position_s2 = base_s2[POS_W-1:0];
   assign zero_s2 = first_from(~map_s2, base_position_s2);
-  assign cut_s2 = {end_records_s2[MAP_W-2:0], end_records_s2[MAP_W-1]} &
+  assign cut_s2 = {end_wqe_ends_s2[MAP_W-2:0], end_wqe_ends_s2[MAP_W-1]} &
       ~(MAP_W'(1) << base_position_s2);
   assign stop_s2 = first_from(~map_s2 | cut_s2, base_position_s2);
   assign stop_target_s2 = run_target(base_s2, stop_s2);

@@ -219,6 +219,8 @@ module tb_rsp_seq;
   int         end_taken_before;
   int         end_refused_before;
   int         end_done_before;
+  int         advance_before;
+  int         seen_multi_pass;
   int                   free_before;
   int                   advance_percent;
   int seen_rq_fetch, seen_rq_flush;
@@ -877,8 +879,8 @@ module tb_rsp_seq;
         distance = target - rsp.epsn;
         if (held && usable && int'(op.aux[31:24]) == handle && !op.aux[33] && distance != 0 &&
             distance <= 24'(WINDOW)) begin
-          // ePSN passes only marked PSNs, which leave the bitmap, and at
-          // most one held message end, which completes
+          // ePSN passes only marked PSNs, which leave the bitmap, and
+          // every held message end among them completes in PSN order
           found = 0;
           for (logic [PSN_W-1:0] psn = rsp.epsn; psn != target; psn++) begin
             check(model_map[handle][psn[7:0]], $sformatf(
@@ -897,7 +899,7 @@ module tb_rsp_seq;
               found++;
             end
           end
-          check(found <= 1, $sformatf("QP %0d advance passes %0d records", op.qpn, found));
+          if (found > 1) seen_multi_pass++;
           next.epsn = target;
           next.nak_sent = 0;
           seen_advance++;
@@ -1911,10 +1913,14 @@ module tb_rsp_seq;
     run_until_idle("message ends ahead");
     check(seen_end_taken == end_taken_before + 8 && seen_end_refused == end_refused_before + 1,
           "eight records for one QP, the ninth message end refused");
+    advance_before = seen_advance;
     message(5, 1, 0);
     run_until_idle("message ends passed");
     check(seen_end_done == end_done_before + 8 && rsp_mem[5].epsn == sender_psn[5] + 8,
           "eight message ends completed as ePSN passed them");
+    check(seen_advance == advance_before + 1, $sformatf(
+          "one advance passes the whole run and its eight message ends (%0d advances)",
+          seen_advance - advance_before));
     sender_psn[5] = rsp_mem[5].epsn;
     message(5, 1, 1);
     run_until_idle("refused message end sent again");
@@ -2134,10 +2140,11 @@ module tb_rsp_seq;
               seen_rdat_flush > 0 && seen_replay > 0 && seen_again > 0 && seen_atomic_done > 0 &&
               seen_record_evict > 0 && seen_record_clear > 0 && seen_silent_atomic > 0 &&
               seen_rdat_refused > 0 && seen_end_taken > 0 && seen_end_refused > 0 &&
-              seen_end_done > 0 && seen_end_dropped > 0,
+              seen_end_done > 0 && seen_end_dropped > 0 && seen_multi_pass > 0,
         "coverage of every case");
     $display("tb_rsp_seq: message-end records taken %0d, refused %0d, completed %0d, dropped %0d",
              seen_end_taken, seen_end_refused, seen_end_done, seen_end_dropped);
+    $display("tb_rsp_seq: advances that passed more than one message end %0d", seen_multi_pass);
     $display("tb_rsp_seq: responder requests %0d, held %0d, releases %0d, flushes %0d, refused %0d",
              seen_rdat_request, seen_rdat_held, seen_rdat_release, seen_rdat_flush,
              seen_rdat_refused);
