@@ -91,7 +91,8 @@ Units
        commits, ACK and completion requests, placement tickets, the pool of
        256 out-of-order bitmaps and the SACK range search, SEND receive
        WQEs, receive completions and the receive-queue flush, and the 256
-       message-end records (``gdr_rsp_msgend``)
+       message-end records with the completion order queue
+       (``gdr_rsp_msgend``)
    * - ``gdr_recv_queue``
      - Receive WQE prefetch into a buffer of 64 entries shared by every QP,
        up to four per QP, one 64-byte read per WQE
@@ -518,14 +519,24 @@ slots so that its TAIL is refused too. A message end at ``epsn`` needs no
 record, so it is never refused for records that packets behind it hold.
 
 When a marked run is found after a mark, the follow-up operation that
-moves ``epsn`` stops just after the first held message end, so each
-``PA_ADVANCE`` passes at most one record. The stage after the one that
-sees the move reads the record and hands its completion to the completion
-queue, in the same place as the completion of an in-order message end,
-so completions leave in PSN order. Records go back to the pool when passed,
-when the TAIL fails its CRC or MAC check, and all at once when the QP gives
-its bitmap back on an error. Out-of-order READ requests and atomics are
-held by the READ and atomic responder until ``epsn`` passes them.
+moves ``epsn`` passes the whole run and every held WRITE with immediate in
+it. It stops just after the first held SEND end, because the receive queue
+completes one WQE per ``PA_ADVANCE``, so each slot notes whether it holds a
+SEND. The advance's Mark stage clears the passed slots. The stage after it
+orders the passed records by their distance from the old ``epsn`` and
+queues them, as one entry, in the completion order queue of 32 entries.
+Every responder completion waits in that queue, the completion of an
+in-order message end too, so completions leave in PSN order. The queue
+sends one completion a cycle, reading one record a cycle for the entry at
+its head, and the record goes back to the pool in the cycle of its read. A
+new owner writes a record one cycle after that at the earliest, when the
+read has already taken the old word. Records also go back to the pool when
+the TAIL fails its CRC or MAC check, and all at once when the QP gives its
+bitmap back on an error. The execute stage counts the queue in its ready
+budget like its other queues. The walker of flushed receive WQEs waits
+while the queue holds anything, so the flushed entries of a QP stay behind
+its earlier completions. Out-of-order READ requests and atomics are held by
+the READ and atomic responder until ``epsn`` passes them.
 
 Receive queue
 -------------
