@@ -18,8 +18,7 @@ module gdr_rsp_msgend_chk
     input logic     [END_COUNT_W-1:0] free_count_q,
     input logic                       job_push,
     input logic                       job_in_ready,
-    input logic                       track_end_cpl_valid_s2,
-    input logic     [  END_SLOTS-1:0] passing_s2,
+    input logic                       early_pass,
     input logic                       emit_read,
     input logic     [END_INDEX_W-1:0] emit_index
 );
@@ -55,11 +54,6 @@ module gdr_rsp_msgend_chk
   fill_or_pass :
   assert property (@(posedge clk) disable iff (checks_off) !(fill && (passing != '0)));
 
-  // An operation queues its own completion or passed records, never both
-  cpl_or_records :
-  assert property (@(posedge clk) disable iff (checks_off)
-      !(track_end_cpl_valid_s2 && (passing_s2 != '0)));
-
   // The order queue never overflows, since the execute stage waits for it
   job_room :
   assert property (@(posedge clk) disable iff (checks_off) job_push |-> job_in_ready);
@@ -75,28 +69,30 @@ module gdr_rsp_msgend_chk
   records_passed :
   cover property (@(posedge clk) disable iff (checks_off) $countones(passing) > 1);
 
+  early_passed :
+  cover property (@(posedge clk) disable iff (checks_off) early_pass && (passing != '0));
+
   eight_passed :
   cover property (@(posedge clk) disable iff (checks_off) passing == '1);
 
 endmodule
 
 bind gdr_rsp_msgend gdr_rsp_msgend_chk u_gdr_rsp_msgend_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .active                (active),
-    .taken                 (taken),
-    .alloc                 (alloc),
-    .row_s1                (row_s1),
-    .passed                (passed),
-    .passing               (passing),
-    .match                 (match),
-    .fill                  (fill),
-    .free_q                (free_q),
-    .free_count_q          (free_count_q),
-    .job_push              (job_push),
-    .job_in_ready          (job_in_ready),
-    .track_end_cpl_valid_s2(track_end_cpl_valid_s2),
-    .passing_s2            (passing_s2),
-    .emit_read             (emit_read),
-    .emit_index            (emit_index)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .active      (active),
+    .taken       (taken),
+    .alloc       (alloc),
+    .row_s1      (row_s1),
+    .passed      (passed),
+    .passing     (passing),
+    .match       (match),
+    .fill        (fill),
+    .free_q      (free_q),
+    .free_count_q(free_count_q),
+    .job_push    (job_push),
+    .job_in_ready(job_in_ready),
+    .early_pass  (early_pass),
+    .emit_read   (emit_read),
+    .emit_index  (emit_index)
 );

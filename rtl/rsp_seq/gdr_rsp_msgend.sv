@@ -21,6 +21,8 @@ module gdr_rsp_msgend
     input  logic                    track_end_split_s1,
     input  logic                    track_end_tail_s1,
     input  logic                    track_end_fill_s1,
+    input  logic                    track_end_ends_s1,
+    input  logic                    track_end_run_s1,
     input  logic                    track_end_release_s1,
     input  logic                    track_end_moved_s1,
     input  logic                    track_end_whole_s1,
@@ -50,7 +52,7 @@ module gdr_rsp_msgend
 
   localparam int RECORD_W = $bits(end_record_t);
   localparam int SLOT_INDEX_W = $clog2(END_SLOTS);
-  localparam int SLOT_COUNT_W = SLOT_INDEX_W + 1;
+  localparam int SLOT_COUNT_W = $clog2(END_SLOTS + 1);
 
   end_row_t row_s1;
   end_row_t row_write_data;
@@ -66,26 +68,33 @@ module gdr_rsp_msgend
   assign alloc = lowest_set(free_q);
   assign end_regs_free_count = free_count_q;
 
-  // Find the slot of the PSN, a spare slot, and the passed ones
+  // Find the slot of the PSN, a spare slot, the slots that ePSN passes and
+  // those before the PSN
   logic [   END_SLOTS-1:0] match;
   logic [   END_SLOTS-1:0] spare;
   logic [   END_SLOTS-1:0] passed;
+  logic [   END_SLOTS-1:0] earlier;
   logic [SLOT_INDEX_W-1:0] spare_slot;
   logic                    spare_found;
   logic [ END_INDEX_W-1:0] match_index;
   logic [       POS_W-1:0] span_length;
+  logic [       POS_W-1:0] psn_distance;
+  logic [       POS_W-1:0] slot_distance[END_SLOTS];
 
-  assign span_length = track_end_after_s1 - track_end_before_s1;
+  assign span_length  = track_end_after_s1 - track_end_before_s1;
+  assign psn_distance = track_end_position_s1 - track_end_before_s1;
 
   always_comb begin
     spare_slot  = '0;
     spare_found = 1'b0;
     match_index = '0;
     for (int k = END_SLOTS - 1; k >= 0; k--) begin
+      slot_distance[k] = row_s1.slot[k].position - track_end_before_s1;
       match[k] = row_s1.slot[k].valid && (row_s1.slot[k].position == track_end_position_s1);
       spare[k] = !row_s1.slot[k].valid;
-      passed[k] = row_s1.slot[k].valid && track_end_moved_s1 && (track_end_whole_s1 ||
-          (POS_W'(row_s1.slot[k].position - track_end_before_s1) < span_length));
+      passed[k] = row_s1.slot[k].valid && track_end_moved_s1 &&
+          (track_end_whole_s1 || (slot_distance[k] < span_length));
+      earlier[k] = row_s1.slot[k].valid && (slot_distance[k] < psn_distance);
       if (spare[k]) begin
         spare_slot  = SLOT_INDEX_W'(k);
         spare_found = 1'b1;
@@ -93,6 +102,21 @@ module gdr_rsp_msgend
     end
     for (int k = 0; k < END_SLOTS; k++) begin
       if (match[k]) match_index = match_index | row_s1.slot[k].index;
+    end
+  end
+
+  // A WRITE with immediate whose PSNs before it are all marked is at the
+  // true ePSN, which RSP may not show yet while an advance is on its way.
+  // It takes no record, and when it marks it passes the records before it,
+  // so its completion follows theirs. A SEND end before it, which must
+  // complete its receive WQE at an advance, stops this.
+  logic early;
+  logic early_pass;
+
+  always_comb begin
+    early = track_end_run_s1 && !track_end_wqe_s1;
+    for (int k = 0; k < END_SLOTS; k++) begin
+      if (earlier[k] && row_s1.slot[k].wqe) early = 1'b0;
     end
   end
 
@@ -110,13 +134,15 @@ module gdr_rsp_msgend
   logic                 fill;
 
   assign active = track_end_valid_s1 && track_end_tracked_s1;
-  assign taken = active && track_end_take_s1 && spare_found && (free_count_q >= END_COUNT_W'(2)) &&
-      alloc[POS_W];
-  assign refused_head = active && track_end_take_s1 && !taken;
+  assign taken = active && track_end_take_s1 && !early && spare_found &&
+      (free_count_q >= END_COUNT_W'(2)) && alloc[POS_W];
+  assign refused_head = active && track_end_take_s1 && !early && !taken;
   assign tail_found = active && track_end_tail_s1 && (match != '0);
   assign tail_refused = active && track_end_tail_s1 && !tail_found && row_s1.head_refused;
   assign tail_free = tail_found && !track_end_fill_s1;
-  assign passing = (active && !track_end_release_s1) ? passed : '0;
+  assign early_pass = active && early && track_end_fill_s1 && track_end_ends_s1 && !tail_found &&
+      !tail_refused;
+  assign passing = (active && !track_end_release_s1) ? (passed | (early_pass ? earlier : '0)) : '0;
   assign fill = track_end_fill_s1 && (taken || tail_found);
   assign end_track_refuse_s1 = refused_head || tail_refused;
   assign end_track_keep_s1 = taken || tail_found;
@@ -253,10 +279,11 @@ module gdr_rsp_msgend
       end
     end
 
-    job_in         = '0;
-    job_in.cpl     = track_end_cpl_s2;
-    job_in.records = (passing_s2 != '0);
-    job_in.last    = SLOT_INDEX_W'(passing_count_s2 - 1'b1);
+    job_in       = '0;
+    job_in.cpl   = track_end_cpl_s2;
+    job_in.own   = track_end_cpl_valid_s2;
+    job_in.count = passing_count_s2;
+    job_in.last  = passing_count_s2 + SLOT_COUNT_W'(track_end_cpl_valid_s2) - 1'b1;
     for (int r = 0; r < END_SLOTS; r++) begin
       for (int k = 0; k < END_SLOTS; k++) begin
         if (passing_s2[k] && (rank_s2[k] == SLOT_COUNT_W'(r))) begin
@@ -268,8 +295,8 @@ module gdr_rsp_msgend
 
   assign job_push = track_end_cpl_valid_s2 || (passing_s2 != '0);
 
-  // Completions wait in one queue, so those of the records an advance
-  // passes leave ahead of every later completion
+  // Completions wait in one queue, so those of the records an operation
+  // passes leave ahead of its own and of every later completion
   logic                       job_in_ready;
   logic                       job_valid;
   logic                       job_pop;
@@ -299,16 +326,19 @@ module gdr_rsp_msgend
   assign end_seq_job_fill = job_count;
   assign end_seq_cpl_busy = job_push || (job_count != '0);
 
-  // Read out one completion a cycle: the queued one, or the next record
-  logic [SLOT_INDEX_W-1:0] step_q;
+  // Read out one completion a cycle: the records in order, then the
+  // operation's own
+  logic [SLOT_COUNT_W-1:0] step_q;
   logic                    issue;
   logic                    job_done;
+  logic                    step_record;
 
   assign issue = job_valid && seq_end_cpl_room;
-  assign job_done = !job.records || (step_q == job.last);
+  assign job_done = (step_q == job.last);
   assign job_pop = issue && job_done;
-  assign emit_read = issue && job.records;
-  assign emit_index = job.order[step_q];
+  assign step_record = (step_q < job.count);
+  assign emit_read = issue && step_record;
+  assign emit_index = job.order[SLOT_INDEX_W'(step_q)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,7 +364,7 @@ module gdr_rsp_msgend
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      out_record_q <= job.records;
+      out_record_q <= step_record;
       out_cpl_q    <= job.cpl;
     end
   end

@@ -59,12 +59,13 @@ package gdr_rsp_pkg;
     logic [31:0] imm;
   } end_record_t;
 
-  // Completions in PSN order: one queued by an operation, or the records an
-  // advance passed, in the order of their PSNs
+  // Completions in PSN order: the records an operation passed, in the
+  // order of their PSNs, then the operation's own completion
   typedef struct packed {
     gdr_cpl_req_t                          cpl;
-    logic                                  records;
-    logic [$clog2(END_SLOTS)-1:0]          last;
+    logic                                  own;
+    logic [$clog2(END_SLOTS+1)-1:0]        count;
+    logic [$clog2(END_SLOTS+1)-1:0]        last;
     logic [END_SLOTS-1:0][END_INDEX_W-1:0] order;
   } end_job_t;
 

@@ -164,12 +164,14 @@ module gdr_rsp_track
   logic                     end_take_s1;
   logic                     end_tail_s1;
   logic                     end_fill_s1;
+  logic                     end_run_s1;
   end_record_t              end_record_s1;
   logic         [MAP_W-1:0] end_wqe_ends_s2;
   logic                     cpl_valid_s2;
   gdr_cpl_req_t             cpl_req_s2;
 
   assign end_take_s1 = post_s1.end_ahead && post_s1.verdict && !marked_s1;
+  assign end_run_s1  = ((span(before_position_s1, psn_position_s1, 1'b0) & ~map_s1) == '0);
   assign end_tail_s1 = post_s1.end_tail && !marked_s1;
   assign end_fill_s1 = post_s1.mark && !marked_s1;
 
@@ -197,6 +199,8 @@ module gdr_rsp_track
       .track_end_split_s1    (post_s1.split_tail),
       .track_end_tail_s1     (end_tail_s1),
       .track_end_fill_s1     (end_fill_s1),
+      .track_end_ends_s1     (post_s1.cpl),
+      .track_end_run_s1      (end_run_s1),
       .track_end_release_s1  (post_s1.release_map),
       .track_end_moved_s1    (post_s1.moved),
       .track_end_whole_s1    (post_s1.whole),

@@ -220,6 +220,9 @@ module tb_rsp_seq;
   int         end_refused_before;
   int         end_done_before;
   int         advance_before;
+  int         seen_early_pass;
+  int         seen_early_end;
+  int         early_before;
   int         seen_multi_pass;
   int                   free_before;
   int                   advance_percent;
@@ -330,6 +333,34 @@ module tb_rsp_seq;
     a.sack_count = 8'(count > SACK_RANGES ? SACK_RANGES : count);
     if (count > 0) seen_sack++;
   endfunction
+
+  // Every PSN from ePSN up to but not including a PSN is marked, so the PSN
+  // is at the true ePSN whatever the context shows
+  function automatic bit marked_up_to(int handle, logic [PSN_W-1:0] epsn, logic [PSN_W-1:0] psn);
+    for (logic [PSN_W-1:0] p = epsn; p != psn; p++) begin
+      if (!model_map[handle][p[7:0]]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // A message end at the true ePSN passes the held ones before it, whose
+  // completions go first, in PSN order
+  task automatic pass_ends_before(int handle, logic [PSN_W-1:0] epsn, logic [PSN_W-1:0] psn);
+    gdr_cpl_req_t c;
+    for (logic [PSN_W-1:0] p = epsn; p != psn; p++) begin
+      if (model_ends[handle].exists(p)) begin
+        check(model_ends[handle][p].filled, $sformatf("passes unfilled record of PSN %h", p));
+        c = model_ends[handle][p].cpl;
+        c.ticket = model_ticket;
+        exp_cpl.push_back(c);
+        model_ends[handle].delete(p);
+        model_end_free++;
+        seen_end_done++;
+        seen_early_pass++;
+        seen_cpl++;
+      end
+    end
+  endtask
 
   // Completion of a WRITE with immediate, fenced on the tickets so far
   function automatic gdr_cpl_req_t write_imm_completion(gdr_pa_op_t op, gdr_cfg_t cfg);
@@ -705,8 +736,12 @@ module tb_rsp_seq;
           tracked = held || borrow;
 
           // A message end ahead of ePSN takes a record while two are free
-          // and its QP holds fewer than eight
+          // and its QP holds fewer than eight, unless every PSN before it
+          // is marked
           if (accepted && tracked && needs_record && delta != 0 &&
+              !model_map[handle][ev.psn[7:0]] && marked_up_to(handle, rsp.epsn, ev.psn)) begin
+            seen_early_end++;
+          end else if (accepted && tracked && needs_record && delta != 0 &&
               !model_map[handle][ev.psn[7:0]]) begin
             if (model_end_free >= 2 && model_ends[handle].num() < 8) begin
               model_ends[handle][ev.psn] = '{filled: 0, cpl: '0};
@@ -796,6 +831,10 @@ module tb_rsp_seq;
               model_ends[handle][ev.psn].filled = 1;
               model_ends[handle][ev.psn].cpl = write_imm_completion(op, cfg);
             end else if (!late_duplicate && needs_record) begin
+              check(marked_up_to(handle, rsp.epsn, ev.psn), $sformatf(
+                    "QP %0d message end %h completes at once ahead of ePSN %h", op.qpn, ev.psn,
+                    rsp.epsn));
+              pass_ends_before(handle, rsp.epsn, ev.psn);
               c = write_imm_completion(op, cfg);
               exp_cpl.push_back(c);
               seen_cpl++;
@@ -1926,6 +1965,29 @@ module tb_rsp_seq;
     run_until_idle("refused message end sent again");
     check(!rsp_mem[5].bitmap_valid && model_end_free == END_RECORDS, "every record back");
 
+    // The message end after a filled run arrives while the advance that
+    // moves the context there still waits. It is at the true ePSN, so it
+    // takes no record although the QP holds eight, and its completion
+    // follows theirs.
+    $display("tb_rsp_seq: message end at the true ePSN, its advance on the way");
+    end_refused_before = seen_end_refused;
+    early_before = seen_early_end;
+    ahead(5, '{1, 2, 3, 4, 5, 6, 7, 8}, 1);
+    run_until_idle("eight message ends ahead again");
+    advance_percent = 0;
+    message(5, 1, 0);
+    repeat (40) step();
+    packet(5, sender_psn[5] + 8, OP_WRITE_ONLY_IMM, 1, 0);
+    repeat (40) step();
+    advance_percent = 70;
+    run_until_idle("message end at the true ePSN");
+    check(seen_end_refused == end_refused_before && seen_early_end == early_before + 1, $sformatf(
+          "message end at the true ePSN accepted without a record (%0d refused)",
+          seen_end_refused - end_refused_before));
+    check(rsp_mem[5].epsn == sender_psn[5] + 9 && !rsp_mem[5].bitmap_valid &&
+              model_end_free == END_RECORDS, "ePSN past the run and every record back");
+    sender_psn[5] = rsp_mem[5].epsn;
+
     // 32 QPs with eight message ends each meet the pool less its kept record
     $display("tb_rsp_seq: message-end pool");
     end_refused_before = seen_end_refused;
@@ -2140,11 +2202,14 @@ module tb_rsp_seq;
               seen_rdat_flush > 0 && seen_replay > 0 && seen_again > 0 && seen_atomic_done > 0 &&
               seen_record_evict > 0 && seen_record_clear > 0 && seen_silent_atomic > 0 &&
               seen_rdat_refused > 0 && seen_end_taken > 0 && seen_end_refused > 0 &&
-              seen_end_done > 0 && seen_end_dropped > 0 && seen_multi_pass > 0,
+              seen_end_done > 0 && seen_end_dropped > 0 && seen_multi_pass > 0 &&
+              seen_early_end > 0 && seen_early_pass > 0,
         "coverage of every case");
     $display("tb_rsp_seq: message-end records taken %0d, refused %0d, completed %0d, dropped %0d",
              seen_end_taken, seen_end_refused, seen_end_done, seen_end_dropped);
     $display("tb_rsp_seq: advances that passed more than one message end %0d", seen_multi_pass);
+    $display("tb_rsp_seq: message ends at the true ePSN %0d, records they passed %0d",
+             seen_early_end, seen_early_pass);
     $display("tb_rsp_seq: responder requests %0d, held %0d, releases %0d, flushes %0d, refused %0d",
              seen_rdat_request, seen_rdat_held, seen_rdat_release, seen_rdat_flush,
              seen_rdat_refused);
