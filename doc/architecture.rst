@@ -535,7 +535,17 @@ the TAIL fails its CRC or MAC check, and all at once when the QP gives its
 bitmap back on an error. The execute stage counts the queue in its ready
 budget like its other queues. The walker of flushed receive WQEs waits
 while the queue holds anything, so the flushed entries of a QP stay behind
-its earlier completions. Out-of-order READ requests and atomics are held by
+its earlier completions.
+
+While an advance is on its way, RSP shows a stale ``epsn``, and a message
+end at the true ``epsn`` is classed as ahead of it. The Mark stage sees
+that every PSN from the stale ``epsn`` up to the message end is marked.
+Such a WRITE with immediate takes no record, so it is never refused for
+the records of the QP, and its mark passes the held records before it.
+Their completions and its own join the queue as one entry, in PSN order.
+The advance that follows finds those slots empty and only moves ``epsn``.
+A held SEND end before it stops this, because its receive WQE completes
+only at an advance. Out-of-order READ requests and atomics are held by
 the READ and atomic responder until ``epsn`` passes them.
 
 Receive queue
