@@ -343,21 +343,26 @@ module tb_rsp_seq;
     return 1;
   endfunction
 
+  // Complete a held message end that is passed, and give its record back
+  task automatic pass_end(int handle, logic [PSN_W-1:0] psn);
+    gdr_cpl_req_t c;
+    check(model_ends[handle][psn].filled, $sformatf("passes unfilled record of PSN %h", psn));
+    c = model_ends[handle][psn].cpl;
+    c.ticket = model_ticket;
+    exp_cpl.push_back(c);
+    model_ends[handle].delete(psn);
+    model_end_free++;
+    seen_end_done++;
+    seen_cpl++;
+  endtask
+
   // A message end at the true ePSN passes the held ones before it, whose
   // completions go first, in PSN order
   task automatic pass_ends_before(int handle, logic [PSN_W-1:0] epsn, logic [PSN_W-1:0] psn);
-    gdr_cpl_req_t c;
     for (logic [PSN_W-1:0] p = epsn; p != psn; p++) begin
       if (model_ends[handle].exists(p)) begin
-        check(model_ends[handle][p].filled, $sformatf("passes unfilled record of PSN %h", p));
-        c = model_ends[handle][p].cpl;
-        c.ticket = model_ticket;
-        exp_cpl.push_back(c);
-        model_ends[handle].delete(p);
-        model_end_free++;
-        seen_end_done++;
+        pass_end(handle, p);
         seen_early_pass++;
-        seen_cpl++;
       end
     end
   endtask
@@ -926,15 +931,7 @@ module tb_rsp_seq;
                   "QP %0d ePSN passes unmarked PSN %h", op.qpn, psn));
             model_map[handle][psn[7:0]] = 1'b0;
             if (model_ends[handle].exists(psn)) begin
-              check(model_ends[handle][psn].filled, $sformatf(
-                    "QP %0d ePSN passes unfilled record of PSN %h", op.qpn, psn));
-              c = model_ends[handle][psn].cpl;
-              c.ticket = model_ticket;
-              exp_cpl.push_back(c);
-              model_ends[handle].delete(psn);
-              model_end_free++;
-              seen_end_done++;
-              seen_cpl++;
+              pass_end(handle, psn);
               found++;
             end
           end
