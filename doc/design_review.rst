@@ -756,11 +756,13 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        stream of small SEND or WRITE with immediate messages to about a
        third, far from the recovery target.
      - high
-     - Open. An advance should pass every held message end of its run and
-       queue their completions one a cycle, or an in-order message end
-       should complete without a record whenever no record lies before it,
-       whatever RSP holds as ``epsn``.
-     - ``small_stream_loss``, a two-engine test. It uses WRITEs with
+     - Partly fixed. One advance now passes every held WRITE with
+       immediate of its run and queues their completions one a cycle, and a
+       message end at the true ``epsn`` takes no record. An advance still
+       stops after the first held SEND end, because the receive queue
+       completes one receive WQE per advance.
+     - ``tb_rsp_seq``, a unit bench (one advance passes eight records, a
+       message end at the true ePSN), and ``small_stream_loss``, a two-engine test. It uses WRITEs with
        immediate, which take no receive WQE, so that 1,000 messages of 32
        bytes fit one send ring. The run with one loss must end without a
        timeout and within 2,000 cycles of the lossless run. It fails on this
