@@ -393,12 +393,22 @@ held by packets, operations, fills and write-backs end without needing a
 new slot. A ready-set pin can last as long as the QP has work, so the cache
 then names one ready QP of that set on ``ctx_sched_evict_req``. The
 scheduler drops that QP from the ready set after its current packet and
-releases its pin, and the waiting miss takes the way. The QP returns to the
-ready set when a later write of its REQ or a doorbell makes it ready again.
+releases its pin. The waiting miss is retried as soon as the pin is
+released, and it takes the way. The QP returns to the ready set when a later
+write of its REQ or a doorbell makes it ready again.
 Its wake event waits until the miss that displaced it has taken the way,
-then misses and refills like any other event. A miss is therefore served in
-bounded time. This closes the case of four busy senders locking a fifth QP
-out of their set, which the second design review raised (DR-17 in
+then misses and refills like any other event.
+
+A QP that has no packet in flight when it is named keeps its turns until it
+starts one, stops wanting turns, or 4,096 cycles pass, and it is dropped
+after that packet. A QP refilled a moment earlier is still fetching its
+WQEs, and if it were dropped at once, five busy QPs of one set could take
+turns at the four ways without any of them sending. The cache names one QP
+at a time. After a request it names no other until the scheduler has
+released the slot it asked for, or until 256 retry periods (8,192 cycles)
+have passed, so one waiting miss costs one QP its way. A miss is therefore
+served in bounded time. This closes the case of four busy senders locking a
+fifth QP out of their set, which the second design review raised (DR-17 in
 *Geldrop-RDMA Design Review*).
 
 QP commands

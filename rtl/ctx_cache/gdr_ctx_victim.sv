@@ -78,6 +78,7 @@ module gdr_ctx_victim
 
   localparam int BLOCK_PERIOD_W = 5;
   localparam int PIPE_PINS = 5;
+  localparam int RELEASE_WATCH_W = 8;
 
   victim_state_e state;
   logic [SET_W-1:0] sweep_set;
@@ -89,6 +90,9 @@ module gdr_ctx_victim
   logic [MISS_ENTRIES-1:0] eligible;
   logic [MISS_ENTRIES-1:0] blocked;
   logic [BLOCK_PERIOD_W-1:0] block_timer;
+  logic release_wait;
+  logic release_seen;
+  logic [RELEASE_WATCH_W-1:0] release_watch;
   logic pick_valid;
   logic [MISS_W-1:0] pick_index;
 
@@ -215,14 +219,15 @@ module gdr_ctx_victim
     if (state == V_HOLD) tags_q <= tags_rd;
   end
 
-  // Retry a pinned set after a pause, so its freezes stay rare
+  // Retry a pinned set after a pause, so its freezes stay rare, and at once when the scheduler
+  // lets go of the slot it was asked for, before the QP can win its pin back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       blocked <= '0;
       block_timer <= '0;
     end else begin
       block_timer <= block_timer + 1'b1;
-      if (block_timer == '1) begin
+      if ((block_timer == '1) || release_seen) begin
         blocked <= '0;
       end else if (decide && !found) begin
         blocked[cur_miss] <= 1'b1;
@@ -321,13 +326,30 @@ module gdr_ctx_victim
   assign evict_pulse = res_valid && res.old_valid && (cur_kind == VIC_SEARCH);
   assign writeback_pulse = res_valid && res.writeback;
 
-  // Ask the scheduler to let go of one ready QP of a pinned set
+  // Ask the scheduler to let go of one ready QP of a pinned set. The scheduler can take a
+  // thousand cycles to release the slot, and a miss that asked again meanwhile would cost a
+  // second QP its way, so the next request waits until the slot of the last one is released.
+  // The watch bounds that wait to 256 retry periods in case the release is missed.
+  assign release_seen = release_wait && !sched_pin[ctx_sched_evict_req_slot];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_sched_evict_req_valid <= 1'b0;
-      ctx_sched_evict_req_slot  <= '0;
+      ctx_sched_evict_req_slot <= '0;
+      release_wait <= 1'b0;
+      release_watch <= '0;
     end else if (ctx_sched_evict_req_valid) begin
-      if (ctx_sched_evict_req_ready) ctx_sched_evict_req_valid <= 1'b0;
+      if (ctx_sched_evict_req_ready) begin
+        ctx_sched_evict_req_valid <= 1'b0;
+        release_wait <= 1'b1;
+        release_watch <= '0;
+      end
+    end else if (release_wait) begin
+      if (release_seen || (release_watch == '1)) begin
+        release_wait <= 1'b0;
+      end else if (block_timer == '1) begin
+        release_watch <= release_watch + 1'b1;
+      end
     end else if (decide && !found && evict_candidate_valid) begin
       ctx_sched_evict_req_valid <= 1'b1;
       ctx_sched_evict_req_slot  <= ctx_slot(ctx_set(cur_qpn), evict_candidate_way);

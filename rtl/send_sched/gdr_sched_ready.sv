@@ -5,8 +5,9 @@ module gdr_sched_ready
   import gdr_sched_pkg::*;
   import gdr_rate_pkg::*;
 #(
-    parameter int TURN_DEPTH   = 4,
-    parameter int REPOKE_DELAY = 32
+    parameter int TURN_DEPTH       = 4,
+    parameter int REPOKE_DELAY     = 32,
+    parameter int EVICT_WAIT_LIMIT = 4096
 ) (
     input logic clk,
     input logic rst_n,
@@ -85,20 +86,23 @@ module gdr_sched_ready
   localparam int TURN_COUNT_W = $clog2(TURN_DEPTH + 1);
   localparam int HEAD_W = $bits(head_t);
   localparam int REPOKE_W = $clog2(REPOKE_DELAY + 1);
+  localparam int EVICT_WAIT_W = $clog2(EVICT_WAIT_LIMIT + 1);
 
   typedef struct packed {
     turn_t           turn;
     gdr_rate_grant_t grant;
   } granted_turn_t;
 
-  // Eviction steps: read the QPN, wait for the current packet, flush, then after a delay
-  // poke the QP so that it is fetched again wherever the cache puts it
+  // Eviction steps: read the QPN, let a slot without a packet in flight send one more, wait
+  // for that packet, flush, then after a delay poke the QP so that it is fetched again wherever
+  // the cache puts it
   typedef enum logic [2:0] {
     EVICT_IDLE  = 3'd0,
     EVICT_READ  = 3'd1,
     EVICT_FLUSH = 3'd2,
     EVICT_DELAY = 3'd3,
-    EVICT_POKE  = 3'd4
+    EVICT_POKE  = 3'd4,
+    EVICT_WAIT  = 3'd5
   } evict_state_e;
 
   typedef enum logic [1:0] {
@@ -183,6 +187,9 @@ module gdr_sched_ready
   // Eviction
   evict_state_e                     evict_state;
   logic                             evict_busy;
+  logic                             evict_hold;
+  logic                             evict_wanted;
+  logic          [EVICT_WAIT_W-1:0] evict_wait;
   logic          [      SLOT_W-1:0] evict_slot;
   logic          [       QPN_W-1:0] evict_qpn;
   logic                             evict_known;
@@ -250,7 +257,7 @@ module gdr_sched_ready
         .read      (group_read[g])
     );
 
-    assign evicting[g*SLOT_GROUP+:SLOT_GROUP] = evict_busy && group.evict[g] ? select.evict : '0;
+    assign evicting[g*SLOT_GROUP+:SLOT_GROUP] = evict_hold && group.evict[g] ? select.evict : '0;
   end
 
   // Gather the flags read at one slot from its group
@@ -299,7 +306,7 @@ module gdr_sched_ready
   // while nothing else is picked, then a refetch poke. A poke waiting for room goes first on
   // every other take, because a steady stream of turns would otherwise hold it back until the
   // ready set empties.
-  assign wb_evicting = evict_busy && (evict_slot == ctx_sched_wb_slot);
+  assign wb_evicting = evict_hold && (evict_slot == ctx_sched_wb_slot);
   assign wb_head_go = read.wb_head_open && (!read.wb_atomic_wait || slot_event.wb_atomic_clear) &&
       (!read.wb_fence_wait || slot_event.wb_fence_clear);
   assign wb_wants = ctx_sched_wb_valid && slot_event.wb_wants && read.wb_idle && !wb_evicting &&
@@ -418,7 +425,7 @@ module gdr_sched_ready
   end
 
   // An inline WQE that is the QP's head goes straight in when the read port leaves room
-  assign direct_evicting = evict_busy && (evict_slot == exec_direct_slot);
+  assign direct_evicting = evict_hold && (evict_slot == exec_direct_slot);
   assign direct_take = exec_direct_valid && !rd_valid_s1 && turn_room_direct && read.direct_idle &&
       !direct_evicting;
   assign repoke_push = (evict_state == EVICT_POKE) && !rd_valid_s1 && !direct_take &&
@@ -464,6 +471,7 @@ module gdr_sched_ready
   // Eviction: drop the slot after its current packet, flush its WQEs, then release it
   assign ctx_sched_evict_req_ready = evict_read;
   assign evict_busy = (evict_state != EVICT_IDLE);
+  assign evict_hold = evict_busy && (evict_state != EVICT_WAIT);
   assign ready_flush_valid = (evict_state == EVICT_FLUSH) && !read.evict_inflight;
   assign flush_take = ready_flush_valid && ready_flush_ready;
 
@@ -474,6 +482,18 @@ module gdr_sched_ready
     ready_flush.origin = evict_slot;
   end
 
+  // A slot refilled a moment ago is still fetching its WQEs and has sent nothing. Evicting it
+  // at once lets five busy QPs of one set take turns at the four ways without any of them
+  // sending, so a slot without a packet in flight keeps its turns until it starts one, its REQ
+  // no longer wants a turn, or EVICT_WAIT_LIMIT cycles pass.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_wanted <= 1'b0;
+    end else begin
+      evict_wanted <= wants[evict_slot];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evict_state <= EVICT_IDLE;
@@ -481,6 +501,7 @@ module gdr_sched_ready
       evict_qpn   <= '0;
       evict_known <= 1'b0;
       evict_delay <= '0;
+      evict_wait  <= '0;
     end else begin
       unique case (evict_state)
         EVICT_IDLE: begin
@@ -490,9 +511,16 @@ module gdr_sched_ready
           end
         end
         EVICT_READ: begin
-          evict_state <= EVICT_FLUSH;
+          evict_state <= read.evict_inflight ? EVICT_FLUSH : EVICT_WAIT;
           evict_qpn   <= turn_qpn_s1;
           evict_known <= read.evict_qpn_known;
+          evict_wait  <= EVICT_WAIT_W'(EVICT_WAIT_LIMIT);
+        end
+        EVICT_WAIT: begin
+          evict_wait <= evict_wait - 1'b1;
+          if (read.evict_inflight || !evict_wanted || (evict_wait == '0)) begin
+            evict_state <= EVICT_FLUSH;
+          end
         end
         EVICT_FLUSH: begin
           if (flush_take) begin

@@ -1445,6 +1445,7 @@ module tb_ctx_cache;
   // Four pinned senders fill a set, a fifth QP of the set misses
   localparam int PIN_SET = 8'hA5;
   localparam int RELEASE_DELAY = 20;
+  localparam int SLOW_RELEASE_DELAY = 300;
   localparam int BLOCK_PERIOD = 32;
   localparam int MISS_DETECT = 2;
   localparam int VICTIM_PASS = 3;
@@ -1456,26 +1457,17 @@ module tb_ctx_cache;
   localparam int PIN_MISS_BOUND = MISS_DETECT + VICTIM_PASS + 1 + RELEASE_DELAY + PIN_UPDATE +
       BLOCK_PERIOD + VICTIM_PASS + PLACE_TO_REPLAY + ISSUE_TO_EXEC;
 
-  task automatic ctx_ready_set_pin_starves_miss();
-    int failed_before;
-    int slots[4];
-    int fifth;
-    int id;
-    int evicted;
-    longint accepted;
-    longint served;
-    failed_before = failed;
-    fifth = 4 * 256 + PIN_SET;
-    $display("tb_ctx_cache: ctx_ready_set_pin_starves_miss, four busy senders of set 0x%0h",
-             PIN_SET);
-    directed_setup();
-    release_delay = RELEASE_DELAY;
-    evict_first_cycle = 0;
+  // A release the miss retries on at once, without the pause
+  localparam int SLOW_PIN_MISS_BOUND = MISS_DETECT + VICTIM_PASS + 1 + SLOW_RELEASE_DELAY +
+      PIN_UPDATE + VICTIM_PASS + PLACE_TO_REPLAY + ISSUE_TO_EXEC;
 
-    // Load the four senders and keep them in the ready set
+  int pin_slots[4];
+
+  // Load four senders of the set, pin them and keep them busy
+  task automatic pin_senders();
     for (int q = 0; q < 4; q++) begin
       load_qp(q * 256 + PIN_SET);
-      slots[q] = -1;
+      pin_slots[q] = -1;
     end
     for (int q = 0; q < 4; q++) begin
       for (int k = int'(next_id) - 1; k > 0; k--) begin
@@ -1486,42 +1478,76 @@ module tb_ctx_cache;
             ) && exec_slot.exists(
                 k
             )) begin
-          slots[q] = exec_slot[k];
+          pin_slots[q] = exec_slot[k];
           break;
         end
       end
-      check(slots[q] >= 0 && slots[q] / WAYS == PIN_SET, $sformatf("sender %0d has a slot", q));
-      pin_script.push_back(slots[q]);
+      check(pin_slots[q] >= 0 && pin_slots[q] / WAYS == PIN_SET, $sformatf(
+            "sender %0d has a slot", q));
+      pin_script.push_back(pin_slots[q]);
       pin_script.push_back(1);
     end
     wait (pin_script.size() == 0);
     wait_cycles(4);
-
-    // Keep the senders busy, then the fifth QP misses
     for (int q = 0; q < 4; q++) begin
       b_directed_qpn  = q * 256 + PIN_SET;
       b_directed_left = 2;
       wait (b_directed_left == 0);
     end
     wait_cycles(20);
+  endtask
+
+  // Post one op of the fifth QP and wait for its execute
+  task automatic miss_fifth(int limit, output longint waited, output int requests);
+    int id;
+    int requests_before;
+    longint accepted;
     id = int'(next_id);
-    directed_qpn = fifth;
+    requests_before = evict_requests;
+    directed_qpn = 4 * 256 + PIN_SET;
     directed_left = 1;
     wait (directed_left == 0);
     accepted = directed_accept;
-    while (!exec_cycle.exists(id) && cycle - accepted < 4 * PIN_MISS_BOUND) wait_cycles(1);
-    served = exec_cycle.exists(id) ? exec_cycle[id] : cycle;
-    $display("tb_ctx_cache: miss served after %0d cycles, bound %0d, eviction asked at +%0d",
-             served - accepted, PIN_MISS_BOUND, evict_first_cycle - accepted);
+    while (!exec_cycle.exists(id) && cycle - accepted < limit) wait_cycles(1);
+    waited = exec_cycle.exists(id) ? exec_cycle[id] - accepted : -1;
+    requests = evict_requests - requests_before;
+    $display("tb_ctx_cache: miss served after %0d cycles with %0d eviction requests", waited,
+             requests);
+  endtask
+
+  // Let the senders go
+  task automatic unpin_senders();
+    for (int q = 0; q < 4; q++) begin
+      pin_script.push_back(pin_slots[q]);
+      pin_script.push_back(0);
+    end
+    wait (pin_script.size() == 0);
+    release_delay = 0;
+  endtask
+
+  task automatic ctx_ready_set_pin_starves_miss();
+    int failed_before;
+    int evicted;
+    int requests;
+    longint waited;
+    failed_before = failed;
+    $display("tb_ctx_cache: ctx_ready_set_pin_starves_miss, four busy senders of set 0x%0h",
+             PIN_SET);
+    directed_setup();
+    release_delay = RELEASE_DELAY;
+    evict_first_cycle = 0;
+    pin_senders();
+
+    miss_fifth(4 * PIN_MISS_BOUND, waited, requests);
     check(evict_first_cycle != 0 && evict_first_slot / WAYS == PIN_SET,
           "cache asked the scheduler to release a way of the set");
-    check(exec_cycle.exists(id), "fifth QP's miss served");
-    check(served - accepted <= PIN_MISS_BOUND, $sformatf(
-          "fifth QP served in %0d cycles, bound %0d", served - accepted, PIN_MISS_BOUND));
+    check(waited >= 0, "fifth QP's miss served");
+    check(waited <= PIN_MISS_BOUND, $sformatf(
+          "fifth QP served in %0d cycles, bound %0d", waited, PIN_MISS_BOUND));
 
     // The released sender reloads and keeps its count
     evicted = -1;
-    foreach (slots[q]) if (slots[q] == evict_first_slot) evicted = q * 256 + PIN_SET;
+    foreach (pin_slots[q]) if (pin_slots[q] == evict_first_slot) evicted = q * 256 + PIN_SET;
     check(evicted >= 0, "released slot belonged to a sender");
     if (evicted >= 0) begin
       b_directed_qpn  = evicted;
@@ -1529,15 +1555,35 @@ module tb_ctx_cache;
       wait (b_directed_left == 0);
     end
     drain("ctx_ready_set_pin_starves_miss");
-
-    // Let the others go
-    for (int q = 0; q < 4; q++) begin
-      pin_script.push_back(slots[q]);
-      pin_script.push_back(0);
-    end
-    wait (pin_script.size() == 0);
-    release_delay = 0;
+    unpin_senders();
     report_case("ctx_ready_set_pin_starves_miss", failed_before);
+  endtask
+
+  // The scheduler releases the slot only after several retry periods, as it does while the
+  // sender finishes a packet. The waiting miss must not name a second sender meanwhile.
+  task automatic ctx_slow_release_asks_once();
+    int failed_before;
+    int requests;
+    longint waited;
+    failed_before = failed;
+    $display("tb_ctx_cache: ctx_slow_release_asks_once, release after %0d cycles",
+             SLOW_RELEASE_DELAY);
+    directed_setup();
+    release_delay = SLOW_RELEASE_DELAY;
+    evict_first_cycle = 0;
+    pin_senders();
+
+    miss_fifth(4 * SLOW_PIN_MISS_BOUND, waited, requests);
+    check(waited >= 0, "fifth QP's miss served");
+    check(requests == 1, $sformatf("one eviction request for one miss, %0d seen", requests));
+    check(waited <= SLOW_PIN_MISS_BOUND, $sformatf(
+          "fifth QP served in %0d cycles, bound %0d", waited, SLOW_PIN_MISS_BOUND));
+
+    // Let the stub release what else it was asked for before the senders go
+    wait_cycles(SLOW_RELEASE_DELAY * requests);
+    drain("ctx_slow_release_asks_once");
+    unpin_senders();
+    report_case("ctx_slow_release_asks_once", failed_before);
   endtask
 
   // Run one scripted command and wait for its end
@@ -2092,6 +2138,7 @@ module tb_ctx_cache;
     ctx_pool_alloc_both_pipelines();
     ctx_send_behind_replaying_list();
     ctx_ready_set_pin_starves_miss();
+    ctx_slow_release_asks_once();
     ctx_fill_error_loses_nothing();
     ctx_fill_error_counts_packets();
     ctx_modify_out_of_reset();

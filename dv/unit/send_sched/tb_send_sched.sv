@@ -1585,6 +1585,35 @@ module tb_send_sched;
     check(t_send_op - t_wb == SCHED_WB_TO_SEND, "write-back to PB_SEND op");
     probe = 0;
 
+    // The cache asks for a QP's slot while its WQE is still being fetched. The QP sends that
+    // packet before its WQEs are flushed, as a QP just refilled after an eviction must.
+    $display("tb_send_sched: eviction during the WQE fetch");
+    begin
+      localparam int EVICT_QP = 5;
+      logic [23:0] psn_before;
+      longint asked;
+      longint flushed;
+      psn_before = req[EVICT_QP].next_psn;
+      post(EVICT_QP, 1, 1'b0);
+      repeat (100) @(posedge clk);
+      ctx_sched_evict_req_valid <= 1'b1;
+      ctx_sched_evict_req_slot  <= slot_of(EVICT_QP);
+      @(posedge clk);
+      while (!ctx_sched_evict_req_ready) @(posedge clk);
+      ctx_sched_evict_req_valid <= 1'b0;
+      asked = cycle;
+      flushed = 0;
+      while (flushed == 0 && cycle - asked < 5000) begin
+        @(posedge clk);
+        if (u_dut.u_ready.flush_take) flushed = cycle;
+      end
+      $display("tb_send_sched: slot flushed %0d cycles after the request", flushed - asked);
+      check(flushed != 0, "evicted slot flushed");
+      check(req[EVICT_QP].next_psn != psn_before, "QP sent its fetched WQE before the flush");
+      wait_idle(20_000);
+      check(expect_new[EVICT_QP].size() == 0, "evicted QP's WRITE sent");
+    end
+
     // Three 256 KB WRITEs on each of eight QPs at 4 KB MTU, the framer taking one descriptor
     // per 4 KB frame time of a 200 Gb/s link, and the later doorbells arriving while the
     // earlier messages are sent
