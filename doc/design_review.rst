@@ -289,11 +289,21 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - A miss that finds every way of its set pinned asks the scheduler to
        remove one ready QP of that set after its current packet. The pin is
        released, the miss is served in bounded time, and the removed QP is
-       reloaded later.
+       reloaded later. A QP with no packet in flight sends one more first,
+       waiting at most 4,096 cycles for it, because a QP just reloaded is
+       still fetching its WQEs and five busy QPs of one set could otherwise
+       take turns at the four ways without any of them sending. The cache
+       asks for one QP at a time and retries the miss when the pin is
+       released.
      - ``tb_ctx_cache``, a unit bench. Its
        ``ctx_ready_set_pin_starves_miss`` case pins every way of a set with
        four busy senders, checks that the cache asks for one to be released
-       and that a fifth QP's miss is served in bounded time. The context
+       and that a fifth QP's miss is served in bounded time. Its
+       ``ctx_slow_release_asks_once`` case releases the pin only after 300
+       cycles and checks that the miss asks once and is served right after
+       the release. The ``tb_send_sched`` case "eviction during the WQE
+       fetch" names a QP whose WQE is still being fetched and checks that
+       the QP sends it before its slot is flushed. The context
        pipeline model checks the rule too (PM-09). ``ready_set_pin``, a
        two-engine test, streams WRITEs of 4 KB on four requester QPs of one
        set and rings a fifth QP of the set, whose WRITE must land while the
