@@ -1463,8 +1463,12 @@ module tb_ctx_cache;
 
   int pin_slots[4];
 
-  // Load four senders of the set, pin them and keep them busy
-  task automatic pin_senders();
+  // Load four senders of the set, pin them and keep them busy, with the stub releasing a pin
+  // the given number of cycles after each eviction request
+  task automatic pin_senders(int delay);
+    directed_setup();
+    release_delay = delay;
+    evict_first_cycle = 0;
     for (int q = 0; q < 4; q++) begin
       load_qp(q * 256 + PIN_SET);
       pin_slots[q] = -1;
@@ -1497,8 +1501,9 @@ module tb_ctx_cache;
     wait_cycles(20);
   endtask
 
-  // Post one op of the fifth QP and wait for its execute
-  task automatic miss_fifth(int limit, output longint waited, output int requests);
+  // Post one op of the fifth QP and check that it executes within the bound
+  task automatic miss_fifth(int bound, output int requests);
+    longint waited;
     int id;
     int requests_before;
     longint accepted;
@@ -1508,11 +1513,13 @@ module tb_ctx_cache;
     directed_left = 1;
     wait (directed_left == 0);
     accepted = directed_accept;
-    while (!exec_cycle.exists(id) && cycle - accepted < limit) wait_cycles(1);
+    while (!exec_cycle.exists(id) && cycle - accepted < 4 * bound) wait_cycles(1);
     waited = exec_cycle.exists(id) ? exec_cycle[id] - accepted : -1;
     requests = evict_requests - requests_before;
     $display("tb_ctx_cache: miss served after %0d cycles with %0d eviction requests", waited,
              requests);
+    check(waited >= 0, "fifth QP's miss served");
+    check(waited <= bound, $sformatf("fifth QP served in %0d cycles, bound %0d", waited, bound));
   endtask
 
   // Let the senders go
@@ -1529,21 +1536,13 @@ module tb_ctx_cache;
     int failed_before;
     int evicted;
     int requests;
-    longint waited;
     failed_before = failed;
     $display("tb_ctx_cache: ctx_ready_set_pin_starves_miss, four busy senders of set 0x%0h",
              PIN_SET);
-    directed_setup();
-    release_delay = RELEASE_DELAY;
-    evict_first_cycle = 0;
-    pin_senders();
-
-    miss_fifth(4 * PIN_MISS_BOUND, waited, requests);
+    pin_senders(RELEASE_DELAY);
+    miss_fifth(PIN_MISS_BOUND, requests);
     check(evict_first_cycle != 0 && evict_first_slot / WAYS == PIN_SET,
           "cache asked the scheduler to release a way of the set");
-    check(waited >= 0, "fifth QP's miss served");
-    check(waited <= PIN_MISS_BOUND, $sformatf(
-          "fifth QP served in %0d cycles, bound %0d", waited, PIN_MISS_BOUND));
 
     // The released sender reloads and keeps its count
     evicted = -1;
@@ -1564,20 +1563,12 @@ module tb_ctx_cache;
   task automatic ctx_slow_release_asks_once();
     int failed_before;
     int requests;
-    longint waited;
     failed_before = failed;
     $display("tb_ctx_cache: ctx_slow_release_asks_once, release after %0d cycles",
              SLOW_RELEASE_DELAY);
-    directed_setup();
-    release_delay = SLOW_RELEASE_DELAY;
-    evict_first_cycle = 0;
-    pin_senders();
-
-    miss_fifth(4 * SLOW_PIN_MISS_BOUND, waited, requests);
-    check(waited >= 0, "fifth QP's miss served");
+    pin_senders(SLOW_RELEASE_DELAY);
+    miss_fifth(SLOW_PIN_MISS_BOUND, requests);
     check(requests == 1, $sformatf("one eviction request for one miss, %0d seen", requests));
-    check(waited <= SLOW_PIN_MISS_BOUND, $sformatf(
-          "fifth QP served in %0d cycles, bound %0d", waited, SLOW_PIN_MISS_BOUND));
 
     // Let the stub release what else it was asked for before the senders go
     wait_cycles(SLOW_RELEASE_DELAY * requests);
