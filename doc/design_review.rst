@@ -307,8 +307,10 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        pipeline model checks the rule too (PM-09). ``ready_set_pin``, a
        two-engine test, streams WRITEs of 4 KB on four requester QPs of one
        set and rings a fifth QP of the set, whose WRITE must land while the
-       streams still run. It fails on this version and is a known issue
-       (reasons in ``dv/known_issues.txt``).
+       streams still run. It no longer hangs, but the fifth WRITE lands
+       1,900 cycles before the streams end, short of the 2,000 the test
+       asks, so it stays a known issue (reasons in
+       ``dv/known_issues.txt``).
 
    * - DR-18
      - A re-request (or a link duplicate) of READ 100, held ahead of ePSN

@@ -213,8 +213,11 @@ forms) on this version.
   both pipelines see within a few cycles can be counted twice in
   QP_ERRORS (found by reading).
 - `ready_set_pin` (DR-17): four QPs of one cache set streaming 4 KB WRITEs
-  and a fifth QP of the set ringing its doorbell stop engine 0 altogether
-  (no frame after cycle 6,889). This is a hang.
+  and a fifth QP of the set ringing its doorbell no longer stop engine 0.
+  Every frame is sent without a retransmission and every completion is
+  written by cycle 10,092, but the fifth QP's frame leaves 3,558 cycles
+  after its doorbell and its WRITE lands 1,900 cycles before the streams
+  end, where the test asks for 2,000.
 - `recv_fill_fail` (DR-49): after a SEND parked behind its receive WQE read
   whose line is evicted and whose refill fails, engine 1 sends nothing
   more.
