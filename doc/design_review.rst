@@ -901,8 +901,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        just after its receive doorbell, six send doorbells of QPs of the
        same responder set then turn the set over, and the refill of the line
        is made to fail. The pair is then written again and brought back by
-       MODIFY, and further SENDs must complete. It fails on this version and
-       is a known issue (reasons in ``dv/known_issues.txt``).
+       MODIFY, and further SENDs must complete. It passes on this version
+       (seed 1, CI form). Its earlier failure, engine 1 sending nothing
+       while six busy QPs shared the set, matches the livelock that DR-17's
+       rules now prevent, which was not traced in this test. The test does
+       not reach the lane that this finding predicts to stay held.
    * - DR-50
      - *Not built in this version* still lists the in-order SEND that waits
        for its receive WQE, saying that such a SEND is dropped and recovered

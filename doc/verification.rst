@@ -993,7 +993,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        again, MODIFY brings the responder back, and four SENDs and a WRITE
        must complete
      - DR-49, a waiting SEND on a failed line
-     - Fails, a known issue
+     - Passes on the RTL (seed 1, CI form)
    * - ``small_stream_loss``
      - 1,000 WRITEs with immediate of 32 bytes on one QP with the link paced
        at 200 Gb/s, once without loss and once with message 100 lost. The

@@ -218,9 +218,10 @@ forms) on this version.
   written by cycle 10,092, but the fifth QP's frame leaves 3,558 cycles
   after its doorbell and its WRITE lands 1,900 cycles before the streams
   end, where the test asks for 2,000.
-- `recv_fill_fail` (DR-49): after a SEND parked behind its receive WQE read
-  whose line is evicted and whose refill fails, engine 1 sends nothing
-  more.
+- `recv_fill_fail` (DR-49) now passes. Its engine 1 had stopped sending
+  while six busy QPs shared the set, as in `ready_set_pin`. The lane that
+  DR-49 predicts to stay held after a failed refill is not reached by the
+  test and is still open.
 - SEND: every SEND test passes in its CI form. The full form of
   `send_msg_end` (40 QPs fill the message-end pool, `make regress`) fails:
   after the holes open, the completions of many QPs are not written within
