@@ -289,16 +289,28 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - A miss that finds every way of its set pinned asks the scheduler to
        remove one ready QP of that set after its current packet. The pin is
        released, the miss is served in bounded time, and the removed QP is
-       reloaded later.
+       reloaded later. A QP with no packet in flight sends one more first,
+       waiting at most 4,096 cycles for it, because a QP just reloaded is
+       still fetching its WQEs and five busy QPs of one set could otherwise
+       take turns at the four ways without any of them sending. The cache
+       asks for one QP at a time and retries the miss when the pin is
+       released.
      - ``tb_ctx_cache``, a unit bench. Its
        ``ctx_ready_set_pin_starves_miss`` case pins every way of a set with
        four busy senders, checks that the cache asks for one to be released
-       and that a fifth QP's miss is served in bounded time. The context
+       and that a fifth QP's miss is served in bounded time. Its
+       ``ctx_slow_release_asks_once`` case releases the pin only after 300
+       cycles and checks that the miss asks once and is served right after
+       the release. The ``tb_send_sched`` case "eviction during the WQE
+       fetch" names a QP whose WQE is still being fetched and checks that
+       the QP sends it before its slot is flushed. The context
        pipeline model checks the rule too (PM-09). ``ready_set_pin``, a
        two-engine test, streams WRITEs of 4 KB on four requester QPs of one
        set and rings a fifth QP of the set, whose WRITE must land while the
-       streams still run. It fails on this version and is a known issue
-       (reasons in ``dv/known_issues.txt``).
+       streams still run. It no longer hangs, but the fifth WRITE lands
+       1,900 cycles before the streams end, short of the 2,000 the test
+       asks, so it stays a known issue (reasons in
+       ``dv/known_issues.txt``).
 
    * - DR-18
      - A re-request (or a link duplicate) of READ 100, held ahead of ePSN
@@ -898,8 +910,11 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        just after its receive doorbell, six send doorbells of QPs of the
        same responder set then turn the set over, and the refill of the line
        is made to fail. The pair is then written again and brought back by
-       MODIFY, and further SENDs must complete. It fails on this version and
-       is a known issue (reasons in ``dv/known_issues.txt``).
+       MODIFY, and further SENDs must complete. It passes on this version
+       (seed 1, CI form). Its earlier failure, engine 1 sending nothing
+       while six busy QPs shared the set, matches the livelock that DR-17's
+       rules now prevent, which was not traced in this test. The test does
+       not reach the lane that this finding predicts to stay held.
    * - DR-50
      - *Not built in this version* still lists the in-order SEND that waits
        for its receive WQE, saying that such a SEND is dropped and recovered
