@@ -175,8 +175,6 @@ module gdr_retx
   gdr_pa_op_t                                        exec_err;
   logic                                              exec_resp_valid;
   ort_event_t                                        exec_resp;
-  logic                                              exec_lookup_valid;
-  ort_lookup_t                                       exec_lookup;
   logic                                              exec_drop_valid;
   gdr_place_req_t                                    exec_drop;
 
@@ -211,8 +209,6 @@ module gdr_retx
       .exec_kill_qpn           (retx_rdreq_kill_qpn),
       .exec_probe              (retx_rdreq_probe),
       .probe_exec_hit          (rdreq_retx_probe),
-      .exec_lookup_valid       (exec_lookup_valid),
-      .exec_lookup             (exec_lookup),
       .exec_drop_valid         (exec_drop_valid),
       .exec_drop               (exec_drop),
       .exec_stat_ack_rx        (retx_regs_ack_rx),
@@ -228,11 +224,14 @@ module gdr_retx
 
   // Bitmap stages
   logic  [       1:0] bitmap_busy_job;
+  logic  [       1:0] bitmap_busy_lookup;
   logic  [       1:0] bitmap_busy_run;
   logic  [       1:0] bitmap_busy_search;
   logic               bitmap_single_next;
   logic               bitmap_post_valid;
   post_t              bitmap_post;
+  logic               bitmap_lookup_valid;
+  ort_lookup_t        bitmap_lookup;
   logic               bitmap_search_valid;
   post_t              bitmap_search;
   logic  [WINDOW-1:0] bitmap_search_holes;
@@ -246,11 +245,14 @@ module gdr_retx
       .exec_bitmap         (exec_bitmap),
       .exec_confirm_tag    (exec_confirm_tag),
       .bitmap_busy_job     (bitmap_busy_job),
+      .bitmap_busy_lookup  (bitmap_busy_lookup),
       .bitmap_busy_run     (bitmap_busy_run),
       .bitmap_busy_search  (bitmap_busy_search),
       .bitmap_single_next  (bitmap_single_next),
       .bitmap_post_valid   (bitmap_post_valid),
       .bitmap_post         (bitmap_post),
+      .bitmap_lookup_valid (bitmap_lookup_valid),
+      .bitmap_lookup       (bitmap_lookup),
       .bitmap_search_valid (bitmap_search_valid),
       .bitmap_search       (bitmap_search),
       .bitmap_search_holes (bitmap_search_holes),
@@ -590,12 +592,12 @@ module gdr_retx
   ort_lookup_t               lookup_in;
 
   // Take a hole's lookup only beside no lookup of the execute stage and below the room that
-  // stage's operations in flight may still need. A hole dropped here is looked up by the
-  // timeout's round.
-  assign hole_lookup = locate_job_valid && rdreq_retx_job_open && !exec_lookup_valid &&
-      (SUM_W'(lookup_count) < SUM_W'(OUT_DEPTH - EXEC_SLACK - 2));
-  assign lookup_push = exec_lookup_valid || hole_lookup;
-  assign lookup_in = exec_lookup_valid ? exec_lookup : retx_rdreq_job_probe;
+  // stage's operations in flight may still need, in the bitmap stages or still to come. A hole
+  // dropped here is looked up by the timeout's round.
+  assign hole_lookup = locate_job_valid && rdreq_retx_job_open && !bitmap_lookup_valid &&
+      (SUM_W'(lookup_count) < SUM_W'(OUT_DEPTH - EXEC_SLACK - BITMAP_STAGES - 1));
+  assign lookup_push = bitmap_lookup_valid || hole_lookup;
+  assign lookup_in = bitmap_lookup_valid ? bitmap_lookup : retx_rdreq_job_probe;
 
   gdr_fifo #(
       .T    (ort_lookup_t),
@@ -658,10 +660,12 @@ module gdr_retx
   logic [BUSY_W-1:0] busy_job;
   logic [BUSY_W-1:0] busy_run;
 
+  logic [    BUSY_W-1:0] busy_lookup;
   logic [HOLE_SUM_W-1:0] busy_search;
 
   assign busy_job = BUSY_W'($countones({locate_busy_job, bitmap_busy_job}));
   assign busy_run = BUSY_W'($countones({locate_busy_run, bitmap_busy_run}));
+  assign busy_lookup = BUSY_W'($countones({bitmap_busy_lookup, bitmap_lookup_valid}));
   assign busy_search = HOLE_SUM_W'($countones({bitmap_busy_search, bitmap_search_valid}));
 
   assign retx_ctx_exec_ready =
@@ -670,7 +674,7 @@ module gdr_retx
       (SUM_W'(timer_count) + SUM_W'(exec_timer_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(err_count) + SUM_W'(exec_err_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(resp_count) + SUM_W'(exec_resp_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
-      (SUM_W'(lookup_count) + SUM_W'(exec_lookup_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
+      (SUM_W'(lookup_count) + SUM_W'(busy_lookup) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(drop_count) + SUM_W'(exec_drop_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (HOLE_SUM_W'(holes_count) + busy_search <= HOLE_SUM_W'(HOLE_DEPTH - HOLE_FREE_MIN));
 

@@ -3,6 +3,7 @@
 module gdr_retx_bitmap
   import gdr_pkg::*;
   import gdr_retx_pkg::*;
+  import gdr_read_req_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -15,6 +16,7 @@ module gdr_retx_bitmap
 
     // Stage occupancy before the outputs
     output logic [1:0] bitmap_busy_job,
+    output logic [1:0] bitmap_busy_lookup,
     output logic [1:0] bitmap_busy_run,
     output logic [1:0] bitmap_busy_search,
     output logic       bitmap_single_next,
@@ -22,6 +24,10 @@ module gdr_retx_bitmap
     // Jobs that survived the mark check, and completion runs
     output logic  bitmap_post_valid,
     output post_t bitmap_post,
+
+    // Lookups of open requests that survived the mark check
+    output logic        bitmap_lookup_valid,
+    output ort_lookup_t bitmap_lookup,
 
     // Hole searches, rotated so that bit 0 is the first PSN searched
     output logic               bitmap_search_valid,
@@ -161,18 +167,32 @@ module gdr_retx_bitmap
   logic  [gdr_sched_pkg::CONFIRM_TAG_W-1:0] confirm_tag_s3;
   logic                                     confirm_keep_s3;
   logic                                     job_kept_s2;
+  logic                                     lookup_kept_s2;
+  logic                                     lookup_s3;
+  ort_lookup_t                              lookup_data_s3;
 
+  // A marked PSN is held by the responder, whether it is a packet or an open request
   assign job_kept_s2 = post_s2.carry.job && !job_marked_s2;
+  assign lookup_kept_s2 = post_s2.carry.lookup && !job_marked_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s3   <= 1'b0;
       search_s3  <= 1'b0;
       confirm_s3 <= 1'b0;
+      lookup_s3  <= 1'b0;
     end else begin
       valid_s3   <= valid_s2 && (job_kept_s2 || post_s2.carry.run);
       search_s3  <= valid_s2 && op_s2.search;
       confirm_s3 <= valid_s2 && op_s2.confirm;
+      lookup_s3  <= valid_s2 && lookup_kept_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2 && lookup_kept_s2) begin
+      lookup_data_s3.qpn <= post_s2.carry.qpn;
+      lookup_data_s3.psn <= post_s2.carry.psn;
     end
   end
 
@@ -215,11 +235,17 @@ module gdr_retx_bitmap
   assign bitmap_search_valid = search_s3;
   assign bitmap_search_holes = unmarked_s3 & span_s3;
 
+  assign bitmap_lookup_valid = lookup_s3;
+  assign bitmap_lookup = lookup_data_s3;
+
   assign bitmap_confirm_valid = confirm_s3;
   assign bitmap_confirm_tag = confirm_tag_s3;
   assign bitmap_confirm_keep = confirm_keep_s3;
 
   assign bitmap_busy_job = {exec_post_valid && exec_post.carry.job, valid_s2 && post_s2.carry.job};
+  assign bitmap_busy_lookup = {
+    exec_post_valid && exec_post.carry.lookup, valid_s2 && post_s2.carry.lookup
+  };
   assign bitmap_busy_run = {exec_post_valid && exec_post.carry.run, valid_s2 && post_s2.carry.run};
   assign bitmap_busy_search = {exec_post_valid && exec_bitmap.search, valid_s2 && op_s2.search};
 

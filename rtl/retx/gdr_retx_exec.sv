@@ -54,11 +54,10 @@ module gdr_retx_exec
     output logic                   exec_kill_keep,
     output logic       [QPN_W-1:0] exec_kill_qpn,
 
-    // Open READ and atomic requests of this QP, and requests to send again by range
+    // Open READ and atomic requests of this QP
     output ort_probe_t     exec_probe,
     input  ort_probe_hit_t probe_exec_hit,
-    output logic           exec_lookup_valid,
-    output ort_lookup_t    exec_lookup,
+
     // Cells of the other received events, freed through placement, registered
     output logic           exec_drop_valid,
     output gdr_place_req_t exec_drop,
@@ -166,13 +165,15 @@ module gdr_retx_exec
   // ---------------------------------------------------------------------
   // READ and atomic requests. The table is probed with this QP's oldest
   // unacknowledged PSN. A job for an open request asks the table for its
-  // missing ranges instead, and so does a timeout that finds one.
+  // missing ranges instead, and so does a timeout that finds one. The lookup
+  // passes the bitmap stages like a job, so a marked request is not sent again.
   // ---------------------------------------------------------------------
 
   logic             rdreq_fail;
   logic [      7:0] rdreq_status;
   logic             job_lookup;
   logic             timeout_lookup;
+  logic             post_lookup;
   logic             rdreq_kill;
   logic [PSN_W-1:0] timeout_psn;
   logic [PSN_W-1:0] error_psn;
@@ -203,6 +204,7 @@ module gdr_retx_exec
   assign timeout_lookup = verdict.timer_timeout && (probe_exec_hit.block != '0) && gdr_psn_before(
       timeout_psn, req.acked_psn
   );
+  assign post_lookup = job_lookup || timeout_lookup;
 
   // ---------------------------------------------------------------------
   // Error state
@@ -448,16 +450,17 @@ module gdr_retx_exec
   assign post_run = (walk_en && walk_cross) ||
       (enter_error && (req.oldest_wqe != req.sq_producer)) ||
       db_flush;
-  assign post_any = post_job || post_run || bitmap_write || verdict.hole_round ||
-      verdict.sel_queued ||
-      is_confirm;
+  assign post_any = post_job || post_lookup || post_run || bitmap_write || verdict.hole_round ||
+      verdict.sel_queued || is_confirm;
 
   always_comb begin
     post_d = '0;
     post_d.carry.job = post_job;
+    post_d.carry.lookup = post_lookup;
     post_d.carry.run = post_run;
     post_d.carry.flush = enter_error;
-    post_d.carry.psn = enter_error ? error_psn : verdict.retx_job ? verdict.retx_psn : ack.nak_psn;
+    post_d.carry.psn = enter_error ? error_psn : timeout_lookup ? timeout_psn :
+        verdict.retx_job ? verdict.retx_psn : ack.nak_psn;
     post_d.start_ring = req.start_ring;
     post_d.carry.oldest_psn = req.oldest_psn;
     post_d.carry.oldest_start = req.oldest_start;
@@ -518,7 +521,6 @@ module gdr_retx_exec
       exec_resp_valid <= 1'b0;
       exec_kill_valid <= 1'b0;
       exec_kill_keep <= 1'b0;
-      exec_lookup_valid <= 1'b0;
       exec_drop_valid <= 1'b0;
       exec_stat_ack_rx <= 1'b0;
       exec_stat_nak_rx <= 1'b0;
@@ -538,7 +540,6 @@ module gdr_retx_exec
       exec_resp_valid <= verdict.rx_resp;
       exec_kill_valid <= rdreq_kill;
       exec_kill_keep <= rdreq_kill && (enter_error || req.error);
-      exec_lookup_valid <= job_lookup || timeout_lookup;
       exec_drop_valid <= verdict.rx_drop;
       exec_stat_ack_rx <= verdict.ack_ok && (ack.syndrome == SYN_ACK);
       exec_stat_nak_rx <= verdict.ack_ok && (ack.syndrome != SYN_ACK);
@@ -582,10 +583,6 @@ module gdr_retx_exec
       exec_resp.orig <= op.rx.ext.atomic_resp.orig;
     end
     if (rdreq_kill) exec_kill_qpn <= op.qpn;
-    if (job_lookup || timeout_lookup) begin
-      exec_lookup.qpn <= op.qpn;
-      exec_lookup.psn <= job_lookup ? exec_probe.job : timeout_psn;
-    end
     if (verdict.rx_drop) begin
       exec_drop <= '0;
       exec_drop.kind <= PL_DROP;

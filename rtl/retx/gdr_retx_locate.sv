@@ -165,7 +165,7 @@ module gdr_retx_locate
   logic [PSN_W-1:0] packets_before;
   logic             unused_carry;
 
-  assign unused_carry   = ^{carry_s5.oldest_psn, carry_s5.oldest_start};
+  assign unused_carry   = ^{carry_s5.oldest_psn, carry_s5.oldest_start, carry_s5.lookup};
 
   assign packets_before = carry_s5.psn - start_s5;
 

@@ -1096,6 +1096,22 @@ module tb_retx;
     repeat (40) @(negedge clk);
   endtask
 
+  // Expect exactly these lookups of open requests, in this order, since the last call
+  function automatic void expect_lookups(longint want[$], string what);
+    string seen;
+    seen = "";
+    foreach (lookup_seqs[k]) seen = {seen, $sformatf(" %0d", lookup_seqs[k])};
+    check(lookup_seqs.size() == want.size(), $sformatf(
+          "%s: %0d lookups, %0d expected, seen%s", what, lookup_seqs.size(), want.size(), seen));
+    foreach (want[k]) begin
+      if (k < lookup_seqs.size()) begin
+        check(lookup_seqs[k] == want[k], $sformatf(
+              "%s: lookup %0d is PSN %0d, expected %0d", what, k, lookup_seqs[k], want[k]));
+      end
+    end
+    lookup_seqs.delete();
+  endfunction
+
   // Marks from ranges, holes resent once per round, confirm after a mark
   task automatic retx_sack_marks();
     int failed_before;
@@ -1870,18 +1886,88 @@ module tb_retx;
     check(lookup_seqs.size() == 1 && lookup_seqs[0] == 2, $sformatf(
           "hole round looks up the lost READ, %0d lookups", lookup_seqs.size()));
 
-    // The timeout's round looks the READ up again
+    // The timeout's round looks the lost READ up again and leaves the marked ones alone
     lookup_seqs.delete();
     tick = req.deadline + 1;
     timer_expiry();
     settle();
-    check(lookup_seqs.size() != 0 && lookup_seqs[0] == 2, "timeout looks up the lost READ");
-    foreach (job_seqs[k]) check(!model_open.exists(job_seqs[k]), $sformatf(
-          "job for the open READ at %0d", job_seqs[k]));
+    expect_lookups('{2}, "timeout round");
+    expect_jobs('{8}, "timeout round");
     model_open.delete();
     model_held.delete();
     drain(30);
     report_case("retx_hole_skips_open_read", failed_before);
+  endtask
+
+  // WRITE 0, READs 1 to 4, WRITEs 5 and 6. SACK ranges mark READs 1, 2 and 4 and WRITE 6, and
+  // the timeout's round sends again only what is neither acknowledged nor marked. A marked
+  // request is not looked up, whether its response is complete (READ 1), partly in (READ 2)
+  // or not begun (READ 4). Once the acknowledged PSN passes the READs, the next timeout asks
+  // for the oldest one's missing ranges.
+  task automatic retx_timeout_skips_marked_read();
+    int failed_before;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_timeout_skips_marked_read");
+    fresh_qp(24'hA0_0000);
+    for (int m = 0; m < 7; m++) post_message(1);
+    for (int i = 0; i < 7; i++) send_packet();
+    for (int s = 1; s < 5; s++) model_open[s] = 1'b1;
+    job_seqs.delete();
+    lookup_seqs.delete();
+
+    // Mark READs 1, 2 and 4 and WRITE 6; the hole round resends WRITE 0 and 5 and looks up READ 3
+    r = '{rng(1, 2), rng(4, 1), rng(6, 1)};
+    send_sack(SYN_ACK, 0, r);
+    settle();
+    check(req.bitmap_valid, "bitmap borrowed for the marks");
+    expect_jobs('{0, 5}, "hole round");
+    expect_lookups('{3}, "hole round");
+    drain(30);
+
+    // READ 1 completes and READ 2 gets a response while the ACK covering them is lost
+    exec_op(PB_RX, '0, response_event(1, 1'b0));
+    exec_op(PB_RX, '0, response_event(2, 1'b0));
+    check(req.acked_psn == psn_of(0), "responses leave the acknowledged PSN to the ACKs");
+    retire_request(1, CQS_OK);
+    settle();
+    expect_jobs('{}, "retired READ");
+    expect_lookups('{}, "retired READ");
+
+    // The timeout's round resends 0 and 5 and looks up only the unmarked READ 3
+    tick = req.deadline + 1;
+    timer_expiry();
+    settle();
+    check(req.retry_count == 8'd1, "timeout counted as a retry");
+    expect_jobs('{0, 5}, "timeout round");
+    expect_lookups('{3}, "timeout round");
+    drain(30);
+
+    // The ACK passes the READs, whose marks go, and the next timeout asks for READ 2's ranges
+    r = '{rng(6, 1)};
+    send_sack(SYN_ACK, 5, r);
+    settle();
+    expect_jobs('{}, "ACK past the READs");
+    expect_lookups('{}, "ACK past the READs");
+    check(req.oldest_psn == psn_of(2), "oldest PSN held at the open READ 2");
+    tick = req.deadline + 1;
+    timer_expiry();
+    settle();
+    expect_lookups('{2}, "timeout below the acknowledged PSN");
+    expect_jobs('{5}, "timeout below the acknowledged PSN");
+    drain(30);
+
+    // The READs complete and every WQE completes behind them
+    for (int s = 2; s < 5; s++) begin
+      exec_op(PB_RX, '0, response_event(s, 1'b0));
+      retire_request(s, CQS_OK);
+    end
+    send_ack(SYN_ACK, 7);
+    settle();
+    drain(30);
+    check(expect_cpl == model_posted, $sformatf("every WQE complete, %0d", expect_cpl));
+    check(!req.bitmap_valid, "bitmap returned");
+    report_case("retx_timeout_skips_marked_read", failed_before);
   endtask
 
   // WRITE 0, READ 1, fetch-and-add 2, WRITE 3, compare-and-swap 4: the table holds the
@@ -2370,6 +2456,7 @@ module tb_retx;
     retx_modify_kills_open_requests();
     retx_read_completion_opcode();
     retx_hole_skips_open_read();
+    retx_timeout_skips_marked_read();
     retx_read_progress_clears_retry();
     retx_modify_error_flushes();
 
