@@ -949,11 +949,12 @@ Three stages follow the execute stage:
    matches, is cut to the span, so bits of acknowledged PSNs are cleared
    before their ring positions are used again. The marks are merged and the
    word is written back. The same word decides whether a single job (a
-   cursor step or a selective resend) is dropped because its PSN is marked,
-   and the confirm verdict.
+   cursor step or a selective resend) or a lookup of an open request is
+   dropped because its PSN is marked, and the confirm verdict.
 #. For a round started by holes, the unmarked positions are rotated so that
    bit 0 is the first PSN of the round and cut to the round's length. The
-   vector goes to a queue of 16 searches.
+   vector goes to a queue of 16 searches. A lookup that was kept goes to the
+   lookup queue.
 
 The hole expander takes one search at a time and finds the first set bit of
 16 groups of 16 bits, then the first bit inside that group, one hole a
@@ -1716,16 +1717,26 @@ the table to look it up (``retx_rdreq_lookup``), and the table re-requests
 its missing ranges. A retransmission job or a selective NAK for the PSN of
 an open request does the same instead of resending the request, which also
 covers an open request at or above ``acked_psn`` in the timeout's round.
+Each such lookup leaves the execute stage as a post of its own kind
+(``lookup`` in ``post_carry_t``) and passes the bitmap stages like a single
+job. It is dropped in the second stage when the QP's bitmap marks its PSN,
+because the responder holds a marked request, and a kept one enters the
+lookup queue from the third stage. A request below ``acked_psn`` lies
+outside the span and is never marked. The execute stage counts the lookups
+in the three stages in the room it keeps in the lookup queue.
 
 The holes of a SACK round are found after the execute stage, so the probe
 there never sees them. Before a job enters the job queue, ``gdr_retx`` asks
 the table whether its QPN and PSN are an open request
 (``retx_rdreq_job_probe``). Such a job is not sent, because the request
 would leave without its tag and length. It becomes a lookup instead, unless
-the execute stage pushes a lookup in the same cycle or the lookup queue
-holds ``OUT_DEPTH - EXEC_SLACK - 2`` or more, which keeps the room the
-execute stage's operations in flight need. A hole dropped that way is
-looked up by the timeout's round.
+the bitmap stages push a lookup in the same cycle or the lookup queue holds
+``OUT_DEPTH - EXEC_SLACK - BITMAP_STAGES - 1`` or more, which keeps the
+room the lookups in the bitmap stages and the execute stage's operations in
+flight need. A hole dropped that way is looked up by the timeout's round.
+A hole was unmarked when its search read the bitmap, but a mark that an ACK
+sets while the hole waits in the expander or the locator does not stop its
+lookup, and a re-request has no confirm.
 
 When the QP enters the error state with an open request below
 ``acked_psn``, the flush counts from ``oldest_psn``, so only WQEs before the

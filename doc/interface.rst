@@ -1737,8 +1737,9 @@ outstanding request, or an offset already received) is dropped and counted
 in RX_STALE.
 
 When responses of a request are missing after its last response has arrived,
-or when the QP times out with the READ incomplete, the requester re-requests
-each missing range. A re-request carries the original request's PSN, ``raddr``
+or when the QP times out with the READ incomplete and not marked
+(`Retransmission and congestion`_), the requester re-requests each missing
+range. A re-request carries the original request's PSN, ``raddr``
 plus the range's offset, the range's length, the same ``rkey`` and ``tag``,
 and the range's offset in ``offset``. No new PSN is used. The responder
 executes it as a duplicate READ and answers with responses whose ``offset``
@@ -2476,7 +2477,14 @@ round that is not marked.
 
 A SACK mark on the PSN of a READ or atomic means that the responder holds
 the request. The requester does not send it again while the mark stands,
-and it stays unacknowledged until its response is complete.
+and it stays unacknowledged until its response is complete. This holds in
+every recovery round, a timeout's included, and for a selective NAK,
+whether none, some or all of the request's responses have arrived. A copy
+that reached the responder after it had executed the held request would be
+executed again as a duplicate, and a READ would be answered twice. The
+missing responses of a marked READ are re-requested when its last response
+has arrived (`READ`_), and otherwise by the first timeout after the
+acknowledged PSN has passed the request.
 
 A retransmission reads its WQE and payload from host memory again. When
 its payload is in the transmit buffer it is checked once more, the confirm,
