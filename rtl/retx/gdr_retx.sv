@@ -16,9 +16,11 @@ module gdr_retx
 
     input logic [TICK_W-1:0] regs_tick_count,
 
-    // Execute stage of pipeline B
+    // Execute stage of pipeline B. The failed flag marks an operation on a line whose fill failed,
+    // and stays low until the context cache drives it.
     input  logic         ctx_exec_b_valid,
     input  gdr_pb_exec_t ctx_exec_b,
+    input  logic         ctx_exec_b_failed = 1'b0,
     output gdr_req_t     retx_ctx_req_next,
     output logic         retx_ctx_exec_ready,
 
@@ -183,6 +185,7 @@ module gdr_retx
       .rst_n                   (rst_n),
       .ctx_exec_b_valid        (ctx_exec_b_valid),
       .ctx_exec_b              (ctx_exec_b),
+      .ctx_exec_b_failed       (ctx_exec_b_failed),
       .retx_ctx_req_next       (retx_ctx_req_next),
       .regs_tick_count         (regs_tick_count),
       .holes_exec_busy         (holes_exec_busy),

@@ -10,6 +10,7 @@ module gdr_retx_exec
 
     input  logic         ctx_exec_b_valid,
     input  gdr_pb_exec_t ctx_exec_b,
+    input  logic         ctx_exec_b_failed,
     output gdr_req_t     retx_ctx_req_next,
 
     input logic [TICK_W-1:0] regs_tick_count,
@@ -96,6 +97,7 @@ module gdr_retx_exec
   logic                      is_release;
   logic                      mine;
   logic                      live;
+  logic                      failed;
   logic         [TICK_W-1:0] new_deadline;
   logic                      unused_fields;
 
@@ -113,6 +115,7 @@ module gdr_retx_exec
   assign is_release = ctx_exec_b_valid && (op.kind == PB_RELEASE);
   assign mine = is_rx || is_retx || is_confirm || is_timer || is_error || is_rdreq;
   assign live = !req.error && (cfg.state == QPS_READY);
+  assign failed = ctx_exec_b_valid && ctx_exec_b_failed;
   assign new_deadline = regs_tick_count + TICK_W'(cfg.timeout_ticks);
 
   assign unused_fields = ^{ack.pad, ack.cum_psn, ack.sack_count};
@@ -125,6 +128,7 @@ module gdr_retx_exec
       .exec_is_retx        (is_retx),
       .exec_is_timer       (is_timer),
       .exec_live           (live),
+      .exec_failed         (failed),
       .exec_op             (op),
       .exec_req            (req),
       .exec_cfg            (cfg),
@@ -185,8 +189,10 @@ module gdr_retx_exec
 
   // Kill the open requests of a QP that entered the error state, and of one
   // that a MODIFY took out of READY, on its next operation here. The flush run
-  // of a QP in error takes the held requests itself.
-  assign rdreq_kill = enter_error || (mine && !live && (probe_exec_hit.any || probe_exec_hit.held));
+  // of a QP in error takes the held requests itself. A failed line reads RESET,
+  // but the line in host memory still names the requests, so they stay.
+  assign rdreq_kill = !failed && (enter_error || (mine && !live && (probe_exec_hit.any ||
+      probe_exec_hit.held)));
 
   assign rdreq_status = op.aux[RETIRE_STATUS_LSB+:8];
   assign rdreq_fail = is_rdreq && live && (rdreq_status != CQS_OK);
@@ -511,6 +517,15 @@ module gdr_retx_exec
     if (is_confirm) bitmap_d.held = req.bitmap_valid;
   end
 
+  // Deadline of the timer request: kept, set again, or one turn of the wheel for a failed line
+  logic [TICK_W-1:0] timer_deadline;
+
+  always_comb begin
+    timer_deadline = req.deadline;
+    if (verdict.timer_timeout || verdict.timer_rnr_end) timer_deadline = new_deadline;
+    if (verdict.timer_park) timer_deadline = regs_tick_count + TICK_W'(FAILED_TIMER_TICKS);
+  end
+
   // Register the results
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -535,7 +550,7 @@ module gdr_retx_exec
       exec_post_valid <= post_any;
       exec_pool_release <= bitmap_release;
       exec_timer_valid <= verdict.timer_free || verdict.timer_reinsert || verdict.timer_timeout ||
-          verdict.timer_rnr_end;
+          verdict.timer_rnr_end || verdict.timer_park;
       exec_err_valid <= own_error || modify_found;
       exec_resp_valid <= verdict.rx_resp;
       exec_kill_valid <= rdreq_kill;
@@ -561,11 +576,11 @@ module gdr_retx_exec
     if (is_confirm) exec_confirm_tag <= op.aux[TAG_LSB+:TAG_W];
     if (bitmap_release) exec_pool_release_handle <= req.bitmap[BMP_W-1:0];
     if (is_timer) begin
-      exec_timer.insert <= verdict.timer_reinsert || verdict.timer_timeout || verdict.timer_rnr_end;
+      exec_timer.insert <= verdict.timer_reinsert || verdict.timer_timeout ||
+          verdict.timer_rnr_end || verdict.timer_park;
       exec_timer.handle <= verdict.timer_handle;
       exec_timer.qpn <= op.qpn;
-      exec_timer.deadline <= (verdict.timer_timeout || verdict.timer_rnr_end) ? new_deadline :
-          req.deadline;
+      exec_timer.deadline <= timer_deadline;
     end
     if (verdict.rx_resp) begin
       exec_resp.kind <= op.rx.kind;

@@ -27,6 +27,9 @@ package gdr_retx_pkg;
 
   // Retransmission bitmaps in the pool
   localparam int unsigned BITMAPS = 256;
+
+  // Ticks a timer entry of a failed line waits on the wheel before its next expiry
+  localparam int unsigned FAILED_TIMER_TICKS = 256;
   /* verilator lint_on UNUSEDPARAM */
 
   // Work left after the execute stage for one operation, less the ring
@@ -124,6 +127,7 @@ package gdr_retx_pkg;
     logic                   timer_own;
     logic                   timer_free;
     logic                   timer_reinsert;
+    logic                   timer_park;
     logic                   timer_timeout;
     logic                   timer_retry_err;
     logic                   timer_rnr_end;

@@ -10,6 +10,7 @@ module gdr_retx_recover
     input logic       exec_is_retx,
     input logic       exec_is_timer,
     input logic       exec_live,
+    input logic       exec_failed,
     input gdr_pb_op_t exec_op,
     input gdr_req_t   exec_req,
     input gdr_cfg_t   exec_cfg,
@@ -358,6 +359,7 @@ module gdr_retx_recover
   logic              retry_out;
   logic              timer_free;
   logic              timer_reinsert;
+  logic              timer_park;
   logic              timer_timeout;
   logic              timer_retry_err;
   logic              timer_due;
@@ -374,7 +376,12 @@ module gdr_retx_recover
   assign timer_timeout = timer_due && !req.rnr_wait && !retry_out;
   assign timer_retry_err = timer_due && !req.rnr_wait && retry_out;
   assign timer_rnr_end = timer_due && req.rnr_wait;
-  assign timer_free = exec_is_timer && !timer_reinsert && !timer_timeout && !timer_rnr_end;
+
+  // Put the entry of a failed line back on the wheel, because the line in host memory still
+  // names it and a MODIFY that reads the line back resumes the QP with it
+  assign timer_park = exec_is_timer && exec_failed;
+  assign timer_free = exec_is_timer && !timer_reinsert && !timer_timeout && !timer_rnr_end &&
+      !timer_park;
 
   // Pass the decisions to the rest of the execute stage
   assign recover_exec_verdict.rx_cnp = rx_cnp;
@@ -416,6 +423,7 @@ module gdr_retx_recover
   assign recover_exec_verdict.timer_own = timer_own;
   assign recover_exec_verdict.timer_free = timer_free;
   assign recover_exec_verdict.timer_reinsert = timer_reinsert;
+  assign recover_exec_verdict.timer_park = timer_park;
   assign recover_exec_verdict.timer_timeout = timer_timeout;
   assign recover_exec_verdict.timer_retry_err = timer_retry_err;
   assign recover_exec_verdict.timer_rnr_end = timer_rnr_end;

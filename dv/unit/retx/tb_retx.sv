@@ -34,6 +34,7 @@ module tb_retx;
   // DUT ports
   logic                        exec_valid;
   gdr_pb_exec_t                exec;
+  logic                        exec_failed = 1'b0;
   gdr_req_t                    req_next;
   logic                        exec_ready;
   logic           [TICK_W-1:0] tick;
@@ -98,6 +99,7 @@ module tb_retx;
       .regs_tick_count           (tick),
       .ctx_exec_b_valid          (exec_valid),
       .ctx_exec_b                (exec),
+      .ctx_exec_b_failed         (exec_failed),
       .retx_ctx_req_next         (req_next),
       .retx_ctx_exec_ready       (exec_ready),
       .retx_sched_job_valid      (job_valid),
@@ -2108,6 +2110,73 @@ module tb_retx;
     report_case("retx_modify_kills_open_requests", failed_before);
   endtask
 
+  // A READ is open when its QP's line fails to fill. Operations on the failed line, which
+  // reads RESET with REQ zero, free the cells of received events but keep the timer entry on
+  // the wheel one turn ahead and the table's requests, so the QP resumes once MODIFY reads the
+  // line back and the READ's timeout looks it up
+  task automatic retx_failed_line_keeps_requests();
+    int failed_before;
+    int kills_before;
+    int frees_before;
+    int inserts_before;
+    int dropped_before;
+    gdr_req_t saved_req;
+    gdr_cfg_t saved_cfg;
+    failed_before = failed;
+    $display("tb_retx: retx_failed_line_keeps_requests");
+    fresh_qp(24'h90_0000);
+    post_message(1);
+    post_message(1);
+    for (int i = 0; i < 2; i++) send_packet();
+    model_open[1] = 1'b1;
+    send_ack(SYN_ACK, 1);
+    run_turns(10);
+    repeat (20) @(negedge clk);
+    check(expect_cpl == 1 && req.oldest_psn == psn_of(1), "WRITE complete, READ open");
+    lookup_seqs.delete();
+    kills_before = kills;
+    frees_before = timer_frees;
+    inserts_before = timer_inserts;
+    dropped_before = stat_count[4];
+
+    // The line fails: the timer expires on it and a response and an ACK arrive
+    saved_req = req;
+    saved_cfg = cfg;
+    req = '0;
+    cfg = '0;
+    exec_failed = 1'b1;
+    timer_expiry();
+    exec_op(PB_RX, '0, response_event(1, 1'b0));
+    exec_op(PB_RX, '0, ack_event(SYN_ACK, 2, '0, 0));
+    exec_failed = 1'b0;
+    repeat (20) @(negedge clk);
+    check(kills == kills_before, "requests of a failed line kept");
+    check(timer_frees == frees_before, "timer entry of a failed line not freed");
+    check(timer_inserts == inserts_before + 1 &&
+          last_insert_deadline == tick + TICK_W'(256), $sformatf(
+          "timer entry of a failed line back on the wheel at %0d, expected %0d",
+          last_insert_deadline, tick + TICK_W'(256)));
+    check(stat_count[4] == dropped_before + 2, "events on a failed line counted as dropped");
+    expect_lookups('{}, "failed line");
+    expect_jobs('{}, "failed line");
+
+    // MODIFY reads the line back, and the READ's timeout looks it up
+    req = saved_req;
+    cfg = saved_cfg;
+    tick = req.deadline + 1;
+    timer_expiry();
+    settle();
+    check(req.retry_count == 8'd1, "timeout after the line is back");
+    expect_lookups('{1}, "timeout after the line is back");
+    exec_op(PB_RX, '0, response_event(1, 1'b0));
+    model_acked = 2;
+    retire_request(1, CQS_OK);
+    settle();
+    drain(30);
+    check(expect_cpl == 2, $sformatf("READ complete after the line is back, %0d", expect_cpl));
+    report_case("retx_failed_line_keeps_requests", failed_before);
+  endtask
+
   // A READ request is lost behind an acknowledged WRITE: the timeout's round
   // looks it up once and resends nothing
   task automatic retx_read_request_lost();
@@ -2454,6 +2523,7 @@ module tb_retx;
     retx_lost_ack_after_read_responses();
     retx_read_request_lost();
     retx_modify_kills_open_requests();
+    retx_failed_line_keeps_requests();
     retx_read_completion_opcode();
     retx_hole_skips_open_read();
     retx_timeout_skips_marked_read();
