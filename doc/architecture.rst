@@ -1744,7 +1744,11 @@ first open request complete OK.
 
 ``gdr_retx`` kills the QP's entries when the QP enters the error state, and
 on the next operation of a QP that a MODIFY took out of READY while it still
-has open or held requests. A QP with a READ in flight has its timer armed,
+has open or held requests. An operation on a failed line
+(``ctx_exec_b_failed``) kills nothing, and a timer expiry on one puts its
+entry back on the wheel 256 ticks ahead instead of freeing it, because the
+line in host memory still names both and a MODIFY that reads it back lets
+the QP resume. A QP with a READ in flight has its timer armed,
 so that operation comes at the latest with the timer's expiry. A kill that
 comes with the flush run of a QP in error (``retx_rdreq_kill_keep``) leaves
 the held entries to the run.
@@ -1965,6 +1969,11 @@ receiver always accepts or the timing is fixed.
    * - ``ctx_exec_b`` / ``sched_ctx_req_next``, ``retx_ctx_req_next``
      - ``gdr_pb_exec_t`` / ``gdr_req_t``
      - Next state answered in the same cycle, selected by kind
+   * - ``ctx_exec_b_failed``
+     - 1 bit
+     - No ready, with ``ctx_exec_b``. The operation's slot holds a failed
+       line. Not yet driven by the context cache, so ``gdr_retx`` holds it
+       low by the port's default
    * - ``ctx_sched_wb``
      - slot, QPN, ``gdr_req_t``
      - No ready, after every pipeline B write
