@@ -1744,14 +1744,15 @@ first open request complete OK.
 
 ``gdr_retx`` kills the QP's entries when the QP enters the error state, and
 on the next operation of a QP that a MODIFY took out of READY while it still
-has open or held requests. An operation on a failed line
-(``ctx_exec_b_failed``) kills nothing, and a timer expiry on one puts its
-entry back on the wheel 256 ticks ahead instead of freeing it, because the
-line in host memory still names both and a MODIFY that reads it back lets
-the QP resume. A QP with a READ in flight has its timer armed,
+has open or held requests. A QP with a READ in flight has its timer armed,
 so that operation comes at the latest with the timer's expiry. A kill that
 comes with the flush run of a QP in error (``retx_rdreq_kill_keep``) leaves
 the held entries to the run.
+
+An operation on a failed line (``ctx_exec_b_failed``) kills nothing, and a
+timer expiry on one puts its entry back on the wheel 256 ticks ahead
+instead of freeing it, because the line in host memory still names both and
+a MODIFY that reads it back lets the QP resume.
 
 A MODIFY to ERROR puts the QP in the error state on its next operation in
 pipeline B, which sets ``error`` in REQ and starts the flush run with status
