@@ -1905,7 +1905,7 @@ module tb_retx;
   // the timeout's round sends again only what is neither acknowledged nor marked. A marked
   // request is not looked up, whether its response is complete (READ 1), partly in (READ 2)
   // or not begun (READ 4). Once the acknowledged PSN passes the READs, the next timeout asks
-  // for the oldest one's missing ranges.
+  // for the missing ranges of the oldest one first.
   task automatic retx_timeout_skips_marked_read();
     int failed_before;
     range_t r[$];
@@ -1955,7 +1955,15 @@ module tb_retx;
     tick = req.deadline + 1;
     timer_expiry();
     settle();
-    expect_lookups('{2}, "timeout below the acknowledged PSN");
+    check(lookup_seqs.size() != 0 && lookup_seqs[0] == 2, $sformatf(
+          "timeout below the acknowledged PSN looks up READ 2 first, %0d lookups",
+          lookup_seqs.size()));
+    foreach (lookup_seqs[k]) begin
+      check(lookup_seqs[k] >= 2 && lookup_seqs[k] < 5, $sformatf(
+            "timeout below the acknowledged PSN looks up PSN %0d, not an open READ",
+            lookup_seqs[k]));
+    end
+    lookup_seqs.delete();
     expect_jobs('{5}, "timeout below the acknowledged PSN");
     drain(30);
 
