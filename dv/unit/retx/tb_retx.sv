@@ -1077,19 +1077,25 @@ module tb_retx;
     return r;
   endfunction
 
-  // Expect exactly these jobs, in this order, since the last call
-  function automatic void expect_jobs(longint want[$], string what);
-    string seen;
-    seen = "";
-    foreach (job_seqs[k]) seen = {seen, $sformatf(" %0d", job_seqs[k])};
-    check(job_seqs.size() == want.size(), $sformatf(
-          "%s: %0d jobs, %0d expected, seen%s", what, job_seqs.size(), want.size(), seen));
+  // Compare the jobs or lookups seen with the expected PSNs, in order
+  function automatic void expect_seqs(longint seen[$], longint want[$], string kind,
+                                      string what);
+    string listed;
+    listed = "";
+    foreach (seen[k]) listed = {listed, $sformatf(" %0d", seen[k])};
+    check(seen.size() == want.size(), $sformatf(
+          "%s: %0d %ss, %0d expected, seen%s", what, seen.size(), kind, want.size(), listed));
     foreach (want[k]) begin
-      if (k < job_seqs.size()) begin
-        check(job_seqs[k] == want[k], $sformatf(
-              "%s: job %0d is PSN %0d, expected %0d", what, k, job_seqs[k], want[k]));
+      if (k < seen.size()) begin
+        check(seen[k] == want[k], $sformatf(
+              "%s: %s %0d is PSN %0d, expected %0d", what, kind, k, seen[k], want[k]));
       end
     end
+  endfunction
+
+  // Expect exactly these jobs, in this order, since the last call
+  function automatic void expect_jobs(longint want[$], string what);
+    expect_seqs(job_seqs, want, "job", what);
     job_seqs.delete();
   endfunction
 
@@ -1100,17 +1106,7 @@ module tb_retx;
 
   // Expect exactly these lookups of open requests, in this order, since the last call
   function automatic void expect_lookups(longint want[$], string what);
-    string seen;
-    seen = "";
-    foreach (lookup_seqs[k]) seen = {seen, $sformatf(" %0d", lookup_seqs[k])};
-    check(lookup_seqs.size() == want.size(), $sformatf(
-          "%s: %0d lookups, %0d expected, seen%s", what, lookup_seqs.size(), want.size(), seen));
-    foreach (want[k]) begin
-      if (k < lookup_seqs.size()) begin
-        check(lookup_seqs[k] == want[k], $sformatf(
-              "%s: lookup %0d is PSN %0d, expected %0d", what, k, lookup_seqs[k], want[k]));
-      end
-    end
+    expect_seqs(lookup_seqs, want, "lookup", what);
     lookup_seqs.delete();
   endfunction
 
@@ -2118,6 +2114,17 @@ module tb_retx;
     report_case("retx_modify_kills_open_requests", failed_before);
   endtask
 
+  // WRITE 0 acknowledged and READ 1 sent and open
+  task automatic acked_write_open_read(logic [PSN_W-1:0] start);
+    fresh_qp(start);
+    post_message(1);
+    post_message(1);
+    for (int i = 0; i < 2; i++) send_packet();
+    model_open[1] = 1'b1;
+    send_ack(SYN_ACK, 1);
+    run_turns(10);
+  endtask
+
   // A READ is open when its QP's line fails to fill. Operations on the failed line, which
   // reads RESET with REQ zero, free the cells of received events but keep the timer entry on
   // the wheel one turn ahead and the table's requests, so the QP resumes once MODIFY reads the
@@ -2132,13 +2139,7 @@ module tb_retx;
     gdr_cfg_t saved_cfg;
     failed_before = failed;
     $display("tb_retx: retx_failed_line_keeps_requests");
-    fresh_qp(24'h90_0000);
-    post_message(1);
-    post_message(1);
-    for (int i = 0; i < 2; i++) send_packet();
-    model_open[1] = 1'b1;
-    send_ack(SYN_ACK, 1);
-    run_turns(10);
+    acked_write_open_read(24'h90_0000);
     repeat (20) @(negedge clk);
     check(expect_cpl == 1 && req.oldest_psn == psn_of(1), "WRITE complete, READ open");
     lookup_seqs.delete();
@@ -2192,13 +2193,7 @@ module tb_retx;
     int jobs_before;
     failed_before = failed;
     $display("tb_retx: retx_read_request_lost");
-    fresh_qp(24'h60_0000);
-    post_message(1);
-    post_message(1);
-    for (int i = 0; i < 2; i++) send_packet();
-    model_open[1] = 1'b1;
-    send_ack(SYN_ACK, 1);
-    run_turns(10);
+    acked_write_open_read(24'h60_0000);
     jobs_before = jobs_seen;
     tick = req.deadline + 1;
     timer_expiry();
