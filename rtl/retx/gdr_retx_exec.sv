@@ -10,6 +10,7 @@ module gdr_retx_exec
 
     input  logic         ctx_exec_b_valid,
     input  gdr_pb_exec_t ctx_exec_b,
+    input  logic         ctx_exec_b_failed,
     output gdr_req_t     retx_ctx_req_next,
 
     input logic [TICK_W-1:0] regs_tick_count,
@@ -54,11 +55,10 @@ module gdr_retx_exec
     output logic                   exec_kill_keep,
     output logic       [QPN_W-1:0] exec_kill_qpn,
 
-    // Open READ and atomic requests of this QP, and requests to send again by range
+    // Open READ and atomic requests of this QP
     output ort_probe_t     exec_probe,
     input  ort_probe_hit_t probe_exec_hit,
-    output logic           exec_lookup_valid,
-    output ort_lookup_t    exec_lookup,
+
     // Cells of the other received events, freed through placement, registered
     output logic           exec_drop_valid,
     output gdr_place_req_t exec_drop,
@@ -97,6 +97,7 @@ module gdr_retx_exec
   logic                      is_release;
   logic                      mine;
   logic                      live;
+  logic                      failed;
   logic         [TICK_W-1:0] new_deadline;
   logic                      unused_fields;
 
@@ -114,6 +115,7 @@ module gdr_retx_exec
   assign is_release = ctx_exec_b_valid && (op.kind == PB_RELEASE);
   assign mine = is_rx || is_retx || is_confirm || is_timer || is_error || is_rdreq;
   assign live = !req.error && (cfg.state == QPS_READY);
+  assign failed = ctx_exec_b_valid && ctx_exec_b_failed;
   assign new_deadline = regs_tick_count + TICK_W'(cfg.timeout_ticks);
 
   assign unused_fields = ^{ack.pad, ack.cum_psn, ack.sack_count};
@@ -126,6 +128,7 @@ module gdr_retx_exec
       .exec_is_retx        (is_retx),
       .exec_is_timer       (is_timer),
       .exec_live           (live),
+      .exec_failed         (failed),
       .exec_op             (op),
       .exec_req            (req),
       .exec_cfg            (cfg),
@@ -166,13 +169,15 @@ module gdr_retx_exec
   // ---------------------------------------------------------------------
   // READ and atomic requests. The table is probed with this QP's oldest
   // unacknowledged PSN. A job for an open request asks the table for its
-  // missing ranges instead, and so does a timeout that finds one.
+  // missing ranges instead, and so does a timeout that finds one. The lookup
+  // passes the bitmap stages like a job, so a marked request is not sent again.
   // ---------------------------------------------------------------------
 
   logic             rdreq_fail;
   logic [      7:0] rdreq_status;
   logic             job_lookup;
   logic             timeout_lookup;
+  logic             post_lookup;
   logic             rdreq_kill;
   logic [PSN_W-1:0] timeout_psn;
   logic [PSN_W-1:0] error_psn;
@@ -184,8 +189,10 @@ module gdr_retx_exec
 
   // Kill the open requests of a QP that entered the error state, and of one
   // that a MODIFY took out of READY, on its next operation here. The flush run
-  // of a QP in error takes the held requests itself.
-  assign rdreq_kill = enter_error || (mine && !live && (probe_exec_hit.any || probe_exec_hit.held));
+  // of a QP in error takes the held requests itself. A failed line reads RESET,
+  // but the line in host memory still names the requests, so they stay.
+  assign rdreq_kill = !failed && (enter_error || (mine && !live && (probe_exec_hit.any ||
+      probe_exec_hit.held)));
 
   assign rdreq_status = op.aux[RETIRE_STATUS_LSB+:8];
   assign rdreq_fail = is_rdreq && live && (rdreq_status != CQS_OK);
@@ -203,6 +210,7 @@ module gdr_retx_exec
   assign timeout_lookup = verdict.timer_timeout && (probe_exec_hit.block != '0) && gdr_psn_before(
       timeout_psn, req.acked_psn
   );
+  assign post_lookup = job_lookup || timeout_lookup;
 
   // ---------------------------------------------------------------------
   // Error state
@@ -448,16 +456,17 @@ module gdr_retx_exec
   assign post_run = (walk_en && walk_cross) ||
       (enter_error && (req.oldest_wqe != req.sq_producer)) ||
       db_flush;
-  assign post_any = post_job || post_run || bitmap_write || verdict.hole_round ||
-      verdict.sel_queued ||
-      is_confirm;
+  assign post_any = post_job || post_lookup || post_run || bitmap_write || verdict.hole_round ||
+      verdict.sel_queued || is_confirm;
 
   always_comb begin
     post_d = '0;
     post_d.carry.job = post_job;
+    post_d.carry.lookup = post_lookup;
     post_d.carry.run = post_run;
     post_d.carry.flush = enter_error;
-    post_d.carry.psn = enter_error ? error_psn : verdict.retx_job ? verdict.retx_psn : ack.nak_psn;
+    post_d.carry.psn = enter_error ? error_psn : timeout_lookup ? timeout_psn :
+        verdict.retx_job ? verdict.retx_psn : ack.nak_psn;
     post_d.start_ring = req.start_ring;
     post_d.carry.oldest_psn = req.oldest_psn;
     post_d.carry.oldest_start = req.oldest_start;
@@ -508,6 +517,15 @@ module gdr_retx_exec
     if (is_confirm) bitmap_d.held = req.bitmap_valid;
   end
 
+  // Deadline of the timer request: kept, set again, or one turn of the wheel for a failed line
+  logic [TICK_W-1:0] timer_deadline;
+
+  always_comb begin
+    timer_deadline = req.deadline;
+    if (verdict.timer_timeout || verdict.timer_rnr_end) timer_deadline = new_deadline;
+    if (verdict.timer_park) timer_deadline = regs_tick_count + TICK_W'(FAILED_TIMER_TICKS);
+  end
+
   // Register the results
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -518,7 +536,6 @@ module gdr_retx_exec
       exec_resp_valid <= 1'b0;
       exec_kill_valid <= 1'b0;
       exec_kill_keep <= 1'b0;
-      exec_lookup_valid <= 1'b0;
       exec_drop_valid <= 1'b0;
       exec_stat_ack_rx <= 1'b0;
       exec_stat_nak_rx <= 1'b0;
@@ -533,12 +550,11 @@ module gdr_retx_exec
       exec_post_valid <= post_any;
       exec_pool_release <= bitmap_release;
       exec_timer_valid <= verdict.timer_free || verdict.timer_reinsert || verdict.timer_timeout ||
-          verdict.timer_rnr_end;
+          verdict.timer_rnr_end || verdict.timer_park;
       exec_err_valid <= own_error || modify_found;
       exec_resp_valid <= verdict.rx_resp;
       exec_kill_valid <= rdreq_kill;
       exec_kill_keep <= rdreq_kill && (enter_error || req.error);
-      exec_lookup_valid <= job_lookup || timeout_lookup;
       exec_drop_valid <= verdict.rx_drop;
       exec_stat_ack_rx <= verdict.ack_ok && (ack.syndrome == SYN_ACK);
       exec_stat_nak_rx <= verdict.ack_ok && (ack.syndrome != SYN_ACK);
@@ -560,11 +576,11 @@ module gdr_retx_exec
     if (is_confirm) exec_confirm_tag <= op.aux[TAG_LSB+:TAG_W];
     if (bitmap_release) exec_pool_release_handle <= req.bitmap[BMP_W-1:0];
     if (is_timer) begin
-      exec_timer.insert <= verdict.timer_reinsert || verdict.timer_timeout || verdict.timer_rnr_end;
+      exec_timer.insert <= verdict.timer_reinsert || verdict.timer_timeout ||
+          verdict.timer_rnr_end || verdict.timer_park;
       exec_timer.handle <= verdict.timer_handle;
       exec_timer.qpn <= op.qpn;
-      exec_timer.deadline <= (verdict.timer_timeout || verdict.timer_rnr_end) ? new_deadline :
-          req.deadline;
+      exec_timer.deadline <= timer_deadline;
     end
     if (verdict.rx_resp) begin
       exec_resp.kind <= op.rx.kind;
@@ -582,10 +598,6 @@ module gdr_retx_exec
       exec_resp.orig <= op.rx.ext.atomic_resp.orig;
     end
     if (rdreq_kill) exec_kill_qpn <= op.qpn;
-    if (job_lookup || timeout_lookup) begin
-      exec_lookup.qpn <= op.qpn;
-      exec_lookup.psn <= job_lookup ? exec_probe.job : timeout_psn;
-    end
     if (verdict.rx_drop) begin
       exec_drop <= '0;
       exec_drop.kind <= PL_DROP;

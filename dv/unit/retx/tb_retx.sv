@@ -34,6 +34,7 @@ module tb_retx;
   // DUT ports
   logic                        exec_valid;
   gdr_pb_exec_t                exec;
+  logic                        exec_failed = 1'b0;
   gdr_req_t                    req_next;
   logic                        exec_ready;
   logic           [TICK_W-1:0] tick;
@@ -98,6 +99,7 @@ module tb_retx;
       .regs_tick_count           (tick),
       .ctx_exec_b_valid          (exec_valid),
       .ctx_exec_b                (exec),
+      .ctx_exec_b_failed         (exec_failed),
       .retx_ctx_req_next         (req_next),
       .retx_ctx_exec_ready       (exec_ready),
       .retx_sched_job_valid      (job_valid),
@@ -1075,19 +1077,25 @@ module tb_retx;
     return r;
   endfunction
 
-  // Expect exactly these jobs, in this order, since the last call
-  function automatic void expect_jobs(longint want[$], string what);
-    string seen;
-    seen = "";
-    foreach (job_seqs[k]) seen = {seen, $sformatf(" %0d", job_seqs[k])};
-    check(job_seqs.size() == want.size(), $sformatf(
-          "%s: %0d jobs, %0d expected, seen%s", what, job_seqs.size(), want.size(), seen));
+  // Compare the jobs or lookups seen with the expected PSNs, in order
+  function automatic void expect_seqs(longint seen[$], longint want[$], string kind,
+                                      string what);
+    string listed;
+    listed = "";
+    foreach (seen[k]) listed = {listed, $sformatf(" %0d", seen[k])};
+    check(seen.size() == want.size(), $sformatf(
+          "%s: %0d %ss, %0d expected, seen%s", what, seen.size(), kind, want.size(), listed));
     foreach (want[k]) begin
-      if (k < job_seqs.size()) begin
-        check(job_seqs[k] == want[k], $sformatf(
-              "%s: job %0d is PSN %0d, expected %0d", what, k, job_seqs[k], want[k]));
+      if (k < seen.size()) begin
+        check(seen[k] == want[k], $sformatf(
+              "%s: %s %0d is PSN %0d, expected %0d", what, kind, k, seen[k], want[k]));
       end
     end
+  endfunction
+
+  // Expect exactly these jobs, in this order, since the last call
+  function automatic void expect_jobs(longint want[$], string what);
+    expect_seqs(job_seqs, want, "job", what);
     job_seqs.delete();
   endfunction
 
@@ -1095,6 +1103,12 @@ module tb_retx;
     run_turns(400);
     repeat (40) @(negedge clk);
   endtask
+
+  // Expect exactly these lookups of open requests, in this order, since the last call
+  function automatic void expect_lookups(longint want[$], string what);
+    expect_seqs(lookup_seqs, want, "lookup", what);
+    lookup_seqs.delete();
+  endfunction
 
   // Marks from ranges, holes resent once per round, confirm after a mark
   task automatic retx_sack_marks();
@@ -1870,18 +1884,96 @@ module tb_retx;
     check(lookup_seqs.size() == 1 && lookup_seqs[0] == 2, $sformatf(
           "hole round looks up the lost READ, %0d lookups", lookup_seqs.size()));
 
-    // The timeout's round looks the READ up again
+    // The timeout's round looks the lost READ up again and leaves the marked ones alone
     lookup_seqs.delete();
     tick = req.deadline + 1;
     timer_expiry();
     settle();
-    check(lookup_seqs.size() != 0 && lookup_seqs[0] == 2, "timeout looks up the lost READ");
-    foreach (job_seqs[k]) check(!model_open.exists(job_seqs[k]), $sformatf(
-          "job for the open READ at %0d", job_seqs[k]));
+    expect_lookups('{2}, "timeout round");
+    expect_jobs('{8}, "timeout round");
     model_open.delete();
     model_held.delete();
     drain(30);
     report_case("retx_hole_skips_open_read", failed_before);
+  endtask
+
+  // WRITE 0, READs 1 to 4, WRITEs 5 and 6. SACK ranges mark READs 1, 2 and 4 and WRITE 6, and
+  // the timeout's round sends again only what is neither acknowledged nor marked. A marked
+  // request is not looked up, whether its response is complete (READ 1), partly in (READ 2)
+  // or not begun (READ 4). Once the acknowledged PSN passes the READs, the next timeout asks
+  // for the missing ranges of the oldest one first.
+  task automatic retx_timeout_skips_marked_read();
+    int failed_before;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_timeout_skips_marked_read");
+    fresh_qp(24'hA0_0000);
+    for (int m = 0; m < 7; m++) post_message(1);
+    for (int i = 0; i < 7; i++) send_packet();
+    for (int s = 1; s < 5; s++) model_open[s] = 1'b1;
+    job_seqs.delete();
+    lookup_seqs.delete();
+
+    // Mark READs 1, 2 and 4 and WRITE 6; the hole round resends WRITE 0 and 5 and looks up READ 3
+    r = '{rng(1, 2), rng(4, 1), rng(6, 1)};
+    send_sack(SYN_ACK, 0, r);
+    settle();
+    check(req.bitmap_valid, "bitmap borrowed for the marks");
+    expect_jobs('{0, 5}, "hole round");
+    expect_lookups('{3}, "hole round");
+    drain(30);
+
+    // READ 1 completes and READ 2 gets a response while the ACK covering them is lost
+    exec_op(PB_RX, '0, response_event(1, 1'b0));
+    exec_op(PB_RX, '0, response_event(2, 1'b0));
+    check(req.acked_psn == psn_of(0), "responses leave the acknowledged PSN to the ACKs");
+    retire_request(1, CQS_OK);
+    settle();
+    expect_jobs('{}, "retired READ");
+    expect_lookups('{}, "retired READ");
+
+    // The timeout's round resends 0 and 5 and looks up only the unmarked READ 3
+    tick = req.deadline + 1;
+    timer_expiry();
+    settle();
+    check(req.retry_count == 8'd1, "timeout counted as a retry");
+    expect_jobs('{0, 5}, "timeout round");
+    expect_lookups('{3}, "timeout round");
+    drain(30);
+
+    // The ACK passes the READs, whose marks go, and the next timeout asks for READ 2's ranges
+    r = '{rng(6, 1)};
+    send_sack(SYN_ACK, 5, r);
+    settle();
+    expect_jobs('{}, "ACK past the READs");
+    expect_lookups('{}, "ACK past the READs");
+    check(req.oldest_psn == psn_of(2), "oldest PSN held at the open READ 2");
+    tick = req.deadline + 1;
+    timer_expiry();
+    settle();
+    check(lookup_seqs.size() != 0 && lookup_seqs[0] == 2, $sformatf(
+          "timeout below the acknowledged PSN looks up READ 2 first, %0d lookups",
+          lookup_seqs.size()));
+    foreach (lookup_seqs[k]) begin
+      check(lookup_seqs[k] >= 2 && lookup_seqs[k] < 5, $sformatf(
+            "timeout below the acknowledged PSN looks up PSN %0d, not an open READ",
+            lookup_seqs[k]));
+    end
+    lookup_seqs.delete();
+    expect_jobs('{5}, "timeout below the acknowledged PSN");
+    drain(30);
+
+    // The READs complete and every WQE completes behind them
+    for (int s = 2; s < 5; s++) begin
+      exec_op(PB_RX, '0, response_event(s, 1'b0));
+      retire_request(s, CQS_OK);
+    end
+    send_ack(SYN_ACK, 7);
+    settle();
+    drain(30);
+    check(expect_cpl == model_posted, $sformatf("every WQE complete, %0d", expect_cpl));
+    check(!req.bitmap_valid, "bitmap returned");
+    report_case("retx_timeout_skips_marked_read", failed_before);
   endtask
 
   // WRITE 0, READ 1, fetch-and-add 2, WRITE 3, compare-and-swap 4: the table holds the
@@ -2022,6 +2114,78 @@ module tb_retx;
     report_case("retx_modify_kills_open_requests", failed_before);
   endtask
 
+  // WRITE 0 acknowledged and READ 1 sent and open
+  task automatic acked_write_open_read(logic [PSN_W-1:0] start);
+    fresh_qp(start);
+    post_message(1);
+    post_message(1);
+    for (int i = 0; i < 2; i++) send_packet();
+    model_open[1] = 1'b1;
+    send_ack(SYN_ACK, 1);
+    run_turns(10);
+  endtask
+
+  // A READ is open when its QP's line fails to fill. Operations on the failed line, which
+  // reads RESET with REQ zero, free the cells of received events but keep the timer entry on
+  // the wheel one turn ahead and the table's requests, so the QP resumes once MODIFY reads the
+  // line back and the READ's timeout looks it up
+  task automatic retx_failed_line_keeps_requests();
+    int failed_before;
+    int kills_before;
+    int frees_before;
+    int inserts_before;
+    int dropped_before;
+    gdr_req_t saved_req;
+    gdr_cfg_t saved_cfg;
+    failed_before = failed;
+    $display("tb_retx: retx_failed_line_keeps_requests");
+    acked_write_open_read(24'h90_0000);
+    repeat (20) @(negedge clk);
+    check(expect_cpl == 1 && req.oldest_psn == psn_of(1), "WRITE complete, READ open");
+    lookup_seqs.delete();
+    kills_before = kills;
+    frees_before = timer_frees;
+    inserts_before = timer_inserts;
+    dropped_before = stat_count[4];
+
+    // The line fails: the timer expires on it and a response and an ACK arrive
+    saved_req = req;
+    saved_cfg = cfg;
+    req = '0;
+    cfg = '0;
+    exec_failed = 1'b1;
+    timer_expiry();
+    exec_op(PB_RX, '0, response_event(1, 1'b0));
+    exec_op(PB_RX, '0, ack_event(SYN_ACK, 2, '0, 0));
+    exec_failed = 1'b0;
+    repeat (20) @(negedge clk);
+    check(kills == kills_before, "requests of a failed line kept");
+    check(timer_frees == frees_before, "timer entry of a failed line not freed");
+    check(timer_inserts == inserts_before + 1 &&
+          last_insert_deadline == tick + TICK_W'(256), $sformatf(
+          "timer entry of a failed line back on the wheel at %0d, expected %0d",
+          last_insert_deadline, tick + TICK_W'(256)));
+    check(stat_count[4] == dropped_before + 2, "events on a failed line counted as dropped");
+    expect_lookups('{}, "failed line");
+    expect_jobs('{}, "failed line");
+
+    // MODIFY reads the line back, and the READ's timeout looks it up
+    req = saved_req;
+    cfg = saved_cfg;
+    tick = req.deadline + 1;
+    timer_expiry();
+    settle();
+    check(req.retry_count == 8'd1, "timeout after the line is back");
+    expect_lookups('{1}, "timeout after the line is back");
+    exec_op(PB_RX, '0, response_event(1, 1'b0));
+    model_acked = 2;
+    retire_request(1, CQS_OK);
+    settle();
+    drain(30);
+    check(expect_cpl == 2, $sformatf("READ complete after the line is back, %0d", expect_cpl));
+    report_case("retx_failed_line_keeps_requests", failed_before);
+  endtask
+
   // A READ request is lost behind an acknowledged WRITE: the timeout's round
   // looks it up once and resends nothing
   task automatic retx_read_request_lost();
@@ -2029,13 +2193,7 @@ module tb_retx;
     int jobs_before;
     failed_before = failed;
     $display("tb_retx: retx_read_request_lost");
-    fresh_qp(24'h60_0000);
-    post_message(1);
-    post_message(1);
-    for (int i = 0; i < 2; i++) send_packet();
-    model_open[1] = 1'b1;
-    send_ack(SYN_ACK, 1);
-    run_turns(10);
+    acked_write_open_read(24'h60_0000);
     jobs_before = jobs_seen;
     tick = req.deadline + 1;
     timer_expiry();
@@ -2368,8 +2526,10 @@ module tb_retx;
     retx_lost_ack_after_read_responses();
     retx_read_request_lost();
     retx_modify_kills_open_requests();
+    retx_failed_line_keeps_requests();
     retx_read_completion_opcode();
     retx_hole_skips_open_read();
+    retx_timeout_skips_marked_read();
     retx_read_progress_clears_retry();
     retx_modify_error_flushes();
 
