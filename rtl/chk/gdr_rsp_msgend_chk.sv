@@ -25,8 +25,10 @@ module gdr_rsp_msgend_chk
 
   logic checks_off;
   logic [END_SLOTS-1:0] wqe;
+  logic unused_row;
 
   assign checks_off = !rst_n;
+  assign unused_row = ^row_s1;
 
   always_comb begin
     for (int k = 0; k < END_SLOTS; k++) wqe[k] = row_s1.slot[k].wqe;

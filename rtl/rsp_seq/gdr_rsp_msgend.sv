@@ -281,7 +281,6 @@ module gdr_rsp_msgend
 
     job_in       = '0;
     job_in.cpl   = track_end_cpl_s2;
-    job_in.own   = track_end_cpl_valid_s2;
     job_in.count = passing_count_s2;
     job_in.last  = passing_count_s2 + SLOT_COUNT_W'(track_end_cpl_valid_s2) - 1'b1;
     for (int r = 0; r < END_SLOTS; r++) begin

@@ -63,7 +63,6 @@ package gdr_rsp_pkg;
   // order of their PSNs, then the operation's own completion
   typedef struct packed {
     gdr_cpl_req_t                          cpl;
-    logic                                  own;
     logic [$clog2(END_SLOTS+1)-1:0]        count;
     logic [$clog2(END_SLOTS+1)-1:0]        last;
     logic [END_SLOTS-1:0][END_INDEX_W-1:0] order;
