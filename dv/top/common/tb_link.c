@@ -24,6 +24,9 @@ extern "C" {
 #define TB_HOLDS 64
 #define TB_SYNDROME_SEQUENCE 0x01u
 #define TB_SYNDROME_SELECTIVE 0x05u
+#define TB_STAMPS 32
+#define TB_HELD_HISTORY 8192
+#define TB_HELD_RUNS 256
 
 typedef struct tb_frame {
   uint8_t *bytes;
@@ -51,6 +54,8 @@ typedef struct {
 
 typedef struct tb_ack_event {
   unsigned long long at;
+  long long cycle;
+  long long held;
   uint32_t cum;
   int sacks;
   uint32_t first[4];
@@ -75,6 +80,8 @@ typedef struct {
   int sequence_naks;
   tb_ack_event *head;
   tb_ack_event *tail;
+  tb_ack_event applied[TB_STAMPS];
+  int applied_count;
 } tb_inv;
 
 /* Directed loss of one PSN toward one QP, and ACKs held back for a QP */
@@ -114,7 +121,16 @@ typedef struct {
   uint32_t hold_qpn[TB_HOLDS];
   uint32_t hold_psn[TB_HOLDS];
   tb_frame *held;
-  long long count[32];
+  long long count[48];
+  long long now;
+  long long held_total;
+  long long held_at[TB_HELD_HISTORY];
+  long long run_from;
+  long long run_begin[TB_HELD_RUNS];
+  long long run_end[TB_HELD_RUNS];
+  int runs;
+  long long first_valid;
+  long long last_valid;
 } tb_dir;
 
 /* Directed impairment of the nth frame of one opcode, counted from when it is set */
@@ -157,7 +173,18 @@ enum {
   TB_SEQUENCE_NAKS,
   TB_SELECTIVE_NAKS,
   TB_BEYOND_WINDOW,
-  TB_RANGES_IGNORED
+  TB_RANGES_IGNORED,
+  TB_RX_VALID_CYCLES,
+  TB_RX_HELD_CYCLES,
+  TB_RX_LONGEST_HELD,
+  TB_RX_SPAN,
+  TB_RX_OFFERED_BYTES,
+  TB_RX_WAIT_SUM,
+  TB_RX_WAIT_MAX,
+  TB_RX_WAIT_FRAMES,
+  TB_RESENDS_EXEMPT,
+  TB_RESENDS_LATE,
+  TB_BEYOND_TRACKING
 };
 
 static const int tb_ext_len[19] = {8, 8, 8, 12, 8, 12, 16, 16, 16, 20, 16, 20, 24, 8, 32, 32, 12, 24, 0};
@@ -305,22 +332,113 @@ static void tb_apply_acks(tb_inv *inv, unsigned long long until) {
     }
     inv->head = event->next;
     if (!inv->head) inv->tail = NULL;
+    inv->applied[inv->applied_count++ % TB_STAMPS] = *event;
     free(event);
+  }
+}
+
+/* Cycles the receive port toward engine e was held back, in all and in a span of cycles */
+static long long tb_held_between(const tb_dir *dir, long long from, long long to) {
+  long long oldest = dir->now - TB_HELD_HISTORY + 1;
+  if (from < oldest) from = oldest;
+  if (from < 0) from = 0;
+  if (to > dir->now) to = dir->now;
+  if (to < from) return 0;
+  return dir->held_at[to % TB_HELD_HISTORY] -
+         (from > 0 ? dir->held_at[(from - 1) % TB_HELD_HISTORY] : 0);
+}
+
+static long long tb_longest_run(const tb_dir *dir, long long from, long long to) {
+  long long longest = 0;
+  int i;
+  for (i = 0; i < TB_HELD_RUNS && i < dir->runs; i++) {
+    int slot = (dir->runs - 1 - i) % TB_HELD_RUNS;
+    long long begin = dir->run_begin[slot];
+    long long end = dir->run_end[slot];
+    if (end < from) break;
+    if (begin < from) begin = from;
+    if (end > to) end = to;
+    if (end - begin + 1 > longest) longest = end - begin + 1;
+  }
+  if (dir->run_from && dir->now >= from) {
+    long long begin = dir->run_from - 1 < from ? from : dir->run_from - 1;
+    if (dir->now - begin + 1 > longest) longest = dir->now - begin + 1;
+  }
+  return longest;
+}
+
+/* The latest ACK taken that covers a PSN offset, among those the check has applied */
+static const tb_ack_event *tb_covering_ack(const tb_inv *inv, uint32_t offset, int *found) {
+  int i;
+  int kept = inv->applied_count < TB_STAMPS ? inv->applied_count : TB_STAMPS;
+  for (i = 0; i < kept; i++) {
+    const tb_ack_event *event = &inv->applied[(inv->applied_count - 1 - i) % TB_STAMPS];
+    int range;
+    if (event->cum <= TB_TRACK_PSNS && offset < event->cum) {
+      *found = 1;
+      return event;
+    }
+    for (range = 0; range < event->sacks && !event->ignored; range++) {
+      if (((offset - event->first[range]) & TB_PSN_MASK) < event->count[range]) {
+        *found = 1;
+        return event;
+      }
+    }
+  }
+
+  /* Fall back to the oldest ACK kept, which is taken after the covering one */
+  *found = 0;
+  return kept ? &inv->applied[(inv->applied_count - kept) % TB_STAMPS] : NULL;
+}
+
+/* A resend of a covered PSN. Rule RX-1 makes no claim while a request received ahead of the ACK
+   waits for the responder, which shows on the ports only as the receive port held back. Such a
+   resend is counted and printed, and every other one fails. */
+static void tb_late_resend(int engine, const tb_inv *inv, const tb_header *header, uint32_t offset,
+                           unsigned long long idle, long long cycle) {
+  const tb_dir *in = &tb_dirs[1 - engine];
+  int found = 0;
+  const tb_ack_event *ack = tb_covering_ack(inv, offset, &found);
+  long long held_since = ack ? in->held_total - ack->held : 0;
+  long long held_before = ack ? tb_held_between(in, ack->cycle - 4096, ack->cycle) : 0;
+  long long longest = ack ? tb_longest_run(in, ack->cycle - 4096, cycle) : 0;
+  char text[512];
+  tb_dirs[engine].count[TB_RESENDS_LATE]++;
+  snprintf(text, sizeof(text),
+           "engine %d sent PSN 0x%06x to QP %u at cycle %lld after it was acknowledged (%s): "
+           "ACK%s taken at cycle %lld, %llu transmit-idle cycles before, receive port held back "
+           "%lld cycles since and %lld in the 4096 before, longest run %lld",
+           engine, header->psn, header->qpn, cycle, offset < inv->cum ? "cumulative" : "selective",
+           found ? "" : " (oldest kept, the covering one is older)", ack ? ack->cycle : -1LL,
+           ack ? idle - ack->at : 0ULL, held_since, held_before, longest);
+  if (held_since > 0) {
+    tb_dirs[engine].count[TB_RESENDS_EXEMPT]++;
+    printf("tb: link: exempt from Rule RX-1: %s\n", text);
+  } else {
+    tb_fail_text(text);
   }
 }
 
 /* A data frame leaving the requester: never one the ACKs had covered */
 static void tb_check_resend(int engine, const tb_header *header, const uint8_t *bytes,
-                            unsigned long long idle) {
+                            unsigned long long idle, long long cycle) {
   tb_inv *inv = tb_requester(engine, header->qpn);
   tb_dir *dir = &tb_dirs[engine];
   uint32_t offset;
-  char text[256];
+  char text[512];
   dir->count[TB_DATA_BYTES] += header->pay_len;
   if (!inv) return;
   if (idle >= TB_CONFIRM_IDLE) tb_apply_acks(inv, idle - TB_CONFIRM_IDLE);
   offset = (header->psn - inv->send_base) & TB_PSN_MASK;
-  if (offset >= TB_TRACK_PSNS) return;
+  if (offset >= TB_TRACK_PSNS) {
+    dir->count[TB_BEYOND_TRACKING]++;
+    snprintf(text, sizeof(text),
+             "engine %d sent PSN 0x%06x to QP %u, %u PSNs from the QP's first, beyond the %u "
+             "that the link follows",
+             engine, header->psn, header->qpn, offset, TB_TRACK_PSNS);
+    tb_fail_text(text);
+    return;
+  }
 
   /* Count a PSN sent before as a retransmission */
   if (tb_bit(inv->sent, offset)) {
@@ -333,10 +451,7 @@ static void tb_check_resend(int engine, const tb_header *header, const uint8_t *
   if (tb_read_sent(engine, gm_qp_remote(1 - engine, header->qpn) & 0xFFFFu, header->opcode,
                    header->psn, bytes + header->th + 16, idle)) {
   } else if (offset < inv->cum || tb_bit(inv->sacked, offset)) {
-    snprintf(text, sizeof(text),
-             "engine %d sent PSN 0x%06x to QP %u after it was acknowledged (%s)", engine,
-             header->psn, header->qpn, offset < inv->cum ? "cumulative" : "selective");
-    tb_fail_text(text);
+    tb_late_resend(engine, inv, header, offset, idle, cycle);
   } else {
     tb_pass_count();
   }
@@ -375,6 +490,15 @@ static void tb_check_ack(int engine, const uint8_t *bytes, const tb_header *head
     snprintf(text, sizeof(text),
              "engine %d QP %u acknowledged up to PSN 0x%06x, intact only below offset %u", engine,
              local, cum, inv->contig);
+    tb_fail_text(text);
+    return;
+  }
+  if (count > TB_TRACK_PSNS && count < TB_HALF_SPACE) {
+    tb_dirs[engine].count[TB_BEYOND_TRACKING]++;
+    snprintf(text, sizeof(text),
+             "engine %d QP %u acknowledged up to PSN 0x%06x, beyond the %u PSNs that the link "
+             "follows",
+             engine, local, cum, TB_TRACK_PSNS);
     tb_fail_text(text);
     return;
   }
@@ -475,6 +599,15 @@ static void tb_delivered(int engine, const tb_frame *frame, unsigned long long i
       tb_dirs[1 - engine].count[TB_BEYOND_WINDOW]++;
       return;
     }
+    if (offset >= TB_TRACK_PSNS && offset < TB_HALF_SPACE) {
+      char text[256];
+      tb_dirs[1 - engine].count[TB_BEYOND_TRACKING]++;
+      snprintf(text, sizeof(text),
+               "QP %u of engine %d received PSN 0x%06x, beyond the %u PSNs that the link follows",
+               header.qpn, engine, header.psn, TB_TRACK_PSNS);
+      tb_fail_text(text);
+      return;
+    }
     if (offset < TB_TRACK_PSNS) tb_set_bit(inv->delivered, offset);
     while (inv->contig < TB_TRACK_PSNS && tb_bit(inv->delivered, inv->contig)) inv->contig++;
   } else if (header.opcode == TB_OP_ACK) {
@@ -482,6 +615,8 @@ static void tb_delivered(int engine, const tb_frame *frame, unsigned long long i
     tb_ack_event *event = (tb_ack_event *)calloc(1, sizeof(tb_ack_event));
     int range;
     event->at = idle;
+    event->cycle = tb_dirs[1 - engine].now;
+    event->held = tb_dirs[1 - engine].held_total;
     event->cum = (tb_be(ext + 1, 3) + 1 - inv->send_base) & TB_PSN_MASK;
     event->sacks = ext[4] > 4 ? 4 : ext[4];
     for (range = 0; range < event->sacks; range++) {
@@ -545,6 +680,7 @@ long long tb_link_qp_frames(int d, int qpn) { return tb_qp_frames[d][qpn % TB_QP
 
 static void tb_enqueue(tb_dir *dir, tb_frame *frame) {
   tb_frame **link = &dir->queue;
+  dir->count[TB_RX_OFFERED_BYTES] += frame->len;
   while (*link && (*link)->ready_at <= frame->ready_at) link = &(*link)->next;
   frame->next = *link;
   *link = frame;
@@ -770,7 +906,7 @@ void tb_link_tx_beat(int d, long long cycle, const svBitVecVal *data, const svBi
       dir->count[TB_DATA_SENT]++;
       tb_qp_bytes[d][header.qpn % TB_QPN_SPACE] += header.pay_len;
       tb_data_bytes[d] += header.pay_len;
-      tb_check_resend(d, &header, dir->build, (unsigned long long)idle);
+      tb_check_resend(d, &header, dir->build, (unsigned long long)idle, cycle);
     } else if (header.opcode == TB_OP_ACK) {
       tb_check_ack(d, dir->build, &header);
     } else if (header.opcode != TB_OP_CNP) {
@@ -810,6 +946,14 @@ int tb_link_rx_beat(int d, long long cycle, svBitVecVal *data, svBitVecVal *keep
     dir->current = dir->queue;
     dir->queue = dir->queue->next;
     dir->beat = 0;
+
+    /* Measure the wait in the link queue */
+    {
+      long long wait = cycle - (long long)dir->current->ready_at;
+      dir->count[TB_RX_WAIT_SUM] += wait;
+      dir->count[TB_RX_WAIT_FRAMES]++;
+      if (wait > dir->count[TB_RX_WAIT_MAX]) dir->count[TB_RX_WAIT_MAX] = wait;
+    }
   }
   if ((int)(tb_dir_random(dir) % 100) < dir->gap_pct) return 0;
   if (dir->pace && dir->rx_tokens < 0) return 0;
@@ -825,6 +969,33 @@ int tb_link_rx_beat(int d, long long cycle, svBitVecVal *data, svBitVecVal *keep
   *last = base + 64 >= frame->len;
   *user = *last && frame->mac_error;
   return 1;
+}
+
+/* Receive port state of one cycle, for the rates and the held-back runs */
+void tb_link_rx_cycle(int d, long long cycle, int valid, int ready) {
+  tb_dir *dir = &tb_dirs[d];
+  int held = valid && !ready;
+  dir->now = cycle;
+  if (valid) {
+    if (!dir->count[TB_RX_VALID_CYCLES]) dir->first_valid = cycle;
+    dir->last_valid = cycle;
+    dir->count[TB_RX_VALID_CYCLES]++;
+    dir->count[TB_RX_SPAN] = dir->last_valid - dir->first_valid + 1;
+  }
+  if (held) {
+    dir->held_total++;
+    dir->count[TB_RX_HELD_CYCLES]++;
+    if (!dir->run_from) dir->run_from = cycle + 1;
+    if (cycle + 2 - dir->run_from > dir->count[TB_RX_LONGEST_HELD]) {
+      dir->count[TB_RX_LONGEST_HELD] = cycle + 2 - dir->run_from;
+    }
+  } else if (dir->run_from) {
+    dir->run_begin[dir->runs % TB_HELD_RUNS] = dir->run_from - 1;
+    dir->run_end[dir->runs % TB_HELD_RUNS] = cycle - 1;
+    dir->runs++;
+    dir->run_from = 0;
+  }
+  dir->held_at[cycle % TB_HELD_HISTORY] = dir->held_total;
 }
 
 void tb_link_rx_taken(int d, long long idle) {

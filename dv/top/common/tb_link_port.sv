@@ -26,6 +26,13 @@ module tb_link_port #(
 );
   import tb_top_pkg::*;
 
+  import "DPI-C" function void tb_link_rx_cycle(
+    input int d,
+    input longint cycle,
+    input int valid,
+    input int ready
+  );
+
   // Cycle of the last receive beat with tlast accepted by the other engine
   longint rx_last_cycle;
   longint tx_first_cycle;
@@ -99,6 +106,7 @@ module tb_link_port #(
     int user;
     bit need;
     need = !rx_tvalid;
+    tb_link_rx_cycle(DIR, cycle, int'(rx_tvalid && rx_rst_n), int'(rx_tready));
     if (rx_tvalid && rx_tready) begin
       tb_link_rx_taken(DIR, rx_engine_idle);
       if (rx_tlast) rx_last_cycle <= cycle;

@@ -91,6 +91,17 @@ endtask
 task automatic test_sack_random();
   localparam int PAIRS = 20;
   localparam int MESSAGES = 6;
+  localparam int LINK_RX_VALID_CYCLES = 27;
+  localparam int LINK_RX_HELD_CYCLES = 28;
+  localparam int LINK_RX_LONGEST_HELD = 29;
+  localparam int LINK_RX_SPAN = 30;
+  localparam int LINK_RX_OFFERED_BYTES = 31;
+  localparam int LINK_RX_WAIT_SUM = 32;
+  localparam int LINK_RX_WAIT_MAX = 33;
+  localparam int LINK_RX_WAIT_FRAMES = 34;
+  localparam int LINK_RESENDS_EXEMPT = 35;
+  localparam int LINK_RESENDS_LATE = 36;
+  bit paced = $test$plusargs("paced") != 0;
   reset_both();
   setup_engines();
   large_regions(64'h0040_0000);
@@ -106,13 +117,14 @@ task automatic test_sack_random();
     tb_link_canary(e, key, va + 64);
   end
   for (int d = 0; d < ENGINES; d++) begin
-    tb_link_config(d, 10, 10, 30, 5, 0, 0, 5, 80, 10, 0, 40);
+    tb_link_config(d, 10, 10, 30, 5, 0, 0, 5, 80, 10, int'(paced), 40);
     set_stall(d, 10);
   end
   engine_enable(0);
   engine_enable(1);
 
-  $display("tb: %0d QPs both ways with loss, reordering and duplication", 2 * PAIRS);
+  $display("tb: %0d QPs both ways with loss, reordering and duplication, links %s", 2 * PAIRS,
+           paced ? "paced at 200 Gb/s" : "unpaced");
   for (int round = 0; round < 3; round++) begin
     for (int pair = 0; pair < PAIRS; pair++) begin
       for (int i = 0; i < MESSAGES / 3; i++) begin
@@ -125,6 +137,25 @@ task automatic test_sack_random();
   end
   wait_complete("random impairments", 2000000);
   link_report("random impairments");
+
+  // Report the receive rates and the resends Rule RX-1 makes no claim on
+  for (int d = 0; d < ENGINES; d++) begin
+    longint span = tb_link_count(d, LINK_RX_SPAN);
+    longint frames = tb_link_count(d, LINK_RX_WAIT_FRAMES);
+    if (span < 1) span = 1;
+    if (frames < 1) frames = 1;
+    $display("tb: receive port of engine %0d: offered %.1f, taken %.1f bytes a cycle in %0d cycles",
+             1 - d, real'(tb_link_count(d, LINK_RX_OFFERED_BYTES)) / real'(span),
+             real'(tb_link_count(d, LINK_BYTES_DELIVERED)) / real'(span), span);
+    $display("tb: receive port of engine %0d: held back %0d of %0d valid cycles, longest %0d",
+             1 - d, tb_link_count(d, LINK_RX_HELD_CYCLES), tb_link_count(d, LINK_RX_VALID_CYCLES),
+             tb_link_count(d, LINK_RX_LONGEST_HELD));
+    $display("tb: receive port of engine %0d: frames waited %.0f cycles in the link, %0d at most",
+             1 - d, real'(tb_link_count(d, LINK_RX_WAIT_SUM)) / real'(frames),
+             tb_link_count(d, LINK_RX_WAIT_MAX));
+    $display("tb: engine %0d sent %0d acknowledged PSNs again, %0d of them exempt from Rule RX-1",
+             d, tb_link_count(d, LINK_RESENDS_LATE), tb_link_count(d, LINK_RESENDS_EXEMPT));
+  end
   check_sack_seen();
   check_no_bitmap_drops(0);
   for (int d = 0; d < ENGINES; d++) begin
