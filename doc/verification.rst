@@ -281,12 +281,13 @@ stops early because a step missed its completions (``wait_step``) skips
      - Every two-engine test
 
 The link follows the first 65,536 PSNs of each QP from the PSN it was
-connected at. Past them, ``tb_check_resend``, ``tb_check_ack`` and
-``tb_delivered`` skip the request or ACK without a failed check. By a
-reading of the tests none sends that many on one QP (the most is 32,000,
-in the sample of ``sack_recovery``), but a longer test needs the link to
-fail such a frame first. A request toward a QPN that the model does not
-know is not checked by ``tb_check_resend``.
+connected at. A request sent or delivered, or an ACK sent, with a PSN past
+them fails a check that names the QP and the PSN, because the checks above
+cannot run on it. A request that an engine sends with a PSN before the
+first one fails in the same way. By a reading of the tests none sends that
+many on one QP (the most is 32,000, in the sample of ``sack_recovery``), so
+a longer test must first widen the link's tables. A request toward a QPN
+that the model does not know is not checked by ``tb_check_resend``.
 
 ``tb_check_resend`` allows 64 transmit-idle cycles from an ACK's delivery
 in every case. Rule RX-1 holds only while no request received ahead of the

@@ -184,7 +184,9 @@ enum {
   TB_RX_WAIT_FRAMES,
   TB_RESENDS_EXEMPT,
   TB_RESENDS_LATE,
-  TB_BEYOND_TRACKING
+  TB_BEYOND_TRACKING,
+  TB_RX_BUSY_CYCLES,
+  TB_RX_BEATS
 };
 
 static const int tb_ext_len[19] = {8, 8, 8, 12, 8, 12, 16, 16, 16, 20, 16, 20, 24, 8, 32, 32, 12, 24, 0};
@@ -976,6 +978,10 @@ void tb_link_rx_cycle(int d, long long cycle, int valid, int ready) {
   tb_dir *dir = &tb_dirs[d];
   int held = valid && !ready;
   dir->now = cycle;
+  if (dir->current || (dir->queue && dir->queue->ready_at <= (unsigned long long)cycle)) {
+    dir->count[TB_RX_BUSY_CYCLES]++;
+  }
+  if (valid && ready) dir->count[TB_RX_BEATS]++;
   if (valid) {
     if (!dir->count[TB_RX_VALID_CYCLES]) dir->first_valid = cycle;
     dir->last_valid = cycle;

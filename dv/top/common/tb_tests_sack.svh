@@ -101,7 +101,10 @@ task automatic test_sack_random();
   localparam int LINK_RX_WAIT_FRAMES = 34;
   localparam int LINK_RESENDS_EXEMPT = 35;
   localparam int LINK_RESENDS_LATE = 36;
-  bit paced = $test$plusargs("paced") != 0;
+  localparam int LINK_RX_BUSY_CYCLES = 38;
+  localparam int LINK_RX_BEATS = 39;
+  bit paced = $test$plusargs("unpaced") == 0;
+  int stall = $test$plusargs("no_stall") != 0 ? 0 : 10;
   reset_both();
   setup_engines();
   large_regions(64'h0040_0000);
@@ -118,13 +121,13 @@ task automatic test_sack_random();
   end
   for (int d = 0; d < ENGINES; d++) begin
     tb_link_config(d, 10, 10, 30, 5, 0, 0, 5, 80, 10, int'(paced), 40);
-    set_stall(d, 10);
+    set_stall(d, stall);
   end
   engine_enable(0);
   engine_enable(1);
 
-  $display("tb: %0d QPs both ways with loss, reordering and duplication, links %s", 2 * PAIRS,
-           paced ? "paced at 200 Gb/s" : "unpaced");
+  $display("tb: %0d QPs both ways with loss, reordering and duplication, links %s, %0d%% %s",
+           2 * PAIRS, paced ? "paced at 200 Gb/s" : "unpaced", stall, "AXI stalls");
   for (int round = 0; round < 3; round++) begin
     for (int pair = 0; pair < PAIRS; pair++) begin
       for (int i = 0; i < MESSAGES / 3; i++) begin
@@ -142,8 +145,10 @@ task automatic test_sack_random();
   for (int d = 0; d < ENGINES; d++) begin
     longint span = tb_link_count(d, LINK_RX_SPAN);
     longint frames = tb_link_count(d, LINK_RX_WAIT_FRAMES);
+    longint busy = tb_link_count(d, LINK_RX_BUSY_CYCLES);
     if (span < 1) span = 1;
     if (frames < 1) frames = 1;
+    if (busy < 1) busy = 1;
     $display("tb: receive port of engine %0d: offered %.1f, taken %.1f bytes a cycle in %0d cycles",
              1 - d, real'(tb_link_count(d, LINK_RX_OFFERED_BYTES)) / real'(span),
              real'(tb_link_count(d, LINK_BYTES_DELIVERED)) / real'(span), span);
@@ -153,6 +158,10 @@ task automatic test_sack_random();
     $display("tb: receive port of engine %0d: frames waited %.0f cycles in the link, %0d at most",
              1 - d, real'(tb_link_count(d, LINK_RX_WAIT_SUM)) / real'(frames),
              tb_link_count(d, LINK_RX_WAIT_MAX));
+    $display("tb: receive port of engine %0d: %.1f bytes and %.2f beats a cycle in %0d cycles %s",
+             1 - d, real'(tb_link_count(d, LINK_BYTES_DELIVERED)) / real'(busy),
+             real'(tb_link_count(d, LINK_RX_BEATS)) / real'(busy), busy,
+             "with a frame waiting");
     $display("tb: engine %0d sent %0d acknowledged PSNs again, %0d of them exempt from Rule RX-1",
              d, tb_link_count(d, LINK_RESENDS_LATE), tb_link_count(d, LINK_RESENDS_EXEMPT));
   end
