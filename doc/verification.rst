@@ -208,7 +208,10 @@ Checks on every run
        requester's bitmap pool in ACK arrival order, by the borrow and
        return rules of the specification. The ranges of an ACK that finds
        the pool empty and the QP without a bitmap are ignored by the
-       requester, so they do not count here either.
+       requester, so they do not count here either. A resend after the
+       requester's receive port was held back since the covering ACK is
+       exempt, printed and counted, as described below the link model
+       invariants.
    * - No answered READ or atomic sent again
      - A READ request or atomic counts as answered when all its responses
        have reached the requester intact, whatever the ACKs say. It must not
@@ -289,16 +292,36 @@ many on one QP (the most is 32,000, in the sample of ``sack_recovery``), so
 a longer test must first widen the link's tables. A request toward a QPN
 that the model does not know is not checked by ``tb_check_resend``.
 
-``tb_check_resend`` allows 64 transmit-idle cycles from an ACK's delivery
-in every case. Rule RX-1 holds only while no request received ahead of the
-ACK waits for the responder's pipeline, and the link cannot see that from
-the ports. When the receive port of the requester's engine has been held
-back for a long time, the check can therefore fail where the rule makes no
-claim. ``sack_random`` fails it at six of the seeds 1 to 8. Each time the
-PSN is sent again 1,000 to 2,500 cycles after the covering ACK left the
-responder, while both receive paths run thousands of cycles behind (the
-median time from a data packet to the ACK that covers it reaches 1,500 to
-5,500 cycles, also at the seeds that pass).
+``tb_check_resend`` follows Rule RX-1 of *Geldrop-RDMA Interface
+Specification* (section "Retransmission and congestion"). An ACK counts
+from the cycle its last beat is taken on the requester's receive port, and
+a request that carries a PSN the ACK covers fails once 64 transmit-idle
+cycles of the requesting engine have passed since that beat. The rule makes
+no claim while a request received ahead of the ACK waits for the
+responder's pipeline, or while the ACK's QP is not cached. Neither shows on
+the ports. What does show is the receive port held back
+(``rx_axis_tvalid`` high with ``rx_axis_tready`` low), which the engine
+does only when its internal queues are full. A late resend is therefore
+exempt when the requester's receive port was held back in at least one
+cycle between the last beat of the latest ACK that covers the PSN and the
+resend. Every exempt resend is printed with its QP, PSN, cycles and
+held-back cycles, and counted (``sack_random`` prints the counts). Every
+other late resend fails.
+
+The exemption and the rule differ in two ways:
+
+* A held-back cycle after the ACK does not prove that a request ahead of
+  the ACK waited, so a late resend that the rule covers passes when the
+  port happened to be held back in that span.
+* A request can wait ahead of the ACK while the port stays ready, for
+  example behind a context miss or with the queues not yet full, so the
+  check can fail a resend on which the rule makes no claim. The context
+  miss is not modelled, so a test whose QPs do not all fit in the cache
+  can fail here for that reason.
+
+The link keeps the last 32 ACKs applied to each QP for the lookup. When
+none of them covers the PSN, the oldest is used, which is later than the
+covering ACK and so narrows the exemption, and the message says so.
 
 Five read-only registers report the free counts of the pools (0x0200 to
 0x0210: responder bitmaps, requester bitmaps, message-end records, receive
@@ -1415,10 +1438,11 @@ Open points
 
 * Every top-level test runs against the RTL in ``make test``. A test that
   fails for a known reason is in the known-issues list with that reason.
-* Rule RX-1 counts its 16 transmit-idle cycles from the cycle pipeline B
-  processes the ACK and gives no bound from the receive port to pipeline
-  B. The link sees only the ports, so ``tb_check_resend`` allows 64
-  transmit-idle cycles from the ACK's delivery.
+* Rule RX-1 makes no claim while a request received ahead of the ACK
+  waits for the responder's pipeline, which the ports do not show.
+  ``tb_check_resend`` exempts a late resend only when the requester's
+  receive port was held back after the covering ACK, as described below
+  the link model invariants, and it does not model context misses.
 * In a send WQE the immediate (bytes 32 to 35) overlaps inline payload
   (bytes 32 to 63), so an inline WRITE with immediate is not defined. The
   tests do not use it.

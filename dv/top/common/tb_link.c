@@ -393,6 +393,18 @@ static const tb_ack_event *tb_covering_ack(const tb_inv *inv, uint32_t offset, i
   return kept ? &inv->applied[(inv->applied_count - kept) % TB_STAMPS] : NULL;
 }
 
+/* A PSN the link's tables do not reach, which no check can follow */
+static void tb_fail_untracked(tb_dir *dir, int engine, const char *what, uint32_t psn,
+                              uint32_t qpn) {
+  char text[256];
+  dir->count[TB_BEYOND_TRACKING]++;
+  snprintf(text, sizeof(text),
+           "engine %d %s PSN 0x%06x (QP %u), outside the %u PSNs from the QP's first that the "
+           "link follows",
+           engine, what, psn, qpn, TB_TRACK_PSNS);
+  tb_fail_text(text);
+}
+
 /* A resend of a covered PSN. Rule RX-1 makes no claim while a request received ahead of the ACK
    waits for the responder, which shows on the ports only as the receive port held back. Such a
    resend is counted and printed, and every other one fails. */
@@ -433,12 +445,7 @@ static void tb_check_resend(int engine, const tb_header *header, const uint8_t *
   if (idle >= TB_CONFIRM_IDLE) tb_apply_acks(inv, idle - TB_CONFIRM_IDLE);
   offset = (header->psn - inv->send_base) & TB_PSN_MASK;
   if (offset >= TB_TRACK_PSNS) {
-    dir->count[TB_BEYOND_TRACKING]++;
-    snprintf(text, sizeof(text),
-             "engine %d sent PSN 0x%06x to QP %u, %u PSNs from the QP's first, beyond the %u "
-             "that the link follows",
-             engine, header->psn, header->qpn, offset, TB_TRACK_PSNS);
-    tb_fail_text(text);
+    tb_fail_untracked(dir, engine, "sent", header->psn, header->qpn);
     return;
   }
 
@@ -496,12 +503,7 @@ static void tb_check_ack(int engine, const uint8_t *bytes, const tb_header *head
     return;
   }
   if (count > TB_TRACK_PSNS && count < TB_HALF_SPACE) {
-    tb_dirs[engine].count[TB_BEYOND_TRACKING]++;
-    snprintf(text, sizeof(text),
-             "engine %d QP %u acknowledged up to PSN 0x%06x, beyond the %u PSNs that the link "
-             "follows",
-             engine, local, cum, TB_TRACK_PSNS);
-    tb_fail_text(text);
+    tb_fail_untracked(&tb_dirs[engine], engine, "acknowledged up to", cum, local);
     return;
   }
   /* Check the shape of the ranges */
@@ -602,12 +604,7 @@ static void tb_delivered(int engine, const tb_frame *frame, unsigned long long i
       return;
     }
     if (offset >= TB_TRACK_PSNS && offset < TB_HALF_SPACE) {
-      char text[256];
-      tb_dirs[1 - engine].count[TB_BEYOND_TRACKING]++;
-      snprintf(text, sizeof(text),
-               "QP %u of engine %d received PSN 0x%06x, beyond the %u PSNs that the link follows",
-               header.qpn, engine, header.psn, TB_TRACK_PSNS);
-      tb_fail_text(text);
+      tb_fail_untracked(&tb_dirs[1 - engine], engine, "received", header.psn, header.qpn);
       return;
     }
     if (offset < TB_TRACK_PSNS) tb_set_bit(inv->delivered, offset);
