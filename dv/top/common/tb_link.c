@@ -439,7 +439,6 @@ static void tb_check_resend(int engine, const tb_header *header, const uint8_t *
   tb_inv *inv = tb_requester(engine, header->qpn);
   tb_dir *dir = &tb_dirs[engine];
   uint32_t offset;
-  char text[512];
   dir->count[TB_DATA_BYTES] += header->pay_len;
   if (!inv) return;
   if (idle >= TB_CONFIRM_IDLE) tb_apply_acks(inv, idle - TB_CONFIRM_IDLE);
