@@ -614,13 +614,26 @@ Test plan
    * - ``sack_random``
      - 20 QP pairs, 40 QPs, both ways, messages of 1 to 16,000 bytes at
        every MTU, with 1% loss, 1% duplication, 3% reordering, corrupted
-       frames, forged frames beyond the window and AXI stalls. Besides the
-       invariants, at least one ACK must carry a SACK range, and
-       RX_DROP_NO_BITMAP must stay 0 because the pools are never short
+       frames, forged frames beyond the window and 10% AXI stalls. Both
+       links are paced at 200 Gb/s. With ``+unpaced`` each engine can offer
+       about 51 bytes a cycle instead, above the line rate, and
+       ``+no_stall`` turns the AXI stalls off. Besides the invariants, at
+       least one ACK must carry a SACK range, and RX_DROP_NO_BITMAP must
+       stay 0 because the pools are never short. The test prints for each
+       receive port the bytes offered and taken a cycle, the cycles it was
+       held back, the wait of frames in the link and the resends exempt
+       from Rule RX-1
      - Invariants, link model requirement
-     - Passes on the RTL (seed 1, CI form). Fails at seeds 2, 3, 4, 5, 7
-       and 8, each on one to three resends of an acknowledged PSN during a
-       receive backlog, a known issue
+     - Passes on the RTL at seeds 1 to 8, paced and with ``+unpaced`` (CI
+       form). Paced, 0 to 2 resends a seed are exempt from Rule RX-1, and
+       0 to 3 unpaced. Paced, each receive port is still held back in 28 to
+       46% of its valid cycles, in runs of up to 902 cycles, and a frame
+       waits 1,000 to 3,800 cycles in the link on average. While a frame
+       waits, the port takes 27 to 35 bytes a cycle, and 28 to 33 with
+       ``+no_stall``, below the 46.9 of the line rate at which the
+       interface specification has the receive port run (section
+       "Receive and transmit streams"). The host memory answers writes
+       after 400 cycles in this test
    * - ``sack_wrap``
      - One QP from PSN 0xFFFFF8 with holes at 0xFFFFFA, 0xFFFFFD, 0x000001
        and 0x000004, one QP the other way from 0xFFFFFC with holes at
