@@ -148,6 +148,7 @@ module gdr_ctx_cache
   logic a_cmd_valid;
   logic a_cmd_ready;
   gdr_pa_op_t a_cmd_op;
+  logic a_cmd_exec;
   logic a_internal_valid;
   logic a_internal_ready;
   ctx_internal_t a_internal;
@@ -187,16 +188,23 @@ module gdr_ctx_cache
   logic [4:0] a_pin_valid;
   logic [4:0][SLOT_W-1:0] a_pin_slot;
 
-  // Mark a QP in READY and not in error, whose release is kept
-  logic a_exec_live;
+  // Keep a release of the cache on a QP in READY and not in error
+  logic a_exec_held;
+  logic a_exec_keep;
+  logic a_release_seen;
 
-  assign a_exec_live = (ctx_rspseq_exec.cfg.state == 8'(QPS_READY)) && !ctx_rspseq_exec.rsp.error;
+  assign a_exec_keep = (ctx_rspseq_exec.op.kind == PA_RELEASE) &&
+      ctx_rspseq_exec.op.aux[CTX_AUX_KEEP_LIVE] &&
+      (ctx_rspseq_exec.cfg.state == 8'(QPS_READY)) && !ctx_rspseq_exec.rsp.error;
+  assign a_release_seen = a_exec_held && (ctx_rspseq_exec.op.kind == PA_RELEASE) &&
+      ctx_rspseq_exec.op.aux[CTX_AUX_FROM_CMD];
 
   // Release of a destroyed line's pool entries
   always_comb begin
-    a_release_op      = '0;
+    a_release_op = '0;
     a_release_op.kind = PA_RELEASE;
-    a_release_op.qpn  = a_internal.qpn;
+    a_release_op.qpn = a_internal.qpn;
+    a_release_op.aux[CTX_AUX_KEEP_LIVE] = 1'b1;
   end
 
   gdr_ctx_issue #(
@@ -220,6 +228,7 @@ module gdr_ctx_cache
       .cmd_valid      (a_cmd_valid),
       .cmd_ready      (a_cmd_ready),
       .cmd_op         (a_cmd_op),
+      .cmd_exec       (a_cmd_exec),
       .internal_valid (a_internal_valid),
       .internal_ready (a_internal_ready),
       .internal_op    (a_internal),
@@ -266,7 +275,8 @@ module gdr_ctx_cache
       .exec_cfg      (ctx_rspseq_exec.cfg),
       .exec_dyn      ({ctx_rspseq_exec_rec, ctx_rspseq_exec.rsp}),
       .exec_next     ({rspseq_ctx_rec_next, rspseq_ctx_rsp_next}),
-      .exec_live     (a_exec_live),
+      .exec_keep     (a_exec_keep),
+      .exec_held     (a_exec_held),
       .wr_qpn        (a_wr_qpn),
       .wr_slot       (a_wr_slot),
       .wr_dyn_en     (a_wr_dyn_en),
@@ -318,7 +328,9 @@ module gdr_ctx_cache
   logic b_s0_valid;
   ctx_ctl_t b_s0_ctl;
   gdr_pb_op_t b_s0_op;
-  logic b_cmd_ready_unused;
+  logic b_cmd_valid;
+  logic b_cmd_ready;
+  gdr_pb_op_t b_cmd_op;
   logic b_internal_valid;
   logic b_internal_ready;
   ctx_internal_t b_internal;
@@ -360,15 +372,22 @@ module gdr_ctx_cache
   assign b_exec_sched = (ctx_exec_b.op.kind == PB_SEND) || (ctx_exec_b.op.kind == PB_SQ_DB);
   assign b_exec_next  = b_exec_sched ? sched_ctx_req_next : retx_ctx_req_next;
 
-  // Mark a QP in READY and not in error, whose release is kept
-  logic b_exec_live;
+  // Keep a release of the cache on a QP in READY and not in error
+  logic b_exec_held;
+  logic b_exec_keep;
+  logic b_release_seen;
 
-  assign b_exec_live = (ctx_exec_b.cfg.state == 8'(QPS_READY)) && !ctx_exec_b.req.error;
+  assign b_exec_keep = (ctx_exec_b.op.kind == PB_RELEASE) &&
+      ctx_exec_b.op.aux[CTX_AUX_KEEP_LIVE] && (ctx_exec_b.cfg.state == 8'(QPS_READY)) &&
+      !ctx_exec_b.req.error;
+  assign b_release_seen = b_exec_held && (ctx_exec_b.op.kind == PB_RELEASE) &&
+      ctx_exec_b.op.aux[CTX_AUX_FROM_CMD];
 
   always_comb begin
-    b_release_op      = '0;
+    b_release_op = '0;
     b_release_op.kind = PB_RELEASE;
-    b_release_op.qpn  = b_internal.qpn;
+    b_release_op.qpn = b_internal.qpn;
+    b_release_op.aux[CTX_AUX_KEEP_LIVE] = 1'b1;
   end
 
   gdr_ctx_issue #(
@@ -389,9 +408,10 @@ module gdr_ctx_cache
       .client_valid   (pb_client_valid),
       .client_ready   (pb_client_ready),
       .client_op      (pb_client_op),
-      .cmd_valid      (1'b0),
-      .cmd_ready      (b_cmd_ready_unused),
-      .cmd_op         (b_parser_op),
+      .cmd_valid      (b_cmd_valid),
+      .cmd_ready      (b_cmd_ready),
+      .cmd_op         (b_cmd_op),
+      .cmd_exec       (1'b1),
       .internal_valid (b_internal_valid),
       .internal_ready (b_internal_ready),
       .internal_op    (b_internal),
@@ -436,7 +456,8 @@ module gdr_ctx_cache
       .exec_cfg      (ctx_exec_b.cfg),
       .exec_dyn      (ctx_exec_b.req),
       .exec_next     (b_exec_next),
-      .exec_live     (b_exec_live),
+      .exec_keep     (b_exec_keep),
+      .exec_held     (b_exec_held),
       .wr_qpn        (b_wr_qpn),
       .wr_slot       (b_wr_slot),
       .wr_dyn_en     (b_wr_dyn_en),
@@ -662,6 +683,16 @@ module gdr_ctx_cache
 
   assign ctx_init_done = init_done;
 
+  // Tell the commands when no way of their set can take a line
+  logic cmd_set_failed;
+
+  always_comb begin
+    cmd_set_failed = 1'b1;
+    for (int way = 0; way < WAYS; way++) begin
+      cmd_set_failed = cmd_set_failed && slot_failed[ctx_slot(ctx_set(a_cmd_op.qpn), WAY_W'(way))];
+    end
+  end
+
   gdr_ctx_dma u_dma (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -725,10 +756,17 @@ module gdr_ctx_cache
       .cmd_valid         (a_cmd_valid),
       .cmd_ready         (a_cmd_ready),
       .cmd_op            (a_cmd_op),
+      .cmd_exec          (a_cmd_exec),
+      .cmd_b_valid       (b_cmd_valid),
+      .cmd_b_ready       (b_cmd_ready),
+      .cmd_b_op          (b_cmd_op),
       .cmd_res_valid     (cmd_res_valid),
       .cmd_res           (cmd_res),
       .cmd_done          (cmd_done),
-      .cmd_err           (cmd_err)
+      .cmd_err           (cmd_err),
+      .cmd_set_failed    (cmd_set_failed),
+      .a_release_seen    (a_release_seen),
+      .b_release_seen    (b_release_seen)
   );
 
 endmodule

@@ -29,10 +29,11 @@ module gdr_ctx_issue
     output logic client_ready[CLIENTS],
     input  OP_T  client_op   [CLIENTS],
 
-    // QP command lookups
+    // QP command lookups, or an operation of a command that executes
     input  logic cmd_valid,
     output logic cmd_ready,
     input  OP_T  cmd_op,
+    input  logic cmd_exec,
 
     // Fills, write-back reads and CFG reloads
     input  logic          internal_valid,
@@ -94,7 +95,8 @@ module gdr_ctx_issue
       guaranteed_req[i] = client_valid[i] && exec_ready && room_guaranteed &&
           !frozen(client_op[i].qpn);
     end
-    guaranteed_req[CLIENTS] = cmd_valid && room_guaranteed && !frozen(cmd_op.qpn);
+    guaranteed_req[CLIENTS] = cmd_valid && (exec_ready || !cmd_exec) && room_guaranteed &&
+        !frozen(cmd_op.qpn);
   end
 
   assign guaranteed_any = init_done && (guaranteed_req != '0);
@@ -206,7 +208,7 @@ module gdr_ctx_issue
       s0_ctl.head_cell = parser_op.rx.head_cell;
     end else if (take_guaranteed) begin
       s0_op = guaranteed_op;
-      s0_ctl.action = guaranteed_grant[CLIENTS] ? ACT_CMD : ACT_LOOKUP;
+      s0_ctl.action = (guaranteed_grant[CLIENTS] && !cmd_exec) ? ACT_CMD : ACT_LOOKUP;
       s0_ctl.source = SRC_CLIENT;
       s0_ctl.qpn = guaranteed_op.qpn;
       s0_ctl.cmd = guaranteed_op.aux[1:0];

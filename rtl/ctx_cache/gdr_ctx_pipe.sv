@@ -47,7 +47,8 @@ module gdr_ctx_pipe
     output logic [ CFG_W-1:0] exec_cfg,
     output logic [ DYN_W-1:0] exec_dyn,
     input  logic [ DYN_W-1:0] exec_next,
-    input  logic              exec_live,
+    input  logic              exec_keep,
+    output logic              exec_held,
 
     // Write stage
     output logic [ QPN_W-1:0] wr_qpn,
@@ -227,10 +228,9 @@ module gdr_ctx_pipe
   always_comb begin
     cfg_next_ex = ctx_writes_cfg(ctl_ex.action) ? fill_cfg : cfg_ex;
     unique case (ctl_ex.action)
-      ACT_FILL:               dyn_next_ex = fill_dyn;
-      ACT_LOOKUP, ACT_REPLAY: dyn_next_ex = exec_next;
-      ACT_RELEASE:            dyn_next_ex = keep_ex ? dyn_ex : exec_next;
-      default:                dyn_next_ex = dyn_ex;
+      ACT_FILL:                            dyn_next_ex = fill_dyn;
+      ACT_LOOKUP, ACT_REPLAY, ACT_RELEASE: dyn_next_ex = keep_ex ? dyn_ex : exec_next;
+      default:                             dyn_next_ex = dyn_ex;
     endcase
   end
 
@@ -258,11 +258,12 @@ module gdr_ctx_pipe
     end
   end
 
-  // Keep the pool entries of a QP destroyed in READY, so that its bitmaps still hold the marks
+  // Keep the pool entries of a QP released in READY, so that its bitmaps still hold the marks
   // the peer was told of when the line is read again
-  assign keep_ex = (ctl_ex.action == ACT_RELEASE) && exec_live;
+  assign keep_ex = ctx_to_exec(ctl_ex.action) && exec_keep;
 
-  assign exec_valid = v_ex && ctx_to_exec(ctl_ex.action) && !keep_ex;
+  assign exec_held = v_ex && ctx_to_exec(ctl_ex.action);
+  assign exec_valid = exec_held && !keep_ex;
   assign cfg_fill_valid = v_ex && (ctl_ex.action == ACT_FILL_CFG);
   assign cfg_fill_qpn = ctl_ex.qpn;
   assign exec_slot = slot_ex;

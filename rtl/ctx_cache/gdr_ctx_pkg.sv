@@ -142,6 +142,11 @@ package gdr_ctx_pkg;
     ALLOC_DESTROY = 2'd2
   } ctx_alloc_e;
 
+  // Marks in the aux field of the releases the cache issues. Releases from other units carry
+  // neither, so the top bits are chosen clear of every aux layout that shares the kinds.
+  localparam int unsigned CTX_AUX_KEEP_LIVE = AUX_W - 1;
+  localparam int unsigned CTX_AUX_FROM_CMD = AUX_W - 2;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage
