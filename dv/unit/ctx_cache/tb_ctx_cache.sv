@@ -480,6 +480,7 @@ module tb_ctx_cache;
 
   longint a_last_exec, b_last_exec;
   int releases_seen[2];
+  longint release_cycle[2];
   int a_back_to_back;
 
   always_comb begin
@@ -507,8 +508,14 @@ module tb_ctx_cache;
       a_exec_ready <= ($urandom_range(99) < exec_ready_rate);
       sched_ready  <= ($urandom_range(99) < exec_ready_rate);
       retx_ready   <= ($urandom_range(99) < exec_ready_rate);
-      if (a_exec_valid && a_exec.op.kind == PA_RELEASE) releases_seen[0]++;
-      if (b_exec_valid && b_exec.op.kind == PB_RELEASE) releases_seen[1]++;
+      if (a_exec_valid && a_exec.op.kind == PA_RELEASE) begin
+        releases_seen[0]++;
+        release_cycle[0] = cycle;
+      end
+      if (b_exec_valid && b_exec.op.kind == PB_RELEASE) begin
+        releases_seen[1]++;
+        release_cycle[1] = cycle;
+      end
       if (a_exec_valid && a_exec.op.kind != PA_RELEASE) begin
         executed(0, int'(a_exec.op.qpn),
                  int'(a_exec.op.kind == PA_RX ? a_exec.op.rx.ext.raw[31:0] : a_exec.op.aux[31:0]),
@@ -878,6 +885,7 @@ module tb_ctx_cache;
   int cmd_errors;
   int cmd_version;
   bit last_cmd_err;
+  longint cmd_done_cycle;
 
   // Scripted commands: QPN times 4 plus the command code
   int cmd_script[$];
@@ -928,6 +936,7 @@ module tb_ctx_cache;
       end
       if (cmd_done) begin
         cmd_finished++;
+        cmd_done_cycle = cycle;
         last_cmd_err = cmd_err;
         if (cmd_err) cmd_errors++;
         if (cmd == QPC_MODIFY && !cmd_err) begin
@@ -1907,6 +1916,99 @@ module tb_ctx_cache;
     report_case("ctx_destroy_keeps_live_pools", failed_before);
   endtask
 
+  // Write CFG state of one QP into host memory, as software does before a MODIFY
+  function automatic void write_state(int qpn, gdr_qp_state_e state);
+    logic [2559:0] line;
+    gdr_cfg_t cfg;
+    line = line_of(qpn);
+    cfg = line[511:0];
+    cfg.state = state;
+    line[511:0] = cfg;
+    host_line[qpn] = line;
+  endfunction
+
+  // Run one command on a QP that is not cached, and check its reads, releases and write-backs
+  task automatic uncached_cmd(int qpn, gdr_qp_cmd_e code, int releases, int writes, bit err,
+                              string what);
+    int seen[2];
+    int reads_before;
+    int wb_before;
+    seen = releases_seen;
+    reads_before = reads_total;
+    wb_before = writebacks_of.exists(qpn) ? writebacks_of[qpn] : 0;
+    run_cmd(qpn, code);
+    wait_cycles(100);
+    check(last_cmd_err == err, $sformatf("%s ends %s", what, err ? "with an error" : "without one"));
+    check(reads_total - reads_before >= 1 && last_read_beats[qpn] == 5, $sformatf(
+          "%s reads the whole line first (%0d reads, %0d beats)", what, reads_total - reads_before,
+          last_read_beats[qpn]));
+    check(releases_seen[0] - seen[0] == releases && releases_seen[1] - seen[1] == releases,
+          $sformatf("%s: %0d and %0d releases, expected %0d in each pipeline", what,
+                    releases_seen[0] - seen[0], releases_seen[1] - seen[1], releases));
+    if (releases > 0) begin
+      check(cmd_done_cycle > release_cycle[0] && cmd_done_cycle > release_cycle[1], $sformatf(
+            "%s done at cycle %0d, after its releases at %0d and %0d", what, cmd_done_cycle,
+            release_cycle[0], release_cycle[1]));
+    end
+    check((writebacks_of.exists(qpn) ? writebacks_of[qpn] : 0) - wb_before == writes, $sformatf(
+          "%s: %0d write-backs, expected %0d", what,
+          (writebacks_of.exists(qpn) ? writebacks_of[qpn] : 0) - wb_before, writes));
+  endtask
+
+  // MODIFY and DESTROY of a QP that is not cached read its line, so that a QP out of READY
+  // returns the pool entries that the line in host memory names
+  task automatic ctx_cmd_uncached_releases();
+    int failed_before;
+    int qpn;
+    failed_before = failed;
+    qpn = 32'h0a88;
+    $display("tb_ctx_cache: ctx_cmd_uncached_releases on QP 0x%0h", qpn);
+    directed_setup();
+
+    // Leave the line in host memory after an op on each pipeline, kept by a DESTROY in READY
+    run_both(qpn, 1);
+    run_cmd(qpn, QPC_DESTROY);
+    check(!last_cmd_err, "DESTROY in READY succeeded");
+
+    // Move the QP to RESET while it is not cached: one release in each pipeline
+    write_state(qpn, QPS_RESET);
+    uncached_cmd(qpn, QPC_MODIFY, 1, 0, 0, "MODIFY to RESET of a QP not cached");
+    check(last_read_beats[qpn] == 5 && !failed_qp.exists(qpn), "the fill is the only read");
+
+    // DESTROY the cached line, then DESTROY the QP again once it is not cached
+    run_cmd(qpn, QPC_DESTROY);
+    check(!last_cmd_err, "DESTROY of a QP in RESET succeeded");
+    uncached_cmd(qpn, QPC_DESTROY, 1, 1, 0, "DESTROY in RESET of a QP not cached");
+
+    // A QP in READY keeps its entries, and its line is clean
+    write_state(qpn, QPS_READY);
+    uncached_cmd(qpn, QPC_MODIFY, 0, 0, 0, "MODIFY to READY of a QP not cached");
+    run_cmd(qpn, QPC_DESTROY);
+    uncached_cmd(qpn, QPC_DESTROY, 0, 0, 0, "DESTROY in READY of a QP not cached");
+    run_both(qpn, 1);
+    run_cmd(qpn, QPC_DESTROY);
+
+    // A fill that fails ends the command with an error. DESTROY then removes the failed line,
+    // whose releases carry the zeros of its RSP and REQ, and MODIFY releases nothing.
+    write_state(qpn, QPS_ERROR);
+    fail_qpn = qpn;
+    fail_reads_left = 1;
+    uncached_cmd(qpn, QPC_DESTROY, 1, 0, 1, "DESTROY of a QP not cached whose fill fails");
+    fail_reads_left = 1;
+    uncached_cmd(qpn, QPC_MODIFY, 0, 0, 1, "MODIFY of a QP not cached whose fill fails");
+    fail_qpn = -1;
+    run_cmd(qpn, QPC_DESTROY);
+    check(!last_cmd_err, "DESTROY of the failed line succeeded");
+
+    // A QP in ERROR returns its entries through both pipelines
+    uncached_cmd(qpn, QPC_MODIFY, 1, 0, 0, "MODIFY to ERROR of a QP not cached");
+    run_cmd(qpn, QPC_DESTROY);
+    write_state(qpn, QPS_READY);
+    run_both(qpn, 1);
+    drain("ctx_cmd_uncached_releases");
+    report_case("ctx_cmd_uncached_releases", failed_before);
+  endtask
+
   // Pipeline B issue slots that the parser and another client both want
   int share_watch;
   int share_parser;
@@ -2097,6 +2199,7 @@ module tb_ctx_cache;
     ctx_modify_out_of_reset();
     ctx_failed_set_drops_packets();
     ctx_destroy_keeps_live_pools();
+    ctx_cmd_uncached_releases();
     ctx_parser_flood_share();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
