@@ -420,6 +420,23 @@ between HEAD and TAIL or a fill in progress, MODIFY and DESTROY are retried
 every 16 cycles. The execute units see no command itself, only the
 operations below that carry its effect.
 
+A MODIFY or DESTROY whose lookup misses is not done at once, because the
+line in host memory may still name pool entries. ``gdr_ctx_cmd`` issues a
+LOAD for the QP and, once it is done, goes on as follows. A DESTROY is
+looked up again and runs as on a cached line. A MODIFY needs no second
+read, since the fill has already brought the new CFG, so the sequencer
+issues a ``PA_RELEASE`` into pipeline A and a ``PB_RELEASE`` into pipeline
+B through its command ports. The two releases are looked up like client
+operations and wait behind a fill or replay of the QP in its pending list.
+The command is done once both have passed their execute stage, whether
+they were handed to the owners or kept. A LOAD that finds the line cached,
+failed or already being read sends the command back to its lookup, and a
+command that misses again loads again. If the LOAD's fill fails, a MODIFY
+ends with the error at once, and a DESTROY removes the failed line and ends
+with the error. A miss in a set whose four ways are failed ends at once
+without a LOAD, because no way could take the line and the sequencer would
+hold every later command, including the ones that free the set.
+
 Pool release
 ------------
 
@@ -433,7 +450,13 @@ the victim engine for the slot, ``ACT_RELEASE`` into each pipeline with the
 slot it already holds. A release whose line has CFG ``state`` READY and a
 clear error bit on its own side is not handed to the owners. The execute
 stage writes the line back unchanged and marks nothing dirty, so a live QP
-keeps its bitmaps and the marks in them, as on an eviction. The issue slot gives the operation the kind
+keeps its bitmaps and the marks in them, as on an eviction. The releases of
+the cache, internal or from the command sequencer, carry the keep mark
+``CTX_AUX_KEEP_LIVE`` in ``aux``, and the cache decides the keep from the
+operation's kind and mark at the execute stage, so a release that was
+parked and replayed is kept in the same way. The ``PB_RELEASE`` that the
+sequence tracker sends after a MODIFY to RESET carries no mark and is
+always handed to ``gdr_retx``. The issue slot gives the operation the kind
 ``PA_RELEASE`` or ``PB_RELEASE``. Both run through the pipelines like a
 replay, reach the execute stage with the line's newest RSP or REQ by
 forwarding, and write the line back. The victim request is held for one

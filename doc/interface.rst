@@ -1996,10 +1996,13 @@ BUSY is ignored, and so is command code 3.
        once, without waiting for a packet or doorbell of the QP. If the new
        ``state`` is RESET, the out-of-order and retransmission bitmaps,
        message-end records, receive WQE buffer entries and READ response
-       entries the QP holds are returned to their pools at once. On a QP
-       that is not cached both happen at its next operation. Done when the
-       new CFG is in use. On a QP that is not cached it is done at once,
-       because the next fill reads the new CFG. Before you move a QP from
+       entries the QP holds are returned to their pools at once. A QP that
+       is not cached is first read into the cache whole, as by a LOAD, so
+       the fill gives it the new CFG. Unless the QP is then in READY and not
+       in error, its pool entries are then returned as by a DESTROY, and a
+       QP in ERROR has its posted receive WQEs flushed. Done when the new
+       CFG is in use, or on a QP that was not cached, once the entries have
+       been returned. Before you move a QP from
        RESET back to READY, write its whole line again, REC included, and
        set its peer up again too, because requests held when it was reset
        were discarded. Note that an eviction between that write and the
@@ -2017,11 +2020,18 @@ BUSY is ignored, and so is command code 3.
        since the line was read, and the line is removed from the cache.
        Done after the write-back's response, or at once when nothing needed
        writing. The waiting operations then read the line again and run.
-       On a QP that is not cached it is done at once.
+       A QP that is not cached is first read into the cache, as by a LOAD,
+       and then destroyed in the same way, so the pool entries that its
+       line names are returned. If that read gets an error response, the
+       failed line is removed without a write-back and the command ends
+       with QP_CMD_STATUS.ERROR.
 
 While the QP has a packet between its HEAD and its TAIL, or a fill in
 progress, a MODIFY or DESTROY is retried every 16 cycles, so a command takes
-effect between two packets and never inside one.
+effect between two packets and never inside one. A MODIFY or DESTROY of a
+QP that is not cached, while every way of its cache set holds a failed line
+(`Context errors`_), is done at once without reading the line, because no
+way can take it.
 
 A DESTROY of a QP in READY that is not in error returns nothing, as an
 eviction does. Its bitmaps hold the marks of the packets that the peer's
@@ -3713,12 +3723,13 @@ Known issues
        after the DESTROY and reads the line into the cache again, where it
        is found stale and its entry is freed. Until then FREE_RECV_WQES
        reads it taken, and the line stays cached until it is evicted.
-   * - Entries kept by a DESTROY in READY
-     - A QP destroyed in READY keeps its pool entries in the line written
-       back. A later MODIFY to RESET of the QP, now not cached, returns them
-       only at the QP's next operation, and a DESTROY of the QP that finds
-       it not cached returns nothing. If no operation of the QP comes
-       between them, the entries are lost when you write the line again.
+   * - Commands in a set of failed lines
+     - A MODIFY or DESTROY of a QP that is not cached, issued while every
+       way of its cache set holds a failed line, reads no line and returns
+       nothing. After a MODIFY to RESET the entries that the line names come
+       back at the QP's next operation, and after a DESTROY they are lost
+       when you write the line again. Issue MODIFY or DESTROY for the failed
+       lines first.
    * - Timer entries and requests of a failed line
      - In this version a timer expiry on a failed line frees its entry, and
        the first operation of the QP on the failed line frees its READ and
