@@ -80,7 +80,7 @@ module gdr_ctx_cmd
       cmd_op.aux[CTX_AUX_FROM_CMD] = 1'b1;
     end else begin
       cmd_op.kind = PA_CMD;
-      cmd_op.aux = AUX_W'(load_q ? QPC_LOAD : cmd_q);
+      cmd_op.aux  = AUX_W'(load_q ? QPC_LOAD : cmd_q);
     end
     cmd_b_op = '0;
     cmd_b_op.kind = PB_RELEASE;
