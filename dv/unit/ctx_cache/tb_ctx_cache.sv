@@ -480,7 +480,7 @@ module tb_ctx_cache;
 
   longint a_last_exec, b_last_exec;
   int releases_seen[2];
-  longint release_cycle[2];
+  longint release_exec_cycle[2];
   int a_back_to_back;
 
   always_comb begin
@@ -510,11 +510,11 @@ module tb_ctx_cache;
       retx_ready   <= ($urandom_range(99) < exec_ready_rate);
       if (a_exec_valid && a_exec.op.kind == PA_RELEASE) begin
         releases_seen[0]++;
-        release_cycle[0] = cycle;
+        release_exec_cycle[0] = cycle;
       end
       if (b_exec_valid && b_exec.op.kind == PB_RELEASE) begin
         releases_seen[1]++;
-        release_cycle[1] = cycle;
+        release_exec_cycle[1] = cycle;
       end
       if (a_exec_valid && a_exec.op.kind != PA_RELEASE) begin
         executed(0, int'(a_exec.op.qpn),
@@ -1946,9 +1946,9 @@ module tb_ctx_cache;
           $sformatf("%s: %0d and %0d releases, expected %0d in each pipeline", what,
                     releases_seen[0] - seen[0], releases_seen[1] - seen[1], releases));
     if (releases > 0) begin
-      check(cmd_done_cycle > release_cycle[0] && cmd_done_cycle > release_cycle[1], $sformatf(
-            "%s done at cycle %0d, after its releases at %0d and %0d", what, cmd_done_cycle,
-            release_cycle[0], release_cycle[1]));
+      check(cmd_done_cycle > release_exec_cycle[0] && cmd_done_cycle > release_exec_cycle[1],
+            $sformatf("%s done at cycle %0d, after its releases at %0d and %0d", what,
+                      cmd_done_cycle, release_exec_cycle[0], release_exec_cycle[1]));
     end
     check((writebacks_of.exists(qpn) ? writebacks_of[qpn] : 0) - wb_before == writes, $sformatf(
           "%s: %0d write-backs, expected %0d", what,
