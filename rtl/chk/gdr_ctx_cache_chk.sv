@@ -41,6 +41,14 @@ module gdr_ctx_cache_chk
     input logic           ctx_dma_wr_data_ready,
     input gdr_dma_wdata_t ctx_dma_wr_data,
 
+    // Command ports of both pipelines
+    input logic       a_cmd_valid,
+    input logic       a_cmd_ready,
+    input gdr_pa_op_t a_cmd_op,
+    input logic       b_cmd_valid,
+    input logic       b_cmd_ready,
+    input gdr_pb_op_t b_cmd_op,
+
     // Issue and execute
     input logic a_issue_exec,
     input logic b_issue_exec,
@@ -119,6 +127,26 @@ module gdr_ctx_cache_chk
       $stable(
       {regs_ctx_cmd, regs_ctx_cmd_qpn}
   ));
+
+  a_cmd_op_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      a_cmd_valid && !a_cmd_ready |=> a_cmd_valid && $stable(
+      a_cmd_op
+  ));
+
+  b_cmd_op_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      b_cmd_valid && !b_cmd_ready |=> b_cmd_valid && $stable(
+      b_cmd_op
+  ));
+
+  // Pipeline B's command port carries releases only
+  b_cmd_is_release :
+  assert property (@(posedge clk) disable iff (checks_off)
+      b_cmd_valid |-> b_cmd_op.kind == PB_RELEASE);
+
+  cmd_release_seen :
+  cover property (@(posedge clk) disable iff (checks_off) b_cmd_valid && b_cmd_ready);
 
   drop_held :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -247,6 +275,12 @@ bind gdr_ctx_cache gdr_ctx_cache_chk u_gdr_ctx_cache_chk (
     .ctx_dma_wr_data_valid(ctx_dma_wr_data_valid),
     .ctx_dma_wr_data_ready(ctx_dma_wr_data_ready),
     .ctx_dma_wr_data(ctx_dma_wr_data),
+    .a_cmd_valid(a_cmd_valid),
+    .a_cmd_ready(a_cmd_ready),
+    .a_cmd_op(a_cmd_op),
+    .b_cmd_valid(b_cmd_valid),
+    .b_cmd_ready(b_cmd_ready),
+    .b_cmd_op(b_cmd_op),
     .a_issue_exec(a_s0_valid && (a_s0_ctl.action == ACT_LOOKUP || a_s0_ctl.action == ACT_REPLAY)),
     .b_issue_exec(b_s0_valid && (b_s0_ctl.action == ACT_LOOKUP || b_s0_ctl.action == ACT_REPLAY)),
     .rspseq_ctx_exec_ready(rspseq_ctx_exec_ready),
