@@ -1137,8 +1137,13 @@ module tb_ctx_cache;
   // An operation presented during the sweep goes in at the first cycle after it
   task automatic access_after_reset();
     longint done_cycle;
+    int ready_rate;
     $display("tb_ctx_cache: access right after reset");
     traffic_on = 0;
+
+    // Hold the execute stage ready, which a client op needs to issue
+    ready_rate = exec_ready_rate;
+    exec_ready_rate = 100;
     directed_qpn = 32'h0107;
     directed_left = 1;
     rst_n = 1'b0;
@@ -1150,6 +1155,7 @@ module tb_ctx_cache;
     wait (directed_left == 0);
     check(directed_accept == done_cycle, $sformatf(
           "first access accepted at %0d, sweep ended at %0d", directed_accept, done_cycle));
+    exec_ready_rate = ready_rate;
     wait_cycles(1000);
   endtask
 
