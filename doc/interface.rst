@@ -1998,11 +1998,13 @@ BUSY is ignored, and so is command code 3.
        message-end records, receive WQE buffer entries and READ response
        entries the QP holds are returned to their pools at once. A QP that
        is not cached is first read into the cache whole, as by a LOAD, so
-       the fill gives it the new CFG. Unless the QP is then in READY and not
-       in error, its pool entries are then returned as by a DESTROY, and a
-       QP in ERROR has its posted receive WQEs flushed. Done when the new
-       CFG is in use, or on a QP that was not cached, once the entries have
-       been returned. Before you move a QP from
+       the fill gives it the new CFG. If the QP is then out of READY or in
+       error, its pool entries are returned as by a DESTROY, and a QP in
+       ERROR has its posted receive WQEs flushed. If the read gets an error
+       response, the line is failed (`Context errors`_) and the command
+       ends with QP_CMD_STATUS.ERROR. Done when the new CFG is in use, or on
+       a QP that was not cached, once the entries have been returned.
+       Before you move a QP from
        RESET back to READY, write its whole line again, REC included, and
        set its peer up again too, because requests held when it was reset
        were discarded. Note that an eviction between that write and the
