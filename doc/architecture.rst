@@ -2027,8 +2027,7 @@ receiver always accepts or the timing is fixed.
    * - ``ctx_exec_b_failed``
      - 1 bit
      - No ready, with ``ctx_exec_b``. The operation's slot holds a failed
-       line. Not yet driven by the context cache, so ``gdr_retx`` holds it
-       low by the port's default
+       line
    * - ``ctx_sched_wb``
      - slot, QPN, ``gdr_req_t``
      - No ready, after every pipeline B write

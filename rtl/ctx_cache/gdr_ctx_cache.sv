@@ -39,6 +39,7 @@ module gdr_ctx_cache
     // Pipeline B execute stage
     output logic         ctx_exec_b_valid,
     output gdr_pb_exec_t ctx_exec_b,
+    output logic         ctx_exec_b_failed,
     input  gdr_req_t     sched_ctx_req_next,
     input  logic         sched_ctx_exec_ready,
     input  gdr_req_t     retx_ctx_req_next,
@@ -488,6 +489,9 @@ module gdr_ctx_cache
   logic [MISS_ENTRIES-1:0] replay_failed;
   logic [MISS_ENTRIES-1:0][SLOT_W-1:0] entry_slot;
   logic [SLOTS-1:0] slot_failed;
+
+  // Tell pipeline B's execute stage that its line failed to fill
+  assign ctx_exec_b_failed = slot_failed[ctx_exec_b.slot];
   logic fail_mark_valid;
   logic [SLOT_W-1:0] fail_mark_slot;
   logic fail_mark_set;

@@ -16,11 +16,10 @@ module gdr_retx
 
     input logic [TICK_W-1:0] regs_tick_count,
 
-    // Execute stage of pipeline B. The failed flag marks an operation on a line whose fill failed,
-    // and stays low until the context cache drives it.
+    // Execute stage of pipeline B. The failed flag marks an operation on a line whose fill failed.
     input  logic         ctx_exec_b_valid,
     input  gdr_pb_exec_t ctx_exec_b,
-    input  logic         ctx_exec_b_failed = 1'b0,
+    input  logic         ctx_exec_b_failed,
     output gdr_req_t     retx_ctx_req_next,
     output logic         retx_ctx_exec_ready,
 

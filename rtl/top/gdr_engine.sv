@@ -194,6 +194,7 @@ module gdr_engine
   // Pipeline B
   logic ctx_exec_b_valid;
   gdr_pb_exec_t ctx_exec_b;
+  logic ctx_exec_b_failed;
   gdr_req_t sched_ctx_req_next;
   logic sched_ctx_exec_ready;
   gdr_req_t retx_ctx_req_next;
@@ -628,6 +629,7 @@ module gdr_engine
       .ctx_rspseq_cmd_flush_qpn (ctx_rspseq_cmd_flush_qpn),
       .ctx_exec_b_valid         (ctx_exec_b_valid),
       .ctx_exec_b               (ctx_exec_b),
+      .ctx_exec_b_failed        (ctx_exec_b_failed),
       .sched_ctx_req_next       (sched_ctx_req_next),
       .sched_ctx_exec_ready     (sched_ctx_exec_ready),
       .retx_ctx_req_next        (retx_ctx_req_next),
@@ -1387,6 +1389,7 @@ module gdr_engine
       .rst_n                     (engine_rst_n),
       .ctx_exec_b_valid          (ctx_exec_b_valid),
       .ctx_exec_b                (ctx_exec_b),
+      .ctx_exec_b_failed         (ctx_exec_b_failed),
       .retx_ctx_req_next         (retx_ctx_req_next),
       .retx_ctx_exec_ready       (retx_ctx_exec_ready),
       .regs_tick_count           (regs_tick_count),

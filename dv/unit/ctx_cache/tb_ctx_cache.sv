@@ -50,6 +50,7 @@ module tb_ctx_cache;
   logic cmd_flush_valid;
   logic [QPN_W-1:0] cmd_flush_qpn;
   logic b_exec_valid;
+  logic b_exec_failed;
   gdr_pb_exec_t b_exec;
   gdr_req_t sched_next, retx_next;
   logic sched_ready, retx_ready;
@@ -106,6 +107,7 @@ module tb_ctx_cache;
       .ctx_rspseq_cmd_flush_qpn (cmd_flush_qpn),
       .ctx_exec_b_valid         (b_exec_valid),
       .ctx_exec_b               (b_exec),
+      .ctx_exec_b_failed        (b_exec_failed),
       .sched_ctx_req_next       (sched_next),
       .sched_ctx_exec_ready     (sched_ready),
       .retx_ctx_req_next        (retx_next),
