@@ -318,6 +318,16 @@ task automatic test_ctx_fill_read();
 endtask
 `TB_REGISTER_TEST(ctx_fill_read)
 
+// Issue LOAD on a failed line, which ends with QP_CMD_STATUS.ERROR and leaves the line failed
+task automatic load_failed_line(input int e, input int qpn);
+  logic [31:0] value;
+  reg_write(e, REG_QP_CMD, {14'd0, 2'(QP_LOAD), 16'(qpn)});
+  poll_busy(e, REG_QP_CMD_STATUS, value);
+  check(!value[0] && value[1], $sformatf(
+        "engine %0d LOAD of failed QP 0x%04h done with QP_CMD_STATUS.ERROR within %0d polls (0x%0h)",
+        e, qpn, COMMAND_POLLS, value));
+endtask
+
 task automatic test_ctx_fill_set();
   localparam int FAILED_COUNT = 4;
   localparam int SAME_SET_QP = 16'h0065;
@@ -326,6 +336,7 @@ task automatic test_ctx_fill_set();
   localparam int OTHER_WRITES = 4;
   localparam int SAME_SET_PACKETS = 200;
   localparam int RETRY_LIMIT = 2;
+  localparam int FILL_LIMIT = 20000;
   int failed_peer[FAILED_COUNT];
   int waited;
   int done;
@@ -346,9 +357,22 @@ task automatic test_ctx_fill_set();
 
   $display("tb: fills of %0d QPs of one cache set fail", FAILED_COUNT);
   for (int i = 0; i < FAILED_COUNT; i++) begin
+    logic [31:0] misses_before;
+    logic [31:0] misses;
+    reg_read(1, REG_CACHE_DROP_MISS, misses_before);
     fail_next_fill(1, failed_peer[i]);
     post_write(0, 16'h0061 + i, 300);
-    wait_cycles(4 * MEMORY_LATENCY);
+
+    // Wait for the failed fill before arming the next, because the bench holds one armed range
+    waited = 0;
+    do begin
+      wait_cycles(100);
+      waited += 100;
+      reg_read(1, REG_CACHE_DROP_MISS, misses);
+    end while (misses == misses_before && waited < FILL_LIMIT);
+    check(misses - misses_before == 1, $sformatf(
+          "WRITE that waited for the failed fill of QP 0x%04h counted in CACHE_DROP_MISS (+%0d within %0d cycles)",
+          failed_peer[i], misses - misses_before, FILL_LIMIT));
   end
   reg_read(1, REG_CTX_ERR_STATUS, value);
   check(value[1:0] == (CTX_ERR_VALID | CTX_ERR_MORE), $sformatf(
@@ -356,7 +380,7 @@ task automatic test_ctx_fill_set();
   reg_read(1, REG_CTX_ERR_QPN, value);
   check(value[15:0] == failed_peer[0], $sformatf(
         "CTX_ERR_QPN 0x%04h keeps the first failed QP 0x%04h", value[15:0], failed_peer[0]));
-  for (int i = 1; i < FAILED_COUNT; i++) qp_command(1, failed_peer[i], QP_LOAD);
+  for (int i = 1; i < FAILED_COUNT; i++) load_failed_line(1, failed_peer[i]);
 
   $display("tb: %0d-packet WRITE to a healthy QP of the failed set", SAME_SET_PACKETS);
   post_write(0, SAME_SET_QP, SAME_SET_PACKETS * 1024);
