@@ -23,6 +23,8 @@ VERILATOR_FLAGS = [
 ]
 # Two-engine tests whose CI forms run longest start first, so they do not end the run alone
 TOP_FIRST = ["throughput", "sack_recovery", "sack_pools", "sack_random"]
+# Each two-engine test folder gives the cycle budget of its full form in this file
+BUDGET_FILE = "budget"
 SUMMARY = re.compile(r"\b\d+ passed, 0 failed\s*$", re.MULTILINE)
 # Verilator's closing line splits the build time into elaboration, conversion and C++ build
 BUILD_TIMES = re.compile(r"Walltime ([\d.]+) s \(elab=([\d.]+), cvt=([\d.]+), bld=([\d.]+)\)")
@@ -71,6 +73,24 @@ def top_build_options(tops):
                      "every two-engine test shares one build, so put build options in "
                      f"{TOP_BENCH_LIST}")
     return options
+
+
+def full_budgets(tops):
+    """Return {name: cycles} of the full forms, from each folder's budget file."""
+    budgets, faults = {}, []
+    for name, folder in tops.items():
+        path = folder / BUDGET_FILE
+        lines = []
+        if path.exists():
+            lines = [line.strip() for line in path.read_text().splitlines()]
+            lines = [line for line in lines if line and not line.startswith("#")]
+        if len(lines) != 1 or not re.fullmatch(r"[1-9]\d*", lines[0]):
+            faults.append(f"{path} must hold one cycle count")
+        else:
+            budgets[name] = int(lines[0])
+    if faults:
+        sys.exit("error: " + "; ".join(faults))
+    return budgets
 
 
 def read_known_issues():
@@ -156,9 +176,9 @@ def run_unit(name, folder, args):
     report(f"start  {name}")
     model = build(f"tb_{name}", ["-f", str(folder / "files.f")], work, args.build_jobs, args)
     if model is None:
-        return "build-error", work / "build.log"
+        return "build-error", work / "build.log", time.monotonic() - start
     status, detail = simulate(name, folder, work, model, [], args)
-    return status, detail or f"{time.monotonic() - start:.0f} s"
+    return status, detail, time.monotonic() - start
 
 
 def run_top(name, folder, model, args):
@@ -167,10 +187,13 @@ def run_top(name, folder, model, args):
     start = time.monotonic()
     report(f"start  {name}")
     if model is None:
-        return "build-error", pathlib.Path(args.build) / TOP_BENCH / "build.log"
+        return "build-error", pathlib.Path(args.build) / TOP_BENCH / "build.log", 0.0
     plusargs = [f"+test={name}", *args.plusarg] + ([] if args.full else ["+ci"])
+    # Give the full form its own budget, unless the caller sets one
+    if args.full and not any(arg.startswith("+cycle_limit=") for arg in args.plusarg):
+        plusargs.append(f"+cycle_limit={args.budgets[name]}")
     status, detail = simulate(name, folder, work, model, plusargs, args)
-    return status, detail or f"{time.monotonic() - start:.0f} s"
+    return status, detail, time.monotonic() - start
 
 
 class Scheduler:
@@ -237,6 +260,7 @@ def main():
         print("0 passed, 0 failed")
         return 1
     options = top_build_options(tops) + args.top_option if tops else None
+    args.budgets = full_budgets(tops) if args.full else {}
     known = read_known_issues()
     form = "full" if args.full else "CI"
     print(f"running {len(units)} unit benches and {len(tops)} two-engine tests ({form} form) on "
@@ -244,20 +268,21 @@ def main():
 
     passed, failed, known_failed = [], [], []
 
-    def record(name, status, detail):
+    def record(name, status, detail, seconds):
         (pathlib.Path(args.build) / name / "status").write_text(status + "\n")
+        took = f"{seconds:.0f} s"
         with PRINT_LOCK:
             if status == "pass":
                 passed.append(name)
                 note = "  (known issue now passes, remove it from the list)" if name in known else ""
-                print(f"PASS   {name} ({detail}){note}", flush=True)
+                print(f"PASS   {name} ({took}){note}", flush=True)
             elif name in known and status == "fail":
                 # Only a test that built, ran and failed its checks is excused
                 known_failed.append(name)
-                print(f"KNOWN  {name}: {status}, {known[name]} ({detail})", flush=True)
+                print(f"KNOWN  {name}: {status}, {known[name]} ({detail}, {took})", flush=True)
             else:
                 failed.append(name)
-                lines = [f"FAIL   {name}: {status} ({detail})"]
+                lines = [f"FAIL   {name}: {status} ({detail}, {took})"]
                 if isinstance(detail, pathlib.Path) and detail.exists():
                     lines += [f"       {line}"
                               for line in detail.read_text(errors="replace").splitlines()[-15:]]
