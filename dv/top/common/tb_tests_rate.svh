@@ -195,7 +195,7 @@ task automatic test_rate_cnp();
       end
     end
   end
-  wait_complete("rate recovery", 1000000);
+  wait_step("rate recovery", 1000000);
 
   // Check that the single marked request drew no second CNP
   begin
@@ -232,7 +232,7 @@ task automatic test_rate_share();
   for (int i = 0; i < 30; i++) post_write(0, 16'h0612, 4096, WQE_WRITE, i % 6 == 5 ? RING_SQ : RING_NONE);
   wait_cycles(1000);
   bytes_between(16'h0712, cycle, cycle + window, alone, 1'b1);
-  wait_complete("QP 0x0612 alone");
+  wait_step("QP 0x0612 alone");
 
   $display("tb: QP 0x0611 paced at %0d bytes a tick beside QP 0x0612", rate_after(p, 0));
   post_write(0, 16'h0611, 4096);
@@ -250,7 +250,7 @@ task automatic test_rate_share();
   check(shared * 10 >= (alone - paced) * 9, $sformatf(
         "QP 0x0612 loses no more than the paced QP's bytes (%0d of %0d, paced %0d)", shared, alone,
         paced));
-  wait_complete("paced and line-rate QPs", 2000000);
+  wait_step("paced and line-rate QPs", 2000000);
   final_checks();
 endtask
 `TB_REGISTER_TEST(rate_share)
@@ -298,7 +298,7 @@ task automatic test_rate_regs();
   $display("tb: %0d bytes in %0d ticks after recovery", held, window / TICK_CYCLES);
   check(held > p.burst + rate_after(p, 0) * (window / TICK_CYCLES + 2) + RATE_MTU, $sformatf(
         "QP unlimited again after RL_STEP changed (%0d bytes)", held));
-  wait_complete("register test traffic", 2000000);
+  wait_step("register test traffic", 2000000);
   final_checks();
   check_rate_lines('{16'h0621}, '{0});
 endtask
