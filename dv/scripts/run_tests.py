@@ -189,8 +189,9 @@ def run_top(name, folder, model, args):
     if model is None:
         return "build-error", pathlib.Path(args.build) / TOP_BENCH / "build.log", 0.0
     plusargs = [f"+test={name}", *args.plusarg] + ([] if args.full else ["+ci"])
-    # Give the full form its own budget, unless the caller sets one
-    if args.full and not any(arg.startswith("+cycle_limit=") for arg in args.plusarg):
+    # Give the full form its own budget. A run given plusargs may change the test's size, such as
+    # the recovery sample, so it keeps the bench's budget or the one it names.
+    if args.full and not args.plusarg:
         plusargs.append(f"+cycle_limit={args.budgets[name]}")
     status, detail = simulate(name, folder, work, model, plusargs, args)
     return status, detail, time.monotonic() - start
@@ -313,7 +314,12 @@ def main():
             report(f"FAIL   {TOP_BENCH} build ({work / 'build.log'})")
         else:
             report(f"built  {TOP_BENCH} ({time.monotonic() - start:.0f} s{build_split(work)})")
-        for name, folder in sorted(tops.items(), key=lambda item: item[0] not in TOP_FIRST):
+        # Start the full forms with the largest budgets first, since a budget follows a test's length
+        if args.budgets:
+            order = sorted(tops.items(), key=lambda item: -args.budgets[item[0]])
+        else:
+            order = sorted(tops.items(), key=lambda item: item[0] not in TOP_FIRST)
+        for name, folder in order:
             scheduler.add(0, top_job(name, folder, model))
 
     if tops:
