@@ -29,7 +29,8 @@ of ``tb_tests.svh``, ``tb_tests_read.svh``, ``tb_tests_send.svh`` and
 To add a test, you write a task ``test_<name>`` in an include file under
 ``dv/top/common`` and put the line ```TB_REGISTER_TEST(<name>)`` below it.
 You then add a folder ``dv/top/<name>/`` with a ``files.f`` that defines
-``TB_TEST=test_<name>``, and an optional ``post.sh``. Every test shares one
+``TB_TEST=test_<name>``, a ``budget`` file that holds the cycle budget of
+the full form, and a ``post.sh`` that runs the frame checker. Every test shares one
 build, so its ``files.f`` lists the same sources as the others, and a new
 include file needs its own ```include`` line in ``tb_bench.sv``.
 
@@ -92,9 +93,8 @@ Testbench
        transport header by the specification's offsets. Checks the IP and
        UDP lengths, the IPv4 header checksum, ECT(0), the UDP port and zero
        checksum, the opcode and payload length, the transport header
-       checksum and the CRC-32 trailer with zlib. The folders of
-       ``rate_cnp``, ``rate_regs``, ``rate_share`` and ``throughput`` have
-       no ``post.sh``, so the frame checker does not run for those tests.
+       checksum and the CRC-32 trailer with zlib. It runs after every
+       two-engine test.
 
 Set-up follows the specification's software steps: registers after
 INIT_DONE, region entries with page tables, CQ and MSI entries through the
@@ -148,12 +148,280 @@ because they cannot stand for them (see "Selective recovery").
 
 Every wait ends after a bound in cycles with a failed check. The waits of
 the library (``wait_complete``, ``quiesce``, ``wait_holes``, the table
-and QP command polls) take the bound as an argument. Each test also has a
-cycle budget of 2,000,000 cycles in its CI form and 60,000,000 in its full
-form, and ``+cycle_limit=N`` sets another. A test still running when its
-budget is spent fails one check that names the test and the budget, and
-ends, so a test that waits on a handshake that never comes fails in
-simulated time and never reaches the wall-clock limit of ``make test``.
+and QP command polls) take the bound as an argument, and a step that
+misses its completions (``wait_step``) ends the test with its failure,
+because the later steps build on it. Each test also has a cycle budget.
+The CI form has 2,000,000 cycles. The budget of the full form is in the
+``budget`` file of the test's folder, and ``run_tests.py --full`` passes it
+as ``+cycle_limit`` when it is given no ``--plusarg``. A plusarg can change
+the size of a test (``+recovery_sample`` in ``make recovery``), so such a
+run keeps the bench's full-form budget of 60,000,000 cycles, and
+``+cycle_limit=N`` sets another. A test still running when its budget is spent fails one check that
+names the test and the budget, and ends, so a test that waits on a
+handshake that never comes fails in simulated time and never reaches the
+wall-clock limit of ``make test`` or ``make regress``.
+
+The budget of a full form is three times its length at seed 1 plus the
+longest single wait bound of the test (400,000 cycles unless the test
+gives a longer one), rounded up to 100,000 cycles. A wait that misses its
+bound therefore fails with its own message before the budget ends the
+test. The lengths below were measured with ``python3 dv/scripts/run_tests.py
+--full`` (the runner of ``make regress``) on the ``make test`` build, at
+seed 1, one test a process and two at a time. The wall time includes the
+frame checker. The machine has 8 cores and was shared with other builds and
+a synthesis run, so the wall times are upper bounds. Those of
+``read_loss`` and ``read_flush`` were taken again once the machine was
+less loaded, since the first run took 1,490 s and 358 s under memory
+pressure. The lengths of the tests that fail stop where they fail.
+``destroy_holes`` stops in its third of six rounds, so its budget is
+taken from the rounds it ran (about 230,000 cycles each). The budget of
+``sack_recovery`` is three times its traffic at 200 Gb/s, two runs of
+16 QPs with 16 messages of 256 KB each, plus one wait bound.
+
+.. list-table:: Full forms at seed 1
+   :header-rows: 1
+   :widths: 28 18 14 18 22
+
+   * - Test
+     - Cycles
+     - Wall time (s)
+     - Budget (cycles)
+     - Result
+   * - ``atomic_evict``
+     - 52,525
+     - 14
+     - 600,000
+     - Passes
+   * - ``atomic_loss``
+     - 98,538
+     - 28
+     - 700,000
+     - Passes
+   * - ``atomic_replay``
+     - 128,077
+     - 27
+     - 1,400,000
+     - Passes
+   * - ``atomic_write``
+     - 44,911
+     - 15
+     - 600,000
+     - Passes
+   * - ``ctx_fill_error``
+     - 57,579
+     - 19
+     - 600,000
+     - Passes
+   * - ``ctx_fill_read``
+     - 231,888
+     - 83
+     - 1,100,000
+     - Known issue
+   * - ``ctx_fill_set``
+     - 38,861
+     - 17
+     - 2,000,000
+     - Known issue
+   * - ``destroy_holes``
+     - 693,612
+     - 139
+     - 5,300,000
+     - Known issue
+   * - ``latency``
+     - 42,509
+     - 20
+     - 600,000
+     - Passes
+   * - ``parked_packets``
+     - 74,714
+     - 35
+     - 2,300,000
+     - Passes
+   * - ``qp_reuse``
+     - 32,458
+     - 16
+     - 500,000
+     - Passes
+   * - ``rate_cnp``
+     - 40,942
+     - 10
+     - 1,200,000
+     - Passes
+   * - ``rate_evict``
+     - 412,585
+     - 82
+     - 1,700,000
+     - Known issue
+   * - ``rate_goback``
+     - 44,462
+     - 8
+     - 600,000
+     - Passes
+   * - ``rate_regs``
+     - 23,885
+     - 5
+     - 2,100,000
+     - Passes
+   * - ``rate_share``
+     - 43,116
+     - 8
+     - 2,200,000
+     - Passes
+   * - ``read_basic``
+     - 57,292
+     - 23
+     - 600,000
+     - Passes
+   * - ``read_corrupt``
+     - 108,529
+     - 41
+     - 800,000
+     - Passes
+   * - ``read_error``
+     - 80,749
+     - 32
+     - 700,000
+     - Passes
+   * - ``read_flush``
+     - 116,335
+     - 29
+     - 800,000
+     - Passes
+   * - ``read_loss``
+     - 106,641
+     - 27
+     - 2,400,000
+     - Passes
+   * - ``read_order``
+     - 87,662
+     - 26
+     - 700,000
+     - Passes
+   * - ``read_progress``
+     - 27,081
+     - 6
+     - 1,100,000
+     - Passes
+   * - ``ready_set_pin``
+     - 803,442
+     - 143
+     - 2,900,000
+     - Known issue
+   * - ``recv_fill_fail``
+     - 205,159
+     - 46
+     - 1,100,000
+     - Known issue
+   * - ``recv_flush_race``
+     - 17,071
+     - 5
+     - 500,000
+     - Passes
+   * - ``recv_idle_qps``
+     - 303,682
+     - 77
+     - 1,400,000
+     - Known issue
+   * - ``reset_traffic``
+     - 42,771
+     - 11
+     - 1,200,000
+     - Passes
+   * - ``rnr_read``
+     - 21,261
+     - 7
+     - 500,000
+     - Passes
+   * - ``sack_pools``
+     - 731,950
+     - 178
+     - 2,600,000
+     - Passes
+   * - ``sack_random``
+     - 51,563
+     - 14
+     - 2,200,000
+     - Passes
+   * - ``sack_timeout_ack``
+     - 70,124
+     - 17
+     - 700,000
+     - Passes
+   * - ``sack_wrap``
+     - 30,570
+     - 8
+     - 500,000
+     - Passes
+   * - ``send_basic``
+     - 31,661
+     - 7
+     - 500,000
+     - Passes
+   * - ``send_flush``
+     - 40,333
+     - 9
+     - 600,000
+     - Passes
+   * - ``send_loss``
+     - 33,420
+     - 8
+     - 800,000
+     - Passes
+   * - ``send_msg_end``
+     - 433,429
+     - 103
+     - 1,800,000
+     - Known issue
+   * - ``send_recv``
+     - 22,538
+     - 5
+     - 500,000
+     - Passes
+   * - ``send_rnr``
+     - 36,269
+     - 8
+     - 600,000
+     - Passes
+   * - ``send_stream``
+     - 26,444
+     - 8
+     - 500,000
+     - Passes
+   * - ``small_stream_loss``
+     - 284,750
+     - 66
+     - 1,300,000
+     - Known issue
+   * - ``throughput``
+     - 614,161
+     - 126
+     - 2,300,000
+     - Passes
+   * - ``write_basic``
+     - 26,669
+     - 7
+     - 500,000
+     - Passes
+   * - ``write_imm_burst``
+     - 27,260
+     - 7
+     - 500,000
+     - Known issue
+   * - ``write_protection``
+     - 17,455
+     - 6
+     - 500,000
+     - Passes
+   * - ``write_stress``
+     - 22,059
+     - 7
+     - 2,100,000
+     - Passes
+   * - ``sack_recovery``
+     - not measured
+     - not measured
+     - 9,200,000
+     - Not run at this budget
 
 Checks on every run
 ===================
@@ -974,8 +1242,11 @@ immediate, SEND, SEND with immediate, READ and atomics.
      - Fails, a known issue
    * - ``ctx_fill_set``
      - The fills of responder QPs 5, 261, 517 and 773, all of one cache
-       set, fail one after another. CTX_ERR_QPN must keep QP 5 with MORE
-       set, and a LOAD of another failed QP is done without error. A
+       set, fail one after another. Each fill is made to fail only after
+       the one before has failed, and the WRITE that waited for it must be
+       counted once in CACHE_DROP_MISS. CTX_ERR_QPN must keep QP 5 with
+       MORE set, and a LOAD of each other failed QP must end with
+       QP_CMD_STATUS.ERROR. A
        200-packet WRITE then goes to a healthy QP of that set, which must
        wait, and four WRITEs each to eight uncached QPs of other sets must
        complete within 150,000 cycles. The WRITEs to the failed QPs end
