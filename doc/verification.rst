@@ -218,10 +218,10 @@ taken from the rounds it ran (about 230,000 cycles each). The budget of
      - 1,100,000
      - Known issue
    * - ``ctx_fill_set``
-     - 38,861
-     - 17
-     - 2,000,000
-     - Known issue
+     - 56,433
+     - 22
+     - 800,000
+     - Passes
    * - ``destroy_holes``
      - 693,612
      - 139
@@ -1253,7 +1253,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        with the retry limit. QP 5 is written again and brought back by
        MODIFY, after which every message completes
      - DR-36, failed lines of one set
-     - Fails, a known issue
+     - Passes on the RTL (seed 1, CI and full form)
    * - ``recv_fill_fail``
      - A SEND from engine 0 QP 0x00C7 is held on the link until just after
        the receive doorbell of engine 1 QP 0x0147, so it waits in a packet
