@@ -172,7 +172,9 @@ frame checker. The machine has 8 cores and was shared with other builds and
 a synthesis run, so the wall times are upper bounds. Those of
 ``read_loss`` and ``read_flush`` were taken again once the machine was
 less loaded, since the first run took 1,490 s and 358 s under memory
-pressure. The lengths of the tests that fail stop where they fail.
+pressure. ``ctx_fill_set`` was measured after its last change, on a
+development build that holds its test file. The lengths of the tests that
+fail stop where they fail.
 ``destroy_holes`` stops in its third of six rounds, so its budget is
 taken from the rounds it ran (about 230,000 cycles each). The budget of
 ``sack_recovery`` is three times its traffic at 200 Gb/s, two runs of
