@@ -156,8 +156,9 @@ The CI form has 2,000,000 cycles. The budget of the full form is in the
 as ``+cycle_limit`` when it is given no ``--plusarg``. A plusarg can change
 the size of a test (``+recovery_sample`` in ``make recovery``), so such a
 run keeps the bench's full-form budget of 60,000,000 cycles, and
-``+cycle_limit=N`` sets another. A test still running when its budget is spent fails one check that
-names the test and the budget, and ends, so a test that waits on a
+``+cycle_limit=N`` sets another. A test still running when its budget is
+spent fails one check that names the test and the budget, and ends, so a
+test that waits on a
 handshake that never comes fails in simulated time and never reaches the
 wall-clock limit of ``make test`` or ``make regress``.
 
@@ -174,9 +175,9 @@ a synthesis run, so the wall times are upper bounds. Those of
 less loaded, since the first run took 1,490 s and 358 s under memory
 pressure. ``ctx_fill_set`` was measured after its last change, on a
 development build that holds its test file. The lengths of the tests that
-fail stop where they fail.
-``destroy_holes`` stops in its third of six rounds, so its budget is
-taken from the rounds it ran (about 230,000 cycles each). The regression
+fail stop where they fail. ``destroy_holes`` stops in its third of six
+rounds, so its budget is taken from the rounds it ran (about 230,000
+cycles each). The regression
 form of ``sack_recovery`` keeps the bench's 60,000,000 cycles, because a
 run at seed 1 did not end within 33 minutes of CPU time (about 9 million
 cycles), three times its traffic at 200 Gb/s, and its length is not known.
