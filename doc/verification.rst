@@ -158,9 +158,8 @@ the size of a test (``+recovery_sample`` in ``make recovery``), so such a
 run keeps the bench's full-form budget of 60,000,000 cycles, and
 ``+cycle_limit=N`` sets another. A test still running when its budget is
 spent fails one check that names the test and the budget, and ends, so a
-test that waits on a
-handshake that never comes fails in simulated time and never reaches the
-wall-clock limit of ``make test`` or ``make regress``.
+test that waits on a handshake that never comes fails in simulated time
+and never reaches the wall-clock limit of ``make test`` or ``make regress``.
 
 The budget of a full form is three times its length at seed 1 plus the
 longest single wait bound of the test (400,000 cycles unless the test
