@@ -176,17 +176,20 @@ pressure. ``ctx_fill_set`` was measured after its last change, on a
 development build that holds its test file. The lengths of the tests that
 fail stop where they fail. ``destroy_holes`` stops in its third of six
 rounds, so its budget is taken from the rounds it ran (about 230,000
-cycles each). The regression
-form of ``sack_recovery`` keeps the bench's 60,000,000 cycles, because a
-run at seed 1 did not end within 33 minutes of CPU time (about 9 million
-cycles), three times its traffic at 200 Gb/s, and its length is not known.
+cycles each). The budget of
+the regression form of ``sack_recovery`` is three times its traffic at
+200 Gb/s (two runs of 16 QPs with 16 messages of 256 KB each) plus one
+wait bound. At seed 1 its lossless run stalls before cycle 1,001,501
+with 224 of 256 messages posted and 128 outstanding, and the budget
+ends it.
 
 ``make regress`` has not been run as a whole. The simulations other than
 ``sack_recovery`` took 1,588 s of wall time one after another, and the
 longest took 178 s (``sack_pools``). On 8 cores, with the largest budgets
 started first, they should take about 4 minutes after the two-engine
 build, so ``make regress`` should end well within an hour apart from
-``sack_recovery``.
+``sack_recovery``, which ends at its budget after about 35 minutes of CPU
+time.
 
 .. list-table:: Full forms at seed 1
    :header-rows: 1
@@ -428,10 +431,10 @@ build, so ``make regress`` should end well within an hour apart from
      - 2,100,000
      - Passes
    * - ``sack_recovery``
-     - more than 9 million
-     - stopped after 4,293
-     - 60,000,000
-     - Not run to its end
+     - 9,200,000
+     - 3,382
+     - 9,200,000
+     - Known issue (stall)
 
 Checks on every run
 ===================
