@@ -252,7 +252,13 @@ consecutive cycles. Everything that does not feed the next state is
 registered and finished after the execute stage. The execute unit holds
 its ready high only while its output FIFOs have room for every operation
 the cache may already have issued, so an operation never stalls once
-issued.
+issued. Pipeline B has two execute units, the send scheduler and the
+retransmission unit. A parser event of pipeline B (ACK, NAK, CNP or
+response) runs only in the retransmission unit, so it issues on that
+unit's ready alone. Every other operation of pipeline B waits for both.
+Without this split, a scheduler whose job queue stays nearly full while
+the port transmits at line rate held back every ACK, and the receive port
+behind them fell to about 33 bytes a cycle under traffic both ways.
 
 Pipeline A carries request packets (HEAD, TAIL, FULL), receive doorbells,
 receive WQE returns, ACK flushes, error events from pipeline B and QP

@@ -52,8 +52,10 @@ module gdr_ctx_cache_chk
     // Issue and execute
     input logic a_issue_exec,
     input logic b_issue_exec,
+    input logic b_parser_issue,
     input logic rspseq_ctx_exec_ready,
     input logic b_exec_ready,
+    input logic retx_ctx_exec_ready,
 
     // Bank writes of both pipelines
     input logic              a_wr_cfg_en,
@@ -218,6 +220,10 @@ module gdr_ctx_cache_chk
   b_issue_needs_ready :
   assert property (@(posedge clk) disable iff (checks_off) b_issue_exec |-> b_exec_ready);
 
+  // A receive event of pipeline B only reaches the retransmission unit
+  b_parser_needs_retx :
+  assert property (@(posedge clk) disable iff (checks_off) b_parser_issue |-> retx_ctx_exec_ready);
+
   // Byte lanes of the logical two-port line: port A owns CFG and RSP, port B
   // CFG and REQ, and no lane is written by both ports on one edge
   always_comb begin
@@ -282,9 +288,12 @@ bind gdr_ctx_cache gdr_ctx_cache_chk u_gdr_ctx_cache_chk (
     .b_cmd_ready(b_cmd_ready),
     .b_cmd_op(b_cmd_op),
     .a_issue_exec(a_s0_valid && (a_s0_ctl.action == ACT_LOOKUP || a_s0_ctl.action == ACT_REPLAY)),
-    .b_issue_exec(b_s0_valid && (b_s0_ctl.action == ACT_LOOKUP || b_s0_ctl.action == ACT_REPLAY)),
+    .b_issue_exec(b_s0_valid && (b_s0_ctl.action == ACT_REPLAY ||
+        (b_s0_ctl.action == ACT_LOOKUP && b_s0_ctl.source != SRC_PARSER))),
+    .b_parser_issue(b_s0_valid && b_s0_ctl.action == ACT_LOOKUP && b_s0_ctl.source == SRC_PARSER),
     .rspseq_ctx_exec_ready(rspseq_ctx_exec_ready),
     .b_exec_ready(b_exec_ready),
+    .retx_ctx_exec_ready(retx_ctx_exec_ready),
     .a_wr_cfg_en(a_wr_cfg_en),
     .a_wr_dyn_en(a_wr_dyn_en),
     .a_wr_slot(a_wr_slot),

@@ -12,6 +12,7 @@ module gdr_ctx_issue
 
     input logic init_done,
     input logic exec_ready,
+    input logic parser_exec_ready,
     input logic room_guaranteed,
     input logic room_parser,
 
@@ -128,7 +129,7 @@ module gdr_ctx_issue
   // Keep the reserved cycle idle while a client waits without room yet, so a parser flood
   // that holds the room cannot starve it. With no client waiting the parser takes the
   // cycle, and an idle pipeline never delays a parser event.
-  assign parser_ok = init_done && parser_valid && exec_ready && room_parser &&
+  assign parser_ok = init_done && parser_valid && parser_exec_ready && room_parser &&
       !(reserved && clients_waiting && !guaranteed_any) && !frozen(
       parser_op.qpn
   );

@@ -179,6 +179,8 @@ module tb_ctx_cache;
   int rx_rate;
   int client_rate;
   int exec_ready_rate;
+  bit sched_hold;
+  int b_rx_executed;
   int dma_ready_rate;
   int pin_rate;
   int cmd_rate;
@@ -508,7 +510,8 @@ module tb_ctx_cache;
       retx_ready   <= 1'b0;
     end else begin
       a_exec_ready <= ($urandom_range(99) < exec_ready_rate);
-      sched_ready  <= ($urandom_range(99) < exec_ready_rate);
+      sched_ready  <= !sched_hold && ($urandom_range(99) < exec_ready_rate);
+      if (b_exec_valid && b_exec.op.kind == PB_RX) b_rx_executed++;
       retx_ready   <= ($urandom_range(99) < exec_ready_rate);
       if (a_exec_valid && a_exec.op.kind == PA_RELEASE) begin
         releases_seen[0]++;
@@ -2086,7 +2089,7 @@ module tb_ctx_cache;
   // wait without a break and the execute stages stall at random: the clients get one
   // contended slot in four and the parser the rest
   task automatic ctx_parser_flood_share();
-    localparam int FLOOD_EVENTS = 2000;
+    localparam int FLOOD_EVENTS = 4000;
     localparam int CLIENT_OPS = 300;
     int failed_before;
     int parser_qpn;
@@ -2142,6 +2145,32 @@ module tb_ctx_cache;
     exec_ready_rate = 100;
     drain("ctx_parser_flood_share");
     report_case("ctx_parser_flood_share", failed_before);
+  endtask
+
+  // ACKs on pipeline B while the scheduler holds its execute ready low, as it does while its
+  // new-job queue is full at link rate: they need only the retransmission unit's room
+  task automatic ctx_ack_passes_full_scheduler();
+    localparam int ACKS = 200;
+    localparam int ACK_CYCLES = 2000;
+    int failed_before;
+    int parser_qpn;
+    int start;
+    failed_before = failed;
+    parser_qpn = 32'h00D1;
+    $display("tb_ctx_cache: ctx_ack_passes_full_scheduler, %0d ACKs on QP 0x%0h with the scheduler not ready",
+             ACKS, parser_qpn);
+    directed_setup();
+    load_qp(parser_qpn);
+    sched_hold = 1;
+    start = b_rx_executed;
+    for (int i = 0; i < ACKS; i++) rx_script.push_back('{parser_qpn, 1, RXE_FULL});
+    for (int i = 0; i < ACK_CYCLES && b_rx_executed - start < ACKS; i++) wait_cycles(1);
+    check(b_rx_executed - start == ACKS, $sformatf(
+          "%0d of %0d ACKs executed in %0d cycles with the scheduler not ready",
+          b_rx_executed - start, ACKS, ACK_CYCLES));
+    sched_hold = 0;
+    drain("ctx_ack_passes_full_scheduler");
+    report_case("ctx_ack_passes_full_scheduler", failed_before);
   endtask
 
   // Random traffic, resets and the full-pool and fill-error phases
@@ -2247,6 +2276,7 @@ module tb_ctx_cache;
     ctx_destroy_keeps_live_pools();
     ctx_cmd_uncached_releases();
     ctx_parser_flood_share();
+    ctx_ack_passes_full_scheduler();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
              misses, evictions, wb_pulses, writebacks);
