@@ -38,13 +38,11 @@ mutants:
 mutants-ci:
 	dv/mutants/run.sh --ci
 
-# Selective-recovery figures; fails when the target is missed
+# Selective-recovery sample at one seed, its lossless and lossy runs one after the other on the
+# make test build; fails when a target is missed
 .PHONY: recovery
 recovery:
-	python3 dv/scripts/run_tests.py --full --plusarg +recovery_sample --seed $(SEED) --jobs 1 \
-	  --timeout 86400 sack_recovery; \
-	grep '^tb: recovery:' build/test/sack_recovery/sim.log; \
-	test "$$(cat build/test/sack_recovery/status)" = pass
+	python3 dv/scripts/recovery.py --seed $(SEED)
 
 .PHONY: synth
 synth:

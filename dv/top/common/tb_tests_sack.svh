@@ -519,76 +519,146 @@ task automatic test_sack_pools();
 endtask
 `TB_REGISTER_TEST(sack_pools)
 
+// Figures of one run of sack_recovery, summed over both directions of the link
+typedef struct {
+  longint cycles;
+  longint data_bytes;
+  longint retx_bytes;
+  longint dropped_bytes;
+  longint dropped_frames;
+  longint timeouts;
+} recovery_figures_t;
+
+// Requester QPs of sack_recovery on each engine, and their peers
+localparam int RECOVERY_QP[ENGINES] = '{'h0E00, 'h0F10};
+localparam int RECOVERY_PEER[ENGINES] = '{'h0F00, 'h0E10};
+
+function automatic longint link_total(input int which);
+  return tb_link_count(0, which) + tb_link_count(1, which);
+endfunction
+
+task automatic timeouts_total(output longint total);
+  logic [31:0] value;
+  total = 0;
+  for (int e = 0; e < ENGINES; e++) begin
+    reg_read(e, REG_TIMEOUTS, value);
+    total += longint'(value);
+  end
+endtask
+
+// Print every timeout of either requester with its QP's acknowledged and next PSN, and every
+// ACK or timer event of that QP as pipeline B executes it, under +recovery_trace
+bit recovery_trace;
+always @(posedge clk) begin
+  if (recovery_trace && g_engine[0].u_dut.u_retx.u_exec.ctx_exec_b_valid &&
+      (g_engine[0].u_dut.u_retx.u_exec.verdict.timer_timeout ||
+       g_engine[0].u_dut.u_retx.u_exec.verdict.timer_retry_err)) begin
+    $display("tb: trace: engine 0 timeout at cycle %0d, QP 0x%04h, acked PSN 0x%06h, next PSN 0x%06h, deadline tick %0d, tick %0d",
+             cycle, g_engine[0].u_dut.u_retx.u_exec.op.qpn,
+             g_engine[0].u_dut.u_retx.u_exec.req.acked_psn,
+             g_engine[0].u_dut.u_retx.u_exec.req.next_psn,
+             g_engine[0].u_dut.u_retx.u_exec.req.deadline, requester_tick);
+  end
+  if (recovery_trace && g_engine[1].u_dut.u_retx.u_exec.ctx_exec_b_valid &&
+      (g_engine[1].u_dut.u_retx.u_exec.verdict.timer_timeout ||
+       g_engine[1].u_dut.u_retx.u_exec.verdict.timer_retry_err)) begin
+    $display("tb: trace: engine 1 timeout at cycle %0d, QP 0x%04h, acked PSN 0x%06h, next PSN 0x%06h, deadline tick %0d",
+             cycle, g_engine[1].u_dut.u_retx.u_exec.op.qpn,
+             g_engine[1].u_dut.u_retx.u_exec.req.acked_psn,
+             g_engine[1].u_dut.u_retx.u_exec.req.next_psn,
+             g_engine[1].u_dut.u_retx.u_exec.req.deadline);
+  end
+end
+
 // Same traffic on every QP, timed from the first doorbell to the last completion. Each QP
-// writes its messages round robin into its own ring of target buffers, and a message is posted
-// only while fewer than a cap are outstanding, so the send queues never fill and a buffer is
-// written again only when the window has long passed the message before.
-task automatic recovery_run(input int qps, input int messages, input int length,
-                            input longint targets[], output longint cycles,
-                            output longint retx_bytes, output longint dropped_bytes,
-                            output longint data_bytes);
+// writes its messages round robin into its own ring of target buffers, and an engine posts a
+// message only while fewer than a cap are outstanding on it, so the send queues never fill and
+// a buffer is written again only when the window has long passed the message before. Engine 0
+// always sends, and with two ways engine 1 sends the same traffic back on QPs of its own.
+task automatic recovery_run(input int ways, input int qps, input int messages, input int length,
+                            input longint targets[], output recovery_figures_t figures);
   localparam int OUTSTANDING_CAP = 128;
   localparam int REPORT_EVERY = 1000000;
+  localparam int STALL_CYCLES = 100000;
   longint start;
   longint last_progress;
   longint next_report;
+  longint timeouts_before;
+  longint timeouts_after;
   int last_outstanding;
-  int posted = 0;
+  int posted[ENGINES] = '{0, 0};
   int total = qps * messages;
-  int ring = targets.size() / qps;
-  longint source_next = data_next[0];
-  longint retx_before = tb_link_count(0, LINK_RETX_BYTES);
-  longint dropped_before = tb_link_count(0, LINK_DROPPED_BYTES);
-  longint data_before = tb_link_count(0, LINK_DATA_BYTES);
+  int ring = targets.size() / (ways * qps);
+  longint source_next[ENGINES];
+  longint retx_before = link_total(LINK_RETX_BYTES);
+  longint dropped_before = link_total(LINK_DROPPED_BYTES);
+  longint frames_before = link_total(LINK_DROPPED_DATA);
+  longint data_before = link_total(LINK_DATA_BYTES);
+  for (int e = 0; e < ENGINES; e++) source_next[e] = data_next[e];
+  timeouts_total(timeouts_before);
   start = cycle;
   next_report = cycle + REPORT_EVERY;
   last_outstanding = 0;
   last_progress = cycle;
-  while ((posted < total || tb_outstanding(0) + tb_outstanding(1) != 0) &&
-         cycle - last_progress < 100000) begin
-    // Post while under the cap, reading every source from one area
-    while (posted < total && tb_outstanding(0) < OUTSTANDING_CAP) begin
-      int pair = posted % qps;
-      int index = posted / qps;
-      data_next[0] = source_next;
-      post_write(0, 16'h0E00 + pair, length, WQE_WRITE, RING_SQ, -1,
-                 targets[pair*ring+index%ring]);
-      posted++;
+  while ((posted[0] < total || posted[ways-1] < total ||
+          tb_outstanding(0) + tb_outstanding(1) != 0) &&
+         cycle - last_progress < STALL_CYCLES) begin
+    // Post while under the cap, each engine reading every source from one area
+    for (int e = 0; e < ways; e++) begin
+      while (posted[e] < total && tb_outstanding(e) < OUTSTANDING_CAP) begin
+        int pair = posted[e] % qps;
+        int index = posted[e] / qps;
+        data_next[e] = source_next[e];
+        post_write(e, RECOVERY_QP[e] + pair, length, WQE_WRITE, RING_SQ, -1,
+                   targets[(e*qps+pair)*ring+index%ring]);
+        posted[e]++;
+      end
     end
     wait_cycles(16);
 
-    // Stop a run that completes nothing for 100,000 cycles, because it has stalled
-    if (tb_outstanding(0) + tb_outstanding(1) != last_outstanding || posted < total) begin
+    // Stop a run that completes nothing for STALL_CYCLES, because it has stalled
+    if (tb_outstanding(0) + tb_outstanding(1) != last_outstanding ||
+        posted[0] < total || posted[ways-1] < total) begin
       last_outstanding = tb_outstanding(0) + tb_outstanding(1);
       last_progress = cycle;
     end
     if (cycle >= next_report) begin
-      $display("tb: %0d of %0d messages posted, %0d outstanding, %0d frames dropped at cycle %0d",
-               posted, total, tb_outstanding(0), tb_link_count(0, LINK_DROPPED_DATA), cycle);
+      $display("tb: %0d and %0d of %0d messages posted, %0d and %0d outstanding, %0d data frames dropped at cycle %0d",
+               posted[0], posted[ways-1], total, tb_outstanding(0), tb_outstanding(1),
+               link_total(LINK_DROPPED_DATA) - frames_before, cycle);
       next_report = cycle + REPORT_EVERY;
     end
   end
-  data_next[0] = source_next + length + 128;
-  check(posted == total && tb_outstanding(0) + tb_outstanding(1) == 0,
-        "recovery traffic completed");
-  cycles = cycle - start;
-  retx_bytes = tb_link_count(0, LINK_RETX_BYTES) - retx_before;
-  dropped_bytes = tb_link_count(0, LINK_DROPPED_BYTES) - dropped_before;
-  data_bytes = tb_link_count(0, LINK_DATA_BYTES) - data_before;
+  for (int e = 0; e < ENGINES; e++) data_next[e] = source_next[e] + length + 128;
+  check(posted[0] == total && posted[ways-1] == total &&
+        tb_outstanding(0) + tb_outstanding(1) == 0, "recovery traffic completed");
+  if (tb_outstanding(0) + tb_outstanding(1) != 0) begin
+    tb_outstanding_report(0);
+    tb_outstanding_report(1);
+  end
+  figures.cycles = cycle - start;
+  timeouts_total(timeouts_after);
+  figures.timeouts = timeouts_after - timeouts_before;
+  figures.retx_bytes = link_total(LINK_RETX_BYTES) - retx_before;
+  figures.dropped_bytes = link_total(LINK_DROPPED_BYTES) - dropped_before;
+  figures.dropped_frames = link_total(LINK_DROPPED_DATA) - frames_before;
+  figures.data_bytes = link_total(LINK_DATA_BYTES) - data_before;
 endtask
 
-// The measured sample of at least 200 dropped frames needs +recovery_sample. Without it the
-// test runs a regression form, +ci runs a short form, and +recovery_messages=N sets any size.
-// Only the sample is checked against the targets. A shorter form drops too few frames for the
-// ratios, and one loss recovered by a timeout costs a large part of its run, so it prints the
-// figures and checks only that every dropped byte was sent again.
+// The measured sample of at least 200 dropped frames needs +recovery_sample, which sends the
+// traffic both ways. Without it the test runs a regression form, +ci runs a short form, and
+// +recovery_messages=N sets any size. +recovery_run=lossless or +recovery_run=lossy runs one
+// of the two runs alone, so that the runs of the sample can go side by side, and the recovery
+// target compares their cycles. Only the sample is checked against the targets. A shorter form
+// drops too few frames for the ratios, and one loss recovered by a timeout costs a large part
+// of its run, so it prints the figures and checks only that every dropped byte was sent again.
 task automatic test_sack_recovery();
   localparam int FULL_QPS = 16;
   localparam int SHORT_QPS = 4;
   localparam int MTU_4K = 2;
   localparam int LENGTH = 256 * 1024;
   localparam int TARGETS = 8;
-  localparam int FULL_MESSAGES = 250;
+  localparam int SAMPLE_MESSAGES = 250;
   localparam int REGRESS_MESSAGES = 16;
   localparam int SHORT_MESSAGES = 1;
   localparam int SAMPLE_FRAMES = 200;
@@ -601,85 +671,119 @@ task automatic test_sack_recovery();
   int messages;
   int qps;
   int loss;
-  bit full;
+  int ways;
+  int timeout_ticks;
+  bit sample;
+  bit run_lossless;
+  bit run_lossy;
+  string run_name;
   longint targets[];
-  longint lossless_cycles;
-  longint lossy_cycles;
-  longint retx_bytes;
-  longint dropped_bytes;
-  longint data_bytes;
-  int dropped_frames;
+  recovery_figures_t lossless;
+  recovery_figures_t lossy;
   real retx_ratio;
   real goodput_ratio;
-  messages = $test$plusargs("recovery_sample") ? FULL_MESSAGES :
+  sample = $test$plusargs("recovery_sample");
+  recovery_trace = $test$plusargs("recovery_trace");
+  timeout_ticks = TIMEOUT_TICKS;
+  void'($value$plusargs("recovery_timeout_ticks=%d", timeout_ticks));
+  ways = sample ? ENGINES : 1;
+  void'($value$plusargs("recovery_ways=%d", ways));
+  check(ways == 1 || ways == ENGINES, $sformatf("+recovery_ways=%0d is 1 or 2", ways));
+  ways = ways == 1 ? 1 : ENGINES;
+
+  // Split the sample's messages between the ways, so its frame count stays
+  messages = sample ? SAMPLE_MESSAGES / ways :
              $test$plusargs("ci") ? SHORT_MESSAGES : REGRESS_MESSAGES;
   void'($value$plusargs("recovery_messages=%d", messages));
-  full = messages >= FULL_MESSAGES;
+  run_name = "both";
+  void'($value$plusargs("recovery_run=%s", run_name));
+  run_lossless = run_name != "lossy";
+  run_lossy = run_name != "lossless";
+  check(run_name == "both" || run_name == "lossless" || run_name == "lossy", $sformatf(
+        "+recovery_run=%0s names lossless, lossy or both", run_name));
 
   // Give the short form a higher loss, so its few frames still lose several
-  qps = $test$plusargs("ci") && !full ? SHORT_QPS : FULL_QPS;
-  loss = $test$plusargs("ci") && !full ? SHORT_LOSS_PER_MILLE : LOSS_PER_MILLE;
+  qps = $test$plusargs("ci") && !sample ? SHORT_QPS : FULL_QPS;
+  loss = $test$plusargs("ci") && !sample ? SHORT_LOSS_PER_MILLE : LOSS_PER_MILLE;
 
   // Keep the short form's budget to a few times its traffic, so a stalled run ends early
-  if ($test$plusargs("ci") && !full && !$test$plusargs("cycle_limit")) begin
+  if ($test$plusargs("ci") && !sample && !$test$plusargs("cycle_limit")) begin
     cycle_limit = SHORT_CYCLE_LIMIT;
   end
   reset_both();
   setup_engines();
   large_regions(64'h0400_0000);
-  for (int pair = 0; pair < qps; pair++) connect(0, 16'h0E00 + pair, 16'h0F00 + pair, 0, MTU_4K);
+  for (int e = 0; e < ways; e++) begin
+    for (int pair = 0; pair < qps; pair++) begin
+      connect(e, RECOVERY_QP[e] + pair, RECOVERY_PEER[e] + pair, 0, MTU_4K, -1, -1, 7, -1,
+              timeout_ticks);
+    end
+  end
 
-  // Give every QP its ring of targets on engine 1
-  targets = new[qps * TARGETS];
-  foreach (targets[t]) targets[t] = buffer(1, LENGTH);
+  // Give every QP its ring of targets on the other engine
+  targets = new[ways * qps * TARGETS];
+  foreach (targets[t]) targets[t] = buffer(1 - t / (qps * TARGETS), LENGTH);
 
   // Pace both directions to 200 Gb/s
   for (int d = 0; d < ENGINES; d++) tb_link_config(d, 0, 0, 0, 0, 0, 0, 0, 100, 0, 1, 40);
   engine_enable(0);
   engine_enable(1);
 
-  $display("tb: lossless run, %0d QPs of %0d messages of %0d bytes at 4 KB MTU%s", qps, messages,
-           LENGTH, full ? "" : ", short form");
-  recovery_run(qps, messages, LENGTH, targets, lossless_cycles, retx_bytes, dropped_bytes,
-               data_bytes);
-  $display("tb: lossless run took %0d cycles, %0d payload bytes sent, %0d sent again",
-           lossless_cycles, data_bytes, retx_bytes);
-  quiesce();
+  if (run_lossless) begin
+    $display("tb: lossless run, %0d QPs %0s of %0d messages of %0d bytes at 4 KB MTU%0s", qps,
+             ways == ENGINES ? "each way" : "from engine 0", messages, LENGTH,
+             sample ? ", measured sample" : ", short form");
+    recovery_run(ways, qps, messages, LENGTH, targets, lossless);
+    $display("tb: recovery: lossless run %0d cycles, %0d payload bytes sent, %0d sent again, %0d timeouts",
+             lossless.cycles, lossless.data_bytes, lossless.retx_bytes, lossless.timeouts);
+    quiesce();
+  end
 
-  $display("tb: same traffic with %0d per mille random loss both ways", loss);
-  for (int d = 0; d < ENGINES; d++) tb_link_config(d, loss, 0, 0, 0, 0, 0, 0, 100, 0, 1, 40);
-  dropped_frames = tb_link_count(0, LINK_DROPPED_DATA);
-  recovery_run(qps, messages, LENGTH, targets, lossy_cycles, retx_bytes, dropped_bytes,
-               data_bytes);
-  dropped_frames = tb_link_count(0, LINK_DROPPED_DATA) - dropped_frames;
-  for (int d = 0; d < ENGINES; d++) tb_link_config(d, 0, 0, 0, 0, 0, 0, 0, 100, 0, 1, 40);
+  if (run_lossy) begin
+    $display("tb: %0d per mille random loss both ways, %0d QPs %0s of %0d messages of %0d bytes",
+             loss, qps, ways == ENGINES ? "each way" : "from engine 0", messages, LENGTH);
+    for (int d = 0; d < ENGINES; d++) tb_link_config(d, loss, 0, 0, 0, 0, 0, 0, 100, 0, 1, 40);
+    recovery_run(ways, qps, messages, LENGTH, targets, lossy);
+    for (int d = 0; d < ENGINES; d++) tb_link_config(d, 0, 0, 0, 0, 0, 0, 0, 100, 0, 1, 40);
 
-  // Report and check the figures
-  retx_ratio = dropped_bytes == 0 ? 0.0 : real'(retx_bytes) / real'(dropped_bytes);
-  goodput_ratio = real'(lossless_cycles) / real'(lossy_cycles);
-  $display("tb: recovery: dropped %0d payload bytes in %0d frames, retransmitted %0d bytes%s",
-           dropped_bytes, dropped_frames, retx_bytes, full ? "" : " (short form)");
-  $display("tb: recovery: retransmitted over dropped bytes %0.3f, target at most %0.2f%s",
-           retx_ratio, RETX_TARGET, full ? "" : SHORT_NOTE);
-  $display("tb: recovery: lossy run %0d cycles, goodput %0.4f of the lossless run, target %0.2f%s",
-           lossy_cycles, goodput_ratio, GOODPUT_TARGET, full ? "" : SHORT_NOTE);
-  check(dropped_bytes > 0, "the lossy run dropped payload, so the ratio can be measured");
+    // Report and check the figures
+    retx_ratio = lossy.dropped_bytes == 0 ? 0.0 :
+                 real'(lossy.retx_bytes) / real'(lossy.dropped_bytes);
+    $display("tb: recovery: lossy run %0d cycles, %0d timeouts", lossy.cycles, lossy.timeouts);
+    $display("tb: recovery: dropped %0d payload bytes in %0d frames, retransmitted %0d bytes%0s",
+             lossy.dropped_bytes, lossy.dropped_frames, lossy.retx_bytes,
+             sample ? "" : " (short form)");
+    $display("tb: recovery: retransmitted over dropped bytes %0.3f, target at most %0.2f%0s",
+             retx_ratio, RETX_TARGET, sample ? "" : SHORT_NOTE);
+    check(lossy.dropped_bytes > 0, "the lossy run dropped payload, so the ratio can be measured");
 
-  // Require a resend for every dropped copy. Every PSN reached the responder at least once, so
-  // each PSN was sent at least once more than it was dropped.
-  check(retx_bytes >= dropped_bytes, $sformatf(
-        "retransmitted %0d payload bytes, at least the %0d dropped", retx_bytes, dropped_bytes));
+    // Require a resend for every dropped copy. Every PSN reached the responder at least once, so
+    // each PSN was sent at least once more than it was dropped.
+    check(lossy.retx_bytes >= lossy.dropped_bytes, $sformatf(
+          "retransmitted %0d payload bytes, at least the %0d dropped", lossy.retx_bytes,
+          lossy.dropped_bytes));
 
-  // Check the targets on the measured sample only
-  if (full) begin
-    check(dropped_frames >= SAMPLE_FRAMES, $sformatf(
-          "%0d dropped frames, the figures need at least %0d", dropped_frames, SAMPLE_FRAMES));
-    check(retx_ratio <= RETX_TARGET, $sformatf(
-          "retransmitted bytes %0.3f times the dropped bytes, target at most %0.2f", retx_ratio,
-          RETX_TARGET));
-    check(goodput_ratio >= GOODPUT_TARGET, $sformatf(
-          "goodput %0.4f of the lossless run, target at least %0.2f", goodput_ratio,
-          GOODPUT_TARGET));
+    // Check the targets on the measured sample only
+    if (sample) begin
+      check(lossy.dropped_frames >= SAMPLE_FRAMES, $sformatf(
+            "%0d dropped data frames, the figures need at least %0d", lossy.dropped_frames,
+            SAMPLE_FRAMES));
+      check(retx_ratio <= RETX_TARGET, $sformatf(
+            "retransmitted bytes %0.3f times the dropped bytes, target at most %0.2f",
+            retx_ratio, RETX_TARGET));
+    end
+  end
+
+  // Compare the runs here when both ran, or else in the recovery target
+  if (run_lossless && run_lossy) begin
+    goodput_ratio = real'(lossless.cycles) / real'(lossy.cycles);
+    $display("tb: recovery: goodput %0.4f of the lossless run, target %0.2f%0s", goodput_ratio,
+             GOODPUT_TARGET, sample ? "" : SHORT_NOTE);
+    if (sample) begin
+      check(goodput_ratio >= GOODPUT_TARGET, $sformatf(
+            "goodput %0.4f of the lossless run, target at least %0.2f", goodput_ratio,
+            GOODPUT_TARGET));
+    end
   end
   link_report("recovery");
   final_checks();
