@@ -570,6 +570,30 @@ always @(posedge clk) begin
   end
 end
 
+// Print the header of every frame that an engine takes from its receive port, in the cycle of
+// its last beat, under +recovery_trace. The first beat holds the base and ACK headers of an
+// untagged IPv4 frame.
+logic [511:0] recovery_first_beat[ENGINES];
+bit recovery_in_frame[ENGINES];
+always @(posedge clk) begin
+  for (int e = 0; e < ENGINES; e++) begin
+    if (recovery_trace && rx_tvalid[e] && rx_tready[e]) begin
+      if (!recovery_in_frame[e]) recovery_first_beat[e] = rx_tdata[e];
+      recovery_in_frame[e] = !rx_tlast[e];
+      if (rx_tlast[e]) begin
+        $display("tb: trace: engine %0d received opcode 0x%02h QP 0x%06h PSN 0x%06h cum 0x%06h at cycle %0d",
+                 e, recovery_first_beat[e][8*42+:8],
+                 {recovery_first_beat[e][8*47+:8], recovery_first_beat[e][8*48+:8],
+                  recovery_first_beat[e][8*49+:8]},
+                 {recovery_first_beat[e][8*51+:8], recovery_first_beat[e][8*52+:8],
+                  recovery_first_beat[e][8*53+:8]},
+                 {recovery_first_beat[e][8*59+:8], recovery_first_beat[e][8*60+:8],
+                  recovery_first_beat[e][8*61+:8]}, cycle);
+      end
+    end
+  end
+end
+
 // Same traffic on every QP, timed from the first doorbell to the last completion. Each QP
 // writes its messages round robin into its own ring of target buffers, and an engine posts a
 // message only while fewer than a cap are outstanding on it, so the send queues never fill and
