@@ -691,6 +691,12 @@ task automatic test_sack_recovery();
   localparam longint SHORT_CYCLE_LIMIT = 150_000;
   localparam real RETX_TARGET = 1.5;
   localparam real GOODPUT_TARGET = 0.97;
+
+  // Set the timeout above the worst time from a PSN's assignment to its ACK at this load.
+  // The deadline runs from the assignment, and at 4 KB MTU a packet then waits behind up to
+  // about 50 others in the transmit path (about 4,700 cycles at link rate) before it leaves,
+  // so the bench's 64 ticks (4,096 cycles) time out QPs whose packets were never lost.
+  localparam int RECOVERY_TIMEOUT_TICKS = 256;
   localparam string SHORT_NOTE = " (short form, not checked)";
   int messages;
   int qps;
@@ -708,7 +714,7 @@ task automatic test_sack_recovery();
   real goodput_ratio;
   sample = $test$plusargs("recovery_sample");
   recovery_trace = $test$plusargs("recovery_trace");
-  timeout_ticks = TIMEOUT_TICKS;
+  timeout_ticks = RECOVERY_TIMEOUT_TICKS;
   void'($value$plusargs("recovery_timeout_ticks=%d", timeout_ticks));
   ways = sample ? ENGINES : 1;
   void'($value$plusargs("recovery_ways=%d", ways));
@@ -760,6 +766,9 @@ task automatic test_sack_recovery();
     recovery_run(ways, qps, messages, LENGTH, targets, lossless);
     $display("tb: recovery: lossless run %0d cycles, %0d payload bytes sent, %0d sent again, %0d timeouts",
              lossless.cycles, lossless.data_bytes, lossless.retx_bytes, lossless.timeouts);
+    check(lossless.timeouts == 0 && lossless.retx_bytes == 0, $sformatf(
+          "lossless run with %0d timeouts and %0d bytes sent again, none expected with %0d-tick timeouts",
+          lossless.timeouts, lossless.retx_bytes, timeout_ticks));
     quiesce();
   end
 
