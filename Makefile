@@ -38,11 +38,14 @@ mutants:
 mutants-ci:
 	dv/mutants/run.sh --ci
 
-# Selective-recovery sample at one seed, its lossless and lossy runs one after the other on the
-# make test build; fails when a target is missed
+# Selective-recovery sample at the seeds SEEDS (default SEED) on the make test build: the lossless
+# run of the first seed builds the model, then the other runs go RECOVERY_JOBS at a time, each in
+# its own folder; fails when a target is missed
+SEEDS ?= $(SEED)
+RECOVERY_JOBS ?= 2
 .PHONY: recovery
 recovery:
-	python3 dv/scripts/recovery.py --seed $(SEED)
+	python3 dv/scripts/recovery.py --seeds $(SEEDS) --jobs $(RECOVERY_JOBS)
 
 .PHONY: synth
 synth:

@@ -1,16 +1,23 @@
 #!/usr/bin/env python3
-"""Run the selective-recovery sample of sack_recovery at one seed and check its goodput."""
+"""Run the selective-recovery sample of sack_recovery and check its goodput.
+
+Every seed needs a lossless and a lossy run. Each runs as its own process in its own folder,
+up to --jobs at a time, and the goodput of a seed is its lossless cycles over its lossy cycles.
+"""
 
 import argparse
+import os
 import pathlib
 import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 
 TEST = "sack_recovery"
 RUNS = ("lossless", "lossy")
 GOODPUT_TARGET = 0.97
+POST = pathlib.Path("dv/top") / TEST / "post.sh"
 SUMMARY = re.compile(r"\b\d+ passed, 0 failed\s*$", re.MULTILINE)
 CYCLES = {
     "lossless": re.compile(r"^tb: recovery: lossless run (\d+) cycles", re.MULTILINE),
@@ -18,18 +25,53 @@ CYCLES = {
 }
 
 
+def run_folder(build, run, seed):
+    return pathlib.Path(build) / f"recovery_{run}_seed{seed}"
+
+
+def simulate(model, folder, run, seed, timeout):
+    """Run one run of the sample on a built model and the test's frame check; return a status."""
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    command = [str(model), "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+test={TEST}",
+               "+recovery_sample", f"+recovery_run={run}"]
+    print(f"recovery: start the {run} run at seed {seed} in {folder}", flush=True)
+    env = dict(os.environ, BENCH_BUILD=str(folder))
+    with open(folder / "sim.log", "w") as out:
+        try:
+            code = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
+                                  stdin=subprocess.DEVNULL, env=env, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            out.write(f"\nerror: timed out after {timeout} s\n")
+            code = None
+    text = (folder / "sim.log").read_text(errors="replace")
+    if code is None:
+        status = "timeout"
+    elif code != 0 or "%Error" in text or not SUMMARY.search(text):
+        status = "fail"
+    else:
+        with open(folder / "post.log", "w") as out:
+            code = subprocess.run(["bash", str(POST), str(folder)], stdout=out,
+                                  stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                  env=env).returncode
+        status = "pass" if code == 0 else "fail"
+    (folder / "status").write_text(status + "\n")
+    print(f"recovery: the {run} run at seed {seed} ended: {status}", flush=True)
+    for line in text.splitlines():
+        if line.startswith("tb: recovery:"):
+            print(f"recovery: seed {seed}: {line}", flush=True)
+    return status
+
+
 def run_cycles(run, log):
     """Return the cycles of one run from its log, or None after saying why."""
     if not log.exists():
         print(f"error: no log of the {run} run at {log}")
         return None
-    text = log.read_text(errors="replace")
-    found = CYCLES[run].search(text)
+    found = CYCLES[run].search(log.read_text(errors="replace"))
     if not found:
         print(f"error: no cycles of the {run} run in {log}")
         return None
-    if not SUMMARY.search(text):
-        print(f"error: the {run} run in {log} did not pass every check")
     return int(found.group(1))
 
 
@@ -37,49 +79,66 @@ def compare(lossless_log, lossy_log):
     """Print the goodput of the lossy run against the lossless one; return 0 when it is met."""
     lossless = run_cycles("lossless", lossless_log)
     lossy = run_cycles("lossy", lossy_log)
-    if lossless is None or lossy is None or lossy == 0:
-        print("tb: recovery: goodput not measured")
+    if lossless is None or not lossy:
+        print(f"tb: recovery: goodput not measured ({lossy_log})")
         return 1
     goodput = lossless / lossy
     print(f"tb: recovery: goodput {goodput:.4f} of the lossless run ({lossless} over {lossy} "
-          f"cycles), target at least {GOODPUT_TARGET:.2f}")
-    passed = all(SUMMARY.search(log.read_text(errors="replace"))
-                 for log in (lossless_log, lossy_log))
-    return 0 if passed and goodput >= GOODPUT_TARGET else 1
+          f"cycles), target at least {GOODPUT_TARGET:.2f} ({lossy_log})", flush=True)
+    return 0 if goodput >= GOODPUT_TARGET else 1
+
+
+def build_model(build, seed, timeout):
+    """Build the make test model by running the lossless run of the first seed through it."""
+    command = [sys.executable, "dv/scripts/run_tests.py", "--full", "--build", str(build),
+               "--seed", str(seed), "--jobs", "1", "--timeout", str(timeout),
+               "--plusarg", "+recovery_sample", "--plusarg", "+recovery_run=lossless", TEST]
+    print(f"recovery: build the model and run the lossless run at seed {seed}", flush=True)
+    code = subprocess.run(command).returncode
+    folder = run_folder(build, "lossless", seed)
+    shutil.rmtree(folder, ignore_errors=True)
+    if (pathlib.Path(build) / TEST).exists():
+        shutil.move(str(pathlib.Path(build) / TEST), str(folder))
+    return pathlib.Path(build) / "two_engine" / "obj_dir" / "tb_top", code == 0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--seed", default="1")
-    parser.add_argument("--build", default="build/test")
+    parser.add_argument("--seeds", nargs="+", default=["1"])
+    parser.add_argument("--build", default="build/test",
+                        help="build folder of the model and of the run folders")
+    parser.add_argument("--model", help="a model built already, such as a development build")
+    parser.add_argument("--jobs", type=int, default=2, help="runs at a time")
     parser.add_argument("--timeout", type=int, default=86400, help="seconds per run")
     parser.add_argument("--compare", nargs=2, metavar=("LOSSLESS_LOG", "LOSSY_LOG"),
-                        help="only compare two logs of runs made elsewhere")
+                        help="only compare the logs of two runs")
     args = parser.parse_args()
     if args.compare:
         return compare(*(pathlib.Path(log) for log in args.compare))
 
-    # Run the two runs one after the other on one build, each kept in its own folder
-    build = pathlib.Path(args.build)
+    # Build through run_tests.py unless a model is given, then run the other runs side by side
     status = 0
-    for run in RUNS:
-        print(f"recovery: {run} run of the sample at seed {args.seed}", flush=True)
-        code = subprocess.run([
-            sys.executable, "dv/scripts/run_tests.py", "--full", "--build", str(build),
-            "--seed", str(args.seed), "--jobs", "1", "--timeout", str(args.timeout),
-            "--plusarg", "+recovery_sample", "--plusarg", f"+recovery_run={run}", TEST,
-        ]).returncode
-        status |= code != 0
-        kept = build / f"{run}_seed{args.seed}"
-        shutil.rmtree(kept, ignore_errors=True)
-        if (build / TEST).exists():
-            shutil.move(str(build / TEST), str(kept))
-        log = kept / "sim.log"
-        if log.exists():
-            print("\n".join(line for line in log.read_text(errors="replace").splitlines()
-                            if line.startswith("tb: recovery:")), flush=True)
-    status |= compare(build / f"lossless_seed{args.seed}" / "sim.log",
-                      build / f"lossy_seed{args.seed}" / "sim.log")
+    jobs = [(run, seed) for seed in args.seeds for run in RUNS]
+    if args.model:
+        model = pathlib.Path(args.model)
+    else:
+        model, built = build_model(args.build, args.seeds[0], args.timeout)
+        status |= not built
+        jobs.remove(("lossless", args.seeds[0]))
+    if not model.exists():
+        print(f"error: no model at {model}")
+        return 1
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(
+            lambda job: simulate(model.resolve(), run_folder(args.build, *job), *job,
+                                 args.timeout), jobs))
+    status |= any(result != "pass" for result in results)
+
+    # Compare the runs of each seed
+    for seed in args.seeds:
+        status |= compare(run_folder(args.build, "lossless", seed) / "sim.log",
+                          run_folder(args.build, "lossy", seed) / "sim.log")
+    print(f"recovery: {'pass' if status == 0 else 'fail'} at seeds {' '.join(args.seeds)}")
     return status
 
 
