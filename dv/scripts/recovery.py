@@ -118,7 +118,9 @@ def main():
 
     # Build through run_tests.py unless a model is given, then run the other runs side by side
     status = 0
-    jobs = [(run, seed) for seed in args.seeds for run in RUNS]
+    # Start every lossy run before the later lossless runs, which vary little from seed to seed
+    jobs = [("lossless", args.seeds[0])] + [("lossy", seed) for seed in args.seeds] + \
+        [("lossless", seed) for seed in args.seeds[1:]]
     if args.model:
         model = pathlib.Path(args.model)
     else:
