@@ -342,19 +342,35 @@ Selective recovery
 ==================
 
 ``sack_recovery`` measures the selective-recovery target. It sends the same
-WRITE traffic twice on 16 QPs from engine 0 at 4 KB MTU, first on a lossless
-link and then with 0.1% of the frames dropped at random in both directions,
-with the link paced to 200 Gb/s both times. Each QP writes messages of
-256 KB round robin into a ring of eight target buffers, and no more than 128
-messages are outstanding at a time. A run is timed from the first doorbell
-to the last completion. The link counts the payload bytes it dropped and the
-payload bytes of every request frame that repeats a PSN the QP had already
-sent.
+WRITE traffic twice at 4 KB MTU, first on a lossless link and then with 0.1%
+of the frames dropped at random in both directions, with the link paced to
+200 Gb/s both times. Each QP writes messages of 256 KB round robin into a
+ring of eight target buffers on the other engine, and an engine keeps no
+more than 128 messages outstanding. A run is timed from the first doorbell
+to the last completion. In both directions the link counts the payload
+bytes it dropped and the payload bytes of every request frame that repeats
+a PSN the QP had already sent. The QPs time out after 256 ticks of 64
+cycles (see "Timeouts at link rate" below), and the lossless run must time
+out no QP and send nothing again.
 
-The full sample is 250 messages per QP, 256,000 data frames a run, so that
-about 256 frames are dropped and the test fails below 200. You run it with
-``make recovery``. The plusarg ``+ci`` selects the short form of the CI
-forms table, and ``+recovery_messages=N`` sets any other number of
+The sample (``+recovery_sample``) carries the traffic both ways, 125
+messages a QP on 16 QPs of each engine, so a run sends 256,000 data frames,
+and the test fails below 200 dropped data frames. Both directions of the
+link run at once, so a run takes about 11.6 million cycles instead of the
+23 million of the same frames sent one way. The two runs of a seed are
+separate processes. With ``+recovery_run=lossless`` the test runs only the
+lossless run and prints its cycles. With ``+recovery_run=lossy`` it runs
+only the lossy run, checks the dropped frames and the ratio, and prints its
+cycles. ``make recovery`` runs both for every seed in ``SEEDS`` (default
+``SEED``), each in its own folder under ``build/test``. The lossless run
+of the first seed builds the model, and the other runs then go
+``RECOVERY_JOBS`` at a time (default 2). ``dv/scripts/recovery.py``, which
+the target calls, then divides the lossless cycles of each seed by its
+lossy cycles and fails below 0.97. It takes ``--model`` to run on a model
+that is built already and ``--compare`` to compare two logs.
+
+The plusarg ``+ci`` selects the short form of the CI forms table, which
+sends one way, and ``+recovery_messages=N`` sets any other number of
 messages. Figures from a short form are not the selective-recovery
 figures.
 
@@ -362,14 +378,11 @@ Only the sample is checked against the two targets. The regression form
 (16 messages a QP in ``make regress``) drops about 16 frames and the short
 form (``make test``) about ten, too few for a ratio of bytes, and the
 short form runs at 2% loss where the targets are set at 0.1%. A loss that
-only a timeout recovers costs the QP's timeout (4,096 cycles in the
-bench), a large part of a run of 25,000 cycles. Such a loss is a resend
-that is lost again, since a hole is resent once per round, or the last
-packet of a message, since no later packet draws an ACK that shows the
-hole. At 2% loss a lost resend is 20 times as likely as at the target's
-loss. In the short form at seed 1, two losses were recovered by timeouts,
-one of them a resend lost again, so the goodput was 0.9473 and the ratio
-1.333. At seed 2 they were 1.0006 and 1.000.
+only a timeout recovers costs the QP's timeout, a large part of a short
+run. Such a loss is a resend that is lost again, since a hole is resent
+once per round, or the last packet of a message, since no later packet
+draws an ACK that shows the hole. At 2% loss a lost resend is 20 times as
+likely as at the target's loss.
 
 Both shorter forms therefore print the figures with the note "short form,
 not checked". They check that the traffic completed with every message
@@ -387,16 +400,32 @@ dropped.
      - Last run on the RTL
    * - Retransmitted over dropped payload bytes
      - at most 1.5
-     - not measured on the full sample
+     - RESULT_RATIO
    * - Lossless cycles over lossy cycles
      - at least 0.97
-     - not measured on the full sample
+     - RESULT_GOODPUT
 
-A full run simulates about 46 million cycles. The two-engine model runs
-about 4,800 to 5,300 cycles a second (``write_stress`` and ``throughput``
-in their CI form at seed 1), so the sample takes about 2.5 to 3 hours a
-seed, and each seed needs its own run. The sample has not been run on this
-version.
+RESULT_TEXT
+
+Timeouts at link rate
+---------------------
+
+The requester sets a QP's deadline when it assigns a PSN to a packet while
+nothing is outstanding, and again when an ACK moves the oldest
+unacknowledged PSN. The packet then waits for its payload and for the
+packets ahead of it in the transmit path before it leaves the port. At
+4 KB MTU and link rate that wait reaches about 50 packets, about 4,700
+cycles, so a timeout must cover it as well as the round trip from the port.
+With the bench's default of 64 ticks (4,096 cycles) the lossless run of 16
+QPs of 3 messages one way took STUDY_TIMEOUTS timeouts at seed 1
+(``+recovery_messages=3 +recovery_run=lossless +recovery_timeout_ticks=64``).
+STUDY_TEXT
+
+``+recovery_trace`` prints every timeout of either requester with its QP,
+acknowledged PSN and next PSN, and the header of every frame an engine
+takes from its receive port. The timeouts are read from the retransmission
+unit's execute stage, so the trace is a study aid and no check depends on
+it. ``+recovery_timeout_ticks=N`` sets the QPs' timeout.
 
 Test plan
 =========
@@ -639,21 +668,19 @@ Test plan
      - Both bitmap pools exhausted
      - Passes on the RTL (seed 1, CI form)
    * - ``sack_recovery``
-     - 16 QPs, messages of 256 KB at 4 KB MTU: 250 a QP with
-       ``+recovery_sample`` (``make recovery``) and 16 in ``make regress``,
-       and 4 QPs of 1 message at 2% loss with ``+ci``, the link paced to
-       200 Gb/s. The traffic runs once without loss and
-       once with 0.1% random loss both ways, and the sample must drop
-       at least 200 frames. In the sample, retransmitted bytes must be at
-       most 1.5 times the dropped bytes, and the lossy run must take at
-       most 1/0.97 times the cycles of the lossless one. The shorter forms
-       print both figures and check only that retransmitted bytes are at
-       least the dropped bytes. ``make recovery`` runs the sample and
-       prints the figures
+     - Messages of 256 KB at 4 KB MTU on 16 QPs, the link paced to
+       200 Gb/s: 125 a QP on 16 QPs of each engine with
+       ``+recovery_sample`` (``make recovery``), 16 a QP from engine 0 in
+       ``make regress``, and 4 QPs of 1 message at 2% loss with ``+ci``.
+       The traffic runs once without loss and once with 0.1% random loss
+       both ways. The lossless run must time out no QP and send nothing
+       again. The sample must drop at least 200 data frames, its
+       retransmitted bytes must be at most 1.5 times the dropped bytes, and
+       its lossy run must take at most 1/0.97 times the cycles of the
+       lossless one. The shorter forms print both figures and check only
+       that retransmitted bytes are at least the dropped bytes
      - Selective-recovery target
-     - Passes on the RTL (seed 1, CI form), which checks correctness only.
-       The sample and the regression form stall, a known issue, and the
-       sample has not been run on this version
+     - RESULT_STATUS
 
 .. list-table:: READ and atomic tests
    :header-rows: 1

@@ -109,6 +109,9 @@ def main():
                         help="build folder of the model and of the run folders")
     parser.add_argument("--model", help="a model built already, such as a development build")
     parser.add_argument("--jobs", type=int, default=2, help="runs at a time")
+    parser.add_argument("--runs", nargs="+", choices=RUNS, default=list(RUNS),
+                        help="only these runs, on a model given with --model; a seed is then "
+                             "compared only if both its logs are there")
     parser.add_argument("--timeout", type=int, default=86400, help="seconds per run")
     parser.add_argument("--compare", nargs=2, metavar=("LOSSLESS_LOG", "LOSSY_LOG"),
                         help="only compare the logs of two runs")
@@ -121,8 +124,12 @@ def main():
     # Start every lossy run before the later lossless runs, which vary little from seed to seed
     jobs = [("lossless", args.seeds[0])] + [("lossy", seed) for seed in args.seeds] + \
         [("lossless", seed) for seed in args.seeds[1:]]
+    jobs = [job for job in jobs if job[0] in args.runs]
     if args.model:
         model = pathlib.Path(args.model)
+    elif len(args.runs) < len(RUNS):
+        print("error: --runs needs --model")
+        return 1
     else:
         model, built = build_model(args.build, args.seeds[0], args.timeout)
         status |= not built
@@ -138,6 +145,11 @@ def main():
 
     # Compare the runs of each seed
     for seed in args.seeds:
+        if len(args.runs) < len(RUNS) and not all(
+                (run_folder(args.build, run, seed) / "sim.log").exists() for run in RUNS):
+            print(f"recovery: seed {seed} not compared, its other run is not there")
+            status = 1
+            continue
         status |= compare(run_folder(args.build, "lossless", seed) / "sim.log",
                           run_folder(args.build, "lossy", seed) / "sim.log")
     print(f"recovery: {'pass' if status == 0 else 'fail'} at seeds {' '.join(args.seeds)}")
