@@ -29,12 +29,12 @@ def run_folder(build, run, seed):
     return pathlib.Path(build) / f"recovery_{run}_seed{seed}"
 
 
-def simulate(model, folder, run, seed, timeout):
+def simulate(model, folder, run, seed, timeout, plusargs):
     """Run one run of the sample on a built model and the test's frame check; return a status."""
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
     command = [str(model), "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+test={TEST}",
-               "+recovery_sample", f"+recovery_run={run}"]
+               "+recovery_sample", f"+recovery_run={run}", *plusargs]
     print(f"recovery: start the {run} run at seed {seed} in {folder}", flush=True)
     env = dict(os.environ, BENCH_BUILD=str(folder))
     with open(folder / "sim.log", "w") as out:
@@ -88,11 +88,12 @@ def compare(lossless_log, lossy_log):
     return 0 if goodput >= GOODPUT_TARGET else 1
 
 
-def build_model(build, seed, timeout):
+def build_model(build, seed, timeout, plusargs):
     """Build the make test model by running the lossless run of the first seed through it."""
     command = [sys.executable, "dv/scripts/run_tests.py", "--full", "--build", str(build),
                "--seed", str(seed), "--jobs", "1", "--timeout", str(timeout),
-               "--plusarg", "+recovery_sample", "--plusarg", "+recovery_run=lossless", TEST]
+               "--plusarg", "+recovery_sample", "--plusarg", "+recovery_run=lossless",
+               *(f"--plusarg={plusarg}" for plusarg in plusargs), TEST]
     print(f"recovery: build the model and run the lossless run at seed {seed}", flush=True)
     code = subprocess.run(command).returncode
     folder = run_folder(build, "lossless", seed)
@@ -113,6 +114,8 @@ def main():
                         help="only these runs, on a model given with --model; a seed is then "
                              "compared only if both its logs are there")
     parser.add_argument("--timeout", type=int, default=86400, help="seconds per run")
+    parser.add_argument("--plusarg", action="append", default=[],
+                        help="further plusarg of every run, such as +recovery_ways=2")
     parser.add_argument("--compare", nargs=2, metavar=("LOSSLESS_LOG", "LOSSY_LOG"),
                         help="only compare the logs of two runs")
     args = parser.parse_args()
@@ -131,7 +134,7 @@ def main():
         print("error: --runs needs --model")
         return 1
     else:
-        model, built = build_model(args.build, args.seeds[0], args.timeout)
+        model, built = build_model(args.build, args.seeds[0], args.timeout, args.plusarg)
         status |= not built
         jobs.remove(("lossless", args.seeds[0]))
     if not model.exists():
@@ -140,7 +143,7 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(
             lambda job: simulate(model.resolve(), run_folder(args.build, *job), *job,
-                                 args.timeout), jobs))
+                                 args.timeout, args.plusarg), jobs))
     status |= any(result != "pass" for result in results)
 
     # Compare the runs of each seed

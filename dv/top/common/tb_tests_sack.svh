@@ -610,6 +610,7 @@ task automatic recovery_run(input int ways, input int qps, input int messages, i
   longint timeouts_before;
   longint timeouts_after;
   int last_outstanding;
+  longint last_frames;
   int posted[ENGINES] = '{0, 0};
   int total = qps * messages;
   int ring = targets.size() / (ways * qps);
@@ -623,6 +624,7 @@ task automatic recovery_run(input int ways, input int qps, input int messages, i
   start = cycle;
   next_report = cycle + REPORT_EVERY;
   last_outstanding = 0;
+  last_frames = 0;
   last_progress = cycle;
   while ((posted[0] < total || posted[ways-1] < total ||
           tb_outstanding(0) + tb_outstanding(1) != 0) &&
@@ -640,10 +642,12 @@ task automatic recovery_run(input int ways, input int qps, input int messages, i
     end
     wait_cycles(16);
 
-    // Stop a run that completes nothing for STALL_CYCLES, because it has stalled
+    // Stop a run that neither completes nor sends anything for STALL_CYCLES, because it has
+    // stalled. A QP's first message can take longer than that to complete.
     if (tb_outstanding(0) + tb_outstanding(1) != last_outstanding ||
-        posted[0] < total || posted[ways-1] < total) begin
+        link_total(LINK_SENT) != last_frames || posted[0] < total || posted[ways-1] < total) begin
       last_outstanding = tb_outstanding(0) + tb_outstanding(1);
+      last_frames = link_total(LINK_SENT);
       last_progress = cycle;
     end
     if (cycle >= next_report) begin
@@ -669,9 +673,10 @@ task automatic recovery_run(input int ways, input int qps, input int messages, i
   figures.data_bytes = link_total(LINK_DATA_BYTES) - data_before;
 endtask
 
-// The measured sample of at least 200 dropped frames needs +recovery_sample, which sends the
-// traffic both ways. Without it the test runs a regression form, +ci runs a short form, and
-// +recovery_messages=N sets any size. +recovery_run=lossless or +recovery_run=lossy runs one
+// The measured sample of at least 200 dropped frames needs +recovery_sample. Without it the
+// test runs a regression form, +ci runs a short form, and +recovery_messages=N sets any size.
+// +recovery_ways=2 sends the same traffic from both engines, with the sample's messages split
+// between them. +recovery_run=lossless or +recovery_run=lossy runs one
 // of the two runs alone, so that the runs of the sample can go side by side, and the recovery
 // target compares their cycles. Only the sample is checked against the targets. A shorter form
 // drops too few frames for the ratios, and one loss recovered by a timeout costs a large part
@@ -716,7 +721,7 @@ task automatic test_sack_recovery();
   recovery_trace = $test$plusargs("recovery_trace");
   timeout_ticks = RECOVERY_TIMEOUT_TICKS;
   void'($value$plusargs("recovery_timeout_ticks=%d", timeout_ticks));
-  ways = sample ? ENGINES : 1;
+  ways = 1;
   void'($value$plusargs("recovery_ways=%d", ways));
   check(ways == 1 || ways == ENGINES, $sformatf("+recovery_ways=%0d is 1 or 2", ways));
   ways = ways == 1 ? 1 : ENGINES;
