@@ -342,53 +342,53 @@ Selective recovery
 ==================
 
 ``sack_recovery`` measures the selective-recovery target. It sends the same
-WRITE traffic twice at 4 KB MTU, first on a lossless link and then with 0.1%
-of the frames dropped at random in both directions, with the link paced to
-200 Gb/s both times. Each QP writes messages of 256 KB round robin into a
-ring of eight target buffers on the other engine, and an engine keeps no
-more than 128 messages outstanding. A run is timed from the first doorbell
-to the last completion. In both directions the link counts the payload
-bytes it dropped and the payload bytes of every request frame that repeats
-a PSN the QP had already sent. The QPs time out after 256 ticks of 64
-cycles (see "Timeouts at link rate" below), and the lossless run must time
-out no QP and send nothing again.
+WRITE traffic twice from engine 0 at 4 KB MTU, first on a lossless link and
+then with 0.1% of the frames dropped at random in both directions, with the
+link paced to 200 Gb/s both times. Each QP writes messages of 256 KB round
+robin into a ring of eight target buffers on engine 1, and no more than 128
+messages are outstanding. A run is timed from the first doorbell to the
+last completion. In both directions the link counts the payload bytes it
+dropped and the payload bytes of every request frame that repeats a PSN the
+QP had already sent. The QPs time out after 256 ticks of 64 cycles (see
+"Timeouts at link rate"), and the lossless run must time out no QP and send
+nothing again. A run that neither completes a message nor sends a frame for
+100,000 cycles counts as stalled.
 
-The sample (``+recovery_sample``) carries the traffic both ways, 125
-messages a QP on 16 QPs of each engine, so a run sends 256,000 data frames,
-and the test fails below 200 dropped data frames. Both directions of the
-link run at once, so a run takes about 11.6 million cycles instead of the
-23 million of the same frames sent one way. The two runs of a seed are
-separate processes. With ``+recovery_run=lossless`` the test runs only the
-lossless run and prints its cycles. With ``+recovery_run=lossy`` it runs
-only the lossy run, checks the dropped frames and the ratio, and prints its
-cycles. ``make recovery`` runs both for every seed in ``SEEDS`` (default
-``SEED``), each in its own folder under ``build/test``. The lossless run
-of the first seed builds the model, and the other runs then go
-``RECOVERY_JOBS`` at a time (default 2). ``dv/scripts/recovery.py``, which
-the target calls, then divides the lossless cycles of each seed by its
-lossy cycles and fails below 0.97. It takes ``--model`` to run on a model
-that is built already and ``--compare`` to compare two logs.
+The sample (``+recovery_sample``) is 250 messages a QP on 16 QPs, 256,000
+data frames a run, so that about 256 frames are dropped. The test fails
+below 200. A run of the sample takes about 23 million cycles. The two runs
+of a seed are separate processes, so every run of the sample can go side by
+side. With ``+recovery_run=lossless`` the test runs only the lossless run
+and prints its cycles. With ``+recovery_run=lossy`` it runs only the lossy
+run, checks the dropped frames and the ratio, and prints its cycles.
 
-The plusarg ``+ci`` selects the short form of the CI forms table, which
-sends one way, and ``+recovery_messages=N`` sets any other number of
-messages. Figures from a short form are not the selective-recovery
-figures.
+You run the sample with ``make recovery``. It runs both runs for every seed
+in ``SEEDS`` (default ``SEED``), each in its own folder under
+``build/test``. The lossless run of the first seed builds the model, and the
+other runs then go ``RECOVERY_JOBS`` at a time (default 2).
+``dv/scripts/recovery.py``, which the target calls, checks every run and its
+frames, divides the lossless cycles of each seed by its lossy cycles and
+fails below 0.97. It takes ``--model`` to run on a model that is built
+already, ``--runs`` to run only the lossless or only the lossy runs,
+``--plusarg`` to add a plusarg to every run and ``--compare`` to compare two
+logs.
 
-Only the sample is checked against the two targets. The regression form
-(16 messages a QP in ``make regress``) drops about 16 frames and the short
-form (``make test``) about ten, too few for a ratio of bytes, and the
-short form runs at 2% loss where the targets are set at 0.1%. A loss that
-only a timeout recovers costs the QP's timeout, a large part of a short
-run. Such a loss is a resend that is lost again, since a hole is resent
-once per round, or the last packet of a message, since no later packet
-draws an ACK that shows the hole. At 2% loss a lost resend is 20 times as
-likely as at the target's loss.
-
-Both shorter forms therefore print the figures with the note "short form,
-not checked". They check that the traffic completed with every message
-placed once and in order, that some payload was dropped, and that the
-retransmitted payload bytes are at least the dropped ones, since every PSN
-reached the responder once and was sent at least once more than it was
+The plusarg ``+ci`` selects the short form of the CI forms table, and
+``+recovery_messages=N`` sets any other number of messages. Figures from a
+short form are not the selective-recovery figures. Only the sample is
+checked against the two targets. The regression form (16 messages a QP in
+``make regress``) drops about 16 frames and the short form (``make test``)
+about six, too few for a ratio of bytes, and the short form runs at 2% loss
+where the targets are set at 0.1%. A loss that only a timeout recovers
+costs the QP's timeout, a large part of a short run. Such a loss is a
+resend that is lost again, since a hole is resent once per round, or the
+last packet of a message, since no later packet draws an ACK that shows the
+hole. At 2% loss a lost resend is 20 times as likely as at the target's
+loss. Both shorter forms therefore print the figures with the note "short
+form, not checked". They check that the traffic completed with every
+message placed once and in order, that some payload was dropped, and that
+the retransmitted payload bytes are at least the dropped ones, since every
+PSN reached the responder once and was sent at least once more than it was
 dropped.
 
 .. list-table:: Selective-recovery figures
@@ -400,12 +400,38 @@ dropped.
      - Last run on the RTL
    * - Retransmitted over dropped payload bytes
      - at most 1.5
-     - RESULT_RATIO
+     - not measured on this version
    * - Lossless cycles over lossy cycles
      - at least 0.97
-     - RESULT_GOODPUT
+     - not measured on this version
 
-RESULT_TEXT
+The sample was started at seeds 1, 2 and 3 with the plusargs of ``make
+recovery`` on a development build (``dv/scripts/recovery.py --model``, the
+three lossy runs and the lossless run of seed 1 side by side). On a machine
+shared with other builds each run simulated about 1,100 cycles a second,
+so a run needs about 6 hours, and its figures are not in this document.
+The log of each run prints its progress every 1,000,000 cycles.
+
+Both directions at link rate
+----------------------------
+
+``+recovery_ways=2`` sends the same traffic from 16 QPs of each engine, with
+the sample's messages split between them (125 a QP each way). The link then
+carries 256,000 data frames in about 11.6 million cycles. On this version
+the form cannot measure the target. While an engine transmits at link rate,
+it takes data frames from its receive port at only about 70% of line rate
+(7.5 to 8 frames of 4 KB per 1,000 cycles each way, against 10.9 once the
+other direction has ended), so the frames queue in the link and the delay
+from one engine's transmit port to the other's receive port grows by about
+0.3 cycles a cycle. With 3 messages a QP each way
+(``+recovery_sample +recovery_ways=2 +recovery_messages=3
++recovery_run=lossless``, seed 1) it reached 83,000 cycles after 280,000
+cycles. In the lossy runs of the sample at seeds 1, 2 and 3 the recovery of
+a hole waits as long, so QPs of both engines reached their retry limit
+(status 4) and both engines stopped sending between cycles 582,000 and
+738,000. The interface specification requires the receive port to run at
+full line rate (Receive and transmit streams), and it is not found whether the engine or
+the bench's memory model limits it.
 
 Timeouts at link rate
 ---------------------
@@ -413,19 +439,31 @@ Timeouts at link rate
 The requester sets a QP's deadline when it assigns a PSN to a packet while
 nothing is outstanding, and again when an ACK moves the oldest
 unacknowledged PSN. The packet then waits for its payload and for the
-packets ahead of it in the transmit path before it leaves the port. At
-4 KB MTU and link rate that wait reaches about 50 packets, about 4,700
-cycles, so a timeout must cover it as well as the round trip from the port.
-With the bench's default of 64 ticks (4,096 cycles) the lossless run of 16
-QPs of 3 messages one way took STUDY_TIMEOUTS timeouts at seed 1
-(``+recovery_messages=3 +recovery_run=lossless +recovery_timeout_ticks=64``).
-STUDY_TEXT
+packets ahead of it in the transmit path before it leaves the port, so a
+timeout must cover that wait as well as the round trip from the port. With
+the bench's default of 64 ticks (4,096 cycles), 16 QPs of 3 messages one way
+(``+recovery_messages=3 +recovery_run=lossless +recovery_timeout_ticks=64
++recovery_trace``, seed 1) took 10 timeouts between cycles 6,918 and 9,589,
+with 3 to 5 packets outstanding on each QP and no frame lost. Each
+timed-out QP's oldest packet had left the port between 106 and 1,174
+cycles before its timeout, about 4,400 to 5,000 cycles after the deadline
+was set, and no port round trip exceeded 730 cycles. For three of the ten the
+ACK of the oldest packet had reached engine 0's receive port 127 to 469
+cycles before the timeout. The earlier version of the test, with the same
+traffic and timeout, took 84 timeouts and sent 12 frames again over its two
+runs, with port round trips of at most 1,750 cycles. With 256 ticks the
+same lossless run took no timeout and sent nothing again (278,803 cycles).
+
+At 64 ticks engine 0 also stopped sending after the ten timeouts. Its last
+frame left at cycle 12,017, with PSNs assigned to every QP that never left
+the port, and its QP commands no longer completed. The timeouts themselves
+resent no frame. It is listed under Open points.
 
 ``+recovery_trace`` prints every timeout of either requester with its QP,
-acknowledged PSN and next PSN, and the header of every frame an engine
-takes from its receive port. The timeouts are read from the retransmission
-unit's execute stage, so the trace is a study aid and no check depends on
-it. ``+recovery_timeout_ticks=N`` sets the QPs' timeout.
+acknowledged PSN, next PSN and deadline, and the header of every frame an
+engine takes from its receive port. The timeouts are read from the
+retransmission unit's execute stage, so the trace is a study aid and no
+check depends on it. ``+recovery_timeout_ticks=N`` sets the QPs' timeout.
 
 Test plan
 =========
@@ -680,7 +718,10 @@ Test plan
        lossless one. The shorter forms print both figures and check only
        that retransmitted bytes are at least the dropped bytes
      - Selective-recovery target
-     - RESULT_STATUS
+     - Passes on the RTL (seed 1, CI form). The sample one way had not
+       finished when this was written, and both ways (``+recovery_ways=2``)
+       its lossy runs reach the retry limit at seeds 1, 2 and 3 (see
+       "Selective recovery")
 
 .. list-table:: READ and atomic tests
    :header-rows: 1
@@ -1468,6 +1509,20 @@ Open points
   later ACK that still shows a hole starts a new one. The specification
   does not say whether a hole whose resend is still on its way is sent
   again in the new round, which bears on the selective-recovery target.
+* With timeouts shorter than the time from PSN assignment to ACK,
+  ``sack_recovery`` at 16 QPs of 3 messages one way
+  (``+recovery_messages=3 +recovery_run=lossless
+  +recovery_timeout_ticks=64``, seed 1) leaves engine 0 sending nothing
+  after cycle 12,017, following ten timeouts that resent no frame, while
+  the same traffic at 256 ticks completes (see "Timeouts at link rate").
+  The Timeouts section of the interface specification promises a round
+  from the oldest unacknowledged PSN for every timeout, and a late timeout
+  but never a lost one. The test's own forms use 256 ticks, so no test in
+  ``make test`` shows it.
+* The Timeouts section of the interface specification does not say how
+  long a packet can wait between the assignment of its PSN, which sets the
+  deadline, and the port. At 4 KB MTU the wait reached about 5,000 cycles
+  at the start of traffic on 16 QPs.
 * ``sack_timeout_ack`` counts an ACK and an expiry as meeting when both are
   first presented to ``gdr_ctx_cache`` in the same cycle. The cache then
   takes the receive event first, so the two handshakes are one cycle

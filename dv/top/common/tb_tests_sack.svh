@@ -654,6 +654,7 @@ task automatic recovery_run(input int ways, input int qps, input int messages, i
       $display("tb: %0d and %0d of %0d messages posted, %0d and %0d outstanding, %0d data frames dropped at cycle %0d",
                posted[0], posted[ways-1], total, tb_outstanding(0), tb_outstanding(1),
                link_total(LINK_DROPPED_DATA) - frames_before, cycle);
+      $fflush;
       next_report = cycle + REPORT_EVERY;
     end
   end
