@@ -718,8 +718,9 @@ Test plan
        lossless one. The shorter forms print both figures and check only
        that retransmitted bytes are at least the dropped bytes
      - Selective-recovery target
-     - Passes on the RTL (seed 1, CI form). The sample one way had not
-       finished when this was written, and both ways (``+recovery_ways=2``)
+     - Passes on the RTL (seed 1, CI form). The regression form was not
+       run on this version. The sample one way had not finished when this
+       was written, and both ways (``+recovery_ways=2``)
        its lossy runs reach the retry limit at seeds 1, 2 and 3 (see
        "Selective recovery")
 
