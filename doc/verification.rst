@@ -405,12 +405,27 @@ dropped.
      - at least 0.97
      - not measured on this version
 
+The paced link does not yet give valid figures for the sample. Its
+receive side charges every beat as 64 bytes, while its transmit side
+charges the bytes of each beat, so the link delivers a 4 KB WRITE frame
+(4,174 bytes, 66 beats) about 1.2% slower than the engine can send it, and
+an ACK (86 bytes, two beats) about 49% slower. In a run one way the delay
+from port to port therefore grows by about 1.2% of the elapsed cycles
+(1,150 cycles in every 100,000 in the lossless run of the sample at seed 1,
+and the same in its lossy runs). The recovery of a hole waits for about
+twice that delay, so from about 700,000 cycles on it outlasts a 256-tick
+timeout, and beyond about 5 million cycles it would outlast the seven
+retries of a QP. The link must charge the bytes of each beat on both sides
+before the sample can stand for the target.
+
 The sample was started at seeds 1, 2 and 3 with the plusargs of ``make
 recovery`` on a development build (``dv/scripts/recovery.py --model``, the
-three lossy runs and the lossless run of seed 1 side by side). On a machine
-shared with other builds each run simulated about 1,100 cycles a second,
-so a run needs about 6 hours, and its figures are not in this document.
-The log of each run prints its progress every 1,000,000 cycles.
+three lossy runs and the lossless run of seed 1 side by side), on the link
+as it is. On a machine shared with other builds each run simulated about
+1,000 cycles a second, so a run needs about 6 hours, and its figures are not
+in this document. The log of each run prints its progress every 1,000,000
+cycles, and the last line of ``frames.txt`` in its folder gives the cycle
+it has reached.
 
 Both directions at link rate
 ----------------------------
@@ -1520,6 +1535,10 @@ Open points
   from the oldest unacknowledged PSN for every timeout, and a late timeout
   but never a lost one. The test's own forms use 256 ticks, so no test in
   ``make test`` shows it.
+* The paced link charges whole beats on its receive side and bytes on its
+  transmit side, so its queue grows by about 1.2% of the elapsed cycles
+  under 4 KB traffic one way (see "Selective recovery"). Every long test
+  on a paced link sees the same growth.
 * The Timeouts section of the interface specification does not say how
   long a packet can wait between the assignment of its PSN, which sets the
   deadline, and the port. At 4 KB MTU the wait reached about 5,000 cycles
