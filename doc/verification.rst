@@ -414,7 +414,7 @@ from port to port therefore grows by about 1.2% of the elapsed cycles
 (1,150 cycles in every 100,000 in the lossless run of the sample at seed 1,
 and the same in its lossy runs). The recovery of a hole waits for about
 twice that delay, so from about 700,000 cycles on it outlasts a 256-tick
-timeout, and beyond about 5 million cycles it would outlast the seven
+timeout, and beyond about 6 million cycles it would outlast the seven
 retries of a QP. The link must charge the bytes of each beat on both sides
 before the sample can stand for the target.
 
