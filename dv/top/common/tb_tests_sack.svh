@@ -546,8 +546,8 @@ task automatic timeouts_total(output longint total);
   end
 endtask
 
-// Print every timeout of either requester with its QP's acknowledged and next PSN, and every
-// ACK or timer event of that QP as pipeline B executes it, under +recovery_trace
+// Print every timeout of either requester, read in its retransmission unit's execute stage,
+// with its QP's acknowledged and next PSN and deadline, under +recovery_trace
 bit recovery_trace;
 always @(posedge clk) begin
   if (recovery_trace && g_engine[0].u_dut.u_retx.u_exec.ctx_exec_b_valid &&
