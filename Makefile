@@ -38,13 +38,14 @@ mutants:
 mutants-ci:
 	dv/mutants/run.sh --ci
 
-# Selective-recovery figures; fails when the target is missed
+# Selective-recovery sample at the seeds SEEDS (default SEED) on the make test build: the lossless
+# run of the first seed builds the model, then the other runs go RECOVERY_JOBS at a time, each in
+# its own folder; fails when a target is missed
+SEEDS ?= $(SEED)
+RECOVERY_JOBS ?= 2
 .PHONY: recovery
 recovery:
-	python3 dv/scripts/run_tests.py --full --plusarg +recovery_sample --seed $(SEED) --jobs 1 \
-	  --timeout 86400 sack_recovery; \
-	grep '^tb: recovery:' build/test/sack_recovery/sim.log; \
-	test "$$(cat build/test/sack_recovery/status)" = pass
+	python3 dv/scripts/recovery.py --seeds $(SEEDS) --jobs $(RECOVERY_JOBS)
 
 .PHONY: synth
 synth:
