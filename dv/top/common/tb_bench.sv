@@ -363,6 +363,7 @@ module tb_top;
   `include "tb_tests_read.svh"
   `include "tb_tests_send.svh"
   `include "tb_tests_sack.svh"
+  `include "tb_rx_probe.svh"
   // A development build given +define+TB_ONLY leaves out every other test file but those it
   // names with +define+TB_WITH_<FILE>, and builds in less time; make test compiles them all
 `ifndef TB_ONLY
