@@ -430,8 +430,73 @@ cycles. In the lossy runs of the sample at seeds 1, 2 and 3 the recovery of
 a hole waits as long, so QPs of both engines reached their retry limit
 (status 4) and both engines stopped sending between cycles 582,000 and
 738,000. The interface specification requires the receive port to run at
-full line rate (Receive and transmit streams), and it is not found whether the engine or
-the bench's memory model limits it.
+full line rate (Receive and transmit streams). The engine limits it, and
+the bench's memory model does not (see "Receive stalls at link rate").
+
+Receive stalls at link rate
+---------------------------
+
+``+rx_probe`` counts, for each engine, the cycles in which the receive port
+holds a beat back (``rx_axis_tvalid`` high and ``rx_axis_tready`` low). Each
+such cycle takes the reason of the stage furthest down the receive path that
+holds the blockage. The probe starts at the parser's event queue and follows
+the full queue at each step: memory protection, the issue stage of pipeline A
+or B, the execute unit that holds that pipeline's ready, and for pipeline A
+the response sequencer's output queues and the placement and DMA write stages
+behind them. It prints the histogram with the beats and frames taken every
+``+rx_probe_window=N`` cycles (default 50,000). The probe reads the engine by
+hierarchical name and no check depends on it.
+
+The runs below are the lossless form with 3 messages a QP
+(``+recovery_sample +recovery_messages=3 +recovery_run=lossless +rx_probe
++rx_probe_window=20000 +cycle_limit=200000``, seed 1, development build),
+once with ``+recovery_ways=2`` and once one way. Both stop at the cycle
+budget, and the figures cover cycles 20,000 to 180,000, after the QPs are
+set up.
+
+.. list-table:: Receive port from cycle 20,000 to 180,000
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Traffic
+     - Frame bytes taken a cycle
+     - Data frames per 1,000 cycles
+     - Cycles held back
+     - Held for pipeline B
+   * - Both ways, engine 0
+     - 33.3
+     - 7.71
+     - 29.2%
+     - 98.0%
+   * - Both ways, engine 1
+     - 33.2
+     - 7.69
+     - 29.4%
+     - 98.0%
+   * - Engine 0 to engine 1, engine 1
+     - 46.9
+     - 11.10
+     - 0
+     - none
+
+One way, engine 1 takes every beat the paced link offers (46.9 bytes a
+cycle is 200 Gb/s at 533 MHz). Both ways, 98.0% of the held cycles of each
+engine wait on pipeline B, whose execute stage is held because the send
+scheduler's new-job queue is full. The rest is the parser and memory
+protection queues draining (1.5%) and issue slots taken by other operations
+(0.5%). No held cycle waits on placement, the DMA write ports or the AXI
+write channels, so the host memory model (400 cycles, 32 writes
+outstanding) is not the limit.
+
+The cause is the execute ready of pipeline B, which is the AND of the send
+scheduler's ready and the retransmission unit's ready. While the engine
+transmits at link rate the scheduler keeps its new-job queue near full, and
+its ready is low for most cycles. An ACK event from the parser executes only
+in the retransmission unit, but it waits for the scheduler's ready as well.
+Memory protection passes events in order, so the data events of pipeline A
+queue behind the ACK, the parser's event queue fills and the port stops.
+The ACKs themselves reach the requester late in this way, which is how QPs
+of the lossy runs time out on packets that were not lost.
 
 Timeouts at link rate
 ---------------------
@@ -1503,6 +1568,11 @@ Open points
   The bench accepts both.
 * The free-count registers read a value a few cycles old, so a test
   compares them only when the traffic that changes them has paused.
+* While an engine transmits at link rate, its receive port takes about
+  70% of line rate, because an ACK event waits for the send scheduler's
+  execute ready although only the retransmission unit executes it (see
+  "Receive stalls at link rate"). No test in ``make test`` carries traffic
+  both ways at link rate, so none shows it.
 * The specification does not say whether ACKs of one QP leave in the order
   their ``cum_psn`` was taken, so the bench does not require ``cum_psn`` to
   grow from one transmitted ACK to the next.
