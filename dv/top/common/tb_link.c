@@ -1004,7 +1004,12 @@ void tb_link_rx_taken(int d, long long idle) {
   tb_dir *dir = &tb_dirs[d];
   tb_frame *frame = dir->current;
   if (!frame) return;
-  if (dir->pace) dir->rx_tokens -= 8 * 64;
+  /* Charge the bytes of the beat, as the transmit side does, so a paced link delivers at the
+     rate it accepts */
+  if (dir->pace) {
+    int left = frame->len - 64 * dir->beat;
+    dir->rx_tokens -= 8 * (left < 64 ? left : 64);
+  }
   dir->beat++;
   if (64 * dir->beat < frame->len) return;
   dir->count[TB_DELIVERED]++;
