@@ -2548,8 +2548,12 @@ not cached. The deadline is set to the current tick plus ``timeout_ticks``
 when a packet is sent while nothing was outstanding, when the oldest
 unacknowledged PSN moves forward with packets still outstanding, and when a
 timeout starts a round. A move by a response counts like one by an ACK, and
-a move that reaches the next PSN writes that nothing is outstanding. When
-the tick count reaches the deadline:
+a move that reaches the next PSN writes that nothing is outstanding. A
+packet counts as sent when the scheduler gives it its PSN, which can be
+thousands of cycles before its first beat leaves the port when many QPs
+share the port (about 5,000 cycles with 16 QPs starting 4 KB streams
+together). Choose ``timeout_ticks`` times the tick period above that wait
+plus the round trip. When the tick count reaches the deadline:
 
 * if ``retry_count`` has reached ``retry_limit``, the QP moves to error
   with status retry limit exceeded,

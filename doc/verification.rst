@@ -136,9 +136,9 @@ and the corner its test exists for, and only sends less traffic.
      - 1,000,000 cycles for each step
      - 200,000 cycles for each step
 
-The other tests have one form. A listed known failure keeps its full size
-where a smaller run no longer shows the failure, so ``sack_random`` runs its
-20 pairs in both forms (with 10 pairs it passes at seed 1).
+The other tests have one form. ``sack_random`` runs its 20 pairs in both
+forms, because a smaller run no longer reaches the pool and window corners
+it was written for.
 
 The short form of ``sack_recovery`` drops 2% of the frames, because its
 256 data frames a run would lose none at the 0.1% of the target. Its budget
@@ -944,8 +944,7 @@ Test plan
        turns to zeros before the WQE returns, as a failed fill leaves it.
        The lane must be freed, both packets dropped and counted for the QP
        state, the buffer entry freed, and a SEND after the line is written
-       again must complete. This case fails until ``gdr_rsp_seq`` drives the
-       lane unit's ``seq_park_unnamed`` input (a known issue)
+       again must complete
      - SEND at the responder, receive-queue flush, pool release, drain of
        the completion queue, lane of a failed line
      - Passes on the RTL (seed 1, ``make test``)
