@@ -937,6 +937,7 @@ module tb_ctx_cache;
         cmd_valid <= 1'b1;
       end
       if (cmd_done) begin
+        check(cmd_sent != cmd_finished, "command done with no command outstanding");
         cmd_finished++;
         cmd_done_cycle = cycle;
         last_cmd_err = cmd_err;
@@ -1087,6 +1088,9 @@ module tb_ctx_cache;
     failed_qp.delete();
     err_expected.delete();
     recover_q.delete();
+
+    // Forget a command in flight, because the reset discards it without a done
+    cmd_finished = cmd_sent;
   endtask
 
   task automatic reset_dut();
