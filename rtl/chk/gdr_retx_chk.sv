@@ -13,6 +13,7 @@ module gdr_retx_chk
     input gdr_pb_exec_t                      ctx_exec_b,
     input gdr_req_t                          retx_ctx_req_next,
     input logic                              retx_ctx_exec_ready,
+    input logic                              retx_ctx_client_ready,
     input logic                              retx_sched_job_valid,
     input logic                              retx_sched_job_ready,
     input gdr_tx_job_t                       retx_sched_job,
@@ -250,6 +251,15 @@ module gdr_retx_chk
   exec_stalled :
   cover property (@(posedge clk) disable iff (checks_off) !retx_ctx_exec_ready);
 
+  // The parser's ready adds the job and search queues to the clients' one
+  parser_ready_within_client :
+  assert property (@(posedge clk) disable iff (checks_off)
+      retx_ctx_exec_ready |-> retx_ctx_client_ready);
+
+  clients_past_parser :
+  cover property (@(posedge clk) disable iff (checks_off)
+      retx_ctx_client_ready && !retx_ctx_exec_ready);
+
   pool_empty :
   cover property (@(posedge clk) disable iff (checks_off) !pool_available);
 
@@ -270,6 +280,7 @@ bind gdr_retx gdr_retx_chk #(
     .ctx_exec_b                (ctx_exec_b),
     .retx_ctx_req_next         (retx_ctx_req_next),
     .retx_ctx_exec_ready       (retx_ctx_exec_ready),
+    .retx_ctx_client_ready     (retx_ctx_client_ready),
     .retx_sched_job_valid      (retx_sched_job_valid),
     .retx_sched_job_ready      (retx_sched_job_ready),
     .retx_sched_job            (retx_sched_job),

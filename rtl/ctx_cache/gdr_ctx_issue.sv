@@ -148,7 +148,8 @@ module gdr_ctx_issue
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Pick one operation
+  // Pick one operation. A replay may be a parser event that missed, so it waits for the
+  // parser's ready as well as the clients' one.
   always_comb begin
     take_internal   = 1'b0;
     take_replay     = 1'b0;
@@ -158,7 +159,7 @@ module gdr_ctx_issue
       take_guaranteed = 1'b1;
     end else if (init_done && internal_valid) begin
       take_internal = 1'b1;
-    end else if (init_done && replay_valid && exec_ready) begin
+    end else if (init_done && replay_valid && exec_ready && parser_exec_ready) begin
       take_replay = 1'b1;
     end else if (parser_ok) begin
       take_parser = 1'b1;

@@ -22,6 +22,7 @@ module gdr_retx
     input  logic         ctx_exec_b_failed,
     output gdr_req_t     retx_ctx_req_next,
     output logic         retx_ctx_exec_ready,
+    output logic         retx_ctx_client_ready,
 
     // Retransmission jobs and confirm verdicts to the scheduler
     output logic                                           retx_sched_job_valid,
@@ -670,14 +671,22 @@ module gdr_retx
   assign busy_lookup = BUSY_W'($countones({bitmap_busy_lookup, bitmap_lookup_valid}));
   assign busy_search = HOLE_SUM_W'($countones({bitmap_busy_search, bitmap_search_valid}));
 
-  assign retx_ctx_exec_ready =
-      (SUM_W'(job_count) + SUM_W'(busy_job) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
+  // Give client operations a ready without the job and search queues. They post a job or a
+  // search only below the soft limits, checked in the execute stage, and the scheduler drains
+  // the job queue only as fast as pipeline B confirms its retransmissions, so a confirm must
+  // never wait for room in that queue.
+  assign retx_ctx_client_ready =
       (SUM_W'(run_count) + SUM_W'(busy_run) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(timer_count) + SUM_W'(exec_timer_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(err_count) + SUM_W'(exec_err_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(resp_count) + SUM_W'(exec_resp_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(lookup_count) + SUM_W'(busy_lookup) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
-      (SUM_W'(drop_count) + SUM_W'(exec_drop_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
+      (SUM_W'(drop_count) + SUM_W'(exec_drop_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN));
+
+  // Hold parser events back also for the job and search queues, where a received event may
+  // pass the soft limits
+  assign retx_ctx_exec_ready = retx_ctx_client_ready &&
+      (SUM_W'(job_count) + SUM_W'(busy_job) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (HOLE_SUM_W'(holes_count) + busy_search <= HOLE_SUM_W'(HOLE_DEPTH - HOLE_FREE_MIN));
 
   // Let the expander use a locator slot the bitmap stages leave free, while the job queue

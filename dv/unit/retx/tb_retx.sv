@@ -37,6 +37,7 @@ module tb_retx;
   logic                        exec_failed = 1'b0;
   gdr_req_t                    req_next;
   logic                        exec_ready;
+  logic                        client_ready;
   logic           [TICK_W-1:0] tick;
   logic                        job_valid;
   logic                        job_ready;
@@ -102,6 +103,7 @@ module tb_retx;
       .ctx_exec_b_failed         (exec_failed),
       .retx_ctx_req_next         (req_next),
       .retx_ctx_exec_ready       (exec_ready),
+      .retx_ctx_client_ready     (client_ready),
       .retx_sched_job_valid      (job_valid),
       .retx_sched_job_ready      (job_ready),
       .retx_sched_job            (job),
@@ -1757,6 +1759,62 @@ module tb_retx;
   endtask
 
 
+
+  // Selective NAKs fill the job queue past the parser's ready limit while the scheduler holds
+  // its jobs. A confirm must still execute, because the scheduler takes jobs again only after
+  // pipeline B confirms the retransmissions it holds.
+  task automatic retx_confirm_with_jobs_full();
+    int failed_before;
+    int naks;
+    int waits;
+    failed_before = failed;
+    $display("tb_retx: retx_confirm_with_jobs_full");
+    fresh_qp(24'h0E_0000);
+    for (int m = 0; m < 24; m++) post_message(1);
+    for (int i = 0; i < 24; i++) send_packet();
+    job_seqs.delete();
+    hold_jobs = 1'b1;
+
+    // Send selective NAKs for distinct PSNs until parser events are held back
+    naks = 0;
+    for (int k = 1; k < 24 && exec_ready; k++) begin
+      send_ack(SYN_NAK_SEL, 0, psn_of(k));
+      naks++;
+      repeat (12) @(negedge clk);
+    end
+    $display("tb_retx: %0d selective NAKs, %0d jobs queued", naks, u_dut.job_count);
+    check(!exec_ready, $sformatf("parser events held back with %0d jobs queued",
+                                 u_dut.job_count));
+
+    // Execute a confirm of PSN 1 on the client ready alone
+    waits = 0;
+    @(negedge clk);
+    while (!client_ready && waits < 50) begin
+      waits++;
+      @(negedge clk);
+    end
+    check(client_ready, $sformatf("client operations ready with %0d jobs queued",
+                                  u_dut.job_count));
+    if (client_ready) begin
+      confirm_psns.push_back(psn_of(1));
+      expect_keep.push_back(1);
+      exec_valid = 1'b1;
+      present_op(PB_CONFIRM, AUX_W'({24'(0), 8'd0, psn_of(1)}), '0);
+      @(negedge clk);
+      exec_valid = 1'b0;
+    end
+    repeat (20) @(negedge clk);
+    check(confirm_psns.size() == 0, "confirm verdict with the job queue full");
+
+    // Let the scheduler take the jobs and finish the QP
+    hold_jobs = 1'b0;
+    settle();
+    drain(60);
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after the full job queue");
+    report_case("retx_confirm_with_jobs_full", failed_before);
+  endtask
+
   // Job latencies of the unit figures
   // Response of one READ or atomic request, whole and good
   function automatic gdr_rx_event_t response_event(longint seq, bit atomic);
@@ -2521,6 +2579,7 @@ module tb_retx;
     retx_sel_behind_holes();
     retx_pool_exhausted();
     retx_ready_reserve();
+    retx_confirm_with_jobs_full();
     retx_job_latency();
     retx_read_waits_for_response();
     retx_lost_ack_after_read_responses();
