@@ -44,6 +44,7 @@ module gdr_ctx_cache
     input  logic         sched_ctx_exec_ready,
     input  gdr_req_t     retx_ctx_req_next,
     input  logic         retx_ctx_exec_ready,
+    input  logic         retx_ctx_client_ready,
 
     // Pipeline B writes for the ready set
     output logic                  ctx_sched_wb_valid,
@@ -370,7 +371,7 @@ module gdr_ctx_cache
   logic [REQ_W-1:0] b_exec_next;
   logic b_exec_sched;
 
-  assign b_exec_ready = sched_ctx_exec_ready && retx_ctx_exec_ready;
+  assign b_exec_ready = sched_ctx_exec_ready && retx_ctx_client_ready;
   assign b_exec_sched = (ctx_exec_b.op.kind == PB_SEND) || (ctx_exec_b.op.kind == PB_SQ_DB);
   assign b_exec_next  = b_exec_sched ? sched_ctx_req_next : retx_ctx_req_next;
 

@@ -199,6 +199,7 @@ module gdr_engine
   logic sched_ctx_exec_ready;
   gdr_req_t retx_ctx_req_next;
   logic retx_ctx_exec_ready;
+  logic retx_ctx_client_ready;
   logic pb_client_valid[PB_CLIENTS];
   logic pb_client_ready[PB_CLIENTS];
   gdr_pb_op_t pb_client_op[PB_CLIENTS];
@@ -634,6 +635,7 @@ module gdr_engine
       .sched_ctx_exec_ready     (sched_ctx_exec_ready),
       .retx_ctx_req_next        (retx_ctx_req_next),
       .retx_ctx_exec_ready      (retx_ctx_exec_ready),
+      .retx_ctx_client_ready    (retx_ctx_client_ready),
       .ctx_sched_wb_valid       (ctx_sched_wb_valid),
       .ctx_sched_wb_slot        (ctx_sched_wb_slot),
       .ctx_sched_wb_qpn         (ctx_sched_wb_qpn),
@@ -1392,6 +1394,7 @@ module gdr_engine
       .ctx_exec_b_failed         (ctx_exec_b_failed),
       .retx_ctx_req_next         (retx_ctx_req_next),
       .retx_ctx_exec_ready       (retx_ctx_exec_ready),
+      .retx_ctx_client_ready     (retx_ctx_client_ready),
       .regs_tick_count           (regs_tick_count),
       .retx_sched_job_valid      (retx_sched_job_valid),
       .retx_sched_job_ready      (retx_sched_job_ready),

@@ -112,6 +112,7 @@ module tb_ctx_cache;
       .sched_ctx_exec_ready     (sched_ready),
       .retx_ctx_req_next        (retx_next),
       .retx_ctx_exec_ready      (retx_ready),
+      .retx_ctx_client_ready    (retx_ready),
       .ctx_sched_wb_valid       (wb_valid),
       .ctx_sched_wb_slot        (wb_slot),
       .ctx_sched_wb_qpn         (wb_qpn),
