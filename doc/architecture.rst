@@ -255,7 +255,13 @@ the cache may already have issued, so an operation never stalls once
 issued. Pipeline B has two execute units, the send scheduler and the
 retransmission unit. A parser event of pipeline B (ACK, NAK, CNP or
 response) runs only in the retransmission unit, so it issues on that
-unit's ready alone. Every other operation of pipeline B waits for both.
+unit's ready alone. A client operation (turn, confirm, send, timer expiry)
+waits for the scheduler's ready and the retransmission unit's client
+ready, which leaves out the unit's job and search queues, because a client
+operation adds a job or a search only below their soft limits, which the
+execute stage checks itself. Otherwise a job queue full of
+retransmissions that wait for their confirms would hold the confirms. A
+replay waits for every ready, since it can be a parser event that missed.
 Without this split, a scheduler whose job queue stays nearly full while
 the port transmits at line rate held back every ACK, and the receive port
 behind them fell to about 33 bytes a cycle under traffic both ways.
