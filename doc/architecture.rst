@@ -572,6 +572,8 @@ orders the passed records by their distance from the old ``epsn`` and
 queues them, as one entry, in the completion order queue of 32 entries.
 Every responder completion waits in that queue, the completion of an
 in-order message end too, so completions leave in PSN order. The queue
+adds two cycles to every responder completion, which leaves at most five
+cycles after its operation's execute stage when nothing waits ahead. The queue
 sends one completion a cycle, reading one record a cycle for the entry at
 its head, and the record goes back to the pool in the cycle of its read. A
 new owner writes a record one cycle after that at the earliest, when the

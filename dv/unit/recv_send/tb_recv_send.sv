@@ -239,8 +239,9 @@ module tb_recv_send;
   bit parser_first;
 
   // Cycles from the execute stage of a SEND's last packet to its completion
-  // request, counted while the flood runs
-  localparam int CPL_LATENCY = 3;
+  // request, counted while the flood runs, two of them in the completion
+  // order queue
+  localparam int CPL_LATENCY = 5;
   localparam int CPL_BURST = 40;
   localparam int COUNT_W = 6;
   longint end_seen[$];
