@@ -16,8 +16,8 @@ of 256 bitmaps on each side, holds out-of-order message ends in a pool of
 receives, waits out receiver-not-ready NAKs, flushes both queues of a QP in
 error, and keeps a QP whose context fill fails refused and reported until
 software resets it. It meets the throughput target at the top level. Some
-selective-acknowledgment, context-error and design-review tests still fail,
-one of them on a hang, each for a reason listed under "Known issues" below. The section "Not built in
+design-review and latency tests still fail, and the selective-recovery
+figure is not measured, each for a reason listed under "Known issues" below. The section "Not built in
 this version" of `doc/interface.rst` says what the engine does when asked
 for what is missing.
 
@@ -124,12 +124,14 @@ rounds. `make regress` runs every test in its full form, in `build/regress/`,
 and prints the throughput and recovery figures at the end, with the
 selective-recovery test at 16 messages a QP. The sample of at least 200
 dropped frames that the recovery figure needs runs only under `make
-recovery` and takes about 2.5 to 3 hours of simulation a seed. Tests listed in
-`dv/known_issues.txt` run but do not fail either target, unless they fail to
-build or run out of time. Every two-engine test has a cycle budget
-(2,000,000 cycles with `+ci`, 60,000,000 without) and fails when it is
-spent, so no test reaches the wall-clock limit. `make recovery` runs the
-full selective-recovery test alone and prints its figures. While you work
+recovery` (`dv/scripts/recovery.py`), which runs the lossless and lossy runs
+of each seed as separate processes side by side, about 23 million cycles
+each. Tests listed in `dv/known_issues.txt` run but do not fail either
+target, unless they fail to build or run out of time. Every two-engine test
+has a cycle budget (2,000,000 cycles with `+ci`; in its full form the
+`budget` file of its folder, three times its length at seed 1 plus its
+longest wait) and fails when it is spent, so no test reaches the wall-clock
+limit. While you work
 on one test file, `python3 dv/scripts/run_tests.py --top-option
 +define+TB_ONLY --top-option +define+TB_WITH_<FILE> <test>` builds a
 two-engine model that leaves out the other optional test files
@@ -162,7 +164,7 @@ version. Targets are the requirements' figures.
 | Transmit throughput, 4 KB MTU, 256 QPs | 60.4 payload bytes a cycle over 16,000 cycles at the top level, 95.6% of the cycles payload beats; the scheduler's unit bench gives 63.1 over 40 QPs | at least 46.9 bytes a cycle | `make test` (`throughput`, `send_sched`) |
 | Transmit throughput, 1 KB MTU, 256 QPs | 22.2 payload bytes a cycle over 16,000 cycles, limited by the 16 transmit records | none, a measurement | `make test` (`throughput`) |
 | Pipeline B slots for clients other than the parser under an ACK flood | 108 of 328 contended slots (32.9%) | at least one in four | `make test` (`throughput`) |
-| Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs | not measured on this version. The sample of at least 200 dropped frames (250 messages of 256 KB a QP, about 256,000 data frames a run) needs about 46 million simulated cycles, about 2.5 to 3 hours a seed at the 4,800 to 5,300 cycles a second the two-engine model now runs at, and it was not run. The earlier 1 KB MTU form gave 1.143 and 98.57% on 7 dropped frames, too few to stand for the target | at most 1.5; at least 97% | `make recovery` (`sack_recovery` with `+recovery_sample`) |
+| Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs | not measured on this version. The sample was started at seeds 1 to 3 on an earlier build of this version and its runs were invalid: with traffic both ways the receive ports fell to about 70% of line rate (fixed since, see Known issues), and with traffic one way the paced link delivered 4 KB frames about 1.2% slower than it took them, so its queue grew without bound (fixed since in the bench). It was not run again. The earlier 1 KB MTU form gave 1.143 and 98.57% on 7 dropped frames, too few to stand for the target | at most 1.5; at least 97% | `make recovery` (`sack_recovery` with `+recovery_sample`) |
 | Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
 | Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of this version's start, after the READ response table's pick tree) | −2,219.1 ps register to register (send scheduler ready set to the rate limiter's grant tiles), total −15,932,892.0 ps, 2,202,779 cells and 1,135 macros; ports within budget. The count of failing endpoints was not measured: the timing step was stopped by the kernel for want of memory while it listed them | no negative slack | `ABC_AREA=1 make synth` |
@@ -190,105 +192,108 @@ derivation", and the bench checks both totals exactly.
 Tests that fail stay in the suite and are listed in `dv/known_issues.txt`,
 where `make test` reports them as known without failing. Each item below is
 one issue and its reason. Results are from `make test` at seed 1 (CI
-forms) on this version.
+forms) on this version unless a line says otherwise.
 
-- READ and atomics: every READ and atomic test of the earlier rounds
-  passes (`atomic_replay` and `read_error` stopped on a deadlock between
-  pipeline B, the retransmission lookups, the request table and its range
-  queue, which is fixed). `atomic_write` (DR-46) passes: placement holds a
-  later packet while an earlier atomic of its QP may still write its bytes.
-  That wait goes through the atomic engine, whose done events go through
-  pipeline A, so six or more finished atomics queued ahead of the awaited
-  one while placement's queues are full could close a loop; no test reaches
-  it. While any READ or atomic request, release or flush waits at the
+- Receive port under traffic both ways: pipeline B issued the parser's
+  ACKs only while the send scheduler was ready as well, and a scheduler
+  transmitting at line rate is seldom ready, so the ACKs and the data
+  events queued behind them held the receive port back about 30% of the
+  time (about 33 bytes a cycle each way, found with the `+rx_probe` monitor
+  of the two-engine bench). Parser events now issue on the retransmission
+  unit's ready alone. A trial of that change ran 16 QPs of 3 messages each
+  way at 46.9 bytes a cycle with no cycle held back; that lossless run was
+  not repeated on the final RTL, and no lossy run both ways was.
+- Requester stops: with the retransmission unit's job queue at its soft
+  limit and four unconfirmed jobs in the scheduler, pipeline B held the
+  confirms those jobs wait for, so the requester stopped (the full form of
+  `send_msg_end`). Client operations now issue on the unit's client ready,
+  which leaves out its job and search queues; `send_msg_end` then passes
+  in its full form at seed 1 (run outside `make regress`). A second loop is
+  not fixed: with 16 QPs of 3 messages and a timeout of 64 ticks
+  (`sack_recovery` with `+recovery_messages=3 +recovery_run=lossless
+  +recovery_timeout_ticks=64`), engine 0 holds the scheduler's ready low
+  from cycle 11,165 with its new-job queue at almost full, so no confirm,
+  turn or timer expiry issues and the traffic never completes. It is found
+  by a probe and not yet in a listed test; the CI and regression forms use
+  256 ticks.
+- `small_stream_loss` (DR-44): one advance now passes every held WRITE
+  with immediate of its run, and a message end at the true ePSN takes no
+  record (two `tb_rsp_seq` cases). The test still fails 11 checks: the
+  requester resends the lost message 1,170 cycles after it, the QP's eight
+  records fill and later message ends are refused as specified, and the
+  lossless stream itself takes 54,305 cycles because the requester sends
+  bursts of 8 to 10 messages about 420 cycles apart. A SEND end still
+  stops an advance, because the receive queue completes one receive WQE
+  per advance.
+- READ and atomics: every READ and atomic test passes. A recovery round
+  and a selective NAK no longer send again, or look up, a READ or atomic
+  request whose PSN a SACK range marked (`retx_timeout_skips_marked_read`).
+  Left: a mark set after that check does not stop a re-request already on
+  its way, because re-requests have no confirm; a timeout looks up only
+  the oldest incomplete READ below the acknowledged PSN, where the
+  specification asks for each; the link does not fail a READ request sent
+  while a marked range covers it. Placement holds a later packet while an
+  earlier atomic of its QP may still write its bytes (DR-46). That wait
+  goes through the atomic engine, whose done events go through pipeline A,
+  so six or more finished atomics queued ahead of the awaited one while
+  placement's queues are full could close a loop; no test reaches it.
+  While any READ or atomic request, release or flush waits at the
   responder table's input, or an atomic waits in its run queue, every
-  later packet of every QP waits at placement, not only those of the
-  atomic's QP, which costs placement throughput under READ traffic (found
-  by reading, not measured). A DESTROY of a responder QP while its atomic is on AXI loses nothing
-  (`atomic_evict`, DR-19 and DR-24, passes). A QP holds at most 8 READ and atomic entries ahead of ePSN (DR-25),
-  but four QPs that stop together can still hold 31. A round's turn on an
-  open READ or atomic looks it up without the SACK mark check, so a READ
-  request the responder holds under a mark is sent again after a timeout,
-  which no test checks (found by reading a trace). A MODIFY to ERROR that
-  both pipelines see within a few cycles can be counted twice in
-  QP_ERRORS (found by reading).
-- `ready_set_pin` (DR-17): four QPs of one cache set streaming 4 KB WRITEs
-  and a fifth QP of the set ringing its doorbell no longer stop engine 0.
-  Every frame is sent without a retransmission and every completion is
-  written by cycle 10,092, but the fifth QP's frame leaves 3,558 cycles
-  after its doorbell and its WRITE lands 1,900 cycles before the streams
-  end, where the test asks for 2,000.
-- `recv_fill_fail` (DR-49) now passes. Its engine 1 had stopped sending
-  while six busy QPs shared the set, as in `ready_set_pin`. The lane that
-  DR-49 predicts to stay held after a failed refill is not reached by the
-  test and is still open.
-- SEND: every SEND test passes in its CI form. The full form of
-  `send_msg_end` (40 QPs fill the message-end pool, `make regress`) fails:
-  after the holes open, the completions of many QPs are not written within
-  400,000 cycles; the cause is not found. A SEND ahead of ePSN whose receive WQE read
-  has not been issued is still dropped, and so is a SEND that finds all 8
-  packet lanes held. Waiting 4 KB packets keep their receive cells, so many
-  of them can fill the receive buffer. A line written again by software
-  while a lane holds its packets loses the lane and the cells. `msn` is not
-  kept. A receive WQE read that fails puts the QP in error with status 6
-  and is not fetched again.
+  later packet of every QP waits at placement (found by reading, not
+  measured). A QP holds at most 8 READ and atomic entries ahead of ePSN
+  (DR-25), but four QPs that stop together can still hold 31. A MODIFY to
+  ERROR that both pipelines see within a few cycles can be counted twice
+  in QP_ERRORS (found by reading).
+- `ready_set_pin` (DR-17): the livelock is fixed (a QP named for eviction
+  keeps its turns until it starts a packet, and the victim asks once per
+  release). Every frame is sent without a retransmission, but the fifth
+  QP's frame leaves 3,558 cycles after its doorbell and its WRITE lands
+  1,900 cycles before the streams end, where the test asks for 2,000.
+  `recv_fill_fail`, stopped by the same livelock, passes.
+- DR-49: a lane whose QP's line failed to fill is now drained and freed
+  (`recv_send` case). A MODIFY that reads the line back without RSP written
+  again waits for good for the receive WQE that was in flight, so software
+  must write the whole line before MODIFY (specification, Known issues).
+- SEND: a SEND ahead of ePSN whose receive WQE read has not been issued is
+  still dropped, and so is a SEND that finds all 8 packet lanes held.
+  Waiting 4 KB packets keep their receive cells, so many of them can fill
+  the receive buffer. `msn` is not kept. A receive WQE read that fails puts
+  the QP in error with status 6 and is not fetched again.
 - `write_imm_burst`: with host memory answering writes after 64 cycles, as
   the specification's bound assumes, 26 receive completion entries start
   their write more than 256 cycles after their packet's last beat (worst
-  504).
-- Selective acknowledgment: `sack_pools` now runs both bitmap pools out at
-  the same time on both engines and passes (seeds 1 and 2). `sack_random`
-  passes at seeds 1 and 6 and fails at seeds 2, 3, 4, 5, 7 and 8 on one to
-  three resends of a PSN that an ACK had covered 1,000 to 2,500 cycles
-  earlier. Both receive paths then run 1,500 to 5,500 cycles behind at 30
-  to 45 bytes a cycle each way, so an ACK can wait behind requests held for
-  the responder's pipeline, which Rule RX-1 exempts and the link's check
-  does not model. Whether that receive backlog is itself a throughput fault
-  is not found. A request held at pipeline A still holds the ACKs behind
-  it, so the 64-cycle resend bound does not hold then (it is stated as an
-  exception).
-- `sack_recovery`: the lossless stall with three or more messages per QP
-  reported earlier no longer shows at seed 1 (4 and 16 QPs of 3 messages
-  run to the end, the 16-message form at link rate for its first 60,000
-  cycles), and the cause of the earlier stall is not known. With 16 QPs of
-  3 messages the lossless run sends 24,576 bytes again and the lossy run at
-  0.1% takes 71 timeouts for 2 dropped frames (ratio 4.000), so timeouts
-  fire while the paced link only queues. The short forms print the
-  recovery figures without checking them against the targets, because
-  about ten dropped frames cannot stand for them. The sample under `make
-  recovery` checks them.
-- The selective-recovery figure of this version is not measured on a
-  sample of at least 200 dropped frames. `make recovery` needs about 46
-  million simulated cycles a run, about 2.5 to 3 hours a seed at this
-  version's simulation speed, and was not run.
-- DESTROY: a DESTROY of a QP in READY now keeps its pool entries, as an
-  eviction does, so the QP carries on with its SACK marks and sends no
-  acknowledged packet again. `destroy_holes` then fails 3 checks: engine 1
-  keeps 8 responder bitmaps, 16 message-end records and 24 receive WQE
-  entries, because the MODIFY to RESET and the DESTROY that follow find
-  the peer QPs not cached and return nothing before their lines are
-  written again.
-- Failed fills: a LOAD of a failed line now ends with
-  QP_CMD_STATUS.ERROR, and CTX_ERR_QPN keeps the first failed QP (DR-36).
-  `ctx_fill_set` fails 12 checks because the test arms its four failed
-  fills back to back through one error range, so the first QP's fill never
-  fails, and it does not yet expect the LOAD error. `ctx_fill_read`
-  (DR-35): the specification now keeps the timer entry and the outstanding
-  requests of a failed line, which the execute stage of pipeline B does
-  not do yet, so the READ never completes after MODIFY.
-- Design review: DR-33 (`recv_idle_qps`, idle QPs holding the whole
-  receive WQE buffer), DR-34 (`rate_evict`, a paced QP lost on eviction)
-  and DR-44 (`small_stream_loss`, a lossy stream of small messages not
-  done within 200,000 cycles) fail as their findings predict. `rate_goback`
-  (DR-47) passes, because its go-back of 64 packets did not show the
-  wrap of `charge` that the finding predicts. DR-48 has no test (it needs
-  50 million cycles).
-- Timing: the whole engine misses the 533 MHz clock by a wide margin
-  before placement (see Measured results and `doc/synthesis.rst`). The
-  worst group of that run, the READ response table's release scan, is
-  fixed (−127.8 ps register to register in its own run), but the whole
-  engine has not been synthesized again, and no other failing path is
-  fixed. `make pnr` does not exist.
+  504; 107 of 256 in the full form, worst 505). The test measures the
+  bound as the specification states it. The completion order queue adds
+  two cycles to every responder completion.
+- Selective acknowledgment: `sack_random` passes at seeds 1 to 8 with both
+  links paced at 200 Gb/s (its CI form) and unpaced, and `sack_pools`
+  passes. The link's resend check follows Rule RX-1 and exempts a resend,
+  printed and counted, only when the requester's receive port was held
+  back after the covering ACK (0 to 3 a seed). A request held at pipeline A
+  still holds the ACKs behind it, so the 64-cycle resend bound does not
+  hold then (stated as an exception). A packet's timeout counts from its
+  PSN, and with 16 QPs starting 4 KB streams a packet can wait about 5,000
+  cycles before the port, so `sack_recovery` uses 256 ticks of 64 cycles.
+- `sack_recovery`: the regression form (`make regress`, 16 QPs of 16
+  messages) stalled in its lossless run with 224 of 256 messages posted on
+  the RTL and link of this version's start; it was not run again after the
+  receive and link fixes. The selective-recovery figure is not measured
+  (Measured results).
+- `recv_idle_qps` (DR-33): 16 idle QPs holding the whole receive WQE buffer
+  starve the SEND stream of a 17th QP, which reaches its retry limit.
+- `rate_evict` (DR-34) and `ctx_fill_read` (DR-35) now pass. The failed
+  line of `ctx_fill_read` keeps its timer entry and its requests, because
+  the context cache now tells pipeline B's execute stage that its line
+  failed. DR-35's held atomic records are not built. `destroy_holes` passes
+  in both forms: MODIFY to RESET and DESTROY of a QP that is not cached
+  load its line first and return its pool entries. If every way of the
+  QP's set holds a failed line, the command ends at once with nothing
+  returned (specification, Known issues). `ctx_fill_set` passes.
+- DR-48 has no test (it needs 50 million cycles).
+- Timing: the whole engine misses the 533 MHz clock before placement, at
+  −2,219.1 ps on the RTL of this version's start (Measured results,
+  `doc/synthesis.rst`); its failing endpoints were not counted, no failing
+  path was fixed, and the RTL changed since. `make pnr` does not exist.
 - `gdr_send_sched` is 628 lines, all of them ports and the connections
   between its stages.
 - Coverage, formal proofs and the remaining sign-off targets are not run
