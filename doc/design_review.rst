@@ -600,8 +600,8 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - ``rate_evict``, a two-engine test. One CNP with RL_CUT 1 and RL_STEP
        0 limits a QP with ``timeout_ticks`` 8 to 97 bytes a tick, its 4 KB
        packets wait on the pacing wheel while four other QPs of its set
-       miss, and every WQE must complete. It fails on this version and is a
-       known issue (reasons in ``dv/known_issues.txt``).
+       miss, and every WQE must complete. It passes on this version (seed 1,
+       CI form), after the ready-set and victim changes of DR-17.
    * - DR-35
      - QP 3 has a READ of 16 responses open with three placed, and its line
        has been evicted. Response 4 misses and the fill gets SLVERR. On the
@@ -618,20 +618,19 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        keeps a record that is not done, so its resends are dropped until the
        peer's retry limit.
      - high
-     - Open. *Context errors* now settles that operations on a failed line
-       must not free or kill what the host copy still names: the expiry
-       re-inserts its entry 256 ticks later and the table keeps the
-       requests, so the resume by MODIFY stays. The cache knows which slot
-       is failed, but the execute stage of pipeline B sees only a line in
-       RESET, so the slot's failed bit must travel with the operation to
-       ``gdr_retx_exec``, which then re-inserts instead of freeing and
-       leaves ``rdreq_kill`` low. The held atomic records are not covered
-       yet.
+     - Fixed for the requester. *Context errors* settles that operations
+       on a failed line must not free or kill what the host copy still
+       names. The cache now gives pipeline B's execute stage the slot's
+       failed bit (``ctx_exec_b_failed``), and ``gdr_retx_exec`` then puts
+       the timer entry back on the wheel 256 ticks later instead of freeing
+       it and leaves ``rdreq_kill`` low (``retx_failed_line_keeps_requests``
+       in ``tb_retx``). The held atomic records of the responder side are
+       not covered yet.
      - ``ctx_fill_read``, a two-engine test. A READ with 3 of 16 responses
        placed has its line evicted, its timer expiry meets a failed fill,
        and MODIFY brings the line back. The READ must complete, and an OK
-       completion must have every byte. It fails on this version and is a
-       known issue (reasons in ``dv/known_issues.txt``).
+       completion must have every byte. It passes on this version (seed 1,
+       CI form).
    * - DR-36
      - Fills of QPs 5, 261, 517 and 773, all of one cache set, get DECERR
        before software reacts. CTX_ERR_QPN names QP 5 and MORE is set. A
@@ -652,8 +651,8 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - ``ctx_fill_set``, a two-engine test. It fails the fills of QPs 5,
        261, 517 and 773, checks CTX_ERR_QPN and MORE, sends a 200-packet
        WRITE to a healthy QP of the set and requires the WRITEs to eight QPs
-       of other sets to complete meanwhile. It fails on this version and is
-       a known issue (reasons in ``dv/known_issues.txt``). ``tb_ctx_cache``
+       of other sets to complete meanwhile. It passes on this version (seed
+       1, CI and full form). ``tb_ctx_cache``
        has the unit case ``ctx_failed_set_drops_packets``, which also issues
        LOAD for each failed QP and requires the error.
    * - DR-37

@@ -1400,7 +1400,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        timer then expires and both sides are destroyed. A last round
        without holes must complete, and every pool must read full
      - DESTROY and pool release
-     - Fails, a known issue
+     - Passes (seed 1, CI and full form)
    * - ``write_imm_burst``
      - 256 single-packet WRITEs with immediate (64 with ``+ci``) on one QP
        under one doorbell, then nothing, with host memory answering
@@ -1443,7 +1443,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        the send doorbell is rung again. The READ must complete, and a READ
        that completes OK must have every byte of its source
      - DR-35, commands on a failed line
-     - Fails, a known issue
+     - Passes (seed 1, CI form)
    * - ``ctx_fill_set``
      - The fills of responder QPs 5, 261, 517 and 773, all of one cache
        set, fail one after another. Each fill is made to fail only after
@@ -1482,7 +1482,7 @@ immediate, SEND, SEND with immediate, READ and atomics.
        4 KB MTU then wait on the pacing wheel while four other QPs of its cache
        set post a WRITE every 700 cycles, and every WQE must complete
      - DR-34, pacing wait across an eviction
-     - Fails, a known issue
+     - Passes (seed 1, CI form)
 
 On this version ``read_basic``, ``read_loss``, ``read_order``,
 ``atomic_loss``, ``atomic_replay``, ``atomic_evict``, ``atomic_write``,
