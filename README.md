@@ -141,10 +141,10 @@ unit benches. `make model` runs the rumur models and `make synth
 SYN_TOP=<module>` synthesizes and times one module. Neither runs in CI, and
 neither does `make regress`. `.ci/run` installs the packages the checks need,
 runs lint, test, elab and the CI mutants, and prints a table with the time
-of each target. A fresh-clone run of this version on 8 cores, alone on the
-machine, took 1,099 s: make lint 37 s, make test 678 s (of it 484 s for the
-two-engine build), make elab 20 s and make mutants-ci 361 s. That is within
-the 45 minutes that CI aims at on 8 cores. The two-engine bench drives the
+of each target. A fresh-clone run of this version on 8 cores, beside one other simulator
+build, gave make lint 52 s, make test 883 s (of it 735 s for the two-engine
+build) and make elab 22 s; its mutant step had not ended when this README
+was written. The two-engine bench drives the
 host-driver ports from one process per channel group, which cut its build
 from about 1,660 s to 770 s on 3 jobs and made it simulate about six times
 faster.
