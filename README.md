@@ -142,9 +142,9 @@ SYN_TOP=<module>` synthesizes and times one module. Neither runs in CI, and
 neither does `make regress`. `.ci/run` installs the packages the checks need,
 runs lint, test, elab and the CI mutants, and prints a table with the time
 of each target. A fresh-clone run of this version on 8 cores, beside one other simulator
-build, gave make lint 52 s, make test 883 s (of it 735 s for the two-engine
-build) and make elab 22 s; its mutant step had not ended when this README
-was written. The two-engine bench drives the
+build, passed in 1,722 s: make lint 52 s, make test 883 s (of it 735 s for
+the two-engine build), make elab 22 s and make mutants-ci 759 s (47 rows
+killed, 2 proved equivalent, 2 survived as waived). The two-engine bench drives the
 host-driver ports from one process per channel group, which cut its build
 from about 1,660 s to 770 s on 3 jobs and made it simulate about six times
 faster.
