@@ -200,9 +200,11 @@ forms) on this version unless a line says otherwise.
   events queued behind them held the receive port back about 30% of the
   time (about 33 bytes a cycle each way, found with the `+rx_probe` monitor
   of the two-engine bench). Parser events now issue on the retransmission
-  unit's ready alone. A trial of that change ran 16 QPs of 3 messages each
-  way at 46.9 bytes a cycle with no cycle held back; that lossless run was
-  not repeated on the final RTL, and no lossy run both ways was.
+  unit's ready alone. On this version 16 QPs of 3 messages of 256 KB each
+  way (`sack_recovery +recovery_sample +recovery_messages=3
+  +recovery_run=lossless +recovery_ways=2 +rx_probe`, seed 1) finish in
+  282,102 cycles with no receive cycle held back, no timeout and nothing
+  sent again. No lossy run both ways was made.
 - Requester stops: with the retransmission unit's job queue at its soft
   limit and four unconfirmed jobs in the scheduler, pipeline B held the
   confirms those jobs wait for, so the requester stopped (the full form of
