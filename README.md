@@ -144,7 +144,11 @@ runs lint, test, elab and the CI mutants, and prints a table with the time
 of each target. A fresh-clone run of this version on 8 cores, beside one other simulator
 build, passed in 1,722 s: make lint 52 s, make test 883 s (of it 735 s for
 the two-engine build), make elab 22 s and make mutants-ci 759 s (47 rows
-killed, 2 proved equivalent, 2 survived as waived). The two-engine bench drives the
+killed, 2 proved equivalent, 2 survived as waived). `make regress
+TOP_BUILD_JOBS=4` on this version passed: every unit bench and all 67
+two-engine tests in their full forms passed except the 4 listed known
+issues, in about 50 minutes beside the CI run, the longest being the
+regression form of `sack_recovery` (763 s). The two-engine bench drives the
 host-driver ports from one process per channel group, which cut its build
 from about 1,660 s to 770 s on 3 jobs and made it simulate about six times
 faster.
@@ -162,8 +166,8 @@ version. Targets are the requirements' figures.
 | Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles in all eight samples, equal to the derived 26 | at most 48 | `make test` (`latency`) |
 | Receive latency, last beat of an in-order WRITE to first beat of its ACK | 29 cycles in all eight samples, equal to the derived 29 | at most 32 | `make test` (`latency`) |
 | Transmit throughput, 4 KB MTU, 256 QPs | 60.4 payload bytes a cycle over 16,000 cycles at the top level, 95.6% of the cycles payload beats; the scheduler's unit bench gives 63.1 over 40 QPs | at least 46.9 bytes a cycle | `make test` (`throughput`, `send_sched`) |
-| Transmit throughput, 1 KB MTU, 256 QPs | 22.2 payload bytes a cycle over 16,000 cycles, limited by the 16 transmit records | none, a measurement | `make test` (`throughput`) |
-| Pipeline B slots for clients other than the parser under an ACK flood | 108 of 328 contended slots (32.9%) | at least one in four | `make test` (`throughput`) |
+| Transmit throughput, 1 KB MTU, 256 QPs | 20.0 payload bytes a cycle over 16,000 cycles, limited by the 16 transmit records | none, a measurement | `make test` (`throughput`) |
+| Pipeline B slots for clients other than the parser under an ACK flood | 18 of 21 contended slots (85.7%); the parser's events now issue on the retransmission unit's ready alone, so far fewer slots are contended | at least one in four | `make test` (`throughput`) |
 | Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs | not measured on this version. The sample was started at seeds 1 to 3 on an earlier build of this version and its runs were invalid: with traffic both ways the receive ports fell to about 70% of line rate (fixed since, see Known issues), and with traffic one way the paced link delivered 4 KB frames about 1.2% slower than it took them, so its queue grew without bound (fixed since in the bench). It was not run again. The earlier 1 KB MTU form gave 1.143 and 98.57% on 7 dropped frames, too few to stand for the target | at most 1.5; at least 97% | `make recovery` (`sack_recovery` with `+recovery_sample`) |
 | Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
@@ -210,7 +214,7 @@ forms) on this version unless a line says otherwise.
   confirms those jobs wait for, so the requester stopped (the full form of
   `send_msg_end`). Client operations now issue on the unit's client ready,
   which leaves out its job and search queues; `send_msg_end` then passes
-  in its full form at seed 1 (run outside `make regress`). A second loop is
+  in its full form at seed 1 (`make regress`). A second loop is
   not fixed: with 16 QPs of 3 messages and a timeout of 64 ticks
   (`sack_recovery` with `+recovery_messages=3 +recovery_run=lossless
   +recovery_timeout_ticks=64`), engine 0 holds the scheduler's ready low
@@ -277,10 +281,10 @@ forms) on this version unless a line says otherwise.
   PSN, and with 16 QPs starting 4 KB streams a packet can wait about 5,000
   cycles before the port, so `sack_recovery` uses 256 ticks of 64 cycles.
 - `sack_recovery`: the regression form (`make regress`, 16 QPs of 16
-  messages) stalled in its lossless run with 224 of 256 messages posted on
-  the RTL and link of this version's start; it was not run again after the
-  receive and link fixes. The selective-recovery figure is not measured
-  (Measured results).
+  messages one way at 0.1% loss) passes: 18 dropped frames, retransmitted
+  over dropped bytes 1.000 and goodput 0.9989 of the lossless run, too few
+  frames to stand for the target. The selective-recovery figure on at least
+  200 dropped frames is not measured (Measured results).
 - `recv_idle_qps` (DR-33): 16 idle QPs holding the whole receive WQE buffer
   starve the SEND stream of a 17th QP, which reaches its retry limit.
 - `rate_evict` (DR-34) and `ctx_fill_read` (DR-35) now pass. The failed
