@@ -145,9 +145,9 @@ of each target. A fresh-clone run of this version on 8 cores, beside one other s
 build, passed in 1,722 s: make lint 52 s, make test 883 s (of it 735 s for
 the two-engine build), make elab 22 s and make mutants-ci 759 s (47 rows
 killed, 2 proved equivalent, 2 survived as waived). `make regress
-TOP_BUILD_JOBS=4` on this version passed: every unit bench and all 67
-two-engine tests in their full forms passed except the 4 listed known
-issues, in about 50 minutes beside the CI run, the longest being the
+TOP_BUILD_JOBS=4` on this version passed: every unit bench and every
+two-engine test in its full form passed (67 in all) apart from the 4
+listed known issues, which failed as listed, in about 50 minutes beside the CI run, the longest being the
 regression form of `sack_recovery` (763 s). The two-engine bench drives the
 host-driver ports from one process per channel group, which cut its build
 from about 1,660 s to 770 s on 3 jobs and made it simulate about six times
