@@ -257,7 +257,7 @@ module gdr_rsp_msgend
       end_track_wqe_ends_s2 <= wqe_ends_s1;
       for (int k = 0; k < END_SLOTS; k++) begin
         index_s2[k]    <= row_s1.slot[k].index;
-        distance_s2[k] <= row_s1.slot[k].position - track_end_before_s1;
+        distance_s2[k] <= slot_distance[k];
       end
     end
   end
