@@ -78,12 +78,68 @@ foreach {kind from to} [list \
   }
 }
 
-# Write the failing endpoints and the worst paths in full
-report_checks -path_delay max -scenes $scene -group_path_count 100000 -endpoint_path_count 1 \
+# Count the failing endpoints without listing them, since a full listing of
+# the whole engine took more memory than the machine has
+summary "failing endpoints" [sta::endpoint_violation_count max]
+
+# Group the failing endpoints by top-level instance
+set unit_count [dict create]
+set unit_worst [dict create]
+set unit_pin [dict create]
+set sub_count [dict create]
+set sub_worst [dict create]
+foreach pin [sta::endpoints] {
+  set slack [get_property $pin slack_max]
+  if { ![string is double -strict $slack] || $slack >= 0.0 } {
+    continue
+  }
+  set name [get_full_name $pin]
+  set parts [split $name "/"]
+  if { [llength $parts] == 1 } {
+    set unit "(output ports)"
+  } elseif { [llength $parts] == 2 } {
+    set unit "(top level)"
+  } else {
+    set unit [lindex $parts 0]
+  }
+  dict incr unit_count $unit
+  if { [llength $parts] >= 3 } {
+    set sub [join [lrange $parts 0 [expr {min([llength $parts] - 3, 1)}]] "/"]
+    dict incr sub_count $sub
+    if { ![dict exists $sub_worst $sub] || $slack < [dict get $sub_worst $sub] } {
+      dict set sub_worst $sub $slack
+    }
+  }
+  if { ![dict exists $unit_worst $unit] || $slack < [dict get $unit_worst $unit] } {
+    dict set unit_worst $unit $slack
+    dict set unit_pin $unit $pin
+  }
+}
+set unit_file [open $report_dir/syn_units.rpt w]
+foreach unit [lsort [dict keys $unit_count]] {
+  set line [format "%-28s %8d failing, worst %10.1f ps at %s" $unit \
+    [dict get $unit_count $unit] [dict get $unit_worst $unit] \
+    [get_full_name [dict get $unit_pin $unit]]]
+  puts $unit_file $line
+  summary "unit" $line
+}
+foreach sub [lsort [dict keys $sub_count]] {
+  puts $unit_file [format "  %-40s %8d failing, worst %10.1f ps" $sub \
+    [dict get $sub_count $sub] [dict get $sub_worst $sub]]
+}
+close $unit_file
+
+# Write the worst path of each unit in full, with fanout, for reading
+set path_file $report_dir/syn_unit_paths.rpt
+file delete -force $path_file
+foreach unit [lsort [dict keys $unit_pin]] {
+  report_checks -path_delay max -scenes $scene -to [dict get $unit_pin $unit] \
+    -fields {slew capacitance fanout} -digits 1 >> $path_file
+}
+
+# Write the worst endpoints and paths
+report_checks -path_delay max -scenes $scene -group_path_count 2000 -endpoint_path_count 1 \
   -slack_max 0 -format end > $report_dir/syn_failing.rpt
 report_checks -path_delay max -scenes $scene -group_path_count 5 \
   -fields {slew capacitance fanout} -digits 1 > $report_dir/syn_paths.rpt
-set failing [open $report_dir/syn_failing.rpt]
-summary "failing endpoints" [regexp -all {VIOLATED} [read $failing]]
-close $failing
 summary "report" "complete"
