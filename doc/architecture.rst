@@ -60,9 +60,6 @@ Block diagram
     gdr_completion, gdr_regs and gdr_dma, which carries every host-memory
     access.
 
-    Not built in this version: gdr_read_atomic. The diagram shows where it
-    belongs.
-
 Units
 =====
 
