@@ -473,16 +473,13 @@ Whole engine
 ============
 
 The latest run of the whole engine is ``ABC_AREA=1 make synth`` on the RTL
-after the READ response table's pick tree and the placement guard for
-atomics. It keeps the hierarchy (``SYNTH_HIERARCHICAL = 1``) and uses ABC's
-area script, because two earlier runs with the speed script spent over three
-hours in ABC and were stopped without a netlist. Yosys took 43 minutes. The
-timing step printed the figures below and was then stopped by the kernel
-while it wrote the list of failing endpoints, when the machine ran out of
-memory (OpenROAD held 11.0 GB beside three simulator builds). The count of
-failing endpoints and their grouping by unit were therefore not measured on
-this RTL. The area script maps for area, so its slack is worse than a speed
-mapping would give.
+of this version's start, before any of the timing changes described in
+`Failing paths`_. It keeps the hierarchy (``SYNTH_HIERARCHICAL = 1``) and
+uses ABC's area script, because earlier runs with the speed script spent
+over three hours in ABC and were stopped without a netlist. The area script
+maps for area, so its slack is worse than a speed mapping would give. It ran
+beside unit builds and simulator builds. Yosys took 56 minutes with a peak
+of 6.1 GB, and the timing step 16 minutes with a peak of about 10.6 GB.
 
 .. list-table:: Whole-engine timing before placement, slow corner, area mapping
    :header-rows: 1
@@ -491,120 +488,242 @@ mapping would give.
    * - Figure
      - Value
    * - Standard cells, cell area
-     - 2,202,779, 288,928.1 um²
+     - 2,232,875, 292,545.6 um²
    * - Macros, macro area
-     - 1,135, 305,661.7 um²
+     - 1,145, 308,002.5 um²
    * - Worst setup slack
-     - −2,219.1 ps, register to register, from the send scheduler's
-       ``u_ready.evict_slot`` to the read enable of a ``u_grant`` tile of the
-       rate limiter
+     - −2,413.5 ps, register to register, from pipeline B's write-back
+       register ``u_ctx_cache/u_pipe_b/wr_dyn`` through the ready set's
+       bypass to the read enable of a ``u_grant`` tile of the rate limiter
    * - Total negative slack
-     - −15,932,892.0 ps
+     - −17,324,264.3 ps
    * - Failing endpoints
-     - Not measured (timing step stopped, see above)
+     - 33,978
    * - Input to register, register to output
-     - +352.1 ps, +76.7 ps
+     - +354.6 ps, +106.8 ps
    * - Input to output
      - No such path
 
-The READ response table's scan, the worst group of the run before, no longer
-leads. The new worst path starts in the ready set and ends at the rate
-limiter's grant tiles, where the run before had its next worst groups
-(−2,287.2 ps in the rate limiter, −2,225.5 ps in the ready set). No path of
-this run has been fixed.
+The timing step counts the failing endpoints with the timer's own count and
+groups them by the instance below the top that holds them, with the worst
+path of each group written in full to ``syn_unit_paths.rpt`` and the count
+by submodule to ``syn_units.rpt`` (both in
+``reports/asap7/gdr_engine/base/``). Instances that Yosys flattened into
+the top keep a dotted name (``u_tx_buffer.u_data_ram``). The last column
+adds up the delay of every stage of the worst path whose fanout is 32 or
+more or whose output slew exceeds 300 ps. Before placement no net has a
+buffer tree, so that part of the delay is expected to shrink once
+placement buffers the net, while the rest is logic depth that only an RTL
+change removes.
 
-The run before this one, on the RTL before the pick tree, gave the figures
-and groups below (``ABC_AREA=1 make synth``, Yosys about 45 minutes, timing
-about 20 minutes on a second attempt).
-
-.. list-table:: Whole-engine timing of the run before
+.. list-table:: Failing endpoints of the whole engine by top-level instance
    :header-rows: 1
-   :widths: 40 60
+   :widths: 16 8 9 27 27 6 7
 
-   * - Figure
-     - Value
-   * - Standard cells, cell area
-     - 2,182,061, 286,446.2 um²
-   * - Worst setup slack
-     - −6,785.0 ps, register to register
-   * - Total negative slack
-     - −20,083,141.9 ps
-   * - Failing endpoints
-     - 31,799
-   * - Input to register, register to output
-     - +355.4 ps, +101.4 ps
-
-Its failing endpoints, grouped by the top-level unit that holds them:
-
-.. list-table:: Failing endpoints by unit
-   :header-rows: 1
-   :widths: 30 20 50
-
-   * - Unit
+   * - Instance
+     - Failing endpoints
      - Worst slack (ps)
-     - Endpoints
-   * - ``u_read_atomic``
-     - −6,785.0
-     - 3,297, worst from the table's ``scan_hit`` to ``entry_ticket``, fixed since (below)
+     - Worst path start
+     - Worst path end
+     - Logic levels
+     - Delay in fanout over 32 (ps)
    * - ``u_rate_limiter``
-     - −2,287.2
-     - 590, worst at the read enable of the ``u_grant`` register-file tiles
-   * - ``u_send_sched``
-     - −2,225.5
-     - 13,791, worst in the ready set's ``u_head`` and ``u_qpn`` tiles
-   * - ``u_tx_buffer``
-     - −2,021.9
-     - 1,391, at the read enables of the transmit cell data macros
-   * - ``u_ctx_cache``
-     - −1,463.2
-     - 7,267, worst at ``u_miss.u_entry.wr_qpn``
+     - 675
+     - −2,413.5
+     - ``u_ctx_cache/u_pipe_b/wr_dyn[257]``
+     - ``u_rate_limiter/u_grant tile row 7``
+     - 17
+     - 2,930
+   * - ``u_send_sched.u_ready``
+     - 3,397
+     - −2,349.3
+     - ``u_ctx_cache/u_pipe_b/wr_dyn[257]``
+     - ``u_send_sched.u_ready/u_head tile row 7``
+     - 17
+     - 2,930
+   * - ``u_tx_buffer.u_data_ram``
+     - 1,089
+     - −2,187.1
+     - ``u_tx_buffer.u_link_ram tile row 6``
+     - ``u_tx_buffer.u_data_ram tile row 3``
+     - 13
+     - 3,439
+   * - ``u_tx_buffer.u_link_ram``
+     - 139
+     - −1,746.6
+     - ``u_tx_buffer.u_link_ram tile row 6``
+     - ``u_tx_buffer.u_link_ram tile row 1``
+     - 13
+     - 2,335
    * - ``u_retx``
-     - −1,300.8
-     - 1,258, worst at ``u_exec.exec_post``
+     - 1,285
+     - −1,496.2
+     - ``u_ctx_cache/u_pipe_b/exec_op[447]``
+     - ``u_retx/u_exec/exec_post[443]``
+     - 87
+     - 0
+   * - ``u_ctx_cache``
+     - 8,101
+     - −1,398.7
+     - ``u_ctx_cache/u_pipe_a/s2_slot[3]``
+     - ``u_ctx_cache/u_victim/lru[1866]``
+     - 33
+     - 1,655
    * - ``u_tx_framer``
-     - −1,298.4
-     - 194, worst at ``framer_txbuf_free_cell``
+     - 202
+     - −1,330.8
+     - ``u_tx_buffer.u_link_ram tile row 6``
+     - ``u_tx_framer/framer_txbuf_free_cell[3]``
+     - 9
+     - 2,332
    * - ``u_regs``
-     - −1,230.8
-     - 2, the counter increment ``count_incr_q``
+     - 2
+     - −1,162.5
+     - ``u_ctx_cache/u_pipe_a/s2_slot[1]``
+     - ``u_regs/count_incr_q[60]``
+     - 29
+     - 2,035
    * - ``u_read_req``
+     - 446
      - −1,138.7
-     - 211, worst at ``u_resp.u_range_walk``
-   * - ``u_mem_protect``
-     - −1,058.9
+     - ``u_read_req/u_resp/u_range_walk/start_q[4]``
+     - ``u_read_req/u_resp/u_range_walk/end_q[1]``
+     - 97
+     - 0
+   * - ``u_mem_protect.u_region_xlate``
      - 257
+     - −1,070.3
+     - ``u_read_atomic/u_atomic/head[0]``
+     - ``u_mem_protect.u_region_xlate tile row 1``
+     - 42
+     - 1,048
+   * - ``(top level)``
+     - 67
+     - −886.3
+     - ``u_tx_buffer.u_free_list.count[4]``
+     - ``u_tx_buffer.u_free_list.g_ram.ram_rd_ptr[6]``
+     - 73
+     - 0
+   * - ``u_read_atomic``
+     - 3,052
+     - −855.2
+     - ``u_tx_buffer.u_free_list.count[4]``
+     - ``u_read_atomic/u_read/u_cell_q/g_ram.u_ram tile row 0``
+     - 67
+     - 178
+   * - ``u_tx_buffer.u_free_list.g_ram.u_ram``
+     - 96
+     - −848.4
+     - ``u_tx_buffer.u_free_list.count[4]``
+     - ``u_tx_buffer.u_free_list.g_ram.u_ram/g_macro.g_staged.stage_addr[18]``
+     - 72
+     - 0
    * - ``u_txbuf_share``
-     - −681.9
      - 1,035
-   * - ``u_rx_buffer``
-     - −577.6
-     - 74
+     - −657.7
+     - ``u_tx_buffer.u_free_list.count[4]``
+     - ``u_txbuf_share/owned[1001]``
+     - 64
+     - 0
+   * - ``u_rx_buffer.u_data_ram``
+     - 65
+     - −631.7
+     - ``u_rx_buffer.u_link_ram tile row 6``
+     - ``u_rx_buffer.u_data_ram tile row 3``
+     - 14
+     - 1,905
    * - ``u_rsp_seq``
-     - −529.3
-     - 2,425
+     - 2,445
+     - −625.9
+     - ``u_ctx_cache/u_pipe_a/exec_op[278]``
+     - ``u_rsp_seq/u_recv_exec/recv_rq_fetch[19]``
+     - 68
+     - 0
+   * - ``u_send_sched.u_buf``
+     - 845
+     - −530.5
+     - ``u_send_sched.u_table/state_final_s2[91]``
+     - ``u_send_sched.u_buf/avail[8]``
+     - 63
+     - 0
+   * - ``u_send_sched.u_table``
+     - 210
+     - −495.6
+     - ``u_send_sched.u_ready/evict_slot[1]``
+     - ``u_send_sched.u_table/u_state tile row 3``
+     - 37
+     - 756
+   * - ``u_send_sched.u_fetch``
+     - 4,415
+     - −483.5
+     - ``u_read_req/u_resp/check_entry_q[1]``
+     - ``u_send_sched.u_fetch/u_retx_out/g_ram.u_ram tile row 0``
+     - 51
+     - 318
+   * - ``u_send_sched.u_fill``
+     - 5,119
+     - −440.6
+     - ``u_tx_buffer.u_free_list.count[4]``
+     - ``u_send_sched.u_fill/u_rec_q/g_ram.u_ram tile row 0``
+     - 56
+     - 194
+   * - ``u_rx_buffer.u_link_ram``
+     - 9
+     - −322.2
+     - ``u_rx_buffer.u_link_ram tile row 6``
+     - ``u_rx_buffer.u_link_ram tile row 1``
+     - 14
+     - 1,193
+   * - ``u_send_sched.u_front``
+     - 1,019
+     - −308.0
+     - ``u_tx_buffer.u_free_list.count[4]``
+     - ``u_send_sched.u_front/vaddr_low_s1[31]``
+     - 56
+     - 0
+   * - ``u_send_sched.u_merge``
+     - 2
+     - −37.4
+     - ``u_send_sched.u_table/state_final_s2[91]``
+     - ``u_send_sched.u_merge/intake_has_entry``
+     - 50
+     - 0
    * - ``u_placement``
-     - −10.8
-     - 7
+     - 6
+     - −23.2
+     - ``u_rx_buffer.u_link_ram tile row 6``
+     - ``u_placement/u_mover/place_rxbuf_free_cell[6]``
+     - 10
+     - 1,196
 
-The worst group was one combinational scan over the 32 entries of the READ
-response table, which picked the held entry of lowest PSN through a chain
-of 32 compares and fed every entry's ticket in the same cycle. The pick is
-now a tree of pairwise minima, five levels deep, with the lower entry
-winning a tie as before. ``make synth SYN_TOP=gdr_rdat_table`` on the
-changed table gives −127.8 ps register to register (the pick to
-``held``), −309.2 ps input to output (``atomic_table_qpn`` to
-``table_read_job_valid``) and 745 failing endpoints, and an eqy run proves
-the changed table equivalent to the old one. The latest run above is the
-first whole-engine run with it.
-
-An older run, on the RTL before the ready-set split and before the
-READ, responder, context-cache and retransmission changes of the same
-version, gave 2,103,735 cells, −6,645.7 ps register to register on the same
-table path and 38,901 failing endpoints (``ABC_AREA=1 make synth``, Yosys
-about 3 hours with a flop-array limit of 16,384 bits).
+The groups fall into two kinds. In the first, a registered address or
+write-back drives a wide array of macro tiles or flops with no buffer tree,
+and most of the delay is fanout: pipeline B's write-back into the ready set
+and the rate limiter (257 loads), the transmit link RAM's read row into the
+transmit cell data and link macros, the receive link RAM into the receive
+cell data, and ``s2_slot`` of pipeline A into the victim's LRU flops and
+the counter block (about 200 loads). The RTL changes for these move the
+decision a cycle earlier and replicate the address per row of tiles. In
+the second kind the path is deep logic with no large fanout and needs a
+stage or a smaller structure: the retransmission unit's ``exec_post`` (87
+levels), the request table's range walk (97 levels), and a path of 73
+levels that runs from the transmit free list's count through the transmit
+buffer share, the scheduler's fill and front stages and the READ
+responder's cell queue back to the free list's read pointer.
 
 Earlier runs
 ------------
+
+The run before, on the RTL after the READ response table's pick tree
+(``ABC_AREA=1 make synth``), gave 2,202,779 cells, 1,135 macros, −2,219.1 ps
+register to register (the ready set's ``evict_slot`` to the rate limiter's
+``u_grant`` tiles) and −15,932,892.0 ps total negative slack. Its count of
+failing endpoints was not measured, because the kernel stopped OpenROAD for
+want of memory while it listed them. The run before that, on the RTL before
+the pick tree, gave 2,182,061 cells, −6,785.0 ps register to register in the
+READ response table's release scan, −20,083,141.9 ps total and 31,799
+failing endpoints.
+
 
 One run of ``make synth SYN_TOP=gdr_engine`` was made on an earlier
 version of the RTL, before the READ and atomic units, the bitmap pools and

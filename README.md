@@ -171,7 +171,7 @@ version. Targets are the requirements' figures.
 | Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs | not measured on this version. The sample was started at seeds 1 to 3 on an earlier build of this version and its runs were invalid: with traffic both ways the receive ports fell to about 70% of line rate (fixed since, see Known issues), and with traffic one way the paced link delivered 4 KB frames about 1.2% slower than it took them, so its queue grew without bound (fixed since in the bench). It was not run again. The earlier 1 KB MTU form gave 1.143 and 98.57% on 7 dropped frames, too few to stand for the target | at most 1.5; at least 97% | `make recovery` (`sack_recovery` with `+recovery_sample`) |
 | Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
-| Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of this version's start, after the READ response table's pick tree) | −2,219.1 ps register to register (send scheduler ready set to the rate limiter's grant tiles), total −15,932,892.0 ps, 2,202,779 cells and 1,135 macros; ports within budget. The count of failing endpoints was not measured: the timing step was stopped by the kernel for want of memory while it listed them | no negative slack | `ABC_AREA=1 make synth` |
+| Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of this version's start) | −2,413.5 ps register to register (pipeline B's write-back through the ready set to the rate limiter's grant tiles), total −17,324,264.3 ps, 33,978 failing endpoints, 2,232,875 cells and 1,145 macros; ports within budget; failing endpoints by unit in `doc/synthesis.rst` | no negative slack | `ABC_AREA=1 make synth` |
 | Setup slack at 1,875 ps, slow corner, `gdr_rdat_table` alone after its pick tree | −127.8 ps register to register, −309.2 ps worst (a port path), 745 failing endpoints | no negative slack | `make synth SYN_TOP=gdr_rdat_table` |
 | Setup slack at 1,875 ps, slow corner, `gdr_ctx_cache` alone before placement | −2,634.5 ps worst, −1,850.6 ps register to register, 4,815 failing endpoints (without the LRU rewrite) | no negative slack | `make synth SYN_TOP=gdr_ctx_cache` |
 | Setup slack at 1,875 ps, slow corner, unit by unit before placement | `gdr_crc32_512` +350.5 ps; the other units negative, worst `gdr_rsp_seq` −1,250.3 ps on a port path (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
