@@ -168,7 +168,7 @@ version. Targets are the requirements' figures.
 | Transmit throughput, 4 KB MTU, 256 QPs | 60.4 payload bytes a cycle over 16,000 cycles at the top level, 95.6% of the cycles payload beats; the scheduler's unit bench gives 63.1 over 40 QPs | at least 46.9 bytes a cycle | `make test` (`throughput`, `send_sched`) |
 | Transmit throughput, 1 KB MTU, 256 QPs | 20.0 payload bytes a cycle over 16,000 cycles, limited by the 16 transmit records | none, a measurement | `make test` (`throughput`) |
 | Pipeline B slots for clients other than the parser under an ACK flood | 18 of 21 contended slots (85.7%); the parser's events now issue on the retransmission unit's ready alone, so far fewer slots are contended | at least one in four | `make test` (`throughput`) |
-| Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs | not measured on this version. The sample was started at seeds 1 to 3 on an earlier build of this version and its runs were invalid: with traffic both ways the receive ports fell to about 70% of line rate (fixed since, see Known issues), and with traffic one way the paced link delivered 4 KB frames about 1.2% slower than it took them, so its queue grew without bound (fixed since in the bench). It was not run again. The earlier 1 KB MTU form gave 1.143 and 98.57% on 7 dropped frames, too few to stand for the target | at most 1.5; at least 97% | `make recovery` (`sack_recovery` with `+recovery_sample`) |
+| Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs, 1,000 MB from engine 0 | retransmitted over dropped bytes 1.004, 1.000 and 1.004, goodput 99.91%, 99.90% and 99.90% of the lossless run, on 235, 261 and 252 dropped data frames at seeds 1, 2 and 3. `make recovery` itself ended in failure: the frame check of each run (`check_frames.py`) could not start, because scapy was not installed on the machine that ran it, so the frames of these runs were not checked | at most 1.5; at least 97% | `make recovery SEEDS="1 2 3"` |
 | Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
 | Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of this version's start) | −2,413.5 ps register to register (pipeline B's write-back through the ready set to the rate limiter's grant tiles), total −17,324,264.3 ps, 33,978 failing endpoints, 2,232,875 cells and 1,145 macros; ports within budget; failing endpoints by unit in `doc/synthesis.rst` | no negative slack | `ABC_AREA=1 make synth` |
