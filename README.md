@@ -16,8 +16,8 @@ of 256 bitmaps on each side, holds out-of-order message ends in a pool of
 receives, waits out receiver-not-ready NAKs, flushes both queues of a QP in
 error, and keeps a QP whose context fill fails refused and reported until
 software resets it. It meets the throughput target at the top level. Some
-design-review and latency tests still fail, and the selective-recovery
-figure is not measured, each for a reason listed under "Known issues" below. The section "Not built in
+design-review and latency tests still fail, and the frames of the
+selective-recovery sample were not checked, each for a reason listed under "Known issues" below. The section "Not built in
 this version" of `doc/interface.rst` says what the engine does when asked
 for what is missing.
 
@@ -168,7 +168,7 @@ version. Targets are the requirements' figures.
 | Transmit throughput, 4 KB MTU, 256 QPs | 60.4 payload bytes a cycle over 16,000 cycles at the top level, 95.6% of the cycles payload beats; the scheduler's unit bench gives 63.1 over 40 QPs | at least 46.9 bytes a cycle | `make test` (`throughput`, `send_sched`) |
 | Transmit throughput, 1 KB MTU, 256 QPs | 20.0 payload bytes a cycle over 16,000 cycles, limited by the 16 transmit records | none, a measurement | `make test` (`throughput`) |
 | Pipeline B slots for clients other than the parser under an ACK flood | 18 of 21 contended slots (85.7%); the parser's events now issue on the retransmission unit's ready alone, so far fewer slots are contended | at least one in four | `make test` (`throughput`) |
-| Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs, 1,000 MB from engine 0 | retransmitted over dropped bytes 1.004, 1.000 and 1.004, goodput 99.91%, 99.90% and 99.90% of the lossless run, on 235, 261 and 252 dropped data frames at seeds 1, 2 and 3. `make recovery` itself ended in failure: the frame check of each run (`check_frames.py`) could not start, because scapy was not installed on the machine that ran it, so the frames of these runs were not checked | at most 1.5; at least 97% | `make recovery SEEDS="1 2 3"` |
+| Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs, 1,048,576,000 payload bytes from engine 0 | retransmitted over dropped bytes 1.004, 1.000 and 1.004, goodput 99.91%, 99.90% and 99.90% of the lossless run, on 235, 261 and 252 dropped data frames at seeds 1, 2 and 3. `make recovery` itself ended in failure: the frame check of each run (`check_frames.py`) could not start, because scapy was not installed on the machine that ran it, so the frames of these runs were not checked | at most 1.5; at least 97% | `make recovery SEEDS="1 2 3"` |
 | Retransmission protocol model | 741,569 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds | pass | `make model` |
 | Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of this version's start) | −2,413.5 ps register to register (pipeline B's write-back through the ready set to the rate limiter's grant tiles), total −17,324,264.3 ps, 33,978 failing endpoints, 2,232,875 cells and 1,145 macros; ports within budget; failing endpoints by unit in `doc/synthesis.rst` | no negative slack | `ABC_AREA=1 make synth` |
@@ -283,8 +283,9 @@ forms) on this version unless a line says otherwise.
 - `sack_recovery`: the regression form (`make regress`, 16 QPs of 16
   messages one way at 0.1% loss) passes: 18 dropped frames, retransmitted
   over dropped bytes 1.000 and goodput 0.9989 of the lossless run, too few
-  frames to stand for the target. The selective-recovery figure on at least
-  200 dropped frames is not measured (Measured results).
+  frames to stand for the target. The sample on at least 200 dropped frames
+  (`make recovery`) meets both targets, but its frame check did not run
+  (Measured results).
 - `recv_idle_qps` (DR-33): 16 idle QPs holding the whole receive WQE buffer
   starve the SEND stream of a 17th QP, which reaches its retry limit.
 - `rate_evict` (DR-34) and `ctx_fill_read` (DR-35) now pass. The failed
