@@ -1863,14 +1863,14 @@ entry's write response.
 RAMs
 ====
 
-Every array over 4,096 bits sits behind ``gdr_ram_1r1w``. On ASAP7 the
-wrapper maps to the platform's fakeram (one port) and fakeregfile (one read,
-one write) macros. A one-read,
-one-write array built from one-port macros is banked and has a write buffer
-that every read checks, so a read and a write in one cycle never collide.
-On the fakeregfile macros a whole-word write is held for one cycle in a
-register whose address and enable are copied once per row of tiles, so no
-user logic drives the write pins of a whole array. A read of the held
+Every array over 4,096 bits sits behind ``gdr_ram_1r1w``, whose read data
+is defined only in the cycle after a read. On ASAP7 the wrapper builds the
+array from tiles of the platform's one-read, one-write fakeregfile macros,
+``fakeregfile_64x64`` for arrays of up to 64 words and
+``fakeregfile_128x64`` for deeper ones, in rows of 64-bit columns. A
+whole-word write is held for one cycle in a register whose address and
+enable are copied once per row of tiles, so no user logic drives the write
+pins of a whole array. A read of the held
 address takes the held word and leaves the macro idle. A write with byte
 strobes waits in a buffer instead while a read of its address would meet it.
 Neither changes the read latency of one cycle.

@@ -971,7 +971,7 @@ steps. Each received ACK, NAK or response, retransmission, confirm and timer
 operation of the QP advances it by up to four PSNs and stops it at the first
 message start it crosses, which completes the WQE before that start. The
 ``oldest_psn`` carried in a request can therefore trail the true value by a
-few operations. It is never after the true value and never moves back.
+few operations. It is never after the true value.
 Because the window check uses the recorded value too, the window closes a
 little early. The QP keeps taking these steps on its own until the recorded
 value reaches the next PSN, so no further traffic is needed for its
@@ -1050,7 +1050,8 @@ otherwise 14).
        the IPv6 payload length), or the UDP length is less than 8 + 16 +
        ``E`` + 4, or the payload length is above 4,096, or the payload length
        is not 0 for an opcode without payload. ``E`` is the extension length
-       of the opcode, taken as 0 for an invalid opcode.
+       of the opcode, taken as 0 for an invalid opcode. An invalid opcode
+       counts as one without payload.
      - RX_DROP_LENGTH
    * - 11
      - ``DROP_VERSION``
@@ -1085,7 +1086,7 @@ counters. A packet needs ``ceil((s + P) / 64)`` cells, at least 1, where
 ``s`` is the frame offset of its first payload byte modulo 64.
 ``DROP_BUF_FULL`` depends on the buffer's state and cannot be predicted by
 a model, but it never happens when the engine drains its buffer (transmit
-ready and memory responding).
+ready and host memory answering within 400 cycles).
 
 A packet with a bad CRC or a MAC error may already have had part of its
 payload written to host memory (`Placement`_). Nothing else of it takes
@@ -1492,7 +1493,7 @@ The send queue is a ring of ``2^sq_log_size`` entries of 64 bytes at
    * - 4 to 7
      - ``len``
      - Message length in bytes. Ignored for atomics, which are always 8
-       bytes. At most 32 with ``inline_data``.
+       bytes. At most 32 with ``inline_data``. At least 1 for a READ.
    * - 8 to 15
      - ``laddr``
      - Local address: source of a WRITE or SEND, target of a READ or of an
@@ -1522,7 +1523,8 @@ The send queue is a ring of ``2^sq_log_size`` entries of 64 bytes at
 
 With ``inline_data`` set on a WRITE or SEND, bytes 32 to 63 hold up to 32
 bytes of payload, and ``laddr`` and ``lkey`` are ignored. The flag is
-ignored on other opcodes, whose fields overlap those bytes.
+ignored on other opcodes, whose fields overlap those bytes. With
+``inline_data`` on a WRITE with immediate, ``imm`` is payload bytes 0 to 3.
 
 Receive WQE
 -----------
@@ -2641,10 +2643,11 @@ QP is not limited, and nothing below applies to it. A limited QP may start
 a packet while its token level is above 0, and each packet takes its
 payload length from the level, which may go negative. A retransmission is
 charged one MTU at its confirm, because its exact length is known only once
-its WQE has been read again. This holds for every retransmission, whether a
-go-back, a recovery round's hole or a selective NAK chose it, and also for
-one that is discarded after its confirm. ACKs, NAKs, CNPs and responses are
-not limited.
+its WQE has been read again. A retransmission adds one MTU to ``charge``
+and does not bring the bucket forward. This holds for every retransmission,
+whether a go-back, a recovery round's hole or a selective NAK chose it, and
+also for one that is discarded after its confirm. ACKs, NAKs, CNPs and
+responses are not limited.
 
 A received CNP sets ``rate_cut`` and ``rate_time`` to the current tick and
 increments ``rate_seq``. Before the QP's next packet the engine brings the
@@ -2682,7 +2685,8 @@ Error state
 ===========
 
 A QP moves to error on these causes, with the status given to the WQE the
-error belongs to:
+error belongs to. A requester-side cause gives its status to the oldest
+incomplete send WQE, whichever WQE it belongs to.
 
 .. list-table:: Causes of the error state
    :header-rows: 1
@@ -2702,7 +2706,8 @@ error belongs to:
        transmit, on a READ or atomic result, or on SEND placement
      - 2 local access error
    * - DMA error response on the QP's traffic
-     - 6 DMA error
+     - 6 DMA error. For a receive WQE read, that receive WQE gets 6, and the
+       responder sends an access NAK.
    * - Access or invalid request found by the responder (it sends the NAK)
      - 3 or 5 for the receive WQE in use, if any
    * - MODIFY with CFG ``state`` ERROR
@@ -2849,7 +2854,9 @@ ACKs do not wait for tickets.
    * - Frames waiting to be sent
      - ACK, NAK and CNP first, then READ and atomic responses, then
        retransmissions, then new packets. A frame is never interrupted. QPs
-       with new packets are served round robin, one packet per turn.
+       with new packets are served round robin, one packet per turn. A QP
+       takes turns once one of its WQEs has been fetched into the
+       scheduler's buffer of 256 WQEs, at most 8 a QP.
 
 Register map
 ============
@@ -3707,12 +3714,6 @@ specification from a test of this version.
 
    * - Feature
      - Behaviour of this version
-   * - An in-order SEND waiting for its receive WQE
-     - A SEND whose receive WQE is posted but not yet fetched is dropped
-       and recovered by a sequence NAK when the WQE arrives (step 8 of the
-       request checks). It is not held, so a stream of SENDs that outruns
-       the prefetch of four is sent again from the first SEND that found
-       no WQE.
    * - ``msn`` in RSP
      - Not updated. It keeps the value you wrote. Completed receive
        messages can be counted from their completion entries.

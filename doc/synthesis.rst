@@ -6,9 +6,10 @@ The engine is synthesized with the stock OpenROAD flow on the ASAP7
 platform at one clock, ``clk``, of 1,875 ps (533 MHz). Yosys reads the RTL
 through its slang frontend and maps it to the RVT cells of the slow corner.
 OpenROAD then times the netlist at the slow (WC) and fast (BC) corners. Every
-array over 4,096 bits is built from the platform's fakeram and fakeregfile
-macros by the RAM wrappers in ``rtl/common``, which select the macros when
-``GDR_ASAP7_MACROS`` is defined.
+array over 4,096 bits is built from tiles of the platform's
+``fakeregfile_64x64`` and ``fakeregfile_128x64`` macros by the RAM wrapper
+``gdr_ram_1r1w``, which selects them when ``GDR_ASAP7_MACROS`` is defined.
+Its read data is defined only in the cycle after a read.
 
 Running synthesis
 =================
@@ -85,9 +86,8 @@ Flow settings
      - Each corner reads the platform's Liberty files and the macro
        Liberty files.
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
-     - The five macros that the RAM wrappers use: ``fakeram7_256x32``,
-       ``fakeram7_64x256``, ``fakeram7_256x256``, ``fakeregfile_64x64``
-       and ``fakeregfile_128x64``. The flow reads them as black boxes.
+     - The two macros that the RAM wrapper uses, ``fakeregfile_64x64`` and
+       ``fakeregfile_128x64``. The flow reads them as black boxes.
    * - ``VERILOG_DEFINES = -D GDR_ASAP7_MACROS``
      - Selects the macro tiles in the RAM wrappers, because the flow
        refuses an array over 4,096 bits.

@@ -298,9 +298,9 @@ forms) on this version unless a line says otherwise.
   returned (specification, Known issues). `ctx_fill_set` passes.
 - DR-48 has no test (it needs 50 million cycles).
 - Timing: the whole engine misses the 533 MHz clock before placement, at
-  −2,219.1 ps on the RTL of this version's start (Measured results,
-  `doc/synthesis.rst`); its failing endpoints were not counted, no failing
-  path was fixed, and the RTL changed since. `make pnr` does not exist.
+  −2,413.5 ps register to register with 33,978 failing endpoints on the
+  RTL of the run in Measured results (`doc/synthesis.rst`). No failing path
+  was fixed, and the RTL changed since. `make pnr` does not exist.
 - `gdr_send_sched` is 628 lines, all of them ports and the connections
   between its stages.
 - Coverage, formal proofs and the remaining sign-off targets are not run
