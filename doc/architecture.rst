@@ -249,19 +249,56 @@ consecutive cycles. Everything that does not feed the next state is
 registered and finished after the execute stage. The execute unit holds
 its ready high only while its output FIFOs have room for every operation
 the cache may already have issued, so an operation never stalls once
-issued. Pipeline B has two execute units, the send scheduler and the
-retransmission unit. A parser event of pipeline B (ACK, NAK, CNP or
-response) runs only in the retransmission unit, so it issues on that
-unit's ready alone. A client operation (turn, confirm, send, timer expiry)
-waits for the scheduler's ready and the retransmission unit's client
-ready, which leaves out the unit's job and search queues, because a client
-operation adds a job or a search only below their soft limits, which the
-execute stage checks itself. Otherwise a job queue full of
-retransmissions that wait for their confirms would hold the confirms. A
-replay waits for every ready, since it can be a parser event that missed.
-Without this split, a scheduler whose job queue stays nearly full while
-the port transmits at line rate held back every ACK, and the receive port
-behind them fell to about 33 bytes a cycle under traffic both ways.
+issued.
+
+An operation waits at issue only for the readies of the queues that its
+own execution may write, never for a queue that only the operations of
+its pipeline drain while it is one of those operations. Pipeline B has two
+execute units, the send scheduler and the retransmission unit, and its
+issue stage chooses the readies by the kind of each operation, a replay
+included.
+
+.. list-table:: Execute readies of pipeline B
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Operation
+     - Waits for
+   * - ``PB_RX`` (ACK, NAK, CNP or response)
+     - ``retx_ctx_exec_ready``
+   * - ``PB_SEND``, ``PB_SQ_DB``
+     - ``sched_ctx_exec_ready`` and ``retx_ctx_client_ready``
+   * - Every other kind (``PB_RETX``, ``PB_CONFIRM``, ``PB_TIMER``,
+       ``PB_ERROR``, ``PB_RDREQ``, ``PB_RELEASE``)
+     - ``retx_ctx_client_ready``
+
+``retx_ctx_client_ready`` leaves out the retransmission unit's job and
+search queues, because a client operation adds a job or a search only below
+their soft limits, which the execute stage checks itself. A parser event
+can pass those limits, so it waits for their room. The job queue drains as
+fast as pipeline B confirms retransmissions, and a confirm never waits for
+it. ``sched_ctx_exec_ready`` covers the send-queue table's event queue and
+the error queue to the retransmission unit, which both drain without
+pipeline B. The scheduler's new-job queue is reserved at issue instead.
+The scheduler counts the send turns it has handed to pipeline B and the
+jobs between its execute stage and the queue, and it offers a send turn
+only while that count is below the queue's 32 entries. A send gives its
+place back when it executes without a job or when its job leaves the
+queue. The queue drains only as fast as confirms free transmit records, so
+a confirm never waits behind a send, and the execute stage never waits for
+the queue.
+
+Client operations also wait for room in the miss entries and the pending
+pool, because they are never dropped. Two entries of each are kept for the
+scheduler's send and retransmission turns (``PB_SEND``, ``PB_RETX`` on
+client 0), which name a QP that the scheduler's ready set pins and so hit.
+Doorbells (``PB_SQ_DB`` from the doorbell slave) come on a client port of
+their own. When doorbells of QPs that miss in a set whose four ways are
+pinned hold every other entry, they wait on that port, and the turns that
+end the pins still issue. The waiting doorbell takes a way once a pin ends
+or once the cache's eviction request releases one, as described under
+"Pinning and victims" below. The doorbell slave holds its ready low only while
+the doorbell port holds a record that has not issued.
 
 Pipeline A carries request packets (HEAD, TAIL, FULL), receive doorbells,
 receive WQE returns, ACK flushes, error events from pipeline B and QP
@@ -325,7 +362,8 @@ pipeline is carried to the other by an error event.
    * - B
      - 0
      - ``gdr_send_sched``
-     - ``PB_SEND``, ``PB_RETX``, ``PB_CONFIRM``, ``PB_SQ_DB``
+     - ``PB_SEND``, ``PB_RETX``, ``PB_CONFIRM``, ``PB_SQ_DB`` of a refetch
+       poke
    * - B
      - 1
      - ``gdr_timer_wheel``
@@ -338,6 +376,10 @@ pipeline is carried to the other by an error event.
      - 3
      - ``gdr_retx``, from the outstanding-request table
      - ``PB_RDREQ``
+   * - B
+     - 4
+     - ``gdr_send_sched``, doorbells
+     - ``PB_SQ_DB``
 
 Pipeline B's execute stage is shared. ``gdr_send_sched`` answers
 ``PB_SEND`` and ``PB_SQ_DB``, and ``gdr_retx`` answers ``PB_RX``,
@@ -1104,15 +1146,17 @@ crosses each boundary.
      - Interface
    * - ``gdr_sched_merge``
      - Takes send doorbells and writes an inline WQE to the buffer before
-       its ``PB_SQ_DB`` is issued. Chooses the operation for pipeline B
-       client 0 (confirm, doorbell, missing range, turn) and the error event
-       for ``gdr_retx`` (execute, fetch, fill), holding each choice until it
-       is taken.
+       its ``PB_SQ_DB`` is issued on the doorbell client port. Chooses the
+       operation for pipeline B client 0 (confirm, missing range, turn) and
+       the error event for ``gdr_retx`` (execute, fetch, fill), holding each
+       choice until it is taken. Offers a send turn only with a place
+       reserved in the new-job queue.
      - ``db_sched_sq`` in, ``intake_buf_*`` to the WQE buffer,
        ``fill_confirm``, ``rereq_op`` and ``ready_turn`` in,
-       ``sched_ctx_op`` out, ``exec_err``, ``fetch_err`` and ``fill_err``
-       in, ``sched_retx_err`` out. ``exec_err_full`` tells the execute
-       stage's ready that the error queue keeps its reserve.
+       ``sched_ctx_op`` and ``sched_ctx_db`` out, ``exec_err``,
+       ``fetch_err`` and ``fill_err`` in, ``sched_retx_err`` out.
+       ``exec_err_full`` tells the execute stage's ready that the error
+       queue keeps its reserve.
    * - ``gdr_sched_tx_confirm``
      - Parks a complete retransmission under one of eight confirm tags,
        issues its ``PB_CONFIRM``, takes the verdict, snoops the ACK and

@@ -54,7 +54,9 @@ module gdr_ctx_cache_chk
     input logic b_issue_exec,
     input logic b_parser_issue,
     input logic rspseq_ctx_exec_ready,
-    input logic b_exec_ready,
+    input logic sched_ctx_exec_ready,
+    input logic retx_ctx_client_ready,
+    input gdr_pb_kind_e b_issue_kind,
     input logic retx_ctx_exec_ready,
 
     // Bank writes of both pipelines
@@ -217,8 +219,11 @@ module gdr_ctx_cache_chk
   a_issue_needs_ready :
   assert property (@(posedge clk) disable iff (checks_off) a_issue_exec |-> rspseq_ctx_exec_ready);
 
+  // A client operation or replay of pipeline B waits only for the units its kind reaches
   b_issue_needs_ready :
-  assert property (@(posedge clk) disable iff (checks_off) b_issue_exec |-> b_exec_ready);
+  assert property (@(posedge clk) disable iff (checks_off)
+      b_issue_exec |-> (b_issue_kind == PB_RX ? retx_ctx_exec_ready : retx_ctx_client_ready) &&
+      (sched_ctx_exec_ready || !(b_issue_kind inside {PB_SEND, PB_SQ_DB})));
 
   // A receive event of pipeline B only reaches the retransmission unit
   b_parser_needs_retx :
@@ -292,7 +297,9 @@ bind gdr_ctx_cache gdr_ctx_cache_chk u_gdr_ctx_cache_chk (
         (b_s0_ctl.action == ACT_LOOKUP && b_s0_ctl.source != SRC_PARSER))),
     .b_parser_issue(b_s0_valid && b_s0_ctl.action == ACT_LOOKUP && b_s0_ctl.source == SRC_PARSER),
     .rspseq_ctx_exec_ready(rspseq_ctx_exec_ready),
-    .b_exec_ready(b_exec_ready),
+    .sched_ctx_exec_ready(sched_ctx_exec_ready),
+    .retx_ctx_client_ready(retx_ctx_client_ready),
+    .b_issue_kind(b_s0_op.kind),
     .retx_ctx_exec_ready(retx_ctx_exec_ready),
     .a_wr_cfg_en(a_wr_cfg_en),
     .a_wr_dyn_en(a_wr_dyn_en),

@@ -11,6 +11,9 @@ module gdr_send_sched_chk
     input logic                        sched_ctx_op_valid,
     input logic                        sched_ctx_op_ready,
     input gdr_pb_op_t                  sched_ctx_op,
+    input logic                        sched_ctx_db_valid,
+    input logic                        sched_ctx_db_ready,
+    input gdr_pb_op_t                  sched_ctx_db,
     input logic                        sched_ctx_exec_ready,
     input logic                        ctx_sched_evict_req_ready,
     input logic                        retx_sched_job_ready,
@@ -53,6 +56,12 @@ module gdr_send_sched_chk
   assert property (@(posedge clk) disable iff (checks_off)
       sched_ctx_op_valid && !sched_ctx_op_ready |=> sched_ctx_op_valid && $stable(
       sched_ctx_op
+  ));
+
+  db_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sched_ctx_db_valid && !sched_ctx_db_ready |=> sched_ctx_db_valid && $stable(
+      sched_ctx_db
   ));
 
   err_held :
@@ -108,6 +117,10 @@ module gdr_send_sched_chk
       sched_ctx_op_valid |-> (sched_ctx_op.kind == PB_SEND) || (sched_ctx_op.kind == PB_RETX) ||
       (sched_ctx_op.kind == PB_CONFIRM) || (sched_ctx_op.kind == PB_SQ_DB));
 
+  db_kind :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sched_ctx_db_valid |-> sched_ctx_db.kind == PB_SQ_DB);
+
   wqe_read_in_page :
   assert property (@(posedge clk) disable iff (checks_off)
       sched_dma_wqe_rd_req_valid |-> (sched_dma_wqe_rd_req.len != '0) &&
@@ -142,6 +155,9 @@ bind gdr_send_sched gdr_send_sched_chk u_gdr_send_sched_chk (
     .sched_ctx_op_valid          (sched_ctx_op_valid),
     .sched_ctx_op_ready          (sched_ctx_op_ready),
     .sched_ctx_op                (sched_ctx_op),
+    .sched_ctx_db_valid          (sched_ctx_db_valid),
+    .sched_ctx_db_ready          (sched_ctx_db_ready),
+    .sched_ctx_db                (sched_ctx_db),
     .sched_ctx_exec_ready        (sched_ctx_exec_ready),
     .ctx_sched_evict_req_ready   (ctx_sched_evict_req_ready),
     .retx_sched_job_ready        (retx_sched_job_ready),

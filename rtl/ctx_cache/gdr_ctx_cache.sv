@@ -114,6 +114,7 @@ module gdr_ctx_cache
   // Shared control
   logic init_done;
   logic room_guaranteed;
+  logic room_turn;
   logic room_parser;
   logic freeze_valid;
   logic [SET_W-1:0] freeze_set;
@@ -209,41 +210,55 @@ module gdr_ctx_cache
     a_release_op.aux[CTX_AUX_KEEP_LIVE] = 1'b1;
   end
 
+  // One execute unit, so every operation waits for the same ready
+  logic a_client_exec_ready[PA_CLIENTS];
+  logic a_client_room[PA_CLIENTS];
+
+  always_comb begin
+    for (int i = 0; i < PA_CLIENTS; i++) begin
+      a_client_exec_ready[i] = rspseq_ctx_exec_ready;
+      a_client_room[i] = room_guaranteed;
+    end
+  end
+
   gdr_ctx_issue #(
       .OP_T   (gdr_pa_op_t),
       .CLIENTS(PA_CLIENTS)
   ) u_issue_a (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .init_done      (init_done),
-      .exec_ready     (rspseq_ctx_exec_ready),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (init_done),
+      .room_guaranteed  (room_guaranteed),
+      .room_parser      (room_parser),
       .parser_exec_ready(rspseq_ctx_exec_ready),
-      .room_guaranteed(room_guaranteed),
-      .room_parser    (room_parser),
-      .freeze_valid   (freeze_valid),
-      .freeze_set     (freeze_set),
-      .parser_valid   (rx_ctx_event_valid && rx_is_request),
-      .parser_ready   (a_parser_ready),
-      .parser_op      (a_parser_op),
-      .client_valid   (pa_client_valid),
-      .client_ready   (pa_client_ready),
-      .client_op      (pa_client_op),
-      .cmd_valid      (a_cmd_valid),
-      .cmd_ready      (a_cmd_ready),
-      .cmd_op         (a_cmd_op),
-      .cmd_exec       (a_cmd_exec),
-      .internal_valid (a_internal_valid),
-      .internal_ready (a_internal_ready),
-      .internal_op    (a_internal),
-      .release_op     (a_release_op),
-      .replay_valid   (a_replay_valid),
-      .replay_ready   (a_replay_ready),
-      .replay_op      (a_replay_op),
-      .replay_slot    (a_replay_slot),
-      .replay_miss    (a_replay_miss),
-      .s0_valid       (a_s0_valid),
-      .s0_ctl         (a_s0_ctl),
-      .s0_op          (a_s0_op)
+      .client_exec_ready(a_client_exec_ready),
+      .client_room      (a_client_room),
+      .cmd_exec_ready   (rspseq_ctx_exec_ready),
+      .replay_exec_ready(rspseq_ctx_exec_ready),
+      .freeze_valid     (freeze_valid),
+      .freeze_set       (freeze_set),
+      .parser_valid     (rx_ctx_event_valid && rx_is_request),
+      .parser_ready     (a_parser_ready),
+      .parser_op        (a_parser_op),
+      .client_valid     (pa_client_valid),
+      .client_ready     (pa_client_ready),
+      .client_op        (pa_client_op),
+      .cmd_valid        (a_cmd_valid),
+      .cmd_ready        (a_cmd_ready),
+      .cmd_op           (a_cmd_op),
+      .cmd_exec         (a_cmd_exec),
+      .internal_valid   (a_internal_valid),
+      .internal_ready   (a_internal_ready),
+      .internal_op      (a_internal),
+      .release_op       (a_release_op),
+      .replay_valid     (a_replay_valid),
+      .replay_ready     (a_replay_ready),
+      .replay_op        (a_replay_op),
+      .replay_slot      (a_replay_slot),
+      .replay_miss      (a_replay_miss),
+      .s0_valid         (a_s0_valid),
+      .s0_ctl           (a_s0_ctl),
+      .s0_op            (a_s0_op)
   );
 
   // Pipeline A carries REC beside RSP, so the replay records are forwarded,
@@ -367,11 +382,50 @@ module gdr_ctx_cache
   logic b_wr_exec;
   logic [4:0] b_pin_valid;
   logic [4:0][SLOT_W-1:0] b_pin_slot;
-  logic b_exec_ready;
   logic [REQ_W-1:0] b_exec_next;
   logic b_exec_sched;
+  logic b_client_exec_ready[PB_CLIENTS];
+  logic b_client_room[PB_CLIENTS];
+  logic b_replay_exec_ready;
+  logic b_cmd_exec_ready;
 
-  assign b_exec_ready = sched_ctx_exec_ready && retx_ctx_client_ready;
+  // Wait only for the queues the operation's own execute units may write. A parser event
+  // (ACK, NAK, CNP or response) may pass the soft limits of the retransmission unit's job
+  // and search queues, so it waits for their room. Every other operation adds a job or a
+  // search only below those limits. Only a send or a doorbell writes the scheduler's
+  // queues. A confirm therefore never waits for the queues that its own execution drains.
+  function automatic logic b_ready_of(gdr_pb_kind_e kind, logic parser_ready, logic send_ready,
+                                      logic client_ready);
+    unique case (kind)
+      PB_RX: return parser_ready;
+      PB_SEND, PB_SQ_DB: return send_ready && client_ready;
+      default: return client_ready;
+    endcase
+  endfunction
+
+  // A turn of the scheduler names a QP that its ready set pins, so it hits, and it may use
+  // the reserve of miss entries that no other client reaches
+  function automatic logic b_turn(gdr_pb_kind_e kind);
+    return (kind == PB_SEND) || (kind == PB_RETX);
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < PB_CLIENTS; i++) begin
+      b_client_exec_ready[i] = b_ready_of(
+          pb_client_op[i].kind, retx_ctx_exec_ready, sched_ctx_exec_ready, retx_ctx_client_ready
+      );
+      b_client_room[i] = room_guaranteed;
+    end
+    if (b_turn(pb_client_op[PB_CL_SCHED].kind)) b_client_room[PB_CL_SCHED] = room_turn;
+  end
+
+  assign b_replay_exec_ready = b_ready_of(
+      b_replay_op.kind, retx_ctx_exec_ready, sched_ctx_exec_ready, retx_ctx_client_ready
+  );
+  assign b_cmd_exec_ready = b_ready_of(
+      b_cmd_op.kind, retx_ctx_exec_ready, sched_ctx_exec_ready, retx_ctx_client_ready
+  );
+
   assign b_exec_sched = (ctx_exec_b.op.kind == PB_SEND) || (ctx_exec_b.op.kind == PB_SQ_DB);
   assign b_exec_next  = b_exec_sched ? sched_ctx_req_next : retx_ctx_req_next;
 
@@ -397,37 +451,40 @@ module gdr_ctx_cache
       .OP_T   (gdr_pb_op_t),
       .CLIENTS(PB_CLIENTS)
   ) u_issue_b (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .init_done      (init_done),
-      .exec_ready     (b_exec_ready),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (init_done),
+      .room_guaranteed  (room_guaranteed),
+      .room_parser      (room_parser),
       .parser_exec_ready(retx_ctx_exec_ready),
-      .room_guaranteed(room_guaranteed),
-      .room_parser    (room_parser),
-      .freeze_valid   (freeze_valid),
-      .freeze_set     (freeze_set),
-      .parser_valid   (rx_ctx_event_valid && !rx_is_request),
-      .parser_ready   (b_parser_ready),
-      .parser_op      (b_parser_op),
-      .client_valid   (pb_client_valid),
-      .client_ready   (pb_client_ready),
-      .client_op      (pb_client_op),
-      .cmd_valid      (b_cmd_valid),
-      .cmd_ready      (b_cmd_ready),
-      .cmd_op         (b_cmd_op),
-      .cmd_exec       (1'b1),
-      .internal_valid (b_internal_valid),
-      .internal_ready (b_internal_ready),
-      .internal_op    (b_internal),
-      .release_op     (b_release_op),
-      .replay_valid   (b_replay_valid),
-      .replay_ready   (b_replay_ready),
-      .replay_op      (b_replay_op),
-      .replay_slot    (b_replay_slot),
-      .replay_miss    (b_replay_miss),
-      .s0_valid       (b_s0_valid),
-      .s0_ctl         (b_s0_ctl),
-      .s0_op          (b_s0_op)
+      .client_exec_ready(b_client_exec_ready),
+      .client_room      (b_client_room),
+      .cmd_exec_ready   (b_cmd_exec_ready),
+      .replay_exec_ready(b_replay_exec_ready),
+      .freeze_valid     (freeze_valid),
+      .freeze_set       (freeze_set),
+      .parser_valid     (rx_ctx_event_valid && !rx_is_request),
+      .parser_ready     (b_parser_ready),
+      .parser_op        (b_parser_op),
+      .client_valid     (pb_client_valid),
+      .client_ready     (pb_client_ready),
+      .client_op        (pb_client_op),
+      .cmd_valid        (b_cmd_valid),
+      .cmd_ready        (b_cmd_ready),
+      .cmd_op           (b_cmd_op),
+      .cmd_exec         (1'b1),
+      .internal_valid   (b_internal_valid),
+      .internal_ready   (b_internal_ready),
+      .internal_op      (b_internal),
+      .release_op       (b_release_op),
+      .replay_valid     (b_replay_valid),
+      .replay_ready     (b_replay_ready),
+      .replay_op        (b_replay_op),
+      .replay_slot      (b_replay_slot),
+      .replay_miss      (b_replay_miss),
+      .s0_valid         (b_s0_valid),
+      .s0_ctl           (b_s0_ctl),
+      .s0_op            (b_s0_op)
   );
 
   gdr_ctx_pipe #(
@@ -542,6 +599,7 @@ module gdr_ctx_cache
       .b_op                (b_s1_op),
       .b_proceed           (b_proceed),
       .room_guaranteed     (room_guaranteed),
+      .room_turn           (room_turn),
       .room_parser         (room_parser),
       .pool_free           (pool_free),
       .a_take              (a_take),

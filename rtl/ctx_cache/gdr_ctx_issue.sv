@@ -11,10 +11,15 @@ module gdr_ctx_issue
     input logic rst_n,
 
     input logic init_done,
-    input logic exec_ready,
-    input logic parser_exec_ready,
     input logic room_guaranteed,
     input logic room_parser,
+
+    // Execute-stage readies and miss room for each requester's operation
+    input logic parser_exec_ready,
+    input logic client_exec_ready[CLIENTS],
+    input logic client_room      [CLIENTS],
+    input logic cmd_exec_ready,
+    input logic replay_exec_ready,
 
     // Set held still by the victim engine
     input logic             freeze_valid,
@@ -93,10 +98,10 @@ module gdr_ctx_issue
   // Eligible requesters
   always_comb begin
     for (int i = 0; i < CLIENTS; i++) begin
-      guaranteed_req[i] = client_valid[i] && exec_ready && room_guaranteed &&
+      guaranteed_req[i] = client_valid[i] && client_exec_ready[i] && client_room[i] &&
           !frozen(client_op[i].qpn);
     end
-    guaranteed_req[CLIENTS] = cmd_valid && (exec_ready || !cmd_exec) && room_guaranteed &&
+    guaranteed_req[CLIENTS] = cmd_valid && (cmd_exec_ready || !cmd_exec) && room_guaranteed &&
         !frozen(cmd_op.qpn);
   end
 
@@ -148,8 +153,7 @@ module gdr_ctx_issue
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Pick one operation. A replay may be a parser event that missed, so it waits for the
-  // parser's ready as well as the clients' one.
+  // Pick one operation
   always_comb begin
     take_internal   = 1'b0;
     take_replay     = 1'b0;
@@ -159,7 +163,7 @@ module gdr_ctx_issue
       take_guaranteed = 1'b1;
     end else if (init_done && internal_valid) begin
       take_internal = 1'b1;
-    end else if (init_done && replay_valid && exec_ready && parser_exec_ready) begin
+    end else if (init_done && replay_valid && replay_exec_ready) begin
       take_replay = 1'b1;
     end else if (parser_ok) begin
       take_parser = 1'b1;

@@ -20,6 +20,7 @@ module gdr_ctx_miss
     output logic        b_proceed,
 
     output logic room_guaranteed,
+    output logic room_turn,
     output logic room_parser,
 
     // Pending pool
@@ -109,6 +110,7 @@ module gdr_ctx_miss
 );
 
   localparam int GUARD = 2;
+  localparam int TURN_RESERVE = 2;
   localparam int DROP_DEPTH = 4;
   localparam int DROP_COUNT_W = $clog2(DROP_DEPTH + 1);
 
@@ -159,7 +161,12 @@ module gdr_ctx_miss
   assign b_client_s1 = b_lookup.valid && (b_lookup.ctl.source == SRC_CLIENT);
   assign guaranteed_s1 = 2'(a_client_s1) + 2'(b_client_s1);
 
-  assign room_guaranteed = (pool_free >= POOL_CNT_W'(guaranteed_s1) + POOL_CNT_W'(GUARD)) &&
+  // Keep a reserve that only the scheduler's turns may use. Misses that wait for a way of a
+  // pinned set can then hold every other entry, and the turns that end those pins still issue.
+  assign room_guaranteed = (pool_free >= POOL_CNT_W'(guaranteed_s1) +
+      POOL_CNT_W'(GUARD + TURN_RESERVE)) && (miss_free >= MISS_CNT_W'(guaranteed_s1) +
+      MISS_CNT_W'(GUARD + TURN_RESERVE));
+  assign room_turn = (pool_free >= POOL_CNT_W'(guaranteed_s1) + POOL_CNT_W'(GUARD)) &&
       (miss_free >= MISS_CNT_W'(guaranteed_s1) + MISS_CNT_W'(GUARD));
 
   // Verdict of one pipeline

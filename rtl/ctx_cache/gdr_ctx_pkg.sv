@@ -17,7 +17,7 @@ package gdr_ctx_pkg;
   localparam int unsigned WAY_TAG_W = CTX_TAG_W + 1;
   localparam int unsigned SET_TAGS_W = WAYS * WAY_TAG_W;
   localparam int unsigned PA_CLIENTS = 7;
-  localparam int unsigned PB_CLIENTS = 4;
+  localparam int unsigned PB_CLIENTS = 5;
 
   // Client ports of the two pipelines
   localparam int unsigned PA_CL_ACKGEN = 0;
@@ -29,6 +29,7 @@ package gdr_ctx_pkg;
   localparam int unsigned PB_CL_TIMER = 1;
   localparam int unsigned PB_CL_RSPSEQ = 2;
   localparam int unsigned PB_CL_RDREQ = 3;
+  localparam int unsigned PB_CL_SCHED_DB = 4;
 
   // What an operation does in its pipeline
   typedef enum logic [2:0] {

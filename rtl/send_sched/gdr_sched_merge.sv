@@ -5,7 +5,9 @@ module gdr_sched_merge
   import gdr_sched_pkg::*;
   import gdr_rate_pkg::*;
 #(
-    parameter int EXEC_SLACK = 11
+    parameter  int EXEC_SLACK  = 11,
+    parameter  int NEW_DEPTH   = 32,
+    localparam int NEW_COUNT_W = $clog2(NEW_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,6 +44,15 @@ module gdr_sched_merge
     input  logic       sched_ctx_op_ready,
     output gdr_pb_op_t sched_ctx_op,
 
+    // Pipeline B client for doorbells
+    output logic       sched_ctx_db_valid,
+    input  logic       sched_ctx_db_ready,
+    output gdr_pb_op_t sched_ctx_db,
+
+    // New-job queue credits of the sends in pipeline B
+    input logic                   exec_send_seen,
+    input logic [NEW_COUNT_W-1:0] new_job_held,
+
     // Error sources
     input  logic           exec_err_valid,
     input  gdr_err_event_t exec_err,
@@ -67,7 +78,6 @@ module gdr_sched_merge
 
   typedef enum logic [1:0] {
     SRC_CONFIRM = 2'd0,
-    SRC_DOORBELL = 2'd1,
     SRC_TURN = 2'd2,
     SRC_REREQ = 2'd3
   } op_source_e;
@@ -79,35 +89,40 @@ module gdr_sched_merge
   } err_source_e;
 
   // Doorbell intake
-  logic                         intake_valid;
-  gdr_sq_db_t                   intake_db;
-  logic                         intake_has_entry;
-  logic           [ENTRY_W-1:0] intake_entry;
-  logic                         intake_write_pending;
-  logic                         intake_take;
-  logic                         intake_op_done;
-  logic                         intake_alloc_now;
-  sq_db_aux_t                   intake_aux;
+  logic                           intake_valid;
+  gdr_sq_db_t                     intake_db;
+  logic                           intake_has_entry;
+  logic           [  ENTRY_W-1:0] intake_entry;
+  logic                           intake_write_pending;
+  logic                           intake_take;
+  logic                           intake_op_done;
+  logic                           intake_alloc_now;
+  sq_db_aux_t                     intake_aux;
 
   // Operations
-  logic                         op_locked;
-  op_source_e                   op_locked_source;
-  op_source_e                   op_source;
-  logic                         op_doorbell_valid;
-  turn_t                        op_doorbell;
-  turn_t                        op_selected;
+  logic                           op_locked;
+  op_source_e                     op_locked_source;
+  op_source_e                     op_source;
+  logic                           op_doorbell_valid;
+  turn_t                          op_doorbell;
+  turn_t                          op_selected;
+  logic                           turn_send;
+  logic                           turn_valid;
+  logic                           send_taken;
+  logic           [NEW_COUNT_W:0] send_in_pipe;
+  logic                           new_credit;
 
   // Errors
-  logic                         exec_err_q_valid;
-  logic                         exec_err_q_ready;
-  gdr_err_event_t               exec_err_q;
-  logic           [        4:0] exec_err_count;
-  logic                         err_locked;
-  err_source_e                  err_locked_source;
-  err_source_e                  err_source;
+  logic                           exec_err_q_valid;
+  logic                           exec_err_q_ready;
+  gdr_err_event_t                 exec_err_q;
+  logic           [          4:0] exec_err_count;
+  logic                           err_locked;
+  err_source_e                    err_locked_source;
+  err_source_e                    err_source;
 
   // Doorbell intake: an inline WQE is written to the buffer before its doorbell is issued
-  assign intake_op_done = op_doorbell_valid && sched_ctx_op_ready && (op_source == SRC_DOORBELL);
+  assign intake_op_done = op_doorbell_valid && sched_ctx_db_ready;
   assign db_sched_sq_ready = init_done && (!intake_valid || intake_op_done);
   assign intake_take = db_sched_sq_valid && db_sched_sq_ready;
   assign intake_alloc_now = intake_take && db_sched_sq.has_wqe && buf_intake_alloc_valid;
@@ -155,16 +170,42 @@ module gdr_sched_merge
 
   assign op_doorbell_valid = intake_valid && !intake_write_pending;
 
-  // Operations on pipeline B client 0: confirms, then doorbells, then missing ranges, then
-  // turns. The choice holds until it is taken, so the payload never changes under a stalled
-  // valid.
+  // Doorbells have a client port of their own. A doorbell of a QP that misses in a set whose
+  // ways are pinned waits there, and the turns that end those pins pass it.
+  always_comb begin
+    sched_ctx_db = '0;
+    sched_ctx_db.kind = op_doorbell.kind;
+    sched_ctx_db.qpn = op_doorbell.qpn;
+    sched_ctx_db.aux = op_doorbell.aux;
+  end
+
+  assign sched_ctx_db_valid = op_doorbell_valid;
+
+  // Reserve a place in the new-job queue for every send issued into pipeline B, and give it
+  // back when the send executes without a job or its job leaves the queue. A send turn
+  // waits for a place here, so the execute stage never waits on the queue, and a confirm,
+  // which frees the records the queue drains into, never waits behind a send.
+  assign turn_send = ready_turn.kind == PB_SEND;
+  assign new_credit = (send_in_pipe + (NEW_COUNT_W + 1)'(new_job_held)) <
+      (NEW_COUNT_W + 1)'(NEW_DEPTH);
+  assign turn_valid = ready_turn_valid && (!turn_send || new_credit);
+  assign send_taken = ready_turn_valid && ready_turn_ready && turn_send;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_in_pipe <= '0;
+    end else if (send_taken != exec_send_seen) begin
+      send_in_pipe <= send_taken ? send_in_pipe + 1'b1 : send_in_pipe - 1'b1;
+    end
+  end
+
+  // Operations on pipeline B client 0: confirms, then missing ranges, then turns. The choice
+  // holds until it is taken, so the payload never changes under a stalled valid.
   always_comb begin
     if (op_locked) begin
       op_source = op_locked_source;
     end else if (fill_confirm_valid) begin
       op_source = SRC_CONFIRM;
-    end else if (op_doorbell_valid) begin
-      op_source = SRC_DOORBELL;
     end else if (rereq_op_valid) begin
       op_source = SRC_REREQ;
     end else begin
@@ -176,10 +217,6 @@ module gdr_sched_merge
         sched_ctx_op_valid = fill_confirm_valid;
         op_selected = fill_confirm;
       end
-      SRC_DOORBELL: begin
-        sched_ctx_op_valid = op_doorbell_valid;
-        op_selected = op_doorbell;
-      end
       SRC_REREQ: begin
         sched_ctx_op_valid = rereq_op_valid;
         op_selected.kind = rereq_op.kind;
@@ -187,7 +224,7 @@ module gdr_sched_merge
         op_selected.aux = rereq_op.aux;
       end
       default: begin
-        sched_ctx_op_valid = ready_turn_valid;
+        sched_ctx_op_valid = turn_valid;
         op_selected = ready_turn;
       end
     endcase
@@ -201,8 +238,9 @@ module gdr_sched_merge
   end
 
   assign fill_confirm_ready = sched_ctx_op_ready && (op_source == SRC_CONFIRM);
-  assign ready_turn_ready   = sched_ctx_op_ready && (op_source == SRC_TURN);
-  assign rereq_op_ready     = sched_ctx_op_ready && (op_source == SRC_REREQ);
+  assign ready_turn_ready   = sched_ctx_op_ready && (op_source == SRC_TURN) &&
+      (!turn_send || new_credit);
+  assign rereq_op_ready = sched_ctx_op_ready && (op_source == SRC_REREQ);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -5,18 +5,18 @@ module gdr_sched_tx_front
   import gdr_sched_pkg::*;
   import gdr_read_req_pkg::*;
 #(
-    parameter int NEW_DEPTH   = 16,
-    parameter int NEW_SLACK   = 10,
-    parameter int WORK_DEPTH  = 4,
-    parameter int XLATE_DEPTH = 16
+    parameter  int NEW_DEPTH   = 16,
+    parameter  int WORK_DEPTH  = 4,
+    parameter  int XLATE_DEPTH = 16,
+    localparam int NEW_COUNT_W = $clog2(NEW_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
-    // New jobs with their WQE, no ready: the execute stage holds its ready low near full
-    input  logic     buf_tx_job_valid,
-    input  job_wqe_t buf_tx_job,
-    output logic     front_new_full,
+    // New jobs with their WQE, no ready: each has a place reserved when its send issued
+    input  logic                       buf_tx_job_valid,
+    input  job_wqe_t                   buf_tx_job,
+    output logic     [NEW_COUNT_W-1:0] front_new_count,
 
     // Retransmission jobs with their re-read WQE
     input  logic     fetch_tx_job_valid,
@@ -67,6 +67,7 @@ module gdr_sched_tx_front
 
   // FIFO status not needed here, the pushes are bounded by credits
   logic new_q_in_ready;
+  logic new_q_almost_full;
   logic work_q_in_ready;
   logic work_q_almost_full;
   logic wait_q_in_ready;
@@ -75,7 +76,6 @@ module gdr_sched_tx_front
   logic rsp_q_almost_full;
   logic unused_fifo_status;
 
-  localparam int NEW_COUNT_W = $clog2(NEW_DEPTH + 1);
   localparam int WORK_COUNT_W = $clog2(WORK_DEPTH + 1);
   localparam int XLATE_COUNT_W = $clog2(XLATE_DEPTH + 1);
   localparam int PAGE = 4096;
@@ -108,7 +108,6 @@ module gdr_sched_tx_front
   logic                               new_valid;
   logic                               new_ready;
   job_wqe_t                           new_job;
-  logic           [  NEW_COUNT_W-1:0] new_count;
   logic                               pick_retx;
   logic                               l0_valid;
   job_wqe_t                           l0;
@@ -157,9 +156,8 @@ module gdr_sched_tx_front
   logic                               unused_bits;
 
   gdr_fifo #(
-      .T          (job_wqe_t),
-      .DEPTH      (NEW_DEPTH),
-      .ALMOST_FULL(NEW_DEPTH - NEW_SLACK)
+      .T    (job_wqe_t),
+      .DEPTH(NEW_DEPTH)
   ) u_new_q (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -169,8 +167,8 @@ module gdr_sched_tx_front
       .out_valid  (new_valid),
       .out_ready  (new_ready),
       .out_data   (new_job),
-      .count      (new_count),
-      .almost_full(front_new_full)
+      .count      (front_new_count),
+      .almost_full(new_q_almost_full)
   );
 
   // Retransmissions go first
@@ -445,10 +443,10 @@ module gdr_sched_tx_front
     end
   end
 
-  assign unused_bits = ^{new_count, rsp_count};
+  assign unused_bits = ^{rsp_count};
 
 
 
-  assign unused_fifo_status = ^{new_q_in_ready, work_q_in_ready, work_q_almost_full, wait_q_in_ready, wait_q_almost_full, rsp_q_in_ready, rsp_q_almost_full};
+  assign unused_fifo_status = ^{new_q_in_ready, new_q_almost_full, work_q_in_ready, work_q_almost_full, wait_q_in_ready, wait_q_almost_full, rsp_q_in_ready, rsp_q_almost_full};
 
 endmodule

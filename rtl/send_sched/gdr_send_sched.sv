@@ -55,6 +55,11 @@ module gdr_send_sched
     input  logic       sched_ctx_op_ready,
     output gdr_pb_op_t sched_ctx_op,
 
+    // Pipeline B client for doorbells
+    output logic       sched_ctx_db_valid,
+    input  logic       sched_ctx_db_ready,
+    output gdr_pb_op_t sched_ctx_db,
+
     // Pipeline B execute stage
     input  logic         ctx_exec_b_valid,
     input  gdr_pb_exec_t ctx_exec_b,
@@ -140,6 +145,7 @@ module gdr_send_sched
   localparam int EXEC_SLACK = ISSUE_TO_EXEC + 3;
   localparam int EXEC_EV_DEPTH = 16;
   localparam int NEW_JOB_DEPTH = 32;
+  localparam int NEW_COUNT_W = $clog2(NEW_JOB_DEPTH + 1);
 
   // Execute stage
   logic                              exec_job_valid;
@@ -167,8 +173,13 @@ module gdr_send_sched
   logic            [     SLOT_W-1:0] exec_fence_slot;
   gdr_err_event_t                    exec_err;
   logic                              table_exec_full;
-  logic                              front_new_full;
   logic                              exec_err_full;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the rereq flag is read
+  send_aux_t                         exec_send_aux;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              exec_send_seen;
+  logic            [NEW_COUNT_W-1:0] front_new_count;
+  logic            [NEW_COUNT_W-1:0] new_job_held;
 
   // Table and buffer
   logic                              fetch_land_valid;
@@ -294,7 +305,16 @@ module gdr_send_sched
       .exec_err                  (exec_err)
   );
 
-  assign sched_ctx_exec_ready = init_done && !table_exec_full && !front_new_full && !exec_err_full;
+  // Sends and doorbells wait for the table and error queues, which drain without pipeline B.
+  // The new-job queue is reserved at issue instead.
+  assign sched_ctx_exec_ready = init_done && !table_exec_full && !exec_err_full;
+
+  // Count the sends that reach the execute stage and the jobs on their way to the queue
+  assign exec_send_aux = send_aux_t'(ctx_exec_b.op.aux);
+  assign exec_send_seen = ctx_exec_b_valid && (ctx_exec_b.op.kind == PB_SEND) &&
+      !exec_send_aux.rereq;
+  assign new_job_held = front_new_count + NEW_COUNT_W'(exec_job_valid) +
+      NEW_COUNT_W'(buf_tx_job_valid);
 
   // Send-queue table
   gdr_sched_sq_table #(
@@ -362,7 +382,8 @@ module gdr_send_sched
 
   // Doorbell intake, operations and error events
   gdr_sched_merge #(
-      .EXEC_SLACK(EXEC_SLACK)
+      .EXEC_SLACK(EXEC_SLACK),
+      .NEW_DEPTH (NEW_JOB_DEPTH)
   ) u_merge (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -390,6 +411,11 @@ module gdr_send_sched
       .sched_ctx_op_valid    (sched_ctx_op_valid),
       .sched_ctx_op_ready    (sched_ctx_op_ready),
       .sched_ctx_op          (sched_ctx_op),
+      .sched_ctx_db_valid    (sched_ctx_db_valid),
+      .sched_ctx_db_ready    (sched_ctx_db_ready),
+      .sched_ctx_db          (sched_ctx_db),
+      .exec_send_seen        (exec_send_seen),
+      .new_job_held          (new_job_held),
       .exec_err_valid        (exec_err_valid),
       .exec_err              (exec_err),
       .exec_err_full         (exec_err_full),
@@ -524,14 +550,13 @@ module gdr_send_sched
 
   // Transmit side
   gdr_sched_tx_front #(
-      .NEW_DEPTH(NEW_JOB_DEPTH),
-      .NEW_SLACK(EXEC_SLACK + 1)
+      .NEW_DEPTH(NEW_JOB_DEPTH)
   ) u_front (
       .clk                         (clk),
       .rst_n                       (rst_n),
       .buf_tx_job_valid            (buf_tx_job_valid),
       .buf_tx_job                  (buf_tx_job),
-      .front_new_full              (front_new_full),
+      .front_new_count             (front_new_count),
       .sched_rdreq_target_valid    (sched_rdreq_target_valid),
       .sched_rdreq_target          (sched_rdreq_target),
       .fetch_tx_job_valid          (rereq_front_job_valid),

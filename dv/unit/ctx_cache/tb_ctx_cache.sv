@@ -725,6 +725,7 @@ module tb_ctx_cache;
   longint b_directed_accept;
   int b_flood_qpn[PB_CLIENTS];
   int b_flood_left[PB_CLIENTS];
+  int b_flood_kind[PB_CLIENTS];
   longint a_accepts[$];
   longint b_accepts[$];
 
@@ -747,8 +748,11 @@ module tb_ctx_cache;
     unique case (port)
       0: op.kind = PB_SEND;
       1: op.kind = PB_TIMER;
+      4: op.kind = PB_SQ_DB;
       default: op.kind = PB_ERROR;
     endcase
+    if (b_flood_left[port] > 0 && b_flood_kind[port] >= 0)
+      op.kind = gdr_pb_kind_e'(b_flood_kind[port]);
     op.qpn = QPN_W'(qpn);
     op.aux = AUX_W'(id);
     return op;
@@ -2178,6 +2182,95 @@ module tb_ctx_cache;
     report_case("ctx_ack_passes_full_scheduler", failed_before);
   endtask
 
+  // Confirms and timer expiries execute in the retransmission unit alone, so they must issue
+  // while the scheduler's execute stage holds its ready low, as it does while its queues are
+  // full and wait for those very confirms
+  task automatic ctx_confirm_passes_full_scheduler();
+    localparam int OPS = 20;
+    localparam int OP_CYCLES = 400;
+    int failed_before;
+    int qpn;
+    int start;
+    failed_before = failed;
+    qpn = 32'h00D3;
+    $display(
+        "tb_ctx_cache: ctx_confirm_passes_full_scheduler, %0d confirms and %0d timers on QP 0x%0h with the scheduler not ready",
+        OPS, OPS, qpn);
+    directed_setup();
+    load_qp(qpn);
+    sched_hold = 1;
+    wait_cycles(4);
+    start = executed_ops;
+    b_flood_kind[PB_CL_SCHED] = int'(PB_CONFIRM);
+    b_flood_qpn[PB_CL_SCHED] = qpn;
+    b_flood_left[PB_CL_SCHED] = OPS;
+    b_flood_qpn[PB_CL_TIMER] = qpn;
+    b_flood_left[PB_CL_TIMER] = OPS;
+    for (int i = 0; i < OP_CYCLES && executed_ops - start < 2 * OPS; i++) wait_cycles(1);
+    check(executed_ops - start == 2 * OPS, $sformatf(
+          "%0d of %0d confirms and timers executed in %0d cycles with the scheduler not ready",
+          executed_ops - start,
+          2 * OPS,
+          OP_CYCLES
+          ));
+    sched_hold = 0;
+    wait (b_flood_left[PB_CL_SCHED] == 0 && b_flood_left[PB_CL_TIMER] == 0);
+    b_flood_kind[PB_CL_SCHED] = -1;
+    drain("ctx_confirm_passes_full_scheduler");
+    report_case("ctx_confirm_passes_full_scheduler", failed_before);
+  endtask
+
+  // Doorbells of twenty QPs that miss in a set whose four ways the scheduler pins fill the
+  // miss entries and wait. A turn of a pinned QP must still issue and execute, because only
+  // turns end those pins.
+  task automatic ctx_turn_passes_waiting_misses();
+    localparam int WAITING_QPS = 20;
+    localparam int STUCK_CYCLES = 300;
+    localparam int TURN_BOUND = 100;
+    localparam int HOLD_DELAY = 1_000_000;
+    int failed_before;
+    int posted;
+    int id;
+    longint accepted;
+    failed_before = failed;
+    $display(
+        "tb_ctx_cache: ctx_turn_passes_waiting_misses, %0d doorbells missing in pinned set 0x%0h",
+        WAITING_QPS, PIN_SET);
+    pin_senders(HOLD_DELAY);
+
+    // Ring the missing QPs until a doorbell cannot issue
+    posted = 0;
+    for (int q = 4; q < 4 + WAITING_QPS; q++) begin
+      longint offered;
+      b_flood_qpn[PB_CL_SCHED_DB] = q * 256 + PIN_SET;
+      b_flood_left[PB_CL_SCHED_DB] = 1;
+      offered = cycle;
+      while (b_flood_left[PB_CL_SCHED_DB] != 0 && cycle - offered < STUCK_CYCLES) wait_cycles(1);
+      if (b_flood_left[PB_CL_SCHED_DB] != 0) break;
+      posted++;
+    end
+    $display("tb_ctx_cache: %0d doorbells issued before one waited", posted);
+    check(b_flood_left[PB_CL_SCHED_DB] != 0, "a doorbell waits for a way of the pinned set");
+
+    // A turn of the first pinned sender
+    id = int'(next_id);
+    b_directed_qpn = PIN_SET;
+    b_directed_left = 1;
+    accepted = cycle;
+    while (!exec_cycle.exists(id) && cycle - accepted < 4 * TURN_BOUND) wait_cycles(1);
+    $display("tb_ctx_cache: turn executed after %0d cycles", exec_cycle.exists(id
+             ) ? exec_cycle[id] - accepted : -1);
+    check(exec_cycle.exists(id) && exec_cycle[id] - accepted <= TURN_BOUND,
+          "turn of a pinned QP passes the doorbells that wait for a way");
+    wait (b_directed_left == 0);
+
+    // Let the senders go, so every waiting doorbell takes a way in turn
+    unpin_senders();
+    wait (b_flood_left[PB_CL_SCHED_DB] == 0);
+    drain("ctx_turn_passes_waiting_misses");
+    report_case("ctx_turn_passes_waiting_misses", failed_before);
+  endtask
+
   // Random traffic, resets and the full-pool and fill-error phases
   task automatic random_phases();
     exec_ready_rate = 85;
@@ -2248,6 +2341,7 @@ module tb_ctx_cache;
     evict_first_cycle = 0;
     b_directed_left = 0;
     foreach (b_flood_left[i]) b_flood_left[i] = 0;
+    foreach (b_flood_kind[i]) b_flood_kind[i] = -1;
     share_watch = 0;
     pool_watch = 0;
     mem_latency_min = 2;
@@ -2282,6 +2376,8 @@ module tb_ctx_cache;
     ctx_cmd_uncached_releases();
     ctx_parser_flood_share();
     ctx_ack_passes_full_scheduler();
+    ctx_confirm_passes_full_scheduler();
+    ctx_turn_passes_waiting_misses();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
              misses, evictions, wb_pulses, writebacks);

@@ -138,6 +138,8 @@ module tb_send_sched;
   logic [TICK_W-1:0] sched_timer_alloc_deadline;
   logic sched_ctx_op_valid, sched_ctx_op_ready;
   gdr_pb_op_t sched_ctx_op;
+  logic sched_ctx_db_valid, sched_ctx_db_ready;
+  gdr_pb_op_t sched_ctx_db;
   logic ctx_exec_b_valid;
   gdr_pb_exec_t ctx_exec_b;
   gdr_req_t sched_ctx_req_next;
@@ -262,6 +264,8 @@ module tb_send_sched;
   // Context cache model: an operation for a QP whose line is not cached waits for a fill,
   // at most MISS_ENTRIES fills run at once, and parked operations replay in order
   bit miss_model;
+  bit db_hold;
+  bit framer_hold;
   bit cached[QPS];
   longint fill_due[QPS];
   gdr_pb_op_t parked[QPS][$];
@@ -388,6 +392,9 @@ module tb_send_sched;
       .sched_ctx_op_valid           (sched_ctx_op_valid),
       .sched_ctx_op_ready           (sched_ctx_op_ready),
       .sched_ctx_op                 (sched_ctx_op),
+      .sched_ctx_db_valid           (sched_ctx_db_valid),
+      .sched_ctx_db_ready           (sched_ctx_db_ready),
+      .sched_ctx_db                 (sched_ctx_db),
       .ctx_exec_b_valid             (ctx_exec_b_valid),
       .ctx_exec_b                   (ctx_exec_b),
       .sched_ctx_req_next           (sched_ctx_req_next),
@@ -661,6 +668,8 @@ module tb_send_sched;
       db_axi_wvalid <= 1'b0;
       db_axi_arvalid <= 1'b0;
       ctx_exec_b_valid <= 1'b0;
+      sched_ctx_op_ready <= 1'b0;
+      sched_ctx_db_ready <= 1'b0;
       ctx_sched_wb_valid <= 1'b0;
       dma_sched_wqe_rd_data_valid <= 1'b0;
       dma_sched_txpay_rd_data_valid <= 1'b0;
@@ -754,6 +763,36 @@ module tb_send_sched;
     if (db_axi_rvalid) check((db_axi_rdata == '0) && (db_axi_rresp == 2'b00), "doorbell read");
   endtask
 
+  // Kinds that the scheduler's execute stage writes its queues for
+  function automatic bit sched_kind(gdr_pb_kind_e kind);
+    return (kind == PB_SEND) || (kind == PB_SQ_DB);
+  endfunction
+
+  function automatic bit client_taken();
+    return (sched_ctx_op_valid && sched_ctx_op_ready) || (sched_ctx_db_valid && sched_ctx_db_ready);
+  endfunction
+
+  // Issue a client op, or park it while its context is filled when misses are modelled
+  task automatic take_client_op(gdr_pb_op_t op);
+    pipe_op_t p;
+    int q;
+    p.op = op;
+    p.due = cycle + ISSUE_TO_EXEC;
+    q = qp_of_qpn(op.qpn);
+    if (!miss_model || (q < 0) || (cached[q] && (replay_left[q] == 0))) begin
+      pipe.push_back(p);
+    end else if (cached[q]) begin
+      replay.push_back(p.op);
+      replay_left[q]++;
+    end else begin
+      parked[q].push_back(p.op);
+      if (fill_due[q] == 0) begin
+        fill_due[q] = cycle + FILL_LATENCY;
+        fills++;
+      end
+    end
+  endtask
+
   // Context pipeline B: client ops, a fixed issue-to-execute delay, write-back a cycle later
   task automatic step_pipeline();
     gdr_req_t next;
@@ -841,25 +880,10 @@ module tb_send_sched;
       if ((exec_op.kind == PB_RX) && probe) t_wb = cycle + 1;
     end
 
-    // Client op from the scheduler, parked while its context is filled when misses are modelled
-    if (sched_ctx_op_valid && sched_ctx_op_ready) begin
-      pipe_op_t p;
-      p.op = sched_ctx_op;
-      p.due = cycle + ISSUE_TO_EXEC;
-      q = qp_of_qpn(sched_ctx_op.qpn);
-      if (!miss_model || (q < 0) || (cached[q] && (replay_left[q] == 0))) begin
-        pipe.push_back(p);
-      end else if (cached[q]) begin
-        replay.push_back(p.op);
-        replay_left[q]++;
-      end else begin
-        parked[q].push_back(p.op);
-        if (fill_due[q] == 0) begin
-          fill_due[q] = cycle + FILL_LATENCY;
-          fills++;
-        end
-      end
-    end
+    // Client ops from the scheduler, parked while their context is filled when misses are
+    // modelled
+    if (sched_ctx_op_valid && sched_ctx_op_ready) take_client_op(sched_ctx_op);
+    if (sched_ctx_db_valid && sched_ctx_db_ready) take_client_op(sched_ctx_db);
 
     // Finish fills and replay their parked operations in order, one a cycle
     if (miss_model) begin
@@ -875,8 +899,7 @@ module tb_send_sched;
         end
       end
     end
-    if (!(sched_ctx_op_valid && sched_ctx_op_ready) && (replay.size() != 0) &&
-        sched_ctx_exec_ready) begin
+    if (!client_taken() && (replay.size() != 0) && sched_ctx_exec_ready) begin
       pipe_op_t p;
       p.op  = replay.pop_front();
       p.due = cycle + ISSUE_TO_EXEC;
@@ -884,20 +907,33 @@ module tb_send_sched;
       pipe.push_back(p);
     end
     if (sched_ctx_op_valid && probe) begin
-      if ((sched_ctx_op.kind == PB_SQ_DB) && (t_db_op == 0)) t_db_op = cycle;
       if ((sched_ctx_op.kind == PB_SEND) && (t_send_op == 0)) t_send_op = cycle;
     end
-    if ((client_ops.size() != 0) && (!miss_model || ((replay.size() == 0) &&
-                                                     !(sched_ctx_op_valid && sched_ctx_op_ready)))) begin
+    if (sched_ctx_db_valid && probe && (t_db_op == 0)) t_db_op = cycle;
+    if ((client_ops.size() != 0) && (!miss_model || ((replay.size() == 0) && !client_taken()))) begin
       pipe_op_t p;
       p.op  = client_ops.pop_front();
       p.due = cycle + ISSUE_TO_EXEC;
       pipe.push_back(p);
     end
-    sched_ctx_op_ready <= sched_ctx_exec_ready && ($urandom_range(
-        0, 99
-    ) < ready_percent) && (client_ops.size() == 0) && (replay.size() == 0) &&
-        (fills < MISS_ENTRIES - 2);
+    // One client op a cycle. An op held from this cycle waits only for the readies of its
+    // kind, and a confirm, timer or error never waits for the scheduler's own.
+    begin
+      bit open;
+      bit op_go;
+      bit db_go;
+      open = ($urandom_range(0, 99) < ready_percent) && (client_ops.size() == 0) &&
+          (replay.size() == 0) && (fills < MISS_ENTRIES - 2);
+      op_go = open && (sched_ctx_exec_ready || (sched_ctx_op_valid && !sched_ctx_op_ready &&
+                                                !sched_kind(sched_ctx_op.kind)));
+      db_go = open && sched_ctx_exec_ready && !op_go && !db_hold;
+      if ($urandom_range(0, 1) == 0) begin
+        db_go = open && sched_ctx_exec_ready && !db_hold;
+        op_go = op_go && !db_go;
+      end
+      sched_ctx_op_ready <= op_go;
+      sched_ctx_db_ready <= db_go;
+    end
 
     // Show the next operation at the execute stage
     ctx_exec_b_valid <= 1'b0;
@@ -1263,7 +1299,7 @@ module tb_send_sched;
       end
     end
     sched_framer_new_ready <= ($urandom_range(0, 99) < ready_percent) &&
-        (cycle + 1 >= framer_next);
+        (cycle + 1 >= framer_next) && !framer_hold;
     sched_framer_retx_ready <= ($urandom_range(0, 99) < retx_ready_percent);
     if (sched_framer_retx_valid && sched_framer_retx_ready) begin
       drop_discarded();
@@ -1463,6 +1499,42 @@ module tb_send_sched;
     end
   endtask
 
+  // Hold the framer until the new-job queue fills. The execute stage's ready must stay high,
+  // because confirms, which free the records that queue drains into, wait for it.
+  task automatic new_queue_full_keeps_exec_ready();
+    localparam int FIRST_QP = 8;
+    localparam int FULL_QPS = 64;
+    localparam int FULL_WQES = 4;
+    localparam int FULL_CYCLES = 4000;
+    int most_held;
+    int low_cycles;
+    $display("tb_send_sched: new-job queue full, execute ready");
+    framer_hold = 1;
+    for (int w = 0; w < FULL_WQES; w++) begin
+      for (int q = FIRST_QP; q < FIRST_QP + FULL_QPS; q++) post(q, 1, 1'b1, 20);
+    end
+    most_held  = 0;
+    low_cycles = 0;
+    for (int i = 0; i < FULL_CYCLES; i++) begin
+      @(posedge clk);
+      if (int'(u_dut.u_front.front_new_count) > most_held) begin
+        most_held = int'(u_dut.u_front.front_new_count);
+      end
+      if ((int'(u_dut.u_front.front_new_count) >= 16) && !sched_ctx_exec_ready) low_cycles++;
+    end
+    $display("tb_send_sched: %0d jobs queued at most, execute ready low %0d cycles with 16 or more",
+             most_held, low_cycles);
+    check(most_held >= 24, "new-job queue filled behind the held framer");
+    check(low_cycles == 0, "execute ready independent of the new-job queue");
+    framer_hold = 0;
+    wait_idle(50_000);
+    for (int q = FIRST_QP; q < FIRST_QP + FULL_QPS; q++) begin
+      check(expect_new[q].size() == 0, "every packet sent after the framer resumes");
+      ack(q);
+    end
+    wait_idle(5000);
+  endtask
+
   // Reset the bench models and set up the QPs
   task automatic setup();
     for (int q = 0; q < QPS; q++) begin
@@ -1502,6 +1574,8 @@ module tb_send_sched;
     confirm_keep_all = 0;
     retx_acked_dropped = 0;
     miss_model = 0;
+    db_hold = 0;
+    framer_hold = 0;
     fills = 0;
     for (int q = 0; q < QPS; q++) begin
       cached[q] = 0;
@@ -1584,6 +1658,8 @@ module tb_send_sched;
     $display("tb_send_sched: write-back to send op %0d", t_send_op - t_wb);
     check(t_send_op - t_wb == SCHED_WB_TO_SEND, "write-back to PB_SEND op");
     probe = 0;
+
+    new_queue_full_keeps_exec_ready();
 
     // The cache asks for a QP's slot while its WQE is still being fetched. The QP sends that
     // packet before its WQEs are flushed, as a QP just refilled after an eviction must.
