@@ -30,9 +30,6 @@ typedef enum int {
   RXS_A_RSP_OTHER,
   RXS_A_ROOM,
   RXS_A_ISSUE,
-  RXS_B_SCHED_JOBS,
-  RXS_B_SCHED_TABLE,
-  RXS_B_SCHED_OTHER,
   RXS_B_RETX,
   RXS_B_ROOM,
   RXS_B_ISSUE,
@@ -65,9 +62,6 @@ function automatic string rx_stall_name(input int kind);
     RXS_A_RSP_OTHER:    return "A: CNP or error queue";
     RXS_A_ROOM:         return "A: cache drop room";
     RXS_A_ISSUE:        return "A: issue slot taken";
-    RXS_B_SCHED_JOBS:   return "B: execute held, scheduler new jobs full";
-    RXS_B_SCHED_TABLE:  return "B: execute held, scheduler table";
-    RXS_B_SCHED_OTHER:  return "B: execute held, scheduler errors";
     RXS_B_RETX:         return "B: execute held, retransmission unit";
     RXS_B_ROOM:         return "B: cache drop room";
     RXS_B_ISSUE:        return "B: issue slot taken";
@@ -146,9 +140,6 @@ longint rx_probe_total_stalls[ENGINES][RXS_KINDS];
    g_engine[E].u_dut.u_ctx_cache.rx_is_request ? \
        (!g_engine[E].u_dut.rspseq_ctx_exec_ready ? `RX_PROBE_RSP(E) : \
         !g_engine[E].u_dut.u_ctx_cache.room_parser ? RXS_A_ROOM : RXS_A_ISSUE) : \
-   !g_engine[E].u_dut.sched_ctx_exec_ready ? \
-       (g_engine[E].u_dut.u_send_sched.front_new_full ? RXS_B_SCHED_JOBS : \
-        g_engine[E].u_dut.u_send_sched.table_exec_full ? RXS_B_SCHED_TABLE : RXS_B_SCHED_OTHER) : \
    !g_engine[E].u_dut.retx_ctx_exec_ready ? RXS_B_RETX : \
    !g_engine[E].u_dut.u_ctx_cache.room_parser ? RXS_B_ROOM : RXS_B_ISSUE)
 

@@ -222,7 +222,7 @@ always @(posedge clk) begin
     tx_occupancy[OCC_FETCH_QUEUE] += g_engine[0].u_dut.u_send_sched.u_fetch.fetch_q_count;
     tx_occupancy[OCC_FETCH_READS] += g_engine[0].u_dut.u_send_sched.u_fetch.read_q_count;
     tx_occupancy[OCC_WQE_ENTRIES] += gdr_sched_pkg::WQE_ENTRIES - g_engine[0].u_dut.u_send_sched.u_buf.avail;
-    tx_occupancy[OCC_NEW_JOBS] += g_engine[0].u_dut.u_send_sched.u_front.new_count;
+    tx_occupancy[OCC_NEW_JOBS] += g_engine[0].u_dut.u_send_sched.u_front.front_new_count;
     tx_occupancy[OCC_RECORDS] += g_engine[0].u_dut.u_send_sched.u_fill.rec_count;
     tx_occupancy[OCC_XLATE] += g_engine[0].u_dut.u_send_sched.u_front.wait_count;
     tx_occupancy[OCC_PIECES] += g_engine[0].u_dut.u_send_sched.u_fill.piece_count;
