@@ -57,6 +57,7 @@ module tb_axi_mem #(
   // Stall percentage of every channel and write response latency, set by the test
   int stall_pct = 0;
   int write_latency = MEMORY_LATENCY;
+  int read_latency = MEMORY_LATENCY;
 
   burst_t reads[IDS][$];
   burst_t writes[$];
@@ -119,7 +120,7 @@ module tb_axi_mem #(
         burst.addr = araddr;
         burst.beats = int'(arlen) + 1;
         burst.beat = 0;
-        burst.due = cycle + longint'(MEMORY_LATENCY);
+        burst.due = cycle + longint'(read_latency);
         burst.error = tb_mem_read_error(ENGINE, longint'(araddr)) != 0;
         reads[arid].push_back(burst);
         check(reads_waiting() <= READS_OUTSTANDING, $sformatf(

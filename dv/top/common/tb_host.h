@@ -38,7 +38,7 @@ void tb_inv_qp(int engine, uint32_t qpn, uint32_t send_psn, uint32_t recv_psn);
 
 /* READ and atomic hooks (tb_read.c) */
 int tb_read_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, const uint8_t *ext,
-                 unsigned long long idle);
+                 unsigned long long idle, int acknowledged);
 void tb_read_delivered(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, const uint8_t *ext,
                        unsigned long long idle);
 void tb_read_bad_copy(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, const uint8_t *ext,

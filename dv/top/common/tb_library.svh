@@ -146,6 +146,11 @@ task automatic set_write_latency(input int e, input int cycles);
   else g_engine[1].u_mem.write_latency = cycles;
 endtask
 
+task automatic set_read_latency(input int e, input int cycles);
+  if (e == 0) g_engine[0].u_mem.read_latency = cycles;
+  else g_engine[1].u_mem.read_latency = cycles;
+endtask
+
 task automatic wait_cycles(input int count);
   repeat (count) @(posedge clk);
 endtask
@@ -256,12 +261,12 @@ endfunction
 task automatic connect(input int e, input int qpn, input int peer_qpn, input int flags,
                        input int mtu_code, input int psn_out = -1, input int psn_in = -1,
                        input int retry_limit = 7, input int peer_flags = -1,
-                       input int timeout_ticks = TIMEOUT_TICKS);
+                       input int timeout_ticks = TIMEOUT_TICKS, input int sq_log = 10);
   int out_psn = psn_out >= 0 ? psn_out : int'($urandom & 24'hFFFFFF);
   int in_psn = psn_in >= 0 ? psn_in : int'($urandom & 24'hFFFFFF);
   qp_entry_t entry;
   tb_qp(e, qpn, peer_qpn, flags | QP_REMOTE_WRITE, mtu_code, retry_limit, timeout_ticks, PD, CQN,
-        CQN, 10, 6, out_psn, in_psn, 1);
+        CQN, sq_log, 6, out_psn, in_psn, 1);
   tb_qp(1 - e, peer_qpn, qpn, peer_flags >= 0 ? peer_flags : (flags | QP_REMOTE_WRITE), mtu_code,
         retry_limit, timeout_ticks, PD, CQN, CQN, 10, 6, in_psn, out_psn, 1);
   sq_producer[e][qpn] = 0;

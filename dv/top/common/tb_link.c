@@ -208,6 +208,33 @@ static long long tb_data_bytes[GM_ENGINES];
 /* Frames other than ACKs, NAKs and CNPs sent in direction d, by destination QPN */
 static long long tb_qp_frames[GM_ENGINES][TB_QPN_SPACE];
 
+/* ACK rewriting of a direction, to stand in for a peer without SACK ranges */
+enum { TB_ACKS_KEPT, TB_ACKS_NO_RANGES, TB_ACKS_ONE_NAK };
+static int tb_ack_mode[GM_ENGINES];
+static uint32_t tb_nak_cum[GM_ENGINES][TB_QPN_SPACE];
+
+/* ACKs toward one QP dropped while their cum_psn covers a PSN */
+#define TB_ACK_DROPS 16
+typedef struct {
+  uint32_t qpn;
+  uint32_t psn;
+  int copies;
+} tb_ack_drop;
+static tb_ack_drop tb_ack_drops[GM_ENGINES][TB_ACK_DROPS];
+
+/* Requests sent toward one QP, in wire order */
+#define TB_TRACE_FRAMES 65536
+enum { TB_TRACE_PSN, TB_TRACE_OPCODE, TB_TRACE_OLDEST, TB_TRACE_CYCLE };
+typedef struct {
+  uint32_t psn;
+  uint8_t opcode;
+  uint32_t oldest;
+  long long cycle;
+} tb_trace_entry;
+static int tb_trace_qpn[GM_ENGINES] = {-1, -1};
+static int tb_trace_count[GM_ENGINES];
+static tb_trace_entry *tb_trace_log[GM_ENGINES];
+
 static uint32_t tb_dir_random(tb_dir *dir) {
   dir->rng ^= dir->rng << 13;
   dir->rng ^= dir->rng >> 7;
@@ -457,7 +484,8 @@ static void tb_check_resend(int engine, const tb_header *header, const uint8_t *
 
   /* A READ or atomic counts as answered by its responses, not by ACKs */
   if (tb_read_sent(engine, gm_qp_remote(1 - engine, header->qpn) & 0xFFFFu, header->opcode,
-                   header->psn, bytes + header->th + 16, idle)) {
+                   header->psn, bytes + header->th + 16, idle,
+                   offset < inv->cum || tb_bit(inv->sacked, offset))) {
   } else if (offset < inv->cum || tb_bit(inv->sacked, offset)) {
     tb_late_resend(engine, inv, header, offset, idle, cycle);
   } else {
@@ -769,6 +797,40 @@ static void tb_impair(int d, const uint8_t *bytes, int len, const tb_header *hea
   tb_rule *rule;
   int delay = 0;
   int forced = tb_op_rule_match(d, header, &delay);
+  uint8_t edited[8192];
+
+  /* Rewrite an ACK as a peer without SACK ranges sends it */
+  if (header->ok && header->opcode == TB_OP_ACK && tb_ack_mode[d] != TB_ACKS_KEPT &&
+      len <= (int)sizeof(edited) && bytes[header->th + 20] != 0) {
+    uint8_t *ext = edited + header->th + 16;
+    uint32_t cum;
+    memcpy(edited, bytes, (size_t)len);
+    cum = tb_be(ext + 1, 3) | 0x1000000u;
+    if (tb_ack_mode[d] == TB_ACKS_ONE_NAK && ext[0] == 0 &&
+        tb_nak_cum[d][header->qpn % TB_QPN_SPACE] != cum) {
+      tb_nak_cum[d][header->qpn % TB_QPN_SPACE] = cum;
+      ext[0] = TB_SYNDROME_SEQUENCE;
+    }
+    ext[4] = 0;
+    memset(ext + 8, 0, 16);
+    tb_fix_transport(edited, header);
+    bytes = edited;
+  }
+
+  /* Drop an ACK toward a QP that covers a chosen PSN */
+  if (header->ok && header->opcode == TB_OP_ACK) {
+    uint32_t cum = tb_be(bytes + header->th + 17, 3);
+    int i;
+    for (i = 0; i < TB_ACK_DROPS; i++) {
+      tb_ack_drop *drop = &tb_ack_drops[d][i];
+      if (drop->copies == 0 || drop->qpn != header->qpn) continue;
+      if (((cum + 1 - drop->psn) & TB_PSN_MASK) - 1u < 0x7FFFFFu) {
+        drop->copies--;
+        forced = TB_RULE_DROP;
+        break;
+      }
+    }
+  }
 
   /* Apply a directed drop before the random one, which keeps its draws */
   for (rule = request ? dir->drops : NULL; rule; rule = rule->next) {
@@ -904,6 +966,13 @@ void tb_link_tx_beat(int d, long long cycle, const svBitVecVal *data, const svBi
       dir->count[TB_DATA_SENT]++;
       tb_qp_bytes[d][header.qpn % TB_QPN_SPACE] += header.pay_len;
       tb_data_bytes[d] += header.pay_len;
+      if ((int)header.qpn == tb_trace_qpn[d] && tb_trace_count[d] < TB_TRACE_FRAMES) {
+        tb_trace_entry *entry = &tb_trace_log[d][tb_trace_count[d]++];
+        entry->psn = header.psn;
+        entry->opcode = header.opcode;
+        entry->oldest = tb_be(dir->build + header.th + 13, 3);
+        entry->cycle = cycle;
+      }
       tb_check_resend(d, &header, dir->build, (unsigned long long)idle, cycle);
     } else if (header.opcode == TB_OP_ACK) {
       tb_check_ack(d, dir->build, &header);
@@ -1248,6 +1317,54 @@ int tb_link_psn_state(int d, int qpn, int psn) {
     if (offset < TB_TRACK_PSNS && tb_bit(receiver->delivered, offset)) state |= 2;
   }
   return state;
+}
+
+/* ACKs in direction d as sent, without SACK ranges (1), or without them and with the first
+   ACK that shows a gap at each cum_psn turned into a sequence NAK (2) */
+void tb_link_ack_mode(int d, int mode) {
+  tb_ack_mode[d] = mode;
+  memset(tb_nak_cum[d], 0, sizeof(tb_nak_cum[d]));
+}
+
+/* Drop the next copies of ACKs toward a QP whose cum_psn covers a PSN; 0 copies clears them */
+void tb_link_drop_acks(int d, int qpn, int psn, int copies) {
+  int i;
+  for (i = 0; i < TB_ACK_DROPS; i++) {
+    tb_ack_drop *drop = &tb_ack_drops[d][i];
+    if (copies == 0) {
+      drop->copies = 0;
+    } else if (drop->copies == 0) {
+      drop->qpn = (uint32_t)qpn;
+      drop->psn = (uint32_t)psn & TB_PSN_MASK;
+      drop->copies = copies;
+      return;
+    }
+  }
+  if (copies != 0) tb_fail_text("more ACK drop rules than the link keeps");
+}
+
+/* Record the requests sent in direction d toward one QP from now on */
+void tb_link_trace(int d, int qpn) {
+  if (!tb_trace_log[d]) {
+    tb_trace_log[d] = (tb_trace_entry *)calloc(TB_TRACE_FRAMES, sizeof(tb_trace_entry));
+  }
+  tb_trace_qpn[d] = qpn;
+  tb_trace_count[d] = 0;
+}
+
+int tb_link_trace_count(int d) { return tb_trace_count[d]; }
+
+/* One field of a recorded request: PSN, opcode, oldest_psn or the cycle of its last beat */
+long long tb_link_trace_field(int d, int index, int which) {
+  const tb_trace_entry *entry;
+  if (index < 0 || index >= tb_trace_count[d]) return -1;
+  entry = &tb_trace_log[d][index];
+  switch (which) {
+    case TB_TRACE_PSN: return entry->psn;
+    case TB_TRACE_OPCODE: return entry->opcode;
+    case TB_TRACE_OLDEST: return entry->oldest;
+    default: return entry->cycle;
+  }
 }
 
 int tb_link_busy(int d) {

@@ -36,6 +36,11 @@ typedef struct tb_answer {
 static tb_answer *tb_answers[GM_ENGINES][TB_READ_BUCKETS];
 static long long tb_read_counts[GM_ENGINES][4];
 
+/* Whether a request whose response is complete may be sent again while no ACK covers it */
+static int tb_read_unacked_resend[GM_ENGINES];
+
+void tb_read_allow_unacked(int engine, int allow) { tb_read_unacked_resend[engine] = allow; }
+
 static uint32_t tb_read_be(const uint8_t *bytes, int count) {
   uint32_t value = 0;
   int i;
@@ -81,7 +86,7 @@ long long tb_read_count(int engine, int which) { return tb_read_counts[engine][w
 
 /* A READ request or atomic leaving its requester: never one already answered */
 int tb_read_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, const uint8_t *ext,
-                 unsigned long long idle) {
+                 unsigned long long idle, int acknowledged) {
   tb_answer *answer;
   char text[256];
   if (opcode != TB_OP_READ_REQ && opcode != TB_OP_CMP_SWAP && opcode != TB_OP_FETCH_ADD) return 0;
@@ -93,7 +98,8 @@ int tb_read_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, const u
     tb_fail_text(text);
     return 1;
   }
-  if (answer->complete && answer->complete_at + TB_READ_CONFIRM_IDLE <= idle) {
+  if (answer->complete && answer->complete_at + TB_READ_CONFIRM_IDLE <= idle &&
+      (acknowledged || !tb_read_unacked_resend[engine])) {
     snprintf(text, sizeof(text), "engine %d QP %u sent %s PSN 0x%06x again after its response was complete",
              engine, qpn, opcode == TB_OP_READ_REQ ? "READ" : "atomic", psn);
     tb_fail_text(text);
