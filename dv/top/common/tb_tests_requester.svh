@@ -206,6 +206,8 @@ task automatic test_retx_hole_many_qps();
   int peers[$];
   int firsts[$];
   bit used[int];
+  logic [31:0] timeouts;
+  logic [31:0] timeouts_after;
   reset_both();
   setup_engines();
   for (int i = 0; i < count; i++) begin
@@ -232,7 +234,13 @@ task automatic test_retx_hole_many_qps();
     post_write(0, qpns[i], 1 + int'($urandom % 500), WQE_WRITE, RING_NONE);
   end
   ring_all(0, qpns, 200000);
-  wait_progress("WRITEs with a hole on every QP", sized(300000, 40000), sized(2000000, 300000));
+
+  // Wait far less than the timeout, since every hole is resent at once
+  reg_read(0, REG_TIMEOUTS, timeouts);
+  wait_progress("WRITEs with a hole on every QP", 40000, 300000);
+  reg_read(0, REG_TIMEOUTS, timeouts_after);
+  check(timeouts_after == timeouts, $sformatf(
+        "every hole resent without a timeout (TIMEOUTS +%0d)", timeouts_after - timeouts));
   foreach (peers[i]) begin
     check(tb_link_drop_count(0, peers[i], firsts[i]) == 1, $sformatf(
           "first packet of QP 0x%04h lost once", qpns[i]));
