@@ -289,16 +289,17 @@ a confirm never waits behind a send, and the execute stage never waits for
 the queue.
 
 Client operations also wait for room in the miss entries and the pending
-pool, because they are never dropped. Two entries of each are kept for the
-scheduler's send and retransmission turns (``PB_SEND``, ``PB_RETX`` on
-client 0), which name a QP that the scheduler's ready set pins and so hit.
-Doorbells (``PB_SQ_DB`` from the doorbell slave) come on a client port of
-their own. When doorbells of QPs that miss in a set whose four ways are
-pinned hold every other entry, they wait on that port, and the turns that
-end the pins still issue. The waiting doorbell takes a way once a pin ends
-or once the cache's eviction request releases one, as described under
-"Pinning and victims" below. The doorbell slave holds its ready low only while
-the doorbell port holds a record that has not issued.
+pool, because they are never dropped. Two entries of each are kept for
+client 0 of pipeline B, the scheduler's turns, confirms and missing ranges.
+A turn names a QP that the scheduler's ready set pins, so it hits, and a
+confirm or missing range held on that port would otherwise hold the turns
+behind it. Doorbells (``PB_SQ_DB`` from the doorbell slave) come on a
+client port of their own. When doorbells of QPs that miss in a set whose
+four ways are pinned hold every other entry, they wait on that port, and
+the turns that end the pins still issue. The waiting doorbell takes a way
+once a pin ends or once the cache's eviction request releases one, as
+described under "Pinning and victims" below. The doorbell slave holds its
+ready low only while the doorbell port holds a record that has not issued.
 
 Pipeline A carries request packets (HEAD, TAIL, FULL), receive doorbells,
 receive WQE returns, ACK flushes, error events from pipeline B and QP

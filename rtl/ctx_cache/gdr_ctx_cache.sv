@@ -403,12 +403,6 @@ module gdr_ctx_cache
     endcase
   endfunction
 
-  // A turn of the scheduler names a QP that its ready set pins, so it hits, and it may use
-  // the reserve of miss entries that no other client reaches
-  function automatic logic b_turn(gdr_pb_kind_e kind);
-    return (kind == PB_SEND) || (kind == PB_RETX);
-  endfunction
-
   always_comb begin
     for (int i = 0; i < PB_CLIENTS; i++) begin
       b_client_exec_ready[i] = b_ready_of(
@@ -416,7 +410,11 @@ module gdr_ctx_cache
       );
       b_client_room[i] = room_guaranteed;
     end
-    if (b_turn(pb_client_op[PB_CL_SCHED].kind)) b_client_room[PB_CL_SCHED] = room_turn;
+
+    // Let the scheduler's turns, confirms and missing ranges use the reserve of miss entries
+    // that no other client reaches. A turn names a QP that the ready set pins, so it hits, and
+    // an operation held on this port must not wait behind misses that only turns can end.
+    b_client_room[PB_CL_SCHED] = room_turn;
   end
 
   assign b_replay_exec_ready = b_ready_of(

@@ -161,7 +161,7 @@ module gdr_ctx_miss
   assign b_client_s1 = b_lookup.valid && (b_lookup.ctl.source == SRC_CLIENT);
   assign guaranteed_s1 = 2'(a_client_s1) + 2'(b_client_s1);
 
-  // Keep a reserve that only the scheduler's turns may use. Misses that wait for a way of a
+  // Keep a reserve that only the scheduler's client 0 may use. Misses that wait for a way of a
   // pinned set can then hold every other entry, and the turns that end those pins still issue.
   assign room_guaranteed = (pool_free >= POOL_CNT_W'(guaranteed_s1) +
       POOL_CNT_W'(GUARD + TURN_RESERVE)) && (miss_free >= MISS_CNT_W'(guaranteed_s1) +
