@@ -264,7 +264,6 @@ module tb_send_sched;
   // Context cache model: an operation for a QP whose line is not cached waits for a fill,
   // at most MISS_ENTRIES fills run at once, and parked operations replay in order
   bit miss_model;
-  bit db_hold;
   bit framer_hold;
   bit cached[QPS];
   longint fill_due[QPS];
@@ -917,7 +916,7 @@ module tb_send_sched;
       pipe.push_back(p);
     end
     // One client op a cycle. An op held from this cycle waits only for the readies of its
-    // kind, and a confirm, timer or error never waits for the scheduler's own.
+    // kind, so a confirm never waits for the scheduler's own.
     begin
       bit open;
       bit op_go;
@@ -926,9 +925,9 @@ module tb_send_sched;
           (replay.size() == 0) && (fills < MISS_ENTRIES - 2);
       op_go = open && (sched_ctx_exec_ready || (sched_ctx_op_valid && !sched_ctx_op_ready &&
                                                 !sched_kind(sched_ctx_op.kind)));
-      db_go = open && sched_ctx_exec_ready && !op_go && !db_hold;
+      db_go = open && sched_ctx_exec_ready && !op_go;
       if ($urandom_range(0, 1) == 0) begin
-        db_go = open && sched_ctx_exec_ready && !db_hold;
+        db_go = open && sched_ctx_exec_ready;
         op_go = op_go && !db_go;
       end
       sched_ctx_op_ready <= op_go;
@@ -1574,7 +1573,6 @@ module tb_send_sched;
     confirm_keep_all = 0;
     retx_acked_dropped = 0;
     miss_model = 0;
-    db_hold = 0;
     framer_hold = 0;
     fills = 0;
     for (int q = 0; q < QPS; q++) begin
