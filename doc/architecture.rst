@@ -764,7 +764,10 @@ Transmit path
 =============
 
 A send doorbell carries the new producer index, and an inline doorbell the
-whole WQE. The scheduler issues ``PB_SQ_DB``, fetches the WQEs it lacks in
+whole WQE. Only a WQE with ``inline_data`` goes into the WQE buffer from the
+doorbell. A ``DB_SQ_INLINE`` record without it only moves the producer to
+the WQE's index plus 1, and the WQE is fetched as for ``DB_SQ``. The
+scheduler issues ``PB_SQ_DB``, fetches the WQEs it lacks in
 bursts into a shared WQE buffer, and keeps a ready set over cache slots,
 served round robin one packet per turn with a two-level find-first. A QP is
 ready when it has a WQE or retransmission to send, its window is open, it

@@ -106,11 +106,14 @@ module gdr_sched_merge
   err_source_e                  err_locked_source;
   err_source_e                  err_source;
 
-  // Doorbell intake: an inline WQE is written to the buffer before its doorbell is issued
+  // Doorbell intake: an inline WQE is written to the buffer before its doorbell is issued. A
+  // DB_SQ_INLINE record without inline_data only moves the producer, as a DB_SQ does, and its
+  // WQE is fetched from the send queue.
   assign intake_op_done = op_doorbell_valid && sched_ctx_op_ready && (op_source == SRC_DOORBELL);
   assign db_sched_sq_ready = init_done && (!intake_valid || intake_op_done);
   assign intake_take = db_sched_sq_valid && db_sched_sq_ready;
-  assign intake_alloc_now = intake_take && db_sched_sq.has_wqe && buf_intake_alloc_valid;
+  assign intake_alloc_now = intake_take && db_sched_sq.has_wqe && db_sched_sq.wqe.inline_data &&
+      buf_intake_alloc_valid;
   assign intake_buf_alloc = intake_alloc_now;
   assign intake_buf_wr_valid = (intake_alloc_now || intake_write_pending) && buf_intake_wr_ready;
   assign intake_buf_wr_entry = intake_write_pending ? intake_entry : buf_intake_alloc_entry;

@@ -1421,6 +1421,18 @@ module tb_send_sched;
     client_ops.push_back(op);
   endtask
 
+  // Ring a QP's last posted WQE with a DB_SQ_INLINE record that carries it without inline_data
+  task automatic ring_as_record(int qp);
+    logic [63:0] ring_addr;
+    ring_addr = cfg[qp].sq_base + 64'(((posted[qp] - 16'd1) & 16'(RING - 1)) * 64);
+    void'(db_lens.pop_back());
+    void'(db_addrs.pop_back());
+    void'(db_records.pop_back());
+    db_lens.push_back(1);
+    db_addrs.push_back({DB_SQ_INLINE, qpn_of(qp), 6'd0});
+    db_records.push_back(wqe_mem[longint'(ring_addr>>6)]);
+  endtask
+
   // Drop what a QP did not send and its history, give back its MTU and acknowledge the rest
   task automatic restore_qp(int q, logic [7:0] mtu);
     expect_new[q].delete();
@@ -1612,6 +1624,26 @@ module tb_send_sched;
       check(req[EVICT_QP].next_psn != psn_before, "QP sent its fetched WQE before the flush");
       wait_idle(20_000);
       check(expect_new[EVICT_QP].size() == 0, "evicted QP's WRITE sent");
+    end
+
+    // DB_SQ_INLINE records without inline_data at 1 KB MTU: whole messages read from laddr
+    $display("tb_send_sched: DB_SQ_INLINE without inline_data");
+    begin
+      localparam int RECORD_QP = 222;
+      int lengths[8] = '{33, 100, 1000, 1024, 1025, 2048, 2049, 3000};
+      logic [7:0] mtu_saved;
+      mtu_saved = cfg[RECORD_QP].mtu;
+      cfg[RECORD_QP].mtu = MTU_1K;
+      foreach (lengths[i]) begin
+        post(RECORD_QP, 1, 1'b0, -1, 0, lengths[i]);
+        ring_as_record(RECORD_QP);
+        wait_idle(20_000);
+        check(expect_new[RECORD_QP].size() == 0, $sformatf(
+              "DB_SQ_INLINE record of %0d bytes without inline_data sent whole", lengths[i]));
+        ack(RECORD_QP);
+      end
+      restore_qp(RECORD_QP, mtu_saved);
+      wait_idle(5000);
     end
 
     // Three 256 KB WRITEs on each of eight QPs at 4 KB MTU, the framer taking one descriptor
