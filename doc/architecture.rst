@@ -393,8 +393,8 @@ Pinning and victims
 
 A slot is pinned from a packet's HEAD until its TAIL has left pipeline A,
 while any other operation for it is in either pipeline or in a pending
-list, while its QP is in the scheduler's ready set, and while its fill or
-write-back runs. A failed line is never a victim either. The victim is the least recently used way that is not
+list, while the scheduler holds WQEs, a turn or a doorbell for its QP or
+has the QP in its ready set, and while its fill or write-back runs. A failed line is never a victim either. The victim is the least recently used way that is not
 pinned. A dirty victim writes back RSP, REQ and REC (four beats) before the
 slot is refilled.
 
@@ -785,6 +785,27 @@ adds. The job of a ``PB_SEND`` goes to the transmit
 side, which translates the local address, reads
 the payload into transmit cells (or copies an inline payload) and hands the
 descriptor to the framer only when the whole payload is in the buffer.
+
+Every piece of the scheduler's state that is indexed by cache slot belongs
+to the QP whose line the cache holds in that slot: the send-queue table entry
+with its buffered WQEs and fetches in flight, the head WQE and the flags of
+the ready set. The cache reports each slot it gives to a new line, one
+cycle after the victim choice, on ``ctx_sched_slot`` with the new QPN. The
+send-queue table flushes the slot ahead of every other event, frees each
+buffered WQE entry of the old state once, moves the slot's generation so
+that fetches still in flight are dropped when they land, and keeps the new
+QPN as the slot's owner. The ready set clears the slot's flags in the same
+cycle. An event that reaches the table for a QP that no longer owns the
+slot (a doorbell or a landing that started before the line left) is
+dropped, and an inline WQE it carries is freed. The report always comes
+first, because the new line's operations can reach the scheduler only
+after its fill. A flush asked for by ``ctx_sched_evict_req`` names the QP
+it is for, so it never clears a later owner's state. Three pins keep the
+cache from taking a slot while anything in flight names it: a turn is only
+given to a slot that is already pinned, the pin then holds until the turn
+is done, and a send doorbell pins its slot at its execute stage, while the
+operation's own pin in the cache still holds. The execute stage checks
+that every turn meets its QP in the slot it was issued for.
 
 A QP whose WQEs cannot be fetched because the fetch queue or the WQE buffer
 is full is marked for a refetch poke, a ``PB_SQ_DB`` without a new producer
@@ -2051,6 +2072,10 @@ receiver always accepts or the timing is fixed.
    * - ``ctx_sched_evict_req``
      - slot
      - Asks the scheduler to give up a ready QP of a pinned set
+   * - ``ctx_sched_slot``
+     - slot, owned, QPN
+     - No ready, one cycle after each victim choice. The slot now holds
+       the line of the QPN, or no line when owned is low (DESTROY)
    * - ``retx_sched_job``
      - ``gdr_tx_job_t``
      - Retransmissions

@@ -22,7 +22,9 @@ module gdr_sched_exec_chk
     input logic                      rd_window_closed,
     input logic                      is_rereq,
     input logic                      rdreq_sched_alloc_valid,
-    input logic                      sched_rdreq_alloc_valid
+    input logic                      sched_rdreq_alloc_valid,
+    input logic                      is_send,
+    input send_aux_t                 send_aux
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -88,6 +90,12 @@ module gdr_sched_exec_chk
       ctx_exec_b.req.sq_producer, sched_ctx_req_next.sq_producer
   ));
 
+  // A turn meets its QP in the slot it was issued for, because the slot stays pinned from the
+  // turn to its execute stage
+  turn_in_its_slot :
+  assert property (@(posedge clk) disable iff (checks_off)
+      is_send |-> send_aux.slot == ctx_exec_b.slot);
+
   message_end_seen :
   cover property (@(posedge clk) disable iff (checks_off) send && last);
 
@@ -120,5 +128,7 @@ bind gdr_sched_exec gdr_sched_exec_chk u_gdr_sched_exec_chk (
     .rd_window_closed       (rd_window_closed),
     .is_rereq               (is_rereq),
     .rdreq_sched_alloc_valid(rdreq_sched_alloc_valid),
-    .sched_rdreq_alloc_valid(sched_rdreq_alloc_valid)
+    .sched_rdreq_alloc_valid(sched_rdreq_alloc_valid),
+    .is_send                (is_send),
+    .send_aux               (send_aux)
 );

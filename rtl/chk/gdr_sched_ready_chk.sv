@@ -25,7 +25,10 @@ module gdr_sched_ready_chk
     input logic               sched_ctx_pin_set,
     input logic               ready_turn_valid,
     input logic               ready_turn_ready,
-    input turn_t              ready_turn
+    input turn_t              ready_turn,
+    input logic               doorbell_pin,
+    input logic               ctx_sched_slot_valid,
+    input logic  [SLOT_W-1:0] ctx_sched_slot
 );
 
   logic checks_off;
@@ -60,11 +63,20 @@ module gdr_sched_ready_chk
   assert property (@(posedge clk) disable iff (checks_off)
       ready_flush_valid |-> !inflight[evict_slot]);
 
-  // Each pin message changes the pin to what the slot wants
+  // Each pin message changes the pin to what the slot wants, or pins a doorbell's slot
   pin_changes :
   assert property (@(posedge clk) disable iff (checks_off)
       sched_ctx_pin_valid |-> (pinned[sched_ctx_pin_slot] != sched_ctx_pin_set) &&
-      (desired[sched_ctx_pin_slot] == sched_ctx_pin_set));
+      ((desired[sched_ctx_pin_slot] == sched_ctx_pin_set) || doorbell_pin));
+
+  // A turn starts only on a pinned slot, so the cache never hands over a slot under a turn
+  turn_pinned :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (turn_take || bypass) |-> pinned[rd_slot]);
+
+  handover_idle :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ctx_sched_slot_valid |-> !inflight[ctx_sched_slot]);
 
   bypass_seen :
   cover property (@(posedge clk) disable iff (checks_off) bypass);
@@ -75,26 +87,29 @@ module gdr_sched_ready_chk
 endmodule
 
 bind gdr_sched_ready gdr_sched_ready_chk u_gdr_sched_ready_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .inflight           (inflight),
-    .block              (block),
-    .pinned             (pinned),
-    .desired            (desired),
-    .turn_take          (turn_take),
-    .bypass             (bypass),
-    .poke_take          (poke_take),
-    .rd_slot            (rd_slot),
-    .direct_take        (direct_take),
-    .exec_direct_slot   (exec_direct_slot),
-    .turn_push          (turn_push),
-    .turn_q_in_ready    (turn_q_in_ready),
-    .ready_flush_valid  (ready_flush_valid),
-    .evict_slot         (evict_slot),
-    .sched_ctx_pin_valid(sched_ctx_pin_valid),
-    .sched_ctx_pin_slot (sched_ctx_pin_slot),
-    .sched_ctx_pin_set  (sched_ctx_pin_set),
-    .ready_turn_valid   (ready_turn_valid),
-    .ready_turn_ready   (ready_turn_ready),
-    .ready_turn         (ready_turn)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .inflight            (inflight),
+    .block               (block),
+    .pinned              (pinned),
+    .desired             (desired),
+    .turn_take           (turn_take),
+    .bypass              (bypass),
+    .poke_take           (poke_take),
+    .rd_slot             (rd_slot),
+    .direct_take         (direct_take),
+    .exec_direct_slot    (exec_direct_slot),
+    .turn_push           (turn_push),
+    .turn_q_in_ready     (turn_q_in_ready),
+    .ready_flush_valid   (ready_flush_valid),
+    .evict_slot          (evict_slot),
+    .sched_ctx_pin_valid (sched_ctx_pin_valid),
+    .sched_ctx_pin_slot  (sched_ctx_pin_slot),
+    .sched_ctx_pin_set   (sched_ctx_pin_set),
+    .ready_turn_valid    (ready_turn_valid),
+    .ready_turn_ready    (ready_turn_ready),
+    .ready_turn          (ready_turn),
+    .doorbell_pin        (doorbell_pin),
+    .ctx_sched_slot_valid(ctx_sched_slot_valid),
+    .ctx_sched_slot      (ctx_sched_slot)
 );

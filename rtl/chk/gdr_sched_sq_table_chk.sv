@@ -26,7 +26,10 @@ module gdr_sched_sq_table_chk
     input sq_ev_t                 fetch_land,
     input logic                   ready_flush_valid,
     input logic                   ready_flush_ready,
-    input sq_ev_t                 ready_flush
+    input sq_ev_t                 ready_flush,
+    input logic                   ctx_sched_slot_valid,
+    input logic                   handover_q_in_ready,
+    input logic                   foreign_s1
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -74,6 +77,18 @@ module gdr_sched_sq_table_chk
       ready_flush
   ));
 
+  // Hand-overs are never lost, and a state is only ever held for the slot's owner
+  handover_room :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ctx_sched_slot_valid |-> handover_q_in_ready);
+
+  owner_state :
+  assert property (@(posedge clk) disable iff (checks_off)
+      valid_s2 && state_final_s2.valid |-> state_final_s2.owned);
+
+  foreign_seen :
+  cover property (@(posedge clk) disable iff (checks_off) valid_s1 && foreign_s1);
+
   fetch_seen :
   cover property (@(posedge clk) disable iff (checks_off)
       table_fetch_valid && (table_fetch.count == HELD_W'(SHARE)));
@@ -102,5 +117,8 @@ bind gdr_sched_sq_table gdr_sched_sq_table_chk u_gdr_sched_sq_table_chk (
     .fetch_land          (fetch_land),
     .ready_flush_valid   (ready_flush_valid),
     .ready_flush_ready   (ready_flush_ready),
-    .ready_flush         (ready_flush)
+    .ready_flush         (ready_flush),
+    .ctx_sched_slot_valid(ctx_sched_slot_valid),
+    .handover_q_in_ready (handover_q_in_ready),
+    .foreign_s1          (foreign_s1)
 );

@@ -59,6 +59,10 @@ module gdr_ctx_cache
     output logic              ctx_sched_evict_req_valid,
     input  logic              ctx_sched_evict_req_ready,
     output logic [SLOT_W-1:0] ctx_sched_evict_req_slot,
+    output logic              ctx_sched_slot_valid,
+    output logic [SLOT_W-1:0] ctx_sched_slot,
+    output logic              ctx_sched_slot_owned,
+    output logic [ QPN_W-1:0] ctx_sched_slot_qpn,
 
     // QP commands
     input  logic                    regs_ctx_cmd_valid,
@@ -672,6 +676,10 @@ module gdr_ctx_cache
       .ctx_sched_evict_req_valid(ctx_sched_evict_req_valid),
       .ctx_sched_evict_req_ready(ctx_sched_evict_req_ready),
       .ctx_sched_evict_req_slot (ctx_sched_evict_req_slot),
+      .ctx_sched_slot_valid     (ctx_sched_slot_valid),
+      .ctx_sched_slot           (ctx_sched_slot),
+      .ctx_sched_slot_owned     (ctx_sched_slot_owned),
+      .ctx_sched_slot_qpn       (ctx_sched_slot_qpn),
       .a_touch_valid            (a_touch_valid),
       .a_touch_slot             (a_touch_slot),
       .b_touch_valid            (b_touch_valid),

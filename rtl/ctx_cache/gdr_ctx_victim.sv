@@ -47,6 +47,12 @@ module gdr_ctx_victim
     input  logic              ctx_sched_evict_req_ready,
     output logic [SLOT_W-1:0] ctx_sched_evict_req_slot,
 
+    // Slot given to a new line, or given up
+    output logic              ctx_sched_slot_valid,
+    output logic [SLOT_W-1:0] ctx_sched_slot,
+    output logic              ctx_sched_slot_owned,
+    output logic [ QPN_W-1:0] ctx_sched_slot_qpn,
+
     // Accesses for the LRU and the dirty bits
     input logic              a_touch_valid,
     input logic [SLOT_W-1:0] a_touch_slot,
@@ -353,6 +359,24 @@ module gdr_ctx_victim
     end else if (decide && !found && evict_candidate_valid) begin
       ctx_sched_evict_req_valid <= 1'b1;
       ctx_sched_evict_req_slot  <= ctx_slot(ctx_set(cur_qpn), evict_candidate_way);
+    end
+  end
+
+  // Report each slot that changes hands to the scheduler, which flushes what it holds for the
+  // slot before the new line's operations can reach it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_sched_slot_valid <= 1'b0;
+    end else begin
+      ctx_sched_slot_valid <= res_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (res_valid) begin
+      ctx_sched_slot <= found_slot;
+      ctx_sched_slot_owned <= (cur_kind == VIC_SEARCH);
+      ctx_sched_slot_qpn <= cur_qpn;
     end
   end
 

@@ -71,8 +71,10 @@ package gdr_sched_pkg;
     logic [MLEN_W-1:0]   len;
   } head_t;
 
-  // Per-slot send-queue state
+  // Per-slot send-queue state. The slot's owner is the QP whose line the cache holds in it,
+  // and every event of another QP that names the slot is dropped.
   typedef struct packed {
+    logic                          owned;
     logic                          valid;
     logic [GEN_W-1:0]              gen;
     logic [QPN_W-1:0]              qpn;
@@ -110,6 +112,9 @@ package gdr_sched_pkg;
     logic [GEN_W-1:0]              gen;
     logic [HELD_W-1:0]             count;
     logic                          err;
+    logic                          handover;      // flush: the cache gave the slot to qpn
+    logic                          owned;         // with handover: the slot holds a line
+    logic                          qpn_known;     // flush of an eviction: only qpn's state
     logic [SHARE-1:0][ENTRY_W-1:0] entries;       // landed entries in order
   } sq_ev_t;
 
@@ -302,6 +307,7 @@ package gdr_sched_pkg;
     logic [SLOT_GROUP-1:0] done;
     logic [SLOT_GROUP-1:0] retx_done;
     logic [SLOT_GROUP-1:0] rate_release;
+    logic [SLOT_GROUP-1:0] handover;
   } slot_select_t;
 
   // The same events, set where the upper bits name the group. Only the write-back, eviction,
@@ -320,6 +326,7 @@ package gdr_sched_pkg;
     logic done;
     logic retx_done;
     logic rate_release;
+    logic handover;
   } slot_hit_t;
 
   // The same events as the one-hot of the upper bits, one bit per group
@@ -337,6 +344,7 @@ package gdr_sched_pkg;
     logic [SLOT_GROUPS-1:0] done;
     logic [SLOT_GROUPS-1:0] retx_done;
     logic [SLOT_GROUPS-1:0] rate_release;
+    logic [SLOT_GROUPS-1:0] handover;
   } slot_group_t;
 
   // Events and values that update the flags
@@ -364,6 +372,7 @@ package gdr_sched_pkg;
     logic timer_alloc;
     logic rd_alloc;
     logic pin_valid;
+    logic doorbell_pin;
   } slot_event_t;
 
   // Flags read at one slot, where the group holds it
@@ -379,6 +388,8 @@ package gdr_sched_pkg;
     logic evict_qpn_known;
     logic turn_retx;
     logic pin_desired;
+    logic wb_pinned;
+    logic doorbell_pinned;
   } slot_read_t;
 
   // One-hot of the lower and the upper bits of a slot
@@ -408,6 +419,7 @@ package gdr_sched_pkg;
     hit.done = groups.done[group];
     hit.retx_done = groups.retx_done[group];
     hit.rate_release = groups.rate_release[group];
+    hit.handover = groups.handover[group];
     return hit;
   endfunction
 

@@ -66,6 +66,10 @@ module gdr_sched_ready
     input  logic                ready_flush_ready,
     output sq_ev_t              ready_flush,
 
+    // Slots that change hands in the cache
+    input logic              ctx_sched_slot_valid,
+    input logic [SLOT_W-1:0] ctx_sched_slot,
+
     // Pins
     output logic              sched_ctx_pin_valid,
     output logic [SLOT_W-1:0] sched_ctx_pin_slot,
@@ -150,6 +154,8 @@ module gdr_sched_ready
   logic                             turn_take;
   logic                             pin_pick_valid;
   logic          [      SLOT_W-1:0] pin_pick;
+  logic                             pin_pick_take;
+  logic                             doorbell_pin;
   logic                             poke_pick_valid;
   logic          [      SLOT_W-1:0] poke_pick;
   logic                             poke_take;
@@ -213,6 +219,7 @@ module gdr_sched_ready
   assign select.done = slot_low(table_ready_done_slot);
   assign select.retx_done = slot_low(exec_retx_done_slot);
   assign select.rate_release = slot_low(rate_sched_release_slot);
+  assign select.handover = slot_low(ctx_sched_slot);
 
   assign group.wb = slot_high(ctx_sched_wb_slot, 1'b1);
   assign group.evict = slot_high(evict_slot, 1'b1);
@@ -227,6 +234,7 @@ module gdr_sched_ready
   assign group.done = slot_high(table_ready_done_slot, table_ready_done_valid);
   assign group.retx_done = slot_high(exec_retx_done_slot, exec_retx_done_valid);
   assign group.rate_release = slot_high(rate_sched_release_slot, rate_sched_release_valid);
+  assign group.handover = slot_high(ctx_sched_slot, ctx_sched_slot_valid);
 
   // Update the flags of each group of 32 slots in a module of its own, so that synthesis maps
   // many small blocks rather than one of 1,024 slots
@@ -286,7 +294,7 @@ module gdr_sched_ready
       .clk       (clk),
       .rst_n     (rst_n),
       .request   (desired ^ pinned),
-      .take      (1'b1),
+      .take      (pin_pick_take),
       .pick_valid(pin_pick_valid),
       .pick_index(pin_pick)
   );
@@ -310,7 +318,8 @@ module gdr_sched_ready
   assign wb_head_go = read.wb_head_open && (!read.wb_atomic_wait || slot_event.wb_atomic_clear) &&
       (!read.wb_fence_wait || slot_event.wb_fence_clear);
   assign wb_wants = ctx_sched_wb_valid && slot_event.wb_wants && read.wb_idle && !wb_evicting &&
-      !slot_event.wb_rate_limited && (ctx_sched_wb_req.retx_active || wb_head_go);
+      read.wb_pinned && !slot_event.wb_rate_limited &&
+      (ctx_sched_wb_req.retx_active || wb_head_go);
   assign turn_room_read = (TURN_COUNT_W + 1)'(turn_count) + (TURN_COUNT_W + 1)'(rd_valid_s1) <
       (TURN_COUNT_W + 1)'(TURN_DEPTH - 1);
   assign turn_room_direct = (turn_count < TURN_COUNT_W'(TURN_DEPTH));
@@ -463,10 +472,15 @@ module gdr_sched_ready
   assign ready_turn = turn_q_out.turn;
   assign ready_turn_grant = turn_q_out.grant;
 
-  // Pins follow the wanted set, one change a cycle
-  assign sched_ctx_pin_valid = pin_pick_valid;
-  assign sched_ctx_pin_slot = pin_pick;
-  assign sched_ctx_pin_set = read.pin_desired;
+  // Pins follow the wanted set, one change a cycle. A doorbell pins its slot at once, while
+  // the operation's own pin in the cache still holds, because the table keeps state for the
+  // slot from then on. The picker waits in that cycle, so it never releases the slot of a
+  // doorbell whose held flag has not yet been set.
+  assign doorbell_pin = exec_db_valid && !read.doorbell_pinned;
+  assign pin_pick_take = !exec_db_valid;
+  assign sched_ctx_pin_valid = doorbell_pin || (pin_pick_valid && pin_pick_take);
+  assign sched_ctx_pin_slot = doorbell_pin ? exec_db_slot : pin_pick;
+  assign sched_ctx_pin_set = doorbell_pin || read.pin_desired;
 
   // Eviction: drop the slot after its current packet, flush its WQEs, then release it
   assign ctx_sched_evict_req_ready = evict_read;
@@ -475,11 +489,14 @@ module gdr_sched_ready
   assign ready_flush_valid = (evict_state == EVICT_FLUSH) && !read.evict_inflight;
   assign flush_take = ready_flush_valid && ready_flush_ready;
 
+  // Name the QP the flush is for, so it never clears the state of a later owner
   always_comb begin
     ready_flush = '0;
     ready_flush.kind = EV_FLUSH;
     ready_flush.slot = evict_slot;
     ready_flush.origin = evict_slot;
+    ready_flush.qpn = evict_qpn;
+    ready_flush.qpn_known = evict_known;
   end
 
   // A slot refilled a moment ago is still fetching its WQEs and has sent nothing. Evicting it
@@ -564,7 +581,8 @@ module gdr_sched_ready
     slot_event.rd_wait_valid = exec_rd_wait_valid;
     slot_event.timer_alloc = timer_sched_alloc_valid;
     slot_event.rd_alloc = rdreq_sched_alloc_valid;
-    slot_event.pin_valid = pin_pick_valid;
+    slot_event.pin_valid = pin_pick_valid && pin_pick_take;
+    slot_event.doorbell_pin = doorbell_pin;
   end
 
   // Slot flags

@@ -28,6 +28,8 @@ module gdr_sched_ready_slots
   logic [SLOT_GROUP-1:0] done_write;
   logic [SLOT_GROUP-1:0] retx_done_write;
   logic [SLOT_GROUP-1:0] release_write;
+  logic [SLOT_GROUP-1:0] handover_write;
+  logic [SLOT_GROUP-1:0] kept;
   logic [SLOT_GROUP-1:0] idle;
   logic [SLOT_GROUP-1:0] head_open;
   logic [SLOT_GROUP-1:0] block_write;
@@ -65,13 +67,18 @@ module gdr_sched_ready_slots
   assign done_write = select.done & all(hit.done);
   assign retx_done_write = select.retx_done & all(hit.retx_done);
   assign release_write = select.rate_release & all(hit.rate_release);
+  assign handover_write = select.handover & all(hit.handover);
+  assign kept = ~handover_write;
 
-  // Form the candidates for a turn, without the slot being evicted
+  // Form the candidates for a turn, without the slot being evicted. A turn goes only to a
+  // pinned slot, and the pin then holds until the turn is done, so the cache never gives the
+  // slot away under a turn. A slot that the cache hands over in this cycle was chosen before
+  // its pin arrived, so it takes no turn either.
   assign idle = ~flags.inflight & ~flags.block;
   assign head_open = flags.head_valid & ~flags.timer_wait & ~flags.rd_wait;
-  assign ready_open = flags.wants & idle & ~flags.rate_wait &
+  assign ready_open = flags.wants & idle & ~flags.rate_wait & flags.pinned & kept &
       (flags.retx | (head_open & ~flags.fence_wait & ~flags.atomic_wait));
-  assign desired = (flags.wants | flags.holds) & ~flags.block;
+  assign desired = ((flags.wants | flags.holds) & ~flags.block) | flags.inflight;
 
   // Read the flags at the selected slots
   assign read.wb_idle = |(idle & wb_hot);
@@ -85,6 +92,8 @@ module gdr_sched_ready_slots
   assign read.evict_qpn_known = |(flags.qpn_known & evict_hot);
   assign read.turn_retx = |(flags.retx & turn_hot);
   assign read.pin_desired = |(desired & pin_hot);
+  assign read.wb_pinned = |(flags.pinned & kept & wb_hot);
+  assign read.doorbell_pinned = |(flags.pinned & doorbell_write);
 
   // Block from the flush until the repoke, or until the next write-back or doorbell
   assign block_write = wb_write | doorbell_write | (evict_hot & all(
@@ -125,30 +134,44 @@ module gdr_sched_ready_slots
   // so no turn reads a grant older than the context
   assign rate_write = release_write | wb_write;
 
-  // Follow the wanted set with the pins
-  assign pinned_write = pin_hot & all(event_in.pin_valid);
+  // Follow the wanted set with the pins, and pin a doorbell's slot at once
+  assign pinned_write = (pin_hot & all(
+      event_in.pin_valid
+  )) | (doorbell_write & all(
+      event_in.doorbell_pin
+  ));
 
   // Load the written flags. Where two events meet at one slot, the later rule of each
-  // group above wins.
-  assign flags_next.wants = slot_update(flags.wants, wb_write, all(event_in.wb_wants));
-  assign flags_next.retx = slot_update(flags.retx, wb_write, all(event_in.wb_retx));
-  assign flags_next.qpn_known = flags.qpn_known | wb_write;
-  assign flags_next.holds = slot_update(flags.holds, head_write, all(event_in.head_holds));
+  // group above wins. A doorbell counts as held WQEs until the table answers it, so the
+  // slot stays pinned from the doorbell's execute stage on. A hand-over clears every flag
+  // but the pin, which follows the wanted set as usual.
+  assign flags_next.wants = slot_update(flags.wants, wb_write, all(event_in.wb_wants)) & kept;
+  assign flags_next.retx = slot_update(flags.retx, wb_write, all(event_in.wb_retx)) & kept;
+  assign flags_next.qpn_known = (flags.qpn_known | wb_write) & kept;
+  assign flags_next.holds = slot_update(
+      slot_update(flags.holds, head_write, all(event_in.head_holds)), doorbell_write, '1
+  ) & kept;
   assign flags_next.head_valid = slot_update(
       flags.head_valid, head_write, all(event_in.head_valid)
-  );
-  assign flags_next.block = slot_update(flags.block, block_write, block_value);
-  assign flags_next.poke_want = slot_update(flags.poke_want, poke_want_write, ~poke_clear);
-  assign flags_next.inflight = slot_update(flags.inflight, inflight_write, inflight_set);
-  assign flags_next.fence_wait = slot_update(flags.fence_wait, fence_write, ~fence_clear);
+  ) & kept;
+  assign flags_next.block = slot_update(flags.block, block_write, block_value) & kept;
+  assign flags_next.poke_want = slot_update(flags.poke_want, poke_want_write, ~poke_clear) & kept;
+  assign flags_next.inflight = slot_update(flags.inflight, inflight_write, inflight_set) & kept;
+  assign flags_next.fence_wait = slot_update(flags.fence_wait, fence_write, ~fence_clear) & kept;
   assign flags_next.timer_wait = slot_update(
       flags.timer_wait, timer_write, all(!event_in.timer_alloc)
-  );
-  assign flags_next.atomic_wait = slot_update(flags.atomic_wait, atomic_write, ~atomic_clear);
-  assign flags_next.rd_wait = slot_update(flags.rd_wait, rd_wait_write, all(!event_in.rd_alloc));
+  ) & kept;
+  assign flags_next.atomic_wait = slot_update(
+      flags.atomic_wait, atomic_write, ~atomic_clear
+  ) & kept;
+  assign flags_next.rd_wait = slot_update(
+      flags.rd_wait, rd_wait_write, all(!event_in.rd_alloc)
+  ) & kept;
   assign flags_next.rate_wait = slot_update(
       flags.rate_wait, rate_write, wb_write & all(event_in.wb_rate_limited)
+  ) & kept;
+  assign flags_next.pinned = slot_update(
+      flags.pinned, pinned_write, desired | (doorbell_write & all(event_in.doorbell_pin))
   );
-  assign flags_next.pinned = slot_update(flags.pinned, pinned_write, desired);
 
 endmodule

@@ -25,6 +25,12 @@ module gdr_sched_sq_table
     output logic   ready_flush_ready,
     input  sq_ev_t ready_flush,
 
+    // Slots that change hands in the cache, no ready: taken ahead of every other event
+    input logic              ctx_sched_slot_valid,
+    input logic [SLOT_W-1:0] ctx_sched_slot,
+    input logic              ctx_sched_slot_owned,
+    input logic [ QPN_W-1:0] ctx_sched_slot_qpn,
+
     // WQE fetch requests
     output logic   table_fetch_valid,
     input  logic   fetch_table_space,
@@ -53,11 +59,23 @@ module gdr_sched_sq_table
 
   // FIFO status not needed here, the pushes are bounded by credits
   logic exec_q_in_ready;
+  logic handover_q_in_ready;
+  logic handover_q_almost_full;
   logic unused_fifo_status;
+
+  localparam int HANDOVER_DEPTH = 4;
+  localparam int HANDOVER_W = $clog2(HANDOVER_DEPTH + 1);
 
   localparam int STATE_W = $bits(sq_state_t);
   localparam int EXEC_COUNT_W = $clog2(EXEC_DEPTH + 1);
   localparam int SHARE_CAP = SHARE;
+
+  // Hand-overs
+  logic                             handover_q_valid;
+  logic                             handover_q_ready;
+  sq_ev_t                           handover_in;
+  sq_ev_t                           handover_q;
+  logic        [    HANDOVER_W-1:0] handover_q_count;
 
   // Event queues
   logic                             exec_q_valid;
@@ -81,6 +99,7 @@ module gdr_sched_sq_table
   logic        [ADDR_W-1:WQE_SHIFT] sq_base_s2;
   logic        [               4:0] sq_log_size_s2;
   logic                             no_fetch_s2;
+  logic                             foreign_s2;
   sq_state_t                        state_s2;
   logic        [   WQE_ENTRIES-1:0] free_mask_s2;
   logic        [               4:0] free_count_s2;
@@ -94,9 +113,11 @@ module gdr_sched_sq_table
   logic        [        SLOT_W-1:0] origin_s3;
   logic                             poke_s3;
 
+  logic                             hazard_handover;
   logic                             hazard_flush;
   logic                             hazard_land;
   logic                             hazard_exec;
+  logic                             take_handover;
   logic                             take_flush;
   logic                             take_land;
   logic                             take_exec;
@@ -104,6 +125,7 @@ module gdr_sched_sq_table
   sq_state_t                        state_rd_s1;
   logic        [         SLOTS-1:0] slot_valid;
   logic                             slot_valid_s1;
+  logic                             foreign_s1;
   sq_state_t                        state_s1;
   logic        [   WQE_ENTRIES-1:0] free_mask_s1;
   logic        [               4:0] free_count_s1;
@@ -132,26 +154,58 @@ module gdr_sched_sq_table
       .almost_full(table_exec_full)
   );
 
+  // Queue the cache's hand-overs as flushes that name the new owner
+  always_comb begin
+    handover_in = '0;
+    handover_in.kind = EV_FLUSH;
+    handover_in.slot = ctx_sched_slot;
+    handover_in.origin = ctx_sched_slot;
+    handover_in.qpn = ctx_sched_slot_qpn;
+    handover_in.handover = 1'b1;
+    handover_in.owned = ctx_sched_slot_owned;
+  end
+
+  gdr_fifo #(
+      .T    (sq_ev_t),
+      .DEPTH(HANDOVER_DEPTH)
+  ) u_handover_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (ctx_sched_slot_valid),
+      .in_ready   (handover_q_in_ready),
+      .in_data    (handover_in),
+      .out_valid  (handover_q_valid),
+      .out_ready  (handover_q_ready),
+      .out_data   (handover_q),
+      .count      (handover_q_count),
+      .almost_full(handover_q_almost_full)
+  );
+
   assign land_q_valid = fetch_land_valid;
   assign land_q = fetch_land;
   assign fetch_land_ready = land_q_ready;
 
-  // Pick one event a cycle, never one whose slot is still being written
+  // Pick one event a cycle, never one whose slot is still being written. A hand-over goes
+  // first, so the new owner's first event finds the slot flushed.
   function automatic logic slot_busy(logic [SLOT_W-1:0] slot);
     return (valid_s1 && (ev_s1.slot == slot)) || (valid_s2 && (slot_s2 == slot));
   endfunction
 
+  assign hazard_handover = slot_busy(handover_q.slot);
   assign hazard_flush = slot_busy(ready_flush.slot);
   assign hazard_land = slot_busy(land_q.slot);
   assign hazard_exec = slot_busy(exec_q.slot);
-  assign take_flush = ready_flush_valid && !hazard_flush;
-  assign take_land = !take_flush && land_q_valid && !hazard_land;
-  assign take_exec = !take_flush && !take_land && exec_q_valid && !hazard_exec;
+  assign take_handover = handover_q_valid && !hazard_handover;
+  assign take_flush = !handover_q_valid && ready_flush_valid && !hazard_flush;
+  assign take_land = !handover_q_valid && !take_flush && land_q_valid && !hazard_land;
+  assign take_exec = !handover_q_valid && !take_flush && !take_land && exec_q_valid && !hazard_exec;
+  assign handover_q_ready = take_handover;
   assign ready_flush_ready = take_flush;
   assign land_q_ready = take_land;
   assign exec_q_ready = take_exec;
-  assign issue_s0 = take_flush || take_land || take_exec;
-  assign ev_s0 = take_flush ? ready_flush : take_land ? land_q : exec_q;
+  assign issue_s0 = take_handover || take_flush || take_land || take_exec;
+  assign ev_s0 = take_handover ? handover_q : take_flush ? ready_flush : take_land ? land_q :
+      exec_q;
 
   gdr_ram_1r1w #(
       .DEPTH(SLOTS),
@@ -181,13 +235,13 @@ module gdr_sched_sq_table
     if (issue_s0) ev_s1 <= ev_s0;
   end
 
-  // The state RAM is not cleared at reset, so a reset valid bit per slot qualifies it
+  // The state RAM is not cleared at reset, so a reset bit per slot qualifies its owner
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid <= '0;
       slot_valid_s1 <= 1'b0;
     end else begin
-      if (valid_s2) slot_valid[slot_s2] <= state_final_s2.valid;
+      if (valid_s2) slot_valid[slot_s2] <= state_final_s2.owned;
       if (issue_s0) slot_valid_s1 <= slot_valid[ev_s0.slot];
     end
   end
@@ -197,26 +251,32 @@ module gdr_sched_sq_table
     logic                      reinit;
     logic      [WQE_IDX_W-1:0] tail;
     logic      [  SHARE_W-1:0] position;
+    logic                      owner;
     logic                      land_match;
     logic                      land_keep;
     sq_state_t                 st;
 
     st = state_rd_s1;
-    st.valid = state_rd_s1.valid && slot_valid_s1;
+    st.owned = state_rd_s1.owned && slot_valid_s1;
+    st.valid = state_rd_s1.valid && st.owned;
     state_s1 = st;
     tail = '0;
     position = '0;
     free_mask_s1 = '0;
     free_count_s1 = '0;
     reinit = 1'b0;
+    owner = st.owned && (st.qpn == ev_s1.qpn);
     land_match = st.valid && (st.gen == ev_s1.gen) && (st.qpn == ev_s1.qpn);
     land_keep = land_match && !ev_s1.err && (ev_s1.index == st.base + WQE_IDX_W'(st.landed));
 
+    // Drop an event of a QP that no longer owns the slot. Its line left the cache after the
+    // event was made, and the hand-over has already flushed what the QP held here.
+    foreign_s1 = (ev_s1.kind != EV_FLUSH) && !owner;
+
     unique case (ev_s1.kind)
-      EV_FLUSH: reinit = 1'b1;
-      EV_LAND: reinit = 1'b0;
-      default:
-      reinit = !st.valid || (st.qpn != ev_s1.qpn) || (st.base != ev_s1.sq_send) || ev_s1.fast;
+      EV_FLUSH: reinit = ev_s1.handover || owner || !ev_s1.qpn_known;
+      EV_LAND:  reinit = 1'b0;
+      default:  reinit = owner && (!st.valid || (st.base != ev_s1.sq_send) || ev_s1.fast);
     endcase
 
     // Release the landed entries of a replaced state
@@ -229,19 +289,25 @@ module gdr_sched_sq_table
         end
       end
       state_s1.valid = (ev_s1.kind != EV_FLUSH);
-      state_s1.gen = st.gen + 1'b1;
-      state_s1.qpn = ev_s1.qpn;
-      state_s1.base = ev_s1.sq_send;
-      state_s1.held = '0;
+      state_s1.gen   = st.gen + 1'b1;
+      if (ev_s1.handover) begin
+        state_s1.owned = ev_s1.owned;
+        state_s1.qpn   = ev_s1.qpn;
+      end
+      state_s1.base   = ev_s1.sq_send;
+      state_s1.held   = '0;
       state_s1.landed = '0;
     end
 
-    if ((ev_s1.kind == EV_DB) || (ev_s1.kind == EV_SEND)) state_s1.producer = ev_s1.producer;
+    if (((ev_s1.kind == EV_DB) || (ev_s1.kind == EV_SEND)) && !foreign_s1) begin
+      state_s1.producer = ev_s1.producer;
+    end
 
     // Insert an inline WQE when it is the next one to buffer
     if ((ev_s1.kind == EV_DB) && ev_s1.inline_valid) begin
       tail = state_s1.base + WQE_IDX_W'(state_s1.held);
-      if (!ev_s1.inline_drop && (ev_s1.index == tail) && (state_s1.held == state_s1.landed) &&
+      if (!ev_s1.inline_drop && !foreign_s1 && (ev_s1.index == tail) &&
+          (state_s1.held == state_s1.landed) &&
           (state_s1.held < HELD_W'(SHARE))) begin
         state_s1.entries[tail[SHARE_W-1:0]] = ev_s1.entry;
         state_s1.held = state_s1.held + 1'b1;
@@ -253,7 +319,7 @@ module gdr_sched_sq_table
     end
 
     // Retire the head WQE at its message end
-    if ((ev_s1.kind == EV_SEND) && ev_s1.consumed) begin
+    if ((ev_s1.kind == EV_SEND) && ev_s1.consumed && !foreign_s1) begin
       state_s1.base = state_s1.base + 1'b1;
       if (state_s1.landed != '0) begin
         state_s1.held   = state_s1.held - 1'b1;
@@ -288,7 +354,8 @@ module gdr_sched_sq_table
       origin_s2 <= ev_s1.origin;
       sq_base_s2 <= ev_s1.sq_base;
       sq_log_size_s2 <= ev_s1.sq_log_size;
-      no_fetch_s2 <= ev_s1.no_fetch;
+      no_fetch_s2 <= ev_s1.no_fetch || foreign_s1;
+      foreign_s2 <= foreign_s1;
       state_s2 <= state_s1;
     end
   end
@@ -376,7 +443,7 @@ module gdr_sched_sq_table
       head_valid_s3 <= state_final_s2.valid && (state_final_s2.landed != '0);
       head_entry_s3 <= table_buf_summary_entry;
       head_index_s3 <= state_final_s2.base[7:0];
-      done_s3 <= (kind_s2 == EV_SEND);
+      done_s3 <= (kind_s2 == EV_SEND) && !foreign_s2;
       origin_s3 <= origin_s2;
       poke_s3 <= poke_s2;
     end
@@ -398,6 +465,8 @@ module gdr_sched_sq_table
 
 
 
-  assign unused_fifo_status = ^{exec_q_in_ready};
+  assign unused_fifo_status = ^{
+    exec_q_in_ready, handover_q_in_ready, handover_q_almost_full, handover_q_count
+  };
 
 endmodule

@@ -75,6 +75,12 @@ module gdr_send_sched
     output logic              ctx_sched_evict_req_ready,
     input  logic [SLOT_W-1:0] ctx_sched_evict_req_slot,
 
+    // Slots that change hands in the cache
+    input logic              ctx_sched_slot_valid,
+    input logic [SLOT_W-1:0] ctx_sched_slot,
+    input logic              ctx_sched_slot_owned,
+    input logic [ QPN_W-1:0] ctx_sched_slot_qpn,
+
     // Retransmission unit
     input  logic                               retx_sched_job_valid,
     output logic                               retx_sched_job_ready,
@@ -312,6 +318,10 @@ module gdr_send_sched
       .ready_flush_valid      (ready_flush_valid),
       .ready_flush_ready      (ready_flush_ready),
       .ready_flush            (ready_flush),
+      .ctx_sched_slot_valid   (ctx_sched_slot_valid),
+      .ctx_sched_slot         (ctx_sched_slot),
+      .ctx_sched_slot_owned   (ctx_sched_slot_owned),
+      .ctx_sched_slot_qpn     (ctx_sched_slot_qpn),
       .table_fetch_valid      (table_fetch_valid),
       .fetch_table_space      (fetch_table_space),
       .table_fetch            (table_fetch),
@@ -508,6 +518,8 @@ module gdr_send_sched
       .ctx_sched_evict_req_valid(ctx_sched_evict_req_valid && init_done),
       .ctx_sched_evict_req_ready(evict_ready_raw),
       .ctx_sched_evict_req_slot (ctx_sched_evict_req_slot),
+      .ctx_sched_slot_valid     (ctx_sched_slot_valid),
+      .ctx_sched_slot           (ctx_sched_slot),
       .ready_flush_valid        (ready_flush_valid),
       .ready_flush_ready        (ready_flush_ready),
       .ready_flush              (ready_flush),

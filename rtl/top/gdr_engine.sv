@@ -218,6 +218,10 @@ module gdr_engine
   logic ctx_sched_evict_req_valid;
   logic ctx_sched_evict_req_ready;
   logic [SLOT_W-1:0] ctx_sched_evict_req_slot;
+  logic ctx_sched_slot_valid;
+  logic [SLOT_W-1:0] ctx_sched_slot;
+  logic ctx_sched_slot_owned;
+  logic [QPN_W-1:0] ctx_sched_slot_qpn;
 
   // Context cache side ports
   logic ctx_init_done;
@@ -646,6 +650,10 @@ module gdr_engine
       .ctx_sched_evict_req_valid(ctx_sched_evict_req_valid),
       .ctx_sched_evict_req_ready(ctx_sched_evict_req_ready),
       .ctx_sched_evict_req_slot (ctx_sched_evict_req_slot),
+      .ctx_sched_slot_valid     (ctx_sched_slot_valid),
+      .ctx_sched_slot           (ctx_sched_slot),
+      .ctx_sched_slot_owned     (ctx_sched_slot_owned),
+      .ctx_sched_slot_qpn       (ctx_sched_slot_qpn),
       .regs_ctx_cmd_valid       (regs_ctx_cmd_valid),
       .regs_ctx_cmd_ready       (regs_ctx_cmd_ready),
       .regs_ctx_cmd             (regs_ctx_cmd),
@@ -971,6 +979,10 @@ module gdr_engine
       .ctx_sched_evict_req_valid    (ctx_sched_evict_req_valid),
       .ctx_sched_evict_req_ready    (ctx_sched_evict_req_ready),
       .ctx_sched_evict_req_slot     (ctx_sched_evict_req_slot),
+      .ctx_sched_slot_valid         (ctx_sched_slot_valid),
+      .ctx_sched_slot               (ctx_sched_slot),
+      .ctx_sched_slot_owned         (ctx_sched_slot_owned),
+      .ctx_sched_slot_qpn           (ctx_sched_slot_qpn),
       .retx_sched_job_valid         (retx_sched_job_valid),
       .retx_sched_job_ready         (retx_sched_job_ready),
       .retx_sched_job               (retx_sched_job),

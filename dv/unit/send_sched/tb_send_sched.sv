@@ -151,6 +151,10 @@ module tb_send_sched;
   logic sched_ctx_pin_set;
   logic ctx_sched_evict_req_valid, ctx_sched_evict_req_ready;
   logic [SLOT_W-1:0] ctx_sched_evict_req_slot;
+  logic ctx_sched_slot_valid;
+  logic [SLOT_W-1:0] ctx_sched_slot;
+  logic ctx_sched_slot_owned;
+  logic [QPN_W-1:0] ctx_sched_slot_qpn;
   logic retx_sched_job_valid, retx_sched_job_ready;
   gdr_tx_job_t retx_sched_job;
   logic retx_sched_confirm_valid;
@@ -268,6 +272,11 @@ module tb_send_sched;
   gdr_pb_op_t replay[$];
   int replay_left[QPS];
   int fills;
+
+  // Slots given to other QPs than the fixed map names, and the scheduler's pins as the cache
+  // holds them
+  int slot_moved[QPS];
+  bit cache_pin[SLOTS];
 
   // Request table model: an entry offered most cycles, the targets expected by entry
   int rdreq_percent;
@@ -402,6 +411,10 @@ module tb_send_sched;
       .ctx_sched_evict_req_valid    (ctx_sched_evict_req_valid),
       .ctx_sched_evict_req_ready    (ctx_sched_evict_req_ready),
       .ctx_sched_evict_req_slot     (ctx_sched_evict_req_slot),
+      .ctx_sched_slot_valid         (ctx_sched_slot_valid),
+      .ctx_sched_slot               (ctx_sched_slot),
+      .ctx_sched_slot_owned         (ctx_sched_slot_owned),
+      .ctx_sched_slot_qpn           (ctx_sched_slot_qpn),
       .retx_sched_job_valid         (retx_sched_job_valid),
       .retx_sched_job_ready         (retx_sched_job_ready),
       .retx_sched_job               (retx_sched_job),
@@ -454,6 +467,7 @@ module tb_send_sched;
 
   // Reference functions of the bench
   function automatic logic [SLOT_W-1:0] slot_of(int qp);
+    if (slot_moved[qp] >= 0) return SLOT_W'(slot_moved[qp]);
     return SLOT_W'((qp * 173 + 5) % SLOTS);
   endfunction
 
@@ -648,6 +662,15 @@ module tb_send_sched;
       cell_at = int'(links[cell_at]);
     end
   endtask
+
+  // Keep the scheduler's pins as the cache's victim choice sees them
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < SLOTS; i++) cache_pin[i] <= 1'b0;
+    end else if (sched_ctx_pin_valid) begin
+      cache_pin[sched_ctx_pin_slot] <= sched_ctx_pin_set;
+    end
+  end
 
   // Count the cycles with no free WQE buffer entry
   always @(posedge clk) begin
@@ -1421,18 +1444,6 @@ module tb_send_sched;
     client_ops.push_back(op);
   endtask
 
-  // Ring a QP's last posted WQE with a DB_SQ_INLINE record that carries it without inline_data
-  task automatic ring_as_record(int qp);
-    logic [63:0] ring_addr;
-    ring_addr = cfg[qp].sq_base + 64'(((posted[qp] - 16'd1) & 16'(RING - 1)) * 64);
-    void'(db_lens.pop_back());
-    void'(db_addrs.pop_back());
-    void'(db_records.pop_back());
-    db_lens.push_back(1);
-    db_addrs.push_back({DB_SQ_INLINE, qpn_of(qp), 6'd0});
-    db_records.push_back(wqe_mem[longint'(ring_addr>>6)]);
-  endtask
-
   // Drop what a QP did not send and its history, give back its MTU and acknowledge the rest
   task automatic restore_qp(int q, logic [7:0] mtu);
     expect_new[q].delete();
@@ -1501,6 +1512,134 @@ module tb_send_sched;
       cell_free[c] = 1;
       free_list.push_back(c);
     end
+    for (int q = 0; q < QPS; q++) slot_moved[q] = -1;
+  endtask
+
+  // Report one slot given to a QP for a cycle, as the cache does when it places a line. The
+  // caller ends the last report of a run.
+  task automatic report_slot(logic [SLOT_W-1:0] slot, int qp);
+    ctx_sched_slot_valid <= 1'b1;
+    ctx_sched_slot <= slot;
+    ctx_sched_slot_owned <= 1'b1;
+    ctx_sched_slot_qpn <= qpn_of(qp);
+    @(posedge clk);
+  endtask
+
+  // Place every QP's line in its slot
+  task automatic report_slots();
+    for (int q = 0; q < QPS; q++) report_slot(slot_of(q), q);
+    ctx_sched_slot_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // A slot that no QP of the fixed map uses
+  function automatic int spare_slot(int k);
+    int found;
+    found = 0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      bit used;
+      used = 0;
+      for (int q = 0; q < QPS; q++) if ((q * 173 + 5) % SLOTS == slot) used = 1;
+      if (!used) begin
+        if (found == k) return slot;
+        found++;
+      end
+    end
+    return -1;
+  endfunction
+
+  // An operation of the QP is on its way through pipeline B or was in its last two stages
+  function automatic bit qp_in_pipeline(int qp);
+    foreach (pipe[i]) if (pipe[i].op.qpn == qpn_of(qp)) return 1;
+    foreach (client_ops[i]) if (client_ops[i].qpn == qpn_of(qp)) return 1;
+    foreach (replay[i]) if (replay[i].qpn == qpn_of(qp)) return 1;
+    if (ctx_exec_b_valid && (ctx_exec_b.op.qpn == qpn_of(qp))) return 1;
+    if (ctx_sched_wb_valid && (ctx_sched_wb_qpn == qpn_of(qp))) return 1;
+    return 0;
+  endfunction
+
+  // Give QP a's slot to QP b while a's closed window keeps a's WQE in the scheduler, and place
+  // a in a spare slot. The cache takes the slot as soon as neither an operation nor the
+  // scheduler pins it, at least settle cycles after a's doorbell, and asks the scheduler for it
+  // while a pin holds it. b's WQE comes after a's fetch has landed and has a's index, so a
+  // head left over from a would pass b's turn.
+  task automatic slot_reuse(int a, int b, int spare, int settle, bit a_inline);
+    logic [SLOT_W-1:0] slot;
+    int waited;
+    bit asked;
+    longint asked_at;
+    slot = slot_of(a);
+    req[a].oldest_psn = req[a].next_psn - 24'd256;
+    req[a].outstanding = 1'b1;
+    req[b].sq_producer = posted[a];
+    req[b].sq_send = posted[a];
+    posted[b] = posted[a];
+    post(a, 1, 1'b0, a_inline ? 24 : -1);
+
+    // Wait for a's doorbell at the execute stage
+    waited = 0;
+    while (!(ctx_exec_b_valid && (ctx_exec_b.op.kind == PB_SQ_DB) && (ctx_exec_b.op.qpn == qpn_of(
+        a
+    ))) && (waited < 5000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 5000, "doorbell of the QP leaving the slot executed");
+    repeat (settle) @(posedge clk);
+
+    // Take the slot once nothing pins it, asking the scheduler again whenever a doorbell of a
+    // has pinned it once more
+    asked = 0;
+    asked_at = 0;
+    waited = 0;
+    while ((cache_pin[slot] || (sched_ctx_pin_valid && (sched_ctx_pin_slot == slot)) ||
+            qp_in_pipeline(
+        a
+    )) && (waited < 20_000)) begin
+      if (cache_pin[slot] && !qp_in_pipeline(a) && (!asked || (cycle - asked_at > 200))) begin
+        ctx_sched_evict_req_valid <= 1'b1;
+        ctx_sched_evict_req_slot  <= slot;
+        @(posedge clk);
+        while (!ctx_sched_evict_req_ready) @(posedge clk);
+        ctx_sched_evict_req_valid <= 1'b0;
+        asked = 1;
+        asked_at = cycle;
+      end
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 20_000, "slot released for its new QP");
+    $display("tb_send_sched: slot %0d goes from QP %0d to QP %0d %0s", slot, a, b,
+             asked ? "after an eviction request" : "unpinned");
+    slot_moved[a] = spare;
+    slot_moved[b] = int'(slot);
+    report_slot(slot, b);
+    report_slot(SLOT_W'(spare), a);
+    ctx_sched_slot_valid <= 1'b0;
+
+    // Post b's WQE once a's fetch has landed, then open a's window
+    repeat (dma_latency + 200) @(posedge clk);
+    post(b, 1, 1'b0);
+    repeat (dma_latency + 200) @(posedge clk);
+    ack(a);
+    wait_idle(20_000);
+    check(expect_new[a].size() == 0, $sformatf("QP %0d sent its own WQE from its new slot", a));
+    check(expect_new[b].size() == 0, $sformatf("QP %0d sent its own WQE from the reused slot", b));
+    ack(b);
+    ack(a);
+    repeat (50) @(posedge clk);
+  endtask
+
+  // Ring a QP's last posted WQE with a DB_SQ_INLINE record that carries it without inline_data
+  task automatic ring_as_record(int qp);
+    logic [63:0] ring_addr;
+    ring_addr = cfg[qp].sq_base + 64'(((posted[qp] - 16'd1) & 16'(RING - 1)) * 64);
+    void'(db_lens.pop_back());
+    void'(db_addrs.pop_back());
+    void'(db_records.pop_back());
+    db_lens.push_back(1);
+    db_addrs.push_back({DB_SQ_INLINE, qpn_of(qp), 6'd0});
+    db_records.push_back(wqe_mem[longint'(ring_addr>>6)]);
   endtask
 
   initial begin
@@ -1562,11 +1701,13 @@ module tb_send_sched;
     init_done = 1'b0;
     ctx_sched_evict_req_valid = 1'b0;
     ctx_sched_evict_req_slot = '0;
+    ctx_sched_slot_valid = 1'b0;
     setup();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (20) @(posedge clk);
     check(!db_sched_sq_ready && !sched_ctx_exec_ready && !db_axi_awready, "ready low before init");
+    report_slots();
     init_done <= 1'b1;
     @(posedge clk);
 
@@ -1624,6 +1765,15 @@ module tb_send_sched;
       check(req[EVICT_QP].next_psn != psn_before, "QP sent its fetched WQE before the flush");
       wait_idle(20_000);
       check(expect_new[EVICT_QP].size() == 0, "evicted QP's WRITE sent");
+    end
+
+    // Slot reuse by another QP, first as soon as the doorbell's own pin ends, then later
+    $display("tb_send_sched: slot reuse by another QP");
+    begin
+      int settle[6] = '{3, 3, 4, 8, 40, 700};
+      for (int r = 0; r < 6; r++) begin
+        slot_reuse(200 + 2 * r, 201 + 2 * r, spare_slot(r), settle[r], r == 1);
+      end
     end
 
     // DB_SQ_INLINE records without inline_data at 1 KB MTU: whole messages read from laddr
@@ -2129,6 +2279,7 @@ module tb_send_sched;
             !retx_sched_job_ready && !ctx_sched_evict_req_ready,
           "ready low until init");
     end
+    report_slots();
     post(4, 1, 1'b0, 24);
     post(5, 2, 1'b0);
     repeat (3) @(posedge clk);
