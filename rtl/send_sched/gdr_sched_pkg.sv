@@ -118,6 +118,17 @@ package gdr_sched_pkg;
     logic [SHARE-1:0][ENTRY_W-1:0] entries;       // landed entries in order
   } sq_ev_t;
 
+  // Flush of one slot's state, for the QP named
+  function automatic sq_ev_t slot_flush(logic [SLOT_W-1:0] slot, logic [QPN_W-1:0] qpn);
+    sq_ev_t flush;
+    flush = '0;
+    flush.kind = EV_FLUSH;
+    flush.slot = slot;
+    flush.origin = slot;
+    flush.qpn = qpn;
+    return flush;
+  endfunction
+
   // WQE fetch request
   typedef struct packed {
     logic [SLOT_W-1:0]         slot;

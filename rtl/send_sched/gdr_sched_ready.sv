@@ -491,11 +491,7 @@ module gdr_sched_ready
 
   // Name the QP the flush is for, so it never clears the state of a later owner
   always_comb begin
-    ready_flush = '0;
-    ready_flush.kind = EV_FLUSH;
-    ready_flush.slot = evict_slot;
-    ready_flush.origin = evict_slot;
-    ready_flush.qpn = evict_qpn;
+    ready_flush = slot_flush(evict_slot, evict_qpn);
     ready_flush.qpn_known = evict_known;
   end
 

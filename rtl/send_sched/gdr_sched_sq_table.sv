@@ -156,11 +156,7 @@ module gdr_sched_sq_table
 
   // Queue the cache's hand-overs as flushes that name the new owner
   always_comb begin
-    handover_in = '0;
-    handover_in.kind = EV_FLUSH;
-    handover_in.slot = ctx_sched_slot;
-    handover_in.origin = ctx_sched_slot;
-    handover_in.qpn = ctx_sched_slot_qpn;
+    handover_in = slot_flush(ctx_sched_slot, ctx_sched_slot_qpn);
     handover_in.handover = 1'b1;
     handover_in.owned = ctx_sched_slot_owned;
   end
