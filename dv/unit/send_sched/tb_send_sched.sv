@@ -1563,14 +1563,17 @@ module tb_send_sched;
   // scheduler pins it, at least settle cycles after a's doorbell, and asks the scheduler for it
   // while a pin holds it. b's WQE comes after a's fetch has landed and has a's index, so a
   // head left over from a would pass b's turn.
-  task automatic slot_reuse(int a, int b, int spare, int settle, bit a_inline);
+  task automatic slot_reuse(int a, int b, int spare, int settle, bit a_inline, bit a_open = 1'b0,
+                            bit a_again = 1'b0);
     logic [SLOT_W-1:0] slot;
     int waited;
     bit asked;
     longint asked_at;
     slot = slot_of(a);
-    req[a].oldest_psn = req[a].next_psn - 24'd256;
-    req[a].outstanding = 1'b1;
+    if (!a_open) begin
+      req[a].oldest_psn = req[a].next_psn - 24'd256;
+      req[a].outstanding = 1'b1;
+    end
     req[b].sq_producer = posted[a];
     req[b].sq_send = posted[a];
     posted[b] = posted[a];
@@ -1602,6 +1605,7 @@ module tb_send_sched;
         @(posedge clk);
         while (!ctx_sched_evict_req_ready) @(posedge clk);
         ctx_sched_evict_req_valid <= 1'b0;
+        if (a_again && !asked) post(a, 1, 1'b1);
         asked = 1;
         asked_at = cycle;
       end
@@ -1776,10 +1780,17 @@ module tb_send_sched;
       end
     end
 
+    // Slot reuse at random moments, with the leaving QP sending or ringing again meanwhile
+    $display("tb_send_sched: slot reuse at random moments");
+    for (int r = 0; r < 12; r++) begin
+      slot_reuse(212 + 2 * r, 213 + 2 * r, spare_slot(6 + r), $urandom_range(3, 400),
+                 1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)), 1'($urandom_range(0, 1)));
+    end
+
     // DB_SQ_INLINE records without inline_data at 1 KB MTU: whole messages read from laddr
     $display("tb_send_sched: DB_SQ_INLINE without inline_data");
     begin
-      localparam int RECORD_QP = 222;
+      localparam int RECORD_QP = 240;
       int lengths[8] = '{33, 100, 1000, 1024, 1025, 2048, 2049, 3000};
       logic [7:0] mtu_saved;
       mtu_saved = cfg[RECORD_QP].mtu;
