@@ -153,8 +153,9 @@ module gdr_rx_parser
   assign exp_len_first_s0 = FRAME_LEN_W'(l2_first_s0) + FRAME_LEN_W'(ip_len_first_s0) +
       (ipv6_first_s0 ? FRAME_LEN_W'(IPV6_BYTES) : '0);
   assign exp_last_first_s0 = exp_len_first_s0 - 1'b1;
-  assign hdr_min_first_s0 = l2_first_s0 + (ipv4_first_s0 ? OFFSET_W'(IPV4_BYTES) :
-      ipv6_first_s0 ? OFFSET_W'(IPV6_BYTES) : '0);
+  assign hdr_min_first_s0 = l2_first_s0 +
+      (ipv4_first_s0 ? OFFSET_W'(IPV4_BYTES + UDP_BYTES + BTH_BYTES) :
+       ipv6_first_s0 ? OFFSET_W'(IPV6_BYTES + UDP_BYTES + BTH_BYTES) : '0);
   assign tp_offset_first_s0 = l2_first_s0 + (ipv6_first_s0 ? OFFSET_W'(IPV6_BYTES + UDP_BYTES) :
       OFFSET_W'(IPV4_BYTES + UDP_BYTES));
 

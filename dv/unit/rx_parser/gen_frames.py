@@ -138,7 +138,7 @@ def classify(data, tuser, cfg):
     ipv6 = ethertype == 0x86DD
     if not (ipv4 or ipv6):
         flags.add("ETHERTYPE")
-    if length < l2 or (ipv4 and length < l2 + 20) or (ipv6 and length < l2 + 40):
+    if length < l2 or (ipv4 and length < l2 + 44) or (ipv6 and length < l2 + 64):
         flags.add("RUNT")
     ip_len = 0
     if ipv4:
