@@ -19,6 +19,7 @@ module gdr_rx_parser
     input  logic             [              31:0] regs_parser_local_ipv4,
     input  logic             [             127:0] regs_parser_local_ipv6,
     input  logic             [              15:0] regs_parser_udp_port,
+    input  logic                                  regs_parser_enable,
     // Receive buffer
     input  logic                                  rxbuf_parser_init_done,
     input  logic             [       COUNT_W-1:0] rxbuf_parser_free_count,
@@ -92,8 +93,10 @@ module gdr_rx_parser
   logic runt_hold;
   logic event_almost_full;
 
+  // Take a frame in progress to its last beat before ENABLE stops the input
   assign accept_in = rx_axis_tvalid && rx_axis_tready;
-  assign rx_axis_tready = rxbuf_parser_init_done && !event_almost_full && !runt_hold && !stall_s0;
+  assign rx_axis_tready = rxbuf_parser_init_done && (regs_parser_enable || (next_idx != '0)) &&
+      !event_almost_full && !runt_hold && !stall_s0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -13,6 +13,7 @@ module gdr_send_sched
     input logic init_done,
 
     input logic [TICK_W-1:0] regs_tick_count,
+    input logic              regs_sched_enable,
 
     // Timer entries
     input  logic              timer_sched_alloc_valid,
@@ -253,6 +254,10 @@ module gdr_send_sched
   // Turns and operations
   logic                              ready_turn_valid;
   logic                              ready_turn_ready;
+  logic                              merge_turn_valid;
+  logic                              merge_turn_ready;
+  logic                              turn_gate;
+  logic                              turn_offered;
   turn_t                             ready_turn;
   gdr_rate_grant_t                   ready_turn_grant;
 
@@ -383,8 +388,8 @@ module gdr_send_sched
       .rereq_op_valid        (rereq_op_valid),
       .rereq_op_ready        (rereq_op_ready),
       .rereq_op              (rereq_op),
-      .ready_turn_valid      (ready_turn_valid),
-      .ready_turn_ready      (ready_turn_ready),
+      .ready_turn_valid      (merge_turn_valid),
+      .ready_turn_ready      (merge_turn_ready),
       .ready_turn            (ready_turn),
       .ready_turn_grant      (ready_turn_grant),
       .sched_ctx_op_valid    (sched_ctx_op_valid),
@@ -403,6 +408,31 @@ module gdr_send_sched
       .sched_retx_err_ready  (sched_retx_err_ready),
       .sched_retx_err        (sched_retx_err)
   );
+
+  // A send operation that carries a missing range
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic aux_rereq(logic [AUX_W-1:0] aux);
+    send_aux_t fields;
+    fields = send_aux_t'(aux);
+    return fields.rereq;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Start no packet while CONTROL.ENABLE is 0. A turn already offered to pipeline B is taken
+  // first, because an offered operation may not be withdrawn, and refetch pokes still pass.
+  assign turn_gate = regs_sched_enable || turn_offered || (ready_turn.kind == PB_SQ_DB);
+  assign merge_turn_valid = ready_turn_valid && turn_gate;
+  assign ready_turn_ready = merge_turn_ready && turn_gate;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_offered <= 1'b0;
+    end else begin
+      turn_offered <= sched_ctx_op_valid && !sched_ctx_op_ready &&
+          ((sched_ctx_op.kind == PB_RETX) ||
+           ((sched_ctx_op.kind == PB_SEND) && !aux_rereq(sched_ctx_op.aux)));
+    end
+  end
 
   // WQE fetch and retransmission re-reads
   gdr_sched_fetch u_fetch (

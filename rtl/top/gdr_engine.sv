@@ -502,8 +502,9 @@ module gdr_engine
   logic [DMA_CLIENTS-1:0] dma_client_wr_done_valid;
   logic [DMA_CLIENTS-1:0] dma_client_wr_done_err;
 
-  // Hold the receive stream while the engine starts or is disabled
-  assign rx_gate = regs_init_done && regs_enable;
+  // Hold the receive stream while the engine starts. The parser stops it at a frame boundary
+  // while CONTROL.ENABLE is 0.
+  assign rx_gate = regs_init_done;
   assign rx_axis_tready = parser_rx_tready && rx_gate;
 
   assign unit_regs_init_done = {
@@ -530,6 +531,7 @@ module gdr_engine
       .regs_parser_local_ipv4    (regs_local_ipv4),
       .regs_parser_local_ipv6    (regs_local_ipv6),
       .regs_parser_udp_port      (regs_udp_port),
+      .regs_parser_enable        (regs_enable),
       .rxbuf_parser_init_done    (rxbuf_init_done),
       .rxbuf_parser_free_count   (rxbuf_free_count),
       .rxbuf_parser_alloc_valid  (rxbuf_parser_alloc_valid),
@@ -926,6 +928,7 @@ module gdr_engine
       .rst_n                        (engine_rst_n),
       .init_done                    (regs_init_done),
       .regs_tick_count              (regs_tick_count),
+      .regs_sched_enable            (regs_enable),
       .timer_sched_alloc_valid      (timer_sched_alloc_valid),
       .timer_sched_alloc_handle     (timer_sched_alloc_handle),
       .sched_timer_alloc_valid      (sched_timer_alloc_valid),
@@ -1091,6 +1094,7 @@ module gdr_engine
       .regs_framer_local_ipv4    (regs_local_ipv4),
       .regs_framer_local_ipv6    (regs_local_ipv6),
       .regs_framer_udp_port      (regs_udp_port),
+      .regs_framer_enable        (regs_enable),
       .framer_txbuf_rd_valid     (framer_txbuf_rd_valid),
       .framer_txbuf_rd_cell      (framer_txbuf_rd_cell),
       .txbuf_framer_rd_data_valid(txbuf_framer_rd_data_valid),

@@ -23,6 +23,7 @@ module gdr_tx_framer
     input  logic         [             31:0] regs_framer_local_ipv4,
     input  logic         [            127:0] regs_framer_local_ipv6,
     input  logic         [             15:0] regs_framer_udp_port,
+    input  logic                             regs_framer_enable,
     // Transmit buffer
     output logic                             framer_txbuf_rd_valid,
     output logic         [       CELL_W-1:0] framer_txbuf_rd_cell,
@@ -86,6 +87,7 @@ module gdr_tx_framer
   logic desc_any;
   logic hdr_advance;
   logic job_room;
+  logic desc_room;
   logic desc_accept;
 
   assign desc_valid = {
@@ -94,8 +96,10 @@ module gdr_tx_framer
     resp_framer_desc_valid,
     ackgen_framer_desc_valid
   };
+  // Start no frame while CONTROL.ENABLE is 0
   assign desc_any = desc_valid != '0;
-  assign desc_accept = desc_any && job_room && hdr_advance;
+  assign desc_room = job_room && hdr_advance && regs_framer_enable;
+  assign desc_accept = desc_any && desc_room;
 
   always_comb begin
     if (ackgen_framer_desc_valid) desc_pick = ackgen_framer_desc;
@@ -104,8 +108,8 @@ module gdr_tx_framer
     else desc_pick = sched_framer_new;
   end
 
-  assign ackgen_framer_desc_ready = job_room && hdr_advance;
-  assign resp_framer_desc_ready   = job_room && hdr_advance && !ackgen_framer_desc_valid;
+  assign ackgen_framer_desc_ready = desc_room;
+  assign resp_framer_desc_ready   = desc_room && !ackgen_framer_desc_valid;
   assign sched_framer_retx_ready  = resp_framer_desc_ready && !resp_framer_desc_valid;
   assign sched_framer_new_ready   = sched_framer_retx_ready && !sched_framer_retx_valid;
 

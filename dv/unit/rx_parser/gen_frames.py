@@ -472,6 +472,11 @@ def main():
         random_packet(rng, writer, pay_len=rng.randrange(300))
         random_packet(rng, writer, pay_len=rng.randrange(4097))
 
+    # Clear ENABLE on beat 3 of a 64-beat frame, which must still be taken whole
+    writer.command("pause 3 40")
+    random_packet(rng, writer, opcode=OP_WRITE_ONLY, pay_len=4000, ipv6=False, vlan=False)
+    random_packet(rng, writer, pay_len=300)
+
     writer.command("done")
 
     missing = set(range(len(REASONS))) - writer.reasons

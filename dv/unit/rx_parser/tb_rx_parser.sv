@@ -66,6 +66,7 @@ module tb_rx_parser;
   logic [31:0] local_ipv4;
   logic [127:0] local_ipv6;
   logic [15:0] udp_port;
+  logic enable;
   logic init_done;
   logic [COUNT_W-1:0] free_count;
   logic alloc_valid;
@@ -128,6 +129,7 @@ module tb_rx_parser;
       .regs_parser_local_ipv4    (local_ipv4),
       .regs_parser_local_ipv6    (local_ipv6),
       .regs_parser_udp_port      (udp_port),
+      .regs_parser_enable        (enable),
       .rxbuf_parser_init_done    (init_done),
       .rxbuf_parser_free_count   (free_count),
       .rxbuf_parser_alloc_valid  (alloc_valid),
@@ -218,6 +220,7 @@ module tb_rx_parser;
         "mode":   code = $fscanf(fd, "%d %d %d", command.args[0], command.args[1], command.args[2]);
         "rate":   code = $fscanf(fd, "%s", word);
         "reset":  code = $fscanf(fd, "%d %d", command.args[0], command.args[1]);
+        "pause":  code = $fscanf(fd, "%d %d", command.args[0], command.args[1]);
         "frame": begin
           frame = new;
           code = $fscanf(
@@ -296,6 +299,7 @@ module tb_rx_parser;
   int burst_beats;
   longint burst_start;
   int counted[N_DROP_REASONS+1];
+  int beats_taken;
 
   // Placement role state
   bit reader_busy;
@@ -338,6 +342,28 @@ module tb_rx_parser;
       @(negedge clk);
     end
     rx_axis_tvalid = 1'b0;
+  endtask
+
+  // Clear ENABLE after some beats of a frame: the frame is still taken whole, and the input
+  // stays stopped until ENABLE is set again
+  task automatic pause_frame(frame_c frame, int beats, int hold);
+    int start;
+    start = beats_taken;
+    fork
+      send_frame(frame, 1'b0);
+      begin
+        while (beats_taken - start < beats) @(negedge clk);
+        enable = 1'b0;
+      end
+    join
+    $display("tb_rx_parser: cycle %0d, ENABLE cleared after beat %0d, frame %0d of %0d beats taken",
+             cycle, beats, frame.id, frame.beats);
+    repeat (hold) begin
+      @(negedge clk);
+      check(!rx_axis_tready, "rx_axis_tready high while ENABLE is 0 between frames");
+    end
+    enable = 1'b1;
+    @(negedge clk);
   endtask
 
   task automatic wait_idle();
@@ -412,6 +438,11 @@ module tb_rx_parser;
                    command.args[0], commands[index].frame.id);
           pulse_reset();
           cutting = 1'b0;
+        end
+        "pause": begin
+          wait_idle();
+          index++;
+          pause_frame(commands[index].frame, command.args[0], command.args[1]);
         end
         "frame": send_frame(command.frame, 1'b0);
         "done":  wait_idle();
@@ -616,6 +647,10 @@ module tb_rx_parser;
     play_placement();
   end
 
+  always @(posedge clk) begin
+    if (rx_axis_tvalid && rx_axis_tready) beats_taken <= beats_taken + 1;
+  end
+
   // Hang detection
   always @(negedge clk) begin
     if (rx_axis_tvalid && rx_axis_tready) last_progress = cycle;
@@ -633,6 +668,8 @@ module tb_rx_parser;
     ready_percent = 100;
     gap_percent = 0;
     hold_cells = 1'b0;
+    enable = 1'b1;
+    beats_taken = 0;
     measuring = 1'b0;
     cutting = 1'b0;
     event_part = 0;

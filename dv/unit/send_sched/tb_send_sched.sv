@@ -116,6 +116,7 @@ module tb_send_sched;
 
   // Scheduler
   logic [TICK_W-1:0] regs_tick_count;
+  logic sched_enable;
   logic rdreq_sched_alloc_valid;
   logic [RTAG_W-1:0] rdreq_sched_alloc_tag;
   logic sched_rdreq_alloc_valid;
@@ -362,6 +363,7 @@ module tb_send_sched;
       .rst_n                        (rst_n),
       .init_done                    (init_done),
       .regs_tick_count              (regs_tick_count),
+      .regs_sched_enable            (sched_enable),
       .timer_sched_alloc_valid      (timer_sched_alloc_valid),
       .timer_sched_alloc_handle     (timer_sched_alloc_handle),
       .sched_timer_alloc_valid      (sched_timer_alloc_valid),
@@ -1463,6 +1465,24 @@ module tb_send_sched;
     end
   endtask
 
+  // CONTROL.ENABLE at 0: doorbells are taken but no packet starts, and the WQEs are sent
+  // once it is 1 again
+  task automatic case_enable();
+    int count_before;
+    $display("tb_send_sched: ENABLE cleared");
+    count_before = sent_count[2];
+    sched_enable <= 1'b0;
+    post(2, 2, 1'b0, -1, 0, 3000);
+    post(2, 1, 1'b1, 20);
+    repeat (dma_latency + 2000) @(posedge clk);
+    check(db_records.size() == 0, "doorbells taken while ENABLE is 0");
+    check(sent_count[2] == count_before, $sformatf(
+          "%0d packets sent while ENABLE is 0", sent_count[2] - count_before));
+    sched_enable <= 1'b1;
+    wait_idle(20_000);
+    check(expect_new[2].size() == 0, "WQEs sent once ENABLE is 1");
+  endtask
+
   // Reset the bench models and set up the QPs
   task automatic setup();
     for (int q = 0; q < QPS; q++) begin
@@ -1520,6 +1540,7 @@ module tb_send_sched;
     errors_seen = 0;
     retx_turns = 0;
     timer_percent = 100;
+    sched_enable = 1'b1;
     timer_gap = 0;
     timer_next_handle = '0;
     rdreq_percent = 100;
@@ -2055,6 +2076,8 @@ module tb_send_sched;
     dma_latency = 400;
     $display("tb_send_sched: %0d request entries taken, %0d turns refused for one", rd_allocs,
              rd_refusals);
+
+    case_enable();
 
     // Reset in mid-traffic, then a doorbell waiting in the first cycle after initialization
     $display("tb_send_sched: reset in mid-traffic");
