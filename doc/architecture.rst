@@ -780,8 +780,43 @@ refused turns meanwhile. A send doorbell of a QP in error still moves
 ``PB_SQ_DB``, queues a completion run that flushes exactly the WQEs it
 adds. The job of a ``PB_SEND`` goes to the transmit
 side, which translates the local address, reads
-the payload into transmit cells (or copies an inline payload) and hands the
-descriptor to the framer only when the whole payload is in the buffer.
+the payload into transmit cells (or copies an inline payload) and retires
+the job's record when the whole payload is in the buffer. Records retire in
+the order they were written.
+
+The transmit side keeps the packets of each QP in the order their jobs were
+made. A job is made when the execute stage of pipeline B assigns a PSN (a
+new packet) or executes a missing range (a re-request), or when
+``gdr_retx`` queues a retransmission job, which it announces with
+``retx_sched_push_valid``. ``gdr_sched_tx_order`` numbers the jobs as they
+are made and keeps the QP and number of every job that has not yet reached
+the transmit front. Three rules keep the order:
+
+* Retransmissions and ranges enter the WQE read older first.
+* At the transmit front, a job whose WQE was read again goes first when it
+  is older than every new packet still on its way. A new packet waits while
+  an older retransmission or range of its QP is on its way.
+* Descriptors are released to the framer in the order their records
+  retired, through one 16-entry release queue. A retransmission waits there
+  for its confirm verdict, and the descriptors retired after it wait
+  behind it.
+
+A request without payload, or one whose payload arrives early, therefore
+never passes an earlier packet of its QP, and no first copy waits in the
+transmit path while a later packet of its QP leaves. The cost is that a new
+packet held behind a retransmission of its QP holds the new-packet queue for
+the time of a WQE read, and a retransmission at the head of the release
+queue holds every descriptor behind it for the time of its confirm. Because
+the release queue can hold new descriptors behind a confirm, a confirm must
+always reach pipeline B, so the room of the transmit front holds back only
+the scheduler's ``PB_SEND`` and ``PB_RETX`` turns and never the execute
+stage.
+
+A READ or atomic PSN that a retransmission finds open is sent again by its
+missing ranges, and its place in the order is the time its range executes
+in pipeline B, after the request table's walk. Within a go-back round, a
+later PSN of the QP whose job was queued before that range can still leave
+ahead of it.
 
 A QP whose WQEs cannot be fetched because the fetch queue or the WQE buffer
 is full is marked for a refetch poke, a ``PB_SQ_DB`` without a new producer
@@ -811,9 +846,9 @@ that reach into the window (``retx_sched_marks_valid`` and
 ``retx_sched_marks``), whether or not the QP holds a bitmap. The transmit
 side compares each broadcast with the QP and PSN of every parked packet and
 of every entry in the eight-entry queue to the framer, and flags the ones it
-covers. A flagged packet is discarded when its verdict arrives, or withdrawn
-from the framer's port and its cells freed when it reaches the head of the
-queue. The check adds no cycle to the inline send path.
+covers. Every verdict enters that queue in order, and a discarded or flagged
+packet is withdrawn from the framer's port and its cells freed when it
+reaches the head. The check adds no cycle to the inline send path.
 
 The marks must be broadcast as well. A confirm can pass pipeline B one cycle
 before the ACK that marks its PSN. At seed 1 of ``sack_random`` the framer

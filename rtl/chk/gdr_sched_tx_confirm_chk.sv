@@ -13,6 +13,7 @@ module gdr_sched_tx_confirm_chk
     input logic                     head_drop,
     input logic                     head_stale,
     input logic                     discard_s1,
+    input logic                     fill_confirm_turn,
     input logic                     sched_framer_retx_valid,
     input logic [ CONFIRM_TAGS-1:0] tag_busy,
     input logic                     retx_sched_confirm_valid,
@@ -28,9 +29,10 @@ module gdr_sched_tx_confirm_chk
   assert property (@(posedge clk) disable iff (checks_off)
       (!confirm_push || confirm_q_in_ready) && (!retx_push || (retx_count < 4'(CONFIRM_TAGS))));
 
-  // One chain is released a cycle
-  release_one :
-  assert property (@(posedge clk) disable iff (checks_off) !(discard_s1 && head_drop));
+  // The head leaves or is dropped only in its turn of the release order
+  release_in_turn :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (sched_framer_retx_valid || head_drop) |-> fill_confirm_turn);
 
   // A retransmission acknowledged while it waits is never offered
   stale_held :
@@ -60,7 +62,8 @@ bind gdr_sched_tx_confirm gdr_sched_tx_confirm_chk u_gdr_sched_tx_confirm_chk (
     .retx_count              (retx_count),
     .head_drop               (head_drop),
     .head_stale              (head_stale),
-    .discard_s1              (discard_s1),
+    .discard_s1              (answer_s1 && drop_s1),
+    .fill_confirm_turn       (fill_confirm_turn),
     .sched_framer_retx_valid (sched_framer_retx_valid),
     .tag_busy                (tag_busy),
     .retx_sched_confirm_valid(retx_sched_confirm_valid),

@@ -31,7 +31,13 @@ module gdr_sched_tx_fill_chk
     input logic            confirm_free_hold,
     input logic            free_q_in_ready,
     input logic            rec_pop,
-    input logic            complete
+    input logic            complete,
+    input logic            release_push,
+    input logic            release_q_in_ready,
+    input logic            release_valid,
+    input logic            release_retx,
+    input logic            new_q_pop,
+    input logic            confirm_release
 );
 
   logic checks_off;
@@ -71,6 +77,18 @@ module gdr_sched_tx_fill_chk
   free_one :
   assert property (@(posedge clk) disable iff (checks_off) !(free_push && confirm_free_hold));
 
+  // Descriptors leave in the order their records retired
+  release_room :
+  assert property (@(posedge clk) disable iff (checks_off) release_push |-> release_q_in_ready);
+
+  release_new_turn :
+  assert property (@(posedge clk) disable iff (checks_off)
+      new_q_pop |-> release_valid && !release_retx);
+
+  release_retx_turn :
+  assert property (@(posedge clk) disable iff (checks_off)
+      confirm_release |-> release_valid && release_retx);
+
   // Records retire in order and only once whole
   retire_complete :
   assert property (@(posedge clk) disable iff (checks_off) rec_pop |-> complete);
@@ -105,5 +123,11 @@ bind gdr_sched_tx_fill gdr_sched_tx_fill_chk u_gdr_sched_tx_fill_chk (
     .confirm_free_hold      (confirm_free_hold),
     .free_q_in_ready        (free_q_in_ready),
     .rec_pop                (rec_pop),
-    .complete               (complete)
+    .complete               (complete),
+    .release_push           (release_push),
+    .release_q_in_ready     (release_q_in_ready),
+    .release_valid          (release_valid),
+    .release_retx           (release_retx),
+    .new_q_pop              (new_q_pop),
+    .confirm_release        (confirm_release)
 );

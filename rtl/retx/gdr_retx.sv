@@ -28,6 +28,8 @@ module gdr_retx
     output logic                                           retx_sched_job_valid,
     input  logic                                           retx_sched_job_ready,
     output gdr_tx_job_t                                    retx_sched_job,
+    output logic                                           retx_sched_push_valid,
+    output logic        [                       QPN_W-1:0] retx_sched_push_qpn,
     output logic                                           retx_sched_confirm_valid,
     output logic        [gdr_sched_pkg::CONFIRM_TAG_W-1:0] retx_sched_confirm_tag,
     output logic                                           retx_sched_confirm_keep,
@@ -382,6 +384,10 @@ module gdr_retx
   assign retx_rdreq_job_probe.qpn = locate_job.qpn;
   assign retx_rdreq_job_probe.psn = locate_job.psn;
   assign job_push = locate_job_valid && !rdreq_retx_job_open;
+
+  // Tell the transmit side when a job is queued, which orders it against new packets
+  assign retx_sched_push_valid = job_push;
+  assign retx_sched_push_qpn = locate_job.qpn;
 
   gdr_fifo #(
       .T    (gdr_tx_job_t),

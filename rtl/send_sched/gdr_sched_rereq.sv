@@ -44,6 +44,13 @@ module gdr_sched_rereq
     input  logic     front_rereq_job_ready,
     output job_wqe_t rereq_front_job,
 
+    // Order of the jobs as they were made
+    input  logic order_rereq_retx_first,
+    input  logic order_rereq_range_first,
+    output logic rereq_order_retx_take,
+    output logic rereq_order_range_take,
+    output logic rereq_order_drop,
+
     // Whether the request table still waits for a response under a tag
     output logic [RTAG_W-1:0] sched_rdreq_open_tag,
     input  logic              rdreq_sched_open,
@@ -73,6 +80,7 @@ module gdr_sched_rereq
   logic                      locked;
   logic                      pick_rereq_q;
   logic                      pick_rereq;
+  logic                      retx_turn;
 
   // Issue a range only while the queue has room for every range already issued
   assign credit = (COUNT_W + 1)'(in_pipe) + (COUNT_W + 1)'(queue_count) < (COUNT_W + 1)'(DEPTH);
@@ -116,10 +124,11 @@ module gdr_sched_rereq
       .almost_full(queue_almost_full)
   );
 
-  // Retransmissions first. The choice holds until it is taken, so the payload never changes
-  // under a stalled valid.
-  assign pick_rereq   = locked ? pick_rereq_q : !(retx_sched_job_valid && init_done);
-  assign reread_valid = pick_rereq ? queue_valid : retx_sched_job_valid && init_done;
+  // Take the older of the two heads. The choice holds until it is taken, so the payload never
+  // changes under a stalled valid.
+  assign pick_rereq = locked ? pick_rereq_q : order_rereq_range_first;
+  assign retx_turn = init_done && (locked || order_rereq_retx_first);
+  assign reread_valid = pick_rereq ? queue_valid : retx_sched_job_valid && retx_turn;
 
   always_comb begin
     reread = queue_head;
@@ -130,7 +139,9 @@ module gdr_sched_rereq
   end
 
   assign queue_pop = pick_rereq && queue_valid && reread_ready;
-  assign retx_sched_job_ready = !pick_rereq && reread_ready && init_done;
+  assign retx_sched_job_ready = !pick_rereq && reread_ready && retx_turn;
+  assign rereq_order_retx_take = retx_sched_job_valid && retx_sched_job_ready;
+  assign rereq_order_range_take = queue_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,6 +183,7 @@ module gdr_sched_rereq
   assign rereq_front_job_valid = check_valid_q && !stale;
   assign rereq_front_job = check_job_q;
   assign check_leave = check_valid_q && (stale || front_rereq_job_ready);
+  assign rereq_order_drop = check_valid_q && stale;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

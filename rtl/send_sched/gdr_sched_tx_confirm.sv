@@ -9,6 +9,8 @@ module gdr_sched_tx_confirm
 
     // Retransmissions to park
     output logic         confirm_fill_room,
+    input  logic         fill_confirm_turn,
+    output logic         confirm_fill_release,
     input  logic         fill_confirm_park,
     input  gdr_tx_desc_t fill_confirm_desc,
 
@@ -62,8 +64,8 @@ module gdr_sched_tx_confirm
   logic         [ TAG_INDEX_W-1:0]            tag_s1;
   gdr_tx_desc_t                               parked_s1;
   logic                                       retx_push;
+  logic                                       drop_s1;
   logic         [             3:0]            retx_count;
-  logic                                       discard_s1;
 
   // Late acknowledgment check
   logic         [CONFIRM_TAGS-1:0][QPN_W-1:0] parked_qpn;
@@ -202,9 +204,11 @@ module gdr_sched_tx_confirm
     end
   end
 
-  // Drop a kept descriptor whose PSN was acknowledged while it waited for its answer
-  assign retx_push  = answer_s1 && keep_s1 && !parked_acked[tag_s1] && !parked_hit[tag_s1];
-  assign discard_s1 = answer_s1 && !retx_push;
+  // Queue every answer in order. A discarded descriptor, or a kept one whose PSN was
+  // acknowledged while it waited for its answer, is dropped at the head of the queue, because
+  // the descriptors popped after it are released behind it.
+  assign drop_s1   = !keep_s1 || parked_acked[tag_s1] || parked_hit[tag_s1];
+  assign retx_push = answer_s1;
 
   // Queue confirmed descriptors for the framer
   always_ff @(posedge clk) begin
@@ -222,7 +226,7 @@ module gdr_sched_tx_confirm
       if (ready_pop) ready_head <= ready_head + 1'b1;
       retx_count <= retx_count + 4'(retx_push) - 4'(ready_pop);
       for (int t = 0; t < CONFIRM_TAGS; t++) begin
-        if (retx_push && (ready_tail == TAG_INDEX_W'(t))) ready_acked[t] <= 1'b0;
+        if (retx_push && (ready_tail == TAG_INDEX_W'(t))) ready_acked[t] <= drop_s1;
         else if (ready_hit[t]) ready_acked[t] <= 1'b1;
       end
     end
@@ -232,28 +236,20 @@ module gdr_sched_tx_confirm
   // taken, and the framer's ready does not depend on this valid, so the last check can still
   // withdraw a head that waits behind higher-priority descriptors.
   assign head_stale = ready_acked[ready_head] || ready_hit[ready_head];
-  assign sched_framer_retx_valid = (retx_count != '0) && !head_stale && sched_framer_retx_ready;
+  assign sched_framer_retx_valid = (retx_count != '0) && !head_stale && sched_framer_retx_ready &&
+      fill_confirm_turn;
   assign sched_framer_retx = ready_desc[ready_head];
   assign head_send = sched_framer_retx_valid && sched_framer_retx_ready;
 
-  // Free a stale head when no discard holds the free queue
-  assign head_drop = (retx_count != '0) && head_stale && !discard_s1 && fill_confirm_free_room;
+  // Drop a stale head in its turn and free its chain
+  assign head_drop = (retx_count != '0) && head_stale && fill_confirm_turn && fill_confirm_free_room;
   assign ready_pop = head_send || head_drop;
+  assign confirm_fill_release = ready_pop;
 
-  // Free the chain of a discarded or stale descriptor
-  assign confirm_fill_free_hold = discard_s1 || head_drop;
-  assign confirm_fill_free_valid = (discard_s1 && (parked_s1.pay_len != '0)) ||
-      (head_drop && (sched_framer_retx.pay_len != '0));
-
-  always_comb begin
-    if (discard_s1) begin
-      confirm_fill_free.head  = parked_s1.head_cell;
-      confirm_fill_free.cells = 7'((parked_s1.pay_len + PLEN_W'(BEAT_BYTES - 1)) >> 6);
-    end else begin
-      confirm_fill_free.head  = sched_framer_retx.head_cell;
-      confirm_fill_free.cells = 7'((sched_framer_retx.pay_len + PLEN_W'(BEAT_BYTES - 1)) >> 6);
-    end
-  end
+  assign confirm_fill_free_hold = head_drop;
+  assign confirm_fill_free_valid = head_drop && (sched_framer_retx.pay_len != '0);
+  assign confirm_fill_free.head = sched_framer_retx.head_cell;
+  assign confirm_fill_free.cells = 7'((sched_framer_retx.pay_len + PLEN_W'(BEAT_BYTES - 1)) >> 6);
 
   assign unused_bits = ^retx_sched_confirm_tag;
   assign unused_fifo_status = ^{confirm_q_in_ready, confirm_q_almost_full};

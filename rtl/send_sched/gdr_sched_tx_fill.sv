@@ -8,7 +8,8 @@ module gdr_sched_tx_fill
     parameter int INLINE_DEPTH = 4,
     parameter int NEW_DEPTH = 4,
     parameter int FREE_DEPTH = 32,
-    parameter int ERR_DEPTH = 4
+    parameter int ERR_DEPTH = 4,
+    parameter int RELEASE_DEPTH = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -95,6 +96,8 @@ module gdr_sched_tx_fill
   logic new_q_almost_full;
   logic err_q_in_ready;
   logic err_q_almost_full;
+  logic release_q_in_ready;
+  logic release_q_almost_full;
   logic unused_fifo_status;
 
   localparam int PIECE_COUNT_W = $clog2(PIECE_DEPTH + 1);
@@ -103,6 +106,7 @@ module gdr_sched_tx_fill
   localparam int FREE_COUNT_W = $clog2(FREE_DEPTH + 1);
   localparam int ERR_COUNT_W = $clog2(ERR_DEPTH + 1);
   localparam int REC_COUNT_W = $clog2(TX_RECORDS + 1);
+  localparam int RELEASE_COUNT_W = $clog2(RELEASE_DEPTH + 1);
   localparam int BYTE = 8;
 
   // Records
@@ -177,6 +181,16 @@ module gdr_sched_tx_fill
   free_chain_t                                     free_in;
   logic                                            free_q_in_ready;
   logic           [  FREE_COUNT_W-1:0]             free_count;
+
+  // Release order
+  logic                                            new_q_valid;
+  logic                                            new_q_pop;
+  logic                                            release_push;
+  logic                                            release_valid;
+  logic                                            release_retx;
+  logic                                            release_pop;
+  logic                                            confirm_release;
+  logic           [RELEASE_COUNT_W-1:0]            release_count;
 
   // Confirm
   logic                                            confirm_room;
@@ -447,12 +461,36 @@ module gdr_sched_tx_fill
       .in_valid   (new_push || fast_take),
       .in_ready   (new_q_in_ready),
       .in_data    (new_in),
-      .out_valid  (sched_framer_new_valid),
-      .out_ready  (sched_framer_new_ready),
+      .out_valid  (new_q_valid),
+      .out_ready  (new_q_pop),
       .out_data   (sched_framer_new),
       .count      (new_count),
       .almost_full(new_q_almost_full)
   );
+
+  // Release descriptors in record order, so a retransmission waiting for its verdict holds
+  // back the descriptors that were popped after it
+  assign release_push = new_push || fast_take || park;
+
+  gdr_fifo #(
+      .T    (logic),
+      .DEPTH(RELEASE_DEPTH)
+  ) u_release_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (release_push),
+      .in_ready   (release_q_in_ready),
+      .in_data    (park),
+      .out_valid  (release_valid),
+      .out_ready  (release_pop),
+      .out_data   (release_retx),
+      .count      (release_count),
+      .almost_full(release_q_almost_full)
+  );
+
+  assign sched_framer_new_valid = new_q_valid && release_valid && !release_retx;
+  assign new_q_pop = sched_framer_new_valid && sched_framer_new_ready;
+  assign release_pop = new_q_pop || confirm_release;
 
   gdr_fifo #(
       .T    (gdr_err_event_t),
@@ -475,6 +513,8 @@ module gdr_sched_tx_fill
       .clk                     (clk),
       .rst_n                   (rst_n),
       .confirm_fill_room       (confirm_room),
+      .fill_confirm_turn       (release_valid && release_retx),
+      .confirm_fill_release    (confirm_release),
       .fill_confirm_park       (park),
       .fill_confirm_desc       (rec_desc),
       .fill_confirm_valid      (fill_confirm_valid),
@@ -532,6 +572,6 @@ module gdr_sched_tx_fill
 
 
 
-  assign unused_fifo_status = ^{rec_q_in_ready, rec_q_almost_full, piece_q_in_ready, piece_q_almost_full, inline_q_in_ready, inline_q_almost_full, new_q_in_ready, new_q_almost_full, err_q_in_ready, err_q_almost_full, free_q_in_ready};
+  assign unused_fifo_status = ^{release_q_in_ready, release_q_almost_full, release_count, rec_q_in_ready, rec_q_almost_full, piece_q_in_ready, piece_q_almost_full, inline_q_in_ready, inline_q_almost_full, new_q_in_ready, new_q_almost_full, err_q_in_ready, err_q_almost_full, free_q_in_ready};
 
 endmodule

@@ -23,6 +23,12 @@ module gdr_sched_tx_front
     output logic     fetch_tx_job_ready,
     input  job_wqe_t fetch_tx_job,
 
+    // Order of the jobs as they were made
+    input  logic order_front_read_first,
+    input  logic order_front_new_held,
+    output logic front_order_new_take,
+    output logic front_order_read_take,
+
     // Fast inline path into the fill stage
     output logic                 front_fill_fast_valid,
     input  logic                 fill_front_fast_ready,
@@ -110,6 +116,7 @@ module gdr_sched_tx_front
   job_wqe_t                           new_job;
   logic           [  NEW_COUNT_W-1:0] new_count;
   logic                               pick_retx;
+  logic                               new_go;
   logic                               l0_valid;
   job_wqe_t                           l0;
   logic                               l0_inline;
@@ -173,9 +180,12 @@ module gdr_sched_tx_front
       .almost_full(front_new_full)
   );
 
-  // Retransmissions go first
-  assign pick_retx = fetch_tx_job_valid;
-  assign l0_valid = fetch_tx_job_valid || new_valid;
+  // Take jobs of a QP in the order they were made. A re-read job goes first when it is older
+  // than every new packet still on its way, and a new packet waits behind an older re-read
+  // job of its QP.
+  assign pick_retx = fetch_tx_job_valid && order_front_read_first;
+  assign new_go = new_valid && !order_front_new_held;
+  assign l0_valid = pick_retx || new_go;
   assign l0 = pick_retx ? fetch_tx_job : new_job;
   assign l0_inline = l0.wqe.inline_data && !l0.wqe_err && (l0.job.pay_len != '0);
 
@@ -186,6 +196,8 @@ module gdr_sched_tx_front
   assign l0_take = (l0_fast && fill_front_fast_ready) || (l0_valid && (!l1_valid || l1_advance));
   assign fetch_tx_job_ready = l0_take && pick_retx;
   assign new_ready = l0_take && !pick_retx;
+  assign front_order_new_take = new_ready;
+  assign front_order_read_take = fetch_tx_job_ready;
 
   assign vaddr_low_s0 = {1'b0, l0.wqe.laddr[LOW_W-1:0]} + {1'b0, l0.job.msg_offset};
   assign raddr_low_s0 = {1'b0, l0.wqe.raddr[LOW_W-1:0]} + {1'b0, l0.job.msg_offset};

@@ -80,6 +80,8 @@ module gdr_send_sched
     input  logic                               retx_sched_job_valid,
     output logic                               retx_sched_job_ready,
     input  gdr_tx_job_t                        retx_sched_job,
+    input  logic                               retx_sched_push_valid,
+    input  logic           [        QPN_W-1:0] retx_sched_push_qpn,
     input  logic                               retx_sched_confirm_valid,
     input  logic           [CONFIRM_TAG_W-1:0] retx_sched_confirm_tag,
     input  logic                               retx_sched_confirm_keep,
@@ -258,6 +260,17 @@ module gdr_send_sched
   logic                              merge_turn_ready;
   logic                              turn_gate;
   logic                              turn_offered;
+
+  // Transmit order
+  logic                              order_rereq_retx_first;
+  logic                              order_rereq_range_first;
+  logic                              rereq_order_retx_take;
+  logic                              rereq_order_range_take;
+  logic                              rereq_order_drop;
+  logic                              order_front_read_first;
+  logic                              order_front_new_held;
+  logic                              front_order_new_take;
+  logic                              front_order_read_take;
   turn_t                             ready_turn;
   gdr_rate_grant_t                   ready_turn_grant;
 
@@ -299,7 +312,8 @@ module gdr_send_sched
       .exec_err                  (exec_err)
   );
 
-  assign sched_ctx_exec_ready = init_done && !table_exec_full && !front_new_full && !exec_err_full;
+  // The transmit front's room holds back turns only, so a confirm always reaches pipeline B
+  assign sched_ctx_exec_ready = init_done && !table_exec_full && !exec_err_full;
 
   // Send-queue table
   gdr_sched_sq_table #(
@@ -418,9 +432,11 @@ module gdr_send_sched
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Start no packet while CONTROL.ENABLE is 0. A turn already offered to pipeline B is taken
-  // first, because an offered operation may not be withdrawn, and refetch pokes still pass.
-  assign turn_gate = regs_sched_enable || turn_offered || (ready_turn.kind == PB_SQ_DB);
+  // Start no packet while CONTROL.ENABLE is 0 or the transmit front is nearly full. A turn
+  // already offered to pipeline B is taken first, because an offered operation may not be
+  // withdrawn, and refetch pokes still pass.
+  assign turn_gate = (regs_sched_enable && !front_new_full) || turn_offered ||
+      (ready_turn.kind == PB_SQ_DB);
   assign merge_turn_valid = ready_turn_valid && turn_gate;
   assign ready_turn_ready = merge_turn_ready && turn_gate;
 
@@ -491,10 +507,36 @@ module gdr_send_sched
       .rereq_front_job        (rereq_front_job),
       .sched_rdreq_open_tag   (sched_rdreq_open_tag),
       .rdreq_sched_open       (rdreq_sched_open),
+      .order_rereq_retx_first  (order_rereq_retx_first),
+      .order_rereq_range_first (order_rereq_range_first),
+      .rereq_order_retx_take   (rereq_order_retx_take),
+      .rereq_order_range_take  (rereq_order_range_take),
+      .rereq_order_drop        (rereq_order_drop),
       .sched_rdreq_check_valid (sched_rdreq_check_valid),
       .sched_rdreq_check_tag   (sched_rdreq_check_tag),
       .sched_rdreq_check_offset(sched_rdreq_check_offset),
       .rdreq_sched_check_have  (rdreq_sched_check_have)
+  );
+
+  // Order of transmit jobs per QP
+  gdr_sched_tx_order u_order (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .exec_order_new_valid   (exec_job_valid),
+      .exec_order_new_qpn     (exec_job.job.qpn),
+      .exec_order_rereq_valid (exec_rereq_valid),
+      .exec_order_rereq_qpn   (exec_rereq.job.qpn),
+      .retx_order_push_valid  (retx_sched_push_valid),
+      .retx_order_push_qpn    (retx_sched_push_qpn),
+      .rereq_order_retx_take  (rereq_order_retx_take),
+      .rereq_order_range_take (rereq_order_range_take),
+      .order_rereq_retx_first (order_rereq_retx_first),
+      .order_rereq_range_first(order_rereq_range_first),
+      .rereq_order_drop       (rereq_order_drop),
+      .front_order_new_take   (front_order_new_take),
+      .front_order_read_take  (front_order_read_take),
+      .order_front_read_first (order_front_read_first),
+      .order_front_new_held   (order_front_new_held)
   );
 
   // Ready set
@@ -564,6 +606,10 @@ module gdr_send_sched
       .front_new_full              (front_new_full),
       .sched_rdreq_target_valid    (sched_rdreq_target_valid),
       .sched_rdreq_target          (sched_rdreq_target),
+      .order_front_read_first      (order_front_read_first),
+      .order_front_new_held        (order_front_new_held),
+      .front_order_new_take        (front_order_new_take),
+      .front_order_read_take       (front_order_read_take),
       .fetch_tx_job_valid          (rereq_front_job_valid),
       .fetch_tx_job_ready          (front_rereq_job_ready),
       .fetch_tx_job                (rereq_front_job),

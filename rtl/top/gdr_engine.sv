@@ -292,6 +292,8 @@ module gdr_engine
   logic retx_sched_job_valid;
   logic retx_sched_job_ready;
   gdr_tx_job_t retx_sched_job;
+  logic retx_sched_push_valid;
+  logic [QPN_W-1:0] retx_sched_push_qpn;
   logic retx_sched_confirm_valid;
   logic [CONFIRM_TAG_W-1:0] retx_sched_confirm_tag;
   logic retx_sched_confirm_keep;
@@ -977,6 +979,8 @@ module gdr_engine
       .retx_sched_job_valid         (retx_sched_job_valid),
       .retx_sched_job_ready         (retx_sched_job_ready),
       .retx_sched_job               (retx_sched_job),
+      .retx_sched_push_valid        (retx_sched_push_valid),
+      .retx_sched_push_qpn          (retx_sched_push_qpn),
       .retx_sched_confirm_valid     (retx_sched_confirm_valid),
       .retx_sched_confirm_tag       (retx_sched_confirm_tag),
       .retx_sched_confirm_keep      (retx_sched_confirm_keep),
@@ -1403,6 +1407,8 @@ module gdr_engine
       .retx_sched_job_valid      (retx_sched_job_valid),
       .retx_sched_job_ready      (retx_sched_job_ready),
       .retx_sched_job            (retx_sched_job),
+      .retx_sched_push_valid     (retx_sched_push_valid),
+      .retx_sched_push_qpn       (retx_sched_push_qpn),
       .retx_sched_confirm_valid  (retx_sched_confirm_valid),
       .retx_sched_confirm_tag    (retx_sched_confirm_tag),
       .retx_sched_confirm_keep   (retx_sched_confirm_keep),

@@ -153,6 +153,8 @@ module tb_send_sched;
   logic ctx_sched_evict_req_valid, ctx_sched_evict_req_ready;
   logic [SLOT_W-1:0] ctx_sched_evict_req_slot;
   logic retx_sched_job_valid, retx_sched_job_ready;
+  logic retx_sched_push_valid;
+  logic retx_job_announced;
   gdr_tx_job_t retx_sched_job;
   logic retx_sched_confirm_valid;
   logic [CONFIRM_TAG_W-1:0] retx_sched_confirm_tag;
@@ -407,6 +409,8 @@ module tb_send_sched;
       .retx_sched_job_valid         (retx_sched_job_valid),
       .retx_sched_job_ready         (retx_sched_job_ready),
       .retx_sched_job               (retx_sched_job),
+      .retx_sched_push_valid        (retx_sched_push_valid),
+      .retx_sched_push_qpn          (retx_sched_job.qpn),
       .retx_sched_confirm_valid     (retx_sched_confirm_valid),
       .retx_sched_confirm_tag       (retx_sched_confirm_tag),
       .retx_sched_confirm_keep      (retx_sched_confirm_keep),
@@ -1483,6 +1487,87 @@ module tb_send_sched;
     check(expect_new[2].size() == 0, "WQEs sent once ENABLE is 1");
   endtask
 
+  // The retransmission unit tells the scheduler of each job as it queues it
+  assign retx_sched_push_valid = retx_sched_job_valid && !retx_job_announced;
+
+  always @(posedge clk) begin
+    if (!rst_n || (retx_sched_job_valid && retx_sched_job_ready)) retx_job_announced <= 1'b0;
+    else if (retx_sched_push_valid) retx_job_announced <= 1'b1;
+  end
+
+  // First descriptor of the watched QP at each framer port
+  bit order_watch;
+  logic [QPN_W-1:0] order_qpn;
+  longint order_retx_at;
+  longint order_new_at;
+
+  always @(posedge clk) begin
+    if (order_watch && sched_framer_retx_valid && sched_framer_retx_ready &&
+        (sched_framer_retx.qpn == order_qpn) && (order_retx_at == 0)) begin
+      order_retx_at = cycle;
+    end
+    if (order_watch && sched_framer_new_valid && sched_framer_new_ready &&
+        (sched_framer_new.qpn == order_qpn) && (order_new_at == 0)) begin
+      order_new_at = cycle;
+    end
+  end
+
+  // A retransmission queued before later packets of its QP leaves ahead of them, although
+  // its WQE is read again and the later packets are inline
+  task automatic case_order();
+    int q;
+    q = 5;
+    $display("tb_send_sched: retransmission ahead of later packets of its QP");
+    post(q, 1, 1'b0, -1, 0, 100);
+    wait_idle(20_000);
+    confirm_keep_all = 1;
+    order_qpn = qpn_of(q);
+    order_retx_at = 0;
+    order_new_at = 0;
+    order_watch = 1;
+    issue_retx(q, sent[q].size() - 1);
+    repeat (2) @(posedge clk);
+    post(q, 1, 1'b1, 16);
+    post(q, 1, 1'b1, 24);
+    wait_idle(20_000);
+    order_watch = 0;
+    confirm_keep_all = 0;
+    check((order_retx_at != 0) && (order_new_at > order_retx_at), $sformatf(
+          "retransmission at cycle %0d, later packet of its QP at cycle %0d", order_retx_at,
+          order_new_at));
+
+    // A READ range asked again after a retransmission of its QP waits for that
+    // retransmission's confirm, although the range needs no confirm
+    $display("tb_send_sched: range behind a retransmission of its QP");
+    begin
+      packet_t read_packet;
+      int write_pick;
+      q = 7;
+      post_rd(q, WQE_READ, 100);
+      post(q, 1, 1'b0, -1, 0, 100);
+      wait_idle(20_000);
+      write_pick = -1;
+      foreach (sent[q][i]) begin
+        if (sent[q][i].rd) read_packet = sent[q][i];
+        else write_pick = i;
+      end
+      check(read_packet.rd && (write_pick >= 0), "a READ and a WRITE sent on the QP");
+      confirm_keep_all = 1;
+      order_qpn = qpn_of(q);
+      order_retx_at = 0;
+      order_new_at = 0;
+      order_watch = 1;
+      issue_retx(q, write_pick);
+      rerequest(read_packet, 0, 8);
+      wait_idle(20_000);
+      order_watch = 0;
+      confirm_keep_all = 0;
+      check((order_retx_at != 0) && (order_new_at > order_retx_at), $sformatf(
+            "retransmission at cycle %0d, later range of its QP at cycle %0d", order_retx_at,
+            order_new_at));
+    end
+  endtask
+
   // Reset the bench models and set up the QPs
   task automatic setup();
     for (int q = 0; q < QPS; q++) begin
@@ -1541,6 +1626,7 @@ module tb_send_sched;
     retx_turns = 0;
     timer_percent = 100;
     sched_enable = 1'b1;
+    order_watch = 0;
     timer_gap = 0;
     timer_next_handle = '0;
     rdreq_percent = 100;
@@ -2078,6 +2164,7 @@ module tb_send_sched;
              rd_refusals);
 
     case_enable();
+    case_order();
 
     // Reset in mid-traffic, then a doorbell waiting in the first cycle after initialization
     $display("tb_send_sched: reset in mid-traffic");
