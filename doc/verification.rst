@@ -1816,6 +1816,21 @@ computed from the WQEs and the MTU by the bench itself.
 
 All four pass at seed 1 (``send_sched``).
 
+Three more cases of the scheduler testbench cover the transmit order and
+CONTROL.ENABLE. In "retransmission ahead of later packets of its QP" a
+retransmission is queued and two inline WRITEs of the same QP are posted
+after it, and the retransmission must reach the framer first although its
+WQE is read again. In "range behind a retransmission of its QP" a READ
+range is asked again after a WRITE retransmission of the QP, and the range
+must leave after the retransmission's confirm. In "ENABLE cleared" two
+WRITEs and an inline WRITE are posted while the bit is 0, and the doorbells
+must be taken and nothing sent for 2,400 cycles, then everything sent once
+the bit is 1. The receive parser testbench clears ENABLE on beat 3 of a
+64-beat frame, which must still be taken whole, with ``rx_axis_tready`` low
+for the next 40 cycles and the next frame received normally. Its frames
+that end inside their UDP or base transport header are counted as
+``DROP_RUNT``.
+
 Mutations
 =========
 
