@@ -417,4 +417,19 @@ package gdr_sched_pkg;
     return (flags & ~write) | (value & write);
   endfunction
 
+  // Position of a transmit job in the order jobs are made
+  localparam int unsigned ORDER_SEQ_W = 8;
+
+  typedef struct packed {
+    logic [QPN_W-1:0]       qpn;
+    logic [ORDER_SEQ_W-1:0] seq;
+  } tx_mark_t;
+
+  // Sequence b is later than a within half the sequence space
+  function automatic logic order_before(logic [ORDER_SEQ_W-1:0] a, logic [ORDER_SEQ_W-1:0] b);
+    logic [ORDER_SEQ_W-1:0] d;
+    d = b - a;
+    return (d != '0) && !d[ORDER_SEQ_W-1];
+  endfunction
+
 endpackage
