@@ -125,7 +125,7 @@ module gdr_sched_tx_order
   // Take the older head into the WQE read
   logic retx_older;
 
-  assign retx_older = !rereq_live || order_before(retx_head.seq, rereq_head.seq);
+  assign retx_older = retx_live && (!rereq_live || order_before(retx_head.seq, rereq_head.seq));
   assign order_rereq_retx_first = retx_live && retx_older;
   assign order_rereq_range_first = rereq_live && !retx_older;
 
