@@ -13,6 +13,7 @@ module gdr_send_sched
     input logic init_done,
 
     input logic [TICK_W-1:0] regs_tick_count,
+    input logic              regs_sched_enable,
 
     // Timer entries
     input  logic              timer_sched_alloc_valid,
@@ -90,6 +91,8 @@ module gdr_send_sched
     input  logic                               retx_sched_job_valid,
     output logic                               retx_sched_job_ready,
     input  gdr_tx_job_t                        retx_sched_job,
+    input  logic                               retx_sched_push_valid,
+    input  logic           [        QPN_W-1:0] retx_sched_push_qpn,
     input  logic                               retx_sched_confirm_valid,
     input  logic           [CONFIRM_TAG_W-1:0] retx_sched_confirm_tag,
     input  logic                               retx_sched_confirm_keep,
@@ -270,6 +273,21 @@ module gdr_send_sched
   // Turns and operations
   logic                              ready_turn_valid;
   logic                              ready_turn_ready;
+  logic                              merge_turn_valid;
+  logic                              merge_turn_ready;
+  logic                              turn_gate;
+  logic                              turn_offered;
+
+  // Transmit order
+  logic                              order_rereq_retx_first;
+  logic                              order_rereq_range_first;
+  logic                              rereq_order_retx_take;
+  logic                              rereq_order_range_take;
+  logic                              rereq_order_drop;
+  logic                              order_front_read_first;
+  logic                              order_front_new_held;
+  logic                              front_order_new_take;
+  logic                              front_order_read_take;
   turn_t                             ready_turn;
   gdr_rate_grant_t                   ready_turn_grant;
 
@@ -414,8 +432,8 @@ module gdr_send_sched
       .rereq_op_valid        (rereq_op_valid),
       .rereq_op_ready        (rereq_op_ready),
       .rereq_op              (rereq_op),
-      .ready_turn_valid      (ready_turn_valid),
-      .ready_turn_ready      (ready_turn_ready),
+      .ready_turn_valid      (merge_turn_valid),
+      .ready_turn_ready      (merge_turn_ready),
       .ready_turn            (ready_turn),
       .ready_turn_grant      (ready_turn_grant),
       .sched_ctx_op_valid    (sched_ctx_op_valid),
@@ -439,6 +457,31 @@ module gdr_send_sched
       .sched_retx_err_ready  (sched_retx_err_ready),
       .sched_retx_err        (sched_retx_err)
   );
+
+  // A send operation that carries a missing range
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic aux_rereq(logic [AUX_W-1:0] aux);
+    send_aux_t fields;
+    fields = send_aux_t'(aux);
+    return fields.rereq;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Start no packet while CONTROL.ENABLE is 0. A turn already offered to pipeline B is taken
+  // first, because an offered operation may not be withdrawn, and refetch pokes still pass.
+  assign turn_gate = regs_sched_enable || turn_offered || (ready_turn.kind == PB_SQ_DB);
+  assign merge_turn_valid = ready_turn_valid && turn_gate;
+  assign ready_turn_ready = merge_turn_ready && turn_gate;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_offered <= 1'b0;
+    end else begin
+      turn_offered <= sched_ctx_op_valid && !sched_ctx_op_ready &&
+          ((sched_ctx_op.kind == PB_RETX) ||
+           ((sched_ctx_op.kind == PB_SEND) && !aux_rereq(sched_ctx_op.aux)));
+    end
+  end
 
   // WQE fetch and retransmission re-reads
   gdr_sched_fetch u_fetch (
@@ -497,10 +540,36 @@ module gdr_send_sched
       .rereq_front_job        (rereq_front_job),
       .sched_rdreq_open_tag   (sched_rdreq_open_tag),
       .rdreq_sched_open       (rdreq_sched_open),
+      .order_rereq_retx_first  (order_rereq_retx_first),
+      .order_rereq_range_first (order_rereq_range_first),
+      .rereq_order_retx_take   (rereq_order_retx_take),
+      .rereq_order_range_take  (rereq_order_range_take),
+      .rereq_order_drop        (rereq_order_drop),
       .sched_rdreq_check_valid (sched_rdreq_check_valid),
       .sched_rdreq_check_tag   (sched_rdreq_check_tag),
       .sched_rdreq_check_offset(sched_rdreq_check_offset),
       .rdreq_sched_check_have  (rdreq_sched_check_have)
+  );
+
+  // Order of transmit jobs per QP
+  gdr_sched_tx_order u_order (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .exec_order_new_valid   (exec_job_valid),
+      .exec_order_new_qpn     (exec_job.job.qpn),
+      .exec_order_rereq_valid (exec_rereq_valid),
+      .exec_order_rereq_qpn   (exec_rereq.job.qpn),
+      .retx_order_push_valid  (retx_sched_push_valid),
+      .retx_order_push_qpn    (retx_sched_push_qpn),
+      .rereq_order_retx_take  (rereq_order_retx_take),
+      .rereq_order_range_take (rereq_order_range_take),
+      .order_rereq_retx_first (order_rereq_retx_first),
+      .order_rereq_range_first(order_rereq_range_first),
+      .rereq_order_drop       (rereq_order_drop),
+      .front_order_new_take   (front_order_new_take),
+      .front_order_read_take  (front_order_read_take),
+      .order_front_read_first (order_front_read_first),
+      .order_front_new_held   (order_front_new_held)
   );
 
   // Ready set
@@ -571,6 +640,10 @@ module gdr_send_sched
       .front_new_count             (front_new_count),
       .sched_rdreq_target_valid    (sched_rdreq_target_valid),
       .sched_rdreq_target          (sched_rdreq_target),
+      .order_front_read_first      (order_front_read_first),
+      .order_front_new_held        (order_front_new_held),
+      .front_order_new_take        (front_order_new_take),
+      .front_order_read_take       (front_order_read_take),
       .fetch_tx_job_valid          (rereq_front_job_valid),
       .fetch_tx_job_ready          (front_rereq_job_ready),
       .fetch_tx_job                (rereq_front_job),

@@ -296,6 +296,8 @@ module gdr_engine
   logic retx_sched_job_valid;
   logic retx_sched_job_ready;
   gdr_tx_job_t retx_sched_job;
+  logic retx_sched_push_valid;
+  logic [QPN_W-1:0] retx_sched_push_qpn;
   logic retx_sched_confirm_valid;
   logic [CONFIRM_TAG_W-1:0] retx_sched_confirm_tag;
   logic retx_sched_confirm_keep;
@@ -506,8 +508,9 @@ module gdr_engine
   logic [DMA_CLIENTS-1:0] dma_client_wr_done_valid;
   logic [DMA_CLIENTS-1:0] dma_client_wr_done_err;
 
-  // Hold the receive stream while the engine starts or is disabled
-  assign rx_gate = regs_init_done && regs_enable;
+  // Hold the receive stream while the engine starts. The parser stops it at a frame boundary
+  // while CONTROL.ENABLE is 0.
+  assign rx_gate = regs_init_done;
   assign rx_axis_tready = parser_rx_tready && rx_gate;
 
   assign unit_regs_init_done = {
@@ -534,6 +537,7 @@ module gdr_engine
       .regs_parser_local_ipv4    (regs_local_ipv4),
       .regs_parser_local_ipv6    (regs_local_ipv6),
       .regs_parser_udp_port      (regs_udp_port),
+      .regs_parser_enable        (regs_enable),
       .rxbuf_parser_init_done    (rxbuf_init_done),
       .rxbuf_parser_free_count   (rxbuf_free_count),
       .rxbuf_parser_alloc_valid  (rxbuf_parser_alloc_valid),
@@ -934,6 +938,7 @@ module gdr_engine
       .rst_n                        (engine_rst_n),
       .init_done                    (regs_init_done),
       .regs_tick_count              (regs_tick_count),
+      .regs_sched_enable            (regs_enable),
       .timer_sched_alloc_valid      (timer_sched_alloc_valid),
       .timer_sched_alloc_handle     (timer_sched_alloc_handle),
       .sched_timer_alloc_valid      (sched_timer_alloc_valid),
@@ -989,6 +994,8 @@ module gdr_engine
       .retx_sched_job_valid         (retx_sched_job_valid),
       .retx_sched_job_ready         (retx_sched_job_ready),
       .retx_sched_job               (retx_sched_job),
+      .retx_sched_push_valid        (retx_sched_push_valid),
+      .retx_sched_push_qpn          (retx_sched_push_qpn),
       .retx_sched_confirm_valid     (retx_sched_confirm_valid),
       .retx_sched_confirm_tag       (retx_sched_confirm_tag),
       .retx_sched_confirm_keep      (retx_sched_confirm_keep),
@@ -1106,6 +1113,7 @@ module gdr_engine
       .regs_framer_local_ipv4    (regs_local_ipv4),
       .regs_framer_local_ipv6    (regs_local_ipv6),
       .regs_framer_udp_port      (regs_udp_port),
+      .regs_framer_enable        (regs_enable),
       .framer_txbuf_rd_valid     (framer_txbuf_rd_valid),
       .framer_txbuf_rd_cell      (framer_txbuf_rd_cell),
       .txbuf_framer_rd_data_valid(txbuf_framer_rd_data_valid),
@@ -1414,6 +1422,8 @@ module gdr_engine
       .retx_sched_job_valid      (retx_sched_job_valid),
       .retx_sched_job_ready      (retx_sched_job_ready),
       .retx_sched_job            (retx_sched_job),
+      .retx_sched_push_valid     (retx_sched_push_valid),
+      .retx_sched_push_qpn       (retx_sched_push_qpn),
       .retx_sched_confirm_valid  (retx_sched_confirm_valid),
       .retx_sched_confirm_tag    (retx_sched_confirm_tag),
       .retx_sched_confirm_keep   (retx_sched_confirm_keep),

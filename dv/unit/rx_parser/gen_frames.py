@@ -138,7 +138,7 @@ def classify(data, tuser, cfg):
     ipv6 = ethertype == 0x86DD
     if not (ipv4 or ipv6):
         flags.add("ETHERTYPE")
-    if length < l2 or (ipv4 and length < l2 + 20) or (ipv6 and length < l2 + 40):
+    if length < l2 or (ipv4 and length < l2 + 44) or (ipv6 and length < l2 + 64):
         flags.add("RUNT")
     ip_len = 0
     if ipv4:
@@ -471,6 +471,11 @@ def main():
         writer.frame(data[cut_beats * BEAT:])
         random_packet(rng, writer, pay_len=rng.randrange(300))
         random_packet(rng, writer, pay_len=rng.randrange(4097))
+
+    # Clear ENABLE on beat 3 of a 64-beat frame, which must still be taken whole
+    writer.command("pause 3 40")
+    random_packet(rng, writer, opcode=OP_WRITE_ONLY, pay_len=4000, ipv6=False, vlan=False)
+    random_packet(rng, writer, pay_len=300)
 
     writer.command("done")
 
