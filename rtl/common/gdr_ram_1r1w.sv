@@ -20,6 +20,8 @@ module gdr_ram_1r1w #(
 );
 
   localparam int BYTE = 8;
+
+  logic [WIDTH-1:0] read_word;
 `ifdef GDR_ASAP7_MACROS
   localparam int ARRAY_LIMIT_BITS = 4096;
   localparam bit USE_MACRO = (DEPTH * WIDTH > ARRAY_LIMIT_BITS);
@@ -46,7 +48,7 @@ module gdr_ram_1r1w #(
     end
 
     always_ff @(posedge clk) begin
-      if (rd_en) rd_data <= mem[rd_addr];
+      if (rd_en) read_word <= mem[rd_addr];
     end
 
   end else begin : g_macro
@@ -137,8 +139,8 @@ module gdr_ram_1r1w #(
       end
 
       for (genvar row = 0; row < ROWS; row++) begin : g_row
-        assign row_ren[row] = rd_en && (row_of(rd_addr) == ROW_WIDTH'(row));
-        assign row_wen[row] = macro_wen && (row_of(macro_waddr) == ROW_WIDTH'(row));
+        assign row_ren[row]   = rd_en && (row_of(rd_addr) == ROW_WIDTH'(row));
+        assign row_wen[row]   = macro_wen && (row_of(macro_waddr) == ROW_WIDTH'(row));
         assign row_waddr[row] = MACRO_ADDR_WIDTH'(macro_waddr);
       end
 
@@ -165,8 +167,9 @@ module gdr_ram_1r1w #(
           if (row_selected) stage_addr[row] <= MACRO_ADDR_WIDTH'(wr_addr);
         end
 
-        assign row_hit[row] = stage_valid[row] && (row_of(rd_addr) == ROW_WIDTH'(row)) &&
-            (stage_addr[row] == MACRO_ADDR_WIDTH'(rd_addr));
+        assign row_hit[row] = stage_valid[row] && (row_of(
+            rd_addr
+        ) == ROW_WIDTH'(row)) && (stage_addr[row] == MACRO_ADDR_WIDTH'(rd_addr));
         assign row_ren[row] = rd_en && (row_of(rd_addr) == ROW_WIDTH'(row)) && !row_hit[row];
         assign row_wen[row] = stage_valid[row];
         assign row_waddr[row] = stage_addr[row];
@@ -230,15 +233,37 @@ module gdr_ram_1r1w #(
     end
 
     // Select the row and overlay buffered bytes
-    logic [PADDED_WIDTH-1:0] read_word;
+    logic [PADDED_WIDTH-1:0] row_word;
 
-    assign read_word = (row_data[read_row] & ~forward_mask) | (forward_data & forward_mask);
-    assign rd_data   = read_word[WIDTH-1:0];
+    assign row_word  = (row_data[read_row] & ~forward_mask) | (forward_data & forward_mask);
+    assign read_word = row_word[WIDTH-1:0];
 
     if (PADDED_WIDTH > WIDTH) begin : g_pad
       logic unused_pad;
-      assign unused_pad = ^read_word[PADDED_WIDTH-1:WIDTH];
+      assign unused_pad = ^row_word[PADDED_WIDTH-1:WIDTH];
     end
   end
+
+`ifdef VERILATOR
+  // Return a poison word in every cycle but the one after rd_en. Verilator
+  // has no X, so a recognisable pattern mixed from the last read address
+  // stands for one and makes a late use of rd_data visible.
+  localparam int POISON_WORDS = (WIDTH + 31) / 32;
+  localparam logic [31:0] POISON_SEED = 32'hDEAD_0BAD;
+
+  logic                  read_valid_q;
+  logic [ADDR_WIDTH-1:0] read_addr_q;
+  logic [     WIDTH-1:0] poison;
+
+  always_ff @(posedge clk) begin
+    read_valid_q <= rd_en;
+    if (rd_en) read_addr_q <= rd_addr;
+  end
+
+  assign poison  = WIDTH'({POISON_WORDS{POISON_SEED ^ 32'(read_addr_q)}});
+  assign rd_data = read_valid_q ? read_word : poison;
+`else
+  assign rd_data = read_word;
+`endif
 
 endmodule

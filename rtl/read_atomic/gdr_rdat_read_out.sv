@@ -83,6 +83,26 @@ module gdr_rdat_read_out
     if (read_out_retire_valid) ret <= read_out_retire;
   end
 
+  // Keep the static part, which the RAM gives only in the cycle after the
+  // retire, for as long as the record waits here
+  logic                info_fresh_q;
+  gdr_rdat_resp_info_t info_q;
+  gdr_rdat_resp_info_t info;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_fresh_q <= 1'b0;
+    end else begin
+      info_fresh_q <= read_out_retire_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (info_fresh_q) info_q <= read_out_info;
+  end
+
+  assign info = info_fresh_q ? read_out_info : info_q;
+
   // Send a whole response, or free the cells of a failed or flushed one
   assign ret_drop = ret.failed || table_entry_dead[ret.entry] || ret.marker;
   assign ret_room = (desc_count < OUT_COUNT_W'(OUT_DEPTH)) &&
@@ -97,15 +117,15 @@ module gdr_rdat_read_out
   always_comb begin
     desc_in = '0;
     desc_in.tx_class = TXC_RESP;
-    desc_in.qpn = read_out_info.qpn;
+    desc_in.qpn = info.qpn;
     desc_in.opcode = OP_READ_RESP;
-    desc_in.psn = read_out_info.psn;
-    desc_in.peer = read_out_info.peer;
-    desc_in.ext.read_resp.tag = read_out_info.tag;
-    desc_in.ext.read_resp.offset = read_out_info.offset;
-    desc_in.pay_len = read_out_info.pay_len;
+    desc_in.psn = info.psn;
+    desc_in.peer = info.peer;
+    desc_in.ext.read_resp.tag = info.tag;
+    desc_in.ext.read_resp.offset = info.offset;
+    desc_in.pay_len = info.pay_len;
     desc_in.head_cell = ret.head;
-    err_in.qpn = read_out_info.qpn;
+    err_in.qpn = info.qpn;
     err_in.status = ret.status;
   end
 

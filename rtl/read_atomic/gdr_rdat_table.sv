@@ -93,6 +93,9 @@ module gdr_rdat_table
   logic                                               job_valid;
   logic              [RDAT_ENTRY_W-1:0]               job_entry;
   gdr_rdat_req_t                                      job_req;
+  gdr_rdat_req_t                                      job_req_read;
+  gdr_rdat_req_t                                      job_req_q;
+  logic                                               job_fresh_q;
   logic                                               job_is_read;
   logic                                               job_dead;
   logic                                               job_blocked;
@@ -179,8 +182,24 @@ module gdr_rdat_table
       .wr_strb(1'b1),
       .rd_en  (run_pop),
       .rd_addr(run_entry),
-      .rd_data(job_req)
+      .rd_data(job_req_read)
   );
+
+  // Keep the request while the job waits, since the RAM gives it only in
+  // the cycle after the pop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_fresh_q <= 1'b0;
+    end else begin
+      job_fresh_q <= run_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_fresh_q) job_req_q <= job_req_read;
+  end
+
+  assign job_req = job_fresh_q ? job_req_read : job_req_q;
 
   // Scan held entries of the released QP, lowest PSN first. A scan takes two
   // cycles per entry: one to match, one to pick the minimum. A release of a

@@ -21,9 +21,10 @@ module tb_ram_1r1w_lane #(
   logic [  ADDR_WIDTH-1:0] rd_addr;
   logic [       WIDTH-1:0] rd_data;
 
-  logic [       WIDTH-1:0] model    [DEPTH];
+  logic [       WIDTH-1:0] model     [DEPTH];
   logic [       WIDTH-1:0] expected;
   bit                      pending;
+  bit                      read_once;
   int                      filled;
 
   gdr_ram_1r1w #(
@@ -53,12 +54,13 @@ module tb_ram_1r1w_lane #(
   endfunction
 
   initial begin
-    passed  = 0;
-    failed  = 0;
-    filled  = 0;
+    passed = 0;
+    failed = 0;
+    filled = 0;
     pending = 1'b0;
-    wr_en   = 1'b0;
-    rd_en   = 1'b0;
+    read_once = 1'b0;
+    wr_en = 1'b0;
+    rd_en = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -73,10 +75,21 @@ module tb_ram_1r1w_lane #(
         if (failed <= 10)
           $display("%s: FAIL read %x, expected %x at %0t", NAME, rd_data, expected, $time);
       end
+    end else if (read_once && WIDTH >= 32) begin
+      // Outside the cycle after a read the word must not be held, so that a
+      // late use of rd_data shows in simulation as it would on the macro.
+      // A narrow poison word can match the stored one by chance.
+      if (rd_data !== expected) begin
+        passed++;
+      end else begin
+        failed++;
+        if (failed <= 10) $display("%s: FAIL read word %x still held at %0t", NAME, rd_data, $time);
+      end
     end
 
     // This edge: the read sees the word before the write
-    pending = rd_en;
+    read_once = read_once || rd_en;
+    pending   = rd_en;
     if (rd_en) expected = model[rd_addr];
     for (int i = 0; i < WIDTH; i++) mask[i] = BYTE_EN ? wr_strb[i/8] : 1'b1;
     if (wr_en) model[wr_addr] = (model[wr_addr] & ~mask) | (wr_data & mask);
