@@ -1421,43 +1421,77 @@ The READ engine is split into three modules along its stages.
    * - ``gdr_rdat_read_out``
      - The retire register, the response queue that forgets flushed QPs,
        the error queue and the chain free of dropped responses. It frees the
-       table entry with the READ's last record.
+       table entry with the READ's last record, or reports a failed READ
+       once, with that record, and leaves the entry to be freed with the
+       error.
 
 The atomic engine (``gdr_rdat_atomic``) holds four atomics. Each is
 translated, reads its 8 bytes through ``DMA_ATOMIC`` once no older atomic of
 the same word is between its read and its write response, computes the new
 value in its own stage and writes it with byte strobes. After the write
-response it sends the atomic response and the atomic-done event, in order.
+response it retires in order, handing the atomic response to the framer and
+the atomic-done event (or the error of a failed atomic) to a queue for
+pipeline A.
+
+Results and errors for pipeline A never hold up the engines, because
+pipeline A stops while placement's queue is full and placement may be
+waiting for an atomic. Each event keeps its table entry until pipeline A
+takes it, and the entry is freed then. The atomic engine's event queue and
+the READ engine's error queue have one place per table entry (32), so
+neither ever refuses an event, and a slot or a READ record retires as soon
+as the framer has room. A READ reports its first failure once, with its
+last record. While pipeline A stops, the table fills and new READs and
+atomics are refused at HEAD for want of an entry, as the checks require.
 
 A packet that follows an atomic of its QP must not be written before the
 atomic's write response, or the atomic's write would land on its data.
 The responder therefore gives placement a guard (``gdr_place_guard_t``),
-registered once, with two parts:
+registered once, in which every atomic is named by its QP:
 
-* For each of the four slots whose write response is outstanding, the QP,
-  the ticket that released the atomic and, once translated, the physical
-  8-byte word.
-* A ticket floor for atomics that are not yet in a slot. It is the ticket
-  of the oldest entry in the table's run queue while an atomic waits there,
-  else the ticket of a release the table is scanning, else the ticket of
-  the event at the head of the hand-over queue. Tickets never decrease
-  along these queues, so the floor is at or below the ticket of every such
-  atomic.
+.. list-table:: Parts of the guard
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Part
+     - Contents
+   * - Slots
+     - For each of the four slots whose write response is outstanding, the
+       QP, the ticket that released the atomic and, once translated, the
+       physical 8-byte word
+   * - Queued
+     - For each of the 32 table entries that holds an atomic that runs but
+       has not reached a slot, the QP and the ticket
+   * - Scan
+     - The QP and ticket of a release the table is scanning
+   * - Hand-over
+     - For each of the 32 places of the sequence tracker's hand-over queue,
+       the QP of an atomic that runs at once or of a release
 
 Placement holds a ticketed packet that writes bytes in a gate stage ahead
-of the mover while its ticket is at or after the floor, or while a slot of
-its QP released at or before its ticket has no word yet or a word that one
-of the packet's pieces covers. A piece never crosses a page, so the compare
-is a page match and a word range within the page. The wait is computed into
-a register from the job and the registered guard. A held packet can only
-see its reasons go away, because every atomic it waits for was released
-before the packet got its ticket and moves from the floor to a slot and
-then out, so the one-cycle delay is safe. READ responses and atomic results
-of the requester, and drops, never wait.
+of the mover while a slot of its QP released at or before its ticket has no
+word yet or a word that one of the packet's pieces covers, while a queued
+atomic or a scanned release of its QP has a ticket at or before its own, or
+while the hand-over queue holds an event of its QP. A piece never crosses a
+page, so the compare is a page match and a word range within the page. The
+wait is computed into a register from the job and the registered guard. An
+atomic moves from the hand-over queue to the table, a held one through the
+scan, and then to a slot, each move showing it in the next part in the same
+cycle as it leaves the last, so a held packet only sees its true reasons go
+away and the one-cycle delay is safe. READ responses and atomic results of
+the requester, and drops, never wait, and nothing of another QP holds a
+packet.
 
-Placement stays in order, so every packet behind a held one waits too. The
-floor holds packets of every QP, but only while an atomic has not reached
-the engine, which normally takes a few cycles.
+A hand-over event carries no ticket, so a packet may also wait for an
+atomic or release of its QP that came after it. That wait is short, because
+the hand-over queue drains whatever placement does: a request finds the
+table entry it was given at HEAD, a release waits only for a scan, and an
+answer from a replay record only for the framer. Nothing the guard names
+waits for placement behind the held packet. An atomic waits only for the
+tickets handed out before its own, and its slot, its table entry and the
+hand-over queue free themselves without pipeline A.
+
+Placement stays in order, so every packet behind a held one waits too,
+also those of other QPs, until the atomic's write response.
 
 The result is kept in one of four replay records in the QP's context line.
 The records (REC) are cached beside RSP in pipeline A's bank of 1,024 lines,

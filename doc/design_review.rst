@@ -817,24 +817,25 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
      - Fixed. Placement holds a ticketed packet ahead of its mover while
        an atomic of its QP released before the packet's ticket has no
        translated word yet or a word the packet covers, and while an atomic
-       that has not reached the atomic engine may be older than the packet.
-       *Meeting points* gives the outcome. An atomic held behind a lost
-       packet still sees a later WRITE placed out of order, as a READ does,
-       and *Meeting points* asks you to fence the later WQE. Placement
-       waits on the atomic engine, and the engine's done events go through
-       pipeline A, which a full placement queue stops, so a long enough
-       wait could close a loop. That needs six or more finished atomics
-       ahead of the awaited one, whose done events fill the engine's four
-       slots and its queue of two, while placement's queues are full. It is
-       not covered.
+       of its QP that has not reached the atomic engine may be older than
+       the packet. *Meeting points* gives the outcome. An atomic held
+       behind a lost packet still sees a later WRITE placed out of order,
+       as a READ does, and *Meeting points* asks you to fence the later
+       WQE. The engines' events for pipeline A keep their table entries
+       and wait in queues with a place per entry, so no atomic the packet
+       waits for depends on pipeline A, which a full placement queue
+       stops.
      - ``atomic_write``, a two-engine test. It posts eight fetch-and-adds,
        each followed by a WRITE of its word, first unfenced and then fenced,
        and requires every word to hold the WRITE's data. It passes on this
        version (seed 1, CI form). ``tb_placement``, a unit bench, drives the
        guard and checks that a packet waits for an earlier atomic of its QP
-       on its word (also its last byte and a second piece across a page) or
-       one not yet translated, or for the floor, and does not wait for a
-       later atomic, another QP or another word.
+       on its word (also its last byte and a second piece across a page),
+       one not yet translated, one queued in the table, a release being
+       scanned or a hand-over event of its QP, and does not wait for a
+       later atomic, another QP or another word. ``tb_read_atomic`` stops
+       pipeline A and checks that twelve atomics behind six failed READs
+       all reach their write responses.
    * - DR-47
      - A QP limited to 2,048 bytes a tick sends 4 KB packets and times out
        with 32 packets outstanding. Each ``PB_CONFIRM`` of the go-back adds

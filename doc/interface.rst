@@ -2331,7 +2331,9 @@ when its TAIL fails its CRC or MAC check, or when the QP enters the error
 state.
 
 A READ response entry is freed when the last response of its READ has been
-handed to the transmit path, or when the atomic's response has. Requests run
+handed to the transmit path, or when the atomic's response has and its
+atomic-done event has entered the receive context pipeline. A READ or atomic
+that fails keeps its entry until its error has entered that pipeline. Requests run
 in the order in which ``epsn`` passes them. A READ reads memory only after
 every earlier atomic of its QP has its write response, so it sees their
 results, and an atomic reads its word only after every earlier atomic to the
@@ -2819,7 +2821,9 @@ ACKs do not wait for tickets.
      - The atomic reads the old value and its write lands first, so the
        bytes end with the later request's data. The later packet is placed
        only after the atomic's write response. This holds when the atomic
-       ran at ``epsn``. A packet placed out of order while the atomic is
+       ran at ``epsn``. Only packets of the atomic's QP wait for it, and a
+       packet of another QP waits only when it arrived behind a waiting one,
+       because placement is in order. A packet placed out of order while the atomic is
        held behind a lost packet lands before the atomic runs, so the
        atomic reads its data and writes over it, unless the later WQE is
        fenced (`Commit`_)

@@ -44,6 +44,7 @@ rtl/chk/gdr_read_atomic_chk.sv
 rtl/chk/gdr_rdat_table_chk.sv
 rtl/chk/gdr_rdat_read_chk.sv
 rtl/chk/gdr_rdat_read_fetch_chk.sv
+rtl/chk/gdr_rdat_read_out_chk.sv
 rtl/chk/gdr_rdat_atomic_chk.sv
 rtl/chk/gdr_rdat_resp_q_chk.sv
 rtl/chk/gdr_recv_queue_chk.sv

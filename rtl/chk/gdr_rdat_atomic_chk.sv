@@ -15,7 +15,9 @@ module gdr_rdat_atomic_chk
     input logic                                 dma_atomic_rd_data_valid,
     input logic [ORDER_COUNT_W-1:0]             data_order_count,
     input logic                                 dma_atomic_wr_done_valid,
-    input logic [ORDER_COUNT_W-1:0]             done_order_count
+    input logic [ORDER_COUNT_W-1:0]             done_order_count,
+    input logic                                 event_push,
+    input logic                                 event_in_ready
 );
 
   // Slot states that own their address: READ to WAIT_B
@@ -39,6 +41,10 @@ module gdr_rdat_atomic_chk
   done_expected :
   assert property (@(posedge clk) disable iff (checks_off)
       dma_atomic_wr_done_valid |-> done_order_count != '0);
+
+  // Every event holds a table entry, so the event queue never refuses one
+  event_room :
+  assert property (@(posedge clk) disable iff (checks_off) event_push |-> event_in_ready);
 
   // At most one atomic owns an 8-byte word between its read and its write response
   always_comb begin
@@ -70,5 +76,7 @@ bind gdr_rdat_atomic gdr_rdat_atomic_chk #(
     .dma_atomic_rd_data_valid(dma_atomic_rd_data_valid),
     .data_order_count        (data_order_count),
     .dma_atomic_wr_done_valid(dma_atomic_wr_done_valid),
-    .done_order_count        (done_order_count)
+    .done_order_count        (done_order_count),
+    .event_push              (event_push),
+    .event_in_ready          (queue_status[6])
 );

@@ -11,20 +11,30 @@ package gdr_place_pkg;
   localparam int unsigned RESULT_BYTES = 8;
   localparam int unsigned ATOMIC_WORD_SHIFT = 3;
 
-  // Slots of the responder's atomic engine
+  // Slots of the responder's atomic engine, atomics queued in its table and
+  // events in the sequence tracker's hand-over queue
   localparam int unsigned GUARD_SLOTS = 4;
+  localparam int unsigned GUARD_QUEUED = 32;
+  localparam int unsigned GUARD_HANDOVER = 32;
 
-  // Atomics that later placements of their QP wait for. The floor covers
-  // atomics not yet in the engine, and every packet ticketed at or after it
-  // waits, whatever its QP.
+  // Atomics that later placements of their QP wait for, each named by its
+  // QP so that no other QP waits. A hand-over event carries no ticket: it
+  // leaves its queue whatever placement does, so a wait on one that came
+  // after the packet only lasts a few cycles.
   typedef struct packed {
-    logic                                               floor_valid;
-    logic [TICKET_W-1:0]                                floor_ticket;
-    logic [GUARD_SLOTS-1:0]                             slot_valid;    // write not yet answered
-    logic [GUARD_SLOTS-1:0]                             slot_known;    // word translated
+    logic [GUARD_SLOTS-1:0]                             slot_valid;      // write not yet answered
+    logic [GUARD_SLOTS-1:0]                             slot_known;      // word translated
     logic [GUARD_SLOTS-1:0][QPN_W-1:0]                  slot_qpn;
     logic [GUARD_SLOTS-1:0][TICKET_W-1:0]               slot_ticket;
     logic [GUARD_SLOTS-1:0][ADDR_W-1:ATOMIC_WORD_SHIFT] slot_word;
+    logic [GUARD_QUEUED-1:0]                            queued_valid;    // not yet in a slot
+    logic [GUARD_QUEUED-1:0][QPN_W-1:0]                 queued_qpn;
+    logic [GUARD_QUEUED-1:0][TICKET_W-1:0]              queued_ticket;
+    logic                                               scan_valid;      // release being scanned
+    logic [QPN_W-1:0]                                   scan_qpn;
+    logic [TICKET_W-1:0]                                scan_ticket;
+    logic [GUARD_HANDOVER-1:0]                          handover_valid;  // atomic or release
+    logic [GUARD_HANDOVER-1:0][QPN_W-1:0]               handover_qpn;
   } gdr_place_guard_t;
 
   // Request of the outstanding-request table, beside its packet

@@ -402,7 +402,9 @@ module gdr_placement
   // order may still write its bytes, so that the atomic's write never lands
   // on the packet's data. A piece never crosses a page, so the word compare
   // is a page match and a range check within the page. The wait is
-  // registered, and a held packet only ever sees its reasons go away.
+  // registered. Every atomic that came before a packet is in the guard
+  // before the packet reaches the gate and only leaves it, so the one-cycle
+  // delay never releases a packet early.
   logic           gate_valid_q;
   logic           gate_hold_q;
   gdr_place_job_t gate_job_q;
@@ -430,7 +432,7 @@ module gdr_placement
     logic hold;
     logic overlap;
     logic earlier;
-    hold = guard.floor_valid && gdr_ticket_reached(k.ticket, guard.floor_ticket);
+    hold = 1'b0;
     for (int s = 0; s < GUARD_SLOTS; s++) begin
       overlap = !guard.slot_known[s];
       for (int p = 0; p < 2; p++) begin
@@ -444,6 +446,21 @@ module gdr_placement
       if (guard.slot_valid[s] && (guard.slot_qpn[s] == k.qpn) && earlier && overlap) begin
         hold = 1'b1;
       end
+    end
+    for (int q = 0; q < GUARD_QUEUED; q++) begin
+      if (guard.queued_valid[q] && (guard.queued_qpn[q] == k.qpn) && gdr_ticket_reached(
+              k.ticket, guard.queued_ticket[q]
+          )) begin
+        hold = 1'b1;
+      end
+    end
+    if (guard.scan_valid && (guard.scan_qpn == k.qpn) && gdr_ticket_reached(
+            k.ticket, guard.scan_ticket
+        )) begin
+      hold = 1'b1;
+    end
+    for (int h = 0; h < GUARD_HANDOVER; h++) begin
+      if (guard.handover_valid[h] && (guard.handover_qpn[h] == k.qpn)) hold = 1'b1;
     end
     return k.ordered && hold;
   endfunction

@@ -43,16 +43,13 @@ module gdr_rdat_atomic
     input  logic           dma_atomic_wr_done_valid,
     input  logic           dma_atomic_wr_done_err,
 
-    // Responses, results and errors
-    output logic           atomic_desc_valid,
-    input  logic           atomic_desc_ready,
-    output gdr_tx_desc_t   atomic_desc,
-    output logic           atomic_done_valid,
-    input  logic           atomic_done_ready,
-    output gdr_pa_op_t     atomic_done,
-    output logic           atomic_err_valid,
-    input  logic           atomic_err_ready,
-    output gdr_err_event_t atomic_err
+    // Responses, and results and errors for pipeline A
+    output logic            atomic_desc_valid,
+    input  logic            atomic_desc_ready,
+    output gdr_tx_desc_t    atomic_desc,
+    output logic            atomic_event_valid,
+    input  logic            atomic_event_ready,
+    output gdr_rdat_event_t atomic_event
 );
 
   localparam int unsigned VALUE_W = 64;
@@ -76,59 +73,56 @@ module gdr_rdat_atomic
     SLOT_DROP    = 4'd10
   } slot_state_e;
 
-  slot_state_e    [ ATOMIC_SLOTS-1:0]              state;
-  gdr_rdat_job_t  [ ATOMIC_SLOTS-1:0]              job;
-  logic           [ ATOMIC_SLOTS-1:0][ ADDR_W-1:0] paddr;
-  logic           [ ATOMIC_SLOTS-1:0][VALUE_W-1:0] orig;
-  logic           [ ATOMIC_SLOTS-1:0][VALUE_W-1:0] result;
-  logic           [ ATOMIC_SLOTS-1:0][        7:0] status;
-  logic           [ ATOMIC_SLOTS-1:0]              dead;
+  slot_state_e     [ ATOMIC_SLOTS-1:0]              state;
+  gdr_rdat_job_t   [ ATOMIC_SLOTS-1:0]              job;
+  logic            [ ATOMIC_SLOTS-1:0][ ADDR_W-1:0] paddr;
+  logic            [ ATOMIC_SLOTS-1:0][VALUE_W-1:0] orig;
+  logic            [ ATOMIC_SLOTS-1:0][VALUE_W-1:0] result;
+  logic            [ ATOMIC_SLOTS-1:0][        7:0] status;
+  logic            [ ATOMIC_SLOTS-1:0]              dead;
 
-  logic           [ATOMIC_SLOT_W-1:0]              tail;
-  logic           [ATOMIC_SLOT_W-1:0]              head;
-  logic           [ATOMIC_SLOT_W-1:0]              xlate_ptr;
-  logic                                            xlate_any;
-  logic           [ATOMIC_SLOT_W-1:0]              read_ptr;
-  logic                                            read_any;
-  logic           [ATOMIC_SLOT_W-1:0]              write_ptr;
-  logic                                            write_any;
-  logic           [ATOMIC_SLOT_W-1:0]              write_data_slot;
-  logic                                            write_data_pending;
+  logic            [ATOMIC_SLOT_W-1:0]              tail;
+  logic            [ATOMIC_SLOT_W-1:0]              head;
+  logic            [ATOMIC_SLOT_W-1:0]              xlate_ptr;
+  logic                                             xlate_any;
+  logic            [ATOMIC_SLOT_W-1:0]              read_ptr;
+  logic                                             read_any;
+  logic            [ATOMIC_SLOT_W-1:0]              write_ptr;
+  logic                                             write_any;
+  logic            [ATOMIC_SLOT_W-1:0]              write_data_slot;
+  logic                                             write_data_pending;
 
-  logic                                            take;
-  logic                                            xlate_issue;
-  logic                                            read_issue;
-  logic                                            write_issue;
-  logic                                            write_data_sent;
-  logic                                            retire;
-  logic                                            retire_ok;
+  logic                                             take;
+  logic                                             xlate_issue;
+  logic                                             read_issue;
+  logic                                             write_issue;
+  logic                                             write_data_sent;
+  logic                                             retire;
+  logic                                             retire_ok;
 
   // In-order return of translations, read data and write responses
-  logic                                            xlate_order_valid;
-  logic           [ATOMIC_SLOT_W-1:0]              xlate_slot;
-  logic                                            data_order_valid;
-  logic           [ATOMIC_SLOT_W-1:0]              data_slot;
-  logic                                            done_order_valid;
-  logic           [ATOMIC_SLOT_W-1:0]              done_slot;
-  logic           [ORDER_COUNT_W-1:0]              xlate_order_count;
-  logic           [ORDER_COUNT_W-1:0]              data_order_count;
-  logic           [ORDER_COUNT_W-1:0]              done_order_count;
-  logic           [      VALUE_W-1:0]              data_value;
+  logic                                             xlate_order_valid;
+  logic            [ATOMIC_SLOT_W-1:0]              xlate_slot;
+  logic                                             data_order_valid;
+  logic            [ATOMIC_SLOT_W-1:0]              data_slot;
+  logic                                             done_order_valid;
+  logic            [ATOMIC_SLOT_W-1:0]              done_slot;
+  logic            [ORDER_COUNT_W-1:0]              xlate_order_count;
+  logic            [ORDER_COUNT_W-1:0]              data_order_count;
+  logic            [ORDER_COUNT_W-1:0]              done_order_count;
+  logic            [      VALUE_W-1:0]              data_value;
 
   // Outputs
-  logic                                            desc_push;
-  gdr_tx_desc_t                                    desc_in;
-  logic           [  OUT_COUNT_W-1:0]              desc_count;
-  logic                                            done_push;
-  gdr_pa_op_t                                      done_in;
-  logic           [  OUT_COUNT_W-1:0]              done_count;
-  logic                                            err_push;
-  gdr_err_event_t                                  err_in;
-  logic           [  OUT_COUNT_W-1:0]              err_count;
-  logic           [              9:0]              queue_status;
-  logic                                            desc_drop_valid;
-  gdr_tx_desc_t                                    desc_drop;
-  logic                                            unused_bits;
+  logic                                             desc_push;
+  gdr_tx_desc_t                                     desc_in;
+  logic            [  OUT_COUNT_W-1:0]              desc_count;
+  logic                                             event_push;
+  gdr_rdat_event_t                                  event_in;
+  logic            [ RDAT_COUNT_W-1:0]              event_count;
+  logic            [              7:0]              queue_status;
+  logic                                             desc_drop_valid;
+  gdr_tx_desc_t                                     desc_drop;
+  logic                                             unused_bits;
 
   // Slots whose write has not completed hold their address
   function automatic logic holds_address(slot_state_e s);
@@ -237,15 +231,15 @@ module gdr_rdat_atomic
   assign atomic_dma_wr_data.last = 1'b1;
   assign write_data_sent = write_data_pending && atomic_dma_wr_data_ready;
 
-  // Retire in order
-  assign retire_ok = (desc_count < OUT_COUNT_W'(OUT_DEPTH)) &&
-      (done_count < OUT_COUNT_W'(OUT_DEPTH)) && (err_count < OUT_COUNT_W'(OUT_DEPTH));
+  // Retire in order. A result or error keeps its table entry until pipeline
+  // A takes it, so the event queue has room for every entry and a slot never
+  // waits for pipeline A, which may itself wait for placement.
+  assign retire_ok = (desc_count < OUT_COUNT_W'(OUT_DEPTH));
   assign retire = retire_ok && ((state[head] == SLOT_DONE) || (state[head] == SLOT_FAIL) ||
                                 (state[head] == SLOT_DROP));
   assign desc_push = retire && (state[head] == SLOT_DONE) && !dead[head];
-  assign done_push = desc_push;
-  assign err_push = retire && (state[head] == SLOT_FAIL) && !dead[head];
-  assign atomic_table_free_valid = retire;
+  assign event_push = retire && (state[head] != SLOT_DROP) && !dead[head];
+  assign atomic_table_free_valid = retire && !event_push;
   assign atomic_table_free_entry = job[head].entry;
 
   // Slot states
@@ -387,14 +381,12 @@ module gdr_rdat_atomic
     desc_in.ext.atomic_resp.tag = job[head].req.tag;
     desc_in.ext.atomic_resp.orig = orig[head];
 
-    done_in = '0;
-    done_in.kind = PA_ATOMIC_DONE;
-    done_in.qpn = job[head].req.qpn;
-    done_in.rx.psn = job[head].req.psn;
-    done_in.aux = orig[head];
-
-    err_in.qpn = job[head].req.qpn;
-    err_in.status = status[head];
+    event_in.failed = (state[head] == SLOT_FAIL);
+    event_in.entry = job[head].entry;
+    event_in.qpn = job[head].req.qpn;
+    event_in.psn = job[head].req.psn;
+    event_in.status = status[head];
+    event_in.value = orig[head];
   end
 
   gdr_rdat_resp_q #(
@@ -416,40 +408,24 @@ module gdr_rdat_atomic
   );
 
   gdr_fifo #(
-      .T    (gdr_pa_op_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_done_q (
+      .T    (gdr_rdat_event_t),
+      .DEPTH(RDAT_ENTRIES)
+  ) u_event_q (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (done_push),
+      .in_valid   (event_push),
       .in_ready   (queue_status[6]),
-      .in_data    (done_in),
-      .out_valid  (atomic_done_valid),
-      .out_ready  (atomic_done_ready),
-      .out_data   (atomic_done),
-      .count      (done_count),
+      .in_data    (event_in),
+      .out_valid  (atomic_event_valid),
+      .out_ready  (atomic_event_ready),
+      .out_data   (atomic_event),
+      .count      (event_count),
       .almost_full(queue_status[7])
-  );
-
-  gdr_fifo #(
-      .T    (gdr_err_event_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_err_q (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (err_push),
-      .in_ready   (queue_status[8]),
-      .in_data    (err_in),
-      .out_valid  (atomic_err_valid),
-      .out_ready  (atomic_err_ready),
-      .out_data   (atomic_err),
-      .count      (err_count),
-      .almost_full(queue_status[9])
   );
 
   // Order queues never fill past the slots, and the checker asserts it
   // An atomic response of a flushed QP has no cells, so dropping it is all
-  assign unused_bits = ^{queue_status, xlate_order_valid,
+  assign unused_bits = ^{queue_status, event_count, xlate_order_valid,
                          data_order_valid, done_order_valid, dma_atomic_rd_data.last,
                          desc_drop_valid, desc_drop};
 

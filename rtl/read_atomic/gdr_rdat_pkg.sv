@@ -96,6 +96,17 @@ package gdr_rdat_pkg;
     logic [CELL_W-1:0]       head;
   } gdr_rdat_retire_t;
 
+  // Event of an engine for pipeline A. Its table entry stays busy until the
+  // event leaves, so a queue of one event per entry never fills.
+  typedef struct packed {
+    logic                    failed;  // QP error with status, else an atomic result
+    logic [RDAT_ENTRY_W-1:0] entry;
+    logic [QPN_W-1:0]        qpn;
+    logic [PSN_W-1:0]        psn;
+    logic [7:0]              status;
+    logic [63:0]             value;
+  } gdr_rdat_event_t;
+
   // Translation status as a completion status
   function automatic logic [7:0] gdr_rdat_xlate_status(gdr_xlate_status_e status);
     return (status == XS_DMA) ? 8'(CQS_DMA_ERROR) : 8'(CQS_REMOTE_ACCESS);

@@ -53,12 +53,12 @@ module gdr_rdat_read
     output logic [      CELL_W-1:0] read_txbuf_free_cell,
 
     // Responses and errors
-    output logic           read_desc_valid,
-    input  logic           read_desc_ready,
-    output gdr_tx_desc_t   read_desc,
-    output logic           read_err_valid,
-    input  logic           read_err_ready,
-    output gdr_err_event_t read_err
+    output logic            read_desc_valid,
+    input  logic            read_desc_ready,
+    output gdr_tx_desc_t    read_desc,
+    output logic            read_err_valid,
+    input  logic            read_err_ready,
+    output gdr_rdat_event_t read_err
 );
 
   localparam int unsigned BYTE = 8;

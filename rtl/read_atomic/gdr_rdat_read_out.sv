@@ -33,13 +33,13 @@ module gdr_rdat_read_out
     input  logic              txbuf_read_free_ready,
     output logic [CELL_W-1:0] read_txbuf_free_cell,
 
-    // Responses and errors
-    output logic           read_desc_valid,
-    input  logic           read_desc_ready,
-    output gdr_tx_desc_t   read_desc,
-    output logic           read_err_valid,
-    input  logic           read_err_ready,
-    output gdr_err_event_t read_err
+    // Responses, and errors for pipeline A
+    output logic            read_desc_valid,
+    input  logic            read_desc_ready,
+    output gdr_tx_desc_t    read_desc,
+    output logic            read_err_valid,
+    input  logic            read_err_ready,
+    output gdr_rdat_event_t read_err
 );
 
   logic                                ret_valid;
@@ -51,8 +51,11 @@ module gdr_rdat_read_out
   gdr_tx_desc_t                        desc_in;
   logic             [ OUT_COUNT_W-1:0] desc_count;
   logic                                err_push;
-  gdr_err_event_t                      err_in;
-  logic             [ OUT_COUNT_W-1:0] err_count;
+  gdr_rdat_event_t                     err_in;
+  logic             [RDAT_COUNT_W-1:0] err_count;
+  logic                                read_failed_q;
+  logic             [             7:0] read_status_q;
+  logic                                read_failed;
   logic                                chain_push;
   logic                                desc_drop_valid;
   logic                                desc_drop_ready;
@@ -106,13 +109,31 @@ module gdr_rdat_read_out
   // Send a whole response, or free the cells of a failed or flushed one
   assign ret_drop = ret.failed || table_entry_dead[ret.entry] || ret.marker;
   assign ret_room = (desc_count < OUT_COUNT_W'(OUT_DEPTH)) &&
-      (err_count < OUT_COUNT_W'(OUT_DEPTH)) && (chain_count < OUT_COUNT_W'(OUT_DEPTH));
+      (chain_count < OUT_COUNT_W'(OUT_DEPTH));
   assign ret_leave = ret_valid && ret_room;
   assign desc_push = ret_leave && !ret_drop;
-  assign err_push = ret_leave && ret.failed && !table_entry_dead[ret.entry];
   assign chain_push = ret_leave && ret_drop && (ret.written != '0);
-  assign read_table_free_valid = ret_leave && ret.last;
+
+  // Report a failed READ once, with its last record, and keep its table
+  // entry until pipeline A takes the error. One error per entry leaves the
+  // error queue room for every entry, so retiring never waits for pipeline
+  // A, which may itself wait for placement.
+  assign read_failed = ret.failed || read_failed_q;
+  assign err_push = ret_leave && ret.last && read_failed && !table_entry_dead[ret.entry];
+  assign read_table_free_valid = ret_leave && ret.last && !err_push;
   assign read_table_free_entry = ret.entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_failed_q <= 1'b0;
+    end else if (ret_leave) begin
+      read_failed_q <= !ret.last && read_failed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ret_leave && ret.failed && !read_failed_q) read_status_q <= ret.status;
+  end
 
   always_comb begin
     desc_in = '0;
@@ -125,8 +146,12 @@ module gdr_rdat_read_out
     desc_in.ext.read_resp.offset = info.offset;
     desc_in.pay_len = info.pay_len;
     desc_in.head_cell = ret.head;
+    err_in.failed = 1'b1;
+    err_in.entry = ret.entry;
     err_in.qpn = info.qpn;
-    err_in.status = ret.status;
+    err_in.psn = info.psn;
+    err_in.status = read_failed_q ? read_status_q : ret.status;
+    err_in.value = '0;
   end
 
   // Responses wait here, and those of a QP flushed meanwhile are dropped
@@ -156,8 +181,8 @@ module gdr_rdat_read_out
       RDAT_CELLS_W'((desc_drop.pay_len + PLEN_W'(BEAT_BYTES - 1)) >> 6);
 
   gdr_fifo #(
-      .T    (gdr_err_event_t),
-      .DEPTH(OUT_DEPTH)
+      .T    (gdr_rdat_event_t),
+      .DEPTH(RDAT_ENTRIES)
   ) u_err_q (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -191,6 +216,6 @@ module gdr_rdat_read_out
   );
 
   // Queue pushes are bounded by ret_room
-  assign unused_bits = ^{chain_free_ready, desc_drop, err_in_ready, err_almost_full};
+  assign unused_bits = ^{chain_free_ready, desc_drop, err_in_ready, err_almost_full, err_count};
 
 endmodule

@@ -40,11 +40,17 @@ module gdr_rdat_table
     input  logic [RDAT_ENTRY_W-1:0] read_table_free_entry,
     input  logic                    atomic_table_free_valid,
     input  logic [RDAT_ENTRY_W-1:0] atomic_table_free_entry,
+    input  logic                    event_table_free_valid,
+    input  logic [RDAT_ENTRY_W-1:0] event_table_free_entry,
     output logic [RDAT_ENTRIES-1:0] table_entry_dead,
 
-    // Oldest ticket that may still dispatch an atomic
-    output logic                table_guard_valid,
-    output logic [TICKET_W-1:0] table_guard_ticket,
+    // Atomics that may still dispatch, by QP and ticket
+    output logic [RDAT_ENTRIES-1:0]               table_guard_queued,
+    output logic [RDAT_ENTRIES-1:0][   QPN_W-1:0] table_guard_qpn,
+    output logic [RDAT_ENTRIES-1:0][TICKET_W-1:0] table_guard_ticket,
+    output logic                                  table_guard_scan,
+    output logic [       QPN_W-1:0]               table_guard_scan_qpn,
+    output logic [    TICKET_W-1:0]               table_guard_scan_ticket,
 
     // QP whose held requests waited too long for ePSN to move
     output logic             table_expired_valid,
@@ -133,6 +139,7 @@ module gdr_rdat_table
     free_mask = flush_mask & held;
     if (read_table_free_valid) free_mask[read_table_free_entry] = 1'b1;
     if (atomic_table_free_valid) free_mask[atomic_table_free_entry] = 1'b1;
+    if (event_table_free_valid) free_mask[event_table_free_entry] = 1'b1;
     if (job_drop) free_mask[job_entry] = 1'b1;
   end
 
@@ -388,33 +395,32 @@ module gdr_rdat_table
   assign job_leave = job_drop || (table_read_job_valid && read_table_job_ready) ||
       (table_atomic_job_valid && atomic_table_job_ready);
 
-  // Count atomics between the run queue and the atomic engine. Entries leave
-  // in queue order and their tickets never decrease along it, so the job
-  // stage or the queue head carries the oldest ticket.
-  logic                    atomic_push;
-  logic                    atomic_leave;
-  logic [RDAT_COUNT_W-1:0] atomic_queued_q;
-
-  assign atomic_push = run_push && (pick_valid ? entry_atomic[pick_entry] :
-                                    (rspseq_rdat_req.kind != RDAT_READ));
-  assign atomic_leave = job_leave && !job_is_read;
+  // Mark atomics once the atomic engine has taken them
+  logic [RDAT_ENTRIES-1:0] dispatched;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      atomic_queued_q <= '0;
-    end else if (atomic_push != atomic_leave) begin
-      atomic_queued_q <= atomic_push ? atomic_queued_q + 1'b1 : atomic_queued_q - 1'b1;
+      dispatched <= '0;
+    end else begin
+      dispatched <= dispatched & ~alloc_mask;
+      if (table_atomic_job_valid && atomic_table_job_ready) dispatched[job_entry] <= 1'b1;
     end
   end
 
-  // A release still being scanned may dispatch atomics too
+  // Atomics queued to run, and a release still being scanned, which may
+  // queue more. An entry turns from held to queued in the cycle its scan
+  // picks it, while the scan is still shown.
   always_comb begin
-    table_guard_valid  = (atomic_queued_q != '0) || scan_active;
-    table_guard_ticket = scan_release.ticket;
-    if (atomic_queued_q != '0) begin
-      table_guard_ticket = job_valid ? entry_ticket[job_entry] : entry_ticket[run_entry];
+    for (int i = 0; i < RDAT_ENTRIES; i++) begin
+      table_guard_queued[i] = busy[i] && entry_atomic[i] && !held[i] && !dead[i] && !dispatched[i];
     end
   end
+
+  assign table_guard_qpn = entry_qpn;
+  assign table_guard_ticket = entry_ticket;
+  assign table_guard_scan = scan_active;
+  assign table_guard_scan_qpn = scan_release.qpn;
+  assign table_guard_scan_ticket = scan_release.ticket;
 
   always_comb begin
     table_job.entry = job_entry;

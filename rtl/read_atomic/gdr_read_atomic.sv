@@ -12,20 +12,22 @@ module gdr_read_atomic
     input logic rst_n,
 
     // Sequence tracker
-    input  logic                                               rspseq_rdat_req_valid,
-    output logic                                               rdat_rspseq_req_ready,
-    input  gdr_rdat_req_t                                      rspseq_rdat_req,
-    output logic                            [RDAT_COUNT_W-1:0] rdat_rspseq_free_count,
-    input  logic                                               rspseq_rdat_release_valid,
-    output logic                                               rdat_rspseq_release_ready,
-    input  gdr_rdat_release_t                                  rspseq_rdat_release,
-    input  logic                                               rspseq_rdat_flush_valid,
-    input  logic                            [       QPN_W-1:0] rspseq_rdat_flush_qpn,
-    input  logic                            [    TICKET_W-1:0] place_done_ticket,
-    output gdr_place_pkg::gdr_place_guard_t                    rdat_place_guard,
-    input  logic                                               rspseq_rdat_replay_valid,
-    output logic                                               rdat_rspseq_replay_ready,
-    input  gdr_tx_desc_t                                       rspseq_rdat_replay,
+    input logic rspseq_rdat_req_valid,
+    output logic rdat_rspseq_req_ready,
+    input gdr_rdat_req_t rspseq_rdat_req,
+    output logic [RDAT_COUNT_W-1:0] rdat_rspseq_free_count,
+    input logic rspseq_rdat_release_valid,
+    output logic rdat_rspseq_release_ready,
+    input gdr_rdat_release_t rspseq_rdat_release,
+    input logic rspseq_rdat_flush_valid,
+    input logic [QPN_W-1:0] rspseq_rdat_flush_qpn,
+    input logic [RDAT_ENTRIES-1:0] rspseq_rdat_handover_valid,
+    input logic [RDAT_ENTRIES-1:0][QPN_W-1:0] rspseq_rdat_handover_qpn,
+    input logic [TICKET_W-1:0] place_done_ticket,
+    output gdr_place_pkg::gdr_place_guard_t rdat_place_guard,
+    input logic rspseq_rdat_replay_valid,
+    output logic rdat_rspseq_replay_ready,
+    input gdr_tx_desc_t rspseq_rdat_replay,
 
     // Atomic results and errors into pipeline A
     output logic       rdat_ctx_op_valid,
@@ -87,66 +89,69 @@ module gdr_read_atomic
   localparam int unsigned REPLAY_COUNT_W = $clog2(REPLAY_DEPTH + 1);
 
   // Table and engines
-  logic                                                           table_read_job_valid;
-  logic                                                           read_table_job_ready;
-  logic                                                           table_atomic_job_valid;
-  logic                                                           atomic_table_job_ready;
-  gdr_rdat_job_t                                                  table_job;
-  logic                            [ ATOMIC_SLOTS-1:0]            atomic_table_live;
-  logic                            [ ATOMIC_SLOTS-1:0][QPN_W-1:0] atomic_table_qpn;
-  logic                                                           read_table_free_valid;
-  logic                            [ RDAT_ENTRY_W-1:0]            read_table_free_entry;
-  logic                                                           atomic_table_free_valid;
-  logic                            [ RDAT_ENTRY_W-1:0]            atomic_table_free_entry;
-  logic                            [ RDAT_ENTRIES-1:0]            table_entry_dead;
-  logic                                                           table_guard_valid;
-  logic                            [     TICKET_W-1:0]            table_guard_ticket;
-  gdr_place_pkg::gdr_place_guard_t                                atomic_guard;
+  logic                                                              table_read_job_valid;
+  logic                                                              read_table_job_ready;
+  logic                                                              table_atomic_job_valid;
+  logic                                                              atomic_table_job_ready;
+  gdr_rdat_job_t                                                     table_job;
+  logic                            [ ATOMIC_SLOTS-1:0]               atomic_table_live;
+  logic                            [ ATOMIC_SLOTS-1:0][   QPN_W-1:0] atomic_table_qpn;
+  logic                                                              read_table_free_valid;
+  logic                            [ RDAT_ENTRY_W-1:0]               read_table_free_entry;
+  logic                                                              atomic_table_free_valid;
+  logic                            [ RDAT_ENTRY_W-1:0]               atomic_table_free_entry;
+  logic                            [ RDAT_ENTRIES-1:0]               table_entry_dead;
+  logic                            [ RDAT_ENTRIES-1:0]               table_guard_queued;
+  logic                            [ RDAT_ENTRIES-1:0][   QPN_W-1:0] table_guard_qpn;
+  logic                            [ RDAT_ENTRIES-1:0][TICKET_W-1:0] table_guard_ticket;
+  logic                                                              table_guard_scan;
+  logic                            [        QPN_W-1:0]               table_guard_scan_qpn;
+  logic                            [     TICKET_W-1:0]               table_guard_scan_ticket;
+  logic                                                              event_table_free_valid;
+  logic                            [ RDAT_ENTRY_W-1:0]               event_table_free_entry;
+  gdr_place_pkg::gdr_place_guard_t                                   atomic_guard;
 
   // Translation clients
-  logic                                                           read_xlate_req_valid;
-  logic                                                           read_xlate_req_ready;
-  gdr_xlate_req_t                                                 read_xlate_req;
-  logic                                                           xlate_read_rsp_valid;
-  logic                                                           atomic_xlate_req_valid;
-  logic                                                           atomic_xlate_req_ready;
-  gdr_xlate_req_t                                                 atomic_xlate_req;
-  logic                                                           xlate_atomic_rsp_valid;
-  logic                                                           xlate_room;
-  logic                                                           xlate_pick_atomic;
-  logic                                                           xlate_issue;
-  logic                                                           xlate_owner_valid;
-  logic                                                           xlate_owner_atomic;
-  logic                            [XLATE_COUNT_W-1:0]            xlate_owner_count;
-  logic                                                           xlate_owner_in_ready;
-  logic                                                           xlate_owner_almost_full;
+  logic                                                              read_xlate_req_valid;
+  logic                                                              read_xlate_req_ready;
+  gdr_xlate_req_t                                                    read_xlate_req;
+  logic                                                              xlate_read_rsp_valid;
+  logic                                                              atomic_xlate_req_valid;
+  logic                                                              atomic_xlate_req_ready;
+  gdr_xlate_req_t                                                    atomic_xlate_req;
+  logic                                                              xlate_atomic_rsp_valid;
+  logic                                                              xlate_room;
+  logic                                                              xlate_pick_atomic;
+  logic                                                              xlate_issue;
+  logic                                                              xlate_owner_valid;
+  logic                                                              xlate_owner_atomic;
+  logic                            [XLATE_COUNT_W-1:0]               xlate_owner_count;
+  logic                                                              xlate_owner_in_ready;
+  logic                                                              xlate_owner_almost_full;
 
   // Outputs of the engines
-  logic                                                           read_desc_valid;
-  logic                                                           read_desc_ready;
-  gdr_tx_desc_t                                                   read_desc;
-  logic                                                           read_err_valid;
-  logic                                                           read_err_ready;
-  gdr_err_event_t                                                 read_err;
-  logic                                                           atomic_desc_valid;
-  logic                                                           atomic_desc_ready;
-  gdr_tx_desc_t                                                   atomic_desc;
-  logic                                                           atomic_done_valid;
-  logic                                                           atomic_done_ready;
-  gdr_pa_op_t                                                     atomic_done;
-  logic                                                           atomic_err_valid;
-  logic                                                           atomic_err_ready;
-  gdr_err_event_t                                                 atomic_err;
-  logic                                                           xlate_locked;
-  logic                                                           xlate_locked_atomic;
-  logic                                                           op_locked;
-  logic                            [              1:0]            op_locked_source;
-  logic                            [              1:0]            op_source;
-  logic                                                           unused_xlate;
+  logic                                                              read_desc_valid;
+  logic                                                              read_desc_ready;
+  gdr_tx_desc_t                                                      read_desc;
+  logic                                                              read_err_valid;
+  logic                                                              read_err_ready;
+  gdr_rdat_event_t                                                   read_err;
+  logic                                                              atomic_desc_valid;
+  logic                                                              atomic_desc_ready;
+  gdr_tx_desc_t                                                      atomic_desc;
+  logic                                                              atomic_event_valid;
+  logic                                                              atomic_event_ready;
+  gdr_rdat_event_t                                                   atomic_event;
+  logic                                                              xlate_locked;
+  logic                                                              xlate_locked_atomic;
+  logic                                                              op_locked;
+  logic                            [              1:0]               op_locked_source;
+  logic                            [              1:0]               op_source;
+  logic                                                              unused_xlate;
 
-  logic                                                           table_expired_valid;
-  logic                                                           table_expired_ready;
-  logic                            [        QPN_W-1:0]            table_expired_qpn;
+  logic                                                              table_expired_valid;
+  logic                                                              table_expired_ready;
+  logic                            [        QPN_W-1:0]               table_expired_qpn;
 
   gdr_rdat_table #(
       .HOLD_PERIOD_W(HOLD_PERIOD_W)
@@ -173,9 +178,15 @@ module gdr_read_atomic
       .read_table_free_entry    (read_table_free_entry),
       .atomic_table_free_valid  (atomic_table_free_valid),
       .atomic_table_free_entry  (atomic_table_free_entry),
+      .event_table_free_valid   (event_table_free_valid),
+      .event_table_free_entry   (event_table_free_entry),
       .table_entry_dead         (table_entry_dead),
-      .table_guard_valid        (table_guard_valid),
+      .table_guard_queued       (table_guard_queued),
+      .table_guard_qpn          (table_guard_qpn),
       .table_guard_ticket       (table_guard_ticket),
+      .table_guard_scan         (table_guard_scan),
+      .table_guard_scan_qpn     (table_guard_scan_qpn),
+      .table_guard_scan_ticket  (table_guard_scan_ticket),
       .table_expired_valid      (table_expired_valid),
       .table_expired_ready      (table_expired_ready),
       .table_expired_qpn        (table_expired_qpn)
@@ -208,6 +219,10 @@ module gdr_read_atomic
   );
 
   assign unused_expired = ^{expired_count, expired_almost_full};
+
+  // A READ error puts its QP in error and needs no PSN or value
+  logic unused_read_err;
+  assign unused_read_err = ^{read_err.failed, read_err.psn, read_err.value};
 
   gdr_rdat_read u_read (
       .clk                    (clk),
@@ -288,30 +303,27 @@ module gdr_read_atomic
       .atomic_desc_valid       (atomic_desc_valid),
       .atomic_desc_ready       (atomic_desc_ready),
       .atomic_desc             (atomic_desc),
-      .atomic_done_valid       (atomic_done_valid),
-      .atomic_done_ready       (atomic_done_ready),
-      .atomic_done             (atomic_done),
-      .atomic_err_valid        (atomic_err_valid),
-      .atomic_err_ready        (atomic_err_ready),
-      .atomic_err              (atomic_err)
+      .atomic_event_valid      (atomic_event_valid),
+      .atomic_event_ready      (atomic_event_ready),
+      .atomic_event            (atomic_event)
   );
 
-  // Tell placement which atomics a later packet must wait for. The event at
-  // the head of the sequence tracker's queue stands for every atomic queued
-  // behind it, and the table's entries are older than that head.
-  logic rspseq_head_valid;
-
-  assign rspseq_head_valid = rspseq_rdat_req_valid || rspseq_rdat_release_valid ||
-      rspseq_rdat_flush_valid || rspseq_rdat_replay_valid;
-
+  // Tell placement which atomics a later packet of their QP must wait for:
+  // those in the engine's slots, those queued in the table, a release being
+  // scanned, and the atomics and releases still in the hand-over queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rdat_place_guard <= '0;
     end else begin
-      rdat_place_guard <= atomic_guard;
-      rdat_place_guard.floor_valid <= table_guard_valid || rspseq_head_valid;
-      rdat_place_guard.floor_ticket <= table_guard_valid ? table_guard_ticket :
-          rspseq_rdat_release_valid ? rspseq_rdat_release.ticket : rspseq_rdat_req.ticket;
+      rdat_place_guard                <= atomic_guard;
+      rdat_place_guard.queued_valid   <= table_guard_queued;
+      rdat_place_guard.queued_qpn     <= table_guard_qpn;
+      rdat_place_guard.queued_ticket  <= table_guard_ticket;
+      rdat_place_guard.scan_valid     <= table_guard_scan;
+      rdat_place_guard.scan_qpn       <= table_guard_scan_qpn;
+      rdat_place_guard.scan_ticket    <= table_guard_scan_ticket;
+      rdat_place_guard.handover_valid <= rspseq_rdat_handover_valid;
+      rdat_place_guard.handover_qpn   <= rspseq_rdat_handover_qpn;
     end
   end
 
@@ -359,40 +371,42 @@ module gdr_read_atomic
     end
   end
 
-  // Pipeline A events: atomic results first, then errors, then expiries
+  // Pipeline A events: the atomic engine's first, then READ errors, then
+  // expiries. An event frees its table entry as pipeline A takes it.
   always_comb begin
     if (op_locked) op_source = op_locked_source;
-    else if (atomic_done_valid) op_source = 2'd0;
-    else if (atomic_err_valid) op_source = 2'd1;
-    else if (read_err_valid) op_source = 2'd2;
-    else op_source = 2'd3;
+    else if (atomic_event_valid) op_source = 2'd0;
+    else if (read_err_valid) op_source = 2'd1;
+    else op_source = 2'd2;
 
-    rdat_ctx_op_valid = atomic_done_valid || atomic_err_valid || read_err_valid || expired_valid;
-    rdat_ctx_op = atomic_done;
-    if (op_source != 2'd0) begin
-      rdat_ctx_op = '0;
-      rdat_ctx_op.kind = PA_ERROR;
-      unique case (op_source)
-        2'd1: begin
-          rdat_ctx_op.qpn = atomic_err.qpn;
-          rdat_ctx_op.aux = AUX_W'(atomic_err.status);
-        end
-        2'd2: begin
-          rdat_ctx_op.qpn = read_err.qpn;
-          rdat_ctx_op.aux = AUX_W'(read_err.status);
-        end
-        default: begin
-          rdat_ctx_op.qpn = expired_qpn;
-          rdat_ctx_op.aux = AUX_W'(CQS_RETRY_EXCEEDED);
-        end
-      endcase
-    end
+    rdat_ctx_op_valid = atomic_event_valid || read_err_valid || expired_valid;
+    rdat_ctx_op = '0;
+    unique case (op_source)
+      2'd0: begin
+        rdat_ctx_op.kind = atomic_event.failed ? PA_ERROR : PA_ATOMIC_DONE;
+        rdat_ctx_op.qpn = atomic_event.qpn;
+        rdat_ctx_op.rx.psn = atomic_event.psn;
+        rdat_ctx_op.aux = atomic_event.failed ? AUX_W'(atomic_event.status) : atomic_event.value;
+      end
+      2'd1: begin
+        rdat_ctx_op.kind = PA_ERROR;
+        rdat_ctx_op.qpn  = read_err.qpn;
+        rdat_ctx_op.aux  = AUX_W'(read_err.status);
+      end
+      default: begin
+        rdat_ctx_op.kind = PA_ERROR;
+        rdat_ctx_op.qpn  = expired_qpn;
+        rdat_ctx_op.aux  = AUX_W'(CQS_RETRY_EXCEEDED);
+      end
+    endcase
   end
 
-  assign atomic_done_ready = rdat_ctx_op_ready && (op_source == 2'd0);
-  assign atomic_err_ready = rdat_ctx_op_ready && (op_source == 2'd1);
-  assign read_err_ready = rdat_ctx_op_ready && (op_source == 2'd2);
-  assign expired_ready = rdat_ctx_op_ready && (op_source == 2'd3);
+  assign atomic_event_ready = rdat_ctx_op_ready && (op_source == 2'd0);
+  assign read_err_ready = rdat_ctx_op_ready && (op_source == 2'd1);
+  assign expired_ready = rdat_ctx_op_ready && (op_source == 2'd2);
+  assign event_table_free_valid = (atomic_event_valid && atomic_event_ready) ||
+      (read_err_valid && read_err_ready);
+  assign event_table_free_entry = (op_source == 2'd0) ? atomic_event.entry : read_err.entry;
 
   // Answers from replay records wait beside the atomic engine's responses
   logic                              replay_desc_valid;

@@ -52,7 +52,11 @@ module gdr_rsp_rdat
     output logic              [       QPN_W-1:0] rspseq_rdat_flush_qpn,
     output logic                                 rspseq_rdat_replay_valid,
     input  logic                                 rdat_rspseq_replay_ready,
-    output gdr_tx_desc_t                         rspseq_rdat_replay
+    output gdr_tx_desc_t                         rspseq_rdat_replay,
+
+    // QPs of the atomics and releases in the queue, for placement's wait
+    output logic [DEPTH-1:0]            rspseq_rdat_handover_valid,
+    output logic [DEPTH-1:0][QPN_W-1:0] rspseq_rdat_handover_qpn
 );
 
   typedef enum logic [1:0] {
@@ -353,6 +357,41 @@ module gdr_rsp_rdat
   );
 
   assign rdat_seq_ready = (fill <= COUNT_W'(DEPTH - FREE_MIN));
+
+  // Mirror the queue's order with the QP of each event that may put an
+  // atomic in the table: an atomic that runs at once, or a release
+  localparam int unsigned HANDOVER_W = $clog2(DEPTH);
+
+  logic                  handover_push;
+  logic                  handover_pop;
+  logic [HANDOVER_W-1:0] handover_tail_q;
+  logic [HANDOVER_W-1:0] handover_head_q;
+
+  assign handover_push = push_s1;
+  assign handover_pop  = head_valid && head_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handover_tail_q <= '0;
+      handover_head_q <= '0;
+      rspseq_rdat_handover_valid <= '0;
+    end else begin
+      if (handover_push) handover_tail_q <= handover_tail_q + 1'b1;
+      if (handover_pop) begin
+        handover_head_q <= handover_head_q + 1'b1;
+        rspseq_rdat_handover_valid[handover_head_q] <= 1'b0;
+      end
+      if (handover_push) begin
+        rspseq_rdat_handover_valid[handover_tail_q] <= (event_s1.kind == EV_RELEASE) ||
+            ((event_s1.kind == EV_REQUEST) && !event_s1.req.held &&
+             (event_s1.req.kind != RDAT_READ));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (handover_push) rspseq_rdat_handover_qpn[handover_tail_q] <= event_s1.req.qpn;
+  end
 
   // Hand the head to its port. A request that runs at once waits while a
   // release scan is queuing held entries, so that it never passes them.

@@ -98,7 +98,9 @@ module gdr_rsp_seq
     output logic [QPN_W-1:0] rspseq_rdat_flush_qpn,
     output logic rspseq_rdat_replay_valid,
     input logic rdat_rspseq_replay_ready,
-    output gdr_tx_desc_t rspseq_rdat_replay
+    output gdr_tx_desc_t rspseq_rdat_replay,
+    output logic [OUT_DEPTH-1:0] rspseq_rdat_handover_valid,
+    output logic [OUT_DEPTH-1:0][QPN_W-1:0] rspseq_rdat_handover_qpn
 );
 
   localparam int FREE_MIN = EXEC_SLACK + 1 + TRACK_STAGES;
@@ -396,7 +398,9 @@ module gdr_rsp_seq
       .rspseq_rdat_flush_qpn     (rspseq_rdat_flush_qpn),
       .rspseq_rdat_replay_valid  (rspseq_rdat_replay_valid),
       .rdat_rspseq_replay_ready  (rdat_rspseq_replay_ready),
-      .rspseq_rdat_replay        (rspseq_rdat_replay)
+      .rspseq_rdat_replay        (rspseq_rdat_replay),
+      .rspseq_rdat_handover_valid(rspseq_rdat_handover_valid),
+      .rspseq_rdat_handover_qpn  (rspseq_rdat_handover_qpn)
   );
 
   gdr_rsp_sack u_sack (

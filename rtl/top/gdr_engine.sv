@@ -364,6 +364,8 @@ module gdr_engine
   logic rspseq_rdat_replay_valid;
   logic rdat_rspseq_replay_ready;
   gdr_tx_desc_t rspseq_rdat_replay;
+  logic [gdr_rdat_pkg::RDAT_ENTRIES-1:0] rspseq_rdat_handover_valid;
+  logic [gdr_rdat_pkg::RDAT_ENTRIES-1:0][QPN_W-1:0] rspseq_rdat_handover_qpn;
 
   // Retransmission and completions
   logic retx_cpl_req_valid;
@@ -754,7 +756,9 @@ module gdr_engine
       .rspseq_rdat_flush_qpn     (rspseq_rdat_flush_qpn),
       .rspseq_rdat_replay_valid  (rspseq_rdat_replay_valid),
       .rdat_rspseq_replay_ready  (rdat_rspseq_replay_ready),
-      .rspseq_rdat_replay        (rspseq_rdat_replay)
+      .rspseq_rdat_replay        (rspseq_rdat_replay),
+      .rspseq_rdat_handover_valid(rspseq_rdat_handover_valid),
+      .rspseq_rdat_handover_qpn  (rspseq_rdat_handover_qpn)
   );
 
   // Receive WQE prefetch buffer
@@ -1205,6 +1209,8 @@ module gdr_engine
       .rspseq_rdat_release      (rspseq_rdat_release),
       .rspseq_rdat_flush_valid  (rspseq_rdat_flush_valid),
       .rspseq_rdat_flush_qpn    (rspseq_rdat_flush_qpn),
+      .rspseq_rdat_handover_valid(rspseq_rdat_handover_valid),
+      .rspseq_rdat_handover_qpn  (rspseq_rdat_handover_qpn),
       .place_done_ticket        (place_done_ticket),
       .rdat_place_guard         (rdat_place_guard),
       .rspseq_rdat_replay_valid (rspseq_rdat_replay_valid),

@@ -501,15 +501,38 @@ module tb_placement;
     guard_slot(1, 0, 0, 0, 0, 0);
     expect_retired(7, 300, 1, "second piece after the atomic");
 
-    // The floor holds every packet ticketed at or after it, whatever its QP
-    guard.floor_valid  = 1'b1;
-    guard.floor_ticket = TICKET_W'(9);
+    // An atomic queued in the responder's table holds the later packets of
+    // its own QP only
+    guard.queued_valid[3]  = 1'b1;
+    guard.queued_qpn[3]    = QPN_W'(9);
+    guard.queued_ticket[3] = TICKET_W'(9);
     place_packet(9, base + 64'h600, 64, e);
-    expect_retired(8, 300, 1, "packet ticketed before the floor");
+    expect_retired(8, 300, 1, "packet ticketed before a queued atomic");
+    place_packet(10, base + 64'h680, 64, e);
+    expect_retired(9, 300, 1, "packet of another QP after a queued atomic");
     place_packet(9, base + 64'h700, 64, e);
-    expect_retired(9, 300, 0, "packet at the floor");
-    guard.floor_valid = 1'b0;
-    expect_retired(9, 300, 1, "packet after the floor moved");
+    expect_retired(10, 300, 0, "packet after a queued atomic of its QP");
+    guard.queued_valid[3] = 1'b0;
+    expect_retired(10, 300, 1, "packet once the queued atomic has a slot");
+
+    // So do a release being scanned and an event in the hand-over queue
+    guard.scan_valid  = 1'b1;
+    guard.scan_qpn    = QPN_W'(11);
+    guard.scan_ticket = TICKET_W'(11);
+    place_packet(12, base + 64'h900, 64, e);
+    expect_retired(11, 300, 1, "packet of another QP during a release scan");
+    place_packet(11, base + 64'h980, 64, e);
+    expect_retired(12, 300, 0, "packet of the QP whose release is scanned");
+    guard.scan_valid = 1'b0;
+    expect_retired(12, 300, 1, "packet after the release scan");
+    guard.handover_valid[17] = 1'b1;
+    guard.handover_qpn[17]   = QPN_W'(13);
+    place_packet(14, base + 64'ha00, 64, e);
+    expect_retired(13, 300, 1, "packet of another QP beside a hand-over event");
+    place_packet(13, base + 64'ha80, 64, e);
+    expect_retired(14, 300, 0, "packet of the QP of a hand-over event");
+    guard.handover_valid[17] = 1'b0;
+    expect_retired(14, 300, 1, "packet once the hand-over event has left");
   endtask
 
   initial begin
@@ -540,8 +563,8 @@ module tb_placement;
         if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 30)) @(posedge clk);
       end
     join
-    $display("tb_placement: %0d cache drops and %0d retransmission-unit drops sent",
-             drops_sent[0], drops_sent[1]);
+    $display("tb_placement: %0d cache drops and %0d retransmission-unit drops sent", drops_sent[0],
+             drops_sent[1]);
 
     // Wait for the last done and the last freed cell
     while ((done_order.size() != 0 || cells_held != 0) && cycle < WATCHDOG_CYCLES - 1000) begin

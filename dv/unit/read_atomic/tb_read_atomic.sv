@@ -76,6 +76,8 @@ module tb_read_atomic;
   logic                                 desc_ready;
   gdr_tx_desc_t                         desc;
   gdr_place_pkg::gdr_place_guard_t                      guard;
+  logic              [RDAT_ENTRIES-1:0]              handover_valid;
+  logic              [RDAT_ENTRIES-1:0][  QPN_W-1:0] handover_qpn;
 
   gdr_read_atomic #(
       .HOLD_PERIOD_W(HOLD_PERIOD_W)
@@ -91,6 +93,8 @@ module tb_read_atomic;
       .rspseq_rdat_release      (release_event),
       .rspseq_rdat_flush_valid  (flush_valid),
       .rspseq_rdat_flush_qpn    (flush_qpn),
+      .rspseq_rdat_handover_valid(handover_valid),
+      .rspseq_rdat_handover_qpn (handover_qpn),
       .place_done_ticket        (done_ticket),
       .rdat_place_guard         (guard),
       .rspseq_rdat_replay_valid (replay_valid),
@@ -260,8 +264,8 @@ module tb_read_atomic;
   int write_done_due[$];
 
   // Atomics that placement must see in the guard until their write response:
-  // in a slot of their QP and ticket, with their word once translated, or at
-  // or after the floor
+  // in a slot of their QP and ticket, with their word once translated, queued
+  // in the table with their QP and ticket, or in the hand-over queue
   typedef struct {
     logic [QPN_W-1:0]    qpn;
     logic [TICKET_W-1:0] ticket;
@@ -272,6 +276,8 @@ module tb_read_atomic;
   watched_t          watched        [$];
   logic [ADDR_W-1:0] write_done_word[$];
   bit                guard_watch = 0;
+  bit                op_stopped = 0;
+  int                atomic_writes = 0;
   int                guard_covered = 0;
 
   function automatic void unwatch(logic [ADDR_W-1:0] word);
@@ -376,6 +382,7 @@ module tb_read_atomic;
         void'(write_done_due.pop_front());
         unwatch(write_done_word.pop_front());
         atomic_wr_done_valid <= 1'b1;
+        atomic_writes++;
       end
     end
     rdrsp_rd_req_ready   <= ($urandom_range(0, 99) < 90);
@@ -505,7 +512,7 @@ module tb_read_atomic;
         exp_op.delete(found);
       end
     end
-    op_ready <= ($urandom_range(0, 99) < 80);
+    op_ready <= !op_stopped && ($urandom_range(0, 99) < 80);
   end
 
 
@@ -515,8 +522,18 @@ module tb_read_atomic;
         logic [TICKET_W-1:0] distance;
         bit covered;
         if (watched[i].from > cycle) continue;
-        distance = watched[i].ticket - guard.floor_ticket;
-        covered = guard.floor_valid && !distance[TICKET_W-1];
+        covered = 0;
+        for (int h = 0; h < RDAT_ENTRIES; h++) begin
+          if (guard.handover_valid[h] && guard.handover_qpn[h] == watched[i].qpn) covered = 1;
+          if (guard.queued_valid[h] && guard.queued_qpn[h] == watched[i].qpn &&
+              guard.queued_ticket[h] == watched[i].ticket) begin
+            covered = 1;
+          end
+        end
+        distance = watched[i].ticket - guard.scan_ticket;
+        if (guard.scan_valid && guard.scan_qpn == watched[i].qpn && !distance[TICKET_W-1]) begin
+          covered = 1;
+        end
         for (int s = 0; s < ATOMIC_SLOTS; s++) begin
           if (guard.slot_valid[s] && guard.slot_qpn[s] == watched[i].qpn &&
               guard.slot_ticket[s] == watched[i].ticket &&
@@ -534,6 +551,27 @@ module tb_read_atomic;
   // Requests and releases, each held until taken
   gdr_rdat_req_t req_q[$];
   gdr_rdat_release_t release_q[$];
+
+  // Show the waiting atomics and releases as the hand-over queue does
+  always @(negedge clk) begin
+    int n;
+    n = 0;
+    handover_valid = '0;
+    foreach (req_q[i]) begin
+      if (n < RDAT_ENTRIES && req_q[i].kind != RDAT_READ && !req_q[i].held) begin
+        handover_valid[n] = 1'b1;
+        handover_qpn[n] = req_q[i].qpn;
+        n++;
+      end
+    end
+    foreach (release_q[i]) begin
+      if (n < RDAT_ENTRIES) begin
+        handover_valid[n] = 1'b1;
+        handover_qpn[n] = release_q[i].qpn;
+        n++;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -898,6 +936,41 @@ module tb_read_atomic;
     drain("translation failures", 50000);
   endtask
 
+  // Pipeline A stops taking events, as it does while placement waits for an
+  // atomic and its own output waits for placement. Every atomic must still
+  // reach its write response and leave the guard, also behind READs that
+  // fail and atomics whose results wait for pipeline A.
+  task automatic pipeline_a_stopped();
+    logic [ADDR_W-1:0] a;
+    int start;
+    int writes;
+    $display("tb_read_atomic: atomics and failed READs while pipeline A takes no event");
+    op_stopped = 1;
+    guard_watch = 1;
+    a = ATOMIC_BASE + 64'h600;
+    writes = atomic_writes;
+    for (int i = 0; i < 6; i++) begin
+      gdr_rdat_req_t r;
+      r = make_read(50 + i, 24'd2, READ_BASE + 64'h0050_0000, 300, 0, MTU_1K);
+      r.rkey = BAD_KEY;
+      submit(r);
+    end
+    for (int i = 0; i < 12; i++) begin
+      submit(make_atomic(60 + (i % 3), 24'(10 + i), a + 64'(8 * i), 1'b1, 64'(i + 1), 64'd0));
+    end
+    start = cycle;
+    while ((watched.size() != 0 || atomic_writes - writes < 12) && cycle - start < 20000) begin
+      @(posedge clk);
+    end
+    check(atomic_writes - writes == 12 && watched.size() == 0, $sformatf(
+          "%0d of 12 atomics written and %0d left in the guard while pipeline A takes no event",
+          atomic_writes - writes, watched.size()));
+    check(!op_ready, "pipeline A stayed stopped");
+    guard_watch = 0;
+    op_stopped = 0;
+    drain("atomics and failed READs while pipeline A stops", 50000);
+  endtask
+
   task automatic random_mix(int count);
     $display("tb_read_atomic: %0d random READs and atomics", count);
     for (int i = 0; i < count; i++) begin
@@ -1047,6 +1120,7 @@ module tb_read_atomic;
     replays();
     hold_expiry();
     bad_key();
+    pipeline_a_stopped();
     flush_mid_read();
     random_mix(200);
     reset_mid_traffic();

@@ -83,6 +83,8 @@ module tb_rsp_seq;
   logic                         rdat_replay_valid;
   logic                         rdat_replay_ready;
   gdr_tx_desc_t                 rdat_replay;
+  logic [31:0]                  rdat_handover_valid;
+  logic [31:0][QPN_W-1:0]       rdat_handover_qpn;
 
   // Receive queue: no WQE is ever loaded here, so only fetches and flushes show
   logic                                                fetch_valid;
@@ -156,7 +158,9 @@ module tb_rsp_seq;
       .rspseq_rdat_flush_qpn     (rdat_flush_qpn),
       .rspseq_rdat_replay_valid  (rdat_replay_valid),
       .rdat_rspseq_replay_ready  (rdat_replay_ready),
-      .rspseq_rdat_replay        (rdat_replay)
+      .rspseq_rdat_replay        (rdat_replay),
+      .rspseq_rdat_handover_valid(rdat_handover_valid),
+      .rspseq_rdat_handover_qpn  (rdat_handover_qpn)
   );
 
   // Model of the READ and atomic responder's table: entries taken by
