@@ -308,6 +308,11 @@ module gdr_read_atomic
       .atomic_event            (atomic_event)
   );
 
+  if (gdr_place_pkg::GUARD_QUEUED != RDAT_ENTRIES ||
+      gdr_place_pkg::GUARD_HANDOVER != RDAT_ENTRIES) begin : g_bad_guard
+    $error("gdr_read_atomic: the guard needs a place per table entry and hand-over event");
+  end
+
   // Tell placement which atomics a later packet of their QP must wait for:
   // those in the engine's slots, those queued in the table, a release being
   // scanned, and the atomics and releases still in the hand-over queue
