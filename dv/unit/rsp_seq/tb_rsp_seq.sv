@@ -285,6 +285,22 @@ module tb_rsp_seq;
   int seen_owed;
   always @(posedge clk) if (rst_n && u_dut.u_track.owed_new) seen_owed <= seen_owed + 1;
 
+  // The hand-over mirror names the QP of every atomic that runs at once and
+  // every release while it waits at the head for the responder
+  always @(posedge clk) begin
+    if (rst_n && ((rdat_req_valid && !rdat_req.held && rdat_req.kind != RDAT_READ) ||
+                  rdat_release_valid)) begin
+      logic [QPN_W-1:0] qpn;
+      bit named;
+      qpn = rdat_release_valid ? rdat_release.qpn : rdat_req.qpn;
+      named = 0;
+      for (int h = 0; h < 32; h++) begin
+        if (rdat_handover_valid[h] && rdat_handover_qpn[h] == qpn) named = 1;
+      end
+      check(named, $sformatf("hand-over mirror names QP %0d at the head", qpn));
+    end
+  end
+
   // Watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
