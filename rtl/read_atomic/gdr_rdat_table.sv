@@ -40,11 +40,17 @@ module gdr_rdat_table
     input  logic [RDAT_ENTRY_W-1:0] read_table_free_entry,
     input  logic                    atomic_table_free_valid,
     input  logic [RDAT_ENTRY_W-1:0] atomic_table_free_entry,
+    input  logic                    event_table_free_valid,
+    input  logic [RDAT_ENTRY_W-1:0] event_table_free_entry,
     output logic [RDAT_ENTRIES-1:0] table_entry_dead,
 
-    // Oldest ticket that may still dispatch an atomic
-    output logic                table_guard_valid,
-    output logic [TICKET_W-1:0] table_guard_ticket,
+    // Atomics that may still dispatch, by QP and ticket
+    output logic [RDAT_ENTRIES-1:0]               table_guard_queued,
+    output logic [RDAT_ENTRIES-1:0][   QPN_W-1:0] table_guard_qpn,
+    output logic [RDAT_ENTRIES-1:0][TICKET_W-1:0] table_guard_ticket,
+    output logic                                  table_guard_scan,
+    output logic [       QPN_W-1:0]               table_guard_scan_qpn,
+    output logic [    TICKET_W-1:0]               table_guard_scan_ticket,
 
     // QP whose held requests waited too long for ePSN to move
     output logic             table_expired_valid,
@@ -93,6 +99,9 @@ module gdr_rdat_table
   logic                                               job_valid;
   logic              [RDAT_ENTRY_W-1:0]               job_entry;
   gdr_rdat_req_t                                      job_req;
+  gdr_rdat_req_t                                      job_req_read;
+  gdr_rdat_req_t                                      job_req_q;
+  logic                                               job_fresh_q;
   logic                                               job_is_read;
   logic                                               job_dead;
   logic                                               job_blocked;
@@ -130,6 +139,7 @@ module gdr_rdat_table
     free_mask = flush_mask & held;
     if (read_table_free_valid) free_mask[read_table_free_entry] = 1'b1;
     if (atomic_table_free_valid) free_mask[atomic_table_free_entry] = 1'b1;
+    if (event_table_free_valid) free_mask[event_table_free_entry] = 1'b1;
     if (job_drop) free_mask[job_entry] = 1'b1;
   end
 
@@ -179,8 +189,24 @@ module gdr_rdat_table
       .wr_strb(1'b1),
       .rd_en  (run_pop),
       .rd_addr(run_entry),
-      .rd_data(job_req)
+      .rd_data(job_req_read)
   );
+
+  // Keep the request while the job waits, since the RAM gives it only in
+  // the cycle after the pop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_fresh_q <= 1'b0;
+    end else begin
+      job_fresh_q <= run_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_fresh_q) job_req_q <= job_req_read;
+  end
+
+  assign job_req = job_fresh_q ? job_req_read : job_req_q;
 
   // Scan held entries of the released QP, lowest PSN first. A scan takes two
   // cycles per entry: one to match, one to pick the minimum. A release of a
@@ -369,33 +395,32 @@ module gdr_rdat_table
   assign job_leave = job_drop || (table_read_job_valid && read_table_job_ready) ||
       (table_atomic_job_valid && atomic_table_job_ready);
 
-  // Count atomics between the run queue and the atomic engine. Entries leave
-  // in queue order and their tickets never decrease along it, so the job
-  // stage or the queue head carries the oldest ticket.
-  logic                    atomic_push;
-  logic                    atomic_leave;
-  logic [RDAT_COUNT_W-1:0] atomic_queued_q;
-
-  assign atomic_push = run_push && (pick_valid ? entry_atomic[pick_entry] :
-                                    (rspseq_rdat_req.kind != RDAT_READ));
-  assign atomic_leave = job_leave && !job_is_read;
+  // Mark atomics once the atomic engine has taken them
+  logic [RDAT_ENTRIES-1:0] dispatched;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      atomic_queued_q <= '0;
-    end else if (atomic_push != atomic_leave) begin
-      atomic_queued_q <= atomic_push ? atomic_queued_q + 1'b1 : atomic_queued_q - 1'b1;
+      dispatched <= '0;
+    end else begin
+      dispatched <= dispatched & ~alloc_mask;
+      if (table_atomic_job_valid && atomic_table_job_ready) dispatched[job_entry] <= 1'b1;
     end
   end
 
-  // A release still being scanned may dispatch atomics too
+  // Atomics queued to run, and a release still being scanned, which may
+  // queue more. An entry turns from held to queued in the cycle its scan
+  // picks it, while the scan is still shown.
   always_comb begin
-    table_guard_valid  = (atomic_queued_q != '0) || scan_active;
-    table_guard_ticket = scan_release.ticket;
-    if (atomic_queued_q != '0) begin
-      table_guard_ticket = job_valid ? entry_ticket[job_entry] : entry_ticket[run_entry];
+    for (int i = 0; i < RDAT_ENTRIES; i++) begin
+      table_guard_queued[i] = busy[i] && entry_atomic[i] && !held[i] && !dead[i] && !dispatched[i];
     end
   end
+
+  assign table_guard_qpn = entry_qpn;
+  assign table_guard_ticket = entry_ticket;
+  assign table_guard_scan = scan_active;
+  assign table_guard_scan_qpn = scan_release.qpn;
+  assign table_guard_scan_ticket = scan_release.ticket;
 
   always_comb begin
     table_job.entry = job_entry;

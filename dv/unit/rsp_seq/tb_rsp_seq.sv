@@ -83,6 +83,8 @@ module tb_rsp_seq;
   logic                         rdat_replay_valid;
   logic                         rdat_replay_ready;
   gdr_tx_desc_t                 rdat_replay;
+  logic [31:0]                  rdat_handover_valid;
+  logic [31:0][QPN_W-1:0]       rdat_handover_qpn;
 
   // Receive queue: no WQE is ever loaded here, so only fetches and flushes show
   logic                                                fetch_valid;
@@ -156,7 +158,9 @@ module tb_rsp_seq;
       .rspseq_rdat_flush_qpn     (rdat_flush_qpn),
       .rspseq_rdat_replay_valid  (rdat_replay_valid),
       .rdat_rspseq_replay_ready  (rdat_replay_ready),
-      .rspseq_rdat_replay        (rdat_replay)
+      .rspseq_rdat_replay        (rdat_replay),
+      .rspseq_rdat_handover_valid(rdat_handover_valid),
+      .rspseq_rdat_handover_qpn  (rdat_handover_qpn)
   );
 
   // Model of the READ and atomic responder's table: entries taken by
@@ -280,6 +284,22 @@ module tb_rsp_seq;
   // Follow-ups owed to a full queue, for coverage only
   int seen_owed;
   always @(posedge clk) if (rst_n && u_dut.u_track.owed_new) seen_owed <= seen_owed + 1;
+
+  // The hand-over mirror names the QP of every atomic that runs at once and
+  // every release while it waits at the head for the responder
+  always @(posedge clk) begin
+    if (rst_n && ((rdat_req_valid && !rdat_req.held && rdat_req.kind != RDAT_READ) ||
+                  rdat_release_valid)) begin
+      logic [QPN_W-1:0] qpn;
+      bit named;
+      qpn = rdat_release_valid ? rdat_release.qpn : rdat_req.qpn;
+      named = 0;
+      for (int h = 0; h < 32; h++) begin
+        if (rdat_handover_valid[h] && rdat_handover_qpn[h] == qpn) named = 1;
+      end
+      check(named, $sformatf("hand-over mirror names QP %0d at the head", qpn));
+    end
+  end
 
   // Watchdog
   always @(posedge clk) begin
