@@ -126,7 +126,9 @@ module gdr_send_sched_chk
 
   desc_classes :
   assert property (@(posedge clk) disable iff (checks_off)
-      (!sched_framer_new_valid || (sched_framer_new.tx_class == TXC_NEW)) &&
+      (!sched_framer_new_valid || (sched_framer_new.tx_class == TXC_NEW) ||
+      ((sched_framer_new.tx_class == TXC_RETX) && ((sched_framer_new.opcode == OP_READ_REQ) ||
+      (sched_framer_new.opcode == OP_CMP_SWAP) || (sched_framer_new.opcode == OP_FETCH_ADD)))) &&
       (!sched_framer_retx_valid || sched_framer_retx.tx_class == TXC_RETX));
 
   pin_known :

@@ -103,7 +103,6 @@ module gdr_retx
     output logic retx_regs_stale,
     output logic retx_regs_drop_qp_state,
     output logic retx_regs_fallback,
-    output logic retx_regs_retx,
     output logic retx_regs_timeout,
     output logic retx_regs_retry_err,
     output logic retx_regs_qp_error,
@@ -286,12 +285,6 @@ module gdr_retx
       retx_sched_acked_psn <= retx_ctx_req_next.acked_psn;
     end
     if (exec_marks_valid != '0) retx_sched_marks <= ctx_exec_b.op.rx.ext.ack.sack;
-  end
-
-  // Count retransmissions that pass their confirm
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) retx_regs_retx <= 1'b0;
-    else retx_regs_retx <= retx_sched_confirm_valid && bitmap_confirm_keep;
   end
 
   // Hole expander

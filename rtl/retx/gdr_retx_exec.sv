@@ -469,6 +469,7 @@ module gdr_retx_exec
         verdict.retx_job ? verdict.retx_psn : ack.nak_psn;
     post_d.start_ring = req.start_ring;
     post_d.carry.oldest_psn = req.oldest_psn;
+    post_d.carry.send_oldest = retx_ctx_req_next.oldest_psn;
     post_d.carry.oldest_start = req.oldest_start;
     post_d.carry.oldest_wqe = req.oldest_wqe;
     post_d.carry.acked_psn = enter_error ? error_psn : verdict.acked_new;
@@ -526,6 +527,13 @@ module gdr_retx_exec
     if (verdict.timer_park) timer_deadline = regs_tick_count + TICK_W'(FAILED_TIMER_TICKS);
   end
 
+  // Count a packet of a QP that is not live once, at its HEAD. A FULL with a bad CRC or MAC
+  // status leaves no trace.
+  logic drop_state_head;
+
+  assign drop_state_head = is_rx && !live && ((op.rx.kind == RXE_HEAD) ||
+      ((op.rx.kind == RXE_FULL) && op.rx.crc_ok && op.rx.mac_ok));
+
   // Register the results
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -560,7 +568,7 @@ module gdr_retx_exec
       exec_stat_nak_rx <= verdict.ack_ok && (ack.syndrome != SYN_ACK);
       exec_stat_cnp_rx <= verdict.rx_cnp && live;
       exec_stat_stale <= is_rx && live && !verdict.rx_cnp && !verdict.ack_ok && !verdict.rx_resp;
-      exec_stat_drop_state <= is_rx && !live;
+      exec_stat_drop_state <= drop_state_head;
       exec_stat_fallback <= verdict.sack_fallback;
       exec_stat_timeout <= verdict.timer_timeout || verdict.timer_retry_err;
       exec_stat_retry_err <= verdict.timer_retry_err;

@@ -175,7 +175,7 @@ module gdr_retx_locate
     locate_job.qpn = carry_s5.qpn;
     locate_job.slot = carry_s5.slot;
     locate_job.psn = carry_s5.psn;
-    locate_job.oldest_psn = carry_s5.acked_psn;
+    locate_job.oldest_psn = carry_s5.send_oldest;
     locate_job.wqe_index = wqe_s5;
     locate_job.msg_offset = MLEN_W'(packets_before) << carry_s5.mtu_shift;
     locate_job.pay_len = PLEN_W'(1) << carry_s5.mtu_shift;

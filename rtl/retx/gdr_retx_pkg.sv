@@ -40,6 +40,7 @@ package gdr_retx_pkg;
     logic                 flush;         // the run ends the QP: entries past the acked WQEs fail
     logic [PSN_W-1:0]     psn;           // PSN to locate
     logic [PSN_W-1:0]     oldest_psn;
+    logic [PSN_W-1:0]     send_oldest;   // oldest unacknowledged PSN a job carries
     logic [PSN_W-1:0]     oldest_start;
     logic [WQE_IDX_W-1:0] oldest_wqe;
     logic [PSN_W-1:0]     acked_psn;

@@ -195,7 +195,7 @@ module gdr_sched_tx_front
   function automatic gdr_tx_desc_t build_desc(job_wqe_t j, logic [ADDR_W-1:0] raddr);
     gdr_tx_desc_t d;
     d = '0;
-    d.tx_class = j.job.retx ? TXC_RETX : TXC_NEW;
+    d.tx_class = (j.job.retx || j.rd.rereq) ? TXC_RETX : TXC_NEW;
     d.qpn = j.job.qpn;
     d.opcode = j.job.opcode;
     d.ack_req = j.job.ack_req;

@@ -395,7 +395,7 @@ module gdr_engine
   logic retx_regs_stale;
   logic retx_regs_drop_qp_state;
   logic retx_regs_fallback;
-  logic retx_regs_retx;
+  logic framer_regs_retx;
   logic retx_regs_timeout;
   /* verilator lint_off UNUSEDSIGNAL */
   logic retx_regs_retry_err;  // counted with every other QP error
@@ -1341,6 +1341,11 @@ module gdr_engine
       .unit_regs_pool_free          (unit_regs_pool_free)
   );
 
+  // Count a retransmitted request frame when the framer takes it, from either channel
+  assign framer_regs_retx = (sched_framer_retx_valid && sched_framer_retx_ready &&
+      (sched_framer_retx.tx_class == TXC_RETX)) || (sched_framer_new_valid &&
+      sched_framer_new_ready && (sched_framer_new.tx_class == TXC_RETX));
+
   // Counter events, two sources each
   always_comb begin
     unit_regs_stat = '0;
@@ -1369,7 +1374,7 @@ module gdr_engine
     unit_regs_stat[STAT_CNP_RX][0] = retx_regs_cnp_rx;
     unit_regs_stat[STAT_RX_STALE][0] = retx_regs_stale;
     unit_regs_stat[STAT_RX_STALE][1] = rdreq_regs_stale;
-    unit_regs_stat[STAT_RETX_PACKETS][0] = retx_regs_retx;
+    unit_regs_stat[STAT_RETX_PACKETS][0] = framer_regs_retx;
     unit_regs_stat[STAT_TIMEOUTS][0] = retx_regs_timeout;
     unit_regs_stat[STAT_RETX_FALLBACKS][0] = retx_regs_fallback;
     unit_regs_stat[STAT_CQ_OVERFLOWS][0] = cpl_regs_cq_overflow;
@@ -1456,7 +1461,6 @@ module gdr_engine
       .retx_regs_stale           (retx_regs_stale),
       .retx_regs_drop_qp_state   (retx_regs_drop_qp_state),
       .retx_regs_fallback        (retx_regs_fallback),
-      .retx_regs_retx            (retx_regs_retx),
       .retx_regs_timeout         (retx_regs_timeout),
       .retx_regs_retry_err       (retx_regs_retry_err),
       .retx_regs_qp_error        (retx_regs_qp_error),

@@ -164,11 +164,13 @@ module tb_retx;
       .retx_regs_stale           (stats[3]),
       .retx_regs_drop_qp_state   (stats[4]),
       .retx_regs_fallback        (stats[9]),
-      .retx_regs_retx            (stats[5]),
       .retx_regs_timeout         (stats[6]),
       .retx_regs_retry_err       (stats[7]),
       .retx_regs_qp_error        (stats[8])
   );
+
+  // Retransmitted frames are counted at the framer, outside this unit
+  assign stats[5] = 1'b0;
 
   // ---------------------------------------------------------------------
   // Checks
@@ -250,11 +252,12 @@ module tb_retx;
   // response is not complete
   // ---------------------------------------------------------------------
 
-  bit     model_open [longint];
-  longint lookup_seqs[$];
+  bit                 model_open    [longint];
+  logic   [PSN_W-1:0] oldest_carried[$];
+  longint             lookup_seqs   [$];
 
   // Retired requests the table holds for their WQE's completion entry, by WQE index
-  int     model_held [int];
+  int                 model_held    [int];
 
   // Answer the job queue's question for the job the locator offers, and the completion run's
   // for the entry it is about to write
@@ -550,6 +553,7 @@ module tb_retx;
       i = msg_index_of(s);
       jobs_seen++;
       job_seqs.push_back(s);
+      oldest_carried.push_back(job.oldest_psn);
       check(job.retx, "job is a retransmission");
       check(s < model_next, $sformatf("job PSN %0d was sent", s));
       check(i >= 0, "job PSN belongs to a message");
@@ -560,6 +564,14 @@ module tb_retx;
               "job %0d offset %0d", s, job.msg_offset));
       end
       check(job.pay_len == PLEN_W'(MTU), "job carries the MTU as its payload cap");
+      check(seq_of(job.oldest_psn) <= model_oldest(), $sformatf(
+            "job %0d carries oldest PSN %0d past the oldest unacknowledged %0d",
+            s,
+            seq_of(
+                job.oldest_psn
+            ),
+            model_oldest()
+            ));
       check(job.qpn == QPN_W'(QPN) && job.slot == SLOT_W'(9), "job QP and slot");
       p.psn = job.psn;
       p.tag = next_tag;
@@ -724,6 +736,14 @@ module tb_retx;
   // ---------------------------------------------------------------------
   // Scenarios
   // ---------------------------------------------------------------------
+
+  // Oldest unacknowledged PSN: the acknowledged PSN, or an open READ or atomic before it
+  function automatic longint model_oldest();
+    longint oldest;
+    oldest = model_acked;
+    foreach (model_open[q]) if (q < oldest) oldest = q;
+    return oldest;
+  endfunction
 
   task automatic fresh_qp(logic [PSN_W-1:0] start);
     msgs.delete();
@@ -1012,7 +1032,6 @@ module tb_retx;
               24'(p.tag), 8'd0, p.psn}), '0);
     repeat (12) @(negedge clk);
     check(retx_kept.size() == 0, "confirm discarded the answered retransmission");
-    check(stat_count[5] == retx_before, "no retransmission counted");
     hold_confirms = 1'b0;
     drain(20);
     finish_all();
@@ -2299,6 +2318,99 @@ module tb_retx;
     report_case("retx_lost_ack_after_read_responses", failed_before);
   endtask
 
+  // A go-back behind an open READ carries the READ's PSN as the oldest unacknowledged PSN,
+  // not the acknowledged PSN past it
+  task automatic retx_oldest_behind_open_read();
+    int failed_before;
+    int jobs_before;
+    failed_before = failed;
+    $display("tb_retx: retx_oldest_behind_open_read");
+    fresh_qp(24'h60_0000);
+    post_message(1);
+    post_message(1);
+    post_message(2);
+    for (int i = 0; i < 4; i++) send_packet();
+    model_open[1] = 1'b1;
+    send_ack(SYN_ACK, 2);
+    run_turns(10);
+    repeat (10) @(negedge clk);
+    check(req.oldest_psn == psn_of(1), "oldest PSN held at the open READ");
+    jobs_before = jobs_seen;
+    oldest_carried.delete();
+    send_ack(SYN_NAK_SEQ, 2, psn_of(2));
+    run_turns(20);
+    repeat (20) @(negedge clk);
+    check(jobs_seen - jobs_before == 2, $sformatf("go-back sent %0d jobs", jobs_seen - jobs_before
+          ));
+    foreach (oldest_carried[k]) begin
+      check(oldest_carried[k] == psn_of(1), $sformatf(
+            "go-back job %0d carries oldest PSN %h, expected the READ's %h",
+            k,
+            oldest_carried[k],
+            psn_of(
+                1
+            )
+            ));
+    end
+    model_open.delete(1);
+    retire_request(1, CQS_OK);
+    send_ack(SYN_ACK, 4);
+    run_turns(20);
+    repeat (30) @(negedge clk);
+    check(expect_cpl == 3, $sformatf("every WQE complete, %0d", expect_cpl));
+    report_case("retx_oldest_behind_open_read", failed_before);
+  endtask
+
+  // A QP that is not live counts each dropped packet once, at its HEAD, and a short frame
+  // with a bad CRC or MAC status not at all
+  task automatic retx_drop_state_once();
+    int            failed_before;
+    int            dropped_before;
+    gdr_rx_event_t rx;
+    gdr_cfg_t      saved_cfg;
+    failed_before = failed;
+    $display("tb_retx: retx_drop_state_once");
+    fresh_qp(24'h70_0000);
+    saved_cfg = cfg;
+    cfg.state = QPS_RESET;
+    dropped_before = stat_count[4];
+
+    // A long READ response: HEAD and TAIL
+    rx = response_event(0, 1'b0);
+    rx.kind = RXE_HEAD;
+    rx.crc_ok = 1'b0;
+    rx.mac_ok = 1'b0;
+    exec_op(PB_RX, '0, rx);
+    rx.kind   = RXE_TAIL;
+    rx.crc_ok = 1'b1;
+    rx.mac_ok = 1'b1;
+    exec_op(PB_RX, '0, rx);
+    repeat (4) @(negedge clk);
+    check(stat_count[4] == dropped_before + 1, $sformatf(
+          "long response counted %0d times", stat_count[4] - dropped_before));
+
+    // Short frames: bad CRC, MAC error, then a good one
+    dropped_before = stat_count[4];
+    rx = ack_event(SYN_ACK, 0, '0, 0);
+    rx.crc_ok = 1'b0;
+    exec_op(PB_RX, '0, rx);
+    rx = ack_event(SYN_ACK, 0, '0, 0);
+    rx.mac_ok = 1'b0;
+    exec_op(PB_RX, '0, rx);
+    rx = response_event(0, 1'b1);
+    rx.crc_ok = 1'b0;
+    exec_op(PB_RX, '0, rx);
+    repeat (4) @(negedge clk);
+    check(stat_count[4] == dropped_before, $sformatf(
+          "damaged short frames counted %0d times", stat_count[4] - dropped_before));
+    exec_op(PB_RX, '0, ack_event(SYN_ACK, 0, '0, 0));
+    repeat (4) @(negedge clk);
+    check(stat_count[4] == dropped_before + 1, "whole short frame counted once");
+    cfg = saved_cfg;
+    repeat (40) @(negedge clk);
+    report_case("retx_drop_state_once", failed_before);
+  endtask
+
   task automatic retx_job_latency();
     int failed_before;
     range_t r[$];
@@ -2582,6 +2694,8 @@ module tb_retx;
     retx_confirm_with_jobs_full();
     retx_job_latency();
     retx_read_waits_for_response();
+    retx_oldest_behind_open_read();
+    retx_drop_state_once();
     retx_lost_ack_after_read_responses();
     retx_read_request_lost();
     retx_modify_kills_open_requests();
