@@ -1077,9 +1077,11 @@ stops at the first message start it crosses, which completes the WQE
 before it, so one operation issues at most one completion request.
 ``retx_active`` stays set while a walk is pending, so the scheduler keeps
 giving the QP retransmission turns until the walk has caught up, and
-``outstanding`` clears when the walker reaches ``next_psn``. The ``oldest_psn`` sent in requests can
-therefore trail the cumulative ACK by a few operations, and the window
-closes a little early. Both effects are stated in the interface
+``outstanding`` clears when the walker reaches ``next_psn``. Every request
+carries the walker's ``oldest_psn``: a new packet the value of the operation
+that sends it, and a retransmission job the value its execute stage leaves
+in REQ. The ``oldest_psn`` sent in requests can therefore trail the
+cumulative ACK by a few operations, and the window closes a little early. Both effects are stated in the interface
 specification.
 
 The framer serves ACK, NAK and CNP descriptors first, then READ and atomic
@@ -1087,6 +1089,12 @@ responses, then retransmissions, then new packets, without preempting a
 frame. It builds every header from the peer fields that travel with the
 descriptor and runs the CRC ahead of the output so back-to-back frames
 leave without a gap.
+
+RETX_PACKETS counts a descriptor of class ``TXC_RETX`` when the framer takes
+it, which is when the frame is committed to the wire. A READ or atomic that
+the outstanding-request table sends again (a missing range or a whole
+request) carries that class too, although it leaves on the new-packet
+channel, because it has no confirm.
 
 Send scheduler modules
 ----------------------
@@ -1575,9 +1583,13 @@ Each entry is split by how it is read.
      - ``gdr_ram_1r1w``, 64 x 256 bits
      - By the response pipeline
    * - QPN, PSN, generation, committed responses, writes outstanding,
-       flags (fresh, complete, failed, killed, held, taken)
+       flags (fresh, complete, failed, killed, reported, acked, waiting,
+       resend, held, taken)
      - Flops
      - Every stage
+   * - Open HEAD and its response index
+     - Flops
+     - By the response pipeline, at an accepted HEAD and at its TAIL
    * - WQE index, WQE opcode bits 2:0, last request of its WQE
      - Flops
      - When the scheduler takes the entry
@@ -1625,9 +1637,19 @@ the request for the last index). Its index must not be claimed yet.
        and counted in RX_STALE when its CRC and MAC status are good and the
        QP is live.
 
-The response stream holds at most one open HEAD, because the parser never
-lets a HEAD pass the TAIL before it, so one register pairs every TAIL with
-its HEAD.
+Responses of different QPs interleave in the stream. Pipeline B replays the
+events of a QP that missed in the cache in between another QP's HEAD and
+TAIL, which the specification allows across QPs. Within one QP the HEAD and
+TAIL of a response always follow each other, with no event of that QP in
+between. The open state is therefore kept per entry: an accepted HEAD sets
+its entry's open flag and records its response index, and the TAIL that
+carries the same entry, generation and QPN commits or releases that index
+and clears the flag. A TAIL whose HEAD was refused finds no open flag of its
+QP and does nothing. Each QP has at most one open response and each entry
+at most one, so at most 64 responses are open at once and none waits for
+another. The checker ``gdr_read_req_resp_chk`` tracks the open response of
+every QPN and fires when a HEAD or FULL of a QP comes while its response is
+open, or a TAIL while none is.
 
 Retirement
 ----------
@@ -1636,14 +1658,42 @@ An entry retires once it has no placement write outstanding and it is
 complete (every response committed), failed (a placement reported an error)
 or killed (its QP entered the error state). A retiring entry that was not
 killed is reported to ``gdr_retx`` with its QPN, PSN and status, which is
-OK or the failed write's status. The entry then returns to the free list
-and its generation advances. An entry under the open HEAD never retires.
+OK or the failed write's status. An entry with an open HEAD never retires.
 So an entry is freed only after its last AXI write response, also when its
-QP is in error.
+QP is in error. A freed entry returns to the free list and its generation
+advances.
 
-The last request of a WQE that retires OK is held instead of freed, because
-its WQE's completion entry needs the opcode. A held entry is no longer open
-in the probe, so the walker passes it. The completion run asks the table with
+What follows the report depends on the status.
+
+.. list-table:: Entry after its report
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Request
+     - Entry
+   * - Failed
+     - Stays open (``reported``) until pipeline B has taken the report,
+       which moves the QP to error and kills the entry. The probe shows it
+       open all that time, so the walker cannot complete its WQE with
+       status OK before the failure reaches pipeline B.
+   * - OK, its PSN acknowledged
+     - Freed, or held when it is the last request of its WQE
+   * - OK, its PSN not yet acknowledged
+     - Waits (``waiting``) for the ACK that covers it. It is no longer open,
+       but a retransmission of its PSN sends it again whole (`Missing
+       ranges`_). Once the probe of a live QP shows its PSN before
+       ``acked_psn`` it is freed, or held when it is the last request of its
+       WQE. A kill frees it.
+
+Each entry notes the acknowledgment in ``acked`` from the probe of every
+operation of a live QP in pipeline B's execute stage (`Acknowledgment of
+READ and atomic requests`_), before or after its retirement. The report
+itself enters pipeline B and probes the QP, so a request acknowledged
+before it retired is freed or held at once.
+
+The last request of a WQE is held because its WQE's completion entry needs
+the opcode. A held entry is no longer open in the probe, so the walker
+passes it. The completion run asks the table with
 the QPN and WQE index of each entry it writes, and the table compares every
 held entry at once. The held entry answers with its opcode, is marked taken
 when the entry is written, and is freed in a later cycle. A held entry is
@@ -1652,8 +1702,8 @@ run (the QP entered the error state), which takes it like any other run. The
 free list takes one entry a cycle, and a held entry goes first, so
 retirement waits a cycle when both are ready.
 
-A held entry keeps its table entry until the walker reaches the end of its
-WQE. With an earlier request of the QP still open, the held entries behind
+A waiting entry keeps its table entry until its ACK arrives, and a held
+one until the walker reaches the end of its WQE. With an earlier request of the QP still open, the held entries behind
 it wait too, and fewer entries are left for the other QPs until the open
 request completes or times out.
 
@@ -1670,8 +1720,16 @@ tag, WQE index, request start, the range's offset within the request and
 its length in bytes, capped at the request length. The scheduler sends
 each range as a READ request under the original PSN and tag, so a
 re-request needs no new PSN and no window space. For an atomic the one
-range is the atomic itself. A walk stops when its entry retires, fails or
+range is the atomic itself. A walk stops when its entry is freed, fails or
 is killed meanwhile.
+
+A lookup of a request whose response is complete but not acknowledged
+walks an empty bitmap, which gives the whole request as one range, and
+marks the entry ``resend``. The open check by tag then answers yes and the
+range check answers that no response has arrived, so the whole request
+leaves. The responder executes it as a duplicate (a READ again, an atomic
+from its replay record) and acknowledges it. Its responses find their
+indices claimed and are dropped as stale.
 
 Stage 0 takes a lookup in any cycle and an event whenever the placement
 queue has room, and neither waits for room in the range queue. A walk that
@@ -1734,9 +1792,11 @@ Acknowledgment of READ and atomic requests
 ------------------------------------------
 
 A READ or atomic request is open from the moment the scheduler takes its
-entry until the entry retires or is killed. ``gdr_retx`` probes the table in
-its execute stage with the QP, ``oldest_psn``, the PSN a job would resend
+entry until the entry retires OK or is killed. ``gdr_retx`` probes the table
+in its execute stage with the QP, ``oldest_psn``, the PSN a job would resend
 and the new ``acked_psn``, and the table compares all 64 entries at once.
+The probe also says whether the operation belongs to a live QP on a good
+line (``live``). Only such a probe marks entries acknowledged.
 
 .. list-table:: Probe answer
    :header-rows: 1
@@ -1747,13 +1807,15 @@ and the new ``acked_psn``, and the table compares all 64 entries at once.
    * - ``block[k]``
      - PSN ``oldest_psn`` + ``k`` (``k`` from 0 to 3) is an open request
    * - ``job``
-     - The PSN of the retransmission job is an open request
+     - The PSN of the retransmission job is an open request, or one that
+       waits for its ACK
    * - ``below``
      - An open request lies between ``oldest_psn`` and the new ``acked_psn``
    * - ``any``
      - The QP has an open request
    * - ``held``
-     - The QP has a request held for its completion entry
+     - The QP has a request that waits for its ACK or is held for its
+       completion entry
 
 The completion walker stops at an open request, so ``oldest_psn`` is the
 earlier of the cumulative ACK and the oldest open READ or atomic. A held
@@ -1804,8 +1866,9 @@ sets while the hole waits in the expander or the locator does not stop its
 lookup, and a re-request has no confirm.
 
 When the QP enters the error state with an open request below
-``acked_psn``, the flush counts from ``oldest_psn``, so only WQEs before the
-first open request complete OK.
+``acked_psn``, the flush counts from the first open request among the four
+PSNs from ``oldest_psn``, or from ``oldest_psn`` when the probe shows none
+there, so only WQEs before the first open request complete OK.
 
 ``gdr_retx`` kills the QP's entries when the QP enters the error state, and
 on the next operation of a QP that a MODIFY took out of READY while it still

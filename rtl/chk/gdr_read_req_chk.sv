@@ -37,6 +37,9 @@ module gdr_read_req_chk
     input logic                                         free_in_ready,
     input logic        [ORT_ENTRIES-1:0]                cpl_match,
     input logic        [ORT_ENTRIES-1:0]                held_q,
+    input logic        [ORT_ENTRIES-1:0]                waiting_q,
+    input logic        [ORT_ENTRIES-1:0]                failed_q,
+    input logic        [ORT_ENTRIES-1:0]                reported_q,
     input logic                                         release_any,
     input logic        [      ORT_W-1:0]                release_entry
 );
@@ -120,14 +123,24 @@ module gdr_read_req_chk
   free_room :
   assert property (@(posedge clk) disable iff (checks_off) retire |-> free_in_ready);
 
+  // Only a request that completed OK waits for its ACK, and only a failed one stays reported
+  wait_ok :
+  assert property (@(posedge clk) disable iff (checks_off)
+      waiting_q != '0 |-> (waiting_q & (failed_q | ~valid_q | held_q)) == '0);
+
+  reported_failed :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (reported_q & ~failed_q & valid_q) == '0);
+
   // At most one held entry answers a completion entry
   cpl_single :
   assert property (@(posedge clk) disable iff (checks_off) $onehot0(cpl_match));
 
-  // A released entry was held, and finds room in the free list
+  // A released entry was held or waited for its ACK, and finds room in the free list
   release_held :
   assert property (@(posedge clk) disable iff (checks_off)
-      release_any |-> valid_q[release_entry] && held_q[release_entry] && free_in_ready);
+      release_any |-> valid_q[release_entry] &&
+      (held_q[release_entry] || waiting_q[release_entry]) && free_in_ready);
 
   // Report OK or the status of a failed write
   report_status :
@@ -170,6 +183,9 @@ bind gdr_read_req gdr_read_req_chk u_gdr_read_req_chk (
     .free_in_ready          (free_in_ready),
     .cpl_match              (cpl_match),
     .held_q                 (held_q),
+    .waiting_q              (waiting_q),
+    .failed_q               (failed_q),
+    .reported_q             (reported_q),
     .release_any            (release_any),
     .release_entry          (release_entry)
 );

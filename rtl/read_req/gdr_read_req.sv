@@ -93,6 +93,10 @@ module gdr_read_req
   logic        [           ORT_ENTRIES-1:0]                   last_q;
   logic        [           ORT_ENTRIES-1:0]                   held_q;
   logic        [           ORT_ENTRIES-1:0]                   taken_q;
+  logic        [           ORT_ENTRIES-1:0]                   reported_q;
+  logic        [           ORT_ENTRIES-1:0]                   waiting_q;
+  logic        [           ORT_ENTRIES-1:0]                   acked_q;
+  logic        [           ORT_ENTRIES-1:0]                   resend_q;
   logic        [           ORT_ENTRIES-1:0][    ORT_OP_W-1:0] op_q;
   logic        [           ORT_ENTRIES-1:0][   WQE_IDX_W-1:0] wqe_q;
   logic        [           ORT_ENTRIES-1:0][             7:0] status_q;
@@ -118,6 +122,7 @@ module gdr_read_req
   logic                                                       look_hit;
   logic        [                 ORT_W-1:0]                   look_entry;
   logic        [           ORT_ENTRIES-1:0]                   cpl_match;
+  logic        [           ORT_ENTRIES-1:0]                   match_acked;
 
   // Response check
   logic                                                       s1_commit;
@@ -127,9 +132,8 @@ module gdr_read_req
   logic                                                       s1_have_write;
   logic                                                       s1_place_accept;
   logic        [                 ORT_W-1:0]                   s1_entry_q;
-  logic                                                       open_valid_q;
-  logic                                                       open_accepted_q;
-  logic        [                 ORT_W-1:0]                   open_entry_q;
+  logic        [           ORT_ENTRIES-1:0]                   open_q;
+  logic                                                       s1_resend;
 
   // Placement and reports
   ort_place_t                                                 place_out;
@@ -148,6 +152,8 @@ module gdr_read_req
   logic                                                       retire;
   logic                                                       retire_report;
   logic                                                       retire_hold;
+  logic                                                       retire_keep;
+  logic                                                       retire_wait;
   logic        [           ORT_ENTRIES-1:0]                   release_candidates;
   logic                                                       release_any;
   logic        [                 ORT_W-1:0]                   release_entry;
@@ -217,6 +223,8 @@ module gdr_read_req
       .complete_q           (complete_q),
       .held_q               (held_q),
       .taken_q              (taken_q),
+      .waiting_q            (waiting_q),
+      .resend_q             (resend_q),
       .gen_q                (gen_q),
       .qpn_q                (qpn_q),
       .psn_q                (psn_q),
@@ -227,6 +235,7 @@ module gdr_read_req
       .match_look_entry     (look_entry),
       .retx_rdreq_probe     (retx_rdreq_probe),
       .rdreq_retx_probe     (rdreq_retx_probe),
+      .match_acked          (match_acked),
       .retx_rdreq_job_probe (retx_rdreq_job_probe),
       .rdreq_retx_job_open  (rdreq_retx_job_open),
       .retx_rdreq_cpl       (retx_rdreq_cpl),
@@ -251,6 +260,9 @@ module gdr_read_req
       .killed_q                (killed_q),
       .failed_q                (failed_q),
       .complete_q              (complete_q),
+      .acked_q                 (acked_q),
+      .held_q                  (held_q),
+      .resend_q                (resend_q),
       .fresh_q                 (fresh_q),
       .gen_q                   (gen_q),
       .qpn_q                   (qpn_q),
@@ -271,9 +283,8 @@ module gdr_read_req
       .s1_have_write           (s1_have_write),
       .s1_place_accept         (s1_place_accept),
       .s1_entry_q              (s1_entry_q),
-      .open_valid_q            (open_valid_q),
-      .open_accepted_q         (open_accepted_q),
-      .open_entry_q            (open_entry_q),
+      .open_q                  (open_q),
+      .s1_resend               (s1_resend),
       .resp_place_valid        (rdreq_place_req_valid),
       .resp_place_ready        (rdreq_place_req_ready),
       .resp_place              (place_out),
@@ -291,27 +302,35 @@ module gdr_read_req
   // Retirement
   // ---------------------------------------------------------------------
 
-  // Retire an entry once its writes are done, never under an open HEAD
+  // Retire an entry once its writes are done, never under an open HEAD. A failed entry that
+  // has reported retires again, without a report, once its QP's error kills it.
   for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_retire
     assign retire_candidates[e] = valid_q[e] && !held_q[e] && (pending_q[e] == '0) &&
-        (complete_q[e] || failed_q[e] || killed_q[e]) &&
-        !(open_valid_q && open_accepted_q && (open_entry_q == ORT_W'(e)));
-    assign release_candidates[e] = valid_q[e] && held_q[e] && (taken_q[e] || killed_q[e]);
+        (complete_q[e] || failed_q[e] || killed_q[e]) && !open_q[e] && !waiting_q[e] &&
+        !(reported_q[e] && !killed_q[e]);
+    assign release_candidates[e] = valid_q[e] && ((held_q[e] && (taken_q[e] || killed_q[e])) ||
+        (waiting_q[e] && (killed_q[e] || (acked_q[e] && !last_q[e]))));
   end
 
-  // The last request of a WQE that completed OK stays held for the WQE's completion entry,
-  // which reads its opcode. Every other retired entry is freed at once.
+  // A request that completed OK waits for the ACK that covers its PSN, so a recovery round
+  // can send it again whole. The last request of a WQE is then held for the WQE's completion
+  // entry, which reads its opcode. A failed request stays open until pipeline B has taken its
+  // report and killed it with the QP, so the completion walk never passes it. A killed entry
+  // is freed at once.
   assign retire_any = |retire_candidates;
   assign retire_entry = ort_first_entry(retire_candidates);
   assign retire_report = !killed_q[retire_entry];
-  assign retire_hold = retire_report && !failed_q[retire_entry] && last_q[retire_entry];
+  assign retire_wait = retire_report && !failed_q[retire_entry] && !acked_q[retire_entry];
+  assign retire_hold = retire_report && !failed_q[retire_entry] && acked_q[retire_entry] &&
+      last_q[retire_entry];
+  assign retire_keep = retire_report && failed_q[retire_entry];
 
   // Free held entries first, so retirement waits at most one cycle for the free list
   assign release_any = |release_candidates && !init_push;
   assign release_entry = ort_first_entry(release_candidates);
 
   assign retire = retire_any && !init_push && !release_any && (report_in_ready || !retire_report);
-  assign free_retired = retire && !retire_hold;
+  assign free_retired = retire && !retire_hold && !retire_keep && !retire_wait;
 
   assign report_in_valid = retire && retire_report;
   assign report_in.qpn = qpn_q[retire_entry];
@@ -362,11 +381,17 @@ module gdr_read_req
     logic kill_here;
     logic free_here;
     logic hold_here;
+    logic keep_here;
+    logic wait_here;
+    logic acked_here;
     logic take_here;
 
     assign alloc_here = alloc_take && (alloc_entry == ORT_W'(e));
     assign retire_here = retire && (retire_entry == ORT_W'(e));
     assign hold_here = retire_here && retire_hold;
+    assign keep_here = retire_here && retire_keep;
+    assign wait_here = retire_here && retire_wait;
+    assign acked_here = waiting_q[e] && acked_q[e] && last_q[e] && !killed_q[e];
     assign free_here   = (free_retired && (retire_entry == ORT_W'(e))) ||
         (release_any && (release_entry == ORT_W'(e)));
     assign take_here = retx_rdreq_cpl_valid && cpl_match[e];
@@ -387,14 +412,22 @@ module gdr_read_req
         complete_q[e] <= 1'b0;
         held_q[e] <= 1'b0;
         taken_q[e] <= 1'b0;
+        reported_q[e] <= 1'b0;
+        waiting_q[e] <= 1'b0;
+        acked_q[e] <= 1'b0;
+        resend_q[e] <= 1'b0;
         committed_q[e] <= '0;
         pending_q[e] <= '0;
         status_q[e] <= CQS_OK;
       end else begin
         if (alloc_here || free_here) valid_q[e] <= alloc_here;
         if (free_here) gen_q[e] <= gen_q[e] + 1'b1;
-        if (alloc_here || hold_here) held_q[e] <= hold_here;
+        if (alloc_here || hold_here || acked_here) held_q[e] <= !alloc_here;
+        if (alloc_here || wait_here || acked_here || free_here) waiting_q[e] <= wait_here;
+        if (alloc_here || match_acked[e]) acked_q[e] <= !alloc_here;
+        if (alloc_here || (s1_resend && (s1_entry_q == ORT_W'(e)))) resend_q[e] <= !alloc_here;
         if (alloc_here || take_here) taken_q[e] <= take_here;
+        if (alloc_here || keep_here) reported_q[e] <= keep_here;
 
         if (alloc_here || (s1_have_write && s1_commit_entry == ORT_W'(e))) begin
           fresh_q[e] <= alloc_here;

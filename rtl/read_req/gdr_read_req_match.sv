@@ -11,6 +11,8 @@ module gdr_read_req_match
     input logic [ORT_ENTRIES-1:0]                complete_q,
     input logic [ORT_ENTRIES-1:0]                held_q,
     input logic [ORT_ENTRIES-1:0]                taken_q,
+    input logic [ORT_ENTRIES-1:0]                waiting_q,
+    input logic [ORT_ENTRIES-1:0]                resend_q,
     input logic [ORT_ENTRIES-1:0][ORT_GEN_W-1:0] gen_q,
     input logic [ORT_ENTRIES-1:0][    QPN_W-1:0] qpn_q,
     input logic [ORT_ENTRIES-1:0][    PSN_W-1:0] psn_q,
@@ -22,9 +24,10 @@ module gdr_read_req_match
     output logic                    match_look_hit,
     output logic        [ORT_W-1:0] match_look_entry,
 
-    // Open requests of a QP
-    input  ort_probe_t     retx_rdreq_probe,
-    output ort_probe_hit_t rdreq_retx_probe,
+    // Open requests of a QP, and the entries its acknowledged PSN has passed
+    input  ort_probe_t                       retx_rdreq_probe,
+    output ort_probe_hit_t                   rdreq_retx_probe,
+    output logic           [ORT_ENTRIES-1:0] match_acked,
 
     // Retransmission job of a hole
     input  ort_lookup_t retx_rdreq_job_probe,
@@ -56,10 +59,12 @@ module gdr_read_req_match
 
   // Probe of open requests. A request stays open until it retires or is
   // killed, so the oldest unacknowledged PSN never passes it before its
-  // response is complete and written. A held request is no longer open.
+  // response is complete and written. A request that retired OK and waits for
+  // its ACK or completion entry is no longer open.
   logic [ORT_ENTRIES-1:0]             probe_open;
   logic [ORT_ENTRIES-1:0]             probe_open_any;
   logic [ORT_ENTRIES-1:0]             probe_held;
+  logic [ORT_ENTRIES-1:0]             probe_resend;
   logic [ORT_ENTRIES-1:0][DIST_W-1:0] probe_dist;
   logic [     DIST_W-1:0]             probe_job_dist;
   logic [     DIST_W-1:0]             probe_acked_dist;
@@ -69,11 +74,19 @@ module gdr_read_req_match
   assign probe_acked_dist = DIST_W'(retx_rdreq_probe.acked - retx_rdreq_probe.base);
 
   for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_probe
-    assign probe_open_any[e] = valid_q[e] && !killed_q[e] && !held_q[e];
+    assign probe_open_any[e] = valid_q[e] && !killed_q[e] && !held_q[e] && !waiting_q[e];
     assign probe_open[e] = probe_open_any[e] && (qpn_q[e] == retx_rdreq_probe.qpn);
-    assign probe_held[e] = valid_q[e] && !killed_q[e] && held_q[e] &&
+    assign probe_held[e] = valid_q[e] && !killed_q[e] && (held_q[e] || waiting_q[e]) &&
+        (qpn_q[e] == retx_rdreq_probe.qpn);
+    assign probe_resend[e] = valid_q[e] && !killed_q[e] && waiting_q[e] &&
         (qpn_q[e] == retx_rdreq_probe.qpn);
     assign probe_dist[e] = DIST_W'(psn_q[e] - retx_rdreq_probe.base);
+
+    // A retired request may lie below the base, so the ACK test takes the whole PSN
+    assign match_acked[e] = retx_rdreq_probe.live && valid_q[e] &&
+        (qpn_q[e] == retx_rdreq_probe.qpn) && gdr_psn_before(
+        psn_q[e], retx_rdreq_probe.acked
+    );
   end
 
   always_comb begin
@@ -82,19 +95,22 @@ module gdr_read_req_match
       for (int k = 0; k < PROBE_PSNS; k++) begin
         if (probe_open[e] && (probe_dist[e] == DIST_W'(k))) rdreq_retx_probe.block[k] = 1'b1;
       end
-      if (probe_open[e] && (probe_dist[e] == probe_job_dist)) rdreq_retx_probe.job = 1'b1;
+      if ((probe_open[e] || probe_resend[e]) && (probe_dist[e] == probe_job_dist)) begin
+        rdreq_retx_probe.job = 1'b1;
+      end
       if (probe_open[e] && (probe_dist[e] < probe_acked_dist)) rdreq_retx_probe.below = 1'b1;
     end
     rdreq_retx_probe.any  = |probe_open;
     rdreq_retx_probe.held = |probe_held;
   end
 
-  // Compare a job's QPN and PSN with every open entry
+  // Compare a job's QPN and PSN with every open entry, and with every one that waits for its
+  // ACK, which is sent again whole
   logic [ORT_ENTRIES-1:0] job_match;
 
   for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_job
-    assign job_match[e] = probe_open_any[e] && (qpn_q[e] == retx_rdreq_job_probe.qpn) &&
-        (psn_q[e] == retx_rdreq_job_probe.psn);
+    assign job_match[e] = valid_q[e] && !killed_q[e] && !held_q[e] &&
+        (qpn_q[e] == retx_rdreq_job_probe.qpn) && (psn_q[e] == retx_rdreq_job_probe.psn);
   end
 
   assign rdreq_retx_job_open = |job_match;
@@ -116,12 +132,14 @@ module gdr_read_req_match
     rdreq_retx_cpl_opcode = 8'(op);
   end
 
-  // Open request by tag, for a range about to be sent again
+  // Request by tag that still wants a range sent: incomplete, or complete and sent again whole
+  // while it waits for its ACK
   ort_tag_t open_tag;
 
   assign open_tag = ort_tag_t'(sched_rdreq_open_tag);
   assign rdreq_sched_open = (open_tag.rsvd == '0) && valid_q[open_tag.entry] &&
       (gen_q[open_tag.entry] == open_tag.gen) && !killed_q[open_tag.entry] &&
-      !failed_q[open_tag.entry] && !complete_q[open_tag.entry];
+      !failed_q[open_tag.entry] && !held_q[open_tag.entry] &&
+      (!complete_q[open_tag.entry] || resend_q[open_tag.entry]);
 
 endmodule

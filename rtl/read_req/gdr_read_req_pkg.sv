@@ -129,6 +129,7 @@ package gdr_read_req_pkg;
   // Open requests of the QP in pipeline B's execute stage. Every open
   // request lies between base and the next PSN, inside one window.
   typedef struct packed {
+    logic             live;   // an operation of a live QP, whose acked is current
     logic [QPN_W-1:0] qpn;
     logic [PSN_W-1:0] base;   // oldest unacknowledged PSN
     logic [PSN_W-1:0] job;    // PSN about to be sent again
@@ -140,7 +141,7 @@ package gdr_read_req_pkg;
     logic                  job;    // the job's PSN is open
     logic                  below;  // an open request lies below acked
     logic                  any;
-    logic                  held;   // a retired request waits for its completion entry
+    logic                  held;   // a retired request waits for its ACK or completion entry
   } ort_probe_hit_t;
 
   // Completion entry of a WQE, which takes the retired request held for it

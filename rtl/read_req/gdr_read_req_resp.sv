@@ -20,6 +20,9 @@ module gdr_read_req_resp
     input logic [ORT_ENTRIES-1:0]                   killed_q,
     input logic [ORT_ENTRIES-1:0]                   failed_q,
     input logic [ORT_ENTRIES-1:0]                   complete_q,
+    input logic [ORT_ENTRIES-1:0]                   acked_q,
+    input logic [ORT_ENTRIES-1:0]                   held_q,
+    input logic [ORT_ENTRIES-1:0]                   resend_q,
     input logic [ORT_ENTRIES-1:0]                   fresh_q,
     input logic [ORT_ENTRIES-1:0][   ORT_GEN_W-1:0] gen_q,
     input logic [ORT_ENTRIES-1:0][       QPN_W-1:0] qpn_q,
@@ -46,9 +49,8 @@ module gdr_read_req_resp
     output logic                    s1_have_write,
     output logic                    s1_place_accept,
     output logic [       ORT_W-1:0] s1_entry_q,
-    output logic                    open_valid_q,
-    output logic                    open_accepted_q,
-    output logic [       ORT_W-1:0] open_entry_q,
+    output logic [ ORT_ENTRIES-1:0] open_q,
+    output logic                    s1_resend,
 
     // Placement requests, before a killed entry's are cancelled
     output logic       resp_place_valid,
@@ -116,6 +118,8 @@ module gdr_read_req_resp
   logic                                    s1_is_full;
   logic                                    s1_head_accept;
   logic                                    s1_full_accept;
+  logic                                    s1_tail_match;
+  logic        [           RESP_IDX_W-1:0] s1_open_index;
   logic                                    s1_tail_commit;
   logic                                    s1_tail_release;
   logic                                    s1_commit_last;
@@ -124,15 +128,13 @@ module gdr_read_req_resp
   logic                                    s1_gap;
   logic                                    s1_place;
   logic                                    s1_stale;
+  logic                                    s1_look_live;
+  logic                                    s1_whole;
   logic                                    s1_walk_want;
   logic                                    s1_walk;
   logic                                    s1_defer;
   ort_place_t                              s1_place_req;
   ort_walk_t                               s1_walk_req;
-
-  // Open HEAD awaiting its TAIL
-  logic        [           RESP_IDX_W-1:0] open_index_q;
-  logic                                    open_last_q;
 
   // Bitmap write and its forwarding copy
   logic                                    have_wr_valid_q;
@@ -348,19 +350,28 @@ module gdr_read_req_resp
   assign s1_is_full = s1_valid_q && !s1_look_q && (s1_event_q.kind == RXE_FULL);
   assign s1_head_accept = s1_is_head && s1_usable && s1_read;
   assign s1_full_accept = s1_is_full && s1_usable && s1_event_q.good;
-  assign s1_tail_commit = s1_is_tail && open_accepted_q && s1_event_q.good;
-  assign s1_tail_release = s1_is_tail && open_accepted_q && !s1_event_q.good;
 
-  // A TAIL acts on the entry its HEAD claimed
+  // Accepted HEAD awaiting its TAIL, by entry
+  logic [ORT_ENTRIES-1:0][RESP_IDX_W-1:0] open_index_q;
+
+  // A TAIL acts on the response its HEAD claimed. Responses of other QPs can come between
+  // the two, but never one of the same QP, so an open entry of the TAIL's QP is its own.
+  assign s1_open_index = open_index_q[s1_entry_q];
+  assign s1_tail_match = s1_is_tail && open_q[s1_entry_q] &&
+      (qpn_q[s1_entry_q] == s1_event_q.qpn) && (gen_q[s1_entry_q] == s1_tag.gen) &&
+      (s1_tag.rsvd == '0);
+  assign s1_tail_commit = s1_tail_match && s1_event_q.good;
+  assign s1_tail_release = s1_tail_match && !s1_event_q.good;
+
   assign s1_commit = s1_full_accept || s1_tail_commit;
-  assign s1_commit_entry = s1_is_tail ? open_entry_q : s1_entry_q;
-  assign s1_commit_last = s1_is_tail ? open_last_q : (s1_index == s1_meta.last_index);
+  assign s1_commit_entry = s1_entry_q;
+  assign s1_commit_last = (s1_is_tail ? s1_open_index : s1_index) == s1_meta.last_index;
 
   // Claim at HEAD or FULL, release on a bad TAIL
   always_comb begin
     s1_have_next = s1_have;
     if (s1_head_accept || s1_full_accept) s1_have_next[s1_index] = 1'b1;
-    if (s1_tail_release) s1_have_next[open_index_q] = 1'b0;
+    if (s1_tail_release) s1_have_next[s1_open_index] = 1'b0;
   end
 
   assign s1_have_write = s1_head_accept || s1_full_accept || s1_tail_release;
@@ -394,10 +405,15 @@ module gdr_read_req_resp
     s1_place_req.data = s1_event_q.orig;
   end
 
-  // Walk the bitmap after a gap or a lookup of an incomplete request, or defer the walk
-  assign s1_walk_want = s1_gap || (s1_valid_q && s1_look_q && s1_look_hit_q &&
-      valid_q[s1_entry_q] && !killed_q[s1_entry_q] && !failed_q[s1_entry_q] &&
-      !complete_q[s1_entry_q]);
+  // Walk the bitmap after a gap or a lookup of an incomplete request, or defer the walk. A
+  // lookup of a complete request that no ACK covers yet sends the whole request again, and the
+  // responder answers it as a duplicate.
+  assign s1_look_live = s1_valid_q && s1_look_q && s1_look_hit_q && valid_q[s1_entry_q] &&
+      !killed_q[s1_entry_q] && !failed_q[s1_entry_q];
+  assign s1_whole = s1_look_live && complete_q[s1_entry_q] && !acked_q[s1_entry_q] &&
+      !held_q[s1_entry_q];
+  assign s1_resend = s1_whole;
+  assign s1_walk_want = s1_gap || (s1_look_live && !complete_q[s1_entry_q]) || s1_whole;
   assign s1_walk = s1_walk_want && walk_in_ready;
   assign s1_defer = s1_walk_want && !walk_in_ready;
 
@@ -421,7 +437,7 @@ module gdr_read_req_resp
   end
 
   always_comb begin
-    s1_walk_req.have  = s1_have_next | s1_needed;
+    s1_walk_req.have  = (s1_whole ? '0 : s1_have_next) | s1_needed;
     s1_walk_req.entry = s1_commit_entry;
     s1_walk_req.gen   = gen_q[s1_commit_entry];
     s1_walk_req.qpn   = qpn_q[s1_commit_entry];
@@ -463,22 +479,24 @@ module gdr_read_req_resp
       .almost_full(walk_almost_full)
   );
 
-  // Remember the HEAD until its TAIL
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_valid_q <= 1'b0;
-      open_accepted_q <= 1'b0;
-    end else if (s1_is_head || s1_is_tail) begin
-      open_valid_q <= s1_is_head;
-      open_accepted_q <= s1_head_accept;
-    end
-  end
+  // Remember an accepted HEAD in its entry until its TAIL
+  for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_open
+    logic open_set;
+    logic open_clear;
 
-  always_ff @(posedge clk) begin
-    if (s1_head_accept) begin
-      open_entry_q <= s1_entry_q;
-      open_index_q <= s1_index;
-      open_last_q  <= (s1_index == s1_meta.last_index);
+    assign open_set   = s1_head_accept && (s1_entry_q == ORT_W'(e));
+    assign open_clear = s1_tail_match && (s1_entry_q == ORT_W'(e));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        open_q[e] <= 1'b0;
+      end else if (open_set || open_clear) begin
+        open_q[e] <= open_set;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (open_set) open_index_q[e] <= s1_index;
     end
   end
 
@@ -532,7 +550,7 @@ module gdr_read_req_resp
   // Take the newest bitmap, as stage 1 does
   assign check_have = (have_wr_valid_q && (have_wr_entry_q == check_entry_q)) ? have_wr_data_q :
       fresh_q[check_entry_q] ? '0 : check_ram_have;
-  assign rdreq_sched_check_have = check_have[check_index_q];
+  assign rdreq_sched_check_have = check_have[check_index_q] && !resend_q[check_entry_q];
 
   // Stop walking an entry that retired or failed meanwhile
   assign walk_live = valid_q[walk_entry] && (gen_q[walk_entry] == walk_gen) &&

@@ -182,6 +182,7 @@ module gdr_retx_exec
   logic [PSN_W-1:0] timeout_psn;
   logic [PSN_W-1:0] error_psn;
 
+  assign exec_probe.live = ctx_exec_b_valid && !failed && live;
   assign exec_probe.qpn = op.qpn;
   assign exec_probe.base = req.oldest_psn;
   assign exec_probe.job = is_retx ? verdict.retx_psn : ack.nak_psn;
@@ -443,11 +444,11 @@ module gdr_retx_exec
   post_t      post_d;
   bitmap_op_t bitmap_d;
 
-  // WQEs complete OK up to the first open READ or atomic, and only the
-  // walker knows it exactly, so the flush counts from the walker then. A
-  // failed request takes the failure itself.
+  // WQEs complete OK up to the first open READ or atomic. The flush counts from the first
+  // one the probe shows past the walker, or from the walker when it shows none. A failed
+  // request takes the failure itself.
   always_comb begin
-    error_psn = probe_exec_hit.below ? req.oldest_psn : verdict.acked_new;
+    error_psn = probe_exec_hit.below ? timeout_psn : verdict.acked_new;
     if (rdreq_fail && gdr_psn_before(op.aux[PSN_W-1:0], error_psn)) error_psn = op.aux[PSN_W-1:0];
   end
 

@@ -166,6 +166,9 @@ module tb_read_req;
     bit         held;
     bit         released;
     longint     release_cycle;
+    bit         acked;
+    longint     acked_cycle;
+    bit         resend;
   } request_t;
 
   typedef struct {
@@ -198,11 +201,11 @@ module tb_read_req;
   bit             alloc_last;
   int             alloc_wqe;
 
-  // Open HEAD in the model
-  bit             open_valid;
-  bit             open_accepted;
-  int             open_rid;
-  int             open_index;
+  // Open HEAD of each QP in the model
+  bit             open_valid      [        QPS];
+  bit             open_accepted   [        QPS];
+  int             open_rid        [        QPS];
+  int             open_index      [        QPS];
 
   // Placements waiting for their done
   int             inflight_rid    [          $];
@@ -240,12 +243,38 @@ module tb_read_req;
     requests[rid].settled = 1;
     if (!r.killed) expect_reports.push_back('{rid: rid, optional: 0});
 
-    // The last request of a WQE that completed OK waits for the WQE's completion entry
-    if (!r.killed && !r.failed && r.wqe_last) requests[rid].held = 1;
+    // A request that completed OK waits for its ACK, and the last request of a WQE then for
+    // the WQE's completion entry
+    if (!r.killed && !r.failed && r.wqe_last && r.acked) requests[rid].held = 1;
+  endfunction
+
+  // A request that completed OK and waits for the ACK covering its PSN
+  function automatic bit waiting_now(int rid);
+    request_t r;
+    r = requests[rid];
+    return r.settled && !r.failed && !r.killed && !r.acked;
+  endfunction
+
+  // The QP's acknowledged PSN passes every request of the QP before it
+  function automatic void model_acked(int qpn, logic [PSN_W-1:0] acked);
+    foreach (requests[rid]) begin
+      request_t r;
+      r = requests[rid];
+      if (r.qpn != qpn || r.acked || holder[r.entry] != rid) continue;
+      if (!gdr_psn_before(PSN_W'(r.psn), acked)) continue;
+      requests[rid].acked = 1;
+      requests[rid].acked_cycle = cycle;
+      if (r.settled && !r.failed && !r.killed && r.wqe_last) requests[rid].held = 1;
+    end
   endfunction
 
   function automatic bit held_now(int rid);
     return requests[rid].held && !requests[rid].released;
+  endfunction
+
+  // A failed request stays in the table, open, until its QP is killed
+  function automatic bit failed_kept(int rid);
+    return requests[rid].settled && requests[rid].failed && !requests[rid].killed;
   endfunction
 
   // Expect the missing runs of a request, in offset order
@@ -360,18 +389,19 @@ module tb_read_req;
         expect_placement(rid, ev, accept);
         if (accept) requests[rid].claimed[index] = 1;
         if (ev.live && !accept) model_stale++;
-        open_valid = 1;
-        open_accepted = accept;
-        open_rid = rid;
-        open_index = index;
+        check(!open_valid[ev.qpn], "model: HEAD inside an open response of its QP");
+        open_valid[ev.qpn] = 1;
+        open_accepted[ev.qpn] = accept;
+        open_rid[ev.qpn] = rid;
+        open_index[ev.qpn] = index;
       end
       RXE_TAIL: begin
-        check(open_valid, "model: TAIL without HEAD");
-        if (open_accepted) begin
-          if (ev.good) commit(open_rid, open_index);
-          else requests[open_rid].claimed[open_index] = 0;
+        check(open_valid[ev.qpn], "model: TAIL without HEAD");
+        if (open_accepted[ev.qpn]) begin
+          if (ev.good) commit(open_rid[ev.qpn], open_index[ev.qpn]);
+          else requests[open_rid[ev.qpn]].claimed[open_index[ev.qpn]] = 0;
         end
-        open_valid = 0;
+        open_valid[ev.qpn] = 0;
       end
       default: begin
         bit accept;
@@ -385,11 +415,25 @@ module tb_read_req;
 
   function automatic void model_lookup(int qpn, int psn);
     foreach (requests[rid]) begin
-      if (requests[rid].qpn == qpn && requests[rid].psn == psn && holder[requests[rid].entry] == rid
-          && live_request(
-              rid
-          )) begin
+      request_t r;
+      r = requests[rid];
+      if (r.qpn != qpn || r.psn != psn || holder[r.entry] != rid) continue;
+      if (live_request(rid)) begin
         expect_walk(rid);
+      end else if (r.complete && !r.killed && !r.failed && !r.acked) begin
+        // Sent again whole, since no ACK covers it yet
+        expect_range_t e;
+        e.rid = rid;
+        e.range.qpn = QPN_W'(r.qpn);
+        e.range.psn = PSN_W'(r.psn);
+        e.range.tag = {18'd0, 8'(r.gen), 6'(r.entry)};
+        e.range.wqe_index = WQE_IDX_W'(r.wqe);
+        e.range.kind = r.atomic ? ORT_ATOMIC : ORT_READ;
+        e.range.start = MLEN_W'(r.start);
+        e.range.offset = 0;
+        e.range.len = 32'(r.len);
+        expect_ranges.push_back(e);
+        requests[rid].resend = 1;
       end
     end
   endfunction
@@ -551,6 +595,7 @@ module tb_read_req;
   // ---------------------------------------------------------------------
 
   bit allow_errors;
+  int force_error_rid = -1;
 
   always @(posedge clk) begin
     done_valid <= 1'b0;
@@ -561,8 +606,9 @@ module tb_read_req;
         bit error;
         int rid;
         rid = inflight_rid[pick];
-        error = allow_errors && ($urandom_range(0, 9) == 0) && (cycle > quiet_until) &&
-            (cycle > last_accept + 3) && !event_valid && !lookup_valid;
+        error = (rid == force_error_rid) || allow_errors && (requests[rid].qpn != 0) &&
+            ($urandom_range(0, 9) == 0) && (cycle > quiet_until) && (cycle > last_accept + 3) &&
+            !event_valid && !lookup_valid;
         begin
           done_valid  <= 1'b1;
           done_entry  <= ORT_W'(inflight_entry[pick]);
@@ -590,6 +636,7 @@ module tb_read_req;
 
   longint last_kill_cycle = -10;
   int     probe_checks = 0;
+  bit     auto_ack = 1;
 
   function automatic int psn_distance(int psn, logic [PSN_W-1:0] base);
     return int'(PSN_W'(PSN_W'(psn) - base));
@@ -600,9 +647,22 @@ module tb_read_req;
       int             pick;
       int             oldest;
       int             span;
+      int             ack_rid;
       ort_probe_hit_t must;
       ort_probe_hit_t may;
       pick = $urandom_range(0, requests.size() - 1);
+
+      // Acknowledge a complete request as pipeline B would, through a probe of a live QP
+      ack_rid = -1;
+      if (auto_ack) begin
+        foreach (requests[i]) begin
+          if (ack_rid < 0 && requests[i].complete && !requests[i].acked && !requests[i].killed &&
+              holder[requests[i].entry] == i && requests[i].alloc_cycle < cycle)
+            ack_rid = i;
+        end
+      end
+      if (ack_rid >= 0) pick = ack_rid;
+      probe.live = (ack_rid >= 0);
       probe.qpn = QPN_W'(requests[pick].qpn);
       probe.base = PSN_W'(requests[pick].psn) - PSN_W'($urandom_range(0, 3));
 
@@ -624,6 +684,7 @@ module tb_read_req;
       end
       probe.job   = probe.base + PSN_W'($urandom_range(0, 8));
       probe.acked = probe.base + PSN_W'($urandom_range(0, 8));
+      if (ack_rid >= 0) probe.acked = PSN_W'(requests[ack_rid].psn + 1);
       #1;
       must = '0;
       may  = '0;
@@ -631,12 +692,17 @@ module tb_read_req;
         request_t r;
         bit       sure;
         bit       maybe;
+        bit       waits;
         int       d;
         r = requests[i];
         if (r.qpn != int'(probe.qpn)) continue;
         d = psn_distance(r.psn, probe.base);
-        sure = !r.killed && !r.settled && (r.alloc_cycle < cycle);
-        maybe = !r.reported && (!r.killed || cycle <= last_kill_cycle + 1);
+        sure = !r.killed && (!r.settled || r.failed) && (r.alloc_cycle < cycle);
+        maybe = (!r.reported || r.failed) && (!r.killed || cycle <= last_kill_cycle + 1);
+
+        // A request that completed OK stays a job's until its ACK, but is no longer open
+        waits = r.settled && !r.failed && (!r.killed || cycle <= last_kill_cycle + 1) &&
+            (!r.acked || cycle <= r.acked_cycle + 1);
         for (int k = 0; k < PROBE_PSNS; k++) begin
           if (d == k) begin
             must.block[k] |= sure;
@@ -644,8 +710,8 @@ module tb_read_req;
           end
         end
         if (d == psn_distance(int'(probe.job), probe.base)) begin
-          must.job |= sure;
-          may.job |= maybe;
+          must.job |= sure || (waiting_now(i) && r.alloc_cycle < cycle);
+          may.job |= maybe || waits;
         end
         if (d < psn_distance(int'(probe.acked), probe.base)) begin
           must.below |= sure;
@@ -654,7 +720,7 @@ module tb_read_req;
         must.any |= sure;
         may.any |= maybe;
         // A released request leaves the table a few cycles after its completion or kill
-        may.held |= held_now(i) || (r.held && cycle <= r.release_cycle + 3);
+        may.held |= held_now(i) || (r.held && cycle <= r.release_cycle + 3) || waits;
       end
       if (span < 256) begin
         probe_checks++;
@@ -667,6 +733,7 @@ module tb_read_req;
               may
               ));
       end
+      if (ack_rid >= 0) model_acked(requests[ack_rid].qpn, probe.acked);
     end
   end
 
@@ -681,7 +748,7 @@ module tb_read_req;
       open_tag = {18'd0, 8'(r.gen), 6'(r.entry)};
       #1;
       sure_open = live_request_of(r) && (r.alloc_cycle < cycle) && (cycle > last_kill_cycle + 1);
-      if (sure_open || r.reported) begin
+      if ((sure_open || r.reported) && !r.resend) begin
         open_checks++;
         check(open == sure_open, $sformatf(
               "open answer for entry %0d generation %0d of QPN %0d PSN %0d is %0b", r.entry,
@@ -708,8 +775,9 @@ module tb_read_req;
       return;
     end
     tag = ort_tag_t'(offer_tag);
-    check(holder[tag.entry] < 0 || (requests[holder[tag.entry]].settled &&
-          !held_now(holder[tag.entry])), $sformatf("entry %0d offered while held", tag.entry));
+    check(holder[tag.entry] < 0 || (requests[holder[tag.entry]].settled && !held_now(
+          holder[tag.entry]) && !failed_kept(holder[tag.entry]) && !waiting_now(holder[tag.entry])),
+          $sformatf("entry %0d offered while held", tag.entry));
     if (last_gen[tag.entry] >= 0) begin
       check(
           int'(tag.gen) == ((last_gen[tag.entry] + 1) % 256), $sformatf(
@@ -908,7 +976,14 @@ module tb_read_req;
     int held;
     held = 0;
     foreach (holder[e]) begin
-      if (holder[e] >= 0 && (!requests[holder[e]].settled || held_now(holder[e]))) held++;
+      if (holder[e] >= 0 && (!requests[holder[e]].settled || held_now(
+              holder[e]
+          ) || failed_kept(
+              holder[e]
+          ) || waiting_now(
+              holder[e]
+          )))
+        held++;
     end
     return held;
   endfunction
@@ -951,6 +1026,124 @@ module tb_read_req;
     new_request(0, 1, 12, 8, rid);
     respond_plain(rid, 0, 1);
     check_settled("in order");
+  endtask
+
+  // Responses of several QPs interleave between a HEAD and its TAIL, as pipeline B's replay
+  // of a missed QP allows
+  task automatic phase_interleaved_qps();
+    int         rid_a;
+    int         rid_b;
+    int         rid_c;
+    int         rid_d;
+    ort_event_t ev_a;
+    ort_event_t ev_b;
+    ort_event_t ev_d;
+    new_request(2, 0, 10, 2 * 1024, rid_a);
+    new_request(3, 0, 11, 2 * 2048, rid_b);
+    new_request(4, 1, 12, 8, rid_c);
+    new_request(5, 0, 10, 1024, rid_d);
+    for (int i = 0; i < 2; i++) begin
+      ev_a = make_event(rid_a, i, 1);
+      ev_b = make_event(rid_b, i, i == 0);
+      ev_d = make_event(rid_d, 0, 1);
+      ev_a.kind = RXE_HEAD;
+      push_event(ev_a);
+      ev_b.kind = RXE_HEAD;
+      push_event(ev_b);
+      if (i == 0) respond_plain(rid_c, 0, 1);
+      ev_b.kind = RXE_TAIL;
+      push_event(ev_b);
+      if (i == 1) begin
+        ev_d.kind = RXE_HEAD;
+        push_event(ev_d);
+      end
+      ev_a.kind = RXE_TAIL;
+      push_event(ev_a);
+      if (i == 1) begin
+        ev_d.kind = RXE_TAIL;
+        push_event(ev_d);
+      end
+    end
+    respond_plain(rid_b, 1, 1);
+    check_settled("interleaved QPs");
+    check(
+        requests[rid_a].complete && requests[rid_b].complete && requests[rid_c].complete &&
+          requests[rid_d].complete,
+        "interleaved responses complete every request");
+  endtask
+
+  // A request whose write fails reports, and stays open to the probe until its QP is killed,
+  // so the completion walk cannot pass it before pipeline B has taken the report
+  task automatic phase_failed_stays_open();
+    int rid;
+    bit open_now;
+    int waited;
+    new_request(6, 0, 10, 1024, rid);
+    force_error_rid = rid;
+    respond_plain(rid, 0, 1);
+    waited = 0;
+    while (!requests[rid].reported && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(requests[rid].reported, "failed request reported");
+    repeat (20) @(negedge clk);
+    job_is_open(rid, open_now);
+    check(open_now, "failed request still open after its report");
+    check(int'(free_count) == ORT_ENTRIES - held_in_model(), "failed request keeps its entry");
+    kill(6);
+    repeat (10) @(negedge clk);
+    job_is_open(rid, open_now);
+    check(!open_now, "failed request closed by the kill of its QP");
+    force_error_rid = -1;
+    check_settled("failed request kept");
+
+    // Create the QP again for later phases
+    qp_dead[6] = 0;
+  endtask
+
+  // A request whose response is complete but which no ACK covers stays in the table. A lookup
+  // sends it again whole, past the range check, and its ACK frees it.
+  task automatic phase_resend_unacked();
+    int read_rid;
+    int atomic_rid;
+    int ranges_before;
+    bit open_now;
+    bit have;
+    auto_ack = 0;
+    new_request(4, 0, 10, 2 * 1024 + 100, read_rid);
+    new_request(4, 1, 12, 8, atomic_rid);
+    for (int i = 0; i <= requests[read_rid].last; i++) respond_plain(read_rid, i, 1);
+    respond_plain(atomic_rid, 0, 1);
+    check_settled("complete requests wait for their ACK");
+    check(requests[read_rid].reported && requests[atomic_rid].reported,
+          "complete requests reported");
+    job_is_open(read_rid, open_now);
+    check(open_now, "a job finds the unacknowledged READ");
+    job_is_open(atomic_rid, open_now);
+    check(open_now, "a job finds the unacknowledged atomic");
+
+    // The round's lookups send both again whole
+    ranges_before = range_seen;
+    send_lookup(4, requests[read_rid].psn);
+    send_lookup(4, requests[atomic_rid].psn);
+    repeat (30) @(negedge clk);
+    check(range_seen - ranges_before == 2, $sformatf(
+          "%0d whole requests sent again, expected 2", range_seen - ranges_before));
+    check(expect_ranges.size() == 0, "whole ranges as expected");
+    @(posedge clk);
+    open_tag = {18'd0, 8'(requests[read_rid].gen), 6'(requests[read_rid].entry)};
+    #1;
+    check(open, "the whole READ passes the open check");
+    range_arrived(read_rid, 0, have);
+    check(!have, "the whole READ passes the range check");
+
+    // The duplicate's responses are stale, and the ACK frees both
+    respond_plain(read_rid, 0, 1);
+    auto_ack = 1;
+    check_settled("ACK after the whole requests");
+    job_is_open(read_rid, open_now);
+    check(!open_now, "acknowledged READ closed");
   endtask
 
   task automatic phase_reorder_duplicates();
@@ -1181,6 +1374,7 @@ module tb_read_req;
     alloc_wqe = 90;
     new_request(2, 1, 12, 8, rid);
     respond_plain(rid, 0, 1);
+    repeat (3) @(negedge clk);
     send_lookup(2, requests[rid].psn);
     range_arrived(rid, 0, have);
     check(have, "range check finds the completed atomic's result");
@@ -1299,6 +1493,14 @@ module tb_read_req;
       for (int i = live.size() - 1; i >= 0; i--) begin
         if (requests[live[i]].settled) live.delete(i);
       end
+
+      // Kill the QP of a failed request once it has reported, as pipeline B does
+      foreach (requests[rid]) begin
+        if (failed_kept(rid) && requests[rid].reported && !qp_dead[requests[rid].qpn]) begin
+          kill(requests[rid].qpn);
+          break;
+        end
+      end
       if (choice < 12 || live.size() == 0) begin
         int rid;
         int qpn;
@@ -1381,6 +1583,9 @@ module tb_read_req;
     check(free_count == ORT_ENTRIES, "free list not full after the sweep");
 
     phase_in_order();
+    phase_interleaved_qps();
+    phase_failed_stays_open();
+    phase_resend_unacked();
     phase_reorder_duplicates();
     phase_gap_and_lookup();
     phase_stale_tags();
