@@ -228,17 +228,33 @@ static int gm_region_check(int engine, uint32_t key, uint16_t pd, uint64_t va, u
   return (region->rights & right) == right;
 }
 
+uint64_t gm_pte_addr(int engine, uint32_t key, uint64_t va) {
+  gm_region *region = &gm_engines[engine].region[key & 0x3FFu];
+  int shift = region->page_2m ? 21 : 12;
+  uint64_t page_mask = ((uint64_t)1 << shift) - 1;
+  return region->pt_base + 8 * ((va - (region->base & ~page_mask)) >> shift);
+}
+
 int gm_translate(int engine, uint32_t key, uint64_t va, uint64_t *pa) {
   gm_region *region = &gm_engines[engine].region[key & 0x3FFu];
   int shift = region->page_2m ? 21 : 12;
   uint64_t page_mask = ((uint64_t)1 << shift) - 1;
-  uint64_t entry = (va - (region->base & ~page_mask)) >> shift;
   uint8_t bytes[8];
   uint64_t pte;
-  gm_read(&gm_engines[engine].image, region->pt_base + 8 * entry, bytes, 8);
+  gm_read(&gm_engines[engine].image, gm_pte_addr(engine, key, va), bytes, 8);
   pte = gm_get_le(bytes, 8);
   if (!(pte & 1u)) return 0;
   *pa = (pte & ~page_mask) + (va & page_mask);
+  return 1;
+}
+
+/* Whether every byte of a range has a valid page-table entry */
+int gm_mapped(int engine, uint32_t key, uint64_t va, uint64_t len) {
+  uint64_t i;
+  uint64_t pa;
+  for (i = 0; i < len; i++) {
+    if (!gm_translate(engine, key, va + i, &pa)) return 0;
+  }
   return 1;
 }
 
@@ -420,7 +436,8 @@ static void gm_write(int engine, gm_qp *qp, uint32_t qpn, const uint8_t *wqe) {
       uint64_t offset = (uint64_t)i * qp->mtu;
       uint64_t size = i + 1 < packets ? qp->mtu : len - offset;
       if (!gm_region_check(peer_engine, rkey, peer->pd, raddr + offset, size,
-                           GM_RIGHT_REMOTE_WRITE)) {
+                           GM_RIGHT_REMOTE_WRITE) ||
+          !gm_mapped(peer_engine, rkey, raddr + offset, size)) {
         cqe->status_mask = 1u << GM_ST_REMOTE_ACCESS;
         gm_enter_error(engine, qp, qpn);
         gm_enter_error(peer_engine, peer, qp->remote_qpn);

@@ -106,6 +106,8 @@ int gm_post_recv(int engine, uint32_t qpn, uint16_t producer);
 void gm_set_lenient(int engine, uint32_t qpn);
 void gm_qp_loosen(int engine, uint32_t qpn);
 int gm_translate(int engine, uint32_t key, uint64_t va, uint64_t *pa);
+uint64_t gm_pte_addr(int engine, uint32_t key, uint64_t va);
+int gm_mapped(int engine, uint32_t key, uint64_t va, uint64_t len);
 uint32_t gm_qp_next_psn(int engine, uint32_t qpn);
 uint32_t gm_qp_epsn(int engine, uint32_t qpn);
 int gm_qp_error(int engine, uint32_t qpn);

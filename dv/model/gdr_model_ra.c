@@ -286,6 +286,18 @@ static int gm_ra_copy(int source, uint32_t source_key, uint64_t source_va, int t
   return 1;
 }
 
+/* Copy the bytes whose target page is mapped, as bytes that may or may not be written */
+static void gm_ra_copy_mapped(int source, uint32_t source_key, uint64_t source_va, int target,
+                              uint32_t target_key, uint64_t target_va, uint64_t len) {
+  uint64_t i;
+  for (i = 0; i < len; i++) {
+    if (gm_mapped(target, target_key, target_va + i, 1)) {
+      gm_ra_copy(source, source_key, source_va + i, target, target_key, target_va + i, 1,
+                 GM_TAG_ANY);
+    }
+  }
+}
+
 /* Responder state that stops a request before it runs: the requester sees a status */
 static int gm_ra_refused(int engine, uint32_t qpn, gm_qp_view *peer, int peer_engine,
                          uint32_t peer_qpn, uint8_t right_flag, gm_cqe *cqe) {
@@ -318,6 +330,7 @@ static void gm_read(int engine, uint32_t qpn, const gm_qp_view *qp, const uint8_
   uint32_t first_psn = gm_qp_next_psn(engine, qpn);
   gm_cqe *cqe = gm_qp_expect(engine, qpn, 0, GM_ST_OK);
   uint32_t j;
+  int local_ok;
   cqe->wqe_index = index;
   cqe->opcode = GM_WQE_READ;
 
@@ -325,10 +338,7 @@ static void gm_read(int engine, uint32_t qpn, const gm_qp_view *qp, const uint8_
     gm_ra_fault("READ of 0 bytes", engine, qpn);
     return;
   }
-  if (!gm_access(engine, lkey, qp->pd, laddr, len, GM_RIGHT_LOCAL_WRITE)) {
-    gm_ra_fault("READ into a buffer its lkey does not grant is not modeled", engine, qpn);
-    return;
-  }
+  local_ok = gm_access(engine, lkey, qp->pd, laddr, len, GM_RIGHT_LOCAL_WRITE);
   gm_qp_advance(engine, qpn, requests, 0);
   for (j = 0; j < requests; j++) {
     uint64_t offset = (uint64_t)j * span;
@@ -354,6 +364,17 @@ static void gm_read(int engine, uint32_t qpn, const gm_qp_view *qp, const uint8_
       break;
     }
     gm_qp_advance(peer_engine, qp->remote_qpn, 0, 1);
+  }
+
+  /* A result that fails its translation completes the READ with a local access error. Nothing
+     lands outside the lkey's rights, and the bytes of valid pages may or may not be placed */
+  if (j == requests && !(local_ok && gm_mapped(engine, lkey, laddr, len))) {
+    cqe->status_mask = 1u << GM_ST_LOCAL_ACCESS;
+    gm_qp_fail(engine, qpn);
+    if (local_ok) gm_ra_copy_mapped(peer_engine, rkey, raddr, engine, lkey, laddr, len);
+    gm_read_open(engine, qpn, peer_engine, rkey, raddr, lkey, laddr, len);
+    gm_qp_track(engine, qpn, engine, lkey, laddr, len);
+    return;
   }
 
   /* Responses of a READ that ended in error may or may not be placed */
@@ -386,14 +407,16 @@ static void gm_atomic(int engine, uint32_t qpn, const gm_qp_view *qp, const uint
   uint8_t bytes[GM_ATOMIC_BYTES];
   int hit;
   int i;
+  int local_ok;
   cqe->wqe_index = index;
   cqe->opcode = opcode;
 
-  if ((laddr & 7u) != 0 || !gm_access(engine, lkey, qp->pd, laddr, GM_ATOMIC_BYTES,
-                                      GM_RIGHT_LOCAL_WRITE)) {
-    gm_ra_fault("atomic into a buffer its lkey does not grant is not modeled", engine, qpn);
+  if ((laddr & 7u) != 0) {
+    gm_ra_fault("atomic result not 8-byte aligned", engine, qpn);
     return;
   }
+  local_ok = gm_access(engine, lkey, qp->pd, laddr, GM_ATOMIC_BYTES, GM_RIGHT_LOCAL_WRITE) &&
+             gm_mapped(engine, lkey, laddr, GM_ATOMIC_BYTES);
   gm_qp_advance(engine, qpn, 1, 0);
   gm_read_remember(engine, qpn, psn, lkey, laddr, GM_ATOMIC_BYTES);
   if (!gm_qp_look(peer_engine, qp->remote_qpn, &peer)) {
@@ -424,6 +447,14 @@ static void gm_atomic(int engine, uint32_t qpn, const gm_qp_view *qp, const uint
   }
   gm_qp_advance(peer_engine, qp->remote_qpn, 0, 1);
   gm_read_observe(engine, qpn, rkey, raddr, GM_ATOMIC_BYTES);
+
+  /* A result that fails its translation is not written and fails the WQE locally */
+  if (!local_ok) {
+    cqe->status_mask = 1u << GM_ST_LOCAL_ACCESS;
+    gm_qp_fail(engine, qpn);
+    gm_qp_track(engine, qpn, peer_engine, rkey, raddr, GM_ATOMIC_BYTES);
+    return;
+  }
 
   /* Return the original value to the requester */
   gm_put_le(bytes, original, GM_ATOMIC_BYTES);

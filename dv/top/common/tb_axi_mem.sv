@@ -54,9 +54,13 @@ module tb_axi_mem #(
     bit          error;
   } burst_t;
 
-  // Stall percentage of every channel and write response latency, set by the test
+  // Stall percentage of every channel and the read and write latencies, set by the test. Each
+  // latency is drawn from its value up to its value plus its spread.
   int stall_pct = 0;
   int write_latency = MEMORY_LATENCY;
+  int read_latency = MEMORY_LATENCY;
+  int write_spread = 0;
+  int read_spread = 0;
 
   burst_t reads[IDS][$];
   burst_t writes[$];
@@ -68,6 +72,10 @@ module tb_axi_mem #(
 
   function automatic bit stall();
     return ($urandom % 100) < stall_pct;
+  endfunction
+
+  function automatic longint latency(input int base, input int spread);
+    return longint'(base) + (spread > 0 ? longint'($urandom % (spread + 1)) : 0);
   endfunction
 
   // Check the master's address rules
@@ -119,7 +127,7 @@ module tb_axi_mem #(
         burst.addr = araddr;
         burst.beats = int'(arlen) + 1;
         burst.beat = 0;
-        burst.due = cycle + longint'(MEMORY_LATENCY);
+        burst.due = cycle + latency(read_latency, read_spread);
         burst.error = tb_mem_read_error(ENGINE, longint'(araddr)) != 0;
         reads[arid].push_back(burst);
         check(reads_waiting() <= READS_OUTSTANDING, $sformatf(
@@ -135,7 +143,7 @@ module tb_axi_mem #(
         burst.addr = awaddr;
         burst.beats = int'(awlen) + 1;
         burst.beat = 0;
-        burst.due = cycle + longint'(write_latency);
+        burst.due = cycle + latency(write_latency, write_spread);
         burst.error = tb_mem_error(ENGINE, longint'(awaddr)) != 0;
         writes.push_back(burst);
         check(writes.size() + responses.size() <= WRITES_OUTSTANDING, $sformatf(

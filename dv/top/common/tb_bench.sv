@@ -373,6 +373,7 @@ module tb_top;
   `define TB_WITH_POOLS
   `define TB_WITH_REVIEW
   `define TB_WITH_REVIEW2
+  `define TB_WITH_RESPONDER
 `endif
 `ifdef TB_WITH_RATE
   `include "tb_tests_rate.svh"
@@ -391,6 +392,9 @@ module tb_top;
 `endif
 `ifdef TB_WITH_REVIEW2
   `include "tb_tests_review2.svh"
+`endif
+`ifdef TB_WITH_RESPONDER
+  `include "tb_tests_responder.svh"
 `endif
 
   // Start reset with a falling edge, so every asynchronous reset takes effect before the first clock

@@ -375,6 +375,16 @@ int tb_region(int engine, int index, int pd, int rights, long long va, long long
   return (int)((tag << 10) | (uint32_t)index);
 }
 
+/* Clear the valid bit of the page-table entry that maps va, in host memory and the model */
+void tb_page_invalid(int engine, int key, long long va) {
+  uint64_t addr = gm_pte_addr(engine, (uint32_t)key, (uint64_t)va);
+  uint8_t entry[8];
+  int i;
+  for (i = 0; i < 8; i++) entry[i] = gm_mem_get(gm_image(engine), addr + (uint64_t)i);
+  entry[0] &= 0xFEu;
+  tb_setup(engine, addr, entry, 8);
+}
+
 /* Completion queue with a zeroed ring */
 void tb_cq(int engine, int cqn, int log_size, int vector, svBitVecVal *words) {
   uint64_t size = 64ull << log_size;

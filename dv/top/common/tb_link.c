@@ -36,6 +36,7 @@ typedef struct tb_frame {
   int bad;
   int forged;
   int cut;
+  int quiet; /* a bench frame no monitor follows */
   struct tb_frame *next;
 } tb_frame;
 
@@ -1022,12 +1023,12 @@ void tb_link_rx_taken(int d, long long idle) {
     dir->count[TB_DELIVERED_BAD_CRC]++;
   } else if (frame->forged) {
     dir->count[TB_DELIVERED_FORGED]++;
-  } else {
+  } else if (!frame->quiet) {
     tb_delivered(1 - d, frame, (unsigned long long)idle);
   }
 
   /* Bad copies of WRITE and READ response payload may be placed and overwritten */
-  if ((frame->bad || frame->mac_error) && !frame->cut) {
+  if ((frame->bad || frame->mac_error) && !frame->cut && !frame->quiet) {
     tb_header header = tb_parse(frame->bytes, frame->len);
     int engine = 1 - d;
     if (header.ok) {
@@ -1094,7 +1095,7 @@ void tb_link_inject_foreign(int d, long long cycle) {
 }
 
 /* A request the bench sends in place of engine d, over IPv4 without a tag */
-static void tb_inject(int d, long long cycle, const uint8_t *transport, int len, int forged) {
+static tb_frame *tb_inject(int d, long long cycle, const uint8_t *transport, int len, int forged) {
   uint8_t bytes[8192];
   int udp_len = 8 + len + 4;
   tb_header header;
@@ -1117,7 +1118,7 @@ static void tb_inject(int d, long long cycle, const uint8_t *transport, int len,
   header = tb_parse(bytes, 42 + len + 4);
   if (!header.ok) {
     tb_fail_text("bench request frame does not parse");
-    return;
+    return NULL;
   }
   tb_fix_transport(bytes, &header);
   {
@@ -1126,6 +1127,7 @@ static void tb_inject(int d, long long cycle, const uint8_t *transport, int len,
     frame->forged = forged;
     if (forged) tb_dirs[d].count[TB_FORGED]++;
     tb_enqueue(&tb_dirs[d], frame);
+    return frame;
   }
 }
 
@@ -1150,6 +1152,67 @@ void tb_link_inject_forged(int d, long long cycle, int qpn, int psn, int oldest,
   tb_put_be(transport + 28, 64, 4);
   for (i = 0; i < 64; i++) transport[32 + i] = (uint8_t)tb_random();
   tb_inject(d, cycle, transport, (int)sizeof(transport), 1);
+}
+
+/* A packet of any opcode from engine d's address to QP qpn of the other engine, with an
+   extension and payload of random bytes, that no monitor follows. Damage 1 spoils the CRC, 2 sets
+   the MAC error, 3 ends the frame a few bytes before its IP length and 4 runs it past it. */
+enum { TB_DAMAGE_NONE, TB_DAMAGE_CRC, TB_DAMAGE_MAC, TB_DAMAGE_SHORT, TB_DAMAGE_LONG };
+
+void tb_link_inject_packet(int d, long long cycle, int opcode, int qpn, int psn, int pay_len,
+                           int damage) {
+  uint8_t transport[16 + 32 + 4096 + 64];
+  int ext = opcode >= 0 && opcode <= (int)TB_OP_CNP ? tb_ext_len[opcode] : 0;
+  int len = 16 + ext + pay_len;
+  tb_dir *dir = &tb_dirs[d];
+  tb_frame *frame;
+  int i;
+  if (pay_len < 0 || pay_len > 4096) {
+    tb_fail_text("bench packet payload out of range");
+    return;
+  }
+  memset(transport, 0, sizeof(transport));
+  transport[0] = (uint8_t)opcode;
+  transport[1] = 0x81u;
+  tb_put_be(transport + 5, (uint32_t)qpn, 3);
+  tb_put_be(transport + 9, (uint32_t)psn & TB_PSN_MASK, 3);
+  for (i = 16; i < len; i++) transport[i] = (uint8_t)tb_random();
+  frame = tb_inject(d, cycle, transport, len, 0);
+  if (!frame) return;
+
+  /* Damage the queued frame */
+  frame->quiet = 1;
+  if (damage == TB_DAMAGE_CRC) {
+    frame->bytes[frame->len - 1] ^= 0x5Au;
+    frame->bad = 1;
+    dir->count[TB_CORRUPTED]++;
+  } else if (damage == TB_DAMAGE_MAC) {
+    frame->mac_error = 1;
+    dir->count[TB_MAC_ERRORS]++;
+  } else if (damage == TB_DAMAGE_SHORT) {
+    frame->len -= 8;
+  } else if (damage == TB_DAMAGE_LONG) {
+    uint8_t *longer = (uint8_t *)calloc(1, (size_t)frame->len + 8);
+    memcpy(longer, frame->bytes, (size_t)frame->len);
+    free(frame->bytes);
+    frame->bytes = longer;
+    frame->len += 8;
+  }
+}
+
+/* A frame of one beat, given byte by byte from bit 0, that no monitor follows */
+void tb_link_inject_raw(int d, long long cycle, const svBitVecVal *data, int len) {
+  uint8_t bytes[64];
+  tb_frame *frame;
+  int i;
+  if (len < 1 || len > 64) {
+    tb_fail_text("bench raw frame length out of range");
+    return;
+  }
+  for (i = 0; i < len; i++) bytes[i] = (uint8_t)(data[i / 4] >> (8 * (i % 4)));
+  frame = tb_copy(bytes, len, (unsigned long long)cycle + (unsigned long long)tb_dirs[d].delay);
+  frame->quiet = 1;
+  tb_enqueue(&tb_dirs[d], frame);
 }
 
 /* Drop the next copies of one PSN sent toward a QP; a negative count drops every copy */
