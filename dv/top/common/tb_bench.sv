@@ -374,6 +374,7 @@ module tb_top;
   `define TB_WITH_REVIEW
   `define TB_WITH_REVIEW2
   `define TB_WITH_REQUESTER
+  `define TB_WITH_RESPONDER
 `endif
 `ifdef TB_WITH_RATE
   `include "tb_tests_rate.svh"
@@ -395,6 +396,9 @@ module tb_top;
 `endif
 `ifdef TB_WITH_REQUESTER
   `include "tb_tests_requester.svh"
+`endif
+`ifdef TB_WITH_RESPONDER
+  `include "tb_tests_responder.svh"
 `endif
 
   // Start reset with a falling edge, so every asynchronous reset takes effect before the first clock
