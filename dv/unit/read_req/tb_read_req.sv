@@ -277,6 +277,23 @@ module tb_read_req;
     return requests[rid].settled && requests[rid].failed && !requests[rid].killed;
   endfunction
 
+  // Expect one range of a request, in bytes from the request start
+  function automatic void expect_range(int rid, longint offset, longint len);
+    request_t r;
+    expect_range_t e;
+    r = requests[rid];
+    e.rid = rid;
+    e.range.qpn = QPN_W'(r.qpn);
+    e.range.psn = PSN_W'(r.psn);
+    e.range.tag = {18'd0, 8'(r.gen), 6'(r.entry)};
+    e.range.wqe_index = WQE_IDX_W'(r.wqe);
+    e.range.kind = r.atomic ? ORT_ATOMIC : ORT_READ;
+    e.range.start = MLEN_W'(r.start);
+    e.range.offset = 32'(offset);
+    e.range.len = 32'(len);
+    expect_ranges.push_back(e);
+  endfunction
+
   // Expect the missing runs of a request, in offset order
   function automatic void expect_walk(int rid);
     request_t r;
@@ -289,21 +306,11 @@ module tb_read_req;
       end else begin
         int first;
         longint end_bytes;
-        expect_range_t e;
         first = index;
         while (index <= r.last && !r.claimed[index]) index++;
         end_bytes = longint'(index) << r.shift;
         if (end_bytes > r.len) end_bytes = r.len;
-        e.rid = rid;
-        e.range.qpn = QPN_W'(r.qpn);
-        e.range.psn = PSN_W'(r.psn);
-        e.range.tag = {18'd0, 8'(r.gen), 6'(r.entry)};
-        e.range.wqe_index = WQE_IDX_W'(r.wqe);
-        e.range.kind = r.atomic ? ORT_ATOMIC : ORT_READ;
-        e.range.start = MLEN_W'(r.start);
-        e.range.offset = 32'(longint'(first) << r.shift);
-        e.range.len = 32'(end_bytes - (longint'(first) << r.shift));
-        expect_ranges.push_back(e);
+        expect_range(rid, longint'(first) << r.shift, end_bytes - (longint'(first) << r.shift));
       end
     end
   endfunction
@@ -422,17 +429,7 @@ module tb_read_req;
         expect_walk(rid);
       end else if (r.complete && !r.killed && !r.failed && !r.acked) begin
         // Sent again whole, since no ACK covers it yet
-        expect_range_t e;
-        e.rid = rid;
-        e.range.qpn = QPN_W'(r.qpn);
-        e.range.psn = PSN_W'(r.psn);
-        e.range.tag = {18'd0, 8'(r.gen), 6'(r.entry)};
-        e.range.wqe_index = WQE_IDX_W'(r.wqe);
-        e.range.kind = r.atomic ? ORT_ATOMIC : ORT_READ;
-        e.range.start = MLEN_W'(r.start);
-        e.range.offset = 0;
-        e.range.len = 32'(r.len);
-        expect_ranges.push_back(e);
+        expect_range(rid, 0, r.len);
         requests[rid].resend = 1;
       end
     end
