@@ -173,12 +173,14 @@ begin
   return u;
 end;
 
+-- A READ or atomic is done once its response is complete and an ACK, or its own response,
+-- has moved the cumulative PSN past it
 function acknowledged(m: msg_t): boolean;
 begin
   if kind_of(m) = K_WRITE then
     return m < cum | req_mark[m];
   end;
-  return response_complete(m);
+  return response_complete(m) & m < cum;
 end;
 
 -- A marked PSN above the cumulative ACK is held by the responder
@@ -304,7 +306,11 @@ begin
   p.psn := wire(m);
   p.una := wire(una());
   p.ghost := m;
-  if m = MSG_READ then
+  if m = MSG_READ & read_complete() then
+    -- Send a complete READ that no ACK covers again whole
+    p.first := 0;
+    p.last := READ_LENGTH - 1;
+  elsif m = MSG_READ then
     -- Re-request the missing range from its first offset
     p.first := READ_LENGTH - 1;
     p.last := 0;
@@ -433,14 +439,15 @@ begin
     end;
 
   case K_READ_RESP:
+    -- While the QP holds a bitmap only ACKs move the cumulative PSN
     old_una := una();
-    if RESPONSE_ACKS_EARLIER_PSNS then take_cumulative(p.ghost + 1); end;
+    if RESPONSE_ACKS_EARLIER_PSNS & !req_bitmap then take_cumulative(p.ghost + 1); end;
     read_got[p.first] := true;
     write_deadline(old_una);
 
   case K_ATOMIC_RESP:
     old_una := una();
-    if RESPONSE_ACKS_EARLIER_PSNS then take_cumulative(p.ghost + 1); end;
+    if RESPONSE_ACKS_EARLIER_PSNS & !req_bitmap then take_cumulative(p.ghost + 1); end;
     assert p.value = first_result[p.ghost]
       "atomic answered with a result other than the first";
     if !atomic_done[p.ghost] then
@@ -628,8 +635,9 @@ begin
     if p.kind = K_WRITE then
       ack_pending := true;
     elsif p.kind = K_READ then
-      -- Execute a duplicate READ for the requested range
+      -- Execute a duplicate READ for the requested range, and acknowledge it
       if entries_free() > 0 then
+        ack_pending := true;
         e := find_free_entry();
         entry[e].state := E_EXEC_READ;
         entry[e].msg := m;
@@ -644,6 +652,7 @@ begin
           assert rec[r].ghost = m "record matches another atomic";
           found := true;
           if rec[r].done then
+            ack_pending := true;
             atomic_send[m] := true;
             atomic_value[m] := rec[r].value;
           elsif !DROP_UNDONE_DUPLICATE & entries_free() > 0 then
@@ -764,8 +773,7 @@ ruleset m: msg_t do
 end;
 
 rule "write completion"
-  !qp_error & completions < MESSAGES
-  & (completions < cum | kind_of(completions) != K_WRITE)
+  !qp_error & completions < MESSAGES & completions < cum
   & (kind_of(completions) = K_WRITE | response_complete(completions))
 ==>
 begin
@@ -1026,6 +1034,7 @@ cover "record reused by the next atomic" exists r: record_t do rec[r].valid & re
 cover "record not done while a request is on the link" exists r: record_t do rec[r].valid & !rec[r].done & atomic_executions[rec[r].ghost] = 1 end & !request_link_empty();
 cover "held atomic" exists e: entry_t do !isundefined(entry[e].state) & entry[e].state = E_HELD_ATOMIC end;
 cover "partial READ re-request" read_got[1] & !read_got[0] & issued[MSG_READ];
+cover "complete READ sent again before its ACK" read_complete() & issued[MSG_READ];
 cover "selective NAK" exists m: msg_t do sel_nak_pending[m] end;
 cover "sequence NAK" seq_nak_pending;
 cover "requester bitmap in use" req_bitmap;
