@@ -20,7 +20,7 @@ module gdr_read_req_resp_chk
 );
 
   logic checks_off;
-  logic [2**QPN_W-1:0] open_qp_q;
+  logic open_qp_q  [2**QPN_W];
   logic open_here;
 
   assign checks_off = !rst_n;
@@ -29,9 +29,7 @@ module gdr_read_req_resp_chk
   // Track the response of each QP between its HEAD and its TAIL
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      /* verilator lint_off WIDTHCONCAT */
-      open_qp_q <= '0;
-      /* verilator lint_on WIDTHCONCAT */
+      for (int q = 0; q < 2 ** QPN_W; q++) open_qp_q[q] <= 1'b0;
     end else if (s1_is_head || s1_is_tail) begin
       open_qp_q[s1_qpn] <= s1_is_head;
     end
