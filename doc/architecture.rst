@@ -1853,14 +1853,24 @@ outside the span and is never marked. The execute stage counts the lookups
 in the three stages in the room it keeps in the lookup queue.
 
 The holes of a SACK round are found after the execute stage, so the probe
-there never sees them. Before a job enters the job queue, ``gdr_retx`` asks
-the table whether its QPN and PSN are an open request
-(``retx_rdreq_job_probe``). Such a job is not sent, because the request
-would leave without its tag and length. It becomes a lookup instead, unless
-the bitmap stages push a lookup in the same cycle or the lookup queue holds
-``OUT_DEPTH - EXEC_SLACK - BITMAP_STAGES - 1`` or more, which keeps the
-room the lookups in the bitmap stages and the execute stage's operations in
-flight need. A hole dropped that way is looked up by the timeout's round.
+there never sees them. As a hole leaves the expander, ``gdr_retx`` asks the
+table whether its QPN and PSN are an open request or one that waits for its
+ACK (``retx_rdreq_job_probe``). Such a hole does not go to the locator,
+because the request would leave without its tag and length. It becomes a
+lookup instead, unless the bitmap stages push a lookup in the same cycle or
+the lookup queue holds ``OUT_DEPTH - EXEC_SLACK - BITMAP_STAGES - 1`` or
+more, which keeps the room the lookups in the bitmap stages and the execute
+stage's operations in flight need. A hole dropped that way is looked up by
+the timeout's round.
+
+The transmit side keeps a QP's packets in the order they are made, so the
+ranges of a lookup must be made before the next job of the round. A
+retransmission turn is therefore declined, and the expander emits no hole,
+while any lookup is on its way to the table or still has ranges to issue
+there (``rdreq_retx_walk_busy``: a lookup in the table's stages, a walk
+queued, deferred or running, or a range waiting for the scheduler). The
+hold covers every QP at once, which is simple and bounded: a walk issues a
+range every three cycles while the scheduler takes them.
 A hole was unmarked when its search read the bitmap, but a mark that an ACK
 sets while the hole waits in the expander or the locator does not stop its
 lookup, and a re-request has no confirm.

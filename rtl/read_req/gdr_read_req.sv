@@ -76,6 +76,9 @@ module gdr_read_req
     input  logic [      31:0] sched_rdreq_check_offset,
     output logic              rdreq_sched_check_have,
 
+    // A lookup or walk has ranges still to issue
+    output logic rdreq_retx_walk_busy,
+
     output logic                    rdreq_regs_stale,
     output logic [FREE_COUNT_W-1:0] rdreq_free_count,
     output logic                    rdreq_init_done
@@ -295,7 +298,8 @@ module gdr_read_req
       .sched_rdreq_check_tag   (sched_rdreq_check_tag),
       .sched_rdreq_check_offset(sched_rdreq_check_offset),
       .rdreq_sched_check_have  (rdreq_sched_check_have),
-      .rdreq_regs_stale        (rdreq_regs_stale)
+      .rdreq_regs_stale        (rdreq_regs_stale),
+      .resp_walk_busy          (rdreq_retx_walk_busy)
   );
 
   // ---------------------------------------------------------------------

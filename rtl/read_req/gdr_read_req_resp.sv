@@ -68,7 +68,10 @@ module gdr_read_req_resp
     input  logic [      31:0] sched_rdreq_check_offset,
     output logic              rdreq_sched_check_have,
 
-    output logic rdreq_regs_stale
+    output logic rdreq_regs_stale,
+
+    // A lookup or walk has ranges still to issue
+    output logic resp_walk_busy
 );
 
   // Walks that found the range queue full, by entry
@@ -165,6 +168,7 @@ module gdr_read_req_resp
   logic        [                ORT_W-1:0] walk_entry;
   logic        [            ORT_GEN_W-1:0] walk_gen;
   logic                                    walk_live;
+  logic                                    walker_busy;
 
   logic                                    stale_q;
   logic                                    unused_bits;
@@ -179,8 +183,7 @@ module gdr_read_req_resp
       check_index_wide[31:RESP_IDX_W],
       walk_in_ready,
       place_in_ready,
-      place_count,
-      walk_count
+      place_count
   };
 
   // Static fields, local target and bitmap
@@ -567,7 +570,12 @@ module gdr_read_req_resp
       .walk_live              (walk_live),
       .rdreq_sched_range_valid(rdreq_sched_range_valid),
       .rdreq_sched_range_ready(rdreq_sched_range_ready),
-      .rdreq_sched_range      (rdreq_sched_range)
+      .rdreq_sched_range      (rdreq_sched_range),
+      .walk_busy              (walker_busy)
   );
+
+  // Every stage from a lookup to its last range, all flops
+  assign resp_walk_busy = look_valid_q || (s1_valid_q && s1_look_q) || (walk_count != '0) ||
+      rewalk_any || walker_busy;
 
 endmodule

@@ -19,7 +19,10 @@ module gdr_read_req_walk
 
     output logic       rdreq_sched_range_valid,
     input  logic       rdreq_sched_range_ready,
-    output ort_range_t rdreq_sched_range
+    output ort_range_t rdreq_sched_range,
+
+    // A bitmap is being walked or its last range waits for the scheduler
+    output logic walk_busy
 );
 
   localparam int INDEX_W = RESP_IDX_W + 1;
@@ -133,6 +136,7 @@ module gdr_read_req_walk
   end
 
   assign rdreq_sched_range_valid = range_valid_q;
+  assign walk_busy = (state_q != WALK_IDLE) || range_valid_q;
   assign rdreq_sched_range = range_q;
 
 endmodule

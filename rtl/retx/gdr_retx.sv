@@ -70,6 +70,7 @@ module gdr_retx
     input  ort_probe_hit_t rdreq_retx_probe,
     output ort_lookup_t    retx_rdreq_job_probe,
     input  logic           rdreq_retx_job_open,
+    input  logic           rdreq_retx_walk_busy,
     output logic           retx_rdreq_lookup_valid,
     input  logic           retx_rdreq_lookup_ready,
     output ort_lookup_t    retx_rdreq_lookup,
@@ -165,6 +166,7 @@ module gdr_retx
   logic                                              holes_exec_busy;
   logic                                              jobs_exec_room;
   logic                                              searches_exec_room;
+  logic                                              lookups_busy;
   logic           [                 SACK_RANGES-1:0] exec_marks_valid;
   logic                                              exec_post_valid;
   post_t                                             exec_post;
@@ -190,6 +192,7 @@ module gdr_retx
       .holes_exec_busy         (holes_exec_busy),
       .jobs_exec_room          (jobs_exec_room),
       .searches_exec_room      (searches_exec_room),
+      .lookups_exec_busy       (lookups_busy),
       .pool_exec_available     (pool_available),
       .pool_exec_handle        (pool_handle),
       .exec_pool_take          (pool_take),
@@ -322,7 +325,21 @@ module gdr_retx
   // Searches in the bitmap stages, the queue or the expander
   assign holes_exec_busy = holes_active || (bitmap_busy_search != '0) || bitmap_search_valid;
 
-  assign locate_in_valid = bitmap_post_valid || holes_post_valid;
+  // Turn a hole of an open READ or atomic, or of one that waits for its ACK, into a lookup
+  // before the locator, as the execute stage does with its own jobs, because the request
+  // would go out without its table fields. The hole search runs after the execute stage's
+  // probe.
+  logic hole_open;
+
+  assign retx_rdreq_job_probe.qpn = holes_post.carry.qpn;
+  assign retx_rdreq_job_probe.psn = holes_post.carry.psn;
+  assign hole_open = holes_post_valid && rdreq_retx_job_open;
+
+  // Lookups on their way to the table or still walking there
+  assign lookups_busy = rdreq_retx_walk_busy || retx_rdreq_lookup_valid ||
+      (bitmap_busy_lookup != '0) || bitmap_lookup_valid;
+
+  assign locate_in_valid = bitmap_post_valid || (holes_post_valid && !hole_open);
   assign locate_in = bitmap_post_valid ? bitmap_post : holes_post;
 
   gdr_retx_locate u_locate (
@@ -367,14 +384,9 @@ module gdr_retx
     err_almost_full
   };
 
-  // Turn a hole's job for an open READ or atomic into a lookup, as the execute stage does
-  // with its own jobs, because the request would go out without its table fields. The hole
-  // search runs after the execute stage's probe.
   logic job_push;
 
-  assign retx_rdreq_job_probe.qpn = locate_job.qpn;
-  assign retx_rdreq_job_probe.psn = locate_job.psn;
-  assign job_push = locate_job_valid && !rdreq_retx_job_open;
+  assign job_push = locate_job_valid;
 
   gdr_fifo #(
       .T    (gdr_tx_job_t),
@@ -590,7 +602,7 @@ module gdr_retx
   // Take a hole's lookup only beside no lookup of the execute stage and below the room that
   // stage's operations in flight may still need, in the bitmap stages or still to come. A hole
   // dropped here is looked up by the timeout's round.
-  assign hole_lookup = locate_job_valid && rdreq_retx_job_open && !bitmap_lookup_valid &&
+  assign hole_lookup = hole_open && !bitmap_lookup_valid &&
       (SUM_W'(lookup_count) < SUM_W'(OUT_DEPTH - EXEC_SLACK - BITMAP_STAGES - 1));
   assign lookup_push = bitmap_lookup_valid || hole_lookup;
   assign lookup_in = bitmap_lookup_valid ? bitmap_lookup : retx_rdreq_job_probe;
@@ -683,8 +695,9 @@ module gdr_retx
       (HOLE_SUM_W'(holes_count) + busy_search <= HOLE_SUM_W'(HOLE_DEPTH - HOLE_FREE_MIN));
 
   // Let the expander use a locator slot the bitmap stages leave free, while the job queue
-  // stays below its soft limit
-  assign holes_go = !bitmap_single_next && jobs_exec_room;
+  // stays below its soft limit. Hold the next hole behind a hole's lookup until the table has
+  // issued its ranges, so the round's jobs leave in PSN order.
+  assign holes_go = !bitmap_single_next && jobs_exec_room && !lookups_busy && !hole_open;
 
   // Keep turns, holes and new hole rounds below the soft limits
   assign jobs_exec_room = (SUM_W'(job_count) + SUM_W'(busy_job) + 1'b1 <= SUM_W'(JOB_SOFT));

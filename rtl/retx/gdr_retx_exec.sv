@@ -22,6 +22,9 @@ module gdr_retx_exec
     input logic jobs_exec_room,
     input logic searches_exec_room,
 
+    // A lookup of the request table has ranges still to issue
+    input logic lookups_exec_busy,
+
     // Bitmap pool
     input  logic             pool_exec_available,
     input  logic [BMP_W-1:0] pool_exec_handle,
@@ -136,6 +139,7 @@ module gdr_retx_exec
       .holes_exec_busy     (holes_exec_busy),
       .jobs_exec_room      (jobs_exec_room),
       .searches_exec_room  (searches_exec_room),
+      .lookups_exec_busy   (lookups_exec_busy),
       .pool_exec_available (pool_exec_available),
       .probe_exec_hit      (probe_exec_hit),
       .recover_exec_verdict(verdict)

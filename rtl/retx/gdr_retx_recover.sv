@@ -24,6 +24,9 @@ module gdr_retx_recover
     input logic jobs_exec_room,
     input logic searches_exec_room,
 
+    // A lookup of the request table has ranges still to issue
+    input logic lookups_exec_busy,
+
     // A bitmap is free in the pool
     input logic pool_exec_available,
 
@@ -336,8 +339,11 @@ module gdr_retx_recover
 
   // Decline a turn while the job queue is past its soft limit. The cursor stays and the QP
   // keeps retx_active, so a later turn takes the PSN. A full job queue would hold pipeline B's
-  // ready low, and ACKs would wait behind the scheduler's WQE reads.
-  assign retx_turn = exec_is_retx && exec_live && round_active && jobs_exec_room;
+  // ready low, and ACKs would wait behind the scheduler's WQE reads. Decline it also while a
+  // lookup still has ranges to issue, so a READ or atomic sent again by the table is made
+  // before the round's next job.
+  assign retx_turn = exec_is_retx && exec_live && round_active && jobs_exec_room &&
+      !lookups_exec_busy;
 
   // Skip the cursor over PSNs acknowledged since the round began
   assign cursor_skip = gdr_psn_before(req.cursor, req.acked_psn);

@@ -63,6 +63,7 @@ module tb_read_req;
   logic           [      31:0] check_offset;
   logic                        check_have;
   logic                        stale;
+  logic                        walk_busy;
   logic           [   ORT_W:0] free_count;
   logic                        init_done;
 
@@ -110,6 +111,7 @@ module tb_read_req;
       .sched_rdreq_check_tag   (check_tag),
       .sched_rdreq_check_offset(check_offset),
       .rdreq_sched_check_have  (check_have),
+      .rdreq_retx_walk_busy    (walk_busy),
       .rdreq_regs_stale        (stale),
       .rdreq_free_count        (free_count),
       .rdreq_init_done         (init_done)
@@ -543,6 +545,7 @@ module tb_read_req;
     // Every range lies inside an expected one. A walk deferred while the range queue was full
     // runs later, so ranges may come out of trigger order and leave out responses that
     // arrived meanwhile, and two deferred walks of one request give one walk.
+    if (rst_n && range_valid && !walk_busy) check(0, "a range waits while the table reports no walk");
     if (rst_n && range_valid && range_ready) begin
       int found;
       range_seen++;

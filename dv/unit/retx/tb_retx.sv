@@ -70,6 +70,7 @@ module tb_retx;
   ort_probe_hit_t              probe_hit = '0;
   ort_lookup_t                 job_probe;
   logic                        job_open = 1'b0;
+  logic                        walk_busy = 1'b0;
   logic                        lookup_valid;
   logic                        lookup_ready;
   ort_lookup_t                 lookup;
@@ -139,6 +140,7 @@ module tb_retx;
       .rdreq_retx_probe          (probe_hit),
       .retx_rdreq_job_probe      (job_probe),
       .rdreq_retx_job_open       (job_open),
+      .rdreq_retx_walk_busy      (walk_busy),
       .retx_rdreq_lookup_valid   (lookup_valid),
       .retx_rdreq_lookup_ready   (lookup_ready),
       .retx_rdreq_lookup         (lookup),
@@ -254,6 +256,22 @@ module tb_retx;
 
   bit                 model_open    [longint];
   logic   [PSN_W-1:0] oldest_carried[$];
+  longint             job_cycles    [$];
+
+  // The table's walk after a lookup, a fixed time long when asked for
+  bit                 emulate_walk = 0;
+  longint             walk_end_cycle = 0;
+  longint             walk_release = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && emulate_walk && lookup_valid && lookup_ready) begin
+      walk_busy <= 1'b1;
+      walk_end_cycle <= cycle + 40;
+    end else if (walk_busy && cycle >= walk_end_cycle) begin
+      walk_busy <= 1'b0;
+      walk_release <= cycle;
+    end
+  end
   longint             lookup_seqs   [$];
 
   // Retired requests the table holds for their WQE's completion entry, by WQE index
@@ -553,6 +571,7 @@ module tb_retx;
       i = msg_index_of(s);
       jobs_seen++;
       job_seqs.push_back(s);
+      job_cycles.push_back(cycle);
       oldest_carried.push_back(job.oldest_psn);
       check(job.retx, "job is a retransmission");
       check(s < model_next, $sformatf("job PSN %0d was sent", s));
@@ -2411,6 +2430,59 @@ module tb_retx;
     report_case("retx_drop_state_once", failed_before);
   endtask
 
+  // A go-back over a READ: the round's later jobs wait until the table has issued the READ's
+  // ranges, and holes behind a READ hole wait the same way
+  // Check that the jobs after the READ's PSN came after its walk ended
+  function automatic void expect_after_walk(string what);
+    foreach (job_seqs[k]) begin
+      if (job_seqs[k] > 2) begin
+        check(job_cycles[k] > walk_release, $sformatf(
+              "%s: job %0d at cycle %0d before the READ's walk ended at %0d", what, job_seqs[k],
+              job_cycles[k], walk_release));
+      end
+    end
+  endfunction
+
+  // A go-back over a READ: the round's later jobs wait until the table has issued the READ's
+  // ranges, and holes behind a READ hole wait the same way
+  task automatic retx_round_waits_for_lookup();
+    int     failed_before;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_round_waits_for_lookup");
+    emulate_walk = 1;
+    for (int pass = 0; pass < 2; pass++) begin
+      fresh_qp(24'h38_0000 + 24'(pass * 4096));
+      for (int m = 0; m < 6; m++) post_message(1);
+      for (int i = 0; i < 6; i++) send_packet();
+      model_open[2] = 1'b1;
+      job_seqs.delete();
+      job_cycles.delete();
+      lookup_seqs.delete();
+      if (pass == 0) begin
+        // A sequence NAK at 1 goes back over the READ at 2
+        send_ack(SYN_NAK_SEQ, 1, psn_of(1));
+      end else begin
+        // Holes 1 and 3 around the READ at 2, with 4 and 5 marked
+        r = '{rng(4, 2)};
+        send_sack(SYN_ACK, 1, r);
+      end
+      settle();
+      repeat (100) @(negedge clk);
+      expect_after_walk(pass == 0 ? "go-back" : "holes");
+      expect_lookups('{2}, "round over the READ");
+      expect_jobs(pass == 0 ? '{1, 3, 4, 5} : '{1, 3}, "round over the READ");
+      model_open.delete(2);
+      retire_request(2, CQS_OK);
+      send_ack(SYN_ACK, 6);
+      settle();
+      drain(30);
+      check(expect_cpl == model_posted, $sformatf("every WQE complete, %0d", expect_cpl));
+    end
+    emulate_walk = 0;
+    report_case("retx_round_waits_for_lookup", failed_before);
+  endtask
+
   task automatic retx_job_latency();
     int failed_before;
     range_t r[$];
@@ -2696,6 +2768,7 @@ module tb_retx;
     retx_read_waits_for_response();
     retx_oldest_behind_open_read();
     retx_drop_state_once();
+    retx_round_waits_for_lookup();
     retx_lost_ack_after_read_responses();
     retx_read_request_lost();
     retx_modify_kills_open_requests();
