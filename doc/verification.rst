@@ -1558,6 +1558,24 @@ model that keeps its own marks and pool count.
        round looks the READ up exactly once and resends nothing, and the
        READ completes after its response and report
      - Passes
+   * - ``retx_oldest_behind_open_read``
+     - A WRITE and a READ are acknowledged while the READ stays open, and a
+       sequence NAK goes back over the WRITEs behind it. Every go-back job
+       carries the READ's PSN as ``oldest_psn``. Every job of every case is
+       also checked never to carry an ``oldest_psn`` past the model's oldest
+       unacknowledged PSN
+     - Passes
+   * - ``retx_drop_state_once``
+     - A QP in RESET receives a long READ response (HEAD and TAIL), short
+       frames with a bad CRC or a MAC error, and a whole ACK.
+       RX_DROP_QP_STATE moves by 1 for the long response, by 0 for the
+       damaged frames and by 1 for the ACK
+     - Passes
+   * - ``retx_round_waits_for_lookup``
+     - A go-back and a hole round cross an open READ whose table walk the
+       bench holds busy for 40 cycles after its lookup. The READ is looked
+       up once, and no job of a later PSN is pushed before the walk ends
+     - Passes
    * - ``retx_modify_kills_open_requests``
      - A QP with an open READ is taken out of READY. Its next operation
        kills the table's entries of the QP, and an operation without open
@@ -1637,6 +1655,20 @@ other responses are missing. Each must be taken within 64 cycles, and
 every range, the deferred ones included, must follow once the port is
 free. A deferred walk reads a newer bitmap, so the bench accepts ranges out
 of trigger order as long as each lies inside an expected one.
+
+The model acknowledges a complete request through a probe of a live QP
+shortly after it completes, as pipeline B would, and expects the table to
+keep an entry until then. Three directed phases cover the open-response and
+acknowledgment rules. "Interleaved QPs" places the HEAD and TAIL of other
+QPs' responses, and a FULL, between one QP's HEAD and TAIL, and every
+request completes. "Failed request kept" fails a READ's write and checks
+that the request still answers a job probe after its report, keeps its
+entry, and closes only when its QP is killed. "Resend unacknowledged" holds
+the acknowledgment back from a complete READ and atomic, checks that a job
+probe still finds both, that a lookup of each gives one range of the whole
+request which passes the open and range checks, and that their ACK frees
+them. The bench also checks that no range waits while the table reports no
+walk in progress.
 
 The placement testbench (``dv/unit/placement``) sends ``gdr_placement`` 600
 requests of the table: READ responses of 1 byte to 4 KB at any cell offset
