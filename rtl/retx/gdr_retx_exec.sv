@@ -22,6 +22,9 @@ module gdr_retx_exec
     input logic jobs_exec_room,
     input logic searches_exec_room,
 
+    // A lookup of the request table has ranges still to issue
+    input logic lookups_exec_busy,
+
     // Bitmap pool
     input  logic             pool_exec_available,
     input  logic [BMP_W-1:0] pool_exec_handle,
@@ -136,6 +139,7 @@ module gdr_retx_exec
       .holes_exec_busy     (holes_exec_busy),
       .jobs_exec_room      (jobs_exec_room),
       .searches_exec_room  (searches_exec_room),
+      .lookups_exec_busy   (lookups_exec_busy),
       .pool_exec_available (pool_exec_available),
       .probe_exec_hit      (probe_exec_hit),
       .recover_exec_verdict(verdict)
@@ -182,6 +186,7 @@ module gdr_retx_exec
   logic [PSN_W-1:0] timeout_psn;
   logic [PSN_W-1:0] error_psn;
 
+  assign exec_probe.live = ctx_exec_b_valid && !failed && live;
   assign exec_probe.qpn = op.qpn;
   assign exec_probe.base = req.oldest_psn;
   assign exec_probe.job = is_retx ? verdict.retx_psn : ack.nak_psn;
@@ -443,11 +448,11 @@ module gdr_retx_exec
   post_t      post_d;
   bitmap_op_t bitmap_d;
 
-  // WQEs complete OK up to the first open READ or atomic, and only the
-  // walker knows it exactly, so the flush counts from the walker then. A
-  // failed request takes the failure itself.
+  // WQEs complete OK up to the first open READ or atomic. The flush counts from the first
+  // one the probe shows past the walker, or from the walker when it shows none. A failed
+  // request takes the failure itself.
   always_comb begin
-    error_psn = probe_exec_hit.below ? req.oldest_psn : verdict.acked_new;
+    error_psn = probe_exec_hit.below ? timeout_psn : verdict.acked_new;
     if (rdreq_fail && gdr_psn_before(op.aux[PSN_W-1:0], error_psn)) error_psn = op.aux[PSN_W-1:0];
   end
 
@@ -469,6 +474,7 @@ module gdr_retx_exec
         verdict.retx_job ? verdict.retx_psn : ack.nak_psn;
     post_d.start_ring = req.start_ring;
     post_d.carry.oldest_psn = req.oldest_psn;
+    post_d.carry.send_oldest = retx_ctx_req_next.oldest_psn;
     post_d.carry.oldest_start = req.oldest_start;
     post_d.carry.oldest_wqe = req.oldest_wqe;
     post_d.carry.acked_psn = enter_error ? error_psn : verdict.acked_new;
@@ -526,6 +532,13 @@ module gdr_retx_exec
     if (verdict.timer_park) timer_deadline = regs_tick_count + TICK_W'(FAILED_TIMER_TICKS);
   end
 
+  // Count a packet of a QP that is not live once, at its HEAD. A FULL with a bad CRC or MAC
+  // status leaves no trace.
+  logic drop_state_head;
+
+  assign drop_state_head = is_rx && !live && ((op.rx.kind == RXE_HEAD) ||
+      ((op.rx.kind == RXE_FULL) && op.rx.crc_ok && op.rx.mac_ok));
+
   // Register the results
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -560,7 +573,7 @@ module gdr_retx_exec
       exec_stat_nak_rx <= verdict.ack_ok && (ack.syndrome != SYN_ACK);
       exec_stat_cnp_rx <= verdict.rx_cnp && live;
       exec_stat_stale <= is_rx && live && !verdict.rx_cnp && !verdict.ack_ok && !verdict.rx_resp;
-      exec_stat_drop_state <= is_rx && !live;
+      exec_stat_drop_state <= drop_state_head;
       exec_stat_fallback <= verdict.sack_fallback;
       exec_stat_timeout <= verdict.timer_timeout || verdict.timer_retry_err;
       exec_stat_retry_err <= verdict.timer_retry_err;

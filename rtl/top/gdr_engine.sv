@@ -403,7 +403,7 @@ module gdr_engine
   logic retx_regs_stale;
   logic retx_regs_drop_qp_state;
   logic retx_regs_fallback;
-  logic retx_regs_retx;
+  logic framer_regs_retx;
   logic retx_regs_timeout;
   /* verilator lint_off UNUSEDSIGNAL */
   logic retx_regs_retry_err;  // counted with every other QP error
@@ -433,6 +433,7 @@ module gdr_engine
   gdr_read_req_pkg::ort_probe_hit_t rdreq_retx_probe;
   gdr_read_req_pkg::ort_lookup_t retx_rdreq_job_probe;
   logic rdreq_retx_job_open;
+  logic rdreq_retx_walk_busy;
   logic retx_rdreq_lookup_valid;
   logic retx_rdreq_lookup_ready;
   gdr_read_req_pkg::ort_lookup_t retx_rdreq_lookup;
@@ -1370,6 +1371,11 @@ module gdr_engine
       .unit_regs_pool_free          (unit_regs_pool_free)
   );
 
+  // Count a retransmitted request frame when the framer takes it, from either channel
+  assign framer_regs_retx = (sched_framer_retx_valid && sched_framer_retx_ready &&
+      (sched_framer_retx.tx_class == TXC_RETX)) || (sched_framer_new_valid &&
+      sched_framer_new_ready && (sched_framer_new.tx_class == TXC_RETX));
+
   // Counter events, two sources each
   always_comb begin
     unit_regs_stat = '0;
@@ -1398,7 +1404,7 @@ module gdr_engine
     unit_regs_stat[STAT_CNP_RX][0] = retx_regs_cnp_rx;
     unit_regs_stat[STAT_RX_STALE][0] = retx_regs_stale;
     unit_regs_stat[STAT_RX_STALE][1] = rdreq_regs_stale;
-    unit_regs_stat[STAT_RETX_PACKETS][0] = retx_regs_retx;
+    unit_regs_stat[STAT_RETX_PACKETS][0] = framer_regs_retx;
     unit_regs_stat[STAT_TIMEOUTS][0] = retx_regs_timeout;
     unit_regs_stat[STAT_RETX_FALLBACKS][0] = retx_regs_fallback;
     unit_regs_stat[STAT_CQ_OVERFLOWS][0] = cpl_regs_cq_overflow;
@@ -1454,6 +1460,7 @@ module gdr_engine
       .rdreq_retx_probe          (rdreq_retx_probe),
       .retx_rdreq_job_probe      (retx_rdreq_job_probe),
       .rdreq_retx_job_open       (rdreq_retx_job_open),
+      .rdreq_retx_walk_busy      (rdreq_retx_walk_busy),
       .retx_rdreq_lookup_valid   (retx_rdreq_lookup_valid),
       .retx_rdreq_lookup_ready   (retx_rdreq_lookup_ready),
       .retx_rdreq_lookup         (retx_rdreq_lookup),
@@ -1487,7 +1494,6 @@ module gdr_engine
       .retx_regs_stale           (retx_regs_stale),
       .retx_regs_drop_qp_state   (retx_regs_drop_qp_state),
       .retx_regs_fallback        (retx_regs_fallback),
-      .retx_regs_retx            (retx_regs_retx),
       .retx_regs_timeout         (retx_regs_timeout),
       .retx_regs_retry_err       (retx_regs_retry_err),
       .retx_regs_qp_error        (retx_regs_qp_error),
@@ -1514,6 +1520,7 @@ module gdr_engine
       .rdreq_retx_probe        (rdreq_retx_probe),
       .retx_rdreq_job_probe    (retx_rdreq_job_probe),
       .rdreq_retx_job_open     (rdreq_retx_job_open),
+      .rdreq_retx_walk_busy    (rdreq_retx_walk_busy),
       .retx_rdreq_kill_valid   (retx_rdreq_kill_valid),
       .retx_rdreq_kill_keep    (retx_rdreq_kill_keep),
       .retx_rdreq_kill_qpn     (retx_rdreq_kill_qpn),
