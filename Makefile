@@ -8,7 +8,7 @@ SEED ?= 1
 TOP_BUILD_JOBS ?= 2
 SYN_TOP ?= gdr_engine
 
-.PHONY: lint test regress elab model mutants mutants-ci
+.PHONY: lint test test-macros regress elab model mutants mutants-ci
 
 lint:
 	dv/scripts/lint.sh $(LINT_TOPS)
@@ -17,13 +17,25 @@ lint:
 test:
 	python3 dv/scripts/run_tests.py --seed $(SEED) --timeout 3600 --top-build-jobs $(TOP_BUILD_JOBS) $(TESTS)
 
-# Every test in its full form, then the throughput and recovery figures
+# Two-engine tests in their CI form on the synthesized RAM configuration: the ASAP7 macros in
+# place of the behavioural RAMs, each defined by its model
+MACRO_MODELS := $(sort $(wildcard dv/models/*.sv))
+TOP_TESTS := $(sort $(notdir $(patsubst %/files.f,%,$(wildcard dv/top/*/files.f))))
+test-macros:
+	python3 dv/scripts/run_tests.py --build build/macros --seed $(SEED) --timeout 3600 \
+	  --top-build-jobs $(TOP_BUILD_JOBS) $(if $(JOBS),--jobs $(JOBS)) \
+	  --top-option +define+GDR_ASAP7_MACROS $(addprefix --top-option ,$(MACRO_MODELS)) \
+	  $(or $(TESTS),$(TOP_TESTS))
+
+# Every test in its full form, then the throughput and recovery figures, then the two-engine
+# tests on the macro build
 regress:
 	python3 dv/scripts/run_tests.py --full --build build/regress --seed $(SEED) --timeout 7200 \
 	  --top-build-jobs $(TOP_BUILD_JOBS) $(TESTS); \
 	status=$$?; \
 	grep -h -e '^tb: throughput ' -e '^tb: other clients' build/regress/throughput/sim.log || status=1; \
 	grep -h '^tb: recovery:' build/regress/sack_recovery/sim.log || status=1; \
+	$(MAKE) --no-print-directory test-macros || status=1; \
 	exit $$status
 
 elab:

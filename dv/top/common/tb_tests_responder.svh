@@ -199,9 +199,9 @@ task automatic test_rsp_atomic_gate();
 
   // Slow memory with gaps, and a stalling transmit port, on three QPs
   set_memory_latency(1, 100, 400, 100, 400);
-  set_stall(1, 20);
-  tb_link_config(1, 0, 0, 0, 0, 0, 0, 0, 60, 0, 0, 40);
-  gate_rounds("memory at 100 to 400 cycles with gaps", 3, sized(8, 4));
+  set_stall(1, 40);
+  tb_link_config(1, 0, 0, 0, 0, 0, 0, 0, 30, 0, 0, 40);
+  gate_rounds("memory at 100 to 400 cycles with gaps", 3, sized(12, 8));
   restore_memory(1);
   tb_link_config(1, 0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 40);
   final_checks();
@@ -212,15 +212,17 @@ endtask
 localparam int REFUSE_QP = 16'h0310;
 localparam int REFUSE_PEER = 16'h0410;
 localparam int QP_MESSAGE_ENDS = 8;
+localparam int SENDS_AHEAD = 3;
 
 task automatic test_send_end_refused();
-  int rounds = sized(6, 2);
+  int rounds = sized(12, 4);
   reset_both();
   setup_engines();
   connect(0, REFUSE_QP, REFUSE_PEER, 0, 0);
   engine_enable(0);
   engine_enable(1);
-  for (int r = 0; r < rounds; r++) post_recv(1, REFUSE_PEER, 3 * RESPONDER_MTU);
+  for (int r = 0; r < rounds * (SENDS_AHEAD + 1); r++) post_recv(1, REFUSE_PEER, 3 * RESPONDER_MTU, 0);
+  ring_recv(1, REFUSE_PEER);
   wait_cycles(3000);
   stream_on = 1'b1;
 
@@ -228,14 +230,18 @@ task automatic test_send_end_refused();
     int first_psn = tb_model_next_psn(0, REFUSE_QP);
     int last_psn = (first_psn + QP_MESSAGE_ENDS + 2) & 24'hFFFFFF;
     int mark = stream_ack_nak.size();
+    int sends_ahead = round % (SENDS_AHEAD + 1);
 
     // Lose the WRITE at epsn and its first resend, so eight WRITEs with immediate hold every
     // message-end record the QP may take, and the SEND behind them arrives out of order
-    $display("tb: round %0d: WRITE at PSN 0x%06h lost twice, %0d WRITEs with immediate, then a SEND of two packets",
-             round, first_psn, QP_MESSAGE_ENDS);
+    $display("tb: round %0d: WRITE at PSN 0x%06h lost twice, %0d SENDs and %0d WRITEs with immediate, then a SEND of two packets",
+             round, first_psn, sends_ahead, QP_MESSAGE_ENDS - sends_ahead);
     tb_link_drop_psn(0, REFUSE_PEER, first_psn, 2);
     post_write(0, REFUSE_QP, 64, WQE_WRITE, RING_NONE);
-    for (int i = 0; i < QP_MESSAGE_ENDS; i++) post_write(0, REFUSE_QP, 8 + i, WQE_WRITE_IMM, RING_NONE);
+    for (int i = 0; i < QP_MESSAGE_ENDS; i++) begin
+      if (i < sends_ahead) post_send(0, REFUSE_QP, 16 + i, WQE_SEND, RING_NONE);
+      else post_write(0, REFUSE_QP, 8 + i, WQE_WRITE_IMM, RING_NONE);
+    end
     post_send(0, REFUSE_QP, RESPONDER_MTU + 1 + int'($urandom % (RESPONDER_MTU - 1)), WQE_SEND,
               RING_NONE);
     ring_sq(0, REFUSE_QP);
@@ -299,6 +305,15 @@ endtask
 // READ and atomic results that fail their translation complete with a local access error
 localparam int RESULT_QP = 16'h0330;
 localparam int RESULT_PEER = 16'h0430;
+localparam int BEHIND_BYTES = 200;
+
+// WRITE behind a READ or atomic that fails at its result. It may have left before the failure is
+// known, so its bytes may or may not land, and its entry must be FLUSHED.
+task automatic post_write_behind(input int qpn);
+  longint target = buffer(1, BEHIND_BYTES);
+  post_write(0, qpn, BEHIND_BYTES, WQE_WRITE, RING_NONE, -1, target);
+  tb_read_loosen(1, data_key[1], target, BEHIND_BYTES);
+endtask
 
 task automatic test_read_result_access();
   int qp_count = sized(8, 4);
@@ -324,7 +339,7 @@ task automatic test_read_result_access();
     int len = RESPONDER_MTU + int'($urandom % (RESPONDER_MTU + 1));
     post_read(0, RESULT_QP + q, len, no_write_va + 64'(q) * 2 * RESPONDER_MTU + longint'($urandom % 64),
               -1, RING_NONE, 0, no_write_key);
-    post_write(0, RESULT_QP + q, 200, WQE_WRITE, RING_NONE);
+    post_write_behind(RESULT_QP + q);
   end
   for (int q = 0; q < qp_count; q++) ring_sq(0, RESULT_QP + q);
   wait_answered_all("READs into a region without local_write", 200000);
@@ -336,7 +351,7 @@ task automatic test_read_result_access();
   for (int q = qp_count; q < 2 * qp_count; q++) begin
     post_atomic_into(0, RESULT_QP + q, WQE_FETCH_ADD, atomic_slot(1), 0, 64'h10 + q,
                      hole_va + PAGE_BYTES + 64'(8 * q), hole_key, RING_NONE);
-    post_write(0, RESULT_QP + q, 200, WQE_WRITE, RING_NONE);
+    post_write_behind(RESULT_QP + q);
   end
   for (int q = qp_count; q < 2 * qp_count; q++) ring_sq(0, RESULT_QP + q);
   wait_answered_all("fetch-and-adds into an unmapped result page", 200000);
@@ -533,7 +548,7 @@ task automatic test_drop_runt_bound();
   runt_drop("IPv4 frame one byte short of the base header, total length 43", ipv4_frame(0, 43), 57);
   runt_drop("vlan IPv6 frame with payload length 0", ipv6_frame(0, 1, 0), 61);
   runt_drop("IPv6 frame one byte short of the base header, payload length 23", ipv6_frame(0, 0, 23),
-            63);
+            77);
   final_checks();
 endtask
 `TB_REGISTER_TEST(drop_runt_bound)
@@ -576,8 +591,10 @@ task automatic test_enable_receive();
     check(port_frames[1] == frames_at_write + 1 && port_frame_beats[1] == 0, $sformatf(
           "round %0d: the frame in progress is taken to its last beat with ENABLE 0 (%0d beats into it, %0d frames ended)",
           round, port_frame_beats[1], port_frames[1] - frames_at_write));
-    check(last_frame_beats > 60, $sformatf("round %0d: the finished frame has %0d beats", round,
-                                           last_frame_beats));
+    if (port_frames[1] != frames_at_write) begin
+      check(last_frame_beats > 60, $sformatf("round %0d: the finished frame has %0d beats", round,
+                                             last_frame_beats));
+    end
     beats_after_frame = port_beats[1];
     wait_cycles(ENABLE_PAUSE / 2);
     check(port_beats[1] == beats_after_frame && !rx_tready[1], $sformatf(
@@ -596,8 +613,8 @@ localparam int LANE_QP = 16'h0370;
 localparam int LANE_PEER = 16'h0470;
 
 task automatic test_lane_head_order();
-  int rounds = sized(8, 3);
-  int sends = 12;
+  int rounds = sized(8, 4);
+  int sends = 16;
   reset_both();
   setup_read_engines();
   connect(0, LANE_QP, LANE_PEER, QP_READ_ATOMIC, 0);
@@ -605,16 +622,16 @@ task automatic test_lane_head_order();
   engine_enable(1);
 
   // Slow reads at the responder, so each receive WQE past the prefetched ones loads late
-  set_memory_latency(1, 300, 600, 50, 150);
+  set_memory_latency(1, 600, 1000, 50, 150);
   for (int round = 0; round < rounds; round++) begin
-    $display("tb: round %0d: %0d SENDs of 1 to 3 packets with atomics and WRITEs between, receive WQEs posted with them",
+    $display("tb: round %0d: %0d SENDs of 2 or 3 packets, each with an atomic behind it, receive WQEs posted with them",
              round, sends);
     for (int i = 0; i < sends; i++) post_recv(1, LANE_PEER, 3 * RESPONDER_MTU, 0);
     ring_recv(1, LANE_PEER);
     for (int i = 0; i < sends; i++) begin
-      post_send(0, LANE_QP, 1 + int'($urandom % (3 * RESPONDER_MTU)), $urandom % 2 ? WQE_SEND :
-                WQE_SEND_IMM, RING_NONE);
-      if ($urandom % 2) post_atomic(0, LANE_QP, WQE_FETCH_ADD, atomic_slot(1), 0, i, RING_NONE);
+      post_send(0, LANE_QP, RESPONDER_MTU + 1 + int'($urandom % (2 * RESPONDER_MTU)),
+                $urandom % 2 ? WQE_SEND : WQE_SEND_IMM, RING_NONE);
+      post_atomic(0, LANE_QP, WQE_FETCH_ADD, atomic_slot(1), 0, i, RING_NONE);
       if ($urandom % 3 == 0) post_write(0, LANE_QP, 1 + int'($urandom % 2000), WQE_WRITE, RING_NONE);
     end
     ring_sq(0, LANE_QP);
