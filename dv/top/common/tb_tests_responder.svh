@@ -178,11 +178,24 @@ task automatic gate_rounds(input string what, input int qp_count, input int roun
   end
 endtask
 
+// Data regions with every right, larger than the default, for long traffic
+localparam longint GATE_REGION_BYTES = 64'h0040_0000;
+
+task automatic large_read_regions(input longint bytes);
+  for (int e = 0; e < ENGINES; e++) begin
+    region_base[e] = VA_BASE + 64'h0100_0000_0000 * e + 64'h0030_0000_0000;
+    region_end[e]  = region_base[e] + bytes;
+    data_next[e]   = region_base[e];
+    region(e, DATA_REGION, RIGHT_ALL, region_base[e], bytes, data_key[e]);
+  end
+endtask
+
 // WRITEs and atomics at line rate must never stop the responder's receive port
 task automatic test_rsp_atomic_gate();
-  int qp_count = sized(24, 3);
+  int qp_count = 24;
   reset_both();
   setup_read_engines();
+  large_read_regions(GATE_REGION_BYTES);
   for (int q = 0; q < qp_count; q++) begin
     connect(0, GATE_QP + q, GATE_PEER + q, QP_READ_ATOMIC, 0);
     for (int s = 0; s < GATE_SLOTS; s++) gate_slots[q].push_back(atomic_slot(1));
@@ -190,18 +203,18 @@ task automatic test_rsp_atomic_gate();
   engine_enable(0);
   engine_enable(1);
 
-  // Run fast memory at line rate in the full form only
-  if (!ci_form) begin
-    set_memory_latency(1, 20, 30, 20, 30);
-    gate_rounds("memory at 20 to 30 cycles", qp_count, 6);
-    quiesce();
-  end
+  // Fast memory on both engines, so the requester sends at line rate
+  set_memory_latency(0, 20, 30, 20, 30);
+  set_memory_latency(1, 20, 30, 20, 30);
+  gate_rounds("memory at 20 to 30 cycles", qp_count, sized(12, 4));
+  restore_memory(0);
+  quiesce();
 
   // Slow memory with gaps, and a stalling transmit port, on three QPs
   set_memory_latency(1, 100, 400, 100, 400);
   set_stall(1, 40);
   tb_link_config(1, 0, 0, 0, 0, 0, 0, 0, 30, 0, 0, 40);
-  gate_rounds("memory at 100 to 400 cycles with gaps", 3, sized(12, 8));
+  gate_rounds("memory at 100 to 400 cycles with gaps", 3, sized(16, 8));
   restore_memory(1);
   tb_link_config(1, 0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 40);
   final_checks();
