@@ -626,7 +626,7 @@ localparam int LANE_QP = 16'h0370;
 localparam int LANE_PEER = 16'h0470;
 
 task automatic test_lane_head_order();
-  int rounds = sized(8, 4);
+  int rounds = sized(16, 8);
   int sends = 16;
   reset_both();
   setup_read_engines();
