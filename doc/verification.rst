@@ -22,7 +22,7 @@ front end and 500 s the C++ compile. While you develop, you can build a
 model that holds fewer tests. Give ``run_tests.py`` the option
 ``--top-option +define+TB_ONLY``, and ``--top-option +define+TB_WITH_<FILE>``
 for each further test file it should compile (``RATE``, ``TPUT``, ``CTX``,
-``POOLS``, ``REVIEW`` or ``REVIEW2``). Such a model always holds the tests
+``POOLS``, ``REVIEW``, ``REVIEW2`` or ``RESPONDER``). Such a model always holds the tests
 of ``tb_tests.svh``, ``tb_tests_read.svh``, ``tb_tests_send.svh`` and
 ``tb_tests_sack.svh``. ``make test`` compiles every file.
 
@@ -47,7 +47,9 @@ Testbench
      - AXI4 slave on the DMA master, 512 bits, 64-bit addresses, all 16 IDs.
        The first data beat or write response comes 400 cycles after the
        request, and a test can give the write responses of one memory
-       another latency (``set_write_latency``). Read data of different IDs
+       another latency (``set_write_latency``), or draw the latency of each
+       read and each write response from a range of its own
+       (``set_memory_latency``). Read data of different IDs
        is interleaved at random, in order per ID. Every channel can stall at
        a set percentage. Address ranges can be marked to answer SLVERR, and
        the next read burst that starts in a range can be made to answer
@@ -70,7 +72,10 @@ Testbench
        were dropped, and hold back the ACKs of up to 64 QPs that cover a
        chosen PSN until it releases them at a chosen cycle. It can place
        a forged WRITE at any PSN toward a QP, and mark CE on the next
-       request toward a QP only. The link counts the payload
+       request toward a QP only. It can also send a packet of any opcode
+       with random extension and payload bytes, whole or with a bad CRC, a
+       MAC error, or 8 bytes fewer or more than its IP length says, and a
+       one-beat frame of any bytes. No monitor follows these bench frames. The link counts the payload
        bytes of every request sent, sent again (a PSN the QP had already
        sent) and dropped, and the sequence and selective NAKs each engine
        sends. Every transmitted frame is written to ``frames.txt`` in the
@@ -83,6 +88,13 @@ Testbench
        fields. A READ copies the responder's bytes into the requester's
        image and an atomic runs once on the responder's image, both at the
        point of the doorbell, so a later WQE of the QP sees their effect.
+       A WRITE packet whose target bytes meet a page-table entry that is
+       not valid fails with a remote access error, and a READ or atomic
+       whose result fails its translation (``lkey`` without
+       ``local_write``, or an entry that is not valid) completes with a
+       local access error once the responder has run it. A test can clear
+       the valid bit of one page-table entry (``tb_page_invalid``) before
+       it writes the region entry.
        A READ stays open until a fenced WQE of its QP is taken. While it is
        open, every byte that a later WRITE or atomic of the same QP changes
        in its source gives the matching target byte the new value as a
@@ -135,6 +147,27 @@ and the corner its test exists for, and only sends less traffic.
    * - ``atomic_replay``
      - 1,000,000 cycles for each step
      - 200,000 cycles for each step
+   * - ``rsp_atomic_gate``
+     - 12 rounds on 24 QPs, 16 rounds on 3 QPs
+     - 4 rounds on 24 QPs, 8 rounds on 3 QPs
+   * - ``send_end_refused``
+     - 12 rounds
+     - 4 rounds
+   * - ``write_page_invalid``
+     - 6 QPs
+     - 2 QPs
+   * - ``read_result_access``
+     - 8 QPs in each case
+     - 4 QPs in each case
+   * - ``ram_read_data``
+     - 4 batches of READs, 2 of atomics
+     - 2 batches of READs, 1 of atomics
+   * - ``enable_receive``
+     - 4 rounds
+     - 2 rounds
+   * - ``lane_head_order``
+     - 16 rounds
+     - 8 rounds
 
 The other tests have one form. ``sack_random`` runs its 20 pairs in both
 forms, because a smaller run no longer reaches the pool and window corners
@@ -1484,6 +1517,95 @@ immediate, SEND, SEND with immediate, READ and atomics.
      - DR-34, pacing wait across an eviction
      - Passes (seed 1, CI form)
 
+The responder tests in ``tb_tests_responder.svh`` take their cases from
+the rules of the interface specification on commit, placement, page
+tables, completions, receive drops and CONTROL. Each reads only the ports,
+the registers, host memory and the frames on the link.
+
+.. list-table:: Responder and receive-path tests
+   :header-rows: 1
+   :widths: 16 44 22 18
+
+   * - Test
+     - What it checks
+     - Covers
+     - Status
+   * - ``rsp_atomic_gate``
+     - 24 QPs, each round one to six messages a QP of WRITE or WRITE with
+       immediate (1 byte to 3 MTU) and fetch-and-add or compare-and-swap on
+       four words of the QP's own, with both memories answering in 20 to
+       30 cycles. Then 3 QPs with the responder's memory at 100 to 400
+       cycles, every channel stalling 40% of cycles and its transmit port
+       ready 30% of cycles. Every round must complete, and a round that
+       does not prints the state of both receive ports
+     - Every request answered, ``rx_axis_tready`` low only while queues
+       are full
+     - STATUS_GATE
+   * - ``send_end_refused``
+     - The WRITE at ``epsn`` is lost twice, eight message ends (zero to
+       three SEND only, the rest WRITE with immediate) fill the QP's
+       message-end records, and a SEND of two packets follows, so its
+       SEND_LAST is refused with a selective NAK while its SEND_FIRST is
+       accepted. Every receive WQE is posted beforehand. The SEND must be
+       placed and complete its receive WQE once
+     - Commit, message-end records
+     - STATUS_REFUSED
+   * - ``write_page_invalid``
+     - A region of four 4 KB pages whose third page-table entry has its
+       valid bit clear, rewritten before use. On each QP a WRITE to a
+       mapped page, then a WRITE only of 1 to 500 bytes at ``epsn`` into
+       the unmapped page and a WRITE behind it. No ACK may cover the
+       refused WRITE, an access NAK must name its PSN, its entry must have
+       status 3, the next FLUSHED, and nothing may be written
+     - Page table, NAK table
+     - STATUS_PAGE
+   * - ``read_result_access``
+     - READs of 1 to 2 MTU into a region without ``local_write``, each
+       followed by a WRITE, and fetch-and-adds whose result page has a
+       page-table entry that is not valid, each after a completed WRITE and
+       followed by one. The READ or atomic must complete with status 2, the
+       WRITE behind it FLUSHED, and no result may be written
+     - Error state, local translation failure on a READ or atomic result
+     - STATUS_RESULT
+   * - ``ram_read_data``
+     - READs of 1 byte to 3 MTU on one QP at most 4 unanswered, 16 READs
+       on two QPs at once, fetch-and-adds and compare-and-swaps 8 at a
+       time, and a READ held behind a lost WRITE to the same bytes.
+       QP_ERRORS must stay 0. It exists for the macro build (see "Macro RAM
+       build")
+     - READ and atomic responder on RAM read data
+     - STATUS_RAM
+   * - ``drop_qp_state_count``
+     - Bench frames to a QP in RESET: ACK, CNP, READ response of three
+       beats and atomic response, each with a bad CRC, a MAC error, and a
+       length 8 bytes short of or past its IP length, must leave
+       RX_DROP_QP_STATE unchanged. A whole ACK and READ responses of 3, 6
+       and 17 beats must move it by exactly 1
+     - Counters, sequence tracking at the responder
+     - STATUS_QPSTATE
+   * - ``drop_runt_bound``
+     - One-beat frames that end inside their headers: IPv4 frames of 34,
+       38 and 57 bytes whose IP length matches the frame, a tagged IPv6
+       frame of 61 bytes with payload length 0, and an untagged IPv6 frame
+       of 77 bytes. Each must move RX_DROP_RUNT by 1 and no other counter
+     - Receive drops, ``DROP_RUNT``
+     - STATUS_RUNT
+   * - ``enable_receive``
+     - CONTROL written to 0 at the responder a few beats into a WRITE
+       frame of one 4 KB packet. The frame must be taken to its last beat,
+       and then no beat may be taken and ``rx_axis_tready`` must be low for
+       1,000 cycles, until ENABLE is set again
+     - CONTROL.ENABLE on the receive side
+     - STATUS_ENABLE
+   * - ``lane_head_order``
+     - Each round posts 16 receive WQEs and 16 SENDs of 2 or 3 packets,
+       each followed by a fetch-and-add and at random by a WRITE, with the
+       responder's memory reads at 600 to 1,000 cycles, so SENDs wait in a
+       receive-WQE lane while later packets and atomics of the QP join it.
+       Every message must complete and no assertion may fire
+     - Receive WQE lanes, checker of the responder's sequence
+     - STATUS_LANE
+
 On this version ``read_basic``, ``read_loss``, ``read_order``,
 ``atomic_loss``, ``atomic_replay``, ``atomic_evict``, ``atomic_write``,
 ``read_corrupt``, ``read_flush``, ``read_progress`` and ``read_error``
@@ -1815,6 +1937,24 @@ computed from the WQEs and the MTU by the bench itself.
        target. A range of a QP in error is dropped.
 
 All four pass at seed 1 (``send_sched``).
+
+Macro RAM build
+---------------
+
+The synthesis flow builds the engine with ``GDR_ASAP7_MACROS``, which puts
+ASAP7 SRAM and register-file macros in place of the behavioural arrays
+behind ``gdr_ram_1r1w``. ``make test-macros`` builds the two-engine bench
+the same way, with the models of the macros in ``dv/models``, in
+``build/macros``, and runs every two-engine test in its CI form on it
+(``TESTS`` narrows the list, ``JOBS`` sets the simulations run at once).
+
+MACRO_RESULTS
+
+``make test-macros`` is not part of CI. Today's CI takes about 20 minutes
+on 8 cores, of which about 12 are the two-engine build. A second
+two-engine build of about the same length, with its simulations, would
+take CI past the half hour it must fit on 8 cores and past two hours on
+2 cores. ``make regress`` runs it after the full forms.
 
 Mutations
 =========

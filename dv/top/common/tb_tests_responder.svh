@@ -559,7 +559,7 @@ task automatic test_drop_runt_bound();
   runt_drop("IPv4 frame ending after its IP header, total length 20", ipv4_frame(0, 20), 34);
   runt_drop("IPv4 frame ending inside its UDP header, total length 24", ipv4_frame(0, 24), 38);
   runt_drop("IPv4 frame one byte short of the base header, total length 43", ipv4_frame(0, 43), 57);
-  runt_drop("vlan IPv6 frame with payload length 0", ipv6_frame(0, 1, 0), 61);
+  runt_drop("tagged IPv6 frame with payload length 0", ipv6_frame(0, 1, 0), 61);
   runt_drop("IPv6 frame one byte short of the base header, payload length 23", ipv6_frame(0, 0, 23),
             77);
   final_checks();
