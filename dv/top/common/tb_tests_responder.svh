@@ -630,6 +630,7 @@ task automatic test_lane_head_order();
   int sends = 16;
   reset_both();
   setup_read_engines();
+  large_read_regions(GATE_REGION_BYTES);
   connect(0, LANE_QP, LANE_PEER, QP_READ_ATOMIC, 0);
   engine_enable(0);
   engine_enable(1);
