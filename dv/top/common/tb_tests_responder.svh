@@ -255,8 +255,8 @@ task automatic test_send_end_refused();
       if (i < sends_ahead) post_send(0, REFUSE_QP, 16 + i, WQE_SEND, RING_NONE);
       else post_write(0, REFUSE_QP, 8 + i, WQE_WRITE_IMM, RING_NONE);
     end
-    post_send(0, REFUSE_QP, RESPONDER_MTU + 1 + int'($urandom % (RESPONDER_MTU - 1)), WQE_SEND,
-              RING_NONE);
+    post_send(0, REFUSE_QP, RESPONDER_MTU + 1 + int'($urandom % (RESPONDER_MTU - 1)),
+              round % 2 ? WQE_SEND_IMM : WQE_SEND, RING_NONE);
     ring_sq(0, REFUSE_QP);
     wait_answered_all($sformatf("SEND behind held message ends, round %0d", round), 200000);
     $display("tb: round %0d: %0d selective NAKs named the SEND_LAST at PSN 0x%06h", round,
