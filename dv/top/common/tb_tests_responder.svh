@@ -66,6 +66,13 @@ for (genvar e = 0; e < ENGINES; e++) begin : g_port_watch
   end
 end
 
+// Size of a test, which a plusarg +NAME=N can change for a longer search
+function automatic int size_arg(input string name, input int value);
+  int given = value;
+  void'($value$plusargs({name, "=%d"}, given));
+  return given;
+endfunction
+
 // Set the read and write latency ranges of one engine's host memory
 task automatic set_memory_latency(input int e, input int read_min, input int read_max,
                                   input int write_min, input int write_max);
@@ -206,7 +213,7 @@ task automatic test_rsp_atomic_gate();
   // Fast memory on both engines, so the requester sends at line rate
   set_memory_latency(0, 20, 30, 20, 30);
   set_memory_latency(1, 20, 30, 20, 30);
-  gate_rounds("memory at 20 to 30 cycles", qp_count, sized(12, 4));
+  gate_rounds("memory at 20 to 30 cycles", qp_count, size_arg("fast_rounds", sized(12, 4)));
   restore_memory(0);
   quiesce();
 
@@ -214,7 +221,7 @@ task automatic test_rsp_atomic_gate();
   set_memory_latency(1, 100, 400, 100, 400);
   set_stall(1, 40);
   tb_link_config(1, 0, 0, 0, 0, 0, 0, 0, 30, 0, 0, 40);
-  gate_rounds("memory at 100 to 400 cycles with gaps", 3, sized(16, 8));
+  gate_rounds("memory at 100 to 400 cycles with gaps", 3, size_arg("slow_rounds", sized(16, 8)));
   restore_memory(1);
   tb_link_config(1, 0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 40);
   final_checks();
@@ -228,7 +235,7 @@ localparam int QP_MESSAGE_ENDS = 8;
 localparam int SENDS_AHEAD = 3;
 
 task automatic test_send_end_refused();
-  int rounds = sized(12, 4);
+  int rounds = size_arg("rounds", sized(12, 4));
   reset_both();
   setup_engines();
   connect(0, REFUSE_QP, REFUSE_PEER, 0, 0);
@@ -273,7 +280,7 @@ localparam int HOLE_QP = 16'h0320;
 localparam int HOLE_PEER = 16'h0420;
 
 task automatic test_write_page_invalid();
-  int qp_count = sized(6, 2);
+  int qp_count = size_arg("qps", sized(6, 2));
   longint hole_va = VA_BASE + 64'h0100_0000_0000 + HOLE_OFFSET;
   int hole_key;
   reset_both();
@@ -329,7 +336,7 @@ task automatic post_write_behind(input int qpn);
 endtask
 
 task automatic test_read_result_access();
-  int qp_count = sized(8, 4);
+  int qp_count = size_arg("qps", sized(8, 4));
   longint no_write_va = VA_BASE + NO_WRITE_OFFSET;
   longint hole_va = VA_BASE + HOLE_OFFSET;
   int no_write_key;
@@ -385,7 +392,7 @@ task automatic check_qp_errors(input string what);
 endtask
 
 task automatic test_ram_read_data();
-  int batches = sized(4, 2);
+  int batches = size_arg("batches", sized(4, 2));
   longint shared_target;
   reset_both();
   setup_read_engines();
@@ -626,7 +633,7 @@ localparam int LANE_QP = 16'h0370;
 localparam int LANE_PEER = 16'h0470;
 
 task automatic test_lane_head_order();
-  int rounds = sized(16, 8);
+  int rounds = size_arg("rounds", sized(16, 8));
   int sends = 16;
   reset_both();
   setup_read_engines();
