@@ -18,14 +18,16 @@ test:
 	python3 dv/scripts/run_tests.py --seed $(SEED) --timeout 3600 --top-build-jobs $(TOP_BUILD_JOBS) $(TESTS)
 
 # Two-engine tests in their CI form on the synthesized RAM configuration: the ASAP7 macros in
-# place of the behavioural RAMs, each defined by its model
+# place of the behavioural RAMs, each defined by its model. TOP_OPTIONS adds build options, such
+# as +define+TB_ONLY with the test files that TESTS needs.
 MACRO_MODELS := $(sort $(wildcard dv/models/*.sv))
 TOP_TESTS := $(sort $(notdir $(patsubst %/files.f,%,$(wildcard dv/top/*/files.f))))
+TOP_OPTIONS ?=
 test-macros:
 	python3 dv/scripts/run_tests.py --build build/macros --seed $(SEED) --timeout 3600 \
 	  --top-build-jobs $(TOP_BUILD_JOBS) $(if $(JOBS),--jobs $(JOBS)) \
 	  --top-option +define+GDR_ASAP7_MACROS $(addprefix --top-option ,$(MACRO_MODELS)) \
-	  $(or $(TESTS),$(TOP_TESTS))
+	  $(addprefix --top-option ,$(TOP_OPTIONS)) $(or $(TESTS),$(TOP_TESTS))
 
 # Every test in its full form, then the throughput and recovery figures, then the two-engine
 # tests on the macro build
