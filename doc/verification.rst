@@ -1945,8 +1945,11 @@ The synthesis flow builds the engine with ``GDR_ASAP7_MACROS``, which puts
 ASAP7 SRAM and register-file macros in place of the behavioural arrays
 behind ``gdr_ram_1r1w``. ``make test-macros`` builds the two-engine bench
 the same way, with the models of the macros in ``dv/models``, in
-``build/macros``, and runs every two-engine test in its CI form on it
-(``TESTS`` narrows the list, ``JOBS`` sets the simulations run at once).
+``build/macros``, and runs every two-engine test in its CI form on it.
+``TESTS`` narrows the list, ``JOBS`` sets the number of simulations run at
+once, and ``TOP_OPTIONS`` adds build options, for example
+``TOP_OPTIONS="+define+TB_ONLY +define+TB_WITH_RESPONDER"`` for a shorter
+build that holds only the tests of those files.
 
 MACRO_RESULTS
 
