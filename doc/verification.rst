@@ -151,8 +151,8 @@ and the corner its test exists for, and only sends less traffic.
      - 12 rounds on 24 QPs, 16 rounds on 3 QPs
      - 4 rounds on 24 QPs, 8 rounds on 3 QPs
    * - ``send_end_refused``
-     - 12 rounds
-     - 4 rounds
+     - 16 rounds
+     - 8 rounds
    * - ``write_page_invalid``
      - 6 QPs
      - 2 QPs
@@ -1546,8 +1546,10 @@ the registers, host memory and the frames on the link.
        three SEND only, the rest WRITE with immediate) fill the QP's
        message-end records, and a SEND of two packets follows, so its
        SEND_LAST is refused with a selective NAK while its SEND_FIRST is
-       accepted. Every receive WQE is posted beforehand. The SEND must be
-       placed and complete its receive WQE once
+       accepted. In every other round the link delays the eighth message end
+       so that it arrives between the SEND's two packets. The round's
+       receive WQEs are posted 3,000 cycles ahead. The SEND must be placed
+       and complete its receive WQE once
      - Commit, message-end records
      - STATUS_REFUSED
    * - ``write_page_invalid``

@@ -233,41 +233,49 @@ localparam int REFUSE_QP = 16'h0310;
 localparam int REFUSE_PEER = 16'h0410;
 localparam int QP_MESSAGE_ENDS = 8;
 localparam int SENDS_AHEAD = 3;
+localparam int REFUSE_DELAY = 18;
+localparam int OP_WRITE_ONLY_IMM = 'h0B;
 
 task automatic test_send_end_refused();
-  int rounds = size_arg("rounds", sized(12, 4));
+  int rounds = size_arg("rounds", sized(16, 8));
   reset_both();
   setup_engines();
   connect(0, REFUSE_QP, REFUSE_PEER, 0, 0);
   engine_enable(0);
   engine_enable(1);
-  for (int r = 0; r < rounds * (SENDS_AHEAD + 1); r++) post_recv(1, REFUSE_PEER, 3 * RESPONDER_MTU, 0);
-  ring_recv(1, REFUSE_PEER);
-  wait_cycles(3000);
   stream_on = 1'b1;
 
   for (int round = 0; round < rounds; round++) begin
     int first_psn = tb_model_next_psn(0, REFUSE_QP);
     int last_psn = (first_psn + QP_MESSAGE_ENDS + 2) & 24'hFFFFFF;
     int mark = stream_ack_nak.size();
-    int sends_ahead = round % (SENDS_AHEAD + 1);
+    int sends_ahead = (round / 2) % (SENDS_AHEAD + 1);
+    int delay = round % 2 ? REFUSE_DELAY + 4 * sends_ahead : 0;
 
-    // Lose the WRITE at epsn and its first resend, so eight WRITEs with immediate hold every
-    // message-end record the QP may take, and the SEND behind them arrives out of order
-    $display("tb: round %0d: WRITE at PSN 0x%06h lost twice, %0d SENDs and %0d WRITEs with immediate, then a SEND of two packets",
-             round, first_psn, sends_ahead, QP_MESSAGE_ENDS - sends_ahead);
+    // Post the round's receive WQEs well ahead, so each is loaded when its SEND arrives
+    for (int i = 0; i <= sends_ahead; i++) post_recv(1, REFUSE_PEER, 3 * RESPONDER_MTU, 0);
+    ring_recv(1, REFUSE_PEER);
+    wait_cycles(3000);
+
+    // Lose the WRITE at epsn and its first resend, so eight message ends hold every record the
+    // QP may take, and the SEND behind them arrives out of order. In odd rounds the eighth
+    // message end is delayed to arrive between the SEND's two packets.
+    $display("tb: round %0d: WRITE at PSN 0x%06h lost twice, %0d SENDs and %0d WRITEs with immediate (the last delayed %0d cycles), then a SEND of two packets",
+             round, first_psn, sends_ahead, QP_MESSAGE_ENDS - sends_ahead, delay);
     tb_link_drop_psn(0, REFUSE_PEER, first_psn, 2);
+    if (delay != 0) impair(0, OP_WRITE_ONLY_IMM, QP_MESSAGE_ENDS - 1 - sends_ahead, LINK_DELAY, delay);
     post_write(0, REFUSE_QP, 64, WQE_WRITE, RING_NONE);
     for (int i = 0; i < QP_MESSAGE_ENDS; i++) begin
       if (i < sends_ahead) post_send(0, REFUSE_QP, 16 + i, WQE_SEND, RING_NONE);
       else post_write(0, REFUSE_QP, 8 + i, WQE_WRITE_IMM, RING_NONE);
     end
-    post_send(0, REFUSE_QP, RESPONDER_MTU + 1 + int'($urandom % (RESPONDER_MTU - 1)),
-              round % 2 ? WQE_SEND_IMM : WQE_SEND, RING_NONE);
+    post_send(0, REFUSE_QP, RESPONDER_MTU + RESPONDER_MTU / 2 + int'($urandom % (RESPONDER_MTU / 2)),
+              round % 4 < 2 ? WQE_SEND : WQE_SEND_IMM, RING_NONE);
     ring_sq(0, REFUSE_QP);
     wait_answered_all($sformatf("SEND behind held message ends, round %0d", round), 200000);
     $display("tb: round %0d: %0d selective NAKs named the SEND_LAST at PSN 0x%06h", round,
              naks_since(mark, SYNDROME_SELECTIVE, last_psn), last_psn);
+    tb_link_rule(0, 0, 0, LINK_CLEAR, 0);
     quiesce();
   end
   stream_on = 1'b0;
