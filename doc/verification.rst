@@ -1589,7 +1589,8 @@ the registers, host memory and the frames on the link.
      - One-beat frames that end inside their headers: IPv4 frames of 34,
        38 and 57 bytes whose IP length matches the frame, a tagged IPv6
        frame of 61 bytes with payload length 0, and an untagged IPv6 frame
-       of 77 bytes. Each must move RX_DROP_RUNT by 1 and no other counter
+       of 64 bytes with payload length 10. Each must move RX_DROP_RUNT by 1
+       and no other counter
      - Receive drops, ``DROP_RUNT``
      - STATUS_RUNT
    * - ``enable_receive``

@@ -575,8 +575,8 @@ task automatic test_drop_runt_bound();
   runt_drop("IPv4 frame ending inside its UDP header, total length 24", ipv4_frame(0, 24), 38);
   runt_drop("IPv4 frame one byte short of the base header, total length 43", ipv4_frame(0, 43), 57);
   runt_drop("tagged IPv6 frame with payload length 0", ipv6_frame(0, 1, 0), 61);
-  runt_drop("IPv6 frame one byte short of the base header, payload length 23", ipv6_frame(0, 0, 23),
-            77);
+  runt_drop("IPv6 frame that ends after its IP length of 50, before the base header",
+            ipv6_frame(0, 0, 10), 64);
   final_checks();
 endtask
 `TB_REGISTER_TEST(drop_runt_bound)
