@@ -273,6 +273,26 @@ time.
      - 139
      - 5,300,000
      - Known issue
+   * - ``drop_qp_state_count``
+     - 18,543
+     - 7
+     - 500,000
+     - Known issue
+   * - ``drop_runt_bound``
+     - 11,310
+     - 5
+     - 500,000
+     - Known issue
+   * - ``enable_receive``
+     - 28,174
+     - 9
+     - 500,000
+     - Known issue
+   * - ``lane_head_order``
+     - about 210,000
+     - 35
+     - 1,200,000
+     - Passes
    * - ``latency``
      - 42,509
      - 20
@@ -287,6 +307,11 @@ time.
      - 32,458
      - 16
      - 500,000
+     - Passes
+   * - ``ram_read_data``
+     - 35,700
+     - 7
+     - 600,000
      - Passes
    * - ``rate_cnp``
      - 40,942
@@ -348,6 +373,11 @@ time.
      - 6
      - 1,100,000
      - Passes
+   * - ``read_result_access``
+     - 33,264
+     - 12
+     - 500,000
+     - Known issue
    * - ``ready_set_pin``
      - 803,442
      - 143
@@ -378,6 +408,11 @@ time.
      - 7
      - 500,000
      - Passes
+   * - ``rsp_atomic_gate``
+     - about 100,000
+     - 20
+     - 800,000
+     - Passes
    * - ``sack_pools``
      - 731,950
      - 178
@@ -388,7 +423,11 @@ time.
      - 14
      - 2,200,000
      - Passes
-   * - ``sack_timeout_ack``
+   * - ``sack_recovery``
+     - 9,200,000
+     - 3,382
+     - 9,200,000
+     - Known issue (stall)   * - ``sack_timeout_ack``
      - 70,124
      - 17
      - 700,000
@@ -403,6 +442,11 @@ time.
      - 7
      - 500,000
      - Passes
+   * - ``send_end_refused``
+     - SEND_END_CYCLES
+     - SEND_END_WALL
+     - 1,100,000
+     - SEND_END_RESULT
    * - ``send_flush``
      - 40,333
      - 9
@@ -453,6 +497,11 @@ time.
      - 7
      - 500,000
      - Known issue
+   * - ``write_page_invalid``
+     - 51,212
+     - 13
+     - 600,000
+     - Known issue
    * - ``write_protection``
      - 17,455
      - 6
@@ -463,11 +512,6 @@ time.
      - 7
      - 2,100,000
      - Passes
-   * - ``sack_recovery``
-     - 9,200,000
-     - 3,382
-     - 9,200,000
-     - Known issue (stall)
 
 Checks on every run
 ===================
@@ -1540,7 +1584,8 @@ the registers, host memory and the frames on the link.
        does not prints the state of both receive ports
      - Every request answered, ``rx_axis_tready`` low only while queues
        are full
-     - STATUS_GATE
+     - Passes on the RTL (seed 1, CI form, and the full form at seeds 1 to 5),
+       so it does not reproduce the stop of the receive port it was written for
    * - ``send_end_refused``
      - The WRITE at ``epsn`` is lost twice, eight message ends (zero to
        three SEND only, the rest WRITE with immediate) fill the QP's
@@ -1560,7 +1605,7 @@ the registers, host memory and the frames on the link.
        refused WRITE, an access NAK must name its PSN, its entry must have
        status 3, the next FLUSHED, and nothing may be written
      - Page table, NAK table
-     - STATUS_PAGE
+     - Fails, a known issue
    * - ``read_result_access``
      - READs of 1 to 2 MTU into a region without ``local_write``, each
        followed by a WRITE, and fetch-and-adds whose result page has a
@@ -1568,7 +1613,7 @@ the registers, host memory and the frames on the link.
        followed by one. The READ or atomic must complete with status 2, the
        WRITE behind it FLUSHED, and no result may be written
      - Error state, local translation failure on a READ or atomic result
-     - STATUS_RESULT
+     - Fails, a known issue
    * - ``ram_read_data``
      - READs of 1 byte to 3 MTU on one QP at most 4 unanswered, 16 READs
        on two QPs at once, fetch-and-adds and compare-and-swaps 8 at a
@@ -1584,7 +1629,7 @@ the registers, host memory and the frames on the link.
        RX_DROP_QP_STATE unchanged. A whole ACK and READ responses of 3, 6
        and 17 beats must move it by exactly 1
      - Counters, sequence tracking at the responder
-     - STATUS_QPSTATE
+     - Fails, a known issue
    * - ``drop_runt_bound``
      - One-beat frames that end inside their headers: IPv4 frames of 34,
        38 and 57 bytes whose IP length matches the frame, a tagged IPv6
@@ -1592,14 +1637,14 @@ the registers, host memory and the frames on the link.
        of 64 bytes with payload length 10. Each must move RX_DROP_RUNT by 1
        and no other counter
      - Receive drops, ``DROP_RUNT``
-     - STATUS_RUNT
+     - Fails, a known issue
    * - ``enable_receive``
      - CONTROL written to 0 at the responder a few beats into a WRITE
        frame of one 4 KB packet. The frame must be taken to its last beat,
        and then no beat may be taken and ``rx_axis_tready`` must be low for
        1,000 cycles, until ENABLE is set again
      - CONTROL.ENABLE on the receive side
-     - STATUS_ENABLE
+     - Fails, a known issue
    * - ``lane_head_order``
      - Each round posts 16 receive WQEs and 16 SENDs of 2 or 3 packets,
        each followed by a fetch-and-add and at random by a WRITE, with the
@@ -1607,7 +1652,9 @@ the registers, host memory and the frames on the link.
        receive-WQE lane while later packets and atomics of the QP join it.
        Every message must complete and no assertion may fire
      - Receive WQE lanes, checker of the responder's sequence
-     - STATUS_LANE
+     - Passes on the RTL (seed 1, CI form). The full form at seed 3 ends in
+       round 8 when ``head_after_tail`` of the responder's sequence checker
+       fires
 
 On this version ``read_basic``, ``read_loss``, ``read_order``,
 ``atomic_loss``, ``atomic_replay``, ``atomic_evict``, ``atomic_write``,
