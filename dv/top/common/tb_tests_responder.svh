@@ -469,6 +469,16 @@ task automatic injected_drop(input string what, input int opcode, input int pay_
         expected));
 endtask
 
+// A WRITE on a QP in READY after the bench frames, so both engines transmit and the frame
+// checker has frames to check
+localparam int PLAIN_QP = 16'h0351;
+localparam int PLAIN_PEER = 16'h0451;
+
+task automatic plain_write(input string what);
+  post_write(0, PLAIN_QP, 300);
+  wait_answered_all(what, 100000);
+endtask
+
 task automatic test_drop_qp_state_count();
   int opcodes[4] = '{OP_ACK, OP_CNP, OP_READ_RESP, OP_ATOMIC_RESP};
   string names[4] = '{"ACK", "CNP", "READ response", "atomic response"};
@@ -476,6 +486,7 @@ task automatic test_drop_qp_state_count();
   reset_both();
   setup_read_engines();
   connect(0, RESET_QP, RESET_PEER, QP_READ_ATOMIC, 0);
+  connect(0, PLAIN_QP, PLAIN_PEER, 0, 0);
   engine_enable(0);
   engine_enable(1);
   modify_state(0, RESET_QP, STATE_RESET);
@@ -493,6 +504,7 @@ task automatic test_drop_qp_state_count();
   injected_drop("READ response of 3 beats", OP_READ_RESP, 100, DAMAGE_NONE, 1);
   injected_drop("READ response of 6 beats", OP_READ_RESP, 256, DAMAGE_NONE, 1);
   injected_drop("READ response of 17 beats", OP_READ_RESP, RESPONDER_MTU, DAMAGE_NONE, 1);
+  plain_write("WRITE after the frames for the QP in RESET");
   final_checks();
 endtask
 `TB_REGISTER_TEST(drop_qp_state_count)
@@ -569,6 +581,7 @@ endtask
 task automatic test_drop_runt_bound();
   reset_both();
   setup_engines();
+  connect(0, PLAIN_QP, PLAIN_PEER, 0, 0);
   engine_enable(0);
   engine_enable(1);
   runt_drop("IPv4 frame ending after its IP header, total length 20", ipv4_frame(0, 20), 34);
@@ -577,6 +590,7 @@ task automatic test_drop_runt_bound();
   runt_drop("tagged IPv6 frame with payload length 0", ipv6_frame(0, 1, 0), 61);
   runt_drop("IPv6 frame that ends after its IP length of 50, before the base header",
             ipv6_frame(0, 0, 10), 64);
+  plain_write("WRITE after the runts");
   final_checks();
 endtask
 `TB_REGISTER_TEST(drop_runt_bound)
