@@ -443,10 +443,10 @@ time.
      - 500,000
      - Passes
    * - ``send_end_refused``
-     - SEND_END_CYCLES
-     - SEND_END_WALL
+     - about 210,000
+     - 41
      - 1,100,000
-     - SEND_END_RESULT
+     - Passes
    * - ``send_flush``
      - 40,333
      - 9
@@ -1596,7 +1596,8 @@ the registers, host memory and the frames on the link.
        receive WQEs are posted 3,000 cycles ahead. The SEND must be placed
        and complete its receive WQE once
      - Commit, message-end records
-     - STATUS_REFUSED
+     - Passes on the RTL (seed 1, CI form, and the full form at seeds 1 to 3),
+       so it does not reproduce the dropped SEND it was written for
    * - ``write_page_invalid``
      - A region of four 4 KB pages whose third page-table entry has its
        valid bit clear, rewritten before use. On each QP a WRITE to a
