@@ -66,6 +66,13 @@ for (genvar e = 0; e < ENGINES; e++) begin : g_port_watch
   end
 end
 
+// Size of a test, which a plusarg +NAME=N can change for a longer search
+function automatic int size_arg(input string name, input int value);
+  int given = value;
+  void'($value$plusargs({name, "=%d"}, given));
+  return given;
+endfunction
+
 // Set the read and write latency ranges of one engine's host memory
 task automatic set_memory_latency(input int e, input int read_min, input int read_max,
                                   input int write_min, input int write_max);
@@ -178,11 +185,24 @@ task automatic gate_rounds(input string what, input int qp_count, input int roun
   end
 endtask
 
+// Data regions with every right, larger than the default, for long traffic
+localparam longint GATE_REGION_BYTES = 64'h0040_0000;
+
+task automatic large_read_regions(input longint bytes);
+  for (int e = 0; e < ENGINES; e++) begin
+    region_base[e] = VA_BASE + 64'h0100_0000_0000 * e + 64'h0030_0000_0000;
+    region_end[e]  = region_base[e] + bytes;
+    data_next[e]   = region_base[e];
+    region(e, DATA_REGION, RIGHT_ALL, region_base[e], bytes, data_key[e]);
+  end
+endtask
+
 // WRITEs and atomics at line rate must never stop the responder's receive port
 task automatic test_rsp_atomic_gate();
-  int qp_count = sized(24, 3);
+  int qp_count = 24;
   reset_both();
   setup_read_engines();
+  large_read_regions(GATE_REGION_BYTES);
   for (int q = 0; q < qp_count; q++) begin
     connect(0, GATE_QP + q, GATE_PEER + q, QP_READ_ATOMIC, 0);
     for (int s = 0; s < GATE_SLOTS; s++) gate_slots[q].push_back(atomic_slot(1));
@@ -190,18 +210,18 @@ task automatic test_rsp_atomic_gate();
   engine_enable(0);
   engine_enable(1);
 
-  // Run fast memory at line rate in the full form only
-  if (!ci_form) begin
-    set_memory_latency(1, 20, 30, 20, 30);
-    gate_rounds("memory at 20 to 30 cycles", qp_count, 6);
-    quiesce();
-  end
+  // Fast memory on both engines, so the requester sends at line rate
+  set_memory_latency(0, 20, 30, 20, 30);
+  set_memory_latency(1, 20, 30, 20, 30);
+  gate_rounds("memory at 20 to 30 cycles", qp_count, size_arg("fast_rounds", sized(12, 4)));
+  restore_memory(0);
+  quiesce();
 
   // Slow memory with gaps, and a stalling transmit port, on three QPs
   set_memory_latency(1, 100, 400, 100, 400);
-  set_stall(1, 20);
-  tb_link_config(1, 0, 0, 0, 0, 0, 0, 0, 60, 0, 0, 40);
-  gate_rounds("memory at 100 to 400 cycles with gaps", 3, sized(8, 4));
+  set_stall(1, 40);
+  tb_link_config(1, 0, 0, 0, 0, 0, 0, 0, 30, 0, 0, 40);
+  gate_rounds("memory at 100 to 400 cycles with gaps", 3, size_arg("slow_rounds", sized(16, 8)));
   restore_memory(1);
   tb_link_config(1, 0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 40);
   final_checks();
@@ -212,36 +232,50 @@ endtask
 localparam int REFUSE_QP = 16'h0310;
 localparam int REFUSE_PEER = 16'h0410;
 localparam int QP_MESSAGE_ENDS = 8;
+localparam int SENDS_AHEAD = 3;
+localparam int REFUSE_DELAY = 18;
+localparam int OP_WRITE_ONLY_IMM = 'h0B;
 
 task automatic test_send_end_refused();
-  int rounds = sized(6, 2);
+  int rounds = size_arg("rounds", sized(16, 8));
   reset_both();
   setup_engines();
   connect(0, REFUSE_QP, REFUSE_PEER, 0, 0);
   engine_enable(0);
   engine_enable(1);
-  for (int r = 0; r < rounds; r++) post_recv(1, REFUSE_PEER, 3 * RESPONDER_MTU);
-  wait_cycles(3000);
   stream_on = 1'b1;
 
   for (int round = 0; round < rounds; round++) begin
     int first_psn = tb_model_next_psn(0, REFUSE_QP);
     int last_psn = (first_psn + QP_MESSAGE_ENDS + 2) & 24'hFFFFFF;
     int mark = stream_ack_nak.size();
+    int sends_ahead = (round / 2) % (SENDS_AHEAD + 1);
+    int delay = round % 2 ? REFUSE_DELAY + 4 * sends_ahead : 0;
 
-    // Lose the WRITE at epsn and its first resend, so eight WRITEs with immediate hold every
-    // message-end record the QP may take, and the SEND behind them arrives out of order
-    $display("tb: round %0d: WRITE at PSN 0x%06h lost twice, %0d WRITEs with immediate, then a SEND of two packets",
-             round, first_psn, QP_MESSAGE_ENDS);
+    // Post the round's receive WQEs well ahead, so each is loaded when its SEND arrives
+    for (int i = 0; i <= sends_ahead; i++) post_recv(1, REFUSE_PEER, 3 * RESPONDER_MTU, 0);
+    ring_recv(1, REFUSE_PEER);
+    wait_cycles(3000);
+
+    // Lose the WRITE at epsn and its first resend, so eight message ends hold every record the
+    // QP may take, and the SEND behind them arrives out of order. In odd rounds the eighth
+    // message end is delayed to arrive between the SEND's two packets.
+    $display("tb: round %0d: WRITE at PSN 0x%06h lost twice, %0d SENDs and %0d WRITEs with immediate (the last delayed %0d cycles), then a SEND of two packets",
+             round, first_psn, sends_ahead, QP_MESSAGE_ENDS - sends_ahead, delay);
     tb_link_drop_psn(0, REFUSE_PEER, first_psn, 2);
+    if (delay != 0) impair(0, OP_WRITE_ONLY_IMM, QP_MESSAGE_ENDS - 1 - sends_ahead, LINK_DELAY, delay);
     post_write(0, REFUSE_QP, 64, WQE_WRITE, RING_NONE);
-    for (int i = 0; i < QP_MESSAGE_ENDS; i++) post_write(0, REFUSE_QP, 8 + i, WQE_WRITE_IMM, RING_NONE);
-    post_send(0, REFUSE_QP, RESPONDER_MTU + 1 + int'($urandom % (RESPONDER_MTU - 1)), WQE_SEND,
-              RING_NONE);
+    for (int i = 0; i < QP_MESSAGE_ENDS; i++) begin
+      if (i < sends_ahead) post_send(0, REFUSE_QP, 16 + i, WQE_SEND, RING_NONE);
+      else post_write(0, REFUSE_QP, 8 + i, WQE_WRITE_IMM, RING_NONE);
+    end
+    post_send(0, REFUSE_QP, RESPONDER_MTU + RESPONDER_MTU / 2 + int'($urandom % (RESPONDER_MTU / 2)),
+              round % 4 < 2 ? WQE_SEND : WQE_SEND_IMM, RING_NONE);
     ring_sq(0, REFUSE_QP);
     wait_answered_all($sformatf("SEND behind held message ends, round %0d", round), 200000);
     $display("tb: round %0d: %0d selective NAKs named the SEND_LAST at PSN 0x%06h", round,
              naks_since(mark, SYNDROME_SELECTIVE, last_psn), last_psn);
+    tb_link_rule(0, 0, 0, LINK_CLEAR, 0);
     quiesce();
   end
   stream_on = 1'b0;
@@ -254,7 +288,7 @@ localparam int HOLE_QP = 16'h0320;
 localparam int HOLE_PEER = 16'h0420;
 
 task automatic test_write_page_invalid();
-  int qp_count = sized(6, 2);
+  int qp_count = size_arg("qps", sized(6, 2));
   longint hole_va = VA_BASE + 64'h0100_0000_0000 + HOLE_OFFSET;
   int hole_key;
   reset_both();
@@ -299,9 +333,18 @@ endtask
 // READ and atomic results that fail their translation complete with a local access error
 localparam int RESULT_QP = 16'h0330;
 localparam int RESULT_PEER = 16'h0430;
+localparam int BEHIND_BYTES = 200;
+
+// WRITE behind a READ or atomic that fails at its result. It may have left before the failure is
+// known, so its bytes may or may not land, and its entry must be FLUSHED.
+task automatic post_write_behind(input int qpn);
+  longint target = buffer(1, BEHIND_BYTES);
+  post_write(0, qpn, BEHIND_BYTES, WQE_WRITE, RING_NONE, -1, target);
+  tb_read_loosen(1, data_key[1], target, BEHIND_BYTES);
+endtask
 
 task automatic test_read_result_access();
-  int qp_count = sized(8, 4);
+  int qp_count = size_arg("qps", sized(8, 4));
   longint no_write_va = VA_BASE + NO_WRITE_OFFSET;
   longint hole_va = VA_BASE + HOLE_OFFSET;
   int no_write_key;
@@ -324,7 +367,7 @@ task automatic test_read_result_access();
     int len = RESPONDER_MTU + int'($urandom % (RESPONDER_MTU + 1));
     post_read(0, RESULT_QP + q, len, no_write_va + 64'(q) * 2 * RESPONDER_MTU + longint'($urandom % 64),
               -1, RING_NONE, 0, no_write_key);
-    post_write(0, RESULT_QP + q, 200, WQE_WRITE, RING_NONE);
+    post_write_behind(RESULT_QP + q);
   end
   for (int q = 0; q < qp_count; q++) ring_sq(0, RESULT_QP + q);
   wait_answered_all("READs into a region without local_write", 200000);
@@ -336,7 +379,7 @@ task automatic test_read_result_access();
   for (int q = qp_count; q < 2 * qp_count; q++) begin
     post_atomic_into(0, RESULT_QP + q, WQE_FETCH_ADD, atomic_slot(1), 0, 64'h10 + q,
                      hole_va + PAGE_BYTES + 64'(8 * q), hole_key, RING_NONE);
-    post_write(0, RESULT_QP + q, 200, WQE_WRITE, RING_NONE);
+    post_write_behind(RESULT_QP + q);
   end
   for (int q = qp_count; q < 2 * qp_count; q++) ring_sq(0, RESULT_QP + q);
   wait_answered_all("fetch-and-adds into an unmapped result page", 200000);
@@ -357,7 +400,7 @@ task automatic check_qp_errors(input string what);
 endtask
 
 task automatic test_ram_read_data();
-  int batches = sized(4, 2);
+  int batches = size_arg("batches", sized(4, 2));
   longint shared_target;
   reset_both();
   setup_read_engines();
@@ -426,6 +469,16 @@ task automatic injected_drop(input string what, input int opcode, input int pay_
         expected));
 endtask
 
+// A WRITE on a QP in READY after the bench frames, so both engines transmit and the frame
+// checker has frames to check
+localparam int PLAIN_QP = 16'h0351;
+localparam int PLAIN_PEER = 16'h0451;
+
+task automatic plain_write(input string what);
+  post_write(0, PLAIN_QP, 300);
+  wait_answered_all(what, 100000);
+endtask
+
 task automatic test_drop_qp_state_count();
   int opcodes[4] = '{OP_ACK, OP_CNP, OP_READ_RESP, OP_ATOMIC_RESP};
   string names[4] = '{"ACK", "CNP", "READ response", "atomic response"};
@@ -433,6 +486,7 @@ task automatic test_drop_qp_state_count();
   reset_both();
   setup_read_engines();
   connect(0, RESET_QP, RESET_PEER, QP_READ_ATOMIC, 0);
+  connect(0, PLAIN_QP, PLAIN_PEER, 0, 0);
   engine_enable(0);
   engine_enable(1);
   modify_state(0, RESET_QP, STATE_RESET);
@@ -450,6 +504,7 @@ task automatic test_drop_qp_state_count();
   injected_drop("READ response of 3 beats", OP_READ_RESP, 100, DAMAGE_NONE, 1);
   injected_drop("READ response of 6 beats", OP_READ_RESP, 256, DAMAGE_NONE, 1);
   injected_drop("READ response of 17 beats", OP_READ_RESP, RESPONDER_MTU, DAMAGE_NONE, 1);
+  plain_write("WRITE after the frames for the QP in RESET");
   final_checks();
 endtask
 `TB_REGISTER_TEST(drop_qp_state_count)
@@ -526,14 +581,16 @@ endtask
 task automatic test_drop_runt_bound();
   reset_both();
   setup_engines();
+  connect(0, PLAIN_QP, PLAIN_PEER, 0, 0);
   engine_enable(0);
   engine_enable(1);
   runt_drop("IPv4 frame ending after its IP header, total length 20", ipv4_frame(0, 20), 34);
   runt_drop("IPv4 frame ending inside its UDP header, total length 24", ipv4_frame(0, 24), 38);
   runt_drop("IPv4 frame one byte short of the base header, total length 43", ipv4_frame(0, 43), 57);
-  runt_drop("vlan IPv6 frame with payload length 0", ipv6_frame(0, 1, 0), 61);
-  runt_drop("IPv6 frame one byte short of the base header, payload length 23", ipv6_frame(0, 0, 23),
-            63);
+  runt_drop("tagged IPv6 frame with payload length 0", ipv6_frame(0, 1, 0), 61);
+  runt_drop("IPv6 frame that ends after its IP length of 50, before the base header",
+            ipv6_frame(0, 0, 10), 64);
+  plain_write("WRITE after the runts");
   final_checks();
 endtask
 `TB_REGISTER_TEST(drop_runt_bound)
@@ -576,8 +633,10 @@ task automatic test_enable_receive();
     check(port_frames[1] == frames_at_write + 1 && port_frame_beats[1] == 0, $sformatf(
           "round %0d: the frame in progress is taken to its last beat with ENABLE 0 (%0d beats into it, %0d frames ended)",
           round, port_frame_beats[1], port_frames[1] - frames_at_write));
-    check(last_frame_beats > 60, $sformatf("round %0d: the finished frame has %0d beats", round,
-                                           last_frame_beats));
+    if (port_frames[1] != frames_at_write) begin
+      check(last_frame_beats > 60, $sformatf("round %0d: the finished frame has %0d beats", round,
+                                             last_frame_beats));
+    end
     beats_after_frame = port_beats[1];
     wait_cycles(ENABLE_PAUSE / 2);
     check(port_beats[1] == beats_after_frame && !rx_tready[1], $sformatf(
@@ -596,25 +655,26 @@ localparam int LANE_QP = 16'h0370;
 localparam int LANE_PEER = 16'h0470;
 
 task automatic test_lane_head_order();
-  int rounds = sized(8, 3);
-  int sends = 12;
+  int rounds = size_arg("rounds", sized(16, 8));
+  int sends = 16;
   reset_both();
   setup_read_engines();
+  large_read_regions(GATE_REGION_BYTES);
   connect(0, LANE_QP, LANE_PEER, QP_READ_ATOMIC, 0);
   engine_enable(0);
   engine_enable(1);
 
   // Slow reads at the responder, so each receive WQE past the prefetched ones loads late
-  set_memory_latency(1, 300, 600, 50, 150);
+  set_memory_latency(1, 600, 1000, 50, 150);
   for (int round = 0; round < rounds; round++) begin
-    $display("tb: round %0d: %0d SENDs of 1 to 3 packets with atomics and WRITEs between, receive WQEs posted with them",
+    $display("tb: round %0d: %0d SENDs of 2 or 3 packets, each with an atomic behind it, receive WQEs posted with them",
              round, sends);
     for (int i = 0; i < sends; i++) post_recv(1, LANE_PEER, 3 * RESPONDER_MTU, 0);
     ring_recv(1, LANE_PEER);
     for (int i = 0; i < sends; i++) begin
-      post_send(0, LANE_QP, 1 + int'($urandom % (3 * RESPONDER_MTU)), $urandom % 2 ? WQE_SEND :
-                WQE_SEND_IMM, RING_NONE);
-      if ($urandom % 2) post_atomic(0, LANE_QP, WQE_FETCH_ADD, atomic_slot(1), 0, i, RING_NONE);
+      post_send(0, LANE_QP, RESPONDER_MTU + 1 + int'($urandom % (2 * RESPONDER_MTU)),
+                $urandom % 2 ? WQE_SEND : WQE_SEND_IMM, RING_NONE);
+      post_atomic(0, LANE_QP, WQE_FETCH_ADD, atomic_slot(1), 0, i, RING_NONE);
       if ($urandom % 3 == 0) post_write(0, LANE_QP, 1 + int'($urandom % 2000), WQE_WRITE, RING_NONE);
     end
     ring_sq(0, LANE_QP);
