@@ -556,9 +556,25 @@ TAIL. The record is tied to the QP's bitmap, which has eight slots for
 them, each holding the PSN position and the record number, so the per-QP
 limit of eight needs no count. The slots of a bitmap are read with it in
 the execute stage and written back one stage later. A record is taken only
-while two are free, and a HEAD refused for want of one is remembered in the
-slots so that its TAIL is refused too. A message end at ``epsn`` needs no
-record, so it is never refused for records that packets behind it hold.
+while two are free. A message end at ``epsn`` needs no record, so it is
+never refused for records that packets behind it hold.
+
+A refusal must be decided before the execute stage writes RSP, because a
+refused HEAD must leave no ``head_accepted`` and a refused SEND end no
+``rq_end_held``. The record unit therefore keeps a count of the slots of
+every bitmap in flops and shows the execute stage, for the QP's bitmap,
+whether a slot and a record would be left. The view counts the operation
+one stage ahead as having taken a record whenever it may, so the Mark stage
+never finds less than the execute stage saw. A SEND end, or a message end
+that would borrow a bitmap, that sees no room is refused in the execute
+stage with a selective NAK. Neither can take the true ``epsn`` without a
+record while RSP shows a stale one (below), which only a WRITE with
+immediate on a bitmap with marks before it does. A WRITE with
+immediate on a bitmap the QP already holds is the one case left to the Mark
+stage, because only the bitmap shows whether every PSN before it is marked.
+When it is refused there, ``head_accepted`` stays set until its TAIL, and
+the slots remember the refusal so that the TAIL commits nothing and stays
+silent.
 
 When a marked run is found after a mark, the follow-up operation that
 moves ``epsn`` passes the whole run and every held WRITE with immediate in

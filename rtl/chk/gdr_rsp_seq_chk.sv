@@ -2,55 +2,67 @@
 
 module gdr_rsp_seq_chk
   import gdr_pkg::*;
+  import gdr_recv_pkg::*;
 #(
     parameter int ARM_CREDITS = 64,
     localparam int CREDIT_W = $clog2(ARM_CREDITS + 1)
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          ctx_rspseq_exec_valid,
-    input gdr_pa_exec_t                  ctx_rspseq_exec,
-    input gdr_rsp_t                      rspseq_ctx_rsp_next,
-    input logic                          rspseq_place_req_valid,
-    input logic                          rspseq_place_req_ready,
-    input gdr_place_req_t                rspseq_place_req,
-    input logic                          rspseq_ackgen_req_valid,
-    input logic                          rspseq_ackgen_req_ready,
-    input gdr_ack_req_t                  rspseq_ackgen_req,
-    input logic                          rspseq_cpl_req_valid,
-    input logic                          rspseq_cpl_req_ready,
-    input gdr_cpl_req_t                  rspseq_cpl_req,
-    input logic                          rspseq_ctx_err_valid,
-    input logic                          rspseq_ctx_err_ready,
-    input gdr_pb_op_t                    rspseq_ctx_err,
-    input logic                          rspseq_ctx_advance_valid,
-    input logic                          rspseq_ctx_advance_ready,
-    input gdr_pa_op_t                    rspseq_ctx_advance,
-    input logic                          track_epsn_valid,
-    input logic           [   PSN_W-1:0] track_epsn_psn,
-    input logic                          place_push,
-    input logic                          place_in_ready,
-    input logic                          ack_push,
-    input logic                          ack_in_ready,
-    input logic                          cnp_push,
-    input logic                          cnp_in_ready,
-    input logic                          cpl_push,
-    input logic                          cpl_in_ready,
-    input logic                          err_push,
-    input logic                          err_in_ready,
-    input logic           [CREDIT_W-1:0] arm_credits_q,
-    input logic                          arm
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            ctx_rspseq_exec_valid,
+    input gdr_pa_exec_t                    ctx_rspseq_exec,
+    input gdr_rsp_t                        rspseq_ctx_rsp_next,
+    input logic                            rspseq_place_req_valid,
+    input logic                            rspseq_place_req_ready,
+    input gdr_place_req_t                  rspseq_place_req,
+    input logic                            rspseq_ackgen_req_valid,
+    input logic                            rspseq_ackgen_req_ready,
+    input gdr_ack_req_t                    rspseq_ackgen_req,
+    input logic                            rspseq_cpl_req_valid,
+    input logic                            rspseq_cpl_req_ready,
+    input gdr_cpl_req_t                    rspseq_cpl_req,
+    input logic                            rspseq_ctx_err_valid,
+    input logic                            rspseq_ctx_err_ready,
+    input gdr_pb_op_t                      rspseq_ctx_err,
+    input logic                            rspseq_ctx_advance_valid,
+    input logic                            rspseq_ctx_advance_ready,
+    input gdr_pa_op_t                      rspseq_ctx_advance,
+    input logic                            track_epsn_valid,
+    input logic           [     PSN_W-1:0] track_epsn_psn,
+    input logic                            place_push,
+    input logic                            place_in_ready,
+    input logic                            ack_push,
+    input logic                            ack_in_ready,
+    input logic                            cnp_push,
+    input logic                            cnp_in_ready,
+    input logic                            cpl_push,
+    input logic                            cpl_in_ready,
+    input logic                            err_push,
+    input logic                            err_in_ready,
+    input logic           [  CREDIT_W-1:0] arm_credits_q,
+    input logic                            arm,
+    input logic           [PARK_PTR_W-1:0] park_head
 );
 
   logic checks_off;
   logic head_event;
+  logic rx_replayed;
+  logic replay_current;
+  logic rx_executes;
   logic unused_bits;
   logic [TICKET_W-1:0] expected_ticket_q;
 
   assign checks_off = !rst_n;
   assign unused_bits = ^{ctx_rspseq_exec, rspseq_ctx_rsp_next};
+  // Packets that only join their QP's lane, and replays that are no longer
+  // the oldest of it, do not execute
+  assign rx_replayed = ctx_rspseq_exec.op.aux[PARK_AUX_REPLAY];
+  assign replay_current = ctx_rspseq_exec.rsp.park_valid &&
+      (ctx_rspseq_exec.op.aux[PARK_AUX_LANE_LSB+:PARK_LANE_W] == ctx_rspseq_exec.rsp.park_lane) &&
+      (ctx_rspseq_exec.op.aux[PARK_AUX_ENTRY_LSB+:PARK_PTR_W] == park_head);
+  assign rx_executes = rx_replayed ? replay_current : !ctx_rspseq_exec.rsp.park_valid;
   assign head_event = ctx_rspseq_exec_valid && (ctx_rspseq_exec.op.kind == PA_RX) &&
-      (ctx_rspseq_exec.op.rx.kind != RXE_TAIL);
+      (ctx_rspseq_exec.op.rx.kind != RXE_TAIL) && rx_executes;
 
   // Output handshakes hold until taken
   place_held :
@@ -102,7 +114,7 @@ module gdr_rsp_seq_chk
   assert property (@(posedge clk) disable iff (checks_off)
       ctx_rspseq_exec_valid |-> ctx_rspseq_exec.op.kind != PA_CMD);
 
-  // A HEAD never overtakes the TAIL of an accepted HEAD
+  // A HEAD that executes never finds the TAIL of an accepted HEAD still due
   head_after_tail :
   assert property (@(posedge clk) disable iff (checks_off)
       head_event |-> !ctx_rspseq_exec.rsp.head_accepted);
@@ -240,5 +252,6 @@ bind gdr_rsp_seq gdr_rsp_seq_chk #(
     .err_push                (err_push),
     .err_in_ready            (err_in_ready),
     .arm_credits_q           (arm_credits_q),
-    .arm                     (arm)
+    .arm                     (arm),
+    .park_head               (park_head)
 );

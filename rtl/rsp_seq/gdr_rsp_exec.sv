@@ -26,6 +26,8 @@ module gdr_rsp_exec
     input  logic                    track_exec_handle_valid,
     input  logic      [  BMP_W-1:0] track_exec_handle,
     input  logic      [BITMAPS-1:0] track_exec_dirty,
+    input  logic                    track_exec_end_pool_room,
+    input  logic                    track_exec_end_slot_room,
     output logic                    exec_track_borrow,
     output logic                    exec_track_mark,
     output logic      [  BMP_W-1:0] exec_track_handle,
@@ -255,8 +257,10 @@ module gdr_rsp_exec
 
   // Verdict at HEAD, checks in their fixed order. A short packet that
   // already failed its CRC or MAC check is dropped without any answer. A
-  // message end ahead of ePSN is refused one stage later when no record is
-  // left for it. A SEND whose receive WQE is still being fetched is dropped
+  // message end ahead of ePSN that will find no record is refused here,
+  // before RSP is written. Only a WRITE with immediate on a bitmap the QP
+  // already holds is left to the next stage, because it takes no record when
+  // every PSN before it is marked. A SEND whose receive WQE is still being fetched is dropped
   // without a NAK, and the arrival of a WQE sends one sequence NAK instead,
   // so the requester does not resend into the fetch. A duplicate READ
   // still needs its region check.
@@ -273,6 +277,8 @@ module gdr_rsp_exec
   logic head_borrow;
   logic head_accept;
   logic head_end_ahead;
+  logic head_end_record;
+  logic head_no_record;
   logic head_rnr;
   logic head_resource;
   logic head_fetching;
@@ -297,11 +303,15 @@ module gdr_rsp_exec
   assign head_room = psn_in_order || held || track_exec_handle_valid;
   assign head_ahead = head_checked && psn_ahead && !head_room;
   assign head_end_ahead = psn_ahead && op_needs_record;
+  assign head_end_record = head_checked && head_room && head_end_ahead &&
+      (op_send ? recv_exec_loaded : !held);
+  assign head_no_record = head_end_record &&
+      !(track_exec_end_pool_room && (!held || track_exec_end_slot_room));
   // One READ response entry is kept for the request at ePSN, and a QP holds
   // only a few ahead of it
   assign rdat_room = psn_in_order ? rdat_exec_room_epsn :
       (rdat_exec_room_ahead && rdat_exec_room_held);
-  assign head_accept = head_checked && head_room &&
+  assign head_accept = head_checked && head_room && !head_no_record &&
       (op_write || (op_send && recv_exec_loaded) || (op_rdat && rdat_room));
   assign head_borrow = head_accept && psn_ahead && !held;
   assign head_rnr = head_checked && head_room && op_send && !wqe_posted;
@@ -401,8 +411,8 @@ module gdr_rsp_exec
   assign wait_nak = recv_exec_stored && rsp.recv_wait;
   assign read_fail = recv_exec_read_failed && !rsp.error;
   assign answer_now = (settle && ack_due) || (head_duplicate && !duplicate_silent) || seq_nak ||
-      head_invalid || head_access_fail || head_rnr || head_resource || flush_ack || err_nak ||
-      wait_nak;
+      head_invalid || head_access_fail || head_rnr || head_resource || head_no_record ||
+      flush_ack || err_nak || wait_nak;
 
   assign cnp_allowed = !tick_before(cnp_limit_q, rsp.cnp_time);
   assign cnp_send = head_eval && usable && rx.ecn_ce && cnp_allowed && !park_wait;
@@ -523,7 +533,7 @@ module gdr_rsp_exec
     end else if (head_rnr) begin
       ack_req.syndrome = SYN_NAK_RNR;
       ack_req.nak_psn  = rx.psn;
-    end else if (head_resource) begin
+    end else if (head_resource || head_no_record) begin
       ack_req.syndrome = SYN_NAK_SEL;
       ack_req.nak_psn  = rx.psn;
     end else if (err_nak) begin
@@ -596,7 +606,8 @@ module gdr_rsp_exec
   rsp_post_t post;
   logic      names_epsn;
 
-  assign names_epsn = !(head_invalid || head_access_fail || head_rnr || head_resource);
+  assign names_epsn = !(head_invalid || head_access_fail || head_rnr || head_resource ||
+      head_no_record);
 
   always_comb begin
     post = '0;
@@ -629,7 +640,8 @@ module gdr_rsp_exec
     post.duplicate = head_duplicate;
     post.drop_qp_state = head_closed;
     post.drop_no_bitmap = head_ahead;
-    post.drop_resource = head_resource || head_fetching || duplicate_read_drop || park_drop;
+    post.drop_resource = head_resource || head_no_record || head_fetching || duplicate_read_drop ||
+      park_drop;
     post.drop_rnr = head_rnr;
     post.access_err = head_invalid || head_access_fail;
     post.qp_error = err_push && !reset_release;

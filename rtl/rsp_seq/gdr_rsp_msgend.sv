@@ -29,8 +29,14 @@ module gdr_rsp_msgend
     input  logic        [POS_W-1:0] track_end_before_s1,
     input  logic        [POS_W-1:0] track_end_after_s1,
     input  end_record_t             track_end_record_s1,
+    input  logic        [BMP_W-1:0] track_end_handle_s1,
     output logic                    end_track_refuse_s1,
     output logic                    end_track_keep_s1,
+
+    // Room for a new record, as the execute stage sees it
+    input  logic [BMP_W-1:0] track_end_exec_handle,
+    output logic             end_track_exec_pool_room,
+    output logic             end_track_exec_slot_room,
 
     // Held SEND ends, which stop an advance, second stage
     output logic [MAP_W-1:0] end_track_wqe_ends_s2,
@@ -175,6 +181,39 @@ module gdr_rsp_msgend
       row_write_data.slot[spare_slot].index    = alloc[END_INDEX_W-1:0];
     end
   end
+
+  // Count the slots of every bitmap, so that the execute stage can refuse a
+  // message end that will find no record before it writes RSP. The count
+  // lags by the operation in this stage, which is added when it may take a
+  // slot, so the view is never short of what this stage will find.
+  logic [     BITMAPS-1:0][SLOT_COUNT_W-1:0] slot_count_q;
+  logic [SLOT_COUNT_W-1:0]                   slot_count_next;
+  logic                                      pending_take;
+  logic                                      pending_same;
+  logic [SLOT_COUNT_W-1:0]                   exec_slot_count;
+
+  always_comb begin
+    slot_count_next = '0;
+    for (int k = 0; k < END_SLOTS; k++) begin
+      slot_count_next = slot_count_next + SLOT_COUNT_W'(row_write_data.slot[k].valid);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_count_q <= '0;
+    end else begin
+      for (int h = 0; h < BITMAPS; h++) begin
+        if (active && (track_end_handle_s1 == BMP_W'(h))) slot_count_q[h] <= slot_count_next;
+      end
+    end
+  end
+
+  assign pending_take = active && track_end_take_s1;
+  assign pending_same = pending_take && (track_end_handle_s1 == track_end_exec_handle);
+  assign exec_slot_count = slot_count_q[track_end_exec_handle] + SLOT_COUNT_W'(pending_same);
+  assign end_track_exec_slot_room = exec_slot_count < SLOT_COUNT_W'(END_SLOTS);
+  assign end_track_exec_pool_room = free_count_q >= (END_COUNT_W'(2) + END_COUNT_W'(pending_take));
 
   // Return dropped records and the one read out to the pool
   logic                   emit_read;

@@ -121,6 +121,8 @@ module gdr_rsp_seq
   logic                             track_seq_handle_valid;
   logic           [      BMP_W-1:0] track_seq_handle;
   logic           [    BITMAPS-1:0] track_seq_dirty;
+  logic                             track_seq_end_pool_room;
+  logic                             track_seq_end_slot_room;
   logic                             head_borrow;
   logic                             mark;
   logic           [      BMP_W-1:0] tracked_handle;
@@ -194,6 +196,8 @@ module gdr_rsp_seq
       .track_exec_handle_valid   (track_seq_handle_valid),
       .track_exec_handle         (track_seq_handle),
       .track_exec_dirty          (track_seq_dirty),
+      .track_exec_end_pool_room  (track_seq_end_pool_room),
+      .track_exec_end_slot_room  (track_seq_end_slot_room),
       .exec_track_borrow         (head_borrow),
       .exec_track_mark           (mark),
       .exec_track_handle         (tracked_handle),
@@ -282,6 +286,8 @@ module gdr_rsp_seq
       .track_seq_dirty          (track_seq_dirty),
       .seq_track_post_valid     (ctx_rspseq_exec_valid),
       .seq_track_post           (post),
+      .track_seq_end_pool_room  (track_seq_end_pool_room),
+      .track_seq_end_slot_room  (track_seq_end_slot_room),
       .track_seq_place_push     (track_seq_place_push),
       .track_seq_place_req      (track_seq_place_req),
       .track_seq_duplicate      (track_seq_duplicate),

@@ -620,6 +620,56 @@ module tb_recv_send;
     return op;
   endfunction
 
+  // Write the line again, as software does before it brings a QP back
+  task automatic fresh_line(int q);
+    check(u_rq.free_q == '1, $sformatf("no receive WQE entry held before QP %0d is written", q));
+    cfg_mem[q] = fresh_cfg(q);
+    rsp_mem[q] = '0;
+    rsp_mem[q].epsn = 24'(psn_next[q]);
+    posted[q] = 0;
+    ssn_next[q] = 0;
+  endtask
+
+  // A WRITE of one packet at a PSN, with its placement
+  function automatic gdr_pa_op_t write_at(int q, int psn, int length);
+    gdr_pa_op_t op;
+    gdr_place_req_t p;
+    op = send_packet(q, psn, OP_WRITE_ONLY, 0, 0, length, 0);
+    op.rx.ext = '0;
+    op.rx.ext.write.raddr = 64'h0000_0300_0000_0000 + 64'(q) * 64'h1_0000_0000 + 64'(psn) * 64'h1000;
+    op.rx.ext.write.rkey = 32'h0050_0000 + 32'(q);
+    op.rx.ext.write.msg_len = 32'(length);
+    p = '0;
+    p.qpn = QPN_W'(q);
+    p.vaddr = op.rx.ext.write.raddr;
+    p.key = op.rx.ext.write.rkey;
+    p.pay_len = PLEN_W'(length);
+    exp_place.push_back(p);
+    return op;
+  endfunction
+
+  // A WRITE with immediate of one packet at a PSN; its completion is returned
+  // for the moment ePSN passes it
+  function automatic gdr_cpl_req_t write_imm_at(int q, int psn, int length);
+    gdr_pa_op_t   op;
+    gdr_cpl_req_t c;
+    op = write_at(q, psn, length);
+    op.rx.opcode = OP_WRITE_ONLY_IMM;
+    op.rx.ext.write.imm = 32'(psn);
+    script.push_back(op);
+    c = '0;
+    c.cqn = cfg_mem[q].rq_cqn;
+    c.cqe.opcode = WQE_WRITE_IMM;
+    c.cqe.status = CQS_OK;
+    c.cqe.recv = 1'b1;
+    c.cqe.imm_valid = 1'b1;
+    c.cqe.qpn = 32'(q);
+    c.cqe.byte_len = 32'(length);
+    c.cqe.imm = 32'(psn);
+    c.fenced = 1'b1;
+    return c;
+  endfunction
+
   // A single-packet WRITE with immediate in order, with its placement and completion
   task automatic write_imm_message(int q, int length);
     gdr_pa_op_t op;
@@ -1036,6 +1086,103 @@ module tb_recv_send;
       run_until_quiet("fetch after the line is written again");
       send_message(q, 700, 0);
       run_until_quiet("SEND after the line is written again");
+    end
+
+    $display("tb_recv_send: a SEND end that finds no message-end record leaves no trace in RSP");
+    begin
+      int q;
+      int base;
+      gdr_cpl_req_t held[$];
+      gdr_pa_op_t send_op;
+      gdr_pa_op_t tail_op;
+      q = 0;
+      fresh_line(q);
+      cfg_mem[q].remote_write = 1'b1;
+      base = psn_next[q];
+      script.push_back(doorbell(q, 1));
+      run_until_quiet("prefetch for the refused SEND end");
+
+      // Eight WRITEs with immediate behind a hole hold the QP's eight records
+      for (int i = 1; i <= 8; i++) held.push_back(write_imm_at(q, base + i, 20 + i));
+      run_until_quiet("eight message ends ahead");
+      check(
+          rsp_mem[q].bitmap_valid && u_seq.rspseq_regs_free_msg_ends ==
+                END_COUNT_W'(END_RECORDS - 8),
+          "QP 0 holds eight message-end records");
+
+      // The SEND end behind them is refused at its HEAD
+      send_op = send_packet(q, base + 9, OP_SEND_ONLY, 0, 0, 600, 0);
+      send_op.rx.kind = RXE_HEAD;
+      tail_op = send_op;
+      tail_op.rx.kind = RXE_TAIL;
+      script.push_back(send_op);
+      exp_nak.push_back(SYN_NAK_SEL);
+      run_until_quiet("SEND end refused");
+      check(
+          !rsp_mem[q].head_accepted && rsp_mem[q].rq_end_held == '0 &&
+                rsp_mem[q].rq_consumer == 16'd0,
+          $sformatf(
+          "the refused HEAD left no trace in RSP (accepted %0d, ends held %b)",
+          rsp_mem[q].head_accepted,
+          rsp_mem[q].rq_end_held
+          ));
+      script.push_back(tail_op);
+      run_until_quiet("TAIL of the refused SEND end");
+
+      // A FULL SEND end is refused the same way
+      script.push_back(send_packet(q, base + 9, OP_SEND_ONLY, 0, 0, 40, 0));
+      exp_nak.push_back(SYN_NAK_SEL);
+      run_until_quiet("FULL SEND end refused");
+      check(rsp_mem[q].rq_end_held == '0 && rsp_mem[q].rq_consumer == 16'd0,
+            "the refused FULL SEND end left no message end held");
+
+      // The hole fills, ePSN passes the eight, and the SEND sent again in
+      // order completes its receive WQE once
+      script.push_back(write_at(q, base, 16));
+      while (held.size() != 0) exp_cpl.push_back(held.pop_front());
+      run_until_quiet("hole filled");
+      check(rsp_mem[q].epsn == 24'(base + 9) && rsp_mem[q].rq_consumer == 16'd0,
+            "ePSN stops at the refused SEND end and its WQE waits");
+      psn_next[q] = base + 9;
+      ssn_next[q] = 0;
+      send_message(q, 600, 0);
+      run_until_quiet("SEND end sent again");
+      check(rsp_mem[q].rq_consumer == 16'd1 && !rsp_mem[q].bitmap_valid,
+            "the SEND completed its receive WQE once");
+    end
+
+    $display("tb_recv_send: a HEAD that only joins a lane behind a replayed HEAD is not executed");
+    begin
+      int q;
+      int ssn;
+      int base;
+      q = 1;
+      fresh_line(q);
+      base = psn_next[q];
+      ssn = ssn_next[q]++;
+      parks_seen = 0;
+      script.push_back(doorbell(q, 1));
+      push_packet(send_packet(q, base, OP_SEND_FIRST, ssn, 0, 1024, 0));
+      expect_place(q, ssn, 0, 1024);
+      push_packet(send_packet(q, base + 1, OP_SEND_MIDDLE, ssn, 1024, 1024, 0));
+      expect_place(q, ssn, 1024, 1024);
+      expect_place(q, ssn, 2048, 300);
+      exp_cpl.push_back(recv_cpl(q, ssn, CQS_OK, 2348, 0, 0));
+      psn_next[q] = base + 3;
+      fork
+        begin
+          @(posedge clk iff (exec_valid && exec.op.kind == PA_RX && exec.op.qpn == QPN_W'(q) &&
+                             exec.op.aux[PARK_AUX_REPLAY] && exec.op.rx.kind == RXE_HEAD));
+          parser_first = 1;
+          push_packet(send_packet(q, base + 2, OP_SEND_LAST, ssn, 2048, 300, 0));
+          wait (script.size() == 0);
+          @(negedge clk);
+          parser_first = 0;
+        end
+      join_none
+      run_until_quiet("new HEAD behind a replayed HEAD");
+      check(parks_seen == 1 && !rsp_mem[q].park_valid && rsp_mem[q].rq_consumer == 16'd1,
+            "the SEND waited in one lane and completed its WQE");
     end
 
     $display("tb_recv_send: %0d WQE reads, %0d placements, %0d completions", reads_seen,

@@ -214,6 +214,8 @@ module tb_rsp_seq;
   int         model_end_free;
   int         seen_end_taken;
   int         seen_end_refused;
+  int         seen_exec_refused;
+  int         exec_refused_before;
   int         seen_end_done;
   int         seen_end_dropped;
   int         end_taken_before;
@@ -724,6 +726,18 @@ module tb_rsp_seq;
               next.cnp_time = tick_prev;
               seen_cnp++;
             end
+          end
+
+          // A message end that would borrow a bitmap cannot be at the true
+          // ePSN, so it is refused at once when the pool keeps too few
+          // records, and borrows nothing
+          if (borrow && needs_record && model_end_free < 2) begin
+            accepted = 0;
+            borrow = 0;
+            refused_ahead = 1;
+            model_count[C_RESOURCE]++;
+            seen_end_refused++;
+            seen_exec_refused++;
           end
 
           // Borrow the handle the tracker chose, which must be free
@@ -1997,6 +2011,15 @@ module tb_rsp_seq;
     run_until_idle("message-end pool full");
     check(seen_end_refused == end_refused_before + 1 && model_end_free == 1,
           "one message end refused, one record kept");
+
+    // A message end that would borrow a bitmap finds the pool at its kept
+    // record and is refused before it writes RSP
+    exec_refused_before = seen_exec_refused;
+    packet(QPS + 32, sender_psn[QPS+32] + 1, OP_WRITE_ONLY_IMM, 1, 1);
+    run_until_idle("message end refused at its execute stage");
+    check(seen_exec_refused == exec_refused_before + 1 && !rsp_mem[QPS+32].bitmap_valid &&
+              !rsp_mem[QPS+32].head_accepted && model_end_free == 1,
+          "the refused message end borrowed no bitmap and left no accepted HEAD");
     for (int q = QPS; q < QPS + 32; q++) message(q, 1, 0);
     run_until_idle("message-end pool drained");
     for (int q = QPS; q < QPS + 32; q++) begin
