@@ -776,6 +776,33 @@ Placement hands out tickets in pipeline A order and publishes
 responses. Completions, the reads of READ responses and atomic reads wait
 for the tickets handed out before the operation that releases them.
 
+A commit becomes visible only once the translations of the packet are
+known. Placement publishes ``place_known_ticket``, below which every ticket
+has its translations, one cycle after the join of its last result, and
+reports each ticketed packet whose translation failed with its ticket and
+status. A result that finds the result queue empty is joined in the cycle
+it arrives. Every ACK request carries the ticket count of its Mark stage as
+its bound and waits at the head of the ACK queue until
+``place_known_ticket`` reaches it, and every completion waits in the same
+way for its own ticket. ``epsn`` in RSP still moves in the execute stage,
+but no ACK, NAK or completion that shows the commit leaves before the
+translations are known. On a translation hit this adds 3 cycles to an
+in-order WRITE's ACK (U12 below).
+
+On a failure, ``gdr_rsp_seq`` finds the QP and PSN of the ticket in a table
+of the last 64 tickets, which covers every ticket between the Mark stage
+and the join, and lists the QP in one of four entries. It sends a
+``PA_ERROR`` through the follow-up port that names the PSN, and its access
+NAK carries that PSN with a ``cum_psn`` below it. While the entry is
+listed, an ACK or NAK of the QP whose bound lies past the failed ticket is
+dropped, and such a completion leaves with the failure's status and a byte
+count of 0. The ``PA_ERROR``'s own entries in the ACK queue and the
+completion queue end the listing when both have reached the head. A later
+failure of a listed QP changes nothing. With all four entries taken, a
+failure is left to the QP error that placement raises when the packet
+retires, whose NAK names ``epsn`` like that of a write response with an
+error.
+
 Transmit path
 =============
 
@@ -2216,6 +2243,16 @@ this derivation.
      - Immediate request accepted, to ``ackgen_framer_desc_valid``
      - 1
      - RTL
+   * - U12
+     - ``gdr_rsp_seq``, ``gdr_placement``
+     - Execute, to the ACK request valid once the packet's translation is
+       known: the placement queue and the segment register (2), the
+       translation request register (1), a translation hit (5), the join
+       with the result in the cycle it arrives and ``place_known_ticket``
+       (2). The ACK request waits for it at the head of its queue, so this
+       replaces U10 whenever it is the longer.
+     - 10
+     - RTL
 
 The framer was budgeted at 3 cycles. The transmit stream never idles
 inside a frame, and the CRC trailer is known six cycles after the beat
@@ -2347,8 +2384,9 @@ beats long, so the parser gives one FULL event for each.
      - Event accepted by the cache, to execute valid
      - U3
    * - 4
-     - Execute, to the ACK request valid
-     - U10
+     - Execute, to the ACK request valid, after the translation of the
+       WRITE is known
+     - U12
    * - 5
      - ACK request accepted, to the descriptor valid at the framer
      - U11
@@ -2357,7 +2395,7 @@ beats long, so the parser gives one FULL event for each.
      - U7a
    * -
      - Total, target at most 32
-     - 29
+     - 32
 
 Throughput
 ----------

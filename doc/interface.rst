@@ -2314,11 +2314,14 @@ Commit
 ------
 
 An accepted packet gets a placement ticket and its payload is placed. At its
-TAIL, with a good CRC and no MAC error, it is committed: an in-order packet
+TAIL, with a good CRC and no MAC error, it is committed once the
+translations of its payload are known: an in-order packet
 advances ``epsn`` past itself and past every marked PSN that follows, and an
 out-of-order packet is marked in the bitmap. The bitmap goes back to the pool
 when ``epsn`` has caught up. With a bad CRC or a MAC error nothing is
-committed.
+committed. A packet whose translation fails is never committed: no ACK
+covers it, the access NAK names its PSN, the QP enters the error state, and
+no receive completion of the QP from that packet on has status OK.
 
 An out-of-order READ or atomic is accepted, marked and held. Requests are
 executed in PSN order: a held request runs when ``epsn`` moves past it. A
@@ -2406,8 +2409,8 @@ Every ACK-opcode packet, ACK or NAK, carries:
    * - Access NAK
      - A region check fails at HEAD, or the responder's placement or a READ
        or atomic fails its translation or gets a DMA error
-     - The packet's PSN, or ``epsn`` when the failure is found after the
-       HEAD
+     - The packet's PSN, or ``epsn`` when a write response reports the
+       error after the packet was committed
    * - Invalid-request NAK
      - Step 3, 4 or 9 of the request checks fails
      - The packet's PSN

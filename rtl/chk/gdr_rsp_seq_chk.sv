@@ -3,6 +3,7 @@
 module gdr_rsp_seq_chk
   import gdr_pkg::*;
   import gdr_recv_pkg::*;
+  import gdr_rsp_pkg::*;
 #(
     parameter int ARM_CREDITS = 64,
     localparam int CREDIT_W = $clog2(ARM_CREDITS + 1)
@@ -41,7 +42,9 @@ module gdr_rsp_seq_chk
     input logic                            err_in_ready,
     input logic           [  CREDIT_W-1:0] arm_credits_q,
     input logic                            arm,
-    input logic           [PARK_PTR_W-1:0] park_head
+    input logic           [PARK_PTR_W-1:0] park_head,
+    input logic           [  TICKET_W-1:0] ticket_issued,
+    input logic           [  TICKET_W-1:0] ticket_known
 );
 
   logic checks_off;
@@ -174,6 +177,11 @@ module gdr_rsp_seq_chk
   arm_has_credit :
   assert property (@(posedge clk) disable iff (checks_off) arm |-> arm_credits_q != '0);
 
+  // The QP and PSN of every ticket not yet translated are still in the table
+  ticket_table_fits :
+  assert property (@(posedge clk) disable iff (checks_off)
+      32'(ticket_issued - ticket_known) <= TICKET_TABLE);
+
   // Placement tickets are consecutive
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,5 +261,7 @@ bind gdr_rsp_seq gdr_rsp_seq_chk #(
     .err_in_ready            (err_in_ready),
     .arm_credits_q           (arm_credits_q),
     .arm                     (arm),
-    .park_head               (park_head)
+    .park_head               (park_head),
+    .ticket_issued           (u_track.ticket_q),
+    .ticket_known            (place_rspseq_known_ticket)
 );

@@ -62,7 +62,12 @@ module gdr_placement
     // Atomics of the responder still to write
     input gdr_place_guard_t rdat_place_guard,
 
-    // Retired tickets and QP errors
+    // Translated tickets, translation failures in ticket order, retired
+    // tickets and QP errors
+    output logic       [TICKET_W-1:0] place_known_ticket,
+    output logic                      place_xlate_fail_valid,
+    output logic       [TICKET_W-1:0] place_xlate_fail_ticket,
+    output logic       [         7:0] place_xlate_fail_status,
     output logic       [TICKET_W-1:0] place_done_ticket,
     output logic                      place_ctx_err_valid,
     input  logic                      place_ctx_err_ready,
@@ -266,12 +271,25 @@ module gdr_placement
       .almost_full(unused_wait_almost_full)
   );
 
-  // Translation results in request order, with room kept by the credit
+  // Translation results in request order, with room kept by the credit. A
+  // result that finds the queue empty is joined in the cycle it arrives, so
+  // the commit that waits for it loses no cycle to the queue.
   gdr_xlate_rsp_t                result;
   logic                          result_valid;
+  gdr_xlate_rsp_t                queued_result;
+  logic                          queued_valid;
+  logic                          queue_bypass;
+  logic                          queue_push;
+  logic                          queue_pop;
   logic                          unused_result_in_ready;
   logic                          unused_result_almost_full;
   logic           [CREDIT_W-1:0] unused_result_count;
+
+  assign queue_bypass = !queued_valid && mpt_place_xlate_rsp_valid;
+  assign result_valid = queued_valid || mpt_place_xlate_rsp_valid;
+  assign result = queued_valid ? queued_result : mpt_place_xlate_rsp;
+  assign queue_push = mpt_place_xlate_rsp_valid && !(queue_bypass && result_pop);
+  assign queue_pop = queued_valid && result_pop;
 
   gdr_fifo #(
       .T    (gdr_xlate_rsp_t),
@@ -279,12 +297,12 @@ module gdr_placement
   ) u_result_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (mpt_place_xlate_rsp_valid),
+      .in_valid   (queue_push),
       .in_ready   (unused_result_in_ready),
       .in_data    (mpt_place_xlate_rsp),
-      .out_valid  (result_valid),
-      .out_ready  (result_pop),
-      .out_data   (result),
+      .out_valid  (queued_valid),
+      .out_ready  (queue_pop),
+      .out_data   (queued_result),
       .count      (unused_result_count),
       .almost_full(unused_result_almost_full)
   );
@@ -377,6 +395,32 @@ module gdr_placement
     last_byte[1] = second_result.paddr[PAGE_W-1:0] + PAGE_W'(job_in.len[1]) - 1'b1;
     job_in.last_word[0] = last_byte[0][PAGE_W-1:ATOMIC_WORD_SHIFT];
     job_in.last_word[1] = last_byte[1][PAGE_W-1:ATOMIC_WORD_SHIFT];
+  end
+
+  // Publish the tickets whose translations are known, and each ticketed
+  // packet whose translation failed, for the commit that waits on them
+  logic join_ticketed;
+  logic join_failed;
+
+  assign join_ticketed = wait_pop && job_in.ticketed;
+  assign join_failed = join_ticketed && ((job_in.pieces != 2'd0 && !job_in.write[0]) ||
+      (job_in.pieces == 2'd2 && !job_in.write[1]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_known_ticket     <= '0;
+      place_xlate_fail_valid <= 1'b0;
+    end else begin
+      if (join_ticketed) place_known_ticket <= place_known_ticket + 1'b1;
+      place_xlate_fail_valid <= join_failed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (join_failed) begin
+      place_xlate_fail_ticket <= job_in.ticket;
+      place_xlate_fail_status <= job_in.write[0] ? job_in.status[1] : job_in.status[0];
+    end
   end
 
   logic unused_job_almost_full;

@@ -38,9 +38,11 @@ module gdr_recv_exec
     output gdr_place_req_t                   recv_seq_place_req,
     input  logic                             track_recv_cpl_push,
     input  gdr_cpl_req_t                     track_recv_cpl_req,
+    input  logic                             track_recv_cpl_marker,
     input  logic           [CPL_COUNT_W-1:0] seq_recv_cpl_fill,
     output logic                             recv_seq_cpl_push,
     output gdr_cpl_req_t                     recv_seq_cpl_req,
+    output logic                             recv_seq_cpl_marker,
 
     // Receive queue
     output logic                                           recv_rq_fetch_valid,
@@ -371,6 +373,7 @@ module gdr_recv_exec
 
   assign recv_seq_cpl_push = track_recv_cpl_push || walk_push;
   assign recv_seq_cpl_req  = track_recv_cpl_push ? track_recv_cpl_req : walk_cpl;
+  assign recv_seq_cpl_marker = track_recv_cpl_push && track_recv_cpl_marker;
 
   logic unused_fields;
   assign unused_fields = ^rq_recv_read_wqe.len;

@@ -408,6 +408,16 @@ module gdr_rsp_exec
       !is_error && !is_release;
   assign err_nak = (err_forward && (cfg.state == QPS_READY) && !exec.op.aux[ERR_AUX_SEND_SIDE]) ||
       read_fail;
+
+  // A failed translation names the packet's PSN, and acknowledges no PSN at
+  // or after it although ePSN may have passed it
+  logic             err_names_psn;
+  logic [PSN_W-1:0] err_psn;
+  logic [PSN_W-1:0] err_psn_delta;
+
+  assign err_names_psn = is_error && exec.op.aux[ERR_AUX_NAMES_PSN];
+  assign err_psn = exec.op.aux[ERR_AUX_PSN_LSB+:PSN_W];
+  assign err_psn_delta = err_psn - rsp.epsn;
   assign wait_nak = recv_exec_stored && rsp.recv_wait;
   assign read_fail = recv_exec_read_failed && !rsp.error;
   assign answer_now = (settle && ack_due) || (head_duplicate && !duplicate_silent) || seq_nak ||
@@ -506,7 +516,7 @@ module gdr_rsp_exec
   logic         ack_push;
   logic         cnp_push;
 
-  assign ack_push = answer_now || arm;
+  assign ack_push = answer_now || arm || err_names_psn;
   assign cnp_push = cnp_send;
 
   always_comb begin
@@ -538,6 +548,10 @@ module gdr_rsp_exec
       ack_req.nak_psn  = rx.psn;
     end else if (err_nak) begin
       ack_req.syndrome = SYN_NAK_ACCESS;
+      if (err_names_psn) begin
+        ack_req.nak_psn = err_psn;
+        if (err_psn_delta[PSN_W-1]) ack_req.cum_psn = err_psn - PSN_W'(1);
+      end
     end else if (wait_nak) begin
       ack_req.syndrome = SYN_NAK_SEQ;
     end
@@ -636,6 +650,7 @@ module gdr_rsp_exec
     post.ack = ack_push;
     post.ack_req = ack_req;
     post.names_epsn = names_epsn;
+    post.marker = err_names_psn;
     post.drop_window = head_outside;
     post.duplicate = head_duplicate;
     post.drop_qp_state = head_closed;

@@ -44,11 +44,13 @@ module gdr_rsp_msgend
     // Completion queued by the operation in the second stage
     input logic         track_end_cpl_valid_s2,
     input gdr_cpl_req_t track_end_cpl_s2,
+    input logic         track_end_marker_s2,
 
     // Completions in PSN order, one a cycle
     input  logic                           seq_end_cpl_room,
     output logic                           end_seq_cpl_push,
     output gdr_cpl_req_t                   end_seq_cpl_req,
+    output logic                           end_seq_cpl_marker,
     output logic                           end_seq_cpl_busy,
     output logic         [JOB_COUNT_W-1:0] end_seq_job_fill,
 
@@ -318,10 +320,11 @@ module gdr_rsp_msgend
       end
     end
 
-    job_in       = '0;
-    job_in.cpl   = track_end_cpl_s2;
-    job_in.count = passing_count_s2;
-    job_in.last  = passing_count_s2 + SLOT_COUNT_W'(track_end_cpl_valid_s2) - 1'b1;
+    job_in        = '0;
+    job_in.marker = track_end_marker_s2;
+    job_in.cpl    = track_end_cpl_s2;
+    job_in.count  = passing_count_s2;
+    job_in.last   = passing_count_s2 + SLOT_COUNT_W'(track_end_cpl_valid_s2) - 1'b1;
     for (int r = 0; r < END_SLOTS; r++) begin
       for (int k = 0; k < END_SLOTS; k++) begin
         if (passing_s2[k] && (rank_s2[k] == SLOT_COUNT_W'(r))) begin
@@ -389,6 +392,7 @@ module gdr_rsp_msgend
   // Completion leaves with the record data one cycle later
   logic         out_valid_q;
   logic         out_record_q;
+  logic         out_marker_q;
   gdr_cpl_req_t out_cpl_q;
   end_record_t  out_data;
 
@@ -403,12 +407,14 @@ module gdr_rsp_msgend
   always_ff @(posedge clk) begin
     if (issue) begin
       out_record_q <= step_record;
+      out_marker_q <= job.marker && !step_record;
       out_cpl_q    <= job.cpl;
     end
   end
 
   assign out_data = end_record_t'(record_read_data);
   assign end_seq_cpl_push = out_valid_q;
+  assign end_seq_cpl_marker = out_marker_q;
 
   always_comb begin
     end_seq_cpl_req = out_cpl_q;

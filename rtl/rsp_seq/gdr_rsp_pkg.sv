@@ -33,6 +33,17 @@ package gdr_rsp_pkg;
   // send side, which the peer is not told about with an access NAK.
   localparam int unsigned ERR_AUX_FROM_B = 8;
   localparam int unsigned ERR_AUX_SEND_SIDE = 9;
+
+  // Aux fields of the error event of a failed translation, whose access NAK
+  // names the packet's PSN
+  localparam int unsigned ERR_AUX_NAMES_PSN = 10;
+  localparam int unsigned ERR_AUX_PSN_LSB = 16;
+
+  // QPs whose translation failed, kept until their error event has passed
+  // the ACK queue
+  localparam int unsigned FAIL_ENTRIES = 4;
+  localparam int unsigned TICKET_TABLE = 64;
+  localparam int unsigned TICKET_TABLE_W = $clog2(TICKET_TABLE);
   /* verilator lint_on UNUSEDPARAM */
 
   // Slot of a message end held ahead of ePSN. The end of a SEND also
@@ -62,6 +73,7 @@ package gdr_rsp_pkg;
   // Completions in PSN order: the records an operation passed, in the
   // order of their PSNs, then the operation's own completion
   typedef struct packed {
+    logic                                  marker;  // the own completion only ends a failure
     gdr_cpl_req_t                          cpl;
     logic [$clog2(END_SLOTS+1)-1:0]        count;
     logic [$clog2(END_SLOTS+1)-1:0]        last;
@@ -95,6 +107,7 @@ package gdr_rsp_pkg;
     logic             ack;
     gdr_ack_req_t     ack_req;
     logic             names_epsn;      // nak_psn is ePSN and follows the marked run
+    logic             marker;          // error event of a failed translation
     logic             drop_window;
     logic             duplicate;
     logic             drop_qp_state;
@@ -115,18 +128,35 @@ package gdr_rsp_pkg;
 
   // ACK request on its way through the SACK search
   typedef struct packed {
-    logic             ack;
-    gdr_ack_req_t     ack_req;
-    logic             tracked;     // cum_psn follows the marked run
-    logic             ranges;      // search the bitmap for ranges
-    logic             names_epsn;
-    logic [PSN_W-1:0] base;        // PSN of bit position base[7:0]
-    logic [PSN_W-1:0] cum;         // base minus one, formed in the first range stage
-    logic             run_end;     // the run at ePSN has an end to skip
-    logic [POS_W-1:0] first_zero;
-    logic [MAP_W-1:0] starts;
-    logic [MAP_W-1:0] ends;
+    logic                ack;
+    gdr_ack_req_t        ack_req;
+    logic                tracked;     // cum_psn follows the marked run
+    logic                ranges;      // search the bitmap for ranges
+    logic                names_epsn;
+    logic                marker;
+    logic [TICKET_W-1:0] bound;       // tickets handed out up to the operation
+    logic [PSN_W-1:0]    base;        // PSN of bit position base[7:0]
+    logic [PSN_W-1:0]    cum;         // base minus one, formed in the first range stage
+    logic                run_end;     // the run at ePSN has an end to skip
+    logic [POS_W-1:0]    first_zero;
+    logic [MAP_W-1:0]    starts;
+    logic [MAP_W-1:0]    ends;
   } sack_work_t;
+
+  // ACK request waiting for the translations of every ticket before its
+  // bound. A marker ends the failure of its QP and is sent only when it is a
+  // NAK to be sent now.
+  typedef struct packed {
+    logic                marker;
+    logic [TICKET_W-1:0] bound;
+    gdr_ack_req_t        req;
+  } ack_entry_t;
+
+  // Completion waiting for the translations of every ticket before its own
+  typedef struct packed {
+    logic         marker;
+    gdr_cpl_req_t req;
+  } cpl_entry_t;
 
   // Lowest set bit in a 16-bit group, 0 when none is set
   function automatic logic [3:0] lowest_in_group(logic [GROUP_W-1:0] bits);

@@ -10,8 +10,10 @@ module gdr_rsp_sack
     input logic       track_sack_work_valid,
     input sack_work_t track_sack_work,
 
-    output logic         sack_seq_ack_push,
-    output gdr_ack_req_t sack_seq_ack_req
+    output logic                        sack_seq_ack_push,
+    output gdr_ack_req_t                sack_seq_ack_req,
+    output logic                        sack_seq_ack_marker,
+    output logic         [TICKET_W-1:0] sack_seq_ack_bound
 );
 
   // One stage per range, lowest PSN first. The stage registers are packed
@@ -110,7 +112,9 @@ module gdr_rsp_sack
     last_valid[LAST] = found[LAST];
   end
 
-  assign sack_seq_ack_push = valid_q[LAST] && work_q[LAST].ack;
+  assign sack_seq_ack_push   = valid_q[LAST] && work_q[LAST].ack;
+  assign sack_seq_ack_marker = work_q[LAST].marker;
+  assign sack_seq_ack_bound  = work_q[LAST].bound;
 
   // The last round leaves nothing for a later one
   logic unused_left;

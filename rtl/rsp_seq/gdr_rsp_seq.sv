@@ -26,10 +26,15 @@ module gdr_rsp_seq
     input logic [TICK_W-1:0] regs_cnp_interval,
     input logic [TICK_W-1:0] regs_tick_count,
 
-    // Placement requests
-    output logic           rspseq_place_req_valid,
-    input  logic           rspseq_place_req_ready,
-    output gdr_place_req_t rspseq_place_req,
+    // Placement requests, and the outcome of their translations in ticket
+    // order
+    output logic                          rspseq_place_req_valid,
+    input  logic                          rspseq_place_req_ready,
+    output gdr_place_req_t                rspseq_place_req,
+    input  logic           [TICKET_W-1:0] place_rspseq_known_ticket,
+    input  logic                          place_rspseq_fail_valid,
+    input  logic           [TICKET_W-1:0] place_rspseq_fail_ticket,
+    input  logic           [         7:0] place_rspseq_fail_status,
 
     // ACK generator requests and timer credits
     output logic         rspseq_ackgen_req_valid,
@@ -251,24 +256,29 @@ module gdr_rsp_seq
   assign ack_push   = post.ack;
 
   // Bitmaps, follow-up operations and the SACK search
-  logic                         track_seq_place_push;
-  gdr_place_req_t               track_seq_place_req;
-  logic                         track_seq_cpl_push;
-  gdr_cpl_req_t                 track_seq_cpl_req;
-  logic                         track_seq_cpl_busy;
-  logic           [COUNT_W-1:0] track_seq_cpl_fill;
-  logic                         cpl_room;
-  logic                         track_seq_duplicate;
-  logic                         track_sack_work_valid;
-  sack_work_t                   track_sack_work;
-  logic                         sack_seq_ack_push;
-  gdr_ack_req_t                 sack_seq_ack_req;
-  logic                         track_epsn_valid;
-  logic           [  QPN_W-1:0] track_epsn_qpn;
-  logic           [  PSN_W-1:0] track_epsn_psn;
-  logic                         track_advance_valid;
-  logic                         track_advance_ready;
-  gdr_pa_op_t                   track_advance;
+  logic                          track_seq_place_push;
+  gdr_place_req_t                track_seq_place_req;
+  logic                          track_seq_cpl_push;
+  gdr_cpl_req_t                  track_seq_cpl_req;
+  logic                          track_seq_cpl_marker;
+  logic                          track_seq_cpl_busy;
+  logic           [ COUNT_W-1:0] track_seq_cpl_fill;
+  logic                          cpl_room;
+  logic                          track_seq_duplicate;
+  logic                          track_sack_work_valid;
+  sack_work_t                    track_sack_work;
+  logic                          sack_seq_ack_push;
+  gdr_ack_req_t                  sack_seq_ack_req;
+  logic                          sack_seq_ack_marker;
+  logic           [TICKET_W-1:0] sack_seq_ack_bound;
+  logic           [   QPN_W-1:0] track_seq_fail_qpn;
+  logic           [   PSN_W-1:0] track_seq_fail_psn;
+  logic                          track_epsn_valid;
+  logic           [   QPN_W-1:0] track_epsn_qpn;
+  logic           [   PSN_W-1:0] track_epsn_psn;
+  logic                          track_advance_valid;
+  logic                          track_advance_ready;
+  gdr_pa_op_t                    track_advance;
 
   gdr_rsp_track #(
       .CPL_DEPTH(OUT_DEPTH)
@@ -291,9 +301,13 @@ module gdr_rsp_seq
       .track_seq_place_push     (track_seq_place_push),
       .track_seq_place_req      (track_seq_place_req),
       .track_seq_duplicate      (track_seq_duplicate),
+      .seq_track_fail_ticket    (place_rspseq_fail_ticket[TICKET_TABLE_W-1:0]),
+      .track_seq_fail_qpn       (track_seq_fail_qpn),
+      .track_seq_fail_psn       (track_seq_fail_psn),
       .seq_track_cpl_room       (cpl_room),
       .track_seq_cpl_push       (track_seq_cpl_push),
       .track_seq_cpl_req        (track_seq_cpl_req),
+      .track_seq_cpl_marker     (track_seq_cpl_marker),
       .track_seq_cpl_busy       (track_seq_cpl_busy),
       .track_seq_cpl_fill       (track_seq_cpl_fill),
       .track_sack_work_valid    (track_sack_work_valid),
@@ -346,7 +360,15 @@ module gdr_rsp_seq
       .park_ctx_replay      (park_replay)
   );
 
-  // Follow-ups and replays share the client port of pipeline A
+  // Follow-ups, replays and the error events of failed translations share
+  // the client port of pipeline A
+  logic       follow_valid;
+  logic       follow_ready;
+  gdr_pa_op_t follow_op;
+  logic       fail_err_valid;
+  logic       fail_err_ready;
+  gdr_pa_op_t fail_err;
+
   gdr_merge2 #(
       .T(gdr_pa_op_t)
   ) u_advance_merge (
@@ -358,6 +380,22 @@ module gdr_rsp_seq
       .b_valid  (park_replay_valid),
       .b_ready  (park_replay_ready),
       .b_data   (park_replay),
+      .out_valid(follow_valid),
+      .out_ready(follow_ready),
+      .out_data (follow_op)
+  );
+
+  gdr_merge2 #(
+      .T(gdr_pa_op_t)
+  ) u_fail_merge (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .a_valid  (fail_err_valid),
+      .a_ready  (fail_err_ready),
+      .a_data   (fail_err),
+      .b_valid  (follow_valid),
+      .b_ready  (follow_ready),
+      .b_data   (follow_op),
       .out_valid(rspseq_ctx_advance_valid),
       .out_ready(rspseq_ctx_advance_ready),
       .out_data (rspseq_ctx_advance)
@@ -411,7 +449,9 @@ module gdr_rsp_seq
       .track_sack_work_valid(track_sack_work_valid),
       .track_sack_work      (track_sack_work),
       .sack_seq_ack_push    (sack_seq_ack_push),
-      .sack_seq_ack_req     (sack_seq_ack_req)
+      .sack_seq_ack_req     (sack_seq_ack_req),
+      .sack_seq_ack_marker  (sack_seq_ack_marker),
+      .sack_seq_ack_bound   (sack_seq_ack_bound)
   );
 
   // Output queues
@@ -434,6 +474,15 @@ module gdr_rsp_seq
   logic                         ack_out_valid;
   logic                         ack_out_ready;
   gdr_ack_req_t                 ack_out;
+  ack_entry_t                   ack_entry_in;
+  cpl_entry_t                   cpl_entry_in;
+  cpl_entry_t                   cpl_head;
+  logic                         cpl_head_valid;
+  logic                         cpl_head_pop;
+  logic                         recv_cpl_marker;
+  ack_entry_t                   ack_head;
+  logic                         ack_head_valid;
+  logic                         ack_head_pop;
   logic                         cnp_out_valid;
   logic                         cnp_out_ready;
   gdr_ack_req_t                 cnp_out;
@@ -465,21 +514,168 @@ module gdr_rsp_seq
       .almost_full(unused_place_almost_full)
   );
 
+  assign ack_entry_in.marker = sack_seq_ack_marker;
+  assign ack_entry_in.bound  = sack_seq_ack_bound;
+  assign ack_entry_in.req    = sack_seq_ack_req;
+
   gdr_fifo #(
-      .T    (gdr_ack_req_t),
+      .T    (ack_entry_t),
       .DEPTH(OUT_DEPTH)
   ) u_ack_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (sack_seq_ack_push),
       .in_ready   (ack_in_ready),
-      .in_data    (sack_seq_ack_req),
-      .out_valid  (ack_out_valid),
-      .out_ready  (ack_out_ready),
-      .out_data   (ack_out),
+      .in_data    (ack_entry_in),
+      .out_valid  (ack_head_valid),
+      .out_ready  (ack_head_pop),
+      .out_data   (ack_head),
       .count      (ack_fill),
       .almost_full(unused_ack_almost_full)
   );
+
+  // QPs whose translation failed. A failure of a QP already listed is its
+  // later packet and changes nothing. With every entry taken the failure is
+  // left to the QP error that placement raises when the packet retires.
+  logic [FAIL_ENTRIES-1:0]               fail_valid_q;
+  logic [FAIL_ENTRIES-1:0]               fail_sent_q;
+  logic [FAIL_ENTRIES-1:0][   QPN_W-1:0] fail_qpn_q;
+  logic [FAIL_ENTRIES-1:0][   PSN_W-1:0] fail_psn_q;
+  logic [FAIL_ENTRIES-1:0][TICKET_W-1:0] fail_ticket_q;
+  logic [FAIL_ENTRIES-1:0][         7:0] fail_status_q;
+  logic [FAIL_ENTRIES-1:0]               fail_take;
+  logic [FAIL_ENTRIES-1:0]               fail_send;
+  logic [FAIL_ENTRIES-1:0]               fail_ack_end;
+  logic [FAIL_ENTRIES-1:0]               fail_cpl_end;
+  logic [FAIL_ENTRIES-1:0]               fail_acked_q;
+  logic [FAIL_ENTRIES-1:0]               fail_cpl_done_q;
+  logic [FAIL_ENTRIES-1:0]               fail_covers;
+  logic                                  fail_listed;
+  logic                                  fail_free;
+  logic [FAIL_ENTRIES-1:0]               fail_wait;
+  logic                                  fail_hold_q;
+  logic [FAIL_ENTRIES-1:0]               fail_hold_pick_q;
+
+  always_comb begin
+    fail_listed = 1'b0;
+    fail_free   = 1'b0;
+    fail_take   = '0;
+    fail_wait   = '0;
+    for (int e = 0; e < FAIL_ENTRIES; e++) begin
+      if (fail_valid_q[e] && (fail_qpn_q[e] == track_seq_fail_qpn)) fail_listed = 1'b1;
+    end
+    for (int e = FAIL_ENTRIES - 1; e >= 0; e--) begin
+      if (!fail_valid_q[e]) begin
+        fail_take = FAIL_ENTRIES'(1) << e;
+        fail_free = 1'b1;
+      end
+      if (fail_valid_q[e] && !fail_sent_q[e]) fail_wait = FAIL_ENTRIES'(1) << e;
+    end
+    if (!place_rspseq_fail_valid || fail_listed || !fail_free) fail_take = '0;
+  end
+
+  // Keep the offered event until the port takes it
+  assign fail_send = fail_hold_q ? fail_hold_pick_q : fail_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_hold_q <= 1'b0;
+    end else begin
+      fail_hold_q <= fail_err_valid && !fail_err_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fail_hold_pick_q <= fail_send;
+  end
+
+  // Send the error event of one listed failure at a time
+  always_comb begin
+    fail_err = '0;
+    fail_err.kind = PA_ERROR;
+    for (int e = 0; e < FAIL_ENTRIES; e++) begin
+      if (fail_send[e]) begin
+        fail_err.qpn = fail_qpn_q[e];
+        fail_err.aux = AUX_W'(fail_status_q[e]) | (AUX_W'(1) << ERR_AUX_NAMES_PSN) |
+            (AUX_W'(fail_psn_q[e]) << ERR_AUX_PSN_LSB);
+      end
+    end
+  end
+
+  assign fail_err_valid = fail_send != '0;
+
+  // An ACK request waits until the translations of every ticket before its
+  // bound are known. Then an ACK or NAK of a listed QP that came after the
+  // failed packet is dropped, since it may cover the packet. The error
+  // event's own NAK names the packet and ends the entry.
+  logic head_known;
+  logic head_silent;
+  logic head_drop;
+  logic live_covers;
+  logic ack_locked;
+
+  always_comb begin
+    for (int e = 0; e < FAIL_ENTRIES; e++) begin
+      fail_covers[e] = fail_valid_q[e] && (fail_qpn_q[e] == ack_head.req.qpn) &&
+          !gdr_ticket_reached(fail_ticket_q[e], ack_head.bound);
+      fail_ack_end[e] = fail_valid_q[e] && fail_sent_q[e] &&
+          (fail_qpn_q[e] == ack_head.req.qpn) && ack_head_pop && ack_head.marker;
+    end
+  end
+
+  // A failure reported in this cycle is listed one cycle later, and the
+  // ticket it makes known is already counted, so it is compared here too
+  assign live_covers = place_rspseq_fail_valid && (track_seq_fail_qpn == ack_head.req.qpn) &&
+      !gdr_ticket_reached(
+      place_rspseq_fail_ticket, ack_head.bound
+  );
+
+  assign head_known = ack_head_valid && gdr_ticket_reached(
+      place_rspseq_known_ticket, ack_head.bound
+  );
+  assign head_silent = ack_head.marker ? !ack_head.req.now :
+      (ack_head.req.now && ((fail_covers != '0) || live_covers));
+  // An ACK already shown to the port stays there until taken
+  assign head_drop = head_known && head_silent && !ack_locked;
+  assign ack_out_valid = head_known && (!head_silent || ack_locked);
+  assign ack_out = ack_head.req;
+  assign ack_head_pop = head_drop || (ack_out_valid && ack_out_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_valid_q    <= '0;
+      fail_sent_q     <= '0;
+      fail_acked_q    <= '0;
+      fail_cpl_done_q <= '0;
+    end else begin
+      for (int e = 0; e < FAIL_ENTRIES; e++) begin
+        if (fail_take[e]) begin
+          fail_valid_q[e]    <= 1'b1;
+          fail_sent_q[e]     <= 1'b0;
+          fail_acked_q[e]    <= 1'b0;
+          fail_cpl_done_q[e] <= 1'b0;
+        end else begin
+          if (fail_ack_end[e]) fail_acked_q[e] <= 1'b1;
+          if (fail_cpl_end[e]) fail_cpl_done_q[e] <= 1'b1;
+          if ((fail_acked_q[e] || fail_ack_end[e]) && (fail_cpl_done_q[e] || fail_cpl_end[e])) begin
+            fail_valid_q[e] <= 1'b0;
+          end
+          if (fail_send[e] && fail_err_ready) fail_sent_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < FAIL_ENTRIES; e++) begin
+      if (fail_take[e]) begin
+        fail_qpn_q[e]    <= track_seq_fail_qpn;
+        fail_psn_q[e]    <= track_seq_fail_psn;
+        fail_ticket_q[e] <= place_rspseq_fail_ticket;
+        fail_status_q[e] <= place_rspseq_fail_status;
+      end
+    end
+  end
 
   gdr_fifo #(
       .T    (gdr_ack_req_t),
@@ -497,21 +693,68 @@ module gdr_rsp_seq
       .almost_full(unused_cnp_almost_full)
   );
 
+  assign cpl_entry_in.marker = recv_cpl_marker;
+  assign cpl_entry_in.req    = recv_cpl_req;
+
   gdr_fifo #(
-      .T    (gdr_cpl_req_t),
+      .T    (cpl_entry_t),
       .DEPTH(OUT_DEPTH)
   ) u_cpl_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (recv_cpl_push),
       .in_ready   (cpl_in_ready),
-      .in_data    (recv_cpl_req),
-      .out_valid  (rspseq_cpl_req_valid),
-      .out_ready  (rspseq_cpl_req_ready),
-      .out_data   (rspseq_cpl_req),
+      .in_data    (cpl_entry_in),
+      .out_valid  (cpl_head_valid),
+      .out_ready  (cpl_head_pop),
+      .out_data   (cpl_head),
       .count      (cpl_fill),
       .almost_full(unused_cpl_almost_full)
   );
+
+  // A completion committed with its packets waits until their translations
+  // are known. One of a listed QP that came after the failed packet leaves
+  // with the failure's status, so no message whose bytes were not all
+  // written completes OK. The error event's marker ends the entry.
+  logic [       QPN_W-1:0] cpl_head_qpn;
+  logic                    cpl_head_known;
+  logic [FAIL_ENTRIES-1:0] cpl_covers;
+  logic                    cpl_live_covers;
+  logic [             7:0] cpl_status;
+
+  assign cpl_head_qpn = cpl_head.req.cqe.qpn[QPN_W-1:0];
+  assign cpl_head_known = cpl_head_valid && (!cpl_head.req.fenced || gdr_ticket_reached(
+      place_rspseq_known_ticket, cpl_head.req.ticket
+  ));
+  assign cpl_live_covers = place_rspseq_fail_valid && (track_seq_fail_qpn == cpl_head_qpn) &&
+      !gdr_ticket_reached(
+      place_rspseq_fail_ticket, cpl_head.req.ticket
+  );
+
+  always_comb begin
+    cpl_status = place_rspseq_fail_status;
+    for (int e = 0; e < FAIL_ENTRIES; e++) begin
+      cpl_covers[e] = fail_valid_q[e] && (fail_qpn_q[e] == cpl_head_qpn) &&
+          !gdr_ticket_reached(fail_ticket_q[e], cpl_head.req.ticket);
+      if (cpl_covers[e]) cpl_status = fail_status_q[e];
+      fail_cpl_end[e] = fail_valid_q[e] && fail_sent_q[e] && (fail_qpn_q[e] == cpl_head_qpn) &&
+          cpl_head_pop && cpl_head.marker;
+    end
+  end
+
+  assign rspseq_cpl_req_valid = cpl_head_known && !cpl_head.marker;
+  assign cpl_head_pop = (cpl_head_known && cpl_head.marker) ||
+      (rspseq_cpl_req_valid && rspseq_cpl_req_ready);
+
+  always_comb begin
+    rspseq_cpl_req = cpl_head.req;
+    if (cpl_head.req.fenced && ((cpl_covers != '0) || cpl_live_covers)) begin
+      rspseq_cpl_req.cqe.status    = cpl_status;
+      rspseq_cpl_req.cqe.byte_len  = '0;
+      rspseq_cpl_req.cqe.imm_valid = 1'b0;
+      rspseq_cpl_req.cqe.imm       = '0;
+    end
+  end
 
   gdr_fifo #(
       .T    (rsp_err_entry_t),
@@ -559,9 +802,11 @@ module gdr_rsp_seq
       .recv_seq_place_req       (recv_place_req),
       .track_recv_cpl_push      (track_seq_cpl_push),
       .track_recv_cpl_req       (track_seq_cpl_req),
+      .track_recv_cpl_marker    (track_seq_cpl_marker),
       .seq_recv_cpl_fill        (walk_fill),
       .recv_seq_cpl_push        (recv_cpl_push),
       .recv_seq_cpl_req         (recv_cpl_req),
+      .recv_seq_cpl_marker      (recv_cpl_marker),
       .recv_rq_fetch_valid      (recv_rq_fetch_valid),
       .recv_rq_fetch            (recv_rq_fetch),
       .rq_recv_fetch_room       (rq_recv_fetch_room),
@@ -626,6 +871,8 @@ module gdr_rsp_seq
       if (ackgen_transfer) last_cnp_q <= select_cnp;
     end
   end
+
+  assign ack_locked = hold_q && !hold_cnp_q;
 
   // ePSN moves are shown to the checker
   logic unused_epsn;

@@ -31,10 +31,16 @@ module gdr_rsp_track
     output gdr_place_req_t track_seq_place_req,
     output logic           track_seq_duplicate,
 
+    // QP and PSN of each ticket, for a failed translation
+    input  logic [TICKET_TABLE_W-1:0] seq_track_fail_ticket,
+    output logic [   QPN_W-1:0] track_seq_fail_qpn,
+    output logic [   PSN_W-1:0] track_seq_fail_psn,
+
     // Responder completions in PSN order
     input  logic                           seq_track_cpl_room,
     output logic                           track_seq_cpl_push,
     output gdr_cpl_req_t                   track_seq_cpl_req,
+    output logic                           track_seq_cpl_marker,
     output logic                           track_seq_cpl_busy,
     output logic         [CPL_COUNT_W-1:0] track_seq_cpl_fill,
 
@@ -171,6 +177,7 @@ module gdr_rsp_track
   logic         [MAP_W-1:0] end_wqe_ends_s2;
   logic                     cpl_valid_s2;
   gdr_cpl_req_t             cpl_req_s2;
+  logic                     cpl_marker_s2;
 
   assign end_take_s1 = post_s1.end_ahead && post_s1.verdict && !marked_s1;
   assign end_run_s1  = ((span(before_position_s1, psn_position_s1, 1'b0) & ~map_s1) == '0);
@@ -218,9 +225,11 @@ module gdr_rsp_track
       .end_track_wqe_ends_s2   (end_wqe_ends_s2),
       .track_end_cpl_valid_s2  (cpl_valid_s2),
       .track_end_cpl_s2        (cpl_req_s2),
+      .track_end_marker_s2     (cpl_marker_s2),
       .seq_end_cpl_room        (seq_track_cpl_room),
       .end_seq_cpl_push        (track_seq_cpl_push),
       .end_seq_cpl_req         (track_seq_cpl_req),
+      .end_seq_cpl_marker      (track_seq_cpl_marker),
       .end_seq_cpl_busy        (track_seq_cpl_busy),
       .end_seq_job_fill        (track_seq_cpl_fill),
       .end_regs_free_count     (track_regs_free_msg_ends)
@@ -277,6 +286,22 @@ module gdr_rsp_track
     end
   end
 
+  // Keep the QP and PSN of every ticket that placement may still translate
+  logic [TICKET_TABLE-1:0][QPN_W-1:0] ticket_qpn_q;
+  logic [TICKET_TABLE-1:0][PSN_W-1:0] ticket_psn_q;
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < TICKET_TABLE; t++) begin
+      if (place_taken_s1 && (ticket_q[TICKET_TABLE_W-1:0] == TICKET_TABLE_W'(t))) begin
+        ticket_qpn_q[t] <= post_s1.qpn;
+        ticket_psn_q[t] <= post_s1.psn;
+      end
+    end
+  end
+
+  assign track_seq_fail_qpn   = ticket_qpn_q[seq_track_fail_ticket];
+  assign track_seq_fail_psn   = ticket_psn_q[seq_track_fail_ticket];
+
   // Build placement requests
   assign track_seq_place_push = post_valid_s1 && post_s1.place;
   assign track_seq_duplicate  = post_valid_s1 && duplicate_head_s1;
@@ -293,7 +318,7 @@ module gdr_rsp_track
     if (!rst_n) begin
       cpl_valid_s2 <= 1'b0;
     end else begin
-      cpl_valid_s2 <= post_valid_s1 && cpl_kept_s1;
+      cpl_valid_s2 <= post_valid_s1 && (cpl_kept_s1 || post_s1.marker);
     end
   end
 
@@ -301,6 +326,7 @@ module gdr_rsp_track
     if (post_valid_s1) begin
       cpl_req_s2        <= post_s1.cpl_req;
       cpl_req_s2.ticket <= ticket_after_s1;
+      cpl_marker_s2     <= post_s1.marker;
     end
   end
 
@@ -412,17 +438,19 @@ module gdr_rsp_track
   end
 
   // Stage 2 register
-  logic                     valid_s2;
-  logic                     tracked_s2;
-  logic                     ack_s2;
-  logic                     release_s2;
-  logic                     names_epsn_s2;
-  logic                     probe_s2;
-  logic         [QPN_W-1:0] qpn_s2;
-  logic         [BMP_W-1:0] handle_s2;
-  logic         [PSN_W-1:0] base_s2;
-  logic         [MAP_W-1:0] map_s2;
-  gdr_ack_req_t             ack_req_s2;
+  logic                        valid_s2;
+  logic                        tracked_s2;
+  logic                        ack_s2;
+  logic                        release_s2;
+  logic                        names_epsn_s2;
+  logic                        marker_s2;
+  logic         [TICKET_W-1:0] bound_s2;
+  logic                        probe_s2;
+  logic         [   QPN_W-1:0] qpn_s2;
+  logic         [   BMP_W-1:0] handle_s2;
+  logic         [   PSN_W-1:0] base_s2;
+  logic         [   MAP_W-1:0] map_s2;
+  gdr_ack_req_t                ack_req_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -438,6 +466,8 @@ module gdr_rsp_track
       ack_s2        <= ack_kept_s1;
       release_s2    <= empty_s1 && !post_s1.still;
       names_epsn_s2 <= post_s1.names_epsn && !refused_head_s1;
+      marker_s2     <= post_s1.marker;
+      bound_s2      <= ticket_after_s1;
       probe_s2      <= post_s1.probe;
       qpn_s2        <= post_s1.qpn;
       handle_s2     <= post_s1.handle;
@@ -503,6 +533,8 @@ module gdr_rsp_track
     track_sack_work.tracked    = tracked_s2;
     track_sack_work.ranges     = tracked_s2 && zero_found_s2;
     track_sack_work.names_epsn = names_epsn_s2;
+    track_sack_work.marker     = marker_s2;
+    track_sack_work.bound      = bound_s2;
     track_sack_work.base       = target_s2;
     track_sack_work.run_end    = run_s2;
     track_sack_work.first_zero = zero_position_s2;

@@ -274,6 +274,10 @@ module gdr_engine
   logic place_rxbuf_free_valid;
   logic [CELL_W-1:0] place_rxbuf_free_cell;
   logic [TICKET_W-1:0] place_done_ticket;
+  logic [TICKET_W-1:0] place_known_ticket;
+  logic                place_xlate_fail_valid;
+  logic [TICKET_W-1:0] place_xlate_fail_ticket;
+  logic [         7:0] place_xlate_fail_status;
   gdr_place_pkg::gdr_place_guard_t rdat_place_guard;
   logic ackgen_framer_desc_valid;
   logic ackgen_framer_desc_ready;
@@ -706,6 +710,10 @@ module gdr_engine
       .rspseq_place_req_valid    (rspseq_place_req_valid),
       .rspseq_place_req_ready    (rspseq_place_req_ready),
       .rspseq_place_req          (rspseq_place_req),
+      .place_rspseq_known_ticket (place_known_ticket),
+      .place_rspseq_fail_valid   (place_xlate_fail_valid),
+      .place_rspseq_fail_ticket  (place_xlate_fail_ticket),
+      .place_rspseq_fail_status  (place_xlate_fail_status),
       .rspseq_ackgen_req_valid   (rspseq_ackgen_req_valid),
       .rspseq_ackgen_req_ready   (rspseq_ackgen_req_ready),
       .rspseq_ackgen_req         (rspseq_ackgen_req),
@@ -825,6 +833,10 @@ module gdr_engine
       .dma_place_wr_done_valid  (dma_client_wr_done_valid[DMA_PLACE]),
       .dma_place_wr_done_err    (dma_client_wr_done_err[DMA_PLACE]),
       .rdat_place_guard         (rdat_place_guard),
+      .place_known_ticket       (place_known_ticket),
+      .place_xlate_fail_valid   (place_xlate_fail_valid),
+      .place_xlate_fail_ticket  (place_xlate_fail_ticket),
+      .place_xlate_fail_status  (place_xlate_fail_status),
       .place_done_ticket        (place_done_ticket),
       .place_ctx_err_valid      (pa_client_valid[PA_CL_PLACE]),
       .place_ctx_err_ready      (pa_client_ready[PA_CL_PLACE]),

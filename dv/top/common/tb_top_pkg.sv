@@ -4,7 +4,7 @@ package tb_top_pkg;
 
   // Latency totals of the derivation tables in the architecture document
   localparam int INLINE_SEND_LATENCY = 26;
-  localparam int RECEIVE_LATENCY = 29;
+  localparam int RECEIVE_LATENCY = 32;
   localparam int INLINE_SEND_TARGET = 48;
   localparam int RECEIVE_TARGET = 32;
 

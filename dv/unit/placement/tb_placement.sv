@@ -65,6 +65,10 @@ module tb_placement;
   logic                            err_valid;
   logic                            err_ready;
   gdr_pa_op_t                      err;
+  logic             [TICKET_W-1:0] known_ticket;
+  logic                            fail_valid_out;
+  logic             [TICKET_W-1:0] fail_ticket_out;
+  logic             [         7:0] fail_status_out;
 
   gdr_placement u_dut (
       .clk                      (clk),
@@ -106,6 +110,10 @@ module tb_placement;
       .dma_place_wr_done_valid  (wr_done_valid),
       .dma_place_wr_done_err    (wr_done_err),
       .rdat_place_guard         (guard),
+      .place_known_ticket       (known_ticket),
+      .place_xlate_fail_valid   (fail_valid_out),
+      .place_xlate_fail_ticket  (fail_ticket_out),
+      .place_xlate_fail_status  (fail_status_out),
       .place_done_ticket        (done_ticket),
       .place_ctx_err_valid      (err_valid),
       .place_ctx_err_ready      (err_ready),
@@ -281,7 +289,8 @@ module tb_placement;
       end
     end
     if (rst_n) begin
-      check(!err_valid, "a failed response raises no QP error in placement");
+      check(!err_valid || qp_errors_allowed, "a failed response raises no QP error in placement");
+      if (err_valid && err_ready) qp_errors++;
       check(done_ticket == tickets_retired, "placement tickets retire only in the guard step");
     end
   end
@@ -395,7 +404,8 @@ module tb_placement;
   int next_ticket = 0;
 
   // Send one ticketed packet of a SEND or WRITE and return its expectation
-  task automatic place_packet(int qpn, longint vaddr, int len, output expect_t e);
+  task automatic place_packet(int qpn, longint vaddr, int len, output expect_t e,
+                              input bit bad = 0);
     byte unsigned   payload[$];
     int             head;
     int             offset;
@@ -410,7 +420,7 @@ module tb_placement;
     r.pay_offset = 6'(offset);
     r.pay_len = PLEN_W'(len);
     r.vaddr = ADDR_W'(vaddr);
-    r.key = KEY_W'(32'h0000_0777);
+    r.key = bad ? BAD_KEY : KEY_W'(32'h0000_0777);
     r.ticket = TICKET_W'(next_ticket);
     r.local_write = 1'b1;
     next_ticket++;
@@ -419,7 +429,7 @@ module tb_placement;
     e.status = 8'(CQS_OK);
     e.vaddr = vaddr;
     e.bytes = payload;
-    expects.push_back(e);
+    if (!bad) expects.push_back(e);
     @(negedge clk);
     rspseq_valid = 1'b1;
     rspseq_req   = r;
@@ -512,6 +522,77 @@ module tb_placement;
     expect_retired(9, 300, 1, "packet after the floor moved");
   endtask
 
+  // Translation outcomes in ticket order
+  int                  fails_seen = 0;
+  logic [TICKET_W-1:0] fail_ticket_seen;
+  logic [         7:0] fail_status_seen;
+  longint              rsp_cycle = 0;
+  longint              known_cycle = 0;
+  logic [TICKET_W-1:0] known_prev = '0;
+  bit                  qp_errors_allowed = 0;
+  int                  qp_errors = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fail_valid_out) begin
+        fails_seen++;
+        fail_ticket_seen = fail_ticket_out;
+        fail_status_seen = fail_status_out;
+      end
+      if (xlate_rsp_valid) rsp_cycle = cycle;
+      if (known_ticket != known_prev) known_cycle = cycle;
+      known_prev = known_ticket;
+      check(int'(known_ticket) <= next_ticket, "only handed-out tickets are known");
+      check(gdr_ticket_reached(known_ticket, done_ticket), "a ticket is known before it retires");
+    end
+  end
+
+  task automatic wait_known(int ticket);
+    int waited;
+    waited = 0;
+    while (int'(known_ticket) < ticket && waited < 300) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(int'(known_ticket) >= ticket, $sformatf("ticket %0d known", ticket - 1));
+  endtask
+
+  // A ticket is known one cycle after its translation arrives, and a failed
+  // translation is reported with its ticket
+  task automatic known_step();
+    expect_t e;
+    longint  base;
+    int      fails_before;
+    int      ticket;
+    base = 64'h0000_0300_0000_0000;
+    $display("tb_placement: translation outcome step");
+    fails_before = fails_seen;
+    ticket = next_ticket;
+    place_packet(11, base + 64'h40, 100, e);
+    wait_known(ticket + 1);
+    repeat (2) @(posedge clk);
+    check(fails_seen == fails_before, "a good translation reports no failure");
+    check(known_cycle - rsp_cycle == 1, $sformatf(
+          "the ticket was known %0d cycles after its translation, expected 1",
+          known_cycle - rsp_cycle));
+    expect_retired(ticket, 300, 1, "packet with a good translation");
+
+    qp_errors_allowed = 1;
+    ticket = next_ticket;
+    place_packet(11, base + 64'h2000, 64, e, 1);
+    wait_known(ticket + 1);
+    repeat (2) @(posedge clk);
+    check(fails_seen == fails_before + 1 && int'(fail_ticket_seen) == ticket &&
+              fail_status_seen == 8'(CQS_LOCAL_ACCESS), $sformatf(
+          "failed translation reported (%0d reports, ticket %0d, status %0d)",
+          fails_seen - fails_before, fail_ticket_seen, fail_status_seen));
+    expect_retired(ticket, 300, 1, "packet with a failed translation");
+    repeat (20) @(posedge clk);
+    check(qp_errors == 1, $sformatf(
+          "the failed packet raised %0d QP errors when it retired, expected 1", qp_errors));
+    qp_errors_allowed = 0;
+  endtask
+
   initial begin
     rst_n = 1'b0;
     rspseq_valid = 1'b0;
@@ -548,6 +629,7 @@ module tb_placement;
       @(posedge clk);
     end
     guard_step();
+    known_step();
     repeat (50) @(posedge clk);
     check(done_order.size() == 0, $sformatf("%0d dones missing", done_order.size()));
     check(cells_held == 0, $sformatf("%0d cells never freed", cells_held));

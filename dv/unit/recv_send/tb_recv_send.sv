@@ -63,6 +63,17 @@ module tb_recv_send;
   logic                                                cmd_flush_valid;
   logic           [        QPN_W-1:0]                  cmd_flush_qpn;
 
+  // Translations of the placed tickets: known as soon as handed out, unless
+  // a case holds them
+  logic           [     TICKET_W-1:0]                  known_ticket;
+  logic                                                known_hold;
+  logic           [     TICKET_W-1:0]                  known_held;
+  logic                                                xlate_fail_valid;
+  logic           [     TICKET_W-1:0]                  xlate_fail_ticket;
+  logic           [              7:0]                  xlate_fail_status;
+
+  assign known_ticket = known_hold ? known_held : u_seq.u_track.ticket_q;
+
   gdr_rsp_seq u_seq (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -78,6 +89,10 @@ module tb_recv_send;
       .rspseq_place_req_valid    (place_valid),
       .rspseq_place_req_ready    (1'b1),
       .rspseq_place_req          (place),
+      .place_rspseq_known_ticket (known_ticket),
+      .place_rspseq_fail_valid   (xlate_fail_valid),
+      .place_rspseq_fail_ticket  (xlate_fail_ticket),
+      .place_rspseq_fail_status  (xlate_fail_status),
       .rspseq_ackgen_req_valid   (ack_valid),
       .rspseq_ackgen_req_ready   (1'b1),
       .rspseq_ackgen_req         (ack),
@@ -268,6 +283,15 @@ module tb_recv_send;
   always @(posedge clk) begin
     if (rst_n && place_valid && place.kind == PL_DROP) drops_seen[place.qpn]++;
     if (rst_n && counts[2]) qp_state_drops++;
+  end
+
+  // ACKs and NAKs by QP
+  gdr_ack_req_t acks_of[QPS][$];
+
+  always @(posedge clk) begin
+    if (rst_n && ack_valid && ack.opcode == OP_ACK && int'(ack.qpn) < QPS) begin
+      acks_of[ack.qpn].push_back(ack);
+    end
   end
 
   // Requester bitmap releases sent to pipeline B, by QP
@@ -841,6 +865,11 @@ module tb_recv_send;
     rd_req_ready = 1'b1;
     cmd_flush_valid = 1'b0;
     cmd_flush_qpn = '0;
+    known_hold = 1'b0;
+    known_held = '0;
+    xlate_fail_valid = 1'b0;
+    xlate_fail_ticket = '0;
+    xlate_fail_status = '0;
     cpl_ready = 1'b1;
     parser_first = 0;
     for (int q = 0; q < QPS; q++) begin
@@ -1183,6 +1212,62 @@ module tb_recv_send;
       run_until_quiet("new HEAD behind a replayed HEAD");
       check(parks_seen == 1 && !rsp_mem[q].park_valid && rsp_mem[q].rq_consumer == 16'd1,
             "the SEND waited in one lane and completed its WQE");
+    end
+
+    $display("tb_recv_send: a WRITE whose translation fails is never acknowledged, and its NAK names it");
+    begin
+      int q;
+      int base;
+      logic [TICKET_W-1:0] ticket;
+      bit covered;
+      gdr_cpl_req_t failed_cpl;
+      int cpls_before;
+      q = 2;
+      fresh_line(q);
+      cfg_mem[q].remote_write = 1'b1;
+      base = psn_next[q];
+      acks_of[q].delete();
+      cpls_before = cpls_seen;
+
+      // A WRITE and a WRITE with immediate in order wait for their
+      // translations. The completion behind the failed WRITE carries its
+      // status.
+      ticket = u_seq.u_track.ticket_q;
+      known_held = ticket;
+      known_hold = 1'b1;
+      script.push_back(write_at(q, base, 100));
+      failed_cpl = write_imm_at(q, base + 1, 100);
+      failed_cpl.cqe.status = 8'(CQS_LOCAL_ACCESS);
+      failed_cpl.cqe.byte_len = '0;
+      failed_cpl.cqe.imm_valid = 1'b0;
+      failed_cpl.cqe.imm = '0;
+      repeat (60) @(negedge clk);
+      check(acks_of[q].size() == 0 && rsp_mem[q].epsn == 24'(base + 2) && cpls_seen == cpls_before,
+            "ePSN moved, and no ACK or completion left while the translations were unknown");
+      exp_cpl.push_back(failed_cpl);
+
+      // The first fails, then the second is known
+      xlate_fail_valid = 1'b1;
+      xlate_fail_ticket = ticket;
+      xlate_fail_status = 8'(CQS_LOCAL_ACCESS);
+      known_held = ticket + 1'b1;
+      @(negedge clk);
+      xlate_fail_valid = 1'b0;
+      known_held = ticket + 2'd2;
+      exp_nak.push_back(SYN_NAK_ACCESS);
+      run_until_quiet("failed translation");
+      known_hold = 1'b0;
+      covered = 0;
+      foreach (acks_of[q][i]) begin
+        if (!gdr_psn_before(acks_of[q][i].cum_psn, PSN_W'(base))) covered = 1;
+      end
+      check(!covered, "no ACK or NAK covers the WRITE whose translation failed");
+      check(acks_of[q].size() == 1 && acks_of[q][0].syndrome == SYN_NAK_ACCESS &&
+            acks_of[q][0].nak_psn == PSN_W'(base) && acks_of[q][0].cum_psn == PSN_W'(base - 1),
+            $sformatf("one access NAK names the failed WRITE (%0d answers, the first names %h)",
+            acks_of[q].size(), acks_of[q].size() != 0 ? acks_of[q][0].nak_psn : 24'h0));
+      check(rsp_mem[q].error, "the QP is in error");
+      psn_next[q] = base + 2;
     end
 
     $display("tb_recv_send: %0d WQE reads, %0d placements, %0d completions", reads_seen,
