@@ -406,11 +406,12 @@ module gdr_rsp_exec
   // error bits are set even when the requester side has no operation of its own
   assign modify_error = ctx_rspseq_exec_valid && (cfg.state == QPS_ERROR) && !rsp.error &&
       !is_error && !is_release;
-  assign err_nak = (err_forward && (cfg.state == QPS_READY) && !exec.op.aux[ERR_AUX_SEND_SIDE]) ||
-      read_fail;
 
   // A failed translation names the packet's PSN, and acknowledges no PSN at
-  // or after it although ePSN may have passed it
+  // or after it although ePSN may have passed it. Its NAK is sent even when
+  // the error bit is already set, because the QP error that placement raises
+  // when the packet retires can come first, and that NAK names ePSN and is
+  // dropped.
   logic             err_names_psn;
   logic [PSN_W-1:0] err_psn;
   logic [PSN_W-1:0] err_psn_delta;
@@ -418,6 +419,9 @@ module gdr_rsp_exec
   assign err_names_psn = is_error && exec.op.aux[ERR_AUX_NAMES_PSN];
   assign err_psn = exec.op.aux[ERR_AUX_PSN_LSB+:PSN_W];
   assign err_psn_delta = err_psn - rsp.epsn;
+
+  assign err_nak = (err_forward && (cfg.state == QPS_READY) && !exec.op.aux[ERR_AUX_SEND_SIDE]) ||
+      read_fail || (err_names_psn && (cfg.state == QPS_READY));
   assign wait_nak = recv_exec_stored && rsp.recv_wait;
   assign read_fail = recv_exec_read_failed && !rsp.error;
   assign answer_now = (settle && ack_due) || (head_duplicate && !duplicate_silent) || seq_nak ||

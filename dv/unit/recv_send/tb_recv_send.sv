@@ -675,12 +675,17 @@ module tb_recv_send;
   // A WRITE with immediate of one packet at a PSN; its completion is returned
   // for the moment ePSN passes it
   function automatic gdr_cpl_req_t write_imm_at(int q, int psn, int length);
-    gdr_pa_op_t   op;
-    gdr_cpl_req_t c;
+    gdr_pa_op_t op;
     op = write_at(q, psn, length);
     op.rx.opcode = OP_WRITE_ONLY_IMM;
     op.rx.ext.write.imm = 32'(psn);
     script.push_back(op);
+    return write_imm_cpl(q, length, op.rx.ext.write.imm);
+  endfunction
+
+  // Completion of a WRITE with immediate
+  function automatic gdr_cpl_req_t write_imm_cpl(int q, int length, logic [31:0] imm);
+    gdr_cpl_req_t c;
     c = '0;
     c.cqn = cfg_mem[q].rq_cqn;
     c.cqe.opcode = WQE_WRITE_IMM;
@@ -689,40 +694,75 @@ module tb_recv_send;
     c.cqe.imm_valid = 1'b1;
     c.cqe.qpn = 32'(q);
     c.cqe.byte_len = 32'(length);
-    c.cqe.imm = 32'(psn);
+    c.cqe.imm = imm;
     c.fenced = 1'b1;
     return c;
   endfunction
 
+  // A WRITE whose translation fails, then a WRITE with immediate. When the
+  // error of the retired packet is to come first, it is put ahead of the
+  // error event the failure sends.
+  task automatic translation_failure(int q, bit retire_first);
+    int base;
+    logic [TICKET_W-1:0] ticket;
+    bit covered;
+    gdr_cpl_req_t failed_cpl;
+    int cpls_before;
+    fresh_line(q);
+    cfg_mem[q].remote_write = 1'b1;
+    base = psn_next[q];
+    acks_of[q].delete();
+    cpls_before = cpls_seen;
+
+    // Both wait for their translations, and the completion behind the
+    // failed WRITE carries its status
+    ticket = u_seq.u_track.ticket_q;
+    known_held = ticket;
+    known_hold = 1'b1;
+    script.push_back(write_at(q, base, 100));
+    failed_cpl = write_imm_at(q, base + 1, 100);
+    failed_cpl.cqe.status = 8'(CQS_LOCAL_ACCESS);
+    failed_cpl.cqe.byte_len = '0;
+    failed_cpl.cqe.imm_valid = 1'b0;
+    failed_cpl.cqe.imm = '0;
+    repeat (60) @(negedge clk);
+    check(acks_of[q].size() == 0 && rsp_mem[q].epsn == 24'(base + 2) && cpls_seen == cpls_before,
+          "ePSN moved, and no ACK or completion left while the translations were unknown");
+    exp_cpl.push_back(failed_cpl);
+
+    // The first fails, then the second is known
+    xlate_fail_valid = 1'b1;
+    xlate_fail_ticket = ticket;
+    xlate_fail_status = 8'(CQS_LOCAL_ACCESS);
+    known_held = ticket + 1'b1;
+    if (retire_first) begin
+      parser_first = 1;
+      script.push_back(error_event(q));
+    end
+    @(negedge clk);
+    xlate_fail_valid = 1'b0;
+    known_held = ticket + 2'd2;
+    wait (script.size() == 0);
+    parser_first = 0;
+    exp_nak.push_back(SYN_NAK_ACCESS);
+    run_until_quiet("failed translation");
+    known_hold = 1'b0;
+    covered = 0;
+    foreach (acks_of[q][i]) begin
+      if (!gdr_psn_before(acks_of[q][i].cum_psn, PSN_W'(base))) covered = 1;
+    end
+    check(!covered, "no ACK or NAK covers the WRITE whose translation failed");
+    check(acks_of[q].size() == 1 && acks_of[q][0].syndrome == SYN_NAK_ACCESS &&
+          acks_of[q][0].nak_psn == PSN_W'(base) && acks_of[q][0].cum_psn == PSN_W'(base - 1),
+          $sformatf("one access NAK names the failed WRITE (%0d answers, the first names %h)",
+          acks_of[q].size(), acks_of[q].size() != 0 ? acks_of[q][0].nak_psn : 24'h0));
+    check(rsp_mem[q].error, "the QP is in error");
+    psn_next[q] = base + 2;
+  endtask
+
   // A single-packet WRITE with immediate in order, with its placement and completion
   task automatic write_imm_message(int q, int length);
-    gdr_pa_op_t op;
-    gdr_place_req_t p;
-    gdr_cpl_req_t c;
-    op = send_packet(q, psn_next[q]++, OP_WRITE_ONLY_IMM, 0, 0, length, 0);
-    op.rx.ext = '0;
-    op.rx.ext.write.raddr = 64'h0000_0200_0000_0000 + 64'(q) * 64'h1_0000_0000 + 64'(cycle);
-    op.rx.ext.write.rkey = 32'h0050_0000 + 32'(q);
-    op.rx.ext.write.msg_len = 32'(length);
-    op.rx.ext.write.imm = $urandom;
-    script.push_back(op);
-    p = '0;
-    p.qpn = QPN_W'(q);
-    p.vaddr = op.rx.ext.write.raddr;
-    p.key = op.rx.ext.write.rkey;
-    p.pay_len = PLEN_W'(length);
-    exp_place.push_back(p);
-    c = '0;
-    c.cqn = cfg_mem[q].rq_cqn;
-    c.cqe.opcode = WQE_WRITE_IMM;
-    c.cqe.status = CQS_OK;
-    c.cqe.recv = 1'b1;
-    c.cqe.imm_valid = 1'b1;
-    c.cqe.qpn = 32'(q);
-    c.cqe.byte_len = 32'(length);
-    c.cqe.imm = op.rx.ext.write.imm;
-    c.fenced = 1'b1;
-    exp_cpl.push_back(c);
+    exp_cpl.push_back(write_imm_at(q, psn_next[q]++, length));
   endtask
 
   // A three-packet SEND whose first packet is lost: the other two wait ahead
@@ -1215,60 +1255,9 @@ module tb_recv_send;
     end
 
     $display("tb_recv_send: a WRITE whose translation fails is never acknowledged, and its NAK names it");
-    begin
-      int q;
-      int base;
-      logic [TICKET_W-1:0] ticket;
-      bit covered;
-      gdr_cpl_req_t failed_cpl;
-      int cpls_before;
-      q = 2;
-      fresh_line(q);
-      cfg_mem[q].remote_write = 1'b1;
-      base = psn_next[q];
-      acks_of[q].delete();
-      cpls_before = cpls_seen;
-
-      // A WRITE and a WRITE with immediate in order wait for their
-      // translations. The completion behind the failed WRITE carries its
-      // status.
-      ticket = u_seq.u_track.ticket_q;
-      known_held = ticket;
-      known_hold = 1'b1;
-      script.push_back(write_at(q, base, 100));
-      failed_cpl = write_imm_at(q, base + 1, 100);
-      failed_cpl.cqe.status = 8'(CQS_LOCAL_ACCESS);
-      failed_cpl.cqe.byte_len = '0;
-      failed_cpl.cqe.imm_valid = 1'b0;
-      failed_cpl.cqe.imm = '0;
-      repeat (60) @(negedge clk);
-      check(acks_of[q].size() == 0 && rsp_mem[q].epsn == 24'(base + 2) && cpls_seen == cpls_before,
-            "ePSN moved, and no ACK or completion left while the translations were unknown");
-      exp_cpl.push_back(failed_cpl);
-
-      // The first fails, then the second is known
-      xlate_fail_valid = 1'b1;
-      xlate_fail_ticket = ticket;
-      xlate_fail_status = 8'(CQS_LOCAL_ACCESS);
-      known_held = ticket + 1'b1;
-      @(negedge clk);
-      xlate_fail_valid = 1'b0;
-      known_held = ticket + 2'd2;
-      exp_nak.push_back(SYN_NAK_ACCESS);
-      run_until_quiet("failed translation");
-      known_hold = 1'b0;
-      covered = 0;
-      foreach (acks_of[q][i]) begin
-        if (!gdr_psn_before(acks_of[q][i].cum_psn, PSN_W'(base))) covered = 1;
-      end
-      check(!covered, "no ACK or NAK covers the WRITE whose translation failed");
-      check(acks_of[q].size() == 1 && acks_of[q][0].syndrome == SYN_NAK_ACCESS &&
-            acks_of[q][0].nak_psn == PSN_W'(base) && acks_of[q][0].cum_psn == PSN_W'(base - 1),
-            $sformatf("one access NAK names the failed WRITE (%0d answers, the first names %h)",
-            acks_of[q].size(), acks_of[q].size() != 0 ? acks_of[q][0].nak_psn : 24'h0));
-      check(rsp_mem[q].error, "the QP is in error");
-      psn_next[q] = base + 2;
-    end
+    translation_failure(2, 0);
+    $display("tb_recv_send: the same, with the QP error of the retired packet executed first");
+    translation_failure(3, 1);
 
     $display("tb_recv_send: %0d WQE reads, %0d placements, %0d completions", reads_seen,
              places_seen, cpls_seen);
