@@ -2246,11 +2246,11 @@ this derivation.
    * - U12
      - ``gdr_rsp_seq``, ``gdr_placement``
      - Execute, to the ACK request valid once the packet's translation is
-       known: the placement queue and the segment register (2), the
-       translation request register (1), a translation hit (5), the join
-       with the result in the cycle it arrives and ``place_known_ticket``
-       (2). The ACK request waits for it at the head of its queue, so this
-       replaces U10 whenever it is the longer.
+       known: the Mark stage, the placement queue and the segment register
+       (3), the translation request register (1), a translation hit (5),
+       and ``place_known_ticket``, written in the cycle the result arrives
+       and joins (1). The ACK request waits for it at the head of its
+       queue, so this replaces U10 whenever it is the longer.
      - 10
      - RTL
 

@@ -641,7 +641,9 @@ document. The table there and the constants in ``tb_top_pkg`` change
 together. A measurement that differs is a finding against the RTL or the
 derivation, and neither is adjusted to the other. On the RTL, every inline
 send sample measures 26 cycles and every receive sample 29 cycles, equal
-to the derived figures, in the last run of ``make test`` at seed 1.
+to the derived figures, in the last run of ``make test`` at seed 1. The
+receive figure was 29 before the ACK waited for the packet's translation,
+and the derivation now gives 32.
 
 Selective recovery
 ==================
@@ -900,7 +902,9 @@ Test plan
        take the QP's eight records and the ninth is refused, and 32 QPs
        with eight message ends each leave one record of the 256 free and
        have exactly one refused, every held completion written in PSN
-       order as ``epsn`` passes it. Twelve READs behind a hole of one QP
+       order as ``epsn`` passes it. With one record left, a message end
+       that would borrow a bitmap is refused in the execute stage, so it
+       borrows nothing and leaves no accepted HEAD. Twelve READs behind a hole of one QP
        must leave eight held and four refused, and with four QPs at that
        limit the last entry is kept for a READ at ``epsn``
      - Responder bitmap pool, SACK ranges, the corner cases of the
@@ -944,9 +948,20 @@ Test plan
        turns to zeros before the WQE returns, as a failed fill leaves it.
        The lane must be freed, both packets dropped and counted for the QP
        state, the buffer entry freed, and a SEND after the line is written
-       again must complete
+       again must complete. Then a split and a FULL SEND end behind eight
+       WRITEs with immediate that hold the QP's records must be refused
+       with no ``head_accepted`` and no ``rq_end_held`` left in RSP, and
+       must complete its WQE once when sent again after the hole fills. A
+       SEND_LAST HEAD that only joins a lane between a replayed HEAD and
+       its TAIL must not trip ``head_after_tail``. Last, a WRITE whose
+       translation fails, with a WRITE with immediate behind it, must
+       draw no ACK while the translations are unknown, no ACK or NAK that
+       covers it, one access NAK naming it and a completion with the
+       failure's status, also when the QP error of the retired packet
+       executes first
      - SEND at the responder, receive-queue flush, pool release, drain of
-       the completion queue, lane of a failed line
+       the completion queue, lane of a failed line, message-end refusal,
+       commit held for translations
      - Passes on the RTL (seed 1, ``make test``)
    * - ``completion`` (unit bench)
      - The completion writer alone against a model of the CQ table: entry
