@@ -797,11 +797,13 @@ NAK carries that PSN with a ``cum_psn`` below it. While the entry is
 listed, an ACK or NAK of the QP whose bound lies past the failed ticket is
 dropped, and such a completion leaves with the failure's status and a byte
 count of 0. The ``PA_ERROR``'s own entries in the ACK queue and the
-completion queue end the listing when both have reached the head. A later
-failure of a listed QP changes nothing. With all four entries taken, a
-failure is left to the QP error that placement raises when the packet
-retires, whose NAK names ``epsn`` like that of a write response with an
-error.
+completion queue end the listing when both have reached the head, which is
+never before every ticket handed out ahead of the ``PA_ERROR`` is known, so
+a QP in error has no failure left to report. A later failure of a listed
+QP changes nothing. Placement reports a failure only while two entries are
+free, and a reported failure raises no QP error when its packet retires.
+One it cannot report raises that error, whose NAK names ``epsn`` like that
+of a write response with an error, and its ACKs are not held back.
 
 Transmit path
 =============

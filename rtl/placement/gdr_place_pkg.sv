@@ -39,6 +39,7 @@ package gdr_place_pkg;
   typedef struct packed {
     logic drop;  // free the cells only
     logic ticketed;  // a placement ticket retires with it
+    logic reported;  // its failed translation was reported at the join, not at retirement
     logic [TICKET_W-1:0] ticket;
     gdr_place_side_t side;
     logic [QPN_W-1:0] qpn;

@@ -65,6 +65,7 @@ module gdr_placement
     // Translated tickets, translation failures in ticket order, retired
     // tickets and QP errors
     output logic       [TICKET_W-1:0] place_known_ticket,
+    input  logic                      rspseq_place_fail_room,
     output logic                      place_xlate_fail_valid,
     output logic       [TICKET_W-1:0] place_xlate_fail_ticket,
     output logic       [         7:0] place_xlate_fail_status,
@@ -395,16 +396,19 @@ module gdr_placement
     last_byte[1] = second_result.paddr[PAGE_W-1:0] + PAGE_W'(job_in.len[1]) - 1'b1;
     job_in.last_word[0] = last_byte[0][PAGE_W-1:ATOMIC_WORD_SHIFT];
     job_in.last_word[1] = last_byte[1][PAGE_W-1:ATOMIC_WORD_SHIFT];
+    job_in.reported = job_in.ticketed && rspseq_place_fail_room &&
+        ((job_in.pieces != 2'd0 && !job_in.write[0]) || (job_in.pieces == 2'd2 && !job_in.write[1]));
   end
 
   // Publish the tickets whose translations are known, and each ticketed
-  // packet whose translation failed, for the commit that waits on them
+  // packet whose translation failed, for the commit that waits on them. A
+  // failure the sequence tracker has no room to list raises the QP error
+  // when the packet retires instead.
   logic join_ticketed;
   logic join_failed;
 
   assign join_ticketed = wait_pop && job_in.ticketed;
-  assign join_failed = join_ticketed && ((job_in.pieces != 2'd0 && !job_in.write[0]) ||
-      (job_in.pieces == 2'd2 && !job_in.write[1]));
+  assign join_failed   = wait_pop && job_in.reported;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

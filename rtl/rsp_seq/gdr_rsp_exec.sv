@@ -408,10 +408,7 @@ module gdr_rsp_exec
       !is_error && !is_release;
 
   // A failed translation names the packet's PSN, and acknowledges no PSN at
-  // or after it although ePSN may have passed it. Its NAK is sent even when
-  // the error bit is already set, because the QP error that placement raises
-  // when the packet retires can come first, and that NAK names ePSN and is
-  // dropped.
+  // or after it although ePSN may have passed it
   logic             err_names_psn;
   logic [PSN_W-1:0] err_psn;
   logic [PSN_W-1:0] err_psn_delta;
@@ -421,7 +418,7 @@ module gdr_rsp_exec
   assign err_psn_delta = err_psn - rsp.epsn;
 
   assign err_nak = (err_forward && (cfg.state == QPS_READY) && !exec.op.aux[ERR_AUX_SEND_SIDE]) ||
-      read_fail || (err_names_psn && (cfg.state == QPS_READY));
+      read_fail;
   assign wait_nak = recv_exec_stored && rsp.recv_wait;
   assign read_fail = recv_exec_read_failed && !rsp.error;
   assign answer_now = (settle && ack_due) || (head_duplicate && !duplicate_silent) || seq_nak ||

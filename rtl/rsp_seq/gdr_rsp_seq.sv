@@ -32,6 +32,7 @@ module gdr_rsp_seq
     input  logic                          rspseq_place_req_ready,
     output gdr_place_req_t                rspseq_place_req,
     input  logic           [TICKET_W-1:0] place_rspseq_known_ticket,
+    output logic                          rspseq_place_fail_room,
     input  logic                          place_rspseq_fail_valid,
     input  logic           [TICKET_W-1:0] place_rspseq_fail_ticket,
     input  logic           [         7:0] place_rspseq_fail_status,
@@ -573,6 +574,10 @@ module gdr_rsp_seq
     end
     if (!place_rspseq_fail_valid || fail_listed || !fail_free) fail_take = '0;
   end
+
+  // Placement reports a failure only while two entries are free, one for a
+  // report already on its way
+  assign rspseq_place_fail_room = $countones(~fail_valid_q) >= 2;
 
   // Keep the offered event until the port takes it
   assign fail_send = fail_hold_q ? fail_hold_pick_q : fail_wait;

@@ -275,6 +275,7 @@ module gdr_engine
   logic [CELL_W-1:0] place_rxbuf_free_cell;
   logic [TICKET_W-1:0] place_done_ticket;
   logic [TICKET_W-1:0] place_known_ticket;
+  logic                rspseq_place_fail_room;
   logic                place_xlate_fail_valid;
   logic [TICKET_W-1:0] place_xlate_fail_ticket;
   logic [         7:0] place_xlate_fail_status;
@@ -711,6 +712,7 @@ module gdr_engine
       .rspseq_place_req_ready    (rspseq_place_req_ready),
       .rspseq_place_req          (rspseq_place_req),
       .place_rspseq_known_ticket (place_known_ticket),
+      .rspseq_place_fail_room    (rspseq_place_fail_room),
       .place_rspseq_fail_valid   (place_xlate_fail_valid),
       .place_rspseq_fail_ticket  (place_xlate_fail_ticket),
       .place_rspseq_fail_status  (place_xlate_fail_status),
@@ -834,6 +836,7 @@ module gdr_engine
       .dma_place_wr_done_err    (dma_client_wr_done_err[DMA_PLACE]),
       .rdat_place_guard         (rdat_place_guard),
       .place_known_ticket       (place_known_ticket),
+      .rspseq_place_fail_room   (rspseq_place_fail_room),
       .place_xlate_fail_valid   (place_xlate_fail_valid),
       .place_xlate_fail_ticket  (place_xlate_fail_ticket),
       .place_xlate_fail_status  (place_xlate_fail_status),

@@ -66,6 +66,7 @@ module tb_placement;
   logic                            err_ready;
   gdr_pa_op_t                      err;
   logic             [TICKET_W-1:0] known_ticket;
+  logic                            fail_room = 1'b1;
   logic                            fail_valid_out;
   logic             [TICKET_W-1:0] fail_ticket_out;
   logic             [         7:0] fail_status_out;
@@ -111,6 +112,7 @@ module tb_placement;
       .dma_place_wr_done_err    (wr_done_err),
       .rdat_place_guard         (guard),
       .place_known_ticket       (known_ticket),
+      .rspseq_place_fail_room   (fail_room),
       .place_xlate_fail_valid   (fail_valid_out),
       .place_xlate_fail_ticket  (fail_ticket_out),
       .place_xlate_fail_status  (fail_status_out),
@@ -577,6 +579,7 @@ module tb_placement;
           known_cycle - rsp_cycle));
     expect_retired(ticket, 300, 1, "packet with a good translation");
 
+    // A reported failure raises no QP error when its packet retires
     qp_errors_allowed = 1;
     ticket = next_ticket;
     place_packet(11, base + 64'h2000, 64, e, 1);
@@ -586,10 +589,22 @@ module tb_placement;
               fail_status_seen == 8'(CQS_LOCAL_ACCESS), $sformatf(
           "failed translation reported (%0d reports, ticket %0d, status %0d)",
           fails_seen - fails_before, fail_ticket_seen, fail_status_seen));
-    expect_retired(ticket, 300, 1, "packet with a failed translation");
+    expect_retired(ticket, 300, 1, "packet with a reported failed translation");
     repeat (20) @(posedge clk);
-    check(qp_errors == 1, $sformatf(
-          "the failed packet raised %0d QP errors when it retired, expected 1", qp_errors));
+    check(qp_errors == 0, $sformatf(
+          "the reported failure raised %0d QP errors when it retired, expected 0", qp_errors));
+
+    // With no room to list it, the failure raises the QP error at retirement
+    fail_room = 1'b0;
+    ticket = next_ticket;
+    place_packet(11, base + 64'h3000, 64, e, 1);
+    wait_known(ticket + 1);
+    expect_retired(ticket, 300, 1, "packet with an unreported failed translation");
+    repeat (20) @(posedge clk);
+    check(fails_seen == fails_before + 1 && qp_errors == 1, $sformatf(
+          "the unreported failure raised %0d QP errors and %0d reports", qp_errors,
+          fails_seen - fails_before - 1));
+    fail_room = 1'b1;
     qp_errors_allowed = 0;
   endtask
 

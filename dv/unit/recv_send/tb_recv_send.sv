@@ -699,10 +699,11 @@ module tb_recv_send;
     return c;
   endfunction
 
-  // A WRITE whose translation fails, then a WRITE with immediate. When the
-  // error of the retired packet is to come first, it is put ahead of the
-  // error event the failure sends.
-  task automatic translation_failure(int q, bit retire_first);
+  // A WRITE whose translation fails, then a WRITE with immediate. When
+  // another error of the QP comes first, its NAK names ePSN and covers the
+  // WRITE, so it is dropped, and the failure's error event finds the QP in
+  // error and sends nothing.
+  task automatic translation_failure(int q, bit other_first);
     int base;
     logic [TICKET_W-1:0] ticket;
     bit covered;
@@ -735,7 +736,7 @@ module tb_recv_send;
     xlate_fail_ticket = ticket;
     xlate_fail_status = 8'(CQS_LOCAL_ACCESS);
     known_held = ticket + 1'b1;
-    if (retire_first) begin
+    if (other_first) begin
       parser_first = 1;
       script.push_back(error_event(q));
     end
@@ -744,7 +745,7 @@ module tb_recv_send;
     known_held = ticket + 2'd2;
     wait (script.size() == 0);
     parser_first = 0;
-    exp_nak.push_back(SYN_NAK_ACCESS);
+    if (!other_first) exp_nak.push_back(SYN_NAK_ACCESS);
     run_until_quiet("failed translation");
     known_hold = 1'b0;
     covered = 0;
@@ -752,10 +753,15 @@ module tb_recv_send;
       if (!gdr_psn_before(acks_of[q][i].cum_psn, PSN_W'(base))) covered = 1;
     end
     check(!covered, "no ACK or NAK covers the WRITE whose translation failed");
-    check(acks_of[q].size() == 1 && acks_of[q][0].syndrome == SYN_NAK_ACCESS &&
-          acks_of[q][0].nak_psn == PSN_W'(base) && acks_of[q][0].cum_psn == PSN_W'(base - 1),
-          $sformatf("one access NAK names the failed WRITE (%0d answers, the first names %h)",
-          acks_of[q].size(), acks_of[q].size() != 0 ? acks_of[q][0].nak_psn : 24'h0));
+    if (other_first) begin
+      check(acks_of[q].size() == 0, $sformatf("no answer after the other error (%0d answers)",
+            acks_of[q].size()));
+    end else begin
+      check(acks_of[q].size() == 1 && acks_of[q][0].syndrome == SYN_NAK_ACCESS &&
+            acks_of[q][0].nak_psn == PSN_W'(base) && acks_of[q][0].cum_psn == PSN_W'(base - 1),
+            $sformatf("one access NAK names the failed WRITE (%0d answers, the first names %h)",
+            acks_of[q].size(), acks_of[q].size() != 0 ? acks_of[q][0].nak_psn : 24'h0));
+    end
     check(rsp_mem[q].error, "the QP is in error");
     psn_next[q] = base + 2;
   endtask
@@ -1256,7 +1262,7 @@ module tb_recv_send;
 
     $display("tb_recv_send: a WRITE whose translation fails is never acknowledged, and its NAK names it");
     translation_failure(2, 0);
-    $display("tb_recv_send: the same, with the QP error of the retired packet executed first");
+    $display("tb_recv_send: the same, with another error of the QP executed first");
     translation_failure(3, 1);
 
     $display("tb_recv_send: %0d WQE reads, %0d placements, %0d completions", reads_seen,
