@@ -640,10 +640,10 @@ The derived figures are the totals of the unit figures in the architecture
 document. The table there and the constants in ``tb_top_pkg`` change
 together. A measurement that differs is a finding against the RTL or the
 derivation, and neither is adjusted to the other. On the RTL, every inline
-send sample measures 26 cycles and every receive sample 29 cycles, equal
-to the derived figures, in the last run of ``make test`` at seed 1. The
-receive figure was 29 before the ACK waited for the packet's translation,
-and the derivation now gives 32.
+send sample measures 26 cycles, equal to the derived figure, in the last
+run of ``make test`` at seed 1. The receive figure of 32 cycles, derived
+with the ACK waiting for the packet's translation (U12), has not been
+measured on this version.
 
 Selective recovery
 ==================
