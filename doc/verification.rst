@@ -641,9 +641,9 @@ document. The table there and the constants in ``tb_top_pkg`` change
 together. A measurement that differs is a finding against the RTL or the
 derivation, and neither is adjusted to the other. On the RTL, every inline
 send sample measures 26 cycles, equal to the derived figure, in the last
-run of ``make test`` at seed 1. The receive figure of 32 cycles, derived
-with the ACK waiting for the packet's translation (U12), has not been
-measured on this version.
+run of ``make test`` at seed 1. Every receive sample measures 32 cycles,
+equal to the figure derived with the ACK waiting for the packet's
+translation (U12), in a CI-form run of ``latency`` at seed 1.
 
 Selective recovery
 ==================
