@@ -599,9 +599,25 @@ TAIL. The record is tied to the QP's bitmap, which has eight slots for
 them, each holding the PSN position and the record number, so the per-QP
 limit of eight needs no count. The slots of a bitmap are read with it in
 the execute stage and written back one stage later. A record is taken only
-while two are free, and a HEAD refused for want of one is remembered in the
-slots so that its TAIL is refused too. A message end at ``epsn`` needs no
-record, so it is never refused for records that packets behind it hold.
+while two are free. A message end at ``epsn`` needs no record, so it is
+never refused for records that packets behind it hold.
+
+A refusal must be decided before the execute stage writes RSP, because a
+refused HEAD must leave no ``head_accepted`` and a refused SEND end no
+``rq_end_held``. The record unit therefore keeps a count of the slots of
+every bitmap in flops and shows the execute stage, for the QP's bitmap,
+whether a slot and a record would be left. The view counts the operation
+one stage ahead as having taken a record whenever it may, so the Mark stage
+never finds less than the execute stage saw. A SEND end, or a message end
+that would borrow a bitmap, that sees no room is refused in the execute
+stage with a selective NAK. Neither can take the true ``epsn`` without a
+record while RSP shows a stale one (below), which only a WRITE with
+immediate on a bitmap with marks before it does. A WRITE with
+immediate on a bitmap the QP already holds is the one case left to the Mark
+stage, because only the bitmap shows whether every PSN before it is marked.
+When it is refused there, ``head_accepted`` stays set until its TAIL, and
+the slots remember the refusal so that the TAIL commits nothing and stays
+silent.
 
 When a marked run is found after a mark, the follow-up operation that
 moves ``epsn`` passes the whole run and every held WRITE with immediate in
@@ -802,6 +818,35 @@ Placement hands out tickets in pipeline A order and publishes
 ``place_done_ticket``, below which every ticket has all its write
 responses. Completions, the reads of READ responses and atomic reads wait
 for the tickets handed out before the operation that releases them.
+
+A commit becomes visible only once the translations of the packet are
+known. Placement publishes ``place_known_ticket``, below which every ticket
+has its translations, one cycle after the join of its last result, and
+reports each ticketed packet whose translation failed with its ticket and
+status. A result that finds the result queue empty is joined in the cycle
+it arrives. Every ACK request carries the ticket count of its Mark stage as
+its bound and waits at the head of the ACK queue until
+``place_known_ticket`` reaches it, and every completion waits in the same
+way for its own ticket. ``epsn`` in RSP still moves in the execute stage,
+but no ACK, NAK or completion that shows the commit leaves before the
+translations are known. On a translation hit this adds 3 cycles to an
+in-order WRITE's ACK (U12 below).
+
+On a failure, ``gdr_rsp_seq`` finds the QP and PSN of the ticket in a table
+of the last 64 tickets, which covers every ticket between the Mark stage
+and the join, and lists the QP in one of four entries. It sends a
+``PA_ERROR`` through the follow-up port that names the PSN, and its access
+NAK carries that PSN with a ``cum_psn`` below it. While the entry is
+listed, an ACK or NAK of the QP whose bound lies past the failed ticket is
+dropped, and such a completion leaves with the failure's status and a byte
+count of 0. The ``PA_ERROR``'s own entries in the ACK queue and the
+completion queue end the listing when both have reached the head, which is
+never before every ticket handed out ahead of the ``PA_ERROR`` is known, so
+a QP in error has no failure left to report. A later failure of a listed
+QP changes nothing. Placement reports a failure only while two entries are
+free, and a reported failure raises no QP error when its packet retires.
+One it cannot report raises that error, whose NAK names ``epsn`` like that
+of a write response with an error, and its ACKs are not held back.
 
 Transmit path
 =============
@@ -2415,6 +2460,16 @@ this derivation.
      - Immediate request accepted, to ``ackgen_framer_desc_valid``
      - 1
      - RTL
+   * - U12
+     - ``gdr_rsp_seq``, ``gdr_placement``
+     - Execute, to the ACK request valid once the packet's translation is
+       known: the Mark stage, the placement queue and the segment register
+       (3), the translation request register (1), a translation hit (5),
+       and ``place_known_ticket``, written in the cycle the result arrives
+       and joins (1). The ACK request waits for it at the head of its
+       queue, so this replaces U10 whenever it is the longer.
+     - 10
+     - RTL
 
 The framer was budgeted at 3 cycles. The transmit stream never idles
 inside a frame, and the CRC trailer is known six cycles after the beat
@@ -2546,8 +2601,9 @@ beats long, so the parser gives one FULL event for each.
      - Event accepted by the cache, to execute valid
      - U3
    * - 4
-     - Execute, to the ACK request valid
-     - U10
+     - Execute, to the ACK request valid, after the translation of the
+       WRITE is known
+     - U12
    * - 5
      - ACK request accepted, to the descriptor valid at the framer
      - U11
@@ -2556,7 +2612,7 @@ beats long, so the parser gives one FULL event for each.
      - U7a
    * -
      - Total, target at most 32
-     - 29
+     - 32
 
 Throughput
 ----------

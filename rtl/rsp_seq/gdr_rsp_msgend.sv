@@ -29,8 +29,14 @@ module gdr_rsp_msgend
     input  logic        [POS_W-1:0] track_end_before_s1,
     input  logic        [POS_W-1:0] track_end_after_s1,
     input  end_record_t             track_end_record_s1,
+    input  logic        [BMP_W-1:0] track_end_handle_s1,
     output logic                    end_track_refuse_s1,
     output logic                    end_track_keep_s1,
+
+    // Room for a new record, as the execute stage sees it
+    input  logic [BMP_W-1:0] track_end_exec_handle,
+    output logic             end_track_exec_pool_room,
+    output logic             end_track_exec_slot_room,
 
     // Held SEND ends, which stop an advance, second stage
     output logic [MAP_W-1:0] end_track_wqe_ends_s2,
@@ -38,11 +44,13 @@ module gdr_rsp_msgend
     // Completion queued by the operation in the second stage
     input logic         track_end_cpl_valid_s2,
     input gdr_cpl_req_t track_end_cpl_s2,
+    input logic         track_end_marker_s2,
 
     // Completions in PSN order, one a cycle
     input  logic                           seq_end_cpl_room,
     output logic                           end_seq_cpl_push,
     output gdr_cpl_req_t                   end_seq_cpl_req,
+    output logic                           end_seq_cpl_marker,
     output logic                           end_seq_cpl_busy,
     output logic         [JOB_COUNT_W-1:0] end_seq_job_fill,
 
@@ -176,6 +184,39 @@ module gdr_rsp_msgend
     end
   end
 
+  // Count the slots of every bitmap, so that the execute stage can refuse a
+  // message end that will find no record before it writes RSP. The count
+  // lags by the operation in this stage, which is added when it may take a
+  // slot, so the view is never short of what this stage will find.
+  logic [     BITMAPS-1:0][SLOT_COUNT_W-1:0] slot_count_q;
+  logic [SLOT_COUNT_W-1:0]                   slot_count_next;
+  logic                                      pending_take;
+  logic                                      pending_same;
+  logic [SLOT_COUNT_W-1:0]                   exec_slot_count;
+
+  always_comb begin
+    slot_count_next = '0;
+    for (int k = 0; k < END_SLOTS; k++) begin
+      slot_count_next = slot_count_next + SLOT_COUNT_W'(row_write_data.slot[k].valid);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_count_q <= '0;
+    end else begin
+      for (int h = 0; h < BITMAPS; h++) begin
+        if (active && (track_end_handle_s1 == BMP_W'(h))) slot_count_q[h] <= slot_count_next;
+      end
+    end
+  end
+
+  assign pending_take = active && track_end_take_s1;
+  assign pending_same = pending_take && (track_end_handle_s1 == track_end_exec_handle);
+  assign exec_slot_count = slot_count_q[track_end_exec_handle] + SLOT_COUNT_W'(pending_same);
+  assign end_track_exec_slot_room = exec_slot_count < SLOT_COUNT_W'(END_SLOTS);
+  assign end_track_exec_pool_room = free_count_q >= (END_COUNT_W'(2) + END_COUNT_W'(pending_take));
+
   // Return dropped records and the one read out to the pool
   logic                   emit_read;
   logic [END_INDEX_W-1:0] emit_index;
@@ -279,10 +320,11 @@ module gdr_rsp_msgend
       end
     end
 
-    job_in       = '0;
-    job_in.cpl   = track_end_cpl_s2;
-    job_in.count = passing_count_s2;
-    job_in.last  = passing_count_s2 + SLOT_COUNT_W'(track_end_cpl_valid_s2) - 1'b1;
+    job_in        = '0;
+    job_in.marker = track_end_marker_s2;
+    job_in.cpl    = track_end_cpl_s2;
+    job_in.count  = passing_count_s2;
+    job_in.last   = passing_count_s2 + SLOT_COUNT_W'(track_end_cpl_valid_s2) - 1'b1;
     for (int r = 0; r < END_SLOTS; r++) begin
       for (int k = 0; k < END_SLOTS; k++) begin
         if (passing_s2[k] && (rank_s2[k] == SLOT_COUNT_W'(r))) begin
@@ -350,6 +392,7 @@ module gdr_rsp_msgend
   // Completion leaves with the record data one cycle later
   logic         out_valid_q;
   logic         out_record_q;
+  logic         out_marker_q;
   gdr_cpl_req_t out_cpl_q;
   end_record_t  out_data;
 
@@ -364,12 +407,14 @@ module gdr_rsp_msgend
   always_ff @(posedge clk) begin
     if (issue) begin
       out_record_q <= step_record;
+      out_marker_q <= job.marker && !step_record;
       out_cpl_q    <= job.cpl;
     end
   end
 
   assign out_data = end_record_t'(record_read_data);
   assign end_seq_cpl_push = out_valid_q;
+  assign end_seq_cpl_marker = out_marker_q;
 
   always_comb begin
     end_seq_cpl_req = out_cpl_q;

@@ -63,6 +63,17 @@ module tb_recv_send;
   logic                                                cmd_flush_valid;
   logic           [        QPN_W-1:0]                  cmd_flush_qpn;
 
+  // Translations of the placed tickets: known as soon as handed out, unless
+  // a case holds them
+  logic           [     TICKET_W-1:0]                  known_ticket;
+  logic                                                known_hold;
+  logic           [     TICKET_W-1:0]                  known_held;
+  logic                                                xlate_fail_valid;
+  logic           [     TICKET_W-1:0]                  xlate_fail_ticket;
+  logic           [              7:0]                  xlate_fail_status;
+
+  assign known_ticket = known_hold ? known_held : u_seq.u_track.ticket_q;
+
   gdr_rsp_seq u_seq (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -78,6 +89,10 @@ module tb_recv_send;
       .rspseq_place_req_valid    (place_valid),
       .rspseq_place_req_ready    (1'b1),
       .rspseq_place_req          (place),
+      .place_rspseq_known_ticket (known_ticket),
+      .place_rspseq_fail_valid   (xlate_fail_valid),
+      .place_rspseq_fail_ticket  (xlate_fail_ticket),
+      .place_rspseq_fail_status  (xlate_fail_status),
       .rspseq_ackgen_req_valid   (ack_valid),
       .rspseq_ackgen_req_ready   (1'b1),
       .rspseq_ackgen_req         (ack),
@@ -268,6 +283,15 @@ module tb_recv_send;
   always @(posedge clk) begin
     if (rst_n && place_valid && place.kind == PL_DROP) drops_seen[place.qpn]++;
     if (rst_n && counts[2]) qp_state_drops++;
+  end
+
+  // ACKs and NAKs by QP
+  gdr_ack_req_t acks_of[QPS][$];
+
+  always @(posedge clk) begin
+    if (rst_n && ack_valid && ack.opcode == OP_ACK && int'(ack.qpn) < QPS) begin
+      acks_of[ack.qpn].push_back(ack);
+    end
   end
 
   // Requester bitmap releases sent to pipeline B, by QP
@@ -620,24 +644,48 @@ module tb_recv_send;
     return op;
   endfunction
 
-  // A single-packet WRITE with immediate in order, with its placement and completion
-  task automatic write_imm_message(int q, int length);
+  // Write the line again, as software does before it brings a QP back
+  task automatic fresh_line(int q);
+    check(u_rq.free_q == '1, $sformatf("no receive WQE entry held before QP %0d is written", q));
+    cfg_mem[q] = fresh_cfg(q);
+    rsp_mem[q] = '0;
+    rsp_mem[q].epsn = 24'(psn_next[q]);
+    posted[q] = 0;
+    ssn_next[q] = 0;
+  endtask
+
+  // A WRITE of one packet at a PSN, with its placement
+  function automatic gdr_pa_op_t write_at(int q, int psn, int length);
     gdr_pa_op_t op;
     gdr_place_req_t p;
-    gdr_cpl_req_t c;
-    op = send_packet(q, psn_next[q]++, OP_WRITE_ONLY_IMM, 0, 0, length, 0);
+    op = send_packet(q, psn, OP_WRITE_ONLY, 0, 0, length, 0);
     op.rx.ext = '0;
-    op.rx.ext.write.raddr = 64'h0000_0200_0000_0000 + 64'(q) * 64'h1_0000_0000 + 64'(cycle);
+    op.rx.ext.write.raddr = 64'h0000_0300_0000_0000 + 64'(q) * 64'h1_0000_0000 + 64'(psn) * 64'h1000;
     op.rx.ext.write.rkey = 32'h0050_0000 + 32'(q);
     op.rx.ext.write.msg_len = 32'(length);
-    op.rx.ext.write.imm = $urandom;
-    script.push_back(op);
     p = '0;
     p.qpn = QPN_W'(q);
     p.vaddr = op.rx.ext.write.raddr;
     p.key = op.rx.ext.write.rkey;
     p.pay_len = PLEN_W'(length);
     exp_place.push_back(p);
+    return op;
+  endfunction
+
+  // A WRITE with immediate of one packet at a PSN; its completion is returned
+  // for the moment ePSN passes it
+  function automatic gdr_cpl_req_t write_imm_at(int q, int psn, int length);
+    gdr_pa_op_t op;
+    op = write_at(q, psn, length);
+    op.rx.opcode = OP_WRITE_ONLY_IMM;
+    op.rx.ext.write.imm = 32'(psn);
+    script.push_back(op);
+    return write_imm_cpl(q, length, op.rx.ext.write.imm);
+  endfunction
+
+  // Completion of a WRITE with immediate
+  function automatic gdr_cpl_req_t write_imm_cpl(int q, int length, logic [31:0] imm);
+    gdr_cpl_req_t c;
     c = '0;
     c.cqn = cfg_mem[q].rq_cqn;
     c.cqe.opcode = WQE_WRITE_IMM;
@@ -646,9 +694,81 @@ module tb_recv_send;
     c.cqe.imm_valid = 1'b1;
     c.cqe.qpn = 32'(q);
     c.cqe.byte_len = 32'(length);
-    c.cqe.imm = op.rx.ext.write.imm;
+    c.cqe.imm = imm;
     c.fenced = 1'b1;
-    exp_cpl.push_back(c);
+    return c;
+  endfunction
+
+  // A WRITE whose translation fails, then a WRITE with immediate. When
+  // another error of the QP comes first, its NAK names ePSN and covers the
+  // WRITE, so it is dropped, and the failure's error event finds the QP in
+  // error and sends nothing.
+  task automatic translation_failure(int q, bit other_first);
+    int base;
+    logic [TICKET_W-1:0] ticket;
+    bit covered;
+    gdr_cpl_req_t failed_cpl;
+    int cpls_before;
+    fresh_line(q);
+    cfg_mem[q].remote_write = 1'b1;
+    base = psn_next[q];
+    acks_of[q].delete();
+    cpls_before = cpls_seen;
+
+    // Both wait for their translations, and the completion behind the
+    // failed WRITE carries its status
+    ticket = u_seq.u_track.ticket_q;
+    known_held = ticket;
+    known_hold = 1'b1;
+    script.push_back(write_at(q, base, 100));
+    failed_cpl = write_imm_at(q, base + 1, 100);
+    failed_cpl.cqe.status = 8'(CQS_LOCAL_ACCESS);
+    failed_cpl.cqe.byte_len = '0;
+    failed_cpl.cqe.imm_valid = 1'b0;
+    failed_cpl.cqe.imm = '0;
+    repeat (60) @(negedge clk);
+    check(acks_of[q].size() == 0 && rsp_mem[q].epsn == 24'(base + 2) && cpls_seen == cpls_before,
+          "ePSN moved, and no ACK or completion left while the translations were unknown");
+    exp_cpl.push_back(failed_cpl);
+
+    // The first fails, then the second is known
+    xlate_fail_valid = 1'b1;
+    xlate_fail_ticket = ticket;
+    xlate_fail_status = 8'(CQS_LOCAL_ACCESS);
+    known_held = ticket + 1'b1;
+    if (other_first) begin
+      parser_first = 1;
+      script.push_back(error_event(q));
+    end
+    @(negedge clk);
+    xlate_fail_valid = 1'b0;
+    known_held = ticket + 2'd2;
+    wait (script.size() == 0);
+    parser_first = 0;
+    if (!other_first) exp_nak.push_back(SYN_NAK_ACCESS);
+    run_until_quiet("failed translation");
+    known_hold = 1'b0;
+    covered = 0;
+    foreach (acks_of[q][i]) begin
+      if (!gdr_psn_before(acks_of[q][i].cum_psn, PSN_W'(base))) covered = 1;
+    end
+    check(!covered, "no ACK or NAK covers the WRITE whose translation failed");
+    if (other_first) begin
+      check(acks_of[q].size() == 0, $sformatf("no answer after the other error (%0d answers)",
+            acks_of[q].size()));
+    end else begin
+      check(acks_of[q].size() == 1 && acks_of[q][0].syndrome == SYN_NAK_ACCESS &&
+            acks_of[q][0].nak_psn == PSN_W'(base) && acks_of[q][0].cum_psn == PSN_W'(base - 1),
+            $sformatf("one access NAK names the failed WRITE (%0d answers, the first names %h)",
+            acks_of[q].size(), acks_of[q].size() != 0 ? acks_of[q][0].nak_psn : 24'h0));
+    end
+    check(rsp_mem[q].error, "the QP is in error");
+    psn_next[q] = base + 2;
+  endtask
+
+  // A single-packet WRITE with immediate in order, with its placement and completion
+  task automatic write_imm_message(int q, int length);
+    exp_cpl.push_back(write_imm_at(q, psn_next[q]++, length));
   endtask
 
   // A three-packet SEND whose first packet is lost: the other two wait ahead
@@ -791,6 +911,11 @@ module tb_recv_send;
     rd_req_ready = 1'b1;
     cmd_flush_valid = 1'b0;
     cmd_flush_qpn = '0;
+    known_hold = 1'b0;
+    known_held = '0;
+    xlate_fail_valid = 1'b0;
+    xlate_fail_ticket = '0;
+    xlate_fail_status = '0;
     cpl_ready = 1'b1;
     parser_first = 0;
     for (int q = 0; q < QPS; q++) begin
@@ -1037,6 +1162,108 @@ module tb_recv_send;
       send_message(q, 700, 0);
       run_until_quiet("SEND after the line is written again");
     end
+
+    $display("tb_recv_send: a SEND end that finds no message-end record leaves no trace in RSP");
+    begin
+      int q;
+      int base;
+      gdr_cpl_req_t held[$];
+      gdr_pa_op_t send_op;
+      gdr_pa_op_t tail_op;
+      q = 0;
+      fresh_line(q);
+      cfg_mem[q].remote_write = 1'b1;
+      base = psn_next[q];
+      script.push_back(doorbell(q, 1));
+      run_until_quiet("prefetch for the refused SEND end");
+
+      // Eight WRITEs with immediate behind a hole hold the QP's eight records
+      for (int i = 1; i <= 8; i++) held.push_back(write_imm_at(q, base + i, 20 + i));
+      run_until_quiet("eight message ends ahead");
+      check(
+          rsp_mem[q].bitmap_valid && u_seq.rspseq_regs_free_msg_ends ==
+                END_COUNT_W'(END_RECORDS - 8),
+          "QP 0 holds eight message-end records");
+
+      // The SEND end behind them is refused at its HEAD
+      send_op = send_packet(q, base + 9, OP_SEND_ONLY, 0, 0, 600, 0);
+      send_op.rx.kind = RXE_HEAD;
+      tail_op = send_op;
+      tail_op.rx.kind = RXE_TAIL;
+      script.push_back(send_op);
+      exp_nak.push_back(SYN_NAK_SEL);
+      run_until_quiet("SEND end refused");
+      check(
+          !rsp_mem[q].head_accepted && rsp_mem[q].rq_end_held == '0 &&
+                rsp_mem[q].rq_consumer == 16'd0,
+          $sformatf(
+          "the refused HEAD left no trace in RSP (accepted %0d, ends held %b)",
+          rsp_mem[q].head_accepted,
+          rsp_mem[q].rq_end_held
+          ));
+      script.push_back(tail_op);
+      run_until_quiet("TAIL of the refused SEND end");
+
+      // A FULL SEND end is refused the same way
+      script.push_back(send_packet(q, base + 9, OP_SEND_ONLY, 0, 0, 40, 0));
+      exp_nak.push_back(SYN_NAK_SEL);
+      run_until_quiet("FULL SEND end refused");
+      check(rsp_mem[q].rq_end_held == '0 && rsp_mem[q].rq_consumer == 16'd0,
+            "the refused FULL SEND end left no message end held");
+
+      // The hole fills, ePSN passes the eight, and the SEND sent again in
+      // order completes its receive WQE once
+      script.push_back(write_at(q, base, 16));
+      while (held.size() != 0) exp_cpl.push_back(held.pop_front());
+      run_until_quiet("hole filled");
+      check(rsp_mem[q].epsn == 24'(base + 9) && rsp_mem[q].rq_consumer == 16'd0,
+            "ePSN stops at the refused SEND end and its WQE waits");
+      psn_next[q] = base + 9;
+      ssn_next[q] = 0;
+      send_message(q, 600, 0);
+      run_until_quiet("SEND end sent again");
+      check(rsp_mem[q].rq_consumer == 16'd1 && !rsp_mem[q].bitmap_valid,
+            "the SEND completed its receive WQE once");
+    end
+
+    $display("tb_recv_send: a HEAD that only joins a lane behind a replayed HEAD is not executed");
+    begin
+      int q;
+      int ssn;
+      int base;
+      q = 1;
+      fresh_line(q);
+      base = psn_next[q];
+      ssn = ssn_next[q]++;
+      parks_seen = 0;
+      script.push_back(doorbell(q, 1));
+      push_packet(send_packet(q, base, OP_SEND_FIRST, ssn, 0, 1024, 0));
+      expect_place(q, ssn, 0, 1024);
+      push_packet(send_packet(q, base + 1, OP_SEND_MIDDLE, ssn, 1024, 1024, 0));
+      expect_place(q, ssn, 1024, 1024);
+      expect_place(q, ssn, 2048, 300);
+      exp_cpl.push_back(recv_cpl(q, ssn, CQS_OK, 2348, 0, 0));
+      psn_next[q] = base + 3;
+      fork
+        begin
+          @(posedge clk iff (exec_valid && exec.op.kind == PA_RX && exec.op.qpn == QPN_W'(q) &&
+                             exec.op.aux[PARK_AUX_REPLAY] && exec.op.rx.kind == RXE_HEAD));
+          parser_first = 1;
+          push_packet(send_packet(q, base + 2, OP_SEND_LAST, ssn, 2048, 300, 0));
+          wait (script.size() == 0);
+          @(negedge clk);
+          parser_first = 0;
+        end
+      join_none
+      run_until_quiet("new HEAD behind a replayed HEAD");
+      check(parks_seen == 1 && !rsp_mem[q].park_valid && rsp_mem[q].rq_consumer == 16'd1,
+            "the SEND waited in one lane and completed its WQE");
+    end
+
+    $display("tb_recv_send: a WRITE whose translation fails is never acknowledged, and its NAK names it");
+    translation_failure(2, 0);
+    $display("tb_recv_send: the same, with another error of the QP executed first");
+    translation_failure(3, 1);
 
     $display("tb_recv_send: %0d WQE reads, %0d placements, %0d completions", reads_seen,
              places_seen, cpls_seen);
