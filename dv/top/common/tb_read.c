@@ -106,8 +106,10 @@ int tb_read_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, const u
     return 1;
   }
 
-  /* A re-request asks only for responses still missing */
-  if (opcode == TB_OP_READ_REQ) {
+  /* A re-request asks only for responses still missing. A complete READ that no ACK covers is
+     sent again whole by a timeout round, where the switch allows it. */
+  if (opcode == TB_OP_READ_REQ &&
+      !(answer->complete && !acknowledged && tb_read_unacked_resend[engine])) {
     uint32_t offset = tb_read_be(ext + 20, 4);
     int mtu = gm_qp_mtu(engine, qpn);
     uint32_t index = mtu > 0 ? offset / (uint32_t)mtu : 0;
