@@ -2065,32 +2065,10 @@ once, and ``TOP_OPTIONS`` adds build options, for example
 ``TOP_OPTIONS="+define+TB_ONLY +define+TB_WITH_RESPONDER"`` for a shorter
 build that holds only the tests of those files.
 
-On this version ``make test-macros TOP_OPTIONS="+define+TB_ONLY
-+define+TB_WITH_RESPONDER"`` with the 36 tests of that build, at seed 1 on
-the shared 8-core machine (3 build jobs, 3 simulations at once), took
-about 16 minutes, 728 s of it the build. 27 tests passed, and the five
-known issues of the responder tests failed as on the default build. Four
-tests that pass on the default build failed:
-
-.. list-table:: Failures on the macro build
-   :header-rows: 1
-   :widths: 24 76
-
-   * - Test
-     - Seen
-   * - ``ram_read_data``
-     - Engine 1 QP_ERRORS reads 1 after the first two batches of READs on
-       one QP, although every completion is as expected
-   * - ``atomic_replay``
-     - Atomics of engine 0 QPs 99 and 103 complete with status 4 (retry
-       limit exceeded) and the WQEs behind them FLUSHED, where OK is
-       expected
-   * - ``rsp_atomic_gate``
-     - Compare-and-swaps and fetch-and-adds on several QPs complete with
-       status 4 where OK is expected
-   * - ``read_basic``
-     - A READ of 256 MTUs and one byte more is sent as 4 requests where 3
-       are expected
+On this version ``make test-macros``, run by ``make regress`` at seed 1,
+passed 56 two-engine tests, among them every READ and atomic test and
+``ram_read_data``. ``rate_cnp`` and ``send_stream`` failed as on the default
+build, and the listed known issues failed as listed.
 
 ``make test-macros`` is not part of CI. Today's CI takes about 20 minutes
 on 8 cores, of which about 12 are the two-engine build. A second

@@ -166,14 +166,32 @@ unit benches. `make model` runs the rumur models and `make synth
 SYN_TOP=<module>` synthesizes and times one module. Neither runs in CI, and
 neither does `make regress`. `.ci/run` installs the packages the checks need,
 runs lint, test, elab and the CI mutants, and prints a table with the time
-of each target. A fresh-clone run of this version on 8 cores, beside one other simulator
-build, passed in 1,722 s: make lint 52 s, make test 883 s (of it 735 s for
-the two-engine build), make elab 22 s and make mutants-ci 759 s (47 rows
-killed, 2 proved equivalent, 2 survived as waived). `make regress
-TOP_BUILD_JOBS=4` on this version passed: every unit bench and every
-two-engine test in its full form passed (67 in all) apart from the 4
-listed known issues, which failed as listed, in about 50 minutes beside the CI run, the longest being the
-regression form of `sack_recovery` (763 s). The two-engine bench drives the
+of each target. `make test-macros` builds the two-engine bench with
+`GDR_ASAP7_MACROS` and the macro models of `dv/models`, the RAM
+configuration that synthesis uses, in `build/macros/`, and runs every
+two-engine test in its CI form on it. It is not in CI, because a second
+two-engine build would take CI past half an hour on 8 cores, and `make
+regress` runs it last. In simulation the RAM wrapper returns a poison word
+in every cycle but the one after a read, so a late use of read data fails
+on both builds.
+
+A fresh-clone run of `.ci/run` on this version (RTL as landed, before the
+README commit), 8 cores with an empty HOME, beside one other simulator
+build, passed in 1,691 s: make lint 48 s, make test 911 s (of it 757 s for
+the two-engine build; every unit bench and 57 two-engine tests passed, 10
+listed known issues failed), make elab 19 s and make mutants-ci 708 s (45
+rows killed, 2 proved equivalent, 2 survived as waived). `make regress
+TOP_BUILD_JOBS=3` ran on the RTL as landed with an earlier known-issues
+list and an earlier READ check of the bench: 78 unit benches and full
+forms passed, every unit bench among them, the listed known issues failed,
+and
+`rate_cnp` and `send_stream` failed as they are now listed. Its
+`make test-macros` step passed 56 tests, among them every READ and atomic
+test, failed `rate_cnp` and `send_stream` as on the default build, and
+failed the listed known issues. `make regress` therefore ended in failure
+on that list. The bench's READ check was then changed so that
+`read_unacked_timeout` passes in its CI form; its full form was not run
+again. The two-engine bench drives the
 host-driver ports from one process per channel group, which cut its build
 from about 1,660 s to 770 s on 3 jobs and made it simulate about six times
 faster.
@@ -261,8 +279,6 @@ forms) on this version unless a line says otherwise.
   full forms run out of the bench's data region and then fail (`make
   regress`), and `retx_goback_mix` also sees a READ sent again after its
   response was complete. The tests' buffer use is not fixed.
-- Synthesized RAM configuration: `make test-macros` runs the two-engine
-  tests on the macro build; its result is under Running the checks.
 - Found by reading, not tested: the receive WQE fetch room is part of
   pipeline A's execute ready, and pipeline A executes the SENDs that free
   those entries, so receive doorbells of many QPs could close a loop. The
