@@ -1999,6 +1999,8 @@ line (``live``). Only such a probe marks entries acknowledged.
    * - ``held``
      - The QP has a request that waits for its ACK or is held for its
        completion entry
+   * - ``walking``
+     - A lookup of the QP still has ranges to issue
 
 The completion walker stops at an open request, so ``oldest_psn`` is the
 earlier of the cumulative ACK and the oldest open READ or atomic. A held
@@ -2049,11 +2051,14 @@ the timeout's round.
 The transmit side keeps a QP's packets in the order they are made, so the
 ranges of a lookup must be made before the next job of the round. A
 retransmission turn is therefore declined, and the expander emits no hole,
-while any lookup is on its way to the table or still has ranges to issue
-there (``rdreq_retx_walk_busy``: a lookup in the table's stages, a walk
-queued, deferred or running, or a range waiting for the scheduler). The
-hold covers every QP at once, which is simple and bounded: a walk issues a
-range every three cycles while the scheduler takes them.
+while a lookup of the same QP still has ranges to issue in the table. The
+table marks each entry whose lookup is in its stages, whose walk is queued,
+deferred or running, or whose range waits for the scheduler, and answers
+for the QP of the execute stage's probe (``walking``) and for the QP of the
+hole at the expander's head (``rdreq_retx_job_busy``) by comparing the
+marked entries' QPNs. Other QPs' turns and holes go on. A lookup on its way
+to the table, in the bitmap stages or the lookup queue, holds every QP for
+the few cycles it takes to reach the table.
 A hole was unmarked when its search read the bitmap, but a mark that an ACK
 sets while the hole waits in the expander or the locator does not stop its
 lookup, and a re-request has no confirm.

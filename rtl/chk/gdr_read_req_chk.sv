@@ -41,7 +41,8 @@ module gdr_read_req_chk
     input logic        [ORT_ENTRIES-1:0]                failed_q,
     input logic        [ORT_ENTRIES-1:0]                reported_q,
     input logic                                         release_any,
-    input logic        [      ORT_W-1:0]                release_entry
+    input logic        [      ORT_W-1:0]                release_entry,
+    input logic        [ORT_ENTRIES-1:0]                walk_pending
 );
 
   logic checks_off;
@@ -142,6 +143,15 @@ module gdr_read_req_chk
       release_any |-> valid_q[release_entry] &&
       (held_q[release_entry] || waiting_q[release_entry]) && free_in_ready);
 
+  logic [ORT_W-1:0] range_entry;
+
+  assign range_entry = rdreq_sched_range.tag[ORT_W-1:0];
+
+  // A range waiting for the scheduler keeps its entry marked, so its QP's round waits
+  range_pending :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rdreq_sched_range_valid |-> walk_pending[range_entry]);
+
   // Report OK or the status of a failed write
   report_status :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -187,5 +197,6 @@ bind gdr_read_req gdr_read_req_chk u_gdr_read_req_chk (
     .failed_q               (failed_q),
     .reported_q             (reported_q),
     .release_any            (release_any),
-    .release_entry          (release_entry)
+    .release_entry          (release_entry),
+    .walk_pending           (walk_pending)
 );

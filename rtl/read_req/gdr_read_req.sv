@@ -76,8 +76,8 @@ module gdr_read_req
     input  logic [      31:0] sched_rdreq_check_offset,
     output logic              rdreq_sched_check_have,
 
-    // A lookup or walk has ranges still to issue
-    output logic rdreq_retx_walk_busy,
+    // A lookup of the job probe's QP has ranges still to issue
+    output logic rdreq_retx_job_busy,
 
     output logic                    rdreq_regs_stale,
     output logic [FREE_COUNT_W-1:0] rdreq_free_count,
@@ -126,6 +126,7 @@ module gdr_read_req
   logic        [                 ORT_W-1:0]                   look_entry;
   logic        [           ORT_ENTRIES-1:0]                   cpl_match;
   logic        [           ORT_ENTRIES-1:0]                   match_acked;
+  logic        [           ORT_ENTRIES-1:0]                   walk_pending;
 
   // Response check
   logic                                                       s1_commit;
@@ -233,6 +234,7 @@ module gdr_read_req
       .psn_q                (psn_q),
       .wqe_q                (wqe_q),
       .op_q                 (op_q),
+      .walk_pending         (walk_pending),
       .retx_rdreq_lookup    (retx_rdreq_lookup),
       .match_look_hit       (look_hit),
       .match_look_entry     (look_entry),
@@ -241,6 +243,7 @@ module gdr_read_req
       .match_acked          (match_acked),
       .retx_rdreq_job_probe (retx_rdreq_job_probe),
       .rdreq_retx_job_open  (rdreq_retx_job_open),
+      .rdreq_retx_job_busy  (rdreq_retx_job_busy),
       .retx_rdreq_cpl       (retx_rdreq_cpl),
       .match_cpl_hit        (cpl_match),
       .rdreq_retx_cpl_hit   (rdreq_retx_cpl_hit),
@@ -299,7 +302,7 @@ module gdr_read_req
       .sched_rdreq_check_offset(sched_rdreq_check_offset),
       .rdreq_sched_check_have  (rdreq_sched_check_have),
       .rdreq_regs_stale        (rdreq_regs_stale),
-      .resp_walk_busy          (rdreq_retx_walk_busy)
+      .resp_walk_pending       (walk_pending)
   );
 
   // ---------------------------------------------------------------------

@@ -18,6 +18,7 @@ module gdr_read_req_match
     input logic [ORT_ENTRIES-1:0][    PSN_W-1:0] psn_q,
     input logic [ORT_ENTRIES-1:0][WQE_IDX_W-1:0] wqe_q,
     input logic [ORT_ENTRIES-1:0][ ORT_OP_W-1:0] op_q,
+    input logic [ORT_ENTRIES-1:0]                walk_pending,
 
     // Request to send again, by QPN and PSN
     input  ort_lookup_t             retx_rdreq_lookup,
@@ -32,6 +33,7 @@ module gdr_read_req_match
     // Retransmission job of a hole
     input  ort_lookup_t retx_rdreq_job_probe,
     output logic        rdreq_retx_job_open,
+    output logic        rdreq_retx_job_busy,
 
     // Completion entry of a WQE
     input  ort_cpl_t                   retx_rdreq_cpl,
@@ -61,6 +63,7 @@ module gdr_read_req_match
   // killed, so the oldest unacknowledged PSN never passes it before its
   // response is complete and written. A request that retired OK and waits for
   // its ACK or completion entry is no longer open.
+  logic [ORT_ENTRIES-1:0]             probe_qpn;
   logic [ORT_ENTRIES-1:0]             probe_open;
   logic [ORT_ENTRIES-1:0]             probe_open_any;
   logic [ORT_ENTRIES-1:0]             probe_held;
@@ -74,12 +77,12 @@ module gdr_read_req_match
   assign probe_acked_dist = DIST_W'(retx_rdreq_probe.acked - retx_rdreq_probe.base);
 
   for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_probe
+    assign probe_qpn[e] = (qpn_q[e] == retx_rdreq_probe.qpn);
     assign probe_open_any[e] = valid_q[e] && !killed_q[e] && !held_q[e] && !waiting_q[e];
-    assign probe_open[e] = probe_open_any[e] && (qpn_q[e] == retx_rdreq_probe.qpn);
+    assign probe_open[e] = probe_open_any[e] && probe_qpn[e];
     assign probe_held[e] = valid_q[e] && !killed_q[e] && (held_q[e] || waiting_q[e]) &&
-        (qpn_q[e] == retx_rdreq_probe.qpn);
-    assign probe_resend[e] = valid_q[e] && !killed_q[e] && waiting_q[e] &&
-        (qpn_q[e] == retx_rdreq_probe.qpn);
+        probe_qpn[e];
+    assign probe_resend[e] = valid_q[e] && !killed_q[e] && waiting_q[e] && probe_qpn[e];
     assign probe_dist[e] = DIST_W'(psn_q[e] - retx_rdreq_probe.base);
 
     // A retired request may lie below the base, so the ACK test takes the whole PSN
@@ -100,20 +103,26 @@ module gdr_read_req_match
       end
       if (probe_open[e] && (probe_dist[e] < probe_acked_dist)) rdreq_retx_probe.below = 1'b1;
     end
-    rdreq_retx_probe.any  = |probe_open;
+    rdreq_retx_probe.any = |probe_open;
     rdreq_retx_probe.held = |probe_held;
+    rdreq_retx_probe.walking = |(walk_pending & probe_qpn);
   end
 
   // Compare a job's QPN and PSN with every open entry, and with every one that waits for its
   // ACK, which is sent again whole
+  logic [ORT_ENTRIES-1:0] job_qpn;
   logic [ORT_ENTRIES-1:0] job_match;
 
   for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_job
-    assign job_match[e] = valid_q[e] && !killed_q[e] && !held_q[e] &&
-        (qpn_q[e] == retx_rdreq_job_probe.qpn) && (psn_q[e] == retx_rdreq_job_probe.psn);
+    assign job_qpn[e] = (qpn_q[e] == retx_rdreq_job_probe.qpn);
+    assign job_match[e] = valid_q[e] && !killed_q[e] && !held_q[e] && job_qpn[e] &&
+        (psn_q[e] == retx_rdreq_job_probe.psn);
   end
 
   assign rdreq_retx_job_open = |job_match;
+
+  // Lookups of the job's QP with ranges still to issue
+  assign rdreq_retx_job_busy = |(walk_pending & job_qpn);
 
   // Compare every held entry with the completion at once. Only the last request of a WQE is
   // held, so at most one entry matches.

@@ -137,11 +137,12 @@ package gdr_read_req_pkg;
   } ort_probe_t;
 
   typedef struct packed {
-    logic [PROBE_PSNS-1:0] block;  // bit k: PSN base + k is open
-    logic                  job;    // the job's PSN is open
-    logic                  below;  // an open request lies below acked
+    logic [PROBE_PSNS-1:0] block;    // bit k: PSN base + k is open
+    logic                  job;      // the job's PSN is open
+    logic                  below;    // an open request lies below acked
     logic                  any;
-    logic                  held;   // a retired request waits for its ACK or completion entry
+    logic                  held;     // a retired request waits for its ACK or completion entry
+    logic                  walking;  // a lookup of the QP has ranges still to issue
   } ort_probe_hit_t;
 
   // Completion entry of a WQE, which takes the retired request held for it

@@ -70,9 +70,11 @@ module gdr_read_req_resp
 
     output logic rdreq_regs_stale,
 
-    // A lookup or walk has ranges still to issue
-    output logic resp_walk_busy
+    // Entries whose lookup or walk has ranges still to issue
+    output logic [ORT_ENTRIES-1:0] resp_walk_pending
 );
+
+  localparam int RANGE_PTR_W = $clog2(RANGE_DEPTH);
 
   // Walks that found the range queue full, by entry
   logic        [          ORT_ENTRIES-1:0] rewalk_q;
@@ -183,7 +185,8 @@ module gdr_read_req_resp
       check_index_wide[31:RESP_IDX_W],
       walk_in_ready,
       place_in_ready,
-      place_count
+      place_count,
+      walk_count
   };
 
   // Static fields, local target and bitmap
@@ -574,8 +577,61 @@ module gdr_read_req_resp
       .walk_busy              (walker_busy)
   );
 
-  // Every stage from a lookup to its last range, all flops
-  assign resp_walk_busy = look_valid_q || (s1_valid_q && s1_look_q) || (walk_count != '0) ||
-      rewalk_any || walker_busy;
+  // Follow the entries in the walk queue, pushed and popped with it
+  logic     [RANGE_DEPTH-1:0][ORT_W-1:0] walk_slot_entry_q;
+  logic     [RANGE_DEPTH-1:0]            walk_slot_valid_q;
+  logic     [RANGE_PTR_W-1:0]            walk_slot_in_q;
+  logic     [RANGE_PTR_W-1:0]            walk_slot_out_q;
+  logic                                  walk_slot_push;
+  logic                                  walk_slot_pop;
+  ort_tag_t                              range_tag;
+  logic                                  unused_range_tag;
+
+  assign unused_range_tag = ^{range_tag.gen, range_tag.rsvd};
+
+  assign walk_slot_push = s1_walk;
+  assign walk_slot_pop = walk_out_valid && walk_out_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_slot_valid_q <= '0;
+      walk_slot_in_q    <= '0;
+      walk_slot_out_q   <= '0;
+    end else begin
+      if (walk_slot_push) walk_slot_in_q <= walk_slot_in_q + 1'b1;
+      if (walk_slot_pop) walk_slot_out_q <= walk_slot_out_q + 1'b1;
+      for (int i = 0; i < RANGE_DEPTH; i++) begin
+        if (walk_slot_push && (walk_slot_in_q == RANGE_PTR_W'(i))) begin
+          walk_slot_valid_q[i] <= 1'b1;
+        end else if (walk_slot_pop && (walk_slot_out_q == RANGE_PTR_W'(i))) begin
+          walk_slot_valid_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_slot_push) walk_slot_entry_q[walk_slot_in_q] <= s1_commit_entry;
+  end
+
+  // Mark each entry whose lookup or walk has ranges still to issue, from the lookup stage to
+  // the range the scheduler has not yet taken
+  assign range_tag = ort_tag_t'(rdreq_sched_range.tag);
+
+  for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_pending
+    logic queued;
+
+    always_comb begin
+      queued = 1'b0;
+      for (int i = 0; i < RANGE_DEPTH; i++) begin
+        if (walk_slot_valid_q[i] && (walk_slot_entry_q[i] == ORT_W'(e))) queued = 1'b1;
+      end
+    end
+
+    assign resp_walk_pending[e] = (look_valid_q && look_hit_q && (look_entry_q == ORT_W'(e))) ||
+        (s1_valid_q && s1_look_q && s1_look_hit_q && (s1_entry_q == ORT_W'(e))) || queued ||
+        rewalk_q[e] || ((walker_busy && (walk_entry == ORT_W'(e))) ||
+        (rdreq_sched_range_valid && (range_tag.entry == ORT_W'(e))));
+  end
 
 endmodule

@@ -72,7 +72,7 @@ module gdr_retx
     input  ort_probe_hit_t rdreq_retx_probe,
     output ort_lookup_t    retx_rdreq_job_probe,
     input  logic           rdreq_retx_job_open,
-    input  logic           rdreq_retx_walk_busy,
+    input  logic           rdreq_retx_job_busy,
     output logic           retx_rdreq_lookup_valid,
     input  logic           retx_rdreq_lookup_ready,
     output ort_lookup_t    retx_rdreq_lookup,
@@ -169,6 +169,7 @@ module gdr_retx
   logic                                              jobs_exec_room;
   logic                                              searches_exec_room;
   logic                                              lookups_busy;
+  logic                                              lookups_exec;
   logic           [                 SACK_RANGES-1:0] exec_marks_valid;
   logic                                              exec_post_valid;
   post_t                                             exec_post;
@@ -194,7 +195,7 @@ module gdr_retx
       .holes_exec_busy         (holes_exec_busy),
       .jobs_exec_room          (jobs_exec_room),
       .searches_exec_room      (searches_exec_room),
-      .lookups_exec_busy       (lookups_busy),
+      .lookups_exec_busy       (lookups_exec),
       .pool_exec_available     (pool_available),
       .pool_exec_handle        (pool_handle),
       .exec_pool_take          (pool_take),
@@ -332,14 +333,17 @@ module gdr_retx
   // would go out without its table fields. The hole search runs after the execute stage's
   // probe.
   logic hole_open;
+  logic lookups_moving;
 
   assign retx_rdreq_job_probe.qpn = holes_post.carry.qpn;
   assign retx_rdreq_job_probe.psn = holes_post.carry.psn;
   assign hole_open = holes_post_valid && rdreq_retx_job_open;
 
-  // Lookups on their way to the table or still walking there
-  assign lookups_busy = rdreq_retx_walk_busy || retx_rdreq_lookup_valid ||
-      (bitmap_busy_lookup != '0) || bitmap_lookup_valid;
+  // Lookups on their way to the table, of any QP, or still walking there, of the QP asked about
+  assign lookups_moving = retx_rdreq_lookup_valid || (bitmap_busy_lookup != '0) ||
+      bitmap_lookup_valid;
+  assign lookups_exec = lookups_moving || rdreq_retx_probe.walking;
+  assign lookups_busy = lookups_moving || rdreq_retx_job_busy;
 
   assign locate_in_valid = bitmap_post_valid || (holes_post_valid && !hole_open);
   assign locate_in = bitmap_post_valid ? bitmap_post : holes_post;

@@ -340,8 +340,8 @@ module gdr_retx_recover
   // Decline a turn while the job queue is past its soft limit. The cursor stays and the QP
   // keeps retx_active, so a later turn takes the PSN. A full job queue would hold pipeline B's
   // ready low, and ACKs would wait behind the scheduler's WQE reads. Decline it also while a
-  // lookup still has ranges to issue, so a READ or atomic sent again by the table is made
-  // before the round's next job.
+  // lookup of the QP still has ranges to issue, so a READ or atomic sent again by the table is
+  // made before the round's next job.
   assign retx_turn = exec_is_retx && exec_live && round_active && jobs_exec_room &&
       !lookups_exec_busy;
 

@@ -438,7 +438,7 @@ module gdr_engine
   gdr_read_req_pkg::ort_probe_hit_t rdreq_retx_probe;
   gdr_read_req_pkg::ort_lookup_t retx_rdreq_job_probe;
   logic rdreq_retx_job_open;
-  logic rdreq_retx_walk_busy;
+  logic rdreq_retx_job_busy;
   logic retx_rdreq_lookup_valid;
   logic retx_rdreq_lookup_ready;
   gdr_read_req_pkg::ort_lookup_t retx_rdreq_lookup;
@@ -1475,7 +1475,7 @@ module gdr_engine
       .rdreq_retx_probe          (rdreq_retx_probe),
       .retx_rdreq_job_probe      (retx_rdreq_job_probe),
       .rdreq_retx_job_open       (rdreq_retx_job_open),
-      .rdreq_retx_walk_busy      (rdreq_retx_walk_busy),
+      .rdreq_retx_job_busy       (rdreq_retx_job_busy),
       .retx_rdreq_lookup_valid   (retx_rdreq_lookup_valid),
       .retx_rdreq_lookup_ready   (retx_rdreq_lookup_ready),
       .retx_rdreq_lookup         (retx_rdreq_lookup),
@@ -1535,7 +1535,7 @@ module gdr_engine
       .rdreq_retx_probe        (rdreq_retx_probe),
       .retx_rdreq_job_probe    (retx_rdreq_job_probe),
       .rdreq_retx_job_open     (rdreq_retx_job_open),
-      .rdreq_retx_walk_busy    (rdreq_retx_walk_busy),
+      .rdreq_retx_job_busy     (rdreq_retx_job_busy),
       .retx_rdreq_kill_valid   (retx_rdreq_kill_valid),
       .retx_rdreq_kill_keep    (retx_rdreq_kill_keep),
       .retx_rdreq_kill_qpn     (retx_rdreq_kill_qpn),

@@ -63,7 +63,7 @@ module tb_read_req;
   logic           [      31:0] check_offset;
   logic                        check_have;
   logic                        stale;
-  logic                        walk_busy;
+  logic                        job_busy;
   logic           [   ORT_W:0] free_count;
   logic                        init_done;
 
@@ -86,6 +86,7 @@ module tb_read_req;
       .rdreq_retx_probe        (probe_hit),
       .retx_rdreq_job_probe    (job_probe),
       .rdreq_retx_job_open     (job_open),
+      .rdreq_retx_job_busy     (job_busy),
       .retx_rdreq_kill_valid   (kill_valid),
       .retx_rdreq_kill_keep    (kill_keep),
       .retx_rdreq_kill_qpn     (kill_qpn),
@@ -111,7 +112,6 @@ module tb_read_req;
       .sched_rdreq_check_tag   (check_tag),
       .sched_rdreq_check_offset(check_offset),
       .rdreq_sched_check_have  (check_have),
-      .rdreq_retx_walk_busy    (walk_busy),
       .rdreq_regs_stale        (stale),
       .rdreq_free_count        (free_count),
       .rdreq_init_done         (init_done)
@@ -545,7 +545,8 @@ module tb_read_req;
     // Every range lies inside an expected one. A walk deferred while the range queue was full
     // runs later, so ranges may come out of trigger order and leave out responses that
     // arrived meanwhile, and two deferred walks of one request give one walk.
-    if (rst_n && range_valid && !walk_busy) check(0, "a range waits while the table reports no walk");
+    if (rst_n && range_valid && !u_dut.walk_pending[range.tag[ORT_W-1:0]])
+      check(0, "a range waits while the table reports no walk of its entry");
     if (rst_n && range_valid && range_ready) begin
       int found;
       range_seen++;
@@ -687,7 +688,8 @@ module tb_read_req;
       if (ack_rid >= 0) probe.acked = PSN_W'(requests[ack_rid].psn + 1);
       #1;
       must = '0;
-      may  = '0;
+      may = '0;
+      may.walking = 1'b1;
       foreach (requests[i]) begin
         request_t r;
         bit       sure;
@@ -1146,6 +1148,46 @@ module tb_read_req;
     check(!open_now, "acknowledged READ closed");
   endtask
 
+  // A lookup holds only its own QP's jobs, from the lookup to the scheduler's take of its range
+  task automatic phase_walk_per_qp();
+    int rid;
+    int other_rid;
+    bit busy_own;
+    bit busy_other;
+    bit saw_own;
+    bit saw_other;
+    new_request(5, 0, 10, 3 * 1024, rid);
+    new_request(6, 0, 10, 3 * 1024, other_rid);
+    respond_plain(rid, 1, 1);
+    respond_plain(other_rid, 1, 1);
+    range_hold = 1'b1;
+    saw_own = 0;
+    saw_other = 0;
+    send_lookup(5, requests[rid].psn);
+    repeat (20) begin
+      @(negedge clk);
+      job_probe.qpn = QPN_W'(5);
+      #1;
+      busy_own = job_busy;
+      job_probe.qpn = QPN_W'(6);
+      #1;
+      busy_other = job_busy;
+      saw_own |= busy_own;
+      saw_other |= busy_other;
+      check(busy_own, "the looked-up QP shows its lookup until the scheduler takes the range");
+    end
+    check(saw_own && !saw_other, $sformatf(
+          "lookup of QPN 5 shows as QPN 5 busy %0d, QPN 6 busy %0d", saw_own, saw_other));
+    range_hold = 1'b0;
+    drain();
+    job_probe.qpn = QPN_W'(5);
+    #1;
+    check(!job_busy, "no lookup shown once its ranges are taken");
+    for (int i = 0; i <= requests[rid].last; i++) if (i != 1) respond_plain(rid, i, 1);
+    for (int i = 0; i <= requests[other_rid].last; i++) if (i != 1) respond_plain(other_rid, i, 1);
+    check_settled("lookup held per QP");
+  endtask
+
   task automatic phase_reorder_duplicates();
     int rid;
     new_request(1, 0, 11, 5 * 2048, rid);
@@ -1586,6 +1628,7 @@ module tb_read_req;
     phase_interleaved_qps();
     phase_failed_stays_open();
     phase_resend_unacked();
+    phase_walk_per_qp();
     phase_reorder_duplicates();
     phase_gap_and_lookup();
     phase_stale_tags();

@@ -140,7 +140,7 @@ module tb_retx;
       .rdreq_retx_probe          (probe_hit),
       .retx_rdreq_job_probe      (job_probe),
       .rdreq_retx_job_open       (job_open),
-      .rdreq_retx_walk_busy      (walk_busy),
+      .rdreq_retx_job_busy       (walk_busy && (job_probe.qpn == QPN_W'(QPN))),
       .retx_rdreq_lookup_valid   (lookup_valid),
       .retx_rdreq_lookup_ready   (lookup_ready),
       .retx_rdreq_lookup         (lookup),
@@ -299,6 +299,7 @@ module tb_retx;
       if (s >= base_seq && s < seq_of(p.acked)) hit.below = 1'b1;
     end
     hit.held = (model_held.size() != 0);
+    hit.walking = walk_busy;
     return hit;
   endfunction
 
@@ -2483,6 +2484,57 @@ module tb_retx;
     report_case("retx_round_waits_for_lookup", failed_before);
   endtask
 
+  // A READ's lookup holds only its own QP: a turn of another QP at the same point of its round
+  // sends its job while the walk still runs
+  task automatic retx_lookup_holds_own_qp();
+    int       failed_before;
+    int       others_before;
+    gdr_req_t saved;
+    failed_before = failed;
+    $display("tb_retx: retx_lookup_holds_own_qp");
+    emulate_walk = 1;
+    fresh_qp(24'h3C_0000);
+    for (int m = 0; m < 6; m++) post_message(1);
+    for (int i = 0; i < 6; i++) send_packet();
+    model_open[2] = 1'b1;
+    job_seqs.delete();
+    job_cycles.delete();
+    lookup_seqs.delete();
+    send_ack(SYN_NAK_SEQ, 1, psn_of(1));
+    for (int i = 0; i < 20 && !walk_busy; i++) exec_op(PB_RETX, AUX_W'(9), '0);
+    check(walk_busy, "the go-back round looked up the READ");
+    repeat (4) @(negedge clk);
+
+    // Give the same round state a turn as another QP
+    others_before = other_jobs;
+    saved = req;
+    op_qpn = 1000;
+    exec_op(PB_RETX, AUX_W'(9), '0);
+    req = saved;
+    op_qpn = QPN;
+    repeat (16) @(negedge clk);
+    check(walk_busy, "the READ's walk still runs");
+    check(other_jobs == others_before + 1, $sformatf(
+          "the other QP's turn sent %0d jobs during the READ's walk, expected 1",
+          other_jobs - others_before
+          ));
+
+    // The own QP still waits for the walk
+    settle();
+    repeat (100) @(negedge clk);
+    expect_after_walk("own QP");
+    expect_lookups('{2}, "go-back over the READ");
+    expect_jobs('{1, 3, 4, 5}, "go-back over the READ");
+    model_open.delete(2);
+    retire_request(2, CQS_OK);
+    send_ack(SYN_ACK, 6);
+    settle();
+    drain(30);
+    check(expect_cpl == model_posted, $sformatf("every WQE complete, %0d", expect_cpl));
+    emulate_walk = 0;
+    report_case("retx_lookup_holds_own_qp", failed_before);
+  endtask
+
   task automatic retx_job_latency();
     int failed_before;
     range_t r[$];
@@ -2769,6 +2821,7 @@ module tb_retx;
     retx_oldest_behind_open_read();
     retx_drop_state_once();
     retx_round_waits_for_lookup();
+    retx_lookup_holds_own_qp();
     retx_lost_ack_after_read_responses();
     retx_read_request_lost();
     retx_modify_kills_open_requests();
