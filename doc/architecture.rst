@@ -1243,6 +1243,17 @@ the outstanding-request table sends again (a missing range or a whole
 request) carries that class too, although it leaves on the new-packet
 channel, because it has no confirm.
 
+Such a descriptor can wait behind the earlier packets of its QP for
+thousands of cycles after the scheduler's range check, while another copy's
+responses complete the request. The framer therefore asks the table by tag,
+in the cycle it takes a ``TXC_RETX`` READ or atomic, whether the request is
+still open (``framer_rdreq_open_tag``, ``rdreq_framer_open``, the same
+answer as the range check's open check). A request that has completed,
+failed or been killed, or whose whole resend an ACK has covered, is taken
+and discarded without a frame and is not counted. A range whose first
+response has arrived while its request is still incomplete is not checked
+again there.
+
 Send scheduler modules
 ----------------------
 

@@ -1745,7 +1745,10 @@ range. A re-request carries the original request's PSN, ``raddr``
 plus the range's offset, the range's length, the same ``rkey`` and ``tag``,
 and the range's offset in ``offset``. No new PSN is used. The responder
 executes it as a duplicate READ and answers with responses whose ``offset``
-counts from the original request.
+counts from the original request. A re-request, or a READ or atomic sent
+again whole, that still waits for the transmit port when its request
+completes or fails is withdrawn and never sent, and so is a whole resend
+that an ACK covers meanwhile.
 
 Atomics
 -------

@@ -66,9 +66,11 @@ module gdr_read_req
     input  logic       rdreq_sched_range_ready,
     output ort_range_t rdreq_sched_range,
 
-    // Request still waiting for a response, by tag
+    // Request still waiting for a response, by tag, for the range check and for the framer
     input  logic [RTAG_W-1:0] sched_rdreq_open_tag,
     output logic              rdreq_sched_open,
+    input  logic [RTAG_W-1:0] framer_rdreq_open_tag,
+    output logic              rdreq_framer_open,
 
     // Range about to leave: whether its first response has arrived, answered a cycle later
     input  logic              sched_rdreq_check_valid,
@@ -249,7 +251,9 @@ module gdr_read_req
       .rdreq_retx_cpl_hit   (rdreq_retx_cpl_hit),
       .rdreq_retx_cpl_opcode(rdreq_retx_cpl_opcode),
       .sched_rdreq_open_tag (sched_rdreq_open_tag),
-      .rdreq_sched_open     (rdreq_sched_open)
+      .rdreq_sched_open     (rdreq_sched_open),
+      .framer_rdreq_open_tag(framer_rdreq_open_tag),
+      .rdreq_framer_open    (rdreq_framer_open)
   );
 
   // Responses, lookups and range checks

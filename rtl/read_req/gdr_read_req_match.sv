@@ -41,9 +41,11 @@ module gdr_read_req_match
     output logic                       rdreq_retx_cpl_hit,
     output logic     [            7:0] rdreq_retx_cpl_opcode,
 
-    // Request still waiting for a response, by tag
+    // Request still waiting for a response, by tag, for the range check and for the framer
     input  logic [RTAG_W-1:0] sched_rdreq_open_tag,
-    output logic              rdreq_sched_open
+    output logic              rdreq_sched_open,
+    input  logic [RTAG_W-1:0] framer_rdreq_open_tag,
+    output logic              rdreq_framer_open
 );
 
   localparam int DIST_W = WINDOW_W + 1;
@@ -143,12 +145,15 @@ module gdr_read_req_match
 
   // Request by tag that still wants a range sent: incomplete, or complete and sent again whole
   // while it waits for its ACK
-  ort_tag_t open_tag;
+  function automatic logic tag_open(logic [RTAG_W-1:0] tag_bits);
+    ort_tag_t tag;
+    tag = ort_tag_t'(tag_bits);
+    return (tag.rsvd == '0) && valid_q[tag.entry] && (gen_q[tag.entry] == tag.gen) &&
+        !killed_q[tag.entry] && !failed_q[tag.entry] && !held_q[tag.entry] &&
+        (!complete_q[tag.entry] || resend_q[tag.entry]);
+  endfunction
 
-  assign open_tag = ort_tag_t'(sched_rdreq_open_tag);
-  assign rdreq_sched_open = (open_tag.rsvd == '0) && valid_q[open_tag.entry] &&
-      (gen_q[open_tag.entry] == open_tag.gen) && !killed_q[open_tag.entry] &&
-      !failed_q[open_tag.entry] && !held_q[open_tag.entry] &&
-      (!complete_q[open_tag.entry] || resend_q[open_tag.entry]);
+  assign rdreq_sched_open  = tag_open(sched_rdreq_open_tag);
+  assign rdreq_framer_open = tag_open(framer_rdreq_open_tag);
 
 endmodule

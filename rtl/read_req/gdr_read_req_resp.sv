@@ -558,9 +558,11 @@ module gdr_read_req_resp
       fresh_q[check_entry_q] ? '0 : check_ram_have;
   assign rdreq_sched_check_have = check_have[check_index_q] && !resend_q[check_entry_q];
 
-  // Stop walking an entry that retired or failed meanwhile
+  // Stop walking an entry that retired, failed or completed meanwhile, as the open check by tag
+  // would drop its ranges
   assign walk_live = valid_q[walk_entry] && (gen_q[walk_entry] == walk_gen) &&
-      !killed_q[walk_entry] && !failed_q[walk_entry];
+      !killed_q[walk_entry] && !failed_q[walk_entry] && !held_q[walk_entry] &&
+      (!complete_q[walk_entry] || resend_q[walk_entry]);
 
   gdr_read_req_walk u_range_walk (
       .clk                    (clk),

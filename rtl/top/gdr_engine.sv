@@ -461,6 +461,9 @@ module gdr_engine
   logic rdreq_sched_range_ready;
   logic [RTAG_W-1:0] sched_rdreq_open_tag;
   logic rdreq_sched_open;
+  logic [RTAG_W-1:0] framer_rdreq_open_tag;
+  logic rdreq_framer_open;
+  logic framer_regs_withdraw;
   logic sched_rdreq_check_valid;
   logic [RTAG_W-1:0] sched_rdreq_check_tag;
   logic [31:0] sched_rdreq_check_offset;
@@ -1129,6 +1132,9 @@ module gdr_engine
       .sched_framer_new_valid    (sched_framer_new_valid),
       .sched_framer_new_ready    (sched_framer_new_ready),
       .sched_framer_new          (sched_framer_new),
+      .framer_rdreq_open_tag     (framer_rdreq_open_tag),
+      .rdreq_framer_open         (rdreq_framer_open),
+      .framer_regs_withdraw      (framer_regs_withdraw),
       .regs_framer_local_mac     (regs_local_mac),
       .regs_framer_local_ipv4    (regs_local_ipv4),
       .regs_framer_local_ipv6    (regs_local_ipv6),
@@ -1386,10 +1392,12 @@ module gdr_engine
       .unit_regs_pool_free          (unit_regs_pool_free)
   );
 
-  // Count a retransmitted request frame when the framer takes it, from either channel
-  assign framer_regs_retx = (sched_framer_retx_valid && sched_framer_retx_ready &&
+  // Count a retransmitted request frame when the framer takes it, from either channel, and
+  // not one the framer withdraws
+  assign framer_regs_retx = ((sched_framer_retx_valid && sched_framer_retx_ready &&
       (sched_framer_retx.tx_class == TXC_RETX)) || (sched_framer_new_valid &&
-      sched_framer_new_ready && (sched_framer_new.tx_class == TXC_RETX));
+      sched_framer_new_ready && (sched_framer_new.tx_class == TXC_RETX))) &&
+      !framer_regs_withdraw;
 
   // Counter events, two sources each
   always_comb begin
@@ -1557,6 +1565,8 @@ module gdr_engine
       .rdreq_sched_range       (rdreq_sched_range),
       .sched_rdreq_open_tag    (sched_rdreq_open_tag),
       .rdreq_sched_open        (rdreq_sched_open),
+      .framer_rdreq_open_tag   (framer_rdreq_open_tag),
+      .rdreq_framer_open       (rdreq_framer_open),
       .sched_rdreq_check_valid (sched_rdreq_check_valid),
       .sched_rdreq_check_tag   (sched_rdreq_check_tag),
       .sched_rdreq_check_offset(sched_rdreq_check_offset),

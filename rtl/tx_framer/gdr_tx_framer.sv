@@ -18,6 +18,10 @@ module gdr_tx_framer
     input  logic                             sched_framer_new_valid,
     output logic                             sched_framer_new_ready,
     input  gdr_tx_desc_t                     sched_framer_new,
+    // Request table: whether the request of a READ or atomic sent again is still wanted
+    output logic         [       RTAG_W-1:0] framer_rdreq_open_tag,
+    input  logic                             rdreq_framer_open,
+    output logic                             framer_regs_withdraw,
     // Configuration
     input  logic         [             47:0] regs_framer_local_mac,
     input  logic         [             31:0] regs_framer_local_ipv4,
@@ -88,6 +92,9 @@ module gdr_tx_framer
   logic hdr_advance;
   logic job_room;
   logic desc_room;
+  logic desc_take;
+  logic desc_request;
+  logic desc_withdraw;
   logic desc_accept;
 
   assign desc_valid = {
@@ -99,7 +106,7 @@ module gdr_tx_framer
   // Start no frame while CONTROL.ENABLE is 0
   assign desc_any = desc_valid != '0;
   assign desc_room = job_room && hdr_advance && regs_framer_enable;
-  assign desc_accept = desc_any && desc_room;
+  assign desc_take = desc_any && desc_room;
 
   always_comb begin
     if (ackgen_framer_desc_valid) desc_pick = ackgen_framer_desc;
@@ -108,10 +115,21 @@ module gdr_tx_framer
     else desc_pick = sched_framer_new;
   end
 
+  // Take and discard a READ or atomic sent again whose request has completed, failed, been
+  // acknowledged or been killed since the table issued it. It may have waited behind earlier
+  // packets of its QP long after the table's check.
+  assign desc_request = (desc_pick.opcode == OP_READ_REQ) || (desc_pick.opcode == OP_CMP_SWAP) ||
+      (desc_pick.opcode == OP_FETCH_ADD);
+  assign framer_rdreq_open_tag = (desc_pick.opcode == OP_READ_REQ) ?
+      desc_pick.ext.read_req.tag : desc_pick.ext.atomic.tag;
+  assign desc_withdraw = (desc_pick.tx_class == TXC_RETX) && desc_request && !rdreq_framer_open;
+  assign desc_accept = desc_take && !desc_withdraw;
+  assign framer_regs_withdraw = desc_take && desc_withdraw;
+
   assign ackgen_framer_desc_ready = desc_room;
-  assign resp_framer_desc_ready   = desc_room && !ackgen_framer_desc_valid;
-  assign sched_framer_retx_ready  = resp_framer_desc_ready && !resp_framer_desc_valid;
-  assign sched_framer_new_ready   = sched_framer_retx_ready && !sched_framer_retx_valid;
+  assign resp_framer_desc_ready = desc_room && !ackgen_framer_desc_valid;
+  assign sched_framer_retx_ready = resp_framer_desc_ready && !resp_framer_desc_valid;
+  assign sched_framer_new_ready = sched_framer_retx_ready && !sched_framer_retx_valid;
 
   // Headers
   logic hdr_valid;

@@ -58,6 +58,7 @@ module tb_read_req;
   ort_range_t                  range;
   logic           [RTAG_W-1:0] open_tag;
   logic                        open;
+  logic                        framer_open;
   logic                        check_valid;
   logic           [RTAG_W-1:0] check_tag;
   logic           [      31:0] check_offset;
@@ -108,6 +109,8 @@ module tb_read_req;
       .rdreq_sched_range       (range),
       .sched_rdreq_open_tag    (open_tag),
       .rdreq_sched_open        (open),
+      .framer_rdreq_open_tag   (open_tag),
+      .rdreq_framer_open       (framer_open),
       .sched_rdreq_check_valid (check_valid),
       .sched_rdreq_check_tag   (check_tag),
       .sched_rdreq_check_offset(check_offset),
@@ -755,6 +758,7 @@ module tb_read_req;
         check(open == sure_open, $sformatf(
               "open answer for entry %0d generation %0d of QPN %0d PSN %0d is %0b", r.entry,
               r.gen, r.qpn, r.psn, open));
+        check(framer_open == open, "the framer's open answer matches the range check's");
       end
     end
   end
