@@ -556,13 +556,17 @@ Checks on every run
        no ACK or NAK.
    * - Sequence NAK
      - Every sequence NAK must name ``cum_psn`` + 1 in ``nak_psn``.
+   * - Transmit order
+     - Each QP's first copies leave in PSN order, and the resends of each
+       round leave in increasing PSN order. A go-back leaves out no PSN
+       that is neither acknowledged nor marked. See "Transmit order" below.
    * - No acknowledged packet sent again
-     - A request leaving an engine must not carry a PSN covered by the
-       ``cum_psn`` or a SACK range of an ACK that engine received intact at
-       least 64 transmit-idle cycles before
-       the frame's first beat. Only cycles in which the engine's transmit
-       valid was low count, because a retransmission confirmed before the
-       ACK arrived may wait behind other frames. The link follows each
+     - A request leaving an engine, first copy or resend, must not carry a
+       PSN covered by the ``cum_psn`` or a SACK range of an ACK that engine
+       received intact at least 64 transmit-idle cycles before the frame's
+       first beat. A transmit-idle cycle of an engine is a cycle in which
+       its ``tx_axis_tvalid`` is low, as in Rule RX-1, because a packet
+       committed before the ACK arrived may wait behind other frames. The link follows each
        requester's bitmap pool in ACK arrival order, by the borrow and
        return rules of the specification. The ranges of an ACK that finds
        the pool empty and the QP without a bitmap are ignored by the
@@ -571,9 +575,14 @@ Checks on every run
        exempt, printed and counted, as described below the link model
        invariants.
    * - No answered READ or atomic sent again
-     - A READ request or atomic counts as answered when all its responses
-       have reached the requester intact, whatever the ACKs say. It must not
-       leave again 64 transmit-idle cycles after that, and a READ
+     - A READ request or atomic is answered when all its responses have
+       reached the requester intact. Once it is answered and acknowledged,
+       it must not leave again after 64 transmit-idle cycles. It is
+       acknowledged when an ACK covers it, or when one of its responses
+       arrived while the QP held no retransmission bitmap, because such a
+       response moves the acknowledged PSN past it (section "Retransmission
+       and congestion" of the interface specification). An answered request
+       that is not acknowledged may be sent again whole by a round. A READ
        re-request must start at a response boundary that the requester had
        not received 64 transmit-idle cycles before.
    * - Stream and AXI rules
@@ -638,7 +647,8 @@ stops early because a step missed its completions (``wait_step``) skips
      - ``tb_check_resend`` (``tb_link.c``) on every request an engine
        sends, with ``tb_requester_pool`` following the requester's bitmap
        pool. READ and atomic requests are checked against their responses
-       (``tb_read_sent``).
+       (``tb_read_sent``), and each QP's transmit order against the rounds
+       (``tb_order_sent``).
      - Every two-engine test
 
 The link follows the first 65,536 PSNs of each QP from the PSN it was
@@ -686,6 +696,54 @@ Five read-only registers report the free counts of the pools (0x0200 to
 WQE buffer entries, READ response entries). A test that reads them first
 checks that each reads its full pool after reset. If one does not, every
 later pool check of that engine fails rather than trusting the value.
+
+Transmit order
+---------------
+
+The order check (``tb_order_sent`` in ``tb_send.c``) follows every request
+that an engine sends for a QP the bench connected, from the PSN it was
+connected at. It follows the section "Posting work" of *Geldrop-RDMA
+Interface Specification*, where WQEs are sent in index order, and the
+table "Requester reactions", where a go-back sends every unmarked PSN from
+``nak_psn`` up in order.
+
+A request is a first copy when no earlier request of its QP carried its
+PSN, and a resend otherwise. First copies must leave in PSN order with
+none left out, because PSNs are given in order and every PSN given is sent.
+A first copy whose PSN is past the next one fails, so a packet that waits
+while later packets of its QP go first is found when the first of them
+leaves.
+
+A round is the set of resends that one event at the requester starts: a
+sequence or receiver-not-ready NAK (a go-back from ``nak_psn``), an ACK
+whose SACK ranges find the bitmap pool empty (a go-back from the
+acknowledged PSN), an ACK with SACK ranges (a round of holes), a selective
+NAK (one PSN), or a timeout (a go-back from the oldest unacknowledged
+PSN). The first copies form a round of their own. The check counts each
+such frame as it is taken on the requester's receive port. A resend whose
+PSN is above the last resend of the QP continues the open round. A resend
+at or below it starts a new round and uses up one event taken since the
+last round started. A timeout does not show on the ports, so a new round
+with no event left passes only when it starts at or below the oldest PSN
+that the ACKs and responses taken leave neither acknowledged nor marked,
+and it is printed and counted as a timeout's round. Every other new round
+fails.
+
+While the round is a go-back started by the only event waiting, or by a
+timeout, every PSN it passes over, from ``nak_psn`` to its first resend
+and between two of its resends, must be acknowledged by an ACK or
+response taken so far or marked by a SACK range taken so far. A READ
+re-request of a READ that has had a response can come at any point of a
+round, because its last response or a timeout can draw it, and it is not
+ordered. The end of each final check prints, for each engine, the rounds
+started by an event, those taken as a timeout's, and the READ
+re-requests.
+
+The check has these limits. A go-back whose last PSNs never leave is not
+found, since only the PSNs between resends are checked. Where several
+events wait, or the round is one of holes or a selective NAK, only the
+order of its resends is checked. A timeout round that starts at the
+oldest outstanding PSN passes whether or not a timeout happened.
 
 Latency
 =======

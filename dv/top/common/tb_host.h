@@ -44,6 +44,15 @@ void tb_read_delivered(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, c
 void tb_read_bad_copy(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, const uint8_t *ext,
                       int pay_len);
 void tb_read_reset(int engine);
+int tb_read_answered(int engine, uint32_t qpn, uint32_t psn);
+
+/* Transmit order hooks (tb_send.c) */
+void tb_order_qp(int engine, uint32_t qpn, uint32_t send_psn);
+void tb_order_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, long long cycle);
+void tb_order_ack(int engine, uint32_t qpn, const uint8_t *ext, int ignored, int bitmap);
+void tb_order_answer(int engine, uint32_t qpn, uint32_t psn);
+int tb_order_answered_ack(int engine, uint32_t qpn, uint32_t psn);
+void tb_order_reset(int engine);
 
 /* SEND hooks (tb_send.c) */
 void tb_send_bad_copy(int engine, uint32_t qpn, const uint8_t *ext, int pay_len);

@@ -1,5 +1,9 @@
 // Test library of the two-engine testbench
 
+import "DPI-C" function longint tb_order_count(
+  input int engine,
+  input int which
+);
 import "DPI-C" function int tb_link_drop_count(
   input int d,
   input int qpn,
@@ -671,6 +675,11 @@ task automatic final_checks(input bit exact_drops = 1);
   for (int e = 0; e < ENGINES; e++) begin
     check_counters(e, exact_drops);
     void'(tb_mem_compare(e));
+  end
+  for (int e = 0; e < ENGINES; e++) begin
+    $display(
+        "tb: engine %0d transmit order: %0d rounds started by a NAK or SACK range, %0d taken as a timeout's, %0d READ re-requests",
+        e, tb_order_count(e, 0), tb_order_count(e, 1), tb_order_count(e, 2));
   end
   $display("tb: probe the window of one QP on each engine with forged WRITEs");
   for (int e = 0; e < ENGINES; e++) probe_window(e);

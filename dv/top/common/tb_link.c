@@ -210,7 +210,7 @@ static long long tb_data_bytes[GM_ENGINES];
 static long long tb_qp_frames[GM_ENGINES][TB_QPN_SPACE];
 
 /* ACK rewriting of a direction, to stand in for a peer without SACK ranges */
-enum { TB_ACKS_KEPT, TB_ACKS_NO_RANGES, TB_ACKS_ONE_NAK };
+enum { TB_ACKS_KEPT, TB_ACKS_NO_RANGES, TB_ACKS_ONE_NAK, TB_ACKS_FIRST_NAK };
 static int tb_ack_mode[GM_ENGINES];
 static uint32_t tb_nak_cum[GM_ENGINES][TB_QPN_SPACE];
 
@@ -341,6 +341,7 @@ void tb_inv_qp(int engine, uint32_t qpn, uint32_t send_psn, uint32_t recv_psn) {
   memset(inv, 0, sizeof(tb_inv));
   inv->send_base = send_psn & TB_PSN_MASK;
   inv->recv_base = recv_psn & TB_PSN_MASK;
+  tb_order_qp(engine, qpn, send_psn);
 }
 
 static tb_inv *tb_requester(int engine, uint32_t peer_qpn) {
@@ -482,6 +483,8 @@ static void tb_check_resend(int engine, const tb_header *header, const uint8_t *
     dir->count[TB_RETX_BYTES] += header->pay_len;
   }
   tb_set_bit(inv->sent, offset);
+  tb_order_sent(engine, gm_qp_remote(1 - engine, header->qpn) & 0xFFFFu, header->opcode,
+                header->psn, cycle);
 
   /* A READ or atomic counts as answered by its responses, not by ACKs */
   if (tb_read_sent(engine, gm_qp_remote(1 - engine, header->qpn) & 0xFFFFu, header->opcode,
@@ -651,6 +654,7 @@ static void tb_delivered(int engine, const tb_frame *frame, unsigned long long i
       event->first[range] = (tb_be(ext + 9 + 4 * range, 3) - inv->send_base) & TB_PSN_MASK;
     }
     tb_requester_pool(engine, inv, event);
+    tb_order_ack(engine, header.qpn, ext, event->ignored, inv->bitmap_held);
     if (inv->tail) {
       inv->tail->next = event;
     } else {
@@ -807,8 +811,10 @@ static void tb_impair(int d, const uint8_t *bytes, int len, const tb_header *hea
     uint32_t cum;
     memcpy(edited, bytes, (size_t)len);
     cum = tb_be(ext + 1, 3) | 0x1000000u;
-    if (tb_ack_mode[d] == TB_ACKS_ONE_NAK && ext[0] == 0 &&
-        tb_nak_cum[d][header->qpn % TB_QPN_SPACE] != cum) {
+    if (ext[0] == 0 && (tb_ack_mode[d] == TB_ACKS_ONE_NAK
+                            ? tb_nak_cum[d][header->qpn % TB_QPN_SPACE] != cum
+                            : tb_ack_mode[d] == TB_ACKS_FIRST_NAK &&
+                                  tb_nak_cum[d][header->qpn % TB_QPN_SPACE] == 0)) {
       tb_nak_cum[d][header->qpn % TB_QPN_SPACE] = cum;
       ext[0] = TB_SYNDROME_SEQUENCE;
     }
@@ -1383,7 +1389,7 @@ int tb_link_psn_state(int d, int qpn, int psn) {
 }
 
 /* ACKs in direction d as sent, without SACK ranges (1), or without them and with the first
-   ACK that shows a gap at each cum_psn turned into a sequence NAK (2) */
+   ACK that shows a gap at each cum_psn (2) or of each QP (3) turned into a sequence NAK */
 void tb_link_ack_mode(int d, int mode) {
   tb_ack_mode[d] = mode;
   memset(tb_nak_cum[d], 0, sizeof(tb_nak_cum[d]));

@@ -36,11 +36,6 @@ typedef struct tb_answer {
 static tb_answer *tb_answers[GM_ENGINES][TB_READ_BUCKETS];
 static long long tb_read_counts[GM_ENGINES][4];
 
-/* Whether a request whose response is complete may be sent again while no ACK covers it */
-static int tb_read_unacked_resend[GM_ENGINES];
-
-void tb_read_allow_unacked(int engine, int allow) { tb_read_unacked_resend[engine] = allow; }
-
 static uint32_t tb_read_be(const uint8_t *bytes, int count) {
   uint32_t value = 0;
   int i;
@@ -79,6 +74,7 @@ void tb_read_reset(int engine) {
     }
   }
   memset(tb_read_counts[engine], 0, sizeof(tb_read_counts[engine]));
+  tb_order_reset(engine);
 }
 
 /* Requests and responses the requester counted: 0 READ requests, 1 atomics, 2 READ responses, 3 atomic responses */
@@ -98,18 +94,18 @@ int tb_read_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, const u
     tb_fail_text(text);
     return 1;
   }
-  if (answer->complete && answer->complete_at + TB_READ_CONFIRM_IDLE <= idle &&
-      (acknowledged || !tb_read_unacked_resend[engine])) {
+  /* A response acknowledges its request while the QP holds no bitmap, and an ACK always does */
+  acknowledged = acknowledged || tb_order_answered_ack(engine, qpn, psn);
+  if (answer->complete && answer->complete_at + TB_READ_CONFIRM_IDLE <= idle && acknowledged) {
     snprintf(text, sizeof(text), "engine %d QP %u sent %s PSN 0x%06x again after its response was complete",
              engine, qpn, opcode == TB_OP_READ_REQ ? "READ" : "atomic", psn);
     tb_fail_text(text);
     return 1;
   }
 
-  /* A re-request asks only for responses still missing. A complete READ that no ACK covers is
-     sent again whole by a timeout round, where the switch allows it. */
-  if (opcode == TB_OP_READ_REQ &&
-      !(answer->complete && !acknowledged && tb_read_unacked_resend[engine])) {
+  /* A re-request asks only for responses still missing. A complete READ that is not acknowledged
+     is sent again whole by a round. */
+  if (opcode == TB_OP_READ_REQ && !(answer->complete && !acknowledged)) {
     uint32_t offset = tb_read_be(ext + 20, 4);
     int mtu = gm_qp_mtu(engine, qpn);
     uint32_t index = mtu > 0 ? offset / (uint32_t)mtu : 0;
@@ -137,6 +133,7 @@ void tb_read_delivered(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, c
   tb_answer *answer;
   if (opcode != TB_OP_READ_RESP && opcode != TB_OP_ATOMIC_RESP) return;
   tb_read_counts[engine][opcode == TB_OP_READ_RESP ? 2 : 3]++;
+  tb_order_answer(engine, qpn, psn);
   answer = tb_answer_find(engine, qpn, psn, 1);
   if (!answer || answer->complete) return;
   if (opcode == TB_OP_READ_RESP) {
@@ -150,6 +147,12 @@ void tb_read_delivered(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, c
   }
   answer->complete = 1;
   answer->complete_at = idle;
+}
+
+/* Whether any response of a READ request has reached its requester */
+int tb_read_answered(int engine, uint32_t qpn, uint32_t psn) {
+  tb_answer *answer = tb_answer_find(engine, qpn, psn, 0);
+  return answer && (answer->received > 0 || answer->complete);
 }
 
 /* A corrupted READ response may be placed before its CRC fails, and its retransmission writes again */

@@ -154,6 +154,228 @@ int tb_send_inject(int d, int qpn, int psn, int opcode, int ssn, int imm, int ke
   return packets;
 }
 
+/* Transmit order of each requester QP */
+
+#define TB_ORDER_PSNS 65536u
+#define TB_ORDER_HALF 0x800000u
+#define TB_ORDER_TRIGGERS 1024
+#define TB_ORDER_FAULTS 4
+#define TB_ORDER_SHOWN 8
+#define TB_ORDER_READ_REQ 0x0Cu
+#define TB_SYNDROME_SEQUENCE 0x01u
+#define TB_SYNDROME_RNR 0x02u
+#define TB_SYNDROME_SELECTIVE 0x05u
+
+/* Kinds of round: none open, a go-back that sends every outstanding PSN, or holes and single PSNs */
+enum { TB_ROUND_NONE, TB_ROUND_GOBACK, TB_ROUND_SELECTED };
+
+/* Rounds started by a frame taken, rounds taken as a timeout's, READ re-requests drawn by responses */
+enum { TB_ORDER_TRIGGERED, TB_ORDER_TIMEOUT, TB_ORDER_REREQUEST };
+
+typedef struct {
+  uint32_t base;
+  uint32_t next;
+  uint32_t last;
+  int round;
+  int triggers;
+  int trigger_kind;
+  uint32_t trigger_from;
+  uint32_t cum;
+  uint32_t floor;
+  int bitmap;
+  int faults;
+  uint8_t marked[TB_ORDER_PSNS / 8];
+} tb_order;
+
+static tb_order *tb_orders[GM_ENGINES][GM_QPS];
+static long long tb_order_counts[GM_ENGINES][3];
+static int tb_order_shown;
+
+static int tb_order_marked(const tb_order *order, uint32_t offset) {
+  return offset < TB_ORDER_PSNS && ((order->marked[offset >> 3] >> (offset & 7)) & 1u);
+}
+
+/* A PSN the requester may leave out of a round: acknowledged by an ACK or a response, or marked */
+static int tb_order_settled(const tb_order *order, uint32_t offset) {
+  return offset < order->cum || offset < order->floor || tb_order_marked(order, offset);
+}
+
+static uint32_t tb_order_be(const uint8_t *bytes, int count) {
+  uint32_t value = 0;
+  int i;
+  for (i = 0; i < count; i++) value = (value << 8) | bytes[i];
+  return value;
+}
+
+static void tb_order_fail(int engine, uint32_t qpn, tb_order *order, const char *text) {
+  char full[512];
+  if (order->faults++ >= TB_ORDER_FAULTS) return;
+  snprintf(full, sizeof(full), "engine %d QP %u %s (transmit order)", engine, qpn, text);
+  tb_fail_text(full);
+}
+
+/* A QP connected at send_psn starts with no PSN sent */
+void tb_order_qp(int engine, uint32_t qpn, uint32_t send_psn) {
+  tb_order *order = tb_orders[engine][qpn & 0xFFFFu];
+  if (!order) {
+    order = (tb_order *)malloc(sizeof(tb_order));
+    tb_orders[engine][qpn & 0xFFFFu] = order;
+  }
+  memset(order, 0, sizeof(tb_order));
+  order->base = send_psn & TB_PSN_MASK;
+}
+
+/* Every PSN a go-back leaves out between two of its resends must be settled */
+static void tb_order_gap(int engine, uint32_t qpn, tb_order *order, uint32_t from, uint32_t to,
+                         long long cycle) {
+  uint32_t offset;
+  char text[256];
+  for (offset = from; offset < to; offset++) {
+    if (tb_order_settled(order, offset)) continue;
+    snprintf(text, sizeof(text),
+             "left PSN 0x%06x out of a go-back: PSN 0x%06x went at cycle %lld with it neither "
+             "acknowledged nor marked",
+             (order->base + offset) & TB_PSN_MASK, (order->base + to) & TB_PSN_MASK, cycle);
+    tb_order_fail(engine, qpn, order, text);
+    return;
+  }
+}
+
+/* A request leaving engine's QP qpn, first copy or resend */
+void tb_order_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, long long cycle) {
+  tb_order *order = tb_orders[engine][qpn & 0xFFFFu];
+  uint32_t offset;
+  uint32_t lowest;
+  char text[256];
+  if (!order) return;
+  offset = (psn - order->base) & TB_PSN_MASK;
+  if (offset >= TB_ORDER_PSNS) return;
+
+  /* Check that first copies leave in PSN order, none overtaken */
+  if (offset >= order->next) {
+    if (offset != order->next) {
+      snprintf(text, sizeof(text),
+               "sent the first copy of PSN 0x%06x at cycle %lld while PSN 0x%06x had not left",
+               psn, cycle, (order->base + order->next) & TB_PSN_MASK);
+      tb_order_fail(engine, qpn, order, text);
+    }
+    order->next = offset + 1;
+    return;
+  }
+
+  /* Let a READ re-request for missing responses repeat its PSN or come between resends */
+  if (opcode == TB_ORDER_READ_REQ && tb_read_answered(engine, qpn, psn)) {
+    tb_order_counts[engine][TB_ORDER_REREQUEST]++;
+    return;
+  }
+
+  /* Continue the open round in PSN order */
+  if (order->round != TB_ROUND_NONE && offset > order->last) {
+    if (order->round == TB_ROUND_GOBACK) tb_order_gap(engine, qpn, order, order->last + 1, offset, cycle);
+    order->last = offset;
+    return;
+  }
+
+  /* Start a round on a NAK or an ACK with SACK ranges taken since the last round started */
+  if (order->triggers > 0) {
+    tb_order_counts[engine][TB_ORDER_TRIGGERED]++;
+    order->round = order->triggers == 1 ? order->trigger_kind : TB_ROUND_SELECTED;
+    if (order->round == TB_ROUND_GOBACK && offset > order->trigger_from) {
+      tb_order_gap(engine, qpn, order, order->trigger_from, offset, cycle);
+    }
+    order->triggers--;
+    order->last = offset;
+    return;
+  }
+
+  /* Otherwise only a timeout starts a round, at the oldest PSN neither acknowledged nor marked */
+  lowest = order->cum > order->floor ? order->cum : order->floor;
+  while (lowest < order->next && tb_order_marked(order, lowest)) lowest++;
+  if (offset <= lowest) {
+    tb_order_counts[engine][TB_ORDER_TIMEOUT]++;
+    if (tb_order_shown++ < TB_ORDER_SHOWN) {
+      printf("tb: order: engine %d QP %u sent PSN 0x%06x again at cycle %lld with no NAK or SACK "
+             "range since its last round, taken as a timeout's round\n",
+             engine, qpn, psn, cycle);
+    }
+    order->round = TB_ROUND_GOBACK;
+    order->last = offset;
+    return;
+  }
+  snprintf(text, sizeof(text),
+           "sent PSN 0x%06x again at cycle %lld after PSN 0x%06x of its round, with no NAK, SACK "
+           "range or timeout to start another (oldest outstanding PSN 0x%06x)",
+           psn, cycle, (order->base + order->last) & TB_PSN_MASK, (order->base + lowest) & TB_PSN_MASK);
+  tb_order_fail(engine, qpn, order, text);
+  order->round = TB_ROUND_SELECTED;
+  order->last = offset;
+}
+
+/* An ACK or NAK taken by engine's QP qpn, after the link has followed the bitmap pool */
+void tb_order_ack(int engine, uint32_t qpn, const uint8_t *ext, int ignored, int bitmap) {
+  tb_order *order = tb_orders[engine][qpn & 0xFFFFu];
+  uint32_t cum;
+  uint32_t nak;
+  int sacks;
+  int range;
+  int kind = TB_ROUND_NONE;
+  uint32_t from = 0;
+  if (!order) return;
+  cum = (tb_order_be(ext + 1, 3) + 1 - order->base) & TB_PSN_MASK;
+  nak = (tb_order_be(ext + 5, 3) - order->base) & TB_PSN_MASK;
+  sacks = ext[4] > 4 ? 4 : ext[4];
+  if (cum < TB_ORDER_HALF && cum > order->cum) order->cum = cum;
+  for (range = 0; range < sacks && !ignored; range++) {
+    uint32_t first = (tb_order_be(ext + 9 + 4 * range, 3) - order->base) & TB_PSN_MASK;
+    uint32_t i;
+    for (i = 0; i <= ext[8 + 4 * range]; i++) {
+      uint32_t offset = (first + i) & TB_PSN_MASK;
+      if (offset < TB_ORDER_PSNS) order->marked[offset >> 3] |= (uint8_t)(1u << (offset & 7));
+    }
+  }
+  order->bitmap = bitmap;
+
+  /* Note the round this frame can start */
+  if (ext[0] == TB_SYNDROME_SEQUENCE || ext[0] == TB_SYNDROME_RNR) {
+    kind = TB_ROUND_GOBACK;
+    from = nak;
+  } else if (ignored) {
+    kind = TB_ROUND_GOBACK;
+    from = order->cum;
+  } else if (ext[0] == TB_SYNDROME_SELECTIVE || sacks > 0) {
+    kind = TB_ROUND_SELECTED;
+  }
+  if (kind == TB_ROUND_NONE) return;
+  if (order->triggers < TB_ORDER_TRIGGERS) order->triggers++;
+  order->trigger_kind = kind;
+  order->trigger_from = from < TB_ORDER_PSNS ? from : 0;
+}
+
+/* A READ or atomic response taken: without a bitmap it acknowledges its request and every PSN before */
+void tb_order_answer(int engine, uint32_t qpn, uint32_t psn) {
+  tb_order *order = tb_orders[engine][qpn & 0xFFFFu];
+  uint32_t offset;
+  if (!order || order->bitmap) return;
+  offset = (psn - order->base) & TB_PSN_MASK;
+  if (offset < TB_ORDER_PSNS && offset + 1 > order->floor) order->floor = offset + 1;
+}
+
+/* Whether a response acknowledged a READ or atomic, by the rule above */
+int tb_order_answered_ack(int engine, uint32_t qpn, uint32_t psn) {
+  tb_order *order = tb_orders[engine][qpn & 0xFFFFu];
+  uint32_t offset;
+  if (!order) return 0;
+  offset = (psn - order->base) & TB_PSN_MASK;
+  return offset < TB_ORDER_PSNS && offset < order->floor;
+}
+
+/* Rounds by trigger (0), rounds taken as a timeout's (1) and READ re-requests (2) */
+long long tb_order_count(int engine, int which) { return tb_order_counts[engine][which % 3]; }
+
+void tb_order_reset(int engine) {
+  memset(tb_order_counts[engine], 0, sizeof(tb_order_counts[engine]));
+}
+
 #ifdef __cplusplus
 }
 #endif

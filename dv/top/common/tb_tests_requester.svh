@@ -20,10 +20,6 @@ import "DPI-C" function longint tb_link_trace_field(
   input int index,
   input int which
 );
-import "DPI-C" function void tb_read_allow_unacked(
-  input int engine,
-  input int allow
-);
 
 // ACK rewriting of the link (tb_link.c)
 localparam int ACKS_KEPT = 0;
@@ -437,7 +433,6 @@ task automatic test_read_unacked_timeout();
   setup_read_engines();
   engine_enable(0);
   engine_enable(1);
-  tb_read_allow_unacked(0, 1);
   unacked_answer(16'h0A31, 16'h0B31, WQE_READ, 800, 0);
   unacked_answer(16'h0A32, 16'h0B32, WQE_FETCH_ADD, 8, 0);
   unacked_answer(16'h0A33, 16'h0B33, WQE_READ, 800, 1);
