@@ -672,7 +672,9 @@ the ports. What does show is the receive port held back
 does only when its internal queues are full. A late resend is therefore
 exempt when the requester's receive port was held back in at least one
 cycle between the last beat of the latest ACK that covers the PSN and the
-resend. Every exempt resend is printed with its QP, PSN, cycles and
+resend, and at least one request had reached the requesting engine before
+that ACK. An engine that has received no request holds none ahead of an
+ACK, so in a test whose traffic runs one way every late resend fails. Every exempt resend is printed with its QP, PSN, cycles and
 held-back cycles, and counted (``sack_random`` prints the counts). Every
 other late resend fails.
 
@@ -732,10 +734,10 @@ fails.
 While the round is a go-back started by the only event waiting, or by a
 timeout, every PSN it passes over, from ``nak_psn`` to its first resend
 and between two of its resends, must be acknowledged by an ACK or
-response taken so far or marked by a SACK range taken so far. A READ
-re-request of a READ that has had a response can come at any point of a
-round, because its last response or a timeout can draw it, and it is not
-ordered. The end of each final check prints, for each engine, the rounds
+response taken so far, marked by a SACK range taken so far, or a READ or
+atomic that has had a response. A READ re-request of a READ that has had a
+response can come at any point of a round, because its last response or a
+timeout can draw it, so it is left to the READ check and not ordered. The end of each final check prints, for each engine, the rounds
 started by an event, those taken as a timeout's, and the READ
 re-requests.
 

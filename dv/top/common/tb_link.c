@@ -57,6 +57,7 @@ typedef struct tb_ack_event {
   unsigned long long at;
   long long cycle;
   long long held;
+  long long requests;
   uint32_t cum;
   int sacks;
   uint32_t first[4];
@@ -194,6 +195,9 @@ static const int tb_ext_len[19] = {8, 8, 8, 12, 8, 12, 16, 16, 16, 20, 16, 20, 2
 static tb_dir tb_dirs[GM_ENGINES];
 static tb_op_rule tb_op_rules[GM_ENGINES][TB_OP_RULES];
 static tb_inv *tb_invs[GM_ENGINES][GM_QPS];
+
+/* Requests delivered to each engine's responder */
+static long long tb_requests_in[GM_ENGINES];
 
 /* Retransmission bitmaps the monitor sees each requester borrow */
 static int tb_bitmaps_lent[GM_ENGINES];
@@ -435,8 +439,9 @@ static void tb_fail_untracked(tb_dir *dir, int engine, const char *what, uint32_
 }
 
 /* A resend of a covered PSN. Rule RX-1 makes no claim while a request received ahead of the ACK
-   waits for the responder, which shows on the ports only as the receive port held back. Such a
-   resend is counted and printed, and every other one fails. */
+   waits for the responder, which shows on the ports only as the receive port held back and needs a
+   request to have reached the engine before the ACK. Such a resend is counted and printed, and
+   every other one fails. */
 static void tb_late_resend(int engine, const tb_inv *inv, const tb_header *header, uint32_t offset,
                            unsigned long long idle, long long cycle) {
   const tb_dir *in = &tb_dirs[1 - engine];
@@ -454,7 +459,7 @@ static void tb_late_resend(int engine, const tb_inv *inv, const tb_header *heade
            engine, header->psn, header->qpn, cycle, offset < inv->cum ? "cumulative" : "selective",
            found ? "" : " (oldest kept, the covering one is older)", ack ? ack->cycle : -1LL,
            ack ? idle - ack->at : 0ULL, held_since, held_before, longest);
-  if (held_since > 0) {
+  if (held_since > 0 && ack && ack->requests > 0) {
     tb_dirs[engine].count[TB_RESENDS_EXEMPT]++;
     printf("tb: link: exempt from Rule RX-1: %s\n", text);
   } else {
@@ -639,6 +644,7 @@ static void tb_delivered(int engine, const tb_frame *frame, unsigned long long i
       return;
     }
     if (offset < TB_TRACK_PSNS) tb_set_bit(inv->delivered, offset);
+    tb_requests_in[engine]++;
     while (inv->contig < TB_TRACK_PSNS && tb_bit(inv->delivered, inv->contig)) inv->contig++;
   } else if (header.opcode == TB_OP_ACK) {
     const uint8_t *ext = frame->bytes + header.th + 16;
@@ -647,6 +653,7 @@ static void tb_delivered(int engine, const tb_frame *frame, unsigned long long i
     event->at = idle;
     event->cycle = tb_dirs[1 - engine].now;
     event->held = tb_dirs[1 - engine].held_total;
+    event->requests = tb_requests_in[engine];
     event->cum = (tb_be(ext + 1, 3) + 1 - inv->send_base) & TB_PSN_MASK;
     event->sacks = ext[4] > 4 ? 4 : ext[4];
     for (range = 0; range < event->sacks; range++) {

@@ -185,14 +185,19 @@ typedef struct {
   int bitmap;
   int faults;
   uint8_t marked[TB_ORDER_PSNS / 8];
+  uint8_t sent[TB_ORDER_PSNS / 8];
 } tb_order;
 
 static tb_order *tb_orders[GM_ENGINES][GM_QPS];
 static long long tb_order_counts[GM_ENGINES][3];
 static int tb_order_shown;
 
+static int tb_order_bit(const uint8_t *map, uint32_t offset) {
+  return offset < TB_ORDER_PSNS && ((map[offset >> 3] >> (offset & 7)) & 1u);
+}
+
 static int tb_order_marked(const tb_order *order, uint32_t offset) {
-  return offset < TB_ORDER_PSNS && ((order->marked[offset >> 3] >> (offset & 7)) & 1u);
+  return tb_order_bit(order->marked, offset);
 }
 
 /* A PSN the requester may leave out of a round: acknowledged by an ACK or a response, or marked */
@@ -232,6 +237,9 @@ static void tb_order_gap(int engine, uint32_t qpn, tb_order *order, uint32_t fro
   char text[256];
   for (offset = from; offset < to; offset++) {
     if (tb_order_settled(order, offset)) continue;
+
+    /* Leave READ re-requests, which take no place in the round, to the READ check */
+    if (tb_read_answered(engine, qpn, (order->base + offset) & TB_PSN_MASK)) continue;
     snprintf(text, sizeof(text),
              "left PSN 0x%06x out of a go-back: PSN 0x%06x went at cycle %lld with it neither "
              "acknowledged nor marked",
@@ -252,14 +260,15 @@ void tb_order_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, long 
   if (offset >= TB_ORDER_PSNS) return;
 
   /* Check that first copies leave in PSN order, none overtaken */
-  if (offset >= order->next) {
+  if (!tb_order_bit(order->sent, offset)) {
     if (offset != order->next) {
       snprintf(text, sizeof(text),
                "sent the first copy of PSN 0x%06x at cycle %lld while PSN 0x%06x had not left",
                psn, cycle, (order->base + order->next) & TB_PSN_MASK);
       tb_order_fail(engine, qpn, order, text);
     }
-    order->next = offset + 1;
+    order->sent[offset >> 3] |= (uint8_t)(1u << (offset & 7));
+    while (tb_order_bit(order->sent, order->next)) order->next++;
     return;
   }
 
