@@ -24,6 +24,7 @@ import "DPI-C" function longint tb_link_trace_field(
 // ACK rewriting of the link (tb_link.c)
 localparam int ACKS_KEPT = 0;
 localparam int ACKS_ONE_NAK = 2;
+localparam int ACKS_FIRST_NAK = 3;
 
 // Fields of a traced request
 localparam int TRACE_PSN = 0;
@@ -109,6 +110,17 @@ task automatic ring_all(input int e, input int qpns[$], input int limit);
         limit
         ));
   if (rung != qpns.size()) finish_test();
+endtask
+
+// Data region of both engines at least the given size, since buffers are never reused
+task automatic data_region(input longint bytes);
+  longint size = REGION_BYTES;
+  while (size < bytes) size *= 2;
+  for (int e = 0; e < ENGINES; e++) begin
+    region_end[e] = region_base[e] + size;
+    data_next[e]  = region_base[e];
+    region(e, DATA_REGION, RIGHT_ALL, region_base[e], size, data_key[e]);
+  end
 endtask
 
 // Distinct QPNs of one cache set, away from the probe's pairs
@@ -252,6 +264,7 @@ task automatic test_retx_goback_mix();
   int rounds = sized(12, 3);
   reset_both();
   setup_read_engines();
+  data_region(longint'(rounds) * WQES * 2 * 12288);
   engine_enable(0);
   engine_enable(1);
   tb_link_ack_mode(1, ACKS_ONE_NAK);
@@ -347,6 +360,7 @@ task automatic test_read_set_responses();
   reset_both();
   setup_read_engines();
   for (int e = 0; e < ENGINES; e++) set_read_latency(e, 8);
+  data_region(longint'(count) * reads * 2 * 3200);
   set_qpns(count, SET, qpns);
   foreach (qpns[i]) connect(0, qpns[i], 16'h4000 + 16'h0103 * i, QP_READ_ATOMIC, MTU_1K);
   engine_enable(0);
@@ -511,13 +525,22 @@ endtask
 `TB_REGISTER_TEST(atomic_oldest_psn)
 
 // 30 WQEs cycling a 3-packet WRITE, a READ and a fetch-and-add, one of the first six PSNs lost
-// once, and a peer that answers the gap with one sequence NAK
-task automatic wire_order_run(input int qpn, input int peer, input int lost);
+// once, and a peer without SACK ranges that sends one sequence NAK in all or one at each epsn
+task automatic wire_order_run(input int qpn, input int peer, input int lost, input int acks);
   int first = int'($urandom & PSN_MASK);
+  string what = $sformatf(
+      "QP 0x%04h, PSN +%0d lost, %s",
+      qpn,
+      lost,
+      acks == ACKS_ONE_NAK ? "NAK at each epsn" : "one NAK"
+  );
+  int copies[int];
+  int most = 0;
   logic [31:0] naks;
   logic [31:0] timeouts;
   logic [31:0] naks_after;
   logic [31:0] timeouts_after;
+  tb_link_ack_mode(1, acks);
   connect(0, qpn, peer, QP_READ_ATOMIC, MTU_1K, first);
   tb_link_trace(0, peer);
   tb_link_drop_psn(0, peer, first + lost, 1);
@@ -535,19 +558,38 @@ task automatic wire_order_run(input int qpn, input int peer, input int lost);
   settle();
   reg_read(0, REG_NAK_RX, naks_after);
   reg_read(0, REG_TIMEOUTS, timeouts_after);
-  check_wire_order($sformatf("QP 0x%04h, PSN +%0d lost", qpn, lost), first,
-                   int'(naks_after - naks) + int'(timeouts_after - timeouts));
+  check_wire_order(what, first, int'(naks_after - naks) + int'(timeouts_after - timeouts));
+
+  // Count the copies of each PSN, at most a first copy and one resend
+  for (int i = 0; i < tb_link_trace_count(0); i++) begin
+    int psn = int'(tb_link_trace_field(0, i, TRACE_PSN));
+    copies[psn] = copies.exists(psn) ? copies[psn] + 1 : 1;
+    if (copies[psn] > most) most = copies[psn];
+  end
+  $display("tb: %s: %0d sequence NAKs taken, %0d timeouts, at most %0d copies of a PSN", what,
+           naks_after - naks, timeouts_after - timeouts, most);
+  check(naks_after - naks == 1 && timeouts_after == timeouts && most <= 2, $sformatf(
+        "%s: one sequence NAK and no timeout recover the loss with at most two copies of a PSN (NAK_RX +%0d, TIMEOUTS +%0d, %0d copies)",
+        what,
+        naks_after - naks,
+        timeouts_after - timeouts,
+        most
+        ));
 endtask
 
 task automatic test_retx_wire_order();
   int losses[$] = '{2, 4};
+  int qpn = 16'h0A51;
   if (!ci_form) losses = '{0, 1, 2, 3, 4, 5};
   reset_both();
   setup_read_engines();
   engine_enable(0);
   engine_enable(1);
-  tb_link_ack_mode(1, ACKS_ONE_NAK);
-  foreach (losses[i]) wire_order_run(16'h0A51 + i, 16'h0B51 + i, losses[i]);
+  foreach (losses[i]) begin
+    wire_order_run(qpn, qpn + 16'h0100, losses[i], ACKS_FIRST_NAK);
+    wire_order_run(qpn + 1, qpn + 16'h0101, losses[i], ACKS_ONE_NAK);
+    qpn += 2;
+  end
   tb_link_ack_mode(1, ACKS_KEPT);
   final_checks();
 endtask
