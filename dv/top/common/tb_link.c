@@ -57,6 +57,7 @@ typedef struct tb_ack_event {
   unsigned long long at;
   long long cycle;
   long long held;
+  long long requests;
   uint32_t cum;
   int sacks;
   uint32_t first[4];
@@ -195,6 +196,9 @@ static tb_dir tb_dirs[GM_ENGINES];
 static tb_op_rule tb_op_rules[GM_ENGINES][TB_OP_RULES];
 static tb_inv *tb_invs[GM_ENGINES][GM_QPS];
 
+/* Requests delivered to each engine's responder */
+static long long tb_requests_in[GM_ENGINES];
+
 /* Retransmission bitmaps the monitor sees each requester borrow */
 static int tb_bitmaps_lent[GM_ENGINES];
 static FILE *tb_capture;
@@ -210,7 +214,7 @@ static long long tb_data_bytes[GM_ENGINES];
 static long long tb_qp_frames[GM_ENGINES][TB_QPN_SPACE];
 
 /* ACK rewriting of a direction, to stand in for a peer without SACK ranges */
-enum { TB_ACKS_KEPT, TB_ACKS_NO_RANGES, TB_ACKS_ONE_NAK };
+enum { TB_ACKS_KEPT, TB_ACKS_NO_RANGES, TB_ACKS_ONE_NAK, TB_ACKS_FIRST_NAK };
 static int tb_ack_mode[GM_ENGINES];
 static uint32_t tb_nak_cum[GM_ENGINES][TB_QPN_SPACE];
 
@@ -341,6 +345,7 @@ void tb_inv_qp(int engine, uint32_t qpn, uint32_t send_psn, uint32_t recv_psn) {
   memset(inv, 0, sizeof(tb_inv));
   inv->send_base = send_psn & TB_PSN_MASK;
   inv->recv_base = recv_psn & TB_PSN_MASK;
+  tb_order_qp(engine, qpn, send_psn);
 }
 
 static tb_inv *tb_requester(int engine, uint32_t peer_qpn) {
@@ -434,8 +439,9 @@ static void tb_fail_untracked(tb_dir *dir, int engine, const char *what, uint32_
 }
 
 /* A resend of a covered PSN. Rule RX-1 makes no claim while a request received ahead of the ACK
-   waits for the responder, which shows on the ports only as the receive port held back. Such a
-   resend is counted and printed, and every other one fails. */
+   waits for the responder, which shows on the ports only as the receive port held back and needs a
+   request to have reached the engine before the ACK. Such a resend is counted and printed, and
+   every other one fails. */
 static void tb_late_resend(int engine, const tb_inv *inv, const tb_header *header, uint32_t offset,
                            unsigned long long idle, long long cycle) {
   const tb_dir *in = &tb_dirs[1 - engine];
@@ -453,7 +459,7 @@ static void tb_late_resend(int engine, const tb_inv *inv, const tb_header *heade
            engine, header->psn, header->qpn, cycle, offset < inv->cum ? "cumulative" : "selective",
            found ? "" : " (oldest kept, the covering one is older)", ack ? ack->cycle : -1LL,
            ack ? idle - ack->at : 0ULL, held_since, held_before, longest);
-  if (held_since > 0) {
+  if (held_since > 0 && ack && ack->requests > 0) {
     tb_dirs[engine].count[TB_RESENDS_EXEMPT]++;
     printf("tb: link: exempt from Rule RX-1: %s\n", text);
   } else {
@@ -482,6 +488,8 @@ static void tb_check_resend(int engine, const tb_header *header, const uint8_t *
     dir->count[TB_RETX_BYTES] += header->pay_len;
   }
   tb_set_bit(inv->sent, offset);
+  tb_order_sent(engine, gm_qp_remote(1 - engine, header->qpn) & 0xFFFFu, header->opcode,
+                header->psn, cycle);
 
   /* A READ or atomic counts as answered by its responses, not by ACKs */
   if (tb_read_sent(engine, gm_qp_remote(1 - engine, header->qpn) & 0xFFFFu, header->opcode,
@@ -636,6 +644,7 @@ static void tb_delivered(int engine, const tb_frame *frame, unsigned long long i
       return;
     }
     if (offset < TB_TRACK_PSNS) tb_set_bit(inv->delivered, offset);
+    tb_requests_in[engine]++;
     while (inv->contig < TB_TRACK_PSNS && tb_bit(inv->delivered, inv->contig)) inv->contig++;
   } else if (header.opcode == TB_OP_ACK) {
     const uint8_t *ext = frame->bytes + header.th + 16;
@@ -644,6 +653,7 @@ static void tb_delivered(int engine, const tb_frame *frame, unsigned long long i
     event->at = idle;
     event->cycle = tb_dirs[1 - engine].now;
     event->held = tb_dirs[1 - engine].held_total;
+    event->requests = tb_requests_in[engine];
     event->cum = (tb_be(ext + 1, 3) + 1 - inv->send_base) & TB_PSN_MASK;
     event->sacks = ext[4] > 4 ? 4 : ext[4];
     for (range = 0; range < event->sacks; range++) {
@@ -651,6 +661,7 @@ static void tb_delivered(int engine, const tb_frame *frame, unsigned long long i
       event->first[range] = (tb_be(ext + 9 + 4 * range, 3) - inv->send_base) & TB_PSN_MASK;
     }
     tb_requester_pool(engine, inv, event);
+    tb_order_ack(engine, header.qpn, ext, event->ignored, inv->bitmap_held);
     if (inv->tail) {
       inv->tail->next = event;
     } else {
@@ -807,8 +818,10 @@ static void tb_impair(int d, const uint8_t *bytes, int len, const tb_header *hea
     uint32_t cum;
     memcpy(edited, bytes, (size_t)len);
     cum = tb_be(ext + 1, 3) | 0x1000000u;
-    if (tb_ack_mode[d] == TB_ACKS_ONE_NAK && ext[0] == 0 &&
-        tb_nak_cum[d][header->qpn % TB_QPN_SPACE] != cum) {
+    if (ext[0] == 0 && (tb_ack_mode[d] == TB_ACKS_ONE_NAK
+                            ? tb_nak_cum[d][header->qpn % TB_QPN_SPACE] != cum
+                            : tb_ack_mode[d] == TB_ACKS_FIRST_NAK &&
+                                  tb_nak_cum[d][header->qpn % TB_QPN_SPACE] == 0)) {
       tb_nak_cum[d][header->qpn % TB_QPN_SPACE] = cum;
       ext[0] = TB_SYNDROME_SEQUENCE;
     }
@@ -1383,7 +1396,7 @@ int tb_link_psn_state(int d, int qpn, int psn) {
 }
 
 /* ACKs in direction d as sent, without SACK ranges (1), or without them and with the first
-   ACK that shows a gap at each cum_psn turned into a sequence NAK (2) */
+   ACK that shows a gap at each cum_psn (2) or of each QP (3) turned into a sequence NAK */
 void tb_link_ack_mode(int d, int mode) {
   tb_ack_mode[d] = mode;
   memset(tb_nak_cum[d], 0, sizeof(tb_nak_cum[d]));
