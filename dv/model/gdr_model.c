@@ -154,6 +154,14 @@ static void gm_fault(const char *text, int engine, uint32_t qpn) {
 
 gm_mem *gm_image(int engine) { return &gm_engines[engine].image; }
 
+/* Engines whose transmit port is looped back to their own receive port */
+static int gm_loopback[GM_ENGINES];
+
+void gm_set_loopback(int engine, int on) { gm_loopback[engine] = on != 0; }
+
+/* Engine that holds the remote QP of every QP of an engine */
+int gm_peer(int engine) { return gm_loopback[engine] ? engine : 1 - engine; }
+
 void gm_reset_engine(int engine) {
   gm_engine *state = &gm_engines[engine];
   uint32_t qpn;
@@ -380,7 +388,7 @@ static void gm_place(int engine, uint32_t key, uint64_t va, const uint8_t *bytes
 
 /* One WRITE or WRITE with immediate, decided as a whole */
 static void gm_write(int engine, gm_qp *qp, uint32_t qpn, const uint8_t *wqe) {
-  int peer_engine = 1 - engine;
+  int peer_engine = gm_peer(engine);
   gm_qp *peer = gm_qp_get(peer_engine, qp->remote_qpn);
   uint8_t opcode = wqe[0];
   uint16_t index = (uint16_t)gm_get_le(wqe + 2, 2);

@@ -89,6 +89,8 @@ typedef struct gm_cqe {
 
 /* Model state of one engine */
 gm_mem *gm_image(int engine);
+void gm_set_loopback(int engine, int on);
+int gm_peer(int engine);
 void gm_reset_engine(int engine);
 void gm_set_qpc_base(int engine, uint64_t base);
 void gm_region_set(int engine, int index, const uint32_t words[8]);

@@ -223,7 +223,7 @@ void gm_read_fence(int engine, uint32_t qpn) {
 /* Bytes a WRITE or atomic of a QP just changed at its peer: every open READ of the QP that
    covers them may return the new values */
 void gm_read_observe(int engine, uint32_t qpn, uint32_t key, uint64_t va, uint64_t len) {
-  int peer = 1 - engine;
+  int peer = gm_peer(engine);
   gm_open_read *first = gm_open_reads[engine][qpn & (GM_READ_BUCKETS - 1u)];
   gm_open_read *read;
   gm_run *runs;
@@ -317,7 +317,7 @@ static int gm_ra_refused(int engine, uint32_t qpn, gm_qp_view *peer, int peer_en
 
 /* One READ, as requests of up to 256 MTUs */
 static void gm_read(int engine, uint32_t qpn, const gm_qp_view *qp, const uint8_t *wqe) {
-  int peer_engine = 1 - engine;
+  int peer_engine = gm_peer(engine);
   gm_qp_view peer;
   uint16_t index = (uint16_t)gm_get_le(wqe + 2, 2);
   uint32_t len = (uint32_t)gm_get_le(wqe + 4, 4);
@@ -389,7 +389,7 @@ static void gm_read(int engine, uint32_t qpn, const gm_qp_view *qp, const uint8_
 
 /* One compare-and-swap or fetch-and-add */
 static void gm_atomic(int engine, uint32_t qpn, const gm_qp_view *qp, const uint8_t *wqe) {
-  int peer_engine = 1 - engine;
+  int peer_engine = gm_peer(engine);
   gm_qp_view peer;
   uint8_t opcode = wqe[0];
   uint16_t index = (uint16_t)gm_get_le(wqe + 2, 2);

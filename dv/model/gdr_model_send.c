@@ -95,9 +95,9 @@ static void gm_send_early_write(int engine, uint32_t qpn, const uint8_t *wqe) {
   uint32_t i;
   if (wqe[0] != GM_WQE_WRITE && wqe[0] != GM_WQE_WRITE_IMM) return;
   if (!gm_qp_look(engine, qpn, &qp) || qp.error) return;
-  if (!gm_qp_look(1 - engine, qp.remote_qpn, &peer) || peer.error || peer.state != 1) return;
+  if (!gm_qp_look(gm_peer(engine), qp.remote_qpn, &peer) || peer.error || peer.state != 1) return;
   if (!(peer.flags & GM_CFG_REMOTE_WRITE)) return;
-  if (!gm_access(1 - engine, rkey, peer.pd, raddr, len, GM_RIGHT_REMOTE_WRITE)) return;
+  if (!gm_access(gm_peer(engine), rkey, peer.pd, raddr, len, GM_RIGHT_REMOTE_WRITE)) return;
   for (i = 0; i < len; i++) {
     uint64_t source;
     uint64_t target;
@@ -110,10 +110,10 @@ static void gm_send_early_write(int engine, uint32_t qpn, const uint8_t *wqe) {
     } else {
       return;
     }
-    if (!gm_translate(1 - engine, rkey, raddr + i, &target)) return;
-    page = gm_mem_page(gm_image(1 - engine), target, 1);
+    if (!gm_translate(gm_peer(engine), rkey, raddr + i, &target)) return;
+    page = gm_mem_page(gm_image(gm_peer(engine)), target, 1);
     page->tag[target & (GM_PAGE - 1)] |= GM_TAG_OPTIONAL | GM_TAG_TRACK;
-    gm_allow_value(1 - engine, target, value);
+    gm_allow_value(gm_peer(engine), target, value);
   }
 }
 
@@ -140,7 +140,7 @@ static int gm_send_place(int engine, uint32_t key, uint64_t va, const uint8_t *b
 /* Deliver a SEND whose receive WQE is posted, packet by packet */
 static void gm_send_deliver(int engine, uint32_t qpn, const gm_qp_view *qp, const uint8_t *wqe,
                             gm_cqe *cqe) {
-  int peer_engine = 1 - engine;
+  int peer_engine = gm_peer(engine);
   uint32_t peer_qpn = qp->remote_qpn;
   gm_qp_view peer;
   uint8_t opcode = wqe[0];
@@ -235,7 +235,7 @@ static void gm_send_deliver(int engine, uint32_t qpn, const gm_qp_view *qp, cons
 static int gm_send_ready(int engine, uint32_t qpn, const gm_qp_view *qp, const uint8_t *wqe) {
   (void)engine;
   (void)qpn;
-  return gm_qp_rq_posted(1 - engine, qp->remote_qpn, (uint16_t)gm_get_le(wqe + 36, 4));
+  return gm_qp_rq_posted(gm_peer(engine), qp->remote_qpn, (uint16_t)gm_get_le(wqe + 36, 4));
 }
 
 /* One SEND or SEND with immediate, taken in WQE order */
@@ -260,8 +260,8 @@ void gm_send(int engine, uint32_t qpn, const uint8_t *wqe) {
     return;
   }
   gm_qp_advance(engine, qpn, len == 0 ? 1 : (len + qp.mtu - 1) / qp.mtu, 0);
-  if (!gm_qp_look(1 - engine, qp.remote_qpn, &peer)) {
-    gm_send_fault("SEND to a QP the model does not know", 1 - engine, qp.remote_qpn);
+  if (!gm_qp_look(gm_peer(engine), qp.remote_qpn, &peer)) {
+    gm_send_fault("SEND to a QP the model does not know", gm_peer(engine), qp.remote_qpn);
     return;
   }
 
@@ -292,7 +292,7 @@ static void gm_send_release(int engine, uint32_t qpn, gm_send_wait *rest) {
 
 /* Receive WQEs posted at a responder: deliver the SENDs its peer held */
 void gm_send_recv_posted(int engine, uint32_t qpn) {
-  int requester = 1 - engine;
+  int requester = gm_peer(engine);
   uint32_t requester_qpn = gm_qp_remote(engine, qpn) & 0xFFFFu;
   gm_send_qp *state = gm_send_qps[requester][requester_qpn];
   gm_qp_view qp;

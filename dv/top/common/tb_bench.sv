@@ -321,15 +321,51 @@ module tb_top;
     end
   end
 
+  // Receive side of each link port, before the loop-back switches route it to an engine
+  logic           link_rx_tvalid[ENGINES];
+  logic           link_rx_tready[ENGINES];
+  logic   [511:0] link_rx_tdata [ENGINES];
+  logic   [ 63:0] link_rx_tkeep [ENGINES];
+  logic           link_rx_tlast [ENGINES];
+  logic           link_rx_tuser [ENGINES];
+  logic           link_rx_rst_n [ENGINES];
+  longint         link_rx_idle  [ENGINES];
+  int             link_rx_engine[ENGINES];
+
+  // A looped-back engine receives its own frames, and an engine whose peer is looped back
+  // receives nothing
+  bit             loop_back     [ENGINES];
+
+  always_comb begin
+    for (int d = 0; d < ENGINES; d++) begin
+      int target;
+      target = loop_back[d] ? d : 1 - d;
+      link_rx_engine[d] = loop_back[d] || !loop_back[1-d] ? target : -1;
+      link_rx_tready[d] = link_rx_engine[d] >= 0 && rx_tready[target];
+      link_rx_rst_n[d] = rst_n[target];
+      link_rx_idle[d] = tx_idle[target];
+    end
+    for (int e = 0; e < ENGINES; e++) begin
+      int source;
+      source = loop_back[e] ? e : 1 - e;
+      rx_tvalid[e] = (loop_back[e] || !loop_back[1-e]) && link_rx_tvalid[source];
+      rx_tdata[e] = link_rx_tdata[source];
+      rx_tkeep[e] = link_rx_tkeep[source];
+      rx_tlast[e] = link_rx_tlast[source];
+      rx_tuser[e] = link_rx_tuser[source];
+    end
+  end
+
   for (genvar d = 0; d < ENGINES; d++) begin : g_link
     tb_link_port #(
         .DIR(d)
     ) u_link (
         .clk           (clk),
         .tx_rst_n      (rst_n[d]),
-        .rx_rst_n      (rst_n[1-d]),
+        .rx_rst_n      (link_rx_rst_n[d]),
         .cycle         (cycle),
-        .rx_engine_idle(tx_idle[1-d]),
+        .rx_engine     (link_rx_engine[d]),
+        .rx_engine_idle(link_rx_idle[d]),
         .tx_idle       (tx_idle[d]),
         .tx_tvalid     (tx_tvalid[d]),
         .tx_tready     (tx_tready[d]),
@@ -337,12 +373,12 @@ module tb_top;
         .tx_tkeep      (tx_tkeep[d]),
         .tx_tlast      (tx_tlast[d]),
         .tx_tuser      (tx_tuser[d]),
-        .rx_tvalid     (rx_tvalid[1-d]),
-        .rx_tready     (rx_tready[1-d]),
-        .rx_tdata      (rx_tdata[1-d]),
-        .rx_tkeep      (rx_tkeep[1-d]),
-        .rx_tlast      (rx_tlast[1-d]),
-        .rx_tuser      (rx_tuser[1-d])
+        .rx_tvalid     (link_rx_tvalid[d]),
+        .rx_tready     (link_rx_tready[d]),
+        .rx_tdata      (link_rx_tdata[d]),
+        .rx_tkeep      (link_rx_tkeep[d]),
+        .rx_tlast      (link_rx_tlast[d]),
+        .rx_tuser      (link_rx_tuser[d])
     );
   end
 
@@ -375,6 +411,7 @@ module tb_top;
   `define TB_WITH_REVIEW2
   `define TB_WITH_REQUESTER
   `define TB_WITH_RESPONDER
+  `define TB_WITH_LOOPBACK
 `endif
 `ifdef TB_WITH_RATE
   `include "tb_tests_rate.svh"
@@ -399,6 +436,9 @@ module tb_top;
 `endif
 `ifdef TB_WITH_RESPONDER
   `include "tb_tests_responder.svh"
+`endif
+`ifdef TB_WITH_LOOPBACK
+  `include "tb_tests_loopback.svh"
 `endif
 
   // Start reset with a falling edge, so every asynchronous reset takes effect before the first clock

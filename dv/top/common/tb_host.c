@@ -423,7 +423,7 @@ void tb_qp(int engine, int qpn, int remote_qpn, int flags, int mtu_code, int ret
            int timeout_ticks, int pd, int sq_cqn, int rq_cqn, int sq_log, int rq_log,
            int send_psn, int recv_psn, int state) {
   uint8_t line[GM_LINE_BYTES];
-  tb_address *peer = &tb_addresses[1 - engine];
+  tb_address *peer = &tb_addresses[gm_peer(engine)];
   uint64_t addr = TB_QPC_BASE + (uint64_t)qpn * GM_LINE_BYTES;
   uint64_t sq_base = tb_alloc_ring(engine, 64ull << sq_log);
   uint64_t rq_base = tb_alloc_ring(engine, 64ull << rq_log);
@@ -542,6 +542,14 @@ int tb_model_next_psn(int engine, int qpn) { return (int)gm_qp_next_psn(engine, 
 int tb_model_epsn(int engine, int qpn) { return (int)gm_qp_epsn(engine, (uint32_t)qpn); }
 
 int tb_model_error(int engine, int qpn) { return gm_qp_error(engine, (uint32_t)qpn); }
+
+/* Completion entries the model still expects of one QP, as requester (0) or responder (1) */
+int tb_qp_outstanding(int engine, int qpn, int recv) {
+  int count = 0;
+  gm_cqe *entry;
+  for (entry = gm_qp_pending(engine, (uint32_t)qpn, recv); entry; entry = entry->next) count++;
+  return count;
+}
 
 void tb_lenient(int engine, int qpn) { gm_set_lenient(engine, (uint32_t)qpn); }
 

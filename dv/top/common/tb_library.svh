@@ -84,6 +84,11 @@ longint region_end[ENGINES];
 int expect_dma_error[ENGINES];
 longint cq_base[ENGINES];
 
+// Engine that holds the other QP of each pair of engine e
+function automatic int peer_engine(input int e);
+  return loop_back[e] ? e : 1 - e;
+endfunction
+
 // Engine access by index
 task automatic reg_write(input int e, input logic [15:0] addr, input logic [31:0] data);
   if (e == 0) g_engine[0].u_host.reg_write(addr, data);
@@ -264,22 +269,23 @@ task automatic connect(input int e, input int qpn, input int peer_qpn, input int
                        input int timeout_ticks = TIMEOUT_TICKS, input int sq_log = 10);
   int out_psn = psn_out >= 0 ? psn_out : int'($urandom & 24'hFFFFFF);
   int in_psn = psn_in >= 0 ? psn_in : int'($urandom & 24'hFFFFFF);
+  int remote = peer_engine(e);
   qp_entry_t entry;
   tb_qp(e, qpn, peer_qpn, flags | QP_REMOTE_WRITE, mtu_code, retry_limit, timeout_ticks, PD, CQN,
         CQN, sq_log, 6, out_psn, in_psn, 1);
-  tb_qp(1 - e, peer_qpn, qpn, peer_flags >= 0 ? peer_flags : (flags | QP_REMOTE_WRITE), mtu_code,
+  tb_qp(remote, peer_qpn, qpn, peer_flags >= 0 ? peer_flags : (flags | QP_REMOTE_WRITE), mtu_code,
         retry_limit, timeout_ticks, PD, CQN, CQN, 10, 6, in_psn, out_psn, 1);
   sq_producer[e][qpn] = 0;
-  sq_producer[1-e][peer_qpn] = 0;
+  sq_producer[remote][peer_qpn] = 0;
   rq_producer[e][qpn] = 0;
-  rq_producer[1-e][peer_qpn] = 0;
+  rq_producer[remote][peer_qpn] = 0;
   entry.engine = e;
   entry.qpn = qpn;
   entry.peer_qpn = peer_qpn;
   entry.strict = 1;
   entry.expect_error = 0;
   qps.push_back(entry);
-  entry.engine = 1 - e;
+  entry.engine = remote;
   entry.qpn = peer_qpn;
   entry.peer_qpn = qpn;
   qps.push_back(entry);
@@ -298,7 +304,7 @@ task automatic post_write(input int e, input int qpn, input int len, input int o
   bit [511:0] record;
   int index = int'(sq_producer[e][qpn] & 16'hFFFF);
   longint laddr = ring == RING_INLINE ? 0 : buffer(e, len);
-  longint target = raddr >= 0 ? raddr : buffer(1 - e, len);
+  longint target = raddr >= 0 ? raddr : buffer(peer_engine(e), len);
   int flags = (ring == RING_INLINE ? WQE_INLINE : 0) | extra_flags;
   void'(tb_wqe(
       e,
@@ -309,7 +315,7 @@ task automatic post_write(input int e, input int qpn, input int len, input int o
       len,
       laddr,
       target,
-      rkey >= 0 ? rkey : data_key[1-e],
+      rkey >= 0 ? rkey : data_key[peer_engine(e)],
       data_key[e],
       int'($urandom),
       record
@@ -398,7 +404,8 @@ task automatic check_counters(input int e, input bit exact_drops = 1);
   logic [63:0] tx_bytes;
   logic [63:0] rx_bytes;
   logic [31:0] window_drops;
-  longint delivered = tb_link_count(1 - e, LINK_DELIVERED);
+  int remote = peer_engine(e);
+  longint delivered = tb_link_count(remote, LINK_DELIVERED);
   longint bytes;
   int next;
 
@@ -436,35 +443,35 @@ task automatic check_counters(input int e, input bit exact_drops = 1);
   if (dropped == 0) begin
     rx_bytes = {values[1], values[0]};
     next = 2;
-    bytes = tb_link_count(1 - e, LINK_BYTES_DELIVERED);
+    bytes = tb_link_count(remote, LINK_BYTES_DELIVERED);
     check(rx_bytes == 64'(bytes), $sformatf(
           "engine %0d RX_BYTES %0d equals bytes delivered %0d", e, rx_bytes, bytes));
   end
   if (exact_drops) begin
     window_drops = values[next];
     next++;
-    check(drops[DROP_MAC_ERR] == 32'(tb_link_count(1 - e, LINK_DELIVERED_MAC_ERROR)), $sformatf(
+    check(drops[DROP_MAC_ERR] == 32'(tb_link_count(remote, LINK_DELIVERED_MAC_ERROR)), $sformatf(
           "engine %0d RX_DROP_MAC_ERR %0d equals MAC errors delivered %0d",
           e,
           drops[DROP_MAC_ERR],
           tb_link_count(
-              1 - e, LINK_DELIVERED_MAC_ERROR
+              remote, LINK_DELIVERED_MAC_ERROR
           )
           ));
-    check(drops[DROP_CRC] == 32'(tb_link_count(1 - e, LINK_DELIVERED_BAD_CRC)), $sformatf(
+    check(drops[DROP_CRC] == 32'(tb_link_count(remote, LINK_DELIVERED_BAD_CRC)), $sformatf(
           "engine %0d RX_DROP_CRC %0d equals corrupted frames delivered %0d",
           e,
           drops[DROP_CRC],
           tb_link_count(
-              1 - e, LINK_DELIVERED_BAD_CRC
+              remote, LINK_DELIVERED_BAD_CRC
           )
           ));
-    check(window_drops == 32'(tb_link_count(1 - e, LINK_DELIVERED_FORGED)), $sformatf(
+    check(window_drops == 32'(tb_link_count(remote, LINK_DELIVERED_FORGED)), $sformatf(
           "engine %0d RX_DROP_WINDOW %0d equals frames forged beyond the window %0d",
           e,
           window_drops,
           tb_link_count(
-              1 - e, LINK_DELIVERED_FORGED
+              remote, LINK_DELIVERED_FORGED
           )
           ));
   end
@@ -606,6 +613,7 @@ endtask
 // Forge two WRITEs at the edges of the span beyond a QP's window; both pass the parser, so they
 // count in RX_PACKETS, and both must be dropped in RX_DROP_WINDOW unanswered
 task automatic probe_window(input int e);
+  int remote = peer_engine(e);
   int qpn = -1;
   int key;
   int epsn;
@@ -640,8 +648,8 @@ task automatic probe_window(input int e);
                                                                 values[3]};
 
   // Send the first PSN past the window and the last one before the older half
-  tb_link_inject_forged(1 - e, cycle, qpn, (epsn + WINDOW) & 24'hFFFFFF, epsn, va + 64, key);
-  tb_link_inject_forged(1 - e, cycle, qpn, (epsn + HALF_PSN_SPACE) & 24'hFFFFFF, epsn, va + 256,
+  tb_link_inject_forged(remote, cycle, qpn, (epsn + WINDOW) & 24'hFFFFFF, epsn, va + 64, key);
+  tb_link_inject_forged(remote, cycle, qpn, (epsn + HALF_PSN_SPACE) & 24'hFFFFFF, epsn, va + 256,
                         key);
   quiesce(1000);
   reg_read_list(e, counters, values);

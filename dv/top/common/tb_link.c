@@ -132,6 +132,10 @@ typedef struct {
   int runs;
   long long first_valid;
   long long last_valid;
+  int stop_rate;
+  int stop_min;
+  int stop_max;
+  int stop_left;
 } tb_dir;
 
 /* Directed impairment of the nth frame of one opcode, counted from when it is set */
@@ -344,7 +348,7 @@ void tb_inv_qp(int engine, uint32_t qpn, uint32_t send_psn, uint32_t recv_psn) {
 }
 
 static tb_inv *tb_requester(int engine, uint32_t peer_qpn) {
-  uint32_t local = gm_qp_remote(1 - engine, peer_qpn);
+  uint32_t local = gm_qp_remote(gm_peer(engine), peer_qpn);
   return tb_invs[engine][local & 0xFFFFu];
 }
 
@@ -438,7 +442,7 @@ static void tb_fail_untracked(tb_dir *dir, int engine, const char *what, uint32_
    resend is counted and printed, and every other one fails. */
 static void tb_late_resend(int engine, const tb_inv *inv, const tb_header *header, uint32_t offset,
                            unsigned long long idle, long long cycle) {
-  const tb_dir *in = &tb_dirs[1 - engine];
+  const tb_dir *in = &tb_dirs[gm_peer(engine)];
   int found = 0;
   const tb_ack_event *ack = tb_covering_ack(inv, offset, &found);
   long long held_since = ack ? in->held_total - ack->held : 0;
@@ -484,7 +488,7 @@ static void tb_check_resend(int engine, const tb_header *header, const uint8_t *
   tb_set_bit(inv->sent, offset);
 
   /* A READ or atomic counts as answered by its responses, not by ACKs */
-  if (tb_read_sent(engine, gm_qp_remote(1 - engine, header->qpn) & 0xFFFFu, header->opcode,
+  if (tb_read_sent(engine, gm_qp_remote(gm_peer(engine), header->qpn) & 0xFFFFu, header->opcode,
                    header->psn, bytes + header->th + 16, idle,
                    offset < inv->cum || tb_bit(inv->sacked, offset))) {
   } else if (offset < inv->cum || tb_bit(inv->sacked, offset)) {
@@ -497,7 +501,7 @@ static void tb_check_resend(int engine, const tb_header *header, const uint8_t *
 
 /* An ACK leaving the responder: it covers only PSNs delivered intact */
 static void tb_check_ack(int engine, const uint8_t *bytes, const tb_header *header) {
-  uint32_t local = gm_qp_remote(1 - engine, header->qpn) & 0xFFFFu;
+  uint32_t local = gm_qp_remote(gm_peer(engine), header->qpn) & 0xFFFFu;
   tb_inv *inv = tb_invs[engine][local];
   const uint8_t *ext = bytes + header->th + 16;
   uint32_t cum = tb_be(ext + 1, 3);
@@ -604,7 +608,7 @@ static void tb_requester_pool(int engine, tb_inv *inv, tb_ack_event *event) {
   if (highest <= inv->acked) return;
   if (!inv->bitmap_held && tb_bitmaps_lent[engine] >= TB_REQUESTER_BITMAPS) {
     event->ignored = 1;
-    tb_dirs[1 - engine].count[TB_RANGES_IGNORED]++;
+    tb_dirs[gm_peer(engine)].count[TB_RANGES_IGNORED]++;
     return;
   }
   if (!inv->bitmap_held) {
@@ -628,11 +632,11 @@ static void tb_delivered(int engine, const tb_frame *frame, unsigned long long i
 
     /* Leave a request beyond the window unmarked, so an ACK that covers it fails */
     if (inv->contig < TB_TRACK_PSNS && ahead >= TB_WINDOW && ahead < TB_HALF_SPACE) {
-      tb_dirs[1 - engine].count[TB_BEYOND_WINDOW]++;
+      tb_dirs[gm_peer(engine)].count[TB_BEYOND_WINDOW]++;
       return;
     }
     if (offset >= TB_TRACK_PSNS && offset < TB_HALF_SPACE) {
-      tb_fail_untracked(&tb_dirs[1 - engine], engine, "received", header.psn, header.qpn);
+      tb_fail_untracked(&tb_dirs[gm_peer(engine)], engine, "received", header.psn, header.qpn);
       return;
     }
     if (offset < TB_TRACK_PSNS) tb_set_bit(inv->delivered, offset);
@@ -642,8 +646,8 @@ static void tb_delivered(int engine, const tb_frame *frame, unsigned long long i
     tb_ack_event *event = (tb_ack_event *)calloc(1, sizeof(tb_ack_event));
     int range;
     event->at = idle;
-    event->cycle = tb_dirs[1 - engine].now;
-    event->held = tb_dirs[1 - engine].held_total;
+    event->cycle = tb_dirs[gm_peer(engine)].now;
+    event->held = tb_dirs[gm_peer(engine)].held_total;
     event->cum = (tb_be(ext + 1, 3) + 1 - inv->send_base) & TB_PSN_MASK;
     event->sacks = ext[4] > 4 ? 4 : ext[4];
     for (range = 0; range < event->sacks; range++) {
@@ -681,8 +685,26 @@ void tb_link_config(int d, int drop, int duplicate, int reorder, int corrupt, in
   if (!dir->rng) dir->rng = 0x5851F42D4C957F2Dull * (uint64_t)(d + 3);
 }
 
+/* Transmit stops of engine d: a stop of min to max cycles starts in rate of 100,000 cycles */
+void tb_link_stops(int d, int rate, int min, int max) {
+  tb_dir *dir = &tb_dirs[d];
+  dir->stop_rate = rate;
+  dir->stop_min = min;
+  dir->stop_max = max < min ? min : max;
+  dir->stop_left = 0;
+}
+
+/* Draw the link's impairments of direction d from a seed of the test */
+void tb_link_seed(int d, int seed) {
+  tb_dirs[d].rng = 0x5851F42D4C957F2Dull * (uint64_t)(d + 3) ^ (0x9E3779B97F4A7C15ull * (uint32_t)seed);
+  if (!tb_dirs[d].rng) tb_dirs[d].rng = 1;
+}
+
+/* Loop engine e's transmit port back to its own receive port, so its QPs connect to each other */
+void tb_link_loopback(int engine, int on) { gm_set_loopback(engine, on); }
+
 void tb_link_canary(int engine, int key, long long va) {
-  tb_dir *dir = &tb_dirs[1 - engine];
+  tb_dir *dir = &tb_dirs[gm_peer(engine)];
   dir->canary_set = 1;
   dir->canary_key = (uint32_t)key;
   dir->canary_va = (uint64_t)va;
@@ -985,9 +1007,17 @@ void tb_link_tx_beat(int d, long long cycle, const svBitVecVal *data, const svBi
   dir->build_len = 0;
 }
 
-/* Pacing and transmit ready of engine d for this cycle */
+/* Pacing, stops and transmit ready of engine d for this cycle */
 int tb_link_cycle(int d) {
   tb_dir *dir = &tb_dirs[d];
+  if (dir->stop_left > 0) {
+    dir->stop_left--;
+    return 0;
+  }
+  if (dir->stop_rate && (int)(tb_dir_random(dir) % 100000) < dir->stop_rate) {
+    dir->stop_left = dir->stop_min + (int)(tb_dir_random(dir) % (uint32_t)(dir->stop_max - dir->stop_min + 1));
+    return 0;
+  }
   if (dir->pace) {
     dir->rx_tokens += TB_BYTE_EIGHTHS_PER_CYCLE;
     if (dir->rx_tokens > 8 * 128) dir->rx_tokens = 8 * 128;
@@ -1093,13 +1123,13 @@ void tb_link_rx_taken(int d, long long idle) {
   } else if (frame->forged) {
     dir->count[TB_DELIVERED_FORGED]++;
   } else if (!frame->quiet) {
-    tb_delivered(1 - d, frame, (unsigned long long)idle);
+    tb_delivered(gm_peer(d), frame, (unsigned long long)idle);
   }
 
   /* Bad copies of WRITE and READ response payload may be placed and overwritten */
   if ((frame->bad || frame->mac_error) && !frame->cut && !frame->quiet) {
     tb_header header = tb_parse(frame->bytes, frame->len);
-    int engine = 1 - d;
+    int engine = gm_peer(d);
     if (header.ok) {
       tb_read_bad_copy(engine, header.qpn, header.opcode, header.psn,
                        frame->bytes + header.th + 16, header.pay_len);
@@ -1129,7 +1159,7 @@ void tb_link_rx_taken(int d, long long idle) {
 /* An engine reset: its partial transmit frame is lost and its counters restart */
 void tb_link_engine_reset(int engine) {
   tb_dir *out = &tb_dirs[engine];
-  tb_dir *in = &tb_dirs[1 - engine];
+  tb_dir *in = &tb_dirs[gm_peer(engine)];
   uint32_t qpn;
   for (qpn = 0; qpn < GM_QPS; qpn++) {
     if (tb_invs[engine][qpn]) tb_invs[engine][qpn]->bitmap_held = 0;
@@ -1169,7 +1199,7 @@ static tb_frame *tb_inject(int d, long long cycle, const uint8_t *transport, int
   int udp_len = 8 + len + 4;
   tb_header header;
   memset(bytes, 0, 42);
-  tb_put_be(bytes, tb_addresses[1 - d].mac, 6);
+  tb_put_be(bytes, tb_addresses[gm_peer(d)].mac, 6);
   tb_put_be(bytes + 6, tb_addresses[d].mac, 6);
   tb_put_be(bytes + 12, 0x0800u, 2);
   bytes[14] = 0x45;
@@ -1178,7 +1208,7 @@ static tb_frame *tb_inject(int d, long long cycle, const uint8_t *transport, int
   bytes[22] = 64;
   bytes[23] = 17;
   tb_put_be(bytes + 26, tb_addresses[d].ipv4, 4);
-  tb_put_be(bytes + 30, tb_addresses[1 - d].ipv4, 4);
+  tb_put_be(bytes + 30, tb_addresses[gm_peer(d)].ipv4, 4);
   tb_fix_ipv4(bytes, 14);
   tb_put_be(bytes + 34, 0xC000u, 2);
   tb_put_be(bytes + 36, 0x4744u, 2);
@@ -1369,7 +1399,7 @@ int tb_link_qp_sequence_naks(int engine, int qpn) {
 /* Whether a request PSN toward a QP has left engine d (bit 0) and reached the QP intact (bit 1) */
 int tb_link_psn_state(int d, int qpn, int psn) {
   tb_inv *sender = tb_requester(d, (uint32_t)qpn);
-  tb_inv *receiver = tb_invs[1 - d][qpn & 0xFFFF];
+  tb_inv *receiver = tb_invs[gm_peer(d)][qpn & 0xFFFF];
   int state = 0;
   if (sender) {
     uint32_t offset = ((uint32_t)psn - sender->send_base) & TB_PSN_MASK;

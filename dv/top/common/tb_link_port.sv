@@ -7,6 +7,7 @@ module tb_link_port #(
     input  logic   tx_rst_n,
     input  logic   rx_rst_n,
     input  longint cycle,
+    input  int     rx_engine,
     input  longint rx_engine_idle,
     output longint tx_idle,
 
@@ -124,7 +125,7 @@ module tb_link_port #(
       end
     end
     if (!rx_rst_n && rx_tready && cycle != 0)
-      fail($sformatf("engine %0d rx_axis_tready high in reset", 1 - DIR));
+      fail($sformatf("engine %0d rx_axis_tready high in reset", rx_engine));
   end
 
 endmodule

@@ -160,7 +160,7 @@ task automatic post_read(input int e, input int qpn, input int len, input longin
   bit [511:0] record;
   int index = int'(sq_producer[e][qpn] & 16'hFFFF);
   longint target = laddr >= 0 ? laddr : buffer(e, len);
-  longint source = raddr >= 0 ? raddr : buffer(1 - e, len);
+  longint source = raddr >= 0 ? raddr : buffer(peer_engine(e), len);
   void'(tb_wqe(
       e,
       qpn,
@@ -170,7 +170,7 @@ task automatic post_read(input int e, input int qpn, input int len, input longin
       len,
       target,
       source,
-      rkey >= 0 ? rkey : data_key[1-e],
+      rkey >= 0 ? rkey : data_key[peer_engine(e)],
       lkey >= 0 ? lkey : data_key[e],
       0,
       record
@@ -186,8 +186,9 @@ task automatic post_atomic(input int e, input int qpn, input int opcode, input l
   bit [511:0] record;
   int index = int'(sq_producer[e][qpn] & 16'hFFFF);
   longint laddr = atomic_slot(e);
+  int remote = peer_engine(e);
   void'(tb_wqe(
-      e, qpn, index, opcode, flags, 8, laddr, raddr, data_key[1-e], data_key[e], 0, record
+      e, qpn, index, opcode, flags, 8, laddr, raddr, data_key[remote], data_key[e], 0, record
   ));
   tb_wqe_operands(e, qpn, index, compare, swap_add);
   record[447:384] = compare;

@@ -97,7 +97,7 @@ endtask
 // Post a SEND with a receive buffer at the peer a little longer than the message
 task automatic post_send_recv(input int e, input int qpn, input int peer_qpn, input int len,
                               input int opcode = WQE_SEND, input ring_e ring = RING_SQ);
-  post_recv(1 - e, peer_qpn, len + int'($urandom % 200));
+  post_recv(peer_engine(e), peer_qpn, len + int'($urandom % 200));
   post_send(e, qpn, len, opcode, ring);
 endtask
 
@@ -132,7 +132,7 @@ task automatic read_send_counters(input int responder, output send_counters_t va
   reg_read(responder, REG_RX_DROP_RNR, value.rnr);
   reg_read(responder, REG_RX_DROP_RESOURCE, value.resource);
   reg_read(responder, REG_NAK_TX, value.nak_tx);
-  reg_read(1 - responder, REG_TIMEOUTS, value.timeouts);
+  reg_read(peer_engine(responder), REG_TIMEOUTS, value.timeouts);
   reg_read(responder, REG_RX_ACCESS_ERRORS, value.access);
   reg_read(responder, REG_RX_DROP_QP_STATE, value.qp_state);
   reg_read(responder, REG_QP_ERRORS, value.qp_errors);

@@ -299,6 +299,20 @@ package tb_top_pkg;
     input longint cycle
   );
   import "DPI-C" function int tb_link_busy(input int d);
+  import "DPI-C" function void tb_link_stops(
+    input int d,
+    input int rate,
+    input int min,
+    input int max
+  );
+  import "DPI-C" function void tb_link_seed(
+    input int d,
+    input int seed
+  );
+  import "DPI-C" function void tb_link_loopback(
+    input int engine,
+    input int on
+  );
   import "DPI-C" function void tb_link_ecn_qp(
     input int d,
     input int qpn,
