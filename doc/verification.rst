@@ -78,8 +78,13 @@ Testbench
        one-beat frame of any bytes. No monitor follows these bench frames. The link counts the payload
        bytes of every request sent, sent again (a PSN the QP had already
        sent) and dropped, and the sequence and selective NAKs each engine
-       sends. Every transmitted frame is written to ``frames.txt`` in the
-       bench's build folder.
+       sends. A test can stop the transmit ready for a drawn number of
+       cycles at a set rate, and can seed a direction's impairments from
+       the test's seed. A loop-back switch per engine (``loop_back_engine``)
+       sends the engine's frames through its own direction back to its own
+       receive port, where every check still applies, and the model then
+       connects its QPs to QPs of the same engine. Every transmitted frame is
+       written to ``frames.txt`` in the bench's build folder.
    * - Reference model (``gdr_model.c``)
      - Keeps an image of each host memory, the region, CQ and MSI tables and
        every QP. A doorbell makes it take the posted WQEs in index order and

@@ -28,6 +28,7 @@ localparam int LOOP_STOP_MAX = 1500;
 
 bit loop_traffic_done;
 bit loop_reads;
+int loop_quiet_cycles = LOOP_QUIET_CYCLES;
 longint loop_last_frame;
 
 // Note the last beat the looped engine sent
@@ -51,7 +52,9 @@ endfunction
 
 // Lengths around one, two and three MTUs, and random ones up to max_len
 function automatic int loop_length(input int mtu, input int max_len);
-  case ($urandom % 6)
+  // Draw the choice once, since a case expression may be evaluated once per item
+  int choice = int'($urandom % 6);
+  case (choice)
     0: return 1 + int'($urandom % 64);
     1: return mtu - 1 + int'($urandom % 3);
     2: return 2 * mtu - 1 + int'($urandom % 3);
@@ -86,7 +89,7 @@ task automatic loop_outstanding(input string what);
   end
 endtask
 
-// End the test when nothing completes for LOOP_QUIET_CYCLES while completions are expected
+// End the test when nothing completes for a bound of cycles while completions are expected
 task automatic loop_watchdog();
   int last = -1;
   longint changed = cycle;
@@ -97,7 +100,7 @@ task automatic loop_watchdog();
     if (now != last || now == 0) begin
       last = now;
       changed = cycle;
-    end else if (cycle - changed >= LOOP_QUIET_CYCLES) begin
+    end else if (cycle - changed >= loop_quiet_cycles) begin
       fail($sformatf(
            "no completion for %0d cycles at cycle %0d with %0d completions still expected, last transmit beat at cycle %0d",
            cycle - changed,
@@ -115,13 +118,18 @@ endtask
 
 // Memory answering in 100 to 400 cycles with gaps on every channel, and the transmit stops
 task automatic loop_impair(input int drop_per_mille);
+  int ready_pct = LOOP_READY_PCT;
+  int stall_pct = LOOP_MEMORY_STALL_PCT;
+  void'($value$plusargs("loop_drop=%d", drop_per_mille));
+  void'($value$plusargs("loop_ready=%d", ready_pct));
+  void'($value$plusargs("loop_stall=%d", stall_pct));
   g_engine[LOOP_ENGINE].u_mem.read_latency  = LOOP_MEMORY_MIN;
   g_engine[LOOP_ENGINE].u_mem.read_spread   = LOOP_MEMORY_MAX - LOOP_MEMORY_MIN;
   g_engine[LOOP_ENGINE].u_mem.write_latency = LOOP_MEMORY_MIN;
   g_engine[LOOP_ENGINE].u_mem.write_spread  = LOOP_MEMORY_MAX - LOOP_MEMORY_MIN;
-  set_stall(LOOP_ENGINE, LOOP_MEMORY_STALL_PCT);
+  set_stall(LOOP_ENGINE, stall_pct);
   tb_link_seed(LOOP_ENGINE, int'($urandom));
-  tb_link_config(LOOP_ENGINE, drop_per_mille, 0, 0, 0, 0, 0, 0, LOOP_READY_PCT, 10, 0, 40);
+  tb_link_config(LOOP_ENGINE, drop_per_mille, 0, 0, 0, 0, 0, 0, ready_pct, 10, 0, 40);
   tb_link_stops(LOOP_ENGINE, LOOP_STOP_RATE, LOOP_STOP_MIN, LOOP_STOP_MAX);
 endtask
 
@@ -143,8 +151,9 @@ endtask
 // One WQE of a random kind from QP qpn to its peer, READs and atomics among them when asked
 task automatic loop_post(input int qpn, input int peer_qpn, input int mtu, input int max_len);
   int len = loop_length(mtu, max_len);
+  int kind = int'($urandom % (loop_reads ? 7 : 4));
   longint slot;
-  case ($urandom % (loop_reads ? 7 : 4))
+  case (kind)
     0: post_send_recv(LOOP_ENGINE, qpn, peer_qpn, len, WQE_SEND, RING_NONE);
     1: post_send_recv(LOOP_ENGINE, qpn, peer_qpn, len, WQE_SEND_IMM, RING_NONE);
     2: post_write(LOOP_ENGINE, qpn, len, WQE_WRITE, RING_NONE);
@@ -165,7 +174,7 @@ endtask
 // WRITE and SEND WQEs both ways on pairs of QPs of one engine, under memory gaps and stops
 task automatic loopback_traffic(input int drop_per_mille);
   int pairs = sized(8, 3);
-  int rounds = sized(8, 3);
+  int rounds = sized(16, 6);
   int burst = 6;
   int max_len = 9000;
   int mtu_code[$];
@@ -173,6 +182,7 @@ task automatic loopback_traffic(input int drop_per_mille);
   void'($value$plusargs("loop_pairs=%d", pairs));
   void'($value$plusargs("loop_rounds=%d", rounds));
   void'($value$plusargs("loop_max_len=%d", max_len));
+  void'($value$plusargs("loop_quiet=%d", loop_quiet_cycles));
   loop_reads = $test$plusargs("loop_reads");
 
   reset_both();
