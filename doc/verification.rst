@@ -173,6 +173,12 @@ and the corner its test exists for, and only sends less traffic.
    * - ``lane_head_order``
      - 16 rounds
      - 8 rounds
+   * - ``loopback_pairs``, ``loopback_pairs_loss``
+     - 8 pairs, 16 rounds
+     - 3 pairs, 6 rounds
+   * - ``loopback_many_pairs``
+     - 16 pairs, 16 rounds
+     - 16 pairs, 6 rounds
 
 The other tests have one form. ``sack_random`` runs its 20 pairs in both
 forms, because a smaller run no longer reaches the pool and window corners
@@ -1685,6 +1691,48 @@ pass, with memory equal to the model and every completion entry as the
 model expects. A READ test ends at the first step whose completions do not arrive,
 since the later steps build on it. These results come from one run of
 ``make test`` at seed 1 in its CI form.
+
+Loop-back tests
+---------------
+
+The loop-back tests in ``tb_tests_loopback.svh`` turn on the loop-back
+switch of engine 0 and leave engine 1 idle. Each QP pair has both QPs on
+engine 0, so one engine is requester and responder at once, and its
+transmit stops hold back its own ACKs and responses. Host memory answers in
+100 to 400 cycles with 30% gaps on every ready and valid, and the transmit
+port is ready in 60% of cycles, with stops of 100 to 1,500 cycles. Every
+round posts six WQEs on each QP of every pair, of random kind and length
+(one byte to three MTUs, with lengths next to each MTU multiple), with a
+receive WQE posted ahead of every SEND. A QP gets no more WQEs while 24 of
+its completions are owed. When nothing completes for 150,000 cycles while
+completions are expected, the test fails with one line a QP of what it
+still expects, the model's PSNs and the engine's TIMEOUTS, RETX_PACKETS and
+QP_ERRORS. At the end no QP may be in error, and the counters, memory,
+pools and context lines are checked as in every test. You can change the
+size with ``+loop_pairs``, ``+loop_rounds`` and ``+loop_max_len``, the
+impairments with ``+loop_drop`` (per mille), ``+loop_ready`` and
+``+loop_stall``, and the stop bound with ``+loop_quiet``. ``+loop_reads``
+mixes READs, compare-and-swap and fetch-and-add into the WQEs.
+
+.. list-table:: Loop-back tests
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - What it checks
+     - Status
+   * - ``loopback_pairs``
+     - WRITE, WRITE with immediate, SEND and SEND with immediate both ways
+       on each pair, lossless link
+     - Not yet run on this build
+   * - ``loopback_pairs_loss``
+     - The same with 2% of frames lost, so that go-back and selective
+       recovery run on one engine
+     - Not yet run on this build
+   * - ``loopback_many_pairs``
+     - 16 pairs with READs and atomics mixed in, so that 32 QPs post
+       receive WQEs into the shared receive WQE buffer
+     - Known issue
 
 The requester's side of three of those corner cases is covered by the
 retransmission unit testbench (``dv/unit/retx``, run by ``make test``). It

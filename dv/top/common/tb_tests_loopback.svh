@@ -172,18 +172,18 @@ task automatic loop_post(input int qpn, input int peer_qpn, input int mtu, input
 endtask
 
 // WRITE and SEND WQEs both ways on pairs of QPs of one engine, under memory gaps and stops
-task automatic loopback_traffic(input int drop_per_mille);
-  int pairs = sized(8, 3);
+task automatic loopback_traffic(input int drop_per_mille, input int pairs = 0, input bit reads = 0);
   int rounds = sized(16, 6);
   int burst = 6;
   int max_len = 9000;
   int mtu_code[$];
   logic [31:0] value;
+  if (pairs == 0) pairs = sized(8, 3);
   void'($value$plusargs("loop_pairs=%d", pairs));
   void'($value$plusargs("loop_rounds=%d", rounds));
   void'($value$plusargs("loop_max_len=%d", max_len));
   void'($value$plusargs("loop_quiet=%d", loop_quiet_cycles));
-  loop_reads = $test$plusargs("loop_reads");
+  loop_reads = reads || $test$plusargs("loop_reads");
 
   reset_both();
   check_pool_registers();
@@ -254,3 +254,9 @@ task automatic test_loopback_pairs_loss();
   loopback_traffic(20);
 endtask
 `TB_REGISTER_TEST(loopback_pairs_loss)
+
+// Sixteen pairs post more receive WQEs than the shared receive WQE buffer holds
+task automatic test_loopback_many_pairs();
+  loopback_traffic(0, 16, 1);
+endtask
+`TB_REGISTER_TEST(loopback_many_pairs)
