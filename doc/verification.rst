@@ -309,6 +309,16 @@ time.
      - 20
      - 600,000
      - Passes
+   * - ``loopback_pairs``
+     - 287,309
+     - about 70
+     - 1,100,000
+     - Passes
+   * - ``loopback_pairs_loss``
+     - 302,538
+     - about 70
+     - 1,100,000
+     - Passes
    * - ``parked_packets``
      - 74,714
      - 35
@@ -1724,15 +1734,16 @@ mixes READs, compare-and-swap and fetch-and-add into the WQEs.
    * - ``loopback_pairs``
      - WRITE, WRITE with immediate, SEND and SEND with immediate both ways
        on each pair, lossless link
-     - Not yet run on this build
+     - Passes (seeds 1 to 4, CI form, and seed 1, full form)
    * - ``loopback_pairs_loss``
      - The same with 2% of frames lost, so that go-back and selective
        recovery run on one engine
-     - Not yet run on this build
+     - Passes (seeds 1 to 4, CI form, and seed 1, full form)
    * - ``loopback_many_pairs``
      - 16 pairs with READs and atomics mixed in, so that 32 QPs post
        receive WQEs into the shared receive WQE buffer
-     - Known issue
+     - Known issue: the receive port stops on pipeline A's receive WQE
+       room, or the receive queue's bound checker fires first
 
 The requester's side of three of those corner cases is covered by the
 retransmission unit testbench (``dv/unit/retx``, run by ``make test``). It
