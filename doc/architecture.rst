@@ -454,7 +454,8 @@ then misses and refills like any other event.
 
 A QP that has no packet in flight when it is named keeps its turns until it
 starts one, stops wanting turns, or 4,096 cycles pass, and it is dropped
-after that packet. A QP refilled a moment earlier is still fetching its
+after that packet. Its next turn is read ahead of the round robin, so the
+waiting miss does not also wait for the other ready QPs. A QP refilled a moment earlier is still fetching its
 WQEs, and if it were dropped at once, five busy QPs of one set could take
 turns at the four ways without any of them sending. The cache names one QP
 at a time. After a request it names no other until the scheduler has
@@ -935,6 +936,14 @@ is full is marked for a refetch poke, a ``PB_SQ_DB`` without a new producer
 that decides the fetch again. A waiting poke is issued ahead of the round
 robin on every other take while the fetch queue and the buffer have room,
 so a steady stream of turns cannot hold it back until the ready set empties.
+
+Turns wait in a queue of four between the ready set and pipeline B. While
+the turn at its head is refused at its first offer, as a ``PB_SEND`` is
+while the new-job queue has no place, the ready set reads the next turn
+only once that queue is empty. A turn read then waits behind none, and its
+rate grant is at most one place of the new-job queue old. A turn taken at
+its first offer lets the queue fill again, so without that wait turns are
+read back to back.
 
 Retransmission jobs come from ``gdr_retx``. The hole cursor finds the WQE of
 a PSN from the message-start ring, or from ``oldest_start`` and
@@ -1511,6 +1520,15 @@ ready set until the limiter releases it, so no turn reads a grant older
 than the context. Only the newest computation of a slot releases it. A QP
 that is not limited never waits, so with no CNPs the limiter changes no
 latency.
+
+A released slot goes into a queue of four in the ready set, and its turn is
+read ahead of the round robin. The bucket goes on filling while the QP
+waits for its turn and is capped at RL_BURST, so a QP that waited behind
+every other ready QP would lose its rate whenever RL_BURST is close to one
+packet. With the turn queue kept short while turns wait for the new-job
+queue, the released QP's packet starts within two places of that queue.
+An entry whose slot is no longer ready when it reaches the head is
+dropped, and the slot then waits for the round robin.
 
 A closed slot goes on a pacing wheel of 64 one-tick positions in the
 limiter, with a linked list per position and one pop every two cycles. Its

@@ -1981,6 +1981,19 @@ passed fire within four ticks, and that deadlines more than 63 ticks ahead
 fire between 56 and 66 ticks after their insert, from the wheel's last
 position.
 
+The ready set testbench (``dv/unit/sched_ready``) drives
+``gdr_sched_ready`` alone with three busy QPs and one limited QP, and a
+client port that takes one turn every 50 cycles, as pipeline B does while
+the new-job queue is full. In each of 20 rounds the limited QP is released
+some cycles after its packet ended, and its turn must be taken at most 120
+cycles later (two places of the new-job queue and 20 cycles). A second case
+names a slot for eviction before its WQE lands, and its one turn must be
+taken at most 120 cycles after the landing. On the ready set of this
+version's start the released turn waited 147 to 187 cycles and the
+victim's 245, and both cases fail. With the release queue and the short
+turn queue the worst released turn waits 98 cycles (``sched_ready``, seed
+1).
+
 The rate limiter testbench (``dv/unit/rate_limiter``) has a case for the
 holes of a recovery round. In each of 16 rounds a limited QP takes a fresh
 grant for a new 4 KB packet and then resends one to eight holes, each

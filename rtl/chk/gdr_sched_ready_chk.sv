@@ -11,6 +11,9 @@ module gdr_sched_ready_chk
     input logic  [ SLOTS-1:0] pinned,
     input logic  [ SLOTS-1:0] desired,
     input logic               turn_take,
+    input logic               first_take,
+    input logic               turn_stalled,
+    input logic               turn_queued,
     input logic               bypass,
     input logic               poke_take,
     input logic  [SLOT_W-1:0] rd_slot,
@@ -38,12 +41,12 @@ module gdr_sched_ready_chk
   // One turn read a cycle, never for a slot with a turn in flight
   one_read :
   assert property (@(posedge clk) disable iff (checks_off) $onehot0(
-      {turn_take, bypass, poke_take}
+      {first_take, turn_take, bypass, poke_take}
   ));
 
   turn_not_in_flight :
   assert property (@(posedge clk) disable iff (checks_off)
-      (turn_take || bypass) |-> !inflight[rd_slot] && !block[rd_slot]);
+      (first_take || turn_take || bypass) |-> !inflight[rd_slot] && !block[rd_slot]);
 
   direct_not_in_flight :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -72,7 +75,13 @@ module gdr_sched_ready_chk
   // A turn starts only on a pinned slot, so the cache never hands over a slot under a turn
   turn_pinned :
   assert property (@(posedge clk) disable iff (checks_off)
-      (turn_take || bypass) |-> pinned[rd_slot]);
+      (first_take || turn_take || bypass) |-> pinned[rd_slot]);
+
+  // Nothing is read behind a turn while turns are refused
+  no_read_behind_refused :
+  assert property (@(posedge clk) disable iff (checks_off)
+      turn_stalled && turn_queued |->
+      !(first_take || turn_take || bypass || poke_take));
 
   handover_idle :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -80,6 +89,9 @@ module gdr_sched_ready_chk
 
   bypass_seen :
   cover property (@(posedge clk) disable iff (checks_off) bypass);
+
+  first_seen :
+  cover property (@(posedge clk) disable iff (checks_off) first_take);
 
   direct_seen :
   cover property (@(posedge clk) disable iff (checks_off) direct_take);
@@ -94,6 +106,9 @@ bind gdr_sched_ready gdr_sched_ready_chk u_gdr_sched_ready_chk (
     .pinned              (pinned),
     .desired             (desired),
     .turn_take           (turn_take),
+    .first_take          (first_take),
+    .turn_stalled        (turn_stalled),
+    .turn_queued         (turn_queued),
     .bypass              (bypass),
     .poke_take           (poke_take),
     .rd_slot             (rd_slot),

@@ -6,6 +6,7 @@ module gdr_sched_ready
   import gdr_rate_pkg::*;
 #(
     parameter int TURN_DEPTH       = 4,
+    parameter int RELEASE_DEPTH    = 4,
     parameter int REPOKE_DELAY     = 32,
     parameter int EVICT_WAIT_LIMIT = 4096
 ) (
@@ -88,6 +89,7 @@ module gdr_sched_ready
   logic unused_fifo_status;
 
   localparam int TURN_COUNT_W = $clog2(TURN_DEPTH + 1);
+  localparam int RELEASE_COUNT_W = $clog2(RELEASE_DEPTH + 1);
   localparam int HEAD_W = $bits(head_t);
   localparam int REPOKE_W = $clog2(REPOKE_DELAY + 1);
   localparam int EVICT_WAIT_W = $clog2(EVICT_WAIT_LIMIT + 1);
@@ -117,99 +119,118 @@ module gdr_sched_ready
   } read_kind_e;
 
   // Per-slot flags
-  logic          [       SLOTS-1:0] wants;
-  logic          [       SLOTS-1:0] retx;
-  logic          [       SLOTS-1:0] head_valid;
-  logic          [       SLOTS-1:0] holds;
-  logic          [       SLOTS-1:0] inflight;
-  logic          [       SLOTS-1:0] block;
-  logic          [       SLOTS-1:0] pinned;
-  logic          [       SLOTS-1:0] poke_want;
-  logic          [       SLOTS-1:0] qpn_known;
-  logic          [       SLOTS-1:0] fence_wait;
-  logic          [       SLOTS-1:0] timer_wait;
-  logic          [       SLOTS-1:0] atomic_wait;
-  logic          [       SLOTS-1:0] rd_wait;
-  logic          [       SLOTS-1:0] rate_wait;
-  logic          [       SLOTS-1:0] evicting;
-  logic          [       SLOTS-1:0] ready;
-  logic          [       SLOTS-1:0] ready_open;
-  logic          [       SLOTS-1:0] desired;
+  logic          [          SLOTS-1:0] wants;
+  logic          [          SLOTS-1:0] retx;
+  logic          [          SLOTS-1:0] head_valid;
+  logic          [          SLOTS-1:0] holds;
+  logic          [          SLOTS-1:0] inflight;
+  logic          [          SLOTS-1:0] block;
+  logic          [          SLOTS-1:0] pinned;
+  logic          [          SLOTS-1:0] poke_want;
+  logic          [          SLOTS-1:0] qpn_known;
+  logic          [          SLOTS-1:0] fence_wait;
+  logic          [          SLOTS-1:0] timer_wait;
+  logic          [          SLOTS-1:0] atomic_wait;
+  logic          [          SLOTS-1:0] rd_wait;
+  logic          [          SLOTS-1:0] rate_wait;
+  logic          [          SLOTS-1:0] evicting;
+  logic          [          SLOTS-1:0] ready;
+  logic          [          SLOTS-1:0] ready_open;
+  logic          [          SLOTS-1:0] desired;
 
   // Slot groups
-  slot_select_t                     select;
-  slot_event_t                      slot_event;
-  slot_flags_t   [ SLOT_GROUPS-1:0] group_flags;
-  slot_flags_t   [ SLOT_GROUPS-1:0] group_flags_next;
-  slot_read_t    [ SLOT_GROUPS-1:0] group_read;
-  slot_read_t                       read;
-  slot_group_t                      group;
-  logic                             wb_evicting;
-  logic                             wb_head_go;
-  logic                             direct_evicting;
+  slot_select_t                        select;
+  slot_event_t                         slot_event;
+  slot_flags_t   [    SLOT_GROUPS-1:0] group_flags;
+  slot_flags_t   [    SLOT_GROUPS-1:0] group_flags_next;
+  slot_read_t    [    SLOT_GROUPS-1:0] group_read;
+  slot_read_t                          read;
+  slot_group_t                         group;
+  logic                                wb_evicting;
+  logic                                wb_head_go;
+  logic                                direct_evicting;
 
   // Pickers
-  logic                             turn_pick_valid;
-  logic          [      SLOT_W-1:0] turn_pick;
-  logic                             turn_take;
-  logic                             pin_pick_valid;
-  logic          [      SLOT_W-1:0] pin_pick;
-  logic                             pin_pick_take;
-  logic                             doorbell_pin;
-  logic                             poke_pick_valid;
-  logic          [      SLOT_W-1:0] poke_pick;
-  logic                             poke_take;
-  logic                             poke_ready;
-  logic                             poke_first;
+  logic                                turn_pick_valid;
+  logic          [         SLOT_W-1:0] turn_pick;
+  logic                                turn_take;
+  logic                                first_take;
+  logic                                any_turn_take;
+  logic          [         SLOT_W-1:0] pick_slot;
+  logic                                pin_pick_valid;
+  logic          [         SLOT_W-1:0] pin_pick;
+  logic                                pin_pick_take;
+  logic                                doorbell_pin;
+  logic                                poke_pick_valid;
+  logic          [         SLOT_W-1:0] poke_pick;
+  logic                                poke_take;
+  logic                                poke_ready;
+  logic                                poke_first;
 
   // Issue
-  logic                             wb_wants;
-  logic                             bypass;
-  logic                             direct_take;
-  logic                             rd_en;
-  logic          [      SLOT_W-1:0] rd_slot;
-  read_kind_e                       rd_kind;
-  logic                             rd_valid_s1;
-  logic          [      SLOT_W-1:0] rd_slot_s1;
-  read_kind_e                       rd_kind_s1;
-  logic                             qpn_forward_s1;
-  logic          [       QPN_W-1:0] qpn_forward_value_s1;
-  logic                             head_forward_s1;
-  head_t                            head_forward_value_s1;
-  logic          [       QPN_W-1:0] qpn_rd_s1;
-  head_t                            head_rd_s1;
-  logic          [       QPN_W-1:0] turn_qpn_s1;
-  head_t                            turn_head_s1;
-  send_aux_t                        send_aux_s1;
-  sq_db_aux_t                       poke_aux_s1;
-  logic                             turn_push;
-  turn_t                            turn_in;
-  granted_turn_t                    turn_q_in;
-  granted_turn_t                    turn_q_out;
-  logic          [TURN_COUNT_W-1:0] turn_count;
-  logic                             turn_room_read;
-  logic                             turn_room_direct;
+  logic                                wb_wants;
+  logic                                bypass;
+  logic                                direct_take;
+  logic                                rd_en;
+  logic          [         SLOT_W-1:0] rd_slot;
+  read_kind_e                          rd_kind;
+  logic                                rd_valid_s1;
+  logic          [         SLOT_W-1:0] rd_slot_s1;
+  read_kind_e                          rd_kind_s1;
+  logic                                qpn_forward_s1;
+  logic          [          QPN_W-1:0] qpn_forward_value_s1;
+  logic                                head_forward_s1;
+  head_t                               head_forward_value_s1;
+  logic          [          QPN_W-1:0] qpn_rd_s1;
+  head_t                               head_rd_s1;
+  logic          [          QPN_W-1:0] turn_qpn_s1;
+  head_t                               turn_head_s1;
+  send_aux_t                           send_aux_s1;
+  sq_db_aux_t                          poke_aux_s1;
+  logic                                turn_push;
+  turn_t                               turn_in;
+  granted_turn_t                       turn_q_in;
+  granted_turn_t                       turn_q_out;
+  logic          [   TURN_COUNT_W-1:0] turn_count;
+  logic                                turn_room_read;
+  logic                                turn_room_direct;
+  logic                                turn_refused;
+  logic                                turn_stalled;
+  logic                                turn_queued;
+
+  // Limited slots released by the rate limiter
+  logic                                release_q_in_valid;
+  logic                                release_q_in_ready;
+  logic                                release_q_valid;
+  logic                                release_q_pop;
+  logic          [         SLOT_W-1:0] release_q_slot;
+  logic          [RELEASE_COUNT_W-1:0] release_q_count;
+  logic                                release_q_almost_full;
+  logic                                release_open;
+  logic                                evict_open;
+  logic                                first_valid;
+  logic          [         SLOT_W-1:0] first_slot;
 
   // Eviction
-  evict_state_e                     evict_state;
-  logic                             evict_busy;
-  logic                             evict_hold;
-  logic                             evict_wanted;
-  logic          [EVICT_WAIT_W-1:0] evict_wait;
-  logic          [      SLOT_W-1:0] evict_slot;
-  logic          [       QPN_W-1:0] evict_qpn;
-  logic                             evict_known;
-  logic          [    REPOKE_W-1:0] evict_delay;
-  logic                             evict_read;
-  logic                             flush_take;
-  logic                             repoke_push;
-  turn_t                            repoke_turn;
+  evict_state_e                        evict_state;
+  logic                                evict_busy;
+  logic                                evict_hold;
+  logic                                evict_wanted;
+  logic          [   EVICT_WAIT_W-1:0] evict_wait;
+  logic          [         SLOT_W-1:0] evict_slot;
+  logic          [          QPN_W-1:0] evict_qpn;
+  logic                                evict_known;
+  logic          [       REPOKE_W-1:0] evict_delay;
+  logic                                evict_read;
+  logic                                flush_take;
+  logic                                repoke_push;
+  turn_t                               repoke_turn;
 
   // Decode each slot index into the group it names and its slot within the group
   assign select.wb = slot_low(ctx_sched_wb_slot);
   assign select.evict = slot_low(evict_slot);
   assign select.direct = slot_low(exec_direct_slot);
-  assign select.turn = slot_low(turn_pick);
+  assign select.turn = slot_low(pick_slot);
   assign select.poke_pick = slot_low(poke_pick);
   assign select.pin = slot_low(pin_pick);
   assign select.fence = slot_low(exec_fence_slot);
@@ -224,7 +245,7 @@ module gdr_sched_ready
   assign group.wb = slot_high(ctx_sched_wb_slot, 1'b1);
   assign group.evict = slot_high(evict_slot, 1'b1);
   assign group.direct = slot_high(exec_direct_slot, 1'b1);
-  assign group.turn = slot_high(turn_pick, 1'b1);
+  assign group.turn = slot_high(pick_slot, 1'b1);
   assign group.poke_pick = slot_high(poke_pick, 1'b1);
   assign group.pin = slot_high(pin_pick, 1'b1);
   assign group.fence = slot_high(exec_fence_slot, 1'b1);
@@ -310,31 +331,86 @@ module gdr_sched_ready
       .pick_index(poke_pick)
   );
 
-  // Start one turn read a cycle: the round robin, then a write-back that finds the QP ready
-  // while nothing else is picked, then a refetch poke. A poke waiting for room goes first on
-  // every other take, because a steady stream of turns would otherwise hold it back until the
-  // ready set empties.
+  // Queue each slot the rate limiter releases. Its bucket fills while it waits for a turn, and
+  // a bucket of one MTU overflows within a few ticks, so the slot goes ahead of the round
+  // robin. An entry whose slot is not ready when it reaches the head is dropped, and the slot
+  // then waits for the round robin.
+  assign release_q_in_valid = rate_sched_release_valid && release_q_in_ready;
+
+  gdr_fifo #(
+      .T    (logic [SLOT_W-1:0]),
+      .DEPTH(RELEASE_DEPTH)
+  ) u_release_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (release_q_in_valid),
+      .in_ready   (release_q_in_ready),
+      .in_data    (rate_sched_release_slot),
+      .out_valid  (release_q_valid),
+      .out_ready  (release_q_pop),
+      .out_data   (release_q_slot),
+      .count      (release_q_count),
+      .almost_full(release_q_almost_full)
+  );
+
+  assign release_open = release_q_valid && ready[release_q_slot];
+  assign release_q_pop = release_q_valid && ((first_take && !evict_open) || !release_open);
+
+  // Let the slot the cache waits for send its one packet ahead of the round robin too, since
+  // a miss of its set waits until the slot is flushed
+  assign evict_open = (evict_state == EVICT_WAIT) && ready[evict_slot];
+  assign first_valid = evict_open || release_open;
+  assign first_slot = evict_open ? evict_slot : release_q_slot;
+
+  // While turns are refused at their first offer, as they are while the new-job queue has no
+  // place, read the next turn only once the queue is empty. The turn read then waits behind
+  // none, so a released limited QP reaches pipeline B within two places of the new-job queue.
+  // A turn taken at its first offer lets the queue fill again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_refused <= 1'b0;
+      turn_stalled <= 1'b0;
+    end else begin
+      turn_refused <= ready_turn_valid && !ready_turn_ready;
+      if (ready_turn_valid && !ready_turn_ready) begin
+        turn_stalled <= 1'b1;
+      end else if (ready_turn_valid && !turn_refused) begin
+        turn_stalled <= 1'b0;
+      end
+    end
+  end
+
+  // Start one turn read a cycle: a slot that goes first, the round robin, then a write-back
+  // that finds the QP ready while nothing else is picked, then a refetch poke. A poke waiting
+  // for room goes first on every other take, because a steady stream of turns would otherwise
+  // hold it back until the ready set empties.
   assign wb_evicting = evict_hold && (evict_slot == ctx_sched_wb_slot);
   assign wb_head_go = read.wb_head_open && (!read.wb_atomic_wait || slot_event.wb_atomic_clear) &&
       (!read.wb_fence_wait || slot_event.wb_fence_clear);
   assign wb_wants = ctx_sched_wb_valid && slot_event.wb_wants && read.wb_idle && !wb_evicting &&
       read.wb_pinned && !slot_event.wb_rate_limited &&
       (ctx_sched_wb_req.retx_active || wb_head_go);
-  assign turn_room_read = (TURN_COUNT_W + 1)'(turn_count) + (TURN_COUNT_W + 1)'(rd_valid_s1) <
-      (TURN_COUNT_W + 1)'(TURN_DEPTH - 1);
+  assign turn_queued = (turn_count != '0) || rd_valid_s1;
+  assign turn_room_read = !(turn_stalled && turn_queued) &&
+      ((TURN_COUNT_W + 1)'(turn_count) + (TURN_COUNT_W + 1)'(rd_valid_s1) <
+       (TURN_COUNT_W + 1)'(TURN_DEPTH - 1));
   assign turn_room_direct = (turn_count < TURN_COUNT_W'(TURN_DEPTH));
   assign poke_ready = poke_pick_valid && turn_room_read && (buf_table_avail != '0) &&
       fetch_ready_space;
-  assign turn_take = turn_pick_valid && turn_room_read && !(poke_first && poke_ready);
-  assign bypass = !turn_take && wb_wants && turn_room_read && !(poke_first && poke_ready);
-  assign poke_take = !turn_take && !bypass && poke_ready;
-  assign evict_read = (evict_state == EVICT_IDLE) && ctx_sched_evict_req_valid && !turn_take &&
-      !bypass && !poke_take;
-  assign rd_en = turn_take || bypass || poke_take || evict_read;
+  assign first_take = first_valid && turn_room_read && !(poke_first && poke_ready);
+  assign turn_take = !first_take && turn_pick_valid && turn_room_read &&
+      !(poke_first && poke_ready);
+  assign any_turn_take = first_take || turn_take;
+  assign pick_slot = first_take ? first_slot : turn_pick;
+  assign bypass = !any_turn_take && wb_wants && turn_room_read && !(poke_first && poke_ready);
+  assign poke_take = !any_turn_take && !bypass && poke_ready;
+  assign evict_read = (evict_state == EVICT_IDLE) && ctx_sched_evict_req_valid &&
+      !any_turn_take && !bypass && !poke_take;
+  assign rd_en = any_turn_take || bypass || poke_take || evict_read;
 
   always_comb begin
-    if (turn_take) begin
-      rd_slot = turn_pick;
+    if (any_turn_take) begin
+      rd_slot = pick_slot;
       rd_kind = read.turn_retx ? RD_RETX : RD_SEND;
     end else if (bypass) begin
       rd_slot = ctx_sched_wb_slot;
@@ -568,7 +644,7 @@ module gdr_sched_ready
     slot_event.repoke_push = repoke_push;
     slot_event.evict_known = evict_known;
     slot_event.poke_take = poke_take;
-    slot_event.turn_take = turn_take;
+    slot_event.turn_take = any_turn_take;
     slot_event.bypass = bypass;
     slot_event.direct_take = direct_take;
     slot_event.fence_valid = exec_fence_valid;
@@ -624,13 +700,15 @@ module gdr_sched_ready
       poke_first <= 1'b0;
     end else if (poke_take) begin
       poke_first <= 1'b0;
-    end else if (turn_take || bypass) begin
+    end else if (any_turn_take || bypass) begin
       poke_first <= 1'b1;
     end
   end
 
 
 
-  assign unused_fifo_status = ^{turn_q_in_ready, turn_q_almost_full};
+  assign unused_fifo_status = ^{
+    turn_q_in_ready, turn_q_almost_full, release_q_count, release_q_almost_full
+  };
 
 endmodule
