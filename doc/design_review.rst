@@ -308,7 +308,7 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        two-engine test, streams WRITEs of 4 KB on four requester QPs of one
        set and rings a fifth QP of the set, whose WRITE must land while the
        streams still run. It no longer hangs, but the fifth WRITE lands
-       1,900 cycles before the streams end, short of the 2,000 the test
+       1,450 cycles before the streams end, short of the 2,000 the test
        asks, so it stays a known issue (reasons in
        ``dv/known_issues.txt``).
 
