@@ -273,9 +273,10 @@ included.
      - ``retx_ctx_client_ready``
 
 ``retx_ctx_client_ready`` leaves out the retransmission unit's job and
-search queues, because a client operation adds a job or a search only below
-their soft limits, which the execute stage checks itself. A parser event
-can pass those limits, so it waits for their room. The job queue drains as
+search queues, because a client operation never starts a search and adds a
+job only below the job queue's soft limit, which the execute stage checks
+itself. A parser event can pass that limit and is the only operation that
+starts a search, so it waits for the room of both. The job queue drains as
 fast as pipeline B confirms retransmissions, and a confirm never waits for
 it. ``sched_ctx_exec_ready`` covers the send-queue table's event queue and
 the error queue to the retransmission unit, which both drain without
@@ -1205,14 +1206,71 @@ holes therefore stop at a soft limit of 7 jobs (queued and in the stages), 8
 below the ready limit. A ``PB_RETX`` turn that finds the job queue at the
 soft limit is declined: it makes no job, the cursor stays and ``retx_active``
 stays set, so a later turn takes the same PSN. The expander sends a hole only
-below the same limit. An ACK that would start a hole round while two searches
-are queued or in the bitmap stages leaves the round to a later ACK, and
-``round_end`` stays where it was. When no later ACK shows the holes, the
-timeout resends them, so with many QPs in recovery at once some holes wait
-for the timeout that a longer search queue would have sent at once. Only single jobs and queued selective
-resends of received events can then pass the soft limits, at most one per
+below the same limit and keeps the rest of its search until then. Only
+single jobs of received events can pass the soft limit, at most one per
 operation, so the ready stays high through a go-back round and received
 ACKs reach the execute stage without waiting for the scheduler.
+
+Only a received ACK starts a hole round or queues a selective resend behind
+one, and its ready kept a place in the search queue for it at issue, so the
+execute stage always starts the round that the ACK asks for. Many QPs in
+recovery at once can fill the search queue. Received events then wait at
+issue until the expander has passed a search's holes to the locator, while
+turns, confirms and timer expiries go on. A hole of an open READ or atomic
+becomes a lookup, and the expander sends a hole only while no lookup is
+queued or in the bitmap stages, so the lookup queue always takes it.
+
+Every operation issued into pipeline B finds room, kept at issue, in each
+queue of ``gdr_retx`` that its execute stage may write, and no such queue
+drains only through operations that wait for its room.
+
+.. list-table:: Queues of ``gdr_retx`` and ``gdr_timer_wheel``
+   :header-rows: 1
+   :widths: 18 30 28 24
+
+   * - Queue
+     - Written by
+     - Drained by
+     - Room kept by
+   * - Job (32)
+     - Selective resends of ``PB_RX``; ``PB_RETX`` turns and the hole
+       expander below the soft limit
+     - The scheduler, as transmit records free; the confirms that free them
+       wait only for ``retx_ctx_client_ready``
+     - ``retx_ctx_exec_ready`` (15); the soft limit (7) in the execute stage
+       and the expander
+   * - Search (16)
+     - ``PB_RX`` only
+     - The hole expander, into the job queue
+     - ``retx_ctx_exec_ready`` (4)
+   * - Completion run (32)
+     - Every operation of the QP that crosses a message start, an error run,
+       the flush run of a ``PB_SQ_DB``
+     - The completion writer, one entry a cycle
+     - Both readies (15)
+   * - Timer request (32)
+     - ``PB_TIMER``
+     - The wheel's command register, which takes turns with the walk and
+       never waits for pipeline B
+     - Both readies (15)
+   * - Error (32)
+     - Own errors of ``PB_RX``, ``PB_TIMER`` and ``PB_RDREQ``, the first
+       operation after a MODIFY to ERROR; scheduler errors below 14
+     - Pipeline A, client 1
+     - Both readies (15)
+   * - Response, lookup, drop (32 each)
+     - Responses and drops of ``PB_RX``; lookups of ``PB_RX``, ``PB_RETX``,
+       ``PB_TIMER`` and the expander
+     - The request table, placement's drop port
+     - Both readies (15)
+   * - Timer allocation (4)
+     - The send execute stage, only while an entry is offered
+     - The wheel's command register
+     - The offer, made only below 4
+   * - Expiry (8)
+     - The wheel's walk, only with room
+     - Pipeline B, client 1 (``PB_TIMER``)
+     - The walk waits for room and commands go on meanwhile
 
 ``oldest_psn``, ``oldest_start`` and ``oldest_wqe`` are kept up to date by a
 completion walker inside ``gdr_retx`` rather than by a search. Every

@@ -37,6 +37,8 @@ module gdr_retx_chk
     input logic                              locate_job_valid,
     input logic                              job_in_ready,
     input logic                              lookup_push,
+    input logic                              hole_lookup,
+    input logic                              bitmap_lookup_valid,
     input logic                              lookup_in_ready,
     input logic                              locate_run_valid,
     input logic                              run_in_ready,
@@ -135,6 +137,10 @@ module gdr_retx_chk
 
   err_room :
   assert property (@(posedge clk) disable iff (checks_off) err_push |-> err_in_ready);
+
+  // A hole's lookup never meets one from the bitmap stages, so neither is lost
+  hole_lookup_alone :
+  assert property (@(posedge clk) disable iff (checks_off) hole_lookup |-> !bitmap_lookup_valid);
 
   cpl_room :
   assert property (@(posedge clk) disable iff (checks_off) cpl_push |-> cpl_in_ready);
@@ -304,6 +310,8 @@ bind gdr_retx gdr_retx_chk #(
     .locate_job_valid          (locate_job_valid),
     .job_in_ready              (job_in_ready),
     .lookup_push               (lookup_push),
+    .hole_lookup               (hole_lookup),
+    .bitmap_lookup_valid       (bitmap_lookup_valid),
     .lookup_in_ready           (lookup_in_ready),
     .locate_run_valid          (locate_run_valid),
     .run_in_ready              (run_in_ready),

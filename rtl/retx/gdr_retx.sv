@@ -25,19 +25,19 @@ module gdr_retx
     output logic         retx_ctx_client_ready,
 
     // Retransmission jobs and confirm verdicts to the scheduler
-    output logic                                           retx_sched_job_valid,
-    input  logic                                           retx_sched_job_ready,
-    output gdr_tx_job_t                                    retx_sched_job,
-    output logic                                           retx_sched_push_valid,
-    output logic        [                       QPN_W-1:0] retx_sched_push_qpn,
-    output logic                                           retx_sched_confirm_valid,
-    output logic        [gdr_sched_pkg::CONFIRM_TAG_W-1:0] retx_sched_confirm_tag,
-    output logic                                           retx_sched_confirm_keep,
-    output logic                                           retx_sched_acked_valid,
-    output logic        [                       QPN_W-1:0] retx_sched_acked_qpn,
-    output logic        [                       PSN_W-1:0] retx_sched_acked_psn,
-    output logic        [                 SACK_RANGES-1:0] retx_sched_marks_valid,
-    output gdr_sack_range_t [               SACK_RANGES-1:0] retx_sched_marks,
+    output logic                                               retx_sched_job_valid,
+    input  logic                                               retx_sched_job_ready,
+    output gdr_tx_job_t                                        retx_sched_job,
+    output logic                                               retx_sched_push_valid,
+    output logic            [                       QPN_W-1:0] retx_sched_push_qpn,
+    output logic                                               retx_sched_confirm_valid,
+    output logic            [gdr_sched_pkg::CONFIRM_TAG_W-1:0] retx_sched_confirm_tag,
+    output logic                                               retx_sched_confirm_keep,
+    output logic                                               retx_sched_acked_valid,
+    output logic            [                       QPN_W-1:0] retx_sched_acked_qpn,
+    output logic            [                       PSN_W-1:0] retx_sched_acked_psn,
+    output logic            [                 SACK_RANGES-1:0] retx_sched_marks_valid,
+    output gdr_sack_range_t [                 SACK_RANGES-1:0] retx_sched_marks,
 
     // Errors found by the scheduler
     input  logic           sched_retx_err_valid,
@@ -78,12 +78,12 @@ module gdr_retx
     output ort_lookup_t    retx_rdreq_lookup,
 
     // Retired requests, sent round pipeline B to walk the QP on
-    input  logic           rdreq_retx_report_valid,
-    output logic           rdreq_retx_report_ready,
-    input  ort_report_t    rdreq_retx_report,
-    output logic           retx_ctx_op_valid,
-    input  logic           retx_ctx_op_ready,
-    output gdr_pb_op_t     retx_ctx_op,
+    input  logic        rdreq_retx_report_valid,
+    output logic        rdreq_retx_report_ready,
+    input  ort_report_t rdreq_retx_report,
+    output logic        retx_ctx_op_valid,
+    input  logic        retx_ctx_op_ready,
+    output gdr_pb_op_t  retx_ctx_op,
 
     // Cells of ACKs, NAKs, CNPs and stale events, freed through placement
     output logic           retx_place_drop_valid,
@@ -117,10 +117,9 @@ module gdr_retx
   localparam int FREE_MIN = EXEC_SLACK + LOCATE_STAGES + BITMAP_STAGES + 1;
   localparam int HOLE_FREE_MIN = EXEC_SLACK + BITMAP_STAGES + 1;
 
-  // Soft limits for turns, holes and new hole rounds, below the ready limits by a margin that
-  // single jobs and queued selective resends of received events may use
+  // Soft limit for turns and holes, below the ready limit by a margin that single jobs of
+  // received events may use
   localparam int JOB_SOFT = OUT_DEPTH - FREE_MIN - EXEC_SLACK;
-  localparam int SEARCH_SOFT = HOLE_DEPTH - HOLE_FREE_MIN - 2;
   localparam int BUSY_W = $clog2(LOCATE_STAGES + BITMAP_STAGES + 1);
   localparam int SUM_W = COUNT_W + 1;
   localparam int HOLE_SUM_W = HOLE_COUNT_W + 1;
@@ -129,8 +128,8 @@ module gdr_retx
     $error("gdr_retx: OUT_DEPTH must exceed EXEC_SLACK plus the bitmap and locator stages");
   end
 
-  if (HOLE_DEPTH < HOLE_FREE_MIN + 3) begin : g_bad_hole_depth
-    $error("gdr_retx: HOLE_DEPTH must exceed EXEC_SLACK plus the bitmap stages by three");
+  if (HOLE_DEPTH < HOLE_FREE_MIN + 1) begin : g_bad_hole_depth
+    $error("gdr_retx: HOLE_DEPTH must exceed EXEC_SLACK plus the bitmap stages");
   end
 
   if (JOB_SOFT < 1) begin : g_bad_job_soft
@@ -167,7 +166,6 @@ module gdr_retx
   // Execute stage
   logic                                              holes_exec_busy;
   logic                                              jobs_exec_room;
-  logic                                              searches_exec_room;
   logic                                              lookups_busy;
   logic           [                 SACK_RANGES-1:0] exec_marks_valid;
   logic                                              exec_post_valid;
@@ -193,7 +191,6 @@ module gdr_retx
       .regs_tick_count         (regs_tick_count),
       .holes_exec_busy         (holes_exec_busy),
       .jobs_exec_room          (jobs_exec_room),
-      .searches_exec_room      (searches_exec_room),
       .lookups_exec_busy       (lookups_busy),
       .pool_exec_available     (pool_available),
       .pool_exec_handle        (pool_handle),
@@ -230,19 +227,19 @@ module gdr_retx
   );
 
   // Bitmap stages
-  logic  [       1:0] bitmap_busy_job;
-  logic  [       1:0] bitmap_busy_lookup;
-  logic  [       1:0] bitmap_busy_run;
-  logic  [       1:0] bitmap_busy_search;
-  logic               bitmap_single_next;
-  logic               bitmap_post_valid;
-  post_t              bitmap_post;
-  logic               bitmap_lookup_valid;
-  ort_lookup_t        bitmap_lookup;
-  logic               bitmap_search_valid;
-  post_t              bitmap_search;
-  logic  [WINDOW-1:0] bitmap_search_holes;
-  logic               bitmap_confirm_keep;
+  logic        [       1:0] bitmap_busy_job;
+  logic        [       1:0] bitmap_busy_lookup;
+  logic        [       1:0] bitmap_busy_run;
+  logic        [       1:0] bitmap_busy_search;
+  logic                     bitmap_single_next;
+  logic                     bitmap_post_valid;
+  post_t                    bitmap_post;
+  logic                     bitmap_lookup_valid;
+  ort_lookup_t              bitmap_lookup;
+  logic                     bitmap_search_valid;
+  post_t                    bitmap_search;
+  logic        [WINDOW-1:0] bitmap_search_holes;
+  logic                     bitmap_confirm_keep;
 
   gdr_retx_bitmap u_bitmap (
       .clk                 (clk),
@@ -605,13 +602,11 @@ module gdr_retx
   logic                      lookup_push;
   ort_lookup_t               lookup_in;
 
-  // Take a hole's lookup only beside no lookup of the execute stage and below the room that
-  // stage's operations in flight may still need, in the bitmap stages or still to come. A hole
-  // dropped here is looked up by the timeout's round.
-  assign hole_lookup = hole_open && !bitmap_lookup_valid &&
-      (SUM_W'(lookup_count) < SUM_W'(OUT_DEPTH - EXEC_SLACK - BITMAP_STAGES - 1));
+  // Take every hole's lookup. The expander sends a hole only while no lookup is queued or in
+  // the bitmap stages, so the queue is empty and the bitmap stages offer none beside it.
+  assign hole_lookup = hole_open;
   assign lookup_push = bitmap_lookup_valid || hole_lookup;
-  assign lookup_in = bitmap_lookup_valid ? bitmap_lookup : retx_rdreq_job_probe;
+  assign lookup_in   = bitmap_lookup_valid ? bitmap_lookup : retx_rdreq_job_probe;
 
   gdr_fifo #(
       .T    (ort_lookup_t),
@@ -671,8 +666,8 @@ module gdr_retx
   // Room for every operation the cache may have issued
   // ---------------------------------------------------------------------
 
-  logic [BUSY_W-1:0] busy_job;
-  logic [BUSY_W-1:0] busy_run;
+  logic [    BUSY_W-1:0] busy_job;
+  logic [    BUSY_W-1:0] busy_run;
 
   logic [    BUSY_W-1:0] busy_lookup;
   logic [HOLE_SUM_W-1:0] busy_search;
@@ -682,10 +677,10 @@ module gdr_retx
   assign busy_lookup = BUSY_W'($countones({bitmap_busy_lookup, bitmap_lookup_valid}));
   assign busy_search = HOLE_SUM_W'($countones({bitmap_busy_search, bitmap_search_valid}));
 
-  // Give client operations a ready without the job and search queues. They post a job or a
-  // search only below the soft limits, checked in the execute stage, and the scheduler drains
-  // the job queue only as fast as pipeline B confirms its retransmissions, so a confirm must
-  // never wait for room in that queue.
+  // Give client operations a ready without the job and search queues. They never start a
+  // search and post a job only below the soft limit, checked in the execute stage, and the
+  // scheduler drains the job queue only as fast as pipeline B confirms its retransmissions, so a
+  // confirm must never wait for room in that queue.
   assign retx_ctx_client_ready =
       (SUM_W'(run_count) + SUM_W'(busy_run) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(timer_count) + SUM_W'(exec_timer_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
@@ -694,8 +689,8 @@ module gdr_retx
       (SUM_W'(lookup_count) + SUM_W'(busy_lookup) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(drop_count) + SUM_W'(exec_drop_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN));
 
-  // Hold parser events back also for the job and search queues, where a received event may
-  // pass the soft limits
+  // Hold parser events back also for the job and search queues, because a received event may
+  // pass the job queue's soft limit and is the only operation that starts a search
   assign retx_ctx_exec_ready = retx_ctx_client_ready &&
       (SUM_W'(job_count) + SUM_W'(busy_job) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (HOLE_SUM_W'(holes_count) + busy_search <= HOLE_SUM_W'(HOLE_DEPTH - HOLE_FREE_MIN));
@@ -705,9 +700,7 @@ module gdr_retx
   // issued its ranges, so the round's jobs leave in PSN order.
   assign holes_go = !bitmap_single_next && jobs_exec_room && !lookups_busy && !hole_open;
 
-  // Keep turns, holes and new hole rounds below the soft limits
+  // Keep turns and holes below the soft limit
   assign jobs_exec_room = (SUM_W'(job_count) + SUM_W'(busy_job) + 1'b1 <= SUM_W'(JOB_SOFT));
-  assign searches_exec_room = (HOLE_SUM_W'(holes_count) + busy_search + 1'b1 <=
-      HOLE_SUM_W'(SEARCH_SOFT));
 
 endmodule

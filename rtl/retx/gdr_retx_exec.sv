@@ -18,9 +18,8 @@ module gdr_retx_exec
     // Holes of earlier rounds are still on their way to the locator
     input logic holes_exec_busy,
 
-    // Room for a turn's job and for a new hole search below the queues' soft limits
+    // Room for a turn's job below the job queue's soft limit
     input logic jobs_exec_room,
-    input logic searches_exec_room,
 
     // A lookup of the request table has ranges still to issue
     input logic lookups_exec_busy,
@@ -138,7 +137,6 @@ module gdr_retx_exec
       .regs_tick_count     (regs_tick_count),
       .holes_exec_busy     (holes_exec_busy),
       .jobs_exec_room      (jobs_exec_room),
-      .searches_exec_room  (searches_exec_room),
       .lookups_exec_busy   (lookups_exec_busy),
       .pool_exec_available (pool_exec_available),
       .probe_exec_hit      (probe_exec_hit),

@@ -20,9 +20,8 @@ module gdr_retx_recover
     // Holes of earlier rounds are still on their way to the locator
     input logic holes_exec_busy,
 
-    // Room for a turn's job and for a new hole search below the queues' soft limits
+    // Room for a turn's job below the job queue's soft limit
     input logic jobs_exec_room,
-    input logic searches_exec_room,
 
     // A lookup of the request table has ranges still to issue
     input logic lookups_exec_busy,
@@ -291,10 +290,10 @@ module gdr_retx_recover
   )) : gdr_psn_before(
       req.round_end, req.sack_end
   );
-  // Leave the round to a later ACK while the search queue is past its soft limit, so searches
-  // never hold pipeline B's ready low
+  // Start the round whatever the search queue holds, because the ready of a received event
+  // kept a place there for it at issue
   assign hole_round = marks_shown && held_after && !round_active && !rnr_waiting &&
-      searches_exec_room && (!round_end_inside || round_end_below_marks);
+      (!round_end_inside || round_end_below_marks);
 
   // Resend a selectively NAKed PSN that no round covers, and not twice for one NAK
   assign sel_inside = ack_ok && (ack.syndrome == SYN_NAK_SEL) && (ack_move ? !gdr_psn_before(

@@ -32,68 +32,68 @@ module tb_retx;
   );
 
   // DUT ports
-  logic                        exec_valid;
-  gdr_pb_exec_t                exec;
-  logic                        exec_failed = 1'b0;
-  gdr_req_t                    req_next;
-  logic                        exec_ready;
-  logic                        client_ready;
-  logic           [TICK_W-1:0] tick;
-  logic                        job_valid;
-  logic                        job_ready;
-  gdr_tx_job_t                 job;
-  logic                        confirm_valid;
-  logic           [       7:0] confirm_tag;
-  logic                        confirm_keep;
-  logic                        acked_valid;
-  logic           [ QPN_W-1:0] acked_qpn;
-  logic           [ PSN_W-1:0] acked_psn;
-  logic           [SACK_RANGES-1:0] marks_valid;
+  logic                              exec_valid;
+  gdr_pb_exec_t                      exec;
+  logic                              exec_failed = 1'b0;
+  gdr_req_t                          req_next;
+  logic                              exec_ready;
+  logic                              client_ready;
+  logic            [     TICK_W-1:0] tick;
+  logic                              job_valid;
+  logic                              job_ready;
+  gdr_tx_job_t                       job;
+  logic                              confirm_valid;
+  logic            [            7:0] confirm_tag;
+  logic                              confirm_keep;
+  logic                              acked_valid;
+  logic            [      QPN_W-1:0] acked_qpn;
+  logic            [      PSN_W-1:0] acked_psn;
+  logic            [SACK_RANGES-1:0] marks_valid;
   gdr_sack_range_t [SACK_RANGES-1:0] marks;
-  logic                        sched_err_valid;
-  logic                        sched_err_ready;
-  gdr_err_event_t              sched_err;
-  logic                        err_valid;
-  logic                        err_ready;
-  gdr_pa_op_t                  err;
-  logic                        insert_valid;
-  logic                        insert_ready;
-  logic           [ TMR_W-1:0] insert_handle;
-  logic           [ QPN_W-1:0] insert_qpn;
-  logic           [TICK_W-1:0] insert_deadline;
-  logic                        free_valid;
-  logic                        free_ready;
-  logic           [ TMR_W-1:0] free_handle;
-  logic                        resp_valid;
-  ort_event_t                  resp;
-  ort_probe_t                  probe;
-  ort_probe_hit_t              probe_hit = '0;
-  ort_lookup_t                 job_probe;
-  logic                        job_open = 1'b0;
-  logic                        walk_busy = 1'b0;
-  logic                        lookup_valid;
-  logic                        lookup_ready;
-  ort_lookup_t                 lookup;
-  logic                        report_valid = 1'b0;
-  logic                        report_ready;
-  ort_report_t                 report = '0;
-  logic                        rdreq_op_valid;
-  logic                        rdreq_op_ready = 1'b1;
-  gdr_pb_op_t                  rdreq_op;
-  logic                        kill_valid;
-  logic                        kill_keep;
-  logic           [ QPN_W-1:0] kill_qpn;
-  logic                        rd_cpl_valid;
-  ort_cpl_t                    rd_cpl;
-  logic                        rd_cpl_hit = 1'b0;
-  logic           [       7:0] rd_cpl_opcode = '0;
-  logic                        cpl_valid;
-  logic                        cpl_ready;
-  gdr_cpl_req_t                cpl;
-  logic           [       9:0] stats;
-  logic                        drop_valid;
-  logic                        drop_ready;
-  gdr_place_req_t              drop;
+  logic                              sched_err_valid;
+  logic                              sched_err_ready;
+  gdr_err_event_t                    sched_err;
+  logic                              err_valid;
+  logic                              err_ready;
+  gdr_pa_op_t                        err;
+  logic                              insert_valid;
+  logic                              insert_ready;
+  logic            [      TMR_W-1:0] insert_handle;
+  logic            [      QPN_W-1:0] insert_qpn;
+  logic            [     TICK_W-1:0] insert_deadline;
+  logic                              free_valid;
+  logic                              free_ready;
+  logic            [      TMR_W-1:0] free_handle;
+  logic                              resp_valid;
+  ort_event_t                        resp;
+  ort_probe_t                        probe;
+  ort_probe_hit_t                    probe_hit = '0;
+  ort_lookup_t                       job_probe;
+  logic                              job_open = 1'b0;
+  logic                              walk_busy = 1'b0;
+  logic                              lookup_valid;
+  logic                              lookup_ready;
+  ort_lookup_t                       lookup;
+  logic                              report_valid = 1'b0;
+  logic                              report_ready;
+  ort_report_t                       report = '0;
+  logic                              rdreq_op_valid;
+  logic                              rdreq_op_ready = 1'b1;
+  gdr_pb_op_t                        rdreq_op;
+  logic                              kill_valid;
+  logic                              kill_keep;
+  logic            [      QPN_W-1:0] kill_qpn;
+  logic                              rd_cpl_valid;
+  ort_cpl_t                          rd_cpl;
+  logic                              rd_cpl_hit = 1'b0;
+  logic            [            7:0] rd_cpl_opcode = '0;
+  logic                              cpl_valid;
+  logic                              cpl_ready;
+  gdr_cpl_req_t                      cpl;
+  logic            [            9:0] stats;
+  logic                              drop_valid;
+  logic                              drop_ready;
+  gdr_place_req_t                    drop;
 
   gdr_retx u_dut (
       .clk                       (clk),
@@ -254,9 +254,9 @@ module tb_retx;
   // response is not complete
   // ---------------------------------------------------------------------
 
-  bit                 model_open    [longint];
-  logic   [PSN_W-1:0] oldest_carried[$];
-  longint             job_cycles    [$];
+  bit                 model_open         [longint];
+  logic   [PSN_W-1:0] oldest_carried     [$];
+  longint             job_cycles         [$];
 
   // The table's walk after a lookup, a fixed time long when asked for
   bit                 emulate_walk = 0;
@@ -272,18 +272,19 @@ module tb_retx;
       walk_release <= cycle;
     end
   end
-  longint             lookup_seqs   [$];
+  longint lookup_seqs[$];
 
   // Retired requests the table holds for their WQE's completion entry, by WQE index
-  int                 model_held    [int];
+  int     model_held [int];
 
   // Answer the job queue's question for the job the locator offers, and the completion run's
   // for the entry it is about to write
   always @(negedge clk) begin
     job_open <= (job_probe.qpn == QPN_W'(QPN)) && model_open.exists(seq_of(job_probe.psn));
     rd_cpl_hit <= (rd_cpl.qpn == QPN_W'(QPN)) && model_held.exists(int'(rd_cpl.wqe_index));
-    rd_cpl_opcode <= model_held.exists(int'(rd_cpl.wqe_index)) ?
-        8'(model_held[int'(rd_cpl.wqe_index)]) : 8'h00;
+    rd_cpl_opcode <= model_held.exists(
+        int'(rd_cpl.wqe_index)
+    ) ? 8'(model_held[int'(rd_cpl.wqe_index)]) : 8'h00;
   end
 
   function automatic ort_probe_hit_t probe_answer(ort_probe_t p);
@@ -319,7 +320,7 @@ module tb_retx;
 
   // Cells of received events: every event but a response or a TAIL must come back as one drop
   int       next_cell = 0;
-  int       cells_owed      [$];
+  int       cells_owed     [$];
   int       drops_seen = 0;
 
   // Drive one operation in the execute stage and take its write into the context
@@ -671,12 +672,15 @@ module tb_retx;
       taken_opcode.delete(expect_cpl);
       check(cpl.cqe.wqe_index == WQE_IDX_W'(expect_cpl), $sformatf(
             "completion of WQE %0d, expected %0d", cpl.cqe.wqe_index, expect_cpl));
-      check(
-          cpl.cqn == CQN_W'(CQN) && cpl.cqe.qpn == 32'(QPN) && !cpl.cqe.recv && !cpl.fenced,
-          "completion fields");
+      check(cpl.cqn == CQN_W'(CQN) && cpl.cqe.qpn == 32'(QPN) && !cpl.cqe.recv && !cpl.fenced,
+            "completion fields");
       check(cpl.cqe.opcode == want_opcode, $sformatf(
-            "completion of WQE %0d status %0d opcode %h, expected %h", expect_cpl,
-            cpl.cqe.status, cpl.cqe.opcode, want_opcode));
+            "completion of WQE %0d status %0d opcode %h, expected %h",
+            expect_cpl,
+            cpl.cqe.status,
+            cpl.cqe.opcode,
+            want_opcode
+            ));
       i = -1;
       foreach (msgs[k]) if (msgs[k].wqe == expect_cpl) i = k;
       if (!flush_expected) begin
@@ -1118,8 +1122,7 @@ module tb_retx;
   endfunction
 
   // Compare the jobs or lookups seen with the expected PSNs, in order
-  function automatic void expect_seqs(longint seen[$], longint want[$], string kind,
-                                      string what);
+  function automatic void expect_seqs(longint seen[$], longint want[$], string kind, string what);
     string listed;
     listed = "";
     foreach (seen[k]) listed = {listed, $sformatf(" %0d", seen[k])};
@@ -1236,9 +1239,10 @@ module tb_retx;
     settle();
     expect_jobs('{14}, "selective resend");
     drain(30);
-    check(req.charge == charge_before + 16'(MTU), $sformatf(
-          "charge %0d after the selective resend, %0d expected", req.charge,
-          charge_before + 16'(MTU)));
+    check(
+        req.charge == charge_before + 16'(MTU), $sformatf(
+        "charge %0d after the selective resend, %0d expected", req.charge, charge_before + 16'(MTU)
+        ));
 
     // Step the cursor of a timeout round over every unmarked PSN
     charge_before = req.charge;
@@ -1249,9 +1253,11 @@ module tb_retx;
     expect_jobs('{2, 3, 4, 7, 8, 13, 14, 15}, "timeout round");
     drain(30);
     check(req.charge == charge_before + 16'((retx_kept.size() - kept_before) * MTU), $sformatf(
-          "charge %0d after %0d cursor steps, %0d expected", req.charge,
+          "charge %0d after %0d cursor steps, %0d expected",
+          req.charge,
           retx_kept.size() - kept_before,
-          charge_before + 16'((retx_kept.size() - kept_before) * MTU)));
+          charge_before + 16'((retx_kept.size() - kept_before) * MTU)
+          ));
     finish_all();
     check(expect_cpl == model_posted, "all WQEs of the limited QP complete");
     report_case("retx_hole_charge", failed_before);
@@ -1293,8 +1299,8 @@ module tb_retx;
       confirm_psns.push_back(p.psn);
       expect_keep.push_back(1);
       r = '{rng(3, 2)};
-      exec_pair(PB_CONFIRM, AUX_W'({24'(p.tag), 8'd0, p.psn}), '0, PB_RX, '0,
-                sack_event(SYN_ACK, 2, '0, r));
+      exec_pair(PB_CONFIRM, AUX_W'({24'(p.tag), 8'd0, p.psn}), '0, PB_RX, '0, sack_event(
+                SYN_ACK, 2, '0, r));
       check(marks_valid != '0 && acked_qpn == QPN_W'(QPN), "marks broadcast after the ACK");
       foreach (marks[k]) begin
         if (marks_valid[k]) begin
@@ -1399,7 +1405,9 @@ module tb_retx;
         range_t r;
         r.first = q;
         r.count = 0;
-        while (q < model_next && peer_received.exists(q) && r.count < WINDOW) begin
+        while (q < model_next && peer_received.exists(
+            q
+        ) && r.count < WINDOW) begin
           r.count++;
           q++;
         end
@@ -1608,6 +1616,47 @@ module tb_retx;
     finish_all();
     check(expect_cpl == model_posted, "all WQEs complete after the ordered resends");
     report_case("retx_sel_behind_holes", failed_before);
+  endtask
+
+  // Seven ACKs, each marking one PSN higher and the last two back to back, while the scheduler
+  // takes no jobs: the searches queue up behind the job queue's soft limit, and every round's
+  // holes still leave once the scheduler takes jobs again, with no later ACK and no timeout
+  task automatic retx_hole_rounds_queued();
+    int failed_before;
+    longint want[$];
+    range_t r[$];
+    range_t last[$];
+    failed_before = failed;
+    $display("tb_retx: retx_hole_rounds_queued");
+    fresh_qp(24'h31_0000);
+    for (int m = 0; m < 10; m++) post_message(4);
+    for (int i = 0; i < 40; i++) send_packet();
+    job_seqs.delete();
+    hold_jobs = 1'b1;
+
+    // Mark 5, 10, 15, 20 and 25, one ACK each, then 30 and 35 in consecutive cycles
+    for (int k = 1; k <= 5; k++) begin
+      r = '{rng(5 * k, 1)};
+      send_sack(SYN_ACK, 0, r);
+    end
+    r = '{rng(30, 1)};
+    last = '{rng(35, 1)};
+    exec_pair(PB_RX, '0, sack_event(SYN_ACK, 0, '0, r), PB_RX, '0, sack_event(SYN_ACK, 0, '0, last
+              ));
+    model_ack(0, r);
+    model_ack(0, last);
+    for (int q = 0; q < 35; q++) if (q == 0 || q % 5 != 0) want.push_back(q);
+    check(int'(u_dut.job_count) <= JOB_SOFT_LIMIT, $sformatf(
+          "%0d jobs queued, soft limit %0d", u_dut.job_count, JOB_SOFT_LIMIT));
+
+    // Let the scheduler take jobs again
+    hold_jobs = 1'b0;
+    repeat (100) @(negedge clk);
+    expect_jobs(want, "holes of every round");
+    drain(30);
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after the queued rounds");
+    report_case("retx_hole_rounds_queued", failed_before);
   endtask
 
   // Every ACK, NAK, CNP and stale event frees its cell once, while a response leaves its cells
@@ -1821,8 +1870,7 @@ module tb_retx;
       repeat (12) @(negedge clk);
     end
     $display("tb_retx: %0d selective NAKs, %0d jobs queued", naks, u_dut.job_count);
-    check(!exec_ready, $sformatf("parser events held back with %0d jobs queued",
-                                 u_dut.job_count));
+    check(!exec_ready, $sformatf("parser events held back with %0d jobs queued", u_dut.job_count));
 
     // Execute a confirm of PSN 1 on the client ready alone
     waits = 0;
@@ -1831,8 +1879,7 @@ module tb_retx;
       waits++;
       @(negedge clk);
     end
-    check(client_ready, $sformatf("client operations ready with %0d jobs queued",
-                                  u_dut.job_count));
+    check(client_ready, $sformatf("client operations ready with %0d jobs queued", u_dut.job_count));
     if (client_ready) begin
       confirm_psns.push_back(psn_of(1));
       expect_keep.push_back(1);
@@ -2047,13 +2094,14 @@ module tb_retx;
     tick = req.deadline + 1;
     timer_expiry();
     settle();
-    check(lookup_seqs.size() != 0 && lookup_seqs[0] == 2, $sformatf(
-          "timeout below the acknowledged PSN looks up READ 2 first, %0d lookups",
-          lookup_seqs.size()));
+    check(
+        lookup_seqs.size() != 0 && lookup_seqs[0] == 2, $sformatf(
+        "timeout below the acknowledged PSN looks up READ 2 first, %0d lookups", lookup_seqs.size()
+        ));
     foreach (lookup_seqs[k]) begin
       check(lookup_seqs[k] >= 2 && lookup_seqs[k] < 5, $sformatf(
-            "timeout below the acknowledged PSN looks up PSN %0d, not an open READ",
-            lookup_seqs[k]));
+            "timeout below the acknowledged PSN looks up PSN %0d, not an open READ", lookup_seqs[k]
+            ));
     end
     lookup_seqs.delete();
     expect_jobs('{5}, "timeout below the acknowledged PSN");
@@ -2090,14 +2138,14 @@ module tb_retx;
     model_open[7] = 1'b1;
     send_ack(SYN_ACK, 2);
     for (int s = 2; s < 6; s++) exec_op(PB_RX, '0, response_event(s, s == 5));
-    model_acked = 6;
+    model_acked   = 6;
     model_held[1] = WQE_READ;
     retire_request(2, CQS_OK);
     model_held[2] = WQE_FETCH_ADD;
     retire_request(5, CQS_OK);
     send_ack(SYN_ACK, 7);
     exec_op(PB_RX, '0, response_event(7, 1'b1));
-    model_acked = 8;
+    model_acked   = 8;
     model_held[4] = WQE_CMP_SWAP;
     retire_request(7, CQS_OK);
     run_turns(40);
@@ -2132,7 +2180,8 @@ module tb_retx;
     check(req.retry_count == 8'd1, "response of a later READ leaves the retry count");
     exec_op(PB_RX, '0, response_event(0, 1'b0));
     check(req.retry_count == 8'd0, "response of the oldest READ clears the retry count");
-    check(req.deadline == tick + TICK_W'(TIMEOUT), "response of the oldest READ moves the deadline");
+    check(req.deadline == tick + TICK_W'(TIMEOUT),
+          "response of the oldest READ moves the deadline");
     check(req.oldest_psn == psn_of(0), "oldest PSN stays at the open READ");
     retire_request(0, CQS_OK);
     retire_request(1, CQS_OK);
@@ -2257,17 +2306,19 @@ module tb_retx;
     repeat (20) @(negedge clk);
     check(kills == kills_before, "requests of a failed line kept");
     check(timer_frees == frees_before, "timer entry of a failed line not freed");
-    check(timer_inserts == inserts_before + 1 &&
-          last_insert_deadline == tick + TICK_W'(256), $sformatf(
+    check(timer_inserts == inserts_before + 1 && last_insert_deadline == tick + TICK_W'(256),
+          $sformatf(
           "timer entry of a failed line back on the wheel at %0d, expected %0d",
-          last_insert_deadline, tick + TICK_W'(256)));
+          last_insert_deadline,
+          tick + TICK_W'(256)
+          ));
     check(stat_count[4] == dropped_before + 2, "events on a failed line counted as dropped");
     expect_lookups('{}, "failed line");
     expect_jobs('{}, "failed line");
 
     // MODIFY reads the line back, and the READ's timeout looks it up
-    req = saved_req;
-    cfg = saved_cfg;
+    req  = saved_req;
+    cfg  = saved_cfg;
     tick = req.deadline + 1;
     timer_expiry();
     settle();
@@ -2437,8 +2488,12 @@ module tb_retx;
     foreach (job_seqs[k]) begin
       if (job_seqs[k] > 2) begin
         check(job_cycles[k] > walk_release, $sformatf(
-              "%s: job %0d at cycle %0d before the READ's walk ended at %0d", what, job_seqs[k],
-              job_cycles[k], walk_release));
+              "%s: job %0d at cycle %0d before the READ's walk ended at %0d",
+              what,
+              job_seqs[k],
+              job_cycles[k],
+              walk_release
+              ));
       end
     end
   endfunction
@@ -2447,7 +2502,7 @@ module tb_retx;
   // ranges, and holes behind a READ hole wait the same way
   task automatic retx_round_waits_for_lookup();
     int     failed_before;
-    range_t r[$];
+    range_t r             [$];
     failed_before = failed;
     $display("tb_retx: retx_round_waits_for_lookup");
     emulate_walk = 1;
@@ -2761,6 +2816,7 @@ module tb_retx;
     retx_wrap_fresh_line();
     retx_event_cells();
     retx_sel_behind_holes();
+    retx_hole_rounds_queued();
     retx_pool_exhausted();
     retx_ready_reserve();
     retx_confirm_with_jobs_full();
