@@ -2449,10 +2449,7 @@ on the first hole) and the oldest unacknowledged PSN.
        are marked. A hole is an unmarked PSN at or after the acknowledged
        PSN and before the highest marked one. Holes are retransmitted at
        once, each once per recovery round. A round starts when an ACK first
-       shows a hole and ends when the cursor reaches ``round_end``. While
-       the engine's hole searches are busy (two waiting), an ACK that shows
-       new holes starts no round, and the next ACK that shows them does, or
-       the timeout when none comes. A round
+       shows a hole and ends when the cursor reaches ``round_end``. A round
        started by holes covers the PSNs from the later of the acknowledged
        PSN and the end of the previous round up to the highest mark, and it
        ends as soon as its holes are queued. An ACK after the end that still
