@@ -12,6 +12,7 @@ module gdr_sched_merge
     input logic clk,
     input logic rst_n,
     input logic init_done,
+    input logic regs_sched_enable,
 
     // Send doorbells
     input  logic       db_sched_sq_valid,
@@ -107,6 +108,8 @@ module gdr_sched_merge
   turn_t                          op_doorbell;
   turn_t                          op_selected;
   logic                           turn_send;
+  logic                           turn_kept;
+  logic                           turn_open;
   logic                           turn_valid;
   logic                           send_taken;
   logic           [NEW_COUNT_W:0] send_in_pipe;
@@ -191,7 +194,15 @@ module gdr_sched_merge
   assign turn_send = ready_turn.kind == PB_SEND;
   assign new_credit = (send_in_pipe + (NEW_COUNT_W + 1)'(new_job_held)) <
       (NEW_COUNT_W + 1)'(NEW_DEPTH);
-  assign turn_valid = ready_turn_valid && (!turn_send || new_credit);
+
+  // Gate every turn here. No packet starts while CONTROL.ENABLE is 0, but a turn already
+  // offered to pipeline B stays offered, because an offered operation may not be withdrawn,
+  // and refetch pokes still pass. The credit of an offered send cannot be lost, since the
+  // places held only grow when a send is taken.
+  assign turn_kept = op_locked && (op_locked_source == SRC_TURN);
+  assign turn_open = (ready_turn.kind == PB_SQ_DB) ||
+      ((regs_sched_enable || turn_kept) && (!turn_send || new_credit));
+  assign turn_valid = ready_turn_valid && turn_open;
   assign send_taken = ready_turn_valid && ready_turn_ready && turn_send;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -241,8 +252,7 @@ module gdr_sched_merge
   end
 
   assign fill_confirm_ready = sched_ctx_op_ready && (op_source == SRC_CONFIRM);
-  assign ready_turn_ready   = sched_ctx_op_ready && (op_source == SRC_TURN) &&
-      (!turn_send || new_credit);
+  assign ready_turn_ready = sched_ctx_op_ready && (op_source == SRC_TURN) && turn_open;
   assign rereq_op_ready = sched_ctx_op_ready && (op_source == SRC_REREQ);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -88,22 +88,22 @@ module gdr_send_sched
     input logic [ QPN_W-1:0] ctx_sched_slot_qpn,
 
     // Retransmission unit
-    input  logic                               retx_sched_job_valid,
-    output logic                               retx_sched_job_ready,
-    input  gdr_tx_job_t                        retx_sched_job,
-    input  logic                               retx_sched_push_valid,
-    input  logic           [        QPN_W-1:0] retx_sched_push_qpn,
-    input  logic                               retx_sched_confirm_valid,
-    input  logic           [CONFIRM_TAG_W-1:0] retx_sched_confirm_tag,
-    input  logic                               retx_sched_confirm_keep,
-    input  logic                               retx_sched_acked_valid,
-    input  logic           [        QPN_W-1:0] retx_sched_acked_qpn,
-    input  logic           [        PSN_W-1:0] retx_sched_acked_psn,
-    input  logic           [  SACK_RANGES-1:0] retx_sched_marks_valid,
+    input  logic                                retx_sched_job_valid,
+    output logic                                retx_sched_job_ready,
+    input  gdr_tx_job_t                         retx_sched_job,
+    input  logic                                retx_sched_push_valid,
+    input  logic            [        QPN_W-1:0] retx_sched_push_qpn,
+    input  logic                                retx_sched_confirm_valid,
+    input  logic            [CONFIRM_TAG_W-1:0] retx_sched_confirm_tag,
+    input  logic                                retx_sched_confirm_keep,
+    input  logic                                retx_sched_acked_valid,
+    input  logic            [        QPN_W-1:0] retx_sched_acked_qpn,
+    input  logic            [        PSN_W-1:0] retx_sched_acked_psn,
+    input  logic            [  SACK_RANGES-1:0] retx_sched_marks_valid,
     input  gdr_sack_range_t [  SACK_RANGES-1:0] retx_sched_marks,
-    output logic                               sched_retx_err_valid,
-    input  logic                               sched_retx_err_ready,
-    output gdr_err_event_t                     sched_retx_err,
+    output logic                                sched_retx_err_valid,
+    input  logic                                sched_retx_err_ready,
+    output gdr_err_event_t                      sched_retx_err,
 
     // DMA client DMA_WQE
     output logic           sched_dma_wqe_rd_req_valid,
@@ -273,10 +273,6 @@ module gdr_send_sched
   // Turns and operations
   logic                              ready_turn_valid;
   logic                              ready_turn_ready;
-  logic                              merge_turn_valid;
-  logic                              merge_turn_ready;
-  logic                              turn_gate;
-  logic                              turn_offered;
 
   // Transmit order
   logic                              order_rereq_retx_first;
@@ -416,6 +412,7 @@ module gdr_send_sched
       .clk                   (clk),
       .rst_n                 (rst_n),
       .init_done             (init_done),
+      .regs_sched_enable     (regs_sched_enable),
       .db_sched_sq_valid     (db_sched_sq_valid),
       .db_sched_sq_ready     (db_sched_sq_ready),
       .db_sched_sq           (db_sched_sq),
@@ -432,8 +429,8 @@ module gdr_send_sched
       .rereq_op_valid        (rereq_op_valid),
       .rereq_op_ready        (rereq_op_ready),
       .rereq_op              (rereq_op),
-      .ready_turn_valid      (merge_turn_valid),
-      .ready_turn_ready      (merge_turn_ready),
+      .ready_turn_valid      (ready_turn_valid),
+      .ready_turn_ready      (ready_turn_ready),
       .ready_turn            (ready_turn),
       .ready_turn_grant      (ready_turn_grant),
       .sched_ctx_op_valid    (sched_ctx_op_valid),
@@ -457,31 +454,6 @@ module gdr_send_sched
       .sched_retx_err_ready  (sched_retx_err_ready),
       .sched_retx_err        (sched_retx_err)
   );
-
-  // A send operation that carries a missing range
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic aux_rereq(logic [AUX_W-1:0] aux);
-    send_aux_t fields;
-    fields = send_aux_t'(aux);
-    return fields.rereq;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Start no packet while CONTROL.ENABLE is 0. A turn already offered to pipeline B is taken
-  // first, because an offered operation may not be withdrawn, and refetch pokes still pass.
-  assign turn_gate = regs_sched_enable || turn_offered || (ready_turn.kind == PB_SQ_DB);
-  assign merge_turn_valid = ready_turn_valid && turn_gate;
-  assign ready_turn_ready = merge_turn_ready && turn_gate;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      turn_offered <= 1'b0;
-    end else begin
-      turn_offered <= sched_ctx_op_valid && !sched_ctx_op_ready &&
-          ((sched_ctx_op.kind == PB_RETX) ||
-           ((sched_ctx_op.kind == PB_SEND) && !aux_rereq(sched_ctx_op.aux)));
-    end
-  end
 
   // WQE fetch and retransmission re-reads
   gdr_sched_fetch u_fetch (
@@ -514,32 +486,32 @@ module gdr_send_sched
 
   // Missing READ and atomic ranges, beside the retransmission jobs
   gdr_sched_rereq u_rereq (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .init_done              (init_done),
-      .rdreq_sched_range_valid(rdreq_sched_range_valid),
-      .rdreq_sched_range_ready(rdreq_sched_range_ready),
-      .rdreq_sched_range      (rdreq_sched_range),
-      .rereq_op_valid         (rereq_op_valid),
-      .rereq_op_ready         (rereq_op_ready),
-      .rereq_op               (rereq_op),
-      .exec_rereq_valid       (exec_rereq_valid),
-      .exec_rereq_seen        (exec_rereq_seen),
-      .exec_rereq             (exec_rereq),
-      .retx_sched_job_valid   (retx_sched_job_valid),
-      .retx_sched_job_ready   (retx_sched_job_ready),
-      .retx_sched_job         (retx_sched_job),
-      .reread_valid           (reread_valid),
-      .reread_ready           (retx_sched_job_ready_raw),
-      .reread                 (reread),
-      .fetch_tx_job_valid     (fetch_tx_job_valid),
-      .fetch_tx_job_ready     (fetch_tx_job_ready),
-      .fetch_tx_job           (fetch_tx_job),
-      .rereq_front_job_valid  (rereq_front_job_valid),
-      .front_rereq_job_ready  (front_rereq_job_ready),
-      .rereq_front_job        (rereq_front_job),
-      .sched_rdreq_open_tag   (sched_rdreq_open_tag),
-      .rdreq_sched_open       (rdreq_sched_open),
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .init_done               (init_done),
+      .rdreq_sched_range_valid (rdreq_sched_range_valid),
+      .rdreq_sched_range_ready (rdreq_sched_range_ready),
+      .rdreq_sched_range       (rdreq_sched_range),
+      .rereq_op_valid          (rereq_op_valid),
+      .rereq_op_ready          (rereq_op_ready),
+      .rereq_op                (rereq_op),
+      .exec_rereq_valid        (exec_rereq_valid),
+      .exec_rereq_seen         (exec_rereq_seen),
+      .exec_rereq              (exec_rereq),
+      .retx_sched_job_valid    (retx_sched_job_valid),
+      .retx_sched_job_ready    (retx_sched_job_ready),
+      .retx_sched_job          (retx_sched_job),
+      .reread_valid            (reread_valid),
+      .reread_ready            (retx_sched_job_ready_raw),
+      .reread                  (reread),
+      .fetch_tx_job_valid      (fetch_tx_job_valid),
+      .fetch_tx_job_ready      (fetch_tx_job_ready),
+      .fetch_tx_job            (fetch_tx_job),
+      .rereq_front_job_valid   (rereq_front_job_valid),
+      .front_rereq_job_ready   (front_rereq_job_ready),
+      .rereq_front_job         (rereq_front_job),
+      .sched_rdreq_open_tag    (sched_rdreq_open_tag),
+      .rdreq_sched_open        (rdreq_sched_open),
       .order_rereq_retx_first  (order_rereq_retx_first),
       .order_rereq_range_first (order_rereq_range_first),
       .rereq_order_retx_take   (rereq_order_retx_take),
