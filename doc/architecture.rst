@@ -251,12 +251,15 @@ its ready high only while its output FIFOs have room for every operation
 the cache may already have issued, so an operation never stalls once
 issued.
 
-An operation waits at issue only for the readies of the queues that its
-own execution may write, never for a queue that only the operations of
-its pipeline drain while it is one of those operations. Pipeline B has two
-execute units, the send scheduler and the retransmission unit, and its
-issue stage chooses the readies by the kind of each operation, a replay
-included.
+Every operation issued into a pipeline must find room in each queue that
+its execute stage may write, and that room is held for it from issue on,
+either by the queue's ready (its depth less the operations that may already
+be in the pipeline) or by a credit taken at issue. No queue that an
+operation waits for may drain only through the same pipeline, because the
+operations that would drain it would then wait behind it. The issue stage
+of pipeline B therefore chooses the readies by the kind of each operation,
+a replay included, and pipeline A, which has one execute unit, waits for a
+single ready that covers only queues drained outside pipeline A.
 
 .. list-table:: Execute readies of pipeline B
    :header-rows: 1
@@ -266,27 +269,61 @@ included.
      - Waits for
    * - ``PB_RX`` (ACK, NAK, CNP or response)
      - ``retx_ctx_exec_ready``
-   * - ``PB_SEND``, ``PB_SQ_DB``
+   * - ``PB_SEND``
+     - ``sched_ctx_exec_ready``
+   * - ``PB_SQ_DB``
      - ``sched_ctx_exec_ready`` and ``retx_ctx_client_ready``
    * - Every other kind (``PB_RETX``, ``PB_CONFIRM``, ``PB_TIMER``,
        ``PB_ERROR``, ``PB_RDREQ``, ``PB_RELEASE``)
      - ``retx_ctx_client_ready``
 
-``retx_ctx_client_ready`` leaves out the retransmission unit's job and
-search queues, because a client operation adds a job or a search only below
-their soft limits, which the execute stage checks itself. A parser event
-can pass those limits, so it waits for their room. The job queue drains as
-fast as pipeline B confirms retransmissions, and a confirm never waits for
-it. ``sched_ctx_exec_ready`` covers the send-queue table's event queue and
-the error queue to the retransmission unit, which both drain without
-pipeline B. The scheduler's new-job queue is reserved at issue instead.
-The scheduler counts the send turns it has handed to pipeline B and the
-jobs between its execute stage and the queue, and it offers a send turn
-only while that count is below the queue's 32 entries. A send gives its
-place back when it executes without a job or when its job leaves the
-queue. The queue drains only as fast as confirms free transmit records, so
-a confirm never waits behind a send, and the execute stage never waits for
-the queue.
+.. list-table:: Queues written by the execute stages
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Queue
+     - Drained by
+     - Room
+   * - Retransmission job and hole search queues
+     - Confirms in pipeline B, the hole expander
+     - ``retx_ctx_exec_ready`` for parser events. Client operations add a
+       job or search only below the soft limits, which the execute stage
+       checks itself.
+   * - Retransmission completion-run, timer, error, response, lookup and
+       drop queues
+     - Completion walker, timer wheel, pipeline A, request table
+     - ``retx_ctx_client_ready``
+   * - Send-queue table events, scheduler errors
+     - The table, the retransmission unit
+     - ``sched_ctx_exec_ready``
+   * - Scheduler new-job queue (32)
+     - The transmit side, as confirms free transmit records
+     - A credit taken when a send turn is offered
+   * - Missing-range queue (4)
+     - WQE re-reads
+     - A credit taken when a range is offered
+   * - Sequence tracker outputs (placement, ACK, CNP, completion, error),
+       READ and atomic hand-over, receive flushes
+     - Placement, ACK generator, completion writer, pipeline B, responder
+       engines
+     - ``rspseq_ctx_exec_ready``
+   * - Receive WQE fetch requests
+     - The receive WQE buffer, which needs a free entry
+     - The execute stage starts a fetch only when the queue has a place,
+       and the QP's next operation asks again otherwise
+
+A send writes nothing in the retransmission unit and waits only for the
+scheduler. The request table drains the lookup queue by handing missing
+ranges to the scheduler, which issues them as sends, so a send that waited
+for ``retx_ctx_client_ready`` could close a loop. For the same reason the
+receive WQE fetch queue is not part of pipeline A's ready, because its
+entries wait for buffer entries that SENDs free in pipeline A. The
+scheduler counts the send turns it has handed to pipeline B and the jobs
+between its execute stage and the new-job queue, and it offers a send
+turn only while that count is below the queue's 32 entries. A send gives
+its place back when it executes without a job or when its job leaves the
+queue. The queue drains only as fast as confirms free transmit records,
+so a confirm never waits behind a send.
 
 Client operations also wait for room in the miss entries and the pending
 pool, because they are never dropped. Two entries of each are kept for

@@ -222,7 +222,8 @@ module gdr_ctx_cache_chk
   // A client operation or replay of pipeline B waits only for the units its kind reaches
   b_issue_needs_ready :
   assert property (@(posedge clk) disable iff (checks_off)
-      b_issue_exec |-> (b_issue_kind == PB_RX ? retx_ctx_exec_ready : retx_ctx_client_ready) &&
+      b_issue_exec |-> (b_issue_kind == PB_RX ? retx_ctx_exec_ready :
+      (retx_ctx_client_ready || (b_issue_kind == PB_SEND))) &&
       (sched_ctx_exec_ready || !(b_issue_kind inside {PB_SEND, PB_SQ_DB})));
 
   // A receive event of pipeline B only reaches the retransmission unit

@@ -313,8 +313,7 @@ module gdr_ctx_cache
 
   // Free the held READs and atomics of a QP that a MODIFY takes out of READY
   assign a_cfg_filled = gdr_cfg_t'(a_fill_cfg);
-  assign ctx_rspseq_cmd_flush_valid = a_cfg_fill_valid &&
-      (a_cfg_filled.state != 8'(QPS_READY));
+  assign ctx_rspseq_cmd_flush_valid = a_cfg_fill_valid && (a_cfg_filled.state != 8'(QPS_READY));
 
   // Track the slots whose CFG reads RESET, taken from pipeline A's CFG writes. The fill data
   // meets its operation one stage before the write, so the state is held for one cycle.
@@ -398,20 +397,22 @@ module gdr_ctx_cache
   // and search queues, so it waits for their room. Every other operation adds a job or a
   // search only below those limits. Only a send or a doorbell writes the scheduler's
   // queues. A confirm therefore never waits for the queues that its own execution drains.
+  // A send writes nothing in the retransmission unit, and it must not wait for its queues,
+  // because the missing ranges that drain its lookup queue reach the execute stage as sends.
   function automatic logic b_ready_of(gdr_pb_kind_e kind, logic parser_ready, logic send_ready,
                                       logic client_ready);
     unique case (kind)
       PB_RX: return parser_ready;
-      PB_SEND, PB_SQ_DB: return send_ready && client_ready;
+      PB_SEND: return send_ready;
+      PB_SQ_DB: return send_ready && client_ready;
       default: return client_ready;
     endcase
   endfunction
 
   always_comb begin
     for (int i = 0; i < PB_CLIENTS; i++) begin
-      b_client_exec_ready[i] = b_ready_of(
-          pb_client_op[i].kind, retx_ctx_exec_ready, sched_ctx_exec_ready, retx_ctx_client_ready
-      );
+      b_client_exec_ready[i] = b_ready_of(pb_client_op[i].kind, retx_ctx_exec_ready,
+                                          sched_ctx_exec_ready, retx_ctx_client_ready);
       b_client_room[i] = room_guaranteed;
     end
 
@@ -429,7 +430,7 @@ module gdr_ctx_cache
   );
 
   assign b_exec_sched = (ctx_exec_b.op.kind == PB_SEND) || (ctx_exec_b.op.kind == PB_SQ_DB);
-  assign b_exec_next  = b_exec_sched ? sched_ctx_req_next : retx_ctx_req_next;
+  assign b_exec_next = b_exec_sched ? sched_ctx_req_next : retx_ctx_req_next;
 
   // Keep a release of the cache on a QP in READY and not in error
   logic b_exec_held;

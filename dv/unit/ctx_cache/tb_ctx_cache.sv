@@ -84,77 +84,77 @@ module tb_ctx_cache;
   logic [QPN_W-1:0] fill_err_qpn;
 
   gdr_ctx_cache u_dut (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .ctx_init_done            (ctx_init_done),
-      .regs_ctx_qpc_base        (QPC_BASE),
-      .rx_ctx_event_valid       (rx_valid),
-      .rx_ctx_event_ready       (rx_ready),
-      .rx_ctx_event             (rx_event),
-      .pa_client_valid          (pa_valid),
-      .pa_client_ready          (pa_ready),
-      .pa_client_op             (pa_op),
-      .pb_client_valid          (pb_valid),
-      .pb_client_ready          (pb_ready),
-      .pb_client_op             (pb_op),
-      .ctx_rspseq_exec_valid    (a_exec_valid),
-      .ctx_rspseq_exec          (a_exec),
-      .ctx_rspseq_exec_rec      (a_exec_rec),
-      .rspseq_ctx_rsp_next      (a_next),
-      .rspseq_ctx_rec_next      (a_rec_next),
-      .rspseq_ctx_exec_ready    (a_exec_ready),
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ctx_init_done             (ctx_init_done),
+      .regs_ctx_qpc_base         (QPC_BASE),
+      .rx_ctx_event_valid        (rx_valid),
+      .rx_ctx_event_ready        (rx_ready),
+      .rx_ctx_event              (rx_event),
+      .pa_client_valid           (pa_valid),
+      .pa_client_ready           (pa_ready),
+      .pa_client_op              (pa_op),
+      .pb_client_valid           (pb_valid),
+      .pb_client_ready           (pb_ready),
+      .pb_client_op              (pb_op),
+      .ctx_rspseq_exec_valid     (a_exec_valid),
+      .ctx_rspseq_exec           (a_exec),
+      .ctx_rspseq_exec_rec       (a_exec_rec),
+      .rspseq_ctx_rsp_next       (a_next),
+      .rspseq_ctx_rec_next       (a_rec_next),
+      .rspseq_ctx_exec_ready     (a_exec_ready),
       .ctx_rspseq_cmd_flush_valid(cmd_flush_valid),
-      .ctx_rspseq_cmd_flush_qpn (cmd_flush_qpn),
-      .ctx_exec_b_valid         (b_exec_valid),
-      .ctx_exec_b               (b_exec),
-      .ctx_exec_b_failed        (b_exec_failed),
-      .sched_ctx_req_next       (sched_next),
-      .sched_ctx_exec_ready     (sched_ready),
-      .retx_ctx_req_next        (retx_next),
-      .retx_ctx_exec_ready      (retx_ready),
-      .retx_ctx_client_ready    (retx_ready),
-      .ctx_sched_wb_valid       (wb_valid),
-      .ctx_sched_wb_slot        (wb_slot),
-      .ctx_sched_wb_qpn         (wb_qpn),
-      .ctx_sched_wb_req         (wb_req),
-      .sched_ctx_pin_valid      (pin_valid),
-      .sched_ctx_pin_slot       (pin_slot),
-      .sched_ctx_pin_set        (pin_set),
-      .ctx_sched_evict_req_valid(evict_valid),
-      .ctx_sched_evict_req_ready(evict_ready),
-      .ctx_sched_evict_req_slot (evict_slot),
-      .regs_ctx_cmd_valid       (cmd_valid),
-      .regs_ctx_cmd_ready       (cmd_ready),
-      .regs_ctx_cmd             (cmd),
-      .regs_ctx_cmd_qpn         (cmd_qpn),
-      .ctx_regs_cmd_done        (cmd_done),
-      .ctx_regs_cmd_err         (cmd_err),
-      .ctx_place_drop_valid     (drop_valid),
-      .ctx_place_drop_ready     (drop_ready),
-      .ctx_place_drop           (drop),
-      .ctx_regs_hit             (cnt_hit),
-      .ctx_regs_miss            (cnt_miss),
-      .ctx_regs_evict           (cnt_evict),
-      .ctx_regs_writeback       (cnt_wb),
-      .ctx_regs_drop_pool       (cnt_drop_pool),
-      .ctx_regs_drop_miss       (cnt_drop_miss),
-      .ctx_regs_drop_fill       (cnt_drop_fill),
-      .ctx_regs_dma_err         (cnt_dma_err),
-      .ctx_regs_fill_err_valid  (fill_err_valid),
-      .ctx_regs_fill_err_qpn    (fill_err_qpn),
-      .ctx_dma_rd_req_valid     (rd_req_valid),
-      .ctx_dma_rd_req_ready     (rd_req_ready),
-      .ctx_dma_rd_req           (rd_req),
-      .dma_ctx_rd_data_valid    (rd_data_valid),
-      .dma_ctx_rd_data          (rd_data),
-      .ctx_dma_wr_req_valid     (wr_req_valid),
-      .ctx_dma_wr_req_ready     (wr_req_ready),
-      .ctx_dma_wr_req           (wr_req),
-      .ctx_dma_wr_data_valid    (wr_data_valid),
-      .ctx_dma_wr_data_ready    (wr_data_ready),
-      .ctx_dma_wr_data          (wr_data),
-      .dma_ctx_wr_done_valid    (wr_done_valid),
-      .dma_ctx_wr_done_err      (wr_done_err)
+      .ctx_rspseq_cmd_flush_qpn  (cmd_flush_qpn),
+      .ctx_exec_b_valid          (b_exec_valid),
+      .ctx_exec_b                (b_exec),
+      .ctx_exec_b_failed         (b_exec_failed),
+      .sched_ctx_req_next        (sched_next),
+      .sched_ctx_exec_ready      (sched_ready),
+      .retx_ctx_req_next         (retx_next),
+      .retx_ctx_exec_ready       (retx_ready),
+      .retx_ctx_client_ready     (retx_ready),
+      .ctx_sched_wb_valid        (wb_valid),
+      .ctx_sched_wb_slot         (wb_slot),
+      .ctx_sched_wb_qpn          (wb_qpn),
+      .ctx_sched_wb_req          (wb_req),
+      .sched_ctx_pin_valid       (pin_valid),
+      .sched_ctx_pin_slot        (pin_slot),
+      .sched_ctx_pin_set         (pin_set),
+      .ctx_sched_evict_req_valid (evict_valid),
+      .ctx_sched_evict_req_ready (evict_ready),
+      .ctx_sched_evict_req_slot  (evict_slot),
+      .regs_ctx_cmd_valid        (cmd_valid),
+      .regs_ctx_cmd_ready        (cmd_ready),
+      .regs_ctx_cmd              (cmd),
+      .regs_ctx_cmd_qpn          (cmd_qpn),
+      .ctx_regs_cmd_done         (cmd_done),
+      .ctx_regs_cmd_err          (cmd_err),
+      .ctx_place_drop_valid      (drop_valid),
+      .ctx_place_drop_ready      (drop_ready),
+      .ctx_place_drop            (drop),
+      .ctx_regs_hit              (cnt_hit),
+      .ctx_regs_miss             (cnt_miss),
+      .ctx_regs_evict            (cnt_evict),
+      .ctx_regs_writeback        (cnt_wb),
+      .ctx_regs_drop_pool        (cnt_drop_pool),
+      .ctx_regs_drop_miss        (cnt_drop_miss),
+      .ctx_regs_drop_fill        (cnt_drop_fill),
+      .ctx_regs_dma_err          (cnt_dma_err),
+      .ctx_regs_fill_err_valid   (fill_err_valid),
+      .ctx_regs_fill_err_qpn     (fill_err_qpn),
+      .ctx_dma_rd_req_valid      (rd_req_valid),
+      .ctx_dma_rd_req_ready      (rd_req_ready),
+      .ctx_dma_rd_req            (rd_req),
+      .dma_ctx_rd_data_valid     (rd_data_valid),
+      .dma_ctx_rd_data           (rd_data),
+      .ctx_dma_wr_req_valid      (wr_req_valid),
+      .ctx_dma_wr_req_ready      (wr_req_ready),
+      .ctx_dma_wr_req            (wr_req),
+      .ctx_dma_wr_data_valid     (wr_data_valid),
+      .ctx_dma_wr_data_ready     (wr_data_ready),
+      .ctx_dma_wr_data           (wr_data),
+      .dma_ctx_wr_done_valid     (wr_done_valid),
+      .dma_ctx_wr_done_err       (wr_done_err)
   );
 
   // ------------------------------------------------------------ checks
@@ -181,6 +181,7 @@ module tb_ctx_cache;
   int client_rate;
   int exec_ready_rate;
   bit sched_hold;
+  bit retx_hold;
   int b_rx_executed;
   int dma_ready_rate;
   int pin_rate;
@@ -513,7 +514,7 @@ module tb_ctx_cache;
       a_exec_ready <= ($urandom_range(99) < exec_ready_rate);
       sched_ready  <= !sched_hold && ($urandom_range(99) < exec_ready_rate);
       if (b_exec_valid && b_exec.op.kind == PB_RX) b_rx_executed++;
-      retx_ready   <= ($urandom_range(99) < exec_ready_rate);
+      retx_ready <= !retx_hold && ($urandom_range(99) < exec_ready_rate);
       if (a_exec_valid && a_exec.op.kind == PA_RELEASE) begin
         releases_seen[0]++;
         release_exec_cycle[0] = cycle;
@@ -948,7 +949,7 @@ module tb_ctx_cache;
         check(cmd_sent != cmd_finished, "command done with no command outstanding");
         cmd_finished++;
         cmd_done_cycle = cycle;
-        last_cmd_err = cmd_err;
+        last_cmd_err   = cmd_err;
         if (cmd_err) cmd_errors++;
         if (cmd == QPC_MODIFY && !cmd_err) begin
           cfg_done_version[int'(cmd_qpn)] = cfg_version[int'(cmd_qpn)];
@@ -980,9 +981,9 @@ module tb_ctx_cache;
       logic [2559:0] line;
       gdr_cfg_t cfg;
       line = line_of(int'(cmd_flush_qpn));
-      cfg = line[511:0];
-      check(cfg.state != 8'(QPS_READY) || failed_qp.exists(int'(cmd_flush_qpn)),
-            $sformatf("flush of QP %0d, which stays READY", cmd_flush_qpn));
+      cfg  = line[511:0];
+      check(cfg.state != 8'(QPS_READY) || failed_qp.exists(int'(cmd_flush_qpn)), $sformatf(
+            "flush of QP %0d, which stays READY", cmd_flush_qpn));
     end
   end
 
@@ -1543,7 +1544,7 @@ module tb_ctx_cache;
     wait (directed_left == 0);
     accepted = directed_accept;
     while (!exec_cycle.exists(id) && cycle - accepted < 4 * bound) wait_cycles(1);
-    waited = exec_cycle.exists(id) ? exec_cycle[id] - accepted : -1;
+    waited   = exec_cycle.exists(id) ? exec_cycle[id] - accepted : -1;
     requests = evict_requests - requests_before;
     $display("tb_ctx_cache: miss served after %0d cycles with %0d eviction requests", waited,
              requests);
@@ -1883,8 +1884,8 @@ module tb_ctx_cache;
     wait (rx_script.size() == 0 && !rx_valid);
     wait_cycles(200);
     check(drops_miss - start_drops == longint'(PACKETS), $sformatf(
-          "%0d of %0d packets to the failed set dropped at HEAD", drops_miss - start_drops,
-          PACKETS));
+          "%0d of %0d packets to the failed set dropped at HEAD", drops_miss - start_drops, PACKETS
+          ));
     check(int'(u_dut.u_pending.pool_free) == int'(POOL_ENTRIES), "no pending entry taken");
     check(u_dut.u_miss.e_valid == '0, "no miss entry taken");
 
@@ -1952,8 +1953,10 @@ module tb_ctx_cache;
     run_cmd(live_qp, QPC_DESTROY);
     check(!last_cmd_err, "DESTROY of a QP in READY succeeded");
     check(releases_seen[0] == seen[0] && releases_seen[1] == seen[1], $sformatf(
-          "DESTROY in READY released nothing (%0d and %0d releases)", releases_seen[0] - seen[0],
-          releases_seen[1] - seen[1]));
+          "DESTROY in READY released nothing (%0d and %0d releases)",
+          releases_seen[0] - seen[0],
+          releases_seen[1] - seen[1]
+          ));
 
     // Destroy the QPs in error: one release into each pipeline
     for (int k = 1; k < 3; k++) begin
@@ -1963,8 +1966,11 @@ module tb_ctx_cache;
       run_cmd(qpn, QPC_DESTROY);
       check(!last_cmd_err, $sformatf("DESTROY of QP 0x%0h in error succeeded", qpn));
       check(releases_seen[0] == seen[0] + 1 && releases_seen[1] == seen[1] + 1, $sformatf(
-            "DESTROY of QP 0x%0h in error released through both pipelines (%0d and %0d)", qpn,
-            releases_seen[0] - seen[0], releases_seen[1] - seen[1]));
+            "DESTROY of QP 0x%0h in error released through both pipelines (%0d and %0d)",
+            qpn,
+            releases_seen[0] - seen[0],
+            releases_seen[1] - seen[1]
+            ));
     end
 
     // The live QP reads its line again and keeps its counts
@@ -1995,21 +2001,40 @@ module tb_ctx_cache;
     wb_before = writebacks_of.exists(qpn) ? writebacks_of[qpn] : 0;
     run_cmd(qpn, code);
     wait_cycles(100);
-    check(last_cmd_err == err, $sformatf("%s ends %s", what, err ? "with an error" : "without one"));
+    check(last_cmd_err == err, $sformatf("%s ends %s", what, err ? "with an error" : "without one"
+          ));
     check(reads_total - reads_before >= 1 && last_read_beats[qpn] == 5, $sformatf(
-          "%s reads the whole line first (%0d reads, %0d beats)", what, reads_total - reads_before,
-          last_read_beats[qpn]));
+          "%s reads the whole line first (%0d reads, %0d beats)",
+          what,
+          reads_total - reads_before,
+          last_read_beats[qpn]
+          ));
     check(releases_seen[0] - seen[0] == releases && releases_seen[1] - seen[1] == releases,
-          $sformatf("%s: %0d and %0d releases, expected %0d in each pipeline", what,
-                    releases_seen[0] - seen[0], releases_seen[1] - seen[1], releases));
+          $sformatf(
+          "%s: %0d and %0d releases, expected %0d in each pipeline",
+          what,
+          releases_seen[0] - seen[0],
+          releases_seen[1] - seen[1],
+          releases
+          ));
     if (releases > 0) begin
       check(cmd_done_cycle > release_exec_cycle[0] && cmd_done_cycle > release_exec_cycle[1],
-            $sformatf("%s done at cycle %0d, after its releases at %0d and %0d", what,
-                      cmd_done_cycle, release_exec_cycle[0], release_exec_cycle[1]));
+            $sformatf(
+            "%s done at cycle %0d, after its releases at %0d and %0d",
+            what,
+            cmd_done_cycle,
+            release_exec_cycle[0],
+            release_exec_cycle[1]
+            ));
     end
     check((writebacks_of.exists(qpn) ? writebacks_of[qpn] : 0) - wb_before == writes, $sformatf(
-          "%s: %0d write-backs, expected %0d", what,
-          (writebacks_of.exists(qpn) ? writebacks_of[qpn] : 0) - wb_before, writes));
+          "%s: %0d write-backs, expected %0d",
+          what,
+          (writebacks_of.exists(
+              qpn
+          ) ? writebacks_of[qpn] : 0) - wb_before,
+          writes
+          ));
   endtask
 
   // MODIFY and DESTROY of a QP that is not cached read its line, so that a QP out of READY
@@ -2066,15 +2091,22 @@ module tb_ctx_cache;
     report_case("ctx_cmd_uncached_releases", failed_before);
   endtask
 
-  // Pipeline B issue slots that the parser and another client both want
+  // Pipeline B issue slots that the parser and another client both want, and among them the
+  // ones in which the parser's execute unit is ready. A send may take a slot in which the
+  // retransmission unit holds the parser back, which costs the parser nothing.
   int share_watch;
   int share_parser;
+  int share_able;
   int share_clients;
   int share_run;
   int share_longest_run;
   int share_port[PB_CLIENTS];
 
   always @(posedge clk) begin
+    if (rst_n && share_watch != 0 && u_dut.u_issue_b.parser_valid &&
+        u_dut.u_issue_b.parser_exec_ready && u_dut.u_issue_b.guaranteed_any) begin
+      share_able++;
+    end
     if (rst_n && share_watch != 0 && u_dut.u_issue_b.parser_valid &&
         u_dut.u_issue_b.guaranteed_any) begin
       if (u_dut.u_issue_b.take_parser) begin
@@ -2100,13 +2132,14 @@ module tb_ctx_cache;
   task automatic ctx_parser_flood_share();
     localparam int FLOOD_EVENTS = 4000;
     localparam int CLIENT_OPS = 300;
-    int failed_before;
-    int parser_qpn;
+    int  failed_before;
+    int  parser_qpn;
     real share;
     failed_before = failed;
     parser_qpn = 32'h00C1;
-    $display("tb_ctx_cache: ctx_parser_flood_share, %0d ACKs on QP 0x%0h against %0d send and %0d timer operations",
-             FLOOD_EVENTS, parser_qpn, CLIENT_OPS, CLIENT_OPS);
+    $display(
+        "tb_ctx_cache: ctx_parser_flood_share, %0d ACKs on QP 0x%0h against %0d send and %0d timer operations",
+        FLOOD_EVENTS, parser_qpn, CLIENT_OPS, CLIENT_OPS);
     directed_setup();
     load_qp(parser_qpn);
     load_qp(parser_qpn + 1);
@@ -2117,6 +2150,7 @@ module tb_ctx_cache;
 
     // Start the flood, then the two clients once the parser waits
     share_parser = 0;
+    share_able = 0;
     share_clients = 0;
     share_run = 0;
     share_longest_run = 0;
@@ -2125,8 +2159,8 @@ module tb_ctx_cache;
     for (int i = 0; i < FLOOD_EVENTS; i++) rx_script.push_back('{parser_qpn, 1, RXE_FULL});
     wait (rx_valid);
     wait_cycles(20);
-    b_flood_qpn[0] = parser_qpn + 1;
-    b_flood_qpn[1] = parser_qpn + 2;
+    b_flood_qpn[0]  = parser_qpn + 1;
+    b_flood_qpn[1]  = parser_qpn + 2;
     b_flood_left[0] = CLIENT_OPS;
     b_flood_left[1] = CLIENT_OPS;
 
@@ -2139,18 +2173,25 @@ module tb_ctx_cache;
     share_watch = 0;
     share = (share_parser + share_clients) == 0 ? 0.0 :
         real'(share_clients) / real'(share_parser + share_clients);
-    $display("tb_ctx_cache: clients took %0d of %0d contended slots (%0.1f%%), send %0d, timer %0d, longest parser run %0d",
-             share_clients, share_parser + share_clients, 100.0 * share, share_port[0],
-             share_port[1], share_longest_run);
+    $display(
+        "tb_ctx_cache: clients took %0d of %0d contended slots (%0.1f%%), send %0d, timer %0d, longest parser run %0d",
+        share_clients, share_parser + share_clients, 100.0 * share, share_port[0], share_port[1],
+        share_longest_run);
     check(share_clients + share_parser > 2 * CLIENT_OPS, "slots were contended");
     check(share >= 0.25, $sformatf("clients get one contended slot in four (%0.3f)", share));
-    check(share <= 0.30, $sformatf("the parser keeps three contended slots in four (%0.3f)",
-                                   1.0 - share));
-    check(share_longest_run <= 3, $sformatf("%0d contended slots in a row to the parser",
-                                            share_longest_run));
+    check(share_able > 0 && real'(share_parser) / real'(share_able) >= 0.70, $sformatf(
+          "the parser keeps three in four of the contended slots it can take (%0d of %0d)",
+          share_parser,
+          share_able
+          ));
+    check(share_longest_run <= 3, $sformatf(
+          "%0d contended slots in a row to the parser", share_longest_run));
     check(share_port[0] == CLIENT_OPS && share_port[1] == CLIENT_OPS, $sformatf(
-          "send %0d and timer %0d operations issued, %0d each expected", share_port[0],
-          share_port[1], CLIENT_OPS));
+          "send %0d and timer %0d operations issued, %0d each expected",
+          share_port[0],
+          share_port[1],
+          CLIENT_OPS
+          ));
     exec_ready_rate = 100;
     drain("ctx_parser_flood_share");
     report_case("ctx_parser_flood_share", failed_before);
@@ -2166,8 +2207,9 @@ module tb_ctx_cache;
     int start;
     failed_before = failed;
     parser_qpn = 32'h00D1;
-    $display("tb_ctx_cache: ctx_ack_passes_full_scheduler, %0d ACKs on QP 0x%0h with the scheduler not ready",
-             ACKS, parser_qpn);
+    $display(
+        "tb_ctx_cache: ctx_ack_passes_full_scheduler, %0d ACKs on QP 0x%0h with the scheduler not ready",
+        ACKS, parser_qpn);
     directed_setup();
     load_qp(parser_qpn);
     sched_hold = 1;
@@ -2176,7 +2218,10 @@ module tb_ctx_cache;
     for (int i = 0; i < ACK_CYCLES && b_rx_executed - start < ACKS; i++) wait_cycles(1);
     check(b_rx_executed - start == ACKS, $sformatf(
           "%0d of %0d ACKs executed in %0d cycles with the scheduler not ready",
-          b_rx_executed - start, ACKS, ACK_CYCLES));
+          b_rx_executed - start,
+          ACKS,
+          ACK_CYCLES
+          ));
     sched_hold = 0;
     drain("ctx_ack_passes_full_scheduler");
     report_case("ctx_ack_passes_full_scheduler", failed_before);
@@ -2218,6 +2263,41 @@ module tb_ctx_cache;
     b_flood_kind[PB_CL_SCHED] = -1;
     drain("ctx_confirm_passes_full_scheduler");
     report_case("ctx_confirm_passes_full_scheduler", failed_before);
+  endtask
+
+  // A send writes nothing in the retransmission unit, whose lookup queue drains through the
+  // missing ranges that come back as sends, so sends must issue while its queues are full
+  task automatic ctx_send_passes_full_retx();
+    localparam int OPS = 20;
+    localparam int OP_CYCLES = 400;
+    int failed_before;
+    int qpn;
+    int start;
+    failed_before = failed;
+    qpn = 32'h00D5;
+    $display(
+        "tb_ctx_cache: ctx_send_passes_full_retx, %0d sends on QP 0x%0h with the retransmission unit's queues full",
+        OPS, qpn);
+    directed_setup();
+    load_qp(qpn);
+    retx_hold = 1;
+    wait_cycles(4);
+    start = executed_ops;
+    b_flood_kind[PB_CL_SCHED] = int'(PB_SEND);
+    b_flood_qpn[PB_CL_SCHED] = qpn;
+    b_flood_left[PB_CL_SCHED] = OPS;
+    for (int i = 0; i < OP_CYCLES && executed_ops - start < OPS; i++) wait_cycles(1);
+    check(executed_ops - start == OPS, $sformatf(
+          "%0d of %0d sends executed in %0d cycles with the retransmission unit's queues full",
+          executed_ops - start,
+          OPS,
+          OP_CYCLES
+          ));
+    retx_hold = 0;
+    wait (b_flood_left[PB_CL_SCHED] == 0);
+    b_flood_kind[PB_CL_SCHED] = -1;
+    drain("ctx_send_passes_full_retx");
+    report_case("ctx_send_passes_full_retx", failed_before);
   endtask
 
   // Doorbells of twenty QPs that miss in a set whose four ways the scheduler pins fill the
@@ -2377,6 +2457,7 @@ module tb_ctx_cache;
     ctx_parser_flood_share();
     ctx_ack_passes_full_scheduler();
     ctx_confirm_passes_full_scheduler();
+    ctx_send_passes_full_retx();
     ctx_turn_passes_waiting_misses();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
