@@ -1303,7 +1303,7 @@ over the hold time) and the mean occupancy that ``make test``
 (``throughput``) measured over its 16,000-cycle window. A payload at a
 random byte offset spans two 4 KB pages, so it takes two translations and
 two payload reads. In a sequential stream its second page is touched for
-the first time and waits for a page-table read.
+the first time, and its translation comes from the beat read ahead.
 
 .. list-table:: Transmit resources at 4 KB MTU and 400-cycle memory
    :header-rows: 1
@@ -2106,6 +2106,21 @@ The region table has 1,024 entries. The translation cache is 4-way with
 flight and results returned to each client in its request order. The
 transmit side translates ahead of its payload reads, so a stream that
 touches a new page with every packet still keeps enough reads in flight.
+
+A page-table read fetches the whole aligned 64-byte beat of eight
+entries, and the last four beats read are held beside the cache
+(``gdr_mpt_beats``). A lookup that misses in the cache takes its entry from
+a held beat at the hit latency, and starts a read of its own only when no
+held beat has it. Only the page of the lookup that started a read is filled
+into the cache. A lookup that misses in the cache on the third entry of its
+beat or a later one also reads the next beat ahead, when the region covers
+nine pages past the request, no miss entry reads that beat already and two
+miss entries are left beyond those that admission keeps. A walk through a
+region, such as a stream of SENDs into consecutive receive buffers, then
+finds each page known about six pages before it is touched. That covers
+one page-table read at the 400-cycle memory while a page lasts more than
+about 70 cycles. A lookup that misses while its beat is still being read
+reads it again, because a miss entry answers for one page only.
 
 The DMA unit gives each client its own AXI ID, arbitrates AR and AW round
 robin, counts the 64 reads and 32 writes outstanding, keeps W in AW order

@@ -1664,9 +1664,11 @@ page size)) >> s``, where ``s`` is 12 for 4 KB pages and 21 for 2 MB pages.
 
 The physical address of ``va`` is the page's address plus ``va`` modulo the
 page size. An entry that is not valid fails the access. The engine caches
-translations in a 512-entry translation cache and writes no page-table entry.
-If you change a page table, rewrite its region entry afterwards, which
-flushes the cached translations.
+translations in a 512-entry translation cache, reads the page table in
+aligned 64-byte blocks and keeps the last four for later lookups, reads the
+next block of a region ahead of use, and writes no page-table entry. If you
+change a page table, rewrite its region entry afterwards, which flushes the
+cached translations and blocks.
 
 MSI vector entry
 ----------------

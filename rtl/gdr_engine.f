@@ -25,6 +25,7 @@ rtl/ctx_cache/gdr_ctx_cache.sv
 rtl/dma/gdr_dma_addr.sv
 rtl/dma/gdr_dma.sv
 rtl/doorbell/gdr_doorbell.sv
+rtl/mem_protect/gdr_mpt_beats.sv
 rtl/mem_protect/gdr_mpt_bounds.sv
 rtl/mem_protect/gdr_mpt_miss.sv
 rtl/mem_protect/gdr_mpt_rx_check.sv

@@ -31,7 +31,6 @@ module gdr_mem_protect_chk
 );
 
   localparam int unsigned COUNT_W = 8;
-  localparam int unsigned PTE_BYTES = 8;
   localparam int unsigned MAX_READS = 8;
 
   logic checks_off;
@@ -112,7 +111,7 @@ module gdr_mem_protect_chk
         mpt_client_xlate_rsp_valid[c] |-> pending != '0);
   end
 
-  // Page-table reads: one aligned entry each, at most eight in flight
+  // Page-table reads: one aligned beat each, at most eight in flight
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pte_reads <= '0;
@@ -131,8 +130,10 @@ module gdr_mem_protect_chk
 
   pte_req_shape :
   assert property (@(posedge clk) disable iff (checks_off)
-      mpt_dma_rd_req_valid |-> 32'(mpt_dma_rd_req.len) == PTE_BYTES &&
-      mpt_dma_rd_req.addr[2:0] == '0);
+      mpt_dma_rd_req_valid |-> 32'(mpt_dma_rd_req.len) == BEAT_BYTES &&
+      mpt_dma_rd_req.addr[$clog2(
+      BEAT_BYTES
+  )-1:0] == '0);
 
   pte_reads_bounded :
   assert property (@(posedge clk) disable iff (checks_off) 32'(pte_reads) <= MAX_READS);

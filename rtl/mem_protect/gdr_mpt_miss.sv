@@ -11,7 +11,8 @@ module gdr_mpt_miss
     parameter int FRAME_W = 52,
     localparam int ENTRY_W = $clog2(ENTRIES),
     localparam int COUNT_W = $clog2(ENTRIES + 1),
-    localparam int READ_COUNT_W = $clog2(READS + 1)
+    localparam int READ_COUNT_W = $clog2(READS + 1),
+    localparam int BEAT_SHIFT = $clog2(BEAT_BYTES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,6 +37,12 @@ module gdr_mpt_miss
     input  logic                  attach_valid,
     input  logic [   ENTRY_W-1:0] attach_entry,
 
+    // Read of a beat ahead of use, taken while the lookup leaves the
+    // allocation idle and no entry reads the same beat
+    input logic                       ahead_valid,
+    input logic [ADDR_W-1:BEAT_SHIFT] ahead_beat,
+    input logic                       ahead_room,
+
     // Waiters served, one per client and cycle
     input logic [CLIENTS-1:0]              release_valid,
     input logic [CLIENTS-1:0][ENTRY_W-1:0] release_entry,
@@ -56,7 +63,13 @@ module gdr_mpt_miss
     output logic                  fill_valid,
     output logic [  SET_BITS-1:0] fill_set,
     output logic [LINE_TAG_W-1:0] fill_tag,
-    output logic [   FRAME_W-1:0] fill_frame
+    output logic [   FRAME_W-1:0] fill_frame,
+
+    // Every beat read for the current region view
+    output logic                       beat_valid,
+    output logic [ADDR_W-1:BEAT_SHIFT] beat_addr,
+    output logic                       beat_err,
+    output logic [         DATA_W-1:0] beat_data
 );
 
   localparam int unsigned REF_W = 6;
@@ -68,6 +81,7 @@ module gdr_mpt_miss
   localparam int unsigned PTE_SHIFT = $clog2(PTE_BYTES);
 
   logic [ENTRIES-1:0] busy;
+  logic [ENTRIES-1:0] ahead;
   logic [ENTRIES-1:0] stale;
   logic [ENTRIES-1:0][AGE_W-1:0] age;
   logic [ENTRIES-1:0][REF_W-1:0] refs;
@@ -76,6 +90,10 @@ module gdr_mpt_miss
   logic [ENTRIES-1:0][ADDR_W-1:0] pte_addr_q;
 
   logic [ENTRIES-1:0] match;
+  logic [ENTRIES-1:0] beat_match;
+  logic ahead_take;
+  logic take_valid;
+  logic [ADDR_W-1:0] take_pte_addr;
   logic [ENTRIES-1:0] alloc_onehot;
   logic [ENTRIES-1:0] ref_add;
   logic [ENTRIES-1:0][REF_W-1:0] ref_next;
@@ -100,12 +118,15 @@ module gdr_mpt_miss
   gdr_pte_t pte;
   gdr_xlate_status_e return_status;
 
-  // Match live entries of the current region view
+  // Match live entries of the current region view. An entry that reads
+  // ahead serves no lookup, and only keeps a second read of its beat away.
   always_comb begin
     match_valid = 1'b0;
     match_entry = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      match[e] = busy[e] && !stale[e] && (set_q[e] == lookup_set) && (tag_q[e] == lookup_tag);
+      match[e] = busy[e] && !stale[e] && !ahead[e] && (set_q[e] == lookup_set) &&
+          (tag_q[e] == lookup_tag);
+      beat_match[e] = busy[e] && !stale[e] && (pte_addr_q[e][ADDR_W-1:BEAT_SHIFT] == ahead_beat);
       if (match[e]) begin
         match_valid = 1'b1;
         match_entry |= ENTRY_W'(e);
@@ -123,13 +144,19 @@ module gdr_mpt_miss
     for (int e = 0; e < ENTRIES; e++) begin
       free_count += COUNT_W'(!busy[e]);
     end
-    alloc_onehot = alloc_valid ? (ENTRIES'(1) << alloc_entry) : '0;
+    alloc_onehot = take_valid ? (ENTRIES'(1) << alloc_entry) : '0;
   end
+
+  assign ahead_take = ahead_valid && ahead_room && !alloc_valid && (beat_match == '0) &&
+      (free_count != '0);
+  assign take_valid = alloc_valid || ahead_take;
+  assign take_pte_addr = alloc_valid ? alloc_pte_addr : {ahead_beat, BEAT_SHIFT'(0)};
 
   // Count waiters of each entry
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      ref_add[e]  = alloc_onehot[e] || (attach_valid && (attach_entry == ENTRY_W'(e)));
+      ref_add[e]  = (alloc_valid && alloc_onehot[e]) ||
+          (attach_valid && (attach_entry == ENTRY_W'(e)));
       ref_next[e] = refs[e] + REF_W'(ref_add[e]);
       for (int c = 0; c < CLIENTS; c++) begin
         if (release_valid[c] && (release_entry[c] == ENTRY_W'(e))) ref_next[e] -= REF_W'(1);
@@ -144,6 +171,7 @@ module gdr_mpt_miss
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy       <= '0;
+      ahead      <= '0;
       stale      <= '0;
       entry_done <= '0;
       age        <= '0;
@@ -153,6 +181,7 @@ module gdr_mpt_miss
         refs[e] <= ref_next[e];
         if (alloc_onehot[e]) begin
           busy[e]       <= 1'b1;
+          ahead[e]      <= !alloc_valid;
           stale[e]      <= alloc_stale || flush;
           entry_done[e] <= 1'b0;
           age[e]        <= '0;
@@ -173,7 +202,7 @@ module gdr_mpt_miss
       if (alloc_onehot[e]) begin
         set_q[e]      <= alloc_set;
         tag_q[e]      <= alloc_tag;
-        pte_addr_q[e] <= alloc_pte_addr;
+        pte_addr_q[e] <= take_pte_addr;
       end
       if (dma_mpt_rd_data_valid && (return_entry == ENTRY_W'(e))) begin
         entry_status[e] <= return_status;
@@ -189,7 +218,7 @@ module gdr_mpt_miss
   ) u_issue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (alloc_valid),
+      .in_valid   (take_valid),
       .in_ready   (issue_in_ready),
       .in_data    (alloc_entry),
       .out_valid  (issue_valid),
@@ -199,11 +228,12 @@ module gdr_mpt_miss
       .almost_full(issue_almost_full)
   );
 
-  // Entries past the read limit wait here for a slot
+  // Entries past the read limit wait here for a slot. A read takes the whole
+  // aligned beat, so the neighbours of the entry are known too.
   assign read_room = reads < READ_COUNT_W'(READS);
   assign mpt_dma_rd_req_valid = issue_valid && read_room;
-  assign mpt_dma_rd_req.addr = {pte_addr_q[issue_entry][ADDR_W-1:PTE_SHIFT], PTE_SHIFT'(0)};
-  assign mpt_dma_rd_req.len = DMA_LEN_W'(PTE_BYTES);
+  assign mpt_dma_rd_req.addr = {pte_addr_q[issue_entry][ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)};
+  assign mpt_dma_rd_req.len = DMA_LEN_W'(BEAT_BYTES);
   assign issue_take = mpt_dma_rd_req_valid && mpt_dma_rd_req_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -256,12 +286,18 @@ module gdr_mpt_miss
     end
   end
 
-  // Fill the cache one cycle after the data
+  // Pass on the beat as it arrives
+  assign beat_valid = dma_mpt_rd_data_valid && !stale[return_entry] && !flush;
+  assign beat_addr  = pte_addr_q[return_entry][ADDR_W-1:BEAT_SHIFT];
+  assign beat_err   = dma_mpt_rd_data.err;
+  assign beat_data  = dma_mpt_rd_data.data;
+
+  // Fill the cache one cycle after the data, with the page of a lookup only
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_valid <= 1'b0;
     end else begin
-      fill_valid <= dma_mpt_rd_data_valid && (return_status == XS_OK) &&
+      fill_valid <= dma_mpt_rd_data_valid && (return_status == XS_OK) && !ahead[return_entry] &&
           !stale[return_entry] && !flush;
     end
   end

@@ -55,6 +55,14 @@ module gdr_mpt_xlate
   localparam int unsigned FRAME_W = ADDR_W - SHIFT_4K;
   localparam int unsigned FRAME_2M_W = ADDR_W - SHIFT_2M;
   localparam int unsigned PTE_SHIFT = 3;
+  localparam int unsigned BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int unsigned PTE_SLOT_W = BEAT_SHIFT - PTE_SHIFT;
+  localparam int unsigned HELD_BEATS = 4;
+
+  // A lookup that misses the cache on this entry of its beat or a later one
+  // reads the next beat ahead, if the region reaches nine pages past it
+  localparam int unsigned AHEAD_SLOT = 2;
+  localparam int unsigned AHEAD_PAGES = 9;
 
   // Cache way layout
   typedef struct packed {
@@ -261,6 +269,23 @@ module gdr_mpt_xlate
       .in_range(inside_x2)
   );
 
+  // Room in the region for a read ahead
+  logic [31:0] ahead_len_x1;
+  logic        ahead_inside_x2;
+
+  assign ahead_len_x1 = region_rd_data.page_2m ? 32'(AHEAD_PAGES) << SHIFT_2M :
+      32'(AHEAD_PAGES) << SHIFT_4K;
+
+  gdr_mpt_bounds u_ahead_bounds (
+      .clk     (clk),
+      .en      (x1_valid),
+      .start   (req_x1.vaddr),
+      .len     (ahead_len_x1),
+      .base    (region_rd_data.base),
+      .length  (region_rd_data.length),
+      .in_range(ahead_inside_x2)
+  );
+
   always_ff @(posedge clk) begin
     if (x1_valid) begin
       x2_client        <= x1_client;
@@ -311,6 +336,7 @@ module gdr_mpt_xlate
   // ---------------------------------------------------------------------
 
   logic stale_x3;
+  logic ahead_inside_x3;
   gdr_xlate_status_e status_x3;
   logic [CACHE_WAYS-1:0] hit_x3;
   logic [CACHE_WAYS-1:0][FRAME_W-1:0] frames_x3;
@@ -325,6 +351,13 @@ module gdr_mpt_xlate
 
   logic [FRAME_W-1:0] frame_x3;
   logic [HALF_W-1:0] pte_high_x3;
+  logic [ADDR_W-1:0] pte_addr_x3;
+  logic cold_x3;
+  logic held_hit_x3;
+  logic held_err_x3;
+  logic held_pte_valid_x3;
+  logic [FRAME_W-1:0] held_frame_x3;
+  gdr_xlate_status_e held_status_x3;
   logic miss_x3;
   logic match_valid;
   logic [ENTRY_W-1:0] match_entry;
@@ -337,6 +370,7 @@ module gdr_mpt_xlate
     if (x2_valid) begin
       x3_client       <= x2_client;
       stale_x3        <= stale_x2 || region_wr;
+      ahead_inside_x3 <= ahead_inside_x2;
       status_x3       <= status_x2;
       hit_x3          <= hit_x2;
       set_x3          <= set_x2;
@@ -364,12 +398,26 @@ module gdr_mpt_xlate
   assign pte_high_x3 = pt_base_high_x3 + HALF_W'({index_high_x3, index_top_x3}) +
       HALF_W'(pte_low_x3[HALF_W]);
 
-  assign miss_x3 = x3_valid && (status_x3 == XS_OK) && (hit_x3 == '0);
+  assign pte_addr_x3 = {pte_high_x3, pte_low_x3[HALF_W-1:0]};
+
+  // A lookup that misses the cache takes its entry from a held beat if it can
+  assign cold_x3 = x3_valid && (status_x3 == XS_OK) && (hit_x3 == '0);
+  assign miss_x3 = cold_x3 && !held_hit_x3;
+
+  always_comb begin
+    if (held_err_x3) begin
+      held_status_x3 = XS_DMA;
+    end else if (!held_pte_valid_x3) begin
+      held_status_x3 = XS_PTE;
+    end else begin
+      held_status_x3 = XS_OK;
+    end
+  end
 
   // Share a matching entry. A request that read the region before a write never finds a
   // newer one here, because those come from requests behind it.
   assign attach_x3 = miss_x3 && match_valid;
-  assign alloc_x3 = miss_x3 && !attach_x3;
+  assign alloc_x3  = miss_x3 && !attach_x3;
 
   always_comb begin
     order_x3.miss    = miss_x3;
@@ -379,6 +427,11 @@ module gdr_mpt_xlate
     order_x3.addr    = '0;
     if (miss_x3) begin
       order_x3.addr = ADDR_W'(offset_x3);
+    end else if (cold_x3) begin
+      order_x3.status = held_status_x3;
+      if (held_status_x3 == XS_OK) begin
+        order_x3.addr = compose(held_frame_x3, offset_x3, page_2m_x3);
+      end
     end else if (status_x3 == XS_OK) begin
       order_x3.addr = compose(frame_x3, offset_x3, page_2m_x3);
     end
@@ -397,6 +450,56 @@ module gdr_mpt_xlate
   logic [SET_BITS-1:0] fill_set;
   logic [CACHE_TAG_W-1:0] fill_tag;
   logic [FRAME_W-1:0] fill_frame;
+  logic beat_valid;
+  logic [ADDR_W-1:BEAT_SHIFT] beat_addr;
+  logic beat_err;
+  logic [DATA_W-1:0] beat_data;
+  logic ahead_valid_q;
+  logic [ADDR_W-1:BEAT_SHIFT] ahead_beat_q;
+  logic ahead_held;
+  logic ahead_room;
+
+  // Read the next beat of the page table ahead of a lookup that missed the
+  // cache late in its beat, so that a walk through a region finds its pages
+  // known
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_valid_q <= 1'b0;
+    end else begin
+      ahead_valid_q <= cold_x3 && !stale_x3 && ahead_inside_x3 &&
+          (pte_addr_x3[BEAT_SHIFT-1:PTE_SHIFT] >= PTE_SLOT_W'(AHEAD_SLOT));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cold_x3) ahead_beat_q <= pte_addr_x3[ADDR_W-1:BEAT_SHIFT] + 1'b1;
+  end
+
+  // Leave a miss entry for every request in flight and the next one, so
+  // admission never finds the entries short
+  assign ahead_room = miss_free_count > MISS_COUNT_W'(pipe_count) + MISS_COUNT_W'(accept) +
+      MISS_COUNT_W'(2);
+
+  gdr_mpt_beats #(
+      .BEATS  (HELD_BEATS),
+      .FRAME_W(FRAME_W)
+  ) u_beats (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (region_wr),
+      .write_valid     (beat_valid),
+      .write_addr      (beat_addr),
+      .write_err       (beat_err),
+      .write_data      (beat_data),
+      .lookup_addr     (pte_addr_x3[ADDR_W-1:BEAT_SHIFT]),
+      .lookup_slot     (pte_addr_x3[BEAT_SHIFT-1:PTE_SHIFT]),
+      .lookup_hit      (held_hit_x3),
+      .lookup_err      (held_err_x3),
+      .lookup_pte_valid(held_pte_valid_x3),
+      .lookup_frame    (held_frame_x3),
+      .ahead_addr      (ahead_beat_q),
+      .ahead_held      (ahead_held)
+  );
 
   gdr_mpt_miss #(
       .ENTRIES(MISS_ENTRIES),
@@ -416,12 +519,15 @@ module gdr_mpt_xlate
       .alloc_valid          (alloc_x3),
       .alloc_set            (set_x3),
       .alloc_tag            (tag_x3),
-      .alloc_pte_addr       ({pte_high_x3, pte_low_x3[HALF_W-1:0]}),
+      .alloc_pte_addr       (pte_addr_x3),
       .alloc_stale          (stale_x3),
       .alloc_entry          (alloc_entry),
       .free_count           (miss_free_count),
       .attach_valid         (attach_x3),
       .attach_entry         (match_entry),
+      .ahead_valid          (ahead_valid_q && !ahead_held),
+      .ahead_beat           (ahead_beat_q),
+      .ahead_room           (ahead_room),
       .release_valid        (release_valid),
       .release_entry        (release_entry),
       .entry_done           (entry_done),
@@ -435,7 +541,11 @@ module gdr_mpt_xlate
       .fill_valid           (fill_valid),
       .fill_set             (fill_set),
       .fill_tag             (fill_tag),
-      .fill_frame           (fill_frame)
+      .fill_frame           (fill_frame),
+      .beat_valid           (beat_valid),
+      .beat_addr            (beat_addr),
+      .beat_err             (beat_err),
+      .beat_data            (beat_data)
   );
 
   // Choose a victim: the lowest empty way, else the set's round-robin pointer

@@ -15,6 +15,12 @@ module tb_mem_protect;
   localparam int HIT_LATENCY = 5;
   localparam int STREAM_CYCLES_PER_PAGE = 60;
   localparam int PTE_READS_IN_FLIGHT = 8;
+  localparam int PTE_BEAT_BYTES = 64;
+  localparam int PACED_PAGES = 64;
+  localparam int PACED_CYCLES = 100;
+  // Pages of the first beat that miss before it is back each read it again, and answers keep
+  // request order, so the pages asked within two round trips may wait
+  localparam int PACED_COLD_PAGES = 2 * MEMORY_LATENCY / PACED_CYCLES + 1;
   localparam longint unsigned PT_AREA = 64'h0000_0040_0000_0000;
 
   logic clk;
@@ -187,6 +193,14 @@ module tb_mem_protect;
     return r;
   endfunction
 
+  // A read error covers the whole beat that holds a poisoned entry
+  function automatic bit beat_poisoned(longint unsigned addr);
+    for (int k = 0; k < PTE_BEAT_BYTES / 8; k++) begin
+      if (pte_poison.exists((addr & ~64'h3F) + longint'(k * 8))) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Expected translation from the model
   function automatic gdr_xlate_rsp_t model_translate(gdr_xlate_req_t q);
     gdr_region_t r;
@@ -221,7 +235,7 @@ module tb_mem_protect;
       index = (q.vaddr >> shift) - (r.base >> shift);
       pte_addr = r.pt_base + index * 8;
       entry = pte_memory.exists(pte_addr) ? pte_memory[pte_addr] : 64'h0;
-      if (pte_poison.exists(pte_addr)) begin
+      if (beat_poisoned(pte_addr)) begin
         result.status = XS_DMA;
       end else if (entry[0] == 1'b0) begin
         result.status = XS_PTE;
@@ -388,6 +402,10 @@ module tb_mem_protect;
   longint stream_first_cycle;
   longint stream_last_cycle;
   longint unsigned stream_page;
+  longint stream_next_cycle;
+  int stream_pace;
+  int stream_seen;
+  int stream_wait_max;
   int stream_slot;
   gdr_rx_event_t rx_queue[$];
   bit rx_stall_random;
@@ -396,7 +414,9 @@ module tb_mem_protect;
   task automatic drive();
     // Translation requests
     for (int c = 0; c < CLIENTS; c++) begin
-      if (!req_valid[c] && traffic_on && requests_left[c] > 0 && $urandom_range(0, 3) != 0) begin
+      if (!req_valid[c] && traffic_on && requests_left[c] > 0 && $urandom_range(
+              0, 3
+          ) != 0 && (!stream_mode || cycle >= stream_next_cycle)) begin
         if (storm_mode) begin
           req[c] = storm_request();
         end else if (stream_mode) begin
@@ -409,6 +429,7 @@ module tb_mem_protect;
           q.vaddr = stream_page << 12;
           q.len = 13'(4096);
           stream_page++;
+          stream_next_cycle = cycle + stream_pace;
           req[c] = q;
         end else begin
           req[c] = random_request(c);
@@ -448,7 +469,7 @@ module tb_mem_protect;
         pte_data.data[k*64+:64] = pte_memory.exists(word_addr) ?
             pte_memory[word_addr] : {$urandom, $urandom};
       end
-      if (pte_poison.exists(read.addr)) pte_data.err = 1'b1;
+      if (beat_poisoned(read.addr)) pte_data.err = 1'b1;
       pte_data_valid = 1'b1;
     end
 
@@ -514,7 +535,13 @@ module tb_mem_protect;
           if (int'(cycle - issued) < hit_latency_min) hit_latency_min = int'(cycle - issued);
           responses_seen++;
           status_seen[expected.status]++;
-          if (stream_mode) stream_last_cycle = cycle;
+          if (stream_mode) begin
+            stream_last_cycle = cycle;
+            if (stream_seen >= PACED_COLD_PAGES && int'(cycle - issued) > stream_wait_max) begin
+              stream_wait_max = int'(cycle - issued);
+            end
+            stream_seen++;
+          end
         end
       end
     end
@@ -557,7 +584,8 @@ module tb_mem_protect;
       pte_reads.push_back(read);
       pte_reads_total++;
       if (pte_reads.size() > pte_reads_max) pte_reads_max = pte_reads.size();
-      check(pte_req.len == 13'd8, "page-table read of 8 bytes");
+      check(pte_req.len == 13'(PTE_BEAT_BYTES) && pte_req.addr[5:0] == 6'd0,
+            "page-table read of one aligned beat");
     end
   endtask
 
@@ -823,6 +851,47 @@ module tb_mem_protect;
     stream_mode = 1'b0;
   endtask
 
+  // A page every PACED_CYCLES, as a stream of 4 KB SENDs into consecutive receive buffers
+  // makes them. After the first beat of entries the page table is read ahead, so no later page
+  // waits for memory.
+  task automatic run_paced_stream();
+    gdr_region_t r;
+    $display("tb_mem_protect: %0d new 4 KB pages, one every %0d cycles", PACED_PAGES, PACED_CYCLES);
+    r = make_region(1'b0);
+    r.valid = 1'b1;
+    r.local_write = 1'b1;
+    r.base = 64'h0000_7100_0000_0000;
+    r.length = 64'(PACED_PAGES + 16) << 12;
+    r.pt_base = pt_next;
+    pt_next += 64'h10_0000;
+    for (int p = 0; p < PACED_PAGES + 16; p++) begin
+      pte_memory[r.pt_base+64'(p)*8] = ({$urandom, $urandom} << 12) | 64'h1;
+      pte_poison.delete(r.pt_base + 64'(p) * 8);
+    end
+    stream_slot = 1;
+    write_region(slot_index[stream_slot], r);
+    wait_cycles(2);
+    stream_page = r.base >> 12;
+    stream_pace = PACED_CYCLES;
+    stream_next_cycle = cycle;
+    stream_seen = 0;
+    stream_wait_max = 0;
+    stream_mode = 1'b1;
+    requests_left[1] = PACED_PAGES;
+    wait_idle(PACED_PAGES * PACED_CYCLES + 20_000);
+    $display("tb_mem_protect: after the first %0d pages the longest wait was %0d cycles",
+             PACED_COLD_PAGES, stream_wait_max);
+    check(stream_seen == PACED_PAGES && stream_wait_max == HIT_LATENCY, $sformatf(
+          "%0d paced pages answered, longest wait %0d cycles after the first %0d, expected %0d",
+          stream_seen,
+          stream_wait_max,
+          PACED_COLD_PAGES,
+          HIT_LATENCY
+          ));
+    stream_mode = 1'b0;
+    stream_pace = 0;
+  endtask
+
   task automatic run_reset_in_traffic();
     gdr_xlate_req_t q;
     $display("tb_mem_protect: reset in mid-traffic");
@@ -886,6 +955,8 @@ module tb_mem_protect;
     rx_latency_seen = 0;
     stream_first_cycle = 0;
     stream_last_cycle = 0;
+    stream_next_cycle = 0;
+    stream_pace = 0;
     req_taken = '0;
     parser_taken = 1'b0;
     for (int status = 0; status < 8; status++) status_seen[status] = 0;
@@ -964,6 +1035,7 @@ module tb_mem_protect;
     run_remap_storm();
     run_conflict_storm();
     run_stream();
+    run_paced_stream();
     run_reset_in_traffic();
 
     $display("tb_mem_protect: %0d passed, %0d failed", passed, failed);
