@@ -122,7 +122,7 @@ module gdr_place_mover
     track           = '0;
     track.qpn       = job.qpn;
     track.wait_done = job.write[piece];
-    track.failed    = (job.pieces != 2'd0) && !job.write[piece] && !job.reported;
+    track.failed    = job.failed[piece] && !job.reported;
     track.status    = job.status[piece];
     track.retire    = !start_more;
     track.rdreq     = job.side.rdreq;

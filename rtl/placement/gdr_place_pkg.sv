@@ -62,7 +62,8 @@ package gdr_place_pkg;
     logic [LANE_W-1:0] first_lane;
     logic [LANE_W-1:0] end_lane;  // lane after the last byte, zero for a full beat
     logic [1:0] pieces;
-    logic [1:0] write;  // piece translated and written
+    logic [1:0] failed;  // piece failed its translation
+    logic [1:0] write;  // piece written: every piece translated, the QP not failed
     logic [1:0][7:0] status;  // gdr_cq_status_e of a failed piece
     logic [1:0][ADDR_W-1:0] paddr;
     logic [1:0][PLEN_W-1:0] len;

@@ -6,9 +6,10 @@ module gdr_placement
   import gdr_read_req_pkg::*;
 #(
     parameter int XLATE_DEPTH = 16,
-    parameter int WAIT_DEPTH  = 16,
-    parameter int JOB_DEPTH   = 4,
-    parameter int TRACK_DEPTH = 64
+    parameter int WAIT_DEPTH = 16,
+    parameter int JOB_DEPTH = 4,
+    parameter int TRACK_DEPTH = 64,
+    parameter int BLOCK_ENTRIES = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -64,15 +65,18 @@ module gdr_placement
 
     // Translated tickets, translation failures in ticket order, retired
     // tickets and QP errors
-    output logic       [TICKET_W-1:0] place_known_ticket,
-    input  logic                      rspseq_place_fail_room,
-    output logic                      place_xlate_fail_valid,
-    output logic       [TICKET_W-1:0] place_xlate_fail_ticket,
-    output logic       [         7:0] place_xlate_fail_status,
-    output logic       [TICKET_W-1:0] place_done_ticket,
-    output logic                      place_ctx_err_valid,
-    input  logic                      place_ctx_err_ready,
-    output gdr_pa_op_t                place_ctx_err
+    output logic       [     TICKET_W-1:0]               place_known_ticket,
+    input  logic                                         rspseq_place_fail_room,
+    input  logic       [BLOCK_ENTRIES-1:0]               rspseq_place_block_valid,
+    input  logic       [BLOCK_ENTRIES-1:0][   QPN_W-1:0] rspseq_place_block_qpn,
+    input  logic       [BLOCK_ENTRIES-1:0][TICKET_W-1:0] rspseq_place_block_ticket,
+    output logic                                         place_xlate_fail_valid,
+    output logic       [     TICKET_W-1:0]               place_xlate_fail_ticket,
+    output logic       [              7:0]               place_xlate_fail_status,
+    output logic       [     TICKET_W-1:0]               place_done_ticket,
+    output logic                                         place_ctx_err_valid,
+    input  logic                                         place_ctx_err_ready,
+    output gdr_pa_op_t                                   place_ctx_err
 );
 
   localparam int CREDIT_W = $clog2(XLATE_DEPTH + 1);
@@ -320,6 +324,7 @@ module gdr_placement
   logic           job_ready;
   gdr_place_job_t job;
   logic           join_hold;
+  logic           join_blocked;
 
   assign join_ready = (wait_head.pieces == 2'd0) ||
       ((wait_head.pieces == 2'd1 || join_held_q) && result_valid);
@@ -384,8 +389,10 @@ module gdr_placement
     job_in.first_lane = host_lane;
     job_in.end_lane = host_lane + LANE_W'(wait_head.write_len);
     job_in.pieces = wait_head.pieces;
-    job_in.write[0] = (wait_head.pieces != 2'd0) && (first_result.status == XS_OK);
-    job_in.write[1] = (wait_head.pieces == 2'd2) && (second_result.status == XS_OK);
+    job_in.failed[0] = (wait_head.pieces != 2'd0) && (first_result.status != XS_OK);
+    job_in.failed[1] = (wait_head.pieces == 2'd2) && (second_result.status != XS_OK);
+    job_in.write[0] = (wait_head.pieces != 2'd0) && (job_in.failed == '0) && !join_blocked;
+    job_in.write[1] = (wait_head.pieces == 2'd2) && (job_in.failed == '0) && !join_blocked;
     job_in.status[0] = failure_status(first_result.status);
     job_in.status[1] = failure_status(second_result.status);
     job_in.paddr[0] = first_result.paddr;
@@ -396,8 +403,27 @@ module gdr_placement
     last_byte[1] = second_result.paddr[PAGE_W-1:0] + PAGE_W'(job_in.len[1]) - 1'b1;
     job_in.last_word[0] = last_byte[0][PAGE_W-1:ATOMIC_WORD_SHIFT];
     job_in.last_word[1] = last_byte[1][PAGE_W-1:ATOMIC_WORD_SHIFT];
-    job_in.reported = job_in.ticketed && rspseq_place_fail_room &&
-        ((job_in.pieces != 2'd0 && !job_in.write[0]) || (job_in.pieces == 2'd2 && !job_in.write[1]));
+    job_in.reported = job_in.ticketed && rspseq_place_fail_room && (job_in.failed != '0);
+  end
+
+  // Write nothing of a packet at or after a listed failure of its QP in
+  // ticket order. The failure reported in the cycle before is not yet
+  // listed, so it is compared too.
+  logic             fail_seen_q;
+  logic [QPN_W-1:0] fail_qpn_q;
+
+  always_comb begin
+    join_blocked = fail_seen_q && (fail_qpn_q == head_req.qpn) &&
+        gdr_ticket_reached(head_req.ticket, place_xlate_fail_ticket);
+    for (int e = 0; e < BLOCK_ENTRIES; e++) begin
+      if (rspseq_place_block_valid[e] && (rspseq_place_block_qpn[e] == head_req.qpn) &&
+          gdr_ticket_reached(
+              head_req.ticket, rspseq_place_block_ticket[e]
+          )) begin
+        join_blocked = 1'b1;
+      end
+    end
+    join_blocked = join_blocked && (head_req.kind == PL_PLACE) && !wait_head.side.rdreq;
   end
 
   // Publish the tickets whose translations are known, and each ticketed
@@ -414,16 +440,19 @@ module gdr_placement
     if (!rst_n) begin
       place_known_ticket     <= '0;
       place_xlate_fail_valid <= 1'b0;
+      fail_seen_q            <= 1'b0;
     end else begin
       if (join_ticketed) place_known_ticket <= place_known_ticket + 1'b1;
       place_xlate_fail_valid <= join_failed;
+      fail_seen_q            <= join_failed;
     end
   end
 
   always_ff @(posedge clk) begin
     if (join_failed) begin
       place_xlate_fail_ticket <= job_in.ticket;
-      place_xlate_fail_status <= job_in.write[0] ? job_in.status[1] : job_in.status[0];
+      place_xlate_fail_status <= job_in.failed[0] ? job_in.status[0] : job_in.status[1];
+      fail_qpn_q              <= head_req.qpn;
     end
   end
 

@@ -28,14 +28,17 @@ module gdr_rsp_seq
 
     // Placement requests, and the outcome of their translations in ticket
     // order
-    output logic                          rspseq_place_req_valid,
-    input  logic                          rspseq_place_req_ready,
-    output gdr_place_req_t                rspseq_place_req,
-    input  logic           [TICKET_W-1:0] place_rspseq_known_ticket,
-    output logic                          rspseq_place_fail_room,
-    input  logic                          place_rspseq_fail_valid,
-    input  logic           [TICKET_W-1:0] place_rspseq_fail_ticket,
-    input  logic           [         7:0] place_rspseq_fail_status,
+    output logic                                            rspseq_place_req_valid,
+    input  logic                                            rspseq_place_req_ready,
+    output gdr_place_req_t                                  rspseq_place_req,
+    input  logic           [    TICKET_W-1:0]               place_rspseq_known_ticket,
+    output logic                                            rspseq_place_fail_room,
+    output logic           [FAIL_ENTRIES-1:0]               rspseq_place_block_valid,
+    output logic           [FAIL_ENTRIES-1:0][   QPN_W-1:0] rspseq_place_block_qpn,
+    output logic           [FAIL_ENTRIES-1:0][TICKET_W-1:0] rspseq_place_block_ticket,
+    input  logic                                            place_rspseq_fail_valid,
+    input  logic           [    TICKET_W-1:0]               place_rspseq_fail_ticket,
+    input  logic           [             7:0]               place_rspseq_fail_status,
 
     // ACK generator requests and timer credits
     output logic         rspseq_ackgen_req_valid,
@@ -582,6 +585,11 @@ module gdr_rsp_seq
   // Placement reports a failure only while two entries are free, one for a
   // report already on its way
   assign rspseq_place_fail_room = $countones(~fail_valid_q) >= 2;
+
+  // Placement writes nothing of a listed QP from its failed packet on
+  assign rspseq_place_block_valid = fail_valid_q;
+  assign rspseq_place_block_qpn = fail_qpn_q;
+  assign rspseq_place_block_ticket = fail_ticket_q;
 
   // Keep the offered event until the port takes it
   assign fail_send = fail_hold_q ? fail_hold_pick_q : fail_wait;

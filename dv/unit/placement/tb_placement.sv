@@ -10,6 +10,8 @@ module tb_placement;
   localparam int XLATE_LATENCY = 6;
   localparam logic [KEY_W-1:0] BAD_KEY = KEY_W'(32'hDEAD_0001);
   localparam logic [ADDR_W-1:0] HOST_OFFSET = ADDR_W'(64'h0000_0010_0000_0000);
+  // Page whose page-table entry is not valid
+  localparam logic [ADDR_W-1:0] HOLE_VADDR = ADDR_W'(64'h0000_0400_0000_3000);
 
   logic   clk;
   longint cycle;
@@ -24,52 +26,55 @@ module tb_placement;
   );
 
   // DUT ports
-  logic                            rspseq_valid;
-  logic                            rspseq_ready;
-  gdr_place_req_t                  rspseq_req;
-  logic                            drop_valid;
-  logic                            drop_ready;
-  gdr_place_req_t                  drop_req;
-  logic                            retx_drop_valid;
-  logic                            retx_drop_ready;
-  gdr_place_req_t                  retx_drop_req;
-  logic                            rdreq_valid;
-  logic                            rdreq_ready;
-  ort_place_t                      rdreq_req;
-  logic                            done_valid;
-  logic             [   ORT_W-1:0] done_entry;
-  logic             [         7:0] done_status;
-  gdr_rx_progress_t                progress;
-  logic                            rd_valid;
-  logic             [  CELL_W-1:0] rd_cell;
-  logic                            rd_data_valid;
-  logic             [  DATA_W-1:0] rd_data;
-  logic             [  CELL_W-1:0] rd_next;
-  logic                            free_valid;
-  logic             [  CELL_W-1:0] free_cell;
-  logic                            xlate_valid;
-  logic                            xlate_ready;
-  gdr_xlate_req_t                  xlate;
-  logic                            xlate_rsp_valid;
-  gdr_xlate_rsp_t                  xlate_rsp;
-  logic                            aw_valid;
-  logic                            aw_ready;
-  gdr_dma_req_t                    aw;
-  logic                            w_valid;
-  logic                            w_ready;
-  gdr_dma_wdata_t                  w;
-  logic                            wr_done_valid;
-  logic                            wr_done_err;
-  logic             [TICKET_W-1:0] done_ticket;
-  gdr_place_pkg::gdr_place_guard_t   guard;
-  logic                            err_valid;
-  logic                            err_ready;
-  gdr_pa_op_t                      err;
-  logic             [TICKET_W-1:0] known_ticket;
-  logic                            fail_room = 1'b1;
-  logic                            fail_valid_out;
-  logic             [TICKET_W-1:0] fail_ticket_out;
-  logic             [         7:0] fail_status_out;
+  logic                                                         rspseq_valid;
+  logic                                                         rspseq_ready;
+  gdr_place_req_t                                               rspseq_req;
+  logic                                                         drop_valid;
+  logic                                                         drop_ready;
+  gdr_place_req_t                                               drop_req;
+  logic                                                         retx_drop_valid;
+  logic                                                         retx_drop_ready;
+  gdr_place_req_t                                               retx_drop_req;
+  logic                                                         rdreq_valid;
+  logic                                                         rdreq_ready;
+  ort_place_t                                                   rdreq_req;
+  logic                                                         done_valid;
+  logic                            [   ORT_W-1:0]               done_entry;
+  logic                            [         7:0]               done_status;
+  gdr_rx_progress_t                                             progress;
+  logic                                                         rd_valid;
+  logic                            [  CELL_W-1:0]               rd_cell;
+  logic                                                         rd_data_valid;
+  logic                            [  DATA_W-1:0]               rd_data;
+  logic                            [  CELL_W-1:0]               rd_next;
+  logic                                                         free_valid;
+  logic                            [  CELL_W-1:0]               free_cell;
+  logic                                                         xlate_valid;
+  logic                                                         xlate_ready;
+  gdr_xlate_req_t                                               xlate;
+  logic                                                         xlate_rsp_valid;
+  gdr_xlate_rsp_t                                               xlate_rsp;
+  logic                                                         aw_valid;
+  logic                                                         aw_ready;
+  gdr_dma_req_t                                                 aw;
+  logic                                                         w_valid;
+  logic                                                         w_ready;
+  gdr_dma_wdata_t                                               w;
+  logic                                                         wr_done_valid;
+  logic                                                         wr_done_err;
+  logic                            [TICKET_W-1:0]               done_ticket;
+  gdr_place_pkg::gdr_place_guard_t                              guard;
+  logic                                                         err_valid;
+  logic                                                         err_ready;
+  gdr_pa_op_t                                                   err;
+  logic                            [TICKET_W-1:0]               known_ticket;
+  logic                                                         fail_room = 1'b1;
+  logic                                                         fail_valid_out;
+  logic                            [TICKET_W-1:0]               fail_ticket_out;
+  logic                            [         7:0]               fail_status_out;
+  logic                            [         3:0]               block_valid = '0;
+  logic                            [         3:0][   QPN_W-1:0] block_qpn = '0;
+  logic                            [         3:0][TICKET_W-1:0] block_ticket = '0;
 
   gdr_placement u_dut (
       .clk                      (clk),
@@ -113,6 +118,9 @@ module tb_placement;
       .rdat_place_guard         (guard),
       .place_known_ticket       (known_ticket),
       .rspseq_place_fail_room   (fail_room),
+      .rspseq_place_block_valid (block_valid),
+      .rspseq_place_block_qpn   (block_qpn),
+      .rspseq_place_block_ticket(block_ticket),
       .place_xlate_fail_valid   (fail_valid_out),
       .place_xlate_fail_ticket  (fail_ticket_out),
       .place_xlate_fail_status  (fail_status_out),
@@ -196,7 +204,8 @@ module tb_placement;
       gdr_xlate_rsp_t r;
       check(xlate.access == ACC_LOCAL_WRITE, "responses translate with local_write");
       r.status = (xlate.key == BAD_KEY) ? XS_KEY : XS_OK;
-      r.paddr  = xlate.vaddr + HOST_OFFSET;
+      if ((xlate.vaddr >> 12) == (HOLE_VADDR >> 12)) r.status = XS_PTE;
+      r.paddr = xlate.vaddr + HOST_OFFSET;
       xlate_queue.push_back(r);
       xlate_due.push_back(cycle + XLATE_LATENCY);
     end
@@ -269,8 +278,8 @@ module tb_placement;
     byte unsigned bytes[$];
   } expect_t;
 
-  expect_t expects   [$];
-  expect_t done_order[$];
+  expect_t expects             [$];
+  expect_t done_order          [$];
   int      dones = 0;
   int      tickets_retired = 0;
 
@@ -426,11 +435,11 @@ module tb_placement;
     r.ticket = TICKET_W'(next_ticket);
     r.local_write = 1'b1;
     next_ticket++;
-    e.entry = -1;
+    e.entry  = -1;
     e.placed = 1;
     e.status = 8'(CQS_OK);
-    e.vaddr = vaddr;
-    e.bytes = payload;
+    e.vaddr  = vaddr;
+    e.bytes  = payload;
     if (!bad) expects.push_back(e);
     @(negedge clk);
     rspseq_valid = 1'b1;
@@ -451,8 +460,12 @@ module tb_placement;
       waited++;
     end
     check(retired == (int'(done_ticket) > ticket), $sformatf(
-          "%s: ticket %0d %s after %0d cycles", what, ticket,
-          retired ? "not retired" : "retired", waited));
+          "%s: ticket %0d %s after %0d cycles",
+          what,
+          ticket,
+          retired ? "not retired" : "retired",
+          waited
+          ));
     if (int'(done_ticket) > ticket) tickets_retired = ticket + 1;
   endtask
 
@@ -548,14 +561,14 @@ module tb_placement;
   endtask
 
   // Translation outcomes in ticket order
-  int                  fails_seen = 0;
-  logic [TICKET_W-1:0] fail_ticket_seen;
-  logic [         7:0] fail_status_seen;
-  longint              rsp_cycle = 0;
-  longint              known_cycle = 0;
-  logic [TICKET_W-1:0] known_prev = '0;
-  bit                  qp_errors_allowed = 0;
-  int                  qp_errors = 0;
+  int                    fails_seen = 0;
+  logic   [TICKET_W-1:0] fail_ticket_seen;
+  logic   [         7:0] fail_status_seen;
+  longint                rsp_cycle = 0;
+  longint                known_cycle = 0;
+  logic   [TICKET_W-1:0] known_prev = '0;
+  bit                    qp_errors_allowed = 0;
+  int                    qp_errors = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -597,9 +610,10 @@ module tb_placement;
     wait_known(ticket + 1);
     repeat (2) @(posedge clk);
     check(fails_seen == fails_before, "a good translation reports no failure");
-    check(known_cycle - rsp_cycle == 1, $sformatf(
-          "the ticket was known %0d cycles after its translation, expected 1",
-          known_cycle - rsp_cycle));
+    check(
+        known_cycle - rsp_cycle == 1, $sformatf(
+        "the ticket was known %0d cycles after its translation, expected 1", known_cycle - rsp_cycle
+        ));
     expect_retired(ticket, 300, 1, "packet with a good translation");
 
     // A reported failure raises no QP error when its packet retires
@@ -608,10 +622,15 @@ module tb_placement;
     place_packet(11, base + 64'h2000, 64, e, 1);
     wait_known(ticket + 1);
     repeat (2) @(posedge clk);
-    check(fails_seen == fails_before + 1 && int'(fail_ticket_seen) == ticket &&
-              fail_status_seen == 8'(CQS_LOCAL_ACCESS), $sformatf(
-          "failed translation reported (%0d reports, ticket %0d, status %0d)",
-          fails_seen - fails_before, fail_ticket_seen, fail_status_seen));
+    check(
+        fails_seen == fails_before + 1 && int'(fail_ticket_seen) == ticket &&
+              fail_status_seen == 8'(CQS_LOCAL_ACCESS),
+        $sformatf(
+        "failed translation reported (%0d reports, ticket %0d, status %0d)",
+        fails_seen - fails_before,
+        fail_ticket_seen,
+        fail_status_seen
+        ));
     expect_retired(ticket, 300, 1, "packet with a reported failed translation");
     repeat (20) @(posedge clk);
     check(qp_errors == 0, $sformatf(
@@ -625,9 +644,88 @@ module tb_placement;
     expect_retired(ticket, 300, 1, "packet with an unreported failed translation");
     repeat (20) @(posedge clk);
     check(fails_seen == fails_before + 1 && qp_errors == 1, $sformatf(
-          "the unreported failure raised %0d QP errors and %0d reports", qp_errors,
-          fails_seen - fails_before - 1));
+          "the unreported failure raised %0d QP errors and %0d reports",
+          qp_errors,
+          fails_seen - fails_before - 1
+          ));
     fail_room = 1'b1;
+    qp_errors_allowed = 0;
+  endtask
+
+  // Bytes written to host memory in a range of virtual addresses
+  function automatic int host_bytes(longint vaddr, int len);
+    int count;
+    count = 0;
+    for (int b = 0; b < len; b++) begin
+      if (host.exists(vaddr + b + longint'(HOST_OFFSET))) count++;
+    end
+    return count;
+  endfunction
+
+  // A packet whose translation fails writes none of its bytes, and no packet
+  // of its QP after it in ticket order writes any while the failure is
+  // listed, even with a good translation
+  task automatic block_step();
+    expect_t e;
+    int      ticket;
+    int      fails_before;
+    longint  good;
+    $display("tb_placement: failed translation step");
+    good = 64'h0000_0400_0000_8000;
+    fails_before = fails_seen;
+    qp_errors_allowed = 1;
+    qp_errors = 0;
+
+    // A packet whose second page is the hole, and one right behind it
+    ticket = next_ticket;
+    place_packet(21, HOLE_VADDR - 64'h40, 300, e);
+    void'(expects.pop_back());
+    place_packet(21, good, 200, e);
+    void'(expects.pop_back());
+    expect_retired(ticket, 300, 1, "packet with a failed page");
+    expect_retired(ticket + 1, 300, 1, "packet behind the failed translation");
+    check(
+        fails_seen == fails_before + 1 && int'(fail_ticket_seen) == ticket &&
+              fail_status_seen == 8'(CQS_LOCAL_ACCESS),
+        $sformatf(
+        "failure across a page reported (%0d reports, ticket %0d, status %0d)",
+        fails_seen - fails_before,
+        fail_ticket_seen,
+        fail_status_seen
+        ));
+    check(host_bytes(HOLE_VADDR - 64'h40, 300) == 0, $sformatf(
+          "%0d bytes of the packet with a failed page written", host_bytes(HOLE_VADDR - 64'h40, 300)
+          ));
+    check(host_bytes(good, 200) == 0, $sformatf(
+          "%0d bytes of the packet behind the failure written", host_bytes(good, 200)));
+
+    // While the sequence tracker lists the failure, later packets of the QP
+    // write nothing, and those of another QP do
+    @(negedge clk);
+    block_valid[2] = 1'b1;
+    block_qpn[2] = QPN_W'(21);
+    block_ticket[2] = TICKET_W'(ticket);
+    place_packet(21, good + 64'h400, 100, e);
+    void'(expects.pop_back());
+    place_packet(22, good + 64'h800, 100, e);
+    expect_retired(ticket + 2, 300, 1, "later packet of the failed QP");
+    expect_retired(ticket + 3, 300, 1, "packet of another QP");
+    check(host_bytes(good + 64'h400, 100) == 0, $sformatf(
+          "%0d bytes of a later packet of the failed QP written", host_bytes(good + 64'h400, 100)));
+    check(host_bytes(good + 64'h800, 100) == 100, $sformatf(
+          "%0d of 100 bytes of another QP's packet written", host_bytes(good + 64'h800, 100)));
+
+    // Once the entry is gone, the QP writes again
+    @(negedge clk);
+    block_valid = '0;
+    place_packet(21, good + 64'hc00, 100, e);
+    expect_retired(ticket + 4, 300, 1, "packet of the QP after its failure left the list");
+    check(host_bytes(good + 64'hc00, 100) == 100, $sformatf(
+          "%0d of 100 bytes written once the failure left the list", host_bytes(good + 64'hc00, 100)
+          ));
+    repeat (20) @(posedge clk);
+    check(qp_errors == 0, $sformatf(
+          "the listed failure and the packets behind it raised %0d QP errors", qp_errors));
     qp_errors_allowed = 0;
   endtask
 
@@ -668,6 +766,7 @@ module tb_placement;
     end
     guard_step();
     known_step();
+    block_step();
     repeat (50) @(posedge clk);
     check(done_order.size() == 0, $sformatf("%0d dones missing", done_order.size()));
     check(cells_held == 0, $sformatf("%0d cells never freed", cells_held));
