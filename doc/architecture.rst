@@ -92,7 +92,8 @@ Units
        (``gdr_rsp_msgend``)
    * - ``gdr_recv_queue``
      - Receive WQE prefetch into a buffer of 64 entries shared by every QP,
-       up to four per QP, one 64-byte read per WQE
+       up to four per QP, one 64-byte read per WQE, and reclaim of entries
+       that idle QPs hold
    * - ``gdr_recv_park``
      - Eight lanes that hold the packet events of a QP whose SEND waits for
        its receive WQE, and replay them into pipeline A
@@ -665,7 +666,11 @@ evicted, because the slots travel with RSP.
 Every pipeline A operation of a READY QP not in error asks for the WQEs
 that the limit of four and ``rq_producer`` allow, from ``rq_prefetch`` on.
 A receive doorbell therefore starts up to four reads, and each completed
-SEND message starts one more. The buffer takes a free entry for each
+SEND message starts one more. The request goes into a fetch queue of 32
+only while the queue has a place for it beside the one request already on
+its way, and otherwise ``rq_prefetch`` stays and the QP's next operation
+asks again. The fetch queue waits for free entries, which pipeline A
+frees, so it is never part of pipeline A's execute ready. The buffer takes a free entry for each
 read with a find-first over 64 free bits, issues one 64-byte read a cycle
 on ``DMA_RWQE``, and returns each WQE as a ``PA_RWQE`` in read order. Its
 execute stage fills the slot, or frees the entry when the QP has left
@@ -674,6 +679,26 @@ fails frees its entry at once, and its ``PA_RWQE`` moves a READY QP to error
 with status DMA error, which the first flushed receive WQE carries, and
 sends an access NAK carrying ``epsn``. The WQE is not fetched again because
 the prefetch has moved past it.
+
+Entries that idle QPs hold are taken back when a fetch needs them. The
+buffer keeps the owner QPN of every taken entry and marks an entry used
+when a SEND reads it. While the fetch at the head of the queue finds no
+entry free, the buffer picks a stored entry that no SEND has read, in turn
+from a rotating pointer, skips it if the head fetch's own QP owns it, and
+sends its owner a ``PA_RWQE`` with the reclaim flag in ``aux``. It sends at
+most one reclaim every 64 cycles, after flushes and WQE returns. The execute
+stage of a READY QP not in error, with no HEAD waiting for its TAIL
+(``head_accepted``), no lane (``park_valid``) and no held SEND end, gives
+back every WQE after ``rq_consumer`` and sets ``rq_prefetch`` to
+``rq_consumer`` plus one. A QP that holds only the WQE at ``rq_consumer``
+gives that one back too. Any other QP ignores the reclaim, and no fetch
+starts on it. A read still in flight for a WQE given back returns stale and
+frees its entry. A SEND that later finds its WQE given back starts the read
+again and is dropped with ``recv_wait`` set, like a SEND that finds no lane,
+and the sequence NAK when the WQE is stored makes the requester go back.
+A reclaim that meets a SEND of the same QP between the pick and the execute
+stage can take a WQE that the SEND's first packets used. The later packets
+then take this same path, and the refetched WQE is the same one.
 
 A SEND whose WQE read is in flight but not yet returned is parked in
 ``gdr_recv_park`` rather than dropped, so pipeline A never stalls on host
@@ -700,8 +725,9 @@ longer the oldest. The entry of a handled event is freed, and the last one
 clears ``park_valid`` and gives the lane back.
 
 Only a SEND whose WQE read has been issued waits, so a release always comes.
-A SEND at ``epsn`` always qualifies, since the consumer index then equals
-its WQE index and every operation fetches up to four WQEs past it. With all
+A SEND at ``epsn`` qualifies unless its QP's WQEs were reclaimed or its
+fetch found the fetch queue without a place, since the consumer index then
+equals its WQE index and every operation fetches up to four WQEs past it. With all
 lanes held, the SEND is dropped without an answer and sets ``recv_wait``,
 and the next ``PA_RWQE`` that fills a slot of the QP clears it and sends a
 sequence NAK.

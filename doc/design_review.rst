@@ -570,14 +570,17 @@ of *Geldrop-RDMA Interface Specification* and *Geldrop-RDMA Architecture*.
        more than 16 QPs the same happens in turn, because an entry freed by
        a completed SEND is taken again at once by the same QP's next fetch.
      - high
-     - Open. The buffer needs a share that a QP receiving a SEND can always
-       get, for example by fetching ahead only for QPs that receive SENDs
-       and giving back the WQEs of an evicted line. A SEND that finds no
-       entry should draw an RNR NAK, so that the requester waits instead of
-       spending retries.
+     - Fixed. While a fetch finds no free entry, the receive queue asks the
+       owners of entries that no SEND has read, in turn, to give them back.
+       A QP between messages gives back its WQEs after ``rq_consumer``, and
+       the one at ``rq_consumer`` when it is the last. A SEND that finds its
+       WQE given back starts the read and is answered by the sequence NAK
+       of ``recv_wait``. The fetch queue is no longer part of pipeline A's
+       execute ready, and a fetch without a place is left to the QP's next
+       operation.
      - ``recv_idle_qps``, a two-engine test, with 16 idle QPs of four posted
-       receive WQEs each and 24 SENDs on a 17th. It fails on this version
-       and is a known issue (reasons in ``dv/known_issues.txt``).
+       receive WQEs each and 24 SENDs on a 17th, and the idle-owner case of
+       the ``recv_queue`` unit testbench.
    * - DR-34
      - A QP limited to 97 bytes a tick (one CNP with RL_CUT 1 and RL_STEP 0)
        sends a 4 KB packet that takes its level to -3,999, and its slot waits

@@ -2298,11 +2298,21 @@ events are handed back in order as new arrivals and the lane is given back
 once the last has been read. On a failed line they are then dropped like
 any packet of a QP in RESET.
 
-The WQE of a SEND at ``epsn`` is always being read or already read when the
-SEND arrives, because every earlier SEND has completed and up to four WQEs
-past the last completed one are read ahead. Such a SEND therefore waits for
+The WQE of a SEND at ``epsn`` is normally being read or already read when
+the SEND arrives, because every earlier SEND has completed and up to four
+WQEs past the last completed one are read ahead. Such a SEND then waits for
 at most one host-memory read, and never for a timeout or a NAK round trip. A SEND ahead of ``epsn`` waits only when its
 WQE read has already been issued, and is otherwise dropped as below.
+
+The 64 buffer entries are shared, so QPs that hold fetched WQEs but
+receive nothing give them back when another QP needs an entry. While a
+fetch finds every entry taken, the engine asks the QPs that hold entries
+no SEND has used, one at a time, to give them back. A QP gives back the
+WQEs after ``rq_consumer`` first, and the WQE at ``rq_consumer`` when it is
+the only one left. A QP with a HEAD waiting for its TAIL, packets waiting
+in a lane or a SEND end held ahead of ``epsn`` keeps its WQEs. A SEND that
+finds its WQE given back, or not fetched because the fetch queue was full,
+starts the read and is handled as a SEND that finds no lane.
 
 A SEND that should wait is dropped without a NAK, counted in
 RX_DROP_RESOURCE, and sets ``recv_wait`` when all 8 lanes are held by other

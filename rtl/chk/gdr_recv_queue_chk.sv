@@ -20,7 +20,12 @@ module gdr_recv_queue_chk
     input logic                                              rq_dma_rd_req_ready,
     input gdr_dma_req_t                                      rq_dma_rd_req,
     input logic                                              ctx_rq_flush_valid,
-    input logic                                              flush_in_ready
+    input logic                                              flush_in_ready,
+    input logic         [   RQ_ENTRIES-1:0]                  stored_q,
+    input logic         [   RQ_ENTRIES-1:0]                  used_q,
+    input logic                                              reclaim_pop,
+    input logic                                              rq_ctx_rwqe_valid,
+    input logic         [        AUX_W-1:0]                  rq_ctx_rwqe_aux
 );
 
   logic checks_off;
@@ -57,6 +62,15 @@ module gdr_recv_queue_chk
   flush_queue_has_room :
   assert property (@(posedge clk) disable iff (checks_off) ctx_rq_flush_valid |-> flush_in_ready);
 
+  // Reclaims
+  marks_only_on_taken_handles :
+  assert property (@(posedge clk) disable iff (checks_off) ((stored_q | used_q) & free_q) == '0);
+
+  reclaim_carries_no_wqe :
+  assert property (@(posedge clk) disable iff (checks_off)
+      reclaim_pop |-> rq_ctx_rwqe_valid && rq_ctx_rwqe_aux[RWQE_AUX_RECLAIM] &&
+      !rq_ctx_rwqe_aux[RWQE_AUX_FLUSH] && !rq_ctx_rwqe_aux[RWQE_AUX_ERR]);
+
   // Reads
   return_has_read :
   assert property (@(posedge clk) disable iff (checks_off) dma_rq_rd_data_valid |-> flight_valid);
@@ -86,5 +100,10 @@ bind gdr_recv_queue gdr_recv_queue_chk u_gdr_recv_queue_chk (
     .rq_dma_rd_req_ready (rq_dma_rd_req_ready),
     .rq_dma_rd_req       (rq_dma_rd_req),
     .ctx_rq_flush_valid  (ctx_rq_flush_valid),
-    .flush_in_ready      (unused_flush_in_ready)
+    .flush_in_ready      (unused_flush_in_ready),
+    .stored_q            (stored_q),
+    .used_q              (used_q),
+    .reclaim_pop         (reclaim_pop),
+    .rq_ctx_rwqe_valid   (rq_ctx_rwqe_valid),
+    .rq_ctx_rwqe_aux     (rq_ctx_rwqe.aux)
 );

@@ -14,24 +14,24 @@ module gdr_recv_exec
     input logic rst_n,
 
     // Execute stage of pipeline A
-    input  logic         seq_recv_exec_valid,
-    input  gdr_pa_exec_t seq_recv_exec,
-    input  logic         seq_recv_rq_db_take,
-    input  logic         seq_recv_release,
-    input  logic         seq_recv_error_next,
-    input  logic         seq_recv_invalid,
-    input  logic         seq_recv_accept_ahead,
-    input  logic         seq_recv_end_commit,
-    input  logic         seq_recv_advance,
-    input  logic [PSN_W-1:0] seq_recv_advance_distance,
-    output logic         recv_seq_loaded,
-    output logic         recv_seq_stored,
-    output logic         recv_seq_fetching,
-    output logic         recv_seq_read_failed,
-    output logic         recv_seq_overflow,
-    output gdr_cpl_req_t recv_seq_cpl,
-    output rq_state_t    recv_seq_state,
-    output logic         recv_seq_room,
+    input  logic                     seq_recv_exec_valid,
+    input  gdr_pa_exec_t             seq_recv_exec,
+    input  logic                     seq_recv_rq_db_take,
+    input  logic                     seq_recv_release,
+    input  logic                     seq_recv_error_next,
+    input  logic                     seq_recv_invalid,
+    input  logic                     seq_recv_accept_ahead,
+    input  logic                     seq_recv_end_commit,
+    input  logic                     seq_recv_advance,
+    input  logic         [PSN_W-1:0] seq_recv_advance_distance,
+    output logic                     recv_seq_loaded,
+    output logic                     recv_seq_stored,
+    output logic                     recv_seq_fetching,
+    output logic                     recv_seq_read_failed,
+    output logic                     recv_seq_overflow,
+    output gdr_cpl_req_t             recv_seq_cpl,
+    output rq_state_t                recv_seq_state,
+    output logic                     recv_seq_room,
 
     // Placement and completion requests one stage after execute
     input  gdr_place_req_t                   track_recv_place_req,
@@ -133,6 +133,7 @@ module gdr_recv_exec
   logic [  WQE_IDX_W-1:0] rwqe_ahead;
   logic [RQ_HANDLE_W-1:0] rwqe_handle;
   logic                   rwqe_flush;
+  logic                   rwqe_reclaim;
   logic                   rwqe_err;
   logic                   rwqe_fetched;
   logic                   store;
@@ -143,15 +144,16 @@ module gdr_recv_exec
   assign rwqe_ahead = rwqe_index - rsp.rq_consumer;
   assign rwqe_handle = exec.op.aux[RWQE_AUX_HANDLE_LSB+:RQ_HANDLE_W];
   assign rwqe_flush = exec.op.aux[RWQE_AUX_FLUSH];
+  assign rwqe_reclaim = exec.op.aux[RWQE_AUX_RECLAIM];
   assign rwqe_err = exec.op.aux[RWQE_AUX_ERR];
-  assign rwqe_fetched = is_rwqe && !rwqe_flush && !rwqe_err;
+  assign rwqe_fetched = is_rwqe && !rwqe_flush && !rwqe_reclaim && !rwqe_err;
   // Store a WQE only inside the fetched window. A read that was in flight
   // when the window was given back (RESET or DESTROY) returns as stale.
   assign store = rwqe_fetched && usable && (rwqe_ahead < WQE_IDX_W'(RQ_PER_QP)) &&
       (rwqe_ahead < (rsp.rq_prefetch - rsp.rq_consumer)) && !rsp.rq_loaded[rwqe_slot];
   assign stale = rwqe_fetched && !store;
   assign recv_seq_stored = store;
-  assign recv_seq_read_failed = is_rwqe && !rwqe_flush && rwqe_err && usable;
+  assign recv_seq_read_failed = is_rwqe && !rwqe_flush && !rwqe_reclaim && rwqe_err && usable;
 
   // Complete the WQE at the consumer when its SEND ends at ePSN, or when
   // an advance passes the end held for it
@@ -209,12 +211,27 @@ module gdr_recv_exec
   assign flush = seq_recv_exec_valid && (seq_recv_error_next || (cfg.state == QPS_ERROR)) &&
       (cfg.state != QPS_RESET) && (consumer_mid != producer_next);
 
+  // Reclaim from a QP that is between messages: the WQEs past the consumer
+  // go first, and the consumer's own only when it is the last one left.
+  // A QP with a HEAD open, packets in a lane or a SEND end held refuses.
+  logic [WQE_IDX_W-1:0] window;
+  logic                 reclaim_idle;
+  logic                 reclaim_ahead;
+  logic                 reclaim_all;
+
+  assign window = rsp.rq_prefetch - rsp.rq_consumer;
+  assign reclaim_idle = is_rwqe && rwqe_reclaim && usable && !seq_recv_release && !flush &&
+      !rsp.park_valid && !rsp.head_accepted && (rsp.rq_end_held == '0);
+  assign reclaim_ahead = reclaim_idle && (window > WQE_IDX_W'(1));
+  assign reclaim_all = reclaim_idle && (window == WQE_IDX_W'(1));
+
   // Give back the fetched WQEs of a QP in RESET or destroyed, to be fetched
   // again later
   logic give_back;
 
-  assign give_back = seq_recv_exec_valid && ((cfg.state == QPS_RESET) || seq_recv_release) &&
-      !flush && ((rsp.rq_prefetch != rsp.rq_consumer) || (rsp.rq_loaded != '0));
+  assign give_back = seq_recv_exec_valid &&
+      ((cfg.state == QPS_RESET) || seq_recv_release || reclaim_all) && !flush &&
+      ((rsp.rq_prefetch != rsp.rq_consumer) || (rsp.rq_loaded != '0));
 
   // Fetch up to four WQEs ahead of the consumer
   logic [ WQE_IDX_W-1:0] fetched;
@@ -228,7 +245,8 @@ module gdr_recv_exec
   assign room = (fetched >= WQE_IDX_W'(RQ_PER_QP)) ? '0 :
       RQ_COUNT_W'(RQ_PER_QP) - RQ_COUNT_W'(fetched);
   assign fetch_count = (unfetched < WQE_IDX_W'(room)) ? RQ_COUNT_W'(unfetched) : room;
-  assign fetch = seq_recv_exec_valid && usable_next && !seq_recv_release && (fetch_count != '0);
+  assign fetch = seq_recv_exec_valid && usable_next && !seq_recv_release &&
+      !(is_rwqe && rwqe_reclaim) && (fetch_count != '0) && rq_recv_fetch_room;
 
   // Receive-queue fields after the operation
   always_comb begin
@@ -250,6 +268,10 @@ module gdr_recv_exec
       recv_seq_state.loaded   = '0;
       recv_seq_state.end_held = '0;
     end
+    if (reclaim_ahead) begin
+      recv_seq_state.prefetch = consumer_mid + 1'b1;
+      recv_seq_state.loaded   = loaded_mid & (RQ_PER_QP'(1) << consumer_slot);
+    end
   end
 
   // Give back completed, flushed and stale entries
@@ -260,6 +282,7 @@ module gdr_recv_exec
     end else begin
       for (int k = 0; k < RQ_PER_QP; k++) begin
         recv_rq_free_valid[k] <= ((flush || give_back) && loaded_mid[k]) ||
+            (reclaim_ahead && loaded_mid[k] && (consumer_slot != RQ_SLOT_W'(k))) ||
             (complete && (consumer_slot == RQ_SLOT_W'(k)));
       end
       recv_rq_free_valid[STALE_LANE] <= stale;
@@ -315,7 +338,9 @@ module gdr_recv_exec
       .almost_full(unused_flush_almost_full)
   );
 
-  assign recv_seq_room = rq_recv_fetch_room && (flush_fill <= FLUSH_COUNT_W'(FLUSH_DEPTH - SLACK));
+  // A fetch without room is left for the QP's next operation, so the fetch
+  // queue, which waits for entries that this pipeline frees, never stops it
+  assign recv_seq_room = flush_fill <= FLUSH_COUNT_W'(FLUSH_DEPTH - SLACK);
 
   // Place a SEND packet at its WQE's buffer plus its offset
   logic              send_place_s1;
@@ -372,7 +397,7 @@ module gdr_recv_exec
   end
 
   assign recv_seq_cpl_push = track_recv_cpl_push || walk_push;
-  assign recv_seq_cpl_req  = track_recv_cpl_push ? track_recv_cpl_req : walk_cpl;
+  assign recv_seq_cpl_req = track_recv_cpl_push ? track_recv_cpl_req : walk_cpl;
   assign recv_seq_cpl_marker = track_recv_cpl_push && track_recv_cpl_marker;
 
   logic unused_fields;

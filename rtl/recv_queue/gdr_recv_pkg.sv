@@ -22,6 +22,7 @@ package gdr_recv_pkg;
   localparam int unsigned RWQE_AUX_HANDLE_LSB = 16;
   localparam int unsigned RWQE_AUX_ERR = 24;  // the read failed, the handle is already free
   localparam int unsigned RWQE_AUX_FLUSH = 25;  // no WQE, a command took the QP out of READY
+  localparam int unsigned RWQE_AUX_RECLAIM = 26;  // no WQE, give back unused entries if idle
 
   // Lanes that hold the packets of a QP whose SEND waits for its receive WQE
   localparam int unsigned PARK_LANES = 8;

@@ -5,8 +5,8 @@ module gdr_recv_queue
   import gdr_recv_pkg::*;
 #(
     parameter int FETCH_DEPTH = 32,
-    parameter int FETCH_SLACK = 16,
     parameter int FLUSH_DEPTH = 4,
+    parameter int RECLAIM_GAP = 64,
     localparam int FETCH_COUNT_W = $clog2(FETCH_DEPTH + 1),
     localparam int RETURN_COUNT_W = $clog2(RQ_ENTRIES + 1)
 ) (
@@ -51,16 +51,14 @@ module gdr_recv_queue
     output logic [RETURN_COUNT_W-1:0] rq_regs_free_count
 );
 
-  if (FETCH_SLACK >= FETCH_DEPTH) begin : g_bad_slack
-    $error("gdr_recv_queue: FETCH_SLACK must be below FETCH_DEPTH");
-  end
+  localparam int GAP_W = $clog2(RECLAIM_GAP + 1);
 
-  // Lowest free handle
-  function automatic logic [RQ_HANDLE_W-1:0] lowest_free(logic [RQ_ENTRIES-1:0] free);
+  // Lowest handle of a set
+  function automatic logic [RQ_HANDLE_W-1:0] lowest_set(logic [RQ_ENTRIES-1:0] set);
     logic [RQ_HANDLE_W-1:0] found;
     found = '0;
     for (int h = RQ_ENTRIES - 1; h >= 0; h--) begin
-      if (free[h]) found = RQ_HANDLE_W'(h);
+      if (set[h]) found = RQ_HANDLE_W'(h);
     end
     return found;
   endfunction
@@ -91,12 +89,12 @@ module gdr_recv_queue
 
   // Queue the QPs to flush. Commands run one at a time, so four places
   // are plenty.
-  rq_return_t                              flush_in;
-  rq_return_t                              flush;
-  logic                                    flush_valid;
-  logic                                    flush_pop;
-  logic                                    unused_flush_in_ready;
-  logic                                    unused_flush_almost_full;
+  rq_return_t                             flush_in;
+  rq_return_t                             flush;
+  logic                                   flush_valid;
+  logic                                   flush_pop;
+  logic                                   unused_flush_in_ready;
+  logic                                   unused_flush_almost_full;
   logic       [$clog2(FLUSH_DEPTH+1)-1:0] unused_flush_count;
 
   assign flush_in.qpn = ctx_rq_flush_qpn;
@@ -120,7 +118,8 @@ module gdr_recv_queue
       .almost_full(unused_flush_almost_full)
   );
 
-  assign rq_seq_fetch_room = fetch_fill <= FETCH_COUNT_W'(FETCH_DEPTH - FETCH_SLACK);
+  // Keep one place for the request that the execute stage has already decided
+  assign rq_seq_fetch_room = fetch_fill < FETCH_COUNT_W'(FETCH_DEPTH - 1);
 
   // Free handles, one bit each
   logic [ RQ_ENTRIES-1:0] free_q;
@@ -132,7 +131,7 @@ module gdr_recv_queue
   logic [RQ_HANDLE_W-1:0] error_handle;
 
   assign any_free = free_q != '0;
-  assign alloc_handle = lowest_free(free_q);
+  assign alloc_handle = lowest_set(free_q);
 
   always_comb begin
     freed = '0;
@@ -252,6 +251,79 @@ module gdr_recv_queue
 
   assign rq_seq_len = len_q[seq_rq_len_handle];
 
+  // Track the owner of every taken handle, and whether a SEND has read it
+  logic [     QPN_W-1:0] owner_q  [RQ_ENTRIES];
+  logic [RQ_ENTRIES-1:0] stored_q;
+  logic [RQ_ENTRIES-1:0] used_q;
+  logic [RQ_ENTRIES-1:0] idle;
+
+  always_ff @(posedge clk) begin
+    if (issue) owner_q[alloc_handle] <= fetch.qpn;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored_q <= '0;
+      used_q   <= '0;
+    end else begin
+      for (int h = 0; h < RQ_ENTRIES; h++) begin
+        if (freed[h] || taken[h]) begin
+          stored_q[h] <= 1'b0;
+          used_q[h]   <= 1'b0;
+        end else begin
+          if (store && (flight.handle == RQ_HANDLE_W'(h))) stored_q[h] <= 1'b1;
+          if (seq_rq_read_valid && (seq_rq_read_handle == RQ_HANDLE_W'(h))) used_q[h] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign idle = stored_q & ~used_q & ~free_q;
+
+  // Ask the owner of an idle entry to give entries back while the head
+  // fetch finds none free. Owners are asked in turn, one per RECLAIM_GAP
+  // cycles, because a QP that is receiving refuses and its turn must pass.
+  logic                   starved;
+  logic [ RQ_ENTRIES-1:0] idle_ahead;
+  logic [RQ_HANDLE_W-1:0] pick;
+  logic                   pick_start;
+  logic [RQ_HANDLE_W-1:0] pointer_q;
+  logic                   pick_valid_q;
+  logic [RQ_HANDLE_W-1:0] pick_q;
+  logic                   reclaim_valid_q;
+  logic [      QPN_W-1:0] reclaim_qpn_q;
+  logic [      GAP_W-1:0] gap_q;
+  logic                   reclaim_pop;
+
+  assign starved = fetch_valid && !any_free;
+  assign idle_ahead = idle & (RQ_ENTRIES'('1) << pointer_q);
+  assign pick = (idle_ahead != '0) ? lowest_set(idle_ahead) : lowest_set(idle);
+  assign pick_start = starved && (idle != '0) && !pick_valid_q && !reclaim_valid_q && (gap_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pointer_q <= '0;
+      pick_valid_q <= 1'b0;
+      reclaim_valid_q <= 1'b0;
+      gap_q <= '0;
+    end else begin
+      pick_valid_q <= pick_start;
+      if (pick_start) pointer_q <= pick + 1'b1;
+      if (pick_valid_q && starved && (owner_q[pick_q] != fetch.qpn) && !free_q[pick_q]) begin
+        reclaim_valid_q <= 1'b1;
+      end else if (reclaim_pop) begin
+        reclaim_valid_q <= 1'b0;
+      end
+      if (reclaim_pop) gap_q <= GAP_W'(RECLAIM_GAP);
+      else if (gap_q != '0) gap_q <= gap_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_start) pick_q <= pick;
+    if (pick_valid_q) reclaim_qpn_q <= owner_q[pick_q];
+  end
+
   // Hand every return to pipeline A in arrival order
   rq_return_t                      back_in;
   rq_return_t                      back;
@@ -282,13 +354,22 @@ module gdr_recv_queue
       .almost_full(unused_back_almost_full)
   );
 
-  // Send flushes first, because they free buffer entries
+  // Send flushes first, because they free buffer entries, and reclaims last
   rq_return_t out;
+  rq_return_t reclaim;
+  logic       reclaim_turn;
 
-  assign rq_ctx_rwqe_valid = flush_valid || back_valid;
+  assign reclaim.qpn = reclaim_qpn_q;
+  assign reclaim.index = '0;
+  assign reclaim.handle = '0;
+  assign reclaim.err = 1'b0;
+
+  assign rq_ctx_rwqe_valid = flush_valid || back_valid || reclaim_valid_q;
+  assign reclaim_turn = !flush_valid && !back_valid;
   assign flush_pop = flush_valid && rq_ctx_rwqe_ready;
   assign back_pop = !flush_valid && back_valid && rq_ctx_rwqe_ready;
-  assign out = flush_valid ? flush : back;
+  assign reclaim_pop = reclaim_turn && reclaim_valid_q && rq_ctx_rwqe_ready;
+  assign out = flush_valid ? flush : (back_valid ? back : reclaim);
 
   always_comb begin
     rq_ctx_rwqe = '0;
@@ -298,6 +379,7 @@ module gdr_recv_queue
     rq_ctx_rwqe.aux[RWQE_AUX_HANDLE_LSB+:RQ_HANDLE_W] = out.handle;
     rq_ctx_rwqe.aux[RWQE_AUX_ERR] = out.err;
     rq_ctx_rwqe.aux[RWQE_AUX_FLUSH] = flush_valid;
+    rq_ctx_rwqe.aux[RWQE_AUX_RECLAIM] = reclaim_turn;
   end
 
   logic unused_inputs;

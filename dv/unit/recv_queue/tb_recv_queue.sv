@@ -159,6 +159,18 @@ module tb_recv_queue;
   int read_queue[$];
   expect_t read_expect[$];
 
+  // Idle phase: returns stay unread, and a reclaim gives entries back as the execute stage does
+  bit hold_returns;
+  logic [QPN_W-1:0] waiting_qpn;
+  int idle_handles[int][$];
+  int reclaims;
+  int reclaims_granted;
+
+  task automatic give_back(int handle);
+    free_queue.push_back(handle);
+    free_due.push_back(cycle + 2);
+  endtask
+
   always @(posedge clk) begin
     if (rst_n && rwqe_valid && rwqe_ready) begin
       expect_t want;
@@ -167,7 +179,25 @@ module tb_recv_queue;
       handle = rwqe.aux[RWQE_AUX_HANDLE_LSB+:RQ_HANDLE_W];
       err = rwqe.aux[RWQE_AUX_ERR];
       check(rwqe.kind == PA_RWQE, "return kind PA_RWQE");
-      if (rwqe.aux[RWQE_AUX_FLUSH]) begin
+      if (rwqe.aux[RWQE_AUX_RECLAIM]) begin
+        check(!rwqe.aux[RWQE_AUX_FLUSH] && !err && handle == '0, "reclaim carries no WQE");
+        reclaims++;
+        if (hold_returns) begin
+          int qp;
+          qp = int'(rwqe.qpn);
+          check(rwqe.qpn != waiting_qpn, "reclaim never asks the waiting QP");
+          check(idle_handles.exists(qp) && idle_handles[qp].size() != 0, $sformatf(
+                "reclaim asks a QP that holds entries (QP 0x%04h)", rwqe.qpn));
+          if (idle_handles.exists(qp)) begin
+            // Entries past the consumer go first, the consumer's own when it is the last
+            while (idle_handles[qp].size() > 1) give_back(idle_handles[qp].pop_back());
+            if (idle_handles[qp].size() == 1 && reclaims_granted > 0) begin
+              give_back(idle_handles[qp].pop_back());
+            end
+            reclaims_granted++;
+          end
+        end
+      end else if (rwqe.aux[RWQE_AUX_FLUSH]) begin
         check(flush_expected.size() != 0, "flush was asked for");
         if (flush_expected.size() != 0) begin
           check(rwqe.qpn == flush_expected.pop_front() && !err, "flushes in order");
@@ -184,8 +214,12 @@ module tb_recv_queue;
             held[handle] = 1'b1;
             held_count++;
             if (held_count > max_held) max_held = held_count;
-            read_queue.push_back(int'(handle));
-            read_expect.push_back(want);
+            if (hold_returns) begin
+              idle_handles[int'(rwqe.qpn)].push_back(int'(handle));
+            end else begin
+              read_queue.push_back(int'(handle));
+              read_expect.push_back(want);
+            end
           end
         end
         returned++;
@@ -241,8 +275,9 @@ module tb_recv_queue;
   // Take a QP out of READY now and then, one command at a time as the cache does
   always @(negedge clk) begin
     flush_valid <= 1'b0;
-    if (rst_n && flush_expected.size() == 0 && $urandom_range(0, 49) == 0 &&
-        flushes_sent < 300) begin
+    if (rst_n && flush_expected.size() == 0 && $urandom_range(
+            0, 49
+        ) == 0 && flushes_sent < 300) begin
       logic [QPN_W-1:0] qpn;
       qpn = QPN_W'($urandom);
       flush_valid <= 1'b1;
@@ -284,6 +319,63 @@ module tb_recv_queue;
     end
     @(negedge clk);
     fetch_valid <= 1'b0;
+  endtask
+
+  // Queue one fetch of consecutive WQEs of a QP outside the random set
+  task automatic fetch_of(logic [QPN_W-1:0] qpn, int wqes);
+    logic [ADDR_W-1:0] base = 64'h0000_0020_0000_0000 + 64'(qpn) * 64'h1000;
+    @(negedge clk);
+    while (!fetch_room) @(negedge clk);
+    fetch_valid <= 1'b1;
+    fetch.qpn <= qpn;
+    fetch.base <= base;
+    fetch.log_size <= RQ_LOG_W'(6);
+    fetch.first <= '0;
+    fetch.count <= RQ_COUNT_W'(wqes);
+    for (int w = 0; w < wqes; w++) begin
+      expect_t e;
+      e.qpn   = qpn;
+      e.index = WQE_IDX_W'(w);
+      e.addr  = base + ADDR_W'(w * 64);
+      expected.push_back(e);
+    end
+    requested += wqes;
+    @(negedge clk);
+    fetch_valid <= 1'b0;
+  endtask
+
+  // Sixteen QPs fill the buffer and never receive; a seventeenth must still get its WQE
+  task automatic idle_owners();
+    localparam int IDLE = RQ_ENTRIES / RQ_PER_QP;
+    localparam int BOUND = 4 * MEM_LATENCY;
+    int returned_before;
+    int waited;
+    hold_returns = 1'b1;
+    waiting_qpn  = QPN_W'(16'h0050);
+    for (int i = 0; i < IDLE; i++) fetch_of(QPN_W'(16'h0040 + i), RQ_PER_QP);
+    waited = 0;
+    while (returned != requested && waited < 100_000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(u_dut.free_q == '0, "idle QPs hold every entry");
+    returned_before = returned;
+    fetch_of(waiting_qpn, 1);
+    waited = 0;
+    while (returned == returned_before && waited < BOUND) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(returned == returned_before + 1, $sformatf(
+          "WQE of the waiting QP returned within %0d cycles beside idle QPs (%0d reclaims)",
+          BOUND,
+          reclaims
+          ));
+    $display("tb_recv_queue: waiting QP served after %0d cycles, %0d reclaims", waited, reclaims);
+    hold_returns = 1'b0;
+    foreach (idle_handles[qp]) begin
+      while (idle_handles[qp].size() != 0) give_back(idle_handles[qp].pop_front());
+    end
   endtask
 
   task automatic drain(string phase);
@@ -338,7 +430,13 @@ module tb_recv_queue;
     run_fetches(FETCHES / 4, 20);
     drain("errors");
     check(errors_given != 0, "some reads failed");
-    check(flushes_sent == flushes_returned && flushes_sent != 0, "every flush handed to pipeline A");
+    check(flushes_sent == flushes_returned && flushes_sent != 0,
+          "every flush handed to pipeline A");
+
+    $display("tb_recv_queue: idle QPs hold the whole buffer while another QP fetches");
+    error_percent = 0;
+    idle_owners();
+    drain("idle owners");
 
     $display("tb_recv_queue: %0d passed, %0d failed", passed, failed);
     $finish;
