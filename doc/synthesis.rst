@@ -472,8 +472,38 @@ The context cache and the send scheduler were changed differently (see
 Whole engine
 ============
 
-The latest run of the whole engine is ``ABC_AREA=1 make synth`` on the RTL
-of this version's start, before any of the timing changes described in
+``ABC_AREA=1 make synth`` was run again on the RTL of this version's start
+(main before this version's RTL changes). Yosys finished in 39 minutes, but
+the timing step was killed by the kernel for want of memory after 28
+minutes (peak 11.8 GB in OpenROAD) while two simulator builds shared the
+machine, so the target failed. The report had printed the figures below
+before it was killed. The failing endpoint count, the input-to-output
+figure and the tables by unit were not written, and the run was not
+repeated.
+
+.. list-table:: Whole-engine timing before placement, slow corner, area mapping, failed run
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Standard cells, cell area
+     - 2,356,930, 309,152.6 um²
+   * - Macros, macro area
+     - 1,146, 308,236.5 um²
+   * - Worst setup slack
+     - −2,367.1 ps, register to register, from the ready set's
+       ``u_send_sched.u_ready/evict_slot`` register to the read enable of a
+       ``u_grant`` tile of the rate limiter
+   * - Total negative slack
+     - −15,561,399.8 ps
+   * - Input to register, register to output
+     - +351.7 ps, +98.6 ps
+   * - Failing endpoints, input to output
+     - Not written (run killed)
+
+The last complete run of the whole engine is ``ABC_AREA=1 make synth`` on
+the RTL of an earlier version's start, before any of the timing changes described in
 `Failing paths`_. It keeps the hierarchy (``SYNTH_HIERARCHICAL = 1``) and
 uses ABC's area script, because earlier runs with the speed script spent
 over three hours in ABC and were stopped without a netlist. The area script
