@@ -801,7 +801,9 @@ module tb_mem_protect;
     traffic_on = 1'b1;
     wait_cycles(CONFLICT_CYCLES);
 
-    // Remap only on edges that return fresh page-table entries
+    // Remap only on edges that return fresh page-table entries. Start with one plain remap,
+    // because the held page-table beats can answer every page of the set without a read.
+    write_region(slot_index[STORM_SLOT], remap_region(table_model[slot_index[STORM_SLOT]]));
     remaps_with_data = 0;
     remap_with_data  = 1'b1;
     for (int i = 0; i < 50_000 && remaps_with_data < STORM_REMAPS; i++) wait_cycles(1);
