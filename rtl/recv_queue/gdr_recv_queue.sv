@@ -355,21 +355,55 @@ module gdr_recv_queue
   );
 
   // Send flushes first, because they free buffer entries, and reclaims last
-  rq_return_t out;
-  rq_return_t reclaim;
-  logic       reclaim_turn;
+  typedef enum logic [1:0] {
+    RWQE_FROM_FLUSH,
+    RWQE_FROM_BACK,
+    RWQE_FROM_RECLAIM
+  } rwqe_source_e;
+
+  rq_return_t   out;
+  rq_return_t   reclaim;
+  logic         reclaim_turn;
+  rwqe_source_e source_pick;
+  rwqe_source_e source;
+  rwqe_source_e source_q;
+  logic         offer_held_q;
 
   assign reclaim.qpn = reclaim_qpn_q;
   assign reclaim.index = '0;
   assign reclaim.handle = '0;
   assign reclaim.err = 1'b0;
 
-  assign rq_ctx_rwqe_valid = flush_valid || back_valid || reclaim_valid_q;
-  assign reclaim_turn = !flush_valid && !back_valid;
-  assign flush_pop = flush_valid && rq_ctx_rwqe_ready;
-  assign back_pop = !flush_valid && back_valid && rq_ctx_rwqe_ready;
+  assign source_pick = flush_valid ? RWQE_FROM_FLUSH :
+      (back_valid ? RWQE_FROM_BACK : RWQE_FROM_RECLAIM);
+
+  // Keep offering the same source until it is taken, because a flush or a returned WQE that
+  // arrives meanwhile must not change an offered operation
+  assign source = offer_held_q ? source_q : source_pick;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_held_q <= 1'b0;
+      source_q <= RWQE_FROM_FLUSH;
+    end else begin
+      offer_held_q <= rq_ctx_rwqe_valid && !rq_ctx_rwqe_ready;
+      source_q <= source;
+    end
+  end
+
+  always_comb begin
+    unique case (source)
+      RWQE_FROM_FLUSH: rq_ctx_rwqe_valid = flush_valid;
+      RWQE_FROM_BACK:  rq_ctx_rwqe_valid = back_valid;
+      default:         rq_ctx_rwqe_valid = reclaim_valid_q;
+    endcase
+  end
+
+  assign reclaim_turn = (source == RWQE_FROM_RECLAIM);
+  assign flush_pop = (source == RWQE_FROM_FLUSH) && flush_valid && rq_ctx_rwqe_ready;
+  assign back_pop = (source == RWQE_FROM_BACK) && back_valid && rq_ctx_rwqe_ready;
   assign reclaim_pop = reclaim_turn && reclaim_valid_q && rq_ctx_rwqe_ready;
-  assign out = flush_valid ? flush : (back_valid ? back : reclaim);
+  assign out = (source == RWQE_FROM_FLUSH) ? flush : ((source == RWQE_FROM_BACK) ? back : reclaim);
 
   always_comb begin
     rq_ctx_rwqe = '0;
@@ -378,7 +412,7 @@ module gdr_recv_queue
     rq_ctx_rwqe.aux[RWQE_AUX_INDEX_LSB+:WQE_IDX_W] = out.index;
     rq_ctx_rwqe.aux[RWQE_AUX_HANDLE_LSB+:RQ_HANDLE_W] = out.handle;
     rq_ctx_rwqe.aux[RWQE_AUX_ERR] = out.err;
-    rq_ctx_rwqe.aux[RWQE_AUX_FLUSH] = flush_valid;
+    rq_ctx_rwqe.aux[RWQE_AUX_FLUSH] = (source == RWQE_FROM_FLUSH);
     rq_ctx_rwqe.aux[RWQE_AUX_RECLAIM] = reclaim_turn;
   end
 
