@@ -16,11 +16,11 @@ of 256 bitmaps on each side, holds out-of-order message ends in a pool of
 receives, waits out receiver-not-ready NAKs, flushes both queues of a QP in
 error, and keeps a QP whose context fill fails refused and reported until
 software resets it. It meets the throughput and both latency targets at
-the top level, and the selective-recovery targets on a sample of 235
-dropped frames. Twelve two-engine tests fail, among them one in which the
-responder writes host memory through a page-table entry that is not
-valid, so this version is not free of known data corruption. Each is
-listed with its reason under "Known issues" below. The section "Not built
+the top level, and met the selective-recovery targets on a sample of 235
+dropped frames on the previous version's RTL. Five two-engine tests fail,
+none of them with data written where it must not be, but two of them see
+acknowledged packets sent again. Each is listed with its reason under
+"Known issues" below. The section "Not built
 in this version" of `doc/interface.rst` says what the engine does when
 asked for what is missing.
 
@@ -35,7 +35,8 @@ asked for what is missing.
   write, the scheduler's new-job queue is reserved when a send turn is
   offered, doorbells enter pipeline B on a port of their own, and two miss
   entries and two pending entries are kept for the scheduler's turns,
-  confirms and missing ranges.
+  confirms and missing ranges. A send waits only for the scheduler, and the
+  receive WQE fetch queue is not part of pipeline A's ready.
 - Responder sequence tracking over a 24-bit PSN window of 256: out-of-order
   packets accepted into a pool of 256 bitmaps of 256 bits, duplicates found
   against ePSN and the bitmap, ePSN moved over marked runs by a pipelined
@@ -45,7 +46,9 @@ asked for what is missing.
   only with a good CRC and no MAC error, placement tickets that hold
   completions behind earlier payload. ACKs and completions wait until
   placement knows the packet's translations, and a failed translation is
-  reported by an access NAK that names the packet's PSN. A message end that
+  reported by an access NAK that names the packet's PSN. Nothing of a
+  packet whose translation fails is written, nor any later packet of its
+  QP while the failure is listed (four QPs at once). A message end that
   would find no message-end record is refused before RSP is written.
 - Coalesced ACKs, NAKs and CNPs.
 - Per-QP token buckets cut by CNPs and recovered in steps, with the
@@ -57,7 +60,9 @@ asked for what is missing.
   hands the slot to another, a DB_SQ_INLINE record without `inline_data`
   is fetched as a DB_SQ is, each QP's packets, first copies and resends,
   reach the framer in the order their jobs were made, and no packet starts
-  while CONTROL.ENABLE is 0.
+  while CONTROL.ENABLE is 0 (one gate with the new-job credit). A slot that
+  the rate limiter releases, and the slot the cache waits to evict, get the
+  next turns ahead of the round robin.
 - Retransmission: cumulative ACK, go-back on a sequence NAK, SACK marking
   in a pool of 256 requester bitmaps with each hole resent at once and once
   per recovery round (also across the PSN wrap), selective NAK once per
@@ -65,14 +70,19 @@ asked for what is missing.
   before a retransmission leaves, every retransmission charged to the rate
   limiter at its confirm, SACK ranges broadcast to the transmit side so that
   a waiting retransmission they cover is withdrawn, timeouts and the retry
-  limit, error flush, completion walker. Retransmissions carry the QP's
+  limit, error flush, completion walker. Every ACK that shows new marks
+  starts its hole round. A round's later jobs wait only for READ and
+  atomic lookups of their own QP. Retransmissions carry the QP's
   oldest unacknowledged PSN, a round sends again a READ or atomic whose
   response is complete while no ACK covers it, and RETX_PACKETS counts
   every resent request frame, READ and atomic resends included, when it
-  leaves.
+  leaves. The framer withdraws a READ or atomic resend whose request is no
+  longer open.
 - Memory protection: 1,024 regions with keys, bounds, rights and domains,
   512-entry translation cache for 4 KB and 2 MB pages with eight page-table
-  reads in flight.
+  reads in flight. Page-table reads fetch a 64-byte block of eight entries,
+  the last four blocks are held, and a stream of pages reads the next block
+  ahead.
 - READ, compare-and-swap and fetch-and-add at the requester: one PSN and
   one entry of the 64-entry outstanding-request table (`gdr_read_req`) per
   request, READs split at 256 MTUs, an atomic window of four, responses
@@ -103,7 +113,8 @@ asked for what is missing.
   SEND whose receive WQE is still being read waits, with the later packets
   of its QP, in one of 8 packet lanes (`gdr_recv_park`) instead of being
   dropped, and a receive WQE completes in the step that moves ePSN past its
-  message's end.
+  message's end. While a fetch finds no free entry, QPs that hold entries
+  no SEND has read are asked in turn to give them back (DR-33).
 - Message-end records (`gdr_rsp_msgend`): 256 records, at most eight per
   QP, for WRITE with immediate and SEND ends that arrive ahead of ePSN; a
   message that ends at ePSN takes none.
@@ -209,13 +220,14 @@ figures.
 |---|---|---|---|
 | Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles in all eight samples, equal to the derived 26 | at most 48 | `make test` (`latency`) |
 | Receive latency, last beat of an in-order WRITE to first beat of its ACK | 32 cycles in all eight samples, equal to the derived 32 (the ACK waits for the packet's translations) | at most 32 | `make test` (`latency`) |
-| Transmit throughput, 4 KB MTU, 256 QPs | 60.4 payload bytes a cycle over 16,000 cycles at the top level | at least 46.9 bytes a cycle | `make test` (`throughput`) |
-| Transmit throughput, 1 KB MTU, 256 QPs | 22.8 payload bytes a cycle over 16,000 cycles, limited by the 16 transmit records | none, a measurement | `make test` (`throughput`) |
-| Pipeline B slots for clients other than the parser under an ACK flood | 25 of 43 contended slots (58.1%) | at least one in four | `make test` (`throughput`) |
-| Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs, 1,048,576,000 payload bytes from engine 0 (RTL of this version's start, before this version's RTL changes) | retransmitted over dropped bytes 1.004 and goodput 99.91% of the lossless run (22,797,606 over 22,818,630 cycles) on 235 dropped data frames at seed 1; the frame check passed on both runs (511,787 and 512,089 frames) | at most 1.5; at least 97% | `make recovery SEEDS=1` built the model and ran the lossless run; the lossy run was started beside it on the same model with `dv/scripts/recovery.py --model build/test/two_engine/obj_dir/tb_top --runs lossy`, which then compared the two |
+| Transmit throughput, 4 KB MTU, 256 QPs | 58.1 payload bytes a cycle over 16,000 cycles at the top level | at least 46.9 bytes a cycle | `make test` (`throughput`) |
+| Transmit throughput, 1 KB MTU, 256 QPs | 22.7 payload bytes a cycle over 16,000 cycles, limited by the 16 transmit records | none, a measurement | `make test` (`throughput`) |
+| Pipeline B slots for clients other than the parser under an ACK flood | 2 of 2 contended slots (100%); the flood now contends for pipeline B in only two slots, so the figure rests on a small sample | at least one in four | `make test` (`throughput`) |
+| Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs, 1,048,576,000 payload bytes from engine 0 (RTL of the previous version's start) | retransmitted over dropped bytes 1.004 and goodput 99.91% of the lossless run (22,797,606 over 22,818,630 cycles) on 235 dropped data frames at seed 1; the frame check passed on both runs (511,787 and 512,089 frames) | at most 1.5; at least 97% | `make recovery SEEDS=1` built the model and ran the lossless run; the lossy run was started beside it on the same model with `dv/scripts/recovery.py --model build/test/two_engine/obj_dir/tb_top --runs lossy`, which then compared the two |
 | Retransmission protocol model | no error, liveness holds, after its change to the acknowledgment rule (state count not recorded); 741,569 states before it | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds, on the previous version; not run on this version | pass | `make model` |
-| Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of the previous version) | −2,413.5 ps register to register (pipeline B's write-back through the ready set to the rate limiter's grant tiles), total −17,324,264.3 ps, 33,978 failing endpoints, 2,232,875 cells and 1,145 macros; ports within budget; failing endpoints by unit in `doc/synthesis.rst` | no negative slack | `ABC_AREA=1 make synth` |
+| Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of this version's start) | the target FAILED: its timing step was killed for want of memory; before that it printed −2,367.1 ps register to register (the ready set's `evict_slot` register to a rate limiter grant tile), total −15,561,399.8 ps, 2,356,930 cells and 1,146 macros, and no failing endpoint count | no negative slack | `ABC_AREA=1 make synth` |
+| Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of an earlier version, last complete run) | −2,413.5 ps register to register (pipeline B's write-back through the ready set to the rate limiter's grant tiles), total −17,324,264.3 ps, 33,978 failing endpoints, 2,232,875 cells and 1,145 macros; ports within budget; failing endpoints by unit in `doc/synthesis.rst` | no negative slack | `ABC_AREA=1 make synth` |
 | Setup slack at 1,875 ps, slow corner, `gdr_rdat_table` alone after its pick tree (earlier version) | −127.8 ps register to register, −309.2 ps worst (a port path), 745 failing endpoints | no negative slack | `make synth SYN_TOP=gdr_rdat_table` |
 | Setup slack at 1,875 ps, slow corner, `gdr_ctx_cache` alone before placement (earlier version) | −2,634.5 ps worst, −1,850.6 ps register to register, 4,815 failing endpoints (without the LRU rewrite) | no negative slack | `make synth SYN_TOP=gdr_ctx_cache` |
 | Setup slack at 1,875 ps, slow corner, unit by unit before placement (earlier version) | `gdr_crc32_512` +350.5 ps; the other units negative, worst `gdr_rsp_seq` −1,250.3 ps on a port path (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
@@ -242,65 +254,55 @@ where `make test` reports them as known without failing. Each item below is
 one issue and its reason. Results are from `make test` at seed 1 (CI
 forms) on this version unless a line says otherwise.
 
-- Data written through a page-table entry that is not valid
-  (`write_page_invalid`): a WRITE at ePSN into such a page is no longer
-  acknowledged and its access NAK names its PSN, but the responder writes
-  host memory that no message owns (0x10007F021, 0x10007F040 and more).
-  Not traced. This is data corruption, so this version is not releasable.
-- Resends after a covering ACK in a busy cache set (`sched_set_doorbells`,
-  `sched_set_handover`): with 24 or 16 QPs of one cache set, every WQE
-  completes with its own QP's data and no WQE buffer entry is freed twice,
-  but engine 0 sends PSNs of some QPs again about 4,200 transmit-idle cycles
-  after a cumulative ACK covered them, which Rule RX-1 forbids. Not traced.
-- Holes on 255 QPs (`retx_hole_many_qps`): every QP now sends its second
-  packet, but nothing leaves either engine after cycle 28,884 with 190
-  completions outstanding and no timeout. The hole rounds of some QPs seem
-  to be skipped while the retransmission unit's search queue is past its
-  soft limit (found by reading, not confirmed).
+- ACKs dropped in a busy cache set (`sched_set_doorbells`,
+  `sched_set_handover`): with 24 or 16 QPs of one cache set, a QP's line is
+  evicted after its send, its ACK then misses while doorbells of the other
+  QPs, waiting for ways the ready set has pinned, hold the miss entries,
+  and the cache drops the ACK (CACHE_DROP_MISS). The timeout then sends the
+  acknowledged PSNs again about 4,200 transmit-idle cycles after the ACK,
+  which Rule RX-1 forbids. Every WQE still completes with its own data.
+  The mend (miss entries and pending entries kept for received ACKs, or no
+  eviction of a QP with packets outstanding) is not built.
+- READs and atomics sent again after a covering ACK (`retx_wire_order`):
+  with PSN +2 of a QP lost once, the go-back sends the WRITE packets in
+  order, but the READs and atomics of the round, which take their own way
+  through the outstanding-request table, still leave after the cumulative
+  ACK covered them, and the peer answers with more sequence NAKs (NAK_RX
+  +4 where one loss should cost one). The bench's transmit-order check is
+  new in this version.
 - `small_stream_loss` (DR-44): the stream no longer stops, but the one lost
   message is recovered only after a timeout, and the lossy stream takes
-  71,705 cycles against 54,405 lossless where 2,000 more are allowed.
-- `ready_set_pin` (DR-17): the fifth QP's WRITE is placed 1,350 cycles
+  71,705 cycles against 54,405 lossless where 2,000 more are allowed. Not
+  traced.
+- `ready_set_pin` (DR-17): the fifth QP's WRITE is placed 1,450 cycles
   before the four streams of its set end, where the test asks for 2,000.
-- `rate_cnp`: a QP cut once by a CNP sends 9,216 bytes in its second
-  recovery period where its rate allows at least 10,112. Not traced.
-- `send_stream`: an ACK now waits until placement knows the packet's
-  translations, so a translation-cache miss on a receive buffer delays the
-  ACK by a page-table read, and SEND 0 is acknowledged 351 cycles after it
-  arrives where the test allows 200. Every ACK waits behind all earlier
-  translations, so one QP's miss delays the ACKs of every QP.
-- `write_imm_burst`: with host memory answering writes after 64 cycles, as
-  the specification's bound assumes, 26 receive completion entries start
-  their write more than 256 cycles after their packet's last beat (worst
-  504). The test measures the bound as the specification states it.
-- `recv_idle_qps` (DR-33): 16 idle QPs holding the whole receive WQE buffer
-  starve the SEND stream of a 17th QP, which reaches its retry limit.
-- `read_set_responses` and `retx_goback_mix` pass in their CI forms. Their
-  full forms run out of the bench's data region and then fail (`make
-  regress`), and `retx_goback_mix` also sees a READ sent again after its
-  response was complete. The tests' buffer use is not fixed.
-- Found by reading, not tested: the receive WQE fetch room is part of
-  pipeline A's execute ready, and pipeline A executes the SENDs that free
-  those entries, so receive doorbells of many QPs could close a loop. The
-  scheduler's reserve of miss entries rests on turns that hit, and a
-  doorbell of a cached QP still waits behind a doorbell that waits for a
-  way. Placement stays in order, so packets of other QPs behind a packet
-  held for an atomic of its own QP wait for that atomic's write response.
-  With more than four QPs failing translation at once, the extra ones fall
-  back to an access NAK that names ePSN, and a READ or atomic released
-  ahead of an earlier failed translation could acknowledge it implicitly. A
+  Its frame waits behind 51 frames of 4 KB, 32 of them in the scheduler's
+  new-job queue, which is reserved by job count and not by payload bytes.
+- Found by reading, not tested: every pipeline B client waits on the
+  retransmission unit's error queue, which only pipeline A drains, and
+  every pipeline A operation waits on the sequence tracker's error queue,
+  which only pipeline B's `PB_ERROR` drains, so many QPs moved to error at
+  once could fill both and stop both pipelines. With more than four QPs
+  failing translation at once, the extra ones fall back to an access NAK
+  that names ePSN and their later packets are not held back, and READ
+  response placement on the requester is not held after a failed packet
+  of the same request. One QP's translation miss still delays the ACKs of
+  every QP, because placement joins translations in ticket order.
+  Placement stays in order, so packets of other QPs behind a packet held
+  for an atomic of its own QP wait for that atomic's write response. A
   WRITE with immediate refused for a message-end record on a bitmap its QP
-  already holds leaves `head_accepted` set until its TAIL. A round's later
-  jobs wait while any READ or atomic lookup of any QP is pending, and the
-  transmit release queue is shared by all QPs, so one QP's resend waiting
-  for its confirm delays the others. The carried oldest PSN can move back
-  on the wire (allowed by the specification).
+  already holds leaves `head_accepted` set until its TAIL. A lookup still
+  in the retransmission unit's own bitmap stages holds every QP's resends
+  for those few cycles, and the transmit release queue is shared by all
+  QPs. A QP whose receive WQE fetch found the fetch queue full, or whose
+  idle WQEs were taken back, drops its next SEND and recovers by a
+  go-back or, if no fetch was started, by its timeout. The carried oldest
+  PSN can move back on the wire (allowed by the specification).
 - Not reproduced: `rsp_atomic_gate` (placement waiting on an atomic that
   cannot run) and `send_end_refused` (a SEND end refused for want of a
   message-end record) pass on the previous version too, so they do not
   show that the faults they aim at are gone. The fixes have unit-bench
-  cases that fail without them. A loop-back case (the engine's transmit
-  port to its own receive port) is not built.
+  cases that fail without them.
 - SEND: a SEND ahead of ePSN whose receive WQE read has not been issued is
   still dropped, and so is a SEND that finds all 8 packet lanes held.
   Waiting 4 KB packets keep their receive cells, so many of them can fill
@@ -313,9 +315,13 @@ forms) on this version unless a line says otherwise.
   (found by reading). DR-35's held atomic records are not built. DR-48 has
   no test (it needs 50 million cycles).
 - Timing: the whole engine missed the 533 MHz clock before placement at
-  −2,413.5 ps register to register with 33,978 failing endpoints on the RTL
-  of the run in Measured results (`doc/synthesis.rst`). No failing path was
-  fixed, the RTL changed since, and the new placement gate and request
-  table compares were not timed. `make pnr` does not exist.
+  −2,413.5 ps register to register with 33,978 failing endpoints in its
+  last complete run (`doc/synthesis.rst`). A run on this version's start
+  printed −2,367.1 ps register to register (the ready set to the rate
+  limiter's grant tiles) before its timing step was killed for want of
+  memory, so it counted no failing endpoints. No failing path was fixed,
+  and this version's RTL changes (page-table beats, the placement block
+  list, the ready set's release queue, the framer's withdraw) were not
+  timed. `make pnr` does not exist.
 - `make coverage` and `make formal` do not exist, so coverage and formal
   proofs are not run, and neither are the remaining sign-off targets.
