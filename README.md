@@ -17,7 +17,7 @@ receives, waits out receiver-not-ready NAKs, flushes both queues of a QP in
 error, and keeps a QP whose context fill fails refused and reported until
 software resets it. It meets the throughput and both latency targets at
 the top level, and met the selective-recovery targets on a sample of 235
-dropped frames on the previous version's RTL. Five two-engine tests fail,
+dropped frames on the previous version's RTL. Five two-engine tests fail in their CI form and one more in its full form,
 none of them with data written where it must not be, but two of them see
 acknowledged packets sent again. Each is listed with its reason under
 "Known issues" below. The section "Not built
@@ -270,6 +270,13 @@ forms) on this version unless a line says otherwise.
   ACK covered them, and the peer answers with more sequence NAKs (NAK_RX
   +4 where one loss should cost one). The bench's transmit-order check is
   new in this version.
+- `destroy_holes` in its full form (`make regress`, on the RTL before
+  the last receive queue change): in round 2 a QP command of engine 0 is
+  not done within 2,000 polls, the later rounds' commands fail, two QPs
+  complete with status 4 and FLUSHED, and at the end one requester bitmap
+  and 16 receive WQE buffer entries are not free. Its CI form passes. Not
+  traced and not rerun on the final RTL, so this version may leak receive
+  WQE entries and bitmaps when QPs are destroyed with holes open.
 - `small_stream_loss` (DR-44): the stream no longer stops, but the one lost
   message is recovered only after a timeout, and the lossy stream takes
   71,705 cycles against 54,405 lossless where 2,000 more are allowed. Not
