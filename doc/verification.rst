@@ -2202,10 +2202,10 @@ once, and ``TOP_OPTIONS`` adds build options, for example
 ``TOP_OPTIONS="+define+TB_ONLY +define+TB_WITH_RESPONDER"`` for a shorter
 build that holds only the tests of those files.
 
-On this version ``make test-macros``, run by ``make regress`` at seed 1,
-passed 56 two-engine tests, among them every READ and atomic test and
-``ram_read_data``. ``rate_cnp`` and ``send_stream`` failed as on the default
-build, and the listed known issues failed as listed.
+On the previous version ``make test-macros``, run by ``make regress`` at
+seed 1, passed 56 two-engine tests, among them every READ and atomic test
+and ``ram_read_data``. On this version its run had not finished when the
+version was landed.
 
 ``make test-macros`` is not part of CI. Today's CI takes about 20 minutes
 on 8 cores, of which about 12 are the two-engine build. A second

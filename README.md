@@ -188,21 +188,17 @@ on both builds.
 
 A fresh-clone run of `.ci/run` on this version (RTL as landed, before the
 README commit), 8 cores with an empty HOME, beside one other simulator
-build, passed in 1,691 s: make lint 48 s, make test 911 s (of it 757 s for
-the two-engine build; every unit bench and 57 two-engine tests passed, 10
-listed known issues failed), make elab 19 s and make mutants-ci 708 s (45
-rows killed, 2 proved equivalent, 2 survived as waived). `make regress
-TOP_BUILD_JOBS=3` ran on the RTL as landed with an earlier known-issues
-list and an earlier READ check of the bench: 78 unit benches and full
-forms passed, every unit bench among them, the listed known issues failed,
-and
-`rate_cnp` and `send_stream` failed as they are now listed. Its
-`make test-macros` step passed 56 tests, among them every READ and atomic
-test, failed `rate_cnp` and `send_stream` as on the default build, and
-failed the listed known issues. `make regress` therefore ended in failure
-on that list. The bench's READ check was then changed so that
-`read_unacked_timeout` passes in its CI form; its full form was not run
-again. The two-engine bench drives the
+build, passed in 1,865 s: make lint 50 s, make test 1,077 s (90 unit
+benches and two-engine tests passed, 5 listed known issues failed), make
+elab 25 s and make mutants-ci 707 s (45 rows killed, 2 proved equivalent,
+2 survived as waived). `make regress
+TOP_BUILD_JOBS=3` ran on this version's RTL before its last receive queue
+change and before the bench's page-table remap fix: it ended in failure,
+because the `mem_protect` unit bench failed (the bench fault fixed since,
+after which the bench passes) and the full form of `destroy_holes` failed
+(now listed). Every other unit bench and full form passed or failed as
+listed, and five listed tests passed and were taken off the list. Its
+`make test-macros` step had not finished when this version was landed. The two-engine bench drives the
 host-driver ports from one process per channel group, which cut its build
 from about 1,660 s to 770 s on 3 jobs and made it simulate about six times
 faster.
