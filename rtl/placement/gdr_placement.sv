@@ -409,11 +409,10 @@ module gdr_placement
   // Write nothing of a packet at or after a listed failure of its QP in
   // ticket order. The failure reported in the cycle before is not yet
   // listed, so it is compared too.
-  logic             fail_seen_q;
   logic [QPN_W-1:0] fail_qpn_q;
 
   always_comb begin
-    join_blocked = fail_seen_q && (fail_qpn_q == head_req.qpn) &&
+    join_blocked = place_xlate_fail_valid && (fail_qpn_q == head_req.qpn) &&
         gdr_ticket_reached(head_req.ticket, place_xlate_fail_ticket);
     for (int e = 0; e < BLOCK_ENTRIES; e++) begin
       if (rspseq_place_block_valid[e] && (rspseq_place_block_qpn[e] == head_req.qpn) &&
@@ -440,11 +439,9 @@ module gdr_placement
     if (!rst_n) begin
       place_known_ticket     <= '0;
       place_xlate_fail_valid <= 1'b0;
-      fail_seen_q            <= 1'b0;
     end else begin
       if (join_ticketed) place_known_ticket <= place_known_ticket + 1'b1;
       place_xlate_fail_valid <= join_failed;
-      fail_seen_q            <= join_failed;
     end
   end
 
