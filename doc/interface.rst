@@ -2749,12 +2749,13 @@ line. Each transition is counted in QP_ERRORS. A QP in error:
   gets FLUSHED. WQEs posted later are flushed the same way.
 
 The requester side of a QP that a MODIFY moved to ERROR enters the error
-state on the QP's next received packet, retransmission turn or timer expiry.
+state on the QP's next received packet, send doorbell that adds WQEs,
+retransmission turn or timer expiry.
 A QP with packets or READ requests outstanding has its timer armed, so this
 happens at the latest when the timer expires. Its flush then writes the
 entries as above, with status FLUSHED for the oldest incomplete WQE. A QP
-with nothing outstanding at the MODIFY is flushed only when a packet for it
-arrives.
+with nothing outstanding at the MODIFY is flushed only when a packet or a
+send doorbell for it arrives.
 
 A context write-back, a completion entry write or an MSI write that gets an
 error response sets STATUS.DMA_ERROR and belongs to no QP. A context fill
