@@ -471,45 +471,14 @@ The context cache and the send scheduler were changed differently (see
 
 Whole engine
 ============
-
-``ABC_AREA=1 make synth`` was run again on the RTL of this version's start
-(main before this version's RTL changes). Yosys finished in 39 minutes, but
-the timing step was killed by the kernel for want of memory after 28
-minutes (peak 11.8 GB in OpenROAD) while two simulator builds shared the
-machine, so the target failed. The report had printed the figures below
-before it was killed. The failing endpoint count, the input-to-output
-figure and the tables by unit were not written, and the run was not
-repeated.
-
-.. list-table:: Whole-engine timing before placement, slow corner, area mapping, failed run
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Figure
-     - Value
-   * - Standard cells, cell area
-     - 2,356,930, 309,152.6 um²
-   * - Macros, macro area
-     - 1,146, 308,236.5 um²
-   * - Worst setup slack
-     - −2,367.1 ps, register to register, from the ready set's
-       ``u_send_sched.u_ready/evict_slot`` register to the read enable of a
-       ``u_grant`` tile of the rate limiter
-   * - Total negative slack
-     - −15,561,399.8 ps
-   * - Input to register, register to output
-     - +351.7 ps, +98.6 ps
-   * - Failing endpoints, input to output
-     - Not written (run killed)
-
-The last complete run of the whole engine is ``ABC_AREA=1 make synth`` on
-the RTL of an earlier version's start, before any of the timing changes described in
-`Failing paths`_. It keeps the hierarchy (``SYNTH_HIERARCHICAL = 1``) and
-uses ABC's area script, because earlier runs with the speed script spent
-over three hours in ABC and were stopped without a netlist. The area script
-maps for area, so its slack is worse than a speed mapping would give. It ran
-beside unit builds and simulator builds. Yosys took 56 minutes with a peak
-of 6.1 GB, and the timing step 16 minutes with a peak of about 10.6 GB.
+``ABC_AREA=1 make synth`` ran to completion on the RTL of this version's
+start (main before this version's RTL changes). It keeps the hierarchy
+(``SYNTH_HIERARCHICAL = 1``) and uses ABC's area script, because earlier runs
+with the speed script spent over three hours in ABC and were stopped without
+a netlist. The area script maps for area, so its slack is worse than a speed
+mapping would give. Yosys took 42 minutes with a peak of 5.4 GB, and the
+timing step 24 minutes with a peak of about 11.9 GB, with simulator builds
+sharing the machine. The RTL changes of this version were not synthesized.
 
 .. list-table:: Whole-engine timing before placement, slow corner, area mapping
    :header-rows: 1
@@ -518,19 +487,19 @@ of 6.1 GB, and the timing step 16 minutes with a peak of about 10.6 GB.
    * - Figure
      - Value
    * - Standard cells, cell area
-     - 2,232,875, 292,545.6 um²
+     - 2,390,096, 313,702.4 um²
    * - Macros, macro area
-     - 1,145, 308,002.5 um²
+     - 1,146, 308,236.5 um²
    * - Worst setup slack
-     - −2,413.5 ps, register to register, from pipeline B's write-back
-       register ``u_ctx_cache/u_pipe_b/wr_dyn`` through the ready set's
-       bypass to the read enable of a ``u_grant`` tile of the rate limiter
+     - −2,102.7 ps, register to register, from the cache's slot report
+       ``u_ctx_cache/u_victim/ctx_sched_slot`` to the read enable of a
+       ``u_grant`` tile of the rate limiter
    * - Total negative slack
-     - −17,324,264.3 ps
+     - −16,919,180.8 ps
    * - Failing endpoints
-     - 33,978
+     - 40,779
    * - Input to register, register to output
-     - +354.6 ps, +106.8 ps
+     - +352.5 ps, +95.6 ps
    * - Input to output
      - No such path
 
@@ -539,212 +508,183 @@ groups them by the instance below the top that holds them, with the worst
 path of each group written in full to ``syn_unit_paths.rpt`` and the count
 by submodule to ``syn_units.rpt`` (both in
 ``reports/asap7/gdr_engine/base/``). Instances that Yosys flattened into
-the top keep a dotted name (``u_tx_buffer.u_data_ram``). The last column
-adds up the delay of every stage of the worst path whose fanout is 32 or
-more or whose output slew exceeds 300 ps. Before placement no net has a
-buffer tree, so that part of the delay is expected to shrink once
-placement buffers the net, while the rest is logic depth that only an RTL
-change removes.
+the top keep a dotted name (``u_tx_buffer.u_data_ram``), and a tile of a
+RAM wrapper is named by its row. The worst paths of the three groups at the
+top of the table start at a register that drives a wide array of macro
+tiles or flops with no buffer tree, so most of their delay is fanout that
+placement buffers. The retransmission unit's ``exec_post``, the request
+table's range walk and the path through the transmit buffer share are deep
+logic that only an RTL change shortens.
 
 .. list-table:: Failing endpoints of the whole engine by top-level instance
    :header-rows: 1
-   :widths: 16 8 9 27 27 6 7
+   :widths: 20 10 10 30 30
 
    * - Instance
      - Failing endpoints
      - Worst slack (ps)
      - Worst path start
      - Worst path end
-     - Logic levels
-     - Delay in fanout over 32 (ps)
    * - ``u_rate_limiter``
-     - 675
-     - −2,413.5
-     - ``u_ctx_cache/u_pipe_b/wr_dyn[257]``
-     - ``u_rate_limiter/u_grant tile row 7``
-     - 17
-     - 2,930
-   * - ``u_send_sched.u_ready``
-     - 3,397
-     - −2,349.3
-     - ``u_ctx_cache/u_pipe_b/wr_dyn[257]``
-     - ``u_send_sched.u_ready/u_head tile row 7``
-     - 17
-     - 2,930
+     - 606
+     - −2,102.7
+     - ``u_ctx_cache/u_victim/ctx_sched_slot[0]``
+     - ``u_rate_limiter/u_grant tile row 0``
    * - ``u_tx_buffer.u_data_ram``
      - 1,089
-     - −2,187.1
+     - −2,052.2
      - ``u_tx_buffer.u_link_ram tile row 6``
-     - ``u_tx_buffer.u_data_ram tile row 3``
-     - 13
-     - 3,439
+     - ``u_tx_buffer.u_data_ram tile row 1``
+   * - ``u_send_sched.u_ready``
+     - 2,365
+     - −2,041.0
+     - ``u_ctx_cache/u_victim/ctx_sched_slot[0]``
+     - ``u_send_sched.u_ready/u_head tile row 0``
    * - ``u_tx_buffer.u_link_ram``
      - 139
-     - −1,746.6
+     - −1,749.0
      - ``u_tx_buffer.u_link_ram tile row 6``
      - ``u_tx_buffer.u_link_ram tile row 1``
-     - 13
-     - 2,335
    * - ``u_retx``
-     - 1,285
-     - −1,496.2
-     - ``u_ctx_cache/u_pipe_b/exec_op[447]``
-     - ``u_retx/u_exec/exec_post[443]``
-     - 87
-     - 0
+     - 5,697
+     - −1,635.8
+     - ``u_ctx_cache/u_pipe_b/exec_op[445]``
+     - ``u_retx/u_exec/exec_post[459]``
    * - ``u_ctx_cache``
-     - 8,101
-     - −1,398.7
-     - ``u_ctx_cache/u_pipe_a/s2_slot[3]``
-     - ``u_ctx_cache/u_victim/lru[1866]``
-     - 33
-     - 1,655
+     - 8,761
+     - −1,419.4
+     - ``u_ctx_cache/u_pipe_a/s2_slot[5]``
+     - ``u_ctx_cache/u_miss/u_entry/wr_qpn[167]``
    * - ``u_tx_framer``
-     - 202
+     - 902
      - −1,330.8
      - ``u_tx_buffer.u_link_ram tile row 6``
-     - ``u_tx_framer/framer_txbuf_free_cell[3]``
-     - 9
-     - 2,332
+     - ``u_tx_framer/framer_txbuf_free_cell[5]``
    * - ``u_regs``
-     - 2
-     - −1,162.5
-     - ``u_ctx_cache/u_pipe_a/s2_slot[1]``
+     - 3
+     - −1,206.8
+     - ``u_ctx_cache/u_pipe_a/s2_slot[5]``
      - ``u_regs/count_incr_q[60]``
-     - 29
-     - 2,035
    * - ``u_read_req``
-     - 446
-     - −1,138.7
-     - ``u_read_req/u_resp/u_range_walk/start_q[4]``
-     - ``u_read_req/u_resp/u_range_walk/end_q[1]``
-     - 97
-     - 0
+     - 867
+     - −1,183.8
+     - ``u_read_req/u_resp/u_range_walk/cursor_q[3]``
+     - ``u_read_req/u_resp/u_range_walk/start_q[1]``
    * - ``u_mem_protect.u_region_xlate``
      - 257
-     - −1,070.3
+     - −1,092.3
      - ``u_read_atomic/u_atomic/head[0]``
-     - ``u_mem_protect.u_region_xlate tile row 1``
-     - 42
-     - 1,048
+     - ``u_mem_protect.u_region_xlate tile row 5``
    * - ``(top level)``
      - 67
-     - −886.3
-     - ``u_tx_buffer.u_free_list.count[4]``
-     - ``u_tx_buffer.u_free_list.g_ram.ram_rd_ptr[6]``
-     - 73
-     - 0
+     - −884.1
+     - ``u_tx_buffer.u_free_list.count[3]``
+     - ``u_tx_buffer.u_free_list.g_ram.ram_rd_ptr[7]``
    * - ``u_read_atomic``
-     - 3,052
-     - −855.2
-     - ``u_tx_buffer.u_free_list.count[4]``
+     - 3,256
+     - −835.6
+     - ``u_tx_buffer.u_free_list.count[3]``
      - ``u_read_atomic/u_read/u_cell_q/g_ram.u_ram tile row 0``
-     - 67
-     - 178
    * - ``u_tx_buffer.u_free_list.g_ram.u_ram``
      - 96
-     - −848.4
-     - ``u_tx_buffer.u_free_list.count[4]``
+     - −830.9
+     - ``u_tx_buffer.u_free_list.count[3]``
      - ``u_tx_buffer.u_free_list.g_ram.u_ram/g_macro.g_staged.stage_addr[18]``
-     - 72
-     - 0
    * - ``u_txbuf_share``
      - 1,035
-     - −657.7
-     - ``u_tx_buffer.u_free_list.count[4]``
+     - −638.1
+     - ``u_tx_buffer.u_free_list.count[3]``
      - ``u_txbuf_share/owned[1001]``
-     - 64
-     - 0
    * - ``u_rx_buffer.u_data_ram``
      - 65
-     - −631.7
+     - −588.3
      - ``u_rx_buffer.u_link_ram tile row 6``
-     - ``u_rx_buffer.u_data_ram tile row 3``
-     - 14
-     - 1,905
+     - ``u_rx_buffer.u_data_ram tile row 1``
    * - ``u_rsp_seq``
-     - 2,445
-     - −625.9
-     - ``u_ctx_cache/u_pipe_a/exec_op[278]``
-     - ``u_rsp_seq/u_recv_exec/recv_rq_fetch[19]``
-     - 68
-     - 0
+     - 2,435
+     - −499.6
+     - ``u_ctx_cache/u_pipe_a/exec_op[310]``
+     - ``u_rsp_seq/u_recv_exec/recv_rq_fetch[100]``
    * - ``u_send_sched.u_buf``
      - 845
-     - −530.5
-     - ``u_send_sched.u_table/state_final_s2[91]``
+     - −469.5
+     - ``u_retx/u_holes/holes_post[364]``
      - ``u_send_sched.u_buf/avail[8]``
-     - 63
-     - 0
-   * - ``u_send_sched.u_table``
-     - 210
-     - −495.6
-     - ``u_send_sched.u_ready/evict_slot[1]``
-     - ``u_send_sched.u_table/u_state tile row 3``
-     - 37
-     - 756
    * - ``u_send_sched.u_fetch``
-     - 4,415
-     - −483.5
-     - ``u_read_req/u_resp/check_entry_q[1]``
+     - 4,417
+     - −454.1
+     - ``u_read_req/u_resp/check_entry_q[2]``
      - ``u_send_sched.u_fetch/u_retx_out/g_ram.u_ram tile row 0``
-     - 51
-     - 318
    * - ``u_send_sched.u_fill``
-     - 5,119
-     - −440.6
-     - ``u_tx_buffer.u_free_list.count[4]``
+     - 5,151
+     - −409.1
+     - ``u_tx_buffer.u_free_list.count[3]``
      - ``u_send_sched.u_fill/u_rec_q/g_ram.u_ram tile row 0``
-     - 56
-     - 194
    * - ``u_rx_buffer.u_link_ram``
      - 9
      - −322.2
      - ``u_rx_buffer.u_link_ram tile row 6``
      - ``u_rx_buffer.u_link_ram tile row 1``
-     - 14
-     - 1,193
    * - ``u_send_sched.u_front``
      - 1,019
-     - −308.0
-     - ``u_tx_buffer.u_free_list.count[4]``
-     - ``u_send_sched.u_front/vaddr_low_s1[31]``
-     - 56
-     - 0
+     - −271.1
+     - ``u_tx_buffer.u_free_list.count[3]``
+     - ``u_send_sched.u_front/vaddr_low_s1[25]``
+   * - ``u_doorbell``
+     - 1,103
+     - −265.6
+     - ``u_retx/u_holes/holes_post[364]``
+     - ``u_doorbell/u_sq_out/out_data[380]``
+   * - ``u_send_sched.u_table``
+     - 18
+     - −189.6
+     - ``u_send_sched.u_ready/evict_slot[4]``
+     - ``u_send_sched.u_table/u_state tile row 0``
    * - ``u_send_sched.u_merge``
-     - 2
-     - −37.4
-     - ``u_send_sched.u_table/state_final_s2[91]``
-     - ``u_send_sched.u_merge/intake_has_entry``
-     - 50
-     - 0
+     - 561
+     - −149.2
+     - ``u_retx/u_holes/holes_post[364]``
+     - ``u_send_sched.u_merge/send_in_pipe[6]``
+   * - ``u_timer_wheel``
+     - 5
+     - −114.1
+     - ``u_retx/u_holes/holes_post[364]``
+     - ``u_timer_wheel/u_expiry_fifo.in_ready``
    * - ``u_placement``
-     - 6
-     - −23.2
-     - ``u_rx_buffer.u_link_ram tile row 6``
-     - ``u_placement/u_mover/place_rxbuf_free_cell[6]``
-     - 10
-     - 1,196
+     - 7
+     - −21.1
+     - ``u_rx_buffer.u_link_ram tile row 2``
+     - ``u_placement/u_mover/place_rxbuf_free_cell[3]``
+   * - ``u_mem_protect.u_rx_check``
+     - 3
+     - −18.2
+     - ``u_retx/u_holes/holes_post[364]``
+     - ``u_mem_protect.u_rx_check/u_out/in_ready``
+   * - ``u_send_sched.u_rereq``
+     - 1
+     - −8.1
+     - ``u_retx/u_holes/holes_post[364]``
+     - ``u_send_sched.u_rereq/in_pipe[2]``
 
-The groups fall into two kinds. In the first, a registered address or
-write-back drives a wide array of macro tiles or flops with no buffer tree,
-and most of the delay is fanout: pipeline B's write-back into the ready set
-and the rate limiter (257 loads), the transmit link RAM's read row into the
-transmit cell data and link macros, the receive link RAM into the receive
-cell data, and ``s2_slot`` of pipeline A into the victim's LRU flops and
-the counter block (about 200 loads). The RTL changes for these move the
-decision a cycle earlier and replicate the address per row of tiles. In
-the second kind the path is deep logic with no large fanout and needs a
-stage or a smaller structure: the retransmission unit's ``exec_post`` (87
-levels), the request table's range walk (97 levels), and a path of 73
-levels that runs from the transmit free list's count through the transmit
-buffer share, the scheduler's fill and front stages and the READ
-responder's cell queue back to the free list's read pointer.
+The whole engine therefore misses the 533 MHz clock before placement by
+more than one period. The run before it (next section) was killed in its
+timing step, and this one is the second attempt on this version's RTL, so
+the miss is listed as a known issue with this figure.
 
 Earlier runs
 ------------
 
-The run before, on the RTL after the READ response table's pick tree
+The run before, on the same RTL, was killed by the kernel for want of
+memory in its timing step (OpenROAD 11.8 GB beside two simulator builds),
+after it had printed −2,367.1 ps register to register (the ready set's
+``evict_slot`` to a ``u_grant`` tile), −15,561,399.8 ps total, 2,356,930
+cells and 1,146 macros. The complete run before that, on the RTL of an
+earlier version's start, gave 2,232,875 cells, 1,145 macros, −2,413.5 ps
+register to register (pipeline B's write-back ``u_ctx_cache/u_pipe_b/wr_dyn``
+through the ready set's bypass to a ``u_grant`` tile), −17,324,264.3 ps
+total and 33,978 failing endpoints, with ports within their budget.
+
+Before those, a run on the RTL after the READ response table's pick tree
 (``ABC_AREA=1 make synth``), gave 2,202,779 cells, 1,135 macros, −2,219.1 ps
 register to register (the ready set's ``evict_slot`` to the rate limiter's
 ``u_grant`` tiles) and −15,932,892.0 ps total negative slack. Its count of
