@@ -18,7 +18,7 @@ error, and keeps a QP whose context fill fails refused and reported until
 software resets it. It meets the throughput and both latency targets at
 the top level, and met the selective-recovery targets on a sample of 235
 dropped frames on the previous version's RTL. Five two-engine tests fail in their CI form and one more in its full form,
-none of them with data written where it must not be, but two of them see
+none of them with data written where it must not be, but three of them see
 acknowledged packets sent again. Each is listed with its reason under
 "Known issues" below. The section "Not built
 in this version" of `doc/interface.rst` says what the engine does when
@@ -273,10 +273,18 @@ forms) on this version unless a line says otherwise.
   and 16 receive WQE buffer entries are not free. Its CI form passes. Not
   traced and not rerun on the final RTL, so this version may leak receive
   WQE entries and bitmaps when QPs are destroyed with holes open.
-- `small_stream_loss` (DR-44): the stream no longer stops, but the one lost
-  message is recovered only after a timeout, and the lossy stream takes
-  71,705 cycles against 54,405 lossless where 2,000 more are allowed. Not
-  traced.
+- `small_stream_loss` (DR-44): one lost message of a stream of small WRITEs
+  with immediate is not recovered by the SACK round alone. A resend reads
+  its WQE and payload again from host memory, so the hole stays open about
+  1,100 cycles, and in that time more than eight message ends arrive behind
+  it. The ninth and later are refused with a selective NAK, because a QP
+  holds at most eight message-end records, and each refused PSN opens a new
+  hole with the same resend time. The refusals last as long as the stream
+  (539 selective NAKs for one loss). Some selective NAKs that arrive while
+  earlier holes are being resent are not acted on and wait for the timeout
+  (TIMEOUTS +3), and a few acknowledged PSNs are sent again later than
+  Rule RX-1 allows. The lossy stream takes 107,005 cycles against 54,505
+  lossless (goodput 0.509), where 2,000 more are allowed.
 - `ready_set_pin` (DR-17): the fifth QP's WRITE is placed 1,450 cycles
   before the four streams of its set end, where the test asks for 2,000.
   Its frame waits behind 51 frames of 4 KB, 32 of them in the scheduler's
