@@ -222,8 +222,7 @@ figures.
 | Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs, 1,048,576,000 payload bytes from engine 0 (RTL of the previous version's start) | retransmitted over dropped bytes 1.004 and goodput 99.91% of the lossless run (22,797,606 over 22,818,630 cycles) on 235 dropped data frames at seed 1; the frame check passed on both runs (511,787 and 512,089 frames) | at most 1.5; at least 97% | `make recovery SEEDS=1` built the model and ran the lossless run; the lossy run was started beside it on the same model with `dv/scripts/recovery.py --model build/test/two_engine/obj_dir/tb_top --runs lossy`, which then compared the two |
 | Retransmission protocol model | no error, liveness holds, after its change to the acknowledgment rule (state count not recorded); 741,569 states before it | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds, on the previous version; not run on this version | pass | `make model` |
-| Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of this version's start) | the target FAILED: its timing step was killed for want of memory; before that it printed −2,367.1 ps register to register (the ready set's `evict_slot` register to a rate limiter grant tile), total −15,561,399.8 ps, 2,356,930 cells and 1,146 macros, and no failing endpoint count | no negative slack | `ABC_AREA=1 make synth` |
-| Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of an earlier version, last complete run) | −2,413.5 ps register to register (pipeline B's write-back through the ready set to the rate limiter's grant tiles), total −17,324,264.3 ps, 33,978 failing endpoints, 2,232,875 cells and 1,145 macros; ports within budget; failing endpoints by unit in `doc/synthesis.rst` | no negative slack | `ABC_AREA=1 make synth` |
+| Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of this version's start) | −2,102.7 ps register to register (the cache's slot report `ctx_sched_slot` to a rate limiter grant tile), total −16,919,180.8 ps, 40,779 failing endpoints, 2,390,096 cells and 1,146 macros; ports within budget; failing endpoints by unit in `doc/synthesis.rst`; this version's RTL changes not synthesized | no negative slack | `ABC_AREA=1 make synth` |
 | Setup slack at 1,875 ps, slow corner, `gdr_rdat_table` alone after its pick tree (earlier version) | −127.8 ps register to register, −309.2 ps worst (a port path), 745 failing endpoints | no negative slack | `make synth SYN_TOP=gdr_rdat_table` |
 | Setup slack at 1,875 ps, slow corner, `gdr_ctx_cache` alone before placement (earlier version) | −2,634.5 ps worst, −1,850.6 ps register to register, 4,815 failing endpoints (without the LRU rewrite) | no negative slack | `make synth SYN_TOP=gdr_ctx_cache` |
 | Setup slack at 1,875 ps, slow corner, unit by unit before placement (earlier version) | `gdr_crc32_512` +350.5 ps; the other units negative, worst `gdr_rsp_seq` −1,250.3 ps on a port path (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
@@ -325,14 +324,13 @@ forms) on this version unless a line says otherwise.
   both pipelines see within a few cycles can be counted twice in QP_ERRORS
   (found by reading). DR-35's held atomic records are not built. DR-48 has
   no test (it needs 50 million cycles).
-- Timing: the whole engine missed the 533 MHz clock before placement at
-  −2,413.5 ps register to register with 33,978 failing endpoints in its
-  last complete run (`doc/synthesis.rst`). A run on this version's start
-  printed −2,367.1 ps register to register (the ready set to the rate
-  limiter's grant tiles) before its timing step was killed for want of
-  memory, so it counted no failing endpoints. No failing path was fixed,
-  and this version's RTL changes (page-table beats, the placement block
-  list, the ready set's release queue, the framer's withdraw) were not
-  timed. `make pnr` does not exist.
+- Timing: the whole engine misses the 533 MHz clock before placement by
+  more than one period, −2,102.7 ps register to register with 40,779
+  failing endpoints (`ABC_AREA=1 make synth` on this version's start RTL,
+  `doc/synthesis.rst`). The worst paths run from registers that drive wide
+  arrays of RAM tiles (the cache's slot report into the ready set and the
+  rate limiter's grant tiles, the transmit link RAM into the transmit cell
+  data). No failing path was fixed, and this version's RTL changes were not
+  timed. `make pnr` does not exist, so no layout has run.
 - `make coverage` and `make formal` do not exist, so coverage and formal
   proofs are not run, and neither are the remaining sign-off targets.
