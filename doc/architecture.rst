@@ -273,45 +273,89 @@ single ready that covers only queues drained outside pipeline A.
    * - ``PB_SEND``
      - ``sched_ctx_exec_ready``
    * - ``PB_SQ_DB``
-     - ``sched_ctx_exec_ready`` and ``retx_ctx_client_ready``
-   * - Every other kind (``PB_RETX``, ``PB_CONFIRM``, ``PB_TIMER``,
-       ``PB_ERROR``, ``PB_RDREQ``, ``PB_RELEASE``)
+     - ``sched_ctx_exec_ready`` and ``retx_ctx_run_ready``
+   * - ``PB_ERROR``, ``PB_RELEASE``
+     - ``retx_ctx_run_ready``
+   * - ``PB_RETX``, ``PB_CONFIRM``, ``PB_TIMER``, ``PB_RDREQ``, ``PB_CMD``
      - ``retx_ctx_client_ready``
+
+The three readies of the retransmission unit are nested. ``retx_ctx_run_ready``
+covers the completion-run queue alone, ``retx_ctx_client_ready`` adds the
+timer, error, response, lookup and drop queues, and ``retx_ctx_exec_ready``
+adds the job and hole search queues.
 
 .. list-table:: Queues written by the execute stages
    :header-rows: 1
-   :widths: 30 30 40
+   :widths: 22 26 30 22
 
    * - Queue
-     - Drained by
+     - Written by
+     - Drained by, and what the drainer waits for
      - Room
    * - Retransmission job and hole search queues
-     - Confirms in pipeline B, the hole expander
-     - ``retx_ctx_exec_ready`` for parser events. Client operations add a
-       job or search only below the soft limits, which the execute stage
-       checks itself.
-   * - Retransmission completion-run, timer, error, response, lookup and
-       drop queues
-     - Completion walker, timer wheel, pipeline A, request table
+     - Parser events, and the other kinds only below the soft limits, which
+       the execute stage checks itself
+     - The transmit side as confirms free transmit records, and the hole
+       expander. Confirms do not wait for these queues.
+     - ``retx_ctx_exec_ready``
+   * - Retransmission completion-run queue
+     - Every kind of pipeline B except ``PB_SEND`` and ``PB_CMD``
+     - The completion walker and the completion writer, which wait only for
+       host memory writes
+     - ``retx_ctx_run_ready``
+   * - Retransmission timer queue
+     - ``PB_TIMER``
+     - The timer wheel, which takes commands while its expiry queue is full
+     - ``retx_ctx_client_ready``
+   * - Retransmission error queue
+     - ``PB_RX``, ``PB_RETX``, ``PB_CONFIRM``, ``PB_TIMER`` and ``PB_RDREQ``
+       of a QP that enters the error state, and scheduler errors
+     - ``PA_ERROR`` on client 1 of pipeline A, which waits for
+       ``rspseq_ctx_exec_ready``
+     - ``retx_ctx_client_ready``. Scheduler errors are taken only below a
+       margin of that room.
+   * - Retransmission response, lookup and drop queues
+     - ``PB_RX`` (all three), ``PB_RETX`` and ``PB_TIMER`` (lookups)
+     - The request table and placement. The table's lookups wait for nothing
+       and its responses only for the placement queue, and a walk that finds
+       the missing-range queue full is deferred.
      - ``retx_ctx_client_ready``
    * - Send-queue table events, scheduler errors
-     - The table, the retransmission unit
+     - ``PB_SEND``, ``PB_SQ_DB``
+     - The table, and the retransmission unit's error queue under its margin
      - ``sched_ctx_exec_ready``
    * - Scheduler new-job queue (32)
+     - ``PB_SEND``
      - The transmit side, as confirms free transmit records
      - A credit taken when a send turn is offered
    * - Missing-range queue (4)
+     - ``PB_SEND``
      - WQE re-reads
      - A credit taken when a range is offered
-   * - Sequence tracker outputs (placement, ACK, CNP, completion, error),
+   * - Sequence tracker error queue
+     - Request packets that fail their checks or find a failed receive WQE
+       read, ``PA_ERROR`` from placement or from the scheduler, and the first
+       operation after a MODIFY to ERROR or RESET
+     - ``PB_ERROR`` and ``PB_RELEASE`` on client 2 of pipeline B, which wait
+       only for ``retx_ctx_run_ready``
+     - ``rspseq_ctx_exec_ready``
+   * - Other sequence tracker outputs (placement, ACK, CNP, completion),
        READ and atomic hand-over, receive flushes
-     - Placement, ACK generator, completion writer, pipeline B, responder
-       engines
+     - Every kind of pipeline A
+     - Placement, ACK generator, completion writer, responder engines
      - ``rspseq_ctx_exec_ready``
    * - Receive WQE fetch requests
+     - ``PA_RQ_DB``, ``PA_RWQE``
      - The receive WQE buffer, which needs a free entry
      - The execute stage starts a fetch only when the queue has a place,
        and the QP's next operation asks again otherwise
+
+The two error queues are the only queues that one pipeline fills and the
+other drains. An error event of pipeline A waits for the tracker's error
+queue, whose error events wait in pipeline B only for the completion-run
+queue, and that queue drains outside both pipelines. No chain of waits
+through the two error queues returns to the pipeline it started from, even
+when many QPs move to error at once in both directions.
 
 A send writes nothing in the retransmission unit and waits only for the
 scheduler. The request table drains the lookup queue by handing missing

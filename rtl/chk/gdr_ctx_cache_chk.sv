@@ -56,6 +56,7 @@ module gdr_ctx_cache_chk
     input logic rspseq_ctx_exec_ready,
     input logic sched_ctx_exec_ready,
     input logic retx_ctx_client_ready,
+    input logic retx_ctx_run_ready,
     input gdr_pb_kind_e b_issue_kind,
     input logic retx_ctx_exec_ready,
 
@@ -223,6 +224,7 @@ module gdr_ctx_cache_chk
   b_issue_needs_ready :
   assert property (@(posedge clk) disable iff (checks_off)
       b_issue_exec |-> (b_issue_kind == PB_RX ? retx_ctx_exec_ready :
+      b_issue_kind inside {PB_SQ_DB, PB_ERROR, PB_RELEASE} ? retx_ctx_run_ready :
       (retx_ctx_client_ready || (b_issue_kind == PB_SEND))) &&
       (sched_ctx_exec_ready || !(b_issue_kind inside {PB_SEND, PB_SQ_DB})));
 
@@ -300,6 +302,7 @@ bind gdr_ctx_cache gdr_ctx_cache_chk u_gdr_ctx_cache_chk (
     .rspseq_ctx_exec_ready(rspseq_ctx_exec_ready),
     .sched_ctx_exec_ready(sched_ctx_exec_ready),
     .retx_ctx_client_ready(retx_ctx_client_ready),
+    .retx_ctx_run_ready(retx_ctx_run_ready),
     .b_issue_kind(b_s0_op.kind),
     .retx_ctx_exec_ready(retx_ctx_exec_ready),
     .a_wr_cfg_en(a_wr_cfg_en),

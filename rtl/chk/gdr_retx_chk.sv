@@ -14,6 +14,8 @@ module gdr_retx_chk
     input gdr_req_t                          retx_ctx_req_next,
     input logic                              retx_ctx_exec_ready,
     input logic                              retx_ctx_client_ready,
+    input logic                              retx_ctx_run_ready,
+    input logic                              exec_err_valid,
     input logic                              retx_sched_job_valid,
     input logic                              retx_sched_job_ready,
     input gdr_tx_job_t                       retx_sched_job,
@@ -262,6 +264,21 @@ module gdr_retx_chk
   assert property (@(posedge clk) disable iff (checks_off)
       retx_ctx_exec_ready |-> retx_ctx_client_ready);
 
+  // The clients' ready adds the other queues to the completion-run one
+  client_ready_within_run :
+  assert property (@(posedge clk) disable iff (checks_off)
+      retx_ctx_client_ready |-> retx_ctx_run_ready);
+
+  // Error events, releases and doorbells never write the error queue
+  run_kinds_no_error :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ctx_exec_b_valid && (ctx_exec_b.op.kind inside {PB_ERROR, PB_RELEASE, PB_SQ_DB}) |=>
+      !exec_err_valid);
+
+  errors_past_clients :
+  cover property (@(posedge clk) disable iff (checks_off)
+      retx_ctx_run_ready && !retx_ctx_client_ready);
+
   clients_past_parser :
   cover property (@(posedge clk) disable iff (checks_off)
       retx_ctx_client_ready && !retx_ctx_exec_ready);
@@ -287,6 +304,8 @@ bind gdr_retx gdr_retx_chk #(
     .retx_ctx_req_next         (retx_ctx_req_next),
     .retx_ctx_exec_ready       (retx_ctx_exec_ready),
     .retx_ctx_client_ready     (retx_ctx_client_ready),
+    .retx_ctx_run_ready        (retx_ctx_run_ready),
+    .exec_err_valid            (exec_err_valid),
     .retx_sched_job_valid      (retx_sched_job_valid),
     .retx_sched_job_ready      (retx_sched_job_ready),
     .retx_sched_job            (retx_sched_job),

@@ -45,6 +45,7 @@ module gdr_ctx_cache
     input  gdr_req_t     retx_ctx_req_next,
     input  logic         retx_ctx_exec_ready,
     input  logic         retx_ctx_client_ready,
+    input  logic         retx_ctx_run_ready,
 
     // Pipeline B writes for the ready set
     output logic                  ctx_sched_wb_valid,
@@ -399,12 +400,16 @@ module gdr_ctx_cache
   // queues. A confirm therefore never waits for the queues that its own execution drains.
   // A send writes nothing in the retransmission unit, and it must not wait for its queues,
   // because the missing ranges that drain its lookup queue reach the execute stage as sends.
+  // Error events, releases and doorbells write only completion runs there. An error event
+  // must not wait for the retransmission unit's error queue, which pipeline A drains while it
+  // waits for the sequence tracker's error queue, which error events drain.
   function automatic logic b_ready_of(gdr_pb_kind_e kind, logic parser_ready, logic send_ready,
-                                      logic client_ready);
+                                      logic client_ready, logic run_ready);
     unique case (kind)
       PB_RX: return parser_ready;
       PB_SEND: return send_ready;
-      PB_SQ_DB: return send_ready && client_ready;
+      PB_SQ_DB: return send_ready && run_ready;
+      PB_ERROR, PB_RELEASE: return run_ready;
       default: return client_ready;
     endcase
   endfunction
@@ -412,7 +417,8 @@ module gdr_ctx_cache
   always_comb begin
     for (int i = 0; i < PB_CLIENTS; i++) begin
       b_client_exec_ready[i] = b_ready_of(pb_client_op[i].kind, retx_ctx_exec_ready,
-                                          sched_ctx_exec_ready, retx_ctx_client_ready);
+                                          sched_ctx_exec_ready, retx_ctx_client_ready,
+                                          retx_ctx_run_ready);
       b_client_room[i] = room_guaranteed;
     end
 
@@ -423,10 +429,18 @@ module gdr_ctx_cache
   end
 
   assign b_replay_exec_ready = b_ready_of(
-      b_replay_op.kind, retx_ctx_exec_ready, sched_ctx_exec_ready, retx_ctx_client_ready
+      b_replay_op.kind,
+      retx_ctx_exec_ready,
+      sched_ctx_exec_ready,
+      retx_ctx_client_ready,
+      retx_ctx_run_ready
   );
   assign b_cmd_exec_ready = b_ready_of(
-      b_cmd_op.kind, retx_ctx_exec_ready, sched_ctx_exec_ready, retx_ctx_client_ready
+      b_cmd_op.kind,
+      retx_ctx_exec_ready,
+      sched_ctx_exec_ready,
+      retx_ctx_client_ready,
+      retx_ctx_run_ready
   );
 
   assign b_exec_sched = (ctx_exec_b.op.kind == PB_SEND) || (ctx_exec_b.op.kind == PB_SQ_DB);

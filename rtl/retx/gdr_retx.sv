@@ -23,6 +23,7 @@ module gdr_retx
     output gdr_req_t     retx_ctx_req_next,
     output logic         retx_ctx_exec_ready,
     output logic         retx_ctx_client_ready,
+    output logic         retx_ctx_run_ready,
 
     // Retransmission jobs and confirm verdicts to the scheduler
     output logic                                               retx_sched_job_valid,
@@ -681,12 +682,17 @@ module gdr_retx
   assign busy_lookup = BUSY_W'($countones({bitmap_busy_lookup, bitmap_lookup_valid}));
   assign busy_search = HOLE_SUM_W'($countones({bitmap_busy_search, bitmap_search_valid}));
 
+  // Room for error events, releases and doorbells, which write only completion runs. An
+  // error event must not wait for the error queue, because pipeline A drains that queue and
+  // waits in turn for the sequence tracker's error queue, which error events drain.
+  assign retx_ctx_run_ready =
+      (SUM_W'(run_count) + SUM_W'(busy_run) <= SUM_W'(OUT_DEPTH - FREE_MIN));
+
   // Give client operations a ready without the job and search queues. They never start a
   // search and post a job only below the soft limit, checked in the execute stage, and the
   // scheduler drains the job queue only as fast as pipeline B confirms its retransmissions, so a
   // confirm must never wait for room in that queue.
-  assign retx_ctx_client_ready =
-      (SUM_W'(run_count) + SUM_W'(busy_run) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
+  assign retx_ctx_client_ready = retx_ctx_run_ready &&
       (SUM_W'(timer_count) + SUM_W'(exec_timer_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(err_count) + SUM_W'(exec_err_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&
       (SUM_W'(resp_count) + SUM_W'(exec_resp_valid) <= SUM_W'(OUT_DEPTH - FREE_MIN)) &&

@@ -200,6 +200,7 @@ module gdr_engine
   gdr_req_t retx_ctx_req_next;
   logic retx_ctx_exec_ready;
   logic retx_ctx_client_ready;
+  logic retx_ctx_run_ready;
   logic pb_client_valid[PB_CLIENTS];
   logic pb_client_ready[PB_CLIENTS];
   gdr_pb_op_t pb_client_op[PB_CLIENTS];
@@ -658,6 +659,7 @@ module gdr_engine
       .retx_ctx_req_next         (retx_ctx_req_next),
       .retx_ctx_exec_ready       (retx_ctx_exec_ready),
       .retx_ctx_client_ready     (retx_ctx_client_ready),
+      .retx_ctx_run_ready        (retx_ctx_run_ready),
       .ctx_sched_wb_valid        (ctx_sched_wb_valid),
       .ctx_sched_wb_slot         (ctx_sched_wb_slot),
       .ctx_sched_wb_qpn          (ctx_sched_wb_qpn),
@@ -1464,6 +1466,7 @@ module gdr_engine
       .retx_ctx_req_next         (retx_ctx_req_next),
       .retx_ctx_exec_ready       (retx_ctx_exec_ready),
       .retx_ctx_client_ready     (retx_ctx_client_ready),
+      .retx_ctx_run_ready        (retx_ctx_run_ready),
       .regs_tick_count           (regs_tick_count),
       .retx_sched_job_valid      (retx_sched_job_valid),
       .retx_sched_job_ready      (retx_sched_job_ready),

@@ -54,6 +54,7 @@ module tb_ctx_cache;
   gdr_pb_exec_t b_exec;
   gdr_req_t sched_next, retx_next;
   logic sched_ready, retx_ready;
+  logic retx_client_ready, retx_run_ready;
   logic wb_valid;
   logic [SLOT_W-1:0] wb_slot;
   logic [QPN_W-1:0] wb_qpn;
@@ -112,7 +113,8 @@ module tb_ctx_cache;
       .sched_ctx_exec_ready      (sched_ready),
       .retx_ctx_req_next         (retx_next),
       .retx_ctx_exec_ready       (retx_ready),
-      .retx_ctx_client_ready     (retx_ready),
+      .retx_ctx_client_ready     (retx_client_ready),
+      .retx_ctx_run_ready        (retx_run_ready),
       .ctx_sched_wb_valid        (wb_valid),
       .ctx_sched_wb_slot         (wb_slot),
       .ctx_sched_wb_qpn          (wb_qpn),
@@ -182,6 +184,7 @@ module tb_ctx_cache;
   int exec_ready_rate;
   bit sched_hold;
   bit retx_hold;
+  bit retx_client_hold;
   int b_rx_executed;
   int dma_ready_rate;
   int pin_rate;
@@ -510,11 +513,17 @@ module tb_ctx_cache;
       a_exec_ready <= 1'b0;
       sched_ready  <= 1'b0;
       retx_ready   <= 1'b0;
+      retx_client_ready <= 1'b0;
+      retx_run_ready <= 1'b0;
     end else begin
+      bit retx_room;
       a_exec_ready <= ($urandom_range(99) < exec_ready_rate);
       sched_ready  <= !sched_hold && ($urandom_range(99) < exec_ready_rate);
       if (b_exec_valid && b_exec.op.kind == PB_RX) b_rx_executed++;
-      retx_ready <= !retx_hold && ($urandom_range(99) < exec_ready_rate);
+      retx_room = !retx_hold && ($urandom_range(99) < exec_ready_rate);
+      retx_ready <= retx_room && !retx_client_hold;
+      retx_client_ready <= retx_room && !retx_client_hold;
+      retx_run_ready <= retx_room;
       if (a_exec_valid && a_exec.op.kind == PA_RELEASE) begin
         releases_seen[0]++;
         release_exec_cycle[0] = cycle;
@@ -1560,6 +1569,7 @@ module tb_ctx_cache;
     end
     wait (pin_script.size() == 0);
     release_delay = 0;
+    retx_client_hold = 0;
   endtask
 
   task automatic ctx_ready_set_pin_starves_miss();
@@ -2300,6 +2310,50 @@ module tb_ctx_cache;
     report_case("ctx_send_passes_full_retx", failed_before);
   endtask
 
+  // Offer a number of operations of one kind on one client of pipeline B
+  task automatic flood_b(int port, int kind, int qpn, int ops);
+    b_flood_kind[port] = kind;
+    b_flood_qpn[port]  = qpn;
+    b_flood_left[port] = ops;
+  endtask
+
+  // Error events from pipeline A while the retransmission unit's error queue is full, which
+  // pipeline A drains only behind the sequence tracker's error queue that these events drain.
+  // They write only completion runs, so they must issue, and timer expiries must not.
+  task automatic ctx_error_passes_full_retx_errors();
+    localparam int OPS = 20;
+    localparam int OP_CYCLES = 400;
+    localparam int QPN = 32'h00D7;
+    int failed_before = failed;
+    int start;
+    int errors_done;
+    directed_setup();
+    $display("tb_ctx_cache: ctx_error_passes_full_retx_errors, %0d error events and %0d timers on QP 0x%0h with the error queue full",
+             OPS, OPS, QPN);
+    load_qp(QPN);
+    retx_client_hold = 1;
+    wait_cycles(4);
+    flood_b(PB_CL_RSPSEQ, int'(PB_ERROR), QPN, OPS);
+    flood_b(PB_CL_TIMER, -1, QPN, OPS);
+    start = executed_ops;
+
+    // Let the error events run out, then look for stray timers
+    for (int i = 0; i < OP_CYCLES && b_flood_left[PB_CL_RSPSEQ] != 0; i++) wait_cycles(1);
+    wait_cycles(ISSUE_TO_EXEC * 4);
+    errors_done = executed_ops - start;
+    check(errors_done == OPS, $sformatf("%0d of %0d error events executed with the error queue full",
+                                        errors_done, OPS));
+    check(b_flood_left[PB_CL_TIMER] >= OPS - 1, $sformatf(
+          "%0d timer expiries accepted with the error queue full", OPS - b_flood_left[PB_CL_TIMER]));
+
+    // Release the queue and let the timers finish
+    retx_client_hold = 0;
+    wait (b_flood_left[PB_CL_TIMER] == 0);
+    flood_b(PB_CL_RSPSEQ, -1, QPN, 0);
+    drain("ctx_error_passes_full_retx_errors");
+    report_case("ctx_error_passes_full_retx_errors", failed_before);
+  endtask
+
   // Doorbells of twenty QPs that miss in a set whose four ways the scheduler pins fill the
   // miss entries and wait. A turn of a pinned QP must still issue and execute, because only
   // turns end those pins.
@@ -2458,6 +2512,7 @@ module tb_ctx_cache;
     ctx_ack_passes_full_scheduler();
     ctx_confirm_passes_full_scheduler();
     ctx_send_passes_full_retx();
+    ctx_error_passes_full_retx_errors();
     ctx_turn_passes_waiting_misses();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,

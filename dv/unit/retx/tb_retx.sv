@@ -38,6 +38,7 @@ module tb_retx;
   gdr_req_t                          req_next;
   logic                              exec_ready;
   logic                              client_ready;
+  logic                              run_ready;
   logic            [     TICK_W-1:0] tick;
   logic                              job_valid;
   logic                              job_ready;
@@ -105,6 +106,7 @@ module tb_retx;
       .retx_ctx_req_next         (req_next),
       .retx_ctx_exec_ready       (exec_ready),
       .retx_ctx_client_ready     (client_ready),
+      .retx_ctx_run_ready        (run_ready),
       .retx_sched_job_valid      (job_valid),
       .retx_sched_job_ready      (job_ready),
       .retx_sched_job            (job),
