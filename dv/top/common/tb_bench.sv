@@ -433,6 +433,7 @@ module tb_top;
 `endif
 `ifdef TB_WITH_REQUESTER
   `include "tb_tests_requester.svh"
+  `include "tb_tests_order.svh"
 `endif
 `ifdef TB_WITH_RESPONDER
   `include "tb_tests_responder.svh"
