@@ -412,6 +412,7 @@ module tb_top;
   `define TB_WITH_REQUESTER
   `define TB_WITH_RESPONDER
   `define TB_WITH_LOOPBACK
+  `define TB_WITH_ERRORS
 `endif
 `ifdef TB_WITH_RATE
   `include "tb_tests_rate.svh"
@@ -439,6 +440,9 @@ module tb_top;
 `endif
 `ifdef TB_WITH_LOOPBACK
   `include "tb_tests_loopback.svh"
+`endif
+`ifdef TB_WITH_ERRORS
+  `include "tb_tests_errors.svh"
 `endif
 
   // Start reset with a falling edge, so every asynchronous reset takes effect before the first clock
