@@ -73,7 +73,8 @@ task automatic error_storm(input bit looped);
             STORM_RETRY_LIMIT, -1, STORM_TIMEOUT_TICKS);
     connect(0, STORM_NAK_QPN + i, storm_peer(STORM_NAK_QPN + i), 0, i % 3);
     connect(far, storm_peer(STORM_PROTECT_QPN + i), STORM_PROTECT_QPN + i, 0, i % 3);
-    connect(0, STORM_MODIFY_QPN + i, storm_peer(STORM_MODIFY_QPN + i), 0, i % 3);
+    connect(0, STORM_MODIFY_QPN + i, storm_peer(STORM_MODIFY_QPN + i), 0, i % 3, -1, -1,
+            STORM_RETRY_LIMIT, -1, STORM_TIMEOUT_TICKS);
   end
   for (int pair = 0; pair < STORM_TRAFFIC_PAIRS; pair++) begin
     connect(0, STORM_TRAFFIC_QPN + pair, storm_peer(STORM_TRAFFIC_QPN + pair),
@@ -83,21 +84,19 @@ task automatic error_storm(input bit looped);
 
   // Count every QP of the storm once on its own engine, and each access NAK where it is found
   expect_errors[0] += 4 * qps_per_cause;
-  expect_errors[far] += 3 * qps_per_cause;
+  expect_errors[far] += 4 * qps_per_cause;
   expect_access[0] += qps_per_cause;
   expect_access[far] += qps_per_cause;
   $display("tb: %0d QPs for each of four error causes on engine 0, peers on engine %0d, %0d traffic pairs",
            qps_per_cause, far, STORM_TRAFFIC_PAIRS);
 
-  // Silence the peers of the retry QPs, with one flushed WQE each to wake their requester side
+  // Silence the peers of the retry QPs. Their WQEs are flushed only once a packet arrives.
   for (int i = 0; i < qps_per_cause; i++) begin
     int peer = storm_peer(STORM_RETRY_QPN + i);
     tb_qp_fail(far, peer);
     modify_state(far, peer, STORM_ERROR_STATE);
     post_write(far, peer, 64);
   end
-  wait_step("silent peers flushed");
-  quiesce();
 
   // Post receive WQEs that the errors must flush on engine 0
   for (int i = 0; i < qps_per_cause; i++) begin
@@ -149,6 +148,9 @@ task automatic error_storm(input bit looped);
     modify_state(0, STORM_MODIFY_QPN + i, STORM_ERROR_STATE);
     post_write(0, STORM_MODIFY_QPN + i, 1 + int'($urandom % 500));
   end
+
+  // Send a WRITE to every MODIFY QP, so its flush starts and its peer reaches the retry limit
+  for (int i = 0; i < qps_per_cause; i++) post_write(far, storm_peer(STORM_MODIFY_QPN + i), 64);
   $display("tb: MODIFY commands done at cycle %0d", cycle);
 
   // Stop the traffic once it has run its rounds, and wait for every completion
