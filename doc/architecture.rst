@@ -941,9 +941,9 @@ the order they were written.
 
 The transmit side keeps the packets of each QP in the order their jobs were
 made. A job is made when the execute stage of pipeline B assigns a PSN (a
-new packet) or executes a missing range (a re-request), or when
-``gdr_retx`` queues a retransmission job, which it announces with
-``retx_sched_push_valid``. ``gdr_sched_tx_order`` numbers the jobs as they
+new packet), when the request table offers a missing range (a
+re-request), or when ``gdr_retx`` queues a retransmission job, which it
+announces with ``retx_sched_push_valid``. ``gdr_sched_tx_order`` numbers the jobs as they
 are made and keeps the QP and number of every job that has not yet reached
 the transmit front. Three rules keep the order:
 
@@ -984,9 +984,11 @@ range.
 A range whose PSN is at or after ``acked_psn`` when it executes in pipeline
 B is parked and confirmed like a retransmission, so an ACK that covers it,
 cumulatively or by a marked SACK range, withdraws it before the framer takes
-it. A range below ``acked_psn`` can only come from a timeout, which asks
-again for an incomplete request that a cumulative ACK has passed. It is
-released as a new descriptor without a confirm.
+it. A range below ``acked_psn`` asks again for an incomplete request that a
+response or an earlier ACK has already passed, after the request's last
+response or at a timeout. It is released as a new descriptor without a
+confirm. Note that a go-back or SACK round's range whose PSN an ACK passes
+between the lookup and the range's execute stage is released the same way.
 
 Every piece of the scheduler's state that is indexed by cache slot belongs
 to the QP whose line the cache holds in that slot: the send-queue table entry

@@ -90,8 +90,9 @@ module gdr_sched_rd_req
   // A missing range goes out under its original PSN and tag, and the WQE is read again for
   // the remote address and key. It takes no PSN and no window space. A range at or after the
   // acknowledged PSN waits for its confirm like any other resend, so an ACK that covers it
-  // withdraws it. A range below it can only come from a timeout, which asks again for an
-  // incomplete request that an ACK has already passed.
+  // withdraws it. A range below it asks again for an incomplete request that a response or
+  // an earlier ACK has already passed, after its last response or at a timeout, and it is
+  // released without a confirm.
   assign range = ort_range_t'(ctx_exec_b.op.rx.ext.raw[EXT_W-1-:$bits(ort_range_t)]);
   assign unused_range = ^range.qpn;
   assign rereq_live = rereq_valid && (cfg.state == QPS_READY) && !req.error;
