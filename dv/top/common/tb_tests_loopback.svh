@@ -63,13 +63,28 @@ function automatic int loop_length(input int mtu, input int max_len);
   endcase
 endfunction
 
+// Hand the CQ entries written so far back to the engine, because one CQ of 4,096 entries
+// takes every completion of the loop-back QPs and a full CQ drops entries
+localparam int LOOP_CQ_CONSUME = 1024;
+int loop_cq_consumed;
+
+task automatic loop_consume_cq();
+  logic [511:0] record = '0;
+  loop_cq_consumed = tb_cq_written(LOOP_ENGINE, CQN);
+  record[15:0] = 16'(loop_cq_consumed);
+  db_ring(LOOP_ENGINE, DB_CQ, CQN, record);
+endtask
+
 // Counters that describe a stop
 task automatic loop_counters(input string what);
-  logic [15:0] addresses[$] = {REG_TIMEOUTS, REG_RETX_PACKETS, REG_QP_ERRORS, REG_RETX_FALLBACKS};
+  logic [15:0] addresses[$] = {
+    REG_TIMEOUTS, REG_RETX_PACKETS, REG_QP_ERRORS, REG_RETX_FALLBACKS, REG_CQ_OVERFLOWS
+  };
   logic [31:0] values[$];
   reg_read_list(LOOP_ENGINE, addresses, values);
-  $display("tb: %s: TIMEOUTS %0d, RETX_PACKETS %0d, QP_ERRORS %0d, RETX_FALLBACKS %0d", what,
-           values[0], values[1], values[2], values[3]);
+  $display("tb: %s: TIMEOUTS %0d, RETX_PACKETS %0d, QP_ERRORS %0d, RETX_FALLBACKS %0d, CQ_OVERFLOWS %0d",
+           what, values[0], values[1], values[2], values[3], values[4]);
+  check(values[4] == 0, $sformatf("%s: CQ_OVERFLOWS %0d, expected 0", what, values[4]));
   $display("tb: %s: link sent %0d frames (%0d data, %0d again), dropped %0d, delivered %0d", what,
            tb_link_count(LOOP_ENGINE, LINK_SENT), tb_link_count(LOOP_ENGINE, LINK_DATA_SENT),
            tb_link_count(LOOP_ENGINE, LINK_RETX_FRAMES), tb_link_count(LOOP_ENGINE, LINK_DROPPED),
@@ -220,8 +235,12 @@ task automatic loopback_traffic(input int drop_per_mille, input int pairs = 0, i
       end
     end
     wait_cycles(int'($urandom % 2000));
+    loop_consume_cq();
   end
-  while (tb_outstanding(LOOP_ENGINE) != 0) wait_cycles(100);
+  while (tb_outstanding(LOOP_ENGINE) != 0) begin
+    wait_cycles(100);
+    if (tb_cq_written(LOOP_ENGINE, CQN) - loop_cq_consumed >= LOOP_CQ_CONSUME) loop_consume_cq();
+  end
   loop_traffic_done = 1'b1;
   $display("tb: every WQE complete at cycle %0d", cycle);
   loop_counters("traffic done");

@@ -52,6 +52,7 @@ package tb_top_pkg;
   localparam logic [15:0] REG_RX_DROP_NO_BITMAP = 16'h01DC;
   localparam logic [15:0] REG_RX_STALE = 16'h01EC;
   localparam logic [15:0] REG_RX_ACCESS_ERRORS = 16'h01E8;
+  localparam logic [15:0] REG_CQ_OVERFLOWS = 16'h01F0;
   localparam logic [15:0] REG_QP_ERRORS = 16'h01F4;
 
   localparam int DROP_REASONS = 17;
