@@ -407,6 +407,7 @@ module tb_top;
   `define TB_WITH_TPUT
   `define TB_WITH_CTX
   `define TB_WITH_POOLS
+  `define TB_WITH_COMMANDS
   `define TB_WITH_REVIEW
   `define TB_WITH_REVIEW2
   `define TB_WITH_REQUESTER
@@ -424,6 +425,9 @@ module tb_top;
 `endif
 `ifdef TB_WITH_POOLS
   `include "tb_tests_pools.svh"
+`endif
+`ifdef TB_WITH_COMMANDS
+  `include "tb_tests_commands.svh"
 `endif
 `ifdef TB_WITH_REVIEW
   `include "tb_tests_review.svh"

@@ -31,19 +31,14 @@ task automatic loosen_pair(input int e, input int qpn, input int peer_qpn);
   end
 endtask
 
-task automatic test_destroy_holes();
-  localparam int PAIRS_FULL = 16;
-  localparam int PAIRS_CI = 8;
-  localparam int ROUNDS_FULL = 6;
-  localparam int ROUNDS_CI = 2;
+// Rounds of DESTROY and MODIFY with a hole open on every pair, then a round without holes
+task automatic run_destroy_holes(input int pairs, input int rounds);
   localparam int RECEIVES = 3;
   localparam int PACKETS = 4;
   localparam int QP_BASE = 16'h5000;
   localparam int PEER_BASE = 16'h5100;
   localparam int RESET_STATE = 0;
   localparam int ERROR_STATE = 2;
-  int pairs = $test$plusargs("ci") ? PAIRS_CI : PAIRS_FULL;
-  int rounds = $test$plusargs("ci") ? ROUNDS_CI : ROUNDS_FULL;
   reset_both();
   check_pool_registers();
   setup_engines();
@@ -121,13 +116,26 @@ task automatic test_destroy_holes();
       qp_command(1, PEER_BASE + i, QP_DESTROY);
     end
     tb_link_drop_clear(0);
+
+    // Check the pools, since no QP of either engine is in READY here
+    check_pools_full($sformatf("round %0d, after DESTROY of every pair", round));
   end
   wait_complete("pairs written again");
   quiesce();
   check_pools_full("after DESTROY with holes");
   final_checks();
 endtask
+
+task automatic test_destroy_holes();
+  run_destroy_holes(sized(16, 8), sized(6, 2));
+endtask
 `TB_REGISTER_TEST(destroy_holes)
+
+// Three rounds with holes reach the third, a DESTROY in READY after a round in ERROR, in CI
+task automatic test_destroy_holes_rounds();
+  run_destroy_holes(16, sized(8, 3));
+endtask
+`TB_REGISTER_TEST(destroy_holes_rounds)
 
 // Arrival of each request at engine 1 and the first AWVALID cycle of each completion entry it
 // writes, while armed. An entry is one beat, so a burst of several entries counts each.
