@@ -100,13 +100,13 @@ task automatic test_destroy_inflight();
              round, INFLIGHT_LATENCY);
     inflight_load(round);
 
-    // Even rounds reset first, odd rounds destroy in READY first
+    // Even rounds destroy in READY first, odd rounds reset first
     if (round % 2 == 0) begin
-      $display("tb: round %0d: MODIFY to RESET with work in flight", round);
-      inflight_reset_all();
-    end else begin
       $display("tb: round %0d: DESTROY in READY with work in flight, then MODIFY to RESET", round);
       inflight_command_all(QP_DESTROY);
+      inflight_reset_all();
+    end else begin
+      $display("tb: round %0d: MODIFY to RESET with work in flight", round);
       inflight_reset_all();
     end
     set_read_latency(1, MEMORY_LATENCY);
