@@ -511,10 +511,18 @@ a lookup and is done at once when the line is cached or already being
 filled. MODIFY holds later events of the QP while it reads bytes 0 to 63
 again, writes pipeline A's CFG copy itself and pipeline B's copy through an
 internal operation, so each pipeline switches between the operations before
-and after the command. DESTROY holds later events and first releases the
-line's pool entries unless the QP is live (see below). It then waits for the slot's pins to drain
-(asking the scheduler to release a ready-set pin), writes RSP and REQ back
-only when the slot is dirty, and clears the tag. Every executed operation
+and after the command. DESTROY first releases the line's pool entries
+unless the QP is live (see below). It then waits for the slot's pins to
+drain (asking the scheduler to release a ready-set pin), writes RSP and REQ
+back only when the slot is dirty, and clears the tag. Until the tag is
+cleared, an operation of the QP whose lookup hits the slot passes the
+DESTROY and executes on the cached line. Turns, confirms and received
+packets therefore pin the slot like any other operation, and the DESTROY
+waits for them without holding them, because the ready-set pin ends only
+after the QP's turn in flight has executed and an open packet ends only at
+its TAIL. No QP command ever waits for an operation held in its own pending
+list. Operations that look up the QP after the tag is cleared wait in the
+DESTROY's list and refill the line once it has been written back. Every executed operation
 marks its slot dirty, the releases included, so a destroyed line that gave
 up pool entries is always written back. A clean line equals its copy in host memory, so skipping its
 write-back changes nothing that software can see. While the QP has a packet

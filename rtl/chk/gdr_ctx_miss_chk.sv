@@ -26,6 +26,9 @@ module gdr_ctx_miss_chk
     input logic        [      MISS_W-1:0] a_new_miss,
     input logic        [      MISS_W-1:0] b_new_miss,
     input logic        [MISS_ENTRIES-1:0] e_valid,
+    input logic        [MISS_ENTRIES-1:0] e_destroy,
+    input logic                           a_append,
+    input logic                           b_append,
     input logic        [MISS_ENTRIES-1:0] e_slot_valid,
     input logic        [  POOL_CNT_W-1:0] pool_free,
     input logic        [             1:0] count_take,
@@ -105,6 +108,16 @@ module gdr_ctx_miss_chk
   assert property (@(posedge clk) disable iff (checks_off)
       a_alloc && b_alloc |-> a_new_miss != b_new_miss);
 
+  // An operation that hits a slot its DESTROY still holds passes the DESTROY
+  a_hit_passes_destroy :
+  assert property (@(posedge clk) disable iff (checks_off)
+      a_lookup.valid && a_lookup.ctl.action != ACT_CMD && a_lookup.hit &&
+      (a_cam & e_destroy) != '0 |-> !a_append);
+
+  b_hit_passes_destroy :
+  assert property (@(posedge clk) disable iff (checks_off)
+      b_lookup.valid && b_lookup.hit && (b_cam & e_destroy) != '0 |-> !b_append);
+
   pin_needs_entry :
   assert property (@(posedge clk) disable iff (checks_off) (e_slot_valid & ~e_valid) == '0);
 
@@ -133,6 +146,9 @@ bind gdr_ctx_miss gdr_ctx_miss_chk u_gdr_ctx_miss_chk (
     .a_new_miss  (a_new_miss),
     .b_new_miss  (b_new_miss),
     .e_valid     (e_valid),
+    .e_destroy   (e_destroy),
+    .a_append    (a_append),
+    .b_append    (b_append),
     .e_slot_valid(miss_pin_valid),
     .pool_free   (pool_free),
     .count_take  (count_take),

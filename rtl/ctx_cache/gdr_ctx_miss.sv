@@ -118,6 +118,7 @@ module gdr_ctx_miss
   logic [MISS_ENTRIES-1:0] e_valid;
   logic [MISS_ENTRIES-1:0] e_active;
   logic [MISS_ENTRIES-1:0][QPN_W-1:0] e_qpn;
+  logic [MISS_ENTRIES-1:0] e_destroy;
 
   // Open packet: HEAD seen, TAIL not yet
   logic open_dropped;
@@ -129,6 +130,7 @@ module gdr_ctx_miss
   logic [MISS_ENTRIES-1:0] a_cam, b_cam;
   logic a_cam_hit, b_cam_hit;
   logic [MISS_W-1:0] a_cam_miss, b_cam_miss;
+  logic a_cam_destroy, b_cam_destroy;
   logic [MISS_W-1:0] a_new_miss, b_new_miss;
   logic [MISS_CNT_W-1:0] miss_free;
   logic a_client_s1, b_client_s1;
@@ -155,6 +157,8 @@ module gdr_ctx_miss
 
   assign a_cam_hit = a_cam != '0;
   assign b_cam_hit = b_cam != '0;
+  assign a_cam_destroy = (a_cam & e_destroy) != '0;
+  assign b_cam_destroy = (b_cam & e_destroy) != '0;
 
   // Clients and commands never drop, so they issue only with room to spare
   assign a_client_s1 = a_lookup.valid && (a_lookup.ctl.source == SRC_CLIENT);
@@ -193,10 +197,11 @@ module gdr_ctx_miss
 
   /* verilator lint_off UNUSEDSIGNAL */  // the hit slot is taken straight from the lookup
   function automatic verdict_t decide(
-      ctx_lookup_t lookup, logic cam_hit, logic [MISS_W-1:0] cam_miss, logic [MISS_W-1:0] new_miss,
-      logic other_client, logic shared_valid, logic [MISS_W-1:0] shared_miss, logic set_failed,
-      logic hit_failed);
+      ctx_lookup_t lookup, logic cam_hit, logic cam_destroy, logic [MISS_W-1:0] cam_miss,
+      logic [MISS_W-1:0] new_miss, logic other_client, logic shared_valid, logic shared_destroy,
+      logic [MISS_W-1:0] shared_miss, logic set_failed, logic hit_failed);
     verdict_t v;
+    logic list_open;
     logic in_list;
     logic [MISS_W-1:0] list_miss;
     logic is_tail;
@@ -204,7 +209,11 @@ module gdr_ctx_miss
     logic open_here;
     v = '0;
     v.cmd_res = CMD_RES_DONE;
-    in_list = cam_hit || shared_valid;
+    list_open = cam_hit || shared_valid;
+
+    // Pass a DESTROY that still holds the slot. The DESTROY waits for the pins of these
+    // operations, and a turn or packet held in its own list would keep the pin it waits for.
+    in_list = list_open && !(lookup.hit && (cam_hit ? cam_destroy : shared_destroy));
     list_miss = cam_hit ? cam_miss : shared_miss;
     is_tail = lookup.ctl.rx_kind == RXE_TAIL;
     is_head = lookup.ctl.rx_kind == RXE_HEAD;
@@ -215,17 +224,17 @@ module gdr_ctx_miss
       v.cmd_valid = 1'b1;
       unique case (lookup.ctl.cmd)
         QPC_LOAD: begin
-          if (!in_list && !lookup.hit) begin
+          if (!list_open && !lookup.hit) begin
             v.alloc = 1'b1;
             v.alloc_cmd = 1'b1;
             v.alloc_mode = ALLOC_FILL;
             v.cmd_res = CMD_RES_WAIT;
-          end else if (!in_list && hit_failed) begin
+          end else if (!list_open && hit_failed) begin
             v.cmd_res = CMD_RES_ERROR;
           end
         end
         default: begin
-          if (in_list || open_here) begin
+          if (list_open || open_here) begin
             v.cmd_res = CMD_RES_RETRY;
           end else if (lookup.hit) begin
             v.alloc = 1'b1;
@@ -302,9 +311,11 @@ module gdr_ctx_miss
   assign a_verdict = decide(
       a_lookup,
       a_cam_hit,
+      a_cam_destroy,
       a_cam_miss,
       a_new_miss,
       b_client_s1,
+      1'b0,
       1'b0,
       '0,
       a_set_failed,
@@ -316,10 +327,12 @@ module gdr_ctx_miss
   assign b_verdict = decide(
       b_lookup,
       b_cam_hit,
+      b_cam_destroy,
       b_cam_miss,
       b_new_miss,
       a_client_s1,
       b_shared,
+      a_verdict.alloc_mode == ALLOC_DESTROY,
       a_new_miss,
       b_set_failed,
       slot_failed[b_lookup.slot]
@@ -403,6 +416,7 @@ module gdr_ctx_miss
       .e_valid          (e_valid),
       .e_active         (e_active),
       .e_qpn            (e_qpn),
+      .e_destroy        (e_destroy),
       .list_drained     (list_drained),
       .replay_enable    (replay_enable),
       .replay_failed    (replay_failed),

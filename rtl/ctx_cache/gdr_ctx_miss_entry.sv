@@ -26,6 +26,7 @@ module gdr_ctx_miss_entry
     output logic [MISS_ENTRIES-1:0]            e_valid,
     output logic [MISS_ENTRIES-1:0]            e_active,
     output logic [MISS_ENTRIES-1:0][QPN_W-1:0] e_qpn,
+    output logic [MISS_ENTRIES-1:0]            e_destroy,
 
     // Pending pool
     input  logic [MISS_ENTRIES-1:0]             list_drained,
@@ -94,7 +95,6 @@ module gdr_ctx_miss_entry
   // Entry state
   logic [MISS_ENTRIES-1:0] e_cmd;
   logic [MISS_ENTRIES-1:0] e_cfg_only;
-  logic [MISS_ENTRIES-1:0] e_destroy;
   logic [MISS_ENTRIES-1:0][SLOT_W-1:0] e_slot;
   logic [MISS_ENTRIES-1:0] e_slot_valid;
   logic [MISS_ENTRIES-1:0] e_placed;

@@ -1607,17 +1607,22 @@ module tb_ctx_cache;
     report_case("ctx_slow_release_asks_once", failed_before);
   endtask
 
-  // Run one scripted command and wait for its end
-  task automatic run_cmd(int qpn, gdr_qp_cmd_e code);
+  // Wait for the scripted commands to end
+  task automatic wait_cmds(int limit, string what);
     longint start;
     start = cycle;
-    cmd_script.push_back(qpn * 4 + int'(code));
-    wait_cycles(2);
     while ((cmd_script.size() > 0 || cmd_valid || cmd_sent != cmd_finished) &&
-           cycle - start < 20_000) begin
+           cycle - start < limit) begin
       wait_cycles(1);
     end
-    check(cmd_sent == cmd_finished && !cmd_valid, "scripted command finished");
+    check(cmd_sent == cmd_finished && !cmd_valid, what);
+  endtask
+
+  // Run one scripted command and wait for its end
+  task automatic run_cmd(int qpn, gdr_qp_cmd_e code);
+    cmd_script.push_back(qpn * 4 + int'(code));
+    wait_cycles(2);
+    wait_cmds(20_000, "scripted command finished");
   endtask
 
   // Ops on one QP from both pipelines and the receive path, held behind a fill
@@ -2300,6 +2305,21 @@ module tb_ctx_cache;
     report_case("ctx_send_passes_full_retx", failed_before);
   endtask
 
+  // Post one turn on client 0 of pipeline B and check that it executes within the bound
+  task automatic timed_turn(int qpn, int bound, string what);
+    int id;
+    longint accepted;
+    id = int'(next_id);
+    b_directed_qpn = qpn;
+    b_directed_left = 1;
+    accepted = cycle;
+    while (!exec_cycle.exists(id) && cycle - accepted < 4 * bound) wait_cycles(1);
+    $display("tb_ctx_cache: turn executed after %0d cycles", exec_cycle.exists(id
+             ) ? exec_cycle[id] - accepted : -1);
+    check(exec_cycle.exists(id) && exec_cycle[id] - accepted <= bound, what);
+    wait (b_directed_left == 0);
+  endtask
+
   // Doorbells of twenty QPs that miss in a set whose four ways the scheduler pins fill the
   // miss entries and wait. A turn of a pinned QP must still issue and execute, because only
   // turns end those pins.
@@ -2310,8 +2330,6 @@ module tb_ctx_cache;
     localparam int HOLD_DELAY = 1_000_000;
     int failed_before;
     int posted;
-    int id;
-    longint accepted;
     failed_before = failed;
     $display(
         "tb_ctx_cache: ctx_turn_passes_waiting_misses, %0d doorbells missing in pinned set 0x%0h",
@@ -2333,22 +2351,62 @@ module tb_ctx_cache;
     check(b_flood_left[PB_CL_SCHED_DB] != 0, "a doorbell waits for a way of the pinned set");
 
     // A turn of the first pinned sender
-    id = int'(next_id);
-    b_directed_qpn = PIN_SET;
-    b_directed_left = 1;
-    accepted = cycle;
-    while (!exec_cycle.exists(id) && cycle - accepted < 4 * TURN_BOUND) wait_cycles(1);
-    $display("tb_ctx_cache: turn executed after %0d cycles", exec_cycle.exists(id
-             ) ? exec_cycle[id] - accepted : -1);
-    check(exec_cycle.exists(id) && exec_cycle[id] - accepted <= TURN_BOUND,
-          "turn of a pinned QP passes the doorbells that wait for a way");
-    wait (b_directed_left == 0);
+    timed_turn(PIN_SET, TURN_BOUND,
+               "turn of a pinned QP passes the doorbells that wait for a way");
 
     // Let the senders go, so every waiting doorbell takes a way in turn
     unpin_senders();
     wait (b_flood_left[PB_CL_SCHED_DB] == 0);
     drain("ctx_turn_passes_waiting_misses");
     report_case("ctx_turn_passes_waiting_misses", failed_before);
+  endtask
+
+  // A DESTROY in READY waits for the ready-set pin of its QP, and the scheduler lets go of
+  // that pin only once the QP's turn in flight has executed. The turn must pass the DESTROY.
+  task automatic ctx_turn_passes_destroy();
+    localparam int DESTROY_QP = 32'h0A5B;
+    localparam int HOLD_DELAY = 1_000_000;
+    localparam int ENTRY_WAIT = 60;
+    localparam int TURN_BOUND = 100;
+    int failed_before;
+    int load_id;
+    int slot;
+    failed_before = failed;
+    $display("tb_ctx_cache: ctx_turn_passes_destroy on QP 0x%0h", DESTROY_QP);
+    directed_setup();
+    release_delay = HOLD_DELAY;
+
+    // Cache the QP and pin its slot as the ready set does
+    load_id = int'(next_id);
+    load_qp(DESTROY_QP);
+    slot = exec_slot.exists(load_id) ? exec_slot[load_id] : -1;
+    check(slot >= 0, "QP to destroy has a slot");
+    pin_script.push_back(slot);
+    pin_script.push_back(1);
+    wait (pin_script.size() == 0);
+    wait_cycles(4);
+
+    // Start the DESTROY and let its miss entry open
+    cmd_script.push_back(DESTROY_QP * 4 + int'(QPC_DESTROY));
+    wait_cycles(ENTRY_WAIT);
+    check(cmd_sent != cmd_finished || cmd_valid, "DESTROY waits for the pinned slot");
+
+    // Take a turn of the QP while the DESTROY waits
+    timed_turn(DESTROY_QP, TURN_BOUND, "turn of a pinned QP passes its DESTROY");
+
+    // Release the pin after the turn, then the DESTROY ends
+    pin_script.push_back(slot);
+    pin_script.push_back(0);
+    wait (pin_script.size() == 0);
+    wait_cmds(2_000, "DESTROY ends once the pin is released");
+    check(!last_cmd_err, "DESTROY in READY succeeded");
+
+    // Drop the stub's held release, so it never reaches a later case
+    evict_release.delete();
+    evict_due.delete();
+    release_delay = 0;
+    drain("ctx_turn_passes_destroy");
+    report_case("ctx_turn_passes_destroy", failed_before);
   endtask
 
   // Random traffic, resets and the full-pool and fill-error phases
@@ -2459,6 +2517,7 @@ module tb_ctx_cache;
     ctx_confirm_passes_full_scheduler();
     ctx_send_passes_full_retx();
     ctx_turn_passes_waiting_misses();
+    ctx_turn_passes_destroy();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
              misses, evictions, wb_pulses, writebacks);
