@@ -30,9 +30,11 @@ asked for what is missing.
   a 512-bit-per-cycle CRC-32.
 - Context cache: 1,024 slots, 4-way, two read-modify-write pipelines with
   forwarding, non-blocking misses with 16 miss entries and a pending pool of
-  256, accept-or-drop at HEAD, write-back on eviction, QP commands. Each
-  operation waits only for the ready of the queues its own execute units
-  write, the scheduler's new-job queue is reserved when a send turn is
+  256, accept-or-drop at HEAD, write-back on eviction, QP commands, with
+  operations that hit a slot passing a DESTROY that still holds it. Each
+  kind of operation waits for its own set of execute readies (an error
+  event, release or doorbell of pipeline B only for the retransmission
+  unit's completion-run queue), the scheduler's new-job queue is reserved when a send turn is
   offered, doorbells enter pipeline B on a port of their own, and two miss
   entries and two pending entries are kept for the scheduler's turns,
   confirms and missing ranges. A send waits only for the scheduler, and the
