@@ -993,9 +993,9 @@ the order they were written.
 
 The transmit side keeps the packets of each QP in the order their jobs were
 made. A job is made when the execute stage of pipeline B assigns a PSN (a
-new packet), when the request table offers a missing range (a
-re-request), or when ``gdr_retx`` queues a retransmission job, which it
-announces with ``retx_sched_push_valid``. ``gdr_sched_tx_order`` numbers the jobs as they
+new packet) or executes a missing range (a re-request), or when
+``gdr_retx`` queues a retransmission job, which it announces with
+``retx_sched_push_valid``. ``gdr_sched_tx_order`` numbers the jobs as they
 are made and keeps the QP and number of every job that has not yet reached
 the transmit front. Three rules keep the order:
 
@@ -1020,27 +1020,10 @@ the scheduler's ``PB_SEND`` and ``PB_RETX`` turns and never the execute
 stage.
 
 A READ or atomic PSN that a retransmission finds open is sent again by its
-missing ranges. A range is numbered in the first cycle the request table
-offers it to ``gdr_sched_rereq``. The retransmission unit declines the
-round's later turns of the QP while a lookup of the QP still has ranges to
-issue, so every later job of the round gets a later number. From the offer
-until the range enters the range queue, its QP and number wait in a table of
-five entries (the range queue's depth plus the offer). The merge holds back
-every later retransmission of the QP, and the transmit front every later new
-packet of the QP, while such an entry or a queued range is older. Pipeline B
-keeps the order of one QP but not across QPs, so the execute stage retires
-the oldest entry of its own QP. A new packet that is made between the
-round's choice of the PSN and the table's offer can still leave ahead of the
-range.
-
-A range whose PSN is at or after ``acked_psn`` when it executes in pipeline
-B is parked and confirmed like a retransmission, so an ACK that covers it,
-cumulatively or by a marked SACK range, withdraws it before the framer takes
-it. A range below ``acked_psn`` asks again for an incomplete request that a
-response or an earlier ACK has already passed, after the request's last
-response or at a timeout. It is released as a new descriptor without a
-confirm. Note that a go-back or SACK round's range whose PSN an ACK passes
-between the lookup and the range's execute stage is released the same way.
+missing ranges, and its place in the order is the time its range executes
+in pipeline B, after the request table's walk. Within a go-back round, a
+later PSN of the QP whose job was queued before that range can still leave
+ahead of it.
 
 Every piece of the scheduler's state that is indexed by cache slot belongs
 to the QP whose line the cache holds in that slot: the send-queue table entry
@@ -1214,10 +1197,10 @@ field, so that the request carries the QP's current peer fields and
 ``oldest_psn``. The execute stage changes nothing in REQ and drops the range
 when the QP is not READY or is in error. ``gdr_sched_rereq`` queues the
 range beside the retransmission jobs, the WQE is read again for ``raddr``,
-``rkey`` and the atomic operands, and the request leaves under its PSN.
-`Transmit path`_ gives its order and when it waits for a confirm. A READ
-range carries ``raddr`` plus the request start plus the range offset, the
-range length and the range offset in ``offset``. An atomic goes out unchanged. A range is issued only while the
+``rkey`` and the atomic operands, and the request leaves as a new packet,
+so it needs no confirm. A READ range carries ``raddr`` plus the request
+start plus the range offset, the range length and the range offset in
+``offset``. An atomic goes out unchanged. A range is issued only while the
 queue of four has room for every range already in the pipeline.
 
 A range can wait behind the WQE read for hundreds of cycles, and its

@@ -2547,11 +2547,7 @@ bounded:
 Cycles in which the port carries other frames or waits for
 ``tx_axis_tready`` are not counted, because ACKs, NAKs, CNPs and READ
 responses leave ahead of retransmissions and a frame never pauses once it
-has started. The rule applies to first copies, whole resends and
-re-requests alike. A timeout's round is exempt only in that it re-requests
-the missing ranges of an incomplete READ, and sends an incomplete atomic
-again, below the acknowledged PSN (`Timeouts`_). The rule holds while the
-ACK's QP is in the context cache and
+has started. The rule holds while the ACK's QP is in the context cache and
 no request received ahead of the ACK waits for the responder's pipeline. A
 context miss adds the fill, and a held request holds the ACKs behind it.
 SACK ranges that find the bitmap pool empty are not marked, so the packets

@@ -1,8 +1,7 @@
 // Transmit order checker
 
 module gdr_sched_tx_order_chk #(
-    parameter int NEW_DEPTH   = 64,
-    parameter int REREQ_DEPTH = 4
+    parameter int NEW_DEPTH = 64
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -15,11 +14,6 @@ module gdr_sched_tx_order_chk #(
     input logic                             new_valid,
     input logic                             retx_live,
     input logic                             rereq_live,
-    input logic                             retx_held,
-    input logic                             rereq_order_offer_valid,
-    input logic                             pipe_room,
-    input logic                             exec_order_rereq_seen,
-    input logic [            REREQ_DEPTH:0] pipe_match,
     input logic                             order_rereq_retx_first,
     input logic                             order_rereq_range_first,
     input logic [$clog2(NEW_DEPTH + 1)-1:0] new_count
@@ -40,21 +34,10 @@ module gdr_sched_tx_order_chk #(
   new_window :
   assert property (@(posedge clk) disable iff (checks_off) 32'(new_count) <= 32'(NEW_DEPTH));
 
-  // Every offered range finds an entry, and every executed range finds its own
-  offer_room :
-  assert property (@(posedge clk) disable iff (checks_off) rereq_order_offer_valid |-> pipe_room);
-
-  exec_range_known :
-  assert property (@(posedge clk) disable iff (checks_off)
-      exec_order_rereq_seen |-> (pipe_match != '0));
-
-  // A head alone at the merge goes first unless an older range of its QP is still on its way
+  // A head alone at the merge goes first
   lone_retx_first :
   assert property (@(posedge clk) disable iff (checks_off)
-      retx_live && !rereq_live && !retx_held |-> order_rereq_retx_first);
-
-  retx_held_seen :
-  cover property (@(posedge clk) disable iff (checks_off) retx_live && retx_held);
+      retx_live && !rereq_live |-> order_rereq_retx_first);
 
   lone_range_first :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -75,8 +58,7 @@ module gdr_sched_tx_order_chk #(
 endmodule
 
 bind gdr_sched_tx_order gdr_sched_tx_order_chk #(
-    .NEW_DEPTH  (NEW_DEPTH),
-    .REREQ_DEPTH(REREQ_DEPTH)
+    .NEW_DEPTH(NEW_DEPTH)
 ) u_gdr_sched_tx_order_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
@@ -89,11 +71,6 @@ bind gdr_sched_tx_order gdr_sched_tx_order_chk #(
     .new_valid              (new_valid),
     .retx_live              (retx_live),
     .rereq_live             (rereq_live),
-    .retx_held              (retx_held),
-    .rereq_order_offer_valid(rereq_order_offer_valid),
-    .pipe_room              (pipe_room),
-    .exec_order_rereq_seen  (exec_order_rereq_seen),
-    .pipe_match             (pipe_match),
     .order_rereq_retx_first (order_rereq_retx_first),
     .order_rereq_range_first(order_rereq_range_first),
     .new_count              (new_count)

@@ -88,18 +88,14 @@ module gdr_sched_rd_req
   assign rd_atomic_psn_next = {req.atomic_psn[23:0], req.next_psn[7:0]};
 
   // A missing range goes out under its original PSN and tag, and the WQE is read again for
-  // the remote address and key. It takes no PSN and no window space. A range at or after the
-  // acknowledged PSN waits for its confirm like any other resend, so an ACK that covers it
-  // withdraws it. A range below it asks again for an incomplete request that a response or
-  // an earlier ACK has already passed, after its last response or at a timeout, and it is
-  // released without a confirm.
+  // the remote address and key. It takes no PSN and no window space.
   assign range = ort_range_t'(ctx_exec_b.op.rx.ext.raw[EXT_W-1-:$bits(ort_range_t)]);
   assign unused_range = ^range.qpn;
   assign rereq_live = rereq_valid && (cfg.state == QPS_READY) && !req.error;
 
   always_comb begin
     rereq_job = '0;
-    rereq_job.job.retx = !gdr_psn_before(range.psn, req.acked_psn);
+    rereq_job.job.retx = 1'b0;
     rereq_job.job.qpn = ctx_exec_b.op.qpn;
     rereq_job.job.slot = ctx_exec_b.slot;
     rereq_job.job.opcode = (range.kind == ORT_ATOMIC) ? OP_CMP_SWAP : OP_READ_REQ;

@@ -45,13 +45,11 @@ module gdr_sched_rereq
     output job_wqe_t rereq_front_job,
 
     // Order of the jobs as they were made
-    output logic             rereq_order_offer_valid,
-    output logic [QPN_W-1:0] rereq_order_offer_qpn,
-    input  logic             order_rereq_retx_first,
-    input  logic             order_rereq_range_first,
-    output logic             rereq_order_retx_take,
-    output logic             rereq_order_range_take,
-    output logic             rereq_order_drop,
+    input  logic order_rereq_retx_first,
+    input  logic order_rereq_range_first,
+    output logic rereq_order_retx_take,
+    output logic rereq_order_range_take,
+    output logic rereq_order_drop,
 
     // Whether the request table still waits for a response under a tag
     output logic [RTAG_W-1:0] sched_rdreq_open_tag,
@@ -102,19 +100,11 @@ module gdr_sched_rereq
     rereq_op.rx.ext.raw[EXT_W-1-:$bits(ort_range_t)] = rdreq_sched_range;
   end
 
-  // Number each range in the first cycle it is offered
-  logic offer_numbered;
-
-  assign rereq_order_offer_valid = rdreq_sched_range_valid && !offer_numbered;
-  assign rereq_order_offer_qpn   = rdreq_sched_range.qpn;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_pipe <= '0;
-      offer_numbered <= 1'b0;
     end else begin
       in_pipe <= in_pipe + COUNT_W'(op_take) - COUNT_W'(exec_rereq_seen);
-      offer_numbered <= rdreq_sched_range_valid && !op_take;
     end
   end
 

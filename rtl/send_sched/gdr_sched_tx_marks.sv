@@ -16,11 +16,9 @@ module gdr_sched_tx_marks
     output logic     head_live,
     output tx_mark_t head_mark,
 
-    // Whether an older mark of a waiting job's QP is queued
+    // Whether an older mark of the waiting job's QP is queued
     input  tx_mark_t waiting,
-    output logic     holds,
-    input  tx_mark_t second,
-    output logic     second_holds
+    output logic     holds
 );
 
   localparam int INDEX_W = $clog2(DEPTH);
@@ -52,16 +50,12 @@ module gdr_sched_tx_marks
   assign head_live = live[head];
   assign head_mark = marks[head];
 
-  // Compare every queued mark with the waiting ones
+  // Compare every queued mark with the waiting one
   always_comb begin
     holds = 1'b0;
-    second_holds = 1'b0;
     for (int e = 0; e < DEPTH; e++) begin
       if (live[e] && (marks[e].qpn == waiting.qpn) && order_before(marks[e].seq, waiting.seq)) begin
         holds = 1'b1;
-      end
-      if (live[e] && (marks[e].qpn == second.qpn) && order_before(marks[e].seq, second.seq)) begin
-        second_holds = 1'b1;
       end
     end
   end

@@ -275,8 +275,6 @@ module gdr_send_sched
   logic                              ready_turn_ready;
 
   // Transmit order
-  logic                              rereq_order_offer_valid;
-  logic            [      QPN_W-1:0] rereq_order_offer_qpn;
   logic                              order_rereq_retx_first;
   logic                              order_rereq_range_first;
   logic                              rereq_order_retx_take;
@@ -514,8 +512,6 @@ module gdr_send_sched
       .rereq_front_job         (rereq_front_job),
       .sched_rdreq_open_tag    (sched_rdreq_open_tag),
       .rdreq_sched_open        (rdreq_sched_open),
-      .rereq_order_offer_valid (rereq_order_offer_valid),
-      .rereq_order_offer_qpn   (rereq_order_offer_qpn),
       .order_rereq_retx_first  (order_rereq_retx_first),
       .order_rereq_range_first (order_rereq_range_first),
       .rereq_order_retx_take   (rereq_order_retx_take),
@@ -533,9 +529,6 @@ module gdr_send_sched
       .rst_n                  (rst_n),
       .exec_order_new_valid   (exec_job_valid),
       .exec_order_new_qpn     (exec_job.job.qpn),
-      .rereq_order_offer_valid(rereq_order_offer_valid),
-      .rereq_order_offer_qpn  (rereq_order_offer_qpn),
-      .exec_order_rereq_seen  (exec_rereq_seen),
       .exec_order_rereq_valid (exec_rereq_valid),
       .exec_order_rereq_qpn   (exec_rereq.job.qpn),
       .retx_order_push_valid  (retx_sched_push_valid),

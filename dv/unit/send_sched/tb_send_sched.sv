@@ -1168,20 +1168,11 @@ module tb_send_sched;
     e.raddr = p.raddr + 64'(offset);
     e.rd_offset = 32'(offset);
     e.rd_len = (p.opcode == OP_READ_REQ) ? 32'(len) : p.rd_len;
-    e.confirmed = 0;
-    e.acked = 0;
-    if (gdr_psn_before(p.psn, req[p.qp].acked_psn)) expect_new[p.qp].push_back(e);
-    else expect_retx.push_back(e);
+    expect_new[p.qp].push_back(e);
     rdreq_sched_range_valid <= 1'b1;
     rdreq_sched_range <= r;
     @(posedge clk);
     while (rdreq_sched_range_valid) @(posedge clk);
-  endtask
-
-  // Take back the expectation of a range that must not leave
-  task automatic forget_range(packet_t p);
-    if (gdr_psn_before(p.psn, req[p.qp].acked_psn)) void'(expect_new[p.qp].pop_back());
-    else void'(expect_retx.pop_back());
   endtask
 
   // Move the oldest unacknowledged PSN of a QP forward to a given PSN
@@ -1603,28 +1594,8 @@ module tb_send_sched;
   logic [QPN_W-1:0] order_qpn;
   longint order_retx_at;
   longint order_new_at;
-  longint order_range_at;
-  logic [23:0] withdraw_psn;
-  bit withdraw_watch;
-  bit withdraw_acked;
-  int withdraw_late;
 
   always @(posedge clk) begin
-    if (order_watch && sched_framer_retx_valid && sched_framer_retx_ready &&
-        (sched_framer_retx.qpn == order_qpn) && (sched_framer_retx.opcode == OP_READ_REQ) &&
-        (order_range_at == 0)) begin
-      order_range_at = cycle;
-    end
-    if (withdraw_watch && retx_sched_acked_valid && (retx_sched_acked_qpn == order_qpn) &&
-        gdr_psn_before(withdraw_psn, retx_sched_acked_psn)) begin
-      withdraw_acked = 1;
-    end
-    if (withdraw_watch && withdraw_acked && ((sched_framer_retx_valid && sched_framer_retx_ready &&
-        (sched_framer_retx.qpn == order_qpn) && (sched_framer_retx.psn == withdraw_psn)) ||
-        (sched_framer_new_valid && sched_framer_new_ready && (sched_framer_new.qpn == order_qpn) &&
-        (sched_framer_new.psn == withdraw_psn)))) begin
-      withdraw_late++;
-    end
     if (order_watch && sched_framer_retx_valid && sched_framer_retx_ready &&
         (sched_framer_retx.qpn == order_qpn) && (order_retx_at == 0)) begin
       order_retx_at = cycle;
@@ -1659,7 +1630,8 @@ module tb_send_sched;
           "retransmission at cycle %0d, later packet of its QP at cycle %0d", order_retx_at,
           order_new_at));
 
-    // A READ range asked again after a retransmission of its QP leaves behind it
+    // A READ range asked again after a retransmission of its QP waits for that
+    // retransmission's confirm, although the range needs no confirm
     $display("tb_send_sched: range behind a retransmission of its QP");
     begin
       packet_t read_packet;
@@ -1678,50 +1650,15 @@ module tb_send_sched;
       order_qpn = qpn_of(q);
       order_retx_at = 0;
       order_new_at = 0;
-      order_range_at = 0;
       order_watch = 1;
       issue_retx(q, write_pick);
       rerequest(read_packet, 0, 8);
       wait_idle(20_000);
       order_watch = 0;
       confirm_keep_all = 0;
-      check((order_retx_at != 0) && (order_range_at > order_retx_at), $sformatf(
+      check((order_retx_at != 0) && (order_new_at > order_retx_at), $sformatf(
             "retransmission at cycle %0d, later range of its QP at cycle %0d", order_retx_at,
-            order_range_at));
-
-      // A range offered before a retransmission of its QP is queued leaves ahead of it,
-      // although the retransmission is queued before the range reaches the execute stage
-      $display("tb_send_sched: range ahead of a later retransmission of its QP");
-      confirm_keep_all = 1;
-      order_retx_at = 0;
-      order_range_at = 0;
-      order_watch = 1;
-      rerequest(read_packet, 0, 8);
-      issue_retx(q, write_pick);
-      wait_idle(20_000);
-      order_watch = 0;
-      confirm_keep_all = 0;
-      check((order_range_at != 0) && (order_retx_at == order_range_at), $sformatf(
-            "first resend of the QP at cycle %0d, earlier range at cycle %0d", order_retx_at,
-            order_range_at));
-
-      // Withdraw a range that an ACK covers while its WQE is read again
-      $display("tb_send_sched: range withdrawn by an ACK");
-      confirm_keep_all = 1;
-      withdraw_psn = read_packet.psn;
-      withdraw_acked = 0;
-      withdraw_late = 0;
-      withdraw_watch = 1;
-      rerequest(read_packet, 0, 8);
-      ack(q);
-      wait_idle(20_000);
-      withdraw_watch = 0;
-      confirm_keep_all = 0;
-      drop_discarded();
-      check(withdraw_acked && (withdraw_late == 0), $sformatf(
-            "range of psn %06x sent %0d times after the ACK that covers it", withdraw_psn,
-            withdraw_late));
-      check(expect_retx.size() == 0, "withdrawn range not expected");
+            order_new_at));
     end
   endtask
 
@@ -1917,7 +1854,6 @@ module tb_send_sched;
     timer_percent = 100;
     sched_enable = 1'b1;
     order_watch = 0;
-    withdraw_watch = 0;
     timer_gap = 0;
     timer_next_handle = '0;
     rdreq_percent = 100;
@@ -2436,21 +2372,16 @@ module tb_send_sched;
       targets_before = rd_targets;
       rerequest(read_second, 3 * mtu_of(7), 2 * mtu_of(7));
       rerequest(read_second, 40 * mtu_of(7), 4 * mtu_of(7) + 5);
-      confirm_keep_all = 1;
       rerequest(atomic_third, 0, 8);
       wait_idle(20_000);
-      confirm_keep_all = 0;
-      drop_discarded();
-      check(expect_retx.size() == 0 && expect_new[7].size() == 0 && expect_new[9].size() == 0,
-            "re-requests sent");
+      check(expect_new[7].size() == 0 && expect_new[9].size() == 0, "re-requests sent");
       check(req[7].next_psn == psn_before, "a re-request takes no PSN");
       check(rd_targets == targets_before, "a re-request writes no target");
       req[7].error = 1'b1;
       rerequest(read_second, 0, 8);
-      forget_range(read_second);
+      void'(expect_new[7].pop_back());
       repeat (dma_latency + 500) @(posedge clk);
-      check(expect_retx.size() == 0 && expect_new[7].size() == 0,
-            "no re-request on a QP in error");
+      check(expect_new[7].size() == 0, "no re-request on a QP in error");
       req[7].error = 1'b0;
     end
 
@@ -2468,13 +2399,12 @@ module tb_send_sched;
       check(atomic_done.rd && (atomic_done.opcode != OP_READ_REQ), "an atomic that completes");
       check(read_open.opcode == OP_READ_REQ, "a READ to retransmit");
       rerequest(atomic_done, 0, 8);
-      forget_range(atomic_done);
+      void'(expect_new[9].pop_back());
       closed_tag = atomic_done.tag;
       closed_valid = 1'b1;
       repeat (dma_latency + 500) @(posedge clk);
       closed_valid = 1'b0;
-      check(expect_retx.size() == 0 && expect_new[9].size() == 0,
-            "completed atomic not asked again");
+      check(expect_new[9].size() == 0, "completed atomic not asked again");
       confirms_before = confirm_ops;
       j = '0;
       j.retx = 1'b1;

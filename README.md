@@ -61,8 +61,7 @@ asked for what is missing.
   slot's scheduler state belongs to one QP and is flushed when the cache
   hands the slot to another, a DB_SQ_INLINE record without `inline_data`
   is fetched as a DB_SQ is, each QP's packets, first copies and resends,
-  reach the framer in the order their jobs were made (a READ or atomic
-  range from the time the request table offers it), and no packet starts
+  reach the framer in the order their jobs were made, and no packet starts
   while CONTROL.ENABLE is 0 (one gate with the new-job credit). A slot that
   the rate limiter releases, and the slot the cache waits to evict, get the
   next turns ahead of the round robin.
