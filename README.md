@@ -257,23 +257,39 @@ forms) on this version unless a line says otherwise.
   QPs, waiting for ways the ready set has pinned, hold the miss entries,
   and the cache drops the ACK (CACHE_DROP_MISS). The timeout then sends the
   acknowledged PSNs again about 4,200 transmit-idle cycles after the ACK,
-  which Rule RX-1 forbids. Every WQE still completes with its own data.
-  The mend (miss entries and pending entries kept for received ACKs, or no
-  eviction of a QP with packets outstanding) is not built.
-- READs and atomics sent again after a covering ACK (`retx_wire_order`):
-  with PSN +2 of a QP lost once, the go-back sends the WRITE packets in
-  order, but the READs and atomics of the round, which take their own way
-  through the outstanding-request table, still leave after the cumulative
-  ACK covered them, and the peer answers with more sequence NAKs (NAK_RX
-  +4 where one loss should cost one). The bench's transmit-order check is
-  new in this version.
-- `destroy_holes` in its full form (`make regress`, on the RTL before
-  the last receive queue change): in round 2 a QP command of engine 0 is
-  not done within 2,000 polls, the later rounds' commands fail, two QPs
-  complete with status 4 and FLUSHED, and at the end one requester bitmap
-  and 16 receive WQE buffer entries are not free. Its CI form passes. Not
-  traced and not rerun on the final RTL, so this version may leak receive
-  WQE entries and bitmaps when QPs are destroyed with holes open.
+  which Rule RX-1 forbids. Every WQE still completes with its own data. A
+  mend that kept miss and pending entries for received ACKs and made them
+  wait instead of dropping passed both tests but stopped
+  `retx_hole_many_qps` for good (255 QPs with a hole each, no frame after
+  cycle 37,424, TIMEOUTS 0), so it was not taken.
+- READs and atomics sent again after a covering ACK (`retx_wire_order`,
+  `retx_order_random`): with PSN +2 of a QP lost once, the go-back sends
+  the WRITE packets in order, but the READs and atomics of the round still
+  leave after the cumulative ACK covered them, and the peer answers with
+  more sequence NAKs (NAK_RX +4 where one loss should cost one). A READ or
+  atomic range now takes its place in its QP's order when the request
+  table offers it and is confirmed when its PSN is at or after the
+  acknowledged PSN, which did not change the result. Two ways remain open
+  by reading: a new first copy made between the round's choice of an open
+  READ PSN and the table's offer of its range is numbered ahead of it, and
+  a round's range whose PSN an ACK passes before its execute stage is sent
+  without a confirm. In random go-back runs (`retx_order_random`, seed 1)
+  a QP's PSN goes back more often than NAKs and timeouts start rounds.
+- QP commands with work in flight (`destroy_inflight`): a DESTROY no
+  longer waits for a turn or packet held in its own pending list
+  (`destroy_holes` and `destroy_holes_rounds` pass in both forms), but when
+  the same QPNs are used again after DESTROY and MODIFY to RESET of QPs
+  with READs, atomics, parked SENDs and fetched receive WQEs in flight, the
+  reused QP of engine 0 never answers its peer, the peer's entries end with
+  status 4 and FLUSHED, memory differs from the model and the last
+  DESTROYs are not done. Not traced. An operation that passes a DESTROY of
+  a QP in RESET or ERROR executes after the DESTROY released the line's
+  pool entries, and nothing asserts that it takes none.
+- `error_storm_loopback`: with QPs of four causes moved to error at once on
+  the looped-back engine, engine 0's memory differed from the model in 877
+  bytes on a build that also held the ACK mend above. Not traced and not
+  rerun on this version's RTL before landing (see the test run below).
+  `error_storm`, the same across two engines, passes.
 - `small_stream_loss` (DR-44): one lost message of a stream of small WRITEs
   with immediate is not recovered by the SACK round alone. A resend reads
   its WQE and payload again from host memory, so the hole stays open about
@@ -290,12 +306,22 @@ forms) on this version unless a line says otherwise.
   before the four streams of its set end, where the test asks for 2,000.
   Its frame waits behind 51 frames of 4 KB, 32 of them in the scheduler's
   new-job queue, which is reserved by job count and not by payload bytes.
-- Found by reading, not tested: every pipeline B client waits on the
-  retransmission unit's error queue, which only pipeline A drains, and
-  every pipeline A operation waits on the sequence tracker's error queue,
-  which only pipeline B's `PB_ERROR` drains, so many QPs moved to error at
-  once could fill both and stop both pipelines. With more than four QPs
-  failing translation at once, the extra ones fall back to an access NAK
+- Found by reading, not tested: placement takes a packet from its track
+  queue only while its four-entry error queue has room, and that queue
+  drains only as `PA_ERROR` into pipeline A, whose ready includes room in
+  the sequence tracker's placement queue, so a burst of failing packets
+  could close a loop inside pipeline A. Timer expiries, confirms,
+  retransmission turns and retired-request events still wait for room in
+  queues they do not write, all drained outside both pipelines. The
+  scheduler's turns need miss-entry room at issue although they hit, so confirms for
+  evicted QPs that take the last entries could hold them back. The bench's
+  transmit-order check takes a backward step with no NAK as a timeout's
+  round without comparing it with TIMEOUTS, counts every sequence NAK as a
+  round start, and leaves first copies out of the rounds, and its Rule RX-1
+  check does not flag a whole READ or atomic resend while its response is
+  incomplete and exempts a late packet whenever the receive port was held
+  back. With more than four QPs failing translation at once, the extra
+  ones fall back to an access NAK
   that names ePSN and their later packets are not held back, and READ
   response placement on the requester is not held after a failed packet
   of the same request. One QP's translation miss still delays the ACKs of
