@@ -267,14 +267,13 @@ forms) on this version unless a line says otherwise.
   the WRITE packets in order, but the READs and atomics of the round still
   leave after the cumulative ACK covered them, and the peer answers with
   more sequence NAKs (NAK_RX +4 where one loss should cost one). A READ or
-  atomic range now takes its place in its QP's order when the request
-  table offers it and is confirmed when its PSN is at or after the
-  acknowledged PSN, which did not change the result. Two ways remain open
-  by reading: a new first copy made between the round's choice of an open
-  READ PSN and the table's offer of its range is numbered ahead of it, and
-  a round's range whose PSN an ACK passes before its execute stage is sent
-  without a confirm. In random go-back runs (`retx_order_random`, seed 1)
-  a QP's PSN goes back more often than NAKs and timeouts start rounds.
+  atomic range takes its place in its QP's order only when it executes in
+  pipeline B, after the request table's walk, so a later PSN whose job was
+  queued before it can leave first. A change that numbered ranges when the
+  table offers them and confirmed them against the acknowledged PSN did
+  not cure `retx_wire_order` and made `read_set_responses` send a READ
+  again after its response was complete, so it was taken out. In random
+  go-back runs (`retx_order_random`, seed 1) a QP's PSN goes back more often than NAKs and timeouts start rounds.
 - QP commands with work in flight (`destroy_inflight`): a DESTROY no
   longer waits for a turn or packet held in its own pending list
   (`destroy_holes` and `destroy_holes_rounds` pass in both forms), but when
