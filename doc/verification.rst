@@ -1777,7 +1777,9 @@ receive WQE posted ahead of every SEND. A QP gets no more WQEs while 24 of
 its completions are owed. When nothing completes for 150,000 cycles while
 completions are expected, the test fails with one line a QP of what it
 still expects, the model's PSNs and the engine's TIMEOUTS, RETX_PACKETS and
-QP_ERRORS. At the end no QP may be in error, and the counters, memory,
+QP_ERRORS. Every engine writes all loop-back completions into one CQ of
+4,096 entries, so the test hands the entries back with ``DB_CQ`` as they are
+written, and a nonzero CQ_OVERFLOWS fails it. At the end no QP may be in error, and the counters, memory,
 pools and context lines are checked as in every test. You can change the
 size with ``+loop_pairs``, ``+loop_rounds`` and ``+loop_max_len``, the
 impairments with ``+loop_drop`` (per mille), ``+loop_ready`` and
@@ -1802,8 +1804,9 @@ mixes READs, compare-and-swap and fetch-and-add into the WQEs.
    * - ``loopback_many_pairs``
      - 16 pairs with READs and atomics mixed in, so that 32 QPs post
        receive WQEs into the shared receive WQE buffer
-     - Known issue: the receive port stops on pipeline A's receive WQE
-       room, or the receive queue's bound checker fires first
+     - Passes (seeds 1 to 4, CI form). The full form failed before the CQ
+       entries were handed back, because completions past the 4,096th were
+       dropped as overflows
 
 The requester's side of three of those corner cases is covered by the
 retransmission unit testbench (``dv/unit/retx``, run by ``make test``). It
@@ -2189,6 +2192,52 @@ for the next 40 cycles and the next frame received normally. Its frames
 that end inside their UDP or base transport header are counted as
 ``DROP_RUNT``.
 
+Error, QP command and order tests
+---------------------------------
+
+These tests drive many QPs through the error state, QP commands and lossy
+READ traffic at once, and check completions, counters, memory and pools
+from the model.
+
+.. list-table:: Error, QP command and order tests
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - What it checks
+     - Status
+   * - ``error_storm``
+     - 24 QPs of engine 0 (64 in the full form) for each of four causes
+       move to error at about the same time: retry limit (peers moved to
+       ERROR first, retry limit 1, timeout of 4 ticks), access NAK (a bad
+       ``rkey`` on the second WRITE), the responder's protection check (bad
+       ``rkey`` or a WRITE past the region's end) and MODIFY to ERROR, while
+       eight pairs keep writing both ways. Completion statuses and data come
+       from the model, QP_ERRORS, RX_ACCESS_ERRORS and NAK_TX are checked
+       exactly, TIMEOUTS and RX_DROP_QP_STATE as minimums
+     - Passes (seed 1, CI form)
+   * - ``error_storm_loopback``
+     - The same with the peers on engine 0 in loop-back mode
+     - Known issue
+   * - ``destroy_holes_rounds``
+     - 16 pairs with every copy of each pair's first PSN dropped, then
+       rounds of DESTROY in READY, MODIFY to RESET or ERROR and DESTROY.
+       After each round's last DESTROY every free-count register of both
+       engines must read its reset size
+     - Passes (seed 1, CI and full form)
+   * - ``destroy_inflight``
+     - DESTROY in READY and MODIFY to RESET of QPs with 4 KB READs in
+       flight, held atomics, SENDs parked behind receive WQE reads and
+       fetched receive WQEs, with the responder's memory at 2,000 cycles,
+       then reuse of the same QPNs for one READ, atomic, SEND and WRITE each
+     - Known issue
+   * - ``retx_order_random``
+     - Random go-back runs of one QP cycling a 3-packet WRITE, a READ and a
+       fetch-and-add (10% of requests and 3% of answers lost, a peer that
+       NAKs at each ``epsn``). The PSN of the traced QP may go back on the
+       wire no more often than NAK_RX plus TIMEOUTS rose
+     - Known issue
+
 Macro RAM build
 ---------------
 
@@ -2286,6 +2335,15 @@ Open points
 
 * Every top-level test runs against the RTL in ``make test``. A test that
   fails for a known reason is in the known-issues list with that reason.
+* The transmit-order check takes a backward step with no NAK or SACK range
+  pending as a timeout's round without comparing it with TIMEOUTS, counts
+  every sequence NAK as a round start although one that arrives during a
+  round acts only as an ACK, and leaves first copies out of the rounds.
+  Only ``retx_order_random`` and ``retx_wire_order`` check the merged order
+  of one traced QP. Rule RX-1's check does not flag a whole READ or atomic
+  resend while its response is incomplete, and the interface specification
+  does not say whether a go-back's re-request of an incomplete READ below
+  the acknowledged PSN is exempt from it.
 * Rule RX-1 makes no claim while a request received ahead of the ACK
   waits for the responder's pipeline, which the ports do not show.
   ``tb_check_resend`` exempts a late resend only when the requester's
