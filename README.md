@@ -188,19 +188,14 @@ regress` runs it last. In simulation the RAM wrapper returns a poison word
 in every cycle but the one after a read, so a late use of read data fails
 on both builds.
 
-A fresh-clone run of `.ci/run` on this version (RTL as landed, before the
-README commit), 8 cores with an empty HOME, beside one other simulator
-build, passed in 1,865 s: make lint 50 s, make test 1,077 s (90 unit
-benches and two-engine tests passed, 5 listed known issues failed), make
-elab 25 s and make mutants-ci 707 s (45 rows killed, 2 proved equivalent,
-2 survived as waived). `make regress
-TOP_BUILD_JOBS=3` ran on this version's RTL before its last receive queue
-change and before the bench's page-table remap fix: it ended in failure,
-because the `mem_protect` unit bench failed (the bench fault fixed since,
-after which the bench passes) and the full form of `destroy_holes` failed
-(now listed). Every other unit bench and full form passed or failed as
-listed, and five listed tests passed and were taken off the list. Its
-`make test-macros` step had not finished when this version was landed. The two-engine bench drives the
+A fresh-clone run of `.ci/run` on this version's RTL, 8 cores with an
+empty HOME, beside `make regress`: make lint passed in 74 s and make test
+passed (92 unit benches and two-engine tests passed, 8 listed known issues
+failed); its elab and mutants-ci steps had not finished when this version
+was landed. `make regress TOP_BUILD_JOBS=4` on the same RTL had not
+finished either: every unit bench and the full forms that had ended passed
+or failed as listed, except `error_storm`, whose full form failed (now
+listed). The two-engine bench drives the
 host-driver ports from one process per channel group, which cut its build
 from about 1,660 s to 770 s on 3 jobs and made it simulate about six times
 faster.
@@ -286,9 +281,13 @@ forms) on this version unless a line says otherwise.
   pool entries, and nothing asserts that it takes none.
 - `error_storm_loopback`: with QPs of four causes moved to error at once on
   the looped-back engine, engine 0's memory differed from the model in 877
-  bytes on a build that also held the ACK mend above. Not traced and not
-  rerun on this version's RTL before landing (see the test run below).
-  `error_storm`, the same across two engines, passes.
+  bytes on a build that also held the ACK mend above, and it failed again
+  in the CI run on this version's RTL (seed 1, CI form). Not traced. `error_storm`, the same across two engines, passes in its
+  CI form, but its full form (64 QPs a cause) sees engine 0 write host
+  memory that no message, context or queue owns and memory that differs
+  from the model, and one QP of engine 1 writes status 3 where retry limit
+  exceeded is expected. Not traced, so errors on many QPs at once can
+  corrupt host memory on this version.
 - `small_stream_loss` (DR-44): one lost message of a stream of small WRITEs
   with immediate is not recovered by the SACK round alone. A resend reads
   its WQE and payload again from host memory, so the hole stays open about
