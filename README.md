@@ -191,8 +191,8 @@ on both builds.
 A fresh-clone run of `.ci/run` on this version's RTL, 8 cores with an
 empty HOME, beside `make regress`: make lint passed in 74 s and make test
 passed (92 unit benches and two-engine tests passed, 8 listed known issues
-failed); its elab and mutants-ci steps had not finished when this version
-was landed. `make regress TOP_BUILD_JOBS=4` on the same RTL had not
+failed), make elab passed in 26 s, and its mutants-ci step had not
+finished when this version was landed. `make regress TOP_BUILD_JOBS=4` on the same RTL had not
 finished either: every unit bench and the full forms that had ended passed
 or failed as listed, except `error_storm`, whose full form failed (now
 listed). The two-engine bench drives the
