@@ -189,11 +189,12 @@ in every cycle but the one after a read, so a late use of read data fails
 on both builds.
 
 A fresh-clone run of `.ci/run` on this version's RTL, 8 cores with an
-empty HOME, beside `make regress`: make lint passed in 74 s and make test
-passed (92 unit benches and two-engine tests passed, 8 listed known issues
-failed), make elab passed in 26 s, and its mutants-ci step had not
-finished when this version was landed. `make regress TOP_BUILD_JOBS=4` on the same RTL had not
-finished either: every unit bench and the full forms that had ended passed
+empty HOME, beside `make regress`, passed in 2,579 s: make lint 74 s, make
+test (92 unit benches and two-engine tests passed, 8 listed known issues
+failed), make elab 26 s and make mutants-ci 909 s (45 rows killed, 2
+proved equivalent, 2 survived as waived). `make regress
+TOP_BUILD_JOBS=4` on the same RTL had not finished when this version was
+landed: every unit bench and the full forms that had ended passed
 or failed as listed, except `error_storm`, whose full form failed (now
 listed). The two-engine bench drives the
 host-driver ports from one process per channel group, which cut its build
