@@ -695,6 +695,16 @@ task automatic final_checks(input bit exact_drops = 1);
   for (int e = 0; e < ENGINES; e++) void'(tb_mem_compare(e));
 endtask
 
+// Check the counters, memory and lines when one engine carried the traffic alone
+task automatic final_checks_engine(input int e);
+  quiesce();
+  check_counters(e, 1);
+  void'(tb_mem_compare(e));
+  probe_window(e);
+  check_lines();
+  void'(tb_mem_compare(e));
+endtask
+
 task automatic reset_both();
   rst_n[0] = 1'b0;
   rst_n[1] = 1'b0;

@@ -207,11 +207,7 @@ task automatic error_storm(input bit looped);
   end
 
   // Check the looped engine alone, since engine 1 has been idle
-  check_counters(0, 1);
-  void'(tb_mem_compare(0));
-  probe_window(0);
-  check_lines();
-  void'(tb_mem_compare(0));
+  final_checks_engine(0);
 endtask
 
 task automatic test_error_storm();

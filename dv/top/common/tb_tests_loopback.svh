@@ -254,14 +254,10 @@ task automatic loopback_traffic(input int drop_per_mille, input int pairs = 0, i
           "QP 0x%04h not in error at the end", qps[i].qpn));
   end
 
-  // Check the counters, memory, pools and lines of the looped engine
+  // Check the pools, counters, memory and lines of the looped engine
   quiesce();
-  check_counters(LOOP_ENGINE, 1);
-  void'(tb_mem_compare(LOOP_ENGINE));
   check_pools_full("after the loop-back traffic");
-  probe_window(LOOP_ENGINE);
-  check_lines();
-  void'(tb_mem_compare(LOOP_ENGINE));
+  final_checks_engine(LOOP_ENGINE);
 endtask
 
 task automatic test_loopback_pairs();
