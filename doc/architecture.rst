@@ -2801,8 +2801,8 @@ without a tag, which are frames of two beats like the 32-byte SEND of U7b.
 Receive
 -------
 
-The figure applies to an in-order WRITE with ``ack_req`` set, with the
-transmit port idle and ready. The WRITEs of the ``latency`` test are two
+The figure applies to an in-order WRITE with ``ack_req`` set, to a page
+whose translation is cached, with the transmit port idle and ready. The WRITEs of the ``latency`` test are two
 beats long, so the parser gives one FULL event for each.
 
 .. list-table:: Receive latency, last beat of an in-order WRITE to the first beat of its ACK

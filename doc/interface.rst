@@ -1086,7 +1086,8 @@ counters. A packet needs ``ceil((s + P) / 64)`` cells, at least 1, where
 ``s`` is the frame offset of its first payload byte modulo 64.
 ``DROP_BUF_FULL`` depends on the buffer's state and cannot be predicted by
 a model, but it never happens when the engine drains its buffer (transmit
-ready and host memory answering within 400 cycles).
+ready, host memory answering within 400 cycles, and no received packet
+waiting for a cache set whose four ways are held by busy QPs).
 
 A packet with a bad CRC or a MAC error may already have had part of its
 payload written to host memory (`Placement`_). Nothing else of it takes

@@ -213,7 +213,7 @@ figures.
 | Figure | Measured | Target | Measured by |
 |---|---|---|---|
 | Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles in all eight samples, equal to the derived 26 | at most 48 | `make test` (`latency`) |
-| Receive latency, last beat of an in-order WRITE to first beat of its ACK | 32 cycles in all eight samples, equal to the derived 32 (the ACK waits for the packet's translations) | at most 32 | `make test` (`latency`) |
+| Receive latency, last beat of an in-order WRITE to first beat of its ACK (`ack_req` set, a page whose translation is cached, transmit port idle and ready) | 32 cycles in all eight samples, equal to the derived 32 (the ACK waits for the packet's translations) | at most 32 | `make test` (`latency`) |
 | Transmit throughput, 4 KB MTU, 256 QPs | 58.1 payload bytes a cycle over 16,000 cycles at the top level | at least 46.9 bytes a cycle | `make test` (`throughput`) |
 | Transmit throughput, 1 KB MTU, 256 QPs | 22.7 payload bytes a cycle over 16,000 cycles, limited by the 16 transmit records | none, a measurement | `make test` (`throughput`) |
 | Pipeline B slots for clients other than the parser under an ACK flood | 2 of 2 contended slots (100%); the flood now contends for pipeline B in only two slots, so the figure rests on a small sample | at least one in four | `make test` (`throughput`) |
