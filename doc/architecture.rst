@@ -1046,6 +1046,26 @@ is done, and a send doorbell pins its slot at its execute stage, while the
 operation's own pin in the cache still holds. The execute stage checks
 that every turn meets its QP in the slot it was issued for.
 
+A QP is stopped when its CFG ``state`` is not READY or the ``error`` bit of
+its REQ is set, and a stopped QP gives back the WQEs buffered for its slot.
+The execute stage reports for every operation of pipeline B whether its QP
+is stopped. A write-back that sets ``error`` also stops the QP, because the
+operation that raised the error found the QP live. When a QP stops while
+its slot holds WQEs or fetches, or when the table's answer to an operation
+that found it live shows WQEs held after the stop, the ready set issues a
+refetch poke for it that needs no room in the fetch queue or the WQE
+buffer, since the buffer may be full of exactly those WQEs. The poke
+executes behind every operation that came before the stop. Each ``PB_SQ_DB`` and ``PB_SEND`` of a stopped
+QP frees the landed entries of its slot, moves the generation so that
+fetches still in flight are dropped when they land, and leaves the slot
+state invalid, so that no landing starts a fetch for the QP. A write-back
+of a stopped QP asks for no other refetch poke. A send
+doorbell of a QP in error still moves ``sq_producer``, and the completion
+run flushes the WQEs it adds. The QP fetches again from its first doorbell
+or turn that finds it READY without error, such as the doorbells you ring
+after a MODIFY from RESET to READY. A DESTROY needs no give-back, because
+the slot's hand-over flushes it.
+
 A QP whose WQEs cannot be fetched because the fetch queue or the WQE buffer
 is full is marked for a refetch poke, a ``PB_SQ_DB`` without a new producer
 that decides the fetch again. A waiting poke is issued ahead of the round

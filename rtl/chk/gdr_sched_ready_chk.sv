@@ -10,6 +10,7 @@ module gdr_sched_ready_chk
     input logic  [ SLOTS-1:0] block,
     input logic  [ SLOTS-1:0] pinned,
     input logic  [ SLOTS-1:0] desired,
+    input logic  [ SLOTS-1:0] give_back,
     input logic               turn_take,
     input logic               first_take,
     input logic               turn_stalled,
@@ -87,6 +88,9 @@ module gdr_sched_ready_chk
   assert property (@(posedge clk) disable iff (checks_off)
       ctx_sched_slot_valid |-> !inflight[ctx_sched_slot]);
 
+  give_back_seen :
+  cover property (@(posedge clk) disable iff (checks_off) poke_take && give_back[rd_slot]);
+
   bypass_seen :
   cover property (@(posedge clk) disable iff (checks_off) bypass);
 
@@ -105,6 +109,7 @@ bind gdr_sched_ready gdr_sched_ready_chk u_gdr_sched_ready_chk (
     .block               (block),
     .pinned              (pinned),
     .desired             (desired),
+    .give_back           (give_back),
     .turn_take           (turn_take),
     .first_take          (first_take),
     .turn_stalled        (turn_stalled),

@@ -29,7 +29,8 @@ module gdr_sched_sq_table_chk
     input sq_ev_t                 ready_flush,
     input logic                   ctx_sched_slot_valid,
     input logic                   handover_q_in_ready,
-    input logic                   foreign_s1
+    input logic                   foreign_s1,
+    input sq_state_t              state_s1
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -86,6 +87,12 @@ module gdr_sched_sq_table_chk
   assert property (@(posedge clk) disable iff (checks_off)
       valid_s2 && state_final_s2.valid |-> state_final_s2.owned);
 
+  // An event of a QP out of READY or in error leaves its slot holding nothing
+  stopped_releases :
+  assert property (@(posedge clk) disable iff (checks_off)
+      valid_s1 && ((ev_s1.kind == EV_DB) || (ev_s1.kind == EV_SEND)) && ev_s1.no_fetch &&
+      !foreign_s1 |-> !state_s1.valid && (state_s1.held == '0));
+
   foreign_seen :
   cover property (@(posedge clk) disable iff (checks_off) valid_s1 && foreign_s1);
 
@@ -120,5 +127,6 @@ bind gdr_sched_sq_table gdr_sched_sq_table_chk u_gdr_sched_sq_table_chk (
     .ready_flush         (ready_flush),
     .ctx_sched_slot_valid(ctx_sched_slot_valid),
     .handover_q_in_ready (handover_q_in_ready),
-    .foreign_s1          (foreign_s1)
+    .foreign_s1          (foreign_s1),
+    .state_s1            (state_s1)
 );

@@ -41,6 +41,11 @@ module gdr_sched_exec
     output logic  [SLOT_W-1:0] exec_direct_slot,
     output turn_t              exec_direct_turn,
 
+    // Whether the QP of each executed operation is stopped, out of READY or in error
+    output logic              exec_stop_valid,
+    output logic [SLOT_W-1:0] exec_stop_slot,
+    output logic              exec_stop,
+
     // Retransmission turn executed
     output logic              exec_retx_done_valid,
     output logic [SLOT_W-1:0] exec_retx_done_slot,
@@ -281,6 +286,7 @@ module gdr_sched_exec
       exec_ev_valid <= 1'b0;
       exec_direct_valid <= 1'b0;
       exec_retx_done_valid <= 1'b0;
+      exec_stop_valid <= 1'b0;
       exec_err_valid <= 1'b0;
       exec_fence_valid <= 1'b0;
       exec_timer_wait_valid <= 1'b0;
@@ -300,6 +306,7 @@ module gdr_sched_exec
       exec_ev_valid <= is_send || is_db;
       exec_direct_valid <= is_db && fast;
       exec_retx_done_valid <= is_retx;
+      exec_stop_valid <= ctx_exec_b_valid;
       exec_err_valid <= is_send && turn_ok && !supported;
     end
   end
@@ -367,6 +374,14 @@ module gdr_sched_exec
         db_aux.opcode,
         MLEN_W'(db_aux.inline_len)
       });
+    end
+  end
+
+  // Report every operation, so the ready set sees a QP stop and start again
+  always_ff @(posedge clk) begin
+    if (ctx_exec_b_valid) begin
+      exec_stop_slot <= ctx_exec_b.slot;
+      exec_stop <= !ready_qp;
     end
   end
 

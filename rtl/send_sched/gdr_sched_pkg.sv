@@ -301,6 +301,8 @@ package gdr_sched_pkg;
     logic [SLOT_GROUP-1:0] atomic_wait;
     logic [SLOT_GROUP-1:0] rd_wait;
     logic [SLOT_GROUP-1:0] rate_wait;
+    logic [SLOT_GROUP-1:0] stopped;  // QP out of READY or in error
+    logic [SLOT_GROUP-1:0] give_back;  // stopped while holding WQEs, poke to release them
   } slot_flags_t;
 
   // Slot indices of the ready set's events, as the one-hot of the lower bits within a group
@@ -319,6 +321,7 @@ package gdr_sched_pkg;
     logic [SLOT_GROUP-1:0] retx_done;
     logic [SLOT_GROUP-1:0] rate_release;
     logic [SLOT_GROUP-1:0] handover;
+    logic [SLOT_GROUP-1:0] stop;
   } slot_select_t;
 
   // The same events, set where the upper bits name the group. Only the write-back, eviction,
@@ -338,6 +341,7 @@ package gdr_sched_pkg;
     logic retx_done;
     logic rate_release;
     logic handover;
+    logic stop;
   } slot_hit_t;
 
   // The same events as the one-hot of the upper bits, one bit per group
@@ -356,6 +360,7 @@ package gdr_sched_pkg;
     logic [SLOT_GROUPS-1:0] retx_done;
     logic [SLOT_GROUPS-1:0] rate_release;
     logic [SLOT_GROUPS-1:0] handover;
+    logic [SLOT_GROUPS-1:0] stop;
   } slot_group_t;
 
   // Events and values that update the flags
@@ -367,6 +372,8 @@ package gdr_sched_pkg;
     logic wb_rate_limited;
     logic wb_fence_clear;
     logic wb_atomic_clear;
+    logic wb_error;
+    logic stop;
     logic head_holds;
     logic head_valid;
     logic flush_take;
@@ -431,6 +438,7 @@ package gdr_sched_pkg;
     hit.retx_done = groups.retx_done[group];
     hit.rate_release = groups.rate_release[group];
     hit.handover = groups.handover[group];
+    hit.stop = groups.stop[group];
     return hit;
   endfunction
 

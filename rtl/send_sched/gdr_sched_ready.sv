@@ -36,6 +36,9 @@ module gdr_sched_ready
     input turn_t              exec_direct_turn,
     input logic               exec_retx_done_valid,
     input logic  [SLOT_W-1:0] exec_retx_done_slot,
+    input logic               exec_stop_valid,
+    input logic  [SLOT_W-1:0] exec_stop_slot,
+    input logic               exec_stop,
     input logic               exec_fence_valid,
     input logic               exec_timer_wait_valid,
     input logic               exec_atomic_wait_valid,
@@ -133,6 +136,8 @@ module gdr_sched_ready
   logic          [          SLOTS-1:0] atomic_wait;
   logic          [          SLOTS-1:0] rd_wait;
   logic          [          SLOTS-1:0] rate_wait;
+  logic          [          SLOTS-1:0] stopped;
+  logic          [          SLOTS-1:0] give_back;
   logic          [          SLOTS-1:0] evicting;
   logic          [          SLOTS-1:0] ready;
   logic          [          SLOTS-1:0] ready_open;
@@ -164,6 +169,7 @@ module gdr_sched_ready
   logic                                poke_pick_valid;
   logic          [         SLOT_W-1:0] poke_pick;
   logic                                poke_take;
+  logic                                poke_room;
   logic                                poke_ready;
   logic                                poke_first;
 
@@ -241,6 +247,7 @@ module gdr_sched_ready
   assign select.retx_done = slot_low(exec_retx_done_slot);
   assign select.rate_release = slot_low(rate_sched_release_slot);
   assign select.handover = slot_low(ctx_sched_slot);
+  assign select.stop = slot_low(exec_stop_slot);
 
   assign group.wb = slot_high(ctx_sched_wb_slot, 1'b1);
   assign group.evict = slot_high(evict_slot, 1'b1);
@@ -256,6 +263,7 @@ module gdr_sched_ready
   assign group.retx_done = slot_high(exec_retx_done_slot, exec_retx_done_valid);
   assign group.rate_release = slot_high(rate_sched_release_slot, rate_sched_release_valid);
   assign group.handover = slot_high(ctx_sched_slot, ctx_sched_slot_valid);
+  assign group.stop = slot_high(exec_stop_slot, exec_stop_valid);
 
   // Update the flags of each group of 32 slots in a module of its own, so that synthesis maps
   // many small blocks rather than one of 1,024 slots
@@ -274,6 +282,8 @@ module gdr_sched_ready
     assign group_flags[g].atomic_wait = atomic_wait[g*SLOT_GROUP+:SLOT_GROUP];
     assign group_flags[g].rd_wait = rd_wait[g*SLOT_GROUP+:SLOT_GROUP];
     assign group_flags[g].rate_wait = rate_wait[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].stopped = stopped[g*SLOT_GROUP+:SLOT_GROUP];
+    assign group_flags[g].give_back = give_back[g*SLOT_GROUP+:SLOT_GROUP];
 
     gdr_sched_ready_slots u_slots (
         .flags     (group_flags[g]),
@@ -325,7 +335,7 @@ module gdr_sched_ready
   ) u_poke_pick (
       .clk       (clk),
       .rst_n     (rst_n),
-      .request   (poke_want & ~block),
+      .request   (((poke_want & {SLOTS{poke_room}}) | give_back) & ~block),
       .take      (poke_take),
       .pick_valid(poke_pick_valid),
       .pick_index(poke_pick)
@@ -395,8 +405,11 @@ module gdr_sched_ready
       ((TURN_COUNT_W + 1)'(turn_count) + (TURN_COUNT_W + 1)'(rd_valid_s1) <
        (TURN_COUNT_W + 1)'(TURN_DEPTH - 1));
   assign turn_room_direct = (turn_count < TURN_COUNT_W'(TURN_DEPTH));
-  assign poke_ready = poke_pick_valid && turn_room_read && (buf_table_avail != '0) &&
-      fetch_ready_space;
+  // A poke that gives back the WQEs of a stopped QP needs no room, since the buffer may be full
+  // of exactly those WQEs. The room masks the requests, so no flag of the picked slot is read
+  // on the way to the takes.
+  assign poke_room = (buf_table_avail != '0) && fetch_ready_space;
+  assign poke_ready = poke_pick_valid && turn_room_read;
   assign first_take = first_valid && turn_room_read && !(poke_first && poke_ready);
   assign turn_take = !first_take && turn_pick_valid && turn_room_read &&
       !(poke_first && poke_ready);
@@ -638,6 +651,8 @@ module gdr_sched_ready
     slot_event.wb_rate_limited = gdr_rate_limited(ctx_sched_wb_req);
     slot_event.wb_fence_clear = (ctx_sched_wb_req.oldest_psn == ctx_sched_wb_req.next_psn);
     slot_event.wb_atomic_clear = !atomic_window_closed(ctx_sched_wb_req);
+    slot_event.wb_error = ctx_sched_wb_req.error;
+    slot_event.stop = exec_stop;
     slot_event.head_holds = table_ready_holds;
     slot_event.head_valid = table_ready_head_valid;
     slot_event.flush_take = flush_take;
@@ -674,6 +689,8 @@ module gdr_sched_ready
       atomic_wait <= '0;
       rd_wait <= '0;
       rate_wait <= '0;
+      stopped <= '0;
+      give_back <= '0;
     end else begin
       for (int g = 0; g < SLOT_GROUPS; g++) begin
         wants[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].wants;
@@ -690,6 +707,8 @@ module gdr_sched_ready
         atomic_wait[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].atomic_wait;
         rd_wait[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].rd_wait;
         rate_wait[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].rate_wait;
+        stopped[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].stopped;
+        give_back[g*SLOT_GROUP+:SLOT_GROUP] <= group_flags_next[g].give_back;
       end
     end
   end

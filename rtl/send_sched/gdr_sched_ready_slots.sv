@@ -46,6 +46,10 @@ module gdr_sched_ready_slots
   logic [SLOT_GROUP-1:0] rd_wait_write;
   logic [SLOT_GROUP-1:0] rate_write;
   logic [SLOT_GROUP-1:0] pinned_write;
+  logic [SLOT_GROUP-1:0] stop_write;
+  logic [SLOT_GROUP-1:0] stopped_next;
+  logic [SLOT_GROUP-1:0] give_back_set;
+  logic [SLOT_GROUP-1:0] give_back_clear;
 
   // Spread a condition over the group
   function automatic logic [SLOT_GROUP-1:0] all(logic condition);
@@ -68,6 +72,7 @@ module gdr_sched_ready_slots
   assign retx_done_write = select.retx_done & all(hit.retx_done);
   assign release_write = select.rate_release & all(hit.rate_release);
   assign handover_write = select.handover & all(hit.handover);
+  assign stop_write = select.stop & all(hit.stop);
   assign kept = ~handover_write;
 
   // Form the candidates for a turn, without the slot being evicted. A turn goes only to a
@@ -101,9 +106,12 @@ module gdr_sched_ready_slots
   ));
   assign block_value = evict_hot & all(event_in.flush_take && event_in.evict_known);
 
-  // Clear a poke once it is taken
+  // Clear a poke once it is taken. A write-back of a stopped QP asks for no refetch, because
+  // its table state fetches nothing until a doorbell or turn finds the QP live.
   assign poke_clear = poke_pick_hot & all(event_in.poke_take);
-  assign poke_want_write = (wb_write & all(event_in.wb_poke)) | poke_write | poke_clear;
+  assign poke_want_write = (wb_write & ~stopped_next & all(
+      event_in.wb_poke
+  )) | poke_write | poke_clear;
 
   // Mark a slot in flight from its turn until its packet is done
   assign inflight_set = (turn_hot & all(
@@ -133,6 +141,24 @@ module gdr_sched_ready_slots
   // Hold a limited QP after each write until the limiter has brought its bucket up to date,
   // so no turn reads a grant older than the context
   assign rate_write = release_write | wb_write;
+
+  // Follow whether the QP is stopped. Every operation reports it, and a write-back that sets the
+  // REQ error bit stops the QP too, because the operation that raised the error reported the
+  // QP live at its execute stage.
+  assign stopped_next = (slot_update(
+      flags.stopped, stop_write, all(event_in.stop)
+  ) | (wb_write & all(
+      event_in.wb_error
+  ))) & kept;
+
+  // Poke a QP that stops while it holds WQEs, and a stopped QP whose table answer still shows
+  // WQEs held. The poke executes behind every operation that came before the stop, and the
+  // table then releases the slot's entries. A table answer for an operation that found the QP
+  // live can come after the stop, so the edge alone would miss it.
+  assign give_back_set = stopped_next & ((~flags.stopped & flags.holds) | (head_write & all(
+      event_in.head_holds
+  ))) & (flags.qpn_known | wb_write);
+  assign give_back_clear = poke_pick_hot & all(event_in.poke_take);
 
   // Follow the wanted set with the pins, and pin a doorbell's slot at once
   assign pinned_write = (pin_hot & all(
@@ -170,6 +196,10 @@ module gdr_sched_ready_slots
   assign flags_next.rate_wait = slot_update(
       flags.rate_wait, rate_write, wb_write & all(event_in.wb_rate_limited)
   ) & kept;
+  assign flags_next.stopped = stopped_next;
+  assign flags_next.give_back = (slot_update(
+      flags.give_back, give_back_clear, '0
+  ) | give_back_set) & kept;
   assign flags_next.pinned = slot_update(
       flags.pinned, pinned_write, desired | (doorbell_write & all(event_in.doorbell_pin))
   );

@@ -250,6 +250,7 @@ module gdr_sched_sq_table
     logic                      owner;
     logic                      land_match;
     logic                      land_keep;
+    logic                      restart;
     sq_state_t                 st;
 
     st = state_rd_s1;
@@ -264,6 +265,7 @@ module gdr_sched_sq_table
     owner = st.owned && (st.qpn == ev_s1.qpn);
     land_match = st.valid && (st.gen == ev_s1.gen) && (st.qpn == ev_s1.qpn);
     land_keep = land_match && !ev_s1.err && (ev_s1.index == st.base + WQE_IDX_W'(st.landed));
+    restart = !st.valid || (st.base != ev_s1.sq_send) || ev_s1.fast || ev_s1.no_fetch;
 
     // Drop an event of a QP that no longer owns the slot. Its line left the cache after the
     // event was made, and the hand-over has already flushed what the QP held here.
@@ -272,10 +274,11 @@ module gdr_sched_sq_table
     unique case (ev_s1.kind)
       EV_FLUSH: reinit = ev_s1.handover || owner || !ev_s1.qpn_known;
       EV_LAND:  reinit = 1'b0;
-      default:  reinit = owner && (!st.valid || (st.base != ev_s1.sq_send) || ev_s1.fast);
+      default:  reinit = owner && restart;
     endcase
 
-    // Release the landed entries of a replaced state
+    // Release the landed entries of a replaced state. A QP out of READY or in error keeps no
+    // valid state, so neither its own events nor a late landing start a fetch for it.
     if (reinit) begin
       for (int k = 0; k < SHARE; k++) begin
         position = st.base[SHARE_W-1:0] + SHARE_W'(k);
@@ -284,7 +287,7 @@ module gdr_sched_sq_table
           free_count_s1 += 5'd1;
         end
       end
-      state_s1.valid = (ev_s1.kind != EV_FLUSH);
+      state_s1.valid = (ev_s1.kind != EV_FLUSH) && !ev_s1.no_fetch;
       state_s1.gen   = st.gen + 1'b1;
       if (ev_s1.handover) begin
         state_s1.owned = ev_s1.owned;

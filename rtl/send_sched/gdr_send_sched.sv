@@ -166,6 +166,9 @@ module gdr_send_sched
   turn_t                             exec_direct_turn;
   logic                              exec_retx_done_valid;
   logic            [     SLOT_W-1:0] exec_retx_done_slot;
+  logic                              exec_stop_valid;
+  logic            [     SLOT_W-1:0] exec_stop_slot;
+  logic                              exec_stop;
   logic                              exec_err_valid;
   logic                              exec_fence_valid;
   logic                              exec_timer_wait_valid;
@@ -313,6 +316,9 @@ module gdr_send_sched
       .exec_direct_turn          (exec_direct_turn),
       .exec_retx_done_valid      (exec_retx_done_valid),
       .exec_retx_done_slot       (exec_retx_done_slot),
+      .exec_stop_valid           (exec_stop_valid),
+      .exec_stop_slot            (exec_stop_slot),
+      .exec_stop                 (exec_stop),
       .exec_rereq_valid          (exec_rereq_valid),
       .exec_rereq_seen           (exec_rereq_seen),
       .exec_rereq                (exec_rereq),
@@ -566,6 +572,9 @@ module gdr_send_sched
       .exec_direct_turn         (exec_direct_turn),
       .exec_retx_done_valid     (exec_retx_done_valid),
       .exec_retx_done_slot      (exec_retx_done_slot),
+      .exec_stop_valid          (exec_stop_valid),
+      .exec_stop_slot           (exec_stop_slot),
+      .exec_stop                (exec_stop),
       .exec_fence_valid         (exec_fence_valid),
       .exec_timer_wait_valid    (exec_timer_wait_valid),
       .exec_atomic_wait_valid   (exec_atomic_wait_valid),

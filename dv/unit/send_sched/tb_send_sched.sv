@@ -1503,6 +1503,16 @@ module tb_send_sched;
     end
   endtask
 
+  // Close the window of every random QP and post more WQEs on each than it can send
+  task automatic fill_closed_windows(int count);
+    for (int q = 0; q < RANDOM_QPS; q++) begin
+      req[q].oldest_psn  = req[q].next_psn - 24'd256;
+      req[q].outstanding = 1'b1;
+    end
+    for (int q = 0; q < RANDOM_QPS; q++) post(q, count, 1'b0, -1, 0, 200);
+    repeat (6000) @(posedge clk);
+  endtask
+
   task automatic wait_idle(int limit);
     int quiet;
     quiet = 0;
@@ -2264,15 +2274,53 @@ module tb_send_sched;
 
     // WQE buffer pressure: every window closed while each QP posts more than its share
     $display("tb_send_sched: buffer pressure");
-    for (int q = 0; q < RANDOM_QPS; q++) begin
-      req[q].oldest_psn  = req[q].next_psn - 24'd256;
-      req[q].outstanding = 1'b1;
-    end
-    for (int q = 0; q < RANDOM_QPS; q++) post(q, 12, 1'b0, -1, 0, 200);
-    repeat (6000) @(posedge clk);
+    fill_closed_windows(12);
     check(buffer_full_cycles > 0, "the WQE buffer filled up");
     for (int q = 0; q < RANDOM_QPS; q++) ack(q);
     wait_idle(100_000);
+
+    // QPs in error give back their buffered WQEs, so a QP rung later still sends
+    $display("tb_send_sched: QPs in error holding the WQE buffer");
+    begin
+      int count_before;
+      int late_qp;
+      late_qp = RANDOM_QPS;
+      fill_closed_windows(8);
+      check(u_dut.u_buf.avail == '0, "closed windows fill the WQE buffer");
+
+      // Put every holder in error through pipeline B
+      for (int q = 0; q < RANDOM_QPS; q++) begin
+        gdr_pb_op_t op;
+        op = '0;
+        op.kind = PB_ERROR;
+        op.qpn = qpn_of(q);
+        client_ops.push_back(op);
+        expect_new[q].delete();
+      end
+      repeat (2000) @(posedge clk);
+      $display("tb_send_sched: %0d WQE entries free after the errors", u_dut.u_buf.avail);
+      check(int'(u_dut.u_buf.avail) == WQE_ENTRIES, "QPs in error hold no WQE entry");
+
+      // Ring a live QP and wait for its packets
+      count_before = sent_count[late_qp];
+      post(late_qp, 4, 1'b0, -1, 0, 100);
+      wait_idle(20_000);
+      check(expect_new[late_qp].size() == 0, "a QP rung after the errors sends");
+      check(sent_count[late_qp] == count_before + 4, $sformatf(
+            "%0d of 4 packets sent after the errors", sent_count[late_qp] - count_before));
+      ack(late_qp);
+
+      // Bring the QPs back with empty send queues
+      for (int q = 0; q < RANDOM_QPS; q++) begin
+        req[q].error = 1'b0;
+        req[q].sq_send = req[q].sq_producer;
+        req[q].oldest_psn = req[q].next_psn;
+        req[q].acked_psn = req[q].next_psn;
+        req[q].outstanding = 1'b0;
+        psn_next[q] = req[q].next_psn;
+      end
+      wait_idle(20_000);
+    end
 
     // Throughput: 4 KB MTU, 64 KB WRITEs on every QP, 400-cycle memory, framer always ready
     $display("tb_send_sched: throughput");
