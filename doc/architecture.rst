@@ -641,11 +641,14 @@ eviction until the release has written the line and marked it dirty.
    * - ``gdr_retx_exec``
      - Returns the requester bitmap and clears ``bitmap_valid`` in REQ
 
-A release pushes nothing into the output queues of the sequence tracker, no
-ACK, completion or error event, so it issues without ``exec_ready``, like
-the cache's other internal operations. The READ and atomic flush is the one
-entry it adds, to a queue that keeps room for more than the operations in
-flight.
+A release of a QP in error can flush posted WQEs and write completion runs,
+and it therefore waits for execute-stage room like a client operation. The miss entry
+requests its ``ACT_RELEASE`` into pipeline A only while
+``rspseq_ctx_exec_ready`` is high, and into pipeline B only while
+``retx_ctx_run_ready`` is high, as for a ``PB_RELEASE`` client operation.
+The mask is applied per entry, so fills and write-back reads of other
+entries are not held behind a waiting release. Fills and write-back reads
+reach no execute unit and issue without a ready.
 
 A MODIFY whose new CFG is not READY already makes ``gdr_recv_queue`` issue
 a ``PA_RWQE`` with the flush flag (`Receive path`_). On a QP in RESET that

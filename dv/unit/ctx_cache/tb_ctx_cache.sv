@@ -183,6 +183,7 @@ module tb_ctx_cache;
   int client_rate;
   int exec_ready_rate;
   bit sched_hold;
+  bit rspseq_hold;
   bit retx_hold;
   bit retx_client_hold;
   int b_rx_executed;
@@ -517,7 +518,7 @@ module tb_ctx_cache;
       retx_run_ready <= 1'b0;
     end else begin
       bit retx_room;
-      a_exec_ready <= ($urandom_range(99) < exec_ready_rate);
+      a_exec_ready <= !rspseq_hold && ($urandom_range(99) < exec_ready_rate);
       sched_ready  <= !sched_hold && ($urandom_range(99) < exec_ready_rate);
       if (b_exec_valid && b_exec.op.kind == PB_RX) b_rx_executed++;
       retx_room = !retx_hold && ($urandom_range(99) < exec_ready_rate);
@@ -1923,6 +1924,18 @@ module tb_ctx_cache;
     wait_cycles(200);
   endtask
 
+  // Set the error bits of RSP and REQ in a QP's line in host memory
+  function automatic void write_error_bits(int qpn);
+    logic [2559:0] line = line_of(qpn);
+    gdr_rsp_t rsp = line[1023:512];
+    gdr_req_t req = line[2047:1024];
+    rsp.error = 1'b1;
+    req.error = 1'b1;
+    line[1023:512] = rsp;
+    line[2047:1024] = req;
+    host_line[qpn] = line;
+  endfunction
+
   // DESTROY keeps the pool entries of a QP in READY, and releases those of a QP in error or
   // out of READY through both pipelines
   task automatic ctx_destroy_keeps_live_pools();
@@ -1934,8 +1947,6 @@ module tb_ctx_cache;
     int qps[3];
     logic [2559:0] line;
     gdr_cfg_t cfg;
-    gdr_rsp_t rsp;
-    gdr_req_t req;
     failed_before = failed;
     live_qp = 32'h0777;
     error_qp = 32'h0877;
@@ -1945,14 +1956,7 @@ module tb_ctx_cache;
     directed_setup();
 
     // Put one QP in error by its RSP and REQ bits, and move another to ERROR by CFG
-    line = line_of(error_qp);
-    rsp = line[1023:512];
-    req = line[2047:1024];
-    rsp.error = 1'b1;
-    req.error = 1'b1;
-    line[1023:512] = rsp;
-    line[2047:1024] = req;
-    host_line[error_qp] = line;
+    write_error_bits(error_qp);
     line = line_of(stopped_qp);
     cfg = line[511:0];
     cfg.state = QPS_ERROR;
@@ -2463,6 +2467,48 @@ module tb_ctx_cache;
     report_case("ctx_turn_passes_destroy", failed_before);
   endtask
 
+  // A DESTROY of a QP in error sends its releases only while both execute stages have room,
+  // because a release writes their queues like any other executed operation
+  task automatic ctx_release_waits_for_exec_room();
+    localparam int ERROR_QP = 32'h0B37;
+    localparam int HOLD_CYCLES = 400;
+    int failed_before;
+    int seen[2];
+    int early[2];
+    failed_before = failed;
+    $display("tb_ctx_cache: ctx_release_waits_for_exec_room on QP 0x%0h", ERROR_QP);
+    directed_setup();
+
+    // Cache a QP in error on both sides, with a dirty line
+    write_error_bits(ERROR_QP);
+    run_both(ERROR_QP, 1);
+
+    // Close both execute stages, then start the DESTROY
+    rspseq_hold = 1;
+    retx_hold = 1;
+    wait_cycles(4);
+    seen = releases_seen;
+    cmd_script.push_back(ERROR_QP * 4 + int'(QPC_DESTROY));
+    wait_cycles(HOLD_CYCLES);
+    early[0] = releases_seen[0] - seen[0];
+    early[1] = releases_seen[1] - seen[1];
+    check(early[0] == 0 && early[1] == 0, $sformatf(
+          "no release executes while its stage has no room (%0d in A, %0d in B)", early[0],
+          early[1]));
+    check(cmd_sent != cmd_finished || cmd_valid, "DESTROY waits for its releases");
+
+    // Open the stages again and let the DESTROY end
+    rspseq_hold = 0;
+    retx_hold = 0;
+    wait_cmds(5_000, "DESTROY ends once the execute stages have room");
+    check(!last_cmd_err, "DESTROY of a QP in error succeeded");
+    check(releases_seen[0] == seen[0] + 1 && releases_seen[1] == seen[1] + 1, $sformatf(
+          "one release in each pipeline (%0d and %0d)", releases_seen[0] - seen[0],
+          releases_seen[1] - seen[1]));
+    drain("ctx_release_waits_for_exec_room");
+    report_case("ctx_release_waits_for_exec_room", failed_before);
+  endtask
+
   // Random traffic, resets and the full-pool and fill-error phases
   task automatic random_phases();
     exec_ready_rate = 85;
@@ -2573,6 +2619,7 @@ module tb_ctx_cache;
     ctx_error_passes_full_retx_errors();
     ctx_turn_passes_waiting_misses();
     ctx_turn_passes_destroy();
+    ctx_release_waits_for_exec_room();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
              misses, evictions, wb_pulses, writebacks);
