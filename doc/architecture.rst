@@ -646,9 +646,12 @@ and it therefore waits for execute-stage room like a client operation. The miss 
 requests its ``ACT_RELEASE`` into pipeline A only while
 ``rspseq_ctx_exec_ready`` is high, and into pipeline B only while
 ``retx_ctx_run_ready`` is high, as for a ``PB_RELEASE`` client operation.
-The mask is applied per entry, so fills and write-back reads of other
-entries are not held behind a waiting release. Fills and write-back reads
-reach no execute unit and issue without a ready.
+A MODIFY's CFG reload (``ACT_FILL_CFG``) waits for
+``rspseq_ctx_exec_ready`` in the same way, because a new state out of READY
+queues a flush in ``gdr_rsp_rdat`` and ``gdr_recv_queue``. The mask is
+applied per entry, so fills and write-back reads of other entries are not
+held behind a waiting release. Whole-line fills and write-back reads reach
+no execute unit and issue without a ready.
 
 A MODIFY whose new CFG is not READY already makes ``gdr_recv_queue`` issue
 a ``PA_RWQE`` with the flush flag (`Receive path`_). On a QP in RESET that

@@ -296,7 +296,7 @@ bind gdr_ctx_cache gdr_ctx_cache_chk u_gdr_ctx_cache_chk (
     .b_cmd_ready(b_cmd_ready),
     .b_cmd_op(b_cmd_op),
     .a_issue_exec(a_s0_valid && (a_s0_ctl.action == ACT_LOOKUP || a_s0_ctl.action == ACT_REPLAY ||
-        a_s0_ctl.action == ACT_RELEASE)),
+        a_s0_ctl.action == ACT_RELEASE || a_s0_ctl.action == ACT_FILL_CFG)),
     .b_issue_exec(b_s0_valid && (b_s0_ctl.action == ACT_REPLAY || b_s0_ctl.action == ACT_RELEASE ||
         (b_s0_ctl.action == ACT_LOOKUP && b_s0_ctl.source != SRC_PARSER))),
     .b_parser_issue(b_s0_valid && b_s0_ctl.action == ACT_LOOKUP && b_s0_ctl.source == SRC_PARSER),

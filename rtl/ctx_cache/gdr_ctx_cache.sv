@@ -392,7 +392,7 @@ module gdr_ctx_cache
   logic b_client_room[PB_CLIENTS];
   logic b_replay_exec_ready;
   logic b_cmd_exec_ready;
-  logic b_release_ready;
+  logic b_release_room;
 
   // Wait only for the queues the operation's own execute units may write. A parser event
   // (ACK, NAK, CNP or response) may pass the soft limits of the retransmission unit's job
@@ -445,7 +445,7 @@ module gdr_ctx_cache
   );
 
   // Room for the releases of a DESTROY
-  assign b_release_ready = b_ready_of(
+  assign b_release_room = b_ready_of(
       PB_RELEASE,
       retx_ctx_exec_ready,
       sched_ctx_exec_ready,
@@ -671,8 +671,8 @@ module gdr_ctx_cache
       .a_wb_capture_miss   (a_wb_wr_miss),
       .b_wb_capture        (b_wb_wr_en),
       .b_wb_capture_miss   (b_wb_wr_miss),
-      .a_release_ready     (rspseq_ctx_exec_ready),
-      .b_release_ready     (b_release_ready),
+      .a_exec_room         (rspseq_ctx_exec_ready),
+      .b_release_room      (b_release_room),
       .a_internal_valid    (a_internal_valid),
       .a_internal          (a_internal),
       .a_internal_ready    (a_internal_ready),

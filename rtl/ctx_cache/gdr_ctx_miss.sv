@@ -73,8 +73,8 @@ module gdr_ctx_miss
     input  logic [      MISS_W-1:0]            b_wb_capture_miss,
 
     // Internal operations for the pipelines
-    input  logic          a_release_ready,
-    input  logic          b_release_ready,
+    input  logic          a_exec_room,
+    input  logic          b_release_room,
     output logic          a_internal_valid,
     output ctx_internal_t a_internal,
     input  logic          a_internal_ready,
@@ -453,8 +453,8 @@ module gdr_ctx_miss
       .a_wb_capture_miss(a_wb_capture_miss),
       .b_wb_capture     (b_wb_capture),
       .b_wb_capture_miss(b_wb_capture_miss),
-      .a_release_ready  (a_release_ready),
-      .b_release_ready  (b_release_ready),
+      .a_exec_room      (a_exec_room),
+      .b_release_room   (b_release_room),
       .a_internal_valid (a_internal_valid),
       .a_internal       (a_internal),
       .a_internal_ready (a_internal_ready),

@@ -71,8 +71,8 @@ module gdr_ctx_miss_entry
     input  logic [      MISS_W-1:0]            b_wb_capture_miss,
 
     // Internal operations for the pipelines
-    input  logic          a_release_ready,
-    input  logic          b_release_ready,
+    input  logic          a_exec_room,
+    input  logic          b_release_room,
     output logic          a_internal_valid,
     output ctx_internal_t a_internal,
     input  logic          a_internal_ready,
@@ -159,16 +159,16 @@ module gdr_ctx_miss_entry
       entry_slot[entry] = e_slot[entry];
       miss_pin_valid[entry] = e_slot_valid[entry];
       miss_pin_slot[entry] = e_slot[entry];
-      a_int_req[entry] = (e_release_a_want[entry] && a_release_ready) || e_wb_a_want[entry] ||
-          fill_a_want[entry];
-      b_int_req[entry] = (e_release_b_want[entry] && b_release_ready) || e_wb_b_want[entry] ||
+      a_int_req[entry] = (e_release_a_want[entry] && a_exec_room) || e_wb_a_want[entry] ||
+          (fill_a_want[entry] && (a_exec_room || !e_cfg_only[entry]));
+      b_int_req[entry] = (e_release_b_want[entry] && b_release_room) || e_wb_b_want[entry] ||
           fill_b_want[entry];
     end
   end
 
-  // Internal operations, write-back reads ahead of fills. A release is executed, and it is
-  // requested only while its execute stage has room. Its entry holds no write-back or fill at
-  // that time, and other entries are not held up.
+  // Internal operations, write-back reads ahead of fills. A release, and a CFG reload whose
+  // new state flushes the QP's READ and receive work, are requested only while their execute
+  // stage has room. Such an entry holds nothing else to send, and other entries are not held.
   gdr_rr_arb #(
       .N(MISS_ENTRIES)
   ) u_a_int_arb (

@@ -986,10 +986,15 @@ module tb_ctx_cache;
 
   // A command's flush names a QP whose new configuration is not READY, or whose
   // MODIFY read failed and left its line as zeros in RESET
+  int cmd_flushes;
+  bit cmd_flush_held;
+
   always @(posedge clk) begin
     if (rst_n && cmd_flush_valid) begin
       logic [2559:0] line;
       gdr_cfg_t cfg;
+      cmd_flushes++;
+      if (rspseq_hold) cmd_flush_held = 1;
       line = line_of(int'(cmd_flush_qpn));
       cfg  = line[511:0];
       check(cfg.state != 8'(QPS_READY) || failed_qp.exists(int'(cmd_flush_qpn)), $sformatf(
@@ -2509,6 +2514,42 @@ module tb_ctx_cache;
     report_case("ctx_release_waits_for_exec_room", failed_before);
   endtask
 
+  // A MODIFY to ERROR reloads CFG into pipeline A only while that stage has room, because the
+  // reload queues a flush of the QP's READ and receive work there
+  task automatic ctx_cfg_reload_waits_for_exec_room();
+    localparam int MODIFY_QP = 32'h0C29;
+    localparam int HOLD_CYCLES = 400;
+    int failed_before;
+    int flushes;
+    failed_before = failed;
+    $display("tb_ctx_cache: ctx_cfg_reload_waits_for_exec_room on QP 0x%0h", MODIFY_QP);
+    directed_setup();
+    run_both(MODIFY_QP, 1);
+
+    // Close pipeline A's execute stage, then move the cached QP to ERROR
+    write_state(MODIFY_QP, QPS_ERROR);
+    rspseq_hold = 1;
+    wait_cycles(4);
+    flushes = cmd_flushes;
+    cmd_flush_held = 0;
+    cmd_script.push_back(MODIFY_QP * 4 + int'(QPC_MODIFY));
+    wait_cycles(HOLD_CYCLES);
+    check(!cmd_flush_held, "no CFG reload flushes while pipeline A has no room");
+    check(cmd_sent != cmd_finished || cmd_valid, "MODIFY waits for room in pipeline A");
+
+    // Open the stage again and let the MODIFY end
+    rspseq_hold = 0;
+    wait_cmds(5_000, "MODIFY ends once pipeline A has room");
+    check(!last_cmd_err, "MODIFY to ERROR succeeded");
+
+    // Let the reload reach the execute stage, which it does a few cycles after the done
+    wait_cycles(20);
+    check(cmd_flushes == flushes + 1, $sformatf("one flush for the MODIFY, %0d seen",
+                                                 cmd_flushes - flushes));
+    drain("ctx_cfg_reload_waits_for_exec_room");
+    report_case("ctx_cfg_reload_waits_for_exec_room", failed_before);
+  endtask
+
   // Random traffic, resets and the full-pool and fill-error phases
   task automatic random_phases();
     exec_ready_rate = 85;
@@ -2620,6 +2661,7 @@ module tb_ctx_cache;
     ctx_turn_passes_waiting_misses();
     ctx_turn_passes_destroy();
     ctx_release_waits_for_exec_room();
+    ctx_cfg_reload_waits_for_exec_room();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
              misses, evictions, wb_pulses, writebacks);
