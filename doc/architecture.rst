@@ -2095,8 +2095,8 @@ Missing ranges
 --------------
 
 When the last response of a request commits while others are missing, or
-when ``gdr_retx`` looks the request up by QPN and PSN (a timeout, or a
-retransmission of its PSN), the bitmap goes to the range walk
+when ``gdr_retx`` looks the request up by QPN and PSN (a timeout's sweep,
+or a retransmission of its PSN), the bitmap goes to the range walk
 (``gdr_read_req_walk``). The walk takes three cycles for each run of
 unclaimed indices, one to find its start, one to find its end and one to
 turn it into bytes. It hands the scheduler one range at a time: QPN, PSN,
@@ -2114,6 +2114,20 @@ range check answers that no response has arrived, so the whole request
 leaves. The responder executes it as a duplicate (a READ again, an atomic
 from its replay record) and acknowledges it. Its responses find their
 indices claimed and are dropped as stale.
+
+A sweep is split into single lookups by ``gdr_read_req_sweep`` ahead of
+stage 0. It holds one sweep at a time and passes four PSNs a cycle. Each
+cycle it compares every entry with the sweep's QPN and the next four PSNs
+before ``sweep_end`` and posts a lookup for the first open request it
+finds, so the lookups, their walks and their ranges follow in PSN order.
+Requests that are complete, failed, killed, held or waiting for their ACK
+are passed over, because a request below ``acked_psn`` must not be sent
+again whole. A single lookup from ``gdr_retx`` goes through in any cycle in
+which the sweep posts none, and a second sweep waits until the first one
+ends. The QP of a running sweep counts as walking (``walking``,
+``rdreq_retx_job_busy``), so the round that the timeout starts sends its
+first job only after the last range of the sweep has been made. A span of
+256 PSNs takes 64 cycles.
 
 Stage 0 takes a lookup in any cycle and an event whenever the placement
 queue has room, and neither waits for room in the range queue. A walk that
@@ -2135,9 +2149,9 @@ with it, because no done comes back.
 Modules
 -------
 
-The table is split into three modules besides the range walk.
+The table is split into four modules besides the range walk.
 ``gdr_read_req`` keeps the entry state in flops, the free list, retirement,
-the report queue and the cancel of killed placements. The other two read
+the report queue and the cancel of killed placements. The other three read
 the entry state it passes them as whole vectors.
 
 .. list-table:: Outstanding-request table modules
@@ -2151,6 +2165,8 @@ the entry state it passes them as whole vectors.
        own: the lookup by QPN and PSN, the probe of open requests, the job
        probe, the completion lookup by QPN and WQE index, and the open check
        by tag
+   * - ``gdr_read_req_sweep``
+     - The sweep of a timeout, split into single lookups in PSN order
    * - ``gdr_read_req_resp``
      - The three RAMs, the bitmap copy for the range check, stages 0 and 1
        of the response pipeline, the placement and walk queues and the range
@@ -2224,11 +2240,16 @@ never leaves a READ with all its data to time out. Only ACKs move
 clear the marks it passes. Every response of the QP also moves the
 deadline on, so a long READ whose data still flows does not time out.
 
-The timer stays armed while the QP has an open request. A timeout that
-finds one below ``acked_psn`` among the four PSNs from ``oldest_psn`` asks
-the table to look it up (``retx_rdreq_lookup``), and the table re-requests
-its missing ranges. A retransmission job or a selective NAK for the PSN of
-an open request does the same instead of resending the request, which also
+The timer stays armed while the QP has an open request. A timeout whose
+probe shows an open request below ``acked_psn`` (``below``) asks the table
+for a sweep (``retx_rdreq_lookup`` with ``sweep`` set), which starts at the
+first open request among the four PSNs from ``oldest_psn``, or at
+``oldest_psn`` when they hold none, and ends at ``acked_psn``
+(``sweep_end``). The table then re-requests the missing ranges of every
+open request of the QP in that span (`Missing ranges`_), so one timeout
+recovers every READ and atomic whose responses were lost below the
+acknowledged PSN. A retransmission job or a selective NAK for the PSN of
+an open request looks it up instead of resending the request, which also
 covers an open request at or above ``acked_psn`` in the timeout's round.
 Each such lookup leaves the execute stage as a post of its own kind
 (``lookup`` in ``post_carry_t``) and passes the bitmap stages like a single

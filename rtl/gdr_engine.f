@@ -46,6 +46,7 @@ rtl/read_atomic/gdr_rdat_atomic.sv
 rtl/read_atomic/gdr_rdat_txbuf_share.sv
 rtl/read_atomic/gdr_read_atomic.sv
 rtl/read_req/gdr_read_req_walk.sv
+rtl/read_req/gdr_read_req_sweep.sv
 rtl/read_req/gdr_read_req_match.sv
 rtl/read_req/gdr_read_req_resp.sv
 rtl/read_req/gdr_read_req.sv

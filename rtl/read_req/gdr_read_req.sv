@@ -130,6 +130,13 @@ module gdr_read_req
   logic        [           ORT_ENTRIES-1:0]                   match_acked;
   logic        [           ORT_ENTRIES-1:0]                   walk_pending;
 
+  // Lookups after the sweep
+  logic                                                       look_valid;
+  logic                                                       look_ready;
+  ort_lookup_t                                                look;
+  logic                                                       sweep_busy;
+  logic        [                 QPN_W-1:0]                   sweep_qpn;
+
   // Response check
   logic                                                       s1_commit;
   logic        [                 ORT_W-1:0]                   s1_commit_entry;
@@ -221,6 +228,28 @@ module gdr_read_req
     alloc_meta.start = sched_rdreq_alloc.start;
   end
 
+  // Split a timeout's sweep into lookups of its open requests
+  gdr_read_req_sweep u_sweep (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .valid_q                (valid_q),
+      .killed_q               (killed_q),
+      .failed_q               (failed_q),
+      .complete_q             (complete_q),
+      .held_q                 (held_q),
+      .waiting_q              (waiting_q),
+      .qpn_q                  (qpn_q),
+      .psn_q                  (psn_q),
+      .retx_sweep_lookup_valid(retx_rdreq_lookup_valid),
+      .retx_sweep_lookup_ready(retx_rdreq_lookup_ready),
+      .retx_sweep_lookup      (retx_rdreq_lookup),
+      .sweep_resp_lookup_valid(look_valid),
+      .sweep_resp_lookup_ready(look_ready),
+      .sweep_resp_lookup      (look),
+      .sweep_busy             (sweep_busy),
+      .sweep_qpn              (sweep_qpn)
+  );
+
   // Searches of the entry state
   gdr_read_req_match u_match (
       .valid_q              (valid_q),
@@ -237,7 +266,9 @@ module gdr_read_req
       .wqe_q                (wqe_q),
       .op_q                 (op_q),
       .walk_pending         (walk_pending),
-      .retx_rdreq_lookup    (retx_rdreq_lookup),
+      .sweep_busy           (sweep_busy),
+      .sweep_qpn            (sweep_qpn),
+      .retx_rdreq_lookup    (look),
       .match_look_hit       (look_hit),
       .match_look_entry     (look_entry),
       .retx_rdreq_probe     (retx_rdreq_probe),
@@ -282,8 +313,8 @@ module gdr_read_req
       .retx_rdreq_event_valid  (retx_rdreq_event_valid),
       .retx_rdreq_event_ready  (retx_rdreq_event_ready),
       .retx_rdreq_event        (retx_rdreq_event),
-      .retx_rdreq_lookup_valid (retx_rdreq_lookup_valid),
-      .retx_rdreq_lookup_ready (retx_rdreq_lookup_ready),
+      .retx_rdreq_lookup_valid (look_valid),
+      .retx_rdreq_lookup_ready (look_ready),
       .match_look_hit          (look_hit),
       .match_look_entry        (look_entry),
       .s1_commit               (s1_commit),

@@ -20,6 +20,10 @@ module gdr_read_req_match
     input logic [ORT_ENTRIES-1:0][ ORT_OP_W-1:0] op_q,
     input logic [ORT_ENTRIES-1:0]                walk_pending,
 
+    // QP of the lookup sweep in progress
+    input logic             sweep_busy,
+    input logic [QPN_W-1:0] sweep_qpn,
+
     // Request to send again, by QPN and PSN
     input  ort_lookup_t             retx_rdreq_lookup,
     output logic                    match_look_hit,
@@ -49,6 +53,12 @@ module gdr_read_req_match
 );
 
   localparam int DIST_W = WINDOW_W + 1;
+
+  logic unused_sweep;
+
+  // Sweeps are taken apart before the search
+  assign unused_sweep = ^{retx_rdreq_lookup.sweep, retx_rdreq_lookup.sweep_end,
+      retx_rdreq_job_probe.sweep, retx_rdreq_job_probe.sweep_end};
 
   // Compare every live entry with the lookup at once
   logic [ORT_ENTRIES-1:0] look_match;
@@ -107,7 +117,8 @@ module gdr_read_req_match
     end
     rdreq_retx_probe.any = |probe_open;
     rdreq_retx_probe.held = |probe_held;
-    rdreq_retx_probe.walking = |(walk_pending & probe_qpn);
+    rdreq_retx_probe.walking = |(walk_pending & probe_qpn) ||
+        (sweep_busy && (sweep_qpn == retx_rdreq_probe.qpn));
   end
 
   // Compare a job's QPN and PSN with every open entry, and with every one that waits for its
@@ -124,7 +135,8 @@ module gdr_read_req_match
   assign rdreq_retx_job_open = |job_match;
 
   // Lookups of the job's QP with ranges still to issue
-  assign rdreq_retx_job_busy = |(walk_pending & job_qpn);
+  assign rdreq_retx_job_busy = |(walk_pending & job_qpn) ||
+      (sweep_busy && (sweep_qpn == retx_rdreq_job_probe.qpn));
 
   // Compare every held entry with the completion at once. Only the last request of a WQE is
   // held, so at most one entry matches.

@@ -37,6 +37,9 @@ package gdr_read_req_pkg;
   // PSNs from the oldest unacknowledged one that the probe reports
   localparam int unsigned PROBE_PSNS = 4;
 
+  // PSNs a sweep passes in a cycle without an open request
+  localparam int unsigned SWEEP_PSNS = 4;
+
   // Status bits in the aux of PB_RDREQ, above the PSN
   localparam int unsigned RETIRE_STATUS_LSB = 32;
 
@@ -151,8 +154,11 @@ package gdr_read_req_pkg;
     logic [WQE_IDX_W-1:0] wqe_index;
   } ort_cpl_t;
 
-  // Lookup of a request to send again
+  // Lookup of a request to send again. A sweep looks up every open request of
+  // the QP from psn up to sweep_end, in PSN order.
   typedef struct packed {
+    logic             sweep;
+    logic [PSN_W-1:0] sweep_end;
     logic [QPN_W-1:0] qpn;
     logic [PSN_W-1:0] psn;
   } ort_lookup_t;

@@ -333,6 +333,8 @@ module gdr_retx
   logic hole_open;
   logic lookups_moving;
 
+  assign retx_rdreq_job_probe.sweep = 1'b0;
+  assign retx_rdreq_job_probe.sweep_end = '0;
   assign retx_rdreq_job_probe.qpn = holes_post.carry.qpn;
   assign retx_rdreq_job_probe.psn = holes_post.carry.psn;
   assign hole_open = holes_post_valid && rdreq_retx_job_open;

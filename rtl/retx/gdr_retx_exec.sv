@@ -171,8 +171,10 @@ module gdr_retx_exec
   // ---------------------------------------------------------------------
   // READ and atomic requests. The table is probed with this QP's oldest
   // unacknowledged PSN. A job for an open request asks the table for its
-  // missing ranges instead, and so does a timeout that finds one. The lookup
-  // passes the bitmap stages like a job, so a marked request is not sent again.
+  // missing ranges instead. A timeout that finds open requests below the
+  // acknowledged PSN asks the table to sweep them all, because its round
+  // resends nothing there. The lookup passes the bitmap stages like a job, so
+  // a marked request is not sent again.
   // ---------------------------------------------------------------------
 
   logic             rdreq_fail;
@@ -208,11 +210,9 @@ module gdr_retx_exec
     end
   end
 
-  // An open request at or above acked_psn is resent by the timeout's round,
-  // which looks it up in turn
-  assign timeout_lookup = verdict.timer_timeout && (probe_exec_hit.block != '0) && gdr_psn_before(
-      timeout_psn, req.acked_psn
-  );
+  // Sweep from the first open request below acked_psn. An open request at or
+  // above acked_psn is resent by the timeout's round, which looks it up in turn.
+  assign timeout_lookup = verdict.timer_timeout && probe_exec_hit.below;
   assign post_lookup = job_lookup || timeout_lookup;
 
   // ---------------------------------------------------------------------
@@ -466,6 +466,7 @@ module gdr_retx_exec
     post_d = '0;
     post_d.carry.job = post_job;
     post_d.carry.lookup = post_lookup;
+    post_d.carry.sweep = timeout_lookup;
     post_d.carry.run = post_run;
     post_d.carry.flush = enter_error;
     post_d.carry.psn = enter_error ? error_psn : timeout_lookup ? timeout_psn :

@@ -165,7 +165,8 @@ module gdr_retx_locate
   logic [PSN_W-1:0] packets_before;
   logic             unused_carry;
 
-  assign unused_carry   = ^{carry_s5.oldest_psn, carry_s5.oldest_start, carry_s5.lookup};
+  assign unused_carry   = ^{carry_s5.oldest_psn, carry_s5.oldest_start, carry_s5.lookup,
+      carry_s5.sweep};
 
   assign packets_before = carry_s5.psn - start_s5;
 

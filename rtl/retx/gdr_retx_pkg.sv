@@ -36,6 +36,7 @@ package gdr_retx_pkg;
   typedef struct packed {
     logic                 job;           // retransmit the PSN in psn
     logic                 lookup;        // ask the request table for the missing ranges of psn
+    logic                 sweep;         // the lookup takes every open request up to acked_psn
     logic                 run;           // completion run
     logic                 flush;         // the run ends the QP: entries past the acked WQEs fail
     logic [PSN_W-1:0]     psn;           // PSN to locate

@@ -463,6 +463,7 @@ module tb_read_req;
   // Output monitors
   // ---------------------------------------------------------------------
 
+  int range_psns[$];
   bit place_stall;
   bit report_stall;
   bit range_stall;
@@ -553,6 +554,7 @@ module tb_read_req;
     if (rst_n && range_valid && range_ready) begin
       int found;
       range_seen++;
+      range_psns.push_back(int'(range.psn));
       found = -1;
       foreach (expect_ranges[i]) begin
         ort_range_t e;
@@ -902,6 +904,30 @@ module tb_read_req;
     lookup_valid = 1'b0;
   endtask
 
+  // Sweep the open requests of a QP from one PSN up to another, as a timeout asks
+  task automatic send_sweep(int qpn, int psn, int sweep_end);
+    @(negedge clk);
+    while (cycle <= quiet_until) @(negedge clk);
+    lookup_valid = 1'b1;
+    lookup.qpn = QPN_W'(qpn);
+    lookup.psn = PSN_W'(psn);
+    lookup.sweep = 1'b1;
+    lookup.sweep_end = PSN_W'(sweep_end);
+    @(posedge clk);
+    while (!lookup_ready) @(posedge clk);
+    last_accept = cycle;
+    foreach (requests[rid]) begin
+      if (requests[rid].qpn == qpn && holder[requests[rid].entry] == rid &&
+          live_request(rid) && psn_distance(requests[rid].psn, PSN_W'(psn)) <
+          psn_distance(sweep_end, PSN_W'(psn)))
+        expect_walk(rid);
+    end
+    @(negedge clk);
+    lookup_valid = 1'b0;
+    lookup.sweep = 1'b0;
+    lookup.sweep_end = '0;
+  endtask
+
   task automatic kill(int qpn, bit keep = 0);
     @(negedge clk);
     while (cycle <= last_accept + 3) @(negedge clk);
@@ -1190,6 +1216,40 @@ module tb_read_req;
     for (int i = 0; i <= requests[rid].last; i++) if (i != 1) respond_plain(rid, i, 1);
     for (int i = 0; i <= requests[other_rid].last; i++) if (i != 1) respond_plain(other_rid, i, 1);
     check_settled("lookup held per QP");
+  endtask
+
+  // A timeout's sweep asks for the missing ranges of every open request of its QP below the
+  // acknowledged PSN, in PSN order, and leaves complete requests, later ones and other QPs alone
+  task automatic phase_timeout_sweep();
+    int rids[$];
+    int rid;
+    int other_rid;
+    int want[$];
+    int seen[$];
+    auto_ack = 0;
+    for (int i = 0; i < 7; i++) begin
+      new_request(5, i == 3, (i == 3) ? 12 : 10, (i == 3) ? 8 : (i % 3 + 1) * 1024 + 5, rid);
+      rids.push_back(rid);
+    end
+    new_request(6, 0, 10, 2048, other_rid);
+    for (int i = 0; i <= requests[rids[1]].last; i++) respond_plain(rids[1], i, 1);
+    respond_plain(rids[4], 0, 1);
+    respond_plain(rids[5], 1, 1);
+    drain();
+    range_psns.delete();
+    send_sweep(5, requests[rids[0]].psn, requests[rids[6]].psn);
+    repeat (40) @(negedge clk);
+    drain();
+    foreach (rids[i]) if (i != 1 && i != 6) want.push_back(requests[rids[i]].psn);
+    foreach (range_psns[i]) if (seen.size() == 0 || seen[$] != range_psns[i]) seen.push_back(range_psns[i]);
+    check(seen == want, $sformatf("sweep ranges of PSNs %p, expected %p", seen, want));
+    check(expect_ranges.size() == 0, $sformatf("%0d swept ranges missing", expect_ranges.size()));
+    foreach (rids[i]) begin
+      for (int k = 0; k <= requests[rids[i]].last; k++) respond_plain(rids[i], k, 1);
+    end
+    for (int k = 0; k <= requests[other_rid].last; k++) respond_plain(other_rid, k, 1);
+    auto_ack = 1;
+    check_settled("timeout sweep");
   endtask
 
   task automatic phase_reorder_duplicates();
@@ -1633,6 +1693,7 @@ module tb_read_req;
     phase_failed_stays_open();
     phase_resend_unacked();
     phase_walk_per_qp();
+    phase_timeout_sweep();
     phase_reorder_duplicates();
     phase_gap_and_lookup();
     phase_stale_tags();

@@ -306,10 +306,21 @@ module tb_retx;
     return hit;
   endfunction
 
+  // Record each lookup, and each open request that a sweep reaches, in PSN order
   always @(posedge clk) begin
     if (rst_n && lookup_valid && lookup_ready) begin
       check(lookup.qpn == QPN_W'(QPN), "lookup QP");
-      lookup_seqs.push_back(seq_of(lookup.psn));
+      if (lookup.sweep) begin
+        longint first;
+        longint last;
+        first = seq_of(lookup.psn);
+        last  = seq_of(lookup.sweep_end);
+        check(first < last && last <= model_acked, $sformatf(
+              "sweep from %0d to %0d below the acknowledged %0d", first, last, model_acked));
+        for (longint s = first; s < last; s++) if (model_open.exists(s)) lookup_seqs.push_back(s);
+      end else begin
+        lookup_seqs.push_back(seq_of(lookup.psn));
+      end
     end
   end
 
@@ -1964,7 +1975,7 @@ module tb_retx;
     check(req.oldest_psn == psn_of(2), "oldest PSN held at the READ");
     check(!req.retx_active, "blocked walker leaves the QP idle");
 
-    // The timer stays armed and its timeout looks the READ up
+    // The timer stays armed and its timeout looks up the READ and the atomic
     tick = req.deadline + 1;
     frees_before = timer_frees;
     timer_expiry();
@@ -1972,7 +1983,8 @@ module tb_retx;
     repeat (30) @(negedge clk);
     check(timer_frees == frees_before && req.timer_valid, "timer kept for the open READ");
     check(req.retry_count == 8'd1, "timeout counted as a retry");
-    check(lookup_seqs.size() == 2 && lookup_seqs[1] == 2, "timeout looks up the open READ");
+    check(lookup_seqs.size() == 3 && lookup_seqs[1] == 2 && lookup_seqs[2] == 5,
+          "timeout looks up the open READ and atomic");
     check(jobs_seen == jobs_before, "timeout resends no acknowledged PSN");
 
     // The READ retires, and WQEs 1 and 2 complete behind it
@@ -2087,7 +2099,8 @@ module tb_retx;
     expect_lookups('{3}, "timeout round");
     drain(30);
 
-    // The ACK passes the READs, whose marks go, and the next timeout asks for READ 2's ranges
+    // The ACK passes the READs, whose marks go, and the next timeout asks for the ranges of
+    // READs 2 to 4
     r = '{rng(6, 1)};
     send_sack(SYN_ACK, 5, r);
     settle();
@@ -2097,16 +2110,7 @@ module tb_retx;
     tick = req.deadline + 1;
     timer_expiry();
     settle();
-    check(
-        lookup_seqs.size() != 0 && lookup_seqs[0] == 2, $sformatf(
-        "timeout below the acknowledged PSN looks up READ 2 first, %0d lookups", lookup_seqs.size()
-        ));
-    foreach (lookup_seqs[k]) begin
-      check(lookup_seqs[k] >= 2 && lookup_seqs[k] < 5, $sformatf(
-            "timeout below the acknowledged PSN looks up PSN %0d, not an open READ", lookup_seqs[k]
-            ));
-    end
-    lookup_seqs.delete();
+    expect_lookups('{2, 3, 4}, "timeout below the acknowledged PSN");
     expect_jobs('{5}, "timeout below the acknowledged PSN");
     drain(30);
 
@@ -2121,6 +2125,58 @@ module tb_retx;
     check(expect_cpl == model_posted, $sformatf("every WQE complete, %0d", expect_cpl));
     check(!req.bitmap_valid, "bitmap returned");
     report_case("retx_timeout_skips_marked_read", failed_before);
+  endtask
+
+  // WRITE 0, READs 1 to 5, an atomic 6 and READ 7 rung together. The responses of READs 1, 2
+  // and 4 and of the atomic are lost, and READ 7's whole response acknowledges every PSN before
+  // it. One timeout asks for all four in PSN order and resends nothing, and they complete on it.
+  task automatic retx_timeout_sweeps_open_reads();
+    int     failed_before;
+    int     timeouts_before;
+    longint answered       [$];
+    longint lost           [$];
+    failed_before = failed;
+    answered = '{3, 5, 7};
+    lost = '{1, 2, 4, 6};
+    $display("tb_retx: retx_timeout_sweeps_open_reads");
+    fresh_qp(24'h44_0000);
+    for (int m = 0; m < 8; m++) post_message(1);
+    for (int i = 0; i < 8; i++) send_packet();
+    for (int s = 1; s < 8; s++) model_open[s] = 1'b1;
+    job_seqs.delete();
+    lookup_seqs.delete();
+
+    // Answer WRITE 0 and READs 3, 5 and 7
+    send_ack(SYN_ACK, 1);
+    foreach (answered[k]) begin
+      exec_op(PB_RX, '0, response_event(answered[k], 1'b0));
+      retire_request(answered[k], CQS_OK);
+    end
+    model_acked = 8;
+    settle();
+    check(req.acked_psn == psn_of(8), "the last response acknowledges every PSN");
+    check(req.oldest_psn == psn_of(1), "oldest PSN held at READ 1");
+    expect_lookups('{}, "before the timeout");
+
+    // One timeout looks up every open request below the acknowledged PSN
+    timeouts_before = stat_count[6];
+    tick = req.deadline + 1;
+    timer_expiry();
+    settle();
+    check(stat_count[6] == timeouts_before + 1, "one timeout");
+    expect_lookups(lost, "timeout sweep");
+    expect_jobs('{}, "timeout sweep");
+
+    // The re-requests complete and every WQE completes behind them
+    foreach (lost[k]) begin
+      exec_op(PB_RX, '0, response_event(lost[k], lost[k] == 6));
+      retire_request(lost[k], CQS_OK);
+    end
+    settle();
+    drain(30);
+    check(expect_cpl == model_posted, $sformatf("every WQE complete, %0d", expect_cpl));
+    check(stat_count[6] == timeouts_before + 1, "no second timeout");
+    report_case("retx_timeout_sweeps_open_reads", failed_before);
   endtask
 
   // WRITE 0, READ 1, fetch-and-add 2, WRITE 3, compare-and-swap 4: the table holds the
@@ -2887,6 +2943,7 @@ module tb_retx;
     retx_read_completion_opcode();
     retx_hole_skips_open_read();
     retx_timeout_skips_marked_read();
+    retx_timeout_sweeps_open_reads();
     retx_read_progress_clears_retry();
     retx_modify_error_flushes();
 
