@@ -553,6 +553,14 @@ int tb_qp_outstanding(int engine, int qpn, int recv) {
 
 void tb_lenient(int engine, int qpn) { gm_set_lenient(engine, (uint32_t)qpn); }
 
+/* Let every receive completion a QP still owes also be FLUSHED, for a QP cut by an error */
+void tb_recv_cut(int engine, int qpn) {
+  gm_cqe *entry;
+  for (entry = gm_qp_pending(engine, (uint32_t)qpn, 1); entry; entry = entry->next) {
+    entry->status_mask |= (uint8_t)(1u << GM_ST_FLUSHED);
+  }
+}
+
 #ifdef __cplusplus
 }
 #endif
