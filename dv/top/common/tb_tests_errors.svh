@@ -219,3 +219,590 @@ task automatic test_error_storm_loopback();
   error_storm(1);
 endtask
 `TB_REGISTER_TEST(error_storm_loopback)
+
+`ifndef TB_WITH_RESPONDER
+import "DPI-C" function void tb_page_invalid(
+  input int engine,
+  input int key,
+  input longint va
+);
+`endif
+import "DPI-C" function void tb_recv_cut(
+  input int engine,
+  input int qpn
+);
+
+localparam int SYNDROME_ACK = 0;
+localparam int ACCESS_SYNDROME = 3;
+localparam int STATUS_LOCAL_ACCESS_ERROR = 2;
+localparam int STATUS_REMOTE_ACCESS_ERROR = 3;
+localparam int COMPLETION_SLOTS = 4096;
+
+// ACK-opcode frames that engine 1 sends, with their destination QPN
+typedef struct {
+  int qpn;
+  int syndrome;
+  int cum_psn;
+  int nak_psn;
+} answer_t;
+
+answer_t answers[$];
+int answer_beats;
+logic [1023:0] answer_head;
+
+always @(posedge clk) begin
+  if (tx_tvalid[1] && tx_tready[1]) begin
+    if (answer_beats == 0) answer_head = '0;
+    if (answer_beats < 2) answer_head[512*answer_beats+:512] = tx_tdata[1];
+    answer_beats++;
+    if (tx_tlast[1]) begin
+      automatic int start = transport_start(answer_head);
+      if (frame_field(answer_head, start, 1) == OP_ACK) begin
+        answer_t answer;
+        answer.qpn = frame_field(answer_head, start + 5, 3);
+        answer.syndrome = frame_field(answer_head, start + 16, 1);
+        answer.cum_psn = frame_field(answer_head, start + 17, 3);
+        answer.nak_psn = frame_field(answer_head, start + 21, 3);
+        answers.push_back(answer);
+      end
+      answer_beats = 0;
+    end
+  end
+end
+
+// Beats engine 1 takes at its receive port while watched, and the cycles of the first and last
+bit receive_watch;
+longint receive_beats;
+longint receive_first_cycle;
+longint receive_last_cycle;
+
+always @(posedge clk) begin
+  if (receive_watch && rx_tvalid[1] && rx_tready[1]) begin
+    if (receive_beats == 0) receive_first_cycle = cycle;
+    receive_last_cycle = cycle;
+    receive_beats++;
+  end
+end
+
+function automatic bit psn_covered(input int cum_psn, input int psn);
+  return ((cum_psn - psn) & 24'hFFFFFF) < 24'h800000;
+endfunction
+
+// Ring the engine alone, for WQEs the model has already been given
+task automatic ring_engine(input int e, input int qpn);
+  logic [511:0] record = '0;
+  record[15:0] = 16'(sq_producer[e][qpn]);
+  db_ring(e, DB_SQ, qpn, record);
+endtask
+
+// Responder QPs whose WRITEs fail translation together
+localparam int FAIL_QPN = 16'h2400;
+localparam int FAIL_PEER_QPN = 16'h2600;
+localparam int FAIL_REGION = 7;
+localparam longint FAIL_REGION_OFFSET = 64'h00A0_0000_0000;
+localparam longint FAIL_PAGE_BYTES = 64'd4096;
+localparam int FAIL_PAGES = 4;
+localparam int FAIL_HOLE_PAGE = 2;
+localparam int FAIL_SENT_LIMIT = 20000;
+localparam int FAIL_WARM_BYTES = 64;
+
+// WRITEs of a group of QPs into the unmapped page, held at the closed receive port and then let
+// in back to back
+task automatic recv_fail_group(input int first, input int count, input longint hole_va,
+                               input int hole_key);
+  int bad_psn[$];
+  longint sent_before[$];
+  int mark = answers.size();
+  int waited = 0;
+  bit all_sent = 1'b0;
+
+  // Close the receive port of engine 1 and send the WRITEs
+  reg_write(1, REG_CONTROL, 32'd0);
+  for (int q = first; q < first + count; q++) begin
+    int len = 1 + int'($urandom % 500);
+    longint target = hole_va + FAIL_HOLE_PAGE * FAIL_PAGE_BYTES +
+        longint'($urandom % (FAIL_PAGE_BYTES - len));
+    bad_psn.push_back(tb_model_next_psn(0, FAIL_QPN + q));
+    sent_before.push_back(tb_link_qp_frames(0, FAIL_PEER_QPN + q));
+    post_write(0, FAIL_QPN + q, len, WQE_WRITE, RING_NONE, hole_key, target);
+  end
+  for (int q = first; q < first + count; q++) ring_sq(0, FAIL_QPN + q);
+
+  // Wait until every WRITE waits in the link
+  while (!all_sent && waited < FAIL_SENT_LIMIT) begin
+    wait_cycles(10);
+    waited += 10;
+    all_sent = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      if (tb_link_qp_frames(0, FAIL_PEER_QPN + first + i) == sent_before[i]) all_sent = 1'b0;
+    end
+  end
+  check(all_sent, $sformatf("%0d WRITEs into the unmapped page sent within %0d cycles", count,
+                            FAIL_SENT_LIMIT));
+  wait_cycles(100);
+
+  // Open the port, so the frames arrive back to back
+  receive_beats = 0;
+  receive_watch = 1'b1;
+  engine_enable(1);
+  wait_complete($sformatf("%0d WRITEs into the unmapped page", count), 100000);
+  quiesce(1000);
+  receive_watch = 1'b0;
+  $display("tb: %0d WRITEs taken as %0d beats in cycles %0d to %0d", count, receive_beats,
+           receive_first_cycle, receive_last_cycle);
+
+  // Check the answers each QP got
+  for (int i = 0; i < count; i++) begin
+    int qpn = FAIL_QPN + first + i;
+    int naks = 0;
+    int covering = 0;
+    int others = 0;
+    for (int k = mark; k < answers.size(); k++) begin
+      if (answers[k].qpn != qpn) continue;
+      if (answers[k].syndrome == SYNDROME_ACK && psn_covered(answers[k].cum_psn, bad_psn[i])) begin
+        covering++;
+      end else if (answers[k].syndrome == ACCESS_SYNDROME && answers[k].nak_psn == bad_psn[i] &&
+                   answers[k].cum_psn == ((bad_psn[i] - 1) & 24'hFFFFFF)) begin
+        naks++;
+      end else if (answers[k].syndrome != SYNDROME_ACK) begin
+        others++;
+      end
+    end
+    check(naks == 1 && covering == 0 && others == 0, $sformatf(
+          "QP 0x%04h: WRITE at PSN 0x%06h drew %0d access NAKs naming it, %0d ACKs covering it and %0d other NAKs, expected one access NAK and nothing else",
+          qpn, bad_psn[i], naks, covering, others));
+  end
+endtask
+
+task automatic test_recv_fail_many();
+  int groups[$];
+  int total = 0;
+  int first = 0;
+  longint hole_va = VA_BASE + 64'h0100_0000_0000 + FAIL_REGION_OFFSET;
+  int hole_key;
+  bit [255:0] words;
+  logic [31:0] access_errors;
+  logic [31:0] naks;
+  if (ci_form) groups = {4, 8};
+  else groups = {4, 8, 16, 32};
+  foreach (groups[g]) total += groups[g];
+  reset_both();
+  setup_engines();
+
+  // Map every page of engine 1's region but one, before any use
+  hole_key = tb_region(1, FAIL_REGION, PD, RIGHT_LOCAL_WRITE | RIGHT_REMOTE_WRITE, hole_va,
+                       FAIL_PAGE_BYTES * FAIL_PAGES, 0, words);
+  tb_page_invalid(1, hole_key, hole_va + FAIL_HOLE_PAGE * FAIL_PAGE_BYTES);
+  table_write(1, 0, FAIL_REGION, words, 8);
+  for (int q = 0; q < total; q++) connect(0, FAIL_QPN + q, FAIL_PEER_QPN + q, 0, q % 3);
+  engine_enable(0);
+  engine_enable(1);
+
+  // Load every QP with a WRITE into the first page
+  for (int q = 0; q < total; q++) begin
+    post_write(0, FAIL_QPN + q, FAIL_WARM_BYTES, WQE_WRITE, RING_SQ, hole_key,
+               hole_va + FAIL_WARM_BYTES * q);
+  end
+  wait_step("WRITEs into the mapped page", 200000);
+  quiesce(1000);
+
+  foreach (groups[g]) begin
+    $display("tb: %0d QPs WRITE into the unmapped page at cycle %0d", groups[g], cycle);
+    recv_fail_group(first, groups[g], hole_va, hole_key);
+    first += groups[g];
+  end
+
+  // Check the counters and the model's view of every QP
+  reg_read(1, REG_RX_ACCESS_ERRORS, access_errors);
+  reg_read(1, REG_NAK_TX, naks);
+  check(access_errors == 32'(total) && naks == 32'(total), $sformatf(
+        "engine 1 RX_ACCESS_ERRORS %0d and NAK_TX %0d, expected %0d each", access_errors, naks,
+        total));
+  for (int q = 0; q < total; q++) begin
+    check(tb_model_error(0, FAIL_QPN + q) != 0 && tb_model_error(1, FAIL_PEER_QPN + q) != 0,
+          $sformatf("QP 0x%04h in error at both ends", FAIL_QPN + q));
+  end
+  check_pools_full("after the failed WRITEs");
+  final_checks();
+endtask
+`TB_REGISTER_TEST(recv_fail_many)
+
+// QPs whose peers never answer reach their retry limit with fenced WQEs fetched, and a later QP
+// must still get its turns
+localparam int FETCH_QPN = 16'h2800;
+localparam int FETCH_PEER_OFFSET = 16'h0400;
+localparam int FETCH_ROUND_QPNS = 16'h0040;
+localparam int FETCH_QPS = 40;
+localparam int FETCH_WQES = 8;
+localparam int FETCH_LATE_WQES = 4;
+localparam int FETCH_TICK_CYCLES = 16;
+localparam int FETCH_TIMEOUT_TICKS = 50;
+localparam int FETCH_RETRY_LIMIT = 1;
+localparam int FETCH_SQ_LOG = 3;
+localparam int FETCH_MAX_BYTES = 200;
+localparam int FETCH_LATE_CYCLES = 40000;
+
+task automatic test_sched_error_fetched();
+  int rounds = sized(3, 1);
+  reset_both();
+  setup_engines(FETCH_TICK_CYCLES);
+  engine_enable(0);
+  engine_enable(1);
+
+  for (int round = 0; round < rounds; round++) begin
+    int first = FETCH_QPN + round * FETCH_ROUND_QPNS;
+    int late = first + FETCH_QPS;
+    longint sent_before;
+    longint sent;
+    longint rung;
+    logic [31:0] errors_before;
+    logic [31:0] errors_after;
+    reg_read(0, REG_QP_ERRORS, errors_before);
+
+    // Connect the QPs and silence their peers
+    for (int i = 0; i < FETCH_QPS; i++) begin
+      int peer = first + i + FETCH_PEER_OFFSET;
+      connect(0, first + i, peer, 0, 0, -1, -1, FETCH_RETRY_LIMIT, -1, FETCH_TIMEOUT_TICKS,
+              FETCH_SQ_LOG);
+      tb_qp_fail(1, peer);
+      modify_state(1, peer, STORM_ERROR_STATE);
+    end
+
+    // Fill every send queue with WRITEs, all fenced behind the first
+    for (int i = 0; i < FETCH_QPS; i++) begin
+      for (int w = 0; w < FETCH_WQES; w++) begin
+        post_write(0, first + i, 1 + int'($urandom % FETCH_MAX_BYTES), WQE_WRITE, RING_NONE, -1,
+                   -1, w == 0 ? 0 : WQE_FENCE);
+      end
+    end
+    $display("tb: round %0d: ring %0d QPs of %0d WRITEs each, peers silent, at cycle %0d", round,
+             FETCH_QPS, FETCH_WQES, cycle);
+    for (int i = 0; i < FETCH_QPS; i++) ring_sq(0, first + i);
+    wait_step($sformatf("round %0d: WRITEs of the silenced QPs", round), 200000);
+    reg_read(0, REG_QP_ERRORS, errors_after);
+    check(errors_after - errors_before == 32'(FETCH_QPS), $sformatf(
+          "round %0d: engine 0 QP_ERRORS +%0d, expected +%0d", round, errors_after - errors_before,
+          FETCH_QPS));
+
+    // Ring a fresh QP whose peer answers
+    connect(0, late, late + FETCH_PEER_OFFSET, 0, 0);
+    sent_before = tb_link_qp_frames(0, late + FETCH_PEER_OFFSET);
+    for (int w = 0; w < FETCH_LATE_WQES; w++) begin
+      post_write(0, late, 1 + int'($urandom % FETCH_MAX_BYTES), WQE_WRITE, RING_NONE);
+    end
+    rung = cycle;
+    ring_sq(0, late);
+    $display("tb: round %0d: QP 0x%04h rings %0d WRITEs at cycle %0d", round, late,
+             FETCH_LATE_WQES, rung);
+    wait_complete($sformatf("round %0d: WRITEs of QP 0x%04h", round, late), FETCH_LATE_CYCLES);
+    sent = tb_link_qp_frames(0, late + FETCH_PEER_OFFSET) - sent_before;
+    check(sent >= FETCH_LATE_WQES, $sformatf(
+          "round %0d: QP 0x%04h sent %0d frames within %0d cycles of its doorbell, expected %0d",
+          round, late, sent, cycle - rung, FETCH_LATE_WQES));
+    if (tb_outstanding(0) + tb_outstanding(1) != 0) begin
+      $display("tb: stopping after round %0d, since the later steps build on it", round);
+      finish_test();
+    end
+  end
+  final_checks();
+endtask
+`TB_REGISTER_TEST(sched_error_fetched)
+
+// Looped-back pairs whose short timeouts send many QPs to their retry limit together. Which QPs
+// fail is not known ahead, so the model keeps only the order and the allowed statuses, and the
+// test counts the requester entries of every QP in the CQ.
+localparam int FETCH_LOOP_QPN = 16'h3000;
+localparam int FETCH_LOOP_PEER_OFFSET = 16'h0100;
+localparam int FETCH_LOOP_ROUND_QPNS = 16'h0200;
+localparam int FETCH_LOOP_PAIRS = 58;
+localparam int FETCH_LOOP_WQES = 4;
+localparam int FETCH_LOOP_TIMEOUT_TICKS = 4;
+localparam int FETCH_LOOP_MAX_BYTES = 2000;
+localparam int FETCH_LOOP_QUIET = 40000;
+localparam int FETCH_LOOP_LIMIT = 1000000;
+localparam int FETCH_LOOP_POLL = 500;
+localparam longint FETCH_LOOP_REGION_BYTES = 64'h0080_0000;
+
+int fetch_scanned;
+int fetch_requester_entries[int];
+
+// Count the requester entries written since the last scan, and hand them back to the engine
+task automatic fetch_scan(input int e);
+  int written = tb_cq_written(e, CQN);
+  logic [511:0] record = '0;
+  if (fetch_scanned == written) return;
+  while (fetch_scanned < written) begin
+    bit [511:0] entry;
+    int qpn;
+    tb_mem_read(e, cq_base[e] + 64 * longint'(fetch_scanned % COMPLETION_SLOTS), entry);
+    qpn = int'(entry[63:32]);
+    if (!entry[17]) begin
+      if (!fetch_requester_entries.exists(qpn)) fetch_requester_entries[qpn] = 0;
+      fetch_requester_entries[qpn]++;
+    end
+    fetch_scanned++;
+  end
+  record[15:0] = 16'(fetch_scanned);
+  db_ring(e, DB_CQ, CQN, record);
+endtask
+
+function automatic int fetch_entries(input int qpn);
+  return fetch_requester_entries.exists(qpn) ? fetch_requester_entries[qpn] : 0;
+endfunction
+
+task automatic test_sched_error_fetched_loopback();
+  int rounds = sized(3, 1);
+  int pairs = FETCH_LOOP_PAIRS;
+  void'($value$plusargs("fetch_pairs=%d", pairs));
+  reset_both();
+  loop_back[0] = 1'b1;
+  tb_link_loopback(0, 1);
+  setup_engines();
+  region_base[0] = VA_BASE + 64'h0040_0000_0000;
+  region_end[0]  = region_base[0] + FETCH_LOOP_REGION_BYTES;
+  data_next[0]   = region_base[0];
+  region(0, DATA_REGION, RIGHT_ALL, region_base[0], FETCH_LOOP_REGION_BYTES, data_key[0]);
+  engine_enable(0);
+  fetch_scanned = 0;
+
+  for (int round = 0; round < rounds; round++) begin
+    int qpns[$];
+    int missing = 0;
+    int silent = 0;
+    int waited = 0;
+    int quiet = 0;
+    int last_scanned = -1;
+    logic [31:0] errors;
+    logic [31:0] timeouts;
+
+    // Connect the pairs with a timeout far below the wait for a turn
+    for (int pair = 0; pair < pairs; pair++) begin
+      int qpn = FETCH_LOOP_QPN + round * FETCH_LOOP_ROUND_QPNS + pair;
+      connect(0, qpn, qpn + FETCH_LOOP_PEER_OFFSET, QP_READ_ATOMIC, pair % 3, -1, -1,
+              FETCH_RETRY_LIMIT, -1, FETCH_LOOP_TIMEOUT_TICKS);
+      qpns.push_back(qpn);
+      qpns.push_back(qpn + FETCH_LOOP_PEER_OFFSET);
+    end
+
+    // Post a WRITE, a SEND, a READ and a WRITE with immediate on every QP, both ways
+    foreach (qpns[i]) begin
+      int qpn = qpns[i];
+      int peer = i % 2 == 0 ? qpns[i+1] : qpns[i-1];
+      post_write(0, qpn, 1 + int'($urandom % FETCH_LOOP_MAX_BYTES), WQE_WRITE, RING_NONE);
+      post_send_recv(0, qpn, peer, 1 + int'($urandom % FETCH_LOOP_MAX_BYTES), WQE_SEND, RING_NONE);
+      post_read(0, qpn, 1 + int'($urandom % FETCH_LOOP_MAX_BYTES), -1, -1, RING_NONE);
+      post_write(0, qpn, 1 + int'($urandom % FETCH_LOOP_MAX_BYTES), WQE_WRITE_IMM, RING_NONE);
+    end
+    foreach (qpns[i]) void'(tb_ring_sq(0, qpns[i], int'(sq_producer[0][qpns[i]])));
+    foreach (qpns[i]) tb_lenient(0, qpns[i]);
+    foreach (qps[i]) begin
+      if (qps[i].qpn - qpns[0] >= 0 && qps[i].qpn - qpns[0] < FETCH_LOOP_ROUND_QPNS) begin
+        qps[i].strict = 1'b0;
+      end
+    end
+    $display("tb: round %0d: ring %0d looped-back pairs of %0d WQEs each way at cycle %0d", round,
+             pairs, FETCH_LOOP_WQES, cycle);
+    foreach (qpns[i]) ring_engine(0, qpns[i]);
+
+    // Wait for every requester entry, or until none has come for a while
+    while (waited < FETCH_LOOP_LIMIT && quiet < FETCH_LOOP_QUIET) begin
+      int done = 0;
+      wait_cycles(FETCH_LOOP_POLL);
+      waited += FETCH_LOOP_POLL;
+      fetch_scan(0);
+      foreach (qpns[i]) if (fetch_entries(qpns[i]) >= FETCH_LOOP_WQES) done++;
+      if (done == qpns.size()) break;
+      if (fetch_scanned == last_scanned) quiet += FETCH_LOOP_POLL;
+      else quiet = 0;
+      last_scanned = fetch_scanned;
+    end
+
+    // Check every QP's requester entries, and list the QPs that never sent
+    reg_read(0, REG_QP_ERRORS, errors);
+    reg_read(0, REG_TIMEOUTS, timeouts);
+    $display("tb: round %0d: QP_ERRORS %0d, TIMEOUTS %0d, %0d CQ entries at cycle %0d", round,
+             errors, timeouts, fetch_scanned, cycle);
+    foreach (qpns[i]) begin
+      int peer = i % 2 == 0 ? qpns[i+1] : qpns[i-1];
+      if (tb_link_qp_frames(0, peer) == 0) silent++;
+      if (fetch_entries(qpns[i]) != FETCH_LOOP_WQES) begin
+        missing++;
+        $display("tb: round %0d: QP 0x%04h has %0d requester entries, %0d frames sent to its peer",
+                 round, qpns[i], fetch_entries(qpns[i]), tb_link_qp_frames(0, peer));
+      end
+    end
+    check(missing == 0, $sformatf(
+          "round %0d: %0d of %0d QPs without all %0d requester entries (%0d never sent a frame), no entry for %0d cycles",
+          round, missing, qpns.size(), FETCH_LOOP_WQES, silent, quiet));
+    if (missing != 0) begin
+      $display("tb: stopping after round %0d, since the later steps build on it", round);
+      finish_test();
+    end
+    quiesce();
+  end
+  final_checks_engine(0);
+endtask
+`TB_REGISTER_TEST(sched_error_fetched_loopback)
+
+// Looped-back pairs with WRITE, SEND and READ traffic both ways, two pairs of three moved to error
+// at once by MODIFY, a bad rkey or a bad lkey
+localparam int ASSERT_QPN = 16'h3800;
+localparam int ASSERT_PEER_OFFSET = 16'h0200;
+localparam int ASSERT_DROP_PER_MILLE = 10;
+localparam int ASSERT_TIMEOUT_TICKS = 128;
+localparam int ASSERT_MAX_BYTES = 6000;
+localparam int ASSERT_CAUSE_BYTES = 300;
+localparam int ASSERT_MEMORY_MIN = 100;
+localparam int ASSERT_MEMORY_MAX = 400;
+localparam int ASSERT_STALL_PCT = 30;
+localparam longint ASSERT_REGION_BYTES = 64'h0100_0000;
+
+typedef enum int {
+  CAUSE_NONE,
+  CAUSE_MODIFY,
+  CAUSE_RKEY,
+  CAUSE_WRITE_LKEY,
+  CAUSE_READ_LKEY
+} cause_e;
+
+function automatic cause_e assert_cause(input int pair);
+  case (pair % 6)
+    0, 3: return CAUSE_NONE;
+    1, 4: return CAUSE_MODIFY;
+    2: return CAUSE_RKEY;
+    default: return (pair / 6) % 2 == 0 ? CAUSE_WRITE_LKEY : CAUSE_READ_LKEY;
+  endcase
+endfunction
+
+function automatic int assert_qpn(input int pair, input int side);
+  return ASSERT_QPN + pair + (side == 0 ? 0 : ASSERT_PEER_OFFSET);
+endfunction
+
+// WRITE from a local key that names no region
+task automatic post_write_lkey(input int qpn, input int len, input int lkey);
+  bit [511:0] record;
+  int index = int'(sq_producer[0][qpn] & 16'hFFFF);
+  void'(tb_wqe(0, qpn, index, WQE_WRITE, 0, len, buffer(0, len), buffer(0, len), data_key[0], lkey,
+               int'($urandom), record));
+  sq_producer[0][qpn]++;
+endtask
+
+// One WRITE, SEND and READ of random length from a QP to its peer, left for a later ring
+task automatic assert_burst(input int qpn, input int peer);
+  post_write(0, qpn, 1 + int'($urandom % ASSERT_MAX_BYTES), WQE_WRITE, RING_NONE);
+  post_send_recv(0, qpn, peer, 1 + int'($urandom % ASSERT_MAX_BYTES), WQE_SEND, RING_NONE);
+  post_read(0, qpn, 1 + int'($urandom % ASSERT_MAX_BYTES), -1, -1, RING_NONE);
+endtask
+
+// Let the WQEs a QP has open end as the model expects or with one of the statuses an error in
+// flight can give them, and its receive entries be FLUSHED
+task automatic assert_cut(input int qpn, input int statuses[$]);
+  foreach (statuses[i]) tb_read_cut(0, qpn, statuses[i], 1);
+  tb_recv_cut(0, qpn);
+endtask
+
+task automatic test_error_assert_loopback();
+  int pairs = sized(36, 12);
+  int bad_key;
+  int causes[5] = '{0, 0, 0, 0, 0};
+  void'($value$plusargs("assert_pairs=%d", pairs));
+  reset_both();
+  check_pool_registers();
+  loop_back[0] = 1'b1;
+  tb_link_loopback(0, 1);
+  setup_engines();
+  region_base[0] = VA_BASE + 64'h0050_0000_0000;
+  region_end[0]  = region_base[0] + ASSERT_REGION_BYTES;
+  data_next[0]   = region_base[0];
+  region(0, DATA_REGION, RIGHT_ALL, region_base[0], ASSERT_REGION_BYTES, data_key[0]);
+  bad_key = data_key[0] ^ 32'h0000_0400;
+  for (int pair = 0; pair < pairs; pair++) begin
+    connect(0, assert_qpn(pair, 0), assert_qpn(pair, 1), (pair % 4 == 3 ? QP_IPV6 : 0) |
+            QP_READ_ATOMIC, pair % 3, -1, -1, 7, -1, ASSERT_TIMEOUT_TICKS);
+  end
+  engine_enable(0);
+
+  // Slow memory with gaps and a lossy loop, so bitmaps are held and READ responses wait
+  g_engine[0].u_mem.read_latency  = ASSERT_MEMORY_MIN;
+  g_engine[0].u_mem.read_spread   = ASSERT_MEMORY_MAX - ASSERT_MEMORY_MIN;
+  g_engine[0].u_mem.write_latency = ASSERT_MEMORY_MIN;
+  g_engine[0].u_mem.write_spread  = ASSERT_MEMORY_MAX - ASSERT_MEMORY_MIN;
+  set_stall(0, ASSERT_STALL_PCT);
+  tb_link_seed(0, int'($urandom));
+  tb_link_config(0, ASSERT_DROP_PER_MILLE, 0, 0, 0, 0, 0, 0, 100, 0, 0, 40);
+
+  // Start traffic both ways on every pair
+  $display("tb: %0d looped-back pairs, WRITE, SEND and READ both ways from cycle %0d", pairs,
+           cycle);
+  for (int round = 0; round < 2; round++) begin
+    for (int pair = 0; pair < pairs; pair++) begin
+      assert_burst(assert_qpn(pair, 0), assert_qpn(pair, 1));
+      assert_burst(assert_qpn(pair, 1), assert_qpn(pair, 0));
+    end
+  end
+  for (int pair = 0; pair < pairs; pair++) begin
+    ring_sq(0, assert_qpn(pair, 0));
+    ring_sq(0, assert_qpn(pair, 1));
+  end
+  wait_cycles(1500 + int'($urandom % 1000));
+
+  // Post the bad WQEs and decide every outcome in the model before the engine sees any of them
+  for (int pair = 0; pair < pairs; pair++) begin
+    int qpn = assert_qpn(pair, 0);
+    int peer = assert_qpn(pair, 1);
+    cause_e cause = assert_cause(pair);
+    causes[cause]++;
+    case (cause)
+      CAUSE_MODIFY: tb_qp_fail(0, qpn);
+      CAUSE_RKEY: post_write(0, qpn, ASSERT_CAUSE_BYTES, WQE_WRITE, RING_NONE, bad_key);
+      CAUSE_WRITE_LKEY: post_write_lkey(qpn, ASSERT_CAUSE_BYTES, bad_key);
+      CAUSE_READ_LKEY: post_read(0, qpn, ASSERT_CAUSE_BYTES, -1, -1, RING_NONE, 0, bad_key);
+      default: ;
+    endcase
+    if (cause == CAUSE_NONE) continue;
+    if (cause != CAUSE_MODIFY) void'(tb_ring_sq(0, qpn, int'(sq_producer[0][qpn])));
+    case (cause)
+      CAUSE_MODIFY: assert_cut(qpn, {STATUS_FLUSHED});
+      CAUSE_RKEY: assert_cut(qpn, {STATUS_REMOTE_ACCESS_ERROR, STATUS_FLUSHED});
+      default: assert_cut(qpn, {STATUS_LOCAL_ACCESS_ERROR, STATUS_FLUSHED});
+    endcase
+    assert_cut(peer, {STATUS_RETRY, STATUS_FLUSHED, STATUS_REMOTE_ACCESS_ERROR});
+  end
+
+  // Move the pairs to error together
+  $display("tb: %0d MODIFY to ERROR, %0d bad rkeys, %0d bad lkeys on WRITEs and %0d on READs from cycle %0d",
+           causes[CAUSE_MODIFY], causes[CAUSE_RKEY], causes[CAUSE_WRITE_LKEY],
+           causes[CAUSE_READ_LKEY], cycle);
+  for (int pair = 0; pair < pairs; pair++) begin
+    cause_e cause = assert_cause(pair);
+    if (cause != CAUSE_NONE && cause != CAUSE_MODIFY) ring_engine(0, assert_qpn(pair, 0));
+  end
+  for (int pair = 0; pair < pairs; pair++) begin
+    if (assert_cause(pair) == CAUSE_MODIFY) modify_state(0, assert_qpn(pair, 0), STORM_ERROR_STATE);
+  end
+  $display("tb: errors started by cycle %0d", cycle);
+
+  // Keep the other pairs busy, then wait for every completion
+  for (int pair = 0; pair < pairs; pair++) begin
+    if (assert_cause(pair) != CAUSE_NONE) continue;
+    assert_burst(assert_qpn(pair, 0), assert_qpn(pair, 1));
+    assert_burst(assert_qpn(pair, 1), assert_qpn(pair, 0));
+    ring_sq(0, assert_qpn(pair, 0));
+    ring_sq(0, assert_qpn(pair, 1));
+  end
+  wait_step("traffic through the error storm", 1000000);
+
+  // Check the pairs, pools, counters, memory and lines
+  tb_link_config(0, 0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 40);
+  set_stall(0, 0);
+  quiesce();
+  for (int pair = 0; pair < pairs; pair++) begin
+    bit failed = assert_cause(pair) != CAUSE_NONE;
+    check((tb_model_error(0, assert_qpn(pair, 0)) != 0) == failed &&
+          (tb_model_error(0, assert_qpn(pair, 1)) != 0) == failed, $sformatf(
+          "pair 0x%04h %s error", assert_qpn(pair, 0), failed ? "in" : "not in"));
+  end
+  check_pools_full("after the error storm");
+  final_checks_engine(0);
+endtask
+`TB_REGISTER_TEST(error_assert_loopback)
