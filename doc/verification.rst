@@ -2219,6 +2219,41 @@ from the model.
    * - ``error_storm_loopback``
      - The same with the peers on engine 0 in loop-back mode
      - Known issue
+   * - ``recv_fail_many``
+     - Groups of 4 and 8 responder QPs (4, 8, 16 and 32 in the full form)
+       each send one WRITE only of 1 to 500 bytes into a page whose
+       page-table entry is not valid. Engine 1's receive port is closed
+       while the WRITEs leave, so they arrive back to back. Every QP must
+       draw exactly one access NAK naming its WRITE's PSN with ``cum_psn``
+       one below it, no ACK covering it and no other NAK, and nothing may
+       be written. RX_ACCESS_ERRORS and NAK_TX must equal the number of QPs
+     - Not run on this version's RTL
+   * - ``sched_error_fetched``
+     - 40 QPs (TIMER_TICK 16, ``timeout_ticks`` 50, retry limit 1,
+       ``sq_log_size`` 3) whose peers are in ERROR ring eight WRITEs each,
+       the last seven fenced, and must all reach the retry limit (WQE 0
+       status 4, the rest FLUSHED). A fresh QP whose peer answers then
+       rings four WRITEs, which must be sent and complete within 40,000
+       cycles. The full form runs three such rounds
+     - Not run on this version's RTL
+   * - ``sched_error_fetched_loopback``
+     - 58 looped-back pairs with ``timeout_ticks`` 4 and retry limit 1 each
+       post a WRITE, a SEND, a READ and a WRITE with immediate both ways.
+       Which QPs reach their retry limit is not known ahead, so the model
+       keeps only entry order and the statuses OK, FLUSHED and 4, and the
+       test counts every QP's requester entries in the CQ. All four must
+       be written. The full form runs three rounds of new pairs
+     - Not run on this version's RTL
+   * - ``error_assert_loopback``
+     - 12 looped-back pairs (36 in the full form) send WRITEs, SENDs and
+       READs both ways over a loop that loses 1% of frames, with memory at
+       100 to 400 cycles and gaps. Two pairs of three are then moved to
+       error together by MODIFY to ERROR, a WRITE with a bad ``rkey``, or a
+       WRITE or READ with a bad ``lkey``. Open WQEs of those pairs may end
+       OK or with the status of the error, and every other outcome comes
+       from the model. The test fails on any assertion of the bound
+       checkers
+     - Not run on this version's RTL
    * - ``destroy_holes_rounds``
      - 16 pairs with every copy of each pair's first PSN dropped, then
        rounds of DESTROY in READY, MODIFY to RESET or ERROR and DESTROY.
