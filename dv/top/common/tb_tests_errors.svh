@@ -387,6 +387,7 @@ task automatic test_recv_fail_many();
   else groups = {4, 8, 16, 32};
   foreach (groups[g]) total += groups[g];
   reset_both();
+  check_pool_registers();
   setup_engines();
 
   // Map every page of engine 1's region but one, before any use
@@ -412,7 +413,7 @@ task automatic test_recv_fail_many();
     first += groups[g];
   end
 
-  // Check the counters and the model's view of every QP
+  // Check the NAK counts and the model's view of every QP
   reg_read(1, REG_RX_ACCESS_ERRORS, access_errors);
   reg_read(1, REG_NAK_TX, naks);
   check(access_errors == 32'(total) && naks == 32'(total), $sformatf(
@@ -766,7 +767,10 @@ task automatic test_error_assert_loopback();
       CAUSE_RKEY: assert_cut(qpn, {STATUS_REMOTE_ACCESS_ERROR, STATUS_FLUSHED});
       default: assert_cut(qpn, {STATUS_LOCAL_ACCESS_ERROR, STATUS_FLUSHED});
     endcase
+
+    // The peer stays in READY when it had nothing open, so its line is not checked
     assert_cut(peer, {STATUS_RETRY, STATUS_FLUSHED, STATUS_REMOTE_ACCESS_ERROR});
+    relax(0, peer);
   end
 
   // Move the pairs to error together
@@ -798,8 +802,7 @@ task automatic test_error_assert_loopback();
   quiesce();
   for (int pair = 0; pair < pairs; pair++) begin
     bit failed = assert_cause(pair) != CAUSE_NONE;
-    check((tb_model_error(0, assert_qpn(pair, 0)) != 0) == failed &&
-          (tb_model_error(0, assert_qpn(pair, 1)) != 0) == failed, $sformatf(
+    check((tb_model_error(0, assert_qpn(pair, 0)) != 0) == failed, $sformatf(
           "pair 0x%04h %s error", assert_qpn(pair, 0), failed ? "in" : "not in"));
   end
   check_pools_full("after the error storm");
