@@ -2227,7 +2227,7 @@ from the model.
        draw exactly one access NAK naming its WRITE's PSN with ``cum_psn``
        one below it, no ACK covering it and no other NAK, and nothing may
        be written. RX_ACCESS_ERRORS and NAK_TX must equal the number of QPs
-     - Not run on this version's RTL
+     - Known issue. The NAK and ACK checks pass at 4 and 8 QPs (seed 1, CI form)
    * - ``sched_error_fetched``
      - 40 QPs (TIMER_TICK 16, ``timeout_ticks`` 50, retry limit 1,
        ``sq_log_size`` 3) whose peers are in ERROR ring eight WRITEs each,
@@ -2235,7 +2235,7 @@ from the model.
        status 4, the rest FLUSHED). A fresh QP whose peer answers then
        rings four WRITEs, which must be sent and complete within 40,000
        cycles. The full form runs three such rounds
-     - Not run on this version's RTL
+     - Known issue
    * - ``sched_error_fetched_loopback``
      - 58 looped-back pairs with ``timeout_ticks`` 4 and retry limit 1 each
        post a WRITE, a SEND, a READ and a WRITE with immediate both ways.
@@ -2243,7 +2243,7 @@ from the model.
        keeps only entry order and the statuses OK, FLUSHED and 4, and the
        test counts every QP's requester entries in the CQ. All four must
        be written. The full form runs three rounds of new pairs
-     - Not run on this version's RTL
+     - Known issue
    * - ``error_assert_loopback``
      - 12 looped-back pairs (36 in the full form) send WRITEs, SENDs and
        READs both ways over a loop that loses 1% of frames, with memory at
@@ -2253,7 +2253,7 @@ from the model.
        OK or with the status of the error, and every other outcome comes
        from the model. The test fails on any assertion of the bound
        checkers
-     - Not run on this version's RTL
+     - Not run after its last change. At seed 1 in the CI form no assertion fired
    * - ``destroy_holes_rounds``
      - 16 pairs with every copy of each pair's first PSN dropped, then
        rounds of DESTROY in READY, MODIFY to RESET or ERROR and DESTROY.
