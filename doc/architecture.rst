@@ -919,7 +919,10 @@ queued by an operation whose Mark stage left the bitmap empty. Because
 packets may be marked between that snapshot and the advance, a flag per
 handle records any mark executed after the last empty snapshot, and the
 advance releases only when the flag is clear and no HEAD waits for its
-TAIL. A QP that leaves READY or moves to error returns its bitmap at once.
+TAIL. A QP that leaves READY or moves to error returns its bitmap at once
+and clears ``head_accepted``, because the TAIL of its open packet can no
+longer commit. A QP therefore never holds an accepted HEAD without its
+bitmap.
 
 The ``PA_ADVANCE`` queue has eight entries, and pipeline A never waits on
 it. A follow-up that finds it full is owed to its handle in a 256-bit

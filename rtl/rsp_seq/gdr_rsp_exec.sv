@@ -449,7 +449,12 @@ module gdr_rsp_exec
       rspseq_ctx_rsp_next.bitmap_valid = 1'b1;
       rspseq_ctx_rsp_next.bitmap = track_exec_handle;
     end
-    if (release_map) rspseq_ctx_rsp_next.bitmap_valid = 1'b0;
+    // Drop the open HEAD with the bitmap. Its QP has left READY or is in
+    // error, so its TAIL could not commit anyway.
+    if (release_map) begin
+      rspseq_ctx_rsp_next.bitmap_valid  = 1'b0;
+      rspseq_ctx_rsp_next.head_accepted = 1'b0;
+    end
 
     if (answer_now || (is_flush && !usable)) begin
       rspseq_ctx_rsp_next.ack_pending = 1'b0;

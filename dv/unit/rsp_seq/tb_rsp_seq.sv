@@ -1021,6 +1021,7 @@ module tb_rsp_seq;
       model_ends[handle].delete();
       model_head_refused[handle] = 0;
       next.bitmap_valid   = 0;
+      next.head_accepted  = 0;
       model_owner[handle] = -1;
       model_free++;
       seen_release++;
@@ -1896,6 +1897,26 @@ module tb_rsp_seq;
     simple_op(0, PA_RQ_DB, AUX_W'(rsp_mem[0].rq_producer + 16'd5));
     message(0, 2, 0);
     run_until_idle("software error state");
+
+    // Error events between the HEAD and the TAIL of a packet on a held bitmap
+    $display("tb_rsp_seq: error between a HEAD and its TAIL");
+    load_contexts(24'h003000);
+    for (int q = 0; q < 2; q++) begin
+      gdr_pa_op_t head_op;
+      gdr_pa_op_t tail_op;
+      packet(q, sender_psn[q] + 2, OP_WRITE_ONLY, 1, 0);
+      head_op = rx_op(q, RXE_HEAD, sender_psn[q] + 4, OP_WRITE_ONLY, 1);
+      tail_op = head_op;
+      tail_op.rx.kind = RXE_TAIL;
+      script.push_back(head_op);
+      simple_op(q, PA_ERROR, AUX_W'(CQS_REMOTE_ACCESS) | (AUX_W'(q == 0) << ERR_FROM_B));
+      script.push_back(tail_op);
+    end
+    run_until_idle("error between a HEAD and its TAIL");
+    for (int q = 0; q < 2; q++) begin
+      check(rsp_mem[q].error && !rsp_mem[q].bitmap_valid && !rsp_mem[q].head_accepted,
+            $sformatf("QP %0d in error with its bitmap back and no HEAD left open", q));
+    end
 
     // Sequence-number wrap with packets on both sides
     $display("tb_rsp_seq: PSN wrap");
