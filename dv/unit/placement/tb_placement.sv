@@ -569,6 +569,8 @@ module tb_placement;
   logic   [TICKET_W-1:0] known_prev = '0;
   bit                    qp_errors_allowed = 0;
   int                    qp_errors = 0;
+  bit                    list_failures = 0;
+  logic   [   QPN_W-1:0] list_qpn = '0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -576,6 +578,13 @@ module tb_placement;
         fails_seen++;
         fail_ticket_seen = fail_ticket_out;
         fail_status_seen = fail_status_out;
+      end
+
+      // List a reported failure in the next cycle, as the sequence tracker does
+      if (fail_valid_out && list_failures) begin
+        block_valid[0]  <= 1'b1;
+        block_qpn[0]    <= list_qpn;
+        block_ticket[0] <= fail_ticket_out;
       end
       if (xlate_rsp_valid) rsp_cycle = cycle;
       if (known_ticket != known_prev) known_cycle = cycle;
@@ -677,6 +686,8 @@ module tb_placement;
     qp_errors = 0;
 
     // A packet whose second page is the hole, and one right behind it
+    list_failures = 1;
+    list_qpn = QPN_W'(21);
     ticket = next_ticket;
     place_packet(21, HOLE_VADDR - 64'h40, 300, e);
     void'(expects.pop_back());
@@ -717,6 +728,7 @@ module tb_placement;
 
     // Once the entry is gone, the QP writes again
     @(negedge clk);
+    list_failures = 0;
     block_valid = '0;
     place_packet(21, good + 64'hc00, 100, e);
     expect_retired(ticket + 4, 300, 1, "packet of the QP after its failure left the list");
