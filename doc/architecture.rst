@@ -2130,10 +2130,12 @@ operations that make lookups, and the retransmission unit stops pipeline B
 when its lookup queue fills. Holding lookups for room in the range queue
 would close that loop and stop the engine.
 
-A queued placement whose entry was killed meanwhile leaves the table as a
-drop, which frees its cells and writes nothing, so nothing lands after its
-QP entered the error state. The entry's count of writes outstanding drops
-with it, because no done comes back.
+A queued placement whose entry was killed meanwhile is flagged by
+``rdreq_place_req_cancel``, and placement takes it as a drop, which frees
+its cells and writes nothing, so nothing lands after its QP entered the
+error state. The request itself never changes while it waits. The entry's
+count of writes outstanding drops when the cancelled request is taken,
+because no done comes back.
 
 Modules
 -------
@@ -2486,6 +2488,10 @@ receiver always accepts or the timing is fixed.
    * - ``rdreq_place_req``
      - ``ort_place_t``
      - READ responses and atomic results, placed without a ticket
+   * - ``rdreq_place_req_cancel``
+     - 1 bit
+     - With ``rdreq_place_req``, its entry was killed, so placement takes it
+       as a drop
    * - ``place_rdreq_done``
      - entry, status
      - No ready, one per placed request

@@ -17,6 +17,7 @@ module gdr_read_req_chk
     input logic                                         rdreq_place_req_valid,
     input logic                                         rdreq_place_req_ready,
     input ort_place_t                                   rdreq_place_req,
+    input logic                                         rdreq_place_req_cancel,
     input logic                                         place_rdreq_done_valid,
     input logic        [      ORT_W-1:0]                place_rdreq_done_entry,
     input logic                                         rdreq_retx_report_valid,
@@ -70,6 +71,15 @@ module gdr_read_req_chk
       rdreq_place_req_valid && !rdreq_place_req_ready |=> rdreq_place_req_valid && $stable(
       rdreq_place_req
   ));
+
+  // A cancel flags a placement and stays until taken, because a kill is never undone
+  cancel_placement :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rdreq_place_req_cancel |-> rdreq_place_req_valid && (rdreq_place_req.kind == PL_PLACE));
+
+  cancel_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rdreq_place_req_cancel && !rdreq_place_req_ready |=> rdreq_place_req_cancel);
 
   report_held :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -173,6 +183,7 @@ bind gdr_read_req gdr_read_req_chk u_gdr_read_req_chk (
     .rdreq_place_req_valid  (rdreq_place_req_valid),
     .rdreq_place_req_ready  (rdreq_place_req_ready),
     .rdreq_place_req        (rdreq_place_req),
+    .rdreq_place_req_cancel (rdreq_place_req_cancel),
     .place_rdreq_done_valid (place_rdreq_done_valid),
     .place_rdreq_done_entry (place_rdreq_done_entry),
     .rdreq_retx_report_valid(rdreq_retx_report_valid),

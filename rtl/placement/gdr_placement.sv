@@ -29,6 +29,7 @@ module gdr_placement
     input  logic                   rdreq_place_req_valid,
     output logic                   rdreq_place_req_ready,
     input  ort_place_t             rdreq_place_req,
+    input  logic                   rdreq_place_req_cancel,
     output logic                   place_rdreq_done_valid,
     output logic       [ORT_W-1:0] place_rdreq_done_entry,
     output logic       [      7:0] place_rdreq_done_status,
@@ -112,10 +113,17 @@ module gdr_placement
 
   // READ responses and atomic results of the request table carry no ticket.
   // An atomic's pay_len stays that of its cells, and the 8 bytes come from
-  // the side data.
+  // the side data. A cancelled request is taken as a drop, which frees its
+  // cells and answers nothing.
+  gdr_place_kind_e rdreq_kind;
+  logic            rdreq_atomic;
+
+  assign rdreq_kind   = rdreq_place_req_cancel ? PL_DROP : rdreq_place_req.kind;
+  assign rdreq_atomic = rdreq_place_req.atomic && !rdreq_place_req_cancel;
+
   always_comb begin
     rdreq_req = '0;
-    rdreq_req.kind = rdreq_place_req.kind;
+    rdreq_req.kind = rdreq_kind;
     rdreq_req.qpn = rdreq_place_req.qpn;
     rdreq_req.head_cell = rdreq_place_req.head_cell;
     rdreq_req.pay_offset = rdreq_place_req.pay_offset;
@@ -123,9 +131,9 @@ module gdr_placement
     rdreq_req.vaddr = rdreq_place_req.vaddr;
     rdreq_req.key = rdreq_place_req.key;
     rdreq_req.pd = rdreq_place_req.pd;
-    rdreq_req.local_write = (rdreq_place_req.kind == PL_PLACE);
-    rdreq_side.rdreq = (rdreq_place_req.kind == PL_PLACE);
-    rdreq_side.atomic = rdreq_place_req.atomic;
+    rdreq_req.local_write = (rdreq_kind == PL_PLACE);
+    rdreq_side.rdreq = (rdreq_kind == PL_PLACE);
+    rdreq_side.atomic = rdreq_atomic;
     rdreq_side.entry = rdreq_place_req.entry;
     rdreq_side.data = rdreq_place_req.data;
   end

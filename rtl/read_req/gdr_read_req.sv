@@ -52,6 +52,7 @@ module gdr_read_req
     output logic                   rdreq_place_req_valid,
     input  logic                   rdreq_place_req_ready,
     output ort_place_t             rdreq_place_req,
+    output logic                   rdreq_place_req_cancel,
     input  logic                   place_rdreq_done_valid,
     input  logic       [ORT_W-1:0] place_rdreq_done_entry,
     input  logic       [      7:0] place_rdreq_done_status,
@@ -364,19 +365,14 @@ module gdr_read_req
       .almost_full(report_almost_full)
   );
 
-  // Turn a queued placement of a killed entry into a drop, so nothing lands
-  // after the QP entered the error state. No done comes back for it.
+  // Flag a queued placement of a killed entry, and placement takes it as a
+  // drop, so nothing lands after the QP entered the error state. The request
+  // itself holds until taken. No done comes back for a cancelled one.
   assign place_cancel = rdreq_place_req_valid && (place_out.kind == PL_PLACE) &&
       killed_q[place_out.entry];
   assign place_cancel_take = place_cancel && rdreq_place_req_ready;
-
-  always_comb begin
-    rdreq_place_req = place_out;
-    if (place_cancel) begin
-      rdreq_place_req.kind   = PL_DROP;
-      rdreq_place_req.atomic = 1'b0;
-    end
-  end
+  assign rdreq_place_req = place_out;
+  assign rdreq_place_req_cancel = place_cancel;
 
   // ---------------------------------------------------------------------
   // Entry state

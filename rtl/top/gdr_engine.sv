@@ -433,6 +433,7 @@ module gdr_engine
   logic rdreq_place_req_valid;
   logic rdreq_place_req_ready;
   gdr_read_req_pkg::ort_place_t rdreq_place_req;
+  logic rdreq_place_req_cancel;
   logic place_rdreq_done_valid;
   logic [ORT_W-1:0] place_rdreq_done_entry;
   logic [7:0] place_rdreq_done_status;
@@ -840,6 +841,7 @@ module gdr_engine
       .rdreq_place_req_valid    (rdreq_place_req_valid),
       .rdreq_place_req_ready    (rdreq_place_req_ready),
       .rdreq_place_req          (rdreq_place_req),
+      .rdreq_place_req_cancel   (rdreq_place_req_cancel),
       .place_rdreq_done_valid   (place_rdreq_done_valid),
       .place_rdreq_done_entry   (place_rdreq_done_entry),
       .place_rdreq_done_status  (place_rdreq_done_status),
@@ -1568,6 +1570,7 @@ module gdr_engine
       .rdreq_place_req_valid   (rdreq_place_req_valid),
       .rdreq_place_req_ready   (rdreq_place_req_ready),
       .rdreq_place_req         (rdreq_place_req),
+      .rdreq_place_req_cancel  (rdreq_place_req_cancel),
       .place_rdreq_done_valid  (place_rdreq_done_valid),
       .place_rdreq_done_entry  (place_rdreq_done_entry),
       .place_rdreq_done_status (place_rdreq_done_status),

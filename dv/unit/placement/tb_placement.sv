@@ -38,6 +38,7 @@ module tb_placement;
   logic                                                         rdreq_valid;
   logic                                                         rdreq_ready;
   ort_place_t                                                   rdreq_req;
+  logic                                                         rdreq_cancel;
   logic                                                         done_valid;
   logic                            [   ORT_W-1:0]               done_entry;
   logic                            [         7:0]               done_status;
@@ -91,6 +92,7 @@ module tb_placement;
       .rdreq_place_req_valid    (rdreq_valid),
       .rdreq_place_req_ready    (rdreq_ready),
       .rdreq_place_req          (rdreq_req),
+      .rdreq_place_req_cancel   (rdreq_cancel),
       .place_rdreq_done_valid   (done_valid),
       .place_rdreq_done_entry   (done_entry),
       .place_rdreq_done_status  (done_status),
@@ -306,15 +308,21 @@ module tb_placement;
     end
   end
 
-  task automatic send(ort_place_t p);
+  task automatic send(ort_place_t p, bit cancel = 0);
     @(negedge clk);
-    rdreq_valid = 1'b1;
-    rdreq_req   = p;
+    rdreq_valid  = 1'b1;
+    rdreq_req    = p;
+    rdreq_cancel = cancel;
     @(posedge clk);
     while (!rdreq_ready) @(posedge clk);
     @(negedge clk);
-    rdreq_valid = 1'b0;
+    rdreq_valid  = 1'b0;
+    rdreq_cancel = 1'b0;
   endtask
+
+  // Host ranges of cancelled placements, which must stay unwritten
+  longint cancelled_vaddr[$];
+  int     cancelled_len[$];
 
   task automatic one_request(int index);
     ort_place_t   p;
@@ -325,7 +333,9 @@ module tb_placement;
     int           offset;
     int           len;
     bit           bad;
+    bit           cancel;
     kind = $urandom_range(0, 9);
+    cancel = 0;
     bad = ($urandom_range(0, 9) == 0);
     offset = $urandom_range(0, 63);
     p = '0;
@@ -357,12 +367,19 @@ module tb_placement;
       e.placed = 1;
       for (int i = 0; i < 8; i++) e.bytes.push_back(orig[i*8+:8]);
     end else begin
-      // Stale response, cells freed only
+      // Stale response, or the placement of a killed entry cancelled, cells freed only
       len = $urandom_range(0, 2000);
       for (int i = 0; i < len; i++) payload.push_back(8'($urandom));
-      p.kind = PL_DROP;
+      cancel = $urandom_range(0, 1);
+      p.kind = cancel ? PL_PLACE : PL_DROP;
+      p.atomic = cancel && (len == 0);
+      p.data = {$urandom, $urandom};
       p.pay_len = PLEN_W'(len);
       e.placed = 0;
+      if (cancel) begin
+        cancelled_vaddr.push_back(e.vaddr);
+        cancelled_len.push_back(p.atomic ? 8 : len);
+      end
     end
     make_chain(payload, offset, head);
     p.head_cell = CELL_W'(head);
@@ -372,7 +389,7 @@ module tb_placement;
     if (bad) e.bytes = {};
     expects.push_back(e);
     if (e.placed) done_order.push_back(e);
-    send(p);
+    send(p, cancel);
   endtask
 
   // Drops of the cache (packets of any length) and of the retransmission unit (events
@@ -751,6 +768,7 @@ module tb_placement;
     retx_drop_req = '0;
     rdreq_valid = 1'b0;
     rdreq_req = '0;
+    rdreq_cancel = 1'b0;
     progress = '0;
     progress.done = 1'b1;
     guard = '0;
@@ -795,6 +813,12 @@ module tb_placement;
       check(wrong == 0, $sformatf(
             "request %0d: %0d of %0d bytes wrong", i, wrong, expects[i].bytes.size()));
     end
+    foreach (cancelled_vaddr[i]) begin
+      check(host_bytes(cancelled_vaddr[i], cancelled_len[i]) == 0, $sformatf(
+            "%0d bytes of cancelled placement %0d written", host_bytes(
+            cancelled_vaddr[i], cancelled_len[i]), i));
+    end
+    $display("tb_placement: %0d cancelled placements wrote nothing", cancelled_vaddr.size());
     check(host.num() == 0 || dones > 0, "dones seen");
     $display("tb_placement: %0d requests, %0d dones, %0d host bytes written", expects.size(),
              dones, host.num());

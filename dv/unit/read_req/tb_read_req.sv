@@ -47,6 +47,7 @@ module tb_read_req;
   logic                        place_valid;
   logic                        place_ready;
   ort_place_t                  place;
+  logic                        place_cancel;
   logic                        done_valid;
   logic           [ ORT_W-1:0] done_entry;
   logic           [       7:0] done_status;
@@ -98,6 +99,7 @@ module tb_read_req;
       .rdreq_place_req_valid   (place_valid),
       .rdreq_place_req_ready   (place_ready),
       .rdreq_place_req         (place),
+      .rdreq_place_req_cancel  (place_cancel),
       .place_rdreq_done_valid  (done_valid),
       .place_rdreq_done_entry  (done_entry),
       .place_rdreq_done_status (done_status),
@@ -464,6 +466,7 @@ module tb_read_req;
   // ---------------------------------------------------------------------
 
   bit place_stall;
+  bit place_hold;
   bit report_stall;
   bit range_stall;
   bit range_hold;
@@ -496,9 +499,12 @@ module tb_read_req;
         e   = expect_place.pop_front();
         rid = expect_place_rid.pop_front();
 
-        // A placement of a killed request may leave as a drop, with no done
-        if (e.kind == PL_PLACE && rid >= 0 && requests[rid].killed && place.kind == PL_DROP) begin
-          e.kind = PL_DROP;
+        // A placement of a killed request may be cancelled, and no done comes back
+        if (place_cancel) begin
+          check(e.kind == PL_PLACE && rid >= 0 && requests[rid].killed, $sformatf(
+                "placement %0d cancelled but its request was not killed", place_seen));
+        end
+        if (e.kind == PL_PLACE && rid >= 0 && requests[rid].killed && place_cancel) begin
           requests[rid].pending--;
           settle(rid);
           rid = -1;
@@ -590,7 +596,7 @@ module tb_read_req;
     range_stall  <= ($urandom_range(0, 3) == 0);
   end
 
-  assign place_ready  = !place_stall;
+  assign place_ready  = !place_stall && !place_hold;
   assign report_ready = !report_stall;
   assign range_ready  = !range_stall && !range_hold;
 
@@ -1265,6 +1271,26 @@ module tb_read_req;
     check_settled("kill with writes in flight");
   endtask
 
+  // Kill a QP while the placement of its response waits at the output
+  task automatic phase_kill_held_placement();
+    int rid;
+    int waited;
+    place_hold = 1'b1;
+    new_request(6, 0, 10, 1024, rid);
+    respond_plain(rid, 0, 1);
+    waited = 0;
+    while (!place_valid && waited < 64) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(place_valid, "placement of the response offered while held back");
+    kill(6);
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    place_hold = 1'b0;
+    check_settled("kill with a placement held at the output");
+  endtask
+
   // A range whose first response arrived while its WQE was read again is found out
   task automatic phase_range_check();
     int rid;
@@ -1641,6 +1667,7 @@ module tb_read_req;
     phase_completed_atomic();
     phase_ranges_held();
     phase_kill_in_flight();
+    phase_kill_held_placement();
     phase_exhaust();
     phase_kill_under_open_head();
     phase_random();
