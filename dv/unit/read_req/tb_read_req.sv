@@ -1276,7 +1276,7 @@ module tb_read_req;
     int rid;
     int waited;
     place_hold = 1'b1;
-    new_request(6, 0, 10, 1024, rid);
+    new_request(8, 0, 10, 1024, rid);
     respond_plain(rid, 0, 1);
     waited = 0;
     while (!place_valid && waited < 64) begin
@@ -1284,7 +1284,7 @@ module tb_read_req;
       waited++;
     end
     check(place_valid, "placement of the response offered while held back");
-    kill(6);
+    kill(8);
     repeat (4) @(posedge clk);
     @(negedge clk);
     place_hold = 1'b0;
