@@ -940,7 +940,10 @@ queued by an operation whose Mark stage left the bitmap empty. Because
 packets may be marked between that snapshot and the advance, a flag per
 handle records any mark executed after the last empty snapshot, and the
 advance releases only when the flag is clear and no HEAD waits for its
-TAIL. A QP that leaves READY or moves to error returns its bitmap at once.
+TAIL. A QP that leaves READY or moves to error returns its bitmap at once
+and clears ``head_accepted``, because the TAIL of its open packet can no
+longer commit. A QP therefore never holds an accepted HEAD without its
+bitmap.
 
 The ``PA_ADVANCE`` queue has eight entries, and pipeline A never waits on
 it. A follow-up that finds it full is owed to its handle in a 256-bit
@@ -2182,10 +2185,12 @@ operations that make lookups, and the retransmission unit stops pipeline B
 when its lookup queue fills. Holding lookups for room in the range queue
 would close that loop and stop the engine.
 
-A queued placement whose entry was killed meanwhile leaves the table as a
-drop, which frees its cells and writes nothing, so nothing lands after its
-QP entered the error state. The entry's count of writes outstanding drops
-with it, because no done comes back.
+A queued placement whose entry was killed meanwhile is flagged by
+``rdreq_place_req_cancel``, and placement takes it as a drop, which frees
+its cells and writes nothing, so nothing lands after its QP entered the
+error state. The request itself never changes while it waits. The entry's
+count of writes outstanding drops when the cancelled request is taken,
+because no done comes back.
 
 Modules
 -------
@@ -2545,6 +2550,10 @@ receiver always accepts or the timing is fixed.
    * - ``rdreq_place_req``
      - ``ort_place_t``
      - READ responses and atomic results, placed without a ticket
+   * - ``rdreq_place_req_cancel``
+     - 1 bit
+     - With ``rdreq_place_req``, its entry was killed, so placement takes it
+       as a drop
    * - ``place_rdreq_done``
      - entry, status
      - No ready, one per placed request
