@@ -1067,3 +1067,84 @@ task automatic test_read_progress();
   final_checks();
 endtask
 `TB_REGISTER_TEST(read_progress)
+
+// Several READs of one QP lose responses and the last READ, answered whole, acknowledges them all.
+// One timeout must re-request every incomplete READ below the acknowledged PSN.
+task automatic test_read_timeout_many();
+  localparam int RETRY_TIMEOUT = 60;
+  int trials = sized(12, 4);
+  reset_both();
+  setup_read_engines();
+  engine_enable(0);
+  engine_enable(1);
+
+  for (int trial = 0; trial < trials; trial++) begin
+    int qpn = 16'h00B1 + trial;
+    int peer = 16'h01B1 + trial;
+    int mtu_code = int'($urandom % 3);
+    int mtu = 1024 << mtu_code;
+    int reads = 4 + int'($urandom % 4);
+    int lost_reads = 2 + int'($urandom % ((reads - 1 < 5 ? reads - 1 : 5) - 1));
+    int length[$];
+    bit lost[$];
+    bit whole[$];
+    int frame = 0;
+    int picked = 0;
+    longint requests;
+    logic [31:0] timeouts;
+    logic [31:0] timeouts_after;
+    string what;
+
+    // Choose the READs and which of them lose responses
+    for (int i = 0; i < reads; i++) begin
+      length.push_back(1 + int'($urandom % (3 * mtu)));
+      lost.push_back(1'b0);
+      whole.push_back($urandom % 2 == 0);
+    end
+    while (picked < lost_reads) begin
+      int i = int'($urandom % (reads - 1));
+      if (!lost[i]) begin
+        lost[i] = 1'b1;
+        picked++;
+      end
+    end
+    what = $sformatf("trial %0d, QP 0x%04h, MTU %0d, %0d READs, %0d with lost responses", trial,
+                     qpn, mtu, reads, lost_reads);
+
+    // Drop the chosen responses of the first answer, which comes in PSN order
+    for (int i = 0; i < reads; i++) begin
+      int packets = (length[i] + mtu - 1) / mtu;
+      if (lost[i]) begin
+        for (int p = whole[i] ? 0 : packets - 1; p < packets; p++) impair(1, OP_READ_RESP, frame + p);
+        $display("tb: %s: READ %0d of %0d bytes loses %s", what, i, length[i],
+                 whole[i] ? "every response" : "its last response");
+      end
+      frame += packets;
+    end
+
+    // Ring every READ with one doorbell
+    connect(0, qpn, peer, QP_READ_ATOMIC, mtu_code, -1, -1, 7, -1, RETRY_TIMEOUT);
+    reg_read(0, REG_TIMEOUTS, timeouts);
+    requests = tb_read_count(0, SEEN_READ_REQUESTS);
+    for (int i = 0; i < reads; i++) begin
+      post_read(0, qpn, length[i], huge_buffer(0, length[i]), huge_buffer(1, length[i]),
+                RING_NONE, 0, huge_key[0], huge_key[1]);
+    end
+    ring_sq(0, qpn);
+    wait_step(what, 200000);
+    settle();
+
+    // Check that one timeout recovered every READ
+    reg_read(0, REG_TIMEOUTS, timeouts_after);
+    $display("tb: %s: TIMEOUTS +%0d, %0d READ requests sent", what, timeouts_after - timeouts,
+             tb_read_count(0, SEEN_READ_REQUESTS) - requests);
+    check(timeouts_after - timeouts == 1, $sformatf(
+          "%s: one timeout re-requests every incomplete READ (TIMEOUTS +%0d)", what,
+          timeouts_after - timeouts));
+    check(tb_read_count(0, SEEN_READ_REQUESTS) - requests == longint'(reads + lost_reads),
+          $sformatf("%s: %0d READ requests sent, expected %0d and one re-request a READ", what,
+                    tb_read_count(0, SEEN_READ_REQUESTS) - requests, reads + lost_reads));
+  end
+  final_checks();
+endtask
+`TB_REGISTER_TEST(read_timeout_many)
