@@ -580,7 +580,9 @@ Checks on every run
    * - Transmit order
      - Each QP's first copies leave in PSN order, and the resends of each
        round leave in increasing PSN order. A go-back leaves out no PSN
-       that is neither acknowledged nor marked. See "Transmit order" below.
+       that is neither acknowledged nor marked. Every round that no frame
+       taken can start counts as a timeout's, and at the end an engine's
+       TIMEOUTS must be at least its count. See "Transmit order" below.
    * - No acknowledged packet sent again
      - A request leaving an engine, first copy or resend, must not carry a
        PSN covered by the ``cum_psn`` or a SACK range of an ACK that engine
@@ -591,10 +593,10 @@ Checks on every run
        requester's bitmap pool in ACK arrival order, by the borrow and
        return rules of the specification. The ranges of an ACK that finds
        the pool empty and the QP without a bitmap are ignored by the
-       requester, so they do not count here either. A resend after the
-       requester's receive port was held back since the covering ACK is
-       exempt, printed and counted, as described below the link model
-       invariants.
+       requester, so they do not count here either. A resend is exempt,
+       printed and counted when a request that the engine had taken was
+       still unanswered at the covering ACK and the receive port was held
+       back since, as described below the link model invariants.
    * - No answered READ or atomic sent again
      - A READ request or atomic is answered when all its responses have
        reached the requester intact. Once it is answered and acknowledged,
@@ -605,7 +607,12 @@ Checks on every run
        and congestion" of the interface specification). An answered request
        that is not acknowledged may be sent again whole by a round. A READ
        re-request must start at a response boundary that the requester had
-       not received 64 transmit-idle cycles before.
+       not received 64 transmit-idle cycles before. A READ or atomic whose
+       response is incomplete may leave again after an ACK covered it only
+       as a re-request drawn by its last response or in a timeout's round.
+       Each run of such sends in increasing PSN and offset order counts as
+       one timeout's pass, and at the end an engine's TIMEOUTS must be at
+       least its count.
    * - Stream and AXI rules
      - Transmit beats full except the last, contiguous last ``tkeep``, no
        idle cycle inside a frame, payload held until taken, ``tuser`` 0.
@@ -693,17 +700,22 @@ the ports. What does show is the receive port held back
 does only when its internal queues are full. A late resend is therefore
 exempt when the requester's receive port was held back in at least one
 cycle between the last beat of the latest ACK that covers the PSN and the
-resend, and at least one request had reached the requesting engine before
-that ACK. An engine that has received no request holds none ahead of an
-ACK, so in a test whose traffic runs one way every late resend fails. Every exempt resend is printed with its QP, PSN, cycles and
+resend, and the engine had a request waiting when that ACK arrived. A
+request waits from the cycle the link delivers it in order until the
+engine sends an ACK that covers it or a READ or atomic response to it or
+to a later request of its QP. An engine that has received no request holds
+none ahead of an ACK, so in a test whose traffic runs one way every late
+resend fails. Every exempt resend is printed with its QP, PSN, cycles and
 held-back cycles, and counted (``sack_random`` prints the counts). Every
 other late resend fails.
 
 The exemption and the rule differ in two ways:
 
 * A held-back cycle after the ACK does not prove that a request ahead of
-  the ACK waited, so a late resend that the rule covers passes when the
-  port happened to be held back in that span.
+  the ACK waited in the responder's pipeline. A request also stays
+  unanswered while the responder coalesces its ACKs, so a late resend
+  that the rule covers passes when the port happened to be held back in
+  that span.
 * A request can wait ahead of the ACK while the port stays ready, for
   example behind a context miss or with the queues not yet full, so the
   check can fail a resend on which the rule makes no claim. The context
@@ -742,31 +754,43 @@ sequence or receiver-not-ready NAK (a go-back from ``nak_psn``), an ACK
 whose SACK ranges find the bitmap pool empty (a go-back from the
 acknowledged PSN), an ACK with SACK ranges (a round of holes), a selective
 NAK (one PSN), or a timeout (a go-back from the oldest unacknowledged
-PSN). The first copies form a round of their own. The check counts each
-such frame as it is taken on the requester's receive port. A resend whose
-PSN is above the last resend of the QP continues the open round. A resend
-at or below it starts a new round and uses up one event taken since the
-last round started. A timeout does not show on the ports, so a new round
-with no event left passes only when it starts at or below the oldest PSN
-that the ACKs and responses taken leave neither acknowledged nor marked,
-and it is printed and counted as a timeout's round. Every other new round
-fails.
+PSN). The first copies form a round of their own. The check keeps each
+event, with the PSN its go-back or resend starts at, as its frame is taken
+on the requester's receive port. A resend whose PSN is above the last
+resend of the QP continues the open round. A resend at or below it starts
+a new round and uses up the oldest waiting event that fits it:
 
-While the round is a go-back started by the only event waiting, or by a
-timeout, every PSN it passes over, from ``nak_psn`` to its first resend
-and between two of its resends, must be acknowledged by an ACK or
-response taken so far, marked by a SACK range taken so far, or a READ or
-atomic that has had a response. A READ re-request of a READ that has had a
-response can come at any point of a round, because its last response or a
-timeout can draw it, so it is left to the READ check and not ordered. The end of each final check prints, for each engine, the rounds
-started by an event, those taken as a timeout's, and the READ
-re-requests.
+* a go-back fits when its PSN is at or below the resend and every PSN in
+  between is acknowledged, marked, or a READ that has had a response,
+* a selective NAK fits only a resend of its own PSN, which may also come
+  between the resends of another round,
+* a round of holes fits every resend.
+
+A timeout does not show on the ports, so a new round that no waiting event
+fits passes only when it starts at or below the oldest PSN that the ACKs
+and responses taken leave neither acknowledged nor marked. It is printed
+and counted as a timeout's round. Every other new round fails. At the end
+of the test each engine's TIMEOUTS must be at least the number of rounds
+taken as a timeout's, and at least the number of its timeout passes of READ
+and atomic resends (see the invariants above). The two counts are compared
+apart, because one timeout can start both.
+
+While the round is a go-back and every event that fits its first resend
+is a go-back, or it is a timeout's round, every PSN it passes over between
+two of its resends must be acknowledged by an ACK or response taken so
+far, marked by a SACK range taken so far, or a READ or atomic that has had
+a response. A READ re-request of a READ that has had a response can come
+at any point of a round, because its last response or a timeout can draw
+it, so it is left to the READ check and not ordered. The end of each final
+check prints, for each engine, the rounds started by an event, those taken
+as a timeout's, the READ re-requests and the timeout passes of READ and
+atomic resends.
 
 The check has these limits. A go-back whose last PSNs never leave is not
-found, since only the PSNs between resends are checked. Where several
-events wait, or the round is one of holes or a selective NAK, only the
-order of its resends is checked. A timeout round that starts at the
-oldest outstanding PSN passes whether or not a timeout happened.
+found, since only the PSNs between resends are checked. Where a round of
+holes or a selective NAK fits, only the order of the round's resends is
+checked. A round taken as a timeout's passes when the engine counted
+enough timeouts by the end of the test, whichever QPs they came from.
 
 Latency
 =======
@@ -2335,20 +2359,29 @@ Open points
 
 * Every top-level test runs against the RTL in ``make test``. A test that
   fails for a known reason is in the known-issues list with that reason.
-* The transmit-order check takes a backward step with no NAK or SACK range
-  pending as a timeout's round without comparing it with TIMEOUTS, counts
-  every sequence NAK as a round start although one that arrives during a
-  round acts only as an ACK, and leaves first copies out of the rounds.
-  Only ``retx_order_random`` and ``retx_wire_order`` check the merged order
-  of one traced QP. Rule RX-1's check does not flag a whole READ or atomic
-  resend while its response is incomplete, and the interface specification
-  does not say whether a go-back's re-request of an incomplete READ below
-  the acknowledged PSN is exempt from it.
+* A sequence NAK that arrives while a recovery round is running acts only
+  as an ACK, but the ports do not show when a round ends at the
+  requester, whose cursor can pass the last PSN of the round well before
+  that packet leaves. The transmit-order check therefore keeps every
+  sequence NAK as an event that can start a round, and only requires the
+  round to start at its ``nak_psn``.
+* A first copy can get its PSN before a round starts and leave while the
+  round's resends leave, and the ports do not show when the PSN was given.
+  The check keeps first copies in PSN order among themselves and does not
+  order them against the resends of a round. Only ``retx_order_random``
+  and ``retx_wire_order`` check the merged order of one traced QP.
+* Rule RX-1 gives no exception for READs, while the READ section of the
+  interface specification re-requests the missing ranges when the last
+  response has arrived and the Timeouts section re-requests an incomplete
+  READ below the acknowledged PSN. The bench exempts both from Rule RX-1,
+  the first by the last response that arrived and the second only as a
+  timeout's pass counted against TIMEOUTS.
 * Rule RX-1 makes no claim while a request received ahead of the ACK
   waits for the responder's pipeline, which the ports do not show.
-  ``tb_check_resend`` exempts a late resend only when the requester's
-  receive port was held back after the covering ACK, as described below
-  the link model invariants, and it does not model context misses.
+  ``tb_check_resend`` exempts a late resend only when a request was
+  unanswered at the covering ACK and the requester's receive port was held
+  back after it, as described below the link model invariants, and it
+  does not model context misses.
 * In a send WQE the immediate (bytes 32 to 35) overlaps inline payload
   (bytes 32 to 63), so an inline WRITE with immediate is not defined. The
   tests do not use it.

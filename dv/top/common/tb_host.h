@@ -38,7 +38,7 @@ void tb_inv_qp(int engine, uint32_t qpn, uint32_t send_psn, uint32_t recv_psn);
 
 /* READ and atomic hooks (tb_read.c) */
 int tb_read_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, const uint8_t *ext,
-                 unsigned long long idle, int acknowledged);
+                 unsigned long long idle, int acknowledged, int resent, long long cycle);
 void tb_read_delivered(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, const uint8_t *ext,
                        unsigned long long idle);
 void tb_read_bad_copy(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, const uint8_t *ext,
@@ -53,6 +53,7 @@ void tb_order_ack(int engine, uint32_t qpn, const uint8_t *ext, int ignored, int
 void tb_order_answer(int engine, uint32_t qpn, uint32_t psn);
 int tb_order_answered_ack(int engine, uint32_t qpn, uint32_t psn);
 void tb_order_reset(int engine);
+void tb_order_read_timeout(int engine, uint32_t qpn, uint32_t psn, uint32_t range, long long cycle);
 
 /* SEND hooks (tb_send.c) */
 void tb_send_bad_copy(int engine, uint32_t qpn, const uint8_t *ext, int pay_len);

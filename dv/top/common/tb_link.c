@@ -17,6 +17,8 @@ extern "C" {
 #define TB_TRACK_PSNS 65536u
 #define TB_OP_ACK 0x11u
 #define TB_OP_CNP 0x12u
+#define TB_OP_READ_RESP 0x0Du
+#define TB_OP_ATOMIC_RESP 0x10u
 #define TB_BYTE_EIGHTHS_PER_CYCLE 375 /* 200 Gb/s at 533 MHz, in eighths of a byte */
 #define TB_WINDOW 256u
 #define TB_HALF_SPACE 0x800000u
@@ -57,7 +59,7 @@ typedef struct tb_ack_event {
   unsigned long long at;
   long long cycle;
   long long held;
-  long long requests;
+  long long waiting;
   uint32_t cum;
   int sacks;
   uint32_t first[4];
@@ -73,6 +75,7 @@ typedef struct {
   uint8_t sacked[TB_TRACK_PSNS / 8];
   uint8_t sent[TB_TRACK_PSNS / 8];
   uint32_t contig;
+  uint32_t answered;
   uint32_t cum;
   uint32_t max_sent;
   uint32_t acked;
@@ -200,8 +203,8 @@ static tb_dir tb_dirs[GM_ENGINES];
 static tb_op_rule tb_op_rules[GM_ENGINES][TB_OP_RULES];
 static tb_inv *tb_invs[GM_ENGINES][GM_QPS];
 
-/* Requests delivered to each engine's responder */
-static long long tb_requests_in[GM_ENGINES];
+/* Requests each engine's responder has taken in order and not yet answered by an ACK or response */
+static long long tb_waiting[GM_ENGINES];
 
 /* Retransmission bitmaps the monitor sees each requester borrow */
 static int tb_bitmaps_lent[GM_ENGINES];
@@ -333,6 +336,18 @@ static void tb_fix_transport(uint8_t *bytes, const tb_header *header) {
 
 /* Invariant state per QP */
 
+static long long tb_inv_waiting(const tb_inv *inv) {
+  return inv->contig > inv->answered ? (long long)(inv->contig - inv->answered) : 0;
+}
+
+/* Note that a responder QP has answered every request before an offset */
+static void tb_inv_answer(int engine, tb_inv *inv, uint32_t count) {
+  if (!inv || count > TB_TRACK_PSNS || count <= inv->answered) return;
+  tb_waiting[engine] -= tb_inv_waiting(inv);
+  inv->answered = count;
+  tb_waiting[engine] += tb_inv_waiting(inv);
+}
+
 void tb_inv_qp(int engine, uint32_t qpn, uint32_t send_psn, uint32_t recv_psn) {
   tb_inv *inv = tb_invs[engine][qpn];
   if (!inv) {
@@ -340,6 +355,7 @@ void tb_inv_qp(int engine, uint32_t qpn, uint32_t send_psn, uint32_t recv_psn) {
     tb_invs[engine][qpn] = inv;
   } else {
     if (inv->bitmap_held) tb_bitmaps_lent[engine]--;
+    tb_waiting[engine] -= tb_inv_waiting(inv);
     while (inv->head) {
       tb_ack_event *next = inv->head->next;
       free(inv->head);
@@ -443,9 +459,9 @@ static void tb_fail_untracked(tb_dir *dir, int engine, const char *what, uint32_
 }
 
 /* A resend of a covered PSN. Rule RX-1 makes no claim while a request received ahead of the ACK
-   waits for the responder, which shows on the ports only as the receive port held back and needs a
-   request to have reached the engine before the ACK. Such a resend is counted and printed, and
-   every other one fails. */
+   waits for the responder. The ports show that only as a request the engine had taken and not yet
+   answered when the ACK arrived, with the receive port held back after the ACK. Such a resend is
+   counted and printed, and every other one fails. */
 static void tb_late_resend(int engine, const tb_inv *inv, const tb_header *header, uint32_t offset,
                            unsigned long long idle, long long cycle) {
   const tb_dir *in = &tb_dirs[gm_peer(engine)];
@@ -463,7 +479,7 @@ static void tb_late_resend(int engine, const tb_inv *inv, const tb_header *heade
            engine, header->psn, header->qpn, cycle, offset < inv->cum ? "cumulative" : "selective",
            found ? "" : " (oldest kept, the covering one is older)", ack ? ack->cycle : -1LL,
            ack ? idle - ack->at : 0ULL, held_since, held_before, longest);
-  if (held_since > 0 && ack && ack->requests > 0) {
+  if (held_since > 0 && ack && ack->waiting > 0) {
     tb_dirs[engine].count[TB_RESENDS_EXEMPT]++;
     printf("tb: link: exempt from Rule RX-1: %s\n", text);
   } else {
@@ -477,6 +493,7 @@ static void tb_check_resend(int engine, const tb_header *header, const uint8_t *
   tb_inv *inv = tb_requester(engine, header->qpn);
   tb_dir *dir = &tb_dirs[engine];
   uint32_t offset;
+  int resent;
   dir->count[TB_DATA_BYTES] += header->pay_len;
   if (!inv) return;
   if (idle >= TB_CONFIRM_IDLE) tb_apply_acks(inv, idle - TB_CONFIRM_IDLE);
@@ -487,7 +504,8 @@ static void tb_check_resend(int engine, const tb_header *header, const uint8_t *
   }
 
   /* Count a PSN sent before as a retransmission */
-  if (tb_bit(inv->sent, offset)) {
+  resent = tb_bit(inv->sent, offset);
+  if (resent) {
     dir->count[TB_RETX_FRAMES]++;
     dir->count[TB_RETX_BYTES] += header->pay_len;
   }
@@ -498,7 +516,7 @@ static void tb_check_resend(int engine, const tb_header *header, const uint8_t *
   /* A READ or atomic counts as answered by its responses, not by ACKs */
   if (tb_read_sent(engine, gm_qp_remote(gm_peer(engine), header->qpn) & 0xFFFFu, header->opcode,
                    header->psn, bytes + header->th + 16, idle,
-                   offset < inv->cum || tb_bit(inv->sacked, offset))) {
+                   offset < inv->cum || tb_bit(inv->sacked, offset), resent, cycle)) {
   } else if (offset < inv->cum || tb_bit(inv->sacked, offset)) {
     tb_late_resend(engine, inv, header, offset, idle, cycle);
   } else {
@@ -546,6 +564,7 @@ static void tb_check_ack(int engine, const uint8_t *bytes, const tb_header *head
     tb_fail_untracked(&tb_dirs[engine], engine, "acknowledged up to", cum, local);
     return;
   }
+  tb_inv_answer(engine, inv, count);
   /* Check the shape of the ranges */
   if (ranges > 4) {
     snprintf(text, sizeof(text), "engine %d QP %u sent an ACK with %d SACK ranges", engine, local,
@@ -648,8 +667,9 @@ static void tb_delivered(int engine, const tb_frame *frame, unsigned long long i
       return;
     }
     if (offset < TB_TRACK_PSNS) tb_set_bit(inv->delivered, offset);
-    tb_requests_in[engine]++;
+    tb_waiting[engine] -= tb_inv_waiting(inv);
     while (inv->contig < TB_TRACK_PSNS && tb_bit(inv->delivered, inv->contig)) inv->contig++;
+    tb_waiting[engine] += tb_inv_waiting(inv);
   } else if (header.opcode == TB_OP_ACK) {
     const uint8_t *ext = frame->bytes + header.th + 16;
     tb_ack_event *event = (tb_ack_event *)calloc(1, sizeof(tb_ack_event));
@@ -657,7 +677,7 @@ static void tb_delivered(int engine, const tb_frame *frame, unsigned long long i
     event->at = idle;
     event->cycle = tb_dirs[gm_peer(engine)].now;
     event->held = tb_dirs[gm_peer(engine)].held_total;
-    event->requests = tb_requests_in[engine];
+    event->waiting = tb_waiting[engine];
     event->cum = (tb_be(ext + 1, 3) + 1 - inv->send_base) & TB_PSN_MASK;
     event->sacks = ext[4] > 4 ? 4 : ext[4];
     for (range = 0; range < event->sacks; range++) {
@@ -1014,6 +1034,12 @@ void tb_link_tx_beat(int d, long long cycle, const svBitVecVal *data, const svBi
       tb_check_ack(d, dir->build, &header);
     } else if (header.opcode != TB_OP_CNP) {
       tb_qp_frames[d][header.qpn % TB_QPN_SPACE]++;
+
+      /* Take a READ or atomic response as the answer of its request and those before it */
+      if (header.opcode == TB_OP_READ_RESP || header.opcode == TB_OP_ATOMIC_RESP) {
+        tb_inv *inv = tb_invs[d][gm_qp_remote(gm_peer(d), header.qpn) & 0xFFFFu];
+        if (inv) tb_inv_answer(d, inv, (header.psn + 1 - inv->recv_base) & TB_PSN_MASK);
+      }
     }
     tb_impair(d, dir->build, dir->build_len, &header, (unsigned long long)cycle);
   }

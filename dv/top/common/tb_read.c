@@ -80,11 +80,15 @@ void tb_read_reset(int engine) {
 /* Requests and responses the requester counted: 0 READ requests, 1 atomics, 2 READ responses, 3 atomic responses */
 long long tb_read_count(int engine, int which) { return tb_read_counts[engine][which & 3]; }
 
-/* A READ request or atomic leaving its requester: never one already answered */
+/* A READ request or atomic leaving its requester: never one already answered, and after an ACK
+   covered it only as a re-request drawn by its last response or in a timeout's round */
 int tb_read_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, const uint8_t *ext,
-                 unsigned long long idle, int acknowledged) {
+                 unsigned long long idle, int acknowledged, int resent, long long cycle) {
   tb_answer *answer;
   char text[256];
+  int covered = acknowledged;
+  int mtu;
+  uint32_t range = 0;
   if (opcode != TB_OP_READ_REQ && opcode != TB_OP_CMP_SWAP && opcode != TB_OP_FETCH_ADD) return 0;
   tb_read_counts[engine][opcode == TB_OP_READ_REQ ? 0 : 1]++;
   answer = tb_answer_find(engine, qpn, psn, 1);
@@ -103,12 +107,22 @@ int tb_read_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, const u
     return 1;
   }
 
+  /* Hand a covered resend of an incomplete request that its last response did not draw to the
+     count of timeout rounds */
+  mtu = gm_qp_mtu(engine, qpn);
+  if (opcode == TB_OP_READ_REQ && mtu > 0) range = tb_read_be(ext + 20, 4) / (uint32_t)mtu;
+  if (resent && covered && !answer->complete) {
+    uint32_t last = answer->expected > 0 ? answer->expected - 1u : 0u;
+    int drawn = opcode == TB_OP_READ_REQ && last < TB_READ_RESPONSES &&
+                ((answer->seen[last >> 3] >> (last & 7)) & 1u);
+    if (!drawn) tb_order_read_timeout(engine, qpn, psn, range, cycle);
+  }
+
   /* A re-request asks only for responses still missing. A complete READ that is not acknowledged
      is sent again whole by a round. */
   if (opcode == TB_OP_READ_REQ && !(answer->complete && !acknowledged)) {
     uint32_t offset = tb_read_be(ext + 20, 4);
-    int mtu = gm_qp_mtu(engine, qpn);
-    uint32_t index = mtu > 0 ? offset / (uint32_t)mtu : 0;
+    uint32_t index = range;
     if (mtu > 0 && offset % (uint32_t)mtu != 0) {
       snprintf(text, sizeof(text), "engine %d QP %u READ PSN 0x%06x re-requested at offset %u, not a response boundary",
                engine, qpn, psn, offset);

@@ -169,27 +169,38 @@ int tb_send_inject(int d, int qpn, int psn, int opcode, int ssn, int imm, int ke
 /* Kinds of round: none open, a go-back that sends every outstanding PSN, or holes and single PSNs */
 enum { TB_ROUND_NONE, TB_ROUND_GOBACK, TB_ROUND_SELECTED };
 
-/* Rounds started by a frame taken, rounds taken as a timeout's, READ re-requests drawn by responses */
-enum { TB_ORDER_TRIGGERED, TB_ORDER_TIMEOUT, TB_ORDER_REREQUEST };
+/* Events that can start a round: a go-back from a PSN, a round of holes, or one PSN alone */
+enum { TB_EVENT_GOBACK, TB_EVENT_HOLES, TB_EVENT_SINGLE };
+
+/* Rounds started by a frame taken, rounds taken as a timeout's, READ re-requests drawn by responses,
+   and passes of covered READ and atomic resends taken as a timeout's */
+enum { TB_ORDER_TRIGGERED, TB_ORDER_TIMEOUT, TB_ORDER_REREQUEST, TB_ORDER_READ_TIMEOUT, TB_ORDER_KINDS };
+
+typedef struct {
+  int kind;
+  uint32_t from;
+} tb_order_event;
 
 typedef struct {
   uint32_t base;
   uint32_t next;
   uint32_t last;
   int round;
-  int triggers;
-  int trigger_kind;
-  uint32_t trigger_from;
+  int events;
+  tb_order_event event[TB_ORDER_TRIGGERS];
   uint32_t cum;
   uint32_t floor;
   int bitmap;
   int faults;
+  int read_pass;
+  uint32_t read_last;
+  uint32_t read_range;
   uint8_t marked[TB_ORDER_PSNS / 8];
   uint8_t sent[TB_ORDER_PSNS / 8];
 } tb_order;
 
 static tb_order *tb_orders[GM_ENGINES][GM_QPS];
-static long long tb_order_counts[GM_ENGINES][3];
+static long long tb_order_counts[GM_ENGINES][TB_ORDER_KINDS];
 static int tb_order_shown;
 
 static int tb_order_bit(const uint8_t *map, uint32_t offset) {
@@ -228,6 +239,47 @@ void tb_order_qp(int engine, uint32_t qpn, uint32_t send_psn) {
   }
   memset(order, 0, sizeof(tb_order));
   order->base = send_psn & TB_PSN_MASK;
+}
+
+/* The lowest offset from which every PSN up to offset is settled or a READ that has had a response */
+static uint32_t tb_order_clear_from(int engine, uint32_t qpn, const tb_order *order, uint32_t offset,
+                                    uint32_t lowest) {
+  while (offset > lowest) {
+    uint32_t below = offset - 1;
+    if (!tb_order_settled(order, below) &&
+        !tb_read_answered(engine, qpn, (order->base + below) & TB_PSN_MASK)) {
+      break;
+    }
+    offset = below;
+  }
+  return offset;
+}
+
+/* The oldest waiting event that can start a round whose first resend is offset, or -1. A go-back
+   starts at its PSN and passes over settled PSNs only, and a single resend is its own PSN. */
+static int tb_order_match(int engine, uint32_t qpn, const tb_order *order, uint32_t offset,
+                          int *goback) {
+  uint32_t lowest = offset;
+  uint32_t clear;
+  int found = -1;
+  int i;
+  for (i = 0; i < order->events; i++) {
+    if (order->event[i].kind == TB_EVENT_GOBACK && order->event[i].from < lowest) {
+      lowest = order->event[i].from;
+    }
+  }
+  clear = tb_order_clear_from(engine, qpn, order, offset, lowest);
+  *goback = 1;
+  for (i = 0; i < order->events; i++) {
+    const tb_order_event *event = &order->event[i];
+    int fits = event->kind == TB_EVENT_HOLES ||
+               (event->kind == TB_EVENT_SINGLE && event->from == offset) ||
+               (event->kind == TB_EVENT_GOBACK && event->from <= offset && event->from >= clear);
+    if (!fits) continue;
+    if (event->kind != TB_EVENT_GOBACK) *goback = 0;
+    if (found < 0) found = i;
+  }
+  return found;
 }
 
 /* Every PSN a go-back leaves out between two of its resends must be settled */
@@ -278,6 +330,25 @@ void tb_order_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, long 
     return;
   }
 
+  /* Take a resend of a selective NAK's own PSN as a round of its own, which may come between the
+     resends of another round, unless it is the next PSN of an open go-back */
+  {
+    int i;
+    for (i = 0; i < order->events; i++) {
+      int next_of_goback;
+      if (order->event[i].kind != TB_EVENT_SINGLE || order->event[i].from != offset) continue;
+      next_of_goback = order->round == TB_ROUND_GOBACK && offset > order->last &&
+                       tb_order_clear_from(engine, qpn & 0xFFFFu, order, offset, order->last + 1) ==
+                           order->last + 1;
+      tb_order_counts[engine][TB_ORDER_TRIGGERED]++;
+      memmove(&order->event[i], &order->event[i + 1],
+              sizeof(tb_order_event) * (size_t)(order->events - i - 1));
+      order->events--;
+      if (next_of_goback || order->round == TB_ROUND_NONE) order->last = offset;
+      return;
+    }
+  }
+
   /* Continue the open round in PSN order */
   if (order->round != TB_ROUND_NONE && offset > order->last) {
     if (order->round == TB_ROUND_GOBACK) tb_order_gap(engine, qpn, order, order->last + 1, offset, cycle);
@@ -285,16 +356,20 @@ void tb_order_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, long 
     return;
   }
 
-  /* Start a round on a NAK or an ACK with SACK ranges taken since the last round started */
-  if (order->triggers > 0) {
-    tb_order_counts[engine][TB_ORDER_TRIGGERED]++;
-    order->round = order->triggers == 1 ? order->trigger_kind : TB_ROUND_SELECTED;
-    if (order->round == TB_ROUND_GOBACK && offset > order->trigger_from) {
-      tb_order_gap(engine, qpn, order, order->trigger_from, offset, cycle);
+  /* Start a round on a NAK or an ACK with SACK ranges taken since the last round started, which
+     fits the PSN the round starts at */
+  {
+    int goback;
+    int found = tb_order_match(engine, qpn & 0xFFFFu, order, offset, &goback);
+    if (found >= 0) {
+      tb_order_counts[engine][TB_ORDER_TRIGGERED]++;
+      order->round = goback ? TB_ROUND_GOBACK : TB_ROUND_SELECTED;
+      memmove(&order->event[found], &order->event[found + 1],
+              sizeof(tb_order_event) * (size_t)(order->events - found - 1));
+      order->events--;
+      order->last = offset;
+      return;
     }
-    order->triggers--;
-    order->last = offset;
-    return;
   }
 
   /* Otherwise only a timeout starts a round, at the oldest PSN neither acknowledged nor marked */
@@ -313,8 +388,10 @@ void tb_order_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, long 
   }
   snprintf(text, sizeof(text),
            "sent PSN 0x%06x again at cycle %lld after PSN 0x%06x of its round, with no NAK, SACK "
-           "range or timeout to start another (oldest outstanding PSN 0x%06x)",
-           psn, cycle, (order->base + order->last) & TB_PSN_MASK, (order->base + lowest) & TB_PSN_MASK);
+           "range or timeout that starts a round there (oldest outstanding PSN 0x%06x, %d events "
+           "waiting)",
+           psn, cycle, (order->base + order->last) & TB_PSN_MASK, (order->base + lowest) & TB_PSN_MASK,
+           order->events);
   tb_order_fail(engine, qpn, order, text);
   order->round = TB_ROUND_SELECTED;
   order->last = offset;
@@ -327,7 +404,7 @@ void tb_order_ack(int engine, uint32_t qpn, const uint8_t *ext, int ignored, int
   uint32_t nak;
   int sacks;
   int range;
-  int kind = TB_ROUND_NONE;
+  int kind;
   uint32_t from = 0;
   if (!order) return;
   cum = (tb_order_be(ext + 1, 3) + 1 - order->base) & TB_PSN_MASK;
@@ -346,18 +423,23 @@ void tb_order_ack(int engine, uint32_t qpn, const uint8_t *ext, int ignored, int
 
   /* Note the round this frame can start */
   if (ext[0] == TB_SYNDROME_SEQUENCE || ext[0] == TB_SYNDROME_RNR) {
-    kind = TB_ROUND_GOBACK;
+    kind = TB_EVENT_GOBACK;
     from = nak;
   } else if (ignored) {
-    kind = TB_ROUND_GOBACK;
+    kind = TB_EVENT_GOBACK;
     from = order->cum;
-  } else if (ext[0] == TB_SYNDROME_SELECTIVE || sacks > 0) {
-    kind = TB_ROUND_SELECTED;
+  } else if (sacks > 0) {
+    kind = TB_EVENT_HOLES;
+  } else if (ext[0] == TB_SYNDROME_SELECTIVE) {
+    kind = TB_EVENT_SINGLE;
+    from = nak;
+  } else {
+    return;
   }
-  if (kind == TB_ROUND_NONE) return;
-  if (order->triggers < TB_ORDER_TRIGGERS) order->triggers++;
-  order->trigger_kind = kind;
-  order->trigger_from = from < TB_ORDER_PSNS ? from : 0;
+  if (order->events >= TB_ORDER_TRIGGERS) return;
+  order->event[order->events].kind = kind;
+  order->event[order->events].from = from < TB_ORDER_PSNS ? from : 0;
+  order->events++;
 }
 
 /* A READ or atomic response taken: without a bitmap it acknowledges its request and every PSN before */
@@ -378,8 +460,33 @@ int tb_order_answered_ack(int engine, uint32_t qpn, uint32_t psn) {
   return offset < TB_ORDER_PSNS && offset < order->floor;
 }
 
-/* Rounds by trigger (0), rounds taken as a timeout's (1) and READ re-requests (2) */
-long long tb_order_count(int engine, int which) { return tb_order_counts[engine][which % 3]; }
+/* A READ or atomic sent again after an ACK covered it, with its response incomplete and not drawn
+   by its last response. Only a timeout's round does that, and one round takes the requests and
+   ranges in increasing order, so a step back starts another pass. */
+void tb_order_read_timeout(int engine, uint32_t qpn, uint32_t psn, uint32_t range, long long cycle) {
+  tb_order *order = tb_orders[engine][qpn & 0xFFFFu];
+  uint32_t offset;
+  if (!order) return;
+  offset = (psn - order->base) & TB_PSN_MASK;
+  if (!order->read_pass || offset < order->read_last ||
+      (offset == order->read_last && range <= order->read_range)) {
+    tb_order_counts[engine][TB_ORDER_READ_TIMEOUT]++;
+    if (tb_order_shown++ < TB_ORDER_SHOWN) {
+      printf("tb: order: engine %d QP %u sent READ or atomic PSN 0x%06x again at cycle %lld after "
+             "an ACK covered it, with its response incomplete, taken as a timeout's\n",
+             engine, qpn, psn, cycle);
+    }
+  }
+  order->read_pass = 1;
+  order->read_last = offset;
+  order->read_range = range;
+}
+
+/* Rounds by trigger (0), rounds taken as a timeout's (1), READ re-requests (2) and READ or atomic
+   passes taken as a timeout's (3) */
+long long tb_order_count(int engine, int which) {
+  return tb_order_counts[engine][which % TB_ORDER_KINDS];
+}
 
 void tb_order_reset(int engine) {
   memset(tb_order_counts[engine], 0, sizeof(tb_order_counts[engine]));
