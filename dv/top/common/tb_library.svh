@@ -4,6 +4,7 @@ import "DPI-C" function longint tb_order_count(
   input int engine,
   input int which
 );
+import "DPI-C" function void tb_order_reset(input int engine);
 import "DPI-C" function int tb_link_drop_count(
   input int d,
   input int qpn,
@@ -685,9 +686,17 @@ task automatic final_checks(input bit exact_drops = 1);
     void'(tb_mem_compare(e));
   end
   for (int e = 0; e < ENGINES; e++) begin
+    logic [31:0] timeouts;
     $display(
-        "tb: engine %0d transmit order: %0d rounds started by a NAK or SACK range, %0d taken as a timeout's, %0d READ re-requests",
-        e, tb_order_count(e, 0), tb_order_count(e, 1), tb_order_count(e, 2));
+        "tb: engine %0d transmit order: %0d rounds started by a NAK or SACK range, %0d taken as a timeout's, %0d READ re-requests, %0d READ or atomic passes taken as a timeout's",
+        e, tb_order_count(e, 0), tb_order_count(e, 1), tb_order_count(e, 2), tb_order_count(e, 3));
+
+    // Compare the rounds taken as a timeout's with the timeouts the engine counted
+    reg_read(e, REG_TIMEOUTS, timeouts);
+    check(tb_order_count(e, 1) <= longint'(timeouts) && tb_order_count(e, 3) <= longint'(timeouts),
+          $sformatf(
+          "engine %0d TIMEOUTS %0d covers the %0d go-back rounds and %0d READ or atomic passes taken as a timeout's",
+          e, timeouts, tb_order_count(e, 1), tb_order_count(e, 3)));
   end
   $display("tb: probe the window of one QP on each engine with forged WRITEs");
   for (int e = 0; e < ENGINES; e++) probe_window(e);
@@ -708,6 +717,8 @@ endtask
 task automatic reset_both();
   rst_n[0] = 1'b0;
   rst_n[1] = 1'b0;
+  tb_order_reset(0);
+  tb_order_reset(1);
   wait_cycles(8);
   @(posedge clk);
   rst_n[0] <= 1'b1;
