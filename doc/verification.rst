@@ -1446,6 +1446,18 @@ Test plan
        exactly two READ requests
      - DR-27
      - Passes on the RTL (seed 1, CI form)
+   * - ``read_timeout_many``
+     - Trials of one QP (4 in the CI form, 12 in the full form) at a random
+       MTU with a 60-tick timeout, each ringing four to seven READs of 1
+       byte to 3 MTUs with one doorbell. The link drops the first answer of
+       two to five READs before the last, either all its responses or only
+       the last one, and the last READ is answered whole, so its response
+       acknowledges every READ before it. One timeout must re-request every
+       incomplete READ: all READs complete, TIMEOUTS rises by exactly 1 and
+       each lost READ is re-requested once
+     - Timeouts, READ
+     - Fails on the RTL: TIMEOUTS rises by the number of READs with lost
+       responses in every trial (seed 1, CI form). Known issue
 
 The READ and atomic responder has a unit testbench, ``tb_read_atomic``, with
 models of the translation port, the DMA (one read beat a cycle over both
