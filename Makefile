@@ -32,7 +32,7 @@ test-macros:
 # Every test in its full form, then the throughput and recovery figures, then the two-engine
 # tests on the macro build
 regress:
-	python3 dv/scripts/run_tests.py --full --build build/regress --seed $(SEED) --timeout 7200 \
+	python3 dv/scripts/run_tests.py --full --build build/regress --seed $(SEED) --timeout 7200 $(if $(JOBS),--jobs $(JOBS)) \
 	  --top-build-jobs $(TOP_BUILD_JOBS) $(TESTS); \
 	status=$$?; \
 	grep -h -e '^tb: throughput ' -e '^tb: other clients' build/regress/throughput/sim.log || status=1; \
