@@ -82,6 +82,7 @@ module gdr_rsp_seq
     output logic rspseq_regs_drop_rnr,
     output logic rspseq_regs_access_err,
     output logic rspseq_regs_qp_error,
+    output logic rspseq_regs_fail_access_err,
 
     // Pool levels
     output logic [        BMP_W:0] rspseq_regs_free_bitmaps,
@@ -620,6 +621,15 @@ module gdr_rsp_seq
   end
 
   assign fail_err_valid = fail_send != '0;
+
+  // Count the access NAK of each listed failure once, as its error event is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rspseq_regs_fail_access_err <= 1'b0;
+    end else begin
+      rspseq_regs_fail_access_err <= fail_err_valid && fail_err_ready;
+    end
+  end
 
   // An ACK request waits until the translations of every ticket before its
   // bound are known. Then an ACK or NAK of a listed QP that came after the
