@@ -372,25 +372,16 @@ so a confirm never waits behind a send.
 
 Client operations also wait for room in the miss entries and the pending
 pool, because they are never dropped. Two entries of each are kept for
-client 0 of pipeline B, the scheduler's turns, confirms and missing ranges,
-and four more miss entries for received packets. Client 0 and received
-packets share both reserves, so every other client issues only while at
-least eight miss entries and four pool entries are free, plus one of each
-for every client operation in the lookup stages. A received packet that needs a new miss entry is dropped only when fewer than
-three are free, or four while a client of the other pipeline is in its
-lookup stage. A turn names a QP that the scheduler's ready set pins, so it
-hits, and a confirm or missing range held on that port would otherwise
-hold the turns behind it. Doorbells
-(``PB_SQ_DB`` from the doorbell slave) come on a client port of their own.
-When doorbells of QPs that miss in a set whose four ways are pinned hold
-every entry they may take, they wait on that port. The turns that end the
-pins still issue, and an ACK for a QP that was evicted from that set still
-finds a miss entry instead of being dropped, because a dropped ACK would
-let the QP's timeout send acknowledged PSNs again. The waiting doorbell
-takes a way once a pin ends or once the cache's eviction request releases
-one, as described under "Pinning and victims" below. The doorbell slave
-holds its ready low only while the doorbell port holds a record that has
-not issued.
+client 0 of pipeline B, the scheduler's turns, confirms and missing ranges.
+A turn names a QP that the scheduler's ready set pins, so it hits, and a
+confirm or missing range held on that port would otherwise hold the turns
+behind it. Doorbells (``PB_SQ_DB`` from the doorbell slave) come on a
+client port of their own. When doorbells of QPs that miss in a set whose
+four ways are pinned hold every other entry, they wait on that port, and
+the turns that end the pins still issue. The waiting doorbell takes a way
+once a pin ends or once the cache's eviction request releases one, as
+described under "Pinning and victims" below. The doorbell slave holds its
+ready low only while the doorbell port holds a record that has not issued.
 
 Pipeline A carries request packets (HEAD, TAIL, FULL), receive doorbells,
 receive WQE returns, ACK flushes, error events from pipeline B and QP
@@ -538,14 +529,8 @@ new slot. A ready-set pin can last as long as the QP has work, so the cache
 then names one ready QP of that set on ``ctx_sched_evict_req``. The
 scheduler drops that QP from the ready set after its current packet and
 releases its pin. The waiting miss is retried as soon as the pin is
-released, and it takes the way. Misses whose pending list holds a received
-packet are searched ahead of the others and retried at once whenever the
-scheduler releases a slot. A search for any other miss gives up a free way
-while a miss of the same set that holds a received packet waits, so a way
-freed in a pinned set goes to a waiting ACK before a waiting doorbell, and
-the ACKs of QPs evicted from a busy set do not accumulate in the miss
-entries. The QP returns to the ready set when a later write of its REQ or a doorbell makes
-it ready again.
+released, and it takes the way. The QP returns to the ready set when a later
+write of its REQ or a doorbell makes it ready again.
 Its wake event waits until the miss that displaced it has taken the way,
 then misses and refills like any other event.
 

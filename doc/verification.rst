@@ -2136,17 +2136,6 @@ arbitration, a fixed reserved cycle in four, the parser took runs of up to
 count of parser slots it passes with 600 of 2,397 slots (25.0%) and runs
 of at most three (``make test``, ``ctx_cache``, seed 1).
 
-The directed case ``ctx_ack_passes_waiting_doorbells`` pins the four ways
-of one set and rings doorbells of 20 other QPs of that set until one waits
-at its port. It then sends one ACK to each of four more QPs of the set and
-one to a cached QP of another set. No ACK may be dropped, the ACK of the
-cached QP must execute within 200 cycles, and once the pins end, every
-waiting ACK must execute before any of the waiting doorbells. Without the
-packet reserve of the miss entries and the victim engine's search order,
-13 doorbells issue, three of the four ACKs are dropped and the doorbells
-take the ways first, so the case fails. With them, 9 doorbells issue before
-one waits and the case passes (``ctx_cache``, seed 1).
-
 The pacing wheel testbench (``dv/unit/rate_pace``) drives
 ``gdr_rate_pace`` alone with a tick every four cycles and a fire port that
 is ready three cycles in four. It checks that 40 deadlines within the

@@ -584,7 +584,6 @@ module gdr_ctx_cache
   logic fail_mark_set;
 
   logic [MISS_ENTRIES-1:0] vic_req_valid;
-  logic [MISS_ENTRIES-1:0] vic_req_urgent;
   ctx_victim_kind_e [MISS_ENTRIES-1:0] vic_req_kind;
   logic [MISS_ENTRIES-1:0][QPN_W-1:0] vic_req_qpn;
   logic [MISS_ENTRIES-1:0][SLOT_W-1:0] vic_req_slot;
@@ -643,7 +642,6 @@ module gdr_ctx_cache
       .replay_failed       (replay_failed),
       .entry_slot          (entry_slot),
       .vic_req_valid       (vic_req_valid),
-      .vic_req_urgent      (vic_req_urgent),
       .vic_req_kind        (vic_req_kind),
       .vic_req_qpn         (vic_req_qpn),
       .vic_req_slot        (vic_req_slot),
@@ -742,7 +740,6 @@ module gdr_ctx_cache
       .freeze_valid             (freeze_valid),
       .freeze_set               (freeze_set),
       .req_valid                (vic_req_valid),
-      .req_urgent               (vic_req_urgent),
       .req_kind                 (vic_req_kind),
       .req_qpn                  (vic_req_qpn),
       .req_slot                 (vic_req_slot),

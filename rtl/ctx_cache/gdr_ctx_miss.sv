@@ -40,7 +40,6 @@ module gdr_ctx_miss
 
     // Victim engine
     output logic               [MISS_ENTRIES-1:0]             vic_req_valid,
-    output logic               [MISS_ENTRIES-1:0]             vic_req_urgent,
     output ctx_victim_kind_e   [MISS_ENTRIES-1:0]             vic_req_kind,
     output logic               [MISS_ENTRIES-1:0][ QPN_W-1:0] vic_req_qpn,
     output logic               [MISS_ENTRIES-1:0][SLOT_W-1:0] vic_req_slot,
@@ -114,7 +113,6 @@ module gdr_ctx_miss
 
   localparam int GUARD = 2;
   localparam int TURN_RESERVE = 2;
-  localparam int PACKET_RESERVE = 4;
   localparam int DROP_DEPTH = 4;
   localparam int DROP_COUNT_W = $clog2(DROP_DEPTH + 1);
 
@@ -169,13 +167,11 @@ module gdr_ctx_miss
   assign b_client_s1 = b_lookup.valid && (b_lookup.ctl.source == SRC_CLIENT);
   assign guaranteed_s1 = 2'(a_client_s1) + 2'(b_client_s1);
 
-  // Stop the clients that can wait at their ports above a reserve for the scheduler's client 0
-  // and, in the miss entries, a second one for received packets. Client 0 and received packets
-  // share both. Doorbells and timer expiries that wait for a way of a pinned set then never take
-  // the entries an ACK needs, and the turns that end those pins still issue.
+  // Keep a reserve that only the scheduler's client 0 may use. Misses that wait for a way of a
+  // pinned set can then hold every other entry, and the turns that end those pins still issue.
   assign room_guaranteed = (pool_free >= POOL_CNT_W'(guaranteed_s1) +
       POOL_CNT_W'(GUARD + TURN_RESERVE)) && (miss_free >= MISS_CNT_W'(guaranteed_s1) +
-      MISS_CNT_W'(GUARD + TURN_RESERVE + PACKET_RESERVE));
+      MISS_CNT_W'(GUARD + TURN_RESERVE));
   assign room_turn = (pool_free >= POOL_CNT_W'(guaranteed_s1) + POOL_CNT_W'(GUARD)) &&
       (miss_free >= MISS_CNT_W'(guaranteed_s1) + MISS_CNT_W'(GUARD));
 
@@ -394,19 +390,12 @@ module gdr_ctx_miss
   // ------------------------------------------------------------ entries
 
   logic [MISS_ENTRIES-1:0] appending;
-  logic [MISS_ENTRIES-1:0] packet_joins;
-  logic a_packet_s1, b_packet_s1;
-
-  assign a_packet_s1 = a_verdict.append && (a_lookup.ctl.source == SRC_PARSER);
-  assign b_packet_s1 = b_verdict.append && (b_lookup.ctl.source == SRC_PARSER);
 
   always_comb begin
     for (int entry = 0; entry < MISS_ENTRIES; entry++) begin
       appending[entry] = a_cam[entry] && a_lookup.valid || b_cam[entry] && b_lookup.valid ||
           (a_verdict.append && a_verdict.append_miss == MISS_W'(entry)) ||
           (b_verdict.append && b_verdict.append_miss == MISS_W'(entry));
-      packet_joins[entry] = (a_packet_s1 && a_verdict.append_miss == MISS_W'(entry)) ||
-          (b_packet_s1 && b_verdict.append_miss == MISS_W'(entry));
     end
   end
 
@@ -426,7 +415,6 @@ module gdr_ctx_miss
       .b_alloc_qpn      (b_lookup.ctl.qpn),
       .b_alloc_slot     (b_lookup.slot),
       .appending        (appending),
-      .packet_joins     (packet_joins),
       .e_valid          (e_valid),
       .e_active         (e_active),
       .e_qpn            (e_qpn),
@@ -436,7 +424,6 @@ module gdr_ctx_miss
       .replay_failed    (replay_failed),
       .entry_slot       (entry_slot),
       .vic_req_valid    (vic_req_valid),
-      .vic_req_urgent   (vic_req_urgent),
       .vic_req_kind     (vic_req_kind),
       .vic_req_qpn      (vic_req_qpn),
       .vic_req_slot     (vic_req_slot),

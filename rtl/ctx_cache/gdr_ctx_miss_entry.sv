@@ -21,7 +21,6 @@ module gdr_ctx_miss_entry
     input logic       [       QPN_W-1:0] b_alloc_qpn,
     input logic       [      SLOT_W-1:0] b_alloc_slot,
     input logic       [MISS_ENTRIES-1:0] appending,
-    input logic       [MISS_ENTRIES-1:0] packet_joins,
 
     // Entries seen by the lookups
     output logic [MISS_ENTRIES-1:0]            e_valid,
@@ -37,7 +36,6 @@ module gdr_ctx_miss_entry
 
     // Victim engine
     output logic               [MISS_ENTRIES-1:0]             vic_req_valid,
-    output logic               [MISS_ENTRIES-1:0]             vic_req_urgent,
     output ctx_victim_kind_e   [MISS_ENTRIES-1:0]             vic_req_kind,
     output logic               [MISS_ENTRIES-1:0][ QPN_W-1:0] vic_req_qpn,
     output logic               [MISS_ENTRIES-1:0][SLOT_W-1:0] vic_req_slot,
@@ -103,7 +101,6 @@ module gdr_ctx_miss_entry
   logic [MISS_ENTRIES-1:0] e_slot_valid;
   logic [MISS_ENTRIES-1:0] e_placed;
   logic [MISS_ENTRIES-1:0] e_vic_want;
-  logic [MISS_ENTRIES-1:0] e_packet;
   ctx_victim_kind_e [MISS_ENTRIES-1:0] e_vic_kind;
   logic [MISS_ENTRIES-1:0] e_read_need;
   logic [MISS_ENTRIES-1:0] e_read_done;
@@ -154,7 +151,6 @@ module gdr_ctx_miss_entry
       wr_qpn[entry] = e_wb_qpn[entry];
       vic_req_valid[entry] = e_vic_want[entry] && !e_release_a_want[entry] &&
           !e_release_b_want[entry] && !e_release_settle[entry];
-      vic_req_urgent[entry] = e_packet[entry];
       vic_req_kind[entry] = e_vic_kind[entry];
       vic_req_qpn[entry] = e_qpn[entry];
       vic_req_slot[entry] = e_slot[entry];
@@ -253,7 +249,6 @@ module gdr_ctx_miss_entry
       e_slot_valid <= '0;
       e_placed <= '0;
       e_vic_want <= '0;
-      e_packet <= '0;
       e_vic_kind <= {MISS_ENTRIES{VIC_SEARCH}};
       e_read_need <= '0;
       e_read_done <= '0;
@@ -299,7 +294,6 @@ module gdr_ctx_miss_entry
           e_placed[entry] <= alloc_mode == ALLOC_MODIFY;
           e_vic_want[entry] <= alloc_mode != ALLOC_MODIFY;
           e_vic_kind[entry] <= (alloc_mode == ALLOC_DESTROY) ? VIC_EVICT : VIC_SEARCH;
-          e_packet[entry] <= packet_joins[entry];
           e_read_need[entry] <= alloc_mode != ALLOC_DESTROY;
           e_release_a_want[entry] <= alloc_mode == ALLOC_DESTROY;
           e_release_b_want[entry] <= alloc_mode == ALLOC_DESTROY;
@@ -313,9 +307,6 @@ module gdr_ctx_miss_entry
           e_fill_a_done[entry] <= 1'b0;
           e_fill_b_done[entry] <= 1'b0;
         end else begin
-          // Mark a list that holds a received packet
-          if (packet_joins[entry]) e_packet[entry] <= 1'b1;
-
           // Victim decided
           if (vic_res_valid && vic_res.miss == MISS_W'(entry)) begin
             e_vic_want[entry] <= 1'b0;

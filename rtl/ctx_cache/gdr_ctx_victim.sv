@@ -20,7 +20,6 @@ module gdr_ctx_victim
 
     // Requests of the miss entries
     input logic             [MISS_ENTRIES-1:0]             req_valid,
-    input logic             [MISS_ENTRIES-1:0]             req_urgent,
     input ctx_victim_kind_e [MISS_ENTRIES-1:0]             req_kind,
     input logic             [MISS_ENTRIES-1:0][ QPN_W-1:0] req_qpn,
     /* verilator lint_off UNUSEDSIGNAL */  // the set comes with the QPN
@@ -95,8 +94,6 @@ module gdr_ctx_victim
   logic tags_rd_en;
 
   logic [MISS_ENTRIES-1:0] eligible;
-  logic [MISS_ENTRIES-1:0] eligible_urgent;
-  logic [MISS_ENTRIES-1:0] pick_req;
   logic [MISS_ENTRIES-1:0] blocked;
   logic [BLOCK_PERIOD_W-1:0] block_timer;
   logic release_wait;
@@ -109,9 +106,6 @@ module gdr_ctx_victim
   ctx_victim_kind_e cur_kind;
   logic [QPN_W-1:0] cur_qpn;
   logic [WAY_W-1:0] cur_way;
-  logic cur_urgent;
-  logic cur_yield;
-  logic [MISS_ENTRIES-1:0] packet_in_set;
 
   logic [SLOTS-1:0] sched_pin;
   logic [SLOTS-1:0] dirty;
@@ -123,7 +117,6 @@ module gdr_ctx_victim
   logic [WAYS-1:0] way_sched_only;
   logic [WAYS-1:0] way_failed;
   logic decide;
-  logic way_found;
   logic found;
   logic [WAY_W-1:0] found_way;
   logic evict_candidate_valid;
@@ -173,17 +166,12 @@ module gdr_ctx_victim
   assign eligible   = req_valid & ~blocked;
   assign pick_valid = eligible != '0;
 
-  // Serve lists that hold a received packet first. A way freed in a pinned set then goes to a
-  // waiting ACK ahead of the doorbells, so the ACKs of evicted QPs do not pile up in the entries.
-  assign eligible_urgent = eligible & req_urgent;
-  assign pick_req = (eligible_urgent != '0) ? eligible_urgent : eligible;
-
   gdr_rr_arb #(
       .N(MISS_ENTRIES)
   ) u_pick_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (pick_req),
+      .req        (eligible),
       .grant_en   (tags_rd_en),
       /* verilator lint_off PINCONNECTEMPTY */  // the index is enough
       .grant_valid(),
@@ -203,7 +191,6 @@ module gdr_ctx_victim
       cur_kind <= VIC_SEARCH;
       cur_qpn <= '0;
       cur_way <= '0;
-      cur_urgent <= 1'b0;
     end else begin
       unique case (state)
         V_INIT: begin
@@ -219,7 +206,6 @@ module gdr_ctx_victim
             cur_kind <= req_kind[pick_index];
             cur_qpn <= req_qpn[pick_index];
             cur_way <= req_slot[pick_index][WAY_W-1:0];
-            cur_urgent <= req_urgent[pick_index];
           end
         end
         V_HOLD: begin
@@ -239,40 +225,8 @@ module gdr_ctx_victim
     if (state == V_HOLD) tags_q <= tags_rd;
   end
 
-  // Let a search without a received packet give way to one with a packet in the same set. The
-  // victim engine takes one entry at a time, so the order of picks alone would let a doorbell
-  // whose decision is under way take the way that a pin released for a waiting ACK.
-  always_comb begin
-    for (int entry = 0; entry < MISS_ENTRIES; entry++) begin
-      packet_in_set[entry] = req_valid[entry] && req_urgent[entry] &&
-          (req_kind[entry] == VIC_SEARCH) && (ctx_set(req_qpn[entry]) == ctx_set(cur_qpn));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cur_yield <= 1'b0;
-    end else if (state == V_HOLD) begin
-      cur_yield <= !cur_urgent && (cur_kind == VIC_SEARCH) && (packet_in_set != '0);
-    end
-  end
-
   // Retry a pinned set after a pause, so its freezes stay rare, and at once when the scheduler
-  // lets go of the slot it was asked for, before the QP can win its pin back. Lists that hold
-  // a received packet also retry at once whenever the scheduler lets go of any slot, or a
-  // search gives a free way up to them.
-  logic sched_unpin;
-  logic [MISS_ENTRIES-1:0] blocked_new;
-  logic [MISS_ENTRIES-1:0] unblocked;
-
-  assign sched_unpin = sched_ctx_pin_valid && !sched_ctx_pin_set && sched_pin[sched_ctx_pin_slot];
-
-  always_comb begin
-    blocked_new = '0;
-    if (decide && !found) blocked_new[cur_miss] = 1'b1;
-    unblocked = (sched_unpin || (decide && way_found && cur_yield)) ? req_urgent : '0;
-  end
-
+  // lets go of the slot it was asked for, before the QP can win its pin back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       blocked <= '0;
@@ -281,8 +235,8 @@ module gdr_ctx_victim
       block_timer <= block_timer + 1'b1;
       if ((block_timer == '1) || release_seen) begin
         blocked <= '0;
-      end else begin
-        blocked <= (blocked | blocked_new) & ~unblocked;
+      end else if (decide && !found) begin
+        blocked[cur_miss] <= 1'b1;
       end
     end
   end
@@ -320,7 +274,7 @@ module gdr_ctx_victim
 
   // Choose the way
   always_comb begin
-    way_found = 1'b0;
+    found = 1'b0;
     found_way = '0;
     evict_candidate_valid = 1'b0;
     evict_candidate_way = '0;
@@ -328,7 +282,7 @@ module gdr_ctx_victim
       VIC_SEARCH: begin
         for (int pos = 0; pos < WAYS; pos++) begin
           if (!way_pinned[cur_lru[pos]] && !way_failed[cur_lru[pos]]) begin
-            way_found = 1'b1;
+            found = 1'b1;
             found_way = cur_lru[pos];
           end
           if (way_sched_only[cur_lru[pos]]) begin
@@ -338,21 +292,20 @@ module gdr_ctx_victim
         end
         for (int way = WAYS - 1; way >= 0; way--) begin
           if (!way_valid[way] && !way_pinned[way]) begin
-            way_found = 1'b1;
+            found = 1'b1;
             found_way = WAY_W'(way);
           end
         end
       end
       default: begin
         found_way = cur_way;
-        way_found = !way_pinned[found_way];
+        found = !way_pinned[found_way];
         evict_candidate_valid = way_sched_only[found_way];
         evict_candidate_way = found_way;
       end
     endcase
   end
 
-  assign found = way_found && !cur_yield;
   assign found_slot = ctx_slot(ctx_set(cur_qpn), found_way);
 
   always_comb begin
@@ -403,7 +356,7 @@ module gdr_ctx_victim
       end else if (block_timer == '1) begin
         release_watch <= release_watch + 1'b1;
       end
-    end else if (decide && !way_found && evict_candidate_valid) begin
+    end else if (decide && !found && evict_candidate_valid) begin
       ctx_sched_evict_req_valid <= 1'b1;
       ctx_sched_evict_req_slot  <= ctx_slot(ctx_set(cur_qpn), evict_candidate_way);
     end

@@ -2383,12 +2383,25 @@ module tb_ctx_cache;
     wait (b_directed_left == 0);
   endtask
 
-  // Ring QPs of the pinned set, one doorbell at a time, until one waits at its port
-  task automatic ring_until_waiting(int count);
+  // Doorbells of twenty QPs that miss in a set whose four ways the scheduler pins fill the
+  // miss entries and wait. A turn of a pinned QP must still issue and execute, because only
+  // turns end those pins.
+  task automatic ctx_turn_passes_waiting_misses();
+    localparam int WAITING_QPS = 20;
     localparam int STUCK_CYCLES = 300;
+    localparam int TURN_BOUND = 100;
+    localparam int HOLD_DELAY = 1_000_000;
+    int failed_before;
     int posted;
+    failed_before = failed;
+    $display(
+        "tb_ctx_cache: ctx_turn_passes_waiting_misses, %0d doorbells missing in pinned set 0x%0h",
+        WAITING_QPS, PIN_SET);
+    pin_senders(HOLD_DELAY);
+
+    // Ring the missing QPs until a doorbell cannot issue
     posted = 0;
-    for (int q = 4; q < 4 + count; q++) begin
+    for (int q = 4; q < 4 + WAITING_QPS; q++) begin
       longint offered;
       b_flood_qpn[PB_CL_SCHED_DB] = q * 256 + PIN_SET;
       b_flood_left[PB_CL_SCHED_DB] = 1;
@@ -2399,23 +2412,6 @@ module tb_ctx_cache;
     end
     $display("tb_ctx_cache: %0d doorbells issued before one waited", posted);
     check(b_flood_left[PB_CL_SCHED_DB] != 0, "a doorbell waits for a way of the pinned set");
-  endtask
-
-  // Doorbells of twenty QPs that miss in a set whose four ways the scheduler pins fill the
-  // miss entries and wait. A turn of a pinned QP must still issue and execute, because only
-  // turns end those pins.
-  task automatic ctx_turn_passes_waiting_misses();
-    localparam int WAITING_QPS = 20;
-    localparam int TURN_BOUND = 100;
-    localparam int HOLD_DELAY = 1_000_000;
-    int failed_before;
-    failed_before = failed;
-    $display(
-        "tb_ctx_cache: ctx_turn_passes_waiting_misses, %0d doorbells missing in pinned set 0x%0h",
-        WAITING_QPS, PIN_SET);
-    pin_senders(HOLD_DELAY);
-
-    ring_until_waiting(WAITING_QPS);
 
     // A turn of the first pinned sender
     timed_turn(PIN_SET, TURN_BOUND,
@@ -2426,85 +2422,6 @@ module tb_ctx_cache;
     wait (b_flood_left[PB_CL_SCHED_DB] == 0);
     drain("ctx_turn_passes_waiting_misses");
     report_case("ctx_turn_passes_waiting_misses", failed_before);
-  endtask
-
-  // ACKs of four QPs that miss in a pinned set while doorbells of that set wait for its ways.
-  // The doorbells must leave the ACKs their entries, an ACK of a cached QP behind them must
-  // still execute, and the ACKs must take the ways before the doorbells once the pins end.
-  task automatic ctx_ack_passes_waiting_doorbells();
-    localparam int WAITING_QPS = 20;
-    localparam int ACK_QPS = 4;
-    localparam int STREAM_BOUND = 200;
-    localparam int HOLD_DELAY = 1_000_000;
-    localparam int CACHED_QP = 32'h00E3;
-    int failed_before;
-    int dropped_before;
-    int rx_before;
-    int ack_first;
-    int ack_ids[$];
-    longint drops_before;
-    int doorbell_first;
-    int doorbell_last;
-    longint ack_done;
-    longint doorbell_start;
-    longint pushed;
-    failed_before = failed;
-    $display(
-        "tb_ctx_cache: ctx_ack_passes_waiting_doorbells, %0d ACKs and %0d doorbells missing in pinned set 0x%0h",
-        ACK_QPS, WAITING_QPS, PIN_SET);
-    directed_setup();
-    load_qp(CACHED_QP);
-    pin_senders(HOLD_DELAY);
-
-    doorbell_first = int'(next_id);
-    ring_until_waiting(WAITING_QPS);
-    doorbell_last = int'(next_id) - 1;
-
-    // Send one ACK to each of four more QPs of the set, then one to a cached QP
-    dropped_before = dropped_packets;
-    drops_before = drops_miss;
-    rx_before = b_rx_executed;
-    ack_first = int'(next_id);
-    for (int q = 0; q < ACK_QPS; q++) rx_script.push_back('{(24 + q) * 256 + PIN_SET, 1, RXE_FULL});
-    rx_script.push_back('{CACHED_QP, 1, RXE_FULL});
-    pushed = cycle;
-    while (b_rx_executed == rx_before && cycle - pushed < STREAM_BOUND) wait_cycles(1);
-    for (int id = ack_first; id < int'(next_id); id++) begin
-      if (id_kind[id] == K_FULL && id_key.exists(id) && id_key[id] != key_of(1, CACHED_QP))
-        ack_ids.push_back(id);
-    end
-    check(ack_ids.size() == ACK_QPS, $sformatf("%0d ACKs to missing QPs accepted",
-                                               ack_ids.size()));
-    check(b_rx_executed == rx_before + 1, $sformatf(
-          "ACK of the cached QP executed within %0d cycles behind the waiting ACKs",
-          STREAM_BOUND));
-    wait_cycles(50);
-    check(drops_miss == drops_before && dropped_packets == dropped_before, $sformatf(
-          "%0d ACKs dropped while doorbells wait for the pinned set",
-          dropped_packets - dropped_before));
-
-    // Let the senders go. The waiting ACKs take the freed ways first.
-    doorbell_start = cycle;
-    unpin_senders();
-    wait (b_flood_left[PB_CL_SCHED_DB] == 0);
-    drain("ctx_ack_passes_waiting_doorbells");
-    ack_done = 0;
-    foreach (ack_ids[i]) begin
-      check(exec_cycle.exists(ack_ids[i]), $sformatf("ACK %0d executed", i));
-      if (exec_cycle.exists(ack_ids[i]) && exec_cycle[ack_ids[i]] > ack_done)
-        ack_done = exec_cycle[ack_ids[i]];
-    end
-    for (int id = doorbell_first; id <= doorbell_last; id++) begin
-      if (exec_cycle.exists(id) && exec_cycle[id] > doorbell_start) begin
-        check(exec_cycle[id] > ack_done, $sformatf(
-              "doorbell %0d took a way at cycle %0d before the last waiting ACK at %0d",
-              id - doorbell_first,
-              exec_cycle[id],
-              ack_done
-              ));
-      end
-    end
-    report_case("ctx_ack_passes_waiting_doorbells", failed_before);
   endtask
 
   // A DESTROY in READY waits for the ready-set pin of its QP, and the scheduler lets go of
@@ -2742,7 +2659,6 @@ module tb_ctx_cache;
     ctx_send_passes_full_retx();
     ctx_error_passes_full_retx_errors();
     ctx_turn_passes_waiting_misses();
-    ctx_ack_passes_waiting_doorbells();
     ctx_turn_passes_destroy();
     ctx_release_waits_for_exec_room();
     ctx_cfg_reload_waits_for_exec_room();
