@@ -1456,8 +1456,7 @@ Test plan
        incomplete READ: all READs complete, TIMEOUTS rises by exactly 1 and
        each lost READ is re-requested once
      - Timeouts, READ
-     - Fails on the RTL: TIMEOUTS rises by the number of READs with lost
-       responses in every trial (seed 1, CI form). Known issue
+     - Passes (seed 1, CI form)
 
 The READ and atomic responder has a unit testbench, ``tb_read_atomic``, with
 models of the translation port, the DMA (one read beat a cycle over both
@@ -2263,7 +2262,9 @@ from the model.
        draw exactly one access NAK naming its WRITE's PSN with ``cum_psn``
        one below it, no ACK covering it and no other NAK, and nothing may
        be written. RX_ACCESS_ERRORS and NAK_TX must equal the number of QPs
-     - Known issue. The NAK and ACK checks pass at 4 and 8 QPs (seed 1, CI form)
+     - Passes (seed 1, CI form). It does not reach more failures than the
+       sequence tracker's four list entries, because the failing QPs'
+       contexts are cached
    * - ``sched_error_fetched``
      - 40 QPs (TIMER_TICK 16, ``timeout_ticks`` 50, retry limit 1,
        ``sq_log_size`` 3) whose peers are in ERROR ring eight WRITEs each,
@@ -2271,7 +2272,7 @@ from the model.
        status 4, the rest FLUSHED). A fresh QP whose peer answers then
        rings four WRITEs, which must be sent and complete within 40,000
        cycles. The full form runs three such rounds
-     - Known issue
+     - Passes (seed 1, CI form)
    * - ``sched_error_fetched_loopback``
      - 58 looped-back pairs with ``timeout_ticks`` 4 and retry limit 1 each
        post a WRITE, a SEND, a READ and a WRITE with immediate both ways.
@@ -2279,7 +2280,7 @@ from the model.
        keeps only entry order and the statuses OK, FLUSHED and 4, and the
        test counts every QP's requester entries in the CQ. All four must
        be written. The full form runs three rounds of new pairs
-     - Known issue
+     - Passes (seed 1, CI form)
    * - ``error_assert_loopback``
      - 12 looped-back pairs (36 in the full form) send WRITEs, SENDs and
        READs both ways over a loop that loses 1% of frames, with memory at
@@ -2289,7 +2290,8 @@ from the model.
        OK or with the status of the error, and every other outcome comes
        from the model. The test fails on any assertion of the bound
        checkers
-     - Not run after its last change. At seed 1 in the CI form no assertion fired
+     - Passes (seed 1, CI form). It has not been seen to reach the
+       assertions it aims at
    * - ``destroy_holes_rounds``
      - 16 pairs with every copy of each pair's first PSN dropped, then
        rounds of DESTROY in READY, MODIFY to RESET or ERROR and DESTROY.

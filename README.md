@@ -35,9 +35,10 @@ asked for what is missing.
   kind of operation waits for its own set of execute readies (an error
   event, release or doorbell of pipeline B only for the retransmission
   unit's completion-run queue), the scheduler's new-job queue is reserved when a send turn is
-  offered, doorbells enter pipeline B on a port of their own, and two miss
+  offered, doorbells enter pipeline B on a port of their own, two miss
   entries and two pending entries are kept for the scheduler's turns,
-  confirms and missing ranges. A send waits only for the scheduler, and the
+  confirms and missing ranges. A DESTROY's releases and a MODIFY's CFG reload issue only
+  while the execute stages they write have room. A send waits only for the scheduler, and the
   receive WQE fetch queue is not part of pipeline A's ready.
 - Responder sequence tracking over a 24-bit PSN window of 256: out-of-order
   packets accepted into a pool of 256 bitmaps of 256 bits, duplicates found
@@ -59,7 +60,8 @@ asked for what is missing.
 - Send scheduler with inline and fetched WQEs, round robin over a ready set,
   segmentation at 1, 2 and 4 KB, PSN assignment, timer entries. Each cache
   slot's scheduler state belongs to one QP and is flushed when the cache
-  hands the slot to another, a DB_SQ_INLINE record without `inline_data`
+  hands the slot to another, a QP that leaves READY or enters the error
+  state gives back the WQEs fetched for it, a DB_SQ_INLINE record without `inline_data`
   is fetched as a DB_SQ is, each QP's packets, first copies and resends,
   reach the framer in the order their jobs were made, and no packet starts
   while CONTROL.ENABLE is 0 (one gate with the new-job credit). A slot that
@@ -72,7 +74,9 @@ asked for what is missing.
   before a retransmission leaves, every retransmission charged to the rate
   limiter at its confirm, SACK ranges broadcast to the transmit side so that
   a waiting retransmission they cover is withdrawn, timeouts and the retry
-  limit, error flush, completion walker. Every ACK that shows new marks
+  limit, error flush, completion walker. A timeout re-requests the missing
+  ranges of every open READ and atomic below the acknowledged PSN in one
+  round. Every ACK that shows new marks
   starts its hole round. A round's later jobs wait only for READ and
   atomic lookups of their own QP. Retransmissions carry the QP's
   oldest unacknowledged PSN, a round sends again a READ or atomic whose
@@ -257,7 +261,11 @@ forms) on this version unless a line says otherwise.
   mend that kept miss and pending entries for received ACKs and made them
   wait instead of dropping passed both tests but stopped
   `retx_hole_many_qps` for good (255 QPs with a hole each, no frame after
-  cycle 37,424, TIMEOUTS 0), so it was not taken.
+  cycle 37,424, TIMEOUTS 0), so it was not taken. A second mend kept four
+  more miss entries for received packets and gave a way freed in a pinned
+  set to a waiting ACK first. Both tests still failed with it, and
+  `retx_hole_many_qps` stopped for good in the same way (no frame after
+  cycle 36,924), so it was taken out too.
 - READs and atomics sent again after a covering ACK (`retx_wire_order`,
   `retx_order_random`): with PSN +2 of a QP lost once, the go-back sends
   the WRITE packets in order, but the READs and atomics of the round still
@@ -270,6 +278,10 @@ forms) on this version unless a line says otherwise.
   not cure `retx_wire_order` and made `read_set_responses` send a READ
   again after its response was complete, so it was taken out. In random
   go-back runs (`retx_order_random`, seed 1) a QP's PSN goes back more often than NAKs and timeouts start rounds.
+  The bench's Rule RX-1 check now also flags a covered READ or atomic that
+  is sent again while its response is incomplete outside a timeout's round,
+  so `read_set_responses` (one such resend with TIMEOUTS 0) and
+  `retx_goback_mix` (five with TIMEOUTS 3) fail for the same cause.
 - QP commands with work in flight (`destroy_inflight`): a DESTROY no
   longer waits for a turn or packet held in its own pending list
   (`destroy_holes` and `destroy_holes_rounds` pass in both forms), but when
@@ -277,18 +289,21 @@ forms) on this version unless a line says otherwise.
   with READs, atomics, parked SENDs and fetched receive WQEs in flight, the
   reused QP of engine 0 never answers its peer, the peer's entries end with
   status 4 and FLUSHED, memory differs from the model and the last
-  DESTROYs are not done. Not traced. An operation that passes a DESTROY of
+  DESTROYs are not done. Not traced. By reading, an operation of the
+  destroyed QP that reads the line back after the final DESTROY could
+  write the old RSP and REQ over the new line (not confirmed). An operation that passes a DESTROY of
   a QP in RESET or ERROR executes after the DESTROY released the line's
   pool entries, and nothing asserts that it takes none.
-- `error_storm_loopback`: with QPs of four causes moved to error at once on
-  the looped-back engine, engine 0's memory differed from the model in 877
-  bytes on a build that also held the ACK mend above, and it failed again
-  in the CI run on this version's RTL (seed 1, CI form). Not traced. `error_storm`, the same across two engines, passes in its
-  CI form, but its full form (64 QPs a cause) sees engine 0 write host
-  memory that no message, context or queue owns and memory that differs
-  from the model, and one QP of engine 1 writes status 3 where retry limit
-  exceeded is expected. Not traced, so errors on many QPs at once can
-  corrupt host memory on this version.
+- Error storms (`error_storm` full form, `error_storm_loopback`): when a
+  QP sends WRITEs at PSNs p, p+1 and p+2 and p+1 fails the region check,
+  the responder's access NAK names p+1 but carries cum_psn p−1, so the
+  requester completes the good WRITE at p with status 3 and the WRITE is
+  never placed, and the WRITE at p+2 is placed in memory that no message
+  owns (traced on the frames of both tests, seed 1). Acknowledged PSNs
+  are also sent again after a timeout in the looped-back run. Not mended,
+  so errors on many QPs at once can lose and corrupt data on this
+  version. `error_storm_loopback` passed in its CI form at seed 1 on a
+  build that also held a cache change that was then taken out.
 - `small_stream_loss` (DR-44): one lost message of a stream of small WRITEs
   with immediate is not recovered by the SACK round alone. A resend reads
   its WQE and payload again from host memory, so the hole stays open about
@@ -309,19 +324,29 @@ forms) on this version unless a line says otherwise.
   queue only while its four-entry error queue has room, and that queue
   drains only as `PA_ERROR` into pipeline A, whose ready includes room in
   the sequence tracker's placement queue, so a burst of failing packets
-  could close a loop inside pipeline A. Timer expiries, confirms,
+  could close a loop inside pipeline A (more than four placement retire
+  errors, such as DMA write errors, fill the error queue, then placement's
+  queues back up into the sequence tracker's placement queue). Timer expiries, confirms,
   retransmission turns and retired-request events still wait for room in
   queues they do not write, all drained outside both pipelines. The
   scheduler's turns need miss-entry room at issue although they hit, so confirms for
   evicted QPs that take the last entries could hold them back. The bench's
-  transmit-order check takes a backward step with no NAK as a timeout's
-  round without comparing it with TIMEOUTS, counts every sequence NAK as a
-  round start, and leaves first copies out of the rounds, and its Rule RX-1
-  check does not flag a whole READ or atomic resend while its response is
-  incomplete and exempts a late packet whenever the receive port was held
-  back. With more than four QPs failing translation at once, the extra
+  transmit-order check cannot tell from the ports when a round ends or
+  when a PSN was given, so a sequence NAK that arrives during a round may
+  still start a round, first copies are ordered only among themselves, an
+  ACK with SACK ranges still excuses any step back, TIMEOUTS is compared
+  per engine and not per QP, and the Rule RX-1 exemption for a request the
+  engine has taken and not answered also covers ACKs being coalesced.
+  With more than four QPs failing translation at once, the extra
   ones fall back to an access NAK
-  that names ePSN and their later packets are not held back, and READ
+  that names ePSN and their later packets are not held back (their WRITE
+  is acknowledged). Holding the commit until a list entry frees would
+  deadlock, because an entry frees only when its error event's markers pass
+  the ACK and completion queues, which wait for every earlier ticket, the
+  held one included, so a mend needs a list as large as the 64-ticket
+  window and a refusal at the execute stage. `recv_fail_many` (four and
+  eight QPs failing back to back with their contexts cached) passes, so it
+  does not reach this case, and READ
   response placement on the requester is not held after a failed packet
   of the same request. One QP's translation miss still delays the ACKs of
   every QP, because placement joins translations in ticket order.
@@ -334,7 +359,13 @@ forms) on this version unless a line says otherwise.
   QPs. A QP whose receive WQE fetch found the fetch queue full, or whose
   idle WQEs were taken back, drops its next SEND and recovers by a
   go-back or, if no fetch was started, by its timeout. The carried oldest
-  PSN can move back on the wire (allowed by the specification).
+  PSN can move back on the wire (allowed by the specification). A QP
+  moved to RESET with WQEs left unsent holds no buffered WQEs but may stay
+  pinned in the cache until DESTROY, and a stopped QP's give-back of its
+  buffered WQEs waits behind the round robin like other pokes. The receive
+  queue's command flush queue has no room count and relies on QP commands
+  running one at a time, and a MODIFY is reported done a few cycles before
+  its CFG reload reaches pipeline A's execute stage.
 - Not reproduced: `rsp_atomic_gate` (placement waiting on an atomic that
   cannot run) and `send_end_refused` (a SEND end refused for want of a
   message-end record) pass on the previous version too, so they do not
