@@ -2262,9 +2262,7 @@ from the model.
        draw exactly one access NAK naming its WRITE's PSN with ``cum_psn``
        one below it, no ACK covering it and no other NAK, and nothing may
        be written. RX_ACCESS_ERRORS and NAK_TX must equal the number of QPs
-     - Passes (seed 1, CI form). It does not reach more failures than the
-       sequence tracker's four list entries, because the failing QPs'
-       contexts are cached
+     - Known issue
    * - ``sched_error_fetched``
      - 40 QPs (TIMER_TICK 16, ``timeout_ticks`` 50, retry limit 1,
        ``sq_log_size`` 3) whose peers are in ERROR ring eight WRITEs each,

@@ -344,9 +344,10 @@ forms) on this version unless a line says otherwise.
   deadlock, because an entry frees only when its error event's markers pass
   the ACK and completion queues, which wait for every earlier ticket, the
   held one included, so a mend needs a list as large as the 64-ticket
-  window and a refusal at the execute stage. `recv_fail_many` (four and
-  eight QPs failing back to back with their contexts cached) passes, so it
-  does not reach this case, and READ
+  window and a refusal at the execute stage. `recv_fail_many` fails for
+  this reason: with four and then eight QPs failing back to back, one QP of
+  each group gets an ACK covering its refused WRITE, and RX_ACCESS_ERRORS
+  misses their NAKs (10 of 12), and READ
   response placement on the requester is not held after a failed packet
   of the same request. One QP's translation miss still delays the ACKs of
   every QP, because placement joins translations in ticket order.
