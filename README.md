@@ -51,7 +51,7 @@ asked for what is missing.
   placement knows the packet's translations, and a failed translation is
   reported by an access NAK that names the packet's PSN. Nothing of a
   packet whose translation fails is written, nor any later packet of its
-  QP while the failure is listed (four QPs at once). A message end that
+  QP while the failure is listed (up to three QPs at once, since placement reports a failure only while two of the four list entries are free). A message end that
   would find no message-end record is refused before RSP is written.
 - Coalesced ACKs, NAKs and CNPs.
 - Per-QP token buckets cut by CNPs and recovered in steps, with the
@@ -337,7 +337,7 @@ forms) on this version unless a line says otherwise.
   ACK with SACK ranges still excuses any step back, TIMEOUTS is compared
   per engine and not per QP, and the Rule RX-1 exemption for a request the
   engine has taken and not answered also covers ACKs being coalesced.
-  With more than four QPs failing translation at once, the extra
+  With more than three QPs failing translation at once, the extra
   ones fall back to an access NAK
   that names ePSN and their later packets are not held back (their WRITE
   is acknowledged). Holding the commit until a list entry frees would
