@@ -302,8 +302,10 @@ forms) on this version unless a line says otherwise.
   owns (traced on the frames of both tests, seed 1). Acknowledged PSNs
   are also sent again after a timeout in the looped-back run. Not mended,
   so errors on many QPs at once can lose and corrupt data on this
-  version. `error_storm_loopback` passed in its CI form at seed 1 on a
-  build that also held a cache change that was then taken out.
+  version. `error_storm_loopback` fails in its CI form on this version
+  (seed 1: status 3 on good WRITEs and writes to memory that no message
+  owns), and passed only on a build that also held a cache change that was
+  then taken out.
 - `small_stream_loss` (DR-44): one lost message of a stream of small WRITEs
   with immediate is not recovered by the SACK round alone. A resend reads
   its WQE and payload again from host memory, so the hole stays open about
