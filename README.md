@@ -193,14 +193,17 @@ in every cycle but the one after a read, so a late use of read data fails
 on both builds.
 
 A fresh-clone run of `.ci/run` on this version's RTL, 8 cores with an
-empty HOME, beside `make regress`, passed in 2,579 s: make lint 74 s, make
-test (92 unit benches and two-engine tests passed, 8 listed known issues
-failed), make elab 26 s and make mutants-ci 909 s (45 rows killed, 2
-proved equivalent, 2 survived as waived). `make regress
-TOP_BUILD_JOBS=4` on the same RTL had not finished when this version was
-landed: every unit bench and the full forms that had ended passed
-or failed as listed, except `error_storm`, whose full form failed (now
-listed). The two-engine bench drives the
+empty HOME, beside `make regress`, ran make lint (passed, 77 s), make test
+(94 unit benches and two-engine tests passed, 10 listed known issues
+failed, and `recv_fail_many` failed, which this run showed and which was
+listed after it, 2,674 s), make elab (passed, 45 s) and make mutants-ci
+(41 of 49 rows ended when this version was landed: 37 killed, 2 proved
+equivalent, 2 survived as waived). `make regress TOP_BUILD_JOBS=3 JOBS=3`
+on the same RTL had not finished when this version was landed: every
+unit bench passed, and the five two-engine full forms that had ended
+passed (`error_assert_loopback`, `destroy_holes_rounds`,
+`sched_error_fetched_loopback`, `atomic_oldest_psn`, `destroy_holes`).
+The two-engine bench drives the
 host-driver ports from one process per channel group, which cut its build
 from about 1,660 s to 770 s on 3 jobs and made it simulate about six times
 faster.
