@@ -555,9 +555,12 @@ a lookup and is done at once when the line is cached or already being
 filled. MODIFY holds later events of the QP while it reads bytes 0 to 63
 again, writes pipeline A's CFG copy itself and pipeline B's copy through an
 internal operation, so each pipeline switches between the operations before
-and after the command. DESTROY first releases the line's pool entries
-unless the QP is live (see below). It then waits for the slot's pins to
-drain (asking the scheduler to release a ready-set pin), writes RSP and REQ
+and after the command. The miss entry issues B's copy after A's, and the
+command is done when pipeline B writes its copy, so both pipelines use the
+new CFG by then. A failed read is reported at that write as well. DESTROY
+first releases the line's pool entries unless the QP is live (see below).
+It then waits for the slot's pins to drain (asking the scheduler to release
+a ready-set pin), writes RSP and REQ
 back only when the slot is dirty, and clears the tag. Until the tag is
 cleared, an operation of the QP whose lookup hits the slot passes the
 DESTROY and executes on the cached line. Turns, confirms and received

@@ -841,6 +841,11 @@ module gdr_ctx_cache
       .dma_ctx_wr_done_err  (dma_ctx_wr_done_err)
   );
 
+  // Tell the sequencer when pipeline B has written its QP's CFG
+  logic b_cfg_written;
+
+  assign b_cfg_written = b_wr_cfg_en && (b_wr_qpn == a_cmd_op.qpn);
+
   gdr_ctx_cmd u_cmd (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -864,7 +869,8 @@ module gdr_ctx_cache
       .cmd_err           (cmd_err),
       .cmd_set_failed    (cmd_set_failed),
       .a_release_seen    (a_release_seen),
-      .b_release_seen    (b_release_seen)
+      .b_release_seen    (b_release_seen),
+      .b_cfg_written     (b_cfg_written)
   );
 
 endmodule

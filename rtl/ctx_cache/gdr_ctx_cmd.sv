@@ -37,7 +37,10 @@ module gdr_ctx_cmd
 
     // A release of this sequencer at the execute stage of each pipeline
     input logic a_release_seen,
-    input logic b_release_seen
+    input logic b_release_seen,
+
+    // Pipeline B writes the CFG of the command's QP
+    input logic b_cfg_written
 );
 
   typedef enum logic [2:0] {
@@ -46,7 +49,8 @@ module gdr_ctx_cmd
     C_RESULT,
     C_BACKOFF,
     C_WAIT,
-    C_RELEASE
+    C_RELEASE,
+    C_SETTLE
   } cmd_state_e;
 
   localparam int BACKOFF_W = 4;
@@ -165,7 +169,12 @@ module gdr_ctx_cmd
           if (backoff == '0) state <= C_ISSUE;
         end
         C_WAIT: begin
-          if (cmd_done && !load_q) begin
+          if (cmd_done && !load_q && cmd_q != QPC_DESTROY) begin
+            // The miss entry ends a fill when pipeline B takes it, or at a failed read, before
+            // the new CFG is written. Pipeline A takes its copy first, so B's write covers both.
+            state <= C_SETTLE;
+            fill_err_q <= cmd_err;
+          end else if (cmd_done && !load_q) begin
             state <= C_IDLE;
             ctx_regs_cmd_done <= 1'b1;
             ctx_regs_cmd_err <= cmd_err || fill_err_q;
@@ -185,6 +194,13 @@ module gdr_ctx_cmd
             state <= C_ISSUE;
             load_q <= 1'b0;
             fill_err_q <= cmd_err;
+          end
+        end
+        C_SETTLE: begin
+          if (b_cfg_written) begin
+            state <= C_IDLE;
+            ctx_regs_cmd_done <= 1'b1;
+            ctx_regs_cmd_err <= fill_err_q;
           end
         end
         default: begin

@@ -988,12 +988,14 @@ module tb_ctx_cache;
   // MODIFY read failed and left its line as zeros in RESET
   int cmd_flushes;
   bit cmd_flush_held;
+  longint cmd_flush_cycle;
 
   always @(posedge clk) begin
     if (rst_n && cmd_flush_valid) begin
       logic [2559:0] line;
       gdr_cfg_t cfg;
       cmd_flushes++;
+      cmd_flush_cycle = cycle;
       if (rspseq_hold) cmd_flush_held = 1;
       line = line_of(int'(cmd_flush_qpn));
       cfg  = line[511:0];
@@ -2542,12 +2544,36 @@ module tb_ctx_cache;
     wait_cmds(5_000, "MODIFY ends once pipeline A has room");
     check(!last_cmd_err, "MODIFY to ERROR succeeded");
 
-    // Let the reload reach the execute stage, which it does a few cycles after the done
     wait_cycles(20);
     check(cmd_flushes == flushes + 1, $sformatf("one flush for the MODIFY, %0d seen",
                                                  cmd_flushes - flushes));
     drain("ctx_cfg_reload_waits_for_exec_room");
     report_case("ctx_cfg_reload_waits_for_exec_room", failed_before);
+  endtask
+
+  // A MODIFY of a cached QP is done only once its new CFG has passed the execute stage of
+  // both pipelines. Pipeline A shows its reload by the flush of a QP leaving READY.
+  task automatic ctx_modify_done_after_reload();
+    localparam int MODIFY_QP = 32'h0D4B;
+    int failed_before;
+    int flushes;
+    failed_before = failed;
+    $display("tb_ctx_cache: ctx_modify_done_after_reload on QP 0x%0h", MODIFY_QP);
+    directed_setup();
+    run_both(MODIFY_QP, 1);
+
+    // Move the cached QP to ERROR and wait for the command
+    write_state(MODIFY_QP, QPS_ERROR);
+    flushes = cmd_flushes;
+    run_cmd(MODIFY_QP, QPC_MODIFY);
+    check(!last_cmd_err, "MODIFY to ERROR succeeded");
+    check(cmd_flushes == flushes + 1, $sformatf("one flush for the MODIFY, %0d seen",
+                                                 cmd_flushes - flushes));
+    check(cmd_flushes == flushes + 1 && cmd_flush_cycle < cmd_done_cycle, $sformatf(
+          "MODIFY done at cycle %0d, after pipeline A took the new CFG at cycle %0d",
+          cmd_done_cycle, cmd_flush_cycle));
+    drain("ctx_modify_done_after_reload");
+    report_case("ctx_modify_done_after_reload", failed_before);
   endtask
 
   // Random traffic, resets and the full-pool and fill-error phases
@@ -2662,6 +2688,7 @@ module tb_ctx_cache;
     ctx_turn_passes_destroy();
     ctx_release_waits_for_exec_room();
     ctx_cfg_reload_waits_for_exec_room();
+    ctx_modify_done_after_reload();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
              misses, evictions, wb_pulses, writebacks);
