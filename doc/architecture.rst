@@ -855,7 +855,10 @@ queued as one flush, the slots are freed and ``rq_consumer`` and
 flushes the new WQEs the same way. A MODIFY that moves a cached QP out of
 READY makes ``gdr_recv_queue`` issue a ``PA_RWQE`` with the flush flag in
 ``aux`` for the QP, so a QP moved to ERROR flushes at once even when no
-packet or doorbell of it follows. A walker writes one flushed entry a
+packet or doorbell of it follows. The four-place queue of these flushes
+drains only through a pipeline A client port, and each MODIFY pushes at most
+one flush before it is done, so ``gdr_ctx_cmd`` takes a command only while
+``rq_ctx_flush_room`` shows a free place. A walker writes one flushed entry a
 cycle, in index order, in the cycles when no other responder completion is
 queued, so the entries of a QP stay behind its earlier completions. The
 first entry has status remote invalid request when a SEND at

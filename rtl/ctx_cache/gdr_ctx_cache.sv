@@ -35,6 +35,7 @@ module gdr_ctx_cache
     // QP moved out of READY by a command, in pipeline A order
     output logic             ctx_rspseq_cmd_flush_valid,
     output logic [QPN_W-1:0] ctx_rspseq_cmd_flush_qpn,
+    input  logic             rq_ctx_flush_room,
 
     // Pipeline B execute stage
     output logic         ctx_exec_b_valid,
@@ -850,6 +851,7 @@ module gdr_ctx_cache
       .clk               (clk),
       .rst_n             (rst_n),
       .init_done         (init_done),
+      .flush_room        (rq_ctx_flush_room),
       .regs_ctx_cmd_valid(regs_ctx_cmd_valid),
       .regs_ctx_cmd_ready(regs_ctx_cmd_ready),
       .regs_ctx_cmd      (regs_ctx_cmd),

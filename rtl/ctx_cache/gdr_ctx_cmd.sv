@@ -9,6 +9,9 @@ module gdr_ctx_cmd
 
     input logic init_done,
 
+    // The receive queue has a place for the flush of a MODIFY
+    input logic flush_room,
+
     input  logic                    regs_ctx_cmd_valid,
     output logic                    regs_ctx_cmd_ready,
     input  gdr_qp_cmd_e             regs_ctx_cmd,
@@ -68,7 +71,7 @@ module gdr_ctx_cmd
   logic a_seen;
   logic b_seen;
 
-  assign regs_ctx_cmd_ready = init_done && (state == C_IDLE);
+  assign regs_ctx_cmd_ready = init_done && flush_room && (state == C_IDLE);
 
   // Lookup of the command or of its LOAD, then the releases of a MODIFY
   assign cmd_exec = (state == C_RELEASE);

@@ -19,8 +19,9 @@ module gdr_recv_queue
     output logic      rq_seq_fetch_room,
 
     // QPs that a command took out of READY
-    input logic             ctx_rq_flush_valid,
-    input logic [QPN_W-1:0] ctx_rq_flush_qpn,
+    input  logic             ctx_rq_flush_valid,
+    input  logic [QPN_W-1:0] ctx_rq_flush_qpn,
+    output logic             rq_ctx_flush_room,
 
     // Buffer length of a handle, for the execute stage
     input  logic [RQ_HANDLE_W-1:0] seq_rq_len_handle,
@@ -87,15 +88,15 @@ module gdr_recv_queue
       .almost_full(unused_fetch_almost_full)
   );
 
-  // Queue the QPs to flush. Commands run one at a time, so four places
-  // are plenty.
+  // Queue the QPs to flush. Commands run one at a time and each pushes at most one flush
+  // before it is done, so a command starts only while a place is free.
   rq_return_t                             flush_in;
   rq_return_t                             flush;
   logic                                   flush_valid;
   logic                                   flush_pop;
   logic                                   unused_flush_in_ready;
   logic                                   unused_flush_almost_full;
-  logic       [$clog2(FLUSH_DEPTH+1)-1:0] unused_flush_count;
+  logic       [$clog2(FLUSH_DEPTH+1)-1:0] flush_count;
 
   assign flush_in.qpn = ctx_rq_flush_qpn;
   assign flush_in.index = '0;
@@ -114,9 +115,11 @@ module gdr_recv_queue
       .out_valid  (flush_valid),
       .out_ready  (flush_pop),
       .out_data   (flush),
-      .count      (unused_flush_count),
+      .count      (flush_count),
       .almost_full(unused_flush_almost_full)
   );
+
+  assign rq_ctx_flush_room = flush_count < ($clog2(FLUSH_DEPTH + 1))'(FLUSH_DEPTH);
 
   // Keep one place for the request that the execute stage has already decided
   assign rq_seq_fetch_room = fetch_fill < FETCH_COUNT_W'(FETCH_DEPTH - 1);

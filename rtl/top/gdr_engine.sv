@@ -186,6 +186,7 @@ module gdr_engine
   gdr_rsp_t rspseq_ctx_rsp_next;
   logic rspseq_ctx_exec_ready;
   logic ctx_rspseq_cmd_flush_valid;
+  logic rq_ctx_flush_room;
   logic [QPN_W-1:0] ctx_rspseq_cmd_flush_qpn;
   logic pa_client_valid[PA_CLIENTS];
   logic pa_client_ready[PA_CLIENTS];
@@ -653,6 +654,7 @@ module gdr_engine
       .rspseq_ctx_exec_ready     (rspseq_ctx_exec_ready),
       .ctx_rspseq_cmd_flush_valid(ctx_rspseq_cmd_flush_valid),
       .ctx_rspseq_cmd_flush_qpn  (ctx_rspseq_cmd_flush_qpn),
+      .rq_ctx_flush_room         (rq_ctx_flush_room),
       .ctx_exec_b_valid          (ctx_exec_b_valid),
       .ctx_exec_b                (ctx_exec_b),
       .ctx_exec_b_failed         (ctx_exec_b_failed),
@@ -807,6 +809,7 @@ module gdr_engine
       .rq_seq_fetch_room   (rq_recv_fetch_room),
       .ctx_rq_flush_valid  (ctx_rspseq_cmd_flush_valid),
       .ctx_rq_flush_qpn    (ctx_rspseq_cmd_flush_qpn),
+      .rq_ctx_flush_room   (rq_ctx_flush_room),
       .seq_rq_len_handle   (recv_rq_len_handle),
       .rq_seq_len          (rq_recv_len),
       .seq_rq_read_valid   (recv_rq_read_valid),

@@ -49,6 +49,7 @@ module tb_ctx_cache;
   logic a_exec_ready;
   logic cmd_flush_valid;
   logic [QPN_W-1:0] cmd_flush_qpn;
+  logic flush_room;
   logic b_exec_valid;
   logic b_exec_failed;
   gdr_pb_exec_t b_exec;
@@ -106,6 +107,7 @@ module tb_ctx_cache;
       .rspseq_ctx_exec_ready     (a_exec_ready),
       .ctx_rspseq_cmd_flush_valid(cmd_flush_valid),
       .ctx_rspseq_cmd_flush_qpn  (cmd_flush_qpn),
+      .rq_ctx_flush_room         (flush_room),
       .ctx_exec_b_valid          (b_exec_valid),
       .ctx_exec_b                (b_exec),
       .ctx_exec_b_failed         (b_exec_failed),
@@ -2576,6 +2578,31 @@ module tb_ctx_cache;
     report_case("ctx_modify_done_after_reload", failed_before);
   endtask
 
+  // A command starts only while the receive queue has a place for the flush it may push
+  task automatic ctx_cmd_waits_for_flush_room();
+    localparam int MODIFY_QP = 32'h0E5D;
+    localparam int HOLD_CYCLES = 300;
+    int failed_before;
+    failed_before = failed;
+    $display("tb_ctx_cache: ctx_cmd_waits_for_flush_room on QP 0x%0h", MODIFY_QP);
+    directed_setup();
+    run_both(MODIFY_QP, 1);
+
+    // Fill the flush queue, then ask for a MODIFY to ERROR
+    write_state(MODIFY_QP, QPS_ERROR);
+    flush_room <= 1'b0;
+    cmd_script.push_back(MODIFY_QP * 4 + int'(QPC_MODIFY));
+    wait_cycles(HOLD_CYCLES);
+    check(cmd_valid && cmd_sent == cmd_finished, "MODIFY not taken while the flush queue is full");
+
+    // Free a place and let the MODIFY end
+    flush_room <= 1'b1;
+    wait_cmds(5_000, "MODIFY ends once the flush queue has a place");
+    check(!last_cmd_err, "MODIFY to ERROR succeeded");
+    drain("ctx_cmd_waits_for_flush_room");
+    report_case("ctx_cmd_waits_for_flush_room", failed_before);
+  endtask
+
   // Random traffic, resets and the full-pool and fill-error phases
   task automatic random_phases();
     exec_ready_rate = 85;
@@ -2655,6 +2682,7 @@ module tb_ctx_cache;
     directed_latency_seen = 0;
     first_burst_accept = 0;
     rx_cell = 0;
+    flush_room = 1'b1;
     rst_n = 1'b0;
     wait_cycles(4);
     rst_n = 1'b1;
@@ -2689,6 +2717,7 @@ module tb_ctx_cache;
     ctx_release_waits_for_exec_room();
     ctx_cfg_reload_waits_for_exec_room();
     ctx_modify_done_after_reload();
+    ctx_cmd_waits_for_flush_room();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
              misses, evictions, wb_pulses, writebacks);

@@ -8,6 +8,9 @@ module tb_recv_queue;
   localparam int MEM_LATENCY = 400;
   localparam int QPS = 8;
   localparam int CYCLES = 1_000_000;
+  localparam int FLUSH_PLACES = 4;
+  localparam int FLUSH_GAP = 8;
+  localparam int FLUSH_HOLD = 200;
 
   logic                                                clk;
   logic                                                rst_n;
@@ -30,6 +33,7 @@ module tb_recv_queue;
   gdr_dma_rdata_t                                      rd_data;
   logic                                                flush_valid;
   logic           [        QPN_W-1:0]                  flush_qpn;
+  logic                                                flush_room;
   logic                                                rwqe_valid;
   logic                                                rwqe_ready;
   gdr_pa_op_t                                          rwqe;
@@ -53,6 +57,7 @@ module tb_recv_queue;
       .rq_seq_fetch_room   (fetch_room),
       .ctx_rq_flush_valid  (flush_valid),
       .ctx_rq_flush_qpn    (flush_qpn),
+      .rq_ctx_flush_room   (flush_room),
       .seq_rq_len_handle   (len_handle),
       .rq_seq_len          (len),
       .seq_rq_read_valid   (read_valid),
@@ -272,10 +277,24 @@ module tb_recv_queue;
     end
   end
 
-  // Take a QP out of READY now and then, one command at a time as the cache does
+  // Take a QP out of READY now and then, one command at a time as the cache does. A command
+  // waits only for a place in the flush queue, so under flush_burst the next flush follows as
+  // soon as the unit shows room, without waiting for pipeline A to take the last one.
+  bit flush_burst;
+  int flush_gap;
+
   always @(negedge clk) begin
     flush_valid <= 1'b0;
-    if (rst_n && flush_expected.size() == 0 && $urandom_range(
+    flush_gap   <= flush_gap + 1;
+    if (rst_n && flush_burst && flush_room && flush_gap >= FLUSH_GAP && !flush_valid) begin
+      logic [QPN_W-1:0] qpn;
+      qpn = QPN_W'($urandom);
+      flush_valid <= 1'b1;
+      flush_qpn   <= qpn;
+      flush_gap   <= 0;
+      flush_expected.push_back(qpn);
+      flushes_sent++;
+    end else if (rst_n && !flush_burst && flush_expected.size() == 0 && $urandom_range(
             0, 49
         ) == 0 && flushes_sent < 300) begin
       logic [QPN_W-1:0] qpn;
@@ -378,6 +397,32 @@ module tb_recv_queue;
     end
   endtask
 
+  // Hold pipeline A, let commands push flushes on room, then let pipeline A take them all
+  task automatic flush_burst_phase();
+    int sent_before;
+    int returned_before;
+    sent_before = flushes_sent;
+    returned_before = flushes_returned;
+    wait (flush_expected.size() == 0);
+    @(negedge clk);
+    rwqe_ready  <= 1'b0;
+    flush_burst <= 1'b1;
+    repeat (FLUSH_HOLD) @(negedge clk);
+    check(!flush_room, "the flush queue shows no room once it is full");
+    check(flushes_sent - sent_before == FLUSH_PLACES, $sformatf(
+          "%0d flushes pushed while pipeline A was held, %0d places", flushes_sent - sent_before,
+          FLUSH_PLACES));
+    rwqe_ready <= 1'b1;
+    repeat (FLUSH_HOLD) @(negedge clk);
+    flush_burst <= 1'b0;
+    wait (flush_expected.size() == 0);
+    check(flushes_sent == flushes_returned && flushes_returned - returned_before >= FLUSH_PLACES,
+          $sformatf("every flush handed to pipeline A (%0d sent, %0d returned)", flushes_sent,
+                    flushes_returned));
+    $display("tb_recv_queue: flush burst done at cycle %0d, %0d flushes", cycle,
+             flushes_returned - returned_before);
+  endtask
+
   task automatic drain(string phase);
     int waited = 0;
     while ((returned != requested || free_queue.size() != 0 || read_queue.size() != 0) &&
@@ -398,6 +443,8 @@ module tb_recv_queue;
     fetch_valid = 1'b0;
     fetch = '0;
     rwqe_ready = 1'b1;
+    flush_burst = 1'b0;
+    flush_gap = 0;
     error_percent = 0;
     for (int q = 0; q < QPS; q++) begin
       qp_base[q] = 64'h0000_0010_0000_0000 + 64'(q) * 64'h10_0000;
@@ -432,6 +479,9 @@ module tb_recv_queue;
     check(errors_given != 0, "some reads failed");
     check(flushes_sent == flushes_returned && flushes_sent != 0,
           "every flush handed to pipeline A");
+
+    $display("tb_recv_queue: commands flush QPs while pipeline A takes nothing");
+    flush_burst_phase();
 
     $display("tb_recv_queue: idle QPs hold the whole buffer while another QP fetches");
     error_percent = 0;

@@ -62,6 +62,7 @@ module tb_recv_send;
   gdr_pa_op_t                                          rwqe;
   logic                                                cmd_flush_valid;
   logic           [        QPN_W-1:0]                  cmd_flush_qpn;
+  logic                                                cmd_flush_room;
 
   // Translations of the placed tickets: known as soon as handed out, unless
   // a case holds them
@@ -134,6 +135,7 @@ module tb_recv_send;
       .rq_seq_fetch_room   (fetch_room),
       .ctx_rq_flush_valid  (cmd_flush_valid),
       .ctx_rq_flush_qpn    (cmd_flush_qpn),
+      .rq_ctx_flush_room   (cmd_flush_room),
       .seq_rq_len_handle   (len_handle),
       .rq_seq_len          (len),
       .seq_rq_read_valid   (read_valid),
@@ -1070,6 +1072,7 @@ module tb_recv_send;
     for (int i = 0; i < 6; i++) begin
       exp_cpl.push_back(recv_cpl(5, int'(rsp_mem[5].rq_consumer + 16'(i)), CQS_FLUSHED, 0, 0, 0));
     end
+    check(cmd_flush_room, "the flush queue has a place for the MODIFY");
     cmd_flush_valid <= 1'b1;
     cmd_flush_qpn   <= QPN_W'(5);
     @(negedge clk);
