@@ -555,9 +555,12 @@ a lookup and is done at once when the line is cached or already being
 filled. MODIFY holds later events of the QP while it reads bytes 0 to 63
 again, writes pipeline A's CFG copy itself and pipeline B's copy through an
 internal operation, so each pipeline switches between the operations before
-and after the command. DESTROY first releases the line's pool entries
-unless the QP is live (see below). It then waits for the slot's pins to
-drain (asking the scheduler to release a ready-set pin), writes RSP and REQ
+and after the command. The miss entry issues B's copy after A's, and the
+command is done when pipeline B writes its copy, so both pipelines use the
+new CFG by then. A failed read is reported at that write as well. DESTROY
+first releases the line's pool entries unless the QP is live (see below).
+It then waits for the slot's pins to drain (asking the scheduler to release
+a ready-set pin), writes RSP and REQ
 back only when the slot is dirty, and clears the tag. Until the tag is
 cleared, an operation of the QP whose lookup hits the slot passes the
 DESTROY and executes on the cached line. Turns, confirms and received
@@ -852,7 +855,10 @@ queued as one flush, the slots are freed and ``rq_consumer`` and
 flushes the new WQEs the same way. A MODIFY that moves a cached QP out of
 READY makes ``gdr_recv_queue`` issue a ``PA_RWQE`` with the flush flag in
 ``aux`` for the QP, so a QP moved to ERROR flushes at once even when no
-packet or doorbell of it follows. A walker writes one flushed entry a
+packet or doorbell of it follows. The four-place queue of these flushes
+drains only through a pipeline A client port, and each MODIFY pushes at most
+one flush before it is done, so ``gdr_ctx_cmd`` takes a command only while
+``rq_ctx_flush_room`` shows a free place. A walker writes one flushed entry a
 cycle, in index order, in the cycles when no other responder completion is
 queued, so the entries of a QP stay behind its earlier completions. The
 first entry has status remote invalid request when a SEND at

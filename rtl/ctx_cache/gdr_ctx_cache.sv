@@ -35,6 +35,7 @@ module gdr_ctx_cache
     // QP moved out of READY by a command, in pipeline A order
     output logic             ctx_rspseq_cmd_flush_valid,
     output logic [QPN_W-1:0] ctx_rspseq_cmd_flush_qpn,
+    input  logic             rq_ctx_flush_room,
 
     // Pipeline B execute stage
     output logic         ctx_exec_b_valid,
@@ -841,10 +842,16 @@ module gdr_ctx_cache
       .dma_ctx_wr_done_err  (dma_ctx_wr_done_err)
   );
 
+  // Tell the sequencer when pipeline B has written its QP's CFG
+  logic b_cfg_written;
+
+  assign b_cfg_written = b_wr_cfg_en && (b_wr_qpn == a_cmd_op.qpn);
+
   gdr_ctx_cmd u_cmd (
       .clk               (clk),
       .rst_n             (rst_n),
       .init_done         (init_done),
+      .flush_room        (rq_ctx_flush_room),
       .regs_ctx_cmd_valid(regs_ctx_cmd_valid),
       .regs_ctx_cmd_ready(regs_ctx_cmd_ready),
       .regs_ctx_cmd      (regs_ctx_cmd),
@@ -864,7 +871,8 @@ module gdr_ctx_cache
       .cmd_err           (cmd_err),
       .cmd_set_failed    (cmd_set_failed),
       .a_release_seen    (a_release_seen),
-      .b_release_seen    (b_release_seen)
+      .b_release_seen    (b_release_seen),
+      .b_cfg_written     (b_cfg_written)
   );
 
 endmodule
