@@ -259,8 +259,12 @@ be in the pipeline) or by a credit taken at issue. No queue that an
 operation waits for may drain only through the same pipeline, because the
 operations that would drain it would then wait behind it. The issue stage
 of pipeline B therefore chooses the readies by the kind of each operation,
-a replay included, and pipeline A, which has one execute unit, waits for a
-single ready that covers only queues drained outside pipeline A.
+a replay included. Pipeline A has one execute unit and two readies. Every
+operation waits for ``rspseq_ctx_exec_ready``, and a packet event
+(``PA_RX``) also waits for ``rspseq_ctx_place_ready``, because only packet
+events write the placement queue. Placement drains that queue only while
+its own error queue has room, and that error queue drains as ``PA_ERROR``
+through pipeline A, so the error events must not wait for it.
 
 .. list-table:: Execute readies of pipeline B
    :header-rows: 1
@@ -339,10 +343,15 @@ adds the job and hole search queues.
      - ``PB_ERROR`` and ``PB_RELEASE`` on client 2 of pipeline B, which wait
        only for ``retx_ctx_run_ready``
      - ``rspseq_ctx_exec_ready``
-   * - Other sequence tracker outputs (placement, ACK, CNP, completion),
-       READ and atomic hand-over, receive flushes
+   * - Sequence tracker placement queue
+     - ``PA_RX``
+     - Placement, which waits for room in its error queue of four. That
+       queue drains as ``PA_ERROR`` on client 2 of pipeline A.
+     - ``rspseq_ctx_place_ready``
+   * - Other sequence tracker outputs (ACK, CNP, completion), READ and
+       atomic hand-over, receive flushes
      - Every kind of pipeline A
-     - Placement, ACK generator, completion writer, responder engines
+     - ACK generator, completion writer, responder engines
      - ``rspseq_ctx_exec_ready``
    * - Receive WQE fetch requests
      - ``PA_RQ_DB``, ``PA_RWQE``

@@ -51,9 +51,11 @@ module gdr_ctx_cache_chk
 
     // Issue and execute
     input logic a_issue_exec,
+    input logic a_issue_place,
     input logic b_issue_exec,
     input logic b_parser_issue,
     input logic rspseq_ctx_exec_ready,
+    input logic rspseq_ctx_place_ready,
     input logic sched_ctx_exec_ready,
     input logic retx_ctx_client_ready,
     input logic retx_ctx_run_ready,
@@ -220,6 +222,10 @@ module gdr_ctx_cache_chk
   a_issue_needs_ready :
   assert property (@(posedge clk) disable iff (checks_off) a_issue_exec |-> rspseq_ctx_exec_ready);
 
+  // Only a packet event of pipeline A waits for the placement queue
+  a_packet_needs_place_ready :
+  assert property (@(posedge clk) disable iff (checks_off) a_issue_place |-> rspseq_ctx_place_ready);
+
   // A client operation or replay of pipeline B waits only for the units its kind reaches
   b_issue_needs_ready :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -300,7 +306,10 @@ bind gdr_ctx_cache gdr_ctx_cache_chk u_gdr_ctx_cache_chk (
     .b_issue_exec(b_s0_valid && (b_s0_ctl.action == ACT_REPLAY || b_s0_ctl.action == ACT_RELEASE ||
         (b_s0_ctl.action == ACT_LOOKUP && b_s0_ctl.source != SRC_PARSER))),
     .b_parser_issue(b_s0_valid && b_s0_ctl.action == ACT_LOOKUP && b_s0_ctl.source == SRC_PARSER),
+    .a_issue_place(a_s0_valid && (a_s0_ctl.action == ACT_LOOKUP || a_s0_ctl.action == ACT_REPLAY) &&
+        (a_s0_op.kind == PA_RX)),
     .rspseq_ctx_exec_ready(rspseq_ctx_exec_ready),
+    .rspseq_ctx_place_ready(rspseq_ctx_place_ready),
     .sched_ctx_exec_ready(sched_ctx_exec_ready),
     .retx_ctx_client_ready(retx_ctx_client_ready),
     .retx_ctx_run_ready(retx_ctx_run_ready),

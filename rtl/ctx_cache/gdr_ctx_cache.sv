@@ -31,6 +31,7 @@ module gdr_ctx_cache
     input  gdr_rsp_t     rspseq_ctx_rsp_next,
     input  gdr_rec_t     rspseq_ctx_rec_next,
     input  logic         rspseq_ctx_exec_ready,
+    input  logic         rspseq_ctx_place_ready,
 
     // QP moved out of READY by a command, in pipeline A order
     output logic             ctx_rspseq_cmd_flush_valid,
@@ -215,16 +216,32 @@ module gdr_ctx_cache
     a_release_op.aux[CTX_AUX_KEEP_LIVE] = 1'b1;
   end
 
-  // One execute unit, so every operation waits for the same ready
+  // Only a packet event writes the placement queue. Every other kind, placement's own errors
+  // among them, must pass while that queue is full, because placement drains it only while
+  // its error queue has room, and that queue drains through pipeline A.
+  function automatic logic a_ready_of(gdr_pa_kind_e kind, logic exec_ready, logic place_ready);
+    return exec_ready && (place_ready || (kind != PA_RX));
+  endfunction
+
   logic a_client_exec_ready[PA_CLIENTS];
   logic a_client_room[PA_CLIENTS];
+  logic a_parser_exec_ready;
+  logic a_cmd_exec_ready;
+  logic a_replay_exec_ready;
 
   always_comb begin
     for (int i = 0; i < PA_CLIENTS; i++) begin
-      a_client_exec_ready[i] = rspseq_ctx_exec_ready;
+      a_client_exec_ready[i] = a_ready_of(pa_client_op[i].kind, rspseq_ctx_exec_ready,
+                                          rspseq_ctx_place_ready);
       a_client_room[i] = room_guaranteed;
     end
   end
+
+  assign a_parser_exec_ready = a_ready_of(PA_RX, rspseq_ctx_exec_ready, rspseq_ctx_place_ready);
+  assign a_cmd_exec_ready = a_ready_of(a_cmd_op.kind, rspseq_ctx_exec_ready,
+                                       rspseq_ctx_place_ready);
+  assign a_replay_exec_ready = a_ready_of(a_replay_op.kind, rspseq_ctx_exec_ready,
+                                          rspseq_ctx_place_ready);
 
   gdr_ctx_issue #(
       .OP_T   (gdr_pa_op_t),
@@ -235,11 +252,11 @@ module gdr_ctx_cache
       .init_done        (init_done),
       .room_guaranteed  (room_guaranteed),
       .room_parser      (room_parser),
-      .parser_exec_ready(rspseq_ctx_exec_ready),
+      .parser_exec_ready(a_parser_exec_ready),
       .client_exec_ready(a_client_exec_ready),
       .client_room      (a_client_room),
-      .cmd_exec_ready   (rspseq_ctx_exec_ready),
-      .replay_exec_ready(rspseq_ctx_exec_ready),
+      .cmd_exec_ready   (a_cmd_exec_ready),
+      .replay_exec_ready(a_replay_exec_ready),
       .freeze_valid     (freeze_valid),
       .freeze_set       (freeze_set),
       .parser_valid     (rx_ctx_event_valid && rx_is_request),

@@ -20,6 +20,7 @@ module gdr_rsp_seq
     input  gdr_pa_exec_t ctx_rspseq_exec,
     output gdr_rsp_t     rspseq_ctx_rsp_next,
     output logic         rspseq_ctx_exec_ready,
+    output logic         rspseq_ctx_place_ready,
 
     // Registers and time
     input logic [       7:0] regs_ack_count,
@@ -846,9 +847,11 @@ module gdr_rsp_seq
       .recv_rq_free_handle      (recv_rq_free_handle)
   );
 
-  // Take new operations only while every queue can absorb the ones in flight
-  assign rspseq_ctx_exec_ready = (place_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
-      (ack_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
+  // Take new operations only while every queue can absorb the ones in flight. The placement
+  // queue is apart because only packet events write it, and placement's errors, which it
+  // drains behind, must pass while it is full.
+  assign rspseq_ctx_place_ready = place_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN);
+  assign rspseq_ctx_exec_ready = (ack_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
       (cnp_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
       (cpl_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
       (track_seq_cpl_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&

@@ -185,6 +185,7 @@ module gdr_engine
   gdr_rec_t rspseq_ctx_rec_next;
   gdr_rsp_t rspseq_ctx_rsp_next;
   logic rspseq_ctx_exec_ready;
+  logic rspseq_ctx_place_ready;
   logic ctx_rspseq_cmd_flush_valid;
   logic [QPN_W-1:0] ctx_rspseq_cmd_flush_qpn;
   logic pa_client_valid[PA_CLIENTS];
@@ -651,6 +652,7 @@ module gdr_engine
       .ctx_rspseq_exec_rec       (ctx_rspseq_exec_rec),
       .rspseq_ctx_rec_next       (rspseq_ctx_rec_next),
       .rspseq_ctx_exec_ready     (rspseq_ctx_exec_ready),
+      .rspseq_ctx_place_ready    (rspseq_ctx_place_ready),
       .ctx_rspseq_cmd_flush_valid(ctx_rspseq_cmd_flush_valid),
       .ctx_rspseq_cmd_flush_qpn  (ctx_rspseq_cmd_flush_qpn),
       .ctx_exec_b_valid          (ctx_exec_b_valid),
@@ -730,6 +732,7 @@ module gdr_engine
       .ctx_rspseq_exec            (ctx_rspseq_exec),
       .rspseq_ctx_rsp_next        (rspseq_ctx_rsp_next),
       .rspseq_ctx_exec_ready      (rspseq_ctx_exec_ready),
+      .rspseq_ctx_place_ready     (rspseq_ctx_place_ready),
       .regs_ack_count             (regs_ack_count),
       .regs_cnp_interval          (regs_cnp_interval),
       .regs_tick_count            (regs_tick_count),

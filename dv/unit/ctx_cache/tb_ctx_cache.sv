@@ -47,6 +47,7 @@ module tb_ctx_cache;
   gdr_rec_t a_exec_rec;
   gdr_rec_t a_rec_next;
   logic a_exec_ready;
+  logic a_place_ready;
   logic cmd_flush_valid;
   logic [QPN_W-1:0] cmd_flush_qpn;
   logic b_exec_valid;
@@ -104,6 +105,7 @@ module tb_ctx_cache;
       .rspseq_ctx_rsp_next       (a_next),
       .rspseq_ctx_rec_next       (a_rec_next),
       .rspseq_ctx_exec_ready     (a_exec_ready),
+      .rspseq_ctx_place_ready    (a_place_ready),
       .ctx_rspseq_cmd_flush_valid(cmd_flush_valid),
       .ctx_rspseq_cmd_flush_qpn  (cmd_flush_qpn),
       .ctx_exec_b_valid          (b_exec_valid),
@@ -184,9 +186,12 @@ module tb_ctx_cache;
   int exec_ready_rate;
   bit sched_hold;
   bit rspseq_hold;
+  bit place_hold;
   bit retx_hold;
   bit retx_client_hold;
   int b_rx_executed;
+  int a_rx_executed;
+  int a_error_executed;
   int dma_ready_rate;
   int pin_rate;
   int cmd_rate;
@@ -512,6 +517,7 @@ module tb_ctx_cache;
   always @(posedge clk) begin
     if (!rst_n) begin
       a_exec_ready <= 1'b0;
+      a_place_ready <= 1'b0;
       sched_ready  <= 1'b0;
       retx_ready   <= 1'b0;
       retx_client_ready <= 1'b0;
@@ -519,6 +525,9 @@ module tb_ctx_cache;
     end else begin
       bit retx_room;
       a_exec_ready <= !rspseq_hold && ($urandom_range(99) < exec_ready_rate);
+      a_place_ready <= !place_hold && ($urandom_range(99) < exec_ready_rate);
+      if (a_exec_valid && a_exec.op.kind == PA_RX) a_rx_executed++;
+      if (a_exec_valid && a_exec.op.kind == PA_ERROR) a_error_executed++;
       sched_ready  <= !sched_hold && ($urandom_range(99) < exec_ready_rate);
       if (b_exec_valid && b_exec.op.kind == PB_RX) b_rx_executed++;
       retx_room = !retx_hold && ($urandom_range(99) < exec_ready_rate);
@@ -734,6 +743,8 @@ module tb_ctx_cache;
   int b_directed_qpn;
   int b_directed_left;
   longint b_directed_accept;
+  int a_flood_qpn[PA_CLIENTS];
+  int a_flood_left[PA_CLIENTS];
   int b_flood_qpn[PB_CLIENTS];
   int b_flood_left[PB_CLIENTS];
   int b_flood_kind[PB_CLIENTS];
@@ -782,6 +793,7 @@ module tb_ctx_cache;
             directed_accept <= cycle;
             a_accepts.push_back(cycle);
           end
+          if (a_flood_left[i] > 0) a_flood_left[i] <= a_flood_left[i] - 1;
           pa_valid[i] <= 1'b0;
         end
         if (!(pa_valid[i] && !pa_ready[i])) begin
@@ -790,6 +802,11 @@ module tb_ctx_cache;
             id = int'(next_id++);
             id_kind[id] = K_CLIENT;
             pa_op[i] <= make_pa(i, id, directed_qpn);
+            pa_valid[i] <= 1'b1;
+          end else if (a_flood_left[i] > (pa_valid[i] && pa_ready[i] ? 1 : 0)) begin
+            id = int'(next_id++);
+            id_kind[id] = K_CLIENT;
+            pa_op[i] <= make_pa(i, id, a_flood_qpn[i]);
             pa_valid[i] <= 1'b1;
           end else if (traffic_on != 0 && $urandom_range(99) < client_rate) begin
             id = int'(next_id++);
@@ -2550,6 +2567,51 @@ module tb_ctx_cache;
     report_case("ctx_cfg_reload_waits_for_exec_room", failed_before);
   endtask
 
+  // Placement's error events while its request queue is full. Placement drains that queue only
+  // while its error queue has room, and the error queue drains through these events, so they
+  // must issue. Packet events write the queue, so none of them may issue.
+  task automatic ctx_error_passes_full_placement();
+    localparam int OPS = 20;
+    localparam int PACKETS = 8;
+    localparam int OP_CYCLES = 400;
+    localparam int QPN = 32'h00D9;
+    int failed_before = failed;
+    int errors_start;
+    int packets_start;
+    directed_setup();
+    $display("tb_ctx_cache: ctx_error_passes_full_placement, %0d error events and %0d packets on QP 0x%0h with the placement queue full",
+             OPS, PACKETS, QPN);
+    load_qp(QPN);
+
+    // Close the placement queue, then offer packets and errors together
+    place_hold = 1;
+    wait_cycles(4);
+    errors_start = a_error_executed;
+    packets_start = a_rx_executed;
+    for (int i = 0; i < PACKETS; i++) rx_script.push_back('{QPN, 0, RXE_FULL});
+    a_flood_qpn[PA_CL_PLACE] = QPN;
+    a_flood_left[PA_CL_PLACE] = OPS;
+    for (int i = 0; i < OP_CYCLES && a_flood_left[PA_CL_PLACE] != 0; i++) wait_cycles(1);
+    wait_cycles(ISSUE_TO_EXEC * 4);
+    $display("tb_ctx_cache: %0d error events and %0d packets executed with the placement queue full",
+             a_error_executed - errors_start, a_rx_executed - packets_start);
+    check(a_error_executed - errors_start == OPS, $sformatf(
+          "%0d of %0d placement errors executed with the placement queue full",
+          a_error_executed - errors_start, OPS));
+    check(a_rx_executed == packets_start, $sformatf(
+          "%0d packet events executed with the placement queue full",
+          a_rx_executed - packets_start));
+
+    // Open the queue and let the packets through
+    place_hold = 0;
+    a_flood_left[PA_CL_PLACE] = 0;
+    drain("ctx_error_passes_full_placement");
+    check(a_rx_executed - packets_start == PACKETS, $sformatf(
+          "%0d of %0d packet events executed once the placement queue had room",
+          a_rx_executed - packets_start, PACKETS));
+    report_case("ctx_error_passes_full_placement", failed_before);
+  endtask
+
   // Random traffic, resets and the full-pool and fill-error phases
   task automatic random_phases();
     exec_ready_rate = 85;
@@ -2619,6 +2681,7 @@ module tb_ctx_cache;
     release_delay = 0;
     evict_first_cycle = 0;
     b_directed_left = 0;
+    foreach (a_flood_left[i]) a_flood_left[i] = 0;
     foreach (b_flood_left[i]) b_flood_left[i] = 0;
     foreach (b_flood_kind[i]) b_flood_kind[i] = -1;
     share_watch = 0;
@@ -2662,6 +2725,7 @@ module tb_ctx_cache;
     ctx_turn_passes_destroy();
     ctx_release_waits_for_exec_room();
     ctx_cfg_reload_waits_for_exec_room();
+    ctx_error_passes_full_placement();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
              misses, evictions, wb_pulses, writebacks);

@@ -30,6 +30,8 @@ module tb_recv_send;
   gdr_pa_exec_t                                        exec;
   gdr_rsp_t                                            rsp_next;
   logic                                                exec_ready;
+  logic                                                exec_queue_ready;
+  logic                                                exec_place_ready;
   logic                                                place_valid;
   gdr_place_req_t                                      place;
   logic                                                ack_valid;
@@ -80,7 +82,8 @@ module tb_recv_send;
       .ctx_rspseq_exec_valid     (exec_valid),
       .ctx_rspseq_exec           (exec),
       .rspseq_ctx_rsp_next       (rsp_next),
-      .rspseq_ctx_exec_ready     (exec_ready),
+      .rspseq_ctx_exec_ready     (exec_queue_ready),
+      .rspseq_ctx_place_ready    (exec_place_ready),
       .ctx_rspseq_cmd_flush_valid(cmd_flush_valid),
       .ctx_rspseq_cmd_flush_qpn  (cmd_flush_qpn),
       .regs_ack_count            (8'd1),
@@ -125,6 +128,9 @@ module tb_recv_send;
       .recv_rq_free_valid        (free_valid),
       .recv_rq_free_handle       (free_handle)
   );
+
+  // Offer every kind only while all of its queues have room
+  assign exec_ready = exec_queue_ready && exec_place_ready;
 
   gdr_recv_queue u_rq (
       .clk                 (clk),

@@ -46,6 +46,8 @@ module tb_rsp_seq;
   gdr_pa_exec_t                                        exec;
   gdr_rsp_t                                            rsp_next;
   logic                                                exec_ready;
+  logic                                                exec_queue_ready;
+  logic                                                exec_place_ready;
   logic           [              7:0]                  regs_ack_count;
   logic           [       TICK_W-1:0]                  regs_cnp_interval;
   logic           [       TICK_W-1:0]                  regs_tick_count;
@@ -105,7 +107,8 @@ module tb_rsp_seq;
       .ctx_rspseq_exec_valid     (exec_valid),
       .ctx_rspseq_exec           (exec),
       .rspseq_ctx_rsp_next       (rsp_next),
-      .rspseq_ctx_exec_ready     (exec_ready),
+      .rspseq_ctx_exec_ready     (exec_queue_ready),
+      .rspseq_ctx_place_ready    (exec_place_ready),
       .regs_ack_count            (regs_ack_count),
       .regs_cnp_interval         (regs_cnp_interval),
       .regs_tick_count           (regs_tick_count),
@@ -166,6 +169,9 @@ module tb_rsp_seq;
       .rspseq_rdat_handover_valid(rdat_handover_valid),
       .rspseq_rdat_handover_qpn  (rdat_handover_qpn)
   );
+
+  // Offer every kind only while all of its queues have room
+  assign exec_ready = exec_queue_ready && exec_place_ready;
 
   // Model of the READ and atomic responder's table: entries taken by
   // requests, held ones run at their release, running ones leave after a
