@@ -138,7 +138,8 @@ longint rx_probe_total_stalls[ENGINES][RXS_KINDS];
    !g_engine[E].u_dut.rx_ctx_event_valid ? RXS_MPT : \
    g_engine[E].u_dut.rx_ctx_event_ready ? RXS_MPT_DRAIN : \
    g_engine[E].u_dut.u_ctx_cache.rx_is_request ? \
-       (!g_engine[E].u_dut.rspseq_ctx_exec_ready ? `RX_PROBE_RSP(E) : \
+       (!(g_engine[E].u_dut.rspseq_ctx_exec_ready && g_engine[E].u_dut.rspseq_ctx_place_ready) ? \
+            `RX_PROBE_RSP(E) : \
         !g_engine[E].u_dut.u_ctx_cache.room_parser ? RXS_A_ROOM : RXS_A_ISSUE) : \
    !g_engine[E].u_dut.retx_ctx_exec_ready ? RXS_B_RETX : \
    !g_engine[E].u_dut.u_ctx_cache.room_parser ? RXS_B_ROOM : RXS_B_ISSUE)
