@@ -392,6 +392,15 @@ once a pin ends or once the cache's eviction request releases one, as
 described under "Pinning and victims" below. The doorbell slave holds its
 ready low only while the doorbell port holds a record that has not issued.
 
+A received packet that misses is dropped unless it leaves three miss
+entries and three pending entries free, the guard of two and one entry of
+each for placement's error events (``PA_ERROR`` on client 2 of pipeline A).
+These error events issue while three of each are free, and the other clients wait for
+four. A packet that waits in a list replays only with room in the
+placement queues, and placement drains those only while its error events
+issue, so the error events must never wait for the entries that such
+packets hold.
+
 Pipeline A carries request packets (HEAD, TAIL, FULL), receive doorbells,
 receive WQE returns, ACK flushes, error events from pipeline B and QP
 commands. Pipeline B carries ACKs, NAKs, CNPs and responses from the parser,

@@ -121,6 +121,7 @@ module gdr_ctx_cache
   logic init_done;
   logic room_guaranteed;
   logic room_turn;
+  logic room_place;
   logic room_parser;
   logic freeze_valid;
   logic [SET_W-1:0] freeze_set;
@@ -235,6 +236,7 @@ module gdr_ctx_cache
                                           rspseq_ctx_place_ready);
       a_client_room[i] = room_guaranteed;
     end
+    a_client_room[PA_CL_PLACE] = room_place;
   end
 
   assign a_parser_exec_ready = a_ready_of(PA_RX, rspseq_ctx_exec_ready, rspseq_ctx_place_ready);
@@ -644,6 +646,7 @@ module gdr_ctx_cache
       .b_proceed           (b_proceed),
       .room_guaranteed     (room_guaranteed),
       .room_turn           (room_turn),
+      .room_place          (room_place),
       .room_parser         (room_parser),
       .pool_free           (pool_free),
       .a_take              (a_take),

@@ -21,6 +21,7 @@ module gdr_ctx_miss
 
     output logic room_guaranteed,
     output logic room_turn,
+    output logic room_place,
     output logic room_parser,
 
     // Pending pool
@@ -113,6 +114,7 @@ module gdr_ctx_miss
 
   localparam int GUARD = 2;
   localparam int TURN_RESERVE = 2;
+  localparam int PLACE_RESERVE = 1;
   localparam int DROP_DEPTH = 4;
   localparam int DROP_COUNT_W = $clog2(DROP_DEPTH + 1);
 
@@ -174,6 +176,13 @@ module gdr_ctx_miss
       MISS_CNT_W'(GUARD + TURN_RESERVE));
   assign room_turn = (pool_free >= POOL_CNT_W'(guaranteed_s1) + POOL_CNT_W'(GUARD)) &&
       (miss_free >= MISS_CNT_W'(guaranteed_s1) + MISS_CNT_W'(GUARD));
+
+  // Keep one entry of each above the guard that received packets cannot take, for placement's
+  // error events. Packets wait in their lists for room in the placement queues, and placement
+  // drains those only while its error events issue.
+  assign room_place = (pool_free >= POOL_CNT_W'(guaranteed_s1) +
+      POOL_CNT_W'(GUARD + PLACE_RESERVE)) && (miss_free >= MISS_CNT_W'(guaranteed_s1) +
+      MISS_CNT_W'(GUARD + PLACE_RESERVE));
 
   // Verdict of one pipeline
   typedef struct packed {
@@ -265,9 +274,9 @@ module gdr_ctx_miss
       v.miss_seen = 1'b1;
       v.cost = (parser && is_head) ? 2'd2 : (parser && is_tail && open_reserved) ? 2'd0 : 2'd1;
       pool_ok = ({1'b0, pool_free} >= (POOL_CNT_W + 1)'(v.cost) +
-          (POOL_CNT_W + 1)'(other_client) + (POOL_CNT_W + 1)'(GUARD));
+          (POOL_CNT_W + 1)'(other_client) + (POOL_CNT_W + 1)'(GUARD + PLACE_RESERVE));
       entry_ok = in_list || ({1'b0, miss_free} >= (MISS_CNT_W + 1)'(1) +
-          (MISS_CNT_W + 1)'(other_client) + (MISS_CNT_W + 1)'(GUARD));
+          (MISS_CNT_W + 1)'(other_client) + (MISS_CNT_W + 1)'(GUARD + PLACE_RESERVE));
       if (parser && !is_tail && !pool_ok) begin
         v.drop_pool = 1'b1;
       end else if (parser && !is_tail && !entry_ok) begin

@@ -2612,6 +2612,51 @@ module tb_ctx_cache;
     report_case("ctx_error_passes_full_placement", failed_before);
   endtask
 
+  // Packets of uncached QPs that hold the miss entries while the placement queue is full, as
+  // they do when placement stops on its error queue. Placement's error events must still find
+  // an entry, because only they let placement drain that queue.
+  task automatic ctx_error_passes_packets_waiting_placement();
+    localparam int OPS = 4;
+    localparam int PACKETS = MISS_ENTRIES;
+    localparam int OP_CYCLES = 400;
+    localparam int ERROR_QPN = 32'h00DB;
+    localparam int COLD_BASE = 32'h5720;
+    int failed_before = failed;
+    int errors_start;
+    directed_setup();
+    $display("tb_ctx_cache: ctx_error_passes_packets_waiting_placement, %0d packets of cold QPs and %0d error events on QP 0x%0h with the placement queue full",
+             PACKETS, OPS, ERROR_QPN);
+    load_qp(ERROR_QPN);
+
+    // Let the packets take the miss entries, then close the queue before their fills return
+    mem_hold = 1;
+    for (int i = 0; i < PACKETS; i++) rx_script.push_back('{COLD_BASE + i, 0, RXE_FULL});
+    wait (rx_script.size() == 0 && !rx_valid);
+    wait_cycles(20);
+    place_hold = 1;
+    wait_cycles(4);
+    mem_hold = 0;
+    wait_cycles(200);
+    $display("tb_ctx_cache: %0d miss entries free with the packets waiting",
+             u_dut.u_miss.miss_free);
+
+    // Offer placement's errors on a cached QP
+    errors_start = a_error_executed;
+    a_flood_qpn[PA_CL_PLACE] = ERROR_QPN;
+    a_flood_left[PA_CL_PLACE] = OPS;
+    for (int i = 0; i < OP_CYCLES && a_flood_left[PA_CL_PLACE] != 0; i++) wait_cycles(1);
+    wait_cycles(ISSUE_TO_EXEC * 4);
+    check(a_error_executed - errors_start == OPS, $sformatf(
+          "%0d of %0d placement errors executed while packets held the miss entries",
+          a_error_executed - errors_start, OPS));
+
+    // Open the queue and let the packets run
+    place_hold = 0;
+    a_flood_left[PA_CL_PLACE] = 0;
+    drain("ctx_error_passes_packets_waiting_placement");
+    report_case("ctx_error_passes_packets_waiting_placement", failed_before);
+  endtask
+
   // Random traffic, resets and the full-pool and fill-error phases
   task automatic random_phases();
     exec_ready_rate = 85;
@@ -2726,6 +2771,7 @@ module tb_ctx_cache;
     ctx_release_waits_for_exec_room();
     ctx_cfg_reload_waits_for_exec_room();
     ctx_error_passes_full_placement();
+    ctx_error_passes_packets_waiting_placement();
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
              misses, evictions, wb_pulses, writebacks);
