@@ -394,12 +394,14 @@ ready low only while the doorbell port holds a record that has not issued.
 
 A received packet that misses is dropped unless it leaves three miss
 entries and three pending entries free, the guard of two and one entry of
-each for placement's error events (``PA_ERROR`` on client 2 of pipeline A).
-These error events issue while three of each are free, and the other clients wait for
-four. A packet that waits in a list replays only with room in the
-placement queues, and placement drains those only while its error events
-issue, so the error events must never wait for the entries that such
-packets hold.
+each for error events. The error events of placement (client 2 of pipeline
+A), of the retransmission unit (client 1 of pipeline A) and of the sequence
+tracker (client 2 of pipeline B) issue while three of each are free, and
+the other clients wait for four. A packet that waits in a list replays only
+with room in the placement, error and response queues of its execute
+stage, and these queues drain only while those error events issue, so the
+error events must never wait for the entries that such packets hold. The
+error events themselves replay without waiting for a received packet.
 
 Pipeline A carries request packets (HEAD, TAIL, FULL), receive doorbells,
 receive WQE returns, ACK flushes, error events from pipeline B and QP

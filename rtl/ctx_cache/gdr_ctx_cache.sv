@@ -121,7 +121,7 @@ module gdr_ctx_cache
   logic init_done;
   logic room_guaranteed;
   logic room_turn;
-  logic room_place;
+  logic room_error;
   logic room_parser;
   logic freeze_valid;
   logic [SET_W-1:0] freeze_set;
@@ -236,7 +236,8 @@ module gdr_ctx_cache
                                           rspseq_ctx_place_ready);
       a_client_room[i] = room_guaranteed;
     end
-    a_client_room[PA_CL_PLACE] = room_place;
+    a_client_room[PA_CL_PLACE] = room_error;
+    a_client_room[PA_CL_RETX]  = room_error;
   end
 
   assign a_parser_exec_ready = a_ready_of(PA_RX, rspseq_ctx_exec_ready, rspseq_ctx_place_ready);
@@ -446,6 +447,10 @@ module gdr_ctx_cache
     // that no other client reaches. A turn names a QP that the ready set pins, so it hits, and
     // an operation held on this port must not wait behind misses that only turns can end.
     b_client_room[PB_CL_SCHED] = room_turn;
+
+    // Let the sequence tracker's error events use the reserve that packets leave, because
+    // request packets wait in their lists for room in the tracker's error queue
+    b_client_room[PB_CL_RSPSEQ] = room_error;
   end
 
   assign b_replay_exec_ready = b_ready_of(
@@ -646,7 +651,7 @@ module gdr_ctx_cache
       .b_proceed           (b_proceed),
       .room_guaranteed     (room_guaranteed),
       .room_turn           (room_turn),
-      .room_place          (room_place),
+      .room_error          (room_error),
       .room_parser         (room_parser),
       .pool_free           (pool_free),
       .a_take              (a_take),

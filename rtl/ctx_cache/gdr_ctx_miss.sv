@@ -21,7 +21,7 @@ module gdr_ctx_miss
 
     output logic room_guaranteed,
     output logic room_turn,
-    output logic room_place,
+    output logic room_error,
     output logic room_parser,
 
     // Pending pool
@@ -114,7 +114,7 @@ module gdr_ctx_miss
 
   localparam int GUARD = 2;
   localparam int TURN_RESERVE = 2;
-  localparam int PLACE_RESERVE = 1;
+  localparam int ERROR_RESERVE = 1;
   localparam int DROP_DEPTH = 4;
   localparam int DROP_COUNT_W = $clog2(DROP_DEPTH + 1);
 
@@ -177,12 +177,12 @@ module gdr_ctx_miss
   assign room_turn = (pool_free >= POOL_CNT_W'(guaranteed_s1) + POOL_CNT_W'(GUARD)) &&
       (miss_free >= MISS_CNT_W'(guaranteed_s1) + MISS_CNT_W'(GUARD));
 
-  // Keep one entry of each above the guard that received packets cannot take, for placement's
-  // error events. Packets wait in their lists for room in the placement queues, and placement
-  // drains those only while its error events issue.
-  assign room_place = (pool_free >= POOL_CNT_W'(guaranteed_s1) +
-      POOL_CNT_W'(GUARD + PLACE_RESERVE)) && (miss_free >= MISS_CNT_W'(guaranteed_s1) +
-      MISS_CNT_W'(GUARD + PLACE_RESERVE));
+  // Keep one entry of each above the guard that received packets cannot take, for the error
+  // events of placement and of the other pipeline. Packets wait in their lists for room in
+  // queues that drain only while those error events issue.
+  assign room_error = (pool_free >= POOL_CNT_W'(guaranteed_s1) +
+      POOL_CNT_W'(GUARD + ERROR_RESERVE)) && (miss_free >= MISS_CNT_W'(guaranteed_s1) +
+      MISS_CNT_W'(GUARD + ERROR_RESERVE));
 
   // Verdict of one pipeline
   typedef struct packed {
@@ -274,9 +274,9 @@ module gdr_ctx_miss
       v.miss_seen = 1'b1;
       v.cost = (parser && is_head) ? 2'd2 : (parser && is_tail && open_reserved) ? 2'd0 : 2'd1;
       pool_ok = ({1'b0, pool_free} >= (POOL_CNT_W + 1)'(v.cost) +
-          (POOL_CNT_W + 1)'(other_client) + (POOL_CNT_W + 1)'(GUARD + PLACE_RESERVE));
+          (POOL_CNT_W + 1)'(other_client) + (POOL_CNT_W + 1)'(GUARD + ERROR_RESERVE));
       entry_ok = in_list || ({1'b0, miss_free} >= (MISS_CNT_W + 1)'(1) +
-          (MISS_CNT_W + 1)'(other_client) + (MISS_CNT_W + 1)'(GUARD + PLACE_RESERVE));
+          (MISS_CNT_W + 1)'(other_client) + (MISS_CNT_W + 1)'(GUARD + ERROR_RESERVE));
       if (parser && !is_tail && !pool_ok) begin
         v.drop_pool = 1'b1;
       end else if (parser && !is_tail && !entry_ok) begin

@@ -2612,49 +2612,61 @@ module tb_ctx_cache;
     report_case("ctx_error_passes_full_placement", failed_before);
   endtask
 
-  // Packets of uncached QPs that hold the miss entries while the placement queue is full, as
-  // they do when placement stops on its error queue. Placement's error events must still find
-  // an entry, because only they let placement drain that queue.
-  task automatic ctx_error_passes_packets_waiting_placement();
-    localparam int OPS = 4;
-    localparam int PACKETS = MISS_ENTRIES;
-    localparam int OP_CYCLES = 400;
-    localparam int ERROR_QPN = 32'h00DB;
-    localparam int COLD_BASE = 32'h5720;
-    int failed_before = failed;
-    int errors_start;
-    directed_setup();
-    $display("tb_ctx_cache: ctx_error_passes_packets_waiting_placement, %0d packets of cold QPs and %0d error events on QP 0x%0h with the placement queue full",
-             PACKETS, OPS, ERROR_QPN);
-    load_qp(ERROR_QPN);
-
-    // Let the packets take the miss entries, then close the queue before their fills return
+  // Let packets of uncached QPs take the miss entries, and close the queue their replays need
+  // with the given hold before their fills return
+  task automatic park_packets(int pipe, int cold_base, ref bit hold);
     mem_hold = 1;
-    for (int i = 0; i < PACKETS; i++) rx_script.push_back('{COLD_BASE + i, 0, RXE_FULL});
+    for (int i = 0; i < MISS_ENTRIES; i++) rx_script.push_back('{cold_base + i, pipe, RXE_FULL});
     wait (rx_script.size() == 0 && !rx_valid);
     wait_cycles(20);
-    place_hold = 1;
+    hold = 1;
     wait_cycles(4);
     mem_hold = 0;
     wait_cycles(200);
     $display("tb_ctx_cache: %0d miss entries free with the packets waiting",
              u_dut.u_miss.miss_free);
+  endtask
 
-    // Offer placement's errors on a cached QP
-    errors_start = a_error_executed;
-    a_flood_qpn[PA_CL_PLACE] = ERROR_QPN;
-    a_flood_left[PA_CL_PLACE] = OPS;
-    for (int i = 0; i < OP_CYCLES && a_flood_left[PA_CL_PLACE] != 0; i++) wait_cycles(1);
+  // Count the error events that execute within the bound
+  task automatic offer_errors(int pipe, int port, int qpn, int ops, output int executed);
+    localparam int OP_CYCLES = 400;
+    int start;
+    start = (pipe == 0) ? a_error_executed : executed_ops;
+    if (pipe == 0) begin
+      a_flood_qpn[port]  = qpn;
+      a_flood_left[port] = ops;
+    end else begin
+      flood_b(port, int'(PB_ERROR), qpn, ops);
+    end
+    for (int i = 0; i < OP_CYCLES && (pipe == 0 ? a_flood_left[port] : b_flood_left[port]) != 0;
+         i++) begin
+      wait_cycles(1);
+    end
     wait_cycles(ISSUE_TO_EXEC * 4);
-    check(a_error_executed - errors_start == OPS, $sformatf(
-          "%0d of %0d placement errors executed while packets held the miss entries",
-          a_error_executed - errors_start, OPS));
+    executed = ((pipe == 0) ? a_error_executed : executed_ops) - start;
+    if (pipe == 0) a_flood_left[port] = 0;
+    else flood_b(port, -1, qpn, 0);
+  endtask
 
-    // Open the queue and let the packets run
-    place_hold = 0;
-    a_flood_left[PA_CL_PLACE] = 0;
-    drain("ctx_error_passes_packets_waiting_placement");
-    report_case("ctx_error_passes_packets_waiting_placement", failed_before);
+  // Packets whose replays wait for a queue that drains only through one client's error events
+  // hold the miss entries. That client must still find an entry.
+  task automatic ctx_error_passes_packets_waiting(string name, int pipe, int error_pipe,
+                                                   int port, int error_qpn, int cold_base,
+                                                   ref bit hold);
+    localparam int OPS = 4;
+    int failed_before = failed;
+    int executed;
+    directed_setup();
+    $display("tb_ctx_cache: %s, %0d packets of cold QPs on pipeline %0d and %0d error events on QP 0x%0h",
+             name, MISS_ENTRIES, pipe, OPS, error_qpn);
+    load_qp(error_qpn);
+    park_packets(pipe, cold_base, hold);
+    offer_errors(error_pipe, port, error_qpn, OPS, executed);
+    check(executed == OPS, $sformatf("%0d of %0d error events executed while packets held the miss entries",
+                                     executed, OPS));
+    hold = 0;
+    drain(name);
+    report_case(name, failed_before);
   endtask
 
   // Random traffic, resets and the full-pool and fill-error phases
@@ -2771,7 +2783,12 @@ module tb_ctx_cache;
     ctx_release_waits_for_exec_room();
     ctx_cfg_reload_waits_for_exec_room();
     ctx_error_passes_full_placement();
-    ctx_error_passes_packets_waiting_placement();
+    ctx_error_passes_packets_waiting("ctx_error_passes_packets_waiting_placement", 0, 0, PA_CL_PLACE,
+                                     32'h00DB, 32'h5720, place_hold);
+    ctx_error_passes_packets_waiting("ctx_error_passes_acks_waiting_retx_errors", 1, 0, PA_CL_RETX,
+                                     32'h00DD, 32'h5840, retx_client_hold);
+    ctx_error_passes_packets_waiting("ctx_error_passes_packets_waiting_tracker_errors", 0, 1,
+                                     PB_CL_RSPSEQ, 32'h00DF, 32'h5960, rspseq_hold);
 
     $display("tb_ctx_cache: hits %0d misses %0d evictions %0d write-backs %0d (%0d seen)", hits,
              misses, evictions, wb_pulses, writebacks);
