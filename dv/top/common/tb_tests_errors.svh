@@ -809,3 +809,552 @@ task automatic test_error_assert_loopback();
   final_checks_engine(0);
 endtask
 `TB_REGISTER_TEST(error_assert_loopback)
+
+// Answers engine 1 sent a QP since mark, sorted by what they say of a PSN
+typedef struct {
+  int naks;
+  int covering;
+  int others;
+} answer_count_t;
+
+function automatic answer_count_t count_answers(input int mark, input int qpn, input int psn);
+  answer_count_t count = '{0, 0, 0};
+  for (int k = mark; k < answers.size(); k++) begin
+    if (answers[k].qpn != qpn) continue;
+    if (answers[k].syndrome == SYNDROME_ACK && psn_covered(answers[k].cum_psn, psn)) begin
+      count.covering++;
+    end else if (answers[k].syndrome == ACCESS_SYNDROME && answers[k].nak_psn == psn &&
+                 answers[k].cum_psn == ((psn - 1) & 24'hFFFFFF)) begin
+      count.naks++;
+    end else if (answers[k].syndrome != SYNDROME_ACK) begin
+      count.others++;
+    end
+  end
+  return count;
+endfunction
+
+// Request frames that engine 1 takes while watched, with the cycles of their first and last beats
+typedef struct {
+  int qpn;
+  int psn;
+  longint first_cycle;
+  longint last_cycle;
+} arrival_t;
+
+arrival_t arrivals[$];
+bit arrival_watch;
+int arrival_beats;
+longint arrival_first_cycle;
+logic [1023:0] arrival_head;
+
+always @(posedge clk) begin
+  if (arrival_watch && rx_tvalid[1] && rx_tready[1]) begin
+    if (arrival_beats == 0) begin
+      arrival_head = '0;
+      arrival_first_cycle = cycle;
+    end
+    if (arrival_beats < 2) arrival_head[512*arrival_beats+:512] = rx_tdata[1];
+    arrival_beats++;
+    if (rx_tlast[1]) begin
+      automatic int start = transport_start(arrival_head);
+      arrival_t arrival;
+      arrival.qpn = frame_field(arrival_head, start + 5, 3);
+      arrival.psn = frame_field(arrival_head, start + 9, 3);
+      arrival.first_cycle = arrival_first_cycle;
+      arrival.last_cycle = cycle;
+      if (frame_field(arrival_head, start, 1) != OP_ACK) arrivals.push_back(arrival);
+      arrival_beats = 0;
+    end
+  end
+end
+
+// Idle receive cycles between two arrivals, zero when the second follows at once
+function automatic longint arrival_gap(input int earlier, input int later);
+  return arrivals[later].first_cycle - arrivals[earlier].last_cycle - 1;
+endfunction
+
+// Frames engine 0 has sent to each of the given QPs so far
+function automatic void frames_sent(input int peers[$], output longint sent[$]);
+  sent = {};
+  foreach (peers[i]) sent.push_back(tb_link_qp_frames(0, peers[i]));
+endfunction
+
+// Wait until the given number of new frames for each QP waits in the link
+task automatic wait_sent(input int peers[$], input longint before[$], input int frames[$],
+                         input string what);
+  int waited = 0;
+  bit all_sent = 1'b0;
+  while (!all_sent && waited < FAIL_SENT_LIMIT) begin
+    wait_cycles(10);
+    waited += 10;
+    all_sent = 1'b1;
+    foreach (peers[i]) begin
+      if (tb_link_qp_frames(0, peers[i]) - before[i] < longint'(frames[i])) all_sent = 1'b0;
+    end
+  end
+  check(all_sent, $sformatf("%s sent within %0d cycles", what, FAIL_SENT_LIMIT));
+  wait_cycles(100);
+endtask
+
+// Failing WRITEs of many QPs at the receive port, each followed by a good WRITE of another QP
+localparam int BURST_QPN = 16'h4400;
+localparam int BURST_PEER_QPN = 16'h4600;
+localparam int BURST_GOOD_QPN = 16'h4800;
+localparam int BURST_GOOD_PEER_QPN = 16'h4A00;
+localparam int BURST_MAX_BYTES = 500;
+
+task automatic recv_burst_group(input int first, input int count, input longint hole_va,
+                                input int hole_key);
+  int bad_psn[$];
+  int good_psn[$];
+  int peers[$];
+  int frames[$];
+  longint before[$];
+  int mark = answers.size();
+  int arrival_mark = arrivals.size();
+  int interleaved = 0;
+  longint idle = 0;
+
+  // Post a WRITE into the unmapped page and a good WRITE on the next QP of each pair
+  reg_write(1, REG_CONTROL, 32'd0);
+  for (int q = first; q < first + count; q++) begin
+    int len = 1 + int'($urandom % BURST_MAX_BYTES);
+    longint target = hole_va + FAIL_HOLE_PAGE * FAIL_PAGE_BYTES +
+        longint'($urandom % (FAIL_PAGE_BYTES - len));
+    bad_psn.push_back(tb_model_next_psn(0, BURST_QPN + q));
+    good_psn.push_back(tb_model_next_psn(0, BURST_GOOD_QPN + q));
+    post_write(0, BURST_QPN + q, len, WQE_WRITE, RING_NONE, hole_key, target);
+    post_write(0, BURST_GOOD_QPN + q, 1 + int'($urandom % BURST_MAX_BYTES), WQE_WRITE, RING_NONE);
+    peers.push_back(BURST_PEER_QPN + q);
+    peers.push_back(BURST_GOOD_PEER_QPN + q);
+    frames.push_back(1);
+    frames.push_back(1);
+  end
+  frames_sent(peers, before);
+
+  // Ring the pairs in turn, so the two kinds alternate on the wire
+  for (int q = first; q < first + count; q++) begin
+    ring_sq(0, BURST_QPN + q);
+    ring_sq(0, BURST_GOOD_QPN + q);
+  end
+  wait_sent(peers, before, frames, $sformatf("%0d failing and %0d good WRITEs", count, count));
+
+  // Open the port, so the frames arrive back to back
+  arrival_watch = 1'b1;
+  engine_enable(1);
+  wait_complete($sformatf("%0d failing WRITEs between good ones", count), 200000);
+  quiesce(1000);
+  arrival_watch = 1'b0;
+
+  // Count the failing WRITEs that arrived next to a good one, and the idle cycles between frames
+  for (int k = arrival_mark; k < arrivals.size(); k++) begin
+    bit failing = arrivals[k].qpn - BURST_PEER_QPN >= first &&
+        arrivals[k].qpn - BURST_PEER_QPN < first + count;
+    if (k > arrival_mark) idle += arrival_gap(k - 1, k);
+    if (failing && k + 1 < arrivals.size() && arrivals[k+1].qpn - BURST_GOOD_PEER_QPN >= first &&
+        arrivals[k+1].qpn - BURST_GOOD_PEER_QPN < first + count) begin
+      interleaved++;
+    end
+  end
+  $display("tb: %0d frames taken, %0d idle cycles between them, %0d failing WRITEs followed by a good one",
+           arrivals.size() - arrival_mark, idle, interleaved);
+  check(arrivals.size() - arrival_mark >= 2 * count && interleaved >= count / 2, $sformatf(
+        "%0d frames arrived with %0d of %0d failing WRITEs followed by a good WRITE, expected %0d frames and at least %0d",
+        arrivals.size() - arrival_mark, interleaved, count, 2 * count, count / 2));
+
+  // Check the answers of the failing and of the good QPs
+  for (int i = 0; i < count; i++) begin
+    int qpn = BURST_QPN + first + i;
+    int good = BURST_GOOD_QPN + first + i;
+    answer_count_t failed = count_answers(mark, qpn, bad_psn[i]);
+    answer_count_t placed = count_answers(mark, good, good_psn[i]);
+    check(failed.naks == 1 && failed.covering == 0 && failed.others == 0, $sformatf(
+          "QP 0x%04h: WRITE at PSN 0x%06h drew %0d access NAKs naming it, %0d ACKs covering it and %0d other NAKs, expected one access NAK and nothing else",
+          qpn, bad_psn[i], failed.naks, failed.covering, failed.others));
+    check(placed.covering >= 1 && placed.naks == 0 && placed.others == 0, $sformatf(
+          "QP 0x%04h: good WRITE at PSN 0x%06h drew %0d ACKs covering it and %0d NAKs, expected an ACK and no NAK",
+          good, good_psn[i], placed.covering, placed.naks + placed.others));
+  end
+endtask
+
+task automatic test_recv_fail_burst();
+  int groups[$];
+  int total = 0;
+  int first = 0;
+  longint hole_va = VA_BASE + 64'h0100_0000_0000 + FAIL_REGION_OFFSET;
+  int hole_key;
+  bit [255:0] words;
+  logic [31:0] access_errors;
+  logic [31:0] naks;
+  logic [31:0] qp_errors;
+  if (ci_form) groups = {16, 64};
+  else groups = {16, 64, 64, 16};
+  foreach (groups[g]) total += groups[g];
+  reset_both();
+  check_pool_registers();
+  setup_engines();
+
+  // Map every page of engine 1's hole region but one, before any use
+  hole_key = tb_region(1, FAIL_REGION, PD, RIGHT_LOCAL_WRITE | RIGHT_REMOTE_WRITE, hole_va,
+                       FAIL_PAGE_BYTES * FAIL_PAGES, 0, words);
+  tb_page_invalid(1, hole_key, hole_va + FAIL_HOLE_PAGE * FAIL_PAGE_BYTES);
+  table_write(1, 0, FAIL_REGION, words, 8);
+  for (int q = 0; q < total; q++) begin
+    connect(0, BURST_QPN + q, BURST_PEER_QPN + q, 0, q % 3);
+    connect(0, BURST_GOOD_QPN + q, BURST_GOOD_PEER_QPN + q, 0, q % 3);
+  end
+  engine_enable(0);
+  engine_enable(1);
+
+  // Load every QP with a WRITE, the failing ones into the first page of the hole region
+  for (int q = 0; q < total; q++) begin
+    post_write(0, BURST_QPN + q, FAIL_WARM_BYTES, WQE_WRITE, RING_SQ, hole_key,
+               hole_va + FAIL_WARM_BYTES * q);
+    post_write(0, BURST_GOOD_QPN + q, FAIL_WARM_BYTES);
+  end
+  wait_step("WRITEs into mapped pages", 200000);
+  quiesce(1000);
+
+  foreach (groups[g]) begin
+    $display("tb: %0d QPs WRITE into the unmapped page between good WRITEs at cycle %0d",
+             groups[g], cycle);
+    recv_burst_group(first, groups[g], hole_va, hole_key);
+    first += groups[g];
+  end
+
+  // Check the counters and the model's view of every QP
+  reg_read(1, REG_RX_ACCESS_ERRORS, access_errors);
+  reg_read(1, REG_NAK_TX, naks);
+  reg_read(1, REG_QP_ERRORS, qp_errors);
+  $display("tb: engine 1 RX_ACCESS_ERRORS %0d, NAK_TX %0d, QP_ERRORS %0d", access_errors, naks,
+           qp_errors);
+  check(access_errors == 32'(total) && naks == 32'(total) && qp_errors == 32'(total), $sformatf(
+        "engine 1 RX_ACCESS_ERRORS %0d, NAK_TX %0d and QP_ERRORS %0d, expected %0d each",
+        access_errors, naks, qp_errors, total));
+  for (int q = 0; q < total; q++) begin
+    check(tb_model_error(0, BURST_QPN + q) != 0 && tb_model_error(1, BURST_PEER_QPN + q) != 0,
+          $sformatf("QP 0x%04h in error at both ends", BURST_QPN + q));
+    check(tb_model_error(0, BURST_GOOD_QPN + q) == 0, $sformatf("QP 0x%04h not in error",
+                                                               BURST_GOOD_QPN + q));
+  end
+  check_pools_full("after the failed WRITEs");
+  final_checks();
+endtask
+`TB_REGISTER_TEST(recv_fail_burst)
+
+// One responder QP takes WRITEs at p, p+1 and p+2 where p+1 fails the region check
+localparam int CUM_QPN = 16'h4C00;
+localparam int CUM_PEER_QPN = 16'h4E00;
+localparam int CUM_MTU_CODE = 0;
+localparam int CUM_MTU_BYTES = 1024;
+localparam int CUM_BAD_BYTES = 300;
+localparam int CUM_MAX_BYTES = 500;
+
+typedef enum int {
+  SPACING_BACK_TO_BACK,
+  SPACING_IDLE_CYCLE,
+  SPACING_NO_THIRD,
+  SPACING_MULTI_PACKET
+} spacing_e;
+
+localparam string SPACING_NAME[4] = '{
+    "back to back", "one idle cycle before p+2", "p+2 absent", "p the last of two packets"
+};
+
+// Drop the receive valid of engine 1 for one cycle after the given arrival, from the negative
+// edge so that the link sees the gap on the very edge that takes the last beat
+int gap_after;
+bit gap_armed;
+
+always @(negedge clk) begin
+  if (gap_armed) begin
+    tb_link_config(0, 0, 0, 0, 0, 0, 0, 0, 100, 0, 0, 40);
+    gap_armed = 1'b0;
+  end
+  if (gap_after >= 0 && arrival_watch && arrival_beats > 0 && rx_tvalid[1] && rx_tready[1] &&
+      rx_tlast[1] && arrivals.size() == gap_after) begin
+    tb_link_config(0, 0, 0, 0, 0, 0, 0, 0, 100, 100, 0, 40);
+    gap_armed = 1'b1;
+    gap_after = -1;
+  end
+end
+
+task automatic access_nak_case(input int index, input spacing_e spacing, input bit out_of_region);
+  int qpn = CUM_QPN + index;
+  int peer = CUM_PEER_QPN + index;
+  int first_psn;
+  int p;
+  int packets;
+  int peers[$];
+  int frames[$];
+  longint before[$];
+  int mark;
+  int arrival_mark;
+  int covering = 0;
+  int naming = 0;
+  int others = 0;
+  int bad_cum = -1;
+  int mismatches;
+  string what;
+  what = $sformatf("QP 0x%04h, %s, %s", qpn, SPACING_NAME[spacing],
+                   out_of_region ? "out of region" : "bad rkey");
+  connect(0, qpn, peer, 0, CUM_MTU_CODE);
+
+  // Warm the QP's line with one good WRITE
+  post_write(0, qpn, FAIL_WARM_BYTES);
+  wait_step($sformatf("%s: first WRITE", what), 100000);
+  quiesce(1000);
+
+  // Post p, the failing p+1 and, unless it is left out, p+2
+  reg_write(1, REG_CONTROL, 32'd0);
+  first_psn = tb_model_next_psn(0, qpn);
+  if (spacing == SPACING_MULTI_PACKET) begin
+    post_write(0, qpn, CUM_MTU_BYTES + 1 + int'($urandom % CUM_MAX_BYTES), WQE_WRITE, RING_NONE);
+    packets = 2;
+  end else begin
+    post_write(0, qpn, 1 + int'($urandom % CUM_MAX_BYTES), WQE_WRITE, RING_NONE);
+    packets = 1;
+  end
+  p = (first_psn + packets - 1) & 24'hFFFFFF;
+  if (out_of_region) begin
+    post_write(0, qpn, CUM_BAD_BYTES, WQE_WRITE, RING_NONE, -1, region_end[1] - 100);
+  end else begin
+    post_write(0, qpn, CUM_BAD_BYTES, WQE_WRITE, RING_NONE, data_key[1] ^ 32'h0000_0400);
+  end
+  packets++;
+  if (spacing != SPACING_NO_THIRD) begin
+    post_write(0, qpn, 1 + int'($urandom % CUM_MAX_BYTES), WQE_WRITE, RING_NONE);
+    packets++;
+  end
+  peers.push_back(peer);
+  frames.push_back(packets);
+  frames_sent(peers, before);
+  ring_sq(0, qpn);
+  wait_sent(peers, before, frames, $sformatf("%s: %0d packets", what, packets));
+
+  // Open the port, with one idle cycle ahead of p+2 in that form
+  mark = answers.size();
+  arrival_mark = arrivals.size();
+  gap_after = spacing == SPACING_IDLE_CYCLE ? arrival_mark + packets - 2 : -1;
+  arrival_watch = 1'b1;
+  engine_enable(1);
+  wait_complete(what, 100000);
+  quiesce(1000);
+  arrival_watch = 1'b0;
+  gap_after = -1;
+
+  // Check the spacing the receive port saw
+  check(arrivals.size() - arrival_mark == packets, $sformatf(
+        "%s: %0d frames arrived, expected %0d", what, arrivals.size() - arrival_mark, packets));
+  if (arrivals.size() - arrival_mark == packets) begin
+    longint expected_gap;
+    for (int k = arrival_mark + 1; k < arrivals.size(); k++) begin
+      expected_gap = spacing == SPACING_IDLE_CYCLE && k == arrivals.size() - 1 ? 1 : 0;
+      check(arrival_gap(k - 1, k) == expected_gap, $sformatf(
+            "%s: %0d idle cycles before PSN 0x%06h, expected %0d", what, arrival_gap(k - 1, k),
+            arrivals[k].psn, expected_gap));
+    end
+    $display("tb: %s: PSNs 0x%06h to 0x%06h taken in cycles %0d to %0d", what,
+             arrivals[arrival_mark].psn, arrivals[arrivals.size()-1].psn,
+             arrivals[arrival_mark].first_cycle, arrivals[arrivals.size()-1].last_cycle);
+  end
+
+  // Check that p is acknowledged and only p+1 is refused
+  for (int k = mark; k < answers.size(); k++) begin
+    if (answers[k].qpn != qpn) continue;
+    if (psn_covered(answers[k].cum_psn, p)) covering++;
+    if (answers[k].syndrome == ACCESS_SYNDROME && answers[k].nak_psn == ((p + 1) & 24'hFFFFFF)) begin
+      naming++;
+      bad_cum = answers[k].cum_psn;
+    end else if (answers[k].syndrome != SYNDROME_ACK) begin
+      others++;
+    end else if (psn_covered(answers[k].cum_psn, p + 1)) begin
+      others++;
+    end
+  end
+  $display("tb: %s: %0d answers, %0d covering p 0x%06h, %0d access NAKs naming p+1", what,
+           answers.size() - mark, covering, p, naming);
+  check(covering >= 1, $sformatf("%s: no ACK or NAK covers p 0x%06h", what, p));
+  check(naming == 1 && bad_cum == p, $sformatf(
+        "%s: %0d access NAKs name p+1 0x%06h, the last with cum_psn 0x%06h, expected one with cum_psn 0x%06h",
+        what, naming, (p + 1) & 24'hFFFFFF, bad_cum, p));
+  check(others == 0, $sformatf("%s: %0d other NAKs or ACKs covering p+1", what, others));
+
+  // Compare engine 1's memory with the model, which places p and nothing after it
+  mismatches = tb_mem_compare(1);
+  check(mismatches == 0, $sformatf("%s: engine 1 memory differs from the model in %0d bytes", what,
+                                   mismatches));
+  check(tb_model_error(0, qpn) != 0 && tb_model_error(1, peer) != 0, $sformatf(
+        "%s: QP in error at both ends", what));
+endtask
+
+task automatic test_access_nak_cum();
+  int rounds = sized(4, 1);
+  int index = 0;
+  logic [31:0] access_errors;
+  reset_both();
+  check_pool_registers();
+  setup_engines();
+  engine_enable(0);
+  engine_enable(1);
+  gap_after = -1;
+  for (int round = 0; round < rounds; round++) begin
+    for (int spacing = 0; spacing < 4; spacing++) begin
+      bit out_of_region = (round + spacing) % 2 != 0;
+      $display("tb: round %0d: %s at cycle %0d", round, SPACING_NAME[spacing], cycle);
+      access_nak_case(index, spacing_e'(spacing), out_of_region);
+      index++;
+    end
+  end
+  reg_read(1, REG_RX_ACCESS_ERRORS, access_errors);
+  check(access_errors == 32'(index), $sformatf("engine 1 RX_ACCESS_ERRORS %0d, expected %0d",
+                                               access_errors, index));
+  check_pools_full("after the refused WRITEs");
+  final_checks();
+endtask
+`TB_REGISTER_TEST(access_nak_cum)
+
+// Waves of responder QPs whose WRITEs fail translation in placement, while good WRITEs run both
+// ways between the engines
+localparam int FLOOD_QPN = 16'h5000;
+localparam int FLOOD_PEER_QPN = 16'h5200;
+localparam int FLOOD_WAVE_GAP = 1500;
+localparam int FLOOD_SILENCE_LIMIT = 10000;
+localparam int FLOOD_HELD_LIMIT = 2000;
+
+bit flood_watch;
+longint flood_silence[ENGINES];
+longint flood_longest_silence[ENGINES];
+longint flood_held;
+longint flood_longest_held;
+
+always @(posedge clk) begin
+  if (flood_watch) begin
+    for (int e = 0; e < ENGINES; e++) begin
+      if (tx_tvalid[e] && tx_tready[e]) flood_silence[e] = 0;
+      else flood_silence[e]++;
+      if (flood_silence[e] > flood_longest_silence[e]) flood_longest_silence[e] = flood_silence[e];
+    end
+    if (rx_tvalid[1] && !rx_tready[1]) flood_held++;
+    else flood_held = 0;
+    if (flood_held > flood_longest_held) flood_longest_held = flood_held;
+  end
+end
+
+task automatic test_place_error_flood();
+  int waves = sized(4, 2);
+  int wave_qps = sized(16, 8);
+  int min_rounds = sized(24, 8);
+  int total;
+  int bad_psn[$];
+  int mark;
+  longint hole_va = VA_BASE + 64'h0100_0000_0000 + FAIL_REGION_OFFSET;
+  int hole_key;
+  bit [255:0] words;
+  logic [31:0] access_errors;
+  logic [31:0] qp_errors[ENGINES];
+  void'($value$plusargs("flood_qps=%d", wave_qps));
+  total = waves * wave_qps;
+  reset_both();
+  check_pool_registers();
+  setup_engines(TICK_CYCLES, STORM_REGION_BYTES);
+
+  // Map every page of engine 1's hole region but one, before any use
+  hole_key = tb_region(1, FAIL_REGION, PD, RIGHT_LOCAL_WRITE | RIGHT_REMOTE_WRITE, hole_va,
+                       FAIL_PAGE_BYTES * FAIL_PAGES, 0, words);
+  tb_page_invalid(1, hole_key, hole_va + FAIL_HOLE_PAGE * FAIL_PAGE_BYTES);
+  table_write(1, 0, FAIL_REGION, words, 8);
+  for (int q = 0; q < total; q++) connect(0, FLOOD_QPN + q, FLOOD_PEER_QPN + q, 0, q % 3);
+  for (int pair = 0; pair < STORM_TRAFFIC_PAIRS; pair++) begin
+    connect(0, STORM_TRAFFIC_QPN + pair, storm_peer(STORM_TRAFFIC_QPN + pair),
+            pair % 4 == 3 ? QP_IPV6 : 0, pair % 3);
+  end
+  engine_enable(0);
+  engine_enable(1);
+
+  // Load every failing QP with a WRITE into the first page, and give its responder a receive WQE
+  for (int q = 0; q < total; q++) begin
+    post_write(0, FLOOD_QPN + q, FAIL_WARM_BYTES, WQE_WRITE, RING_SQ, hole_key,
+               hole_va + FAIL_WARM_BYTES * q);
+    post_recv(1, FLOOD_PEER_QPN + q, 256, 0);
+    ring_recv(1, FLOOD_PEER_QPN + q);
+  end
+  wait_step("WRITEs into the mapped page", 200000);
+  quiesce(1000);
+
+  // Start the traffic both ways, then send the waves of failing WRITEs into it
+  mark = answers.size();
+  flood_longest_silence = '{0, 0};
+  flood_silence = '{0, 0};
+  flood_longest_held = 0;
+  flood_held = 0;
+  storm_traffic_stop = 1'b0;
+  fork
+    storm_traffic(1, min_rounds);
+  join_none
+  wait_cycles(2000);
+  flood_watch = 1'b1;
+  for (int wave = 0; wave < waves; wave++) begin
+    $display("tb: wave %0d: %0d QPs WRITE into the unmapped page at cycle %0d", wave, wave_qps,
+             cycle);
+    for (int i = 0; i < wave_qps; i++) begin
+      int q = wave * wave_qps + i;
+      int len = 1 + int'($urandom % BURST_MAX_BYTES);
+      longint target = hole_va + FAIL_HOLE_PAGE * FAIL_PAGE_BYTES +
+          longint'($urandom % (FAIL_PAGE_BYTES - len));
+      bad_psn.push_back(tb_model_next_psn(0, FLOOD_QPN + q));
+      post_write(0, FLOOD_QPN + q, len, WQE_WRITE, RING_NONE, hole_key, target);
+    end
+    for (int i = 0; i < wave_qps; i++) ring_sq(0, FLOOD_QPN + wave * wave_qps + i);
+    wait_cycles(FLOOD_WAVE_GAP + int'($urandom % FLOOD_WAVE_GAP));
+  end
+
+  // Stop the traffic once it has run its rounds, and wait for every completion
+  storm_traffic_stop = 1'b1;
+  wait (storm_traffic_rounds >= min_rounds);
+  flood_watch = 1'b0;
+  wait_step("failing WRITEs and traffic", 1000000);
+  $display("tb: %0d traffic rounds done", storm_traffic_rounds);
+  quiesce();
+
+  // Check that neither port stopped while the waves ran
+  $display("tb: longest transmit silence %0d and %0d cycles, longest held receive beat %0d cycles",
+           flood_longest_silence[0], flood_longest_silence[1], flood_longest_held);
+  for (int e = 0; e < ENGINES; e++) begin
+    check(flood_longest_silence[e] < FLOOD_SILENCE_LIMIT, $sformatf(
+          "engine %0d transmit port silent for %0d cycles while traffic ran, at most %0d allowed",
+          e, flood_longest_silence[e], FLOOD_SILENCE_LIMIT));
+  end
+  check(flood_longest_held < FLOOD_HELD_LIMIT, $sformatf(
+        "engine 1 receive port held a beat for %0d cycles, at most %0d allowed",
+        flood_longest_held, FLOOD_HELD_LIMIT));
+
+  // Check every failing QP's answers and state, and the traffic pairs
+  for (int q = 0; q < total; q++) begin
+    answer_count_t failed = count_answers(mark, FLOOD_QPN + q, bad_psn[q]);
+    check(failed.naks == 1 && failed.covering == 0 && failed.others == 0, $sformatf(
+          "QP 0x%04h: WRITE at PSN 0x%06h drew %0d access NAKs naming it, %0d ACKs covering it and %0d other NAKs, expected one access NAK and nothing else",
+          FLOOD_QPN + q, bad_psn[q], failed.naks, failed.covering, failed.others));
+    check(tb_model_error(0, FLOOD_QPN + q) != 0 && tb_model_error(1, FLOOD_PEER_QPN + q) != 0,
+          $sformatf("QP 0x%04h in error at both ends", FLOOD_QPN + q));
+  end
+  for (int pair = 0; pair < STORM_TRAFFIC_PAIRS; pair++) begin
+    check(tb_model_error(0, STORM_TRAFFIC_QPN + pair) == 0, $sformatf(
+          "traffic QP 0x%04h not in error", STORM_TRAFFIC_QPN + pair));
+  end
+
+  // Check the error counters of both engines
+  reg_read(1, REG_RX_ACCESS_ERRORS, access_errors);
+  for (int e = 0; e < ENGINES; e++) reg_read(e, REG_QP_ERRORS, qp_errors[e]);
+  $display("tb: engine 1 RX_ACCESS_ERRORS %0d, QP_ERRORS %0d and %0d", access_errors,
+           qp_errors[0], qp_errors[1]);
+  check(access_errors == 32'(total), $sformatf("engine 1 RX_ACCESS_ERRORS %0d, expected %0d",
+                                               access_errors, total));
+  for (int e = 0; e < ENGINES; e++) begin
+    check(qp_errors[e] == 32'(total), $sformatf("engine %0d QP_ERRORS %0d, expected %0d", e,
+                                                qp_errors[e], total));
+  end
+  check_pools_full("after the failing WRITEs");
+  final_checks();
+endtask
+`TB_REGISTER_TEST(place_error_flood)
