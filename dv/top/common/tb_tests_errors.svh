@@ -903,6 +903,15 @@ localparam int BURST_GOOD_QPN = 16'h4800;
 localparam int BURST_GOOD_PEER_QPN = 16'h4A00;
 localparam int BURST_MAX_BYTES = 500;
 
+localparam int BURST_TIMEOUT_TICKS = 256;
+
+// Warm-up target of QP q in the hole region, which skips the unmapped page
+function automatic longint burst_warm_va(input longint hole_va, input int q);
+  int slots = int'(FAIL_PAGE_BYTES) / FAIL_WARM_BYTES;
+  int page = q / slots >= FAIL_HOLE_PAGE ? q / slots + 1 : q / slots;
+  return hole_va + FAIL_PAGE_BYTES * page + longint'(FAIL_WARM_BYTES * (q % slots));
+endfunction
+
 task automatic recv_burst_group(input int first, input int count, input longint hole_va,
                                 input int hole_key);
   int bad_psn[$];
@@ -1000,8 +1009,9 @@ task automatic test_recv_fail_burst();
   tb_page_invalid(1, hole_key, hole_va + FAIL_HOLE_PAGE * FAIL_PAGE_BYTES);
   table_write(1, 0, FAIL_REGION, words, 8);
   for (int q = 0; q < total; q++) begin
-    connect(0, BURST_QPN + q, BURST_PEER_QPN + q, 0, q % 3);
-    connect(0, BURST_GOOD_QPN + q, BURST_GOOD_PEER_QPN + q, 0, q % 3);
+    connect(0, BURST_QPN + q, BURST_PEER_QPN + q, 0, q % 3, -1, -1, 7, -1, BURST_TIMEOUT_TICKS);
+    connect(0, BURST_GOOD_QPN + q, BURST_GOOD_PEER_QPN + q, 0, q % 3, -1, -1, 7, -1,
+            BURST_TIMEOUT_TICKS);
   end
   engine_enable(0);
   engine_enable(1);
@@ -1009,7 +1019,7 @@ task automatic test_recv_fail_burst();
   // Load every QP with a WRITE, the failing ones into the first page of the hole region
   for (int q = 0; q < total; q++) begin
     post_write(0, BURST_QPN + q, FAIL_WARM_BYTES, WQE_WRITE, RING_SQ, hole_key,
-               hole_va + FAIL_WARM_BYTES * q);
+               burst_warm_va(hole_va, q));
     post_write(0, BURST_GOOD_QPN + q, FAIL_WARM_BYTES);
   end
   wait_step("WRITEs into mapped pages", 200000);
@@ -1275,7 +1285,7 @@ task automatic test_place_error_flood();
   // Load every failing QP with a WRITE into the first page, and give its responder a receive WQE
   for (int q = 0; q < total; q++) begin
     post_write(0, FLOOD_QPN + q, FAIL_WARM_BYTES, WQE_WRITE, RING_SQ, hole_key,
-               hole_va + FAIL_WARM_BYTES * q);
+               burst_warm_va(hole_va, q));
     post_recv(1, FLOOD_PEER_QPN + q, 256, 0);
     ring_recv(1, FLOOD_PEER_QPN + q);
   end
