@@ -880,7 +880,7 @@ function automatic void frames_sent(input int peers[$], output longint sent[$]);
 endfunction
 
 // Wait until the given number of new frames for each QP waits in the link
-task automatic wait_sent(input int peers[$], input longint before[$], input int frames[$],
+task automatic wait_sent(input int peers[$], input longint sent_before[$], input int frames[$],
                          input string what);
   int waited = 0;
   bit all_sent = 1'b0;
@@ -889,7 +889,7 @@ task automatic wait_sent(input int peers[$], input longint before[$], input int 
     waited += 10;
     all_sent = 1'b1;
     foreach (peers[i]) begin
-      if (tb_link_qp_frames(0, peers[i]) - before[i] < longint'(frames[i])) all_sent = 1'b0;
+      if (tb_link_qp_frames(0, peers[i]) - sent_before[i] < longint'(frames[i])) all_sent = 1'b0;
     end
   end
   check(all_sent, $sformatf("%s sent within %0d cycles", what, FAIL_SENT_LIMIT));
@@ -918,7 +918,7 @@ task automatic recv_burst_group(input int first, input int count, input longint 
   int good_psn[$];
   int peers[$];
   int frames[$];
-  longint before[$];
+  longint sent_before[$];
   int mark = answers.size();
   int arrival_mark = arrivals.size();
   int interleaved = 0;
@@ -939,14 +939,14 @@ task automatic recv_burst_group(input int first, input int count, input longint 
     frames.push_back(1);
     frames.push_back(1);
   end
-  frames_sent(peers, before);
+  frames_sent(peers, sent_before);
 
   // Ring the pairs in turn, so the two kinds alternate on the wire
   for (int q = first; q < first + count; q++) begin
     ring_sq(0, BURST_QPN + q);
     ring_sq(0, BURST_GOOD_QPN + q);
   end
-  wait_sent(peers, before, frames, $sformatf("%0d failing and %0d good WRITEs", count, count));
+  wait_sent(peers, sent_before, frames, $sformatf("%0d failing and %0d good WRITEs", count, count));
 
   // Open the port, so the frames arrive back to back
   arrival_watch = 1'b1;
@@ -1097,7 +1097,7 @@ task automatic access_nak_case(input int index, input spacing_e spacing, input b
   int packets;
   int peers[$];
   int frames[$];
-  longint before[$];
+  longint sent_before[$];
   int mark;
   int arrival_mark;
   int covering = 0;
@@ -1138,9 +1138,9 @@ task automatic access_nak_case(input int index, input spacing_e spacing, input b
   end
   peers.push_back(peer);
   frames.push_back(packets);
-  frames_sent(peers, before);
+  frames_sent(peers, sent_before);
   ring_sq(0, qpn);
-  wait_sent(peers, before, frames, $sformatf("%s: %0d packets", what, packets));
+  wait_sent(peers, sent_before, frames, $sformatf("%s: %0d packets", what, packets));
 
   // Open the port, with one idle cycle ahead of p+2 in that form
   mark = answers.size();
