@@ -86,6 +86,13 @@ module tb_rsp_seq;
   logic [31:0]                  rdat_handover_valid;
   logic [31:0][QPN_W-1:0]       rdat_handover_qpn;
 
+  // Placement outcome driven by the bench in the failure storms
+  bit                           storm_mode;
+  logic [TICKET_W-1:0]          storm_known;
+  logic                         storm_fail_valid;
+  logic [TICKET_W-1:0]          storm_fail_ticket;
+  logic                         fail_access_pulse;
+
   // Receive queue: no WQE is ever loaded here, so only fetches and flushes show
   logic                                                fetch_valid;
   rq_fetch_t                                           fetch;
@@ -112,10 +119,10 @@ module tb_rsp_seq;
       .rspseq_place_req_valid    (place_valid),
       .rspseq_place_req_ready    (place_ready),
       .rspseq_place_req          (place),
-      .place_rspseq_known_ticket (u_dut.u_track.ticket_q),
-      .place_rspseq_fail_valid   (1'b0),
-      .place_rspseq_fail_ticket  ('0),
-      .place_rspseq_fail_status  ('0),
+      .place_rspseq_known_ticket (storm_mode ? storm_known : u_dut.u_track.ticket_q),
+      .place_rspseq_fail_valid   (storm_fail_valid),
+      .place_rspseq_fail_ticket  (storm_fail_ticket),
+      .place_rspseq_fail_status  (8'(CQS_LOCAL_ACCESS)),
       .rspseq_ackgen_req_valid   (ack_valid),
       .rspseq_ackgen_req_ready   (ack_ready),
       .rspseq_ackgen_req         (ack),
@@ -137,6 +144,7 @@ module tb_rsp_seq;
       .rspseq_regs_drop_rnr      (counts[C_RNR]),
       .rspseq_regs_access_err    (counts[C_ACCESS]),
       .rspseq_regs_qp_error      (counts[C_QP_ERROR]),
+      .rspseq_regs_fail_access_err(fail_access_pulse),
       .recv_rq_fetch_valid       (fetch_valid),
       .recv_rq_fetch             (fetch),
       .rq_recv_fetch_room        (1'b1),
@@ -1202,7 +1210,7 @@ module tb_rsp_seq;
 
   // Output monitors
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && !storm_mode) begin
       if (place_valid && place_ready) begin
         if (exp_place.size() == 0) check(0, "unexpected placement request");
         else begin
@@ -1747,8 +1755,197 @@ module tb_rsp_seq;
     merge(lanes);
   endtask
 
+  // Translation failures on many QPs at once. The bench stands in for
+  // placement and pipeline A: it holds the known ticket while the WRITEs
+  // take their tickets, then joins one ticket a cycle, and every WRITE of
+  // the storm fails. A refused WRITE is sent again after its selective NAK.
+  typedef struct {
+    logic [TICKET_W-1:0] ticket;
+    logic [QPN_W-1:0]    qpn;
+  } storm_ticket_t;
+
+  storm_ticket_t storm_tickets[$];
+  gdr_ack_req_t  storm_acks   [$];
+  gdr_pa_op_t    storm_follow [$];
+  int            storm_access;
+  int            storm_listed_peak;
+
+  always @(posedge clk) begin
+    if (rst_n && storm_mode) begin
+      if (place_valid && place_ready && place.kind == PL_PLACE) begin
+        storm_ticket_t t;
+        t.ticket = place.ticket;
+        t.qpn = place.qpn;
+        storm_tickets.push_back(t);
+      end
+      if (ack_valid && ack_ready) storm_acks.push_back(ack);
+      if (advance_valid && advance_ready) storm_follow.push_back(advance);
+      check(!cpl_valid, "no completion in a failure storm");
+      storm_access += int'(fail_access_pulse);
+      if ($countones(u_dut.fail_valid_q) > storm_listed_peak)
+        storm_listed_peak = $countones(u_dut.fail_valid_q);
+    end
+  end
+
+  task automatic failure_storm(int first_q, int count);
+    logic [PSN_W-1:0] psn         [int];
+    int               access_naks [int];
+    int               resends     [$];
+    int               sent;
+    int               refused;
+    int               stalled;
+    int               idle;
+    int               follow_errors;
+    int               limit;
+    bit               hold;
+
+    $display("tb_rsp_seq: %0d translation failures at once", count);
+    for (int q = first_q; q < first_q + count; q++) begin
+      cfg_mem[q].state = QPS_READY;
+      rsp_mem[q] = '0;
+      rsp_mem[q].epsn = 24'h400000 + PSN_W'(q * 64);
+      rec_mem[q] = '0;
+      psn[q] = rsp_mem[q].epsn;
+      access_naks[q] = 0;
+      resends.push_back(q);
+    end
+
+    // Hand the known ticket to the bench at the point the tracker reached
+    storm_tickets = {};
+    storm_acks = {};
+    storm_follow = {};
+    storm_access = 0;
+    storm_listed_peak = 0;
+    storm_fail_valid = 0;
+    storm_known = u_dut.u_track.ticket_q;
+    storm_mode = 1;
+    sent = 0;
+    refused = 0;
+    stalled = 0;
+    idle = 0;
+    follow_errors = 0;
+    limit = cycle + 20000;
+    hold = 1;
+
+    while (idle < 200) begin
+      gdr_pa_op_t op;
+      bit         busy;
+      int         q;
+
+      @(posedge clk);
+      #1;
+      place_ready = 1;
+      ack_ready = 1;
+      cpl_ready = 1;
+      err_ready = 1;
+      advance_ready = 1;
+      cmd_flush_valid = 0;
+
+      // Join one ticket a cycle once released, each a failure
+      storm_fail_valid = 0;
+      if (!hold && storm_tickets.size() != 0) begin
+        storm_ticket_t t;
+        t = storm_tickets.pop_front();
+        check(t.ticket == storm_known, "tickets join in order");
+        storm_known = t.ticket + 1'b1;
+        storm_fail_valid = 1;
+        storm_fail_ticket = t.ticket;
+      end
+
+      // Release the joins once every WRITE went out or the stage stalls
+      stalled = exec_ready ? 0 : stalled + 1;
+      if (hold && (sent >= count || stalled > 20)) begin
+        hold = 0;
+        $display("tb_rsp_seq: joins released at cycle %0d with %0d tickets waiting", cycle,
+                 storm_tickets.size());
+      end
+
+      // Answers: access NAKs counted per QP, a selective NAK sends the WRITE again
+      while (storm_acks.size() != 0) begin
+        gdr_ack_req_t a;
+        a = storm_acks.pop_front();
+        q = int'(a.qpn);
+        if (!psn.exists(q)) begin
+          check(0, $sformatf("answer to QP %0d outside the storm", q));
+        end else if (a.syndrome == SYN_NAK_ACCESS) begin
+          access_naks[q]++;
+          check(a.nak_psn == psn[q] && a.cum_psn == psn[q] - 1'b1, $sformatf(
+                "access NAK of QP %0d names PSN %h cum %h, expected PSN %h cum %h", q, a.nak_psn,
+                a.cum_psn, psn[q], psn[q] - 1'b1));
+        end else if (a.syndrome == SYN_NAK_SEL) begin
+          refused++;
+          check(a.nak_psn == psn[q] && a.cum_psn == psn[q] - 1'b1, $sformatf(
+                "selective NAK of QP %0d names PSN %h cum %h", q, a.nak_psn, a.cum_psn));
+          resends.push_back(q);
+        end else begin
+          check(0, $sformatf("QP %0d answered with syndrome %0d cum %h over its failed WRITE %h",
+                             q, a.syndrome, a.cum_psn, psn[q]));
+        end
+      end
+
+      // Follow-ups first, then the WRITEs
+      exec_valid = 0;
+      exec = '0;
+      busy = 0;
+      if (exec_ready && storm_follow.size() != 0) begin
+        op = storm_follow.pop_front();
+        if (op.kind == PA_ERROR) follow_errors++;
+        exec_valid = 1;
+      end else if (exec_ready && resends.size() != 0) begin
+        q = resends.pop_front();
+        op = rx_op(q, RXE_FULL, psn[q], OP_WRITE_ONLY, 1);
+        op.rx.pay_len = PLEN_W'($urandom_range(500, 1));
+        op.rx.ecn_ce = 0;
+        exec_valid = 1;
+        sent++;
+      end
+      if (exec_valid) begin
+        q = int'(op.qpn);
+        exec.slot = 10'(q);
+        exec.op = op;
+        exec.cfg = cfg_mem[q];
+        exec.rsp = rsp_mem[q];
+        exec_rec = rec_mem[q];
+        #1;
+        rsp_mem[q] = rsp_next;
+        rec_mem[q] = rec_next;
+        busy = 1;
+      end
+
+      busy = busy || hold || storm_tickets.size() != 0 || storm_follow.size() != 0 ||
+          resends.size() != 0 || ack_valid || advance_valid || err_valid ||
+          (u_dut.fail_valid_q != '0);
+      idle = busy ? 0 : idle + 1;
+      if (cycle >= limit) begin
+        check(0, "failure storm drains");
+        break;
+      end
+    end
+    exec_valid = 0;
+    exec = '0;
+    storm_fail_valid = 0;
+    #1;
+
+    foreach (access_naks[q]) begin
+      check(access_naks[q] == 1, $sformatf("QP %0d drew %0d access NAKs, expected 1", q,
+                                           access_naks[q]));
+    end
+    check(follow_errors == count, $sformatf("%0d error events of failed translations, expected %0d",
+                                            follow_errors, count));
+    check(storm_access == count, $sformatf("RX_ACCESS_ERRORS pulses %0d, expected %0d",
+                                           storm_access, count));
+    $display("tb_rsp_seq: %0d failures, at most %0d listed at once, %0d WRITEs refused and sent again",
+             count, storm_listed_peak, refused);
+    storm_mode = 0;
+    $display("tb_rsp_seq: %0d failures done at cycle %0d, %0d checks passed", count, cycle, passed);
+  endtask
+
   initial begin
     passed = 0;
+    storm_mode = 0;
+    storm_fail_valid = 0;
+    storm_fail_ticket = '0;
+    storm_known = '0;
     seen_owed = 0;
     failed = 0;
     cycle = 0;
@@ -2295,6 +2492,10 @@ module tb_rsp_seq;
     check(seen_rq_fetch > 0 && seen_rq_flush > 0, "receive WQE fetches and flushes");
     $display("tb_rsp_seq: receive WQE fetches %0d, flushed receive WQEs %0d", seen_rq_fetch,
              seen_rq_flush);
+
+    // Translation failures on more QPs than a short list holds
+    failure_storm(16, 8);
+    failure_storm(32, 64);
 
     $display("tb_rsp_seq: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rsp_seq: failures");
