@@ -959,7 +959,7 @@ in-order WRITE's ACK (U12 below).
 
 On a failure, ``gdr_rsp_seq`` finds the QP and PSN of the ticket in a table
 of the last 64 tickets, which covers every ticket between the Mark stage
-and the join, and lists the QP in one of four entries. It sends a
+and the join, and lists the QP in one of 64 entries. It sends a
 ``PA_ERROR`` through the follow-up port that names the PSN, and its access
 NAK carries that PSN with a ``cum_psn`` below it. While the entry is
 listed, an ACK or NAK of the QP whose bound lies past the failed ticket is
@@ -968,10 +968,27 @@ count of 0. The ``PA_ERROR``'s own entries in the ACK queue and the
 completion queue end the listing when both have reached the head, which is
 never before every ticket handed out ahead of the ``PA_ERROR`` is known, so
 a QP in error has no failure left to report. A later failure of a listed
-QP changes nothing. Placement reports a failure only while two entries are
-free, and a reported failure raises no QP error when its packet retires.
-One it cannot report raises that error, whose NAK names ``epsn`` like that
-of a write response with an error, and its ACKs are not held back.
+QP changes nothing. Placement reports every failed translation of a
+ticketed packet at the join, and none raises a QP error when its packet
+retires.
+
+The list must have an entry for every failure that can still be reported.
+Holding the commit while it is full would deadlock, because an entry ends
+only when the markers of its ``PA_ERROR`` pass the ACK and completion
+queues, and those wait for every earlier ticket. The execute stage
+therefore hands out a ticket only while the listed entries, the tickets not
+yet known, a failure on its way and the two tickets that may be taken
+before the HEAD's own add up to at most 62 (the 64 entries less
+``FAIL_SLACK``). The sum is registered, so the HEAD sees the value of the
+cycle before. A WRITE or SEND HEAD that finds no room is refused at step 8
+of the checks at HEAD in the interface specification, with a selective NAK
+naming its PSN and counted in RX_DROP_RESOURCE, and the requester sends it
+again.
+Because tickets between the Mark stage and the join stay below 64 when
+nothing has failed, the rule refuses packets only while many failures are
+listed. The list counts its entries in ``fail_count_q``, and the bound
+checker asserts that every reported failure finds its QP listed or an
+entry free.
 
 Transmit path
 =============

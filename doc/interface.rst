@@ -2254,7 +2254,9 @@ outcome.
        WQE of a SEND, a message-end record for the last packet of a SEND or
        WRITE with immediate, or a READ response entry for a READ or atomic.
        A READ or atomic ahead of ``epsn`` also needs its QP to hold fewer
-       than eight entries ahead of ``epsn``.
+       than eight entries ahead of ``epsn``. A WRITE or SEND also needs room
+       in the responder's list of 64 failed translations, which is short
+       only while many translations have failed or are not yet known.
      - Selective NAK naming the PSN, dropped, RX_DROP_RESOURCE. A SEND
        whose receive WQE is being read waits instead (`Waiting for a
        receive WQE`_).

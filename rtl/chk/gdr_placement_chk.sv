@@ -35,7 +35,10 @@ module gdr_placement_chk
     input logic                          place_ctx_err_ready,
     input gdr_pa_op_t                    place_ctx_err,
     input logic           [CREDIT_W-1:0] xlate_credit_q,
-    input logic           [TICKET_W-1:0] place_done_ticket
+    input logic           [TICKET_W-1:0] place_done_ticket,
+    input logic                          track_pop,
+    input logic                          track_failed,
+    input logic                          track_rdreq
 );
 
   logic checks_off;
@@ -152,6 +155,12 @@ module gdr_placement_chk
       rspseq_place_req_valid && (rspseq_place_req.kind == PL_PLACE) |->
       rspseq_place_req.ticket == tickets_in_q);
 
+  // Every failed translation of a ticketed packet is reported at the join,
+  // so only a table request retires with one
+  failure_reported_at_join :
+  assert property (@(posedge clk) disable iff (checks_off)
+      track_pop && track_failed |-> track_rdreq);
+
 endmodule
 
 bind gdr_placement gdr_placement_chk #(
@@ -185,5 +194,8 @@ bind gdr_placement gdr_placement_chk #(
     .place_ctx_err_ready      (place_ctx_err_ready),
     .place_ctx_err            (place_ctx_err),
     .xlate_credit_q           (xlate_credit_q),
-    .place_done_ticket        (place_done_ticket)
+    .place_done_ticket        (place_done_ticket),
+    .track_pop                (track_pop),
+    .track_failed             (track_head.failed),
+    .track_rdreq              (track_head.rdreq)
 );

@@ -8,43 +8,48 @@ module gdr_rsp_seq_chk
     parameter int ARM_CREDITS = 64,
     localparam int CREDIT_W = $clog2(ARM_CREDITS + 1)
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            ctx_rspseq_exec_valid,
-    input gdr_pa_exec_t                    ctx_rspseq_exec,
-    input gdr_rsp_t                        rspseq_ctx_rsp_next,
-    input logic                            rspseq_place_req_valid,
-    input logic                            rspseq_place_req_ready,
-    input gdr_place_req_t                  rspseq_place_req,
-    input logic                            rspseq_ackgen_req_valid,
-    input logic                            rspseq_ackgen_req_ready,
-    input gdr_ack_req_t                    rspseq_ackgen_req,
-    input logic                            rspseq_cpl_req_valid,
-    input logic                            rspseq_cpl_req_ready,
-    input gdr_cpl_req_t                    rspseq_cpl_req,
-    input logic                            rspseq_ctx_err_valid,
-    input logic                            rspseq_ctx_err_ready,
-    input gdr_pb_op_t                      rspseq_ctx_err,
-    input logic                            rspseq_ctx_advance_valid,
-    input logic                            rspseq_ctx_advance_ready,
-    input gdr_pa_op_t                      rspseq_ctx_advance,
-    input logic                            track_epsn_valid,
-    input logic           [     PSN_W-1:0] track_epsn_psn,
-    input logic                            place_push,
-    input logic                            place_in_ready,
-    input logic                            ack_push,
-    input logic                            ack_in_ready,
-    input logic                            cnp_push,
-    input logic                            cnp_in_ready,
-    input logic                            cpl_push,
-    input logic                            cpl_in_ready,
-    input logic                            err_push,
-    input logic                            err_in_ready,
-    input logic           [  CREDIT_W-1:0] arm_credits_q,
-    input logic                            arm,
-    input logic           [PARK_PTR_W-1:0] park_head,
-    input logic           [  TICKET_W-1:0] ticket_issued,
-    input logic           [  TICKET_W-1:0] ticket_known
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              ctx_rspseq_exec_valid,
+    input gdr_pa_exec_t                      ctx_rspseq_exec,
+    input gdr_rsp_t                          rspseq_ctx_rsp_next,
+    input logic                              rspseq_place_req_valid,
+    input logic                              rspseq_place_req_ready,
+    input gdr_place_req_t                    rspseq_place_req,
+    input logic                              rspseq_ackgen_req_valid,
+    input logic                              rspseq_ackgen_req_ready,
+    input gdr_ack_req_t                      rspseq_ackgen_req,
+    input logic                              rspseq_cpl_req_valid,
+    input logic                              rspseq_cpl_req_ready,
+    input gdr_cpl_req_t                      rspseq_cpl_req,
+    input logic                              rspseq_ctx_err_valid,
+    input logic                              rspseq_ctx_err_ready,
+    input gdr_pb_op_t                        rspseq_ctx_err,
+    input logic                              rspseq_ctx_advance_valid,
+    input logic                              rspseq_ctx_advance_ready,
+    input gdr_pa_op_t                        rspseq_ctx_advance,
+    input logic                              track_epsn_valid,
+    input logic           [       PSN_W-1:0] track_epsn_psn,
+    input logic                              place_push,
+    input logic                              place_in_ready,
+    input logic                              ack_push,
+    input logic                              ack_in_ready,
+    input logic                              cnp_push,
+    input logic                              cnp_in_ready,
+    input logic                              cpl_push,
+    input logic                              cpl_in_ready,
+    input logic                              err_push,
+    input logic                              err_in_ready,
+    input logic           [    CREDIT_W-1:0] arm_credits_q,
+    input logic                              arm,
+    input logic           [  PARK_PTR_W-1:0] park_head,
+    input logic           [    TICKET_W-1:0] ticket_issued,
+    input logic           [    TICKET_W-1:0] ticket_known,
+    input logic                              place_rspseq_fail_valid,
+    input logic                              fail_listed,
+    input logic                              fail_free,
+    input logic           [FAIL_ENTRIES-1:0] fail_valid_q,
+    input logic           [FAIL_COUNT_W-1:0] fail_count_q
 );
 
   logic checks_off;
@@ -182,6 +187,16 @@ module gdr_rsp_seq_chk
   assert property (@(posedge clk) disable iff (checks_off)
       32'(ticket_issued - ticket_known) <= TICKET_TABLE);
 
+  // Every failure reported by placement finds its QP listed or an entry free
+  failure_listed :
+  assert property (@(posedge clk) disable iff (checks_off)
+      place_rspseq_fail_valid && !fail_listed |-> fail_free);
+
+  failure_count :
+  assert property (@(posedge clk) disable iff (checks_off) 32'(fail_count_q) == $countones(
+      fail_valid_q
+  ));
+
   // Placement tickets are consecutive
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,6 +232,9 @@ module gdr_rsp_seq_chk
 
   credits_exhausted :
   cover property (@(posedge clk) disable iff (checks_off) arm_credits_q == '0);
+
+  failures_beyond_four :
+  cover property (@(posedge clk) disable iff (checks_off) fail_count_q > FAIL_COUNT_W'(4));
 
   ackgen_backpressure :
   cover property (@(posedge clk) disable iff (checks_off)
@@ -263,5 +281,10 @@ bind gdr_rsp_seq gdr_rsp_seq_chk #(
     .arm                     (arm),
     .park_head               (park_head),
     .ticket_issued           (u_track.ticket_q),
-    .ticket_known            (place_rspseq_known_ticket)
+    .ticket_known            (place_rspseq_known_ticket),
+    .place_rspseq_fail_valid (place_rspseq_fail_valid),
+    .fail_listed             (fail_listed),
+    .fail_free               (fail_free),
+    .fail_valid_q            (fail_valid_q),
+    .fail_count_q            (fail_count_q)
 );

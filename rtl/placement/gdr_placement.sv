@@ -66,18 +66,16 @@ module gdr_placement
 
     // Translated tickets, translation failures in ticket order, retired
     // tickets and QP errors
-    output logic       [     TICKET_W-1:0]               place_known_ticket,
-    input  logic                                         rspseq_place_fail_room,
-    input  logic       [BLOCK_ENTRIES-1:0]               rspseq_place_block_valid,
-    input  logic       [BLOCK_ENTRIES-1:0][   QPN_W-1:0] rspseq_place_block_qpn,
-    input  logic       [BLOCK_ENTRIES-1:0][TICKET_W-1:0] rspseq_place_block_ticket,
-    output logic                                         place_xlate_fail_valid,
-    output logic       [     TICKET_W-1:0]               place_xlate_fail_ticket,
-    output logic       [              7:0]               place_xlate_fail_status,
-    output logic       [     TICKET_W-1:0]               place_done_ticket,
-    output logic                                         place_ctx_err_valid,
-    input  logic                                         place_ctx_err_ready,
-    output gdr_pa_op_t                                   place_ctx_err
+    output logic       [     TICKET_W-1:0]            place_known_ticket,
+    input  logic       [BLOCK_ENTRIES-1:0]            rspseq_place_block_valid,
+    input  logic       [BLOCK_ENTRIES-1:0][QPN_W-1:0] rspseq_place_block_qpn,
+    output logic                                      place_xlate_fail_valid,
+    output logic       [     TICKET_W-1:0]            place_xlate_fail_ticket,
+    output logic       [              7:0]            place_xlate_fail_status,
+    output logic       [     TICKET_W-1:0]            place_done_ticket,
+    output logic                                      place_ctx_err_valid,
+    input  logic                                      place_ctx_err_ready,
+    output gdr_pa_op_t                                place_ctx_err
 );
 
   localparam int CREDIT_W = $clog2(XLATE_DEPTH + 1);
@@ -411,22 +409,20 @@ module gdr_placement
     last_byte[1] = second_result.paddr[PAGE_W-1:0] + PAGE_W'(job_in.len[1]) - 1'b1;
     job_in.last_word[0] = last_byte[0][PAGE_W-1:ATOMIC_WORD_SHIFT];
     job_in.last_word[1] = last_byte[1][PAGE_W-1:ATOMIC_WORD_SHIFT];
-    job_in.reported = job_in.ticketed && rspseq_place_fail_room && (job_in.failed != '0);
+    job_in.reported = job_in.ticketed && (job_in.failed != '0);
   end
 
-  // Write nothing of a packet at or after a listed failure of its QP in
-  // ticket order. The failure reported in the cycle before is not yet
-  // listed, so it is compared too.
+  // Write nothing of a packet of a listed QP. Tickets join in order and a
+  // failure is listed after its join, so every ticketed packet at the join
+  // comes after the failures listed, and only the QPN is compared. The
+  // failure reported in the cycle before is not yet listed, so it is
+  // compared too.
   logic [QPN_W-1:0] fail_qpn_q;
 
   always_comb begin
-    join_blocked = place_xlate_fail_valid && (fail_qpn_q == head_req.qpn) &&
-        gdr_ticket_reached(head_req.ticket, place_xlate_fail_ticket);
+    join_blocked = place_xlate_fail_valid && (fail_qpn_q == head_req.qpn);
     for (int e = 0; e < BLOCK_ENTRIES; e++) begin
-      if (rspseq_place_block_valid[e] && (rspseq_place_block_qpn[e] == head_req.qpn) &&
-          gdr_ticket_reached(
-              head_req.ticket, rspseq_place_block_ticket[e]
-          )) begin
+      if (rspseq_place_block_valid[e] && (rspseq_place_block_qpn[e] == head_req.qpn)) begin
         join_blocked = 1'b1;
       end
     end
@@ -434,9 +430,10 @@ module gdr_placement
   end
 
   // Publish the tickets whose translations are known, and each ticketed
-  // packet whose translation failed, for the commit that waits on them. A
-  // failure the sequence tracker has no room to list raises the QP error
-  // when the packet retires instead.
+  // packet whose translation failed, for the commit that waits on them.
+  // The sequence tracker keeps an entry for every ticket not yet known, so
+  // every failure is reported here and none raises a QP error at
+  // retirement.
   logic join_ticketed;
   logic join_failed;
 

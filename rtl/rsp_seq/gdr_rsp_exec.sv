@@ -28,6 +28,7 @@ module gdr_rsp_exec
     input  logic      [BITMAPS-1:0] track_exec_dirty,
     input  logic                    track_exec_end_pool_room,
     input  logic                    track_exec_end_slot_room,
+    input  logic                    seq_exec_fail_room,
     output logic                    exec_track_borrow,
     output logic                    exec_track_mark,
     output logic      [  BMP_W-1:0] exec_track_handle,
@@ -281,6 +282,7 @@ module gdr_rsp_exec
   logic head_no_record;
   logic head_rnr;
   logic head_resource;
+  logic head_no_entry;
   logic head_fetching;
   logic park_wait;
   logic seq_nak;
@@ -311,11 +313,15 @@ module gdr_rsp_exec
   // only a few ahead of it
   assign rdat_room = psn_in_order ? rdat_exec_room_epsn :
       (rdat_exec_room_ahead && rdat_exec_room_held);
-  assign head_accept = head_checked && head_room && !head_no_record &&
+  // A HEAD that would take a placement ticket is refused while the failure
+  // list keeps no entry for it
+  assign head_no_entry = head_checked && head_room && !head_no_record && !seq_exec_fail_room &&
+      (op_write || (op_send && wqe_posted && recv_exec_loaded));
+  assign head_accept = head_checked && head_room && !head_no_record && !head_no_entry &&
       (op_write || (op_send && recv_exec_loaded) || (op_rdat && rdat_room));
   assign head_borrow = head_accept && psn_ahead && !held;
   assign head_rnr = head_checked && head_room && op_send && !wqe_posted;
-  assign head_resource = head_checked && head_room && op_rdat && !rdat_room;
+  assign head_resource = (head_checked && head_room && op_rdat && !rdat_room) || head_no_entry;
   assign head_fetching = head_checked && head_room && op_send && wqe_posted && !recv_exec_loaded &&
       !park_wait;
 

@@ -39,11 +39,16 @@ package gdr_rsp_pkg;
   localparam int unsigned ERR_AUX_NAMES_PSN = 10;
   localparam int unsigned ERR_AUX_PSN_LSB = 16;
 
-  // QPs whose translation failed, kept until their error event has passed
-  // the ACK queue
-  localparam int unsigned FAIL_ENTRIES = 4;
+  // Tickets between the Mark stage and the join, and the QPs whose
+  // translation failed, kept until their error event has passed the ACK and
+  // completion queues. A HEAD takes a ticket only while the list keeps an
+  // entry for every ticket not yet known, so FAIL_SLACK covers the tickets
+  // taken between the registered room and the ticket of the HEAD.
   localparam int unsigned TICKET_TABLE = 64;
   localparam int unsigned TICKET_TABLE_W = $clog2(TICKET_TABLE);
+  localparam int unsigned FAIL_ENTRIES = TICKET_TABLE;
+  localparam int unsigned FAIL_COUNT_W = $clog2(FAIL_ENTRIES + 1);
+  localparam int unsigned FAIL_SLACK = 2;
   /* verilator lint_on UNUSEDPARAM */
 
   // Slot of a message end held ahead of ePSN. The end of a SEND also

@@ -28,17 +28,15 @@ module gdr_rsp_seq
 
     // Placement requests, and the outcome of their translations in ticket
     // order
-    output logic                                            rspseq_place_req_valid,
-    input  logic                                            rspseq_place_req_ready,
-    output gdr_place_req_t                                  rspseq_place_req,
-    input  logic           [    TICKET_W-1:0]               place_rspseq_known_ticket,
-    output logic                                            rspseq_place_fail_room,
-    output logic           [FAIL_ENTRIES-1:0]               rspseq_place_block_valid,
-    output logic           [FAIL_ENTRIES-1:0][   QPN_W-1:0] rspseq_place_block_qpn,
-    output logic           [FAIL_ENTRIES-1:0][TICKET_W-1:0] rspseq_place_block_ticket,
-    input  logic                                            place_rspseq_fail_valid,
-    input  logic           [    TICKET_W-1:0]               place_rspseq_fail_ticket,
-    input  logic           [             7:0]               place_rspseq_fail_status,
+    output logic                                         rspseq_place_req_valid,
+    input  logic                                         rspseq_place_req_ready,
+    output gdr_place_req_t                               rspseq_place_req,
+    input  logic           [    TICKET_W-1:0]            place_rspseq_known_ticket,
+    output logic           [FAIL_ENTRIES-1:0]            rspseq_place_block_valid,
+    output logic           [FAIL_ENTRIES-1:0][QPN_W-1:0] rspseq_place_block_qpn,
+    input  logic                                         place_rspseq_fail_valid,
+    input  logic           [    TICKET_W-1:0]            place_rspseq_fail_ticket,
+    input  logic           [             7:0]            place_rspseq_fail_status,
 
     // ACK generator requests and timer credits
     output logic         rspseq_ackgen_req_valid,
@@ -192,6 +190,7 @@ module gdr_rsp_seq
   logic                             place_push;
   logic                             ack_push;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                             fail_room_q;
 
   gdr_rsp_exec #(
       .ARM_CREDITS(ARM_CREDITS)
@@ -210,6 +209,7 @@ module gdr_rsp_seq
       .track_exec_dirty          (track_seq_dirty),
       .track_exec_end_pool_room  (track_seq_end_pool_room),
       .track_exec_end_slot_room  (track_seq_end_slot_room),
+      .seq_exec_fail_room        (fail_room_q),
       .exec_track_borrow         (head_borrow),
       .exec_track_mark           (mark),
       .exec_track_handle         (tracked_handle),
@@ -544,8 +544,7 @@ module gdr_rsp_seq
   );
 
   // QPs whose translation failed. A failure of a QP already listed is its
-  // later packet and changes nothing. With every entry taken the failure is
-  // left to the QP error that placement raises when the packet retires.
+  // later packet and changes nothing.
   logic [FAIL_ENTRIES-1:0]               fail_valid_q;
   logic [FAIL_ENTRIES-1:0]               fail_sent_q;
   logic [FAIL_ENTRIES-1:0][   QPN_W-1:0] fail_qpn_q;
@@ -583,14 +582,9 @@ module gdr_rsp_seq
     if (!place_rspseq_fail_valid || fail_listed || !fail_free) fail_take = '0;
   end
 
-  // Placement reports a failure only while two entries are free, one for a
-  // report already on its way
-  assign rspseq_place_fail_room = $countones(~fail_valid_q) >= 2;
-
   // Placement writes nothing of a listed QP from its failed packet on
   assign rspseq_place_block_valid = fail_valid_q;
   assign rspseq_place_block_qpn = fail_qpn_q;
-  assign rspseq_place_block_ticket = fail_ticket_q;
 
   // Keep the offered event until the port takes it
   assign fail_send = fail_hold_q ? fail_hold_pick_q : fail_wait;
@@ -690,6 +684,46 @@ module gdr_rsp_seq
           if (fail_send[e] && fail_err_ready) fail_sent_q[e] <= 1'b1;
         end
       end
+    end
+  end
+
+  // Count the listed entries. Each QP is listed once, so at most one entry
+  // ends through the ACK queue and one through the completion queue.
+  localparam int CLAIM_W = FAIL_COUNT_W + 2;
+
+  logic [FAIL_COUNT_W-1:0] fail_count_q;
+  logic                    fail_end_by_ack;
+  logic                    fail_end_by_cpl;
+  logic                    ticket_taken;
+  logic [FAIL_COUNT_W-1:0] tickets_unknown;
+  logic [     CLAIM_W-1:0] fail_claims;
+
+  assign fail_end_by_ack = (fail_ack_end & (fail_cpl_done_q | fail_cpl_end)) != '0;
+  assign fail_end_by_cpl = (fail_cpl_end & fail_acked_q & ~fail_ack_end) != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_count_q <= '0;
+    end else if ((fail_take != '0) || fail_end_by_ack || fail_end_by_cpl) begin
+      fail_count_q <= fail_count_q + FAIL_COUNT_W'(fail_take != '0) -
+          FAIL_COUNT_W'(fail_end_by_ack) - FAIL_COUNT_W'(fail_end_by_cpl);
+    end
+  end
+
+  // Keep an entry for every ticket not yet known, for a failure on its way
+  // and for the tickets the next HEAD and the one ahead of it take. The
+  // difference of the ticket counts never exceeds the list, so its low bits
+  // are exact.
+  assign ticket_taken = track_seq_place_push && (track_seq_place_req.kind == PL_PLACE);
+  assign tickets_unknown = FAIL_COUNT_W'(track_seq_place_req.ticket - place_rspseq_known_ticket);
+  assign fail_claims = CLAIM_W'(fail_count_q) + CLAIM_W'(tickets_unknown) +
+      CLAIM_W'(place_rspseq_fail_valid) + CLAIM_W'(ticket_taken);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_room_q <= 1'b1;
+    end else begin
+      fail_room_q <= fail_claims <= CLAIM_W'(FAIL_ENTRIES - FAIL_SLACK);
     end
   end
 

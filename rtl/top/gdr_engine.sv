@@ -281,10 +281,8 @@ module gdr_engine
   logic [CELL_W-1:0] place_rxbuf_free_cell;
   logic [TICKET_W-1:0] place_done_ticket;
   logic [TICKET_W-1:0] place_known_ticket;
-  logic rspseq_place_fail_room;
   logic [gdr_rsp_pkg::FAIL_ENTRIES-1:0] rspseq_place_block_valid;
   logic [gdr_rsp_pkg::FAIL_ENTRIES-1:0][QPN_W-1:0] rspseq_place_block_qpn;
-  logic [gdr_rsp_pkg::FAIL_ENTRIES-1:0][TICKET_W-1:0] rspseq_place_block_ticket;
   logic place_xlate_fail_valid;
   logic [TICKET_W-1:0] place_xlate_fail_ticket;
   logic [7:0] place_xlate_fail_status;
@@ -737,10 +735,8 @@ module gdr_engine
       .rspseq_place_req_ready     (rspseq_place_req_ready),
       .rspseq_place_req           (rspseq_place_req),
       .place_rspseq_known_ticket  (place_known_ticket),
-      .rspseq_place_fail_room     (rspseq_place_fail_room),
       .rspseq_place_block_valid   (rspseq_place_block_valid),
       .rspseq_place_block_qpn     (rspseq_place_block_qpn),
-      .rspseq_place_block_ticket  (rspseq_place_block_ticket),
       .place_rspseq_fail_valid    (place_xlate_fail_valid),
       .place_rspseq_fail_ticket   (place_xlate_fail_ticket),
       .place_rspseq_fail_status   (place_xlate_fail_status),
@@ -870,10 +866,8 @@ module gdr_engine
       .dma_place_wr_done_err    (dma_client_wr_done_err[DMA_PLACE]),
       .rdat_place_guard         (rdat_place_guard),
       .place_known_ticket       (place_known_ticket),
-      .rspseq_place_fail_room   (rspseq_place_fail_room),
       .rspseq_place_block_valid (rspseq_place_block_valid),
       .rspseq_place_block_qpn   (rspseq_place_block_qpn),
-      .rspseq_place_block_ticket(rspseq_place_block_ticket),
       .place_xlate_fail_valid   (place_xlate_fail_valid),
       .place_xlate_fail_ticket  (place_xlate_fail_ticket),
       .place_xlate_fail_status  (place_xlate_fail_status),

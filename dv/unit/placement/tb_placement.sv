@@ -69,13 +69,11 @@ module tb_placement;
   logic                                                         err_ready;
   gdr_pa_op_t                                                   err;
   logic                            [TICKET_W-1:0]               known_ticket;
-  logic                                                         fail_room = 1'b1;
   logic                                                         fail_valid_out;
   logic                            [TICKET_W-1:0]               fail_ticket_out;
   logic                            [         7:0]               fail_status_out;
   logic                            [         3:0]               block_valid = '0;
   logic                            [         3:0][   QPN_W-1:0] block_qpn = '0;
-  logic                            [         3:0][TICKET_W-1:0] block_ticket = '0;
 
   gdr_placement u_dut (
       .clk                      (clk),
@@ -119,10 +117,8 @@ module tb_placement;
       .dma_place_wr_done_err    (wr_done_err),
       .rdat_place_guard         (guard),
       .place_known_ticket       (known_ticket),
-      .rspseq_place_fail_room   (fail_room),
       .rspseq_place_block_valid (block_valid),
       .rspseq_place_block_qpn   (block_qpn),
-      .rspseq_place_block_ticket(block_ticket),
       .place_xlate_fail_valid   (fail_valid_out),
       .place_xlate_fail_ticket  (fail_ticket_out),
       .place_xlate_fail_status  (fail_status_out),
@@ -601,7 +597,6 @@ module tb_placement;
       if (fail_valid_out && list_failures) begin
         block_valid[0]  <= 1'b1;
         block_qpn[0]    <= list_qpn;
-        block_ticket[0] <= fail_ticket_out;
       end
       if (xlate_rsp_valid) rsp_cycle = cycle;
       if (known_ticket != known_prev) known_cycle = cycle;
@@ -661,20 +656,6 @@ module tb_placement;
     repeat (20) @(posedge clk);
     check(qp_errors == 0, $sformatf(
           "the reported failure raised %0d QP errors when it retired, expected 0", qp_errors));
-
-    // With no room to list it, the failure raises the QP error at retirement
-    fail_room = 1'b0;
-    ticket = next_ticket;
-    place_packet(11, base + 64'h3000, 64, e, 1);
-    wait_known(ticket + 1);
-    expect_retired(ticket, 300, 1, "packet with an unreported failed translation");
-    repeat (20) @(posedge clk);
-    check(fails_seen == fails_before + 1 && qp_errors == 1, $sformatf(
-          "the unreported failure raised %0d QP errors and %0d reports",
-          qp_errors,
-          fails_seen - fails_before - 1
-          ));
-    fail_room = 1'b1;
     qp_errors_allowed = 0;
   endtask
 
@@ -732,7 +713,6 @@ module tb_placement;
     @(negedge clk);
     block_valid[2] = 1'b1;
     block_qpn[2] = QPN_W'(21);
-    block_ticket[2] = TICKET_W'(ticket);
     place_packet(21, good + 64'h400, 100, e);
     void'(expects.pop_back());
     place_packet(22, good + 64'h800, 100, e);

@@ -51,7 +51,9 @@ asked for what is missing.
   placement knows the packet's translations, and a failed translation is
   reported by an access NAK that names the packet's PSN. Nothing of a
   packet whose translation fails is written, nor any later packet of its
-  QP while the failure is listed (up to three QPs at once, since placement reports a failure only while two of the four list entries are free). A message end that
+  QP while the failure is listed. The list has an entry for every ticket
+  not yet translated, so every failure is listed however many QPs fail at
+  once. A message end that
   would find no message-end record is refused before RSP is written.
 - Coalesced ACKs, NAKs and CNPs.
 - Per-QP token buckets cut by CNPs and recovered in steps, with the
@@ -342,19 +344,8 @@ forms) on this version unless a line says otherwise.
   ACK with SACK ranges still excuses any step back, TIMEOUTS is compared
   per engine and not per QP, and the Rule RX-1 exemption for a request the
   engine has taken and not answered also covers ACKs being coalesced.
-  With more than three QPs failing translation at once, the extra
-  ones fall back to an access NAK
-  that names ePSN and their later packets are not held back (their WRITE
-  is acknowledged). Holding the commit until a list entry frees would
-  deadlock, because an entry frees only when its error event's markers pass
-  the ACK and completion queues, which wait for every earlier ticket, the
-  held one included, so a mend needs a list as large as the 64-ticket
-  window and a refusal at the execute stage. `recv_fail_many` fails for
-  this reason: with four and then eight QPs failing back to back, one QP of
-  each group gets an ACK covering its refused WRITE, and RX_ACCESS_ERRORS
-  misses their NAKs (10 of 12), and READ
-  response placement on the requester is not held after a failed packet
-  of the same request. One QP's translation miss still delays the ACKs of
+  READ response placement on the requester is not held after a failed
+  packet of the same request. One QP's translation miss still delays the ACKs of
   every QP, because placement joins translations in ticket order.
   Placement stays in order, so packets of other QPs behind a packet held
   for an atomic of its own QP wait for that atomic's write response. A
