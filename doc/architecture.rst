@@ -967,10 +967,12 @@ dropped, and such a completion leaves with the failure's status and a byte
 count of 0. The ``PA_ERROR``'s own entries in the ACK queue and the
 completion queue end the listing when both have reached the head, which is
 never before every ticket handed out ahead of the ``PA_ERROR`` is known, so
-a QP in error has no failure left to report. A later failure of a listed
-QP changes nothing. Placement reports every failed translation of a
-ticketed packet at the join, and none raises a QP error when its packet
-retires.
+a QP in error has no failure left to report. Each queue compares its head
+with the list one cycle before it uses the result, so a new head waits one
+cycle while any entry is listed, and an entry taken in that cycle is
+compared as it is taken. A later failure of a listed QP changes nothing.
+Placement reports every failed translation of a ticketed packet at the
+join, and none raises a QP error when its packet retires.
 
 The list must have an entry for every failure that can still be reported.
 Holding the commit while it is full would deadlock, because an entry ends

@@ -1088,7 +1088,14 @@ Test plan
        that would borrow a bitmap is refused in the execute stage, so it
        borrows nothing and leaves no accepted HEAD. Twelve READs behind a hole of one QP
        must leave eight held and four refused, and with four QPs at that
-       limit the last entry is kept for a READ at ``epsn``
+       limit the last entry is kept for a READ at ``epsn``. In two failure
+       storms the bench stands in for placement, holds the known ticket
+       while 8 and then 64 QPs each take a ticket for a WRITE, and reports
+       every translation as failed. Each QP must draw exactly one access
+       NAK naming its WRITE's PSN with ``cum_psn`` one below it and no ACK
+       covering it, every failure must send its error event, and
+       RX_ACCESS_ERRORS must count one per QP. A WRITE refused for lack of
+       list room draws a selective NAK and is sent again
      - Responder bitmap pool, SACK ranges, the corner cases of the
        sequence wrap and an exhausted responder pool, DR-25
      - Passes on the RTL (seed 1, ``make test``)

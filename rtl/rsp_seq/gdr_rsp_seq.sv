@@ -558,6 +558,7 @@ module gdr_rsp_seq
   logic [FAIL_ENTRIES-1:0]               fail_acked_q;
   logic [FAIL_ENTRIES-1:0]               fail_cpl_done_q;
   logic [FAIL_ENTRIES-1:0]               fail_covers;
+  logic [FAIL_COUNT_W-1:0]               fail_count_q;
   logic                                  fail_listed;
   logic                                  fail_free;
   logic [FAIL_ENTRIES-1:0]               fail_wait;
@@ -629,29 +630,59 @@ module gdr_rsp_seq
   // bound are known. Then an ACK or NAK of a listed QP that came after the
   // failed packet is dropped, since it may cover the packet. The error
   // event's own NAK names the packet and ends the entry.
-  logic head_known;
-  logic head_silent;
-  logic head_drop;
-  logic live_covers;
-  logic ack_locked;
+  logic                    head_known;
+  logic                    head_silent;
+  logic                    head_drop;
+  logic                    live_covers;
+  logic                    ack_locked;
+  logic                    list_empty;
+  logic                    ack_live_qpn;
+  logic                    ack_live_before;
+  logic                    ack_compared_q;
+  logic [FAIL_ENTRIES-1:0] ack_qpn_match_q;
+  logic [FAIL_ENTRIES-1:0] ack_before_q;
+
+  // Compare the head with the list in the cycle before it is used, to keep
+  // the 64-entry search off the pop. A new head waits one cycle while any
+  // entry is listed, and an entry taken meanwhile is compared as it is
+  // taken.
+  assign list_empty = (fail_count_q == '0);
+  assign ack_live_qpn = (track_seq_fail_qpn == ack_head.req.qpn);
+  assign ack_live_before = !gdr_ticket_reached(place_rspseq_fail_ticket, ack_head.bound);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_compared_q <= 1'b0;
+    end else begin
+      ack_compared_q <= ack_head_valid && !ack_head_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < FAIL_ENTRIES; e++) begin
+      if (fail_take[e]) begin
+        ack_qpn_match_q[e] <= ack_live_qpn;
+        ack_before_q[e]    <= ack_live_before;
+      end else if (!ack_compared_q) begin
+        ack_qpn_match_q[e] <= (fail_qpn_q[e] == ack_head.req.qpn);
+        ack_before_q[e]    <= !gdr_ticket_reached(fail_ticket_q[e], ack_head.bound);
+      end
+    end
+  end
 
   always_comb begin
     for (int e = 0; e < FAIL_ENTRIES; e++) begin
-      fail_covers[e] = fail_valid_q[e] && (fail_qpn_q[e] == ack_head.req.qpn) &&
-          !gdr_ticket_reached(fail_ticket_q[e], ack_head.bound);
-      fail_ack_end[e] = fail_valid_q[e] && fail_sent_q[e] &&
-          (fail_qpn_q[e] == ack_head.req.qpn) && ack_head_pop && ack_head.marker;
+      fail_covers[e] = fail_valid_q[e] && ack_qpn_match_q[e] && ack_before_q[e];
+      fail_ack_end[e] = fail_valid_q[e] && fail_sent_q[e] && ack_qpn_match_q[e] &&
+          ack_head_pop && ack_head.marker;
     end
   end
 
   // A failure reported in this cycle is listed one cycle later, and the
   // ticket it makes known is already counted, so it is compared here too
-  assign live_covers = place_rspseq_fail_valid && (track_seq_fail_qpn == ack_head.req.qpn) &&
-      !gdr_ticket_reached(
-      place_rspseq_fail_ticket, ack_head.bound
-  );
+  assign live_covers = place_rspseq_fail_valid && ack_live_qpn && ack_live_before;
 
-  assign head_known = ack_head_valid && gdr_ticket_reached(
+  assign head_known = ack_head_valid && (ack_compared_q || list_empty) && gdr_ticket_reached(
       place_rspseq_known_ticket, ack_head.bound
   );
   assign head_silent = ack_head.marker ? !ack_head.req.now :
@@ -691,7 +722,6 @@ module gdr_rsp_seq
   // ends through the ACK queue and one through the completion queue.
   localparam int CLAIM_W = FAIL_COUNT_W + 2;
 
-  logic [FAIL_COUNT_W-1:0] fail_count_q;
   logic                    fail_end_by_ack;
   logic                    fail_end_by_cpl;
   logic                    ticket_taken;
@@ -782,23 +812,49 @@ module gdr_rsp_seq
   logic [FAIL_ENTRIES-1:0] cpl_covers;
   logic                    cpl_live_covers;
   logic [             7:0] cpl_status;
+  logic                    cpl_live_qpn;
+  logic                    cpl_live_before;
+  logic                    cpl_compared_q;
+  logic [FAIL_ENTRIES-1:0] cpl_qpn_match_q;
+  logic [FAIL_ENTRIES-1:0] cpl_before_q;
 
   assign cpl_head_qpn = cpl_head.req.cqe.qpn[QPN_W-1:0];
-  assign cpl_head_known = cpl_head_valid && (!cpl_head.req.fenced || gdr_ticket_reached(
+  assign cpl_live_qpn = (track_seq_fail_qpn == cpl_head_qpn);
+  assign cpl_live_before = !gdr_ticket_reached(place_rspseq_fail_ticket, cpl_head.req.ticket);
+
+  // Compare the head with the list a cycle ahead, as for the ACK queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_compared_q <= 1'b0;
+    end else begin
+      cpl_compared_q <= cpl_head_valid && !cpl_head_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < FAIL_ENTRIES; e++) begin
+      if (fail_take[e]) begin
+        cpl_qpn_match_q[e] <= cpl_live_qpn;
+        cpl_before_q[e]    <= cpl_live_before;
+      end else if (!cpl_compared_q) begin
+        cpl_qpn_match_q[e] <= (fail_qpn_q[e] == cpl_head_qpn);
+        cpl_before_q[e]    <= !gdr_ticket_reached(fail_ticket_q[e], cpl_head.req.ticket);
+      end
+    end
+  end
+
+  assign cpl_head_known = cpl_head_valid && (cpl_compared_q || list_empty) &&
+      (!cpl_head.req.fenced || gdr_ticket_reached(
       place_rspseq_known_ticket, cpl_head.req.ticket
   ));
-  assign cpl_live_covers = place_rspseq_fail_valid && (track_seq_fail_qpn == cpl_head_qpn) &&
-      !gdr_ticket_reached(
-      place_rspseq_fail_ticket, cpl_head.req.ticket
-  );
+  assign cpl_live_covers = place_rspseq_fail_valid && cpl_live_qpn && cpl_live_before;
 
   always_comb begin
     cpl_status = place_rspseq_fail_status;
     for (int e = 0; e < FAIL_ENTRIES; e++) begin
-      cpl_covers[e] = fail_valid_q[e] && (fail_qpn_q[e] == cpl_head_qpn) &&
-          !gdr_ticket_reached(fail_ticket_q[e], cpl_head.req.ticket);
+      cpl_covers[e] = fail_valid_q[e] && cpl_qpn_match_q[e] && cpl_before_q[e];
       if (cpl_covers[e]) cpl_status = fail_status_q[e];
-      fail_cpl_end[e] = fail_valid_q[e] && fail_sent_q[e] && (fail_qpn_q[e] == cpl_head_qpn) &&
+      fail_cpl_end[e] = fail_valid_q[e] && fail_sent_q[e] && cpl_qpn_match_q[e] &&
           cpl_head_pop && cpl_head.marker;
     end
   end
