@@ -947,9 +947,9 @@ for the tickets handed out before the operation that releases them.
 A commit becomes visible only once the translations of the packet are
 known. Placement publishes ``place_known_ticket``, below which every ticket
 has its translations, one cycle after the join of its last result, and
-reports each ticketed packet whose translation failed with its ticket and
-status. A result that finds the result queue empty is joined in the cycle
-it arrives. Every ACK request carries the ticket count of its Mark stage as
+reports each ticketed packet whose translation failed with its ticket, QPN
+and status. A result that finds the result queue empty is joined in the
+cycle it arrives. Every ACK request carries the ticket count of its Mark stage as
 its bound and waits at the head of the ACK queue until
 ``place_known_ticket`` reaches it, and every completion waits in the same
 way for its own ticket. ``epsn`` in RSP still moves in the execute stage,
@@ -957,22 +957,22 @@ but no ACK, NAK or completion that shows the commit leaves before the
 translations are known. On a translation hit this adds 3 cycles to an
 in-order WRITE's ACK (U12 below).
 
-On a failure, ``gdr_rsp_seq`` finds the QP and PSN of the ticket in a table
-of the last 64 tickets, which covers every ticket between the Mark stage
-and the join, and lists the QP in one of 64 entries. It sends a
-``PA_ERROR`` through the follow-up port that names the PSN, and its access
-NAK carries that PSN with a ``cum_psn`` below it. While the entry is
-listed, an ACK or NAK of the QP whose bound lies past the failed ticket is
-dropped, and such a completion leaves with the failure's status and a byte
-count of 0. The ``PA_ERROR``'s own entries in the ACK queue and the
-completion queue end the listing when both have reached the head, which is
-never before every ticket handed out ahead of the ``PA_ERROR`` is known, so
-a QP in error has no failure left to report. Each queue compares its head
-with the list one cycle before it uses the result, so a new head waits one
-cycle while any entry is listed, and an entry taken in that cycle is
-compared as it is taken. A later failure of a listed QP changes nothing.
-Placement reports every failed translation of a ticketed packet at the
-join, and none raises a QP error when its packet retires.
+On a failure, ``gdr_rsp_seq`` finds the PSN of the ticket in a table of the
+last 64 tickets, which covers every ticket between the Mark stage and the
+join, and lists the QP in one of 64 entries. It sends a ``PA_ERROR``
+through the follow-up port that names the PSN, and its access NAK carries
+that PSN with a ``cum_psn`` below it. While the entry is listed, an ACK or
+NAK of the QP whose bound lies past the failed ticket is dropped, and such
+a completion leaves with the failure's status and a byte count of 0. The
+``PA_ERROR``'s own entries in the ACK queue and the completion queue end
+the listing when both have reached the head, which is never before every
+ticket handed out ahead of the ``PA_ERROR`` is known, so a QP in error has
+no failure left to report. Each queue compares its head with the list one
+cycle before it uses the result, so a new head waits one cycle while any
+entry is listed, and an entry taken in that cycle is compared as it is
+taken. A later failure of a listed QP changes nothing. Placement reports
+every failed translation of a ticketed packet at the join, and none raises
+a QP error when its packet retires.
 
 The list must have an entry for every failure that can still be reported.
 Holding the commit while it is full would deadlock, because an entry ends
@@ -985,12 +985,11 @@ before the HEAD's own add up to at most 62 (the 64 entries less
 cycle before. A WRITE or SEND HEAD that finds no room is refused at step 8
 of the checks at HEAD in the interface specification, with a selective NAK
 naming its PSN and counted in RX_DROP_RESOURCE, and the requester sends it
-again.
-Because tickets between the Mark stage and the join stay below 64 when
-nothing has failed, the rule refuses packets only while many failures are
-listed. The list counts its entries in ``fail_count_q``, and the bound
-checker asserts that every reported failure finds its QP listed or an
-entry free.
+again. Because the queues between the Mark stage and the join hold fewer
+than 62 tickets, the rule refuses packets only while many failures are
+listed. The list counts its entries in ``fail_count_q``. The bound checker
+asserts that the tickets not yet known and the listed entries never exceed
+64, and that every reported failure finds its QP listed or an entry free.
 
 Transmit path
 =============

@@ -1095,7 +1095,11 @@ Test plan
        NAK naming its WRITE's PSN with ``cum_psn`` one below it and no ACK
        covering it, every failure must send its error event, and
        RX_ACCESS_ERRORS must count one per QP. A WRITE refused for lack of
-       list room draws a selective NAK and is sent again
+       list room draws a selective NAK and is sent again. A stream of 80
+       WRITEs on one QP with no translation known must be refused only once
+       59 or more tickets are not known, with one RX_DROP_RESOURCE per
+       selective NAK, and must end with ``epsn`` past its last PSN once the
+       translations are known
      - Responder bitmap pool, SACK ranges, the corner cases of the
        sequence wrap and an exhausted responder pool, DR-25
      - Passes on the RTL (seed 1, ``make test``)

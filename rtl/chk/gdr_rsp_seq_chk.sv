@@ -192,6 +192,12 @@ module gdr_rsp_seq_chk
   assert property (@(posedge clk) disable iff (checks_off)
       place_rspseq_fail_valid && !fail_listed |-> fail_free);
 
+  // The list keeps an entry for every ticket not yet known
+  failure_room :
+  assert property (@(posedge clk) disable iff (checks_off)
+      32'(ticket_issued - ticket_known) + 32'(fail_count_q) + 32'(place_rspseq_fail_valid) <=
+      FAIL_ENTRIES);
+
   failure_count :
   assert property (@(posedge clk) disable iff (checks_off) 32'(fail_count_q) == $countones(
       fail_valid_q

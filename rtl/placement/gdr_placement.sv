@@ -71,6 +71,7 @@ module gdr_placement
     input  logic       [BLOCK_ENTRIES-1:0][QPN_W-1:0] rspseq_place_block_qpn,
     output logic                                      place_xlate_fail_valid,
     output logic       [     TICKET_W-1:0]            place_xlate_fail_ticket,
+    output logic       [        QPN_W-1:0]            place_xlate_fail_qpn,
     output logic       [              7:0]            place_xlate_fail_status,
     output logic       [     TICKET_W-1:0]            place_done_ticket,
     output logic                                      place_ctx_err_valid,
@@ -417,10 +418,8 @@ module gdr_placement
   // comes after the failures listed, and only the QPN is compared. The
   // failure reported in the cycle before is not yet listed, so it is
   // compared too.
-  logic [QPN_W-1:0] fail_qpn_q;
-
   always_comb begin
-    join_blocked = place_xlate_fail_valid && (fail_qpn_q == head_req.qpn);
+    join_blocked = place_xlate_fail_valid && (place_xlate_fail_qpn == head_req.qpn);
     for (int e = 0; e < BLOCK_ENTRIES; e++) begin
       if (rspseq_place_block_valid[e] && (rspseq_place_block_qpn[e] == head_req.qpn)) begin
         join_blocked = 1'b1;
@@ -454,7 +453,7 @@ module gdr_placement
     if (join_failed) begin
       place_xlate_fail_ticket <= job_in.ticket;
       place_xlate_fail_status <= job_in.failed[0] ? job_in.status[0] : job_in.status[1];
-      fail_qpn_q              <= head_req.qpn;
+      place_xlate_fail_qpn    <= head_req.qpn;
     end
   end
 

@@ -36,6 +36,7 @@ module gdr_rsp_seq
     output logic           [FAIL_ENTRIES-1:0][QPN_W-1:0] rspseq_place_block_qpn,
     input  logic                                         place_rspseq_fail_valid,
     input  logic           [    TICKET_W-1:0]            place_rspseq_fail_ticket,
+    input  logic           [       QPN_W-1:0]            place_rspseq_fail_qpn,
     input  logic           [             7:0]            place_rspseq_fail_status,
 
     // ACK generator requests and timer credits
@@ -278,7 +279,6 @@ module gdr_rsp_seq
   gdr_ack_req_t                  sack_seq_ack_req;
   logic                          sack_seq_ack_marker;
   logic           [TICKET_W-1:0] sack_seq_ack_bound;
-  logic           [   QPN_W-1:0] track_seq_fail_qpn;
   logic           [   PSN_W-1:0] track_seq_fail_psn;
   logic                          track_epsn_valid;
   logic           [   QPN_W-1:0] track_epsn_qpn;
@@ -309,7 +309,6 @@ module gdr_rsp_seq
       .track_seq_place_req      (track_seq_place_req),
       .track_seq_duplicate      (track_seq_duplicate),
       .seq_track_fail_ticket    (place_rspseq_fail_ticket[TICKET_TABLE_W-1:0]),
-      .track_seq_fail_qpn       (track_seq_fail_qpn),
       .track_seq_fail_psn       (track_seq_fail_psn),
       .seq_track_cpl_room       (cpl_room),
       .track_seq_cpl_push       (track_seq_cpl_push),
@@ -571,7 +570,7 @@ module gdr_rsp_seq
     fail_take   = '0;
     fail_wait   = '0;
     for (int e = 0; e < FAIL_ENTRIES; e++) begin
-      if (fail_valid_q[e] && (fail_qpn_q[e] == track_seq_fail_qpn)) fail_listed = 1'b1;
+      if (fail_valid_q[e] && (fail_qpn_q[e] == place_rspseq_fail_qpn)) fail_listed = 1'b1;
     end
     for (int e = FAIL_ENTRIES - 1; e >= 0; e--) begin
       if (!fail_valid_q[e]) begin
@@ -647,7 +646,7 @@ module gdr_rsp_seq
   // entry is listed, and an entry taken meanwhile is compared as it is
   // taken.
   assign list_empty = (fail_count_q == '0);
-  assign ack_live_qpn = (track_seq_fail_qpn == ack_head.req.qpn);
+  assign ack_live_qpn = (place_rspseq_fail_qpn == ack_head.req.qpn);
   assign ack_live_before = !gdr_ticket_reached(place_rspseq_fail_ticket, ack_head.bound);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -760,7 +759,7 @@ module gdr_rsp_seq
   always_ff @(posedge clk) begin
     for (int e = 0; e < FAIL_ENTRIES; e++) begin
       if (fail_take[e]) begin
-        fail_qpn_q[e]    <= track_seq_fail_qpn;
+        fail_qpn_q[e]    <= place_rspseq_fail_qpn;
         fail_psn_q[e]    <= track_seq_fail_psn;
         fail_ticket_q[e] <= place_rspseq_fail_ticket;
         fail_status_q[e] <= place_rspseq_fail_status;
@@ -819,7 +818,7 @@ module gdr_rsp_seq
   logic [FAIL_ENTRIES-1:0] cpl_before_q;
 
   assign cpl_head_qpn = cpl_head.req.cqe.qpn[QPN_W-1:0];
-  assign cpl_live_qpn = (track_seq_fail_qpn == cpl_head_qpn);
+  assign cpl_live_qpn = (place_rspseq_fail_qpn == cpl_head_qpn);
   assign cpl_live_before = !gdr_ticket_reached(place_rspseq_fail_ticket, cpl_head.req.ticket);
 
   // Compare the head with the list a cycle ahead, as for the ACK queue

@@ -31,10 +31,9 @@ module gdr_rsp_track
     output gdr_place_req_t track_seq_place_req,
     output logic           track_seq_duplicate,
 
-    // QP and PSN of each ticket, for a failed translation
+    // PSN of each ticket, for a failed translation
     input  logic [TICKET_TABLE_W-1:0] seq_track_fail_ticket,
-    output logic [   QPN_W-1:0] track_seq_fail_qpn,
-    output logic [   PSN_W-1:0] track_seq_fail_psn,
+    output logic [         PSN_W-1:0] track_seq_fail_psn,
 
     // Responder completions in PSN order
     input  logic                           seq_track_cpl_room,
@@ -286,21 +285,18 @@ module gdr_rsp_track
     end
   end
 
-  // Keep the QP and PSN of every ticket that placement may still translate
-  logic [TICKET_TABLE-1:0][QPN_W-1:0] ticket_qpn_q;
+  // Keep the PSN of every ticket that placement may still translate
   logic [TICKET_TABLE-1:0][PSN_W-1:0] ticket_psn_q;
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < TICKET_TABLE; t++) begin
       if (place_taken_s1 && (ticket_q[TICKET_TABLE_W-1:0] == TICKET_TABLE_W'(t))) begin
-        ticket_qpn_q[t] <= post_s1.qpn;
         ticket_psn_q[t] <= post_s1.psn;
       end
     end
   end
 
-  assign track_seq_fail_qpn   = ticket_qpn_q[seq_track_fail_ticket];
-  assign track_seq_fail_psn   = ticket_psn_q[seq_track_fail_ticket];
+  assign track_seq_fail_psn = ticket_psn_q[seq_track_fail_ticket];
 
   // Build placement requests
   assign track_seq_place_push = post_valid_s1 && post_s1.place;

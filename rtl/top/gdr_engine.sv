@@ -285,6 +285,7 @@ module gdr_engine
   logic [gdr_rsp_pkg::FAIL_ENTRIES-1:0][QPN_W-1:0] rspseq_place_block_qpn;
   logic place_xlate_fail_valid;
   logic [TICKET_W-1:0] place_xlate_fail_ticket;
+  logic [QPN_W-1:0] place_xlate_fail_qpn;
   logic [7:0] place_xlate_fail_status;
   gdr_place_pkg::gdr_place_guard_t rdat_place_guard;
   logic ackgen_framer_desc_valid;
@@ -739,6 +740,7 @@ module gdr_engine
       .rspseq_place_block_qpn     (rspseq_place_block_qpn),
       .place_rspseq_fail_valid    (place_xlate_fail_valid),
       .place_rspseq_fail_ticket   (place_xlate_fail_ticket),
+      .place_rspseq_fail_qpn      (place_xlate_fail_qpn),
       .place_rspseq_fail_status   (place_xlate_fail_status),
       .rspseq_ackgen_req_valid    (rspseq_ackgen_req_valid),
       .rspseq_ackgen_req_ready    (rspseq_ackgen_req_ready),
@@ -870,6 +872,7 @@ module gdr_engine
       .rspseq_place_block_qpn   (rspseq_place_block_qpn),
       .place_xlate_fail_valid   (place_xlate_fail_valid),
       .place_xlate_fail_ticket  (place_xlate_fail_ticket),
+      .place_xlate_fail_qpn     (place_xlate_fail_qpn),
       .place_xlate_fail_status  (place_xlate_fail_status),
       .place_done_ticket        (place_done_ticket),
       .place_ctx_err_valid      (pa_client_valid[PA_CL_PLACE]),

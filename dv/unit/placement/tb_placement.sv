@@ -72,6 +72,7 @@ module tb_placement;
   logic                                                         fail_valid_out;
   logic                            [TICKET_W-1:0]               fail_ticket_out;
   logic                            [         7:0]               fail_status_out;
+  logic                            [   QPN_W-1:0]               fail_qpn_out;
   logic                            [         3:0]               block_valid = '0;
   logic                            [         3:0][   QPN_W-1:0] block_qpn = '0;
 
@@ -122,6 +123,7 @@ module tb_placement;
       .place_xlate_fail_valid   (fail_valid_out),
       .place_xlate_fail_ticket  (fail_ticket_out),
       .place_xlate_fail_status  (fail_status_out),
+      .place_xlate_fail_qpn     (fail_qpn_out),
       .place_done_ticket        (done_ticket),
       .place_ctx_err_valid      (err_valid),
       .place_ctx_err_ready      (err_ready),
@@ -577,6 +579,7 @@ module tb_placement;
   int                    fails_seen = 0;
   logic   [TICKET_W-1:0] fail_ticket_seen;
   logic   [         7:0] fail_status_seen;
+  logic   [   QPN_W-1:0] fail_qpn_seen;
   longint                rsp_cycle = 0;
   longint                known_cycle = 0;
   logic   [TICKET_W-1:0] known_prev = '0;
@@ -591,12 +594,13 @@ module tb_placement;
         fails_seen++;
         fail_ticket_seen = fail_ticket_out;
         fail_status_seen = fail_status_out;
+        fail_qpn_seen = fail_qpn_out;
       end
 
       // List a reported failure in the next cycle, as the sequence tracker does
       if (fail_valid_out && list_failures) begin
         block_valid[0]  <= 1'b1;
-        block_qpn[0]    <= list_qpn;
+        block_qpn[0]    <= fail_qpn_out;
       end
       if (xlate_rsp_valid) rsp_cycle = cycle;
       if (known_ticket != known_prev) known_cycle = cycle;
@@ -695,12 +699,13 @@ module tb_placement;
     expect_retired(ticket + 1, 300, 1, "packet behind the failed translation");
     check(
         fails_seen == fails_before + 1 && int'(fail_ticket_seen) == ticket &&
-              fail_status_seen == 8'(CQS_LOCAL_ACCESS),
+              fail_status_seen == 8'(CQS_LOCAL_ACCESS) && fail_qpn_seen == list_qpn,
         $sformatf(
-        "failure across a page reported (%0d reports, ticket %0d, status %0d)",
+        "failure across a page reported (%0d reports, ticket %0d, status %0d, QP %0d)",
         fails_seen - fails_before,
         fail_ticket_seen,
-        fail_status_seen
+        fail_status_seen,
+        fail_qpn_seen
         ));
     check(host_bytes(HOLE_VADDR - 64'h40, 300) == 0, $sformatf(
           "%0d bytes of the packet with a failed page written", host_bytes(HOLE_VADDR - 64'h40, 300)

@@ -91,6 +91,7 @@ module tb_rsp_seq;
   logic [TICKET_W-1:0]          storm_known;
   logic                         storm_fail_valid;
   logic [TICKET_W-1:0]          storm_fail_ticket;
+  logic [QPN_W-1:0]             storm_fail_qpn;
   logic                         fail_access_pulse;
 
   // Receive queue: no WQE is ever loaded here, so only fetches and flushes show
@@ -122,6 +123,7 @@ module tb_rsp_seq;
       .place_rspseq_known_ticket (storm_mode ? storm_known : u_dut.u_track.ticket_q),
       .place_rspseq_fail_valid   (storm_fail_valid),
       .place_rspseq_fail_ticket  (storm_fail_ticket),
+      .place_rspseq_fail_qpn     (storm_fail_qpn),
       .place_rspseq_fail_status  (8'(CQS_LOCAL_ACCESS)),
       .rspseq_ackgen_req_valid   (ack_valid),
       .rspseq_ackgen_req_ready   (ack_ready),
@@ -1768,6 +1770,7 @@ module tb_rsp_seq;
   gdr_ack_req_t  storm_acks   [$];
   gdr_pa_op_t    storm_follow [$];
   int            storm_access;
+  int            storm_resource;
   int            storm_listed_peak;
 
   always @(posedge clk) begin
@@ -1782,6 +1785,7 @@ module tb_rsp_seq;
       if (advance_valid && advance_ready) storm_follow.push_back(advance);
       check(!cpl_valid, "no completion in a failure storm");
       storm_access += int'(fail_access_pulse);
+      storm_resource += int'(counts[C_RESOURCE]);
       if ($countones(u_dut.fail_valid_q) > storm_listed_peak)
         storm_listed_peak = $countones(u_dut.fail_valid_q);
     end
@@ -1850,6 +1854,7 @@ module tb_rsp_seq;
         storm_known = t.ticket + 1'b1;
         storm_fail_valid = 1;
         storm_fail_ticket = t.ticket;
+        storm_fail_qpn = t.qpn;
       end
 
       // Release the joins once every WRITE went out or the stage stalls
@@ -1940,11 +1945,152 @@ module tb_rsp_seq;
     $display("tb_rsp_seq: %0d failures done at cycle %0d, %0d checks passed", count, cycle, passed);
   endtask
 
+
+  // A stream on one QP while no translation is known. Once the tickets not
+  // yet known fill the failure list, every HEAD is refused with a selective
+  // NAK until translations become known again, and the stream completes.
+  task automatic ticket_room_step(int q, int packets);
+    logic [PSN_W-1:0] base;
+    logic [PSN_W-1:0] resends  [$];
+    logic [      7:0] ack_count;
+    int               refused;
+    int               stalled;
+    int               idle;
+    int               limit;
+    int               unknown_at_refusal;
+    bit               hold;
+
+    $display("tb_rsp_seq: %0d WRITEs on one QP with no translation known", packets);
+
+    // Coalesce by count beyond the stream, so only refusals fill the ACK queue
+    ack_count = regs_ack_count;
+    regs_ack_count = 8'd255;
+    repeat (2) @(posedge clk);
+    cfg_mem[q].state = QPS_READY;
+    rsp_mem[q] = '0;
+    rsp_mem[q].epsn = 24'h600000;
+    rec_mem[q] = '0;
+    base = rsp_mem[q].epsn;
+    for (int i = 0; i < packets; i++) resends.push_back(base + PSN_W'(i));
+
+    storm_tickets = {};
+    storm_acks = {};
+    storm_follow = {};
+    storm_resource = 0;
+    storm_fail_valid = 0;
+    storm_known = u_dut.u_track.ticket_q;
+    storm_mode = 1;
+    refused = 0;
+    stalled = 0;
+    idle = 0;
+    unknown_at_refusal = -1;
+    limit = cycle + 20000;
+    hold = 1;
+
+    while (idle < 200) begin
+      gdr_pa_op_t op;
+      bit         busy;
+
+      @(posedge clk);
+      #1;
+      place_ready = 1;
+      ack_ready = 1;
+      cpl_ready = 1;
+      err_ready = 1;
+      advance_ready = 1;
+      cmd_flush_valid = 0;
+
+      // Join one good ticket a cycle once released
+      storm_fail_valid = 0;
+      if (!hold && storm_tickets.size() != 0) begin
+        storm_ticket_t t;
+        t = storm_tickets.pop_front();
+        storm_known = t.ticket + 1'b1;
+      end
+      stalled = exec_ready ? 0 : stalled + 1;
+      if (storm_resource > 0 && unknown_at_refusal < 0)
+        unknown_at_refusal = int'(u_dut.u_track.ticket_q - storm_known);
+      if (hold && (resends.size() == 0 || stalled > 20)) begin
+        hold = 0;
+        $display("tb_rsp_seq: joins released at cycle %0d with %0d tickets waiting", cycle,
+                 storm_tickets.size());
+      end
+
+      // A selective NAK sends its PSN again, acknowledged this time
+      while (storm_acks.size() != 0) begin
+        gdr_ack_req_t a;
+        a = storm_acks.pop_front();
+        check(int'(a.qpn) == q, $sformatf("answer to QP %0d outside the stream", a.qpn));
+        if (a.syndrome == SYN_NAK_SEL) begin
+          refused++;
+          resends.push_back(a.nak_psn);
+        end else if (a.syndrome == SYN_NAK_SEQ) begin
+          resends.push_back(a.nak_psn);
+        end else begin
+          check(a.syndrome == SYN_ACK, $sformatf("stream answered with syndrome %0d",
+                                                 a.syndrome));
+        end
+      end
+
+      exec_valid = 0;
+      exec = '0;
+      busy = 0;
+      if (exec_ready && storm_follow.size() != 0) begin
+        op = storm_follow.pop_front();
+        exec_valid = 1;
+      end else if (exec_ready && resends.size() != 0) begin
+        logic [PSN_W-1:0] psn;
+        psn = resends.pop_front();
+        op = rx_op(q, RXE_FULL, psn, OP_WRITE_ONLY, refused > 0);
+        op.rx.pay_len = PLEN_W'($urandom_range(500, 1));
+        op.rx.ecn_ce = 0;
+        exec_valid = 1;
+      end
+      if (exec_valid) begin
+        exec.slot = 10'(q);
+        exec.op = op;
+        exec.cfg = cfg_mem[q];
+        exec.rsp = rsp_mem[q];
+        exec_rec = rec_mem[q];
+        #1;
+        rsp_mem[q] = rsp_next;
+        rec_mem[q] = rec_next;
+        busy = 1;
+      end
+
+      busy = busy || hold || storm_tickets.size() != 0 || storm_follow.size() != 0 ||
+          resends.size() != 0 || ack_valid || advance_valid;
+      idle = busy ? 0 : idle + 1;
+      if (cycle >= limit) begin
+        check(0, "stream with no translation known drains");
+        break;
+      end
+    end
+    exec_valid = 0;
+    exec = '0;
+    #1;
+
+    check(refused > 0, "the tickets not yet known fill the failure list");
+    check(storm_resource == refused, $sformatf("RX_DROP_RESOURCE pulses %0d, expected %0d",
+                                               storm_resource, refused));
+    check(unknown_at_refusal >= FAIL_ENTRIES - FAIL_SLACK - 3 &&
+              unknown_at_refusal <= FAIL_ENTRIES, $sformatf(
+          "first refusal with %0d tickets not known", unknown_at_refusal));
+    check(rsp_mem[q].epsn == base + PSN_W'(packets), $sformatf(
+          "stream ends at ePSN %h, expected %h", rsp_mem[q].epsn, base + PSN_W'(packets)));
+    regs_ack_count = ack_count;
+    $display("tb_rsp_seq: %0d WRITEs refused, the first with %0d tickets not known", refused,
+             unknown_at_refusal);
+    storm_mode = 0;
+    $display("tb_rsp_seq: stream done at cycle %0d, %0d checks passed", cycle, passed);
+  endtask
+
   initial begin
     passed = 0;
     storm_mode = 0;
     storm_fail_valid = 0;
     storm_fail_ticket = '0;
+    storm_fail_qpn = '0;
     storm_known = '0;
     seen_owed = 0;
     failed = 0;
@@ -2496,6 +2642,7 @@ module tb_rsp_seq;
     // Translation failures on more QPs than a short list holds
     failure_storm(16, 8);
     failure_storm(32, 64);
+    ticket_room_step(100, 80);
 
     $display("tb_rsp_seq: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rsp_seq: failures");
