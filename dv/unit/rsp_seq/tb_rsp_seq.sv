@@ -1791,6 +1791,32 @@ module tb_rsp_seq;
     end
   end
 
+  // One cycle of a storm, every output taken at once
+  task automatic storm_step();
+    @(posedge clk);
+    #1;
+    place_ready = 1;
+    ack_ready = 1;
+    cpl_ready = 1;
+    err_ready = 1;
+    advance_ready = 1;
+    cmd_flush_valid = 0;
+  endtask
+
+  // Execute one operation on its QP's context and keep the next state
+  task automatic storm_exec(gdr_pa_op_t op);
+    int q;
+    q = int'(op.qpn);
+    exec.slot = 10'(q);
+    exec.op = op;
+    exec.cfg = cfg_mem[q];
+    exec.rsp = rsp_mem[q];
+    exec_rec = rec_mem[q];
+    #1;
+    rsp_mem[q] = rsp_next;
+    rec_mem[q] = rec_next;
+  endtask
+
   task automatic failure_storm(int first_q, int count);
     logic [PSN_W-1:0] psn         [int];
     int               access_naks [int];
@@ -1836,14 +1862,7 @@ module tb_rsp_seq;
       bit         busy;
       int         q;
 
-      @(posedge clk);
-      #1;
-      place_ready = 1;
-      ack_ready = 1;
-      cpl_ready = 1;
-      err_ready = 1;
-      advance_ready = 1;
-      cmd_flush_valid = 0;
+      storm_step();
 
       // Join one ticket a cycle once released, each a failure
       storm_fail_valid = 0;
@@ -1905,15 +1924,7 @@ module tb_rsp_seq;
         sent++;
       end
       if (exec_valid) begin
-        q = int'(op.qpn);
-        exec.slot = 10'(q);
-        exec.op = op;
-        exec.cfg = cfg_mem[q];
-        exec.rsp = rsp_mem[q];
-        exec_rec = rec_mem[q];
-        #1;
-        rsp_mem[q] = rsp_next;
-        rec_mem[q] = rec_next;
+        storm_exec(op);
         busy = 1;
       end
 
@@ -1991,14 +2002,7 @@ module tb_rsp_seq;
       gdr_pa_op_t op;
       bit         busy;
 
-      @(posedge clk);
-      #1;
-      place_ready = 1;
-      ack_ready = 1;
-      cpl_ready = 1;
-      err_ready = 1;
-      advance_ready = 1;
-      cmd_flush_valid = 0;
+      storm_step();
 
       // Join one good ticket a cycle once released
       storm_fail_valid = 0;
@@ -2047,14 +2051,7 @@ module tb_rsp_seq;
         exec_valid = 1;
       end
       if (exec_valid) begin
-        exec.slot = 10'(q);
-        exec.op = op;
-        exec.cfg = cfg_mem[q];
-        exec.rsp = rsp_mem[q];
-        exec_rec = rec_mem[q];
-        #1;
-        rsp_mem[q] = rsp_next;
-        rec_mem[q] = rec_next;
+        storm_exec(op);
         busy = 1;
       end
 
