@@ -51,9 +51,10 @@ asked for what is missing.
   placement knows the packet's translations, and a failed translation is
   reported by an access NAK that names the packet's PSN. Nothing of a
   packet whose translation fails is written, nor any later packet of its
-  QP while the failure is listed. The list has an entry for every ticket
-  not yet translated, so every failure is listed however many QPs fail at
-  once. A message end that
+  QP while the failure is listed. A HEAD takes a placement ticket only
+  while the 64-entry list has room for every ticket not yet translated, so
+  every failure is listed however many QPs fail at once, and a HEAD that
+  finds no room draws a selective NAK. A message end that
   would find no message-end record is refused before RSP is written.
 - Coalesced ACKs, NAKs and CNPs.
 - Per-QP token buckets cut by CNPs and recovered in steps, with the
