@@ -29,17 +29,16 @@ module gdr_rsp_seq
 
     // Placement requests, and the outcome of their translations in ticket
     // order
-    output logic                                            rspseq_place_req_valid,
-    input  logic                                            rspseq_place_req_ready,
-    output gdr_place_req_t                                  rspseq_place_req,
-    input  logic           [    TICKET_W-1:0]               place_rspseq_known_ticket,
-    output logic                                            rspseq_place_fail_room,
-    output logic           [FAIL_ENTRIES-1:0]               rspseq_place_block_valid,
-    output logic           [FAIL_ENTRIES-1:0][   QPN_W-1:0] rspseq_place_block_qpn,
-    output logic           [FAIL_ENTRIES-1:0][TICKET_W-1:0] rspseq_place_block_ticket,
-    input  logic                                            place_rspseq_fail_valid,
-    input  logic           [    TICKET_W-1:0]               place_rspseq_fail_ticket,
-    input  logic           [             7:0]               place_rspseq_fail_status,
+    output logic                                         rspseq_place_req_valid,
+    input  logic                                         rspseq_place_req_ready,
+    output gdr_place_req_t                               rspseq_place_req,
+    input  logic           [    TICKET_W-1:0]            place_rspseq_known_ticket,
+    output logic           [FAIL_ENTRIES-1:0]            rspseq_place_block_valid,
+    output logic           [FAIL_ENTRIES-1:0][QPN_W-1:0] rspseq_place_block_qpn,
+    input  logic                                         place_rspseq_fail_valid,
+    input  logic           [    TICKET_W-1:0]            place_rspseq_fail_ticket,
+    input  logic           [       QPN_W-1:0]            place_rspseq_fail_qpn,
+    input  logic           [             7:0]            place_rspseq_fail_status,
 
     // ACK generator requests and timer credits
     output logic         rspseq_ackgen_req_valid,
@@ -193,6 +192,7 @@ module gdr_rsp_seq
   logic                             place_push;
   logic                             ack_push;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                             fail_room_q;
 
   gdr_rsp_exec #(
       .ARM_CREDITS(ARM_CREDITS)
@@ -211,6 +211,7 @@ module gdr_rsp_seq
       .track_exec_dirty          (track_seq_dirty),
       .track_exec_end_pool_room  (track_seq_end_pool_room),
       .track_exec_end_slot_room  (track_seq_end_slot_room),
+      .seq_exec_fail_room        (fail_room_q),
       .exec_track_borrow         (head_borrow),
       .exec_track_mark           (mark),
       .exec_track_handle         (tracked_handle),
@@ -279,7 +280,6 @@ module gdr_rsp_seq
   gdr_ack_req_t                  sack_seq_ack_req;
   logic                          sack_seq_ack_marker;
   logic           [TICKET_W-1:0] sack_seq_ack_bound;
-  logic           [   QPN_W-1:0] track_seq_fail_qpn;
   logic           [   PSN_W-1:0] track_seq_fail_psn;
   logic                          track_epsn_valid;
   logic           [   QPN_W-1:0] track_epsn_qpn;
@@ -310,7 +310,6 @@ module gdr_rsp_seq
       .track_seq_place_req      (track_seq_place_req),
       .track_seq_duplicate      (track_seq_duplicate),
       .seq_track_fail_ticket    (place_rspseq_fail_ticket[TICKET_TABLE_W-1:0]),
-      .track_seq_fail_qpn       (track_seq_fail_qpn),
       .track_seq_fail_psn       (track_seq_fail_psn),
       .seq_track_cpl_room       (cpl_room),
       .track_seq_cpl_push       (track_seq_cpl_push),
@@ -545,8 +544,7 @@ module gdr_rsp_seq
   );
 
   // QPs whose translation failed. A failure of a QP already listed is its
-  // later packet and changes nothing. With every entry taken the failure is
-  // left to the QP error that placement raises when the packet retires.
+  // later packet and changes nothing.
   logic [FAIL_ENTRIES-1:0]               fail_valid_q;
   logic [FAIL_ENTRIES-1:0]               fail_sent_q;
   logic [FAIL_ENTRIES-1:0][   QPN_W-1:0] fail_qpn_q;
@@ -560,6 +558,7 @@ module gdr_rsp_seq
   logic [FAIL_ENTRIES-1:0]               fail_acked_q;
   logic [FAIL_ENTRIES-1:0]               fail_cpl_done_q;
   logic [FAIL_ENTRIES-1:0]               fail_covers;
+  logic [FAIL_COUNT_W-1:0]               fail_count_q;
   logic                                  fail_listed;
   logic                                  fail_free;
   logic [FAIL_ENTRIES-1:0]               fail_wait;
@@ -572,7 +571,7 @@ module gdr_rsp_seq
     fail_take   = '0;
     fail_wait   = '0;
     for (int e = 0; e < FAIL_ENTRIES; e++) begin
-      if (fail_valid_q[e] && (fail_qpn_q[e] == track_seq_fail_qpn)) fail_listed = 1'b1;
+      if (fail_valid_q[e] && (fail_qpn_q[e] == place_rspseq_fail_qpn)) fail_listed = 1'b1;
     end
     for (int e = FAIL_ENTRIES - 1; e >= 0; e--) begin
       if (!fail_valid_q[e]) begin
@@ -584,14 +583,9 @@ module gdr_rsp_seq
     if (!place_rspseq_fail_valid || fail_listed || !fail_free) fail_take = '0;
   end
 
-  // Placement reports a failure only while two entries are free, one for a
-  // report already on its way
-  assign rspseq_place_fail_room = $countones(~fail_valid_q) >= 2;
-
   // Placement writes nothing of a listed QP from its failed packet on
   assign rspseq_place_block_valid = fail_valid_q;
   assign rspseq_place_block_qpn = fail_qpn_q;
-  assign rspseq_place_block_ticket = fail_ticket_q;
 
   // Keep the offered event until the port takes it
   assign fail_send = fail_hold_q ? fail_hold_pick_q : fail_wait;
@@ -636,29 +630,59 @@ module gdr_rsp_seq
   // bound are known. Then an ACK or NAK of a listed QP that came after the
   // failed packet is dropped, since it may cover the packet. The error
   // event's own NAK names the packet and ends the entry.
-  logic head_known;
-  logic head_silent;
-  logic head_drop;
-  logic live_covers;
-  logic ack_locked;
+  logic                    head_known;
+  logic                    head_silent;
+  logic                    head_drop;
+  logic                    live_covers;
+  logic                    ack_locked;
+  logic                    list_empty;
+  logic                    ack_live_qpn;
+  logic                    ack_live_before;
+  logic                    ack_compared_q;
+  logic [FAIL_ENTRIES-1:0] ack_qpn_match_q;
+  logic [FAIL_ENTRIES-1:0] ack_before_q;
+
+  // Compare the head with the list in the cycle before it is used, to keep
+  // the 64-entry search off the pop. A new head waits one cycle while any
+  // entry is listed, and an entry taken meanwhile is compared as it is
+  // taken.
+  assign list_empty = (fail_count_q == '0);
+  assign ack_live_qpn = (place_rspseq_fail_qpn == ack_head.req.qpn);
+  assign ack_live_before = !gdr_ticket_reached(place_rspseq_fail_ticket, ack_head.bound);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_compared_q <= 1'b0;
+    end else begin
+      ack_compared_q <= ack_head_valid && !ack_head_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < FAIL_ENTRIES; e++) begin
+      if (fail_take[e]) begin
+        ack_qpn_match_q[e] <= ack_live_qpn;
+        ack_before_q[e]    <= ack_live_before;
+      end else if (!ack_compared_q) begin
+        ack_qpn_match_q[e] <= (fail_qpn_q[e] == ack_head.req.qpn);
+        ack_before_q[e]    <= !gdr_ticket_reached(fail_ticket_q[e], ack_head.bound);
+      end
+    end
+  end
 
   always_comb begin
     for (int e = 0; e < FAIL_ENTRIES; e++) begin
-      fail_covers[e] = fail_valid_q[e] && (fail_qpn_q[e] == ack_head.req.qpn) &&
-          !gdr_ticket_reached(fail_ticket_q[e], ack_head.bound);
-      fail_ack_end[e] = fail_valid_q[e] && fail_sent_q[e] &&
-          (fail_qpn_q[e] == ack_head.req.qpn) && ack_head_pop && ack_head.marker;
+      fail_covers[e] = fail_valid_q[e] && ack_qpn_match_q[e] && ack_before_q[e];
+      fail_ack_end[e] = fail_valid_q[e] && fail_sent_q[e] && ack_qpn_match_q[e] &&
+          ack_head_pop && ack_head.marker;
     end
   end
 
   // A failure reported in this cycle is listed one cycle later, and the
   // ticket it makes known is already counted, so it is compared here too
-  assign live_covers = place_rspseq_fail_valid && (track_seq_fail_qpn == ack_head.req.qpn) &&
-      !gdr_ticket_reached(
-      place_rspseq_fail_ticket, ack_head.bound
-  );
+  assign live_covers = place_rspseq_fail_valid && ack_live_qpn && ack_live_before;
 
-  assign head_known = ack_head_valid && gdr_ticket_reached(
+  assign head_known = ack_head_valid && (ack_compared_q || list_empty) && gdr_ticket_reached(
       place_rspseq_known_ticket, ack_head.bound
   );
   assign head_silent = ack_head.marker ? !ack_head.req.now :
@@ -694,10 +718,49 @@ module gdr_rsp_seq
     end
   end
 
+  // Count the listed entries. Each QP is listed once, so at most one entry
+  // ends through the ACK queue and one through the completion queue.
+  localparam int CLAIM_W = FAIL_COUNT_W + 2;
+
+  logic                    fail_end_by_ack;
+  logic                    fail_end_by_cpl;
+  logic                    ticket_taken;
+  logic [FAIL_COUNT_W-1:0] tickets_unknown;
+  logic [     CLAIM_W-1:0] fail_claims;
+
+  assign fail_end_by_ack = (fail_ack_end & (fail_cpl_done_q | fail_cpl_end)) != '0;
+  assign fail_end_by_cpl = (fail_cpl_end & fail_acked_q & ~fail_ack_end) != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_count_q <= '0;
+    end else if ((fail_take != '0) || fail_end_by_ack || fail_end_by_cpl) begin
+      fail_count_q <= fail_count_q + FAIL_COUNT_W'(fail_take != '0) -
+          FAIL_COUNT_W'(fail_end_by_ack) - FAIL_COUNT_W'(fail_end_by_cpl);
+    end
+  end
+
+  // Keep an entry for every ticket not yet known, for a failure on its way
+  // and for the tickets the next HEAD and the one ahead of it take. The
+  // difference of the ticket counts never exceeds the list, so its low bits
+  // are exact.
+  assign ticket_taken = track_seq_place_push && (track_seq_place_req.kind == PL_PLACE);
+  assign tickets_unknown = FAIL_COUNT_W'(track_seq_place_req.ticket - place_rspseq_known_ticket);
+  assign fail_claims = CLAIM_W'(fail_count_q) + CLAIM_W'(tickets_unknown) +
+      CLAIM_W'(place_rspseq_fail_valid) + CLAIM_W'(ticket_taken);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_room_q <= 1'b1;
+    end else begin
+      fail_room_q <= fail_claims <= CLAIM_W'(FAIL_ENTRIES - FAIL_SLACK);
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int e = 0; e < FAIL_ENTRIES; e++) begin
       if (fail_take[e]) begin
-        fail_qpn_q[e]    <= track_seq_fail_qpn;
+        fail_qpn_q[e]    <= place_rspseq_fail_qpn;
         fail_psn_q[e]    <= track_seq_fail_psn;
         fail_ticket_q[e] <= place_rspseq_fail_ticket;
         fail_status_q[e] <= place_rspseq_fail_status;
@@ -749,23 +812,49 @@ module gdr_rsp_seq
   logic [FAIL_ENTRIES-1:0] cpl_covers;
   logic                    cpl_live_covers;
   logic [             7:0] cpl_status;
+  logic                    cpl_live_qpn;
+  logic                    cpl_live_before;
+  logic                    cpl_compared_q;
+  logic [FAIL_ENTRIES-1:0] cpl_qpn_match_q;
+  logic [FAIL_ENTRIES-1:0] cpl_before_q;
 
   assign cpl_head_qpn = cpl_head.req.cqe.qpn[QPN_W-1:0];
-  assign cpl_head_known = cpl_head_valid && (!cpl_head.req.fenced || gdr_ticket_reached(
+  assign cpl_live_qpn = (place_rspseq_fail_qpn == cpl_head_qpn);
+  assign cpl_live_before = !gdr_ticket_reached(place_rspseq_fail_ticket, cpl_head.req.ticket);
+
+  // Compare the head with the list a cycle ahead, as for the ACK queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_compared_q <= 1'b0;
+    end else begin
+      cpl_compared_q <= cpl_head_valid && !cpl_head_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < FAIL_ENTRIES; e++) begin
+      if (fail_take[e]) begin
+        cpl_qpn_match_q[e] <= cpl_live_qpn;
+        cpl_before_q[e]    <= cpl_live_before;
+      end else if (!cpl_compared_q) begin
+        cpl_qpn_match_q[e] <= (fail_qpn_q[e] == cpl_head_qpn);
+        cpl_before_q[e]    <= !gdr_ticket_reached(fail_ticket_q[e], cpl_head.req.ticket);
+      end
+    end
+  end
+
+  assign cpl_head_known = cpl_head_valid && (cpl_compared_q || list_empty) &&
+      (!cpl_head.req.fenced || gdr_ticket_reached(
       place_rspseq_known_ticket, cpl_head.req.ticket
   ));
-  assign cpl_live_covers = place_rspseq_fail_valid && (track_seq_fail_qpn == cpl_head_qpn) &&
-      !gdr_ticket_reached(
-      place_rspseq_fail_ticket, cpl_head.req.ticket
-  );
+  assign cpl_live_covers = place_rspseq_fail_valid && cpl_live_qpn && cpl_live_before;
 
   always_comb begin
     cpl_status = place_rspseq_fail_status;
     for (int e = 0; e < FAIL_ENTRIES; e++) begin
-      cpl_covers[e] = fail_valid_q[e] && (fail_qpn_q[e] == cpl_head_qpn) &&
-          !gdr_ticket_reached(fail_ticket_q[e], cpl_head.req.ticket);
+      cpl_covers[e] = fail_valid_q[e] && cpl_qpn_match_q[e] && cpl_before_q[e];
       if (cpl_covers[e]) cpl_status = fail_status_q[e];
-      fail_cpl_end[e] = fail_valid_q[e] && fail_sent_q[e] && (fail_qpn_q[e] == cpl_head_qpn) &&
+      fail_cpl_end[e] = fail_valid_q[e] && fail_sent_q[e] && cpl_qpn_match_q[e] &&
           cpl_head_pop && cpl_head.marker;
     end
   end

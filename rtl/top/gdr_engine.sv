@@ -283,12 +283,11 @@ module gdr_engine
   logic [CELL_W-1:0] place_rxbuf_free_cell;
   logic [TICKET_W-1:0] place_done_ticket;
   logic [TICKET_W-1:0] place_known_ticket;
-  logic rspseq_place_fail_room;
   logic [gdr_rsp_pkg::FAIL_ENTRIES-1:0] rspseq_place_block_valid;
   logic [gdr_rsp_pkg::FAIL_ENTRIES-1:0][QPN_W-1:0] rspseq_place_block_qpn;
-  logic [gdr_rsp_pkg::FAIL_ENTRIES-1:0][TICKET_W-1:0] rspseq_place_block_ticket;
   logic place_xlate_fail_valid;
   logic [TICKET_W-1:0] place_xlate_fail_ticket;
+  logic [QPN_W-1:0] place_xlate_fail_qpn;
   logic [7:0] place_xlate_fail_status;
   gdr_place_pkg::gdr_place_guard_t rdat_place_guard;
   logic ackgen_framer_desc_valid;
@@ -742,12 +741,11 @@ module gdr_engine
       .rspseq_place_req_ready     (rspseq_place_req_ready),
       .rspseq_place_req           (rspseq_place_req),
       .place_rspseq_known_ticket  (place_known_ticket),
-      .rspseq_place_fail_room     (rspseq_place_fail_room),
       .rspseq_place_block_valid   (rspseq_place_block_valid),
       .rspseq_place_block_qpn     (rspseq_place_block_qpn),
-      .rspseq_place_block_ticket  (rspseq_place_block_ticket),
       .place_rspseq_fail_valid    (place_xlate_fail_valid),
       .place_rspseq_fail_ticket   (place_xlate_fail_ticket),
+      .place_rspseq_fail_qpn      (place_xlate_fail_qpn),
       .place_rspseq_fail_status   (place_xlate_fail_status),
       .rspseq_ackgen_req_valid    (rspseq_ackgen_req_valid),
       .rspseq_ackgen_req_ready    (rspseq_ackgen_req_ready),
@@ -876,12 +874,11 @@ module gdr_engine
       .dma_place_wr_done_err    (dma_client_wr_done_err[DMA_PLACE]),
       .rdat_place_guard         (rdat_place_guard),
       .place_known_ticket       (place_known_ticket),
-      .rspseq_place_fail_room   (rspseq_place_fail_room),
       .rspseq_place_block_valid (rspseq_place_block_valid),
       .rspseq_place_block_qpn   (rspseq_place_block_qpn),
-      .rspseq_place_block_ticket(rspseq_place_block_ticket),
       .place_xlate_fail_valid   (place_xlate_fail_valid),
       .place_xlate_fail_ticket  (place_xlate_fail_ticket),
+      .place_xlate_fail_qpn     (place_xlate_fail_qpn),
       .place_xlate_fail_status  (place_xlate_fail_status),
       .place_done_ticket        (place_done_ticket),
       .place_ctx_err_valid      (pa_client_valid[PA_CL_PLACE]),

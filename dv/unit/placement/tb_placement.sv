@@ -69,13 +69,12 @@ module tb_placement;
   logic                                                         err_ready;
   gdr_pa_op_t                                                   err;
   logic                            [TICKET_W-1:0]               known_ticket;
-  logic                                                         fail_room = 1'b1;
   logic                                                         fail_valid_out;
   logic                            [TICKET_W-1:0]               fail_ticket_out;
   logic                            [         7:0]               fail_status_out;
+  logic                            [   QPN_W-1:0]               fail_qpn_out;
   logic                            [         3:0]               block_valid = '0;
   logic                            [         3:0][   QPN_W-1:0] block_qpn = '0;
-  logic                            [         3:0][TICKET_W-1:0] block_ticket = '0;
 
   gdr_placement u_dut (
       .clk                      (clk),
@@ -119,13 +118,12 @@ module tb_placement;
       .dma_place_wr_done_err    (wr_done_err),
       .rdat_place_guard         (guard),
       .place_known_ticket       (known_ticket),
-      .rspseq_place_fail_room   (fail_room),
       .rspseq_place_block_valid (block_valid),
       .rspseq_place_block_qpn   (block_qpn),
-      .rspseq_place_block_ticket(block_ticket),
       .place_xlate_fail_valid   (fail_valid_out),
       .place_xlate_fail_ticket  (fail_ticket_out),
       .place_xlate_fail_status  (fail_status_out),
+      .place_xlate_fail_qpn     (fail_qpn_out),
       .place_done_ticket        (done_ticket),
       .place_ctx_err_valid      (err_valid),
       .place_ctx_err_ready      (err_ready),
@@ -581,6 +579,7 @@ module tb_placement;
   int                    fails_seen = 0;
   logic   [TICKET_W-1:0] fail_ticket_seen;
   logic   [         7:0] fail_status_seen;
+  logic   [   QPN_W-1:0] fail_qpn_seen;
   longint                rsp_cycle = 0;
   longint                known_cycle = 0;
   logic   [TICKET_W-1:0] known_prev = '0;
@@ -595,13 +594,13 @@ module tb_placement;
         fails_seen++;
         fail_ticket_seen = fail_ticket_out;
         fail_status_seen = fail_status_out;
+        fail_qpn_seen = fail_qpn_out;
       end
 
       // List a reported failure in the next cycle, as the sequence tracker does
       if (fail_valid_out && list_failures) begin
         block_valid[0]  <= 1'b1;
-        block_qpn[0]    <= list_qpn;
-        block_ticket[0] <= fail_ticket_out;
+        block_qpn[0]    <= fail_qpn_out;
       end
       if (xlate_rsp_valid) rsp_cycle = cycle;
       if (known_ticket != known_prev) known_cycle = cycle;
@@ -661,20 +660,6 @@ module tb_placement;
     repeat (20) @(posedge clk);
     check(qp_errors == 0, $sformatf(
           "the reported failure raised %0d QP errors when it retired, expected 0", qp_errors));
-
-    // With no room to list it, the failure raises the QP error at retirement
-    fail_room = 1'b0;
-    ticket = next_ticket;
-    place_packet(11, base + 64'h3000, 64, e, 1);
-    wait_known(ticket + 1);
-    expect_retired(ticket, 300, 1, "packet with an unreported failed translation");
-    repeat (20) @(posedge clk);
-    check(fails_seen == fails_before + 1 && qp_errors == 1, $sformatf(
-          "the unreported failure raised %0d QP errors and %0d reports",
-          qp_errors,
-          fails_seen - fails_before - 1
-          ));
-    fail_room = 1'b1;
     qp_errors_allowed = 0;
   endtask
 
@@ -714,12 +699,13 @@ module tb_placement;
     expect_retired(ticket + 1, 300, 1, "packet behind the failed translation");
     check(
         fails_seen == fails_before + 1 && int'(fail_ticket_seen) == ticket &&
-              fail_status_seen == 8'(CQS_LOCAL_ACCESS),
+              fail_status_seen == 8'(CQS_LOCAL_ACCESS) && fail_qpn_seen == list_qpn,
         $sformatf(
-        "failure across a page reported (%0d reports, ticket %0d, status %0d)",
+        "failure across a page reported (%0d reports, ticket %0d, status %0d, QP %0d)",
         fails_seen - fails_before,
         fail_ticket_seen,
-        fail_status_seen
+        fail_status_seen,
+        fail_qpn_seen
         ));
     check(host_bytes(HOLE_VADDR - 64'h40, 300) == 0, $sformatf(
           "%0d bytes of the packet with a failed page written", host_bytes(HOLE_VADDR - 64'h40, 300)
@@ -732,7 +718,6 @@ module tb_placement;
     @(negedge clk);
     block_valid[2] = 1'b1;
     block_qpn[2] = QPN_W'(21);
-    block_ticket[2] = TICKET_W'(ticket);
     place_packet(21, good + 64'h400, 100, e);
     void'(expects.pop_back());
     place_packet(22, good + 64'h800, 100, e);
