@@ -913,7 +913,10 @@ marked. A copy of that PSN is then classified as in order but found
 marked at the Mark stage, and a new packet at the true ``epsn`` is taken
 as out of order and passed by the next advance. ACKs never show the stale
 value, because every ACK of a QP that holds a bitmap takes ``cum_psn``
-from the Find stage.
+from the Find stage. The NAK of an error that gives the bitmap back takes
+it there too, and when the PSN it names lies inside the marked run, or is
+a failed translation behind the stale ``epsn``, ``cum_psn`` stops just
+below that PSN.
 
 A duplicate found in the bitmap gets a drop request instead of a placement
 request and an ACK from the Mark stage. Its TAIL finds its PSN marked too

@@ -627,7 +627,7 @@ module gdr_rsp_exec
   logic      names_epsn;
 
   assign names_epsn = !(head_invalid || head_access_fail || head_rnr || head_resource ||
-      head_no_record);
+      head_no_record || err_names_psn);
 
   always_comb begin
     post = '0;

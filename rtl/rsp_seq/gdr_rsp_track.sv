@@ -440,6 +440,7 @@ module gdr_rsp_track
   // Stage 2 register
   logic                        valid_s2;
   logic                        tracked_s2;
+  logic                        held_s2;
   logic                        ack_s2;
   logic                        release_s2;
   logic                        names_epsn_s2;
@@ -463,6 +464,7 @@ module gdr_rsp_track
   always_ff @(posedge clk) begin
     if (post_valid_s1) begin
       tracked_s2    <= post_s1.tracked && !post_s1.release_map;
+      held_s2       <= post_s1.tracked;
       ack_s2        <= ack_kept_s1;
       release_s2    <= empty_s1 && !post_s1.still;
       names_epsn_s2 <= post_s1.names_epsn && !refused_head_s1;
@@ -523,6 +525,27 @@ module gdr_rsp_track
   assign starts_s2 = map_s2 & ~previous_s2 & ~base_bit_s2;
   assign ends_s2 = (map_s2 & ~following_s2) | (map_s2 & last_bit_s2);
 
+  // An error that gives the bitmap back still answers from it, because RSP
+  // may show a stale ePSN behind marked packets whose advance has not run.
+  // A NAK that names a PSN inside that marked run, or a failed translation
+  // behind it, acknowledges nothing from the named PSN on. The run test
+  // works on the map beside the search, so only a select follows it.
+  logic [PSN_W-1:0] named_distance_s2;
+  logic [MAP_W-1:0] named_before_s2;
+  logic             named_in_run_s2;
+  logic             named_behind_s2;
+  logic             named_cut_s2;
+  logic [PSN_W-1:0] answer_base_s2;
+
+  assign named_distance_s2 = ack_req_s2.nak_psn - base_s2;
+  assign named_before_s2 = span(base_position_s2, ack_req_s2.nak_psn[POS_W-1:0], 1'b0);
+  assign named_in_run_s2 = (named_distance_s2[PSN_W-1:POS_W] == '0) &&
+      ((named_before_s2 & ~map_s2) == '0);
+  assign named_behind_s2 = marker_s2 && named_distance_s2[PSN_W-1];
+  assign named_cut_s2 = held_s2 && !tracked_s2 && !names_epsn_s2 &&
+      (named_in_run_s2 || named_behind_s2);
+  assign answer_base_s2 = named_cut_s2 ? ack_req_s2.nak_psn : target_s2;
+
   // Hand the request to the SACK search
   assign track_sack_work_valid = valid_s2;
 
@@ -530,12 +553,12 @@ module gdr_rsp_track
     track_sack_work            = '0;
     track_sack_work.ack        = ack_s2;
     track_sack_work.ack_req    = ack_req_s2;
-    track_sack_work.tracked    = tracked_s2;
+    track_sack_work.tracked    = held_s2;
     track_sack_work.ranges     = tracked_s2 && zero_found_s2;
     track_sack_work.names_epsn = names_epsn_s2;
     track_sack_work.marker     = marker_s2;
     track_sack_work.bound      = bound_s2;
-    track_sack_work.base       = target_s2;
+    track_sack_work.base       = answer_base_s2;
     track_sack_work.run_end    = run_s2;
     track_sack_work.first_zero = zero_position_s2;
     track_sack_work.starts     = starts_s2;

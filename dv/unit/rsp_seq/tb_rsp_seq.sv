@@ -360,6 +360,17 @@ module tb_rsp_seq;
     if (count > 0) seen_sack++;
   endfunction
 
+  // An answer that gives the bitmap back on an error still follows the
+  // marked run, but stops below a PSN it names inside the run
+  function automatic void cut_answer(ref gdr_ack_req_t a, input logic [MAP_W-1:0] map,
+                                     input logic [PSN_W-1:0] epsn, input bit names_epsn);
+    logic [PSN_W-1:0] expected;
+    expected = first_unmarked(map, epsn);
+    a.cum_psn = expected - 1;
+    if (names_epsn) a.nak_psn = expected;
+    else if (24'(a.nak_psn - epsn) < 24'(expected - epsn)) a.cum_psn = a.nak_psn - 1;
+  endfunction
+
   // Every PSN from ePSN up to but not including a PSN is marked, so the PSN
   // is at the true ePSN whatever the context shows
   function automatic bit marked_up_to(int handle, logic [PSN_W-1:0] epsn, logic [PSN_W-1:0] psn);
@@ -1031,6 +1042,7 @@ module tb_rsp_seq;
     if (head_answer || (answered && !defer_answer)) begin
       a.now = 1;
       if (tracked && !released) fill_sack(a, model_map[handle], next.epsn, names_epsn);
+      else if (held && released) cut_answer(a, model_map[handle], rsp.epsn, names_epsn);
       exp_ack.push_back(a);
     end
     if (answered) begin
@@ -2249,6 +2261,8 @@ module tb_rsp_seq;
     random_traffic(200);
     run_until_idle("traffic after reset");
 
+    access_nak_behind_mark();
+
     // Counters against the model
     for (int k = 0; k < N_COUNT; k++) begin
       check(seen_count[k] == model_count[k], $sformatf(
@@ -2300,5 +2314,33 @@ module tb_rsp_seq;
     if (failed != 0) $fatal(1, "tb_rsp_seq: failures");
     $finish;
   end
+
+  // WRITEs arrive at p+1, p and p+2, and p+2 fails its region check before
+  // the advance over p and p+1 has run. The access NAK must acknowledge p
+  // and p+1, and the WRITE after the failed one is not placed.
+  task automatic access_nak_behind_mark();
+    int q;
+    int access_before;
+    logic [PSN_W-1:0] first;
+    $display("tb_rsp_seq: access NAK behind a marked run");
+    q = QPS;
+    first = sender_psn[q];
+    access_before = model_count[C_ACCESS];
+    advance_percent = 0;
+    packet(q, first + 1, OP_WRITE_ONLY, 1, 1);
+    packet(q, first, OP_WRITE_ONLY, 1, 1);
+    packet(q, first + 2, OP_WRITE_ONLY, 1, 1, 1, 0, 1);
+    packet(q, first + 3, OP_WRITE_ONLY, 1, 1);
+    while (script.size() != 0 || exec_valid) step();
+    repeat (20) step();
+    check(rsp_mem[q].error && !rsp_mem[q].bitmap_valid && model_count[C_ACCESS] == access_before + 1,
+          "QP in error after one access failure, bitmap given back");
+    advance_percent = 70;
+    run_until_idle("access NAK behind a marked run");
+    cfg_mem[q].state = QPS_READY;
+    rsp_mem[q] = '0;
+    rsp_mem[q].epsn = first + 4;
+    sender_psn[q] = rsp_mem[q].epsn;
+  endtask
 
 endmodule
