@@ -678,6 +678,19 @@ task automatic finish_test();
   $finish;
 endtask
 
+// Compare the rounds taken as a timeout's with the timeouts the engine counted
+task automatic check_timeout_rounds(input int e);
+  logic [31:0] timeouts;
+  $display(
+      "tb: engine %0d transmit order: %0d rounds started by a NAK or SACK range, %0d taken as a timeout's, %0d READ re-requests, %0d READ or atomic passes taken as a timeout's",
+      e, tb_order_count(e, 0), tb_order_count(e, 1), tb_order_count(e, 2), tb_order_count(e, 3));
+  reg_read(e, REG_TIMEOUTS, timeouts);
+  check(tb_order_count(e, 1) <= longint'(timeouts) && tb_order_count(e, 3) <= longint'(timeouts),
+        $sformatf(
+        "engine %0d TIMEOUTS %0d covers the %0d go-back rounds and %0d READ or atomic passes taken as a timeout's",
+        e, timeouts, tb_order_count(e, 1), tb_order_count(e, 3)));
+endtask
+
 // End of every test: quiet, counters, memory, lines
 task automatic final_checks(input bit exact_drops = 1);
   quiesce();
@@ -685,19 +698,7 @@ task automatic final_checks(input bit exact_drops = 1);
     check_counters(e, exact_drops);
     void'(tb_mem_compare(e));
   end
-  for (int e = 0; e < ENGINES; e++) begin
-    logic [31:0] timeouts;
-    $display(
-        "tb: engine %0d transmit order: %0d rounds started by a NAK or SACK range, %0d taken as a timeout's, %0d READ re-requests, %0d READ or atomic passes taken as a timeout's",
-        e, tb_order_count(e, 0), tb_order_count(e, 1), tb_order_count(e, 2), tb_order_count(e, 3));
-
-    // Compare the rounds taken as a timeout's with the timeouts the engine counted
-    reg_read(e, REG_TIMEOUTS, timeouts);
-    check(tb_order_count(e, 1) <= longint'(timeouts) && tb_order_count(e, 3) <= longint'(timeouts),
-          $sformatf(
-          "engine %0d TIMEOUTS %0d covers the %0d go-back rounds and %0d READ or atomic passes taken as a timeout's",
-          e, timeouts, tb_order_count(e, 1), tb_order_count(e, 3)));
-  end
+  for (int e = 0; e < ENGINES; e++) check_timeout_rounds(e);
   $display("tb: probe the window of one QP on each engine with forged WRITEs");
   for (int e = 0; e < ENGINES; e++) probe_window(e);
   check_lines();
@@ -709,6 +710,7 @@ task automatic final_checks_engine(input int e);
   quiesce();
   check_counters(e, 1);
   void'(tb_mem_compare(e));
+  check_timeout_rounds(e);
   probe_window(e);
   check_lines();
   void'(tb_mem_compare(e));
