@@ -750,9 +750,10 @@ while later packets of its QP go first is found when the first of them
 leaves.
 
 A round is the set of resends that one event at the requester starts: a
-sequence or receiver-not-ready NAK (a go-back from ``nak_psn``), an ACK
-whose SACK ranges find the bitmap pool empty (a go-back from the
-acknowledged PSN), an ACK with SACK ranges (a round of holes), a selective
+sequence or receiver-not-ready NAK (a go-back from ``nak_psn``), the first
+ACK per acknowledged PSN whose SACK ranges find the bitmap pool empty (a
+go-back from the acknowledged PSN), an ACK with SACK ranges (a round of
+holes), a selective
 NAK (one PSN), or a timeout (a go-back from the oldest unacknowledged
 PSN). The first copies form a round of their own. The check keeps each
 event, with the PSN its go-back or resend starts at, as its frame is taken
@@ -764,13 +765,20 @@ a new round and uses up the oldest waiting event that fits it:
   between is acknowledged, marked, or a READ that has had a response,
 * a selective NAK fits only a resend of its own PSN, which may also come
   between the resends of another round,
-* a round of holes fits every resend.
+* a round of holes fits a resend below the highest PSN marked when its ACK
+  was taken.
+
+The requester takes its events in arrival order, so when an event starts a
+round, the go-backs and rounds of holes taken before it are dropped too.
+Such an older event either acted only as an ACK or started a round whose
+resends were all withdrawn.
 
 A timeout does not show on the ports, so a new round that no waiting event
 fits passes only when it starts at or below the oldest PSN that the ACKs
 and responses taken leave neither acknowledged nor marked. It is printed
 and counted as a timeout's round. Every other new round fails. At the end
-of the test each engine's TIMEOUTS must be at least the number of rounds
+of the test (``final_checks`` and ``final_checks_engine``) each engine's
+TIMEOUTS must be at least the number of rounds
 taken as a timeout's, and at least the number of its timeout passes of READ
 and atomic resends (see the invariants above). The two counts are compared
 apart, because one timeout can start both.
@@ -2410,8 +2418,8 @@ Open points
   as an ACK, but the ports do not show when a round ends at the
   requester, whose cursor can pass the last PSN of the round well before
   that packet leaves. The transmit-order check therefore keeps every
-  sequence NAK as an event that can start a round, and only requires the
-  round to start at its ``nak_psn``.
+  sequence NAK as an event that can start a round until a later event
+  starts one, and only requires the round to start at its ``nak_psn``.
 * A first copy can get its PSN before a round starts and leave while the
   round's resends leave, and the ports do not show when the PSN was given.
   The check keeps first copies in PSN order among themselves and does not

@@ -179,6 +179,7 @@ enum { TB_ORDER_TRIGGERED, TB_ORDER_TIMEOUT, TB_ORDER_REREQUEST, TB_ORDER_READ_T
 typedef struct {
   int kind;
   uint32_t from;
+  uint32_t to;
 } tb_order_event;
 
 typedef struct {
@@ -195,6 +196,9 @@ typedef struct {
   int read_pass;
   uint32_t read_last;
   uint32_t read_range;
+  uint32_t mark_end;
+  int fallback;
+  uint32_t fallback_at;
   uint8_t marked[TB_ORDER_PSNS / 8];
   uint8_t sent[TB_ORDER_PSNS / 8];
 } tb_order;
@@ -256,7 +260,8 @@ static uint32_t tb_order_clear_from(int engine, uint32_t qpn, const tb_order *or
 }
 
 /* The oldest waiting event that can start a round whose first resend is offset, or -1. A go-back
-   starts at its PSN and passes over settled PSNs only, and a single resend is its own PSN. */
+   starts at its PSN and passes over settled PSNs only, a round of holes starts below the highest
+   mark, and a single resend is its own PSN. */
 static int tb_order_match(int engine, uint32_t qpn, const tb_order *order, uint32_t offset,
                           int *goback) {
   uint32_t lowest = offset;
@@ -272,7 +277,7 @@ static int tb_order_match(int engine, uint32_t qpn, const tb_order *order, uint3
   *goback = 1;
   for (i = 0; i < order->events; i++) {
     const tb_order_event *event = &order->event[i];
-    int fits = event->kind == TB_EVENT_HOLES ||
+    int fits = (event->kind == TB_EVENT_HOLES && offset < event->to) ||
                (event->kind == TB_EVENT_SINGLE && event->from == offset) ||
                (event->kind == TB_EVENT_GOBACK && event->from <= offset && event->from >= clear);
     if (!fits) continue;
@@ -362,11 +367,19 @@ void tb_order_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, long 
     int goback;
     int found = tb_order_match(engine, qpn & 0xFFFFu, order, offset, &goback);
     if (found >= 0) {
+      int kept = 0;
+      int i;
       tb_order_counts[engine][TB_ORDER_TRIGGERED]++;
       order->round = goback ? TB_ROUND_GOBACK : TB_ROUND_SELECTED;
-      memmove(&order->event[found], &order->event[found + 1],
-              sizeof(tb_order_event) * (size_t)(order->events - found - 1));
-      order->events--;
+
+      /* Drop the event used and the go-backs and holes taken before it. The requester takes its
+         events in arrival order, so an older one that does not fit this round acted only as an
+         ACK or started a round that was withdrawn whole. */
+      for (i = 0; i < order->events; i++) {
+        if (i == found || (i < found && order->event[i].kind != TB_EVENT_SINGLE)) continue;
+        order->event[kept++] = order->event[i];
+      }
+      order->events = kept;
       order->last = offset;
       return;
     }
@@ -417,6 +430,7 @@ void tb_order_ack(int engine, uint32_t qpn, const uint8_t *ext, int ignored, int
     for (i = 0; i <= ext[8 + 4 * range]; i++) {
       uint32_t offset = (first + i) & TB_PSN_MASK;
       if (offset < TB_ORDER_PSNS) order->marked[offset >> 3] |= (uint8_t)(1u << (offset & 7));
+      if (offset < TB_ORDER_PSNS && offset + 1 > order->mark_end) order->mark_end = offset + 1;
     }
   }
   order->bitmap = bitmap;
@@ -426,6 +440,11 @@ void tb_order_ack(int engine, uint32_t qpn, const uint8_t *ext, int ignored, int
     kind = TB_EVENT_GOBACK;
     from = nak;
   } else if (ignored) {
+    /* Go back once per acknowledged PSN, whether an ACK or a response moved it */
+    uint32_t acked = order->cum > order->floor ? order->cum : order->floor;
+    if (order->fallback && order->fallback_at == acked) return;
+    order->fallback = 1;
+    order->fallback_at = acked;
     kind = TB_EVENT_GOBACK;
     from = order->cum;
   } else if (sacks > 0) {
@@ -439,6 +458,7 @@ void tb_order_ack(int engine, uint32_t qpn, const uint8_t *ext, int ignored, int
   if (order->events >= TB_ORDER_TRIGGERS) return;
   order->event[order->events].kind = kind;
   order->event[order->events].from = from < TB_ORDER_PSNS ? from : 0;
+  order->event[order->events].to = order->mark_end;
   order->events++;
 }
 
