@@ -2316,6 +2316,30 @@ from the model.
        NAKs at each ``epsn``). The PSN of the traced QP may go back on the
        wire no more often than NAK_RX plus TIMEOUTS rose
      - Known issue
+   * - ``retx_wire_order``
+     - One QP cycling a 3-packet WRITE, a READ and a fetch-and-add at 1 KB
+       MTU, with one first copy of PSN +2 or +4 (+0 to +5 in the full form)
+       lost, against a peer without SACK ranges that keeps what arrives out
+       of order and NAKs once, or at each ``epsn``. One sequence NAK and no
+       timeout must recover the loss. The resends must form one go-back
+       round that starts at the lost PSN and climbs one PSN at a time up to
+       the first new PSN, and every PSN outside that round leaves once
+     - Known issue
+   * - ``order_late_payload``
+     - Three QPs (eight in the full form) post 32 WQEs each (64), WRITEs of
+       one to three packets with READs and atomics between them, while
+       every read of the requester's host memory takes 300 to 1,000
+       cycles. Nothing is lost, so first copies must leave in PSN order and
+       RETX_PACKETS, TIMEOUTS and NAK_RX must not move
+     - Known issue
+   * - ``loopback_set_acks``
+     - An engine looped back to itself holds 12 QPs (24 in the full form)
+       of one cache set, paired among themselves, and every QP rings one
+       WRITE of up to 3,000 bytes in each of three rounds (eight), with
+       ``timeout_ticks`` 256. Nothing is lost, so no ACK may be dropped
+       such that a covered PSN is sent again. TIMEOUTS and RETX_PACKETS
+       must read 0 and no frame may leave twice
+     - Known issue
 
 Macro RAM build
 ---------------
@@ -2423,8 +2447,9 @@ Open points
 * A first copy can get its PSN before a round starts and leave while the
   round's resends leave, and the ports do not show when the PSN was given.
   The check keeps first copies in PSN order among themselves and does not
-  order them against the resends of a round. Only ``retx_order_random``
-  and ``retx_wire_order`` check the merged order of one traced QP.
+  order them against the resends of a round. Only ``retx_order_random``,
+  ``retx_wire_order`` and ``order_late_payload`` check the merged order of
+  one traced QP.
 * Rule RX-1 gives no exception for READs, while the READ section of the
   interface specification re-requests the missing ranges when the last
   response has arrived and the Timeouts section re-requests an incomplete

@@ -70,3 +70,140 @@ task automatic test_retx_order_random();
   final_checks();
 endtask
 `TB_REGISTER_TEST(retx_order_random)
+
+localparam int LATE_MEMORY_MIN = 300;
+localparam int LATE_MEMORY_MAX = 1000;
+localparam int LATE_TIMEOUT = 512;
+
+// Post WRITEs of one to three packets with READs and atomics between them
+task automatic post_late_mix(input int qpn, input int wqes);
+  for (int n = 0; n < wqes; n++) begin
+    case (n % 4)
+      0: post_write(0, qpn, 1 + int'($urandom % 3072), WQE_WRITE, RING_NONE);
+      1: post_read(0, qpn, 1 + int'($urandom % 2048), -1, -1, RING_NONE);
+      2: post_write(0, qpn, 1 + int'($urandom % 1024), WQE_WRITE, RING_NONE);
+      default: begin
+        if (n % 8 == 3) begin
+          post_atomic(0, qpn, WQE_FETCH_ADD, atomic_slot(1), 0, longint'($urandom), RING_NONE);
+        end else begin
+          post_atomic(0, qpn, WQE_CMP_SWAP, atomic_slot(1), 0, longint'($urandom), RING_NONE);
+        end
+      end
+    endcase
+  end
+endtask
+
+// First copies of READs and atomics between WRITEs whose payload comes from slow host memory,
+// with nothing lost
+task automatic test_order_late_payload();
+  int count = sized(8, 3);
+  int wqes = sized(64, 32);
+  int qpns[$];
+  int firsts[$];
+  logic [31:0] start_values[3];
+  logic [31:0] end_values[3];
+  int moved[3];
+  logic [15:0] counters[$] = {REG_RETX_PACKETS, REG_TIMEOUTS, REG_NAK_RX};
+  reset_both();
+  setup_read_engines();
+  data_region(longint'(count) * wqes * 4096);
+  for (int i = 0; i < count; i++) begin
+    int first = int'($urandom & PSN_MASK);
+    connect(0, 16'h0E71 + 16'h0101 * i, 16'h2E71 + 16'h0101 * i, QP_READ_ATOMIC, MTU_1K, first, -1,
+            7, -1, LATE_TIMEOUT);
+    qpns.push_back(16'h0E71 + 16'h0101 * i);
+    firsts.push_back(first);
+  end
+  tb_link_trace(0, 16'h2E71);
+  engine_enable(0);
+  engine_enable(1);
+
+  // Slow down every read of the requester's host memory
+  g_engine[0].u_mem.read_latency = LATE_MEMORY_MIN;
+  g_engine[0].u_mem.read_spread  = LATE_MEMORY_MAX - LATE_MEMORY_MIN;
+  foreach (counters[i]) reg_read(0, counters[i], start_values[i]);
+  $display(
+      "tb: %0d QPs post %0d WQEs each, WRITEs with READs and atomics between, memory reads of engine 0 take %0d to %0d cycles",
+      count, wqes, LATE_MEMORY_MIN, LATE_MEMORY_MAX);
+
+  // Run the mix on every QP at once
+  foreach (qpns[i]) post_late_mix(qpns[i], wqes);
+  ring_all(0, qpns, 20000);
+  wait_progress("mix behind slow payload reads", 40000, sized(2000000, 600000));
+  settle();
+
+  // Check the traced QP's wire order and that nothing was sent again
+  check_wire_order($sformatf("QP 0x%04h", qpns[0]), firsts[0], 0);
+  foreach (counters[i]) begin
+    reg_read(0, counters[i], end_values[i]);
+    moved[i] = int'(end_values[i] - start_values[i]);
+  end
+  $display("tb: engine 0 RETX_PACKETS +%0d, TIMEOUTS +%0d, NAK_RX +%0d, link frames sent again %0d",
+           moved[0], moved[1], moved[2], tb_link_count(0, LINK_RETX_FRAMES));
+  check(moved[0] == 0 && moved[1] == 0 && moved[2] == 0 && tb_link_count(0, LINK_RETX_FRAMES) == 0,
+        $sformatf(
+        "nothing lost, so no NAK, timeout or resend (RETX_PACKETS +%0d, TIMEOUTS +%0d, NAK_RX +%0d, frames sent again %0d)",
+        moved[0],
+        moved[1],
+        moved[2],
+        tb_link_count(
+            0, LINK_RETX_FRAMES
+        )
+        ));
+  g_engine[0].u_mem.read_latency = MEMORY_LATENCY;
+  g_engine[0].u_mem.read_spread  = 0;
+  final_checks();
+endtask
+`TB_REGISTER_TEST(order_late_payload)
+
+localparam int SET_ACK_SET = 8'h3C;
+localparam int SET_ACK_TIMEOUT = 256;
+localparam int LINK_RESENDS_EXEMPT = 35;
+
+// QPs of one cache set on an engine looped back to itself, each the peer of another of the set,
+// with every QP posting WRITEs and rung back to back
+task automatic test_loopback_set_acks();
+  int pairs = sized(12, 6);
+  int rounds = sized(8, 3);
+  int qpns[$];
+  logic [15:0] counters[$] = {REG_RETX_PACKETS, REG_TIMEOUTS, REG_CACHE_DROP_MISS};
+  logic [31:0] values[$];
+  reset_both();
+  loop_back[0] = 1'b1;
+  tb_link_loopback(0, 1);
+  setup_engines();
+  set_read_latency(0, 8);
+  set_qpns(2 * pairs, SET_ACK_SET, qpns);
+  for (int i = 0; i < pairs; i++) begin
+    connect(0, qpns[i], qpns[pairs+i], 0, MTU_1K, -1, -1, 7, -1, SET_ACK_TIMEOUT, 4);
+  end
+  engine_enable(0);
+
+  for (int round = 0; round < rounds; round++) begin
+    $display("tb: round %0d: %0d QPs of set 0x%02h, paired among themselves, post one WRITE each",
+             round, qpns.size(), SET_ACK_SET);
+    foreach (qpns[i]) post_write(0, qpns[i], 1 + int'($urandom % 3000), WQE_WRITE, RING_NONE);
+    ring_all(0, qpns, 20000);
+    wait_progress($sformatf("round %0d of one-set WRITEs in loopback", round), 30000, 200000);
+  end
+  quiesce();
+
+  // Check that no ACK was lost to the cache, so nothing went out twice
+  reg_read_list(0, counters, values);
+  $display(
+      "tb: engine 0 RETX_PACKETS %0d, TIMEOUTS %0d, CACHE_DROP_MISS %0d, link frames sent again %0d, resends exempt from Rule RX-1 %0d",
+      values[0], values[1], values[2], tb_link_count(0, LINK_RETX_FRAMES), tb_link_count(
+      0, LINK_RESENDS_EXEMPT));
+  check(values[0] == 0 && values[1] == 0 && tb_link_count(0, LINK_RETX_FRAMES) == 0, $sformatf(
+        "nothing lost, so no timeout and no resend (RETX_PACKETS %0d, TIMEOUTS %0d, frames sent again %0d, CACHE_DROP_MISS %0d)",
+        values[0],
+        values[1],
+        tb_link_count(
+            0, LINK_RETX_FRAMES
+        ),
+        values[2]
+        ));
+  set_read_latency(0, MEMORY_LATENCY);
+  final_checks_engine(0);
+endtask
+`TB_REGISTER_TEST(loopback_set_acks)

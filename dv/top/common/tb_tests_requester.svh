@@ -524,6 +524,74 @@ task automatic test_atomic_oldest_psn();
 endtask
 `TB_REGISTER_TEST(atomic_oldest_psn)
 
+// Check that the resends form one go-back round: it starts at the lost PSN, climbs one PSN at a
+// time and ends at the first new PSN, and no PSN leaves again after it
+task automatic check_goback_round(input string what, input int first_psn, input int lost_psn);
+  bit sent[int];
+  int state = 0;
+  int expected = lost_psn;
+  int round_from = -1;
+  int round_to = -1;
+  int misplaced = 0;
+  string shown = "";
+  for (int i = 0; i < tb_link_trace_count(0); i++) begin
+    int psn = int'(tb_link_trace_field(0, i, TRACE_PSN));
+    bit again = sent.exists(psn);
+    bit wrong = 0;
+    string place = "";
+    sent[psn] = 1;
+    case (state)
+      // Open the round at the first resend, which must be the lost PSN
+      0: begin
+        if (again) begin
+          state = 1;
+          round_from = i;
+          wrong = psn != lost_psn;
+          place = $sformatf("round start, lost +0x%0h", (lost_psn - first_psn) & PSN_MASK);
+          expected = (psn + 1) & PSN_MASK;
+        end
+      end
+      // Close the round at the first new PSN
+      1: begin
+        if (!again) begin
+          state = 2;
+          round_to = i;
+        end else begin
+          wrong = psn != expected;
+          place = $sformatf("round expects +0x%0h", (expected - first_psn) & PSN_MASK);
+          expected = (psn + 1) & PSN_MASK;
+        end
+      end
+      // Leave every PSN after the round once
+      default: begin
+        wrong = again;
+        place = "after the round";
+      end
+    endcase
+    if (wrong && misplaced++ < 4) begin
+      shown = {
+        shown,
+        $sformatf(
+            " +0x%0h at cycle %0d (%s);",
+            (psn - first_psn) & PSN_MASK,
+            tb_link_trace_field(
+                0, i, TRACE_CYCLE
+            ),
+            place
+        )
+      };
+    end
+  end
+  $display("tb: %s: go-back round from request %0d to %0d of %0d on the wire", what, round_from,
+           round_to, tb_link_trace_count(0));
+  check(round_from >= 0 && misplaced == 0, $sformatf(
+        "%s: one go-back round in PSN order from the lost PSN and one copy of every PSN outside it (%0d copies out of place:%s)",
+        what,
+        misplaced,
+        round_from < 0 ? " no resend at all" : shown
+        ));
+endtask
+
 // 30 WQEs cycling a 3-packet WRITE, a READ and a fetch-and-add, one of the first six PSNs lost
 // once, and a peer without SACK ranges that sends one sequence NAK in all or one at each epsn
 task automatic wire_order_run(input int qpn, input int peer, input int lost, input int acks);
@@ -568,6 +636,7 @@ task automatic wire_order_run(input int qpn, input int peer, input int lost, inp
   end
   $display("tb: %s: %0d sequence NAKs taken, %0d timeouts, at most %0d copies of a PSN", what,
            naks_after - naks, timeouts_after - timeouts, most);
+  check_goback_round(what, first, (first + lost) & PSN_MASK);
   check(naks_after - naks == 1 && timeouts_after == timeouts && most <= 2, $sformatf(
         "%s: one sequence NAK and no timeout recover the loss with at most two copies of a PSN (NAK_RX +%0d, TIMEOUTS +%0d, %0d copies)",
         what,
