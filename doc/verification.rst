@@ -2331,14 +2331,15 @@ from the model.
        every read of the requester's host memory takes 300 to 1,000
        cycles. Nothing is lost, so first copies must leave in PSN order and
        RETX_PACKETS, TIMEOUTS and NAK_RX must not move
-     - Known issue
+     - Passes (seed 1, CI and full form)
    * - ``loopback_set_acks``
      - An engine looped back to itself holds 12 QPs (24 in the full form)
        of one cache set, paired among themselves, and every QP rings one
        WRITE of up to 3,000 bytes in each of three rounds (eight), with
-       ``timeout_ticks`` 256. Nothing is lost, so no ACK may be dropped
-       such that a covered PSN is sent again. TIMEOUTS and RETX_PACKETS
-       must read 0 and no frame may leave twice
+       ``timeout_ticks`` 256. No PSN may leave again after an ACK covered
+       it, also where Rule RX-1 exempts the resend, because a held request
+       delays an ACK by far less than the timeout. A request dropped at
+       HEAD for want of a miss entry costs a timeout, which is allowed
      - Known issue
 
 Macro RAM build

@@ -159,6 +159,7 @@ endtask
 localparam int SET_ACK_SET = 8'h3C;
 localparam int SET_ACK_TIMEOUT = 256;
 localparam int LINK_RESENDS_EXEMPT = 35;
+localparam int LINK_RESENDS_LATE = 36;
 
 // QPs of one cache set on an engine looped back to itself, each the peer of another of the set,
 // with every QP posting WRITEs and rung back to back
@@ -188,19 +189,23 @@ task automatic test_loopback_set_acks();
   end
   quiesce();
 
-  // Check that no ACK was lost to the cache, so nothing went out twice
+  // Check that no ACK was lost to the cache, so no covered PSN went out again
   reg_read_list(0, counters, values);
   $display(
-      "tb: engine 0 RETX_PACKETS %0d, TIMEOUTS %0d, CACHE_DROP_MISS %0d, link frames sent again %0d, resends exempt from Rule RX-1 %0d",
+      "tb: engine 0 RETX_PACKETS %0d, TIMEOUTS %0d, CACHE_DROP_MISS %0d, link frames sent again %0d, covered PSNs sent again %0d (%0d exempt from Rule RX-1)",
       values[0], values[1], values[2], tb_link_count(0, LINK_RETX_FRAMES), tb_link_count(
-      0, LINK_RESENDS_EXEMPT));
-  check(values[0] == 0 && values[1] == 0 && tb_link_count(0, LINK_RETX_FRAMES) == 0, $sformatf(
-        "nothing lost, so no timeout and no resend (RETX_PACKETS %0d, TIMEOUTS %0d, frames sent again %0d, CACHE_DROP_MISS %0d)",
-        values[0],
-        values[1],
+      0, LINK_RESENDS_LATE), tb_link_count(0, LINK_RESENDS_EXEMPT));
+
+  // Count exempt resends too, because a held request delays an ACK by far less than the timeout
+  check(tb_link_count(0, LINK_RESENDS_LATE) == 0, $sformatf(
+        "no PSN sent again after an ACK covered it (%0d such resends, %0d exempt from Rule RX-1, TIMEOUTS %0d, CACHE_DROP_MISS %0d)",
         tb_link_count(
-            0, LINK_RETX_FRAMES
+            0, LINK_RESENDS_LATE
         ),
+        tb_link_count(
+            0, LINK_RESENDS_EXEMPT
+        ),
+        values[1],
         values[2]
         ));
   set_read_latency(0, MEMORY_LATENCY);
