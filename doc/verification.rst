@@ -750,9 +750,10 @@ while later packets of its QP go first is found when the first of them
 leaves.
 
 A round is the set of resends that one event at the requester starts: a
-sequence or receiver-not-ready NAK (a go-back from ``nak_psn``), an ACK
-whose SACK ranges find the bitmap pool empty (a go-back from the
-acknowledged PSN), an ACK with SACK ranges (a round of holes), a selective
+sequence or receiver-not-ready NAK (a go-back from ``nak_psn``), the first
+ACK per acknowledged PSN whose SACK ranges find the bitmap pool empty (a
+go-back from the acknowledged PSN), an ACK with SACK ranges (a round of
+holes), a selective
 NAK (one PSN), or a timeout (a go-back from the oldest unacknowledged
 PSN). The first copies form a round of their own. The check keeps each
 event, with the PSN its go-back or resend starts at, as its frame is taken
@@ -764,13 +765,20 @@ a new round and uses up the oldest waiting event that fits it:
   between is acknowledged, marked, or a READ that has had a response,
 * a selective NAK fits only a resend of its own PSN, which may also come
   between the resends of another round,
-* a round of holes fits every resend.
+* a round of holes fits a resend below the highest PSN marked when its ACK
+  was taken.
+
+The requester takes its events in arrival order, so when an event starts a
+round, the go-backs and rounds of holes taken before it are dropped too.
+Such an older event either acted only as an ACK or started a round whose
+resends were all withdrawn.
 
 A timeout does not show on the ports, so a new round that no waiting event
 fits passes only when it starts at or below the oldest PSN that the ACKs
 and responses taken leave neither acknowledged nor marked. It is printed
 and counted as a timeout's round. Every other new round fails. At the end
-of the test each engine's TIMEOUTS must be at least the number of rounds
+of the test (``final_checks`` and ``final_checks_engine``) each engine's
+TIMEOUTS must be at least the number of rounds
 taken as a timeout's, and at least the number of its timeout passes of READ
 and atomic resends (see the invariants above). The two counts are compared
 apart, because one timeout can start both.
@@ -2319,6 +2327,31 @@ from the model.
        NAKs at each ``epsn``). The PSN of the traced QP may go back on the
        wire no more often than NAK_RX plus TIMEOUTS rose
      - Known issue
+   * - ``retx_wire_order``
+     - One QP cycling a 3-packet WRITE, a READ and a fetch-and-add at 1 KB
+       MTU, with one first copy of PSN +2 or +4 (+0 to +5 in the full form)
+       lost, against a peer without SACK ranges that keeps what arrives out
+       of order and NAKs once, or at each ``epsn``. One sequence NAK and no
+       timeout must recover the loss. The resends must form one go-back
+       round that starts at the lost PSN and climbs one PSN at a time up to
+       the first new PSN, and every PSN outside that round leaves once
+     - Known issue
+   * - ``order_late_payload``
+     - Three QPs (eight in the full form) post 32 WQEs each (64), WRITEs of
+       one to three packets with READs and atomics between them, while
+       every read of the requester's host memory takes 300 to 1,000
+       cycles. Nothing is lost, so first copies must leave in PSN order and
+       RETX_PACKETS, TIMEOUTS and NAK_RX must not move
+     - Passes (seed 1, CI and full form)
+   * - ``loopback_set_acks``
+     - An engine looped back to itself holds 12 QPs (24 in the full form)
+       of one cache set, paired among themselves, and every QP rings one
+       WRITE of up to 3,000 bytes in each of three rounds (eight), with
+       ``timeout_ticks`` 256. No PSN may leave again after an ACK covered
+       it, also where Rule RX-1 exempts the resend, because a held request
+       delays an ACK by far less than the timeout. A request dropped at
+       HEAD for want of a miss entry costs a timeout, which is allowed
+     - Known issue
 
 Macro RAM build
 ---------------
@@ -2421,13 +2454,14 @@ Open points
   as an ACK, but the ports do not show when a round ends at the
   requester, whose cursor can pass the last PSN of the round well before
   that packet leaves. The transmit-order check therefore keeps every
-  sequence NAK as an event that can start a round, and only requires the
-  round to start at its ``nak_psn``.
+  sequence NAK as an event that can start a round until a later event
+  starts one, and only requires the round to start at its ``nak_psn``.
 * A first copy can get its PSN before a round starts and leave while the
   round's resends leave, and the ports do not show when the PSN was given.
   The check keeps first copies in PSN order among themselves and does not
-  order them against the resends of a round. Only ``retx_order_random``
-  and ``retx_wire_order`` check the merged order of one traced QP.
+  order them against the resends of a round. Only ``retx_order_random``,
+  ``retx_wire_order`` and ``order_late_payload`` check the merged order of
+  one traced QP.
 * Rule RX-1 gives no exception for READs, while the READ section of the
   interface specification re-requests the missing ranges when the last
   response has arrived and the Timeouts section re-requests an incomplete
