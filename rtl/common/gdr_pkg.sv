@@ -37,12 +37,20 @@ package gdr_pkg;
   localparam int unsigned TMR_W = 12;  // timer entry handle, 4,096 entries
   localparam int unsigned RTAG_W = 32;  // requester tag of READ and atomics
   localparam int unsigned ORT_W = 6;  // outstanding request table, 64 entries
+  localparam int unsigned ORDER_SEQ_W = 12;  // transmit job number
+  localparam int unsigned HOLD_DEPTH = 48;  // places held in the transmit job order
   localparam int unsigned DMA_ID_W = 4;
   localparam int unsigned DMA_LEN_W = 13;  // bytes per client request, 1 to 4,096
   localparam int unsigned BEAT_IDX_W = 7;  // beats of one frame, up to 72
   localparam int unsigned LINE_BYTES = 512;
   localparam int unsigned FRAME_BYTES_W = 13;  // bytes of an accepted frame, up to 4,202
   localparam int unsigned KEEP_COUNT_W = $clog2(KEEP_W) + 1;
+
+  // Place of a READ or atomic range in its QP's transmit job order
+  typedef struct packed {
+    logic                   valid;  // the range was asked for by a lookup that holds a place
+    logic [ORDER_SEQ_W-1:0] seq;
+  } gdr_hold_t;
 
   // Ethernet and IP constants
   localparam logic [15:0] ETHERTYPE_IPV4 = 16'h0800;

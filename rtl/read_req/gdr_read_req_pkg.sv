@@ -165,6 +165,7 @@ package gdr_read_req_pkg;
 
   // Missing range of a request, sent again under its PSN
   typedef struct packed {
+    gdr_hold_t            hold;
     logic [QPN_W-1:0]     qpn;
     logic [PSN_W-1:0]     psn;
     logic [RTAG_W-1:0]    tag;

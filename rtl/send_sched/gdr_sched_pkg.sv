@@ -449,8 +449,6 @@ package gdr_sched_pkg;
   endfunction
 
   // Position of a transmit job in the order jobs are made
-  localparam int unsigned ORDER_SEQ_W = 8;
-
   typedef struct packed {
     logic [QPN_W-1:0]       qpn;
     logic [ORDER_SEQ_W-1:0] seq;
