@@ -35,6 +35,7 @@ rtl/chk/gdr_sched_sq_table_chk.sv
 rtl/chk/gdr_sched_tx_confirm_chk.sv
 rtl/chk/gdr_sched_tx_fill_chk.sv
 rtl/chk/gdr_sched_tx_marks_chk.sv
+rtl/chk/gdr_sched_tx_holds_chk.sv
 rtl/chk/gdr_sched_tx_order_chk.sv
 rtl/chk/gdr_sched_tx_front_chk.sv
 rtl/chk/gdr_sched_wqe_buf_chk.sv

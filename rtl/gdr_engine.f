@@ -93,6 +93,7 @@ rtl/send_sched/gdr_sched_sq_table.sv
 rtl/send_sched/gdr_sched_tx_confirm.sv
 rtl/send_sched/gdr_sched_tx_fill.sv
 rtl/send_sched/gdr_sched_tx_marks.sv
+rtl/send_sched/gdr_sched_tx_holds.sv
 rtl/send_sched/gdr_sched_tx_order.sv
 rtl/send_sched/gdr_sched_tx_front.sv
 rtl/send_sched/gdr_sched_wqe_buf.sv

@@ -13,6 +13,7 @@ module gdr_sched_tx_order_chk #(
     input logic                             new_in_ready,
     input logic                             new_valid,
     input logic                             retx_live,
+    input logic                             retx_held,
     input logic                             rereq_live,
     input logic                             order_rereq_retx_first,
     input logic                             order_rereq_range_first,
@@ -34,10 +35,13 @@ module gdr_sched_tx_order_chk #(
   new_window :
   assert property (@(posedge clk) disable iff (checks_off) 32'(new_count) <= 32'(NEW_DEPTH));
 
-  // A head alone at the merge goes first
+  // A head alone at the merge goes first, unless a held place of its QP is older
   lone_retx_first :
   assert property (@(posedge clk) disable iff (checks_off)
-      retx_live && !rereq_live |-> order_rereq_retx_first);
+      retx_live && !retx_held && !rereq_live |-> order_rereq_retx_first);
+
+  held_retx_waits :
+  assert property (@(posedge clk) disable iff (checks_off) retx_held |-> !order_rereq_retx_first);
 
   lone_range_first :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -70,6 +74,7 @@ bind gdr_sched_tx_order gdr_sched_tx_order_chk #(
     .new_in_ready           (new_in_ready),
     .new_valid              (new_valid),
     .retx_live              (retx_live),
+    .retx_held              (retx_held),
     .rereq_live             (rereq_live),
     .order_rereq_retx_first (order_rereq_retx_first),
     .order_rereq_range_first(order_rereq_range_first),

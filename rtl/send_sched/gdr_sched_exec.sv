@@ -54,6 +54,7 @@ module gdr_sched_exec
     output logic        exec_rereq_valid,
     output logic        exec_rereq_seen,
     output reread_job_t exec_rereq,
+    output gdr_hold_t   exec_rereq_hold,
 
     // Turn refused by a fence, the atomic window, or for want of a timer or request entry
     output logic              exec_fence_valid,
@@ -116,6 +117,7 @@ module gdr_sched_exec
   logic                            rd_ok;
   logic                            rereq_live;
   reread_job_t                     rereq_job;
+  gdr_hold_t                       rereq_hold;
   logic                            packet_last;
 
   // PB_SQ_DB
@@ -165,7 +167,8 @@ module gdr_sched_exec
       .rd_atomic_valid_next (rd_atomic_valid_next),
       .rd_atomic_psn_next   (rd_atomic_psn_next),
       .rereq_live           (rereq_live),
-      .rereq_job            (rereq_job)
+      .rereq_job            (rereq_job),
+      .rereq_hold           (rereq_hold)
   );
 
   // A READ or atomic takes a request entry, and atomic k + 4 waits for the response of k
@@ -336,6 +339,7 @@ module gdr_sched_exec
 
   always_ff @(posedge clk) begin
     if (is_rereq) exec_rereq <= rereq_job;
+    if (is_rereq) exec_rereq_hold <= rereq_hold;
   end
 
   // Register the table event

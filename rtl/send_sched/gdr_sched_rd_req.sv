@@ -30,7 +30,8 @@ module gdr_sched_rd_req
 
     // Missing range sent again
     output logic        rereq_live,
-    output reread_job_t rereq_job
+    output reread_job_t rereq_job,
+    output gdr_hold_t   rereq_hold
 );
 
   localparam int REQ_MTUS_SHIFT = 8;
@@ -92,6 +93,7 @@ module gdr_sched_rd_req
   assign range = ort_range_t'(ctx_exec_b.op.rx.ext.raw[EXT_W-1-:$bits(ort_range_t)]);
   assign unused_range = ^range.qpn;
   assign rereq_live = rereq_valid && (cfg.state == QPS_READY) && !req.error;
+  assign rereq_hold = range.hold;
 
   always_comb begin
     rereq_job = '0;

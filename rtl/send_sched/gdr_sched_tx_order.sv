@@ -19,7 +19,16 @@ module gdr_sched_tx_order
     input logic             exec_order_rereq_valid,
     input logic [QPN_W-1:0] exec_order_rereq_qpn,
     input logic             retx_order_push_valid,
+    input logic             retx_order_push_hold,
     input logic [QPN_W-1:0] retx_order_push_qpn,
+
+    // Number that a push of the retransmission unit takes in this cycle
+    output logic [ORDER_SEQ_W-1:0] order_retx_push_seq,
+
+    // Places of lookups, filled by their ranges and freed by the request table
+    input gdr_hold_t                   exec_order_rereq_hold,
+    input logic                        rdreq_order_done_valid,
+    input logic      [ORDER_SEQ_W-1:0] rdreq_order_done_seq,
 
     // Merge of retransmissions and ranges ahead of the WQE read
     input  logic rereq_order_retx_take,
@@ -39,17 +48,26 @@ module gdr_sched_tx_order
 
   localparam int NEW_COUNT_W = $clog2(NEW_DEPTH + 1);
 
-  // Number the jobs, the retransmission first when two are made in one cycle
+  // Number the jobs, the retransmission first when two are made in one cycle. A range that
+  // fills a lookup's place takes the number of the place and no new one.
   logic     [ORDER_SEQ_W-1:0] seq_next;
   tx_mark_t                   retx_mark;
   tx_mark_t                   local_mark;
   logic                       local_valid;
+  logic                       range_placed;
+  logic                       retx_job_push;
+  logic                       retx_hold_push;
 
-  assign local_valid = exec_order_new_valid || exec_order_rereq_valid;
+  assign range_placed = exec_order_rereq_valid && exec_order_rereq_hold.valid;
+  assign local_valid = exec_order_new_valid || (exec_order_rereq_valid && !range_placed);
+  assign retx_job_push = retx_order_push_valid && !retx_order_push_hold;
+  assign retx_hold_push = retx_order_push_valid && retx_order_push_hold;
   assign retx_mark.qpn = retx_order_push_qpn;
   assign retx_mark.seq = seq_next;
   assign local_mark.qpn = exec_order_new_valid ? exec_order_new_qpn : exec_order_rereq_qpn;
-  assign local_mark.seq = seq_next + ORDER_SEQ_W'(retx_order_push_valid);
+  assign local_mark.seq = range_placed ? exec_order_rereq_hold.seq :
+      seq_next + ORDER_SEQ_W'(retx_order_push_valid);
+  assign order_retx_push_seq = seq_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -94,7 +112,7 @@ module gdr_sched_tx_order
   ) u_retx_marks (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (retx_order_push_valid),
+      .push     (retx_job_push),
       .push_mark(retx_mark),
       .pop      (rereq_order_retx_take),
       .head_live(retx_live),
@@ -122,11 +140,34 @@ module gdr_sched_tx_order
       .holds    (rereq_holds)
   );
 
-  // Take the older head into the WQE read
-  logic retx_older;
+  // Places held for lookups until their ranges are made
+  logic retx_held;
+  logic new_held;
 
-  assign retx_older = retx_live && (!rereq_live || order_before(retx_head.seq, rereq_head.seq));
-  assign order_rereq_retx_first = retx_live && retx_older;
+  gdr_sched_tx_holds #(
+      .DEPTH(HOLD_DEPTH)
+  ) u_holds (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .open_valid  (retx_hold_push),
+      .open_mark   (retx_mark),
+      .close_valid (rdreq_order_done_valid),
+      .close_seq   (rdreq_order_done_seq),
+      .retx_waiting(retx_head),
+      .retx_held   (retx_held),
+      .new_waiting (new_head),
+      .new_held    (new_held)
+  );
+
+  // Take the older head into the WQE read. A retransmission behind a held place of its QP
+  // waits, and the range queue never does, because the ranges that free a place may queue
+  // behind a younger range of the QP.
+  logic retx_older;
+  logic retx_free;
+
+  assign retx_free = retx_live && !retx_held;
+  assign retx_older = retx_free && (!rereq_live || order_before(retx_head.seq, rereq_head.seq));
+  assign order_rereq_retx_first = retx_older;
   assign order_rereq_range_first = rereq_live && !retx_older;
 
   // Jobs between the merge and the transmit front, in merge order
@@ -155,7 +196,8 @@ module gdr_sched_tx_order
 
   assign unused_bits = ^{new_in_ready, new_almost_full, new_count, read_head.qpn};
 
-  // A new packet waits while an older retransmission or range of its QP is on its way
-  assign order_front_new_held = retx_holds || rereq_holds || read_holds;
+  // A new packet waits while an older retransmission, range or held place of its QP is on its
+  // way
+  assign order_front_new_held = retx_holds || rereq_holds || read_holds || new_held;
 
 endmodule

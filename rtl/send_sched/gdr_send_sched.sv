@@ -23,21 +23,23 @@ module gdr_send_sched
     output logic [TICK_W-1:0] sched_timer_alloc_deadline,
 
     // Outstanding-request table
-    input  logic                     rdreq_sched_alloc_valid,
-    input  logic        [RTAG_W-1:0] rdreq_sched_alloc_tag,
-    output logic                     sched_rdreq_alloc_valid,
-    output ort_alloc_t               sched_rdreq_alloc,
-    output logic                     sched_rdreq_target_valid,
-    output ort_target_t              sched_rdreq_target,
-    input  logic                     rdreq_sched_range_valid,
-    output logic                     rdreq_sched_range_ready,
-    input  ort_range_t               rdreq_sched_range,
-    output logic        [RTAG_W-1:0] sched_rdreq_open_tag,
-    input  logic                     rdreq_sched_open,
-    output logic                     sched_rdreq_check_valid,
-    output logic        [RTAG_W-1:0] sched_rdreq_check_tag,
-    output logic        [      31:0] sched_rdreq_check_offset,
-    input  logic                     rdreq_sched_check_have,
+    input  logic                          rdreq_sched_alloc_valid,
+    input  logic        [     RTAG_W-1:0] rdreq_sched_alloc_tag,
+    output logic                          sched_rdreq_alloc_valid,
+    output ort_alloc_t                    sched_rdreq_alloc,
+    output logic                          sched_rdreq_target_valid,
+    output ort_target_t                   sched_rdreq_target,
+    input  logic                          rdreq_sched_range_valid,
+    output logic                          rdreq_sched_range_ready,
+    input  ort_range_t                    rdreq_sched_range,
+    input  logic                          rdreq_sched_hold_done_valid,
+    input  logic        [ORDER_SEQ_W-1:0] rdreq_sched_hold_done_seq,
+    output logic        [     RTAG_W-1:0] sched_rdreq_open_tag,
+    input  logic                          rdreq_sched_open,
+    output logic                          sched_rdreq_check_valid,
+    output logic        [     RTAG_W-1:0] sched_rdreq_check_tag,
+    output logic        [           31:0] sched_rdreq_check_offset,
+    input  logic                          rdreq_sched_check_have,
 
     // Rate limiter
     output logic                         sched_rate_grant_rd_en,
@@ -92,7 +94,9 @@ module gdr_send_sched
     output logic                                retx_sched_job_ready,
     input  gdr_tx_job_t                         retx_sched_job,
     input  logic                                retx_sched_push_valid,
+    input  logic                                retx_sched_push_hold,
     input  logic            [        QPN_W-1:0] retx_sched_push_qpn,
+    output logic            [  ORDER_SEQ_W-1:0] sched_retx_push_seq,
     input  logic                                retx_sched_confirm_valid,
     input  logic            [CONFIRM_TAG_W-1:0] retx_sched_confirm_tag,
     input  logic                                retx_sched_confirm_keep,
@@ -177,6 +181,7 @@ module gdr_send_sched
   logic                              exec_rereq_valid;
   logic                              exec_rereq_seen;
   reread_job_t                       exec_rereq;
+  gdr_hold_t                         exec_rereq_hold;
   logic                              rereq_op_valid;
   logic                              rereq_op_ready;
   gdr_pb_op_t                        rereq_op;
@@ -322,6 +327,7 @@ module gdr_send_sched
       .exec_rereq_valid          (exec_rereq_valid),
       .exec_rereq_seen           (exec_rereq_seen),
       .exec_rereq                (exec_rereq),
+      .exec_rereq_hold           (exec_rereq_hold),
       .exec_fence_valid          (exec_fence_valid),
       .exec_timer_wait_valid     (exec_timer_wait_valid),
       .exec_atomic_wait_valid    (exec_atomic_wait_valid),
@@ -538,7 +544,12 @@ module gdr_send_sched
       .exec_order_rereq_valid (exec_rereq_valid),
       .exec_order_rereq_qpn   (exec_rereq.job.qpn),
       .retx_order_push_valid  (retx_sched_push_valid),
+      .retx_order_push_hold   (retx_sched_push_hold),
       .retx_order_push_qpn    (retx_sched_push_qpn),
+      .order_retx_push_seq    (sched_retx_push_seq),
+      .exec_order_rereq_hold  (exec_rereq_hold),
+      .rdreq_order_done_valid (rdreq_sched_hold_done_valid),
+      .rdreq_order_done_seq   (rdreq_sched_hold_done_seq),
       .rereq_order_retx_take  (rereq_order_retx_take),
       .rereq_order_range_take (rereq_order_range_take),
       .order_rereq_retx_first (order_rereq_retx_first),

@@ -308,6 +308,10 @@ module gdr_engine
   gdr_tx_job_t retx_sched_job;
   logic retx_sched_push_valid;
   logic [QPN_W-1:0] retx_sched_push_qpn;
+  logic retx_sched_push_hold;
+  logic [ORDER_SEQ_W-1:0] sched_retx_push_seq;
+  logic rdreq_sched_hold_done_valid;
+  logic [ORDER_SEQ_W-1:0] rdreq_sched_hold_done_seq;
   logic retx_sched_confirm_valid;
   logic [CONFIRM_TAG_W-1:0] retx_sched_confirm_tag;
   logic retx_sched_confirm_keep;
@@ -993,6 +997,8 @@ module gdr_engine
       .rdreq_sched_range_valid      (rdreq_sched_range_valid),
       .rdreq_sched_range_ready      (rdreq_sched_range_ready),
       .rdreq_sched_range            (rdreq_sched_range),
+      .rdreq_sched_hold_done_valid  (rdreq_sched_hold_done_valid),
+      .rdreq_sched_hold_done_seq    (rdreq_sched_hold_done_seq),
       .sched_rdreq_open_tag         (sched_rdreq_open_tag),
       .rdreq_sched_open             (rdreq_sched_open),
       .sched_rdreq_check_valid      (sched_rdreq_check_valid),
@@ -1035,7 +1041,9 @@ module gdr_engine
       .retx_sched_job_ready         (retx_sched_job_ready),
       .retx_sched_job               (retx_sched_job),
       .retx_sched_push_valid        (retx_sched_push_valid),
+      .retx_sched_push_hold         (retx_sched_push_hold),
       .retx_sched_push_qpn          (retx_sched_push_qpn),
+      .sched_retx_push_seq          (sched_retx_push_seq),
       .retx_sched_confirm_valid     (retx_sched_confirm_valid),
       .retx_sched_confirm_tag       (retx_sched_confirm_tag),
       .retx_sched_confirm_keep      (retx_sched_confirm_keep),

@@ -161,6 +161,11 @@ module tb_send_sched;
   logic retx_sched_job_valid, retx_sched_job_ready;
   logic retx_sched_push_valid;
   logic retx_job_announced;
+  logic hold_push_valid;
+  logic [QPN_W-1:0] hold_push_qpn;
+  logic [ORDER_SEQ_W-1:0] sched_retx_push_seq;
+  logic rdreq_sched_hold_done_valid;
+  logic [ORDER_SEQ_W-1:0] rdreq_sched_hold_done_seq;
   gdr_tx_job_t retx_sched_job;
   logic retx_sched_confirm_valid;
   logic [CONFIRM_TAG_W-1:0] retx_sched_confirm_tag;
@@ -392,6 +397,8 @@ module tb_send_sched;
       .rdreq_sched_range_valid      (rdreq_sched_range_valid),
       .rdreq_sched_range_ready      (rdreq_sched_range_ready),
       .rdreq_sched_range            (rdreq_sched_range),
+      .rdreq_sched_hold_done_valid  (rdreq_sched_hold_done_valid),
+      .rdreq_sched_hold_done_seq    (rdreq_sched_hold_done_seq),
       .sched_rdreq_open_tag         (sched_rdreq_open_tag),
       .rdreq_sched_open             (rdreq_sched_open),
       .sched_rdreq_check_valid      (sched_rdreq_check_valid),
@@ -429,7 +436,9 @@ module tb_send_sched;
       .retx_sched_job_ready         (retx_sched_job_ready),
       .retx_sched_job               (retx_sched_job),
       .retx_sched_push_valid        (retx_sched_push_valid),
-      .retx_sched_push_qpn          (retx_sched_job.qpn),
+      .retx_sched_push_hold         (hold_push_valid),
+      .retx_sched_push_qpn          (hold_push_valid ? hold_push_qpn : retx_sched_job.qpn),
+      .sched_retx_push_seq          (sched_retx_push_seq),
       .retx_sched_confirm_valid     (retx_sched_confirm_valid),
       .retx_sched_confirm_tag       (retx_sched_confirm_tag),
       .retx_sched_confirm_keep      (retx_sched_confirm_keep),
@@ -708,6 +717,8 @@ module tb_send_sched;
       timer_sched_alloc_valid <= 1'b0;
       rdreq_sched_alloc_valid <= 1'b0;
       rdreq_sched_range_valid <= 1'b0;
+      hold_push_valid <= 1'b0;
+      rdreq_sched_hold_done_valid <= 1'b0;
     end else begin
       step_doorbells();
       step_pipeline();
@@ -1151,9 +1162,10 @@ module tb_send_sched;
   endtask
 
   // Ask again for a range of a sent request: the same PSN and tag, the range in the RETH
-  task automatic rerequest(packet_t p, int offset, int len);
+  task automatic rerequest(packet_t p, int offset, int len, gdr_hold_t hold = '0);
     ort_range_t r;
     packet_t e;
+    r.hold = hold;
     r.qpn = qpn_of(p.qp);
     r.psn = p.psn;
     r.tag = p.tag;
@@ -1592,11 +1604,11 @@ module tb_send_sched;
   endtask
 
   // The retransmission unit tells the scheduler of each job as it queues it
-  assign retx_sched_push_valid = retx_sched_job_valid && !retx_job_announced;
+  assign retx_sched_push_valid = (retx_sched_job_valid && !retx_job_announced) || hold_push_valid;
 
   always @(posedge clk) begin
     if (!rst_n || (retx_sched_job_valid && retx_sched_job_ready)) retx_job_announced <= 1'b0;
-    else if (retx_sched_push_valid) retx_job_announced <= 1'b1;
+    else if (retx_sched_job_valid) retx_job_announced <= 1'b1;
   end
 
   // First descriptor of the watched QP at each framer port
@@ -1615,6 +1627,24 @@ module tb_send_sched;
       order_new_at = cycle;
     end
   end
+
+  // Send a READ and a WRITE on a QP, then watch its first descriptor at each framer port
+  task automatic read_and_write(int q, output packet_t read_packet, output int write_pick);
+    post_rd(q, WQE_READ, 100);
+    post(q, 1, 1'b0, -1, 0, 100);
+    wait_idle(20_000);
+    write_pick = -1;
+    foreach (sent[q][i]) begin
+      if (sent[q][i].rd) read_packet = sent[q][i];
+      else write_pick = i;
+    end
+    check(read_packet.rd && (write_pick >= 0), "a READ and a WRITE sent on the QP");
+    confirm_keep_all = 1;
+    order_qpn = qpn_of(q);
+    order_retx_at = 0;
+    order_new_at = 0;
+    order_watch = 1;
+  endtask
 
   // A retransmission queued before later packets of its QP leaves ahead of them, although
   // its WQE is read again and the later packets are inline
@@ -1647,20 +1677,7 @@ module tb_send_sched;
       packet_t read_packet;
       int write_pick;
       q = 7;
-      post_rd(q, WQE_READ, 100);
-      post(q, 1, 1'b0, -1, 0, 100);
-      wait_idle(20_000);
-      write_pick = -1;
-      foreach (sent[q][i]) begin
-        if (sent[q][i].rd) read_packet = sent[q][i];
-        else write_pick = i;
-      end
-      check(read_packet.rd && (write_pick >= 0), "a READ and a WRITE sent on the QP");
-      confirm_keep_all = 1;
-      order_qpn = qpn_of(q);
-      order_retx_at = 0;
-      order_new_at = 0;
-      order_watch = 1;
+      read_and_write(q, read_packet, write_pick);
       issue_retx(q, write_pick);
       rerequest(read_packet, 0, 8);
       wait_idle(20_000);
@@ -1670,6 +1687,73 @@ module tb_send_sched;
             "retransmission at cycle %0d, later range of its QP at cycle %0d", order_retx_at,
             order_new_at));
     end
+  endtask
+
+  // Number taken by each place
+  logic [ORDER_SEQ_W-1:0] hold_seq_taken;
+
+  always @(posedge clk) begin
+    if (hold_push_valid) hold_seq_taken <= sched_retx_push_seq;
+  end
+
+  // Take a place in the job order for a lookup of a QP, as the retransmission unit does
+  task automatic hold_place(int q, output logic [ORDER_SEQ_W-1:0] seq);
+    while (retx_sched_job_valid && !retx_job_announced) @(posedge clk);
+    hold_push_valid <= 1'b1;
+    hold_push_qpn   <= qpn_of(q);
+    @(posedge clk);
+    hold_push_valid <= 1'b0;
+    @(posedge clk);
+    seq = hold_seq_taken;
+  endtask
+
+  // Free a place, as the request table does once its ranges are made
+  task automatic free_place(logic [ORDER_SEQ_W-1:0] seq);
+    rdreq_sched_hold_done_valid <= 1'b1;
+    rdreq_sched_hold_done_seq   <= seq;
+    @(posedge clk);
+    rdreq_sched_hold_done_valid <= 1'b0;
+  endtask
+
+  // A READ range made late fills the place its lookup took before a later retransmission of
+  // its QP, and leaves first. A place freed without a range lets the retransmission go.
+  task automatic case_place();
+    packet_t read_packet;
+    int write_pick;
+    int q;
+    logic [ORDER_SEQ_W-1:0] seq;
+    gdr_hold_t hold;
+
+    $display("tb_send_sched: range in the place its lookup took");
+    q = 11;
+    read_and_write(q, read_packet, write_pick);
+    hold_place(q, seq);
+    issue_retx(q, write_pick);
+    repeat (400) @(posedge clk);
+    check(order_retx_at == 0, $sformatf(
+          "retransmission behind a held place left at cycle %0d", order_retx_at));
+    hold.valid = 1'b1;
+    hold.seq = seq;
+    rerequest(read_packet, 0, 8, hold);
+    repeat (ISSUE_TO_EXEC + 4) @(posedge clk);
+    free_place(seq);
+    wait_idle(20_000);
+    check((order_new_at != 0) && (order_retx_at > order_new_at), $sformatf(
+          "range in its place at cycle %0d, later retransmission of its QP at cycle %0d",
+          order_new_at, order_retx_at));
+
+    $display("tb_send_sched: place freed without a range");
+    order_retx_at = 0;
+    hold_place(q, seq);
+    issue_retx(q, write_pick);
+    repeat (400) @(posedge clk);
+    check(order_retx_at == 0, $sformatf(
+          "retransmission behind a held place left at cycle %0d", order_retx_at));
+    free_place(seq);
+    wait_idle(20_000);
+    order_watch = 0;
+    confirm_keep_all = 0;
+    check(order_retx_at != 0, "retransmission sent after its place was freed");
   endtask
 
   // Reset the bench models and set up the QPs
@@ -2480,6 +2564,7 @@ module tb_send_sched;
 
     case_enable();
     case_order();
+    case_place();
 
     // Reset in mid-traffic, then a doorbell waiting in the first cycle after initialization
     $display("tb_send_sched: reset in mid-traffic");
