@@ -1002,16 +1002,20 @@ the order they were written.
 
 The transmit side keeps the packets of each QP in the order their jobs were
 made. A job is made when the execute stage of pipeline B assigns a PSN (a
-new packet) or executes a missing range (a re-request), or when
-``gdr_retx`` queues a retransmission job, which it announces with
-``retx_sched_push_valid``. ``gdr_sched_tx_order`` numbers the jobs as they
-are made and keeps the QP and number of every job that has not yet reached
-the transmit front. Three rules keep the order:
+new packet) or executes a missing range that no lookup asked for, when
+``gdr_retx`` queues a retransmission job, or when it queues a lookup of an
+open READ or atomic in the request table. ``gdr_retx`` announces both with
+``retx_sched_push_valid`` and sets ``retx_sched_push_hold`` for a lookup. ``gdr_sched_tx_order`` numbers the
+jobs as they are made and keeps the QP and number of every job that has not
+yet reached the transmit front. Four rules keep the order:
 
+* A lookup holds a place under its number until the ranges it asks for
+  have been made. An open place holds every later job of its QP at the next
+  two points.
 * Retransmissions and ranges enter the WQE read older first.
 * At the transmit front, a job whose WQE was read again goes first when it
   is older than every new packet still on its way. A new packet waits while
-  an older retransmission or range of its QP is on its way.
+  an older retransmission, range or place of its QP is on its way.
 * Descriptors are released to the framer in the order their records
   retired, through one 16-entry release queue. A retransmission waits there
   for its confirm verdict, and the descriptors retired after it wait
@@ -1029,10 +1033,34 @@ the scheduler's ``PB_SEND`` and ``PB_RETX`` turns and never the execute
 stage.
 
 A READ or atomic PSN that a retransmission finds open is sent again by its
-missing ranges, and its place in the order is the time its range executes
-in pipeline B, after the request table's walk. Within a go-back round, a
-later PSN of the QP whose job was queued before that range can still leave
-ahead of it.
+missing ranges, which the request table makes after a lookup. The lookup
+is queued at the point of ``gdr_retx`` where a job for the same PSN would
+be queued, so a go-back round numbers its jobs and lookups in PSN order.
+``gdr_sched_tx_order`` opens a place for the lookup in a table of 48
+(``HOLD_DEPTH``) and drives the number the push takes on
+``sched_retx_push_seq``. The lookup carries that number into every range it
+asks for (``hold`` in ``ort_range_t``). A range with ``hold.valid`` set
+takes the number of its place when it executes in pipeline B and no new
+one, so it goes to the WQE read and the framer ahead of every later job of
+its QP. A range that a response asks for has ``hold.valid`` clear and takes
+a new number when it executes.
+
+While a place is open, the retransmission at the head of the job queue
+waits at the WQE read if it belongs to the same QP and has a later number,
+and so does the new packet at the head of the new-packet queue at the
+transmit front. The range queue is never held, because a range that a place
+waits for can queue behind a younger range of the same QP. The request
+table frees the place (``rdreq_sched_hold_done_valid`` with its number)
+once every range that carries it has passed the execute stage, kept or
+dropped, and it frees it at the end of a lookup that makes no range. A
+withdrawn range therefore never keeps its QP waiting. A held retransmission
+stops the whole job queue of ``gdr_retx`` for the time of the walk and the
+range's trip through pipeline B.
+
+Job numbers are 12 bits wide (``ORDER_SEQ_W``), and every compare treats a
+number up to 2,047 ahead as later. A place must be freed before the
+numbering has moved 2,048 past it. The checker of ``gdr_sched_tx_holds``
+asserts this, and that every new place finds a free entry.
 
 Every piece of the scheduler's state that is indexed by cache slot belongs
 to the QP whose line the cache holds in that slot: the send-queue table entry
