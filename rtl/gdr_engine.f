@@ -49,6 +49,7 @@ rtl/read_req/gdr_read_req_walk.sv
 rtl/read_req/gdr_read_req_sweep.sv
 rtl/read_req/gdr_read_req_match.sv
 rtl/read_req/gdr_read_req_resp.sv
+rtl/read_req/gdr_read_req_hold.sv
 rtl/read_req/gdr_read_req.sv
 rtl/regs/gdr_regs_pkg.sv
 rtl/regs/gdr_regs_counters.sv

@@ -144,6 +144,10 @@ module gdr_retx_chk
   hole_lookup_alone :
   assert property (@(posedge clk) disable iff (checks_off) hole_lookup |-> !bitmap_lookup_valid);
 
+  // A job and a lookup never reach the transmit order in one cycle, so each takes its own number
+  order_push_alone :
+  assert property (@(posedge clk) disable iff (checks_off) lookup_push |-> !locate_job_valid);
+
   cpl_room :
   assert property (@(posedge clk) disable iff (checks_off) cpl_push |-> cpl_in_ready);
 

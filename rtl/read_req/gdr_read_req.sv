@@ -82,98 +82,125 @@ module gdr_read_req
     // A lookup of the job probe's QP has ranges still to issue
     output logic rdreq_retx_job_busy,
 
+    // Range that reached pipeline B's execute stage, by entry
+    input logic             retx_rdreq_range_done_valid,
+    input logic [ORT_W-1:0] retx_rdreq_range_done_entry,
+
+    // Place in the job order that a lookup held, now free
+    output logic                   rdreq_sched_hold_done_valid,
+    output logic [ORDER_SEQ_W-1:0] rdreq_sched_hold_done_seq,
+
     output logic                    rdreq_regs_stale,
     output logic [FREE_COUNT_W-1:0] rdreq_free_count,
     output logic                    rdreq_init_done
 );
 
   // Entry state
-  logic        [           ORT_ENTRIES-1:0]                   valid_q;
-  logic        [           ORT_ENTRIES-1:0][   ORT_GEN_W-1:0] gen_q;
-  logic        [           ORT_ENTRIES-1:0][       QPN_W-1:0] qpn_q;
-  logic        [           ORT_ENTRIES-1:0][       PSN_W-1:0] psn_q;
-  logic        [           ORT_ENTRIES-1:0]                   fresh_q;
-  logic        [           ORT_ENTRIES-1:0]                   killed_q;
-  logic        [           ORT_ENTRIES-1:0]                   failed_q;
-  logic        [           ORT_ENTRIES-1:0]                   complete_q;
-  logic        [           ORT_ENTRIES-1:0]                   last_q;
-  logic        [           ORT_ENTRIES-1:0]                   held_q;
-  logic        [           ORT_ENTRIES-1:0]                   taken_q;
-  logic        [           ORT_ENTRIES-1:0]                   reported_q;
-  logic        [           ORT_ENTRIES-1:0]                   waiting_q;
-  logic        [           ORT_ENTRIES-1:0]                   acked_q;
-  logic        [           ORT_ENTRIES-1:0]                   resend_q;
-  logic        [           ORT_ENTRIES-1:0][    ORT_OP_W-1:0] op_q;
-  logic        [           ORT_ENTRIES-1:0][   WQE_IDX_W-1:0] wqe_q;
-  logic        [           ORT_ENTRIES-1:0][             7:0] status_q;
-  logic        [           ORT_ENTRIES-1:0][RESP_COUNT_W-1:0] committed_q;
-  logic        [           ORT_ENTRIES-1:0][   PENDING_W-1:0] pending_q;
-  logic        [           ORT_ENTRIES-1:0][             3:0] mtu_shift_q;
+  logic        [           ORT_ENTRIES-1:0]                     valid_q;
+  logic        [           ORT_ENTRIES-1:0][     ORT_GEN_W-1:0] gen_q;
+  logic        [           ORT_ENTRIES-1:0][         QPN_W-1:0] qpn_q;
+  logic        [           ORT_ENTRIES-1:0][         PSN_W-1:0] psn_q;
+  logic        [           ORT_ENTRIES-1:0]                     fresh_q;
+  logic        [           ORT_ENTRIES-1:0]                     killed_q;
+  logic        [           ORT_ENTRIES-1:0]                     failed_q;
+  logic        [           ORT_ENTRIES-1:0]                     complete_q;
+  logic        [           ORT_ENTRIES-1:0]                     last_q;
+  logic        [           ORT_ENTRIES-1:0]                     held_q;
+  logic        [           ORT_ENTRIES-1:0]                     taken_q;
+  logic        [           ORT_ENTRIES-1:0]                     reported_q;
+  logic        [           ORT_ENTRIES-1:0]                     waiting_q;
+  logic        [           ORT_ENTRIES-1:0]                     acked_q;
+  logic        [           ORT_ENTRIES-1:0]                     resend_q;
+  logic        [           ORT_ENTRIES-1:0]                     swept_q;
+  logic        [           ORT_ENTRIES-1:0]                     drawn_q;
+  logic        [           ORT_ENTRIES-1:0][      ORT_OP_W-1:0] op_q;
+  logic        [           ORT_ENTRIES-1:0][     WQE_IDX_W-1:0] wqe_q;
+  logic        [           ORT_ENTRIES-1:0][               7:0] status_q;
+  logic        [           ORT_ENTRIES-1:0][  RESP_COUNT_W-1:0] committed_q;
+  logic        [           ORT_ENTRIES-1:0][     PENDING_W-1:0] pending_q;
+  logic        [           ORT_ENTRIES-1:0][               3:0] mtu_shift_q;
 
   // Free list and initialization sweep
-  logic                                                       init_push;
-  logic        [                   ORT_W:0]                   init_count_q;
-  logic                                                       free_in_valid;
-  logic        [                 ORT_W-1:0]                   free_in_entry;
-  logic                                                       free_out_valid;
-  logic        [                 ORT_W-1:0]                   free_out_entry;
-  logic                                                       free_in_ready;
-  logic                                                       free_almost_full;
-  logic                                                       alloc_take;
-  logic        [                 ORT_W-1:0]                   alloc_entry;
+  logic                                                         init_push;
+  logic        [                   ORT_W:0]                     init_count_q;
+  logic                                                         free_in_valid;
+  logic        [                 ORT_W-1:0]                     free_in_entry;
+  logic                                                         free_out_valid;
+  logic        [                 ORT_W-1:0]                     free_out_entry;
+  logic                                                         free_in_ready;
+  logic                                                         free_almost_full;
+  logic                                                         alloc_take;
+  logic        [                 ORT_W-1:0]                     alloc_entry;
 
-  ort_meta_t                                                  alloc_meta;
+  ort_meta_t                                                    alloc_meta;
 
   // Searches
-  logic                                                       look_hit;
-  logic        [                 ORT_W-1:0]                   look_entry;
-  logic        [           ORT_ENTRIES-1:0]                   cpl_match;
-  logic        [           ORT_ENTRIES-1:0]                   match_acked;
-  logic        [           ORT_ENTRIES-1:0]                   walk_pending;
+  logic                                                         look_hit;
+  logic        [                 ORT_W-1:0]                     look_entry;
+  logic        [           ORT_ENTRIES-1:0]                     cpl_match;
+  logic        [           ORT_ENTRIES-1:0]                     match_acked;
+  logic        [           ORT_ENTRIES-1:0]                     walk_pending;
 
   // Lookups after the sweep
-  logic                                                       look_valid;
-  logic                                                       look_ready;
-  ort_lookup_t                                                look;
-  logic                                                       sweep_busy;
-  logic        [                 QPN_W-1:0]                   sweep_qpn;
+  logic                                                         look_valid;
+  logic                                                         look_ready;
+  ort_lookup_t                                                  look;
+  logic                                                         sweep_busy;
+  logic        [                 QPN_W-1:0]                     sweep_qpn;
+  logic        [           ORDER_SEQ_W-1:0]                     sweep_hold_seq;
+  logic                                                         sweep_take;
+
+  // Holds of the job order
+  logic                                                         look_hold_valid;
+  logic        [           ORDER_SEQ_W-1:0]                     look_hold_seq;
+  logic                                                         s1_hold_valid;
+  logic                                                         s1_hold_walk;
+  logic        [           ORDER_SEQ_W-1:0]                     s1_hold_seq;
+  logic        [           ORT_ENTRIES-1:0]                     hold_q;
+  logic        [           ORT_ENTRIES-1:0][   ORDER_SEQ_W-1:0] hold_seq_q;
+  logic        [           ORT_ENTRIES-1:0][     ORT_GEN_W-1:0] hold_gen_q;
+  logic        [           ORT_ENTRIES-1:0][RANGE_FLIGHT_W-1:0] range_flight_q;
+  ort_tag_t                                                     walk_range_tag;
+  logic                                                         range_take;
+  logic                                                         unused_flight;
 
   // Response check
-  logic                                                       s1_commit;
-  logic        [                 ORT_W-1:0]                   s1_commit_entry;
-  logic        [          RESP_COUNT_W-1:0]                   s1_committed_next;
-  logic                                                       s1_complete;
-  logic                                                       s1_have_write;
-  logic                                                       s1_place_accept;
-  logic        [                 ORT_W-1:0]                   s1_entry_q;
-  logic        [           ORT_ENTRIES-1:0]                   open_q;
-  logic                                                       s1_resend;
+  logic                                                         s1_commit;
+  logic        [                 ORT_W-1:0]                     s1_commit_entry;
+  logic        [          RESP_COUNT_W-1:0]                     s1_committed_next;
+  logic                                                         s1_complete;
+  logic                                                         s1_have_write;
+  logic                                                         s1_place_accept;
+  logic        [                 ORT_W-1:0]                     s1_entry_q;
+  logic        [           ORT_ENTRIES-1:0]                     open_q;
+  logic                                                         s1_resend;
+  logic                                                         s1_drawn;
 
   // Placement and reports
-  ort_place_t                                                 place_out;
-  logic                                                       place_cancel;
-  logic                                                       place_cancel_take;
-  logic        [$clog2(REPORT_DEPTH+1)-1:0]                   report_count;
-  logic                                                       report_almost_full;
-  logic                                                       report_in_valid;
-  logic                                                       report_in_ready;
-  ort_report_t                                                report_in;
+  ort_place_t                                                   place_out;
+  logic                                                         place_cancel;
+  logic                                                         place_cancel_take;
+  logic        [$clog2(REPORT_DEPTH+1)-1:0]                     report_count;
+  logic                                                         report_almost_full;
+  logic                                                         report_in_valid;
+  logic                                                         report_in_ready;
+  ort_report_t                                                  report_in;
 
   // Retirement
-  logic        [           ORT_ENTRIES-1:0]                   retire_candidates;
-  logic                                                       retire_any;
-  logic        [                 ORT_W-1:0]                   retire_entry;
-  logic                                                       retire;
-  logic                                                       retire_report;
-  logic                                                       retire_hold;
-  logic                                                       retire_keep;
-  logic                                                       retire_wait;
-  logic        [           ORT_ENTRIES-1:0]                   release_candidates;
-  logic                                                       release_any;
-  logic        [                 ORT_W-1:0]                   release_entry;
-  logic                                                       free_retired;
+  logic        [           ORT_ENTRIES-1:0]                     retire_candidates;
+  logic                                                         retire_any;
+  logic        [                 ORT_W-1:0]                     retire_entry;
+  logic                                                         retire;
+  logic                                                         retire_report;
+  logic                                                         retire_hold;
+  logic                                                         retire_keep;
+  logic                                                         retire_wait;
+  logic        [           ORT_ENTRIES-1:0]                     release_candidates;
+  logic                                                         release_any;
+  logic        [                 ORT_W-1:0]                     release_entry;
+  logic                                                         free_retired;
 
-  logic                                                       unused_bits;
+  logic                                                         unused_bits;
 
   assign unused_bits = ^{free_almost_full, report_count, report_almost_full};
 
@@ -248,8 +275,43 @@ module gdr_read_req
       .sweep_resp_lookup_ready(look_ready),
       .sweep_resp_lookup      (look),
       .sweep_busy             (sweep_busy),
-      .sweep_qpn              (sweep_qpn)
+      .sweep_qpn              (sweep_qpn),
+      .sweep_hold_seq         (sweep_hold_seq)
   );
+
+  // Mark each entry that a sweep looks up, whose ranges may leave after an ACK
+  assign sweep_take = look_valid && look_ready && look.sweep && look_hit;
+
+  // Follow each range the scheduler takes to the execute stage
+  assign walk_range_tag = ort_tag_t'(rdreq_sched_range.tag);
+  assign range_take = rdreq_sched_range_valid && rdreq_sched_range_ready;
+
+  gdr_read_req_hold u_hold (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .gen_q                      (gen_q),
+      .sweep_hold_busy            (sweep_busy),
+      .sweep_hold_seq             (sweep_hold_seq),
+      .look_hold_valid            (look_hold_valid),
+      .look_hold_seq              (look_hold_seq),
+      .s1_hold_valid              (s1_hold_valid),
+      .s1_hold_walk               (s1_hold_walk),
+      .s1_hold_entry              (s1_entry_q),
+      .s1_hold_seq                (s1_hold_seq),
+      .walk_pending               (walk_pending),
+      .range_take                 (range_take),
+      .range_take_entry           (walk_range_tag.entry),
+      .retx_rdreq_range_done_valid(retx_rdreq_range_done_valid),
+      .retx_rdreq_range_done_entry(retx_rdreq_range_done_entry),
+      .hold_q                     (hold_q),
+      .hold_seq_q                 (hold_seq_q),
+      .hold_gen_q                 (hold_gen_q),
+      .rdreq_sched_hold_done_valid(rdreq_sched_hold_done_valid),
+      .rdreq_sched_hold_done_seq  (rdreq_sched_hold_done_seq),
+      .range_flight_q             (range_flight_q)
+  );
+
+  assign unused_flight = ^{range_flight_q, walk_range_tag.rsvd, walk_range_tag.gen};
 
   // Searches of the entry state
   gdr_read_req_match u_match (
@@ -261,6 +323,9 @@ module gdr_read_req
       .taken_q              (taken_q),
       .waiting_q            (waiting_q),
       .resend_q             (resend_q),
+      .acked_q              (acked_q),
+      .swept_q              (swept_q),
+      .drawn_q              (drawn_q),
       .gen_q                (gen_q),
       .qpn_q                (qpn_q),
       .psn_q                (psn_q),
@@ -290,55 +355,67 @@ module gdr_read_req
 
   // Responses, lookups and range checks
   gdr_read_req_resp u_resp (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .rdreq_init_done         (rdreq_init_done),
-      .alloc_take              (alloc_take),
-      .alloc_entry             (alloc_entry),
-      .alloc_meta              (alloc_meta),
-      .sched_rdreq_target_valid(sched_rdreq_target_valid),
-      .sched_rdreq_target      (sched_rdreq_target),
-      .valid_q                 (valid_q),
-      .killed_q                (killed_q),
-      .failed_q                (failed_q),
-      .complete_q              (complete_q),
-      .acked_q                 (acked_q),
-      .held_q                  (held_q),
-      .resend_q                (resend_q),
-      .fresh_q                 (fresh_q),
-      .gen_q                   (gen_q),
-      .qpn_q                   (qpn_q),
-      .psn_q                   (psn_q),
-      .committed_q             (committed_q),
-      .mtu_shift_q             (mtu_shift_q),
-      .retx_rdreq_event_valid  (retx_rdreq_event_valid),
-      .retx_rdreq_event_ready  (retx_rdreq_event_ready),
-      .retx_rdreq_event        (retx_rdreq_event),
-      .retx_rdreq_lookup_valid (look_valid),
-      .retx_rdreq_lookup_ready (look_ready),
-      .match_look_hit          (look_hit),
-      .match_look_entry        (look_entry),
-      .s1_commit               (s1_commit),
-      .s1_commit_entry         (s1_commit_entry),
-      .s1_committed_next       (s1_committed_next),
-      .s1_complete             (s1_complete),
-      .s1_have_write           (s1_have_write),
-      .s1_place_accept         (s1_place_accept),
-      .s1_entry_q              (s1_entry_q),
-      .open_q                  (open_q),
-      .s1_resend               (s1_resend),
-      .resp_place_valid        (rdreq_place_req_valid),
-      .resp_place_ready        (rdreq_place_req_ready),
-      .resp_place              (place_out),
-      .rdreq_sched_range_valid (rdreq_sched_range_valid),
-      .rdreq_sched_range_ready (rdreq_sched_range_ready),
-      .rdreq_sched_range       (rdreq_sched_range),
-      .sched_rdreq_check_valid (sched_rdreq_check_valid),
-      .sched_rdreq_check_tag   (sched_rdreq_check_tag),
-      .sched_rdreq_check_offset(sched_rdreq_check_offset),
-      .rdreq_sched_check_have  (rdreq_sched_check_have),
-      .rdreq_regs_stale        (rdreq_regs_stale),
-      .resp_walk_pending       (walk_pending)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .rdreq_init_done           (rdreq_init_done),
+      .alloc_take                (alloc_take),
+      .alloc_entry               (alloc_entry),
+      .alloc_meta                (alloc_meta),
+      .sched_rdreq_target_valid  (sched_rdreq_target_valid),
+      .sched_rdreq_target        (sched_rdreq_target),
+      .valid_q                   (valid_q),
+      .killed_q                  (killed_q),
+      .failed_q                  (failed_q),
+      .complete_q                (complete_q),
+      .acked_q                   (acked_q),
+      .held_q                    (held_q),
+      .resend_q                  (resend_q),
+      .swept_q                   (swept_q),
+      .drawn_q                   (drawn_q),
+      .fresh_q                   (fresh_q),
+      .gen_q                     (gen_q),
+      .qpn_q                     (qpn_q),
+      .psn_q                     (psn_q),
+      .committed_q               (committed_q),
+      .mtu_shift_q               (mtu_shift_q),
+      .hold_q                    (hold_q),
+      .hold_seq_q                (hold_seq_q),
+      .hold_gen_q                (hold_gen_q),
+      .retx_rdreq_event_valid    (retx_rdreq_event_valid),
+      .retx_rdreq_event_ready    (retx_rdreq_event_ready),
+      .retx_rdreq_event          (retx_rdreq_event),
+      .retx_rdreq_lookup_valid   (look_valid),
+      .retx_rdreq_lookup_ready   (look_ready),
+      .retx_rdreq_lookup_hold_seq(look.hold_seq),
+      .match_look_hit            (look_hit),
+      .match_look_entry          (look_entry),
+      .s1_commit                 (s1_commit),
+      .s1_commit_entry           (s1_commit_entry),
+      .s1_committed_next         (s1_committed_next),
+      .s1_complete               (s1_complete),
+      .s1_have_write             (s1_have_write),
+      .s1_place_accept           (s1_place_accept),
+      .s1_entry_q                (s1_entry_q),
+      .open_q                    (open_q),
+      .s1_resend                 (s1_resend),
+      .s1_drawn                  (s1_drawn),
+      .look_hold_valid           (look_hold_valid),
+      .look_hold_seq             (look_hold_seq),
+      .s1_hold_valid             (s1_hold_valid),
+      .s1_hold_walk              (s1_hold_walk),
+      .s1_hold_seq               (s1_hold_seq),
+      .resp_place_valid          (rdreq_place_req_valid),
+      .resp_place_ready          (rdreq_place_req_ready),
+      .resp_place                (place_out),
+      .rdreq_sched_range_valid   (rdreq_sched_range_valid),
+      .rdreq_sched_range_ready   (rdreq_sched_range_ready),
+      .rdreq_sched_range         (rdreq_sched_range),
+      .sched_rdreq_check_valid   (sched_rdreq_check_valid),
+      .sched_rdreq_check_tag     (sched_rdreq_check_tag),
+      .sched_rdreq_check_offset  (sched_rdreq_check_offset),
+      .rdreq_sched_check_have    (rdreq_sched_check_have),
+      .rdreq_regs_stale          (rdreq_regs_stale),
+      .resp_walk_pending         (walk_pending)
   );
 
   // ---------------------------------------------------------------------
@@ -454,6 +531,8 @@ module gdr_read_req
         waiting_q[e] <= 1'b0;
         acked_q[e] <= 1'b0;
         resend_q[e] <= 1'b0;
+        swept_q[e] <= 1'b0;
+        drawn_q[e] <= 1'b0;
         committed_q[e] <= '0;
         pending_q[e] <= '0;
         status_q[e] <= CQS_OK;
@@ -464,6 +543,8 @@ module gdr_read_req
         if (alloc_here || wait_here || acked_here || free_here) waiting_q[e] <= wait_here;
         if (alloc_here || match_acked[e]) acked_q[e] <= !alloc_here;
         if (alloc_here || (s1_resend && (s1_entry_q == ORT_W'(e)))) resend_q[e] <= !alloc_here;
+        if (alloc_here || (sweep_take && (look_entry == ORT_W'(e)))) swept_q[e] <= !alloc_here;
+        if (alloc_here || (s1_drawn && (s1_commit_entry == ORT_W'(e)))) drawn_q[e] <= !alloc_here;
         if (alloc_here || take_here) taken_q[e] <= take_here;
         if (alloc_here || keep_here) reported_q[e] <= keep_here;
 

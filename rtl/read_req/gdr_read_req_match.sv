@@ -13,6 +13,9 @@ module gdr_read_req_match
     input logic [ORT_ENTRIES-1:0]                taken_q,
     input logic [ORT_ENTRIES-1:0]                waiting_q,
     input logic [ORT_ENTRIES-1:0]                resend_q,
+    input logic [ORT_ENTRIES-1:0]                acked_q,
+    input logic [ORT_ENTRIES-1:0]                swept_q,
+    input logic [ORT_ENTRIES-1:0]                drawn_q,
     input logic [ORT_ENTRIES-1:0][ORT_GEN_W-1:0] gen_q,
     input logic [ORT_ENTRIES-1:0][    QPN_W-1:0] qpn_q,
     input logic [ORT_ENTRIES-1:0][    PSN_W-1:0] psn_q,
@@ -58,14 +61,15 @@ module gdr_read_req_match
 
   // Sweeps are taken apart before the search
   assign unused_sweep = ^{retx_rdreq_lookup.sweep, retx_rdreq_lookup.sweep_end,
-      retx_rdreq_job_probe.sweep, retx_rdreq_job_probe.sweep_end};
+      retx_rdreq_lookup.hold_seq, retx_rdreq_job_probe.sweep, retx_rdreq_job_probe.sweep_end,
+      retx_rdreq_job_probe.close, retx_rdreq_job_probe.hold_seq};
 
   // Compare every live entry with the lookup at once
   logic [ORT_ENTRIES-1:0] look_match;
 
   for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_match
-    assign look_match[e] = valid_q[e] && !killed_q[e] && (qpn_q[e] == retx_rdreq_lookup.qpn) &&
-        (psn_q[e] == retx_rdreq_lookup.psn);
+    assign look_match[e] = valid_q[e] && !killed_q[e] && !retx_rdreq_lookup.close &&
+        (qpn_q[e] == retx_rdreq_lookup.qpn) && (psn_q[e] == retx_rdreq_lookup.psn);
   end
 
   assign match_look_hit   = |look_match;
@@ -156,13 +160,17 @@ module gdr_read_req_match
   end
 
   // Request by tag that still wants a range sent: incomplete, or complete and sent again whole
-  // while it waits for its ACK
+  // while it waits for its ACK. Once the acknowledged PSN has passed the request, only a
+  // timeout's sweep or the arrival of its last response sends a range of an incomplete request,
+  // so no range of a go-back leaves long after the ACK that covered it.
   function automatic logic tag_open(logic [RTAG_W-1:0] tag_bits);
     ort_tag_t tag;
     tag = ort_tag_t'(tag_bits);
     return (tag.rsvd == '0) && valid_q[tag.entry] && (gen_q[tag.entry] == tag.gen) &&
         !killed_q[tag.entry] && !failed_q[tag.entry] && !held_q[tag.entry] &&
-        (!complete_q[tag.entry] || resend_q[tag.entry]);
+        (!complete_q[tag.entry] || resend_q[tag.entry]) &&
+        (!acked_q[tag.entry] || (!complete_q[tag.entry] && (swept_q[tag.entry] ||
+        drawn_q[tag.entry])));
   endfunction
 
   assign rdreq_sched_open  = tag_open(sched_rdreq_open_tag);

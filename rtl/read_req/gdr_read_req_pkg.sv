@@ -40,6 +40,9 @@ package gdr_read_req_pkg;
   // PSNs a sweep passes in a cycle without an open request
   localparam int unsigned SWEEP_PSNS = 4;
 
+  // Ranges of one entry between the scheduler's take and pipeline B's execute stage
+  localparam int unsigned RANGE_FLIGHT_W = 4;
+
   // Status bits in the aux of PB_RDREQ, above the PSN
   localparam int unsigned RETIRE_STATUS_LSB = 32;
 
@@ -155,12 +158,15 @@ package gdr_read_req_pkg;
   } ort_cpl_t;
 
   // Lookup of a request to send again. A sweep looks up every open request of
-  // the QP from psn up to sweep_end, in PSN order.
+  // the QP from psn up to sweep_end, in PSN order, and ends with a close lookup,
+  // which matches no entry. Every lookup holds a place in the transmit job order.
   typedef struct packed {
-    logic             sweep;
-    logic [PSN_W-1:0] sweep_end;
-    logic [QPN_W-1:0] qpn;
-    logic [PSN_W-1:0] psn;
+    logic                   sweep;
+    logic                   close;
+    logic [ORDER_SEQ_W-1:0] hold_seq;
+    logic [PSN_W-1:0]       sweep_end;
+    logic [QPN_W-1:0]       qpn;
+    logic [PSN_W-1:0]       psn;
   } ort_lookup_t;
 
   // Missing range of a request, sent again under its PSN

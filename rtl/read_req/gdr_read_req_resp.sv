@@ -23,6 +23,8 @@ module gdr_read_req_resp
     input logic [ORT_ENTRIES-1:0]                   acked_q,
     input logic [ORT_ENTRIES-1:0]                   held_q,
     input logic [ORT_ENTRIES-1:0]                   resend_q,
+    input logic [ORT_ENTRIES-1:0]                   swept_q,
+    input logic [ORT_ENTRIES-1:0]                   drawn_q,
     input logic [ORT_ENTRIES-1:0]                   fresh_q,
     input logic [ORT_ENTRIES-1:0][   ORT_GEN_W-1:0] gen_q,
     input logic [ORT_ENTRIES-1:0][       QPN_W-1:0] qpn_q,
@@ -30,16 +32,29 @@ module gdr_read_req_resp
     input logic [ORT_ENTRIES-1:0][RESP_COUNT_W-1:0] committed_q,
     input logic [ORT_ENTRIES-1:0][             3:0] mtu_shift_q,
 
+    // Places in the job order that the entries keep for their ranges
+    input logic [ORT_ENTRIES-1:0]                  hold_q,
+    input logic [ORT_ENTRIES-1:0][ORDER_SEQ_W-1:0] hold_seq_q,
+    input logic [ORT_ENTRIES-1:0][  ORT_GEN_W-1:0] hold_gen_q,
+
     // Response events from pipeline B, in stream order
     input  logic       retx_rdreq_event_valid,
     output logic       retx_rdreq_event_ready,
     input  ort_event_t retx_rdreq_event,
 
     // Request to send again, and its entry found by the search
-    input  logic             retx_rdreq_lookup_valid,
-    output logic             retx_rdreq_lookup_ready,
-    input  logic             match_look_hit,
-    input  logic [ORT_W-1:0] match_look_entry,
+    input  logic                   retx_rdreq_lookup_valid,
+    output logic                   retx_rdreq_lookup_ready,
+    input  logic [ORDER_SEQ_W-1:0] retx_rdreq_lookup_hold_seq,
+    input  logic                   match_look_hit,
+    input  logic [      ORT_W-1:0] match_look_entry,
+
+    // Holds of the lookups in the lookup stage and in stage 1
+    output logic                   look_hold_valid,
+    output logic [ORDER_SEQ_W-1:0] look_hold_seq,
+    output logic                   s1_hold_valid,
+    output logic                   s1_hold_walk,
+    output logic [ORDER_SEQ_W-1:0] s1_hold_seq,
 
     // Decision of stage 1, for the entry state
     output logic                    s1_commit,
@@ -51,6 +66,7 @@ module gdr_read_req_resp
     output logic [       ORT_W-1:0] s1_entry_q,
     output logic [ ORT_ENTRIES-1:0] open_q,
     output logic                    s1_resend,
+    output logic                    s1_drawn,
 
     // Placement requests, before a killed entry's are cancelled
     output logic       resp_place_valid,
@@ -86,6 +102,7 @@ module gdr_read_req_resp
   logic                                    look_valid_q;
   logic                                    look_hit_q;
   logic        [                ORT_W-1:0] look_entry_q;
+  logic        [          ORDER_SEQ_W-1:0] look_hold_seq_q;
   logic                                    look_take;
 
   // Stage 0, RAM reads
@@ -100,6 +117,8 @@ module gdr_read_req_resp
   logic                                    s1_valid_q;
   logic                                    s1_look_q;
   logic                                    s1_look_hit_q;
+  logic                                    s1_hold_q;
+  logic        [          ORDER_SEQ_W-1:0] s1_hold_seq_q;
   ort_event_t                              s1_event_q;
   ort_meta_t                               s1_meta;
   ort_target_t                             s1_target;
@@ -261,10 +280,14 @@ module gdr_read_req_resp
 
   always_ff @(posedge clk) begin
     if (look_take) begin
-      look_hit_q   <= match_look_hit;
+      look_hit_q <= match_look_hit;
       look_entry_q <= match_look_entry;
+      look_hold_seq_q <= retx_rdreq_lookup_hold_seq;
     end
   end
+
+  assign look_hold_valid = look_valid_q;
+  assign look_hold_seq = look_hold_seq_q;
 
   // Stage 0: take a lookup, an event or a deferred walk, and read the entry
 
@@ -286,8 +309,10 @@ module gdr_read_req_resp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
+      s1_hold_q  <= 1'b0;
     end else begin
       s1_valid_q <= s0_valid;
+      s1_hold_q  <= look_move;
     end
   end
 
@@ -297,6 +322,7 @@ module gdr_read_req_resp
       s1_look_hit_q <= !look_valid_q || look_hit_q;
       s1_entry_q <= s0_entry;
       s1_event_q <= retx_rdreq_event;
+      s1_hold_seq_q <= look_hold_seq_q;
     end
   end
 
@@ -422,6 +448,14 @@ module gdr_read_req_resp
   assign s1_walk_want = s1_gap || (s1_look_live && !complete_q[s1_entry_q]) || s1_whole;
   assign s1_walk = s1_walk_want && walk_in_ready;
   assign s1_defer = s1_walk_want && !walk_in_ready;
+
+  // Hand the lookup's hold to the entry it walks, now or later
+  assign s1_hold_valid = s1_hold_q;
+  assign s1_hold_walk = s1_walk_want;
+  assign s1_hold_seq = s1_hold_seq_q;
+
+  // Note the arrival of the last response, which may draw ranges after an ACK
+  assign s1_drawn = s1_commit && s1_commit_last;
 
   // Mark deferred walks. A new request of the entry clears its mark, and a deferral wins
   // over the take of the same entry.
@@ -562,7 +596,14 @@ module gdr_read_req_resp
   // would drop its ranges
   assign walk_live = valid_q[walk_entry] && (gen_q[walk_entry] == walk_gen) &&
       !killed_q[walk_entry] && !failed_q[walk_entry] && !held_q[walk_entry] &&
-      (!complete_q[walk_entry] || resend_q[walk_entry]);
+      (!complete_q[walk_entry] || resend_q[walk_entry]) && (!acked_q[walk_entry] ||
+      (!complete_q[walk_entry] && (swept_q[walk_entry] || drawn_q[walk_entry])));
+
+  // Give each range the place that its entry keeps for the entry's current request
+  gdr_hold_t walk_hold;
+
+  assign walk_hold.valid = hold_q[walk_entry] && (hold_gen_q[walk_entry] == walk_gen);
+  assign walk_hold.seq   = hold_seq_q[walk_entry];
 
   gdr_read_req_walk u_range_walk (
       .clk                    (clk),
@@ -573,6 +614,7 @@ module gdr_read_req_resp
       .walk_entry             (walk_entry),
       .walk_gen               (walk_gen),
       .walk_live              (walk_live),
+      .walk_hold              (walk_hold),
       .rdreq_sched_range_valid(rdreq_sched_range_valid),
       .rdreq_sched_range_ready(rdreq_sched_range_ready),
       .rdreq_sched_range      (rdreq_sched_range),

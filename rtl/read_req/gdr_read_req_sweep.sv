@@ -22,37 +22,40 @@ module gdr_read_req_sweep
     output logic        retx_sweep_lookup_ready,
     input  ort_lookup_t retx_sweep_lookup,
 
-    // Single lookups for the response pipeline
+    // Single lookups for the response pipeline, with sweep set on those of a sweep
     output logic        sweep_resp_lookup_valid,
     input  logic        sweep_resp_lookup_ready,
     output ort_lookup_t sweep_resp_lookup,
 
-    // QP of the sweep in progress
-    output logic             sweep_busy,
-    output logic [QPN_W-1:0] sweep_qpn
+    // QP and hold of the sweep in progress
+    output logic                   sweep_busy,
+    output logic [      QPN_W-1:0] sweep_qpn,
+    output logic [ORDER_SEQ_W-1:0] sweep_hold_seq
 );
 
   localparam int DIST_W = WINDOW_W + 1;
   localparam int STEP_W = $clog2(SWEEP_PSNS);
 
-  logic                  active_q;
-  logic [     QPN_W-1:0] qpn_sweep_q;
-  logic [     PSN_W-1:0] psn_sweep_q;
-  logic [     PSN_W-1:0] end_sweep_q;
+  logic                   active_q;
+  logic                   closing_q;
+  logic [ORDER_SEQ_W-1:0] hold_sweep_q;
+  logic [      QPN_W-1:0] qpn_sweep_q;
+  logic [      PSN_W-1:0] psn_sweep_q;
+  logic [      PSN_W-1:0] end_sweep_q;
 
-  logic                  start;
-  logic [    DIST_W-1:0] left;
-  logic [SWEEP_PSNS-1:0] open_at;
-  logic                  found;
-  logic [    STEP_W-1:0] found_step;
-  logic                  post;
-  logic                  advance;
-  logic [    DIST_W-1:0] step;
+  logic                   start;
+  logic [     DIST_W-1:0] left;
+  logic [ SWEEP_PSNS-1:0] open_at;
+  logic                   found;
+  logic [     STEP_W-1:0] found_step;
+  logic                   post;
+  logic                   advance;
+  logic [     DIST_W-1:0] step;
 
   // Take a sweep while none runs, and pass a single lookup in a cycle the sweep leaves free
-  assign start = retx_sweep_lookup_valid && retx_sweep_lookup.sweep && !active_q;
-  assign retx_sweep_lookup_ready = retx_sweep_lookup.sweep ? !active_q :
-      (sweep_resp_lookup_ready && !post);
+  assign start = retx_sweep_lookup_valid && retx_sweep_lookup.sweep && !active_q && !closing_q;
+  assign retx_sweep_lookup_ready = retx_sweep_lookup.sweep ? (!active_q && !closing_q) :
+      (sweep_resp_lookup_ready && !post && !closing_q);
 
   // Find the open requests among the next SWEEP_PSNS PSNs before the end. Every open request
   // of the QP lies within one window of the sweep, so a request behind it is far away.
@@ -82,14 +85,19 @@ module gdr_read_req_sweep
   assign found = active_q && (open_at != '0);
   assign post = found;
 
-  // Post the first open request found, and pass SWEEP_PSNS PSNs when there is none
-  assign sweep_resp_lookup_valid = post || (retx_sweep_lookup_valid && !retx_sweep_lookup.sweep);
+  // Post the first open request found, and pass SWEEP_PSNS PSNs when there is none. A close
+  // lookup follows the last post, so the hold of the sweep is let go behind every post.
+  assign sweep_resp_lookup_valid = post || closing_q ||
+      (retx_sweep_lookup_valid && !retx_sweep_lookup.sweep);
 
   always_comb begin
     sweep_resp_lookup = retx_sweep_lookup;
     sweep_resp_lookup.sweep = 1'b0;
     sweep_resp_lookup.sweep_end = '0;
-    if (post) begin
+    if (post || closing_q) begin
+      sweep_resp_lookup.sweep = 1'b1;
+      sweep_resp_lookup.close = closing_q;
+      sweep_resp_lookup.hold_seq = hold_sweep_q;
       sweep_resp_lookup.qpn = qpn_sweep_q;
       sweep_resp_lookup.psn = psn_sweep_q + PSN_W'(found_step);
     end
@@ -106,17 +114,27 @@ module gdr_read_req_sweep
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closing_q <= 1'b0;
+    end else if ((advance && !(step < left)) || (closing_q && sweep_resp_lookup_ready)) begin
+      closing_q <= advance;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start) begin
-      qpn_sweep_q <= retx_sweep_lookup.qpn;
-      psn_sweep_q <= retx_sweep_lookup.psn;
-      end_sweep_q <= retx_sweep_lookup.sweep_end;
+      hold_sweep_q <= retx_sweep_lookup.hold_seq;
+      qpn_sweep_q  <= retx_sweep_lookup.qpn;
+      psn_sweep_q  <= retx_sweep_lookup.psn;
+      end_sweep_q  <= retx_sweep_lookup.sweep_end;
     end else if (advance) begin
       psn_sweep_q <= psn_sweep_q + PSN_W'(step);
     end
   end
 
-  assign sweep_busy = active_q;
-  assign sweep_qpn  = qpn_sweep_q;
+  assign sweep_busy = active_q || closing_q;
+  assign sweep_qpn = qpn_sweep_q;
+  assign sweep_hold_seq = hold_sweep_q;
 
 endmodule

@@ -17,6 +17,9 @@ module gdr_read_req_walk
     output logic [ORT_GEN_W-1:0] walk_gen,
     input  logic                 walk_live,
 
+    // Place in the job order that the entry's current request keeps
+    input gdr_hold_t walk_hold,
+
     output logic       rdreq_sched_range_valid,
     input  logic       rdreq_sched_range_ready,
     output ort_range_t rdreq_sched_range,
@@ -124,6 +127,7 @@ module gdr_read_req_walk
 
   always_ff @(posedge clk) begin
     if (emit) begin
+      range_q.hold <= walk_hold;
       range_q.qpn <= walk_q.qpn;
       range_q.psn <= walk_q.psn;
       range_q.tag <= ort_tag(walk_q.entry, walk_q.gen);

@@ -31,6 +31,8 @@ module gdr_retx
     output gdr_tx_job_t                                        retx_sched_job,
     output logic                                               retx_sched_push_valid,
     output logic            [                       QPN_W-1:0] retx_sched_push_qpn,
+    output logic                                               retx_sched_push_hold,
+    input  logic            [                 ORDER_SEQ_W-1:0] sched_retx_push_seq,
     output logic                                               retx_sched_confirm_valid,
     output logic            [gdr_sched_pkg::CONFIRM_TAG_W-1:0] retx_sched_confirm_tag,
     output logic                                               retx_sched_confirm_keep,
@@ -77,6 +79,10 @@ module gdr_retx
     output logic           retx_rdreq_lookup_valid,
     input  logic           retx_rdreq_lookup_ready,
     output ort_lookup_t    retx_rdreq_lookup,
+
+    // Missing range that reached the execute stage, registered
+    output logic             retx_rdreq_range_done_valid,
+    output logic [ORT_W-1:0] retx_rdreq_range_done_entry,
 
     // Retired requests, sent round pipeline B to walk the QP on
     input  logic        rdreq_retx_report_valid,
@@ -333,7 +339,15 @@ module gdr_retx
   logic hole_open;
   logic lookups_moving;
 
+  // Lookups on their way from the bitmap stages to the lookup queue
+  localparam int LOOKUP_DELAY = LOCATE_STAGES - 1;
+
+  logic        [LOOKUP_DELAY-1:0] lookup_delay_valid_q;
+  ort_lookup_t [LOOKUP_DELAY-1:0] lookup_delay_q;
+
   assign retx_rdreq_job_probe.sweep = 1'b0;
+  assign retx_rdreq_job_probe.close = 1'b0;
+  assign retx_rdreq_job_probe.hold_seq = '0;
   assign retx_rdreq_job_probe.sweep_end = '0;
   assign retx_rdreq_job_probe.qpn = holes_post.carry.qpn;
   assign retx_rdreq_job_probe.psn = holes_post.carry.psn;
@@ -341,7 +355,7 @@ module gdr_retx
 
   // Lookups on their way to the table, of any QP, or still walking there, of the QP asked about
   assign lookups_moving = retx_rdreq_lookup_valid || (bitmap_busy_lookup != '0) ||
-      bitmap_lookup_valid;
+      bitmap_lookup_valid || (lookup_delay_valid_q != '0);
   assign lookups_exec = lookups_moving || rdreq_retx_probe.walking;
   assign lookups_busy = lookups_moving || rdreq_retx_job_busy;
 
@@ -390,13 +404,48 @@ module gdr_retx
     err_almost_full
   };
 
-  logic job_push;
+  logic        job_push;
+  logic        lookup_push;
+  ort_lookup_t lookup_in;
 
   assign job_push = locate_job_valid;
 
-  // Tell the transmit side when a job is queued, which orders it against new packets
-  assign retx_sched_push_valid = job_push;
-  assign retx_sched_push_qpn = locate_job.qpn;
+  // Tell the transmit side when a job or a lookup is queued, which orders it against new
+  // packets. The delay of the lookups keeps the two apart.
+  assign retx_sched_push_valid = job_push || lookup_push;
+  assign retx_sched_push_qpn = lookup_push ? lookup_in.qpn : locate_job.qpn;
+  assign retx_sched_push_hold = lookup_push;
+
+  // Tell the request table when one of its ranges executes, kept or dropped, so the place its
+  // lookup holds in the job order can be let go
+  gdr_sched_pkg::send_aux_t exec_send_aux;
+  ort_range_t               exec_range;
+  ort_tag_t                 exec_range_tag;
+  logic                     exec_range_seen;
+  logic                     unused_exec_range;
+
+  assign exec_send_aux = gdr_sched_pkg::send_aux_t'(ctx_exec_b.op.aux);
+  assign exec_range = ort_range_t'(ctx_exec_b.op.rx.ext.raw[EXT_W-1-:$bits(ort_range_t)]);
+  assign exec_range_tag = ort_tag_t'(exec_range.tag);
+  assign exec_range_seen = ctx_exec_b_valid && (ctx_exec_b.op.kind == PB_SEND) &&
+      exec_send_aux.rereq;
+  assign unused_exec_range = ^{exec_send_aux.rsvd, exec_send_aux.slot, exec_send_aux.entry,
+      exec_send_aux.index, exec_send_aux.opcode, exec_send_aux.len, exec_range_tag.gen,
+      exec_range_tag.rsvd, exec_range.hold, exec_range.qpn,
+      exec_range.psn, exec_range.wqe_index, exec_range.kind, exec_range.start,
+      exec_range.offset, exec_range.len};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retx_rdreq_range_done_valid <= 1'b0;
+    end else begin
+      retx_rdreq_range_done_valid <= exec_range_seen;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (exec_range_seen) retx_rdreq_range_done_entry <= exec_range_tag.entry;
+  end
 
   gdr_fifo #(
       .T    (gdr_tx_job_t),
@@ -606,14 +655,37 @@ module gdr_retx
   logic        [COUNT_W-1:0] lookup_count;
   logic                      unused_lookup_status;
   logic                      hole_lookup;
-  logic                      lookup_push;
-  ort_lookup_t               lookup_in;
+  logic                      lookup_early;
+  ort_lookup_t               lookup_early_data;
 
   // Take every hole's lookup. The expander sends a hole only while no lookup is queued or in
   // the bitmap stages, so the queue is empty and the bitmap stages offer none beside it.
   assign hole_lookup = hole_open;
-  assign lookup_push = bitmap_lookup_valid || hole_lookup;
-  assign lookup_in   = bitmap_lookup_valid ? bitmap_lookup : retx_rdreq_job_probe;
+  assign lookup_early = bitmap_lookup_valid || hole_lookup;
+  assign lookup_early_data = bitmap_lookup_valid ? bitmap_lookup : retx_rdreq_job_probe;
+
+  // Delay each lookup as long as the locator delays a job, so lookups and jobs reach the
+  // transmit order in the order the execute stage made them. The lookup then holds its place
+  // in that order under the number the scheduler gives it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_delay_valid_q <= '0;
+    end else begin
+      lookup_delay_valid_q <= {lookup_delay_valid_q[LOOKUP_DELAY-2:0], lookup_early};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lookup_delay_q[0] <= lookup_early_data;
+    for (int i = 1; i < LOOKUP_DELAY; i++) lookup_delay_q[i] <= lookup_delay_q[i-1];
+  end
+
+  assign lookup_push = lookup_delay_valid_q[LOOKUP_DELAY-1];
+
+  always_comb begin
+    lookup_in = lookup_delay_q[LOOKUP_DELAY-1];
+    lookup_in.hold_seq = sched_retx_push_seq;
+  end
 
   gdr_fifo #(
       .T    (ort_lookup_t),
@@ -681,7 +753,9 @@ module gdr_retx
 
   assign busy_job = BUSY_W'($countones({locate_busy_job, bitmap_busy_job}));
   assign busy_run = BUSY_W'($countones({locate_busy_run, bitmap_busy_run}));
-  assign busy_lookup = BUSY_W'($countones({bitmap_busy_lookup, bitmap_lookup_valid}));
+  assign busy_lookup = BUSY_W'($countones(
+      {bitmap_busy_lookup, bitmap_lookup_valid, lookup_delay_valid_q}
+  ));
   assign busy_search = HOLE_SUM_W'($countones({bitmap_busy_search, bitmap_search_valid}));
 
   // Room for error events, releases and doorbells, which write only completion runs. An

@@ -192,6 +192,8 @@ module gdr_retx_bitmap
   always_ff @(posedge clk) begin
     if (valid_s2 && lookup_kept_s2) begin
       lookup_data_s3.sweep <= post_s2.carry.sweep;
+      lookup_data_s3.close <= 1'b0;
+      lookup_data_s3.hold_seq <= '0;
       lookup_data_s3.sweep_end <= post_s2.carry.acked_psn;
       lookup_data_s3.qpn <= post_s2.carry.qpn;
       lookup_data_s3.psn <= post_s2.carry.psn;

@@ -452,6 +452,8 @@ module gdr_engine
   logic retx_rdreq_lookup_valid;
   logic retx_rdreq_lookup_ready;
   gdr_read_req_pkg::ort_lookup_t retx_rdreq_lookup;
+  logic retx_rdreq_range_done_valid;
+  logic [ORT_W-1:0] retx_rdreq_range_done_entry;
   logic rdreq_retx_report_valid;
   logic rdreq_retx_report_ready;
   gdr_read_req_pkg::ort_report_t rdreq_retx_report;
@@ -1486,6 +1488,8 @@ module gdr_engine
       .retx_sched_job            (retx_sched_job),
       .retx_sched_push_valid     (retx_sched_push_valid),
       .retx_sched_push_qpn       (retx_sched_push_qpn),
+      .retx_sched_push_hold      (retx_sched_push_hold),
+      .sched_retx_push_seq       (sched_retx_push_seq),
       .retx_sched_confirm_valid  (retx_sched_confirm_valid),
       .retx_sched_confirm_tag    (retx_sched_confirm_tag),
       .retx_sched_confirm_keep   (retx_sched_confirm_keep),
@@ -1514,6 +1518,8 @@ module gdr_engine
       .retx_rdreq_lookup_valid   (retx_rdreq_lookup_valid),
       .retx_rdreq_lookup_ready   (retx_rdreq_lookup_ready),
       .retx_rdreq_lookup         (retx_rdreq_lookup),
+      .retx_rdreq_range_done_valid(retx_rdreq_range_done_valid),
+      .retx_rdreq_range_done_entry(retx_rdreq_range_done_entry),
       .rdreq_retx_report_valid   (rdreq_retx_report_valid),
       .rdreq_retx_report_ready   (rdreq_retx_report_ready),
       .rdreq_retx_report         (rdreq_retx_report),
@@ -1571,6 +1577,10 @@ module gdr_engine
       .retx_rdreq_job_probe    (retx_rdreq_job_probe),
       .rdreq_retx_job_open     (rdreq_retx_job_open),
       .rdreq_retx_job_busy     (rdreq_retx_job_busy),
+      .retx_rdreq_range_done_valid(retx_rdreq_range_done_valid),
+      .retx_rdreq_range_done_entry(retx_rdreq_range_done_entry),
+      .rdreq_sched_hold_done_valid(rdreq_sched_hold_done_valid),
+      .rdreq_sched_hold_done_seq  (rdreq_sched_hold_done_seq),
       .retx_rdreq_kill_valid   (retx_rdreq_kill_valid),
       .retx_rdreq_kill_keep    (retx_rdreq_kill_keep),
       .retx_rdreq_kill_qpn     (retx_rdreq_kill_qpn),
