@@ -21,105 +21,113 @@ module tb_read_req;
   );
 
   // DUT ports
-  logic                        offer_valid;
-  logic           [RTAG_W-1:0] offer_tag;
-  logic                        alloc_valid;
-  ort_alloc_t                  alloc;
-  logic                        target_valid;
-  ort_target_t                 target;
-  logic                        event_valid;
-  logic                        event_ready;
-  ort_event_t                  event_in;
-  logic                        lookup_valid;
-  logic                        lookup_ready;
-  ort_lookup_t                 lookup;
-  logic                        kill_valid;
-  logic                        kill_keep;
-  logic           [ QPN_W-1:0] kill_qpn;
-  logic                        cpl_valid;
-  ort_cpl_t                    cpl;
-  logic                        cpl_hit;
-  logic           [       7:0] cpl_opcode;
-  ort_probe_t                  probe;
-  ort_probe_hit_t              probe_hit;
-  ort_lookup_t                 job_probe;
-  logic                        job_open;
-  logic                        place_valid;
-  logic                        place_ready;
-  ort_place_t                  place;
-  logic                        place_cancel;
-  logic                        done_valid;
-  logic           [ ORT_W-1:0] done_entry;
-  logic           [       7:0] done_status;
-  logic                        report_valid;
-  logic                        report_ready;
-  ort_report_t                 report;
-  logic                        range_valid;
-  logic                        range_ready;
-  ort_range_t                  range;
-  logic           [RTAG_W-1:0] open_tag;
-  logic                        open;
-  logic                        framer_open;
-  logic                        check_valid;
-  logic           [RTAG_W-1:0] check_tag;
-  logic           [      31:0] check_offset;
-  logic                        check_have;
-  logic                        stale;
-  logic                        job_busy;
-  logic           [   ORT_W:0] free_count;
-  logic                        init_done;
+  logic                             offer_valid;
+  logic           [     RTAG_W-1:0] offer_tag;
+  logic                             alloc_valid;
+  ort_alloc_t                       alloc;
+  logic                             target_valid;
+  ort_target_t                      target;
+  logic                             event_valid;
+  logic                             event_ready;
+  ort_event_t                       event_in;
+  logic                             lookup_valid;
+  logic                             lookup_ready;
+  ort_lookup_t                      lookup;
+  logic                             kill_valid;
+  logic                             kill_keep;
+  logic           [      QPN_W-1:0] kill_qpn;
+  logic                             cpl_valid;
+  ort_cpl_t                         cpl;
+  logic                             cpl_hit;
+  logic           [            7:0] cpl_opcode;
+  ort_probe_t                       probe;
+  ort_probe_hit_t                   probe_hit;
+  ort_lookup_t                      job_probe;
+  logic                             job_open;
+  logic                             place_valid;
+  logic                             place_ready;
+  ort_place_t                       place;
+  logic                             place_cancel;
+  logic                             done_valid;
+  logic           [      ORT_W-1:0] done_entry;
+  logic           [            7:0] done_status;
+  logic                             report_valid;
+  logic                             report_ready;
+  ort_report_t                      report;
+  logic                             range_valid;
+  logic                             range_ready;
+  ort_range_t                       range;
+  logic           [     RTAG_W-1:0] open_tag;
+  logic                             open;
+  logic                             framer_open;
+  logic                             check_valid;
+  logic           [     RTAG_W-1:0] check_tag;
+  logic           [           31:0] check_offset;
+  logic                             check_have;
+  logic                             stale;
+  logic                             job_busy;
+  logic           [        ORT_W:0] free_count;
+  logic                             init_done;
+  logic                             range_done_valid;
+  logic           [      ORT_W-1:0] range_done_entry;
+  logic                             hold_done_valid;
+  logic           [ORDER_SEQ_W-1:0] hold_done_seq;
 
   gdr_read_req u_dut (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .rdreq_sched_alloc_valid (offer_valid),
-      .rdreq_sched_alloc_tag   (offer_tag),
-      .sched_rdreq_alloc_valid (alloc_valid),
-      .sched_rdreq_alloc       (alloc),
-      .sched_rdreq_target_valid(target_valid),
-      .sched_rdreq_target      (target),
-      .retx_rdreq_event_valid  (event_valid),
-      .retx_rdreq_event_ready  (event_ready),
-      .retx_rdreq_event        (event_in),
-      .retx_rdreq_lookup_valid (lookup_valid),
-      .retx_rdreq_lookup_ready (lookup_ready),
-      .retx_rdreq_lookup       (lookup),
-      .retx_rdreq_probe        (probe),
-      .rdreq_retx_probe        (probe_hit),
-      .retx_rdreq_job_probe    (job_probe),
-      .rdreq_retx_job_open     (job_open),
-      .rdreq_retx_job_busy     (job_busy),
-      .retx_rdreq_kill_valid   (kill_valid),
-      .retx_rdreq_kill_keep    (kill_keep),
-      .retx_rdreq_kill_qpn     (kill_qpn),
-      .retx_rdreq_cpl_valid    (cpl_valid),
-      .retx_rdreq_cpl          (cpl),
-      .rdreq_retx_cpl_hit      (cpl_hit),
-      .rdreq_retx_cpl_opcode   (cpl_opcode),
-      .rdreq_place_req_valid   (place_valid),
-      .rdreq_place_req_ready   (place_ready),
-      .rdreq_place_req         (place),
-      .rdreq_place_req_cancel  (place_cancel),
-      .place_rdreq_done_valid  (done_valid),
-      .place_rdreq_done_entry  (done_entry),
-      .place_rdreq_done_status (done_status),
-      .rdreq_retx_report_valid (report_valid),
-      .rdreq_retx_report_ready (report_ready),
-      .rdreq_retx_report       (report),
-      .rdreq_sched_range_valid (range_valid),
-      .rdreq_sched_range_ready (range_ready),
-      .rdreq_sched_range       (range),
-      .sched_rdreq_open_tag    (open_tag),
-      .rdreq_sched_open        (open),
-      .framer_rdreq_open_tag   (open_tag),
-      .rdreq_framer_open       (framer_open),
-      .sched_rdreq_check_valid (check_valid),
-      .sched_rdreq_check_tag   (check_tag),
-      .sched_rdreq_check_offset(check_offset),
-      .rdreq_sched_check_have  (check_have),
-      .rdreq_regs_stale        (stale),
-      .rdreq_free_count        (free_count),
-      .rdreq_init_done         (init_done)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .rdreq_sched_alloc_valid    (offer_valid),
+      .rdreq_sched_alloc_tag      (offer_tag),
+      .sched_rdreq_alloc_valid    (alloc_valid),
+      .sched_rdreq_alloc          (alloc),
+      .sched_rdreq_target_valid   (target_valid),
+      .sched_rdreq_target         (target),
+      .retx_rdreq_event_valid     (event_valid),
+      .retx_rdreq_event_ready     (event_ready),
+      .retx_rdreq_event           (event_in),
+      .retx_rdreq_lookup_valid    (lookup_valid),
+      .retx_rdreq_lookup_ready    (lookup_ready),
+      .retx_rdreq_lookup          (lookup),
+      .retx_rdreq_probe           (probe),
+      .rdreq_retx_probe           (probe_hit),
+      .retx_rdreq_job_probe       (job_probe),
+      .rdreq_retx_job_open        (job_open),
+      .rdreq_retx_job_busy        (job_busy),
+      .retx_rdreq_range_done_valid(range_done_valid),
+      .retx_rdreq_range_done_entry(range_done_entry),
+      .rdreq_sched_hold_done_valid(hold_done_valid),
+      .rdreq_sched_hold_done_seq  (hold_done_seq),
+      .retx_rdreq_kill_valid      (kill_valid),
+      .retx_rdreq_kill_keep       (kill_keep),
+      .retx_rdreq_kill_qpn        (kill_qpn),
+      .retx_rdreq_cpl_valid       (cpl_valid),
+      .retx_rdreq_cpl             (cpl),
+      .rdreq_retx_cpl_hit         (cpl_hit),
+      .rdreq_retx_cpl_opcode      (cpl_opcode),
+      .rdreq_place_req_valid      (place_valid),
+      .rdreq_place_req_ready      (place_ready),
+      .rdreq_place_req            (place),
+      .rdreq_place_req_cancel     (place_cancel),
+      .place_rdreq_done_valid     (done_valid),
+      .place_rdreq_done_entry     (done_entry),
+      .place_rdreq_done_status    (done_status),
+      .rdreq_retx_report_valid    (report_valid),
+      .rdreq_retx_report_ready    (report_ready),
+      .rdreq_retx_report          (report),
+      .rdreq_sched_range_valid    (range_valid),
+      .rdreq_sched_range_ready    (range_ready),
+      .rdreq_sched_range          (range),
+      .sched_rdreq_open_tag       (open_tag),
+      .rdreq_sched_open           (open),
+      .framer_rdreq_open_tag      (open_tag),
+      .rdreq_framer_open          (framer_open),
+      .sched_rdreq_check_valid    (check_valid),
+      .sched_rdreq_check_tag      (check_tag),
+      .sched_rdreq_check_offset   (check_offset),
+      .rdreq_sched_check_have     (check_have),
+      .rdreq_regs_stale           (stale),
+      .rdreq_free_count           (free_count),
+      .rdreq_init_done            (init_done)
   );
 
   // ---------------------------------------------------------------------
@@ -176,6 +184,10 @@ module tb_read_req;
     bit         acked;
     longint     acked_cycle;
     bit         resend;
+    bit         swept;
+    longint     swept_cycle;
+    bit         drawn;
+    longint     drawn_cycle;
   } request_t;
 
   typedef struct {
@@ -231,12 +243,20 @@ module tb_read_req;
     return !requests[rid].killed && !requests[rid].failed && !requests[rid].complete;
   endfunction
 
+  // An incomplete request that an ACK passed sends ranges only for a sweep or its last response
+  function automatic bit withdrawn_of(request_t r);
+    return r.acked && !r.complete && !r.swept && !r.drawn;
+  endfunction
+
   // An expected range whose responses all arrived or were asked for by another range
   function automatic bit range_answered(expect_range_t e);
     request_t r;
     r = requests[e.rid];
-    for (longint b = e.range.offset; b < longint'(e.range.offset) + e.range.len;
-         b += (longint'(1) << r.shift)) begin
+    for (
+        longint b = e.range.offset;
+        b < longint'(e.range.offset) + e.range.len;
+        b += (longint'(1) << r.shift)
+    ) begin
       if (!r.claimed[b>>r.shift] && !r.asked[b>>r.shift]) return 0;
     end
     return 1;
@@ -333,6 +353,10 @@ module tb_read_req;
   function automatic void commit(int rid, int index);
     requests[rid].claimed[index] = 1;
     requests[rid].committed++;
+    if (index == requests[rid].last && !requests[rid].drawn) begin
+      requests[rid].drawn = 1;
+      requests[rid].drawn_cycle = cycle;
+    end
     if (requests[rid].committed == requests[rid].last + 1) begin
       requests[rid].complete = 1;
     end else if (index == requests[rid].last) begin
@@ -582,8 +606,11 @@ module tb_read_req;
       if (found >= 0) begin
         int rid;
         rid = expect_ranges[found].rid;
-        for (longint b = range.offset; b < longint'(range.offset) + range.len;
-             b += (longint'(1) << requests[rid].shift)) begin
+        for (
+            longint b = range.offset;
+            b < longint'(range.offset) + range.len;
+            b += (longint'(1) << requests[rid].shift)
+        ) begin
           requests[rid].asked[b>>requests[rid].shift] = 1'b1;
         end
         expect_ranges.delete(found);
@@ -601,6 +628,81 @@ module tb_read_req;
   assign place_ready  = !place_stall && !place_hold;
   assign report_ready = !report_stall;
   assign range_ready  = !range_stall && !range_hold;
+
+  // ---------------------------------------------------------------------
+  // Places in the job order: pipeline B executes every taken range after a
+  // delay, in order, and each lookup's place is let go once, after the
+  // ranges that fill it have executed
+  // ---------------------------------------------------------------------
+
+  logic   [ORDER_SEQ_W-1:0] hold_next;
+  bit                       holds_open   [int];
+  int                       hold_flight  [int];
+  int                       exec_entry   [$];
+  int                       exec_seq     [$];
+  longint                   exec_due     [$];
+  int                       holds_closed;
+  int                       hold_fills;
+
+  function automatic void open_hold();
+    holds_open[int'(hold_next)] = 1;
+    hold_next = hold_next + 1'b1;
+  endfunction
+
+  function automatic int first_open_hold();
+    int seq;
+    if (holds_open.first(seq)) return seq;
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    range_done_valid <= 1'b0;
+
+    // Execute the oldest range that is due
+    if (rst_n && exec_entry.size() != 0 && exec_due[0] <= cycle) begin
+      range_done_valid <= 1'b1;
+      range_done_entry <= ORT_W'(exec_entry[0]);
+      if (exec_seq[0] >= 0) hold_flight[exec_seq[0]]--;
+      void'(exec_entry.pop_front());
+      void'(exec_seq.pop_front());
+      void'(exec_due.pop_front());
+    end
+
+    // Follow each taken range to its execute stage
+    if (rst_n && range_valid && range_ready) begin
+      int     seq;
+      longint due;
+      seq = -1;
+      if (range.hold.valid) begin
+        seq = int'(range.hold.seq);
+        hold_fills++;
+        check(
+            holds_open.exists(seq), $sformatf(
+            "range of QPN %0d PSN %0d fills place %0d, which is not held", range.qpn, range.psn, seq
+            ));
+        if (!hold_flight.exists(seq)) hold_flight[seq] = 0;
+        hold_flight[seq]++;
+      end
+      due = cycle;
+      if (exec_due.size() != 0 && exec_due[$] > due) due = exec_due[$];
+      exec_entry.push_back(int'(range.tag[ORT_W-1:0]));
+      exec_seq.push_back(seq);
+      exec_due.push_back(due + 1 + longint'($urandom_range(0, 12)));
+    end
+
+    // Check every place let go
+    if (rst_n && hold_done_valid) begin
+      int seq;
+      seq = int'(hold_done_seq);
+      check(holds_open.exists(seq), $sformatf("place %0d let go, which is not held", seq));
+      check(!hold_flight.exists(seq) || hold_flight[seq] == 0, $sformatf(
+            "place %0d let go with ranges that fill it not yet executed", seq));
+      check(!(range_valid && range.hold.valid && int'(range.hold.seq) == seq), $sformatf(
+            "place %0d let go while a range that fills it is offered", seq));
+      holds_open.delete(seq);
+      holds_closed++;
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Placement model: each write is done after a random delay
@@ -649,6 +751,7 @@ module tb_read_req;
   longint last_kill_cycle = -10;
   int     probe_checks = 0;
   bit     auto_ack = 1;
+  int     force_ack_rid = -1;
 
   function automatic int psn_distance(int psn, logic [PSN_W-1:0] base);
     return int'(PSN_W'(PSN_W'(psn) - base));
@@ -672,6 +775,10 @@ module tb_read_req;
               holder[requests[i].entry] == i && requests[i].alloc_cycle < cycle)
             ack_rid = i;
         end
+      end
+      if (force_ack_rid >= 0) begin
+        ack_rid = force_ack_rid;
+        force_ack_rid = -1;
       end
       if (ack_rid >= 0) pick = ack_rid;
       probe.live = (ack_rid >= 0);
@@ -752,20 +859,29 @@ module tb_read_req;
 
   // Open answer by tag: a live request is open, and a retired one never is
   int open_checks = 0;
+  int withdrawn_checks = 0;
 
   always @(negedge clk) begin
     if (rst_n && init_done && requests.size() != 0) begin
       request_t r;
       bit       sure_open;
-      r = requests[$urandom_range(0, requests.size() - 1)];
+      bit       unsure;
+      r = requests[$urandom_range(0, requests.size()-1)];
       open_tag = {18'd0, 8'(r.gen), 6'(r.entry)};
       #1;
       sure_open = live_request_of(r) && (r.alloc_cycle < cycle) && (cycle > last_kill_cycle + 1);
-      if ((sure_open || r.reported) && !r.resend) begin
+      unsure = (r.acked && cycle <= r.acked_cycle + 1) || (r.drawn && cycle <= r.drawn_cycle + 8) ||
+          (r.swept && cycle <= r.swept_cycle + 8);
+      if (sure_open && withdrawn_of(r)) begin
+        sure_open = 0;
+        withdrawn_checks++;
+      end
+      if ((live_request_of(r) || r.reported) && !r.resend && !unsure) begin
         open_checks++;
         check(open == sure_open, $sformatf(
-              "open answer for entry %0d generation %0d of QPN %0d PSN %0d is %0b", r.entry,
-              r.gen, r.qpn, r.psn, open));
+              "open answer for entry %0d generation %0d of QPN %0d PSN %0d is %0b (acked %0b at %0d, swept %0b, drawn %0b, table %0b%0b%0b)",
+              r.entry, r.gen, r.qpn, r.psn, open, r.acked, r.acked_cycle, r.swept, r.drawn,
+              u_dut.acked_q[r.entry], u_dut.swept_q[r.entry], u_dut.drawn_q[r.entry]));
         check(framer_open == open, "the framer's open answer matches the range check's");
       end
     end
@@ -900,11 +1016,13 @@ module tb_read_req;
     @(negedge clk);
     while (cycle <= quiet_until) @(negedge clk);
     lookup_valid = 1'b1;
-    lookup.qpn   = QPN_W'(qpn);
-    lookup.psn   = PSN_W'(psn);
+    lookup.qpn = QPN_W'(qpn);
+    lookup.psn = PSN_W'(psn);
+    lookup.hold_seq = hold_next;
     @(posedge clk);
     while (!lookup_ready) @(posedge clk);
     last_accept = cycle;
+    open_hold();
     model_lookup(qpn, psn);
     @(negedge clk);
     lookup_valid = 1'b0;
@@ -919,14 +1037,23 @@ module tb_read_req;
     lookup.psn = PSN_W'(psn);
     lookup.sweep = 1'b1;
     lookup.sweep_end = PSN_W'(sweep_end);
+    lookup.hold_seq = hold_next;
     @(posedge clk);
     while (!lookup_ready) @(posedge clk);
     last_accept = cycle;
+    open_hold();
     foreach (requests[rid]) begin
-      if (requests[rid].qpn == qpn && holder[requests[rid].entry] == rid &&
-          live_request(rid) && psn_distance(requests[rid].psn, PSN_W'(psn)) <
-          psn_distance(sweep_end, PSN_W'(psn)))
+      if (requests[rid].qpn == qpn && holder[requests[rid].entry] == rid && live_request(
+              rid
+          ) && psn_distance(
+              requests[rid].psn, PSN_W'(psn)
+          ) < psn_distance(
+              sweep_end, PSN_W'(psn)
+          )) begin
         expect_walk(rid);
+        requests[rid].swept = 1;
+        requests[rid].swept_cycle = cycle;
+      end
     end
     @(negedge clk);
     lookup_valid = 1'b0;
@@ -985,7 +1112,14 @@ module tb_read_req;
     completion(requests[rid].qpn, requests[rid].wqe, take, hit, opcode);
     check(hit == want && (!want || opcode == requests[rid].opcode), $sformatf(
           "%s: completion of QPN %0d WQE %0d found %0d opcode %0d, expected %0d opcode %0d",
-          what, requests[rid].qpn, requests[rid].wqe, hit, opcode, want, requests[rid].opcode));
+          what,
+          requests[rid].qpn,
+          requests[rid].wqe,
+          hit,
+          opcode,
+          want,
+          requests[rid].opcode
+          ));
   endtask
 
   // Ask whether a response of a request has arrived, as a range about to leave does
@@ -1004,7 +1138,9 @@ module tb_read_req;
     idle = 0;
     while (idle < 60) begin
       @(posedge clk);
-      if (inflight_rid.size() == 0 && !place_valid && !report_valid && !range_valid) idle++;
+      if (inflight_rid.size() == 0 && !place_valid && !report_valid && !range_valid &&
+          exec_entry.size() == 0)
+        idle++;
       else idle = 0;
     end
   endtask
@@ -1034,7 +1170,8 @@ module tb_read_req;
     check(mandatory == 0, $sformatf("%s: %0d reports missing", phase, mandatory));
     expect_reports.delete();
     foreach (expect_ranges[i]) begin
-      check(!live_request(expect_ranges[i].rid) || range_answered(expect_ranges[i]), $sformatf(
+      check(!live_request(expect_ranges[i].rid) || range_answered(expect_ranges[i]) || withdrawn_of(
+            requests[expect_ranges[i].rid]), $sformatf(
             "%s: range of QPN %0d PSN %0d offset %0d missing",
             phase,
             expect_ranges[i].range.qpn,
@@ -1049,6 +1186,12 @@ module tb_read_req;
           "%s: RX_STALE %0d, model %0d", phase, dut_stale, model_stale));
     check(int'(free_count) == ORT_ENTRIES - held_in_model(), $sformatf(
           "%s: %0d entries free, model holds %0d", phase, free_count, held_in_model()));
+    check(holds_open.num() == 0, $sformatf(
+          "%s: %0d places in the job order still held, first %0d",
+          phase,
+          holds_open.num(),
+          first_open_hold()
+          ));
     $display("tb_read_req: %s done at cycle %0d, %0d placements, %0d reports, %0d ranges", phase,
              cycle, place_seen, report_seen, range_seen);
   endtask
@@ -1247,7 +1390,8 @@ module tb_read_req;
     repeat (40) @(negedge clk);
     drain();
     foreach (rids[i]) if (i != 1 && i != 6) want.push_back(requests[rids[i]].psn);
-    foreach (range_psns[i]) if (seen.size() == 0 || seen[$] != range_psns[i]) seen.push_back(range_psns[i]);
+    foreach (range_psns[i])
+      if (seen.size() == 0 || seen[$] != range_psns[i]) seen.push_back(range_psns[i]);
     check(seen == want, $sformatf("sweep ranges of PSNs %p, expected %p", seen, want));
     check(expect_ranges.size() == 0, $sformatf("%0d swept ranges missing", expect_ranges.size()));
     foreach (rids[i]) begin
@@ -1256,6 +1400,91 @@ module tb_read_req;
     for (int k = 0; k <= requests[other_rid].last; k++) respond_plain(other_rid, k, 1);
     auto_ack = 1;
     check_settled("timeout sweep");
+  endtask
+
+  // Every lookup holds a place in the job order, which its ranges fill. The place is let go
+  // once, after the last of them has executed, or at once when the lookup finds nothing.
+  task automatic phase_order_places();
+    int rids[$];
+    int rid;
+    int closed;
+    int fills;
+    closed = holds_closed;
+    send_lookup(7, 12345);
+    drain();
+    check(holds_closed == closed + 1, "a lookup that finds no request lets its place go");
+
+    new_request(7, 0, 10, 6 * 1024, rid);
+    rids.push_back(rid);
+    respond_plain(rid, 2, 1);
+    drain();
+    fills = hold_fills;
+    closed = holds_closed;
+    send_lookup(7, requests[rid].psn);
+    drain();
+    check(hold_fills == fills + 2, $sformatf(
+          "two ranges of a lookup fill its place, %0d did", hold_fills - fills));
+    check(holds_closed == closed + 1, "the place of a lookup with ranges is let go");
+
+    // One place for a whole sweep, let go behind its last range
+    auto_ack = 0;
+    for (int i = 0; i < 3; i++) begin
+      new_request(7, i == 1, 10, 2 * 1024, rid);
+      rids.push_back(rid);
+    end
+    drain();
+    fills = hold_fills;
+    closed = holds_closed;
+    send_sweep(7, requests[rids[1]].psn, requests[rids[3]].psn + 1);
+    drain();
+    check(hold_fills == fills + 3, $sformatf(
+          "three ranges of a sweep fill its place, %0d did", hold_fills - fills));
+    check(holds_closed == closed + 1, "the place of a sweep is let go once");
+    foreach (rids[i]) begin
+      for (int k = 0; k <= requests[rids[i]].last; k++) respond_plain(rids[i], k, 1);
+    end
+    auto_ack = 1;
+    check_settled("places in the job order");
+  endtask
+
+  // An ACK that passes an incomplete request withdraws its ranges. Its last response, or a
+  // timeout's sweep, sends them again.
+  task automatic phase_acked_withdraw();
+    int rid;
+    int swept_rid;
+    int seen;
+    auto_ack = 0;
+    new_request(4, 0, 10, 4 * 1024, rid);
+    new_request(4, 0, 10, 3 * 1024, swept_rid);
+    respond_plain(rid, 1, 1);
+    respond_plain(swept_rid, 0, 1);
+    drain();
+    force_ack_rid = swept_rid;
+    repeat (4) @(negedge clk);
+    check(requests[rid].acked && requests[swept_rid].acked, "ACK passes both requests");
+
+    seen = range_seen;
+    send_lookup(4, requests[rid].psn);
+    drain();
+    check(range_seen == seen, $sformatf(
+          "a go-back sends %0d ranges of a request an ACK passed", range_seen - seen));
+
+    seen = range_seen;
+    respond_plain(rid, 3, 1);
+    drain();
+    check(range_seen == seen + 2, $sformatf(
+          "the last response draws %0d ranges after the ACK, expected 2", range_seen - seen));
+
+    seen = range_seen;
+    send_sweep(4, requests[swept_rid].psn, requests[swept_rid].psn + 1);
+    drain();
+    check(range_seen == seen + 1, $sformatf(
+          "a sweep sends %0d ranges of a request an ACK passed, expected 1", range_seen - seen));
+
+    for (int k = 0; k <= requests[rid].last; k++) respond_plain(rid, k, 1);
+    for (int k = 0; k <= requests[swept_rid].last; k++) respond_plain(swept_rid, k, 1);
+    auto_ack = 1;
+    check_settled("ranges withdrawn after an ACK");
   endtask
 
   task automatic phase_reorder_duplicates();
@@ -1445,7 +1674,7 @@ module tb_read_req;
     alloc_wqe = 77;
     new_request(0, 0, 10, 2048, split_rid);
     alloc_last = 1;
-    alloc_wqe = 78;
+    alloc_wqe  = 78;
     new_request(0, 0, 10, 3000, read_rid);
     alloc_wqe = -1;
     for (int i = 0; i <= requests[split_rid].last; i++) respond_plain(split_rid, i, 1);
@@ -1567,8 +1796,10 @@ module tb_read_req;
       lookup_valid = 1'b1;
       lookup.qpn   = QPN_W'(requests[rids[i]].qpn);
       lookup.psn   = PSN_W'(requests[rids[i]].psn);
+      lookup.hold_seq = hold_next;
       wait_taken_with_hold(0, $sformatf("lookup %0d", i));
       last_accept = cycle;
+      open_hold();
       model_lookup(requests[rids[i]].qpn, requests[rids[i]].psn);
       @(negedge clk);
       lookup_valid = 1'b0;
@@ -1695,6 +1926,7 @@ module tb_read_req;
     alloc_last = 0;
     alloc_wqe = -1;
     range_hold = 1'b0;
+    hold_next = '0;
     allow_errors = 0;
     quiet_until = 0;
     last_accept = 0;
@@ -1720,6 +1952,8 @@ module tb_read_req;
     phase_resend_unacked();
     phase_walk_per_qp();
     phase_timeout_sweep();
+    phase_order_places();
+    phase_acked_withdraw();
     phase_reorder_duplicates();
     phase_gap_and_lookup();
     phase_stale_tags();
@@ -1737,6 +1971,9 @@ module tb_read_req;
     $display("tb_read_req: %0d probes checked against the model", probe_checks);
     check(open_checks > 1000, $sformatf("%0d open answers checked", open_checks));
     $display("tb_read_req: %0d open answers checked against the model", open_checks);
+    check(withdrawn_checks > 0, "open answers of withdrawn requests checked");
+    $display("tb_read_req: %0d open answers of withdrawn requests, %0d places filled, %0d let go",
+             withdrawn_checks, hold_fills, holds_closed);
     $display("tb_read_req: %0d passed, %0d failed", passed, failed);
     $finish;
   end
