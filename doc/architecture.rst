@@ -1347,7 +1347,9 @@ Three stages follow the execute stage:
 #. For a round started by holes, the unmarked positions are rotated so that
    bit 0 is the first PSN of the round and cut to the round's length. The
    vector goes to a queue of 16 searches. A lookup that was kept goes to the
-   lookup queue.
+   lookup queue four cycles later, the time the locator takes to make a
+   job, so jobs and lookups are announced in the order the execute stage
+   made them.
 
 The hole expander takes one search at a time and finds the first set bit of
 16 groups of 16 bits, then the first bit inside that group, one hole a
@@ -1487,8 +1489,9 @@ responses complete the request. The framer therefore asks the table by tag,
 in the cycle it takes a ``TXC_RETX`` READ or atomic, whether the request is
 still open (``framer_rdreq_open_tag``, ``rdreq_framer_open``, the same
 answer as the range check's open check). A request that has completed,
-failed or been killed, or whose whole resend an ACK has covered, is taken
-and discarded without a frame and is not counted. A range whose first
+failed or been killed, or that the acknowledged PSN has passed outside a
+sweep and before its last response, is taken and discarded without a frame
+and is not counted. A range whose first
 response has arrived while its request is still incomplete is not checked
 again there.
 
@@ -2164,6 +2167,27 @@ re-request needs no new PSN and no window space. For an atomic the one
 range is the atomic itself. A walk stops when its entry is freed, fails or
 is killed meanwhile.
 
+Once the acknowledged PSN has passed a request whose response is still
+incomplete (``acked`` set), only two causes may send its ranges: a
+timeout's sweep that looked it up (``swept``) and the commit of its last
+response (``drawn``). Otherwise the walk stops and the open check by tag
+answers no, so a range that a go-back asked for before the ACK is dropped
+at the range check or at the framer. A complete request that the
+acknowledged PSN has passed is never sent again.
+
+Every lookup carries the number of the place it holds in the transmit job
+order (``hold_seq``, `Transmit path`_). Stage 1 hands the number to the
+entry that the lookup walks, now or after a deferral, unless the entry
+still keeps an older number, and every range of the entry's current
+request carries it in ``hold``. ``gdr_read_req_hold`` counts each entry's
+ranges from the scheduler's take until ``gdr_retx`` reports them from the
+execute stage (``retx_rdreq_range_done_valid``), and frees the place with
+``rdreq_sched_hold_done_valid`` once the entry has nothing left to walk or
+offer and no range in flight. A lookup that walks no entry frees its place
+at stage 1. A sweep gives its one number to every entry it walks, so a
+number is freed only when its last holder lets it go, and at most one
+place is freed in a cycle.
+
 A lookup of a request whose response is complete but not acknowledged
 walks an empty bitmap, which gives the whole request as one range, and
 marks the entry ``resend``. The open check by tag then answers yes and the
@@ -2181,10 +2205,12 @@ Requests that are complete, failed, killed, held or waiting for their ACK
 are passed over, because a request below ``acked_psn`` must not be sent
 again whole. A single lookup from ``gdr_retx`` goes through in any cycle in
 which the sweep posts none, and a second sweep waits until the first one
-ends. The QP of a running sweep counts as walking (``walking``,
-``rdreq_retx_job_busy``), so the round that the timeout starts sends its
-first job only after the last range of the sweep has been made. A span of
-256 PSNs takes 64 cycles.
+ends. The lookups it posts have ``sweep`` set, which marks their entries
+``swept``, and the sweep ends with a close lookup that matches no entry and
+carries the sweep's number behind its last post. The QP of a running sweep
+counts as walking (``walking``, ``rdreq_retx_job_busy``), so the round that
+the timeout starts sends its first job only after the last range of the
+sweep has been made. A span of 256 PSNs takes 65 cycles.
 
 Stage 0 takes a lookup in any cycle and an event whenever the placement
 queue has room, and neither waits for room in the range queue. A walk that
@@ -2208,7 +2234,7 @@ because no done comes back.
 Modules
 -------
 
-The table is split into four modules besides the range walk.
+The table is split into five modules besides the range walk.
 ``gdr_read_req`` keeps the entry state in flops, the free list, retirement,
 the report queue and the cancel of killed placements. The other three read
 the entry state it passes them as whole vectors.
@@ -2226,6 +2252,10 @@ the entry state it passes them as whole vectors.
        by tag
    * - ``gdr_read_req_sweep``
      - The sweep of a timeout, split into single lookups in PSN order
+   * - ``gdr_read_req_hold``
+     - The place in the transmit job order that each entry keeps for its
+       ranges, the count of ranges between the scheduler and the execute
+       stage, and the release of places
    * - ``gdr_read_req_resp``
      - The three RAMs, the bitmap copy for the range check, stages 0 and 1
        of the response pipeline, the placement and walk queues and the range

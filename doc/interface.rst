@@ -1751,7 +1751,9 @@ executes it as a duplicate READ and answers with responses whose ``offset``
 counts from the original request. A re-request, or a READ or atomic sent
 again whole, that still waits for the transmit port when its request
 completes or fails is withdrawn and never sent, and so is a whole resend
-that an ACK covers meanwhile.
+that an ACK covers meanwhile. A re-request of an incomplete READ or atomic
+is also withdrawn once the acknowledged PSN has passed the request, unless
+a timeout's round asked for it or the request's last response has arrived.
 
 Atomics
 -------
