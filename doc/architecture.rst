@@ -1014,8 +1014,9 @@ yet reached the transmit front. Four rules keep the order:
   two points.
 * Retransmissions and ranges enter the WQE read older first.
 * At the transmit front, a job whose WQE was read again goes first when it
-  is older than every new packet still on its way. A new packet waits while
-  an older retransmission, range or place of its QP is on its way.
+  is older than every new packet still on its way, or when the new packet
+  at the head waits. A new packet waits while an older retransmission,
+  range or place of its QP is on its way.
 * Descriptors are released to the framer in the order their records
   retired, through one 16-entry release queue. A retransmission waits there
   for its confirm verdict, and the descriptors retired after it wait
@@ -1049,7 +1050,11 @@ While a place is open, the retransmission at the head of the job queue
 waits at the WQE read if it belongs to the same QP and has a later number,
 and so does the new packet at the head of the new-packet queue at the
 transmit front. The range queue is never held, because a range that a place
-waits for can queue behind a younger range of the same QP. The request
+waits for can queue behind a younger range of the same QP. A range carries
+the old number of its place, so it can reach the re-read queue behind
+younger jobs of other QPs. The front therefore takes a re-read job whenever
+the new packet at the head waits, and a held new packet never holds back
+the range it waits for. The request
 table frees the place (``rdreq_sched_hold_done_valid`` with its number)
 once every range that carries it has passed the execute stage, kept or
 dropped, and it frees it at the end of a lookup that makes no range. A

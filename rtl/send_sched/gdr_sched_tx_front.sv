@@ -179,8 +179,8 @@ module gdr_sched_tx_front
   );
 
   // Take jobs of a QP in the order they were made. A re-read job goes first when it is older
-  // than every new packet still on its way, and a new packet waits behind an older re-read
-  // job of its QP.
+  // than every new packet still on its way or the new packet at the head is held, and a new
+  // packet waits behind an older re-read job or held place of its QP.
   assign pick_retx = fetch_tx_job_valid && order_front_read_first;
   assign new_go = new_valid && !order_front_new_held;
   assign l0_valid = pick_retx || new_go;

@@ -189,8 +189,11 @@ module gdr_sched_tx_order
       .holds    (read_holds)
   );
 
-  // The re-read job at the front goes first when it is older than every new packet waiting
-  assign order_front_read_first = read_live && (!new_valid || order_before(
+  // The re-read job at the front goes first when it is older than every new packet waiting,
+  // or when the new packet at the head is held. A range takes the old number of its place, so
+  // it can reach the re-read queue behind younger jobs of other QPs, and a held new packet
+  // that also held those jobs back would never be freed.
+  assign order_front_read_first = read_live && (!new_valid || order_front_new_held || order_before(
       read_head.seq, new_head.seq
   ));
 

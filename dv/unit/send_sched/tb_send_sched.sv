@@ -1729,7 +1729,7 @@ module tb_send_sched;
     read_and_write(q, read_packet, write_pick);
     hold_place(q, seq);
     issue_retx(q, write_pick);
-    repeat (400) @(posedge clk);
+    repeat (dma_latency + 400) @(posedge clk);
     check(order_retx_at == 0, $sformatf(
           "retransmission behind a held place left at cycle %0d", order_retx_at));
     hold.valid = 1'b1;
@@ -1746,7 +1746,7 @@ module tb_send_sched;
     order_retx_at = 0;
     hold_place(q, seq);
     issue_retx(q, write_pick);
-    repeat (400) @(posedge clk);
+    repeat (dma_latency + 400) @(posedge clk);
     check(order_retx_at == 0, $sformatf(
           "retransmission behind a held place left at cycle %0d", order_retx_at));
     free_place(seq);
