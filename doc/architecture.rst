@@ -1005,9 +1005,10 @@ made. A job is made when the execute stage of pipeline B assigns a PSN (a
 new packet) or executes a missing range that no lookup asked for, when
 ``gdr_retx`` queues a retransmission job, or when it queues a lookup of an
 open READ or atomic in the request table. ``gdr_retx`` announces both with
-``retx_sched_push_valid`` and sets ``retx_sched_push_hold`` for a lookup. ``gdr_sched_tx_order`` numbers the
-jobs as they are made and keeps the QP and number of every job that has not
-yet reached the transmit front. Four rules keep the order:
+``retx_sched_push_valid`` and sets ``retx_sched_push_hold`` for a lookup.
+``gdr_sched_tx_order`` numbers the jobs as they are made and keeps the QP
+and number of every job that has not yet reached the transmit front. Four
+rules keep the order:
 
 * A lookup holds a place under its number until the ranges it asks for
   have been made. An open place holds every later job of its QP at the next
