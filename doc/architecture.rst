@@ -1038,7 +1038,7 @@ A READ or atomic PSN that a retransmission finds open is sent again by its
 missing ranges, which the request table makes after a lookup. The lookup
 is queued at the point of ``gdr_retx`` where a job for the same PSN would
 be queued, so a go-back round numbers its jobs and lookups in PSN order.
-``gdr_sched_tx_order`` opens a place for the lookup in a table of 48
+``gdr_sched_tx_order`` opens a place for the lookup in a table of 128
 (``HOLD_DEPTH``) and drives the number the push takes on
 ``sched_retx_push_seq``. The lookup carries that number into every range it
 asks for (``hold`` in ``ort_range_t``). A range with ``hold.valid`` set
@@ -1061,7 +1061,10 @@ once every range that carries it has passed the execute stage, kept or
 dropped, and it frees it at the end of a lookup that makes no range. A
 withdrawn range therefore never keeps its QP waiting. A held retransmission
 stops the whole job queue of ``gdr_retx`` for the time of the walk and the
-range's trip through pipeline B.
+range's trip through pipeline B. A place is held by a lookup on its way to
+the request table (at most 32 queued and a few in the table's stages) or by
+a table entry until its ranges have executed (64 entries), so the 128
+places cannot all be taken.
 
 Job numbers are 12 bits wide (``ORDER_SEQ_W``), and every compare treats a
 number up to 2,047 ahead as later. A place must be freed before the

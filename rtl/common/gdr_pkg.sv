@@ -38,7 +38,7 @@ package gdr_pkg;
   localparam int unsigned RTAG_W = 32;  // requester tag of READ and atomics
   localparam int unsigned ORT_W = 6;  // outstanding request table, 64 entries
   localparam int unsigned ORDER_SEQ_W = 12;  // transmit job number
-  localparam int unsigned HOLD_DEPTH = 48;  // places held in the transmit job order
+  localparam int unsigned HOLD_DEPTH = 128;  // places held in the transmit job order
   localparam int unsigned DMA_ID_W = 4;
   localparam int unsigned DMA_LEN_W = 13;  // bytes per client request, 1 to 4,096
   localparam int unsigned BEAT_IDX_W = 7;  // beats of one frame, up to 72
