@@ -1005,17 +1005,19 @@ made. A job is made when the execute stage of pipeline B assigns a PSN (a
 new packet) or executes a missing range that no lookup asked for, when
 ``gdr_retx`` queues a retransmission job, or when it queues a lookup of an
 open READ or atomic in the request table. ``gdr_retx`` announces both with
-``retx_sched_push_valid`` and sets ``retx_sched_push_hold`` for a lookup. ``gdr_sched_tx_order`` numbers the
-jobs as they are made and keeps the QP and number of every job that has not
-yet reached the transmit front. Four rules keep the order:
+``retx_sched_push_valid`` and sets ``retx_sched_push_hold`` for a lookup.
+``gdr_sched_tx_order`` numbers the jobs as they are made and keeps the QP
+and number of every job that has not yet reached the transmit front. Four
+rules keep the order:
 
 * A lookup holds a place under its number until the ranges it asks for
   have been made. An open place holds every later job of its QP at the next
   two points.
 * Retransmissions and ranges enter the WQE read older first.
 * At the transmit front, a job whose WQE was read again goes first when it
-  is older than every new packet still on its way. A new packet waits while
-  an older retransmission, range or place of its QP is on its way.
+  is older than every new packet still on its way, or when the new packet
+  at the head waits. A new packet waits while an older retransmission,
+  range or place of its QP is on its way.
 * Descriptors are released to the framer in the order their records
   retired, through one 16-entry release queue. A retransmission waits there
   for its confirm verdict, and the descriptors retired after it wait
@@ -1036,7 +1038,7 @@ A READ or atomic PSN that a retransmission finds open is sent again by its
 missing ranges, which the request table makes after a lookup. The lookup
 is queued at the point of ``gdr_retx`` where a job for the same PSN would
 be queued, so a go-back round numbers its jobs and lookups in PSN order.
-``gdr_sched_tx_order`` opens a place for the lookup in a table of 48
+``gdr_sched_tx_order`` opens a place for the lookup in a table of 128
 (``HOLD_DEPTH``) and drives the number the push takes on
 ``sched_retx_push_seq``. The lookup carries that number into every range it
 asks for (``hold`` in ``ort_range_t``). A range with ``hold.valid`` set
@@ -1049,13 +1051,20 @@ While a place is open, the retransmission at the head of the job queue
 waits at the WQE read if it belongs to the same QP and has a later number,
 and so does the new packet at the head of the new-packet queue at the
 transmit front. The range queue is never held, because a range that a place
-waits for can queue behind a younger range of the same QP. The request
+waits for can queue behind a younger range of the same QP. A range carries
+the old number of its place, so it can reach the re-read queue behind
+younger jobs of other QPs. The front therefore takes a re-read job whenever
+the new packet at the head waits, and a held new packet never holds back
+the range it waits for. The request
 table frees the place (``rdreq_sched_hold_done_valid`` with its number)
 once every range that carries it has passed the execute stage, kept or
 dropped, and it frees it at the end of a lookup that makes no range. A
 withdrawn range therefore never keeps its QP waiting. A held retransmission
 stops the whole job queue of ``gdr_retx`` for the time of the walk and the
-range's trip through pipeline B.
+range's trip through pipeline B. A place is held by a lookup on its way to
+the request table (at most 32 queued and a few in the table's stages) or by
+a table entry until its ranges have executed (64 entries), so the 128
+places cannot all be taken.
 
 Job numbers are 12 bits wide (``ORDER_SEQ_W``), and every compare treats a
 number up to 2,047 ahead as later. A place must be freed before the
