@@ -73,6 +73,12 @@ module tb_retx;
   logic                              job_open = 1'b0;
   logic                              walk_busy = 1'b0;
   logic                              lookup_valid;
+  logic                              push_valid;
+  logic              [    QPN_W-1:0] push_qpn;
+  logic                              push_hold;
+  logic              [ORDER_SEQ_W-1:0] push_seq;
+  logic                              range_done_valid;
+  logic              [    ORT_W-1:0] range_done_entry;
   logic                              lookup_ready;
   ort_lookup_t                       lookup;
   logic                              report_valid = 1'b0;
@@ -110,6 +116,10 @@ module tb_retx;
       .retx_sched_job_valid      (job_valid),
       .retx_sched_job_ready      (job_ready),
       .retx_sched_job            (job),
+      .retx_sched_push_valid     (push_valid),
+      .retx_sched_push_qpn       (push_qpn),
+      .retx_sched_push_hold      (push_hold),
+      .sched_retx_push_seq       (push_seq),
       .retx_sched_confirm_valid  (confirm_valid),
       .retx_sched_confirm_tag    (confirm_tag),
       .retx_sched_confirm_keep   (confirm_keep),
@@ -146,6 +156,8 @@ module tb_retx;
       .retx_rdreq_lookup_valid   (lookup_valid),
       .retx_rdreq_lookup_ready   (lookup_ready),
       .retx_rdreq_lookup         (lookup),
+      .retx_rdreq_range_done_valid(range_done_valid),
+      .retx_rdreq_range_done_entry(range_done_entry),
       .rdreq_retx_report_valid   (report_valid),
       .rdreq_retx_report_ready   (report_ready),
       .rdreq_retx_report         (report),
@@ -2018,6 +2030,95 @@ module tb_retx;
     end
   end
 
+  // ---------------------------------------------------------------------
+  // Transmit order: the scheduler numbers every job and lookup as it is
+  // pushed, and a lookup carries its number to the table
+  // ---------------------------------------------------------------------
+
+  longint push_order[$];
+  int     hold_numbers[$];
+  int     range_dones = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_seq <= '0;
+    end else if (push_valid) begin
+      push_seq <= push_seq + 1'b1;
+    end
+    if (rst_n && push_valid && push_qpn == QPN_W'(QPN)) begin
+      if (push_hold) begin
+        push_order.push_back(seq_of(u_dut.lookup_in.psn));
+        hold_numbers.push_back(int'(push_seq));
+      end else begin
+        push_order.push_back(seq_of(u_dut.locate_job.psn));
+      end
+    end
+    if (rst_n && lookup_valid && lookup_ready) begin
+      check(hold_numbers.size() != 0 && int'(lookup.hold_seq) == hold_numbers[0], $sformatf(
+            "lookup of PSN %0d carries number %0d, its push took %0d", seq_of(lookup.psn),
+            lookup.hold_seq, hold_numbers.size() ? hold_numbers[0] : -1));
+      if (hold_numbers.size() != 0) void'(hold_numbers.pop_front());
+    end
+    if (rst_n && range_done_valid) range_dones++;
+  end
+
+  // A go-back over WRITEs and an open READ pushes the READ's lookup in its PSN's place, between
+  // the jobs of the PSNs around it
+  task automatic retx_goback_order_with_read();
+    int     failed_before;
+    longint want[$];
+    failed_before = failed;
+    $display("tb_retx: retx_goback_order_with_read");
+    fresh_qp(24'h00_0100);
+    for (int i = 0; i < 6; i++) post_message(1);
+    for (int i = 0; i < 6; i++) send_packet();
+    model_open[2] = 1'b1;
+    model_open[4] = 1'b1;
+    repeat (8) @(negedge clk);
+    push_order.delete();
+    send_ack(SYN_NAK_SEQ, 0, psn_of(0));
+    run_turns(20);
+    repeat (30) @(negedge clk);
+    for (longint s = 0; s < 6; s++) want.push_back(s);
+    check(push_order == want, $sformatf("go-back pushes PSNs %p, expected %p", push_order, want));
+    check(hold_numbers.size() == 0, "every lookup pushed reached the table");
+    confirm_due(1);
+    repeat (20) @(negedge clk);
+    report_case("retx_goback_order_with_read", failed_before);
+  endtask
+
+  // The execute stage reports every re-request range it sees to the table
+  task automatic retx_range_done_reported();
+    int            failed_before;
+    int            dones_before;
+    ort_range_t    range;
+    gdr_sched_pkg::send_aux_t aux;
+    failed_before = failed;
+    $display("tb_retx: retx_range_done_reported");
+    dones_before = range_dones;
+    aux = '0;
+    aux.rereq = 1'b1;
+    range = '0;
+    range.tag = 32'd5;
+    exec = '0;
+    @(negedge clk);
+    while (!exec_ready) @(negedge clk);
+    exec_valid = 1'b1;
+    exec.op.kind = PB_SEND;
+    exec.op.qpn = QPN_W'(QPN);
+    exec.op.aux = AUX_W'(aux);
+    exec.op.rx.ext.raw[EXT_W-1-:$bits(ort_range_t)] = range;
+    exec.cfg = cfg;
+    exec.req = req;
+    @(negedge clk);
+    exec_valid = 1'b0;
+    repeat (2) @(negedge clk);
+    check(range_dones == dones_before + 1 && range_done_entry == ORT_W'(5), $sformatf(
+          "%0d range reports for one re-request, entry %0d", range_dones - dones_before,
+          range_done_entry));
+    report_case("retx_range_done_reported", failed_before);
+  endtask
+
   // Six READs of one PSN each, the first lost and the rest marked by the responder: the hole
   // round looks the open READ up instead of sending its job, and so does the timeout's round
   task automatic retx_hole_skips_open_read();
@@ -2942,6 +3043,8 @@ module tb_retx;
     retx_failed_line_keeps_requests();
     retx_read_completion_opcode();
     retx_hole_skips_open_read();
+    retx_goback_order_with_read();
+    retx_range_done_reported();
     retx_timeout_skips_marked_read();
     retx_timeout_sweeps_open_reads();
     retx_read_progress_clears_retry();
