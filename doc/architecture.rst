@@ -2245,7 +2245,7 @@ Modules
 
 The table is split into five modules besides the range walk.
 ``gdr_read_req`` keeps the entry state in flops, the free list, retirement,
-the report queue and the cancel of killed placements. The other three read
+the report queue and the cancel of killed placements. The other four read
 the entry state it passes them as whole vectors.
 
 .. list-table:: Outstanding-request table modules
