@@ -1049,16 +1049,22 @@ the order they were written.
 
 The transmit side keeps the packets of each QP in the order their jobs were
 made. A job is made when the execute stage of pipeline B assigns a PSN (a
-new packet) or executes a missing range (a re-request), or when
-``gdr_retx`` queues a retransmission job, which it announces with
-``retx_sched_push_valid``. ``gdr_sched_tx_order`` numbers the jobs as they
-are made and keeps the QP and number of every job that has not yet reached
-the transmit front. Three rules keep the order:
+new packet) or executes a missing range that no lookup asked for, when
+``gdr_retx`` queues a retransmission job, or when it queues a lookup of an
+open READ or atomic in the request table. ``gdr_retx`` announces both with
+``retx_sched_push_valid`` and sets ``retx_sched_push_hold`` for a lookup.
+``gdr_sched_tx_order`` numbers the jobs as they are made and keeps the QP
+and number of every job that has not yet reached the transmit front. Four
+rules keep the order:
 
+* A lookup holds a place under its number until the ranges it asks for
+  have been made. An open place holds every later job of its QP at the next
+  two points.
 * Retransmissions and ranges enter the WQE read older first.
 * At the transmit front, a job whose WQE was read again goes first when it
-  is older than every new packet still on its way. A new packet waits while
-  an older retransmission or range of its QP is on its way.
+  is older than every new packet still on its way, or when the new packet
+  at the head waits. A new packet waits while an older retransmission,
+  range or place of its QP is on its way.
 * Descriptors are released to the framer in the order their records
   retired, through one 16-entry release queue. A retransmission waits there
   for its confirm verdict, and the descriptors retired after it wait
@@ -1076,10 +1082,41 @@ the scheduler's ``PB_SEND`` and ``PB_RETX`` turns and never the execute
 stage.
 
 A READ or atomic PSN that a retransmission finds open is sent again by its
-missing ranges, and its place in the order is the time its range executes
-in pipeline B, after the request table's walk. Within a go-back round, a
-later PSN of the QP whose job was queued before that range can still leave
-ahead of it.
+missing ranges, which the request table makes after a lookup. The lookup
+is queued at the point of ``gdr_retx`` where a job for the same PSN would
+be queued, so a go-back round numbers its jobs and lookups in PSN order.
+``gdr_sched_tx_order`` opens a place for the lookup in a table of 128
+(``HOLD_DEPTH``) and drives the number the push takes on
+``sched_retx_push_seq``. The lookup carries that number into every range it
+asks for (``hold`` in ``ort_range_t``). A range with ``hold.valid`` set
+takes the number of its place when it executes in pipeline B and no new
+one, so it goes to the WQE read and the framer ahead of every later job of
+its QP. A range that a response asks for has ``hold.valid`` clear and takes
+a new number when it executes.
+
+While a place is open, the retransmission at the head of the job queue
+waits at the WQE read if it belongs to the same QP and has a later number,
+and so does the new packet at the head of the new-packet queue at the
+transmit front. The range queue is never held, because a range that a place
+waits for can queue behind a younger range of the same QP. A range carries
+the old number of its place, so it can reach the re-read queue behind
+younger jobs of other QPs. The front therefore takes a re-read job whenever
+the new packet at the head waits, and a held new packet never holds back
+the range it waits for. The request
+table frees the place (``rdreq_sched_hold_done_valid`` with its number)
+once every range that carries it has passed the execute stage, kept or
+dropped, and it frees it at the end of a lookup that makes no range. A
+withdrawn range therefore never keeps its QP waiting. A held retransmission
+stops the whole job queue of ``gdr_retx`` for the time of the walk and the
+range's trip through pipeline B. A place is held by a lookup on its way to
+the request table (at most 32 queued and a few in the table's stages) or by
+a table entry until its ranges have executed (64 entries), so the 128
+places cannot all be taken.
+
+Job numbers are 12 bits wide (``ORDER_SEQ_W``), and every compare treats a
+number up to 2,047 ahead as later. A place must be freed before the
+numbering has moved 2,048 past it. The checker of ``gdr_sched_tx_holds``
+asserts this, and that every new place finds a free entry.
 
 Every piece of the scheduler's state that is indexed by cache slot belongs
 to the QP whose line the cache holds in that slot: the send-queue table entry
@@ -1366,7 +1403,9 @@ Three stages follow the execute stage:
 #. For a round started by holes, the unmarked positions are rotated so that
    bit 0 is the first PSN of the round and cut to the round's length. The
    vector goes to a queue of 16 searches. A lookup that was kept goes to the
-   lookup queue.
+   lookup queue four cycles later, the time the locator takes to make a
+   job, so jobs and lookups are announced in the order the execute stage
+   made them.
 
 The hole expander takes one search at a time and finds the first set bit of
 16 groups of 16 bits, then the first bit inside that group, one hole a
@@ -1506,8 +1545,9 @@ responses complete the request. The framer therefore asks the table by tag,
 in the cycle it takes a ``TXC_RETX`` READ or atomic, whether the request is
 still open (``framer_rdreq_open_tag``, ``rdreq_framer_open``, the same
 answer as the range check's open check). A request that has completed,
-failed or been killed, or whose whole resend an ACK has covered, is taken
-and discarded without a frame and is not counted. A range whose first
+failed or been killed, or that the acknowledged PSN has passed outside a
+sweep and before its last response, is taken and discarded without a frame
+and is not counted. A range whose first
 response has arrived while its request is still incomplete is not checked
 again there.
 
@@ -2183,6 +2223,27 @@ re-request needs no new PSN and no window space. For an atomic the one
 range is the atomic itself. A walk stops when its entry is freed, fails or
 is killed meanwhile.
 
+Once the acknowledged PSN has passed a request whose response is still
+incomplete (``acked`` set), only two causes may send its ranges: a
+timeout's sweep that looked it up (``swept``) and the commit of its last
+response (``drawn``). Otherwise the walk stops and the open check by tag
+answers no, so a range that a go-back asked for before the ACK is dropped
+at the range check or at the framer. A complete request that the
+acknowledged PSN has passed is never sent again.
+
+Every lookup carries the number of the place it holds in the transmit job
+order (``hold_seq``, `Transmit path`_). Stage 1 hands the number to the
+entry that the lookup walks, now or after a deferral, unless the entry
+still keeps an older number, and every range of the entry's current
+request carries it in ``hold``. ``gdr_read_req_hold`` counts each entry's
+ranges from the scheduler's take until ``gdr_retx`` reports them from the
+execute stage (``retx_rdreq_range_done_valid``), and frees the place with
+``rdreq_sched_hold_done_valid`` once the entry has nothing left to walk or
+offer and no range in flight. A lookup that walks no entry frees its place
+at stage 1. A sweep gives its one number to every entry it walks, so a
+number is freed only when its last holder lets it go, and at most one
+place is freed in a cycle.
+
 A lookup of a request whose response is complete but not acknowledged
 walks an empty bitmap, which gives the whole request as one range, and
 marks the entry ``resend``. The open check by tag then answers yes and the
@@ -2200,10 +2261,12 @@ Requests that are complete, failed, killed, held or waiting for their ACK
 are passed over, because a request below ``acked_psn`` must not be sent
 again whole. A single lookup from ``gdr_retx`` goes through in any cycle in
 which the sweep posts none, and a second sweep waits until the first one
-ends. The QP of a running sweep counts as walking (``walking``,
-``rdreq_retx_job_busy``), so the round that the timeout starts sends its
-first job only after the last range of the sweep has been made. A span of
-256 PSNs takes 64 cycles.
+ends. The lookups it posts have ``sweep`` set, which marks their entries
+``swept``, and the sweep ends with a close lookup that matches no entry and
+carries the sweep's number behind its last post. The QP of a running sweep
+counts as walking (``walking``, ``rdreq_retx_job_busy``), so the round that
+the timeout starts sends its first job only after the last range of the
+sweep has been made. A span of 256 PSNs takes 65 cycles.
 
 Stage 0 takes a lookup in any cycle and an event whenever the placement
 queue has room, and neither waits for room in the range queue. A walk that
@@ -2227,9 +2290,9 @@ because no done comes back.
 Modules
 -------
 
-The table is split into four modules besides the range walk.
+The table is split into five modules besides the range walk.
 ``gdr_read_req`` keeps the entry state in flops, the free list, retirement,
-the report queue and the cancel of killed placements. The other three read
+the report queue and the cancel of killed placements. The other four read
 the entry state it passes them as whole vectors.
 
 .. list-table:: Outstanding-request table modules
@@ -2245,6 +2308,10 @@ the entry state it passes them as whole vectors.
        by tag
    * - ``gdr_read_req_sweep``
      - The sweep of a timeout, split into single lookups in PSN order
+   * - ``gdr_read_req_hold``
+     - The place in the transmit job order that each entry keeps for its
+       ranges, the count of ranges between the scheduler and the execute
+       stage, and the release of places
    * - ``gdr_read_req_resp``
      - The three RAMs, the bitmap copy for the range check, stages 0 and 1
        of the response pipeline, the placement and walk queues and the range

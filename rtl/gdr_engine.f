@@ -49,6 +49,7 @@ rtl/read_req/gdr_read_req_walk.sv
 rtl/read_req/gdr_read_req_sweep.sv
 rtl/read_req/gdr_read_req_match.sv
 rtl/read_req/gdr_read_req_resp.sv
+rtl/read_req/gdr_read_req_hold.sv
 rtl/read_req/gdr_read_req.sv
 rtl/regs/gdr_regs_pkg.sv
 rtl/regs/gdr_regs_counters.sv
@@ -93,6 +94,7 @@ rtl/send_sched/gdr_sched_sq_table.sv
 rtl/send_sched/gdr_sched_tx_confirm.sv
 rtl/send_sched/gdr_sched_tx_fill.sv
 rtl/send_sched/gdr_sched_tx_marks.sv
+rtl/send_sched/gdr_sched_tx_holds.sv
 rtl/send_sched/gdr_sched_tx_order.sv
 rtl/send_sched/gdr_sched_tx_front.sv
 rtl/send_sched/gdr_sched_wqe_buf.sv

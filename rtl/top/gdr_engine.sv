@@ -309,6 +309,10 @@ module gdr_engine
   gdr_tx_job_t retx_sched_job;
   logic retx_sched_push_valid;
   logic [QPN_W-1:0] retx_sched_push_qpn;
+  logic retx_sched_push_hold;
+  logic [ORDER_SEQ_W-1:0] sched_retx_push_seq;
+  logic rdreq_sched_hold_done_valid;
+  logic [ORDER_SEQ_W-1:0] rdreq_sched_hold_done_seq;
   logic retx_sched_confirm_valid;
   logic [CONFIRM_TAG_W-1:0] retx_sched_confirm_tag;
   logic retx_sched_confirm_keep;
@@ -449,6 +453,8 @@ module gdr_engine
   logic retx_rdreq_lookup_valid;
   logic retx_rdreq_lookup_ready;
   gdr_read_req_pkg::ort_lookup_t retx_rdreq_lookup;
+  logic retx_rdreq_range_done_valid;
+  logic [ORT_W-1:0] retx_rdreq_range_done_entry;
   logic rdreq_retx_report_valid;
   logic rdreq_retx_report_ready;
   gdr_read_req_pkg::ort_report_t rdreq_retx_report;
@@ -996,6 +1002,8 @@ module gdr_engine
       .rdreq_sched_range_valid      (rdreq_sched_range_valid),
       .rdreq_sched_range_ready      (rdreq_sched_range_ready),
       .rdreq_sched_range            (rdreq_sched_range),
+      .rdreq_sched_hold_done_valid  (rdreq_sched_hold_done_valid),
+      .rdreq_sched_hold_done_seq    (rdreq_sched_hold_done_seq),
       .sched_rdreq_open_tag         (sched_rdreq_open_tag),
       .rdreq_sched_open             (rdreq_sched_open),
       .sched_rdreq_check_valid      (sched_rdreq_check_valid),
@@ -1038,7 +1046,9 @@ module gdr_engine
       .retx_sched_job_ready         (retx_sched_job_ready),
       .retx_sched_job               (retx_sched_job),
       .retx_sched_push_valid        (retx_sched_push_valid),
+      .retx_sched_push_hold         (retx_sched_push_hold),
       .retx_sched_push_qpn          (retx_sched_push_qpn),
+      .sched_retx_push_seq          (sched_retx_push_seq),
       .retx_sched_confirm_valid     (retx_sched_confirm_valid),
       .retx_sched_confirm_tag       (retx_sched_confirm_tag),
       .retx_sched_confirm_keep      (retx_sched_confirm_keep),
@@ -1481,6 +1491,8 @@ module gdr_engine
       .retx_sched_job            (retx_sched_job),
       .retx_sched_push_valid     (retx_sched_push_valid),
       .retx_sched_push_qpn       (retx_sched_push_qpn),
+      .retx_sched_push_hold      (retx_sched_push_hold),
+      .sched_retx_push_seq       (sched_retx_push_seq),
       .retx_sched_confirm_valid  (retx_sched_confirm_valid),
       .retx_sched_confirm_tag    (retx_sched_confirm_tag),
       .retx_sched_confirm_keep   (retx_sched_confirm_keep),
@@ -1509,6 +1521,8 @@ module gdr_engine
       .retx_rdreq_lookup_valid   (retx_rdreq_lookup_valid),
       .retx_rdreq_lookup_ready   (retx_rdreq_lookup_ready),
       .retx_rdreq_lookup         (retx_rdreq_lookup),
+      .retx_rdreq_range_done_valid(retx_rdreq_range_done_valid),
+      .retx_rdreq_range_done_entry(retx_rdreq_range_done_entry),
       .rdreq_retx_report_valid   (rdreq_retx_report_valid),
       .rdreq_retx_report_ready   (rdreq_retx_report_ready),
       .rdreq_retx_report         (rdreq_retx_report),
@@ -1566,6 +1580,10 @@ module gdr_engine
       .retx_rdreq_job_probe    (retx_rdreq_job_probe),
       .rdreq_retx_job_open     (rdreq_retx_job_open),
       .rdreq_retx_job_busy     (rdreq_retx_job_busy),
+      .retx_rdreq_range_done_valid(retx_rdreq_range_done_valid),
+      .retx_rdreq_range_done_entry(retx_rdreq_range_done_entry),
+      .rdreq_sched_hold_done_valid(rdreq_sched_hold_done_valid),
+      .rdreq_sched_hold_done_seq  (rdreq_sched_hold_done_seq),
       .retx_rdreq_kill_valid   (retx_rdreq_kill_valid),
       .retx_rdreq_kill_keep    (retx_rdreq_kill_keep),
       .retx_rdreq_kill_qpn     (retx_rdreq_kill_qpn),
