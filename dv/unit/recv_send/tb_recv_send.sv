@@ -73,6 +73,7 @@ module tb_recv_send;
   logic           [     TICKET_W-1:0]                  known_held;
   logic                                                xlate_fail_valid;
   logic           [     TICKET_W-1:0]                  xlate_fail_ticket;
+  logic           [        QPN_W-1:0]                  xlate_fail_qpn;
   logic           [              7:0]                  xlate_fail_status;
 
   assign known_ticket = known_hold ? known_held : u_seq.u_track.ticket_q;
@@ -96,6 +97,7 @@ module tb_recv_send;
       .place_rspseq_known_ticket (known_ticket),
       .place_rspseq_fail_valid   (xlate_fail_valid),
       .place_rspseq_fail_ticket  (xlate_fail_ticket),
+      .place_rspseq_fail_qpn     (xlate_fail_qpn),
       .place_rspseq_fail_status  (xlate_fail_status),
       .rspseq_ackgen_req_valid   (ack_valid),
       .rspseq_ackgen_req_ready   (1'b1),
@@ -742,6 +744,7 @@ module tb_recv_send;
     // The first fails, then the second is known
     xlate_fail_valid = 1'b1;
     xlate_fail_ticket = ticket;
+    xlate_fail_qpn = QPN_W'(q);
     xlate_fail_status = 8'(CQS_LOCAL_ACCESS);
     known_held = ticket + 1'b1;
     if (other_first) begin
@@ -923,6 +926,7 @@ module tb_recv_send;
     known_held = '0;
     xlate_fail_valid = 1'b0;
     xlate_fail_ticket = '0;
+    xlate_fail_qpn = '0;
     xlate_fail_status = '0;
     cpl_ready = 1'b1;
     parser_first = 0;
