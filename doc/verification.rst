@@ -1431,8 +1431,9 @@ Test plan
        READ response entry must read free, and 8 READs on another QP behind
        a lost one, the most one QP may hold, must be held with none refused
      - QP in error with reads in flight, DR-22
-     - Passes on the RTL (seed 1, CI form), after the test was changed for
-       the limit of eight held entries a QP (DR-25)
+     - Known issue since the transmit-order check keeps fewer waiting
+       events (a resend steps back within a round with no event that the
+       check accepts)
    * - ``read_corrupt``
      - READ responses damaged by the link: a bad CRC on the first, middle
        and last of five, a MAC error on a frame whose changed payload
@@ -2281,7 +2282,39 @@ from the model.
        draw exactly one access NAK naming its WRITE's PSN with ``cum_psn``
        one below it, no ACK covering it and no other NAK, and nothing may
        be written. RX_ACCESS_ERRORS and NAK_TX must equal the number of QPs
-     - Known issue
+     - Passes (seed 1, CI form)
+   * - ``recv_fail_burst``
+     - 16 and then 64 responder QPs (groups of 16, 64, 64 and 16 in the
+       full form) each take one WRITE only into a page whose page-table
+       entry is not valid, each followed on the wire by a good WRITE of
+       another QP, all let in back to back through the closed receive port.
+       Every failing QP must draw one access NAK naming its WRITE's PSN
+       with ``cum_psn`` one below it and no ACK covering it, and nothing may
+       be written. Every good WRITE must be placed and acknowledged.
+       RX_ACCESS_ERRORS, NAK_TX and QP_ERRORS of engine 1 must equal the
+       number of failures
+     - Passes (seed 1, CI form)
+   * - ``access_nak_cum``
+     - One responder QP takes WRITEs at p, p+1 and p+2, where p+1 fails
+       the region check (a bad ``rkey`` or a WRITE past the region's end).
+       Four forms: back to back, one idle cycle before p+2, p+2 absent, and
+       p as the last packet of a two-packet WRITE. p must be acknowledged
+       by an ACK or by the NAK's ``cum_psn``, exactly one access NAK must
+       name p+1 with ``cum_psn`` p, and engine 1's memory must match the
+       model after every case
+     - Passes (seed 1, CI form)
+   * - ``place_error_flood``
+     - Two waves of 8 responder QPs (four waves of 16 in the full form),
+       each holding one posted receive WQE, take a WRITE whose translation
+       fails in placement while 8 pairs keep writing both ways. Every
+       failing QP must reach the error state at both ends with its error
+       entries and one access NAK, every traffic WQE must complete,
+       RX_ACCESS_ERRORS and each engine's QP_ERRORS must equal the
+       failures, no transmit port may be silent for 10,000 cycles while
+       traffic runs and no receive beat may be held for 2,000 cycles. DMA
+       write errors are not injected, because the model does not predict
+       their outcome
+     - Passes (seed 1, CI form)
    * - ``sched_error_fetched``
      - 40 QPs (TIMER_TICK 16, ``timeout_ticks`` 50, retry limit 1,
        ``sq_log_size`` 3) whose peers are in ERROR ring eight WRITEs each,
@@ -2326,7 +2359,7 @@ from the model.
        fetch-and-add (10% of requests and 3% of answers lost, a peer that
        NAKs at each ``epsn``). The PSN of the traced QP may go back on the
        wire no more often than NAK_RX plus TIMEOUTS rose
-     - Known issue
+     - Passes (seed 1, CI form)
    * - ``retx_wire_order``
      - One QP cycling a 3-packet WRITE, a READ and a fetch-and-add at 1 KB
        MTU, with one first copy of PSN +2 or +4 (+0 to +5 in the full form)
