@@ -17,10 +17,11 @@ receives, waits out receiver-not-ready NAKs, flushes both queues of a QP in
 error, and keeps a QP whose context fill fails refused and reported until
 software resets it. It meets the throughput and both latency targets at
 the top level, and met the selective-recovery targets on a sample of 235
-dropped frames on the previous version's RTL. Five two-engine tests fail in their CI form and one more in its full form,
-none of them with data written where it must not be, but three of them see
-acknowledged packets sent again. Each is listed with its reason under
-"Known issues" below. The section "Not built
+dropped frames on an earlier version's RTL. Ten two-engine tests fail in
+their CI form and one more in its full form. Four of them see acknowledged
+packets sent again, and the two error-storm tests see a good WRITE lost
+and data written to memory that no message owns. Each is listed with its
+reason under "Known issues" below. The section "Not built
 in this version" of `doc/interface.rst` says what the engine does when
 asked for what is missing.
 
@@ -39,7 +40,14 @@ asked for what is missing.
   entries and two pending entries are kept for the scheduler's turns,
   confirms and missing ranges. A DESTROY's releases and a MODIFY's CFG reload issue only
   while the execute stages they write have room. A send waits only for the scheduler, and the
-  receive WQE fetch queue is not part of pipeline A's ready.
+  receive WQE fetch queue is not part of pipeline A's ready. Only received
+  packets wait for room in the sequence tracker's placement queue, so
+  placement's error events always pass a full one, and one more miss entry
+  and pending entry than a received packet may take are kept for the error
+  events of placement, the retransmission unit and the sequence tracker. A
+  QP command starts only while the receive queue has room for its flush,
+  and a MODIFY or LOAD is reported done once both pipelines use the new
+  CFG.
 - Responder sequence tracking over a 24-bit PSN window of 256: out-of-order
   packets accepted into a pool of 256 bitmaps of 256 bits, duplicates found
   against ePSN and the bitmap, ePSN moved over marked runs by a pipelined
@@ -80,8 +88,14 @@ asked for what is missing.
   limit, error flush, completion walker. A timeout re-requests the missing
   ranges of every open READ and atomic below the acknowledged PSN in one
   round. Every ACK that shows new marks
-  starts its hole round. A round's later jobs wait only for READ and
-  atomic lookups of their own QP. Retransmissions carry the QP's
+  starts its hole round. A READ or atomic lookup of a round takes its
+  number in its QP's job order when the round reaches its PSN, and the
+  scheduler holds the QP's later jobs until the lookup's ranges have
+  executed, so a round leaves in PSN order. While a place is held, the
+  head of the new-packet queue and of the retransmission job queue waits
+  for every QP behind it. Once an ACK covers an incomplete READ or atomic,
+  its ranges are asked again only by a timeout's round or by its own last
+  response. Retransmissions carry the QP's
   oldest unacknowledged PSN, a round sends again a READ or atomic whose
   response is complete while no ACK covers it, and RETX_PACKETS counts
   every resent request frame, READ and atomic resends included, when it
@@ -195,17 +209,22 @@ regress` runs it last. In simulation the RAM wrapper returns a poison word
 in every cycle but the one after a read, so a late use of read data fails
 on both builds.
 
-A fresh-clone run of `.ci/run` on this version's RTL, 8 cores with an
-empty HOME, beside `make regress`, ran make lint (passed, 77 s), make test
-(94 unit benches and two-engine tests passed, 10 listed known issues
-failed, and `recv_fail_many` failed, which this run showed and which was
-listed after it, 2,674 s), make elab (passed, 45 s) and make mutants-ci
-(41 of 49 rows ended when this version was landed: 37 killed, 2 proved
-equivalent, 2 survived as waived). `make regress TOP_BUILD_JOBS=3 JOBS=3`
-on the same RTL had not finished when this version was landed: every
-unit bench passed, and the five two-engine full forms that had ended
-passed (`error_assert_loopback`, `destroy_holes_rounds`,
-`sched_error_fetched_loopback`, `atomic_oldest_psn`, `destroy_holes`).
+A fresh-clone run of `.ci/run` on this version's RTL and bench, 6 of the 8
+cores with an empty HOME, ran make lint (passed, 79 s), make test (100 unit
+benches and two-engine tests passed, 8 listed known issues failed, and
+`read_error` and `send_msg_end` failed under the tightened transmit-order
+check, which were listed after the run, 2,736 s, so make test failed in
+that run), make elab (passed, 32 s)
+and make mutants-ci (passed, 1,539 s: 45 of 49 rows killed, 2 proved equivalent, 2 survived as waived). The mutant table was brought to the
+moved lines after that run's start, before its mutant stage. `make regress
+TOP_BUILD_JOBS=3 JOBS=3` ran on the previous version's RTL (this version's
+start): every unit bench and two-engine full form passed or failed as
+listed (94 passed, 11 listed known issues failed), with the throughput
+figures of the table below and the short recovery form at 24 dropped frames
+(retransmitted over dropped bytes 1.000, goodput 0.9983). Its last stage,
+`make test-macros`, was stopped during its build to give the cores to the
+CI run, so the macro build did not run. `make regress` was not run on this
+version's RTL, because it takes longer than the time left before landing.
 The two-engine bench drives the
 host-driver ports from one process per channel group, which cut its build
 from about 1,660 s to 770 s on 3 jobs and made it simulate about six times
@@ -224,9 +243,9 @@ figures.
 |---|---|---|---|
 | Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles in all eight samples, equal to the derived 26 | at most 48 | `make test` (`latency`) |
 | Receive latency, last beat of an in-order WRITE to first beat of its ACK (`ack_req` set, a page whose translation is cached, transmit port idle and ready) | 32 cycles in all eight samples, equal to the derived 32 (the ACK waits for the packet's translations) | at most 32 | `make test` (`latency`) |
-| Transmit throughput, 4 KB MTU, 256 QPs | 58.1 payload bytes a cycle over 16,000 cycles at the top level | at least 46.9 bytes a cycle | `make test` (`throughput`) |
-| Transmit throughput, 1 KB MTU, 256 QPs | 22.7 payload bytes a cycle over 16,000 cycles, limited by the 16 transmit records | none, a measurement | `make test` (`throughput`) |
-| Pipeline B slots for clients other than the parser under an ACK flood | 2 of 2 contended slots (100%); the flood now contends for pipeline B in only two slots, so the figure rests on a small sample | at least one in four | `make test` (`throughput`) |
+| Transmit throughput, 4 KB MTU, 256 QPs | 57.9 payload bytes a cycle over 16,000 cycles at the top level | at least 46.9 bytes a cycle | `make test` (`throughput`) |
+| Transmit throughput, 1 KB MTU, 256 QPs | 21.1 payload bytes a cycle over 16,000 cycles, limited by the 16 transmit records | none, a measurement | `make test` (`throughput`) |
+| Pipeline B slots for clients other than the parser under an ACK flood | 21 of 30 contended slots (70.0%) | at least one in four | `make test` (`throughput`) |
 | Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs, 1,048,576,000 payload bytes from engine 0 (RTL of the previous version's start) | retransmitted over dropped bytes 1.004 and goodput 99.91% of the lossless run (22,797,606 over 22,818,630 cycles) on 235 dropped data frames at seed 1; the frame check passed on both runs (511,787 and 512,089 frames) | at most 1.5; at least 97% | `make recovery SEEDS=1` built the model and ran the lossless run; the lossy run was started beside it on the same model with `dv/scripts/recovery.py --model build/test/two_engine/obj_dir/tb_top --runs lossy`, which then compared the two |
 | Retransmission protocol model | no error, liveness holds, after its change to the acknowledgment rule (state count not recorded); 741,569 states before it | pass | `make model` |
 | Context pipeline model | 630,077 states, no error, liveness holds, on the previous version; not run on this version | pass | `make model` |
@@ -272,22 +291,25 @@ forms) on this version unless a line says otherwise.
   set to a waiting ACK first. Both tests still failed with it, and
   `retx_hole_many_qps` stopped for good in the same way (no frame after
   cycle 36,924), so it was taken out too.
-- READs and atomics sent again after a covering ACK (`retx_wire_order`,
-  `retx_order_random`): with PSN +2 of a QP lost once, the go-back sends
-  the WRITE packets in order, but the READs and atomics of the round still
-  leave after the cumulative ACK covered them, and the peer answers with
-  more sequence NAKs (NAK_RX +4 where one loss should cost one). A READ or
-  atomic range takes its place in its QP's order only when it executes in
-  pipeline B, after the request table's walk, so a later PSN whose job was
-  queued before it can leave first. A change that numbered ranges when the
-  table offers them and confirmed them against the acknowledged PSN did
-  not cure `retx_wire_order` and made `read_set_responses` send a READ
-  again after its response was complete, so it was taken out. In random
-  go-back runs (`retx_order_random`, seed 1) a QP's PSN goes back more often than NAKs and timeouts start rounds.
-  The bench's Rule RX-1 check now also flags a covered READ or atomic that
-  is sent again while its response is incomplete outside a timeout's round,
-  so `read_set_responses` (one such resend with TIMEOUTS 0) and
-  `retx_goback_mix` (five with TIMEOUTS 3) fail for the same cause.
+- A READ or atomic sent again out of its round (`retx_wire_order`): with
+  PSN +2 of a QP lost once, the go-back sends +2 to +5 in order and an ACK
+  withdraws the rest of the round, but the atomic or READ at +0x17, sent
+  once before, leaves again after +5, and the peer answers with more
+  sequence NAKs (NAK_RX +4 where one loss should cost one). Not traced.
+  The runs with +4 lost pass, and so do `retx_order_random`,
+  `read_set_responses` and `retx_goback_mix`.
+- Resends that step back within a round (`read_error`, `send_msg_end`):
+  the transmit-order check now drops older waiting go-back and hole events
+  when an event starts a round, and with that a resend after a selective
+  NAK (`send_msg_end`, message-end pool full) or in a go-back of a QP
+  moved to error (`read_error`) steps back with no waiting event that
+  starts a round there. Both fail the same way on the previous version's
+  RTL, so this is not a change of the engine. Whether the requester or
+  the check is wrong was not traced.
+- ACKs dropped in a busy set, looped back (`loopback_set_acks`): an engine
+  looped back to itself with 12 QPs of one cache set sends PSNs again
+  about 15,700 transmit-idle cycles after a cumulative ACK covered them
+  (CACHE_DROP_MISS 13, TIMEOUTS 9), the same cause as the item above.
 - QP commands with work in flight (`destroy_inflight`): a DESTROY no
   longer waits for a turn or packet held in its own pending list
   (`destroy_holes` and `destroy_holes_rounds` pass in both forms), but when
@@ -295,23 +317,28 @@ forms) on this version unless a line says otherwise.
   with READs, atomics, parked SENDs and fetched receive WQEs in flight, the
   reused QP of engine 0 never answers its peer, the peer's entries end with
   status 4 and FLUSHED, memory differs from the model and the last
-  DESTROYs are not done. Not traced. By reading, an operation of the
-  destroyed QP that reads the line back after the final DESTROY could
-  write the old RSP and REQ over the new line (not confirmed). An operation that passes a DESTROY of
+  DESTROYs are not done. Not traced on the two-engine bench. A unit-bench
+  probe of the cache (not in the suite, because it fails) shows that an
+  operation waiting on a DESTROY reads the line back after the done, so a
+  line that software writes again after the done is shadowed by the cached
+  copy, which later writes its old RSP and REQ back. An operation that passes a DESTROY of
   a QP in RESET or ERROR executes after the DESTROY released the line's
   pool entries, and nothing asserts that it takes none.
 - Error storms (`error_storm` full form, `error_storm_loopback`): when a
-  QP sends WRITEs at PSNs p, p+1 and p+2 and p+1 fails the region check,
-  the responder's access NAK names p+1 but carries cum_psn p−1, so the
-  requester completes the good WRITE at p with status 3 and the WRITE is
-  never placed, and the WRITE at p+2 is placed in memory that no message
-  owns (traced on the frames of both tests, seed 1). Acknowledged PSNs
-  are also sent again after a timeout in the looped-back run. Not mended,
-  so errors on many QPs at once can lose and corrupt data on this
-  version. `error_storm_loopback` fails in its CI form on this version
-  (seed 1: status 3 on good WRITEs and writes to memory that no message
-  owns), and passed only on a build that also held a cache change that was
-  then taken out.
+  QP sends WRITEs at PSNs p, p+1 and p+2, the context cache can drop p's
+  HEAD before the responder's execute stage (a HEAD needs two pending
+  entries) and take the shorter p+1, which is then ahead of ePSN and fails
+  its region check. The access NAK names p+1 with cum_psn p−1, as the
+  specification gives for ePSN p, so the requester completes the good
+  WRITE at p with status 3 and it is never placed. With p and p+1 both
+  dropped, p+2 is taken ahead, borrows a bitmap and is placed in memory
+  that no message owns. Traced on `error_storm_loopback` at seed 1 with a
+  probe on the execute stage. Not mended, so errors on many QPs at once
+  can lose and corrupt data on this version. A mend would hold a failure
+  found ahead of ePSN until ePSN reaches it, which changes the access NAK
+  rule of the specification. An access NAK that gives a bitmap back now
+  takes its cum_psn from the bitmap, so it no longer carries a stale ePSN
+  while the advance past a marked run is on its way.
 - `small_stream_loss` (DR-44): one lost message of a stream of small WRITEs
   with immediate is not recovered by the SACK round alone. A resend reads
   its WQE and payload again from host memory, so the hole stays open about
@@ -328,13 +355,19 @@ forms) on this version unless a line says otherwise.
   before the four streams of its set end, where the test asks for 2,000.
   Its frame waits behind 51 frames of 4 KB, 32 of them in the scheduler's
   new-job queue, which is reserved by job count and not by payload bytes.
-- Found by reading, not tested: placement takes a packet from its track
-  queue only while its four-entry error queue has room, and that queue
-  drains only as `PA_ERROR` into pipeline A, whose ready includes room in
-  the sequence tracker's placement queue, so a burst of failing packets
-  could close a loop inside pipeline A (more than four placement retire
-  errors, such as DMA write errors, fill the error queue, then placement's
-  queues back up into the sequence tracker's placement queue). Timer expiries, confirms,
+- Found by reading, not tested: an atomic's `PA_ATOMIC_DONE` waits for
+  the READ response table's ready, so if table entries free only after
+  such events execute, pipeline A could stop for good (not traced). While
+  a READ or atomic lookup holds its QP's place in the job order, a
+  retransmission or range of another QP can leave ahead of an older first
+  copy of its own QP, and a lookup that finds its entry still keeping the
+  place of the entry's previous request frees its own place at once, so
+  its ranges can leave after later jobs of the QP. The RX-1 exemption for
+  a request the engine has taken and not answered has no time limit. The
+  refusal of a HEAD for room in the failure list can send selective NAKs
+  on other QPs during a storm of more than about 60 failures or
+  untranslated tickets, and RX_ACCESS_ERRORS also counts a failure of a QP
+  already in error, whose NAK is not sent. Timer expiries, confirms,
   retransmission turns and retired-request events still wait for room in
   queues they do not write, all drained outside both pipelines. The
   scheduler's turns need miss-entry room at issue although they hit, so confirms for
@@ -360,10 +393,7 @@ forms) on this version unless a line says otherwise.
   PSN can move back on the wire (allowed by the specification). A QP
   moved to RESET with WQEs left unsent holds no buffered WQEs but may stay
   pinned in the cache until DESTROY, and a stopped QP's give-back of its
-  buffered WQEs waits behind the round robin like other pokes. The receive
-  queue's command flush queue has no room count and relies on QP commands
-  running one at a time, and a MODIFY is reported done a few cycles before
-  its CFG reload reaches pipeline A's execute stage.
+  buffered WQEs waits behind the round robin like other pokes.
 - Not reproduced: `rsp_atomic_gate` (placement waiting on an atomic that
   cannot run) and `send_end_refused` (a SEND end refused for want of a
   message-end record) pass on the previous version too, so they do not
