@@ -317,11 +317,14 @@ forms) on this version unless a line says otherwise.
   with READs, atomics, parked SENDs and fetched receive WQEs in flight, the
   reused QP of engine 0 never answers its peer, the peer's entries end with
   status 4 and FLUSHED, memory differs from the model and the last
-  DESTROYs are not done. Not traced on the two-engine bench. A unit-bench
-  probe of the cache (not in the suite, because it fails) shows that an
-  operation waiting on a DESTROY reads the line back after the done, so a
-  line that software writes again after the done is shadowed by the cached
-  copy, which later writes its old RSP and REQ back. An operation that passes a DESTROY of
+  DESTROYs are not done. Traced with probes at seed 1: the send
+  scheduler's ready set counts the stopped QP as wanting turns, so the
+  eviction for its DESTROY waits the whole 4,096-cycle limit, and then the
+  ready set pokes the QP again. The poke waits on the DESTROY and reads the
+  old RESET line back after the done, so the line written again for reuse
+  is shadowed by the cached copy. Not mended. A ready set that neither
+  waits for nor pokes a stopped QP made the test pass in a build with
+  probes, which was not run on other tests. An operation that passes a DESTROY of
   a QP in RESET or ERROR executes after the DESTROY released the line's
   pool entries, and nothing asserts that it takes none.
 - Error storms (`error_storm` full form, `error_storm_loopback`): when a
