@@ -471,14 +471,15 @@ The context cache and the send scheduler were changed differently (see
 
 Whole engine
 ============
-``ABC_AREA=1 make synth`` ran to completion on the RTL of this version's
-start (main before this version's RTL changes). It keeps the hierarchy
+``ABC_AREA=1 make synth`` ran to completion on the RTL of commit 3a59f3e.
+It keeps the hierarchy
 (``SYNTH_HIERARCHICAL = 1``) and uses ABC's area script, because earlier runs
 with the speed script spent over three hours in ABC and were stopped without
 a netlist. The area script maps for area, so its slack is worse than a speed
 mapping would give. Yosys took 42 minutes with a peak of 5.4 GB, and the
 timing step 24 minutes with a peak of about 11.9 GB, with simulator builds
-sharing the machine. The RTL changes of this version were not synthesized.
+sharing the machine. The RTL changes since that commit were not
+synthesized.
 
 .. list-table:: Whole-engine timing before placement, slow corner, area mapping
    :header-rows: 1
@@ -668,13 +669,13 @@ logic that only an RTL change shortens.
 
 The whole engine therefore misses the 533 MHz clock before placement by
 more than one period. The run before it (next section) was killed in its
-timing step, and this one is the second attempt on this version's RTL, so
-the miss is listed as a known issue with this figure.
+timing step, and this one is the second attempt at the clock, so the miss
+is listed as a known issue with this figure.
 
 Earlier runs
 ------------
 
-The run before, on the same RTL, was killed by the kernel for want of
+The run before, on the RTL of commit 532e016, was killed by the kernel for want of
 memory in its timing step (OpenROAD 11.8 GB beside two simulator builds),
 after it had printed −2,367.1 ps register to register (the ready set's
 ``evict_slot`` to a ``u_grant`` tile), −15,561,399.8 ps total, 2,356,930

@@ -2170,8 +2170,8 @@ the new-job queue is full. In each of 20 rounds the limited QP is released
 some cycles after its packet ended, and its turn must be taken at most 120
 cycles later (two places of the new-job queue and 20 cycles). A second case
 names a slot for eviction before its WQE lands, and its one turn must be
-taken at most 120 cycles after the landing. On the ready set of this
-version's start the released turn waited 147 to 187 cycles and the
+taken at most 120 cycles after the landing. On the ready set of commit
+532e016 the released turn waited 147 to 187 cycles and the
 victim's 245, and both cases fail. With the release queue and the short
 turn queue the worst released turn waits 98 cycles (``sched_ready``, seed
 1).
@@ -2399,16 +2399,14 @@ once, and ``TOP_OPTIONS`` adds build options, for example
 ``TOP_OPTIONS="+define+TB_ONLY +define+TB_WITH_RESPONDER"`` for a shorter
 build that holds only the tests of those files.
 
-On the previous version ``make test-macros``, run by ``make regress`` at
-seed 1, passed 56 two-engine tests, among them every READ and atomic test
-and ``ram_read_data``. On this version its run had not finished when the
-version was landed.
+On commit fc3dfff ``make test-macros``, run by ``make regress`` at seed 1,
+passed 75 two-engine tests, among them every READ and atomic test and
+``ram_read_data``, and failed none but the listed known issues.
 
-``make test-macros`` is not part of CI. Today's CI takes about 20 minutes
-on 8 cores, of which about 12 are the two-engine build. A second
-two-engine build of about the same length, with its simulations, would
-take CI past the half hour it must fit on 8 cores and past two hours on
-2 cores. ``make regress`` runs it after the full forms.
+``make test-macros`` is not part of CI. CI already takes about 50
+minutes on 6 cores (2,957 s on commit fc3dfff), past the half hour it
+aims at on 8 cores, and a second two-engine build with its simulations
+would add to that and put the two hours on 2 cores at risk. ``make regress`` runs it after the full forms.
 
 Mutations
 =========

@@ -17,7 +17,7 @@ receives, waits out receiver-not-ready NAKs, flushes both queues of a QP in
 error, and keeps a QP whose context fill fails refused and reported until
 software resets it. It meets the throughput and both latency targets at
 the top level, and met the selective-recovery targets on a sample of 235
-dropped frames on an earlier version's RTL. Ten two-engine tests fail in
+dropped frames on the RTL of commit 5646092. Ten two-engine tests fail in
 their CI form and one more in its full form. Four of them see acknowledged
 packets sent again, and the two error-storm tests see a good WRITE lost
 and data written to memory that no message owns. Each is listed with its
@@ -246,10 +246,10 @@ figures.
 | Transmit throughput, 4 KB MTU, 256 QPs | 57.9 payload bytes a cycle over 16,000 cycles at the top level | at least 46.9 bytes a cycle | `make test` (`throughput`) |
 | Transmit throughput, 1 KB MTU, 256 QPs | 21.1 payload bytes a cycle over 16,000 cycles, limited by the 16 transmit records | none, a measurement | `make test` (`throughput`) |
 | Pipeline B slots for clients other than the parser under an ACK flood | 21 of 30 contended slots (70.0%) | at least one in four | `make test` (`throughput`) |
-| Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs, 1,048,576,000 payload bytes from engine 0 (RTL of the previous version's start) | retransmitted over dropped bytes 1.004 and goodput 99.91% of the lossless run (22,797,606 over 22,818,630 cycles) on 235 dropped data frames at seed 1; the frame check passed on both runs (511,787 and 512,089 frames) | at most 1.5; at least 97% | `make recovery SEEDS=1` built the model and ran the lossless run; the lossy run was started beside it on the same model with `dv/scripts/recovery.py --model build/test/two_engine/obj_dir/tb_top --runs lossy`, which then compared the two |
-| Retransmission protocol model | no error, liveness holds, after its change to the acknowledgment rule (state count not recorded); 741,569 states before it | pass | `make model` |
-| Context pipeline model | 630,077 states, no error, liveness holds, on the previous version; not run on this version | pass | `make model` |
-| Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of this version's start) | −2,102.7 ps register to register (the cache's slot report `ctx_sched_slot` to a rate limiter grant tile), total −16,919,180.8 ps, 40,779 failing endpoints, 2,390,096 cells and 1,146 macros; ports within budget; failing endpoints by unit in `doc/synthesis.rst`; this version's RTL changes not synthesized | no negative slack | `ABC_AREA=1 make synth` |
+| Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs, 1,048,576,000 payload bytes from engine 0 (RTL of commit 5646092) | retransmitted over dropped bytes 1.004 and goodput 99.91% of the lossless run (22,797,606 over 22,818,630 cycles) on 235 dropped data frames at seed 1; the frame check passed on both runs (511,787 and 512,089 frames) | at most 1.5; at least 97% | `make recovery SEEDS=1` built the model and ran the lossless run; the lossy run was started beside it on the same model with `dv/scripts/recovery.py --model build/test/two_engine/obj_dir/tb_top --runs lossy`, which then compared the two |
+| Retransmission protocol model (models of commit fc3dfff) | 987,633 states, no error, liveness holds | pass | `make model` |
+| Context pipeline model (models of commit fc3dfff) | 630,077 states, no error, liveness holds | pass | `make model` |
+| Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of commit 3a59f3e) | −2,102.7 ps register to register (the cache's slot report `ctx_sched_slot` to a rate limiter grant tile), total −16,919,180.8 ps, 40,779 failing endpoints, 2,390,096 cells and 1,146 macros; ports within budget; failing endpoints by unit in `doc/synthesis.rst`; the RTL changes since that commit not synthesized | no negative slack | `ABC_AREA=1 make synth` |
 | Setup slack at 1,875 ps, slow corner, `gdr_rdat_table` alone after its pick tree (earlier version) | −127.8 ps register to register, −309.2 ps worst (a port path), 745 failing endpoints | no negative slack | `make synth SYN_TOP=gdr_rdat_table` |
 | Setup slack at 1,875 ps, slow corner, `gdr_ctx_cache` alone before placement (earlier version) | −2,634.5 ps worst, −1,850.6 ps register to register, 4,815 failing endpoints (without the LRU rewrite) | no negative slack | `make synth SYN_TOP=gdr_ctx_cache` |
 | Setup slack at 1,875 ps, slow corner, unit by unit before placement (earlier version) | `gdr_crc32_512` +350.5 ps; the other units negative, worst `gdr_rsp_seq` −1,250.3 ps on a port path (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
@@ -303,8 +303,8 @@ forms) on this version unless a line says otherwise.
   when an event starts a round, and with that a resend after a selective
   NAK (`send_msg_end`, message-end pool full) or in a go-back of a QP
   moved to error (`read_error`) steps back with no waiting event that
-  starts a round there. Both fail the same way on the previous version's
-  RTL, so this is not a change of the engine. Whether the requester or
+  starts a round there. Both fail the same way on the RTL of commit
+  86db7eb, so this is not a change of the engine. Whether the requester or
   the check is wrong was not traced.
 - ACKs dropped in a busy set, looped back (`loopback_set_acks`): an engine
   looped back to itself with 12 QPs of one cache set sends PSNs again
@@ -399,7 +399,7 @@ forms) on this version unless a line says otherwise.
   buffered WQEs waits behind the round robin like other pokes.
 - Not reproduced: `rsp_atomic_gate` (placement waiting on an atomic that
   cannot run) and `send_end_refused` (a SEND end refused for want of a
-  message-end record) pass on the previous version too, so they do not
+  message-end record) pass on the RTL of commit 5646092 too, so they do not
   show that the faults they aim at are gone. The fixes have unit-bench
   cases that fail without them.
 - SEND: a SEND ahead of ePSN whose receive WQE read has not been issued is
@@ -415,11 +415,11 @@ forms) on this version unless a line says otherwise.
   no test (it needs 50 million cycles).
 - Timing: the whole engine misses the 533 MHz clock before placement by
   more than one period, −2,102.7 ps register to register with 40,779
-  failing endpoints (`ABC_AREA=1 make synth` on this version's start RTL,
+  failing endpoints (`ABC_AREA=1 make synth` on the RTL of commit 3a59f3e,
   `doc/synthesis.rst`). The worst paths run from registers that drive wide
   arrays of RAM tiles (the cache's slot report into the ready set and the
   rate limiter's grant tiles, the transmit link RAM into the transmit cell
-  data). No failing path was fixed, and this version's RTL changes were not
-  timed. `make pnr` does not exist, so no layout has run.
+  data). No failing path was fixed, and the RTL changes since that commit
+  were not timed. `make pnr` does not exist, so no layout has run.
 - `make coverage` and `make formal` do not exist, so coverage and formal
   proofs are not run, and neither are the remaining sign-off targets.
