@@ -32,12 +32,46 @@ module gdr_sched_ready_chk
     input turn_t              ready_turn,
     input logic               doorbell_pin,
     input logic               ctx_sched_slot_valid,
-    input logic  [SLOT_W-1:0] ctx_sched_slot
+    input logic  [SLOT_W-1:0] ctx_sched_slot,
+    input logic  [ SLOTS-1:0] stopped,
+    input logic               evict_busy,
+    input logic               evict_hold,
+    input logic               flush_take,
+    input logic               repoke_push,
+    input logic               ctx_sched_wb_valid,
+    input logic  [SLOT_W-1:0] ctx_sched_wb_slot,
+    input logic               exec_db_valid,
+    input logic  [SLOT_W-1:0] exec_db_slot,
+    input logic               exec_stop_valid,
+    input logic  [SLOT_W-1:0] exec_stop_slot,
+    input logic               exec_stop
 );
 
-  logic checks_off;
+  logic               checks_off;
+  logic [SLOTS-1:0]   retired;
+  logic               evict_waiting;
 
   assign checks_off = !rst_n;
+  assign evict_waiting = evict_busy && !evict_hold;
+
+  // Mark each slot flushed while stopped, until something of its QP arrives or the slot
+  // changes hands
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retired <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if ((ctx_sched_slot_valid && ctx_sched_slot == SLOT_W'(s)) ||
+            (ctx_sched_wb_valid && ctx_sched_wb_slot == SLOT_W'(s)) ||
+            (exec_db_valid && exec_db_slot == SLOT_W'(s)) ||
+            (exec_stop_valid && !exec_stop && exec_stop_slot == SLOT_W'(s))) begin
+          retired[s] <= 1'b0;
+        end else if (flush_take && stopped[s] && evict_slot == SLOT_W'(s)) begin
+          retired[s] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // One turn read a cycle, never for a slot with a turn in flight
   one_read :
@@ -83,6 +117,23 @@ module gdr_sched_ready_chk
   assert property (@(posedge clk) disable iff (checks_off)
       turn_stalled && turn_queued |->
       !(first_take || turn_take || bypass || poke_take));
+
+  // A stopped slot is flushed without waiting for a packet, and nothing of its QP is issued
+  // after the flush
+  stopped_not_waited :
+  assert property (@(posedge clk) disable iff (checks_off)
+      evict_waiting && stopped[evict_slot] |=> ##[0:1] !evict_waiting);
+
+  retired_no_repoke :
+  assert property (@(posedge clk) disable iff (checks_off)
+      repoke_push |-> !retired[evict_slot]);
+
+  retired_no_turn :
+  assert property (@(posedge clk) disable iff (checks_off)
+      (first_take || turn_take || bypass || poke_take) |-> !retired[rd_slot]);
+
+  stopped_flush_seen :
+  cover property (@(posedge clk) disable iff (checks_off) flush_take && stopped[evict_slot]);
 
   handover_idle :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -131,5 +182,17 @@ bind gdr_sched_ready gdr_sched_ready_chk u_gdr_sched_ready_chk (
     .ready_turn          (ready_turn),
     .doorbell_pin        (doorbell_pin),
     .ctx_sched_slot_valid(ctx_sched_slot_valid),
-    .ctx_sched_slot      (ctx_sched_slot)
+    .ctx_sched_slot      (ctx_sched_slot),
+    .stopped             (stopped),
+    .evict_busy          (evict_busy),
+    .evict_hold          (evict_hold),
+    .flush_take          (flush_take),
+    .repoke_push         (repoke_push),
+    .ctx_sched_wb_valid  (ctx_sched_wb_valid),
+    .ctx_sched_wb_slot   (ctx_sched_wb_slot),
+    .exec_db_valid       (exec_db_valid),
+    .exec_db_slot        (exec_db_slot),
+    .exec_stop_valid     (exec_stop_valid),
+    .exec_stop_slot      (exec_stop_slot),
+    .exec_stop           (exec_stop)
 );

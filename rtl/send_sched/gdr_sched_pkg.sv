@@ -404,6 +404,7 @@ package gdr_sched_pkg;
     logic direct_idle;
     logic evict_inflight;
     logic evict_qpn_known;
+    logic evict_stopped;
     logic turn_retx;
     logic pin_desired;
     logic wb_pinned;

@@ -102,9 +102,9 @@ module gdr_sched_ready
     gdr_rate_grant_t grant;
   } granted_turn_t;
 
-  // Eviction steps: read the QPN, let a slot without a packet in flight send one more, wait
-  // for that packet, flush, then after a delay poke the QP so that it is fetched again wherever
-  // the cache puts it
+  // Eviction steps: read the QPN, let a live slot without a packet in flight send one more, wait
+  // for that packet, flush, then after a delay poke a live QP so that it is fetched again
+  // wherever the cache puts it
   typedef enum logic [2:0] {
     EVICT_IDLE  = 3'd0,
     EVICT_READ  = 3'd1,
@@ -139,6 +139,7 @@ module gdr_sched_ready
   logic          [          SLOTS-1:0] stopped;
   logic          [          SLOTS-1:0] give_back;
   logic          [          SLOTS-1:0] evicting;
+  logic          [          SLOTS-1:0] evict_quiet;
   logic          [          SLOTS-1:0] ready;
   logic          [          SLOTS-1:0] ready_open;
   logic          [          SLOTS-1:0] desired;
@@ -297,6 +298,8 @@ module gdr_sched_ready
     );
 
     assign evicting[g*SLOT_GROUP+:SLOT_GROUP] = evict_hold && group.evict[g] ? select.evict : '0;
+    assign evict_quiet[g*SLOT_GROUP+:SLOT_GROUP] =
+        evict_busy && read.evict_stopped && group.evict[g] ? select.evict : '0;
   end
 
   // Gather the flags read at one slot from its group
@@ -335,7 +338,7 @@ module gdr_sched_ready
   ) u_poke_pick (
       .clk       (clk),
       .rst_n     (rst_n),
-      .request   (((poke_want & {SLOTS{poke_room}}) | give_back) & ~block),
+      .request   (((poke_want & {SLOTS{poke_room}}) | give_back) & ~block & ~evict_quiet),
       .take      (poke_take),
       .pick_valid(poke_pick_valid),
       .pick_index(poke_pick)
@@ -588,11 +591,13 @@ module gdr_sched_ready
   // at once lets five busy QPs of one set take turns at the four ways without any of them
   // sending, so a slot without a packet in flight keeps its turns until it starts one, its REQ
   // no longer wants a turn, or EVICT_WAIT_LIMIT cycles pass.
+  // A stopped slot is dropped at once. Its REQ can still want a turn (a QP moved to RESET keeps
+  // its REQ), and it will never send, so waiting for it only delays a DESTROY.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evict_wanted <= 1'b0;
     end else begin
-      evict_wanted <= wants[evict_slot];
+      evict_wanted <= wants[evict_slot] && !stopped[evict_slot];
     end
   end
 
@@ -613,7 +618,7 @@ module gdr_sched_ready
           end
         end
         EVICT_READ: begin
-          evict_state <= read.evict_inflight ? EVICT_FLUSH : EVICT_WAIT;
+          evict_state <= read.evict_inflight || read.evict_stopped ? EVICT_FLUSH : EVICT_WAIT;
           evict_qpn   <= turn_qpn_s1;
           evict_known <= read.evict_qpn_known;
           evict_wait  <= EVICT_WAIT_W'(EVICT_WAIT_LIMIT);
@@ -624,9 +629,11 @@ module gdr_sched_ready
             evict_state <= EVICT_FLUSH;
           end
         end
+        // Poke no stopped QP after its flush. The eviction may be a DESTROY's, and a poke
+        // behind it would read the retired line back into the cache.
         EVICT_FLUSH: begin
           if (flush_take) begin
-            evict_state <= evict_known ? EVICT_DELAY : EVICT_IDLE;
+            evict_state <= evict_known && !read.evict_stopped ? EVICT_DELAY : EVICT_IDLE;
             evict_delay <= REPOKE_W'(REPOKE_DELAY);
           end
         end

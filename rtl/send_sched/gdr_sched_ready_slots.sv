@@ -95,6 +95,7 @@ module gdr_sched_ready_slots
   assign read.direct_idle = |(idle & direct_hot);
   assign read.evict_inflight = |(flags.inflight & evict_hot);
   assign read.evict_qpn_known = |(flags.qpn_known & evict_hot);
+  assign read.evict_stopped = |(flags.stopped & evict_hot);
   assign read.turn_retx = |(flags.retx & turn_hot);
   assign read.pin_desired = |(desired & pin_hot);
   assign read.wb_pinned = |(flags.pinned & kept & wb_hot);

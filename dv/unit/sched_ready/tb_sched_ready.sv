@@ -13,6 +13,10 @@ module tb_sched_ready;
   localparam int SETTLE_CYCLES = 400;
   localparam int ROUNDS = 20;
 
+  // The ready set's own limits, and how long to watch for a poke after a flush
+  localparam int EVICT_LIMIT = 4096;
+  localparam int REPOKE_WATCH = 32 + 4 * CREDIT_GAP;
+
   // A released slot reaches pipeline B within two places of the new-job queue
   localparam int RELEASE_LIMIT = 2 * CREDIT_GAP + 20;
 
@@ -39,6 +43,8 @@ module tb_sched_ready;
   logic                         done_valid;
   logic            [SLOT_W-1:0] done_slot;
   logic                         release_valid;
+  logic                         stop_valid;
+  logic            [SLOT_W-1:0] stop_slot;
   logic            [SLOT_W-1:0] release_slot;
   logic                         evict_req_valid;
   logic                         evict_req_ready;
@@ -77,9 +83,9 @@ module tb_sched_ready;
       .exec_direct_turn         ('0),
       .exec_retx_done_valid     (1'b0),
       .exec_retx_done_slot      ('0),
-      .exec_stop_valid          (1'b0),
-      .exec_stop_slot           ('0),
-      .exec_stop                (1'b0),
+      .exec_stop_valid          (stop_valid),
+      .exec_stop_slot           (stop_slot),
+      .exec_stop                (1'b1),
       .exec_fence_valid         (1'b0),
       .exec_timer_wait_valid    (1'b0),
       .exec_atomic_wait_valid   (1'b0),
@@ -253,6 +259,14 @@ module tb_sched_ready;
     $display("tb_sched_ready: limited QP's turn at most %0d cycles after its release", worst);
   endtask
 
+  // Name a slot on the cache's eviction request until the ready set takes it
+  task automatic request_eviction(int qp);
+    evict_req_valid <= 1'b1;
+    evict_req_slot  <= slot_of(qp);
+    do @(posedge clk); while (!evict_req_ready);
+    evict_req_valid <= 1'b0;
+  endtask
+
   // A slot the cache waits for sends its one packet ahead of the busy QPs
   task automatic test_evict_first();
     int victim;
@@ -262,10 +276,7 @@ module tb_sched_ready;
     victim = BUSY + 1;
     $display("tb_sched_ready: eviction of a slot whose WQE lands while the busy QPs wait");
     write_back(victim, 1'b0);
-    evict_req_valid <= 1'b1;
-    evict_req_slot  <= slot_of(victim);
-    do @(posedge clk); while (!evict_req_ready);
-    evict_req_valid <= 1'b0;
+    request_eviction(victim);
     repeat (CREDIT_GAP) @(posedge clk);
     count  = taken_count[slot_of(victim)];
     landed = cycle;
@@ -277,6 +288,48 @@ module tb_sched_ready;
     check(waited <= RELEASE_LIMIT, $sformatf(
           "victim's turn taken %0d cycles after its WQE landed, at most %0d", waited, RELEASE_LIMIT
           ));
+  endtask
+
+  // Report an operation that finds the QP out of READY
+  task automatic report_stopped(int qp);
+    stop_valid <= 1'b1;
+    stop_slot  <= slot_of(qp);
+    @(posedge clk);
+    stop_valid <= 1'b0;
+  endtask
+
+  // A QP moved to RESET keeps a REQ that wants a turn. Its eviction must not wait for a packet
+  // that never comes, and nothing of the QP may follow the flush, since a DESTROY may be
+  // removing its line.
+  task automatic test_evict_stopped();
+    int stopped_qp;
+    longint asked;
+    longint flushed;
+    longint seen_at;
+    stopped_qp = BUSY + 2;
+    $display("tb_sched_ready: eviction of a stopped QP whose REQ still wants a turn");
+    write_back(stopped_qp, 1'b0);
+    report_stopped(stopped_qp);
+    repeat (CREDIT_GAP) @(posedge clk);
+
+    asked = cycle;
+    request_eviction(stopped_qp);
+    while (!(flush_valid && flush_ready) && cycle < asked + 2 * EVICT_LIMIT) @(posedge clk);
+    flushed = cycle;
+    check(flush_valid && flushed - asked <= 20, $sformatf(
+          "stopped QP flushed %0d cycles after the eviction request, at most 20", flushed - asked));
+    check(flush.qpn == qpn_of(stopped_qp), "flush names the stopped QP");
+    @(posedge clk);
+
+    seen_at = 0;
+    while (cycle < flushed + REPOKE_WATCH) begin
+      if (u_dut.turn_push && u_dut.turn_q_in.turn.qpn == qpn_of(stopped_qp) && seen_at == 0) begin
+        seen_at = cycle;
+      end
+      @(posedge clk);
+    end
+    check(seen_at == 0, $sformatf(
+          "no turn or poke for the stopped QP after its flush (one queued at cycle %0d)", seen_at));
   endtask
 
   initial begin
@@ -292,6 +345,8 @@ module tb_sched_ready;
     done_slot = '0;
     release_valid = 1'b0;
     release_slot = '0;
+    stop_valid = 1'b0;
+    stop_slot = '0;
     evict_req_valid = 1'b0;
     evict_req_slot = '0;
     foreach (taken_count[s]) taken_count[s] = 0;
@@ -302,6 +357,7 @@ module tb_sched_ready;
 
     test_release_first();
     test_evict_first();
+    test_evict_stopped();
 
     $display("tb_sched_ready: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_sched_ready: failed");
