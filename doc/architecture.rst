@@ -551,11 +551,13 @@ scheduler drops that QP from the ready set after its current packet and
 releases its pin. The waiting miss is retried as soon as the pin is
 released, and it takes the way. The QP returns to the ready set when a later
 write of its REQ or a doorbell makes it ready again.
+About 32 cycles after the flush, the ready set issues a refetch poke for the
+QP, so that a live QP fetches its WQEs again wherever the cache puts it.
 Its wake event waits until the miss that displaced it has taken the way,
 then misses and refills like any other event.
 
-A QP that has no packet in flight when it is named keeps its turns until it
-starts one, stops wanting turns, or 4,096 cycles pass, and it is dropped
+A live QP that has no packet in flight when it is named keeps its turns
+until it starts one, stops wanting turns, or 4,096 cycles pass, and it is dropped
 after that packet. Its next turn is read ahead of the round robin, so the
 waiting miss does not also wait for the other ready QPs. A QP refilled a moment earlier is still fetching its
 WQEs, and if it were dropped at once, five busy QPs of one set could take
@@ -566,6 +568,16 @@ have passed, so one waiting miss costs one QP its way. A miss is therefore
 served in bounded time. This closes the case of four busy senders locking a
 fifth QP out of their set, which the second design review raised (DR-17 in
 *Geldrop-RDMA Design Review*).
+
+A stopped QP (as defined under `Transmit path`_) is handled differently,
+because a DESTROY releases its slot through the same request. Its REQ can
+still want turns, as that of a QP moved to RESET does, but it will send
+nothing more, so it is flushed as soon as no packet of it is in flight. Its
+refetch pokes are held while the eviction runs, and no poke follows the
+flush. The slot then stays blocked until it changes hands or a write-back or
+doorbell of the QP arrives. Nothing of the ready set therefore reaches the
+cache for the QP after its DESTROY, and the line you write again for reuse
+is read at the QP's first doorbell.
 
 QP commands
 -----------

@@ -2029,7 +2029,11 @@ BUSY is ignored, and so is command code 3.
        entries and READ response entries) is returned, and RSP and REQ are
        cleared of them. A QP in READY keeps them. Every pin on the slot then
        drains. A QP in the scheduler's ready set is released after its
-       current packet. RSP, REC and REQ are written back if they changed
+       current packet, and a QP out of READY or in error is released as
+       soon as it has no packet in flight. The scheduler issues nothing
+       more for a released QP that is out of READY or in error, so only
+       the QP's own packets, doorbells and timer expiries read its line
+       again. RSP, REC and REQ are written back if they changed
        since the line was read, and the line is removed from the cache.
        Done after the write-back's response, or at once when nothing needed
        writing. The waiting operations then read the line again and run.
@@ -2152,7 +2156,13 @@ A command does not stop traffic. Packets, doorbells and timer expiries that
 arrive for the QP during or after a DESTROY find it missing and read the
 line again, so DESTROY alone loses nothing. To retire a QP, write ``state``
 RESET (or ERROR) into CFG and issue MODIFY, wait until the peer has stopped,
-then issue DESTROY. To reuse it, write the whole line again. After a MODIFY
+then issue DESTROY. To reuse it, write the whole line again. A QP that had
+packets outstanding at the MODIFY keeps its timer entry until the entry
+expires, up to ``timeout_ticks`` ticks after the MODIFY. An expiry after the
+DESTROY reads the old line back into the cache, where it hides the line you
+write for reuse, so wait that long before you issue DESTROY. A QP moved to
+ERROR writes its flush completions at that expiry, so you can wait for them
+instead. After a MODIFY
 from RESET to READY, ring the send and receive doorbells again (the same
 producer indices are enough), because those rung in RESET were ignored.
 
