@@ -21,6 +21,7 @@ rtl/chk/gdr_regs_counters_chk.sv
 rtl/chk/gdr_retx_chk.sv
 rtl/chk/gdr_retx_locate_chk.sv
 rtl/chk/gdr_rsp_seq_chk.sv
+rtl/chk/gdr_rsp_exec_chk.sv
 rtl/chk/gdr_rsp_msgend_chk.sv
 rtl/chk/gdr_rsp_track_chk.sv
 rtl/chk/gdr_rsp_sack_chk.sv

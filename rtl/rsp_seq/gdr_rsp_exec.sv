@@ -270,6 +270,8 @@ module gdr_rsp_exec
   logic head_duplicate;
   logic head_outside;
   logic head_new;
+  logic head_refused;
+  logic head_refused_ahead;
   logic head_invalid;
   logic head_access_fail;
   logic head_checked;
@@ -297,11 +299,18 @@ module gdr_rsp_exec
   assign head_duplicate = head_eval && usable && psn_behind && !(op_read && !prot_ok);
   assign head_outside = head_eval && usable && !psn_in_order && !psn_ahead && !psn_behind;
   assign head_new = head_eval && usable && (psn_in_order || psn_ahead);
-  assign head_invalid = head_new && (!request_valid || (op_send && recv_exec_loaded && recv_exec_overflow));
-  assign head_access_fail = (head_new && request_valid && !prot_ok) ||
+  assign head_refused = head_new && (!request_valid || !prot_ok ||
+      (op_send && recv_exec_loaded && recv_exec_overflow));
+  // A request ahead of ePSN that fails steps 3 to 5 or 9 is dropped like
+  // one that finds no bitmap. The requester sends it again for the hole,
+  // and it is refused when it arrives at ePSN, so every request before it
+  // still lands and completes.
+  assign head_refused_ahead = head_refused && psn_ahead;
+  assign head_invalid = head_new && psn_in_order &&
+      (!request_valid || (op_send && recv_exec_loaded && recv_exec_overflow));
+  assign head_access_fail = (head_new && psn_in_order && request_valid && !prot_ok) ||
       (head_eval && usable && psn_behind && op_read && !prot_ok);
-  assign head_checked = head_new && request_valid && prot_ok &&
-      !(op_send && recv_exec_loaded && recv_exec_overflow);
+  assign head_checked = head_new && !head_refused;
   assign head_room = psn_in_order || held || track_exec_handle_valid;
   assign head_ahead = head_checked && psn_ahead && !head_room;
   assign head_end_ahead = psn_ahead && op_needs_record;
@@ -332,7 +341,7 @@ module gdr_rsp_exec
   assign duplicate_read_drop = head_duplicate && op_read && !rdat_exec_room_ahead;
   assign duplicate_atomic = head_duplicate && op_atomic && rdat_exec_done_found;
   assign duplicate_silent = duplicate_read_drop || (head_duplicate && op_atomic && !rdat_exec_done_found);
-  assign seq_nak = head_ahead && !rsp.nak_sent;
+  assign seq_nak = (head_ahead || (head_refused_ahead && !held)) && !rsp.nak_sent;
 
   // A SEND whose receive WQE is being read waits in a lane with every later
   // packet of its QP, and the lane is replayed when a WQE of the QP is
@@ -666,7 +675,7 @@ module gdr_rsp_exec
     post.drop_window = head_outside;
     post.duplicate = head_duplicate;
     post.drop_qp_state = head_closed;
-    post.drop_no_bitmap = head_ahead;
+    post.drop_no_bitmap = head_ahead || head_refused_ahead;
     post.drop_resource = head_resource || head_no_record || head_fetching || duplicate_read_drop ||
       park_drop;
     post.drop_rnr = head_rnr;

@@ -215,6 +215,7 @@ module tb_rsp_seq;
   int seen_rdat_request, seen_rdat_held, seen_rdat_release, seen_rdat_flush, seen_replay;
   int seen_again, seen_atomic_done, seen_record_evict, seen_record_clear, seen_silent_atomic;
   int seen_rdat_refused;
+  int seen_refused_ahead;
   int replay_before, silent_before, held_before, refused_before, requests_before;
 
   // Bench state: contexts as the cache holds them, and the sender's view
@@ -710,7 +711,17 @@ module tb_rsp_seq;
                     longint'(ev.ext.read_req.len) <= longint'(mtu) * 256;
               room = (delta == 0) || held || (model_free > 0);
               clear_records = 1;
-              if (!rights || !lengths || !prot_ok) begin
+              if ((!rights || !lengths || !prot_ok) && delta != 0) begin
+                // Refused ahead of ePSN: dropped until it comes back at ePSN
+                model_count[C_NO_BITMAP]++;
+                seen_refused_ahead++;
+                if (!held && !rsp.nak_sent) begin
+                  a.syndrome = SYN_NAK_SEQ;
+                  a.nak_psn = rsp.epsn;
+                  answered = 1;
+                  next.nak_sent = 1;
+                end
+              end else if (!rights || !lengths || !prot_ok) begin
                 a.syndrome = (!rights || !lengths) ? SYN_NAK_INVALID : SYN_NAK_ACCESS;
                 a.nak_psn = ev.psn;
                 names_epsn = 0;
@@ -2607,7 +2618,8 @@ module tb_rsp_seq;
     random_traffic(200);
     run_until_idle("traffic after reset");
 
-    access_nak_behind_mark();
+    refusal_ahead_held();
+    refusal_ahead_alone();
 
     // Counters against the model
     for (int k = 0; k < N_COUNT; k++) begin
@@ -2628,7 +2640,7 @@ module tb_rsp_seq;
               seen_record_evict > 0 && seen_record_clear > 0 && seen_silent_atomic > 0 &&
               seen_rdat_refused > 0 && seen_end_taken > 0 && seen_end_refused > 0 &&
               seen_end_done > 0 && seen_end_dropped > 0 && seen_multi_pass > 0 &&
-              seen_early_end > 0 && seen_early_pass > 0,
+              seen_early_end > 0 && seen_early_pass > 0 && seen_refused_ahead > 0,
         "coverage of every case");
     $display("tb_rsp_seq: message-end records taken %0d, refused %0d, completed %0d, dropped %0d",
              seen_end_taken, seen_end_refused, seen_end_done, seen_end_dropped);
@@ -2666,17 +2678,27 @@ module tb_rsp_seq;
     $finish;
   end
 
-  // WRITEs arrive at p+1, p and p+2, and p+2 fails its region check before
-  // the advance over p and p+1 has run. The access NAK must acknowledge p
-  // and p+1, and the WRITE after the failed one is not placed.
-  task automatic access_nak_behind_mark();
+  // Bring a QP left in error back to READY at a fresh ePSN
+  task automatic reopen(int q, logic [PSN_W-1:0] epsn);
+    cfg_mem[q].state = QPS_READY;
+    rsp_mem[q] = '0;
+    rsp_mem[q].epsn = epsn;
+    sender_psn[q] = epsn;
+  endtask
+
+  // WRITEs arrive at p+1, p, p+2 and p+3, and p+2 fails its region check
+  // while the advance over p and p+1 is still due. The refusal waits until
+  // p+2 comes back at ePSN, and its access NAK then acknowledges p and p+1.
+  task automatic refusal_ahead_held();
     int q;
     int access_before;
+    int dropped_before;
     logic [PSN_W-1:0] first;
-    $display("tb_rsp_seq: access NAK behind a marked run");
+    $display("tb_rsp_seq: refusal ahead of ePSN with a bitmap held");
     q = QPS;
     first = sender_psn[q];
     access_before = model_count[C_ACCESS];
+    dropped_before = model_count[C_NO_BITMAP];
     advance_percent = 0;
     packet(q, first + 1, OP_WRITE_ONLY, 1, 1);
     packet(q, first, OP_WRITE_ONLY, 1, 1);
@@ -2684,14 +2706,45 @@ module tb_rsp_seq;
     packet(q, first + 3, OP_WRITE_ONLY, 1, 1);
     while (script.size() != 0 || exec_valid) step();
     repeat (20) step();
-    check(rsp_mem[q].error && !rsp_mem[q].bitmap_valid && model_count[C_ACCESS] == access_before + 1,
-          "QP in error after one access failure, bitmap given back");
+    check(!rsp_mem[q].error && model_count[C_ACCESS] == access_before &&
+          model_count[C_NO_BITMAP] == dropped_before + 1,
+          "refusal ahead of ePSN dropped without an error");
+
+    // Let ePSN reach the refused PSN, then send it again
     advance_percent = 70;
-    run_until_idle("access NAK behind a marked run");
-    cfg_mem[q].state = QPS_READY;
-    rsp_mem[q] = '0;
-    rsp_mem[q].epsn = first + 4;
-    sender_psn[q] = rsp_mem[q].epsn;
+    run_until_idle("refusal ahead, advance to the hole");
+    check(rsp_mem[q].epsn == first + 2 && rsp_mem[q].bitmap_valid && !rsp_mem[q].error,
+          "ePSN stops at the refused PSN");
+    packet(q, first + 2, OP_WRITE_ONLY, 1, 1, 1, 0, 1);
+    run_until_idle("refusal at ePSN");
+    check(rsp_mem[q].error && !rsp_mem[q].bitmap_valid && model_count[C_ACCESS] == access_before + 1,
+          "QP in error once the refused PSN arrives at ePSN, bitmap given back");
+    reopen(q, first + 4);
+  endtask
+
+  // A READ too long for the MTU arrives ahead of ePSN with no bitmap held.
+  // It draws a sequence NAK, and the invalid-request NAK comes only when it
+  // arrives again at ePSN.
+  task automatic refusal_ahead_alone();
+    int q;
+    int access_before;
+    logic [PSN_W-1:0] first;
+    $display("tb_rsp_seq: refusal ahead of ePSN with no bitmap");
+    q = QPS;
+    first = sender_psn[q];
+    access_before = model_count[C_ACCESS];
+    read_request(q, first + 1, MLEN_W'(32'h0020_0000));
+    run_until_idle("refusal ahead, sequence NAK");
+    check(!rsp_mem[q].error && !rsp_mem[q].bitmap_valid && rsp_mem[q].nak_sent &&
+          model_count[C_ACCESS] == access_before, "refused READ ahead of ePSN draws a sequence NAK");
+
+    // Fill the hole, then the refused READ arrives at ePSN
+    packet(q, first, OP_WRITE_ONLY, 1, 0);
+    read_request(q, first + 1, MLEN_W'(32'h0020_0000));
+    run_until_idle("refused READ at ePSN");
+    check(rsp_mem[q].error && rsp_mem[q].epsn == first + 1 && model_count[C_ACCESS] == access_before + 1,
+          "invalid-request NAK once the READ arrives at ePSN");
+    reopen(q, first + 2);
   endtask
 
 endmodule
