@@ -711,6 +711,18 @@ with a good CRC and no MAC error the PSN is marked or ``epsn`` advances, and
 the ACK generator and the completion writer are told. With a bad CRC the
 bytes already written are overwritten when the packet is retransmitted.
 
+A request is refused only at ``epsn``. A request ahead of ``epsn`` that
+fails the QP rights, length, region or receive-length check is dropped in
+the execute stage like one that finds no bitmap: it borrows nothing, marks
+nothing, gets no placement ticket and leaves the error bit clear. The
+requester sends it again for the hole, and it is refused when it arrives at
+``epsn``, after every request before it has been placed. The refusal holds
+no bitmap, record or lane meanwhile, so no pooled resource waits for the
+refused packet's retry. A failed translation still comes from placement
+after the execute stage and moves the QP to error at once, whatever the
+packet's position, which is a known issue of *Geldrop-RDMA Interface
+Specification* (Known issues).
+
 A message end that needs a completion (the last packet of a SEND or of a
 WRITE with immediate) completes at once when it arrives at ``epsn``. One
 that arrives ahead of ``epsn`` takes a message-end record from a pool of

@@ -2268,6 +2268,18 @@ outcome.
      - Invalid-request NAK, QP to error, RX_ACCESS_ERRORS. The receive WQE
        completes with status remote invalid request.
 
+The outcomes given for steps 3, 4, 5 and 9 are those of a request at
+``epsn``. A request ahead of ``epsn`` that fails one of these steps is
+dropped and counted in RX_DROP_NO_BITMAP. It takes no bitmap and no pooled
+resource, and when its QP holds no bitmap it draws the sequence NAK of step
+6, once per ``epsn``. Its QP stays READY, so the requests before it are
+still placed and completed. The requester sends it again for the hole that
+the ACKs show, or on its timeout, and when it arrives at ``epsn`` its checks
+run again and give the NAK and the error of the table. A request behind the
+refused one that arrives before that is accepted as usual, so it may
+already be placed when the QP enters the error state, although its WQE
+completes FLUSHED.
+
 Steps 3 to 9 apply to new packets. A duplicate READ older than ``epsn`` also
 needs step 5 and a READ response entry. When no entry is free it is dropped
 without a NAK and counted in RX_DROP_RESOURCE, and the requester's timeout
@@ -2343,7 +2355,9 @@ out-of-order packet is marked in the bitmap. The bitmap goes back to the pool
 when ``epsn`` has caught up. With a bad CRC or a MAC error nothing is
 committed. A packet whose translation fails is never committed: no ACK
 covers it, the access NAK names its PSN, the QP enters the error state, and
-no receive completion of the QP from that packet on has status OK.
+no receive completion of the QP from that packet on has status OK. A failed
+translation is reported at once, also for a packet ahead of ``epsn``, whose
+access NAK then carries ``cum_psn`` = ``epsn`` - 1 (`Known issues`_).
 
 An out-of-order READ or atomic is accepted, marked and held. Requests are
 executed in PSN order: a held request runs when ``epsn`` moves past it. A
@@ -2421,8 +2435,9 @@ Every ACK-opcode packet, ACK or NAK, carries:
      - Sent when
      - ``nak_psn``
    * - Sequence NAK
-     - An out-of-order packet finds no bitmap, once per ``epsn``, or a
-       receive WQE arrives after a SEND was dropped for want of it
+     - An out-of-order packet finds no bitmap, or fails step 3, 4, 5 or 9
+       of the request checks while its QP holds none, once per ``epsn``, or
+       a receive WQE arrives after a SEND was dropped for want of it
      - ``epsn``
    * - Selective NAK
      - A valid packet is dropped for lack of a pooled resource
@@ -2431,12 +2446,13 @@ Every ACK-opcode packet, ACK or NAK, carries:
      - A SEND has no receive WQE posted
      - The packet's PSN
    * - Access NAK
-     - A region check fails at HEAD, or the responder's placement or a READ
-       or atomic fails its translation or gets a DMA error
+     - The request at ``epsn`` fails its region check at HEAD, or the
+       responder's placement or a READ or atomic fails its translation or
+       gets a DMA error
      - The packet's PSN, or ``epsn`` when a write response reports the
        error after the packet was committed
    * - Invalid-request NAK
-     - Step 3, 4 or 9 of the request checks fails
+     - The request at ``epsn`` fails step 3, 4 or 9 of the request checks
      - The packet's PSN
 
 Every NAK is sent at once. ACKs, NAKs and CNPs leave ahead of every other
@@ -3800,6 +3816,14 @@ Known issues
        that reads the line without RSP being written again the QP waits for
        it for good. Write the whole line again, as `Context errors`_
        describes, before you issue MODIFY.
+   * - Translation failure ahead of ``epsn``
+     - A packet ahead of ``epsn`` whose translation fails in placement (for
+       example in a page whose page-table entry is not valid) moves its QP to
+       error at once. A request before it that was lost on the link is then
+       never placed, and the requester completes its WQE with status 3
+       instead of OK. Placement writes nothing of the QP from the failed
+       packet on, so the requests before it could not be placed even if the
+       failure waited for ``epsn``.
    * - Features not built
      - The operations and features of `Not built in this version`_ are
        missing.

@@ -1096,7 +1096,11 @@ Test plan
        that would borrow a bitmap is refused in the execute stage, so it
        borrows nothing and leaves no accepted HEAD. Twelve READs behind a hole of one QP
        must leave eight held and four refused, and with four QPs at that
-       limit the last entry is kept for a READ at ``epsn``. In two failure
+       limit the last entry is kept for a READ at ``epsn``. A request
+       ahead of ``epsn`` that fails its region or length check must be
+       dropped with no error, bitmap or NAK beyond one sequence NAK, with a
+       bitmap held and without, and refused only when it arrives again at
+       ``epsn``, with ``cum_psn`` acknowledging every request before it. In two failure
        storms the bench stands in for placement, holds the known ticket
        while 8 and then 64 QPs each take a ticket for a WRITE, and reports
        every translation as failed. Each QP must draw exactly one access
