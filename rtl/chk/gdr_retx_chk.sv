@@ -60,7 +60,16 @@ module gdr_retx_chk
     input logic           [         BMP_W:0] pool_free_count,
     input logic                              retx_place_drop_valid,
     input logic                              retx_place_drop_ready,
-    input gdr_place_req_t                    retx_place_drop
+    input gdr_place_req_t                    retx_place_drop,
+    input logic                              bitmap_valid_s2,
+    input logic           [       QPN_W-1:0] bitmap_qpn_s2,
+    input logic                              bitmap_held_s2,
+    input logic           [       PSN_W-1:0] bitmap_window_start_s2,
+    input logic                              bitmap_resend_test_s2,
+    input logic           [       PSN_W-1:0] bitmap_resend_psn_s2,
+    input logic                              bitmap_resend_clear_s2,
+    input logic           [      WINDOW-1:0] bitmap_word_s2,
+    input logic                              bitmap_resend_drop_s2
 );
 
   logic     checks_off;
@@ -279,6 +288,51 @@ module gdr_retx_chk
       ctx_exec_b_valid && (ctx_exec_b.op.kind inside {PB_ERROR, PB_RELEASE, PB_SQ_DB}) |=>
       !exec_err_valid);
 
+  // Shadow of the selective resends per QP and PSN, in the bitmap stage that keeps or drops them
+  typedef struct packed {
+    int unsigned round;
+    logic        tracked;
+  } resend_note_t;
+
+  int unsigned                    round_of   [logic [QPN_W-1:0]];
+  resend_note_t                   resent_note[logic [QPN_W+PSN_W-1:0]];
+  logic                           resend_made;
+  logic         [QPN_W+PSN_W-1:0] resend_key;
+  logic                           resend_twice;
+  logic         [      QPN_W-1:0] twice_qpn;
+  logic         [      PSN_W-1:0] twice_psn;
+
+  assign resend_made = bitmap_valid_s2 && bitmap_resend_test_s2 &&
+      !bitmap_word_s2[bitmap_resend_psn_s2[WINDOW_W-1:0]] && !bitmap_resend_drop_s2;
+  assign resend_key = {bitmap_qpn_s2, bitmap_resend_psn_s2};
+
+  // Count the timeout and go-back rounds of each QP, and note each resend with its round. The
+  // shadow tables are dynamic arrays, which take only blocking writes.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    int unsigned round;
+    round = round_of.exists(bitmap_qpn_s2) ? round_of[bitmap_qpn_s2] : 0;
+    resend_twice <= 1'b0;
+    if (bitmap_valid_s2 && bitmap_resend_clear_s2) round_of[bitmap_qpn_s2] = round + 1;
+    if (resend_made) begin
+      if (resent_note.exists(resend_key) && (resent_note[resend_key].round == round) &&
+          resent_note[resend_key].tracked && bitmap_held_s2 &&
+          !gdr_psn_before(bitmap_resend_psn_s2, bitmap_window_start_s2)) begin
+        resend_twice <= 1'b1;
+      end
+      resent_note[resend_key] = '{round: round, tracked: bitmap_held_s2};
+      twice_qpn <= bitmap_qpn_s2;
+      twice_psn <= bitmap_resend_psn_s2;
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // A PSN is resent for a selective NAK at most once per round while the QP holds a bitmap
+  sel_resend_once :
+  assert property (@(posedge clk) disable iff (checks_off) !resend_twice)
+  else $error("gdr_retx_chk: QP %0d resent PSN 0x%06x twice for selective NAKs in one round",
+              twice_qpn, twice_psn);
+
   errors_past_clients :
   cover property (@(posedge clk) disable iff (checks_off)
       retx_ctx_run_ready && !retx_ctx_client_ready);
@@ -354,5 +408,14 @@ bind gdr_retx gdr_retx_chk #(
     .pool_free_count           (pool_free_count),
     .retx_place_drop_valid     (retx_place_drop_valid),
     .retx_place_drop_ready     (retx_place_drop_ready),
-    .retx_place_drop           (retx_place_drop)
+    .retx_place_drop           (retx_place_drop),
+    .bitmap_valid_s2           (u_bitmap.valid_s2),
+    .bitmap_qpn_s2             (u_bitmap.post_s2.carry.qpn),
+    .bitmap_held_s2            (u_bitmap.op_s2.held),
+    .bitmap_window_start_s2    (u_bitmap.op_s2.window_start),
+    .bitmap_resend_test_s2     (u_bitmap.op_s2.resend_test),
+    .bitmap_resend_psn_s2      (u_bitmap.op_s2.resend_psn),
+    .bitmap_resend_clear_s2    (u_bitmap.op_s2.resend_clear),
+    .bitmap_word_s2            (u_bitmap.word_s2),
+    .bitmap_resend_drop_s2     (u_bitmap.resend_drop_s2)
 );

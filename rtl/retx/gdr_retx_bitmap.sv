@@ -71,9 +71,11 @@ module gdr_retx_bitmap
 
   logic              read_en;
   logic [WINDOW-1:0] read_word_s2;
+  logic [WINDOW-1:0] read_resent_s2;
   logic              write_en;
   logic [ BMP_W-1:0] write_handle;
   logic [WINDOW-1:0] write_word;
+  logic [WINDOW-1:0] write_resent;
 
   assign read_en = exec_post_valid && exec_bitmap.held && !exec_bitmap.fresh;
 
@@ -89,6 +91,21 @@ module gdr_retx_bitmap
       .rd_en  (read_en),
       .rd_addr(exec_bitmap.handle),
       .rd_data(read_word_s2)
+  );
+
+  // PSNs resent for a selective NAK since the last timeout or go-back round
+  gdr_ram_1r1w #(
+      .DEPTH(BITMAPS),
+      .WIDTH(WINDOW)
+  ) u_resent_ram (
+      .clk    (clk),
+      .wr_en  (write_en),
+      .wr_addr(write_handle),
+      .wr_data(write_resent),
+      .wr_strb(1'b1),
+      .rd_en  (read_en),
+      .rd_addr(exec_bitmap.handle),
+      .rd_data(read_resent_s2)
   );
 
   logic                                          valid_s2;
@@ -125,25 +142,51 @@ module gdr_retx_bitmap
   logic              forward_valid;
   logic [ BMP_W-1:0] forward_handle;
   logic [WINDOW-1:0] forward_word;
+  logic [WINDOW-1:0] forward_resent;
   logic [WINDOW-1:0] old_s2;
+  logic [WINDOW-1:0] old_resent_s2;
   logic [WINDOW-1:0] word_s2;
+  logic [WINDOW-1:0] kept_resent_s2;
+  logic [WINDOW-1:0] resent_s2;
   logic              job_marked_s2;
   logic              confirm_marked_s2;
+  logic              resend_seen_s2;
+  logic              resend_drop_s2;
 
-  // Take the word written in the cycle of the read, which the RAM does not return
+  // Take the words written in the cycle of the read, which the RAM does not return
   always_comb begin
-    if (!op_s2.held || op_s2.fresh) old_s2 = '0;
-    else if (forward_valid && (forward_handle == op_s2.handle)) old_s2 = forward_word;
-    else old_s2 = read_word_s2;
+    if (!op_s2.held || op_s2.fresh) begin
+      old_s2 = '0;
+      old_resent_s2 = '0;
+    end else if (forward_valid && (forward_handle == op_s2.handle)) begin
+      old_s2 = forward_word;
+      old_resent_s2 = forward_resent;
+    end else begin
+      old_s2 = read_word_s2;
+      old_resent_s2 = read_resent_s2;
+    end
   end
 
   assign word_s2 = (old_s2 & window_s2) | marks_s2;
   assign job_marked_s2 = word_s2[post_s2.carry.psn[WINDOW_W-1:0]];
   assign confirm_marked_s2 = word_s2[op_s2.confirm_psn[WINDOW_W-1:0]];
 
+  // Test and set the resent bit of a selective resend
+  assign kept_resent_s2 = op_s2.resend_clear ? '0 : (old_resent_s2 & window_s2);
+  assign resend_seen_s2 = kept_resent_s2[op_s2.resend_psn[WINDOW_W-1:0]];
+  assign resend_drop_s2 = op_s2.resend_test && resend_seen_s2;
+
+  always_comb begin
+    resent_s2 = kept_resent_s2;
+    if (op_s2.resend_test) begin
+      resent_s2[op_s2.resend_psn[WINDOW_W-1:0]] = window_s2[op_s2.resend_psn[WINDOW_W-1:0]];
+    end
+  end
+
   assign write_en = valid_s2 && op_s2.write;
   assign write_handle = op_s2.handle;
   assign write_word = word_s2;
+  assign write_resent = resent_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) forward_valid <= 1'b0;
@@ -154,6 +197,7 @@ module gdr_retx_bitmap
     if (write_en) begin
       forward_handle <= write_handle;
       forward_word   <= write_word;
+      forward_resent <= write_resent;
     end
   end
 
@@ -172,8 +216,9 @@ module gdr_retx_bitmap
   ort_lookup_t                              lookup_data_s3;
 
   // A marked PSN is held by the responder, whether it is a packet or an open request
-  assign job_kept_s2 = post_s2.carry.job && !job_marked_s2;
-  assign lookup_kept_s2 = post_s2.carry.lookup && !job_marked_s2;
+  // A selective resend already made in this round is dropped the same way
+  assign job_kept_s2 = post_s2.carry.job && !job_marked_s2 && !resend_drop_s2;
+  assign lookup_kept_s2 = post_s2.carry.lookup && !job_marked_s2 && !resend_drop_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -205,7 +250,7 @@ module gdr_retx_bitmap
       post_s3 <= post_s2;
       post_s3.carry.job <= job_kept_s2;
       search_start_s3 <= op_s2.search_start;
-      search_len_s3 <= op_s2.search_len;
+      search_len_s3 <= resend_drop_s2 ? '0 : op_s2.search_len;
       word_s3 <= word_s2;
       confirm_tag_s3 <= confirm_tag_s2;
       confirm_keep_s3 <= op_s2.confirm_keep && !confirm_marked_s2;

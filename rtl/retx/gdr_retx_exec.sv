@@ -238,6 +238,9 @@ module gdr_retx_exec
   logic release_dead;
   logic bitmap_release;
   logic bitmap_write;
+  logic round_start;
+  logic resend_note;
+  logic resend_clear;
 
   assign release_dead = req.bitmap_valid && ((mine && (!live || enter_error)) || is_release);
   assign bitmap_release = verdict.release_ack || release_dead;
@@ -245,6 +248,13 @@ module gdr_retx_exec
   // Merge the marks, and clear the positions the acknowledged PSN has passed
   assign bitmap_write = verdict.ack_ok && verdict.held_after && !bitmap_release &&
       (verdict.marks_shown || verdict.ack_move);
+
+  // Note each selective resend in the bitmap, and forget them all when a timeout or go-back
+  // round starts. sel_psn holds only the last one, so selective NAKs that alternate between
+  // two PSNs would otherwise resend both of them on every NAK.
+  assign round_start = verdict.ack_round || verdict.timer_timeout || verdict.timer_rnr_end;
+  assign resend_note = verdict.sel_job && verdict.held_after && !bitmap_release;
+  assign resend_clear = round_start && verdict.held_after && !bitmap_release;
 
   assign exec_pool_take = verdict.borrow;
 
@@ -459,8 +469,8 @@ module gdr_retx_exec
   assign post_run = (walk_en && walk_cross) ||
       (enter_error && (req.oldest_wqe != req.sq_producer)) ||
       db_flush;
-  assign post_any = post_job || post_lookup || post_run || bitmap_write || verdict.hole_round ||
-      verdict.sel_queued || is_confirm;
+  assign post_any = post_job || post_lookup || post_run || bitmap_write || round_start ||
+      verdict.hole_round || verdict.sel_queued || is_confirm;
 
   always_comb begin
     post_d = '0;
@@ -504,13 +514,13 @@ module gdr_retx_exec
 
   always_comb begin
     bitmap_d = '0;
-    bitmap_d.write = bitmap_write;
+    bitmap_d.write = bitmap_write || resend_note || resend_clear;
     bitmap_d.fresh = verdict.borrow;
     bitmap_d.held = verdict.held_after && !bitmap_release;
     bitmap_d.handle = verdict.borrow ? pool_exec_handle : req.bitmap[BMP_W-1:0];
     bitmap_d.window_start = verdict.acked_new;
     bitmap_d.window_len = SPAN_W'(req.next_psn - verdict.acked_new);
-    bitmap_d.range_valid = verdict.range_inside;
+    bitmap_d.range_valid = verdict.marks_shown ? verdict.range_inside : '0;
     bitmap_d.ranges = ack.sack;
     bitmap_d.search = verdict.hole_round || verdict.sel_queued;
     bitmap_d.search_start = verdict.sel_queued ? ack.nak_psn : verdict.round_end_live;
@@ -519,6 +529,9 @@ module gdr_retx_exec
     bitmap_d.confirm = is_confirm;
     bitmap_d.confirm_keep = confirm_keep;
     bitmap_d.confirm_psn = confirm_psn;
+    bitmap_d.resend_test = verdict.sel_job;
+    bitmap_d.resend_psn = ack.nak_psn;
+    bitmap_d.resend_clear = round_start;
     if (is_confirm) bitmap_d.held = req.bitmap_valid;
   end
 

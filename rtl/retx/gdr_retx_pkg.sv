@@ -80,6 +80,9 @@ package gdr_retx_pkg;
     logic                              confirm;
     logic                              confirm_keep;  // before the mark is read
     logic [PSN_W-1:0]                  confirm_psn;
+    logic                              resend_test;   // selective resend, dropped if noted
+    logic [PSN_W-1:0]                  resend_psn;    // PSN resent for a selective NAK
+    logic                              resend_clear;  // a timeout or go-back round starts
   } bitmap_op_t;
 
   // Decisions of the execute stage on received events, rounds and timer expiries

@@ -1533,6 +1533,63 @@ module tb_retx;
     report_case("retx_sel_nak_once", failed_before);
   endtask
 
+  // Selectively NAK one PSN with the ranges held and expect these jobs
+  task automatic sel_nak_jobs(range_t ranges[$], longint seq, longint want[$], string what);
+    send_sack(SYN_NAK_SEL, 2, ranges, psn_of(seq));
+    settle();
+    expect_jobs(want, what);
+  endtask
+
+  // Selective NAKs that alternate between two PSNs resend each once, and a timeout resends both
+  task automatic retx_sel_nak_alternate();
+    int failed_before;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_sel_nak_alternate");
+    fresh_qp(24'h71_0000);
+    for (int m = 0; m < 5; m++) post_message(4);
+    for (int i = 0; i < 16; i++) send_packet();
+    job_seqs.delete();
+
+    // Borrow a bitmap with marks below the NAKed PSNs
+    r = '{rng(5, 2)};
+    send_sack(SYN_ACK, 2, r);
+    settle();
+    expect_jobs('{2, 3, 4}, "hole round");
+    drain(20);
+
+    // Resend each NAKed PSN once
+    sel_nak_jobs(r, 10, '{10}, "first selective NAK for 10");
+    sel_nak_jobs(r, 12, '{12}, "first selective NAK for 12");
+    sel_nak_jobs(r, 10, '{}, "second selective NAK for 10 after one for 12");
+    sel_nak_jobs(r, 12, '{}, "second selective NAK for 12 after one for 10");
+
+    // Back to back, the second meets the first's write in the bitmap stages
+    exec_pair(PB_RX, '0, sack_event(SYN_NAK_SEL, 2, psn_of(14), r), PB_RX, '0, sack_event(
+              SYN_NAK_SEL, 2, psn_of(10), r));
+    model_ack(2, r);
+    model_ack(2, r);
+    settle();
+    expect_jobs('{14}, "selective NAKs for 14 and 10 back to back");
+    drain(20);
+
+    // The timeout round resends every unmarked PSN, and later PSNs are noted afresh
+    tick = req.deadline + 1;
+    timer_expiry();
+    settle();
+    expect_jobs('{2, 3, 4, 7, 8, 9, 10, 11, 12, 13, 14, 15}, "timeout round");
+    drain(30);
+    for (int i = 0; i < 4; i++) send_packet();
+    job_seqs.delete();
+    sel_nak_jobs(r, 17, '{17}, "selective NAK for 17 after the timeout");
+    sel_nak_jobs(r, 18, '{18}, "selective NAK for 18 after the timeout");
+    sel_nak_jobs(r, 17, '{}, "second selective NAK for 17");
+    drain(20);
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after alternating selective NAKs");
+    report_case("retx_sel_nak_alternate", failed_before);
+  endtask
+
   // A timeout and the ACK that fills the holes in consecutive cycles, with marks held
   task automatic retx_timeout_meets_fill(bit ack_first);
     int failed_before;
@@ -3021,6 +3078,7 @@ module tb_retx;
     retx_go_back_keeps_ready();
     retx_marks_then_go_back(2000);
     retx_sel_nak_once();
+    retx_sel_nak_alternate();
     retx_timeout_meets_fill(1'b1);
     retx_timeout_meets_fill(1'b0);
     retx_wrap_holes();
