@@ -1349,6 +1349,17 @@ execute cycle. The pool hands out handles 0 to 255 in order after reset and
 then the returned ones from a FIFO, so no RAM sweep is needed, and a newly
 borrowed bitmap is written without reading its old word.
 
+A second ``gdr_ram_1r1w`` of the same shape holds, per handle, the resent
+word. Its bit ``i`` is set when the PSN at ring position ``i`` has been sent
+again for a selective NAK since the last timeout, go-back or end of an RNR
+wait. Both RAMs share the read and write address and enable, so each
+operation reads and writes the two words together. While the QP holds a
+bitmap, the execute stage also writes it for a selective resend and for the
+start of such a round. ``sel_psn`` in REQ
+remembers only the last selective resend, and the execute stage still drops
+a NAK for that PSN. Without the resent word, selective NAKs that alternate
+between two PSNs in one round would send both again on every NAK.
+
 The execute stage of ``gdr_retx`` is two modules in one cycle.
 ``gdr_retx_exec`` decodes the operation, probes the request table, runs the
 completion walker and the error state, builds the next REQ and registers
@@ -1399,7 +1410,13 @@ Three stages follow the execute stage:
    before their ring positions are used again. The marks are merged and the
    word is written back. The same word decides whether a single job (a
    cursor step or a selective resend) or a lookup of an open request is
-   dropped because its PSN is marked, and the confirm verdict.
+   dropped because its PSN is marked, and the confirm verdict. The resent
+   word is cut to the same span, or cleared when the operation starts a
+   timeout, go-back or RNR-end round. A selective resend reads its bit and
+   sets it in the word written back. A bit already set drops the job or
+   lookup as a mark does, and gives a selective resend queued behind holes
+   a search of length 0. The bit is read by the same 256-to-1 select as the
+   mark, so the stage keeps its depth.
 #. For a round started by holes, the unmarked positions are rotated so that
    bit 0 is the first PSN of the round and cut to the round's length. The
    vector goes to a queue of 16 searches. A lookup that was kept goes to the

@@ -2484,9 +2484,13 @@ on the first hole) and the oldest unacknowledged PSN.
        or after the acknowledged PSN, before the next PSN and not covered by
        a recovery round (before ``round_end``). A PSN is sent again this way
        at most once per recovery round, and a second selective NAK for it in
-       the same round waits for the timeout. The requester remembers the
-       last PSN it resent for a selective NAK (``sel_psn``) until a timeout
-       or a go-back starts a round or the acknowledged PSN passes it.
+       the same round waits for the timeout. For this rule a round lasts
+       until a timeout, a go-back or the end of an RNR wait starts the next
+       one. While the QP holds a retransmission bitmap, every PSN resent for
+       a selective NAK is noted in it until the next such round starts or
+       the acknowledged PSN passes the PSN. A QP without a bitmap remembers
+       only the last one (``sel_psn``), so selective NAKs that alternate
+       between two PSNs can send each of them again.
    * - Receiver-not-ready NAK
      - As an ACK, then the QP waits ``rnr_delay`` ticks and sends again
        from ``nak_psn`` (`Receiver-not-ready wait`_)

@@ -1886,6 +1886,12 @@ model that keeps its own marks and pool count.
      - A second selective NAK for one PSN, and one for a PSN a hole round
        covered, resend nothing until the timeout
      - Passes
+   * - ``retx_sel_nak_alternate``
+     - With a bitmap held, selective NAKs alternate between two PSNs above
+       the marks, then come back to back. Each PSN is resent once, the
+       timeout round resends every unmarked PSN, and PSNs sent after it are
+       resent once each
+     - Passes
    * - ``retx_timeout_meets_fill``
      - With marks held, the timeout and the ACK that fills the holes run in
        consecutive cycles, in both orders. Nothing acknowledged is kept and
