@@ -314,6 +314,12 @@ module gdr_retx_chk
     round = round_of.exists(bitmap_qpn_s2) ? round_of[bitmap_qpn_s2] : 0;
     resend_twice <= 1'b0;
     if (bitmap_valid_s2 && bitmap_resend_clear_s2) round_of[bitmap_qpn_s2] = round + 1;
+
+    // Start afresh for a QP out of READY, whose number may be used again
+    if (mine && (req.error || (ctx_exec_b.cfg.state != QPS_READY))) begin
+      round_of[ctx_exec_b.op.qpn] = (round_of.exists(ctx_exec_b.op.qpn) ?
+          round_of[ctx_exec_b.op.qpn] : 0) + 1;
+    end
     if (resend_made) begin
       if (resent_note.exists(resend_key) && (resent_note[resend_key].round == round) &&
           resent_note[resend_key].tracked && bitmap_held_s2 &&
