@@ -52,10 +52,12 @@ module gdr_ctx_cache_chk
     // Issue and execute
     input logic a_issue_exec,
     input logic a_issue_place,
+    input logic a_issue_spare,
     input logic b_issue_exec,
     input logic b_parser_issue,
     input logic rspseq_ctx_exec_ready,
     input logic rspseq_ctx_place_ready,
+    input logic rspseq_ctx_spare_ready,
     input logic sched_ctx_exec_ready,
     input logic retx_ctx_client_ready,
     input logic retx_ctx_run_ready,
@@ -220,7 +222,12 @@ module gdr_ctx_cache_chk
 
   // Operations that may reach an exec unit issue only while it is ready
   a_issue_needs_ready :
-  assert property (@(posedge clk) disable iff (checks_off) a_issue_exec |-> rspseq_ctx_exec_ready);
+  assert property (@(posedge clk) disable iff (checks_off)
+      a_issue_exec && !a_issue_spare |-> rspseq_ctx_exec_ready);
+
+  // An error with a spare NAK waits only for the queues that do not wait on placement
+  a_spare_error_needs_spare_ready :
+  assert property (@(posedge clk) disable iff (checks_off) a_issue_spare |-> rspseq_ctx_spare_ready);
 
   // Only a packet event of pipeline A waits for the placement queue
   a_packet_needs_place_ready :
@@ -308,8 +315,11 @@ bind gdr_ctx_cache gdr_ctx_cache_chk u_gdr_ctx_cache_chk (
     .b_parser_issue(b_s0_valid && b_s0_ctl.action == ACT_LOOKUP && b_s0_ctl.source == SRC_PARSER),
     .a_issue_place(a_s0_valid && (a_s0_ctl.action == ACT_LOOKUP || a_s0_ctl.action == ACT_REPLAY) &&
         (a_s0_op.kind == PA_RX)),
+    .a_issue_spare(a_s0_valid && (a_s0_ctl.action == ACT_LOOKUP || a_s0_ctl.action == ACT_REPLAY) &&
+        (a_s0_op.kind == PA_ERROR) && a_s0_op.aux[ERR_AUX_NAK_SPARE]),
     .rspseq_ctx_exec_ready(rspseq_ctx_exec_ready),
     .rspseq_ctx_place_ready(rspseq_ctx_place_ready),
+    .rspseq_ctx_spare_ready(rspseq_ctx_spare_ready),
     .sched_ctx_exec_ready(sched_ctx_exec_ready),
     .retx_ctx_client_ready(retx_ctx_client_ready),
     .retx_ctx_run_ready(retx_ctx_run_ready),

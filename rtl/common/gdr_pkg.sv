@@ -702,6 +702,10 @@ package gdr_pkg;
 
   localparam int unsigned AUX_W = 64;
 
+  // Aux bit of a PA_ERROR whose NAK is sent only while the ACK queue has room. Placement's write
+  // errors carry it, because the ACK queue drains only as placement retires its writes.
+  localparam int unsigned ERR_AUX_NAK_SPARE = 11;
+
   typedef struct packed {
     gdr_pa_kind_e     kind;
     logic [QPN_W-1:0] qpn;

@@ -32,6 +32,7 @@ module gdr_ctx_cache
     input  gdr_rec_t     rspseq_ctx_rec_next,
     input  logic         rspseq_ctx_exec_ready,
     input  logic         rspseq_ctx_place_ready,
+    input  logic         rspseq_ctx_spare_ready,
 
     // QP moved out of READY by a command, in pipeline A order
     output logic             ctx_rspseq_cmd_flush_valid,
@@ -220,8 +221,11 @@ module gdr_ctx_cache
 
   // Only a packet event writes the placement queue. Every other kind, placement's own errors
   // among them, must pass while that queue is full, because placement drains it only while
-  // its error queue has room, and that queue drains through pipeline A.
-  function automatic logic a_ready_of(gdr_pa_kind_e kind, logic exec_ready, logic place_ready);
+  // its error queue has room, and that queue drains through pipeline A. For the same reason an
+  // error with a spare NAK waits only for the queues that do not wait on placement.
+  function automatic logic a_ready_of(gdr_pa_kind_e kind, logic nak_spare, logic exec_ready,
+                                      logic place_ready, logic spare_ready);
+    if ((kind == PA_ERROR) && nak_spare) return spare_ready;
     return exec_ready && (place_ready || (kind != PA_RX));
   endfunction
 
@@ -233,19 +237,34 @@ module gdr_ctx_cache
 
   always_comb begin
     for (int i = 0; i < PA_CLIENTS; i++) begin
-      a_client_exec_ready[i] = a_ready_of(pa_client_op[i].kind, rspseq_ctx_exec_ready,
-                                          rspseq_ctx_place_ready);
+      a_client_exec_ready[i] = a_ready_of(
+          pa_client_op[i].kind,
+          pa_client_op[i].aux[ERR_AUX_NAK_SPARE],
+          rspseq_ctx_exec_ready,
+          rspseq_ctx_place_ready,
+          rspseq_ctx_spare_ready
+      );
       a_client_room[i] = room_guaranteed;
     end
     a_client_room[PA_CL_PLACE] = room_error;
     a_client_room[PA_CL_RETX]  = room_error;
   end
 
-  assign a_parser_exec_ready = a_ready_of(PA_RX, rspseq_ctx_exec_ready, rspseq_ctx_place_ready);
-  assign a_cmd_exec_ready = a_ready_of(a_cmd_op.kind, rspseq_ctx_exec_ready,
-                                       rspseq_ctx_place_ready);
-  assign a_replay_exec_ready = a_ready_of(a_replay_op.kind, rspseq_ctx_exec_ready,
-                                          rspseq_ctx_place_ready);
+  assign a_parser_exec_ready = rspseq_ctx_exec_ready && rspseq_ctx_place_ready;
+  assign a_cmd_exec_ready = a_ready_of(
+      a_cmd_op.kind,
+      a_cmd_op.aux[ERR_AUX_NAK_SPARE],
+      rspseq_ctx_exec_ready,
+      rspseq_ctx_place_ready,
+      rspseq_ctx_spare_ready
+  );
+  assign a_replay_exec_ready = a_ready_of(
+      a_replay_op.kind,
+      a_replay_op.aux[ERR_AUX_NAK_SPARE],
+      rspseq_ctx_exec_ready,
+      rspseq_ctx_place_ready,
+      rspseq_ctx_spare_ready
+  );
 
   gdr_ctx_issue #(
       .OP_T   (gdr_pa_op_t),

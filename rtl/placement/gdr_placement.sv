@@ -732,7 +732,7 @@ module gdr_placement
     place_ctx_err      = '0;
     place_ctx_err.kind = PA_ERROR;
     place_ctx_err.qpn  = err_out.qpn;
-    place_ctx_err.aux  = AUX_W'(err_out.status);
+    place_ctx_err.aux  = AUX_W'(err_out.status) | (AUX_W'(1) << ERR_AUX_NAK_SPARE);
   end
 
 endmodule

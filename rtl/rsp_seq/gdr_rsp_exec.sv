@@ -29,6 +29,7 @@ module gdr_rsp_exec
     input  logic                    track_exec_end_pool_room,
     input  logic                    track_exec_end_slot_room,
     input  logic                    seq_exec_fail_room,
+    input  logic                    seq_exec_ack_room,
     output logic                    exec_track_borrow,
     output logic                    exec_track_mark,
     output logic      [  BMP_W-1:0] exec_track_handle,
@@ -423,8 +424,13 @@ module gdr_rsp_exec
   assign err_psn = exec.op.aux[ERR_AUX_PSN_LSB+:PSN_W];
   assign err_psn_delta = err_psn - rsp.epsn;
 
-  assign err_nak = (err_forward && (cfg.state == QPS_READY) && !exec.op.aux[ERR_AUX_SEND_SIDE]) ||
-      read_fail;
+  // Send the NAK of an error that may pass a full ACK queue only while that queue has room. The
+  // QP still enters the error state without it, and the peer learns of it by its timeout.
+  logic err_nak_room;
+
+  assign err_nak_room = seq_exec_ack_room || !exec.op.aux[ERR_AUX_NAK_SPARE];
+  assign err_nak = (err_forward && (cfg.state == QPS_READY) && !exec.op.aux[ERR_AUX_SEND_SIDE] &&
+      err_nak_room) || read_fail;
   assign wait_nak = recv_exec_stored && rsp.recv_wait;
   assign read_fail = recv_exec_read_failed && !rsp.error;
   assign answer_now = (settle && ack_due) || (head_duplicate && !duplicate_silent) || seq_nak ||

@@ -21,6 +21,7 @@ module gdr_rsp_seq
     output gdr_rsp_t     rspseq_ctx_rsp_next,
     output logic         rspseq_ctx_exec_ready,
     output logic         rspseq_ctx_place_ready,
+    output logic         rspseq_ctx_spare_ready,
 
     // Registers and time
     input logic [       7:0] regs_ack_count,
@@ -193,6 +194,7 @@ module gdr_rsp_seq
   logic                             ack_push;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                             fail_room_q;
+  logic                             ack_room;
 
   gdr_rsp_exec #(
       .ARM_CREDITS(ARM_CREDITS)
@@ -212,6 +214,7 @@ module gdr_rsp_seq
       .track_exec_end_pool_room  (track_seq_end_pool_room),
       .track_exec_end_slot_room  (track_seq_end_slot_room),
       .seq_exec_fail_room        (fail_room_q),
+      .seq_exec_ack_room         (ack_room),
       .exec_track_borrow         (head_borrow),
       .exec_track_mark           (mark),
       .exec_track_handle         (tracked_handle),
@@ -940,11 +943,18 @@ module gdr_rsp_seq
   // queue is apart because only packet events write it, and placement's errors, which it
   // drains behind, must pass while it is full.
   assign rspseq_ctx_place_ready = place_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN);
-  assign rspseq_ctx_exec_ready = (ack_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
+  assign ack_room = ack_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN);
+  assign rspseq_ctx_exec_ready = ack_room &&
       (cnp_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
       (cpl_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
       (track_seq_cpl_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
       (err_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) && rdat_ready && recv_room;
+
+  // Let an error whose NAK is spare pass while the ACK and completion queues are full. Those
+  // queues wait for placement's tickets, and placement retires its writes only while its own
+  // error events get through.
+  assign rspseq_ctx_spare_ready = (err_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) && rdat_ready &&
+      recv_room;
 
   // Exec ready keeps room in every queue, and the checker asserts it
   logic unused_in_ready;

@@ -186,6 +186,7 @@ module gdr_engine
   gdr_rsp_t rspseq_ctx_rsp_next;
   logic rspseq_ctx_exec_ready;
   logic rspseq_ctx_place_ready;
+  logic rspseq_ctx_spare_ready;
   logic ctx_rspseq_cmd_flush_valid;
   logic rq_ctx_flush_room;
   logic [QPN_W-1:0] ctx_rspseq_cmd_flush_qpn;
@@ -659,6 +660,7 @@ module gdr_engine
       .rspseq_ctx_rec_next       (rspseq_ctx_rec_next),
       .rspseq_ctx_exec_ready     (rspseq_ctx_exec_ready),
       .rspseq_ctx_place_ready    (rspseq_ctx_place_ready),
+      .rspseq_ctx_spare_ready    (rspseq_ctx_spare_ready),
       .ctx_rspseq_cmd_flush_valid(ctx_rspseq_cmd_flush_valid),
       .ctx_rspseq_cmd_flush_qpn  (ctx_rspseq_cmd_flush_qpn),
       .rq_ctx_flush_room         (rq_ctx_flush_room),
@@ -740,6 +742,7 @@ module gdr_engine
       .rspseq_ctx_rsp_next        (rspseq_ctx_rsp_next),
       .rspseq_ctx_exec_ready      (rspseq_ctx_exec_ready),
       .rspseq_ctx_place_ready     (rspseq_ctx_place_ready),
+      .rspseq_ctx_spare_ready     (rspseq_ctx_spare_ready),
       .regs_ack_count             (regs_ack_count),
       .regs_cnp_interval          (regs_cnp_interval),
       .regs_tick_count            (regs_tick_count),

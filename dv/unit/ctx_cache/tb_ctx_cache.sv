@@ -48,6 +48,7 @@ module tb_ctx_cache;
   gdr_rec_t a_rec_next;
   logic a_exec_ready;
   logic a_place_ready;
+  logic a_spare_ready;
   logic cmd_flush_valid;
   logic [QPN_W-1:0] cmd_flush_qpn;
   logic flush_room;
@@ -107,6 +108,7 @@ module tb_ctx_cache;
       .rspseq_ctx_rec_next       (a_rec_next),
       .rspseq_ctx_exec_ready     (a_exec_ready),
       .rspseq_ctx_place_ready    (a_place_ready),
+      .rspseq_ctx_spare_ready    (a_spare_ready),
       .ctx_rspseq_cmd_flush_valid(cmd_flush_valid),
       .ctx_rspseq_cmd_flush_qpn  (cmd_flush_qpn),
       .rq_ctx_flush_room         (flush_room),
@@ -189,6 +191,9 @@ module tb_ctx_cache;
   bit sched_hold;
   bit rspseq_hold;
   bit place_hold;
+
+  // Keep the ID of a pipeline A client operation above the error event's aux bits
+  localparam int ID_LSB = 16;
   bit retx_hold;
   bit retx_client_hold;
   int b_rx_executed;
@@ -520,6 +525,7 @@ module tb_ctx_cache;
     if (!rst_n) begin
       a_exec_ready <= 1'b0;
       a_place_ready <= 1'b0;
+      a_spare_ready <= 1'b0;
       sched_ready  <= 1'b0;
       retx_ready   <= 1'b0;
       retx_client_ready <= 1'b0;
@@ -528,6 +534,7 @@ module tb_ctx_cache;
       bit retx_room;
       a_exec_ready <= !rspseq_hold && ($urandom_range(99) < exec_ready_rate);
       a_place_ready <= !place_hold && ($urandom_range(99) < exec_ready_rate);
+      a_spare_ready <= $urandom_range(99) < exec_ready_rate;
       if (a_exec_valid && a_exec.op.kind == PA_RX) a_rx_executed++;
       if (a_exec_valid && a_exec.op.kind == PA_ERROR) a_error_executed++;
       sched_ready  <= !sched_hold && ($urandom_range(99) < exec_ready_rate);
@@ -546,7 +553,7 @@ module tb_ctx_cache;
       end
       if (a_exec_valid && a_exec.op.kind != PA_RELEASE) begin
         executed(0, int'(a_exec.op.qpn),
-                 int'(a_exec.op.kind == PA_RX ? a_exec.op.rx.ext.raw[31:0] : a_exec.op.aux[31:0]),
+                 int'(a_exec.op.kind == PA_RX ? a_exec.op.rx.ext.raw[31:0] : a_exec.op.aux[ID_LSB+:32]),
                  int'(a_exec.rsp.msn), a_exec.cfg, int'(a_exec.slot));
         check(a_exec.slot[SLOT_W-1:WAY_W] == a_exec.op.qpn[SET_W-1:0], "slot outside the set");
         check(a_exec_rec.record[0].result == 64'(a_exec.rsp.msn), "REC arrives with its RSP");
@@ -762,7 +769,8 @@ module tb_ctx_cache;
       default: op.kind = PA_RQ_DB;
     endcase
     op.qpn = QPN_W'(qpn);
-    op.aux = AUX_W'(id);
+    op.aux = AUX_W'(id) << ID_LSB;
+    if (port == PA_CL_PLACE) op.aux[ERR_AUX_NAK_SPARE] = 1'b1;
     return op;
   endfunction
 
@@ -789,7 +797,7 @@ module tb_ctx_cache;
     end else begin
       for (int i = 0; i < PA_CLIENTS; i++) begin
         if (pa_valid[i] && pa_ready[i]) begin
-          accept(int'(pa_op[i].aux[31:0]), 0, int'(pa_op[i].qpn));
+          accept(int'(pa_op[i].aux[ID_LSB+:32]), 0, int'(pa_op[i].qpn));
           if (i == 0 && directed_left > 0) begin
             directed_left   <= directed_left - 1;
             directed_accept <= cycle;
@@ -2665,6 +2673,70 @@ module tb_ctx_cache;
     report_case("ctx_error_passes_full_placement", failed_before);
   endtask
 
+  // Placement's error events while the ACK queue is full. That queue drains only as placement
+  // publishes tickets, which waits for its writes to retire, which waits for these events. They
+  // carry a spare NAK, so they must issue on their own ready, cold QPs among them, while
+  // packets and the retransmission unit's errors wait.
+  task automatic ctx_place_error_passes_full_acks();
+    localparam int OPS = 20;
+    localparam int PACKETS = 8;
+    localparam int OP_CYCLES = 600;
+    localparam int QPN = 32'h00E1;
+    localparam int COLD_QPN = 32'h61E3;
+    int failed_before = failed;
+    int errors_start;
+    int packets_start;
+    directed_setup();
+    $display("tb_ctx_cache: ctx_place_error_passes_full_acks, %0d error events on QP 0x%0h and %0d on QP 0x%0h, %0d packets and %0d retransmission errors with the ACK queue full",
+             OPS, QPN, OPS, COLD_QPN, PACKETS, OPS);
+    load_qp(QPN);
+
+    // Close the ACK queue, then offer everything together
+    rspseq_hold = 1;
+    wait_cycles(4);
+    errors_start = a_error_executed;
+    packets_start = a_rx_executed;
+    for (int i = 0; i < PACKETS; i++) rx_script.push_back('{QPN, 0, RXE_FULL});
+    a_flood_qpn[PA_CL_RETX] = QPN;
+    a_flood_left[PA_CL_RETX] = OPS;
+    a_flood_qpn[PA_CL_PLACE] = QPN;
+    a_flood_left[PA_CL_PLACE] = OPS;
+    for (int i = 0; i < OP_CYCLES && a_flood_left[PA_CL_PLACE] != 0; i++) wait_cycles(1);
+    wait_cycles(ISSUE_TO_EXEC * 4);
+    $display("tb_ctx_cache: %0d error events and %0d packets executed on QP 0x%0h with the ACK queue full",
+             a_error_executed - errors_start, a_rx_executed - packets_start, QPN);
+    check(a_error_executed - errors_start == OPS, $sformatf(
+          "%0d of %0d placement errors executed with the ACK queue full",
+          a_error_executed - errors_start, OPS));
+    check(a_rx_executed == packets_start, $sformatf("%0d packet events executed with the ACK queue full",
+                                                    a_rx_executed - packets_start));
+    check(a_flood_left[PA_CL_RETX] == OPS || a_flood_left[PA_CL_RETX] == OPS - 1, $sformatf(
+          "%0d retransmission errors accepted with the ACK queue full",
+          OPS - a_flood_left[PA_CL_RETX]));
+
+    // Send errors for a QP that misses, so their replays need the same ready
+    errors_start = a_error_executed;
+    a_flood_qpn[PA_CL_PLACE] = COLD_QPN;
+    a_flood_left[PA_CL_PLACE] = OPS;
+    for (int i = 0; i < OP_CYCLES && a_flood_left[PA_CL_PLACE] != 0; i++) wait_cycles(1);
+    wait_cycles(200);
+    $display("tb_ctx_cache: %0d error events executed on QP 0x%0h with the ACK queue full",
+             a_error_executed - errors_start, COLD_QPN);
+    check(a_error_executed - errors_start == OPS, $sformatf(
+          "%0d of %0d placement errors of an uncached QP executed with the ACK queue full",
+          a_error_executed - errors_start, OPS));
+
+    // Open the queue and let the rest through
+    rspseq_hold = 0;
+    a_flood_left[PA_CL_PLACE] = 0;
+    wait (a_flood_left[PA_CL_RETX] == 0);
+    drain("ctx_place_error_passes_full_acks");
+    check(a_rx_executed - packets_start == PACKETS, $sformatf(
+          "%0d of %0d packet events executed once the ACK queue had room",
+          a_rx_executed - packets_start, PACKETS));
+    report_case("ctx_place_error_passes_full_acks", failed_before);
+  endtask
+
   // Let packets of uncached QPs take the miss entries, and close the queue their replays need
   // with the given hold before their fills return
   task automatic park_packets(int pipe, int cold_base, ref bit hold);
@@ -2839,6 +2911,7 @@ module tb_ctx_cache;
     ctx_modify_done_after_reload();
     ctx_cmd_waits_for_flush_room();
     ctx_error_passes_full_placement();
+    ctx_place_error_passes_full_acks();
     ctx_error_passes_packets_waiting("ctx_error_passes_packets_waiting_placement", 0, 0, PA_CL_PLACE,
                                      32'h00DB, 32'h5720, place_hold);
     ctx_error_passes_packets_waiting("ctx_error_passes_acks_waiting_retx_errors", 1, 0, PA_CL_RETX,
