@@ -259,12 +259,35 @@ be in the pipeline) or by a credit taken at issue. No queue that an
 operation waits for may drain only through the same pipeline, because the
 operations that would drain it would then wait behind it. The issue stage
 of pipeline B therefore chooses the readies by the kind of each operation,
-a replay included. Pipeline A has one execute unit and two readies. Every
-operation waits for ``rspseq_ctx_exec_ready``, and a packet event
-(``PA_RX``) also waits for ``rspseq_ctx_place_ready``, because only packet
-events write the placement queue. Placement drains that queue only while
-its own error queue has room, and that error queue drains as ``PA_ERROR``
-through pipeline A, so the error events must not wait for it.
+a replay included. Pipeline A has one execute unit and three readies,
+also chosen by kind. Only packet events write the placement queue, so only
+they wait for ``rspseq_ctx_place_ready``. Placement drains that queue only
+while its own error queue has room, and that error queue drains as
+``PA_ERROR`` through pipeline A, so the error events must not wait for it.
+Placement's write errors carry the aux bit ``ERR_AUX_NAK_SPARE`` and issue
+on ``rspseq_ctx_spare_ready``, which leaves out the ACK, CNP and completion
+queues. The ACK and completion queues hold their heads until placement has
+published the translations of the tickets they cover, and placement
+publishes a ticket only as its job queue moves, which needs its writes to
+retire, which needs room in its error queue. At execute such an error sends
+its NAK only while ``ack_fill`` is at most ``OUT_DEPTH - FREE_MIN``, the
+same limit as the ready, so the room held for every other operation is
+unchanged. Without the NAK the QP still enters the error state.
+
+.. list-table:: Execute readies of pipeline A
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Operation
+     - Waits for
+   * - ``PA_RX``
+     - ``rspseq_ctx_exec_ready`` and ``rspseq_ctx_place_ready``
+   * - ``PA_ERROR`` with ``ERR_AUX_NAK_SPARE`` (placement's write errors)
+     - ``rspseq_ctx_spare_ready``: the error queue, the READ and atomic
+       hand-over queue and the receive flush queue
+   * - Every other kind, fills of CFG and releases
+     - ``rspseq_ctx_exec_ready``: all of the above with the ACK, CNP,
+       completion and tracker completion queues
 
 .. list-table:: Execute readies of pipeline B
    :header-rows: 1
@@ -342,17 +365,43 @@ adds the job and hole search queues.
        operation after a MODIFY to ERROR or RESET
      - ``PB_ERROR`` and ``PB_RELEASE`` on client 2 of pipeline B, which wait
        only for ``retx_ctx_run_ready``
-     - ``rspseq_ctx_exec_ready``
+     - ``rspseq_ctx_exec_ready``, and ``rspseq_ctx_spare_ready`` for
+       placement's write errors
    * - Sequence tracker placement queue
      - ``PA_RX``
      - Placement, which waits for room in its error queue of four. That
        queue drains as ``PA_ERROR`` on client 2 of pipeline A.
      - ``rspseq_ctx_place_ready``
-   * - Other sequence tracker outputs (ACK, CNP, completion), READ and
-       atomic hand-over, receive flushes
-     - Every kind of pipeline A
-     - ACK generator, completion writer, responder engines
+   * - Sequence tracker ACK queue
+     - Every kind of pipeline A. A placement write error writes its NAK
+       only below the queue's limit.
+     - The ACK generator, once placement has published the translation of
+       every ticket the head covers. That waits for placement's job queue,
+       which waits for its writes to retire and so for its error queue.
+     - ``rspseq_ctx_exec_ready``, which placement's write errors do not
+       wait for
+   * - Sequence tracker completion queue
+     - Packet events that commit, and the receive flush walker
+     - The completion writer, once a fenced head's ticket is published as
+       for the ACK queue
+     - ``rspseq_ctx_exec_ready``. The walker checks the queue's fill
+       itself.
+   * - Sequence tracker CNP queue
+     - ``PA_RX``
+     - The ACK generator, which waits for nothing in either pipeline
      - ``rspseq_ctx_exec_ready``
+   * - READ and atomic hand-over queue
+     - READ and atomic requests, the commits that release held ones, and
+       error events as flushes
+     - The READ and atomic table, whose entries wait for the write
+       responses of earlier tickets, and so for placement's retirement
+     - ``rspseq_ctx_exec_ready``, and ``rspseq_ctx_spare_ready`` for
+       placement's write errors
+   * - Receive flush queue
+     - Any operation of a QP that is in or enters the error state and still
+       has receive WQEs to flush
+     - The flush walker, which waits for room in the completion queue
+     - As for the hand-over queue
    * - Receive WQE fetch requests
      - ``PA_RQ_DB``, ``PA_RWQE``
      - The receive WQE buffer, which needs a free entry

@@ -2768,6 +2768,10 @@ that gets one makes its QP's line failed (`Context errors`_).
 
 The connection's peer learns of the error only through the NAK the failing
 side sends, if any. Otherwise it times out and reaches its own retry limit.
+A payload write that gets an error response draws an access NAK only when
+the responder's ACK queue has room at that moment. Under a storm of write
+errors the peer of such a QP can therefore learn of the error by its
+timeout instead.
 
 Ordering and contention
 =======================
