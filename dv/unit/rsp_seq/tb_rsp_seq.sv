@@ -47,6 +47,7 @@ module tb_rsp_seq;
   gdr_rsp_t                                            rsp_next;
   logic                                                exec_ready;
   logic                                                exec_queue_ready;
+  logic                                                spare_ready;
   logic                                                exec_place_ready;
   logic           [              7:0]                  regs_ack_count;
   logic           [       TICK_W-1:0]                  regs_cnp_interval;
@@ -117,6 +118,7 @@ module tb_rsp_seq;
       .rspseq_ctx_rsp_next       (rsp_next),
       .rspseq_ctx_exec_ready     (exec_queue_ready),
       .rspseq_ctx_place_ready    (exec_place_ready),
+      .rspseq_ctx_spare_ready    (spare_ready),
       .regs_ack_count            (regs_ack_count),
       .regs_cnp_interval         (regs_cnp_interval),
       .regs_tick_count           (regs_tick_count),
@@ -283,6 +285,7 @@ module tb_rsp_seq;
   int                            seen_count    [   N_COUNT];
   int seen_cnp, seen_commit, seen_arm, seen_cpl, seen_flush_ack;
   int seen_back_to_back;
+  int spare_nak_dropped;
   int seen_latency;
   int seen_stale_flush;
   int seen_duplicate_read;
@@ -967,7 +970,8 @@ module tb_rsp_seq;
           exp_err.push_back(e);
           exp_err_side.push_back(op.aux[ERR_SEND_SIDE]);
           model_count[C_QP_ERROR]++;
-          if (cfg.state == QPS_READY && !op.aux[ERR_SEND_SIDE]) begin
+          if (cfg.state == QPS_READY && !op.aux[ERR_SEND_SIDE] &&
+              (u_dut.ack_room || !op.aux[ERR_AUX_NAK_SPARE])) begin
             a.syndrome = SYN_NAK_ACCESS;
             a.nak_psn  = rsp.epsn;
             answered   = 1;
@@ -1142,7 +1146,10 @@ module tb_rsp_seq;
     // the responder's atomic-done events
     while (advance_taken.size() != 0) script.push_front(advance_taken.pop_front());
     while (done_due.size() != 0) script.push_front(done_due.pop_front());
-    if (exec_ready && script.size() != 0 && ($urandom_range(99) < 85)) begin
+    // An error with a spare NAK issues on its own ready
+    if ((exec_ready || (spare_ready && script.size() != 0 && script[0].kind == PA_ERROR &&
+                        script[0].aux[ERR_AUX_NAK_SPARE])) &&
+        script.size() != 0 && ($urandom_range(99) < 85)) begin
       line_valid[0] = 1;
       line_op[0] = script.pop_front();
     end
@@ -1164,6 +1171,7 @@ module tb_rsp_seq;
       exec.rsp  = rsp_mem[q];
       exec_rec  = rec_mem[q];
       if (q == last_exec_qpn) seen_back_to_back++;
+      if (op.kind == PA_ERROR && op.aux[ERR_AUX_NAK_SPARE] && !u_dut.ack_room) spare_nak_dropped++;
       last_exec_qpn = q;
     end else begin
       last_exec_qpn = -1;
@@ -1765,7 +1773,8 @@ module tb_rsp_seq;
                0, $urandom_range(5, 1));
       end else if (pick < 98 && $urandom_range(4) == 0) begin
         simple_op(q, PA_ERROR, AUX_W'($urandom_range(6, 1)) | (AUX_W'($urandom_range(1
-                  )) << ERR_SEND_SIDE) | (AUX_W'($urandom_range(1)) << ERR_FROM_B));
+                  )) << ERR_SEND_SIDE) | (AUX_W'($urandom_range(1)) << ERR_FROM_B) |
+                  (AUX_W'($urandom_range(1)) << ERR_AUX_NAK_SPARE));
       end else begin
         packet(q, sender_psn[q], OP_WRITE_ONLY, 1, $urandom_range(1), 0);
       end
@@ -2255,6 +2264,42 @@ module tb_rsp_seq;
     simple_op(0, PA_RQ_DB, AUX_W'(rsp_mem[0].rq_producer + 16'd5));
     message(0, 2, 0);
     run_until_idle("software error state");
+
+    // Placement's write errors while the ACK queue waits for tickets
+    $display("tb_rsp_seq: write errors with the ACK queue full");
+    load_contexts(24'h005000);
+    ready_percent = 0;
+    for (int i = 0; i < 40; i++) message(i % 4, 1, 0);
+    begin
+      int closed;
+      int start_dropped;
+      closed = 0;
+      for (int i = 0; i < 2000 && closed < 20; i++) begin
+        step();
+        closed = exec_queue_ready ? 0 : closed + 1;
+      end
+      check(!exec_queue_ready, "the ACK queue closes the execute ready");
+      $display("tb_rsp_seq: ACK queue holds %0d entries, execute ready low", u_dut.ack_fill);
+      start_dropped = spare_nak_dropped;
+      for (int q = 4; q < 8; q++) begin
+        gdr_pa_op_t op;
+        op = '0;
+        op.kind = PA_ERROR;
+        op.qpn = QPN_W'(q);
+        op.aux = AUX_W'(CQS_DMA_ERROR) | (AUX_W'(1) << ERR_AUX_NAK_SPARE);
+        script.push_front(op);
+      end
+      for (int i = 0; i < 400; i++) step();
+      $display("tb_rsp_seq: %0d write errors executed without their NAK", spare_nak_dropped -
+                                                                             start_dropped);
+      check(spare_nak_dropped - start_dropped == 4,
+            "every write error executes with the ACK queue full, without its NAK");
+      for (int q = 4; q < 8; q++) begin
+        check(rsp_mem[q].error, $sformatf("QP %0d in error after its write error", q));
+      end
+    end
+    ready_percent = 100;
+    run_until_idle("write errors with the ACK queue full");
 
     // Error events between the HEAD and the TAIL of a packet on a held bitmap
     $display("tb_rsp_seq: error between a HEAD and its TAIL");
