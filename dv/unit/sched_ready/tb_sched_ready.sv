@@ -301,23 +301,31 @@ module tb_sched_ready;
   // A QP moved to RESET keeps a REQ that wants a turn. Its eviction must not wait for a packet
   // that never comes, and nothing of the QP may follow the flush, since a DESTROY may be
   // removing its line.
-  task automatic test_evict_stopped();
-    int stopped_qp;
+  task automatic test_evict_stopped(int stopped_qp, bit stop_while_waiting);
     longint asked;
     longint flushed;
     longint seen_at;
-    stopped_qp = BUSY + 2;
-    $display("tb_sched_ready: eviction of a stopped QP whose REQ still wants a turn");
+    if (stop_while_waiting) begin
+      $display("tb_sched_ready: eviction of a QP that stops while its slot waits for a packet");
+    end else begin
+      $display("tb_sched_ready: eviction of a stopped QP whose REQ still wants a turn");
+    end
     write_back(stopped_qp, 1'b0);
-    report_stopped(stopped_qp);
+    if (!stop_while_waiting) report_stopped(stopped_qp);
     repeat (CREDIT_GAP) @(posedge clk);
 
-    asked = cycle;
     request_eviction(stopped_qp);
+    if (stop_while_waiting) begin
+      repeat (CREDIT_GAP) @(posedge clk);
+      check(!flush_valid, "live QP without a packet in flight keeps its slot");
+      report_stopped(stopped_qp);
+    end
+    asked = cycle;
     while (!(flush_valid && flush_ready) && cycle < asked + 2 * EVICT_LIMIT) @(posedge clk);
     flushed = cycle;
     check(flush_valid && flushed - asked <= 20, $sformatf(
-          "stopped QP flushed %0d cycles after the eviction request, at most 20", flushed - asked));
+          "stopped QP flushed %0d cycles after its eviction request or stop, at most 20",
+          flushed - asked));
     check(flush.qpn == qpn_of(stopped_qp), "flush names the stopped QP");
     @(posedge clk);
 
@@ -357,7 +365,8 @@ module tb_sched_ready;
 
     test_release_first();
     test_evict_first();
-    test_evict_stopped();
+    test_evict_stopped(BUSY + 2, 1'b0);
+    test_evict_stopped(BUSY + 3, 1'b1);
 
     $display("tb_sched_ready: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_sched_ready: failed");
