@@ -2176,6 +2176,17 @@ victim's 245, and both cases fail. With the release queue and the short
 turn queue the worst released turn waits 98 cycles (``sched_ready``, seed
 1).
 
+Two further cases evict a stopped QP whose REQ still wants a turn, as that
+of a QP moved to RESET does. In the first the QP is reported stopped before
+the eviction request, and in the second while its slot waits for a packet.
+The flush must come at most 20 cycles after the request or the stop, and
+no turn or poke for the QP may enter the turn queue in the 232 cycles after
+the flush. On the ready set that waited for such a slot, the first case is
+flushed 4,100 cycles after its request and a poke for the QP follows 33
+cycles after the flush, and the checker's ``stopped_not_waited`` assertion
+fails in both cases. Both pass on the mended ready set (``sched_ready``,
+seed 1).
+
 The rate limiter testbench (``dv/unit/rate_limiter``) has a case for the
 holes of a recovery round. In each of 16 rounds a limited QP takes a fresh
 grant for a new 4 KB packet and then resends one to eight holes, each
@@ -2353,7 +2364,7 @@ from the model.
        flight, held atomics, SENDs parked behind receive WQE reads and
        fetched receive WQEs, with the responder's memory at 2,000 cycles,
        then reuse of the same QPNs for one READ, atomic, SEND and WRITE each
-     - Known issue
+     - Passes (seed 1, CI form)
    * - ``retx_order_random``
      - Random go-back runs of one QP cycling a 3-packet WRITE, a READ and a
        fetch-and-add (10% of requests and 3% of answers lost, a peer that

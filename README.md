@@ -310,23 +310,10 @@ forms) on this version unless a line says otherwise.
   looped back to itself with 12 QPs of one cache set sends PSNs again
   about 15,700 transmit-idle cycles after a cumulative ACK covered them
   (CACHE_DROP_MISS 13, TIMEOUTS 9), the same cause as the item above.
-- QP commands with work in flight (`destroy_inflight`): a DESTROY no
-  longer waits for a turn or packet held in its own pending list
-  (`destroy_holes` and `destroy_holes_rounds` pass in both forms), but when
-  the same QPNs are used again after DESTROY and MODIFY to RESET of QPs
-  with READs, atomics, parked SENDs and fetched receive WQEs in flight, the
-  reused QP of engine 0 never answers its peer, the peer's entries end with
-  status 4 and FLUSHED, memory differs from the model and the last
-  DESTROYs are not done. Traced with probes at seed 1: the send
-  scheduler's ready set counts the stopped QP as wanting turns, so the
-  eviction for its DESTROY waits the whole 4,096-cycle limit, and then the
-  ready set pokes the QP again. The poke waits on the DESTROY and reads the
-  old RESET line back after the done, so the line written again for reuse
-  is shadowed by the cached copy. Not mended. A ready set that neither
-  waits for nor pokes a stopped QP made the test pass in a build with
-  probes, which was not run on other tests. An operation that passes a DESTROY of
-  a QP in RESET or ERROR executes after the DESTROY released the line's
-  pool entries, and nothing asserts that it takes none.
+- Operations that pass a DESTROY: an operation of a QP in RESET or ERROR
+  whose lookup hits the slot before the tag is cleared executes after the
+  DESTROY released the line's pool entries, and nothing asserts that it
+  takes none.
 - Error storms (`error_storm` full form, `error_storm_loopback`): when a
   QP sends WRITEs at PSNs p, p+1 and p+2, the context cache can drop p's
   HEAD before the responder's execute stage (a HEAD needs two pending
