@@ -2182,10 +2182,9 @@ the eviction request, and in the second while its slot waits for a packet.
 The flush must come at most 20 cycles after the request or the stop, and
 no turn or poke for the QP may enter the turn queue in the 232 cycles after
 the flush. On the ready set that waited for such a slot, the first case is
-flushed 4,100 cycles after its request and a poke for the QP follows 33
+flushed 4,100 cycles after its request, a poke for the QP follows 33
 cycles after the flush, and the checker's ``stopped_not_waited`` assertion
-fails in both cases. Both pass on the mended ready set (``sched_ready``,
-seed 1).
+fails. Both cases pass on the mended ready set (``sched_ready``, seed 1).
 
 The rate limiter testbench (``dv/unit/rate_limiter``) has a case for the
 holes of a recovery round. In each of 16 rounds a limited QP takes a fresh
