@@ -1892,6 +1892,10 @@ model that keeps its own marks and pool count.
        timeout round resends every unmarked PSN, and PSNs sent after it are
        resent once each
      - Passes
+   * - ``retx_sel_nak_alternate_reads``
+     - With a bitmap held, selective NAKs alternate between two open READs.
+       Each READ is looked up in the request table once
+     - Passes
    * - ``retx_timeout_meets_fill``
      - With marks held, the timeout and the ACK that fills the holes run in
        consecutive cycles, in both orders. Nothing acknowledged is kept and

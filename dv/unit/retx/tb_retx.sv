@@ -1590,6 +1590,39 @@ module tb_retx;
     report_case("retx_sel_nak_alternate", failed_before);
   endtask
 
+  // Selective NAKs that alternate between two open READs look each of them up once
+  task automatic retx_sel_nak_alternate_reads();
+    int failed_before;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_sel_nak_alternate_reads");
+    fresh_qp(24'h09_0000);
+    post_message(2);
+    for (int m = 0; m < 8; m++) post_message(1);
+    for (int i = 0; i < 10; i++) send_packet();
+    for (int s = 6; s < 10; s++) model_open[s] = 1'b1;
+    job_seqs.delete();
+    lookup_seqs.delete();
+
+    // Mark PSNs 2 to 4, then NAK READs 7 and 9 in turn
+    r = '{rng(2, 3)};
+    send_sack(SYN_ACK, 2, r);
+    settle();
+    expect_jobs('{}, "no holes below the marks");
+    sel_nak_jobs(r, 7, '{}, "first selective NAK for READ 7");
+    expect_lookups('{7}, "first selective NAK for READ 7");
+    sel_nak_jobs(r, 9, '{}, "first selective NAK for READ 9");
+    expect_lookups('{9}, "first selective NAK for READ 9");
+    sel_nak_jobs(r, 7, '{}, "second selective NAK for READ 7");
+    expect_lookups('{}, "second selective NAK for READ 7");
+    sel_nak_jobs(r, 9, '{}, "second selective NAK for READ 9");
+    expect_lookups('{}, "second selective NAK for READ 9");
+    model_open.delete();
+    model_held.delete();
+    drain(30);
+    report_case("retx_sel_nak_alternate_reads", failed_before);
+  endtask
+
   // A timeout and the ACK that fills the holes in consecutive cycles, with marks held
   task automatic retx_timeout_meets_fill(bit ack_first);
     int failed_before;
@@ -3101,6 +3134,7 @@ module tb_retx;
     retx_failed_line_keeps_requests();
     retx_read_completion_opcode();
     retx_hole_skips_open_read();
+    retx_sel_nak_alternate_reads();
     retx_goback_order_with_read();
     retx_range_done_reported();
     retx_timeout_skips_marked_read();
