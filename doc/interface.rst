@@ -2482,15 +2482,16 @@ on the first hole) and the oldest unacknowledged PSN.
    * - Selective NAK
      - As an ACK, then ``nak_psn`` alone is sent again at once, if it is at
        or after the acknowledged PSN, before the next PSN and not covered by
-       a recovery round (before ``round_end``). A PSN is sent again this way
-       at most once per recovery round, and a second selective NAK for it in
-       the same round waits for the timeout. For this rule a round lasts
-       until a timeout, a go-back or the end of an RNR wait starts the next
-       one. While the QP holds a retransmission bitmap, every PSN resent for
-       a selective NAK is noted in it until the next such round starts or
-       the acknowledged PSN passes the PSN. A QP without a bitmap remembers
-       only the last one (``sel_psn``), so selective NAKs that alternate
-       between two PSNs can send each of them again.
+       a recovery round (before ``round_end``). While the QP holds a
+       retransmission bitmap, a PSN is sent again this way at most once per
+       round, and a second selective NAK for it in the same round waits for
+       the timeout. For this rule a round lasts until a timeout, a go-back
+       or the end of an RNR wait starts the next one. The resent PSNs are
+       noted in the bitmap, a PSN's note ends when the acknowledged PSN
+       passes it, and a bitmap borrowed again starts with none noted. A QP
+       without a bitmap drops only a repeat of the last PSN it resent this
+       way (``sel_psn``), so selective NAKs that alternate between two PSNs
+       can send each of them again.
    * - Receiver-not-ready NAK
      - As an ACK, then the QP waits ``rnr_delay`` ticks and sends again
        from ``nak_psn`` (`Receiver-not-ready wait`_)
