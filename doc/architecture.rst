@@ -2554,7 +2554,7 @@ Neither changes the read latency of one cycle.
    * - Receive and transmit cells, links
      - 1,024 of 64 bytes each
      - ``gdr_ram_1r1w``
-   * - Out-of-order and retransmission bitmaps
+   * - Out-of-order and retransmission bitmaps, retransmission resent words
      - 256 of 256 bits each
      - ``gdr_ram_1r1w``
    * - Outstanding-request table: bitmaps, static fields, local targets
