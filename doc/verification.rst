@@ -2155,6 +2155,27 @@ arbitration, a fixed reserved cycle in four, the parser took runs of up to
 count of parser slots it passes with 600 of 2,397 slots (25.0%) and runs
 of at most three (``make test``, ``ctx_cache``, seed 1).
 
+The case ``ctx_place_error_passes_full_acks`` of the same testbench holds
+``rspseq_ctx_exec_ready`` low, as a full ACK queue does, and offers 20 of
+placement's write errors (``PA_ERROR`` with ``ERR_AUX_NAK_SPARE``) on a
+cached QP together with 8 packets and 20 error events of the retransmission
+unit, then 20 more write errors on an uncached QP, so that they replay
+after their fill. Every write error must execute within 600 cycles, while
+no packet and at most one retransmission error may issue. With the earlier
+readies none of the 40 write errors executes, so the case fails. It passes
+at seed 1 (``ctx_cache``).
+
+The sequence tracker testbench (``dv/unit/rsp_seq``) gives random error
+events the ``ERR_AUX_NAK_SPARE`` bit at random, and its model expects the
+access NAK of such an event only while the ACK queue holds at most
+``OUT_DEPTH - FREE_MIN`` entries at execute. Its directed case "write
+errors with the ACK queue full" holds every output, sends 40 acknowledged
+WRITEs until the execute ready stays low (25 ACK entries wait for their
+tickets), and then sends four write errors on other QPs. All four must
+execute without a NAK and leave their QPs in error, and once the outputs
+open every other answer must match the model. It passes at seed 1
+(``rsp_seq``).
+
 The pacing wheel testbench (``dv/unit/rate_pace``) drives
 ``gdr_rate_pace`` alone with a tick every four cycles and a fire port that
 is ready three cycles in four. It checks that 40 deadlines within the
