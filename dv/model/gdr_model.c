@@ -7,6 +7,7 @@
 #include <string.h>
 
 #define GM_PSN_MASK 0xFFFFFFu
+#define GM_WINDOW 256u
 
 typedef struct {
   int valid;
@@ -59,6 +60,7 @@ typedef struct {
   uint16_t rq_producer;
   uint16_t rq_done;
   int error;
+  uint32_t behind_refusal;
   int last_index[2];
   gm_cqe *head[2];
   gm_cqe *tail[2];
@@ -386,6 +388,80 @@ static void gm_place(int engine, uint32_t key, uint64_t va, const uint8_t *bytes
   }
 }
 
+/* A packet behind a request that the peer refuses can arrive ahead of epsn and be placed before
+   epsn reaches the refusal, so each byte it would write may hold its payload */
+static void gm_place_maybe(int engine, uint32_t key, uint16_t pd, uint64_t va,
+                           const uint8_t *bytes, uint64_t len) {
+  uint64_t i;
+  if (!gm_region_check(engine, key, pd, va, len, GM_RIGHT_REMOTE_WRITE)) return;
+  if (!gm_mapped(engine, key, va, len)) return;
+  for (i = 0; i < len; i++) {
+    uint64_t pa;
+    gm_page *page;
+    gm_translate(engine, key, va + i, &pa);
+    page = gm_mem_page(&gm_engines[engine].image, pa, 1);
+    if ((page->tag[pa & (GM_PAGE - 1)] & (GM_TAG_TARGET | GM_TAG_OPTIONAL)) &&
+        page->allow[pa & (GM_PAGE - 1)] < 255) {
+      page->allow[pa & (GM_PAGE - 1)]++;
+    }
+    page->tag[pa & (GM_PAGE - 1)] |= GM_TAG_OPTIONAL | GM_TAG_TRACK;
+    gm_allow_value(engine, pa, bytes[i]);
+  }
+}
+
+/* Start the span of packets behind a refusal at the peer */
+static void gm_refused(gm_qp *qp) { qp->behind_refusal = GM_WINDOW; }
+
+void gm_qp_refused(int engine, uint32_t qpn) {
+  gm_qp *qp = gm_qp_get(engine, qpn);
+  if (qp) gm_refused(qp);
+}
+
+/* Gather a WRITE's payload from the requester's memory; 0 when a local check fails */
+static int gm_gather(int engine, gm_qp *qp, const uint8_t *wqe, uint8_t *payload) {
+  uint32_t len = (uint32_t)gm_get_le(wqe + 4, 4);
+  uint64_t laddr = gm_get_le(wqe + 8, 8);
+  uint32_t lkey = (uint32_t)gm_get_le(wqe + 28, 4);
+  uint32_t i;
+  if (wqe[1] & 1u) {
+    memcpy(payload, wqe + 32, len > 32 ? 32 : len);
+    return 1;
+  }
+  if (!gm_region_check(engine, lkey, qp->pd, laddr, len, 0)) return 0;
+  for (i = 0; i < len; i++) {
+    uint64_t pa;
+    if (!gm_translate(engine, lkey, laddr + i, &pa)) return 0;
+    payload[i] = gm_mem_get(&gm_engines[engine].image, pa);
+  }
+  return 1;
+}
+
+/* Let the packets of a WQE flushed behind a refusal be placed, within one window of the refusal */
+static void gm_flushed_behind(int engine, gm_qp *qp, const uint8_t *wqe) {
+  int peer_engine = gm_peer(engine);
+  gm_qp *peer = gm_qp_get(peer_engine, qp->remote_qpn);
+  uint32_t len = (uint32_t)gm_get_le(wqe + 4, 4);
+  uint64_t raddr = gm_get_le(wqe + 16, 8);
+  uint32_t rkey = (uint32_t)gm_get_le(wqe + 24, 4);
+  uint32_t packets = len == 0 ? 1 : (len + qp->mtu - 1) / qp->mtu;
+  uint8_t *payload;
+  uint32_t i;
+  if (wqe[0] != GM_WQE_WRITE && wqe[0] != GM_WQE_WRITE_IMM) {
+    qp->behind_refusal = packets < qp->behind_refusal ? qp->behind_refusal - packets : 0;
+    return;
+  }
+  payload = (uint8_t *)malloc(len + 1);
+  if (peer && (peer->flags & GM_CFG_REMOTE_WRITE) && gm_gather(engine, qp, wqe, payload)) {
+    for (i = 0; i < packets && i < qp->behind_refusal; i++) {
+      uint64_t offset = (uint64_t)i * qp->mtu;
+      uint64_t size = i + 1 < packets ? qp->mtu : len - offset;
+      gm_place_maybe(peer_engine, rkey, peer->pd, raddr + offset, payload + offset, size);
+    }
+  }
+  qp->behind_refusal = packets < qp->behind_refusal ? qp->behind_refusal - packets : 0;
+  free(payload);
+}
+
 /* One WRITE or WRITE with immediate, decided as a whole */
 static void gm_write(int engine, gm_qp *qp, uint32_t qpn, const uint8_t *wqe) {
   int peer_engine = gm_peer(engine);
@@ -393,10 +469,8 @@ static void gm_write(int engine, gm_qp *qp, uint32_t qpn, const uint8_t *wqe) {
   uint8_t opcode = wqe[0];
   uint16_t index = (uint16_t)gm_get_le(wqe + 2, 2);
   uint32_t len = (uint32_t)gm_get_le(wqe + 4, 4);
-  uint64_t laddr = gm_get_le(wqe + 8, 8);
   uint64_t raddr = gm_get_le(wqe + 16, 8);
   uint32_t rkey = (uint32_t)gm_get_le(wqe + 24, 4);
-  uint32_t lkey = (uint32_t)gm_get_le(wqe + 28, 4);
   uint32_t packets = len == 0 ? 1 : (len + qp->mtu - 1) / qp->mtu;
   gm_cqe *cqe = gm_expect(engine, qp, qpn, 0, GM_ST_OK);
   uint8_t *payload = (uint8_t *)malloc(len + 1);
@@ -404,25 +478,12 @@ static void gm_write(int engine, gm_qp *qp, uint32_t qpn, const uint8_t *wqe) {
   cqe->wqe_index = index;
 
   /* Gather the message */
-  if (wqe[1] & 1u) {
-    if (len > 32) gm_fault("inline WQE longer than 32 bytes", engine, qpn);
-    memcpy(payload, wqe + 32, len > 32 ? 32 : len);
-  } else if (!gm_region_check(engine, lkey, qp->pd, laddr, len, 0)) {
+  if ((wqe[1] & 1u) && len > 32) gm_fault("inline WQE longer than 32 bytes", engine, qpn);
+  if (!gm_gather(engine, qp, wqe, payload)) {
     cqe->status_mask = 1u << GM_ST_LOCAL_ACCESS;
     gm_enter_error(engine, qp, qpn);
     free(payload);
     return;
-  } else {
-    for (i = 0; i < len; i++) {
-      uint64_t pa;
-      if (!gm_translate(engine, lkey, laddr + i, &pa)) {
-        cqe->status_mask = 1u << GM_ST_LOCAL_ACCESS;
-        gm_enter_error(engine, qp, qpn);
-        free(payload);
-        return;
-      }
-      payload[i] = gm_mem_get(&gm_engines[engine].image, pa);
-    }
   }
   qp->next_psn = (qp->next_psn + packets) & GM_PSN_MASK;
   if (!peer) {
@@ -439,6 +500,7 @@ static void gm_write(int engine, gm_qp *qp, uint32_t qpn, const uint8_t *wqe) {
     cqe->status_mask = 1u << GM_ST_REMOTE_INVALID;
     gm_enter_error(engine, qp, qpn);
     gm_enter_error(peer_engine, peer, qp->remote_qpn);
+    gm_refused(qp);
   } else {
     for (i = 0; i < packets; i++) {
       uint64_t offset = (uint64_t)i * qp->mtu;
@@ -449,6 +511,7 @@ static void gm_write(int engine, gm_qp *qp, uint32_t qpn, const uint8_t *wqe) {
         cqe->status_mask = 1u << GM_ST_REMOTE_ACCESS;
         gm_enter_error(engine, qp, qpn);
         gm_enter_error(peer_engine, peer, qp->remote_qpn);
+        gm_refused(qp);
         break;
       }
       gm_place(peer_engine, rkey, raddr + offset, payload + offset, size);
@@ -456,7 +519,12 @@ static void gm_write(int engine, gm_qp *qp, uint32_t qpn, const uint8_t *wqe) {
       gm_add_range(qp, peer_engine, rkey, raddr + offset, size);
       peer->epsn = (peer->epsn + 1) & GM_PSN_MASK;
     }
-    if (i == packets && opcode == GM_WQE_WRITE_IMM) {
+    for (i++; i < packets && qp->behind_refusal > 0; i++, qp->behind_refusal--) {
+      uint64_t offset = (uint64_t)i * qp->mtu;
+      uint64_t size = i + 1 < packets ? qp->mtu : len - offset;
+      gm_place_maybe(peer_engine, rkey, peer->pd, raddr + offset, payload + offset, size);
+    }
+    if (!qp->error && opcode == GM_WQE_WRITE_IMM) {
       gm_cqe *done = gm_expect(peer_engine, peer, qp->remote_qpn, 1, GM_ST_OK);
       done->opcode = GM_WQE_WRITE_IMM;
       done->imm_valid = 1;
@@ -473,6 +541,7 @@ void gm_post_one(int engine, uint32_t qpn, const uint8_t *wqe) {
   if (!qp) return;
   if (qp->error) {
     gm_expect(engine, qp, qpn, 0, GM_ST_FLUSHED)->wqe_index = (uint16_t)gm_get_le(wqe + 2, 2);
+    if (qp->behind_refusal > 0) gm_flushed_behind(engine, qp, wqe);
   } else if (wqe[0] == GM_WQE_WRITE || wqe[0] == GM_WQE_WRITE_IMM) {
     gm_write(engine, qp, qpn, wqe);
   } else if (wqe[0] == GM_WQE_SEND || wqe[0] == GM_WQE_SEND_IMM) {

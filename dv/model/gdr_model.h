@@ -136,6 +136,7 @@ typedef struct {
 int gm_qp_look(int engine, uint32_t qpn, gm_qp_view *view);
 void gm_qp_advance(int engine, uint32_t qpn, uint32_t sent, uint32_t received);
 void gm_qp_fail(int engine, uint32_t qpn);
+void gm_qp_refused(int engine, uint32_t qpn);
 void gm_qp_track(int engine, uint32_t qpn, int target_engine, uint32_t key, uint64_t va,
                  uint64_t len);
 gm_cqe *gm_qp_expect(int engine, uint32_t qpn, int recv, uint8_t status);

@@ -310,6 +310,7 @@ static int gm_ra_refused(int engine, uint32_t qpn, gm_qp_view *peer, int peer_en
     cqe->status_mask = 1u << GM_ST_REMOTE_INVALID;
     gm_qp_fail(engine, qpn);
     gm_qp_fail(peer_engine, peer_qpn);
+    gm_qp_refused(engine, qpn);
     return 1;
   }
   return 0;
@@ -361,6 +362,7 @@ static void gm_read(int engine, uint32_t qpn, const gm_qp_view *qp, const uint8_
       cqe->status_mask = 1u << GM_ST_REMOTE_ACCESS;
       gm_qp_fail(engine, qpn);
       gm_qp_fail(peer_engine, qp->remote_qpn);
+      gm_qp_refused(engine, qpn);
       break;
     }
     gm_qp_advance(peer_engine, qp->remote_qpn, 0, 1);
@@ -432,6 +434,7 @@ static void gm_atomic(int engine, uint32_t qpn, const gm_qp_view *qp, const uint
     cqe->status_mask = 1u << GM_ST_REMOTE_ACCESS;
     gm_qp_fail(engine, qpn);
     gm_qp_fail(peer_engine, qp->remote_qpn);
+    gm_qp_refused(engine, qpn);
     return;
   }
 
