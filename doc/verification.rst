@@ -2386,6 +2386,68 @@ from the model.
        HEAD for want of a miss entry costs a timeout, which is allowed
      - Known issue
 
+Pipeline stop tests
+-------------------
+
+The tests in ``tb_tests_loops.svh`` fill the queues that sit between the
+engine's context pipelines and check that the engine never stops for good.
+Every posted WQE must be sent and complete, or its QP must time out. Each
+wait (``loops_wait``) fails and ends the test when no beat leaves either
+transmit port and no completion entry is written for 66,200 cycles while
+the model still expects completions. That bound is four timeouts of 200
+ticks at a tick of 64 cycles plus ten of the longest transmit stops. A
+failure prints each engine's TIMEOUTS, RETX_PACKETS, QP_ERRORS, ACK_TX and
+NAK_TX, the state of the ports and every completion still expected. The
+cycle budget of the test ends a run that keeps moving without completing.
+Where a test slows a transmit port, the port is ready in 60% of cycles and
+stops for 100 to 1,500 cycles at a time.
+
+.. list-table:: Pipeline stop tests
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - What it checks
+     - Status
+   * - ``dma_error_storm``
+     - 48 responder QPs on engine 1 (128 in the full form) take two WRITEs
+       each in every round, rung back to back, while engine 1's memory
+       answers writes in 300 to 900 cycles and its transmit port is slowed,
+       so that the ACKs of many QPs wait together. In each of four rounds
+       (eight) three more QPs (four) send a good WRITE and then a WRITE
+       into a page whose physical range answers every write with SLVERR.
+       Each such QP must end in error at both ends, its WRITEs may complete
+       OK up to the first that takes status 3, and later ones are flushed. Every other WRITE must complete
+       OK. QP_ERRORS of each engine must equal the failing QPs, STATUS
+       must not report DMA_ERROR, and every pool must be full at the end
+     - Passes (seeds 1 and 2, CI form)
+   * - ``rnr_storm``
+     - 32 QPs (96) with ``rnr_delay`` 64 ticks send two SENDs each to empty
+       receive queues while engine 1's transmit port is slowed. Engine 1
+       must send at least one NAK a QP within 12,000 cycles, and then the
+       receive WQEs are posted. Every SEND must complete OK, in two rounds
+       (four), with no QP in error
+     - Passes (seeds 1 and 2, CI form)
+   * - ``read_slow_host``
+     - 16 QPs (48) post four READs each (eight) of up to 6,000 bytes, with
+       a WRITE ahead of every second one, while the responder's memory
+       answers reads in 1,500 to 3,000 cycles and stalls 30% of cycles,
+       and engine 0's transmit port is slowed. ``timeout_ticks`` is 1,000,
+       so its wait allows four times the quiet bound. Every READ must
+       complete with the responder's bytes, with no QP in error
+     - Known issue (seeds 1 and 2, CI form)
+   * - ``doorbell_set_storm``
+     - Six QPs in each of the 256 cache sets, 1,536 in all, ring one WRITE
+       each back to back, so that every set has more QPs waiting than
+       ways. One round (three). Every WRITE must complete OK
+     - Known issue (seeds 1 and 2, CI form)
+
+The three mixes that once stopped the requester are covered by
+``retx_hole_many_qps``, ``retx_goback_mix`` and ``loopback_pairs``.
+``retx_goback_mix`` and ``loopback_pairs`` pass at seeds 1 and 2 in their
+CI form. ``retx_hole_many_qps`` passes at seed 1 and fails at seed 2, a
+known issue.
+
 Macro RAM build
 ---------------
 
