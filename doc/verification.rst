@@ -2417,17 +2417,18 @@ stops for 100 to 1,500 cycles at a time.
        (eight) three more QPs (four) send a good WRITE and then a WRITE
        into a page whose physical range answers every write with SLVERR.
        Each such QP must end in error at both ends, its WRITEs may complete
-       OK up to the first that takes status 3, and later ones are flushed. Every other WRITE must complete
+       OK up to the first that takes status 3, or 4 where the responder
+       sends no access NAK, and later ones are flushed. Every other WRITE must complete
        OK. QP_ERRORS of each engine must equal the failing QPs, STATUS
        must not report DMA_ERROR, and every pool must be full at the end
-     - Passes (seeds 1 and 2, CI form)
+     - Passes (seeds 1 to 3, CI form)
    * - ``rnr_storm``
      - 32 QPs (96) with ``rnr_delay`` 64 ticks send two SENDs each to empty
        receive queues while engine 1's transmit port is slowed. Engine 1
        must send at least one NAK a QP within 12,000 cycles, and then the
        receive WQEs are posted. Every SEND must complete OK, in two rounds
        (four), with no QP in error
-     - Passes (seeds 1 and 2, CI form)
+     - Passes (seeds 1 to 3, CI form)
    * - ``read_slow_host``
      - 16 QPs (48) post four READs each (eight) of up to 6,000 bytes, with
        a WRITE ahead of every second one, while the responder's memory
@@ -2435,7 +2436,7 @@ stops for 100 to 1,500 cycles at a time.
        and engine 0's transmit port is slowed. ``timeout_ticks`` is 1,000,
        so its wait allows four times the quiet bound. Every READ must
        complete with the responder's bytes, with no QP in error
-     - Known issue (seeds 1 and 2, CI form)
+     - Known issue (seeds 1 to 3, CI form)
    * - ``doorbell_set_storm``
      - Six QPs in each of the 256 cache sets, 1,536 in all, ring one WRITE
        each back to back, so that every set has more QPs waiting than
@@ -2444,9 +2445,9 @@ stops for 100 to 1,500 cycles at a time.
 
 The three mixes that once stopped the requester are covered by
 ``retx_hole_many_qps``, ``retx_goback_mix`` and ``loopback_pairs``.
-``retx_goback_mix`` and ``loopback_pairs`` pass at seeds 1 and 2 in their
-CI form. ``retx_hole_many_qps`` passes at seed 1 and fails at seed 2, a
-known issue.
+``retx_goback_mix`` and ``loopback_pairs`` pass at seeds 1 to 3 in their
+CI form. ``retx_hole_many_qps`` passes at seed 1 and fails at seeds 2 and
+3, a known issue. The full forms were not run.
 
 Macro RAM build
 ---------------

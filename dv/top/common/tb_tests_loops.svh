@@ -1,6 +1,7 @@
 // Pipeline stop tests
 
 localparam int LOOPS_STATUS_REMOTE_ACCESS = 3;
+localparam int LOOPS_STATUS_RETRY = 4;
 localparam int LOOPS_ERROR_REGION = 13;
 localparam longint LOOPS_ERROR_OFFSET = 64'h00B0_0000_0000;
 localparam longint LOOPS_PAGE_BYTES = 64'd4096;
@@ -187,8 +188,10 @@ task automatic test_dma_error_storm();
       post_write(0, qpn, 1 + int'($urandom % 500), WQE_WRITE, RING_NONE);
       post_write(0, qpn, len, WQE_WRITE, RING_SQ, error_key, target);
 
-      // The model places every WRITE, so give it the error the responder finds
+      // The model places every WRITE, so give it the error the responder finds. A responder
+      // whose ACK queue is full sends no NAK, and the requester then reaches its retry limit.
       tb_read_cut(0, qpn, LOOPS_STATUS_REMOTE_ACCESS, 1);
+      tb_read_cut(0, qpn, LOOPS_STATUS_RETRY, 1);
       tb_qp_fail(1, qpn + LOOPS_PEER_OFFSET);
       tb_read_loosen(1, error_key, page_va, LOOPS_PAGE_BYTES);
     end
