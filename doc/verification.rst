@@ -2441,7 +2441,7 @@ stops for 100 to 1,500 cycles at a time.
      - Six QPs in each of the 256 cache sets, 1,536 in all, ring one WRITE
        each back to back, so that every set has more QPs waiting than
        ways. One round (three). Every WRITE must complete OK
-     - Known issue (seeds 1 and 2, CI form)
+     - Known issue (seeds 1 to 3, CI form)
 
 The three mixes that once stopped the requester are covered by
 ``retx_hole_many_qps``, ``retx_goback_mix`` and ``loopback_pairs``.
