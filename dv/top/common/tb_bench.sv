@@ -415,6 +415,7 @@ module tb_top;
   `define TB_WITH_LOOPBACK
   `define TB_WITH_ERRORS
   `define TB_WITH_REFUSE
+  `define TB_WITH_LOOPS
 `endif
 `ifdef TB_WITH_RATE
   `include "tb_tests_rate.svh"
@@ -452,6 +453,9 @@ module tb_top;
 `endif
 `ifdef TB_WITH_REFUSE
   `include "tb_tests_refuse.svh"
+`endif
+`ifdef TB_WITH_LOOPS
+  `include "tb_tests_loops.svh"
 `endif
 
   // Start reset with a falling edge, so every asynchronous reset takes effect before the first clock
