@@ -2363,7 +2363,7 @@ from the model.
        flight, held atomics, SENDs parked behind receive WQE reads and
        fetched receive WQEs, with the responder's memory at 2,000 cycles,
        then reuse of the same QPNs for one READ, atomic, SEND and WRITE each
-     - Passes (seed 1, CI form)
+     - Passes (seed 1, CI and full form)
    * - ``retx_order_random``
      - Random go-back runs of one QP cycling a 3-packet WRITE, a READ and a
        fetch-and-add (10% of requests and 3% of answers lost, a peer that
