@@ -1085,6 +1085,9 @@ A READ or atomic PSN that a retransmission finds open is sent again by its
 missing ranges, which the request table makes after a lookup. The lookup
 is queued at the point of ``gdr_retx`` where a job for the same PSN would
 be queued, so a go-back round numbers its jobs and lookups in PSN order.
+The request table walks lookups in the order it takes them, and a walk
+deferred for a full range queue holds back every later walk
+(`Missing ranges`_), so the ranges also reach the range queue in PSN order.
 ``gdr_sched_tx_order`` opens a place for the lookup in a table of 128
 (``HOLD_DEPTH``) and drives the number the push takes on
 ``sched_retx_push_seq``. The lookup carries that number into every range it
@@ -2270,11 +2273,18 @@ sweep has been made. A span of 256 PSNs takes 65 cycles.
 
 Stage 0 takes a lookup in any cycle and an event whenever the placement
 queue has room, and neither waits for room in the range queue. A walk that
-finds the range queue full is deferred instead. Its entry is marked, and a
-marked entry (the lowest first) is walked again in a cycle when stage 0
-takes no lookup or event and the queue has room. The deferred walk reads
-the bitmap of that cycle, so it leaves out responses that arrived
-meanwhile. A new request that takes the entry clears its mark. Lookups must
+finds the range queue full is deferred instead. Its entry is marked and
+joins the rewalk queue of 128, in the order of deferral. While that queue
+holds a walk, every later walk is deferred as well, so the ranges of a QP's
+lookups leave in the order of the lookups, which is their PSN order. The
+walk at the head of the queue runs again in a cycle when stage 0 takes no
+lookup or event and the range queue has room, one every other cycle. The
+deferred walk reads the bitmap of that cycle, so it leaves out responses
+that arrived meanwhile. A new request that takes the entry clears its mark,
+and the stale copy in the queue is dropped when it reaches the head. An
+entry has at most one live copy, and the queue is sized for one stale copy
+of every entry besides. The checker of ``gdr_read_req_resp`` asserts that
+it never overflows and that no walk passes a deferred one. Lookups must
 not wait for the scheduler, because its ranges enter pipeline B behind the
 operations that make lookups, and the retransmission unit stops pipeline B
 when its lookup queue fills. Holding lookups for room in the range queue

@@ -2477,7 +2477,9 @@ on the first hole) and the oldest unacknowledged PSN.
        cover, so a hole already resent waits for the timeout.
    * - Sequence NAK
      - As an ACK, then go-back: every unmarked PSN from ``nak_psn`` up to
-       the next PSN is sent again in order. A sequence NAK that arrives
+       the next PSN is sent again in order. A PSN that an ACK covers while
+       the round runs is left out, and the round goes on with the next PSN
+       that is not covered. A sequence NAK that arrives
        while a recovery round is running acts only as an ACK.
    * - Selective NAK
      - As an ACK, then ``nak_psn`` alone is sent again at once, if it is at

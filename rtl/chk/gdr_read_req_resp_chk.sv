@@ -10,6 +10,10 @@ module gdr_read_req_resp_chk
     input logic                   place_in_ready,
     input logic                   s1_walk,
     input logic                   walk_in_ready,
+    input logic                   rewalk_push,
+    input logic                   rewalk_in_ready,
+    input logic                   rewalk_valid,
+    input logic                   s1_rewalk_q,
     input logic                   s1_is_tail,
     input logic                   s1_is_head,
     input logic                   s1_is_full,
@@ -39,6 +43,14 @@ module gdr_read_req_resp_chk
   place_room :
   assert property (@(posedge clk) disable iff (checks_off) s1_place |-> place_in_ready);
 
+  rewalk_room :
+  assert property (@(posedge clk) disable iff (checks_off) rewalk_push |-> rewalk_in_ready);
+
+  // No walk passes an earlier deferred one
+  walk_after_deferred :
+  assert property (@(posedge clk) disable iff (checks_off)
+      s1_walk && !s1_rewalk_q |-> !rewalk_valid);
+
   walk_room :
   assert property (@(posedge clk) disable iff (checks_off) s1_walk |-> walk_in_ready);
 
@@ -63,7 +75,11 @@ bind gdr_read_req_resp gdr_read_req_resp_chk u_gdr_read_req_resp_chk (
     .s1_place      (s1_place),
     .place_in_ready(place_in_ready),
     .s1_walk       (s1_walk),
-    .walk_in_ready (walk_in_ready),
+    .walk_in_ready  (walk_in_ready),
+    .rewalk_push    (rewalk_push),
+    .rewalk_in_ready(rewalk_in_ready),
+    .rewalk_valid   (rewalk_valid),
+    .s1_rewalk_q    (s1_rewalk_q),
     .s1_is_tail    (s1_is_tail),
     .s1_is_head    (s1_is_head),
     .s1_is_full    (s1_is_full),

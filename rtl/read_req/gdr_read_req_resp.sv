@@ -92,11 +92,30 @@ module gdr_read_req_resp
 
   localparam int RANGE_PTR_W = $clog2(RANGE_DEPTH);
 
-  // Walks that found the range queue full, by entry
-  logic        [          ORT_ENTRIES-1:0] rewalk_q;
-  logic                                    rewalk_any;
-  logic        [                ORT_W-1:0] rewalk_entry;
-  logic                                    rewalk_move;
+  // Walks that found the range queue full, by entry and in the order they were deferred
+  localparam int REWALK_DEPTH = 2 * ORT_ENTRIES;
+
+  typedef struct packed {
+    logic [ORT_W-1:0]     entry;
+    logic [ORT_GEN_W-1:0] gen;
+  } rewalk_t;
+
+  logic        [          ORT_ENTRIES-1:0]                rewalk_q;
+  logic        [          ORT_ENTRIES-1:0][ORT_GEN_W-1:0] rewalk_gen_q;
+  logic                                                   rewalk_push;
+  rewalk_t                                                rewalk_in;
+  logic                                                   rewalk_in_ready;
+  logic                                                   rewalk_valid;
+  rewalk_t                                                rewalk_head;
+  logic                                                   rewalk_pop;
+  logic                                                   rewalk_live;
+  logic                                                   rewalk_stale;
+  logic                                                   rewalk_done;
+  logic        [$clog2(REWALK_DEPTH+1)-1:0]               rewalk_count;
+  logic                                                   rewalk_almost_full;
+  logic        [                ORT_W-1:0]                rewalk_entry;
+  logic                                                   rewalk_move;
+  logic                                                   s1_rewalk_q;
 
   // Lookup stage
   logic                                    look_valid_q;
@@ -205,7 +224,10 @@ module gdr_read_req_resp
       walk_in_ready,
       place_in_ready,
       place_count,
-      walk_count
+      walk_count,
+      rewalk_count,
+      rewalk_almost_full,
+      rewalk_in_ready
   };
 
   // Static fields, local target and bitmap
@@ -298,21 +320,22 @@ module gdr_read_req_resp
   assign look_move = look_valid_q && rdreq_init_done;
   assign retx_rdreq_event_ready = space_ok && !look_valid_q;
   assign event_take = retx_rdreq_event_valid && retx_rdreq_event_ready;
-  assign rewalk_any = |rewalk_q;
-  assign rewalk_entry = ort_first_entry(rewalk_q);
-  assign rewalk_move = rewalk_any && rdreq_init_done && !look_valid_q && !event_take &&
-      !walk_almost_full;
+  assign rewalk_entry = rewalk_head.entry;
+  assign rewalk_move = rewalk_live && !s1_rewalk_q && rdreq_init_done && !look_valid_q &&
+      !event_take && !walk_almost_full;
   assign s0_valid = look_move || event_take || rewalk_move;
   assign event_tag = ort_tag_t'(retx_rdreq_event.tag);
   assign s0_entry = look_valid_q ? look_entry_q : event_take ? event_tag.entry : rewalk_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-      s1_hold_q  <= 1'b0;
+      s1_valid_q  <= 1'b0;
+      s1_hold_q   <= 1'b0;
+      s1_rewalk_q <= 1'b0;
     end else begin
-      s1_valid_q <= s0_valid;
-      s1_hold_q  <= look_move;
+      s1_valid_q  <= s0_valid;
+      s1_hold_q   <= look_move;
+      s1_rewalk_q <= rewalk_move;
     end
   end
 
@@ -446,8 +469,10 @@ module gdr_read_req_resp
       !held_q[s1_entry_q];
   assign s1_resend = s1_whole;
   assign s1_walk_want = s1_gap || (s1_look_live && !complete_q[s1_entry_q]) || s1_whole;
-  assign s1_walk = s1_walk_want && walk_in_ready;
-  assign s1_defer = s1_walk_want && !walk_in_ready;
+  // Defer every walk while an earlier deferred walk waits, so walks keep the order of their
+  // lookups. A rewalk waits only for room in the queue.
+  assign s1_defer = s1_walk_want && (!walk_in_ready || (rewalk_valid && !s1_rewalk_q));
+  assign s1_walk = s1_walk_want && !s1_defer;
 
   // Hand the lookup's hold to the entry it walks, now or later
   assign s1_hold_valid = s1_hold_q;
@@ -464,7 +489,7 @@ module gdr_read_req_resp
     logic clear_here;
 
     assign defer_here = s1_defer && (s1_commit_entry == ORT_W'(e));
-    assign clear_here = (rewalk_move && (rewalk_entry == ORT_W'(e))) ||
+    assign clear_here = (rewalk_done && (s1_entry_q == ORT_W'(e))) ||
         (alloc_take && (alloc_entry == ORT_W'(e)));
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -474,7 +499,39 @@ module gdr_read_req_resp
         rewalk_q[e] <= defer_here;
       end
     end
+
+    always_ff @(posedge clk) begin
+      if (rewalk_push && (s1_commit_entry == ORT_W'(e))) rewalk_gen_q[e] <= gen_q[e];
+    end
   end
+
+  // Queue each newly deferred walk. An entry taken by a new request leaves a stale copy, which
+  // is dropped at the head. The depth allows one stale copy of every entry.
+  assign rewalk_push = s1_defer && !rewalk_q[s1_commit_entry];
+  assign rewalk_in.entry = s1_commit_entry;
+  assign rewalk_in.gen = gen_q[s1_commit_entry];
+  assign rewalk_live = rewalk_valid && rewalk_q[rewalk_head.entry] &&
+      (rewalk_gen_q[rewalk_head.entry] == rewalk_head.gen);
+  assign rewalk_stale = rewalk_valid && !rewalk_live;
+  assign rewalk_done = s1_valid_q && s1_rewalk_q && !s1_defer;
+  assign rewalk_pop = rewalk_stale ||
+      (rewalk_done && rewalk_live && (rewalk_head.entry == s1_entry_q));
+
+  gdr_fifo #(
+      .T    (rewalk_t),
+      .DEPTH(REWALK_DEPTH)
+  ) u_rewalk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (rewalk_push),
+      .in_ready   (rewalk_in_ready),
+      .in_data    (rewalk_in),
+      .out_valid  (rewalk_valid),
+      .out_ready  (rewalk_pop),
+      .out_data   (rewalk_head),
+      .count      (rewalk_count),
+      .almost_full(rewalk_almost_full)
+  );
 
   always_comb begin
     s1_walk_req.have  = (s1_whole ? '0 : s1_have_next) | s1_needed;

@@ -1846,6 +1846,55 @@ module tb_read_req;
     check_settled("answers after the held ranges");
   endtask
 
+  // Lookups of one QP in PSN order, the first ones walked, the next ones deferred while the
+  // ranges are held, and the last ones taken as the range queue drains. A later lookup must
+  // not walk ahead of an earlier deferred one, so the QP's ranges leave in PSN order.
+  task automatic phase_deferred_order();
+    int rids[$];
+    int rid;
+    int qpn;
+    int psns[$];
+    int back;
+    bit watch;
+    qpn = -1;
+    foreach (qp_dead[q]) if (!qp_dead[q] && qpn < 0) qpn = q;
+    check(qpn >= 0, "a live QP for the deferred walks");
+    for (int i = 0; i < 12; i++) begin
+      new_request(qpn, 1, 12, 8, rid);
+      check(rid >= 0, "entry offered for a deferred-walk request");
+      if (rid >= 0) rids.push_back(rid);
+    end
+    wait_quiet();
+    watch = 1;
+    fork
+      while (watch) begin
+        @(posedge clk);
+        if (range_valid && range_ready && (int'(range.qpn) == qpn)) psns.push_back(int'(range.psn));
+      end
+    join_none
+    range_hold = 1'b1;
+    $display("tb_read_req: %0d lookups of QPN %0d, the first %0d while ranges are held", rids.size(),
+             qpn, rids.size() - 4);
+    foreach (rids[i]) begin
+      if (i == rids.size() - 4) range_hold = 1'b0;
+      send_lookup(requests[rids[i]].qpn, requests[rids[i]].psn);
+    end
+    repeat (200) @(negedge clk);
+    watch = 0;
+    back = 0;
+    for (int i = 1; i < psns.size(); i++) begin
+      if (((psns[i] - psns[i-1]) & ((1 << PSN_W) - 1)) >= (1 << (PSN_W - 1))) back++;
+    end
+    $display("tb_read_req: %0d ranges of QPN %0d, %0d steps back in PSN order", psns.size(), qpn,
+             back);
+    check(psns.size() == rids.size() && back == 0, $sformatf(
+          "ranges of one QP in the order of its lookups (%0d ranges, %0d steps back)",
+          psns.size(), back));
+    check_settled("deferred walks in lookup order");
+    foreach (rids[i]) respond_plain(rids[i], 0, 1);
+    check_settled("answers after the deferred walks");
+  endtask
+
   task automatic phase_random();
     int live[$];
     allow_errors = 1;
@@ -1946,6 +1995,7 @@ module tb_read_req;
     $display("tb_read_req: free list filled at cycle %0d", cycle);
     check(free_count == ORT_ENTRIES, "free list not full after the sweep");
 
+    phase_deferred_order();
     phase_in_order();
     phase_interleaved_qps();
     phase_failed_stays_open();
