@@ -2025,7 +2025,10 @@ response that completes one of them and the last response of a READ whose
 other responses are missing. Each must be taken within 64 cycles, and
 every range, the deferred ones included, must follow once the port is
 free. A deferred walk reads a newer bitmap, so the bench accepts ranges out
-of trigger order as long as each lies inside an expected one.
+of trigger order as long as each lies inside an expected one. The phase
+"deferred walks in lookup order" runs first. It posts twelve atomics on one
+QP, stops the range port for the first eight lookups, frees it as the last
+four arrive, and requires the twelve ranges to leave in the QP's PSN order.
 
 The model acknowledges a complete request through a probe of a live QP
 shortly after it completes, as pipeline B would, and expects the table to
