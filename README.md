@@ -327,21 +327,20 @@ forms) on this version unless a line says otherwise.
   probes, which was not run on other tests. An operation that passes a DESTROY of
   a QP in RESET or ERROR executes after the DESTROY released the line's
   pool entries, and nothing asserts that it takes none.
-- Error storms (`error_storm` full form, `error_storm_loopback`): when a
-  QP sends WRITEs at PSNs p, p+1 and p+2, the context cache can drop p's
-  HEAD before the responder's execute stage (a HEAD needs two pending
-  entries) and take the shorter p+1, which is then ahead of ePSN and fails
-  its region check. The access NAK names p+1 with cum_psn p−1, as the
-  specification gives for ePSN p, so the requester completes the good
-  WRITE at p with status 3 and it is never placed. With p and p+1 both
-  dropped, p+2 is taken ahead, borrows a bitmap and is placed in memory
-  that no message owns. Traced on `error_storm_loopback` at seed 1 with a
-  probe on the execute stage. Not mended, so errors on many QPs at once
-  can lose and corrupt data on this version. A mend would hold a failure
-  found ahead of ePSN until ePSN reaches it, which changes the access NAK
-  rule of the specification. An access NAK that gives a bitmap back now
-  takes its cum_psn from the bitmap, so it no longer carries a stale ePSN
-  while the advance past a marked run is on its way.
+- Error storms (`error_storm` full form, `error_storm_loopback`): a
+  request ahead of ePSN that fails its checks is now refused only when it
+  arrives at ePSN, so the good WRITE before it is placed first. The full
+  form of `error_storm` was not run on this version and stays listed.
+  `error_storm_loopback` still fails at seed 1 (CI form), differently:
+  engine 0 writes memory that no message owns, two MODIFYs to ERROR are not
+  done within 2,000 polls, and the receive completions of 22 responder QPs
+  are never written. Not traced. A responder QP whose refused request is
+  never sent again at ePSN, because its requester was moved to ERROR,
+  stays READY.
+- A failed translation of a packet ahead of ePSN (placement's error event)
+  still moves the QP to error at once, with an access NAK carrying
+  ePSN − 1, so a good request before it that was lost on the link is
+  never placed and its WQE gets status 3. Not mended.
 - `small_stream_loss` (DR-44): one lost message of a stream of small WRITEs
   with immediate is not recovered by the SACK round alone. A resend reads
   its WQE and payload again from host memory, so the hole stays open about
