@@ -330,7 +330,7 @@ forms) on this version unless a line says otherwise.
 - Error storms (`error_storm` full form, `error_storm_loopback`): a
   request ahead of ePSN that fails its checks is now refused only when it
   arrives at ePSN, so the good WRITE before it is placed first. The full
-  form of `error_storm` was not run on this version and stays listed.
+  form of `error_storm` still fails at seed 1 and was not traced.
   `error_storm_loopback` still fails at seed 1 (CI form), differently:
   engine 0 writes memory that no message owns, two MODIFYs to ERROR are not
   done within 2,000 polls, and the receive completions of 22 responder QPs
