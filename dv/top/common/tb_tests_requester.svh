@@ -524,8 +524,10 @@ task automatic test_atomic_oldest_psn();
 endtask
 `TB_REGISTER_TEST(atomic_oldest_psn)
 
-// Check that the resends form one go-back round: it starts at the lost PSN, climbs one PSN at a
-// time and ends at the first new PSN, and no PSN leaves again after it
+// Check that the resends form one go-back round: it starts at the lost PSN, climbs in PSN order
+// and ends at the first new PSN, and no PSN leaves again after it. A PSN that an ACK covered
+// before its resend was chosen is left out of the round, so the round may step over PSNs, and the
+// transmit-order check fails a step over a PSN that was neither acknowledged nor marked.
 task automatic check_goback_round(input string what, input int first_psn, input int lost_psn);
   bit sent[int];
   int state = 0;
@@ -557,8 +559,8 @@ task automatic check_goback_round(input string what, input int first_psn, input 
           state = 2;
           round_to = i;
         end else begin
-          wrong = psn != expected;
-          place = $sformatf("round expects +0x%0h", (expected - first_psn) & PSN_MASK);
+          wrong = !psn_not_after(expected, psn);
+          place = $sformatf("round expects +0x%0h or later", (expected - first_psn) & PSN_MASK);
           expected = (psn + 1) & PSN_MASK;
         end
       end
