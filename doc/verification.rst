@@ -753,20 +753,49 @@ A round is the set of resends that one event at the requester starts: a
 sequence or receiver-not-ready NAK (a go-back from ``nak_psn``), the first
 ACK per acknowledged PSN whose SACK ranges find the bitmap pool empty (a
 go-back from the acknowledged PSN), an ACK with SACK ranges (a round of
-holes), a selective
-NAK (one PSN), or a timeout (a go-back from the oldest unacknowledged
-PSN). The first copies form a round of their own. The check keeps each
-event, with the PSN its go-back or resend starts at, as its frame is taken
-on the requester's receive port. A resend whose PSN is above the last
-resend of the QP continues the open round. A resend at or below it starts
-a new round and uses up the oldest waiting event that fits it:
+holes), a selective NAK (one PSN), or a timeout (a go-back from the oldest
+unacknowledged PSN). The first copies form a round of their own. The check
+keeps an event, as its frame is taken on the requester's receive port, only
+when the table "Requester reactions" and the section "Receiver-not-ready
+wait" let that frame start a round:
+
+* A sequence NAK is kept with its ``nak_psn``.
+* A receiver-not-ready NAK is kept when its ``nak_psn`` is at or after the
+  acknowledged PSN, before the next PSN sent and no wait is running. Until
+  the resend from ``nak_psn`` leaves, or the acknowledged PSN passes it,
+  every later frame is taken only as an ACK.
+* An ACK with SACK ranges is kept as a round of holes when it shows a PSN
+  that is neither acknowledged nor marked between the later of the
+  acknowledged PSN and the end of the last round, and one past the highest
+  mark. That span is the round's, and the end of the last round moves to
+  its top.
+* A selective NAK is kept when its ``nak_psn`` is at or after the
+  acknowledged PSN, before the next PSN sent, at or after the end of the
+  last round, and not the PSN last resent for a selective NAK. That PSN is
+  remembered until a go-back or a timeout's round starts or the
+  acknowledged PSN passes it. While the QP holds a bitmap, every PSN
+  resent for a selective NAK since the last go-back or timeout's round is
+  remembered in the same way, so a second selective resend of a PSN in one
+  round fails. A selective NAK with SACK ranges keeps both its PSN and its
+  round of holes, and its PSN is compared with the end of the rounds before
+  the frame.
+
+The end of the last round follows the highest mark of each round of holes.
+A go-back or a timeout's round moves it to the next PSN sent when its first
+resend leaves, which is never after the next PSN the requester held when the
+round started. The check's end is therefore never after the requester's own
+``round_end``.
+
+A resend whose PSN is above the last resend of the QP continues the open
+round, except that a round of holes ends at its highest mark. A resend at
+or below it starts a new round and uses up the oldest kept event that fits
+it:
 
 * a go-back fits when its PSN is at or below the resend and every PSN in
   between is acknowledged, marked, or a READ that has had a response,
 * a selective NAK fits only a resend of its own PSN, which may also come
   between the resends of another round,
-* a round of holes fits a resend below the highest PSN marked when its ACK
-  was taken.
+* a round of holes fits a resend inside its span.
 
 The requester takes its events in arrival order, so when an event starts a
 round, the go-backs and rounds of holes taken before it are dropped too.
@@ -2366,8 +2395,11 @@ from the model.
        lost, against a peer without SACK ranges that keeps what arrives out
        of order and NAKs once, or at each ``epsn``. One sequence NAK and no
        timeout must recover the loss. The resends must form one go-back
-       round that starts at the lost PSN and climbs one PSN at a time up to
-       the first new PSN, and every PSN outside that round leaves once
+       round that starts at the lost PSN and climbs in PSN order up to the
+       first new PSN, and every PSN outside that round leaves once. The
+       round may pass over PSNs that an ACK covered before their resends
+       were chosen, and the transmit-order check fails it if it passes over
+       any other
      - Known issue
    * - ``order_late_payload``
      - Three QPs (eight in the full form) post 32 WQEs each (64), WRITEs of
@@ -2385,6 +2417,34 @@ from the model.
        delays an ACK by far less than the timeout. A request dropped at
        HEAD for want of a miss entry costs a timeout, which is allowed
      - Known issue
+   * - ``wire_order_goback``
+     - One QP cycling a 3-packet WRITE, a READ and a fetch-and-add (30
+       WQEs, 1 KB MTU) loses the first copy of one of its first six PSNs,
+       each of the six in turn, against a peer without SACK ranges that
+       keeps what arrives out of order and sends one sequence NAK. The full
+       form runs the six losses again with a link delay of 400 cycles.
+       First copies must leave in PSN order, and the traced requests are
+       split into rounds, a round opening at a resend that steps back or
+       follows first copies. Each round must climb in PSN order, so no PSN
+       leaves twice in one round. The loss must draw at most one sequence
+       NAK, no timeout and one round that forms one go-back from the lost
+       PSN
+     - Not run yet
+   * - ``wire_order_random``
+     - Four QPs (16 in the full form) post the same mix at once with a
+       timeout of 80 ticks, 10% of requests and 3% of answers lost, and a
+       peer that sends a sequence NAK at each ``epsn`` and no SACK ranges.
+       The traced QP may have no more rounds on the wire than NAK_RX plus
+       TIMEOUTS rose, and no request may leave more than 64 transmit-idle
+       cycles after an ACK covered it unless Rule RX-1 exempts it
+     - Not run yet
+   * - ``sched_set_stream_acks``
+     - Eight QPs (12 in the full form) of cache set 0x4D stream 8 WRITEs
+       of 4 KB each (32) at 4 KB MTU, with ``timeout_ticks`` 256 and
+       nothing lost. No request may leave more than 64 transmit-idle cycles
+       after an ACK covered it unless Rule RX-1 exempts it, and no frame may
+       be sent again nor a timeout taken
+     - Not run yet
 
 Macro RAM build
 ---------------

@@ -414,6 +414,10 @@ module tb_top;
   `define TB_WITH_RESPONDER
   `define TB_WITH_LOOPBACK
   `define TB_WITH_ERRORS
+  `define TB_WITH_WIRE
+`endif
+`ifdef TB_WITH_WIRE
+  `define TB_WITH_REQUESTER
 `endif
 `ifdef TB_WITH_RATE
   `include "tb_tests_rate.svh"
@@ -448,6 +452,9 @@ module tb_top;
 `endif
 `ifdef TB_WITH_ERRORS
   `include "tb_tests_errors.svh"
+`endif
+`ifdef TB_WITH_WIRE
+  `include "tb_tests_wire.svh"
 `endif
 
   // Start reset with a falling edge, so every asynchronous reset takes effect before the first clock

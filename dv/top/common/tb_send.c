@@ -169,8 +169,9 @@ int tb_send_inject(int d, int qpn, int psn, int opcode, int ssn, int imm, int ke
 /* Kinds of round: none open, a go-back that sends every outstanding PSN, or holes and single PSNs */
 enum { TB_ROUND_NONE, TB_ROUND_GOBACK, TB_ROUND_SELECTED };
 
-/* Events that can start a round: a go-back from a PSN, a round of holes, or one PSN alone */
-enum { TB_EVENT_GOBACK, TB_EVENT_HOLES, TB_EVENT_SINGLE };
+/* Events that can start a round: a go-back from a PSN, a round of holes, one PSN alone, or the
+   resend from a receiver-not-ready NAK's PSN after its wait */
+enum { TB_EVENT_GOBACK, TB_EVENT_HOLES, TB_EVENT_SINGLE, TB_EVENT_RNR };
 
 /* Rounds started by a frame taken, rounds taken as a timeout's, READ re-requests drawn by responses,
    and passes of covered READ and atomic resends taken as a timeout's */
@@ -187,6 +188,12 @@ typedef struct {
   uint32_t next;
   uint32_t last;
   int round;
+  uint32_t round_to;
+  uint32_t round_end;
+  int sel_valid;
+  uint32_t sel_psn;
+  int rnr_wait;
+  uint32_t rnr_psn;
   int events;
   tb_order_event event[TB_ORDER_TRIGGERS];
   uint32_t cum;
@@ -201,6 +208,7 @@ typedef struct {
   uint32_t fallback_at;
   uint8_t marked[TB_ORDER_PSNS / 8];
   uint8_t sent[TB_ORDER_PSNS / 8];
+  uint8_t noted[TB_ORDER_PSNS / 8];
 } tb_order;
 
 static tb_order *tb_orders[GM_ENGINES][GM_QPS];
@@ -269,7 +277,8 @@ static int tb_order_match(int engine, uint32_t qpn, const tb_order *order, uint3
   int found = -1;
   int i;
   for (i = 0; i < order->events; i++) {
-    if (order->event[i].kind == TB_EVENT_GOBACK && order->event[i].from < lowest) {
+    if ((order->event[i].kind == TB_EVENT_GOBACK || order->event[i].kind == TB_EVENT_RNR) &&
+        order->event[i].from < lowest) {
       lowest = order->event[i].from;
     }
   }
@@ -277,11 +286,12 @@ static int tb_order_match(int engine, uint32_t qpn, const tb_order *order, uint3
   *goback = 1;
   for (i = 0; i < order->events; i++) {
     const tb_order_event *event = &order->event[i];
-    int fits = (event->kind == TB_EVENT_HOLES && offset < event->to) ||
+    int backward = event->kind == TB_EVENT_GOBACK || event->kind == TB_EVENT_RNR;
+    int fits = (event->kind == TB_EVENT_HOLES && event->from <= offset && offset < event->to) ||
                (event->kind == TB_EVENT_SINGLE && event->from == offset) ||
-               (event->kind == TB_EVENT_GOBACK && event->from <= offset && event->from >= clear);
+               (backward && event->from <= offset && event->from >= clear);
     if (!fits) continue;
-    if (event->kind != TB_EVENT_GOBACK) *goback = 0;
+    if (!backward) *goback = 0;
     if (found < 0) found = i;
   }
   return found;
@@ -354,8 +364,9 @@ void tb_order_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, long 
     }
   }
 
-  /* Continue the open round in PSN order */
-  if (order->round != TB_ROUND_NONE && offset > order->last) {
+  /* Continue the open round in PSN order, a round of holes only up to its highest mark */
+  if (order->round != TB_ROUND_NONE && offset > order->last &&
+      (order->round == TB_ROUND_GOBACK || offset < order->round_to)) {
     if (order->round == TB_ROUND_GOBACK) tb_order_gap(engine, qpn, order, order->last + 1, offset, cycle);
     order->last = offset;
     return;
@@ -371,6 +382,16 @@ void tb_order_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, long 
       int i;
       tb_order_counts[engine][TB_ORDER_TRIGGERED]++;
       order->round = goback ? TB_ROUND_GOBACK : TB_ROUND_SELECTED;
+      order->round_to = order->event[found].to;
+      if (order->event[found].kind == TB_EVENT_RNR) order->rnr_wait = 0;
+
+      /* Close the window of selective resends up to the PSNs sent so far, which the requester's
+         own round end cannot be before */
+      if (goback) {
+        order->sel_valid = 0;
+        memset(order->noted, 0, sizeof(order->noted));
+        if (order->next > order->round_end) order->round_end = order->next;
+      }
 
       /* Drop the event used and the go-backs and holes taken before it. The requester takes its
          events in arrival order, so an older one that does not fit this round acted only as an
@@ -397,6 +418,10 @@ void tb_order_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, long 
     }
     order->round = TB_ROUND_GOBACK;
     order->last = offset;
+    order->sel_valid = 0;
+    order->rnr_wait = 0;
+    memset(order->noted, 0, sizeof(order->noted));
+    if (order->next > order->round_end) order->round_end = order->next;
     return;
   }
   snprintf(text, sizeof(text),
@@ -410,15 +435,23 @@ void tb_order_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, long 
   order->last = offset;
 }
 
+static void tb_order_event_add(tb_order *order, int kind, uint32_t from, uint32_t to) {
+  if (order->events >= TB_ORDER_TRIGGERS) return;
+  order->event[order->events].kind = kind;
+  order->event[order->events].from = from < TB_ORDER_PSNS ? from : 0;
+  order->event[order->events].to = to;
+  order->events++;
+}
+
 /* An ACK or NAK taken by engine's QP qpn, after the link has followed the bitmap pool */
 void tb_order_ack(int engine, uint32_t qpn, const uint8_t *ext, int ignored, int bitmap) {
   tb_order *order = tb_orders[engine][qpn & 0xFFFFu];
   uint32_t cum;
   uint32_t nak;
+  uint32_t acked;
+  uint32_t prior_end;
   int sacks;
   int range;
-  int kind;
-  uint32_t from = 0;
   if (!order) return;
   cum = (tb_order_be(ext + 1, 3) + 1 - order->base) & TB_PSN_MASK;
   nak = (tb_order_be(ext + 5, 3) - order->base) & TB_PSN_MASK;
@@ -433,33 +466,77 @@ void tb_order_ack(int engine, uint32_t qpn, const uint8_t *ext, int ignored, int
       if (offset < TB_ORDER_PSNS && offset + 1 > order->mark_end) order->mark_end = offset + 1;
     }
   }
+  if (bitmap && !order->bitmap) memset(order->noted, 0, sizeof(order->noted));
   order->bitmap = bitmap;
 
-  /* Note the round this frame can start */
-  if (ext[0] == TB_SYNDROME_SEQUENCE || ext[0] == TB_SYNDROME_RNR) {
-    kind = TB_EVENT_GOBACK;
-    from = nak;
-  } else if (ignored) {
-    /* Go back once per acknowledged PSN, whether an ACK or a response moved it */
-    uint32_t acked = order->cum > order->floor ? order->cum : order->floor;
+  /* Forget the selective resend once the acknowledged PSN passes it */
+  acked = order->cum > order->floor ? order->cum : order->floor;
+  if (order->sel_valid && acked > order->sel_psn) order->sel_valid = 0;
+
+  /* Take every frame only as an ACK while a receiver-not-ready wait runs (Receiver-not-ready wait).
+     An ACK past the refused PSN leaves the wait with nothing to resend, so the check stops
+     waiting there. */
+  if (order->rnr_wait && acked > order->rnr_psn) order->rnr_wait = 0;
+  if (order->rnr_wait) return;
+
+  /* Wait on a receiver-not-ready NAK inside the window. Resends chosen before it can still leave,
+     so the events already taken are kept. */
+  if (ext[0] == TB_SYNDROME_RNR) {
+    if (nak >= acked && nak < order->next) {
+      order->rnr_wait = 1;
+      order->rnr_psn = nak;
+      tb_order_event_add(order, TB_EVENT_RNR, nak, order->next);
+    }
+    return;
+  }
+
+  /* Go back from a sequence NAK's PSN (Requester reactions, Sequence NAK) */
+  if (ext[0] == TB_SYNDROME_SEQUENCE) {
+    tb_order_event_add(order, TB_EVENT_GOBACK, nak, order->next);
+    order->sel_valid = 0;
+    memset(order->noted, 0, sizeof(order->noted));
+    return;
+  }
+
+  /* Go back once per acknowledged PSN when the bitmap pool is empty, whether an ACK or a response
+     moved it */
+  if (ignored) {
     if (order->fallback && order->fallback_at == acked) return;
     order->fallback = 1;
     order->fallback_at = acked;
-    kind = TB_EVENT_GOBACK;
-    from = order->cum;
-  } else if (sacks > 0) {
-    kind = TB_EVENT_HOLES;
-  } else if (ext[0] == TB_SYNDROME_SELECTIVE) {
-    kind = TB_EVENT_SINGLE;
-    from = nak;
-  } else {
+    tb_order_event_add(order, TB_EVENT_GOBACK, order->cum, order->next);
+    order->sel_valid = 0;
+    memset(order->noted, 0, sizeof(order->noted));
     return;
   }
-  if (order->events >= TB_ORDER_TRIGGERS) return;
-  order->event[order->events].kind = kind;
-  order->event[order->events].from = from < TB_ORDER_PSNS ? from : 0;
-  order->event[order->events].to = order->mark_end;
-  order->events++;
+
+  /* Start a round of holes over the PSNs the last round did not cover, up to the highest mark, if
+     the ACK shows a hole there (Requester reactions, ACK) */
+  prior_end = order->round_end;
+  if (sacks > 0) {
+    uint32_t from = acked > order->round_end ? acked : order->round_end;
+    uint32_t offset;
+    for (offset = from; offset < order->mark_end; offset++) {
+      if (!tb_order_settled(order, offset)) break;
+    }
+    if (offset < order->mark_end) {
+      tb_order_event_add(order, TB_EVENT_HOLES, from, order->mark_end);
+      order->round_end = order->mark_end;
+    }
+  }
+
+  /* Send a selective NAK's PSN alone if it lies in the window, after the end of the rounds before
+     this frame, and was not resent this way already (Requester reactions, Selective NAK). With a
+     bitmap the PSNs resent so far in the round are noted, and without one only the last is kept.
+     The end before the frame's own holes is taken, so that a NAK with SACK ranges keeps both
+     events. */
+  if (ext[0] == TB_SYNDROME_SELECTIVE && nak >= acked && nak < order->next && nak >= prior_end &&
+      !(order->sel_valid && order->sel_psn == nak) && !(bitmap && tb_order_bit(order->noted, nak))) {
+    tb_order_event_add(order, TB_EVENT_SINGLE, nak, nak + 1);
+    order->sel_valid = 1;
+    order->sel_psn = nak;
+    if (bitmap) order->noted[nak >> 3] |= (uint8_t)(1u << (nak & 7));
+  }
 }
 
 /* A READ or atomic response taken: without a bitmap it acknowledges its request and every PSN before */
