@@ -2477,7 +2477,7 @@ from the model.
        leaves twice in one round. The loss must draw at most one sequence
        NAK, no timeout and one round that forms one go-back from the lost
        PSN
-     - Not run yet
+     - Known issue
    * - ``wire_order_random``
      - Four QPs (16 in the full form) post the same mix at once with a
        timeout of 80 ticks, 10% of requests and 3% of answers lost, and a
@@ -2485,14 +2485,14 @@ from the model.
        The traced QP may have no more rounds on the wire than NAK_RX plus
        TIMEOUTS rose, and no request may leave more than 64 transmit-idle
        cycles after an ACK covered it unless Rule RX-1 exempts it
-     - Not run yet
+     - Passes (seed 1, CI form)
    * - ``sched_set_stream_acks``
      - Eight QPs (12 in the full form) of cache set 0x4D stream 8 WRITEs
        of 4 KB each (32) at 4 KB MTU, with ``timeout_ticks`` 256 and
        nothing lost. No request may leave more than 64 transmit-idle cycles
        after an ACK covered it unless Rule RX-1 exempts it, and no frame may
        be sent again nor a timeout taken
-     - Not run yet
+     - Passes (seed 1, CI form)
 
 Pipeline stop tests
 -------------------
