@@ -2494,6 +2494,36 @@ from the model.
        be sent again nor a timeout taken
      - Passes (seed 1, CI form)
 
+Refusal and reuse tests
+-----------------------
+
+The tests in ``tb_tests_refuse.svh`` check that a refusal belongs to the
+refused request and that a retired QP can be used again.
+
+.. list-table:: Refusal and reuse tests
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - What it checks
+     - Status
+   * - ``access_nak_hole``
+     - An engine looped back to itself sends six WRITEs of one QP pair,
+       the fourth (p+5) refused by the responder (a wrong key tag, a page
+       whose entry is not valid, or a READ to a QP without
+       ``remote_read``), with the first copy of p lost, or p to p+4, or p
+       and p+5. The WQEs before the refused one must land and complete OK,
+       the refused one must get its status with a NAK naming p+5 and
+       cum_psn p+4, and the later ones FLUSHED
+     - Known issue (the invalid-page case)
+   * - ``qp_retire_reuse``
+     - One QP sends twelve WRITEs to a peer that answers nothing, is moved
+       to RESET, destroyed 16,500 cycles later and written again for
+       reuse, in two rounds (four in the full form). Its line must not be
+       read between the DESTROY and the reuse doorbell, and the four new
+       WRITEs must complete OK with no resend or timeout
+     - Passes (seed 1, CI form). It failed on commit fc3dfff
+
 Pipeline stop tests
 -------------------
 
@@ -2544,7 +2574,9 @@ stops for 100 to 1,500 cycles at a time.
        and engine 0's transmit port is slowed. ``timeout_ticks`` is 1,000,
        so its wait allows four times the quiet bound. Every READ must
        complete with the responder's bytes, with no QP in error
-     - Known issue (seeds 1 to 3, CI form)
+     - Passes (seed 1, CI form). It failed the transmit-order check at
+       seeds 1 to 3 on commit fc3dfff, and seeds 2 and 3 were not run
+       again
    * - ``doorbell_set_storm``
      - Six QPs in each of the 256 cache sets, 1,536 in all, ring one WRITE
        each back to back, so that every set has more QPs waiting than

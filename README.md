@@ -17,10 +17,12 @@ receives, waits out receiver-not-ready NAKs, flushes both queues of a QP in
 error, and keeps a QP whose context fill fails refused and reported until
 software resets it. It meets the throughput and both latency targets at
 the top level, and met the selective-recovery targets on a sample of 235
-dropped frames on the RTL of commit 5646092. Ten two-engine tests fail in
-their CI form and one more in its full form. Four of them see acknowledged
-packets sent again, and the two error-storm tests see a good WRITE lost
-and data written to memory that no message owns. Each is listed with its
+dropped frames on the RTL of commit 5646092. Eleven two-engine tests
+fail in their CI form and two more only in their full forms. Four of them
+see acknowledged packets sent again after ACKs were dropped in busy cache
+sets, the looped error-storm test sees data written to memory that no
+message owns, and `access_nak_hole` sees a good WRITE fail when a later
+request of its QP fails its translation ahead of ePSN. Each is listed with its
 reason under "Known issues" below. The section "Not built
 in this version" of `doc/interface.rst` says what the engine does when
 asked for what is missing.
@@ -52,7 +54,9 @@ asked for what is missing.
   packets accepted into a pool of 256 bitmaps of 256 bits, duplicates found
   against ePSN and the bitmap, ePSN moved over marked runs by a pipelined
   find-first, ACKs with up to four SACK ranges, and a sequence NAK when the
-  pool is empty.
+  pool is empty. A new request ahead of ePSN that fails its checks is
+  dropped and refused only when it arrives again at ePSN, so the requests
+  before it land and complete first.
 - Cut-through placement with byte strobes and 4 KB splitting, commit at TAIL
   only with a good CRC and no MAC error, placement tickets that hold
   completions behind earlier payload. ACKs and completions wait until
@@ -77,11 +81,13 @@ asked for what is missing.
   reach the framer in the order their jobs were made, and no packet starts
   while CONTROL.ENABLE is 0 (one gate with the new-job credit). A slot that
   the rate limiter releases, and the slot the cache waits to evict, get the
-  next turns ahead of the round robin.
+  next turns ahead of the round robin. A stopped QP named for eviction is
+  flushed at once and never poked again, so a DESTROY leaves no read of
+  its line behind.
 - Retransmission: cumulative ACK, go-back on a sequence NAK, SACK marking
   in a pool of 256 requester bitmaps with each hole resent at once and once
   per recovery round (also across the PSN wrap), selective NAK once per
-  round, go-back when the pool is empty (counted in RETX_FALLBACKS), confirm
+  round (a resent word beside each bitmap), go-back when the pool is empty (counted in RETX_FALLBACKS), confirm
   before a retransmission leaves, every retransmission charged to the rate
   limiter at its confirm, SACK ranges broadcast to the transmit side so that
   a waiting retransmission they cover is withdrawn, timeouts and the retry
@@ -291,25 +297,40 @@ forms) on this version unless a line says otherwise.
   set to a waiting ACK first. Both tests still failed with it, and
   `retx_hole_many_qps` stopped for good in the same way (no frame after
   cycle 36,924), so it was taken out too.
-- A READ or atomic sent again out of its round (`retx_wire_order`): with
-  PSN +2 of a QP lost once, the go-back sends +2 to +5 in order and an ACK
-  withdraws the rest of the round, but the atomic or READ at +0x17, sent
-  once before, leaves again after +5, and the peer answers with more
-  sequence NAKs (NAK_RX +4 where one loss should cost one). Not traced.
-  The runs with +4 lost pass, and so do `retx_order_random`,
-  `read_set_responses` and `retx_goback_mix`.
-- Resends that step back within a round (`read_error`, `send_msg_end`):
-  the transmit-order check now drops older waiting go-back and hole events
-  when an event starts a round, and with that a resend after a selective
-  NAK (`send_msg_end`, message-end pool full) or in a go-back of a QP
-  moved to error (`read_error`) steps back with no waiting event that
-  starts a round there. Both fail the same way on the RTL of commit
-  86db7eb, so this is not a change of the engine. Whether the requester or
-  the check is wrong was not traced.
+- NAK counts of one loss (`retx_wire_order`, `wire_order_goback`): with
+  one early PSN of a READ-and-atomic QP lost, the go-back round climbs in
+  PSN order, but the QP takes up to four NAKs where the tests allow one.
+  The READs and atomics beyond the eighth ahead of the responder's ePSN
+  are refused with selective NAKs (responder step 8), and NAK_RX counts
+  those beside the one sequence NAK, so the tests' counts are taken to be
+  too strict. The tests were not changed.
+- Resends that step back or repeat within a round (`read_error` full
+  form, `send_end_refused`): a requester QP with a bitmap now resends a
+  PSN at most once per round for selective NAKs, and `send_msg_end`,
+  `read_slow_host` and the CI form of `read_error` pass with that. The full
+  form of `read_error` still steps back (QP 115 sends PSN 0x001017 again
+  at cycle 31,295 after 0x00101B with no event that starts a round there,
+  on the RTL of commit f22138e with the earlier transmit-order check).
+  `send_end_refused` fails the tightened transmit-order check: QP 784
+  resends a PSN 10 above its oldest outstanding PSN four times with no
+  NAK, SACK range or timeout that the check lets start a round there. It
+  passed the earlier check. Whether the requester or the check is wrong
+  was not traced in either test.
 - ACKs dropped in a busy set, looped back (`loopback_set_acks`): an engine
   looped back to itself with 12 QPs of one cache set sends PSNs again
   about 15,700 transmit-idle cycles after a cumulative ACK covered them
   (CACHE_DROP_MISS 13, TIMEOUTS 9), the same cause as the item above.
+- ACKs dropped with every cache set busy (`doorbell_set_storm`): six QPs
+  in each of the 256 cache sets ring one WRITE each back to back, and
+  about 560 acknowledged PSNs are sent again by timeouts (TIMEOUTS about
+  520), taken to be the ACK drops of the item above. Every WRITE
+  completes.
+- Holes left to the timeout (`retx_hole_many_qps` at seeds 2 and 3): of
+  255 QPs with a lost first packet each, two never resend it within the
+  test's 40,000 quiet cycles (TIMEOUTS 0). Seed 1 passes. A request the
+  cache drops at HEAD is recovered only by its timeout of 256,000 cycles,
+  which the test does not wait for, so whether these QPs recover is not
+  known.
 - Operations that pass a DESTROY: an operation of a QP in RESET or ERROR
   whose lookup hits the slot before the tag is cleared executes after the
   DESTROY released the line's pool entries, and nothing asserts that it
@@ -324,8 +345,9 @@ forms) on this version unless a line says otherwise.
   are never written. Not traced. A responder QP whose refused request is
   never sent again at ePSN, because its requester was moved to ERROR,
   stays READY.
-- A failed translation of a packet ahead of ePSN (placement's error event)
-  still moves the QP to error at once, with an access NAK carrying
+- A failed translation of a packet ahead of ePSN (placement's error event,
+  `access_nak_hole` in its invalid-page case) still moves the QP to error
+  at once, with an access NAK carrying
   ePSN − 1, so a good request before it that was lost on the link is
   never placed and its WQE gets status 3. Not mended.
 - `small_stream_loss` (DR-44): one lost message of a stream of small WRITEs
@@ -383,6 +405,27 @@ forms) on this version unless a line says otherwise.
   moved to RESET with WQEs left unsent holds no buffered WQEs but may stay
   pinned in the cache until DESTROY, and a stopped QP's give-back of its
   buffered WQEs waits behind the round robin like other pokes.
+- Also found by reading, not tested: a timer entry still armed when a QP
+  is stopped expires up to `timeout_ticks` ticks later and reads the line
+  back if the DESTROY came first, so the retire steps of
+  `doc/interface.rst` ask you to wait that long; the DESTROY does not
+  cancel the entry. A READ re-request of the request table, a confirm of a
+  retransmission whose turn executed before the stop, or a poke still in
+  the ready set's turn queue can also reach a QP after its DESTROY.
+  Placement's write errors no longer wait for ACK room, but they still
+  wait for the READ and atomic hand-over queue and the receive flush
+  queue, whose drains wait on placement's retirement, so a storm of write
+  errors mixed with READs or posted receive WQEs could still stop
+  pipeline A. A write error that executes while the ACK queue is full
+  sends no NAK, and the peer learns of it by its timeout. A requester WRITE
+  whose data the host refused can complete OK before the access NAK
+  arrives (allowed by Access NAK). A QP without a bitmap remembers only
+  its last selectively resent PSN, and a bitmap given back and borrowed
+  again in one round loses its resent bits. A deferred READ or atomic
+  lookup now holds every later walk of every QP until it has walked. A
+  refusal held until ePSN waits for good if the requester never sends the
+  request again (its QP moved to ERROR), and the responder QP stays READY.
+  The new resent words add one 256 × 256 RAM, which was not synthesized.
 - Not reproduced: `rsp_atomic_gate` (placement waiting on an atomic that
   cannot run) and `send_end_refused` (a SEND end refused for want of a
   message-end record) pass on the RTL of commit 5646092 too, so they do not
