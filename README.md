@@ -215,22 +215,25 @@ regress` runs it last. In simulation the RAM wrapper returns a poison word
 in every cycle but the one after a read, so a late use of read data fails
 on both builds.
 
-A fresh-clone run of `.ci/run` on this version's RTL and bench, 6 of the 8
-cores with an empty HOME, ran make lint (passed, 79 s), make test (100 unit
-benches and two-engine tests passed, 8 listed known issues failed, and
-`read_error` and `send_msg_end` failed under the tightened transmit-order
-check, which were listed after the run, 2,736 s, so make test failed in
-that run), make elab (passed, 32 s)
-and make mutants-ci (passed, 1,539 s: 45 of 49 rows killed, 2 proved equivalent, 2 survived as waived). The mutant table was brought to the
-moved lines after that run's start, before its mutant stage. `make regress
-TOP_BUILD_JOBS=3 JOBS=3` ran on the previous version's RTL (this version's
-start): every unit bench and two-engine full form passed or failed as
-listed (94 passed, 11 listed known issues failed), with the throughput
-figures of the table below and the short recovery form at 24 dropped frames
-(retransmitted over dropped bytes 1.000, goodput 0.9983). Its last stage,
-`make test-macros`, was stopped during its build to give the cores to the
-CI run, so the macro build did not run. `make regress` was not run on this
-version's RTL, because it takes longer than the time left before landing.
+A fresh-clone run of `.ci/run` on the RTL and bench of commit 7e89f3d (this
+version's RTL; later commits change only documents and
+`dv/known_issues.txt`), on 5 of the 8 cores with an empty HOME, took
+3,305 s: make lint passed (41 s), make test ran 119 unit benches and
+two-engine tests (108 passed, 10 listed known issues failed, and
+`send_end_refused` failed under the tightened transmit-order check, which
+was listed after the run, so make test failed in that run, 2,212 s), make
+elab passed (26 s) and make mutants-ci passed (1,020 s: 45 of 49 rows
+killed, 2 proved equivalent, 2 survived as waived). `make regress
+TOP_BUILD_JOBS=3 JOBS=3` ran to the end and passed on commit f22138e, the
+RTL of this version before the read_req lookup order change, the last
+changes of the responder's refusal, the refusal, stop and wire order tests
+and the tightened transmit-order check: every unit bench and two-engine
+full form passed or failed as listed (101 passed, 9 listed known issues
+failed), with the throughput figures of the table below, the short
+recovery form at 24 dropped frames (retransmitted over dropped bytes
+1.000, goodput 0.9983), and `make test-macros` (77 passed, 8 listed known
+issues failed). `make regress` was not run again on this version's last
+RTL, because it takes longer than the time left before landing.
 The two-engine bench drives the
 host-driver ports from one process per channel group, which cut its build
 from about 1,660 s to 770 s on 3 jobs and made it simulate about six times
