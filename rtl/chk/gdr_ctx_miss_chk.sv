@@ -10,6 +10,7 @@ module gdr_ctx_miss_chk
     /* verilator lint_off UNUSEDSIGNAL */  // the slot is not checked here
     input ctx_lookup_t                    a_lookup,
     input ctx_lookup_t                    b_lookup,
+    input gdr_pb_op_t                     b_op,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                           a_cam_hit,
     input logic                           b_cam_hit,
@@ -118,6 +119,20 @@ module gdr_ctx_miss_chk
   assert property (@(posedge clk) disable iff (checks_off)
       b_lookup.valid && b_lookup.hit && (b_cam & e_destroy) != '0 |-> !b_append);
 
+  // A ready-set turn issues without miss-entry room, so it must never open a miss entry
+  logic b_turn;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the rereq flag is read
+  gdr_sched_pkg::send_aux_t b_send_aux;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign b_send_aux = gdr_sched_pkg::send_aux_t'(b_op.aux[$bits(gdr_sched_pkg::send_aux_t)-1:0]);
+  assign b_turn = b_lookup.valid && (b_lookup.ctl.source == SRC_CLIENT) &&
+      (b_lookup.ctl.action == ACT_LOOKUP) &&
+      ((b_op.kind == PB_RETX) || ((b_op.kind == PB_SEND) && !b_send_aux.rereq));
+
+  b_turn_takes_no_entry :
+  assert property (@(posedge clk) disable iff (checks_off) b_turn |-> !b_alloc);
+
   pin_needs_entry :
   assert property (@(posedge clk) disable iff (checks_off) (e_slot_valid & ~e_valid) == '0);
 
@@ -131,6 +146,7 @@ bind gdr_ctx_miss gdr_ctx_miss_chk u_gdr_ctx_miss_chk (
     .rst_n       (rst_n),
     .a_lookup    (a_lookup),
     .b_lookup    (b_lookup),
+    .b_op        (b_op),
     .a_cam_hit   (a_cam_hit),
     .b_cam_hit   (b_cam_hit),
     .a_cam       (a_cam),

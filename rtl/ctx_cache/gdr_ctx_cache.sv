@@ -123,6 +123,7 @@ module gdr_ctx_cache
   logic init_done;
   logic room_guaranteed;
   logic room_turn;
+  logic room_send;
   logic room_error;
   logic room_parser;
   logic freeze_valid;
@@ -455,6 +456,15 @@ module gdr_ctx_cache
     endcase
   endfunction
 
+  // Tell a ready-set turn from a missing range, which is a PB_SEND of a QP that may miss
+  /* verilator lint_off UNUSEDSIGNAL */  // only the kind and the rereq flag are read
+  function automatic logic ready_set_turn(gdr_pb_op_t op);
+    gdr_sched_pkg::send_aux_t send_aux;
+    send_aux = gdr_sched_pkg::send_aux_t'(op.aux[$bits(gdr_sched_pkg::send_aux_t)-1:0]);
+    return (op.kind == PB_RETX) || ((op.kind == PB_SEND) && !send_aux.rereq);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_comb begin
     for (int i = 0; i < PB_CLIENTS; i++) begin
       b_client_exec_ready[i] = b_ready_of(pb_client_op[i].kind, retx_ctx_exec_ready,
@@ -463,10 +473,11 @@ module gdr_ctx_cache
       b_client_room[i] = room_guaranteed;
     end
 
-    // Let the scheduler's turns, confirms and missing ranges use the reserve of miss entries
-    // that no other client reaches. A turn names a QP that the ready set pins, so it hits, and
-    // an operation held on this port must not wait behind misses that only turns can end.
-    b_client_room[PB_CL_SCHED] = room_turn;
+    // Let the scheduler's confirms, missing ranges and pokes use the reserve of miss entries
+    // that no other client reaches, and let its turns issue without a miss entry. An operation
+    // held on this port must not wait behind misses that only turns can end.
+    b_client_room[PB_CL_SCHED] = ready_set_turn(pb_client_op[PB_CL_SCHED]) ? room_send :
+        room_turn;
 
     // Let the sequence tracker's error events use the reserve that packets leave, because
     // request packets wait in their lists for room in the tracker's error queue
@@ -671,6 +682,7 @@ module gdr_ctx_cache
       .b_proceed           (b_proceed),
       .room_guaranteed     (room_guaranteed),
       .room_turn           (room_turn),
+      .room_send           (room_send),
       .room_error          (room_error),
       .room_parser         (room_parser),
       .pool_free           (pool_free),

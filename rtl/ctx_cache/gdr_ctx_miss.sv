@@ -21,6 +21,7 @@ module gdr_ctx_miss
 
     output logic room_guaranteed,
     output logic room_turn,
+    output logic room_send,
     output logic room_error,
     output logic room_parser,
 
@@ -176,6 +177,11 @@ module gdr_ctx_miss
       MISS_CNT_W'(GUARD + TURN_RESERVE));
   assign room_turn = (pool_free >= POOL_CNT_W'(guaranteed_s1) + POOL_CNT_W'(GUARD)) &&
       (miss_free >= MISS_CNT_W'(guaranteed_s1) + MISS_CNT_W'(GUARD));
+
+  // Ask no miss entry of a ready-set turn. Its QP's slot is pinned, so the turn hits or joins
+  // the list of a command that holds the slot. Misses that wait for a pinned way can then
+  // hold every entry, and the turns that end those pins still issue.
+  assign room_send = pool_free >= POOL_CNT_W'(guaranteed_s1) + POOL_CNT_W'(GUARD);
 
   // Keep one entry of each above the guard that received packets cannot take, for the error
   // events of placement and of the other pipeline. Packets wait in their lists for room in

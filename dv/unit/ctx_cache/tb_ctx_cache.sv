@@ -749,6 +749,7 @@ module tb_ctx_cache;
   int directed_qpn;
   int directed_left;
   longint directed_accept;
+  bit b_turns;
   int b_directed_qpn;
   int b_directed_left;
   longint b_directed_accept;
@@ -787,6 +788,15 @@ module tb_ctx_cache;
       op.kind = gdr_pb_kind_e'(b_flood_kind[port]);
     op.qpn = QPN_W'(qpn);
     op.aux = AUX_W'(id);
+
+    // Mark a send of client 0 as a missing range unless a case offers ready-set turns, because
+    // a turn names a pinned QP and may not miss
+    if (port == 0 && op.kind == PB_SEND && !b_turns) begin
+      gdr_sched_pkg::send_aux_t send_aux;
+      send_aux = '0;
+      send_aux.rereq = 1'b1;
+      op.aux = op.aux | AUX_W'(send_aux);
+    end
     return op;
   endfunction
 
@@ -2402,6 +2412,7 @@ module tb_ctx_cache;
     int id;
     longint accepted;
     id = int'(next_id);
+    b_turns = 1'b1;
     b_directed_qpn = qpn;
     b_directed_left = 1;
     accepted = cycle;
@@ -2410,6 +2421,24 @@ module tb_ctx_cache;
              ) ? exec_cycle[id] - accepted : -1);
     check(exec_cycle.exists(id) && exec_cycle[id] - accepted <= bound, what);
     wait (b_directed_left == 0);
+    b_turns = 1'b0;
+  endtask
+
+  // Ring QPs 4 and up of the pinned set on the doorbell port until one cannot issue
+  task automatic ring_pinned_set(int count, int stuck_cycles);
+    int posted;
+    posted = 0;
+    for (int q = 4; q < 4 + count; q++) begin
+      longint offered;
+      b_flood_qpn[PB_CL_SCHED_DB] = q * 256 + PIN_SET;
+      b_flood_left[PB_CL_SCHED_DB] = 1;
+      offered = cycle;
+      while (b_flood_left[PB_CL_SCHED_DB] != 0 && cycle - offered < stuck_cycles) wait_cycles(1);
+      if (b_flood_left[PB_CL_SCHED_DB] != 0) break;
+      posted++;
+    end
+    $display("tb_ctx_cache: %0d doorbells issued before one waited", posted);
+    check(b_flood_left[PB_CL_SCHED_DB] != 0, "a doorbell waits for a way of the pinned set");
   endtask
 
   // Doorbells of twenty QPs that miss in a set whose four ways the scheduler pins fill the
@@ -2421,26 +2450,13 @@ module tb_ctx_cache;
     localparam int TURN_BOUND = 100;
     localparam int HOLD_DELAY = 1_000_000;
     int failed_before;
-    int posted;
     failed_before = failed;
     $display(
         "tb_ctx_cache: ctx_turn_passes_waiting_misses, %0d doorbells missing in pinned set 0x%0h",
         WAITING_QPS, PIN_SET);
     pin_senders(HOLD_DELAY);
 
-    // Ring the missing QPs until a doorbell cannot issue
-    posted = 0;
-    for (int q = 4; q < 4 + WAITING_QPS; q++) begin
-      longint offered;
-      b_flood_qpn[PB_CL_SCHED_DB] = q * 256 + PIN_SET;
-      b_flood_left[PB_CL_SCHED_DB] = 1;
-      offered = cycle;
-      while (b_flood_left[PB_CL_SCHED_DB] != 0 && cycle - offered < STUCK_CYCLES) wait_cycles(1);
-      if (b_flood_left[PB_CL_SCHED_DB] != 0) break;
-      posted++;
-    end
-    $display("tb_ctx_cache: %0d doorbells issued before one waited", posted);
-    check(b_flood_left[PB_CL_SCHED_DB] != 0, "a doorbell waits for a way of the pinned set");
+    ring_pinned_set(WAITING_QPS, STUCK_CYCLES);
 
     // A turn of the first pinned sender
     timed_turn(PIN_SET, TURN_BOUND,
@@ -2451,6 +2467,48 @@ module tb_ctx_cache;
     wait (b_flood_left[PB_CL_SCHED_DB] == 0);
     drain("ctx_turn_passes_waiting_misses");
     report_case("ctx_turn_passes_waiting_misses", failed_before);
+  endtask
+
+  // Doorbells and then confirms of QPs that miss in the pinned set take every miss entry the
+  // confirms may reach. A turn of a pinned QP hits, so it must still issue without a miss
+  // entry and end the pins.
+  task automatic ctx_turn_passes_client_misses();
+    localparam int WAITING_QPS = 20;
+    localparam int CONFIRM_QPS = 2;
+    localparam int STUCK_CYCLES = 300;
+    localparam int TURN_BOUND = 100;
+    localparam int HOLD_DELAY = 1_000_000;
+    int failed_before;
+    int confirmed;
+    failed_before = failed;
+    $display("tb_ctx_cache: ctx_turn_passes_client_misses, pinned set 0x%0h", PIN_SET);
+    pin_senders(HOLD_DELAY);
+
+    ring_pinned_set(WAITING_QPS, STUCK_CYCLES);
+
+    // Confirm missing QPs on client 0 into the last entries
+    confirmed = 0;
+    for (int q = 0; q < CONFIRM_QPS; q++) begin
+      longint offered;
+      flood_b(PB_CL_SCHED, int'(PB_CONFIRM), (4 + WAITING_QPS + q) * 256 + PIN_SET, 1);
+      offered = cycle;
+      while (b_flood_left[PB_CL_SCHED] != 0 && cycle - offered < STUCK_CYCLES) wait_cycles(1);
+      if (b_flood_left[PB_CL_SCHED] != 0) break;
+      confirmed++;
+    end
+    b_flood_kind[PB_CL_SCHED] = -1;
+    wait_cycles(4);
+    $display("tb_ctx_cache: %0d confirms issued, %0d miss entries free", confirmed,
+             u_dut.u_miss.miss_free);
+    check(confirmed == CONFIRM_QPS, "confirms of missing QPs issue into the turn reserve");
+    check(u_dut.u_miss.miss_free < 2, "confirms took the entries below the turn reserve");
+
+    timed_turn(PIN_SET, TURN_BOUND, "turn of a pinned QP issues with no miss entry free");
+
+    unpin_senders();
+    wait (b_flood_left[PB_CL_SCHED_DB] == 0);
+    drain("ctx_turn_passes_client_misses");
+    report_case("ctx_turn_passes_client_misses", failed_before);
   endtask
 
   // A DESTROY in READY waits for the ready-set pin of its QP, and the scheduler lets go of
@@ -2905,6 +2963,7 @@ module tb_ctx_cache;
     ctx_send_passes_full_retx();
     ctx_error_passes_full_retx_errors();
     ctx_turn_passes_waiting_misses();
+    ctx_turn_passes_client_misses();
     ctx_turn_passes_destroy();
     ctx_release_waits_for_exec_room();
     ctx_cfg_reload_waits_for_exec_room();
