@@ -430,10 +430,15 @@ so a confirm never waits behind a send.
 
 Client operations also wait for room in the miss entries and the pending
 pool, because they are never dropped. Two entries of each are kept for
-client 0 of pipeline B, the scheduler's turns, confirms and missing ranges.
-A turn names a QP that the scheduler's ready set pins, so it hits, and a
-confirm or missing range held on that port would otherwise hold the turns
-behind it. Doorbells (``PB_SQ_DB`` from the doorbell slave) come on a
+client 0 of pipeline B. The scheduler's confirms, missing ranges and
+refetch pokes issue there while two of each are free, because an operation
+held on that port would hold the turns behind it. The scheduler's turns
+(``PB_SEND`` of a WQE, and ``PB_RETX``) issue while two pending entries are
+free and need no miss entry. A turn names a QP whose slot the ready set
+pins, so it hits, or it joins the pending list of a command that holds the
+slot, and it never opens a miss entry. Turns therefore still issue when the
+other operations of client 0 hold the last miss entries while they wait
+for ways that only turns can free. Doorbells (``PB_SQ_DB`` from the doorbell slave) come on a
 client port of their own. When doorbells of QPs that miss in a set whose
 four ways are pinned hold every other entry, they wait on that port, and
 the turns that end the pins still issue. The waiting doorbell takes a way
@@ -451,6 +456,9 @@ with room in the placement, error and response queues of its execute
 stage, and these queues drain only while those error events issue, so the
 error events must never wait for the entries that such packets hold. The
 error events themselves replay without waiting for a received packet.
+The operations of client 0 can take the two miss entries below the
+packets' floor, so a packet that misses while refetch pokes of evicted QPs
+hold those entries is dropped.
 
 Pipeline A carries request packets (HEAD, TAIL, FULL), receive doorbells,
 receive WQE returns, ACK flushes, error events from pipeline B and QP

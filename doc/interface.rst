@@ -3612,16 +3612,18 @@ returns.
      - Line write-backs, for evictions and DESTROY
    * - 0x01C8
      - CACHE_DROP_POOL
-     - Received packets dropped because the pending pool was full: a HEAD
-       that cannot reserve an entry for itself and one for its TAIL, a
-       packet of up to three beats, or an ACK, NAK, CNP or response.
+     - Received packets dropped because the pending pool could not give
+       them their entries and still keep three of its 256 free: a HEAD
+       that needs an entry for itself and one for its TAIL, a packet of
+       up to three beats, or an ACK, NAK, CNP or response.
        Doorbells, timer expiries and other internal operations wait
        instead.
    * - 0x01CC
      - CACHE_DROP_MISS
-     - Packets dropped at HEAD because every miss entry was busy or
-       because they missed in a set of four failed lines, and operations
-       that waited for a fill that failed (`Context errors`_)
+     - Packets dropped at HEAD because they missed and a miss entry
+       would have left fewer than three of the 16 free, or because they
+       missed in a set of four failed lines, and operations that waited
+       for a fill that failed (`Context errors`_)
    * - 0x01D0
      - RX_DROP_WINDOW
      - Requests outside the window
