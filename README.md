@@ -287,9 +287,13 @@ forms) on this version unless a line says otherwise.
 
 - ACKs dropped in a busy cache set (`sched_set_doorbells`,
   `sched_set_handover`): with 24 or 16 QPs of one cache set, a QP's line is
-  evicted after its send, its ACK then misses while doorbells of the other
-  QPs, waiting for ways the ready set has pinned, hold the miss entries,
-  and the cache drops the ACK (CACHE_DROP_MISS). The timeout then sends the
+  evicted after its send, its ACK then misses while refetch pokes of the
+  set's evicted QPs, waiting for ways the ready set has pinned, hold the
+  miss entries, and the cache drops the ACK (CACHE_DROP_MISS). The pokes
+  come on the scheduler's client 0, which may take entries down to one
+  free, below the packets' floor of three. They cannot simply wait for a
+  higher floor there, because a poke held on that port holds the turns
+  behind it, and the turns end the pins the waiting misses need. The timeout then sends the
   acknowledged PSNs again about 4,200 transmit-idle cycles after the ACK,
   which Rule RX-1 forbids. Every WQE still completes with its own data. A
   mend that kept miss and pending entries for received ACKs and made them
@@ -384,8 +388,11 @@ forms) on this version unless a line says otherwise.
   already in error, whose NAK is not sent. Timer expiries, confirms,
   retransmission turns and retired-request events still wait for room in
   queues they do not write, all drained outside both pipelines. The
-  scheduler's turns need miss-entry room at issue although they hit, so confirms for
-  evicted QPs that take the last entries could hold them back. The bench's
+  scheduler's turns issue without miss-entry room, but a confirm, missing
+  range or refetch poke that waits at the head of client 0 for the last two
+  miss entries still holds the turns behind it, while the misses that hold
+  those entries may wait for ways that only those turns free (not shown by
+  a test). The bench's
   transmit-order check cannot tell from the ports when a round ends or
   when a PSN was given, so a sequence NAK that arrives during a round may
   still start a round, first copies are ordered only among themselves, an
