@@ -1431,10 +1431,24 @@ again for a selective NAK since the last timeout, go-back or end of an RNR
 wait. Both RAMs share the read and write address and enable, so each
 operation reads and writes the two words together. While the QP holds a
 bitmap, the execute stage also writes it for a selective resend and for the
-start of such a round. ``sel_psn`` in REQ
-remembers only the last selective resend, and the execute stage still drops
-a NAK for that PSN. Without the resent word, selective NAKs that alternate
-between two PSNs in one round would send both again on every NAK.
+start of such a round.
+
+REQ holds a smaller copy of these notes that does not depend on the pool.
+``sel_notes`` has a bit for each of the 64 PSNs from ``acked_psn`` on, at
+position PSN[5:0]. The execute stage tests the NAKed PSN's bit when the PSN
+is less than 64 above the old ``acked_psn``, and sets it with the resend.
+Because only PSNs in that span are ever set, the test needs no window mask.
+When ``acked_psn`` moves, the positions it passes are cleared in the same
+cycle. Position ``i`` is passed when ``i - acked_psn[5:0]`` (6 bits) is at
+most the last PSN acknowledged minus the old ``acked_psn``, and all are
+passed when that difference is 64 or more. These 64 compares depend on one
+24-bit subtraction, as the range compares of the stage do. A round start,
+the error state and a QP leaving READY clear the notes. The notes keep a QP
+without a bitmap, or one that gives its bitmap back and borrows another in
+the same round, from resending a PSN near ``acked_psn`` twice. Further up,
+``sel_psn`` still drops only a repeat of the last selective resend when no
+bitmap is held, because the line has no room for a note of every PSN of the
+window.
 
 The execute stage of ``gdr_retx`` is two modules in one cycle.
 ``gdr_retx_exec`` decodes the operation, probes the request table, runs the

@@ -1417,6 +1417,11 @@ to 319 in one burst of four beats.
    * - 240 to 242
      - ``rnr_psn``
      - PSN to send again when the wait ends, while ``rnr_wait`` is set
+   * - 248 to 255
+     - ``sel_notes``
+     - Bit ``i`` is set when a PSN whose bits 5:0 are ``i``, less than 64
+       above ``acked_psn``, has been sent again for a selective NAK in this
+       round
 
 .. list-table:: REC, line bytes 256 to 319
    :header-rows: 1
@@ -2510,16 +2515,17 @@ on the first hole) and the oldest unacknowledged PSN.
    * - Selective NAK
      - As an ACK, then ``nak_psn`` alone is sent again at once, if it is at
        or after the acknowledged PSN, before the next PSN and not covered by
-       a recovery round (before ``round_end``). While the QP holds a
-       retransmission bitmap, a PSN is sent again this way at most once per
-       round, and a second selective NAK for it in the same round waits for
-       the timeout. For this rule a round lasts until a timeout, a go-back
-       or the end of an RNR wait starts the next one. The resent PSNs are
-       noted in the bitmap, a PSN's note ends when the acknowledged PSN
-       passes it, and a bitmap borrowed again starts with none noted. A QP
-       without a bitmap drops only a repeat of the last PSN it resent this
-       way (``sel_psn``), so selective NAKs that alternate between two PSNs
-       can send each of them again.
+       a recovery round (before ``round_end``). A PSN less than 64 above
+       the acknowledged PSN (as it was before the NAK) is sent again this
+       way at most once per round, with or without a retransmission bitmap,
+       and a second selective NAK for it in the same round waits for the
+       timeout. For this rule a round lasts until a timeout, a go-back or
+       the end of an RNR wait starts the next one. These resends are noted
+       in REQ (``sel_notes``), and a PSN's note ends when the acknowledged
+       PSN passes it. A PSN 64 or more above the acknowledged PSN is noted
+       only in the QP's bitmap, which is borrowed with none noted. Without
+       a bitmap, only a repeat of the last PSN resent this way
+       (``sel_psn``) is dropped for such a PSN.
    * - Receiver-not-ready NAK
      - As an ACK, then the QP waits ``rnr_delay`` ticks and sends again
        from ``nak_psn`` (`Receiver-not-ready wait`_)

@@ -69,7 +69,9 @@ module gdr_retx_chk
     input logic           [       PSN_W-1:0] bitmap_resend_psn_s2,
     input logic                              bitmap_resend_clear_s2,
     input logic           [      WINDOW-1:0] bitmap_word_s2,
-    input logic                              bitmap_resend_drop_s2
+    input logic                              bitmap_resend_drop_s2,
+    input logic                              bitmap_resend_near_s2,
+    input logic                              bitmap_fresh_s2
 );
 
   logic     checks_off;
@@ -291,10 +293,13 @@ module gdr_retx_chk
   // Shadow of the selective resends per QP and PSN, in the bitmap stage that keeps or drops them
   typedef struct packed {
     int unsigned round;
+    int unsigned lease;
     logic        tracked;
+    logic        near_acked;
   } resend_note_t;
 
   int unsigned                    round_of   [logic [QPN_W-1:0]];
+  int unsigned                    lease_of   [logic [QPN_W-1:0]];
   resend_note_t                   resent_note[logic [QPN_W+PSN_W-1:0]];
   logic                           resend_made;
   logic         [QPN_W+PSN_W-1:0] resend_key;
@@ -311,9 +316,17 @@ module gdr_retx_chk
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     int unsigned round;
+    int unsigned lease;
     round = round_of.exists(bitmap_qpn_s2) ? round_of[bitmap_qpn_s2] : 0;
+    lease = lease_of.exists(bitmap_qpn_s2) ? lease_of[bitmap_qpn_s2] : 0;
     resend_twice <= 1'b0;
     if (bitmap_valid_s2 && bitmap_resend_clear_s2) round_of[bitmap_qpn_s2] = round + 1;
+
+    // Count the bitmaps each QP borrows, since a new one starts with no resend noted
+    if (bitmap_valid_s2 && bitmap_fresh_s2) begin
+      lease = lease + 1;
+      lease_of[bitmap_qpn_s2] = lease;
+    end
 
     // Start afresh for a QP out of READY, whose number may be used again
     if (mine && (req.error || (ctx_exec_b.cfg.state != QPS_READY))) begin
@@ -321,19 +334,24 @@ module gdr_retx_chk
           round_of[ctx_exec_b.op.qpn] : 0) + 1;
     end
     if (resend_made) begin
+      // A resend noted near acked_psn stays noted in the context line, and one noted in a
+      // bitmap stays noted while the QP keeps that bitmap
       if (resent_note.exists(resend_key) && (resent_note[resend_key].round == round) &&
-          resent_note[resend_key].tracked && bitmap_held_s2 &&
+          (resent_note[resend_key].near_acked || (resent_note[resend_key].tracked &&
+          bitmap_held_s2 && (resent_note[resend_key].lease == lease))) &&
           !gdr_psn_before(bitmap_resend_psn_s2, bitmap_window_start_s2)) begin
         resend_twice <= 1'b1;
       end
-      resent_note[resend_key] = '{round: round, tracked: bitmap_held_s2};
+      resent_note[resend_key] = '{round: round, lease: lease, tracked: bitmap_held_s2,
+                                  near_acked: bitmap_resend_near_s2};
       twice_qpn <= bitmap_qpn_s2;
       twice_psn <= bitmap_resend_psn_s2;
     end
   end
   /* verilator lint_on BLKSEQ */
 
-  // A PSN is resent for a selective NAK at most once per round while the QP holds a bitmap
+  // A PSN is resent for a selective NAK at most once per round when it lies near acked_psn, or
+  // while the QP keeps the bitmap that noted it
   sel_resend_once :
   assert property (@(posedge clk) disable iff (checks_off) !resend_twice)
   else $error("gdr_retx_chk: QP %0d resent PSN 0x%06x twice for selective NAKs in one round",
@@ -423,5 +441,7 @@ bind gdr_retx gdr_retx_chk #(
     .bitmap_resend_psn_s2      (u_bitmap.op_s2.resend_psn),
     .bitmap_resend_clear_s2    (u_bitmap.op_s2.resend_clear),
     .bitmap_word_s2            (u_bitmap.word_s2),
-    .bitmap_resend_drop_s2     (u_bitmap.resend_drop_s2)
+    .bitmap_resend_drop_s2     (u_bitmap.resend_drop_s2),
+    .bitmap_resend_near_s2     (u_bitmap.op_s2.resend_near),
+    .bitmap_fresh_s2           (u_bitmap.op_s2.fresh)
 );

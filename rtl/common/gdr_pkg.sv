@@ -394,7 +394,8 @@ package gdr_pkg;
   } gdr_rsp_t;  // line bytes 64..127
 
   typedef struct packed {
-    logic [95:0]  rsvd_116;           // bytes 116..127
+    logic [63:0]  sel_notes;          // bytes 120..127, bit i: PSN[5:0] = i resent this round
+    logic [31:0]  rsvd_116;           // bytes 116..119
     logic [7:0]   rnr_psn_rsvd;       // byte 115
     logic [23:0]  rnr_psn;            // bytes 112..114, PSN sent again after the RNR wait
     logic [15:0]  rsvd_110;           // bytes 110..111

@@ -133,7 +133,8 @@ module gdr_retx_bitmap
   // The mask fields were used in stage 1
   logic unused_masks_s2;
 
-  assign unused_masks_s2 = ^{op_s2.window_start, op_s2.window_len, op_s2.range_valid, op_s2.ranges};
+  assign unused_masks_s2 = ^{op_s2.window_start, op_s2.window_len, op_s2.range_valid, op_s2.ranges,
+      op_s2.resend_near};
 
   // ---------------------------------------------------------------------
   // Stage 2: merge the marks, write back, read the verdicts

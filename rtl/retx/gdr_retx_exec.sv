@@ -250,8 +250,8 @@ module gdr_retx_exec
       (verdict.marks_shown || verdict.ack_move);
 
   // Note each selective resend in the bitmap, and forget them all when a timeout or go-back
-  // round starts. sel_psn holds only the last one, so selective NAKs that alternate between
-  // two PSNs would otherwise resend both of them on every NAK.
+  // round starts. The context line notes the PSNs near acked_psn as well, so a QP without a
+  // bitmap, or one that returns it and borrows another in the round, still finds them.
   assign round_start = verdict.ack_round || verdict.timer_timeout || verdict.timer_rnr_end;
   assign resend_note = verdict.sel_job && verdict.held_after && !bitmap_release;
   assign resend_clear = round_start && verdict.held_after && !bitmap_release;
@@ -381,6 +381,13 @@ module gdr_retx_exec
       retx_ctx_req_next.sel_psn   = ack.nak_psn;
     end
 
+    // Selective resend notes
+    if (verdict.ack_move) retx_ctx_req_next.sel_notes = verdict.notes_kept;
+    if (verdict.sel_job && verdict.sel_near) begin
+      retx_ctx_req_next.sel_notes[ack.nak_psn[NOTES_W-1:0]] = 1'b1;
+    end
+    if (round_start) retx_ctx_req_next.sel_notes = '0;
+
     if (verdict.retx_turn) retx_ctx_req_next.cursor = verdict.cursor_after;
 
     // Stop the running round and wait out the RNR delay
@@ -439,6 +446,7 @@ module gdr_retx_exec
       retx_ctx_req_next.rnr_wait = 1'b0;
     end
     if (release_dead) retx_ctx_req_next.bitmap_valid = 1'b0;
+    if (enter_error || (mine && !live)) retx_ctx_req_next.sel_notes = '0;
     if (enter_error) begin
       retx_ctx_req_next.error = 1'b1;
       retx_ctx_req_next.retx_active = 1'b0;
@@ -532,6 +540,7 @@ module gdr_retx_exec
     bitmap_d.resend_test = verdict.sel_job;
     bitmap_d.resend_psn = ack.nak_psn;
     bitmap_d.resend_clear = round_start;
+    bitmap_d.resend_near = verdict.sel_near;
     if (is_confirm) bitmap_d.held = req.bitmap_valid;
   end
 

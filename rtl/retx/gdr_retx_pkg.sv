@@ -28,6 +28,11 @@ package gdr_retx_pkg;
   // Retransmission bitmaps in the pool
   localparam int unsigned BITMAPS = 256;
 
+  // Selective resends noted in the context line, by PSN[5:0], within this many PSNs of
+  // acked_psn
+  localparam int unsigned NOTES = 64;
+  localparam int unsigned NOTES_W = 6;
+
   // Ticks a timer entry of a failed line waits on the wheel before its next expiry
   localparam int unsigned FAILED_TIMER_TICKS = 256;
   /* verilator lint_on UNUSEDPARAM */
@@ -83,6 +88,7 @@ package gdr_retx_pkg;
     logic                              resend_test;   // selective resend, dropped if noted
     logic [PSN_W-1:0]                  resend_psn;    // PSN resent for a selective NAK
     logic                              resend_clear;  // a timeout or go-back round starts
+    logic                              resend_near;   // also noted in the context line
   } bitmap_op_t;
 
   // Decisions of the execute stage on received events, rounds and timer expiries
@@ -121,6 +127,8 @@ package gdr_retx_pkg;
     logic                   sel_job;
     logic                   sel_queued;
     logic                   sel_stale;
+    logic                   sel_near;
+    logic [NOTES-1:0]       notes_kept;
     // Retransmission turn
     logic                   retx_turn;
     logic                   retx_job;

@@ -263,6 +263,9 @@ module gdr_retx_recover
   logic             sel_job;
   logic             sel_queued;
   logic             sel_stale;
+  logic [PSN_W-1:0] nak_offset;
+  logic             sel_near;
+  logic             note_hit;
 
   // Go back on a sequence NAK when no round runs, and once per cumulative PSN on SACK
   // ranges that find the pool empty
@@ -311,7 +314,12 @@ module gdr_retx_recover
   assign nak_below_round_end = gdr_psn_before(ack.nak_psn, req.round_end);
   assign sel_covered = ack_round || (hole_round && nak_below_marks) ||
       ((round_active || round_end_inside) && nak_below_round_end);
-  assign sel_repeat = req.sel_valid && (req.sel_psn == ack.nak_psn) && !ack_round;
+  // A PSN less than NOTES above acked_psn finds its own note, which holds only PSNs from
+  // acked_psn on, so the test needs no window mask. Further up only sel_psn is kept.
+  assign nak_offset = ack.nak_psn - req.acked_psn;
+  assign sel_near = (nak_offset < PSN_W'(NOTES));
+  assign note_hit = sel_near && req.sel_notes[ack.nak_psn[NOTES_W-1:0]];
+  assign sel_repeat = ((req.sel_valid && (req.sel_psn == ack.nak_psn)) || note_hit) && !ack_round;
   assign sel_job = sel_inside && !sel_covered && !sel_repeat && !rnr_waiting;
 
   // Queue the resend behind the holes of an earlier round while they are still being sent. A
@@ -323,6 +331,27 @@ module gdr_retx_recover
   ) : gdr_psn_before(
       req.sel_psn, req.acked_psn
   ));
+
+  // Clear the notes of the PSNs that the acknowledged PSN passes. Position i holds the PSN
+  // acked_psn + note_gap[i], and it is passed when that offset is at most the last PSN
+  // acknowledged, so the compares wait only for one subtraction.
+  logic [PSN_W-1:0]                 cum_last;
+  logic [PSN_W-1:0]                 last_offset;
+  logic                             notes_all_passed;
+  logic [NOTES-1:0][NOTES_W-1:0]    note_gap;
+  logic [NOTES-1:0]                 notes_kept;
+
+  assign cum_last = rx_resp ? op.rx.psn : ack.cum_psn;
+  assign last_offset = cum_last - req.acked_psn;
+  assign notes_all_passed = (last_offset >= PSN_W'(NOTES));
+
+  always_comb begin
+    for (int i = 0; i < NOTES; i++) begin
+      note_gap[i] = NOTES_W'(i) - req.acked_psn[NOTES_W-1:0];
+      notes_kept[i] = req.sel_notes[i] && !(ack_move && (notes_all_passed ||
+          (note_gap[i] <= last_offset[NOTES_W-1:0])));
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Retransmission turn
@@ -419,6 +448,8 @@ module gdr_retx_recover
   assign recover_exec_verdict.sel_job = sel_job;
   assign recover_exec_verdict.sel_queued = sel_queued;
   assign recover_exec_verdict.sel_stale = sel_stale;
+  assign recover_exec_verdict.sel_near = sel_near;
+  assign recover_exec_verdict.notes_kept = notes_kept;
   assign recover_exec_verdict.retx_turn = retx_turn;
   assign recover_exec_verdict.retx_job = retx_job;
   assign recover_exec_verdict.retx_psn = retx_psn;

@@ -1540,23 +1540,27 @@ module tb_retx;
     expect_jobs(want, what);
   endtask
 
+  // Send 16 PSNs of four-packet messages and mark 5 and 6, which resends the holes 2 to 4
+  task automatic start_marked_qp(logic [PSN_W-1:0] start, int messages, range_t r[$]);
+    fresh_qp(start);
+    for (int m = 0; m < messages; m++) post_message(4);
+    for (int i = 0; i < 16; i++) send_packet();
+    job_seqs.delete();
+    send_sack(SYN_ACK, 2, r);
+    settle();
+    expect_jobs('{2, 3, 4}, "hole round");
+    drain(20);
+  endtask
+
   // Selective NAKs that alternate between two PSNs resend each once, and a timeout resends both
   task automatic retx_sel_nak_alternate();
     int failed_before;
     range_t r[$];
     failed_before = failed;
     $display("tb_retx: retx_sel_nak_alternate");
-    fresh_qp(24'h71_0000);
-    for (int m = 0; m < 5; m++) post_message(4);
-    for (int i = 0; i < 16; i++) send_packet();
-    job_seqs.delete();
-
     // Borrow a bitmap with marks below the NAKed PSNs
     r = '{rng(5, 2)};
-    send_sack(SYN_ACK, 2, r);
-    settle();
-    expect_jobs('{2, 3, 4}, "hole round");
-    drain(20);
+    start_marked_qp(24'h71_0000, 5, r);
 
     // Resend each NAKed PSN once
     sel_nak_jobs(r, 10, '{10}, "first selective NAK for 10");
@@ -1588,6 +1592,94 @@ module tb_retx;
     finish_all();
     check(expect_cpl == model_posted, "all WQEs complete after alternating selective NAKs");
     report_case("retx_sel_nak_alternate", failed_before);
+  endtask
+
+  // Selectively NAK PSNs first and second in turn, passes times, and expect each resent once
+  task automatic sel_nak_alternate_plain(longint epsn_seq, longint first, longint second,
+                                         int passes);
+    longint seqs[2];
+    seqs = '{first, second};
+    for (int pass = 0; pass < passes; pass++) begin
+      foreach (seqs[k]) begin
+        longint want[$];
+        if (pass == 0) want.push_back(seqs[k]);
+        send_ack(SYN_NAK_SEL, epsn_seq, psn_of(seqs[k]));
+        settle();
+        expect_jobs(want, $sformatf("selective NAK %0d for %0d", pass + 1, seqs[k]));
+      end
+    end
+  endtask
+
+  // Without a bitmap, selective NAKs that alternate between two PSNs resend each once
+  task automatic retx_sel_nak_alternate_no_bitmap();
+    int failed_before;
+    failed_before = failed;
+    $display("tb_retx: retx_sel_nak_alternate_no_bitmap");
+    fresh_qp(24'h72_0000);
+    for (int m = 0; m < 5; m++) post_message(4);
+    for (int i = 0; i < 16; i++) send_packet();
+    job_seqs.delete();
+
+    // Resend each NAKed PSN once, with no SACK range to borrow a bitmap
+    sel_nak_alternate_plain(2, 10, 12, 3);
+    check(!req.bitmap_valid, "no bitmap borrowed for selective NAKs");
+    drain(20);
+
+    // Keep the note of 12 when the acknowledged PSN passes 10
+    send_ack(SYN_NAK_SEL, 11, psn_of(12));
+    settle();
+    expect_jobs('{}, "selective NAK for 12 after 10 was acknowledged");
+
+    // The timeout starts the next round, in which each PSN may be resent once more
+    tick = req.deadline + 1;
+    timer_expiry();
+    settle();
+    expect_jobs('{11, 12, 13, 14, 15}, "timeout round");
+    drain(30);
+    for (int i = 0; i < 4; i++) send_packet();
+    job_seqs.delete();
+    sel_nak_alternate_plain(11, 17, 18, 2);
+    drain(20);
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after alternating selective NAKs");
+    report_case("retx_sel_nak_alternate_no_bitmap", failed_before);
+  endtask
+
+  // A bitmap given back and borrowed again in one round keeps the resends of the round
+  task automatic retx_sel_nak_borrow_again();
+    int failed_before;
+    range_t r[$];
+    failed_before = failed;
+    $display("tb_retx: retx_sel_nak_borrow_again");
+    // Borrow a bitmap and resend two PSNs above its marks
+    r = '{rng(5, 2)};
+    start_marked_qp(24'h73_0000, 4, r);
+    sel_nak_jobs(r, 12, '{12}, "first selective NAK for 12");
+    sel_nak_jobs(r, 14, '{14}, "first selective NAK for 14");
+
+    // Give the bitmap back, then borrow another with a mark at 8
+    send_ack(SYN_ACK, 7);
+    settle();
+    check(!req.bitmap_valid, "bitmap returned at the highest mark");
+    r = '{rng(8, 1)};
+    send_sack(SYN_ACK, 7, r);
+    settle();
+    check(req.bitmap_valid, "bitmap borrowed again");
+    expect_jobs('{7}, "hole round of the new bitmap");
+    drain(20);
+    sel_nak_jobs(r, 12, '{}, "second selective NAK for 12");
+    sel_nak_jobs(r, 14, '{}, "second selective NAK for 14");
+    sel_nak_jobs(r, 13, '{13}, "first selective NAK for 13");
+
+    // Resend the rest on the timeout
+    tick = req.deadline + 1;
+    timer_expiry();
+    settle();
+    expect_jobs('{7, 9, 10, 11, 12, 13, 14, 15}, "timeout round");
+    drain(30);
+    finish_all();
+    check(expect_cpl == model_posted, "all WQEs complete after the second borrow");
+    report_case("retx_sel_nak_borrow_again", failed_before);
   endtask
 
   // Selective NAKs that alternate between two open READs look each of them up once
@@ -3112,6 +3204,8 @@ module tb_retx;
     retx_marks_then_go_back(2000);
     retx_sel_nak_once();
     retx_sel_nak_alternate();
+    retx_sel_nak_alternate_no_bitmap();
+    retx_sel_nak_borrow_again();
     retx_timeout_meets_fill(1'b1);
     retx_timeout_meets_fill(1'b0);
     retx_wrap_holes();

@@ -422,12 +422,14 @@ forms) on this version unless a line says otherwise.
   pipeline A. A write error that executes while the ACK queue is full
   sends no NAK, and the peer learns of it by its timeout. A requester WRITE
   whose data the host refused can complete OK before the access NAK
-  arrives (allowed by Access NAK). A QP without a bitmap remembers only
-  its last selectively resent PSN, and a bitmap given back and borrowed
-  again in one round loses its resent bits. A deferred READ or atomic
-  lookup now holds every later walk of every QP until it has walked. A
-  refusal held until ePSN waits for good if the requester never sends the
-  request again (its QP moved to ERROR), and the responder QP stays READY.
+  arrives (allowed by Access NAK). Selective resends are noted in REQ only
+  for PSNs less than 64 above the acknowledged PSN. Further up, a QP
+  without a bitmap remembers only its last selectively resent PSN, and a
+  bitmap given back and borrowed again in one round loses its resent bits.
+  The timing of the notes' clear in the execute stage was not synthesized.
+  A deferred READ or atomic lookup now holds every later walk of every QP
+  until it has walked. A refusal held until ePSN waits for good if the
+  requester never sends the request again (its QP moved to ERROR), and the responder QP stays READY.
   The new resent words add one 256 × 256 RAM, which was not synthesized.
 - Not reproduced: `rsp_atomic_gate` (placement waiting on an atomic that
   cannot run) and `send_end_refused` (a SEND end refused for want of a
