@@ -225,7 +225,7 @@ module gdr_ctx_cache_chk
   assert property (@(posedge clk) disable iff (checks_off)
       a_issue_exec && !a_issue_spare |-> rspseq_ctx_exec_ready);
 
-  // An error with a spare NAK waits only for the queues that do not wait on placement
+  // Write errors and atomic-done events wait only for the queues that do not wait on placement
   a_spare_error_needs_spare_ready :
   assert property (@(posedge clk) disable iff (checks_off) a_issue_spare |-> rspseq_ctx_spare_ready);
 
@@ -316,7 +316,8 @@ bind gdr_ctx_cache gdr_ctx_cache_chk u_gdr_ctx_cache_chk (
     .a_issue_place(a_s0_valid && (a_s0_ctl.action == ACT_LOOKUP || a_s0_ctl.action == ACT_REPLAY) &&
         (a_s0_op.kind == PA_RX)),
     .a_issue_spare(a_s0_valid && (a_s0_ctl.action == ACT_LOOKUP || a_s0_ctl.action == ACT_REPLAY) &&
-        (a_s0_op.kind == PA_ERROR) && a_s0_op.aux[ERR_AUX_NAK_SPARE]),
+        (((a_s0_op.kind == PA_ERROR) && a_s0_op.aux[ERR_AUX_NAK_SPARE]) ||
+         (a_s0_op.kind == PA_ATOMIC_DONE))),
     .rspseq_ctx_exec_ready(rspseq_ctx_exec_ready),
     .rspseq_ctx_place_ready(rspseq_ctx_place_ready),
     .rspseq_ctx_spare_ready(rspseq_ctx_spare_ready),

@@ -40,6 +40,8 @@ module gdr_rsp_seq_chk
     input logic                              cpl_in_ready,
     input logic                              err_push,
     input logic                              err_in_ready,
+    input logic                              flush_push,
+    input logic                              flush_in_ready,
     input logic           [    CREDIT_W-1:0] arm_credits_q,
     input logic                              arm,
     input logic           [  PARK_PTR_W-1:0] park_head,
@@ -116,6 +118,9 @@ module gdr_rsp_seq_chk
 
   err_room :
   assert property (@(posedge clk) disable iff (checks_off) err_push |-> err_in_ready);
+
+  flush_room :
+  assert property (@(posedge clk) disable iff (checks_off) flush_push |-> flush_in_ready);
 
   // Operations the cache keeps to itself never reach the exec stage
   no_command :
@@ -283,6 +288,8 @@ bind gdr_rsp_seq gdr_rsp_seq_chk #(
     .cpl_in_ready            (cpl_in_ready),
     .err_push                (err_push),
     .err_in_ready            (err_in_ready),
+    .flush_push              (u_recv_exec.flush),
+    .flush_in_ready          (u_recv_exec.unused_flush_in_ready),
     .arm_credits_q           (arm_credits_q),
     .arm                     (arm),
     .park_head               (park_head),

@@ -222,10 +222,13 @@ module gdr_ctx_cache
   // Only a packet event writes the placement queue. Every other kind, placement's own errors
   // among them, must pass while that queue is full, because placement drains it only while
   // its error queue has room, and that queue drains through pipeline A. For the same reason an
-  // error with a spare NAK waits only for the queues that do not wait on placement.
+  // error with a spare NAK waits only for the queues that do not wait on placement. So does an
+  // atomic-done event, which frees its READ response table entry only as it issues and writes
+  // no ACK or completion.
   function automatic logic a_ready_of(gdr_pa_kind_e kind, logic nak_spare, logic exec_ready,
                                       logic place_ready, logic spare_ready);
     if ((kind == PA_ERROR) && nak_spare) return spare_ready;
+    if (kind == PA_ATOMIC_DONE) return spare_ready;
     return exec_ready && (place_ready || (kind != PA_RX));
   endfunction
 

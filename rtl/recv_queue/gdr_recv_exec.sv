@@ -4,7 +4,8 @@ module gdr_recv_exec
   import gdr_pkg::*;
   import gdr_recv_pkg::*;
 #(
-    parameter int FLUSH_DEPTH = 32,
+    parameter int FLUSH_DEPTH = 256,
+    parameter int SPARE_FLUSHES = 224,
     parameter int SLACK = 16,
     parameter int CPL_COUNT_W = 6,
     parameter int CPL_WALK_LIMIT = 16,
@@ -32,6 +33,7 @@ module gdr_recv_exec
     output gdr_cpl_req_t             recv_seq_cpl,
     output rq_state_t                recv_seq_state,
     output logic                     recv_seq_room,
+    output logic                     recv_seq_spare_room,
 
     // Placement and completion requests one stage after execute
     input  gdr_place_req_t                   track_recv_place_req,
@@ -58,6 +60,10 @@ module gdr_recv_exec
 );
 
   localparam int STALE_LANE = RQ_PER_QP;
+
+  if (FLUSH_DEPTH <= SLACK + SPARE_FLUSHES) begin : g_bad_flush_depth
+    $error("gdr_recv_exec: FLUSH_DEPTH must exceed SLACK plus SPARE_FLUSHES");
+  end
 
   // Reads a few fields of the whole operation and context
   /* verilator lint_off UNUSEDSIGNAL */
@@ -338,9 +344,13 @@ module gdr_recv_exec
       .almost_full(unused_flush_almost_full)
   );
 
-  // A fetch without room is left for the QP's next operation, so the fetch
-  // queue, which waits for entries that this pipeline frees, never stops it
-  assign recv_seq_room = flush_fill <= FLUSH_COUNT_W'(FLUSH_DEPTH - SLACK);
+  // Keep SPARE_FLUSHES entries for placement's write errors and atomic-done events. The walk
+  // drains this queue only behind completions that wait for placement's tickets, and placement
+  // publishes them only while its write errors get through. Once the other operations stop at
+  // the lower mark, no new ticket is taken, so the reserve must cover one flush per ticket not
+  // yet retired and per READ response table entry.
+  assign recv_seq_room = flush_fill <= FLUSH_COUNT_W'(FLUSH_DEPTH - SLACK - SPARE_FLUSHES);
+  assign recv_seq_spare_room = flush_fill <= FLUSH_COUNT_W'(FLUSH_DEPTH - SLACK);
 
   // Place a SEND packet at its WQE's buffer plus its offset
   logic              send_place_s1;

@@ -168,6 +168,7 @@ module gdr_rsp_seq
   logic                             recv_read_failed;
   logic                             recv_overflow;
   logic                             recv_room;
+  logic                             recv_spare_room;
   logic                             recv_cpl_push;
   gdr_cpl_req_t                     recv_cpl;
   gdr_cpl_req_t                     recv_cpl_req;
@@ -918,6 +919,7 @@ module gdr_rsp_seq
       .recv_seq_cpl             (recv_cpl),
       .recv_seq_state           (recv_state),
       .recv_seq_room            (recv_room),
+      .recv_seq_spare_room      (recv_spare_room),
       .track_recv_place_req     (track_seq_place_req),
       .recv_seq_place_req       (recv_place_req),
       .track_recv_cpl_push      (track_seq_cpl_push),
@@ -950,11 +952,12 @@ module gdr_rsp_seq
       (track_seq_cpl_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) &&
       (err_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) && rdat_ready && recv_room;
 
-  // Let an error whose NAK is spare pass while the ACK and completion queues are full. Those
-  // queues wait for placement's tickets, and placement retires its writes only while its own
-  // error events get through.
+  // Let placement's write errors and atomic-done events pass while the ACK and completion
+  // queues are full. Those queues wait for placement's tickets, and placement retires its writes
+  // only while its own error events get through. The READ and atomic hand-over drains without
+  // pipeline A, and the flush queue keeps a reserve for these two kinds.
   assign rspseq_ctx_spare_ready = (err_fill <= COUNT_W'(OUT_DEPTH - FREE_MIN)) && rdat_ready &&
-      recv_room;
+      recv_spare_room;
 
   // Exec ready keeps room in every queue, and the checker asserts it
   logic unused_in_ready;

@@ -199,6 +199,8 @@ module tb_ctx_cache;
   int b_rx_executed;
   int a_rx_executed;
   int a_error_executed;
+  int a_done_executed;
+  bit rdat_done_flood;
   int dma_ready_rate;
   int pin_rate;
   int cmd_rate;
@@ -537,6 +539,7 @@ module tb_ctx_cache;
       a_spare_ready <= $urandom_range(99) < exec_ready_rate;
       if (a_exec_valid && a_exec.op.kind == PA_RX) a_rx_executed++;
       if (a_exec_valid && a_exec.op.kind == PA_ERROR) a_error_executed++;
+      if (a_exec_valid && a_exec.op.kind == PA_ATOMIC_DONE) a_done_executed++;
       sched_ready  <= !sched_hold && ($urandom_range(99) < exec_ready_rate);
       if (b_exec_valid && b_exec.op.kind == PB_RX) b_rx_executed++;
       retx_room = !retx_hold && ($urandom_range(99) < exec_ready_rate);
@@ -771,6 +774,7 @@ module tb_ctx_cache;
     op.qpn = QPN_W'(qpn);
     op.aux = AUX_W'(id) << ID_LSB;
     if (port == PA_CL_PLACE) op.aux[ERR_AUX_NAK_SPARE] = 1'b1;
+    if (port == PA_CL_RDAT && rdat_done_flood) op.kind = PA_ATOMIC_DONE;
     return op;
   endfunction
 
@@ -2737,6 +2741,52 @@ module tb_ctx_cache;
     report_case("ctx_place_error_passes_full_acks", failed_before);
   endtask
 
+  // Atomic-done events while the ACK queue is full. Each frees a READ response table entry only
+  // as it issues, and it writes no ACK or completion, so it must issue on the ready of
+  // placement's write errors while packets wait.
+  task automatic ctx_atomic_done_passes_full_acks();
+    localparam int OPS = 20;
+    localparam int PACKETS = 8;
+    localparam int OP_CYCLES = 600;
+    localparam int QPN = 32'h00E5;
+    int failed_before = failed;
+    int done_start;
+    int packets_start;
+    directed_setup();
+    $display("tb_ctx_cache: ctx_atomic_done_passes_full_acks, %0d atomic-done events and %0d packets on QP 0x%0h with the ACK queue full",
+             OPS, PACKETS, QPN);
+    load_qp(QPN);
+
+    // Close the ACK queue, then offer the events and the packets
+    rspseq_hold = 1;
+    wait_cycles(4);
+    done_start = a_done_executed;
+    packets_start = a_rx_executed;
+    for (int i = 0; i < PACKETS; i++) rx_script.push_back('{QPN, 0, RXE_FULL});
+    rdat_done_flood = 1;
+    a_flood_qpn[PA_CL_RDAT] = QPN;
+    a_flood_left[PA_CL_RDAT] = OPS;
+    for (int i = 0; i < OP_CYCLES && a_flood_left[PA_CL_RDAT] != 0; i++) wait_cycles(1);
+    wait_cycles(ISSUE_TO_EXEC * 4);
+    $display("tb_ctx_cache: %0d atomic-done events and %0d packets executed with the ACK queue full",
+             a_done_executed - done_start, a_rx_executed - packets_start);
+    check(a_done_executed - done_start == OPS, $sformatf(
+          "%0d of %0d atomic-done events executed with the ACK queue full",
+          a_done_executed - done_start, OPS));
+    check(a_rx_executed == packets_start, $sformatf("%0d packet events executed with the ACK queue full",
+                                                    a_rx_executed - packets_start));
+
+    // Open the queue and let the packets through
+    rspseq_hold = 0;
+    a_flood_left[PA_CL_RDAT] = 0;
+    rdat_done_flood = 0;
+    drain("ctx_atomic_done_passes_full_acks");
+    check(a_rx_executed - packets_start == PACKETS, $sformatf(
+          "%0d of %0d packet events executed once the ACK queue had room",
+          a_rx_executed - packets_start, PACKETS));
+    report_case("ctx_atomic_done_passes_full_acks", failed_before);
+  endtask
+
   // Let packets of uncached QPs take the miss entries, and close the queue their replays need
   // with the given hold before their fills return
   task automatic park_packets(int pipe, int cold_base, ref bit hold);
@@ -2864,6 +2914,7 @@ module tb_ctx_cache;
     evict_first_cycle = 0;
     b_directed_left = 0;
     foreach (a_flood_left[i]) a_flood_left[i] = 0;
+    rdat_done_flood = 0;
     foreach (b_flood_left[i]) b_flood_left[i] = 0;
     foreach (b_flood_kind[i]) b_flood_kind[i] = -1;
     share_watch = 0;
@@ -2912,6 +2963,7 @@ module tb_ctx_cache;
     ctx_cmd_waits_for_flush_room();
     ctx_error_passes_full_placement();
     ctx_place_error_passes_full_acks();
+    ctx_atomic_done_passes_full_acks();
     ctx_error_passes_packets_waiting("ctx_error_passes_packets_waiting_placement", 0, 0, PA_CL_PLACE,
                                      32'h00DB, 32'h5720, place_hold);
     ctx_error_passes_packets_waiting("ctx_error_passes_acks_waiting_retx_errors", 1, 0, PA_CL_RETX,

@@ -92,6 +92,7 @@ module tb_rsp_seq;
   // Placement outcome driven by the bench in the failure storms
   bit                           storm_mode;
   logic [TICKET_W-1:0]          storm_known;
+  bit                           known_held;
   logic                         storm_fail_valid;
   logic [TICKET_W-1:0]          storm_fail_ticket;
   logic [QPN_W-1:0]             storm_fail_qpn;
@@ -125,7 +126,7 @@ module tb_rsp_seq;
       .rspseq_place_req_valid    (place_valid),
       .rspseq_place_req_ready    (place_ready),
       .rspseq_place_req          (place),
-      .place_rspseq_known_ticket (storm_mode ? storm_known : u_dut.u_track.ticket_q),
+      .place_rspseq_known_ticket ((storm_mode || known_held) ? storm_known : u_dut.u_track.ticket_q),
       .place_rspseq_fail_valid   (storm_fail_valid),
       .place_rspseq_fail_ticket  (storm_fail_ticket),
       .place_rspseq_fail_qpn     (storm_fail_qpn),
@@ -1157,9 +1158,10 @@ module tb_rsp_seq;
     // the responder's atomic-done events
     while (advance_taken.size() != 0) script.push_front(advance_taken.pop_front());
     while (done_due.size() != 0) script.push_front(done_due.pop_front());
-    // An error with a spare NAK issues on its own ready
-    if ((exec_ready || (spare_ready && script.size() != 0 && script[0].kind == PA_ERROR &&
-                        script[0].aux[ERR_AUX_NAK_SPARE])) &&
+    // Write errors and atomic-done events issue on their own ready
+    if ((exec_ready || (spare_ready && script.size() != 0 &&
+                        ((script[0].kind == PA_ERROR && script[0].aux[ERR_AUX_NAK_SPARE]) ||
+                         script[0].kind == PA_ATOMIC_DONE))) &&
         script.size() != 0 && ($urandom_range(99) < 85)) begin
       line_valid[0] = 1;
       line_op[0] = script.pop_front();
@@ -1210,7 +1212,7 @@ module tb_rsp_seq;
       rec_mem[q] = rec_next;
       if (rdat_room_check)
         check(model_used <= RDAT_ENTRIES - 3, "random traffic keeps responder entries spare");
-      if (quiet && exp_ack.size() != 0 && exp_ack[0].now) begin
+      if (quiet && !known_held && exp_ack.size() != 0 && exp_ack[0].now) begin
         expect_answer_q[0] = 1;
         seen_latency++;
       end
@@ -1550,6 +1552,16 @@ module tb_rsp_seq;
       sender_psn[q]++;
     end
   endtask
+
+  // Placement's DMA write error, whose NAK is spare
+  function automatic gdr_pa_op_t write_error(int q);
+    gdr_pa_op_t op;
+    op = '0;
+    op.kind = PA_ERROR;
+    op.qpn = QPN_W'(q);
+    op.aux = AUX_W'(CQS_DMA_ERROR) | (AUX_W'(1) << ERR_AUX_NAK_SPARE);
+    return op;
+  endfunction
 
   task automatic simple_op(int q, gdr_pa_kind_e kind, logic [AUX_W-1:0] aux);
     gdr_pa_op_t op;
@@ -2127,6 +2139,7 @@ module tb_rsp_seq;
     storm_fail_ticket = '0;
     storm_fail_qpn = '0;
     storm_known = '0;
+    known_held = 0;
     seen_owed = 0;
     failed = 0;
     cycle = 0;
@@ -2292,14 +2305,7 @@ module tb_rsp_seq;
       check(!exec_queue_ready, "the ACK queue closes the execute ready");
       $display("tb_rsp_seq: ACK queue holds %0d entries, execute ready low", u_dut.ack_fill);
       start_dropped = spare_nak_dropped;
-      for (int q = 4; q < 8; q++) begin
-        gdr_pa_op_t op;
-        op = '0;
-        op.kind = PA_ERROR;
-        op.qpn = QPN_W'(q);
-        op.aux = AUX_W'(CQS_DMA_ERROR) | (AUX_W'(1) << ERR_AUX_NAK_SPARE);
-        script.push_front(op);
-      end
+      for (int q = 4; q < 8; q++) script.push_front(write_error(q));
       for (int i = 0; i < 400; i++) step();
       $display("tb_rsp_seq: %0d write errors executed without their NAK", spare_nak_dropped -
                                                                              start_dropped);
@@ -2311,6 +2317,9 @@ module tb_rsp_seq;
     end
     ready_percent = 100;
     run_until_idle("write errors with the ACK queue full");
+
+    // Placement's write errors flush receive queues while a completion waits for its ticket
+    write_errors_flush_behind_held_completion(120);
 
     // Error events between the HEAD and the TAIL of a packet on a held bitmap
     $display("tb_rsp_seq: error between a HEAD and its TAIL");
@@ -2722,6 +2731,43 @@ module tb_rsp_seq;
     if (failed != 0) $fatal(1, "tb_rsp_seq: failures");
     $finish;
   end
+
+  // Hold the known ticket behind a WRITE with immediate, so its completion blocks the
+  // completion queue and with it the walk of flushed receive WQEs. Write errors on QPs with
+  // posted receive WQEs must still execute, each leaving one flush in the queue.
+  task automatic write_errors_flush_behind_held_completion(int errors);
+    localparam int FIRST_QP = 100;
+    int executed;
+    $display("tb_rsp_seq: %0d write errors flushing receive queues behind a held completion",
+             errors);
+    load_contexts(24'h006000);
+    storm_known = u_dut.u_track.ticket_q;
+    known_held = 1;
+    message(0, 1, 1);
+    for (int i = 0; i < 100; i++) step();
+    check(u_dut.cpl_fill != 0, "the WRITE's completion waits for its ticket");
+
+    // Offer the write errors, four posted WQEs each
+    for (int q = FIRST_QP; q < FIRST_QP + errors; q++) begin
+      rsp_mem[q].rq_producer = 16'd4;
+      script.push_back(write_error(q));
+    end
+    for (int i = 0; i < 20 * errors && script.size() != 0; i++) step();
+    for (int i = 0; i < 100; i++) step();
+
+    // Count the errors that executed with the completion still held
+    executed = 0;
+    for (int q = FIRST_QP; q < FIRST_QP + errors; q++) executed += int'(rsp_mem[q].error);
+    $display("tb_rsp_seq: %0d of %0d write errors executed, %0d flushes queued, execute ready %0b",
+             executed, errors, u_dut.u_recv_exec.flush_fill, exec_queue_ready);
+    check(executed == errors, $sformatf(
+          "%0d of %0d write errors executed while a completion waited for its ticket", executed,
+          errors));
+
+    // Release the ticket and let every flushed WQE complete
+    known_held = 0;
+    run_until_idle("write errors flushing receive queues");
+  endtask
 
   // Bring a QP left in error back to READY at a fresh ePSN
   task automatic reopen(int q, logic [PSN_W-1:0] epsn);
