@@ -274,6 +274,28 @@ its NAK only while ``ack_fill`` is at most ``OUT_DEPTH - FREE_MIN``, the
 same limit as the ready, so the room held for every other operation is
 unchanged. Without the NAK the QP still enters the error state.
 
+An atomic-done event (``PA_ATOMIC_DONE``) issues on the same ready. It
+writes the QP's replay record in the line, and its execute stage can write
+only the error queue and the receive flush queue (when it is the first
+operation after a MODIFY to ERROR). Its READ response table entry is freed
+only as the event issues, so it must not wait behind the ACK and completion
+queues either.
+
+The receive flush queue is the one queue that these two kinds write and
+that drains behind placement. Its walker writes flushed completions into
+the completion queue, whose head waits for placement's tickets. The queue
+therefore has 256 entries, and ``rspseq_ctx_exec_ready`` closes when more
+than ``256 - FREE_MIN - 224`` are used, while ``rspseq_ctx_spare_ready``
+closes only above ``256 - FREE_MIN``. While the other operations wait, no
+packet takes a ticket, so the write errors still to come are bounded by
+the tickets not yet retired: at most 64 not yet translated, the job queue
+of 4 and the job held at its gate, the retirement queue of 64 and the error
+queue of 4. Each of those
+tickets flushes at most one QP, because a QP flushes every posted WQE at
+once and a second error finds none left. The atomic-done events still to
+come are bounded by the 32 entries of the READ response table. The sum, 169,
+is below the reserve of 224.
+
 .. list-table:: Execute readies of pipeline A
    :header-rows: 1
    :widths: 40 60
@@ -282,9 +304,10 @@ unchanged. Without the NAK the QP still enters the error state.
      - Waits for
    * - ``PA_RX``
      - ``rspseq_ctx_exec_ready`` and ``rspseq_ctx_place_ready``
-   * - ``PA_ERROR`` with ``ERR_AUX_NAK_SPARE`` (placement's write errors)
+   * - ``PA_ERROR`` with ``ERR_AUX_NAK_SPARE`` (placement's write errors),
+       ``PA_ATOMIC_DONE``
      - ``rspseq_ctx_spare_ready``: the error queue, the READ and atomic
-       hand-over queue and the receive flush queue
+       hand-over queue and the reserve of the receive flush queue
    * - Every other kind, fills of CFG and releases
      - ``rspseq_ctx_exec_ready``: all of the above with the ACK, CNP,
        completion and tracker completion queues
@@ -366,7 +389,7 @@ adds the job and hole search queues.
      - ``PB_ERROR`` and ``PB_RELEASE`` on client 2 of pipeline B, which wait
        only for ``retx_ctx_run_ready``
      - ``rspseq_ctx_exec_ready``, and ``rspseq_ctx_spare_ready`` for
-       placement's write errors
+       placement's write errors and atomic-done events
    * - Sequence tracker placement queue
      - ``PA_RX``
      - Placement, which waits for room in its error queue of four. That
@@ -393,15 +416,19 @@ adds the job and hole search queues.
    * - READ and atomic hand-over queue
      - READ and atomic requests, the commits that release held ones, and
        error events as flushes
-     - The READ and atomic table, whose entries wait for the write
-       responses of earlier tickets, and so for placement's retirement
+     - The READ and atomic table. A request took its table entry at
+       execute, a release waits only for the table's scan, and a replayed
+       atomic answer only for the response queue to the framer, so the
+       queue drains without either pipeline.
      - ``rspseq_ctx_exec_ready``, and ``rspseq_ctx_spare_ready`` for
-       placement's write errors
-   * - Receive flush queue
+       placement's write errors and atomic-done events
+   * - Receive flush queue (256)
      - Any operation of a QP that is in or enters the error state and still
        has receive WQEs to flush
-     - The flush walker, which waits for room in the completion queue
-     - As for the hand-over queue
+     - The flush walker, which waits for room in the completion queue and so
+       for placement's tickets
+     - ``rspseq_ctx_exec_ready`` below the reserve of 224, and
+       ``rspseq_ctx_spare_ready`` within it
    * - Receive WQE fetch requests
      - ``PA_RQ_DB``, ``PA_RWQE``
      - The receive WQE buffer, which needs a free entry

@@ -44,8 +44,11 @@ asked for what is missing.
   while the execute stages they write have room. A send waits only for the scheduler, and the
   receive WQE fetch queue is not part of pipeline A's ready. Only received
   packets wait for room in the sequence tracker's placement queue, so
-  placement's error events always pass a full one, and one more miss entry
-  and pending entry than a received packet may take are kept for the error
+  placement's error events always pass a full one. Placement's write
+  errors and atomic-done events wait neither for the ACK and completion
+  queues nor for the lower mark of the receive flush queue, which keeps 224
+  of its 256 entries for them. One more miss entry and pending entry than a
+  received packet may take are kept for the error
   events of placement, the retransmission unit and the sequence tracker. A
   QP command starts only while the receive queue has room for its flush,
   and a MODIFY or LOAD is reported done once both pipelines use the new
@@ -369,10 +372,8 @@ forms) on this version unless a line says otherwise.
   before the four streams of its set end, where the test asks for 2,000.
   Its frame waits behind 51 frames of 4 KB, 32 of them in the scheduler's
   new-job queue, which is reserved by job count and not by payload bytes.
-- Found by reading, not tested: an atomic's `PA_ATOMIC_DONE` waits for
-  the READ response table's ready, so if table entries free only after
-  such events execute, pipeline A could stop for good (not traced). While
-  a READ or atomic lookup holds its QP's place in the job order, a
+- Found by reading, not tested: while a READ or atomic lookup holds its
+  QP's place in the job order, a
   retransmission or range of another QP can leave ahead of an older first
   copy of its own QP, and a lookup that finds its entry still keeping the
   place of the entry's previous request frees its own place at once, so
@@ -415,11 +416,7 @@ forms) on this version unless a line says otherwise.
   cancel the entry. A READ re-request of the request table, a confirm of a
   retransmission whose turn executed before the stop, or a poke still in
   the ready set's turn queue can also reach a QP after its DESTROY.
-  Placement's write errors no longer wait for ACK room, but they still
-  wait for the READ and atomic hand-over queue and the receive flush
-  queue, whose drains wait on placement's retirement, so a storm of write
-  errors mixed with READs or posted receive WQEs could still stop
-  pipeline A. A write error that executes while the ACK queue is full
+  A write error that executes while the ACK queue is full
   sends no NAK, and the peer learns of it by its timeout. A requester WRITE
   whose data the host refused can complete OK before the access NAK
   arrives (allowed by Access NAK). A QP without a bitmap remembers only
