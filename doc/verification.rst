@@ -2222,6 +2222,26 @@ execute without a NAK and leave their QPs in error, and once the outputs
 open every other answer must match the model. It passes at seed 1
 (``rsp_seq``).
 
+The case ``ctx_atomic_done_passes_full_acks`` of the cache testbench holds
+``rspseq_ctx_exec_ready`` low and offers 20 atomic-done events
+(``PA_ATOMIC_DONE``) on the port of the READ and atomic responder together
+with 8 packets of the same QP. Every event must execute within 600 cycles
+while no packet issues. With the earlier readies none executes, so the
+case fails. It passes at seed 1 (``ctx_cache``).
+
+The sequence tracker's directed case "write errors flushing receive queues
+behind a held completion" holds placement's published ticket behind a
+WRITE with immediate, so its completion blocks the completion queue and
+the walk of flushed receive WQEs. It then sends 120 write errors on QPs
+with four posted receive WQEs each. All 120 must execute within 2,500
+cycles, and once the ticket is published every flushed WQE must complete as
+the model expects. Without the flush queue's reserve 30 of the 120
+execute, so the case fails. With it all 120 execute and 115 flushes wait
+in the queue. It passes at seed 1 (``rsp_seq``), and the tracker's
+checker asserts that the flush queue is never written full. The random
+traffic of this testbench issues atomic-done events on
+``rspseq_ctx_spare_ready`` as the cache does.
+
 The pacing wheel testbench (``dv/unit/rate_pace``) drives
 ``gdr_rate_pace`` alone with a tick every four cycles and a fire port that
 is ready three cycles in four. It checks that 40 deadlines within the
