@@ -2516,6 +2516,19 @@ refused request and that a retired QP can be used again.
        the refused one must get its status with a NAK naming p+5 and
        cum_psn p+4, and the later ones FLUSHED
      - Known issue (the invalid-page case)
+   * - ``access_xlate_hole``
+     - An engine looped back to itself at 4 KB MTU sends three WRITEs of one
+       QP pair and then a request that passes its checks at HEAD but fails
+       its translation in a page whose entry is not valid: a WRITE into the
+       page, a 4 KB WRITE packet that starts in the valid page below it, or
+       a READ from it. The first copy of p is lost, or every packet before
+       the failed one in the second case. Nothing of the failed request may
+       be written (the valid page included), the WRITEs before it must land
+       and complete OK, one access NAK must name the failed PSN with
+       cum_psn one below it (at or above it for the READ, which runs only
+       once ``epsn`` has passed it), and the two later WQEs must complete
+       FLUSHED. One round in the CI form, three in the full form
+     - Known issue
    * - ``qp_retire_reuse``
      - One QP sends twelve WRITEs to a peer that answers nothing, is moved
        to RESET, destroyed 16,500 cycles later and written again for

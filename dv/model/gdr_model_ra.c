@@ -358,7 +358,8 @@ static void gm_read(int engine, uint32_t qpn, const gm_qp_view *qp, const uint8_
   for (j = 0; j < requests; j++) {
     uint64_t offset = (uint64_t)j * span;
     uint64_t size = j + 1 < requests ? span : len - offset;
-    if (!gm_access(peer_engine, rkey, peer.pd, raddr + offset, size, GM_RIGHT_REMOTE_READ)) {
+    if (!gm_access(peer_engine, rkey, peer.pd, raddr + offset, size, GM_RIGHT_REMOTE_READ) ||
+        !gm_mapped(peer_engine, rkey, raddr + offset, size)) {
       cqe->status_mask = 1u << GM_ST_REMOTE_ACCESS;
       gm_qp_fail(engine, qpn);
       gm_qp_fail(peer_engine, qp->remote_qpn);

@@ -255,6 +255,193 @@ task automatic test_access_nak_hole();
 endtask
 `TB_REGISTER_TEST(access_nak_hole)
 
+// Three WRITEs from QP A to QP B of one looped-back engine, then a request that passes its checks
+// at HEAD but fails its translation while the link has lost earlier packets
+localparam int XLATE_HOLE_QPN = 16'h3C00;
+localparam int XLATE_HOLE_PEER_QPN = 16'h3D00;
+localparam int XLATE_HOLE_MTU_CODE = 2;
+localparam int XLATE_HOLE_MTU = 4096;
+localparam int XLATE_HOLE_GOOD = 3;
+localparam int XLATE_HOLE_BEHIND = 2;
+localparam int XLATE_HOLE_MAX_BYTES = 500;
+localparam int XLATE_HOLE_CASE_LIMIT = 200000;
+localparam int XLATE_HOLE_REGION = 12;
+localparam longint XLATE_HOLE_REGION_OFFSET = 64'h00C8_0000_0000;
+localparam longint XLATE_HOLE_PAGE_BYTES = 64'd4096;
+localparam int XLATE_HOLE_PAGES = 4;
+localparam int XLATE_HOLE_INVALID_PAGE = 2;
+localparam int XLATE_HOLE_LENGTHS[XLATE_HOLE_GOOD] = '{4993, 2, 67};
+localparam int XLATE_HOLE_SHORT = 39;
+
+typedef enum int {
+  XLATE_HOLE_WRITE,
+  XLATE_HOLE_WRITE_ALL_LOST,
+  XLATE_HOLE_SPLIT,
+  XLATE_HOLE_READ,
+  XLATE_HOLE_VARIANTS
+} xlate_hole_variant_e;
+
+localparam string XLATE_HOLE_NAME[XLATE_HOLE_VARIANTS] = '{
+    "WRITE into an invalid page, first copy of p lost",
+    "WRITE into an invalid page, every earlier packet lost once",
+    "4 KB WRITE packet from a valid into an invalid page, first copy of p lost",
+    "READ from an invalid page, first copy of p lost"
+};
+
+int xlate_hole_key;
+longint xlate_hole_va;
+
+task automatic xlate_hole_case(input int index, input xlate_hole_variant_e variant);
+  int qpn = XLATE_HOLE_QPN + index;
+  int peer = XLATE_HOLE_PEER_QPN + index;
+  int p;
+  int failed_psn;
+  int last_psn;
+  int mark;
+  int naming = 0;
+  int wrong = 0;
+  int covering = 0;
+  int mismatches;
+  longint invalid_va = xlate_hole_va + XLATE_HOLE_INVALID_PAGE * XLATE_HOLE_PAGE_BYTES;
+  string what;
+  what = $sformatf("QP 0x%04h, %s", qpn, XLATE_HOLE_NAME[variant]);
+  $display("tb: %s at cycle %0d", what, cycle);
+  connect(0, qpn, peer, QP_REMOTE_READ, XLATE_HOLE_MTU_CODE, -1, -1, NAK_HOLE_RETRY_LIMIT, -1,
+          NAK_HOLE_TIMEOUT_TICKS);
+
+  // Post the good WRITEs
+  p = tb_model_next_psn(0, qpn);
+  for (int k = 0; k < XLATE_HOLE_GOOD; k++) post_write(0, qpn, XLATE_HOLE_LENGTHS[k], WQE_WRITE, RING_NONE);
+  failed_psn = 0;
+  for (int k = 0; k < XLATE_HOLE_GOOD; k++) failed_psn += (XLATE_HOLE_LENGTHS[k] + XLATE_HOLE_MTU - 1) / XLATE_HOLE_MTU;
+  failed_psn = (p + failed_psn) & 24'hFFFFFF;
+
+  // Post the request whose translation fails
+  case (variant)
+    XLATE_HOLE_SPLIT: begin
+      post_write(0, qpn, XLATE_HOLE_MTU, WQE_WRITE, RING_NONE, xlate_hole_key,
+                 invalid_va - 1 - longint'($urandom % (XLATE_HOLE_PAGE_BYTES - 1)));
+    end
+    XLATE_HOLE_READ: begin
+      post_read(0, qpn, XLATE_HOLE_SHORT, -1,
+                invalid_va + longint'($urandom % (XLATE_HOLE_PAGE_BYTES - XLATE_HOLE_SHORT)),
+                RING_NONE, 0, -1, xlate_hole_key);
+    end
+    default: begin
+      post_write(0, qpn, XLATE_HOLE_SHORT, WQE_WRITE, RING_NONE, xlate_hole_key,
+                 invalid_va + longint'($urandom % (XLATE_HOLE_PAGE_BYTES - XLATE_HOLE_SHORT)));
+    end
+  endcase
+  for (int k = 0; k < XLATE_HOLE_BEHIND; k++) begin
+    post_write(0, qpn, 1 + int'($urandom % XLATE_HOLE_MAX_BYTES), WQE_WRITE, RING_NONE);
+  end
+  last_psn = (failed_psn + XLATE_HOLE_BEHIND) & 24'hFFFFFF;
+
+  // Lose the first copies the variant names
+  tb_link_drop_psn(0, peer, p, 1);
+  if (variant == XLATE_HOLE_WRITE_ALL_LOST) begin
+    for (int psn = (p + 1) & 24'hFFFFFF; psn != failed_psn; psn = (psn + 1) & 24'hFFFFFF) begin
+      tb_link_drop_psn(0, peer, psn, 1);
+    end
+  end
+
+  // Ring once and wait for every completion
+  mark = refuse_answers.size();
+  ring_sq(0, qpn);
+  check(tb_model_next_psn(0, qpn) == ((failed_psn + 1) & 24'hFFFFFF), $sformatf(
+        "%s: the model ends at the failed request 0x%06h, next PSN 0x%06h", what, failed_psn,
+        tb_model_next_psn(0, qpn)));
+  wait_step(what, XLATE_HOLE_CASE_LIMIT);
+  quiesce(1000);
+  $display("tb: %s: p 0x%06h lost %0d times, failed request at 0x%06h", what, p,
+           tb_link_drop_count(0, peer, p), failed_psn);
+
+  // Check each WQE's one entry
+  for (int k = 0; k <= XLATE_HOLE_GOOD + XLATE_HOLE_BEHIND; k++) begin
+    int statuses[$];
+    int expected = k < XLATE_HOLE_GOOD ? REFUSE_STATUS_OK :
+        k == XLATE_HOLE_GOOD ? REFUSE_STATUS_REMOTE_ACCESS : STATUS_FLUSHED;
+    refuse_entries(0, qpn, k, statuses);
+    check(statuses.size() == 1 && statuses[0] == expected, $sformatf(
+          "%s: WQE %0d has %0d entries, the first with status %0d, expected one with status %0d",
+          what, k, statuses.size(), statuses.size() > 0 ? statuses[0] : -1, expected));
+  end
+
+  // Check that one access NAK names the failed PSN
+  for (int k = mark; k < refuse_answers.size(); k++) begin
+    refuse_answer_t answer = refuse_answers[k];
+    bit cum_ok;
+    if (answer.qpn != qpn) continue;
+
+    // Let a held READ's NAK carry an epsn that has passed it, since it runs only then
+    cum_ok = answer.cum_psn == ((failed_psn - 1) & 24'hFFFFFF);
+    if (variant == XLATE_HOLE_READ) begin
+      cum_ok = refuse_covered(answer.cum_psn, (failed_psn - 1) & 24'hFFFFFF) &&
+               refuse_covered(last_psn, answer.cum_psn);
+    end
+    if (answer.syndrome == REFUSE_SYNDROME_ACCESS && answer.nak_psn == failed_psn && cum_ok) begin
+      naming++;
+    end else if (answer.syndrome == REFUSE_SYNDROME_ACCESS ||
+                 answer.syndrome == REFUSE_SYNDROME_INVALID) begin
+      wrong++;
+    end else if (answer.syndrome == REFUSE_SYNDROME_ACK &&
+                 refuse_covered(answer.cum_psn, failed_psn)) begin
+      covering++;
+    end
+    if (answer.syndrome != REFUSE_SYNDROME_ACK) begin
+      $display("tb: %s: NAK syndrome %0d names 0x%06h with cum_psn 0x%06h", what,
+               answer.syndrome, answer.nak_psn, answer.cum_psn);
+    end
+  end
+  check(naming == 1 && wrong == 0, $sformatf(
+        "%s: %0d access NAKs name 0x%06h with the expected cum_psn, and %0d other refusal NAKs, expected one and none",
+        what, naming, failed_psn, wrong));
+  if (variant != XLATE_HOLE_READ) begin
+    check(covering == 0, $sformatf("%s: %0d ACKs cover 0x%06h", what, covering, failed_psn));
+  end
+
+  // Compare memory, which holds the good WRITEs and nothing of the failed request
+  mismatches = tb_mem_compare(0);
+  check(mismatches == 0, $sformatf("%s: memory differs from the model in %0d bytes", what,
+                                   mismatches));
+  check(tb_model_error(0, qpn) != 0 && tb_model_error(0, peer) != 0, $sformatf(
+        "%s: QP in error at both ends", what));
+  tb_link_drop_clear(0);
+endtask
+
+task automatic test_access_xlate_hole();
+  int rounds = sized(3, 1);
+  int index = 0;
+  bit [255:0] words;
+  void'($value$plusargs("hole_rounds=%d", rounds));
+  reset_both();
+  check_pool_registers();
+  loop_back[0] = 1'b1;
+  tb_link_loopback(0, 1);
+  setup_engines();
+
+  // Map every page of the region but one
+  xlate_hole_va  = VA_BASE + XLATE_HOLE_REGION_OFFSET;
+  xlate_hole_key = tb_region(0, XLATE_HOLE_REGION, PD,
+                             RIGHT_LOCAL_WRITE | RIGHT_REMOTE_WRITE | RIGHT_REMOTE_READ,
+                             xlate_hole_va, XLATE_HOLE_PAGE_BYTES * XLATE_HOLE_PAGES, 0, words);
+  tb_page_invalid(0, xlate_hole_key, xlate_hole_va + XLATE_HOLE_INVALID_PAGE * XLATE_HOLE_PAGE_BYTES);
+  table_write(0, 0, XLATE_HOLE_REGION, words, 8);
+  engine_enable(0);
+
+  // Run every variant on a pair of its own
+  for (int round = 0; round < rounds; round++) begin
+    $display("tb: round %0d of %0d", round + 1, rounds);
+    for (int variant = 0; variant < XLATE_HOLE_VARIANTS; variant++) begin
+      xlate_hole_case(index, xlate_hole_variant_e'(variant));
+      index++;
+    end
+  end
+  check_pools_full("after the failed translations");
+  final_checks_engine(0);
+endtask
+`TB_REGISTER_TEST(access_xlate_hole)
+
 // One requester QP retired while its WRITEs are unanswered, destroyed, and written again
 localparam int REUSE_QPN = 16'h086B;
 localparam int REUSE_PEER_QPN = 16'h186B;
