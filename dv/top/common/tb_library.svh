@@ -44,6 +44,12 @@ localparam int LINK_SELECTIVE_NAKS = 24;
 localparam int LINK_BEYOND_WINDOW = 25;
 localparam int LINK_RANGES_IGNORED = 26;
 
+// NAKs the link delivered, by syndrome, counted in the direction toward the engine that takes them
+localparam int LINK_NAKS_IN = 40;
+localparam int LINK_SEQUENCE_NAKS_IN = 41;
+localparam int LINK_SELECTIVE_NAKS_IN = 42;
+localparam int LINK_RNR_NAKS_IN = 43;
+
 // Pools and their sizes in the specification's limits
 typedef enum int {
   POOL_RESPONDER_BITMAPS,

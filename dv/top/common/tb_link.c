@@ -25,6 +25,7 @@ extern "C" {
 #define TB_REQUESTER_BITMAPS 256
 #define TB_HOLDS 64
 #define TB_SYNDROME_SEQUENCE 0x01u
+#define TB_SYNDROME_RNR 0x02u
 #define TB_SYNDROME_SELECTIVE 0x05u
 #define TB_STAMPS 32
 #define TB_HELD_HISTORY 8192
@@ -195,7 +196,11 @@ enum {
   TB_RESENDS_LATE,
   TB_BEYOND_TRACKING,
   TB_RX_BUSY_CYCLES,
-  TB_RX_BEATS
+  TB_RX_BEATS,
+  TB_NAKS_IN,
+  TB_SEQUENCE_NAKS_IN,
+  TB_SELECTIVE_NAKS_IN,
+  TB_RNR_NAKS_IN
 };
 
 static const int tb_ext_len[19] = {8, 8, 8, 12, 8, 12, 16, 16, 16, 20, 16, 20, 24, 8, 32, 32, 12, 24, 0};
@@ -673,7 +678,14 @@ static void tb_delivered(int engine, const tb_frame *frame, unsigned long long i
   } else if (header.opcode == TB_OP_ACK) {
     const uint8_t *ext = frame->bytes + header.th + 16;
     tb_ack_event *event = (tb_ack_event *)calloc(1, sizeof(tb_ack_event));
+    long long *in = tb_dirs[gm_peer(engine)].count;
     int range;
+
+    /* Count the NAKs the engine takes by syndrome, as they arrive after any rewrite */
+    if (ext[0] >= TB_SYNDROME_SEQUENCE && ext[0] <= TB_SYNDROME_SELECTIVE) in[TB_NAKS_IN]++;
+    if (ext[0] == TB_SYNDROME_SEQUENCE) in[TB_SEQUENCE_NAKS_IN]++;
+    if (ext[0] == TB_SYNDROME_SELECTIVE) in[TB_SELECTIVE_NAKS_IN]++;
+    if (ext[0] == TB_SYNDROME_RNR) in[TB_RNR_NAKS_IN]++;
     event->at = idle;
     event->cycle = tb_dirs[gm_peer(engine)].now;
     event->held = tb_dirs[gm_peer(engine)].held_total;

@@ -524,6 +524,40 @@ task automatic test_atomic_oldest_psn();
 endtask
 `TB_REGISTER_TEST(atomic_oldest_psn)
 
+// NAKs the link has delivered to engine 0, by syndrome
+typedef struct {
+  longint all_naks;
+  longint sequence_naks;
+  longint selective_naks;
+  longint rnr_naks;
+} naks_in_t;
+
+function automatic naks_in_t naks_in();
+  naks_in_t naks;
+  naks.all_naks = tb_link_count(1, LINK_NAKS_IN);
+  naks.sequence_naks = tb_link_count(1, LINK_SEQUENCE_NAKS_IN);
+  naks.selective_naks = tb_link_count(1, LINK_SELECTIVE_NAKS_IN);
+  naks.rnr_naks = tb_link_count(1, LINK_RNR_NAKS_IN);
+  return naks;
+endfunction
+
+// Check the NAKs of one lost first copy. The peer's one sequence NAK starts the go-back, and NAK_RX
+// must count it with every other NAK the link delivered. Selective NAKs come from READs and
+// atomics the responder refuses beyond eight ahead of epsn (Request checks, step 8). Each names a
+// PSN sent before the go-back began, so it lies before round_end and must not be sent alone
+// (Requester reactions, Selective NAK), which the caller's one-round check covers.
+task automatic check_loss_naks(input string what, input naks_in_t start, input logic [31:0] nak_rx);
+  naks_in_t after = naks_in();
+  $display("tb: %s: NAKs delivered to engine 0: %0d sequence, %0d selective, %0d RNR, %0d in all",
+           what, after.sequence_naks - start.sequence_naks, after.selective_naks - start.selective_naks,
+           after.rnr_naks - start.rnr_naks, after.all_naks - start.all_naks);
+  check(longint'(nak_rx) == after.all_naks - start.all_naks, $sformatf(
+        "%s: NAK_RX +%0d counts the %0d NAKs delivered", what, nak_rx, after.all_naks - start.all_naks));
+  check(after.sequence_naks - start.sequence_naks == 1 && after.rnr_naks == start.rnr_naks, $sformatf(
+        "%s: one sequence NAK and no RNR NAK for one loss (%0d sequence, %0d RNR)", what,
+        after.sequence_naks - start.sequence_naks, after.rnr_naks - start.rnr_naks));
+endtask
+
 // Check that the resends form one go-back round: it starts at the lost PSN, climbs in PSN order
 // and ends at the first new PSN, and no PSN leaves again after it. A PSN that an ACK covered
 // before its resend was chosen is left out of the round, so the round may step over PSNs, and the
@@ -610,12 +644,14 @@ task automatic wire_order_run(input int qpn, input int peer, input int lost, inp
   logic [31:0] timeouts;
   logic [31:0] naks_after;
   logic [31:0] timeouts_after;
+  naks_in_t delivered;
   tb_link_ack_mode(1, acks);
   connect(0, qpn, peer, QP_READ_ATOMIC, MTU_1K, first);
   tb_link_trace(0, peer);
   tb_link_drop_psn(0, peer, first + lost, 1);
   reg_read(0, REG_NAK_RX, naks);
   reg_read(0, REG_TIMEOUTS, timeouts);
+  delivered = naks_in();
   for (int n = 0; n < 30; n++) begin
     case (n % 3)
       0: post_write(0, qpn, 2049 + int'($urandom % 1023), WQE_WRITE, RING_NONE);
@@ -636,13 +672,13 @@ task automatic wire_order_run(input int qpn, input int peer, input int lost, inp
     copies[psn] = copies.exists(psn) ? copies[psn] + 1 : 1;
     if (copies[psn] > most) most = copies[psn];
   end
-  $display("tb: %s: %0d sequence NAKs taken, %0d timeouts, at most %0d copies of a PSN", what,
+  $display("tb: %s: NAK_RX +%0d, %0d timeouts, at most %0d copies of a PSN", what,
            naks_after - naks, timeouts_after - timeouts, most);
   check_goback_round(what, first, (first + lost) & PSN_MASK);
-  check(naks_after - naks == 1 && timeouts_after == timeouts && most <= 2, $sformatf(
-        "%s: one sequence NAK and no timeout recover the loss with at most two copies of a PSN (NAK_RX +%0d, TIMEOUTS +%0d, %0d copies)",
+  check_loss_naks(what, delivered, naks_after - naks);
+  check(timeouts_after == timeouts && most <= 2, $sformatf(
+        "%s: no timeout and at most two copies of a PSN for one loss (TIMEOUTS +%0d, %0d copies)",
         what,
-        naks_after - naks,
         timeouts_after - timeouts,
         most
         ));

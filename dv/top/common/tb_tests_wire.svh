@@ -63,7 +63,8 @@ task automatic check_wire_rounds(input string what, input int first_psn, input i
 endtask
 
 // One loss of a first copy under a peer that sends one sequence NAK and keeps what arrives out
-// of order, so the loss must be recovered by exactly one go-back round
+// of order, so the loss must be recovered by exactly one go-back round. The peer's selective
+// NAKs for READs and atomics refused ahead of epsn come on top of that NAK.
 task automatic wire_goback_run(input int qpn, input int peer, input int lost, input int delay);
   int first = int'($urandom & PSN_MASK);
   string what = $sformatf("QP 0x%04h, PSN +%0d lost, link delay %0d", qpn, lost, delay);
@@ -73,6 +74,7 @@ task automatic wire_goback_run(input int qpn, input int peer, input int lost, in
   logic [31:0] timeouts;
   logic [31:0] naks_after;
   logic [31:0] timeouts_after;
+  naks_in_t delivered;
 
   // Set up the QP and its one loss
   for (int d = 0; d < ENGINES; d++) tb_link_config(d, 0, 0, 0, 0, 0, 0, 0, 100, 0, 0, delay);
@@ -81,6 +83,7 @@ task automatic wire_goback_run(input int qpn, input int peer, input int lost, in
   tb_link_drop_psn(0, peer, first + lost, 1);
   reg_read(0, REG_NAK_RX, naks);
   reg_read(0, REG_TIMEOUTS, timeouts);
+  delivered = naks_in();
   $display("tb: %s: %0d mixed WQEs from PSN 0x%06h", what, ORDER_WQES, first);
 
   // Run the mix
@@ -98,9 +101,10 @@ task automatic wire_goback_run(input int qpn, input int peer, input int lost, in
   check_wire_rounds(what, first, int'(naks_after - naks) + int'(timeouts_after - timeouts), rounds,
                     most);
   check_goback_round(what, first, (first + lost) & PSN_MASK);
-  check(naks_after - naks <= 1 && timeouts_after == timeouts && rounds == 1, $sformatf(
-        "%s: one sequence NAK at most and no timeout for one loss, and one round (NAK_RX +%0d, TIMEOUTS +%0d, %0d rounds)",
-        what, naks_after - naks, timeouts_after - timeouts, rounds));
+  check_loss_naks(what, delivered, naks_after - naks);
+  check(timeouts_after == timeouts && rounds == 1, $sformatf(
+        "%s: no timeout and one round for one loss (TIMEOUTS +%0d, %0d rounds)", what,
+        timeouts_after - timeouts, rounds));
 endtask
 
 task automatic test_wire_order_goback();
