@@ -1,5 +1,6 @@
 /* Top-level testbench SEND set-up and checks */
 
+#include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -161,6 +162,7 @@ int tb_send_inject(int d, int qpn, int psn, int opcode, int ssn, int imm, int ke
 #define TB_ORDER_TRIGGERS 1024
 #define TB_ORDER_FAULTS 4
 #define TB_ORDER_SHOWN 8
+#define TB_ORDER_HISTORY 24
 #define TB_ORDER_READ_REQ 0x0Cu
 #define TB_SYNDROME_SEQUENCE 0x01u
 #define TB_SYNDROME_RNR 0x02u
@@ -209,6 +211,8 @@ typedef struct {
   uint8_t marked[TB_ORDER_PSNS / 8];
   uint8_t sent[TB_ORDER_PSNS / 8];
   uint8_t noted[TB_ORDER_PSNS / 8];
+  int notes;
+  char note[TB_ORDER_HISTORY][112];
 } tb_order;
 
 static tb_order *tb_orders[GM_ENGINES][GM_QPS];
@@ -235,11 +239,28 @@ static uint32_t tb_order_be(const uint8_t *bytes, int count) {
   return value;
 }
 
+/* Keep the last frames and resends of a QP, printed with its first fault */
+static void tb_order_note(tb_order *order, const char *format, ...) {
+  va_list args;
+  va_start(args, format);
+  vsnprintf(order->note[order->notes++ % TB_ORDER_HISTORY], sizeof(order->note[0]), format, args);
+  va_end(args);
+}
+
 static void tb_order_fail(int engine, uint32_t qpn, tb_order *order, const char *text) {
   char full[512];
+  int i;
   if (order->faults++ >= TB_ORDER_FAULTS) return;
   snprintf(full, sizeof(full), "engine %d QP %u %s (transmit order)", engine, qpn, text);
   tb_fail_text(full);
+  if (order->faults > 1) return;
+
+  /* Print what led to the first fault */
+  printf("tb: order: engine %d QP %u history before the fault, PSNs as offsets from 0x%06x:\n",
+         engine, qpn, order->base);
+  for (i = order->notes > TB_ORDER_HISTORY ? order->notes - TB_ORDER_HISTORY : 0; i < order->notes; i++) {
+    printf("tb: order:   %s\n", order->note[i % TB_ORDER_HISTORY]);
+  }
 }
 
 /* A QP connected at send_psn starts with no PSN sent */
@@ -338,6 +359,9 @@ void tb_order_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, long 
     while (tb_order_bit(order->sent, order->next)) order->next++;
     return;
   }
+
+  tb_order_note(order, "cycle %lld resend +%u (round %d, last +%u, round_end +%u, %d events)", cycle,
+                offset, order->round, order->last, order->round_end, order->events);
 
   /* Let a READ re-request for missing responses repeat its PSN or come between resends */
   if (opcode == TB_ORDER_READ_REQ && tb_read_answered(engine, qpn, psn)) {
@@ -456,6 +480,9 @@ void tb_order_ack(int engine, uint32_t qpn, const uint8_t *ext, int ignored, int
   cum = (tb_order_be(ext + 1, 3) + 1 - order->base) & TB_PSN_MASK;
   nak = (tb_order_be(ext + 5, 3) - order->base) & TB_PSN_MASK;
   sacks = ext[4] > 4 ? 4 : ext[4];
+  tb_order_note(order, "frame syndrome %u cum +%u nak +%u, %d ranges%s, next +%u, mark_end +%u, round_end +%u, %d events",
+                ext[0], cum, nak, sacks, ignored ? " ignored" : "", order->next, order->mark_end,
+                order->round_end, order->events);
   if (cum < TB_ORDER_HALF && cum > order->cum) order->cum = cum;
   for (range = 0; range < sacks && !ignored; range++) {
     uint32_t first = (tb_order_be(ext + 9 + 4 * range, 3) - order->base) & TB_PSN_MASK;

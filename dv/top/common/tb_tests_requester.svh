@@ -541,21 +541,27 @@ function automatic naks_in_t naks_in();
   return naks;
 endfunction
 
-// Check the NAKs of one lost first copy. The peer's one sequence NAK starts the go-back, and NAK_RX
-// must count it with every other NAK the link delivered. Selective NAKs come from READs and
-// atomics the responder refuses beyond eight ahead of epsn (Request checks, step 8). Each names a
-// PSN sent before the go-back began, so it lies before round_end and must not be sent alone
-// (Requester reactions, Selective NAK), which the caller's one-round check covers.
-task automatic check_loss_naks(input string what, input naks_in_t start, input logic [31:0] nak_rx);
+// Check the NAKs of one lost first copy. A sequence NAK starts the go-back, and NAK_RX must count
+// it with every other NAK the link delivered. Selective NAKs come from READs and atomics the
+// responder refuses beyond eight ahead of epsn (Request checks, step 8). Each names a PSN sent
+// before the go-back began, so it lies before round_end and must not be sent alone (Requester
+// reactions, Selective NAK), which the caller's one-round check covers. A refused READ leaves a
+// second hole, so a peer that NAKs at each epsn can send a second sequence NAK while the round
+// runs, which acts only as an ACK. Only a peer that NAKs once is held to exactly one.
+task automatic check_loss_naks(input string what, input naks_in_t start, input logic [31:0] nak_rx,
+                               input int acks);
   naks_in_t after = naks_in();
+  longint sequence_naks = after.sequence_naks - start.sequence_naks;
   $display("tb: %s: NAKs delivered to engine 0: %0d sequence, %0d selective, %0d RNR, %0d in all",
-           what, after.sequence_naks - start.sequence_naks, after.selective_naks - start.selective_naks,
+           what, sequence_naks, after.selective_naks - start.selective_naks,
            after.rnr_naks - start.rnr_naks, after.all_naks - start.all_naks);
   check(longint'(nak_rx) == after.all_naks - start.all_naks, $sformatf(
         "%s: NAK_RX +%0d counts the %0d NAKs delivered", what, nak_rx, after.all_naks - start.all_naks));
-  check(after.sequence_naks - start.sequence_naks == 1 && after.rnr_naks == start.rnr_naks, $sformatf(
-        "%s: one sequence NAK and no RNR NAK for one loss (%0d sequence, %0d RNR)", what,
-        after.sequence_naks - start.sequence_naks, after.rnr_naks - start.rnr_naks));
+  check(sequence_naks >= 1 && (acks != ACKS_FIRST_NAK || sequence_naks == 1) &&
+        after.rnr_naks == start.rnr_naks, $sformatf(
+        "%s: %s and no RNR NAK for one loss (%0d sequence, %0d RNR)", what,
+        acks == ACKS_FIRST_NAK ? "one sequence NAK" : "a sequence NAK", sequence_naks,
+        after.rnr_naks - start.rnr_naks));
 endtask
 
 // Check that the resends form one go-back round: it starts at the lost PSN, climbs in PSN order
@@ -675,7 +681,7 @@ task automatic wire_order_run(input int qpn, input int peer, input int lost, inp
   $display("tb: %s: NAK_RX +%0d, %0d timeouts, at most %0d copies of a PSN", what,
            naks_after - naks, timeouts_after - timeouts, most);
   check_goback_round(what, first, (first + lost) & PSN_MASK);
-  check_loss_naks(what, delivered, naks_after - naks);
+  check_loss_naks(what, delivered, naks_after - naks, acks);
   check(timeouts_after == timeouts && most <= 2, $sformatf(
         "%s: no timeout and at most two copies of a PSN for one loss (TIMEOUTS +%0d, %0d copies)",
         what,

@@ -101,7 +101,7 @@ task automatic wire_goback_run(input int qpn, input int peer, input int lost, in
   check_wire_rounds(what, first, int'(naks_after - naks) + int'(timeouts_after - timeouts), rounds,
                     most);
   check_goback_round(what, first, (first + lost) & PSN_MASK);
-  check_loss_naks(what, delivered, naks_after - naks);
+  check_loss_naks(what, delivered, naks_after - naks, ACKS_FIRST_NAK);
   check(timeouts_after == timeouts && rounds == 1, $sformatf(
         "%s: no timeout and one round for one loss (TIMEOUTS +%0d, %0d rounds)", what,
         timeouts_after - timeouts, rounds));
