@@ -388,10 +388,26 @@ void tb_order_sent(int engine, uint32_t qpn, uint8_t opcode, uint32_t psn, long 
     }
   }
 
-  /* Continue the open round in PSN order, a round of holes only up to its highest mark */
+  /* Continue the open round in PSN order, a round of holes only up to its highest mark. The
+     check does not close a go-back, so a round of holes waiting for this PSN is taken here too.
+     Otherwise that event stays and claims a later timeout's resend. */
   if (order->round != TB_ROUND_NONE && offset > order->last &&
       (order->round == TB_ROUND_GOBACK || offset < order->round_to)) {
-    if (order->round == TB_ROUND_GOBACK) tb_order_gap(engine, qpn, order, order->last + 1, offset, cycle);
+    if (order->round == TB_ROUND_GOBACK) {
+      int i;
+      tb_order_gap(engine, qpn, order, order->last + 1, offset, cycle);
+      for (i = 0; i < order->events; i++) {
+        if (order->event[i].kind != TB_EVENT_HOLES || order->event[i].from > offset ||
+            offset >= order->event[i].to) {
+          continue;
+        }
+        tb_order_counts[engine][TB_ORDER_TRIGGERED]++;
+        memmove(&order->event[i], &order->event[i + 1],
+                sizeof(tb_order_event) * (size_t)(order->events - i - 1));
+        order->events--;
+        break;
+      }
+    }
     order->last = offset;
     return;
   }
