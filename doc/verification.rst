@@ -707,7 +707,11 @@ to a later request of its QP. An engine that has received no request holds
 none ahead of an ACK, so in a test whose traffic runs one way every late
 resend fails. Every exempt resend is printed with its QP, PSN, cycles and
 held-back cycles, and counted (``sack_random`` prints the counts). Every
-other late resend fails.
+other late resend fails. An ACK that the engine drops at HEAD because every miss
+entry is busy (CACHE_DROP_MISS) also counts as taken, because the counter
+does not name the packet. The timeout's resend that such a drop leads to
+therefore fails, although the rule makes no claim for an ACK whose QP is
+not cached.
 
 The exemption and the rule differ in two ways:
 
@@ -787,7 +791,10 @@ round started. The check's end is therefore never after the requester's own
 ``round_end``.
 
 A resend whose PSN is above the last resend of the QP continues the open
-round, except that a round of holes ends at its highest mark. A resend at
+round, except that a round of holes ends at its highest mark. The check
+never closes a go-back, so a resend that continues one also uses up a kept
+round of holes whose span holds it. Otherwise that event would stay and
+claim a later timeout's resend of the same PSN. A resend at
 or below it starts a new round and uses up the oldest kept event that fits
 it:
 
@@ -2441,8 +2448,10 @@ from the model.
      - One QP cycling a 3-packet WRITE, a READ and a fetch-and-add at 1 KB
        MTU, with one first copy of PSN +2 or +4 (+0 to +5 in the full form)
        lost, against a peer without SACK ranges that keeps what arrives out
-       of order and NAKs once, or at each ``epsn``. One sequence NAK and no
-       timeout must recover the loss. The resends must form one go-back
+       of order and NAKs once, or at each ``epsn``. A sequence NAK (exactly
+       one from the peer that NAKs once) and no timeout must recover the
+       loss, no RNR NAK may come, and NAK_RX must rise by the NAKs that the
+       link delivered, selective NAKs included. The resends must form one go-back
        round that starts at the lost PSN and climbs in PSN order up to the
        first new PSN, and every PSN outside that round leaves once. The
        round may pass over PSNs that an ACK covered before their resends
@@ -2474,9 +2483,12 @@ from the model.
        First copies must leave in PSN order, and the traced requests are
        split into rounds, a round opening at a resend that steps back or
        follows first copies. Each round must climb in PSN order, so no PSN
-       leaves twice in one round. The loss must draw at most one sequence
-       NAK, no timeout and one round that forms one go-back from the lost
-       PSN
+       leaves twice in one round. The loss must draw exactly one sequence
+       NAK, no RNR NAK, no timeout and one round that forms one go-back
+       from the lost PSN, and NAK_RX must rise by the NAKs that the link
+       delivered. The peer refuses READs and atomics beyond eight ahead of
+       ``epsn`` with selective NAKs. They name PSNs inside the round, so
+       none of them may be sent alone
      - Known issue
    * - ``wire_order_random``
      - Four QPs (16 in the full form) post the same mix at once with a
