@@ -2582,6 +2582,50 @@ stops for 100 to 1,500 cycles at a time.
        each back to back, so that every set has more QPs waiting than
        ways. One round (three). Every WRITE must complete OK
      - Known issue (seeds 1 to 3, CI form)
+   * - ``write_error_reads``
+     - 16 QPs (48) post three READs of up to 8,000 bytes and three atomics
+       each, rung ahead of one WRITE on each of 24 other QPs (64), while
+       engine 1's memory answers reads in 1,500 to 3,000 cycles and writes
+       in 300 to 900, and its transmit port is slowed. In each of three
+       rounds (four) three QPs (four) fail by DMA write errors as in
+       ``dma_error_storm``. The failing QPs must end as there, every READ
+       and atomic must complete with the responder's bytes, and both
+       engines' QP_ERRORS must equal the failing QPs. The wait allows four
+       times the quiet bound
+     - Not run yet
+   * - ``write_error_recv``
+     - 16 QPs (48) send three SENDs each (four), alternately with
+       immediate, into receive WQEs posted for them, while in each of three
+       rounds (six) three QPs (four) fail by DMA write errors and two
+       responder QPs (four) are moved to ERROR by MODIFY, each with 24
+       receive WQEs posted, so that many receive WQEs wait for their flush
+       at once. Engine 1's memory answers writes in 300 to 900 cycles and
+       its transmit port is slowed. Every SEND must complete OK at both
+       ends, every receive WQE of a failed QP must be flushed, QP_ERRORS
+       of engine 0 must equal the QPs failed by write errors and that of
+       engine 1 those and the modified QPs
+     - Not run yet
+   * - ``atomic_table_fill``
+     - 24 QPs (64) post six operations each (eight), two atomics for every
+       READ of up to 4,000 bytes, rung back to back in two rounds (three),
+       while engine 1's memory answers both reads and writes in 1,500 to
+       3,000 cycles and its transmit port is slowed, so that the READ
+       response table fills while atomics wait for their write responses.
+       Every atomic and READ must complete with the model's values, with no
+       QP in error. The wait allows four times the quiet bound
+     - Not run yet
+   * - ``set_confirm_storm``
+     - 16 QPs (24) of cache set 0x5A on both engines, with
+       ``timeout_ticks`` 32, WRITE both ways while 20 of 1,000 frames from
+       engine 0 and 10 of 1,000 from engine 1 are lost, and engine 0 rings a
+       second batch 1,500 cycles after the first, in two rounds (four), so
+       that confirms of evicted QPs, retransmission turns and doorbells
+       meet in one set. Then four QPs (six) in every cache set ring one
+       WRITE each in two waves 1,000 cycles apart, while one QP a set
+       WRITEs back from engine 1 and engine 1's transmit port is slowed, so
+       that bursts of ACKs arrive during the doorbells, in one round
+       (three). Every WRITE must complete OK, with no QP in error
+     - Not run yet
 
 The three mixes that once stopped the requester are covered by
 ``retx_hole_many_qps``, ``retx_goback_mix`` and ``loopback_pairs``.
