@@ -308,17 +308,24 @@ forms) on this version unless a line says otherwise.
   those beside the one sequence NAK, so the tests' counts are taken to be
   too strict. The tests were not changed.
 - Resends that step back or repeat within a round (`read_error` full
-  form, `send_end_refused`): a requester QP with a bitmap now resends a
-  PSN at most once per round for selective NAKs, and `send_msg_end`,
-  `read_slow_host` and the CI form of `read_error` pass with that. The full
-  form of `read_error` still steps back (QP 115 sends PSN 0x001017 again
-  at cycle 31,295 after 0x00101B with no event that starts a round there,
-  on the RTL of commit f22138e with the earlier transmit-order check).
-  `send_end_refused` fails the tightened transmit-order check: QP 784
-  resends a PSN 10 above its oldest outstanding PSN four times with no
-  NAK, SACK range or timeout that the check lets start a round there. It
-  passed the earlier check. Whether the requester or the check is wrong
-  was not traced in either test.
+  form, `send_end_refused`): a requester QP with a bitmap resends a PSN at
+  most once per round for selective NAKs, and so does any QP for a PSN
+  less than 64 above its acknowledged PSN. `send_msg_end`, `read_slow_host`
+  and the CI form of `read_error` passed before the notes for QPs without
+  a bitmap were added, and none of the two-engine tests has been run on
+  the RTL with those notes. The full form of `read_error` still steps back
+  (QP 115 sends PSN 0x001017 again at cycle 31,295 after 0x00101B with no
+  event that starts a round there, on the RTL of commit f22138e with the
+  earlier transmit-order check), which was not traced. In
+  `send_end_refused` the requester is right and the transmit-order check
+  is wrong. The check keeps a go-back round open after it ends, so the
+  hole resent in the next round is taken as part of that go-back and its
+  round of holes stays waiting. The timeout's first resend then matches
+  that stale round, and the timeout's next unmarked PSN (10 above the
+  oldest outstanding one, with the PSNs between marked) is reported out of
+  order. The requester's round is the one of Timeouts, which sends every
+  PSN that is neither acknowledged nor marked. The check has not been
+  mended in this version.
 - ACKs dropped in a busy set, looped back (`loopback_set_acks`): an engine
   looped back to itself with 12 QPs of one cache set sends PSNs again
   about 15,700 transmit-idle cycles after a cumulative ACK covered them
