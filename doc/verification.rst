@@ -1932,14 +1932,13 @@ model that keeps its own marks and pool count.
    * - ``retx_sel_nak_alternate_no_bitmap``
      - Without a bitmap, selective NAKs alternate three times between two
        PSNs, an ACK passes one of them, and after a timeout two new PSNs
-       alternate twice. Each PSN is resent once per round. It fails on the
-       RTL that keeps only ``sel_psn``
+       alternate twice. Each PSN is resent once per round
      - Passes
    * - ``retx_sel_nak_borrow_again``
      - Two PSNs above the marks are resent, the bitmap is given back at the
        highest mark and another is borrowed in the same round, and the
        same two PSNs are NAKed again. Neither is resent, and a third PSN is
-       resent once. It fails on the RTL without the notes in REQ
+       resent once
      - Passes
    * - ``retx_timeout_meets_fill``
      - With marks held, the timeout and the ACK that fills the holes run in
