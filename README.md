@@ -342,13 +342,13 @@ forms) on this version unless a line says otherwise.
   request ahead of ePSN that fails its checks is now refused only when it
   arrives at ePSN, so the good WRITE before it is placed first. The full
   form of `error_storm` still fails at seed 1 and was not traced.
-  `error_storm_loopback` still fails at seed 1 (CI form), differently. In
-  loop-back mode cache sets 0 to 7 each hold 10 live QPs of engine 0, and
-  the traffic QPs in sets 0 to 2 reach their retry limit, which looks like
-  the drop of ACKs on a cache miss seen in `sched_set_doorbells`. Eleven MODIFYs to ERROR are not done within
-  2,000 polls each, and in that time the traffic uses up engine 0's data
-  region, which both ends of every pair share, so the bench reuses
-  buffers and its memory checks fail as well.
+  `error_storm_loopback` still fails at seed 1 (CI form), differently.
+  Engine 0 sends no frame after cycle 20,364, about 250 cycles after the
+  MODIFYs to ERROR start. Eleven of those MODIFYs stay BUSY past 2,000
+  polls, three traffic QPs reach their retry limit, and while the MODIFYs
+  are polled the traffic uses up engine 0's data region, which both ends
+  of every pair share, so the bench reuses buffers and its memory checks
+  fail as well. Which unit stops first was not traced.
 - A failed translation of a packet ahead of ePSN (placement's error event,
   `access_nak_hole` in its invalid-page case) still moves the QP to error
   at once, with an access NAK carrying
