@@ -59,8 +59,12 @@ module gdr_rsp_seq_chk
   logic rx_executes;
   logic unused_bits;
   logic [TICKET_W-1:0] expected_ticket_q;
+  logic [TICKET_W-1:0] tickets_unknown;
 
   assign checks_off = !rst_n;
+
+  // Take the ticket difference at ticket width, so it stays right across the wrap
+  assign tickets_unknown = ticket_issued - ticket_known;
   assign unused_bits = ^{ctx_rspseq_exec, rspseq_ctx_rsp_next};
   // Packets that only join their QP's lane, and replays that are no longer
   // the oldest of it, do not execute
@@ -185,7 +189,7 @@ module gdr_rsp_seq_chk
   // The QP and PSN of every ticket not yet translated are still in the table
   ticket_table_fits :
   assert property (@(posedge clk) disable iff (checks_off)
-      32'(ticket_issued - ticket_known) <= TICKET_TABLE);
+      32'(tickets_unknown) <= TICKET_TABLE);
 
   // Every failure reported by placement finds its QP listed or an entry free
   failure_listed :
@@ -195,7 +199,7 @@ module gdr_rsp_seq_chk
   // The list keeps an entry for every ticket not yet known
   failure_room :
   assert property (@(posedge clk) disable iff (checks_off)
-      32'(ticket_issued - ticket_known) + 32'(fail_count_q) + 32'(place_rspseq_fail_valid) <=
+      32'(tickets_unknown) + 32'(fail_count_q) + 32'(place_rspseq_fail_valid) <=
       FAIL_ENTRIES);
 
   failure_count :
