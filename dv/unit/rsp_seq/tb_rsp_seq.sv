@@ -2050,8 +2050,9 @@ module tb_rsp_seq;
         storm_known = t.ticket + 1'b1;
       end
       stalled = exec_ready ? 0 : stalled + 1;
+      // Count unknown tickets at ticket width to stay right across the wrap
       if (storm_resource > 0 && unknown_at_refusal < 0)
-        unknown_at_refusal = int'(u_dut.u_track.ticket_q - storm_known);
+        unknown_at_refusal = int'(TICKET_W'(u_dut.u_track.ticket_q - storm_known));
       if (hold && (resends.size() == 0 || stalled > 20)) begin
         hold = 0;
         $display("tb_rsp_seq: joins released at cycle %0d with %0d tickets waiting", cycle,
@@ -2712,6 +2713,19 @@ module tb_rsp_seq;
     check(seen_rq_fetch > 0 && seen_rq_flush > 0, "receive WQE fetches and flushes");
     $display("tb_rsp_seq: receive WQE fetches %0d, flushed receive WQEs %0d", seen_rq_fetch,
              seen_rq_flush);
+
+    // Bring the tickets near their wrap, then leave them unknown across it
+    $display("tb_rsp_seq: placement tickets near the wrap");
+    for (int remaining = (1 << TICKET_W) - 20 - int'(u_dut.u_track.ticket_q); remaining > 8;
+         remaining = (1 << TICKET_W) - 20 - int'(u_dut.u_track.ticket_q)) begin
+      for (int m = 0; remaining > 0; m++) begin
+        message(m % QPS, (remaining < 64) ? remaining : 64, 0);
+        remaining -= 64;
+      end
+      run_until_idle("tickets near the wrap");
+    end
+    $display("tb_rsp_seq: next ticket %0d", u_dut.u_track.ticket_q);
+    ticket_room_step(100, 80);
 
     // Translation failures on more QPs than a short list holds
     failure_storm(16, 8);
