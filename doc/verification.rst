@@ -2347,7 +2347,7 @@ from the model.
        eight pairs keep writing both ways. Completion statuses and data come
        from the model, QP_ERRORS, RX_ACCESS_ERRORS and NAK_TX are checked
        exactly, TIMEOUTS and RX_DROP_QP_STATE as minimums
-     - Passes (seed 1, CI form). The full form is a known issue
+     - Passes (seed 1, CI and full forms)
    * - ``error_storm_loopback``
      - The same with the peers on engine 0 in loop-back mode
      - Known issue

@@ -17,12 +17,12 @@ receives, waits out receiver-not-ready NAKs, flushes both queues of a QP in
 error, and keeps a QP whose context fill fails refused and reported until
 software resets it. It meets the throughput and both latency targets at
 the top level, and met the selective-recovery targets on a sample of 235
-dropped frames on the RTL of commit 5646092. Eleven two-engine tests
-fail in their CI form and two more only in their full forms. Four of them
+dropped frames on the RTL of commit 5646092. Twelve two-engine tests
+fail in their CI form and one more only in its full form. Four of them
 see acknowledged packets sent again after ACKs were dropped in busy cache
-sets, the looped error-storm test sees data written to memory that no
-message owns, and `access_nak_hole` sees a good WRITE fail when a later
-request of its QP fails its translation ahead of ePSN. Each is listed with its
+sets, the looped error-storm test sees the engine stop transmitting, and
+`access_nak_hole` and `access_xlate_hole` see a good WRITE fail when a
+later request of its QP fails its translation ahead of ePSN. Each is listed with its
 reason under "Known issues" below. The section "Not built
 in this version" of `doc/interface.rst` says what the engine does when
 asked for what is missing.
@@ -338,21 +338,21 @@ forms) on this version unless a line says otherwise.
   whose lookup hits the slot before the tag is cleared executes after the
   DESTROY released the line's pool entries, and nothing asserts that it
   takes none.
-- Error storms (`error_storm` full form, `error_storm_loopback`): a
-  request ahead of ePSN that fails its checks is now refused only when it
-  arrives at ePSN, so the good WRITE before it is placed first. The full
-  form of `error_storm` still fails at seed 1 and was not traced.
-  `error_storm_loopback` still fails at seed 1 (CI form), differently:
-  engine 0 writes memory that no message owns, two MODIFYs to ERROR are not
-  done within 2,000 polls, and the receive completions of 22 responder QPs
-  are never written. Not traced. A responder QP whose refused request is
-  never sent again at ePSN, because its requester was moved to ERROR,
-  stays READY.
+- Error storm with the engine looped back to itself
+  (`error_storm_loopback`): engine 0 sends no frame after cycle 20,364,
+  about when the MODIFYs to ERROR start, while traffic is still rung.
+  Eleven MODIFYs stay busy past 2,000 polls, three traffic QPs reach their
+  retry limit, and the run ends at its budget. The bench's link takes every
+  beat, so the stop is in the engine. Not traced to a unit. `error_storm`
+  passes in both forms at seed 1.
 - A failed translation of a packet ahead of ePSN (placement's error event,
-  `access_nak_hole` in its invalid-page case) still moves the QP to error
-  at once, with an access NAK carrying
-  ePSN − 1, so a good request before it that was lost on the link is
-  never placed and its WQE gets status 3. Not mended.
+  `access_nak_hole` in its invalid-page case, the WRITE cases of
+  `access_xlate_hole`) still moves the QP to error at once, with an access
+  NAK carrying ePSN − 1, so a good request before it that was lost on the
+  link is never placed and its WQE gets status 3. Nothing of the failed
+  packet is written, also when it starts in a valid page. A READ whose
+  source page fails gets the right statuses, but its access NAK names ePSN
+  instead of the READ's PSN. Not mended.
 - `small_stream_loss` (DR-44): one lost message of a stream of small WRITEs
   with immediate is not recovered by the SACK round alone. A resend reads
   its WQE and payload again from host memory, so the hole stays open about
