@@ -10,12 +10,14 @@ localparam int STORM_TRAFFIC_PAIRS = 8;
 localparam int STORM_TRAFFIC_BURST = 4;
 localparam int STORM_ERROR_STATE = 2;
 localparam longint STORM_REGION_BYTES = 64'h0040_0000;
+localparam longint STORM_REGION_RESERVE = 64'h0008_0000;
 
 // Silent peers time out after 4 ticks and give up after one retry
 localparam int STORM_RETRY_LIMIT = 1;
 localparam int STORM_TIMEOUT_TICKS = 4;
 
 bit storm_traffic_stop;
+bit storm_traffic_ended;
 int storm_traffic_rounds;
 
 function automatic int storm_peer(input int qpn);
@@ -25,7 +27,16 @@ endfunction
 // WRITEs both ways on the traffic pairs until the storm is over
 task automatic storm_traffic(input int far, input int min_rounds);
   storm_traffic_rounds = 0;
+  storm_traffic_ended = 1'b0;
   while (!storm_traffic_stop || storm_traffic_rounds < min_rounds) begin
+    // Stop once a data region runs low, because buffer() would then reuse buffers still in flight
+    if (region_end[0] - data_next[0] < STORM_REGION_RESERVE ||
+        region_end[far] - data_next[far] < STORM_REGION_RESERVE) begin
+      $display("tb: traffic stopped after %0d rounds with the data region nearly used",
+               storm_traffic_rounds);
+      break;
+    end
+
     for (int pair = 0; pair < STORM_TRAFFIC_PAIRS; pair++) begin
       int qpn = STORM_TRAFFIC_QPN + pair;
       for (int i = 0; i < STORM_TRAFFIC_BURST; i++) begin
@@ -39,6 +50,7 @@ task automatic storm_traffic(input int far, input int min_rounds);
     storm_traffic_rounds++;
     wait_cycles(1500 + int'($urandom % 1000));
   end
+  storm_traffic_ended = 1'b1;
 endtask
 
 // Many QPs of engine 0 moved to error together, by both pipelines and by MODIFY. The peers sit
@@ -155,7 +167,7 @@ task automatic error_storm(input bit looped);
 
   // Stop the traffic once it has run its rounds, and wait for every completion
   storm_traffic_stop = 1'b1;
-  wait (storm_traffic_rounds >= min_rounds);
+  wait (storm_traffic_ended);
   wait_step("error storm and traffic", 1000000);
   $display("tb: %0d traffic rounds done", storm_traffic_rounds);
   quiesce();
@@ -1321,7 +1333,7 @@ task automatic test_place_error_flood();
 
   // Stop the traffic once it has run its rounds, and wait for every completion
   storm_traffic_stop = 1'b1;
-  wait (storm_traffic_rounds >= min_rounds);
+  wait (storm_traffic_ended);
   flood_watch = 1'b0;
   wait_step("failing WRITEs and traffic", 1000000);
   $display("tb: %0d traffic rounds done", storm_traffic_rounds);
