@@ -417,7 +417,12 @@ forms) on this version unless a line says otherwise.
   retransmission whose turn executed before the stop, or a poke still in
   the ready set's turn queue can also reach a QP after its DESTROY.
   A write error that executes while the ACK queue is full
-  sends no NAK, and the peer learns of it by its timeout. A requester WRITE
+  sends no NAK, and the peer learns of it only by a timeout. A requester
+  whose WRITE into a failing page was already acknowledged and that has
+  nothing else outstanding therefore stays READY (`write_error_reads` at
+  seed 1, CI form, and `write_error_recv` full form, three and four QPs a
+  run, QP_ERRORS short by as many). Whether their NAK was dropped for ACK
+  room or sent and not acted on was not traced. A requester WRITE
   whose data the host refused can complete OK before the access NAK
   arrives (allowed by Access NAK). A QP without a bitmap remembers only
   its last selectively resent PSN, and a bitmap given back and borrowed
