@@ -2592,7 +2592,7 @@ stops for 100 to 1,500 cycles at a time.
        and atomic must complete with the responder's bytes, and both
        engines' QP_ERRORS must equal the failing QPs. The wait allows four
        times the quiet bound
-     - Not run yet
+     - Known issue (seeds 1 to 3, CI form). No stop was seen
    * - ``write_error_recv``
      - 16 QPs (48) send three SENDs each (four), alternately with
        immediate, into receive WQEs posted for them, while in each of three
@@ -2604,7 +2604,7 @@ stops for 100 to 1,500 cycles at a time.
        ends, every receive WQE of a failed QP must be flushed, QP_ERRORS
        of engine 0 must equal the QPs failed by write errors and that of
        engine 1 those and the modified QPs
-     - Not run yet
+     - Passes (seeds 1 to 3, CI form)
    * - ``atomic_table_fill``
      - 24 QPs (64) post six operations each (eight), two atomics for every
        READ of up to 4,000 bytes, rung back to back in two rounds (three),
@@ -2613,7 +2613,7 @@ stops for 100 to 1,500 cycles at a time.
        response table fills while atomics wait for their write responses.
        Every atomic and READ must complete with the model's values, with no
        QP in error. The wait allows four times the quiet bound
-     - Not run yet
+     - Known issue (seeds 1 to 3, CI form). No stop was seen
    * - ``set_confirm_storm``
      - 16 QPs (24) of cache set 0x5A on both engines, with
        ``timeout_ticks`` 32, WRITE both ways while 20 of 1,000 frames from
@@ -2625,7 +2625,7 @@ stops for 100 to 1,500 cycles at a time.
        WRITEs back from engine 1 and engine 1's transmit port is slowed, so
        that bursts of ACKs arrive during the doorbells, in one round
        (three). Every WRITE must complete OK, with no QP in error
-     - Not run yet
+     - Known issue (seeds 1 and 2, CI form). No stop was seen
 
 The three mixes that once stopped the requester are covered by
 ``retx_hole_many_qps``, ``retx_goback_mix`` and ``loopback_pairs``.

@@ -17,8 +17,8 @@ receives, waits out receiver-not-ready NAKs, flushes both queues of a QP in
 error, and keeps a QP whose context fill fails refused and reported until
 software resets it. It meets the throughput and both latency targets at
 the top level, and met the selective-recovery targets on a sample of 235
-dropped frames on the RTL of commit 5646092. Eleven two-engine tests
-fail in their CI form and two more only in their full forms. Four of them
+dropped frames on the RTL of commit 5646092. Fourteen two-engine tests
+fail in their CI form and two more only in their full forms. Five of them
 see acknowledged packets sent again after ACKs were dropped in busy cache
 sets, the looped error-storm test sees data written to memory that no
 message owns, and `access_nak_hole` sees a good WRITE fail when a later
@@ -369,9 +369,27 @@ forms) on this version unless a line says otherwise.
   before the four streams of its set end, where the test asks for 2,000.
   Its frame waits behind 51 frames of 4 KB, 32 of them in the scheduler's
   new-job queue, which is reserved by job count and not by payload bytes.
-- Found by reading, not tested: an atomic's `PA_ATOMIC_DONE` waits for
-  the READ response table's ready, so if table entries free only after
-  such events execute, pipeline A could stop for good (not traced). While
+- Write errors not told to the requester (`write_error_reads`): with
+  READs and atomics of other QPs on the same responder and its transmit
+  port slowed, some QPs whose WRITE met a DMA write error are in error
+  only at the responder (engine 0 QP_ERRORS 6, 4 and 7 of 9 at seeds 1,
+  2 and 3). Their requesters have nothing outstanding, so no timeout
+  follows, and they stay READY. The failing WRITE is taken to have
+  completed OK. Not traced. The test never stopped.
+- Resends within a round (`atomic_table_fill`): with about 800 READs and
+  atomics refused beyond eight ahead of ePSN, one QP sends a PSN of its
+  round again with no NAK, SACK range or timeout that starts a round
+  there, at seeds 1 to 3. Every operation completes. Not traced.
+- ACKs dropped in a crowded set with losses (`set_confirm_storm`): 16 QPs
+  of one cache set that lose frames with timeouts of 32 ticks send
+  acknowledged PSNs again at both engines, the cause taken to be that of
+  `sched_set_doorbells`. Every WRITE completes and no stop was seen.
+- Found by reading: an atomic's `PA_ATOMIC_DONE` waits for the READ
+  response table's ready, so if table entries free only after such events
+  execute, pipeline A could stop for good (not traced). `atomic_table_fill`
+  fills the table while atomics wait for slow write responses and saw no
+  stop at seeds 1 to 3 (CI form), which does not show that the stop
+  cannot happen. Not tested: while
   a READ or atomic lookup holds its QP's place in the job order, a
   retransmission or range of another QP can leave ahead of an older first
   copy of its own QP, and a lookup that finds its entry still keeping the
@@ -419,8 +437,10 @@ forms) on this version unless a line says otherwise.
   wait for the READ and atomic hand-over queue and the receive flush
   queue, whose drains wait on placement's retirement, so a storm of write
   errors mixed with READs or posted receive WQEs could still stop
-  pipeline A. A write error that executes while the ACK queue is full
-  sends no NAK, and the peer learns of it by its timeout. A requester WRITE
+  pipeline A. `write_error_reads` and `write_error_recv` aim at these two
+  queues and saw no stop at seeds 1 to 3 (CI form). A write error that
+  executes while the ACK queue is full sends no NAK, and the peer learns
+  of it by its timeout only if it still has packets outstanding. A requester WRITE
   whose data the host refused can complete OK before the access NAK
   arrives (allowed by Access NAK). A QP without a bitmap remembers only
   its last selectively resent PSN, and a bitmap given back and borrowed
