@@ -2604,7 +2604,8 @@ stops for 100 to 1,500 cycles at a time.
        ends, every receive WQE of a failed QP must be flushed, QP_ERRORS
        of engine 0 must equal the QPs failed by write errors and that of
        engine 1 those and the modified QPs
-     - Passes (seeds 1 to 3, CI form)
+     - Passes (seeds 1 to 3, CI form). The full form is a known issue
+       (seed 1), with no stop
    * - ``atomic_table_fill``
      - 24 QPs (64) post six operations each (eight), two atomics for every
        READ of up to 4,000 bytes, rung back to back in two rounds (three),
@@ -2625,7 +2626,8 @@ stops for 100 to 1,500 cycles at a time.
        WRITEs back from engine 1 and engine 1's transmit port is slowed, so
        that bursts of ACKs arrive during the doorbells, in one round
        (three). Every WRITE must complete OK, with no QP in error
-     - Known issue (seeds 1 and 2, CI form). No stop was seen
+     - Known issue (seeds 1 to 3, CI form). The full form stops for good
+       in the doorbells on every set (seed 1)
 
 The three mixes that once stopped the requester are covered by
 ``retx_hole_many_qps``, ``retx_goback_mix`` and ``loopback_pairs``.

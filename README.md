@@ -18,7 +18,7 @@ error, and keeps a QP whose context fill fails refused and reported until
 software resets it. It meets the throughput and both latency targets at
 the top level, and met the selective-recovery targets on a sample of 235
 dropped frames on the RTL of commit 5646092. Fourteen two-engine tests
-fail in their CI form and two more only in their full forms. Five of them
+fail in their CI form and three more only in their full forms. Five of them
 see acknowledged packets sent again after ACKs were dropped in busy cache
 sets, the looped error-storm test sees data written to memory that no
 message owns, and `access_nak_hole` sees a good WRITE fail when a later
@@ -369,7 +369,8 @@ forms) on this version unless a line says otherwise.
   before the four streams of its set end, where the test asks for 2,000.
   Its frame waits behind 51 frames of 4 KB, 32 of them in the scheduler's
   new-job queue, which is reserved by job count and not by payload bytes.
-- Write errors not told to the requester (`write_error_reads`): with
+- Write errors not told to the requester (`write_error_reads`, and
+  `write_error_recv` in its full form): with
   READs and atomics of other QPs on the same responder and its transmit
   port slowed, some QPs whose WRITE met a DMA write error are in error
   only at the responder (engine 0 QP_ERRORS 6, 4 and 7 of 9 at seeds 1,
@@ -383,7 +384,13 @@ forms) on this version unless a line says otherwise.
 - ACKs dropped in a crowded set with losses (`set_confirm_storm`): 16 QPs
   of one cache set that lose frames with timeouts of 32 ticks send
   acknowledged PSNs again at both engines, the cause taken to be that of
-  `sched_set_doorbells`. Every WRITE completes and no stop was seen.
+  `sched_set_doorbells`. In the CI form every WRITE completes at seeds 1
+  to 3.
+- Doorbells on every set stop for good (`set_confirm_storm` full form,
+  seed 1): in the third round of one WRITE for each of six QPs in every
+  cache set, rung in two waves while ACKs arrive, engine 0 sends nothing
+  after cycle 429,775, and the WRITEs of 896 QPs in all 256 sets are never
+  sent. No timer runs for them, so nothing restarts them. Not traced.
 - Found by reading: an atomic's `PA_ATOMIC_DONE` waits for the READ
   response table's ready, so if table entries free only after such events
   execute, pipeline A could stop for good (not traced). `atomic_table_fill`
