@@ -374,7 +374,7 @@ forms) on this version unless a line says otherwise.
   READs and atomics of other QPs on the same responder and its transmit
   port slowed, some QPs whose WRITE met a DMA write error are in error
   only at the responder (engine 0 QP_ERRORS 6, 4 and 7 of 9 at seeds 1,
-  2 and 3). Their requesters have nothing outstanding, so no timeout
+  2 and 3, and 6 of 16 in the full form). Their requesters have nothing outstanding, so no timeout
   follows, and they stay READY. The failing WRITE is taken to have
   completed OK. Not traced. The test never stopped.
 - Resends within a round (`atomic_table_fill`): with about 800 READs and
