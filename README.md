@@ -17,8 +17,8 @@ receives, waits out receiver-not-ready NAKs, flushes both queues of a QP in
 error, and keeps a QP whose context fill fails refused and reported until
 software resets it. It meets the throughput and both latency targets at
 the top level, and met the selective-recovery targets on a sample of 235
-dropped frames on the RTL of commit 5646092. Twelve two-engine tests
-fail in their CI form and one more only in its full form. Four of them
+dropped frames on the RTL of commit 5646092. Fourteen two-engine tests
+fail in their CI form and three more only in their full forms. Five of them
 see acknowledged packets sent again after ACKs were dropped in busy cache
 sets, the looped error-storm test sees the engine stop transmitting, and
 `access_nak_hole` and `access_xlate_hole` see a good WRITE fail when a
@@ -384,6 +384,28 @@ forms) on this version unless a line says otherwise.
   before the four streams of its set end, where the test asks for 2,000.
   Its frame waits behind 51 frames of 4 KB, 32 of them in the scheduler's
   new-job queue, which is reserved by job count and not by payload bytes.
+- Write errors not told to the requester (`write_error_reads`, and
+  `write_error_recv` in its full form): with
+  READs and atomics of other QPs on the same responder and its transmit
+  port slowed, some QPs whose WRITE met a DMA write error are in error
+  only at the responder (engine 0 QP_ERRORS 6, 4 and 7 of 9 at seeds 1,
+  2 and 3, and 6 of 16 in the full form). Their requesters have nothing outstanding, so no timeout
+  follows, and they stay READY. The failing WRITE is taken to have
+  completed OK. Not traced. The test never stopped.
+- Resends within a round (`atomic_table_fill`): with about 800 READs and
+  atomics refused beyond eight ahead of ePSN, one QP sends a PSN of its
+  round again with no NAK, SACK range or timeout that starts a round
+  there, at seeds 1 to 3. Every operation completes. Not traced.
+- ACKs dropped in a crowded set with losses (`set_confirm_storm`): 16 QPs
+  of one cache set that lose frames with timeouts of 32 ticks send
+  acknowledged PSNs again at both engines, the cause taken to be that of
+  `sched_set_doorbells`. In the CI form every WRITE completes at seeds 1
+  to 3.
+- Doorbells on every set stop for good (`set_confirm_storm` full form,
+  seed 1): in the third round of one WRITE for each of six QPs in every
+  cache set, rung in two waves while ACKs arrive, engine 0 sends nothing
+  after cycle 429,775, and the WRITEs of 896 QPs in all 256 sets are never
+  sent. No timer runs for them, so nothing restarts them. Not traced.
 - Found by reading, not tested: while
   a new packet waits at the transmit front for a held place of its QP, a
   READ or atomic range of another QP can leave ahead of an older first
