@@ -2614,7 +2614,8 @@ stops for 100 to 1,500 cycles at a time.
        response table fills while atomics wait for their write responses.
        Every atomic and READ must complete with the model's values, with no
        QP in error. The wait allows four times the quiet bound
-     - Known issue (seeds 1 to 3, CI form). No stop was seen
+     - Known issue (seeds 1 to 3, CI form, and the full form at seed 1).
+       No stop was seen
    * - ``set_confirm_storm``
      - 16 QPs (24) of cache set 0x5A on both engines, with
        ``timeout_ticks`` 32, WRITE both ways while 20 of 1,000 frames from
