@@ -2723,14 +2723,12 @@ module tb_rsp_seq;
     $display("tb_rsp_seq: receive WQE fetches %0d, flushed receive WQEs %0d", seen_rq_fetch,
              seen_rq_flush);
 
-    // Bring the tickets near their wrap, then leave them unknown across it
+    // Bring the tickets near their wrap on one fresh QP, then leave them unknown across it
     $display("tb_rsp_seq: placement tickets near the wrap");
+    reopen(100, 24'h200000);
     for (int remaining = (1 << TICKET_W) - 20 - int'(u_dut.u_track.ticket_q); remaining > 8;
          remaining = (1 << TICKET_W) - 20 - int'(u_dut.u_track.ticket_q)) begin
-      for (int m = 0; remaining > 0; m++) begin
-        message(m % QPS, (remaining < 64) ? remaining : 64, 0);
-        remaining -= 64;
-      end
+      for (; remaining > 0; remaining -= 64) message(100, (remaining < 64) ? remaining : 64, 0);
       run_until_idle("tickets near the wrap");
     end
     $display("tb_rsp_seq: next ticket %0d", u_dut.u_track.ticket_q);
