@@ -1168,9 +1168,7 @@ rules keep the order:
 * A lookup holds a place under its number until the ranges it asks for
   have been made. An open place holds every later job of its QP at the next
   two points.
-* Retransmissions and ranges enter the WQE read older first. A
-  retransmission also waits there while a new packet of its QP that was
-  made before it has not yet reached the transmit front.
+* Retransmissions and ranges enter the WQE read older first.
 * At the transmit front, a job whose WQE was read again goes first when it
   is older than every new packet still on its way, or when the new packet
   at the head waits. A new packet waits while an older retransmission,
@@ -1182,13 +1180,7 @@ rules keep the order:
 
 A request without payload, or one whose payload arrives early, therefore
 never passes an earlier packet of its QP, and no first copy waits in the
-transmit path while a later retransmission of its QP leaves. The wait at
-the WQE read is needed because the front lets a re-read job pass a new
-packet that is held for its own QP, and a first copy of the re-read job's
-QP can sit behind that held packet in the new-packet queue. A range is
-not held in this way (see below), so a range made after a first copy of
-its QP can still leave ahead of it while the new packet at the head
-waits. The cost is that a new
+transmit path while a later packet of its QP leaves. The cost is that a new
 packet held behind a retransmission of its QP holds the new-packet queue for
 the time of a WQE read, and a retransmission at the head of the release
 queue holds every descriptor behind it for the time of its confirm. Because
@@ -1216,9 +1208,7 @@ a new number when it executes.
 While a place is open, the retransmission at the head of the job queue
 waits at the WQE read if it belongs to the same QP and has a later number,
 and so does the new packet at the head of the new-packet queue at the
-transmit front. The new-packet marks sit in a queue of 64 that compares
-every mark with the QP and number of the retransmission at the head of
-the job queue. The range queue is never held, because a range that a place
+transmit front. The range queue is never held, because a range that a place
 waits for can queue behind a younger range of the same QP. A range carries
 the old number of its place, so it can reach the re-read queue behind
 younger jobs of other QPs. The front therefore takes a re-read job whenever
@@ -2386,16 +2376,8 @@ acknowledged PSN has passed is never sent again.
 Every lookup carries the number of the place it holds in the transmit job
 order (``hold_seq``, `Transmit path`_). Stage 1 hands the number to the
 entry that the lookup walks, now or after a deferral, unless the entry
-still keeps an older number of the same request, and every range of the
-entry's current request carries it in ``hold``. An entry can be freed and
-taken by a new request while a range of its previous request is still on
-its way to the execute stage, so it may still keep that request's number
-when a lookup of the new request walks it. The lookup's number is then
-queued behind the kept one, the new request's ranges carry the queued
-number, and the queued number becomes the entry's own when the kept one
-is freed. An entry queues at most one number, and a later lookup that finds
-the queue taken frees its place at stage 1, because its ranges carry the
-queued number of the same request. ``gdr_read_req_hold`` counts each entry's
+still keeps an older number, and every range of the entry's current
+request carries it in ``hold``. ``gdr_read_req_hold`` counts each entry's
 ranges from the scheduler's take until ``gdr_retx`` reports them from the
 execute stage (``retx_rdreq_range_done_valid``), and frees the place with
 ``rdreq_sched_hold_done_valid`` once the entry has nothing left to walk or

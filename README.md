@@ -102,8 +102,7 @@ asked for what is missing.
   scheduler holds the QP's later jobs until the lookup's ranges have
   executed, so a round leaves in PSN order. While a place is held, the
   head of the new-packet queue and of the retransmission job queue waits
-  for every QP behind it, and a retransmission waits until every new packet
-  of its QP made before it has reached the transmit front. Once an ACK covers an incomplete READ or atomic,
+  for every QP behind it. Once an ACK covers an incomplete READ or atomic,
   its ranges are asked again only by a timeout's round or by its own last
   response. Retransmissions carry the QP's
   oldest unacknowledged PSN, a round sends again a READ or atomic whose
@@ -407,12 +406,11 @@ forms) on this version unless a line says otherwise.
   after cycle 429,775, and the WRITEs of 896 QPs in all 256 sets are never
   sent. No timer runs for them, so nothing restarts them. Not traced.
 - Found by reading, not tested: while
-  a new packet waits at the transmit front for a held place of its QP, a
-  READ or atomic range of another QP can leave ahead of an older first
-  copy of its own QP that sits behind that packet. If a go-back asks for
-  a READ or atomic whose first copy has not yet left, the range can be
-  answered first, and the first copy, which no stage withdraws, then
-  leaves after the answer covered it, with no bound from Rule RX-1. The RX-1 exemption for
+  a READ or atomic lookup holds its QP's place in the job order, a
+  retransmission or range of another QP can leave ahead of an older first
+  copy of its own QP, and a lookup that finds its entry still keeping the
+  place of the entry's previous request frees its own place at once, so
+  its ranges can leave after later jobs of the QP. The RX-1 exemption for
   a request the engine has taken and not answered has no time limit. The
   refusal of a HEAD for room in the failure list can send selective NAKs
   on other QPs during a storm of more than about 60 failures or
