@@ -16,7 +16,6 @@ rtl/chk/gdr_placement_chk.sv
 rtl/chk/gdr_rate_limiter_chk.sv
 rtl/chk/gdr_read_req_chk.sv
 rtl/chk/gdr_read_req_resp_chk.sv
-rtl/chk/gdr_read_req_hold_chk.sv
 rtl/chk/gdr_regs_chk.sv
 rtl/chk/gdr_regs_counters_chk.sv
 rtl/chk/gdr_retx_chk.sv

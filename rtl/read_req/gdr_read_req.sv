@@ -157,8 +157,8 @@ module gdr_read_req
   logic                                                         s1_hold_walk;
   logic        [           ORDER_SEQ_W-1:0]                     s1_hold_seq;
   logic        [           ORT_ENTRIES-1:0]                     hold_q;
-  logic        [           ORT_ENTRIES-1:0][   ORDER_SEQ_W-1:0] offer_seq;
-  logic        [           ORT_ENTRIES-1:0][     ORT_GEN_W-1:0] offer_gen;
+  logic        [           ORT_ENTRIES-1:0][   ORDER_SEQ_W-1:0] hold_seq_q;
+  logic        [           ORT_ENTRIES-1:0][     ORT_GEN_W-1:0] hold_gen_q;
   logic        [           ORT_ENTRIES-1:0][RANGE_FLIGHT_W-1:0] range_flight_q;
   ort_tag_t                                                     walk_range_tag;
   logic                                                         range_take;
@@ -304,8 +304,8 @@ module gdr_read_req
       .retx_rdreq_range_done_valid(retx_rdreq_range_done_valid),
       .retx_rdreq_range_done_entry(retx_rdreq_range_done_entry),
       .hold_q                     (hold_q),
-      .offer_seq                  (offer_seq),
-      .offer_gen                  (offer_gen),
+      .hold_seq_q                 (hold_seq_q),
+      .hold_gen_q                 (hold_gen_q),
       .rdreq_sched_hold_done_valid(rdreq_sched_hold_done_valid),
       .rdreq_sched_hold_done_seq  (rdreq_sched_hold_done_seq),
       .range_flight_q             (range_flight_q)
@@ -379,8 +379,8 @@ module gdr_read_req
       .committed_q               (committed_q),
       .mtu_shift_q               (mtu_shift_q),
       .hold_q                    (hold_q),
-      .hold_seq_q                (offer_seq),
-      .hold_gen_q                (offer_gen),
+      .hold_seq_q                (hold_seq_q),
+      .hold_gen_q                (hold_gen_q),
       .retx_rdreq_event_valid    (retx_rdreq_event_valid),
       .retx_rdreq_event_ready    (retx_rdreq_event_ready),
       .retx_rdreq_event          (retx_rdreq_event),

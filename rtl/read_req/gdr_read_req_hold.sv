@@ -29,10 +29,10 @@ module gdr_read_req_hold
     input logic                   retx_rdreq_range_done_valid,
     input logic [      ORT_W-1:0] retx_rdreq_range_done_entry,
 
-    // Hold of each entry, and the hold its ranges carry
+    // Hold of each entry, for the ranges it offers
     output logic [ORT_ENTRIES-1:0]                  hold_q,
-    output logic [ORT_ENTRIES-1:0][ORDER_SEQ_W-1:0] offer_seq,
-    output logic [ORT_ENTRIES-1:0][  ORT_GEN_W-1:0] offer_gen,
+    output logic [ORT_ENTRIES-1:0][ORDER_SEQ_W-1:0] hold_seq_q,
+    output logic [ORT_ENTRIES-1:0][  ORT_GEN_W-1:0] hold_gen_q,
 
     // Hold whose ranges have all passed pipeline B's execute stage
     output logic                   rdreq_sched_hold_done_valid,
@@ -47,13 +47,7 @@ module gdr_read_req_hold
   logic [      ORT_W-1:0] finish_entry;
   logic                   finish;
   logic                   s1_attach;
-  logic                   s1_queue;
   logic                   s1_release;
-  logic [ORT_ENTRIES-1:0][ORDER_SEQ_W-1:0] hold_seq_q;
-  logic [ORT_ENTRIES-1:0][  ORT_GEN_W-1:0] hold_gen_q;
-  logic [ORT_ENTRIES-1:0] next_q;
-  logic [ORT_ENTRIES-1:0][ORDER_SEQ_W-1:0] next_seq_q;
-  logic [ORT_ENTRIES-1:0][  ORT_GEN_W-1:0] next_gen_q;
   logic                   release_any;
   logic [ORDER_SEQ_W-1:0] release_seq;
   logic                   release_shared;
@@ -77,19 +71,14 @@ module gdr_read_req_hold
 
   // Finish an entry's hold once nothing of it is walked, offered or in pipeline B
   for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_finish
-    assign finish_candidates[e] = hold_q[e] && !walk_pending[e] && (range_flight_q[e] == '0) &&
-        !(s1_hold_valid && (s1_hold_entry == ORT_W'(e)));
+    assign finish_candidates[e] = hold_q[e] && !walk_pending[e] && (range_flight_q[e] == '0);
   end
 
-  // Give a walked entry the lookup's hold unless it keeps an older one of the same request.
-  // An entry that still keeps the hold of its previous request queues the lookup's hold behind
-  // it, because the new ranges would otherwise take new numbers after later jobs of the QP.
-  // Let go of the hold of any other lookup first, and finish entries in other cycles, so at
-  // most one hold is let go in a cycle.
+  // Give a walked entry the lookup's hold unless it keeps an older one. Let go of the hold of
+  // any other lookup first, and finish entries in other cycles, so at most one hold is let go
+  // in a cycle.
   assign s1_attach = s1_hold_valid && s1_hold_walk && !hold_q[s1_hold_entry];
-  assign s1_queue = s1_hold_valid && s1_hold_walk && hold_q[s1_hold_entry] &&
-      (hold_gen_q[s1_hold_entry] != gen_q[s1_hold_entry]) && !next_q[s1_hold_entry];
-  assign s1_release = s1_hold_valid && !s1_attach && !s1_queue;
+  assign s1_release = s1_hold_valid && !s1_attach;
   assign finish_any = |finish_candidates;
   assign finish_entry = ort_first_entry(finish_candidates);
   assign finish = finish_any && !s1_release;
@@ -107,27 +96,21 @@ module gdr_read_req_hold
       begin
         release_shared = 1'b1;
       end
-      if (next_q[e] && (next_seq_q[e] == release_seq)) release_shared = 1'b1;
     end
   end
 
-  // A finished hold hands the entry to the hold queued behind it
   for (genvar e = 0; e < ORT_ENTRIES; e++) begin : g_hold
     logic attach_here;
-    logic queue_here;
     logic finish_here;
 
     assign attach_here = s1_attach && (s1_hold_entry == ORT_W'(e));
-    assign queue_here = s1_queue && (s1_hold_entry == ORT_W'(e));
     assign finish_here = finish && (finish_entry == ORT_W'(e));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         hold_q[e] <= 1'b0;
-        next_q[e] <= 1'b0;
-      end else begin
-        if (attach_here || finish_here) hold_q[e] <= attach_here || next_q[e];
-        if (queue_here || finish_here) next_q[e] <= queue_here;
+      end else if (attach_here || finish_here) begin
+        hold_q[e] <= attach_here;
       end
     end
 
@@ -135,18 +118,8 @@ module gdr_read_req_hold
       if (attach_here) begin
         hold_seq_q[e] <= s1_hold_seq;
         hold_gen_q[e] <= gen_q[e];
-      end else if (finish_here) begin
-        hold_seq_q[e] <= next_seq_q[e];
-        hold_gen_q[e] <= next_gen_q[e];
-      end
-      if (queue_here) begin
-        next_seq_q[e] <= s1_hold_seq;
-        next_gen_q[e] <= gen_q[e];
       end
     end
-
-    assign offer_seq[e] = next_q[e] ? next_seq_q[e] : hold_seq_q[e];
-    assign offer_gen[e] = next_q[e] ? next_gen_q[e] : hold_gen_q[e];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -643,7 +643,6 @@ module tb_read_req;
   longint                   exec_due     [$];
   int                       holds_closed;
   int                       hold_fills;
-  bit                       exec_block;
 
   function automatic void open_hold();
     holds_open[int'(hold_next)] = 1;
@@ -660,7 +659,7 @@ module tb_read_req;
     range_done_valid <= 1'b0;
 
     // Execute the oldest range that is due
-    if (rst_n && !exec_block && exec_entry.size() != 0 && exec_due[0] <= cycle) begin
+    if (rst_n && exec_entry.size() != 0 && exec_due[0] <= cycle) begin
       range_done_valid <= 1'b1;
       range_done_entry <= ORT_W'(exec_entry[0]);
       if (exec_seq[0] >= 0) hold_flight[exec_seq[0]]--;
@@ -1896,96 +1895,6 @@ module tb_read_req;
     check_settled("answers after the deferred walks");
   endtask
 
-  // Entry and generation of a tag
-  function automatic int entry_of(logic [RTAG_W-1:0] tag);
-    ort_tag_t t;
-    t = ort_tag_t'(tag);
-    return int'(t.entry);
-  endfunction
-
-  function automatic int gen_of(logic [RTAG_W-1:0] tag);
-    ort_tag_t t;
-    t = ort_tag_t'(tag);
-    return int'(t.gen);
-  endfunction
-
-  // An entry freed while a range of its request is still on its way to the execute stage is
-  // taken by a new request, whose lookup arrives before that range executes. The new request's
-  // range must fill the new lookup's place, not take a new number after later jobs.
-  task automatic phase_reused_hold();
-    int qpn;
-    int filler_qpn;
-    int first_rid;
-    int second_rid;
-    int rid;
-    int entry;
-    int turns;
-    int second_seq;
-    bit seen;
-    gdr_hold_t seen_hold;
-    bit watch;
-
-    qpn = -1;
-    filler_qpn = -1;
-    foreach (qp_dead[q]) begin
-      if (!qp_dead[q] && qpn < 0) qpn = q;
-      else if (!qp_dead[q] && filler_qpn < 0) filler_qpn = q;
-    end
-    check(qpn >= 0 && filler_qpn >= 0, "two live QPs for the reused entry");
-    $display("tb_read_req: entry reused while a range of its previous request is on its way");
-
-    // Walk the first request and keep its range short of the execute stage
-    new_request(qpn, 1, 12, 8, first_rid);
-    check(first_rid >= 0, "entry offered for the first request");
-    entry = requests[first_rid].entry;
-    wait_quiet();
-    exec_block = 1;
-    send_lookup(qpn, requests[first_rid].psn);
-    repeat (40) @(negedge clk);
-    check(exec_entry.size() != 0, "range of the first request taken");
-    respond_plain(first_rid, 0, 1);
-
-    // Cycle the free list until the entry is offered again
-    turns = 0;
-    while ((entry_of(offer_tag) != entry) && (turns < 2 * ORT_ENTRIES)) begin
-      new_request(filler_qpn, 1, 12, 8, rid);
-      if (rid >= 0) respond_plain(rid, 0, 1);
-      repeat (8) @(negedge clk);
-      turns++;
-    end
-    check(entry_of(offer_tag) == entry, $sformatf(
-          "entry %0d offered again after %0d requests", entry, turns));
-
-    // Look the second request up while the first range still waits
-    new_request(qpn, 1, 12, 8, second_rid);
-    check(second_rid >= 0 && requests[second_rid].entry == entry, "second request on the entry");
-    watch = 1;
-    seen = 0;
-    fork
-      while (watch) begin
-        @(posedge clk);
-        if (range_valid && range_ready && !seen &&
-            (entry_of(range.tag) == entry) && (gen_of(range.tag) == requests[second_rid].gen)) begin
-          seen = 1;
-          seen_hold = range.hold;
-        end
-      end
-    join_none
-    second_seq = int'(hold_next);
-    send_lookup(qpn, requests[second_rid].psn);
-    repeat (60) @(negedge clk);
-    check(seen, "range of the second request offered");
-    check(seen && seen_hold.valid && (int'(seen_hold.seq) == second_seq), $sformatf(
-          "range of the second request fills place %0d (hold valid %0d, place %0d)", second_seq,
-          seen_hold.valid, seen_hold.seq));
-
-    // Let the ranges execute and answer the second request
-    exec_block = 0;
-    watch = 0;
-    respond_plain(second_rid, 0, 1);
-    check_settled("entry reused while a range is on its way");
-  endtask
-
   task automatic phase_random();
     int live[$];
     allow_errors = 1;
@@ -2102,7 +2011,6 @@ module tb_read_req;
     phase_completion_hold();
     phase_completed_atomic();
     phase_ranges_held();
-    phase_reused_hold();
     phase_kill_in_flight();
     phase_kill_held_placement();
     phase_exhaust();
