@@ -14,7 +14,6 @@ module gdr_sched_tx_order_chk #(
     input logic                             new_valid,
     input logic                             retx_live,
     input logic                             retx_held,
-    input logic                             retx_behind_new,
     input logic                             rereq_live,
     input logic                             order_rereq_retx_first,
     input logic                             order_rereq_range_first,
@@ -36,21 +35,13 @@ module gdr_sched_tx_order_chk #(
   new_window :
   assert property (@(posedge clk) disable iff (checks_off) 32'(new_count) <= 32'(NEW_DEPTH));
 
-  // A head alone at the merge goes first, unless an older place or new packet of its QP waits
+  // A head alone at the merge goes first, unless a held place of its QP is older
   lone_retx_first :
   assert property (@(posedge clk) disable iff (checks_off)
-      retx_live && !retx_held && !retx_behind_new && !rereq_live |-> order_rereq_retx_first);
+      retx_live && !retx_held && !rereq_live |-> order_rereq_retx_first);
 
   held_retx_waits :
   assert property (@(posedge clk) disable iff (checks_off) retx_held |-> !order_rereq_retx_first);
-
-  // A retransmission never passes a new packet of its QP that was made before it
-  behind_new_waits :
-  assert property (@(posedge clk) disable iff (checks_off)
-      retx_behind_new |-> !order_rereq_retx_first);
-
-  behind_new_seen :
-  cover property (@(posedge clk) disable iff (checks_off) retx_live && retx_behind_new);
 
   lone_range_first :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -84,7 +75,6 @@ bind gdr_sched_tx_order gdr_sched_tx_order_chk #(
     .new_valid              (new_valid),
     .retx_live              (retx_live),
     .retx_held              (retx_held),
-    .retx_behind_new        (retx_behind_new),
     .rereq_live             (rereq_live),
     .order_rereq_retx_first (order_rereq_retx_first),
     .order_rereq_range_first(order_rereq_range_first),

@@ -81,38 +81,30 @@ module gdr_sched_tx_order
   logic                       new_valid;
   tx_mark_t                   new_head;
   logic                       new_in_ready;
+  logic                       new_almost_full;
   logic     [NEW_COUNT_W-1:0] new_count;
-  logic                       retx_behind_new;
-  tx_mark_t                   retx_head;
   logic                       unused_bits;
 
-  gdr_sched_tx_marks #(
+  gdr_fifo #(
+      .T    (tx_mark_t),
       .DEPTH(NEW_DEPTH)
   ) u_new_marks (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (exec_order_new_valid),
-      .push_mark(local_mark),
-      .pop      (front_order_new_take),
-      .head_live(new_valid),
-      .head_mark(new_head),
-      .waiting  (retx_head),
-      .holds    (retx_behind_new)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (exec_order_new_valid),
+      .in_ready   (new_in_ready),
+      .in_data    (local_mark),
+      .out_valid  (new_valid),
+      .out_ready  (front_order_new_take),
+      .out_data   (new_head),
+      .count      (new_count),
+      .almost_full(new_almost_full)
   );
 
-  // Count the marks for the checker
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      new_count <= '0;
-    end else if (exec_order_new_valid != front_order_new_take) begin
-      new_count <= exec_order_new_valid ? new_count + 1'b1 : new_count - 1'b1;
-    end
-  end
-
-  assign new_in_ready = 32'(new_count) < 32'(NEW_DEPTH);
 
   // Retransmissions in the retransmission unit's job queue
   logic     retx_live;
+  tx_mark_t retx_head;
   logic     retx_holds;
 
   gdr_sched_tx_marks #(
@@ -167,14 +159,13 @@ module gdr_sched_tx_order
       .new_held    (new_held)
   );
 
-  // Take the older head into the WQE read. A retransmission waits behind a held place of its
-  // QP, and behind a new packet of its QP that is still on its way to the front, because the
-  // front lets re-read jobs pass a held new packet of another QP. The range queue never waits,
-  // because the ranges that free a place may queue behind a younger range of the QP.
+  // Take the older head into the WQE read. A retransmission behind a held place of its QP
+  // waits, and the range queue never does, because the ranges that free a place may queue
+  // behind a younger range of the QP.
   logic retx_older;
   logic retx_free;
 
-  assign retx_free = retx_live && !retx_held && !retx_behind_new;
+  assign retx_free = retx_live && !retx_held;
   assign retx_older = retx_free && (!rereq_live || order_before(retx_head.seq, rereq_head.seq));
   assign order_rereq_retx_first = retx_older;
   assign order_rereq_range_first = rereq_live && !retx_older;
@@ -206,7 +197,7 @@ module gdr_sched_tx_order
       read_head.seq, new_head.seq
   ));
 
-  assign unused_bits = ^{new_in_ready, new_count, read_head.qpn};
+  assign unused_bits = ^{new_in_ready, new_almost_full, new_count, read_head.qpn};
 
   // A new packet waits while an older retransmission, range or held place of its QP is on its
   // way

@@ -1628,15 +1628,6 @@ module tb_send_sched;
     end
   end
 
-  // Keep every confirm and watch the first descriptors of one QP
-  function automatic void watch_order(int q);
-    confirm_keep_all = 1;
-    order_qpn = qpn_of(q);
-    order_retx_at = 0;
-    order_new_at = 0;
-    order_watch = 1;
-  endfunction
-
   // Send a READ and a WRITE on a QP, then watch its first descriptor at each framer port
   task automatic read_and_write(int q, output packet_t read_packet, output int write_pick);
     post_rd(q, WQE_READ, 100);
@@ -1648,7 +1639,11 @@ module tb_send_sched;
       else write_pick = i;
     end
     check(read_packet.rd && (write_pick >= 0), "a READ and a WRITE sent on the QP");
-    watch_order(q);
+    confirm_keep_all = 1;
+    order_qpn = qpn_of(q);
+    order_retx_at = 0;
+    order_new_at = 0;
+    order_watch = 1;
   endtask
 
   // A retransmission queued before later packets of its QP leaves ahead of them, although
@@ -1659,7 +1654,11 @@ module tb_send_sched;
     $display("tb_send_sched: retransmission ahead of later packets of its QP");
     post(q, 1, 1'b0, -1, 0, 100);
     wait_idle(20_000);
-    watch_order(q);
+    confirm_keep_all = 1;
+    order_qpn = qpn_of(q);
+    order_retx_at = 0;
+    order_new_at = 0;
+    order_watch = 1;
     issue_retx(q, sent[q].size() - 1);
     repeat (2) @(posedge clk);
     post(q, 1, 1'b1, 16);
@@ -1755,55 +1754,6 @@ module tb_send_sched;
     order_watch = 0;
     confirm_keep_all = 0;
     check(order_retx_at != 0, "retransmission sent after its place was freed");
-  endtask
-
-  // Wait for a new packet of a QP to be numbered at the execute stage
-  task automatic wait_new_made(int q, string what);
-    int waited;
-    waited = 0;
-    while (!(u_dut.u_order.exec_order_new_valid &&
-             (u_dut.u_order.exec_order_new_qpn == qpn_of(q))) && (waited < 5000)) begin
-      @(posedge clk);
-      waited++;
-    end
-    check(waited < 5000, what);
-    @(posedge clk);
-  endtask
-
-  // A retransmission made after a new packet of its QP leaves behind it, although the new
-  // packet waits in the new-packet queue behind a held packet of another QP
-  task automatic case_place_other();
-    int holder;
-    int q;
-    logic [ORDER_SEQ_W-1:0] seq;
-
-    $display("tb_send_sched: retransmission behind a new packet of its QP held by another QP");
-    holder = 13;
-    q = 15;
-    post(q, 1, 1'b0, -1, 0, 100);
-    wait_idle(20_000);
-    watch_order(q);
-
-    // Hold the other QP's packet, then queue a new packet and a retransmission behind it
-    hold_place(holder, seq);
-    post(holder, 1, 1'b0, -1, 0, 100);
-    wait_new_made(holder, "new packet of the holding QP made");
-    post(q, 1, 1'b0, -1, 0, 100);
-    wait_new_made(q, "new packet of the watched QP made");
-    issue_retx(q, sent[q].size() - 1);
-    repeat (dma_latency + 400) @(posedge clk);
-    check(order_retx_at == 0, $sformatf(
-          "retransmission left at cycle %0d ahead of an older new packet of its QP",
-          order_retx_at));
-
-    // Free the place and let everything drain
-    free_place(seq);
-    wait_idle(20_000);
-    order_watch = 0;
-    confirm_keep_all = 0;
-    check((order_new_at != 0) && (order_retx_at > order_new_at), $sformatf(
-          "new packet at cycle %0d, later retransmission of its QP at cycle %0d", order_new_at,
-          order_retx_at));
   endtask
 
   // Reset the bench models and set up the QPs
@@ -2615,7 +2565,6 @@ module tb_send_sched;
     case_enable();
     case_order();
     case_place();
-    case_place_other();
 
     // Reset in mid-traffic, then a doorbell waiting in the first cycle after initialization
     $display("tb_send_sched: reset in mid-traffic");
