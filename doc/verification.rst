@@ -2488,7 +2488,7 @@ from the model.
        round may pass over PSNs that an ACK covered before their resends
        were chosen, and the transmit-order check fails it if it passes over
        any other
-     - Known issue
+     - Passes (seed 1, CI form)
    * - ``order_late_payload``
      - Three QPs (eight in the full form) post 32 WQEs each (64), WRITEs of
        one to three packets with READs and atomics between them, while
@@ -2520,7 +2520,7 @@ from the model.
        delivered. The peer refuses READs and atomics beyond eight ahead of
        ``epsn`` with selective NAKs. They name PSNs inside the round, so
        none of them may be sent alone
-     - Known issue
+     - Passes (seed 1, CI form)
    * - ``wire_order_random``
      - Four QPs (16 in the full form) post the same mix at once with a
        timeout of 80 ticks, 10% of requests and 3% of answers lost, and a

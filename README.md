@@ -17,12 +17,13 @@ receives, waits out receiver-not-ready NAKs, flushes both queues of a QP in
 error, and keeps a QP whose context fill fails refused and reported until
 software resets it. It meets the throughput and both latency targets at
 the top level, and met the selective-recovery targets on a sample of 235
-dropped frames on the RTL of commit 5646092. Fourteen two-engine tests
-fail in their CI form and three more only in their full forms. Five of them
+dropped frames on the RTL of commit 5646092. Twelve two-engine tests
+fail in their CI form and two more only in their full forms. Five of them
 see acknowledged packets sent again after ACKs were dropped in busy cache
-sets, the looped error-storm test sees the engine stop transmitting, and
-`access_nak_hole` and `access_xlate_hole` see a good WRITE fail when a
-later request of its QP fails its translation ahead of ePSN. Each is listed with its
+sets, the looped error-storm test and the full form of `set_confirm_storm`
+see the engine stop transmitting, and `access_nak_hole` and
+`access_xlate_hole` see a good WRITE fail when a later request of its QP
+fails its translation ahead of ePSN. Each is listed with its
 reason under "Known issues" below. The section "Not built
 in this version" of `doc/interface.rst` says what the engine does when
 asked for what is missing.
@@ -307,32 +308,20 @@ forms) on this version unless a line says otherwise.
   set to a waiting ACK first. Both tests still failed with it, and
   `retx_hole_many_qps` stopped for good in the same way (no frame after
   cycle 36,924), so it was taken out too.
-- NAK counts of one loss (`retx_wire_order`, `wire_order_goback`): with
-  one early PSN of a READ-and-atomic QP lost, the go-back round climbs in
-  PSN order, but the QP takes up to four NAKs where the tests allow one.
-  The READs and atomics beyond the eighth ahead of the responder's ePSN
-  are refused with selective NAKs (responder step 8), and NAK_RX counts
-  those beside the one sequence NAK, so the tests' counts are taken to be
-  too strict. The tests were not changed.
-- Resends that step back or repeat within a round (`read_error` full
-  form, `send_end_refused`): a requester QP with a bitmap resends a PSN at
-  most once per round for selective NAKs, and so does any QP for a PSN
-  less than 64 above its acknowledged PSN. `send_msg_end`, `read_slow_host`
-  and the CI form of `read_error` passed before the notes for QPs without
-  a bitmap were added, and none of the two-engine tests has been run on
-  the RTL with those notes. The full form of `read_error` still steps back
-  (QP 115 sends PSN 0x001017 again at cycle 31,295 after 0x00101B with no
-  event that starts a round there, on the RTL of commit f22138e with the
-  earlier transmit-order check), which was not traced. In
-  `send_end_refused` the requester is right and the transmit-order check
-  is wrong. The check keeps a go-back round open after it ends, so the
-  hole resent in the next round is taken as part of that go-back and its
-  round of holes stays waiting. The timeout's first resend then matches
-  that stale round, and the timeout's next unmarked PSN (10 above the
-  oldest outstanding one, with the PSNs between marked) is reported out of
-  order. The requester's round is the one of Timeouts, which sends every
-  PSN that is neither acknowledged nor marked. The check has not been
-  mended in this version.
+- Resends that step back within a round (`read_error` full form): a
+  requester QP with a bitmap resends a PSN at most once per round for
+  selective NAKs, and so does any QP for a PSN less than 64 above its
+  acknowledged PSN. The full form of `read_error` still steps back (QP 115
+  sends PSN 0x001017 again at cycle 31,295 after 0x00101B with no event
+  that starts a round there, on the RTL of commit f22138e), which was not
+  traced and not run again on this version.
+- Selective-recovery sample (`make recovery`): both runs on the RTL of
+  commit ede813b stopped after 65,536 placement tickets at the
+  responder, on a checker assertion (`ticket_table_fits`) that took the
+  ticket difference at the wrong width. The checker is mended, and the
+  `rsp_seq` unit bench now takes the tickets across their wrap, but the
+  sample was not run again, so the recovery figures are still those of
+  commit 5646092.
 - ACKs dropped in a busy set, looped back (`loopback_set_acks`): an engine
   looped back to itself with 12 QPs of one cache set sends PSNs again
   about 15,700 transmit-idle cycles after a cumulative ACK covered them
