@@ -373,7 +373,7 @@ time.
      - 80,749
      - 32
      - 700,000
-     - Passes
+     - Passes (seed 1, CI and full form)
    * - ``read_flush``
      - 116,335
      - 29
@@ -2528,7 +2528,7 @@ from the model.
        The traced QP may have no more rounds on the wire than NAK_RX plus
        TIMEOUTS rose, and no request may leave more than 64 transmit-idle
        cycles after an ACK covered it unless Rule RX-1 exempts it
-     - Passes (seed 1, CI form)
+     - Passes (seed 1, CI form); the full form fails (known issue)
    * - ``sched_set_stream_acks``
      - Eight QPs (12 in the full form) of cache set 0x4D stream 8 WRITEs
        of 4 KB each (32) at 4 KB MTU, with ``timeout_ticks`` 256 and
@@ -2615,7 +2615,7 @@ stops for 100 to 1,500 cycles at a time.
        sends no access NAK, and later ones are flushed. Every other WRITE must complete
        OK. QP_ERRORS of each engine must equal the failing QPs, STATUS
        must not report DMA_ERROR, and every pool must be full at the end
-     - Passes (seeds 1 to 3, CI form)
+     - Passes (seed 1, CI form); the full form fails (known issue)
    * - ``rnr_storm``
      - 32 QPs (96) with ``rnr_delay`` 64 ticks send two SENDs each to empty
        receive queues while engine 1's transmit port is slowed. Engine 1

@@ -18,7 +18,7 @@ error, and keeps a QP whose context fill fails refused and reported until
 software resets it. It meets the throughput and both latency targets at
 the top level, and met the selective-recovery targets on a sample of 235
 dropped frames on the RTL of commit 5646092. Twelve two-engine tests
-fail in their CI form and two more only in their full forms. Five of them
+fail in their CI form and three more only in their full forms. Five of them
 see acknowledged packets sent again after ACKs were dropped in busy cache
 sets, the looped error-storm test and the full form of `set_confirm_storm`
 see the engine stop transmitting, and `access_nak_hole` and
@@ -308,13 +308,11 @@ forms) on this version unless a line says otherwise.
   set to a waiting ACK first. Both tests still failed with it, and
   `retx_hole_many_qps` stopped for good in the same way (no frame after
   cycle 36,924), so it was taken out too.
-- Resends that step back within a round (`read_error` full form): a
-  requester QP with a bitmap resends a PSN at most once per round for
-  selective NAKs, and so does any QP for a PSN less than 64 above its
-  acknowledged PSN. The full form of `read_error` still steps back (QP 115
-  sends PSN 0x001017 again at cycle 31,295 after 0x00101B with no event
-  that starts a round there, on the RTL of commit f22138e), which was not
-  traced and not run again on this version.
+- Resends after an RNR NAK in a go-back (`wire_order_random` full form):
+  a QP that takes RNR NAKs while its go-back runs sends the round's PSNs
+  again after the RNR wait, and the transmit-order check reports them as
+  a step back with no event that starts a round. Whether the requester or
+  the check is wrong was not traced. The CI form passes.
 - Selective-recovery sample (`make recovery`): both runs on the RTL of
   commit ede813b stopped after 65,536 placement tickets at the
   responder, on a checker assertion (`ticket_table_fits`) that took the
@@ -373,7 +371,7 @@ forms) on this version unless a line says otherwise.
   Its frame waits behind 51 frames of 4 KB, 32 of them in the scheduler's
   new-job queue, which is reserved by job count and not by payload bytes.
 - Write errors not told to the requester (`write_error_reads`, and
-  `write_error_recv` in its full form): with
+  `write_error_recv` and `dma_error_storm` in their full forms): with
   READs and atomics of other QPs on the same responder and its transmit
   port slowed, some QPs whose WRITE met a DMA write error are in error
   only at the responder (engine 0 QP_ERRORS 6, 4 and 7 of 9 at seeds 1,
