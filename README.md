@@ -219,25 +219,26 @@ regress` runs it last. In simulation the RAM wrapper returns a poison word
 in every cycle but the one after a read, so a late use of read data fails
 on both builds.
 
-A fresh-clone run of `.ci/run` on the RTL and bench of commit 7e89f3d (this
-version's RTL; later commits change only documents and
-`dv/known_issues.txt`), on 5 of the 8 cores with an empty HOME, took
-3,305 s: make lint passed (41 s), make test ran 119 unit benches and
-two-engine tests (108 passed, 10 listed known issues failed, and
-`send_end_refused` failed under the tightened transmit-order check, which
-was listed after the run, so make test failed in that run, 2,212 s), make
-elab passed (26 s) and make mutants-ci passed (1,020 s: 45 of 49 rows
-killed, 2 proved equivalent, 2 survived as waived). `make regress
-TOP_BUILD_JOBS=3 JOBS=3` ran to the end and passed on commit f22138e, the
-RTL of this version before the read_req lookup order change, the last
-changes of the responder's refusal, the refusal, stop and wire order tests
-and the tightened transmit-order check: every unit bench and two-engine
-full form passed or failed as listed (101 passed, 9 listed known issues
-failed), with the throughput figures of the table below, the short
-recovery form at 24 dropped frames (retransmitted over dropped bytes
-1.000, goodput 0.9983), and `make test-macros` (77 passed, 8 listed known
-issues failed). `make regress` was not run again on this version's last
-RTL, because it takes longer than the time left before landing.
+A fresh-clone run of `.ci/run` on commit d7ce8b0 (this version's RTL and
+bench; later commits change only documents and the `dv/known_issues.txt`
+lines of full forms), with an empty HOME on a machine shared with other
+runs, took 3,123 s: make lint passed (43 s), make test passed (2,261 s,
+112 unit benches and two-engine tests passed and 12 listed known issues
+failed), make elab passed (27 s) and make mutants-ci passed (788 s: 45 of 49 rows
+killed, 2 proved equivalent, 2 survived as waived).
+`make regress TOP_BUILD_JOBS=3 JOBS=3` ran on commit 9fe6e7c, whose RTL
+also held a transmit-order change that was taken back afterwards. Its
+unit benches and full forms gave 104 passed, 7 failed and 13 listed known
+issues failed, with the throughput figures of the table below and the
+short recovery form at 24 dropped frames (retransmitted over dropped bytes
+1.000, goodput 0.9983). Of the seven, `error_assert_loopback`,
+`error_storm`, `parked_packets` and `retx_order_random` pass in their full
+form on this version's RTL in a development build (`TB_ONLY` with the
+requester, responder, error and wire order test files), `rsp_seq` failed
+on its ticket-wrap phase, which was mended and passes in both forms, and
+`wire_order_random` and `dma_error_storm` are listed. Its `make
+test-macros` part had not finished when this version was committed, so
+that part has no result here.
 The two-engine bench drives the
 host-driver ports from one process per channel group, which cut its build
 from about 1,660 s to 770 s on 3 jobs and made it simulate about six times
