@@ -121,14 +121,10 @@ module gdr_ctx_miss_chk
 
   // A ready-set turn issues without miss-entry room, so it must never open a miss entry
   logic b_turn;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the rereq flag is read
-  gdr_sched_pkg::send_aux_t b_send_aux;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign b_send_aux = gdr_sched_pkg::send_aux_t'(b_op.aux[$bits(gdr_sched_pkg::send_aux_t)-1:0]);
   assign b_turn = b_lookup.valid && (b_lookup.ctl.source == SRC_CLIENT) &&
       (b_lookup.ctl.action == ACT_LOOKUP) &&
-      ((b_op.kind == PB_RETX) || ((b_op.kind == PB_SEND) && !b_send_aux.rereq));
+      ((b_op.kind == PB_RETX) || gdr_sched_pkg::send_turn(b_op));
 
   b_turn_takes_no_entry :
   assert property (@(posedge clk) disable iff (checks_off) b_turn |-> !b_alloc);

@@ -460,13 +460,9 @@ module gdr_ctx_cache
   endfunction
 
   // Tell a ready-set turn from a missing range, which is a PB_SEND of a QP that may miss
-  /* verilator lint_off UNUSEDSIGNAL */  // only the kind and the rereq flag are read
   function automatic logic ready_set_turn(gdr_pb_op_t op);
-    gdr_sched_pkg::send_aux_t send_aux;
-    send_aux = gdr_sched_pkg::send_aux_t'(op.aux[$bits(gdr_sched_pkg::send_aux_t)-1:0]);
-    return (op.kind == PB_RETX) || ((op.kind == PB_SEND) && !send_aux.rereq);
+    return (op.kind == PB_RETX) || gdr_sched_pkg::send_turn(op);
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int i = 0; i < PB_CLIENTS; i++) begin

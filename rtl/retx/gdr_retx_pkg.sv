@@ -31,7 +31,7 @@ package gdr_retx_pkg;
   // Selective resends noted in the context line, by PSN[5:0], within this many PSNs of
   // acked_psn
   localparam int unsigned NOTES = 64;
-  localparam int unsigned NOTES_W = 6;
+  localparam int unsigned NOTES_W = $clog2(NOTES);
 
   // Ticks a timer entry of a failed line waits on the wheel before its next expiry
   localparam int unsigned FAILED_TIMER_TICKS = 256;

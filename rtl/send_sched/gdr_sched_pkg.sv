@@ -46,6 +46,15 @@ package gdr_sched_pkg;
     logic [MLEN_W-1:0]   len;
   } send_aux_t;
 
+  // Tell a send turn from a missing range, which is a PB_SEND as well
+  /* verilator lint_off UNUSEDSIGNAL */  // only the kind and the rereq flag are read
+  function automatic logic send_turn(gdr_pb_op_t op);
+    send_aux_t send_aux;
+    send_aux = send_aux_t'(op.aux[$bits(send_aux_t)-1:0]);
+    return (op.kind == PB_SEND) && !send_aux.rereq;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Aux of PB_SQ_DB
   typedef struct packed {
     logic [27:0]          rsvd;

@@ -191,9 +191,6 @@ module gdr_send_sched
   gdr_err_event_t                    exec_err;
   logic                              table_exec_full;
   logic                              exec_err_full;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the rereq flag is read
-  send_aux_t                         exec_send_aux;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                              exec_send_seen;
   logic            [NEW_COUNT_W-1:0] front_new_count;
   logic            [NEW_COUNT_W-1:0] new_job_held;
@@ -342,9 +339,7 @@ module gdr_send_sched
   assign sched_ctx_exec_ready = init_done && !table_exec_full && !exec_err_full;
 
   // Count the sends that reach the execute stage and the jobs on their way to the queue
-  assign exec_send_aux = send_aux_t'(ctx_exec_b.op.aux);
-  assign exec_send_seen = ctx_exec_b_valid && (ctx_exec_b.op.kind == PB_SEND) &&
-      !exec_send_aux.rereq;
+  assign exec_send_seen = ctx_exec_b_valid && send_turn(ctx_exec_b.op);
   assign new_job_held = front_new_count + NEW_COUNT_W'(exec_job_valid) +
       NEW_COUNT_W'(buf_tx_job_valid);
 
