@@ -61,6 +61,11 @@ RECOVERY_JOBS ?= 2
 recovery:
 	python3 dv/scripts/recovery.py --seeds $(SEEDS) --jobs $(RECOVERY_JOBS)
 
-.PHONY: synth
+.PHONY: synth pnr
 synth:
 	syn/synth.sh $(SYN_TOP)
+
+# Lay out every unit of syn/units.txt (or the units PNR_UNITS names), PNR_JOBS at a time
+PNR_UNITS ?=
+pnr:
+	syn/pnr.sh $(PNR_UNITS)

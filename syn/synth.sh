@@ -6,8 +6,11 @@ top=${1:-gdr_engine}
 repo=$(cd "$(dirname "$0")/.." && pwd)
 work=$repo/build/syn/$top
 log=$work/synth.log
+# Give a unit the parameters the engine gives it
+params=$(awk -v unit="$top" '$1 == unit { $1 = ""; sub(/^ /, ""); print }' \
+  <(grep -v '^\s*#' "$repo/syn/units.txt"))
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk"
-  SYN_TOP="$top" WORK_HOME="$work" NUM_CORES="${SYN_CORES:-2}")
+  SYN_TOP="$top" WORK_HOME="$work" NUM_CORES="${SYN_CORES:-2}" VERILOG_TOP_PARAMS="$params")
 
 mkdir -p "$work"
 : >"$log"
