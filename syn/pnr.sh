@@ -30,10 +30,25 @@ lay_out() {
   work=$repo/build/pnr/$unit
   log=$work/pnr.log
   check=$work/check.txt
+  # Start from an empty folder, unless PNR_KEEP=1 keeps earlier results
+  if [ "${PNR_KEEP:-0}" != 1 ]; then
+    rm -rf "$work"
+  fi
   mkdir -p "$work"
   : >"$log"
+
+  # Split flow settings (NAME=value) from parameters
+  local settings=() top_params=() word
+  for word in $params; do
+    if [[ $word == *=* ]]; then
+      settings+=("$word")
+    else
+      top_params+=("$word")
+    fi
+  done
   local flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk"
-    SYN_TOP="$unit" WORK_HOME="$work" NUM_CORES="$cores" VERILOG_TOP_PARAMS="$params")
+    SYN_TOP="$unit" WORK_HOME="$work" NUM_CORES="$cores" VERILOG_TOP_PARAMS="${top_params[*]}"
+    "${settings[@]}")
 
   # Run the flow from synthesis to the final layout
   echo "pnr: $unit: laying out on $cores cores into ${work#"$repo"/}"

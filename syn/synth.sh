@@ -7,7 +7,7 @@ repo=$(cd "$(dirname "$0")/.." && pwd)
 work=$repo/build/syn/$top
 log=$work/synth.log
 # Give a unit the parameters the engine gives it
-params=$(awk -v unit="$top" '$1 == unit { $1 = ""; sub(/^ /, ""); print }' \
+params=$(awk -v unit="$top" '$1 == unit { for (i = 2; i <= NF; i++) if ($i !~ /=/) printf "%s ", $i }' \
   <(grep -v '^\s*#' "$repo/syn/units.txt"))
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk"
   SYN_TOP="$top" WORK_HOME="$work" NUM_CORES="${SYN_CORES:-2}" VERILOG_TOP_PARAMS="$params")
