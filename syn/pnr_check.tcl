@@ -65,7 +65,7 @@ foreach scene {WC BC} {
     set slack [sta::worst_slack_scene [sta::find_scene $scene] $mode]
     summary "$kind slack $scene" [format "%.1f" [sta::time_sta_ui $slack]]
     set paths [find_timing_paths -path_delay $mode -scenes $scene -group_path_count 1]
-    if { [llength $paths] == 1 } {
+    if { [llength $paths] >= 1 } {
       set path [lindex $paths 0]
       summary "$kind path $scene" "[get_full_name [get_property $path startpoint]] ->\
         [get_full_name [get_property $path endpoint]]"
