@@ -10,6 +10,11 @@ proc summary { name value } {
   puts [format "pnr: %-22s %s" $name $value]
 }
 
+# Order path ends by slack
+proc compare_slack { a b } {
+  return [expr {[get_property $a slack] < [get_property $b slack] ? -1 : 1}]
+}
+
 # Count cells and macros
 set block [ord::get_db_block]
 set cell_count 0
@@ -66,7 +71,7 @@ foreach scene {WC BC} {
     summary "$kind slack $scene" [format "%.1f" [sta::time_sta_ui $slack]]
     set paths [find_timing_paths -path_delay $mode -scenes $scene -group_path_count 1]
     if { [llength $paths] >= 1 } {
-      set path [lindex $paths 0]
+      set path [lindex [lsort -command compare_slack $paths] 0]
       summary "$kind path $scene" "[get_full_name [get_property $path startpoint]] ->\
         [get_full_name [get_property $path endpoint]]"
     }
