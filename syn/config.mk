@@ -34,6 +34,11 @@ export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Timing repair
+export PNR_MAX_BUFFER_PERCENT ?= 60
+export PRE_CTS_TCL = $(REPO_DIR)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(REPO_DIR)/syn/repair.tcl
+
 # Floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55

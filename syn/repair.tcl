@@ -1,0 +1,13 @@
+# Timing repair limits
+
+# Let timing repair add buffers up to PNR_MAX_BUFFER_PERCENT of the cells. The
+# flow's default of 20 stops the hold repair of units whose inputs feed flops
+# directly: every such input arrives 20 ps after the ideal clock edge, while
+# the capturing flop's clock comes after the clock tree, so each of those
+# paths needs about 150 ps of buffers at the fast corner.
+if { [info procs repair_timing_helper_base] == "" } {
+  rename repair_timing_helper repair_timing_helper_base
+}
+proc repair_timing_helper { args } {
+  repair_timing_helper_base {*}$args -max_buffer_percent $::env(PNR_MAX_BUFFER_PERCENT)
+}
