@@ -399,7 +399,11 @@ module tb_top;
   `include "tb_tests_read.svh"
   `include "tb_tests_send.svh"
   `include "tb_tests_sack.svh"
+  // The receive stall probe reads signals inside the units, which a build with unit netlists
+  // (TB_NETLIST) does not have
+`ifndef TB_NETLIST
   `include "tb_rx_probe.svh"
+`endif
   // A development build given +define+TB_ONLY leaves out every other test file but those it
   // names with +define+TB_WITH_<FILE>, and builds in less time; make test compiles them all
 `ifndef TB_ONLY
