@@ -61,7 +61,7 @@ RECOVERY_JOBS ?= 2
 recovery:
 	python3 dv/scripts/recovery.py --seeds $(SEEDS) --jobs $(RECOVERY_JOBS)
 
-.PHONY: synth pnr
+.PHONY: synth pnr gate-top
 synth:
 	syn/synth.sh $(SYN_TOP)
 
@@ -69,3 +69,10 @@ synth:
 PNR_UNITS ?=
 pnr:
 	syn/pnr.sh $(PNR_UNITS)
+
+# One two-engine test (GATE_TEST) with the netlists GATE_NETLISTS in place of their units' RTL,
+# by default every final layout of make pnr
+GATE_NETLISTS ?= $(wildcard build/pnr/*/results/asap7/*/base/6_final.v)
+GATE_TEST ?= latency
+gate-top:
+	python3 syn/gate_top.py --bench $(GATE_TEST) --build-jobs $(TOP_BUILD_JOBS) $(GATE_NETLISTS)

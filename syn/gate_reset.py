@@ -7,10 +7,10 @@ that each control output is 0 or 1 in each of the {check} cycles that
 follow. A control output is an output of one bit, or a wider output whose
 last name word (after the last underscore) is one of:
 {words}.
-Wider outputs named *_req carry a request's fields beside their own *_valid,
-so they are data. The clock is clk and the reset rst_n. Icarus reads the
-netlist with the ASAP7 RVT cell models of the platform and the macro models
-of dv/models.
+Wider outputs named *_req or *_grant carry the fields of a request or a
+grant beside their own *_valid, so they are data. The clock is clk and the
+reset rst_n. Icarus reads the netlist with the ASAP7 RVT cell models of the
+platform and the macro models of dv/models.
 """
 
 import argparse
@@ -25,8 +25,8 @@ REPO = pathlib.Path(__file__).resolve().parent.parent
 MODELS = REPO / "dv" / "models"
 RESET_CYCLES = 16
 CHECK_CYCLES = 1000
-CONTROL_WORDS = ("valid", "ready", "en", "enable", "busy", "irq", "ack", "grant", "done",
-                 "full", "empty", "stall", "hold")
+CONTROL_WORDS = ("valid", "ready", "en", "enable", "busy", "irq", "ack", "done", "full",
+                 "empty", "stall", "hold")
 IDENT = r"[A-Za-z_][A-Za-z0-9_$]*"
 PORT = re.compile(rf"^\s*(input|output|inout)\s*(?:\[(\d+):(\d+)\])?\s*({IDENT})\s*;\s*$")
 INSTANCE = re.compile(rf"^\s*({IDENT}|\\\S+)\s+({IDENT}|\\\S+)\s*\(")
