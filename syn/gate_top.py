@@ -42,6 +42,12 @@ def fail(text):
     sys.exit(1)
 
 
+def write(path, text):
+    """Write a file only when its text changes, so Verilator can skip an up-to-date build."""
+    if not path.exists() or path.read_text() != text:
+        path.write_text(text)
+
+
 def progress(text):
     print(f"gate top: {text}", flush=True)
 
@@ -117,16 +123,16 @@ def rename(text, unit, out):
             names[name] = f"\\gate_{unit}__{name[1:]}"
         else:
             names[name] = f"gate_{unit}__{name}"
-    used = set()
-    with open(out, "w") as file:
-        for line in text.splitlines(keepends=True):
-            found = NAME.match(line)
-            if found and found.group(2) in names:
-                line = found.group(1) + names[found.group(2)] + line[found.end():]
-            elif found and not found.group(1).strip() and found.group(2) not in KEYWORDS and \
-                    re.match(r"\s*(\\\S+|[A-Za-z_][\w$]*)\s*\(", line[found.end():]):
-                used.add(found.group(2))
-            file.write(line)
+    used, lines = set(), []
+    for line in text.splitlines(keepends=True):
+        found = NAME.match(line)
+        if found and found.group(2) in names:
+            line = found.group(1) + names[found.group(2)] + line[found.end():]
+        elif found and not found.group(1).strip() and found.group(2) not in KEYWORDS and \
+                re.match(r"\s*(\\\S+|[A-Za-z_][\w$]*)\s*\(", line[found.end():]):
+            used.add(found.group(2))
+        lines.append(line)
+    write(out, "".join(lines))
     return used - defined
 
 
@@ -164,7 +170,7 @@ def wrapper(unit, header, rtl_ports, gate_ports, out):
                   f'netlist", {total});',
                   "  end"]
     lines += ["", "endmodule", ""]
-    out.write_text("\n".join(lines))
+    write(out, "\n".join(lines))
 
 
 def parse_netlists(values):
@@ -250,7 +256,11 @@ def main():
     options += [f"+define+{guard}" for guard in sorted(guards)]
     options += [str(path) for path in files + models + generated]
     options += ["-Wno-TIMESCALEMOD", "-Wno-SPECIFYIGN", "--timescale", "1ns/1ps"]
-    (work / "files.f").write_text("\n".join(options) + "\n")
+
+    # Compile the model at -O0, because the -O1 compile of the part that holds a netlist takes
+    # about three times as long as the Verilator front end and needs 3 GB
+    options += ["-MAKEFLAGS", "OPT_FAST=-O0"]
+    write(work / "files.f", "\n".join(options) + "\n")
 
     # Build the model
     top = "tb_top" if tops else f"tb_{args.bench}"
