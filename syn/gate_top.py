@@ -255,7 +255,8 @@ def main():
         options += ["+define+TB_ONLY", "+define+TB_NETLIST"]
     options += [f"+define+{guard}" for guard in sorted(guards)]
     options += [str(path) for path in files + models + generated]
-    options += ["-Wno-TIMESCALEMOD", "-Wno-SPECIFYIGN", "--timescale", "1ns/1ps"]
+    options += ["-Wno-TIMESCALEMOD", "-Wno-SPECIFYIGN", "-Werror-USERERROR", "--timescale",
+                "1ns/1ps"]
 
     # Compile the model at -O0, because the -O1 compile of the part that holds a netlist takes
     # about three times as long as the Verilator front end and needs 3 GB
