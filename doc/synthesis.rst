@@ -149,6 +149,177 @@ tree, and the layout flow times recovery and removal again from the same
 constraints. Hold is not reported after synthesis, because the clock is
 still ideal.
 
+Gate-level checks
+=================
+
+Two simulations run the netlists that the layout flow writes. The reset
+check runs on every unit after its layout, and the top-level check runs one
+two-engine test with the netlists of the laid-out units in place of their
+RTL.
+
+Reset from X
+------------
+
+``make pnr`` calls ``syn/gate_reset.py`` for each unit once its layout is
+checked, on the unit's ``6_final.v``, and fails the unit when it fails. The
+script reads the ports of the netlist's top module and writes a testbench
+that Icarus (``iverilog -g2012``) compiles with the ASAP7 RVT cell models of
+the platform (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read where
+they lie) and the macro models of ``dv/models``. Because the cell models
+build their flops from UDP tables and the macro models hold their words in
+plain arrays, every flop and every RAM word starts at X.
+
+The testbench holds ``rst_n`` low for 16 cycles with every other input at
+0, releases it at a falling edge of ``clk`` and keeps every input at 0
+afterwards. It samples each control output at every falling edge of the
+1,000 cycles that follow, and the check fails when a sample is X or Z.
+
+A control output is one of these:
+
+- an output of one bit,
+- a wider output whose last name word (after the last underscore) is
+  ``valid``, ``ready``, ``en``, ``enable``, ``busy``, ``irq``, ``ack``,
+  ``grant``, ``done``, ``full``, ``empty``, ``stall`` or ``hold``, such as
+  the nine-bit ``dma_client_rd_data_valid`` of ``gdr_dma``.
+
+Wider outputs named ``*_req`` are data, because in this engine they carry a
+request's fields beside their own ``*_valid``.
+
+You run the check on one netlist with::
+
+    python3 syn/gate_reset.py --unit gdr_doorbell \
+      --netlist build/pnr/gdr_doorbell/results/asap7/gdr_doorbell/base/6_final.v \
+      --work build/pnr/gdr_doorbell/gate
+
+The work folder receives the testbench (``gate_reset_tb.v``),
+``compile.log`` and ``sim.log``. The last line printed is the result, either
+``reset from X: N control outputs known after 1000 cycles`` or the control
+outputs that were X with the first cycle of each. The exit status is 0 only
+on a pass. A missing tool, netlist, ``FLOW_HOME`` or macro model, a port
+declaration that the script cannot parse, and a unit without ``clk``,
+``rst_n`` or a control output are failures.
+
+Netlists in the two-engine bench
+--------------------------------
+
+``syn/gate_top.py`` builds the two-engine bench with the netlists it is
+given in place of their units' RTL and runs one test in its CI form. The
+default test is ``latency``, because it sends a WRITE from one engine and
+its ACK from the other and checks both latency targets exactly, which a
+netlist must meet cycle for cycle. You run it on every final layout of
+``make pnr`` with::
+
+    make gate-top
+
+or on the netlists you name::
+
+    make gate-top GATE_NETLISTS="build/pnr/gdr_ack_gen/results/asap7/gdr_ack_gen/base/6_final.v"
+
+``GATE_TEST`` names another two-engine test, and ``--bench`` of the script
+also takes a unit bench of ``dv/unit``. A netlist is named by its layout
+folder (``<unit>/base/<file>.v``) or given as ``<unit>=<path>``. The build
+goes to ``build/gate_top/<test>/``, and the last line printed is the result.
+The target fails when the build or the test fails.
+
+The netlist keeps the unit's port names, but every struct port is a flat
+vector and every unpacked array port is one vector with element 0 in its
+top bits. The script therefore renames the netlist's top module to
+``<unit>_netlist`` and gives every other module of it the prefix
+``gate_<unit>__``, so that the netlists of several units never share a
+module name. It then writes a wrapper named ``<unit>`` with the header of
+the unit's RTL, which packs the unpacked arrays, connects the rest by name
+and stops the elaboration when a port has a different width in the netlist.
+The unit's RTL file and its bound checker are left out of the build.
+
+Verilator reads the combinational RVT cell models of the platform, its
+``dff.v``, and ``syn/gate_flops.v`` for the two flops that the netlists
+use, because the sequential models of the platform are UDP tables. The UDP
+tables inside the combinational files are skipped by defining their guard
+macros. The bench is built with ``TB_ONLY``, so only the always-built test
+files are compiled, and with ``TB_NETLIST``, which leaves out the receive
+stall probe because it reads signals inside the units. The model is
+compiled at ``-O0``, because the ``-O1`` compile of the part that holds a
+netlist was about three times as long as the Verilator front end. Verilator
+has no X, so the reset check above covers the state after reset.
+
+A netlist holds the parameter values that ``syn/units.txt`` gives its unit,
+which are the engine's. A unit bench that sets other values cannot use it.
+The width check stops such a build when the values change a port width, as
+with the ``INIT_SOURCES`` of 1 that the ``gdr_regs`` bench gives against
+the 7 of the netlist.
+
+Results of the gate-level checks
+--------------------------------
+
+The figures below were measured on the synthesis netlists
+(``1_2_yosys.v``) of the layout runs on the RTL of commit 8226617, because
+no final layout of these units had finished. The reset check was also run
+on the final layout of ``gdr_reset_sync``.
+
+.. list-table:: Reset from X on the synthesis netlists
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Unit
+     - Control outputs
+     - Result
+   * - ``gdr_ack_gen``
+     - 7
+     - Known
+   * - ``gdr_completion``
+     - 15
+     - Known
+   * - ``gdr_dma``
+     - 11
+     - ``dma_axi_wlast`` X in every cycle
+   * - ``gdr_doorbell``
+     - 9
+     - Known
+   * - ``gdr_mem_protect``
+     - 7
+     - Known
+   * - ``gdr_pkt_buffer``
+     - 3
+     - Known
+   * - ``gdr_placement``
+     - 12
+     - Known
+   * - ``gdr_rate_limiter``
+     - 1
+     - Known
+   * - ``gdr_rdat_txbuf_share``
+     - 1
+     - Known
+   * - ``gdr_read_atomic``
+     - 13
+     - Known
+   * - ``gdr_read_req``
+     - 16
+     - ``rdreq_sched_check_have`` X in every cycle
+   * - ``gdr_recv_queue``
+     - 4
+     - Known
+   * - ``gdr_regs``
+     - 15
+     - Known
+   * - ``gdr_reset_sync`` (final layout)
+     - 1
+     - Known
+   * - ``gdr_rx_parser``
+     - 6
+     - Known
+   * - ``gdr_timer_wheel``
+     - 5
+     - Known
+   * - ``gdr_tx_framer``
+     - 11
+     - ``tx_axis_tlast`` X in every cycle
+
+The three outputs that stay X are driven from flops or RAM read data
+without reset, and each unit will fail ``make pnr`` until its RTL resets
+or qualifies that output. A check took from 1 s to 193 s
+(``gdr_read_req``) and at most 1.9 GB (``gdr_read_atomic``).
+
 Results
 =======
 
