@@ -320,6 +320,21 @@ without reset, and each unit will fail ``make pnr`` until its RTL resets
 or qualifies that output. A check took from 1 s to 193 s
 (``gdr_read_req``) and at most 1.9 GB (``gdr_read_atomic``).
 
+``latency`` passed on the two-engine bench with the netlist of
+``gdr_ack_gen``, with all eight samples at 26 cycles of inline send latency
+and 32 cycles of receive latency, and its frame check passed. That build was
+compiled at ``-O1`` with 2 jobs on the shared machine and took 2,524 s (622
+s in the Verilator front end and 1,886 s of C++), with a peak of 3.1 GB in
+one compiler process. The test ran in 17 s. A lint run of the same bench with
+the synthesis netlists of 14 units reached 5.6 GB in Verilator before the
+kernel stopped it for want of memory, so on a shared machine
+``GATE_NETLISTS`` should name a few units at a time.
+
+The unit benches of ``gdr_ack_gen``, ``gdr_completion``, ``gdr_dma`` and
+``gdr_timer_wheel`` passed with their netlists, the ``gdr_dma`` bench
+through all four unpacked array ports. Each built in 1 to 4 minutes with at
+most 0.8 GB.
+
 Results
 =======
 
