@@ -35,7 +35,7 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # Timing repair
-export PNR_MAX_BUFFER_PERCENT ?= 60
+export PNR_MAX_BUFFER_PERCENT ?= 100
 export PRE_CTS_TCL = $(REPO_DIR)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(REPO_DIR)/syn/repair.tcl
 

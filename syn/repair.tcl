@@ -1,6 +1,6 @@
 # Timing repair limits
 
-# Let timing repair add buffers up to PNR_MAX_BUFFER_PERCENT of the cells. The
+# Let timing repair add as many buffers as the unit has cells (PNR_MAX_BUFFER_PERCENT). The
 # flow's default of 20 stops the hold repair of units whose inputs feed flops
 # directly: every such input arrives 20 ps after the ideal clock edge, while
 # the capturing flop's clock comes after the clock tree, so each of those
