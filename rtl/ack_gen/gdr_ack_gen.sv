@@ -43,16 +43,17 @@ module gdr_ack_gen
 
   gdr_ack_req_t request;
   logic         request_take;
-  logic         desc_load;
+  logic         desc_in_valid;
+  logic         desc_in_ready;
   logic         timer_push;
 
   assign request = rspseq_ackgen_req;
 
-  // Immediate requests need the descriptor register, timer arms never wait
-  // because the tracker holds one credit per free timer entry
-  assign desc_load = !ackgen_framer_desc_valid || ackgen_framer_desc_ready;
-  assign rspseq_ackgen_req_ready = request.now ? desc_load : 1'b1;
+  // Take every request while the descriptor buffer has room. Timer arms
+  // could always go, but the ready must not depend on the request itself.
+  assign rspseq_ackgen_req_ready = desc_in_ready;
   assign request_take = rspseq_ackgen_req_valid && rspseq_ackgen_req_ready;
+  assign desc_in_valid = rspseq_ackgen_req_valid && request.now;
   assign timer_push = request_take && !request.now;
 
   // Build the descriptor
@@ -75,18 +76,19 @@ module gdr_ack_gen
     end
   end
 
-  // Descriptor register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ackgen_framer_desc_valid <= 1'b0;
-    end else if (desc_load) begin
-      ackgen_framer_desc_valid <= rspseq_ackgen_req_valid && request.now;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (desc_load && rspseq_ackgen_req_valid && request.now) ackgen_framer_desc <= desc;
-  end
+  // Descriptor register with a skid entry behind it
+  gdr_skid #(
+      .T(gdr_tx_desc_t)
+  ) u_desc_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (desc_in_valid),
+      .in_ready (desc_in_ready),
+      .in_data  (desc),
+      .out_valid(ackgen_framer_desc_valid),
+      .out_ready(ackgen_framer_desc_ready),
+      .out_data (ackgen_framer_desc)
+  );
 
   // Coalescing timers in arming order
   timer_entry_t                     timer_in;
