@@ -49,6 +49,10 @@ module gdr_doorbell_chk
   assert property (@(posedge clk) disable iff (checks_off)
       !init_done |-> !db_axi_awready && !db_axi_wready && !db_axi_arready);
 
+  // The sweep ends once, so the registered copy of init_done never lags a fall
+  init_stays_done :
+  assert property (@(posedge clk) disable iff (checks_off) init_done |=> init_done);
+
   // Responses hold until taken
   b_held :
   assert property (@(posedge clk) disable iff (checks_off)

@@ -140,6 +140,7 @@ module gdr_doorbell
   logic                        ar_take;
   logic                        r_take;
 
+  logic                        ports_open;
   logic                        unused_inputs;
 
   assign unused_inputs = ^{db_axi_awsize, db_axi_wstrb, db_axi_wlast, db_axi_araddr, db_axi_arsize,
@@ -160,13 +161,23 @@ module gdr_doorbell
     endcase
   end
 
+  // Open the ports one cycle after the initialization sweep ends, so no
+  // ready depends on an input
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ports_open <= 1'b0;
+    end else begin
+      ports_open <= init_done;
+    end
+  end
+
   assign aw_take = db_axi_awvalid && db_axi_awready;
   assign w_take = db_axi_wvalid && db_axi_wready;
   assign w_last_take = w_take && (burst_left == '0);
 
   // Write burst state, one burst open at a time
-  assign db_axi_awready = init_done && !active && (bursts_open != (BURST_W + 1)'(BURSTS));
-  assign db_axi_wready = init_done && active && out_in_ready[target];
+  assign db_axi_awready = ports_open && !active && (bursts_open != (BURST_W + 1)'(BURSTS));
+  assign db_axi_wready = ports_open && active && out_in_ready[target];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,7 +223,7 @@ module gdr_doorbell
 
   always_comb begin
     for (int i = 0; i < OUTS; i++) begin
-      out_in_valid[i] = db_axi_wvalid && init_done && active && (target == out_e'(i));
+      out_in_valid[i] = db_axi_wvalid && ports_open && active && (target == out_e'(i));
     end
   end
 
@@ -302,7 +313,7 @@ module gdr_doorbell
   // Reads return zeros
   assign ar_take = db_axi_arvalid && db_axi_arready;
   assign r_take = db_axi_rvalid && db_axi_rready;
-  assign db_axi_arready = init_done && !rd_active;
+  assign db_axi_arready = ports_open && !rd_active;
   assign db_axi_rvalid = rd_active;
   assign db_axi_rdata = '0;
   assign db_axi_rresp = AXI_OKAY;
