@@ -45,11 +45,13 @@ module gdr_dma_chk
     input logic                dma_axi_rlast,
     input logic                dma_axi_bready,
 
-    input logic [6:0] rd_outstanding,
-    input logic [5:0] wr_outstanding,
-    input logic       w_take,
-    input logic       w_last,
-    input logic [3:0] w_client
+    input logic [            6:0] rd_outstanding,
+    input logic [            5:0] wr_outstanding,
+    input logic [DMA_CLIENTS-1:0] rd_grant,
+    input logic [DMA_CLIENTS-1:0] wr_grant,
+    input logic                   w_take,
+    input logic                   w_last,
+    input logic [            3:0] w_client
 );
 
   localparam int unsigned MAX_READS = 64;
@@ -138,10 +140,10 @@ module gdr_dma_chk
 
   // One grant a cycle on each channel
   rd_grant_onehot :
-  assert property (@(posedge clk) disable iff (checks_off) $onehot0(client_dma_rd_req_ready));
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(rd_grant));
 
   wr_grant_onehot :
-  assert property (@(posedge clk) disable iff (checks_off) $onehot0(client_dma_wr_req_ready));
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(wr_grant));
 
   wr_data_onehot :
   assert property (@(posedge clk) disable iff (checks_off) $onehot0(client_dma_wr_data_ready));
@@ -291,6 +293,8 @@ bind gdr_dma gdr_dma_chk u_gdr_dma_chk (
     .dma_axi_bready          (dma_axi_bready),
     .rd_outstanding          (rd_outstanding),
     .wr_outstanding          (wr_outstanding),
+    .rd_grant                (rd_grant),
+    .wr_grant                (wr_grant),
     .w_take                  (w_take),
     .w_last                  (w_last),
     .w_client                (worder_head.client)

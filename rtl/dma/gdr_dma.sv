@@ -92,13 +92,14 @@ module gdr_dma
   // ---------------------------------------------------------------------
 
   logic [READ_COUNT_W-1:0] rd_outstanding;
+  logic [DMA_CLIENTS-1:0] rd_grant;
   logic ar_accept;
   logic [CLIENT_W-1:0] ar_client;
   logic [BURST_W-1:0] ar_len;
   logic unused_ar;
 
-  // Reads need no order beyond their ID; the burst count serves the checker
-  assign unused_ar = ^{ar_accept, ar_client, ar_len, rd_outstanding};
+  // Reads need no order beyond their ID; the burst count and grant serve the checker
+  assign unused_ar = ^{ar_accept, ar_client, ar_len, rd_outstanding, rd_grant};
 
   gdr_dma_addr #(
       .MAX_BURSTS(MAX_READS)
@@ -114,6 +115,7 @@ module gdr_dma
       .accept_len   (ar_len),
       .done         (dma_axi_rvalid && dma_axi_rlast),
       .outstanding  (rd_outstanding),
+      .grant        (rd_grant),
       .axi_valid    (dma_axi_arvalid),
       .axi_ready    (dma_axi_arready),
       .axi_id       (dma_axi_arid),
@@ -192,12 +194,13 @@ module gdr_dma
   // ---------------------------------------------------------------------
 
   logic [WRITE_COUNT_W-1:0] wr_outstanding;
+  logic [DMA_CLIENTS-1:0] wr_grant;
   logic unused_aw;
   logic aw_accept;
   logic worder_in_ready;
   worder_t worder_next;
 
-  assign unused_aw = ^wr_outstanding;
+  assign unused_aw = ^{wr_outstanding, wr_grant};
 
   // A burst also needs a place in the write-data order
   gdr_dma_addr #(
@@ -214,6 +217,7 @@ module gdr_dma
       .accept_len   (worder_next.len),
       .done         (dma_axi_bvalid),
       .outstanding  (wr_outstanding),
+      .grant        (wr_grant),
       .axi_valid    (dma_axi_awvalid),
       .axi_ready    (dma_axi_awready),
       .axi_id       (dma_axi_awid),

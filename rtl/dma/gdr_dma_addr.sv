@@ -17,12 +17,13 @@ module gdr_dma_addr
     input  gdr_dma_req_t                   client_req  [DMA_CLIENTS],
 
     // Extra room needed by the caller, the granted burst, and its end
-    input  logic                open,
-    output logic                accept,
-    output logic [CLIENT_W-1:0] accept_client,
-    output logic [ BURST_W-1:0] accept_len,
-    input  logic                done,
-    output logic [ COUNT_W-1:0] outstanding,
+    input  logic                   open,
+    output logic                   accept,
+    output logic [   CLIENT_W-1:0] accept_client,
+    output logic [    BURST_W-1:0] accept_len,
+    input  logic                   done,
+    output logic [    COUNT_W-1:0] outstanding,
+    output logic [DMA_CLIENTS-1:0] grant,
 
     // AXI4 address channel
     output logic                axi_valid,
@@ -44,14 +45,46 @@ module gdr_dma_addr
     logic [BURST_W-1:0]  len;
   } address_t;
 
-  logic in_ready;
-  logic [DMA_CLIENTS-1:0] request;
-  logic grant_valid;
-  address_t next;
-  address_t out;
+  typedef struct packed {
+    logic [ADDR_W-BEAT_SHIFT-1:0] beat_addr;
+    logic [BURST_W-1:0]           len;
+  } burst_t;
+
+  logic                       in_ready;
+  logic     [DMA_CLIENTS-1:0] held_valid;
+  logic     [DMA_CLIENTS-1:0] held_take;
+  burst_t                     held        [DMA_CLIENTS];
+  logic     [DMA_CLIENTS-1:0] request;
+  logic                       grant_valid;
+  address_t                   next;
+  address_t                   out;
+
+  // Hold each client's request in a skid buffer, so its ready is a register
+  // and the grant never reaches a client port. Beats minus one of a request
+  // inside 4 KB are counted on the way in.
+  for (genvar c = 0; c < DMA_CLIENTS; c++) begin : g_client
+    burst_t shaped;
+
+    assign shaped.beat_addr = client_req[c].addr[ADDR_W-1:BEAT_SHIFT];
+    assign shaped.len = BURST_W'((DMA_LEN_W'(client_req[c].addr[BEAT_SHIFT-1:0]) +
+                                  client_req[c].len - DMA_LEN_W'(1)) >> BEAT_SHIFT);
+
+    gdr_skid #(
+        .T(burst_t)
+    ) u_hold (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (client_valid[c]),
+        .in_ready (client_ready[c]),
+        .in_data  (shaped),
+        .out_valid(held_valid[c]),
+        .out_ready(held_take[c]),
+        .out_data (held[c])
+    );
+  end
 
   // Grant only while the skid buffer and the burst count have room
-  assign request = client_valid &
+  assign request = held_valid &
       {DMA_CLIENTS{open && in_ready && (outstanding < COUNT_W'(MAX_BURSTS))}};
   assign accept = grant_valid;
 
@@ -63,16 +96,17 @@ module gdr_dma_addr
       .req        (request),
       .grant_en   (1'b1),
       .grant_valid(grant_valid),
-      .grant      (client_ready),
+      .grant      (held_take),
       .grant_index(accept_client)
   );
 
-  // Build the burst: bus-aligned start, beats minus one of a request inside 4 KB
+  assign grant = held_take;
+
+  // Build the burst from the granted request
   always_comb begin
-    next.id = DMA_ID_W'(accept_client);
-    next.addr = {client_req[accept_client].addr[ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(0)};
-    next.len = BURST_W'((DMA_LEN_W'(client_req[accept_client].addr[BEAT_SHIFT-1:0]) +
-                         client_req[accept_client].len - DMA_LEN_W'(1)) >> BEAT_SHIFT);
+    next.id   = DMA_ID_W'(accept_client);
+    next.addr = {held[accept_client].beat_addr, BEAT_SHIFT'(0)};
+    next.len  = held[accept_client].len;
   end
 
   assign accept_len = next.len;
