@@ -188,13 +188,53 @@ module gdr_timer_wheel
   insert_t                source_insert;
   logic                   source_free;
 
+  // Hold the re-inserts and frees in skid buffers, so their readies are
+  // registers and the command choice below never reaches a port
+  insert_t                insert_in;
+  insert_t                insert_held;
+  logic                   insert_held_valid;
+  logic                   insert_held_ready;
+  logic    [   TMR_W-1:0] free_held;
+  logic                   free_held_valid;
+  logic                   free_held_ready;
+
+  assign insert_in.handle   = retx_timer_insert_handle;
+  assign insert_in.qpn      = retx_timer_insert_qpn;
+  assign insert_in.deadline = retx_timer_insert_deadline;
+
+  gdr_skid #(
+      .T(insert_t)
+  ) u_insert_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (retx_timer_insert_valid),
+      .in_ready (retx_timer_insert_ready),
+      .in_data  (insert_in),
+      .out_valid(insert_held_valid),
+      .out_ready(insert_held_ready),
+      .out_data (insert_held)
+  );
+
+  gdr_skid #(
+      .WIDTH(TMR_W)
+  ) u_free_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (retx_timer_free_valid),
+      .in_ready (retx_timer_free_ready),
+      .in_data  (retx_timer_free_handle),
+      .out_valid(free_held_valid),
+      .out_ready(free_held_ready),
+      .out_data (free_held)
+  );
+
   assign source_req[SRC_ALLOC]  = alloc_out_valid;
-  assign source_req[SRC_INSERT] = retx_timer_insert_valid;
-  assign source_req[SRC_FREE]   = retx_timer_free_valid;
+  assign source_req[SRC_INSERT] = insert_held_valid;
+  assign source_req[SRC_FREE]   = free_held_valid;
 
   // The command register refills behind a command that is sure to run this
-  // cycle, judged from registers only, so the ready outputs never wait for
-  // the RAM read data that the walk decision needs
+  // cycle, judged from registers and the tick count only, so a refill never
+  // waits for the RAM read data that the walk decision needs
   logic cmd_sure;
 
   assign cmd_load = init_done_q && (!cmd_valid_q || cmd_sure) && source_any;
@@ -211,21 +251,17 @@ module gdr_timer_wheel
       .grant_index(unused_source_index)
   );
 
-  assign alloc_out_ready = cmd_load && source_grant[SRC_ALLOC];
-  assign retx_timer_insert_ready = cmd_load && source_grant[SRC_INSERT];
-  assign retx_timer_free_ready = cmd_load && source_grant[SRC_FREE];
+  assign alloc_out_ready   = cmd_load && source_grant[SRC_ALLOC];
+  assign insert_held_ready = cmd_load && source_grant[SRC_INSERT];
+  assign free_held_ready   = cmd_load && source_grant[SRC_FREE];
 
   always_comb begin
     source_free = source_grant[SRC_FREE];
-    source_insert.handle = retx_timer_free_handle;
+    source_insert.handle = free_held;
     source_insert.qpn = '0;
     source_insert.deadline = '0;
     if (source_grant[SRC_ALLOC]) source_insert = alloc_out;
-    if (source_grant[SRC_INSERT]) begin
-      source_insert.handle = retx_timer_insert_handle;
-      source_insert.qpn = retx_timer_insert_qpn;
-      source_insert.deadline = retx_timer_insert_deadline;
-    end
+    if (source_grant[SRC_INSERT]) source_insert = insert_held;
   end
 
   // The wheel tick moves only with OP_START, never in the same cycle as a
