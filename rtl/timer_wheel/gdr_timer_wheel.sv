@@ -608,13 +608,28 @@ module gdr_timer_wheel
 
   logic    expiry_push;
   expiry_t expiry_in;
-  expiry_t expiry_out;
+  expiry_t expiry_out_q;
+  logic    expiry_out_valid_q;
+  logic    expiry_out_load;
+  logic    expiry_pop;
+  logic    expiry_bypass;
+  expiry_t expiry_queued;
+  logic    expiry_queued_valid;
   logic    unused_expiry_in_ready;
   logic    unused_expiry_almost_full;
+  logic    [EXPIRY_COUNT_W-1:0] unused_expiry_queue_count;
 
   assign expiry_push = (op_s1 == OP_STEP);
   assign expiry_in.handle = handle_s1;
   assign expiry_in.qpn = entry_rd.qpn;
+
+  // Drive the expiry port from a register, filled from the queue or straight
+  // from stage 1 when the queue is empty, so an expiry is valid one cycle
+  // after its push as it was with the queue alone
+  assign timer_ctx_op_valid = expiry_out_valid_q;
+  assign expiry_pop = expiry_out_valid_q && timer_ctx_op_ready;
+  assign expiry_out_load = !expiry_out_valid_q || timer_ctx_op_ready;
+  assign expiry_bypass = expiry_out_load && !expiry_queued_valid;
 
   gdr_fifo #(
       .T    (expiry_t),
@@ -622,21 +637,42 @@ module gdr_timer_wheel
   ) u_expiry_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (expiry_push),
+      .in_valid   (expiry_push && !expiry_bypass),
       .in_ready   (unused_expiry_in_ready),
       .in_data    (expiry_in),
-      .out_valid  (timer_ctx_op_valid),
-      .out_ready  (timer_ctx_op_ready),
-      .out_data   (expiry_out),
-      .count      (expiry_count),
+      .out_valid  (expiry_queued_valid),
+      .out_ready  (expiry_out_load),
+      .out_data   (expiry_queued),
+      .count      (unused_expiry_queue_count),
       .almost_full(unused_expiry_almost_full)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expiry_out_valid_q <= 1'b0;
+    end else if (expiry_out_load) begin
+      expiry_out_valid_q <= expiry_queued_valid || expiry_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (expiry_out_load) expiry_out_q <= expiry_queued_valid ? expiry_queued : expiry_in;
+  end
+
+  // Count the register and the queue together, as the walk room needs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expiry_count <= '0;
+    end else if (expiry_push != expiry_pop) begin
+      expiry_count <= expiry_push ? expiry_count + 1'b1 : expiry_count - 1'b1;
+    end
+  end
 
   always_comb begin
     timer_ctx_op = '0;
     timer_ctx_op.kind = PB_TIMER;
-    timer_ctx_op.qpn = expiry_out.qpn;
-    timer_ctx_op.aux = AUX_W'(expiry_out.handle);
+    timer_ctx_op.qpn = expiry_out_q.qpn;
+    timer_ctx_op.aux = AUX_W'(expiry_out_q.handle);
   end
 
 endmodule
