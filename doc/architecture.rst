@@ -1873,7 +1873,9 @@ Acknowledgment, timers and rate
 ``gdr_ack_gen`` turns immediate requests into descriptors and keeps a queue
 of coalescing deadlines ordered by arming tick. When a deadline is reached
 it issues ``PA_ACK_FLUSH`` for the QP, and when the queue is full it tells
-``gdr_rsp_seq`` to send at once.
+``gdr_rsp_seq`` to send at once. The descriptor register has a skid entry
+behind it, and the request ready is that entry's registered room, so a
+timer arm also waits while both hold descriptors.
 
 The timer wheel has 256 slots of one tick and 4,096 entries. A QP takes an
 entry before its first packet is outstanding. ACKs and sends only write the
@@ -1882,7 +1884,10 @@ entry's handle. The expiry, checked against REQ in pipeline B, is the only
 operation that frees or re-inserts an entry: it frees the entry when nothing
 is outstanding, re-inserts it when the deadline has moved and otherwise
 times the QP out. Deadlines beyond the wheel's span are re-inserted in
-steps.
+steps. Re-inserts and frees wait in skid buffers before the wheel's
+command register, so their readies are registers, and the expiry port is
+driven from a register that is filled straight from the list walk when
+the expiry queue is empty.
 
 The wait after a receiver-not-ready NAK uses the same entry. The execute
 stage sets ``rnr_wait`` and ``rnr_psn``, writes the end of the wait into
@@ -2647,6 +2652,10 @@ The DMA unit gives each client its own AXI ID, arbitrates AR and AW round
 robin, counts the 64 reads and 32 writes outstanding, keeps W in AW order
 with a small order FIFO, and routes read data and write responses by ID.
 Every read client reserves room before it asks, so RREADY stays high.
+Each client request waits in a skid buffer of its own ahead of the
+arbiter, so a client's ready is a register and never follows another
+client's valid. A request can reach AR or AW one cycle after it is
+accepted.
 
 The completion writer keeps the CQ table, writes each entry once
 ``place_done_ticket`` has passed its ticket, and writes MSIs after the
