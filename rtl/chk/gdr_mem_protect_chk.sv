@@ -65,7 +65,7 @@ module gdr_mem_protect_chk
 
   region_read_answered :
   assert property (@(posedge clk) disable iff (checks_off)
-      regs_mpt_region_rd_valid && mpt_regs_init_done |=> ##1 mpt_regs_region_rd_data_valid);
+      regs_mpt_region_rd_valid && mpt_regs_init_done |=> ##4 mpt_regs_region_rd_data_valid);
 
   // Only requests that carry an rkey are checked
   checked_only_keyed :

@@ -16,6 +16,7 @@ module gdr_mpt_xlate_chk #(
     input logic                                       alloc_x3,
     input logic                                       attach_x3,
     input logic [MISS_COUNT_W-1:0]                    miss_free_count,
+    input logic [     CLIENTS-1:0]                    order_arrive,
     input logic [     CLIENTS-1:0]                    order_push,
     input logic [     CLIENTS-1:0]                    order_in_ready,
     input logic [     CLIENTS-1:0][ORDER_COUNT_W-1:0] order_count,
@@ -25,7 +26,7 @@ module gdr_mpt_xlate_chk #(
     input logic                                       fill_write
 );
 
-  localparam int unsigned STAGES = 3;
+  localparam int unsigned STAGES = 4;
 
   logic checks_off;
 
@@ -57,7 +58,7 @@ module gdr_mpt_xlate_chk #(
     // A hit or a failure with nothing older waiting answers at the stated latency
     hit_latency :
     assert property (@(posedge clk) disable iff (checks_off)
-        order_push[c] && !miss_x3 && order_count[c] == '0 |->
+        order_arrive[c] && !miss_x3 && order_count[c] == '0 |->
         ##(HIT_LATENCY - STAGES) mpt_client_xlate_rsp_valid[c]);
   end
 
@@ -85,6 +86,7 @@ bind gdr_mpt_xlate gdr_mpt_xlate_chk #(
     .alloc_x3                  (alloc_x3),
     .attach_x3                 (attach_x3),
     .miss_free_count           (miss_free_count),
+    .order_arrive              (order_arrive),
     .order_push                (order_push),
     .order_in_ready            (order_in_ready),
     .order_count               (order_count),

@@ -3,7 +3,10 @@
 module gdr_mem_protect
   import gdr_pkg::*;
 #(
-    parameter int XLATE_CLIENTS = 3
+    parameter int XLATE_CLIENTS = 3,
+    // Translation client offered the port while none asks: receive placement, whose
+    // translation the ACK of a WRITE waits for
+    parameter int XLATE_PARK = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,7 +45,43 @@ module gdr_mem_protect
 );
 
   localparam int unsigned REGIONS = 2 ** MR_W;
-  localparam int unsigned REGION_W = $bits(gdr_region_t);
+
+  // Table entry: the region with its end in place of its length, so that a bounds check after
+  // the read is two compares and no add
+  typedef struct packed {
+    logic [ADDR_W:0]   limit;
+    logic [ADDR_W-1:0] pt_base;
+    logic [ADDR_W-1:0] base;
+    logic [21:0]       key_tag;
+    logic [PD_W-1:0]   pd;
+    logic              page_2m;
+    logic              remote_atomic;
+    logic              remote_read;
+    logic              remote_write;
+    logic              local_write;
+    logic              valid;
+  } entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(entry_t);
+
+  // Region fields of an entry, with the length left zero. The limit goes beside the region.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic gdr_region_t entry_region(entry_t entry);
+    gdr_region_t region;
+    region.pt_base       = entry.pt_base;
+    region.length        = '0;
+    region.base          = entry.base;
+    region.key_tag       = entry.key_tag;
+    region.pd            = entry.pd;
+    region.page_2m       = entry.page_2m;
+    region.remote_atomic = entry.remote_atomic;
+    region.remote_read   = entry.remote_read;
+    region.remote_write  = entry.remote_write;
+    region.local_write   = entry.local_write;
+    region.valid         = entry.valid;
+    return region;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------
   // Region table, one copy per reader
@@ -50,10 +89,11 @@ module gdr_mem_protect
 
   logic init_busy;
   logic [MR_W-1:0] init_index;
-  logic table_wr_en;
-  logic [MR_W-1:0] table_wr_index;
-  gdr_region_t table_wr_data;
-  logic region_wr;
+  logic write_valid_s1;
+  logic region_wr_s1;
+  logic [MR_W-1:0] write_index_s1;
+  gdr_region_t write_data_s1;
+  entry_t table_wr_data;
 
   // Clear every entry after reset, so no stale valid bit survives
   always_ff @(posedge clk or negedge rst_n) begin
@@ -68,72 +108,136 @@ module gdr_mem_protect
 
   assign mpt_regs_init_done = !init_busy;
 
-  // Register writes count only once the sweep is over
-  assign region_wr = regs_mpt_region_wr_valid && !init_busy;
-  assign table_wr_en = init_busy || region_wr;
-  assign table_wr_index = init_busy ? init_index : regs_mpt_region_wr_index;
-  assign table_wr_data = init_busy ? '0 : regs_mpt_region_wr_data;
-
-  logic rx_rd_en;
-  logic [MR_W-1:0] rx_rd_index;
-  logic [REGION_W-1:0] rx_rd_data;
-
-  gdr_ram_1r1w #(
-      .DEPTH(REGIONS),
-      .WIDTH(REGION_W)
-  ) u_region_rx (
-      .clk    (clk),
-      .wr_en  (table_wr_en),
-      .wr_addr(table_wr_index),
-      .wr_data(table_wr_data),
-      .wr_strb(1'b1),
-      .rd_en  (rx_rd_en),
-      .rd_addr(rx_rd_index),
-      .rd_data(rx_rd_data)
-  );
-
-  // The translation copy also serves register reads, which take priority
-  logic xlate_rd_en;
-  logic [MR_W-1:0] xlate_rd_index;
-  logic shared_rd_en;
-  logic [MR_W-1:0] shared_rd_index;
-  logic [REGION_W-1:0] shared_rd_data;
-  logic regs_read;
-
-  assign regs_read = regs_mpt_region_rd_valid && !init_busy;
-  assign shared_rd_en = regs_read || xlate_rd_en;
-  assign shared_rd_index = regs_read ? regs_mpt_region_rd_index : xlate_rd_index;
-
-  gdr_ram_1r1w #(
-      .DEPTH(REGIONS),
-      .WIDTH(REGION_W)
-  ) u_region_xlate (
-      .clk    (clk),
-      .wr_en  (table_wr_en),
-      .wr_addr(table_wr_index),
-      .wr_data(table_wr_data),
-      .wr_strb(1'b1),
-      .rd_en  (shared_rd_en),
-      .rd_addr(shared_rd_index),
-      .rd_data(shared_rd_data)
-  );
-
-  // Register the macro output before the port, so the row select of the
-  // macro read does not run on into the register file
-  logic regs_read_s1;
-
+  // Take each write a cycle before the table, and form the region end on the way. Register
+  // writes count only once the sweep is over.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      regs_read_s1 <= 1'b0;
-      mpt_regs_region_rd_data_valid <= 1'b0;
+      write_valid_s1 <= 1'b0;
+      region_wr_s1   <= 1'b0;
     end else begin
-      regs_read_s1 <= regs_read;
-      mpt_regs_region_rd_data_valid <= regs_read_s1;
+      write_valid_s1 <= init_busy || regs_mpt_region_wr_valid;
+      region_wr_s1   <= regs_mpt_region_wr_valid && !init_busy;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (regs_read_s1) mpt_regs_region_rd_data <= gdr_region_t'(shared_rd_data);
+    if (init_busy || regs_mpt_region_wr_valid) begin
+      write_index_s1 <= init_busy ? init_index : regs_mpt_region_wr_index;
+      write_data_s1  <= init_busy ? '0 : regs_mpt_region_wr_data;
+    end
+  end
+
+  always_comb begin
+    table_wr_data.limit         = {1'b0, write_data_s1.base} + {1'b0, write_data_s1.length};
+    table_wr_data.pt_base       = write_data_s1.pt_base;
+    table_wr_data.base          = write_data_s1.base;
+    table_wr_data.key_tag       = write_data_s1.key_tag;
+    table_wr_data.pd            = write_data_s1.pd;
+    table_wr_data.page_2m       = write_data_s1.page_2m;
+    table_wr_data.remote_atomic = write_data_s1.remote_atomic;
+    table_wr_data.remote_read   = write_data_s1.remote_read;
+    table_wr_data.remote_write  = write_data_s1.remote_write;
+    table_wr_data.local_write   = write_data_s1.local_write;
+    table_wr_data.valid         = write_data_s1.valid;
+  end
+
+  // Both readers ask a cycle before the read, and the address is registered, so each macro
+  // address pin is driven from a flop. The fanout of an address bit is every tile of the table.
+  logic rx_rd_request;
+  logic [MR_W-1:0] rx_rd_request_index;
+  logic rx_rd_en_q;
+  logic [MR_W-1:0] rx_rd_index_q;
+  entry_t rx_rd_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rx_rd_en_q <= 1'b0;
+    else rx_rd_en_q <= rx_rd_request;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rx_rd_request) rx_rd_index_q <= rx_rd_request_index;
+  end
+
+  gdr_ram_1r1w #(
+      .DEPTH(REGIONS),
+      .WIDTH(ENTRY_W)
+  ) u_region_rx (
+      .clk    (clk),
+      .wr_en  (write_valid_s1),
+      .wr_addr(write_index_s1),
+      .wr_data(table_wr_data),
+      .wr_strb(1'b1),
+      .rd_en  (rx_rd_en_q),
+      .rd_addr(rx_rd_index_q),
+      .rd_data(rx_rd_data)
+  );
+
+  // The translation copy also serves register reads. A register read asks the port a cycle
+  // late, so the translation side knows a cycle ahead that the port is taken and keeps off it.
+  logic xlate_rd_request;
+  logic [MR_W-1:0] xlate_rd_request_index;
+  logic shared_rd_en_q;
+  logic [MR_W-1:0] shared_rd_index_q;
+  entry_t shared_rd_data;
+  logic regs_read;
+  logic regs_read_s1;
+  logic regs_read_s2;
+  logic regs_read_s3;
+  logic regs_read_s4;
+  logic [MR_W-1:0] regs_index_s1;
+  entry_t regs_entry_s4;
+
+  assign regs_read = regs_mpt_region_rd_valid && !init_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_read_s1 <= 1'b0;
+      regs_read_s2 <= 1'b0;
+      regs_read_s3 <= 1'b0;
+      regs_read_s4 <= 1'b0;
+      shared_rd_en_q <= 1'b0;
+      mpt_regs_region_rd_data_valid <= 1'b0;
+    end else begin
+      regs_read_s1 <= regs_read;
+      regs_read_s2 <= regs_read_s1;
+      regs_read_s3 <= regs_read_s2;
+      regs_read_s4 <= regs_read_s3;
+      shared_rd_en_q <= regs_read_s1 || xlate_rd_request;
+      mpt_regs_region_rd_data_valid <= regs_read_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (regs_read) regs_index_s1 <= regs_mpt_region_rd_index;
+    if (regs_read_s1 || xlate_rd_request) begin
+      shared_rd_index_q <= regs_read_s1 ? regs_index_s1 : xlate_rd_request_index;
+    end
+  end
+
+  gdr_ram_1r1w #(
+      .DEPTH(REGIONS),
+      .WIDTH(ENTRY_W)
+  ) u_region_xlate (
+      .clk    (clk),
+      .wr_en  (write_valid_s1),
+      .wr_addr(write_index_s1),
+      .wr_data(table_wr_data),
+      .wr_strb(1'b1),
+      .rd_en  (shared_rd_en_q),
+      .rd_addr(shared_rd_index_q),
+      .rd_data(shared_rd_data)
+  );
+
+  // Register the read word, then give the length back from the end
+  always_ff @(posedge clk) begin
+    if (regs_read_s3) regs_entry_s4 <= shared_rd_data;
+  end
+
+  always_ff @(posedge clk) begin
+    if (regs_read_s4) begin
+      mpt_regs_region_rd_data <= entry_region(regs_entry_s4);
+      mpt_regs_region_rd_data.length <= ADDR_W'(regs_entry_s4.limit - {1'b0, regs_entry_s4.base});
+    end
   end
 
   // ---------------------------------------------------------------------
@@ -147,16 +251,18 @@ module gdr_mem_protect
       .parser_mpt_event_valid(parser_mpt_event_valid),
       .parser_mpt_event_ready(parser_mpt_event_ready),
       .parser_mpt_event      (parser_mpt_event),
-      .region_rd_en          (rx_rd_en),
-      .region_rd_index       (rx_rd_index),
-      .region_rd_data        (gdr_region_t'(rx_rd_data)),
+      .region_rd_en          (rx_rd_request),
+      .region_rd_index       (rx_rd_request_index),
+      .region_rd_data        (entry_region(rx_rd_data)),
+      .region_rd_limit       (rx_rd_data.limit),
       .rx_ctx_event_valid    (rx_ctx_event_valid),
       .rx_ctx_event_ready    (rx_ctx_event_ready),
       .rx_ctx_event          (rx_ctx_event)
   );
 
   gdr_mpt_xlate #(
-      .CLIENTS(XLATE_CLIENTS)
+      .CLIENTS    (XLATE_CLIENTS),
+      .PARK_CLIENT(XLATE_PARK)
   ) u_xlate (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -166,11 +272,12 @@ module gdr_mem_protect
       .client_mpt_xlate_req      (client_mpt_xlate_req),
       .mpt_client_xlate_rsp_valid(mpt_client_xlate_rsp_valid),
       .mpt_client_xlate_rsp      (mpt_client_xlate_rsp),
-      .region_port_free          (!regs_read),
-      .region_rd_en              (xlate_rd_en),
-      .region_rd_index           (xlate_rd_index),
-      .region_rd_data            (gdr_region_t'(shared_rd_data)),
-      .region_wr                 (region_wr),
+      .region_port_free_next     (!regs_read),
+      .region_rd_en              (xlate_rd_request),
+      .region_rd_index           (xlate_rd_request_index),
+      .region_rd_data            (entry_region(shared_rd_data)),
+      .region_rd_limit           (shared_rd_data.limit),
+      .region_wr                 (region_wr_s1),
       .mpt_dma_rd_req_valid      (mpt_dma_rd_req_valid),
       .mpt_dma_rd_req_ready      (mpt_dma_rd_req_ready),
       .mpt_dma_rd_req            (mpt_dma_rd_req),

@@ -11,9 +11,11 @@ module gdr_mpt_rx_check
     output logic          parser_mpt_event_ready,
     input  gdr_rx_event_t parser_mpt_event,
 
+    // Region read, answered two cycles after the request
     output logic                   region_rd_en,
     output logic        [MR_W-1:0] region_rd_index,
     input  gdr_region_t            region_rd_data,
+    input  logic        [ADDR_W:0] region_rd_limit,
 
     output logic            rx_ctx_event_valid,
     input  logic            rx_ctx_event_ready,
@@ -43,16 +45,13 @@ module gdr_mpt_rx_check
   gdr_rx_event_t event_s1;
   need_e need_s1;
   logic [31:0] len_s1;
-  logic key_ok_s1;
-  logic rights_ok_s1;
 
   logic s2_valid;
   gdr_rx_event_t event_s2;
-  logic checked_s2;
+  need_e need_s2;
+  logic aligned_s2;
   logic key_ok_s2;
   logic rights_ok_s2;
-  logic aligned_s2;
-  logic [PD_W-1:0] pd_s2;
   logic inside_s2;
   gdr_rx_checked_t checked_event_s2;
 
@@ -88,7 +87,7 @@ module gdr_mpt_rx_check
   assign region_rd_en = accept;
   assign region_rd_index = parser_mpt_event.ext.write.rkey[MR_W-1:0];
 
-  // Stage 1: region arrives
+  // Stage 1: the region is read, and the end of the access formed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
@@ -107,49 +106,46 @@ module gdr_mpt_rx_check
     end
   end
 
-  assign key_ok_s1 = region_rd_data.valid &&
-      (region_rd_data.key_tag == event_s1.ext.write.rkey[KEY_W-1:MR_W]);
-
-  always_comb begin
-    unique case (need_s1)
-      NEED_WRITE:  rights_ok_s1 = region_rd_data.remote_write;
-      NEED_READ:   rights_ok_s1 = region_rd_data.remote_read;
-      NEED_ATOMIC: rights_ok_s1 = region_rd_data.remote_atomic;
-      default:     rights_ok_s1 = 1'b0;
-    endcase
-  end
-
   gdr_mpt_bounds u_bounds (
       .clk     (clk),
       .en      (s1_valid),
       .start   (event_s1.ext.write.raddr),
       .len     (len_s1),
       .base    (region_rd_data.base),
-      .length  (region_rd_data.length),
+      .limit   (region_rd_limit),
       .in_range(inside_s2)
   );
 
-  // Stage 2: finish the bounds compare
   always_ff @(posedge clk) begin
     if (s1_valid) begin
-      event_s2     <= event_s1;
-      checked_s2   <= (need_s1 != NEED_NONE);
-      key_ok_s2    <= key_ok_s1;
-      rights_ok_s2 <= rights_ok_s1;
-      aligned_s2   <= (need_s1 != NEED_ATOMIC) || (event_s1.ext.write.raddr[2:0] == 3'd0);
-      pd_s2        <= region_rd_data.pd;
+      event_s2   <= event_s1;
+      need_s2    <= need_s1;
+      aligned_s2 <= (need_s1 != NEED_ATOMIC) || (event_s1.ext.write.raddr[2:0] == 3'd0);
     end
+  end
+
+  // Stage 2: check the region as it arrives
+  assign key_ok_s2 = region_rd_data.valid &&
+      (region_rd_data.key_tag == event_s2.ext.write.rkey[KEY_W-1:MR_W]);
+
+  always_comb begin
+    unique case (need_s2)
+      NEED_WRITE:  rights_ok_s2 = region_rd_data.remote_write;
+      NEED_READ:   rights_ok_s2 = region_rd_data.remote_read;
+      NEED_ATOMIC: rights_ok_s2 = region_rd_data.remote_atomic;
+      default:     rights_ok_s2 = 1'b0;
+    endcase
   end
 
   always_comb begin
     checked_event_s2.ev   = event_s2;
     checked_event_s2.prot = '0;
-    if (checked_s2) begin
+    if (need_s2 != NEED_NONE) begin
       checked_event_s2.prot.checked   = 1'b1;
       checked_event_s2.prot.key_ok    = key_ok_s2;
       checked_event_s2.prot.bounds_ok = inside_s2 && aligned_s2;
       checked_event_s2.prot.rights_ok = rights_ok_s2;
-      checked_event_s2.prot.pd        = pd_s2;
+      checked_event_s2.prot.pd        = region_rd_data.pd;
     end
   end
 
@@ -169,11 +165,12 @@ module gdr_mpt_rx_check
       .almost_full(out_almost_full)
   );
 
-  // Page-table fields serve translation only
+  // Page-table fields serve translation only, and the limit stands for the length
   assign unused_out = ^{
           out_in_ready,
           out_almost_full,
           region_rd_data.pt_base,
+          region_rd_data.length,
           region_rd_data.page_2m,
           region_rd_data.local_write
       };

@@ -3,7 +3,8 @@
 module gdr_mpt_xlate
   import gdr_pkg::*;
 #(
-    parameter int CLIENTS = 3
+    parameter int CLIENTS = 3,
+    parameter int PARK_CLIENT = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,11 +17,13 @@ module gdr_mpt_xlate
     output logic           [CLIENTS-1:0] mpt_client_xlate_rsp_valid,
     output gdr_xlate_rsp_t               mpt_client_xlate_rsp      [CLIENTS],
 
-    // Region table read port, shared with register reads
-    input  logic                   region_port_free,
+    // Region table read port, shared with register reads and answered two cycles after the
+    // request. A region write is seen by the reads of its own cycle and later.
+    input  logic                   region_port_free_next,
     output logic                   region_rd_en,
     output logic        [MR_W-1:0] region_rd_index,
     input  gdr_region_t            region_rd_data,
+    input  logic        [ADDR_W:0] region_rd_limit,
     input  logic                   region_wr,
 
     // Page-table reads on the DMA
@@ -100,68 +103,114 @@ module gdr_mpt_xlate
   endfunction
 
   // ---------------------------------------------------------------------
-  // Stage 0: admit and read the region
+  // Stage 0: admit and request the region
   // ---------------------------------------------------------------------
 
+  logic x0_valid;
   logic x1_valid;
   logic x2_valid;
   logic x3_valid;
+  logic [CLIENT_W-1:0] x0_client;
   logic [CLIENT_W-1:0] x1_client;
   logic [CLIENT_W-1:0] x2_client;
   logic [CLIENT_W-1:0] x3_client;
 
   logic [MISS_COUNT_W-1:0] miss_free_count;
-  logic [1:0] pipe_count;
-  logic miss_room;
+  logic [2:0] pipe_count;
+  logic [MISS_COUNT_W-1:0] miss_claims;
+  logic miss_room_next;
   logic [CLIENTS-1:0][ORDER_COUNT_W-1:0] order_count;
-  logic [CLIENTS-1:0] order_room;
-  logic [CLIENTS-1:0] arb_request;
-  logic arb_valid;
-  logic [CLIENTS-1:0] arb_grant;
-  logic [CLIENT_W-1:0] arb_index;
+  logic [CLIENTS-1:0] order_room_next;
+  logic [CLIENTS-1:0] offer_request;
+  logic offer_valid;
+  logic [CLIENTS-1:0] offer_grant;
+  logic [CLIENT_W-1:0] offer_index;
+  logic [CLIENTS-1:0] ready_q;
+  logic [CLIENT_W-1:0] ready_index_q;
   logic accept;
-  gdr_xlate_req_t req_x0;
+  gdr_xlate_req_t req_in;
 
-  assign pipe_count = 2'(x1_valid) + 2'(x2_valid) + 2'(x3_valid);
+  assign pipe_count = 3'(x0_valid) + 3'(x1_valid) + 3'(x2_valid) + 3'(x3_valid);
 
-  // Each request in flight may still take a miss entry. The room is decided a
-  // cycle early from the free count and every request that can still take an
-  // entry, so the miss table does not reach the region read address.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) miss_room <= 1'b0;
-    else miss_room <= miss_free_count > MISS_COUNT_W'(pipe_count) + MISS_COUNT_W'(accept);
-  end
+  // Count every request that may still take a miss entry, the offered one included
+  assign miss_claims = MISS_COUNT_W'(pipe_count) + MISS_COUNT_W'(ready_q != '0);
+  assign miss_room_next = miss_free_count > miss_claims;
 
+  // Room in each order queue for one more request
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
-      logic [1:0] in_flight;
-      in_flight = 2'(x1_valid && (x1_client == CLIENT_W'(c))) +
-          2'(x2_valid && (x2_client == CLIENT_W'(c))) +
-          2'(x3_valid && (x3_client == CLIENT_W'(c)));
-      order_room[c] = (order_count[c] + ORDER_COUNT_W'(in_flight)) < ORDER_COUNT_W'(ORDER_DEPTH);
+      logic [2:0] in_flight;
+      in_flight = 3'(x0_valid && (x0_client == CLIENT_W'(c))) +
+          3'(x1_valid && (x1_client == CLIENT_W'(c))) +
+          3'(x2_valid && (x2_client == CLIENT_W'(c))) +
+          3'(x3_valid && (x3_client == CLIENT_W'(c))) + 3'(ready_q[c]);
+      order_room_next[c] =
+          (order_count[c] + ORDER_COUNT_W'(in_flight)) < ORDER_COUNT_W'(ORDER_DEPTH);
     end
   end
 
-  assign arb_request = client_mpt_xlate_req_valid & order_room &
-      {CLIENTS{enable && region_port_free && miss_room}};
-  assign accept = arb_valid;
-  assign client_mpt_xlate_req_ready = arb_grant;
-  assign req_x0 = client_mpt_xlate_req[arb_index];
+  // Offer the next cycle to one client. The offer is a register, so the ready of a client never
+  // waits for the valid of another. An offer counts as taken for the room of the next one.
+  assign offer_request = client_mpt_xlate_req_valid & order_room_next &
+      {CLIENTS{enable && region_port_free_next && miss_room_next}};
 
   gdr_rr_arb #(
       .N(CLIENTS)
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (arb_request),
+      .req        (offer_request),
       .grant_en   (1'b1),
-      .grant_valid(arb_valid),
-      .grant      (arb_grant),
-      .grant_index(arb_index)
+      .grant_valid(offer_valid),
+      .grant      (offer_grant),
+      .grant_index(offer_index)
   );
 
+  // Park the offer on PARK_CLIENT while no client asks, so that its request is taken in the
+  // cycle its valid rises
+  logic [CLIENTS-1:0] ready_next;
+  logic [CLIENT_W-1:0] ready_index_next;
+
+  always_comb begin
+    ready_next = offer_grant;
+    ready_index_next = offer_index;
+    if (!offer_valid) begin
+      ready_next = '0;
+      ready_next[PARK_CLIENT] = order_room_next[PARK_CLIENT] && enable &&
+          region_port_free_next && miss_room_next;
+      ready_index_next = CLIENT_W'(PARK_CLIENT);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q       <= '0;
+      ready_index_q <= '0;
+    end else begin
+      ready_q       <= ready_next;
+      ready_index_q <= ready_index_next;
+    end
+  end
+
+  assign client_mpt_xlate_req_ready = ready_q;
+  assign accept = (client_mpt_xlate_req_valid & ready_q) != '0;
+  assign req_in = client_mpt_xlate_req[ready_index_q];
+
   assign region_rd_en = accept;
-  assign region_rd_index = req_x0.key[MR_W-1:0];
+  assign region_rd_index = req_in.key[MR_W-1:0];
+
+  // ---------------------------------------------------------------------
+  // Stage 0: region read, end of the access
+  // ---------------------------------------------------------------------
+
+  gdr_xlate_req_t req_x0;
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      x0_client <= ready_index_q;
+      req_x0    <= req_in;
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Stage 1: check the region, read the cache set
@@ -183,19 +232,21 @@ module gdr_mpt_xlate
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      x0_valid <= 1'b0;
       x1_valid <= 1'b0;
       x2_valid <= 1'b0;
       x3_valid <= 1'b0;
     end else begin
-      x1_valid <= accept;
+      x0_valid <= accept;
+      x1_valid <= x0_valid;
       x2_valid <= x1_valid;
       x3_valid <= x2_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
-      x1_client <= arb_index;
+    if (x0_valid) begin
+      x1_client <= x0_client;
       req_x1    <= req_x0;
       stale_x1  <= region_wr;
     end
@@ -243,6 +294,7 @@ module gdr_mpt_xlate
   logic rights_ok_x2;
   logic pd_ok_x2;
   logic inside_x2;
+  logic ahead_inside_x2;
   logic [SET_BITS-1:0] set_x2;
   tag_t tag_x2;
   logic page_2m_x2;
@@ -259,31 +311,39 @@ module gdr_mpt_xlate
   logic [HALF_W:0] pte_low_x2;
   gdr_xlate_status_e status_x2;
 
+  logic inside_x1;
+  logic ahead_inside_4k_x1;
+  logic ahead_inside_2m_x1;
+
   gdr_mpt_bounds u_bounds (
       .clk     (clk),
-      .en      (x1_valid),
-      .start   (req_x1.vaddr),
-      .len     (32'(req_x1.len)),
+      .en      (x0_valid),
+      .start   (req_x0.vaddr),
+      .len     (32'(req_x0.len)),
       .base    (region_rd_data.base),
-      .length  (region_rd_data.length),
-      .in_range(inside_x2)
+      .limit   (region_rd_limit),
+      .in_range(inside_x1)
   );
 
-  // Room in the region for a read ahead
-  logic [31:0] ahead_len_x1;
-  logic        ahead_inside_x2;
-
-  assign ahead_len_x1 = region_rd_data.page_2m ? 32'(AHEAD_PAGES) << SHIFT_2M :
-      32'(AHEAD_PAGES) << SHIFT_4K;
-
-  gdr_mpt_bounds u_ahead_bounds (
+  // Room in the region for a read ahead, for either page size
+  gdr_mpt_bounds u_ahead_4k (
       .clk     (clk),
-      .en      (x1_valid),
-      .start   (req_x1.vaddr),
-      .len     (ahead_len_x1),
+      .en      (x0_valid),
+      .start   (req_x0.vaddr),
+      .len     (32'(AHEAD_PAGES) << SHIFT_4K),
       .base    (region_rd_data.base),
-      .length  (region_rd_data.length),
-      .in_range(ahead_inside_x2)
+      .limit   (region_rd_limit),
+      .in_range(ahead_inside_4k_x1)
+  );
+
+  gdr_mpt_bounds u_ahead_2m (
+      .clk     (clk),
+      .en      (x0_valid),
+      .start   (req_x0.vaddr),
+      .len     (32'(AHEAD_PAGES) << SHIFT_2M),
+      .base    (region_rd_data.base),
+      .limit   (region_rd_limit),
+      .in_range(ahead_inside_2m_x1)
   );
 
   always_ff @(posedge clk) begin
@@ -293,6 +353,8 @@ module gdr_mpt_xlate
       key_ok_x2        <= key_ok_x1;
       rights_ok_x2     <= rights_ok_x1;
       pd_ok_x2         <= pd_ok_x1;
+      inside_x2        <= inside_x1;
+      ahead_inside_x2  <= region_rd_data.page_2m ? ahead_inside_2m_x1 : ahead_inside_4k_x1;
       set_x2           <= set_x1;
       tag_x2           <= tag_x1;
       page_2m_x2       <= region_rd_data.page_2m;
@@ -477,8 +539,7 @@ module gdr_mpt_xlate
 
   // Leave a miss entry for every request in flight and the next one, so
   // admission never finds the entries short
-  assign ahead_room = miss_free_count > MISS_COUNT_W'(pipe_count) + MISS_COUNT_W'(accept) +
-      MISS_COUNT_W'(2);
+  assign ahead_room = miss_free_count > miss_claims + MISS_COUNT_W'(2);
 
   gdr_mpt_beats #(
       .BEATS  (HELD_BEATS),
@@ -606,6 +667,8 @@ module gdr_mpt_xlate
   // Per-client order and responses
   // ---------------------------------------------------------------------
 
+  logic [CLIENTS-1:0] order_arrive;
+  logic [CLIENTS-1:0] order_bypass;
   logic [CLIENTS-1:0] order_push;
   logic [CLIENTS-1:0] order_valid;
   logic [CLIENTS-1:0] order_pop;
@@ -613,10 +676,19 @@ module gdr_mpt_xlate
   logic [CLIENTS-1:0] order_almost_full;
   order_t order_head[CLIENTS];
   gdr_xlate_rsp_t rsp_next[CLIENTS];
+  gdr_xlate_rsp_t rsp_bypass;
   logic unused_order;
 
+  // Result of the resolve stage, for a client with nothing older waiting
+  assign rsp_bypass.status = order_x3.status;
+  assign rsp_bypass.paddr  = order_x3.addr;
+
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
-    assign order_push[c] = x3_valid && (x3_client == CLIENT_W'(c));
+    // Answer a known result straight from the resolve stage while the client's queue is empty,
+    // which saves the queue's cycle on the hit latency
+    assign order_arrive[c] = x3_valid && (x3_client == CLIENT_W'(c));
+    assign order_bypass[c] = order_arrive[c] && !miss_x3 && (order_count[c] == '0);
+    assign order_push[c] = order_arrive[c] && !order_bypass[c];
 
     gdr_fifo #(
         .T    (order_t),
@@ -655,16 +727,25 @@ module gdr_mpt_xlate
       if (!rst_n) begin
         mpt_client_xlate_rsp_valid[c] <= 1'b0;
       end else begin
-        mpt_client_xlate_rsp_valid[c] <= order_pop[c];
+        mpt_client_xlate_rsp_valid[c] <= order_pop[c] || order_bypass[c];
       end
     end
 
     always_ff @(posedge clk) begin
-      if (order_pop[c]) mpt_client_xlate_rsp[c] <= rsp_next[c];
+      if (order_pop[c] || order_bypass[c]) begin
+        mpt_client_xlate_rsp[c] <= order_bypass[c] ? rsp_bypass : rsp_next[c];
+      end
     end
   end
 
-  // Remote write rights are checked at the receive side only
-  assign unused_order = ^{order_in_ready, order_almost_full, region_rd_data.remote_write};
+  // Remote write rights are checked at the receive side only, the limit stands for the length,
+  // and the length of a request is used up by stage 0
+  assign unused_order = ^{
+          order_in_ready,
+          order_almost_full,
+          region_rd_data.remote_write,
+          region_rd_data.length,
+          req_x1.len
+      };
 
 endmodule

@@ -409,11 +409,16 @@ module tb_mem_protect;
   int stream_slot;
   gdr_rx_event_t rx_queue[$];
   bit rx_stall_random;
+  gdr_xlate_req_t lone_queue[CLIENTS][$];
 
   // Drive the inputs for the coming edge
   task automatic drive();
     // Translation requests
     for (int c = 0; c < CLIENTS; c++) begin
+      if (!req_valid[c] && lone_queue[c].size() > 0) begin
+        req[c] = lone_queue[c].pop_front();
+        req_valid[c] = 1'b1;
+      end
       if (!req_valid[c] && traffic_on && requests_left[c] > 0 && $urandom_range(
               0, 3
           ) != 0 && (!stream_mode || cycle >= stream_next_cycle)) begin
@@ -714,6 +719,36 @@ module tb_mem_protect;
       wait_cycles(1);
       count++;
     end
+  endtask
+
+  // Each client alone: a page read into the cache, then the same page again with nothing
+  // older waiting, which answers at the hit latency
+  task automatic run_lone_hits();
+    gdr_region_t r;
+    gdr_xlate_req_t q;
+    $display("tb_mem_protect: one lookup at a time on each client");
+    r = table_model[slot_index[0]];
+    q.key = {r.key_tag, MR_W'(slot_index[0])};
+    q.pd = r.pd;
+    q.access = ACC_LOCAL_READ;
+    q.vaddr = r.base;
+    q.len = 13'(1);
+    for (int c = 0; c < CLIENTS; c++) begin
+      for (int pass = 0; pass < 2; pass++) begin
+        int count;
+        lone_queue[c].push_back(q);
+        count = 0;
+        do begin
+          wait_cycles(1);
+          count++;
+        end while ((lone_queue[c].size() != 0 || req_valid[c] || expect_rsp[c].size() != 0) &&
+                   count < 2 * MEMORY_LATENCY);
+      end
+    end
+    check(hit_latency_min == HIT_LATENCY, $sformatf(
+          "lone hit latency %0d, expected %0d", hit_latency_min, HIT_LATENCY));
+    requests_issued = 0;
+    responses_seen  = 0;
   endtask
 
   task automatic run_random();
@@ -1018,6 +1053,7 @@ module tb_mem_protect;
     wait_cycles(4);
 
     run_rx_directed();
+    run_lone_hits();
     run_random();
     $display("tb_mem_protect: %0d page-table reads, at most %0d in flight, hit latency %0d",
              pte_reads_total, pte_reads_max, hit_latency_min);
