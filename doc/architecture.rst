@@ -2625,6 +2625,17 @@ Memory protection, DMA and completions
 The region table has 1,024 entries. The translation cache is 4-way with
 512 entries for 4 KB and 2 MB pages, with up to eight page-table reads in
 flight and results returned to each client in its request order. The
+table keeps each region's end (base plus length, 65 bits) in place of its
+length, formed as the write passes a register on its way in, so the bounds
+check behind a table read is two compares. A register read gives the length
+back from the end and answers in 5 cycles. Both copies of the table are read
+from address registers loaded a cycle ahead, so no port reaches a macro pin.
+The translation unit offers its port to one client a cycle ahead, round
+robin among the clients that ask, and parks the offer on placement while
+none asks, so a placement request is taken in the cycle its valid rises. A
+result found with the client's order queue empty leaves straight from the
+resolve stage, which keeps the hit latency at 5 cycles with the extra
+request register. The
 transmit side translates ahead of its payload reads, so a stream that
 touches a new page with every packet still keeps enough reads in flight.
 
