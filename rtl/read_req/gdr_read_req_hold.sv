@@ -42,12 +42,16 @@ module gdr_read_req_hold
     output logic [ORT_ENTRIES-1:0][RANGE_FLIGHT_W-1:0] range_flight_q
 );
 
+  logic                   s2_hold_valid;
+  logic                   s2_hold_walk;
+  logic [      ORT_W-1:0] s2_hold_entry;
+  logic [ORDER_SEQ_W-1:0] s2_hold_seq;
   logic [ORT_ENTRIES-1:0] finish_candidates;
   logic                   finish_any;
   logic [      ORT_W-1:0] finish_entry;
   logic                   finish;
-  logic                   s1_attach;
-  logic                   s1_release;
+  logic                   s2_attach;
+  logic                   s2_release;
   logic                   release_any;
   logic [ORDER_SEQ_W-1:0] release_seq;
   logic                   release_shared;
@@ -74,23 +78,43 @@ module gdr_read_req_hold
     assign finish_candidates[e] = hold_q[e] && !walk_pending[e] && (range_flight_q[e] == '0);
   end
 
+  // Take the lookup's decision a cycle late, because the walk decision of stage 1 comes from
+  // its RAM reads. The walk itself needs at least three cycles before its first range, so the
+  // hold is attached before the range that carries it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_hold_valid <= 1'b0;
+    end else begin
+      s2_hold_valid <= s1_hold_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_hold_valid) begin
+      s2_hold_walk  <= s1_hold_walk;
+      s2_hold_entry <= s1_hold_entry;
+      s2_hold_seq   <= s1_hold_seq;
+    end
+  end
+
   // Give a walked entry the lookup's hold unless it keeps an older one. Let go of the hold of
   // any other lookup first, and finish entries in other cycles, so at most one hold is let go
   // in a cycle.
-  assign s1_attach = s1_hold_valid && s1_hold_walk && !hold_q[s1_hold_entry];
-  assign s1_release = s1_hold_valid && !s1_attach;
+  assign s2_attach = s2_hold_valid && s2_hold_walk && !hold_q[s2_hold_entry];
+  assign s2_release = s2_hold_valid && !s2_attach;
   assign finish_any = |finish_candidates;
   assign finish_entry = ort_first_entry(finish_candidates);
-  assign finish = finish_any && !s1_release;
-  assign release_any = s1_release || finish;
-  assign release_seq = s1_release ? s1_hold_seq : hold_seq_q[finish_entry];
+  assign finish = finish_any && !s2_release;
+  assign release_any = s2_release || finish;
+  assign release_seq = s2_release ? s2_hold_seq : hold_seq_q[finish_entry];
 
   // A sweep gives one hold to every entry it walks. Close the hold only when its last holder
   // lets it go.
   always_comb begin
     release_shared = (sweep_hold_busy && (sweep_hold_seq == release_seq)) ||
         (look_hold_valid && (look_hold_seq == release_seq)) ||
-        (finish && s1_hold_valid && (s1_hold_seq == release_seq));
+        (s1_hold_valid && (s1_hold_seq == release_seq)) ||
+        (finish && s2_hold_valid && (s2_hold_seq == release_seq));
     for (int e = 0; e < ORT_ENTRIES; e++) begin
       if (hold_q[e] && (hold_seq_q[e] == release_seq) && !(finish && (finish_entry == ORT_W'(e))))
       begin
@@ -103,7 +127,7 @@ module gdr_read_req_hold
     logic attach_here;
     logic finish_here;
 
-    assign attach_here = s1_attach && (s1_hold_entry == ORT_W'(e));
+    assign attach_here = s2_attach && (s2_hold_entry == ORT_W'(e));
     assign finish_here = finish && (finish_entry == ORT_W'(e));
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -116,7 +140,7 @@ module gdr_read_req_hold
 
     always_ff @(posedge clk) begin
       if (attach_here) begin
-        hold_seq_q[e] <= s1_hold_seq;
+        hold_seq_q[e] <= s2_hold_seq;
         hold_gen_q[e] <= gen_q[e];
       end
     end
