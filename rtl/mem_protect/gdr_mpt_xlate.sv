@@ -307,8 +307,9 @@ module gdr_mpt_xlate
   logic [ADDR_W-1:0] pt_base_x2;
   way_t [CACHE_WAYS-1:0] ways_x2;
   logic [CACHE_WAYS-1:0] hit_x2;
-  logic [VPN_HIGH_W-1:0] index_high_x2;
   logic [HALF_W:0] pte_low_x2;
+  logic [HALF_W-1:0] pte_high_plain_x2;
+  logic [HALF_W-1:0] pte_high_carry_x2;
   gdr_xlate_status_e status_x2;
 
   logic inside_x1;
@@ -374,10 +375,49 @@ module gdr_mpt_xlate
     end
   end
 
-  // Page-table index, high half, and entry address, low half
-  assign index_high_x2 = vpn_high_x2 - base_vpn_high_x2 - VPN_HIGH_W'(index_borrow_x2);
+  // Page-table entry address, low half
   assign pte_low_x2 = {1'b0, pt_base_x2[HALF_W-1:0]} +
       {1'b0, index_low_x2[HALF_W-PTE_SHIFT-1:0], PTE_SHIFT'(0)};
+
+  // High half for both carries of the low half, as a carry-save sum of the table base, the
+  // page number and the region's first page. The page number is at or above the first page
+  // whenever the entry is used, so the high index needs no wrap at its own width.
+  logic [HALF_W-1:0] high_base_x2;
+  logic [HALF_W-1:0] high_page_x2;
+  logic [HALF_W-1:0] high_first_x2;
+  logic [HALF_W-1:0] high_borrow_x2;
+  logic [HALF_W-1:0] high_sum_x2;
+  logic [HALF_W-1:0] high_carry_x2;
+  logic [HALF_W-1:0] high_sum2_x2;
+  logic [HALF_W-1:0] high_carry2_x2;
+  logic [HALF_W:0] high_plus_one_x2;
+
+  assign high_base_x2 = pt_base_x2[ADDR_W-1:HALF_W];
+  assign high_page_x2 = HALF_W'({vpn_high_x2, index_low_x2[HALF_W-1-:PTE_SHIFT]});
+  assign high_first_x2 = ~HALF_W'({base_vpn_high_x2, PTE_SHIFT'(0)});
+  assign high_borrow_x2 = index_borrow_x2 ? ~HALF_W'(1 << PTE_SHIFT) : '0;
+
+  // Two levels of full adders. The plus one of each complement fills the free low bit of
+  // its level's carries.
+  assign high_sum_x2 = high_base_x2 ^ high_page_x2 ^ high_first_x2;
+  assign high_carry_x2 = {
+    (high_base_x2[HALF_W-2:0] & high_page_x2[HALF_W-2:0]) |
+        (high_base_x2[HALF_W-2:0] & high_first_x2[HALF_W-2:0]) |
+        (high_page_x2[HALF_W-2:0] & high_first_x2[HALF_W-2:0]),
+    1'b1
+  };
+  assign high_sum2_x2 = high_sum_x2 ^ high_carry_x2 ^ high_borrow_x2;
+  assign high_carry2_x2 = {
+    (high_sum_x2[HALF_W-2:0] & high_carry_x2[HALF_W-2:0]) |
+        (high_sum_x2[HALF_W-2:0] & high_borrow_x2[HALF_W-2:0]) |
+        (high_carry_x2[HALF_W-2:0] & high_borrow_x2[HALF_W-2:0]),
+    index_borrow_x2
+  };
+
+  // Both carry-propagate sums, the second with a carry in
+  assign pte_high_plain_x2 = high_sum2_x2 + high_carry2_x2;
+  assign high_plus_one_x2 = {high_sum2_x2, 1'b1} + {high_carry2_x2, 1'b1};
+  assign pte_high_carry_x2 = high_plus_one_x2[HALF_W:1];
 
   always_comb begin
     if (!key_ok_x2) begin
@@ -406,10 +446,9 @@ module gdr_mpt_xlate
   tag_t tag_x3;
   logic page_2m_x3;
   logic [SHIFT_2M-1:0] offset_x3;
-  logic [VPN_HIGH_W-1:0] index_high_x3;
-  logic [PTE_SHIFT-1:0] index_top_x3;
   logic [HALF_W:0] pte_low_x3;
-  logic [HALF_W-1:0] pt_base_high_x3;
+  logic [HALF_W-1:0] pte_high_plain_x3;
+  logic [HALF_W-1:0] pte_high_carry_x3;
 
   logic [FRAME_W-1:0] frame_x3;
   logic [HALF_W-1:0] pte_high_x3;
@@ -439,10 +478,9 @@ module gdr_mpt_xlate
       tag_x3          <= tag_x2;
       page_2m_x3      <= page_2m_x2;
       offset_x3       <= offset_x2;
-      index_high_x3   <= index_high_x2;
-      index_top_x3    <= index_low_x2[HALF_W-1-:PTE_SHIFT];
-      pte_low_x3      <= pte_low_x2;
-      pt_base_high_x3 <= pt_base_x2[ADDR_W-1:HALF_W];
+      pte_low_x3        <= pte_low_x2;
+      pte_high_plain_x3 <= pte_high_plain_x2;
+      pte_high_carry_x3 <= pte_high_carry_x2;
       for (int w = 0; w < CACHE_WAYS; w++) begin
         frames_x3[w] <= ways_x2[w].frame;
       end
@@ -457,8 +495,7 @@ module gdr_mpt_xlate
   end
 
   // Page-table entry address, high half
-  assign pte_high_x3 = pt_base_high_x3 + HALF_W'({index_high_x3, index_top_x3}) +
-      HALF_W'(pte_low_x3[HALF_W]);
+  assign pte_high_x3 = pte_low_x3[HALF_W] ? pte_high_carry_x3 : pte_high_plain_x3;
 
   assign pte_addr_x3 = {pte_high_x3, pte_low_x3[HALF_W-1:0]};
 
@@ -739,13 +776,15 @@ module gdr_mpt_xlate
   end
 
   // Remote write rights are checked at the receive side only, the limit stands for the length,
-  // and the length of a request is used up by stage 0
+  // the length of a request is used up by stage 0, and the carry in of a sum has no bit of its
+  // own
   assign unused_order = ^{
           order_in_ready,
           order_almost_full,
           region_rd_data.remote_write,
           region_rd_data.length,
-          req_x1.len
+          req_x1.len,
+          high_plus_one_x2[0]
       };
 
 endmodule
