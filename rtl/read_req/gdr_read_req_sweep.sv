@@ -42,6 +42,7 @@ module gdr_read_req_sweep
   logic [      QPN_W-1:0] qpn_sweep_q;
   logic [      PSN_W-1:0] psn_sweep_q;
   logic [      PSN_W-1:0] end_sweep_q;
+  logic [ SWEEP_PSNS-1:0][PSN_W-1:0] psn_ahead_q;
 
   logic                   start;
   logic [     DIST_W-1:0] left;
@@ -99,7 +100,7 @@ module gdr_read_req_sweep
       sweep_resp_lookup.close = closing_q;
       sweep_resp_lookup.hold_seq = hold_sweep_q;
       sweep_resp_lookup.qpn = qpn_sweep_q;
-      sweep_resp_lookup.psn = psn_sweep_q + PSN_W'(found_step);
+      sweep_resp_lookup.psn = psn_ahead_q[found_step];
     end
   end
 
@@ -130,6 +131,18 @@ module gdr_read_req_sweep
       end_sweep_q  <= retx_sweep_lookup.sweep_end;
     end else if (advance) begin
       psn_sweep_q <= psn_sweep_q + PSN_W'(step);
+    end
+  end
+
+  // Keep the next PSNs of the sweep ready, so a post selects its PSN and adds nothing in
+  // front of the table search
+  for (genvar k = 0; k < SWEEP_PSNS; k++) begin : g_ahead
+    always_ff @(posedge clk) begin
+      if (start) begin
+        psn_ahead_q[k] <= retx_sweep_lookup.psn + PSN_W'(k);
+      end else if (advance) begin
+        psn_ahead_q[k] <= psn_sweep_q + PSN_W'(step + DIST_W'(k));
+      end
     end
   end
 
