@@ -1907,9 +1907,9 @@ pipeline B, so no multiply sits in the execute loop.
 
 Every pipeline B write of a limited QP enters the limiter, which keeps a
 copy of the bucket per cache slot. Ten stages bring the bucket forward to
-the current tick. Each multiply is made of three 16 by 16 partial products
-in one stage and their sum in the next, and no stage holds more than one
-32-bit add ahead of a compare or a multiplexer.
+the tick of the cycle in which it enters. Each multiply is made of three 16
+by 16 partial products in one stage and their sum in the next, and no stage
+holds more than one 32-bit add ahead of a compare or a multiplexer.
 
 .. list-table:: Rate limiter stages
    :header-rows: 1
@@ -1918,10 +1918,10 @@ in one stage and their sum in the next, and no stage holds more than one
    * - Stage
      - Work
    * - 1
-     - Ticks since ``refill_time`` and since ``rate_time``, recovery
-       periods, the level before refill, the room below RL_MAX_RATE
+     - Ticks since ``rate_time``, recovery periods, the level before refill
    * - 2
-     - Room below RL_BURST, the rate time after whole periods
+     - Ticks since ``refill_time``, room below RL_BURST and RL_MAX_RATE, the
+       rate time after whole periods
    * - 2 to 4
      - Cut product (base rate times RL_CUT) and recovery product (periods
        times RL_STEP)
@@ -1958,9 +1958,12 @@ snoop of the transmit side then discards is charged all the same.
 
 After every write of a limited QP the scheduler holds the slot out of the
 ready set until the limiter releases it, so no turn reads a grant older
-than the context. Only the newest computation of a slot releases it. A QP
-that is not limited never waits, so with no CNPs the limiter changes no
-latency.
+than the context. Only the newest computation of a slot releases it. The
+limiter finds a newer one while the bucket is in stage 9, so a write of the
+slot in the cycle of the release is not seen there. The scheduler then keeps
+the slot held, because a write wins over a release of the same slot in one
+cycle. A QP that is not limited never waits, so with no CNPs the limiter
+changes no latency.
 
 A released slot goes into a queue of four in the ready set, and its turn is
 read ahead of the round robin. The bucket goes on filling while the QP

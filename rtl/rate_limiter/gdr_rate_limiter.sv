@@ -52,10 +52,12 @@ module gdr_rate_limiter
     logic [RATE_W-1:0]         cut;
     logic [RATE_W-1:0]         step;
     logic [RATE_W-1:0]         burst;
+    logic [RATE_W-1:0]         max_rate;
     logic [RATE_W-1:0]         base_rate;
     logic signed [RATE_W:0]    rate_room;   // RL_MAX_RATE less the base rate
     logic [TICK_W-1:0]         since;
     logic [TICK_W-1:0]         periods;
+    logic [TICK_W-1:0]         refill_time;
     logic [TICK_W-1:0]         elapsed;
     logic [TICK_W-1:0]         rate_time;
     logic signed [LEVEL_W-1:0] level;
@@ -86,6 +88,8 @@ module gdr_rate_limiter
   gdr_rate_bucket_t                        wb_bucket_s1;
   gdr_rate_bucket_t                        bucket_s1;
   logic             [        SLOT_W-1:0]   slot_s1;
+  logic             [        SLOT_W-1:0]   intake_slot;
+  logic             [        TICK_W-1:0]   tick_s1;
 
   // Stages
   logic             [         STAGES:1]   valid_q;
@@ -118,8 +122,9 @@ module gdr_rate_limiter
   // Outcome
   work_t                                   last;
   gdr_rate_grant_t                         grant_wr;
-  logic             [STAGES-1:1][SLOT_W-1:0] stage_slot;
+  logic             [STAGES-2:1][SLOT_W-1:0] stage_slot;
   logic                                    younger;
+  logic                                    younger_q;
   logic                                    insert_push;
   logic                                    insert_q_valid;
   logic                                    insert_q_ready;
@@ -138,6 +143,7 @@ module gdr_rate_limiter
   assign wb_take   = ctx_rate_wb_valid && gdr_rate_limited(ctx_rate_wb_req);
   assign wb_bucket = gdr_rate_bucket_of(ctx_rate_wb_req, ctx_rate_wb_qpn);
   assign fire_read = !wb_take && fire_q_valid;
+  assign intake_slot = wb_take ? ctx_rate_wb_slot : fire_q_slot;
 
   // Keep the bucket of each slot for its deadline
   gdr_ram_1r1w #(
@@ -172,16 +178,19 @@ module gdr_rate_limiter
 
   assign pace_fire_ready = fire_q_in_ready;
 
+  // Sample the tick with the intake, so that stage 1 subtracts from a register. A deadline
+  // still finds the tick at or past it, because the wheel moves only behind the tick.
   always_ff @(posedge clk) begin
     if (wb_take) wb_bucket_s1 <= wb_bucket;
     if (wb_take || fire_read) begin
       from_fire_s1 <= fire_read;
-      slot_s1 <= wb_take ? ctx_rate_wb_slot : fire_q_slot;
+      slot_s1 <= intake_slot;
+      tick_s1 <= regs_tick_count;
     end
   end
 
   // ---------------------------------------------------------------------
-  // Stage 1: elapsed ticks, ticks since the last CNP or step, level before refill
+  // Stage 1: ticks since the last CNP or step, level before refill
   // ---------------------------------------------------------------------
 
   assign bucket_s1 = from_fire_s1 ? snap_rd : wb_bucket_s1;
@@ -190,21 +199,22 @@ module gdr_rate_limiter
     logic [RATE_W-1:0] burst;
     logic [TICK_W-1:0] since;
     burst = (regs_rl_burst > TOKENS_MAX) ? TOKENS_MAX : regs_rl_burst;
-    since = regs_tick_count - bucket_s1.rate_time;
+    since = tick_s1 - bucket_s1.rate_time;
     work_s1 = '0;
     work_s1.slot = slot_s1;
     work_s1.qpn = bucket_s1.qpn;
     work_s1.seq = bucket_s1.seq;
     work_s1.rate_cut = bucket_s1.rate_cut;
-    work_s1.stamp = regs_tick_count;
+    work_s1.stamp = tick_s1;
     work_s1.period = regs_rl_period;
     work_s1.cut = RATE_W'(regs_rl_cut);
     work_s1.step = bucket_s1.rate_cut ? '0 : regs_rl_step;
     work_s1.burst = burst;
     work_s1.since = since;
     work_s1.periods = since >> regs_rl_period;
-    work_s1.elapsed = regs_tick_count - bucket_s1.refill_time;
+    work_s1.refill_time = bucket_s1.refill_time;
     work_s1.rate_time = bucket_s1.rate_time;
+    work_s1.max_rate = regs_rl_max_rate;
 
     // An unlimited QP counts as RL_MAX_RATE with a full bucket
     if (bucket_s1.rate == '0) begin
@@ -214,17 +224,18 @@ module gdr_rate_limiter
       work_s1.base_rate = bucket_s1.rate;
       work_s1.level = LEVEL_W'($signed(bucket_s1.tokens)) - LEVEL_W'(bucket_s1.charge);
     end
-    work_s1.rate_room = $signed({1'b0, regs_rl_max_rate}) - $signed({1'b0, work_s1.base_rate});
   end
 
   // ---------------------------------------------------------------------
-  // Stage 2: room below RL_BURST, and the rate time after whole periods. A cut keeps
-  // the CNP's tick.
+  // Stage 2: elapsed ticks, room below RL_BURST and RL_MAX_RATE, and the rate time after
+  // whole periods. A cut keeps the CNP's tick.
   // ---------------------------------------------------------------------
 
   always_comb begin
     work_s2 = work_s2_q;
+    work_s2.elapsed = work_s2_q.stamp - work_s2_q.refill_time;
     work_s2.headroom = LEVEL_W'(work_s2_q.burst) - work_s2_q.level;
+    work_s2.rate_room = $signed({1'b0, work_s2_q.max_rate}) - $signed({1'b0, work_s2_q.base_rate});
     if (!work_s2_q.rate_cut) begin
       work_s2.rate_time = work_s2_q.stamp -
           (work_s2_q.since & ~({TICK_W{1'b1}} << work_s2_q.period));
@@ -406,7 +417,9 @@ module gdr_rate_limiter
 
   assign last = work_s10_q;
 
-  // A younger computation of the same slot decides instead
+  // Look for a younger computation of the same slot while the bucket is in stage 9, so that
+  // the release leaves from a register. A write-back of the slot in the cycle of the release
+  // is not seen, and the scheduler then keeps the slot held because the write wins.
   always_comb begin
     stage_slot[1] = work_s1.slot;
     stage_slot[2] = work_s2_q.slot;
@@ -416,14 +429,21 @@ module gdr_rate_limiter
     stage_slot[6] = work_s6_q.slot;
     stage_slot[7] = work_s7_q.slot;
     stage_slot[8] = work_s8_q.slot;
-    stage_slot[9] = work_s9_q.slot;
-    younger = wb_take && (ctx_rate_wb_slot == last.slot);
-    for (int k = 1; k < STAGES; k++) begin
-      if (valid_q[k] && (stage_slot[k] == last.slot)) younger = 1'b1;
+    younger = (wb_take || fire_read) && (intake_slot == work_s9_q.slot);
+    for (int k = 1; k < STAGES - 1; k++) begin
+      if (valid_q[k] && (stage_slot[k] == work_s9_q.slot)) younger = 1'b1;
     end
   end
 
-  assign rate_sched_release_valid = valid_q[STAGES] && last.open && !younger;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      younger_q <= 1'b0;
+    end else if (valid_q[STAGES-1]) begin
+      younger_q <= younger;
+    end
+  end
+
+  assign rate_sched_release_valid = valid_q[STAGES] && last.open && !younger_q;
   assign rate_sched_release_slot = last.slot;
   assign insert_push = valid_q[STAGES] && !last.open && !paced_q[last.slot];
 
