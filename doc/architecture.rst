@@ -888,7 +888,11 @@ most four, the WQEs from ``rq_consumer`` up to ``rq_prefetch``. WQE index
 ``i`` sits in RSP slot ``i mod 4``, which keeps its buffer entry in
 ``rq_handles`` and a valid bit in ``rq_loaded``, so a SEND finds its WQE
 from its ``ssn`` without a search. Entries stay taken while the QP is
-evicted, because the slots travel with RSP.
+evicted, because the slots travel with RSP. The buffer sends the ``len`` of
+every stored WQE to the execute stage of pipeline A, which keeps a copy per
+entry in flops and checks the end of each SEND packet against it there. The
+copy is written two cycles after the read returns, well before the
+``PA_RWQE`` reaches the execute stage.
 
 Every pipeline A operation of a READY QP not in error asks for the WQEs
 that the limit of four and ``rq_producer`` allow, from ``rq_prefetch`` on.

@@ -50,7 +50,8 @@ module gdr_recv_exec
     output logic                                           recv_rq_fetch_valid,
     output rq_fetch_t                                      recv_rq_fetch,
     input  logic                                           rq_recv_fetch_room,
-    output logic      [  RQ_HANDLE_W-1:0]                  recv_rq_len_handle,
+    input  logic                                           rq_recv_len_valid,
+    input  logic      [  RQ_HANDLE_W-1:0]                  rq_recv_len_handle,
     input  logic      [       MLEN_W-1:0]                  rq_recv_len,
     output logic                                           recv_rq_read_valid,
     output logic      [  RQ_HANDLE_W-1:0]                  recv_rq_read_handle,
@@ -95,6 +96,13 @@ module gdr_recv_exec
   assign usable = (cfg.state == QPS_READY) && !rsp.error;
   assign usable_next = (cfg.state == QPS_READY) && !seq_recv_error_next;
 
+  // Keep the buffer length of every handle, because the bound is checked here
+  logic [MLEN_W-1:0] len_q[RQ_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (rq_recv_len_valid) len_q[rq_recv_len_handle] <= rq_recv_len;
+  end
+
   // Find the SEND's receive WQE from its sequence number
   logic [  WQE_IDX_W-1:0] send_index;
   logic [  RQ_SLOT_W-1:0] send_slot;
@@ -111,8 +119,7 @@ module gdr_recv_exec
 
   assign recv_seq_loaded = (send_ahead < WQE_IDX_W'(RQ_PER_QP)) && rsp.rq_loaded[send_slot];
   assign recv_seq_fetching = send_ahead < (rsp.rq_prefetch - rsp.rq_consumer);
-  assign recv_rq_len_handle = send_handle;
-  assign recv_seq_overflow = send_end_carry || (send_end > rq_recv_len);
+  assign recv_seq_overflow = send_end_carry || (send_end > len_q[send_handle]);
 
   // Build the completion of a message end
   always_comb begin

@@ -23,8 +23,9 @@ module gdr_recv_queue
     input  logic [QPN_W-1:0] ctx_rq_flush_qpn,
     output logic             rq_ctx_flush_room,
 
-    // Buffer length of a handle, for the execute stage
-    input  logic [RQ_HANDLE_W-1:0] seq_rq_len_handle,
+    // Buffer length of each stored WQE, for the execute stage's copy
+    output logic                   rq_seq_len_valid,
+    output logic [RQ_HANDLE_W-1:0] rq_seq_len_handle,
     output logic [     MLEN_W-1:0] rq_seq_len,
 
     // Buffer read, data in the next cycle
@@ -220,10 +221,9 @@ module gdr_recv_queue
   );
 
   // Store the returned WQE; a failed read gives its handle back at once
-  gdr_recv_wqe_t              wire_wqe;
-  rq_wqe_t                    store_wqe;
-  logic                       store;
-  logic          [MLEN_W-1:0] len_q     [RQ_ENTRIES];
+  gdr_recv_wqe_t wire_wqe;
+  rq_wqe_t       store_wqe;
+  logic          store;
 
   assign wire_wqe = gdr_recv_wqe_t'(dma_rq_rd_data.data);
   assign store = dma_rq_rd_data_valid && !dma_rq_rd_data.err;
@@ -247,12 +247,23 @@ module gdr_recv_queue
       .rd_data(rq_seq_read_wqe)
   );
 
-  // Keep the lengths in flops, because the execute stage checks the bound
-  always_ff @(posedge clk) begin
-    if (store) len_q[flight.handle] <= wire_wqe.len;
+  // Send each stored length to the execute stage, which keeps its own copy in flops to check
+  // the bound. The copy is written two cycles after the return, long before the WQE's
+  // operation reaches the execute stage through pipeline A.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_seq_len_valid <= 1'b0;
+    end else begin
+      rq_seq_len_valid <= store;
+    end
   end
 
-  assign rq_seq_len = len_q[seq_rq_len_handle];
+  always_ff @(posedge clk) begin
+    if (store) begin
+      rq_seq_len_handle <= flight.handle;
+      rq_seq_len        <= wire_wqe.len;
+    end
+  end
 
   // Track the owner of every taken handle, and whether a SEND has read it
   logic [     QPN_W-1:0] owner_q  [RQ_ENTRIES];

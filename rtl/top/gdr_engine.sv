@@ -725,7 +725,8 @@ module gdr_engine
   logic                                           recv_rq_fetch_valid;
   rq_fetch_t                                      recv_rq_fetch;
   logic                                           rq_recv_fetch_room;
-  logic      [  RQ_HANDLE_W-1:0]                  recv_rq_len_handle;
+  logic                                           rq_recv_len_valid;
+  logic      [  RQ_HANDLE_W-1:0]                  rq_recv_len_handle;
   logic      [       MLEN_W-1:0]                  rq_recv_len;
   logic                                           recv_rq_read_valid;
   logic      [  RQ_HANDLE_W-1:0]                  recv_rq_read_handle;
@@ -783,7 +784,8 @@ module gdr_engine
       .recv_rq_fetch_valid        (recv_rq_fetch_valid),
       .recv_rq_fetch              (recv_rq_fetch),
       .rq_recv_fetch_room         (rq_recv_fetch_room),
-      .recv_rq_len_handle         (recv_rq_len_handle),
+      .rq_recv_len_valid          (rq_recv_len_valid),
+      .rq_recv_len_handle         (rq_recv_len_handle),
       .rq_recv_len                (rq_recv_len),
       .recv_rq_read_valid         (recv_rq_read_valid),
       .recv_rq_read_handle        (recv_rq_read_handle),
@@ -820,7 +822,8 @@ module gdr_engine
       .ctx_rq_flush_valid  (ctx_rspseq_cmd_flush_valid),
       .ctx_rq_flush_qpn    (ctx_rspseq_cmd_flush_qpn),
       .rq_ctx_flush_room   (rq_ctx_flush_room),
-      .seq_rq_len_handle   (recv_rq_len_handle),
+      .rq_seq_len_valid    (rq_recv_len_valid),
+      .rq_seq_len_handle   (rq_recv_len_handle),
       .rq_seq_len          (rq_recv_len),
       .seq_rq_read_valid   (recv_rq_read_valid),
       .seq_rq_read_handle  (recv_rq_read_handle),

@@ -19,6 +19,7 @@ module tb_recv_queue;
   logic                                                fetch_valid;
   rq_fetch_t                                           fetch;
   logic                                                fetch_room;
+  logic                                                len_valid;
   logic           [  RQ_HANDLE_W-1:0]                  len_handle;
   logic           [       MLEN_W-1:0]                  len;
   logic                                                read_valid;
@@ -58,7 +59,8 @@ module tb_recv_queue;
       .ctx_rq_flush_valid  (flush_valid),
       .ctx_rq_flush_qpn    (flush_qpn),
       .rq_ctx_flush_room   (flush_room),
-      .seq_rq_len_handle   (len_handle),
+      .rq_seq_len_valid    (len_valid),
+      .rq_seq_len_handle   (len_handle),
       .rq_seq_len          (len),
       .seq_rq_read_valid   (read_valid),
       .seq_rq_read_handle  (read_handle),
@@ -232,6 +234,11 @@ module tb_recv_queue;
     end
   end
 
+  // Keep the execute stage's copy of the lengths, as it is written from the length port
+  logic [MLEN_W-1:0] len_copy[RQ_ENTRIES];
+
+  always @(posedge clk) if (rst_n && len_valid) len_copy[len_handle] <= len;
+
   // Read each returned WQE back through both ports, then free it later
   int pending_read;
   bit pending_read_valid;
@@ -244,6 +251,7 @@ module tb_recv_queue;
       check(read_wqe.addr == want.addr, "buffered addr");
       check(read_wqe.lkey == want.lkey, "buffered lkey");
       check(read_wqe.len == want.len, "buffered len");
+      check(len_copy[pending_read] == want.len, "length port");
       free_queue.push_back(pending_read);
       free_due.push_back(cycle + $urandom_range(1, 300));
     end
@@ -257,8 +265,6 @@ module tb_recv_queue;
       want   = read_expect.pop_front();
       read_valid  <= 1'b1;
       read_handle <= RQ_HANDLE_W'(handle);
-      len_handle  <= RQ_HANDLE_W'(handle);
-      #1 check(len == wqe_at(want.addr).len, "length port");
       pending_read <= handle;
       pending_read_valid <= 1'b1;
       pending_expect <= want;

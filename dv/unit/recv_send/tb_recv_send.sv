@@ -47,6 +47,7 @@ module tb_recv_send;
   logic                                                fetch_valid;
   rq_fetch_t                                           fetch;
   logic                                                fetch_room;
+  logic                                                len_valid;
   logic           [  RQ_HANDLE_W-1:0]                  len_handle;
   logic           [       MLEN_W-1:0]                  len;
   logic                                                read_valid;
@@ -123,7 +124,8 @@ module tb_recv_send;
       .recv_rq_fetch_valid       (fetch_valid),
       .recv_rq_fetch             (fetch),
       .rq_recv_fetch_room        (fetch_room),
-      .recv_rq_len_handle        (len_handle),
+      .rq_recv_len_valid         (len_valid),
+      .rq_recv_len_handle        (len_handle),
       .rq_recv_len               (len),
       .recv_rq_read_valid        (read_valid),
       .recv_rq_read_handle       (read_handle),
@@ -144,7 +146,8 @@ module tb_recv_send;
       .ctx_rq_flush_valid  (cmd_flush_valid),
       .ctx_rq_flush_qpn    (cmd_flush_qpn),
       .rq_ctx_flush_room   (cmd_flush_room),
-      .seq_rq_len_handle   (len_handle),
+      .rq_seq_len_valid    (len_valid),
+      .rq_seq_len_handle   (len_handle),
       .rq_seq_len          (len),
       .seq_rq_read_valid   (read_valid),
       .seq_rq_read_handle  (read_handle),

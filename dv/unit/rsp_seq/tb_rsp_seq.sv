@@ -101,7 +101,6 @@ module tb_rsp_seq;
   // Receive queue: no WQE is ever loaded here, so only fetches and flushes show
   logic                                                fetch_valid;
   rq_fetch_t                                           fetch;
-  logic           [  RQ_HANDLE_W-1:0]                  len_handle;
   logic                                                read_valid;
   logic           [  RQ_HANDLE_W-1:0]                  read_handle;
   logic           [RQ_FREE_LANES-1:0]                  free_valid;
@@ -156,7 +155,8 @@ module tb_rsp_seq;
       .recv_rq_fetch_valid       (fetch_valid),
       .recv_rq_fetch             (fetch),
       .rq_recv_fetch_room        (1'b1),
-      .recv_rq_len_handle        (len_handle),
+      .rq_recv_len_valid         (1'b0),
+      .rq_recv_len_handle        ('0),
       .rq_recv_len               ('0),
       .recv_rq_read_valid        (read_valid),
       .recv_rq_read_handle       (read_handle),
