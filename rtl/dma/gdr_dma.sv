@@ -324,7 +324,7 @@ module gdr_dma
 
   assign dma_axi_wdata = w_out.data;
   assign dma_axi_wstrb = w_out.strb;
-  assign dma_axi_wlast = w_out.last;
+  assign dma_axi_wlast = dma_axi_wvalid && w_out.last;
 
   // ---------------------------------------------------------------------
   // Write responses

@@ -188,6 +188,7 @@ module gdr_read_req_resp
   logic        [             RESP_MAX-1:0] check_ram_have;
   logic        [                ORT_W-1:0] check_entry_q;
   logic        [           RESP_IDX_W-1:0] check_index_q;
+  logic                                    check_answer_q;
   logic        [                     31:0] check_index_wide;
   logic        [             RESP_MAX-1:0] check_have;
   logic        [    $bits(ort_meta_t)-1:0] meta_rd_data;
@@ -644,10 +645,20 @@ module gdr_read_req_resp
     end
   end
 
+  // Mark the cycle of an answer, so the answer is known after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_answer_q <= 1'b0;
+    end else begin
+      check_answer_q <= sched_rdreq_check_valid;
+    end
+  end
+
   // Take the newest bitmap, as stage 1 does
   assign check_have = (have_wr_valid_q && (have_wr_entry_q == check_entry_q)) ? have_wr_data_q :
       fresh_q[check_entry_q] ? '0 : check_ram_have;
-  assign rdreq_sched_check_have = check_have[check_index_q] && !resend_q[check_entry_q];
+  assign rdreq_sched_check_have = check_answer_q && check_have[check_index_q] &&
+      !resend_q[check_entry_q];
 
   // Stop walking an entry that retired, failed or completed meanwhile, as the open check by tag
   // would drop its ranges
