@@ -10,6 +10,7 @@ rtl/common/gdr_cell_chain_free.sv
 rtl/ack_gen/gdr_ack_gen.sv
 rtl/completion/gdr_cpl_pkg.sv
 rtl/completion/gdr_cpl_table.sv
+rtl/completion/gdr_cpl_hold.sv
 rtl/completion/gdr_cpl_msi.sv
 rtl/completion/gdr_completion.sv
 rtl/ctx_cache/gdr_ctx_pkg.sv

@@ -107,6 +107,133 @@ module gdr_completion
   end
 
   // ---------------------------------------------------------------------
+  // Request holds
+  // ---------------------------------------------------------------------
+
+  typedef struct packed {
+    logic        valid;
+    logic [3:0]  log_size;
+    logic [7:0]  vector;
+    logic [57:0] base;
+  } cq_config_t;
+
+  typedef struct packed {
+    logic [CQN_W-1:0] index;
+    cq_config_t       settings;
+  } cq_write_t;
+
+  logic                     rsp_valid;
+  logic                     rsp_take;
+  gdr_cpl_req_t             rsp_req;
+  logic                     retx_valid;
+  logic                     retx_take;
+  gdr_cpl_req_t             retx_req;
+  logic                     db_valid;
+  logic                     db_take;
+  gdr_cq_db_t               db_req;
+  logic                     table_wr_valid;
+  logic                     table_wr_take;
+  cq_write_t                table_wr_in;
+  cq_write_t                table_wr;
+  logic                     table_rd_valid;
+  logic                     table_rd_take;
+  logic         [CQN_W-1:0] table_rd_index;
+  logic                     err_valid;
+  logic                     err_take;
+  logic         [VEC_W-1:0] err_vector;
+
+  // Configuration of a table write; the write clears the counts, arm and overflow flag
+  assign table_wr_in.index = regs_cpl_cq_wr_index;
+  assign table_wr_in.settings.valid = regs_cpl_cq_wr_data[0][0];
+  assign table_wr_in.settings.log_size = regs_cpl_cq_wr_data[0][11:8];
+  assign table_wr_in.settings.vector = regs_cpl_cq_wr_data[0][23:16];
+  assign table_wr_in.settings.base = {regs_cpl_cq_wr_data[2], regs_cpl_cq_wr_data[1][31:6]};
+
+  gdr_cpl_hold #(
+      .T(gdr_cpl_req_t)
+  ) u_rsp_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .open     (cpl_init_done),
+      .in_valid (rspseq_cpl_req_valid),
+      .in_ready (rspseq_cpl_req_ready),
+      .in_data  (rspseq_cpl_req),
+      .out_valid(rsp_valid),
+      .out_ready(rsp_take),
+      .out_data (rsp_req)
+  );
+
+  gdr_cpl_hold #(
+      .T(gdr_cpl_req_t)
+  ) u_retx_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .open     (cpl_init_done),
+      .in_valid (retx_cpl_req_valid),
+      .in_ready (retx_cpl_req_ready),
+      .in_data  (retx_cpl_req),
+      .out_valid(retx_valid),
+      .out_ready(retx_take),
+      .out_data (retx_req)
+  );
+
+  gdr_cpl_hold #(
+      .T(gdr_cq_db_t)
+  ) u_db_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .open     (cpl_init_done),
+      .in_valid (db_cpl_cq_valid),
+      .in_ready (db_cpl_cq_ready),
+      .in_data  (db_cpl_cq),
+      .out_valid(db_valid),
+      .out_ready(db_take),
+      .out_data (db_req)
+  );
+
+  gdr_cpl_hold #(
+      .T(cq_write_t)
+  ) u_table_wr_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .open     (cpl_init_done),
+      .in_valid (regs_cpl_cq_wr_valid),
+      .in_ready (regs_cpl_cq_wr_ready),
+      .in_data  (table_wr_in),
+      .out_valid(table_wr_valid),
+      .out_ready(table_wr_take),
+      .out_data (table_wr)
+  );
+
+  gdr_cpl_hold #(
+      .WIDTH(CQN_W)
+  ) u_table_rd_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .open     (cpl_init_done),
+      .in_valid (regs_cpl_cq_rd_valid),
+      .in_ready (regs_cpl_cq_rd_ready),
+      .in_data  (regs_cpl_cq_rd_index),
+      .out_valid(table_rd_valid),
+      .out_ready(table_rd_take),
+      .out_data (table_rd_index)
+  );
+
+  gdr_cpl_hold #(
+      .WIDTH(VEC_W)
+  ) u_err_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .open     (cpl_init_done),
+      .in_valid (regs_cpl_err_valid),
+      .in_ready (regs_cpl_err_ready),
+      .in_data  (regs_cpl_err_vector),
+      .out_valid(err_valid),
+      .out_ready(err_take),
+      .out_data (err_vector)
+  );
+
+  // ---------------------------------------------------------------------
   // Completion intake: a fenced request waits until every ticket below its own is retired
   // ---------------------------------------------------------------------
 
@@ -118,14 +245,14 @@ module gdr_completion
   logic         take_retx;
   gdr_cpl_req_t cpl_pick;
 
-  assign rsp_eligible = rspseq_cpl_req_valid && (!rspseq_cpl_req.fenced || gdr_ticket_reached(
-      place_done_ticket, rspseq_cpl_req.ticket
+  assign rsp_eligible = rsp_valid && (!rsp_req.fenced || gdr_ticket_reached(
+      place_done_ticket, rsp_req.ticket
   ));
-  assign retx_eligible = retx_cpl_req_valid && (!retx_cpl_req.fenced || gdr_ticket_reached(
-      place_done_ticket, retx_cpl_req.ticket
+  assign retx_eligible = retx_valid && (!retx_req.fenced || gdr_ticket_reached(
+      place_done_ticket, retx_req.ticket
   ));
   assign take_retx = retx_eligible && (prefer_retx || !rsp_eligible);
-  assign cpl_pick = take_retx ? retx_cpl_req : rspseq_cpl_req;
+  assign cpl_pick = take_retx ? retx_req : rsp_req;
 
   // ---------------------------------------------------------------------
   // CQ pipeline, one operation a cycle: pick and read, execute and write, address
@@ -149,49 +276,48 @@ module gdr_completion
   assign room = (32'(write_count) + 32'(valid_s1) + 32'(valid_s2) < WRITE_DEPTH) &&
       (32'(event_count) + 32'(valid_s1) + 32'(valid_s2) < EVENT_DEPTH);
 
-  assign regs_cpl_cq_wr_ready = !sweep_valid && room;
-  assign regs_cpl_cq_rd_ready = !sweep_valid && room && !regs_cpl_cq_wr_valid;
-  assign db_cpl_cq_ready = !sweep_valid && room && !regs_cpl_cq_wr_valid && !regs_cpl_cq_rd_valid;
-  assign rspseq_cpl_req_ready = !sweep_valid && room && !regs_cpl_cq_wr_valid &&
-      !regs_cpl_cq_rd_valid && !db_cpl_cq_valid && rsp_eligible && !take_retx;
-  assign retx_cpl_req_ready = !sweep_valid && room && !regs_cpl_cq_wr_valid &&
-      !regs_cpl_cq_rd_valid && !db_cpl_cq_valid && take_retx;
-  assign issue = sweep_valid || (room && (regs_cpl_cq_wr_valid || regs_cpl_cq_rd_valid ||
-      db_cpl_cq_valid || rsp_eligible || retx_eligible));
+  assign table_wr_take = !sweep_valid && room;
+  assign table_rd_take = !sweep_valid && room && !table_wr_valid;
+  assign db_take = !sweep_valid && room && !table_wr_valid && !table_rd_valid;
+  assign rsp_take = !sweep_valid && room && !table_wr_valid && !table_rd_valid && !db_valid &&
+      rsp_eligible && !take_retx;
+  assign retx_take = !sweep_valid && room && !table_wr_valid && !table_rd_valid && !db_valid &&
+      take_retx;
+  assign issue = sweep_valid || (room && (table_wr_valid || table_rd_valid || db_valid ||
+      rsp_eligible || retx_eligible));
 
   always_comb begin
     if (sweep_valid) begin
       op_s0 = COP_SWEEP;
       index_s0 = sweep_index;
-    end else if (regs_cpl_cq_wr_valid) begin
+    end else if (table_wr_valid) begin
       op_s0 = COP_WRITE;
-      index_s0 = regs_cpl_cq_wr_index;
-    end else if (regs_cpl_cq_rd_valid) begin
+      index_s0 = table_wr.index;
+    end else if (table_rd_valid) begin
       op_s0 = COP_READ;
-      index_s0 = regs_cpl_cq_rd_index;
-    end else if (db_cpl_cq_valid) begin
+      index_s0 = table_rd_index;
+    end else if (db_valid) begin
       op_s0 = COP_DB;
-      index_s0 = db_cpl_cq.cqn;
+      index_s0 = db_req.cqn;
     end else begin
       op_s0 = COP_CPL;
       index_s0 = cpl_pick.cqn;
     end
   end
 
-  // Configuration of a table write; the write clears the counts, arm and overflow flag
   always_comb begin
     config_s0 = '0;
-    config_s0.valid = regs_cpl_cq_wr_data[0][0];
-    config_s0.log_size = regs_cpl_cq_wr_data[0][11:8];
-    config_s0.vector = regs_cpl_cq_wr_data[0][23:16];
-    config_s0.base = {regs_cpl_cq_wr_data[2], regs_cpl_cq_wr_data[1][31:6]};
+    config_s0.valid = table_wr.settings.valid;
+    config_s0.log_size = table_wr.settings.log_size;
+    config_s0.vector = table_wr.settings.vector;
+    config_s0.base = table_wr.settings.base;
   end
 
   // Alternate the two completion sources
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) prefer_retx <= 1'b0;
-    else if (rspseq_cpl_req_ready && rspseq_cpl_req_valid) prefer_retx <= 1'b1;
-    else if (retx_cpl_req_ready && retx_cpl_req_valid) prefer_retx <= 1'b0;
+    else if (rsp_take && rsp_valid) prefer_retx <= 1'b1;
+    else if (retx_take && retx_valid) prefer_retx <= 1'b0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -203,8 +329,8 @@ module gdr_completion
     if (issue) begin
       op_s1 <= op_s0;
       config_s1 <= config_s0;
-      consumer_s1 <= db_cpl_cq.consumer;
-      arm_s1 <= db_cpl_cq.arm;
+      consumer_s1 <= db_req.consumer;
+      arm_s1 <= db_req.arm;
       cqe_s1 <= cpl_pick.cqe;
     end
   end
@@ -415,7 +541,7 @@ module gdr_completion
   // Pop only a due head, since the MSI table's ready ignores valid; the
   // context error raise waits for no entry and takes the idle turns
   assign event_pop = event_due && msi_event_ready;
-  assign regs_cpl_err_ready = !event_due && msi_event_ready;
+  assign err_take  = !event_due && msi_event_ready;
 
   // MSI table
   logic       msi_write_valid;
@@ -436,9 +562,9 @@ module gdr_completion
       .regs_cpl_msi_rd_index     (regs_cpl_msi_rd_index),
       .cpl_regs_msi_rd_data_valid(cpl_regs_msi_rd_data_valid),
       .cpl_regs_msi_rd_data      (cpl_regs_msi_rd_data),
-      .msi_event_valid           (event_due || regs_cpl_err_valid),
+      .msi_event_valid           (event_due || err_valid),
       .msi_event_ready           (msi_event_ready),
-      .msi_event_vector          (event_due ? event_head.vector : regs_cpl_err_vector),
+      .msi_event_vector          (event_due ? event_head.vector : err_vector),
       .msi_write_valid           (msi_write_valid),
       .msi_write_ready           (msi_write_ready),
       .msi_write                 (msi_write)

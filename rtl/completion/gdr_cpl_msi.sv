@@ -45,6 +45,55 @@ module gdr_cpl_msi
     MOP_RAISE = 2'd3
   } msi_op_e;
 
+  typedef struct packed {
+    logic [VEC_W-1:0] index;
+    msi_entry_t       settings;
+  } msi_table_write_t;
+
+  logic                         table_wr_valid;
+  logic                         table_wr_take;
+  msi_table_write_t             table_wr_in;
+  msi_table_write_t             table_wr;
+  logic                         table_rd_valid;
+  logic                         table_rd_take;
+  logic             [VEC_W-1:0] table_rd_index;
+
+  // Entry of a table write, pending bit still to merge
+  assign table_wr_in.index = regs_cpl_msi_wr_index;
+  assign table_wr_in.settings.addr = {regs_cpl_msi_wr_data[1], regs_cpl_msi_wr_data[0][31:2]};
+  assign table_wr_in.settings.data = regs_cpl_msi_wr_data[2];
+  assign table_wr_in.settings.mask = regs_cpl_msi_wr_data[3][0];
+  assign table_wr_in.settings.pending = 1'b0;
+
+  // Hold register requests, so that no ready depends on a valid
+  gdr_cpl_hold #(
+      .T(msi_table_write_t)
+  ) u_table_wr_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .open     (!sweep_valid),
+      .in_valid (regs_cpl_msi_wr_valid),
+      .in_ready (regs_cpl_msi_wr_ready),
+      .in_data  (table_wr_in),
+      .out_valid(table_wr_valid),
+      .out_ready(table_wr_take),
+      .out_data (table_wr)
+  );
+
+  gdr_cpl_hold #(
+      .WIDTH(VEC_W)
+  ) u_table_rd_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .open     (!sweep_valid),
+      .in_valid (regs_cpl_msi_rd_valid),
+      .in_ready (regs_cpl_msi_rd_ready),
+      .in_data  (regs_cpl_msi_rd_index),
+      .out_valid(table_rd_valid),
+      .out_ready(table_rd_take),
+      .out_data (table_rd_index)
+  );
+
   // Pick one operation a cycle while the write queue has room for it
   logic                     room;
   logic                     issue;
@@ -57,35 +106,28 @@ module gdr_cpl_msi
   logic       [COUNT_W-1:0] out_count;
 
   assign room = (COUNT_W'(out_count) + COUNT_W'(valid_s1) < COUNT_W'(OUT_DEPTH));
-  assign regs_cpl_msi_wr_ready = !sweep_valid && room;
-  assign regs_cpl_msi_rd_ready = !sweep_valid && room && !regs_cpl_msi_wr_valid;
-  assign msi_event_ready = !sweep_valid && room && !regs_cpl_msi_wr_valid && !regs_cpl_msi_rd_valid;
-  assign issue = sweep_valid || (room && (regs_cpl_msi_wr_valid || regs_cpl_msi_rd_valid ||
-      msi_event_valid));
+  assign table_wr_take = !sweep_valid && room;
+  assign table_rd_take = !sweep_valid && room && !table_wr_valid;
+  assign msi_event_ready = !sweep_valid && room && !table_wr_valid && !table_rd_valid;
+  assign issue = sweep_valid || (room && (table_wr_valid || table_rd_valid || msi_event_valid));
 
   always_comb begin
     if (sweep_valid) begin
       op_s0 = MOP_SWEEP;
       index_s0 = sweep_index;
-    end else if (regs_cpl_msi_wr_valid) begin
+    end else if (table_wr_valid) begin
       op_s0 = MOP_WRITE;
-      index_s0 = regs_cpl_msi_wr_index;
-    end else if (regs_cpl_msi_rd_valid) begin
+      index_s0 = table_wr.index;
+    end else if (table_rd_valid) begin
       op_s0 = MOP_READ;
-      index_s0 = regs_cpl_msi_rd_index;
+      index_s0 = table_rd_index;
     end else begin
       op_s0 = MOP_RAISE;
       index_s0 = msi_event_vector;
     end
   end
 
-  // Entry of a table write, pending bit still to merge
-  always_comb begin
-    config_s0.addr = {regs_cpl_msi_wr_data[1], regs_cpl_msi_wr_data[0][31:2]};
-    config_s0.data = regs_cpl_msi_wr_data[2];
-    config_s0.mask = regs_cpl_msi_wr_data[3][0];
-    config_s0.pending = 1'b0;
-  end
+  assign config_s0 = table_wr.settings;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_s1 <= 1'b0;

@@ -156,7 +156,7 @@ module tb_completion;
   int                dma_err_seen = 0;
   int                entries_total = 0;
   int                msi_total = 0;
-  longint            db_accept_cycle = -1;
+  longint            db_take_cycle = -1;
 
   // What each raise must wait for, oldest first per vector
   typedef struct {
@@ -170,7 +170,7 @@ module tb_completion;
   int                entries_issued_q = 0;
   int                entry_dones = 0;
   int                cq_dones       [CQS];
-  longint            cpl_accept_cycle = -1;
+  longint            cpl_take_cycle = -1;
 
   function automatic logic [ADDR_W-1:0] ring_base(int cqn);
     return RING_BASE + (64'(cqn) << RING_SHIFT);
@@ -281,29 +281,68 @@ module tb_completion;
     end
   endfunction
 
-  // Apply every accepted input, the doorbell ahead of a completion
+  // Accepted inputs, each waiting for the unit to take it from its hold
+  typedef struct {
+    int         index;
+    cpl_words_t words;
+  } table_write_t;
+
+  table_write_t cq_wr_accepted [$];
+  table_write_t msi_wr_accepted[$];
+  gdr_cq_db_t   db_accepted    [$];
+  gdr_cpl_req_t rspseq_accepted[$];
+  gdr_cpl_req_t retx_accepted  [$];
+  int           err_accepted   [$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cq_wr_accepted.delete();
+      msi_wr_accepted.delete();
+      db_accepted.delete();
+      rspseq_accepted.delete();
+      retx_accepted.delete();
+      err_accepted.delete();
+    end else begin
+      if (cq_wr_valid && cq_wr_ready) cq_wr_accepted.push_back('{int'(cq_wr_index), cq_wr_data});
+      if (msi_wr_valid && msi_wr_ready) begin
+        msi_wr_accepted.push_back('{int'(msi_wr_index), msi_wr_data});
+      end
+      if (db_valid && db_ready) db_accepted.push_back(db);
+      if (rspseq_valid && rspseq_ready) rspseq_accepted.push_back(rspseq_req);
+      if (retx_valid && retx_ready) retx_accepted.push_back(retx_req);
+      if (err_valid && err_ready) err_accepted.push_back(int'(err_vector));
+    end
+  end
+
+  // Apply every input in the cycle the unit takes it, the doorbell ahead of a completion
   always @(posedge clk) begin
     if (!rst_n) begin
       model_clear();
     end else begin
-      if (cq_wr_valid && cq_wr_ready) model_table_write(int'(cq_wr_index), cq_wr_data);
-      if (msi_wr_valid && msi_wr_ready) begin
-        msi_address[msi_wr_index] = {msi_wr_data[1], msi_wr_data[0][31:2], 2'd0};
-        msi_value[msi_wr_index] = msi_wr_data[2];
+      if (u_dut.table_wr_valid && u_dut.table_wr_take) begin
+        table_write_t t;
+        t = cq_wr_accepted.pop_front();
+        model_table_write(t.index, t.words);
       end
-      if (db_valid && db_ready) begin
-        model_doorbell(db);
-        db_accept_cycle = cycle;
+      if (u_dut.u_msi.table_wr_valid && u_dut.u_msi.table_wr_take) begin
+        table_write_t t;
+        t = msi_wr_accepted.pop_front();
+        msi_address[t.index] = {t.words[1], t.words[0][31:2], 2'd0};
+        msi_value[t.index] = t.words[2];
       end
-      if (rspseq_valid && rspseq_ready) begin
-        model_completion(0, rspseq_req);
-        cpl_accept_cycle = cycle;
+      if (u_dut.db_valid && u_dut.db_take) begin
+        model_doorbell(db_accepted.pop_front());
+        db_take_cycle = cycle;
       end
-      if (retx_valid && retx_ready) begin
-        model_completion(1, retx_req);
-        cpl_accept_cycle = cycle;
+      if (u_dut.rsp_valid && u_dut.rsp_take) begin
+        model_completion(0, rspseq_accepted.pop_front());
+        cpl_take_cycle = cycle;
       end
-      if (err_valid && err_ready) expect_raise(int'(err_vector), -1);
+      if (u_dut.retx_valid && u_dut.retx_take) begin
+        model_completion(1, retx_accepted.pop_front());
+        cpl_take_cycle = cycle;
+      end
+      if (u_dut.err_valid && u_dut.err_take) expect_raise(err_accepted.pop_front(), -1);
       if (cq_overflow) overflow_seen++;
       if (dma_err) dma_err_seen++;
     end
@@ -867,8 +906,8 @@ module tb_completion;
       send_doorbell(58, 16'd0, 1'b1);
       send_cpl(58, 0, 0);
     join
-    check(db_accept_cycle <= cpl_accept_cycle, "arm taken no later than its completion");
     settle("arm and completion in one cycle");
+    check(db_take_cycle <= cpl_take_cycle, "arm taken no later than its completion");
     check_cq(58, "arm and completion in one cycle");
 
     setup_cq(59, 2, 59);
@@ -878,8 +917,8 @@ module tb_completion;
       send_doorbell(59, 16'd1, 1'b0);
       send_cpl(59, 0, 0);
     join
-    check(db_accept_cycle <= cpl_accept_cycle, "doorbell taken no later than its completion");
     settle("doorbell frees a slot in the completion's cycle");
+    check(db_take_cycle <= cpl_take_cycle, "doorbell taken no later than its completion");
     check_cq(59, "doorbell frees a slot in the completion's cycle");
   endtask
 
