@@ -286,24 +286,40 @@ module gdr_completion
   assign issue = sweep_valid || (room && (table_wr_valid || table_rd_valid || db_valid ||
       rsp_eligible || retx_eligible));
 
+  logic             other_op;
+  logic [CQN_W-1:0] other_index;
+  logic [CQN_W-1:0] index_if_retx;
+  logic [CQN_W-1:0] index_if_rsp;
+  logic             index_retx;
+
   always_comb begin
+    other_op = 1'b1;
     if (sweep_valid) begin
       op_s0 = COP_SWEEP;
-      index_s0 = sweep_index;
+      other_index = sweep_index;
     end else if (table_wr_valid) begin
       op_s0 = COP_WRITE;
-      index_s0 = table_wr.index;
+      other_index = table_wr.index;
     end else if (table_rd_valid) begin
       op_s0 = COP_READ;
-      index_s0 = table_rd_index;
+      other_index = table_rd_index;
     end else if (db_valid) begin
       op_s0 = COP_DB;
-      index_s0 = db_req.cqn;
+      other_index = db_req.cqn;
     end else begin
       op_s0 = COP_CPL;
-      index_s0 = cpl_pick.cqn;
+      other_index = db_req.cqn;
+      other_op = 1'b0;
     end
   end
+
+  // Select the table address by the fence checks last, because they come
+  // from the request ports through a ticket compare and must still reach
+  // the table's read port in the same cycle
+  assign index_if_retx = other_op ? other_index : retx_req.cqn;
+  assign index_if_rsp = other_op ? other_index : rsp_req.cqn;
+  assign index_retx = prefer_retx ? retx_eligible : !rsp_eligible;
+  assign index_s0 = index_retx ? index_if_retx : index_if_rsp;
 
   always_comb begin
     config_s0 = '0;
@@ -653,7 +669,9 @@ module gdr_completion
     end
   end
 
-  assign unused_fields = ^{regs_cpl_cq_wr_data[TABLE_WORDS-1:3], cpl_pick.ticket, cpl_pick.fenced};
+  assign unused_fields = ^{
+    regs_cpl_cq_wr_data[TABLE_WORDS-1:3], cpl_pick.cqn, cpl_pick.ticket, cpl_pick.fenced
+  };
   assign unused_status = ^{
     write_in_ready, write_almost_full, event_in_ready, event_almost_full, kind_in_ready,
     kind_almost_full
