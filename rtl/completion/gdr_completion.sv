@@ -239,18 +239,35 @@ module gdr_completion
 
   // The request carries the count of tickets handed out before it, so it is
   // free once place_done_ticket has reached that count
-  logic         rsp_eligible;
-  logic         retx_eligible;
-  logic         prefer_retx;
-  logic         take_retx;
-  gdr_cpl_req_t cpl_pick;
+  logic                        rsp_eligible;
+  logic                        retx_eligible;
+  logic                        rsp_reached;
+  logic                        retx_reached;
+  logic         [TICKET_W-1:0] rsp_ticket_q;
+  logic         [TICKET_W-1:0] retx_ticket_q;
+  logic                        prefer_retx;
+  logic                        take_retx;
+  gdr_cpl_req_t                cpl_pick;
 
-  assign rsp_eligible = rsp_valid && (!rsp_req.fenced || gdr_ticket_reached(
-      place_done_ticket, rsp_req.ticket
-  ));
-  assign retx_eligible = retx_valid && (!retx_req.fenced || gdr_ticket_reached(
-      place_done_ticket, retx_req.ticket
-  ));
+  // Copy the ticket of every accepted request, which is the held one while a
+  // hold is full, so that neither compare waits for the hold's output mux
+  always_ff @(posedge clk) begin
+    if (rspseq_cpl_req_valid && rspseq_cpl_req_ready) rsp_ticket_q <= rspseq_cpl_req.ticket;
+    if (retx_cpl_req_valid && retx_cpl_req_ready) retx_ticket_q <= retx_cpl_req.ticket;
+  end
+
+  assign rsp_reached = rspseq_cpl_req_ready ? gdr_ticket_reached(
+      place_done_ticket, rspseq_cpl_req.ticket
+  ) : gdr_ticket_reached(
+      place_done_ticket, rsp_ticket_q
+  );
+  assign retx_reached = retx_cpl_req_ready ? gdr_ticket_reached(
+      place_done_ticket, retx_cpl_req.ticket
+  ) : gdr_ticket_reached(
+      place_done_ticket, retx_ticket_q
+  );
+  assign rsp_eligible = rsp_valid && (!rsp_req.fenced || rsp_reached);
+  assign retx_eligible = retx_valid && (!retx_req.fenced || retx_reached);
   assign take_retx = retx_eligible && (prefer_retx || !rsp_eligible);
   assign cpl_pick = take_retx ? retx_req : rsp_req;
 
