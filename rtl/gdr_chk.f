@@ -1,5 +1,6 @@
 rtl/chk/gdr_ack_gen_chk.sv
 rtl/chk/gdr_completion_chk.sv
+rtl/chk/gdr_cpl_hold_chk.sv
 rtl/chk/gdr_ctx_cache_chk.sv
 rtl/chk/gdr_ctx_issue_chk.sv
 rtl/chk/gdr_ctx_miss_chk.sv
