@@ -472,39 +472,19 @@ module gdr_regs
       .read_data      (count_read_data)
   );
 
-  // Byte counters register the frame length before the 32-bit add, which has
-  // no time left behind a port, and carry into the high word a cycle later
-  logic                     rx_frame_q;
-  logic [FRAME_BYTES_W-1:0] rx_frame_bytes_q;
-  logic                     tx_frame_q;
-  logic [FRAME_BYTES_W-1:0] tx_frame_bytes_q;
-  logic [             31:0] rx_bytes_lo_q;
-  logic [             31:0] rx_bytes_hi_q;
-  logic                     rx_carry_q;
-  logic [             31:0] tx_bytes_lo_q;
-  logic [             31:0] tx_bytes_hi_q;
-  logic                     tx_carry_q;
-  logic [             32:0] rx_bytes_sum;
-  logic [             32:0] tx_bytes_sum;
+  // Byte counters add the low word, and carry into the high word a cycle
+  // later to keep one 32-bit add per stage
+  logic [31:0] rx_bytes_lo_q;
+  logic [31:0] rx_bytes_hi_q;
+  logic        rx_carry_q;
+  logic [31:0] tx_bytes_lo_q;
+  logic [31:0] tx_bytes_hi_q;
+  logic        tx_carry_q;
+  logic [32:0] rx_bytes_sum;
+  logic [32:0] tx_bytes_sum;
 
-  // Register the frame lengths
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rx_frame_q <= 1'b0;
-      tx_frame_q <= 1'b0;
-    end else begin
-      rx_frame_q <= parser_regs_rx_frame_valid;
-      tx_frame_q <= framer_regs_tx_frame_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (parser_regs_rx_frame_valid) rx_frame_bytes_q <= parser_regs_rx_frame_bytes;
-    if (framer_regs_tx_frame_valid) tx_frame_bytes_q <= framer_regs_tx_frame_bytes;
-  end
-
-  assign rx_bytes_sum = {1'b0, rx_bytes_lo_q} + 33'(rx_frame_bytes_q);
-  assign tx_bytes_sum = {1'b0, tx_bytes_lo_q} + 33'(tx_frame_bytes_q);
+  assign rx_bytes_sum = {1'b0, rx_bytes_lo_q} + 33'(parser_regs_rx_frame_bytes);
+  assign tx_bytes_sum = {1'b0, tx_bytes_lo_q} + 33'(framer_regs_tx_frame_bytes);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -522,11 +502,11 @@ module gdr_regs
       tx_bytes_hi_q <= '0;
       tx_carry_q <= 1'b0;
     end else begin
-      if (rx_frame_q) rx_bytes_lo_q <= rx_bytes_sum[31:0];
-      rx_carry_q <= rx_frame_q && rx_bytes_sum[32];
+      if (parser_regs_rx_frame_valid) rx_bytes_lo_q <= rx_bytes_sum[31:0];
+      rx_carry_q <= parser_regs_rx_frame_valid && rx_bytes_sum[32];
       if (rx_carry_q) rx_bytes_hi_q <= rx_bytes_hi_q + 1'b1;
-      if (tx_frame_q) tx_bytes_lo_q <= tx_bytes_sum[31:0];
-      tx_carry_q <= tx_frame_q && tx_bytes_sum[32];
+      if (framer_regs_tx_frame_valid) tx_bytes_lo_q <= tx_bytes_sum[31:0];
+      tx_carry_q <= framer_regs_tx_frame_valid && tx_bytes_sum[32];
       if (tx_carry_q) tx_bytes_hi_q <= tx_bytes_hi_q + 1'b1;
     end
   end
