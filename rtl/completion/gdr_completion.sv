@@ -249,23 +249,6 @@ module gdr_completion
   logic                        take_retx;
   gdr_cpl_req_t                cpl_pick;
 
-  // Compare as a prefix tree, because the generic subtract maps to a chain
-  // that leaves too little of the half cycle after the ports for the table
-  // read. A ticket is reached when bit 15 of done - ticket is clear.
-  function automatic logic ticket_reached(logic [TICKET_W-1:0] done, logic [TICKET_W-1:0] ticket);
-    logic [TICKET_W-2:0] below;
-    logic [TICKET_W-2:0] equal;
-    below = ~done[TICKET_W-2:0] & ticket[TICKET_W-2:0];
-    equal = ~(done[TICKET_W-2:0] ^ ticket[TICKET_W-2:0]);
-    for (int span = 1; span < TICKET_W - 1; span = span * 2) begin
-      for (int bit_index = TICKET_W - 2; bit_index >= span; bit_index--) begin
-        below[bit_index] = below[bit_index] || (equal[bit_index] && below[bit_index-span]);
-        equal[bit_index] = equal[bit_index] && equal[bit_index-span];
-      end
-    end
-    return !(done[TICKET_W-1] ^ ticket[TICKET_W-1] ^ below[TICKET_W-2]);
-  endfunction
-
   // Copy the ticket of every accepted request, which is the held one while a
   // hold is full, so that neither compare waits for the hold's output mux
   always_ff @(posedge clk) begin
@@ -273,14 +256,14 @@ module gdr_completion
     if (retx_cpl_req_valid && retx_cpl_req_ready) retx_ticket_q <= retx_cpl_req.ticket;
   end
 
-  assign rsp_reached = rspseq_cpl_req_ready ? ticket_reached(
+  assign rsp_reached = rspseq_cpl_req_ready ? gdr_ticket_reached(
       place_done_ticket, rspseq_cpl_req.ticket
-  ) : ticket_reached(
+  ) : gdr_ticket_reached(
       place_done_ticket, rsp_ticket_q
   );
-  assign retx_reached = retx_cpl_req_ready ? ticket_reached(
+  assign retx_reached = retx_cpl_req_ready ? gdr_ticket_reached(
       place_done_ticket, retx_cpl_req.ticket
-  ) : ticket_reached(
+  ) : gdr_ticket_reached(
       place_done_ticket, retx_ticket_q
   );
   assign rsp_eligible = rsp_valid && (!rsp_req.fenced || rsp_reached);
