@@ -26,6 +26,8 @@ module gdr_rx_parser_chk
     input logic                               end_push_s4,
     input logic                               take_cell_s4,
     input logic                               spare_valid,
+    input logic                               next_valid,
+    input logic                               parser_rxbuf_link_valid,
     input logic                               pad_s4,
     input logic                               runt_hold,
     input logic                               valid_s4,
@@ -83,14 +85,20 @@ module gdr_rx_parser_chk
       event_out |-> (parser_mpt_event.kind == RXE_TAIL) == head_open &&
       parser_mpt_event.kind != 2'd3);
 
-  // Cells
-  cell_offered_when_taken :
+  // Cells: both held cells are present at every take, so every cell is linked
+  cells_held_when_taken :
   assert property (@(posedge clk) disable iff (checks_off)
-      take_cell_s4 |-> spare_valid && rxbuf_parser_alloc_valid);
+      take_cell_s4 |-> spare_valid && next_valid);
 
-  alloc_only_when_offered :
-  assert property (@(posedge clk) disable iff (checks_off)
-      parser_rxbuf_alloc_ready |-> rxbuf_parser_alloc_valid);
+  link_with_every_take :
+  assert property (@(posedge clk) disable iff (checks_off) parser_rxbuf_link_valid == take_cell_s4);
+
+  spare_filled_first :
+  assert property (@(posedge clk) disable iff (checks_off) next_valid |-> spare_valid);
+
+  refill_seen :
+  cover property (@(posedge clk) disable iff (checks_off)
+      rxbuf_parser_alloc_valid && parser_rxbuf_alloc_ready && !take_cell_s4);
 
   pad_only_while_held :
   assert property (@(posedge clk) disable iff (checks_off) pad_s4 |-> runt_hold && !valid_s4);
@@ -146,6 +154,8 @@ bind gdr_rx_parser gdr_rx_parser_chk u_gdr_rx_parser_chk (
     .end_push_s4             (end_push_s4),
     .take_cell_s4            (take_cell_s4),
     .spare_valid             (spare_valid),
+    .next_valid              (next_valid),
+    .parser_rxbuf_link_valid (parser_rxbuf_link_valid),
     .pad_s4                  (pad_s4),
     .runt_hold               (runt_hold),
     .valid_s4                (valid_s4),

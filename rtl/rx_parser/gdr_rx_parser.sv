@@ -92,10 +92,24 @@ module gdr_rx_parser
   logic stall_s0;
   logic runt_hold;
   logic event_almost_full;
+  logic rxbuf_init_done_q;
+  logic regs_enable_q;
+
+  // Register the buffer and ENABLE inputs, which would otherwise reach
+  // rx_axis_tready through no flop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxbuf_init_done_q <= 1'b0;
+      regs_enable_q     <= 1'b0;
+    end else begin
+      rxbuf_init_done_q <= rxbuf_parser_init_done;
+      regs_enable_q     <= regs_parser_enable;
+    end
+  end
 
   // Take a frame in progress to its last beat before ENABLE stops the input
   assign accept_in = rx_axis_tvalid && rx_axis_tready;
-  assign rx_axis_tready = rxbuf_parser_init_done && (regs_parser_enable || (next_idx != '0)) &&
+  assign rx_axis_tready = rxbuf_init_done_q && (regs_enable_q || (next_idx != '0)) &&
       !event_almost_full && !runt_hold && !stall_s0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -203,7 +217,6 @@ module gdr_rx_parser
   logic [FRAME_LEN_W-1:0] frame_len_s0;
   logic runt_s0;
   logic over_s0;
-  logic short_after_first_s0;
 
   assign frame_len_s0 = {idx_s0, LANE_W'(0)} + FRAME_LEN_W'(gdr_keep_count(keep_s0));
   assign runt_s0 = frame_len_s0 < FRAME_LEN_W'(hdr_min_s0) ||
@@ -211,10 +224,22 @@ module gdr_rx_parser
   assign over_s0 = (ipv4_s0 || ipv6_s0) && frame_len_s0 > exp_len_s0;
 
   // A frame that ends early after beat 0 may owe cells, so the input stops
-  // until they are linked. This test reads only registers and one lane.
-  assign short_after_first_s0 = idx_s0 < frame_exp_last[FRAME_LEN_W-1:LANE_W] ||
-      (idx_s0 == frame_exp_last[FRAME_LEN_W-1:LANE_W] && !keep_s0[frame_exp_last[LANE_W-1:0]]);
-  assign stall_s0 = valid_s0 && last_s0 && !first_s0 && short_after_first_s0;
+  // until they are linked. The test is made on the beat at the input and
+  // registered with it, so rx_axis_tready reads a flop. Beat 0 can still be
+  // in stage 0 while beat 1 arrives, so its expected end is taken from there.
+  logic [FRAME_LEN_W-1:0] exp_last_in;
+  logic short_after_first_in;
+  logic stall_in;
+
+  assign exp_last_in = (valid_s0 && first_s0) ? exp_last_first_s0 : frame_exp_last;
+  assign short_after_first_in = next_idx < exp_last_in[FRAME_LEN_W-1:LANE_W] ||
+      (next_idx == exp_last_in[FRAME_LEN_W-1:LANE_W] && !rx_axis_tkeep[exp_last_in[LANE_W-1:0]]);
+  assign stall_in = accept_in && rx_axis_tlast && (next_idx != '0) && short_after_first_in;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stall_s0 <= 1'b0;
+    else stall_s0 <= stall_in;
+  end
 
   // CRC-32 over the transport header, payload and trailer
   logic crc_in_valid;
@@ -331,6 +356,8 @@ module gdr_rx_parser
   // Verdict: headers, lengths known so far and room for every cell
   logic spare_valid;
   logic [CELL_W-1:0] spare_cell;
+  logic next_valid;
+  logic [CELL_W-1:0] next_cell;
   logic take_cell_s4;
   logic [N_DROP_REASONS-1:0] flags_s3;
   logic room_s3;
@@ -344,9 +371,11 @@ module gdr_rx_parser
     flags_s3[DROP_BUF_FULL] = !room_s3;
   end
 
-  // A cell taken this cycle is not yet out of the free count
+  // The cell held behind the spare counts as free. A cell taken this cycle
+  // is not yet out of the free count.
   assign room_s3 = spare_valid &&
-      rxbuf_parser_free_count >= COUNT_W'(hdr_cells_s3) + COUNT_W'(take_cell_s4);
+      (COUNT_W + 1)'(rxbuf_parser_free_count) + (COUNT_W + 1)'(next_valid) >=
+      (COUNT_W + 1)'(hdr_cells_s3) + (COUNT_W + 1)'(take_cell_s4);
 
   logic verdict_accept;
   logic [N_DROP_REASONS-1:0] verdict_flags;
@@ -376,7 +405,9 @@ module gdr_rx_parser
   logic single_s4;
   logic [CELLS_W-1:0] pad_left;
   logic pad_s4;
-  logic refill;
+  logic alloc_take;
+  logic spare_load;
+  logic next_load;
   logic pad_start_s4;
 
   assign trigger_s4 = valid_s4 && info_s4.trigger;
@@ -387,26 +418,41 @@ module gdr_rx_parser
   assign single_s4 = trigger_s4 && verdict_accept && pay_zero_s4;
   assign pad_s4 = pad_left != '0;
   assign take_cell_s4 = write_s4 || single_s4 || pad_s4;
-  assign refill = !spare_valid && rxbuf_parser_alloc_valid;
   assign pad_start_s4 = end_s4 && verdict_accept && info_s4.runt && !pay_zero_s4 &&
       info_s4.idx < IDX_W'(verdict_cells);
 
-  assign parser_rxbuf_alloc_ready = take_cell_s4 || refill;
+  assign parser_rxbuf_alloc_ready = take_cell_s4 || !next_valid;
   assign parser_rxbuf_wr_valid = write_s4;
   assign parser_rxbuf_wr_cell = spare_cell;
   assign parser_rxbuf_wr_data = data_s4;
-  assign parser_rxbuf_link_valid = take_cell_s4 && rxbuf_parser_alloc_valid;
+  assign parser_rxbuf_link_valid = take_cell_s4 && next_valid;
   assign parser_rxbuf_link_cell = spare_cell;
-  assign parser_rxbuf_link_next = rxbuf_parser_alloc_cell;
+  assign parser_rxbuf_link_next = next_cell;
 
-  // Hold one allocated cell ahead, so each cell's link is written with it
+  // Hold two allocated cells ahead, the spare that is written next and the
+  // cell it links to. Each link then comes from a flop, and the offered cell
+  // reaches no output.
+  assign alloc_take = rxbuf_parser_alloc_valid && parser_rxbuf_alloc_ready;
+  assign spare_load = take_cell_s4 || !spare_valid;
+  assign next_load = spare_load ? next_valid : !next_valid;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spare_valid <= 1'b0;
       spare_cell  <= '0;
-    end else if (parser_rxbuf_alloc_ready) begin
-      spare_valid <= rxbuf_parser_alloc_valid;
-      spare_cell  <= rxbuf_parser_alloc_cell;
+    end else if (spare_load) begin
+      spare_valid <= next_valid || alloc_take;
+      spare_cell  <= next_valid ? next_cell : rxbuf_parser_alloc_cell;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid <= 1'b0;
+      next_cell  <= '0;
+    end else if (next_load) begin
+      next_valid <= alloc_take;
+      next_cell  <= rxbuf_parser_alloc_cell;
     end
   end
 

@@ -692,8 +692,8 @@ module tb_rx_parser;
     rst_n = 1'b1;
     run_commands();
     repeat (20) @(negedge clk);
-    // The parser may keep one cell allocated ahead
-    check(free_count >= COUNT_W'(CELLS - 1), $sformatf("%0d cells free at the end", free_count));
+    // The parser may keep two cells allocated ahead
+    check(free_count >= COUNT_W'(CELLS - 2), $sformatf("%0d cells free at the end", free_count));
     for (int code = 0; code <= N_DROP_REASONS; code++) begin
       if (counted[code] != 0) $display("tb_rx_parser: %-18s %0d", reason_name(code), counted[code]);
     end
