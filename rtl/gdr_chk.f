@@ -11,6 +11,8 @@ rtl/chk/gdr_mpt_miss_chk.sv
 rtl/chk/gdr_mpt_rx_check_chk.sv
 rtl/chk/gdr_mpt_xlate_chk.sv
 rtl/chk/gdr_pkt_buffer_chk.sv
+rtl/chk/gdr_place_front_chk.sv
+rtl/chk/gdr_place_hold_chk.sv
 rtl/chk/gdr_place_mover_chk.sv
 rtl/chk/gdr_placement_chk.sv
 rtl/chk/gdr_rate_limiter_chk.sv

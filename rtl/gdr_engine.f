@@ -34,6 +34,8 @@ rtl/mem_protect/gdr_mem_protect.sv
 rtl/pkt_buffer/gdr_pkt_buffer.sv
 rtl/read_req/gdr_read_req_pkg.sv
 rtl/placement/gdr_place_pkg.sv
+rtl/placement/gdr_place_hold.sv
+rtl/placement/gdr_place_front.sv
 rtl/placement/gdr_place_mover.sv
 rtl/placement/gdr_placement.sv
 rtl/read_atomic/gdr_rdat_pkg.sv

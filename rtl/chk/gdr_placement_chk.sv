@@ -3,10 +3,7 @@
 module gdr_placement_chk
   import gdr_pkg::*;
   import gdr_read_req_pkg::*;
-#(
-    parameter int XLATE_DEPTH = 16,
-    localparam int CREDIT_W = $clog2(XLATE_DEPTH + 1)
-) (
+(
     input logic                          clk,
     input logic                          rst_n,
     input logic                          rspseq_place_req_valid,
@@ -34,7 +31,6 @@ module gdr_placement_chk
     input logic                          place_ctx_err_valid,
     input logic                          place_ctx_err_ready,
     input gdr_pa_op_t                    place_ctx_err,
-    input logic           [CREDIT_W-1:0] xlate_credit_q,
     input logic           [TICKET_W-1:0] place_done_ticket,
     input logic                          track_pop,
     input logic                          track_failed,
@@ -115,9 +111,6 @@ module gdr_placement_chk
   assert property (@(posedge clk) disable iff (checks_off)
       dma_place_wr_done_valid |-> done_in_ready);
 
-  credits_bounded :
-  assert property (@(posedge clk) disable iff (checks_off) 32'(xlate_credit_q) <= XLATE_DEPTH);
-
   // Translations and writes stay inside one 4 KB page
   xlate_in_page :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -163,9 +156,7 @@ module gdr_placement_chk
 
 endmodule
 
-bind gdr_placement gdr_placement_chk #(
-    .XLATE_DEPTH(XLATE_DEPTH)
-) u_gdr_placement_chk (
+bind gdr_placement gdr_placement_chk u_gdr_placement_chk (
     .clk                      (clk),
     .rst_n                    (rst_n),
     .rspseq_place_req_valid   (rspseq_place_req_valid),
@@ -193,7 +184,6 @@ bind gdr_placement gdr_placement_chk #(
     .place_ctx_err_valid      (place_ctx_err_valid),
     .place_ctx_err_ready      (place_ctx_err_ready),
     .place_ctx_err            (place_ctx_err),
-    .xlate_credit_q           (xlate_credit_q),
     .place_done_ticket        (place_done_ticket),
     .track_pop                (track_pop),
     .track_failed             (track_head.failed),

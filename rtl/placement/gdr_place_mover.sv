@@ -141,6 +141,22 @@ module gdr_place_mover
   assign align_in.atomic     = job.side.atomic;
   assign align_in.data       = job.side.data;
 
+  // Register the parser's progress, so that no read request waits on an
+  // input. The copy is one cycle old, which only holds a read back: a new
+  // packet's head cell is written in the cycle before its progress shows,
+  // and every job reaches the walker many cycles after its receive event.
+  gdr_rx_progress_t progress_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      progress_q.head_cell <= '0;
+      progress_q.beats     <= '0;
+      progress_q.done      <= 1'b1;
+    end else begin
+      progress_q <= parser_place_progress;
+    end
+  end
+
   // Walker: reads the chain one cell a cycle, never ahead of the parser
 
   logic [      CELL_W-1:0] walk_head_q;
@@ -163,8 +179,8 @@ module gdr_place_mover
   // packet is walked only once the parser has finished it.
   always_comb begin
     walk_written = 1'b1;
-    if (parser_place_progress.head_cell == walk_head_q && !parser_place_progress.done) begin
-      walk_written = !walk_drop_q && (parser_place_progress.beats > walk_index_q);
+    if (progress_q.head_cell == walk_head_q && !progress_q.done) begin
+      walk_written = !walk_drop_q && (progress_q.beats > walk_index_q);
     end
   end
 

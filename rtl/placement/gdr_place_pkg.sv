@@ -45,6 +45,15 @@ package gdr_place_pkg;
     logic [63:0]      data;
   } gdr_place_side_t;
 
+  // Packet waiting for its translations, with its page split
+  typedef struct packed {
+    gdr_place_req_t    req;
+    gdr_place_side_t   side;
+    logic [PLEN_W-1:0] write_len;
+    logic [1:0]        pieces;     // translations, zero when nothing is written
+    logic [PLEN_W-1:0] first_len;  // bytes in the first page
+  } gdr_place_wait_t;
+
   // Packet with its translations, from the join stage to the mover
   typedef struct packed {
     logic drop;  // free the cells only

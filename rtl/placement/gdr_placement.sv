@@ -80,207 +80,40 @@ module gdr_placement
 );
 
   localparam int CREDIT_W = $clog2(XLATE_DEPTH + 1);
-  localparam int PAGE_BYTES = 1 << PAGE_W;
   localparam int ERR_DEPTH = 4;
 
-  typedef struct packed {
-    gdr_place_req_t    req;
-    gdr_place_side_t   side;
-    logic [PLEN_W-1:0] write_len;
-    logic [1:0]        pieces;
-    logic [PLEN_W-1:0] first_len;
-  } wait_entry_t;
+  // Requests, their page split and their translation requests
+  gdr_place_wait_t wait_head;
+  logic            wait_valid;
+  logic            wait_pop;
+  logic            result_pop;
 
-  // Take requests from both sources, alternating when both wait
-  logic            seg_valid_q;
-  gdr_place_req_t  seg_q;
-  logic            seg_piece_q;
-  logic            seg_done;
-  logic            seg_load;
-  logic            take_drop;
-  logic            last_drop_q;
-  logic            drop_valid;
-  logic            use_rdreq;
-  logic            last_rdreq_q;
-  gdr_place_req_t  rdreq_req;
-  gdr_place_side_t rdreq_side;
-  gdr_place_req_t  drop_req;
-  gdr_place_side_t seg_side_q;
-  logic            cell_drop_valid;
-  logic            cell_drop_ready;
-  gdr_place_req_t  cell_drop;
-
-  // READ responses and atomic results of the request table carry no ticket.
-  // An atomic's pay_len stays that of its cells, and the 8 bytes come from
-  // the side data. A cancelled request is taken as a drop, which frees its
-  // cells and answers nothing.
-  gdr_place_kind_e rdreq_kind;
-  logic            rdreq_atomic;
-
-  assign rdreq_kind   = rdreq_place_req_cancel ? PL_DROP : rdreq_place_req.kind;
-  assign rdreq_atomic = rdreq_place_req.atomic && !rdreq_place_req_cancel;
-
-  always_comb begin
-    rdreq_req = '0;
-    rdreq_req.kind = rdreq_kind;
-    rdreq_req.qpn = rdreq_place_req.qpn;
-    rdreq_req.head_cell = rdreq_place_req.head_cell;
-    rdreq_req.pay_offset = rdreq_place_req.pay_offset;
-    rdreq_req.pay_len = rdreq_place_req.pay_len;
-    rdreq_req.vaddr = rdreq_place_req.vaddr;
-    rdreq_req.key = rdreq_place_req.key;
-    rdreq_req.pd = rdreq_place_req.pd;
-    rdreq_req.local_write = (rdreq_kind == PL_PLACE);
-    rdreq_side.rdreq = (rdreq_kind == PL_PLACE);
-    rdreq_side.atomic = rdreq_atomic;
-    rdreq_side.entry = rdreq_place_req.entry;
-    rdreq_side.data = rdreq_place_req.data;
-  end
-
-  // Merge the drops of the cache and the retransmission unit
-  gdr_merge2 #(
-      .T      (gdr_place_req_t),
-      .FIRST_A(1'b1)
-  ) u_drop_merge (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .a_valid  (retx_place_drop_valid),
-      .a_ready  (retx_place_drop_ready),
-      .a_data   (retx_place_drop),
-      .b_valid  (ctx_place_drop_valid),
-      .b_ready  (ctx_place_drop_ready),
-      .b_data   (ctx_place_drop),
-      .out_valid(cell_drop_valid),
-      .out_ready(cell_drop_ready),
-      .out_data (cell_drop)
-  );
-
-  // Alternate the drops and the table's requests
-  assign drop_valid = cell_drop_valid || rdreq_place_req_valid;
-  assign use_rdreq = rdreq_place_req_valid && (!cell_drop_valid || !last_rdreq_q);
-  assign drop_req = use_rdreq ? rdreq_req : cell_drop;
-
-  assign seg_load = !seg_valid_q || seg_done;
-  assign take_drop = drop_valid && (!rspseq_place_req_valid || !last_drop_q);
-  assign rspseq_place_req_ready = seg_load && !take_drop;
-  assign cell_drop_ready = seg_load && take_drop && !use_rdreq;
-  assign rdreq_place_req_ready = seg_load && take_drop && use_rdreq;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seg_valid_q  <= 1'b0;
-      last_drop_q  <= 1'b0;
-      last_rdreq_q <= 1'b0;
-    end else if (seg_load) begin
-      seg_valid_q <= rspseq_place_req_valid || drop_valid;
-      if (rspseq_place_req_valid || drop_valid) last_drop_q <= take_drop;
-      if (take_drop) last_rdreq_q <= use_rdreq;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (seg_load) begin
-      seg_q <= take_drop ? drop_req : rspseq_place_req;
-      seg_side_q <= (take_drop && use_rdreq) ? rdreq_side : '0;
-    end
-  end
-
-  // Split the payload at the 4 KB page boundary
-  logic [  PAGE_W:0] page_room;
-  logic [PLEN_W-1:0] seg_write_len;
-  logic              seg_translate;
-  logic              seg_two;
-  logic [PLEN_W-1:0] seg_first_len;
-  logic              seg_last_piece;
-
-  assign page_room = (PAGE_W + 1)'(PAGE_BYTES) - (PAGE_W + 1)'(seg_q.vaddr[PAGE_W-1:0]);
-  assign seg_write_len = seg_side_q.atomic ? PLEN_W'(RESULT_BYTES) : seg_q.pay_len;
-  assign seg_translate = (seg_q.kind == PL_PLACE) && (seg_write_len != '0);
-  assign seg_two = seg_translate && (seg_write_len > PLEN_W'(page_room));
-  assign seg_first_len = seg_two ? PLEN_W'(page_room) : seg_write_len;
-  assign seg_last_piece = !seg_two || seg_piece_q;
-
-  // Issue one translation a cycle while result space is left
-  logic [CREDIT_W-1:0] xlate_credit_q;
-  logic                xlate_load;
-  logic                xlate_issue;
-  logic                result_pop;
-  logic                wait_in_ready;
-
-  assign xlate_load = !place_mpt_xlate_req_valid || place_mpt_xlate_req_ready;
-  assign xlate_issue = seg_valid_q && seg_translate && xlate_load && (xlate_credit_q != '0) &&
-      (!seg_last_piece || wait_in_ready);
-  assign seg_done = seg_valid_q && wait_in_ready && (seg_translate ? xlate_issue && seg_last_piece :
-      1'b1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seg_piece_q <= 1'b0;
-    end else if (seg_done) begin
-      seg_piece_q <= 1'b0;
-    end else if (xlate_issue) begin
-      seg_piece_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      place_mpt_xlate_req_valid <= 1'b0;
-    end else if (xlate_load) begin
-      place_mpt_xlate_req_valid <= xlate_issue;
-    end
-  end
-
-  // The remote-write right of an rkey was checked at HEAD, so a WRITE asks
-  // for no right. A SEND and a response of the request table land under an
-  // lkey, which must grant local_write.
-  always_ff @(posedge clk) begin
-    if (xlate_issue) begin
-      place_mpt_xlate_req.vaddr <= seg_piece_q ?
-          {seg_q.vaddr[ADDR_W-1:PAGE_W] + 1'b1, PAGE_W'(0)} : seg_q.vaddr;
-      place_mpt_xlate_req.len <= seg_piece_q ? seg_write_len - seg_first_len : seg_first_len;
-      place_mpt_xlate_req.key <= seg_q.key;
-      place_mpt_xlate_req.pd <= seg_q.pd;
-      place_mpt_xlate_req.access <= seg_q.local_write ? ACC_LOCAL_WRITE : ACC_LOCAL_READ;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      xlate_credit_q <= CREDIT_W'(XLATE_DEPTH);
-    end else if (xlate_issue != result_pop) begin
-      xlate_credit_q <= xlate_issue ? xlate_credit_q - 1'b1 : xlate_credit_q + 1'b1;
-    end
-  end
-
-  // Packets waiting for their translations
-  wait_entry_t                            wait_in;
-  wait_entry_t                            wait_head;
-  logic                                   wait_valid;
-  logic                                   wait_pop;
-  logic                                   unused_wait_almost_full;
-  logic        [$clog2(WAIT_DEPTH+1)-1:0] unused_wait_count;
-
-  assign wait_in.req = seg_q;
-  assign wait_in.side = seg_side_q;
-  assign wait_in.write_len = seg_write_len;
-  assign wait_in.pieces = !seg_translate ? 2'd0 : (seg_two ? 2'd2 : 2'd1);
-  assign wait_in.first_len = seg_first_len;
-
-  gdr_fifo #(
-      .T    (wait_entry_t),
-      .DEPTH(WAIT_DEPTH)
-  ) u_wait_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (seg_done),
-      .in_ready   (wait_in_ready),
-      .in_data    (wait_in),
-      .out_valid  (wait_valid),
-      .out_ready  (wait_pop),
-      .out_data   (wait_head),
-      .count      (unused_wait_count),
-      .almost_full(unused_wait_almost_full)
+  gdr_place_front #(
+      .XLATE_DEPTH(XLATE_DEPTH),
+      .WAIT_DEPTH (WAIT_DEPTH)
+  ) u_front (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .rspseq_place_req_valid   (rspseq_place_req_valid),
+      .rspseq_place_req_ready   (rspseq_place_req_ready),
+      .rspseq_place_req         (rspseq_place_req),
+      .ctx_place_drop_valid     (ctx_place_drop_valid),
+      .ctx_place_drop_ready     (ctx_place_drop_ready),
+      .ctx_place_drop           (ctx_place_drop),
+      .retx_place_drop_valid    (retx_place_drop_valid),
+      .retx_place_drop_ready    (retx_place_drop_ready),
+      .retx_place_drop          (retx_place_drop),
+      .rdreq_place_req_valid    (rdreq_place_req_valid),
+      .rdreq_place_req_ready    (rdreq_place_req_ready),
+      .rdreq_place_req          (rdreq_place_req),
+      .rdreq_place_req_cancel   (rdreq_place_req_cancel),
+      .place_mpt_xlate_req_valid(place_mpt_xlate_req_valid),
+      .place_mpt_xlate_req_ready(place_mpt_xlate_req_ready),
+      .place_mpt_xlate_req      (place_mpt_xlate_req),
+      .result_pop               (result_pop),
+      .wait_valid               (wait_valid),
+      .wait_ready               (wait_pop),
+      .wait_head                (wait_head)
   );
 
   // Translation results in request order, with room kept by the credit. A
