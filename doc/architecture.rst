@@ -788,7 +788,9 @@ The parser writes each frame's beats, from the one holding the first
 payload byte, into receive cells as they arrive, and publishes its progress
 every cycle so placement never reads a cell before it is written. It checks
 at the header verdict that the buffer has enough free cells for the whole
-packet, so it never runs out in mid-frame. A packet of four beats or more
+packet, so it never runs out in mid-frame. It keeps two allocated cells
+ahead, the next one to write and the one it links to, and counts the
+second as free in that check. A packet of four beats or more
 gives a HEAD event once its first two beats are checked and a TAIL event
 when its CRC and MAC status are known. A shorter packet gives one FULL
 event. At one header every two cycles this keeps the parser's share of a
@@ -2481,6 +2483,14 @@ its response are only freed. Every placed request returns exactly one done
 of the first of its pieces that failed translation or its write. A failure
 raises no QP error in placement, because the table fails the request and
 its report carries the status.
+
+Every request input of placement has a registered ready. The requests of
+the sequence tracker, the cache and ``gdr_retx`` wait in one-entry holds
+that pass a request straight to the segment register when it is free. The
+table's request is never held, because it can be cancelled until it is
+taken, so its ready is decided from the holds and the turn flops alone. A
+held request whose turn it is goes first, and a request that arrives in
+the same cycle as the table's waits one cycle in its hold.
 
 Acknowledgment of READ and atomic requests
 ------------------------------------------
