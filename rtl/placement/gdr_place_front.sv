@@ -41,6 +41,32 @@ module gdr_place_front
   localparam int CREDIT_W = $clog2(XLATE_DEPTH + 1);
   localparam int PAGE_BYTES = 1 << PAGE_W;
 
+  // Page split of a request, worked out for every source before the pick
+  // so that the compare runs beside the arbitration
+  typedef struct packed {
+    logic [PLEN_W-1:0] write_len;
+    logic [PLEN_W-1:0] first_len;
+    logic              translate;
+    logic              two;
+  } split_t;
+
+  typedef struct packed {
+    gdr_place_req_t req;
+    split_t         split;
+  } drop_t;
+
+  function automatic split_t page_split(gdr_place_kind_e kind, logic [PAGE_W-1:0] offset,
+                                        logic [PLEN_W-1:0] pay_len, logic atomic);
+    split_t            split;
+    logic   [PAGE_W:0] room;
+    room            = (PAGE_W + 1)'(PAGE_BYTES) - (PAGE_W + 1)'(offset);
+    split.write_len = atomic ? PLEN_W'(RESULT_BYTES) : pay_len;
+    split.translate = (kind == PL_PLACE) && (split.write_len != '0);
+    split.two       = split.translate && (split.write_len > PLEN_W'(room));
+    split.first_len = split.two ? PLEN_W'(room) : split.write_len;
+    return split;
+  endfunction
+
   // Segment register and the arbitration in front of it
   logic            seg_valid_q;
   gdr_place_req_t  seg_q;
@@ -57,7 +83,7 @@ module gdr_place_front
   gdr_place_side_t seg_side_q;
   logic            cell_drop_valid;
   logic            cell_drop_ready;
-  gdr_place_req_t  cell_drop;
+  drop_t           cell_drop;
   logic            xlate_issue;
   logic            wait_in_ready;
 
@@ -148,18 +174,30 @@ module gdr_place_front
   end
 
   // Merge the drops of the cache and the retransmission unit
+  drop_t retx_drop;
+  drop_t ctx_drop;
+
+  assign retx_drop.req = retx_req;
+  assign retx_drop.split = page_split(
+      retx_req.kind, retx_req.vaddr[PAGE_W-1:0], retx_req.pay_len, 1'b0
+  );
+  assign ctx_drop.req = ctx_req;
+  assign ctx_drop.split = page_split(
+      ctx_req.kind, ctx_req.vaddr[PAGE_W-1:0], ctx_req.pay_len, 1'b0
+  );
+
   gdr_merge2 #(
-      .T      (gdr_place_req_t),
+      .T      (drop_t),
       .FIRST_A(1'b1)
   ) u_drop_merge (
       .clk      (clk),
       .rst_n    (rst_n),
       .a_valid  (retx_valid),
       .a_ready  (retx_take),
-      .a_data   (retx_req),
+      .a_data   (retx_drop),
       .b_valid  (ctx_valid),
       .b_ready  (ctx_take),
-      .b_data   (ctx_req),
+      .b_data   (ctx_drop),
       .out_valid(cell_drop_valid),
       .out_ready(cell_drop_ready),
       .out_data (cell_drop)
@@ -185,7 +223,7 @@ module gdr_place_front
   assign take_rdreq = rdreq_place_req_valid && rdreq_turn;
 
   assign drop_valid = cell_drop_valid || take_rdreq;
-  assign drop_req = take_rdreq ? rdreq_req : cell_drop;
+  assign drop_req = take_rdreq ? rdreq_req : cell_drop.req;
   assign take_drop = take_rdreq || (cell_drop_valid && (!rspseq_valid || !last_drop_q));
   assign rspseq_take = seg_load && !take_drop;
   assign cell_drop_ready = seg_load && take_drop && !take_rdreq;
@@ -206,28 +244,30 @@ module gdr_place_front
   // loads so that the issue below reads flops
   gdr_place_req_t               seg_next;
   gdr_place_side_t              seg_side_next;
-  logic            [  PAGE_W:0] page_room_next;
-  logic            [PLEN_W-1:0] write_len_next;
-  logic                         translate_next;
-  logic                         two_next;
+  split_t                       rspseq_split;
+  split_t                       rdreq_split;
+  split_t                       split_next;
   logic            [PLEN_W-1:0] seg_write_len_q;
   logic            [PLEN_W-1:0] seg_first_len_q;
 
   assign seg_next = take_drop ? drop_req : rspseq_req;
   assign seg_side_next = take_rdreq ? rdreq_side : '0;
-  assign page_room_next = (PAGE_W + 1)'(PAGE_BYTES) - (PAGE_W + 1)'(seg_next.vaddr[PAGE_W-1:0]);
-  assign write_len_next = seg_side_next.atomic ? PLEN_W'(RESULT_BYTES) : seg_next.pay_len;
-  assign translate_next = (seg_next.kind == PL_PLACE) && (write_len_next != '0);
-  assign two_next = translate_next && (write_len_next > PLEN_W'(page_room_next));
+  assign rspseq_split = page_split(
+      rspseq_req.kind, rspseq_req.vaddr[PAGE_W-1:0], rspseq_req.pay_len, 1'b0
+  );
+  assign rdreq_split = page_split(
+      rdreq_req.kind, rdreq_req.vaddr[PAGE_W-1:0], rdreq_req.pay_len, rdreq_atomic
+  );
+  assign split_next = !take_drop ? rspseq_split : (take_rdreq ? rdreq_split : cell_drop.split);
 
   always_ff @(posedge clk) begin
     if (seg_load) begin
       seg_q           <= seg_next;
       seg_side_q      <= seg_side_next;
-      seg_write_len_q <= write_len_next;
-      seg_first_len_q <= two_next ? PLEN_W'(page_room_next) : write_len_next;
-      seg_translate_q <= translate_next;
-      seg_two_q       <= two_next;
+      seg_write_len_q <= split_next.write_len;
+      seg_first_len_q <= split_next.first_len;
+      seg_translate_q <= split_next.translate;
+      seg_two_q       <= split_next.two;
     end
   end
 
