@@ -107,8 +107,8 @@ longint rx_probe_total_stalls[ENGINES][RXS_KINDS];
    g_engine[E].u_dut.client_mpt_xlate_req_valid[RX_PROBE_XLATE_PLACE] && \
        !g_engine[E].u_dut.client_mpt_xlate_req_ready[RX_PROBE_XLATE_PLACE] ? \
        RXS_A_XLATE_PORT : \
-   g_engine[E].u_dut.u_placement.seg_valid_q && \
-       g_engine[E].u_dut.u_placement.xlate_credit_q == 0 ? RXS_A_XLATE_CREDIT : \
+   g_engine[E].u_dut.u_placement.u_front.seg_valid_q && \
+       g_engine[E].u_dut.u_placement.u_front.xlate_credit_q == 0 ? RXS_A_XLATE_CREDIT : \
    RXS_A_PLACE_OTHER)
 
 // Largest of the response sequencer's output queues of engine E
