@@ -3,7 +3,9 @@
 module gdr_rdat_resp_q
   import gdr_pkg::*;
 #(
-    parameter  int DEPTH   = 4,
+    parameter int DEPTH = 4,
+    // A push in the cycle of a flush is older than the flush
+    parameter bit PUSH_OLDER = 1'b1,
     localparam int INDEX_W = $clog2(DEPTH),
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -61,7 +63,7 @@ module gdr_rdat_resp_q
         if (flush_valid && (slot_desc[i].qpn == flush_qpn)) slot_kill[i] <= 1'b1;
       end
       if (push) begin
-        slot_kill[tail] <= flush_valid && (push_desc.qpn == flush_qpn);
+        slot_kill[tail] <= PUSH_OLDER && flush_valid && (push_desc.qpn == flush_qpn);
         tail <= (tail == INDEX_W'(DEPTH - 1)) ? '0 : tail + 1'b1;
       end
       if (pop) head <= (head == INDEX_W'(DEPTH - 1)) ? '0 : head + 1'b1;

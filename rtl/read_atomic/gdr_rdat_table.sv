@@ -126,11 +126,21 @@ module gdr_rdat_table
   assign alloc = rspseq_rdat_req_valid && alloc_any;
   assign alloc_mask = alloc ? (RDAT_ENTRIES'(1) << alloc_entry) : '0;
 
-  // Mark the entries of a flushed QP; held ones leave at once
+  // Mark the entries of a flushed QP; held ones leave at once. The flush
+  // arrives registered, so an entry allocated in the cycle before is newer
+  // than the flush and is left alone.
+  logic [RDAT_ENTRIES-1:0] alloc_mask_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) alloc_mask_q <= '0;
+    else alloc_mask_q <= alloc_mask;
+  end
+
   always_comb begin
     flush_mask = '0;
     for (int i = 0; i < RDAT_ENTRIES; i++) begin
-      flush_mask[i] = rspseq_rdat_flush_valid && busy[i] && (entry_qpn[i] == rspseq_rdat_flush_qpn);
+      flush_mask[i] = rspseq_rdat_flush_valid && busy[i] && !alloc_mask_q[i] &&
+          (entry_qpn[i] == rspseq_rdat_flush_qpn);
     end
   end
 

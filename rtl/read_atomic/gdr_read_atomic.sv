@@ -153,6 +153,26 @@ module gdr_read_atomic
   logic                                                              table_expired_ready;
   logic                            [        QPN_W-1:0]               table_expired_qpn;
 
+  // Register the flush and the placement ticket, which reach the response queues and the
+  // translation port. Every part sees the flush in the same cycle.
+  logic                                                              flush_valid_q;
+  logic                            [        QPN_W-1:0]               flush_qpn_q;
+  logic                            [     TICKET_W-1:0]               place_done_ticket_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_valid_q       <= 1'b0;
+      place_done_ticket_q <= '0;
+    end else begin
+      flush_valid_q       <= rspseq_rdat_flush_valid;
+      place_done_ticket_q <= place_done_ticket;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rspseq_rdat_flush_valid) flush_qpn_q <= rspseq_rdat_flush_qpn;
+  end
+
   gdr_rdat_table #(
       .HOLD_PERIOD_W(HOLD_PERIOD_W)
   ) u_table (
@@ -165,8 +185,8 @@ module gdr_read_atomic
       .rspseq_rdat_release_valid(rspseq_rdat_release_valid),
       .rdat_rspseq_release_ready(rdat_rspseq_release_ready),
       .rspseq_rdat_release      (rspseq_rdat_release),
-      .rspseq_rdat_flush_valid  (rspseq_rdat_flush_valid),
-      .rspseq_rdat_flush_qpn    (rspseq_rdat_flush_qpn),
+      .rspseq_rdat_flush_valid  (flush_valid_q),
+      .rspseq_rdat_flush_qpn    (flush_qpn_q),
       .table_read_job_valid     (table_read_job_valid),
       .read_table_job_ready     (read_table_job_ready),
       .table_atomic_job_valid   (table_atomic_job_valid),
@@ -232,8 +252,8 @@ module gdr_read_atomic
       .table_job              (table_job),
       .place_done_ticket      (place_done_ticket),
       .table_entry_dead       (table_entry_dead),
-      .rspseq_rdat_flush_valid(rspseq_rdat_flush_valid),
-      .rspseq_rdat_flush_qpn  (rspseq_rdat_flush_qpn),
+      .rspseq_rdat_flush_valid(flush_valid_q),
+      .rspseq_rdat_flush_qpn  (flush_qpn_q),
       .read_table_free_valid  (read_table_free_valid),
       .read_table_free_entry  (read_table_free_entry),
       .read_xlate_req_valid   (read_xlate_req_valid),
@@ -273,10 +293,10 @@ module gdr_read_atomic
       .table_atomic_job_valid  (table_atomic_job_valid),
       .atomic_table_job_ready  (atomic_table_job_ready),
       .table_job               (table_job),
-      .place_done_ticket       (place_done_ticket),
+      .place_done_ticket       (place_done_ticket_q),
       .table_entry_dead        (table_entry_dead),
-      .rspseq_rdat_flush_valid (rspseq_rdat_flush_valid),
-      .rspseq_rdat_flush_qpn   (rspseq_rdat_flush_qpn),
+      .rspseq_rdat_flush_valid (flush_valid_q),
+      .rspseq_rdat_flush_qpn   (flush_qpn_q),
       .atomic_table_live       (atomic_table_live),
       .atomic_table_qpn        (atomic_table_qpn),
       .atomic_table_free_valid (atomic_table_free_valid),
@@ -430,16 +450,18 @@ module gdr_read_atomic
 
   assign rdat_rspseq_replay_ready = (replay_count < REPLAY_COUNT_W'(REPLAY_DEPTH));
 
+  // A record pushed in the cycle of the registered flush came after the flush
   gdr_rdat_resp_q #(
-      .DEPTH(REPLAY_DEPTH)
+      .DEPTH     (REPLAY_DEPTH),
+      .PUSH_OLDER(1'b0)
   ) u_replay_q (
       .clk        (clk),
       .rst_n      (rst_n),
       .push       (rspseq_rdat_replay_valid && rdat_rspseq_replay_ready),
       .push_desc  (rspseq_rdat_replay),
       .count      (replay_count),
-      .flush_valid(rspseq_rdat_flush_valid),
-      .flush_qpn  (rspseq_rdat_flush_qpn),
+      .flush_valid(flush_valid_q),
+      .flush_qpn  (flush_qpn_q),
       .out_valid  (replay_desc_valid),
       .out_ready  (replay_desc_ready),
       .out_desc   (replay_desc),
