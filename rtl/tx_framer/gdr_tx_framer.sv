@@ -508,7 +508,7 @@ module gdr_tx_framer
 
   assign tx_axis_tvalid = out_show;
   assign tx_axis_tkeep  = out_beat.keep;
-  assign tx_axis_tlast  = out_beat.last;
+  assign tx_axis_tlast  = out_show && out_beat.last;
   assign tx_axis_tuser  = 1'b0;
 
   // Frame bytes, two stages behind the last beat
