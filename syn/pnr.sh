@@ -124,6 +124,29 @@ for unit in "${units[@]}"; do
   fi
 done
 
+# Run one two-engine test with the final netlists in place of their units' RTL
+netlists=()
+for unit in "${units[@]}"; do
+  netlist=$repo/build/pnr/$unit/results/asap7/$unit/base/6_final.v
+  if [ -f "$netlist" ]; then
+    netlists+=("$unit=$netlist")
+  fi
+done
+if [ "${PNR_GATE_TOP:-1}" = 0 ]; then
+  echo "pnr: two-engine test on the netlists FAILED: not run (PNR_GATE_TOP=0)"
+  status=1
+elif [ ${#netlists[@]} -eq 0 ]; then
+  echo "pnr: two-engine test on the netlists FAILED: no final netlist"
+  status=1
+else
+  echo "pnr: two-engine test ${PNR_GATE_TEST:-latency} on ${#netlists[@]} netlists"
+  if ! python3 "$repo/syn/gate_top.py" --bench "${PNR_GATE_TEST:-latency}" \
+    --build-jobs "${PNR_GATE_JOBS:-2}" "${netlists[@]}"; then
+    echo "pnr: two-engine test on the netlists FAILED"
+    status=1
+  fi
+fi
+
 if [ ${#failed[@]} -ne 0 ]; then
   echo "pnr: ${#passed[@]} passed, ${#failed[@]} failed: ${failed[*]}"
 else
