@@ -149,6 +149,77 @@ tree, and the layout flow times recovery and removal again from the same
 constraints. Hold is not reported after synthesis, because the clock is
 still ideal.
 
+Layout
+======
+
+``make pnr`` lays out every unit of the engine on its own, with the stock
+OpenROAD flow, ``syn/config.mk`` and ``syn/constraint.sdc``. The whole
+engine is about 2.4 million cells, far past the 40,000 at which the
+requirements allow a block to be laid out unit by unit, so the units are
+laid out at full size, each from its own synthesis. The units are the
+modules that ``gdr_engine`` instantiates, listed in ``syn/units.txt`` with
+the parameter values the engine gives them. The glue of ``gdr_engine``
+itself (a few gates that merge the transmit buffer's free requests and gate
+readies with the end of initialization) is not laid out, and its paths are
+timed only by ``make synth``.
+
+You lay out every unit, or the units you name, with::
+
+    make pnr
+    make pnr PNR_UNITS="gdr_doorbell gdr_ack_gen" PNR_JOBS=2
+
+Each unit is built in ``build/pnr/<unit>/`` from an empty folder.
+``PNR_JOBS`` units run at a time, on ``PNR_CORES`` cores each (by default
+all cores divided by the jobs). After the flow has written the final
+layout, ``syn/pnr_check.tcl`` reads it back with the parasitics that OpenRCX
+extracted and prints one line per figure. A unit passes only when every
+check below holds, and the target fails when any unit fails, when a figure
+is missing or when the flow stops.
+
+.. list-table:: Layout checks of each unit
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Pass
+   * - ``unrouted nets``
+     - 0 signal nets with two or more pins and no wire
+   * - ``drc violations``
+     - 0 violations in the detailed router's last report
+       (``5_route_drc.rpt``)
+   * - ``setup slack WC``, ``setup slack BC``
+     - Worst setup and recovery slack at least 0 ps at the slow and the fast
+       corner, propagated clock
+   * - ``hold slack WC``, ``hold slack BC``
+     - Worst hold and removal slack at least 0 ps at both corners
+   * - Reset from X
+     - ``syn/gate_reset.py`` passes on the unit's final netlist
+       (section `Gate-level checks`_)
+
+The constraints are those of synthesis, with the same port delays at both
+corners. Every input has a minimum delay of 20 ps from the ideal clock edge,
+while a flop inside the unit sees the edge only after the clock tree (about
+195 ps at WC and 128 ps at BC), so every input that reaches a flop through a
+few gates fails hold until the flow inserts buffers on it, about eight
+``BUFx2`` cells per input bit. ``syn/repair.tcl`` lets the timing repair add
+as many buffers as the unit has cells (``PNR_MAX_BUFFER_PERCENT``, 100),
+because the flow's default of 20 percent stopped the hold repair of
+``gdr_doorbell``, ``gdr_ack_gen``, ``gdr_regs`` and ``gdr_pkt_buffer`` with
+``RSZ-0060``. The buffers are part of the unit's area, and no check is
+changed.
+
+Each unit whose cells alone would leave it too few rows for its tap cells
+gets a flow setting in ``syn/units.txt`` (``gdr_reset_sync`` is laid out at
+1 percent utilization, about 10 um square).
+
+At the end, ``make pnr`` builds the two-engine bench with the final netlists
+of every unit it laid out in place of their RTL and runs ``latency`` on it
+(section `Netlists in the two-engine bench`_). The run fails when that
+build or test fails. ``PNR_GATE_TEST`` names another test, and
+``PNR_GATE_TOP=0`` leaves the build out, which also fails the run, because
+the check has not been made.
+
+
 Gate-level checks
 =================
 
