@@ -330,12 +330,14 @@ forms) on this version unless a line says otherwise.
   about 560 acknowledged PSNs are sent again by timeouts (TIMEOUTS about
   520), taken to be the ACK drops of the item above. Every WRITE
   completes.
-- Holes left to the timeout (`retx_hole_many_qps` at seeds 2 and 3): of
-  255 QPs with a lost first packet each, two never resend it within the
-  test's 40,000 quiet cycles (TIMEOUTS 0). Seed 1 passes. A request the
-  cache drops at HEAD is recovered only by its timeout of 256,000 cycles,
-  which the test does not wait for, so whether these QPs recover is not
-  known.
+- Holes left to the timeout (`retx_hole_many_qps`, CI form, at seeds 1,
+  2 and 3): of 255 QPs with a lost first packet each, one or two never
+  resend it within the test's 40,000 quiet cycles (TIMEOUTS 0). Seed 1
+  passed before the timing changes of this version, which moved it into
+  the same case (QP 8934 of engine 0). Which change did so was not traced.
+  A request the cache drops at HEAD is recovered only by its timeout of
+  256,000 cycles, which the test does not wait for, so whether these QPs
+  recover is not known.
 - Operations that pass a DESTROY: an operation of a QP in RESET or ERROR
   whose lookup hits the slot before the tag is cleared executes after the
   DESTROY released the line's pool entries, and nothing asserts that it
