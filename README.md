@@ -206,9 +206,18 @@ on one test file, `python3 dv/scripts/run_tests.py --top-option
 two-engine model that leaves out the other optional test files
 (`dv/top/common/tb_bench.sv` lists them). `make mutants-ci` runs the mutant rows of
 the units listed in `dv/mutants/ci_units.txt`, all of which are killed by
-unit benches. `make model` runs the rumur models and `make synth
-SYN_TOP=<module>` synthesizes and times one module. Neither runs in CI, and
-neither does `make regress`. `.ci/run` installs the packages the checks need,
+unit benches. `make model` runs the rumur models, and `make synth`
+synthesizes and times the whole engine at full size (`SYN_TOP=<module>`
+takes one module instead). `make pnr` lays out every unit of
+`syn/units.txt` alone at full size with the stock OpenROAD flow, from the
+one configuration and SDC of synthesis, because the whole engine is about
+2.4 million cells. It fails unless every unit has every net routed, no
+router DRC violation, no negative setup or hold slack at the slow and fast
+corners and every control output known after a reset from X in Icarus,
+and unless `latency` passes on the two-engine bench with the final
+netlists in place of their units (`doc/synthesis.rst`, sections Layout and
+Gate-level checks). None of these runs in CI, and neither does `make
+regress`. `.ci/run` installs the packages the checks need,
 runs lint, test, elab and the CI mutants, and prints a table with the time
 of each target. `make test-macros` builds the two-engine bench with
 `GDR_ASAP7_MACROS` and the macro models of `dv/models`, the RAM
