@@ -220,6 +220,159 @@ build or test fails. ``PNR_GATE_TEST`` names another test, and
 the check has not been made.
 
 
+Layout results
+--------------
+
+The layouts below ran with ``make pnr`` (``syn/pnr.sh`` with the units
+named) on the RTL of this version, on a machine of 8 cores and 24 GB shared
+with simulator builds, several units at a time on two or three cores each.
+Only ``gdr_reset_sync`` finished and passed every check. The other runs
+that were started stopped in the flow or were stopped for want of memory or
+time, and the table gives the furthest stage each reached, with the worst
+setup and hold slack that the flow reported there (``4_cts_final.rpt`` after
+clock tree synthesis, ``5_global_route.rpt`` after global routing, both
+with estimated parasitics). A unit that was not laid out gives the figure
+of ``make synth SYN_TOP=<unit>`` before placement instead, with the kind of
+its worst path.
+
+.. list-table:: Layout of each unit on the RTL of this version
+   :header-rows: 1
+   :widths: 18 10 20 16 36
+
+   * - Unit
+     - Cells (synthesis)
+     - Furthest stage
+     - Setup, hold (ps)
+     - Result
+   * - ``gdr_reset_sync``
+     - 14
+     - Final layout
+     - +738.9, +12.8
+     - Passes every check, reset from X included
+   * - ``gdr_doorbell``
+     - 10,387
+     - Global route
+     - +264.0, +26.7
+     - Detailed route still running at the time of writing
+   * - ``gdr_ack_gen``
+     - 23,861
+     - Global route
+     - +186.5, +74.8
+     - Detailed route stopped by the kernel for want of memory (8.6 GB on two threads) after its first iteration, which left 6,531 violations
+   * - ``gdr_timer_wheel``
+     - 27,237
+     - Global route
+     - −19.7, +58.9
+     - Misses setup register to register, from the staged write address of
+       the RAM wrapper ``u_entry_ram`` to the pins of its tiles. Detailed
+       route stopped by the kernel for want of memory (10.7 GB)
+   * - ``gdr_regs``
+     - 23,472
+     - Clock tree
+     - +182.8, +4.9
+     - Global route overflowed at 40 percent (GRT-0116, 562 overflows). ``syn/units.txt`` now gives it 25 percent, which was not laid out
+   * - ``gdr_dma``
+     - 36,002
+     - Floorplan
+     - none
+     - I/O placement found room for 4,452 of its 12,562 port bits at 40 percent (PPL-0024). ``syn/units.txt`` now gives it 3 percent, which was not laid out
+   * - ``gdr_rdat_txbuf_share``
+     - 5,986
+     - Clock tree
+     - −69.3, +12.3
+     - Misses setup on ``sched_txbuf_wr_valid`` to ``share_rdat_wr_grant``, an input-to-output path (−43.5 in ``make synth``)
+   * - ``gdr_completion``
+     - 50,895
+     - Placement
+     - none
+     - Stopped in clock tree synthesis to free memory. ``make synth``: −128.0, input to register, the fence ticket compare to the table's read enable
+   * - ``gdr_rate_limiter``
+     - 51,514
+     - Placement
+     - none
+     - Clock tree synthesis still running at the time of writing. ``make synth``: +55.7
+   * - ``gdr_pkt_buffer``
+     - 14,424
+     - Clock tree (earlier RTL, unchanged since)
+     - −608.2, not reached
+     - Misses setup on the read data outputs (``rd_data``), which the macro drives through the column select with no register before the port, and the hold repair stopped at the flow's old limit of 20 percent (RSZ-0060). Not laid out again with the higher limit
+   * - ``gdr_rx_parser``
+     - 57,231
+     - Clock tree
+     - −59.2, +0.2
+     - Misses setup register to output, from the read pointer of the event
+       FIFO to ``parser_mpt_event``. Stopped in global route to free memory.
+       ``make synth``: +314.3
+   * - ``gdr_recv_queue``
+     - 56,964
+     - None
+     - none
+     - Not laid out (stopped at its start to free memory). ``make synth``: +314.2
+   * - ``gdr_placement``
+     - 88,149
+     - None
+     - none
+     - Not laid out (too large to route in the time). ``make synth``: −84.4, input to output, ``rxbuf_place_rd_next`` to ``place_rxbuf_rd_cell``, the cell-chain walk through the packet buffer
+   * - ``gdr_tx_framer``
+     - 76,025
+     - None
+     - none
+     - Not laid out. ``make synth``: −791.8, input to register, the retransmission descriptor into the first header stage, and −509.8 input to output
+   * - ``gdr_mem_protect``
+     - 104,714
+     - None
+     - none
+     - Not laid out. ``make synth``: +24.7 (before the last change of its page-table address, whose gain was not measured)
+   * - ``gdr_read_req``
+     - 155,098
+     - None
+     - none
+     - Not laid out. ``make synth``: −1,082.3, input to output, the retransmission unit's probe answered in the same cycle
+   * - ``gdr_read_atomic``
+     - 187,829
+     - None
+     - none
+     - Not laid out. ``make synth``: −433.1, input to register, ``place_done_ticket`` through the READ ticket check to the request RAM
+   * - ``gdr_retx``
+     - 214,438
+     - None
+     - none
+     - Not laid out. ``make synth``: −2,130.8, input to output, pipeline B's execute input to ``retx_ctx_req_next``
+   * - ``gdr_rsp_seq``
+     - 300,955
+     - None
+     - none
+     - Not laid out. ``make synth``: −2,353.1, input to output, pipeline A's execute input to ``rspseq_ctx_rsp_next``
+   * - ``gdr_send_sched``
+     - not run
+     - None
+     - none
+     - Not laid out, and ``make synth`` of the whole unit did not finish. ``make synth SYN_TOP=gdr_sched_ready`` on the RTL before this version: −2,343.1, input to output, 158,447 cells
+   * - ``gdr_ctx_cache``
+     - not run
+     - None
+     - none
+     - Not laid out, and its ``make synth`` was stopped for want of memory. The last figure, on an earlier version, is −2,634.5
+
+The cell counts are those of the flow's synthesis of the unit alone, on
+this version's RTL for the units that changed and were synthesized again,
+and on the RTL before this version for the others.
+
+Most units that miss in ``make synth`` miss on paths that cross a port in
+the same cycle, so no layout of them can pass until one of the units at the
+two ends registers the path. The largest of these are the read-modify-write loops of
+the two context pipelines: the cache presents a context to ``gdr_rsp_seq``,
+``gdr_retx`` or the send scheduler at its execute stage and writes back the
+next context that the unit returns in the same cycle, which the forwarding
+of back-to-back updates relies on. Under the port budget of half a period
+on each side, that unit's input-to-output path has no time at all.
+
+The detailed router needed far more memory than the rest of the flow,
+4 to 11 GB on two threads for units of 10,000 to 27,000 cells, so on a
+machine of 24 GB you should lay out one unit at a time (``PNR_JOBS=1``).
+Its first iteration left 2,233 violations in ``gdr_doorbell`` and 6,531 in
+``gdr_ack_gen``, which the later iterations work down.
+
 Gate-level checks
 =================
 
