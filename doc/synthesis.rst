@@ -539,9 +539,14 @@ on the final layout of ``gdr_reset_sync``.
      - 11
      - ``tx_axis_tlast`` X in every cycle
 
-The three outputs that stay X are driven from flops or RAM read data
-without reset, and each unit will fail ``make pnr`` until its RTL resets
-or qualifies that output. A check took from 1 s to 193 s
+The three outputs that stayed X were driven from flops or RAM read data
+without reset. Each is now driven low outside the cycles in which it is
+valid (``dma_axi_wlast`` with ``dma_axi_wvalid``, ``tx_axis_tlast`` with
+``tx_axis_tvalid``, and ``rdreq_sched_check_have`` in the cycle after a
+range check). The check then passed on the synthesis netlist of
+``gdr_dma`` (11 control outputs known). The new netlists of
+``gdr_tx_framer`` and ``gdr_read_req`` were not checked, because neither
+unit was synthesized again. A check took from 1 s to 193 s
 (``gdr_read_req``) and at most 1.9 GB (``gdr_read_atomic``).
 
 ``latency`` passed on the two-engine bench with the netlist of
