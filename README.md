@@ -266,13 +266,16 @@ figures.
 |---|---|---|---|
 | Inline send latency, last doorbell beat to first transmit beat, context hit | 26 cycles in all eight samples, equal to the derived 26 | at most 48 | `make test` (`latency`) |
 | Receive latency, last beat of an in-order WRITE to first beat of its ACK (`ack_req` set, a page whose translation is cached, transmit port idle and ready) | 32 cycles in all eight samples, equal to the derived 32 (the ACK waits for the packet's translations) | at most 32 | `make test` (`latency`) |
-| Transmit throughput, 4 KB MTU, 256 QPs | 57.9 payload bytes a cycle over 16,000 cycles at the top level | at least 46.9 bytes a cycle | `make test` (`throughput`) |
-| Transmit throughput, 1 KB MTU, 256 QPs | 21.1 payload bytes a cycle over 16,000 cycles, limited by the 16 transmit records | none, a measurement | `make test` (`throughput`) |
-| Pipeline B slots for clients other than the parser under an ACK flood | 21 of 30 contended slots (70.0%) | at least one in four | `make test` (`throughput`) |
+| Transmit throughput, 4 KB MTU, 256 QPs | 56.8 payload bytes a cycle over 16,000 cycles at the top level | at least 46.9 bytes a cycle | `make test` (`throughput`) |
+| Transmit throughput, 1 KB MTU, 256 QPs | 22.1 payload bytes a cycle over 16,000 cycles, limited by the 16 transmit records | none, a measurement | `make test` (`throughput`) |
+| Pipeline B slots for clients other than the parser under an ACK flood | 8 of 10 contended slots (80.0%) | at least one in four | `make test` (`throughput`) |
 | Selective recovery at 0.1% loss, 4 KB MTU, 16 QPs, 1,048,576,000 payload bytes from engine 0 (RTL of commit 5646092) | retransmitted over dropped bytes 1.004 and goodput 99.91% of the lossless run (22,797,606 over 22,818,630 cycles) on 235 dropped data frames at seed 1; the frame check passed on both runs (511,787 and 512,089 frames) | at most 1.5; at least 97% | `make recovery SEEDS=1` built the model and ran the lossless run; the lossy run was started beside it on the same model with `dv/scripts/recovery.py --model build/test/two_engine/obj_dir/tb_top --runs lossy`, which then compared the two |
 | Retransmission protocol model (models of commit fc3dfff) | 987,633 states, no error, liveness holds | pass | `make model` |
 | Context pipeline model (models of commit fc3dfff) | 630,077 states, no error, liveness holds | pass | `make model` |
 | Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of commit 3a59f3e) | −2,102.7 ps register to register (the cache's slot report `ctx_sched_slot` to a rate limiter grant tile), total −16,919,180.8 ps, 40,779 failing endpoints, 2,390,096 cells and 1,146 macros; ports within budget; failing endpoints by unit in `doc/synthesis.rst`; the RTL changes since that commit not synthesized | no negative slack | `ABC_AREA=1 make synth` |
+| Layout of `gdr_reset_sync` alone, both corners | every net routed, 0 DRC violations, setup +738.9 ps (WC) and +846.9 ps (BC), hold +12.8 ps (WC) and +13.2 ps (BC), control output known after a reset from X | every net routed, no DRC violation, no negative slack | `make pnr PNR_UNITS=gdr_reset_sync` |
+| Layout of the other 20 units alone | none finished: the furthest stage of each, with its slack, is in `doc/synthesis.rst`, section Layout results (best: `gdr_doorbell` +264.0 ps setup and +26.7 ps hold after global routing, detailed route not finished; `gdr_ack_gen` +186.5 ps and +74.8 ps after global routing, detailed route stopped for want of memory) | as above | `make pnr PNR_UNITS=<unit>` |
+| Setup slack at 1,875 ps, slow corner, unit alone before placement, this version's RTL | `gdr_rsp_seq` −2,353.1 ps and `gdr_retx` −2,130.8 ps, both input to output through the execute loop of a context pipeline; `gdr_rx_parser` +314.3 ps, `gdr_recv_queue` +314.2 ps, `gdr_rate_limiter` +55.7 ps, `gdr_mem_protect` +24.7 ps; the others in `doc/synthesis.rst`, section Layout results | no negative slack | `make synth SYN_TOP=<unit>` |
 | Setup slack at 1,875 ps, slow corner, `gdr_rdat_table` alone after its pick tree (earlier version) | −127.8 ps register to register, −309.2 ps worst (a port path), 745 failing endpoints | no negative slack | `make synth SYN_TOP=gdr_rdat_table` |
 | Setup slack at 1,875 ps, slow corner, `gdr_ctx_cache` alone before placement (earlier version) | −2,634.5 ps worst, −1,850.6 ps register to register, 4,815 failing endpoints (without the LRU rewrite) | no negative slack | `make synth SYN_TOP=gdr_ctx_cache` |
 | Setup slack at 1,875 ps, slow corner, unit by unit before placement (earlier version) | `gdr_crc32_512` +350.5 ps; the other units negative, worst `gdr_rsp_seq` −1,250.3 ps on a port path (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
