@@ -275,7 +275,7 @@ figures.
 | Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of commit 3a59f3e) | −2,102.7 ps register to register (the cache's slot report `ctx_sched_slot` to a rate limiter grant tile), total −16,919,180.8 ps, 40,779 failing endpoints, 2,390,096 cells and 1,146 macros; ports within budget; failing endpoints by unit in `doc/synthesis.rst`; the RTL changes since that commit not synthesized | no negative slack | `ABC_AREA=1 make synth` |
 | Layout of `gdr_reset_sync` alone, both corners | every net routed, 0 DRC violations, setup +738.9 ps (WC) and +846.9 ps (BC), hold +12.8 ps (WC) and +13.2 ps (BC), control output known after a reset from X | every net routed, no DRC violation, no negative slack | `make pnr PNR_UNITS=gdr_reset_sync` |
 | Layout of the other 20 units alone | none finished: the furthest stage of each, with its slack, is in `doc/synthesis.rst`, section Layout results (best: `gdr_doorbell` +264.0 ps setup and +26.7 ps hold after global routing, detailed route not finished; `gdr_ack_gen` +186.5 ps and +74.8 ps after global routing, detailed route stopped for want of memory) | as above | `make pnr PNR_UNITS=<unit>` |
-| Setup slack at 1,875 ps, slow corner, unit alone before placement, this version's RTL | `gdr_rsp_seq` −2,353.1 ps and `gdr_retx` −2,130.8 ps, both input to output through the execute loop of a context pipeline; `gdr_rx_parser` +314.3 ps, `gdr_recv_queue` +314.2 ps, `gdr_rate_limiter` +55.7 ps, `gdr_mem_protect` +24.7 ps; the others in `doc/synthesis.rst`, section Layout results | no negative slack | `make synth SYN_TOP=<unit>` |
+| Setup slack at 1,875 ps, slow corner, unit alone before placement, this version's RTL | `gdr_rsp_seq` −2,353.1 ps and `gdr_retx` −2,130.8 ps, both input to output through the execute loop of a context pipeline; `gdr_rx_parser` +314.3 ps, `gdr_recv_queue` +314.2 ps, `gdr_rate_limiter` +55.7 ps, `gdr_mem_protect` +24.7 ps before its last change (not measured after it); the others in `doc/synthesis.rst`, section Layout results | no negative slack | `make synth SYN_TOP=<unit>` |
 | Setup slack at 1,875 ps, slow corner, `gdr_rdat_table` alone after its pick tree (earlier version) | −127.8 ps register to register, −309.2 ps worst (a port path), 745 failing endpoints | no negative slack | `make synth SYN_TOP=gdr_rdat_table` |
 | Setup slack at 1,875 ps, slow corner, `gdr_ctx_cache` alone before placement (earlier version) | −2,634.5 ps worst, −1,850.6 ps register to register, 4,815 failing endpoints (without the LRU rewrite) | no negative slack | `make synth SYN_TOP=gdr_ctx_cache` |
 | Setup slack at 1,875 ps, slow corner, unit by unit before placement (earlier version) | `gdr_crc32_512` +350.5 ps; the other units negative, worst `gdr_rsp_seq` −1,250.3 ps on a port path (table in `doc/synthesis.rst`) | no negative slack | `make synth SYN_TOP=<unit>` |
@@ -490,10 +490,47 @@ forms) on this version unless a line says otherwise.
 - Timing: the whole engine misses the 533 MHz clock before placement by
   more than one period, −2,102.7 ps register to register with 40,779
   failing endpoints (`ABC_AREA=1 make synth` on the RTL of commit 3a59f3e,
-  `doc/synthesis.rst`). The worst paths run from registers that drive wide
-  arrays of RAM tiles (the cache's slot report into the ready set and the
-  rate limiter's grant tiles, the transmit link RAM into the transmit cell
-  data). No failing path was fixed, and the RTL changes since that commit
-  were not timed. `make pnr` does not exist, so no layout has run.
+  `doc/synthesis.rst`). Plain `make synth` was not run on this version's
+  RTL: its one run here was stopped by the kernel for want of memory in
+  Yosys after 32 minutes, beside the layouts and CI.
+- Layout (`make pnr` fails): of the 21 units, only `gdr_reset_sync` was
+  laid out to the end, and it passes every check. No other unit has a
+  finished layout, so none of them is shown to route without DRC
+  violations or to meet setup and hold at both corners. The furthest
+  stage of each unit and its slack are in `doc/synthesis.rst`, section
+  Layout results. Closest: `gdr_doorbell` and `gdr_ack_gen` meet setup
+  and hold after global routing (+264.0 and +186.5 ps setup), with their
+  detailed routes not finished. `gdr_timer_wheel` misses by −19.7 ps
+  register to register (the RAM wrapper's staged write address to its
+  tiles), `gdr_rx_parser` by −59.2 ps register to output after clock tree
+  synthesis, and `gdr_rdat_txbuf_share` by −69.3 ps on an input-to-output
+  path. `gdr_pkt_buffer` misses by −608.2 ps on its read data port (run
+  on the RTL before this version, unchanged since). `gdr_regs` (global
+  route overflow at 40 percent) and `gdr_dma` (too few pin positions at
+  40 percent) have new utilizations in `syn/units.txt` that were not laid
+  out. `gdr_completion`, `gdr_rate_limiter` and `gdr_recv_queue` were
+  started and stopped for want of memory or time. The nine largest units
+  (76,000 to over 300,000 cells) were not laid out. Their best figures are
+  from `make synth SYN_TOP=<unit>`, and four of them miss by more than a
+  period on input-to-output paths: the execute loops of both context
+  pipelines, in which `gdr_rsp_seq`, `gdr_retx` and the send scheduler
+  return the next context in the cycle the cache presents the current one
+  (−2,353.1 ps and −2,130.8 ps), and the ready set of the send scheduler
+  (−2,343.1 ps on the RTL before this version). Under the half-period
+  budget of each port such a path has no time, and mending it needs the
+  execute loop split between the cache and those units, which was not
+  done. The detailed router took 4 to 11 GB on two threads for units of
+  10,000 to 27,000 cells, and the kernel stopped three of its runs.
+- The timing changes of this version were checked with each unit's own
+  bench and with `make test`, but none of them in a finished layout:
+  skid buffers in front of each DMA client, the ACK generator's
+  descriptor and the timer wheel's inputs; registered readies in
+  placement and the completion writer; registered initialization gates in
+  the doorbell and the parser; region tables read from address registers
+  in memory protection (a register read of the region table now answers
+  in 5 cycles); the rate limiter's release decided a stage early; and
+  each receive WQE's length written into the sequence tracker's own
+  table. No latency target moved: `latency` measures 26 and 32 cycles on
+  this version.
 - `make coverage` and `make formal` do not exist, so coverage and formal
   proofs are not run, and neither are the remaining sign-off targets.
