@@ -253,7 +253,7 @@ its worst path.
      - 10,387
      - Global route
      - +264.0, +26.7
-     - Detailed route still running at the time of writing
+     - Detailed route stopped for time in its first iteration, after 1 h 45 min on two threads
    * - ``gdr_ack_gen``
      - 23,861
      - Global route
@@ -278,9 +278,9 @@ its worst path.
      - I/O placement found room for 4,452 of its 12,562 port bits at 40 percent (PPL-0024). ``syn/units.txt`` now gives it 3 percent, which was not laid out
    * - ``gdr_rdat_txbuf_share``
      - 5,986
-     - Clock tree
-     - −69.3, +12.3
-     - Misses setup on ``sched_txbuf_wr_valid`` to ``share_rdat_wr_grant``, an input-to-output path (−43.5 in ``make synth``)
+     - Global route
+     - −69.8, +20.7
+     - Misses setup on ``sched_txbuf_wr_valid`` to ``share_rdat_wr_grant``, an input-to-output path (−43.5 in ``make synth``). Stopped in detailed route for time
    * - ``gdr_completion``
      - 50,895
      - Placement
@@ -290,7 +290,7 @@ its worst path.
      - 51,514
      - Placement
      - none
-     - Clock tree synthesis still running at the time of writing. ``make synth``: +55.7
+     - Stopped in clock tree synthesis for time. ``make synth``: +55.7
    * - ``gdr_pkt_buffer``
      - 14,424
      - Clock tree (earlier RTL, unchanged since)

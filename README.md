@@ -274,7 +274,7 @@ figures.
 | Context pipeline model (models of commit fc3dfff) | 630,077 states, no error, liveness holds | pass | `make model` |
 | Setup slack at 1,875 ps, slow corner, whole engine before placement, ABC area mapping (RTL of commit 3a59f3e) | −2,102.7 ps register to register (the cache's slot report `ctx_sched_slot` to a rate limiter grant tile), total −16,919,180.8 ps, 40,779 failing endpoints, 2,390,096 cells and 1,146 macros; ports within budget; failing endpoints by unit in `doc/synthesis.rst`; the RTL changes since that commit not synthesized | no negative slack | `ABC_AREA=1 make synth` |
 | Layout of `gdr_reset_sync` alone, both corners | every net routed, 0 DRC violations, setup +738.9 ps (WC) and +846.9 ps (BC), hold +12.8 ps (WC) and +13.2 ps (BC), control output known after a reset from X | every net routed, no DRC violation, no negative slack | `make pnr PNR_UNITS=gdr_reset_sync` |
-| Layout of the other 20 units alone | none finished: the furthest stage of each, with its slack, is in `doc/synthesis.rst`, section Layout results (best: `gdr_doorbell` +264.0 ps setup and +26.7 ps hold after global routing, detailed route not finished; `gdr_ack_gen` +186.5 ps and +74.8 ps after global routing, detailed route stopped for want of memory) | as above | `make pnr PNR_UNITS=<unit>` |
+| Layout of the other 20 units alone | none finished: the furthest stage of each, with its slack, is in `doc/synthesis.rst`, section Layout results (best: `gdr_doorbell` +264.0 ps setup and +26.7 ps hold after global routing, detailed route stopped for time; `gdr_ack_gen` +186.5 ps and +74.8 ps after global routing, detailed route stopped for want of memory) | as above | `make pnr PNR_UNITS=<unit>` |
 | Setup slack at 1,875 ps, slow corner, unit alone before placement, this version's RTL | `gdr_rsp_seq` −2,353.1 ps and `gdr_retx` −2,130.8 ps, both input to output through the execute loop of a context pipeline; `gdr_rx_parser` +314.3 ps, `gdr_recv_queue` +314.2 ps, `gdr_rate_limiter` +55.7 ps, `gdr_mem_protect` +24.7 ps before its last change (not measured after it); the others in `doc/synthesis.rst`, section Layout results | no negative slack | `make synth SYN_TOP=<unit>` |
 | Setup slack at 1,875 ps, slow corner, `gdr_rdat_table` alone after its pick tree (earlier version) | −127.8 ps register to register, −309.2 ps worst (a port path), 745 failing endpoints | no negative slack | `make synth SYN_TOP=gdr_rdat_table` |
 | Setup slack at 1,875 ps, slow corner, `gdr_ctx_cache` alone before placement (earlier version) | −2,634.5 ps worst, −1,850.6 ps register to register, 4,815 failing endpoints (without the LRU rewrite) | no negative slack | `make synth SYN_TOP=gdr_ctx_cache` |
@@ -503,8 +503,8 @@ forms) on this version unless a line says otherwise.
   detailed routes not finished. `gdr_timer_wheel` misses by −19.7 ps
   register to register (the RAM wrapper's staged write address to its
   tiles), `gdr_rx_parser` by −59.2 ps register to output after clock tree
-  synthesis, and `gdr_rdat_txbuf_share` by −69.3 ps on an input-to-output
-  path. `gdr_pkt_buffer` misses by −608.2 ps on its read data port (run
+  synthesis, and `gdr_rdat_txbuf_share` by −69.8 ps on an input-to-output
+  path after global routing. `gdr_pkt_buffer` misses by −608.2 ps on its read data port (run
   on the RTL before this version, unchanged since). `gdr_regs` (global
   route overflow at 40 percent) and `gdr_dma` (too few pin positions at
   40 percent) have new utilizations in `syn/units.txt` that were not laid
