@@ -17,13 +17,17 @@ receives, waits out receiver-not-ready NAKs, flushes both queues of a QP in
 error, and keeps a QP whose context fill fails refused and reported until
 software resets it. It meets the throughput and both latency targets at
 the top level, and met the selective-recovery targets on a sample of 235
-dropped frames on the RTL of commit 5646092. Twelve two-engine tests
-fail in their CI form and three more only in their full forms. Five of them
+dropped frames on the RTL of commit 5646092. It does not yet meet the
+533 MHz clock: `make pnr` lays out each of its 21 units alone, and only
+the reset synchronizer has a finished layout that passes (see "Known
+issues"). Fourteen two-engine tests fail in their CI form and two more
+only in their full forms. Five of them
 see acknowledged packets sent again after ACKs were dropped in busy cache
 sets, the looped error-storm test and the full form of `set_confirm_storm`
 see the engine stop transmitting, and `access_nak_hole` and
 `access_xlate_hole` see a good WRITE fail when a later request of its QP
-fails its translation ahead of ePSN. Each is listed with its
+fails its translation ahead of ePSN, and `retx_hole_many_qps` leaves a
+hole to its timeout. Each is listed with its
 reason under "Known issues" below. The section "Not built
 in this version" of `doc/interface.rst` says what the engine does when
 asked for what is missing.
@@ -385,8 +389,10 @@ forms) on this version unless a line says otherwise.
   before the four streams of its set end, where the test asks for 2,000.
   Its frame waits behind 51 frames of 4 KB, 32 of them in the scheduler's
   new-job queue, which is reserved by job count and not by payload bytes.
-- Write errors not told to the requester (`write_error_reads`, and
-  `write_error_recv` and `dma_error_storm` in their full forms): with
+- Write errors not told to the requester (`write_error_reads` and
+  `dma_error_storm`, and `write_error_recv` in its full form; the CI form
+  of `dma_error_storm` passed before the timing changes of this version,
+  and now counts QP_ERRORS 10 where 12 are expected): with
   READs and atomics of other QPs on the same responder and its transmit
   port slowed, some QPs whose WRITE met a DMA write error are in error
   only at the responder (engine 0 QP_ERRORS 6, 4 and 7 of 9 at seeds 1,
