@@ -232,26 +232,26 @@ regress` runs it last. In simulation the RAM wrapper returns a poison word
 in every cycle but the one after a read, so a late use of read data fails
 on both builds.
 
-A fresh-clone run of `.ci/run` on commit d7ce8b0 (this version's RTL and
-bench; later commits change only documents and the `dv/known_issues.txt`
-lines of full forms), with an empty HOME on a machine shared with other
-runs, took 3,123 s: make lint passed (43 s), make test passed (2,261 s,
-112 unit benches and two-engine tests passed and 12 listed known issues
-failed), make elab passed (27 s) and make mutants-ci passed (788 s: 45 of 49 rows
-killed, 2 proved equivalent, 2 survived as waived).
-`make regress TOP_BUILD_JOBS=3 JOBS=3` ran on commit 9fe6e7c, whose RTL
-also held a transmit-order change that was taken back afterwards. Its
-unit benches and full forms gave 104 passed, 7 failed and 13 listed known
-issues failed, with the throughput figures of the table below and the
-short recovery form at 24 dropped frames (retransmitted over dropped bytes
-1.000, goodput 0.9983). Of the seven, `error_assert_loopback`,
-`error_storm`, `parked_packets` and `retx_order_random` pass in their full
-form on this version's RTL in a development build (`TB_ONLY` with the
-requester, responder, error and wire order test files), `rsp_seq` failed
-on its ticket-wrap phase, which was mended and passes in both forms, and
-`wire_order_random` and `dma_error_storm` are listed. Its `make
-test-macros` part had not finished when this version was committed, so
-that part has no result here.
+A fresh-clone run of `.ci/run` on commit c97aba3 (this version's RTL and
+bench; later commits change documents, `dv/known_issues.txt` and the
+layout scripts of `syn/`), with an empty HOME on a machine loaded with
+layouts and a synthesis run, took 11,190 s. make lint passed (107 s),
+make test failed (4,753 s: 110 unit benches and two-engine tests passed,
+13 listed known issues failed, and `retx_hole_many_qps` failed, which is
+listed since), make elab passed (71 s) and make mutants-ci failed
+(6,243 s: 40 rows killed, 2 survived as waived, 1 proved equivalent, and
+5 rows did not build and 1 proof did not finish within their time limits
+on the loaded machine). Those six rows (M018 to M023) were run again with
+`dv/mutants/run.sh --one` on the idle machine:
+M018, M019, M020, M021 and M023 were killed and M022 was proved
+equivalent, so with them the CI rows stand at 45 killed, 2 proved
+equivalent and 2 survived as waived.
+`make regress` was started on this version and stopped: its two-engine
+build reached the 3,600 s build limit on the loaded machine, so no full
+form ran. Its last complete figures are those of commit 9fe6e7c, an
+earlier version (unit benches and full forms 104 passed, 7 failed and 13
+listed known issues failed, short recovery form at 24 dropped frames with
+retransmitted over dropped bytes 1.000 and goodput 0.9983).
 The two-engine bench drives the
 host-driver ports from one process per channel group, which cut its build
 from about 1,660 s to 770 s on 3 jobs and made it simulate about six times
