@@ -232,7 +232,7 @@ regress` runs it last. In simulation the RAM wrapper returns a poison word
 in every cycle but the one after a read, so a late use of read data fails
 on both builds.
 
-A fresh-clone run of `.ci/run` on commit c97aba3 (this version's RTL and
+A fresh-clone run of `.ci/run` on commit bbda17b (this version's RTL and
 bench; later commits change documents, `dv/known_issues.txt` and the
 layout scripts of `syn/`), with an empty HOME on a machine loaded with
 layouts and a synthesis run, took 11,190 s. make lint passed (107 s),
